@@ -1,0 +1,724 @@
+// Shared types, widths and geometry helpers of the flash translation layer.
+package mm_pkg;
+
+  // DEFAULT GEOMETRY
+  localparam int unsigned MM_CHANNELS = 16;
+  localparam int unsigned MM_WAYS = 8;
+  localparam int unsigned MM_PLANES = 4;
+  localparam int unsigned MM_PAGES_PER_BLOCK = 256;
+  localparam int unsigned MM_SUPERBLOCKS = 4096;
+  localparam int unsigned MM_CACHE_SLOTS = 65536;
+  localparam int unsigned MM_LOGICAL_PAGES = 1875000000;
+  localparam int unsigned MM_SLOTS_PER_PAGE = 4;
+  localparam int unsigned MM_CACHE_WAYS = 16;
+  localparam int unsigned MM_ENTRIES_PER_MAP_PAGE = 4096;
+  localparam int unsigned MM_MISSES = 256;
+  localparam int unsigned MM_COMMANDS = 1024;
+  localparam int unsigned MM_PROGRAMS = 256;  // program units tracked by mm_alloc
+
+  // FIELD WIDTHS (sized for the largest legal geometry)
+  localparam int unsigned MM_LPN_W = 31;
+  localparam int unsigned MM_PPA_W = 31;
+  localparam int unsigned MM_ENTRY_W = 32;
+  localparam int unsigned MM_VERSION_W = 48;
+  localparam int unsigned MM_MPN_W = 19;
+  localparam int unsigned MM_MAP_INDEX_W = 12;  // entry within a map page
+  localparam int unsigned MM_WB_SLOT_W = 31;
+  localparam int unsigned MM_CMD_TAG_W = 10;
+  localparam int unsigned MM_PAGE_COUNT_W = 16;
+  localparam int unsigned MM_SLOT_W = 2;
+  localparam int unsigned MM_PLANE_W = 2;
+  localparam int unsigned MM_DIE_W = 8;
+  localparam int unsigned MM_CHANNEL_W = 5;
+  localparam int unsigned MM_PAGE_W = 8;
+  localparam int unsigned MM_SB_W = 12;
+  localparam int unsigned MM_PBLOCK_W = 13;
+  localparam int unsigned MM_CSLOT_W = 16;  // map-cache slot, {set, way}
+  localparam int unsigned MM_CWAY_W = 4;
+  localparam int unsigned MM_MISS_W = 8;
+  localparam int unsigned MM_OPID_W = 12;
+  localparam int unsigned MM_PROG_W = 8;
+  localparam int unsigned MM_BEAT_W = 4;  // slot beat within a program
+  localparam int unsigned MM_EPOCH_W = 2;
+  localparam int unsigned MM_CTX_W = 16;
+  localparam int unsigned MM_FENCE_W = 8;  // outstanding-lookup ring sequence
+  localparam int unsigned MM_SBCOUNT_W = 20;  // valid slots of a superblock
+  localparam int unsigned MM_ERASE_W = 16;
+
+  // DRAM PORT
+  localparam int unsigned MM_DRAM_ADDR_W = 40;
+  localparam int unsigned MM_DRAM_DATA_W = 256;
+  localparam int unsigned MM_DRAM_STRB_W = MM_DRAM_DATA_W / 8;
+  localparam int unsigned MM_DRAM_LID_W = 7;  // id inside one client
+  localparam int unsigned MM_DRAM_CLIENT_W = 3;
+  localparam int unsigned MM_DRAM_ID_W = MM_DRAM_CLIENT_W + MM_DRAM_LID_W;
+  localparam int unsigned MM_DRAM_READS = 128;
+  localparam int unsigned MM_FRAME_W = MM_DRAM_ADDR_W - 12;  // 4 KiB frame number
+
+  // DRAM CLIENTS AND THEIR READ BUDGETS
+  localparam int unsigned MM_CLIENT_XLT = 0;
+  localparam int unsigned MM_CLIENT_MSHR = 1;
+  localparam int unsigned MM_CLIENT_GTD = 2;
+  localparam int unsigned MM_CLIENT_BLK = 3;
+  localparam int unsigned MM_CLIENT_ALLOC = 4;
+  localparam int unsigned MM_CLIENT_GC = 5;
+  localparam int unsigned MM_CLIENT_CKPT = 6;
+  localparam int unsigned MM_DRAM_CLIENTS = 7;
+  localparam int unsigned MM_READS_XLT = 96;
+  localparam int unsigned MM_READS_MSHR = 8;
+  localparam int unsigned MM_READS_GTD = 8;
+  localparam int unsigned MM_READS_BLK = 8;
+  localparam int unsigned MM_READS_ALLOC = 8;
+
+  // REQUESTER CREDITS TOWARD mm_xlt
+  localparam int unsigned MM_XLT_CREDITS_CMD = 384;
+  localparam int unsigned MM_XLT_CREDITS_ALLOC = 64;
+  localparam int unsigned MM_XLT_CREDITS_GC = 64;
+  localparam int unsigned MM_XLT_CREDITS_CKPT = 16;
+  localparam int unsigned MM_XLT_CREDITS = MM_XLT_CREDITS_CMD + MM_XLT_CREDITS_ALLOC +
+      MM_XLT_CREDITS_GC + MM_XLT_CREDITS_CKPT;
+
+  // OTHER CREDITS
+  localparam int unsigned MM_ALLOC_CREDITS = 32;  // host pages mm_cmd may hand to mm_alloc
+  localparam int unsigned MM_DELTA_MARGIN = 16;  // free delta FIFO entries when not almost full
+
+  // BASIC TYPES
+  typedef logic [MM_LPN_W-1:0] lpn_t;
+  typedef logic [MM_PPA_W-1:0] ppa_t;
+  typedef logic [MM_VERSION_W-1:0] version_t;
+  typedef logic [MM_MPN_W-1:0] mpn_t;
+  typedef logic [MM_WB_SLOT_W-1:0] wb_slot_t;
+  typedef logic [MM_CMD_TAG_W-1:0] cmd_tag_t;
+  typedef logic [MM_FRAME_W-1:0] frame_t;
+  typedef logic [MM_DIE_W-1:0] die_t;
+  typedef logic [MM_SB_W-1:0] sb_t;
+  typedef logic [MM_PAGE_W-1:0] page_t;
+  typedef logic [MM_PBLOCK_W-1:0] pblock_t;
+  typedef logic [MM_CSLOT_W-1:0] cslot_t;
+  typedef logic [MM_MISS_W-1:0] miss_id_t;
+  typedef logic [MM_OPID_W-1:0] op_id_t;
+  typedef logic [MM_PROG_W-1:0] prog_id_t;
+  typedef logic [MM_EPOCH_W-1:0] epoch_t;
+  typedef logic [MM_CTX_W-1:0] ctx_t;
+  typedef logic [MM_FENCE_W-1:0] fence_t;
+
+  // MAP ENTRY
+  // With wb set, value holds a write-buffer slot; otherwise it holds a PPA.
+  typedef struct packed {
+    logic wb;
+    logic [MM_PPA_W-1:0] value;
+  } entry_t;
+
+  localparam ppa_t MM_PPA_UNMAPPED = 31'h7FFF_FFFF;
+  localparam ppa_t MM_PPA_UNC = 31'h7FFF_FFFE;
+  localparam entry_t MM_ENTRY_UNMAPPED = '{wb: 1'b0, value: MM_PPA_UNMAPPED};
+  localparam entry_t MM_ENTRY_UNC = '{wb: 1'b0, value: MM_PPA_UNC};
+
+  function automatic logic mm_entry_is_ppa(entry_t entry);
+    return !entry.wb && (entry.value != MM_PPA_UNMAPPED) && (entry.value != MM_PPA_UNC);
+  endfunction
+
+  // STREAMS
+  typedef enum logic [1:0] {
+    STREAM_HOT  = 2'd0,
+    STREAM_COLD = 2'd1,
+    STREAM_GC   = 2'd2,
+    STREAM_MAP  = 2'd3
+  } stream_e;
+
+  // SPARE-AREA TOKEN
+  typedef enum logic [1:0] {
+    TOKEN_DATA    = 2'd0,
+    TOKEN_MAP     = 2'd1,
+    TOKEN_SUMMARY = 2'd2,
+    TOKEN_PAD     = 2'd3
+  } token_kind_e;
+
+  // id holds the LPN for data and the map page number for a map page.
+  typedef struct packed {
+    token_kind_e kind;
+    logic [MM_LPN_W-1:0] id;
+    version_t version;
+  } token_t;
+
+  // HOST COMMAND DESCRIPTOR (command port, 128 bits)
+  typedef enum logic [3:0] {
+    OP_READ  = 4'd0,
+    OP_WRITE = 4'd1,
+    OP_TRIM  = 4'd2,
+    OP_FLUSH = 4'd3
+  } opcode_e;
+
+  // buffer is the read buffer's 4 KiB frame for a read, and the first write-buffer slot for a write.
+  typedef struct packed {
+    logic [24:0] reserved;
+    logic hint_cold;
+    logic [3:0] opcode;
+    cmd_tag_t tag;
+    logic [MM_PAGE_COUNT_W-1:0] count;
+    logic [31:0] lpn;
+    logic [39:0] buffer;
+  } cmd_desc_t;
+
+  // COMPLETION DESCRIPTOR (completion port, 128 bits)
+  typedef enum logic [2:0] {
+    CPL_CMD_DONE   = 3'd0,
+    CPL_READ_WB    = 3'd1,
+    CPL_READ_ZERO  = 3'd2,
+    CPL_WB_RELEASE = 3'd3
+  } cpl_kind_e;
+
+  typedef enum logic [3:0] {
+    ST_OK            = 4'd0,
+    ST_UNCORRECTABLE = 4'd1,
+    ST_RANGE         = 4'd2,
+    ST_BAD_OPCODE    = 4'd3,
+    ST_ZERO_COUNT    = 4'd4,
+    ST_TAG_BUSY      = 4'd5
+  } status_e;
+
+  // action is the last page's zero or write-buffer action carried by a command completion.
+  typedef enum logic [1:0] {
+    ACT_NONE = 2'd0,
+    ACT_ZERO = 2'd1,
+    ACT_WB   = 2'd2
+  } cpl_action_e;
+
+  typedef struct packed {
+    logic [61:0] reserved;
+    cpl_kind_e kind;
+    cmd_tag_t tag;
+    status_e status;
+    cpl_action_e action;
+    logic [MM_PAGE_COUNT_W-1:0] page;
+    wb_slot_t wb_slot;
+  } cpl_desc_t;
+
+  // FLASH WORK DESCRIPTOR (flash work port, 128-bit beats)
+  typedef enum logic [1:0] {
+    FW_READ    = 2'd0,
+    FW_PROGRAM = 2'd1,
+    FW_ERASE   = 2'd2
+  } fw_op_e;
+
+  // One beat for a read or an erase, a header plus one slot beat per programmed slot for a program.
+  typedef struct packed {
+    logic [8:0] reserved;
+    fw_op_e op;
+    op_id_t op_id;
+    die_t die;
+    page_t page;
+    logic [MM_PLANE_W-1:0] plane;  // read: plane read
+    logic [MM_SLOT_W-1:0] slot;  // read: first slot read
+    logic whole_page;  // read: all four slots of the plane page
+    logic [3:0] plane_mask;  // program and erase: planes taking part
+    pblock_t [3:0] block;  // physical block of each plane; a read uses block[plane]
+    frame_t dest;  // read: DRAM frame of the first 4 KiB
+  } fw_hdr_t;
+
+  typedef struct packed {
+    logic [18:0] reserved;
+    frame_t source;  // DRAM frame holding the slot's data
+    token_t token;
+  } fw_slot_t;
+
+  // FLASH STATUS (flash status port, 128 bits)
+  typedef enum logic [2:0] {
+    FS_OK           = 3'd0,
+    FS_PROGRAM_FAIL = 3'd1,
+    FS_ERASE_FAIL   = 3'd2,
+    FS_UNCORRECTABLE = 3'd3
+  } fs_status_e;
+
+  typedef struct packed {
+    logic [27:0] reserved;
+    op_id_t op_id;
+    fs_status_e status;
+    logic [3:0] fail_mask;
+    token_t token;  // read: token of the first slot read
+  } fs_desc_t;
+
+  // DRAM CLIENT CHANNELS
+  typedef struct packed {
+    logic [MM_DRAM_LID_W-1:0] id;
+    logic [MM_DRAM_ADDR_W-1:0] addr;
+    logic [7:0] len;  // beats minus one, 32-byte beats, INCR
+  } dram_a_t;
+
+  typedef struct packed {
+    logic [MM_DRAM_DATA_W-1:0] data;
+    logic [MM_DRAM_STRB_W-1:0] strb;
+    logic last;
+  } dram_w_t;
+
+  typedef struct packed {
+    logic [MM_DRAM_LID_W-1:0] id;
+    logic [MM_DRAM_DATA_W-1:0] data;
+    logic [1:0] resp;
+    logic last;
+  } dram_r_t;
+
+  typedef struct packed {
+    logic [MM_DRAM_LID_W-1:0] id;
+    logic [1:0] resp;
+  } dram_b_t;
+
+  // TRANSLATION REQUESTS
+  typedef enum logic [1:0] {
+    XOP_LOOKUP = 2'd0,
+    XOP_WRITE  = 2'd1,  // entry := value, returns the old entry and a new version
+    XOP_TRIM   = 2'd2,  // entry := unmapped, returns the old entry and a new version
+    XOP_CAS    = 2'd3   // entry := value if entry == expected, returns the old entry
+  } xlt_op_e;
+
+  typedef enum logic [1:0] {
+    REQ_CMD   = 2'd0,
+    REQ_ALLOC = 2'd1,
+    REQ_GC    = 2'd2,
+    REQ_CKPT  = 2'd3
+  } requester_e;
+
+  typedef struct packed {
+    xlt_op_e op;
+    requester_e src;
+    ctx_t ctx;  // returned unchanged
+    lpn_t lpn;
+    entry_t value;
+    entry_t expected;
+  } xlt_req_t;
+
+  typedef struct packed {
+    xlt_op_e op;
+    requester_e src;
+    ctx_t ctx;
+    lpn_t lpn;
+    entry_t entry;  // lookup: entry read; write, trim, cas: entry before the operation
+    version_t version;  // write and trim: version stamped
+    logic cas_ok;
+    epoch_t epoch;  // lookup: location epoch of the read that may follow
+    fence_t fence;  // ring sequence after which no lookup can still return the old entry
+  } xlt_rsp_t;
+
+  // Write-buffer slot release, gated by the release fence and the lookup records.
+  typedef struct packed {
+    wb_slot_t slot;
+    fence_t fence;
+  } wb_release_t;
+
+  // VALID-COUNT CHANGES
+  // count is 1 for a data slot and 4 for a map page, which fills one plane page.
+  typedef struct packed {
+    logic dec_valid;
+    ppa_t dec_ppa;
+    logic inc_valid;
+    ppa_t inc_ppa;
+    logic [2:0] count;
+  } blk_delta_t;
+
+  // HOST PAGE TO THE ALLOCATOR
+  typedef struct packed {
+    lpn_t lpn;
+    version_t version;
+    wb_slot_t slot;
+    stream_e stream;
+  } host_page_t;
+
+  // FLASH READS
+  typedef struct packed {
+    ctx_t ctx;
+    ppa_t ppa;
+    frame_t dest;
+    epoch_t epoch;
+    logic whole_page;  // map-page load: all four slots of the plane page
+  } flash_read_t;
+
+  typedef struct packed {
+    ctx_t ctx;
+    fs_status_e status;
+    token_t token;
+  } flash_read_done_t;
+
+  // PROGRAMS
+  typedef struct packed {
+    prog_id_t prog;
+    stream_e stream;
+    sb_t sb;
+    page_t page;
+    die_t die;
+    logic [3:0] plane_mask;
+  } prog_req_t;
+
+  typedef struct packed {
+    prog_id_t prog;
+    logic [MM_BEAT_W-1:0] beat;  // plane * 4 + slot
+  } prog_beat_req_t;
+
+  typedef struct packed {
+    prog_id_t prog;
+    logic [MM_BEAT_W-1:0] beat;
+    fw_slot_t slot;
+  } prog_beat_t;
+
+  typedef struct packed {
+    prog_id_t prog;
+    fs_status_e status;
+    logic [3:0] fail_mask;
+  } prog_done_t;
+
+  // ERASES
+  typedef struct packed {
+    ctx_t ctx;
+    sb_t sb;
+    die_t die;
+    logic [3:0] plane_mask;
+  } erase_req_t;
+
+  typedef struct packed {
+    ctx_t ctx;
+    fs_status_e status;
+    logic [3:0] fail_mask;
+  } erase_done_t;
+
+  // PHYSICAL BLOCK LOOKUP
+  typedef struct packed {
+    op_id_t tag;
+    sb_t sb;
+    die_t die;
+    page_t page;
+  } pblock_req_t;
+
+  typedef struct packed {
+    op_id_t tag;
+    pblock_t [3:0] block;
+  } pblock_rsp_t;
+
+  // DIRECTORY
+  typedef struct packed {
+    miss_id_t miss;
+    mpn_t mpn;
+  } gtd_lookup_t;
+
+  // ppa is the first slot of the plane page holding the map page, or unmapped if never written.
+  typedef struct packed {
+    miss_id_t miss;
+    ppa_t ppa;
+    epoch_t epoch;
+  } gtd_loc_t;
+
+  // WRITE-BACK
+  typedef struct packed {
+    mpn_t mpn;
+    cslot_t cslot;
+  } map_wb_t;
+
+  typedef struct packed {
+    mpn_t mpn;
+    cslot_t cslot;
+    ppa_t ppa;  // first slot of the new plane page
+  } map_wb_done_t;
+
+  // SUPERBLOCK TAKE
+  typedef struct packed {
+    stream_e stream;
+    sb_t sb;
+  } sb_grant_t;
+
+  // CONFIGURATION FROM THE REGISTERS
+  typedef struct packed {
+    logic enable;
+    logic [MM_DRAM_ADDR_W-1:0] cache_base;
+    logic [MM_DRAM_ADDR_W-1:0] dir_base;
+    logic [MM_DRAM_ADDR_W-1:0] blk_base;
+    logic [MM_DRAM_ADDR_W-1:0] summary_base;
+    logic [MM_DRAM_ADDR_W-1:0] gc_base;
+    logic [MM_DRAM_ADDR_W-1:0] journal_base;
+    logic [MM_DRAM_ADDR_W-1:0] wb_base;
+    logic [MM_WB_SLOT_W-1:0] wb_slots;
+    logic [MM_PAGE_COUNT_W-1:0] cold_pages;
+    logic [15:0] pad_timeout;
+    logic [4:0] dirty_ways;
+    logic [MM_SB_W:0] free_low;
+    logic [MM_SB_W:0] free_critical;
+    logic [3:0] die_cap;
+    logic [15:0] wear_threshold;
+  } cfg_t;
+
+  // STATISTICS EVENTS (pulses, at most one of each kind per cycle)
+  typedef struct packed {
+    logic command;
+    logic page_op;
+    logic map_hit;
+    logic map_miss;
+    logic writeback;
+    logic programmed;
+    logic flash_read;
+    logic [MM_BEAT_W:0] slots;  // slots programmed by this program
+    stream_e slots_stream;
+  } stat_t;
+
+  // INTERRUPT EVENTS
+  typedef struct packed {
+    logic pool_empty;
+    logic read_unc;
+    lpn_t read_unc_lpn;
+    logic map_unc;
+    logic program_fail;
+    logic erase_fail;
+  } irq_event_t;
+
+  // MM_SCHED LOCAL TYPES
+  // Per-die queue classes, in the order a die serves them
+  typedef enum logic [1:0] {
+    SCHED_MAP_READ     = 2'd0,
+    SCHED_HOST_READ    = 2'd1,
+    SCHED_MAP_PROGRAM  = 2'd2,
+    SCHED_HOST_PROGRAM = 2'd3
+  } sched_class_e;
+
+  // ctx holds the requester context of a read and the prog id of a program.
+  typedef struct packed {
+    sched_class_e op_class;
+    ctx_t ctx;
+    sb_t sb;
+    page_t page;
+    logic [MM_PLANE_W-1:0] plane;
+    logic [MM_SLOT_W-1:0] slot;
+    logic whole_page;
+    logic [3:0] plane_mask;
+    frame_t dest;
+  } sched_entry_t;
+
+  typedef struct packed {
+    sched_entry_t entry;
+    die_t die;
+  } sched_build_t;
+
+  typedef struct packed {
+    sched_class_e op_class;
+    ctx_t ctx;
+    die_t die;
+  } sched_route_t;
+
+  // MM_CMD AND MM_CSR LOCAL TYPES
+  localparam int unsigned MM_CMD_OP_W = $clog2(MM_XLT_CREDITS_CMD);  // page-operation id
+
+  typedef logic [MM_CMD_OP_W-1:0] cmd_op_t;
+
+  typedef enum logic [1:0] {
+    CMD_PAGE_READ  = 2'd0,
+    CMD_PAGE_WRITE = 2'd1,
+    CMD_PAGE_TRIM  = 2'd2
+  } cmd_page_kind_e;
+
+  // place is the DRAM frame of the next page for a read and its write-buffer slot for a write.
+  typedef struct packed {
+    cmd_tag_t tag;
+    cmd_page_kind_e kind;
+    lpn_t lpn;
+    logic [MM_PAGE_COUNT_W-1:0] page;
+    logic [MM_PAGE_COUNT_W-1:0] remaining;
+    logic [MM_WB_SLOT_W-1:0] place;
+    stream_e stream;
+  } cmd_active_t;
+
+  typedef struct packed {
+    logic [MM_WB_SLOT_W-1:0] place;
+    stream_e stream;
+  } cmd_op_meta_t;
+
+  typedef struct packed {
+    cmd_tag_t tag;
+    logic [MM_PAGE_COUNT_W-1:0] page;
+    lpn_t lpn;
+  } cmd_op_owner_t;
+
+  typedef enum logic [1:0] {
+    CMD_EVENT_DONE = 2'd0,
+    CMD_EVENT_ZERO = 2'd1,
+    CMD_EVENT_WB   = 2'd2,
+    CMD_EVENT_UNC  = 2'd3
+  } cmd_event_kind_e;
+
+  typedef struct packed {
+    cmd_op_t op;
+    cmd_event_kind_e kind;
+    wb_slot_t slot;
+  } cmd_event_t;
+
+  // MM_ALLOC LOCAL TYPES
+  localparam int unsigned MM_UNIT_SLOTS_MAX = 16;  // slots of a four-plane program unit
+
+  typedef enum logic [1:0] {
+    ALLOC_KIND_DATA    = 2'd0,
+    ALLOC_KIND_MAP     = 2'd1,
+    ALLOC_KIND_SUMMARY = 2'd2
+  } alloc_kind_e;
+
+  // fill counts the data or map slots of the unit, so beats at or above it are pads.
+  typedef struct packed {
+    stream_e stream;
+    sb_t sb;
+    page_t page;
+    die_t die;
+    logic [MM_BEAT_W:0] fill;
+  } alloc_unit_t;
+
+  // aux is the write-buffer slot of a host page or the cache slot of a map page.
+  typedef struct packed {
+    logic [MM_LPN_W-1:0] id;
+    version_t version;
+    logic [MM_WB_SLOT_W-1:0] aux;
+  } alloc_slot_t;
+
+  typedef struct packed {
+    stream_e stream;
+    logic [MM_PAGE_W+MM_DIE_W-1:0] unit;  // page * DIES + die
+    logic [MM_UNIT_SLOTS_MAX-1:0][31:0] ids;
+  } alloc_summary_t;
+
+  // MM_GTD AND MM_BLK LOCAL TYPES
+  typedef struct packed {
+    sb_t sb;
+    die_t die;
+    logic [MM_PLANE_W-1:0] plane;
+  } blk_remap_t;
+
+  typedef enum logic [1:0] {
+    SB_FREE     = 2'd0,
+    SB_OPEN     = 2'd1,
+    SB_CLOSED   = 2'd2,
+    SB_RESERVED = 2'd3
+  } sb_state_e;
+
+  typedef struct packed {
+    sb_state_e state;
+    stream_e stream;
+    logic [MM_ERASE_W-1:0] erase;
+  } sb_info_t;
+
+  // MM_XLT AND MM_MSHR LOCAL TYPES
+  localparam int unsigned MM_PIN_W = 8;  // a LOADING way keeps its miss id here
+  localparam int unsigned MM_WB_CREDITS = 64;  // map write-backs between start and done
+  localparam int unsigned MM_XLT_UPDATES = 16;  // updates past the tag compare
+  localparam int unsigned MM_XLT_UPDATE_W = $clog2(MM_XLT_UPDATES);
+
+  typedef enum logic [1:0] {
+    TAG_INVALID  = 2'd0,
+    TAG_LOADING  = 2'd1,
+    TAG_RESIDENT = 2'd2,
+    TAG_WRITING  = 2'd3
+  } tag_state_e;
+
+  typedef struct packed {
+    mpn_t mpn;
+    tag_state_e state;
+    logic dirty;
+    logic [MM_PIN_W-1:0] pin;
+  } tag_way_t;
+
+  typedef tag_way_t [MM_CACHE_WAYS-1:0] tag_row_t;
+
+  typedef enum logic [1:0] {
+    MSHR_OP_REPLAY    = 2'd0,
+    MSHR_OP_FILL_DONE = 2'd1,
+    MSHR_OP_UNPIN     = 2'd2,
+    MSHR_OP_WB_DONE   = 2'd3
+  } mshr_op_e;
+
+  // unc installs the filled page dirty; req is used by a replay only.
+  typedef struct packed {
+    mshr_op_e kind;
+    cslot_t cslot;
+    logic unc;
+    xlt_req_t req;
+  } mshr_op_t;
+
+  typedef enum logic [1:0] {
+    MISS_TAKE     = 2'd0,
+    MISS_COALESCE = 2'd1,
+    MISS_PARK     = 2'd2
+  } miss_kind_e;
+
+  // A ring entry is a lookup read, or the line read of the update in table slot slot.
+  typedef struct packed {
+    logic update;
+    logic [MM_XLT_UPDATE_W-1:0] slot;
+    requester_e src;
+    ctx_t ctx;
+    lpn_t lpn;
+  } xlt_ring_entry_t;
+
+  // A park with any_set goes to the shared retry list instead of the list of its set.
+  typedef struct packed {
+    miss_kind_e kind;
+    miss_id_t miss;
+    cslot_t cslot;
+    mpn_t mpn;
+    fence_t take;
+    logic any_set;
+    xlt_req_t req;
+  } xlt_miss_t;
+
+  // GEOMETRY HELPERS
+  function automatic int unsigned mm_log2(int unsigned value);
+    int unsigned result = 0;
+    while ((32'd1 << result) < value) result++;
+    return result;
+  endfunction
+
+  function automatic logic mm_is_pow2(int unsigned value);
+    return value != 0 && (value & (value - 1)) == 0;
+  endfunction
+
+  function automatic logic mm_geometry_ok(int unsigned channels, int unsigned ways,
+                                          int unsigned planes, int unsigned pages_per_block,
+                                          int unsigned superblocks, int unsigned cache_slots,
+                                          int unsigned logical_pages);
+    int unsigned slot_bits;
+    slot_bits = MM_SLOT_W + mm_log2(planes) + mm_log2(channels * ways) +
+        mm_log2(pages_per_block) + mm_log2(superblocks);
+    return mm_is_pow2(channels) && mm_is_pow2(ways) && mm_is_pow2(planes) &&
+        mm_is_pow2(pages_per_block) && mm_is_pow2(superblocks) && mm_is_pow2(cache_slots) &&
+        channels >= 4 && channels <= 32 && ways >= 1 && ways <= 8 && planes >= 1 && planes <= 4 &&
+        cache_slots >= 1024 && cache_slots <= 65536 && pages_per_block <= 256 &&
+        superblocks <= 4096 && slot_bits <= MM_PPA_W && logical_pages > 0 &&
+        logical_pages < (32'd1 << slot_bits) - 2;
+  endfunction
+
+  // PPA FIELDS (slot, plane, die, page, superblock from least significant up)
+  function automatic logic [MM_PLANE_W-1:0] mm_ppa_plane(ppa_t ppa, int unsigned plane_w);
+    return MM_PLANE_W'((32'(ppa) >> MM_SLOT_W) & ((32'd1 << plane_w) - 1));
+  endfunction
+
+  function automatic die_t mm_ppa_die(ppa_t ppa, int unsigned plane_w, int unsigned die_w);
+    return MM_DIE_W'((32'(ppa) >> (MM_SLOT_W + plane_w)) & ((32'd1 << die_w) - 1));
+  endfunction
+
+  function automatic page_t mm_ppa_page(ppa_t ppa, int unsigned plane_w, int unsigned die_w,
+                                        int unsigned page_w);
+    return MM_PAGE_W'((32'(ppa) >> (MM_SLOT_W + plane_w + die_w)) & ((32'd1 << page_w) - 1));
+  endfunction
+
+  function automatic sb_t mm_ppa_sb(ppa_t ppa, int unsigned plane_w, int unsigned die_w,
+                                    int unsigned page_w);
+    return MM_SB_W'(ppa >> (MM_SLOT_W + plane_w + die_w + page_w));
+  endfunction
+
+  function automatic ppa_t mm_ppa_make(sb_t sb, page_t page, die_t die,
+                                       logic [MM_PLANE_W-1:0] plane,
+                                       logic [MM_SLOT_W-1:0] slot, int unsigned plane_w,
+                                       int unsigned die_w, int unsigned page_w);
+    ppa_t ppa;
+    ppa = MM_PPA_W'(sb);
+    ppa = (ppa << page_w) | MM_PPA_W'(page & ((32'd1 << page_w) - 1));
+    ppa = (ppa << die_w) | MM_PPA_W'(die & ((32'd1 << die_w) - 1));
+    ppa = (ppa << plane_w) | MM_PPA_W'(plane & ((32'd1 << plane_w) - 1));
+    ppa = (ppa << MM_SLOT_W) | MM_PPA_W'(slot);
+    return ppa;
+  endfunction
+
+  function automatic mpn_t mm_lpn_mpn(lpn_t lpn);
+    return MM_MPN_W'(lpn >> MM_MAP_INDEX_W);
+  endfunction
+
+endpackage
