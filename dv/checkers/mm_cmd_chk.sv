@@ -1,0 +1,171 @@
+// Port, credit and bookkeeping checks for mm_cmd.
+module mm_cmd_chk
+  import mm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic         s_cmd_tvalid,
+    input logic         s_cmd_tready,
+    input logic [127:0] s_cmd_tdata,
+    input logic         m_cpl_tvalid,
+    input logic         m_cpl_tready,
+    input logic [127:0] m_cpl_tdata,
+
+    input logic     cmd_xlt_req_valid,
+    input logic     cmd_xlt_req_ready,
+    input xlt_req_t cmd_xlt_req,
+    input logic     xlt_cmd_rsp_valid,
+    input logic     cmd_xlt_wbdone_valid,
+    input wb_slot_t cmd_xlt_wbdone_slot,
+    input logic     xlt_cmd_release_valid,
+    input logic     xlt_cmd_release_ready,
+    input wb_slot_t xlt_cmd_release_slot,
+
+    input logic        cmd_sched_read_valid,
+    input logic        cmd_sched_read_ready,
+    input flash_read_t cmd_sched_read,
+    input logic        sched_cmd_read_done_valid,
+
+    input logic cmd_alloc_page_valid,
+    input logic alloc_cmd_credit,
+    input logic csr_all_ready,
+    input logic cmd_csr_init_done,
+
+    // internal
+    input logic                       op_write_valid,
+    input cmd_op_t                    op_write_id,
+    input logic                       op_free_valid,
+    input cmd_op_t                    op_free_id,
+    input logic                       tag_free_valid,
+    input cmd_tag_t                   tag_free,
+    input logic     [MM_COMMANDS-1:0] busy_q,
+    input logic                       done_out_push,
+    input logic                       done_out_in_ready
+);
+
+  localparam int unsigned OPS = MM_XLT_CREDITS_CMD;
+
+  cpl_desc_t cpl;
+  logic cpl_accepted;
+  logic wb_expected;
+  int xlt_outstanding_q;
+  int alloc_outstanding_q;
+  int reads_outstanding_q;
+  logic [OPS-1:0] ops_in_use_q;
+
+  assign cpl = cpl_desc_t'(m_cpl_tdata);
+  assign cpl_accepted = m_cpl_tvalid && m_cpl_tready;
+  assign wb_expected = cpl_accepted &&
+      (cpl.kind == CPL_READ_WB || (cpl.kind == CPL_CMD_DONE && cpl.action == ACT_WB));
+
+  // COMMAND PORT
+  command_held :
+  assert property (@(posedge clk) disable iff (!rst_n) s_cmd_tvalid && !s_cmd_tready |=> s_cmd_tvalid && $stable(
+      s_cmd_tdata
+  ));
+
+  no_command_before_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) s_cmd_tready |-> csr_all_ready && cmd_csr_init_done);
+
+  // COMPLETION PORT
+  completion_held :
+  assert property (@(posedge clk) disable iff (!rst_n) m_cpl_tvalid && !m_cpl_tready |=> m_cpl_tvalid && $stable(
+      m_cpl_tdata
+  ));
+
+  completion_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_cpl_tvalid |-> !$isunknown(m_cpl_tdata));
+
+  completion_reserved_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) m_cpl_tvalid |-> cpl.reserved == '0);
+
+  wbdone_with_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_xlt_wbdone_valid == wb_expected);
+
+  wbdone_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_xlt_wbdone_valid |-> cmd_xlt_wbdone_slot == cpl.wb_slot);
+
+  release_held :
+  assert property (@(posedge clk) disable iff (!rst_n) xlt_cmd_release_valid && !xlt_cmd_release_ready |=> xlt_cmd_release_valid && $stable(
+      xlt_cmd_release_slot
+  ));
+
+  // REQUESTS TO MM_XLT AND MM_SCHED
+  request_held :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_xlt_req_valid && !cmd_xlt_req_ready |=> cmd_xlt_req_valid && $stable(
+      cmd_xlt_req
+  ));
+
+  request_from_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_xlt_req_valid |-> cmd_xlt_req.src == REQ_CMD && cmd_xlt_req.op != XOP_CAS);
+
+  read_held :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_sched_read_valid && !cmd_sched_read_ready |=> cmd_sched_read_valid && $stable(
+      cmd_sched_read
+  ));
+
+  read_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_sched_read_valid |-> !cmd_sched_read.whole_page);
+
+  // CREDITS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xlt_outstanding_q   <= 0;
+      alloc_outstanding_q <= 0;
+      reads_outstanding_q <= 0;
+    end else begin
+      xlt_outstanding_q <= xlt_outstanding_q + int'(cmd_xlt_req_valid && cmd_xlt_req_ready) -
+          int'(xlt_cmd_rsp_valid);
+      alloc_outstanding_q <= alloc_outstanding_q + int'(cmd_alloc_page_valid) -
+          int'(alloc_cmd_credit);
+      reads_outstanding_q <= reads_outstanding_q +
+          int'(cmd_sched_read_valid && cmd_sched_read_ready) - int'(sched_cmd_read_done_valid);
+    end
+  end
+
+  xlt_credits :
+  assert property (@(posedge clk) disable iff (!rst_n) xlt_outstanding_q >= 0 && xlt_outstanding_q <= int'(MM_XLT_CREDITS_CMD));
+
+  alloc_credits :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_outstanding_q >= 0 && alloc_outstanding_q <= int'(MM_ALLOC_CREDITS));
+
+  reads_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_outstanding_q >= 0 && reads_outstanding_q <= int'(OPS));
+
+  // PAGE-OPERATION IDS
+  // An id is handed out only while free and returned only while in use, so no page is lost or
+  // counted twice.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ops_in_use_q <= '0;
+    end else begin
+      if (op_write_valid) ops_in_use_q[op_write_id] <= 1'b1;
+      if (op_free_valid) ops_in_use_q[op_free_id] <= 1'b0;
+    end
+  end
+
+  op_issued_free :
+  assert property (@(posedge clk) disable iff (!rst_n) op_write_valid |-> !ops_in_use_q[op_write_id]);
+
+  op_freed_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) op_free_valid |-> ops_in_use_q[op_free_id]);
+
+  op_id_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) op_write_valid |-> 32'(op_write_id) < OPS);
+
+  // TAGS
+  tag_freed_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_free_valid |-> busy_q[tag_free]);
+
+  completion_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) done_out_push |-> done_out_in_ready);
+
+  // COVERAGE
+  carried_action :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_accepted && cpl.kind == CPL_CMD_DONE && cpl.action != ACT_NONE);
+
+  credits_exhausted :
+  cover property (@(posedge clk) disable iff (!rst_n) xlt_outstanding_q == int'(MM_XLT_CREDITS_CMD));
+
+endmodule

@@ -1,0 +1,91 @@
+#ifndef MM_REGS_H
+#define MM_REGS_H
+
+/* Register offsets from the APB base, 32-bit registers */
+#define MM_REG_ID                 0x000u
+#define MM_REG_CTRL               0x004u
+#define MM_REG_STATUS             0x008u
+#define MM_REG_IRQ_STATUS         0x00Cu
+#define MM_REG_IRQ_ENABLE         0x010u
+#define MM_REG_UNC_LPN            0x014u
+#define MM_REG_FREE_COUNT         0x018u
+#define MM_REG_CACHE_BASE_LO      0x020u
+#define MM_REG_CACHE_BASE_HI      0x024u
+#define MM_REG_DIR_BASE_LO        0x028u
+#define MM_REG_DIR_BASE_HI        0x02Cu
+#define MM_REG_BLK_BASE_LO        0x030u
+#define MM_REG_BLK_BASE_HI        0x034u
+#define MM_REG_SUMMARY_BASE_LO    0x038u
+#define MM_REG_SUMMARY_BASE_HI    0x03Cu
+#define MM_REG_GC_BASE_LO         0x040u
+#define MM_REG_GC_BASE_HI         0x044u
+#define MM_REG_JOURNAL_BASE_LO    0x048u
+#define MM_REG_JOURNAL_BASE_HI    0x04Cu
+#define MM_REG_WB_BASE_LO         0x050u
+#define MM_REG_WB_BASE_HI         0x054u
+#define MM_REG_WB_SLOTS           0x058u
+#define MM_REG_COLD_PAGES         0x05Cu
+#define MM_REG_PAD_TIMEOUT        0x060u
+#define MM_REG_DIRTY_WAYS         0x064u
+#define MM_REG_FREE_LOW           0x068u
+#define MM_REG_FREE_CRITICAL      0x06Cu
+#define MM_REG_DIE_CAP            0x070u
+#define MM_REG_WEAR_THRESHOLD     0x074u
+
+/* Statistics counters, 32-bit wrapping, any write clears */
+#define MM_REG_STAT_COMMANDS      0x100u
+#define MM_REG_STAT_PAGE_OPS      0x104u
+#define MM_REG_STAT_MAP_HITS      0x108u
+#define MM_REG_STAT_MAP_MISSES    0x10Cu
+#define MM_REG_STAT_WRITEBACKS    0x110u
+#define MM_REG_STAT_PROGRAMS      0x114u
+#define MM_REG_STAT_FLASH_READS   0x118u
+#define MM_REG_STAT_SLOTS_HOT     0x11Cu
+#define MM_REG_STAT_SLOTS_COLD    0x120u
+#define MM_REG_STAT_SLOTS_GC      0x124u
+#define MM_REG_STAT_SLOTS_MAP     0x128u
+
+/* ID */
+#define MM_ID_VALUE               0x4D4D0001u
+
+/* CTRL */
+#define MM_CTRL_ENABLE            (1u << 0)
+#define MM_CTRL_FORMAT            (1u << 1) /* write 1 to start, reads 0 */
+
+/* STATUS */
+#define MM_STATUS_INIT_DONE       (1u << 0)
+#define MM_STATUS_FORMAT_BUSY     (1u << 1)
+#define MM_STATUS_FORMAT_DONE     (1u << 2) /* sticky until reset */
+#define MM_STATUS_READY           (1u << 3)
+
+/* IRQ_STATUS (write 1 to clear) and IRQ_ENABLE */
+#define MM_IRQ_POOL_EMPTY         (1u << 0)
+#define MM_IRQ_READ_UNC           (1u << 1)
+#define MM_IRQ_MAP_UNC            (1u << 2)
+#define MM_IRQ_PROGRAM_FAIL       (1u << 3)
+#define MM_IRQ_ERASE_FAIL         (1u << 4)
+#define MM_IRQ_ALL                0x1Fu
+
+/* Field widths */
+#define MM_BASE_HI_MASK           0xFFu       /* address bits 39:32 */
+#define MM_WB_SLOTS_MASK          0x7FFFFFFFu
+#define MM_COLD_PAGES_MASK        0xFFFFu
+#define MM_PAD_TIMEOUT_MASK       0xFFFFu
+#define MM_DIRTY_WAYS_MASK        0x1Fu
+#define MM_FREE_LOW_MASK          0x1FFFu
+#define MM_FREE_CRITICAL_MASK     0x1FFFu
+#define MM_DIE_CAP_MASK           0xFu
+#define MM_WEAR_THRESHOLD_MASK    0xFFFFu
+#define MM_UNC_LPN_MASK           0x7FFFFFFFu
+#define MM_FREE_COUNT_MASK        0x1FFFu
+
+/* Reset values */
+#define MM_COLD_PAGES_RESET       32u
+#define MM_PAD_TIMEOUT_RESET      4096u
+#define MM_DIRTY_WAYS_RESET       8u
+#define MM_FREE_LOW_RESET         8u
+#define MM_FREE_CRITICAL_RESET    6u
+#define MM_DIE_CAP_RESET          2u
+#define MM_WEAR_THRESHOLD_RESET   64u
+
+#endif

@@ -1,0 +1,402 @@
+// Counts finished pages per command, orders flushes and queues the completion descriptors.
+module mm_cmd_done
+  import mm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                           accept_valid,
+    input cmd_tag_t                       accept_tag,
+    input logic     [MM_PAGE_COUNT_W-1:0] accept_count,
+    input logic                           accept_update,
+
+    input  logic     flush_valid,
+    input  cmd_tag_t flush_tag,
+    output logic     flush_ready,
+
+    input logic          op_write_valid,
+    input cmd_op_t       op_write_id,
+    input cmd_op_owner_t op_write_owner,
+
+    input  logic       rsp_event_valid,
+    output logic       rsp_event_ready,
+    input  cmd_event_t rsp_event,
+    input  logic       flash_event_valid,
+    output logic       flash_event_ready,
+    input  cmd_event_t flash_event,
+
+    output logic    op_free_valid,
+    output cmd_op_t op_free_id,
+
+    output logic     tag_free_valid,
+    output cmd_tag_t tag_free,
+
+    output logic      cpl_valid,
+    input  logic      cpl_ready,
+    output cpl_desc_t cpl,
+
+    output logic read_unc_valid,
+    output lpn_t read_unc_lpn
+);
+
+  localparam int unsigned EPOCHS = 32;
+  localparam int unsigned EPOCH_W = $clog2(EPOCHS);
+  localparam int unsigned FLUSHES = 32;
+  localparam int unsigned PENDING_W = $clog2(MM_COMMANDS + 1);
+  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+
+  typedef logic [EPOCH_W-1:0] epoch_t;
+
+  typedef struct packed {
+    logic [MM_PAGE_COUNT_W-1:0] count;
+    logic update;
+    epoch_t epoch;
+  } context_t;
+
+  typedef struct packed {
+    logic [MM_PAGE_COUNT_W-1:0] done;
+    logic unc;
+  } progress_t;
+
+  typedef struct packed {
+    cmd_tag_t tag;
+    epoch_t   epoch;
+  } flush_entry_t;
+
+  // Room is reserved before anything is pushed, which leaves these outputs unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(FLUSHES+1)-1:0] flush_count;
+  logic flush_almost_full;
+  logic out_in_ready;
+  logic out_almost_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // EPOCH STATE
+  epoch_t current_epoch_q;
+  logic [PENDING_W-1:0] pending_q[EPOCHS];
+  logic flush_merge;
+  logic flush_push;
+  logic flush_in_ready;
+  logic flush_out_valid;
+  logic flush_pop;
+  flush_entry_t flush_head;
+  logic epoch_room;
+  logic flush_due;
+  logic flush_finish;
+
+  // PIPELINE
+  logic pick_flash_q;
+  logic pick_rsp;
+  logic pick_flash;
+  logic pick;
+  cmd_event_t pick_event;
+
+  logic d1_valid_q;
+  cmd_event_t d1_event_q;
+  cmd_op_owner_t d1_owner;
+  logic [$bits(cmd_op_owner_t)-1:0] d1_owner_bits;
+
+  logic d2_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  cmd_event_t d2_event_q;  // operation id already freed
+  /* verilator lint_on UNUSEDSIGNAL */
+  cmd_op_owner_t d2_owner_q;
+  context_t d2_context;
+  logic [$bits(context_t)-1:0] d2_context_bits;
+  progress_t d2_progress_ram;
+  logic [$bits(progress_t)-1:0] d2_progress_bits;
+  progress_t d2_progress_old;
+  progress_t d2_progress_new;
+  logic d2_last;
+
+  logic written_valid_q;
+  cmd_tag_t written_tag_q;
+  progress_t written_progress_q;
+
+  logic [MM_COMMANDS-1:0] fresh_q;
+
+  // OUTPUT QUEUE
+  logic out_push;
+  cpl_desc_t out_entry;
+  logic [OUT_COUNT_W-1:0] out_count;
+  logic [OUT_COUNT_W+1:0] out_reserved;
+
+  // EVENT PICK
+  // Room for every event already in the pipeline is reserved before a new one is picked, so the
+  // pipeline never stalls and the RAM outputs need no holding register.
+  assign out_reserved = (OUT_COUNT_W + 2)'(out_count) + (OUT_COUNT_W + 2)'(d1_valid_q) +
+      (OUT_COUNT_W + 2)'(d2_valid_q);
+  assign pick = (out_reserved < (OUT_COUNT_W + 2)'(OUT_DEPTH)) && !flush_due &&
+      (rsp_event_valid || flash_event_valid);
+  assign pick_flash = pick && flash_event_valid && (pick_flash_q || !rsp_event_valid);
+  assign pick_rsp = pick && !pick_flash;
+  assign pick_event = pick_flash ? flash_event : rsp_event;
+  assign rsp_event_ready = pick_rsp;
+  assign flash_event_ready = pick_flash;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_flash_q <= 1'b0;
+    end else if (pick) begin
+      pick_flash_q <= !pick_flash;
+    end
+  end
+
+  // STAGE 1: OWNER OF THE OPERATION
+  mm_ram_1r1w #(
+      .DEPTH(MM_XLT_CREDITS_CMD),
+      .WIDTH($bits(cmd_op_owner_t))
+  ) u_owner (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (pick),
+      .rd_addr(pick_event.op),
+      .rd_data(d1_owner_bits),
+      .wr_en  (op_write_valid),
+      .wr_addr(op_write_id),
+      .wr_data(op_write_owner)
+  );
+
+  assign d1_owner = cmd_op_owner_t'(d1_owner_bits);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d1_valid_q <= 1'b0;
+    end else begin
+      d1_valid_q <= pick;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick) begin
+      d1_event_q <= pick_event;
+    end
+  end
+
+  assign op_free_valid = d1_valid_q;
+  assign op_free_id = d1_event_q.op;
+
+  // STAGE 2: COMMAND PROGRESS
+  mm_ram_1r1w #(
+      .DEPTH(MM_COMMANDS),
+      .WIDTH($bits(context_t))
+  ) u_context (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (d1_valid_q),
+      .rd_addr(d1_owner.tag),
+      .rd_data(d2_context_bits),
+      .wr_en  (accept_valid),
+      .wr_addr(accept_tag),
+      .wr_data({accept_count, accept_update, current_epoch_q})
+  );
+
+  mm_ram_1r1w #(
+      .DEPTH(MM_COMMANDS),
+      .WIDTH($bits(progress_t))
+  ) u_progress (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (d1_valid_q),
+      .rd_addr(d1_owner.tag),
+      .rd_data(d2_progress_bits),
+      .wr_en  (d2_valid_q),
+      .wr_addr(d2_owner_q.tag),
+      .wr_data(d2_progress_new)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d2_valid_q <= 1'b0;
+    end else begin
+      d2_valid_q <= d1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (d1_valid_q) begin
+      d2_event_q <= d1_event_q;
+      d2_owner_q <= d1_owner;
+    end
+  end
+
+  assign d2_context = context_t'(d2_context_bits);
+  assign d2_progress_ram = progress_t'(d2_progress_bits);
+
+  // A new command starts from zero without a RAM write, and the progress written in the previous
+  // cycle is forwarded because the RAM read of that cycle returned the old word.
+  always_comb begin
+    if (fresh_q[d2_owner_q.tag]) begin
+      d2_progress_old = '0;
+    end else if (written_valid_q && written_tag_q == d2_owner_q.tag) begin
+      d2_progress_old = written_progress_q;
+    end else begin
+      d2_progress_old = d2_progress_ram;
+    end
+    d2_progress_new.done = d2_progress_old.done + MM_PAGE_COUNT_W'(1);
+    d2_progress_new.unc  = d2_progress_old.unc || (d2_event_q.kind == CMD_EVENT_UNC);
+  end
+
+  assign d2_last = d2_progress_new.done == d2_context.count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_valid_q <= 1'b0;
+    end else begin
+      written_valid_q <= d2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (d2_valid_q) begin
+      written_tag_q <= d2_owner_q.tag;
+      written_progress_q <= d2_progress_new;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q <= '0;
+    end else begin
+      for (int tag = 0; tag < MM_COMMANDS; tag++) begin
+        if (accept_valid && accept_tag == MM_CMD_TAG_W'(tag)) begin
+          fresh_q[tag] <= 1'b1;
+        end else if (d2_valid_q && d2_owner_q.tag == MM_CMD_TAG_W'(tag)) begin
+          fresh_q[tag] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // FLUSH ORDERING
+  // Writes and trims count into the open epoch, and a flush closes it. A flush completes when its
+  // epoch has drained, since the flush ahead of it already waited for every older epoch. A flush
+  // that finds the open epoch empty shares the epoch of the flush before it.
+  assign flush_merge = pending_q[current_epoch_q] == '0;
+  assign epoch_room  = !flush_out_valid || (current_epoch_q + EPOCH_W'(1) != flush_head.epoch);
+  assign flush_ready = flush_in_ready && (flush_merge || epoch_room);
+  assign flush_push  = flush_valid && flush_ready;
+
+  mm_fifo #(
+      .WIDTH($bits(flush_entry_t)),
+      .DEPTH(FLUSHES)
+  ) u_flushes (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (flush_push),
+      .in_ready   (flush_in_ready),
+      .in_data    ({flush_tag, flush_merge ? current_epoch_q - EPOCH_W'(1) : current_epoch_q}),
+      .out_valid  (flush_out_valid),
+      .out_ready  (flush_pop),
+      .out_data   (flush_head),
+      .count      (flush_count),
+      .almost_full(flush_almost_full)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      current_epoch_q <= '0;
+    end else if (flush_push && !flush_merge) begin
+      current_epoch_q <= current_epoch_q + EPOCH_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int epoch = 0; epoch < EPOCHS; epoch++) begin
+        pending_q[epoch] <= '0;
+      end
+    end else begin
+      for (int epoch = 0; epoch < EPOCHS; epoch++) begin
+        if ((accept_valid && accept_update && current_epoch_q == EPOCH_W'(epoch)) !=
+            (d2_valid_q && d2_last && d2_context.update && d2_context.epoch == EPOCH_W'(epoch)))
+        begin
+          if (accept_valid && accept_update && current_epoch_q == EPOCH_W'(epoch)) begin
+            pending_q[epoch] <= pending_q[epoch] + PENDING_W'(1);
+          end else begin
+            pending_q[epoch] <= pending_q[epoch] - PENDING_W'(1);
+          end
+        end
+      end
+    end
+  end
+
+  // A due flush stops new events until the pipeline has drained, so its completion queues behind
+  // the completions of the writes it waited for and a steady event stream cannot starve it.
+  assign flush_due = flush_out_valid && pending_q[flush_head.epoch] == '0;
+  assign flush_finish = flush_due && !d1_valid_q && !d2_valid_q &&
+      (out_count < OUT_COUNT_W'(OUT_DEPTH));
+  assign flush_pop = flush_finish;
+
+  // COMPLETIONS
+  always_comb begin
+    out_push = 1'b0;
+    out_entry = '0;
+    out_entry.tag = d2_owner_q.tag;
+    if (d2_valid_q) begin
+      if (d2_last) begin
+        out_push = 1'b1;
+        out_entry.kind = CPL_CMD_DONE;
+        out_entry.status = d2_progress_new.unc ? ST_UNCORRECTABLE : ST_OK;
+        if (d2_event_q.kind == CMD_EVENT_ZERO) begin
+          out_entry.action = ACT_ZERO;
+          out_entry.page   = d2_owner_q.page;
+        end else if (d2_event_q.kind == CMD_EVENT_WB) begin
+          out_entry.action = ACT_WB;
+          out_entry.page = d2_owner_q.page;
+          out_entry.wb_slot = d2_event_q.slot;
+        end
+      end else if (d2_event_q.kind == CMD_EVENT_ZERO) begin
+        out_push = 1'b1;
+        out_entry.kind = CPL_READ_ZERO;
+        out_entry.page = d2_owner_q.page;
+      end else if (d2_event_q.kind == CMD_EVENT_WB) begin
+        out_push = 1'b1;
+        out_entry.kind = CPL_READ_WB;
+        out_entry.page = d2_owner_q.page;
+        out_entry.wb_slot = d2_event_q.slot;
+      end
+    end else if (flush_finish) begin
+      out_push = 1'b1;
+      out_entry.kind = CPL_CMD_DONE;
+      out_entry.tag = flush_head.tag;
+      out_entry.status = ST_OK;
+    end
+  end
+
+  mm_fifo #(
+      .WIDTH($bits(cpl_desc_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (out_push),
+      .in_ready   (out_in_ready),
+      .in_data    (out_entry),
+      .out_valid  (cpl_valid),
+      .out_ready  (cpl_ready),
+      .out_data   (cpl),
+      .count      (out_count),
+      .almost_full(out_almost_full)
+  );
+
+  assign tag_free_valid = (d2_valid_q && d2_last) || flush_finish;
+  assign tag_free = d2_valid_q ? d2_owner_q.tag : flush_head.tag;
+
+  // UNCORRECTABLE READ REPORT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_unc_valid <= 1'b0;
+    end else begin
+      read_unc_valid <= d2_valid_q && d2_event_q.kind == CMD_EVENT_UNC;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (d2_valid_q && d2_event_q.kind == CMD_EVENT_UNC) begin
+      read_unc_lpn <= d2_owner_q.lpn;
+    end
+  end
+
+endmodule

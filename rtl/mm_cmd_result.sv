@@ -1,0 +1,206 @@
+// Sorts translation results into page events, flash reads and pages for the allocator.
+module mm_cmd_result
+  import mm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic         op_write_valid,
+    input cmd_op_t      op_write_id,
+    input cmd_op_meta_t op_write_meta,
+
+    input logic     xlt_cmd_rsp_valid,
+    input xlt_rsp_t xlt_cmd_rsp,
+
+    output logic        cmd_sched_read_valid,
+    input  logic        cmd_sched_read_ready,
+    output flash_read_t cmd_sched_read,
+
+    input logic             sched_cmd_read_done_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input flash_read_done_t sched_cmd_read_done,        // the token is not checked here
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic       cmd_alloc_page_valid,
+    output host_page_t cmd_alloc_page,
+
+    output logic       rsp_event_valid,
+    input  logic       rsp_event_ready,
+    output cmd_event_t rsp_event,
+
+    output logic       flash_event_valid,
+    input  logic       flash_event_ready,
+    output cmd_event_t flash_event
+);
+
+  localparam int unsigned OPS = MM_XLT_CREDITS_CMD;
+  localparam int unsigned OPS_COUNT_W = $clog2(OPS + 1);
+
+  logic rsp_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  xlt_rsp_t rsp_q;  // cas and fence fields unused
+  /* verilator lint_on UNUSEDSIGNAL */
+  cmd_op_meta_t meta;
+  logic [$bits(cmd_op_meta_t)-1:0] meta_bits;
+
+  logic rsp_push;
+  cmd_event_t rsp_push_event;
+  logic read_push;
+  flash_read_t read_push_entry;
+  logic alloc_push;
+
+  logic flash_push;
+  cmd_event_t flash_push_event;
+
+
+  // The queues are sized so that they never fill, which leaves these outputs unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [OPS_COUNT_W-1:0] rsp_event_count;
+  logic [OPS_COUNT_W-1:0] read_count;
+  logic [OPS_COUNT_W-1:0] flash_event_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // OPERATION METADATA
+  mm_ram_1r1w #(
+      .DEPTH(OPS),
+      .WIDTH($bits(cmd_op_meta_t))
+  ) u_meta (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (xlt_cmd_rsp_valid),
+      .rd_addr(MM_CMD_OP_W'(xlt_cmd_rsp.ctx)),
+      .rd_data(meta_bits),
+      .wr_en  (op_write_valid),
+      .wr_addr(op_write_id),
+      .wr_data(op_write_meta)
+  );
+
+  assign meta = cmd_op_meta_t'(meta_bits);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= xlt_cmd_rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (xlt_cmd_rsp_valid) begin
+      rsp_q <= xlt_cmd_rsp;
+    end
+  end
+
+  // RESULT SORTING
+  always_comb begin
+    rsp_push = 1'b0;
+    read_push = 1'b0;
+    alloc_push = 1'b0;
+    rsp_push_event = '{op: MM_CMD_OP_W'(rsp_q.ctx), kind: CMD_EVENT_DONE, slot: '0};
+    read_push_entry = '{
+        ctx: rsp_q.ctx,
+        ppa: rsp_q.entry.value,
+        dest: MM_FRAME_W'(meta.place),
+        epoch: rsp_q.epoch,
+        whole_page: 1'b0
+    };
+    if (rsp_valid_q) begin
+      if (rsp_q.op == XOP_LOOKUP) begin
+        if (rsp_q.entry == MM_ENTRY_UNMAPPED) begin
+          rsp_push = 1'b1;
+          rsp_push_event.kind = CMD_EVENT_ZERO;
+        end else if (rsp_q.entry.wb) begin
+          rsp_push = 1'b1;
+          rsp_push_event.kind = CMD_EVENT_WB;
+          rsp_push_event.slot = rsp_q.entry.value;
+        end else if (rsp_q.entry == MM_ENTRY_UNC) begin
+          rsp_push = 1'b1;
+          rsp_push_event.kind = CMD_EVENT_UNC;
+        end else begin
+          read_push = 1'b1;
+        end
+      end else begin
+        rsp_push   = 1'b1;
+        alloc_push = rsp_q.op == XOP_WRITE;
+      end
+    end
+  end
+
+  // Both queues hold one entry per page operation at most, so they never fill.
+  mm_cmd_queue #(
+      .WIDTH($bits(cmd_event_t)),
+      .DEPTH(OPS)
+  ) u_rsp_events (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_valid (rsp_push),
+      .first_data  (rsp_push_event),
+      .second_valid(1'b0),
+      .second_data (rsp_push_event),
+      .out_valid   (rsp_event_valid),
+      .out_ready   (rsp_event_ready),
+      .out_data    (rsp_event),
+      .count       (rsp_event_count)
+  );
+
+  mm_cmd_queue #(
+      .WIDTH($bits(flash_read_t)),
+      .DEPTH(OPS)
+  ) u_reads (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_valid (read_push),
+      .first_data  (read_push_entry),
+      .second_valid(1'b0),
+      .second_data (read_push_entry),
+      .out_valid   (cmd_sched_read_valid),
+      .out_ready   (cmd_sched_read_ready),
+      .out_data    (cmd_sched_read),
+      .count       (read_count)
+  );
+
+  // PAGE TO THE ALLOCATOR
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_alloc_page_valid <= 1'b0;
+    end else begin
+      cmd_alloc_page_valid <= alloc_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_push) begin
+      cmd_alloc_page <= '{
+          lpn: rsp_q.lpn,
+          version: rsp_q.version,
+          slot: meta.place,
+          stream: meta.stream
+      };
+    end
+  end
+
+  // FLASH READ COMPLETIONS
+  assign flash_push = sched_cmd_read_done_valid;
+  assign flash_push_event = '{
+          op: MM_CMD_OP_W'(sched_cmd_read_done.ctx),
+          kind: (sched_cmd_read_done.status == FS_UNCORRECTABLE) ? CMD_EVENT_UNC : CMD_EVENT_DONE,
+          slot: '0
+      };
+
+  mm_cmd_queue #(
+      .WIDTH($bits(cmd_event_t)),
+      .DEPTH(OPS)
+  ) u_flash_events (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_valid (flash_push),
+      .first_data  (flash_push_event),
+      .second_valid(1'b0),
+      .second_data (flash_push_event),
+      .out_valid   (flash_event_valid),
+      .out_ready   (flash_event_ready),
+      .out_data    (flash_event),
+      .count       (flash_event_count)
+  );
+
+endmodule

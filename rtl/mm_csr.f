@@ -1,0 +1,3 @@
+rtl/mm_csr_dram.sv
+rtl/mm_csr_regs.sv
+rtl/mm_csr.sv

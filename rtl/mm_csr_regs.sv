@@ -1,0 +1,343 @@
+// APB register block with control, status, interrupts and statistics counters.
+module mm_csr_regs
+  import mm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic        s_apb_psel,
+    input  logic        s_apb_penable,
+    input  logic        s_apb_pwrite,
+    input  logic [11:0] s_apb_paddr,
+    input  logic [31:0] s_apb_pwdata,
+    output logic [31:0] s_apb_prdata,
+    output logic        s_apb_pready,
+    output logic        s_apb_pslverr,
+
+    output logic irq,
+
+    output cfg_t cfg,
+    output logic csr_all_ready,
+
+    output logic csr_gtd_format,
+    input  logic gtd_csr_format_done,
+    output logic csr_blk_format,
+    input  logic blk_csr_format_done,
+
+    // Each unit drives only the event fields it owns.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input stat_t cmd_csr_stat,
+    input stat_t xlt_csr_stat,
+    input stat_t mshr_csr_stat,
+    input stat_t alloc_csr_stat,
+    input stat_t sched_csr_stat,
+
+    input irq_event_t cmd_csr_irq,
+    input irq_event_t mshr_csr_irq,
+    input irq_event_t blk_csr_irq,
+    input irq_event_t sched_csr_irq,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic [6:0] init_done,
+    input logic [MM_SB_W:0] blk_csr_free_count
+);
+
+  // REGISTER MAP
+  localparam logic [11:0] ADDR_ID = 12'h000;
+  localparam logic [11:0] ADDR_CTRL = 12'h004;
+  localparam logic [11:0] ADDR_STATUS = 12'h008;
+  localparam logic [11:0] ADDR_IRQ_STATUS = 12'h00C;
+  localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h010;
+  localparam logic [11:0] ADDR_UNC_LPN = 12'h014;
+  localparam logic [11:0] ADDR_FREE_COUNT = 12'h018;
+  localparam logic [11:0] ADDR_CACHE_BASE = 12'h020;  // first of seven LO/HI base pairs
+  localparam logic [11:0] ADDR_WB_SLOTS = 12'h058;
+  localparam logic [11:0] ADDR_COLD_PAGES = 12'h05C;
+  localparam logic [11:0] ADDR_PAD_TIMEOUT = 12'h060;
+  localparam logic [11:0] ADDR_DIRTY_WAYS = 12'h064;
+  localparam logic [11:0] ADDR_FREE_LOW = 12'h068;
+  localparam logic [11:0] ADDR_FREE_CRITICAL = 12'h06C;
+  localparam logic [11:0] ADDR_DIE_CAP = 12'h070;
+  localparam logic [11:0] ADDR_WEAR_THRESHOLD = 12'h074;
+  localparam logic [11:0] ADDR_STAT = 12'h100;
+
+  localparam logic [31:0] BLOCK_ID = 32'h4D4D_0001;
+  localparam int unsigned BASES = 7;
+  localparam int unsigned STATS = 11;
+  localparam int unsigned IRQS = 5;
+
+  // Statistics counter order, matching their addresses
+  localparam int unsigned STAT_COMMANDS = 0;
+  localparam int unsigned STAT_PAGE_OPS = 1;
+  localparam int unsigned STAT_MAP_HITS = 2;
+  localparam int unsigned STAT_MAP_MISSES = 3;
+  localparam int unsigned STAT_WRITEBACKS = 4;
+  localparam int unsigned STAT_PROGRAMS = 5;
+  localparam int unsigned STAT_FLASH_READS = 6;
+  localparam int unsigned STAT_SLOTS_HOT = 7;
+
+  // Interrupt bits
+  localparam int unsigned IRQ_POOL_EMPTY = 0;
+  localparam int unsigned IRQ_READ_UNC = 1;
+  localparam int unsigned IRQ_MAP_UNC = 2;
+  localparam int unsigned IRQ_PROGRAM_FAIL = 3;
+  localparam int unsigned IRQ_ERASE_FAIL = 4;
+
+  logic setup;
+  logic write;
+  logic [31:0] read_value;
+  logic read_hit;
+  logic [11:0] offset;
+  logic [11:0] stat_offset;
+
+  logic enable_q;
+  logic format_busy_q;
+  logic format_done_q;
+  logic gtd_formatted_q;
+  logic blk_formatted_q;
+  logic format_start;
+  logic format_finish;
+
+  logic [IRQS-1:0] irq_status_q;
+  logic [IRQS-1:0] irq_enable_q;
+  logic [IRQS-1:0] irq_events;
+  logic [31:0] unc_lpn_q;
+
+  logic [MM_DRAM_ADDR_W-1:0] base_q[BASES];
+  logic [MM_WB_SLOT_W-1:0] wb_slots_q;
+  logic [MM_PAGE_COUNT_W-1:0] cold_pages_q;
+  logic [15:0] pad_timeout_q;
+  logic [4:0] dirty_ways_q;
+  logic [MM_SB_W:0] free_low_q;
+  logic [MM_SB_W:0] free_critical_q;
+  logic [3:0] die_cap_q;
+  logic [15:0] wear_threshold_q;
+
+  logic [31:0] stat_q[STATS];
+  logic [31:0] stat_add[STATS];
+
+  assign setup = s_apb_psel && !s_apb_penable;
+  assign write = s_apb_psel && s_apb_penable && s_apb_pwrite;
+  assign offset = s_apb_paddr;
+  assign stat_offset = offset - ADDR_STAT;
+
+  // READ DECODE
+  always_comb begin
+    read_hit   = 1'b1;
+    read_value = '0;
+    case (offset)
+      ADDR_ID: read_value = BLOCK_ID;
+      ADDR_CTRL: read_value = 32'(enable_q);
+      ADDR_STATUS: read_value = 32'({csr_all_ready, format_done_q, format_busy_q, &init_done});
+      ADDR_IRQ_STATUS: read_value = 32'(irq_status_q);
+      ADDR_IRQ_ENABLE: read_value = 32'(irq_enable_q);
+      ADDR_UNC_LPN: read_value = unc_lpn_q;
+      ADDR_FREE_COUNT: read_value = 32'(blk_csr_free_count);
+      ADDR_WB_SLOTS: read_value = 32'(wb_slots_q);
+      ADDR_COLD_PAGES: read_value = 32'(cold_pages_q);
+      ADDR_PAD_TIMEOUT: read_value = 32'(pad_timeout_q);
+      ADDR_DIRTY_WAYS: read_value = 32'(dirty_ways_q);
+      ADDR_FREE_LOW: read_value = 32'(free_low_q);
+      ADDR_FREE_CRITICAL: read_value = 32'(free_critical_q);
+      ADDR_DIE_CAP: read_value = 32'(die_cap_q);
+      ADDR_WEAR_THRESHOLD: read_value = 32'(wear_threshold_q);
+      default: begin
+        read_hit = 1'b0;
+        for (int base = 0; base < BASES; base++) begin
+          if (offset == ADDR_CACHE_BASE + 12'(base * 8)) begin
+            read_hit   = 1'b1;
+            read_value = base_q[base][31:0];
+          end
+          if (offset == ADDR_CACHE_BASE + 12'(base * 8 + 4)) begin
+            read_hit   = 1'b1;
+            read_value = 32'(base_q[base][MM_DRAM_ADDR_W-1:32]);
+          end
+        end
+        for (int stat = 0; stat < STATS; stat++) begin
+          if (stat_offset == 12'(stat * 4)) begin
+            read_hit   = 1'b1;
+            read_value = stat_q[stat];
+          end
+        end
+      end
+    endcase
+  end
+
+  // The response is prepared in the setup phase, because pready is tied high and the access phase
+  // has to complete in one cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_apb_prdata  <= '0;
+      s_apb_pslverr <= 1'b0;
+    end else if (setup) begin
+      s_apb_prdata  <= read_hit ? read_value : '0;
+      s_apb_pslverr <= !read_hit;
+    end
+  end
+
+  assign s_apb_pready = 1'b1;
+
+  // CONTROL AND FORMAT
+  assign format_start = write && offset == ADDR_CTRL && s_apb_pwdata[1] && !format_busy_q;
+  assign format_finish = format_busy_q && (gtd_formatted_q || gtd_csr_format_done) &&
+      (blk_formatted_q || blk_csr_format_done);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b0;
+      format_busy_q <= 1'b0;
+      format_done_q <= 1'b0;
+      gtd_formatted_q <= 1'b0;
+      blk_formatted_q <= 1'b0;
+      csr_gtd_format <= 1'b0;
+      csr_blk_format <= 1'b0;
+    end else begin
+      if (write && offset == ADDR_CTRL) begin
+        enable_q <= s_apb_pwdata[0];
+      end
+      csr_gtd_format <= format_start;
+      csr_blk_format <= format_start;
+      if (format_start) begin
+        format_busy_q   <= 1'b1;
+        gtd_formatted_q <= 1'b0;
+        blk_formatted_q <= 1'b0;
+      end else if (format_finish) begin
+        format_busy_q <= 1'b0;
+        format_done_q <= 1'b1;
+      end else begin
+        gtd_formatted_q <= gtd_formatted_q || gtd_csr_format_done;
+        blk_formatted_q <= blk_formatted_q || blk_csr_format_done;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_all_ready <= 1'b0;
+    end else begin
+      csr_all_ready <= (&init_done) && enable_q && !format_busy_q;
+    end
+  end
+
+  // INTERRUPTS
+  // An event in the cycle of a write-one-to-clear keeps its bit set.
+  assign irq_events[IRQ_POOL_EMPTY] = blk_csr_irq.pool_empty;
+  assign irq_events[IRQ_READ_UNC] = cmd_csr_irq.read_unc;
+  assign irq_events[IRQ_MAP_UNC] = mshr_csr_irq.map_unc;
+  assign irq_events[IRQ_PROGRAM_FAIL] = sched_csr_irq.program_fail;
+  assign irq_events[IRQ_ERASE_FAIL] = sched_csr_irq.erase_fail;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      unc_lpn_q <= '0;
+      irq <= 1'b0;
+    end else begin
+      if (write && offset == ADDR_IRQ_STATUS) begin
+        irq_status_q <= (irq_status_q & ~s_apb_pwdata[IRQS-1:0]) | irq_events;
+      end else begin
+        irq_status_q <= irq_status_q | irq_events;
+      end
+      if (write && offset == ADDR_IRQ_ENABLE) begin
+        irq_enable_q <= s_apb_pwdata[IRQS-1:0];
+      end
+      if (cmd_csr_irq.read_unc) begin
+        unc_lpn_q <= 32'(cmd_csr_irq.read_unc_lpn);
+      end
+      irq <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  // CONFIGURATION
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int base = 0; base < BASES; base++) begin
+        base_q[base] <= '0;
+      end
+      wb_slots_q <= '0;
+      cold_pages_q <= MM_PAGE_COUNT_W'(32);
+      pad_timeout_q <= 16'd4096;
+      dirty_ways_q <= 5'd8;
+      free_low_q <= (MM_SB_W + 1)'(8);
+      free_critical_q <= (MM_SB_W + 1)'(6);
+      die_cap_q <= 4'd2;
+      wear_threshold_q <= 16'd64;
+    end else if (write) begin
+      for (int base = 0; base < BASES; base++) begin
+        if (offset == ADDR_CACHE_BASE + 12'(base * 8)) begin
+          base_q[base][31:0] <= s_apb_pwdata;
+        end
+        if (offset == ADDR_CACHE_BASE + 12'(base * 8 + 4)) begin
+          base_q[base][MM_DRAM_ADDR_W-1:32] <= s_apb_pwdata[MM_DRAM_ADDR_W-33:0];
+        end
+      end
+      case (offset)
+        ADDR_WB_SLOTS: wb_slots_q <= s_apb_pwdata[MM_WB_SLOT_W-1:0];
+        ADDR_COLD_PAGES: cold_pages_q <= s_apb_pwdata[MM_PAGE_COUNT_W-1:0];
+        ADDR_PAD_TIMEOUT: pad_timeout_q <= s_apb_pwdata[15:0];
+        ADDR_DIRTY_WAYS: dirty_ways_q <= s_apb_pwdata[4:0];
+        ADDR_FREE_LOW: free_low_q <= s_apb_pwdata[MM_SB_W:0];
+        ADDR_FREE_CRITICAL: free_critical_q <= s_apb_pwdata[MM_SB_W:0];
+        ADDR_DIE_CAP: die_cap_q <= s_apb_pwdata[3:0];
+        ADDR_WEAR_THRESHOLD: wear_threshold_q <= s_apb_pwdata[15:0];
+        default: ;
+      endcase
+    end
+  end
+
+  always_comb begin
+    cfg = '0;
+    cfg.enable = enable_q;
+    cfg.cache_base = base_q[0];
+    cfg.dir_base = base_q[1];
+    cfg.blk_base = base_q[2];
+    cfg.summary_base = base_q[3];
+    cfg.gc_base = base_q[4];
+    cfg.journal_base = base_q[5];
+    cfg.wb_base = base_q[6];
+    cfg.wb_slots = wb_slots_q;
+    cfg.cold_pages = cold_pages_q;
+    cfg.pad_timeout = pad_timeout_q;
+    cfg.dirty_ways = dirty_ways_q;
+    cfg.free_low = free_low_q;
+    cfg.free_critical = free_critical_q;
+    cfg.die_cap = die_cap_q;
+    cfg.wear_threshold = wear_threshold_q;
+  end
+
+  // STATISTICS
+  always_comb begin
+    for (int stat = 0; stat < STATS; stat++) begin
+      stat_add[stat] = '0;
+    end
+    stat_add[STAT_COMMANDS] = 32'(cmd_csr_stat.command);
+    stat_add[STAT_PAGE_OPS] = 32'(cmd_csr_stat.page_op);
+    stat_add[STAT_MAP_HITS] = 32'(xlt_csr_stat.map_hit);
+    stat_add[STAT_MAP_MISSES] = 32'(xlt_csr_stat.map_miss);
+    stat_add[STAT_WRITEBACKS] = 32'(mshr_csr_stat.writeback);
+    stat_add[STAT_PROGRAMS] = 32'(alloc_csr_stat.programmed);
+    stat_add[STAT_FLASH_READS] = 32'(sched_csr_stat.flash_read);
+    if (alloc_csr_stat.programmed) begin
+      stat_add[STAT_SLOTS_HOT+32'(alloc_csr_stat.slots_stream)] = 32'(alloc_csr_stat.slots);
+    end
+  end
+
+  // A write clears the counter, and an event in the same cycle is dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stat = 0; stat < STATS; stat++) begin
+        stat_q[stat] <= '0;
+      end
+    end else begin
+      for (int stat = 0; stat < STATS; stat++) begin
+        if (write && stat_offset == 12'(stat * 4)) begin
+          stat_q[stat] <= '0;
+        end else if (stat_add[stat] != '0) begin
+          stat_q[stat] <= stat_q[stat] + stat_add[stat];
+        end
+      end
+    end
+  end
+
+endmodule
