@@ -1,0 +1,1110 @@
+// One geometry of the allocator with models of mm_cmd, mm_mshr, mm_blk, mm_sched, mm_xlt,
+// mm_gtd and the DRAM.
+module tb_alloc_harness
+  import mm_pkg::*;
+#(
+    parameter int unsigned CHANNELS = 4,
+    parameter int unsigned WAYS = 1,
+    parameter int unsigned PLANES = 4,
+    parameter int unsigned PAGES_PER_BLOCK = 4,
+    parameter int unsigned SUPERBLOCKS = 64
+) (
+    input  logic        clk,
+    input  logic        run,
+    output int unsigned errors,
+    output logic        finished
+);
+
+  // GEOMETRY, FROM THE SUPERBLOCK LAYOUT
+  localparam int unsigned DIES = CHANNELS * WAYS;
+  localparam int unsigned UNIT_SLOTS = PLANES * 4;
+  localparam int unsigned UNITS = DIES * PAGES_PER_BLOCK;
+  localparam int unsigned SLOTS_PER_SB = UNITS * UNIT_SLOTS;
+  localparam int unsigned SUMMARY_UNITS_CEIL = (SLOTS_PER_SB * 4 + 4096 * UNIT_SLOTS - 1) /
+      (4096 * UNIT_SLOTS);
+  localparam int unsigned SUMMARY_UNITS = (SUMMARY_UNITS_CEIL > 0) ? SUMMARY_UNITS_CEIL : 1;
+  localparam int unsigned DATA_UNITS = UNITS - SUMMARY_UNITS;
+  localparam int unsigned CREDITS = MM_ALLOC_CREDITS;
+  localparam longint unsigned WB_BASE = 64'h10_0000_0000;
+  localparam longint unsigned CACHE_BASE = 64'h20_0000_0000;
+  localparam longint unsigned SUMMARY_BASE = 64'h30_0000_0000;
+  localparam longint unsigned SUMMARY_STRIDE = (longint'(SLOTS_PER_SB) * 4 + 4095) / 4096 * 4096;
+  localparam int unsigned KIND_DATA = 0;
+  localparam int unsigned KIND_MAP = 1;
+  localparam int unsigned KIND_SUMMARY = 2;
+  localparam int unsigned PAD_OFF = 65535;
+
+  // SETTINGS
+  int unsigned    seed;
+  int unsigned    host_pages;
+  int unsigned    map_pages;
+  int unsigned    host_rate;
+  int unsigned    map_rate;
+  int unsigned    cold_percent;
+  int unsigned    ready_percent;
+  int unsigned    flush_rate;
+  int unsigned    pad_timeout;
+  int unsigned    reset_at;
+  int unsigned    fail_percent;
+  int unsigned    max_cycles;
+  int unsigned    pad_upper;
+  int unsigned    done_delay;
+  int unsigned    quiet_flush;
+  int unsigned    hold_answers;
+
+  // DUT PORTS
+  logic           rst_n;
+  cfg_t           cfg;
+  logic           cmd_alloc_page_valid;
+  host_page_t     cmd_alloc_page;
+  logic           alloc_cmd_credit;
+  logic           cmd_alloc_flush;
+  logic           alloc_xlt_req_valid;
+  logic           alloc_xlt_req_ready;
+  xlt_req_t       alloc_xlt_req;
+  logic           xlt_alloc_rsp_valid;
+  xlt_rsp_t       xlt_alloc_rsp;
+  logic           alloc_xlt_release_valid;
+  logic           alloc_xlt_release_ready;
+  wb_release_t    alloc_xlt_release;
+  logic           mshr_alloc_wb_valid;
+  logic           mshr_alloc_wb_ready;
+  map_wb_t        mshr_alloc_wb;
+  logic           alloc_gtd_update_valid;
+  logic           alloc_gtd_update_ready;
+  map_wb_done_t   alloc_gtd_update;
+  logic           alloc_sched_prog_valid;
+  logic           alloc_sched_prog_ready;
+  prog_req_t      alloc_sched_prog;
+  logic           sched_alloc_beat_req_valid;
+  logic           sched_alloc_beat_req_ready;
+  prog_beat_req_t sched_alloc_beat_req;
+  logic           alloc_sched_beat_valid;
+  prog_beat_t     alloc_sched_beat;
+  logic           sched_alloc_prog_done_valid;
+  prog_done_t     sched_alloc_prog_done;
+  logic           alloc_blk_take_valid;
+  logic           alloc_blk_take_ready;
+  stream_e        alloc_blk_take;
+  logic           blk_alloc_grant_valid;
+  sb_grant_t      blk_alloc_grant;
+  logic           alloc_blk_close_valid;
+  sb_t            alloc_blk_close;
+  logic           alloc_dram_ar_valid;
+  dram_a_t        alloc_dram_ar;
+  logic           alloc_dram_aw_valid;
+  logic           alloc_dram_aw_ready;
+  dram_a_t        alloc_dram_aw;
+  logic           alloc_dram_w_valid;
+  logic           alloc_dram_w_ready;
+  dram_w_t        alloc_dram_w;
+  logic           dram_alloc_b_valid;
+  dram_b_t        dram_alloc_b;
+  stat_t          alloc_csr_stat;
+  logic           alloc_csr_init_done;
+
+  mm_alloc #(
+      .CHANNELS(CHANNELS),
+      .WAYS(WAYS),
+      .PLANES(PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
+      .SUPERBLOCKS(SUPERBLOCKS)
+  ) u_dut (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .cfg                        (cfg),
+      .cmd_alloc_page_valid       (cmd_alloc_page_valid),
+      .cmd_alloc_page             (cmd_alloc_page),
+      .alloc_cmd_credit           (alloc_cmd_credit),
+      .cmd_alloc_flush            (cmd_alloc_flush),
+      .alloc_xlt_req_valid        (alloc_xlt_req_valid),
+      .alloc_xlt_req_ready        (alloc_xlt_req_ready),
+      .alloc_xlt_req              (alloc_xlt_req),
+      .xlt_alloc_rsp_valid        (xlt_alloc_rsp_valid),
+      .xlt_alloc_rsp              (xlt_alloc_rsp),
+      .alloc_xlt_release_valid    (alloc_xlt_release_valid),
+      .alloc_xlt_release_ready    (alloc_xlt_release_ready),
+      .alloc_xlt_release          (alloc_xlt_release),
+      .mshr_alloc_wb_valid        (mshr_alloc_wb_valid),
+      .mshr_alloc_wb_ready        (mshr_alloc_wb_ready),
+      .mshr_alloc_wb              (mshr_alloc_wb),
+      .alloc_gtd_update_valid     (alloc_gtd_update_valid),
+      .alloc_gtd_update_ready     (alloc_gtd_update_ready),
+      .alloc_gtd_update           (alloc_gtd_update),
+      .alloc_sched_prog_valid     (alloc_sched_prog_valid),
+      .alloc_sched_prog_ready     (alloc_sched_prog_ready),
+      .alloc_sched_prog           (alloc_sched_prog),
+      .sched_alloc_beat_req_valid (sched_alloc_beat_req_valid),
+      .sched_alloc_beat_req_ready (sched_alloc_beat_req_ready),
+      .sched_alloc_beat_req       (sched_alloc_beat_req),
+      .alloc_sched_beat_valid     (alloc_sched_beat_valid),
+      .alloc_sched_beat           (alloc_sched_beat),
+      .sched_alloc_prog_done_valid(sched_alloc_prog_done_valid),
+      .sched_alloc_prog_done      (sched_alloc_prog_done),
+      .alloc_blk_take_valid       (alloc_blk_take_valid),
+      .alloc_blk_take_ready       (alloc_blk_take_ready),
+      .alloc_blk_take             (alloc_blk_take),
+      .blk_alloc_grant_valid      (blk_alloc_grant_valid),
+      .blk_alloc_grant            (blk_alloc_grant),
+      .alloc_blk_close_valid      (alloc_blk_close_valid),
+      .alloc_blk_close            (alloc_blk_close),
+      .alloc_dram_ar_valid        (alloc_dram_ar_valid),
+      .alloc_dram_ar_ready        (1'b1),
+      .alloc_dram_ar              (alloc_dram_ar),
+      .dram_alloc_r_valid         (1'b0),
+      .dram_alloc_r               ('0),
+      .alloc_dram_aw_valid        (alloc_dram_aw_valid),
+      .alloc_dram_aw_ready        (alloc_dram_aw_ready),
+      .alloc_dram_aw              (alloc_dram_aw),
+      .alloc_dram_w_valid         (alloc_dram_w_valid),
+      .alloc_dram_w_ready         (alloc_dram_w_ready),
+      .alloc_dram_w               (alloc_dram_w),
+      .dram_alloc_b_valid         (dram_alloc_b_valid),
+      .dram_alloc_b               (dram_alloc_b),
+      .alloc_csr_stat             (alloc_csr_stat),
+      .alloc_csr_init_done        (alloc_csr_init_done)
+  );
+
+  // REFERENCE RECORDS
+  typedef struct {
+    bit              is_map;
+    int unsigned     id;
+    longint unsigned version;
+    int unsigned     aux;
+    int unsigned     handed;   // cycle the page was handed over
+  } item_t;
+
+  class program_c;
+    int unsigned     index;
+    int unsigned     prog;
+    int unsigned     stream;
+    int unsigned     sb;
+    int unsigned     page;
+    int unsigned     die;
+    int unsigned     unit;
+    int unsigned     kind;
+    int unsigned     issued;
+    int unsigned     beats;
+    int unsigned     slots;
+    bit              padded;
+    int unsigned     first_handed;
+    int unsigned     opened;  // cycle its superblock was granted
+    int unsigned     cas_lpn                                     [$];
+    int unsigned     cas_slot                                    [$];
+    int unsigned     cas_ppa                                     [$];
+    int unsigned     gtd_mpn                                     [$];
+    int unsigned     gtd_cslot                                   [$];
+    int unsigned     gtd_ppa                                     [$];
+    int unsigned     open_work;
+    int unsigned     cas_sent;
+    int unsigned     current_mpn;
+    longint unsigned current_version;
+    int unsigned     current_cslot;
+  endclass
+
+  typedef struct {
+    int unsigned lpn;
+    int unsigned slot;
+    int unsigned ctx;
+    bit          answered;
+    int unsigned fence;
+    program_c    owner;
+  } cas_record_t;
+
+  typedef struct {
+    int unsigned due;
+    program_c    job;
+  } timed_program_t;
+
+  typedef struct {
+    int unsigned due;
+    int unsigned stream;
+    int unsigned sb;
+  } grant_t;
+
+  typedef struct {
+    int unsigned     due;
+    int unsigned     id;
+    longint unsigned address[$];
+    logic [255:0]    data[$];
+    logic [31:0]     strobe[$];
+  } write_t;
+
+  typedef struct {
+    int unsigned due;
+    int unsigned ctx;
+  } answer_t;
+
+  int unsigned cycle = 0;
+  item_t expected[4][$];
+  int unsigned stream_sb[4];
+  bit stream_open[4];
+  int unsigned stream_unit[4];
+  int unsigned stream_live[4];
+  int unsigned stream_granted[4];
+  int unsigned summary_ids[4][];
+  int unsigned summary_snapshot[4][];
+  bit map_version_known;
+  longint unsigned map_version_next;
+  program_c programs[int unsigned];  // by prog id, issued and not retired
+  program_c fetch_queue[$];
+  timed_program_t done_list[$];
+  int unsigned program_count;
+  int unsigned program_base;  // programs accepted before the last reset
+  int unsigned padded_count;
+  int unsigned early_pads;  // padded before the timeout could have expired
+  int unsigned flush_count;
+  int unsigned stat_programs;
+  int unsigned stat_slots[$];
+  int unsigned cas_fail_count;
+  int unsigned released_count;
+  int unsigned gtd_count;
+  int unsigned close_count;
+  int unsigned free_low_mark = MM_PROGRAMS;
+
+  function automatic void fail(string message);
+    $error("[planes %0d] cycle %0d: %s", PLANES, cycle, message);
+    errors++;
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic int unsigned ppa_of(int unsigned sb, int unsigned page, int unsigned die,
+                                         int unsigned plane, int unsigned slot);
+    return (((sb * PAGES_PER_BLOCK + page) * DIES + die) * PLANES + plane) * 4 + slot;
+  endfunction
+
+  function automatic longint unsigned summary_frame(int unsigned stream, int unsigned index);
+    return (SUMMARY_BASE + longint'(stream) * SUMMARY_STRIDE + longint'(index) * 4096) >> 12;
+  endfunction
+
+  // DRAM MEMORY, WRITTEN WHEN THE RESPONSE IS SENT
+  logic [7:0] memory[longint unsigned];
+
+  function automatic int unsigned memory_word(longint unsigned address);
+    int unsigned word;
+    word = 0;
+    for (int index = 3; index >= 0; index--) begin
+      word = word << 8;
+      if (memory.exists(address + index)) word = word | memory[address+index];
+      else word = word | 8'hA5;
+    end
+    return word;
+  endfunction
+
+  // CLOCKED STATE SHARED BY THE MODELS
+  int unsigned     credits;
+  int unsigned     host_sent;
+  int unsigned     next_lpn;
+  longint unsigned next_version;
+  int unsigned     next_wb_slot;
+  int unsigned     map_offered;
+  int unsigned     map_accepted;
+  int unsigned     next_mpn;
+  bit              traffic_on;
+  bit              end_flush;
+  int unsigned     next_sb;
+  bit              take_waiting    [4];
+  grant_t          grants          [$];
+  cas_record_t     cas_order       [$];
+  answer_t         answers         [$];
+  program_c        cas_expect      [int unsigned];  // by LPN
+  int unsigned     cas_expect_slot [int unsigned];
+  int unsigned     cas_expect_ppa  [int unsigned];
+  program_c        gtd_expect      [int unsigned];  // by map page number
+  int unsigned     gtd_expect_cslot[int unsigned];
+  int unsigned     gtd_expect_ppa  [int unsigned];
+  dram_a_t         aw_queue        [$];
+  dram_w_t         w_queue         [$];
+  write_t          writes          [$];
+  program_c        fetch_current;
+  int unsigned     fetch_beat;
+  int unsigned     beat_requests   [$];
+  int unsigned     last_flush;
+
+  task automatic clear_models();
+    for (int stream = 0; stream < 4; stream++) begin
+      expected[stream].delete();
+      stream_open[stream]  = 1'b0;
+      stream_unit[stream]  = 0;
+      stream_live[stream]  = 0;
+      take_waiting[stream] = 1'b0;
+    end
+    map_version_known = 1'b0;
+    programs.delete();
+    fetch_queue.delete();
+    done_list.delete();
+    grants.delete();
+    cas_order.delete();
+    answers.delete();
+    cas_expect.delete();
+    cas_expect_slot.delete();
+    cas_expect_ppa.delete();
+    gtd_expect.delete();
+    gtd_expect_cslot.delete();
+    gtd_expect_ppa.delete();
+    aw_queue.delete();
+    w_queue.delete();
+    writes.delete();
+    stat_slots.delete();
+    beat_requests.delete();
+    fetch_current = null;
+    credits = CREDITS;
+    stat_programs = 0;
+    program_base = program_count;
+    map_accepted = 0;
+    map_offered = 0;
+  endtask
+
+  // CONFIGURATION
+  always_comb begin
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.wb_base = MM_DRAM_ADDR_W'(WB_BASE);
+    cfg.cache_base = MM_DRAM_ADDR_W'(CACHE_BASE);
+    cfg.summary_base = MM_DRAM_ADDR_W'(SUMMARY_BASE);
+    cfg.pad_timeout = 16'(pad_timeout);
+    cfg.wb_slots = 31'd4096;
+  end
+
+  // HOST PAGES (mm_cmd)
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && int'(u_dut.free_count_q) < free_low_mark) free_low_mark = int'(u_dut.free_count_q);
+  end
+
+  always @(posedge clk) begin
+    cmd_alloc_page_valid <= 1'b0;
+    cmd_alloc_flush <= 1'b0;
+    if (!rst_n) begin
+      credits = CREDITS;
+    end else begin
+      if (alloc_cmd_credit) begin
+        credits++;
+        if (credits > CREDITS) fail("more credits returned than taken");
+      end
+      if (traffic_on && alloc_csr_init_done && credits > 0 && host_sent < host_pages && chance(
+              host_rate
+          )) begin
+        host_page_t page;
+        item_t      item;
+        page.lpn = MM_LPN_W'(next_lpn);
+        page.version = next_version;
+        page.slot = MM_WB_SLOT_W'(next_wb_slot);
+        page.stream = chance(cold_percent) ? STREAM_COLD : STREAM_HOT;
+        item = '{
+            is_map: 1'b0,
+            id: next_lpn,
+            version: next_version,
+            aux: next_wb_slot,
+            handed: cycle
+        };
+        expected[page.stream].push_back(item);
+        cmd_alloc_page_valid <= 1'b1;
+        cmd_alloc_page <= page;
+        credits--;
+        host_sent++;
+        next_lpn = next_lpn + 1 + ($urandom % 3);
+        next_version = next_version + 1 + ($urandom % 2);
+        next_wb_slot = (next_wb_slot + 1) % 4096;
+      end
+      if ((traffic_on && flush_rate != 0 && ($urandom % 10000) < flush_rate) || end_flush) begin
+        cmd_alloc_flush <= 1'b1;
+        flush_count++;
+        last_flush = cycle;
+        end_flush  = 1'b0;
+      end
+    end
+  end
+
+  // MAP WRITE-BACKS (mm_mshr)
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mshr_alloc_wb_valid <= 1'b0;
+    end else begin
+      if (mshr_alloc_wb_valid && mshr_alloc_wb_ready) begin
+        item_t item;
+        item = '{
+            is_map: 1'b1,
+            id: 32'(mshr_alloc_wb.mpn),
+            version: 0,
+            aux: 32'(mshr_alloc_wb.cslot),
+            handed: cycle
+        };
+        expected[STREAM_MAP].push_back(item);
+        map_accepted++;
+        mshr_alloc_wb_valid <= 1'b0;
+      end
+      if ((!mshr_alloc_wb_valid || mshr_alloc_wb_ready) && traffic_on && alloc_csr_init_done &&
+          map_offered < map_pages && ($urandom % 1000) < map_rate) begin
+        mshr_alloc_wb_valid <= 1'b1;
+        mshr_alloc_wb.mpn   <= MM_MPN_W'(next_mpn);
+        mshr_alloc_wb.cslot <= MM_CSLOT_W'($urandom);
+        next_mpn = next_mpn + 1;
+        map_offered++;
+      end
+    end
+  end
+
+  // SUPERBLOCK POOL (mm_blk)
+  always @(posedge clk) begin
+    blk_alloc_grant_valid <= 1'b0;
+    alloc_blk_take_ready  <= chance(ready_percent);
+    if (rst_n) begin
+      if (alloc_blk_take_valid && alloc_blk_take_ready) begin
+        int unsigned stream;
+        stream = int'(alloc_blk_take);
+        if (stream == STREAM_GC) fail("take for the GC stream");
+        if (take_waiting[stream] || stream_open[stream]) fail("take for a stream that has one");
+        take_waiting[stream] = 1'b1;
+        grants.push_back('{due: cycle + 1 + ($urandom % 20), stream: stream, sb: next_sb});
+        next_sb = (next_sb + 1) % SUPERBLOCKS;
+      end
+      if (grants.size() != 0 && grants[0].due <= cycle) begin
+        grant_t grant;
+        grant = grants.pop_front();
+        blk_alloc_grant_valid <= 1'b1;
+        blk_alloc_grant <= '{stream: stream_e'(grant.stream), sb: sb_t'(grant.sb)};
+        take_waiting[grant.stream] = 1'b0;
+        stream_open[grant.stream] = 1'b1;
+        stream_sb[grant.stream] = grant.sb;
+        stream_granted[grant.stream] = cycle;
+        stream_unit[grant.stream] = 0;
+        summary_ids[grant.stream] = new[DATA_UNITS * UNIT_SLOTS];
+        foreach (summary_ids[grant.stream][index]) summary_ids[grant.stream][index] = 32'hDEAD_0000;
+      end
+      if (alloc_blk_close_valid) begin
+        int unsigned found;
+        found = 4;
+        for (int stream = 0; stream < 4; stream++) begin
+          if (stream_open[stream] && stream_sb[stream] == int'(alloc_blk_close)) found = stream;
+        end
+        if (found == 4) begin
+          fail($sformatf("close of superblock %0d that no stream holds", alloc_blk_close));
+        end else begin
+          if (stream_unit[found] != UNITS) begin
+            fail($sformatf("close of superblock %0d before its summary units", alloc_blk_close));
+          end
+          if (stream_live[found] != 0) begin
+            fail($sformatf(
+                 "close of superblock %0d with %0d programs unfinished",
+                 alloc_blk_close,
+                 stream_live[found]
+                 ));
+          end
+          stream_open[found] = 1'b0;
+          close_count++;
+        end
+      end
+    end
+  end
+
+  // PROGRAM ACCEPTANCE (mm_sched)
+  always @(posedge clk) begin
+    alloc_sched_prog_ready <= chance(ready_percent);
+    if (rst_n && alloc_sched_prog_valid && alloc_sched_prog_ready) begin
+      program_c    job;
+      int unsigned stream;
+      stream = int'(alloc_sched_prog.stream);
+      job = new;
+      job.index = program_count;
+      job.prog = int'(alloc_sched_prog.prog);
+      job.stream = stream;
+      job.sb = int'(alloc_sched_prog.sb);
+      job.page = int'(alloc_sched_prog.page);
+      job.die = int'(alloc_sched_prog.die);
+      job.unit = job.page * DIES + job.die;
+      job.issued = cycle;
+      job.opened = stream_granted[stream];
+      program_count++;
+      if (alloc_sched_prog.plane_mask != 4'((1 << PLANES) - 1))
+        fail("plane mask is not all planes");
+      if (programs.exists(job.prog)) fail($sformatf("prog id %0d reused while busy", job.prog));
+      if (!stream_open[stream]) begin
+        fail($sformatf("program on stream %0d without a superblock", stream));
+      end else begin
+        if (job.sb != stream_sb[stream]) begin
+          fail($sformatf("program sb %0d, stream %0d holds %0d", job.sb, stream, stream_sb[stream]
+               ));
+        end
+        if (job.unit != stream_unit[stream] || job.page >= PAGES_PER_BLOCK || job.die >= DIES) begin
+          fail($sformatf(
+               "program at page %0d die %0d, expected unit %0d",
+               job.page,
+               job.die,
+               stream_unit[stream]
+               ));
+        end
+        stream_unit[stream]++;
+      end
+      if (job.unit >= DATA_UNITS) job.kind = KIND_SUMMARY;
+      else if (stream == STREAM_MAP) job.kind = KIND_MAP;
+      else job.kind = KIND_DATA;
+      // The summary buffer must hold every data unit entry when the summary is programmed
+      if (job.kind == KIND_SUMMARY && job.unit == DATA_UNITS) begin
+        summary_snapshot[stream] = new[DATA_UNITS * UNIT_SLOTS];
+        foreach (summary_snapshot[stream][index]) begin
+          summary_snapshot[stream][index] =
+              memory_word(SUMMARY_BASE + longint'(stream) * SUMMARY_STRIDE + longint'(index) * 4);
+        end
+      end
+      programs[job.prog] = job;
+      fetch_queue.push_back(job);
+      stream_live[stream]++;
+    end
+    if (rst_n && alloc_csr_stat.programmed) begin
+      stat_programs++;
+      stat_slots.push_back(int'(alloc_csr_stat.slots));
+    end
+  end
+
+  // BEAT CHECK
+  function automatic void check_beat(program_c job, int unsigned beat, fw_slot_t slot);
+    int unsigned plane;
+    int unsigned slot_index;
+    int unsigned stream;
+    longint unsigned source;
+    plane = beat / 4;
+    slot_index = beat % 4;
+    stream = job.stream;
+    source = longint'(slot.source);
+    if (job.kind == KIND_SUMMARY) begin
+      int unsigned index;
+      index = (job.unit - DATA_UNITS) * UNIT_SLOTS + beat;
+      if (slot.token.kind != TOKEN_SUMMARY) fail("summary unit beat without a summary token");
+      if (source != summary_frame(stream, index)) begin
+        fail($sformatf(
+             "summary beat %0d source %0h, expected %0h", beat, source, summary_frame(stream, index)
+             ));
+      end
+      if (int'(slot.token.id) != job.sb) fail("summary token does not name the superblock");
+      if (beat == 0 && job.unit == DATA_UNITS) begin
+        for (int entry = 0; entry < DATA_UNITS * UNIT_SLOTS; entry++) begin
+          if (summary_snapshot[stream][entry] != summary_ids[stream][entry]) begin
+            fail($sformatf(
+                 "summary entry %0d of stream %0d is %0h at program time, expected %0h",
+                 entry,
+                 stream,
+                 summary_snapshot[stream][entry],
+                 summary_ids[stream][entry]
+                 ));
+            break;
+          end
+        end
+      end
+      return;
+    end
+    if (slot.token.kind == TOKEN_PAD) begin
+      if (beat == 0) fail("program unit starts with a pad");
+      if (source != 0) fail("pad with a source");
+      job.padded = 1'b1;
+      summary_ids[stream][job.unit*UNIT_SLOTS+beat] = 32'hFFFF_FFFF;
+      return;
+    end
+    if (job.padded) fail("data slot after a pad");
+    job.slots++;
+    if (job.kind == KIND_DATA) begin
+      item_t item;
+      if (slot.token.kind != TOKEN_DATA) fail("host stream beat without a data token");
+      if (expected[stream].size() == 0) begin
+        fail($sformatf("stream %0d programs a slot that was never handed over", stream));
+        return;
+      end
+      item = expected[stream].pop_front();
+      if (beat == 0) job.first_handed = item.handed;
+      if (int'(slot.token.id) != item.id || slot.token.version != item.version) begin
+        fail($sformatf(
+             "beat %0d token lpn %0d version %0d, expected lpn %0d version %0d",
+             beat,
+             slot.token.id,
+             slot.token.version,
+             item.id,
+             item.version
+             ));
+      end
+      if (source != (WB_BASE >> 12) + item.aux) begin
+        fail($sformatf("beat %0d source %0h, expected write-buffer slot %0d", beat, source, item.aux
+             ));
+      end
+      job.cas_lpn.push_back(item.id);
+      job.cas_slot.push_back(item.aux);
+      job.cas_ppa.push_back(ppa_of(job.sb, job.page, job.die, plane, slot_index));
+      summary_ids[stream][job.unit*UNIT_SLOTS+beat] = item.id;
+    end else begin
+      if (slot.token.kind != TOKEN_MAP) fail("map stream beat without a map token");
+      if (slot_index == 0) begin
+        item_t item;
+        if (expected[stream].size() == 0) begin
+          fail("map stream programs a page that was never handed over");
+          return;
+        end
+        item = expected[stream].pop_front();
+        if (beat == 0) job.first_handed = item.handed;
+        if (map_version_known && slot.token.version != map_version_next) begin
+          fail($sformatf("map version %0d, expected %0d", slot.token.version, map_version_next));
+        end
+        map_version_known = 1'b1;
+        map_version_next = slot.token.version + 1;
+        job.current_mpn = item.id;
+        job.current_version = slot.token.version;
+        job.current_cslot = item.aux;
+        job.gtd_mpn.push_back(item.id);
+        job.gtd_cslot.push_back(item.aux);
+        job.gtd_ppa.push_back(ppa_of(job.sb, job.page, job.die, plane, 0));
+      end
+      if (int'(slot.token.id) != job.current_mpn || slot.token.version != job.current_version) begin
+        fail($sformatf(
+             "map beat %0d token %0d/%0d, expected %0d/%0d",
+             beat,
+             slot.token.id,
+             slot.token.version,
+             job.current_mpn,
+             job.current_version
+             ));
+      end
+      if (source != (CACHE_BASE >> 12) + longint'(job.current_cslot) * 4 + slot_index) begin
+        fail($sformatf("map beat %0d source %0h", beat, source));
+      end
+      summary_ids[stream][job.unit*UNIT_SLOTS+beat] = job.current_mpn;
+    end
+  endfunction
+
+  function automatic void finish_beats(program_c job);
+    int unsigned stat;
+    int unsigned start;
+    if (stat_slots.size() == 0) begin
+      fail("no programmed statistic for a program");
+    end else begin
+      stat = stat_slots.pop_front();
+      if (stat != job.slots) begin
+        fail($sformatf("statistic counts %0d slots, program holds %0d", stat, job.slots));
+      end
+    end
+    if (job.padded) begin
+      padded_count++;
+      // A pad that comes before the timeout needs a flush to explain it
+      if (job.issued < job.first_handed + pad_timeout) begin
+        early_pads++;
+        if (flush_count == 0) begin
+          fail($sformatf(
+               "unit padded %0d cycles after its first page with no flush, timeout %0d",
+               job.issued - job.first_handed,
+               pad_timeout
+               ));
+        end
+      end
+      // A page can wait for its superblock, so the upper bound counts from the later of the two
+      start = (job.opened > job.first_handed) ? job.opened : job.first_handed;
+      if (pad_upper != 0 && flush_count == 0 && job.issued > start + pad_timeout + pad_upper) begin
+        fail($sformatf(
+             "unit padded only %0d cycles after its first page, timeout %0d",
+             job.issued - start,
+             pad_timeout
+             ));
+      end
+    end
+    done_list.push_back('{due: cycle + 2 + ($urandom % (done_delay + 1)), job: job});
+  endfunction
+
+  // BEAT FETCH AND COMPLETION (mm_sched)
+  always @(posedge clk) begin
+    sched_alloc_prog_done_valid <= 1'b0;
+    if (!rst_n) begin
+      sched_alloc_beat_req_valid <= 1'b0;
+    end else begin
+      if (sched_alloc_beat_req_valid && sched_alloc_beat_req_ready) begin
+        sched_alloc_beat_req_valid <= 1'b0;
+      end
+      if (!sched_alloc_beat_req_valid || sched_alloc_beat_req_ready) begin
+        if (fetch_current == null && fetch_queue.size() != 0) begin
+          fetch_current = fetch_queue.pop_front();
+          fetch_beat = 0;
+        end
+        if (fetch_current != null && chance(ready_percent)) begin
+          sched_alloc_beat_req_valid <= 1'b1;
+          sched_alloc_beat_req <= '{
+              prog: prog_id_t'(fetch_current.prog),
+              beat: MM_BEAT_W'(fetch_beat)
+          };
+          beat_requests.push_back(fetch_current.prog * 64 + fetch_beat);
+          fetch_beat++;
+          if (fetch_beat == UNIT_SLOTS) fetch_current = null;
+        end
+      end
+      if (alloc_sched_beat_valid) begin
+        int unsigned request;
+        program_c    job;
+        if (beat_requests.size() == 0) begin
+          fail("beat without a request");
+        end else begin
+          request = beat_requests.pop_front();
+          if (request != int'(alloc_sched_beat.prog) * 64 + int'(alloc_sched_beat.beat)) begin
+            fail($sformatf(
+                 "beat for prog %0d beat %0d out of request order",
+                 alloc_sched_beat.prog,
+                 alloc_sched_beat.beat
+                 ));
+          end else if (!programs.exists(int'(alloc_sched_beat.prog))) begin
+            fail("beat of an unknown program");
+          end else begin
+            job = programs[int'(alloc_sched_beat.prog)];
+            check_beat(job, int'(alloc_sched_beat.beat), alloc_sched_beat.slot);
+            job.beats++;
+            if (job.beats == UNIT_SLOTS) finish_beats(job);
+          end
+        end
+      end
+      // Completions leave in random order once due
+      if (done_list.size() != 0) begin
+        int unsigned pick;
+        int unsigned ripe [$];
+        ripe.delete();
+        foreach (done_list[index]) if (done_list[index].due <= cycle) ripe.push_back(index);
+        if (ripe.size() != 0) begin
+          program_c job;
+          pick = ripe[$urandom%ripe.size()];
+          job  = done_list[pick].job;
+          done_list.delete(pick);
+          sched_alloc_prog_done_valid <= 1'b1;
+          sched_alloc_prog_done.prog <= prog_id_t'(job.prog);
+          sched_alloc_prog_done.status <= chance(fail_percent) ? FS_PROGRAM_FAIL : FS_OK;
+          sched_alloc_prog_done.fail_mask <= '0;
+          if (job.kind == KIND_DATA) begin
+            job.open_work = job.cas_lpn.size();
+            foreach (job.cas_lpn[index]) begin
+              cas_expect[job.cas_lpn[index]] = job;
+              cas_expect_slot[job.cas_lpn[index]] = job.cas_slot[index];
+              cas_expect_ppa[job.cas_lpn[index]] = job.cas_ppa[index];
+            end
+          end else if (job.kind == KIND_MAP) begin
+            job.open_work = job.gtd_mpn.size();
+            foreach (job.gtd_mpn[index]) begin
+              gtd_expect[job.gtd_mpn[index]] = job;
+              gtd_expect_cslot[job.gtd_mpn[index]] = job.gtd_cslot[index];
+              gtd_expect_ppa[job.gtd_mpn[index]] = job.gtd_ppa[index];
+            end
+          end else begin
+            job.open_work = 0;
+          end
+          if (job.open_work == 0) retire(job);
+        end
+      end
+    end
+  end
+
+  function automatic void retire(program_c job);
+    programs.delete(job.prog);
+    stream_live[job.stream]--;
+  endfunction
+
+  // TRANSLATION (mm_xlt)
+  always @(posedge clk) begin
+    xlt_alloc_rsp_valid <= 1'b0;
+    alloc_xlt_req_ready <= chance(ready_percent);
+    alloc_xlt_release_ready <= chance(ready_percent);
+    if (rst_n) begin
+      if (alloc_xlt_req_valid && alloc_xlt_req_ready) begin
+        int unsigned lpn;
+        lpn = int'(alloc_xlt_req.lpn);
+        if (!cas_expect.exists(lpn)) begin
+          fail($sformatf("compare-and-swap of lpn %0d that is not due", lpn));
+        end else begin
+          if (int'(alloc_xlt_req.expected.value) != cas_expect_slot[lpn] ||
+              !alloc_xlt_req.expected.wb) begin
+            fail($sformatf("compare-and-swap of lpn %0d expects %0h", lpn, alloc_xlt_req.expected));
+          end
+          if (int'(alloc_xlt_req.value.value) != cas_expect_ppa[lpn] || alloc_xlt_req.value.wb) begin
+            fail($sformatf(
+                 "compare-and-swap of lpn %0d writes %0h, expected ppa %0h",
+                 lpn,
+                 alloc_xlt_req.value,
+                 cas_expect_ppa[lpn]
+                 ));
+          end
+          if (alloc_xlt_req.op != XOP_CAS || alloc_xlt_req.src != REQ_ALLOC) begin
+            fail("translation request is not an allocator compare-and-swap");
+          end
+          // Slots of one program are swapped in slot order
+          if (cas_expect[lpn].cas_lpn[cas_expect[lpn].cas_sent] != lpn) begin
+            fail($sformatf("compare-and-swap of lpn %0d out of slot order", lpn));
+          end
+          cas_expect[lpn].cas_sent++;
+          cas_order.push_back('{lpn: lpn, slot: cas_expect_slot[lpn],
+                              ctx: int'(alloc_xlt_req.ctx), answered: 1'b0, fence: 0,
+                              owner: cas_expect[lpn]});
+          answers.push_back('{due: cycle + 1 + ($urandom % 40), ctx: int'(alloc_xlt_req.ctx)});
+          cas_expect.delete(lpn);
+          cas_expect_slot.delete(lpn);
+          cas_expect_ppa.delete(lpn);
+        end
+      end
+      // With hold_answers, a compare-and-swap behaves as a miss on a map page that needs a
+      // write-back, so no answer leaves while a map page waits for the map stream.
+      if (answers.size() != 0 &&
+          !(hold_answers != 0 && (expected[STREAM_MAP].size() != 0 || mshr_alloc_wb_valid))) begin
+        int unsigned pick;
+        int unsigned ripe [$];
+        ripe.delete();
+        foreach (answers[index]) if (answers[index].due <= cycle) ripe.push_back(index);
+        if (ripe.size() != 0) begin
+          int unsigned ctx;
+          bit          found;
+          pick = ripe[$urandom%ripe.size()];
+          ctx  = answers[pick].ctx;
+          answers.delete(pick);
+          found = 1'b0;
+          foreach (cas_order[index]) begin
+            if (!found && !cas_order[index].answered && cas_order[index].ctx == ctx) begin
+              found = 1'b1;
+              cas_order[index].answered = 1'b1;
+              cas_order[index].fence = $urandom % 256;
+              xlt_alloc_rsp_valid <= 1'b1;
+              xlt_alloc_rsp <= '{
+                  op: XOP_CAS,
+                  src: REQ_ALLOC,
+                  ctx: ctx_t'(ctx),
+                  lpn: lpn_t'(cas_order[index].lpn),
+                  entry: '{wb: 1'b1, value: ppa_t'(cas_order[index].slot)},
+                  version: '0,
+                  cas_ok: !chance(fail_percent),
+                  epoch: '0,
+                  fence: fence_t'(cas_order[index].fence)
+              };
+            end
+          end
+          if (!found) fail("answer for a context the bench does not hold");
+        end
+      end
+      if (alloc_xlt_release_valid && alloc_xlt_release_ready) begin
+        if (cas_order.size() == 0 || !cas_order[0].answered) begin
+          fail("release before its compare-and-swap was answered");
+        end else begin
+          cas_record_t record;
+          record = cas_order.pop_front();
+          if (int'(alloc_xlt_release.slot) != record.slot ||
+              int'(alloc_xlt_release.fence) != record.fence) begin
+            fail($sformatf(
+                 "release of slot %0d fence %0d, expected slot %0d fence %0d",
+                 alloc_xlt_release.slot,
+                 alloc_xlt_release.fence,
+                 record.slot,
+                 record.fence
+                 ));
+          end
+          released_count++;
+          record.owner.open_work--;
+          if (record.owner.open_work == 0) retire(record.owner);
+        end
+      end
+    end
+  end
+
+  // DIRECTORY (mm_gtd)
+  always @(posedge clk) begin
+    alloc_gtd_update_ready <= chance(ready_percent);
+    if (rst_n && alloc_gtd_update_valid && alloc_gtd_update_ready) begin
+      int unsigned mpn;
+      mpn = int'(alloc_gtd_update.mpn);
+      if (!gtd_expect.exists(mpn)) begin
+        fail($sformatf("directory update of map page %0d that is not due", mpn));
+      end else begin
+        program_c owner;
+        if (int'(alloc_gtd_update.cslot) != gtd_expect_cslot[mpn] ||
+            int'(alloc_gtd_update.ppa) != gtd_expect_ppa[mpn]) begin
+          fail($sformatf(
+               "directory update of map page %0d: cslot %0d ppa %0h, expected %0d %0h",
+               mpn,
+               alloc_gtd_update.cslot,
+               alloc_gtd_update.ppa,
+               gtd_expect_cslot[mpn],
+               gtd_expect_ppa[mpn]
+               ));
+        end
+        owner = gtd_expect[mpn];
+        gtd_expect.delete(mpn);
+        gtd_expect_cslot.delete(mpn);
+        gtd_expect_ppa.delete(mpn);
+        gtd_count++;
+        owner.open_work--;
+        if (owner.open_work == 0) retire(owner);
+      end
+    end
+  end
+
+  // DRAM
+  always @(posedge clk) begin
+    dram_alloc_b_valid  <= 1'b0;
+    alloc_dram_aw_ready <= chance(ready_percent);
+    alloc_dram_w_ready  <= chance(ready_percent);
+    if (rst_n) begin
+      if (alloc_dram_aw_valid && alloc_dram_aw_ready) aw_queue.push_back(alloc_dram_aw);
+      if (alloc_dram_w_valid && alloc_dram_w_ready) w_queue.push_back(alloc_dram_w);
+      if (aw_queue.size() != 0 && w_queue.size() > int'(aw_queue[0].len)) begin
+        dram_a_t burst;
+        write_t  write;
+        burst = aw_queue.pop_front();
+        write.address.delete();
+        write.data.delete();
+        write.strobe.delete();
+        write.due = cycle + 1 + ($urandom % 30);
+        write.id  = int'(burst.id);
+        if (burst.addr[4:0] != 0) fail("summary write not aligned to a line");
+        for (int beat = 0; beat <= int'(burst.len); beat++) begin
+          dram_w_t data;
+          data = w_queue.pop_front();
+          if (data.last != (beat == int'(burst.len))) fail("write last flag misplaced");
+          write.address.push_back(longint'(burst.addr) + beat * 32);
+          write.data.push_back(data.data);
+          write.strobe.push_back(data.strb);
+        end
+        writes.push_back(write);
+      end
+      if (writes.size() != 0 && writes[0].due <= cycle) begin
+        write_t write;
+        write = writes.pop_front();
+        foreach (write.address[beat]) begin
+          for (int lane = 0; lane < 32; lane++) begin
+            if (write.strobe[beat][lane])
+              memory[write.address[beat]+lane] = write.data[beat][lane*8+:8];
+          end
+        end
+        dram_alloc_b_valid <= 1'b1;
+        dram_alloc_b <= '{id: MM_DRAM_LID_W'(write.id), resp: 2'b00};
+      end
+    end
+  end
+
+  // TEST SEQUENCE
+  function automatic bit drained();
+    for (int stream = 0; stream < 4; stream++) begin
+      if (expected[stream].size() != 0) return 1'b0;
+    end
+    return programs.size() == 0 && fetch_queue.size() == 0 && fetch_current == null &&
+        done_list.size() == 0 && cas_order.size() == 0 && cas_expect.size() == 0 &&
+        gtd_expect.size() == 0 && credits == CREDITS && writes.size() == 0 &&
+        !mshr_alloc_wb_valid;
+  endfunction
+
+  initial begin
+    errors = 0;
+    finished = 1'b0;
+    rst_n = 1'b0;
+    traffic_on = 1'b0;
+    end_flush = 1'b0;
+    next_lpn = 100;
+    next_version = 1;
+    next_wb_slot = 0;
+    next_mpn = 7;
+    next_sb = 1;
+    host_sent = 0;
+    program_count = 0;
+    padded_count = 0;
+    early_pads = 0;
+    flush_count = 0;
+    stat_programs = 0;
+    released_count = 0;
+    gtd_count = 0;
+    close_count = 0;
+    last_flush = 0;
+    cmd_alloc_page = '0;
+    mshr_alloc_wb = '0;
+    sched_alloc_beat_req = '0;
+    sched_alloc_prog_done = '0;
+    xlt_alloc_rsp = '0;
+    blk_alloc_grant = '0;
+    dram_alloc_b = '0;
+    clear_models();
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("pages=%d", host_pages)) host_pages = 1000;
+    if (!$value$plusargs("maps=%d", map_pages)) map_pages = 0;
+    if (!$value$plusargs("host_rate=%d", host_rate)) host_rate = 80;
+    if (!$value$plusargs("map_rate=%d", map_rate)) map_rate = 100;  // per thousand cycles
+    if (!$value$plusargs("cold=%d", cold_percent)) cold_percent = 30;
+    if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
+    if (!$value$plusargs("flush_rate=%d", flush_rate)) flush_rate = 0;
+    if (!$value$plusargs("pad_timeout=%d", pad_timeout)) pad_timeout = PAD_OFF;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("fail=%d", fail_percent)) fail_percent = 0;
+    if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 200000;
+    if (!$value$plusargs("pad_upper=%d", pad_upper)) pad_upper = 0;
+    if (!$value$plusargs("done_delay=%d", done_delay)) done_delay = 200;
+    if (!$value$plusargs("quiet_flush=%d", quiet_flush)) quiet_flush = 0;
+    if (!$value$plusargs("hold_answers=%d", hold_answers)) hold_answers = 0;
+    void'($urandom(seed * 7 + PLANES));
+
+    wait (run === 1'b1);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    traffic_on = 1'b1;
+
+    // Reset in mid-traffic, then carry on with the pages still to send
+    if (reset_at != 0) begin
+      repeat (reset_at) @(negedge clk);
+      rst_n = 1'b0;
+      repeat (2) @(negedge clk);
+      clear_models();
+      repeat (2) @(negedge clk);
+      rst_n = 1'b1;
+      $display("[planes %0d] reset at cycle %0d", PLANES, cycle);
+    end
+
+    while (host_sent < host_pages || map_offered < map_pages || mshr_alloc_wb_valid) begin
+      @(negedge clk);
+    end
+
+    // A flush after a quiet spell must pad every partial unit within a few cycles
+    if (quiet_flush != 0) begin
+      repeat (quiet_flush) @(negedge clk);
+      if (early_pads != 0) fail("pads before any flush");
+      end_flush = 1'b1;
+      repeat (150) @(negedge clk);
+      for (int stream = 0; stream < 4; stream++) begin
+        if (expected[stream].size() != 0) begin
+          fail($sformatf(
+               "stream %0d still holds %0d slots 150 cycles after a flush",
+               stream,
+               expected[stream].size()
+               ));
+        end
+      end
+    end else begin
+      end_flush = 1'b1;
+    end
+
+    while (!drained() && cycle < max_cycles) @(negedge clk);
+    repeat (20) @(negedge clk);
+    traffic_on = 1'b0;
+
+    // END OF TEST CHECKS
+    if (!drained()) begin
+      fail($sformatf(
+           "not drained: %0d/%0d/%0d/%0d slots, %0d programs, %0d compare-and-swaps",
+           expected[0].size(),
+           expected[1].size(),
+           expected[2].size(),
+           expected[3].size(),
+           programs.size(),
+           cas_order.size()
+           ));
+    end
+    if (early_pads > 3 * flush_count) begin
+      fail($sformatf("%0d units padded early for %0d flushes", early_pads, flush_count));
+    end
+    if (u_dut.u_mm_alloc_chk.failures != 0) begin
+      fail($sformatf("%0d checker properties failed", u_dut.u_mm_alloc_chk.failures));
+    end
+    if (stat_programs != program_count - program_base) begin
+      fail($sformatf(
+           "%0d program statistics for %0d programs", stat_programs, program_count - program_base));
+    end
+    $display(
+        "[planes %0d] %0d cycles, %0d programs, %0d padded, %0d releases, %0d directory updates, %0d closes, %0d flushes, %0d free entries at least, %0d errors",
+        PLANES, cycle, program_count, padded_count, released_count, gtd_count, close_count,
+        flush_count, free_low_mark, errors);
+    finished = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,307 @@
+// Protocol and invariant checks for mm_alloc.
+module mm_alloc_chk
+  import mm_pkg::*;
+#(
+    parameter int unsigned PLANES = MM_PLANES
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic       cmd_alloc_page_valid,
+    input host_page_t cmd_alloc_page,
+    input logic       alloc_cmd_credit,
+
+    input logic        alloc_xlt_req_valid,
+    input logic        alloc_xlt_req_ready,
+    input xlt_req_t    alloc_xlt_req,
+    input logic        xlt_alloc_rsp_valid,
+    input xlt_rsp_t    xlt_alloc_rsp,
+    input logic        alloc_xlt_release_valid,
+    input logic        alloc_xlt_release_ready,
+    input wb_release_t alloc_xlt_release,
+
+    input logic         mshr_alloc_wb_valid,
+    input logic         mshr_alloc_wb_ready,
+    input map_wb_t      mshr_alloc_wb,
+    input logic         alloc_gtd_update_valid,
+    input logic         alloc_gtd_update_ready,
+    input map_wb_done_t alloc_gtd_update,
+
+    input logic           alloc_sched_prog_valid,
+    input logic           alloc_sched_prog_ready,
+    input prog_req_t      alloc_sched_prog,
+    input logic           sched_alloc_beat_req_valid,
+    input logic           sched_alloc_beat_req_ready,
+    input prog_beat_req_t sched_alloc_beat_req,
+    input logic           alloc_sched_beat_valid,
+    input prog_beat_t     alloc_sched_beat,
+    input logic           sched_alloc_prog_done_valid,
+    input prog_done_t     sched_alloc_prog_done,
+
+    input logic      alloc_blk_take_valid,
+    input logic      alloc_blk_take_ready,
+    input stream_e   alloc_blk_take,
+    input logic      blk_alloc_grant_valid,
+    input sb_grant_t blk_alloc_grant,
+
+    input logic    alloc_dram_ar_valid,
+    input logic    alloc_dram_aw_valid,
+    input logic    alloc_dram_aw_ready,
+    input dram_a_t alloc_dram_aw,
+    input logic    alloc_dram_w_valid,
+    input logic    alloc_dram_w_ready,
+    input dram_w_t alloc_dram_w,
+
+    input stat_t alloc_csr_stat,
+    input logic  alloc_csr_init_done,
+
+    // internal state
+    input logic                          input_ready,
+    input logic        [MM_PROGRAMS-1:0] free_q,
+    input logic                          spare_take,
+    input prog_id_t                      spare,
+    input alloc_kind_e                   spare_kind,
+    input logic                          host_may_take,
+    input logic        [    MM_PROG_W:0] free_count_q
+);
+
+  localparam int unsigned UNIT_SLOTS = PLANES * MM_SLOTS_PER_PAGE;
+  localparam int unsigned CAS_COUNT_W = 8;
+
+  // The bench reads this count, so a failed property also fails the test
+  int unsigned failures = 0;
+
+  function automatic void report(string message);
+    $error("mm_alloc: %s", message);
+    failures++;
+  endfunction
+
+  // HANDSHAKES HELD
+  xlt_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_xlt_req_valid && !alloc_xlt_req_ready |=> alloc_xlt_req_valid && $stable(
+      alloc_xlt_req
+  ))
+  else report("translation request changed before it was accepted");
+
+  release_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_xlt_release_valid && !alloc_xlt_release_ready |=>
+      alloc_xlt_release_valid && $stable(
+      alloc_xlt_release
+  ))
+  else report("release changed before it was accepted");
+
+  gtd_update_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_gtd_update_valid && !alloc_gtd_update_ready |=>
+      alloc_gtd_update_valid && $stable(
+      alloc_gtd_update
+  ))
+  else report("directory update changed before it was accepted");
+
+  prog_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_sched_prog_valid && !alloc_sched_prog_ready |=>
+      alloc_sched_prog_valid && $stable(
+      alloc_sched_prog
+  ))
+  else report("program request changed before it was accepted");
+
+  take_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_blk_take_valid && !alloc_blk_take_ready |=> alloc_blk_take_valid && $stable(
+      alloc_blk_take
+  ))
+  else report("superblock take changed before it was accepted");
+
+  aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_dram_aw_valid && !alloc_dram_aw_ready |=> alloc_dram_aw_valid && $stable(
+      alloc_dram_aw
+  ))
+  else report("write address changed before it was accepted");
+
+  w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_dram_w_valid && !alloc_dram_w_ready |=> alloc_dram_w_valid && $stable(
+      alloc_dram_w
+  ))
+  else report("write data changed before it was accepted");
+
+  map_wb_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_alloc_wb_valid && !mshr_alloc_wb_ready |=> mshr_alloc_wb_valid && $stable(
+      mshr_alloc_wb
+  ))
+  else report("write-back request changed before it was accepted");
+
+  beat_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_alloc_beat_req_valid && !sched_alloc_beat_req_ready |=>
+      sched_alloc_beat_req_valid && $stable(
+      sched_alloc_beat_req
+  ))
+  else report("beat request changed before it was accepted");
+
+  // INITIALIZATION
+  init_done_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_csr_init_done |=> alloc_csr_init_done)
+  else report("init done fell without a reset");
+
+  no_requests_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !alloc_csr_init_done |-> !sched_alloc_beat_req_ready && !mshr_alloc_wb_ready)
+  else report("ready before init done");
+
+  no_dram_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) !alloc_dram_ar_valid)
+  else report("DRAM read issued");
+
+  // HOST PAGES
+  page_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_alloc_page_valid |-> input_ready)
+  else report("host page arrived with the page queue full");
+
+  page_host_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_alloc_page_valid |-> cmd_alloc_page.stream inside {STREAM_HOT, STREAM_COLD})
+  else report("host page names a stream other than hot or cold");
+
+  // SUPERBLOCK TAKES
+  logic [3:0] take_waiting_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_waiting_q <= '0;
+    end else begin
+      if (blk_alloc_grant_valid) begin
+        take_waiting_q[blk_alloc_grant.stream] <= 1'b0;
+      end
+      if (alloc_blk_take_valid && alloc_blk_take_ready) begin
+        take_waiting_q[alloc_blk_take] <= 1'b1;
+      end
+    end
+  end
+
+  one_take_per_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_blk_take_valid |-> !take_waiting_q[alloc_blk_take])
+  else report("second take for a stream still waiting for its grant");
+
+  grant_was_asked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_alloc_grant_valid |-> take_waiting_q[blk_alloc_grant.stream])
+  else report("grant for a stream that did not ask");
+
+  // PROGRAMS
+  logic [MM_PROGRAMS-1:0] issued_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q <= '0;
+    end else begin
+      if (sched_alloc_prog_done_valid) begin
+        issued_q[sched_alloc_prog_done.prog] <= 1'b0;
+      end
+      if (alloc_sched_prog_valid && alloc_sched_prog_ready) begin
+        issued_q[alloc_sched_prog.prog] <= 1'b1;
+      end
+    end
+  end
+
+  prog_not_reissued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_sched_prog_valid |-> !issued_q[alloc_sched_prog.prog])
+  else report("program id issued while still in flight");
+
+  prog_all_planes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_sched_prog_valid |-> alloc_sched_prog.plane_mask == 4'((1 << PLANES) - 1))
+  else report("program plane mask is not every plane");
+
+  beat_of_issued_prog :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_alloc_beat_req_valid |-> issued_q[sched_alloc_beat_req.prog] &&
+      (32'(sched_alloc_beat_req.beat) < UNIT_SLOTS))
+  else report("beat request for a program not in flight");
+
+  done_of_issued_prog :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_alloc_prog_done_valid |-> issued_q[sched_alloc_prog_done.prog])
+  else report("completion of a program not in flight");
+
+  beat_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_alloc_beat_req_valid && sched_alloc_beat_req_ready |-> ##3 alloc_sched_beat_valid &&
+      alloc_sched_beat.prog == $past(
+      sched_alloc_beat_req.prog, 3
+  ) && alloc_sched_beat.beat == $past(
+      sched_alloc_beat_req.beat, 3
+  ))
+  else report("beat answer missing or out of order");
+
+  spare_is_free :
+  assert property (@(posedge clk) disable iff (!rst_n) spare_take |-> free_q[spare])
+  else report("program entry taken while in use");
+
+  free_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count_q) == $countones(free_q))
+  else report("free entry count differs from the free vector");
+
+  host_leaves_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spare_take && (spare_kind == ALLOC_KIND_DATA) |-> host_may_take)
+  else report("host unit took a program entry kept for the map stream");
+
+  stat_slots_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(alloc_csr_stat.slots) <= UNIT_SLOTS)
+  else report("slot statistic exceeds the unit size");
+
+  // COMPARE-AND-SWAP CREDITS AND CONTEXTS
+  logic [MM_XLT_CREDITS_ALLOC-1:0] cas_waiting_q;
+  logic [         CAS_COUNT_W-1:0] cas_count_q;
+  logic                            cas_sent;
+  logic [                     5:0] sent_index;
+  logic [                     5:0] answer_index;
+
+  assign cas_sent = alloc_xlt_req_valid && alloc_xlt_req_ready;
+  assign sent_index = alloc_xlt_req.ctx[5:0];
+  assign answer_index = xlt_alloc_rsp.ctx[5:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cas_waiting_q <= '0;
+      cas_count_q   <= '0;
+    end else begin
+      if (xlt_alloc_rsp_valid) begin
+        cas_waiting_q[answer_index] <= 1'b0;
+      end
+      if (cas_sent) begin
+        cas_waiting_q[sent_index] <= 1'b1;
+      end
+      cas_count_q <= cas_count_q + CAS_COUNT_W'(cas_sent) - CAS_COUNT_W'(xlt_alloc_rsp_valid);
+    end
+  end
+
+  cas_within_credits :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(cas_count_q) <= MM_XLT_CREDITS_ALLOC)
+  else report("more compare-and-swaps outstanding than credits");
+
+  cas_form :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_xlt_req_valid |-> alloc_xlt_req.op == XOP_CAS && alloc_xlt_req.src == REQ_ALLOC &&
+      alloc_xlt_req.expected.wb && !alloc_xlt_req.value.wb)
+  else report("translation request is not an allocator compare-and-swap");
+
+  cas_context_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cas_sent |-> !cas_waiting_q[sent_index] && (alloc_xlt_req.ctx[MM_CTX_W-1:6] == '0))
+  else report("compare-and-swap context already in use");
+
+  answer_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xlt_alloc_rsp_valid |-> cas_waiting_q[answer_index])
+  else report("answer for a context with nothing outstanding");
+
+endmodule

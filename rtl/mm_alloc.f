@@ -1,0 +1,5 @@
+rtl/mm_alloc_pick.sv
+rtl/mm_alloc_beat.sv
+rtl/mm_alloc_summary.sv
+rtl/mm_alloc_done.sv
+rtl/mm_alloc.sv

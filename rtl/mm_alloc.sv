@@ -1,0 +1,870 @@
+// Open superblocks of the four streams, packing of slots into program units, and program issue.
+module mm_alloc
+  import mm_pkg::*;
+#(
+    parameter int unsigned CHANNELS = MM_CHANNELS,
+    parameter int unsigned WAYS = MM_WAYS,
+    parameter int unsigned PLANES = MM_PLANES,
+    parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
+    parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS
+) (
+    input logic clk,
+    input logic rst_n,
+    input cfg_t cfg,
+
+    // HOST PAGES
+    input  logic       cmd_alloc_page_valid,
+    input  host_page_t cmd_alloc_page,
+    output logic       alloc_cmd_credit,
+    input  logic       cmd_alloc_flush,
+
+    // TRANSLATION
+    output logic        alloc_xlt_req_valid,
+    input  logic        alloc_xlt_req_ready,
+    output xlt_req_t    alloc_xlt_req,
+    input  logic        xlt_alloc_rsp_valid,
+    input  xlt_rsp_t    xlt_alloc_rsp,
+    output logic        alloc_xlt_release_valid,
+    input  logic        alloc_xlt_release_ready,
+    output wb_release_t alloc_xlt_release,
+
+    // MAP WRITE-BACK
+    input  logic         mshr_alloc_wb_valid,
+    output logic         mshr_alloc_wb_ready,
+    input  map_wb_t      mshr_alloc_wb,
+    output logic         alloc_gtd_update_valid,
+    input  logic         alloc_gtd_update_ready,
+    output map_wb_done_t alloc_gtd_update,
+
+    // SCHEDULER
+    output logic           alloc_sched_prog_valid,
+    input  logic           alloc_sched_prog_ready,
+    output prog_req_t      alloc_sched_prog,
+    input  logic           sched_alloc_beat_req_valid,
+    output logic           sched_alloc_beat_req_ready,
+    input  prog_beat_req_t sched_alloc_beat_req,
+    output logic           alloc_sched_beat_valid,
+    output prog_beat_t     alloc_sched_beat,
+    input  logic           sched_alloc_prog_done_valid,
+    input  prog_done_t     sched_alloc_prog_done,
+
+    // SUPERBLOCKS
+    output logic      alloc_blk_take_valid,
+    input  logic      alloc_blk_take_ready,
+    output stream_e   alloc_blk_take,
+    input  logic      blk_alloc_grant_valid,
+    input  sb_grant_t blk_alloc_grant,
+    output logic      alloc_blk_close_valid,
+    output sb_t       alloc_blk_close,
+
+    // DRAM
+    output logic    alloc_dram_ar_valid,
+    input  logic    alloc_dram_ar_ready,
+    output dram_a_t alloc_dram_ar,
+    input  logic    dram_alloc_r_valid,
+    input  dram_r_t dram_alloc_r,
+    output logic    alloc_dram_aw_valid,
+    input  logic    alloc_dram_aw_ready,
+    output dram_a_t alloc_dram_aw,
+    output logic    alloc_dram_w_valid,
+    input  logic    alloc_dram_w_ready,
+    output dram_w_t alloc_dram_w,
+    input  logic    dram_alloc_b_valid,
+    input  dram_b_t dram_alloc_b,
+
+    output stat_t alloc_csr_stat,
+    output logic  alloc_csr_init_done
+);
+
+  localparam int unsigned DIES = CHANNELS * WAYS;
+  localparam int unsigned PLANE_W = mm_log2(PLANES);
+  localparam int unsigned DIE_W = mm_log2(DIES);
+  localparam int unsigned PAGE_W = mm_log2(PAGES_PER_BLOCK);
+  localparam int unsigned SLOT_INDEX_W = PLANE_W + MM_SLOT_W;
+  localparam int unsigned SLOT_ADDR_W = MM_PROG_W + SLOT_INDEX_W;
+  localparam int unsigned UNIT_SLOTS = PLANES * MM_SLOTS_PER_PAGE;
+  localparam int unsigned UNIT_W = PAGE_W + DIE_W;
+  localparam int unsigned UNITS = DIES * PAGES_PER_BLOCK;
+  localparam int unsigned SUMMARY_BYTES = UNITS * UNIT_SLOTS * 4;
+  localparam int unsigned UNIT_FLASH_BYTES = UNIT_SLOTS * 4096;
+  localparam int unsigned SUMMARY_UNITS_CEIL = (SUMMARY_BYTES + UNIT_FLASH_BYTES - 1) / UNIT_FLASH_BYTES;
+  localparam int unsigned SUMMARY_UNITS = (SUMMARY_UNITS_CEIL > 0) ? SUMMARY_UNITS_CEIL : 1;
+  localparam int unsigned DATA_UNITS = UNITS - SUMMARY_UNITS;
+  localparam int unsigned FILL_W = MM_BEAT_W + 1;
+  localparam int unsigned STREAMS = 4;
+  localparam int unsigned TIMER_W = 16;
+  localparam int unsigned OUTSTANDING_W = MM_PROG_W + 1;
+  localparam int unsigned MAP_RESERVE = 4;  // program entries only the map stream may take
+  localparam int unsigned INPUT_DEPTH = MM_ALLOC_CREDITS;
+  localparam int unsigned INPUT_COUNT_W = $clog2(INPUT_DEPTH + 1);
+  localparam logic [FILL_W-1:0] FULL = FILL_W'(UNIT_SLOTS);
+  localparam logic [3:0] PLANE_MASK = 4'((1 << PLANES) - 1);
+
+  typedef enum logic [2:0] {
+    STATE_NONE          = 3'd0,
+    STATE_TAKE          = 3'd1,
+    STATE_GRANT_WAIT    = 3'd2,
+    STATE_OPEN          = 3'd3,
+    STATE_SUMMARY_WAIT  = 3'd4,
+    STATE_SUMMARY_ISSUE = 3'd5,
+    STATE_DRAIN         = 3'd6
+  } stream_state_e;
+
+  typedef struct packed {
+    prog_req_t         request;
+    logic [FILL_W-1:0] slots;
+  } issue_entry_t;
+
+  function automatic page_t unit_page(logic [UNIT_W-1:0] unit);
+    return page_t'(32'(unit) >> DIE_W);
+  endfunction
+
+  function automatic die_t unit_die(logic [UNIT_W-1:0] unit);
+    return die_t'(32'(unit) & (DIES - 1));
+  endfunction
+
+  // INITIALIZATION
+  // The program table needs no sweep, because every entry is written before it is read.
+  logic init_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= 1'b1;
+    end
+  end
+
+  assign alloc_csr_init_done = init_done_q;
+
+  // HOST PAGE QUEUE
+  logic                           input_valid;
+  logic                           input_pop;
+  host_page_t                     input_head;
+  logic                           input_ready;
+  logic       [INPUT_COUNT_W-1:0] input_count;
+  logic                           input_almost_full;
+  logic                           credit_q;
+
+  mm_fifo #(
+      .WIDTH($bits(host_page_t)),
+      .DEPTH(INPUT_DEPTH)
+  ) u_input_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (cmd_alloc_page_valid),
+      .in_ready   (input_ready),
+      .in_data    (cmd_alloc_page),
+      .out_valid  (input_valid),
+      .out_ready  (input_pop),
+      .out_data   (input_head),
+      .count      (input_count),
+      .almost_full(input_almost_full)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q <= 1'b0;
+    end else begin
+      credit_q <= input_pop;
+    end
+  end
+
+  assign alloc_cmd_credit = credit_q;
+
+  // STREAM STATE
+  stream_state_e                     state_q        [STREAMS];
+  sb_t                               sb_q           [STREAMS];
+  logic          [       UNIT_W-1:0] unit_q         [STREAMS];
+  logic          [       FILL_W-1:0] fill_q         [STREAMS];
+  prog_id_t                          prog_q         [STREAMS];
+  logic          [      TIMER_W-1:0] timer_q        [STREAMS];
+  logic          [             31:0] ids_q          [STREAMS] [UNIT_SLOTS];
+  logic          [OUTSTANDING_W-1:0] outstanding_q  [STREAMS];
+  logic          [      STREAMS-1:0] pad_request_q;
+  logic          [      STREAMS-1:0] timed_out_q;
+  version_t                          map_sequence_q;
+
+  // FREE PROGRAM ENTRIES
+  logic          [  MM_PROGRAMS-1:0] free_q;
+  logic                              spare_valid;
+  prog_id_t                          spare;
+  logic                              spare_take;
+  alloc_kind_e                       spare_kind;
+  alloc_kind_e   [  MM_PROGRAMS-1:0] prog_kind_q;
+  logic          [              2:0] retire_valid;
+  prog_id_t      [              2:0] retire_prog;
+  stream_e       [              2:0] retire_stream;
+
+  mm_alloc_pick #(
+      .WIDTH(MM_PROGRAMS)
+  ) u_free_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (free_q),
+      .pick_valid(spare_valid),
+      .pick_index(spare)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_q <= '1;
+    end else begin
+      if (spare_take) begin
+        free_q[spare] <= 1'b0;
+      end
+      for (int port = 0; port < 3; port++) begin
+        if (retire_valid[port]) begin
+          free_q[retire_prog[port]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Host streams leave the last few entries to the map stream. Otherwise host programs whose
+  // compare-and-swap waits on a map miss could hold every entry while the write-back that the
+  // miss needs waits for one.
+  logic [MM_PROG_W:0] free_count_q;
+  logic [MM_PROG_W:0] free_count_next;
+  logic               host_may_take;
+
+  always_comb begin
+    free_count_next = free_count_q;
+    if (spare_take) begin
+      free_count_next = free_count_next - (MM_PROG_W + 1)'(1);
+    end
+    for (int port = 0; port < 3; port++) begin
+      if (retire_valid[port]) begin
+        free_count_next = free_count_next + (MM_PROG_W + 1)'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_count_q <= (MM_PROG_W + 1)'(MM_PROGRAMS);
+    end else begin
+      free_count_q <= free_count_next;
+    end
+  end
+
+  assign host_may_take = free_count_q > (MM_PROG_W + 1)'(MAP_RESERVE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prog_kind_q <= '0;
+    end else if (spare_take) begin
+      prog_kind_q[spare] <= spare_kind;
+    end
+  end
+
+  // QUEUE ROOM
+  logic issue_in_ready;
+  logic summary_in_ready;
+  logic queues_room;
+  logic [3:0] summary_idle;
+
+  assign queues_room = issue_in_ready && summary_in_ready;
+
+  // ACTION CHOICE
+  // One action per cycle, in this order: a pad, a summary unit, a map page, a host page.
+  logic    [STREAMS-1:0] pad_due;
+  logic    [STREAMS-1:0] summary_due;
+  logic                  act_pad;
+  logic                  act_summary;
+  logic    [        1:0] act_stream;
+  stream_e               host_stream;
+  logic                  host_stream_ok;
+  logic                  map_completes;
+  logic                  host_completes;
+  logic                  map_can;
+  logic                  host_can;
+  logic                  act_map;
+  logic                  act_host;
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      pad_due[stream] = (state_q[stream] == STATE_OPEN) && (fill_q[stream] != '0) &&
+          (pad_request_q[stream] || timed_out_q[stream]);
+      summary_due[stream] = (state_q[stream] == STATE_SUMMARY_ISSUE) &&
+          ((stream == int'(STREAM_MAP)) || host_may_take);
+    end
+  end
+
+  always_comb begin
+    act_pad     = 1'b0;
+    act_summary = 1'b0;
+    act_stream  = '0;
+    if (queues_room) begin
+      for (int stream = STREAMS - 1; stream >= 0; stream--) begin
+        if (pad_due[stream]) begin
+          act_pad    = 1'b1;
+          act_stream = 2'(stream);
+        end
+      end
+    end
+    if (!act_pad && issue_in_ready && spare_valid) begin
+      for (int stream = STREAMS - 1; stream >= 0; stream--) begin
+        if (summary_due[stream]) begin
+          act_summary = 1'b1;
+          act_stream  = 2'(stream);
+        end
+      end
+    end
+  end
+
+  assign host_stream = input_head.stream;
+  assign host_stream_ok = (host_stream == STREAM_HOT) || (host_stream == STREAM_COLD);
+
+  assign map_completes = (fill_q[STREAM_MAP] + FILL_W'(MM_SLOTS_PER_PAGE)) == FULL;
+  assign host_completes = (fill_q[host_stream] + FILL_W'(1)) == FULL;
+
+  assign map_can = (state_q[STREAM_MAP] == STATE_OPEN) &&
+      ((fill_q[STREAM_MAP] != '0) || spare_valid) && (!map_completes || queues_room);
+  assign host_can = host_stream_ok && (state_q[host_stream] == STATE_OPEN) &&
+      ((fill_q[host_stream] != '0) || (spare_valid && host_may_take)) &&
+      (!host_completes || queues_room);
+
+  assign act_map = !act_pad && !act_summary && mshr_alloc_wb_valid && map_can;
+  assign act_host = !act_pad && !act_summary && !act_map && input_valid && host_can;
+
+  assign mshr_alloc_wb_ready = act_map;
+  assign input_pop = act_host;
+
+  // SLOT PLACEMENT
+  logic                          place;
+  stream_e                       place_stream;
+  logic        [     FILL_W-1:0] place_fill;
+  logic        [     FILL_W-1:0] place_fill_next;
+  logic                          place_new_unit;
+  logic                          place_completes;
+  prog_id_t                      place_prog;
+  alloc_slot_t                   place_record;
+  logic        [           31:0] place_id;
+  logic                          slot_write;
+  logic        [SLOT_ADDR_W-1:0] slot_write_addr;
+
+  assign place = act_map || act_host;
+  assign place_stream = act_map ? STREAM_MAP : host_stream;
+  assign place_fill = fill_q[place_stream];
+  assign place_fill_next = place_fill + (act_map ? FILL_W'(MM_SLOTS_PER_PAGE) : FILL_W'(1));
+  assign place_new_unit = place_fill == '0;
+  assign place_completes = place && (place_fill_next == FULL);
+  assign place_prog = place_new_unit ? spare : prog_q[place_stream];
+
+  always_comb begin
+    if (act_map) begin
+      place_record = '{
+          id: MM_LPN_W'(mshr_alloc_wb.mpn),
+          version: map_sequence_q,
+          aux: MM_WB_SLOT_W'(mshr_alloc_wb.cslot)
+      };
+    end else begin
+      place_record = '{id: input_head.lpn, version: input_head.version, aux: input_head.slot};
+    end
+  end
+
+  assign place_id = 32'(place_record.id);
+  assign slot_write = place;
+  assign slot_write_addr = {place_prog, place_fill[SLOT_INDEX_W-1:0]};
+
+  // UNIT FINALIZATION
+  logic                                         finalize;
+  stream_e                                      final_stream;
+  prog_id_t                                     final_prog;
+  logic           [           FILL_W-1:0]       final_fill;
+  logic           [MM_UNIT_SLOTS_MAX-1:0][31:0] final_ids;
+  logic                                         unit_write;
+  prog_id_t                                     unit_write_addr;
+  alloc_unit_t                                  unit_write_data;
+  stream_e                                      unit_stream;
+  logic                                         issue_push;
+  issue_entry_t                                 issue_entry;
+  logic                                         summary_push;
+  alloc_summary_t                               summary_job;
+
+  assign finalize = act_pad || place_completes;
+  assign final_stream = act_pad ? stream_e'(act_stream) : place_stream;
+  assign final_prog = act_pad ? prog_q[act_stream] : place_prog;
+  assign final_fill = act_pad ? fill_q[act_stream] : FULL;
+
+  // Slots past the fill are pads, and their summary entries read all ones
+  always_comb begin
+    final_ids = '1;
+    for (int entry = 0; entry < UNIT_SLOTS; entry++) begin
+      if (FILL_W'(entry) < final_fill) begin
+        final_ids[entry] = ids_q[final_stream][entry];
+        if (place && (FILL_W'(entry) >= place_fill) && (FILL_W'(entry) < place_fill_next)) begin
+          final_ids[entry] = place_id;
+        end
+      end
+    end
+  end
+
+  assign unit_stream = finalize ? final_stream : stream_e'(act_stream);
+  assign unit_write = finalize || act_summary;
+  assign unit_write_addr = finalize ? final_prog : spare;
+  assign unit_write_data = '{
+          stream: unit_stream,
+          sb: sb_q[unit_stream],
+          page: unit_page(unit_q[unit_stream]),
+          die: unit_die(unit_q[unit_stream]),
+          fill: finalize ? final_fill : '0
+      };
+
+  assign issue_push = unit_write;
+  assign issue_entry = '{
+          request: '{
+              prog: unit_write_addr,
+              stream: unit_stream,
+              sb: unit_write_data.sb,
+              page: unit_write_data.page,
+              die: unit_write_data.die,
+              plane_mask: PLANE_MASK
+          },
+          slots: unit_write_data.fill
+      };
+
+  assign summary_push = finalize;
+  assign summary_job = '{
+          stream: final_stream,
+          unit: (MM_PAGE_W + MM_DIE_W)'(unit_q[final_stream]),
+          ids: final_ids
+      };
+
+  // PROGRAM ENTRY ALLOCATION
+  assign spare_take = (place && place_new_unit) || act_summary;
+  assign spare_kind = act_summary ? ALLOC_KIND_SUMMARY :
+      (act_map ? ALLOC_KIND_MAP : ALLOC_KIND_DATA);
+
+  // FLUSH
+  // A flush pads only after the pages queued ahead of it have been placed.
+  logic                     flush_pending_q;
+  logic [INPUT_COUNT_W-1:0] flush_remaining_q;
+  logic                     flush_trigger;
+  logic [INPUT_COUNT_W-1:0] input_count_next;
+
+  assign input_count_next = input_count + INPUT_COUNT_W'(cmd_alloc_page_valid && input_ready) -
+      INPUT_COUNT_W'(input_pop);
+  assign flush_trigger = flush_pending_q && (flush_remaining_q == '0) && !cmd_alloc_flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_pending_q   <= 1'b0;
+      flush_remaining_q <= '0;
+    end else if (cmd_alloc_flush) begin
+      flush_pending_q   <= 1'b1;
+      flush_remaining_q <= input_count_next;
+    end else if (flush_trigger) begin
+      flush_pending_q <= 1'b0;
+    end else if (flush_pending_q && input_pop) begin
+      flush_remaining_q <= flush_remaining_q - INPUT_COUNT_W'(1);
+    end
+  end
+
+  // SUPERBLOCK TAKE AND CLOSE
+  logic    [STREAMS-1:0] demand;
+  logic                  take_valid_q;
+  stream_e               take_stream_q;
+  logic                  take_load;
+  logic    [        1:0] take_pick;
+  logic                  close_go;
+  logic    [        1:0] close_pick;
+  logic                  close_valid_q;
+  sb_t                   close_sb_q;
+
+  always_comb begin
+    demand = '0;
+    demand[STREAM_HOT] = input_valid && (host_stream == STREAM_HOT);
+    demand[STREAM_COLD] = input_valid && (host_stream == STREAM_COLD);
+    demand[STREAM_MAP] = mshr_alloc_wb_valid;
+  end
+
+  // The map stream asks first, because write-backs are what unblock everything else
+  always_comb begin
+    take_load = 1'b0;
+    take_pick = '0;
+    if (!take_valid_q || alloc_blk_take_ready) begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        if (state_q[stream] == STATE_TAKE) begin
+          take_load = 1'b1;
+          take_pick = 2'(stream);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_valid_q <= 1'b0;
+    end else if (take_load) begin
+      take_valid_q <= 1'b1;
+    end else if (alloc_blk_take_ready) begin
+      take_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_load) begin
+      take_stream_q <= stream_e'(take_pick);
+    end
+  end
+
+  assign alloc_blk_take_valid = take_valid_q;
+  assign alloc_blk_take = take_stream_q;
+
+  always_comb begin
+    close_go   = 1'b0;
+    close_pick = '0;
+    for (int stream = STREAMS - 1; stream >= 0; stream--) begin
+      if ((state_q[stream] == STATE_DRAIN) && (outstanding_q[stream] == '0)) begin
+        close_go   = 1'b1;
+        close_pick = 2'(stream);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_valid_q <= 1'b0;
+    end else begin
+      close_valid_q <= close_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (close_go) begin
+      close_sb_q <= sb_q[close_pick];
+    end
+  end
+
+  assign alloc_blk_close_valid = close_valid_q;
+  assign alloc_blk_close = close_sb_q;
+
+  // PER-STREAM REGISTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        state_q[stream] <= STATE_NONE;
+      end
+    end else begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        case (state_q[stream])
+          STATE_NONE: begin
+            if (demand[stream] && init_done_q) begin
+              state_q[stream] <= STATE_TAKE;
+            end
+          end
+          STATE_TAKE: begin
+            if (take_load && (take_pick == 2'(stream))) begin
+              state_q[stream] <= STATE_GRANT_WAIT;
+            end
+          end
+          STATE_GRANT_WAIT: begin
+            if (blk_alloc_grant_valid && (blk_alloc_grant.stream == stream_e'(stream))) begin
+              state_q[stream] <= STATE_OPEN;
+            end
+          end
+          STATE_OPEN: begin
+            if (finalize && (final_stream == stream_e'(stream)) &&
+                (unit_q[stream] == UNIT_W'(DATA_UNITS - 1))) begin
+              state_q[stream] <= STATE_SUMMARY_WAIT;
+            end
+          end
+          STATE_SUMMARY_WAIT: begin
+            if (summary_idle[stream]) begin
+              state_q[stream] <= STATE_SUMMARY_ISSUE;
+            end
+          end
+          STATE_SUMMARY_ISSUE: begin
+            if (act_summary && (act_stream == 2'(stream)) &&
+                (unit_q[stream] == UNIT_W'(UNITS - 1))) begin
+              state_q[stream] <= STATE_DRAIN;
+            end
+          end
+          STATE_DRAIN: begin
+            if (close_go && (close_pick == 2'(stream))) begin
+              state_q[stream] <= STATE_NONE;
+            end
+          end
+          default: begin
+            state_q[stream] <= STATE_NONE;
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (blk_alloc_grant_valid && (blk_alloc_grant.stream == stream_e'(stream))) begin
+        sb_q[stream] <= blk_alloc_grant.sb;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        unit_q[stream] <= '0;
+        fill_q[stream] <= '0;
+      end
+    end else begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        if (blk_alloc_grant_valid && (blk_alloc_grant.stream == stream_e'(stream))) begin
+          unit_q[stream] <= '0;
+        end else if (unit_write && (unit_stream == stream_e'(stream))) begin
+          unit_q[stream] <= unit_q[stream] + UNIT_W'(1);
+        end
+        if (finalize && (final_stream == stream_e'(stream))) begin
+          fill_q[stream] <= '0;
+        end else if (place && (place_stream == stream_e'(stream))) begin
+          fill_q[stream] <= place_fill_next;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (place && place_new_unit) begin
+      prog_q[place_stream] <= spare;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (act_map) begin
+      for (int entry = 0; entry < UNIT_SLOTS; entry++) begin
+        if ((FILL_W'(entry) >= place_fill) && (FILL_W'(entry) < place_fill_next)) begin
+          ids_q[STREAM_MAP][entry] <= place_id;
+        end
+      end
+    end else if (act_host) begin
+      ids_q[host_stream][place_fill[SLOT_INDEX_W-1:0]] <= place_id;
+    end
+  end
+
+  // The timeout compare is registered to keep it off the action choice path, so a pad can come
+  // one cycle late. It is cleared with the timer because it still shows the previous unit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        timer_q[stream] <= '0;
+      end
+      timed_out_q <= '0;
+    end else begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        if (place && place_new_unit && (place_stream == stream_e'(stream))) begin
+          timer_q[stream]     <= '0;
+          timed_out_q[stream] <= 1'b0;
+        end else begin
+          if ((fill_q[stream] != '0) && (timer_q[stream] != '1)) begin
+            timer_q[stream] <= timer_q[stream] + TIMER_W'(1);
+          end
+          timed_out_q[stream] <= (fill_q[stream] != '0) && (timer_q[stream] >= cfg.pad_timeout);
+        end
+      end
+    end
+  end
+
+  logic [STREAMS-1:0] fill_next_nonzero;
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      fill_next_nonzero[stream] = fill_q[stream] != '0;
+      if (finalize && (final_stream == stream_e'(stream))) begin
+        fill_next_nonzero[stream] = 1'b0;
+      end else if (place && (place_stream == stream_e'(stream))) begin
+        fill_next_nonzero[stream] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pad_request_q <= '0;
+    end else begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        if (flush_trigger) begin
+          pad_request_q[stream] <= fill_next_nonzero[stream];
+        end else if (finalize && (final_stream == stream_e'(stream))) begin
+          pad_request_q[stream] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_sequence_q <= '0;
+    end else if (act_map) begin
+      map_sequence_q <= map_sequence_q + version_t'(1);
+    end
+  end
+
+  // Up to three programs of one stream retire per cycle, one per retire port
+  logic [OUTSTANDING_W-1:0] outstanding_next[STREAMS];
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      outstanding_next[stream] = outstanding_q[stream];
+      if (spare_take && (act_summary ? (act_stream == 2'(stream)) :
+                                        (place_stream == stream_e'(stream)))) begin
+        outstanding_next[stream] = outstanding_next[stream] + OUTSTANDING_W'(1);
+      end
+      for (int port = 0; port < 3; port++) begin
+        if (retire_valid[port] && (retire_stream[port] == stream_e'(stream))) begin
+          outstanding_next[stream] = outstanding_next[stream] - OUTSTANDING_W'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        outstanding_q[stream] <= '0;
+      end
+    end else begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        outstanding_q[stream] <= outstanding_next[stream];
+      end
+    end
+  end
+
+  // PROGRAM ISSUE
+  issue_entry_t       issue_head;
+  logic         [2:0] issue_count;
+  logic               issue_almost_full;
+
+  mm_fifo #(
+      .WIDTH($bits(issue_entry_t)),
+      .DEPTH(4)
+  ) u_issue_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (issue_push),
+      .in_ready   (issue_in_ready),
+      .in_data    (issue_entry),
+      .out_valid  (alloc_sched_prog_valid),
+      .out_ready  (alloc_sched_prog_ready),
+      .out_data   (issue_head),
+      .count      (issue_count),
+      .almost_full(issue_almost_full)
+  );
+
+  assign alloc_sched_prog = issue_head.request;
+
+  // STATISTICS
+  stat_t stat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_q <= '0;
+    end else begin
+      stat_q <= '0;
+      if (alloc_sched_prog_valid && alloc_sched_prog_ready) begin
+        stat_q.programmed   <= 1'b1;
+        stat_q.slots        <= issue_head.slots;
+        stat_q.slots_stream <= issue_head.request.stream;
+      end
+    end
+  end
+
+  assign alloc_csr_stat = stat_q;
+
+  // SUMMARY WRITES
+  mm_alloc_summary #(
+      .CHANNELS(CHANNELS),
+      .WAYS(WAYS),
+      .PLANES(PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK)
+  ) u_summary (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .summary_base       (cfg.summary_base),
+      .job_valid          (summary_push),
+      .job_ready          (summary_in_ready),
+      .job                (summary_job),
+      .stream_idle        (summary_idle),
+      .alloc_dram_aw_valid(alloc_dram_aw_valid),
+      .alloc_dram_aw_ready(alloc_dram_aw_ready),
+      .alloc_dram_aw      (alloc_dram_aw),
+      .alloc_dram_w_valid (alloc_dram_w_valid),
+      .alloc_dram_w_ready (alloc_dram_w_ready),
+      .alloc_dram_w       (alloc_dram_w),
+      .dram_alloc_b_valid (dram_alloc_b_valid),
+      .dram_alloc_b       (dram_alloc_b)
+  );
+
+  assign alloc_dram_ar_valid = 1'b0;
+  assign alloc_dram_ar = '0;
+
+  // BEAT LOOKUP
+  assign sched_alloc_beat_req_ready = init_done_q;
+
+  mm_alloc_beat #(
+      .CHANNELS(CHANNELS),
+      .WAYS(WAYS),
+      .PLANES(PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK)
+  ) u_beat (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .wb_base          (cfg.wb_base),
+      .cache_base       (cfg.cache_base),
+      .summary_base     (cfg.summary_base),
+      .slot_write       (slot_write),
+      .slot_write_addr  (slot_write_addr),
+      .slot_write_data  (place_record),
+      .unit_write       (unit_write),
+      .unit_write_addr  (unit_write_addr),
+      .unit_write_data  (unit_write_data),
+      .prog_kind        (prog_kind_q),
+      .beat_request     (sched_alloc_beat_req_valid && init_done_q),
+      .beat_request_data(sched_alloc_beat_req),
+      .beat_valid       (alloc_sched_beat_valid),
+      .beat_data        (alloc_sched_beat)
+  );
+
+  // COMPLETION
+  mm_alloc_done #(
+      .CHANNELS(CHANNELS),
+      .WAYS(WAYS),
+      .PLANES(PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK)
+  ) u_done (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .slot_write                 (slot_write),
+      .slot_write_addr            (slot_write_addr),
+      .slot_write_data            (place_record),
+      .unit_write                 (unit_write),
+      .unit_write_addr            (unit_write_addr),
+      .unit_write_data            (unit_write_data),
+      .prog_kind                  (prog_kind_q),
+      .sched_alloc_prog_done_valid(sched_alloc_prog_done_valid),
+      .sched_alloc_prog_done      (sched_alloc_prog_done),
+      .alloc_xlt_req_valid        (alloc_xlt_req_valid),
+      .alloc_xlt_req_ready        (alloc_xlt_req_ready),
+      .alloc_xlt_req              (alloc_xlt_req),
+      .xlt_alloc_rsp_valid        (xlt_alloc_rsp_valid),
+      .xlt_alloc_rsp              (xlt_alloc_rsp),
+      .alloc_xlt_release_valid    (alloc_xlt_release_valid),
+      .alloc_xlt_release_ready    (alloc_xlt_release_ready),
+      .alloc_xlt_release          (alloc_xlt_release),
+      .alloc_gtd_update_valid     (alloc_gtd_update_valid),
+      .alloc_gtd_update_ready     (alloc_gtd_update_ready),
+      .alloc_gtd_update           (alloc_gtd_update),
+      .retire_valid               (retire_valid),
+      .retire_prog                (retire_prog),
+      .retire_stream              (retire_stream)
+  );
+
+  // UNUSED INPUTS
+  logic unused_inputs;
+  assign unused_inputs = ^{alloc_dram_ar_ready, dram_alloc_r_valid, dram_alloc_r, input_ready,
+      input_almost_full, issue_count, issue_almost_full, 32'(SUPERBLOCKS), cfg.enable,
+      cfg.dir_base, cfg.blk_base, cfg.gc_base, cfg.journal_base, cfg.wb_slots, cfg.cold_pages,
+      cfg.dirty_ways, cfg.free_low, cfg.free_critical, cfg.die_cap, cfg.wear_threshold};
+
+endmodule

@@ -1,0 +1,230 @@
+// Slot beats of issued programs, looked up for the scheduler in request order.
+module mm_alloc_beat
+  import mm_pkg::*;
+#(
+    parameter int unsigned CHANNELS = MM_CHANNELS,
+    parameter int unsigned WAYS = MM_WAYS,
+    parameter int unsigned PLANES = MM_PLANES,
+    parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
+    localparam int unsigned SLOT_ADDR_W = MM_PROG_W + mm_log2(PLANES) + MM_SLOT_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [MM_DRAM_ADDR_W-1:0] wb_base,
+    input logic [MM_DRAM_ADDR_W-1:0] cache_base,
+    input logic [MM_DRAM_ADDR_W-1:0] summary_base,
+
+    // PROGRAM TABLE WRITES
+    input logic                          slot_write,
+    input logic        [SLOT_ADDR_W-1:0] slot_write_addr,
+    input alloc_slot_t                   slot_write_data,
+    input logic                          unit_write,
+    input prog_id_t                      unit_write_addr,
+    input alloc_unit_t                   unit_write_data,
+    input alloc_kind_e [MM_PROGRAMS-1:0] prog_kind,
+
+    // BEAT LOOKUP
+    input  logic           beat_request,
+    input  prog_beat_req_t beat_request_data,
+    output logic           beat_valid,
+    output prog_beat_t     beat_data
+);
+
+  localparam int unsigned DIES = CHANNELS * WAYS;
+  localparam int unsigned PLANE_W = mm_log2(PLANES);
+  localparam int unsigned SLOT_INDEX_W = PLANE_W + MM_SLOT_W;
+  localparam int unsigned UNIT_SLOTS = PLANES * MM_SLOTS_PER_PAGE;
+  localparam int unsigned UNITS = DIES * PAGES_PER_BLOCK;
+  localparam int unsigned SUMMARY_BYTES = UNITS * UNIT_SLOTS * 4;
+  localparam int unsigned SUMMARY_STRIDE = (SUMMARY_BYTES + 4095) / 4096 * 4096;  // whole frames per stream
+  localparam int unsigned UNIT_FLASH_BYTES = UNIT_SLOTS * 4096;
+  localparam int unsigned SUMMARY_UNITS_CEIL = (SUMMARY_BYTES + UNIT_FLASH_BYTES - 1) / UNIT_FLASH_BYTES;
+  localparam int unsigned SUMMARY_UNITS = (SUMMARY_UNITS_CEIL > 0) ? SUMMARY_UNITS_CEIL : 1;
+  localparam int unsigned FIRST_SUMMARY_DIE = DIES - SUMMARY_UNITS;
+  localparam int unsigned STREAMS = 4;
+  localparam int unsigned FRAME_SHIFT = 12;
+
+  // STREAM SUMMARY FRAMES
+  logic   [MM_DRAM_ADDR_W-1:0] summary_address[STREAMS];
+  frame_t                      summary_frame_q[STREAMS];
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      summary_address[stream] = summary_base +
+          MM_DRAM_ADDR_W'(longint'(stream) * longint'(SUMMARY_STRIDE));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        summary_frame_q[stream] <= '0;
+      end
+    end else begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        summary_frame_q[stream] <= summary_address[stream][MM_DRAM_ADDR_W-1:FRAME_SHIFT];
+      end
+    end
+  end
+
+  // TABLE COPIES FOR THE BEAT PATH
+  logic                           slot_read_s0;
+  logic        [ SLOT_ADDR_W-1:0] slot_read_addr_s0;
+  alloc_slot_t                    slot_s1;
+  alloc_unit_t                    unit_s1;
+  alloc_kind_e                    kind_s0;
+  logic        [SLOT_INDEX_W-1:0] slot_index_s0;
+
+  assign slot_read_s0 = beat_request;
+  assign kind_s0 = prog_kind[beat_request_data.prog];
+
+  // A map page is stored once per plane page, at its first slot
+  always_comb begin
+    slot_index_s0 = beat_request_data.beat[SLOT_INDEX_W-1:0];
+    if (kind_s0 == ALLOC_KIND_MAP) begin
+      slot_index_s0[MM_SLOT_W-1:0] = '0;
+    end
+  end
+
+  assign slot_read_addr_s0 = {beat_request_data.prog, slot_index_s0};
+
+  mm_ram_1r1w #(
+      .DEPTH(MM_PROGRAMS * UNIT_SLOTS),
+      .WIDTH($bits(alloc_slot_t))
+  ) u_slot_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (slot_read_s0),
+      .rd_addr(slot_read_addr_s0),
+      .rd_data(slot_s1),
+      .wr_en  (slot_write),
+      .wr_addr(slot_write_addr),
+      .wr_data(slot_write_data)
+  );
+
+  mm_ram_1r1w #(
+      .DEPTH(MM_PROGRAMS),
+      .WIDTH($bits(alloc_unit_t))
+  ) u_unit_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (beat_request),
+      .rd_addr(beat_request_data.prog),
+      .rd_data(unit_s1),
+      .wr_en  (unit_write),
+      .wr_addr(unit_write_addr),
+      .wr_data(unit_write_data)
+  );
+
+  // STAGE 1: TOKEN AND SOURCE TERMS
+  logic           valid_s1;
+  prog_beat_req_t request_s1;
+  alloc_kind_e    kind_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= beat_request;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_request) begin
+      request_s1 <= beat_request_data;
+      kind_s1    <= kind_s0;
+    end
+  end
+
+  logic                      pad_s1;
+  token_t                    token_s1;
+  frame_t                    base_s1;
+  frame_t                    offset_s1;
+  logic   [SLOT_INDEX_W-1:0] beat_index_s1;
+  die_t                      summary_unit_s1;
+
+  assign beat_index_s1 = request_s1.beat[SLOT_INDEX_W-1:0];
+  assign pad_s1 = (kind_s1 != ALLOC_KIND_SUMMARY) && ((MM_BEAT_W + 1)'(beat_index_s1) >= unit_s1.fill);
+  assign summary_unit_s1 = unit_s1.die - die_t'(FIRST_SUMMARY_DIE);
+
+  always_comb begin
+    token_s1  = '{kind: TOKEN_PAD, id: '1, version: '0};
+    base_s1   = '0;
+    offset_s1 = '0;
+    if (!pad_s1) begin
+      case (kind_s1)
+        ALLOC_KIND_MAP: begin
+          token_s1 = '{kind: TOKEN_MAP, id: slot_s1.id, version: slot_s1.version};
+          base_s1 = cache_base[MM_DRAM_ADDR_W-1:FRAME_SHIFT];
+          offset_s1 = (frame_t'(slot_s1.aux[MM_CSLOT_W-1:0]) << MM_SLOT_W) |
+              frame_t'(beat_index_s1[MM_SLOT_W-1:0]);
+        end
+        ALLOC_KIND_SUMMARY: begin
+          token_s1 = '{
+              kind: TOKEN_SUMMARY,
+              id: MM_LPN_W'(unit_s1.sb),
+              version: (version_t'(summary_unit_s1) << SLOT_INDEX_W) | version_t'(beat_index_s1)
+          };
+          base_s1 = summary_frame_q[unit_s1.stream];
+          offset_s1 = (frame_t'(summary_unit_s1) << SLOT_INDEX_W) | frame_t'(beat_index_s1);
+        end
+        default: begin
+          token_s1  = '{kind: TOKEN_DATA, id: slot_s1.id, version: slot_s1.version};
+          base_s1   = wb_base[MM_DRAM_ADDR_W-1:FRAME_SHIFT];
+          offset_s1 = frame_t'(slot_s1.aux);
+        end
+      endcase
+    end
+  end
+
+  logic           valid_s2;
+  prog_beat_req_t request_s2;
+  token_t         token_s2;
+  frame_t         base_s2;
+  frame_t         offset_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      request_s2 <= request_s1;
+      token_s2   <= token_s1;
+      base_s2    <= base_s1;
+      offset_s2  <= offset_s1;
+    end
+  end
+
+  // STAGE 2: SOURCE FRAME
+  logic       valid_s3;
+  prog_beat_t beat_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s3 <= 1'b0;
+    end else begin
+      valid_s3 <= valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      beat_s3.prog <= request_s2.prog;
+      beat_s3.beat <= request_s2.beat;
+      beat_s3.slot <= '{reserved: '0, source: base_s2 + offset_s2, token: token_s2};
+    end
+  end
+
+  assign beat_valid = valid_s3;
+
+  // UNUSED FIELDS
+  logic unused_fields;
+  assign unused_fields = ^{unit_s1.page, wb_base[FRAME_SHIFT-1:0], cache_base[FRAME_SHIFT-1:0]};
+  assign beat_data = beat_s3;
+
+endmodule
