@@ -83,6 +83,7 @@ module mm_csr_regs
   localparam int unsigned IRQ_PROGRAM_FAIL = 3;
   localparam int unsigned IRQ_ERASE_FAIL = 4;
 
+  logic awake_q;
   logic setup;
   logic write;
   logic [31:0] read_value;
@@ -163,8 +164,8 @@ module mm_csr_regs
     endcase
   end
 
-  // The response is prepared in the setup phase, because pready is tied high and the access phase
-  // has to complete in one cycle.
+  // The response is prepared in the setup phase, because pready is high out of reset and the access
+  // phase has to complete in one cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s_apb_prdata  <= '0;
@@ -175,7 +176,16 @@ module mm_csr_regs
     end
   end
 
-  assign s_apb_pready = 1'b1;
+  // No transfer completes while the block is in reset.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awake_q <= 1'b0;
+    end else begin
+      awake_q <= 1'b1;
+    end
+  end
+
+  assign s_apb_pready = awake_q;
 
   // CONTROL AND FORMAT
   assign format_start = write && offset == ADDR_CTRL && s_apb_pwdata[1] && !format_busy_q;

@@ -1,0 +1,795 @@
+==========================
+Mudminnow-FTL architecture
+==========================
+
+Mudminnow-FTL keeps the logical-to-physical map of the drive in hardware. Host
+commands arrive as descriptors, each 4 KiB logical page is translated through a
+map cache held in DRAM, writes are placed into open superblocks, and
+die-addressed flash work is sent to the channel controllers. Host data does not
+pass through the block. It handles buffer addresses and map entries only.
+
+The translation scheme follows *FMMU: A Hardware-Automated Flash Map Management
+Unit for Scalable Performance of NAND Flash-Based SSDs* (Section 4), which
+translates in hardware, serves host and GC requests without blocking and merges
+requests to one map page behind one flash read. The NAND figures of the flash
+model (35 us read, 390 us program, 4 ms erase, 667 MB/s transfer, 256 pages per
+block) come from Table 1 in Section 2.1 of the same paper. Spare-block
+remapping of bad blocks, greedy victim choice and the threshold wear-leveling
+swap follow *Chameleon: A High Performance Flash/FRAM Hybrid Solid Disk
+Architecture* (Sections II.B and II.C). Its hybrid write buffers and FRAM
+metadata are not used.
+
+The block runs on one clock (``clk``, 425 MHz on ASAP7) with one active-low
+asynchronous reset (``rst_n``). There is no clock crossing inside it.
+
+Geometry and formats
+====================
+
+The default build is the full 7.68 TB drive. Each size below is a parameter of
+``mm_top``, and tests also run reduced values. Channels, ways, planes, pages per
+block, superblocks and map-cache slots must be powers of two.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Item
+     - Default
+     - Range
+   * - Dies
+     - 16 channels x 8 ways = 128
+     - channels 4 to 32, ways 1 to 8
+   * - Planes per die
+     - 4
+     - 1, 2 or 4
+   * - Flash page
+     - 16 KiB per plane, 4 slots of 4 KiB
+     -
+   * - Pages per block
+     - 256
+     - up to 256
+   * - Superblock
+     - one block from each of the 512 planes, 2^19 slots
+     -
+   * - Superblocks
+     - 4,096, giving 2^31 physical slots
+     - up to 4,096
+   * - Logical pages
+     - 1,875,000,000 (14.5% over-provisioning)
+     - below the slot count minus 2
+   * - Map page
+     - 16 KiB holding 4,096 entries, 457,764 map pages
+     -
+   * - Map cache
+     - 65,536 slots of one map page, 16-way, 4,096 sets
+     - 1K to 64K slots
+   * - Map misses in flight
+     - 256
+     -
+   * - Host commands in flight
+     - 1,024
+     -
+
+Physical address
+----------------
+
+A physical slot address (PPA) is 31 bits wide. Its fields are, from the most
+significant down: superblock, page, die, plane and slot. Each field is as wide as
+the base-2 logarithm of its count, which gives 12, 8, 7, 2 and 2 bits at the
+default geometry. The channel sits in the low bits of the die number (die = way x
+channels + channel), so consecutive dies are on different channels.
+
+A superblock is filled in increasing PPA order. One program unit is one page of
+one die across all its planes, which is 16 slots at the default geometry. Page 0
+is programmed on all dies, then page 1, and so on.
+
+The last program units of a superblock hold its summary, which has one 4-byte
+entry per slot (the LPN, the map page number, or 0xFFFF_FFFF for a pad). At the
+default geometry the summary takes 32 program units (page 255 of dies 96 to 127),
+which is 512 slots or 1/1,024 of the superblock, and leaves 523,776 data slots.
+
+Map entry
+---------
+
+A map entry is 32 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits
+     - Meaning
+   * - 31 = 0
+     - bits 30:0 hold a PPA
+   * - 31 = 1
+     - bits 30:0 hold the index of a 4 KiB slot of the power-protected DRAM
+       write buffer, used until the program of that data completes
+
+Two PPA values are reserved. 0x7FFF_FFFF means unmapped, and a read of it
+returns zeros. 0x7FFF_FFFE means the data was lost to an uncorrectable error,
+and a read of it completes with uncorrectable status. At the default geometry
+these are the last two slots of the drive, which lie in a summary and cannot
+hold data. At a geometry with fewer than 2^31 slots they lie above the last
+slot.
+
+Spare-area token
+----------------
+
+Each programmed slot carries a token in its spare area. It holds a kind (data,
+map page, summary or pad), an identifier (the LPN, or the map page number) and a
+48-bit version. mm_xlt takes the version from a counter when it applies a host
+write or trim to the map, so version order is the order in which the map saw
+them. The counter starts at 1 after reset and advances by one for each applied
+write or trim. A relocated slot keeps the version of the data it carries. Map pages carry
+a sequence number of the map stream in the same field.
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Unit
+     - Job
+   * - mm_cmd
+     - Accepts commands, keeps 1,024 command contexts, splits commands into page
+       operations, orders flushes and emits all descriptors of the completion port
+   * - mm_xlt
+     - Translation pipeline with the hashed 16-way tags and pin counts, DRAM
+       entry reads, the update engine for writes, trims and compare-and-swap,
+       the version counter and the write-buffer release fence
+   * - mm_mshr
+     - 256 miss entries with waiter lists, coalescing, victim choice, dirty
+       write-back, fill and replay
+   * - mm_gtd
+     - Map-page directory lookups and updates, with an on-chip cache
+   * - mm_alloc
+     - Open superblocks of the host-hot, host-cold, GC and map streams, packing
+       into multi-plane programs, summaries, and the compare-and-swap that moves
+       an entry from the write buffer to its PPA
+   * - mm_blk
+     - Superblock and block state, valid and erase counts, invalidation of old
+       locations, free pool and reserves, bucket lists, bad-block remapping and
+       the erase fence
+   * - mm_gc
+     - Victim choice, validity check, relocation, erase and the wear-leveling
+       swap (second release)
+   * - mm_sched
+     - Per-die queues, read priority, GC throttling, descriptor build and issue,
+       status routing
+   * - mm_fail
+     - Program fail, erase fail and uncorrectable GC read handling (third
+       release)
+   * - mm_ckpt
+     - Journal, checkpoints and rebuild (third release)
+   * - mm_csr
+     - AXI4 DRAM arbiter, APB registers, interrupts and statistics
+
+``mm_top`` instantiates the units and contains no logic. The shared types (map
+entry, PPA, token, descriptors, request and result structs, opcodes and status
+codes) are placed in one package, ``mm_pkg``.
+
+The first release connects the units as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - From
+     - To
+     - What passes
+   * - mm_cmd
+     - mm_xlt
+     - lookups, writes and trims of page operations, within 384 credits
+   * - mm_xlt
+     - mm_cmd
+     - one result per request (entry, old entry, version), and write-buffer
+       slots cleared for release
+   * - mm_cmd
+     - mm_xlt
+     - the slot of each read-page-from-write-buffer descriptor once it is sent
+   * - mm_cmd
+     - mm_sched
+     - one-slot host reads, with their status and token returned
+   * - mm_cmd
+     - mm_alloc
+     - applied host pages (LPN, version, write-buffer slot, stream), within 32
+       credits, and a pulse for each flush
+   * - mm_alloc
+     - mm_xlt
+     - compare-and-swaps after a program succeeds, then slot releases with
+       their fence, within 64 credits
+   * - mm_alloc
+     - mm_sched
+     - program requests, then slot beats fetched by mm_sched, with program
+       status returned
+   * - mm_alloc
+     - mm_blk
+     - superblock takes and grants, superblock closes
+   * - mm_alloc
+     - mm_gtd
+     - new map-page locations after a write-back program
+   * - mm_xlt
+     - mm_mshr
+     - misses, tag-state writes and replays into the pipeline
+   * - mm_mshr
+     - mm_gtd
+     - directory lookups for loads, with the location returned
+   * - mm_mshr
+     - mm_sched
+     - whole-plane-page map loads into a map-cache slot
+   * - mm_mshr
+     - mm_alloc
+     - dirty map pages to write back
+   * - mm_gtd
+     - mm_mshr
+     - write-back done, after the directory has been updated
+   * - mm_xlt, mm_gtd
+     - mm_blk
+     - valid-count changes (1 for a data slot, 4 for a map page)
+   * - mm_sched
+     - mm_blk
+     - physical block lookups, and the free-pool count read back
+   * - mm_csr
+     - all units
+     - configuration, DRAM arbitration for five clients, statistics,
+       interrupt events and sweep-done flags
+
+Where the state lives
+=====================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 24 20
+
+   * - Structure
+     - Where
+     - Size at default
+     - Owner
+   * - Map-cache pages
+     - DRAM
+     - 64K x 16 KiB = 1 GiB
+     - mm_xlt, mm_mshr
+   * - Map-cache tags (map page number, state, dirty, pin count)
+     - SRAM macros
+     - 4,096 sets x 16 ways
+     - mm_xlt
+   * - Outstanding-lookup ring (issue order, retired out of order)
+     - flops
+     - up to 96 entry reads in flight
+     - mm_xlt
+   * - Miss entries and waiter lists
+     - SRAM macros
+     - 256 entries, waiters for all request credits
+     - mm_mshr
+   * - Map-page directory
+     - DRAM, on-chip cache
+     - 457,764 x 32 bits
+     - mm_gtd
+   * - Block table (physical block, spare, switch page, state, erase count,
+       valid count)
+     - DRAM
+     - 2^21 blocks x 64 bits
+     - mm_blk
+   * - Remapped-block bitmap
+     - SRAM macros
+     - 2^21 bits
+     - mm_blk
+   * - Superblock table (state, stream, valid count, erase count, bucket links)
+     - SRAM macros
+     - 4,096 entries
+     - mm_blk
+   * - Location epochs (outstanding reads per epoch)
+     - flops
+     - four counters
+     - mm_blk
+   * - Valid-count buckets (list heads, non-empty flags)
+     - SRAM macros and flops
+     -
+     - mm_blk, read by mm_gc
+   * - Per-die queues
+     - SRAM pool with linked lists
+     -
+     - mm_sched
+   * - Command and page-operation tables
+     - SRAM
+     - 1,024 commands
+     - mm_cmd
+   * - Summary buffers of the open superblocks
+     - DRAM
+     - 4 x 2 MiB
+     - mm_alloc
+   * - GC buffer
+     - DRAM
+     - set by CSR
+     - mm_gc
+   * - Journal and checkpoint roots
+     - power-protected DRAM
+     - set by CSR
+     - mm_ckpt
+   * - Full checkpoint images (directory, block table)
+     - checkpoint superblocks
+     - about 18 MiB per image
+     - mm_ckpt
+
+DRAM region bases are registers. The DRAM layouts are part of the interface
+specification (``interface.rst``), because firmware sets them up and the
+testbench audits them.
+
+Main flows
+==========
+
+Read page
+---------
+
+mm_cmd sends a lookup to mm_xlt. On a tag hit the 32-bit entry is read from
+DRAM, and the result decides the page:
+
+- An unmapped entry gives a read-page-zero descriptor.
+- A write-buffer index gives a read-page-from-write-buffer descriptor.
+- A PPA gives a one-slot flash read into the read buffer of the command.
+- The uncorrectable value completes the page with uncorrectable status.
+
+The command completes once all its pages are done, with the worst page status.
+
+Write page
+----------
+
+mm_xlt applies the update (new entry = the write-buffer slot) as one atomic
+read-modify-write, and returns the old entry and a new version. If the old
+entry was a PPA, mm_blk decrements the valid counts of its block and
+superblock. mm_cmd hands the slot (LPN, version, buffer slot, stream) to
+mm_alloc only after the update has been applied, because the later
+compare-and-swap expects to find the write-buffer value. A write command
+completes once all its pages have been applied to the map. A command goes to
+the host-cold stream when it is at least ``COLD_PAGES`` long or its hint says
+cold, and to the host-hot stream otherwise.
+
+Trim page
+---------
+
+The entry is set to unmapped through the same update path, and the old PPA, if
+any, is invalidated.
+
+Program
+-------
+
+mm_alloc fills the open program unit of each stream and hands it to mm_sched
+when all its slots are present. A partly filled unit is padded and programmed
+when ``PAD_TIMEOUT`` expires, on a flush, and when the oldest unreleased slot of
+the write buffer is in it, so the ring of the front end keeps draining.
+
+When the program succeeds, each slot gets a compare-and-swap in mm_xlt from its
+expected old entry to its new PPA. A host slot expects its write-buffer value
+and a GC slot expects its old PPA. A swap that succeeds increments the valid
+counts of the new location. A swap that fails means a newer update won, and the
+new slot is dead from birth. After its swap a host slot is released to the
+front end, whether or not the swap won.
+
+Descriptor build
+----------------
+
+mm_sched asks mm_blk for the physical block of each plane a descriptor touches.
+A block whose bit in the remapped-block bitmap is clear is its own physical
+block, and only a remapped block costs a block-table read. At the usual factory
+rate of bad blocks this adds a DRAM read to about 2% of flash operations.
+
+Flush
+-----
+
+A flush completes once every write and trim that arrived before it has
+completed. From the third release it also waits for a checkpoint. Commands that
+arrive after a flush are not held back by it.
+
+Map miss
+--------
+
+A tag miss passes the request to mm_mshr without stalling the pipeline. If the
+map page is already loading, the request joins the waiter list of that miss
+entry, so one flash read serves all of them. Otherwise mm_mshr takes a way of
+the set that is invalid, or clean, not WRITING and unpinned. It writes the tag
+as LOADING with the new map page number and asks mm_gtd for the flash location
+of the page.
+
+The fill must not touch the DRAM slot before every entry read issued before the
+way was taken has returned (rule 3). A page that was never written is filled by
+writing unmapped entries through the AXI port. Any other page is read from flash
+into the slot. When the fill is done the tag becomes RESIDENT, pinned until the
+last waiter has been replayed, and the waiters re-enter the pipeline ahead of
+new requests. If no way of the set can be taken, the request is parked on a
+retry list of that set and a write-back of a dirty way is started.
+
+Write-back
+----------
+
+Only clean pages are evicted. A dirty page is written back while it stays
+resident. mm_mshr waits until the pin count of the slot is zero, so that no
+update is pending, marks the way WRITING and hands the slot to the map stream,
+which packs one map page per plane into a multi-plane program. The dirty bit is
+cleared when the way enters WRITING. When the program succeeds, mm_gtd records
+the new location and invalidates the old copy, and only then does the way leave
+WRITING. An update that arrives while the page is WRITING is applied as usual
+and sets the dirty bit again, so the page leaves WRITING dirty and can be
+written back again later.
+
+A page has at most one write-back in flight. A WRITING way is not chosen for
+another write-back, and a checkpoint that needs a WRITING page waits for it and
+starts another write-back if the page is dirty again. A later miss on an evicted
+page therefore always finds its newest flash copy in the directory. Write-backs
+start when a miss finds no clean way, when a set holds more than ``DIRTY_WAYS``
+dirty ways, and on a checkpoint.
+
+Superblock summary
+------------------
+
+mm_alloc writes the LPN or map page number of each programmed slot into the
+summary buffer of its open superblock in DRAM. When the data slots of the
+superblock are full, the summary is programmed into the last program units and
+the superblock is closed. Capacity accounting leaves the summary slots out.
+
+Garbage collection (second release)
+-----------------------------------
+
+When the free pool falls below ``FREE_LOW``, mm_gc takes the closed superblock at
+the head of the lowest non-empty valid-count bucket. It reads the summary into
+the GC buffer region and looks up the LPN of each slot through mm_xlt, sharing
+the pipeline with host requests. A slot is valid when the map entry equals its
+PPA. A valid slot is read into a GC buffer slot (the read returns its token and
+so its version), appended to the GC stream, and swapped into the map when its
+program completes. Once the valid count of the victim is zero and the erase
+fence (rule 6) is met, the superblock is erased, its erase count is
+incremented, and it returns to a reserve or the free pool.
+
+Host streams take the free superblock with the lowest erase count. When the
+lowest erase count among closed data superblocks trails the highest among free
+superblocks by more than ``WEAR_THRESHOLD``, mm_gc relocates that cold
+superblock into the most-worn free one. This is the wear-leveling swap.
+
+mm_sched divides the program and erase slots of each die between host streams
+and GC by a share that grows as the free pool falls through its watermarks. At
+the critical watermark GC gets all of them. Reads of all kinds, map-page loads
+and map-stream programs are not throttled, because both host and GC work wait on
+them.
+
+Ordering rules
+==============
+
+These rules hold at all geometries. The Murphi models (see `Protocol model
+findings`_) check them against the map-cache protocol and the mm_xlt pipeline.
+
+1. The tag pipeline is in order. A tag write by a fill, an eviction or a state
+   change is forwarded to all later requests of the same set already in the
+   pipeline. Two ways therefore do not hold the same map page, and no request
+   hits a way that is being taken.
+2. Reads and updates of one map entry are linearizable. mm_xlt keeps a small
+   table of the DRAM lines with an update in flight (read issued, or write not
+   yet acknowledged). A later lookup of such a line takes its value from the
+   table or waits, and a later update of the same entry waits. AXI gives no
+   order between reads and writes, so this table is the only ordering of entry
+   accesses that the design relies on.
+3. A lookup does not pin its slot, so lookups cause no pin-count traffic. The
+   outstanding entry reads of mm_xlt sit in a ring in issue order and retire
+   out of order, and the head of the ring is the oldest read still outstanding.
+   The fill of a taken way waits until the head has passed the sequence number
+   at which the way was taken. An update pins its slot from its tag hit until
+   its DRAM write is acknowledged, and a fill pins its slot until its waiters
+   have been replayed. A pinned slot is not chosen as a victim, and a
+   write-back starts only on an unpinned slot. Pin counts change at most twice
+   per update and are kept in the tag rows.
+4. A write-buffer slot is released only after its program succeeded, its
+   compare-and-swap finished, and each read that saw the slot in the map has
+   sent its read-page-from-write-buffer descriptor. mm_xlt records each slot
+   that a lookup returns until mm_cmd reports that descriptor as sent. A
+   release first waits until the ring head has passed the point at which the
+   compare-and-swap finished (its write acknowledged, or its compare failed),
+   because a lookup issued earlier can still return the write-buffer value. It
+   then waits while the slot is recorded. This holds whether or not the swap
+   won.
+5. A compare-and-swap loses to any update applied to the entry before it. A
+   host overwrite beats a GC relocation of the same page this way, and a stale
+   buffered write loses to a newer one.
+6. An erase of superblock S is issued only after S holds no valid slot and
+   every flash read that could target S has completed. Locations come from
+   mm_xlt lookups and from mm_gtd lookups for map loads. Each such request is
+   counted in the location epoch current when it is tagged, and it finishes
+   when its flash read completes or when its result needs no flash read. When S
+   reaches zero, mm_blk records the current epoch for S and opens a new one. S
+   is erased once every epoch up to the recorded one has drained. A lookup is
+   tagged when it issues its entry read. It leaves its epoch when it misses or
+   is parked, and its replay is tagged with the current epoch when the replay
+   hits and issues its entry read. A map load is tagged when its directory
+   lookup is issued. Four epochs are kept in flops, and no counter is kept per
+   superblock.
+7. Requests that meet on one LPN while both are in flight have no defined
+   order. The page ends as exactly one of the writes or trims, a read returns
+   one of the values the entry held while the read was in flight, and a read
+   that arrives after a write or trim completed sees it.
+
+Flow control and credits
+========================
+
+A result or response channel is always accepted, because its receiver reserved
+room when it issued the request. Only request channels apply backpressure. The
+requesters of mm_xlt hold fixed credits (384 for mm_cmd, 64 each for mm_alloc
+and mm_gc, 16 for mm_ckpt), and the waiter and retry storage of mm_mshr is sized
+to their sum of 528. A request that has entered the pipeline therefore never
+stalls it. Fills, tag-state changes and replays enter the pipeline ahead of new
+requests.
+
+mm_cmd holds 32 credits toward mm_alloc and sends the update of a write page
+only while it holds one, so an applied page can always be handed over at once.
+Updates and compare-and-swaps are not admitted while the valid-count queue of
+mm_blk is almost full, with room left for what is already in the pipeline.
+
+The AXI read data and write response channels are always ready. The DRAM read
+budget of 128 is split between the clients (96 for mm_xlt, 8 each for mm_mshr,
+mm_gtd, mm_blk and mm_alloc). Flash status is always accepted, because mm_sched
+keeps a context for each operation it issued.
+
+Free-pool reserves
+==================
+
+One dependency can close a cycle between resources. Host writes need free
+superblocks, GC frees them, GC needs map loads, a load may need a write-back,
+and a write-back needs space in the map stream. We break it with reserves:
+
+- The GC stream and the map stream each hold one erased superblock that host
+  streams cannot take. A stream that opens its reserve has it refilled from the
+  next erased superblock before the free pool gets any, GC first.
+- Host streams stop taking superblocks when the free pool is at or below
+  ``FREE_CRITICAL``, and their writes wait. GC and map streams may take from
+  the pool at any level.
+- GC considers map superblocks as well as data superblocks. The valid count of
+  a map superblock counts its live map-page slots. A map superblock is
+  relocated by copying each live map page through the GC buffer into the map
+  stream, with a compare-and-swap on its directory entry, so it needs no
+  map-cache slot, map load or write-back.
+- When the map stream opens its reserve while it owns at least four closed
+  superblocks, mm_gc suspends its data victim between two slots and relocates
+  the emptiest map superblock. Until that superblock is erased, only its
+  relocation writes into the map stream, and misses that need a dirty way wait.
+  The erase refills the map reserve.
+- The map stream may take from the free pool below the critical watermark until
+  it owns four closed superblocks.
+
+The argument that this breaks the cycle, with the default numbers:
+
+1. With host streams stopped, only GC and map streams consume superblocks, so
+   it is enough to show that each of them gains space over its work.
+2. A greedy data victim holds fewer valid slots than the 523,776 data slots of a
+   superblock, because the logical pages are fewer than the data slots of the
+   closed data superblocks, so the emptiest of them is not full. Its
+   relocation fits in the open GC superblock and the GC reserve, and its erase
+   refills the GC reserve. The GC stream gains space with each data victim.
+3. The map stream is not bounded per data victim. Each relocation's
+   compare-and-swap can dirty a different map page, and each write-back takes
+   four slots, so one victim can cause up to four times its valid count in
+   map-stream slots. The map stream must reclaim its own space.
+4. A write-back invalidates the previous copy of its page. All map superblocks
+   together hold at most 4 x 457,764 = 1,831,056 live slots, which is just under
+   3.5 superblocks.
+5. When the map stream owns at least four closed superblocks, the emptiest holds
+   at most 1,831,056 / 4 = 457,764 live slots. That is 0.874 of its data slots,
+   under 0.88 of a superblock.
+6. Relocating that superblock writes under 0.88 of a superblock into the map
+   stream, which fits in the map reserve, and its erase returns a whole one. No
+   write-back competes for the space meanwhile. The map stream gains more than
+   0.12 of a superblock for each map victim, and its reserve is refilled.
+7. Until it owns four closed superblocks, the map stream takes superblocks from
+   the pool below the critical watermark. It may need four closed superblocks
+   and one open superblock, and the GC stream may need one more to open after
+   its reserve. The critical watermark is therefore at least six (the reset
+   value of ``FREE_CRITICAL``).
+8. At a reduced geometry, four becomes one more than the number of live map
+   slots divided by the data slots of a superblock, rounded down, and the
+   critical watermark becomes that number plus two.
+9. Each step above ends in an erase that refills the reserve it used, so
+   neither stream waits on the other forever, and host writes resume once GC
+   lifts the pool above the critical watermark.
+
+A top-level test at a small geometry, with a map cache much smaller than the
+map, runs random overwrite on a full drive until all superblocks have been
+reclaimed several times, under a cycle watchdog (second release).
+
+Errors
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Event
+     - Action
+   * - LPN range past the logical capacity, bad opcode, zero page count, tag
+       already in flight
+     - The command completes with an error status and no page is touched.
+   * - Uncorrectable host read
+     - The page completes with uncorrectable status and the command completes
+       with it. The LPN is logged in ``UNC_LPN`` and an interrupt is raised.
+   * - Uncorrectable map-page read
+     - The miss entry fills the map-cache slot with the uncorrectable value in
+       all 4,096 entries and installs the page dirty, so it is written back and
+       persisted. The event is journaled (third release) and an interrupt is
+       raised. Each waiter replays and completes with uncorrectable status.
+       Later writes and trims of those LPNs work as usual.
+   * - Uncorrectable GC read (third release)
+     - The entry is swapped from the PPA of the failed slot to the uncorrectable
+       value, which invalidates the slot, and the change is journaled. The LPN is
+       logged, and later reads of it complete with uncorrectable status until it
+       is written or trimmed. The victim can still reach zero.
+   * - Program fail (third release)
+     - The slots of the failed planes are programmed again from their buffers
+       at the next position of the stream. The failed block gets a spare from
+       its plane, which takes over from the next page. The block-table entry
+       records the spare and the switch page, so earlier pages still read from
+       the old block. Without a spare, the stream skips that plane for the rest
+       of the superblock, and the superblock is retired at its next erase.
+   * - Erase fail (third release)
+     - The block is replaced by a spare before the superblock returns to the
+       free pool, or the superblock is retired.
+   * - Free pool exhausted
+     - Host writes wait and an interrupt is raised.
+
+An uncorrectable map page costs at most the 4,096 logical pages it maps. The
+slots those entries pointed to stay counted as valid in their superblocks. From
+the second release, GC may therefore clear the remaining valid count of a victim
+once every slot of the victim has been checked against the map and all its
+swaps have finished.
+
+In the first release a program or erase fail is only counted and raised as an
+interrupt, and the data of a failed program is treated as written.
+
+Reset and initialization
+========================
+
+``rst_n`` is the only reset and it resets all control flops. SRAM contents are
+not reset. After reset each unit sweeps its own tables (tags, miss entries,
+queues, superblock table), and the command port stays not ready until all
+sweeps are done, no format is running and software has set ``enable``. A format
+(started by a register write) writes the directory and the block table in DRAM.
+From the third release it also maps the factory bad blocks, which software lists
+in a register window, onto spares. A rebuild (third release) recovers the map
+after a power cut.
+
+A reset in mid-traffic drops all commands in flight. The front end, the DRAM
+interconnect and the channel controllers are reset with the block. Dirty
+map-cache pages are lost, so the map in DRAM and flash is trusted again only
+after a format or, from the third release, a rebuild.
+
+Power-cut recovery (third release)
+==================================
+
+A power cut keeps the flash contents, the power-protected write buffer and the
+power-protected journal region, and loses everything else. A program in flight
+at the cut leaves its pages unreadable.
+
+Journal
+-------
+
+The journal records trims, uncorrectable marks, the open, close, erase and
+retire of superblocks, remaps, directory and block-table deltas, and the start
+and root of each checkpoint. Each record carries its version or a sequence
+number. A record is written, with its write response received, before the
+command or event that needs it completes.
+
+Checkpoints
+-----------
+
+A checkpoint runs on flush, when the journal passes its high watermark, and
+after a register-set number of superblock closes, so the work of a rebuild stays
+bounded. It proceeds as follows:
+
+1. A start record is written to the journal.
+2. Each map page that was dirty at the start is written back. A page that is
+   WRITING is waited for and written back again if it is dirty.
+3. The directory and block-table entries changed since the last checkpoint are
+   written as delta records into the journal. No erase takes place.
+4. The root record is written. It lists each superblock that was open when the
+   checkpoint started or was opened since.
+
+A full image of the directory and the block table replaces step 3 only when the
+journal passes its high watermark or after the register-set number of
+superblock closes. Images are appended into a checkpoint superblock, which is
+taken from the free pool by the same wear-leveled choice as host streams. When a
+newer image is in a different superblock, the superblock of the previous image
+is erased and returned to the pool once the newer image and its root are
+complete. A checkpoint superblock is never a GC victim while it holds the live
+image or the one before it. Records older than the start of the checkpoint that
+wrote the live image are dropped from the journal, except trim records and
+uncorrectable marks that the token rule below still needs.
+
+A trim record stays in the journal until no older slot of its LPN can be
+scanned. In practice this means until every superblock that was open when the
+trim was applied has closed, and a checkpoint that started after those closes
+has completed. A superblock that later receives a slot applied to the map before
+the trim (a buffered host write or a GC copy whose program completes after the
+trim) counts as open at the trim.
+
+Rebuild
+-------
+
+1. The latest complete root is read. The full image it refers to is loaded, and
+   the delta records written since that image are applied in journal order.
+2. The journal is replayed from the start record of the checkpoint that wrote
+   the root.
+3. The tokens of all programmed pages of each superblock listed in the root,
+   and of each superblock whose open record follows the root in the journal,
+   are read into a rebuild region in DRAM.
+4. Each token is checked against the map by the token rule below.
+5. The valid counts of the scanned superblocks are recomputed, and a slot
+   outside the scanned set that loses its entry is invalidated.
+6. The front end replays the trims and ring slots it kept, in order (see
+   `Trims and the write buffer`_).
+
+A token (LPN, version) found at slot P of the scanned set is applied, so that the
+entry points at P, in two cases:
+
+- The entry is unmapped, and the journal holds no trim record of that LPN newer
+  than the token.
+- The entry points to a slot whose own token, read from that slot inside or
+  outside the scanned set, has a different LPN or a lower version.
+
+An entry that holds the uncorrectable value is handled as unmapped, with
+uncorrectable marks taking the part of trim records. An entry that holds a
+write-buffer index is also handled as unmapped, because a slot that was not
+freed is replayed by the front end.
+
+Trims and the write buffer
+--------------------------
+
+The front end keeps each completed trim in power-protected memory, in order with
+the ring slots, until all earlier ring slots have been freed. After a power cut
+it replays the kept trims and the unfreed ring slots together in that order. A
+trim that completed after a buffered write of the same LPN therefore also wins
+after the write is replayed.
+
+Pipelining and timing
+=====================
+
+The clock period is 2.35 ns. At the slow corner a 32-bit add takes about 1.1 ns,
+so a stage holds one add, or one SRAM read followed by a compare. The tag lookup
+takes one stage each for the hash, the tag read, the 16-way compare with way
+select, and the DRAM request.
+
+- No unit searches a RAM with a loop. Minimum and maximum choices use buckets
+  with non-empty flags and priority encoders, or tournament trees updated one
+  level per cycle.
+- No signal is divided.
+- Each RAM sits behind ``mm_ram_1p`` or ``mm_ram_1r1w``. Arrays over 4,096 bits
+  map to ASAP7 fakeram macros, tiled where one macro is too small.
+- A RAM that needs a read-modify-write each cycle is pipelined with forwarding,
+  or banked so that the two accesses of a cycle go to different banks.
+- A lookup at one per cycle touches no RAM that is also written per lookup.
+
+Releases
+========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 50 38
+
+   * - Release
+     - Content
+     - Proof
+   * - First
+     - Reads, writes, trims and flushes end to end, non-blocking misses with
+       coalescing, write-back, allocation until the drive fills
+     - 200,000 mixed commands checked against the reference model
+   * - Second
+     - GC, wear leveling and the reserves
+     - a simulated week of random overwrite on a small geometry, and write
+       amplification within 3% of the greedy reference
+   * - Third
+     - Failure handling, checkpoints, journal and rebuild
+     - power cuts at random cycles, each followed by a rebuild and a full
+       read-back
+
+Work planned after the third release covers zoned namespaces, a 16 KiB
+indirection mode for QLC, an SLC cache with folding, read-disturb and retention
+scrubbing, and per-namespace QoS isolation.
+
+Protocol model findings
+=======================
+
+.. include:: protocol_models.rst

@@ -1,0 +1,224 @@
+=============
+Design review
+=============
+
+The plan was reviewed before any design work by reviewers who had no part in
+it. They worked concrete cases through it (operations that meet on the same
+state, full queues, errors and resets in mid-operation) and recomputed its
+budgets. Each fault below was shown with its failing case, and the fix is part
+of the architecture. Rows DR-01 to DR-12 come from the first review and rows
+R2-1 to R2-6 from a second review of the fixed plan.
+
+Tests are named ``<bench>/<test>`` as in the test plan. A part that is not built
+yet names the test planned for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 11 26 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - Read R of LPN X issues its entry read while X sits in write-buffer slot
+       s1. The compare-and-swap of X enters after R but DRAM serves it first. The
+       release finds no record of s1 because R has not returned, so s1 is reused
+       for LPN Y, and R then returns s1 and the host gets the data of Y.
+     - data corruption
+     - Rule 4. A release first waits until the outstanding-lookup ring head
+       passes the point at which the swap write was acknowledged, and then while
+       the slot is recorded.
+     - ``top/release_fence_skew``
+   * - DR-02
+     - A miss on map page M gets its location in map superblock S from the
+       directory. Before the load reaches the die, GC moves M and S reaches zero.
+       Nothing counts the pending load, so S is erased and the load fills the
+       cache with an erased page.
+     - data corruption
+     - Rule 6. Location epochs also cover directory lookups, and S is erased
+       only after every epoch up to the one in which it reached zero has
+       drained.
+     - not built yet, planned test: ``top/gc_map_superblock_load_race`` (GC
+       empties the map superblock while the load is queued, and the page reads
+       back correctly)
+   * - DR-03
+     - A host miss queues its map load as host work. At the critical watermark
+       the scheduler gives all dies to GC, a GC lookup joins the same miss,
+       the page is never read, and the victim never reaches zero.
+     - hang
+     - Only program and erase slots are throttled. Reads of all kinds, map
+       loads and map-stream programs are not.
+     - not built yet, planned test: ``top/gc_critical_watermark_misses`` (pool
+       held at the critical watermark with host misses outstanding, under a
+       cycle watchdog)
+   * - DR-04
+     - Page M is written back as image A, a host write re-dirties it, and a
+       threshold or checkpoint starts a second write-back with image B. B
+       finishes first, so the directory ends on the older A and the write is
+       lost after eviction.
+     - data corruption
+     - At most one write-back per page is in flight. A WRITING way is not chosen
+       again, and a checkpoint waits for it and reissues if the page is dirty.
+     - ``xlt_mshr/writeback_redirty_evict``, ``top/writeback_redirty``
+   * - DR-05
+     - Per-superblock read counters and per-slot pins were updated on each
+       lookup and completion. That is about four read-modify-writes per
+       translation on one-port RAMs, which caps translation at 0.25 to 0.5 per
+       cycle.
+     - target missed
+     - Lookups do not pin. A ring of outstanding lookups in flops fences fills
+       (rule 3), and location epochs in flops fence erases (rule 6). Pins remain
+       for updates and replays, in the tag rows.
+     - ``top/translation_throughput``, ``xlt_mshr/hit_rate_no_pin``
+   * - DR-06
+     - At the critical watermark, the relocations of one data victim dirty random
+       map pages. With a small map cache they write up to four times the valid
+       count of the victim into the map stream, which exhausts its superblock,
+       its reserve and the pool. Write-backs stop and GC parks forever.
+     - hang
+     - The map stream reclaims its own space. Map superblocks are GC victims
+       relocated without map loads, and the reserve rules with a critical
+       watermark of at least six apply.
+     - not built yet, planned test: ``top/reserve_full_drive_overwrite``
+       (random overwrite of a full small drive with a small map cache until all
+       superblocks are reclaimed several times, under a cycle watchdog)
+   * - DR-07
+     - A GC read of slot P (LPN X) is uncorrectable. X keeps pointing at P, so
+       the victim keeps one valid slot, is chosen again each time and is not
+       erased, and the pool drains.
+     - hang
+     - The entry is swapped to the reserved uncorrectable value, which
+       invalidates P and is journaled. Reads of X complete uncorrectable until X
+       is written or trimmed.
+     - not built yet, planned test: ``top/gc_read_uncorrectable`` (injected
+       failure on a GC read, then the victim is erased and X reads uncorrectable)
+   * - DR-08
+     - Superblock H is open at checkpoint C1, and X is then programmed into H
+       and released before a power cut. Rebuild scanned only superblocks opened
+       after C1, so X read back its older data. In a second case GC moved X after
+       C1 with its old version, the old superblock was reused, and the rule
+       "newer version wins" left X pointing at another LPN.
+     - data corruption
+     - Rebuild scans every superblock open at the checkpoint or opened after it
+       and applies tokens by the token rule (as revised in R2-1).
+     - not built yet, planned tests: ``top/power_cut_random`` (cuts at random
+       cycles, rebuild, full read-back), ``top/power_cut_open_superblock`` and
+       ``top/power_cut_gc_reused_superblock`` (the two cases, cut directed)
+   * - DR-09
+     - The checkpoint images went into the map stream, where nothing accounted
+       for them. GC of that superblock would either erase the live checkpoint
+       or leave the superblock short of zero for good.
+     - data corruption
+     - Images go to checkpoint superblocks outside the streams, which are not GC
+       victims while they hold the live image or the one before it (as revised
+       in R2-2).
+     - not built yet, planned test: ``top/checkpoint_map_superblock_gc``
+       (map-superblock GC across several checkpoints, then a cut and read-back)
+   * - DR-10
+     - The plan gave 1,875 x 2^20 logical pages, which is 9.2% over-provisioning
+       and more pages than its 458,752 map pages cover, so a valid-looking LPN
+       indexed past the end of the directory.
+     - data corruption
+     - 1,875,000,000 logical pages (14.5% over-provisioning) and 457,764 map
+       pages.
+     - ``top_default/range_default_geometry``
+   * - DR-11
+     - Bad-block remapping read the DRAM block table for each flash operation.
+       In the throughput test each hit is a flash read, so each translation took
+       two AXI reads, which caps it at 0.5 per cycle.
+     - target missed
+     - An on-chip remapped-block bitmap. Only a remapped block costs a
+       block-table read.
+     - not built yet, planned test: ``top/translation_throughput_badblocks``
+       (the throughput measurement with factory bad blocks remapped, once the
+       format maps them)
+   * - DR-12
+     - Read descriptors took several beats of the flash-work stream, and a zero
+       or write-buffer page needed a page descriptor plus a command completion.
+       Either caps a one-page read at 0.5 per cycle. The flash timing of the
+       measurement was also left open.
+     - target missed
+     - Read and erase descriptors take one beat, and a command completion can
+       carry the action of its last page. The throughput test uses a flash fast
+       mode and a backpressure profile fixed in the test plan before any
+       measurement.
+     - ``top/translation_throughput``
+   * - R2-1
+     - LPN X has version 5 in superblock H, which stays open across a
+       checkpoint, and version 9 in superblock K, which closed before it. The map
+       points into K, outside the scanned set, so H's token was applied and X
+       read back version 5. Trims had the same hole. A trimmed entry is unmapped
+       in the checkpointed map, its trim record was dropped, and an older token
+       in a still-open superblock was applied again.
+     - data corruption
+     - A token is applied to an unmapped entry only when no newer trim record
+       exists, and to a mapped entry only when the token of the slot it points
+       to, read wherever that slot is, has another LPN or a lower version. Trim
+       records stay in the journal until no older slot of their LPN can be
+       scanned.
+     - not built yet, planned tests: ``top/power_cut_stale_token`` (the case
+       above, cut directed) and ``top/power_cut_trim_record`` (trim, checkpoint,
+       cut, and the trimmed LPN reads zeros)
+   * - R2-2
+     - Each flush erased the older of two checkpoint superblocks and wrote a full
+       image of about 18 MiB. A host that flushes 100 times a second erases each
+       of them 50 times a second, so they reach a few thousand cycles within
+       about a minute.
+     - data loss by wear-out
+     - A flush writes only delta records into the journal and erases nothing.
+       Full images are written at the journal high watermark or after a set
+       number of superblock closes, into checkpoint superblocks taken from the
+       wear-leveled pool and returned once a newer image is complete.
+     - not built yet, planned test: ``top/checkpoint_flush_storm`` (flushes at a
+       high rate, no erase per flush, and checkpoint superblock erase counts stay
+       within the wear threshold)
+   * - R2-3
+     - Superblock H opens after checkpoint C starts and closes before C writes
+       its root. Writes in H dirtied map pages after the write-back pass of C.
+       The root listed only superblocks open when it was written, so rebuild did
+       not scan H and those writes read back old data.
+     - data corruption
+     - The root lists every superblock open when the checkpoint started or
+       opened since, and journal replay starts at the start record of that
+       checkpoint.
+     - not built yet, planned test: ``top/power_cut_during_checkpoint`` (a
+       superblock opens and closes while a checkpoint runs, then a cut and full
+       read-back)
+   * - R2-4
+     - A read misses and is parked on a full set, still counted in the epoch it
+       took at first issue. GC empties a map superblock, whose erase waits for
+       that epoch. The map stream needs that erase to refill its reserve, the
+       parked read needs a write-back, and the write-back needs map-stream space.
+     - hang
+     - A request leaves its epoch when it misses or is parked. Its replay is
+       tagged with the current epoch when it hits and issues its entry read, and
+       a map load is tagged when its directory lookup is issued.
+     - not built yet, planned test: ``top/erase_fence_parked_miss`` (a miss
+       parked while GC empties a map superblock, under a cycle watchdog, with the
+       replayed read checked)
+   * - R2-5
+     - A map page read is uncorrectable. The plan freed the miss entry and left
+       the page unloaded, so each access to its 4,096 LPNs failed again, writes
+       to them could not be applied, and GC could not prove the slots they point
+       to invalid, so victims holding them never reached zero.
+     - hang
+     - The slot is filled with the uncorrectable value in all entries and
+       installed dirty, the event is journaled and raised as an interrupt,
+       waiters complete uncorrectable, and later writes and trims work. GC may
+       clear the remaining valid count of a fully checked victim.
+     - ``xlt_mshr/map_read_uncorrectable``, ``top/map_read_uncorrectable``.
+       Journal and GC parts not built yet, planned test:
+       ``top/gc_victim_after_map_unc`` (the victim holding slots of the lost page
+       is erased)
+   * - R2-6
+     - X is written into ring slot s, then trimmed, and both complete. Power is
+       cut before s is programmed. After rebuild the front end replays s, and X
+       holds the data the host trimmed.
+     - data corruption
+     - The front end keeps each completed trim in power-protected memory, in
+       order with the ring slots, until all earlier ring slots are freed, and
+       replays trims and writes together in that order.
+     - not built yet, planned test: ``top/power_cut_trim_after_buffered_write``
+       (the case above, and X reads zeros after replay)

@@ -1,0 +1,870 @@
+=======================
+Mudminnow-FTL interface
+=======================
+
+``mm_top`` is seen from outside through four AXI4-Stream ports to the NVMe front
+end and the channel controllers, one AXI4 master to DRAM, one APB slave for the
+registers and one interrupt line. All ports are synchronous to ``clk``, and
+``rst_n`` is the only reset. Host data does not cross any of these ports. The
+block moves buffer addresses, map entries and flash descriptors only.
+
+All ``tdata`` words are packed structs of ``mm_pkg``. The first field of a struct
+is the most significant. Field widths are fixed in the package and do not change
+with the parameters. Reserved fields are driven as zero and ignored on input.
+
+Parameters
+==========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - Parameter
+     - Default
+     - Legal values
+   * - ``CHANNELS``
+     - 16
+     - power of two, 4 to 32
+   * - ``WAYS``
+     - 8
+     - power of two, 1 to 8
+   * - ``PLANES``
+     - 4
+     - 1, 2 or 4
+   * - ``PAGES_PER_BLOCK``
+     - 256
+     - power of two, up to 256
+   * - ``SUPERBLOCKS``
+     - 4,096
+     - power of two, up to 4,096
+   * - ``CACHE_SLOTS``
+     - 65,536
+     - power of two, 1,024 to 65,536
+   * - ``LOGICAL_PAGES``
+     - 1,875,000,000
+     - at least 1, and below the number of physical slots minus 2
+
+The derived sizes used below are DIES = CHANNELS x WAYS, SLOTS_PER_SB = DIES x
+PLANES x 4 x PAGES_PER_BLOCK, and MAP_PAGES = LOGICAL_PAGES / 4,096 rounded up
+(457,764 at the default). A PPA has the fields superblock, page, die, plane and
+slot from the most significant down, each as wide as the base-2 logarithm of its
+count, and the bits above them are zero. The die number is way x CHANNELS +
+channel.
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 14 50
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock, 425 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``s_cmd_tvalid``, ``s_cmd_tready``
+     - in, out
+     - 1, 1
+     - command port handshake
+   * - ``s_cmd_tdata``
+     - in
+     - 128
+     - command descriptor
+   * - ``m_cpl_tvalid``, ``m_cpl_tready``
+     - out, in
+     - 1, 1
+     - completion port handshake
+   * - ``m_cpl_tdata``
+     - out
+     - 128
+     - completion descriptor
+   * - ``m_fw_tvalid``, ``m_fw_tready``
+     - out, in
+     - 1, 1
+     - flash work port handshake
+   * - ``m_fw_tdata``
+     - out
+     - 128
+     - flash work header or slot beat
+   * - ``m_fw_tlast``
+     - out
+     - 1
+     - last beat of a descriptor
+   * - ``m_fw_tdest``
+     - out
+     - 5
+     - channel (die mod CHANNELS)
+   * - ``s_fs_tvalid``, ``s_fs_tready``
+     - in, out
+     - 1, 1
+     - flash status port handshake
+   * - ``s_fs_tdata``
+     - in
+     - 128
+     - flash status descriptor
+   * - ``m_axi_*``
+     - out, in
+     -
+     - AXI4 master to DRAM (see `DRAM port`_)
+   * - ``s_apb_*``
+     - in, out
+     -
+     - APB slave (see `Registers`_)
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt
+
+The stream ports follow AXI4-Stream. A transfer takes place in a cycle where
+valid and ready are both high. Once valid is high it stays high, with a stable
+payload, until the transfer. The flash status port is always ready once the block
+is out of reset and swept, and the AXI read data and write response channels are
+always ready once out of reset. The other ports may apply backpressure.
+
+Command port
+============
+
+A command is one 128-bit beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 127:103
+     - reserved
+     - zero
+   * - 102
+     - ``hint_cold``
+     - write: place the data in the host-cold stream
+   * - 101:98
+     - ``opcode``
+     - 0 read, 1 write, 2 trim, 3 flush
+   * - 97:88
+     - ``tag``
+     - command tag, 0 to 1,023
+   * - 87:72
+     - ``count``
+     - number of 4 KiB pages, 1 to 65,535
+   * - 71:40
+     - ``lpn``
+     - first logical page
+   * - 39:0
+     - ``buffer``
+     - read: 4 KiB frame number of the read buffer (bits 39:28 zero). Write:
+       write-buffer slot of the first page
+
+Page i of a command (0 to count - 1) is logical page lpn + i.
+
+- A read places page i in DRAM frame buffer + i, either by a flash read into that
+  frame or by a descriptor that asks the front end to fill it.
+- A write takes page i from write-buffer slot (buffer + i) mod ``WB_SLOTS``. The
+  front end must have written the data before it sends the command, and must not
+  change the slot until the slot is freed. The write completes once all its pages
+  are applied to the map, which is before they are programmed.
+- A trim unmaps its pages and completes once they are applied to the map. A later
+  read of them returns zeros.
+- A flush completes once every write and trim accepted before it has completed.
+  Its ``count``, ``lpn``, ``buffer`` and ``hint_cold`` are ignored.
+
+A write goes to the host-cold stream when ``hint_cold`` is set or ``count`` is
+at least ``COLD_PAGES``, and to the host-hot stream otherwise. The stream changes
+placement only and does not change the result of a later read.
+
+A command is in flight from the cycle it is accepted until its command
+completion is accepted on the completion port. Up to 1,024 commands can be in
+flight. A command is checked for opcode, count, range and tag, in that order.
+One that fails a check completes at once with that status and touches no page. A
+flush is checked for opcode and tag only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 24 66
+
+   * - Code
+     - Status
+     - Condition
+   * - 0
+     - ``ST_OK``
+     - completed
+   * - 1
+     - ``ST_UNCORRECTABLE``
+     - at least one page could not be read
+   * - 2
+     - ``ST_RANGE``
+     - lpn + count is above ``LOGICAL_PAGES`` (compared without overflow), so
+       the last legal LPN is 1,874,999,999 at the default
+   * - 3
+     - ``ST_BAD_OPCODE``
+     - opcode above 3
+   * - 4
+     - ``ST_ZERO_COUNT``
+     - count is 0
+   * - 5
+     - ``ST_TAG_BUSY``
+     - a command with the same tag is in flight. That command is not affected,
+       and the order of the two completions is free.
+
+Page operations of the active commands are issued to the map at up to one per
+cycle, taking the commands round robin. A one-page read therefore waits behind at
+most one page of each other active command before its page is issued.
+
+Completion port
+===============
+
+Each completion is one 128-bit beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 127:66
+     - reserved
+     - zero
+   * - 65:63
+     - ``kind``
+     - 0 command done, 1 read page from write buffer, 2 read page zero, 3
+       write-buffer slot released
+   * - 62:53
+     - ``tag``
+     - command tag (zero for a release)
+   * - 52:49
+     - ``status``
+     - command done: the worst page status of the command, or its error. Zero
+       otherwise
+   * - 48:47
+     - ``action``
+     - command done of a read: 0 none, 1 zero, 2 write buffer, for its last page.
+       Zero otherwise
+   * - 46:31
+     - ``page``
+     - page index within the command, for a page descriptor or a command done
+       that carries an action. Zero otherwise
+   * - 30:0
+     - ``wb_slot``
+     - write-buffer slot, for a read from the write buffer (page descriptor or
+       action 2) and for a release. Zero otherwise
+
+The front end acts on the descriptors as follows.
+
+- Read page from write buffer: copy write-buffer slot ``wb_slot`` to frame
+  buffer + ``page`` of the command.
+- Read page zero: fill that frame with zeros.
+- Command done: the command is finished. For a read, each page read from flash
+  has been written into its frame by the channel controllers before this
+  descriptor is sent. A command done with an action asks for that action on the
+  last page before the command is finished.
+- Slot released: the slot may be freed. The front end frees slots in ring order,
+  so a slot is freed once it and all slots before it in the ring are released.
+
+A page that is uncorrectable gets no page descriptor, and its command completes
+with ``ST_UNCORRECTABLE``. The page descriptors of a command come before its
+command done. The release of a slot comes after each read-page-from-write-buffer
+descriptor (or command done with action 2) that names the slot for a read that
+saw it, so the front end must take the data of a slot before it acts on a later
+release of the same slot. Between different commands, and between releases and
+the command done of the write that filled the slot, the order is free.
+
+Flash work port
+===============
+
+A read or an erase is one beat. A program is one header beat followed by PLANES
+x 4 slot beats, plane by plane and slot by slot within a plane. ``m_fw_tlast`` is
+high on the last beat of each descriptor, and ``m_fw_tdest`` carries the channel
+for all beats.
+
+Header beat:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 127:119
+     - reserved
+     - zero
+   * - 118:117
+     - ``op``
+     - 0 read, 1 program, 2 erase
+   * - 116:105
+     - ``op_id``
+     - operation id, returned with the status
+   * - 104:97
+     - ``die``
+     - die number (way x CHANNELS + channel)
+   * - 96:89
+     - ``page``
+     - page within the block (read, program)
+   * - 88:87
+     - ``plane``
+     - read: plane read
+   * - 86:85
+     - ``slot``
+     - read: first slot read
+   * - 84
+     - ``whole_page``
+     - read: all four slots of the plane page, starting at slot 0
+   * - 83:80
+     - ``plane_mask``
+     - program, erase: bit p set when plane p takes part
+   * - 79:67
+     - ``block[3]``
+     - physical block of plane 3
+   * - 66:54
+     - ``block[2]``
+     - physical block of plane 2
+   * - 53:41
+     - ``block[1]``
+     - physical block of plane 1
+   * - 40:28
+     - ``block[0]``
+     - physical block of plane 0
+   * - 27:0
+     - ``dest``
+     - read: DRAM frame of the first 4 KiB read
+
+A read uses ``block[plane]`` and writes one slot, or four slots for a whole page,
+into the frames starting at ``dest``. Map-page loads are whole-page reads and
+host reads are one-slot reads. A program writes each plane of ``plane_mask`` at
+``page`` of its block. An erase erases the block of each plane in ``plane_mask``.
+Block fields of planes that do not take part are zero.
+
+Slot beat of a program:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 127:109
+     - reserved
+     - zero
+   * - 108:81
+     - ``source``
+     - DRAM frame holding the data of the slot (zero for a pad)
+   * - 80:0
+     - ``token``
+     - token for the spare area of the slot
+
+The token is stored with the slot and returned by a later read of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Token bits
+     - Field
+     - Meaning
+   * - 80:79
+     - ``kind``
+     - 0 data, 1 map page, 2 summary, 3 pad
+   * - 78:48
+     - ``id``
+     - data: LPN. Map page: map page number. Summary: superblock number.
+       Zero for a pad
+   * - 47:0
+     - ``version``
+     - data: version of the write. Map page: map-stream sequence. Summary:
+       index of the slot within the summary. Zero for a pad
+
+A data slot is sourced from its write-buffer slot, a map page from the four
+frames of its map-cache slot, and a summary slot from the summary buffer of its
+superblock.
+
+The block keeps at most ``DIE_CAP`` operations outstanding per die, and reads to
+a die are sent ahead of waiting programs and erases to it. An ``op_id`` is not
+reused until its status has been accepted.
+
+Flash status port
+=================
+
+Each status is one 128-bit beat, sent once the operation has finished.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 127:100
+     - reserved
+     - zero
+   * - 99:88
+     - ``op_id``
+     - operation id from the header
+   * - 87:85
+     - ``status``
+     - 0 ok, 1 program fail, 2 erase fail, 3 uncorrectable read
+   * - 84:81
+     - ``fail_mask``
+     - program and erase fail: bit p set when plane p failed
+   * - 80:0
+     - ``token``
+     - read: token of the first slot read. Zero otherwise
+
+A channel controller sends the status of a read only after its DMA writes into
+DRAM are visible to later AXI reads of the block. The block accepts each status.
+A status whose ``op_id`` is not in flight is dropped, and an assertion flags it.
+
+In the first release a program fail or erase fail is counted and raised as an
+interrupt, and the data of a failed program is treated as written.
+
+DRAM port
+=========
+
+The AXI4 master has a 256-bit data bus and a 40-bit byte address. Each burst
+is INCR with 32-byte beats (size 5). Up to 128 reads are outstanding. The ID is
+ten bits, the client index in bits 9:7 and an id of that client in bits 6:0.
+Reads of one ID return in order, and the block assumes no order between reads
+and writes or between different IDs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 10 46
+
+   * - Signals
+     - Dir
+     - Notes
+   * - ``awvalid``, ``awready``, ``awid[9:0]``, ``awaddr[39:0]``, ``awlen[7:0]``,
+       ``awsize[2:0]``, ``awburst[1:0]``
+     - out
+     - write address (``awready`` in)
+   * - ``wvalid``, ``wready``, ``wdata[255:0]``, ``wstrb[31:0]``, ``wlast``
+     - out
+     - write data in AW order (``wready`` in)
+   * - ``bvalid``, ``bready``, ``bid[9:0]``, ``bresp[1:0]``
+     - in
+     - write response (``bready`` out, high once out of reset)
+   * - ``arvalid``, ``arready``, ``arid[9:0]``, ``araddr[39:0]``, ``arlen[7:0]``,
+       ``arsize[2:0]``, ``arburst[1:0]``
+     - out
+     - read address (``arready`` in)
+   * - ``rvalid``, ``rready``, ``rid[9:0]``, ``rdata[255:0]``, ``rresp[1:0]``,
+       ``rlast``
+     - in
+     - read data (``rready`` out, high once out of reset)
+
+All signal names carry the prefix ``m_axi_``. The DRAM is expected to answer
+OKAY, and the behaviour on an error response is not specified.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Client
+     - Index
+     - Read budget
+   * - mm_xlt
+     - 0
+     - 96
+   * - mm_mshr
+     - 1
+     - 8
+   * - mm_gtd
+     - 2
+     - 8
+   * - mm_blk
+     - 3
+     - 8
+   * - mm_alloc
+     - 4
+     - 8
+
+Indexes 5 (mm_gc) and 6 (mm_ckpt) are kept for the later releases.
+
+DRAM layouts
+============
+
+Region bases are 4 KiB aligned and set by registers. All values are little
+endian.
+
+Map cache
+---------
+
+Map-cache slot s (s = set x 16 + way) is placed at ``CACHE_BASE`` + s x 16,384.
+When map page m sits in slot s, the entry of LPN L (m is L / 4,096 rounded
+down) is the 32-bit word at ``CACHE_BASE`` + s x 16,384 + (L mod 4,096) x 4. A
+32-byte line holds eight entries. Which set and way hold a map page is internal
+to the block, and so is the content of a slot that is not RESIDENT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Entry bits
+     - Meaning
+   * - 31 = 0, 30:0
+     - PPA of the data. 0x7FFF_FFFF means unmapped and 0x7FFF_FFFE means
+       uncorrectable
+   * - 31 = 1, 30:0
+     - write-buffer slot holding the data until its program completes
+
+Directory
+---------
+
+The entry of map page m is the 32-bit word at ``DIR_BASE`` + m x 4, for m from 0
+to MAP_PAGES - 1. Bit 31 is zero, and bits 30:0 hold the PPA of slot 0 of the
+plane page that holds the newest flash copy, or 0x7FFF_FFFF if the page was
+never written. A format writes 0x7FFF_FFFF into all entries.
+
+Block table
+-----------
+
+The 64-bit entry of the block of superblock sb in plane p of die d is placed at
+``BLK_BASE`` + ((sb x DIES + d) x PLANES + p) x 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 64
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 12:0
+     - physical block
+     - block used for the pages before the switch page
+   * - 25:13
+     - spare block
+     - 0x1FFF when there is none
+   * - 33:26
+     - switch page
+     - first page read from the spare
+   * - 36:34
+     - state
+     - 0 good, 1 remapped, 2 retired
+   * - 52:37
+     - erase count
+     -
+   * - 63:53
+     - valid slots
+     - 0 to PAGES_PER_BLOCK x 4 (1,024 at the default)
+
+A format writes physical block = sb, no spare, state good, erase count 0 and
+valid count 0. The valid counts in DRAM may lag while changes are queued, and
+they are exact once traffic is quiet.
+
+Summaries
+---------
+
+The open superblock of stream k (0 host-hot, 1 host-cold, 2 GC, 3 map) has its
+summary buffer at ``SUMMARY_BASE`` + k x S, where S is SLOTS_PER_SB x 4 rounded
+up to a whole 4 KiB frame. It holds 4 bytes per slot in PPA order within the
+superblock: the LPN of a data slot, the map page number of a map page, or
+0xFFFF_FFFF for a pad. The words for the summary's own slots are not written. The buffer is programmed into the
+last program units of the superblock (32 units at the default geometry).
+
+Write buffer and read buffers
+-----------------------------
+
+Write-buffer slot w is the 4 KiB at ``WB_BASE`` + w x 4,096, for w from 0 to
+``WB_SLOTS`` - 1, used as a ring. Read buffers are frames that the front end
+names in each read command.
+
+Later regions
+-------------
+
+The GC buffer at ``GC_BASE`` (second release) holds victim summaries and
+relocated slots. The journal at ``JOURNAL_BASE`` (third release) lies in
+power-protected DRAM. It is planned as a log of records for trims, uncorrectable
+marks, superblock open, close, erase and retire, remaps, directory and
+block-table deltas, and checkpoint start and root records, each with its version
+or sequence number. Its record format is fixed with the third release.
+
+Registers
+=========
+
+The APB slave has a 12-bit address and 32-bit registers. Each access completes
+without wait states (``pready`` high) once ``rst_n`` is high. A read of an
+unmapped address returns 0 with ``pslverr`` high, and a write to it is ignored
+with ``pslverr`` high. A write to a read-only register is ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 11 13 42
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4D4D_0001
+     - block identifier
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0
+     - bit 0 enable. Bit 1 format (write 1 to start, reads 0)
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - bit 0 init done (all sweeps finished), bit 1 format busy, bit 2 format
+       done (held until reset), bit 3 ready (commands accepted)
+   * - 0x00C
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - bit 0 pool empty, bit 1 uncorrectable read, bit 2 map page
+       uncorrectable, bit 3 program fail, bit 4 erase fail
+   * - 0x010
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits as ``IRQ_STATUS``
+   * - 0x014
+     - ``UNC_LPN``
+     - RO
+     - 0
+     - LPN of the latest uncorrectable host read
+   * - 0x018
+     - ``FREE_COUNT``
+     - RO
+     - 0
+     - free superblocks, reserves not counted
+   * - 0x020, 0x024
+     - ``CACHE_BASE_LO``, ``_HI``
+     - RW
+     - 0
+     - map-cache base, bits 31:0 and 39:32
+   * - 0x028, 0x02C
+     - ``DIR_BASE_LO``, ``_HI``
+     - RW
+     - 0
+     - directory base
+   * - 0x030, 0x034
+     - ``BLK_BASE_LO``, ``_HI``
+     - RW
+     - 0
+     - block-table base
+   * - 0x038, 0x03C
+     - ``SUMMARY_BASE_LO``, ``_HI``
+     - RW
+     - 0
+     - summary buffers base
+   * - 0x040, 0x044
+     - ``GC_BASE_LO``, ``_HI``
+     - RW
+     - 0
+     - GC buffer base
+   * - 0x048, 0x04C
+     - ``JOURNAL_BASE_LO``, ``_HI``
+     - RW
+     - 0
+     - journal base
+   * - 0x050, 0x054
+     - ``WB_BASE_LO``, ``_HI``
+     - RW
+     - 0
+     - write-buffer base
+   * - 0x058
+     - ``WB_SLOTS``
+     - RW
+     - 0
+     - write-buffer ring size in slots
+   * - 0x05C
+     - ``COLD_PAGES``
+     - RW
+     - 32
+     - writes of at least this many pages go to the host-cold stream
+   * - 0x060
+     - ``PAD_TIMEOUT``
+     - RW
+     - 4096
+     - cycles before a partly filled program unit is padded
+   * - 0x064
+     - ``DIRTY_WAYS``
+     - RW
+     - 8
+     - dirty ways in a set above which a write-back starts
+   * - 0x068
+     - ``FREE_LOW``
+     - RW
+     - 8
+     - low watermark in superblocks
+   * - 0x06C
+     - ``FREE_CRITICAL``
+     - RW
+     - 6
+     - critical watermark in superblocks, at least 6 at the default geometry
+       (see the reserve argument in the architecture)
+   * - 0x070
+     - ``DIE_CAP``
+     - RW
+     - 2
+     - operations outstanding per die at the controller
+   * - 0x074
+     - ``WEAR_THRESHOLD``
+     - RW
+     - 64
+     - erase-count gap that starts a wear-leveling swap
+   * - 0x100 to 0x128
+     - ``STAT_*``
+     - RO, write clears
+     - 0
+     - 32-bit wrapping counters (below)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Offset
+     - Counter
+     - Counts
+   * - 0x100
+     - ``COMMANDS``
+     - commands accepted
+   * - 0x104
+     - ``PAGE_OPS``
+     - page operations issued to the map
+   * - 0x108
+     - ``MAP_HITS``
+     - tag hits (replays not counted)
+   * - 0x10C
+     - ``MAP_MISSES``
+     - tag misses (replays not counted)
+   * - 0x110
+     - ``WRITEBACKS``
+     - map-page write-backs started
+   * - 0x114
+     - ``PROGRAMS``
+     - programs issued
+   * - 0x118
+     - ``FLASH_READS``
+     - read descriptors issued
+   * - 0x11C
+     - ``SLOTS_HOT``
+     - host-hot data slots programmed, pads excluded
+   * - 0x120
+     - ``SLOTS_COLD``
+     - host-cold data slots programmed
+   * - 0x124
+     - ``SLOTS_GC``
+     - GC slots programmed
+   * - 0x128
+     - ``SLOTS_MAP``
+     - map-stream slots programmed
+
+A write of any value to a counter clears it. ``irq`` is high while any bit of
+``IRQ_STATUS`` AND ``IRQ_ENABLE`` is set. An event sets its ``IRQ_STATUS`` bit,
+and software clears the bit by writing 1 to it. Pool empty is raised once each
+time a host stream is refused a superblock.
+
+Reset and initialization
+========================
+
+``rst_n`` is asserted asynchronously and must be released synchronously to
+``clk``. It resets all control state of the block, and there is no other reset
+domain. While ``rst_n`` is low the block accepts no transfer on any port. All its
+valid outputs, ``s_cmd_tready``, ``s_fs_tready``, ``m_axi_rready``,
+``m_axi_bready``, ``s_apb_pready`` and ``irq`` are low.
+
+After reset each unit sweeps its tables. The registers can be accessed from the
+first cycle after ``rst_n`` rises, and ``STATUS.init_done`` is set once all
+sweeps are done. ``s_fs_tready`` rises when the scheduler sweep is done. The
+command port stays not ready until all sweeps are done, ``CTRL.enable`` is set
+and no format is running, which ``STATUS.ready`` shows.
+
+Software starts the block as follows:
+
+1. Write the region bases, ``WB_SLOTS`` and any other settings.
+2. Write 1 to ``CTRL.format`` while ``CTRL.enable`` is 0.
+3. Poll ``STATUS`` until format done is set.
+4. Write 1 to ``CTRL.enable``. Commands are accepted from then on.
+
+Settings must not change while ``CTRL.enable`` is set, and a format must not be
+started while a command is in flight.
+
+A reset in mid-traffic drops all commands in flight, and none of them completes.
+A descriptor that was partly sent on the flash work port is abandoned. The front
+end, the DRAM interconnect and the channel controllers must be reset with the
+block, so no completion, response or status from before the reset reaches it
+afterwards. Dirty map-cache pages are lost, so software formats the drive again
+before use (from the third release, a rebuild recovers the map instead).
+
+Requests that meet
+==================
+
+Two requests meet when they touch the same LPN, map page, write-buffer slot or
+DRAM line while both are in flight. The outcomes at the ports are as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - Two writes, a write and a trim, or a read and a write or trim of one LPN,
+       in flight together
+     - The order is free. The page ends as exactly one of the writes or trims,
+       and a read returns one of the values the entry held while the read was
+       in flight. Commands with overlapping ranges are resolved page by page,
+       so one command can win some pages and lose others.
+   * - A read accepted after the completion of a write or trim of its LPN was
+       accepted
+     - The read sees that write or trim, or a later one.
+   * - A flush and earlier writes and trims
+     - The flush completes after the completions of all writes and trims
+       accepted before it.
+   * - A flush and later commands
+     - Later commands are not held back, and their completions may come before
+       the completion of the flush.
+   * - A release of a write-buffer slot and a read that saw the slot
+     - The release comes after the read-page-from-write-buffer descriptor (or
+       the command done with action 2) of that read.
+   * - A release and the command done of the write that filled the slot
+     - The order is free.
+   * - A read of a page whose data is still being programmed
+     - The read gets the write buffer until the program completes and its entry
+       moves to the PPA, and a flash read afterwards. Both return the same data.
+   * - A request and the eviction of its map page
+     - The request misses cleanly and the page is loaded from the location the
+       directory holds, which is its newest flash copy. The result is as if no
+       eviction had taken place.
+   * - A request to a map page that is being written back
+     - The request hits the WRITING page. An update is applied and dirties the
+       page again, so it is written back later and is not lost when the page is
+       evicted.
+   * - A trim across a map page that is still loading
+     - The trim page waits on the miss entry and is applied after the fill. The
+       completion of the trim follows its application.
+   * - Several misses to one map page
+     - They share one flash read. Each completes as a hit would after the fill.
+   * - An uncorrectable map page
+     - Each page waiting on it completes with ``ST_UNCORRECTABLE``, and later
+       reads of its 4,096 LPNs do too until each is written or trimmed. Writes
+       and trims of them work as usual. The map-page uncorrectable interrupt is
+       raised.
+   * - A host write and a GC relocation of one LPN (second release)
+     - The host write wins.
+   * - Two commands with the same tag
+     - The second completes with ``ST_TAG_BUSY`` and the first is not affected.
+
+Front-end duties after a power cut (third release)
+==================================================
+
+The front end frees ring slots in ring order, and after a power cut it replays
+each slot it has not freed, in ring order, once the rebuild is done. It also keeps
+each completed trim in power-protected memory, in order with the ring slots,
+until all earlier ring slots have been freed. After a power cut it replays the
+kept trims and the unfreed slots together in that order.
