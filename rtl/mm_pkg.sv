@@ -639,6 +639,39 @@ package mm_pkg;
     MISS_PARK     = 2'd2
   } miss_kind_e;
 
+  // Operations in the tag pipeline
+  typedef enum logic [2:0] {
+    XLT_REQUEST      = 3'd0,
+    XLT_UNPIN_UPDATE = 3'd1,  // update finished, drop its pin and respond
+    XLT_FILL_DONE    = 3'd2,
+    XLT_UNPIN        = 3'd3,  // last waiter of a fill replayed
+    XLT_WB_DONE      = 3'd4
+  } xlt_kind_e;
+
+  typedef enum logic [1:0] {
+    XLT_HIT      = 2'd0,
+    XLT_COALESCE = 2'd1,
+    XLT_TAKE     = 2'd2,
+    XLT_PARK     = 2'd3
+  } xlt_outcome_e;
+
+  // Result of the tag compare; modify names the one way the row write changes.
+  typedef struct packed {
+    xlt_outcome_e outcome;
+    logic modify;
+    logic [MM_CWAY_W-1:0] modify_way;
+    tag_way_t modify_entry;
+    logic [MM_CWAY_W-1:0] hit_way;
+    miss_id_t miss;
+    logic any_set;
+    logic wb_start;
+    logic [MM_CWAY_W-1:0] wb_way;
+    mpn_t wb_mpn;
+    logic unpark;
+    logic map_hit;
+    logic map_miss;
+  } xlt_decision_t;
+
   // A ring entry is a lookup read, or the line read of the update in table slot slot.
   typedef struct packed {
     logic update;
