@@ -6,8 +6,10 @@ BUILDS := syn/builds.txt
 TESTARGS ?=
 MODEL_TIMEOUT := 300
 MODEL_THREADS := 2
+# Units whose mutant rows run, comma separated
+MUTANT_UNITS :=
 
-.PHONY: all lint test elab model clean
+.PHONY: all lint test elab model mutants clean
 
 all: lint test elab
 
@@ -55,6 +57,43 @@ model:
 	    || { tail -40 $(BUILD)/model/$$name.log; echo "model $$name failed or timed out"; exit 1; }; \
 	  tail -3 $(BUILD)/model/$$name.log; \
 	done
+
+# MUTANTS
+mutants:
+	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then \
+	  echo "no unit takes part in the mutant run yet"; \
+	else \
+	  python3 scripts/mutants.py run --units "$(strip $(MUTANT_UNITS))" -j 4; \
+	fi
+
+# SYNTHESIS AND LAYOUT
+# The OpenROAD flow works in its own folder and reads the design through syn/orfs/config.mk.
+FLOW_WORK = $(abspath $(BUILD))/flow
+FLOW_CORES ?= 4
+MM_TOP ?= mm_top
+MM_FILELIST ?= rtl/mm_top.f
+SYNTH_GEOMETRY ?=
+PNR_GEOMETRY ?= CHANNELS 4 WAYS 1 PLANES 1 PAGES_PER_BLOCK 16 SUPERBLOCKS 32 CACHE_SLOTS 1024 LOGICAL_PAGES 6854
+FLOW_MAKE = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/orfs/config.mk \
+  NUM_CORES=$(FLOW_CORES) MM_TOP=$(MM_TOP) MM_FILELIST="$(MM_FILELIST)"
+FLOW_REPORT = RUN_SCRIPT=$(CURDIR)/syn/orfs/report.tcl RUN_LOG_NAME_STEM=mm_report run
+FLOW_SUMMARY = grep -E '^(design|WC|BC|unrouted|router|FLOW) '
+
+.PHONY: synth pnr
+
+synth:
+	@test -d "$${FLOW_HOME:-}" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
+	MM_UNTIMED_RESET=1 $(FLOW_MAKE) WORK_HOME=$(FLOW_WORK)/synth MM_PARAMS="$(SYNTH_GEOMETRY)" \
+	  $(FLOW_WORK)/synth/results/asap7/$(MM_TOP)/base/2_1_floorplan.odb
+	MM_UNTIMED_RESET=1 MM_REPORT_STAGE=synth $(FLOW_MAKE) WORK_HOME=$(FLOW_WORK)/synth \
+	  MM_PARAMS="$(SYNTH_GEOMETRY)" $(FLOW_REPORT) | $(FLOW_SUMMARY)
+
+pnr:
+	@test -d "$${FLOW_HOME:-}" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
+	$(FLOW_MAKE) WORK_HOME=$(FLOW_WORK)/pnr MM_PARAMS="$(PNR_GEOMETRY)" \
+	  $(FLOW_WORK)/pnr/logs/asap7/$(MM_TOP)/base/6_report.log
+	MM_REPORT_STAGE=route $(FLOW_MAKE) WORK_HOME=$(FLOW_WORK)/pnr MM_PARAMS="$(PNR_GEOMETRY)" \
+	  $(FLOW_REPORT) | $(FLOW_SUMMARY)
 
 clean:
 	rm -rf $(BUILD) obj_dir

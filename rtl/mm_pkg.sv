@@ -224,9 +224,9 @@ package mm_pkg;
 
   // FLASH STATUS (flash status port, 128 bits)
   typedef enum logic [2:0] {
-    FS_OK           = 3'd0,
-    FS_PROGRAM_FAIL = 3'd1,
-    FS_ERASE_FAIL   = 3'd2,
+    FS_OK            = 3'd0,
+    FS_PROGRAM_FAIL  = 3'd1,
+    FS_ERASE_FAIL    = 3'd2,
     FS_UNCORRECTABLE = 3'd3
   } fs_status_e;
 
@@ -302,7 +302,7 @@ package mm_pkg;
   // Write-buffer slot release, gated by the release fence and the lookup records.
   typedef struct packed {
     wb_slot_t slot;
-    fence_t fence;
+    fence_t   fence;
   } wb_release_t;
 
   // VALID-COUNT CHANGES
@@ -325,11 +325,11 @@ package mm_pkg;
 
   // FLASH READS
   typedef struct packed {
-    ctx_t ctx;
-    ppa_t ppa;
+    ctx_t   ctx;
+    ppa_t   ppa;
     frame_t dest;
     epoch_t epoch;
-    logic whole_page;  // map-page load: all four slots of the plane page
+    logic   whole_page;  // map-page load: all four slots of the plane page
   } flash_read_t;
 
   typedef struct packed {
@@ -360,7 +360,7 @@ package mm_pkg;
   } prog_beat_t;
 
   typedef struct packed {
-    prog_id_t prog;
+    prog_id_t   prog;
     fs_status_e status;
     logic [3:0] fail_mask;
   } prog_done_t;
@@ -407,14 +407,14 @@ package mm_pkg;
 
   // WRITE-BACK
   typedef struct packed {
-    mpn_t mpn;
+    mpn_t   mpn;
     cslot_t cslot;
   } map_wb_t;
 
   typedef struct packed {
-    mpn_t mpn;
+    mpn_t   mpn;
     cslot_t cslot;
-    ppa_t ppa;  // first slot of the new plane page
+    ppa_t   ppa;    // first slot of the new plane page
   } map_wb_done_t;
 
   // SUPERBLOCK TAKE
@@ -703,19 +703,27 @@ package mm_pkg;
     return value != 0 && (value & (value - 1)) == 0;
   endfunction
 
-  function automatic logic mm_geometry_ok(int unsigned channels, int unsigned ways,
-                                          int unsigned planes, int unsigned pages_per_block,
-                                          int unsigned superblocks, int unsigned cache_slots,
-                                          int unsigned logical_pages);
+  function automatic logic mm_geometry_ok(
+      int unsigned channels, int unsigned ways, int unsigned planes, int unsigned pages_per_block,
+      int unsigned superblocks, int unsigned cache_slots, int unsigned logical_pages);
     int unsigned slot_bits;
-    slot_bits = MM_SLOT_W + mm_log2(planes) + mm_log2(channels * ways) +
-        mm_log2(pages_per_block) + mm_log2(superblocks);
-    return mm_is_pow2(channels) && mm_is_pow2(ways) && mm_is_pow2(planes) &&
-        mm_is_pow2(pages_per_block) && mm_is_pow2(superblocks) && mm_is_pow2(cache_slots) &&
-        channels >= 4 && channels <= 32 && ways >= 1 && ways <= 8 && planes >= 1 && planes <= 4 &&
-        cache_slots >= 1024 && cache_slots <= 65536 && pages_per_block <= 256 &&
-        superblocks <= 4096 && slot_bits <= MM_PPA_W && logical_pages > 0 &&
-        logical_pages < (32'd1 << slot_bits) - 2;
+    slot_bits = MM_SLOT_W + mm_log2(planes) + mm_log2(channels * ways) + mm_log2(pages_per_block) +
+        mm_log2(superblocks);
+    return mm_is_pow2(
+        channels
+    ) && mm_is_pow2(
+        ways
+    ) && mm_is_pow2(
+        planes
+    ) && mm_is_pow2(
+        pages_per_block
+    ) && mm_is_pow2(
+        superblocks
+    ) && mm_is_pow2(
+        cache_slots
+    ) && channels >= 4 && channels <= 32 && ways >= 1 && ways <= 8 && planes >= 1 && planes <= 4 &&
+        cache_slots >= 1024 && cache_slots <= 65536 && pages_per_block <= 256 && superblocks <= 4096
+        && slot_bits <= MM_PPA_W && logical_pages > 0 && logical_pages < (32'd1 << slot_bits) - 2;
   endfunction
 
   // PPA FIELDS (slot, plane, die, page, superblock from least significant up)
@@ -737,10 +745,9 @@ package mm_pkg;
     return MM_SB_W'(ppa >> (MM_SLOT_W + plane_w + die_w + page_w));
   endfunction
 
-  function automatic ppa_t mm_ppa_make(sb_t sb, page_t page, die_t die,
-                                       logic [MM_PLANE_W-1:0] plane,
-                                       logic [MM_SLOT_W-1:0] slot, int unsigned plane_w,
-                                       int unsigned die_w, int unsigned page_w);
+  function automatic ppa_t mm_ppa_make(
+      sb_t sb, page_t page, die_t die, logic [MM_PLANE_W-1:0] plane, logic [MM_SLOT_W-1:0] slot,
+      int unsigned plane_w, int unsigned die_w, int unsigned page_w);
     ppa_t ppa;
     ppa = MM_PPA_W'(sb);
     ppa = (ppa << page_w) | MM_PPA_W'(page & ((32'd1 << page_w) - 1));
