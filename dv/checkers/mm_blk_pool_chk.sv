@@ -1,0 +1,44 @@
+// Free-pool and take invariants of mm_blk.
+module mm_blk_pool_chk
+  import mm_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+    input logic                alloc_blk_close_valid,
+    input logic                close_fifo_ready,
+    input logic                close_not_open,
+    input logic                close_out_of_range,
+    input logic                grant_fire,
+    input stream_e             grant_stream,
+    input logic    [      3:0] take_pending,
+    input logic                pop_write,
+    input logic    [MM_SB_W:0] free_count,
+    input logic    [MM_SB_W:0] free_critical,
+    input logic                pool_empty
+);
+
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_blk_close_valid |-> close_fifo_ready)
+  else $error("close queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !close_not_open)
+  else $error("closed a superblock that was not open");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !close_out_of_range)
+  else $error("close of a superblock beyond the table");
+
+  assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> take_pending[grant_stream])
+  else $error("grant for a stream with no take pending");
+
+  // Host streams never take at or below the critical watermark
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_fire && (grant_stream == STREAM_HOT || grant_stream == STREAM_COLD) |->
+      free_count > free_critical)
+  else $error("host take granted at the critical watermark");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pop_write |-> free_count != '0)
+  else $error("superblock taken from an empty pool");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pool_empty |=> !pool_empty)
+  else $error("pool-empty pulse held for two cycles");
+
+endmodule

@@ -1,0 +1,172 @@
+// Protocol and invariant checks for mm_gtd.
+module mm_gtd_chk
+  import mm_pkg::*;
+#(
+    parameter int unsigned PENDING = MM_READS_GTD,
+    parameter int unsigned LINE_W = 16,
+    parameter int unsigned WRITE_COUNT_W = 5,
+    parameter int unsigned WAITERS_W = 6
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         mshr_gtd_lookup_valid,
+    input logic         mshr_gtd_lookup_ready,
+    input gtd_lookup_t  mshr_gtd_lookup,
+    input logic         alloc_gtd_update_valid,
+    input logic         alloc_gtd_update_ready,
+    input map_wb_done_t alloc_gtd_update,
+    input logic         gtd_blk_delta_valid,
+    input logic         blk_gtd_delta_afull,
+    input logic         gtd_dram_ar_valid,
+    input logic         gtd_dram_ar_ready,
+    input dram_a_t      gtd_dram_ar,
+    input logic         dram_gtd_r_valid,
+    input logic         gtd_dram_aw_valid,
+    input logic         gtd_dram_aw_ready,
+    input dram_a_t      gtd_dram_aw,
+    input logic         gtd_dram_w_valid,
+    input logic         gtd_dram_w_ready,
+    input dram_w_t      gtd_dram_w,
+    input logic         gtd_csr_format_done,
+    input logic         gtd_csr_init_done,
+
+    // Internal state
+    input logic                     retry_push,
+    input logic                     retry_fifo_ready,
+    input logic                     fetch_push,
+    input logic                     fetch_fifo_ready,
+    input logic                     write_push,
+    input logic                     write_fifo_ready,
+    input logic                     pend_valid      [PENDING],
+    input logic [       LINE_W-1:0] pend_line       [PENDING],
+    input logic [WRITE_COUNT_W-1:0] pend_writes     [PENDING],
+    input logic [    WAITERS_W-1:0] pend_waiters    [PENDING],
+    input logic [WRITE_COUNT_W-1:0] writes_total,
+    input logic [             15:0] format_bursts
+);
+
+  // REQUEST HANDSHAKES
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_gtd_lookup_valid && !mshr_gtd_lookup_ready |=> mshr_gtd_lookup_valid && $stable(
+      mshr_gtd_lookup
+  ))
+  else $error("directory lookup changed before it was accepted");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_gtd_update_valid && !alloc_gtd_update_ready |=> alloc_gtd_update_valid && $stable(
+      alloc_gtd_update
+  ))
+  else $error("directory update changed before it was accepted");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !gtd_csr_init_done |-> !mshr_gtd_lookup_ready && !alloc_gtd_update_ready)
+  else $error("directory request accepted before initialization");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_gtd_update_ready |-> !blk_gtd_delta_afull)
+  else $error("update accepted while the block delta queue is almost full");
+
+  // DRAM HANDSHAKES
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gtd_dram_ar_valid && !gtd_dram_ar_ready |=> gtd_dram_ar_valid && $stable(
+      gtd_dram_ar
+  ))
+  else $error("directory read address changed before it was accepted");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gtd_dram_aw_valid && !gtd_dram_aw_ready |=> gtd_dram_aw_valid && $stable(
+      gtd_dram_aw
+  ))
+  else $error("directory write address changed before it was accepted");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gtd_dram_w_valid && !gtd_dram_w_ready |=> gtd_dram_w_valid && $stable(
+      gtd_dram_w
+  ))
+  else $error("directory write data changed before it was accepted");
+
+  // Read budget
+  int unsigned reads_outstanding;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_outstanding <= 0;
+    end else begin
+      reads_outstanding <= reads_outstanding + ((gtd_dram_ar_valid && gtd_dram_ar_ready) ? 1 : 0) -
+          (dram_gtd_r_valid ? 1 : 0);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) reads_outstanding <= MM_READS_GTD)
+  else $error("directory reads exceed the read budget");
+
+  assert property (@(posedge clk) disable iff (!rst_n) dram_gtd_r_valid |-> reads_outstanding != 0)
+  else $error("directory read data with no read outstanding");
+
+  // QUEUES NEVER OVERFLOW
+  assert property (@(posedge clk) disable iff (!rst_n) retry_push |-> retry_fifo_ready)
+  else $error("retry queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_push |-> fetch_fifo_ready)
+  else $error("line fetch queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) write_push |-> write_fifo_ready)
+  else $error("entry write queue overflow");
+
+  // PENDING LINES
+  // One entry per line, so a line has exactly one newest copy on chip
+  for (genvar a = 0; a < PENDING; a++) begin : g_unique
+    for (genvar b = a + 1; b < PENDING; b++) begin : g_pair
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(pend_valid[a] && pend_valid[b] && pend_line[a] == pend_line[b]))
+      else $error("two pending entries hold line %0d", pend_line[a]);
+    end
+
+    logic entry_valid;
+    logic [WRITE_COUNT_W-1:0] entry_writes;
+    logic [WAITERS_W-1:0] entry_waiters;
+
+    assign entry_valid   = pend_valid[a];
+    assign entry_writes  = pend_writes[a];
+    assign entry_waiters = pend_waiters[a];
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !entry_valid |-> entry_writes == '0 && entry_waiters == '0)
+    else $error("free pending entry %0d still counts writes or waiters", a);
+
+    // A count that wrapped below zero lands far above these bounds
+    assert property (@(posedge clk) disable iff (!rst_n) entry_writes <= WRITE_COUNT_W'(16))
+    else $error("write count of pending entry %0d out of range", a);
+
+    assert property (@(posedge clk) disable iff (!rst_n) entry_waiters <= WAITERS_W'(18))
+    else $error("waiter count of pending entry %0d out of range", a);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) writes_total <= WRITE_COUNT_W'(16))
+  else $error("directory writes exceed their credits");
+
+  // FORMAT
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gtd_csr_format_done |-> format_bursts == '0 && writes_total == '0)
+  else $error("format done with writes outstanding");
+
+  assert property (@(posedge clk) disable iff (!rst_n) gtd_csr_format_done |=> !gtd_csr_format_done)
+  else $error("format done held longer than one cycle");
+
+  // DELTAS
+  // Every accepted update sends exactly one delta, in the cycle after it is applied
+  int updates_waiting;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      updates_waiting <= 0;
+    end else begin
+      updates_waiting <= updates_waiting + ((alloc_gtd_update_valid && alloc_gtd_update_ready) ?
+          1 : 0) - (gtd_blk_delta_valid ? 1 : 0);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) updates_waiting >= 0)
+  else $error("directory delta with no update behind it");
+
+endmodule

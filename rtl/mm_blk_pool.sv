@@ -1,0 +1,497 @@
+// Superblock states, the free pool in erase-count buckets, the two reserves and the takes.
+module mm_blk_pool
+  import mm_pkg::*;
+#(
+    parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic      [MM_SB_W:0] free_critical,
+    input  logic                  alloc_blk_take_valid,
+    output logic                  alloc_blk_take_ready,
+    input  stream_e               alloc_blk_take,
+    output logic                  blk_alloc_grant_valid,
+    output sb_grant_t             blk_alloc_grant,
+    input  logic                  alloc_blk_close_valid,
+    input  sb_t                   alloc_blk_close,
+    output logic      [MM_SB_W:0] free_count,
+    output logic                  pool_empty,
+    input  logic                  hold,
+    input  logic                  sweep_start,
+    output logic                  sweep_done,
+    output logic                  quiet
+);
+
+  localparam int unsigned SB_W = (SUPERBLOCKS > 1) ? $clog2(SUPERBLOCKS) : 1;
+  localparam int unsigned BUCKETS = 64;  // erase counts of free superblocks, modulo 64
+  localparam int unsigned BUCKET_W = $clog2(BUCKETS);
+  localparam int unsigned CLOSE_DEPTH = 4;
+  localparam int unsigned STREAMS = 4;
+
+  typedef logic [SB_W-1:0] index_t;
+
+  typedef enum logic [2:0] {
+    POOL_SWEEP,
+    POOL_IDLE,
+    POOL_FIND,
+    POOL_HEAD,
+    POOL_READ,
+    POOL_WRITE,
+    POOL_CLOSE_READ,
+    POOL_CLOSE_WRITE
+  } pool_state_e;
+
+  // Why the current pop was started
+  typedef enum logic [1:0] {
+    POP_GC_RESERVE,
+    POP_MAP_RESERVE,
+    POP_GRANT
+  } pop_reason_e;
+
+  pool_state_e state_q;
+  index_t sweep_index_q;
+  logic sweep_last;
+
+  // BUCKETS
+  // Each bucket is a linked list through the next-pointer RAM. Free superblocks must span fewer
+  // than 64 erase counts, which wear leveling keeps well inside.
+  logic [BUCKETS-1:0] bucket_nonempty_q;
+  index_t bucket_head_q[BUCKETS];
+  index_t bucket_tail_q[BUCKETS];
+  logic [BUCKET_W-1:0] erase_base_q;  // bucket of the lowest free erase count
+  logic [MM_SB_W:0] free_count_q;
+
+  logic reserve_valid_q[2];  // 0 GC, 1 map
+  index_t reserve_sb_q[2];
+  logic [MM_ERASE_W-1:0] reserve_erase_q[2];
+
+  logic [STREAMS-1:0] take_pending_q;
+  logic [1:0] episode_q;
+  logic host_turn_cold_q;
+
+  pop_reason_e pop_reason_q;
+  stream_e pop_stream_q;
+  logic [BUCKET_W-1:0] pop_bucket_q;
+  index_t pop_sb_q;
+
+  // Open primitive outputs and checker flags, watched by the bound checker
+  // verilator lint_off UNUSEDSIGNAL
+  logic close_fifo_ready;
+  logic [$clog2(CLOSE_DEPTH+1)-1:0] close_fifo_count;
+  logic close_almost_full;
+  logic bucket_any;
+  logic [BUCKETS-1:0] above_onehot;
+  logic [BUCKETS-1:0] wrapped_onehot;
+  logic close_not_open;
+  logic close_out_of_range;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // CLOSE QUEUE
+  logic close_valid;
+  sb_t close_sb;
+  logic close_pop;
+
+  mm_fifo #(
+      .WIDTH($bits(sb_t)),
+      .DEPTH(CLOSE_DEPTH)
+  ) u_close_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (alloc_blk_close_valid),
+      .in_ready   (close_fifo_ready),
+      .in_data    (alloc_blk_close),
+      .out_valid  (close_valid),
+      .out_ready  (close_pop),
+      .out_data   (close_sb),
+      .count      (close_fifo_count),
+      .almost_full(close_almost_full)
+  );
+
+  // LOWEST NON-EMPTY BUCKET
+  // Buckets at or above the base come first, then the ones that wrapped around below it
+  logic [BUCKETS-1:0] above_base;
+  logic above_valid;
+  logic [BUCKET_W-1:0] above_index;
+  logic [BUCKET_W-1:0] wrapped_index;
+  logic [BUCKET_W-1:0] lowest_bucket;
+
+  always_comb begin
+    for (int b = 0; b < BUCKETS; b++) begin
+      above_base[b] = bucket_nonempty_q[b] && BUCKET_W'(b) >= erase_base_q;
+    end
+  end
+
+  mm_prio_enc #(
+      .WIDTH(BUCKETS)
+  ) u_above_enc (
+      .request(above_base),
+      .valid  (above_valid),
+      .index  (above_index),
+      .onehot (above_onehot)
+  );
+
+  mm_prio_enc #(
+      .WIDTH(BUCKETS)
+  ) u_wrapped_enc (
+      .request(bucket_nonempty_q),
+      .valid  (bucket_any),
+      .index  (wrapped_index),
+      .onehot (wrapped_onehot)
+  );
+
+  assign lowest_bucket = above_valid ? above_index : wrapped_index;
+
+  // TAKES
+  logic take_accept;
+  logic pool_available;
+  logic host_allowed;
+  logic serve_gc;
+  logic serve_map;
+  logic serve_host;
+  stream_e host_stream;
+  logic refill_gc;
+  logic refill_map;
+  logic start_close;
+  logic start_pop;
+  logic grant_reserve;
+  logic reserve_slot;
+  logic grant_now;
+
+  assign take_accept = alloc_blk_take_valid && alloc_blk_take_ready;
+  assign alloc_blk_take_ready = state_q != POOL_SWEEP && !hold && !take_pending_q[alloc_blk_take];
+  assign pool_available = free_count_q != '0;
+  assign host_allowed = free_count_q > free_critical;
+
+  assign host_stream = (take_pending_q[STREAM_COLD] &&
+      (host_turn_cold_q || !take_pending_q[STREAM_HOT])) ? STREAM_COLD : STREAM_HOT;
+
+  // Priority: closes, reserve refills (GC first), GC and map takes, then host takes
+  always_comb begin
+    start_close = 1'b0;
+    refill_gc = 1'b0;
+    refill_map = 1'b0;
+    serve_gc = 1'b0;
+    serve_map = 1'b0;
+    serve_host = 1'b0;
+    if (state_q == POOL_IDLE) begin
+      if (close_valid) begin
+        start_close = 1'b1;
+      end else if (!reserve_valid_q[0] && pool_available) begin
+        refill_gc = 1'b1;
+      end else if (!reserve_valid_q[1] && pool_available) begin
+        refill_map = 1'b1;
+      end else if (take_pending_q[STREAM_GC] && (reserve_valid_q[0] || pool_available)) begin
+        serve_gc = 1'b1;
+      end else if (take_pending_q[STREAM_MAP] && (reserve_valid_q[1] || pool_available)) begin
+        serve_map = 1'b1;
+      end else if ((take_pending_q[STREAM_HOT] || take_pending_q[STREAM_COLD]) && host_allowed)
+      begin
+        serve_host = 1'b1;
+      end
+    end
+  end
+
+  assign reserve_slot = serve_map;
+  assign grant_reserve = (serve_gc && reserve_valid_q[0]) || (serve_map && reserve_valid_q[1]);
+  assign start_pop = refill_gc || refill_map || ((serve_gc || serve_map) && !grant_reserve) ||
+      serve_host;
+
+  // STATE WORDS AND NEXT POINTERS
+  logic info_en;
+  logic info_we;
+  index_t info_addr;
+  sb_info_t info_wr_data;
+  sb_info_t info_rd_data;
+  logic next_en;
+  logic next_we;
+  index_t next_addr;
+  index_t next_wr_data;
+  index_t next_rd_data;
+
+  mm_ram_1p #(
+      .DEPTH(SUPERBLOCKS),
+      .WIDTH($bits(sb_info_t))
+  ) u_info_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .en     (info_en),
+      .we     (info_we),
+      .addr   (info_addr),
+      .wr_data(info_wr_data),
+      .rd_data(info_rd_data)
+  );
+
+  mm_ram_1p #(
+      .DEPTH(SUPERBLOCKS),
+      .WIDTH(SB_W)
+  ) u_next_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .en     (next_en),
+      .we     (next_we),
+      .addr   (next_addr),
+      .wr_data(next_wr_data),
+      .rd_data(next_rd_data)
+  );
+
+  always_comb begin
+    info_en = 1'b0;
+    info_we = 1'b0;
+    info_addr = '0;
+    info_wr_data = '0;
+    next_en = 1'b0;
+    next_we = 1'b0;
+    next_addr = '0;
+    next_wr_data = '0;
+    unique case (state_q)
+      POOL_SWEEP: begin
+        info_en = 1'b1;
+        info_we = 1'b1;
+        info_addr = sweep_index_q;
+        info_wr_data = '{state: SB_FREE, stream: STREAM_HOT, erase: '0};
+        next_en = 1'b1;
+        next_we = 1'b1;
+        next_addr = sweep_index_q;
+        next_wr_data = sweep_index_q + 1'b1;
+      end
+      POOL_IDLE: begin
+        if (grant_reserve) begin
+          info_en = 1'b1;
+          info_we = 1'b1;
+          info_addr = reserve_sb_q[reserve_slot];
+          info_wr_data = '{
+              state: SB_OPEN,
+              stream: serve_gc ? STREAM_GC : STREAM_MAP,
+              erase: reserve_erase_q[reserve_slot]
+          };
+        end
+      end
+      POOL_READ: begin
+        info_en   = 1'b1;
+        info_addr = pop_sb_q;
+        next_en   = 1'b1;
+        next_addr = pop_sb_q;
+      end
+      POOL_WRITE: begin
+        info_en = 1'b1;
+        info_we = 1'b1;
+        info_addr = pop_sb_q;
+        info_wr_data = '{
+            state: (pop_reason_q == POP_GRANT) ? SB_OPEN : SB_RESERVED,
+            stream: pop_stream_q,
+            erase: info_rd_data.erase
+        };
+      end
+      POOL_CLOSE_READ: begin
+        info_en   = 1'b1;
+        info_addr = index_t'(close_sb);
+      end
+      POOL_CLOSE_WRITE: begin
+        info_en = 1'b1;
+        info_we = 1'b1;
+        info_addr = index_t'(close_sb);
+        info_wr_data = '{
+            state: SB_CLOSED,
+            stream: info_rd_data.stream,
+            erase: info_rd_data.erase
+        };
+      end
+      default: ;
+    endcase
+  end
+
+  assign close_pop = state_q == POOL_CLOSE_WRITE;
+  assign close_out_of_range = close_valid && 32'(close_sb) >= SUPERBLOCKS;
+  assign close_not_open = state_q == POOL_CLOSE_WRITE && info_rd_data.state != SB_OPEN;
+
+  // CONTROL
+  assign sweep_last = sweep_index_q == index_t'(SUPERBLOCKS - 1);
+  assign grant_now = state_q == POOL_WRITE && pop_reason_q == POP_GRANT;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= POOL_SWEEP;
+      sweep_index_q <= '0;
+      pop_reason_q <= POP_GRANT;
+      pop_stream_q <= STREAM_HOT;
+    end else if (sweep_start) begin
+      state_q <= POOL_SWEEP;
+      sweep_index_q <= '0;
+    end else begin
+      unique case (state_q)
+        POOL_SWEEP: begin
+          sweep_index_q <= sweep_index_q + 1'b1;
+          if (sweep_last) begin
+            state_q <= POOL_IDLE;
+          end
+        end
+        POOL_IDLE: begin
+          if (start_close) begin
+            state_q <= POOL_CLOSE_READ;
+          end else if (start_pop) begin
+            state_q <= POOL_FIND;
+            if (refill_gc) begin
+              pop_reason_q <= POP_GC_RESERVE;
+              pop_stream_q <= STREAM_GC;
+            end else if (refill_map) begin
+              pop_reason_q <= POP_MAP_RESERVE;
+              pop_stream_q <= STREAM_MAP;
+            end else begin
+              pop_reason_q <= POP_GRANT;
+              pop_stream_q <= serve_gc ? STREAM_GC : serve_map ? STREAM_MAP : host_stream;
+            end
+          end
+        end
+        POOL_FIND: state_q <= POOL_HEAD;
+        POOL_HEAD: state_q <= POOL_READ;
+        POOL_READ: state_q <= POOL_WRITE;
+        POOL_WRITE: state_q <= POOL_IDLE;
+        POOL_CLOSE_READ: state_q <= POOL_CLOSE_WRITE;
+        POOL_CLOSE_WRITE: state_q <= POOL_IDLE;
+        default: state_q <= POOL_IDLE;
+      endcase
+    end
+  end
+
+  // The bucket search and the head read take a cycle each
+  always_ff @(posedge clk) begin
+    if (state_q == POOL_FIND) begin
+      pop_bucket_q <= lowest_bucket;
+    end
+    if (state_q == POOL_HEAD) begin
+      pop_sb_q <= bucket_head_q[pop_bucket_q];
+    end
+  end
+
+  // Buckets, base and free count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bucket_nonempty_q <= '0;
+      erase_base_q <= '0;
+      free_count_q <= '0;
+    end else if (state_q == POOL_SWEEP && !sweep_start) begin
+      bucket_nonempty_q <= BUCKETS'(1);
+      erase_base_q <= '0;
+      free_count_q <= (MM_SB_W + 1)'(SUPERBLOCKS);
+    end else if (state_q == POOL_WRITE) begin
+      free_count_q <= free_count_q - 1'b1;
+      erase_base_q <= info_rd_data.erase[BUCKET_W-1:0];
+      if (pop_sb_q == bucket_tail_q[pop_bucket_q]) begin
+        bucket_nonempty_q[pop_bucket_q] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == POOL_SWEEP) begin
+      bucket_head_q[0] <= '0;
+      bucket_tail_q[0] <= index_t'(SUPERBLOCKS - 1);
+    end else if (state_q == POOL_WRITE) begin
+      bucket_head_q[pop_bucket_q] <= next_rd_data;
+    end
+  end
+
+  // Reserves
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_valid_q[0] <= 1'b0;
+      reserve_valid_q[1] <= 1'b0;
+    end else if (sweep_start || state_q == POOL_SWEEP) begin
+      reserve_valid_q[0] <= 1'b0;
+      reserve_valid_q[1] <= 1'b0;
+    end else begin
+      if (state_q == POOL_WRITE && pop_reason_q == POP_GC_RESERVE) begin
+        reserve_valid_q[0] <= 1'b1;
+      end else if (grant_reserve && serve_gc) begin
+        reserve_valid_q[0] <= 1'b0;
+      end
+      if (state_q == POOL_WRITE && pop_reason_q == POP_MAP_RESERVE) begin
+        reserve_valid_q[1] <= 1'b1;
+      end else if (grant_reserve && serve_map) begin
+        reserve_valid_q[1] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == POOL_WRITE && pop_reason_q != POP_GRANT) begin
+      reserve_sb_q[pop_reason_q==POP_MAP_RESERVE] <= pop_sb_q;
+      reserve_erase_q[pop_reason_q==POP_MAP_RESERVE] <= info_rd_data.erase;
+    end
+  end
+
+  // Pending takes, one per stream
+  logic grant_fire;
+  stream_e grant_stream;
+  index_t grant_sb;
+
+  assign grant_fire = grant_reserve || grant_now;
+  assign grant_stream = grant_reserve ? (serve_gc ? STREAM_GC : STREAM_MAP) : pop_stream_q;
+  assign grant_sb = grant_reserve ? reserve_sb_q[reserve_slot] : pop_sb_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_pending_q   <= '0;
+      host_turn_cold_q <= 1'b0;
+    end else if (sweep_start) begin
+      take_pending_q <= '0;
+    end else begin
+      for (int s = 0; s < STREAMS; s++) begin
+        if (take_accept && alloc_blk_take == stream_e'(s)) begin
+          take_pending_q[s] <= 1'b1;
+        end else if (grant_fire && grant_stream == stream_e'(s)) begin
+          take_pending_q[s] <= 1'b0;
+        end
+      end
+      if (grant_fire && (grant_stream == STREAM_HOT || grant_stream == STREAM_COLD)) begin
+        host_turn_cold_q <= grant_stream == STREAM_HOT;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blk_alloc_grant_valid <= 1'b0;
+    end else begin
+      blk_alloc_grant_valid <= grant_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_fire) begin
+      blk_alloc_grant.stream <= grant_stream;
+      blk_alloc_grant.sb <= sb_t'(grant_sb);
+    end
+  end
+
+  // POOL EMPTY
+  // One pulse per host stream each time it starts waiting at or below the critical watermark
+  logic [1:0] host_refused;
+  logic [1:0] host_episode_start;
+
+  assign host_refused[0] = take_pending_q[STREAM_HOT] && !host_allowed;
+  assign host_refused[1] = take_pending_q[STREAM_COLD] && !host_allowed;
+  assign host_episode_start = host_refused & ~episode_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      episode_q  <= '0;
+      pool_empty <= 1'b0;
+    end else begin
+      pool_empty <= |host_episode_start && state_q != POOL_SWEEP;
+      for (int h = 0; h < 2; h++) begin
+        if (!take_pending_q[h]) begin
+          episode_q[h] <= 1'b0;
+        end else if (host_refused[h] && state_q != POOL_SWEEP) begin
+          episode_q[h] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // STATUS
+  assign free_count = free_count_q;
+  assign sweep_done = state_q != POOL_SWEEP && reserve_valid_q[0] && reserve_valid_q[1];
+  assign quiet = state_q == POOL_IDLE && !close_valid;
+
+endmodule

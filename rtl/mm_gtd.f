@@ -1,0 +1,1 @@
+rtl/mm_gtd.sv

@@ -1,0 +1,771 @@
+// Map-page directory with a write-through cache of directory lines in front of DRAM.
+module mm_gtd
+  import mm_pkg::*;
+#(
+    parameter int unsigned LOGICAL_PAGES = MM_LOGICAL_PAGES
+) (
+    input  logic         clk,
+    input  logic         rst_n,
+    // Only the directory base is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t         cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         mshr_gtd_lookup_valid,
+    output logic         mshr_gtd_lookup_ready,
+    input  gtd_lookup_t  mshr_gtd_lookup,
+    output logic         gtd_mshr_loc_valid,
+    output gtd_loc_t     gtd_mshr_loc,
+    input  logic         alloc_gtd_update_valid,
+    output logic         alloc_gtd_update_ready,
+    input  map_wb_done_t alloc_gtd_update,
+    output logic         gtd_mshr_wb_done_valid,
+    output map_wb_done_t gtd_mshr_wb_done,
+    output logic         gtd_blk_delta_valid,
+    output blk_delta_t   gtd_blk_delta,
+    input  logic         blk_gtd_delta_afull,
+    input  logic         csr_gtd_format,
+    output logic         gtd_csr_format_done,
+    output logic         gtd_dram_ar_valid,
+    input  logic         gtd_dram_ar_ready,
+    output dram_a_t      gtd_dram_ar,
+    input  logic         dram_gtd_r_valid,
+    // Response codes and last flags are not checked, every read is a single beat
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dram_r_t      dram_gtd_r,
+    output logic         gtd_dram_aw_valid,
+    input  logic         gtd_dram_aw_ready,
+    output dram_a_t      gtd_dram_aw,
+    output logic         gtd_dram_w_valid,
+    input  logic         gtd_dram_w_ready,
+    output dram_w_t      gtd_dram_w,
+    input  logic         dram_gtd_b_valid,
+    input  dram_b_t      dram_gtd_b,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic         gtd_csr_init_done
+);
+
+  // GEOMETRY
+  localparam int unsigned MAP_PAGES = (LOGICAL_PAGES + MM_ENTRIES_PER_MAP_PAGE - 1) /
+      MM_ENTRIES_PER_MAP_PAGE;
+  localparam int unsigned LINE_ENTRIES = MM_DRAM_DATA_W / MM_ENTRY_W;
+  localparam int unsigned WORD_W = $clog2(LINE_ENTRIES);
+  localparam int unsigned DIR_LINES = (MAP_PAGES + LINE_ENTRIES - 1) / LINE_ENTRIES;
+  localparam int unsigned LAST_LINE_ENTRIES = MAP_PAGES - (DIR_LINES - 1) * LINE_ENTRIES;
+  localparam int unsigned LINE_W = MM_MPN_W - WORD_W;
+  localparam int unsigned CACHE_LINES = 256;
+  localparam int unsigned INDEX_W = $clog2(CACHE_LINES);
+  localparam int unsigned TAG_W = LINE_W - INDEX_W;
+  localparam int unsigned LINE_BYTES_W = $clog2(MM_DRAM_DATA_W / 8);
+
+  // BUFFERING
+  localparam int unsigned PENDING = MM_READS_GTD;  // lines with a DRAM access in flight
+  localparam int unsigned PENDING_W = $clog2(PENDING);
+  localparam int unsigned WAITERS_W = 6;
+  localparam int unsigned RETRY_DEPTH = 16;
+  localparam int unsigned RETRY_COUNT_W = $clog2(RETRY_DEPTH + 1);
+  localparam int unsigned WRITE_QUEUE = 4;
+  localparam int unsigned WRITE_QUEUE_COUNT_W = $clog2(WRITE_QUEUE + 1);
+  localparam int unsigned WRITE_CREDITS = 16;
+  localparam int unsigned WRITE_COUNT_W = $clog2(WRITE_CREDITS + 1);
+  localparam int unsigned BURST_BEATS = 16;
+  localparam logic [MM_DRAM_LID_W-1:0] FORMAT_ID = MM_DRAM_LID_W'(PENDING);
+  localparam logic [MM_ENTRY_W-1:0] UNMAPPED_WORD = {1'b0, MM_PPA_UNMAPPED};
+
+  typedef logic [LINE_W-1:0] line_t;
+  typedef logic [MM_DRAM_DATA_W-1:0] line_data_t;
+
+  typedef struct packed {
+    logic update;
+    miss_id_t miss;
+    mpn_t mpn;
+    cslot_t cslot;
+    ppa_t ppa;
+  } request_t;
+
+  typedef struct packed {
+    request_t request;
+    logic [PENDING_W-1:0] entry;
+  } retry_t;
+
+  typedef struct packed {
+    logic [MM_DRAM_LID_W-1:0] id;
+    logic [MM_DRAM_ADDR_W-1:0] addr;
+    line_data_t data;
+    logic [MM_DRAM_STRB_W-1:0] strb;
+  } write_t;
+
+  typedef enum logic {
+    LINE_FETCH = 1'b0,
+    LINE_READY = 1'b1
+  } line_state_e;
+
+  typedef enum logic [2:0] {
+    FORMAT_IDLE,
+    FORMAT_DRAIN,
+    FORMAT_ADDRESS,
+    FORMAT_DATA,
+    FORMAT_WAIT
+  } format_state_e;
+
+  function automatic line_t mpn_line(mpn_t mpn);
+    return line_t'(mpn >> WORD_W);
+  endfunction
+
+  function automatic logic [MM_DRAM_ADDR_W-1:0] line_address(logic [MM_DRAM_ADDR_W-1:0] base,
+                                                             line_t line);
+    return base + (MM_DRAM_ADDR_W'(line) << LINE_BYTES_W);
+  endfunction
+
+  // Open primitive outputs, some watched by the bound checker
+  // verilator lint_off UNUSEDSIGNAL
+  logic [PENDING-1:0] install_onehot;
+  logic [PENDING-1:0] pend_onehot_s2;
+  logic [PENDING-1:0] pend_free_onehot;
+  logic pend_free_valid;
+  logic retry_fifo_ready;
+  logic retry_almost_full;
+  logic fetch_fifo_ready;
+  logic [$clog2(PENDING+1)-1:0] fetch_fifo_count;
+  logic fetch_almost_full;
+  logic write_fifo_ready;
+  logic write_almost_full;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // STATE
+  logic init_done_q;
+  format_state_e format_state_q;
+  logic accepting;
+
+  // Lines with a DRAM access in flight. While an entry exists it holds the newest copy of its line.
+  logic pend_valid_q[PENDING];
+  line_state_e pend_state_q[PENDING];
+  line_t pend_line_q[PENDING];
+  line_data_t pend_data_q[PENDING];
+  logic [WRITE_COUNT_W-1:0] pend_writes_q[PENDING];
+  logic [WAITERS_W-1:0] pend_waiters_q[PENDING];
+
+  logic tag_valid_q[CACHE_LINES];
+  logic [TAG_W-1:0] tag_q[CACHE_LINES];
+
+  logic valid_s1;
+  logic replay_s1;
+  request_t request_s1;
+  logic valid_s2;
+  logic replay_s2;
+  request_t request_s2;
+  line_data_t data_s2;
+
+  logic [WRITE_COUNT_W-1:0] writes_total_q;
+
+  // INSTALL SELECT
+  // An entry with no waiter and no write outstanding copies its line into the cache and retires.
+  logic [PENDING-1:0] install_candidate;
+  logic install_valid;
+  logic [PENDING_W-1:0] install_entry;
+  logic [INDEX_W-1:0] install_index;
+
+  always_comb begin
+    for (int e = 0; e < PENDING; e++) begin
+      install_candidate[e] = pend_valid_q[e] && pend_state_q[e] == LINE_READY &&
+          pend_writes_q[e] == '0 && pend_waiters_q[e] == '0;
+    end
+  end
+
+  mm_prio_enc #(
+      .WIDTH(PENDING)
+  ) u_install_enc (
+      .request(install_candidate),
+      .valid  (install_valid),
+      .index  (install_entry),
+      .onehot (install_onehot)
+  );
+
+  assign install_index = pend_line_q[install_entry][INDEX_W-1:0];
+
+  // CREDITS
+  logic [1:0] inflight;
+  logic [PENDING_W:0] pend_free;
+  logic [RETRY_COUNT_W-1:0] retry_count;
+  logic [WRITE_QUEUE_COUNT_W-1:0] write_queue_count;
+  logic new_credit;
+  logic replay_credit;
+
+  assign inflight = 2'(valid_s1) + 2'(valid_s2);
+
+  always_comb begin
+    pend_free = '0;
+    for (int e = 0; e < PENDING; e++) begin
+      pend_free += (PENDING_W + 1)'(!pend_valid_q[e]);
+    end
+  end
+
+  assign replay_credit = (WRITE_COUNT_W'(WRITE_CREDITS) - writes_total_q > WRITE_COUNT_W'(inflight))
+      && (WRITE_QUEUE_COUNT_W'(WRITE_QUEUE) - write_queue_count >
+      WRITE_QUEUE_COUNT_W'(inflight));
+  assign new_credit = replay_credit && (pend_free > (PENDING_W + 1)'(inflight)) &&
+      (RETRY_COUNT_W'(RETRY_DEPTH) - retry_count > RETRY_COUNT_W'(inflight));
+
+  // ISSUE
+  // Replays go first, then updates, then lookups. An install takes the RAM port for its cycle.
+  logic retry_valid;
+  retry_t retry_head;
+  logic replay_ready;
+  logic issue_replay;
+  logic issue_update;
+  logic issue_lookup;
+  logic issue;
+  request_t issue_request;
+  logic [INDEX_W-1:0] issue_index;
+
+  assign replay_ready = retry_valid && pend_state_q[retry_head.entry] == LINE_READY &&
+      replay_credit;
+  assign issue_replay = !install_valid && replay_ready;
+  assign issue_update = !install_valid && !replay_ready && accepting && new_credit &&
+      alloc_gtd_update_valid && !blk_gtd_delta_afull;
+  assign issue_lookup = !install_valid && !replay_ready && accepting && new_credit &&
+      !issue_update && mshr_gtd_lookup_valid;
+  assign issue = issue_replay || issue_update || issue_lookup;
+
+  assign alloc_gtd_update_ready = issue_update;
+  assign mshr_gtd_lookup_ready = issue_lookup;
+
+  always_comb begin
+    issue_request = '0;
+    if (issue_replay) begin
+      issue_request = retry_head.request;
+    end else if (issue_update) begin
+      issue_request.update = 1'b1;
+      issue_request.mpn = alloc_gtd_update.mpn;
+      issue_request.cslot = alloc_gtd_update.cslot;
+      issue_request.ppa = alloc_gtd_update.ppa;
+    end else begin
+      issue_request.miss = mshr_gtd_lookup.miss;
+      issue_request.mpn  = mshr_gtd_lookup.mpn;
+    end
+  end
+
+  assign issue_index = issue_request.mpn[WORD_W+:INDEX_W];
+
+  // CACHE DATA
+  line_data_t ram_rd_data;
+
+  mm_ram_1p #(
+      .DEPTH(CACHE_LINES),
+      .WIDTH(MM_DRAM_DATA_W)
+  ) u_line_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .en     (install_valid || issue),
+      .we     (install_valid),
+      .addr   (install_valid ? install_index : issue_index),
+      .wr_data(pend_data_q[install_entry]),
+      .rd_data(ram_rd_data)
+  );
+
+  // STAGE 1
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      request_s1 <= issue_request;
+      replay_s1  <= issue_replay;
+    end
+  end
+
+  // Take an install of the same index in this cycle, since the read returned the line before it
+  logic [INDEX_W-1:0] index_s1;
+  line_data_t data_s1;
+
+  assign index_s1 = request_s1.mpn[WORD_W+:INDEX_W];
+  assign data_s1  = (install_valid && install_index == index_s1) ? pend_data_q[install_entry] :
+      ram_rd_data;
+
+  // STAGE 2
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      request_s2 <= request_s1;
+      replay_s2  <= replay_s1;
+      data_s2    <= data_s1;
+    end
+  end
+
+  // Pending lines decide before the cache tags
+  line_t line_s2;
+  logic [INDEX_W-1:0] index_s2;
+  logic [TAG_W-1:0] tag_s2;
+  logic [WORD_W-1:0] word_s2;
+  logic [PENDING-1:0] pend_match_s2;
+  logic pend_hit_s2;
+  logic [PENDING_W-1:0] pend_entry_s2;
+  logic cache_hit_s2;
+  logic park_s2;
+  logic serve_s2;
+  logic miss_s2;
+  logic [PENDING-1:0] pend_free_vector;
+  logic [PENDING_W-1:0] pend_free_entry;
+  line_data_t line_data_s2;
+  ppa_t old_ppa_s2;
+  line_data_t new_line_s2;
+
+  assign line_s2  = mpn_line(request_s2.mpn);
+  assign index_s2 = line_s2[INDEX_W-1:0];
+  assign tag_s2   = line_s2[LINE_W-1:INDEX_W];
+  assign word_s2  = request_s2.mpn[WORD_W-1:0];
+
+  always_comb begin
+    for (int e = 0; e < PENDING; e++) begin
+      pend_match_s2[e] = pend_valid_q[e] && pend_line_q[e] == line_s2;
+      pend_free_vector[e] = !pend_valid_q[e];
+    end
+  end
+
+  mm_prio_enc #(
+      .WIDTH(PENDING)
+  ) u_match_enc (
+      .request(pend_match_s2),
+      .valid  (pend_hit_s2),
+      .index  (pend_entry_s2),
+      .onehot (pend_onehot_s2)
+  );
+
+  mm_prio_enc #(
+      .WIDTH(PENDING)
+  ) u_free_enc (
+      .request(pend_free_vector),
+      .valid  (pend_free_valid),
+      .index  (pend_free_entry),
+      .onehot (pend_free_onehot)
+  );
+
+  // A new request queues behind earlier waiters of its line so that it never overtakes them
+  assign cache_hit_s2 = tag_valid_q[index_s2] && tag_q[index_s2] == tag_s2;
+  assign park_s2 = valid_s2 && pend_hit_s2 && (pend_state_q[pend_entry_s2] == LINE_FETCH ||
+      (!replay_s2 && pend_waiters_q[pend_entry_s2] != '0));
+  assign serve_s2 = valid_s2 && !park_s2 && (pend_hit_s2 || cache_hit_s2);
+  assign miss_s2 = valid_s2 && !pend_hit_s2 && !cache_hit_s2;
+
+  assign line_data_s2 = pend_hit_s2 ? pend_data_q[pend_entry_s2] : data_s2;
+  assign old_ppa_s2 = line_data_s2[word_s2*MM_ENTRY_W+:MM_PPA_W];
+
+  always_comb begin
+    new_line_s2 = line_data_s2;
+    new_line_s2[word_s2*MM_ENTRY_W+:MM_ENTRY_W] = {1'b0, request_s2.ppa};
+  end
+
+  logic update_served_s2;
+  logic allocate_s2;
+  logic [PENDING_W-1:0] allocate_entry_s2;
+
+  assign update_served_s2 = serve_s2 && request_s2.update;
+  assign allocate_s2 = miss_s2 || (update_served_s2 && !pend_hit_s2);
+  assign allocate_entry_s2 = pend_free_entry;
+
+  // PENDING LINES
+  logic r_fill;
+  logic b_line;
+
+  assign r_fill = dram_gtd_r_valid;
+  assign b_line = dram_gtd_b_valid && dram_gtd_b.id != FORMAT_ID;
+
+  logic [PENDING-1:0] pend_touched;
+  logic [WRITE_COUNT_W-1:0] pend_writes_next[PENDING];
+  logic [WAITERS_W-1:0] pend_waiters_next[PENDING];
+
+  always_comb begin
+    for (int e = 0; e < PENDING; e++) begin
+      pend_touched[e] = pend_hit_s2 && pend_entry_s2 == PENDING_W'(e);
+      pend_writes_next[e] = pend_writes_q[e];
+      pend_waiters_next[e] = pend_waiters_q[e];
+      if (pend_touched[e] && update_served_s2) begin
+        pend_writes_next[e] = pend_writes_next[e] + WRITE_COUNT_W'(1);
+      end
+      if (b_line && dram_gtd_b.id == MM_DRAM_LID_W'(e)) begin
+        pend_writes_next[e] = pend_writes_next[e] - WRITE_COUNT_W'(1);
+      end
+      if (pend_touched[e] && park_s2) begin
+        pend_waiters_next[e] = pend_waiters_next[e] + WAITERS_W'(1);
+      end
+      if (pend_touched[e] && serve_s2 && replay_s2) begin
+        pend_waiters_next[e] = pend_waiters_next[e] - WAITERS_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < PENDING; e++) begin
+        pend_valid_q[e]   <= 1'b0;
+        pend_state_q[e]   <= LINE_FETCH;
+        pend_writes_q[e]  <= '0;
+        pend_waiters_q[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < PENDING; e++) begin
+        if (allocate_s2 && allocate_entry_s2 == PENDING_W'(e)) begin
+          pend_valid_q[e]   <= 1'b1;
+          pend_state_q[e]   <= miss_s2 ? LINE_FETCH : LINE_READY;
+          pend_writes_q[e]  <= miss_s2 ? '0 : WRITE_COUNT_W'(1);
+          pend_waiters_q[e] <= miss_s2 ? WAITERS_W'(1) : '0;
+        end else begin
+          if (install_valid && install_entry == PENDING_W'(e) &&
+              !(pend_touched[e] && update_served_s2)) begin
+            pend_valid_q[e] <= 1'b0;
+          end
+          if (r_fill && dram_gtd_r.id == MM_DRAM_LID_W'(e)) begin
+            pend_state_q[e] <= LINE_READY;
+          end
+          pend_writes_q[e]  <= pend_writes_next[e];
+          pend_waiters_q[e] <= pend_waiters_next[e];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < PENDING; e++) begin
+      if (allocate_s2 && allocate_entry_s2 == PENDING_W'(e)) begin
+        pend_line_q[e] <= line_s2;
+        if (!miss_s2) begin
+          pend_data_q[e] <= new_line_s2;
+        end
+      end else if (update_served_s2 && pend_hit_s2 && pend_entry_s2 == PENDING_W'(e)) begin
+        pend_data_q[e] <= new_line_s2;
+      end else if (r_fill && dram_gtd_r.id == MM_DRAM_LID_W'(e)) begin
+        pend_data_q[e] <= dram_gtd_r.data;
+      end
+    end
+  end
+
+  // CACHE TAGS
+  logic tag_clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < CACHE_LINES; i++) begin
+        tag_valid_q[i] <= 1'b0;
+      end
+    end else if (tag_clear) begin
+      for (int i = 0; i < CACHE_LINES; i++) begin
+        tag_valid_q[i] <= 1'b0;
+      end
+    end else if (install_valid) begin
+      tag_valid_q[install_index] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (install_valid) begin
+      tag_q[install_index] <= pend_line_q[install_entry][LINE_W-1:INDEX_W];
+    end
+  end
+
+  // RETRY QUEUE
+  retry_t retry_push_data;
+
+  assign retry_push_data.request = request_s2;
+  assign retry_push_data.entry   = miss_s2 ? allocate_entry_s2 : pend_entry_s2;
+
+  mm_fifo #(
+      .WIDTH($bits(retry_t)),
+      .DEPTH(RETRY_DEPTH)
+  ) u_retry_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (park_s2 || miss_s2),
+      .in_ready   (retry_fifo_ready),
+      .in_data    (retry_push_data),
+      .out_valid  (retry_valid),
+      .out_ready  (issue_replay),
+      .out_data   (retry_head),
+      .count      (retry_count),
+      .almost_full(retry_almost_full)
+  );
+
+  // LINE READS
+  dram_a_t fetch_request;
+
+  assign fetch_request.id   = MM_DRAM_LID_W'(allocate_entry_s2);
+  assign fetch_request.addr = line_address(cfg.dir_base, line_s2);
+  assign fetch_request.len  = '0;
+
+  mm_fifo #(
+      .WIDTH($bits(dram_a_t)),
+      .DEPTH(PENDING)
+  ) u_fetch_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (miss_s2),
+      .in_ready   (fetch_fifo_ready),
+      .in_data    (fetch_request),
+      .out_valid  (gtd_dram_ar_valid),
+      .out_ready  (gtd_dram_ar_ready),
+      .out_data   (gtd_dram_ar),
+      .count      (fetch_fifo_count),
+      .almost_full(fetch_almost_full)
+  );
+
+  // ENTRY WRITES
+  // Only the four bytes of the updated entry are written, so writes to one line may land in any
+  // order.
+  write_t write_push_data;
+  logic   write_head_valid;
+  write_t write_head;
+  logic   write_address_sent_q;
+  logic   write_data_sent_q;
+  logic   write_address_done;
+  logic   write_data_done;
+  logic   write_pop;
+
+  assign write_push_data.id   = MM_DRAM_LID_W'(pend_hit_s2 ? pend_entry_s2 : allocate_entry_s2);
+  assign write_push_data.addr = line_address(cfg.dir_base, line_s2);
+  assign write_push_data.data = new_line_s2;
+  assign write_push_data.strb = MM_DRAM_STRB_W'(4'hF) << (word_s2 * (MM_ENTRY_W / 8));
+
+  mm_fifo #(
+      .WIDTH($bits(write_t)),
+      .DEPTH(WRITE_QUEUE)
+  ) u_write_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (update_served_s2),
+      .in_ready   (write_fifo_ready),
+      .in_data    (write_push_data),
+      .out_valid  (write_head_valid),
+      .out_ready  (write_pop),
+      .out_data   (write_head),
+      .count      (write_queue_count),
+      .almost_full(write_almost_full)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_total_q <= '0;
+    end else if (update_served_s2 != b_line) begin
+      writes_total_q <= update_served_s2 ? writes_total_q + WRITE_COUNT_W'(1) :
+          writes_total_q - WRITE_COUNT_W'(1);
+    end
+  end
+
+  // FORMAT
+  logic format_start;
+  logic format_idle;
+  line_t format_line_q;
+  logic [$clog2(BURST_BEATS)-1:0] format_beat_q;
+  logic [$clog2(BURST_BEATS)-1:0] format_burst_last_q;
+  logic [15:0] format_bursts_q;
+  logic [MM_DRAM_ADDR_W-1:0] format_address_q;
+  logic format_last_beat;
+  logic format_last_line;
+  logic format_aw_valid;
+  logic format_w_valid;
+  logic format_aw_fire;
+  logic format_w_fire;
+  logic format_b;
+  line_t format_lines_left;
+
+  assign format_start = csr_gtd_format && format_state_q == FORMAT_IDLE && init_done_q;
+  assign accepting = init_done_q && format_state_q == FORMAT_IDLE && !csr_gtd_format;
+
+  always_comb begin
+    format_idle = !valid_s1 && !valid_s2 && !retry_valid && !write_head_valid &&
+        writes_total_q == '0 && !gtd_dram_ar_valid;
+    for (int e = 0; e < PENDING; e++) begin
+      format_idle = format_idle && !pend_valid_q[e];
+    end
+  end
+
+  assign format_lines_left = LINE_W'(DIR_LINES - 1) - format_line_q;
+  assign format_last_beat = format_beat_q == format_burst_last_q;
+  assign format_last_line = format_line_q == LINE_W'(DIR_LINES - 1);
+  assign format_aw_valid = format_state_q == FORMAT_ADDRESS;
+  assign format_w_valid = format_state_q == FORMAT_DATA;
+  assign format_aw_fire = format_aw_valid && gtd_dram_aw_ready;
+  assign format_w_fire = format_w_valid && gtd_dram_w_ready;
+  assign format_b = dram_gtd_b_valid && dram_gtd_b.id == FORMAT_ID;
+  assign tag_clear = format_state_q == FORMAT_DRAIN && format_idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      format_state_q <= FORMAT_IDLE;
+      format_line_q <= '0;
+      format_beat_q <= '0;
+      format_burst_last_q <= '0;
+      format_address_q <= '0;
+    end else begin
+      unique case (format_state_q)
+        FORMAT_IDLE: begin
+          if (format_start) begin
+            format_state_q <= FORMAT_DRAIN;
+          end
+        end
+        FORMAT_DRAIN: begin
+          if (format_idle) begin
+            format_state_q <= FORMAT_ADDRESS;
+            format_address_q <= cfg.dir_base;
+            format_line_q <= '0;
+            format_beat_q <= '0;
+            format_burst_last_q <= (DIR_LINES >= BURST_BEATS) ? '1 : $clog2(
+                BURST_BEATS
+            )'(DIR_LINES - 1);
+          end
+        end
+        FORMAT_ADDRESS: begin
+          if (format_aw_fire) begin
+            format_state_q <= FORMAT_DATA;
+          end
+        end
+        FORMAT_DATA: begin
+          if (format_w_fire) begin
+            format_address_q <= format_address_q + (MM_DRAM_ADDR_W'(1) << LINE_BYTES_W);
+            format_beat_q <= format_beat_q + 1'b1;
+            if (!format_last_line) begin
+              format_line_q <= format_line_q + 1'b1;
+            end
+            if (format_last_beat) begin
+              format_beat_q <= '0;
+              if (format_last_line) begin
+                format_state_q <= FORMAT_WAIT;
+              end else begin
+                format_state_q <= FORMAT_ADDRESS;
+                format_burst_last_q <= (format_lines_left > LINE_W'(BURST_BEATS)) ? '1 : $clog2(
+                    BURST_BEATS
+                )'(format_lines_left - 1'b1);
+              end
+            end
+          end
+        end
+        FORMAT_WAIT: begin
+          if (format_bursts_q == '0) begin
+            format_state_q <= FORMAT_IDLE;
+          end
+        end
+        default: format_state_q <= FORMAT_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      format_bursts_q <= '0;
+    end else if (format_aw_fire != format_b) begin
+      format_bursts_q <= format_aw_fire ? format_bursts_q + 1'b1 : format_bursts_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gtd_csr_format_done <= 1'b0;
+    end else begin
+      gtd_csr_format_done <= format_state_q == FORMAT_WAIT && format_bursts_q == '0;
+    end
+  end
+
+  // The last line holds fewer entries when the map page count is not a multiple of eight
+  dram_w_t format_write;
+  dram_a_t format_address;
+
+  assign format_address.id   = FORMAT_ID;
+  assign format_address.addr = format_address_q;
+  assign format_address.len  = 8'(format_burst_last_q);
+
+  always_comb begin
+    format_write.data = {LINE_ENTRIES{UNMAPPED_WORD}};
+    format_write.strb = '1;
+    if (format_last_line) begin
+      format_write.strb = MM_DRAM_STRB_W'({(LAST_LINE_ENTRIES * MM_ENTRY_W / 8) {1'b1}});
+    end
+    format_write.last = format_last_beat;
+  end
+
+  // WRITE PORT
+  assign write_address_done = write_address_sent_q || (gtd_dram_aw_valid && gtd_dram_aw_ready);
+  assign write_data_done = write_data_sent_q || (gtd_dram_w_valid && gtd_dram_w_ready);
+  assign write_pop = write_head_valid && write_address_done && write_data_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_address_sent_q <= 1'b0;
+      write_data_sent_q <= 1'b0;
+    end else if (write_pop) begin
+      write_address_sent_q <= 1'b0;
+      write_data_sent_q <= 1'b0;
+    end else begin
+      write_address_sent_q <= write_address_done && write_head_valid;
+      write_data_sent_q <= write_data_done && write_head_valid;
+    end
+  end
+
+  always_comb begin
+    if (format_state_q == FORMAT_ADDRESS || format_state_q == FORMAT_DATA) begin
+      gtd_dram_aw_valid = format_aw_valid;
+      gtd_dram_aw = format_address;
+      gtd_dram_w_valid = format_w_valid;
+      gtd_dram_w = format_write;
+    end else begin
+      gtd_dram_aw_valid = write_head_valid && !write_address_sent_q;
+      gtd_dram_aw.id = write_head.id;
+      gtd_dram_aw.addr = write_head.addr;
+      gtd_dram_aw.len = '0;
+      gtd_dram_w_valid = write_head_valid && !write_data_sent_q;
+      gtd_dram_w.data = write_head.data;
+      gtd_dram_w.strb = write_head.strb;
+      gtd_dram_w.last = 1'b1;
+    end
+  end
+
+  // RESPONSES
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gtd_mshr_loc_valid <= 1'b0;
+      gtd_mshr_wb_done_valid <= 1'b0;
+      gtd_blk_delta_valid <= 1'b0;
+    end else begin
+      gtd_mshr_loc_valid <= serve_s2 && !request_s2.update;
+      gtd_mshr_wb_done_valid <= update_served_s2;
+      gtd_blk_delta_valid <= update_served_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (serve_s2) begin
+      gtd_mshr_loc.miss <= request_s2.miss;
+      gtd_mshr_loc.ppa <= old_ppa_s2;
+      gtd_mshr_loc.epoch <= '0;
+      gtd_mshr_wb_done.mpn <= request_s2.mpn;
+      gtd_mshr_wb_done.cslot <= request_s2.cslot;
+      gtd_mshr_wb_done.ppa <= request_s2.ppa;
+      gtd_blk_delta.inc_valid <= 1'b1;
+      gtd_blk_delta.inc_ppa <= request_s2.ppa;
+      gtd_blk_delta.dec_valid <= old_ppa_s2 != MM_PPA_UNMAPPED;
+      gtd_blk_delta.dec_ppa <= old_ppa_s2;
+      gtd_blk_delta.count <= 3'd4;
+    end
+  end
+
+  // INITIALIZATION
+  // The tags live in flops and are cleared by reset, so no sweep is needed.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= 1'b1;
+    end
+  end
+
+  assign gtd_csr_init_done = init_done_q;
+
+endmodule
