@@ -1,0 +1,155 @@
+// Handshake, waiter-count and write-back checks for mm_mshr.
+module mm_mshr_chk
+  import mm_pkg::*;
+#(
+    parameter int unsigned CACHE_SLOTS = MM_CACHE_SLOTS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // PORTS
+    input logic                       mshr_xlt_op_valid,
+    input logic                       mshr_xlt_op_ready,
+    input mshr_op_t                   mshr_xlt_op,
+    input logic                       xlt_mshr_miss_valid,
+    input xlt_miss_t                  xlt_mshr_miss,
+    input logic                       xlt_mshr_free_pop,
+    input logic         [MM_MISS_W:0] mshr_xlt_free_count,
+    input logic                       mshr_gtd_lookup_valid,
+    input logic                       mshr_gtd_lookup_ready,
+    input gtd_lookup_t                mshr_gtd_lookup,
+    input logic                       mshr_sched_read_valid,
+    input logic                       mshr_sched_read_ready,
+    input flash_read_t                mshr_sched_read,
+    input logic                       mshr_alloc_wb_valid,
+    input logic                       mshr_alloc_wb_ready,
+    input map_wb_t                    mshr_alloc_wb,
+    input logic                       gtd_mshr_wb_done_valid,
+    input map_wb_done_t               gtd_mshr_wb_done,
+    input logic                       mshr_dram_aw_valid,
+    input logic                       mshr_dram_aw_ready,
+    input dram_a_t                    mshr_dram_aw,
+    input logic                       mshr_dram_w_valid,
+    input logic                       mshr_dram_w_ready,
+    input dram_w_t                    mshr_dram_w,
+
+    // INTERNALS
+    input logic     walk_miss,
+    input logic     replay_accept,
+    input logic     replay_done,
+    input miss_id_t replay_miss,
+    input logic     replaying,
+    input logic     node_insert,
+    input logic     node_available
+);
+
+  localparam int unsigned SLOT_W = $clog2(CACHE_SLOTS);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  int unsigned inserted        [  MM_MISSES];
+  int unsigned replayed        [  MM_MISSES];
+  int unsigned parked;
+  int unsigned unparked;
+  bit          writing         [CACHE_SLOTS];
+  bit          waiter_error;
+  bit          park_error;
+  bit          writeback_error;
+
+  // WAITER ACCOUNTING
+  // Every request put on a miss entry comes back exactly once when that entry is replayed, and
+  // parked requests never come back more often than they were parked.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int miss = 0; miss < MM_MISSES; miss++) begin
+        inserted[miss] <= 0;
+        replayed[miss] <= 0;
+      end
+      parked          <= 0;
+      unparked        <= 0;
+      waiter_error    <= 1'b0;
+      park_error      <= 1'b0;
+      writeback_error <= 1'b0;
+      for (int slot = 0; slot < CACHE_SLOTS; slot++) writing[slot] <= 1'b0;
+    end else begin
+      waiter_error    <= 1'b0;
+      park_error      <= 1'b0;
+      writeback_error <= 1'b0;
+      if (xlt_mshr_miss_valid && xlt_mshr_miss.kind != MISS_PARK) begin
+        if (xlt_mshr_miss.kind == MISS_TAKE && inserted[xlt_mshr_miss.miss] != 0) begin
+          waiter_error <= 1'b1;
+        end
+        if (replaying && replay_miss == xlt_mshr_miss.miss) waiter_error <= 1'b1;
+        inserted[xlt_mshr_miss.miss] <= inserted[xlt_mshr_miss.miss] + 1;
+      end
+      if (xlt_mshr_miss_valid && xlt_mshr_miss.kind == MISS_PARK) parked <= parked + 1;
+      if (replay_accept && walk_miss) replayed[replay_miss] <= replayed[replay_miss] + 1;
+      if (replay_accept && !walk_miss) begin
+        unparked <= unparked + 1;
+        if (unparked + 1 > parked) park_error <= 1'b1;
+      end
+      if (replay_done) begin
+        if (replayed[replay_miss] != inserted[replay_miss]) waiter_error <= 1'b1;
+        inserted[replay_miss] <= 0;
+        replayed[replay_miss] <= 0;
+      end
+
+      // one write-back per cache slot at a time
+      if (mshr_alloc_wb_valid && mshr_alloc_wb_ready) begin
+        if (writing[mshr_alloc_wb.cslot[SLOT_W-1:0]]) writeback_error <= 1'b1;
+        writing[mshr_alloc_wb.cslot[SLOT_W-1:0]] <= 1'b1;
+      end
+      if (gtd_mshr_wb_done_valid) begin
+        if (!writing[gtd_mshr_wb_done.cslot[SLOT_W-1:0]]) writeback_error <= 1'b1;
+        writing[gtd_mshr_wb_done.cslot[SLOT_W-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  no_waiter_lost_or_duplicated :
+  assert property (!waiter_error);
+  no_park_replayed_twice :
+  assert property (!park_error);
+  one_writeback_per_slot :
+  assert property (!writeback_error);
+
+  // HANDSHAKES
+  op_held :
+  assert property (mshr_xlt_op_valid && !mshr_xlt_op_ready |=> mshr_xlt_op_valid && $stable(
+      mshr_xlt_op
+  ));
+  gtd_lookup_held :
+  assert property (mshr_gtd_lookup_valid && !mshr_gtd_lookup_ready |=>
+                   mshr_gtd_lookup_valid && $stable(
+      mshr_gtd_lookup
+  ));
+  sched_read_held :
+  assert property (mshr_sched_read_valid && !mshr_sched_read_ready |=>
+                   mshr_sched_read_valid && $stable(
+      mshr_sched_read
+  ));
+  alloc_wb_held :
+  assert property (mshr_alloc_wb_valid && !mshr_alloc_wb_ready |=> mshr_alloc_wb_valid && $stable(
+      mshr_alloc_wb
+  ));
+  aw_held :
+  assert property (mshr_dram_aw_valid && !mshr_dram_aw_ready |=> mshr_dram_aw_valid && $stable(
+      mshr_dram_aw
+  ));
+  w_held :
+  assert property (mshr_dram_w_valid && !mshr_dram_w_ready |=> mshr_dram_w_valid && $stable(
+      mshr_dram_w
+  ));
+  fill_bursts_bounded :
+  assert property (mshr_dram_aw_valid |-> mshr_dram_aw.len <= 8'd15);
+  sched_read_whole_page :
+  assert property (mshr_sched_read_valid |-> mshr_sched_read.whole_page);
+  waiter_node_available :
+  assert property (node_insert |-> node_available);
+  free_id_available :
+  assert property (xlt_mshr_free_pop |-> mshr_xlt_free_count != '0);
+
+endmodule

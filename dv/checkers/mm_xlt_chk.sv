@@ -1,0 +1,169 @@
+// Handshake, tag-row and resource checks for mm_xlt.
+module mm_xlt_chk
+  import mm_pkg::*;
+#(
+    parameter int unsigned SET_W = 12
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // PORTS
+    input logic                      cmd_xlt_req_valid,
+    input logic                      cmd_xlt_req_ready,
+    input xlt_req_t                  cmd_xlt_req,
+    input logic                      alloc_xlt_req_valid,
+    input logic                      alloc_xlt_req_ready,
+    input xlt_req_t                  alloc_xlt_req,
+    input logic                      gc_xlt_req_valid,
+    input logic                      gc_xlt_req_ready,
+    input xlt_req_t                  gc_xlt_req,
+    input logic                      ckpt_xlt_req_valid,
+    input logic                      ckpt_xlt_req_ready,
+    input xlt_req_t                  ckpt_xlt_req,
+    input logic                      alloc_xlt_release_valid,
+    input logic                      alloc_xlt_release_ready,
+    input wb_release_t               alloc_xlt_release,
+    input logic                      xlt_cmd_release_valid,
+    input logic                      xlt_cmd_release_ready,
+    input wb_slot_t                  xlt_cmd_release_slot,
+    input logic                      mshr_xlt_op_valid,
+    input logic                      mshr_xlt_op_ready,
+    input mshr_op_t                  mshr_xlt_op,
+    input logic                      xlt_dram_ar_valid,
+    input logic                      xlt_dram_ar_ready,
+    input dram_a_t                   xlt_dram_ar,
+    input logic                      xlt_dram_aw_valid,
+    input logic                      xlt_dram_aw_ready,
+    input dram_a_t                   xlt_dram_aw,
+    input logic                      xlt_dram_w_valid,
+    input logic                      xlt_dram_w_ready,
+    input dram_w_t                   xlt_dram_w,
+    input logic                      xlt_blk_delta_valid,
+    input logic                      blk_xlt_delta_afull,
+    input logic        [MM_MISS_W:0] mshr_xlt_free_count,
+    input logic                      xlt_mshr_free_pop,
+    input logic                      xlt_csr_init_done,
+
+    // INTERNALS
+    input logic                      s2_valid_q,
+    input xlt_kind_e                 s2_kind,
+    input tag_row_t                  row,
+    input logic      [MM_CWAY_W-1:0] s2_way,
+    input logic                      s2_wb_start,
+    input logic      [MM_CWAY_W-1:0] s2_wb_way,
+    input logic      [          7:0] ring_count,
+    input logic                      ring_alloc,
+    input logic                      ar_push_ready,
+    input logic                      rspq_push,
+    input logic      [          3:0] rspq_count
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  tag_way_t current;
+  logic     duplicate;
+
+  assign current = row[s2_way];
+
+  always_comb begin
+    duplicate = 1'b0;
+    for (int first = 0; first < MM_CACHE_WAYS; first++) begin
+      for (int second = first + 1; second < MM_CACHE_WAYS; second++) begin
+        if (row[first].state != TAG_INVALID && row[second].state != TAG_INVALID &&
+            row[first].mpn == row[second].mpn) begin
+          duplicate = 1'b1;
+        end
+      end
+    end
+  end
+
+  // REQUESTER HANDSHAKES
+  cmd_req_held :
+  assert property (cmd_xlt_req_valid && !cmd_xlt_req_ready |=> cmd_xlt_req_valid && $stable(
+      cmd_xlt_req
+  ));
+  alloc_req_held :
+  assert property (alloc_xlt_req_valid && !alloc_xlt_req_ready |=> alloc_xlt_req_valid && $stable(
+      alloc_xlt_req
+  ));
+  gc_req_held :
+  assert property (gc_xlt_req_valid && !gc_xlt_req_ready |=> gc_xlt_req_valid && $stable(
+      gc_xlt_req
+  ));
+  ckpt_req_held :
+  assert property (ckpt_xlt_req_valid && !ckpt_xlt_req_ready |=> ckpt_xlt_req_valid && $stable(
+      ckpt_xlt_req
+  ));
+  no_request_before_init :
+  assert property (!xlt_csr_init_done |-> !(cmd_xlt_req_ready || alloc_xlt_req_ready ||
+                                            gc_xlt_req_ready || ckpt_xlt_req_ready));
+
+  no_release_before_init :
+  assert property (!xlt_csr_init_done |-> !alloc_xlt_release_ready);
+
+  // RELEASES AND INTERNAL OPS
+  release_in_held :
+  assert property (alloc_xlt_release_valid && !alloc_xlt_release_ready |=>
+                   alloc_xlt_release_valid && $stable(
+      alloc_xlt_release
+  ));
+  release_out_held :
+  assert property (xlt_cmd_release_valid && !xlt_cmd_release_ready |=>
+                   xlt_cmd_release_valid && $stable(
+      xlt_cmd_release_slot
+  ));
+  mshr_op_held :
+  assert property (mshr_xlt_op_valid && !mshr_xlt_op_ready |=> mshr_xlt_op_valid && $stable(
+      mshr_xlt_op
+  ));
+
+  // DRAM CHANNELS
+  ar_held :
+  assert property (xlt_dram_ar_valid && !xlt_dram_ar_ready |=> xlt_dram_ar_valid && $stable(
+      xlt_dram_ar
+  ));
+  aw_held :
+  assert property (xlt_dram_aw_valid && !xlt_dram_aw_ready |=> xlt_dram_aw_valid && $stable(
+      xlt_dram_aw
+  ));
+  w_held :
+  assert property (xlt_dram_w_valid && !xlt_dram_w_ready |=> xlt_dram_w_valid && $stable(
+      xlt_dram_w
+  ));
+  ar_single_beat :
+  assert property (xlt_dram_ar_valid |-> xlt_dram_ar.len == '0);
+
+  // TAG ROWS
+  no_page_in_two_ways :
+  assert property (s2_valid_q |-> !duplicate);
+  pin_release_on_pinned_way :
+  assert property (s2_valid_q && (s2_kind == XLT_UNPIN_UPDATE || s2_kind == XLT_UNPIN) |->
+                   current.pin != '0 &&
+                   (current.state == TAG_RESIDENT || current.state == TAG_WRITING));
+  fill_done_on_loading_way :
+  assert property (s2_valid_q && s2_kind == XLT_FILL_DONE |-> current.state == TAG_LOADING);
+  wb_done_on_writing_way :
+  assert property (s2_valid_q && s2_kind == XLT_WB_DONE |-> current.state == TAG_WRITING);
+  // A write-back starts on a dirty RESIDENT way with no pins, or on the way losing its last pin
+  writeback_only_from_resident :
+  assert property (s2_valid_q && s2_wb_start |-> row[s2_wb_way].state == TAG_RESIDENT &&
+                   row[s2_wb_way].dirty && (row[s2_wb_way].pin == '0 ||
+                   ((s2_kind == XLT_UNPIN_UPDATE || s2_kind == XLT_UNPIN) &&
+                    s2_wb_way == s2_way && row[s2_wb_way].pin == MM_PIN_W'(1))));
+
+  // RESOURCES RESERVED AT ADMISSION
+  ring_within_budget :
+  assert property (ring_count <= 8'(MM_READS_XLT));
+  ring_room_for_address :
+  assert property (ring_alloc |-> ar_push_ready);
+  response_queue_room :
+  assert property (rspq_push |-> rspq_count < 4'd8);
+  miss_id_available :
+  assert property (xlt_mshr_free_pop |-> mshr_xlt_free_count != '0);
+  delta_only_with_room :
+  assert property (xlt_blk_delta_valid |-> !$past(blk_xlt_delta_afull));
+
+endmodule

@@ -1,0 +1,4 @@
+rtl/mm_mshr_queue.sv
+rtl/mm_mshr_fill.sv
+rtl/mm_mshr_waiters.sv
+rtl/mm_mshr.sv

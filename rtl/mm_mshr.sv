@@ -1,0 +1,577 @@
+// Map-cache miss handler: miss entries, fills, replays and write-backs.
+module mm_mshr
+  import mm_pkg::*;
+#(
+    parameter int unsigned CACHE_SLOTS = MM_CACHE_SLOTS,
+    localparam int unsigned SETS = CACHE_SLOTS / MM_CACHE_WAYS,
+    localparam int unsigned SET_W = mm_log2(SETS)
+) (
+    input logic clk,
+    input logic rst_n,
+    input cfg_t cfg,
+
+    // MAP CACHE INTERNAL PORTS
+    output logic                    mshr_xlt_op_valid,
+    input  logic                    mshr_xlt_op_ready,
+    output mshr_op_t                mshr_xlt_op,
+    output logic      [MM_MISS_W:0] mshr_xlt_free_count,
+    output miss_id_t                mshr_xlt_free_id,
+    output logic                    mshr_xlt_init_done,
+    input  logic                    xlt_mshr_free_pop,
+    input  logic                    xlt_mshr_miss_valid,
+    input  xlt_miss_t               xlt_mshr_miss,
+    input  logic                    xlt_mshr_wb_valid,
+    input  map_wb_t                 xlt_mshr_wb,
+    input  logic                    xlt_mshr_unpark_valid,
+    input  cslot_t                  xlt_mshr_unpark,
+    input  logic                    xlt_mshr_fill_ack,
+    input  fence_t                  xlt_mshr_ring_head,
+    input  fence_t                  xlt_mshr_ring_tail,
+
+    // DIRECTORY
+    output logic        mshr_gtd_lookup_valid,
+    input  logic        mshr_gtd_lookup_ready,
+    output gtd_lookup_t mshr_gtd_lookup,
+    input  logic        gtd_mshr_loc_valid,
+    input  gtd_loc_t    gtd_mshr_loc,
+
+    // FLASH READS
+    output logic             mshr_sched_read_valid,
+    input  logic             mshr_sched_read_ready,
+    output flash_read_t      mshr_sched_read,
+    input  logic             sched_mshr_read_done_valid,
+    input  flash_read_done_t sched_mshr_read_done,
+
+    // WRITE-BACKS
+    output logic         mshr_alloc_wb_valid,
+    input  logic         mshr_alloc_wb_ready,
+    output map_wb_t      mshr_alloc_wb,
+    input  logic         gtd_mshr_wb_done_valid,
+    input  map_wb_done_t gtd_mshr_wb_done,
+
+    // DRAM CLIENT
+    output logic    mshr_dram_ar_valid,
+    input  logic    mshr_dram_ar_ready,
+    output dram_a_t mshr_dram_ar,
+    input  logic    dram_mshr_r_valid,
+    input  dram_r_t dram_mshr_r,
+    output logic    mshr_dram_aw_valid,
+    input  logic    mshr_dram_aw_ready,
+    output dram_a_t mshr_dram_aw,
+    output logic    mshr_dram_w_valid,
+    input  logic    mshr_dram_w_ready,
+    output dram_w_t mshr_dram_w,
+    input  logic    dram_mshr_b_valid,
+    input  dram_b_t dram_mshr_b,
+
+    output stat_t      mshr_csr_stat,
+    output irq_event_t mshr_csr_irq,
+    output logic       mshr_csr_init_done
+);
+
+  localparam int unsigned MISSES = MM_MISSES;
+  localparam int unsigned KICK_DELAY = 4;
+
+  typedef struct packed {
+    cslot_t cslot;
+    fence_t take;
+  } miss_info_t;
+
+  typedef struct packed {
+    miss_id_t miss;
+    mpn_t mpn;
+  } locate_t;
+
+  typedef struct packed {
+    miss_id_t miss;
+    cslot_t cslot;
+    fence_t take;
+    ppa_t ppa;
+    epoch_t epoch;
+  } fill_t;
+
+  typedef struct packed {
+    miss_id_t miss;
+    cslot_t cslot;
+    logic unc;
+  } filled_t;
+
+  typedef enum logic [2:0] {
+    DONE_IDLE   = 3'd0,
+    DONE_FILLED = 3'd1,  // FILL_DONE op not yet accepted
+    DONE_ACK    = 3'd2,  // waiting for the op to pass the pipeline
+    DONE_START  = 3'd3,  // waiting for the walker
+    DONE_REPLAY = 3'd4,
+    DONE_UNPIN  = 3'd5
+  } done_state_e;
+
+  // SIGNALS
+  logic                                           free_init_q;
+  miss_id_t                                       free_init_id_q;
+  logic                                           free_push;
+  miss_id_t                                       free_push_id;
+  logic             [                MM_MISS_W:0] free_count;
+  logic                                           unused_free_ready;
+  logic                                           waiters_init_done;
+
+  logic                                           take;
+  miss_info_t                                     loc_info;
+  miss_info_t                                     read_info;
+  logic                                           loc_valid_q;
+  gtd_loc_t                                       loc_q;
+  logic                                           read_valid_q;
+  flash_read_done_t                               read_done_q;
+
+  logic                                           locate_ready;  // every queue holds all the misses
+  logic                                           fill_push_ready;
+  logic                                           fill_valid;
+  fill_t                                          fill_front;
+  logic                                           fill_pop;
+  fence_t                                         fence_distance;
+  fence_t                                         ring_distance;
+  logic                                           fence_passed;
+  logic                                           fill_unmapped;
+  logic                                           read_out_valid_q;
+  flash_read_t                                    read_out_q;
+
+  logic                                           blank_push;
+  filled_t                                        blank_in;
+  logic                                           blank_valid;
+  filled_t                                        blank_front;
+  logic                                           blank_pop;
+  logic                                           unused_blank_ready;
+  logic                                           writer_done_valid;
+  logic                                           writer_done_ready;
+  filled_t                                        writer_done;
+
+  logic                                           filled_push;
+  filled_t                                        filled_in;
+  logic                                           filled_valid;
+  filled_t                                        filled_front;
+  logic                                           filled_pop;
+  logic                                           unused_filled_ready;
+
+  done_state_e                                    done_state_q;
+  filled_t                                        done_q;
+  logic                                           replay_start_ready;
+  logic                                           replay_done;
+  logic                                           replay_valid;
+  logic                                           replay_ready;
+  xlt_req_t                                       replay_req;
+
+  logic                                           wb_done_valid;
+  map_wb_done_t                                   wb_done_front;
+  logic                                           wb_done_pop;
+  logic                                           unused_wb_ready;
+  logic                                           unused_wb_done_ready;
+
+  logic                                           op_free;
+  logic                                           op_from_done;
+  logic                                           op_from_wb;
+  logic                                           op_from_replay;
+  logic             [             KICK_DELAY-1:0] kick_q;
+  logic                                           unused_free_valid;
+  logic                                           unused_free_full;
+  logic             [$clog2(MM_WB_CREDITS+1)-1:0] unused_wb_count;
+  logic                                           unused_wb_full;
+  logic             [$clog2(MM_WB_CREDITS+1)-1:0] unused_wb_done_count;
+  logic                                           unused_wb_done_full;
+  logic                                           unused_fields;
+
+  // FREE MISS IDS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_init_q    <= 1'b1;
+      free_init_id_q <= '0;
+    end else if (free_init_q) begin
+      free_init_id_q <= free_init_id_q + miss_id_t'(1);
+      if (free_init_id_q == miss_id_t'(MISSES - 1)) begin
+        free_init_q <= 1'b0;
+      end
+    end
+  end
+
+  assign free_push    = free_init_q || (done_state_q == DONE_UNPIN && op_free);
+  assign free_push_id = free_init_q ? free_init_id_q : done_q.miss;
+
+  mm_fifo #(
+      .WIDTH(MM_MISS_W),
+      .DEPTH(MISSES)
+  ) u_free_ids (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (free_push),
+      .in_ready   (unused_free_ready),
+      .in_data    (free_push_id),
+      .out_valid  (unused_free_valid),
+      .out_ready  (xlt_mshr_free_pop),
+      .out_data   (mshr_xlt_free_id),
+      .count      (free_count),
+      .almost_full(unused_free_full)
+  );
+
+  assign mshr_xlt_free_count = free_init_q ? '0 : free_count;
+  assign mshr_xlt_init_done = !free_init_q && waiters_init_done;
+  assign mshr_csr_init_done = mshr_xlt_init_done;
+
+  // MISS TABLE
+  // Two copies, one read when the directory answers and one when the flash read completes
+  assign take = xlt_mshr_miss_valid && xlt_mshr_miss.kind == MISS_TAKE;
+
+  mm_ram_1r1w #(
+      .DEPTH(MISSES),
+      .WIDTH($bits(miss_info_t))
+  ) u_info_locate (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (gtd_mshr_loc_valid),
+      .rd_addr(gtd_mshr_loc.miss),
+      .rd_data(loc_info),
+      .wr_en  (take),
+      .wr_addr(xlt_mshr_miss.miss),
+      .wr_data({xlt_mshr_miss.cslot, xlt_mshr_miss.take})
+  );
+
+  mm_ram_1r1w #(
+      .DEPTH(MISSES),
+      .WIDTH($bits(miss_info_t))
+  ) u_info_read (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (sched_mshr_read_done_valid),
+      .rd_addr(miss_id_t'(sched_mshr_read_done.ctx)),
+      .rd_data(read_info),
+      .wr_en  (take),
+      .wr_addr(xlt_mshr_miss.miss),
+      .wr_data({xlt_mshr_miss.cslot, xlt_mshr_miss.take})
+  );
+
+  // DIRECTORY LOOKUPS
+  mm_mshr_queue #(
+      .WIDTH($bits(locate_t)),
+      .DEPTH(MISSES)
+  ) u_locate_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (take),
+      .in_ready (locate_ready),
+      .in_data  ({xlt_mshr_miss.miss, xlt_mshr_miss.mpn}),
+      .out_valid(mshr_gtd_lookup_valid),
+      .out_ready(mshr_gtd_lookup_ready),
+      .out_data (mshr_gtd_lookup)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loc_valid_q  <= 1'b0;
+      read_valid_q <= 1'b0;
+    end else begin
+      loc_valid_q  <= gtd_mshr_loc_valid;
+      read_valid_q <= sched_mshr_read_done_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gtd_mshr_loc_valid) begin
+      loc_q <= gtd_mshr_loc;
+    end
+    if (sched_mshr_read_done_valid) begin
+      read_done_q <= sched_mshr_read_done;
+    end
+  end
+
+  // FILLS WAITING FOR THE RING
+  mm_mshr_queue #(
+      .WIDTH($bits(fill_t)),
+      .DEPTH(MISSES)
+  ) u_fill_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (loc_valid_q),
+      .in_ready (fill_push_ready),
+      .in_data  ({loc_q.miss, loc_info.cslot, loc_info.take, loc_q.ppa, loc_q.epoch}),
+      .out_valid(fill_valid),
+      .out_ready(fill_pop),
+      .out_data (fill_front)
+  );
+
+  // A take point is still ahead of the head only while it lies inside the outstanding window
+  assign fence_distance = fill_front.take - xlt_mshr_ring_head;
+  assign ring_distance = xlt_mshr_ring_tail - xlt_mshr_ring_head;
+  assign fence_passed = fence_distance == '0 || fence_distance > ring_distance;
+  assign fill_unmapped = fill_front.ppa == MM_PPA_UNMAPPED;
+
+  // The blank-fill queue is shared with uncorrectable reads, which win a tie
+  assign fill_pop = fill_valid && fence_passed &&
+      (fill_unmapped ? !(read_valid_q && read_done_q.status == FS_UNCORRECTABLE) :
+                       (!read_out_valid_q || mshr_sched_read_ready));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_out_valid_q <= 1'b0;
+    end else if (!read_out_valid_q || mshr_sched_read_ready) begin
+      read_out_valid_q <= fill_pop && !fill_unmapped;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_pop && !fill_unmapped) begin
+      read_out_q.ctx        <= ctx_t'(fill_front.miss);
+      read_out_q.ppa        <= fill_front.ppa;
+      read_out_q.dest       <= frame_t'(cfg.cache_base >> 12) + (frame_t'(fill_front.cslot) << 2);
+      read_out_q.epoch      <= fill_front.epoch;
+      read_out_q.whole_page <= 1'b1;
+    end
+  end
+
+  assign mshr_sched_read_valid = read_out_valid_q;
+  assign mshr_sched_read       = read_out_q;
+
+  // BLANK AND UNCORRECTABLE FILLS
+  always_comb begin
+    blank_push = 1'b0;
+    blank_in   = '{miss: fill_front.miss, cslot: fill_front.cslot, unc: 1'b0};
+    if (read_valid_q && read_done_q.status == FS_UNCORRECTABLE) begin
+      blank_push = 1'b1;
+      blank_in   = '{miss: miss_id_t'(read_done_q.ctx), cslot: read_info.cslot, unc: 1'b1};
+    end else if (fill_pop && fill_unmapped) begin
+      blank_push = 1'b1;
+    end
+  end
+
+  mm_mshr_queue #(
+      .WIDTH($bits(filled_t)),
+      .DEPTH(MISSES)
+  ) u_blank_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (blank_push),
+      .in_ready (unused_blank_ready),
+      .in_data  (blank_in),
+      .out_valid(blank_valid),
+      .out_ready(blank_pop),
+      .out_data (blank_front)
+  );
+
+  mm_mshr_fill u_writer (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cache_base        (cfg.cache_base),
+      .job_valid         (blank_valid),
+      .job_ready         (blank_pop),
+      .job_miss          (blank_front.miss),
+      .job_cslot         (blank_front.cslot),
+      .job_unc           (blank_front.unc),
+      .done_valid        (writer_done_valid),
+      .done_ready        (writer_done_ready),
+      .done_miss         (writer_done.miss),
+      .done_cslot        (writer_done.cslot),
+      .done_unc          (writer_done.unc),
+      .mshr_dram_aw_valid(mshr_dram_aw_valid),
+      .mshr_dram_aw_ready(mshr_dram_aw_ready),
+      .mshr_dram_aw      (mshr_dram_aw),
+      .mshr_dram_w_valid (mshr_dram_w_valid),
+      .mshr_dram_w_ready (mshr_dram_w_ready),
+      .mshr_dram_w       (mshr_dram_w),
+      .dram_mshr_b_valid (dram_mshr_b_valid)
+  );
+
+  // Fills only write, so the read channels stay idle
+  assign mshr_dram_ar_valid = 1'b0;
+  assign mshr_dram_ar = '0;
+
+  assign unused_fields = ^{cfg, xlt_mshr_unpark, mshr_dram_ar_ready, dram_mshr_r_valid, dram_mshr_r,
+                           dram_mshr_b, read_info.take, read_done_q.token, locate_ready,
+                           fill_push_ready, wb_done_front.mpn, wb_done_front.ppa};
+
+  // FILLED PAGES
+  // A completed flash read wins a tie with the blank-fill writer, which holds its result
+  assign writer_done_ready = !(read_valid_q && read_done_q.status != FS_UNCORRECTABLE);
+
+  always_comb begin
+    filled_push = 1'b0;
+    filled_in   = writer_done;
+    if (read_valid_q && read_done_q.status != FS_UNCORRECTABLE) begin
+      filled_push = 1'b1;
+      filled_in   = '{miss: miss_id_t'(read_done_q.ctx), cslot: read_info.cslot, unc: 1'b0};
+    end else if (writer_done_valid) begin
+      filled_push = 1'b1;
+    end
+  end
+
+  mm_mshr_queue #(
+      .WIDTH($bits(filled_t)),
+      .DEPTH(MISSES)
+  ) u_filled_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (filled_push),
+      .in_ready (unused_filled_ready),
+      .in_data  (filled_in),
+      .out_valid(filled_valid),
+      .out_ready(filled_pop),
+      .out_data (filled_front)
+  );
+
+  // INSTALL, REPLAY AND RELEASE
+  assign filled_pop = done_state_q == DONE_IDLE && filled_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_state_q <= DONE_IDLE;
+    end else begin
+      unique case (done_state_q)
+        DONE_IDLE: begin
+          if (filled_valid) begin
+            done_state_q <= DONE_FILLED;
+          end
+        end
+        DONE_FILLED: begin
+          if (op_free) begin
+            done_state_q <= DONE_ACK;
+          end
+        end
+        DONE_ACK: begin
+          if (xlt_mshr_fill_ack) begin
+            done_state_q <= DONE_START;
+          end
+        end
+        DONE_START: begin
+          if (replay_start_ready) begin
+            done_state_q <= DONE_REPLAY;
+          end
+        end
+        DONE_REPLAY: begin
+          if (replay_done) begin
+            done_state_q <= DONE_UNPIN;
+          end
+        end
+        default: begin
+          if (op_free) begin
+            done_state_q <= DONE_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (filled_pop) begin
+      done_q <= filled_front;
+    end
+  end
+
+  // Freed miss ids retry the shared list a few cycles later, after any park that saw no free id
+  // while the id was on its way back has been inserted.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kick_q <= '0;
+    end else begin
+      kick_q <= {kick_q[KICK_DELAY-2:0], done_state_q == DONE_UNPIN && op_free};
+    end
+  end
+
+  mm_mshr_waiters #(
+      .SET_W(SET_W)
+  ) u_waiters (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_done        (waiters_init_done),
+      .insert_valid     (xlt_mshr_miss_valid),
+      .insert_park      (xlt_mshr_miss.kind == MISS_PARK),
+      .insert_miss      (xlt_mshr_miss.miss),
+      .insert_set       (xlt_mshr_miss.cslot[MM_CWAY_W+:SET_W]),
+      .insert_any_set   (xlt_mshr_miss.any_set),
+      .insert_req       (xlt_mshr_miss.req),
+      .unpark_valid     (xlt_mshr_unpark_valid),
+      .unpark_set       (xlt_mshr_unpark[MM_CWAY_W+:SET_W]),
+      .kick_any_set     (kick_q[KICK_DELAY-1]),
+      .miss_replay_valid(done_state_q == DONE_START),
+      .miss_replay_ready(replay_start_ready),
+      .miss_replay_id   (done_q.miss),
+      .miss_replay_done (replay_done),
+      .replay_valid     (replay_valid),
+      .replay_ready     (replay_ready),
+      .replay_req       (replay_req)
+  );
+
+  // WRITE-BACKS
+  mm_fifo #(
+      .WIDTH($bits(map_wb_t)),
+      .DEPTH(MM_WB_CREDITS)
+  ) u_wb_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (xlt_mshr_wb_valid),
+      .in_ready   (unused_wb_ready),
+      .in_data    (xlt_mshr_wb),
+      .out_valid  (mshr_alloc_wb_valid),
+      .out_ready  (mshr_alloc_wb_ready),
+      .out_data   (mshr_alloc_wb),
+      .count      (unused_wb_count),
+      .almost_full(unused_wb_full)
+  );
+
+  mm_fifo #(
+      .WIDTH($bits(map_wb_done_t)),
+      .DEPTH(MM_WB_CREDITS)
+  ) u_wb_done_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (gtd_mshr_wb_done_valid),
+      .in_ready   (unused_wb_done_ready),
+      .in_data    (gtd_mshr_wb_done),
+      .out_valid  (wb_done_valid),
+      .out_ready  (wb_done_pop),
+      .out_data   (wb_done_front),
+      .count      (unused_wb_done_count),
+      .almost_full(unused_wb_done_full)
+  );
+
+  // OPS TOWARD THE PIPELINE
+  assign op_free        = !mshr_xlt_op_valid || mshr_xlt_op_ready;
+  assign op_from_done   = done_state_q == DONE_FILLED || done_state_q == DONE_UNPIN;
+  assign op_from_wb     = !op_from_done && wb_done_valid;
+  assign op_from_replay = !op_from_done && !op_from_wb && replay_valid;
+  assign wb_done_pop    = op_free && op_from_wb;
+  assign replay_ready   = op_free && op_from_replay;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mshr_xlt_op_valid <= 1'b0;
+    end else if (op_free) begin
+      mshr_xlt_op_valid <= op_from_done || op_from_wb || op_from_replay;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_free) begin
+      mshr_xlt_op.req <= replay_req;
+      mshr_xlt_op.unc <= done_q.unc;
+      if (op_from_done) begin
+        mshr_xlt_op.kind  <= done_state_q == DONE_FILLED ? MSHR_OP_FILL_DONE : MSHR_OP_UNPIN;
+        mshr_xlt_op.cslot <= done_q.cslot;
+      end else if (op_from_wb) begin
+        mshr_xlt_op.kind  <= MSHR_OP_WB_DONE;
+        mshr_xlt_op.cslot <= wb_done_front.cslot;
+      end else begin
+        mshr_xlt_op.kind  <= MSHR_OP_REPLAY;
+        mshr_xlt_op.cslot <= '0;
+      end
+    end
+  end
+
+  // STATISTICS AND INTERRUPTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mshr_csr_stat <= '0;
+      mshr_csr_irq  <= '0;
+    end else begin
+      mshr_csr_stat <= '0;
+      mshr_csr_irq  <= '0;
+      mshr_csr_stat.writeback <= mshr_alloc_wb_valid && mshr_alloc_wb_ready;
+      mshr_csr_irq.map_unc    <= read_valid_q && read_done_q.status == FS_UNCORRECTABLE;
+    end
+  end
+
+endmodule
