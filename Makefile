@@ -9,7 +9,7 @@ MODEL_THREADS := 2
 # Units whose mutant rows run, comma separated
 MUTANT_UNITS :=
 
-.PHONY: all lint test elab model mutants clean
+.PHONY: all lint test proof elab model mutants clean
 
 all: lint test elab
 
@@ -30,6 +30,10 @@ lint:
 # TEST
 test:
 	python3 scripts/run_tests.py --build $(BUILD)/test $(TESTARGS)
+
+# Release proofs run for hours and stay out of CI.
+proof:
+	python3 scripts/run_tests.py --build $(BUILD)/test --suite long $(TESTARGS)
 
 # ELAB
 elab:
@@ -68,32 +72,46 @@ mutants:
 
 # SYNTHESIS AND LAYOUT
 # The OpenROAD flow works in its own folder and reads the design through syn/orfs/config.mk.
+# make pnr takes the blocks of syn/orfs/pnr_blocks.txt, or those named in PNR_ONLY.
 FLOW_WORK = $(abspath $(BUILD))/flow
 FLOW_CORES ?= 4
-MM_TOP ?= mm_top
-MM_FILELIST ?= rtl/mm_top.f
-SYNTH_GEOMETRY ?=
-PNR_GEOMETRY ?= CHANNELS 4 WAYS 1 PLANES 1 PAGES_PER_BLOCK 16 SUPERBLOCKS 32 CACHE_SLOTS 1024 LOGICAL_PAGES 6854
+SYNTH_TOP ?= mm_top
+PNR_BLOCKS := syn/orfs/pnr_blocks.txt
+PNR_ONLY ?=
 FLOW_MAKE = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/orfs/config.mk \
-  NUM_CORES=$(FLOW_CORES) MM_TOP=$(MM_TOP) MM_FILELIST="$(MM_FILELIST)"
+  NUM_CORES=$(FLOW_CORES)
 FLOW_REPORT = RUN_SCRIPT=$(CURDIR)/syn/orfs/report.tcl RUN_LOG_NAME_STEM=mm_report run
-FLOW_SUMMARY = grep -E '^(design|WC|BC|unrouted|router|FLOW) '
+FLOW_SUMMARY = grep -E '^(design|WC|BC|clock tree|unrouted|router|FLOW) '
 
 .PHONY: synth pnr
 
 synth:
 	@test -d "$${FLOW_HOME:-}" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
-	MM_UNTIMED_RESET=1 $(FLOW_MAKE) WORK_HOME=$(FLOW_WORK)/synth MM_PARAMS="$(SYNTH_GEOMETRY)" \
-	  $(FLOW_WORK)/synth/results/asap7/$(MM_TOP)/base/2_1_floorplan.odb
+	MM_UNTIMED_RESET=1 $(FLOW_MAKE) WORK_HOME=$(FLOW_WORK)/synth MM_TOP=$(SYNTH_TOP) \
+	  $(FLOW_WORK)/synth/results/asap7/$(SYNTH_TOP)/base/2_1_floorplan.odb
 	MM_UNTIMED_RESET=1 MM_REPORT_STAGE=synth $(FLOW_MAKE) WORK_HOME=$(FLOW_WORK)/synth \
-	  MM_PARAMS="$(SYNTH_GEOMETRY)" $(FLOW_REPORT) | $(FLOW_SUMMARY)
+	  MM_TOP=$(SYNTH_TOP) $(FLOW_REPORT) | $(FLOW_SUMMARY)
 
 pnr:
 	@test -d "$${FLOW_HOME:-}" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
-	$(FLOW_MAKE) WORK_HOME=$(FLOW_WORK)/pnr MM_PARAMS="$(PNR_GEOMETRY)" \
-	  $(FLOW_WORK)/pnr/logs/asap7/$(MM_TOP)/base/6_report.log
-	MM_REPORT_STAGE=route $(FLOW_MAKE) WORK_HOME=$(FLOW_WORK)/pnr MM_PARAMS="$(PNR_GEOMETRY)" \
-	  $(FLOW_REPORT) | $(FLOW_SUMMARY)
+	@mkdir -p $(FLOW_WORK)/pnr
+	@failed=""; \
+	while read -r top lists settings; do \
+	  if [ -n "$(PNR_ONLY)" ] && [[ " $(PNR_ONLY) " != *" $$top "* ]]; then continue; fi; \
+	  params=""; flow=""; \
+	  for word in $$settings; do \
+	    if [[ $$word == *=* ]]; then flow="$$flow $$word"; else params="$$params $$word"; fi; \
+	  done; \
+	  echo "pnr $$top ($$settings), log in $(FLOW_WORK)/pnr/$$top.log"; \
+	  block="$(FLOW_MAKE) WORK_HOME=$(FLOW_WORK)/pnr MM_TOP=$$top MM_FILELIST='$${lists//,/ }' MM_PARAMS='$$params' $$flow"; \
+	  if ! eval "$$block $(FLOW_WORK)/pnr/logs/asap7/$$top/base/6_report.log" \
+	      < /dev/null > $(FLOW_WORK)/pnr/$$top.log 2>&1; then \
+	    echo "$$top flow failed"; failed="$$failed $$top"; continue; \
+	  fi; \
+	  eval "MM_REPORT_STAGE=route $$block $(FLOW_REPORT)" < /dev/null 2>&1 | $(FLOW_SUMMARY) \
+	    || failed="$$failed $$top"; \
+	done < <(grep -v -e '^\s*#' -e '^\s*$$' $(PNR_BLOCKS)); \
+	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
 
 clean:
 	rm -rf $(BUILD) obj_dir

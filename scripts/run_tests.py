@@ -26,14 +26,17 @@ def parse_tests(bench):
         if not fields or fields[0].startswith("#"):
             continue
         timeout = DEFAULT_TIMEOUT
+        suite = "ci"
         plusargs = []
         for field in fields[1:]:
             if field.startswith("timeout="):
                 timeout = int(field.split("=", 1)[1])
+            elif field.startswith("suite="):
+                suite = field.split("=", 1)[1]
             else:
                 plusargs.append(field)
         tests.append({"bench": bench, "name": fields[0], "plusargs": plusargs,
-                      "timeout": timeout})
+                      "timeout": timeout, "suite": suite})
     return tests
 
 
@@ -95,6 +98,8 @@ def main():
     parser.add_argument("--test", help="run only the test with this name")
     parser.add_argument("--build", default="build/test", help="build and log folder")
     parser.add_argument("-j", type=int, default=2, dest="jobs", help="parallel jobs")
+    parser.add_argument("--suite", default="ci",
+                        help="suite to run: ci (default), long (release proofs) or all")
     args = parser.parse_args()
 
     all_benches = sorted(path.parent.name for path in DV.glob("*/tests.txt"))
@@ -114,7 +119,8 @@ def main():
         print(f"FAIL  {name}: listed in known_failures.txt but no such test")
 
     tests = [test for bench in benches for test in parse_tests(bench)
-             if args.test is None or test["name"] == args.test]
+             if (args.test is None or test["name"] == args.test) and
+             args.suite in ("all", test["suite"])]
     needed = sorted({test["bench"] for test in tests})
 
     # BUILD

@@ -1,0 +1,10 @@
+-f rtl/mm_common.f
+-f rtl/mm_cmd.f
+-f rtl/mm_xlt.f
+-f rtl/mm_mshr.f
+-f rtl/mm_gtd.f
+-f rtl/mm_alloc.f
+-f rtl/mm_blk.f
+-f rtl/mm_sched.f
+-f rtl/mm_csr.f
+rtl/mm_top.sv

@@ -1,0 +1,788 @@
+// Flash translation layer top level: unit instances and the nets between them.
+module mm_top
+  import mm_pkg::*;
+#(
+    parameter int unsigned CHANNELS = MM_CHANNELS,
+    parameter int unsigned WAYS = MM_WAYS,
+    parameter int unsigned PLANES = MM_PLANES,
+    parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
+    parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS,
+    parameter int unsigned CACHE_SLOTS = MM_CACHE_SLOTS,
+    parameter int unsigned LOGICAL_PAGES = MM_LOGICAL_PAGES
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // COMMAND PORT
+    input  logic         s_cmd_tvalid,
+    output logic         s_cmd_tready,
+    input  logic [127:0] s_cmd_tdata,
+
+    // COMPLETION PORT
+    output logic         m_cpl_tvalid,
+    input  logic         m_cpl_tready,
+    output logic [127:0] m_cpl_tdata,
+
+    // FLASH WORK PORT
+    output logic                    m_fw_tvalid,
+    input  logic                    m_fw_tready,
+    output logic [           127:0] m_fw_tdata,
+    output logic                    m_fw_tlast,
+    output logic [MM_CHANNEL_W-1:0] m_fw_tdest,
+
+    // FLASH STATUS PORT
+    input  logic         s_fs_tvalid,
+    output logic         s_fs_tready,
+    input  logic [127:0] s_fs_tdata,
+
+    // DRAM PORT
+    output logic                      m_axi_awvalid,
+    input  logic                      m_axi_awready,
+    output logic [  MM_DRAM_ID_W-1:0] m_axi_awid,
+    output logic [MM_DRAM_ADDR_W-1:0] m_axi_awaddr,
+    output logic [               7:0] m_axi_awlen,
+    output logic [               2:0] m_axi_awsize,
+    output logic [               1:0] m_axi_awburst,
+    output logic                      m_axi_wvalid,
+    input  logic                      m_axi_wready,
+    output logic [MM_DRAM_DATA_W-1:0] m_axi_wdata,
+    output logic [MM_DRAM_STRB_W-1:0] m_axi_wstrb,
+    output logic                      m_axi_wlast,
+    input  logic                      m_axi_bvalid,
+    output logic                      m_axi_bready,
+    input  logic [  MM_DRAM_ID_W-1:0] m_axi_bid,
+    input  logic [               1:0] m_axi_bresp,
+    output logic                      m_axi_arvalid,
+    input  logic                      m_axi_arready,
+    output logic [  MM_DRAM_ID_W-1:0] m_axi_arid,
+    output logic [MM_DRAM_ADDR_W-1:0] m_axi_araddr,
+    output logic [               7:0] m_axi_arlen,
+    output logic [               2:0] m_axi_arsize,
+    output logic [               1:0] m_axi_arburst,
+    input  logic                      m_axi_rvalid,
+    output logic                      m_axi_rready,
+    input  logic [  MM_DRAM_ID_W-1:0] m_axi_rid,
+    input  logic [MM_DRAM_DATA_W-1:0] m_axi_rdata,
+    input  logic [               1:0] m_axi_rresp,
+    input  logic                      m_axi_rlast,
+
+    // REGISTER PORT
+    input  logic        s_apb_psel,
+    input  logic        s_apb_penable,
+    input  logic        s_apb_pwrite,
+    input  logic [11:0] s_apb_paddr,
+    input  logic [31:0] s_apb_pwdata,
+    output logic [31:0] s_apb_prdata,
+    output logic        s_apb_pready,
+    output logic        s_apb_pslverr,
+
+    output logic irq
+);
+
+  // GEOMETRY CHECK
+  if (!mm_geometry_ok(
+          CHANNELS, WAYS, PLANES, PAGES_PER_BLOCK, SUPERBLOCKS, CACHE_SLOTS, LOGICAL_PAGES
+      )) begin : gen_geometry_error
+    $error("mm_top: unsupported geometry");
+  end
+
+  // CONFIGURATION AND STATUS
+  cfg_t                           cfg;
+  logic                           csr_all_ready;
+  logic                           csr_gtd_format;
+  logic                           gtd_csr_format_done;
+  logic                           csr_blk_format;
+  logic                           blk_csr_format_done;
+  stat_t                          cmd_csr_stat;
+  stat_t                          xlt_csr_stat;
+  stat_t                          mshr_csr_stat;
+  stat_t                          alloc_csr_stat;
+  stat_t                          sched_csr_stat;
+  irq_event_t                     cmd_csr_irq;
+  irq_event_t                     mshr_csr_irq;
+  irq_event_t                     blk_csr_irq;
+  irq_event_t                     sched_csr_irq;
+  logic                           cmd_csr_init_done;
+  logic                           xlt_csr_init_done;
+  logic                           mshr_csr_init_done;
+  logic                           gtd_csr_init_done;
+  logic                           blk_csr_init_done;
+  logic                           alloc_csr_init_done;
+  logic                           sched_csr_init_done;
+
+  // TRANSLATION REQUESTS AND RESULTS
+  logic                           cmd_xlt_req_valid;
+  logic                           cmd_xlt_req_ready;
+  xlt_req_t                       cmd_xlt_req;
+  logic                           xlt_cmd_rsp_valid;
+  xlt_rsp_t                       xlt_cmd_rsp;
+  logic                           alloc_xlt_req_valid;
+  logic                           alloc_xlt_req_ready;
+  xlt_req_t                       alloc_xlt_req;
+  logic                           xlt_alloc_rsp_valid;
+  xlt_rsp_t                       xlt_alloc_rsp;
+
+  // WRITE-BUFFER RECORDS AND RELEASES
+  logic                           cmd_xlt_wbdone_valid;
+  wb_slot_t                       cmd_xlt_wbdone_slot;
+  logic                           alloc_xlt_release_valid;
+  logic                           alloc_xlt_release_ready;
+  wb_release_t                    alloc_xlt_release;
+  logic                           xlt_cmd_release_valid;
+  logic                           xlt_cmd_release_ready;
+  wb_slot_t                       xlt_cmd_release_slot;
+
+  // VALID-COUNT CHANGES
+  logic                           xlt_blk_delta_valid;
+  blk_delta_t                     xlt_blk_delta;
+  logic                           blk_xlt_delta_afull;
+  logic                           gtd_blk_delta_valid;
+  blk_delta_t                     gtd_blk_delta;
+  logic                           blk_gtd_delta_afull;
+
+  // HOST PAGES TO THE ALLOCATOR
+  logic                           cmd_alloc_page_valid;
+  host_page_t                     cmd_alloc_page;
+  logic                           alloc_cmd_credit;
+  logic                           cmd_alloc_flush;
+
+  // FLASH READS
+  logic                           cmd_sched_read_valid;
+  logic                           cmd_sched_read_ready;
+  flash_read_t                    cmd_sched_read;
+  logic                           sched_cmd_read_done_valid;
+  flash_read_done_t               sched_cmd_read_done;
+  logic                           mshr_sched_read_valid;
+  logic                           mshr_sched_read_ready;
+  flash_read_t                    mshr_sched_read;
+  logic                           sched_mshr_read_done_valid;
+  flash_read_done_t               sched_mshr_read_done;
+
+  // DIRECTORY AND WRITE-BACK
+  logic                           mshr_gtd_lookup_valid;
+  logic                           mshr_gtd_lookup_ready;
+  gtd_lookup_t                    mshr_gtd_lookup;
+  logic                           gtd_mshr_loc_valid;
+  gtd_loc_t                       gtd_mshr_loc;
+  logic                           mshr_alloc_wb_valid;
+  logic                           mshr_alloc_wb_ready;
+  map_wb_t                        mshr_alloc_wb;
+  logic                           alloc_gtd_update_valid;
+  logic                           alloc_gtd_update_ready;
+  map_wb_done_t                   alloc_gtd_update;
+  logic                           gtd_mshr_wb_done_valid;
+  map_wb_done_t                   gtd_mshr_wb_done;
+
+  // PROGRAMS
+  logic                           alloc_sched_prog_valid;
+  logic                           alloc_sched_prog_ready;
+  prog_req_t                      alloc_sched_prog;
+  logic                           sched_alloc_beat_req_valid;
+  logic                           sched_alloc_beat_req_ready;
+  prog_beat_req_t                 sched_alloc_beat_req;
+  logic                           alloc_sched_beat_valid;
+  prog_beat_t                     alloc_sched_beat;
+  logic                           sched_alloc_prog_done_valid;
+  prog_done_t                     sched_alloc_prog_done;
+
+  // SUPERBLOCKS AND PHYSICAL BLOCKS
+  logic                           alloc_blk_take_valid;
+  logic                           alloc_blk_take_ready;
+  stream_e                        alloc_blk_take;
+  logic                           blk_alloc_grant_valid;
+  sb_grant_t                      blk_alloc_grant;
+  logic                           alloc_blk_close_valid;
+  sb_t                            alloc_blk_close;
+  logic                           sched_blk_pblock_req_valid;
+  logic                           sched_blk_pblock_req_ready;
+  pblock_req_t                    sched_blk_pblock_req;
+  logic                           blk_sched_pblock_rsp_valid;
+  pblock_rsp_t                    blk_sched_pblock_rsp;
+  logic             [  MM_SB_W:0] blk_sched_free_count;
+
+  // DRAM CLIENT PORTS
+  logic                           xlt_dram_ar_valid;
+  logic                           xlt_dram_ar_ready;
+  dram_a_t                        xlt_dram_ar;
+  logic                           dram_xlt_r_valid;
+  dram_r_t                        dram_xlt_r;
+  logic                           xlt_dram_aw_valid;
+  logic                           xlt_dram_aw_ready;
+  dram_a_t                        xlt_dram_aw;
+  logic                           xlt_dram_w_valid;
+  logic                           xlt_dram_w_ready;
+  dram_w_t                        xlt_dram_w;
+  logic                           dram_xlt_b_valid;
+  dram_b_t                        dram_xlt_b;
+
+  logic                           mshr_dram_ar_valid;
+  logic                           mshr_dram_ar_ready;
+  dram_a_t                        mshr_dram_ar;
+  logic                           dram_mshr_r_valid;
+  dram_r_t                        dram_mshr_r;
+  logic                           mshr_dram_aw_valid;
+  logic                           mshr_dram_aw_ready;
+  dram_a_t                        mshr_dram_aw;
+  logic                           mshr_dram_w_valid;
+  logic                           mshr_dram_w_ready;
+  dram_w_t                        mshr_dram_w;
+  logic                           dram_mshr_b_valid;
+  dram_b_t                        dram_mshr_b;
+
+  logic                           gtd_dram_ar_valid;
+  logic                           gtd_dram_ar_ready;
+  dram_a_t                        gtd_dram_ar;
+  logic                           dram_gtd_r_valid;
+  dram_r_t                        dram_gtd_r;
+  logic                           gtd_dram_aw_valid;
+  logic                           gtd_dram_aw_ready;
+  dram_a_t                        gtd_dram_aw;
+  logic                           gtd_dram_w_valid;
+  logic                           gtd_dram_w_ready;
+  dram_w_t                        gtd_dram_w;
+  logic                           dram_gtd_b_valid;
+  dram_b_t                        dram_gtd_b;
+
+  logic                           blk_dram_ar_valid;
+  logic                           blk_dram_ar_ready;
+  dram_a_t                        blk_dram_ar;
+  logic                           dram_blk_r_valid;
+  dram_r_t                        dram_blk_r;
+  logic                           blk_dram_aw_valid;
+  logic                           blk_dram_aw_ready;
+  dram_a_t                        blk_dram_aw;
+  logic                           blk_dram_w_valid;
+  logic                           blk_dram_w_ready;
+  dram_w_t                        blk_dram_w;
+  logic                           dram_blk_b_valid;
+  dram_b_t                        dram_blk_b;
+
+  logic                           alloc_dram_ar_valid;
+  logic                           alloc_dram_ar_ready;
+  dram_a_t                        alloc_dram_ar;
+  logic                           dram_alloc_r_valid;
+  dram_r_t                        dram_alloc_r;
+  logic                           alloc_dram_aw_valid;
+  logic                           alloc_dram_aw_ready;
+  dram_a_t                        alloc_dram_aw;
+  logic                           alloc_dram_w_valid;
+  logic                           alloc_dram_w_ready;
+  dram_w_t                        alloc_dram_w;
+  logic                           dram_alloc_b_valid;
+  dram_b_t                        dram_alloc_b;
+
+  // MAP CACHE INTERNAL
+  logic                           mshr_xlt_op_valid;
+  logic                           mshr_xlt_op_ready;
+  mshr_op_t                       mshr_xlt_op;
+  logic             [MM_MISS_W:0] mshr_xlt_free_count;
+  miss_id_t                       mshr_xlt_free_id;
+  logic                           mshr_xlt_init_done;
+  logic                           xlt_mshr_free_pop;
+  logic                           xlt_mshr_miss_valid;
+  xlt_miss_t                      xlt_mshr_miss;
+  logic                           xlt_mshr_wb_valid;
+  map_wb_t                        xlt_mshr_wb;
+  logic                           xlt_mshr_unpark_valid;
+  cslot_t                         xlt_mshr_unpark;
+  logic                           xlt_mshr_fill_ack;
+  fence_t                         xlt_mshr_ring_head;
+  fence_t                         xlt_mshr_ring_tail;
+
+  // UNITS
+  mm_cmd #(
+      .LOGICAL_PAGES(LOGICAL_PAGES)
+  ) u_cmd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .s_cmd_tvalid(s_cmd_tvalid),
+      .s_cmd_tready(s_cmd_tready),
+      .s_cmd_tdata(s_cmd_tdata),
+      .m_cpl_tvalid(m_cpl_tvalid),
+      .m_cpl_tready(m_cpl_tready),
+      .m_cpl_tdata(m_cpl_tdata),
+      .cmd_xlt_req_valid(cmd_xlt_req_valid),
+      .cmd_xlt_req_ready(cmd_xlt_req_ready),
+      .cmd_xlt_req(cmd_xlt_req),
+      .xlt_cmd_rsp_valid(xlt_cmd_rsp_valid),
+      .xlt_cmd_rsp(xlt_cmd_rsp),
+      .cmd_xlt_wbdone_valid(cmd_xlt_wbdone_valid),
+      .cmd_xlt_wbdone_slot(cmd_xlt_wbdone_slot),
+      .xlt_cmd_release_valid(xlt_cmd_release_valid),
+      .xlt_cmd_release_ready(xlt_cmd_release_ready),
+      .xlt_cmd_release_slot(xlt_cmd_release_slot),
+      .cmd_sched_read_valid(cmd_sched_read_valid),
+      .cmd_sched_read_ready(cmd_sched_read_ready),
+      .cmd_sched_read(cmd_sched_read),
+      .sched_cmd_read_done_valid(sched_cmd_read_done_valid),
+      .sched_cmd_read_done(sched_cmd_read_done),
+      .cmd_alloc_page_valid(cmd_alloc_page_valid),
+      .cmd_alloc_page(cmd_alloc_page),
+      .alloc_cmd_credit(alloc_cmd_credit),
+      .cmd_alloc_flush(cmd_alloc_flush),
+      .csr_all_ready(csr_all_ready),
+      .cmd_csr_stat(cmd_csr_stat),
+      .cmd_csr_irq(cmd_csr_irq),
+      .cmd_csr_init_done(cmd_csr_init_done)
+  );
+
+  mm_xlt #(
+      .CACHE_SLOTS  (CACHE_SLOTS),
+      .LOGICAL_PAGES(LOGICAL_PAGES)
+  ) u_xlt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .cmd_xlt_req_valid(cmd_xlt_req_valid),
+      .cmd_xlt_req_ready(cmd_xlt_req_ready),
+      .cmd_xlt_req(cmd_xlt_req),
+      .alloc_xlt_req_valid(alloc_xlt_req_valid),
+      .alloc_xlt_req_ready(alloc_xlt_req_ready),
+      .alloc_xlt_req(alloc_xlt_req),
+      .gc_xlt_req_valid(1'b0),
+      .gc_xlt_req_ready(),
+      .gc_xlt_req('0),
+      .ckpt_xlt_req_valid(1'b0),
+      .ckpt_xlt_req_ready(),
+      .ckpt_xlt_req('0),
+      .xlt_cmd_rsp_valid(xlt_cmd_rsp_valid),
+      .xlt_cmd_rsp(xlt_cmd_rsp),
+      .xlt_alloc_rsp_valid(xlt_alloc_rsp_valid),
+      .xlt_alloc_rsp(xlt_alloc_rsp),
+      .xlt_gc_rsp_valid(),
+      .xlt_gc_rsp(),
+      .xlt_ckpt_rsp_valid(),
+      .xlt_ckpt_rsp(),
+      .cmd_xlt_wbdone_valid(cmd_xlt_wbdone_valid),
+      .cmd_xlt_wbdone_slot(cmd_xlt_wbdone_slot),
+      .alloc_xlt_release_valid(alloc_xlt_release_valid),
+      .alloc_xlt_release_ready(alloc_xlt_release_ready),
+      .alloc_xlt_release(alloc_xlt_release),
+      .xlt_cmd_release_valid(xlt_cmd_release_valid),
+      .xlt_cmd_release_ready(xlt_cmd_release_ready),
+      .xlt_cmd_release_slot(xlt_cmd_release_slot),
+      .xlt_blk_delta_valid(xlt_blk_delta_valid),
+      .xlt_blk_delta(xlt_blk_delta),
+      .blk_xlt_delta_afull(blk_xlt_delta_afull),
+      .xlt_dram_ar_valid(xlt_dram_ar_valid),
+      .xlt_dram_ar_ready(xlt_dram_ar_ready),
+      .xlt_dram_ar(xlt_dram_ar),
+      .dram_xlt_r_valid(dram_xlt_r_valid),
+      .dram_xlt_r(dram_xlt_r),
+      .xlt_dram_aw_valid(xlt_dram_aw_valid),
+      .xlt_dram_aw_ready(xlt_dram_aw_ready),
+      .xlt_dram_aw(xlt_dram_aw),
+      .xlt_dram_w_valid(xlt_dram_w_valid),
+      .xlt_dram_w_ready(xlt_dram_w_ready),
+      .xlt_dram_w(xlt_dram_w),
+      .dram_xlt_b_valid(dram_xlt_b_valid),
+      .dram_xlt_b(dram_xlt_b),
+      // MAP CACHE INTERNAL PORTS
+      .mshr_xlt_op_valid(mshr_xlt_op_valid),
+      .mshr_xlt_op_ready(mshr_xlt_op_ready),
+      .mshr_xlt_op(mshr_xlt_op),
+      .mshr_xlt_free_count(mshr_xlt_free_count),
+      .mshr_xlt_free_id(mshr_xlt_free_id),
+      .mshr_xlt_init_done(mshr_xlt_init_done),
+      .xlt_mshr_free_pop(xlt_mshr_free_pop),
+      .xlt_mshr_miss_valid(xlt_mshr_miss_valid),
+      .xlt_mshr_miss(xlt_mshr_miss),
+      .xlt_mshr_wb_valid(xlt_mshr_wb_valid),
+      .xlt_mshr_wb(xlt_mshr_wb),
+      .xlt_mshr_unpark_valid(xlt_mshr_unpark_valid),
+      .xlt_mshr_unpark(xlt_mshr_unpark),
+      .xlt_mshr_fill_ack(xlt_mshr_fill_ack),
+      .xlt_mshr_ring_head(xlt_mshr_ring_head),
+      .xlt_mshr_ring_tail(xlt_mshr_ring_tail),
+      // END MAP CACHE INTERNAL PORTS
+      .xlt_csr_init_done(xlt_csr_init_done),
+      .xlt_csr_stat(xlt_csr_stat)
+  );
+
+  mm_mshr #(
+      .CACHE_SLOTS(CACHE_SLOTS)
+  ) u_mshr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      // MAP CACHE INTERNAL PORTS
+      .mshr_xlt_op_valid(mshr_xlt_op_valid),
+      .mshr_xlt_op_ready(mshr_xlt_op_ready),
+      .mshr_xlt_op(mshr_xlt_op),
+      .mshr_xlt_free_count(mshr_xlt_free_count),
+      .mshr_xlt_free_id(mshr_xlt_free_id),
+      .mshr_xlt_init_done(mshr_xlt_init_done),
+      .xlt_mshr_free_pop(xlt_mshr_free_pop),
+      .xlt_mshr_miss_valid(xlt_mshr_miss_valid),
+      .xlt_mshr_miss(xlt_mshr_miss),
+      .xlt_mshr_wb_valid(xlt_mshr_wb_valid),
+      .xlt_mshr_wb(xlt_mshr_wb),
+      .xlt_mshr_unpark_valid(xlt_mshr_unpark_valid),
+      .xlt_mshr_unpark(xlt_mshr_unpark),
+      .xlt_mshr_fill_ack(xlt_mshr_fill_ack),
+      .xlt_mshr_ring_head(xlt_mshr_ring_head),
+      .xlt_mshr_ring_tail(xlt_mshr_ring_tail),
+      // END MAP CACHE INTERNAL PORTS
+      .mshr_csr_init_done(mshr_csr_init_done),
+      .mshr_gtd_lookup_valid(mshr_gtd_lookup_valid),
+      .mshr_gtd_lookup_ready(mshr_gtd_lookup_ready),
+      .mshr_gtd_lookup(mshr_gtd_lookup),
+      .gtd_mshr_loc_valid(gtd_mshr_loc_valid),
+      .gtd_mshr_loc(gtd_mshr_loc),
+      .mshr_sched_read_valid(mshr_sched_read_valid),
+      .mshr_sched_read_ready(mshr_sched_read_ready),
+      .mshr_sched_read(mshr_sched_read),
+      .sched_mshr_read_done_valid(sched_mshr_read_done_valid),
+      .sched_mshr_read_done(sched_mshr_read_done),
+      .mshr_alloc_wb_valid(mshr_alloc_wb_valid),
+      .mshr_alloc_wb_ready(mshr_alloc_wb_ready),
+      .mshr_alloc_wb(mshr_alloc_wb),
+      .gtd_mshr_wb_done_valid(gtd_mshr_wb_done_valid),
+      .gtd_mshr_wb_done(gtd_mshr_wb_done),
+      .mshr_dram_ar_valid(mshr_dram_ar_valid),
+      .mshr_dram_ar_ready(mshr_dram_ar_ready),
+      .mshr_dram_ar(mshr_dram_ar),
+      .dram_mshr_r_valid(dram_mshr_r_valid),
+      .dram_mshr_r(dram_mshr_r),
+      .mshr_dram_aw_valid(mshr_dram_aw_valid),
+      .mshr_dram_aw_ready(mshr_dram_aw_ready),
+      .mshr_dram_aw(mshr_dram_aw),
+      .mshr_dram_w_valid(mshr_dram_w_valid),
+      .mshr_dram_w_ready(mshr_dram_w_ready),
+      .mshr_dram_w(mshr_dram_w),
+      .dram_mshr_b_valid(dram_mshr_b_valid),
+      .dram_mshr_b(dram_mshr_b),
+      .mshr_csr_stat(mshr_csr_stat),
+      .mshr_csr_irq(mshr_csr_irq)
+  );
+
+  mm_gtd #(
+      .LOGICAL_PAGES(LOGICAL_PAGES)
+  ) u_gtd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .mshr_gtd_lookup_valid(mshr_gtd_lookup_valid),
+      .mshr_gtd_lookup_ready(mshr_gtd_lookup_ready),
+      .mshr_gtd_lookup(mshr_gtd_lookup),
+      .gtd_mshr_loc_valid(gtd_mshr_loc_valid),
+      .gtd_mshr_loc(gtd_mshr_loc),
+      .alloc_gtd_update_valid(alloc_gtd_update_valid),
+      .alloc_gtd_update_ready(alloc_gtd_update_ready),
+      .alloc_gtd_update(alloc_gtd_update),
+      .gtd_mshr_wb_done_valid(gtd_mshr_wb_done_valid),
+      .gtd_mshr_wb_done(gtd_mshr_wb_done),
+      .gtd_blk_delta_valid(gtd_blk_delta_valid),
+      .gtd_blk_delta(gtd_blk_delta),
+      .blk_gtd_delta_afull(blk_gtd_delta_afull),
+      .csr_gtd_format(csr_gtd_format),
+      .gtd_csr_format_done(gtd_csr_format_done),
+      .gtd_dram_ar_valid(gtd_dram_ar_valid),
+      .gtd_dram_ar_ready(gtd_dram_ar_ready),
+      .gtd_dram_ar(gtd_dram_ar),
+      .dram_gtd_r_valid(dram_gtd_r_valid),
+      .dram_gtd_r(dram_gtd_r),
+      .gtd_dram_aw_valid(gtd_dram_aw_valid),
+      .gtd_dram_aw_ready(gtd_dram_aw_ready),
+      .gtd_dram_aw(gtd_dram_aw),
+      .gtd_dram_w_valid(gtd_dram_w_valid),
+      .gtd_dram_w_ready(gtd_dram_w_ready),
+      .gtd_dram_w(gtd_dram_w),
+      .dram_gtd_b_valid(dram_gtd_b_valid),
+      .dram_gtd_b(dram_gtd_b),
+      .gtd_csr_init_done(gtd_csr_init_done)
+  );
+
+  mm_alloc #(
+      .CHANNELS(CHANNELS),
+      .WAYS(WAYS),
+      .PLANES(PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
+      .SUPERBLOCKS(SUPERBLOCKS)
+  ) u_alloc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .cmd_alloc_page_valid(cmd_alloc_page_valid),
+      .cmd_alloc_page(cmd_alloc_page),
+      .alloc_cmd_credit(alloc_cmd_credit),
+      .cmd_alloc_flush(cmd_alloc_flush),
+      .alloc_xlt_req_valid(alloc_xlt_req_valid),
+      .alloc_xlt_req_ready(alloc_xlt_req_ready),
+      .alloc_xlt_req(alloc_xlt_req),
+      .xlt_alloc_rsp_valid(xlt_alloc_rsp_valid),
+      .xlt_alloc_rsp(xlt_alloc_rsp),
+      .alloc_xlt_release_valid(alloc_xlt_release_valid),
+      .alloc_xlt_release_ready(alloc_xlt_release_ready),
+      .alloc_xlt_release(alloc_xlt_release),
+      .mshr_alloc_wb_valid(mshr_alloc_wb_valid),
+      .mshr_alloc_wb_ready(mshr_alloc_wb_ready),
+      .mshr_alloc_wb(mshr_alloc_wb),
+      .alloc_gtd_update_valid(alloc_gtd_update_valid),
+      .alloc_gtd_update_ready(alloc_gtd_update_ready),
+      .alloc_gtd_update(alloc_gtd_update),
+      .alloc_sched_prog_valid(alloc_sched_prog_valid),
+      .alloc_sched_prog_ready(alloc_sched_prog_ready),
+      .alloc_sched_prog(alloc_sched_prog),
+      .sched_alloc_beat_req_valid(sched_alloc_beat_req_valid),
+      .sched_alloc_beat_req_ready(sched_alloc_beat_req_ready),
+      .sched_alloc_beat_req(sched_alloc_beat_req),
+      .alloc_sched_beat_valid(alloc_sched_beat_valid),
+      .alloc_sched_beat(alloc_sched_beat),
+      .sched_alloc_prog_done_valid(sched_alloc_prog_done_valid),
+      .sched_alloc_prog_done(sched_alloc_prog_done),
+      .alloc_blk_take_valid(alloc_blk_take_valid),
+      .alloc_blk_take_ready(alloc_blk_take_ready),
+      .alloc_blk_take(alloc_blk_take),
+      .blk_alloc_grant_valid(blk_alloc_grant_valid),
+      .blk_alloc_grant(blk_alloc_grant),
+      .alloc_blk_close_valid(alloc_blk_close_valid),
+      .alloc_blk_close(alloc_blk_close),
+      .alloc_dram_ar_valid(alloc_dram_ar_valid),
+      .alloc_dram_ar_ready(alloc_dram_ar_ready),
+      .alloc_dram_ar(alloc_dram_ar),
+      .dram_alloc_r_valid(dram_alloc_r_valid),
+      .dram_alloc_r(dram_alloc_r),
+      .alloc_dram_aw_valid(alloc_dram_aw_valid),
+      .alloc_dram_aw_ready(alloc_dram_aw_ready),
+      .alloc_dram_aw(alloc_dram_aw),
+      .alloc_dram_w_valid(alloc_dram_w_valid),
+      .alloc_dram_w_ready(alloc_dram_w_ready),
+      .alloc_dram_w(alloc_dram_w),
+      .dram_alloc_b_valid(dram_alloc_b_valid),
+      .dram_alloc_b(dram_alloc_b),
+      .alloc_csr_stat(alloc_csr_stat),
+      .alloc_csr_init_done(alloc_csr_init_done)
+  );
+
+  mm_blk #(
+      .CHANNELS(CHANNELS),
+      .WAYS(WAYS),
+      .PLANES(PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
+      .SUPERBLOCKS(SUPERBLOCKS)
+  ) u_blk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .xlt_blk_delta_valid(xlt_blk_delta_valid),
+      .xlt_blk_delta(xlt_blk_delta),
+      .blk_xlt_delta_afull(blk_xlt_delta_afull),
+      .gtd_blk_delta_valid(gtd_blk_delta_valid),
+      .gtd_blk_delta(gtd_blk_delta),
+      .blk_gtd_delta_afull(blk_gtd_delta_afull),
+      .alloc_blk_take_valid(alloc_blk_take_valid),
+      .alloc_blk_take_ready(alloc_blk_take_ready),
+      .alloc_blk_take(alloc_blk_take),
+      .blk_alloc_grant_valid(blk_alloc_grant_valid),
+      .blk_alloc_grant(blk_alloc_grant),
+      .alloc_blk_close_valid(alloc_blk_close_valid),
+      .alloc_blk_close(alloc_blk_close),
+      .sched_blk_pblock_req_valid(sched_blk_pblock_req_valid),
+      .sched_blk_pblock_req_ready(sched_blk_pblock_req_ready),
+      .sched_blk_pblock_req(sched_blk_pblock_req),
+      .blk_sched_pblock_rsp_valid(blk_sched_pblock_rsp_valid),
+      .blk_sched_pblock_rsp(blk_sched_pblock_rsp),
+      .blk_sched_free_count(blk_sched_free_count),
+      .csr_blk_format(csr_blk_format),
+      .blk_csr_format_done(blk_csr_format_done),
+      .csr_blk_remap_valid(1'b0),
+      .csr_blk_remap('0),
+      .blk_dram_ar_valid(blk_dram_ar_valid),
+      .blk_dram_ar_ready(blk_dram_ar_ready),
+      .blk_dram_ar(blk_dram_ar),
+      .dram_blk_r_valid(dram_blk_r_valid),
+      .dram_blk_r(dram_blk_r),
+      .blk_dram_aw_valid(blk_dram_aw_valid),
+      .blk_dram_aw_ready(blk_dram_aw_ready),
+      .blk_dram_aw(blk_dram_aw),
+      .blk_dram_w_valid(blk_dram_w_valid),
+      .blk_dram_w_ready(blk_dram_w_ready),
+      .blk_dram_w(blk_dram_w),
+      .dram_blk_b_valid(dram_blk_b_valid),
+      .dram_blk_b(dram_blk_b),
+      .blk_csr_irq(blk_csr_irq),
+      .blk_csr_init_done(blk_csr_init_done)
+  );
+
+  mm_sched #(
+      .CHANNELS(CHANNELS),
+      .WAYS(WAYS),
+      .PLANES(PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK)
+  ) u_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .m_fw_tvalid(m_fw_tvalid),
+      .m_fw_tready(m_fw_tready),
+      .m_fw_tdata(m_fw_tdata),
+      .m_fw_tlast(m_fw_tlast),
+      .m_fw_tdest(m_fw_tdest),
+      .s_fs_tvalid(s_fs_tvalid),
+      .s_fs_tready(s_fs_tready),
+      .s_fs_tdata(s_fs_tdata),
+      .cmd_sched_read_valid(cmd_sched_read_valid),
+      .cmd_sched_read_ready(cmd_sched_read_ready),
+      .cmd_sched_read(cmd_sched_read),
+      .sched_cmd_read_done_valid(sched_cmd_read_done_valid),
+      .sched_cmd_read_done(sched_cmd_read_done),
+      .mshr_sched_read_valid(mshr_sched_read_valid),
+      .mshr_sched_read_ready(mshr_sched_read_ready),
+      .mshr_sched_read(mshr_sched_read),
+      .sched_mshr_read_done_valid(sched_mshr_read_done_valid),
+      .sched_mshr_read_done(sched_mshr_read_done),
+      .alloc_sched_prog_valid(alloc_sched_prog_valid),
+      .alloc_sched_prog_ready(alloc_sched_prog_ready),
+      .alloc_sched_prog(alloc_sched_prog),
+      .sched_alloc_beat_req_valid(sched_alloc_beat_req_valid),
+      .sched_alloc_beat_req_ready(sched_alloc_beat_req_ready),
+      .sched_alloc_beat_req(sched_alloc_beat_req),
+      .alloc_sched_beat_valid(alloc_sched_beat_valid),
+      .alloc_sched_beat(alloc_sched_beat),
+      .sched_alloc_prog_done_valid(sched_alloc_prog_done_valid),
+      .sched_alloc_prog_done(sched_alloc_prog_done),
+      .sched_blk_pblock_req_valid(sched_blk_pblock_req_valid),
+      .sched_blk_pblock_req_ready(sched_blk_pblock_req_ready),
+      .sched_blk_pblock_req(sched_blk_pblock_req),
+      .blk_sched_pblock_rsp_valid(blk_sched_pblock_rsp_valid),
+      .blk_sched_pblock_rsp(blk_sched_pblock_rsp),
+      .blk_sched_free_count(blk_sched_free_count),
+      .sched_csr_stat(sched_csr_stat),
+      .sched_csr_irq(sched_csr_irq),
+      .sched_csr_init_done(sched_csr_init_done)
+  );
+
+  mm_csr u_csr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_apb_psel(s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite(s_apb_pwrite),
+      .s_apb_paddr(s_apb_paddr),
+      .s_apb_pwdata(s_apb_pwdata),
+      .s_apb_prdata(s_apb_prdata),
+      .s_apb_pready(s_apb_pready),
+      .s_apb_pslverr(s_apb_pslverr),
+      .irq(irq),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .xlt_dram_ar_valid(xlt_dram_ar_valid),
+      .xlt_dram_ar_ready(xlt_dram_ar_ready),
+      .xlt_dram_ar(xlt_dram_ar),
+      .dram_xlt_r_valid(dram_xlt_r_valid),
+      .dram_xlt_r(dram_xlt_r),
+      .xlt_dram_aw_valid(xlt_dram_aw_valid),
+      .xlt_dram_aw_ready(xlt_dram_aw_ready),
+      .xlt_dram_aw(xlt_dram_aw),
+      .xlt_dram_w_valid(xlt_dram_w_valid),
+      .xlt_dram_w_ready(xlt_dram_w_ready),
+      .xlt_dram_w(xlt_dram_w),
+      .dram_xlt_b_valid(dram_xlt_b_valid),
+      .dram_xlt_b(dram_xlt_b),
+      .mshr_dram_ar_valid(mshr_dram_ar_valid),
+      .mshr_dram_ar_ready(mshr_dram_ar_ready),
+      .mshr_dram_ar(mshr_dram_ar),
+      .dram_mshr_r_valid(dram_mshr_r_valid),
+      .dram_mshr_r(dram_mshr_r),
+      .mshr_dram_aw_valid(mshr_dram_aw_valid),
+      .mshr_dram_aw_ready(mshr_dram_aw_ready),
+      .mshr_dram_aw(mshr_dram_aw),
+      .mshr_dram_w_valid(mshr_dram_w_valid),
+      .mshr_dram_w_ready(mshr_dram_w_ready),
+      .mshr_dram_w(mshr_dram_w),
+      .dram_mshr_b_valid(dram_mshr_b_valid),
+      .dram_mshr_b(dram_mshr_b),
+      .gtd_dram_ar_valid(gtd_dram_ar_valid),
+      .gtd_dram_ar_ready(gtd_dram_ar_ready),
+      .gtd_dram_ar(gtd_dram_ar),
+      .dram_gtd_r_valid(dram_gtd_r_valid),
+      .dram_gtd_r(dram_gtd_r),
+      .gtd_dram_aw_valid(gtd_dram_aw_valid),
+      .gtd_dram_aw_ready(gtd_dram_aw_ready),
+      .gtd_dram_aw(gtd_dram_aw),
+      .gtd_dram_w_valid(gtd_dram_w_valid),
+      .gtd_dram_w_ready(gtd_dram_w_ready),
+      .gtd_dram_w(gtd_dram_w),
+      .dram_gtd_b_valid(dram_gtd_b_valid),
+      .dram_gtd_b(dram_gtd_b),
+      .blk_dram_ar_valid(blk_dram_ar_valid),
+      .blk_dram_ar_ready(blk_dram_ar_ready),
+      .blk_dram_ar(blk_dram_ar),
+      .dram_blk_r_valid(dram_blk_r_valid),
+      .dram_blk_r(dram_blk_r),
+      .blk_dram_aw_valid(blk_dram_aw_valid),
+      .blk_dram_aw_ready(blk_dram_aw_ready),
+      .blk_dram_aw(blk_dram_aw),
+      .blk_dram_w_valid(blk_dram_w_valid),
+      .blk_dram_w_ready(blk_dram_w_ready),
+      .blk_dram_w(blk_dram_w),
+      .dram_blk_b_valid(dram_blk_b_valid),
+      .dram_blk_b(dram_blk_b),
+      .alloc_dram_ar_valid(alloc_dram_ar_valid),
+      .alloc_dram_ar_ready(alloc_dram_ar_ready),
+      .alloc_dram_ar(alloc_dram_ar),
+      .dram_alloc_r_valid(dram_alloc_r_valid),
+      .dram_alloc_r(dram_alloc_r),
+      .alloc_dram_aw_valid(alloc_dram_aw_valid),
+      .alloc_dram_aw_ready(alloc_dram_aw_ready),
+      .alloc_dram_aw(alloc_dram_aw),
+      .alloc_dram_w_valid(alloc_dram_w_valid),
+      .alloc_dram_w_ready(alloc_dram_w_ready),
+      .alloc_dram_w(alloc_dram_w),
+      .dram_alloc_b_valid(dram_alloc_b_valid),
+      .dram_alloc_b(dram_alloc_b),
+      .cfg(cfg),
+      .csr_all_ready(csr_all_ready),
+      .csr_gtd_format(csr_gtd_format),
+      .gtd_csr_format_done(gtd_csr_format_done),
+      .csr_blk_format(csr_blk_format),
+      .blk_csr_format_done(blk_csr_format_done),
+      .cmd_csr_stat(cmd_csr_stat),
+      .xlt_csr_stat(xlt_csr_stat),
+      .mshr_csr_stat(mshr_csr_stat),
+      .alloc_csr_stat(alloc_csr_stat),
+      .sched_csr_stat(sched_csr_stat),
+      .cmd_csr_irq(cmd_csr_irq),
+      .mshr_csr_irq(mshr_csr_irq),
+      .blk_csr_irq(blk_csr_irq),
+      .sched_csr_irq(sched_csr_irq),
+      .cmd_csr_init_done(cmd_csr_init_done),
+      .xlt_csr_init_done(xlt_csr_init_done),
+      .mshr_csr_init_done(mshr_csr_init_done),
+      .gtd_csr_init_done(gtd_csr_init_done),
+      .blk_csr_init_done(blk_csr_init_done),
+      .alloc_csr_init_done(alloc_csr_init_done),
+      .sched_csr_init_done(sched_csr_init_done),
+      .blk_csr_free_count(blk_sched_free_count)
+  );
+
+endmodule
