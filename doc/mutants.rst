@@ -1,0 +1,153 @@
+=======
+Mutants
+=======
+
+We measure the strength of the unit tests by planting one-line faults in the
+RTL and checking that a named test catches each of them. A mutant is a
+deliberate bug in a test copy of the tree. It is never a switch or option of
+the product, and the working tree is never edited.
+
+The mutants are kept in ``dv/mutants.tsv``. The rows are drawn once, with
+``shuf``, from the lines of the unit RTL files (``rtl/mm_<unit>*.sv`` for cmd,
+xlt, mshr, gtd, alloc, blk, sched and csr) on which one of the fault operators
+applies. Half of each draw comes from control lines (an ``if`` or ``case``
+condition, a ``?:`` select, a logical expression or a state, valid, ready or
+enable signal) and half from data lines. Declarations, comments, loop headers,
+lines on parameters only and lines that name ``rst_n`` are not drawn, because
+a fault there changes the elaborated structure or the reset template rather
+than the logic. The table is committed before any run. Later
+draws only append rows, and a row is removed only when it does not build or
+its line is gone.
+
+Fault operators
+===============
+
+Each drawn line receives the first operator that applies, taken from the list
+below in a fixed order that starts one place further for each row number. The
+operator changes its first match on the line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Original
+     - Fault
+     - Note
+   * - ``==``, ``!=``
+     - ``!=``, ``==``
+     -
+   * - ``&&``, ``||``
+     - ``||``, ``&&``
+     -
+   * - ``<``, ``<=``
+     - ``<=``, ``<``
+     - comparisons only, never a nonblocking assignment
+   * - ``>``, ``>=``
+     - ``>=``, ``>``
+     -
+   * - ``+ 1``, ``- 1``
+     - ``- 1``, ``+ 1``
+     - also a sized one such as ``W'(1)`` or ``1'b1``, but not a part-select
+       bound such as ``[W-1:0]`` or a cast width such as ``(W + 1)'(x)``
+   * - ``1'b1``, ``1'b0``
+     - ``1'b0``, ``1'b1``
+     -
+   * - ``if (X)``
+     - ``if (!(X))``
+     -
+   * - ``~``, ``!``
+     - removed
+     - bitwise and logical not
+
+Table columns
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Column
+     - Meaning
+   * - ``id``
+     - Row name, ``M01`` upwards
+   * - ``unit``
+     - Unit that owns the file
+   * - ``file``
+     - RTL file, relative to the repository root
+   * - ``line``
+     - Line number at the time of the draw
+   * - ``kind``
+     - ``control`` or ``data``
+   * - ``old``
+     - Whole original line, without indentation
+   * - ``new``
+     - Whole mutated line, without indentation
+   * - ``test``
+     - ``<bench>/<test>`` that must catch the fault. The draw names the first
+       test of the unit's own bench, and the entry can be changed by hand to a
+       stronger test.
+   * - ``note``
+     - The draw seed, or ``waived: <reason>``
+
+Verdicts
+========
+
+``scripts/mutants.py run`` first runs every named test on an unmutated copy,
+so that a test which already fails cannot count as a kill. Then it copies
+``rtl/``, ``dv/``, ``scripts/``, ``syn/`` and ``include/`` into
+``build/mutants/<id>/``, checks that the line still reads as ``old``, writes
+``new`` in its place and runs the test there through ``scripts/run_tests.py``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Verdict
+     - Counts as
+     - Meaning
+   * - killed
+     - passed
+     - The test failed by its own checks, an assertion or its cycle watchdog
+       before the wall-clock limit.
+   * - survived
+     - failed
+     - The test passed with the fault in place.
+   * - no build
+     - failed
+     - The mutated copy did not build. The row is removed from the table.
+   * - line gone
+     - failed
+     - The line no longer reads as ``old``. The row is removed from the table.
+   * - time-out
+     - failed
+     - The test reached the wall-clock limit of ``scripts/run_tests.py``.
+   * - baseline fails
+     - failed
+     - The test does not pass on the unmutated copy.
+   * - known failure
+     - failed
+     - The test is listed in ``dv/known_failures.txt``.
+
+A survivor gets a new or stronger test, or is shown equivalent to the original
+with eqy or mcy. At most two rows may be waived, each with a reason in the
+note column. A waived row is run and printed but is not counted as failed, and
+a third waiver fails the run. The run ends with a line ``N passed, N failed``
+and exits with status 1 if any row that is not waived was not killed.
+
+Running
+=======
+
+The Makefile variable ``MUTANT_UNITS`` lists the units whose rows run in CI,
+comma separated. A unit is added in the landing where its own tests first
+pass, and while the list is empty ``make mutants`` runs nothing and exits with
+status 0. Typical commands::
+
+   make mutants MUTANT_UNITS=sched,csr
+   python3 scripts/mutants.py run --units sched -j 2
+   python3 scripts/mutants.py run --id M07
+   python3 scripts/mutants.py draw --count 30 --seed 1
+
+The draw feeds the candidate lines to ``shuf --random-source`` with a byte
+stream made from the seed, so the same seed and the same RTL give the same
+rows. Every copy builds its bench from scratch, and the object files are
+deleted after the run while the logs stay under ``build/mutants/<id>/build/``.

@@ -1,0 +1,351 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import hashlib
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants.tsv"
+WORK = ROOT / "build" / "mutants"
+UNITS = ["cmd", "xlt", "mshr", "gtd", "alloc", "blk", "sched", "csr"]
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "note"]
+# The csr bench compiles a C model that includes the register header
+COPIED = ["rtl", "dv", "scripts", "syn", "include"]
+MAX_WAIVED = 2
+RUN_TIMEOUT = 3600
+
+# FAULT OPERATORS
+ONE = r"\s*(?:1(?![\w'.:]|\)')|\d*'[sS]?[bdhBDH]0*1(?!\w)|(\w+|\([^()]*\))'\(1\))"
+OPERATORS = [
+    ("==", r"(?<![=!<>])==(?!=)", "!="),
+    ("!=", r"!=(?!=)", "=="),
+    ("&&", r"&&", "||"),
+    ("||", r"\|\|", "&&"),
+    ("<", r"(?<!<)<(?![<=])", "<="),
+    ("<=", r"(?<![<>=!])<=", "<"),
+    (">", r"(?<![-=>])>(?![>=])", ">="),
+    (">=", r"(?<!>)>=", ">"),
+    ("+ 1", r"\+(?=" + ONE + ")", "-"),
+    ("- 1", r"(?<!-)-(?=" + ONE + ")", "+"),
+    ("1'b1", r"(?<![\w'])1'b1(?!\w)", "1'b0"),
+    ("1'b0", r"(?<![\w'])1'b0(?!\w)", "1'b1"),
+    ("if", r"\bif\s*\(", None),
+    ("~", r"(?<!\^)~(?!\^)", ""),
+    ("!", r"!(?!=)", ""),
+]
+
+# LINE CLASSES
+DECLARATION = re.compile(
+    r"^(input|output|inout|logic|wire|reg|bit|byte|int|integer|genvar|localparam|parameter|"
+    r"automatic|typedef|import|module|endmodule|function|task|package|`\w+)\b|^(\w+::)?\w+_t\b")
+CONTROL = re.compile(r"\b(if|case[zx]?|while|for)\s*\(|\?|&&|\|\||\w*(state|valid|ready|enable)\w*|"
+                     r"\w*_en(_\w+)?\b")
+LITERAL = re.compile(r"\d*'[sS]?[bdhoBDHO][\w?]+|\d*'[01xzXZ]|\$\w+")
+KEYWORDS = {"if", "else", "begin", "end", "assign", "case", "unique", "default", "return"}
+INSTANCE = re.compile(r"^(?!(if|for|assign|case|unique|always\w*|else|end)\b)\w+\s*(#|\w+\s*\()")
+GROUP_END = re.compile(r"(;|,|\bbegin(\s*:\s*\w+)?|\bend(\s*:\s*\w+)?|\bend\w+|\bdefault\s*:|\))$")
+LVALUE = re.compile(r"^\s*(end\s+)?(else\s+)?(if\s*\(.*\)\s*)?([\w\s,']+:\s*)?"
+                    r"([A-Za-z_][\w.]*|\{[^;]*\})\s*$")
+
+
+def is_assignment(code, position):
+    prefix = code[:position]
+    removed = 1
+    while removed:
+        prefix, removed = re.subn(r"\[[^\[\]]*\]", "", prefix)
+    return code.find("<=") == position and LVALUE.match(prefix) is not None
+
+
+def apply_operator(code, index):
+    name, pattern, replacement = OPERATORS[index]
+    for match in re.finditer(pattern, code):
+        if name == "<=" and is_assignment(code, match.start()):
+            continue
+        if name != "if":
+            return code[:match.start()] + replacement + code[match.end():]
+        depth = 0
+        for position in range(match.end() - 1, len(code)):
+            depth += {"(": 1, ")": -1}.get(code[position], 0)
+            if depth == 0:
+                condition = code[match.end():position]
+                return code[:match.end()] + "!(" + condition + ")" + code[position:]
+    return None
+
+
+def code_part(line, in_comment):
+    """Blank out comments, keeping column positions."""
+    text = list(line)
+    position = 0
+    while position < len(line):
+        if in_comment:
+            end = line.find("*/", position)
+            stop = len(line) if end < 0 else end + 2
+            text[position:stop] = " " * (stop - position)
+            in_comment = end < 0
+            position = stop
+        elif line.startswith("//", position):
+            text[position:] = " " * (len(line) - position)
+            break
+        elif line.startswith("/*", position):
+            in_comment = True
+        else:
+            position += 1
+    return "".join(text), in_comment
+
+
+def scan(path):
+    """Candidate lines of one RTL file as (line number, kind, code, raw)."""
+    lines = path.read_text().splitlines()
+    candidates = []
+    group = []
+    depth = 0
+    in_comment = False
+    for number, raw in enumerate(lines, 1):
+        code, in_comment = code_part(raw, in_comment)
+        if not code.strip():
+            continue
+        group.append((number, code, raw))
+        depth += sum(code.count(c) for c in "([{") - sum(code.count(c) for c in ")]}")
+        if depth > 0 or not GROUP_END.search(code.rstrip()):
+            continue
+        first = group[0][1].strip()
+        whole = CONTROL.search(" ".join(part[1] for part in group))
+        for line_number, line_code, line_raw in group:
+            if DECLARATION.match(first) or re.search(r"\bfor\s*\(|rst_n|\t", line_raw):
+                continue
+            names = set(re.findall(r"\b[A-Za-z_]\w*", LITERAL.sub(" ", line_code))) - KEYWORDS
+            if all(name.isupper() for name in names):
+                continue
+            if not any(apply_operator(line_code, index) for index in range(len(OPERATORS))):
+                continue
+            control = CONTROL.search(line_code) or (whole and not INSTANCE.match(first))
+            candidates.append((line_number, "control" if control else "data", line_code, line_raw))
+        group = []
+        depth = 0
+    return candidates
+
+
+# TABLE
+def read_table():
+    if not TABLE.exists():
+        return []
+    rows = []
+    for line in TABLE.read_text().splitlines()[1:]:
+        if line.strip():
+            rows.append(dict(zip(COLUMNS, line.split("\t") + [""] * len(COLUMNS))))
+    return rows
+
+
+def unit_of(name):
+    for unit in UNITS:
+        if re.fullmatch(rf"mm_{unit}(_\w+)?\.sv", name):
+            return unit
+    return None
+
+
+def default_test(unit):
+    """First test of the bench that builds the fewest units besides this one."""
+    benches = []
+    for bench_file in sorted((ROOT / "dv").glob("*/bench.f")):
+        lists = re.findall(r"^-f\s+rtl/mm_(\w+)\.f", bench_file.read_text(), re.M)
+        if unit in lists:
+            benches.append((len(set(lists) - {"common"}), bench_file.parent.name))
+    for _, bench in sorted(benches):
+        for line in (ROOT / "dv" / bench / "tests.txt").read_text().splitlines():
+            if line.split() and not line.startswith("#"):
+                return f"{bench}/{line.split()[0]}"
+    return "none"
+
+
+def seed_bytes(seed):
+    source = tempfile.NamedTemporaryFile(prefix="mutant_seed_", delete=False)
+    source.write(hashlib.shake_256(f"mutants seed {seed}".encode()).digest(1 << 22))
+    source.close()
+    return pathlib.Path(source.name)
+
+
+def draw(count, seed):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    taken |= {(row["file"], row["old"]) for row in rows}
+    candidates = {}
+    for path in sorted((ROOT / "rtl").glob("mm_*.sv")):
+        if unit_of(path.name):
+            for number, kind, code, raw in scan(path):
+                file = f"rtl/{path.name}"
+                if (file, str(number)) not in taken and (file, raw.strip()) not in taken:
+                    candidates[f"{file}:{number}"] = (file, number, kind, code, raw)
+
+    # SHUF DRAW
+    source = seed_bytes(seed)
+    try:
+        shuffled = subprocess.run(["shuf", f"--random-source={source}"],
+                                  input="\n".join(candidates) + "\n", capture_output=True,
+                                  text=True, check=True).stdout.split()
+    finally:
+        source.unlink()
+
+    quota = {"control": (count + 1) // 2, "data": count // 2}
+    chosen = []
+    for key in shuffled:
+        kind = candidates[key][2]
+        if quota[kind] > 0:
+            quota[kind] -= 1
+            chosen.append(candidates[key])
+    if any(quota.values()):
+        print(f"error: too few candidate lines, short by {quota}", file=sys.stderr)
+        return 1
+
+    # NEW ROWS
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    new_rows = []
+    for offset, (file, number, kind, code, raw) in enumerate(chosen):
+        row_number = next_id + offset
+        order = [(row_number - 1 + step) % len(OPERATORS) for step in range(len(OPERATORS))]
+        mutated = next(filter(None, (apply_operator(code, index) for index in order)))
+        new_line = mutated.rstrip() + raw[len(code.rstrip()):]
+        unit = unit_of(pathlib.Path(file).name)
+        new_rows.append([f"M{row_number:02d}", unit, file, str(number), kind, raw.strip(),
+                         new_line.strip(), default_test(unit), f"seed {seed}"])
+    with TABLE.open("a") as table:
+        if not rows and TABLE.stat().st_size == 0:
+            table.write("\t".join(COLUMNS) + "\n")
+        for row in new_rows:
+            table.write("\t".join(row) + "\n")
+            print("  ".join(row[:5]) + f"  {row[7]}")
+    print(f"{len(new_rows)} rows added from {len(candidates)} candidate lines")
+    return 0
+
+
+# RUN
+def make_copy(folder):
+    if folder.exists():
+        shutil.rmtree(folder)
+    for name in COPIED:
+        if (ROOT / name).is_dir():
+            shutil.copytree(ROOT / name, folder / name)
+
+
+def run_test(folder, test):
+    if "/" not in test:
+        return "no test"
+    bench, name = test.split("/", 1)
+    command = [sys.executable, "scripts/run_tests.py", "--bench", bench, "--test", name,
+               "--build", str(folder / "build"), "-j", "1"]
+    try:
+        output = subprocess.run(command, cwd=folder, capture_output=True, text=True,
+                                timeout=RUN_TIMEOUT, stdin=subprocess.DEVNULL).stdout
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    for line in output.splitlines():
+        if line.startswith("BUILD FAIL"):
+            return "no build"
+        if line.startswith(f"PASS  {test}"):
+            return "survived"
+        if line.startswith(f"KNOWN FAILURE  {test}"):
+            return "known failure"
+        if line.startswith(f"FAIL  {test}:"):
+            if "timeout" in line:
+                return "time-out"
+            return "no build" if "build failed" in line else "killed"
+    return "no test"
+
+
+def prune(folder, test):
+    """Drop the object files of a finished copy, keeping its logs."""
+    object_dir = folder / "build" / test.split("/", 1)[0]
+    for path in object_dir.glob("*") if object_dir.is_dir() else []:
+        if path.is_dir():
+            shutil.rmtree(path)
+        elif path.suffix != ".log":
+            path.unlink()
+
+
+def run_row(row):
+    folder = WORK / row["id"]
+    make_copy(folder)
+    path = folder / row["file"]
+    lines = path.read_text().splitlines(keepends=True) if path.exists() else []
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return row, "line gone"
+    line = lines[number - 1]
+    lines[number - 1] = line[:len(line) - len(line.lstrip())] + row["new"] + "\n"
+    path.write_text("".join(lines))
+    verdict = run_test(folder, row["test"])
+    prune(folder, row["test"])
+    return row, verdict
+
+
+def run_baseline(test):
+    folder = WORK / "baseline" / test.replace("/", "_")
+    make_copy(folder)
+    verdict = run_test(folder, test)
+    prune(folder, test)
+    return test, verdict
+
+
+def run(units, mutant_id, jobs):
+    rows = read_table()
+    waived = [row for row in rows if row["note"].startswith("waived:")]
+    unknown = [unit for unit in units if unit not in UNITS]
+    selected = [row for row in rows if (not units or row["unit"] in units)
+                and (mutant_id is None or row["id"] == mutant_id)]
+    if unknown:
+        print(f"error: unknown units {' '.join(unknown)}")
+        return 1
+    if not selected:
+        print("error: no row of the table matches the selection")
+        return 1
+    WORK.mkdir(parents=True, exist_ok=True)
+
+    # UNMUTATED COPY
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        baseline = dict(pool.map(run_baseline, sorted({row["test"] for row in selected})))
+    for test, verdict in sorted(baseline.items()):
+        print(f"baseline  {test}  {'passed' if verdict == 'survived' else verdict}", flush=True)
+
+    # MUTATED COPIES
+    passed = failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, verdict in pool.map(run_row, selected):
+            if baseline[row["test"]] != "survived" and verdict in ("killed", "survived"):
+                verdict = "baseline fails"
+            note = "  [" + row["note"] + "]" if row in waived else ""
+            print(f"{row['id']}  {verdict:<14} {row['test']}  {row['file']}:{row['line']}{note}",
+                  flush=True)
+            if verdict == "killed":
+                passed += 1
+            elif row not in waived:
+                failed += 1
+    too_many = len(waived) > MAX_WAIVED
+    if too_many:
+        print(f"error: {len(waived)} waived rows, at most {MAX_WAIVED} are allowed")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or too_many else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Draw mutant rows and run them on copies.")
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw", help="append newly drawn rows to the table")
+    draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("--seed", type=int, required=True)
+    run_parser = commands.add_parser("run", help="run the rows of the table")
+    run_parser.add_argument("--units", default="", help="comma-separated units")
+    run_parser.add_argument("--id", dest="mutant_id")
+    run_parser.add_argument("-j", type=int, default=2, dest="jobs")
+    args = parser.parse_args()
+    if args.command == "draw":
+        return draw(args.count, args.seed)
+    units = [unit for unit in args.units.replace(",", " ").split() if unit]
+    return run(units, args.mutant_id, max(1, args.jobs))
+
+
+if __name__ == "__main__":
+    sys.exit(main())
