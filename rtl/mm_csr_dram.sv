@@ -143,9 +143,9 @@ module mm_csr_dram
       reads_total_q <= '0;
     end else begin
       for (int client = 0; client < CLIENTS; client++) begin
-        if ((ar_push && ar_grant[client]) !=
+        if (ar_ready[client] !=
             (read_return && read_return_client == MM_DRAM_CLIENT_W'(client))) begin
-          reads_q[client] <= ar_grant[client] ? reads_q[client] + READS_W'(1) :
+          reads_q[client] <= ar_ready[client] ? reads_q[client] + READS_W'(1) :
               reads_q[client] - READS_W'(1);
         end
       end
