@@ -37,5 +37,6 @@ bind mm_csr mm_csr_chk #(
     .s_apb_pready (s_apb_pready),
     .csr_all_ready(csr_all_ready),
     .init_done    (u_regs.init_done),
-    .format_busy_q(u_regs.format_busy_q)
+    .format_busy_q(u_regs.format_busy_q),
+    .design_reads (u_dram.reads_q)
 );

@@ -42,7 +42,8 @@ module mm_csr_chk
     input logic s_apb_pready,
     input logic csr_all_ready,
     input logic [6:0] init_done,
-    input logic format_busy_q
+    input logic format_busy_q,
+    input logic [7:0] design_reads[CLIENTS]  // the arbiter's own per-client read counts
 );
 
   int reads_q[CLIENTS];
@@ -106,6 +107,14 @@ module mm_csr_chk
     assert property (@(posedge clk) disable iff (!rst_n) reads_q[client] >= 0 && reads_q[client] <= read_budget(
         client
     ));
+  end
+
+  // The arbiter counts a read when it is granted, and the AXI port sees it up to two cycles later
+  // through the output register, so the two counts may differ by that much and never more.
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_count
+    arbiter_count_tracks_port :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(design_reads[client]) >= reads_q[client] &&
+                     int'(design_reads[client]) <= reads_q[client] + 2);
   end
 
   one_grant_per_channel :
