@@ -30,7 +30,7 @@ yet names the test planned for it.
      - Rule 4. A release first waits until the outstanding-lookup ring head
        passes the point at which the swap write was acknowledged, and then while
        the slot is recorded.
-     - ``top/release_fence_skew``
+     - ``top/release_fence_skew``, ``xlt_mshr/dr01_swap_before_lookup``
    * - DR-02
      - A miss on map page M gets its location in map superblock S from the
        directory. Before the load reaches the die, GC moves M and S reaches zero.
@@ -61,7 +61,7 @@ yet names the test planned for it.
      - data corruption
      - At most one write-back per page is in flight. A WRITING way is not chosen
        again, and a checkpoint waits for it and reissues if the page is dirty.
-     - ``xlt_mshr/writeback_redirty_evict``, ``top/writeback_redirty``
+     - ``xlt_mshr/dr04_update_during_writeback``, ``top/writeback_redirty``
    * - DR-05
      - Per-superblock read counters and per-slot pins were updated on each
        lookup and completion. That is about four read-modify-writes per
@@ -71,7 +71,7 @@ yet names the test planned for it.
      - Lookups do not pin. A ring of outstanding lookups in flops fences fills
        (rule 3), and location epochs in flops fence erases (rule 6). Pins remain
        for updates and replays, in the tag rows.
-     - ``top/translation_throughput``, ``xlt_mshr/hit_rate_no_pin``
+     - ``top/translation_throughput``, ``xlt_mshr/hit_rate``
    * - DR-06
      - At the critical watermark, the relocations of one data victim dirty random
        map pages. With a small map cache they write up to four times the valid
@@ -208,7 +208,7 @@ yet names the test planned for it.
        installed dirty, the event is journaled and raised as an interrupt,
        waiters complete uncorrectable, and later writes and trims work. GC may
        clear the remaining valid count of a fully checked victim.
-     - ``xlt_mshr/map_read_uncorrectable``, ``top/map_read_uncorrectable``.
+     - ``xlt_mshr/map_unc``, ``top/map_read_uncorrectable``.
        Journal and GC parts not built yet, planned test:
        ``top/gc_victim_after_map_unc`` (the victim holding slots of the lost page
        is erased)
