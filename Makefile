@@ -6,8 +6,9 @@ BUILDS := syn/builds.txt
 TESTARGS ?=
 MODEL_TIMEOUT := 300
 MODEL_THREADS := 2
+JOBS ?= $(shell nproc)
 # Units whose mutant rows run, comma separated
-MUTANT_UNITS :=
+MUTANT_UNITS := cmd,xlt,mshr,gtd,alloc,blk,sched,csr
 
 .PHONY: all lint test proof elab model mutants clean
 
@@ -29,11 +30,11 @@ lint:
 
 # TEST
 test:
-	python3 scripts/run_tests.py --build $(BUILD)/test $(TESTARGS)
+	python3 scripts/run_tests.py --build $(BUILD)/test -j $(JOBS) $(TESTARGS)
 
 # Release proofs run for hours and stay out of CI.
 proof:
-	python3 scripts/run_tests.py --build $(BUILD)/test --suite long $(TESTARGS)
+	python3 scripts/run_tests.py --build $(BUILD)/test -j $(JOBS) --suite long $(TESTARGS)
 
 # ELAB
 elab:
@@ -81,7 +82,7 @@ PNR_ONLY ?=
 FLOW_MAKE = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/orfs/config.mk \
   NUM_CORES=$(FLOW_CORES)
 FLOW_REPORT = RUN_SCRIPT=$(CURDIR)/syn/orfs/report.tcl RUN_LOG_NAME_STEM=mm_report run
-FLOW_SUMMARY = grep -E '^(design|WC|BC|clock tree|unrouted|router|FLOW) '
+FLOW_SUMMARY = grep -E '^(design|WC|BC|unrouted|router|FLOW) '
 
 .PHONY: synth pnr
 
@@ -109,7 +110,7 @@ pnr:
 	    echo "$$top flow failed"; failed="$$failed $$top"; continue; \
 	  fi; \
 	  eval "MM_REPORT_STAGE=route $$block $(FLOW_REPORT)" < /dev/null 2>&1 | $(FLOW_SUMMARY) \
-	    || failed="$$failed $$top"; \
+	    || { echo "$$top checks failed"; failed="$$failed $$top"; }; \
 	done < <(grep -v -e '^\s*#' -e '^\s*$$' $(PNR_BLOCKS)); \
 	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
 

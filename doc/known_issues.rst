@@ -2,42 +2,92 @@
 Known issues
 ============
 
-This list holds the features not built yet, failing tests and missed targets of
-the current landing, one line and a reason each.
+This list holds the features not built yet, failing tests, missed targets and
+known weaknesses of the current landing, one line and a reason each. No test in
+``make test`` fails at present, so ``dv/known_failures.txt`` does not exist.
+
+Not built
+=========
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 16 50
+   :widths: 34 66
 
    * - Item
-     - Kind
      - Reason
-   * - Garbage collection and wear leveling (mm_gc, GC throttling in mm_sched)
-     - not built
+   * - Garbage collection and wear leveling (mm_gc, GC throttling in mm_sched,
+       erase, location epochs of rule 6)
      - Second release. Until then the drive fills and host writes wait with the
-       pool-empty interrupt raised.
+       pool-empty interrupt raised. The epoch field is carried but always 0.
    * - Failure handling (program fail and erase fail with retire and replay,
        uncorrectable GC reads)
-     - not built
      - Third release. A program or erase fail is only counted and raised as an
        interrupt, and the data of a failed program is treated as written.
-   * - Checkpoints, journal and rebuild (mm_ckpt)
-     - not built
+   * - Checkpoints, journal and rebuild (mm_ckpt), and write-back on request
      - Third release. A flush waits only for earlier writes and trims, and the
        map does not survive a power cut or a reset.
    * - Factory bad-block mapping at format, and the throughput test with
        remapped blocks
-     - not built
-     - The first-release format writes each block as good, so no block is
-       remapped and the bad-block path of descriptor build is not exercised.
-   * - ``make synth`` and ``make pnr``
-     - not built
-     - The Makefile has no synth or pnr target yet, and no flow configuration
-       is in the tree.
-   * - Coverage and formal CI targets
-     - not built
+     - The format writes every block as good and the remap input of mm_blk is
+       tied off at the top, so the remapped path of descriptor build runs only
+       in the ``gtd_blk`` and ``sched`` benches.
+   * - Padding of a program unit that holds the oldest unreleased write-buffer
+       slot
+     - The pad timeout (``PAD_TIMEOUT``) and flush bound the wait instead, so
+       the front end's ring still drains.
+   * - Coverage and formal CI targets, and the SymbiYosys proofs of the mshr
+       waiter lists and of the compare-and-swap arbitration
      - CI adds them once every unit runs at the top level.
-   * - Mutant CI target and its table
-     - not built
-     - The lines are not drawn yet. A unit joins with its share in the landing
-       where its own tests first pass.
+   * - ``make synth`` and ``make pnr`` results
+     - See the flow row below.
+
+Weaknesses
+==========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Item
+     - Reason
+   * - Translation throughput margin
+     - 0.8712 per cycle against 0.85 (``top/translation_throughput``). The
+       admission limit of mm_xlt counts returned ring entries that wait for
+       in-order retirement, so it stalls before 96 reads are outstanding.
+   * - Host write rate at the top level
+     - About 0.04 writes per cycle. Each write and trim sends a valid-count
+       change to mm_blk, whose block-table read-modify-write in DRAM sustains
+       about 0.08 changes per cycle, and its almost-full holds mm_xlt back.
+   * - Version stamping point
+     - mm_xlt stamps the version when the update is applied (its line read has
+       returned), not when it enters the line table as the protocol model
+       assumes. The order per LPN is the same, and versions follow the order in
+       which the map applied the updates.
+   * - Release proof reach
+     - ``top/mixed_200k`` uses 489 map pages, which fit in the map cache, so it
+       has no eviction or write-back. Other tests cover those paths.
+   * - Map-cache audit
+     - The placement of a map page in the cache is internal, so the end-of-test
+       audit reads entries back through the command port instead of reading the
+       cache image.
+   * - Lowest-erase-count choice in mm_blk
+     - Untested, because every erase count is 0 until erases exist.
+   * - mm_gtd write-back completion
+     - ``gtd_mshr_wb_done`` is sent when the on-chip copy is updated, before the
+       DRAM write is acknowledged. Lookups are correct, but a later reader of
+       the DRAM directory must wait for traffic to stop.
+   * - mm_cmd limits
+     - At most 31 flush epochs are open at once, after which the command port
+       waits for the oldest to drain. The first write-buffer slot of a write
+       must be below twice ``WB_SLOTS``.
+   * - mm_alloc streams
+     - Host-hot and host-cold pages share one input queue, and a stream waits
+       for every program of its old superblock before taking a new one.
+   * - mm_csr write data
+     - A client's write data is taken only after its address wins arbitration.
+       A client that waited for its data to be taken before raising its address
+       would deadlock. No client does.
+   * - Mutant M18
+     - Survives, and is waived as equivalent in every build (``dv/mutants.tsv``).
+   * - Timing at 425 MHz
+     - Not closed. The flow row below gives what was run.

@@ -1,15 +1,61 @@
 # Mudminnow-FTL
 
-Mudminnow-FTL is a hardware flash translation layer for a 16-channel, 8-way NVMe SSD controller. It owns the logical-to-physical map of the drive and turns host commands into die-addressed flash work, moving only buffer addresses and map entries.
+Mudminnow-FTL is a hardware flash translation layer for a 16-channel, 8-way NVMe SSD controller. It owns the logical-to-physical map of the drive: host commands come in as descriptors, each 4 KiB logical page is translated through a map cache held in DRAM, writes are packed into open superblocks, and die-addressed flash work goes out to the channel controllers. Host data never passes through the block, which moves buffer addresses and map entries only.
 
-This tree currently holds the shared package, the RAM wrappers and the common blocks with their tests. The units are added as they pass their own tests.
+## Block diagram
+
+```
+   command in          completion out
+       |                     ^
+       v                     |
+  +----------------------------------+
+  |              mm_cmd              |  1,024 commands, page split, flush order
+  +----------------------------------+
+     | lookups, updates   ^ results     flash reads of mapped pages
+     v                    |                      |
+  +----------------------------------+           |
+  |   mm_xlt  <------------> mm_mshr |<--> mm_gtd (map-page directory)
+  |  tag pipeline,          256 misses,          |
+  |  update lines, ring     fills, write-back    |
+  +----------------------------------+           |
+     | valid-count changes  | write-backs        |
+     v                      v                    v
+  +--------+   takes   +----------+  programs  +----------+ --> flash work out
+  | mm_blk |<--------->| mm_alloc |----------->| mm_sched | <-- flash status in
+  +--------+           +----------+            +----------+
+     ^  physical blocks                             |
+     +----------------------------------------------+
+
+  mm_csr: APB registers, interrupt, statistics, and the AXI4 DRAM port shared by
+          mm_xlt, mm_mshr, mm_gtd, mm_blk and mm_alloc
+```
+
+## Features
+
+- Full default geometry: 16 channels x 8 ways, 4 planes, 256 pages per block, 4,096 superblocks (2^31 slots), 1,875,000,000 logical pages, a 64K-slot 16-way map cache and 256 map misses in flight. Channels (4 to 32), ways (1 to 8), planes (1 to 4) and map-cache slots (1K to 64K) are parameters of `mm_top`.
+- Reads, writes, trims and flushes end to end, with non-blocking map misses, coalescing of requests to a loading map page, write-back of dirty map pages while they stay resident, and allocation into open superblocks until the drive fills.
+- The ordering rules of `doc/architecture.rst`: in-order tag pipeline with forwarding, linearizable entries, the outstanding-lookup ring as fill and release fence, and the compare-and-swap that loses to any newer update.
+- One AXI4 DRAM master, AXI4-Stream command, completion, flash work and flash status ports, APB registers (`include/mm_regs.h`) and one interrupt.
+
+Garbage collection, wear leveling, failure handling, checkpoints and rebuild are not built yet. `doc/known_issues.rst` lists them with every failing test and missed target.
+
+## Documents
+
+| document | content |
+| --- | --- |
+| `doc/architecture.rst` | the design, ordering rules, flow control, reserves, errors, and the protocol model findings |
+| `doc/interface.rst` | ports, descriptor formats, registers, DRAM layouts, reset, and the outcome wherever requests meet |
+| `doc/verification.rst` | benches, tests, cover points and the set-up of each measured target |
+| `doc/design_review.rst` | the faults found in the plan, their fixes and the tests that cover them |
+| `doc/mutants.rst` | the planted-fault table and how it is run |
+| `doc/known_issues.rst` | what is not built, failing tests and missed targets |
 
 ## Build and test
 
 The test command is:
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 | target | what it runs |
@@ -17,4 +63,24 @@ make lint test elab
 | `lint` | Verilator `-Wall` and slang on every build in `syn/builds.txt` |
 | `test` | every testbench under `dv/` through `scripts/run_tests.py` |
 | `elab` | Yosys `read_slang` on every build, failing on latches, loops, undriven or multiply driven nets |
-| `model` | the Murphi models in `dv/murphi/` (needs the Debian package `rumur`, not run in CI) |
+| `mutants` | the rows of `dv/mutants.tsv`, each applied to a copy and run against its test |
+| `proof` | the long release-proof runs, outside CI |
+| `model` | the Murphi models in `dv/murphi/` (needs the Debian package `rumur`), outside CI |
+| `synth`, `pnr` | the OpenROAD flow on ASAP7, outside CI |
+
+Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3 and a C++ compiler. `.ci/run` checks for them and installs `g++`.
+
+## Measured results
+
+Figures from the RTL of this landing. Each names the make target and test that measured it.
+
+| figure | measured | target | measured by |
+| --- | --- | --- | --- |
+| translation throughput, 100,000 random map-cache hits, DRAM at 80 cycles, backpressure | 0.8712 per cycle | at least 0.85 | `make test`, `top/translation_throughput` |
+| median hit latency with half of the requests missing, against none missing | 94 against 95 cycles (0.989 times) | at most 1.2 times | `make test`, `top/hit_latency` |
+| peak map misses in flight in that run | 240 | at least 200 | `make test`, `top/hit_latency` |
+| release proof, mixed commands checked against the reference model | 281,492 commands (651,086 pages written, 222,958 trimmed), all read back, passed | 200,000 | `make proof`, `top/mixed_200k` |
+| tests | 135 passed, 0 failed | | `make test` |
+| mutants | 29 killed, 1 survived and waived as equivalent | | `make mutants` |
+
+Timing at 425 MHz and layout are not closed yet, and write amplification comes with garbage collection. `doc/known_issues.rst` has the details.
