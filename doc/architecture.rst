@@ -418,7 +418,9 @@ another write-back, and a checkpoint that needs a WRITING page waits for it and
 starts another write-back if the page is dirty again. A later miss on an evicted
 page therefore always finds its newest flash copy in the directory. Write-backs
 start when a miss finds no clean way, when a set holds more than ``DIRTY_WAYS``
-dirty ways, and on a checkpoint.
+dirty ways, and on a checkpoint. The dirty-way count of a set is checked when a
+request passes its tag row, so a set that sees no traffic is not scanned and
+keeps its dirty ways until the next request to it.
 
 Superblock summary
 ------------------
@@ -480,7 +482,9 @@ findings`_) check them against the map-cache protocol and the mm_xlt pipeline.
 4. A write-buffer slot is released only after its program succeeded, its
    compare-and-swap finished, and each read that saw the slot in the map has
    sent its read-page-from-write-buffer descriptor. mm_xlt records each slot
-   that a lookup returns until mm_cmd reports that descriptor as sent. A
+   that a host lookup (from mm_cmd) returns until mm_cmd reports that
+   descriptor as sent. Lookups of other requesters set no record, because they
+   never send that descriptor. A
    release first waits until the ring head has passed the point at which the
    compare-and-swap finished (its write acknowledged, or its compare failed),
    because a lookup issued earlier can still return the write-buffer value. It

@@ -1,0 +1,20 @@
+-f rtl/mm_common.f
+-f rtl/mm_xlt.f
+-f rtl/mm_mshr.f
+dv/checkers/mm_fifo_chk.sv
+dv/checkers/mm_skid_chk.sv
+dv/checkers/mm_rr_arb_chk.sv
+dv/checkers/mm_credit_chk.sv
+dv/checkers/mm_prio_enc_chk.sv
+dv/checkers/mm_ram_1p_chk.sv
+dv/checkers/mm_ram_1r1w_chk.sv
+dv/checkers/mm_common_bind.sv
+dv/checkers/mm_xlt_chk.sv
+dv/checkers/mm_xlt_bind.sv
+dv/checkers/mm_mshr_chk.sv
+dv/checkers/mm_mshr_queue_chk.sv
+dv/checkers/mm_mshr_bind.sv
++incdir+dv/xlt_mshr_ref
+dv/xlt_mshr_ref/xref_dram.sv
+dv/xlt_mshr_ref/xref_harness.sv
+dv/xlt_mshr_ref/tb_xlt_mshr_ref.sv
