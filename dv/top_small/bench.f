@@ -1,40 +1,4 @@
--f rtl/mm_top.f
-dv/checkers/mm_alloc_chk.sv
-dv/checkers/mm_blk_chk.sv
-dv/checkers/mm_blk_delta_chk.sv
-dv/checkers/mm_blk_pblock_chk.sv
-dv/checkers/mm_blk_pool_chk.sv
-dv/checkers/mm_cmd_chk.sv
-dv/checkers/mm_cmd_queue_chk.sv
-dv/checkers/mm_credit_chk.sv
-dv/checkers/mm_csr_chk.sv
-dv/checkers/mm_fifo_chk.sv
-dv/checkers/mm_gtd_chk.sv
-dv/checkers/mm_mshr_chk.sv
-dv/checkers/mm_mshr_queue_chk.sv
-dv/checkers/mm_prio_enc_chk.sv
-dv/checkers/mm_ram_1p_chk.sv
-dv/checkers/mm_ram_1r1w_chk.sv
-dv/checkers/mm_rr_arb_chk.sv
-dv/checkers/mm_sched_chk.sv
-dv/checkers/mm_skid_chk.sv
-dv/checkers/mm_xlt_chk.sv
-dv/checkers/mm_alloc_bind.sv
-dv/checkers/mm_blk_bind.sv
-dv/checkers/mm_cmd_bind.sv
-dv/checkers/mm_common_bind.sv
-dv/checkers/mm_csr_bind.sv
-dv/checkers/mm_gtd_bind.sv
-dv/checkers/mm_mshr_bind.sv
-dv/checkers/mm_sched_bind.sv
-dv/checkers/mm_xlt_bind.sv
-dv/checkers/mm_top_chk.sv
-dv/checkers/mm_top_bind.sv
-dv/top/tb_top_pkg.sv
-dv/top/tb_top_dram.sv
-dv/top/tb_top_flash.sv
-dv/top/tb_top_frontend.sv
-dv/top/tb_top.sv
+-f dv/top/sources.f
 -GCHANNELS=4
 -GWAYS=1
 -GPLANES=1
