@@ -1,0 +1,47 @@
+export MM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+# DESIGN SELECTION
+export MM_TOP ?= mm_top
+export MM_FILELIST ?= rtl/mm_top.f
+export MM_PARAMS ?=
+
+# The file lists name files relative to the repository root and nest with -f, so they are
+# flattened here into absolute paths for the flow. MM_FILELIST may name several lists.
+mm_filelist = $(if $(1),$(foreach entry,$(shell sed -e 's|//.*||' -e 's|^[[:space:]]*-f[[:space:]]*|-f=|' \
+  $(MM_ROOT)/$(1)),$(if $(filter -f=%,$(entry)),$(call mm_filelist,$(patsubst -f=%,%,$(entry))),$(MM_ROOT)/$(entry))))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(MM_TOP)
+export DESIGN_NICKNAME = $(MM_TOP)
+export VERILOG_FILES := $(foreach list,$(MM_FILELIST),$(call mm_filelist,$(list)))
+export VERILOG_DEFINES = -D SYNTHESIS
+export VERILOG_TOP_PARAMS = $(MM_PARAMS)
+export SDC_FILE = $(MM_ROOT)/syn/orfs/constraint.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# MACROS
+MM_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 \
+  fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_64x28 fakeram7_64x25 fakeram_64x22 \
+  fakeram7_64x21 fakeram_64x20 fakeram_32x46 fakeram_512x8 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(MM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+# The macro libraries have a single corner, so both corners read the same ones.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
