@@ -38,8 +38,6 @@ Not built
    * - Coverage and formal CI targets, and the SymbiYosys proofs of the mshr
        waiter lists and of the compare-and-swap arbitration
      - CI adds them once every unit runs at the top level.
-   * - ``make synth`` and ``make pnr`` results
-     - See the flow row below.
 
 Weaknesses
 ==========
@@ -89,5 +87,23 @@ Weaknesses
        would deadlock. No client does.
    * - Mutant M18
      - Survives, and is waived as equivalent in every build (``dv/mutants.tsv``).
-   * - Timing at 425 MHz
-     - Not closed. The flow row below gives what was run.
+   * - ``make synth`` at the full size
+     - Fails on this RTL. The write-back completion FIFO of mm_mshr is 64 x 66
+       = 4,224 bits of flops, which the flow refuses as a memory over 4,096
+       bits. The last full run, on an earlier RTL without that FIFO, gave
+       311,227 cells, 294 macros and a worst setup slack of -424.8 ps at the
+       slow corner, so timing at 425 MHz is not closed.
+   * - Timing paths found by ``make synth`` on single units
+     - mm_xlt: the tag RAM write address passes one gate that drives all 256
+       macro tiles (-6,184 ps). mm_alloc: a summary counter bit with 103 loads
+       (-3,105 ps) and the beat RAM read address (-301 ps). mm_sched: the beat
+       counter of program fetch (-425 ps). These figures are from synthesized
+       netlists without buffering or wires, and the fixes (registered,
+       replicated addresses) are not made yet.
+   * - ``make pnr``
+     - Runs unit by unit at the reduced sizes of ``syn/orfs/pnr_blocks.txt``,
+       because the reduced top has 243,469 cells. Only mm_csr has passed every
+       check (17,417 cells, no unrouted net, no router DRC, setup +652.0 ps and
+       hold +74.9 ps at the slow corner, +929.5 ps and +37.3 ps at the fast
+       one). The other units have not finished layout, and mm_mshr stops in
+       synthesis for the reason above.

@@ -81,7 +81,7 @@ def run(test, binary, build_dir):
         output = result.stdout + result.stderr
         lines = output.splitlines()
         passed = (result.returncode == 0 and "TEST PASSED" in lines and
-                  not any(line.startswith(("%Error", "TEST FAILED")) for line in lines))
+                  not any("%Error" in line or line.startswith("TEST FAILED") for line in lines))
         reason = "" if passed else f"exit {result.returncode}"
     except subprocess.TimeoutExpired as error:
         output = (error.stdout or b"").decode(errors="replace") if isinstance(

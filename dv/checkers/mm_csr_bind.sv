@@ -34,6 +34,7 @@ bind mm_csr mm_csr_chk #(
     .r_valid      (r_valid),
     .b_valid      (b_valid),
     .s_apb_psel   (s_apb_psel),
+    .s_apb_penable(s_apb_penable),
     .s_apb_pready (s_apb_pready),
     .csr_all_ready(csr_all_ready),
     .init_done    (u_regs.init_done),

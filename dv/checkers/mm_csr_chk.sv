@@ -39,6 +39,7 @@ module mm_csr_chk
     input logic [CLIENTS-1:0] b_valid,
 
     input logic s_apb_psel,
+    input logic s_apb_penable,
     input logic s_apb_pready,
     input logic csr_all_ready,
     input logic [6:0] init_done,
@@ -177,7 +178,7 @@ module mm_csr_chk
 
   // REGISTERS
   apb_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_psel |-> s_apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_psel && s_apb_penable |-> s_apb_pready);
 
   ready_needs_sweeps :
   assert property (@(posedge clk) disable iff (!rst_n) csr_all_ready |-> $past(

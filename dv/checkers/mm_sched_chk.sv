@@ -153,8 +153,10 @@ module mm_sched_chk
   // STATUS
   assert property (@(posedge clk) disable iff (!rst_n) status_fire |-> status_known)
   else begin
+    // A warning, because the stray tests send such statuses on purpose. Every bench compares the
+    // count with the strays it sent.
     strays++;
-    $error("flash status for an operation that is not in flight");
+    $warning("flash status for an operation that is not in flight");
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) header_issued |-> !header_in_flight)

@@ -30,6 +30,8 @@ dv/checkers/mm_sched_bind.sv
 dv/checkers/mm_xlt_bind.sv
 dv/checkers/mm_top_chk.sv
 dv/checkers/mm_top_bind.sv
+dv/checkers/mm_stream_chk.sv
+dv/checkers/mm_stream_bind.sv
 dv/top/tb_top_pkg.sv
 dv/top/tb_top_dram.sv
 dv/top/tb_top_flash.sv

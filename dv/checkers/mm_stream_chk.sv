@@ -1,0 +1,57 @@
+// Superblock ownership checks across mm_blk, mm_alloc and mm_sched.
+module mm_stream_chk
+  import mm_pkg::*;
+#(
+    parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic      blk_alloc_grant_valid,
+    input sb_grant_t blk_alloc_grant,
+    input logic      alloc_blk_close_valid,
+    input sb_t       alloc_blk_close,
+    input logic      alloc_sched_prog_valid,
+    input logic      alloc_sched_prog_ready,
+    input prog_req_t alloc_sched_prog
+);
+
+  // OWNERSHIP SHADOW
+  // Without erases a superblock is granted once, so a second grant means two owners.
+  logic [SUPERBLOCKS-1:0] granted_q;
+  logic [SUPERBLOCKS-1:0] open_q;
+  stream_e owner_q[SUPERBLOCKS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      granted_q <= '0;
+      open_q <= '0;
+    end else begin
+      if (blk_alloc_grant_valid) begin
+        granted_q[blk_alloc_grant.sb] <= 1'b1;
+        open_q[blk_alloc_grant.sb] <= 1'b1;
+        owner_q[blk_alloc_grant.sb] <= blk_alloc_grant.stream;
+      end
+      if (alloc_blk_close_valid) open_q[alloc_blk_close] <= 1'b0;
+    end
+  end
+
+  // CHECKS
+  no_superblock_in_two_streams :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_alloc_grant_valid |-> !granted_q[blk_alloc_grant.sb])
+  else $error("superblock %0d granted twice", blk_alloc_grant.sb);
+
+  close_of_open_superblock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_blk_close_valid |-> open_q[alloc_blk_close])
+  else $error("close of superblock %0d that is not open", alloc_blk_close);
+
+  program_inside_open_superblock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_sched_prog_valid && alloc_sched_prog_ready |->
+      open_q[alloc_sched_prog.sb] && owner_q[alloc_sched_prog.sb] == alloc_sched_prog.stream)
+  else
+    $error("program into superblock %0d, which its stream does not hold open", alloc_sched_prog.sb);
+
+endmodule
