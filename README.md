@@ -66,7 +66,7 @@ make lint test elab mutants
 | `mutants` | the rows of `dv/mutants.tsv`, each applied to a copy and run against its test |
 | `proof` | the long release-proof runs, outside CI |
 | `model` | the Murphi models in `dv/murphi/` (needs the Debian package `rumur`), outside CI |
-| `synth`, `pnr` | the OpenROAD flow on ASAP7, outside CI |
+| `synth`, `pnr` | the OpenROAD flow on ASAP7, outside CI. `synth` takes the full-size design, and `pnr` takes each unit at the reduced sizes of `syn/orfs/pnr_blocks.txt`, because the reduced top is past 40,000 cells |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3 and a C++ compiler. `.ci/run` checks for them and installs `g++`.
 
@@ -80,7 +80,7 @@ Figures from the RTL of this landing. Each names the make target and test that m
 | median hit latency with half of the requests missing, against none missing | 94 against 95 cycles (0.989 times) | at most 1.2 times | `make test`, `top/hit_latency` |
 | peak map misses in flight in that run | 240 | at least 200 | `make test`, `top/hit_latency` |
 | release proof, mixed commands checked against the reference model | 281,492 commands (651,086 pages written, 222,958 trimmed), all read back, passed | 200,000 | `make proof`, `top/mixed_200k` |
-| tests | 135 passed, 0 failed | | `make test` |
+| tests | 138 passed, 0 failed | | `make test` |
 | mutants | 29 killed, 1 survived and waived as equivalent | | `make mutants` |
 
-Timing at 425 MHz and layout are not closed yet, and write amplification comes with garbage collection. `doc/known_issues.rst` has the details.
+`make synth` does not pass on this RTL and timing at 425 MHz is not closed. Of `make pnr`, only mm_csr has passed. Write amplification comes with garbage collection. `doc/known_issues.rst` has the details.
