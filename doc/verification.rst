@@ -5,8 +5,10 @@ Verification
 The top-level testbench drives ``mm_top`` only through its ports. It is written
 from the interface specification and the architecture, without reference to the
 unit RTL, and its expected values come from a transaction-level reference model
-of the specification. The unit benches below were written by the unit designers
-and test one unit or a pair of units against models of their neighbours.
+of the specification. The unit benches below test one unit or a pair of units
+against models of their neighbours. The ``xlt_mshr_ref`` bench is a second,
+independent bench of the map cache, written from the specification and the port
+lists only.
 
 Every bench runs in Verilator with assertions on, from random initial state
 (``+verilator+rand+reset+2``), on fixed seeds, with a cycle watchdog. A test
@@ -37,6 +39,10 @@ Benches
    * - ``xlt_mshr``
      - mm_xlt with mm_mshr: tag pipeline, misses, coalescing, write-back,
        eviction races, release fence, uncorrectable map pages.
+   * - ``xlt_mshr_ref``
+     - mm_xlt with mm_mshr against a reference model of the map: every protocol
+       model case, DR-01, DR-04, coalescing, eviction races, uncorrectable map
+       pages, random traffic at the small and default cache sizes.
    * - ``gtd_blk``
      - mm_gtd with mm_blk: directory lookups and updates, format, valid counts,
        free pool, reserves and remapping.
