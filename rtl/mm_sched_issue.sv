@@ -310,13 +310,18 @@ module mm_sched_issue
   logic [MM_CHANNEL_W-1:0] stream_dest;
   fw_hdr_t program_header;
   logic [BEAT_INDEX_W-1:0] stream_slot_beat;
+  logic offer_wait_q;  // a header is offered and not yet taken
+  logic offer_program_q;  // that header is a program's
 
   assign stream_slot_beat = BEAT_INDEX_W'(stream_beat_q - BEAT_COUNT_W'(1));
 
   assign program_header = program_header_q[program_read_q];
   assign program_ready = program_valid_q[program_read_q] &&
       (program_beats_q[program_read_q] == LAST_BEAT);
-  assign choose_program = program_ready && (!read_fifo_valid || prefer_program_q);
+  // A header offered to the skid stays offered until taken, because the skid expects its input to
+  // hold, so the read-or-program choice is frozen while the port waits.
+  assign choose_program = offer_wait_q ? offer_program_q :
+      program_ready && (!read_fifo_valid || prefer_program_q);
 
   always_comb begin
     stream_valid = 1'b0;
@@ -359,6 +364,16 @@ module mm_sched_issue
         stream_active_q <= !stream_last;
         stream_beat_q   <= stream_beat_q + BEAT_COUNT_W'(1);
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_wait_q    <= 1'b0;
+      offer_program_q <= 1'b0;
+    end else begin
+      offer_wait_q    <= stream_valid && !stream_ready && !stream_active_q;
+      offer_program_q <= choose_program;
     end
   end
 
