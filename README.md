@@ -79,7 +79,7 @@ Figures from the RTL of this landing. Each names the make target and test that m
 | translation throughput, 100,000 random map-cache hits, DRAM at 80 cycles, backpressure | 0.8712 per cycle | at least 0.85 | `make test`, `top/translation_throughput` |
 | median hit latency with half of the requests missing, against none missing | 94 against 95 cycles (0.989 times) | at most 1.2 times | `make test`, `top/hit_latency` |
 | peak map misses in flight in that run | 240 | at least 200 | `make test`, `top/hit_latency` |
-| release proof, mixed commands checked against the reference model | 281,492 commands (651,086 pages written, 222,958 trimmed), all read back, passed | 200,000 | `make proof`, `top/mixed_200k` |
+| release proof, mixed commands checked against the reference model | 281,738 commands (640,541 pages written, 226,590 trimmed), all read back, passed | 200,000 | `make proof`, `top/mixed_200k` |
 | tests | 138 passed, 0 failed | | `make test` |
 | mutants | 29 killed, 1 survived and waived as equivalent | | `make mutants` |
 
