@@ -500,7 +500,7 @@ Results of the current landing
 
 Every test listed in the ``tests.txt`` files was run by ``make test`` on the RTL
 of this landing, with the seeds that ``scripts/run_tests.py`` derives from the
-test names: 135 passed and none failed. The release proof ``top/mixed_200k``
+test names: 138 passed and none failed. The release proof ``top/mixed_200k``
 was run by ``make proof`` on the same RTL and passed in 12,778,166 cycles. It
 accepted 281,738 commands (640,541 pages written, 226,590 trimmed, 16,045
 flushes) and read back every LPN through the command port. Its 489 map pages fit
