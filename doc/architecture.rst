@@ -430,29 +430,100 @@ summary buffer of its open superblock in DRAM. When the data slots of the
 superblock are full, the summary is programmed into the last program units and
 the superblock is closed. Capacity accounting leaves the summary slots out.
 
-Garbage collection (second release)
------------------------------------
+Garbage collection
+------------------
 
-When the free pool falls below ``FREE_LOW``, mm_gc takes the closed superblock at
-the head of the lowest non-empty valid-count bucket. It reads the summary into
-the GC buffer region and looks up the LPN of each slot through mm_xlt, sharing
-the pipeline with host requests. A slot is valid when the map entry equals its
-PPA. A valid slot is read into a GC buffer slot (the read returns its token and
-so its version), appended to the GC stream, and swapped into the map when its
-program completes. Once the valid count of the victim is zero and the erase
-fence (rule 6) is met, the superblock is erased, its erase count is
-incremented, and it returns to a reserve or the free pool.
+mm_gc works on one victim at a time. It takes a victim while the free pool is
+below ``FREE_LOW``, and a wear-leveling victim when the pool is not low and the
+wear-leveling condition below holds.
 
-Host streams take the free superblock with the lowest erase count. When the
-lowest erase count among closed data superblocks trails the highest among free
-superblocks by more than ``WEAR_THRESHOLD``, mm_gc relocates that cold
-superblock into the most-worn free one. This is the wear-leveling swap.
+mm_blk keeps every closed superblock in one of 256 valid-count buckets, with
+separate buckets for data and map superblocks. The bucket is the valid count
+shifted right so that a full superblock lands in the top bucket. Each bucket is
+a doubly linked list through two link RAMs, and a non-empty flag per bucket sits
+in flops, so the lowest non-empty bucket comes from a priority encoder. A
+valid-count change that moves a closed superblock across a bucket boundary
+relinks it. A victim request takes the head of the lowest non-empty bucket,
+unlinks it and marks the superblock VICTIM. Closed data superblocks are also
+linked into erase-count buckets (64, modulo 64 above the lowest), which give
+the lowest erase count among them and the wear-leveling victim.
 
-mm_sched divides the program and erase slots of each die between host streams
-and GC by a share that grows as the free pool falls through its watermarks. At
-the critical watermark GC gets all of them. Reads of all kinds, map-page loads
-and map-stream programs are not throttled, because both host and GC work wait on
-them.
+A superblock is closed, and so becomes a candidate, only after every slot
+allocated into it has finished its compare-and-swap. mm_alloc sends the close
+after the last swap of the superblock has returned, not when its summary is
+programmed (DR-16).
+
+For a data victim, mm_gc reads the summary program units as whole-page reads
+into the summary area of the GC buffer, and then reads the summary words from
+DRAM. Each slot that holds an LPN is looked up through mm_xlt with the GC
+credits, sharing the pipeline with host requests. The slot is valid when the
+entry equals its PPA. A valid slot is read into a free relocation frame of the
+GC buffer with a one-slot read, which returns its token and so its version. The
+slot then goes to mm_alloc with its LPN, version, frame and old PPA. mm_alloc
+places it in the GC stream, and when the program has succeeded it sends the
+compare-and-swap from the old PPA to the new one. A swap that loses to a newer
+host write or trim leaves the new slot dead (rule 5). mm_alloc reports each
+finished swap to mm_gc, which then frees the frame. Up to 64 lookups and 64
+relocation frames are in flight, so relocation runs at flash speed.
+
+A map victim is handled the same way, except that a map page fills one plane
+page (four slots) and its liveness comes from the directory. For slot 0 of each
+plane page, mm_gc looks up the map page number in mm_gtd, and the page is live
+when the directory holds that PPA. A live page is read whole into four
+consecutive frames and handed to mm_alloc, which places it in the map stream.
+After the program, mm_gtd swaps the directory entry from the old PPA to the new
+one only if it still holds the old PPA, moves the valid counts by four, and
+reports to mm_gc. A write-back that finished in the meantime wins, and the
+relocated copy is dead. The relocation needs no map-cache slot, load or
+write-back.
+
+Once every slot has been checked and every swap has finished, the valid count
+of the victim should be zero. If it is not, the remaining slots belong to
+entries that an uncorrectable map page replaced, and mm_gc sends a clear. mm_blk
+applies the clear in order behind every valid-count change queued before it.
+mm_blk reports when the count of a VICTIM superblock reaches zero. mm_gc then
+asks mm_blk for the erase fence (rule 6) and, once it is met, sends one erase per
+die for all planes of the superblock. When every erase has returned, mm_blk
+increments the erase count of the superblock, writes it into each block-table
+entry of the superblock with a valid count of zero, and returns the superblock
+to the free pool. Reserves are refilled from the pool before anything else.
+
+Location epochs implement rule 6. mm_blk keeps four epoch counters and the
+current epoch. mm_xlt counts each lookup of mm_cmd in the current epoch when it
+issues its entry read, and mm_cmd takes it out when the flash read it caused has
+completed, or at once when the result needs no flash read. A lookup that misses
+or is parked has issued no entry read, so it is counted only when its replay
+hits. mm_gtd counts each directory lookup of a map load, and mm_mshr takes it
+out when the load has completed, or at once when the page was never written. A
+fence request records the current epoch and moves to the next one as soon as
+that one has drained. The fence is met when the recorded epoch is no longer
+current and every epoch other than the current one has drained. Lookups and
+reads of mm_gc are not counted, because mm_gc reads only its own victim and
+erases it after its own reads.
+
+The map stream reclaims its own space (DR-06). When mm_blk reports that the map
+stream has opened its reserve and at least ``MAP_VICTIM_MIN`` map superblocks
+are closed, mm_gc stops issuing slots of its data victim, relocates the emptiest
+map superblock, and then resumes the data victim. ``MAP_VICTIM_MIN`` is 4 at the
+default geometry (see `Free-pool reserves`_). While a map victim is relocated,
+mm_alloc takes no write-back from mm_mshr, so only the relocation writes into
+the map stream.
+
+Wear leveling swaps cold data onto worn blocks. When the lowest erase count
+among closed data superblocks trails the highest among free superblocks by more
+than ``WEAR_THRESHOLD``, and the pool is not below ``FREE_LOW``, mm_gc takes the
+closed data superblock with the lowest erase count as a victim. The GC stream
+and its reserve take the free superblock with the highest erase count, so the
+cold data is moved into the most-worn free blocks, while the host and map
+streams take the free superblock with the lowest erase count.
+
+mm_sched shares the program and erase slots of each die between host programs
+and GC work (GC-stream programs and erases) in eighths. Above ``FREE_LOW`` GC
+gets two of eight, down to the midpoint of ``FREE_LOW`` and ``FREE_CRITICAL``
+four, above ``FREE_CRITICAL`` six, and at or below it all eight. The share
+applies only while both kinds wait on the die. Reads of all kinds, map-page
+loads and map-stream programs are not throttled, because both host and GC work
+wait on them (DR-03).
 
 Ordering rules
 ==============

@@ -581,8 +581,19 @@ names in each read command.
 Later regions
 -------------
 
-The GC buffer at ``GC_BASE`` (second release) holds victim summaries and
-relocated slots. The journal at ``JOURNAL_BASE`` (third release) lies in
+GC buffer
+---------
+
+The GC buffer at ``GC_BASE`` holds the summary of the data victim at offset 0,
+the summary of the map victim at offset S, and 64 relocation frames of 4 KiB
+from offset 2 x S, where S is the summary buffer size above. A map page being
+relocated takes four consecutive frames. Software reserves 2 x S + 256 KiB for
+the region. Its content is internal to the block.
+
+Journal
+-------
+
+The journal at ``JOURNAL_BASE`` (third release) lies in
 power-protected DRAM. It is planned as a log of records for trims, uncorrectable
 marks, superblock open, close, erase and retire, remaps, directory and
 block-table deltas, and checkpoint start and root records, each with its version
@@ -718,7 +729,15 @@ with ``pslverr`` high. A write to a read-only register is ignored.
      - RW
      - 64
      - erase-count gap that starts a wear-leveling swap
-   * - 0x100 to 0x128
+   * - 0x078
+     - ``CACHE_LIMIT``
+     - RW
+     - 0x1F10
+     - bits 4:0 ways a map miss may take in each set (1 to 16), bits 12:8 the
+       number of low set-index bits in use (values from the set-index width up
+       mean all sets). A test and diagnostic setting that shrinks the map cache
+       without a new build. Software leaves it at its reset value.
+   * - 0x100 to 0x144
      - ``STAT_*``
      - RO, write clears
      - 0
@@ -764,6 +783,27 @@ with ``pslverr`` high. A write to a read-only register is ignored.
    * - 0x128
      - ``SLOTS_MAP``
      - map-stream slots programmed
+   * - 0x12C
+     - ``ERASES``
+     - superblock erases finished
+   * - 0x130
+     - ``GC_VICTIMS``
+     - victims taken by GC, wear-leveling victims included
+   * - 0x134
+     - ``MAP_VICTIMS``
+     - map superblocks taken as victims
+   * - 0x138
+     - ``WEAR_SWAPS``
+     - wear-leveling victims taken
+   * - 0x13C
+     - ``RELOCATED``
+     - slots and map pages whose relocation swap won
+   * - 0x140
+     - ``LOST_SWAPS``
+     - relocation swaps that lost to a newer write or trim
+   * - 0x144
+     - ``MAP_RESERVE_OPENS``
+     - times the map stream opened its reserve
 
 A write of any value to a counter clears it. ``irq`` is high while any bit of
 ``IRQ_STATUS`` AND ``IRQ_ENABLE`` is set. An event sets its ``IRQ_STATUS`` bit,

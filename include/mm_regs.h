@@ -31,6 +31,7 @@
 #define MM_REG_FREE_CRITICAL      0x06Cu
 #define MM_REG_DIE_CAP            0x070u
 #define MM_REG_WEAR_THRESHOLD     0x074u
+#define MM_REG_CACHE_LIMIT        0x078u
 
 /* Statistics counters, 32-bit wrapping, any write clears */
 #define MM_REG_STAT_COMMANDS      0x100u
@@ -76,6 +77,7 @@
 #define MM_FREE_CRITICAL_MASK     0x1FFFu
 #define MM_DIE_CAP_MASK           0xFu
 #define MM_WEAR_THRESHOLD_MASK    0xFFFFu
+#define MM_CACHE_LIMIT_MASK       0x1F1Fu     /* ways in 4:0, set-index bits in 12:8 */
 #define MM_UNC_LPN_MASK           0x7FFFFFFFu
 #define MM_FREE_COUNT_MASK        0x1FFFu
 
@@ -87,5 +89,6 @@
 #define MM_FREE_CRITICAL_RESET    6u
 #define MM_DIE_CAP_RESET          2u
 #define MM_WEAR_THRESHOLD_RESET   64u
+#define MM_CACHE_LIMIT_RESET      0x1F10u
 
 #endif

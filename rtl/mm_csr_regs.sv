@@ -59,6 +59,7 @@ module mm_csr_regs
   localparam logic [11:0] ADDR_FREE_CRITICAL = 12'h06C;
   localparam logic [11:0] ADDR_DIE_CAP = 12'h070;
   localparam logic [11:0] ADDR_WEAR_THRESHOLD = 12'h074;
+  localparam logic [11:0] ADDR_CACHE_LIMIT = 12'h078;
   localparam logic [11:0] ADDR_STAT = 12'h100;
 
   localparam logic [31:0] BLOCK_ID = 32'h4D4D_0001;
@@ -112,6 +113,8 @@ module mm_csr_regs
   logic [MM_SB_W:0] free_low_q;
   logic [MM_SB_W:0] free_critical_q;
   logic [3:0] die_cap_q;
+  logic [4:0] cache_ways_q;
+  logic [4:0] cache_set_bits_q;
   logic [15:0] wear_threshold_q;
 
   logic [31:0] stat_q[STATS];
@@ -142,6 +145,7 @@ module mm_csr_regs
       ADDR_FREE_CRITICAL: read_value = 32'(free_critical_q);
       ADDR_DIE_CAP: read_value = 32'(die_cap_q);
       ADDR_WEAR_THRESHOLD: read_value = 32'(wear_threshold_q);
+      ADDR_CACHE_LIMIT: read_value = {19'd0, cache_set_bits_q, 3'd0, cache_ways_q};
       default: begin
         read_hit = 1'b0;
         for (int base = 0; base < BASES; base++) begin
@@ -273,6 +277,8 @@ module mm_csr_regs
       free_critical_q <= (MM_SB_W + 1)'(6);
       die_cap_q <= 4'd2;
       wear_threshold_q <= 16'd64;
+      cache_ways_q <= 5'd16;
+      cache_set_bits_q <= 5'd31;
     end else if (write) begin
       for (int base = 0; base < BASES; base++) begin
         if (offset == ADDR_CACHE_BASE + 12'(base * 8)) begin
@@ -291,6 +297,10 @@ module mm_csr_regs
         ADDR_FREE_CRITICAL: free_critical_q <= s_apb_pwdata[MM_SB_W:0];
         ADDR_DIE_CAP: die_cap_q <= s_apb_pwdata[3:0];
         ADDR_WEAR_THRESHOLD: wear_threshold_q <= s_apb_pwdata[15:0];
+        ADDR_CACHE_LIMIT: begin
+          cache_ways_q <= s_apb_pwdata[4:0];
+          cache_set_bits_q <= s_apb_pwdata[12:8];
+        end
         default: ;
       endcase
     end
@@ -314,6 +324,8 @@ module mm_csr_regs
     cfg.free_critical = free_critical_q;
     cfg.die_cap = die_cap_q;
     cfg.wear_threshold = wear_threshold_q;
+    cfg.cache_ways = cache_ways_q;
+    cfg.cache_set_bits = cache_set_bits_q;
   end
 
   // STATISTICS

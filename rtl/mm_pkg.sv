@@ -69,6 +69,7 @@ package mm_pkg;
   localparam int unsigned MM_READS_GTD = 8;
   localparam int unsigned MM_READS_BLK = 8;
   localparam int unsigned MM_READS_ALLOC = 8;
+  localparam int unsigned MM_READS_GC = 8;
 
   // REQUESTER CREDITS TOWARD mm_xlt
   localparam int unsigned MM_XLT_CREDITS_CMD = 384;
@@ -81,6 +82,11 @@ package mm_pkg;
   // OTHER CREDITS
   localparam int unsigned MM_ALLOC_CREDITS = 32;  // host pages mm_cmd may hand to mm_alloc
   localparam int unsigned MM_DELTA_MARGIN = 16;  // free delta FIFO entries when not almost full
+
+  // GARBAGE COLLECTION
+  localparam int unsigned MM_GC_FRAMES = 64;  // 4 KiB relocation frames of the GC buffer
+  localparam int unsigned MM_GC_BUCKETS = 256;  // valid-count buckets of closed superblocks
+  localparam int unsigned MM_EPOCHS = 4;  // location epochs of the erase fence
 
   // BASIC TYPES
   typedef logic [MM_LPN_W-1:0] lpn_t;
@@ -423,6 +429,91 @@ package mm_pkg;
     sb_t sb;
   } sb_grant_t;
 
+  // MAP-PAGE DIRECTORY UPDATE
+  // A relocation swaps the entry only if it still holds expected, and answers mm_gc instead of mm_mshr.
+  typedef struct packed {
+    mpn_t   mpn;
+    cslot_t cslot;
+    ppa_t   ppa;       // first slot of the new plane page
+    logic   relocate;
+    ppa_t   expected;
+    frame_t frame;     // relocation: first GC buffer frame of the page
+  } map_update_t;
+
+  // LOCATION EPOCHS
+  typedef struct packed {
+    logic   valid;
+    epoch_t epoch;
+  } epoch_event_t;
+
+  // VICTIMS
+  typedef enum logic [1:0] {
+    VICTIM_DATA = 2'd0,  // fewest valid slots among closed data superblocks
+    VICTIM_MAP  = 2'd1,  // fewest valid slots among closed map superblocks
+    VICTIM_COLD = 2'd2   // lowest erase count among closed data superblocks
+  } victim_kind_e;
+
+  // found is clear when no closed superblock of the kind exists.
+  typedef struct packed {
+    logic found;
+    victim_kind_e kind;
+    sb_t sb;
+    stream_e stream;
+    logic [MM_SBCOUNT_W-1:0] valid;
+    logic [MM_ERASE_W-1:0] erase;
+  } gc_victim_t;
+
+  typedef struct packed {
+    logic closed_any;
+    logic [MM_ERASE_W-1:0] closed_min;  // lowest erase count of closed data superblocks
+    logic free_any;
+    logic [MM_ERASE_W-1:0] free_max;  // highest erase count of free superblocks
+    logic map_reserve_open;  // the map stream took its reserve and it is not refilled yet
+    logic [MM_SB_W:0] map_closed;  // closed map superblocks
+  } blk_gc_status_t;
+
+  typedef struct packed {
+    sb_t sb;
+    logic fail;  // some erase of the superblock failed
+  } gc_erased_t;
+
+  // RELOCATION
+  // A map page takes four consecutive frames from frame and is swapped in the directory.
+  typedef struct packed {
+    logic map;
+    logic [MM_LPN_W-1:0] id;  // LPN, or map page number
+    version_t version;
+    frame_t frame;
+    ppa_t old_ppa;
+  } gc_page_t;
+
+  typedef struct packed {
+    logic   map;
+    frame_t frame;
+    logic   cas_ok;
+  } gc_page_done_t;
+
+  typedef struct packed {
+    ctx_t ctx;
+    mpn_t mpn;
+  } gc_gtd_lookup_t;
+
+  typedef struct packed {
+    ctx_t ctx;
+    ppa_t ppa;
+  } gtd_gc_loc_t;
+
+  // GC STATISTICS EVENTS (pulses)
+  typedef struct packed {
+    logic victim;
+    logic map_victim;
+    logic wear_swap;
+    logic erase;
+    logic relocated;
+    logic lost_swap;
+    logic map_reserve_open;
+  } gc_stat_t;
+
   // CONFIGURATION FROM THE REGISTERS
   typedef struct packed {
     logic enable;
@@ -441,6 +532,8 @@ package mm_pkg;
     logic [MM_SB_W:0] free_critical;
     logic [3:0] die_cap;
     logic [15:0] wear_threshold;
+    logic [4:0] cache_ways;  // ways a miss may take in each set, 1 to 16
+    logic [4:0] cache_set_bits;  // set-index bits in use, larger values mean all
   } cfg_t;
 
   // STATISTICS EVENTS (pulses, at most one of each kind per cycle)
@@ -583,11 +676,12 @@ package mm_pkg;
     logic [MM_PLANE_W-1:0] plane;
   } blk_remap_t;
 
-  typedef enum logic [1:0] {
-    SB_FREE     = 2'd0,
-    SB_OPEN     = 2'd1,
-    SB_CLOSED   = 2'd2,
-    SB_RESERVED = 2'd3
+  typedef enum logic [2:0] {
+    SB_FREE     = 3'd0,
+    SB_OPEN     = 3'd1,
+    SB_CLOSED   = 3'd2,
+    SB_RESERVED = 3'd3,
+    SB_VICTIM   = 3'd4
   } sb_state_e;
 
   typedef struct packed {

@@ -37,6 +37,7 @@ static const struct named_value header_values[] = {
     {"FREE_CRITICAL", MM_REG_FREE_CRITICAL},
     {"DIE_CAP", MM_REG_DIE_CAP},
     {"WEAR_THRESHOLD", MM_REG_WEAR_THRESHOLD},
+    {"CACHE_LIMIT", MM_REG_CACHE_LIMIT},
     {"STAT_COMMANDS", MM_REG_STAT_COMMANDS},
     {"STAT_PAGE_OPS", MM_REG_STAT_PAGE_OPS},
     {"STAT_MAP_HITS", MM_REG_STAT_MAP_HITS},
@@ -70,6 +71,7 @@ static const struct named_value header_values[] = {
     {"FREE_CRITICAL_MASK", MM_FREE_CRITICAL_MASK},
     {"DIE_CAP_MASK", MM_DIE_CAP_MASK},
     {"WEAR_THRESHOLD_MASK", MM_WEAR_THRESHOLD_MASK},
+    {"CACHE_LIMIT_MASK", MM_CACHE_LIMIT_MASK},
     {"UNC_LPN_MASK", MM_UNC_LPN_MASK},
     {"FREE_COUNT_MASK", MM_FREE_COUNT_MASK},
     {"COLD_PAGES_RESET", MM_COLD_PAGES_RESET},
@@ -79,6 +81,7 @@ static const struct named_value header_values[] = {
     {"FREE_CRITICAL_RESET", MM_FREE_CRITICAL_RESET},
     {"DIE_CAP_RESET", MM_DIE_CAP_RESET},
     {"WEAR_THRESHOLD_RESET", MM_WEAR_THRESHOLD_RESET},
+    {"CACHE_LIMIT_RESET", MM_CACHE_LIMIT_RESET},
 };
 
 /* Verilator builds this file as C++, and the bench imports the function by its C name. */

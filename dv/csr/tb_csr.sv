@@ -621,7 +621,7 @@ module tb_csr;
   } register_t;
 
   register_t registers[$];
-  logic [11:0] unmapped[7] = '{12'h01C, 12'h078, 12'h0FC, 12'h12C, 12'hFFC, 12'h002, 12'h021};
+  logic [11:0] unmapped[7] = '{12'h01C, 12'h07C, 12'h0FC, 12'h12C, 12'hFFC, 12'h002, 12'h021};
   longint stat_expect[int];
   int format_pulses_gtd;
   int format_pulses_blk;
@@ -665,6 +665,7 @@ module tb_csr;
     add_register("FREE_CRITICAL", 'h06C, ACCESS_RW, 6, 'h1FFF);
     add_register("DIE_CAP", 'h070, ACCESS_RW, 2, 'hF);
     add_register("WEAR_THRESHOLD", 'h074, ACCESS_RW, 64, 'hFFFF);
+    add_register("CACHE_LIMIT", 'h078, ACCESS_RW, 'h1F10, 'h1F1F);
     for (int stat = 0; stat < 11; stat++) begin
       add_register({"STAT_", stats[stat]}, 'h100 + stat * 4, ACCESS_CLEAR, 0, 0);
     end
