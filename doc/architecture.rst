@@ -120,8 +120,11 @@ map page, summary or pad), an identifier (the LPN, or the map page number) and a
 48-bit version. mm_xlt takes the version from a counter when it applies a host
 write or trim to the map, so version order is the order in which the map saw
 them. The counter starts at 1 after reset and advances by one for each applied
-write or trim. A relocated slot keeps the version of the data it carries. Map pages carry
-a sequence number of the map stream in the same field.
+write or trim. A relocated slot keeps the version of the data it carries. A map
+page copy carries in the same field the value of the counter when its write-back
+started, and a relocated copy keeps it (third release; until then the field holds
+a sequence number of the map stream). Since a page has at most one write-back in
+flight, a newer copy of a page always carries a higher stamp (DR-15).
 
 Units
 =====
@@ -568,12 +571,12 @@ findings`_) check them against the map-cache protocol and the mm_xlt pipeline.
    every flash read that could target S has completed. Locations come from
    mm_xlt lookups and from mm_gtd lookups for map loads. Each such request is
    counted in the location epoch current when it is tagged, and it finishes
-   when its flash read completes or when its result needs no flash read. When S
-   reaches zero, mm_blk records the current epoch for S and opens a new one. S
-   is erased once every epoch up to the recorded one has drained. A lookup is
-   tagged when it issues its entry read. It leaves its epoch when it misses or
-   is parked, and its replay is tagged with the current epoch when the replay
-   hits and issues its entry read. A map load is tagged when its directory
+   when its flash read completes or when its result needs no flash read. Once S
+   has reached zero, mm_blk records the current epoch for S and opens a new one.
+   S is erased once every epoch up to the recorded one has drained. A lookup is
+   tagged only when it issues its entry read, so a lookup that misses or is
+   parked holds no epoch, and its replay is tagged with the current epoch when
+   it hits and issues its entry read. A map load is tagged when its directory
    lookup is issued. Four epochs are kept in flops, and no counter is kept per
    superblock.
 7. Requests that meet on one LPN while both are in flight have no defined
@@ -693,6 +696,13 @@ Errors
        value, which invalidates the slot, and the change is journaled. The LPN is
        logged, and later reads of it complete with uncorrectable status until it
        is written or trimmed. The victim can still reach zero.
+   * - Uncorrectable read of a live map page during map-superblock relocation
+       (third release)
+     - A resident page is copied from the map cache instead. Otherwise the
+       directory entry is swapped from the old PPA to the uncorrectable value,
+       which marks the page lost and invalidates its four slots, so the victim
+       reaches zero (DR-17). A miss that finds the lost marker in the directory
+       reads no flash and is filled like an uncorrectable map page.
    * - Program fail (third release)
      - The slots of the failed planes are programmed again from their buffers
        at the next position of the stream. The failed block gets a spare from
@@ -774,12 +784,19 @@ image or the one before it. Records older than the start of the checkpoint that
 wrote the live image are dropped from the journal, except trim records and
 uncorrectable marks that the token rule below still needs.
 
-A trim record stays in the journal until no older slot of its LPN can be
-scanned. In practice this means until every superblock that was open when the
-trim was applied has closed, and a checkpoint that started after those closes
-has completed. A superblock that later receives a slot applied to the map before
-the trim (a buffered host write or a GC copy whose program completes after the
-trim) counts as open at the trim.
+A trim record is needed only until a checkpoint that started after the trim
+has completed (DR-15). That checkpoint writes back every page that was dirty at
+its start, so the copy of the trimmed LPN's map page that the directory names
+carries a stamp newer than the trim. A token older than the stamp of its map
+page copy is never applied by the token rule below, so no older slot of the LPN
+can come back. Records older than the start of the checkpoint that wrote the live
+image are therefore dropped with no exception for trims. Uncorrectable marks
+follow the same rule.
+
+The journal keeps room for the superblock open, close, erase and retire records
+of the streams, GC and checkpoints. A trim or an uncorrectable mark waits when
+only that room is left, so a full journal never stops GC or a stream, and the
+checkpoint that the high watermark starts frees the space.
 
 Rebuild
 -------
@@ -791,16 +808,28 @@ Rebuild
 3. The tokens of all programmed pages of each superblock listed in the root,
    and of each superblock whose open record follows the root in the journal,
    are read into a rebuild region in DRAM.
-4. Each token is checked against the map by the token rule below.
-5. The valid counts of the scanned superblocks are recomputed, and a slot
-   outside the scanned set that loses its entry is invalidated.
-6. The front end replays the trims and ring slots it kept, in order (see
+4. The map-page tokens among them are applied to the directory first (DR-13).
+   For each map page the copy with the highest stamp wins, whether it is the
+   one the checkpoint named or one found in the scan.
+5. Each data token is checked against the map by the token rule below.
+6. The valid counts of every superblock and block are recomputed from the
+   rebuilt map (DR-14). Every map page is read once, each entry that holds a
+   PPA counts one slot of its block, and each directory entry counts four. The
+   counts in the checkpoint are not used. At the default geometry this reads
+   7.5 GB from flash and takes about a second at the channel rate.
+7. The front end replays the trims and ring slots it kept, in order (see
    `Trims and the write buffer`_).
+
+Every map page that a miss loads is checked against its token. A page whose
+token is not a map token of that map page number is handled as an uncorrectable
+map page, so a stale directory entry can never install host data or an erased
+page as map entries.
 
 A token (LPN, version) found at slot P of the scanned set is applied, so that the
 entry points at P, in two cases:
 
-- The entry is unmapped, and the journal holds no trim record of that LPN newer
+- The entry is unmapped, the token is newer than the stamp of the map page copy
+  that holds the entry, and the journal holds no trim record of that LPN newer
   than the token.
 - The entry points to a slot whose own token, read from that slot inside or
   outside the scanned set, has a different LPN or a lower version.

@@ -169,7 +169,8 @@ module mm_top
   map_wb_t                        mshr_alloc_wb;
   logic                           alloc_gtd_update_valid;
   logic                           alloc_gtd_update_ready;
-  map_wb_done_t                   alloc_gtd_update;
+  map_update_t                    alloc_gtd_update;
+  logic                           gtd_alloc_update_done_valid;
   logic                           gtd_mshr_wb_done_valid;
   map_wb_done_t                   gtd_mshr_wb_done;
 
@@ -271,6 +272,78 @@ module mm_top
   logic                           dram_alloc_b_valid;
   dram_b_t                        dram_alloc_b;
 
+  // GARBAGE COLLECTION
+  logic                           gc_xlt_req_valid;
+  logic                           gc_xlt_req_ready;
+  xlt_req_t                       gc_xlt_req;
+  logic                           xlt_gc_rsp_valid;
+  xlt_rsp_t                       xlt_gc_rsp;
+  logic                           gc_gtd_lookup_valid;
+  logic                           gc_gtd_lookup_ready;
+  gc_gtd_lookup_t                 gc_gtd_lookup;
+  logic                           gtd_gc_loc_valid;
+  gtd_gc_loc_t                    gtd_gc_loc;
+  logic                           gtd_gc_done_valid;
+  gc_page_done_t                  gtd_gc_done;
+  logic                           gc_alloc_page_valid;
+  logic                           gc_alloc_page_ready;
+  gc_page_t                       gc_alloc_page;
+  logic                           alloc_gc_done_valid;
+  gc_page_done_t                  alloc_gc_done;
+  logic                           gc_alloc_map_hold;
+  logic                           gc_sched_read_valid;
+  logic                           gc_sched_read_ready;
+  flash_read_t                    gc_sched_read;
+  logic                           sched_gc_read_done_valid;
+  flash_read_done_t               sched_gc_read_done;
+  logic                           gc_sched_erase_valid;
+  logic                           gc_sched_erase_ready;
+  erase_req_t                     gc_sched_erase;
+  logic                           sched_gc_erase_done_valid;
+  erase_done_t                    sched_gc_erase_done;
+  blk_gc_status_t                 blk_gc_status;
+  logic                           gc_blk_victim_req_valid;
+  logic                           gc_blk_victim_req_ready;
+  victim_kind_e                   gc_blk_victim_req;
+  logic                           blk_gc_victim_valid;
+  gc_victim_t                     blk_gc_victim;
+  logic                           blk_gc_zero_valid;
+  sb_t                            blk_gc_zero;
+  logic                           gc_blk_clear_valid;
+  logic                           gc_blk_clear_ready;
+  sb_t                            gc_blk_clear;
+  logic                           gc_blk_fence_valid;
+  logic                           gc_blk_fence_ready;
+  sb_t                            gc_blk_fence;
+  logic                           blk_gc_fence_done_valid;
+  sb_t                            blk_gc_fence_done;
+  logic                           gc_blk_erased_valid;
+  logic                           gc_blk_erased_ready;
+  gc_erased_t                     gc_blk_erased;
+  gc_stat_t                       gc_csr_stat;
+  logic                           gc_csr_init_done;
+
+  // LOCATION EPOCHS
+  epoch_t                         blk_epoch;
+  epoch_event_t                   xlt_blk_epoch_inc;
+  epoch_event_t                   gtd_blk_epoch_inc;
+  epoch_event_t     [        1:0] cmd_blk_epoch_dec;
+  epoch_event_t     [        1:0] mshr_blk_epoch_dec;
+
+  logic                           gc_dram_ar_valid;
+  logic                           gc_dram_ar_ready;
+  dram_a_t                        gc_dram_ar;
+  logic                           dram_gc_r_valid;
+  dram_r_t                        dram_gc_r;
+  logic                           gc_dram_aw_valid;
+  logic                           gc_dram_aw_ready;
+  dram_a_t                        gc_dram_aw;
+  logic                           gc_dram_w_valid;
+  logic                           gc_dram_w_ready;
+  dram_w_t                        gc_dram_w;
+  logic                           dram_gc_b_valid;
+  dram_b_t                        dram_gc_b;
+
   // MAP CACHE INTERNAL
   logic                           mshr_xlt_op_valid;
   logic                           mshr_xlt_op_ready;
@@ -321,6 +394,7 @@ module mm_top
       .cmd_alloc_page(cmd_alloc_page),
       .alloc_cmd_credit(alloc_cmd_credit),
       .cmd_alloc_flush(cmd_alloc_flush),
+      .cmd_blk_epoch_dec(cmd_blk_epoch_dec),
       .csr_all_ready(csr_all_ready),
       .cmd_csr_stat(cmd_csr_stat),
       .cmd_csr_irq(cmd_csr_irq),
@@ -340,9 +414,9 @@ module mm_top
       .alloc_xlt_req_valid(alloc_xlt_req_valid),
       .alloc_xlt_req_ready(alloc_xlt_req_ready),
       .alloc_xlt_req(alloc_xlt_req),
-      .gc_xlt_req_valid(1'b0),
-      .gc_xlt_req_ready(),
-      .gc_xlt_req('0),
+      .gc_xlt_req_valid(gc_xlt_req_valid),
+      .gc_xlt_req_ready(gc_xlt_req_ready),
+      .gc_xlt_req(gc_xlt_req),
       .ckpt_xlt_req_valid(1'b0),
       .ckpt_xlt_req_ready(),
       .ckpt_xlt_req('0),
@@ -350,8 +424,8 @@ module mm_top
       .xlt_cmd_rsp(xlt_cmd_rsp),
       .xlt_alloc_rsp_valid(xlt_alloc_rsp_valid),
       .xlt_alloc_rsp(xlt_alloc_rsp),
-      .xlt_gc_rsp_valid(),
-      .xlt_gc_rsp(),
+      .xlt_gc_rsp_valid(xlt_gc_rsp_valid),
+      .xlt_gc_rsp(xlt_gc_rsp),
       .xlt_ckpt_rsp_valid(),
       .xlt_ckpt_rsp(),
       .cmd_xlt_wbdone_valid(cmd_xlt_wbdone_valid),
@@ -365,6 +439,8 @@ module mm_top
       .xlt_blk_delta_valid(xlt_blk_delta_valid),
       .xlt_blk_delta(xlt_blk_delta),
       .blk_xlt_delta_afull(blk_xlt_delta_afull),
+      .blk_epoch(blk_epoch),
+      .xlt_blk_epoch_inc(xlt_blk_epoch_inc),
       .xlt_dram_ar_valid(xlt_dram_ar_valid),
       .xlt_dram_ar_ready(xlt_dram_ar_ready),
       .xlt_dram_ar(xlt_dram_ar),
@@ -440,6 +516,7 @@ module mm_top
       .mshr_alloc_wb(mshr_alloc_wb),
       .gtd_mshr_wb_done_valid(gtd_mshr_wb_done_valid),
       .gtd_mshr_wb_done(gtd_mshr_wb_done),
+      .mshr_blk_epoch_dec(mshr_blk_epoch_dec),
       .mshr_dram_ar_valid(mshr_dram_ar_valid),
       .mshr_dram_ar_ready(mshr_dram_ar_ready),
       .mshr_dram_ar(mshr_dram_ar),
@@ -473,6 +550,16 @@ module mm_top
       .alloc_gtd_update(alloc_gtd_update),
       .gtd_mshr_wb_done_valid(gtd_mshr_wb_done_valid),
       .gtd_mshr_wb_done(gtd_mshr_wb_done),
+      .gtd_alloc_update_done_valid(gtd_alloc_update_done_valid),
+      .gc_gtd_lookup_valid(gc_gtd_lookup_valid),
+      .gc_gtd_lookup_ready(gc_gtd_lookup_ready),
+      .gc_gtd_lookup(gc_gtd_lookup),
+      .gtd_gc_loc_valid(gtd_gc_loc_valid),
+      .gtd_gc_loc(gtd_gc_loc),
+      .gtd_gc_done_valid(gtd_gc_done_valid),
+      .gtd_gc_done(gtd_gc_done),
+      .blk_epoch(blk_epoch),
+      .gtd_blk_epoch_inc(gtd_blk_epoch_inc),
       .gtd_blk_delta_valid(gtd_blk_delta_valid),
       .gtd_blk_delta(gtd_blk_delta),
       .blk_gtd_delta_afull(blk_gtd_delta_afull),
@@ -522,6 +609,13 @@ module mm_top
       .alloc_gtd_update_valid(alloc_gtd_update_valid),
       .alloc_gtd_update_ready(alloc_gtd_update_ready),
       .alloc_gtd_update(alloc_gtd_update),
+      .gtd_alloc_update_done_valid(gtd_alloc_update_done_valid),
+      .gc_alloc_page_valid(gc_alloc_page_valid),
+      .gc_alloc_page_ready(gc_alloc_page_ready),
+      .gc_alloc_page(gc_alloc_page),
+      .alloc_gc_done_valid(alloc_gc_done_valid),
+      .alloc_gc_done(alloc_gc_done),
+      .gc_alloc_map_hold(gc_alloc_map_hold),
       .alloc_sched_prog_valid(alloc_sched_prog_valid),
       .alloc_sched_prog_ready(alloc_sched_prog_ready),
       .alloc_sched_prog(alloc_sched_prog),
@@ -585,6 +679,30 @@ module mm_top
       .blk_sched_pblock_rsp_valid(blk_sched_pblock_rsp_valid),
       .blk_sched_pblock_rsp(blk_sched_pblock_rsp),
       .blk_sched_free_count(blk_sched_free_count),
+      .blk_gc_status(blk_gc_status),
+      .gc_blk_victim_req_valid(gc_blk_victim_req_valid),
+      .gc_blk_victim_req_ready(gc_blk_victim_req_ready),
+      .gc_blk_victim_req(gc_blk_victim_req),
+      .blk_gc_victim_valid(blk_gc_victim_valid),
+      .blk_gc_victim(blk_gc_victim),
+      .blk_gc_zero_valid(blk_gc_zero_valid),
+      .blk_gc_zero(blk_gc_zero),
+      .gc_blk_clear_valid(gc_blk_clear_valid),
+      .gc_blk_clear_ready(gc_blk_clear_ready),
+      .gc_blk_clear(gc_blk_clear),
+      .gc_blk_fence_valid(gc_blk_fence_valid),
+      .gc_blk_fence_ready(gc_blk_fence_ready),
+      .gc_blk_fence(gc_blk_fence),
+      .blk_gc_fence_done_valid(blk_gc_fence_done_valid),
+      .blk_gc_fence_done(blk_gc_fence_done),
+      .gc_blk_erased_valid(gc_blk_erased_valid),
+      .gc_blk_erased_ready(gc_blk_erased_ready),
+      .gc_blk_erased(gc_blk_erased),
+      .blk_epoch(blk_epoch),
+      .xlt_blk_epoch_inc(xlt_blk_epoch_inc),
+      .gtd_blk_epoch_inc(gtd_blk_epoch_inc),
+      .cmd_blk_epoch_dec(cmd_blk_epoch_dec),
+      .mshr_blk_epoch_dec(mshr_blk_epoch_dec),
       .csr_blk_format(csr_blk_format),
       .blk_csr_format_done(blk_csr_format_done),
       .csr_blk_remap_valid(1'b0),
@@ -633,6 +751,16 @@ module mm_top
       .mshr_sched_read(mshr_sched_read),
       .sched_mshr_read_done_valid(sched_mshr_read_done_valid),
       .sched_mshr_read_done(sched_mshr_read_done),
+      .gc_sched_read_valid(gc_sched_read_valid),
+      .gc_sched_read_ready(gc_sched_read_ready),
+      .gc_sched_read(gc_sched_read),
+      .sched_gc_read_done_valid(sched_gc_read_done_valid),
+      .sched_gc_read_done(sched_gc_read_done),
+      .gc_sched_erase_valid(gc_sched_erase_valid),
+      .gc_sched_erase_ready(gc_sched_erase_ready),
+      .gc_sched_erase(gc_sched_erase),
+      .sched_gc_erase_done_valid(sched_gc_erase_done_valid),
+      .sched_gc_erase_done(sched_gc_erase_done),
       .alloc_sched_prog_valid(alloc_sched_prog_valid),
       .alloc_sched_prog_ready(alloc_sched_prog_ready),
       .alloc_sched_prog(alloc_sched_prog),
@@ -652,6 +780,82 @@ module mm_top
       .sched_csr_stat(sched_csr_stat),
       .sched_csr_irq(sched_csr_irq),
       .sched_csr_init_done(sched_csr_init_done)
+  );
+
+  mm_gc #(
+      .CHANNELS(CHANNELS),
+      .WAYS(WAYS),
+      .PLANES(PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
+      .SUPERBLOCKS(SUPERBLOCKS),
+      .LOGICAL_PAGES(LOGICAL_PAGES)
+  ) u_gc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .blk_gc_free_count(blk_sched_free_count),
+      .blk_gc_status(blk_gc_status),
+      .gc_blk_victim_req_valid(gc_blk_victim_req_valid),
+      .gc_blk_victim_req_ready(gc_blk_victim_req_ready),
+      .gc_blk_victim_req(gc_blk_victim_req),
+      .blk_gc_victim_valid(blk_gc_victim_valid),
+      .blk_gc_victim(blk_gc_victim),
+      .blk_gc_zero_valid(blk_gc_zero_valid),
+      .blk_gc_zero(blk_gc_zero),
+      .gc_blk_clear_valid(gc_blk_clear_valid),
+      .gc_blk_clear_ready(gc_blk_clear_ready),
+      .gc_blk_clear(gc_blk_clear),
+      .gc_blk_fence_valid(gc_blk_fence_valid),
+      .gc_blk_fence_ready(gc_blk_fence_ready),
+      .gc_blk_fence(gc_blk_fence),
+      .blk_gc_fence_done_valid(blk_gc_fence_done_valid),
+      .blk_gc_fence_done(blk_gc_fence_done),
+      .gc_blk_erased_valid(gc_blk_erased_valid),
+      .gc_blk_erased_ready(gc_blk_erased_ready),
+      .gc_blk_erased(gc_blk_erased),
+      .gc_xlt_req_valid(gc_xlt_req_valid),
+      .gc_xlt_req_ready(gc_xlt_req_ready),
+      .gc_xlt_req(gc_xlt_req),
+      .xlt_gc_rsp_valid(xlt_gc_rsp_valid),
+      .xlt_gc_rsp(xlt_gc_rsp),
+      .gc_gtd_lookup_valid(gc_gtd_lookup_valid),
+      .gc_gtd_lookup_ready(gc_gtd_lookup_ready),
+      .gc_gtd_lookup(gc_gtd_lookup),
+      .gtd_gc_loc_valid(gtd_gc_loc_valid),
+      .gtd_gc_loc(gtd_gc_loc),
+      .gc_sched_read_valid(gc_sched_read_valid),
+      .gc_sched_read_ready(gc_sched_read_ready),
+      .gc_sched_read(gc_sched_read),
+      .sched_gc_read_done_valid(sched_gc_read_done_valid),
+      .sched_gc_read_done(sched_gc_read_done),
+      .gc_sched_erase_valid(gc_sched_erase_valid),
+      .gc_sched_erase_ready(gc_sched_erase_ready),
+      .gc_sched_erase(gc_sched_erase),
+      .sched_gc_erase_done_valid(sched_gc_erase_done_valid),
+      .sched_gc_erase_done(sched_gc_erase_done),
+      .gc_alloc_page_valid(gc_alloc_page_valid),
+      .gc_alloc_page_ready(gc_alloc_page_ready),
+      .gc_alloc_page(gc_alloc_page),
+      .alloc_gc_done_valid(alloc_gc_done_valid),
+      .alloc_gc_done(alloc_gc_done),
+      .gtd_gc_done_valid(gtd_gc_done_valid),
+      .gtd_gc_done(gtd_gc_done),
+      .gc_alloc_map_hold(gc_alloc_map_hold),
+      .gc_dram_ar_valid(gc_dram_ar_valid),
+      .gc_dram_ar_ready(gc_dram_ar_ready),
+      .gc_dram_ar(gc_dram_ar),
+      .dram_gc_r_valid(dram_gc_r_valid),
+      .dram_gc_r(dram_gc_r),
+      .gc_dram_aw_valid(gc_dram_aw_valid),
+      .gc_dram_aw_ready(gc_dram_aw_ready),
+      .gc_dram_aw(gc_dram_aw),
+      .gc_dram_w_valid(gc_dram_w_valid),
+      .gc_dram_w_ready(gc_dram_w_ready),
+      .gc_dram_w(gc_dram_w),
+      .dram_gc_b_valid(dram_gc_b_valid),
+      .dram_gc_b(dram_gc_b),
+      .gc_csr_stat(gc_csr_stat),
+      .gc_csr_init_done(gc_csr_init_done)
   );
 
   mm_csr u_csr (
@@ -760,6 +964,19 @@ module mm_top
       .alloc_dram_w(alloc_dram_w),
       .dram_alloc_b_valid(dram_alloc_b_valid),
       .dram_alloc_b(dram_alloc_b),
+      .gc_dram_ar_valid(gc_dram_ar_valid),
+      .gc_dram_ar_ready(gc_dram_ar_ready),
+      .gc_dram_ar(gc_dram_ar),
+      .dram_gc_r_valid(dram_gc_r_valid),
+      .dram_gc_r(dram_gc_r),
+      .gc_dram_aw_valid(gc_dram_aw_valid),
+      .gc_dram_aw_ready(gc_dram_aw_ready),
+      .gc_dram_aw(gc_dram_aw),
+      .gc_dram_w_valid(gc_dram_w_valid),
+      .gc_dram_w_ready(gc_dram_w_ready),
+      .gc_dram_w(gc_dram_w),
+      .dram_gc_b_valid(dram_gc_b_valid),
+      .dram_gc_b(dram_gc_b),
       .cfg(cfg),
       .csr_all_ready(csr_all_ready),
       .csr_gtd_format(csr_gtd_format),
@@ -771,6 +988,7 @@ module mm_top
       .mshr_csr_stat(mshr_csr_stat),
       .alloc_csr_stat(alloc_csr_stat),
       .sched_csr_stat(sched_csr_stat),
+      .gc_csr_stat(gc_csr_stat),
       .cmd_csr_irq(cmd_csr_irq),
       .mshr_csr_irq(mshr_csr_irq),
       .blk_csr_irq(blk_csr_irq),
@@ -782,6 +1000,7 @@ module mm_top
       .blk_csr_init_done(blk_csr_init_done),
       .alloc_csr_init_done(alloc_csr_init_done),
       .sched_csr_init_done(sched_csr_init_done),
+      .gc_csr_init_done(gc_csr_init_done),
       .blk_csr_free_count(blk_sched_free_count)
   );
 
