@@ -6,8 +6,9 @@ The plan was reviewed before any design work by reviewers who had no part in
 it. They worked concrete cases through it (operations that meet on the same
 state, full queues, errors and resets in mid-operation) and recomputed its
 budgets. Each fault below was shown with its failing case, and the fix is part
-of the architecture. Rows DR-01 to DR-12 come from the first review and rows
-R2-1 to R2-6 from a second review of the fixed plan.
+of the architecture. Rows DR-01 to DR-12 come from the first review, rows R2-1
+to R2-6 from a second review of the fixed plan, and rows DR-13 to DR-17 from a
+review of the garbage-collection, failure and checkpoint architecture.
 
 Tests are named ``<bench>/<test>`` as in the test plan. A part that is not built
 yet names the test planned for it.
@@ -222,3 +223,64 @@ yet names the test planned for it.
        replays trims and writes together in that order.
      - not built yet, planned test: ``top/power_cut_trim_after_buffered_write``
        (the case above, and X reads zeros after replay)
+   * - DR-13
+     - A checkpoint records map page M at L in map superblock S. After the root,
+       M is written back elsewhere, S is relocated, erased and reused, and the
+       power is cut. Rebuild takes M at L from the checkpoint, and a miss then
+       loads an erased page or host data as map entries.
+     - data corruption
+     - Rebuild applies the map-page tokens of the scanned superblocks to the
+       directory before any data token, highest stamp first, and every loaded
+       map page is checked for its token kind and map page number.
+     - not built yet (third release), planned test:
+       ``top/power_cut_map_writeback_gc`` (a cut after a write-back and GC of
+       the map superblock that held the old copy, then full read-back)
+   * - DR-14
+     - During a checkpoint, X in closed superblock K is overwritten after the
+       copy of its map page was written back. The block-table delta has K at 9
+       while the directory names the copy with X still in K. After a cut the
+       rebuild decrements K again to 8 with 9 live slots, and K is later erased
+       with a live slot.
+     - data corruption
+     - Rebuild recomputes every valid count from the rebuilt map by reading all
+       map pages once. Checkpointed counts are not used.
+     - not built yet (third release), planned test:
+       ``top/power_cut_checkpoint_overwrite`` (a cut during a checkpoint under
+       overwrite traffic, then GC of every superblock and full read-back)
+   * - DR-15
+     - GC half-fills its superblock and idles while the host sends many trims.
+       Each trim record had to stay until that superblock closed, so the journal
+       filled and the open, close and erase records of GC and the streams could
+       no longer be written.
+     - hang
+     - A map page copy carries the version counter when its write-back starts,
+       and an unmapped entry takes a token only if the token is newer than that
+       stamp. A trim record can then be dropped once a checkpoint that started
+       after it has completed, and room is reserved for superblock records.
+     - not built yet (third release), planned test: ``top/journal_trim_storm``
+       (trims with an idle half-filled GC superblock, under a cycle watchdog)
+   * - DR-16
+     - Superblock H closes while some of its programs are still queued, so
+       entries of its slots still hold write-buffer values. GC takes H, counts
+       those slots invalid, and clears its count after its own swaps. The late
+       swaps into H succeed and H is erased with live data.
+     - data corruption
+     - mm_alloc closes a superblock only after every swap into it has returned
+       (for map pages, after the directory update), so no superblock can be a
+       victim with a swap outstanding. A count clear is applied behind every
+       valid-count change queued before it.
+     - ``top_gc/gc_closed_superblock_programs_queued``,
+       ``alloc/gc_close_after_swaps``, ``gtd_blk/blk_clear_order``
+   * - DR-17
+     - The map stream opens its reserve and GC relocates map superblock S. The
+       read of live map page M, not resident, is uncorrectable. With the
+       directory left at L, S never reaches zero and write-backs wait for good.
+       With the uncorrectable value in the directory, a miss read flash at that
+       value and installed a summary page as map entries.
+     - hang or data corruption
+     - A resident page is copied from the map cache. Otherwise the directory
+       takes a lost-page marker, which a miss fills like an uncorrectable map
+       page, and S reaches zero.
+     - not built yet (third release), planned test:
+       ``top/gc_map_read_uncorrectable`` (an injected uncorrectable read during
+       map-superblock relocation with the page not resident)
