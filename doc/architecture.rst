@@ -660,15 +660,55 @@ The argument that this breaks the cycle, with the default numbers:
    its reserve. The critical watermark is therefore at least six (the reset
    value of ``FREE_CRITICAL``).
 8. At a reduced geometry, four becomes one more than the number of live map
-   slots divided by the data slots of a superblock, rounded down, and the
-   critical watermark becomes that number plus two.
+   slots divided by the data slots of a superblock, rounded down. mm_gc
+   computes this number as ``MAP_VICTIM_MIN`` from its parameters, and the
+   critical watermark must be at least that number plus two.
 9. Each step above ends in an erase that refills the reserve it used, so
    neither stream waits on the other forever, and host writes resume once GC
    lifts the pool above the critical watermark.
 
+The figures for the geometries that are built and tested follow. A map page
+takes four slots, and the data slots of a superblock are its slots less the
+whole program units that its summary of four bytes per slot fills.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 16 16 14 16
+
+   * - Geometry
+     - Data slots per superblock
+     - Map pages
+     - Live map slots in superblocks
+     - ``MAP_VICTIM_MIN``
+     - Lowest ``FREE_CRITICAL``
+   * - default
+     - 523,776
+     - 457,764
+     - 3.50
+     - 4
+     - 6
+   * - ``top``
+     - 8,176
+     - 3,475
+     - 1.70
+     - 2
+     - 4
+   * - ``top_small``
+     - 252
+     - 2
+     - 0.03
+     - 1
+     - 3
+   * - ``top_wide``
+     - 65,472
+     - 218
+     - 0.01
+     - 1
+     - 3
+
 A top-level test at a small geometry, with a map cache much smaller than the
 map, runs random overwrite on a full drive until all superblocks have been
-reclaimed several times, under a cycle watchdog (second release).
+reclaimed several times, under a cycle watchdog.
 
 Errors
 ======
