@@ -560,15 +560,21 @@ package mm_pkg;
   } irq_event_t;
 
   // MM_SCHED LOCAL TYPES
-  // Per-die queue classes, in the order a die serves them
-  typedef enum logic [1:0] {
-    SCHED_MAP_READ     = 2'd0,
-    SCHED_HOST_READ    = 2'd1,
-    SCHED_MAP_PROGRAM  = 2'd2,
-    SCHED_HOST_PROGRAM = 2'd3
+  localparam int unsigned MM_SCHED_CLASS_W = 3;
+
+  // Per-die queue classes, highest priority first. Host and GC reads take turns, and host programs
+  // share with GC programs and erases by the throttle.
+  typedef enum logic [MM_SCHED_CLASS_W-1:0] {
+    SCHED_MAP_READ     = 3'd0,
+    SCHED_HOST_READ    = 3'd1,
+    SCHED_GC_READ      = 3'd2,
+    SCHED_MAP_PROGRAM  = 3'd3,
+    SCHED_HOST_PROGRAM = 3'd4,
+    SCHED_GC_PROGRAM   = 3'd5,
+    SCHED_ERASE        = 3'd6
   } sched_class_e;
 
-  // ctx holds the requester context of a read and the prog id of a program.
+  // ctx holds the requester context of a read or an erase and the prog id of a program.
   typedef struct packed {
     sched_class_e op_class;
     ctx_t ctx;

@@ -14,7 +14,7 @@ module mm_sched
     input logic clk,
     input logic rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the die cap of the configuration is used here
+    // Only the die cap and the watermarks of the configuration are used here
     input cfg_t cfg,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -40,6 +40,18 @@ module mm_sched
     output logic             sched_mshr_read_done_valid,
     output flash_read_done_t sched_mshr_read_done,
 
+    input  logic             gc_sched_read_valid,
+    output logic             gc_sched_read_ready,
+    input  flash_read_t      gc_sched_read,
+    output logic             sched_gc_read_done_valid,
+    output flash_read_done_t sched_gc_read_done,
+
+    input  logic        gc_sched_erase_valid,
+    output logic        gc_sched_erase_ready,
+    input  erase_req_t  gc_sched_erase,
+    output logic        sched_gc_erase_done_valid,
+    output erase_done_t sched_gc_erase_done,
+
     input  logic           alloc_sched_prog_valid,
     output logic           alloc_sched_prog_ready,
     input  prog_req_t      alloc_sched_prog,
@@ -57,10 +69,7 @@ module mm_sched
     input  logic        blk_sched_pblock_rsp_valid,
     input  pblock_rsp_t blk_sched_pblock_rsp,
 
-    // verilator lint_off UNUSEDSIGNAL
-    // The GC share of die slots will follow the free count, and host programs are not yet throttled
     input logic [MM_SB_W:0] blk_sched_free_count,
-    // verilator lint_on UNUSEDSIGNAL
 
     output stat_t      sched_csr_stat,
     output irq_event_t sched_csr_irq,
@@ -73,13 +82,14 @@ module mm_sched
   localparam int unsigned DIE_W = mm_log2(DIES);
   localparam int unsigned PAGE_W = mm_log2(PAGES_PER_BLOCK);
   localparam int unsigned DIE_INDEX_W = (DIES > 1) ? $clog2(DIES) : 1;
-  localparam int unsigned CLASSES = 4;
-  localparam int unsigned CLASS_W = 2;
+  localparam int unsigned CLASSES = 1 << MM_SCHED_CLASS_W;
+  localparam int unsigned CLASS_W = MM_SCHED_CLASS_W;
   localparam int unsigned QUEUES = DIES * CLASSES;
   localparam int unsigned QUEUE_W = DIE_INDEX_W + CLASS_W;
   localparam int unsigned POOL_W = (POOL_ENTRIES > 1) ? $clog2(POOL_ENTRIES) : 1;
   localparam int unsigned CONTEXT_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
-  localparam int unsigned INPUTS = 3;
+  localparam int unsigned INPUTS = 5;
+  localparam int unsigned INPUT_INDEX_W = $clog2(INPUTS);
   localparam int unsigned CAP_W = 4;
 
   typedef logic [QUEUE_W-1:0] queue_t;
@@ -145,14 +155,20 @@ module mm_sched
   logic [INPUTS-1:0] input_request;
   logic input_grant_valid;
   logic [INPUTS-1:0] input_grant;
-  logic [1:0] input_grant_index;
+  logic [INPUT_INDEX_W-1:0] input_grant_index;
   logic accept_open;
   logic accept_fire;
   sched_entry_t accept_entry;
   logic [DIE_INDEX_W-1:0] accept_die;
   queue_t accept_queue;
 
-  assign input_request = {alloc_sched_prog_valid, mshr_sched_read_valid, cmd_sched_read_valid};
+  assign input_request = {
+    gc_sched_erase_valid,
+    gc_sched_read_valid,
+    alloc_sched_prog_valid,
+    mshr_sched_read_valid,
+    cmd_sched_read_valid
+  };
 
   mm_rr_arb #(
       .REQUESTERS(INPUTS)
@@ -171,6 +187,8 @@ module mm_sched
   assign cmd_sched_read_ready   = accept_open && input_grant[0];
   assign mshr_sched_read_ready  = accept_open && input_grant[1];
   assign alloc_sched_prog_ready = accept_open && input_grant[2];
+  assign gc_sched_read_ready    = accept_open && input_grant[3];
+  assign gc_sched_erase_ready   = accept_open && input_grant[4];
   assign pool_pop               = accept_fire;
 
   // The location epoch of a read is not needed until the erase fence is built
@@ -190,21 +208,39 @@ module mm_sched
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  function automatic sched_class_e program_class(stream_e stream);
+    unique case (stream)
+      STREAM_MAP: return SCHED_MAP_PROGRAM;
+      STREAM_GC: return SCHED_GC_PROGRAM;
+      default: return SCHED_HOST_PROGRAM;
+    endcase
+  endfunction
+
   always_comb begin
     accept_entry = '0;
     accept_die   = '0;
     unique case (input_grant_index)
-      2'd0: begin
+      INPUT_INDEX_W'(0): begin
         accept_entry = read_entry(cmd_sched_read, SCHED_HOST_READ);
         accept_die   = DIE_INDEX_W'(mm_ppa_die(cmd_sched_read.ppa, PLANE_W, DIE_W));
       end
-      2'd1: begin
+      INPUT_INDEX_W'(1): begin
         accept_entry = read_entry(mshr_sched_read, SCHED_MAP_READ);
         accept_die   = DIE_INDEX_W'(mm_ppa_die(mshr_sched_read.ppa, PLANE_W, DIE_W));
       end
+      INPUT_INDEX_W'(3): begin
+        accept_entry = read_entry(gc_sched_read, SCHED_GC_READ);
+        accept_die   = DIE_INDEX_W'(mm_ppa_die(gc_sched_read.ppa, PLANE_W, DIE_W));
+      end
+      INPUT_INDEX_W'(4): begin
+        accept_entry.op_class = SCHED_ERASE;
+        accept_entry.ctx = gc_sched_erase.ctx;
+        accept_entry.sb = gc_sched_erase.sb;
+        accept_entry.plane_mask = gc_sched_erase.plane_mask;
+        accept_die = DIE_INDEX_W'(gc_sched_erase.die);
+      end
       default: begin
-        accept_entry.op_class = (alloc_sched_prog.stream == STREAM_MAP) ? SCHED_MAP_PROGRAM :
-            SCHED_HOST_PROGRAM;
+        accept_entry.op_class = program_class(alloc_sched_prog.stream);
         accept_entry.ctx = ctx_t'(alloc_sched_prog.prog);
         accept_entry.sb = alloc_sched_prog.sb;
         accept_entry.page = alloc_sched_prog.page;
@@ -304,17 +340,10 @@ module mm_sched
   );
 
   // DIE CHOICE
-  // Eligibility is registered a cycle ahead of the pick. A picked die stays locked while its
-  // dequeue is in the three stages that follow, which covers every update the stale copy misses.
-  logic [DIES-1:0] die_ready_q;
-  logic [DIES-1:0] die_read_q;
-  logic [DIES-1:0] die_class_low_q;
-  logic [DIES-1:0] die_class_high_q;
+  logic [DIES-1:0] die_under_cap;
   logic [DIES-1:0] die_locked;
-  logic [DIES-1:0] die_request;
   logic read_slot_free;
   logic program_slot_free;
-  logic host_program_open;
   logic die_grant_valid;
   logic [DIES-1:0] die_grant;
   logic [DIE_INDEX_W-1:0] die_grant_index;
@@ -336,99 +365,34 @@ module mm_sched
   logic [DIE_INDEX_W-1:0] dequeue2_die_q;
   logic [DIES-1:0] dequeue2_lock_q;
 
-  // Host programs will share die slots with GC by the watermarks; until then they always pass
-  assign host_program_open = 1'b1;
-
-  for (genvar die = 0; die < DIES; die++) begin : g_die_choice
-    logic map_read;
-    logic host_read;
-    logic map_program;
-    logic host_program;
-    logic under_cap;
-    sched_class_e next_class;
-
-    assign map_read     = nonempty_q[die*CLASSES+int'(SCHED_MAP_READ)];
-    assign host_read    = nonempty_q[die*CLASSES+int'(SCHED_HOST_READ)];
-    assign map_program  = nonempty_q[die*CLASSES+int'(SCHED_MAP_PROGRAM)];
-    assign host_program = nonempty_q[die*CLASSES+int'(SCHED_HOST_PROGRAM)] && host_program_open;
-    assign under_cap    = outstanding_q[die] < cfg.die_cap;
-
-    always_comb begin
-      if (map_read) begin
-        next_class = SCHED_MAP_READ;
-      end else if (host_read) begin
-        next_class = SCHED_HOST_READ;
-      end else if (map_program) begin
-        next_class = SCHED_MAP_PROGRAM;
-      end else begin
-        next_class = SCHED_HOST_PROGRAM;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        die_ready_q[die]      <= 1'b0;
-        die_read_q[die]       <= 1'b0;
-        die_class_low_q[die]  <= 1'b0;
-        die_class_high_q[die] <= 1'b0;
-      end else begin
-        die_ready_q[die] <= under_cap && (map_read || host_read || map_program || host_program);
-        die_read_q[die] <= map_read || host_read;
-        die_class_low_q[die] <= next_class[0];
-        die_class_high_q[die] <= next_class[1];
-      end
-    end
+  for (genvar die = 0; die < DIES; die++) begin : g_under_cap
+    assign die_under_cap[die] = outstanding_q[die] < cfg.die_cap;
   end
 
   assign die_locked = (dequeue_valid_q ? dequeue_lock_q : '0) |
       (dequeue1_valid_q ? dequeue1_lock_q : '0) | (dequeue2_valid_q ? dequeue2_lock_q : '0);
-  assign die_request = die_ready_q & ~die_locked &
-      {DIES{read_slot_free}} & (die_read_q | {DIES{program_slot_free}});
 
-  // ROTATING PRIORITY
-  // Dies above the last pick win first. The pointer follows the pick two cycles late, which is
-  // harmless because the picked die is locked for three cycles anyway, and it keeps the mask
-  // update off the pick path. The first set bit uses a parallel prefix rather than a subtract.
-  logic [DIES-1:0] rotate_mask_q;
-  logic [DIES-1:0] masked_request;
-  logic [DIES-1:0] masked_first;
-  logic [DIES-1:0] plain_first;
-
-  function automatic logic [DIES-1:0] first_set(logic [DIES-1:0] request);
-    logic [DIES-1:0] below;
-    below = request << 1;
-    for (int span = 1; span < DIES; span = span * 2) begin
-      below = below | (below << span);
-    end
-    return request & ~below;
-  endfunction
-
-  assign masked_request  = die_request & rotate_mask_q;
-  assign masked_first    = first_set(masked_request);
-  assign plain_first     = first_set(die_request);
-  assign die_grant_valid = |die_request;
-  assign die_grant       = (|masked_request) ? masked_first : plain_first;
-
-  // Each index bit is an OR over the dies that have it set, so the encoder is a balanced tree
-  for (genvar index_bit = 0; index_bit < DIE_INDEX_W; index_bit++) begin : g_grant_index
-    logic [DIES-1:0] dies_with_bit;
-
-    for (genvar die = 0; die < DIES; die++) begin : g_die
-      assign dies_with_bit[die] = ((die >> index_bit) & 1) == 1;
-    end
-
-    assign die_grant_index[index_bit] = |(die_grant & dies_with_bit);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rotate_mask_q <= '0;
-    end else if (dequeue_valid_q) begin
-      for (int die = 0; die < DIES; die++) begin
-        rotate_mask_q[die] <= DIE_INDEX_W'(die) > dequeue_die_q;
-      end
-    end
-  end
+  mm_sched_pick #(
+      .DIES(DIES)
+  ) u_pick (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .free_count       (blk_sched_free_count),
+      .free_low         (cfg.free_low),
+      .free_critical    (cfg.free_critical),
+      .nonempty         (nonempty_q),
+      .under_cap        (die_under_cap),
+      .locked           (die_locked),
+      .read_slot_free   (read_slot_free),
+      .program_slot_free(program_slot_free),
+      .grant_valid      (die_grant_valid),
+      .grant            (die_grant),
+      .grant_index      (die_grant_index),
+      .dequeue_valid    (dequeue_valid_q),
+      .dequeue_die      (dequeue_die_q),
+      .dequeue_lock     (dequeue_lock_q),
+      .dequeue_class    (dequeue_class)
+  );
 
   assign pick_fire   = init_done && die_grant_valid && context_free_valid;
   assign context_pop = pick_fire;
@@ -450,11 +414,6 @@ module mm_sched
     end
   end
 
-  // The class comes from the copy registered in the pick cycle. It can only have moved toward a
-  // read since the pick, which keeps the read-first rule, and both slot kinds were free at the pick.
-  assign dequeue_class = sched_class_e'({
-    |(dequeue_lock_q & die_class_high_q), |(dequeue_lock_q & die_class_low_q)
-  });
   assign dequeue_queue = {dequeue_die_q, dequeue_class};
 
   // SLOT CREDITS
@@ -471,8 +430,9 @@ module mm_sched
 
   // Slots are taken once the class is known, a cycle after the pick, so a pick also leaves room
   // for the dequeue ahead of it. A program pick needs a free read slot as well, because its die
-  // may turn to a read before the class is fixed.
-  assign read_taken = dequeue_valid_q && (dequeue_class inside {SCHED_MAP_READ, SCHED_HOST_READ});
+  // may turn to a read before the class is fixed. An erase is one beat and takes a read slot.
+  assign read_taken = dequeue_valid_q &&
+      (dequeue_class inside {SCHED_MAP_READ, SCHED_HOST_READ, SCHED_GC_READ, SCHED_ERASE});
   assign program_taken = dequeue_valid_q && !read_taken;
   assign read_slot_free = read_slot_count > $bits(read_slot_count)'(dequeue_valid_q);
   assign program_slot_free = program_slot_count > $bits(program_slot_count)'(dequeue_valid_q);
@@ -646,6 +606,7 @@ module mm_sched
   // ISSUE AND STATUS
   logic header_issued;
   op_id_t header_op_id;
+  logic flash_read_issued;
   logic route_done;
   logic [DIE_INDEX_W-1:0] route_done_die;
 
@@ -677,6 +638,7 @@ module mm_sched
       .m_fw_tlast                (m_fw_tlast),
       .m_fw_tdest                (m_fw_tdest),
       .read_issued               (read_issued),
+      .flash_read_issued         (flash_read_issued),
       .program_issued            (program_issued),
       .header_issued             (header_issued),
       .header_op_id              (header_op_id)
@@ -697,7 +659,7 @@ module mm_sched
       .route_write_entry          (dequeue2_route),
       .header_issued              (header_issued),
       .header_op_id               (header_op_id),
-      .read_issued                (read_issued),
+      .read_issued                (flash_read_issued),
       .context_free               (context_push),
       .context_free_index         (context_push_index),
       .route_done                 (route_done),
@@ -706,6 +668,10 @@ module mm_sched
       .sched_cmd_read_done        (sched_cmd_read_done),
       .sched_mshr_read_done_valid (sched_mshr_read_done_valid),
       .sched_mshr_read_done       (sched_mshr_read_done),
+      .sched_gc_read_done_valid   (sched_gc_read_done_valid),
+      .sched_gc_read_done         (sched_gc_read_done),
+      .sched_gc_erase_done_valid  (sched_gc_erase_done_valid),
+      .sched_gc_erase_done        (sched_gc_erase_done),
       .sched_alloc_prog_done_valid(sched_alloc_prog_done_valid),
       .sched_alloc_prog_done      (sched_alloc_prog_done),
       .sched_csr_stat             (sched_csr_stat),

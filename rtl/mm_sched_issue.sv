@@ -40,6 +40,7 @@ module mm_sched_issue
 
     // Issue events
     output logic   read_issued,
+    output logic   flash_read_issued,
     output logic   program_issued,
     output logic   header_issued,
     output op_id_t header_op_id
@@ -110,6 +111,7 @@ module mm_sched_issue
   pblock_rsp_t built_rsp_q;
   fw_hdr_t     built_header;
   logic        built_read;
+  logic        built_erase;
   logic        built_program;
 
   assign build_rd_en = blk_sched_pblock_rsp_valid;
@@ -134,12 +136,20 @@ module mm_sched_issue
     built_header.die   = build_rd_data.die;
     built_header.page  = build_rd_data.entry.page;
     built_header.block = built_rsp_q.block;
-    if (build_rd_data.entry.op_class inside {SCHED_MAP_READ, SCHED_HOST_READ}) begin
+    if (build_rd_data.entry.op_class inside {SCHED_MAP_READ, SCHED_HOST_READ, SCHED_GC_READ}) begin
       built_header.op         = FW_READ;
       built_header.plane      = build_rd_data.entry.plane;
       built_header.slot       = build_rd_data.entry.slot;
       built_header.whole_page = build_rd_data.entry.whole_page;
       built_header.dest       = build_rd_data.entry.dest;
+    end else if (build_rd_data.entry.op_class == SCHED_ERASE) begin
+      built_header.op         = FW_ERASE;
+      built_header.plane_mask = build_rd_data.entry.plane_mask;
+      for (int plane = 0; plane < 4; plane++) begin
+        if (!build_rd_data.entry.plane_mask[plane]) begin
+          built_header.block[plane] = '0;
+        end
+      end
     end else begin
       built_header.op         = FW_PROGRAM;
       built_header.plane_mask = build_rd_data.entry.plane_mask;
@@ -147,9 +157,10 @@ module mm_sched_issue
   end
 
   assign built_read    = built_valid_q && (built_header.op == FW_READ);
+  assign built_erase   = built_valid_q && (built_header.op == FW_ERASE);
   assign built_program = built_valid_q && (built_header.op == FW_PROGRAM);
 
-  // READY READS
+  // READY READS AND ERASES
   logic read_fifo_valid;
   logic read_fifo_pop;
   fw_hdr_t read_fifo_header;
@@ -165,7 +176,7 @@ module mm_sched_issue
   ) u_read_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (built_read),
+      .in_valid   (built_read || built_erase),
       .in_ready   (read_fifo_in_ready),
       .in_data    (built_header),
       .out_valid  (read_fifo_valid),
@@ -392,6 +403,7 @@ module mm_sched_issue
 
   // ISSUE EVENTS
   assign read_issued    = read_fifo_pop;
+  assign flash_read_issued = read_fifo_pop && (read_fifo_header.op == FW_READ);
   assign program_issued = program_release;
   assign header_issued  = stream_fire && !stream_active_q;
   assign header_op_id   = choose_program ? program_header.op_id : read_fifo_header.op_id;

@@ -33,6 +33,10 @@ module mm_sched_route
     output flash_read_done_t sched_cmd_read_done,
     output logic             sched_mshr_read_done_valid,
     output flash_read_done_t sched_mshr_read_done,
+    output logic             sched_gc_read_done_valid,
+    output flash_read_done_t sched_gc_read_done,
+    output logic             sched_gc_erase_done_valid,
+    output erase_done_t      sched_gc_erase_done,
     output logic             sched_alloc_prog_done_valid,
     output prog_done_t       sched_alloc_prog_done,
     output stat_t            sched_csr_stat,
@@ -121,8 +125,11 @@ module mm_sched_route
   logic cmd_done_valid_q;
   logic mshr_done_valid_q;
   logic prog_done_valid_q;
+  logic gc_read_done_valid_q;
+  logic erase_done_valid_q;
   flash_read_done_t read_done_q;
   prog_done_t prog_done_q;
+  erase_done_t erase_done_q;
   logic program_fail_q;
   logic erase_fail_q;
   logic flash_read_q;
@@ -138,11 +145,21 @@ module mm_sched_route
     end else begin
       cmd_done_valid_q <= route_valid_q && (route_rd_data.op_class == SCHED_HOST_READ);
       mshr_done_valid_q <= route_valid_q && (route_rd_data.op_class == SCHED_MAP_READ);
-      prog_done_valid_q <= route_valid_q &&
-          (route_rd_data.op_class inside {SCHED_MAP_PROGRAM, SCHED_HOST_PROGRAM});
+      prog_done_valid_q <= route_valid_q && (route_rd_data.op_class inside {
+          SCHED_MAP_PROGRAM, SCHED_HOST_PROGRAM, SCHED_GC_PROGRAM});
       program_fail_q <= route_valid_q && (route_status_q == FS_PROGRAM_FAIL);
       erase_fail_q <= route_valid_q && (route_status_q == FS_ERASE_FAIL);
       flash_read_q <= read_issued;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gc_read_done_valid_q <= 1'b0;
+      erase_done_valid_q   <= 1'b0;
+    end else begin
+      gc_read_done_valid_q <= route_valid_q && (route_rd_data.op_class == SCHED_GC_READ);
+      erase_done_valid_q   <= route_valid_q && (route_rd_data.op_class == SCHED_ERASE);
     end
   end
 
@@ -157,10 +174,22 @@ module mm_sched_route
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (route_valid_q) begin
+      erase_done_q.ctx       <= route_rd_data.ctx;
+      erase_done_q.status    <= route_status_q;
+      erase_done_q.fail_mask <= route_fail_mask_q;
+    end
+  end
+
   assign sched_cmd_read_done_valid   = cmd_done_valid_q;
   assign sched_cmd_read_done         = read_done_q;
   assign sched_mshr_read_done_valid  = mshr_done_valid_q;
   assign sched_mshr_read_done        = read_done_q;
+  assign sched_gc_read_done_valid    = gc_read_done_valid_q;
+  assign sched_gc_read_done          = read_done_q;
+  assign sched_gc_erase_done_valid   = erase_done_valid_q;
+  assign sched_gc_erase_done         = erase_done_q;
   assign sched_alloc_prog_done_valid = prog_done_valid_q;
   assign sched_alloc_prog_done       = prog_done_q;
 

@@ -4,7 +4,8 @@ module mm_sched_chk
 #(
     parameter int unsigned PLANES = MM_PLANES,
     parameter int unsigned DIES = MM_CHANNELS * MM_WAYS,
-    localparam int unsigned DIE_INDEX_W = (DIES > 1) ? $clog2(DIES) : 1
+    localparam int unsigned DIE_INDEX_W = (DIES > 1) ? $clog2(DIES) : 1,
+    localparam int unsigned CLASSES = 1 << MM_SCHED_CLASS_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,6 +28,12 @@ module mm_sched_chk
     input logic           alloc_sched_prog_valid,
     input logic           alloc_sched_prog_ready,
     input prog_req_t      alloc_sched_prog,
+    input logic           gc_sched_read_valid,
+    input logic           gc_sched_read_ready,
+    input flash_read_t    gc_sched_read,
+    input logic           gc_sched_erase_valid,
+    input logic           gc_sched_erase_ready,
+    input erase_req_t     gc_sched_erase,
     input logic           sched_alloc_beat_req_valid,
     input logic           sched_alloc_beat_req_ready,
     input prog_beat_req_t sched_alloc_beat_req,
@@ -37,24 +44,25 @@ module mm_sched_chk
     input logic           sched_csr_init_done,
 
     // Internal state
-    input logic                           pick_fire,
-    input logic         [            3:0] pick_outstanding,
-    input logic                           dequeue_valid,
-    input logic         [DIE_INDEX_W-1:0] dequeue_die,
-    input sched_class_e                   dequeue_class,
-    input logic         [     DIES*4-1:0] nonempty,
-    input logic                           status_fire,
-    input logic                           status_known,
-    input logic                           header_issued,
-    input logic                           header_in_flight,
-    input logic                           build_push,
-    input logic                           build_room,
-    input logic                           read_push,
-    input logic                           read_room,
-    input logic                           program_push,
-    input logic                           program_room,
-    input logic                           beat_matched,
-    input logic                           beat_overflow
+    input logic                            pick_fire,
+    input logic         [             3:0] pick_outstanding,
+    input logic                            dequeue_valid,
+    input logic         [ DIE_INDEX_W-1:0] dequeue_die,
+    input sched_class_e                    dequeue_class,
+    input logic         [DIES*CLASSES-1:0] nonempty,
+    input logic         [             3:0] gc_share,
+    input logic                            status_fire,
+    input logic                            status_known,
+    input logic                            header_issued,
+    input logic                            header_in_flight,
+    input logic                            build_push,
+    input logic                            build_room,
+    input logic                            read_push,
+    input logic                            read_room,
+    input logic                            program_push,
+    input logic                            program_room,
+    input logic                            beat_matched,
+    input logic                            beat_overflow
 );
 
   localparam int unsigned BEATS = PLANES * MM_SLOTS_PER_PAGE;
@@ -129,6 +137,24 @@ module mm_sched_chk
     $error("program request changed before it was accepted");
   end
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gc_sched_read_valid && !gc_sched_read_ready |=> gc_sched_read_valid && $stable(
+      gc_sched_read
+  ))
+  else begin
+    failures++;
+    $error("GC read request changed before it was accepted");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gc_sched_erase_valid && !gc_sched_erase_ready |=> gc_sched_erase_valid && $stable(
+      gc_sched_erase
+  ))
+  else begin
+    failures++;
+    $error("erase request changed before it was accepted");
+  end
+
   // INITIALIZATION
   assert property (@(posedge clk) disable iff (!rst_n) sched_csr_init_done |=> sched_csr_init_done)
   else begin
@@ -138,7 +164,7 @@ module mm_sched_chk
 
   assert property (@(posedge clk) disable iff (!rst_n)
       !sched_csr_init_done |-> !cmd_sched_read_ready && !mshr_sched_read_ready &&
-      !alloc_sched_prog_ready && !m_fw_tvalid)
+      !alloc_sched_prog_ready && !gc_sched_read_ready && !gc_sched_erase_ready && !m_fw_tvalid)
   else begin
     failures++;
     $error("transfer offered before the sweep finished");
@@ -166,18 +192,35 @@ module mm_sched_chk
   end
 
   // DIE RULES
-  // The class is fixed from the lists as they were a cycle earlier, so the order rules are
-  // checked against that copy.
-  logic [DIES*4-1:0] nonempty_q;
-  logic [3:0] dequeue_lists;
-  logic [3:0] dequeue_lists_before;
+  // The class is fixed from the lists and the GC share as they were a cycle earlier, so the order
+  // rules are checked against that copy.
+  logic [DIES*CLASSES-1:0] nonempty_q;
+  logic [3:0] gc_share_q;
+  logic [CLASSES-1:0] dequeue_lists;
+  logic [CLASSES-1:0] dequeue_lists_before;
+  logic reads_before;
+  logic gc_work_before;
+  logic [DIES-1:0] last_read_gc_q;  // the last host or GC read served on the die was a GC read
 
   always_ff @(posedge clk) begin
     nonempty_q <= nonempty;
+    gc_share_q <= gc_share;
   end
 
-  assign dequeue_lists = nonempty[dequeue_die*4+:4];
-  assign dequeue_lists_before = nonempty_q[dequeue_die*4+:4];
+  assign dequeue_lists = nonempty[dequeue_die*CLASSES+:CLASSES];
+  assign dequeue_lists_before = nonempty_q[dequeue_die*CLASSES+:CLASSES];
+  assign reads_before = dequeue_lists_before[SCHED_MAP_READ] ||
+      dequeue_lists_before[SCHED_HOST_READ] || dequeue_lists_before[SCHED_GC_READ];
+  assign gc_work_before = dequeue_lists_before[SCHED_GC_PROGRAM] ||
+      dequeue_lists_before[SCHED_ERASE];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_read_gc_q <= '1;
+    end else if (dequeue_valid && (dequeue_class inside {SCHED_HOST_READ, SCHED_GC_READ})) begin
+      last_read_gc_q[dequeue_die] <= dequeue_class == SCHED_GC_READ;
+    end
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n) pick_fire |-> pick_outstanding < cfg.die_cap)
   else begin
@@ -186,26 +229,64 @@ module mm_sched_chk
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      dequeue_valid && (dequeue_class inside {SCHED_MAP_PROGRAM, SCHED_HOST_PROGRAM}) |->
-      !dequeue_lists_before[SCHED_MAP_READ] && !dequeue_lists_before[SCHED_HOST_READ])
+      dequeue_valid && (dequeue_class inside {
+      SCHED_MAP_PROGRAM, SCHED_HOST_PROGRAM, SCHED_GC_PROGRAM, SCHED_ERASE}) |-> !reads_before)
   else begin
     failures++;
-    $error("program issued while a read waits on the same die");
+    $error("program or erase issued while a read waits on the same die");
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      dequeue_valid && (dequeue_class == SCHED_HOST_READ) |-> !dequeue_lists_before[SCHED_MAP_READ])
+      dequeue_valid && (dequeue_class inside {SCHED_HOST_READ, SCHED_GC_READ}) |->
+      !dequeue_lists_before[SCHED_MAP_READ])
   else begin
     failures++;
-    $error("host read issued ahead of a map read on the same die");
+    $error("host or GC read issued ahead of a map read on the same die");
+  end
+
+  // Host and GC reads take turns on a die while both wait
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dequeue_valid && (dequeue_class == SCHED_HOST_READ) && dequeue_lists_before[SCHED_GC_READ]
+      |-> last_read_gc_q[dequeue_die])
+  else begin
+    failures++;
+    $error("host read served twice in a row while a GC read waits");
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      dequeue_valid && (dequeue_class == SCHED_HOST_PROGRAM) |->
-      !dequeue_lists_before[SCHED_MAP_PROGRAM])
+      dequeue_valid && (dequeue_class == SCHED_GC_READ) && dequeue_lists_before[SCHED_HOST_READ]
+      |-> !last_read_gc_q[dequeue_die])
   else begin
     failures++;
-    $error("host program issued ahead of a map program on the same die");
+    $error("GC read served twice in a row while a host read waits");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dequeue_valid && (dequeue_class inside {SCHED_HOST_PROGRAM, SCHED_GC_PROGRAM, SCHED_ERASE})
+      |-> !dequeue_lists_before[SCHED_MAP_PROGRAM])
+  else begin
+    failures++;
+    $error("host or GC program issued ahead of a map program on the same die");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dequeue_valid && (dequeue_class == SCHED_GC_PROGRAM) |-> !dequeue_lists_before[SCHED_ERASE])
+  else begin
+    failures++;
+    $error("GC program issued ahead of an erase on the same die");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dequeue_valid && (dequeue_class == SCHED_HOST_PROGRAM) && gc_work_before |-> gc_share_q != 8)
+  else begin
+    failures++;
+    $error("host program issued at the critical watermark while GC work waits");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) gc_share inside {4'd2, 4'd4, 4'd6, 4'd8})
+  else begin
+    failures++;
+    $error("GC share outside its four levels");
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -268,6 +349,18 @@ module mm_sched_chk
   else begin
     failures++;
     $error("descriptor header with the wrong tlast");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_fw_tvalid && !packet_open_q && (stream_header.op == FW_ERASE) |->
+      stream_header.page == '0 && stream_header.plane_mask != '0 &&
+      (stream_header.block[0] == '0 || stream_header.plane_mask[0]) &&
+      (stream_header.block[1] == '0 || stream_header.plane_mask[1]) &&
+      (stream_header.block[2] == '0 || stream_header.plane_mask[2]) &&
+      (stream_header.block[3] == '0 || stream_header.plane_mask[3]))
+  else begin
+    failures++;
+    $error("erase descriptor names a block outside its plane mask");
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
