@@ -45,6 +45,13 @@
 #define MM_REG_STAT_SLOTS_COLD    0x120u
 #define MM_REG_STAT_SLOTS_GC      0x124u
 #define MM_REG_STAT_SLOTS_MAP     0x128u
+#define MM_REG_STAT_ERASES        0x12Cu
+#define MM_REG_STAT_GC_VICTIMS    0x130u
+#define MM_REG_STAT_MAP_VICTIMS   0x134u
+#define MM_REG_STAT_WEAR_SWAPS    0x138u
+#define MM_REG_STAT_RELOCATED     0x13Cu
+#define MM_REG_STAT_LOST_SWAPS    0x140u
+#define MM_REG_STAT_MAP_RESERVE_OPENS 0x144u
 
 /* ID */
 #define MM_ID_VALUE               0x4D4D0001u

@@ -116,6 +116,20 @@ module mm_csr
     output logic    dram_alloc_b_valid,
     output dram_b_t dram_alloc_b,
 
+    input  logic    gc_dram_ar_valid,
+    output logic    gc_dram_ar_ready,
+    input  dram_a_t gc_dram_ar,
+    output logic    dram_gc_r_valid,
+    output dram_r_t dram_gc_r,
+    input  logic    gc_dram_aw_valid,
+    output logic    gc_dram_aw_ready,
+    input  dram_a_t gc_dram_aw,
+    input  logic    gc_dram_w_valid,
+    output logic    gc_dram_w_ready,
+    input  dram_w_t gc_dram_w,
+    output logic    dram_gc_b_valid,
+    output dram_b_t dram_gc_b,
+
     output cfg_t cfg,
     output logic csr_all_ready,
 
@@ -129,6 +143,7 @@ module mm_csr
     input stat_t mshr_csr_stat,
     input stat_t alloc_csr_stat,
     input stat_t sched_csr_stat,
+    input gc_stat_t gc_csr_stat,
 
     input irq_event_t cmd_csr_irq,
     input irq_event_t mshr_csr_irq,
@@ -142,11 +157,12 @@ module mm_csr
     input logic blk_csr_init_done,
     input logic alloc_csr_init_done,
     input logic sched_csr_init_done,
+    input logic gc_csr_init_done,
 
     input logic [MM_SB_W:0] blk_csr_free_count
 );
 
-  localparam int unsigned CLIENTS = 5;
+  localparam int unsigned CLIENTS = 6;
 
   logic    [CLIENTS-1:0] ar_valid;
   logic    [CLIENTS-1:0] ar_ready;
@@ -233,6 +249,20 @@ module mm_csr
   assign dram_alloc_b_valid = b_valid[MM_CLIENT_ALLOC];
   assign dram_alloc_b = b;
 
+  assign ar_valid[MM_CLIENT_GC] = gc_dram_ar_valid;
+  assign gc_dram_ar_ready = ar_ready[MM_CLIENT_GC];
+  assign ar[MM_CLIENT_GC] = gc_dram_ar;
+  assign dram_gc_r_valid = r_valid[MM_CLIENT_GC];
+  assign dram_gc_r = r;
+  assign aw_valid[MM_CLIENT_GC] = gc_dram_aw_valid;
+  assign gc_dram_aw_ready = aw_ready[MM_CLIENT_GC];
+  assign aw[MM_CLIENT_GC] = gc_dram_aw;
+  assign w_valid[MM_CLIENT_GC] = gc_dram_w_valid;
+  assign gc_dram_w_ready = w_ready[MM_CLIENT_GC];
+  assign w[MM_CLIENT_GC] = gc_dram_w;
+  assign dram_gc_b_valid = b_valid[MM_CLIENT_GC];
+  assign dram_gc_b = b;
+
   // DRAM ARBITER
   mm_csr_dram #(
       .CLIENTS(CLIENTS)
@@ -307,11 +337,13 @@ module mm_csr
       .mshr_csr_stat(mshr_csr_stat),
       .alloc_csr_stat(alloc_csr_stat),
       .sched_csr_stat(sched_csr_stat),
+      .gc_csr_stat(gc_csr_stat),
       .cmd_csr_irq(cmd_csr_irq),
       .mshr_csr_irq(mshr_csr_irq),
       .blk_csr_irq(blk_csr_irq),
       .sched_csr_irq(sched_csr_irq),
       .init_done({
+        gc_csr_init_done,
         sched_csr_init_done,
         alloc_csr_init_done,
         blk_csr_init_done,

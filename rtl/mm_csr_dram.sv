@@ -2,7 +2,7 @@
 module mm_csr_dram
   import mm_pkg::*;
 #(
-    parameter int unsigned CLIENTS = 5,
+    parameter int unsigned CLIENTS = 6,
     localparam int unsigned CLIENT_INDEX_W = (CLIENTS > 1) ? $clog2(CLIENTS) : 1
 ) (
     input logic clk,
@@ -76,7 +76,9 @@ module mm_csr_dram
       MM_CLIENT_MSHR: return READS_W'(MM_READS_MSHR);
       MM_CLIENT_GTD: return READS_W'(MM_READS_GTD);
       MM_CLIENT_BLK: return READS_W'(MM_READS_BLK);
-      default: return READS_W'(MM_READS_ALLOC);
+      MM_CLIENT_ALLOC: return READS_W'(MM_READS_ALLOC);
+      MM_CLIENT_GC: return READS_W'(MM_READS_GC);
+      default: return '0;
     endcase
   endfunction
 

@@ -31,6 +31,7 @@ module mm_csr_regs
     input stat_t mshr_csr_stat,
     input stat_t alloc_csr_stat,
     input stat_t sched_csr_stat,
+    input gc_stat_t gc_csr_stat,
 
     input irq_event_t cmd_csr_irq,
     input irq_event_t mshr_csr_irq,
@@ -38,7 +39,7 @@ module mm_csr_regs
     input irq_event_t sched_csr_irq,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input logic [6:0] init_done,
+    input logic [7:0] init_done,
     input logic [MM_SB_W:0] blk_csr_free_count
 );
 
@@ -64,7 +65,7 @@ module mm_csr_regs
 
   localparam logic [31:0] BLOCK_ID = 32'h4D4D_0001;
   localparam int unsigned BASES = 7;
-  localparam int unsigned STATS = 11;
+  localparam int unsigned STATS = 18;
   localparam int unsigned IRQS = 5;
 
   // Statistics counter order, matching their addresses
@@ -76,6 +77,13 @@ module mm_csr_regs
   localparam int unsigned STAT_PROGRAMS = 5;
   localparam int unsigned STAT_FLASH_READS = 6;
   localparam int unsigned STAT_SLOTS_HOT = 7;
+  localparam int unsigned STAT_ERASES = 11;
+  localparam int unsigned STAT_GC_VICTIMS = 12;
+  localparam int unsigned STAT_MAP_VICTIMS = 13;
+  localparam int unsigned STAT_WEAR_SWAPS = 14;
+  localparam int unsigned STAT_RELOCATED = 15;
+  localparam int unsigned STAT_LOST_SWAPS = 16;
+  localparam int unsigned STAT_MAP_RESERVE_OPENS = 17;
 
   // Interrupt bits
   localparam int unsigned IRQ_POOL_EMPTY = 0;
@@ -340,6 +348,13 @@ module mm_csr_regs
     stat_add[STAT_WRITEBACKS] = 32'(mshr_csr_stat.writeback);
     stat_add[STAT_PROGRAMS] = 32'(alloc_csr_stat.programmed);
     stat_add[STAT_FLASH_READS] = 32'(sched_csr_stat.flash_read);
+    stat_add[STAT_ERASES] = 32'(gc_csr_stat.erase);
+    stat_add[STAT_GC_VICTIMS] = 32'(gc_csr_stat.victim);
+    stat_add[STAT_MAP_VICTIMS] = 32'(gc_csr_stat.map_victim);
+    stat_add[STAT_WEAR_SWAPS] = 32'(gc_csr_stat.wear_swap);
+    stat_add[STAT_RELOCATED] = 32'(gc_csr_stat.relocated);
+    stat_add[STAT_LOST_SWAPS] = 32'(gc_csr_stat.lost_swap);
+    stat_add[STAT_MAP_RESERVE_OPENS] = 32'(gc_csr_stat.map_reserve_open);
     if (alloc_csr_stat.programmed) begin
       stat_add[STAT_SLOTS_HOT+32'(alloc_csr_stat.slots_stream)] = 32'(alloc_csr_stat.slots);
     end

@@ -68,7 +68,7 @@ package mm_pkg;
   localparam int unsigned MM_READS_MSHR = 8;
   localparam int unsigned MM_READS_GTD = 8;
   localparam int unsigned MM_READS_BLK = 8;
-  localparam int unsigned MM_READS_ALLOC = 8;
+  localparam int unsigned MM_READS_ALLOC = 0;
   localparam int unsigned MM_READS_GC = 8;
 
   // REQUESTER CREDITS TOWARD mm_xlt

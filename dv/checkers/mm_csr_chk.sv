@@ -2,7 +2,7 @@
 module mm_csr_chk
   import mm_pkg::*;
 #(
-    parameter int unsigned CLIENTS = 5
+    parameter int unsigned CLIENTS = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,7 +42,7 @@ module mm_csr_chk
     input logic s_apb_penable,
     input logic s_apb_pready,
     input logic csr_all_ready,
-    input logic [6:0] init_done,
+    input logic [7:0] init_done,
     input logic format_busy_q,
     input logic [7:0] design_reads[CLIENTS]  // the arbiter's own per-client read counts
 );
@@ -59,7 +59,9 @@ module mm_csr_chk
       MM_CLIENT_MSHR: return MM_READS_MSHR;
       MM_CLIENT_GTD: return MM_READS_GTD;
       MM_CLIENT_BLK: return MM_READS_BLK;
-      default: return MM_READS_ALLOC;
+      MM_CLIENT_ALLOC: return MM_READS_ALLOC;
+      MM_CLIENT_GC: return MM_READS_GC;
+      default: return 0;
     endcase
   endfunction
 
@@ -126,6 +128,14 @@ module mm_csr_chk
   ) && $onehot0(
       w_ready
   ));
+
+  // A client with no read budget is never granted a read
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_no_budget
+    if (read_budget(client) == 0) begin : g_zero
+      zero_budget_never_granted :
+      assert property (@(posedge clk) disable iff (!rst_n) !ar_ready[client]);
+    end
+  end
 
   one_return_per_channel :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(r_valid) && $onehot0(b_valid));

@@ -2,7 +2,8 @@
 module tb_csr;
   import mm_pkg::*;
 
-  localparam int CLIENTS = 5;
+  localparam int CLIENTS = 6;
+  localparam int STATS = 18;
 
   import "DPI-C" function longint mm_header_value(input string name);
 
@@ -76,11 +77,12 @@ module tb_csr;
   stat_t mshr_csr_stat;
   stat_t alloc_csr_stat;
   stat_t sched_csr_stat;
+  gc_stat_t gc_csr_stat;
   irq_event_t cmd_csr_irq;
   irq_event_t mshr_csr_irq;
   irq_event_t blk_csr_irq;
   irq_event_t sched_csr_irq;
-  logic [6:0] init_done;
+  logic [7:0] init_done;
   logic [MM_SB_W:0] blk_csr_free_count;
 
   mm_csr u_dut (
@@ -189,6 +191,19 @@ module tb_csr;
       .alloc_dram_w       (w[MM_CLIENT_ALLOC]),
       .dram_alloc_b_valid (b_valid[MM_CLIENT_ALLOC]),
       .dram_alloc_b       (b[MM_CLIENT_ALLOC]),
+      .gc_dram_ar_valid   (ar_valid[MM_CLIENT_GC]),
+      .gc_dram_ar_ready   (ar_ready[MM_CLIENT_GC]),
+      .gc_dram_ar         (ar[MM_CLIENT_GC]),
+      .dram_gc_r_valid    (r_valid[MM_CLIENT_GC]),
+      .dram_gc_r          (r[MM_CLIENT_GC]),
+      .gc_dram_aw_valid   (aw_valid[MM_CLIENT_GC]),
+      .gc_dram_aw_ready   (aw_ready[MM_CLIENT_GC]),
+      .gc_dram_aw         (aw[MM_CLIENT_GC]),
+      .gc_dram_w_valid    (w_valid[MM_CLIENT_GC]),
+      .gc_dram_w_ready    (w_ready[MM_CLIENT_GC]),
+      .gc_dram_w          (w[MM_CLIENT_GC]),
+      .dram_gc_b_valid    (b_valid[MM_CLIENT_GC]),
+      .dram_gc_b          (b[MM_CLIENT_GC]),
       .cfg                (cfg),
       .csr_all_ready      (csr_all_ready),
       .csr_gtd_format     (csr_gtd_format),
@@ -200,6 +215,7 @@ module tb_csr;
       .mshr_csr_stat      (mshr_csr_stat),
       .alloc_csr_stat     (alloc_csr_stat),
       .sched_csr_stat     (sched_csr_stat),
+      .gc_csr_stat        (gc_csr_stat),
       .cmd_csr_irq        (cmd_csr_irq),
       .mshr_csr_irq       (mshr_csr_irq),
       .blk_csr_irq        (blk_csr_irq),
@@ -211,6 +227,7 @@ module tb_csr;
       .blk_csr_init_done  (init_done[4]),
       .alloc_csr_init_done(init_done[5]),
       .sched_csr_init_done(init_done[6]),
+      .gc_csr_init_done   (init_done[7]),
       .blk_csr_free_count (blk_csr_free_count)
   );
 
@@ -233,7 +250,9 @@ module tb_csr;
       MM_CLIENT_MSHR: return MM_READS_MSHR;
       MM_CLIENT_GTD: return MM_READS_GTD;
       MM_CLIENT_BLK: return MM_READS_BLK;
-      default: return MM_READS_ALLOC;
+      MM_CLIENT_ALLOC: return MM_READS_ALLOC;
+      MM_CLIENT_GC: return MM_READS_GC;
+      default: return 0;
     endcase
   endfunction
 
@@ -621,7 +640,7 @@ module tb_csr;
   } register_t;
 
   register_t registers[$];
-  logic [11:0] unmapped[7] = '{12'h01C, 12'h07C, 12'h0FC, 12'h12C, 12'hFFC, 12'h002, 12'h021};
+  logic [11:0] unmapped[7] = '{12'h01C, 12'h07C, 12'h0FC, 12'h148, 12'hFFC, 12'h002, 12'h021};
   longint stat_expect[int];
   int format_pulses_gtd;
   int format_pulses_blk;
@@ -634,7 +653,7 @@ module tb_csr;
 
   function automatic void build_table();
     string bases[7] = '{"CACHE", "DIR", "BLK", "SUMMARY", "GC", "JOURNAL", "WB"};
-    string stats[11] = '{
+    string stats[STATS] = '{
         "COMMANDS",
         "PAGE_OPS",
         "MAP_HITS",
@@ -645,7 +664,14 @@ module tb_csr;
         "SLOTS_HOT",
         "SLOTS_COLD",
         "SLOTS_GC",
-        "SLOTS_MAP"
+        "SLOTS_MAP",
+        "ERASES",
+        "GC_VICTIMS",
+        "MAP_VICTIMS",
+        "WEAR_SWAPS",
+        "RELOCATED",
+        "LOST_SWAPS",
+        "MAP_RESERVE_OPENS"
     };
     add_register("ID", 'h000, ACCESS_RO, 'h4D4D_0001, 0);
     add_register("STATUS", 'h008, ACCESS_RO, 0, 0);
@@ -666,7 +692,7 @@ module tb_csr;
     add_register("DIE_CAP", 'h070, ACCESS_RW, 2, 'hF);
     add_register("WEAR_THRESHOLD", 'h074, ACCESS_RW, 64, 'hFFFF);
     add_register("CACHE_LIMIT", 'h078, ACCESS_RW, 'h1F10, 'h1F1F);
-    for (int stat = 0; stat < 11; stat++) begin
+    for (int stat = 0; stat < STATS; stat++) begin
       add_register({"STAT_", stats[stat]}, 'h100 + stat * 4, ACCESS_CLEAR, 0, 0);
     end
   endfunction
@@ -832,6 +858,10 @@ module tb_csr;
 
     // Format, status and ready
     expect_read(12'(header_offset("STATUS")), 0, "status before init");
+    init_done = 8'h7F;
+    expect_read(12'(header_offset("STATUS")), 0, "status without the GC sweep");
+    init_done = 8'h80;
+    expect_read(12'(header_offset("STATUS")), 0, "status with the GC sweep only");
     init_done = '1;
     expect_read(12'(header_offset("STATUS")), 32'h1, "status after init");
     apb_write(12'(header_offset("CTRL")), 32'h2, error);
@@ -874,7 +904,7 @@ module tb_csr;
     foreach (registers[index]) begin
       if (registers[index].access == ACCESS_CLEAR && first < 0) first = index;
     end
-    for (int index = 0; index < 11; index++) stat_expect[first+index] = 0;
+    for (int index = 0; index < STATS; index++) stat_expect[first+index] = 0;
     for (int round = 0; round < rounds; round++) begin
       stream_e stream = stream_e'($urandom_range(3, 0));
       int slots = $urandom_range(16, 0);
@@ -884,6 +914,7 @@ module tb_csr;
       mshr_csr_stat = '0;
       alloc_csr_stat = '0;
       sched_csr_stat = '0;
+      gc_csr_stat = '0;
       cmd_csr_stat.command = chance(50);
       cmd_csr_stat.page_op = chance(50);
       xlt_csr_stat.map_hit = chance(50);
@@ -893,6 +924,13 @@ module tb_csr;
       alloc_csr_stat.slots = 5'(slots);
       alloc_csr_stat.slots_stream = stream;
       sched_csr_stat.flash_read = chance(50);
+      gc_csr_stat.erase = chance(50);
+      gc_csr_stat.victim = chance(50);
+      gc_csr_stat.map_victim = chance(50);
+      gc_csr_stat.wear_swap = chance(50);
+      gc_csr_stat.relocated = chance(50);
+      gc_csr_stat.lost_swap = chance(50);
+      gc_csr_stat.map_reserve_open = chance(50);
       stat_expect[first+0] += cmd_csr_stat.command;
       stat_expect[first+1] += cmd_csr_stat.page_op;
       stat_expect[first+2] += xlt_csr_stat.map_hit;
@@ -901,6 +939,13 @@ module tb_csr;
       stat_expect[first+5] += alloc_csr_stat.programmed;
       stat_expect[first+6] += sched_csr_stat.flash_read;
       if (alloc_csr_stat.programmed) stat_expect[first+7+int'(stream)] += slots;
+      stat_expect[first+11] += gc_csr_stat.erase;
+      stat_expect[first+12] += gc_csr_stat.victim;
+      stat_expect[first+13] += gc_csr_stat.map_victim;
+      stat_expect[first+14] += gc_csr_stat.wear_swap;
+      stat_expect[first+15] += gc_csr_stat.relocated;
+      stat_expect[first+16] += gc_csr_stat.lost_swap;
+      stat_expect[first+17] += gc_csr_stat.map_reserve_open;
     end
     @(negedge clk);
     cmd_csr_stat   = '0;
@@ -908,6 +953,7 @@ module tb_csr;
     mshr_csr_stat  = '0;
     alloc_csr_stat = '0;
     sched_csr_stat = '0;
+    gc_csr_stat    = '0;
   endtask
 
   // DRAM TRAFFIC
@@ -975,15 +1021,18 @@ module tb_csr;
     end
     repeat (20) @(negedge clk);
     $display(
-        "[%0d] %s drained: reads per client %0d %0d %0d %0d %0d, max outstanding %0d %0d %0d %0d %0d total %0d",
+        "[%0d] %s drained: reads per client %0d %0d %0d %0d %0d %0d, max outstanding %0d %0d %0d %0d %0d %0d total %0d",
         cycle, phase, client_reads_done[0], client_reads_done[1], client_reads_done[2],
-        client_reads_done[3], client_reads_done[4], slave_outstanding_max[0],
+        client_reads_done[3], client_reads_done[4], client_reads_done[5], slave_outstanding_max[0],
         slave_outstanding_max[1], slave_outstanding_max[2], slave_outstanding_max[3],
-        slave_outstanding_max[4], slave_total_max);
+        slave_outstanding_max[4], slave_outstanding_max[5], slave_total_max);
   endtask
 
+  // A client without a read budget keeps its request up for good, so it is left out here
   function automatic bit ar_valid_any();
-    for (int client = 0; client < CLIENTS; client++) if (ar_valid[client]) return 1'b1;
+    for (int client = 0; client < CLIENTS; client++) begin
+      if (ar_valid[client] && read_budget(client) != 0) return 1'b1;
+    end
     return 1'b0;
   endfunction
 
@@ -1040,9 +1089,48 @@ module tb_csr;
     repeat (cycles) @(negedge clk);
     drain_dram("saturate");
     for (int client = 0; client < CLIENTS; client++) begin
-      if (client_reads_done[client] == 0 || client_writes_done[client] == 0) begin
+      if ((read_budget(
+              client
+          ) != 0 && client_reads_done[client] == 0) || client_writes_done[client] == 0) begin
         fail($sformatf("client %0d starved", client));
       end
+      if (read_budget(client) == 0 && (client_reads_done[client] != 0 || !ar_valid[client])) begin
+        fail($sformatf("client %0d has no read budget, but its read went out", client));
+      end
+    end
+  endtask
+
+  task automatic test_gc_client();
+    $display("[%0d] GC client reads up to its budget and writes, allocator read held", cycle);
+    slave_ar_pct = 100;
+    slave_r_pct = 100;
+    slave_aw_pct = 80;
+    slave_w_pct = 80;
+    slave_latency_min = 100;
+    slave_latency_max = 200;
+    client_read_len_max = 3;
+    client_read_pct[MM_CLIENT_GC] = 100;
+    client_write_pct[MM_CLIENT_GC] = 50;
+    client_burst_max[MM_CLIENT_GC] = 15;
+    client_read_pct[MM_CLIENT_ALLOC] = 100;
+    repeat (4000) @(negedge clk);
+    if (slave_outstanding_max[MM_CLIENT_GC] != MM_READS_GC) begin
+      fail($sformatf(
+           "GC client peaked at %0d reads, budget %0d",
+           slave_outstanding_max[MM_CLIENT_GC],
+           MM_READS_GC
+           ));
+    end
+    if (MM_READS_ALLOC != 0) fail("allocator read budget is not zero");
+    if (!ar_valid[MM_CLIENT_ALLOC] || slave_outstanding_max[MM_CLIENT_ALLOC] != 0 ||
+        client_reads_done[MM_CLIENT_ALLOC] != 0) begin
+      fail("allocator read granted without a budget");
+    end
+    drain_dram("GC client");
+    $display("[%0d] GC client: %0d reads, %0d writes", cycle, client_reads_done[MM_CLIENT_GC],
+             client_writes_done[MM_CLIENT_GC]);
+    if (client_reads_done[MM_CLIENT_GC] < 50 || client_writes_done[MM_CLIENT_GC] < 20) begin
+      fail("GC client traffic did not complete");
     end
   endtask
 
@@ -1154,6 +1242,7 @@ module tb_csr;
     mshr_csr_stat = '0;
     alloc_csr_stat = '0;
     sched_csr_stat = '0;
+    gc_csr_stat = '0;
     cmd_csr_irq = '0;
     mshr_csr_irq = '0;
     blk_csr_irq = '0;
@@ -1194,6 +1283,7 @@ module tb_csr;
       "rate": test_xlt_rate();
       "bursts": test_bursts();
       "reset": test_reset_in_burst();
+      "gc_client": test_gc_client();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
