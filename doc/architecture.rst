@@ -233,7 +233,7 @@ The first release connects the units as follows.
      - physical block lookups, and the free-pool count read back
    * - mm_csr
      - all units
-     - configuration, DRAM arbitration for five clients, statistics,
+     - configuration, DRAM arbitration for six clients, statistics,
        interrupt events and sweep-done flags
 
 Where the state lives
@@ -520,10 +520,21 @@ streams take the free superblock with the lowest erase count.
 mm_sched shares the program and erase slots of each die between host programs
 and GC work (GC-stream programs and erases) in eighths. Above ``FREE_LOW`` GC
 gets two of eight, down to the midpoint of ``FREE_LOW`` and ``FREE_CRITICAL``
-four, above ``FREE_CRITICAL`` six, and at or below it all eight. The share
-applies only while both kinds wait on the die. Reads of all kinds, map-page
-loads and map-stream programs are not throttled, because both host and GC work
-wait on them (DR-03).
+four, above ``FREE_CRITICAL`` six, and at or below it all eight. The midpoint is
+the sum of the two watermarks shifted right by one, and a free count equal to it
+still gives four. The share applies only while both kinds wait on the die, so a
+kind that waits alone takes every slot. Reads of all kinds, map-page loads and
+map-stream programs are not throttled, because both host and GC work wait on
+them (DR-03).
+
+Each die counts the slots it gave while both kinds waited, modulo eight, and
+slot k goes to GC when k with its three bits reversed is below the share. The
+GC slots are therefore spread over the eight (slots 0 and 4 at a share of two).
+Among GC work an erase goes ahead of a GC-stream program. Host reads and GC
+reads of one die take turns while both wait, and map-page loads go ahead of
+both. An erase is one descriptor beat for all planes of its mask, each with the
+physical block of page 0 from mm_blk, and its status returns to mm_gc with the
+fail mask. An erase fail also raises the erase-fail interrupt.
 
 Ordering rules
 ==============
@@ -599,8 +610,9 @@ mm_blk is almost full, with room left for what is already in the pipeline.
 
 The AXI read data and write response channels are always ready. The DRAM read
 budget of 128 is split between the clients (96 for mm_xlt, 8 each for mm_mshr,
-mm_gtd, mm_blk and mm_alloc). Flash status is always accepted, because mm_sched
-keeps a context for each operation it issued.
+mm_gtd, mm_blk and mm_gc). mm_alloc reads no DRAM and has no read budget.
+Flash status is always accepted, because mm_sched keeps a context for each
+operation it issued.
 
 Free-pool reserves
 ==================

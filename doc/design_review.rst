@@ -50,9 +50,10 @@ yet names the test planned for it.
      - hang
      - Only program and erase slots are throttled. Reads of all kinds, map
        loads and map-stream programs are not.
-     - not built yet, planned test: ``top/gc_critical_watermark_misses`` (pool
-       held at the critical watermark with host misses outstanding, under a
-       cycle watchdog)
+     - The throttle is built in mm_sched and covered at the unit level by
+       ``sched/throttle_levels_default`` and ``sched/throttle_levels_small``.
+       Planned test: ``top/gc_critical_watermark_misses`` (pool held at the
+       critical watermark with host misses outstanding, under a cycle watchdog)
    * - DR-04
      - Page M is written back as image A, a host write re-dirties it, and a
        threshold or checkpoint starts a second write-back with image B. B

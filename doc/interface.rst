@@ -486,9 +486,13 @@ OKAY, and the behaviour on an error response is not specified.
      - 8
    * - mm_alloc
      - 4
+     - 0
+   * - mm_gc
+     - 5
      - 8
 
-Indexes 5 (mm_gc) and 6 (mm_ckpt) are kept for the later releases.
+A client with a budget of 0 is never granted a read. Index 6 (mm_ckpt) is kept
+for the third release.
 
 DRAM layouts
 ============

@@ -15,10 +15,13 @@ Not built
 
    * - Item
      - Reason
-   * - Garbage collection and wear leveling (mm_gc, GC throttling in mm_sched,
-       erase, location epochs of rule 6)
+   * - Garbage collection and wear leveling (mm_gc, erase, location epochs of
+       rule 6)
      - Second release. Until then the drive fills and host writes wait with the
        pool-empty interrupt raised. The epoch field is carried but always 0.
+       mm_sched already takes GC reads and erases and throttles GC work, and
+       mm_csr serves DRAM client 5 and the GC counters, but ``mm_top`` does not
+       connect those ports yet, so they are tested in the unit benches only.
    * - Failure handling (program fail and erase fail with retire and replay,
        uncorrectable GC reads)
      - Third release. A program or erase fail is only counted and raised as an

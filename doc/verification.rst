@@ -50,13 +50,15 @@ Benches
      - mm_alloc: program packing, summaries, padding, compare-and-swap and
        release order.
    * - ``sched``
-     - mm_sched: per-die queues, read priority, die cap, descriptor build and
-       status routing.
+     - mm_sched: per-die queues, read priority, turns of host and GC reads, die
+       cap, the GC throttle, descriptor build for reads, programs and erases,
+       and status routing.
    * - ``cmd``
      - mm_cmd: command split, credits, completion descriptors, errors and flush
        order.
    * - ``csr``
-     - mm_csr: registers, interrupts, statistics and the DRAM arbiter.
+     - mm_csr: registers, interrupts, statistics and the DRAM arbiter with its
+       six clients, including the zero read budget of mm_alloc.
    * - ``common_blocks``
      - FIFO, skid buffer, arbiter, credit counter, priority encoder and the two
        RAM wrappers.
@@ -424,6 +426,78 @@ median, with at least 200 misses in flight.
   figure is the peak over the run. The test also prints the number of whole-page
   map reads the flash model served during the run.
 
+GC throttle
+-----------
+
+The share of GC work in the program and erase slots of a die is measured in the
+unit bench by ``sched/throttle_levels_default`` and
+``sched/throttle_levels_small`` (``make test``). The expected share comes from
+the watermark rule of the architecture, coded again in the bench.
+
+- Watermarks: ``FREE_LOW`` 40 and ``FREE_CRITICAL`` 8, so the midpoint is 24.
+- Eight phases of 10,000 cycles at the default geometry and 6,000 at the small
+  one, with free counts of 100, 40, 24, 23, 9, 8, 8 and 100.
+- Four dies take all programs and erases. In phases 0 to 5 the bench keeps
+  eight host programs (hot and cold streams) and eight GC operations (GC-stream
+  programs and erases) waiting on each of them. Phase 5 adds map-stream
+  programs. Phase 6 offers host programs only and phase 7 GC work only. Host and
+  GC reads are offered on 5% of cycles each in every phase.
+- Counted: programs and erases whose block request leaves from 300 cycles after
+  the phase starts to its end. A one-kind phase counts from the cycle the other
+  kind has drained.
+- Pass: in a phase with both kinds, GC takes its share of the counted slots
+  within 4 slots plus 2% of them, and at the critical level no host program
+  goes at all. A map program is issued in phase 5, and no read waits more than
+  500 cycles from acceptance to issue. A kind offered alone takes every slot,
+  at no less than 0.6 times the mean slot rate of the phases with both kinds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 35 35
+
+   * - Free count
+     - GC share
+     - Host and GC slots, default geometry
+     - Host and GC slots, small geometry
+   * - 100
+     - 2/8
+     - 148 and 52
+     - 215 and 71
+   * - 40
+     - 4/8
+     - 114 and 113
+     - 149 and 149
+   * - 24
+     - 4/8
+     - 107 and 106
+     - 150 and 150
+   * - 23
+     - 6/8
+     - 60 and 178
+     - 76 and 233
+   * - 9
+     - 6/8
+     - 63 and 189
+     - 74 and 221
+   * - 8, with map programs
+     - 8/8
+     - 0 and 157
+     - 0 and 282
+   * - 8, host only
+     - 8/8
+     - 188 and 0
+     - 191 and 0
+   * - 100, GC only
+     - 2/8
+     - 0 and 204
+     - 0 and 178
+
+The sched and csr benches were run in full on this RTL with
+``scripts/run_tests.py --bench sched --bench csr``, and ``make lint`` and
+``make elab`` were run on the ``sched``, ``sched_small`` and ``csr`` builds
+only. The other benches and builds were not run, because ``mm_top`` does not
+yet connect the GC ports of mm_sched and mm_csr.
+
 Design-review findings
 ======================
 
@@ -441,7 +515,8 @@ Design-review findings
      - ``top/gc_map_superblock_load_race`` (planned)
      - second
    * - DR-03
-     - ``top/gc_critical_watermark_misses`` (planned)
+     - ``sched/throttle_levels_default``, ``sched/throttle_levels_small``,
+       ``top/gc_critical_watermark_misses`` (planned)
      - second
    * - DR-04
      - ``top/writeback_redirty``, ``xlt_mshr/writeback_redirty_evict``
