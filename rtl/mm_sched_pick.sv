@@ -37,7 +37,7 @@ module mm_sched_pick
 
   // GC SHARE
   // The watermarks and the free count are registered first, so the midpoint add and the
-  // compares sit in separate stages. The share follows the free count three cycles late.
+  // compares sit in separate stages. The share follows the free count two cycles late.
   logic [  MM_SB_W:0] free_count_q;
   logic [  MM_SB_W:0] free_low_q;
   logic [  MM_SB_W:0] free_critical_q;
