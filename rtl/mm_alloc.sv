@@ -29,12 +29,21 @@ module mm_alloc
     output wb_release_t alloc_xlt_release,
 
     // MAP WRITE-BACK
-    input  logic         mshr_alloc_wb_valid,
-    output logic         mshr_alloc_wb_ready,
-    input  map_wb_t      mshr_alloc_wb,
-    output logic         alloc_gtd_update_valid,
-    input  logic         alloc_gtd_update_ready,
-    output map_wb_done_t alloc_gtd_update,
+    input  logic        mshr_alloc_wb_valid,
+    output logic        mshr_alloc_wb_ready,
+    input  map_wb_t     mshr_alloc_wb,
+    output logic        alloc_gtd_update_valid,
+    input  logic        alloc_gtd_update_ready,
+    output map_update_t alloc_gtd_update,
+    input  logic        gtd_alloc_update_done_valid,
+
+    // RELOCATION
+    input  logic          gc_alloc_page_valid,
+    output logic          gc_alloc_page_ready,
+    input  gc_page_t      gc_alloc_page,
+    output logic          alloc_gc_done_valid,
+    output gc_page_done_t alloc_gc_done,
+    input  logic          gc_alloc_map_hold,
 
     // SCHEDULER
     output logic           alloc_sched_prog_valid,
@@ -95,6 +104,7 @@ module mm_alloc
   localparam int unsigned TIMER_W = 16;
   localparam int unsigned OUTSTANDING_W = MM_PROG_W + 1;
   localparam int unsigned MAP_RESERVE = 4;  // program entries only the map stream may take
+  localparam int unsigned UPDATES_W = 16;  // directory updates accepted and not finished
   localparam int unsigned INPUT_DEPTH = MM_ALLOC_CREDITS;
   localparam int unsigned INPUT_COUNT_W = $clog2(INPUT_DEPTH + 1);
   localparam logic [FILL_W-1:0] FULL = FILL_W'(UNIT_SLOTS);
@@ -267,7 +277,7 @@ module mm_alloc
   assign queues_room = issue_in_ready && summary_in_ready;
 
   // ACTION CHOICE
-  // One action per cycle, in this order: a pad, a summary unit, a map page, a host page.
+  // One action per cycle, in this order: a pad, a summary unit, a map page, a GC slot, a host page.
   logic    [STREAMS-1:0] pad_due;
   logic    [STREAMS-1:0] summary_due;
   logic                  act_pad;
@@ -276,10 +286,17 @@ module mm_alloc
   stream_e               host_stream;
   logic                  host_stream_ok;
   logic                  map_completes;
+  logic                  gc_completes;
   logic                  host_completes;
+  logic                  map_relocate_valid;
+  logic                  map_writeback_valid;
+  logic                  gc_data_valid;
   logic                  map_can;
+  logic                  gc_can;
   logic                  host_can;
   logic                  act_map;
+  logic                  act_relocate;
+  logic                  act_gc;
   logic                  act_host;
 
   always_comb begin
@@ -317,18 +334,31 @@ module mm_alloc
   assign host_stream_ok = (host_stream == STREAM_HOT) || (host_stream == STREAM_COLD);
 
   assign map_completes = (fill_q[STREAM_MAP] + FILL_W'(MM_SLOTS_PER_PAGE)) == FULL;
+  assign gc_completes = (fill_q[STREAM_GC] + FILL_W'(1)) == FULL;
   assign host_completes = (fill_q[host_stream] + FILL_W'(1)) == FULL;
+
+  // A map relocation goes ahead of a write-back, and the hold stops write-backs only
+  assign map_relocate_valid = gc_alloc_page_valid && gc_alloc_page.map;
+  assign map_writeback_valid = mshr_alloc_wb_valid && !gc_alloc_map_hold;
+  assign gc_data_valid = gc_alloc_page_valid && !gc_alloc_page.map;
 
   assign map_can = (state_q[STREAM_MAP] == STATE_OPEN) &&
       ((fill_q[STREAM_MAP] != '0) || spare_valid) && (!map_completes || queues_room);
+  assign gc_can = (state_q[STREAM_GC] == STATE_OPEN) &&
+      ((fill_q[STREAM_GC] != '0) || (spare_valid && host_may_take)) &&
+      (!gc_completes || queues_room);
   assign host_can = host_stream_ok && (state_q[host_stream] == STATE_OPEN) &&
       ((fill_q[host_stream] != '0) || (spare_valid && host_may_take)) &&
       (!host_completes || queues_room);
 
-  assign act_map = !act_pad && !act_summary && mshr_alloc_wb_valid && map_can;
-  assign act_host = !act_pad && !act_summary && !act_map && input_valid && host_can;
+  assign act_map = !act_pad && !act_summary && (map_relocate_valid || map_writeback_valid) &&
+      map_can;
+  assign act_relocate = act_map && map_relocate_valid;
+  assign act_gc = !act_pad && !act_summary && !act_map && gc_data_valid && gc_can;
+  assign act_host = !act_pad && !act_summary && !act_map && !act_gc && input_valid && host_can;
 
-  assign mshr_alloc_wb_ready = act_map;
+  assign mshr_alloc_wb_ready = act_map && !map_relocate_valid;
+  assign gc_alloc_page_ready = act_relocate || act_gc;
   assign input_pop = act_host;
 
   // SLOT PLACEMENT
@@ -340,20 +370,32 @@ module mm_alloc
   logic                          place_completes;
   prog_id_t                      place_prog;
   alloc_slot_t                   place_record;
+  logic                          place_relocate;
+  ppa_t                          place_old_ppa;
   logic        [           31:0] place_id;
   logic                          slot_write;
   logic        [SLOT_ADDR_W-1:0] slot_write_addr;
 
-  assign place = act_map || act_host;
-  assign place_stream = act_map ? STREAM_MAP : host_stream;
+  assign place = act_map || act_gc || act_host;
+  assign place_stream = act_map ? STREAM_MAP : (act_gc ? STREAM_GC : host_stream);
   assign place_fill = fill_q[place_stream];
   assign place_fill_next = place_fill + (act_map ? FILL_W'(MM_SLOTS_PER_PAGE) : FILL_W'(1));
   assign place_new_unit = place_fill == '0;
   assign place_completes = place && (place_fill_next == FULL);
   assign place_prog = place_new_unit ? spare : prog_q[place_stream];
 
+  // A relocated page keeps its own version and names its first GC buffer frame in aux
+  assign place_relocate = act_relocate || act_gc;
+  assign place_old_ppa = gc_alloc_page.old_ppa;
+
   always_comb begin
-    if (act_map) begin
+    if (place_relocate) begin
+      place_record = '{
+          id: gc_alloc_page.id,
+          version: gc_alloc_page.version,
+          aux: MM_WB_SLOT_W'(gc_alloc_page.frame)
+      };
+    end else if (act_map) begin
       place_record = '{
           id: MM_LPN_W'(mshr_alloc_wb.mpn),
           version: map_sequence_q,
@@ -477,7 +519,8 @@ module mm_alloc
     demand = '0;
     demand[STREAM_HOT] = input_valid && (host_stream == STREAM_HOT);
     demand[STREAM_COLD] = input_valid && (host_stream == STREAM_COLD);
-    demand[STREAM_MAP] = mshr_alloc_wb_valid;
+    demand[STREAM_GC] = gc_data_valid;
+    demand[STREAM_MAP] = map_relocate_valid || map_writeback_valid;
   end
 
   // The map stream asks first, because write-backs are what unblock everything else
@@ -513,11 +556,30 @@ module mm_alloc
   assign alloc_blk_take_valid = take_valid_q;
   assign alloc_blk_take = take_stream_q;
 
+  // A data program retires only after the answers to all its compare-and-swaps, and a map program
+  // once its directory updates are accepted. The map stream therefore also waits until mm_gtd
+  // has finished every update it accepted, because the superblock must not become a GC candidate
+  // while a directory entry can still move into it (DR-16).
+  logic [UPDATES_W-1:0] updates_pending_q;
+  logic                 update_sent;
+
+  assign update_sent = alloc_gtd_update_valid && alloc_gtd_update_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      updates_pending_q <= '0;
+    end else if (update_sent != gtd_alloc_update_done_valid) begin
+      updates_pending_q <= update_sent ? updates_pending_q + UPDATES_W'(1) :
+          updates_pending_q - UPDATES_W'(1);
+    end
+  end
+
   always_comb begin
     close_go   = 1'b0;
     close_pick = '0;
     for (int stream = STREAMS - 1; stream >= 0; stream--) begin
-      if ((state_q[stream] == STATE_DRAIN) && (outstanding_q[stream] == '0)) begin
+      if ((state_q[stream] == STATE_DRAIN) && (outstanding_q[stream] == '0) &&
+          ((stream != int'(STREAM_MAP)) || (updates_pending_q == '0))) begin
         close_go   = 1'b1;
         close_pick = 2'(stream);
       end
@@ -638,8 +700,8 @@ module mm_alloc
           ids_q[STREAM_MAP][entry] <= place_id;
         end
       end
-    end else if (act_host) begin
-      ids_q[host_stream][place_fill[SLOT_INDEX_W-1:0]] <= place_id;
+    end else if (act_gc || act_host) begin
+      ids_q[place_stream][place_fill[SLOT_INDEX_W-1:0]] <= place_id;
     end
   end
 
@@ -679,12 +741,14 @@ module mm_alloc
     end
   end
 
+  // A flush leaves the GC stream to the pad timeout, because its slots hold no write-buffer slot
+  // that the front end waits for.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pad_request_q <= '0;
     end else begin
       for (int stream = 0; stream < STREAMS; stream++) begin
-        if (flush_trigger) begin
+        if (flush_trigger && (stream != int'(STREAM_GC))) begin
           pad_request_q[stream] <= fill_next_nonzero[stream];
         end else if (finalize && (final_stream == stream_e'(stream))) begin
           pad_request_q[stream] <= 1'b0;
@@ -696,7 +760,7 @@ module mm_alloc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       map_sequence_q <= '0;
-    end else if (act_map) begin
+    end else if (act_map && !act_relocate) begin
       map_sequence_q <= map_sequence_q + version_t'(1);
     end
   end
@@ -816,6 +880,7 @@ module mm_alloc
       .slot_write       (slot_write),
       .slot_write_addr  (slot_write_addr),
       .slot_write_data  (place_record),
+      .slot_write_gc    (place_relocate),
       .unit_write       (unit_write),
       .unit_write_addr  (unit_write_addr),
       .unit_write_data  (unit_write_data),
@@ -838,6 +903,8 @@ module mm_alloc
       .slot_write                 (slot_write),
       .slot_write_addr            (slot_write_addr),
       .slot_write_data            (place_record),
+      .slot_write_gc              (place_relocate),
+      .slot_write_old_ppa         (place_old_ppa),
       .unit_write                 (unit_write),
       .unit_write_addr            (unit_write_addr),
       .unit_write_data            (unit_write_data),
@@ -855,6 +922,8 @@ module mm_alloc
       .alloc_gtd_update_valid     (alloc_gtd_update_valid),
       .alloc_gtd_update_ready     (alloc_gtd_update_ready),
       .alloc_gtd_update           (alloc_gtd_update),
+      .alloc_gc_done_valid        (alloc_gc_done_valid),
+      .alloc_gc_done              (alloc_gc_done),
       .retire_valid               (retire_valid),
       .retire_prog                (retire_prog),
       .retire_stream              (retire_stream)
@@ -865,6 +934,7 @@ module mm_alloc
   assign unused_inputs = ^{alloc_dram_ar_ready, dram_alloc_r_valid, dram_alloc_r, input_ready,
       input_almost_full, issue_count, issue_almost_full, 32'(SUPERBLOCKS), cfg.enable,
       cfg.dir_base, cfg.blk_base, cfg.gc_base, cfg.journal_base, cfg.wb_slots, cfg.cold_pages,
-      cfg.dirty_ways, cfg.free_low, cfg.free_critical, cfg.die_cap, cfg.wear_threshold};
+      cfg.dirty_ways, cfg.free_low, cfg.free_critical, cfg.die_cap, cfg.wear_threshold,
+      cfg.cache_ways, cfg.cache_set_bits};
 
 endmodule

@@ -18,6 +18,7 @@ module mm_alloc_beat
     input logic                          slot_write,
     input logic        [SLOT_ADDR_W-1:0] slot_write_addr,
     input alloc_slot_t                   slot_write_data,
+    input logic                          slot_write_gc,
     input logic                          unit_write,
     input prog_id_t                      unit_write_addr,
     input alloc_unit_t                   unit_write_data,
@@ -43,6 +44,12 @@ module mm_alloc_beat
   localparam int unsigned FIRST_SUMMARY_DIE = DIES - SUMMARY_UNITS;
   localparam int unsigned STREAMS = 4;
   localparam int unsigned FRAME_SHIFT = 12;
+
+  // gc marks a relocated slot or map page, whose aux holds its first GC buffer frame
+  typedef struct packed {
+    alloc_slot_t slot;
+    logic        gc;
+  } beat_slot_t;
 
   // STREAM SUMMARY FRAMES
   logic   [MM_DRAM_ADDR_W-1:0] summary_address[STREAMS];
@@ -70,10 +77,11 @@ module mm_alloc_beat
   // TABLE COPIES FOR THE BEAT PATH
   logic                           slot_read_s0;
   logic        [ SLOT_ADDR_W-1:0] slot_read_addr_s0;
-  alloc_slot_t                    slot_s1;
+  beat_slot_t                     slot_s1;
   alloc_unit_t                    unit_s1;
   alloc_kind_e                    kind_s0;
   logic        [SLOT_INDEX_W-1:0] slot_index_s0;
+  beat_slot_t                     slot_write_entry;
 
   assign slot_read_s0 = beat_request;
   assign kind_s0 = prog_kind[beat_request_data.prog];
@@ -87,10 +95,11 @@ module mm_alloc_beat
   end
 
   assign slot_read_addr_s0 = {beat_request_data.prog, slot_index_s0};
+  assign slot_write_entry  = '{slot: slot_write_data, gc: slot_write_gc};
 
   mm_ram_1r1w #(
       .DEPTH(MM_PROGRAMS * UNIT_SLOTS),
-      .WIDTH($bits(alloc_slot_t))
+      .WIDTH($bits(beat_slot_t))
   ) u_slot_ram (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -99,7 +108,7 @@ module mm_alloc_beat
       .rd_data(slot_s1),
       .wr_en  (slot_write),
       .wr_addr(slot_write_addr),
-      .wr_data(slot_write_data)
+      .wr_data(slot_write_entry)
   );
 
   mm_ram_1r1w #(
@@ -154,10 +163,15 @@ module mm_alloc_beat
     if (!pad_s1) begin
       case (kind_s1)
         ALLOC_KIND_MAP: begin
-          token_s1 = '{kind: TOKEN_MAP, id: slot_s1.id, version: slot_s1.version};
-          base_s1 = cache_base[MM_DRAM_ADDR_W-1:FRAME_SHIFT];
-          offset_s1 = (frame_t'(slot_s1.aux[MM_CSLOT_W-1:0]) << MM_SLOT_W) |
-              frame_t'(beat_index_s1[MM_SLOT_W-1:0]);
+          token_s1 = '{kind: TOKEN_MAP, id: slot_s1.slot.id, version: slot_s1.slot.version};
+          if (slot_s1.gc) begin
+            base_s1   = frame_t'(slot_s1.slot.aux);
+            offset_s1 = frame_t'(beat_index_s1[MM_SLOT_W-1:0]);
+          end else begin
+            base_s1 = cache_base[MM_DRAM_ADDR_W-1:FRAME_SHIFT];
+            offset_s1 = (frame_t'(slot_s1.slot.aux[MM_CSLOT_W-1:0]) << MM_SLOT_W) |
+                frame_t'(beat_index_s1[MM_SLOT_W-1:0]);
+          end
         end
         ALLOC_KIND_SUMMARY: begin
           token_s1 = '{
@@ -169,9 +183,9 @@ module mm_alloc_beat
           offset_s1 = (frame_t'(summary_unit_s1) << SLOT_INDEX_W) | frame_t'(beat_index_s1);
         end
         default: begin
-          token_s1  = '{kind: TOKEN_DATA, id: slot_s1.id, version: slot_s1.version};
-          base_s1   = wb_base[MM_DRAM_ADDR_W-1:FRAME_SHIFT];
-          offset_s1 = frame_t'(slot_s1.aux);
+          token_s1  = '{kind: TOKEN_DATA, id: slot_s1.slot.id, version: slot_s1.slot.version};
+          base_s1   = slot_s1.gc ? '0 : wb_base[MM_DRAM_ADDR_W-1:FRAME_SHIFT];
+          offset_s1 = frame_t'(slot_s1.slot.aux);
         end
       endcase
     end

@@ -1,4 +1,5 @@
-// Program completion: compare-and-swap of host slots, releases and directory updates.
+// Program completion: compare-and-swaps of data slots, releases, relocation answers and directory
+// updates.
 module mm_alloc_done
   import mm_pkg::*;
 #(
@@ -15,6 +16,8 @@ module mm_alloc_done
     input logic                          slot_write,
     input logic        [SLOT_ADDR_W-1:0] slot_write_addr,
     input alloc_slot_t                   slot_write_data,
+    input logic                          slot_write_gc,
+    input ppa_t                          slot_write_old_ppa,
     input logic                          unit_write,
     input prog_id_t                      unit_write_addr,
     input alloc_unit_t                   unit_write_data,
@@ -35,9 +38,13 @@ module mm_alloc_done
     output wb_release_t alloc_xlt_release,
 
     // DIRECTORY
-    output logic         alloc_gtd_update_valid,
-    input  logic         alloc_gtd_update_ready,
-    output map_wb_done_t alloc_gtd_update,
+    output logic        alloc_gtd_update_valid,
+    input  logic        alloc_gtd_update_ready,
+    output map_update_t alloc_gtd_update,
+
+    // RELOCATION ANSWERS
+    output logic          alloc_gc_done_valid,
+    output gc_page_done_t alloc_gc_done,
 
     // RETIRED PROGRAMS
     output logic     [2:0] retire_valid,
@@ -57,21 +64,25 @@ module mm_alloc_done
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
-  // Retire ports: 0 release of a host program, 1 directory update of a map program, 2 summary
+  // Retire ports: 0 last release or answer of a data program, 1 directory update of a map
+  // program, 2 summary
   localparam int unsigned RETIRE_HOST = 0;
   localparam int unsigned RETIRE_MAP = 1;
   localparam int unsigned RETIRE_SUMMARY = 2;
 
   typedef struct packed {
-    map_wb_done_t update;
-    prog_id_t     prog;
-    stream_e      stream;
-    logic         last;
+    map_update_t update;
+    prog_id_t    prog;
+    stream_e     stream;
+    logic        last;
   } gtd_entry_t;
 
+  // A relocated slot or map page has gc set, its first GC buffer frame in aux and its old PPA
   typedef struct packed {
     logic [MM_LPN_W-1:0]     id;
     logic [MM_WB_SLOT_W-1:0] aux;
+    ppa_t                    old_ppa;
+    logic                    gc;
   } done_slot_t;
 
   typedef enum logic [1:0] {
@@ -144,7 +155,12 @@ module mm_alloc_done
   done_slot_t                    slot_read_data;
   done_slot_t                    slot_write_short;
 
-  assign slot_write_short = '{id: slot_write_data.id, aux: slot_write_data.aux};
+  assign slot_write_short = '{
+          id: slot_write_data.id,
+          aux: slot_write_data.aux,
+          old_ppa: slot_write_old_ppa,
+          gc: slot_write_gc
+      };
 
   mm_ram_1r1w #(
       .DEPTH(MM_PROGRAMS),
@@ -310,20 +326,25 @@ module mm_alloc_done
   );
 
   // COMPARE-AND-SWAP REQUESTS
+  // A host slot expects its write-buffer slot, and a GC slot the PPA it was copied from.
   logic     cas_push;
   xlt_req_t cas_request;
   logic     cas_in_ready;
   logic     cas_almost_full;
+  entry_t   cas_expected;
 
   assign cas_push = read_valid_s1 && (read_kind_s1 == ALLOC_KIND_DATA);
   assign rob_push = cas_push;
+  assign cas_expected = slot_read_data.gc ?
+      '{wb: 1'b0, value: slot_read_data.old_ppa} :
+      '{wb: 1'b1, value: slot_read_data.aux};
   assign cas_request = '{
           op: XOP_CAS,
           src: REQ_ALLOC,
           ctx: ctx_t'(rob_tail_q[ROB_W-1:0]),
           lpn: slot_read_data.id,
           value: '{wb: 1'b0, value: read_ppa_s1},
-          expected: '{wb: 1'b1, value: slot_read_data.aux}
+          expected: cas_expected
       };
 
   mm_fifo #(
@@ -353,8 +374,11 @@ module mm_alloc_done
   assign gtd_entry = '{
           update: '{
               mpn: slot_read_data.id[MM_MPN_W-1:0],
-              cslot: slot_read_data.aux[MM_CSLOT_W-1:0],
-              ppa: read_ppa_s1
+              cslot: slot_read_data.gc ? '0 : slot_read_data.aux[MM_CSLOT_W-1:0],
+              ppa: read_ppa_s1,
+              relocate: slot_read_data.gc,
+              expected: slot_read_data.gc ? slot_read_data.old_ppa : '0,
+              frame: slot_read_data.gc ? frame_t'(slot_read_data.aux) : '0
           },
           prog: read_prog_s1,
           stream: engine_unit_q.stream,
@@ -380,21 +404,25 @@ module mm_alloc_done
   assign alloc_gtd_update = gtd_head.update;
 
   // REORDER BUFFER
-  // Releases leave in compare-and-swap issue order, which is slot order within a program.
+  // Releases leave in compare-and-swap issue order, which is slot order within a program. A GC
+  // slot is answered as soon as its swap returns and leaves the buffer without a release.
   wb_slot_t                 rob_slot_q     [ROB_DEPTH];
   fence_t                   rob_fence_q    [ROB_DEPTH];
   prog_id_t                 rob_prog_q     [ROB_DEPTH];
   stream_e                  rob_stream_q   [ROB_DEPTH];
   logic     [ROB_DEPTH-1:0] rob_last_q;
+  logic     [ROB_DEPTH-1:0] rob_gc_q;
   logic     [ROB_DEPTH-1:0] rob_done_q;
   logic     [    ROB_W-1:0] rob_head_index;
   logic     [    ROB_W-1:0] rob_tail_index;
   logic     [    ROB_W-1:0] response_index;
+  logic                     rob_head_done;
 
   assign rob_head_index = rob_head_q[ROB_W-1:0];
   assign rob_tail_index = rob_tail_q[ROB_W-1:0];
   assign response_index = xlt_alloc_rsp.ctx[ROB_W-1:0];
-  assign rob_pop = alloc_xlt_release_valid && alloc_xlt_release_ready;
+  assign rob_head_done = rob_done_q[rob_head_index] && (rob_used != '0);
+  assign rob_pop = rob_head_done && (rob_gc_q[rob_head_index] || alloc_xlt_release_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -418,6 +446,7 @@ module mm_alloc_done
       rob_prog_q[rob_tail_index]   <= read_prog_s1;
       rob_stream_q[rob_tail_index] <= engine_unit_q.stream;
       rob_last_q[rob_tail_index]   <= read_last_s1;
+      rob_gc_q[rob_tail_index]     <= slot_read_data.gc;
     end
     if (xlt_alloc_rsp_valid) begin
       rob_fence_q[response_index] <= xlt_alloc_rsp.fence;
@@ -437,11 +466,36 @@ module mm_alloc_done
     end
   end
 
-  assign alloc_xlt_release_valid = rob_done_q[rob_head_index] && (rob_used != '0);
+  assign alloc_xlt_release_valid = rob_head_done && !rob_gc_q[rob_head_index];
   assign alloc_xlt_release = '{
           slot: rob_slot_q[rob_head_index],
           fence: rob_fence_q[rob_head_index]
       };
+
+  // RELOCATION ANSWERS
+  logic          gc_done_valid_q;
+  gc_page_done_t gc_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gc_done_valid_q <= 1'b0;
+    end else begin
+      gc_done_valid_q <= xlt_alloc_rsp_valid && rob_gc_q[response_index];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (xlt_alloc_rsp_valid) begin
+      gc_done_q <= '{
+          map: 1'b0,
+          frame: frame_t'(rob_slot_q[response_index]),
+          cas_ok: xlt_alloc_rsp.cas_ok
+      };
+    end
+  end
+
+  assign alloc_gc_done_valid = gc_done_valid_q;
+  assign alloc_gc_done = gc_done_q;
 
   // RETIRED PROGRAMS
   assign retire_valid[RETIRE_HOST] = rob_pop && rob_last_q[rob_head_index];
@@ -461,7 +515,6 @@ module mm_alloc_done
   logic unused_inputs;
   assign unused_inputs = ^{sched_alloc_prog_done.status, sched_alloc_prog_done.fail_mask,
       slot_write_data.version, xlt_alloc_rsp.op, xlt_alloc_rsp.src, xlt_alloc_rsp.ctx[MM_CTX_W-1:ROB_W],
-      xlt_alloc_rsp.lpn, xlt_alloc_rsp.entry, xlt_alloc_rsp.version, xlt_alloc_rsp.cas_ok,
-      xlt_alloc_rsp.epoch, cas_in_ready, cas_almost_full, gtd_in_ready, gtd_almost_full};
+      xlt_alloc_rsp.lpn, xlt_alloc_rsp.entry, xlt_alloc_rsp.version, xlt_alloc_rsp.epoch, cas_in_ready, cas_almost_full, gtd_in_ready, gtd_almost_full};
 
 endmodule

@@ -1,4 +1,4 @@
-// One geometry of the allocator with models of mm_cmd, mm_mshr, mm_blk, mm_sched, mm_xlt,
+// One geometry of the allocator with models of mm_cmd, mm_mshr, mm_gc, mm_blk, mm_sched, mm_xlt,
 // mm_gtd and the DRAM.
 module tb_alloc_harness
   import mm_pkg::*;
@@ -28,6 +28,8 @@ module tb_alloc_harness
   localparam longint unsigned WB_BASE = 64'h10_0000_0000;
   localparam longint unsigned CACHE_BASE = 64'h20_0000_0000;
   localparam longint unsigned SUMMARY_BASE = 64'h30_0000_0000;
+  localparam longint unsigned GC_FRAME_BASE = 64'h40_0000_0000 >> 12;
+  localparam int unsigned GC_FRAMES = MM_GC_FRAMES;
   localparam longint unsigned SUMMARY_STRIDE = (longint'(SLOTS_PER_SB) * 4 + 4095) / 4096 * 4096;
   localparam int unsigned KIND_DATA = 0;
   localparam int unsigned KIND_MAP = 1;
@@ -51,6 +53,14 @@ module tb_alloc_harness
   int unsigned    done_delay;
   int unsigned    quiet_flush;
   int unsigned    hold_answers;
+  int unsigned    gc_pages;
+  int unsigned    gc_rate;
+  int unsigned    gc_map_percent;
+  int unsigned    lost_percent;
+  int unsigned    cas_delay;
+  int unsigned    gtd_delay;
+  int unsigned    hold_percent;
+  int unsigned    min_closes;
 
   // DUT PORTS
   logic           rst_n;
@@ -72,7 +82,14 @@ module tb_alloc_harness
   map_wb_t        mshr_alloc_wb;
   logic           alloc_gtd_update_valid;
   logic           alloc_gtd_update_ready;
-  map_wb_done_t   alloc_gtd_update;
+  map_update_t    alloc_gtd_update;
+  logic           gtd_alloc_update_done_valid;
+  logic           gc_alloc_page_valid;
+  logic           gc_alloc_page_ready;
+  gc_page_t       gc_alloc_page;
+  logic           alloc_gc_done_valid;
+  gc_page_done_t  alloc_gc_done;
+  logic           gc_alloc_map_hold;
   logic           alloc_sched_prog_valid;
   logic           alloc_sched_prog_ready;
   prog_req_t      alloc_sched_prog;
@@ -131,6 +148,13 @@ module tb_alloc_harness
       .alloc_gtd_update_valid     (alloc_gtd_update_valid),
       .alloc_gtd_update_ready     (alloc_gtd_update_ready),
       .alloc_gtd_update           (alloc_gtd_update),
+      .gtd_alloc_update_done_valid(gtd_alloc_update_done_valid),
+      .gc_alloc_page_valid        (gc_alloc_page_valid),
+      .gc_alloc_page_ready        (gc_alloc_page_ready),
+      .gc_alloc_page              (gc_alloc_page),
+      .alloc_gc_done_valid        (alloc_gc_done_valid),
+      .alloc_gc_done              (alloc_gc_done),
+      .gc_alloc_map_hold          (gc_alloc_map_hold),
       .alloc_sched_prog_valid     (alloc_sched_prog_valid),
       .alloc_sched_prog_ready     (alloc_sched_prog_ready),
       .alloc_sched_prog           (alloc_sched_prog),
@@ -166,12 +190,16 @@ module tb_alloc_harness
   );
 
   // REFERENCE RECORDS
+  // A relocated page names its first GC buffer frame and the PPA it was copied from
   typedef struct {
     bit              is_map;
     int unsigned     id;
     longint unsigned version;
     int unsigned     aux;
-    int unsigned     handed;   // cycle the page was handed over
+    int unsigned     handed;    // cycle the page was handed over
+    bit              relocate;
+    int unsigned     frame;
+    int unsigned     old_ppa;
   } item_t;
 
   class program_c;
@@ -192,14 +220,23 @@ module tb_alloc_harness
     int unsigned     cas_lpn                                     [$];
     int unsigned     cas_slot                                    [$];
     int unsigned     cas_ppa                                     [$];
+    bit              cas_gc                                      [$];
+    int unsigned     cas_old                                     [$];
+    int unsigned     cas_frame                                   [$];
     int unsigned     gtd_mpn                                     [$];
     int unsigned     gtd_cslot                                   [$];
     int unsigned     gtd_ppa                                     [$];
+    bit              gtd_relocate                                [$];
+    int unsigned     gtd_old                                     [$];
+    int unsigned     gtd_frame                                   [$];
     int unsigned     open_work;
+    int unsigned     unaccepted;
     int unsigned     cas_sent;
     int unsigned     current_mpn;
     longint unsigned current_version;
     int unsigned     current_cslot;
+    bit              current_relocate;
+    int unsigned     current_frame;
   endclass
 
   typedef struct {
@@ -209,7 +246,17 @@ module tb_alloc_harness
     bit          answered;
     int unsigned fence;
     program_c    owner;
+    bit          gc;
+    int unsigned frame;
+    bit          cas_ok;
   } cas_record_t;
+
+  typedef struct {
+    int unsigned due;
+    program_c    owner;
+    bit          relocate;
+    int unsigned frame;
+  } update_t;
 
   typedef struct {
     int unsigned due;
@@ -256,6 +303,7 @@ module tb_alloc_harness
   int unsigned flush_count;
   int unsigned stat_programs;
   int unsigned stat_slots[$];
+  int unsigned stat_streams[$];
   int unsigned cas_fail_count;
   int unsigned released_count;
   int unsigned gtd_count;
@@ -295,34 +343,53 @@ module tb_alloc_harness
   endfunction
 
   // CLOCKED STATE SHARED BY THE MODELS
-  int unsigned     credits;
-  int unsigned     host_sent;
-  int unsigned     next_lpn;
+  int unsigned credits;
+  int unsigned host_sent;
+  int unsigned next_lpn;
   longint unsigned next_version;
-  int unsigned     next_wb_slot;
-  int unsigned     map_offered;
-  int unsigned     map_accepted;
-  int unsigned     next_mpn;
-  bit              traffic_on;
-  bit              end_flush;
-  int unsigned     next_sb;
-  bit              take_waiting    [4];
-  grant_t          grants          [$];
-  cas_record_t     cas_order       [$];
-  answer_t         answers         [$];
-  program_c        cas_expect      [int unsigned];  // by LPN
-  int unsigned     cas_expect_slot [int unsigned];
-  int unsigned     cas_expect_ppa  [int unsigned];
-  program_c        gtd_expect      [int unsigned];  // by map page number
-  int unsigned     gtd_expect_cslot[int unsigned];
-  int unsigned     gtd_expect_ppa  [int unsigned];
-  dram_a_t         aw_queue        [$];
-  dram_w_t         w_queue         [$];
-  write_t          writes          [$];
-  program_c        fetch_current;
-  int unsigned     fetch_beat;
-  int unsigned     beat_requests   [$];
-  int unsigned     last_flush;
+  int unsigned next_wb_slot;
+  int unsigned map_offered;
+  int unsigned map_accepted;
+  int unsigned next_mpn;
+  bit traffic_on;
+  bit end_flush;
+  int unsigned next_sb;
+  bit take_waiting[4];
+  grant_t grants[$];
+  cas_record_t cas_order[$];
+  answer_t answers[$];
+  program_c cas_expect[int unsigned];  // by LPN
+  int unsigned cas_expect_slot[int unsigned];
+  int unsigned cas_expect_ppa[int unsigned];
+  program_c gtd_expect[int unsigned];  // by map page number
+  int unsigned gtd_expect_cslot[int unsigned];
+  int unsigned gtd_expect_ppa[int unsigned];
+  bit gtd_expect_relocate[int unsigned];
+  int unsigned gtd_expect_old[int unsigned];
+  int unsigned gtd_expect_frame[int unsigned];
+  bit cas_expect_gc[int unsigned];
+  int unsigned cas_expect_old[int unsigned];
+  int unsigned cas_expect_frame[int unsigned];
+  update_t updates[$];  // accepted by mm_gtd, not yet finished
+  int unsigned sb_swaps[int unsigned];  // placed slots whose swap has not finished
+  bit frame_busy[GC_FRAMES];
+  int unsigned gc_offered;
+  int unsigned gc_accepted;
+  int unsigned gc_answered;
+  int unsigned gc_lost;
+  int unsigned relocations;
+  int unsigned relocations_held;  // map relocations taken while write-backs were held
+  int unsigned held_waits;  // cycles a write-back waited on the hold
+  int unsigned next_gc_lpn;
+  int unsigned next_gc_mpn;
+  int unsigned stream_closes[4];
+  dram_a_t aw_queue[$];
+  dram_w_t w_queue[$];
+  write_t writes[$];
+  program_c fetch_current;
+  int unsigned fetch_beat;
+  int unsigned beat_requests[$];
+  int unsigned last_flush;
 
   task automatic clear_models();
     for (int stream = 0; stream < 4; stream++) begin
@@ -345,10 +412,24 @@ module tb_alloc_harness
     gtd_expect.delete();
     gtd_expect_cslot.delete();
     gtd_expect_ppa.delete();
+    gtd_expect_relocate.delete();
+    gtd_expect_old.delete();
+    gtd_expect_frame.delete();
+    cas_expect_gc.delete();
+    cas_expect_old.delete();
+    cas_expect_frame.delete();
+    updates.delete();
+    sb_swaps.delete();
+    foreach (frame_busy[frame]) frame_busy[frame] = 1'b0;
+    gc_offered  = 0;
+    gc_accepted = 0;
+    gc_answered = 0;
+    relocations = 0;
     aw_queue.delete();
     w_queue.delete();
     writes.delete();
     stat_slots.delete();
+    stat_streams.delete();
     beat_requests.delete();
     fetch_current = null;
     credits = CREDITS;
@@ -399,7 +480,10 @@ module tb_alloc_harness
             id: next_lpn,
             version: next_version,
             aux: next_wb_slot,
-            handed: cycle
+            handed: cycle,
+            relocate: 1'b0,
+            frame: 0,
+            old_ppa: 0
         };
         expected[page.stream].push_back(item);
         cmd_alloc_page_valid <= 1'b1;
@@ -431,7 +515,10 @@ module tb_alloc_harness
             id: 32'(mshr_alloc_wb.mpn),
             version: 0,
             aux: 32'(mshr_alloc_wb.cslot),
-            handed: cycle
+            handed: cycle,
+            relocate: 1'b0,
+            frame: 0,
+            old_ppa: 0
         };
         expected[STREAM_MAP].push_back(item);
         map_accepted++;
@@ -456,7 +543,6 @@ module tb_alloc_harness
       if (alloc_blk_take_valid && alloc_blk_take_ready) begin
         int unsigned stream;
         stream = int'(alloc_blk_take);
-        if (stream == STREAM_GC) fail("take for the GC stream");
         if (take_waiting[stream] || stream_open[stream]) fail("take for a stream that has one");
         take_waiting[stream] = 1'b1;
         grants.push_back('{due: cycle + 1 + ($urandom % 20), stream: stream, sb: next_sb});
@@ -494,7 +580,16 @@ module tb_alloc_harness
                  stream_live[found]
                  ));
           end
+          if (sb_swaps.exists(stream_sb[found]) && sb_swaps[stream_sb[found]] != 0) begin
+            fail($sformatf(
+                 "close of superblock %0d before %0d of its swaps finished",
+                 alloc_blk_close,
+                 sb_swaps[stream_sb[found]]
+                 ));
+          end
+          sb_swaps.delete(stream_sb[found]);
           stream_open[found] = 1'b0;
+          stream_closes[found]++;
           close_count++;
         end
       end
@@ -557,6 +652,7 @@ module tb_alloc_harness
     if (rst_n && alloc_csr_stat.programmed) begin
       stat_programs++;
       stat_slots.push_back(int'(alloc_csr_stat.slots));
+      stat_streams.push_back(int'(alloc_csr_stat.slots_stream));
     end
   end
 
@@ -624,14 +720,22 @@ module tb_alloc_harness
              item.version
              ));
       end
-      if (source != (WB_BASE >> 12) + item.aux) begin
+      if (item.relocate) begin
+        if (source != longint'(item.frame)) begin
+          fail($sformatf("GC beat %0d source %0h, expected frame %0h", beat, source, item.frame));
+        end
+      end else if (source != (WB_BASE >> 12) + item.aux) begin
         fail($sformatf("beat %0d source %0h, expected write-buffer slot %0d", beat, source, item.aux
              ));
       end
       job.cas_lpn.push_back(item.id);
       job.cas_slot.push_back(item.aux);
       job.cas_ppa.push_back(ppa_of(job.sb, job.page, job.die, plane, slot_index));
+      job.cas_gc.push_back(item.relocate);
+      job.cas_old.push_back(item.old_ppa);
+      job.cas_frame.push_back(item.frame);
       summary_ids[stream][job.unit*UNIT_SLOTS+beat] = item.id;
+      sb_swaps[job.sb] = sb_swaps.exists(job.sb) ? sb_swaps[job.sb] + 1 : 1;
     end else begin
       if (slot.token.kind != TOKEN_MAP) fail("map stream beat without a map token");
       if (slot_index == 0) begin
@@ -642,17 +746,31 @@ module tb_alloc_harness
         end
         item = expected[stream].pop_front();
         if (beat == 0) job.first_handed = item.handed;
-        if (map_version_known && slot.token.version != map_version_next) begin
-          fail($sformatf("map version %0d, expected %0d", slot.token.version, map_version_next));
+        // A relocated map page keeps its version, and write-backs are numbered in sequence
+        if (item.relocate) begin
+          if (slot.token.version != item.version) begin
+            fail($sformatf(
+                 "relocated map page version %0d, expected %0d", slot.token.version, item.version));
+          end
+        end else begin
+          if (map_version_known && slot.token.version != map_version_next) begin
+            fail($sformatf("map version %0d, expected %0d", slot.token.version, map_version_next));
+          end
+          map_version_known = 1'b1;
+          map_version_next  = slot.token.version + 1;
         end
-        map_version_known = 1'b1;
-        map_version_next = slot.token.version + 1;
         job.current_mpn = item.id;
         job.current_version = slot.token.version;
         job.current_cslot = item.aux;
+        job.current_relocate = item.relocate;
+        job.current_frame = item.frame;
         job.gtd_mpn.push_back(item.id);
         job.gtd_cslot.push_back(item.aux);
         job.gtd_ppa.push_back(ppa_of(job.sb, job.page, job.die, plane, 0));
+        job.gtd_relocate.push_back(item.relocate);
+        job.gtd_old.push_back(item.old_ppa);
+        job.gtd_frame.push_back(item.frame);
+        sb_swaps[job.sb] = sb_swaps.exists(job.sb) ? sb_swaps[job.sb] + 1 : 1;
       end
       if (int'(slot.token.id) != job.current_mpn || slot.token.version != job.current_version) begin
         fail($sformatf(
@@ -664,7 +782,16 @@ module tb_alloc_harness
              job.current_version
              ));
       end
-      if (source != (CACHE_BASE >> 12) + longint'(job.current_cslot) * 4 + slot_index) begin
+      if (job.current_relocate) begin
+        if (source != longint'(job.current_frame) + slot_index) begin
+          fail($sformatf(
+               "relocated map beat %0d source %0h, expected frame %0h",
+               beat,
+               source,
+               job.current_frame + slot_index
+               ));
+        end
+      end else if (source != (CACHE_BASE >> 12) + longint'(job.current_cslot) * 4 + slot_index) begin
         fail($sformatf("map beat %0d source %0h", beat, source));
       end
       summary_ids[stream][job.unit*UNIT_SLOTS+beat] = job.current_mpn;
@@ -681,12 +808,24 @@ module tb_alloc_harness
       if (stat != job.slots) begin
         fail($sformatf("statistic counts %0d slots, program holds %0d", stat, job.slots));
       end
+      stat = stat_streams.pop_front();
+      if (stat != job.stream) begin
+        fail($sformatf("statistic counts stream %0d for a program of stream %0d", stat, job.stream
+             ));
+      end
     end
     if (job.padded) begin
       padded_count++;
       // A pad that comes before the timeout needs a flush to explain it
       if (job.issued < job.first_handed + pad_timeout) begin
         early_pads++;
+        if (job.stream == STREAM_GC) begin
+          fail($sformatf(
+               "GC unit padded %0d cycles after its first slot, timeout %0d",
+               job.issued - job.first_handed,
+               pad_timeout
+               ));
+        end
         if (flush_count == 0) begin
           fail($sformatf(
                "unit padded %0d cycles after its first page with no flush, timeout %0d",
@@ -777,13 +916,20 @@ module tb_alloc_harness
               cas_expect[job.cas_lpn[index]] = job;
               cas_expect_slot[job.cas_lpn[index]] = job.cas_slot[index];
               cas_expect_ppa[job.cas_lpn[index]] = job.cas_ppa[index];
+              cas_expect_gc[job.cas_lpn[index]] = job.cas_gc[index];
+              cas_expect_old[job.cas_lpn[index]] = job.cas_old[index];
+              cas_expect_frame[job.cas_lpn[index]] = job.cas_frame[index];
             end
           end else if (job.kind == KIND_MAP) begin
             job.open_work = job.gtd_mpn.size();
+            job.unaccepted = job.gtd_mpn.size();
             foreach (job.gtd_mpn[index]) begin
               gtd_expect[job.gtd_mpn[index]] = job;
               gtd_expect_cslot[job.gtd_mpn[index]] = job.gtd_cslot[index];
               gtd_expect_ppa[job.gtd_mpn[index]] = job.gtd_ppa[index];
+              gtd_expect_relocate[job.gtd_mpn[index]] = job.gtd_relocate[index];
+              gtd_expect_old[job.gtd_mpn[index]] = job.gtd_old[index];
+              gtd_expect_frame[job.gtd_mpn[index]] = job.gtd_frame[index];
             end
           end else begin
             job.open_work = 0;
@@ -794,8 +940,14 @@ module tb_alloc_harness
     end
   end
 
+  // A map program gives its id back once mm_gtd has taken its last update, but it stays live for
+  // the close until every update has finished.
+  function automatic void free_id(program_c job);
+    if (programs.exists(job.prog) && programs[job.prog] == job) programs.delete(job.prog);
+  endfunction
+
   function automatic void retire(program_c job);
-    programs.delete(job.prog);
+    free_id(job);
     stream_live[job.stream]--;
   endfunction
 
@@ -811,8 +963,19 @@ module tb_alloc_harness
         if (!cas_expect.exists(lpn)) begin
           fail($sformatf("compare-and-swap of lpn %0d that is not due", lpn));
         end else begin
-          if (int'(alloc_xlt_req.expected.value) != cas_expect_slot[lpn] ||
-              !alloc_xlt_req.expected.wb) begin
+          // A host slot expects its write-buffer slot, a GC slot the PPA it was copied from
+          if (cas_expect_gc[lpn]) begin
+            if (int'(alloc_xlt_req.expected.value) != cas_expect_old[lpn] ||
+                alloc_xlt_req.expected.wb) begin
+              fail($sformatf(
+                   "GC compare-and-swap of lpn %0d expects %0h, old ppa %0h",
+                   lpn,
+                   alloc_xlt_req.expected,
+                   cas_expect_old[lpn]
+                   ));
+            end
+          end else if (int'(alloc_xlt_req.expected.value) != cas_expect_slot[lpn] ||
+                       !alloc_xlt_req.expected.wb) begin
             fail($sformatf("compare-and-swap of lpn %0d expects %0h", lpn, alloc_xlt_req.expected));
           end
           if (int'(alloc_xlt_req.value.value) != cas_expect_ppa[lpn] || alloc_xlt_req.value.wb) begin
@@ -833,11 +996,16 @@ module tb_alloc_harness
           cas_expect[lpn].cas_sent++;
           cas_order.push_back('{lpn: lpn, slot: cas_expect_slot[lpn],
                               ctx: int'(alloc_xlt_req.ctx), answered: 1'b0, fence: 0,
-                              owner: cas_expect[lpn]});
-          answers.push_back('{due: cycle + 1 + ($urandom % 40), ctx: int'(alloc_xlt_req.ctx)});
+                              owner: cas_expect[lpn], gc: cas_expect_gc[lpn],
+                              frame: cas_expect_frame[lpn], cas_ok: 1'b0});
+          answers.push_back('{due: cycle + 1 + ($urandom % (cas_delay + 1)),
+                            ctx: int'(alloc_xlt_req.ctx)});
           cas_expect.delete(lpn);
           cas_expect_slot.delete(lpn);
           cas_expect_ppa.delete(lpn);
+          cas_expect_gc.delete(lpn);
+          cas_expect_old.delete(lpn);
+          cas_expect_frame.delete(lpn);
         end
       end
       // With hold_answers, a compare-and-swap behaves as a miss on a map page that needs a
@@ -860,6 +1028,8 @@ module tb_alloc_harness
               found = 1'b1;
               cas_order[index].answered = 1'b1;
               cas_order[index].fence = $urandom % 256;
+              cas_order[index].cas_ok = !chance(cas_order[index].gc ? lost_percent : fail_percent);
+              sb_swaps[cas_order[index].owner.sb]--;
               xlt_alloc_rsp_valid <= 1'b1;
               xlt_alloc_rsp <= '{
                   op: XOP_CAS,
@@ -868,7 +1038,7 @@ module tb_alloc_harness
                   lpn: lpn_t'(cas_order[index].lpn),
                   entry: '{wb: 1'b1, value: ppa_t'(cas_order[index].slot)},
                   version: '0,
-                  cas_ok: !chance(fail_percent),
+                  cas_ok: cas_order[index].cas_ok,
                   epoch: '0,
                   fence: fence_t'(cas_order[index].fence)
               };
@@ -877,12 +1047,17 @@ module tb_alloc_harness
           if (!found) fail("answer for a context the bench does not hold");
         end
       end
+      // Releases follow the compare-and-swap order of host slots, and GC slots are never released
       if (alloc_xlt_release_valid && alloc_xlt_release_ready) begin
-        if (cas_order.size() == 0 || !cas_order[0].answered) begin
+        int first;
+        first = -1;
+        foreach (cas_order[index]) if (first < 0 && !cas_order[index].gc) first = index;
+        if (first < 0 || !cas_order[first].answered) begin
           fail("release before its compare-and-swap was answered");
         end else begin
           cas_record_t record;
-          record = cas_order.pop_front();
+          record = cas_order[first];
+          cas_order.delete(first);
           if (int'(alloc_xlt_release.slot) != record.slot ||
               int'(alloc_xlt_release.fence) != record.fence) begin
             fail($sformatf(
@@ -898,12 +1073,47 @@ module tb_alloc_harness
           if (record.owner.open_work == 0) retire(record.owner);
         end
       end
+      // Each GC slot is answered once, after its swap, with the outcome of the swap
+      if (alloc_gc_done_valid) begin
+        int found;
+        found = -1;
+        foreach (cas_order[index]) begin
+          if (found < 0 && cas_order[index].gc && cas_order[index].answered &&
+              cas_order[index].frame == int'(alloc_gc_done.frame)) begin
+            found = index;
+          end
+        end
+        if (found < 0) begin
+          fail($sformatf(
+               "relocation answer for frame %0h with no finished swap", alloc_gc_done.frame));
+        end else begin
+          cas_record_t record;
+          record = cas_order[found];
+          cas_order.delete(found);
+          if (alloc_gc_done.map || alloc_gc_done.cas_ok != record.cas_ok) begin
+            fail($sformatf(
+                 "relocation answer for frame %0h: map %0d cas_ok %0d, swap gave %0d",
+                 alloc_gc_done.frame,
+                 alloc_gc_done.map,
+                 alloc_gc_done.cas_ok,
+                 record.cas_ok
+                 ));
+          end
+          frame_busy[record.frame-int'(GC_FRAME_BASE)] = 1'b0;
+          gc_answered++;
+          if (!record.cas_ok) gc_lost++;
+          record.owner.open_work--;
+          if (record.owner.open_work == 0) retire(record.owner);
+        end
+      end
     end
   end
 
   // DIRECTORY (mm_gtd)
+  // Updates finish in order, each after a random delay, with one pulse back per update.
   always @(posedge clk) begin
     alloc_gtd_update_ready <= chance(ready_percent);
+    gtd_alloc_update_done_valid <= 1'b0;
     if (rst_n && alloc_gtd_update_valid && alloc_gtd_update_ready) begin
       int unsigned mpn;
       mpn = int'(alloc_gtd_update.mpn);
@@ -911,25 +1121,135 @@ module tb_alloc_harness
         fail($sformatf("directory update of map page %0d that is not due", mpn));
       end else begin
         program_c owner;
-        if (int'(alloc_gtd_update.cslot) != gtd_expect_cslot[mpn] ||
-            int'(alloc_gtd_update.ppa) != gtd_expect_ppa[mpn]) begin
+        if (int'(alloc_gtd_update.ppa) != gtd_expect_ppa[mpn]) begin
           fail($sformatf(
-               "directory update of map page %0d: cslot %0d ppa %0h, expected %0d %0h",
+               "directory update of map page %0d: ppa %0h, expected %0h",
                mpn,
-               alloc_gtd_update.cslot,
                alloc_gtd_update.ppa,
-               gtd_expect_cslot[mpn],
                gtd_expect_ppa[mpn]
                ));
         end
+        if (gtd_expect_relocate[mpn]) begin
+          if (!alloc_gtd_update.relocate || int'(alloc_gtd_update.expected) != gtd_expect_old[mpn] ||
+              longint'(alloc_gtd_update.frame) != longint'(gtd_expect_frame[mpn])) begin
+            fail($sformatf(
+                 "relocation of map page %0d: relocate %0d expected %0h frame %0h, want %0h %0h",
+                 mpn,
+                 alloc_gtd_update.relocate,
+                 alloc_gtd_update.expected,
+                 alloc_gtd_update.frame,
+                 gtd_expect_old[mpn],
+                 gtd_expect_frame[mpn]
+                 ));
+          end
+        end else if (alloc_gtd_update.relocate || alloc_gtd_update.expected != '0 ||
+                     alloc_gtd_update.frame != '0 ||
+                     int'(alloc_gtd_update.cslot) != gtd_expect_cslot[mpn]) begin
+          fail($sformatf(
+               "write-back of map page %0d: relocate %0d cslot %0d, expected cslot %0d",
+               mpn,
+               alloc_gtd_update.relocate,
+               alloc_gtd_update.cslot,
+               gtd_expect_cslot[mpn]
+               ));
+        end
         owner = gtd_expect[mpn];
+        updates.push_back('{due: cycle + 1 + ($urandom % (gtd_delay + 1)), owner: owner,
+                          relocate: gtd_expect_relocate[mpn], frame: gtd_expect_frame[mpn]});
         gtd_expect.delete(mpn);
         gtd_expect_cslot.delete(mpn);
         gtd_expect_ppa.delete(mpn);
+        gtd_expect_relocate.delete(mpn);
+        gtd_expect_old.delete(mpn);
+        gtd_expect_frame.delete(mpn);
         gtd_count++;
-        owner.open_work--;
-        if (owner.open_work == 0) retire(owner);
+        owner.unaccepted--;
+        if (owner.unaccepted == 0) free_id(owner);
       end
+    end
+    if (rst_n && updates.size() != 0 && updates[0].due <= cycle) begin
+      update_t update;
+      update = updates.pop_front();
+      gtd_alloc_update_done_valid <= 1'b1;
+      sb_swaps[update.owner.sb]--;
+      if (update.relocate) begin
+        for (int frame = 0; frame < 4; frame++) begin
+          frame_busy[update.frame-int'(GC_FRAME_BASE)+frame] = 1'b0;
+        end
+        relocations++;
+      end
+      update.owner.open_work--;
+      if (update.owner.open_work == 0) retire(update.owner);
+    end
+  end
+
+  // RELOCATIONS (mm_gc)
+  // Frames come from a pool of 64, four aligned ones for a map page, and return when the page
+  // is answered.
+  function automatic int free_frame(bit map);
+    for (int frame = 0; frame < GC_FRAMES; frame += map ? 4 : 1) begin
+      bit taken;
+      taken = 1'b0;
+      for (int member = 0; member < (map ? 4 : 1); member++) taken |= frame_busy[frame+member];
+      if (!taken) return frame;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gc_alloc_page_valid <= 1'b0;
+      gc_alloc_map_hold   <= 1'b0;
+    end else begin
+      if (gc_alloc_page_valid && gc_alloc_page_ready) begin
+        item_t item;
+        item = '{
+            is_map: gc_alloc_page.map,
+            id: int'(gc_alloc_page.id),
+            version: longint'(gc_alloc_page.version),
+            aux: 0,
+            handed: cycle,
+            relocate: 1'b1,
+            frame: int'(gc_alloc_page.frame),
+            old_ppa: int'(gc_alloc_page.old_ppa)
+        };
+        expected[gc_alloc_page.map?STREAM_MAP : STREAM_GC].push_back(item);
+        if (gc_alloc_page.map && gc_alloc_map_hold) relocations_held++;
+        gc_accepted++;
+        gc_alloc_page_valid <= 1'b0;
+      end
+      if ((!gc_alloc_page_valid || gc_alloc_page_ready) && traffic_on && alloc_csr_init_done &&
+          gc_offered < gc_pages && ($urandom % 1000) < gc_rate) begin
+        bit map;
+        int frame;
+        map   = chance(gc_map_percent);
+        frame = free_frame(map);
+        if (frame >= 0) begin
+          gc_page_t page;
+          for (int member = 0; member < (map ? 4 : 1); member++) frame_busy[frame+member] = 1'b1;
+          page.map = map;
+          page.version = {$urandom, $urandom};
+          page.frame = frame_t'(GC_FRAME_BASE + longint'(frame));
+          if (map) begin
+            page.id = MM_LPN_W'(next_gc_mpn);
+            page.old_ppa = ppa_t'(($urandom % 32'h7FFF_FFF0) & ~32'd3);
+            next_gc_mpn = next_gc_mpn + 1;
+          end else begin
+            page.id = MM_LPN_W'(next_gc_lpn);
+            page.old_ppa = ppa_t'($urandom % 32'h7FFF_FFF0);
+            next_gc_lpn = next_gc_lpn + 1 + ($urandom % 5);
+          end
+          gc_alloc_page_valid <= 1'b1;
+          gc_alloc_page <= page;
+          gc_offered++;
+        end
+      end
+      // The hold changes in phases of 500 cycles
+      if (cycle % 500 == 0) gc_alloc_map_hold <= traffic_on && chance(hold_percent);
+      if (mshr_alloc_wb_valid && mshr_alloc_wb_ready && gc_alloc_map_hold) begin
+        fail("write-back taken while the map hold is high");
+      end
+      if (mshr_alloc_wb_valid && gc_alloc_map_hold) held_waits++;
     end
   end
 
@@ -977,14 +1297,16 @@ module tb_alloc_harness
   end
 
   // TEST SEQUENCE
+  // A superblock whose summary units are all issued must also have been closed
   function automatic bit drained();
     for (int stream = 0; stream < 4; stream++) begin
       if (expected[stream].size() != 0) return 1'b0;
+      if (stream_open[stream] && stream_unit[stream] == UNITS) return 1'b0;
     end
     return programs.size() == 0 && fetch_queue.size() == 0 && fetch_current == null &&
         done_list.size() == 0 && cas_order.size() == 0 && cas_expect.size() == 0 &&
-        gtd_expect.size() == 0 && credits == CREDITS && writes.size() == 0 &&
-        !mshr_alloc_wb_valid;
+        gtd_expect.size() == 0 && updates.size() == 0 && credits == CREDITS &&
+        writes.size() == 0 && !mshr_alloc_wb_valid && !gc_alloc_page_valid;
   endfunction
 
   initial begin
@@ -1008,6 +1330,13 @@ module tb_alloc_harness
     gtd_count = 0;
     close_count = 0;
     last_flush = 0;
+    gc_lost = 0;
+    relocations_held = 0;
+    held_waits = 0;
+    next_gc_lpn = 32'h1000_0000;
+    next_gc_mpn = 200000;
+    foreach (stream_closes[stream]) stream_closes[stream] = 0;
+    gc_alloc_page = '0;
     cmd_alloc_page = '0;
     mshr_alloc_wb = '0;
     sched_alloc_beat_req = '0;
@@ -1032,6 +1361,14 @@ module tb_alloc_harness
     if (!$value$plusargs("done_delay=%d", done_delay)) done_delay = 200;
     if (!$value$plusargs("quiet_flush=%d", quiet_flush)) quiet_flush = 0;
     if (!$value$plusargs("hold_answers=%d", hold_answers)) hold_answers = 0;
+    if (!$value$plusargs("gc=%d", gc_pages)) gc_pages = 0;
+    if (!$value$plusargs("gc_rate=%d", gc_rate)) gc_rate = 300;  // per thousand cycles
+    if (!$value$plusargs("gc_map=%d", gc_map_percent)) gc_map_percent = 0;
+    if (!$value$plusargs("lost=%d", lost_percent)) lost_percent = 0;
+    if (!$value$plusargs("cas_delay=%d", cas_delay)) cas_delay = 40;
+    if (!$value$plusargs("gtd_delay=%d", gtd_delay)) gtd_delay = 0;
+    if (!$value$plusargs("hold=%d", hold_percent)) hold_percent = 0;
+    if (!$value$plusargs("min_closes=%d", min_closes)) min_closes = 0;
     void'($urandom(seed * 7 + PLANES));
 
     wait (run === 1'b1);
@@ -1051,7 +1388,8 @@ module tb_alloc_harness
       $display("[planes %0d] reset at cycle %0d", PLANES, cycle);
     end
 
-    while (host_sent < host_pages || map_offered < map_pages || mshr_alloc_wb_valid) begin
+    while (host_sent < host_pages || map_offered < map_pages || mshr_alloc_wb_valid ||
+           gc_offered < gc_pages || gc_alloc_page_valid) begin
       @(negedge clk);
     end
 
@@ -1096,6 +1434,28 @@ module tb_alloc_harness
     if (u_dut.u_mm_alloc_chk.failures != 0) begin
       fail($sformatf("%0d checker properties failed", u_dut.u_mm_alloc_chk.failures));
     end
+    if (close_count < min_closes) begin
+      fail($sformatf("%0d superblocks closed, the test needs %0d", close_count, min_closes));
+    end
+    if (gc_answered + relocations != gc_accepted) begin
+      fail($sformatf(
+           "%0d relocations taken, %0d slots and %0d map pages answered",
+           gc_accepted,
+           gc_answered,
+           relocations
+           ));
+    end
+    // A test with the hold and both kinds of map traffic must see write-backs wait on the hold
+    // while relocations go ahead
+    if (hold_percent != 0 && gc_map_percent != 0 && map_pages != 0 &&
+        (relocations_held == 0 || held_waits == 0)) begin
+      fail($sformatf(
+           "hold not exercised: %0d relocations held, %0d write-back waits",
+           relocations_held,
+           held_waits
+           ));
+    end
+    if (lost_percent != 0 && gc_lost == 0) fail("no lost swap was answered");
     if (stat_programs != program_count - program_base) begin
       fail($sformatf(
            "%0d program statistics for %0d programs", stat_programs, program_count - program_base));
@@ -1104,6 +1464,10 @@ module tb_alloc_harness
         "[planes %0d] %0d cycles, %0d programs, %0d padded, %0d releases, %0d directory updates, %0d closes, %0d flushes, %0d free entries at least, %0d errors",
         PLANES, cycle, program_count, padded_count, released_count, gtd_count, close_count,
         flush_count, free_low_mark, errors);
+    $display(
+        "[planes %0d] %0d GC slots answered (%0d lost), %0d map pages relocated (%0d under the hold), closes per stream %0d/%0d/%0d/%0d",
+        PLANES, gc_answered, gc_lost, relocations, relocations_held, stream_closes[0],
+        stream_closes[1], stream_closes[2], stream_closes[3]);
     finished = 1'b1;
   end
 

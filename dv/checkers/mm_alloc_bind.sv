@@ -1,6 +1,9 @@
 // Attaches the allocator checker to every mm_alloc instance.
 bind mm_alloc mm_alloc_chk #(
-    .PLANES(PLANES)
+    .CHANNELS(CHANNELS),
+    .WAYS(WAYS),
+    .PLANES(PLANES),
+    .PAGES_PER_BLOCK(PAGES_PER_BLOCK)
 ) u_mm_alloc_chk (
     .clk                        (clk),
     .rst_n                      (rst_n),
@@ -21,6 +24,13 @@ bind mm_alloc mm_alloc_chk #(
     .alloc_gtd_update_valid     (alloc_gtd_update_valid),
     .alloc_gtd_update_ready     (alloc_gtd_update_ready),
     .alloc_gtd_update           (alloc_gtd_update),
+    .gtd_alloc_update_done_valid(gtd_alloc_update_done_valid),
+    .gc_alloc_page_valid        (gc_alloc_page_valid),
+    .gc_alloc_page_ready        (gc_alloc_page_ready),
+    .gc_alloc_page              (gc_alloc_page),
+    .alloc_gc_done_valid        (alloc_gc_done_valid),
+    .alloc_gc_done              (alloc_gc_done),
+    .gc_alloc_map_hold          (gc_alloc_map_hold),
     .alloc_sched_prog_valid     (alloc_sched_prog_valid),
     .alloc_sched_prog_ready     (alloc_sched_prog_ready),
     .alloc_sched_prog           (alloc_sched_prog),
@@ -36,6 +46,8 @@ bind mm_alloc mm_alloc_chk #(
     .alloc_blk_take             (alloc_blk_take),
     .blk_alloc_grant_valid      (blk_alloc_grant_valid),
     .blk_alloc_grant            (blk_alloc_grant),
+    .alloc_blk_close_valid      (alloc_blk_close_valid),
+    .alloc_blk_close            (alloc_blk_close),
     .alloc_dram_ar_valid        (alloc_dram_ar_valid),
     .alloc_dram_aw_valid        (alloc_dram_aw_valid),
     .alloc_dram_aw_ready        (alloc_dram_aw_ready),
@@ -51,5 +63,7 @@ bind mm_alloc mm_alloc_chk #(
     .spare                      (spare),
     .spare_kind                 (spare_kind),
     .host_may_take              (host_may_take),
-    .free_count_q               (free_count_q)
+    .free_count_q               (free_count_q),
+    .place                      (place),
+    .place_sb                   (sb_q[place_stream])
 );

@@ -2,7 +2,10 @@
 module mm_alloc_chk
   import mm_pkg::*;
 #(
-    parameter int unsigned PLANES = MM_PLANES
+    parameter int unsigned CHANNELS = MM_CHANNELS,
+    parameter int unsigned WAYS = MM_WAYS,
+    parameter int unsigned PLANES = MM_PLANES,
+    parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,12 +23,20 @@ module mm_alloc_chk
     input logic        alloc_xlt_release_ready,
     input wb_release_t alloc_xlt_release,
 
-    input logic         mshr_alloc_wb_valid,
-    input logic         mshr_alloc_wb_ready,
-    input map_wb_t      mshr_alloc_wb,
-    input logic         alloc_gtd_update_valid,
-    input logic         alloc_gtd_update_ready,
-    input map_wb_done_t alloc_gtd_update,
+    input logic        mshr_alloc_wb_valid,
+    input logic        mshr_alloc_wb_ready,
+    input map_wb_t     mshr_alloc_wb,
+    input logic        alloc_gtd_update_valid,
+    input logic        alloc_gtd_update_ready,
+    input map_update_t alloc_gtd_update,
+    input logic        gtd_alloc_update_done_valid,
+
+    input logic          gc_alloc_page_valid,
+    input logic          gc_alloc_page_ready,
+    input gc_page_t      gc_alloc_page,
+    input logic          alloc_gc_done_valid,
+    input gc_page_done_t alloc_gc_done,
+    input logic          gc_alloc_map_hold,
 
     input logic           alloc_sched_prog_valid,
     input logic           alloc_sched_prog_ready,
@@ -43,6 +54,8 @@ module mm_alloc_chk
     input stream_e   alloc_blk_take,
     input logic      blk_alloc_grant_valid,
     input sb_grant_t blk_alloc_grant,
+    input logic      alloc_blk_close_valid,
+    input sb_t       alloc_blk_close,
 
     input logic    alloc_dram_ar_valid,
     input logic    alloc_dram_aw_valid,
@@ -62,10 +75,15 @@ module mm_alloc_chk
     input prog_id_t                      spare,
     input alloc_kind_e                   spare_kind,
     input logic                          host_may_take,
-    input logic        [    MM_PROG_W:0] free_count_q
+    input logic        [    MM_PROG_W:0] free_count_q,
+    input logic                          place,
+    input sb_t                           place_sb
 );
 
   localparam int unsigned UNIT_SLOTS = PLANES * MM_SLOTS_PER_PAGE;
+  localparam int unsigned PLANE_W = mm_log2(PLANES);
+  localparam int unsigned DIE_W = mm_log2(CHANNELS * WAYS);
+  localparam int unsigned PAGE_W = mm_log2(PAGES_PER_BLOCK);
   localparam int unsigned CAS_COUNT_W = 8;
 
   // The bench reads this count, so a failed property also fails the test
@@ -136,6 +154,13 @@ module mm_alloc_chk
   ))
   else report("write-back request changed before it was accepted");
 
+  gc_page_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gc_alloc_page_valid && !gc_alloc_page_ready |=> gc_alloc_page_valid && $stable(
+      gc_alloc_page
+  ))
+  else report("relocation changed before it was accepted");
+
   beat_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_alloc_beat_req_valid && !sched_alloc_beat_req_ready |=>
@@ -151,7 +176,8 @@ module mm_alloc_chk
 
   no_requests_before_init :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !alloc_csr_init_done |-> !sched_alloc_beat_req_ready && !mshr_alloc_wb_ready)
+      !alloc_csr_init_done |-> !sched_alloc_beat_req_ready && !mshr_alloc_wb_ready &&
+      !gc_alloc_page_ready)
   else report("ready before init done");
 
   no_dram_reads :
@@ -291,7 +317,9 @@ module mm_alloc_chk
   cas_form :
   assert property (@(posedge clk) disable iff (!rst_n)
       alloc_xlt_req_valid |-> alloc_xlt_req.op == XOP_CAS && alloc_xlt_req.src == REQ_ALLOC &&
-      alloc_xlt_req.expected.wb && !alloc_xlt_req.value.wb)
+      (alloc_xlt_req.expected.wb || mm_entry_is_ppa(
+      alloc_xlt_req.expected
+  )) && !alloc_xlt_req.value.wb)
   else report("translation request is not an allocator compare-and-swap");
 
   cas_context_free :
@@ -303,5 +331,89 @@ module mm_alloc_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       xlt_alloc_rsp_valid |-> cas_waiting_q[answer_index])
   else report("answer for a context with nothing outstanding");
+
+  // MAP HOLD
+  no_writeback_under_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_alloc_wb_valid && mshr_alloc_wb_ready |-> !gc_alloc_map_hold)
+  else report("write-back taken while the map hold is high");
+
+  update_form :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_gtd_update_valid && !alloc_gtd_update.relocate |->
+      alloc_gtd_update.expected == '0 && alloc_gtd_update.frame == '0)
+  else report("write-back update carries relocation fields");
+
+  // RELOCATION ANSWERS
+  // Every GC data slot is answered once, by the frame it came in, and a map page never is.
+  bit gc_frames_waiting[frame_t];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gc_frames_waiting.delete();
+    end else begin
+      if (alloc_gc_done_valid) begin
+        if (alloc_gc_done.map) begin
+          report("relocation answer for a map page");
+        end else if (!gc_frames_waiting.exists(alloc_gc_done.frame)) begin
+          report($sformatf(
+                 "relocation answer for frame %0h, which is not waiting", alloc_gc_done.frame));
+        end else begin
+          gc_frames_waiting.delete(alloc_gc_done.frame);
+        end
+      end
+      if (gc_alloc_page_valid && gc_alloc_page_ready && !gc_alloc_page.map) begin
+        if (gc_frames_waiting.exists(gc_alloc_page.frame)) begin
+          report($sformatf("relocation frame %0h taken twice", gc_alloc_page.frame));
+        end
+        gc_frames_waiting[gc_alloc_page.frame] = 1'b1;
+      end
+    end
+  end
+
+  // CLOSE AFTER THE LAST SWAP
+  // Each placed slot or map page counts against its superblock until its compare-and-swap has
+  // been answered or mm_gtd has finished its update (DR-16).
+  int unsigned swaps_open[          1<<MM_SB_W];
+  sb_t         cas_sb    [MM_XLT_CREDITS_ALLOC];
+  sb_t         update_sb [                   $];
+
+  function automatic sb_t ppa_sb(ppa_t ppa);
+    return mm_ppa_sb(ppa, PLANE_W, DIE_W, PAGE_W);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (swaps_open[sb]) swaps_open[sb] = 0;
+      update_sb.delete();
+    end else begin
+      if (xlt_alloc_rsp_valid) begin
+        swaps_open[cas_sb[answer_index]]--;
+      end
+      if (gtd_alloc_update_done_valid) begin
+        if (update_sb.size() == 0) begin
+          report("directory update finished that was never sent");
+        end else begin
+          swaps_open[update_sb.pop_front()]--;
+        end
+      end
+      if (cas_sent) begin
+        cas_sb[sent_index] = ppa_sb(alloc_xlt_req.value.value);
+      end
+      if (alloc_gtd_update_valid && alloc_gtd_update_ready) begin
+        update_sb.push_back(ppa_sb(alloc_gtd_update.ppa));
+      end
+      if (place) begin
+        swaps_open[place_sb]++;
+      end
+      if (alloc_blk_close_valid && swaps_open[alloc_blk_close] != 0) begin
+        report($sformatf(
+               "superblock %0d closed with %0d swaps unfinished",
+               alloc_blk_close,
+               swaps_open[alloc_blk_close]
+               ));
+      end
+    end
+  end
 
 endmodule
