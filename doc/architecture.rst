@@ -358,7 +358,9 @@ Program
 mm_alloc fills the open program unit of each stream and hands it to mm_sched
 when all its slots are present. A partly filled unit is padded and programmed
 when ``PAD_TIMEOUT`` expires, on a flush, and when the oldest unreleased slot of
-the write buffer is in it, so the ring of the front end keeps draining.
+the write buffer is in it, so the ring of the front end keeps draining. A flush
+does not pad the GC stream, because its slots hold no write-buffer slot. A
+partial GC unit waits for more relocations or for ``PAD_TIMEOUT``.
 
 When the program succeeds, each slot gets a compare-and-swap in mm_xlt from its
 expected old entry to its new PPA. A host slot expects its write-buffer value
@@ -451,7 +453,16 @@ the lowest erase count among them and the wear-leveling victim.
 A superblock is closed, and so becomes a candidate, only after every slot
 allocated into it has finished its compare-and-swap. mm_alloc sends the close
 after the last swap of the superblock has returned, not when its summary is
-programmed (DR-16).
+programmed (DR-16). In mm_alloc a data program retires once the answers to all
+its compare-and-swaps have returned, and a map program once mm_gtd has accepted
+its directory updates. mm_gtd pulses ``gtd_alloc_update_done_valid`` for each
+accepted update when it has finished it, in order, and mm_alloc counts the
+updates still open. A superblock is closed when all its programs have retired
+and, for the map stream, no update is open.
+
+A stream takes its next superblock only after the close. The summary buffer of
+a stream is reused by its next superblock, so the stream has to wait for its
+summary programs in any case, and the swaps add little to that wait.
 
 For a data victim, mm_gc reads the summary program units as whole-page reads
 into the summary area of the GC buffer, and then reads the summary words from
@@ -460,8 +471,10 @@ credits, sharing the pipeline with host requests. The slot is valid when the
 entry equals its PPA. A valid slot is read into a free relocation frame of the
 GC buffer with a one-slot read, which returns its token and so its version. The
 slot then goes to mm_alloc with its LPN, version, frame and old PPA. mm_alloc
-places it in the GC stream, and when the program has succeeded it sends the
-compare-and-swap from the old PPA to the new one. A swap that loses to a newer
+places it in the GC stream, packed into program units like host slots, and when
+the program has succeeded it sends the compare-and-swap from the old PPA to the
+new one, within its own 64 credits. The slot keeps its version, and its summary
+word is its LPN. It is never released to the front end. A swap that loses to a newer
 host write or trim leaves the new slot dead (rule 5). mm_alloc reports each
 finished swap to mm_gc, which then frees the frame. Up to 64 lookups and 64
 relocation frames are in flight, so relocation runs at flash speed.
@@ -470,8 +483,10 @@ A map victim is handled the same way, except that a map page fills one plane
 page (four slots) and its liveness comes from the directory. For slot 0 of each
 plane page, mm_gc looks up the map page number in mm_gtd, and the page is live
 when the directory holds that PPA. A live page is read whole into four
-consecutive frames and handed to mm_alloc, which places it in the map stream.
-After the program, mm_gtd swaps the directory entry from the old PPA to the new
+consecutive frames and handed to mm_alloc, which places it in the map stream
+like a write-back, sourced from the four frames and with the version of the
+copy it replaces. After the program, mm_alloc sends the directory update with
+``relocate`` set, the old PPA and the first frame, and mm_gtd swaps the directory entry from the old PPA to the new
 one only if it still holds the old PPA, moves the valid counts by four, and
 reports to mm_gc. A write-back that finished in the meantime wins, and the
 relocated copy is dead. The relocation needs no map-cache slot, load or

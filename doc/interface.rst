@@ -381,12 +381,15 @@ The token is stored with the slot and returned by a later read of it.
        Zero for a pad
    * - 47:0
      - ``version``
-     - data: version of the write. Map page: map-stream sequence. Summary:
-       index of the slot within the summary. Zero for a pad
+     - data: version of the write. Map page: map-stream sequence of the
+       write-back. A relocated slot or map page keeps the version of its old
+       copy. Summary: index of the slot within the summary. Zero for a pad
 
-A data slot is sourced from its write-buffer slot, a map page from the four
-frames of its map-cache slot, and a summary slot from the summary buffer of its
-superblock.
+A host slot is sourced from its write-buffer slot and a GC slot from its
+relocation frame in the GC buffer. A map page that is written back is sourced
+from the four frames of its map-cache slot, and a relocated map page from its
+four consecutive relocation frames. A summary slot is sourced from the summary
+buffer of its superblock.
 
 The block keeps at most ``DIE_CAP`` operations outstanding per die, and reads to
 a die are sent ahead of waiting programs and erases to it. An ``op_id`` is not

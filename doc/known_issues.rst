@@ -79,8 +79,10 @@ Weaknesses
        waits for the oldest to drain. The first write-buffer slot of a write
        must be below twice ``WB_SLOTS``.
    * - mm_alloc streams
-     - Host-hot and host-cold pages share one input queue, and a stream waits
-       for every program of its old superblock before taking a new one.
+     - Host-hot and host-cold pages share one input queue, and GC slots and map
+       relocations share the relocation port in arrival order. A stream waits
+       for every program and swap of its old superblock before taking a new
+       one, because its summary buffer is reused.
    * - mm_csr write data
      - A client's write data is taken only after its address wins arbitration.
        A client that waited for its data to be taken before raising its address

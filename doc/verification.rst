@@ -48,7 +48,8 @@ Benches
        free pool, reserves and remapping.
    * - ``alloc``
      - mm_alloc: program packing, summaries, padding, compare-and-swap and
-       release order.
+       release order, GC slot and map-page relocation with the map hold, and
+       the superblock close after the last swap.
    * - ``sched``
      - mm_sched: per-die queues, read priority, die cap, descriptor build and
        status routing.
