@@ -1,5 +1,4 @@
-// Program completion: compare-and-swaps of data slots, releases, relocation answers and directory
-// updates.
+// Program completion: compare-and-swaps, releases, relocation answers and directory updates.
 module mm_alloc_done
   import mm_pkg::*;
 #(

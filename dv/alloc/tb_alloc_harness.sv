@@ -921,7 +921,7 @@ module tb_alloc_harness
               cas_expect_frame[job.cas_lpn[index]] = job.cas_frame[index];
             end
           end else if (job.kind == KIND_MAP) begin
-            job.open_work = job.gtd_mpn.size();
+            job.open_work  = job.gtd_mpn.size();
             job.unaccepted = job.gtd_mpn.size();
             foreach (job.gtd_mpn[index]) begin
               gtd_expect[job.gtd_mpn[index]] = job;
