@@ -461,8 +461,8 @@ updates still open. A superblock is closed when all its programs have retired
 and, for the map stream, no update is open.
 
 A stream takes its next superblock only after the close. The summary buffer of
-a stream is reused by its next superblock, so the stream has to wait for its
-summary programs in any case, and the swaps add little to that wait.
+a stream is reused by its next superblock, so the stream must wait in any case
+until its summary programs have read the buffer.
 
 For a data victim, mm_gc reads the summary program units as whole-page reads
 into the summary area of the GC buffer, and then reads the summary words from
@@ -474,8 +474,8 @@ slot then goes to mm_alloc with its LPN, version, frame and old PPA. mm_alloc
 places it in the GC stream, packed into program units like host slots, and when
 the program has succeeded it sends the compare-and-swap from the old PPA to the
 new one, within its own 64 credits. The slot keeps its version, and its summary
-word is its LPN. It is never released to the front end. A swap that loses to a newer
-host write or trim leaves the new slot dead (rule 5). mm_alloc reports each
+word is its LPN. It is never released to the front end. A swap that loses to a
+newer host write or trim leaves the new slot dead (rule 5). mm_alloc reports each
 finished swap to mm_gc, which then frees the frame. Up to 64 lookups and 64
 relocation frames are in flight, so relocation runs at flash speed.
 
@@ -486,9 +486,9 @@ when the directory holds that PPA. A live page is read whole into four
 consecutive frames and handed to mm_alloc, which places it in the map stream
 like a write-back, sourced from the four frames and with the version of the
 copy it replaces. After the program, mm_alloc sends the directory update with
-``relocate`` set, the old PPA and the first frame, and mm_gtd swaps the directory entry from the old PPA to the new
-one only if it still holds the old PPA, moves the valid counts by four, and
-reports to mm_gc. A write-back that finished in the meantime wins, and the
+``relocate`` set, the old PPA and the first frame. mm_gtd swaps the directory
+entry from the old PPA to the new one only if it still holds the old PPA, moves
+the valid counts by four, and reports to mm_gc. A write-back that finished in the meantime wins, and the
 relocated copy is dead. The relocation needs no map-cache slot, load or
 write-back.
 
