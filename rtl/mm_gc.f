@@ -1,0 +1,4 @@
+rtl/mm_gc_lane.sv
+rtl/mm_gc_scan.sv
+rtl/mm_gc_move.sv
+rtl/mm_gc.sv

@@ -1,0 +1,610 @@
+// Garbage collection: victim choice, validity checks, relocation, erase and the wear-leveling swap.
+module mm_gc
+  import mm_pkg::*;
+#(
+    parameter int unsigned CHANNELS = MM_CHANNELS,
+    parameter int unsigned WAYS = MM_WAYS,
+    parameter int unsigned PLANES = MM_PLANES,
+    parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
+    parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS,
+    parameter int unsigned LOGICAL_PAGES = MM_LOGICAL_PAGES
+) (
+    input logic clk,
+    input logic rst_n,
+    input cfg_t cfg,
+
+    // SUPERBLOCKS
+    input  logic           [MM_SB_W:0] blk_gc_free_count,
+    input  blk_gc_status_t             blk_gc_status,
+    output logic                       gc_blk_victim_req_valid,
+    input  logic                       gc_blk_victim_req_ready,
+    output victim_kind_e               gc_blk_victim_req,
+    input  logic                       blk_gc_victim_valid,
+    input  gc_victim_t                 blk_gc_victim,
+    input  logic                       blk_gc_zero_valid,
+    input  sb_t                        blk_gc_zero,
+    output logic                       gc_blk_clear_valid,
+    input  logic                       gc_blk_clear_ready,
+    output sb_t                        gc_blk_clear,
+    output logic                       gc_blk_fence_valid,
+    input  logic                       gc_blk_fence_ready,
+    output sb_t                        gc_blk_fence,
+    input  logic                       blk_gc_fence_done_valid,
+    input  sb_t                        blk_gc_fence_done,
+    output logic                       gc_blk_erased_valid,
+    input  logic                       gc_blk_erased_ready,
+    output gc_erased_t                 gc_blk_erased,
+
+    // TRANSLATION AND DIRECTORY
+    output logic           gc_xlt_req_valid,
+    input  logic           gc_xlt_req_ready,
+    output xlt_req_t       gc_xlt_req,
+    input  logic           xlt_gc_rsp_valid,
+    input  xlt_rsp_t       xlt_gc_rsp,
+    output logic           gc_gtd_lookup_valid,
+    input  logic           gc_gtd_lookup_ready,
+    output gc_gtd_lookup_t gc_gtd_lookup,
+    input  logic           gtd_gc_loc_valid,
+    input  gtd_gc_loc_t    gtd_gc_loc,
+
+    // SCHEDULER
+    output logic             gc_sched_read_valid,
+    input  logic             gc_sched_read_ready,
+    output flash_read_t      gc_sched_read,
+    input  logic             sched_gc_read_done_valid,
+    input  flash_read_done_t sched_gc_read_done,
+    output logic             gc_sched_erase_valid,
+    input  logic             gc_sched_erase_ready,
+    output erase_req_t       gc_sched_erase,
+    input  logic             sched_gc_erase_done_valid,
+    input  erase_done_t      sched_gc_erase_done,
+
+    // ALLOCATOR
+    output logic          gc_alloc_page_valid,
+    input  logic          gc_alloc_page_ready,
+    output gc_page_t      gc_alloc_page,
+    input  logic          alloc_gc_done_valid,
+    input  gc_page_done_t alloc_gc_done,
+    input  logic          gtd_gc_done_valid,
+    input  gc_page_done_t gtd_gc_done,
+    output logic          gc_alloc_map_hold,
+
+    // DRAM
+    output logic    gc_dram_ar_valid,
+    input  logic    gc_dram_ar_ready,
+    output dram_a_t gc_dram_ar,
+    input  logic    dram_gc_r_valid,
+    input  dram_r_t dram_gc_r,
+    output logic    gc_dram_aw_valid,
+    input  logic    gc_dram_aw_ready,
+    output dram_a_t gc_dram_aw,
+    output logic    gc_dram_w_valid,
+    input  logic    gc_dram_w_ready,
+    output dram_w_t gc_dram_w,
+    input  logic    dram_gc_b_valid,
+    input  dram_b_t dram_gc_b,
+
+    output gc_stat_t gc_csr_stat,
+    output logic     gc_csr_init_done
+);
+
+  localparam int unsigned DIES = CHANNELS * WAYS;
+  localparam int unsigned UNIT_SLOTS = PLANES * MM_SLOTS_PER_PAGE;
+  localparam int unsigned UNITS = DIES * PAGES_PER_BLOCK;
+  localparam int unsigned SUMMARY_BYTES = UNITS * UNIT_SLOTS * 4;
+  localparam int unsigned UNIT_FLASH_BYTES = UNIT_SLOTS * 4096;
+  localparam int unsigned SUMMARY_UNITS_CEIL = (SUMMARY_BYTES + UNIT_FLASH_BYTES - 1) / UNIT_FLASH_BYTES;
+  localparam int unsigned SUMMARY_UNITS = (SUMMARY_UNITS_CEIL > 0) ? SUMMARY_UNITS_CEIL : 1;
+  localparam int unsigned DATA_SLOTS = (UNITS - SUMMARY_UNITS) * UNIT_SLOTS;
+  localparam int unsigned SUMMARY_FRAMES = (SUMMARY_BYTES + 4095) / 4096;
+  localparam int unsigned MAP_PAGES = (LOGICAL_PAGES + MM_ENTRIES_PER_MAP_PAGE - 1) /
+      MM_ENTRIES_PER_MAP_PAGE;
+  localparam int unsigned MAP_VICTIM_MIN = 1 + (MAP_PAGES * MM_SLOTS_PER_PAGE) / DATA_SLOTS;
+  localparam int unsigned RETRY_W = 8;  // cycles to wait after a victim request found nothing
+  localparam int unsigned LANE_DATA = 0;
+  localparam int unsigned LANE_MAP = 1;
+
+  // INITIALIZATION
+  // Nothing needs a sweep, because every table entry is written before it is read.
+  logic init_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= 1'b1;
+    end
+  end
+
+  assign gc_csr_init_done = init_done_q;
+
+  // GC BUFFER
+  logic   [MM_DRAM_ADDR_W-1:0] area_address_q[2];
+  frame_t                      area_frame_q  [2];
+  frame_t                      frame_base_q;
+  frame_t                      gc_frame;
+
+  assign gc_frame = cfg.gc_base[MM_DRAM_ADDR_W-1:12];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      area_address_q[0] <= '0;
+      area_address_q[1] <= '0;
+      area_frame_q[0]   <= '0;
+      area_frame_q[1]   <= '0;
+      frame_base_q      <= '0;
+    end else begin
+      area_address_q[0] <= cfg.gc_base;
+      area_address_q[1] <= cfg.gc_base + MM_DRAM_ADDR_W'(longint'(SUMMARY_FRAMES) * 4096);
+      area_frame_q[0]   <= gc_frame;
+      area_frame_q[1]   <= gc_frame + frame_t'(SUMMARY_FRAMES);
+      frame_base_q      <= gc_frame + frame_t'(2 * SUMMARY_FRAMES);
+    end
+  end
+
+  // EVENTS FROM mm_blk AND mm_sched
+  logic             zero_q;
+  sb_t              zero_sb_q;
+  logic             fence_done_q;
+  sb_t              fence_done_sb_q;
+  logic             read_done_q;
+  flash_read_done_t read_done_data_q;
+  logic             erase_done_q;
+  erase_done_t      erase_done_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zero_q       <= 1'b0;
+      fence_done_q <= 1'b0;
+      read_done_q  <= 1'b0;
+      erase_done_q <= 1'b0;
+    end else begin
+      zero_q       <= blk_gc_zero_valid;
+      fence_done_q <= blk_gc_fence_done_valid;
+      read_done_q  <= sched_gc_read_done_valid;
+      erase_done_q <= sched_gc_erase_done_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (blk_gc_zero_valid) begin
+      zero_sb_q <= blk_gc_zero;
+    end
+    if (blk_gc_fence_done_valid) begin
+      fence_done_sb_q <= blk_gc_fence_done;
+    end
+    if (sched_gc_read_done_valid) begin
+      read_done_data_q <= sched_gc_read_done;
+    end
+    if (sched_gc_erase_done_valid) begin
+      erase_done_data_q <= sched_gc_erase_done;
+    end
+  end
+
+  // Context bits 15:14 name the kind of read (0 summary, 1 slot) and bit 13 the lane
+  logic read_done_summary;
+  logic read_done_slot;
+  logic read_done_lane;
+  logic erase_done_lane;
+
+  assign read_done_summary = read_done_q && (read_done_data_q.ctx[MM_CTX_W-1-:2] == 2'b00);
+  assign read_done_slot = read_done_q && (read_done_data_q.ctx[MM_CTX_W-1-:2] == 2'b01);
+  assign read_done_lane = read_done_data_q.ctx[MM_CTX_W-3];
+  assign erase_done_lane = erase_done_data_q.ctx[MM_CTX_W-3];
+
+  // LANES
+  logic        [1:0] lane_start;
+  logic              start_empty;
+  sb_t               start_sb;
+  logic        [1:0] lane_active;
+  logic        [1:0] lane_scanning;
+  logic        [1:0] lane_ahead;
+  sb_t               lane_sb            [2];
+  logic        [1:0] summary_read_valid;
+  logic        [1:0] summary_read_ready;
+  flash_read_t       summary_read       [2];
+  logic        [1:0] scan_done;
+  logic        [1:0] lookups_busy;
+  logic        [1:0] frames_busy;
+  logic        [1:0] clear_valid;
+  logic        [1:0] clear_ready;
+  logic        [1:0] fence_valid;
+  logic        [1:0] fence_ready;
+  logic        [1:0] erase_valid;
+  logic        [1:0] erase_ready;
+  erase_req_t        erase_request      [2];
+  logic        [1:0] erased_valid;
+  logic        [1:0] erased_ready;
+  gc_erased_t        erased_report      [2];
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    logic zero_match;
+    logic fence_match;
+
+    assign zero_match  = zero_q && (zero_sb_q == lane_sb[lane]);
+    assign fence_match = fence_done_q && (fence_done_sb_q == lane_sb[lane]);
+
+    mm_gc_lane #(
+        .CHANNELS(CHANNELS),
+        .WAYS(WAYS),
+        .PLANES(PLANES),
+        .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
+        .LANE(lane)
+    ) u_lane (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .area_frame        (area_frame_q[lane]),
+        .start             (lane_start[lane]),
+        .start_sb          (start_sb),
+        .start_empty       (start_empty),
+        .active            (lane_active[lane]),
+        .scanning          (lane_scanning[lane]),
+        .ahead_of_drain    (lane_ahead[lane]),
+        .sb                (lane_sb[lane]),
+        .summary_read_valid(summary_read_valid[lane]),
+        .summary_read_ready(summary_read_ready[lane]),
+        .summary_read      (summary_read[lane]),
+        .summary_done      (read_done_summary && (read_done_lane == 1'(lane))),
+        .zero              (zero_match),
+        .scan_done         (scan_done[lane]),
+        .lookups_busy      (lookups_busy[lane]),
+        .frames_busy       (frames_busy[lane]),
+        .clear_valid       (clear_valid[lane]),
+        .clear_ready       (clear_ready[lane]),
+        .fence_valid       (fence_valid[lane]),
+        .fence_ready       (fence_ready[lane]),
+        .fence_done        (fence_match),
+        .erase_valid       (erase_valid[lane]),
+        .erase_ready       (erase_ready[lane]),
+        .erase             (erase_request[lane]),
+        .erase_done        (erase_done_q && (erase_done_lane == 1'(lane))),
+        .erase_failed      (erase_done_data_q.status != FS_OK),
+        .erased_valid      (erased_valid[lane]),
+        .erased_ready      (erased_ready[lane]),
+        .erased            (erased_report[lane])
+    );
+  end
+
+  // VICTIM REQUESTS
+  // A map victim goes first, then a data victim while the pool is low, then a wear-leveling one.
+  typedef enum logic [1:0] {
+    PICK_IDLE = 2'd0,
+    PICK_SEND = 2'd1,
+    PICK_WAIT = 2'd2
+  } pick_state_e;
+
+  pick_state_e                 pick_state_q;
+  victim_kind_e                pick_kind_q;
+  logic         [ RETRY_W-1:0] retry_q;
+  logic                        pool_low;
+  logic                        wear_due;
+  logic                        map_due;
+  logic                        data_due;
+  logic                        cold_due;
+  logic                        pick_start;
+  logic         [MM_ERASE_W:0] wear_floor;
+
+  assign pool_low = blk_gc_free_count < cfg.free_low;
+  assign wear_floor = (MM_ERASE_W + 1)'(blk_gc_status.closed_min) +
+      (MM_ERASE_W + 1)'(cfg.wear_threshold);
+  assign wear_due = blk_gc_status.closed_any && blk_gc_status.free_any &&
+      (wear_floor < (MM_ERASE_W + 1)'(blk_gc_status.free_max));
+  assign map_due = !lane_active[LANE_MAP] && blk_gc_status.map_reserve_open &&
+      (blk_gc_status.map_closed >= (MM_SB_W + 1)'(MAP_VICTIM_MIN));
+  assign data_due = !lane_active[LANE_DATA] && pool_low;
+  assign cold_due = !lane_active[LANE_DATA] && !pool_low && wear_due;
+  assign pick_start = (pick_state_q == PICK_IDLE) && init_done_q && cfg.enable &&
+      (retry_q == '0) && (map_due || data_due || cold_due);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_state_q <= PICK_IDLE;
+    end else begin
+      unique case (pick_state_q)
+        PICK_IDLE: begin
+          if (pick_start) begin
+            pick_state_q <= PICK_SEND;
+          end
+        end
+        PICK_SEND: begin
+          if (gc_blk_victim_req_ready) begin
+            pick_state_q <= PICK_WAIT;
+          end
+        end
+        PICK_WAIT: begin
+          if (blk_gc_victim_valid) begin
+            pick_state_q <= PICK_IDLE;
+          end
+        end
+        default: pick_state_q <= PICK_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_kind_q <= VICTIM_DATA;
+    end else if (pick_start) begin
+      pick_kind_q <= map_due ? VICTIM_MAP : (data_due ? VICTIM_DATA : VICTIM_COLD);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_q <= '0;
+    end else if (pick_state_q == PICK_WAIT && blk_gc_victim_valid && !blk_gc_victim.found) begin
+      retry_q <= '1;
+    end else if (retry_q != '0) begin
+      retry_q <= retry_q - RETRY_W'(1);
+    end
+  end
+
+  assign gc_blk_victim_req_valid = pick_state_q == PICK_SEND;
+  assign gc_blk_victim_req = pick_kind_q;
+
+  logic victim_taken;
+  logic victim_map;
+
+  assign victim_taken = (pick_state_q == PICK_WAIT) && blk_gc_victim_valid && blk_gc_victim.found;
+  assign victim_map = pick_kind_q == VICTIM_MAP;
+  assign lane_start[LANE_MAP] = victim_taken && victim_map;
+  assign lane_start[LANE_DATA] = victim_taken && !victim_map;
+  assign start_sb = blk_gc_victim.sb;
+  assign start_empty = blk_gc_victim.valid == '0;
+
+  // SCAN AND RELOCATION
+  // A map victim holds the scan from its pick until all its slots are looked up, and the data
+  // victim then resumes where it stopped.
+  logic              target_valid;
+  logic              target_lane;
+  logic              live_valid;
+  logic              live_ready;
+  logic              live_map;
+  ppa_t              live_ppa;
+  lpn_t              live_id;
+  logic              cas_valid;
+  logic              cas_ready;
+  logic        [5:0] cas_frame;
+  ppa_t              cas_ppa;
+  lpn_t              cas_lpn;
+  logic              cas_done_valid;
+  logic        [5:0] cas_done_frame;
+  logic              slot_read_valid;
+  logic              slot_read_ready;
+  flash_read_t       slot_read;
+  logic              stat_relocated;
+  logic              stat_lost_swap;
+
+  assign target_lane  = lane_ahead[LANE_MAP];
+  assign target_valid = lane_ahead[LANE_MAP] ? lane_scanning[LANE_MAP] : lane_scanning[LANE_DATA];
+
+  mm_gc_scan #(
+      .CHANNELS(CHANNELS),
+      .WAYS(WAYS),
+      .PLANES(PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
+      .LOGICAL_PAGES(LOGICAL_PAGES)
+  ) u_scan (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .area_address       (area_address_q),
+      .lane_sb            (lane_sb),
+      .lane_start         (lane_start),
+      .target_valid       (target_valid),
+      .target_lane        (target_lane),
+      .scan_done          (scan_done),
+      .lookups_busy       (lookups_busy),
+      .gc_dram_ar_valid   (gc_dram_ar_valid),
+      .gc_dram_ar_ready   (gc_dram_ar_ready),
+      .gc_dram_ar         (gc_dram_ar),
+      .dram_gc_r_valid    (dram_gc_r_valid),
+      .dram_gc_r          (dram_gc_r),
+      .gc_xlt_req_valid   (gc_xlt_req_valid),
+      .gc_xlt_req_ready   (gc_xlt_req_ready),
+      .gc_xlt_req         (gc_xlt_req),
+      .xlt_gc_rsp_valid   (xlt_gc_rsp_valid),
+      .xlt_gc_rsp         (xlt_gc_rsp),
+      .gc_gtd_lookup_valid(gc_gtd_lookup_valid),
+      .gc_gtd_lookup_ready(gc_gtd_lookup_ready),
+      .gc_gtd_lookup      (gc_gtd_lookup),
+      .gtd_gc_loc_valid   (gtd_gc_loc_valid),
+      .gtd_gc_loc         (gtd_gc_loc),
+      .live_valid         (live_valid),
+      .live_ready         (live_ready),
+      .live_map           (live_map),
+      .live_ppa           (live_ppa),
+      .live_id            (live_id),
+      .cas_valid          (cas_valid),
+      .cas_ready          (cas_ready),
+      .cas_frame          (cas_frame),
+      .cas_ppa            (cas_ppa),
+      .cas_lpn            (cas_lpn),
+      .cas_done_valid     (cas_done_valid),
+      .cas_done_frame     (cas_done_frame)
+  );
+
+  mm_gc_move u_move (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .frame_base         (frame_base_q),
+      .live_valid         (live_valid),
+      .live_ready         (live_ready),
+      .live_map           (live_map),
+      .live_ppa           (live_ppa),
+      .live_id            (live_id),
+      .read_valid         (slot_read_valid),
+      .read_ready         (slot_read_ready),
+      .read               (slot_read),
+      .read_done_valid    (read_done_slot),
+      .read_done          (read_done_data_q),
+      .gc_alloc_page_valid(gc_alloc_page_valid),
+      .gc_alloc_page_ready(gc_alloc_page_ready),
+      .gc_alloc_page      (gc_alloc_page),
+      .alloc_gc_done_valid(alloc_gc_done_valid),
+      .alloc_gc_done      (alloc_gc_done),
+      .gtd_gc_done_valid  (gtd_gc_done_valid),
+      .gtd_gc_done        (gtd_gc_done),
+      .cas_valid          (cas_valid),
+      .cas_ready          (cas_ready),
+      .cas_frame          (cas_frame),
+      .cas_ppa            (cas_ppa),
+      .cas_lpn            (cas_lpn),
+      .cas_done_valid     (cas_done_valid),
+      .cas_done_frame     (cas_done_frame),
+      .frames_busy        (frames_busy),
+      .stat_relocated     (stat_relocated),
+      .stat_lost_swap     (stat_lost_swap)
+  );
+
+  // FLASH READS
+  // The map summary goes first, then slot reads, then the data summary.
+  logic        read_in_valid;
+  logic        read_in_ready;
+  flash_read_t read_in;
+
+  always_comb begin
+    read_in_valid = 1'b1;
+    read_in = summary_read[LANE_DATA];
+    summary_read_ready = '0;
+    slot_read_ready = 1'b0;
+    if (summary_read_valid[LANE_MAP]) begin
+      read_in = summary_read[LANE_MAP];
+      summary_read_ready[LANE_MAP] = read_in_ready;
+    end else if (slot_read_valid) begin
+      read_in = slot_read;
+      slot_read_ready = read_in_ready;
+    end else if (summary_read_valid[LANE_DATA]) begin
+      summary_read_ready[LANE_DATA] = read_in_ready;
+    end else begin
+      read_in_valid = 1'b0;
+    end
+  end
+
+  mm_skid #(
+      .WIDTH($bits(flash_read_t))
+  ) u_read_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (read_in_valid),
+      .in_ready (read_in_ready),
+      .in_data  (read_in),
+      .out_valid(gc_sched_read_valid),
+      .out_ready(gc_sched_read_ready),
+      .out_data (gc_sched_read)
+  );
+
+  // FINISHING REQUESTS
+  // Each port takes the map lane first. A skid holds the winner stable until it is accepted.
+  logic clear_grant;
+  logic fence_grant;
+  logic erase_grant;
+  logic erased_grant;
+  logic clear_in_ready;
+  logic fence_in_ready;
+  logic erase_in_ready;
+  logic erased_in_ready;
+
+  assign clear_grant = clear_valid[LANE_MAP];
+  assign fence_grant = fence_valid[LANE_MAP];
+  assign erase_grant = erase_valid[LANE_MAP];
+  assign erased_grant = erased_valid[LANE_MAP];
+
+  assign clear_ready[LANE_MAP] = clear_grant && clear_in_ready;
+  assign clear_ready[LANE_DATA] = !clear_grant && clear_in_ready;
+  assign fence_ready[LANE_MAP] = fence_grant && fence_in_ready;
+  assign fence_ready[LANE_DATA] = !fence_grant && fence_in_ready;
+  assign erase_ready[LANE_MAP] = erase_grant && erase_in_ready;
+  assign erase_ready[LANE_DATA] = !erase_grant && erase_in_ready;
+  assign erased_ready[LANE_MAP] = erased_grant && erased_in_ready;
+  assign erased_ready[LANE_DATA] = !erased_grant && erased_in_ready;
+
+  mm_skid #(
+      .WIDTH($bits(sb_t))
+  ) u_clear_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (|clear_valid),
+      .in_ready (clear_in_ready),
+      .in_data  (lane_sb[clear_grant]),
+      .out_valid(gc_blk_clear_valid),
+      .out_ready(gc_blk_clear_ready),
+      .out_data (gc_blk_clear)
+  );
+
+  mm_skid #(
+      .WIDTH($bits(sb_t))
+  ) u_fence_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (|fence_valid),
+      .in_ready (fence_in_ready),
+      .in_data  (lane_sb[fence_grant]),
+      .out_valid(gc_blk_fence_valid),
+      .out_ready(gc_blk_fence_ready),
+      .out_data (gc_blk_fence)
+  );
+
+  mm_skid #(
+      .WIDTH($bits(erase_req_t))
+  ) u_erase_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (|erase_valid),
+      .in_ready (erase_in_ready),
+      .in_data  (erase_request[erase_grant]),
+      .out_valid(gc_sched_erase_valid),
+      .out_ready(gc_sched_erase_ready),
+      .out_data (gc_sched_erase)
+  );
+
+  mm_skid #(
+      .WIDTH($bits(gc_erased_t))
+  ) u_erased_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (|erased_valid),
+      .in_ready (erased_in_ready),
+      .in_data  (erased_report[erased_grant]),
+      .out_valid(gc_blk_erased_valid),
+      .out_ready(gc_blk_erased_ready),
+      .out_data (gc_blk_erased)
+  );
+
+  // MAP WRITE-BACK HOLD
+  assign gc_alloc_map_hold = lane_active[LANE_MAP];
+
+  // STATISTICS
+  logic     reserve_open_q;
+  gc_stat_t stat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_open_q <= 1'b0;
+      stat_q         <= '0;
+    end else begin
+      reserve_open_q          <= blk_gc_status.map_reserve_open;
+      stat_q.victim           <= victim_taken;
+      stat_q.map_victim       <= victim_taken && victim_map;
+      stat_q.wear_swap        <= victim_taken && (pick_kind_q == VICTIM_COLD);
+      stat_q.erase            <= gc_blk_erased_valid && gc_blk_erased_ready;
+      stat_q.relocated        <= stat_relocated;
+      stat_q.lost_swap        <= stat_lost_swap;
+      stat_q.map_reserve_open <= blk_gc_status.map_reserve_open && !reserve_open_q;
+    end
+  end
+
+  assign gc_csr_stat = stat_q;
+
+  // DRAM WRITES ARE NOT USED
+  assign gc_dram_aw_valid = 1'b0;
+  assign gc_dram_aw = '0;
+  assign gc_dram_w_valid = 1'b0;
+  assign gc_dram_w = '0;
+
+  // UNUSED
+  logic unused_inputs;
+  assign unused_inputs = ^{gc_dram_aw_ready, gc_dram_w_ready, dram_gc_b_valid, dram_gc_b,
+      blk_gc_victim.kind, blk_gc_victim.stream, blk_gc_victim.erase, 32'(SUPERBLOCKS),
+      erase_done_data_q.fail_mask, erase_done_data_q.ctx, read_done_data_q.ctx, cfg};
+
+endmodule

@@ -1,0 +1,295 @@
+// Progress of one victim from its summary reads to the erased report.
+module mm_gc_lane
+  import mm_pkg::*;
+#(
+    parameter int unsigned CHANNELS = MM_CHANNELS,
+    parameter int unsigned WAYS = MM_WAYS,
+    parameter int unsigned PLANES = MM_PLANES,
+    parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
+    parameter int unsigned LANE = 0
+) (
+    input logic   clk,
+    input logic   rst_n,
+    input frame_t area_frame, // first frame of this lane's summary area
+
+    // VICTIM
+    input logic start,
+    input sb_t start_sb,
+    input logic start_empty,  // valid count was zero at the pick
+    output logic active,
+    output logic scanning,
+    output logic ahead_of_drain,
+    output sb_t sb,
+
+    // SUMMARY READS
+    output logic        summary_read_valid,
+    input  logic        summary_read_ready,
+    output flash_read_t summary_read,
+    input  logic        summary_done,
+
+    // PROGRESS OF THE SLOTS
+    input logic zero,
+    input logic scan_done,
+    input logic lookups_busy,
+    input logic frames_busy,
+
+    // FINISH
+    output logic       clear_valid,
+    input  logic       clear_ready,
+    output logic       fence_valid,
+    input  logic       fence_ready,
+    input  logic       fence_done,
+    output logic       erase_valid,
+    input  logic       erase_ready,
+    output erase_req_t erase,
+    input  logic       erase_done,
+    input  logic       erase_failed,
+    output logic       erased_valid,
+    input  logic       erased_ready,
+    output gc_erased_t erased
+);
+
+  localparam int unsigned DIES = CHANNELS * WAYS;
+  localparam int unsigned PLANE_W = mm_log2(PLANES);
+  localparam int unsigned DIE_W = mm_log2(DIES);
+  localparam int unsigned PAGE_W = mm_log2(PAGES_PER_BLOCK);
+  localparam int unsigned UNIT_SLOTS = PLANES * MM_SLOTS_PER_PAGE;
+  localparam int unsigned UNITS = DIES * PAGES_PER_BLOCK;
+  localparam int unsigned SUMMARY_BYTES = UNITS * UNIT_SLOTS * 4;
+  localparam int unsigned UNIT_FLASH_BYTES = UNIT_SLOTS * 4096;
+  localparam int unsigned SUMMARY_UNITS_CEIL = (SUMMARY_BYTES + UNIT_FLASH_BYTES - 1) / UNIT_FLASH_BYTES;
+  localparam int unsigned SUMMARY_UNITS = (SUMMARY_UNITS_CEIL > 0) ? SUMMARY_UNITS_CEIL : 1;
+  localparam int unsigned SUMMARY_SLOTS = (SUMMARY_BYTES + 4095) / 4096;
+  localparam int unsigned FIRST_SUMMARY_DIE = DIES - SUMMARY_UNITS;
+
+  // A summary of under four slots lies in the first plane page of its unit, and a whole-page read
+  // would run past the summary area into the next one, so it is read slot by slot.
+  localparam bit WHOLE_PAGES = SUMMARY_SLOTS >= MM_SLOTS_PER_PAGE;
+  localparam int unsigned SUMMARY_READS = WHOLE_PAGES ? SUMMARY_SLOTS / MM_SLOTS_PER_PAGE :
+      SUMMARY_SLOTS;
+  localparam int unsigned READ_COUNT_W = $clog2(SUMMARY_READS + 1);
+  localparam int unsigned ERASE_COUNT_W = $clog2(DIES + 1);
+  localparam logic [3:0] PLANE_MASK = 4'((1 << PLANES) - 1);
+  localparam page_t LAST_PAGE = page_t'(PAGES_PER_BLOCK - 1);
+
+  typedef enum logic [3:0] {
+    LANE_IDLE       = 4'd0,
+    LANE_SUMMARY    = 4'd1,
+    LANE_SCAN       = 4'd2,
+    LANE_DRAIN      = 4'd3,
+    LANE_CLEAR      = 4'd4,
+    LANE_CLEAR_WAIT = 4'd5,
+    LANE_FENCE      = 4'd6,
+    LANE_FENCE_WAIT = 4'd7,
+    LANE_ERASE      = 4'd8,
+    LANE_ERASE_WAIT = 4'd9,
+    LANE_ERASED     = 4'd10
+  } lane_state_e;
+
+  lane_state_e                     state_q;
+  lane_state_e                     state_next;
+  sb_t                             sb_q;
+  logic                            zero_seen_q;
+  logic        [ READ_COUNT_W-1:0] issued_q;
+  logic        [ READ_COUNT_W-1:0] outstanding_q;
+  logic        [        DIE_W-1:0] erase_die_q;
+  logic        [ERASE_COUNT_W-1:0] erase_returned_q;
+  logic                            erase_fail_q;
+  logic                            summary_sent;
+  logic                            summary_all_issued;
+  logic                            erase_sent;
+  logic                            erase_last;
+
+  assign summary_sent = summary_read_valid && summary_read_ready;
+  assign summary_all_issued = issued_q == READ_COUNT_W'(SUMMARY_READS);
+  assign erase_sent = erase_valid && erase_ready;
+  assign erase_last = erase_die_q == DIE_W'(DIES - 1);
+
+  // STATE
+  always_comb begin
+    state_next = state_q;
+    unique case (state_q)
+      LANE_IDLE: begin
+        if (start) begin
+          state_next = start_empty ? LANE_FENCE : LANE_SUMMARY;
+        end
+      end
+      LANE_SUMMARY: begin
+        if (outstanding_q == '0 && (zero_seen_q || summary_all_issued)) begin
+          state_next = zero_seen_q ? LANE_DRAIN : LANE_SCAN;
+        end
+      end
+      LANE_SCAN: begin
+        if (scan_done || zero_seen_q) begin
+          state_next = LANE_DRAIN;
+        end
+      end
+      LANE_DRAIN: begin
+        if (!lookups_busy && !frames_busy) begin
+          state_next = zero_seen_q ? LANE_FENCE : LANE_CLEAR;
+        end
+      end
+      LANE_CLEAR: begin
+        if (clear_ready) begin
+          state_next = LANE_CLEAR_WAIT;
+        end
+      end
+      LANE_CLEAR_WAIT: begin
+        if (zero_seen_q) begin
+          state_next = LANE_FENCE;
+        end
+      end
+      LANE_FENCE: begin
+        if (fence_ready) begin
+          state_next = LANE_FENCE_WAIT;
+        end
+      end
+      LANE_FENCE_WAIT: begin
+        if (fence_done) begin
+          state_next = LANE_ERASE;
+        end
+      end
+      LANE_ERASE: begin
+        if (erase_sent && erase_last) begin
+          state_next = LANE_ERASE_WAIT;
+        end
+      end
+      LANE_ERASE_WAIT: begin
+        if (erase_returned_q == ERASE_COUNT_W'(DIES)) begin
+          state_next = LANE_ERASED;
+        end
+      end
+      LANE_ERASED: begin
+        if (erased_ready) begin
+          state_next = LANE_IDLE;
+        end
+      end
+      default: state_next = LANE_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= LANE_IDLE;
+    end else begin
+      state_q <= state_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sb_q <= '0;
+    end else if (start && state_q == LANE_IDLE) begin
+      sb_q <= start_sb;
+    end
+  end
+
+  // A victim that was empty at the pick gets no zero report, so it counts as seen
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zero_seen_q <= 1'b0;
+    end else if (start && state_q == LANE_IDLE) begin
+      zero_seen_q <= start_empty;
+    end else if (zero && state_q != LANE_IDLE) begin
+      zero_seen_q <= 1'b1;
+    end
+  end
+
+  // SUMMARY READS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q <= '0;
+    end else if (start && state_q == LANE_IDLE) begin
+      issued_q <= '0;
+    end else if (summary_sent) begin
+      issued_q <= issued_q + READ_COUNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else if (summary_sent != summary_done) begin
+      outstanding_q <= summary_sent ? outstanding_q + READ_COUNT_W'(1) :
+          outstanding_q - READ_COUNT_W'(1);
+    end
+  end
+
+  logic [READ_COUNT_W-1:0] read_index;
+  logic [   MM_SLOT_W-1:0] read_slot;
+  logic [  MM_PLANE_W-1:0] read_plane;
+  die_t                    read_die;
+  logic [  MM_FRAME_W-1:0] read_offset;
+
+  assign read_index = issued_q;
+
+  always_comb begin
+    if (WHOLE_PAGES) begin
+      read_slot   = '0;
+      read_plane  = MM_PLANE_W'(32'(read_index) & (PLANES - 1));
+      read_die    = die_t'(FIRST_SUMMARY_DIE + (32'(read_index) >> PLANE_W));
+      read_offset = MM_FRAME_W'(32'(read_index) * MM_SLOTS_PER_PAGE);
+    end else begin
+      read_slot   = MM_SLOT_W'(read_index);
+      read_plane  = '0;
+      read_die    = die_t'(FIRST_SUMMARY_DIE);
+      read_offset = MM_FRAME_W'(read_index);
+    end
+  end
+
+  assign summary_read_valid = (state_q == LANE_SUMMARY) && !zero_seen_q && !summary_all_issued;
+  assign summary_read = '{
+          ctx: {2'b00, 1'(LANE), (MM_CTX_W - 3)'(read_index)},
+          ppa:
+          mm_ppa_make
+          (
+              sb_q, LAST_PAGE, read_die, read_plane, read_slot, PLANE_W, DIE_W, PAGE_W
+          ),
+          dest: area_frame + read_offset,
+          epoch: '0,
+          whole_page: WHOLE_PAGES
+      };
+
+  // ERASES
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      erase_die_q <= '0;
+    end else if (state_q == LANE_FENCE_WAIT) begin
+      erase_die_q <= '0;
+    end else if (erase_sent) begin
+      erase_die_q <= erase_die_q + DIE_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      erase_returned_q <= '0;
+      erase_fail_q     <= 1'b0;
+    end else if (state_q == LANE_FENCE_WAIT) begin
+      erase_returned_q <= '0;
+      erase_fail_q     <= 1'b0;
+    end else if (erase_done) begin
+      erase_returned_q <= erase_returned_q + ERASE_COUNT_W'(1);
+      erase_fail_q     <= erase_fail_q || erase_failed;
+    end
+  end
+
+  assign erase_valid = state_q == LANE_ERASE;
+  assign erase = '{
+          ctx: {2'b10, 1'(LANE), (MM_CTX_W - 3)'(erase_die_q)},
+          sb: sb_q,
+          die: die_t'(erase_die_q),
+          plane_mask: PLANE_MASK
+      };
+
+  // OUTPUTS
+  assign clear_valid = state_q == LANE_CLEAR;
+  assign fence_valid = state_q == LANE_FENCE;
+  assign erased_valid = state_q == LANE_ERASED;
+  assign erased = '{sb: sb_q, fail: erase_fail_q};
+  assign active = state_q != LANE_IDLE;
+  assign scanning = state_q == LANE_SCAN;
+  assign ahead_of_drain = (state_q == LANE_SUMMARY) || (state_q == LANE_SCAN);
+  assign sb = sb_q;
+
+endmodule
