@@ -457,7 +457,8 @@ module mm_gc
   );
 
   // FLASH READS
-  // The map summary goes first, then slot reads, then the data summary.
+  // The map summary goes first, then slot reads, then the data summary. Each output register below
+  // loads whenever it is empty or being taken, so the choice may change while the port waits.
   logic        read_in_valid;
   logic        read_in_ready;
   flash_read_t read_in;
@@ -480,21 +481,28 @@ module mm_gc
     end
   end
 
-  mm_skid #(
-      .WIDTH($bits(flash_read_t))
-  ) u_read_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (read_in_valid),
-      .in_ready (read_in_ready),
-      .in_data  (read_in),
-      .out_valid(gc_sched_read_valid),
-      .out_ready(gc_sched_read_ready),
-      .out_data (gc_sched_read)
-  );
+  logic read_valid_q;
+
+  assign read_in_ready = !read_valid_q || gc_sched_read_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+    end else if (read_in_ready) begin
+      read_valid_q <= read_in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_in_valid && read_in_ready) begin
+      gc_sched_read <= read_in;
+    end
+  end
+
+  assign gc_sched_read_valid = read_valid_q;
 
   // FINISHING REQUESTS
-  // Each port takes the map lane first. A skid holds the winner stable until it is accepted.
+  // Each port takes the map lane first
   logic clear_grant;
   logic fence_grant;
   logic erase_grant;
@@ -518,57 +526,57 @@ module mm_gc
   assign erased_ready[LANE_MAP] = erased_grant && erased_in_ready;
   assign erased_ready[LANE_DATA] = !erased_grant && erased_in_ready;
 
-  mm_skid #(
-      .WIDTH($bits(sb_t))
-  ) u_clear_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (|clear_valid),
-      .in_ready (clear_in_ready),
-      .in_data  (lane_sb[clear_grant]),
-      .out_valid(gc_blk_clear_valid),
-      .out_ready(gc_blk_clear_ready),
-      .out_data (gc_blk_clear)
-  );
+  logic clear_valid_q;
+  logic fence_valid_q;
+  logic erase_valid_q;
+  logic erased_valid_q;
 
-  mm_skid #(
-      .WIDTH($bits(sb_t))
-  ) u_fence_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (|fence_valid),
-      .in_ready (fence_in_ready),
-      .in_data  (lane_sb[fence_grant]),
-      .out_valid(gc_blk_fence_valid),
-      .out_ready(gc_blk_fence_ready),
-      .out_data (gc_blk_fence)
-  );
+  assign clear_in_ready  = !clear_valid_q || gc_blk_clear_ready;
+  assign fence_in_ready  = !fence_valid_q || gc_blk_fence_ready;
+  assign erase_in_ready  = !erase_valid_q || gc_sched_erase_ready;
+  assign erased_in_ready = !erased_valid_q || gc_blk_erased_ready;
 
-  mm_skid #(
-      .WIDTH($bits(erase_req_t))
-  ) u_erase_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (|erase_valid),
-      .in_ready (erase_in_ready),
-      .in_data  (erase_request[erase_grant]),
-      .out_valid(gc_sched_erase_valid),
-      .out_ready(gc_sched_erase_ready),
-      .out_data (gc_sched_erase)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_valid_q  <= 1'b0;
+      fence_valid_q  <= 1'b0;
+      erase_valid_q  <= 1'b0;
+      erased_valid_q <= 1'b0;
+    end else begin
+      if (clear_in_ready) begin
+        clear_valid_q <= |clear_valid;
+      end
+      if (fence_in_ready) begin
+        fence_valid_q <= |fence_valid;
+      end
+      if (erase_in_ready) begin
+        erase_valid_q <= |erase_valid;
+      end
+      if (erased_in_ready) begin
+        erased_valid_q <= |erased_valid;
+      end
+    end
+  end
 
-  mm_skid #(
-      .WIDTH($bits(gc_erased_t))
-  ) u_erased_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (|erased_valid),
-      .in_ready (erased_in_ready),
-      .in_data  (erased_report[erased_grant]),
-      .out_valid(gc_blk_erased_valid),
-      .out_ready(gc_blk_erased_ready),
-      .out_data (gc_blk_erased)
-  );
+  always_ff @(posedge clk) begin
+    if (clear_in_ready && |clear_valid) begin
+      gc_blk_clear <= lane_sb[clear_grant];
+    end
+    if (fence_in_ready && |fence_valid) begin
+      gc_blk_fence <= lane_sb[fence_grant];
+    end
+    if (erase_in_ready && |erase_valid) begin
+      gc_sched_erase <= erase_request[erase_grant];
+    end
+    if (erased_in_ready && |erased_valid) begin
+      gc_blk_erased <= erased_report[erased_grant];
+    end
+  end
+
+  assign gc_blk_clear_valid = clear_valid_q;
+  assign gc_blk_fence_valid = fence_valid_q;
+  assign gc_sched_erase_valid = erase_valid_q;
+  assign gc_blk_erased_valid = erased_valid_q;
 
   // MAP WRITE-BACK HOLD
   assign gc_alloc_map_hold = lane_active[LANE_MAP];

@@ -72,6 +72,11 @@ module mm_gc_lane
   localparam logic [3:0] PLANE_MASK = 4'((1 << PLANES) - 1);
   localparam page_t LAST_PAGE = page_t'(PAGES_PER_BLOCK - 1);
 
+  // The zero report of the last relocation can trail its done by the valid-count queue of mm_blk,
+  // so a drained victim waits this long for it before it asks for a clear.
+  localparam int unsigned GRACE_CYCLES = 64;
+  localparam int unsigned GRACE_W = $clog2(GRACE_CYCLES + 1);
+
   typedef enum logic [3:0] {
     LANE_IDLE       = 4'd0,
     LANE_SUMMARY    = 4'd1,
@@ -99,6 +104,7 @@ module mm_gc_lane
   logic                            summary_all_issued;
   logic                            erase_sent;
   logic                            erase_last;
+  logic        [      GRACE_W-1:0] grace_q;
 
   assign summary_sent = summary_read_valid && summary_read_ready;
   assign summary_all_issued = issued_q == READ_COUNT_W'(SUMMARY_READS);
@@ -125,8 +131,10 @@ module mm_gc_lane
         end
       end
       LANE_DRAIN: begin
-        if (!lookups_busy && !frames_busy) begin
-          state_next = zero_seen_q ? LANE_FENCE : LANE_CLEAR;
+        if (zero_seen_q && !lookups_busy && !frames_busy) begin
+          state_next = LANE_FENCE;
+        end else if (grace_q == GRACE_W'(GRACE_CYCLES)) begin
+          state_next = LANE_CLEAR;
         end
       end
       LANE_CLEAR: begin
@@ -192,6 +200,17 @@ module mm_gc_lane
       zero_seen_q <= start_empty;
     end else if (zero && state_q != LANE_IDLE) begin
       zero_seen_q <= 1'b1;
+    end
+  end
+
+  // Grace counts only while nothing of the victim is in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grace_q <= '0;
+    end else if (state_q != LANE_DRAIN || lookups_busy || frames_busy) begin
+      grace_q <= '0;
+    end else if (grace_q != GRACE_W'(GRACE_CYCLES)) begin
+      grace_q <= grace_q + GRACE_W'(1);
     end
   end
 
