@@ -525,6 +525,45 @@ applies only while both kinds wait on the die. Reads of all kinds, map-page
 loads and map-stream programs are not throttled, because both host and GC work
 wait on them (DR-03).
 
+GC unit structure
+-----------------
+
+mm_gc keeps two victim lanes, one for a data or wear-leveling victim and one for
+a map victim, so a map victim can preempt a data victim without losing its
+place. Each lane runs through the same steps: summary reads, scan, drain, clear
+if needed, fence, erase of every die, and the erased report. The lanes share one
+scan engine, one pool of 64 lookup contexts and the 64 relocation frames.
+
+- The summary is read with whole-page reads into the lane's area of the GC
+  buffer. A summary of fewer than four slots (one plane and at most 1,024 slots
+  per superblock) fits in the first plane page of its unit, and we read it slot
+  by slot, because a whole-page read would run past the area.
+- The scan reads one 32-byte line per DRAM read, all with one id per lane so
+  the lines return in order, and keeps at most ``MM_READS_GC`` lines between
+  the read and the lookups. It looks up one word per cycle and skips pads, the
+  summary's own slots, map-victim slots other than slot 0 of a plane page, and
+  words outside the logical range (or the map) without a lookup.
+- A lookup holds its context until the slot is found dead or gets a frame, so
+  at most 64 lookups and uncorrectable marks are outstanding toward mm_xlt, and
+  the queues of live slots cannot overflow. A map page waits for a free aligned
+  group of four frames, and data slots wait behind it.
+- When a map victim is picked, the scan drops the lines it holds and the data
+  lane keeps its word position. The data victim's lookups, reads and
+  relocations already in flight still finish. The scan returns to the data
+  lane when every slot of the map victim has been looked up.
+- A drained lane waits 64 cycles for its zero report before it sends a clear,
+  because the report of the last relocation trails its done by the valid-count
+  queue of mm_blk. A clear is therefore sent only for a stale count.
+- An uncorrectable data-slot read sends an ``XOP_CAS`` from the slot's PPA to
+  the uncorrectable value (DR-07) and frees the frame when it returns. An
+  uncorrectable map-page read and an uncorrectable summary read are not handled
+  yet (see ``known_issues.rst``).
+- New victims are requested only while ``CTRL.enable`` is set. After an answer
+  with ``found`` clear, mm_gc waits 255 cycles before it asks again.
+
+The ``GC_VICTIMS`` statistic counts every victim taken, map victims included,
+and ``MAP_VICTIMS`` and ``WEAR_SWAPS`` count the two special kinds again.
+
 Ordering rules
 ==============
 

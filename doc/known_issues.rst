@@ -15,10 +15,16 @@ Not built
 
    * - Item
      - Reason
-   * - Garbage collection and wear leveling (mm_gc, GC throttling in mm_sched,
-       erase, location epochs of rule 6)
-     - Second release. Until then the drive fills and host writes wait with the
-       pool-empty interrupt raised. The epoch field is carried but always 0.
+   * - Garbage collection and wear leveling at the top level (GC throttling in
+       mm_sched, erase, location epochs of rule 6, mm_gc in mm_top)
+     - Second release. mm_gc is built and passes its unit bench, but mm_top
+       does not instantiate it yet. Until then the drive fills and host writes
+       wait with the pool-empty interrupt raised. The epoch field is carried but
+       always 0.
+   * - Uncorrectable map-page and summary reads during GC
+     - Third release. mm_gc frees the frames of an uncorrectable map page and
+       leaves the page, so the victim is cleared and erased while the directory
+       still names it. The status of a summary read is not checked.
    * - Failure handling (program fail and erase fail with retire and replay,
        uncorrectable GC reads)
      - Third release. A program or erase fail is only counted and raised as an

@@ -9,8 +9,8 @@ the product, and the working tree is never edited.
 
 The mutants are kept in ``dv/mutants.tsv``. The rows are drawn once, with
 ``shuf``, from the lines of the unit RTL files (``rtl/mm_<unit>*.sv`` for cmd,
-xlt, mshr, gtd, alloc, blk, sched and csr) on which one of the fault operators
-applies. Half of each draw comes from control lines (an ``if`` or ``case``
+xlt, mshr, gtd, alloc, blk, sched, csr and gc) on which one of the fault
+operators applies. A draw may be limited to some units with ``--units``. Half of each draw comes from control lines (an ``if`` or ``case``
 condition, a ``?:`` select, a logical expression or a state, valid, ready or
 enable signal) and half from data lines. Declarations, comments, loop headers,
 lines on parameters only and lines that name ``rst_n`` are not drawn, because
@@ -134,6 +134,16 @@ note column. A waived row is run and printed but is not counted as failed, and
 a third waiver fails the run. The run ends with a line ``N passed, N failed``
 and exits with status 1 if any row that is not waived was not killed.
 
+GC rows
+=======
+
+The four gc rows (M31 to M34) were drawn with ``--units gc`` and seed 20261221.
+M32 names ``gc/map_preempt`` and M34 ``gc/map_read_uncorrectable`` instead of the
+drawn ``gc/data_mixed``, because their lines act only when a map victim takes
+the scan from a data victim and when a map-page read is uncorrectable. M31 sets
+the reset value of a flag that every victim overwrites at its start, and is
+waived as equivalent with the reason in the table.
+
 Running
 =======
 
@@ -146,6 +156,7 @@ status 0. Typical commands::
    python3 scripts/mutants.py run --units sched -j 2
    python3 scripts/mutants.py run --id M07
    python3 scripts/mutants.py draw --count 30 --seed 1
+   python3 scripts/mutants.py draw --count 4 --seed 20261221 --units gc
 
 The draw feeds the candidate lines to ``shuf --random-source`` with a byte
 stream made from the seed, so the same seed and the same RTL give the same

@@ -52,6 +52,9 @@ Benches
    * - ``sched``
      - mm_sched: per-die queues, read priority, die cap, descriptor build and
        status routing.
+   * - ``gc``
+     - mm_gc: data, map and wear-leveling victims, preemption, stale counts,
+       uncorrectable GC reads, erase order and reset.
    * - ``cmd``
      - mm_cmd: command split, credits, completion descriptors, errors and flush
        order.
@@ -423,6 +426,96 @@ median, with at least 200 misses in flight.
   not yet answered whose latency ends above twice the miss-free median. The
   figure is the peak over the run. The test also prints the number of whole-page
   map reads the flash model served during the run.
+
+GC unit bench
+=============
+
+``dv/gc/tb_gc.sv`` builds mm_gc at three geometries and runs one per test
+(``+geometry=``). Geometry 0 (4 channels, 1 way, 1 plane, 16 pages, 6,854
+logical pages) has a summary of under one slot, read slot by slot. Geometry 1
+(8 channels, 1 way, 2 planes, 256 pages, 800,000 logical pages) has a summary of
+two units, read as four whole plane pages. Geometry 2 is the default build.
+
+The models in ``dv/gc/tb_gc_harness.sv`` are written from the port plan and the
+architecture:
+
+- **mm_blk.** A list of closed superblocks with their valid counts, answering
+  victim requests with the emptiest of the kind asked. A count that falls to
+  zero on a victim sends the zero report, a clear zeroes a stale count, the
+  fence is met after a random delay, and the erased report returns the
+  superblock. It drives the pool count, the wear-leveling status and the map
+  reserve.
+- **mm_xlt and mm_gtd.** The map and the directory, answering lookups with a
+  random latency and in any order, and applying uncorrectable marks.
+- **mm_sched.** The token of every slot, and the summary words, which a summary
+  read copies into the DRAM model. A slot read writes a marker word per slot
+  into its frame. Reads and erases finish after a random delay, and reads and
+  erase fails can be injected.
+- **mm_alloc.** Takes relocations with random backpressure and, after a random
+  delay, swaps the entry from the old PPA to a new one if it still holds the old
+  PPA, then reports the done with the outcome.
+- **Host traffic.** Overwrites of victim LPNs and of live map pages at a set
+  rate, each taking the entry off its slot and its count.
+- **DRAM.** Line reads of the GC buffer with a random latency, in order.
+
+Every port sees random backpressure when ``+ready=`` is below 100. The models
+flag a read, lookup or relocation that is not for a victim before its fence, a
+lookup of a summary slot, a second lookup of a slot, a read of a slot that was
+never valid, a frame used twice, a relocation whose LPN, version, frame content
+or old PPA differs from the slot, a clear or fence while work of the victim is
+in flight, a fence before the zero report, an erase before the fence is met, an
+erased report before every die has returned, and any output active in reset.
+At the end every entry must be off the erased superblocks, every slot that was
+valid and not overwritten must have been relocated exactly once, and the
+statistic pulses must match the model's counts. The checkers of
+``mm_gc_bind.sv`` run in every test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``data_mixed``
+     - Three data victims with valid, invalid and pad slots, no clear.
+   * - ``data_mixed_wide``
+     - One data victim at geometry 1, with whole-page summary reads.
+   * - ``host_overwrite``
+     - Host overwrites during the copies, so some swaps are lost and counted.
+   * - ``map_victim``, ``map_victim_wide``
+     - Map victims with live and dead pages, the second with write-backs that
+       race the relocation.
+   * - ``map_preempt``
+     - A map victim preempts a data victim after 3,000 lookups. At most one
+       data lookup may go out while the map victim is scanned, and the data
+       victim must resume and finish.
+   * - ``wear_victim``
+     - A wear-leveling victim with the pool not low.
+   * - ``stale_count``
+     - A victim whose count is five too high gets exactly one clear, only after
+       every slot has been looked up.
+   * - ``empty_victim``
+     - A victim with no valid slot at its pick is fenced without summary reads.
+   * - ``read_uncorrectable``
+     - Uncorrectable slot reads are marked in the map (DR-07) and the victim
+       still reaches its erase.
+   * - ``map_read_uncorrectable``
+     - Uncorrectable map-page reads free their frames, the page is left in
+       place, and the victim is cleared and erased (the third release handles
+       the page itself).
+   * - ``random_backpressure``, ``random_backpressure_wide``
+     - Several victims of each kind, host traffic, preemption, uncorrectable
+       reads, erase fails and backpressure on every port.
+   * - ``reset_mid_victim``
+     - Reset during a victim, then a fresh set of victims to completion.
+   * - ``full_size``
+     - One data victim at the default geometry (523,776 data slots).
+
+All 15 tests passed with ``scripts/run_tests.py --bench gc``, the longest
+(``full_size``, 498,012 cycles) in about 10 seconds. The four gc mutant rows were
+run with ``scripts/mutants.py run --units gc``: three were killed and M31 is
+waived as equivalent. mm_gc has not been run together with the other units,
+because mm_top does not instantiate it yet.
 
 Design-review findings
 ======================

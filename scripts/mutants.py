@@ -12,7 +12,7 @@ import tempfile
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
-UNITS = ["cmd", "xlt", "mshr", "gtd", "alloc", "blk", "sched", "csr"]
+UNITS = ["cmd", "xlt", "mshr", "gtd", "alloc", "blk", "sched", "csr", "gc"]
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "note"]
 # The csr bench compiles a C model that includes the register header
 COPIED = ["rtl", "dv", "scripts", "syn", "include"]
@@ -169,13 +169,13 @@ def seed_bytes(seed):
     return pathlib.Path(source.name)
 
 
-def draw(count, seed):
+def draw(count, seed, units):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     taken |= {(row["file"], row["old"]) for row in rows}
     candidates = {}
     for path in sorted((ROOT / "rtl").glob("mm_*.sv")):
-        if unit_of(path.name):
+        if unit_of(path.name) and (not units or unit_of(path.name) in units):
             for number, kind, code, raw in scan(path):
                 file = f"rtl/{path.name}"
                 if (file, str(number)) not in taken and (file, raw.strip()) not in taken:
@@ -336,14 +336,15 @@ def main():
     draw_parser = commands.add_parser("draw", help="append newly drawn rows to the table")
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--seed", type=int, required=True)
+    draw_parser.add_argument("--units", default="", help="comma-separated units, all when empty")
     run_parser = commands.add_parser("run", help="run the rows of the table")
     run_parser.add_argument("--units", default="", help="comma-separated units")
     run_parser.add_argument("--id", dest="mutant_id")
     run_parser.add_argument("-j", type=int, default=2, dest="jobs")
     args = parser.parse_args()
-    if args.command == "draw":
-        return draw(args.count, args.seed)
     units = [unit for unit in args.units.replace(",", " ").split() if unit]
+    if args.command == "draw":
+        return draw(args.count, args.seed, units)
     return run(units, args.mutant_id, max(1, args.jobs))
 
 

@@ -64,6 +64,7 @@ module tb_gc_harness
   int unsigned latency;
   int unsigned done_delay;
   int unsigned unc_percent;
+  int unsigned map_unc_percent;
   int unsigned erase_fail_percent;
   int unsigned preempt_after;
   int unsigned reset_at;
@@ -317,6 +318,8 @@ module tb_gc_harness
   bit reserve_request;
   bit reserve_prev;
   int unsigned clears;
+  bit lost_mpns[int unsigned];
+  int unsigned map_unc_reads;
 
   function automatic void fail(string message);
     $error("[planes %0d] cycle %0d: %s", PLANES, cycle, message);
@@ -523,6 +526,8 @@ module tb_gc_harness
     reserve_request = 1'b0;
     reserve_prev = 1'b0;
     clears = 0;
+    lost_mpns.delete();
+    map_unc_reads = 0;
   endtask
 
   task automatic build_scenario();
@@ -968,16 +973,28 @@ module tb_gc_harness
           bit unc;
           request = read_queue[position].request;
           read_queue.delete(position);
-          sb  = sb_of(int'(request.ppa));
-          unc = index_of(int'(request.ppa)) < DATA_SLOTS && !sb_map[sb] && chance(unc_percent);
+          sb = sb_of(int'(request.ppa));
+          unc = index_of(int'(request.ppa)) < DATA_SLOTS &&
+              chance(sb_map[sb] ? map_unc_percent : unc_percent);
           flash_read(request);
           sched_gc_read_done_valid <= 1'b1;
           sched_gc_read_done.ctx <= request.ctx;
           sched_gc_read_done.status <= unc ? FS_UNCORRECTABLE : FS_OK;
           sched_gc_read_done.token <= flash_token[int'(request.ppa)];
+          // An uncorrectable map page is left where it is and its frames are freed at once
           if (tracked(sb)) begin
             sb_reads[sb]--;
-            if (index_of(int'(request.ppa)) < DATA_SLOTS) sb_moves[sb]++;
+            if (index_of(int'(request.ppa)) < DATA_SLOTS) begin
+              if (unc && sb_map[sb]) begin
+                longint unsigned frame;
+                frame = longint'(request.dest) - FRAME_BASE;
+                for (int slot = 0; slot < 4; slot++) frame_busy.delete(int'(frame) + slot);
+                lost_mpns[flash_token[int'(request.ppa)].id] = 1'b1;
+                map_unc_reads++;
+              end else begin
+                sb_moves[sb]++;
+              end
+            end
           end
           break;
         end
@@ -1189,7 +1206,13 @@ module tb_gc_harness
       end
     end
     foreach (dir_entry[mpn]) begin
-      if (tracked(sb_of(dir_entry[mpn])) && sb_state[sb_of(dir_entry[mpn])] == ST_ERASED) begin
+      if (tracked(
+              sb_of(dir_entry[mpn])
+          ) && sb_state[sb_of(
+              dir_entry[mpn]
+          )] == ST_ERASED && !lost_mpns.exists(
+              mpn
+          )) begin
         fail($sformatf("map page %0d still points into an erased superblock", mpn));
       end
     end
@@ -1273,6 +1296,7 @@ module tb_gc_harness
     if (!$value$plusargs("latency=%d", latency)) latency = 8;
     if (!$value$plusargs("done_delay=%d", done_delay)) done_delay = 20;
     if (!$value$plusargs("unc=%d", unc_percent)) unc_percent = 0;
+    if (!$value$plusargs("map_unc=%d", map_unc_percent)) map_unc_percent = 0;
     if (!$value$plusargs("erase_fail=%d", erase_fail_percent)) erase_fail_percent = 0;
     if (!$value$plusargs("preempt_after=%d", preempt_after)) preempt_after = 0;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
@@ -1344,9 +1368,9 @@ module tb_gc_harness
       fail("cold superblock not taken as a wear-leveling victim");
     end
     $display(
-        "[planes %0d] %0d cycles, %0d victims (%0d map, %0d cold), %0d erased, %0d relocated, %0d lost, %0d marked uncorrectable, %0d clears, %0d errors",
+        "[planes %0d] %0d cycles, %0d victims (%0d map, %0d cold), %0d erased, %0d relocated, %0d lost, %0d marked uncorrectable, %0d map pages unreadable, %0d clears, %0d errors",
         PLANES, cycle, victims_found, map_victims_found, cold_victims_found, erased_count,
-        relocated_expected, lost_expected, unc_marked, clears, errors);
+        relocated_expected, lost_expected, unc_marked, map_unc_reads, clears, errors);
     finished = 1'b1;
   end
 
