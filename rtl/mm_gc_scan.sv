@@ -73,7 +73,8 @@ module mm_gc_scan
   localparam int unsigned LINE_SHIFT = mm_log2(MM_DRAM_DATA_W / 8);
   localparam int unsigned LINES = (DATA_SLOTS + LINE_WORDS - 1) / LINE_WORDS;
   localparam int unsigned POSITION_W = INDEX_W + 1;
-  localparam int unsigned LINE_W = POSITION_W - 3;
+  localparam int unsigned WORD_W = $clog2(LINE_WORDS);  // word within a line
+  localparam int unsigned LINE_W = POSITION_W - WORD_W;
   localparam int unsigned MAP_PAGES = (LOGICAL_PAGES + MM_ENTRIES_PER_MAP_PAGE - 1) /
       MM_ENTRIES_PER_MAP_PAGE;
   localparam int unsigned LINE_DEPTH = MM_READS_GC;
@@ -103,6 +104,7 @@ module mm_gc_scan
   logic                         line_fifo_ready;
   logic                         line_fifo_almost_full;
   logic                         drained;
+  logic                         line_valid_q;
   logic                         stay;
   logic    [    POSITION_W-1:0] resume_q              [2];
 
@@ -159,8 +161,6 @@ module mm_gc_scan
 
   // ATTACHMENT
   // A lane change drops the lines already read, and the lane resumes from its own position.
-  logic line_valid_q;
-
   assign drained = (in_flight_q == '0) && !ar_valid_q && !line_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -182,8 +182,8 @@ module mm_gc_scan
       line_next_q <= '0;
       line_head_q <= '0;
     end else if (!attached_q) begin
-      line_next_q <= LINE_W'(resume_q[target_lane] >> 3);
-      line_head_q <= LINE_W'(resume_q[target_lane] >> 3);
+      line_next_q <= LINE_W'(resume_q[target_lane] >> WORD_W);
+      line_head_q <= LINE_W'(resume_q[target_lane] >> WORD_W);
     end else begin
       if (ar_load) begin
         line_next_q <= line_next_q + LINE_W'(1);
@@ -195,23 +195,23 @@ module mm_gc_scan
   end
 
   // LINE STAGE
-  logic [        LINE_WORDS-1:0]       line_mask_q;
-  logic [        LINE_WORDS-1:0][31:0] line_words_q;
-  logic [            LINE_W-1:0]       line_index_q;
-  logic [        LINE_WORDS-1:0]       head_mask;
-  logic [        LINE_WORDS-1:0]       pick_onehot;
-  logic [$clog2(LINE_WORDS)-1:0]       pick_word;
-  logic                                pick_any;
-  logic                                issue;
-  logic                                line_retire;
-  logic [        POSITION_W-1:0]       pick_position;
-  logic [        POSITION_W-1:0]       line_end;
+  logic [LINE_WORDS-1:0]       line_mask_q;
+  logic [LINE_WORDS-1:0][31:0] line_words_q;
+  logic [    LINE_W-1:0]       line_index_q;
+  logic [LINE_WORDS-1:0]       head_mask;
+  logic [LINE_WORDS-1:0]       pick_onehot;
+  logic [    WORD_W-1:0]       pick_word;
+  logic                        pick_any;
+  logic                        issue;
+  logic                        line_retire;
+  logic [POSITION_W-1:0]       pick_position;
+  logic [POSITION_W-1:0]       line_end;
 
   always_comb begin
     for (int word = 0; word < LINE_WORDS; word++) begin
       logic [POSITION_W-1:0] position;
       logic [          31:0] value;
-      position = {line_head_q, 3'(word)};
+      position = {line_head_q, WORD_W'(word)};
       value = line_fifo_data[word*32+:32];
       head_mask[word] = (position >= resume_q[lane_q]) &&
           (position < POSITION_W'(DATA_SLOTS)) && (value != PAD_WORD);
@@ -266,7 +266,7 @@ module mm_gc_scan
   end
 
   assign pick_position = {line_index_q, pick_word};
-  assign line_end = {line_index_q + LINE_W'(1), 3'b000};
+  assign line_end = {line_index_q + LINE_W'(1), WORD_W'(0)};
 
   // POSITIONS
   always_ff @(posedge clk or negedge rst_n) begin
