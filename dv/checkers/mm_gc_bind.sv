@@ -1,4 +1,4 @@
-// Attaches the GC checkers to every mm_gc instance and its relocation stage.
+// Attaches the GC checkers to every mm_gc instance and its scan and relocation stages.
 bind mm_gc mm_gc_chk u_mm_gc_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
@@ -55,4 +55,18 @@ bind mm_gc_move mm_gc_move_chk u_mm_gc_move_chk (
     .read_done      (read_done),
     .done_id        (id_q[done_frame]),
     .read_done_valid(read_done_valid)
+);
+
+bind mm_gc_scan mm_gc_scan_chk u_mm_gc_scan_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .context_used_q (context_used_q),
+    .context_take   (context_take),
+    .context_release(context_release),
+    .credit_count   (8'(credit_count)),
+    .in_flight_q    (8'(in_flight_q)),
+    .line_fifo_count(8'(line_fifo_count)),
+    .attached_q     (attached_q),
+    .line_valid_q   (line_valid_q),
+    .issue          (issue)
 );

@@ -10,6 +10,7 @@ dv/checkers/mm_ram_1r1w_chk.sv
 dv/checkers/mm_common_bind.sv
 dv/checkers/mm_gc_chk.sv
 dv/checkers/mm_gc_move_chk.sv
+dv/checkers/mm_gc_scan_chk.sv
 dv/checkers/mm_gc_bind.sv
 dv/gc/tb_gc_harness.sv
 dv/gc/tb_gc.sv

@@ -1194,6 +1194,7 @@ module tb_gc_harness
   endtask
 
   task automatic final_checks();
+    int unsigned checker_failures;
     foreach (map_entry[lpn]) begin
       int unsigned entry;
       entry = map_entry[lpn];
@@ -1248,12 +1249,9 @@ module tb_gc_harness
         relocate_queue.size() != 0 || line_queue.size() != 0 || frame_busy.size() != 0) begin
       fail("work still in flight at the end");
     end
-    if (u_dut.u_mm_gc_chk.failures + u_dut.u_move.u_mm_gc_move_chk.failures != 0) begin
-      fail($sformatf(
-           "%0d checker properties failed",
-           u_dut.u_mm_gc_chk.failures + u_dut.u_move.u_mm_gc_move_chk.failures
-           ));
-    end
+    checker_failures = u_dut.u_mm_gc_chk.failures + u_dut.u_move.u_mm_gc_move_chk.failures +
+        u_dut.u_scan.u_mm_gc_scan_chk.failures;
+    if (checker_failures != 0) fail($sformatf("%0d checker properties failed", checker_failures));
   endtask
 
   initial begin
