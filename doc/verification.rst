@@ -510,9 +510,15 @@ statistic pulses must match the model's counts. The checkers of
      - Reset during a victim, then a fresh set of victims to completion.
    * - ``full_size``
      - One data victim at the default geometry (523,776 data slots).
+   * - ``slow_flash``
+     - Model latencies up to 200 cycles and relocations that take up to 1,000
+       cycles to finish. All 64 frames and all 64 translation credits must be
+       in use at some point, so relocation is not run one slot at a time.
 
-All 15 tests passed with ``scripts/run_tests.py --bench gc``, the longest
-(``full_size``, 498,012 cycles) in about 10 seconds. The four gc mutant rows were
+All 16 tests passed with ``scripts/run_tests.py --bench gc``, the longest
+(``full_size``, 498,012 cycles) in about 10 seconds. In ``full_size`` the whole
+victim (523,776 data slots, 1% of them valid) took 498,012 cycles from reset to
+its erased report, so the scan ran at close to one summary word per cycle. The four gc mutant rows were
 run with ``scripts/mutants.py run --units gc``: three were killed and M31 is
 waived as equivalent. mm_gc has not been run together with the other units,
 because mm_top does not instantiate it yet.

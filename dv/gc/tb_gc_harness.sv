@@ -70,6 +70,8 @@ module tb_gc_harness
   int unsigned reset_at;
   int unsigned max_cycles;
   int expect_clears;
+  int unsigned min_frames;
+  int unsigned min_lookups;
 
   // DUT PORTS
   logic rst_n;
@@ -320,6 +322,8 @@ module tb_gc_harness
   int unsigned clears;
   bit lost_mpns[int unsigned];
   int unsigned map_unc_reads;
+  int unsigned frame_peak;
+  int unsigned lookup_peak;
 
   function automatic void fail(string message);
     $error("[planes %0d] cycle %0d: %s", PLANES, cycle, message);
@@ -528,6 +532,8 @@ module tb_gc_harness
     clears = 0;
     lost_mpns.delete();
     map_unc_reads = 0;
+    frame_peak = 0;
+    lookup_peak = 0;
   endtask
 
   task automatic build_scenario();
@@ -1176,6 +1182,8 @@ module tb_gc_harness
   // STATISTICS AND THE MAP HOLD
   always @(posedge clk) begin
     if (rst_n) begin
+      if (frame_busy.size() > frame_peak) frame_peak = frame_busy.size();
+      if (xlt_outstanding > lookup_peak) lookup_peak = xlt_outstanding;
       stat_victim <= stat_victim + int'(gc_csr_stat.victim);
       stat_map_victim <= stat_map_victim + int'(gc_csr_stat.map_victim);
       stat_wear <= stat_wear + int'(gc_csr_stat.wear_swap);
@@ -1300,6 +1308,8 @@ module tb_gc_harness
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 200000;
     if (!$value$plusargs("expect_clears=%d", expect_clears)) expect_clears = -1;
+    if (!$value$plusargs("min_frames=%d", min_frames)) min_frames = 0;
+    if (!$value$plusargs("min_lookups=%d", min_lookups)) min_lookups = 0;
     void'($urandom(seed * 13 + PLANES));
     cfg.enable = 1'b1;
     cfg.gc_base = MM_DRAM_ADDR_W'(GC_BASE);
@@ -1362,9 +1372,14 @@ module tb_gc_harness
     if (expect_clears >= 0 && clears != expect_clears) begin
       fail($sformatf("%0d clears where %0d victims had stale counts", clears, expect_clears));
     end
+    if (frame_peak < min_frames || lookup_peak < min_lookups) begin
+      fail($sformatf("at most %0d frames and %0d lookups in flight", frame_peak, lookup_peak));
+    end
     if (cold_count != 0 && data_count == 0 && cold_victims_found != cold_count) begin
       fail("cold superblock not taken as a wear-leveling victim");
     end
+    $display("[planes %0d] peak %0d frames in use, peak %0d translation requests outstanding",
+             PLANES, frame_peak, lookup_peak);
     $display(
         "[planes %0d] %0d cycles, %0d victims (%0d map, %0d cold), %0d erased, %0d relocated, %0d lost, %0d marked uncorrectable, %0d map pages unreadable, %0d clears, %0d errors",
         PLANES, cycle, victims_found, map_victims_found, cold_victims_found, erased_count,
