@@ -100,7 +100,7 @@ module mm_gc
   localparam int unsigned MAP_PAGES = (LOGICAL_PAGES + MM_ENTRIES_PER_MAP_PAGE - 1) /
       MM_ENTRIES_PER_MAP_PAGE;
   localparam int unsigned MAP_VICTIM_MIN = 1 + (MAP_PAGES * MM_SLOTS_PER_PAGE) / DATA_SLOTS;
-  localparam int unsigned RETRY_W = 8;  // cycles to wait after a victim request found nothing
+  localparam int unsigned RETRY_W = 8;  // 255 cycles of wait after a request that found nothing
   localparam int unsigned LANE_DATA = 0;
   localparam int unsigned LANE_MAP = 1;
 
