@@ -223,7 +223,9 @@ module mm_top_chk
   assign r_client  = m_axi_rid[MM_DRAM_ID_W-1-:MM_DRAM_CLIENT_W];
 
   initial begin
-    read_budget = '{MM_READS_XLT, MM_READS_MSHR, MM_READS_GTD, MM_READS_BLK, MM_READS_ALLOC, 0, 0};
+    read_budget = '{
+        MM_READS_XLT, MM_READS_MSHR, MM_READS_GTD, MM_READS_BLK, MM_READS_ALLOC, MM_READS_GC, 0
+    };
   end
 
   always @(posedge clk or negedge rst_n) begin

@@ -1,3 +1,4 @@
++incdir+dv/top
 -f rtl/mm_top.f
 dv/checkers/mm_alloc_chk.sv
 dv/checkers/mm_blk_chk.sv
@@ -33,6 +34,7 @@ dv/checkers/mm_top_bind.sv
 dv/checkers/mm_stream_chk.sv
 dv/checkers/mm_stream_bind.sv
 dv/top/tb_top_pkg.sv
+dv/top/tb_top_gc_model.sv
 dv/top/tb_top_dram.sv
 dv/top/tb_top_flash.sv
 dv/top/tb_top_frontend.sv

@@ -2,6 +2,7 @@
 module tb_top
   import mm_pkg::*;
   import tb_top_pkg::*;
+  import tb_top_gc_model_pkg::*;
 #(
     parameter int unsigned CHANNELS = 4,
     parameter int unsigned WAYS = 2,
@@ -33,6 +34,7 @@ module tb_top
   localparam logic [11:0] REG_IRQ_STATUS = 12'h00C;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h010;
   localparam logic [11:0] REG_UNC_LPN = 12'h014;
+  localparam logic [11:0] REG_FREE_COUNT = 12'h018;
   localparam logic [11:0] REG_CACHE_BASE = 12'h020;
   localparam logic [11:0] REG_DIR_BASE = 12'h028;
   localparam logic [11:0] REG_BLK_BASE = 12'h030;
@@ -47,14 +49,28 @@ module tb_top
   localparam logic [11:0] REG_FREE_LOW = 12'h068;
   localparam logic [11:0] REG_FREE_CRITICAL = 12'h06C;
   localparam logic [11:0] REG_DIE_CAP = 12'h070;
+  localparam logic [11:0] REG_WEAR_THRESHOLD = 12'h074;
+  localparam logic [11:0] REG_CACHE_LIMIT = 12'h078;
   localparam logic [11:0] REG_STAT_MAP_MISSES = 12'h10C;
   localparam logic [11:0] REG_STAT_WRITEBACKS = 12'h110;
+  localparam logic [11:0] REG_STAT_SLOTS_HOT = 12'h11C;
+  localparam logic [11:0] REG_STAT_SLOTS_COLD = 12'h120;
+  localparam logic [11:0] REG_STAT_SLOTS_GC = 12'h124;
+  localparam logic [11:0] REG_STAT_SLOTS_MAP = 12'h128;
+  localparam logic [11:0] REG_STAT_ERASES = 12'h12C;
+  localparam logic [11:0] REG_STAT_GC_VICTIMS = 12'h130;
+  localparam logic [11:0] REG_STAT_MAP_VICTIMS = 12'h134;
+  localparam logic [11:0] REG_STAT_WEAR_SWAPS = 12'h138;
+  localparam logic [11:0] REG_STAT_RELOCATED = 12'h13C;
+  localparam logic [11:0] REG_STAT_LOST_SWAPS = 12'h140;
+  localparam logic [11:0] REG_STAT_MAP_RESERVE_OPENS = 12'h144;
 
   localparam logic [31:0] BLOCK_ID = 32'h4D4D_0001;
   localparam logic [31:0] IRQ_POOL_EMPTY = 32'h1;
   localparam logic [31:0] IRQ_READ_UNC = 32'h2;
   localparam logic [31:0] IRQ_MAP_UNC = 32'h4;
   localparam logic [31:0] IRQ_PROGRAM_FAIL = 32'h8;
+  localparam logic [31:0] IRQ_ERASE_FAIL = 32'h10;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -226,7 +242,10 @@ module tb_top
       .CHANNELS       (CHANNELS),
       .WAYS           (WAYS),
       .PLANES         (PLANES),
-      .PAGES_PER_BLOCK(PAGES_PER_BLOCK)
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
+      .SUPERBLOCKS    (SUPERBLOCKS),
+      .DIR_BASE       (DIR_BASE),
+      .GC_BASE        (GC_BASE)
   ) u_flash (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -248,6 +267,8 @@ module tb_top
   int unsigned free_low_setting = 8;
   int unsigned free_critical_setting = 6;
   int unsigned die_cap_setting = 2;
+  int wear_threshold_setting = -1;  // negative leaves the reset value
+  int cache_limit_setting = -1;
   bit format_by_backdoor;
 
   // APB MASTER
@@ -339,6 +360,8 @@ module tb_top
     apb_write(REG_FREE_LOW, free_low_setting);
     apb_write(REG_FREE_CRITICAL, free_critical_setting);
     apb_write(REG_DIE_CAP, die_cap_setting);
+    if (wear_threshold_setting >= 0) apb_write(REG_WEAR_THRESHOLD, wear_threshold_setting);
+    if (cache_limit_setting >= 0) apb_write(REG_CACHE_LIMIT, cache_limit_setting);
     apb_write(REG_IRQ_ENABLE, 32'h1F);
     poll_status(0, 2000000);
     if (format_by_backdoor) begin
@@ -385,7 +408,7 @@ module tb_top
   function automatic bit flash_idle();
     foreach (u_flash.die_queue[d]) if (u_flash.die_queue[d].size() > 0) return 0;
     return u_flash.op_in_flight.num() == 0 && u_flash.fast_reads.size() == 0 &&
-        u_flash.fast_others.size() == 0;
+        u_flash.fast_programs.size() == 0 && u_flash.fast_others.size() == 0;
   endfunction
 
   // Waits until the front end is quiet and the flash has been idle for a while
@@ -529,9 +552,10 @@ module tb_top
              token.kind,
              token.id
              ));
-      end else if (u_flash.map_newest_ppa[mpn] != 64'(entry[30:0])) begin
+      end else if (!u_flash.image_of_slot.exists(key) ||
+                   u_flash.image_of_slot[key] != u_flash.map_newest_version[mpn]) begin
         fail($sformatf(
-             "audit: directory of map page %0d names %08h, the newest copy is at %08h",
+             "audit: directory of map page %0d names %08h, which does not hold the newest image (written at %08h)",
              mpn,
              entry,
              u_flash.map_newest_ppa[mpn]
@@ -546,6 +570,9 @@ module tb_top
       block_entry = {dram_word(address + 4), dram_word(address)};
       valid_sum += block_entry[63:53];
     end
+    // Slots of a lost map page count as valid until GC clears and erases their superblock
+    orphan_slots = 0;
+    foreach (orphan_data[i]) if (u_flash.copies_of_data.exists(orphan_data[i])) orphan_slots++;
     expected_sum = u_front.key_of_lpn.num() + 4 * map_copies + orphan_slots;
     if (valid_sum != expected_sum) begin
       fail($sformatf(
@@ -1087,6 +1114,8 @@ module tb_top
     u_front.wait_quiet(500000);
   endtask
 
+  `include "tb_top_gc_tests.svh"
+
   // WATCHDOG AND RESULT
   longint unsigned max_cycles;
   string test_name;
@@ -1108,6 +1137,13 @@ module tb_top
         u_front.pages_trimmed, u_front.pages_read_flash, u_front.pages_read_wb,
         u_front.pages_read_zero, u_front.pages_read_unc, u_front.actions_seen,
         u_front.releases_seen, u_front.flushes_done, u_flash.map_reads, u_flash.programs);
+    if (u_flash.erases > 0) begin
+      $display(
+          "GC cycles %0d die erases %0d erase fails %0d, slots programmed: host %0d moved %0d map %0d summary %0d pad %0d, GC reads %0d summary reads %0d map relocations %0d",
+          cycle, u_flash.erases, u_flash.erase_fails, u_flash.slots_host, u_flash.slots_moved,
+          u_flash.slots_map, u_flash.slots_summary, u_flash.slots_pad, u_flash.gc_reads,
+          u_flash.summary_reads, u_flash.map_relocations);
+    end
     if (total == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", total);
     $finish;
@@ -1191,6 +1227,18 @@ module tb_top
       "hit_latency": test_hit_latency();
       "fill_drive": test_fill_drive();
       "range_default_geometry": test_range_default();
+      "gc_write_amplification": test_gc_write_amplification();
+      "gc_overwrite": test_gc_overwrite();
+      "gc_host_overwrite_during_copy": test_gc_host_overwrite_during_copy();
+      "gc_flush_critical": test_gc_flush_critical();
+      "gc_critical_watermark_misses": test_gc_critical_watermark_misses();
+      "gc_map_superblock_load_race": map_victim_race(30, 64, 6000);
+      "erase_fence_parked_miss": map_victim_race(70, 256, 6000);
+      "gc_victim_after_map_unc": test_gc_victim_after_map_unc();
+      "gc_closed_superblock_programs_queued": test_gc_closed_superblock_programs_queued();
+      "reserve_full_drive_overwrite": test_reserve_full_drive_overwrite();
+      "wear_leveling": test_wear_leveling();
+      "gc_week": test_gc_week();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

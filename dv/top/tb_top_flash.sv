@@ -6,7 +6,10 @@ module tb_top_flash
     parameter int unsigned CHANNELS = 4,
     parameter int unsigned WAYS = 1,
     parameter int unsigned PLANES = 1,
-    parameter int unsigned PAGES_PER_BLOCK = 16
+    parameter int unsigned PAGES_PER_BLOCK = 16,
+    parameter int unsigned SUPERBLOCKS = 32,
+    parameter longint unsigned DIR_BASE = 64'h00_8000_0000,
+    parameter longint unsigned GC_BASE = 64'h00_B000_0000
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,6 +29,10 @@ module tb_top_flash
   localparam int unsigned PLANE_W = mm_log2(PLANES);
   localparam int unsigned DIE_W = mm_log2(DIES);
   localparam int unsigned PAGE_W = mm_log2(PAGES_PER_BLOCK);
+  localparam longint unsigned SLOTS_PER_SB = longint'(DIES) * PLANES * 4 * PAGES_PER_BLOCK;
+  localparam longint unsigned SUMMARY_BYTES = (SLOTS_PER_SB * 4 + 4095) / 4096 * 4096;
+  localparam longint unsigned GC_FRAME_FIRST = GC_BASE >> 12;
+  localparam longint unsigned GC_FRAME_LIMIT = (GC_BASE + 2 * SUMMARY_BYTES + 256 * 1024) >> 12;
 
   // SCALED NAND TIMING (cycles of 2.35 ns, NAND times divided by 100)
   localparam int unsigned T_READ = 149;
@@ -49,6 +56,17 @@ module tb_top_flash
   int unsigned next_page[longint unsigned];
   longint unsigned map_newest_version[longint unsigned];
   longint unsigned map_newest_ppa[longint unsigned];
+  longint unsigned copies_of_data[longint unsigned];  // data id -> programmed slots holding it
+
+  // A map image is named by the sequence of the write-back that made it. A relocated copy keeps
+  // the name of the image it was read from, which the GC buffer frames remember.
+  longint unsigned image_of_slot[longint unsigned];
+  longint unsigned image_of_frame[longint unsigned];
+
+  // WEAR
+  int unsigned block_erases[longint unsigned];
+  int unsigned sb_block_erases[int unsigned];  // blocks of the superblock erased, over all erases
+  bit programmed_sb[int unsigned];  // superblocks programmed at least once
 
   // FAILURE HOOKS
   bit unc_map_page[longint unsigned];  // map pages whose next load fails
@@ -65,11 +83,34 @@ module tb_top_flash
   longint unsigned host_reads;
   longint unsigned programs;
   longint unsigned erases;
+  longint unsigned erase_fails;
   longint unsigned map_unc_events;
+  longint unsigned gc_reads;
+  longint unsigned summary_reads;
+  longint unsigned map_relocations;
+  longint unsigned live_data_erased;
+
+  // PROGRAMMED SLOTS BY TOKEN, counted as the beats cross the flash work port
+  longint unsigned slots_host;  // data slots of a version not seen before
+  longint unsigned slots_moved;  // data slots of a version already programmed
+  longint unsigned slots_map;
+  longint unsigned slots_summary;
+  longint unsigned slots_pad;
+  bit seen_version[longint unsigned];
+
+  // Extra array-program time, for a slow flash
+  int unsigned program_extra;
+
+  // RELOCATION SEEN AT THE PORT
+  bit collect_relocating;
+  longint unsigned relocating_lpns[$];  // LPNs of one-slot GC reads, as their headers arrive
+  bit map_victim_sb[int unsigned];  // superblocks whose map pages GC has started to read
+  longint unsigned loads_from_map_victim;  // map loads sent to such a superblock before its erase
 
   // QUEUES
   flash_op_t die_queue[int unsigned][$];
   flash_op_t fast_reads[$];
+  flash_op_t fast_programs[$];
   flash_op_t fast_others[$];
   longint unsigned channel_free_at[int unsigned];
   fs_desc_t status_queue[$];
@@ -107,6 +148,10 @@ module tb_top_flash
     return ((((longint'(block) << PAGE_W) | page) << DIE_W | die) << PLANE_W | plane) << 2 | slot;
   endfunction
 
+  function automatic bit in_gc_buffer(longint unsigned frame);
+    return frame >= GC_FRAME_FIRST && frame < GC_FRAME_LIMIT;
+  endfunction
+
   function automatic void clear_contents();
     slot_token.delete();
     slot_line.delete();
@@ -114,8 +159,45 @@ module tb_top_flash
     next_page.delete();
     map_newest_version.delete();
     map_newest_ppa.delete();
+    copies_of_data.delete();
+    image_of_slot.delete();
+    image_of_frame.delete();
+    seen_version.delete();
+    programmed_sb.delete();
+    block_erases.delete();
+    sb_block_erases.delete();
+    map_victim_sb.delete();
+    relocating_lpns.delete();
     flash_read_key.delete();
     flash_unc_frame.delete();
+  endfunction
+
+  // Erase count of a superblock, taken as the erases of its least-erased block
+  function automatic int unsigned sb_erase_count(int unsigned sb);
+    int unsigned lowest;
+    lowest = '1;
+    for (int unsigned die = 0; die < DIES; die++) begin
+      for (int unsigned plane = 0; plane < PLANES; plane++) begin
+        if (!block_erases.exists(block_key(die, plane, sb))) return 0;
+        if (block_erases[block_key(die, plane, sb)] < lowest) begin
+          lowest = block_erases[block_key(die, plane, sb)];
+        end
+      end
+    end
+    return lowest;
+  endfunction
+
+  // Spread over the superblocks that have been programmed, since a reserve held from the format
+  // on is never worn
+  function automatic void erase_spread(output int unsigned lowest, output int unsigned highest);
+    int unsigned count;
+    lowest  = '1;
+    highest = 0;
+    foreach (programmed_sb[sb]) begin
+      count = sb_erase_count(sb);
+      if (count < lowest) lowest = count;
+      if (count > highest) highest = count;
+    end
   endfunction
 
   // OPERATION EFFECTS
@@ -148,11 +230,17 @@ module tb_top_flash
            ));
     end
     if (hdr.whole_page) begin
-      map_reads++;
-      if (slot_token.exists(key) && token.kind != TOKEN_MAP) begin
+      if (in_gc_buffer(hdr.dest)) begin
+        if (token.kind == TOKEN_SUMMARY) summary_reads++;
+        else gc_reads++;
+      end else begin
+        map_reads++;
+      end
+      if (slot_token.exists(key) && token.kind != TOKEN_MAP &&
+          !(token.kind == TOKEN_SUMMARY && in_gc_buffer(hdr.dest))) begin
         fail($sformatf("flash: whole-page read of a slot holding token kind %0d", token.kind));
       end
-      if (unc_map_page.exists(token.id) && token.kind == TOKEN_MAP) begin
+      if (unc_map_page.exists(token.id) && token.kind == TOKEN_MAP && !in_gc_buffer(hdr.dest)) begin
         unc_map_page.delete(token.id);
         status.status = FS_UNCORRECTABLE;
         map_unc_events++;
@@ -163,8 +251,18 @@ module tb_top_flash
           if (slot_image.exists(key)) begin
             foreach (slot_image[key][i]) frame_write(hdr.dest + s, slot_image[key][i], i);
           end
+          if (in_gc_buffer(hdr.dest + s) && image_of_slot.exists(key)) begin
+            image_of_frame[hdr.dest+s] = image_of_slot[key];
+          end
         end
       end
+    end else if (in_gc_buffer(hdr.dest)) begin
+      // A relocation read copies the slot as it was programmed
+      gc_reads++;
+      if (slot_token.exists(key) && token.kind != TOKEN_DATA) begin
+        fail($sformatf("flash: one-slot GC read of a slot holding token kind %0d", token.kind));
+      end
+      if (slot_line.exists(key)) frame_write(hdr.dest, slot_line[key]);
     end else begin
       host_reads++;
       flash_read_key[hdr.dest] = key;
@@ -201,6 +299,7 @@ module tb_top_flash
       if (!hdr.plane_mask[p]) continue;
       block = hdr.block[p];
       bkey  = block_key(hdr.die, p, block);
+      programmed_sb[block] = 1;
       if (!next_page.exists(bkey)) next_page[bkey] = 0;
       if (next_page[bkey] != hdr.page) begin
         fail($sformatf(
@@ -239,12 +338,23 @@ module tb_top_flash
                    ));
             end
             slot_line[key] = line;
+            if (!copies_of_data.exists(line[191:128])) copies_of_data[line[191:128]] = 0;
+            copies_of_data[line[191:128]]++;
             model_version(line[191:128], beat.token.id, beat.token.version);
           end
           TOKEN_MAP: begin
             slot_image[key] = {};
             for (int i = 0; i < 128; i++) slot_image[key].push_back(frame_read(beat.source, i));
-            if (s == 0) begin
+            if (s == 0 && in_gc_buffer(beat.source)) begin
+              map_relocations++;
+              if (image_of_frame.exists(beat.source)) begin
+                image_of_slot[key] = image_of_frame[beat.source];
+              end else begin
+                fail($sformatf("flash: map page %0d relocated from a frame no map page was read into",
+                               beat.token.id));
+              end
+            end else if (s == 0) begin
+              image_of_slot[key] = beat.token.version;
               if (!map_newest_version.exists(
                       beat.token.id
                   ) || map_newest_version[beat.token.id] < beat.token.version) begin
@@ -252,6 +362,10 @@ module tb_top_flash
                 map_newest_ppa[beat.token.id] = make_ppa(hdr.die, p, block, hdr.page, 0);
               end
             end
+          end
+          TOKEN_SUMMARY: begin
+            slot_image[key] = {};
+            for (int i = 0; i < 128; i++) slot_image[key].push_back(frame_read(beat.source, i));
           end
           default: ;
         endcase
@@ -268,19 +382,69 @@ module tb_top_flash
     status_queue.push_back(status);
   endfunction
 
+  // An erase must not take the last copy of data a read may still return, or the map page the
+  // directory names.
+  function automatic void check_erased_slot(int unsigned die, int unsigned plane,
+                                            int unsigned block, int unsigned page,
+                                            int unsigned slot);
+    longint unsigned key;
+    longint unsigned data_id;
+    longint unsigned ppa;
+    token_t token;
+    logic [31:0] entry;
+    key = slot_key(die, plane, block, page, slot);
+    if (!slot_token.exists(key)) return;
+    token = slot_token[key];
+    ppa   = make_ppa(die, plane, block, page, slot);
+    if (token.kind == TOKEN_DATA && slot_line.exists(key)) begin
+      data_id = slot_line[key][191:128];
+      copies_of_data[data_id]--;
+      if (copies_of_data[data_id] == 0) begin
+        copies_of_data.delete(data_id);
+        if (model_only_value(token.id, data_id)) begin
+          live_data_erased++;
+          fail($sformatf("flash: erase of PPA %08h takes the only copy of LPN %0d (data id %0h)",
+                         ppa, token.id, data_id));
+        end
+      end
+    end else if (token.kind == TOKEN_MAP && slot == 0) begin
+      entry = dram_word(DIR_BASE + longint'(token.id) * 4);
+      if (entry == {1'b0, 31'(ppa)}) begin
+        live_data_erased++;
+        fail($sformatf("flash: erase of PPA %08h, which the directory names for map page %0d",
+                       ppa, token.id));
+      end
+    end
+  endfunction
+
   function automatic void finish_erase(flash_op_t op);
     fs_desc_t status;
     fw_hdr_t  hdr;
+    longint unsigned bkey;
+    longint unsigned key;
     hdr = op.hdr;
     erases++;
+    if (trace) begin
+      $display("[%0d] flash: erase die %0d blocks %0d/%0d/%0d/%0d mask %b", cycle, hdr.die,
+               hdr.block[0], hdr.block[1], hdr.block[2], hdr.block[3], hdr.plane_mask);
+    end
     for (int p = 0; p < PLANES; p++) begin
       if (!hdr.plane_mask[p]) continue;
-      next_page.delete(block_key(hdr.die, p, hdr.block[p]));
+      bkey = block_key(hdr.die, p, hdr.block[p]);
+      next_page.delete(bkey);
+      map_victim_sb.delete(hdr.block[p]);
+      if (!block_erases.exists(bkey)) block_erases[bkey] = 0;
+      block_erases[bkey]++;
+      if (!sb_block_erases.exists(hdr.block[p])) sb_block_erases[hdr.block[p]] = 0;
+      sb_block_erases[hdr.block[p]]++;
       for (int page = 0; page < PAGES_PER_BLOCK; page++) begin
         for (int s = 0; s < 4; s++) begin
-          slot_token.delete(slot_key(hdr.die, p, hdr.block[p], page, s));
-          slot_line.delete(slot_key(hdr.die, p, hdr.block[p], page, s));
-          slot_image.delete(slot_key(hdr.die, p, hdr.block[p], page, s));
+          check_erased_slot(hdr.die, p, hdr.block[p], page, s);
+          key = slot_key(hdr.die, p, hdr.block[p], page, s);
+          slot_token.delete(key);
+          slot_line.delete(key);
+          slot_image.delete(key);
+          image_of_slot.delete(key);
         end
       end
     end
@@ -289,6 +453,7 @@ module tb_top_flash
     status.status = FS_OK;
     if (erase_fail_next > 0) begin
       erase_fail_next--;
+      erase_fails++;
       status.status = FS_ERASE_FAIL;
       status.fail_mask = hdr.plane_mask;
     end
@@ -301,6 +466,40 @@ module tb_top_flash
       FW_PROGRAM: finish_program(op);
       default: finish_erase(op);
     endcase
+  endfunction
+
+  function automatic void count_slot(fw_slot_t beat);
+    case (beat.token.kind)
+      TOKEN_DATA: begin
+        if (seen_version.exists(beat.token.version)) begin
+          slots_moved++;
+        end else begin
+          slots_host++;
+          seen_version[beat.token.version] = 1;
+        end
+      end
+      TOKEN_MAP: slots_map++;
+      TOKEN_SUMMARY: slots_summary++;
+      default: slots_pad++;
+    endcase
+  endfunction
+
+  function automatic void note_read(fw_hdr_t hdr);
+    longint unsigned key;
+    int unsigned block;
+    token_t token;
+    block = hdr.block[hdr.plane];
+    key = slot_key(hdr.die, hdr.plane, block, hdr.page, hdr.whole_page ? 0 : hdr.slot);
+    if (!slot_token.exists(key)) return;
+    token = slot_token[key];
+    if (in_gc_buffer(hdr.dest)) begin
+      if (!hdr.whole_page && token.kind == TOKEN_DATA && collect_relocating) begin
+        relocating_lpns.push_back(token.id);
+      end
+      if (hdr.whole_page && token.kind == TOKEN_MAP) map_victim_sb[block] = 1;
+    end else if (hdr.whole_page && map_victim_sb.exists(block)) begin
+      loads_from_map_victim++;
+    end
   endfunction
 
   // NAND TIMING
@@ -335,7 +534,7 @@ module tb_top_flash
               op.stage = 2;
             end
           end else begin
-            op.due   = cycle + T_PROGRAM;
+            op.due   = cycle + T_PROGRAM + program_extra;
             op.stage = 2;
           end
         end
@@ -360,6 +559,7 @@ module tb_top_flash
       s_fs_tdata  <= '0;
       die_queue.delete();
       fast_reads.delete();
+      fast_programs.delete();
       fast_others.delete();
       channel_free_at.delete();
       status_queue.delete();
@@ -381,6 +581,7 @@ module tb_top_flash
           if (int'(m_fw_tdest) != int'(hdr.die) % CHANNELS || int'(hdr.die) >= DIES) begin
             fail($sformatf("flash: die %0d sent on channel %0d", hdr.die, m_fw_tdest));
           end
+          if (hdr.op == FW_READ) note_read(hdr);
           if (hdr.op == FW_PROGRAM) begin
             receiving_busy = 1;
             beats_left = PLANES * 4;
@@ -390,6 +591,7 @@ module tb_top_flash
           end
         end else begin
           receiving.slots.push_back(fw_slot_t'(m_fw_tdata));
+          count_slot(fw_slot_t'(m_fw_tdata));
           beats_left--;
           if (m_fw_tdest != receiving_dest) fail("flash: tdest changed within a program");
           if (m_fw_tlast != (beats_left == 0)) fail("flash: tlast on the wrong program beat");
@@ -399,7 +601,9 @@ module tb_top_flash
           op_in_flight[receiving.hdr.op_id] = 1;
           if (flash_fast) begin
             receiving.due = cycle + (receiving.hdr.op == FW_READ ? T_FAST_READ : T_FAST_OTHER);
+            if (receiving.hdr.op == FW_PROGRAM) receiving.due += program_extra;
             if (receiving.hdr.op == FW_READ) fast_reads.push_back(receiving);
+            else if (receiving.hdr.op == FW_PROGRAM) fast_programs.push_back(receiving);
             else fast_others.push_back(receiving);
           end else begin
             die_queue[receiving.hdr.die].push_back(receiving);
@@ -409,6 +613,9 @@ module tb_top_flash
 
       // OPERATIONS
       while (fast_reads.size() > 0 && fast_reads[0].due <= cycle) finish(fast_reads.pop_front());
+      while (fast_programs.size() > 0 && fast_programs[0].due <= cycle) begin
+        finish(fast_programs.pop_front());
+      end
       while (fast_others.size() > 0 && fast_others[0].due <= cycle) begin
         finish(fast_others.pop_front());
       end

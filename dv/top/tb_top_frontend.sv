@@ -2,6 +2,7 @@
 module tb_top_frontend
   import mm_pkg::*;
   import tb_top_pkg::*;
+  import tb_top_gc_model_pkg::*;
 #(
     parameter longint unsigned LOGICAL_PAGES = 1024,
     parameter longint unsigned WB_BASE = 64'hC0_0000_0000,
@@ -290,6 +291,10 @@ module tb_top_frontend
     if (!command.is_error) begin
       if (command.opcode == OP_WRITE || command.opcode == OP_TRIM) begin
         for (int i = 0; i < command.count; i++) model_accept(command.lpn + i, command.values[i]);
+        for (int i = 0; i < command.count && gm_enabled; i++) begin
+          if (command.opcode == OP_TRIM) gm_host_trim(command.lpn + i);
+          else gm_host_write(command.lpn + i, command.hint_cold || command.count >= gm_cold_pages);
+        end
         open_update[cycle] = 1;
       end else if (command.opcode == OP_READ) begin
         open_read[cycle] = 1;

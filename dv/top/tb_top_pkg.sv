@@ -88,6 +88,7 @@ package tb_top_pkg;
 
   function automatic void model_reset();
     orphan_slots = 0;
+    orphan_data.delete();
     lpn_ops.delete();
     unc_since.delete();
     version_of.delete();
@@ -182,9 +183,18 @@ package tb_top_pkg;
     return 0;
   endfunction
 
+  // True when every read from now on must return data_id for the LPN: no write or trim of it is in
+  // flight and the last one to complete wrote data_id. Only then is its last flash copy needed.
+  function automatic bit model_only_value(longint unsigned lpn, longint unsigned data_id);
+    longint unsigned values[$];
+    model_expected(lpn, cycle, NEVER, values);
+    return values.size() == 1 && values[0] == data_id;
+  endfunction
+
   // A map page read came back uncorrectable, so all its entries now hold the uncorrectable value.
   // The slots its entries pointed to stay counted as valid, which the audit must allow for.
   longint unsigned orphan_slots;
+  longint unsigned orphan_data[$];  // data ids of those slots, gone once GC erases them
 
   function automatic void model_map_unc(longint unsigned mpn);
     op_t last;
@@ -200,6 +210,7 @@ package tb_top_pkg;
                 last.value
             )) begin
           orphan_slots++;
+          orphan_data.push_back(last.value);
         end
         lpn_ops[lpn].push_back('{value: VALUE_UNC, accepted: cycle, done: cycle});
       end

@@ -1,0 +1,8 @@
+-f dv/top/sources.f
+-GCHANNELS=4
+-GWAYS=1
+-GPLANES=1
+-GPAGES_PER_BLOCK=16
+-GSUPERBLOCKS=128
+-GCACHE_SLOTS=1024
+-GLOGICAL_PAGES=27417
