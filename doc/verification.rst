@@ -36,6 +36,11 @@ Benches
      - Same sources at the largest channel, way, plane and map-cache counts.
    * - ``top_default``
      - Same sources at the default parameters, range checks only.
+   * - ``top_gc``
+     - Same sources at 128 superblocks, where the drive can be filled and
+       overwritten many times. Holds the garbage-collection, reserve and
+       wear-leveling tests, the write-amplification target and the week of
+       overwrite.
    * - ``xlt_mshr``
      - mm_xlt with mm_mshr: tag pipeline, misses, coalescing, write-back,
        eviction races, release fence, uncorrectable map pages.
@@ -98,7 +103,27 @@ Models
   programmed since its last erase, a program out of page order within a block, a
   read of an erased slot, an op id reused while in flight, and a tdest that is
   not the die's channel. Hooks fail the next program or erase, the next load of
-  a chosen map page, or the next host read of a chosen LPN.
+  a chosen map page, or the next host read of a chosen LPN. A setting adds a
+  fixed delay to every program, in both modes, for a slow flash.
+- **Erases and garbage collection in the flash model.** An erase (one beat)
+  erases the block of each plane in its mask on its die, so every slot of it
+  reads as erased and its page order starts again at page 0. Before it does, it
+  checks each slot. A data slot may not be the last programmed copy of its data
+  id while the reference model says that the data id is the only value a read of
+  its LPN may return (no write or trim of the LPN in flight, and the last one to
+  complete wrote that data id). Slot 0 of a map plane page may not be the
+  location that the directory in DRAM holds for its map page. Erases are counted
+  per physical block, and the erase count of a superblock is that of its
+  least-erased block. The erase-count spread is taken over the superblocks that
+  have been programmed at least once, since a reserve that has been held since
+  the format is never worn. A read whose ``dest`` lies in the GC buffer
+  (``GC_BASE`` up to 2 x S + 256 KiB, see ``interface.rst``) is a GC read. A
+  one-slot GC read copies the slot's data line unchanged into the frame, and a
+  whole-page GC read may target a summary as well as a map page, because the
+  model keeps the image of every summary slot it programs. A map page
+  programmed from a GC buffer frame is a relocated copy and keeps the name of the
+  image it was read from, while a write-back names a new image by its map-stream
+  sequence.
 - **APB master.** Read and write tasks, and the start-up sequence: a read of
   ``ID``, the region bases, ``WB_SLOTS`` and the other settings, a poll of
   ``STATUS.init_done``, ``CTRL.format``, a poll of ``STATUS.format_done``, then
@@ -144,6 +169,30 @@ flash model records the version of each data id at its program. The model then
 checks that two writes of one LPN where one precedes the other have increasing
 versions, and that no version is used by two data ids.
 
+Allocation and greedy GC are modelled separately, at transaction level, from
+the architecture (``dv/top/tb_top_gc_model.sv``). The model has the geometry of
+the bench, with the summary slots left out of each superblock, and the front end
+feeds it every write and trim page in the order the commands were accepted.
+
+- The GC and map reserves are taken at format. A reserve that is used is
+  refilled from the next erased superblock, GC first.
+- The host-hot and host-cold streams take the free superblock with the lowest
+  erase count, and stop when ``FREE_COUNT`` is at or below ``FREE_CRITICAL``.
+  The GC stream takes the free superblock with the highest erase count at any
+  level and opens its reserve only when the pool is empty.
+- Whenever ``FREE_COUNT`` is below ``FREE_LOW``, GC takes the closed data
+  superblock with the fewest valid slots. Otherwise, when the lowest erase
+  count among closed data superblocks trails the highest among free ones by more
+  than ``WEAR_THRESHOLD``, it takes the closed data superblock with the lowest
+  erase count.
+- A victim's live slots are relocated into the GC stream in slot order, and the
+  victim is erased and returned to the pool.
+- GC runs to completion after each host page, so the model never waits.
+
+The map stream is not modelled, because the tests that compare with the model
+keep every map page resident. The model counts host slots, GC slots, erases per
+superblock, victims and wear-leveling swaps.
+
 Commands with an error status are predicted exactly from opcode, count, range
 and tag, in the order of the specification. A release is checked against the
 front end's ring: the slot must be in use, and it must not be released before a
@@ -160,12 +209,14 @@ the flash model idle for 3,000 cycles), the audit runs:
   flash model logs the PPA of each host read, and no PPA may be read for two
   LPNs.
 - The directory in DRAM: each entry that is not 0x7FFF_FFFF must point to slot 0
-  of a plane page holding a map token of that map page, and to the newest copy
-  that the map stream programmed for it.
+  of a plane page holding a map token of that map page, and to the newest image
+  written back for it, either where the write-back put it or where GC moved
+  it.
 - The block table in DRAM: the valid slots of all blocks must sum to the number
   of LPNs that the read-back found in flash plus four for each map page that has
   a flash copy. The slots that the entries of an uncorrectable map page pointed
-  to stay counted as valid, so the model adds them.
+  to stay counted as valid until GC clears and erases their superblock, so the
+  model adds those of them that are still in flash.
 
 Which map-cache slot holds a map page is internal to the block, so the audit
 reads the entries of resident pages through the command port and not from the
@@ -218,9 +269,19 @@ Geometries
      - 4,096
      - 65,536
      - 1,875,000,000
+   * - ``top_gc``
+     - 4
+     - 1
+     - 1
+     - 16
+     - 128
+     - 1,024
+     - 27,417 (7 map pages)
 
 Logical pages are 85% of the data slots (superblock slots less the summary
-units), rounded down. The ``top`` map of 3,475 pages is more than three times
+units), rounded down. At ``top_small`` and ``top_gc`` a superblock has 256 slots,
+of which one program unit of four slots holds the summary, which leaves 252 data
+slots. The ``top`` map of 3,475 pages is more than three times
 the map cache, so random traffic evicts and writes back all the time.
 
 Flash timing
@@ -262,6 +323,85 @@ operation has finished. The model queues operations per die without limit, so
 the only cap is ``DIE_CAP`` in the block.
 In fast mode a read's status follows its header by a fixed 20 cycles, programs
 and erases by 40 cycles, and no die or channel is held.
+
+Garbage-collection bench
+------------------------
+
+``top_gc`` has 128 superblocks of 252 data slots and 7 map pages. By the
+reserve argument of the architecture, ``MAP_VICTIM_MIN`` is 1 at this geometry
+(28 live map slots are fewer than the 252 data slots of a superblock), so the
+critical watermark must be at least 3. The tests set ``FREE_CRITICAL`` to 3 and
+``FREE_LOW`` to 5 by register writes. Several directed tests raise both
+watermarks instead, to 100 and 102, so that a drive of a few thousand LPNs
+already runs GC at the critical watermark and the test stays short. The bench
+computes both floors from its parameters and fails a test whose watermarks
+break them.
+
+Tests that shrink the map cache do so with ``CACHE_LIMIT`` (0x0001 for one
+slot, 0x0002 for two), and say so below. All GC tests use the fast flash mode
+except where a phase at scaled NAND timing is named.
+
+Write amplification
+~~~~~~~~~~~~~~~~~~~
+
+Write amplification is (H + G) / H over a window of host writes, where H counts
+the data slots programmed by the host streams and G the data slots programmed by
+GC. Pads, summaries and map-stream slots are left out. For the RTL both are
+counted from the slot beats of programs on the flash work port. A data token
+whose version has not been programmed before is a host slot, and one whose
+version has is a relocated slot, because a relocation keeps the version of the
+data it carries. For the model they are its host and GC placements.
+
+The window opens when the host slot count reaches a mark and closes at a second
+mark, the same two marks for the RTL and for the model.
+
+``gc_write_amplification`` writes half of the data slots (16,128 LPNs) in
+order, then random one-page writes, 80% of them to the first fifth of those
+LPNs, with at most 64 commands in flight. ``PAD_TIMEOUT`` is 65,535 and
+``WEAR_THRESHOLD`` 65,535, so no pads and no wear-leveling swaps enter the
+window. The window runs from host slot 44,352 to host slot 68,544 (24,192 host
+slots), which starts after GC has run for about a third of the drive. The test
+prints ``MEASURE write_amplification_rtl``, ``MEASURE
+write_amplification_model`` and their ratio, and fails when the ratio is
+outside 0.97 to 1.03.
+
+Half of the data slots are used because at that fill one superblock more or
+less in the pool moves the greedy figure by under 1%, while at 85% it moves it
+by about 5%. The skew makes the greedy choice matter: at this fill a FIFO victim
+choice gives about 1.58 against 1.22 for greedy.
+
+Simulated week
+~~~~~~~~~~~~~~
+
+A simulated day is one overwrite of the whole logical capacity (27,417 pages
+written), and a week is seven days after the drive has been filled once.
+``gc_week`` writes random commands of 1 to 8 pages, with 20% reads, over the
+whole drive. After each day it waits for the drive to be quiet and runs the
+audit over the whole drive. ``WEAR_THRESHOLD`` is 8. It prints the write
+amplification of the RTL and of the model over the whole run, and fails when
+the erase-count spread passes 8 plus the margin of 2.
+
+Erase-count margin
+~~~~~~~~~~~~~~~~~~
+
+The erase-count spread may pass ``WEAR_THRESHOLD`` by at most 2. A swap is
+taken only when the pool is not low, and it moves one cold superblock at a
+time, so the reference model, which runs GC at once, already reaches the
+threshold plus one on the ``wear_leveling`` workload. One more erase is allowed
+for a swap still in progress in the RTL. On a drive whose cold data fills most
+superblocks the swaps cannot keep up, which is why ``wear_leveling`` fills only
+half of the data slots with cold data.
+
+Run times
+~~~~~~~~~
+
+At ``top_gc`` the bench runs about 10,000 cycles per CPU second, and the block
+writes about 0.05 slots per cycle. The CI tests of ``top_gc`` are sized to
+between 0.5 and 3 million cycles, from the slot counts of the reference model,
+and have watchdogs of about twice that. ``reserve_full_drive_overwrite`` needs
+about 450 superblock erases with map traffic on top, and ``gc_week`` about 1.5
+million programmed slots, so both are in ``suite=long`` and run by ``make
+proof``. These figures are estimates and must be checked on the integrated RTL.
 
 Tests
 =====
@@ -362,6 +502,75 @@ the set-up says otherwise.
    * - ``top_wide/smoke``
      - Smoke at 32 channels, 8 ways, 4 planes, 64K cache slots.
      -
+   * - ``top_gc/gc_write_amplification``
+     - The write-amplification target (see `Write amplification`_).
+     - relocations in the window
+   * - ``top_gc/gc_overwrite``
+     - The drive is written in full, then random writes of 1 to 8 pages over
+       the whole drive, with 30% reads, until every superblock has been erased
+       at least twice. ``STAT_ERASES`` must match the erases the flash model saw,
+       and the audit reads back the whole drive.
+     - victim, relocation, erase, superblock reuse
+   * - ``top_gc/gc_host_overwrite_during_copy``
+     - Raised watermarks, 3,024 LPNs. Each one-slot GC read seen on the flash
+       work port is answered at once by a host write of its LPN, 600 times. The
+       host write must win, and ``STAT_LOST_SWAPS`` must not be zero.
+     - relocation swap lost to a host write
+   * - ``top_gc/gc_flush_critical``
+     - Raised watermarks, 5,040 LPNs under random writes. Five times, when
+       ``FREE_COUNT`` reads at or below ``FREE_CRITICAL``, a flush is sent and
+       must complete.
+     - flush with writes waiting for a superblock
+   * - ``top_gc/gc_critical_watermark_misses``
+     - DR-03. Raised watermarks, a one-slot map cache (``CACHE_LIMIT``),
+       ``DIRTY_WAYS`` = 0 and a working set spread over all map pages. After the
+       pool is low, the flash changes to scaled NAND timing and 500 more
+       commands run with 40% reads and up to 128 in flight. ``FREE_COUNT`` must
+       be read at or below the critical watermark, and misses and erases must
+       have happened meanwhile.
+     - map misses at the critical watermark
+   * - ``top_gc/gc_map_superblock_load_race``
+     - DR-02. As above with 30% reads in the fast mode, in batches of 500
+       commands until a map load has been sent to a map superblock whose pages
+       GC has started to read and which is not erased yet (at least 4 and at
+       most 12 batches), then 300 commands at scaled NAND timing, where loads
+       wait behind erases on their die. ``STAT_MAP_VICTIMS`` and that count must
+       not be zero, and every page must read back correctly.
+     - map load from a map victim
+   * - ``top_gc/erase_fence_parked_miss``
+     - R2-4. The same set-up with 70% reads and up to 256 commands in flight, so
+       that misses on the one-slot cache are parked while map superblocks are
+       relocated and erased.
+     - parked misses during a map victim
+   * - ``top_gc/gc_victim_after_map_unc``
+     - R2-5, GC part. One LPN in three of 3,024 belongs to map page 1, which is
+       then lost to an injected uncorrectable load. ``WEAR_THRESHOLD`` is 2.
+       Writes to other LPNs continue until every superblock that held slots of
+       the lost page has been erased. The lost LPNs then take writes and trims.
+     - victim cleared with slots of a lost map page
+   * - ``top_gc/gc_closed_superblock_programs_queued``
+     - DR-16. Every program takes 3,000 cycles more and ``DIE_CAP`` is 8, so
+       superblocks close with programs and swaps still queued. Random writes run
+       until 60 superblocks have been erased.
+     - erase of a superblock closed with programs queued
+   * - ``top_gc/wear_leveling``
+     - ``WEAR_THRESHOLD`` = 1. Half of the data slots are written once, then
+       one-page writes go to 1,024 hot LPNs until every programmed superblock
+       has been erased. The spread must stay within 1 plus the margin of 2 at
+       every sample, and ``STAT_WEAR_SWAPS`` must not be zero.
+     - wear-leveling swap
+   * - ``top_gc/reserve_full_drive_overwrite``
+     - DR-06, ``suite=long``. The drive is written in full with a map cache of
+       two slots (``CACHE_LIMIT``), then random writes of 1 to 4 pages over the
+       whole drive until every superblock has been erased three times. It prints
+       ``STAT_MAP_VICTIMS``, ``STAT_MAP_RESERVE_OPENS`` and the lowest
+       ``FREE_COUNT`` read, and fails when either counter is zero or no read of
+       ``FREE_COUNT`` was at or below the critical watermark. At this geometry
+       7 map pages against 2 slots is the largest ratio the capacity allows.
+     - map reserve opened, map victims at the critical watermark
+   * - ``top_gc/gc_week``
+     - The second release proof, ``suite=long`` (see `Simulated week`_).
+     - all of the above
    * - ``top_default/range_default_geometry``
      - DR-10. At the default parameters, a read of LPN 1,874,999,999 completes
        OK with zeros, and LPN 1,875,000,000 and a two-page read from the last LPN
@@ -438,10 +647,10 @@ Design-review findings
      - ``top/release_fence_skew``
      - first
    * - DR-02
-     - ``top/gc_map_superblock_load_race`` (planned)
+     - ``top_gc/gc_map_superblock_load_race``
      - second
    * - DR-03
-     - ``top/gc_critical_watermark_misses`` (planned)
+     - ``top_gc/gc_critical_watermark_misses``
      - second
    * - DR-04
      - ``top/writeback_redirty``, ``xlt_mshr/writeback_redirty_evict``
@@ -450,7 +659,7 @@ Design-review findings
      - ``top/translation_throughput``
      - first
    * - DR-06
-     - ``top/reserve_full_drive_overwrite`` (planned)
+     - ``top_gc/reserve_full_drive_overwrite``
      - second
    * - DR-07
      - ``top/gc_read_uncorrectable`` (planned)
@@ -482,18 +691,19 @@ Design-review findings
      - ``top/power_cut_during_checkpoint`` (planned)
      - third
    * - R2-4
-     - ``top/erase_fence_parked_miss`` (planned)
+     - ``top_gc/erase_fence_parked_miss``
      - second
    * - R2-5
-     - ``top/map_read_uncorrectable``, ``top/gc_victim_after_map_unc``
-       (planned, GC part)
+     - ``top/map_read_uncorrectable``, and ``top_gc/gc_victim_after_map_unc``
+       for the GC part
      - first, GC part second
    * - R2-6
      - ``top/power_cut_trim_after_buffered_write`` (planned)
      - third
 
-The write-amplification test and the week of random overwrite come with GC in
-the second release.
+The second-release tests are written and wait for the GC RTL. DR-16 (a
+superblock closed before its last swap) is tested by
+``top_gc/gc_closed_superblock_programs_queued``.
 
 Results of the current landing
 ==============================

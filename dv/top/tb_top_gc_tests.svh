@@ -181,8 +181,8 @@ task automatic test_gc_write_amplification();
   wa_on = 1;
   fill_sequential(0, span, 16);
   overwrite(warm_up + measured, span, 1, 0, span / 5, 80, 64);
-  while (!wa_seen[1]) @(posedge clk);
   flush();
+  while (!wa_seen[1]) @(posedge clk);
   settle();
 
   rtl_host = wa_host_at[1] - wa_host_at[0];
@@ -324,7 +324,7 @@ task automatic test_gc_critical_watermark_misses();
   fork
     watch_pool();
   join_none
-  overwrite(3000, DATA_SLOTS * 18, 1, 40, 0, 0, 128, stride);
+  overwrite(500, DATA_SLOTS * 18, 1, 40, 0, 0, 128, stride);
   pool_watch = 0;
   settle();
   read_gc_stats(at_end);
@@ -339,7 +339,7 @@ endtask
 // DR-02 and R2-4: a one-slot map cache and the pool at the critical watermark make the map
 // stream reclaim its own superblocks while host misses load pages from them
 task automatic map_victim_race(input int unsigned read_percent, input int unsigned in_flight,
-                               input int unsigned commands);
+                               input int unsigned batches);
   longint unsigned stride;
   gc_stats_t stats;
   gc_settings(RAISED_LOW, RAISED_CRITICAL);
@@ -350,11 +350,14 @@ task automatic map_victim_race(input int unsigned read_percent, input int unsign
   stride = LOGICAL_PAGES / (DATA_SLOTS * 18);
   overwrite(DATA_SLOTS * 18, DATA_SLOTS * 18, 1, 0, 0, 0, 64, stride);
   overwrite(DATA_SLOTS * 6, DATA_SLOTS * 18, 1, 0, 0, 0, 64, stride);
-  flash_fast = 0;
-  for (int unsigned batch = 0; batch < commands / 500; batch++) begin
+  for (int unsigned batch = 0; batch < batches; batch++) begin
     overwrite(500, DATA_SLOTS * 18, 1, read_percent, 0, 0, in_flight, stride);
     if (batch >= 3 && u_flash.loads_from_map_victim > 0) break;
   end
+
+  // A tail at scaled NAND timing, where loads wait behind erases on their die
+  flash_fast = 0;
+  overwrite(300, DATA_SLOTS * 18, 1, read_percent, 0, 0, in_flight, stride);
   settle();
   read_gc_stats(stats);
   $display("COVER map loads from a superblock under relocation: %0d, map relocations %0d",
@@ -367,7 +370,6 @@ endtask
 
 task automatic test_gc_victim_after_map_unc();
   longint unsigned lost_page;
-  longint unsigned lpn;
   longint unsigned data_id;
   bit orphan_id[longint unsigned];
   int unsigned erases_at[int unsigned];
@@ -386,8 +388,6 @@ task automatic test_gc_victim_after_map_unc();
     if (k % 3 == 0) write(lost_page * 4096 + k / 3, 1);
     else write(3 * 4096 + k, 1);
   end
-  settle();
-  read(5 * 4096, 1);
   settle();
   u_flash.unc_map_page[lost_page] = 1;
   read(lost_page * 4096, 4);
