@@ -112,7 +112,10 @@ Models
   id while the reference model says that the data id is the only value a read of
   its LPN may return (no write or trim of the LPN in flight, and the last one to
   complete wrote that data id). Slot 0 of a map plane page may not be the
-  location that the directory in DRAM holds for its map page. Erases are counted
+  location that the directory in DRAM holds for its map page. Because the
+  directory in DRAM may trail the on-chip copy of mm_gtd, such a slot counts as
+  live only if the directory still names it 1,000 cycles after the erase and no
+  copy of the same map page has been programmed there since. Erases are counted
   per physical block, and the erase count of a superblock is that of its
   least-erased block. The erase-count spread is taken over the superblocks that
   have been programmed at least once, since a reserve that has been held since

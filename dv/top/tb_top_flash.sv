@@ -382,6 +382,37 @@ module tb_top_flash
     status_queue.push_back(status);
   endfunction
 
+  // The directory in DRAM may trail the on-chip copy of mm_gtd, so an erased map page that it
+  // still names is checked again after DIRECTORY_LAG cycles before it counts as live.
+  localparam int unsigned DIRECTORY_LAG = 1000;
+
+  typedef struct {
+    longint unsigned mpn;
+    longint unsigned ppa;
+    longint unsigned due;
+  } directory_check_t;
+
+  directory_check_t directory_checks[$];
+
+  function automatic void recheck_directory();
+    directory_check_t check;
+    logic [31:0] entry;
+    longint unsigned key;
+    bit rewritten;
+    while (directory_checks.size() > 0 && directory_checks[0].due <= cycle) begin
+      check = directory_checks.pop_front();
+      entry = dram_word(DIR_BASE + check.mpn * 4);
+      key = ppa_key(check.ppa);
+      rewritten = slot_token.exists(key) && slot_token[key].kind == TOKEN_MAP &&
+          64'(slot_token[key].id) == check.mpn;
+      if (entry == {1'b0, 31'(check.ppa)} && !rewritten) begin
+        live_data_erased++;
+        fail($sformatf("flash: erase of PPA %08h, which the directory names for map page %0d",
+                       check.ppa, check.mpn));
+      end
+    end
+  endfunction
+
   // An erase must not take the last copy of data a read may still return, or the map page the
   // directory names.
   function automatic void check_erased_slot(int unsigned die, int unsigned plane,
@@ -410,9 +441,7 @@ module tb_top_flash
     end else if (token.kind == TOKEN_MAP && slot == 0) begin
       entry = dram_word(DIR_BASE + longint'(token.id) * 4);
       if (entry == {1'b0, 31'(ppa)}) begin
-        live_data_erased++;
-        fail($sformatf("flash: erase of PPA %08h, which the directory names for map page %0d",
-                       ppa, token.id));
+        directory_checks.push_back('{mpn: token.id, ppa: ppa, due: cycle + DIRECTORY_LAG});
       end
     end
   endfunction
@@ -561,6 +590,7 @@ module tb_top_flash
       fast_reads.delete();
       fast_programs.delete();
       fast_others.delete();
+      directory_checks.delete();
       channel_free_at.delete();
       status_queue.delete();
       op_in_flight.delete();
@@ -612,6 +642,7 @@ module tb_top_flash
       end
 
       // OPERATIONS
+      recheck_directory();
       while (fast_reads.size() > 0 && fast_reads[0].due <= cycle) finish(fast_reads.pop_front());
       while (fast_programs.size() > 0 && fast_programs[0].due <= cycle) begin
         finish(fast_programs.pop_front());
