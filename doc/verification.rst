@@ -334,8 +334,8 @@ Garbage-collection bench
 reserve argument of the architecture, ``MAP_VICTIM_MIN`` is 1 at this geometry
 (28 live map slots are fewer than the 252 data slots of a superblock), so the
 critical watermark must be at least 3. The tests set ``FREE_CRITICAL`` to 3 and
-``FREE_LOW`` to 5 by register writes. Several directed tests raise both
-watermarks instead, to 100 and 102, so that a drive of a few thousand LPNs
+``FREE_LOW`` to 5 by register writes. Several directed tests raise the
+watermarks instead, to 104 and 105, or raise ``FREE_LOW`` alone to 105, so that a drive of a few thousand LPNs
 already runs GC at the critical watermark and the test stays short. The bench
 computes both floors from its parameters and fails a test whose watermarks
 break them.
@@ -515,18 +515,20 @@ the set-up says otherwise.
        and the audit reads back the whole drive.
      - victim, relocation, erase, superblock reuse
    * - ``top_gc/gc_host_overwrite_during_copy``
-     - Raised watermarks, 3,024 LPNs. Each one-slot GC read seen on the flash
+     - ``FREE_LOW`` raised, 3,024 LPNs. Each one-slot GC read seen on the flash
        work port is answered at once by a host write of its LPN, 600 times. The
        host write must win, and ``STAT_LOST_SWAPS`` must not be zero.
      - relocation swap lost to a host write
    * - ``top_gc/gc_flush_critical``
-     - Raised watermarks, 5,040 LPNs under random writes. Five times, when
+     - Raised watermarks, 3,780 LPNs under random writes. Five times, when
        ``FREE_COUNT`` reads at or below ``FREE_CRITICAL``, a flush is sent and
        must complete.
      - flush with writes waiting for a superblock
    * - ``top_gc/gc_critical_watermark_misses``
      - DR-03. Raised watermarks, a one-slot map cache (``CACHE_LIMIT``),
-       ``DIRTY_WAYS`` = 0 and a working set spread over all map pages. After the
+       ``DIRTY_WAYS`` = 0 and a working set of 3,024 LPNs spread over all map
+       pages, so that nearly every access misses and every write leads to a
+       write-back. After the
        pool is low, the flash changes to scaled NAND timing and 500 more
        commands run with 40% reads and up to 128 in flight. ``FREE_COUNT`` must
        be read at or below the critical watermark, and misses and erases must
@@ -546,13 +548,16 @@ the set-up says otherwise.
        relocated and erased.
      - parked misses during a map victim
    * - ``top_gc/gc_victim_after_map_unc``
-     - R2-5, GC part. One LPN in three of 3,024 belongs to map page 1, which is
-       then lost to an injected uncorrectable load. ``WEAR_THRESHOLD`` is 2.
+     - R2-5, GC part. Raised watermarks, a two-slot map cache
+       (``CACHE_LIMIT``) and ``DIRTY_WAYS`` = 0. One LPN in three of 3,024
+       belongs to map page 1, which is then evicted and lost to an injected
+       uncorrectable load. ``WEAR_THRESHOLD`` is 2.
        Writes to other LPNs continue until every superblock that held slots of
        the lost page has been erased. The lost LPNs then take writes and trims.
      - victim cleared with slots of a lost map page
    * - ``top_gc/gc_closed_superblock_programs_queued``
-     - DR-16. Every program takes 3,000 cycles more and ``DIE_CAP`` is 8, so
+     - DR-16. ``FREE_LOW`` raised, 2,520 LPNs. Every program takes 3,000
+       cycles more and ``DIE_CAP`` is 8, so
        superblocks close with programs and swaps still queued. Random writes run
        until 60 superblocks have been erased.
      - erase of a superblock closed with programs queued

@@ -11,8 +11,8 @@ localparam int unsigned CRITICAL_MIN = MAP_VICTIM_MIN + 2;
 localparam int unsigned FREE_LOW_GC = CRITICAL_MIN + 2;
 
 // Watermarks raised so that a drive of a few thousand LPNs already runs at the critical watermark
-localparam int unsigned RAISED_CRITICAL = SUPERBLOCKS > 32 ? SUPERBLOCKS - 28 : CRITICAL_MIN;
-localparam int unsigned RAISED_LOW = RAISED_CRITICAL + 2;
+localparam int unsigned RAISED_CRITICAL = SUPERBLOCKS > 32 ? SUPERBLOCKS - 24 : CRITICAL_MIN;
+localparam int unsigned RAISED_LOW = RAISED_CRITICAL + 1;
 
 typedef struct {
   logic [31:0] erases;
@@ -276,7 +276,7 @@ task automatic test_gc_flush_critical();
   gc_settings(RAISED_LOW, RAISED_CRITICAL);
   flash_fast = 1;
   start_up();
-  span = DATA_SLOTS * 20;
+  span = DATA_SLOTS * 15;
   fill_sequential(0, span, 16);
   fork
     random_traffic(1000000, 0, span, 8, 64, 10, 90, 0);
@@ -313,9 +313,9 @@ task automatic test_gc_critical_watermark_misses();
   dirty_ways_setting = 0;
   flash_fast = 1;
   start_up();
-  stride = LOGICAL_PAGES / (DATA_SLOTS * 18);
-  overwrite(DATA_SLOTS * 18, DATA_SLOTS * 18, 1, 0, 0, 0, 64, stride);
-  overwrite(DATA_SLOTS * 8, DATA_SLOTS * 18, 1, 0, 0, 0, 64, stride);
+  stride = LOGICAL_PAGES / (DATA_SLOTS * 12);
+  overwrite(DATA_SLOTS * 12, DATA_SLOTS * 12, 1, 0, 0, 0, 64, stride);
+  overwrite(DATA_SLOTS * 6, DATA_SLOTS * 12, 1, 0, 0, 0, 64, stride);
   read_gc_stats(at_start);
 
   // Scaled NAND timing from here, so map loads queue behind programs and erases
@@ -324,7 +324,7 @@ task automatic test_gc_critical_watermark_misses();
   fork
     watch_pool();
   join_none
-  overwrite(500, DATA_SLOTS * 18, 1, 40, 0, 0, 128, stride);
+  overwrite(500, DATA_SLOTS * 12, 1, 40, 0, 0, 128, stride);
   pool_watch = 0;
   settle();
   read_gc_stats(at_end);
@@ -347,17 +347,17 @@ task automatic map_victim_race(input int unsigned read_percent, input int unsign
   dirty_ways_setting = 0;
   flash_fast = 1;
   start_up();
-  stride = LOGICAL_PAGES / (DATA_SLOTS * 18);
-  overwrite(DATA_SLOTS * 18, DATA_SLOTS * 18, 1, 0, 0, 0, 64, stride);
-  overwrite(DATA_SLOTS * 6, DATA_SLOTS * 18, 1, 0, 0, 0, 64, stride);
+  stride = LOGICAL_PAGES / (DATA_SLOTS * 12);
+  overwrite(DATA_SLOTS * 12, DATA_SLOTS * 12, 1, 0, 0, 0, 64, stride);
+  overwrite(DATA_SLOTS * 6, DATA_SLOTS * 12, 1, 0, 0, 0, 64, stride);
   for (int unsigned batch = 0; batch < batches; batch++) begin
-    overwrite(500, DATA_SLOTS * 18, 1, read_percent, 0, 0, in_flight, stride);
+    overwrite(500, DATA_SLOTS * 12, 1, read_percent, 0, 0, in_flight, stride);
     if (batch >= 3 && u_flash.loads_from_map_victim > 0) break;
   end
 
   // A tail at scaled NAND timing, where loads wait behind erases on their die
   flash_fast = 0;
-  overwrite(300, DATA_SLOTS * 18, 1, read_percent, 0, 0, in_flight, stride);
+  overwrite(300, DATA_SLOTS * 12, 1, read_percent, 0, 0, in_flight, stride);
   settle();
   read_gc_stats(stats);
   $display("COVER map loads from a superblock under relocation: %0d, map relocations %0d",
@@ -375,7 +375,7 @@ task automatic test_gc_victim_after_map_unc();
   int unsigned erases_at[int unsigned];
   int unsigned waiting;
   gc_settings(RAISED_LOW, RAISED_CRITICAL);
-  cache_limit_setting = 32'h0001;
+  cache_limit_setting = 32'h0002;
   dirty_ways_setting = 0;
   wear_threshold_setting = 2;
   flash_fast = 1;
@@ -388,6 +388,9 @@ task automatic test_gc_victim_after_map_unc();
     if (k % 3 == 0) write(lost_page * 4096 + k / 3, 1);
     else write(3 * 4096 + k, 1);
   end
+  settle();
+  read(5 * 4096, 1);
+  read(6 * 4096, 1);
   settle();
   u_flash.unc_map_page[lost_page] = 1;
   read(lost_page * 4096, 4);
