@@ -398,13 +398,15 @@ half of the data slots with cold data.
 Run times
 ~~~~~~~~~
 
-At ``top_gc`` the bench runs about 10,000 cycles per CPU second, and the block
-writes about 0.05 slots per cycle. The CI tests of ``top_gc`` are sized to
-between 0.5 and 3 million cycles, from the slot counts of the reference model,
-and have watchdogs of about twice that. ``reserve_full_drive_overwrite`` needs
-about 450 superblock erases with map traffic on top, and ``gc_week`` about 1.5
-million programmed slots, so both are in ``suite=long`` and run by ``make
-proof``. These figures are estimates and must be checked on the integrated RTL.
+On the RTL without GC, the fill phase of ``gc_write_amplification`` wrote
+31,028 pages in 500,000 cycles and ran about 14,000 cycles per CPU second. From
+that rate and the slot counts of the reference model, the CI tests of
+``top_gc`` need between 0.3 and 2.5 million cycles each, which is 0.5 to 3
+CPU-minutes, and their watchdogs allow about twice that.
+``reserve_full_drive_overwrite`` needs about 450 superblock erases with map
+traffic on top, and ``gc_week`` about 1.5 million programmed slots, so both are
+in ``suite=long`` and run by ``make proof``. These figures are estimates until
+the tests run on the GC RTL.
 
 Tests
 =====
@@ -762,3 +764,18 @@ with the reads outstanding at the AXI port, which catches the old fault in
 The throughput margin is small. The remaining stalls come from the admission
 limit of mm_xlt, which keeps the ring of outstanding lookups at most 96 entries
 including returned entries that wait for in-order retirement at the head.
+
+GC bench changes
+----------------
+
+The flash model, the audit and the port checker changed for garbage collection,
+so the existing top-level tests were run again on the RTL of this landing with
+``scripts/run_tests.py --bench top --bench top_small --bench top_wide --bench
+top_default``. All 20 CI tests of those benches passed, and
+``top/translation_throughput`` and ``top/hit_latency`` measured the same figures
+as above. ``top/mixed_200k`` was not run again.
+
+The ``top_gc`` tests need the GC RTL. On the RTL of this landing they were run
+only to check the bench, with the watchdog cut to 800,000 cycles. Each of them
+reaches the point where host writes wait for a superblock, or reads a GC
+register that does not exist yet, and fails there. No GC result is claimed yet.
