@@ -775,7 +775,11 @@ top_default``. All 20 CI tests of those benches passed, and
 ``top/translation_throughput`` and ``top/hit_latency`` measured the same figures
 as above. ``top/mixed_200k`` was not run again.
 
-The ``top_gc`` tests need the GC RTL. On the RTL of this landing they were run
-only to check the bench, with the watchdog cut to 800,000 cycles. Each of them
-reaches the point where host writes wait for a superblock, or reads a GC
-register that does not exist yet, and fails there. No GC result is claimed yet.
+The ``top_gc`` tests need the GC RTL. On the RTL of this landing the ten CI
+tests were run only to check the bench, with the watchdog cut to 800,000
+cycles, and all of them failed. Nine ran until host writes waited for a
+superblock and the watchdog stopped them. ``gc_victim_after_map_unc`` stopped
+earlier, because its lost map page was never loaded. No ``top_gc`` run loaded a
+map page at all, so ``CACHE_LIMIT`` does not yet shrink the map cache in this
+RTL, and the tests that use it depend on that as well as on GC. No GC result is
+claimed yet.
