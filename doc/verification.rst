@@ -335,8 +335,8 @@ reserve argument of the architecture, ``MAP_VICTIM_MIN`` is 1 at this geometry
 (28 live map slots are fewer than the 252 data slots of a superblock), so the
 critical watermark must be at least 3. The tests set ``FREE_CRITICAL`` to 3 and
 ``FREE_LOW`` to 5 by register writes. Several directed tests raise the
-watermarks instead, to 104 and 105, or raise ``FREE_LOW`` alone to 105, so that a drive of a few thousand LPNs
-already runs GC at the critical watermark and the test stays short. The bench
+watermarks instead, to 104 and 105, or raise ``FREE_LOW`` alone to 105, so
+that a drive of a few thousand LPNs already runs GC and the test stays short. The bench
 computes both floors from its parameters and fails a test whose watermarks
 break them.
 
@@ -363,15 +363,17 @@ order, then random one-page writes, 80% of them to the first fifth of those
 LPNs, with at most 64 commands in flight. ``PAD_TIMEOUT`` is 65,535 and
 ``WEAR_THRESHOLD`` 65,535, so no pads and no wear-leveling swaps enter the
 window. The window runs from host slot 44,352 to host slot 68,544 (24,192 host
-slots), which starts after GC has run for about a third of the drive. The test
+slots), which opens about 14,000 host slots after GC first runs. The test
 prints ``MEASURE write_amplification_rtl``, ``MEASURE
 write_amplification_model`` and their ratio, and fails when the ratio is
 outside 0.97 to 1.03.
 
-Half of the data slots are used because at that fill one superblock more or
-less in the pool moves the greedy figure by under 1%, while at 85% it moves it
-by about 5%. The skew makes the greedy choice matter: at this fill a FIFO victim
-choice gives about 1.58 against 1.22 for greedy.
+Half of the data slots are used because at that fill the figure hardly depends
+on how many superblocks sit in the pool, which the RTL, running GC alongside the
+host, and the model may differ on by one. Near a full drive one superblock more
+or less moves the figure by several percent. The skew makes the greedy choice
+matter, since under uniform writes an oldest-first choice gives nearly the same
+figure.
 
 Simulated week
 ~~~~~~~~~~~~~~
@@ -401,7 +403,7 @@ Run times
 On the RTL without GC, the fill phase of ``gc_write_amplification`` wrote
 31,028 pages in 500,000 cycles and ran about 14,000 cycles per CPU second. From
 that rate and the slot counts of the reference model, the CI tests of
-``top_gc`` need between 0.3 and 2.5 million cycles each, which is 0.5 to 3
+``top_gc`` need between 0.3 and 2.5 million cycles each, which is up to 3
 CPU-minutes, and their watchdogs allow about twice that.
 ``reserve_full_drive_overwrite`` needs about 450 superblock erases with map
 traffic on top, and ``gc_week`` about 1.5 million programmed slots, so both are
