@@ -107,7 +107,9 @@ Models
   fixed delay to every program, in both modes, for a slow flash.
 - **Erases and garbage collection in the flash model.** An erase (one beat)
   erases the block of each plane in its mask on its die, so every slot of it
-  reads as erased and its page order starts again at page 0. Before it does, it
+  reads as erased and its page order starts again at page 0. An erase with an
+  empty mask, a mask bit for a plane the geometry lacks, or a block field for a
+  plane outside its mask is flagged. Before it erases, the model
   checks each slot. A data slot may not be the last programmed copy of its data
   id while the reference model says that the data id is the only value a read of
   its LPN may return (no write or trim of the LPN in flight, and the last one to

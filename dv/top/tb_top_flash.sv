@@ -612,6 +612,17 @@ module tb_top_flash
             fail($sformatf("flash: die %0d sent on channel %0d", hdr.die, m_fw_tdest));
           end
           if (hdr.op == FW_READ) note_read(hdr);
+          if (hdr.op == FW_ERASE) begin
+            for (int p = 0; p < 4; p++) begin
+              if ((p >= PLANES || !hdr.plane_mask[p]) && hdr.block[p] != 0) begin
+                fail($sformatf("flash: erase on die %0d names block %0d for plane %0d outside its mask",
+                               hdr.die, hdr.block[p], p));
+              end
+            end
+            if (hdr.plane_mask == 0 || (PLANES < 4 && hdr.plane_mask >> PLANES != 0)) begin
+              fail($sformatf("flash: erase on die %0d with plane mask %b", hdr.die, hdr.plane_mask));
+            end
+          end
           if (hdr.op == FW_PROGRAM) begin
             receiving_busy = 1;
             beats_left = PLANES * 4;
