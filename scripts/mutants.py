@@ -2,6 +2,7 @@
 import argparse
 import concurrent.futures
 import hashlib
+import os
 import pathlib
 import re
 import shutil
@@ -303,6 +304,7 @@ def run(units, mutant_id, jobs):
         print("error: no row of the table matches the selection")
         return 1
     WORK.mkdir(parents=True, exist_ok=True)
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
 
     # UNMUTATED COPY
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:

@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import os
 import pathlib
+import shutil
 import subprocess
 import sys
 import zlib
@@ -17,6 +19,13 @@ VERILATOR_FLAGS = [
 ]
 # Lets a bench go on after a failed check, so that it reaches its own TEST FAILED line.
 RUN_FLAGS = ["+verilator+rand+reset+2", "+verilator+error+limit+1000"]
+# The PCH sloppiness lets ccache serve the generated C++, which Verilator compiles with a
+# precompiled header. Mutant copies share the cache of the tree they were copied from.
+CCACHE_SETTINGS = {
+    "OBJCACHE": "ccache",
+    "CCACHE_DIR": str(ROOT / "build" / "ccache"),
+    "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
+}
 
 
 def parse_tests(bench):
@@ -58,11 +67,14 @@ def build(bench, build_dir):
     command = ["verilator", *VERILATOR_FLAGS, "-f", f"dv/{bench}/bench.f",
                "--top-module", top, "-Mdir", str(object_dir)]
     log = build_dir / f"{bench}.build.log"
+    environment = dict(os.environ)
+    if shutil.which("ccache"):
+        environment = {**CCACHE_SETTINGS, **environment}
     try:
         with log.open("w") as log_file:
             result = subprocess.run(command, cwd=ROOT, stdout=log_file,
                                     stderr=subprocess.STDOUT, timeout=BUILD_TIMEOUT,
-                                    stdin=subprocess.DEVNULL)
+                                    stdin=subprocess.DEVNULL, env=environment)
         ok = result.returncode == 0 and (object_dir / f"V{top}").exists()
     except subprocess.TimeoutExpired:
         ok = False
