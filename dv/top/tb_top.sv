@@ -706,10 +706,38 @@ module tb_top
   task automatic test_mixed_random(input longint unsigned commands, input longint unsigned span,
                                    input int unsigned max_length, input int unsigned in_flight,
                                    input bit whole_drive);
+    void'($value$plusargs("commands=%d", commands));
     start_up();
     random_traffic(commands, 0, span, max_length, in_flight, 45, 35, 12);
     settle();
     audit(whole_drive);
+  endtask
+
+  // Mixed traffic over the whole drive, where the map is several times the map cache
+  task automatic test_mixed_evictions();
+    longint unsigned commands;
+    bit touched_pages[longint unsigned];
+    logic [31:0] misses;
+    logic [31:0] writebacks;
+    if (!$value$plusargs("commands=%d", commands)) commands = 200000;
+    start_up();
+    random_traffic(commands, 0, LOGICAL_PAGES, 256, 256, 45, 35, 12);
+    settle();
+
+    apb_read(REG_STAT_MAP_MISSES, misses);
+    apb_read(REG_STAT_WRITEBACKS, writebacks);
+    foreach (lpn_ops[lpn]) touched_pages[lpn>>12] = 1;
+    $display("COVER map pages touched %0d, map-cache slots %0d", touched_pages.num(), CACHE_SLOTS);
+    $display("COVER map misses %0d, write-backs %0d, whole-page map loads %0d", misses, writebacks,
+             u_flash.map_reads);
+    if (touched_pages.num() < 4 * CACHE_SLOTS) begin
+      fail($sformatf("%0d map pages touched, fewer than four times the %0d map-cache slots",
+                     touched_pages.num(), CACHE_SLOTS));
+    end
+    if (misses == 0) fail("no map miss counted");
+    if (writebacks == 0) fail("no write-back counted");
+    if (u_flash.map_reads == 0) fail("no map page loaded from flash");
+    audit(0);
   endtask
 
   task automatic test_fresh_drive_misses();
@@ -1177,6 +1205,7 @@ module tb_top
       "mixed_random": test_mixed_random(4000, 200000, 256, 64, 0);
       "mixed_small": test_mixed_random(800, LOGICAL_PAGES, 16, 32, 1);
       "mixed_200k": test_mixed_random(200000, 2000000, 256, 256, 0);
+      "mixed_evictions": test_mixed_evictions();
       "fresh_drive_misses": test_fresh_drive_misses();
       "cache_churn": test_cache_churn();
       "coalescing": test_coalescing(0);
