@@ -63,7 +63,9 @@ Weaknesses
        which the map applied the updates.
    * - Release proof reach
      - ``top/mixed_200k`` uses 489 map pages, which fit in the map cache, so it
-       has no eviction or write-back. Other tests cover those paths.
+       has no eviction or write-back. ``top_large_map/mixed_evictions`` covers
+       them under mixed traffic, but it has only been run shortened to 10,000
+       commands so far, not at its full 200,000.
    * - Map-cache audit
      - The placement of a map page in the cache is internal, so the end-of-test
        audit reads entries back through the command port instead of reading the

@@ -34,8 +34,14 @@ Benches
        read back in full.
    * - ``top_wide``
      - Same sources at the largest channel, way, plane and map-cache counts.
+   * - ``top_mid``
+     - Same sources in the middle of the parameter ranges.
    * - ``top_default``
      - Same sources at the default parameters, range checks only.
+   * - ``top_large_map``
+     - Same sources at the ``top`` geometry with 4,096 superblocks, so that the
+       map is almost seven times the map cache. Holds only the release proof
+       with evictions, which runs outside CI.
    * - ``xlt_mshr``
      - mm_xlt with mm_mshr: tag pipeline, misses, coalescing, write-back,
        eviction races, release fence, uncorrectable map pages.
@@ -210,6 +216,14 @@ Geometries
      - 16
      - 65,536
      - 890,419 (218 map pages)
+   * - ``top_mid``
+     - 8
+     - 4
+     - 2
+     - 64
+     - 256
+     - 4,096
+     - 3,561,676 (870 map pages)
    * - ``top_default``
      - 16
      - 8
@@ -218,10 +232,19 @@ Geometries
      - 4,096
      - 65,536
      - 1,875,000,000
+   * - ``top_large_map``
+     - 4
+     - 2
+     - 4
+     - 64
+     - 4,096
+     - 1,024
+     - 28,465,561 (6,950 map pages)
 
 Logical pages are 85% of the data slots (superblock slots less the summary
 units), rounded down. The ``top`` map of 3,475 pages is more than three times
-the map cache, so random traffic evicts and writes back all the time.
+the map cache, so random traffic evicts and writes back all the time. The
+``top_large_map`` map of 6,950 pages is 6.8 times the map cache.
 
 Flash timing
 ------------
@@ -348,6 +371,15 @@ the set-up says otherwise.
        at scaled NAND timing the page reads alone would take hours of
        simulation.
      - all of the above
+   * - ``top_large_map/mixed_evictions``
+     - The release proof with evictions: 200,000 mixed commands of 1 to 256
+       pages over the whole drive, with the other settings of ``mixed_200k``.
+       The test counts the map pages that the commands touched, which must be
+       at least four times ``CACHE_SLOTS``. After the traffic it prints
+       ``STAT_MAP_MISSES``, ``STAT_WRITEBACKS`` and the whole-page map loads
+       that the flash model served, and fails if any of them is zero. Then the
+       audit runs. ``+commands`` sets a shorter run.
+     - miss, eviction, write-back and reload under mixed traffic
    * - ``top_small/smoke``
      - Smoke at the smallest geometry.
      -
@@ -361,6 +393,13 @@ the set-up says otherwise.
      -
    * - ``top_wide/smoke``
      - Smoke at 32 channels, 8 ways, 4 planes, 64K cache slots.
+     -
+   * - ``top_mid/smoke``
+     - Smoke at 8 channels, 4 ways, 2 planes, 4K cache slots.
+     -
+   * - ``top_mid/mixed_random``
+     - ``mixed_random`` at the middle geometry, shortened to 2,000 commands
+       with ``+commands``.
      -
    * - ``top_default/range_default_geometry``
      - DR-10. At the default parameters, a read of LPN 1,874,999,999 completes
@@ -508,6 +547,15 @@ in the map cache, so this run has no eviction or write-back. Those paths are
 covered by ``top/cache_churn``, ``top/fresh_drive_misses`` and
 ``top/writeback_redirty``.
 
+The release proof with evictions, ``top_large_map/mixed_evictions``, has not
+been run at its full 200,000 commands. It was built as ``make proof`` builds it
+and run by hand with ``+commands=10000`` to show that it works, and it passed in
+5,413,361 cycles and 377 CPU seconds. The traffic touched 5,089 map pages
+against 1,024 map-cache slots and caused 36,617 map misses, 22,812 write-backs
+and 2,170 whole-page map loads, and the audit read back 89,740 LPNs. The full
+run should take about twenty times as long and more memory than the 590 MB of
+the short one.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 18 22 20
@@ -544,3 +592,138 @@ with the reads outstanding at the AXI port, which catches the old fault in
 The throughput margin is small. The remaining stalls come from the admission
 limit of mm_xlt, which keeps the ring of outstanding lookups at most 96 entries
 including returned entries that wait for in-order retirement at the head.
+
+CI run time
+===========
+
+Almost all of the CPU time of ``make test`` and ``make mutants`` goes into the
+C++ compiler, because every bench is a Verilator build of 30 to 900 CPU seconds
+and every mutant row used to build its bench twice from scratch (once for the
+unmutated baseline copy, once for the mutant). The unit tests themselves run
+for a second or two each.
+
+The figures below are CPU seconds (user plus system) of one step at a time,
+each run with two jobs while the shared 8-core machine carried a load of 20 to
+29 from other work. A loaded machine inflates CPU time, so the figures compare
+with each other but are higher than on an idle machine. Builds use the Verilator
+command of ``scripts/run_tests.py`` and tests the command line of ``tests.txt``,
+as ``make test`` runs them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Bench
+     - Build
+     - Tests in CI (sum)
+   * - ``top``
+     - 195
+     - ``smoke`` 3, ``errors`` 3, ``mixed_random`` 116,
+       ``fresh_drive_misses`` 129, ``cache_churn`` 127, ``coalescing`` 99,
+       the other nine not timed
+   * - ``top_small``
+     - 208
+     - not timed
+   * - ``top_wide``
+     - 309
+     - not timed
+   * - ``top_mid``
+     - 210 (cold cache, the run less its two tests)
+     - ``smoke`` 2, ``mixed_random`` 36
+   * - ``top_default``
+     - 237
+     - not timed
+   * - ``xlt_mshr_ref``
+     - 909
+     - 203
+   * - ``gtd_blk``
+     - 216
+     - 38 (``directed_default`` 22)
+   * - ``xlt_mshr``
+     - 122
+     - 80 (``random_7_writeback_pressure`` 43)
+   * - ``cmd``
+     - 116
+     - 3
+   * - ``alloc``
+     - 96
+     - 6
+   * - ``csr``
+     - 74
+     - 1
+   * - ``sched``
+     - 68
+     - 44
+   * - ``common_blocks``
+     - 29
+     - 2
+
+Build cache
+-----------
+
+``scripts/run_tests.py`` runs the generated makefile with ``OBJCACHE=ccache``
+when ccache is installed, with ``CCACHE_DIR`` in ``build/ccache`` and the
+sloppiness that ccache needs for the precompiled header that Verilator
+includes. ``scripts/mutants.py`` passes the same cache to its copies. The
+generated makefile compiles inside the ``-Mdir`` folder with relative file
+names, so the folder of a copy does not enter the hash and no
+``CCACHE_BASEDIR`` is needed. A build of ``gtd_blk`` from a copy in another
+folder hit on all 14 of its compiles and took 11 s.
+
+Verilator flattens each bench into its ``$root`` class and splits that by size
+into about 10 to 20 files, so there are no per-module files to keep apart. A
+one-line mutant still changes only the file that holds its logic: mutant M20
+(``mm_blk.sv``) missed on one of the 14 compiles of ``gtd_blk`` and rebuilt in
+62 s, against 236 s for the same bench with an empty cache.
+
+Before and after the cache, on the same loaded machine:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Step
+     - Before
+     - After
+     - Measured by
+   * - ``top`` bench build and ``top/smoke``, cold cache
+     - 198
+     - 231
+     - ``scripts/run_tests.py --bench top --test smoke``
+   * - The same after a one-line change in ``mm_blk.sv``, built from a copy
+       of the tree in another folder
+     - 198
+     - 53
+     - the same, in the copy
+   * - Mutant row M15 (``cmd``)
+     - 269
+     - 128
+     - ``scripts/mutants.py run --id M15``
+   * - Mutant row M03 (``xlt_mshr``)
+     - 280
+     - 146
+     - ``scripts/mutants.py run --id M03``
+   * - Mutant row M20 (``gtd_blk``)
+     - 458
+     - 264
+     - ``scripts/mutants.py run --id M20``
+
+Before the cache a copy in a new folder compiled everything, so the second
+row has the same figure before as the first. The mutant rows were run alone,
+so their baseline copies found nothing of their bench in the cache. In
+``make lint test elab mutants`` the baselines follow ``make test`` and are
+served whole from the cache, as the copy of ``gtd_blk`` above (11 s). The cold ``top`` build is slower with the cache,
+because ccache preprocesses every file to hash it and the load on the
+machine rose during the run.
+
+Optimisation level
+------------------
+
+The largest build is ``xlt_mshr_ref`` (909 s), whose test program becomes one
+coroutine of about 92,000 lines of C++. With ``OPT_FAST=-O0`` it built in 178 s,
+but its tests ran about six times slower (``smoke`` 2.2 s against 0.4 s,
+``hit_rate_small`` 11.9 s against 1.8 s). Its tests take 203 s at ``-Os``, so
+at ``-O0`` they would lose more than the build gains. For ``common_blocks``
+``-O0`` saved nothing, because most of that build is the Verilator runtime
+library, which the cache now serves. A trial at ``-O1`` was stopped unfinished
+for lack of machine time. Every bench keeps the default ``-Os``.

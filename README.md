@@ -68,7 +68,15 @@ make lint test elab mutants
 | `model` | the Murphi models in `dv/murphi/` (needs the Debian package `rumur`), outside CI |
 | `synth`, `pnr` | the OpenROAD flow on ASAP7, outside CI. `synth` takes the full-size design, and `pnr` takes each unit at the reduced sizes of `syn/orfs/pnr_blocks.txt`, because the reduced top is past 40,000 cells |
 
-Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3 and a C++ compiler. `.ci/run` checks for them and installs `g++`.
+Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3, a C++ compiler and ccache. `.ci/run` checks for them and installs `g++` and `ccache`.
+
+`scripts/run_tests.py` compiles the C++ that Verilator generates through ccache whenever `ccache` is on the path, with the cache in `build/ccache`. The mutant copies use the same cache, so their unmutated baselines compile nothing new and each mutant recompiles only the generated files that its line changes. `OBJCACHE=` in the environment turns the cache off.
+
+`make proof` runs `top/mixed_200k` and `top_large_map/mixed_evictions`, each for hours. The mixed-traffic tests of the top-level bench take `+commands=N` for a shorter run, for example of the built proof binary:
+
+```
+build/test/top_large_map/Vtb_top +test=mixed_evictions +seed=51 +fast +short +commands=10000
+```
 
 ## Measured results
 
@@ -80,7 +88,22 @@ Figures from the RTL of this landing. Each names the make target and test that m
 | median hit latency with half of the requests missing, against none missing | 94 against 95 cycles (0.989 times) | at most 1.2 times | `make test`, `top/hit_latency` |
 | peak map misses in flight in that run | 240 | at least 200 | `make test`, `top/hit_latency` |
 | release proof, mixed commands checked against the reference model | 281,738 commands (640,541 pages written, 226,590 trimmed), all read back, passed | 200,000 | `make proof`, `top/mixed_200k` |
+| release proof with evictions, shortened to 10,000 commands, 5,089 map pages touched against 1,024 cache slots | passed with 36,617 map misses, 22,812 write-backs, 2,170 map loads | 200,000 commands | `make proof` build, `top_large_map/mixed_evictions` run with `+commands=10000` |
 | tests | 138 passed, 0 failed | | `make test` |
 | mutants | 29 killed, 1 survived and waived as equivalent | | `make mutants` |
+
+## CI run time
+
+Before the build cache, `.ci/run` took about 22 minutes on 8 cores and about 100 CPU-minutes, nearly all of it in the C++ compiler: each of the 12 benches built once for `make test`, and each of the 30 mutant rows built its bench twice from scratch, once for its unmutated baseline and once for the mutant. CPU seconds of single steps, measured on the shared machine under heavy load (`doc/verification.rst` has every bench):
+
+| step | before | after | measured by |
+| --- | --- | --- | --- |
+| `top` bench build and `top/smoke`, cold cache | 198 | 231 | `scripts/run_tests.py --bench top --test smoke` |
+| the same from a copy with a one-line change in `mm_blk.sv` | 198 | 53 | the same, in the copy |
+| mutant row M15 (`cmd`) | 269 | 128 | `scripts/mutants.py run --id M15` |
+| mutant row M03 (`xlt_mshr`) | 280 | 146 | `scripts/mutants.py run --id M03` |
+| mutant row M20 (`gtd_blk`) | 458 | 264 | `scripts/mutants.py run --id M20` |
+
+The mutant rows above were run alone, so their baselines compiled their bench from scratch. In `make lint test elab mutants` the baselines come whole from the cache that `make test` filled (a copy of `gtd_blk` built in 11 s instead of 216 s), and a mutant of `gtd_blk` rebuilt in 62 s. From these figures the 41 bench builds of `make mutants` should fall from about 5,500 to at most about 2,000 CPU seconds on the loaded machine. That is an estimate: the whole of `.ci/run` has not been run again with the cache.
 
 `make synth` does not pass on this RTL and timing at 425 MHz is not closed. Of `make pnr`, only mm_csr has passed. Write amplification comes with garbage collection. `doc/known_issues.rst` has the details.
