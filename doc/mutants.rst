@@ -149,5 +149,9 @@ status 0. Typical commands::
 
 The draw feeds the candidate lines to ``shuf --random-source`` with a byte
 stream made from the seed, so the same seed and the same RTL give the same
-rows. Every copy builds its bench from scratch, and the object files are
+rows. Every copy builds its bench in its own folder, and the object files are
 deleted after the run while the logs stay under ``build/mutants/<id>/build/``.
+The copies compile through the ccache of the tree they were copied from
+(``build/ccache``), so a baseline copy compiles nothing that ``make test`` has
+compiled, and a mutant recompiles only the generated files that its line
+changes. A mutant whose build fails still counts as no build.
