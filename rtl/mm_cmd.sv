@@ -39,6 +39,8 @@ module mm_cmd
     input logic             sched_cmd_read_done_valid,
     input flash_read_done_t sched_cmd_read_done,
 
+    output epoch_event_t [1:0] cmd_blk_epoch_dec,
+
     output logic       cmd_alloc_page_valid,
     output host_page_t cmd_alloc_page,
     input  logic       alloc_cmd_credit,
@@ -336,6 +338,7 @@ module mm_cmd
       .cmd_sched_read           (cmd_sched_read),
       .sched_cmd_read_done_valid(sched_cmd_read_done_valid),
       .sched_cmd_read_done      (sched_cmd_read_done),
+      .cmd_blk_epoch_dec        (cmd_blk_epoch_dec),
       .cmd_alloc_page_valid     (cmd_alloc_page_valid),
       .cmd_alloc_page           (cmd_alloc_page),
       .rsp_event_valid          (rsp_event_valid),

@@ -21,6 +21,8 @@ module mm_cmd_result
     input flash_read_done_t sched_cmd_read_done,        // the token is not checked here
     /* verilator lint_on UNUSEDSIGNAL */
 
+    output epoch_event_t [1:0] cmd_blk_epoch_dec,
+
     output logic       cmd_alloc_page_valid,
     output host_page_t cmd_alloc_page,
 
@@ -176,6 +178,39 @@ module mm_cmd_result
           slot: meta.place,
           stream: meta.stream
       };
+    end
+  end
+
+  // LOCATION EPOCHS
+  // A lookup result leaves its epoch at once when it needs no flash read (lane 0), and otherwise
+  // when the read completes (lane 1), with the epoch kept per page operation.
+  logic   read_done_q;
+  epoch_t read_epoch;
+
+  mm_ram_1r1w #(
+      .DEPTH(OPS),
+      .WIDTH(MM_EPOCH_W)
+  ) u_epoch (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (sched_cmd_read_done_valid),
+      .rd_addr(MM_CMD_OP_W'(sched_cmd_read_done.ctx)),
+      .rd_data(read_epoch),
+      .wr_en  (read_push),
+      .wr_addr(MM_CMD_OP_W'(rsp_q.ctx)),
+      .wr_data(rsp_q.epoch)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_done_q <= 1'b0;
+      cmd_blk_epoch_dec <= '0;
+    end else begin
+      read_done_q <= sched_cmd_read_done_valid;
+      cmd_blk_epoch_dec[0].valid <= rsp_valid_q && rsp_q.op == XOP_LOOKUP && !read_push;
+      cmd_blk_epoch_dec[0].epoch <= rsp_q.epoch;
+      cmd_blk_epoch_dec[1].valid <= read_done_q;
+      cmd_blk_epoch_dec[1].epoch <= read_epoch;
     end
   end
 

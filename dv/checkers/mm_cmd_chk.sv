@@ -16,6 +16,7 @@ module mm_cmd_chk
     input logic     cmd_xlt_req_ready,
     input xlt_req_t cmd_xlt_req,
     input logic     xlt_cmd_rsp_valid,
+    input xlt_rsp_t xlt_cmd_rsp,
     input logic     cmd_xlt_wbdone_valid,
     input wb_slot_t cmd_xlt_wbdone_slot,
     input logic     xlt_cmd_release_valid,
@@ -26,6 +27,8 @@ module mm_cmd_chk
     input logic        cmd_sched_read_ready,
     input flash_read_t cmd_sched_read,
     input logic        sched_cmd_read_done_valid,
+
+    input epoch_event_t [1:0] cmd_blk_epoch_dec,
 
     input logic cmd_alloc_page_valid,
     input logic alloc_cmd_credit,
@@ -167,5 +170,43 @@ module mm_cmd_chk
 
   credits_exhausted :
   cover property (@(posedge clk) disable iff (!rst_n) xlt_outstanding_q == int'(MM_XLT_CREDITS_CMD));
+
+  // LOCATION EPOCHS
+  // Every lookup result is taken out of its epoch once, never before it arrived
+  int epoch_open_q[MM_EPOCHS];
+  int epoch_open_next[MM_EPOCHS];
+  int epoch_total;
+
+  always_comb begin
+    epoch_total = 0;
+    for (int epoch = 0; epoch < MM_EPOCHS; epoch++) begin
+      epoch_open_next[epoch] = epoch_open_q[epoch];
+      if (xlt_cmd_rsp_valid && xlt_cmd_rsp.op == XOP_LOOKUP && xlt_cmd_rsp.epoch == epoch) begin
+        epoch_open_next[epoch]++;
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (cmd_blk_epoch_dec[lane].valid && cmd_blk_epoch_dec[lane].epoch == epoch) begin
+          epoch_open_next[epoch]--;
+        end
+      end
+      epoch_total += epoch_open_next[epoch];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int epoch = 0; epoch < MM_EPOCHS; epoch++) epoch_open_q[epoch] <= 0;
+    end else begin
+      for (int epoch = 0; epoch < MM_EPOCHS; epoch++) epoch_open_q[epoch] <= epoch_open_next[epoch];
+    end
+  end
+
+  for (genvar epoch = 0; epoch < MM_EPOCHS; epoch++) begin : g_epoch
+    assert property (@(posedge clk) disable iff (!rst_n) epoch_open_next[epoch] >= 0)
+    else $error("epoch %0d taken out more often than lookups were answered in it", epoch);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_total <= OPS)
+  else $error("more lookups held in epochs than page operations");
 
 endmodule

@@ -42,6 +42,7 @@ module tb_cmd;
   flash_read_t cmd_sched_read;
   logic sched_cmd_read_done_valid;
   flash_read_done_t sched_cmd_read_done;
+  epoch_event_t [1:0] cmd_blk_epoch_dec;
   logic cmd_alloc_page_valid;
   host_page_t cmd_alloc_page;
   logic alloc_cmd_credit;
@@ -78,6 +79,7 @@ module tb_cmd;
       .cmd_sched_read           (cmd_sched_read),
       .sched_cmd_read_done_valid(sched_cmd_read_done_valid),
       .sched_cmd_read_done      (sched_cmd_read_done),
+      .cmd_blk_epoch_dec        (cmd_blk_epoch_dec),
       .cmd_alloc_page_valid     (cmd_alloc_page_valid),
       .cmd_alloc_page           (cmd_alloc_page),
       .alloc_cmd_credit         (alloc_cmd_credit),
@@ -124,6 +126,22 @@ module tb_cmd;
   int page_result[longint];
   longint page_slot[longint];
   longint page_ppa[longint];
+  epoch_t page_epoch[longint];
+
+  // LOCATION EPOCHS
+  // Each lookup result counts one read in its epoch. It may leave the epoch once its flash read
+  // has completed, or at once when it needs none, and must do so within EPOCH_DELAY cycles.
+  localparam int EPOCH_DELAY = 6;
+
+  typedef struct {
+    epoch_t epoch;
+    longint due;
+  } epoch_due_t;
+
+  epoch_due_t epoch_due[$];
+  int epoch_open[MM_EPOCHS];
+  int epoch_counted;
+  int epoch_taken;
   longint lpn_owner[longint];
   longint ctx_owner[int];
   entry_t map_table[longint];
@@ -203,6 +221,9 @@ module tb_cmd;
     page_result.delete();
     page_slot.delete();
     page_ppa.delete();
+    page_epoch.delete();
+    epoch_due.delete();
+    foreach (epoch_open[epoch]) epoch_open[epoch] = 0;
     lpn_owner.delete();
     ctx_owner.delete();
     open_updates.delete();
@@ -442,6 +463,15 @@ module tb_cmd;
     rsp.lpn = item.req.lpn;
     rsp.entry = old_entry;
     rsp.epoch = epoch_t'($urandom_range(3, 0));
+    if (item.req.op == XOP_LOOKUP) begin
+      epoch_open[rsp.epoch]++;
+      epoch_counted++;
+      if (mm_entry_is_ppa(old_entry)) begin
+        page_epoch[item.key] = rsp.epoch;
+      end else begin
+        epoch_due.push_back('{epoch: rsp.epoch, due: cycle + EPOCH_DELAY});
+      end
+    end
     case (item.req.op)
       XOP_LOOKUP: begin
         if (old_entry == MM_ENTRY_UNMAPPED) begin
@@ -480,6 +510,40 @@ module tb_cmd;
     xlt_cmd_rsp_valid <= 1'b1;
     xlt_cmd_rsp <= rsp;
   endfunction
+
+  // EPOCH MONITOR
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (cmd_blk_epoch_dec[lane].valid) begin
+          automatic int found = -1;
+          automatic epoch_t epoch = cmd_blk_epoch_dec[lane].epoch;
+          foreach (epoch_due[index]) begin
+            if (epoch_due[index].epoch == epoch) begin
+              found = index;
+              break;
+            end
+          end
+          if (found < 0) begin
+            fail($sformatf("epoch %0d left with no finished read in it", epoch));
+          end else begin
+            epoch_due.delete(found);
+          end
+          epoch_open[epoch]--;
+          epoch_taken++;
+          if (epoch_open[epoch] < 0) fail($sformatf("epoch %0d taken out below zero", epoch));
+        end
+      end
+      foreach (epoch_due[index]) begin
+        if (epoch_due[index].due < cycle) begin
+          fail($sformatf("epoch %0d not left %0d cycles after its read finished",
+                         epoch_due[index].epoch, EPOCH_DELAY));
+          epoch_due.delete(index);
+          break;
+        end
+      end
+    end
+  end
 
   // MM_SCHED MODEL
   always @(posedge clk) begin
@@ -522,6 +586,7 @@ module tb_cmd;
            ));
     end
     if (read.whole_page) fail("host flash read asks for the whole page");
+    if (read.epoch != page_epoch[key]) fail("flash read carries another epoch than its lookup");
     read_pending.push_back('{due: cycle + $urandom_range(sched_latency_max, 1), read: read});
   endfunction
 
@@ -539,6 +604,7 @@ module tb_cmd;
       unc_expect.push_back(commands[tag].lpn + key % 65536);
     end
     page_state[key] = PAGE_DONE;
+    epoch_due.push_back('{epoch: page_epoch[key], due: cycle + EPOCH_DELAY});
     ctx_owner.delete(int'(read.ctx));
     sched_cmd_read_done_valid <= 1'b1;
     sched_cmd_read_done <= done;
@@ -791,8 +857,15 @@ module tb_cmd;
     if (unc_expect.size() != 0)
       fail($sformatf("%s: %0d read_unc irqs missing", phase, unc_expect.size()));
     if (alloc_expect.size() != 0) fail($sformatf("%s: pages never handed to mm_alloc", phase));
+    foreach (epoch_open[epoch]) begin
+      if (epoch_open[epoch] != 0) begin
+        fail($sformatf("%s: %0d reads still counted in epoch %0d", phase, epoch_open[epoch], epoch));
+      end
+    end
     $display("[%0d] %s drained: %0d commands, %0d pages, max %0d at xlt, max %0d at alloc", cycle,
              phase, commands_accepted, xlt_requests, xlt_outstanding_max, alloc_outstanding_max);
+    $display("[%0d] %s: %0d lookups counted, %0d taken out", cycle, phase, epoch_counted,
+             epoch_taken);
   endtask
 
   task automatic apply_reset(int hold_cycles);
@@ -1117,6 +1190,7 @@ module tb_cmd;
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
+    if (epoch_counted == 0 || epoch_taken == 0) fail("no lookup was counted in an epoch");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
