@@ -49,6 +49,9 @@ module mm_mshr
     input  logic         gtd_mshr_wb_done_valid,
     input  map_wb_done_t gtd_mshr_wb_done,
 
+    // LOCATION EPOCHS
+    output epoch_event_t [1:0] mshr_blk_epoch_dec,
+
     // DRAM CLIENT
     output logic    mshr_dram_ar_valid,
     input  logic    mshr_dram_ar_ready,
@@ -277,6 +280,36 @@ module mm_mshr
     end
     if (sched_mshr_read_done_valid) begin
       read_done_q <= sched_mshr_read_done;
+    end
+  end
+
+  // LOCATION EPOCHS
+  // A load leaves its epoch when its flash read completes, or at once for a page never written.
+  // Lane 0 takes the directory answers and lane 1 the read completions.
+  epoch_t read_epoch;
+
+  mm_ram_1r1w #(
+      .DEPTH(MISSES),
+      .WIDTH(MM_EPOCH_W)
+  ) u_epoch (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (sched_mshr_read_done_valid),
+      .rd_addr(miss_id_t'(sched_mshr_read_done.ctx)),
+      .rd_data(read_epoch),
+      .wr_en  (loc_valid_q),
+      .wr_addr(loc_q.miss),
+      .wr_data(loc_q.epoch)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mshr_blk_epoch_dec <= '0;
+    end else begin
+      mshr_blk_epoch_dec[0].valid <= loc_valid_q && loc_q.ppa == MM_PPA_UNMAPPED;
+      mshr_blk_epoch_dec[0].epoch <= loc_q.epoch;
+      mshr_blk_epoch_dec[1].valid <= read_valid_q;
+      mshr_blk_epoch_dec[1].epoch <= read_epoch;
     end
   end
 

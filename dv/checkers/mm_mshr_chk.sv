@@ -18,6 +18,10 @@ module mm_mshr_chk
     input logic                       mshr_gtd_lookup_valid,
     input logic                       mshr_gtd_lookup_ready,
     input gtd_lookup_t                mshr_gtd_lookup,
+    input logic                       gtd_mshr_loc_valid,
+    input gtd_loc_t                   gtd_mshr_loc,
+    input logic                       sched_mshr_read_done_valid,
+    input epoch_event_t [        1:0] mshr_blk_epoch_dec,
     input logic                       mshr_sched_read_valid,
     input logic                       mshr_sched_read_ready,
     input flash_read_t                mshr_sched_read,
@@ -151,5 +155,50 @@ module mm_mshr_chk
   assert property (node_insert |-> node_available);
   free_id_available :
   assert property (xlt_mshr_free_pop |-> mshr_xlt_free_count != '0);
+
+  // LOCATION EPOCHS
+  // Each load counted by the directory is taken out of its epoch once: at its location when the
+  // page was never written, and otherwise after its flash read
+  int epoch_open_q[MM_EPOCHS];
+  int epoch_open_next[MM_EPOCHS];
+  int epoch_total;
+  int reads_due_q;
+
+  always_comb begin
+    epoch_total = 0;
+    for (int epoch = 0; epoch < MM_EPOCHS; epoch++) begin
+      epoch_open_next[epoch] = epoch_open_q[epoch];
+      if (gtd_mshr_loc_valid && gtd_mshr_loc.epoch == epoch) epoch_open_next[epoch]++;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (mshr_blk_epoch_dec[lane].valid && mshr_blk_epoch_dec[lane].epoch == epoch) begin
+          epoch_open_next[epoch]--;
+        end
+      end
+      epoch_total += epoch_open_next[epoch];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int epoch = 0; epoch < MM_EPOCHS; epoch++) epoch_open_q[epoch] <= 0;
+      reads_due_q <= 0;
+    end else begin
+      for (int epoch = 0; epoch < MM_EPOCHS; epoch++) epoch_open_q[epoch] <= epoch_open_next[epoch];
+      reads_due_q <= reads_due_q + (sched_mshr_read_done_valid ? 1 : 0) -
+          (mshr_blk_epoch_dec[1].valid ? 1 : 0);
+    end
+  end
+
+  for (genvar epoch = 0; epoch < MM_EPOCHS; epoch++) begin : g_epoch
+    assert property (epoch_open_next[epoch] >= 0)
+    else $error("epoch %0d taken out more often than loads were counted in it", epoch);
+  end
+
+  assert property (epoch_total <= MM_MISSES)
+  else $error("more loads held in epochs than miss entries");
+
+  // A read completion leaves its epoch exactly two cycles later
+  assert property (reads_due_q >= 0 && reads_due_q <= 2)
+  else $error("map-load read completions and their epoch pulses out of step");
 
 endmodule
