@@ -773,6 +773,7 @@ package mm_pkg;
     requester_e src;
     ctx_t ctx;
     lpn_t lpn;
+    epoch_t epoch;
   } xlt_ring_entry_t;
 
   // A park with any_set goes to the shared retry list instead of the list of its set.

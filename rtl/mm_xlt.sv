@@ -51,6 +51,10 @@ module mm_xlt
     output blk_delta_t xlt_blk_delta,
     input  logic       blk_xlt_delta_afull,
 
+    // LOCATION EPOCHS
+    input  epoch_t       blk_epoch,
+    output epoch_event_t xlt_blk_epoch_inc,
+
     // DRAM CLIENT
     output logic    xlt_dram_ar_valid,
     input  logic    xlt_dram_ar_ready,
@@ -205,6 +209,25 @@ module mm_xlt
   logic            [         REQUESTERS-1:0] port_valid;
   xlt_rsp_t                                  port_rsp          [REQUESTERS];
 
+  // CACHE LIMIT
+  // The test limits of CACHE_LIMIT are registered, so a write takes effect a cycle later
+  logic            [              SET_W-1:0] set_mask_q;
+  logic            [      MM_CACHE_WAYS-1:0] way_mask_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_mask_q <= '1;
+      way_mask_q <= '1;
+    end else begin
+      for (int bit_index = 0; bit_index < SET_W; bit_index++) begin
+        set_mask_q[bit_index] <= 32'(cfg.cache_set_bits) > bit_index;
+      end
+      for (int way = 0; way < MM_CACHE_WAYS; way++) begin
+        way_mask_q[way] <= cfg.cache_ways == '0 || 32'(cfg.cache_ways) > way;
+      end
+    end
+  end
+
   function automatic logic [SET_W-1:0] set_hash(mpn_t mpn);
     logic [SET_W-1:0] hash = '0;
     for (int base = 0; base < MPN_USED_W; base += SET_W) begin
@@ -318,7 +341,7 @@ module mm_xlt
       endcase
     end
     if (s0.kind == XLT_REQUEST) begin
-      s0.set = set_hash(mm_lpn_mpn(s0.req.lpn));
+      s0.set = set_hash(mm_lpn_mpn(s0.req.lpn)) & set_mask_q;
     end
   end
 
@@ -404,6 +427,7 @@ module mm_xlt
       .unc         (s2_q.unc),
       .row         (row),
       .dirty_ways  (cfg.dirty_ways),
+      .way_mask    (way_mask_q),
       .wb_credit_ok(wb_credit_ok),
       .miss_id_ok  (miss_id_ok),
       .decision    (decision)
@@ -478,6 +502,19 @@ module mm_xlt
     ring_entry.src    = s4_q.req.src;
     ring_entry.ctx    = s4_q.req.ctx;
     ring_entry.lpn    = s4_q.req.lpn;
+    ring_entry.epoch  = blk_epoch;
+  end
+
+  // LOCATION EPOCHS
+  // A host lookup is counted when it takes its entry, from DRAM or from the update table. A miss
+  // or park takes none and is counted on the replay that hits.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xlt_blk_epoch_inc <= '0;
+    end else begin
+      xlt_blk_epoch_inc.valid <= s4_lookup && s4_q.req.src == REQ_CMD;
+      xlt_blk_epoch_inc.epoch <= blk_epoch;
+    end
   end
 
   mm_xlt_ring u_ring (
@@ -587,6 +624,7 @@ module mm_xlt
       rspq_in.ctx   = s4_q.req.ctx;
       rspq_in.lpn   = s4_q.req.lpn;
       rspq_in.entry = probe_entry;
+      rspq_in.epoch = blk_epoch;
       rspq_in.fence = ring_tail;
     end
   end

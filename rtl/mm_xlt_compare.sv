@@ -5,17 +5,18 @@ module mm_xlt_compare
     input logic clk,
     input logic rst_n,
 
-    input  xlt_kind_e                     kind,
-    input  logic                          replay,
-    input  xlt_op_e                       op,
-    input  mpn_t                          mpn,
-    input  logic          [MM_CWAY_W-1:0] op_way,
-    input  logic                          unc,
-    input  tag_row_t                      row,
-    input  logic          [          4:0] dirty_ways,
-    input  logic                          wb_credit_ok,
-    input  logic                          miss_id_ok,
-    output xlt_decision_t                 decision
+    input  xlt_kind_e                         kind,
+    input  logic                              replay,
+    input  xlt_op_e                           op,
+    input  mpn_t                              mpn,
+    input  logic          [    MM_CWAY_W-1:0] op_way,
+    input  logic                              unc,
+    input  tag_row_t                          row,
+    input  logic          [              4:0] dirty_ways,
+    input  logic          [MM_CACHE_WAYS-1:0] way_mask,      // ways a miss may take
+    input  logic                              wb_credit_ok,
+    input  logic                              miss_id_ok,
+    output xlt_decision_t                     decision
 );
 
   localparam int unsigned WAYS = MM_CACHE_WAYS;
@@ -49,8 +50,9 @@ module mm_xlt_compare
     dirty_count = '0;
     for (int way = 0; way < WAYS; way++) begin
       match_vector[way] = row[way].state != TAG_INVALID && row[way].mpn == mpn;
-      invalid_vector[way] = row[way].state == TAG_INVALID;
-      clean_vector[way] = row[way].state == TAG_RESIDENT && !row[way].dirty && row[way].pin == '0;
+      invalid_vector[way] = way_mask[way] && row[way].state == TAG_INVALID;
+      clean_vector[way] = way_mask[way] && row[way].state == TAG_RESIDENT && !row[way].dirty &&
+          row[way].pin == '0;
       wb_vector[way] = row[way].state == TAG_RESIDENT && row[way].dirty && row[way].pin == '0;
       busy_vector[way]    = row[way].state == TAG_LOADING || row[way].state == TAG_WRITING ||
           (row[way].state == TAG_RESIDENT && row[way].pin != '0);

@@ -145,6 +145,7 @@ module mm_xlt_ring
     ring_rsp.ctx   = return_entry.ctx;
     ring_rsp.lpn   = return_entry.lpn;
     ring_rsp.entry = return_word;
+    ring_rsp.epoch = return_entry.epoch;
     ring_rsp.fence = tail_q;
   end
 

@@ -39,6 +39,9 @@ bind mm_xlt mm_xlt_chk #(
     .mshr_xlt_free_count    (mshr_xlt_free_count),
     .xlt_mshr_free_pop      (xlt_mshr_free_pop),
     .xlt_csr_init_done      (xlt_csr_init_done),
+    .xlt_cmd_rsp_valid      (xlt_cmd_rsp_valid),
+    .xlt_cmd_rsp            (xlt_cmd_rsp),
+    .xlt_blk_epoch_inc      (xlt_blk_epoch_inc),
     .s2_valid_q             (s2_valid_q),
     .s2_kind                (s2_q.kind),
     .row                    (row),
@@ -49,5 +52,9 @@ bind mm_xlt mm_xlt_chk #(
     .ring_alloc             (ring_alloc),
     .ar_push_ready          (u_ring.ar_push_ready),
     .rspq_push              (rspq_push),
-    .rspq_count             (rspq_count)
+    .rspq_count             (rspq_count),
+    .take_way               (s3_decision_q.modify_way),
+    .take_set               (s3_q.set),
+    .way_mask               (way_mask_q),
+    .set_mask               (set_mask_q)
 );

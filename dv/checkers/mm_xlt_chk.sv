@@ -8,54 +8,61 @@ module mm_xlt_chk
     input logic rst_n,
 
     // PORTS
-    input logic                      cmd_xlt_req_valid,
-    input logic                      cmd_xlt_req_ready,
-    input xlt_req_t                  cmd_xlt_req,
-    input logic                      alloc_xlt_req_valid,
-    input logic                      alloc_xlt_req_ready,
-    input xlt_req_t                  alloc_xlt_req,
-    input logic                      gc_xlt_req_valid,
-    input logic                      gc_xlt_req_ready,
-    input xlt_req_t                  gc_xlt_req,
-    input logic                      ckpt_xlt_req_valid,
-    input logic                      ckpt_xlt_req_ready,
-    input xlt_req_t                  ckpt_xlt_req,
-    input logic                      alloc_xlt_release_valid,
-    input logic                      alloc_xlt_release_ready,
-    input wb_release_t               alloc_xlt_release,
-    input logic                      xlt_cmd_release_valid,
-    input logic                      xlt_cmd_release_ready,
-    input wb_slot_t                  xlt_cmd_release_slot,
-    input logic                      mshr_xlt_op_valid,
-    input logic                      mshr_xlt_op_ready,
-    input mshr_op_t                  mshr_xlt_op,
-    input logic                      xlt_dram_ar_valid,
-    input logic                      xlt_dram_ar_ready,
-    input dram_a_t                   xlt_dram_ar,
-    input logic                      xlt_dram_aw_valid,
-    input logic                      xlt_dram_aw_ready,
-    input dram_a_t                   xlt_dram_aw,
-    input logic                      xlt_dram_w_valid,
-    input logic                      xlt_dram_w_ready,
-    input dram_w_t                   xlt_dram_w,
-    input logic                      xlt_blk_delta_valid,
-    input logic                      blk_xlt_delta_afull,
-    input logic        [MM_MISS_W:0] mshr_xlt_free_count,
-    input logic                      xlt_mshr_free_pop,
-    input logic                      xlt_csr_init_done,
+    input logic                       cmd_xlt_req_valid,
+    input logic                       cmd_xlt_req_ready,
+    input xlt_req_t                   cmd_xlt_req,
+    input logic                       alloc_xlt_req_valid,
+    input logic                       alloc_xlt_req_ready,
+    input xlt_req_t                   alloc_xlt_req,
+    input logic                       gc_xlt_req_valid,
+    input logic                       gc_xlt_req_ready,
+    input xlt_req_t                   gc_xlt_req,
+    input logic                       ckpt_xlt_req_valid,
+    input logic                       ckpt_xlt_req_ready,
+    input xlt_req_t                   ckpt_xlt_req,
+    input logic                       alloc_xlt_release_valid,
+    input logic                       alloc_xlt_release_ready,
+    input wb_release_t                alloc_xlt_release,
+    input logic                       xlt_cmd_release_valid,
+    input logic                       xlt_cmd_release_ready,
+    input wb_slot_t                   xlt_cmd_release_slot,
+    input logic                       mshr_xlt_op_valid,
+    input logic                       mshr_xlt_op_ready,
+    input mshr_op_t                   mshr_xlt_op,
+    input logic                       xlt_dram_ar_valid,
+    input logic                       xlt_dram_ar_ready,
+    input dram_a_t                    xlt_dram_ar,
+    input logic                       xlt_dram_aw_valid,
+    input logic                       xlt_dram_aw_ready,
+    input dram_a_t                    xlt_dram_aw,
+    input logic                       xlt_dram_w_valid,
+    input logic                       xlt_dram_w_ready,
+    input dram_w_t                    xlt_dram_w,
+    input logic                       xlt_blk_delta_valid,
+    input logic                       blk_xlt_delta_afull,
+    input logic         [MM_MISS_W:0] mshr_xlt_free_count,
+    input logic                       xlt_mshr_free_pop,
+    input logic                       xlt_csr_init_done,
+    input logic                       xlt_cmd_rsp_valid,
+    input xlt_rsp_t                   xlt_cmd_rsp,
+    input epoch_event_t               xlt_blk_epoch_inc,
 
     // INTERNALS
-    input logic                      s2_valid_q,
-    input xlt_kind_e                 s2_kind,
-    input tag_row_t                  row,
-    input logic      [MM_CWAY_W-1:0] s2_way,
-    input logic                      s2_wb_start,
-    input logic      [MM_CWAY_W-1:0] s2_wb_way,
-    input logic      [          7:0] ring_count,
-    input logic                      ring_alloc,
-    input logic                      ar_push_ready,
-    input logic                      rspq_push,
-    input logic      [          3:0] rspq_count
+    input logic                          s2_valid_q,
+    input xlt_kind_e                     s2_kind,
+    input tag_row_t                      row,
+    input logic      [    MM_CWAY_W-1:0] s2_way,
+    input logic                          s2_wb_start,
+    input logic      [    MM_CWAY_W-1:0] s2_wb_way,
+    input logic      [              7:0] ring_count,
+    input logic                          ring_alloc,
+    input logic                          ar_push_ready,
+    input logic                          rspq_push,
+    input logic      [              3:0] rspq_count,
+    input logic      [    MM_CWAY_W-1:0] take_way,
+    input logic      [        SET_W-1:0] take_set,
+    input logic      [MM_CACHE_WAYS-1:0] way_mask,
+    input logic      [        SET_W-1:0] set_mask
 );
 
   default clocking @(posedge clk);
@@ -165,5 +172,61 @@ module mm_xlt_chk
   assert property (xlt_mshr_free_pop |-> mshr_xlt_free_count != '0);
   delta_only_with_room :
   assert property (xlt_blk_delta_valid |-> !$past(blk_xlt_delta_afull));
+
+  // LOCATION EPOCHS
+  // A host lookup result never comes before the count of its epoch
+  int epoch_counted_q[MM_EPOCHS];
+  int epoch_counted_next[MM_EPOCHS];
+  int epoch_total;
+
+  always_comb begin
+    epoch_total = 0;
+    for (int epoch = 0; epoch < MM_EPOCHS; epoch++) begin
+      epoch_counted_next[epoch] = epoch_counted_q[epoch];
+      if (xlt_blk_epoch_inc.valid && xlt_blk_epoch_inc.epoch == epoch) begin
+        epoch_counted_next[epoch]++;
+      end
+      if (xlt_cmd_rsp_valid && xlt_cmd_rsp.op == XOP_LOOKUP && xlt_cmd_rsp.epoch == epoch) begin
+        epoch_counted_next[epoch]--;
+      end
+      epoch_total += epoch_counted_next[epoch];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int epoch = 0; epoch < MM_EPOCHS; epoch++) epoch_counted_q[epoch] <= 0;
+    end else begin
+      for (int epoch = 0; epoch < MM_EPOCHS; epoch++) begin
+        epoch_counted_q[epoch] <= epoch_counted_next[epoch];
+      end
+    end
+  end
+
+  for (genvar epoch = 0; epoch < MM_EPOCHS; epoch++) begin : g_epoch
+    assert property (epoch_counted_next[epoch] >= 0)
+    else $error("host lookup answered in epoch %0d before it was counted", epoch);
+  end
+
+  assert property (epoch_total <= MM_XLT_CREDITS_CMD)
+  else $error("more host lookups counted than the requester holds credits");
+
+  // CACHE LIMIT
+  // A miss takes a way inside the limit, once the limit has held for the depth of the pipeline
+  int unsigned limit_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_age_q <= 0;
+    end else if (!$stable(way_mask) || !$stable(set_mask)) begin
+      limit_age_q <= 0;
+    end else if (limit_age_q < 8) begin
+      limit_age_q <= limit_age_q + 1;
+    end
+  end
+
+  assert property (xlt_mshr_free_pop && limit_age_q >= 8 |-> way_mask[take_way] &&
+                   (take_set & ~set_mask) == '0)
+  else $error("miss took way %0d of set %0d outside the cache limit", take_way, take_set);
 
 endmodule

@@ -14,6 +14,8 @@ module tb_xlt_mshr
   localparam int unsigned ALLOWED_MAX = 12;
   localparam int unsigned CMD_CREDITS = MM_XLT_CREDITS_CMD;
   localparam int unsigned ALLOC_CREDITS = MM_XLT_CREDITS_ALLOC;
+  localparam int unsigned GC_CREDITS = MM_XLT_CREDITS_GC;
+  localparam int unsigned EPOCH_DELAY = 6;  // cycles from a finished read to its epoch pulse
 
   // CLOCK, RESET, SETTINGS
   logic        clk;
@@ -39,6 +41,11 @@ module tb_xlt_mshr
   int unsigned wb_ready_percent;
   int unsigned update_percent;
   int unsigned dirty_threshold;
+  int unsigned gc_percent;
+  int unsigned epoch_period;
+  int unsigned way_limit;
+  int unsigned set_bits;
+  bit          flash_hold;  // no map-page read completes while set
 
   initial begin
     clk = 1'b0;
@@ -52,7 +59,11 @@ module tb_xlt_mshr
   xlt_req_t cmd_xlt_req;
   logic alloc_xlt_req_valid, alloc_xlt_req_ready;
   xlt_req_t alloc_xlt_req;
-  logic gc_xlt_req_ready, ckpt_xlt_req_ready;
+  logic gc_xlt_req_valid, gc_xlt_req_ready, ckpt_xlt_req_ready;
+  xlt_req_t gc_xlt_req;
+  epoch_t blk_epoch;
+  epoch_event_t xlt_blk_epoch_inc;
+  epoch_event_t [1:0] mshr_blk_epoch_dec;
   logic xlt_cmd_rsp_valid, xlt_alloc_rsp_valid, xlt_gc_rsp_valid, xlt_ckpt_rsp_valid;
   xlt_rsp_t xlt_cmd_rsp, xlt_alloc_rsp, xlt_gc_rsp, xlt_ckpt_rsp;
   logic cmd_xlt_wbdone_valid;
@@ -122,9 +133,9 @@ module tb_xlt_mshr
       .alloc_xlt_req_valid    (alloc_xlt_req_valid),
       .alloc_xlt_req_ready    (alloc_xlt_req_ready),
       .alloc_xlt_req          (alloc_xlt_req),
-      .gc_xlt_req_valid       (1'b0),
+      .gc_xlt_req_valid       (gc_xlt_req_valid),
       .gc_xlt_req_ready       (gc_xlt_req_ready),
-      .gc_xlt_req             ('0),
+      .gc_xlt_req             (gc_xlt_req),
       .ckpt_xlt_req_valid     (1'b0),
       .ckpt_xlt_req_ready     (ckpt_xlt_req_ready),
       .ckpt_xlt_req           ('0),
@@ -147,6 +158,8 @@ module tb_xlt_mshr
       .xlt_blk_delta_valid    (xlt_blk_delta_valid),
       .xlt_blk_delta          (xlt_blk_delta),
       .blk_xlt_delta_afull    (blk_xlt_delta_afull),
+      .blk_epoch              (blk_epoch),
+      .xlt_blk_epoch_inc      (xlt_blk_epoch_inc),
       .xlt_dram_ar_valid      (xlt_dram_ar_valid),
       .xlt_dram_ar_ready      (xlt_dram_ar_ready),
       .xlt_dram_ar            (xlt_dram_ar),
@@ -217,6 +230,7 @@ module tb_xlt_mshr
       .mshr_alloc_wb             (mshr_alloc_wb),
       .gtd_mshr_wb_done_valid    (gtd_mshr_wb_done_valid),
       .gtd_mshr_wb_done          (gtd_mshr_wb_done),
+      .mshr_blk_epoch_dec        (mshr_blk_epoch_dec),
       .mshr_dram_ar_valid        (mshr_dram_ar_valid),
       .mshr_dram_ar_ready        (mshr_dram_ar_ready),
       .mshr_dram_ar              (mshr_dram_ar),
@@ -465,6 +479,17 @@ module tb_xlt_mshr
     int unsigned ppa;
   } wb_job_t;
 
+  // Loads counted by the directory model, and the pulses that may take them out
+  typedef struct {
+    epoch_t epoch;
+    int unsigned due;
+  } epoch_due_t;
+
+  epoch_t load_epoch[int unsigned];  // by miss id
+  epoch_due_t load_due[$];
+  int unsigned load_counted[MM_EPOCHS];
+  int unsigned load_taken[MM_EPOCHS];
+
   gtd_job_t gtd_jobs[$];
   flash_job_t flash_jobs[$];
   wb_job_t wb_jobs[$];
@@ -508,24 +533,39 @@ module tb_xlt_mshr
       gtd_mshr_loc_valid <= 1'b0;
       if (gtd_jobs.size() != 0 && gtd_jobs[0].due <= cycle) begin
         gtd_job_t job;
-        job = gtd_jobs.pop_front();
+        epoch_t   epoch;
+        job   = gtd_jobs.pop_front();
+        epoch = epoch_t'($urandom);
         gtd_mshr_loc_valid <= 1'b1;
         gtd_mshr_loc.miss <= miss_id_t'(job.miss);
         gtd_mshr_loc.ppa <= directory.exists(
             job.mpn
         ) ? ppa_t'(directory[job.mpn]) : MM_PPA_UNMAPPED;
-        gtd_mshr_loc.epoch <= '0;
+        gtd_mshr_loc.epoch <= epoch;
+        load_counted[epoch]++;
+        if (directory.exists(job.mpn)) load_epoch[job.miss] = epoch;
+        else load_due.push_back('{epoch: epoch, due: cycle + EPOCH_DELAY + 1});
       end
 
       // map-page reads, written into the DRAM slot before the status
       if (mshr_sched_read_valid && mshr_sched_read_ready) begin
         if (!mshr_sched_read.whole_page) $error("flash: map-page read without whole_page");
+        if (mshr_sched_read.epoch != load_epoch[int'(mshr_sched_read.ctx)]) begin
+          $error("flash: map-page read carries epoch %0d, its lookup had %0d",
+                 mshr_sched_read.epoch, load_epoch[int'(mshr_sched_read.ctx)]);
+          errors++;
+        end
+        if (way_limit != 0 && !cslot_allowed(mshr_sched_read.dest)) begin
+          $error("flash: map-page load into frame %0h outside the cache limit",
+                 mshr_sched_read.dest);
+          errors++;
+        end
         flash_jobs.push_back('{cycle + random_range(1, flash_delay), mshr_sched_read.ctx,
                              mshr_sched_read.ppa, longint'(mshr_sched_read.dest)});
       end
       sched_mshr_read_done_valid <= 1'b0;
       for (int index = 0; index < flash_jobs.size(); index++) begin
-        if (flash_jobs[index].due <= cycle) begin
+        if (flash_jobs[index].due <= cycle && !flash_hold) begin
           flash_job_t job;
           bit         bad;
           job = flash_jobs[index];
@@ -542,6 +582,7 @@ module tb_xlt_mshr
           end else begin
             map_unc_events++;
           end
+          load_due.push_back('{epoch: load_epoch[job.ctx], due: cycle + EPOCH_DELAY + 1});
           sched_mshr_read_done_valid  <= 1'b1;
           sched_mshr_read_done.ctx    <= ctx_t'(job.ctx);
           sched_mshr_read_done.status <= bad ? FS_UNCORRECTABLE : FS_OK;
@@ -621,8 +662,16 @@ module tb_xlt_mshr
   int unsigned next_ctx;
   int unsigned cmd_outstanding;
   int unsigned alloc_outstanding;
+  int unsigned gc_outstanding;
+  int unsigned gc_outstanding_max;
   xlt_req_t cmd_queue[$];
   xlt_req_t alloc_queue[$];
+  xlt_req_t gc_queue[$];
+  int unsigned lookup_counted[MM_EPOCHS];  // host lookups counted by mm_xlt
+  int unsigned lookup_answered[MM_EPOCHS];  // host lookup results carrying each epoch
+  int unsigned gc_lookups_done;
+  int unsigned gc_cas_won;
+  int unsigned gc_cas_lost;
   longint unsigned max_version;
   bit versions_seen[longint unsigned];
   int unsigned responses;
@@ -689,6 +738,7 @@ module tb_xlt_mshr
       end
     end
     if (src == REQ_CMD) cmd_queue.push_back(request);
+    else if (src == REQ_GC) gc_queue.push_back(request);
     else alloc_queue.push_back(request);
   endtask
 
@@ -737,6 +787,7 @@ module tb_xlt_mshr
       errors++;
     end
     if (port == REQ_CMD) cmd_outstanding--;
+    else if (port == REQ_GC) gc_outstanding--;
     else alloc_outstanding--;
 
     if (entry.op == XOP_LOOKUP) begin
@@ -749,6 +800,17 @@ module tb_xlt_mshr
                entry.allowed[0], cycle);
         errors++;
       end
+      // A host lookup result carries the epoch mm_xlt counted it in, no earlier than the count
+      if (port == REQ_CMD) begin
+        answer_epoch[entry.lpn] = rsp.epoch;
+        lookup_answered[rsp.epoch]++;
+        if (lookup_answered[rsp.epoch] > lookup_counted[rsp.epoch]) begin
+          $error("epoch: lookup of lpn %0h answered in epoch %0d before it was counted",
+                 entry.lpn, rsp.epoch);
+          errors++;
+        end
+      end
+      if (port == REQ_GC) gc_lookups_done++;
       if (rsp.entry.wb && port == REQ_CMD) begin
         if (released.exists(rsp.entry.value)) begin
           $error("lookup: lpn %0h returned write-buffer slot %0h after its release", entry.lpn,
@@ -799,6 +861,10 @@ module tb_xlt_mshr
         $error("cas: lpn %0h cas_ok %0b, expected %0b", entry.lpn, rsp.cas_ok, should_win);
         errors++;
       end
+      if (port == REQ_GC) begin
+        if (should_win) gc_cas_won++;
+        else gc_cas_lost++;
+      end
       if (should_win) begin
         reference[entry.lpn] = entry.value;
         if (mm_entry_is_ppa(expected_old)) expected_dec[expected_old.value]++;
@@ -829,14 +895,26 @@ module tb_xlt_mshr
     if (!rst_n) begin
       cmd_xlt_req_valid       <= 1'b0;
       alloc_xlt_req_valid     <= 1'b0;
+      gc_xlt_req_valid        <= 1'b0;
       cmd_xlt_wbdone_valid    <= 1'b0;
       alloc_xlt_release_valid <= 1'b0;
       xlt_cmd_release_ready   <= 1'b0;
     end else begin
+      // epoch counts of host lookups, taken before the results of the same cycle
+      if (xlt_blk_epoch_inc.valid) begin
+        if (xlt_blk_epoch_inc.epoch != blk_epoch_last) begin
+          $error("epoch: lookup counted in epoch %0d while epoch %0d was current",
+                 xlt_blk_epoch_inc.epoch, blk_epoch_last);
+          errors++;
+        end
+        lookup_counted[xlt_blk_epoch_inc.epoch]++;
+      end
+
       // responses
       if (xlt_cmd_rsp_valid) check_response(REQ_CMD, xlt_cmd_rsp);
       if (xlt_alloc_rsp_valid) check_response(REQ_ALLOC, xlt_alloc_rsp);
-      if (xlt_gc_rsp_valid || xlt_ckpt_rsp_valid) begin
+      if (xlt_gc_rsp_valid) check_response(REQ_GC, xlt_gc_rsp);
+      if (xlt_ckpt_rsp_valid) begin
         $error("rsp: response on an idle requester port");
         errors++;
       end
@@ -849,6 +927,19 @@ module tb_xlt_mshr
       if (alloc_xlt_req_valid && alloc_xlt_req_ready) begin
         record_issue(alloc_xlt_req);
         void'(alloc_queue.pop_front());
+      end
+      if (gc_xlt_req_valid && gc_xlt_req_ready) begin
+        record_issue(gc_xlt_req);
+        void'(gc_queue.pop_front());
+      end
+      if (!gc_xlt_req_valid || gc_xlt_req_ready) begin
+        gc_xlt_req_valid <= 1'b0;
+        if (gc_queue.size() != 0 && gc_outstanding < GC_CREDITS && chance(90)) begin
+          gc_xlt_req_valid <= 1'b1;
+          gc_xlt_req       <= gc_queue[0];
+          gc_outstanding++;
+          if (gc_outstanding > gc_outstanding_max) gc_outstanding_max = gc_outstanding;
+        end
       end
       if (!cmd_xlt_req_valid || cmd_xlt_req_ready) begin
         cmd_xlt_req_valid <= 1'b0;
@@ -921,6 +1012,72 @@ module tb_xlt_mshr
     blk_xlt_delta_afull <= rst_n && chance(5);
   end
 
+  // LOCATION EPOCHS
+  // The current epoch moves on every epoch_period cycles, as erase fences would move it
+  epoch_t blk_epoch_last;
+  epoch_t epoch_manual;
+  epoch_t answer_epoch[int unsigned];  // by LPN, epoch of its last host lookup result
+  int unsigned takes_seen;
+  int unsigned take_pages[int unsigned];
+
+  always @(posedge clk) begin
+    blk_epoch_last <= blk_epoch;
+    if (!rst_n) begin
+      blk_epoch <= '0;
+    end else if (epoch_period == 0) begin
+      blk_epoch <= epoch_manual;
+    end else if (cycle % epoch_period == 0) begin
+      blk_epoch <= blk_epoch + epoch_t'(1);
+    end
+  end
+
+  function automatic bit cslot_allowed(longint unsigned frame);
+    longint unsigned cslot = (frame - (CACHE_BASE >> 12)) >> 2;
+    return (cslot % MM_CACHE_WAYS) < way_limit && (cslot / MM_CACHE_WAYS) < (1 << set_bits);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (mshr_blk_epoch_dec[lane].valid) begin
+          automatic int found = -1;
+          automatic epoch_t epoch = mshr_blk_epoch_dec[lane].epoch;
+          foreach (load_due[index]) begin
+            if (load_due[index].epoch == epoch) begin
+              found = index;
+              break;
+            end
+          end
+          if (found < 0) begin
+            $error("epoch: load left epoch %0d before its read finished", epoch);
+            errors++;
+          end else begin
+            load_due.delete(found);
+          end
+          load_taken[epoch]++;
+        end
+      end
+      foreach (load_due[index]) begin
+        if (load_due[index].due < cycle) begin
+          $error("epoch: load not taken out of epoch %0d in time", load_due[index].epoch);
+          errors++;
+          load_due.delete(index);
+          break;
+        end
+      end
+      // every way taken must lie inside the cache limit
+      if (xlt_mshr_miss_valid && xlt_mshr_miss.kind == MISS_TAKE) begin
+        takes_seen++;
+        take_pages[int'(xlt_mshr_miss.mpn)] = 1;
+        if (way_limit != 0 && !cslot_allowed((CACHE_BASE >> 12) + 4 * xlt_mshr_miss.cslot)) begin
+          $error("limit: way %0d of set %0d taken", xlt_mshr_miss.cslot % MM_CACHE_WAYS,
+                 xlt_mshr_miss.cslot / MM_CACHE_WAYS);
+          errors++;
+        end
+      end
+    end
+  end
+
   // INTERRUPTS AND STATISTICS
   int unsigned map_unc_irqs;
   int unsigned hits_counted;
@@ -935,6 +1092,7 @@ module tb_xlt_mshr
       if (xlt_csr_stat.map_miss) misses_counted++;
       if (cmd_xlt_req_valid && cmd_xlt_req_ready) requests_sent++;
       if (alloc_xlt_req_valid && alloc_xlt_req_ready) requests_sent++;
+      if (gc_xlt_req_valid && gc_xlt_req_ready) requests_sent++;
       if (mshr_csr_stat.writeback) writebacks_counted++;
       if (mshr_alloc_wb_valid && mshr_alloc_wb_ready) writebacks_handed++;
     end
@@ -947,8 +1105,9 @@ module tb_xlt_mshr
   endtask
 
   function automatic bit idle();
-    return cmd_queue.size() == 0 && alloc_queue.size() == 0 && pending.size() == 0 &&
-        !cmd_xlt_req_valid && !alloc_xlt_req_valid && release_queue.size() == 0 &&
+    return cmd_queue.size() == 0 && alloc_queue.size() == 0 && gc_queue.size() == 0 &&
+        pending.size() == 0 && !cmd_xlt_req_valid && !alloc_xlt_req_valid && !gc_xlt_req_valid &&
+        release_queue.size() == 0 && load_due.size() == 0 &&
         !alloc_xlt_release_valid && wbdone_due.size() == 0 &&
         release_requested.size() == released.size();
   endfunction
@@ -991,6 +1150,17 @@ module tb_xlt_mshr
     wb_lpns.delete();
     release_requested.delete();
     released.delete();
+    gc_queue.delete();
+    gc_outstanding = 0;
+    load_epoch.delete();
+    load_due.delete();
+    answer_epoch.delete();
+    foreach (lookup_counted[epoch]) begin
+      lookup_counted[epoch]  = 0;
+      lookup_answered[epoch] = 0;
+      load_counted[epoch]    = 0;
+      load_taken[epoch]      = 0;
+    end
     // a statistics pulse due in the cycle after a transfer is lost with the reset
     hits_counted       = 0;
     misses_counted     = 0;
@@ -1038,6 +1208,10 @@ module tb_xlt_mshr
     int unsigned kind;
     lpn  = lpn_in(first + ($urandom % count));
     kind = $urandom % 100;
+    if (chance(gc_percent)) begin
+      gc_request(lpn);
+      return;
+    end
     if (kind >= update_percent || update_locked.exists(lpn)) begin
       if (cmd_queue.size() < 8) send(REQ_CMD, XOP_LOOKUP, lpn, '0, '0);
       return;
@@ -1057,6 +1231,27 @@ module tb_xlt_mshr
     end else begin
       if (cmd_queue.size() < 8) send(REQ_CMD, XOP_WRITE, lpn, fresh_slot(), '0);
     end
+  endtask
+
+  // A GC check of one slot, or the swap that relocates it: from the PPA the entry holds to a new
+  // PPA or to the uncorrectable value, now and then from a PPA it no longer holds
+  task automatic gc_request(input int unsigned lpn);
+    entry_t current;
+    entry_t value;
+    entry_t expected;
+    if (gc_queue.size() >= 8) return;
+    if (update_locked.exists(lpn) || chance(50)) begin
+      send(REQ_GC, XOP_LOOKUP, lpn, '0, '0);
+      return;
+    end
+    current = reference_entry(lpn);
+    if (!mm_entry_is_ppa(current)) begin
+      send(REQ_GC, XOP_LOOKUP, lpn, '0, '0);
+      return;
+    end
+    value = chance(15) ? MM_ENTRY_UNC : fresh_ppa();
+    expected = chance(15) ? fresh_ppa() : current;
+    send(REQ_GC, XOP_CAS, lpn, value, expected);
   endtask
 
   task automatic random_traffic(input int unsigned first, input int unsigned count,
@@ -1449,6 +1644,93 @@ module tb_xlt_mshr
     drain(50000);
   endtask
 
+  // DIRECTED: GC lookups and swaps, to new PPAs and to the uncorrectable value
+  task automatic test_gc_cas();
+    int unsigned lpns[$];
+    entry_t olds[$];
+    for (int unsigned mpn = 0; mpn < 24; mpn++) preload_page(mpn);
+    for (int index = 0; index < 40; index++) begin
+      int unsigned lpn;
+      do lpn = lpn_in(index % 24); while (!mm_entry_is_ppa(reference_entry(lpn)));
+      lpns.push_back(lpn);
+      olds.push_back(reference_entry(lpn));
+    end
+    // lookups first, so that some swaps meet a loaded page and some a loading one
+    foreach (lpns[index]) if (index % 2 == 0) send(REQ_GC, XOP_LOOKUP, lpns[index], '0, '0);
+    foreach (lpns[index]) begin
+      if (update_locked.exists(lpns[index])) continue;
+      case (index % 4)
+        0: send(REQ_GC, XOP_CAS, lpns[index], fresh_ppa(), olds[index]);
+        1: send(REQ_GC, XOP_CAS, lpns[index], MM_ENTRY_UNC, olds[index]);
+        2: send(REQ_GC, XOP_CAS, lpns[index], fresh_ppa(), fresh_ppa());
+        default: begin
+          // a host write lands first, so the relocation loses
+          send(REQ_CMD, XOP_WRITE, lpns[index], fresh_slot(), '0);
+          drain(50000);
+          send(REQ_GC, XOP_CAS, lpns[index], fresh_ppa(), olds[index]);
+        end
+      endcase
+    end
+    drain(100000);
+    // more lookups than GC credits, held at the port by the bench
+    for (int index = 0; index < 3 * GC_CREDITS; index++) begin
+      send(REQ_GC, XOP_LOOKUP, lpn_in(index % 24), '0, '0);
+    end
+    drain(100000);
+    read_back();
+    foreach (lpns[index]) send(REQ_GC, XOP_LOOKUP, lpns[index], '0, '0);
+    drain(100000);
+    if (gc_cas_won == 0 || gc_cas_lost == 0 || gc_outstanding_max < GC_CREDITS / 2) begin
+      $error("gc: %0d swaps won, %0d lost, at most %0d outstanding", gc_cas_won, gc_cas_lost,
+             gc_outstanding_max);
+      errors++;
+    end
+  endtask
+
+  // DIRECTED: a host lookup is counted when it hits, so a miss is counted on its replay
+  task automatic test_epoch_replay();
+    int unsigned hit_lpn;
+    int unsigned miss_lpns[$];
+    epoch_period = 0;
+    epoch_manual = 2'd0;
+    preload_page(3);
+    preload_page(9);
+    hit_lpn = lpn_in(3);
+    send(REQ_CMD, XOP_LOOKUP, hit_lpn, '0, '0);
+    drain(50000);
+    flash_hold = 1'b1;
+    epoch_manual = 2'd1;
+    wait_cycles(4);
+    send(REQ_CMD, XOP_LOOKUP, hit_lpn, '0, '0);
+    for (int index = 0; index < 3; index++) begin
+      miss_lpns.push_back(lpn_in(9));
+      send(REQ_CMD, XOP_LOOKUP, miss_lpns[index], '0, '0);
+    end
+    wait_cycles(400);
+    if (lookup_counted[1] != 1 || answer_epoch[hit_lpn] != 2'd1) begin
+      $error("epoch: %0d lookups counted in epoch 1 while three wait on a load, expected 1",
+             lookup_counted[1]);
+      errors++;
+    end
+    epoch_manual = 2'd2;
+    wait_cycles(4);
+    flash_hold = 1'b0;
+    drain(50000);
+    foreach (miss_lpns[index]) begin
+      if (answer_epoch[miss_lpns[index]] != 2'd2) begin
+        $error("epoch: replayed lookup of lpn %0h answered in epoch %0d, expected 2",
+               miss_lpns[index], answer_epoch[miss_lpns[index]]);
+        errors++;
+      end
+    end
+    if (lookup_counted[2] != 3 || lookup_counted[1] != 1) begin
+      $error("epoch: %0d lookups counted in epoch 1 and %0d in epoch 2, expected 1 and 3",
+             lookup_counted[1], lookup_counted[2]);
+      errors++;
+    end
+    epoch_period = 41;
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // MAIN
   initial begin
@@ -1463,6 +1745,10 @@ module tb_xlt_mshr
     if (!$value$plusargs("overtake=%d", overtake)) overtake = 0;
     if (!$value$plusargs("updates=%d", update_percent)) update_percent = 40;
     if (!$value$plusargs("dirty_ways=%d", dirty_threshold)) dirty_threshold = 8;
+    if (!$value$plusargs("gc=%d", gc_percent)) gc_percent = 0;
+    if (!$value$plusargs("epoch_period=%d", epoch_period)) epoch_period = 97;
+    if (!$value$plusargs("ways=%d", way_limit)) way_limit = 0;
+    if (!$value$plusargs("set_bits=%d", set_bits)) set_bits = 31;
     void'($urandom(seed));
     slow_next_read   = 0;
     late_reads       = 0;
@@ -1481,6 +1767,11 @@ module tb_xlt_mshr
     cfg.enable       = 1'b1;
     cfg.cache_base   = CACHE_BASE;
     cfg.dirty_ways   = 5'(dirty_threshold);
+    // CACHE_LIMIT keeps its reset value unless a test shrinks the cache
+    cfg.cache_ways   = (way_limit != 0) ? 5'(way_limit) : 5'd16;
+    cfg.cache_set_bits = 5'(set_bits);
+    epoch_manual     = '0;
+    flash_hold       = 1'b0;
     if (overtake != 0) dram_write_latency = 4;
 
     rst_n = 1'b0;
@@ -1507,6 +1798,8 @@ module tb_xlt_mshr
       "ring_full": test_ring_full();
       "parked_loading": test_parked_loading();
       "cas_behind_write": test_cas_behind_write();
+      "gc_cas": test_gc_cas();
+      "epoch_replay": test_epoch_replay();
       default: begin
         for (int mpn = 0; mpn < working_pages; mpn++) begin
           if (mpn % 32 != 5) preload_page(mpn);
@@ -1533,6 +1826,23 @@ module tb_xlt_mshr
                ) ? got_inc[ppa] : 0, expected_inc[ppa]);
         errors++;
       end
+    end
+    foreach (lookup_counted[epoch]) begin
+      if (lookup_counted[epoch] != lookup_answered[epoch]) begin
+        $error("epoch: %0d host lookups counted in epoch %0d, %0d answered in it",
+               lookup_counted[epoch], epoch, lookup_answered[epoch]);
+        errors++;
+      end
+      if (load_counted[epoch] != load_taken[epoch]) begin
+        $error("epoch: %0d loads counted in epoch %0d, %0d taken out", load_counted[epoch], epoch,
+               load_taken[epoch]);
+        errors++;
+      end
+    end
+    if (way_limit != 0 && (take_pages.size() < 2 || takes_seen <= (1 << set_bits) * way_limit)) begin
+      $error("limit: %0d takes of %0d pages never needed an eviction", takes_seen,
+             take_pages.size());
+      errors++;
     end
     if (got_dec.size() != expected_dec.size() || got_inc.size() != expected_inc.size()) begin
       $error("delta: unexpected deltas");
@@ -1568,6 +1878,8 @@ module tb_xlt_mshr
     end
     $display("%0d responses (%0d lookups, %0d updates), %0d releases, %0d write-backs, %0d cycles",
              responses, lookups_done, updates_done, releases_done, writebacks_done, cycle);
+    $display("%0d GC lookups, %0d GC swaps won, %0d lost, %0d takes of %0d pages",
+             gc_lookups_done, gc_cas_won, gc_cas_lost, takes_seen, take_pages.size());
     if (responses == 0) begin
       $error("no responses");
       errors++;

@@ -122,6 +122,13 @@ module xref_harness
   irq_event_t mshr_csr_irq;
   logic mshr_csr_init_done;
 
+  // Location epochs are not modelled here
+  epoch_t blk_epoch;
+  epoch_event_t xlt_blk_epoch_inc;
+  epoch_event_t [1:0] mshr_blk_epoch_dec;
+
+  assign blk_epoch = '0;
+
   // UNITS UNDER TEST
   mm_xlt #(
       .CACHE_SLOTS  (CACHE_SLOTS),

@@ -16,6 +16,8 @@ task automatic start_phase(int ways);
   cfg.free_critical = 6;
   cfg.free_low = 8;
   cfg.die_cap = 2;
+  cfg.cache_ways = 5'd16;
+  cfg.cache_set_bits = 5'd31;
   new_phase_counters();
   reset_block(5);
   wait_sweep();
