@@ -4,44 +4,54 @@ module mm_gtd
 #(
     parameter int unsigned LOGICAL_PAGES = MM_LOGICAL_PAGES
 ) (
-    input  logic         clk,
-    input  logic         rst_n,
+    input  logic           clk,
+    input  logic           rst_n,
     // Only the directory base is used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t         cfg,
+    input  cfg_t           cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         mshr_gtd_lookup_valid,
-    output logic         mshr_gtd_lookup_ready,
-    input  gtd_lookup_t  mshr_gtd_lookup,
-    output logic         gtd_mshr_loc_valid,
-    output gtd_loc_t     gtd_mshr_loc,
-    input  logic         alloc_gtd_update_valid,
-    output logic         alloc_gtd_update_ready,
-    input  map_wb_done_t alloc_gtd_update,
-    output logic         gtd_mshr_wb_done_valid,
-    output map_wb_done_t gtd_mshr_wb_done,
-    output logic         gtd_blk_delta_valid,
-    output blk_delta_t   gtd_blk_delta,
-    input  logic         blk_gtd_delta_afull,
-    input  logic         csr_gtd_format,
-    output logic         gtd_csr_format_done,
-    output logic         gtd_dram_ar_valid,
-    input  logic         gtd_dram_ar_ready,
-    output dram_a_t      gtd_dram_ar,
-    input  logic         dram_gtd_r_valid,
+    input  logic           mshr_gtd_lookup_valid,
+    output logic           mshr_gtd_lookup_ready,
+    input  gtd_lookup_t    mshr_gtd_lookup,
+    output logic           gtd_mshr_loc_valid,
+    output gtd_loc_t       gtd_mshr_loc,
+    input  logic           alloc_gtd_update_valid,
+    output logic           alloc_gtd_update_ready,
+    input  map_update_t    alloc_gtd_update,
+    output logic           gtd_alloc_update_done_valid,
+    output logic           gtd_mshr_wb_done_valid,
+    output map_wb_done_t   gtd_mshr_wb_done,
+    output logic           gtd_gc_done_valid,
+    output gc_page_done_t  gtd_gc_done,
+    input  logic           gc_gtd_lookup_valid,
+    output logic           gc_gtd_lookup_ready,
+    input  gc_gtd_lookup_t gc_gtd_lookup,
+    output logic           gtd_gc_loc_valid,
+    output gtd_gc_loc_t    gtd_gc_loc,
+    input  epoch_t         blk_epoch,
+    output epoch_event_t   gtd_blk_epoch_inc,
+    output logic           gtd_blk_delta_valid,
+    output blk_delta_t     gtd_blk_delta,
+    input  logic           blk_gtd_delta_afull,
+    input  logic           csr_gtd_format,
+    output logic           gtd_csr_format_done,
+    output logic           gtd_dram_ar_valid,
+    input  logic           gtd_dram_ar_ready,
+    output dram_a_t        gtd_dram_ar,
+    input  logic           dram_gtd_r_valid,
     // Response codes and last flags are not checked, every read is a single beat
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dram_r_t      dram_gtd_r,
-    output logic         gtd_dram_aw_valid,
-    input  logic         gtd_dram_aw_ready,
-    output dram_a_t      gtd_dram_aw,
-    output logic         gtd_dram_w_valid,
-    input  logic         gtd_dram_w_ready,
-    output dram_w_t      gtd_dram_w,
-    input  logic         dram_gtd_b_valid,
-    input  dram_b_t      dram_gtd_b,
+    input  dram_r_t        dram_gtd_r,
+    output logic           gtd_dram_aw_valid,
+    input  logic           gtd_dram_aw_ready,
+    output dram_a_t        gtd_dram_aw,
+    output logic           gtd_dram_w_valid,
+    input  logic           gtd_dram_w_ready,
+    output dram_w_t        gtd_dram_w,
+    input  logic           dram_gtd_b_valid,
+    input  dram_b_t        dram_gtd_b,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic         gtd_csr_init_done
+    output logic           gtd_csr_init_done
 );
 
   // GEOMETRY
@@ -68,18 +78,27 @@ module mm_gtd
   localparam int unsigned WRITE_CREDITS = 16;
   localparam int unsigned WRITE_COUNT_W = $clog2(WRITE_CREDITS + 1);
   localparam int unsigned BURST_BEATS = 16;
+  localparam int unsigned UPDATES = 16;  // updates between acceptance and their done pulse
+  localparam int unsigned UPDATE_W = $clog2(UPDATES);
   localparam logic [MM_DRAM_LID_W-1:0] FORMAT_ID = MM_DRAM_LID_W'(PENDING);
   localparam logic [MM_ENTRY_W-1:0] UNMAPPED_WORD = {1'b0, MM_PPA_UNMAPPED};
 
   typedef logic [LINE_W-1:0] line_t;
   typedef logic [MM_DRAM_DATA_W-1:0] line_data_t;
 
+  // A lookup from mm_gc answers on its own port and is not counted in an epoch
   typedef struct packed {
     logic update;
+    logic relocate;
+    logic gc;
+    logic [UPDATE_W-1:0] order;
     miss_id_t miss;
+    ctx_t ctx;
     mpn_t mpn;
     cslot_t cslot;
     ppa_t ppa;
+    ppa_t expected;
+    frame_t frame;
   } request_t;
 
   typedef struct packed {
@@ -207,13 +226,19 @@ module mm_gtd
 
   // ISSUE
   // Replays go first, then updates, then lookups. An install takes the RAM port for its cycle.
+  // The two lookup requesters alternate when both wait.
   logic retry_valid;
   retry_t retry_head;
   logic replay_ready;
   logic issue_replay;
   logic issue_update;
+  logic lookup_slot;
   logic issue_lookup;
+  logic issue_gc_lookup;
   logic issue;
+  logic prefer_gc_q;
+  logic update_room;
+  logic [UPDATE_W-1:0] order_tail_q;
   request_t issue_request;
   logic [INDEX_W-1:0] issue_index;
 
@@ -221,13 +246,25 @@ module mm_gtd
       replay_credit;
   assign issue_replay = !install_valid && replay_ready;
   assign issue_update = !install_valid && !replay_ready && accepting && new_credit &&
-      alloc_gtd_update_valid && !blk_gtd_delta_afull;
-  assign issue_lookup = !install_valid && !replay_ready && accepting && new_credit &&
-      !issue_update && mshr_gtd_lookup_valid;
-  assign issue = issue_replay || issue_update || issue_lookup;
+      alloc_gtd_update_valid && !blk_gtd_delta_afull && update_room;
+  assign lookup_slot = !install_valid && !replay_ready && accepting && new_credit && !issue_update;
+  assign issue_lookup = lookup_slot && mshr_gtd_lookup_valid &&
+      !(gc_gtd_lookup_valid && prefer_gc_q);
+  assign issue_gc_lookup = lookup_slot && gc_gtd_lookup_valid &&
+      !(mshr_gtd_lookup_valid && !prefer_gc_q);
+  assign issue = issue_replay || issue_update || issue_lookup || issue_gc_lookup;
 
   assign alloc_gtd_update_ready = issue_update;
   assign mshr_gtd_lookup_ready = issue_lookup;
+  assign gc_gtd_lookup_ready = issue_gc_lookup;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefer_gc_q <= 1'b0;
+    end else if (issue_lookup || issue_gc_lookup) begin
+      prefer_gc_q <= issue_lookup;
+    end
+  end
 
   always_comb begin
     issue_request = '0;
@@ -235,9 +272,17 @@ module mm_gtd
       issue_request = retry_head.request;
     end else if (issue_update) begin
       issue_request.update = 1'b1;
+      issue_request.relocate = alloc_gtd_update.relocate;
+      issue_request.order = order_tail_q;
       issue_request.mpn = alloc_gtd_update.mpn;
       issue_request.cslot = alloc_gtd_update.cslot;
       issue_request.ppa = alloc_gtd_update.ppa;
+      issue_request.expected = alloc_gtd_update.expected;
+      issue_request.frame = alloc_gtd_update.frame;
+    end else if (issue_gc_lookup) begin
+      issue_request.gc  = 1'b1;
+      issue_request.ctx = gc_gtd_lookup.ctx;
+      issue_request.mpn = gc_gtd_lookup.mpn;
     end else begin
       issue_request.miss = mshr_gtd_lookup.miss;
       issue_request.mpn  = mshr_gtd_lookup.mpn;
@@ -320,6 +365,9 @@ module mm_gtd
   line_data_t line_data_s2;
   ppa_t old_ppa_s2;
   line_data_t new_line_s2;
+  logic [PENDING-1:0] pend_expected_s2;
+  logic cache_expected_s2;
+  logic swap_ok_s2;
 
   assign line_s2  = mpn_line(request_s2.mpn);
   assign index_s2 = line_s2[INDEX_W-1:0];
@@ -361,17 +409,31 @@ module mm_gtd
   assign line_data_s2 = pend_hit_s2 ? pend_data_q[pend_entry_s2] : data_s2;
   assign old_ppa_s2 = line_data_s2[word_s2*MM_ENTRY_W+:MM_PPA_W];
 
+  // The swap compare runs on every copy of the line in parallel with the line match, which then
+  // selects one result
+  always_comb begin
+    for (int e = 0; e < PENDING; e++) begin
+      pend_expected_s2[e] = pend_data_q[e][word_s2*MM_ENTRY_W+:MM_PPA_W] == request_s2.expected;
+    end
+  end
+
+  assign cache_expected_s2 = data_s2[word_s2*MM_ENTRY_W+:MM_PPA_W] == request_s2.expected;
+  assign swap_ok_s2 = pend_hit_s2 ? pend_expected_s2[pend_entry_s2] : cache_expected_s2;
+
   always_comb begin
     new_line_s2 = line_data_s2;
     new_line_s2[word_s2*MM_ENTRY_W+:MM_ENTRY_W] = {1'b0, request_s2.ppa};
   end
 
+  // A relocation whose swap fails leaves the line alone
   logic update_served_s2;
+  logic write_s2;
   logic allocate_s2;
   logic [PENDING_W-1:0] allocate_entry_s2;
 
   assign update_served_s2 = serve_s2 && request_s2.update;
-  assign allocate_s2 = miss_s2 || (update_served_s2 && !pend_hit_s2);
+  assign write_s2 = update_served_s2 && (!request_s2.relocate || swap_ok_s2);
+  assign allocate_s2 = miss_s2 || (write_s2 && !pend_hit_s2);
   assign allocate_entry_s2 = pend_free_entry;
 
   // PENDING LINES
@@ -390,7 +452,7 @@ module mm_gtd
       pend_touched[e] = pend_hit_s2 && pend_entry_s2 == PENDING_W'(e);
       pend_writes_next[e] = pend_writes_q[e];
       pend_waiters_next[e] = pend_waiters_q[e];
-      if (pend_touched[e] && update_served_s2) begin
+      if (pend_touched[e] && write_s2) begin
         pend_writes_next[e] = pend_writes_next[e] + WRITE_COUNT_W'(1);
       end
       if (b_line && dram_gtd_b.id == MM_DRAM_LID_W'(e)) begin
@@ -422,7 +484,7 @@ module mm_gtd
           pend_waiters_q[e] <= miss_s2 ? WAITERS_W'(1) : '0;
         end else begin
           if (install_valid && install_entry == PENDING_W'(e) &&
-              !(pend_touched[e] && update_served_s2)) begin
+              !(pend_touched[e] && write_s2)) begin
             pend_valid_q[e] <= 1'b0;
           end
           if (r_fill && dram_gtd_r.id == MM_DRAM_LID_W'(e)) begin
@@ -442,7 +504,7 @@ module mm_gtd
         if (!miss_s2) begin
           pend_data_q[e] <= new_line_s2;
         end
-      end else if (update_served_s2 && pend_hit_s2 && pend_entry_s2 == PENDING_W'(e)) begin
+      end else if (write_s2 && pend_hit_s2 && pend_entry_s2 == PENDING_W'(e)) begin
         pend_data_q[e] <= new_line_s2;
       end else if (r_fill && dram_gtd_r.id == MM_DRAM_LID_W'(e)) begin
         pend_data_q[e] <= dram_gtd_r.data;
@@ -541,7 +603,7 @@ module mm_gtd
   ) u_write_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (update_served_s2),
+      .in_valid   (write_s2),
       .in_ready   (write_fifo_ready),
       .in_data    (write_push_data),
       .out_valid  (write_head_valid),
@@ -554,8 +616,8 @@ module mm_gtd
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       writes_total_q <= '0;
-    end else if (update_served_s2 != b_line) begin
-      writes_total_q <= update_served_s2 ? writes_total_q + WRITE_COUNT_W'(1) :
+    end else if (write_s2 != b_line) begin
+      writes_total_q <= write_s2 ? writes_total_q + WRITE_COUNT_W'(1) :
           writes_total_q - WRITE_COUNT_W'(1);
     end
   end
@@ -728,15 +790,27 @@ module mm_gtd
   end
 
   // RESPONSES
+  // A load lookup is counted in the epoch current when it reads the directory
+  logic load_served_s2;
+
+  assign load_served_s2 = serve_s2 && !request_s2.update && !request_s2.gc;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gtd_mshr_loc_valid <= 1'b0;
+      gtd_gc_loc_valid <= 1'b0;
       gtd_mshr_wb_done_valid <= 1'b0;
+      gtd_gc_done_valid <= 1'b0;
       gtd_blk_delta_valid <= 1'b0;
+      gtd_blk_epoch_inc <= '0;
     end else begin
-      gtd_mshr_loc_valid <= serve_s2 && !request_s2.update;
-      gtd_mshr_wb_done_valid <= update_served_s2;
-      gtd_blk_delta_valid <= update_served_s2;
+      gtd_mshr_loc_valid <= load_served_s2;
+      gtd_gc_loc_valid <= serve_s2 && !request_s2.update && request_s2.gc;
+      gtd_mshr_wb_done_valid <= update_served_s2 && !request_s2.relocate;
+      gtd_gc_done_valid <= update_served_s2 && request_s2.relocate;
+      gtd_blk_delta_valid <= write_s2;
+      gtd_blk_epoch_inc.valid <= load_served_s2;
+      gtd_blk_epoch_inc.epoch <= blk_epoch;
     end
   end
 
@@ -744,7 +818,12 @@ module mm_gtd
     if (serve_s2) begin
       gtd_mshr_loc.miss <= request_s2.miss;
       gtd_mshr_loc.ppa <= old_ppa_s2;
-      gtd_mshr_loc.epoch <= '0;
+      gtd_mshr_loc.epoch <= blk_epoch;
+      gtd_gc_loc.ctx <= request_s2.ctx;
+      gtd_gc_loc.ppa <= old_ppa_s2;
+      gtd_gc_done.map <= 1'b1;
+      gtd_gc_done.frame <= request_s2.frame;
+      gtd_gc_done.cas_ok <= swap_ok_s2;
       gtd_mshr_wb_done.mpn <= request_s2.mpn;
       gtd_mshr_wb_done.cslot <= request_s2.cslot;
       gtd_mshr_wb_done.ppa <= request_s2.ppa;
@@ -753,6 +832,46 @@ module mm_gtd
       gtd_blk_delta.dec_valid <= old_ppa_s2 != MM_PPA_UNMAPPED;
       gtd_blk_delta.dec_ppa <= old_ppa_s2;
       gtd_blk_delta.count <= 3'd4;
+    end
+  end
+
+  // UPDATE ORDER
+  // Updates finish out of order when one waits for its line, so each takes a place in acceptance
+  // order and the done pulses leave from the head. A place is taken only while one is free.
+  logic [UPDATE_W-1:0] order_head_q;
+  logic [UPDATE_W:0] order_count_q;
+  logic [UPDATES-1:0] order_done_q;
+  logic order_retire;
+
+  assign update_room  = 32'(order_count_q) < UPDATES;
+  assign order_retire = order_done_q[order_head_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_tail_q <= '0;
+      order_head_q <= '0;
+      order_count_q <= '0;
+      order_done_q <= '0;
+      gtd_alloc_update_done_valid <= 1'b0;
+    end else begin
+      if (issue_update) begin
+        order_tail_q <= order_tail_q + UPDATE_W'(1);
+      end
+      if (order_retire) begin
+        order_head_q <= order_head_q + UPDATE_W'(1);
+      end
+      if (issue_update != order_retire) begin
+        order_count_q <= issue_update ? order_count_q + (UPDATE_W + 1)'(1) :
+            order_count_q - (UPDATE_W + 1)'(1);
+      end
+      for (int u = 0; u < UPDATES; u++) begin
+        if (update_served_s2 && request_s2.order == UPDATE_W'(u)) begin
+          order_done_q[u] <= 1'b1;
+        end else if (order_retire && order_head_q == UPDATE_W'(u)) begin
+          order_done_q[u] <= 1'b0;
+        end
+      end
+      gtd_alloc_update_done_valid <= order_retire;
     end
   end
 

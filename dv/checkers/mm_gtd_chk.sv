@@ -7,28 +7,38 @@ module mm_gtd_chk
     parameter int unsigned WRITE_COUNT_W = 5,
     parameter int unsigned WAITERS_W = 6
 ) (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         mshr_gtd_lookup_valid,
-    input logic         mshr_gtd_lookup_ready,
-    input gtd_lookup_t  mshr_gtd_lookup,
-    input logic         alloc_gtd_update_valid,
-    input logic         alloc_gtd_update_ready,
-    input map_wb_done_t alloc_gtd_update,
-    input logic         gtd_blk_delta_valid,
-    input logic         blk_gtd_delta_afull,
-    input logic         gtd_dram_ar_valid,
-    input logic         gtd_dram_ar_ready,
-    input dram_a_t      gtd_dram_ar,
-    input logic         dram_gtd_r_valid,
-    input logic         gtd_dram_aw_valid,
-    input logic         gtd_dram_aw_ready,
-    input dram_a_t      gtd_dram_aw,
-    input logic         gtd_dram_w_valid,
-    input logic         gtd_dram_w_ready,
-    input dram_w_t      gtd_dram_w,
-    input logic         gtd_csr_format_done,
-    input logic         gtd_csr_init_done,
+    input logic           clk,
+    input logic           rst_n,
+    input logic           mshr_gtd_lookup_valid,
+    input logic           mshr_gtd_lookup_ready,
+    input gtd_lookup_t    mshr_gtd_lookup,
+    input logic           alloc_gtd_update_valid,
+    input logic           alloc_gtd_update_ready,
+    input map_update_t    alloc_gtd_update,
+    input logic           gtd_alloc_update_done_valid,
+    input logic           gtd_mshr_wb_done_valid,
+    input logic           gtd_gc_done_valid,
+    input logic           gc_gtd_lookup_valid,
+    input logic           gc_gtd_lookup_ready,
+    input gc_gtd_lookup_t gc_gtd_lookup,
+    input logic           gtd_gc_loc_valid,
+    input logic           gtd_mshr_loc_valid,
+    input gtd_loc_t       gtd_mshr_loc,
+    input epoch_event_t   gtd_blk_epoch_inc,
+    input logic           gtd_blk_delta_valid,
+    input logic           blk_gtd_delta_afull,
+    input logic           gtd_dram_ar_valid,
+    input logic           gtd_dram_ar_ready,
+    input dram_a_t        gtd_dram_ar,
+    input logic           dram_gtd_r_valid,
+    input logic           gtd_dram_aw_valid,
+    input logic           gtd_dram_aw_ready,
+    input dram_a_t        gtd_dram_aw,
+    input logic           gtd_dram_w_valid,
+    input logic           gtd_dram_w_ready,
+    input dram_w_t        gtd_dram_w,
+    input logic           gtd_csr_format_done,
+    input logic           gtd_csr_init_done,
 
     // Internal state
     input logic                     retry_push,
@@ -153,20 +163,72 @@ module mm_gtd_chk
   assert property (@(posedge clk) disable iff (!rst_n) gtd_csr_format_done |=> !gtd_csr_format_done)
   else $error("format done held longer than one cycle");
 
-  // DELTAS
-  // Every accepted update sends exactly one delta, in the cycle after it is applied
-  int updates_waiting;
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gc_gtd_lookup_valid && !gc_gtd_lookup_ready |=> gc_gtd_lookup_valid && $stable(
+      gc_gtd_lookup
+  ))
+  else $error("GC directory lookup changed before it was accepted");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !gtd_csr_init_done |-> !gc_gtd_lookup_ready)
+  else $error("GC directory lookup accepted before initialization");
+
+  // UPDATES, ANSWERS AND DELTAS
+  // A write-back answers mm_mshr and a relocation answers mm_gc, each once. Only a write-back or a
+  // relocation that won its swap sends a delta, and every update ends in one done pulse.
+  int writebacks_waiting;
+  int relocations_waiting;
+  int deltas_allowed;
+  int done_waiting;
+  int gc_lookups_waiting;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      updates_waiting <= 0;
+      writebacks_waiting <= 0;
+      relocations_waiting <= 0;
+      deltas_allowed <= 0;
+      done_waiting <= 0;
+      gc_lookups_waiting <= 0;
     end else begin
-      updates_waiting <= updates_waiting + ((alloc_gtd_update_valid && alloc_gtd_update_ready) ?
+      writebacks_waiting <= writebacks_waiting + ((alloc_gtd_update_valid &&
+          alloc_gtd_update_ready && !alloc_gtd_update.relocate) ? 1 : 0) -
+          (gtd_mshr_wb_done_valid ? 1 : 0);
+      relocations_waiting <= relocations_waiting + ((alloc_gtd_update_valid &&
+          alloc_gtd_update_ready && alloc_gtd_update.relocate) ? 1 : 0) -
+          (gtd_gc_done_valid ? 1 : 0);
+      deltas_allowed <= deltas_allowed + ((alloc_gtd_update_valid && alloc_gtd_update_ready) ?
           1 : 0) - (gtd_blk_delta_valid ? 1 : 0);
+      done_waiting <= done_waiting + ((alloc_gtd_update_valid && alloc_gtd_update_ready) ? 1 : 0) -
+          (gtd_alloc_update_done_valid ? 1 : 0);
+      gc_lookups_waiting <= gc_lookups_waiting + ((gc_gtd_lookup_valid && gc_gtd_lookup_ready) ?
+          1 : 0) - (gtd_gc_loc_valid ? 1 : 0);
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) updates_waiting >= 0)
+  assert property (@(posedge clk) disable iff (!rst_n) writebacks_waiting >= 0)
+  else $error("write-back done with no write-back behind it");
+
+  assert property (@(posedge clk) disable iff (!rst_n) relocations_waiting >= 0)
+  else $error("relocation done with no relocation behind it");
+
+  assert property (@(posedge clk) disable iff (!rst_n) deltas_allowed >= 0)
   else $error("directory delta with no update behind it");
+
+  assert property (@(posedge clk) disable iff (!rst_n) done_waiting >= 0 && done_waiting <= 16)
+  else $error("update done pulses out of step with accepted updates");
+
+  assert property (@(posedge clk) disable iff (!rst_n) gc_lookups_waiting >= 0)
+  else $error("GC location with no GC lookup behind it");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      {gtd_mshr_wb_done_valid, gtd_gc_done_valid}
+  ) <= 1)
+  else $error("one cycle answers both a write-back and a relocation");
+
+  // LOCATION EPOCHS
+  // Every load location is counted in the epoch it reports, and nothing else is counted
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gtd_blk_epoch_inc.valid == gtd_mshr_loc_valid &&
+      (!gtd_mshr_loc_valid || gtd_blk_epoch_inc.epoch == gtd_mshr_loc.epoch))
+  else $error("load location and its epoch count differ");
 
 endmodule

@@ -16,6 +16,7 @@ dv/checkers/mm_blk_delta_chk.sv
 dv/checkers/mm_blk_pool_chk.sv
 dv/checkers/mm_blk_pblock_chk.sv
 dv/checkers/mm_blk_bind.sv
++incdir+dv/gtd_blk
 dv/gtd_blk/tb_gtd_blk_dram.sv
 dv/gtd_blk/tb_gtd_blk_harness.sv
 dv/gtd_blk/tb_gtd_blk.sv

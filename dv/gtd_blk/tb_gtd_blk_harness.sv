@@ -66,9 +66,19 @@ module tb_gtd_blk_harness
   gtd_loc_t gtd_mshr_loc;
   logic alloc_gtd_update_valid;
   logic alloc_gtd_update_ready;
-  map_wb_done_t alloc_gtd_update;
+  map_update_t alloc_gtd_update;
+  logic gtd_alloc_update_done_valid;
   logic gtd_mshr_wb_done_valid;
   map_wb_done_t gtd_mshr_wb_done;
+  logic gtd_gc_done_valid;
+  gc_page_done_t gtd_gc_done;
+  logic gc_gtd_lookup_valid;
+  logic gc_gtd_lookup_ready;
+  gc_gtd_lookup_t gc_gtd_lookup;
+  logic gtd_gc_loc_valid;
+  gtd_gc_loc_t gtd_gc_loc;
+  epoch_t blk_epoch;
+  epoch_event_t gtd_blk_epoch_inc;
   logic gtd_blk_delta_valid;
   blk_delta_t gtd_blk_delta;
   logic blk_gtd_delta_afull;
@@ -141,38 +151,48 @@ module tb_gtd_blk_harness
   mm_gtd #(
       .LOGICAL_PAGES(LOGICAL_PAGES)
   ) u_gtd (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .cfg                   (cfg),
-      .mshr_gtd_lookup_valid (mshr_gtd_lookup_valid),
-      .mshr_gtd_lookup_ready (mshr_gtd_lookup_ready),
-      .mshr_gtd_lookup       (mshr_gtd_lookup),
-      .gtd_mshr_loc_valid    (gtd_mshr_loc_valid),
-      .gtd_mshr_loc          (gtd_mshr_loc),
-      .alloc_gtd_update_valid(alloc_gtd_update_valid),
-      .alloc_gtd_update_ready(alloc_gtd_update_ready),
-      .alloc_gtd_update      (alloc_gtd_update),
-      .gtd_mshr_wb_done_valid(gtd_mshr_wb_done_valid),
-      .gtd_mshr_wb_done      (gtd_mshr_wb_done),
-      .gtd_blk_delta_valid   (gtd_blk_delta_valid),
-      .gtd_blk_delta         (gtd_blk_delta),
-      .blk_gtd_delta_afull   (blk_gtd_delta_afull),
-      .csr_gtd_format        (csr_gtd_format),
-      .gtd_csr_format_done   (gtd_csr_format_done),
-      .gtd_dram_ar_valid     (gtd_dram_ar_valid),
-      .gtd_dram_ar_ready     (gtd_dram_ar_ready),
-      .gtd_dram_ar           (gtd_dram_ar),
-      .dram_gtd_r_valid      (dram_gtd_r_valid),
-      .dram_gtd_r            (dram_gtd_r),
-      .gtd_dram_aw_valid     (gtd_dram_aw_valid),
-      .gtd_dram_aw_ready     (gtd_dram_aw_ready),
-      .gtd_dram_aw           (gtd_dram_aw),
-      .gtd_dram_w_valid      (gtd_dram_w_valid),
-      .gtd_dram_w_ready      (gtd_dram_w_ready),
-      .gtd_dram_w            (gtd_dram_w),
-      .dram_gtd_b_valid      (dram_gtd_b_valid),
-      .dram_gtd_b            (dram_gtd_b),
-      .gtd_csr_init_done     (gtd_csr_init_done)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .cfg                        (cfg),
+      .mshr_gtd_lookup_valid      (mshr_gtd_lookup_valid),
+      .mshr_gtd_lookup_ready      (mshr_gtd_lookup_ready),
+      .mshr_gtd_lookup            (mshr_gtd_lookup),
+      .gtd_mshr_loc_valid         (gtd_mshr_loc_valid),
+      .gtd_mshr_loc               (gtd_mshr_loc),
+      .alloc_gtd_update_valid     (alloc_gtd_update_valid),
+      .alloc_gtd_update_ready     (alloc_gtd_update_ready),
+      .alloc_gtd_update           (alloc_gtd_update),
+      .gtd_alloc_update_done_valid(gtd_alloc_update_done_valid),
+      .gtd_mshr_wb_done_valid     (gtd_mshr_wb_done_valid),
+      .gtd_mshr_wb_done           (gtd_mshr_wb_done),
+      .gtd_gc_done_valid          (gtd_gc_done_valid),
+      .gtd_gc_done                (gtd_gc_done),
+      .gc_gtd_lookup_valid        (gc_gtd_lookup_valid),
+      .gc_gtd_lookup_ready        (gc_gtd_lookup_ready),
+      .gc_gtd_lookup              (gc_gtd_lookup),
+      .gtd_gc_loc_valid           (gtd_gc_loc_valid),
+      .gtd_gc_loc                 (gtd_gc_loc),
+      .blk_epoch                  (blk_epoch),
+      .gtd_blk_epoch_inc          (gtd_blk_epoch_inc),
+      .gtd_blk_delta_valid        (gtd_blk_delta_valid),
+      .gtd_blk_delta              (gtd_blk_delta),
+      .blk_gtd_delta_afull        (blk_gtd_delta_afull),
+      .csr_gtd_format             (csr_gtd_format),
+      .gtd_csr_format_done        (gtd_csr_format_done),
+      .gtd_dram_ar_valid          (gtd_dram_ar_valid),
+      .gtd_dram_ar_ready          (gtd_dram_ar_ready),
+      .gtd_dram_ar                (gtd_dram_ar),
+      .dram_gtd_r_valid           (dram_gtd_r_valid),
+      .dram_gtd_r                 (dram_gtd_r),
+      .gtd_dram_aw_valid          (gtd_dram_aw_valid),
+      .gtd_dram_aw_ready          (gtd_dram_aw_ready),
+      .gtd_dram_aw                (gtd_dram_aw),
+      .gtd_dram_w_valid           (gtd_dram_w_valid),
+      .gtd_dram_w_ready           (gtd_dram_w_ready),
+      .gtd_dram_w                 (gtd_dram_w),
+      .dram_gtd_b_valid           (dram_gtd_b_valid),
+      .dram_gtd_b                 (dram_gtd_b),
+      .gtd_csr_init_done          (gtd_csr_init_done)
   );
 
   mm_blk #(
@@ -378,6 +398,7 @@ module tb_gtd_blk_harness
       remapped[b]  = 0;
     end
     map_location_next = 0;
+    gc_model_reset();
     pool_model = SUPERBLOCKS - 2;
     gc_reserve_model = 1;
     map_reserve_model = 1;
@@ -480,7 +501,9 @@ module tb_gtd_blk_harness
           `CHECK(
               int'(gtd_mshr_loc.ppa) == miss_expect[id],
               ("lookup of map page %0d returned %h, expected %h", miss_mpn[id], gtd_mshr_loc.ppa, miss_expect[id]))
-          `CHECK(gtd_mshr_loc.epoch == '0, ("lookup epoch %0d", gtd_mshr_loc.epoch))
+          `CHECK(
+              gtd_mshr_loc.epoch == blk_epoch_last,
+              ("lookup epoch %0d, %0d was current when it was served", gtd_mshr_loc.epoch, blk_epoch_last))
           miss_busy[id] = 0;
           lookups_done++;
         end
@@ -491,6 +514,8 @@ module tb_gtd_blk_harness
         `CHECK(update_busy.exists(mpn), ("write-back done for map page %0d with no update", mpn))
         if (update_busy.exists(mpn)) begin
           `CHECK(gtd_mshr_wb_done == update_expect[mpn], ("write-back done payload mismatch"))
+          update_finished[update_order_of_mpn[mpn]] = cycle;
+          note_answered(mpn);
           update_busy.delete(mpn);
           updates_done++;
         end
@@ -579,10 +604,16 @@ module tb_gtd_blk_harness
       end
 
       // UPDATES
-      if (alloc_gtd_update_valid && alloc_gtd_update_ready) begin
+      if (alloc_gtd_update_valid && alloc_gtd_update_ready && alloc_gtd_update.relocate) begin
+        accept_relocation(alloc_gtd_update);
+        alloc_gtd_update_valid <= 1'b0;
+      end else if (alloc_gtd_update_valid && alloc_gtd_update_ready) begin
         automatic int unsigned mpn = int'(alloc_gtd_update.mpn);
         blk_delta_t delta;
         automatic int unsigned old = dir_model.exists(mpn) ? dir_model[mpn] : MM_PPA_UNMAPPED;
+        update_order_of_mpn[mpn] = update_accepted;
+        update_order.push_back(update_accepted++);
+        note_accepted(mpn);
         delta = '0;
         delta.inc_valid = 1'b1;
         delta.inc_ppa = alloc_gtd_update.ppa;
@@ -591,17 +622,36 @@ module tb_gtd_blk_harness
         delta.count = 3'd4;
         gtd_delta_expect[int'(alloc_gtd_update.ppa)] = delta;
         dir_model[mpn] = int'(alloc_gtd_update.ppa);
-        update_expect[mpn] = alloc_gtd_update;
+        update_expect[mpn] = '{
+            mpn: alloc_gtd_update.mpn,
+            cslot: alloc_gtd_update.cslot,
+            ppa: alloc_gtd_update.ppa
+        };
         alloc_gtd_update_valid <= 1'b0;
       end
-      if (!alloc_gtd_update_valid || alloc_gtd_update_ready) begin
-        if (update_queue.size() != 0 || (update_enable && $urandom_range(99) < update_rate)) begin
+      if ((!alloc_gtd_update_valid || alloc_gtd_update_ready) && mixed_queue.size() != 0) begin
+        automatic map_update_t next = mixed_queue.pop_front();
+        if (!next.relocate) begin
+          update_busy[int'(next.mpn)] = 1;
+          touched_mpns.push_back(int'(next.mpn));
+        end
+        alloc_gtd_update_valid <= 1'b1;
+        alloc_gtd_update <= next;
+      end else if (!alloc_gtd_update_valid || alloc_gtd_update_ready) begin
+        if (relocate_enable && $urandom_range(99) < relocate_rate && touched_mpns.size() != 0) begin
+          automatic int unsigned mpn = touched_mpns[$urandom_range(touched_mpns.size()-1)];
+          alloc_gtd_update_valid <= 1'b1;
+          alloc_gtd_update <= relocation(mpn, $urandom_range(99) < 70);
+        end else if (update_queue.size() != 0 || (update_enable && $urandom_range(
+                99
+            ) < update_rate)) begin
           automatic int unsigned mpn = (update_queue.size() != 0) ? update_queue[0] : random_mpn();
           if (!update_busy.exists(mpn)) begin
             if (update_queue.size() != 0) void'(update_queue.pop_front());
             update_busy[mpn] = 1;
             touched_mpns.push_back(mpn);
             alloc_gtd_update_valid <= 1'b1;
+            alloc_gtd_update       <= '0;
             alloc_gtd_update.mpn   <= mpn_t'(mpn);
             alloc_gtd_update.cslot <= cslot_t'($urandom());
             alloc_gtd_update.ppa   <= ppa_t'(next_map_location());
@@ -666,6 +716,8 @@ module tb_gtd_blk_harness
       end
     end
   end
+
+  `include "tb_gtd_blk_gc.svh"
 
   // SEQUENCES
   task automatic wait_cycles(int unsigned count);
@@ -777,6 +829,8 @@ module tb_gtd_blk_harness
     update_enable = 0;
     xlt_enable = 0;
     pblock_enable = 0;
+    gc_lookup_enable = 0;
+    relocate_enable = 0;
     while (idle < 50) begin
       bit busy = 0;
       @(posedge clk);
@@ -788,6 +842,7 @@ module tb_gtd_blk_harness
       busy |= u_blk.u_delta.xlt_fifo_count != 0 || u_blk.u_delta.gtd_fifo_count != 0;
       busy |= !u_blk.u_delta.quiet || u_blk_dram.writes_outstanding != 0;
       busy |= u_gtd_dram.writes_outstanding != 0;
+      busy |= gc_busy();
       idle = busy ? 0 : idle + 1;
     end
   endtask
@@ -1111,6 +1166,20 @@ module tb_gtd_blk_harness
         format_and_check();
         random_traffic(cycles / 2);
         check_state();
+      end
+      "relocate": begin
+        directed_relocation();
+        check_state();
+        check_gc_state();
+      end
+      "random_gc": begin
+        gc_lookup_enable = 1;
+        relocate_enable  = 1;
+        random_traffic(cycles);
+        check_state();
+        check_gc_state();
+        `CHECK(gc_lookups_done > 0 && relocations_won > 0 && relocations_lost > 0,
+               ("random traffic missed a GC case"))
       end
       default: begin
         `CHECK(0, ("unknown test %s", test))
