@@ -536,8 +536,11 @@ module tb_cmd;
       end
       foreach (epoch_due[index]) begin
         if (epoch_due[index].due < cycle) begin
-          fail($sformatf("epoch %0d not left %0d cycles after its read finished",
-                         epoch_due[index].epoch, EPOCH_DELAY));
+          fail($sformatf(
+               "epoch %0d not left %0d cycles after its read finished",
+               epoch_due[index].epoch,
+               EPOCH_DELAY
+               ));
           epoch_due.delete(index);
           break;
         end
@@ -859,7 +862,8 @@ module tb_cmd;
     if (alloc_expect.size() != 0) fail($sformatf("%s: pages never handed to mm_alloc", phase));
     foreach (epoch_open[epoch]) begin
       if (epoch_open[epoch] != 0) begin
-        fail($sformatf("%s: %0d reads still counted in epoch %0d", phase, epoch_open[epoch], epoch));
+        fail($sformatf("%s: %0d reads still counted in epoch %0d", phase, epoch_open[epoch], epoch
+             ));
       end
     end
     $display("[%0d] %s drained: %0d commands, %0d pages, max %0d at xlt, max %0d at alloc", cycle,

@@ -805,8 +805,8 @@ module tb_xlt_mshr
         answer_epoch[entry.lpn] = rsp.epoch;
         lookup_answered[rsp.epoch]++;
         if (lookup_answered[rsp.epoch] > lookup_counted[rsp.epoch]) begin
-          $error("epoch: lookup of lpn %0h answered in epoch %0d before it was counted",
-                 entry.lpn, rsp.epoch);
+          $error("epoch: lookup of lpn %0h answered in epoch %0d before it was counted", entry.lpn,
+                 rsp.epoch);
           errors++;
         end
       end
@@ -1698,7 +1698,7 @@ module tb_xlt_mshr
     hit_lpn = lpn_in(3);
     send(REQ_CMD, XOP_LOOKUP, hit_lpn, '0, '0);
     drain(50000);
-    flash_hold = 1'b1;
+    flash_hold   = 1'b1;
     epoch_manual = 2'd1;
     wait_cycles(4);
     send(REQ_CMD, XOP_LOOKUP, hit_lpn, '0, '0);
@@ -1767,12 +1767,13 @@ module tb_xlt_mshr
     cfg.enable       = 1'b1;
     cfg.cache_base   = CACHE_BASE;
     cfg.dirty_ways   = 5'(dirty_threshold);
-    // CACHE_LIMIT keeps its reset value unless a test shrinks the cache
-    cfg.cache_ways   = (way_limit != 0) ? 5'(way_limit) : 5'd16;
-    cfg.cache_set_bits = 5'(set_bits);
-    epoch_manual     = '0;
-    flash_hold       = 1'b0;
     if (overtake != 0) dram_write_latency = 4;
+
+    // CACHE_LIMIT keeps its reset value unless a test shrinks the cache
+    cfg.cache_ways = (way_limit != 0) ? 5'(way_limit) : 5'd16;
+    cfg.cache_set_bits = 5'(set_bits);
+    epoch_manual = '0;
+    flash_hold = 1'b0;
 
     rst_n = 1'b0;
     wait_cycles(4);
@@ -1878,8 +1879,8 @@ module tb_xlt_mshr
     end
     $display("%0d responses (%0d lookups, %0d updates), %0d releases, %0d write-backs, %0d cycles",
              responses, lookups_done, updates_done, releases_done, writebacks_done, cycle);
-    $display("%0d GC lookups, %0d GC swaps won, %0d lost, %0d takes of %0d pages",
-             gc_lookups_done, gc_cas_won, gc_cas_lost, takes_seen, take_pages.size());
+    $display("%0d GC lookups, %0d GC swaps won, %0d lost, %0d takes of %0d pages", gc_lookups_done,
+             gc_cas_won, gc_cas_lost, takes_seen, take_pages.size());
     if (responses == 0) begin
       $error("no responses");
       errors++;
