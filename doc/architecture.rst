@@ -525,6 +525,67 @@ applies only while both kinds wait on the die. Reads of all kinds, map-page
 loads and map-stream programs are not throttled, because both host and GC work
 wait on them (DR-03).
 
+Map cache and directory under GC
+--------------------------------
+
+The location epochs are counted and taken out at these points. Each event is a
+one-cycle pulse of ``{valid, epoch}`` toward mm_blk, which always accepts it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Port
+     - Unit
+     - Pulse
+   * - ``xlt_blk_epoch_inc``
+     - mm_xlt
+     - A lookup of mm_cmd takes its entry in the last pipeline stage, from a
+       DRAM entry read or from the update table. At most one per cycle.
+   * - ``cmd_blk_epoch_dec``
+     - mm_cmd
+     - Lane 0 for a result that needs no flash read (unmapped, write buffer,
+       uncorrectable), lane 1 when the flash read of the page has completed.
+   * - ``gtd_blk_epoch_inc``
+     - mm_gtd
+     - A directory lookup of mm_mshr reads the directory entry.
+   * - ``mshr_blk_epoch_dec``
+     - mm_mshr
+     - Lane 0 when the directory says the page was never written, lane 1 when
+       the flash read of the load has completed, uncorrectable or not.
+
+Each counting unit takes the current epoch (``blk_epoch``) in the cycle the
+location is read and returns it with the result (``xlt_rsp_t.epoch``,
+``gtd_loc_t.epoch``). The unit that takes the location out keeps that epoch per
+page operation or per miss entry, because the flash read completion does not
+carry it. A host lookup that hits an update in flight takes the new entry from
+the update table instead of DRAM, and it is counted in the same way, because
+mm_cmd takes every lookup result out. Lookups of the other requesters and of
+mm_gc are not counted.
+
+mm_gtd relocates a map page with a compare on the directory line at the point
+where a write-back would update it. Requests to one directory line are served in
+acceptance order, also when they wait for a line fetch, so a write-back and a
+relocation of the same page are linearizable. A relocation that finds the
+expected PPA writes the new one and sends the change of four at both
+locations. One that does not writes nothing and sends no change. Either way it
+answers mm_gc on ``gtd_gc_done`` and never mm_mshr. Updates finish out of order
+when one waits for its line, so each update takes one of 16 places in
+acceptance order, and ``gtd_alloc_update_done_valid`` pulses from the oldest
+place once its update has been answered and its change sent. A new update is
+not accepted while all 16 places are taken.
+
+mm_gc looks up the directory through the issue slot of mm_mshr's lookups. When
+both wait, the two alternate, so neither waits behind more than one lookup of
+the other.
+
+``CACHE_LIMIT`` shrinks the map cache for tests. mm_xlt registers the limit,
+masks the set index of every map page with it and lets a miss take only ways
+below ``cache_ways``. A page that already sits outside the limit when the
+register changes can still be hit and written back, but its way is not taken
+again once the page leaves it. mm_mshr gets its cache slots from mm_xlt and
+computes no set of its own.
+
 Ordering rules
 ==============
 

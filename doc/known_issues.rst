@@ -18,7 +18,10 @@ Not built
    * - Garbage collection and wear leveling (mm_gc, GC throttling in mm_sched,
        erase, location epochs of rule 6)
      - Second release. Until then the drive fills and host writes wait with the
-       pool-empty interrupt raised. The epoch field is carried but always 0.
+       pool-empty interrupt raised. mm_xlt, mm_gtd, mm_mshr and mm_cmd count and
+       take out location epochs, and mm_xlt and mm_gtd serve GC lookups, swaps
+       and map-page relocations, which their unit benches check. No top-level
+       test covers them yet.
    * - Failure handling (program fail and erase fail with retire and replay,
        uncorrectable GC reads)
      - Third release. A program or erase fail is only counted and raised as an
@@ -68,12 +71,17 @@ Weaknesses
      - The placement of a map page in the cache is internal, so the end-of-test
        audit reads entries back through the command port instead of reading the
        cache image.
+   * - Directory request record of mm_gtd
+     - A parked directory request keeps every field of both lookup kinds and of
+       a relocation, so the 16-entry retry queue holds about 2,500 bits of
+       flops.
    * - Lowest-erase-count choice in mm_blk
      - Untested, because every erase count is 0 until erases exist.
    * - mm_gtd write-back completion
-     - ``gtd_mshr_wb_done`` is sent when the on-chip copy is updated, before the
-       DRAM write is acknowledged. Lookups are correct, but a later reader of
-       the DRAM directory must wait for traffic to stop.
+     - ``gtd_mshr_wb_done``, ``gtd_gc_done`` and ``gtd_alloc_update_done_valid``
+       are sent once the on-chip copy is updated, before the DRAM write is
+       acknowledged. Lookups are correct, but a later reader of the DRAM
+       directory must wait for traffic to stop.
    * - mm_cmd limits
      - At most 31 flush epochs are open at once, after which the command port
        waits for the oldest to drain. The first write-buffer slot of a write

@@ -38,14 +38,16 @@ Benches
      - Same sources at the default parameters, range checks only.
    * - ``xlt_mshr``
      - mm_xlt with mm_mshr: tag pipeline, misses, coalescing, write-back,
-       eviction races, release fence, uncorrectable map pages.
+       eviction races, release fence, uncorrectable map pages, GC lookups and
+       swaps, location epochs and the cache limit.
    * - ``xlt_mshr_ref``
      - mm_xlt with mm_mshr against a reference model of the map: every protocol
        model case, DR-01, DR-04, coalescing, eviction races, uncorrectable map
        pages, random traffic at the small and default cache sizes.
    * - ``gtd_blk``
      - mm_gtd with mm_blk: directory lookups and updates, format, valid counts,
-       free pool, reserves and remapping.
+       free pool, reserves and remapping, map-page relocations, GC lookups,
+       update done order and load epochs.
    * - ``alloc``
      - mm_alloc: program packing, summaries, padding, compare-and-swap and
        release order.
@@ -53,8 +55,8 @@ Benches
      - mm_sched: per-die queues, read priority, die cap, descriptor build and
        status routing.
    * - ``cmd``
-     - mm_cmd: command split, credits, completion descriptors, errors and flush
-       order.
+     - mm_cmd: command split, credits, completion descriptors, errors, flush
+       order and location epochs.
    * - ``csr``
      - mm_csr: registers, interrupts, statistics and the DRAM arbiter.
    * - ``common_blocks``
@@ -423,6 +425,61 @@ median, with at least 200 misses in flight.
   not yet answered whose latency ends above twice the miss-free median. The
   figure is the peak over the run. The test also prints the number of whole-page
   map reads the flash model served during the run.
+
+Map-cache tests for garbage collection
+======================================
+
+The unit benches check the epochs in every test, not only in those below. The
+``xlt_mshr`` bench moves ``blk_epoch`` on every 97 cycles unless a test says
+otherwise, and its directory model hands out a random epoch with each location.
+It checks that each host lookup is counted once, in the epoch current in the
+cycle it was counted, and no later than its result, and that each map load
+leaves its epoch within six cycles of its read completing (or of its location,
+for a page never written). The ``cmd`` bench does the same for page reads, with
+random epochs in the results of its mm_xlt model. The ``gtd_blk`` bench checks
+that each load location reports the epoch current when it was served.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``xlt_mshr/gc_cas``
+     - GC lookups and swaps on loaded and loading pages: to a new PPA, to the
+       uncorrectable value, from a PPA the entry no longer holds, and behind a
+       host write that wins. Then three times the GC credits of lookups, held
+       back at the port by the bench. The valid-count changes are compared with
+       the reference map.
+   * - ``xlt_mshr/epoch_replay``
+     - A hit is counted in epoch 1, and three lookups that wait on a held load
+       are not counted until their replays hit in epoch 2.
+   * - ``xlt_mshr/epoch_balance``
+     - Random traffic with GC requests and an epoch change every 13 cycles.
+   * - ``xlt_mshr/cache_limit_one_way``
+     - One way of one set (``cache_ways`` 1, ``cache_set_bits`` 0). Every take
+       lands in slot 0, results match the reference, and the pages are evicted
+       and loaded again.
+   * - ``xlt_mshr/cache_limit_three_ways``
+     - Three ways of four sets, with write-back pressure.
+   * - ``xlt_mshr/random_9_gc``
+     - Random traffic with a quarter GC requests and writes overtaking reads.
+   * - ``gtd_blk/relocate_small``, ``gtd_blk/relocate_default``
+     - A relocation swap that wins and one that fails, a write-back and a
+       relocation of one page in flight together in both orders, updates that
+       finish out of order with their done pulses in order, and both lookup
+       ports busy at once, where a waiting port may be passed over at most once.
+   * - ``gtd_blk/random_gc_small``, ``gtd_blk/random_gc_two_planes``
+     - Random traffic with GC lookups and relocations from current and old
+       copies, checked against the directory model, the valid counts and the
+       done order.
+
+These tests and every other test of the ``xlt_mshr``, ``xlt_mshr_ref``,
+``cmd`` and ``gtd_blk`` benches pass with ``scripts/run_tests.py``, and ``make
+lint`` and ``make elab`` are clean for the ``xlt``, ``xlt_small``, ``mshr``,
+``mshr_small``, ``gtd``, ``gtd_small`` and ``cmd`` builds. The top-level benches
+were not run on these units, because ``mm_top`` does not connect their new
+ports yet, and no top-level test covers the epochs or the relocations.
 
 Design-review findings
 ======================
