@@ -174,8 +174,6 @@ module mm_mshr
   logic                                           unused_free_full;
   logic             [$clog2(MM_WB_CREDITS+1)-1:0] unused_wb_count;
   logic                                           unused_wb_full;
-  logic             [$clog2(MM_WB_CREDITS+1)-1:0] unused_wb_done_count;
-  logic                                           unused_wb_done_full;
   logic                                           unused_fields;
 
   // FREE MISS IDS
@@ -512,20 +510,19 @@ module mm_mshr
       .almost_full(unused_wb_full)
   );
 
-  mm_fifo #(
+  // At 64 x 66 bits the completions are past the flop limit, so they queue in SRAM
+  mm_mshr_queue #(
       .WIDTH($bits(map_wb_done_t)),
       .DEPTH(MM_WB_CREDITS)
   ) u_wb_done_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (gtd_mshr_wb_done_valid),
-      .in_ready   (unused_wb_done_ready),
-      .in_data    (gtd_mshr_wb_done),
-      .out_valid  (wb_done_valid),
-      .out_ready  (wb_done_pop),
-      .out_data   (wb_done_front),
-      .count      (unused_wb_done_count),
-      .almost_full(unused_wb_done_full)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (gtd_mshr_wb_done_valid),
+      .in_ready (unused_wb_done_ready),
+      .in_data  (gtd_mshr_wb_done),
+      .out_valid(wb_done_valid),
+      .out_ready(wb_done_pop),
+      .out_data (wb_done_front)
   );
 
   // OPS TOWARD THE PIPELINE
