@@ -48,10 +48,6 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Translation throughput margin
-     - 0.8712 per cycle against 0.85 (``top/translation_throughput``). The
-       admission limit of mm_xlt counts returned ring entries that wait for
-       in-order retirement, so it stalls before 96 reads are outstanding.
    * - Host write rate at the top level
      - About 0.04 writes per cycle. Each write and trim sends a valid-count
        change to mm_blk, whose block-table read-modify-write in DRAM sustains

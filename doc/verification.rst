@@ -517,15 +517,15 @@ covered by ``top/cache_churn``, ``top/fresh_drive_misses`` and
      - Target
      - Test
    * - Translation throughput
-     - 0.8712 per cycle (100,000 results in 114,782 cycles)
+     - 0.9340 per cycle (100,000 results in 107,065 cycles)
      - at least 0.85
      - ``top/translation_throughput``
    * - Median hit latency, no misses
-     - 95 cycles
+     - 103 cycles
      -
      - ``top/hit_latency``
    * - Median hit latency, half misses
-     - 94 cycles (0.989 times)
+     - 93 cycles (0.903 times)
      - at most 1.2 times
      - ``top/hit_latency``
    * - Peak misses in flight
@@ -541,6 +541,11 @@ a read only when it is pushed, and the ``mm_csr`` checker compares each count
 with the reads outstanding at the AXI port, which catches the old fault in
 ``csr/csr_saturate`` and ``csr/csr_reset``.
 
-The throughput margin is small. The remaining stalls come from the admission
-limit of mm_xlt, which keeps the ring of outstanding lookups at most 96 entries
-including returned entries that wait for in-order retirement at the head.
+The throughput was 0.8712 per cycle while the admission limit of mm_xlt counted
+every ring entry against its 96 DRAM reads, including returned entries that
+wait for in-order retirement at the head. Admission now counts only the reads
+still at DRAM against the 96 and lets the 128-entry ring hold the rest. The
+throughput and latency figures above were measured after that change with
+``top/translation_throughput`` and ``top/hit_latency`` only, and the miss-free
+median moved from 95 to 103 cycles with it. The other figures and the test count
+are from the full run described above, which was not repeated.

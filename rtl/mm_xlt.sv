@@ -92,6 +92,7 @@ module mm_xlt
   localparam int unsigned REQUESTERS = 4;
   localparam int unsigned AR_DEPTH = 16;
   localparam int unsigned RSP_DEPTH = 8;
+  localparam int unsigned RING = 128;
   localparam int unsigned KEY_W = MM_CSLOT_W + MM_MAP_INDEX_W;
   localparam int unsigned WB_COUNT_W = $clog2(MM_WB_CREDITS + 1);
 
@@ -184,6 +185,7 @@ module mm_xlt
   fence_t                                    ring_head;
   fence_t                                    ring_tail;
   logic            [                    7:0] ring_count;
+  logic            [                    7:0] read_count;
   logic            [ $clog2(AR_DEPTH+1)-1:0] ar_count;
   logic                                      ring_rsp_valid;
   xlt_rsp_t                                  ring_rsp;
@@ -249,10 +251,12 @@ module mm_xlt
         3'(s4_valid_q && s4_q.kind == XLT_REQUEST && is_update(s4_q.req.op));
   end
 
-  // Every op past admission may need one ring entry, one read address and one response, so
-  // admission keeps room for all of them and nothing downstream ever stalls.
+  // Every op past admission may need one DRAM read, one ring entry, one read address and one
+  // response, so admission keeps room for all of them and nothing downstream ever stalls. Only
+  // reads still at DRAM count against the read budget, and returned entries waiting to retire in
+  // order use the rest of the ring.
   assign space_ok = init_done_q && mshr_xlt_init_done &&
-      (32'(ring_count) + 32'(in_pipe) < MM_READS_XLT) &&
+      (32'(read_count) + 32'(in_pipe) < MM_READS_XLT) && (32'(ring_count) + 32'(in_pipe) < RING) &&
       (32'(ar_count) + 32'(in_pipe) < AR_DEPTH) && (32'(rspq_count) + 32'(in_pipe) < RSP_DEPTH);
   assign update_ok = (32'(update_free_count) > 32'(updates_in_pipe)) && !blk_xlt_delta_afull;
   assign id_ok = 32'(mshr_xlt_free_count) > 32'(in_pipe);
@@ -480,7 +484,9 @@ module mm_xlt
     ring_entry.lpn    = s4_q.req.lpn;
   end
 
-  mm_xlt_ring u_ring (
+  mm_xlt_ring #(
+      .RING(RING)
+  ) u_ring (
       .clk              (clk),
       .rst_n            (rst_n),
       .alloc_valid      (ring_alloc),
@@ -489,6 +495,7 @@ module mm_xlt
       .ring_head        (ring_head),
       .ring_tail        (ring_tail),
       .ring_count       (ring_count),
+      .read_count       (read_count),
       .ar_count         (ar_count),
       .xlt_dram_ar_valid(xlt_dram_ar_valid),
       .xlt_dram_ar_ready(xlt_dram_ar_ready),

@@ -2,7 +2,7 @@
 module mm_xlt_ring
   import mm_pkg::*;
 #(
-    localparam int unsigned RING = 128,
+    parameter int unsigned RING = 128,
     localparam int unsigned RING_W = $clog2(RING),
     localparam int unsigned AR_DEPTH = 16,
     localparam int unsigned AR_COUNT_W = $clog2(AR_DEPTH + 1)
@@ -18,6 +18,7 @@ module mm_xlt_ring
     output fence_t                  ring_head,
     output fence_t                  ring_tail,
     output logic   [      RING_W:0] ring_count,
+    output logic   [      RING_W:0] read_count,
     output logic   [AR_COUNT_W-1:0] ar_count,
 
     // DRAM READ CHANNELS
@@ -40,6 +41,7 @@ module mm_xlt_ring
   fence_t                               head_q;
   fence_t                               tail_q;
   logic            [          RING-1:0] done_q;
+  logic            [          RING_W:0] read_count_q;
   logic                                 head_en;
   logic                                 ar_push_ready;  // room is kept by admission
   logic                                 unused_ar_full;
@@ -86,6 +88,19 @@ module mm_xlt_ring
   assign ring_head  = head_q;
   assign ring_tail  = tail_q;
   assign ring_count = (RING_W + 1)'(fence_t'(tail_q - head_q));
+
+  // READS AT DRAM
+  // Every entry read is a single beat, so a data beat ends its read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_count_q <= '0;
+    end else if (alloc_valid != dram_xlt_r_valid) begin
+      read_count_q <= alloc_valid ? read_count_q + (RING_W + 1)'(1) :
+          read_count_q - (RING_W + 1)'(1);
+    end
+  end
+
+  assign read_count = read_count_q;
 
   // READ ADDRESS QUEUE
   mm_fifo #(

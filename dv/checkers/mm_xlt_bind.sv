@@ -1,6 +1,7 @@
 // Attaches the translation pipeline checker.
 bind mm_xlt mm_xlt_chk #(
-    .SET_W(SET_W)
+    .SET_W(SET_W),
+    .RING (RING)
 ) u_mm_xlt_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
@@ -46,6 +47,7 @@ bind mm_xlt mm_xlt_chk #(
     .s2_wb_start            (decision.wb_start),
     .s2_wb_way              (decision.wb_way),
     .ring_count             (ring_count),
+    .read_count             (read_count),
     .ring_alloc             (ring_alloc),
     .ar_push_ready          (u_ring.ar_push_ready),
     .rspq_push              (rspq_push),

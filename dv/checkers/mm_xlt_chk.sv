@@ -2,7 +2,8 @@
 module mm_xlt_chk
   import mm_pkg::*;
 #(
-    parameter int unsigned SET_W = 12
+    parameter int unsigned SET_W = 12,
+    parameter int unsigned RING  = 128
 ) (
     input logic clk,
     input logic rst_n,
@@ -52,6 +53,7 @@ module mm_xlt_chk
     input logic                      s2_wb_start,
     input logic      [MM_CWAY_W-1:0] s2_wb_way,
     input logic      [          7:0] ring_count,
+    input logic      [          7:0] read_count,
     input logic                      ring_alloc,
     input logic                      ar_push_ready,
     input logic                      rspq_push,
@@ -155,8 +157,12 @@ module mm_xlt_chk
                     s2_wb_way == s2_way && row[s2_wb_way].pin == MM_PIN_W'(1))));
 
   // RESOURCES RESERVED AT ADMISSION
-  ring_within_budget :
-  assert property (ring_count <= 8'(MM_READS_XLT));
+  reads_within_budget :
+  assert property (read_count <= 8'(MM_READS_XLT));
+  reads_within_ring :
+  assert property (read_count <= ring_count);
+  ring_within_size :
+  assert property (ring_count <= 8'(RING));
   ring_room_for_address :
   assert property (ring_alloc |-> ar_push_ready);
   response_queue_room :
