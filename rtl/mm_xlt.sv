@@ -150,7 +150,8 @@ module mm_xlt
 
   // tag RAM
   logic                                      tag_wr_en;
-  logic            [              SET_W-1:0] tag_wr_addr;
+  logic            [              SET_W-1:0] tag_rd_addr_early;
+  logic            [              SET_W-1:0] tag_wr_addr_early;
   tag_row_t                                  tag_wr_data;
   tag_row_t                                  tag_rd_data;
   tag_row_t                                  s3_wdata;
@@ -364,18 +365,22 @@ module mm_xlt
     end
   end
 
-  mm_ram_1r1w #(
-      .DEPTH(SETS),
+  // At the full size one address drives 256 macro tiles, so the tag banks take each address a
+  // cycle early and register their own copies
+  assign tag_rd_addr_early = (pick_unpin || pick_mshr || pick_request) ? s0.set : s1_q.set;
+
+  mm_xlt_tags #(
+      .SETS (SETS),
       .WIDTH($bits(tag_row_t))
   ) u_tag_ram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .rd_en  (s1_valid_q),
-      .rd_addr(s1_q.set),
-      .rd_data(tag_rd_data),
-      .wr_en  (tag_wr_en),
-      .wr_addr(tag_wr_addr),
-      .wr_data(tag_wr_data)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_en        (s1_valid_q),
+      .rd_addr_early(tag_rd_addr_early),
+      .rd_data      (tag_rd_data),
+      .wr_en        (tag_wr_en),
+      .wr_addr_early(tag_wr_addr_early),
+      .wr_data      (tag_wr_data)
   );
 
   // STAGE 2: FORWARD AND COMPARE
@@ -445,12 +450,18 @@ module mm_xlt
 
   always_comb begin
     tag_wr_en   = s3_valid_q && s3_decision_q.modify;
-    tag_wr_addr = s3_q.set;
     tag_wr_data = s3_wdata;
     if (!init_done_q) begin
       tag_wr_en   = 1'b1;
-      tag_wr_addr = sweep_set_q;
       tag_wr_data = '0;
+    end
+  end
+
+  // The write address of the next cycle: the next sweep set, or the set that stage 3 will hold
+  always_comb begin
+    tag_wr_addr_early = s2_valid_q ? s2_q.set : s3_q.set;
+    if (!init_done_q && !sweep_last) begin
+      tag_wr_addr_early = sweep_set_q + SET_W'(1);
     end
   end
 

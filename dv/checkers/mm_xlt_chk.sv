@@ -52,6 +52,12 @@ module mm_xlt_chk
     input logic      [MM_CWAY_W-1:0] s2_way,
     input logic                      s2_wb_start,
     input logic      [MM_CWAY_W-1:0] s2_wb_way,
+    input logic      [    SET_W-1:0] tag_rd_addr_early,
+    input logic      [    SET_W-1:0] tag_wr_addr_early,
+    input logic                      s1_valid_q,
+    input logic      [    SET_W-1:0] s1_set,
+    input logic                      tag_wr_en,
+    input logic      [    SET_W-1:0] tag_wr_set,
     input logic      [          7:0] ring_count,
     input logic      [          7:0] read_count,
     input logic                      ring_alloc,
@@ -155,6 +161,12 @@ module mm_xlt_chk
                    row[s2_wb_way].dirty && (row[s2_wb_way].pin == '0 ||
                    ((s2_kind == XLT_UNPIN_UPDATE || s2_kind == XLT_UNPIN) &&
                     s2_wb_way == s2_way && row[s2_wb_way].pin == MM_PIN_W'(1))));
+
+  // TAG ADDRESSES GIVEN A CYCLE EARLY
+  tag_read_address :
+  assert property (s1_valid_q |-> $past(tag_rd_addr_early) == s1_set);
+  tag_write_address :
+  assert property (tag_wr_en && $past(rst_n) |-> $past(tag_wr_addr_early) == tag_wr_set);
 
   // RESOURCES RESERVED AT ADMISSION
   reads_within_budget :
