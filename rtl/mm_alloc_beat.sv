@@ -88,14 +88,38 @@ module mm_alloc_beat
 
   assign slot_read_addr_s0 = {beat_request_data.prog, slot_index_s0};
 
+  // READ REGISTER
+  // The request crosses from mm_sched through the kind lookup, so it is registered before it
+  // addresses the RAM tiles.
+  logic                             slot_read_q;
+  logic           [SLOT_ADDR_W-1:0] slot_read_addr_q;
+  prog_beat_req_t                   request_q;
+  alloc_kind_e                      kind_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_read_q <= 1'b0;
+    end else begin
+      slot_read_q <= slot_read_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_read_s0) begin
+      slot_read_addr_q <= slot_read_addr_s0;
+      request_q        <= beat_request_data;
+      kind_q           <= kind_s0;
+    end
+  end
+
   mm_ram_1r1w #(
       .DEPTH(MM_PROGRAMS * UNIT_SLOTS),
       .WIDTH($bits(alloc_slot_t))
   ) u_slot_ram (
       .clk    (clk),
       .rst_n  (rst_n),
-      .rd_en  (slot_read_s0),
-      .rd_addr(slot_read_addr_s0),
+      .rd_en  (slot_read_q),
+      .rd_addr(slot_read_addr_q),
       .rd_data(slot_s1),
       .wr_en  (slot_write),
       .wr_addr(slot_write_addr),
@@ -108,8 +132,8 @@ module mm_alloc_beat
   ) u_unit_ram (
       .clk    (clk),
       .rst_n  (rst_n),
-      .rd_en  (beat_request),
-      .rd_addr(beat_request_data.prog),
+      .rd_en  (slot_read_q),
+      .rd_addr(request_q.prog),
       .rd_data(unit_s1),
       .wr_en  (unit_write),
       .wr_addr(unit_write_addr),
@@ -125,14 +149,14 @@ module mm_alloc_beat
     if (!rst_n) begin
       valid_s1 <= 1'b0;
     end else begin
-      valid_s1 <= beat_request;
+      valid_s1 <= slot_read_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (beat_request) begin
-      request_s1 <= beat_request_data;
-      kind_s1    <= kind_s0;
+    if (slot_read_q) begin
+      request_s1 <= request_q;
+      kind_s1    <= kind_q;
     end
   end
 
@@ -177,11 +201,12 @@ module mm_alloc_beat
     end
   end
 
+  // The source frame is added in this stage, so that a beat still answers three cycles after its
+  // request
   logic           valid_s2;
   prog_beat_req_t request_s2;
   token_t         token_s2;
-  frame_t         base_s2;
-  frame_t         offset_s2;
+  frame_t         source_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,36 +220,21 @@ module mm_alloc_beat
     if (valid_s1) begin
       request_s2 <= request_s1;
       token_s2   <= token_s1;
-      base_s2    <= base_s1;
-      offset_s2  <= offset_s1;
+      source_s2  <= base_s1 + offset_s1;
     end
   end
 
-  // STAGE 2: SOURCE FRAME
-  logic       valid_s3;
-  prog_beat_t beat_s3;
+  // STAGE 2: BEAT OUT
+  assign beat_valid = valid_s2;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s3 <= 1'b0;
-    end else begin
-      valid_s3 <= valid_s2;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s2) begin
-      beat_s3.prog <= request_s2.prog;
-      beat_s3.beat <= request_s2.beat;
-      beat_s3.slot <= '{reserved: '0, source: base_s2 + offset_s2, token: token_s2};
-    end
-  end
-
-  assign beat_valid = valid_s3;
+  assign beat_data = '{
+          prog: request_s2.prog,
+          beat: request_s2.beat,
+          slot: '{reserved: '0, source: source_s2, token: token_s2}
+      };
 
   // UNUSED FIELDS
   logic unused_fields;
   assign unused_fields = ^{unit_s1.page, wb_base[FRAME_SHIFT-1:0], cache_base[FRAME_SHIFT-1:0]};
-  assign beat_data = beat_s3;
 
 endmodule
