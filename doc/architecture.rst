@@ -260,7 +260,7 @@ Where the state lives
      - mm_xlt
    * - Outstanding-lookup ring (issue order, retired out of order)
      - flops
-     - up to 96 entry reads in flight
+     - 128 entries, up to 96 entry reads at DRAM
      - mm_xlt
    * - Miss entries and waiter lists
      - SRAM macros
@@ -731,6 +731,10 @@ budget of 128 is split between the clients (96 for mm_xlt, 8 each for mm_mshr,
 mm_gtd, mm_blk and mm_gc). mm_alloc reads no DRAM and has no read budget.
 Flash status is always accepted, because mm_sched keeps a context for each
 operation it issued.
+mm_gtd, mm_blk and mm_alloc). mm_xlt counts only the reads still at DRAM against
+its 96. Returned entries that wait to retire in order take the remaining entries
+of its 128-entry ring, and admission stops when either is used up. Flash status is always accepted, because mm_sched
+keeps a context for each operation it issued.
 
 Free-pool reserves
 ==================

@@ -96,6 +96,7 @@ module mm_xlt
   localparam int unsigned REQUESTERS = 4;
   localparam int unsigned AR_DEPTH = 16;
   localparam int unsigned RSP_DEPTH = 8;
+  localparam int unsigned RING = 128;
   localparam int unsigned KEY_W = MM_CSLOT_W + MM_MAP_INDEX_W;
   localparam int unsigned WB_COUNT_W = $clog2(MM_WB_CREDITS + 1);
 
@@ -153,7 +154,8 @@ module mm_xlt
 
   // tag RAM
   logic                                      tag_wr_en;
-  logic            [              SET_W-1:0] tag_wr_addr;
+  logic            [              SET_W-1:0] tag_rd_addr_early;
+  logic            [              SET_W-1:0] tag_wr_addr_early;
   tag_row_t                                  tag_wr_data;
   tag_row_t                                  tag_rd_data;
   tag_row_t                                  s3_wdata;
@@ -188,6 +190,7 @@ module mm_xlt
   fence_t                                    ring_head;
   fence_t                                    ring_tail;
   logic            [                    7:0] ring_count;
+  logic            [                    7:0] read_count;
   logic            [ $clog2(AR_DEPTH+1)-1:0] ar_count;
   logic                                      ring_rsp_valid;
   xlt_rsp_t                                  ring_rsp;
@@ -272,10 +275,12 @@ module mm_xlt
         3'(s4_valid_q && s4_q.kind == XLT_REQUEST && is_update(s4_q.req.op));
   end
 
-  // Every op past admission may need one ring entry, one read address and one response, so
-  // admission keeps room for all of them and nothing downstream ever stalls.
+  // Every op past admission may need one DRAM read, one ring entry, one read address and one
+  // response, so admission keeps room for all of them and nothing downstream ever stalls. Only
+  // reads still at DRAM count against the read budget, and returned entries waiting to retire in
+  // order use the rest of the ring.
   assign space_ok = init_done_q && mshr_xlt_init_done &&
-      (32'(ring_count) + 32'(in_pipe) < MM_READS_XLT) &&
+      (32'(read_count) + 32'(in_pipe) < MM_READS_XLT) && (32'(ring_count) + 32'(in_pipe) < RING) &&
       (32'(ar_count) + 32'(in_pipe) < AR_DEPTH) && (32'(rspq_count) + 32'(in_pipe) < RSP_DEPTH);
   assign update_ok = (32'(update_free_count) > 32'(updates_in_pipe)) && !blk_xlt_delta_afull;
   assign id_ok = 32'(mshr_xlt_free_count) > 32'(in_pipe);
@@ -383,18 +388,22 @@ module mm_xlt
     end
   end
 
-  mm_ram_1r1w #(
-      .DEPTH(SETS),
+  // At the full size one address drives 256 macro tiles, so the tag banks take each address a
+  // cycle early and register their own copies
+  assign tag_rd_addr_early = (pick_unpin || pick_mshr || pick_request) ? s0.set : s1_q.set;
+
+  mm_xlt_tags #(
+      .SETS (SETS),
       .WIDTH($bits(tag_row_t))
   ) u_tag_ram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .rd_en  (s1_valid_q),
-      .rd_addr(s1_q.set),
-      .rd_data(tag_rd_data),
-      .wr_en  (tag_wr_en),
-      .wr_addr(tag_wr_addr),
-      .wr_data(tag_wr_data)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_en        (s1_valid_q),
+      .rd_addr_early(tag_rd_addr_early),
+      .rd_data      (tag_rd_data),
+      .wr_en        (tag_wr_en),
+      .wr_addr_early(tag_wr_addr_early),
+      .wr_data      (tag_wr_data)
   );
 
   // STAGE 2: FORWARD AND COMPARE
@@ -465,12 +474,18 @@ module mm_xlt
 
   always_comb begin
     tag_wr_en   = s3_valid_q && s3_decision_q.modify;
-    tag_wr_addr = s3_q.set;
     tag_wr_data = s3_wdata;
     if (!init_done_q) begin
       tag_wr_en   = 1'b1;
-      tag_wr_addr = sweep_set_q;
       tag_wr_data = '0;
+    end
+  end
+
+  // The write address of the next cycle: the next sweep set, or the set that stage 3 will hold
+  always_comb begin
+    tag_wr_addr_early = s2_valid_q ? s2_q.set : s3_q.set;
+    if (!init_done_q && !sweep_last) begin
+      tag_wr_addr_early = sweep_set_q + SET_W'(1);
     end
   end
 
@@ -517,7 +532,9 @@ module mm_xlt
     end
   end
 
-  mm_xlt_ring u_ring (
+  mm_xlt_ring #(
+      .RING(RING)
+  ) u_ring (
       .clk              (clk),
       .rst_n            (rst_n),
       .alloc_valid      (ring_alloc),
@@ -526,6 +543,7 @@ module mm_xlt
       .ring_head        (ring_head),
       .ring_tail        (ring_tail),
       .ring_count       (ring_count),
+      .read_count       (read_count),
       .ar_count         (ar_count),
       .xlt_dram_ar_valid(xlt_dram_ar_valid),
       .xlt_dram_ar_ready(xlt_dram_ar_ready),

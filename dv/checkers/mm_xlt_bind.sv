@@ -1,6 +1,7 @@
 // Attaches the translation pipeline checker.
 bind mm_xlt mm_xlt_chk #(
-    .SET_W(SET_W)
+    .SET_W(SET_W),
+    .RING (RING)
 ) u_mm_xlt_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
@@ -48,7 +49,14 @@ bind mm_xlt mm_xlt_chk #(
     .s2_way                 (s2_q.way),
     .s2_wb_start            (decision.wb_start),
     .s2_wb_way              (decision.wb_way),
+    .tag_rd_addr_early      (tag_rd_addr_early),
+    .tag_wr_addr_early      (tag_wr_addr_early),
+    .s1_valid_q             (s1_valid_q),
+    .s1_set                 (s1_q.set),
+    .tag_wr_en              (tag_wr_en),
+    .tag_wr_set             (init_done_q ? s3_q.set : sweep_set_q),
     .ring_count             (ring_count),
+    .read_count             (read_count),
     .ring_alloc             (ring_alloc),
     .ar_push_ready          (u_ring.ar_push_ready),
     .rspq_push              (rspq_push),

@@ -2,7 +2,8 @@
 module mm_xlt_chk
   import mm_pkg::*;
 #(
-    parameter int unsigned SET_W = 12
+    parameter int unsigned SET_W = 12,
+    parameter int unsigned RING  = 128
 ) (
     input logic clk,
     input logic rst_n,
@@ -54,7 +55,14 @@ module mm_xlt_chk
     input logic      [    MM_CWAY_W-1:0] s2_way,
     input logic                          s2_wb_start,
     input logic      [    MM_CWAY_W-1:0] s2_wb_way,
+    input logic      [        SET_W-1:0] tag_rd_addr_early,
+    input logic      [        SET_W-1:0] tag_wr_addr_early,
+    input logic                          s1_valid_q,
+    input logic      [        SET_W-1:0] s1_set,
+    input logic                          tag_wr_en,
+    input logic      [        SET_W-1:0] tag_wr_set,
     input logic      [              7:0] ring_count,
+    input logic      [              7:0] read_count,
     input logic                          ring_alloc,
     input logic                          ar_push_ready,
     input logic                          rspq_push,
@@ -161,9 +169,19 @@ module mm_xlt_chk
                    ((s2_kind == XLT_UNPIN_UPDATE || s2_kind == XLT_UNPIN) &&
                     s2_wb_way == s2_way && row[s2_wb_way].pin == MM_PIN_W'(1))));
 
+  // TAG ADDRESSES GIVEN A CYCLE EARLY
+  tag_read_address :
+  assert property (s1_valid_q |-> $past(tag_rd_addr_early) == s1_set);
+  tag_write_address :
+  assert property (tag_wr_en && $past(rst_n) |-> $past(tag_wr_addr_early) == tag_wr_set);
+
   // RESOURCES RESERVED AT ADMISSION
-  ring_within_budget :
-  assert property (ring_count <= 8'(MM_READS_XLT));
+  reads_within_budget :
+  assert property (read_count <= 8'(MM_READS_XLT));
+  reads_within_ring :
+  assert property (read_count <= ring_count);
+  ring_within_size :
+  assert property (ring_count <= 8'(RING));
   ring_room_for_address :
   assert property (ring_alloc |-> ar_push_ready);
   response_queue_room :

@@ -84,8 +84,8 @@ Figures from the RTL of this landing. Each names the make target and test that m
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
-| translation throughput, 100,000 random map-cache hits, DRAM at 80 cycles, backpressure | 0.8712 per cycle | at least 0.85 | `make test`, `top/translation_throughput` |
-| median hit latency with half of the requests missing, against none missing | 94 against 95 cycles (0.989 times) | at most 1.2 times | `make test`, `top/hit_latency` |
+| translation throughput, 100,000 random map-cache hits, DRAM at 80 cycles, backpressure | 0.9340 per cycle | at least 0.85 | `make test`, `top/translation_throughput` |
+| median hit latency with half of the requests missing, against none missing | 93 against 103 cycles (0.903 times) | at most 1.2 times | `make test`, `top/hit_latency` |
 | peak map misses in flight in that run | 240 | at least 200 | `make test`, `top/hit_latency` |
 | release proof, mixed commands checked against the reference model | 281,738 commands (640,541 pages written, 226,590 trimmed), all read back, passed | 200,000 | `make proof`, `top/mixed_200k` |
 | release proof with evictions, shortened to 10,000 commands, 5,089 map pages touched against 1,024 cache slots | passed with 36,617 map misses, 22,812 write-backs, 2,170 map loads | 200,000 commands | `make proof` build, `top_large_map/mixed_evictions` run with `+commands=10000` |
