@@ -45,6 +45,10 @@ module mm_cmd
 
     output logic cmd_alloc_flush,
 
+    input  ring_epoch_t  alloc_cmd_ring_epoch,
+    output logic         cmd_alloc_accept_valid,
+    output ring_accept_t cmd_alloc_accept,
+
     input logic csr_all_ready,
 
     output stat_t      cmd_csr_stat,
@@ -254,7 +258,8 @@ module mm_cmd
           page: '0,
           remaining: a1_q.count,
           place: a1_q.place,
-          stream: a1_q.stream
+          stream: a1_q.stream,
+          ring_epoch: alloc_cmd_ring_epoch
       };
 
   always_comb begin
@@ -283,6 +288,21 @@ module mm_cmd
       cmd_alloc_flush <= 1'b0;
     end else begin
       cmd_alloc_flush <= flush_valid && flush_ready;
+    end
+  end
+
+  // RING EPOCH OF A WRITE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_alloc_accept_valid <= 1'b0;
+    end else begin
+      cmd_alloc_accept_valid <= new_valid && (a1_q.kind == CMD_PAGE_WRITE);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (new_valid) begin
+      cmd_alloc_accept <= '{epoch: alloc_cmd_ring_epoch, pages: a1_q.count};
     end
   end
 

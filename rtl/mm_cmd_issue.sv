@@ -229,7 +229,11 @@ module mm_cmd_issue
   // PAGE-OPERATION TABLE WRITE
   assign op_write_valid = issue;
   assign op_write_id = op_id;
-  assign op_write_meta = '{place: current_q.place, stream: current_q.stream};
+  assign op_write_meta = '{
+          place: current_q.place,
+          stream: current_q.stream,
+          ring_epoch: current_q.ring_epoch
+      };
   assign op_write_owner = '{tag: current_q.tag, page: current_q.page, lpn: current_q.lpn};
 
   always_ff @(posedge clk or negedge rst_n) begin

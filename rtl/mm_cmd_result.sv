@@ -174,7 +174,8 @@ module mm_cmd_result
           lpn: rsp_q.lpn,
           version: rsp_q.version,
           slot: meta.place,
-          stream: meta.stream
+          stream: meta.stream,
+          ring_epoch: meta.ring_epoch
       };
     end
   end

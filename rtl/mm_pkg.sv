@@ -82,6 +82,8 @@ package mm_pkg;
   // OTHER CREDITS
   localparam int unsigned MM_ALLOC_CREDITS = 32;  // host pages mm_cmd may hand to mm_alloc
   localparam int unsigned MM_DELTA_MARGIN = 16;  // free delta FIFO entries when not almost full
+  localparam int unsigned MM_RING_EPOCHS = 4;  // write-buffer ring epochs of the oldest-slot pad
+  localparam int unsigned MM_RING_EPOCH_W = 2;
 
   // GARBAGE COLLECTION
   localparam int unsigned MM_GC_FRAMES = 64;  // 4 KiB relocation frames of the GC buffer
@@ -105,6 +107,7 @@ package mm_pkg;
   typedef logic [MM_OPID_W-1:0] op_id_t;
   typedef logic [MM_PROG_W-1:0] prog_id_t;
   typedef logic [MM_EPOCH_W-1:0] epoch_t;
+  typedef logic [MM_RING_EPOCH_W-1:0] ring_epoch_t;
   typedef logic [MM_CTX_W-1:0] ctx_t;
   typedef logic [MM_FENCE_W-1:0] fence_t;
 
@@ -327,7 +330,14 @@ package mm_pkg;
     version_t version;
     wb_slot_t slot;
     stream_e stream;
+    ring_epoch_t ring_epoch;
   } host_page_t;
+
+  // Write command accepted by mm_cmd, counted in its ring epoch until its slots are released
+  typedef struct packed {
+    ring_epoch_t epoch;
+    logic [MM_PAGE_COUNT_W-1:0] pages;
+  } ring_accept_t;
 
   // FLASH READS
   typedef struct packed {
@@ -612,11 +622,13 @@ package mm_pkg;
     logic [MM_PAGE_COUNT_W-1:0] remaining;
     logic [MM_WB_SLOT_W-1:0] place;
     stream_e stream;
+    ring_epoch_t ring_epoch;
   } cmd_active_t;
 
   typedef struct packed {
     logic [MM_WB_SLOT_W-1:0] place;
     stream_e stream;
+    ring_epoch_t ring_epoch;
   } cmd_op_meta_t;
 
   typedef struct packed {

@@ -46,6 +46,9 @@ module tb_cmd;
   host_page_t cmd_alloc_page;
   logic alloc_cmd_credit;
   logic cmd_alloc_flush;
+  ring_epoch_t alloc_cmd_ring_epoch;
+  logic cmd_alloc_accept_valid;
+  ring_accept_t cmd_alloc_accept;
   logic csr_all_ready;
   stat_t cmd_csr_stat;
   irq_event_t cmd_csr_irq;
@@ -82,6 +85,9 @@ module tb_cmd;
       .cmd_alloc_page           (cmd_alloc_page),
       .alloc_cmd_credit         (alloc_cmd_credit),
       .cmd_alloc_flush          (cmd_alloc_flush),
+      .alloc_cmd_ring_epoch     (alloc_cmd_ring_epoch),
+      .cmd_alloc_accept_valid   (cmd_alloc_accept_valid),
+      .cmd_alloc_accept         (cmd_alloc_accept),
       .csr_all_ready            (csr_all_ready),
       .cmd_csr_stat             (cmd_csr_stat),
       .cmd_csr_irq              (cmd_csr_irq),
@@ -100,6 +106,7 @@ module tb_cmd;
     bit unc;
     longint seq;
     longint accept_cycle;
+    ring_epoch_t ring_epoch;
   } command_t;
 
   typedef struct {
@@ -138,6 +145,9 @@ module tb_cmd;
   longint release_queue[$];
   longint release_expect[$];
   longint unc_expect[$];
+  longint send_write_tag[$];  // tag of each queued beat that is a write that runs, or -1
+  longint accept_expect[$];  // writes accepted at the port, waiting for their ring epoch
+  longint ring_epoch_driven[MM_RING_EPOCHS];  // last cycle each epoch was offered
 
   longint cycle;
   longint errors;
@@ -172,6 +182,7 @@ module tb_cmd;
   longint xlt_hold_lpn;  // responses for this LPN are held, -1 for none
   bit alloc_hold;
   bit program_pages;
+  int ring_epoch_pct;
   longint watch_key;
   longint watch_position;
   longint watch_result;
@@ -215,6 +226,8 @@ module tb_cmd;
     release_queue.delete();
     release_expect.delete();
     unc_expect.delete();
+    send_write_tag.delete();
+    accept_expect.delete();
     xlt_outstanding = 0;
     alloc_outstanding = 0;
     commands_sent = 0;
@@ -291,6 +304,7 @@ module tb_cmd;
       if (status < 0 && opcode == OP_FLUSH) flush_expect++;
     end
     send_queue.push_back(desc);
+    send_write_tag.push_back((status < 0 && opcode == OP_WRITE) ? longint'(tag) : -1);
     commands_sent++;
   endfunction
 
@@ -338,7 +352,13 @@ module tb_cmd;
       s_cmd_tvalid <= 1'b0;
     end else begin
       if (s_cmd_tvalid && s_cmd_tready) begin
+        longint tag;
         void'(send_queue.pop_front());
+        tag = send_write_tag.pop_front();
+        if (tag >= 0) begin
+          commands[tag].accept_cycle = cycle;
+          accept_expect.push_back(tag);
+        end
         commands_accepted++;
       end
       if (send_queue.size() != 0) begin
@@ -467,7 +487,8 @@ module tb_cmd;
         page_state[item.key] = PAGE_DONE;
         alloc_expect.push_back('{lpn: item.req.lpn, version: version_t'(version_counter),
                                slot: item.req.value.value,
-                               stream: commands[tag].cold ? STREAM_COLD : STREAM_HOT});
+                               stream: commands[tag].cold ? STREAM_COLD : STREAM_HOT,
+                               ring_epoch: commands[tag].ring_epoch});
       end
       default: begin
         version_counter++;
@@ -543,6 +564,36 @@ module tb_cmd;
     sched_cmd_read_done_valid <= 1'b1;
     sched_cmd_read_done <= done;
   endfunction
+
+  // RING EPOCHS (mm_alloc)
+  // The epoch moves on at random, and each running write must be reported once, in port order,
+  // with its page count and an epoch offered no earlier than its acceptance at the port.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_cmd_ring_epoch <= '0;
+      foreach (ring_epoch_driven[epoch]) ring_epoch_driven[epoch] = -1;
+    end else begin
+      ring_epoch_driven[alloc_cmd_ring_epoch] = cycle;
+      if (chance(ring_epoch_pct)) alloc_cmd_ring_epoch <= alloc_cmd_ring_epoch + ring_epoch_t'(1);
+      if (cmd_alloc_accept_valid) begin
+        longint tag;
+        if (accept_expect.size() == 0) begin
+          fail("ring epoch reported for no accepted write");
+        end else begin
+          tag = accept_expect.pop_front();
+          if (int'(cmd_alloc_accept.pages) != commands[tag].count) begin
+            fail($sformatf("write tag %0d reported with %0d pages, expected %0d", tag,
+                           cmd_alloc_accept.pages, commands[tag].count));
+          end
+          if (ring_epoch_driven[cmd_alloc_accept.epoch] < commands[tag].accept_cycle) begin
+            fail($sformatf("write tag %0d took ring epoch %0d, not offered since cycle %0d", tag,
+                           cmd_alloc_accept.epoch, commands[tag].accept_cycle));
+          end
+          commands[tag].ring_epoch = cmd_alloc_accept.epoch;
+        end
+      end
+    end
+  end
 
   // MM_ALLOC MODEL
   // Every handed page is later programmed, which swaps its entry to a PPA when it still holds the
@@ -791,6 +842,9 @@ module tb_cmd;
     if (unc_expect.size() != 0)
       fail($sformatf("%s: %0d read_unc irqs missing", phase, unc_expect.size()));
     if (alloc_expect.size() != 0) fail($sformatf("%s: pages never handed to mm_alloc", phase));
+    if (accept_expect.size() != 0) begin
+      fail($sformatf("%s: %0d writes without a ring epoch", phase, accept_expect.size()));
+    end
     $display("[%0d] %s drained: %0d commands, %0d pages, max %0d at xlt, max %0d at alloc", cycle,
              phase, commands_accepted, xlt_requests, xlt_outstanding_max, alloc_outstanding_max);
   endtask
@@ -817,6 +871,7 @@ module tb_cmd;
     xlt_hold_lpn = -1;
     alloc_hold = 1'b0;
     program_pages = 1'b1;
+    ring_epoch_pct = 10;
   endtask
 
   task automatic random_knobs();
@@ -828,6 +883,7 @@ module tb_cmd;
     xlt_miss_pct = $urandom_range(15, 0);
     sched_latency_max = $urandom_range(200, 5);
     credit_latency_max = $urandom_range(100, 2);
+    ring_epoch_pct = $urandom_range(60, 0);
   endtask
 
   // Seeds the map with PPAs, uncorrectable marks and write-buffer slots.
