@@ -18,6 +18,11 @@ module mm_alloc
     output logic       alloc_cmd_credit,
     input  logic       cmd_alloc_flush,
 
+    // RING EPOCHS
+    output ring_epoch_t  alloc_cmd_ring_epoch,
+    input  logic         cmd_alloc_accept_valid,
+    input  ring_accept_t cmd_alloc_accept,
+
     // TRANSLATION
     output logic        alloc_xlt_req_valid,
     input  logic        alloc_xlt_req_ready,
@@ -106,6 +111,10 @@ module mm_alloc
   localparam int unsigned MAP_RESERVE = 4;  // program entries only the map stream may take
   localparam int unsigned UPDATES_W = 16;  // directory updates accepted and not finished
   localparam int unsigned INPUT_DEPTH = MM_ALLOC_CREDITS;
+  localparam int unsigned HOST_STREAMS = 2;
+  localparam int unsigned RING_COUNT_W = 32;
+  localparam int unsigned PARTIAL_W = FILL_W + 1;  // epoch slots in both partial host units
+  localparam logic [TIMER_W-1:0] RING_WAIT = TIMER_W'(64);  // cycles a unit waits for company
   localparam int unsigned INPUT_COUNT_W = $clog2(INPUT_DEPTH + 1);
   localparam logic [FILL_W-1:0] FULL = FILL_W'(UNIT_SLOTS);
   localparam logic [3:0] PLANE_MASK = 4'((1 << PLANES) - 1);
@@ -193,6 +202,7 @@ module mm_alloc
   logic          [OUTSTANDING_W-1:0] outstanding_q  [STREAMS];
   logic          [      STREAMS-1:0] pad_request_q;
   logic          [      STREAMS-1:0] timed_out_q;
+  logic          [      STREAMS-1:0] ring_due_q;
   version_t                          map_sequence_q;
 
   // FREE PROGRAM ENTRIES
@@ -302,7 +312,7 @@ module mm_alloc
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
       pad_due[stream] = (state_q[stream] == STATE_OPEN) && (fill_q[stream] != '0) &&
-          (pad_request_q[stream] || timed_out_q[stream]);
+          (pad_request_q[stream] || timed_out_q[stream] || ring_due_q[stream]);
       summary_due[stream] = (state_q[stream] == STATE_SUMMARY_ISSUE) &&
           ((stream == int'(STREAM_MAP)) || host_may_take);
     end
@@ -757,6 +767,138 @@ module mm_alloc
     end
   end
 
+  // OLDEST UNRELEASED SLOT
+  // Each write command is counted in the ring epoch that was current when mm_cmd accepted it, until
+  // every slot of it has been released. Writes arrive in ring order, so the oldest epoch with a
+  // count holds the oldest unreleased slot. When all its slots left sit in partly filled host
+  // units, only a pad can release them, and those units are padded after a short wait.
+  ring_epoch_t                      ring_current_q;
+  ring_epoch_t                      ring_next;
+  logic                             ring_advance;
+  logic        [  RING_COUNT_W-1:0] ring_count_q       [MM_RING_EPOCHS];
+  logic        [        FILL_W-1:0] partial_q          [  HOST_STREAMS] [MM_RING_EPOCHS];
+  logic                             host_release_valid;
+  ring_epoch_t                      host_release_epoch;
+  logic                             release_valid_q;
+  ring_epoch_t                      release_epoch_q;
+  logic        [MM_RING_EPOCHS-1:0] ring_live_q;
+  logic        [MM_RING_EPOCHS-1:0] ring_stuck_q;
+  ring_epoch_t                      ring_oldest;
+  logic                             ring_oldest_valid;
+
+  assign alloc_cmd_ring_epoch = ring_current_q;
+  assign ring_next = ring_current_q + ring_epoch_t'(1);
+
+  // An epoch is reused only once it has drained, and a write tagged with it reaches this point at
+  // most one cycle after it was tagged, which is less than the three advances a reuse needs.
+  assign ring_advance = cmd_alloc_accept_valid && (ring_count_q[ring_next] == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_current_q <= '0;
+    end else if (ring_advance) begin
+      ring_current_q <= ring_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid_q <= 1'b0;
+    end else begin
+      release_valid_q <= host_release_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host_release_valid) begin
+      release_epoch_q <= host_release_epoch;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int epoch = 0; epoch < MM_RING_EPOCHS; epoch++) begin
+        ring_count_q[epoch] <= '0;
+      end
+    end else begin
+      for (int epoch = 0; epoch < MM_RING_EPOCHS; epoch++) begin
+        logic accept_hit;
+        logic release_hit;
+        accept_hit  = cmd_alloc_accept_valid && (cmd_alloc_accept.epoch == ring_epoch_t'(epoch));
+        release_hit = release_valid_q && (release_epoch_q == ring_epoch_t'(epoch));
+        if (accept_hit || release_hit) begin
+          ring_count_q[epoch] <= ring_count_q[epoch] +
+              (accept_hit ? RING_COUNT_W'(cmd_alloc_accept.pages) : '0) - RING_COUNT_W'(release_hit);
+        end
+      end
+    end
+  end
+
+  // Slots of each epoch in the partly filled host units
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stream = 0; stream < HOST_STREAMS; stream++) begin
+        for (int epoch = 0; epoch < MM_RING_EPOCHS; epoch++) begin
+          partial_q[stream][epoch] <= '0;
+        end
+      end
+    end else begin
+      for (int stream = 0; stream < HOST_STREAMS; stream++) begin
+        for (int epoch = 0; epoch < MM_RING_EPOCHS; epoch++) begin
+          if (finalize && (final_stream == stream_e'(stream))) begin
+            partial_q[stream][epoch] <= '0;
+          end else if (act_host && (host_stream == stream_e'(stream)) &&
+                       (input_head.ring_epoch == ring_epoch_t'(epoch))) begin
+            partial_q[stream][epoch] <= partial_q[stream][epoch] + FILL_W'(1);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_live_q  <= '0;
+      ring_stuck_q <= '0;
+    end else begin
+      for (int epoch = 0; epoch < MM_RING_EPOCHS; epoch++) begin
+        ring_live_q[epoch] <= ring_count_q[epoch] != '0;
+        ring_stuck_q[epoch] <= ring_count_q[epoch] == RING_COUNT_W'(
+            PARTIAL_W'(partial_q[0][epoch]) + PARTIAL_W'(partial_q[1][epoch]));
+      end
+    end
+  end
+
+  // Epochs age from the one after the current, so the last live one found is the oldest
+  always_comb begin
+    ring_oldest = ring_current_q;
+    ring_oldest_valid = 1'b0;
+    for (int step = MM_RING_EPOCHS; step > 0; step--) begin
+      if (ring_live_q[ring_current_q+ring_epoch_t'(step)]) begin
+        ring_oldest = ring_current_q + ring_epoch_t'(step);
+        ring_oldest_valid = 1'b1;
+      end
+    end
+  end
+
+  // Cleared with the unit, like the timeout, because the flags still describe the previous unit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_due_q <= '0;
+    end else begin
+      ring_due_q <= '0;
+      for (int stream = 0; stream < HOST_STREAMS; stream++) begin
+        if ((finalize && (final_stream == stream_e'(stream))) ||
+            (place && place_new_unit && (place_stream == stream_e'(stream)))) begin
+          ring_due_q[stream] <= 1'b0;
+        end else begin
+          ring_due_q[stream] <= ring_oldest_valid && ring_stuck_q[ring_oldest] &&
+              (partial_q[stream][ring_oldest] != '0) && (timer_q[stream] >= RING_WAIT);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       map_sequence_q <= '0;
@@ -905,6 +1047,7 @@ module mm_alloc
       .slot_write_data            (place_record),
       .slot_write_gc              (place_relocate),
       .slot_write_old_ppa         (place_old_ppa),
+      .slot_write_ring_epoch      (input_head.ring_epoch),
       .unit_write                 (unit_write),
       .unit_write_addr            (unit_write_addr),
       .unit_write_data            (unit_write_data),
@@ -919,6 +1062,8 @@ module mm_alloc
       .alloc_xlt_release_valid    (alloc_xlt_release_valid),
       .alloc_xlt_release_ready    (alloc_xlt_release_ready),
       .alloc_xlt_release          (alloc_xlt_release),
+      .host_release_valid         (host_release_valid),
+      .host_release_epoch         (host_release_epoch),
       .alloc_gtd_update_valid     (alloc_gtd_update_valid),
       .alloc_gtd_update_ready     (alloc_gtd_update_ready),
       .alloc_gtd_update           (alloc_gtd_update),

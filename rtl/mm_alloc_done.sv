@@ -17,6 +17,7 @@ module mm_alloc_done
     input alloc_slot_t                   slot_write_data,
     input logic                          slot_write_gc,
     input ppa_t                          slot_write_old_ppa,
+    input ring_epoch_t                   slot_write_ring_epoch,
     input logic                          unit_write,
     input prog_id_t                      unit_write_addr,
     input alloc_unit_t                   unit_write_data,
@@ -35,6 +36,8 @@ module mm_alloc_done
     output logic        alloc_xlt_release_valid,
     input  logic        alloc_xlt_release_ready,
     output wb_release_t alloc_xlt_release,
+    output logic        host_release_valid,
+    output ring_epoch_t host_release_epoch,
 
     // DIRECTORY
     output logic        alloc_gtd_update_valid,
@@ -82,6 +85,7 @@ module mm_alloc_done
     logic [MM_WB_SLOT_W-1:0] aux;
     ppa_t                    old_ppa;
     logic                    gc;
+    ring_epoch_t             ring_epoch;
   } done_slot_t;
 
   typedef enum logic [1:0] {
@@ -158,7 +162,8 @@ module mm_alloc_done
           id: slot_write_data.id,
           aux: slot_write_data.aux,
           old_ppa: slot_write_old_ppa,
-          gc: slot_write_gc
+          gc: slot_write_gc,
+          ring_epoch: slot_write_ring_epoch
       };
 
   mm_ram_1r1w #(
@@ -405,17 +410,18 @@ module mm_alloc_done
   // REORDER BUFFER
   // Releases leave in compare-and-swap issue order, which is slot order within a program. A GC
   // slot is answered as soon as its swap returns and leaves the buffer without a release.
-  wb_slot_t                 rob_slot_q     [ROB_DEPTH];
-  fence_t                   rob_fence_q    [ROB_DEPTH];
-  prog_id_t                 rob_prog_q     [ROB_DEPTH];
-  stream_e                  rob_stream_q   [ROB_DEPTH];
-  logic     [ROB_DEPTH-1:0] rob_last_q;
-  logic     [ROB_DEPTH-1:0] rob_gc_q;
-  logic     [ROB_DEPTH-1:0] rob_done_q;
-  logic     [    ROB_W-1:0] rob_head_index;
-  logic     [    ROB_W-1:0] rob_tail_index;
-  logic     [    ROB_W-1:0] response_index;
-  logic                     rob_head_done;
+  wb_slot_t                    rob_slot_q     [ROB_DEPTH];
+  fence_t                      rob_fence_q    [ROB_DEPTH];
+  prog_id_t                    rob_prog_q     [ROB_DEPTH];
+  stream_e                     rob_stream_q   [ROB_DEPTH];
+  ring_epoch_t                 rob_epoch_q    [ROB_DEPTH];
+  logic        [ROB_DEPTH-1:0] rob_last_q;
+  logic        [ROB_DEPTH-1:0] rob_gc_q;
+  logic        [ROB_DEPTH-1:0] rob_done_q;
+  logic        [    ROB_W-1:0] rob_head_index;
+  logic        [    ROB_W-1:0] rob_tail_index;
+  logic        [    ROB_W-1:0] response_index;
+  logic                        rob_head_done;
 
   assign rob_head_index = rob_head_q[ROB_W-1:0];
   assign rob_tail_index = rob_tail_q[ROB_W-1:0];
@@ -446,6 +452,7 @@ module mm_alloc_done
       rob_stream_q[rob_tail_index] <= engine_unit_q.stream;
       rob_last_q[rob_tail_index]   <= read_last_s1;
       rob_gc_q[rob_tail_index]     <= slot_read_data.gc;
+      rob_epoch_q[rob_tail_index]  <= slot_read_data.ring_epoch;
     end
     if (xlt_alloc_rsp_valid) begin
       rob_fence_q[response_index] <= xlt_alloc_rsp.fence;
@@ -470,6 +477,9 @@ module mm_alloc_done
           slot: rob_slot_q[rob_head_index],
           fence: rob_fence_q[rob_head_index]
       };
+
+  assign host_release_valid = rob_pop && !rob_gc_q[rob_head_index];
+  assign host_release_epoch = rob_epoch_q[rob_head_index];
 
   // RELOCATION ANSWERS
   logic          gc_done_valid_q;

@@ -61,6 +61,10 @@ module tb_alloc_harness
   int unsigned    gtd_delay;
   int unsigned    hold_percent;
   int unsigned    min_closes;
+  int unsigned    ring_hold;  // keep the oldest accepted page back, so no unit is the oldest
+  int unsigned    ring_bound;  // cycles the oldest unreleased page may wait once handed over
+  int unsigned    max_command;
+  int unsigned    shuffle;
 
   // DUT PORTS
   logic           rst_n;
@@ -69,6 +73,9 @@ module tb_alloc_harness
   host_page_t     cmd_alloc_page;
   logic           alloc_cmd_credit;
   logic           cmd_alloc_flush;
+  ring_epoch_t    alloc_cmd_ring_epoch;
+  logic           cmd_alloc_accept_valid;
+  ring_accept_t   cmd_alloc_accept;
   logic           alloc_xlt_req_valid;
   logic           alloc_xlt_req_ready;
   xlt_req_t       alloc_xlt_req;
@@ -134,6 +141,9 @@ module tb_alloc_harness
       .cmd_alloc_page             (cmd_alloc_page),
       .alloc_cmd_credit           (alloc_cmd_credit),
       .cmd_alloc_flush            (cmd_alloc_flush),
+      .alloc_cmd_ring_epoch       (alloc_cmd_ring_epoch),
+      .cmd_alloc_accept_valid     (cmd_alloc_accept_valid),
+      .cmd_alloc_accept           (cmd_alloc_accept),
       .alloc_xlt_req_valid        (alloc_xlt_req_valid),
       .alloc_xlt_req_ready        (alloc_xlt_req_ready),
       .alloc_xlt_req              (alloc_xlt_req),
@@ -237,6 +247,7 @@ module tb_alloc_harness
     int unsigned     current_cslot;
     bit              current_relocate;
     int unsigned     current_frame;
+    bit              ring_ok;  // the oldest unreleased page had been handed over at issue
   endclass
 
   typedef struct {
@@ -391,6 +402,29 @@ module tb_alloc_harness
   int unsigned beat_requests[$];
   int unsigned last_flush;
 
+  // RING ORDER MODEL
+  // Pages are numbered in acceptance order, which is ring order. A page is waiting while accepted
+  // and not handed over, and unreleased until its release passes.
+  typedef struct {
+    longint unsigned seq;
+    ring_epoch_t     epoch;
+    int unsigned     accepted;
+    bit              held;
+    int unsigned     stream;
+  } accepted_page_t;
+
+  accepted_page_t waiting[$];
+  longint unsigned next_seq;
+  longint unsigned seq_of_slot[int unsigned];
+  int unsigned unreleased[longint unsigned];  // by sequence, handed cycle or 0 while waiting
+  bit hold_done;
+  bit release_hold;
+  longint unsigned oldest_seq;
+  int unsigned oldest_since;
+  int unsigned host_accepted;
+  int unsigned ring_pads;
+  int unsigned oldest_wait_max;
+
   task automatic clear_models();
     for (int stream = 0; stream < 4; stream++) begin
       expected[stream].delete();
@@ -433,6 +467,11 @@ module tb_alloc_harness
     beat_requests.delete();
     fetch_current = null;
     credits = CREDITS;
+    waiting.delete();
+    seq_of_slot.delete();
+    unreleased.delete();
+    hold_done = 1'b0;
+    oldest_since = cycle;
     stat_programs = 0;
     program_base = program_count;
     map_accepted = 0;
@@ -458,6 +497,7 @@ module tb_alloc_harness
 
   always @(posedge clk) begin
     cmd_alloc_page_valid <= 1'b0;
+    cmd_alloc_accept_valid <= 1'b0;
     cmd_alloc_flush <= 1'b0;
     if (!rst_n) begin
       credits = CREDITS;
@@ -466,33 +506,90 @@ module tb_alloc_harness
         credits++;
         if (credits > CREDITS) fail("more credits returned than taken");
       end
-      if (traffic_on && alloc_csr_init_done && credits > 0 && host_sent < host_pages && chance(
-              host_rate
-          )) begin
-        host_page_t page;
-        item_t      item;
-        page.lpn = MM_LPN_W'(next_lpn);
-        page.version = next_version;
-        page.slot = MM_WB_SLOT_W'(next_wb_slot);
-        page.stream = chance(cold_percent) ? STREAM_COLD : STREAM_HOT;
-        item = '{
-            is_map: 1'b0,
-            id: next_lpn,
-            version: next_version,
-            aux: next_wb_slot,
-            handed: cycle,
-            relocate: 1'b0,
-            frame: 0,
-            old_ppa: 0
-        };
-        expected[page.stream].push_back(item);
-        cmd_alloc_page_valid <= 1'b1;
-        cmd_alloc_page <= page;
-        credits--;
-        host_sent++;
-        next_lpn = next_lpn + 1 + ($urandom % 3);
-        next_version = next_version + 1 + ($urandom % 2);
-        next_wb_slot = (next_wb_slot + 1) % 4096;
+      // Accept a write of one to max_command pages, tagged with the epoch offered now
+      if (traffic_on && alloc_csr_init_done && waiting.size() < 8 &&
+          ((ring_hold != 0 && !hold_done) || (host_accepted < host_pages && chance(host_rate)))) begin
+        int unsigned pages;
+        int unsigned stream;
+        pages = (ring_hold != 0 && !hold_done) ? 1 : 1 + $urandom % max_command;
+        if (host_accepted + pages > host_pages && hold_done) pages = host_pages - host_accepted;
+        stream = chance(cold_percent) ? STREAM_COLD : STREAM_HOT;
+        for (int page = 0; page < pages; page++) begin
+          waiting.push_back('{
+              seq: next_seq,
+              epoch: alloc_cmd_ring_epoch,
+              accepted: cycle,
+              held: ring_hold != 0 && !hold_done,
+              stream: stream
+          });
+          unreleased[next_seq] = 0;
+          next_seq++;
+        end
+        if (!(ring_hold != 0 && !hold_done)) host_accepted += pages;
+        hold_done = 1'b1;
+        cmd_alloc_accept_valid <= 1'b1;
+        cmd_alloc_accept <= '{epoch: alloc_cmd_ring_epoch, pages: MM_PAGE_COUNT_W'(pages)};
+      end
+
+      // Hand over a page accepted in an earlier cycle, now and then out of ring order
+      if (credits > 0 && waiting.size() != 0) begin
+        int pick;
+        pick = -1;
+        foreach (waiting[index]) begin
+          if (pick < 0 && waiting[index].accepted < cycle &&
+              (!waiting[index].held || release_hold) &&
+              (shuffle == 0 || index + 1 == waiting.size() || chance(50))) begin
+            pick = index;
+          end
+        end
+        if (pick >= 0) begin
+          host_page_t     page;
+          item_t          item;
+          accepted_page_t record;
+          record = waiting[pick];
+          waiting.delete(pick);
+          page.lpn = MM_LPN_W'(next_lpn);
+          page.version = next_version;
+          page.slot = MM_WB_SLOT_W'(next_wb_slot);
+          page.stream = stream_e'(record.stream);
+          page.ring_epoch = record.epoch;
+          item = '{
+              is_map: 1'b0,
+              id: next_lpn,
+              version: next_version,
+              aux: next_wb_slot,
+              handed: cycle,
+              relocate: 1'b0,
+              frame: 0,
+              old_ppa: 0
+          };
+          expected[page.stream].push_back(item);
+          seq_of_slot[next_wb_slot] = record.seq;
+          unreleased[record.seq] = cycle;
+          cmd_alloc_page_valid <= 1'b1;
+          cmd_alloc_page <= page;
+          credits--;
+          host_sent++;
+          next_lpn = next_lpn + 1 + ($urandom % 3);
+          next_version = next_version + 1 + ($urandom % 2);
+          next_wb_slot = (next_wb_slot + 1) % 4096;
+        end
+      end
+
+      // The oldest unreleased page, once handed over, must not wait long without the timeout
+      if (unreleased.size() != 0) begin
+        longint unsigned oldest;
+        void'(unreleased.first(oldest));
+        if (oldest != oldest_seq || unreleased[oldest] == 0) begin
+          oldest_seq   = oldest;
+          oldest_since = cycle;
+        end else begin
+          if (cycle - oldest_since > oldest_wait_max) oldest_wait_max = cycle - oldest_since;
+          if (ring_bound != 0 && cycle - oldest_since == ring_bound) begin
+            fail($sformatf("oldest page %0d unreleased %0d cycles after it became the oldest",
+                           oldest, ring_bound));
+          end
+        end
       end
       if ((traffic_on && flush_rate != 0 && ($urandom % 10000) < flush_rate) || end_flush) begin
         cmd_alloc_flush <= 1'b1;
@@ -613,6 +710,12 @@ module tb_alloc_harness
       job.unit = job.page * DIES + job.die;
       job.issued = cycle;
       job.opened = stream_granted[stream];
+      job.ring_ok = 1'b1;
+      if (unreleased.size() != 0) begin
+        longint unsigned oldest;
+        void'(unreleased.first(oldest));
+        job.ring_ok = unreleased[oldest] != 0;
+      end
       program_count++;
       if (alloc_sched_prog.plane_mask != 4'((1 << PLANES) - 1))
         fail("plane mask is not all planes");
@@ -817,7 +920,12 @@ module tb_alloc_harness
     if (job.padded) begin
       padded_count++;
       // A pad that comes before the timeout needs a flush to explain it
-      if (job.issued < job.first_handed + pad_timeout) begin
+      if (job.issued < job.first_handed + pad_timeout && job.stream != STREAM_GC &&
+          flush_count == 0 && ring_hold == 0) begin
+        // Padded for the oldest slot, which needs every older page to have been handed over
+        ring_pads++;
+        if (!job.ring_ok) fail("unit padded early while the oldest page was not handed over");
+      end else if (job.issued < job.first_handed + pad_timeout) begin
         early_pads++;
         if (job.stream == STREAM_GC) begin
           fail($sformatf(
@@ -1069,6 +1177,12 @@ module tb_alloc_harness
                  ));
           end
           released_count++;
+          if (!seq_of_slot.exists(record.slot)) begin
+            fail($sformatf("release of slot %0d, which no accepted page holds", record.slot));
+          end else begin
+            unreleased.delete(seq_of_slot[record.slot]);
+            seq_of_slot.delete(record.slot);
+          end
           record.owner.open_work--;
           if (record.owner.open_work == 0) retire(record.owner);
         end
@@ -1318,6 +1432,13 @@ module tb_alloc_harness
     next_lpn = 100;
     next_version = 1;
     next_wb_slot = 0;
+    next_seq = 0;
+    host_accepted = 0;
+    release_hold = 1'b0;
+    ring_pads = 0;
+    oldest_wait_max = 0;
+    cmd_alloc_accept_valid = 1'b0;
+    cmd_alloc_accept = '0;
     next_mpn = 7;
     next_sb = 1;
     host_sent = 0;
@@ -1369,6 +1490,10 @@ module tb_alloc_harness
     if (!$value$plusargs("gtd_delay=%d", gtd_delay)) gtd_delay = 0;
     if (!$value$plusargs("hold=%d", hold_percent)) hold_percent = 0;
     if (!$value$plusargs("min_closes=%d", min_closes)) min_closes = 0;
+    if (!$value$plusargs("ring_hold=%d", ring_hold)) ring_hold = 1;
+    if (!$value$plusargs("ring_bound=%d", ring_bound)) ring_bound = 0;
+    if (!$value$plusargs("max_command=%d", max_command)) max_command = 1;
+    if (!$value$plusargs("shuffle=%d", shuffle)) shuffle = 0;
     void'($urandom(seed * 7 + PLANES));
 
     wait (run === 1'b1);
@@ -1388,10 +1513,13 @@ module tb_alloc_harness
       $display("[planes %0d] reset at cycle %0d", PLANES, cycle);
     end
 
-    while (host_sent < host_pages || map_offered < map_pages || mshr_alloc_wb_valid ||
-           gc_offered < gc_pages || gc_alloc_page_valid) begin
+    while (host_accepted < host_pages || waiting.size() > (ring_hold != 0 ? 1 : 0) ||
+           map_offered < map_pages || mshr_alloc_wb_valid || gc_offered < gc_pages ||
+           gc_alloc_page_valid) begin
       @(negedge clk);
     end
+    release_hold = 1'b1;
+    while (waiting.size() != 0) @(negedge clk);
 
     // A flush after a quiet spell must pad every partial unit within a few cycles
     if (quiet_flush != 0) begin
@@ -1428,6 +1556,10 @@ module tb_alloc_harness
            cas_order.size()
            ));
     end
+    if (unreleased.size() != 0) fail($sformatf("%0d accepted pages never released", unreleased.size()));
+    if (ring_bound != 0 && ring_pads == 0) fail("no unit was padded for the oldest slot");
+    $display("[planes %0d] %0d units padded for the oldest slot, oldest page waited %0d cycles at most",
+             PLANES, ring_pads, oldest_wait_max);
     if (early_pads > 3 * flush_count) begin
       fail($sformatf("%0d units padded early for %0d flushes", early_pads, flush_count));
     end

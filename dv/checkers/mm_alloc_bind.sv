@@ -65,5 +65,9 @@ bind mm_alloc mm_alloc_chk #(
     .host_may_take              (host_may_take),
     .free_count_q               (free_count_q),
     .place                      (place),
-    .place_sb                   (sb_q[place_stream])
+    .place_sb                   (sb_q[place_stream]),
+    .release_valid_q            (release_valid_q),
+    .release_count              (ring_count_q[release_epoch_q]),
+    .cmd_alloc_accept_valid     (cmd_alloc_accept_valid),
+    .cmd_alloc_accept           (cmd_alloc_accept)
 );

@@ -77,7 +77,11 @@ module mm_alloc_chk
     input logic                          host_may_take,
     input logic        [    MM_PROG_W:0] free_count_q,
     input logic                          place,
-    input sb_t                           place_sb
+    input sb_t                           place_sb,
+    input logic                          release_valid_q,
+    input logic        [            31:0] release_count,
+    input logic                          cmd_alloc_accept_valid,
+    input ring_accept_t                  cmd_alloc_accept
 );
 
   localparam int unsigned UNIT_SLOTS = PLANES * MM_SLOTS_PER_PAGE;
@@ -93,6 +97,16 @@ module mm_alloc_chk
     $error("mm_alloc: %s", message);
     failures++;
   endfunction
+
+  // RING EPOCHS
+  ring_release_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid_q |-> release_count != '0)
+  else report("slot released from a ring epoch that counts no slot");
+
+  ring_accept_pages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_alloc_accept_valid |-> cmd_alloc_accept.pages != '0)
+  else report("write accepted with no page");
 
   // HANDSHAKES HELD
   xlt_req_held :
