@@ -145,6 +145,9 @@ module mm_top
   host_page_t                     cmd_alloc_page;
   logic                           alloc_cmd_credit;
   logic                           cmd_alloc_flush;
+  ring_epoch_t                    alloc_cmd_ring_epoch;
+  logic                           cmd_alloc_accept_valid;
+  ring_accept_t                   cmd_alloc_accept;
 
   // FLASH READS
   logic                           cmd_sched_read_valid;
@@ -321,6 +324,9 @@ module mm_top
       .cmd_alloc_page(cmd_alloc_page),
       .alloc_cmd_credit(alloc_cmd_credit),
       .cmd_alloc_flush(cmd_alloc_flush),
+      .alloc_cmd_ring_epoch(alloc_cmd_ring_epoch),
+      .cmd_alloc_accept_valid(cmd_alloc_accept_valid),
+      .cmd_alloc_accept(cmd_alloc_accept),
       .csr_all_ready(csr_all_ready),
       .cmd_csr_stat(cmd_csr_stat),
       .cmd_csr_irq(cmd_csr_irq),
@@ -508,6 +514,9 @@ module mm_top
       .cmd_alloc_page(cmd_alloc_page),
       .alloc_cmd_credit(alloc_cmd_credit),
       .cmd_alloc_flush(cmd_alloc_flush),
+      .alloc_cmd_ring_epoch(alloc_cmd_ring_epoch),
+      .cmd_alloc_accept_valid(cmd_alloc_accept_valid),
+      .cmd_alloc_accept(cmd_alloc_accept),
       .alloc_xlt_req_valid(alloc_xlt_req_valid),
       .alloc_xlt_req_ready(alloc_xlt_req_ready),
       .alloc_xlt_req(alloc_xlt_req),
