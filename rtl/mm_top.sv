@@ -172,7 +172,10 @@ module mm_top
   map_wb_t                        mshr_alloc_wb;
   logic                           alloc_gtd_update_valid;
   logic                           alloc_gtd_update_ready;
-  map_wb_done_t                   alloc_gtd_update;
+  // mm_gtd takes no relocation yet, so the relocation fields are left unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  map_update_t                    alloc_gtd_update;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                           gtd_mshr_wb_done_valid;
   map_wb_done_t                   gtd_mshr_wb_done;
 
@@ -476,7 +479,7 @@ module mm_top
       .gtd_mshr_loc(gtd_mshr_loc),
       .alloc_gtd_update_valid(alloc_gtd_update_valid),
       .alloc_gtd_update_ready(alloc_gtd_update_ready),
-      .alloc_gtd_update(alloc_gtd_update),
+      .alloc_gtd_update(alloc_gtd_update[$bits(map_update_t)-1-:$bits(map_wb_done_t)]),
       .gtd_mshr_wb_done_valid(gtd_mshr_wb_done_valid),
       .gtd_mshr_wb_done(gtd_mshr_wb_done),
       .gtd_blk_delta_valid(gtd_blk_delta_valid),
@@ -531,6 +534,13 @@ module mm_top
       .alloc_gtd_update_valid(alloc_gtd_update_valid),
       .alloc_gtd_update_ready(alloc_gtd_update_ready),
       .alloc_gtd_update(alloc_gtd_update),
+      .gtd_alloc_update_done_valid(alloc_gtd_update_valid && alloc_gtd_update_ready),
+      .gc_alloc_page_valid(1'b0),
+      .gc_alloc_page_ready(),
+      .gc_alloc_page('0),
+      .alloc_gc_done_valid(),
+      .alloc_gc_done(),
+      .gc_alloc_map_hold(1'b0),
       .alloc_sched_prog_valid(alloc_sched_prog_valid),
       .alloc_sched_prog_ready(alloc_sched_prog_ready),
       .alloc_sched_prog(alloc_sched_prog),
