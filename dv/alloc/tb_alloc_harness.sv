@@ -415,7 +415,7 @@ module tb_alloc_harness
 
   accepted_page_t waiting[$];
   longint unsigned next_seq;
-  longint unsigned seq_of_slot[int unsigned];
+  longint unsigned seq_of_slot[int unsigned][$];  // slots are reused once the ring wraps
   int unsigned unreleased[longint unsigned];  // by sequence, handed cycle or 0 while waiting
   bit hold_done;
   bit release_hold;
@@ -564,7 +564,7 @@ module tb_alloc_harness
               old_ppa: 0
           };
           expected[page.stream].push_back(item);
-          seq_of_slot[next_wb_slot] = record.seq;
+          seq_of_slot[next_wb_slot].push_back(record.seq);
           unreleased[record.seq] = cycle;
           cmd_alloc_page_valid <= 1'b1;
           cmd_alloc_page <= page;
@@ -920,11 +920,10 @@ module tb_alloc_harness
     if (job.padded) begin
       padded_count++;
       // A pad that comes before the timeout needs a flush to explain it
+      // A pad for the oldest slot needs every older page to have been handed over
       if (job.issued < job.first_handed + pad_timeout && job.stream != STREAM_GC &&
-          flush_count == 0 && ring_hold == 0) begin
-        // Padded for the oldest slot, which needs every older page to have been handed over
+          (ring_hold == 0 || release_hold) && job.ring_ok) begin
         ring_pads++;
-        if (!job.ring_ok) fail("unit padded early while the oldest page was not handed over");
       end else if (job.issued < job.first_handed + pad_timeout) begin
         early_pads++;
         if (job.stream == STREAM_GC) begin
@@ -1177,11 +1176,10 @@ module tb_alloc_harness
                  ));
           end
           released_count++;
-          if (!seq_of_slot.exists(record.slot)) begin
+          if (!seq_of_slot.exists(record.slot) || seq_of_slot[record.slot].size() == 0) begin
             fail($sformatf("release of slot %0d, which no accepted page holds", record.slot));
           end else begin
-            unreleased.delete(seq_of_slot[record.slot]);
-            seq_of_slot.delete(record.slot);
+            unreleased.delete(seq_of_slot[record.slot].pop_front());
           end
           record.owner.open_work--;
           if (record.owner.open_work == 0) retire(record.owner);
@@ -1518,10 +1516,8 @@ module tb_alloc_harness
            gc_alloc_page_valid) begin
       @(negedge clk);
     end
-    release_hold = 1'b1;
-    while (waiting.size() != 0) @(negedge clk);
-
-    // A flush after a quiet spell must pad every partial unit within a few cycles
+    // A flush after a quiet spell must pad every partial unit within a few cycles, and the page
+    // held back joins only after that
     if (quiet_flush != 0) begin
       repeat (quiet_flush) @(negedge clk);
       if (early_pads != 0) fail("pads before any flush");
@@ -1536,7 +1532,10 @@ module tb_alloc_harness
                ));
         end
       end
+      release_hold = 1'b1;
     end else begin
+      release_hold = 1'b1;
+      while (waiting.size() != 0) @(negedge clk);
       end_flush = 1'b1;
     end
 
