@@ -911,6 +911,54 @@ module tb_top
     audit(0);
   endtask
 
+  // A lone write holds the oldest slot of the ring in a partly filled unit, once on an idle drive
+  // and once while cold writes keep arriving, and must be released long before the pad timeout.
+  task automatic test_oldest_slot_pad();
+    int unsigned slot;
+    longint unsigned start;
+    longint unsigned waited[2];
+    cpl_desc_t cpl;
+    pad_timeout_setting = 65535;
+    start_up();
+    write(50000, 40, 1);
+    settle();
+    for (int round = 0; round < 2; round++) begin
+      slot = u_front.ring_head;
+      start = cycle;
+      write(7000 + round, 1);
+      traffic_stop = round == 0;
+      fork
+        begin
+          for (int unsigned i = 0; !traffic_stop; i++) begin
+            while (u_front.in_flight_count() >= 2) @(posedge clk);
+            write(60000 + i * 40, 32, 1);
+          end
+        end
+      join_none
+      forever begin
+        @(negedge clk);
+        cpl = cpl_desc_t'(m_cpl_tdata);
+        if (m_cpl_tvalid && m_cpl_tready && cpl.kind == CPL_WB_RELEASE && int'(cpl.wb_slot) == slot)
+          break;
+        if (cycle - start > 65535) break;
+      end
+      traffic_stop = 1;
+      waited[round] = cycle - start;
+      $display("MEASURE oldest_slot_release_%0s %0d", round == 0 ? "idle" : "cold_flow",
+               waited[round]);
+      if (waited[round] > 16384) begin
+        fail($sformatf("slot %0d released %0d cycles after its write, pad timeout 65535", slot,
+                       waited[round]));
+      end
+      wait fork;
+      traffic_stop = 0;
+      settle();
+    end
+    read(7000, 2);
+    settle();
+    audit(0);
+  endtask
+
   task automatic test_translation_throughput();
     longint unsigned lpns[$];
     longint unsigned base;
@@ -1187,6 +1235,7 @@ module tb_top
       "program_fail": test_program_fail();
       "release_fence_skew": test_release_fence_skew();
       "writeback_redirty": test_writeback_redirty();
+      "oldest_slot_pad": test_oldest_slot_pad();
       "translation_throughput": test_translation_throughput();
       "hit_latency": test_hit_latency();
       "fill_drive": test_fill_drive();
