@@ -194,8 +194,12 @@ The first release connects the units as follows.
      - one-slot host reads, with their status and token returned
    * - mm_cmd
      - mm_alloc
-     - applied host pages (LPN, version, write-buffer slot, stream), within 32
-       credits, and a pulse for each flush
+     - applied host pages (LPN, version, write-buffer slot, stream, ring
+       epoch), within 32 credits, the page count and ring epoch of each
+       accepted write, and a pulse for each flush
+   * - mm_alloc
+     - mm_cmd
+     - the current ring epoch
    * - mm_alloc
      - mm_xlt
      - compare-and-swaps after a program succeeds, then slot releases with
@@ -284,6 +288,10 @@ Where the state lives
      - flops
      - four counters
      - mm_blk
+   * - Ring epochs (unreleased write-buffer slots per epoch)
+     - flops
+     - four counters
+     - mm_alloc
    * - Valid-count buckets (list heads, non-empty flags)
      - SRAM macros and flops
      -
@@ -361,6 +369,42 @@ when ``PAD_TIMEOUT`` expires, on a flush, and when the oldest unreleased slot of
 the write buffer is in it, so the ring of the front end keeps draining. A flush
 does not pad the GC stream, because its slots hold no write-buffer slot. A
 partial GC unit waits for more relocations or for ``PAD_TIMEOUT``.
+
+The front end frees slots in ring order, so one slot left in a partial unit
+holds back every later release. mm_alloc finds the oldest unreleased slot with
+ring epochs rather than a search:
+
+- mm_alloc keeps four epoch counters and a current epoch, which it offers to
+  mm_cmd. mm_cmd tags each write command with the offered epoch when it accepts
+  it, and reports the tag with the page count. mm_alloc adds the count to the
+  counter of that epoch.
+- The tag travels with each page of the write into mm_alloc and its program.
+  The counter is decremented when mm_alloc sends the release of the slot to
+  mm_xlt, because from then on the release waits only for the fence and the
+  lookup records, which clear without a pad.
+- On each accepted write the current epoch moves on if the next one has
+  drained. Epochs therefore age in order from the one after the current one,
+  and writes that the front end sent in ring order are counted in epochs of
+  the same order. The oldest epoch with a count holds the oldest unreleased
+  slot.
+- mm_alloc also counts, per epoch, the slots sitting in the partial host-hot
+  and host-cold units. When the count of the oldest epoch equals its slots in
+  those units, nothing but a pad can release them. Each partial host unit that
+  holds a slot of that epoch is then padded, once it has been open for 64
+  cycles, which lets a write that follows closely share the unit.
+
+The release, the counters and the comparison are registered, so the pad follows
+the condition by a few cycles. A pad is never issued while a slot older than the padded
+ones is still on its way through the block. When both host units hold slots of
+the oldest epoch, both are padded, because the release of one unit would leave
+the ring waiting on the other. While all four epochs hold slots, new writes join
+the current epoch, and the oldest epoch can then also contain later slots that
+are still being programmed. The pad then waits for those programs as well. A
+write that arrives out of ring order can only delay the pad, and
+``PAD_TIMEOUT`` still bounds every wait. No RAM is searched, and the cost is four
+32-bit counters, eight 5-bit slot counts and two epoch bits per page in the
+command ring, the page table of mm_cmd, the input queue, the slot table and the
+reorder buffer of mm_alloc.
 
 When the program succeeds, each slot gets a compare-and-swap in mm_xlt from its
 expected old entry to its new PPA. A host slot expects its write-buffer value

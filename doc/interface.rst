@@ -270,6 +270,18 @@ The front end acts on the descriptors as follows.
 - Slot released: the slot may be freed. The front end frees slots in ring order,
   so a slot is freed once it and all slots before it in the ring are released.
 
+The front end sends write commands in ring order, so that the first slot of a
+write follows the last slot of the write sent before it. The block uses this
+order only to find the oldest slot it has not released. When every slot before
+that slot in the ring has been released and the slot sits in a partly filled
+program unit, the block pads and programs the unit without waiting for
+``PAD_TIMEOUT``. The release then follows 64 cycles after the unit was opened,
+or at once if that has passed, plus one program and its compare-and-swap. When
+writes accepted in four different ring epochs still hold slots, later writes
+share the epoch of the newest, and the release can also wait for the programs
+of those writes. A front end that sends writes out of ring order can see its
+releases later, and ``PAD_TIMEOUT`` bounds the wait in every case.
+
 A page that is uncorrectable gets no page descriptor, and its command completes
 with ``ST_UNCORRECTABLE``. The page descriptors of a command come before its
 command done. The release of a slot comes after each read-page-from-write-buffer

@@ -31,10 +31,6 @@ Not built
      - The format writes every block as good and the remap input of mm_blk is
        tied off at the top, so the remapped path of descriptor build runs only
        in the ``gtd_blk`` and ``sched`` benches.
-   * - Padding of a program unit that holds the oldest unreleased write-buffer
-       slot
-     - The pad timeout (``PAD_TIMEOUT``) and flush bound the wait instead, so
-       the front end's ring still drains.
    * - Coverage and formal CI targets, and the SymbiYosys proofs of the mshr
        waiter lists and of the compare-and-swap arbitration
      - CI adds them once every unit runs at the top level.
@@ -87,6 +83,15 @@ Weaknesses
      - A client's write data is taken only after its address wins arbitration.
        A client that waited for its data to be taken before raising its address
        would deadlock. No client does.
+   * - Oldest-slot pad with many writes in flight
+     - Ring epochs are shared once four hold slots, so the pad of the oldest
+       slot can also wait for the programs of later writes in its epoch
+       (``PAD_TIMEOUT`` still bounds it).
+   * - Top-level wiring of the GC ports of mm_alloc
+     - mm_gtd does not take relocations and mm_gc is not built, so ``mm_top``
+       ties off the GC inputs of mm_alloc, passes only the write-back fields of
+       a directory update to mm_gtd and counts an update as finished when mm_gtd
+       accepts it.
    * - Mutant M18
      - Survives, and is waived as equivalent in every build (``dv/mutants.tsv``).
    * - ``make synth`` at the full size

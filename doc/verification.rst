@@ -48,14 +48,15 @@ Benches
        free pool, reserves and remapping.
    * - ``alloc``
      - mm_alloc: program packing, summaries, padding, compare-and-swap and
-       release order, GC slot and map-page relocation with the map hold, and
-       the superblock close after the last swap.
+       release order, GC slot and map-page relocation with the map hold, the
+       superblock close after the last swap, and the pad of the oldest
+       unreleased slot.
    * - ``sched``
      - mm_sched: per-die queues, read priority, die cap, descriptor build and
        status routing.
    * - ``cmd``
-     - mm_cmd: command split, credits, completion descriptors, errors and flush
-       order.
+     - mm_cmd: command split, credits, completion descriptors, errors, flush
+       order, and the ring epoch of each accepted write.
    * - ``csr``
      - mm_csr: registers, interrupts, statistics and the DRAM arbiter.
    * - ``common_blocks``
@@ -335,6 +336,13 @@ the set-up says otherwise.
      - DR-04. Updates to a page during its write-back, more write-backs forced
        by ``DIRTY_WAYS`` = 0, then eviction and read-back.
      - update during write-back
+   * - ``oldest_slot_pad``
+     - ``PAD_TIMEOUT`` is 65,535. A one-page hot write is sent into an idle
+       drive, and then another while cold writes of 32 pages keep arriving. Its
+       slot holds the oldest place in the ring from a partial unit, and its
+       release must come within 16,384 cycles (a quarter of the timeout) of the write. Both pages are read
+       back.
+     - release of the oldest slot, cycles printed as ``MEASURE``
    * - ``translation_throughput``
      - The throughput target (see `Targets`_).
      - measured figure
@@ -369,6 +377,33 @@ the set-up says otherwise.
        complete with ``ST_RANGE``. The directory is written by backdoor in place
        of a format to keep the run short.
      - last LPN, first beyond
+
+Oldest-slot pad in the unit benches
+-----------------------------------
+
+The ``alloc`` harness models mm_cmd as a front end that accepts writes in ring
+order. It numbers the pages in acceptance order, reports each write with the
+epoch that mm_alloc offers in that cycle, and hands the pages over later. With
+``+shuffle`` the pages are handed over out of order. From these numbers and the
+releases it keeps the oldest unreleased page, and it checks the following:
+
+- Once the oldest page has been handed over, it must be released within
+  ``+ring_bound`` cycles, with ``PAD_TIMEOUT`` left at 65,535.
+- A unit padded before its timeout and without a flush is allowed only if the
+  oldest unreleased page had been handed over when the program was issued.
+- At least one unit must have been padded for the oldest slot, and every
+  accepted page must be released by the end.
+
+The older tests of the bench keep the first accepted page back until their
+traffic ends. No unit can then hold the oldest slot, so their checks of the
+timeout and of the flush hold as before. The checker of mm_alloc asserts that a
+release never comes from an epoch whose count is zero and that no write reports
+zero pages.
+
+The ``cmd`` bench offers an epoch that moves on at random. Every write that runs
+must be reported once, in port order, with its page count and an epoch that was
+offered no earlier than the cycle the command was accepted, and each of its
+pages must reach mm_alloc with that epoch.
 
 Targets
 =======
@@ -533,6 +568,34 @@ covered by ``top/cache_churn``, ``top/fresh_drive_misses`` and
      - 240
      - at least 200
      - ``top/hit_latency``
+
+The pad of the oldest unreleased slot was added after the run above. For it we
+ran every test of the ``alloc`` and ``cmd`` benches and ``top/smoke``,
+``top/mixed_random`` and ``top/oldest_slot_pad`` through
+``scripts/run_tests.py``, and the lint and elab targets of the ``cmd``,
+``alloc``, ``alloc_small``, ``top``, ``top_small`` and ``top_wide`` builds. The
+other top-level tests, the other unit benches and ``make mutants`` were not run
+on this change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 18 22 20
+
+   * - Figure
+     - Measured
+     - Limit
+     - Test
+   * - Release of a lone slot on an idle drive, cycles from the write
+     - 3,165
+     - 16,384
+     - ``top/oldest_slot_pad``
+   * - Release of a lone hot slot among cold writes, cycles from the write
+     - 8,964
+     - 16,384
+     - ``top/oldest_slot_pad``
+
+Both releases include one program of 1,660 cycles at scaled NAND timing. Among
+cold writes the hot program also waits behind cold programs on its die.
 
 The first throughput runs measured 0.0555 per cycle. The DRAM arbiter counted a
 read against its client whenever the client held the grant, also in a cycle in
