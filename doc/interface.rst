@@ -275,8 +275,8 @@ write follows the last slot of the write sent before it. The block uses this
 order only to find the oldest slot it has not released. When every slot before
 that slot in the ring has been released and the slot sits in a partly filled
 program unit, the block pads and programs the unit without waiting for
-``PAD_TIMEOUT``. The release then follows 64 cycles after the unit was opened,
-or at once if that has passed, plus one program and its compare-and-swap. When
+``PAD_TIMEOUT``. The pad comes once the unit has been open for 64 cycles, and
+the release follows its program and compare-and-swap. When
 writes accepted in four different ring epochs still hold slots, later writes
 share the epoch of the newest, and the release can also wait for the programs
 of those writes. A front end that sends writes out of ring order can see its
