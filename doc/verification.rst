@@ -595,7 +595,11 @@ on this change.
      - ``top/oldest_slot_pad``
 
 Both releases include one program of 1,660 cycles at scaled NAND timing. Among
-cold writes the hot program also waits behind cold programs on its die.
+cold writes the hot program also waits behind cold programs on its die. To
+see that the test depends on the new pad, we ran it once on a copy of the RTL
+with the pad of the oldest slot switched off. Both releases then came only at
+the pad timeout, 65,536 cycles after the write, and the test failed. The same
+copy also failed ``alloc/oldest_slot_sparse`` on its bound of 2,000 cycles.
 
 The first throughput runs measured 0.0555 per cycle. The DRAM arbiter counted a
 read against its client whenever the client held the grant, also in a cycle in
