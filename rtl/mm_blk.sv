@@ -1,4 +1,4 @@
-// Block and superblock state: valid counts, free pool, reserves and physical block lookup.
+// Block and superblock state: valid counts, buckets, free pool, reserves, erase and block lookup.
 module mm_blk
   import mm_pkg::*;
 #(
@@ -8,81 +8,90 @@ module mm_blk
     parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
     parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
+    input  logic                       clk,
+    input  logic                       rst_n,
     // Only the block-table base and the critical watermark are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                    cfg,
+    input  cfg_t                       cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                    xlt_blk_delta_valid,
-    input  blk_delta_t              xlt_blk_delta,
-    output logic                    blk_xlt_delta_afull,
-    input  logic                    gtd_blk_delta_valid,
-    input  blk_delta_t              gtd_blk_delta,
-    output logic                    blk_gtd_delta_afull,
-    input  logic                    alloc_blk_take_valid,
-    output logic                    alloc_blk_take_ready,
-    input  stream_e                 alloc_blk_take,
-    output logic                    blk_alloc_grant_valid,
-    output sb_grant_t               blk_alloc_grant,
-    input  logic                    alloc_blk_close_valid,
-    input  sb_t                     alloc_blk_close,
-    input  logic                    sched_blk_pblock_req_valid,
-    output logic                    sched_blk_pblock_req_ready,
-    input  pblock_req_t             sched_blk_pblock_req,
-    output logic                    blk_sched_pblock_rsp_valid,
-    output pblock_rsp_t             blk_sched_pblock_rsp,
-    output logic        [MM_SB_W:0] blk_sched_free_count,
-    input  logic                    csr_blk_remap_valid,
-    input  blk_remap_t              csr_blk_remap,
-    input  logic                    csr_blk_format,
-    output logic                    blk_csr_format_done,
-    output logic                    blk_dram_ar_valid,
-    input  logic                    blk_dram_ar_ready,
-    output dram_a_t                 blk_dram_ar,
-    input  logic                    dram_blk_r_valid,
-    input  dram_r_t                 dram_blk_r,
-    output logic                    blk_dram_aw_valid,
-    input  logic                    blk_dram_aw_ready,
-    output dram_a_t                 blk_dram_aw,
-    output logic                    blk_dram_w_valid,
-    input  logic                    blk_dram_w_ready,
-    output dram_w_t                 blk_dram_w,
-    input  logic                    dram_blk_b_valid,
-    input  dram_b_t                 dram_blk_b,
-    output irq_event_t              blk_csr_irq,
-    output logic                    blk_csr_init_done
+    input  logic                       xlt_blk_delta_valid,
+    input  blk_delta_t                 xlt_blk_delta,
+    output logic                       blk_xlt_delta_afull,
+    input  logic                       gtd_blk_delta_valid,
+    input  blk_delta_t                 gtd_blk_delta,
+    output logic                       blk_gtd_delta_afull,
+    input  logic                       alloc_blk_take_valid,
+    output logic                       alloc_blk_take_ready,
+    input  stream_e                    alloc_blk_take,
+    output logic                       blk_alloc_grant_valid,
+    output sb_grant_t                  blk_alloc_grant,
+    input  logic                       alloc_blk_close_valid,
+    input  sb_t                        alloc_blk_close,
+    input  logic                       sched_blk_pblock_req_valid,
+    output logic                       sched_blk_pblock_req_ready,
+    input  pblock_req_t                sched_blk_pblock_req,
+    output logic                       blk_sched_pblock_rsp_valid,
+    output pblock_rsp_t                blk_sched_pblock_rsp,
+    output logic           [MM_SB_W:0] blk_sched_free_count,
+    input  logic                       csr_blk_remap_valid,
+    input  blk_remap_t                 csr_blk_remap,
+    input  logic                       csr_blk_format,
+    output logic                       blk_csr_format_done,
+    output logic                       blk_dram_ar_valid,
+    input  logic                       blk_dram_ar_ready,
+    output dram_a_t                    blk_dram_ar,
+    input  logic                       dram_blk_r_valid,
+    input  dram_r_t                    dram_blk_r,
+    output logic                       blk_dram_aw_valid,
+    input  logic                       blk_dram_aw_ready,
+    output dram_a_t                    blk_dram_aw,
+    output logic                       blk_dram_w_valid,
+    input  logic                       blk_dram_w_ready,
+    output dram_w_t                    blk_dram_w,
+    input  logic                       dram_blk_b_valid,
+    input  dram_b_t                    dram_blk_b,
+    output irq_event_t                 blk_csr_irq,
+    output logic                       blk_csr_init_done,
+    output blk_gc_status_t             blk_gc_status,
+    input  logic                       gc_blk_victim_req_valid,
+    output logic                       gc_blk_victim_req_ready,
+    input  victim_kind_e               gc_blk_victim_req,
+    output logic                       blk_gc_victim_valid,
+    output gc_victim_t                 blk_gc_victim,
+    output logic                       blk_gc_zero_valid,
+    output sb_t                        blk_gc_zero,
+    input  logic                       gc_blk_clear_valid,
+    output logic                       gc_blk_clear_ready,
+    input  sb_t                        gc_blk_clear,
+    input  logic                       gc_blk_fence_valid,
+    output logic                       gc_blk_fence_ready,
+    input  sb_t                        gc_blk_fence,
+    output logic                       blk_gc_fence_done_valid,
+    output sb_t                        blk_gc_fence_done,
+    input  logic                       gc_blk_erased_valid,
+    output logic                       gc_blk_erased_ready,
+    input  gc_erased_t                 gc_blk_erased,
+    output epoch_t                     blk_epoch,
+    input  epoch_event_t               xlt_blk_epoch_inc,
+    input  epoch_event_t               gtd_blk_epoch_inc,
+    input  epoch_event_t   [      1:0] cmd_blk_epoch_dec,
+    input  epoch_event_t   [      1:0] mshr_blk_epoch_dec
 );
 
   // GEOMETRY
-  localparam int unsigned DIES = CHANNELS * WAYS;
-  localparam int unsigned PLANE_W = mm_log2(PLANES);
-  localparam int unsigned DIE_W = mm_log2(DIES);
-  localparam int unsigned ENTRIES = SUPERBLOCKS * DIES * PLANES;  // block-table entries
-  localparam int unsigned ENTRIES_PER_BEAT = MM_DRAM_DATA_W / 64;
-  localparam int unsigned BEATS = ENTRIES / ENTRIES_PER_BEAT;
-  localparam int unsigned BEAT_W = (BEATS > 1) ? $clog2(BEATS) : 1;
-  localparam int unsigned BURST_BEATS = 16;
-  localparam int unsigned BURST_W = $clog2(BURST_BEATS);
-  localparam int unsigned LINE_BYTES_W = 5;
+  localparam int unsigned SB_W = (SUPERBLOCKS > 1) ? $clog2(SUPERBLOCKS) : 1;
   localparam int unsigned DELTA_IDS = 8;  // read and write ids 0 to 7 belong to the deltas
   localparam int unsigned FORMAT_ID = 16;  // write id of format bursts
+  localparam int unsigned ERASE_IDS = 24;  // ids from 24 up belong to the erase step
 
-  typedef enum logic [2:0] {
-    FORMAT_IDLE,
-    FORMAT_DRAIN,
-    FORMAT_ADDRESS,
-    FORMAT_DATA,
-    FORMAT_WAIT
-  } format_state_e;
-
-  format_state_e format_state_q;
   logic hold;
   logic sweep_start;
   logic init_done_q;
 
   // SUBUNITS
-  logic delta_sweep_done;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(2 * MM_DELTA_MARGIN + 1);
+  localparam int unsigned OP_COUNT_W = $clog2(8 + 1);
+
   logic delta_quiet;
   logic delta_ar_valid;
   logic delta_ar_ready;
@@ -93,6 +102,8 @@ module mm_blk
   logic delta_w_valid;
   logic delta_w_ready;
   dram_w_t delta_w;
+  logic count_sweep_done;
+  logic count_idle;
   logic pool_sweep_done;
   logic pool_quiet;
   logic pool_empty;
@@ -101,13 +112,84 @@ module mm_blk
   logic pblock_ar_valid;
   logic pblock_ar_ready;
   dram_a_t pblock_ar;
+  logic bucket_quiet;
+  logic erase_quiet;
+  logic erase_ar_valid;
+  logic erase_ar_ready;
+  dram_a_t erase_ar;
+  logic erase_aw_valid;
+  logic erase_aw_ready;
+  dram_a_t erase_aw;
+  logic erase_w_valid;
+  logic erase_w_ready;
+  dram_w_t erase_w;
   logic delta_r_valid;
   logic pblock_r_valid;
+  logic erase_r_valid;
   logic delta_b_valid;
+  logic erase_b_valid;
 
-  assign delta_r_valid  = dram_blk_r_valid && dram_blk_r.id < MM_DRAM_LID_W'(DELTA_IDS);
-  assign pblock_r_valid = dram_blk_r_valid && dram_blk_r.id >= MM_DRAM_LID_W'(DELTA_IDS);
-  assign delta_b_valid  = dram_blk_b_valid && dram_blk_b.id < MM_DRAM_LID_W'(DELTA_IDS);
+  assign delta_r_valid = dram_blk_r_valid && dram_blk_r.id < MM_DRAM_LID_W'(DELTA_IDS);
+  assign pblock_r_valid = dram_blk_r_valid && dram_blk_r.id >= MM_DRAM_LID_W'(DELTA_IDS) &&
+      dram_blk_r.id < MM_DRAM_LID_W'(ERASE_IDS);
+  assign erase_r_valid = dram_blk_r_valid && dram_blk_r.id >= MM_DRAM_LID_W'(ERASE_IDS);
+  assign delta_b_valid = dram_blk_b_valid && dram_blk_b.id < MM_DRAM_LID_W'(DELTA_IDS);
+  assign erase_b_valid = dram_blk_b_valid && dram_blk_b.id >= MM_DRAM_LID_W'(ERASE_IDS);
+
+  // Delta path to the count pipeline
+  logic count_allow;
+  logic count_issue;
+  logic [SB_W-1:0] count_sb;
+  logic count_dec;
+  logic [2:0] count_amount;
+  logic [QUEUE_COUNT_W-1:0] xlt_queued;
+  logic xlt_pop;
+  logic [QUEUE_COUNT_W-1:0] gtd_queued;
+  logic gtd_pop;
+
+  // Erase step against the delta lines
+  logic [OP_COUNT_W-1:0] op_queued;
+  logic op_pop;
+  logic guard_valid;
+  logic [SB_W-1:0] guard_sb;
+  logic guard_lines_busy;
+  logic table_active;
+  logic [3:0] line_reads;
+  logic erase_op_valid;
+  logic erase_op_ready;
+  logic [SB_W-1:0] erase_op_sb;
+  logic erase_op_done;
+  logic [MM_ERASE_W-1:0] erase_op_count;
+  logic release_valid;
+  logic release_ready;
+  logic [SB_W-1:0] release_sb;
+
+  // Closes, victims and bucket events
+  logic close_op_valid;
+  logic close_op_ready;
+  logic [SB_W-1:0] close_op_sb;
+  stream_e close_op_stream;
+  logic [MM_ERASE_W-1:0] close_op_erase;
+  logic pick_hold;
+  logic victim_op_valid;
+  logic victim_op_ready;
+  logic [SB_W-1:0] victim_op_sb;
+  logic victim_op_done;
+  stream_e victim_op_stream;
+  logic [MM_SBCOUNT_W-1:0] victim_op_count;
+  logic [7:0] victim_op_bucket;
+  logic [MM_ERASE_W-1:0] victim_op_erase;
+  logic event_valid;
+  logic event_link;
+  logic [SB_W-1:0] event_sb;
+  logic event_map;
+  logic [7:0] event_from;
+  logic [7:0] event_to;
+  logic [MM_ERASE_W-1:0] event_erase;
+  logic event_afull;
+  logic mark_valid;
+  logic [SB_W-1:0] mark_sb;
+  logic mark_busy;
 
   mm_blk_delta #(
       .CHANNELS       (CHANNELS),
@@ -126,9 +208,23 @@ module mm_blk
       .gtd_blk_delta      (gtd_blk_delta),
       .blk_gtd_delta_afull(blk_gtd_delta_afull),
       .hold               (hold),
-      .sweep_start        (sweep_start),
-      .sweep_done         (delta_sweep_done),
       .quiet              (delta_quiet),
+      .count_allow        (count_allow),
+      .count_issue        (count_issue),
+      .count_sb           (count_sb),
+      .count_dec          (count_dec),
+      .count_amount       (count_amount),
+      .xlt_queued         (xlt_queued),
+      .xlt_pop            (xlt_pop),
+      .gtd_queued         (gtd_queued),
+      .gtd_pop            (gtd_pop),
+      .op_queued          (op_queued),
+      .op_pop             (op_pop),
+      .guard_valid        (guard_valid),
+      .guard_sb           (guard_sb),
+      .guard_lines_busy   (guard_lines_busy),
+      .table_active       (table_active),
+      .line_reads         (line_reads),
       .ar_valid           (delta_ar_valid),
       .ar_ready           (delta_ar_ready),
       .ar                 (delta_ar),
@@ -144,6 +240,103 @@ module mm_blk
       .b                  (dram_blk_b)
   );
 
+  mm_blk_count #(
+      .CHANNELS       (CHANNELS),
+      .WAYS           (WAYS),
+      .PLANES         (PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
+      .SUPERBLOCKS    (SUPERBLOCKS),
+      .QUEUE_COUNT_W  (QUEUE_COUNT_W)
+  ) u_count (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .hold              (hold),
+      .sweep_start       (sweep_start),
+      .sweep_done        (count_sweep_done),
+      .idle              (count_idle),
+      .delta_allow       (count_allow),
+      .delta_issue       (count_issue),
+      .delta_sb          (count_sb),
+      .delta_dec         (count_dec),
+      .delta_amount      (count_amount),
+      .xlt_queued        (xlt_queued),
+      .xlt_pop           (xlt_pop),
+      .gtd_queued        (gtd_queued),
+      .gtd_pop           (gtd_pop),
+      .close_valid       (close_op_valid),
+      .close_ready       (close_op_ready),
+      .close_sb          (close_op_sb),
+      .close_stream      (close_op_stream),
+      .close_erase       (close_op_erase),
+      .pick_hold         (pick_hold),
+      .victim_valid      (victim_op_valid),
+      .victim_ready      (victim_op_ready),
+      .victim_sb         (victim_op_sb),
+      .victim_done       (victim_op_done),
+      .victim_stream     (victim_op_stream),
+      .victim_count      (victim_op_count),
+      .victim_bucket     (victim_op_bucket),
+      .victim_erase      (victim_op_erase),
+      .gc_blk_clear_valid(gc_blk_clear_valid),
+      .gc_blk_clear_ready(gc_blk_clear_ready),
+      .gc_blk_clear      (gc_blk_clear),
+      .erase_valid       (erase_op_valid),
+      .erase_ready       (erase_op_ready),
+      .erase_sb          (erase_op_sb),
+      .erase_done        (erase_op_done),
+      .erase_count       (erase_op_count),
+      .event_valid       (event_valid),
+      .event_link        (event_link),
+      .event_sb          (event_sb),
+      .event_map         (event_map),
+      .event_from        (event_from),
+      .event_to          (event_to),
+      .event_erase       (event_erase),
+      .event_afull       (event_afull),
+      .blk_gc_zero_valid (blk_gc_zero_valid),
+      .blk_gc_zero       (blk_gc_zero)
+  );
+
+  mm_blk_bucket #(
+      .SUPERBLOCKS(SUPERBLOCKS)
+  ) u_bucket (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .hold                   (hold),
+      .swept                  (init_done_q),
+      .sweep_start            (sweep_start),
+      .quiet                  (bucket_quiet),
+      .event_valid            (event_valid),
+      .event_link             (event_link),
+      .event_sb               (event_sb),
+      .event_map              (event_map),
+      .event_from             (event_from),
+      .event_to               (event_to),
+      .event_erase            (event_erase),
+      .event_afull            (event_afull),
+      .count_idle             (count_idle),
+      .pick_hold              (pick_hold),
+      .victim_valid           (victim_op_valid),
+      .victim_ready           (victim_op_ready),
+      .victim_sb              (victim_op_sb),
+      .victim_done            (victim_op_done),
+      .victim_stream          (victim_op_stream),
+      .victim_count           (victim_op_count),
+      .victim_bucket          (victim_op_bucket),
+      .victim_erase           (victim_op_erase),
+      .gc_blk_victim_req_valid(gc_blk_victim_req_valid),
+      .gc_blk_victim_req_ready(gc_blk_victim_req_ready),
+      .gc_blk_victim_req      (gc_blk_victim_req),
+      .blk_gc_victim_valid    (blk_gc_victim_valid),
+      .blk_gc_victim          (blk_gc_victim),
+      .mark_valid             (mark_valid),
+      .mark_sb                (mark_sb),
+      .mark_busy              (mark_busy),
+      .closed_any             (blk_gc_status.closed_any),
+      .closed_min             (blk_gc_status.closed_min),
+      .map_closed             (blk_gc_status.map_closed)
+  );
+
   mm_blk_pool #(
       .SUPERBLOCKS(SUPERBLOCKS)
   ) u_pool (
@@ -157,12 +350,87 @@ module mm_blk
       .blk_alloc_grant      (blk_alloc_grant),
       .alloc_blk_close_valid(alloc_blk_close_valid),
       .alloc_blk_close      (alloc_blk_close),
+      .close_op_valid       (close_op_valid),
+      .close_op_ready       (close_op_ready),
+      .close_op_sb          (close_op_sb),
+      .close_op_stream      (close_op_stream),
+      .close_op_erase       (close_op_erase),
+      .mark_valid           (mark_valid),
+      .mark_sb              (mark_sb),
+      .mark_busy            (mark_busy),
+      .release_valid        (release_valid),
+      .release_ready        (release_ready),
+      .release_sb           (release_sb),
       .free_count           (blk_sched_free_count),
+      .free_any             (blk_gc_status.free_any),
+      .free_max             (blk_gc_status.free_max),
+      .map_reserve_open     (blk_gc_status.map_reserve_open),
       .pool_empty           (pool_empty),
       .hold                 (hold),
       .sweep_start          (sweep_start),
       .sweep_done           (pool_sweep_done),
       .quiet                (pool_quiet)
+  );
+
+  mm_blk_erase #(
+      .CHANNELS   (CHANNELS),
+      .WAYS       (WAYS),
+      .PLANES     (PLANES),
+      .SUPERBLOCKS(SUPERBLOCKS),
+      .ID_BASE    (ERASE_IDS),
+      .OP_COUNT_W (OP_COUNT_W)
+  ) u_erase (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .blk_base           (cfg.blk_base),
+      .hold               (hold),
+      .swept              (init_done_q),
+      .quiet              (erase_quiet),
+      .gc_blk_erased_valid(gc_blk_erased_valid),
+      .gc_blk_erased_ready(gc_blk_erased_ready),
+      .gc_blk_erased      (gc_blk_erased),
+      .erase_valid        (erase_op_valid),
+      .erase_ready        (erase_op_ready),
+      .erase_sb           (erase_op_sb),
+      .erase_done         (erase_op_done),
+      .erase_count        (erase_op_count),
+      .op_queued          (op_queued),
+      .op_pop             (op_pop),
+      .guard_valid        (guard_valid),
+      .guard_sb           (guard_sb),
+      .guard_lines_busy   (guard_lines_busy),
+      .table_active       (table_active),
+      .delta_reads        (line_reads),
+      .release_valid      (release_valid),
+      .release_ready      (release_ready),
+      .release_sb         (release_sb),
+      .ar_valid           (erase_ar_valid),
+      .ar_ready           (erase_ar_ready),
+      .ar                 (erase_ar),
+      .r_valid            (erase_r_valid),
+      .r                  (dram_blk_r),
+      .aw_valid           (erase_aw_valid),
+      .aw_ready           (erase_aw_ready),
+      .aw                 (erase_aw),
+      .w_valid            (erase_w_valid),
+      .w_ready            (erase_w_ready),
+      .w                  (erase_w),
+      .b_valid            (erase_b_valid)
+  );
+
+  mm_blk_epoch u_epoch (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .blk_epoch              (blk_epoch),
+      .xlt_blk_epoch_inc      (xlt_blk_epoch_inc),
+      .gtd_blk_epoch_inc      (gtd_blk_epoch_inc),
+      .cmd_blk_epoch_dec      (cmd_blk_epoch_dec),
+      .mshr_blk_epoch_dec     (mshr_blk_epoch_dec),
+      .gc_blk_fence_valid     (gc_blk_fence_valid),
+      .gc_blk_fence_ready     (gc_blk_fence_ready),
+      .gc_blk_fence           (gc_blk_fence),
+      .blk_gc_fence_done_valid(blk_gc_fence_done_valid),
+      .blk_gc_fence_done      (blk_gc_fence_done)
   );
 
   mm_blk_pblock #(
@@ -194,169 +462,173 @@ module mm_blk
   );
 
   // READ ADDRESS
-  // The chosen source stays selected until its request is taken, so the channel holds steady.
-  logic ar_lock_q;
-  logic ar_pblock_q;
-  logic ar_pblock;
-  logic ar_pblock_last_q;
+  // Round robin over block lookups, delta lines and the erase step. The winner stays selected until
+  // its request is taken, so the channel holds steady.
+  localparam int unsigned AR_SOURCES = 3;
 
-  assign ar_pblock = ar_lock_q ? ar_pblock_q :
-      (pblock_ar_valid && (!delta_ar_valid || !ar_pblock_last_q));
-  assign blk_dram_ar_valid = ar_pblock ? pblock_ar_valid : delta_ar_valid;
-  assign blk_dram_ar = ar_pblock ? pblock_ar : delta_ar;
-  assign pblock_ar_ready = ar_pblock && blk_dram_ar_ready;
-  assign delta_ar_ready = !ar_pblock && blk_dram_ar_ready;
+  logic [AR_SOURCES-1:0] ar_request;
+  logic ar_grant_valid;
+  logic [AR_SOURCES-1:0] ar_grant;
+  logic [1:0] ar_grant_index;
+  logic ar_lock_q;
+  logic [1:0] ar_lock_index_q;
+  logic [1:0] ar_index;
+  logic ar_fire;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [AR_SOURCES-1:0] ar_grant_onehot;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign ar_request = {erase_ar_valid, delta_ar_valid, pblock_ar_valid};
+  assign ar_fire = blk_dram_ar_valid && blk_dram_ar_ready;
+
+  mm_rr_arb #(
+      .REQUESTERS(AR_SOURCES)
+  ) u_ar_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (ar_request),
+      .accept     (ar_fire),
+      .grant_valid(ar_grant_valid),
+      .grant      (ar_grant_onehot),
+      .grant_index(ar_grant_index)
+  );
+
+  assign ar_index = ar_lock_q ? ar_lock_index_q : ar_grant_index;
+  assign blk_dram_ar_valid = ar_lock_q || ar_grant_valid;
+
+  always_comb begin
+    ar_grant = '0;
+    ar_grant[ar_index] = blk_dram_ar_valid;
+    unique case (ar_index)
+      2'd0: blk_dram_ar = pblock_ar;
+      2'd1: blk_dram_ar = delta_ar;
+      default: blk_dram_ar = erase_ar;
+    endcase
+  end
+
+  assign pblock_ar_ready = ar_grant[0] && blk_dram_ar_ready;
+  assign delta_ar_ready  = ar_grant[1] && blk_dram_ar_ready;
+  assign erase_ar_ready  = ar_grant[2] && blk_dram_ar_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_lock_q <= 1'b0;
-      ar_pblock_q <= 1'b0;
-      ar_pblock_last_q <= 1'b0;
+      ar_lock_index_q <= '0;
     end else begin
-      ar_lock_q   <= blk_dram_ar_valid && !blk_dram_ar_ready;
-      ar_pblock_q <= ar_pblock;
-      if (blk_dram_ar_valid && blk_dram_ar_ready) begin
-        ar_pblock_last_q <= ar_pblock;
-      end
+      ar_lock_q <= blk_dram_ar_valid && !blk_dram_ar_ready;
+      ar_lock_index_q <= ar_index;
     end
   end
 
   // FORMAT
-  // The table is written in bursts of sixteen beats, four entries a beat, after the subunits have
-  // gone quiet. Their sweeps run at the same time.
-  logic [BEAT_W-1:0] format_beat_q;
-  logic [BURST_W-1:0] format_burst_beat_q;
-  logic [BURST_W-1:0] format_burst_last_q;
-  logic [BEAT_W:0] format_beats_left;
-  logic [23:0] format_bursts_q;
-  logic [MM_DRAM_ADDR_W-1:0] format_address_q;
-  logic format_aw_fire;
-  logic format_w_fire;
-  logic format_b;
-  logic format_last_beat;
-  logic format_last_burst_beat;
   logic all_quiet;
   logic all_swept;
+  logic format_busy;
+  logic format_owns_write;
+  logic format_aw_valid;
   dram_a_t format_address;
+  logic format_w_valid;
   dram_w_t format_write;
 
-  assign all_quiet = delta_quiet && pool_quiet && pblock_quiet;
-  assign all_swept = delta_sweep_done && pool_sweep_done && pblock_sweep_done;
-  assign hold = format_state_q != FORMAT_IDLE || !init_done_q;
-  assign sweep_start = format_state_q == FORMAT_DRAIN && all_quiet;
-  assign format_aw_fire = format_state_q == FORMAT_ADDRESS && blk_dram_aw_ready;
-  assign format_w_fire = format_state_q == FORMAT_DATA && blk_dram_w_ready;
-  assign format_b = dram_blk_b_valid && dram_blk_b.id == MM_DRAM_LID_W'(FORMAT_ID);
-  assign format_last_beat = format_beat_q == BEAT_W'(BEATS - 1);
-  assign format_last_burst_beat = format_burst_beat_q == format_burst_last_q;
-  assign format_beats_left = (BEAT_W + 1)'(BEATS - 1) - (BEAT_W + 1)'(format_beat_q);
+  assign all_quiet = delta_quiet && pool_quiet && pblock_quiet && bucket_quiet && erase_quiet &&
+      count_idle;
+  assign all_swept = count_sweep_done && pool_sweep_done && pblock_sweep_done;
+  assign hold = format_busy || !init_done_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      format_state_q <= FORMAT_IDLE;
-      format_beat_q <= '0;
-      format_burst_beat_q <= '0;
-      format_burst_last_q <= '0;
-      format_address_q <= '0;
-    end else begin
-      unique case (format_state_q)
-        FORMAT_IDLE: begin
-          if (csr_blk_format && init_done_q) begin
-            format_state_q <= FORMAT_DRAIN;
-          end
-        end
-        FORMAT_DRAIN: begin
-          if (all_quiet) begin
-            format_state_q <= FORMAT_ADDRESS;
-            format_address_q <= cfg.blk_base;
-            format_beat_q <= '0;
-            format_burst_beat_q <= '0;
-            format_burst_last_q <= (BEATS >= BURST_BEATS) ? '1 : BURST_W'(BEATS - 1);
-          end
-        end
-        FORMAT_ADDRESS: begin
-          if (format_aw_fire) begin
-            format_state_q <= FORMAT_DATA;
-          end
-        end
-        FORMAT_DATA: begin
-          if (format_w_fire) begin
-            format_address_q <= format_address_q + (MM_DRAM_ADDR_W'(1) << LINE_BYTES_W);
-            format_burst_beat_q <= format_burst_beat_q + 1'b1;
-            if (!format_last_beat) begin
-              format_beat_q <= format_beat_q + 1'b1;
-            end
-            if (format_last_burst_beat) begin
-              format_burst_beat_q <= '0;
-              if (format_last_beat) begin
-                format_state_q <= FORMAT_WAIT;
-              end else begin
-                format_state_q <= FORMAT_ADDRESS;
-                format_burst_last_q <= (format_beats_left > (BEAT_W + 1)'(BURST_BEATS)) ? '1 :
-                    BURST_W'(format_beats_left - 1'b1);
-              end
-            end
-          end
-        end
-        FORMAT_WAIT: begin
-          if (format_bursts_q == '0 && all_swept) begin
-            format_state_q <= FORMAT_IDLE;
-          end
-        end
-        default: format_state_q <= FORMAT_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      format_bursts_q <= '0;
-    end else if (format_aw_fire != format_b) begin
-      format_bursts_q <= format_aw_fire ? format_bursts_q + 1'b1 : format_bursts_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      blk_csr_format_done <= 1'b0;
-    end else begin
-      blk_csr_format_done <= format_state_q == FORMAT_WAIT && format_bursts_q == '0 && all_swept;
-    end
-  end
-
-  // Fresh entry: physical block = superblock, no spare, switch page 0, good, erase 0, valid 0
-  assign format_address.id   = MM_DRAM_LID_W'(FORMAT_ID);
-  assign format_address.addr = format_address_q;
-  assign format_address.len  = 8'(format_burst_last_q);
-
-  always_comb begin
-    logic [MM_PBLOCK_W-1:0] physical;
-    physical = MM_PBLOCK_W'((32'(format_beat_q) * ENTRIES_PER_BEAT) >> (DIE_W + PLANE_W));
-    for (int e = 0; e < ENTRIES_PER_BEAT; e++) begin
-      format_write.data[e*64+:64] = {11'd0, 16'd0, 3'd0, 8'd0, 13'h1FFF, physical};
-    end
-    format_write.strb = '1;
-    format_write.last = format_last_burst_beat;
-  end
+  mm_blk_format #(
+      .CHANNELS   (CHANNELS),
+      .WAYS       (WAYS),
+      .PLANES     (PLANES),
+      .SUPERBLOCKS(SUPERBLOCKS),
+      .FORMAT_ID  (FORMAT_ID)
+  ) u_format (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .blk_base           (cfg.blk_base),
+      .csr_blk_format     (csr_blk_format),
+      .init_done          (init_done_q),
+      .all_quiet          (all_quiet),
+      .all_swept          (all_swept),
+      .busy               (format_busy),
+      .sweep_start        (sweep_start),
+      .owns_write         (format_owns_write),
+      .blk_csr_format_done(blk_csr_format_done),
+      .aw_valid           (format_aw_valid),
+      .aw_ready           (blk_dram_aw_ready),
+      .aw                 (format_address),
+      .w_valid            (format_w_valid),
+      .w_ready            (blk_dram_w_ready),
+      .w                  (format_write),
+      .b_valid            (dram_blk_b_valid),
+      .b_id               (dram_blk_b.id)
+  );
 
   // WRITE PORT
-  // Format bursts and delta writes never overlap, because a format starts only when the deltas
-  // are quiet.
-  logic format_owns_write;
+  // Format bursts never overlap other writes, because a format starts only when every subunit is
+  // quiet. Delta and erase writes are single beats, and the port stays with one of them until both
+  // its address and its data have gone, so the data follows the address order.
+  logic write_lock_q;
+  logic write_erase_q;
+  logic write_erase;
+  logic write_aw_sent_q;
+  logic write_w_sent_q;
+  logic write_aw_done;
+  logic write_w_done;
+  logic table_aw_valid;
+  logic table_w_valid;
 
-  assign format_owns_write = format_state_q == FORMAT_ADDRESS || format_state_q == FORMAT_DATA;
-  assign blk_dram_aw_valid = format_owns_write ? format_state_q == FORMAT_ADDRESS : delta_aw_valid;
-  assign blk_dram_aw = format_owns_write ? format_address : delta_aw;
-  assign blk_dram_w_valid = format_owns_write ? format_state_q == FORMAT_DATA : delta_w_valid;
-  assign blk_dram_w = format_owns_write ? format_write : delta_w;
-  assign delta_aw_ready = !format_owns_write && blk_dram_aw_ready;
-  assign delta_w_ready = !format_owns_write && blk_dram_w_ready;
+  assign write_erase = write_lock_q ? write_erase_q : erase_aw_valid;
+  assign table_aw_valid = write_erase ? erase_aw_valid : delta_aw_valid;
+  assign table_w_valid = write_erase ? erase_w_valid : delta_w_valid;
+  assign write_aw_done = write_aw_sent_q || (table_aw_valid && blk_dram_aw_ready);
+  assign write_w_done = write_w_sent_q || (table_w_valid && blk_dram_w_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_lock_q <= 1'b0;
+      write_erase_q <= 1'b0;
+      write_aw_sent_q <= 1'b0;
+      write_w_sent_q <= 1'b0;
+    end else if (!format_owns_write) begin
+      if (write_aw_done && write_w_done) begin
+        write_lock_q <= 1'b0;
+        write_aw_sent_q <= 1'b0;
+        write_w_sent_q <= 1'b0;
+      end else if (table_aw_valid || table_w_valid || write_lock_q) begin
+        write_lock_q <= 1'b1;
+        write_erase_q <= write_erase;
+        write_aw_sent_q <= write_aw_done;
+        write_w_sent_q <= write_w_done;
+      end
+    end
+  end
+
+  always_comb begin
+    if (format_owns_write) begin
+      blk_dram_aw_valid = format_aw_valid;
+      blk_dram_aw = format_address;
+      blk_dram_w_valid = format_w_valid;
+      blk_dram_w = format_write;
+    end else begin
+      blk_dram_aw_valid = table_aw_valid && !write_aw_sent_q;
+      blk_dram_aw = write_erase ? erase_aw : delta_aw;
+      blk_dram_w_valid = table_w_valid && !write_w_sent_q;
+      blk_dram_w = write_erase ? erase_w : delta_w;
+    end
+  end
+
+  assign delta_aw_ready = !format_owns_write && !write_erase && blk_dram_aw_ready &&
+      !write_aw_sent_q;
+  assign delta_w_ready = !format_owns_write && !write_erase && blk_dram_w_ready && !write_w_sent_q;
+  assign erase_aw_ready = !format_owns_write && write_erase && blk_dram_aw_ready &&
+      !write_aw_sent_q;
+  assign erase_w_ready = !format_owns_write && write_erase && blk_dram_w_ready && !write_w_sent_q;
 
   // INITIALIZATION
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_done_q <= 1'b0;
-    end else if (all_swept && format_state_q == FORMAT_IDLE) begin
+    end else if (all_swept && !format_busy) begin
       init_done_q <= 1'b1;
     end
   end

@@ -1,4 +1,4 @@
-// Valid-count deltas applied to the superblock counts and to the DRAM block table.
+// Valid-count deltas: input queues, the split into operations, and the block-table lines in DRAM.
 module mm_blk_delta
   import mm_pkg::*;
 #(
@@ -6,7 +6,10 @@ module mm_blk_delta
     parameter int unsigned WAYS = MM_WAYS,
     parameter int unsigned PLANES = MM_PLANES,
     parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
-    parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS
+    parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS,
+    localparam int unsigned SB_W = (SUPERBLOCKS > 1) ? $clog2(SUPERBLOCKS) : 1,
+    localparam int unsigned QUEUE_COUNT_W = $clog2(2 * MM_DELTA_MARGIN + 1),
+    localparam int unsigned OP_COUNT_W = $clog2(8 + 1)
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
@@ -18,9 +21,25 @@ module mm_blk_delta
     input  blk_delta_t                      gtd_blk_delta,
     output logic                            blk_gtd_delta_afull,
     input  logic                            hold,
-    input  logic                            sweep_start,
-    output logic                            sweep_done,
     output logic                            quiet,
+    // Superblock count pipeline
+    input  logic                            count_allow,
+    output logic                            count_issue,
+    output logic       [          SB_W-1:0] count_sb,
+    output logic                            count_dec,
+    output logic       [               2:0] count_amount,
+    output logic       [ QUEUE_COUNT_W-1:0] xlt_queued,
+    output logic                            xlt_pop,
+    output logic       [ QUEUE_COUNT_W-1:0] gtd_queued,
+    output logic                            gtd_pop,
+    // Erase step
+    output logic       [    OP_COUNT_W-1:0] op_queued,
+    output logic                            op_pop,
+    input  logic                            guard_valid,
+    input  logic       [          SB_W-1:0] guard_sb,
+    output logic                            guard_lines_busy,
+    input  logic                            table_active,
+    output logic       [               3:0] line_reads,
     output logic                            ar_valid,
     input  logic                            ar_ready,
     output dram_a_t                         ar,
@@ -44,10 +63,8 @@ module mm_blk_delta
   localparam int unsigned PLANE_W = mm_log2(PLANES);
   localparam int unsigned DIE_W = mm_log2(DIES);
   localparam int unsigned PAGE_W = mm_log2(PAGES_PER_BLOCK);
-  localparam int unsigned SB_W = (SUPERBLOCKS > 1) ? $clog2(SUPERBLOCKS) : 1;
   localparam int unsigned BLOCK_W = SB_W + DIE_W + PLANE_W;
   localparam int unsigned LINE_W = BLOCK_W - 2;
-  localparam int unsigned SB_SLOTS = PAGES_PER_BLOCK * DIES * PLANES * MM_SLOTS_PER_PAGE;
   localparam int unsigned BLOCK_SLOTS = PAGES_PER_BLOCK * MM_SLOTS_PER_PAGE;
 
   // BUFFERING
@@ -55,6 +72,7 @@ module mm_blk_delta
   localparam int unsigned OP_DEPTH = 8;
   localparam int unsigned LINES = 8;  // block-table lines with a read-modify-write in flight
   localparam int unsigned LINE_READS = MM_READS_BLK / 2;  // the other half serves block lookups
+  localparam int unsigned ERASE_READS = 2;  // taken from LINE_READS while an erase rewrites its lines
   localparam int unsigned LINES_W = $clog2(LINES);
   localparam int unsigned BLOCK_COUNT_W = 11;  // valid field, bits 63:53 of an entry
   localparam int unsigned PENDING_W = 13;  // signed sum of merged deltas
@@ -90,49 +108,21 @@ module mm_blk_delta
   // verilator lint_off UNUSEDSIGNAL
   logic xlt_fifo_ready;
   logic gtd_fifo_ready;
-  logic [$clog2(DELTA_DEPTH+1)-1:0] xlt_fifo_count;
-  logic [$clog2(DELTA_DEPTH+1)-1:0] gtd_fifo_count;
+  logic [QUEUE_COUNT_W-1:0] xlt_fifo_count;
+  logic [QUEUE_COUNT_W-1:0] gtd_fifo_count;
   logic op_almost_full;
   logic fetch_almost_full;
   logic [LINES-1:0] hit_onehot;
   logic [LINES-1:0] free_onehot;
   logic [LINES-1:0] write_onehot;
-  logic sb_count_underflow;
-  logic sb_count_overflow;
   logic block_count_bad;
   // verilator lint_on UNUSEDSIGNAL
-
-  // SWEEP
-  logic sweeping_q;
-  logic [SB_W-1:0] sweep_index_q;
-  logic sweep_last;
-
-  assign sweep_last = sweep_index_q == SB_W'(SUPERBLOCKS - 1);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweeping_q <= 1'b1;
-      sweep_index_q <= '0;
-    end else if (sweep_start) begin
-      sweeping_q <= 1'b1;
-      sweep_index_q <= '0;
-    end else if (sweeping_q) begin
-      sweep_index_q <= sweep_index_q + 1'b1;
-      if (sweep_last) begin
-        sweeping_q <= 1'b0;
-      end
-    end
-  end
-
-  assign sweep_done = !sweeping_q;
 
   // INPUT QUEUES
   logic xlt_head_valid;
   blk_delta_t xlt_head;
-  logic xlt_pop;
   logic gtd_head_valid;
   blk_delta_t gtd_head;
-  logic gtd_pop;
 
   mm_fifo #(
       .WIDTH      ($bits(blk_delta_t)),
@@ -188,7 +178,7 @@ module mm_blk_delta
       (gtd_head_valid && (!xlt_head_valid || !last_gtd_q));
   assign head_valid = pick_gtd ? gtd_head_valid : xlt_head_valid;
   assign head = pick_gtd ? gtd_head : xlt_head;
-  assign op_room = op_push_ready && !hold && !sweeping_q;
+  assign op_room = op_push_ready && !hold && count_allow;
   assign op_issue = head_valid && op_room && (head.inc_valid || head.dec_valid);
   assign op_is_dec = second_half_q || !head.inc_valid;
   assign head_done = head_valid && op_room && (op_is_dec || !head.dec_valid);
@@ -213,91 +203,17 @@ module mm_blk_delta
     end
   end
 
-  // SUPERBLOCK COUNT PIPELINE
-  // Read in s0, capture in s1, add and write in s2. The last two writes are forwarded because the
-  // reads of s0 and s1 saw the RAM before them.
-  localparam int unsigned COUNT_W = MM_SBCOUNT_W;
-
-  logic valid_s1;
-  op_t op_s1;
-  logic valid_s2;
-  op_t op_s2;
-  logic [COUNT_W-1:0] count_s2;
-  logic last_write_valid_q;
-  logic [SB_W-1:0] last_write_sb_q;
-  logic [COUNT_W-1:0] last_write_count_q;
-  logic [COUNT_W-1:0] ram_count;
-  logic [COUNT_W-1:0] count_s1;
-  logic [COUNT_W-1:0] new_count_s2;
-  logic [SB_W-1:0] sb_s0;
-  logic [SB_W-1:0] sb_s1;
-  logic [SB_W-1:0] sb_s2;
-
-  assign sb_s0 = op.block[BLOCK_W-1-:SB_W];
-  assign sb_s1 = op_s1.block[BLOCK_W-1-:SB_W];
-  assign sb_s2 = op_s2.block[BLOCK_W-1-:SB_W];
-
-  mm_ram_1r1w #(
-      .DEPTH(SUPERBLOCKS),
-      .WIDTH(COUNT_W)
-  ) u_count_ram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .rd_en  (op_issue),
-      .rd_addr(sb_s0),
-      .rd_data(ram_count),
-      .wr_en  (sweeping_q || valid_s2),
-      .wr_addr(sweeping_q ? sweep_index_q : sb_s2),
-      .wr_data(sweeping_q ? '0 : new_count_s2)
-  );
-
-  always_comb begin
-    if (valid_s2 && sb_s2 == sb_s1) begin
-      count_s1 = new_count_s2;
-    end else if (last_write_valid_q && last_write_sb_q == sb_s1) begin
-      count_s1 = last_write_count_q;
-    end else begin
-      count_s1 = ram_count;
-    end
-  end
-
-  assign new_count_s2 = op_s2.dec ? count_s2 - COUNT_W'(op_s2.count) :
-      count_s2 + COUNT_W'(op_s2.count);
-  assign sb_count_underflow = valid_s2 && op_s2.dec && count_s2 < COUNT_W'(op_s2.count);
-  assign sb_count_overflow = valid_s2 && !op_s2.dec &&
-      (COUNT_W + 1)'(count_s2) + (COUNT_W + 1)'(op_s2.count) > (COUNT_W + 1)'(SB_SLOTS);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s1 <= 1'b0;
-      valid_s2 <= 1'b0;
-      last_write_valid_q <= 1'b0;
-    end else begin
-      valid_s1 <= op_issue;
-      valid_s2 <= valid_s1;
-      last_write_valid_q <= valid_s2;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (op_issue) begin
-      op_s1 <= op;
-    end
-    if (valid_s1) begin
-      op_s2 <= op_s1;
-      count_s2 <= count_s1;
-    end
-    if (valid_s2) begin
-      last_write_sb_q <= sb_s2;
-      last_write_count_q <= new_count_s2;
-    end
-  end
+  assign count_issue = op_issue;
+  assign count_sb = op.block[BLOCK_W-1-:SB_W];
+  assign count_dec = op.dec;
+  assign count_amount = op.count;
+  assign xlt_queued = xlt_fifo_count;
+  assign gtd_queued = gtd_fifo_count;
 
   // BLOCK OPERATION QUEUE
   logic op_head_valid;
   op_t op_head;
-  logic op_pop;
-  logic [$clog2(OP_DEPTH+1)-1:0] op_count;
+  logic [OP_COUNT_W-1:0] op_count;
 
   mm_fifo #(
       .WIDTH($bits(op_t)),
@@ -374,9 +290,28 @@ module mm_blk_delta
     end
   end
 
-  assign head_allocate = op_head_valid && !head_hit && line_free_valid && fetch_ready &&
-      reads_in_flight < (LINES_W + 1)'(LINE_READS);
-  assign op_pop = op_head_valid && (head_hit || head_allocate);
+  // While an erase rewrites its superblock's lines, that superblock's operations wait at the head
+  // and the line reads give up the erase's share.
+  logic head_guarded;
+  logic [LINES_W:0] read_cap;
+
+  assign head_guarded = guard_valid && op_head.block[BLOCK_W-1-:SB_W] == guard_sb;
+  assign read_cap = table_active ? (LINES_W + 1)'(LINE_READS - ERASE_READS) :
+      (LINES_W + 1)'(LINE_READS);
+  assign head_allocate = op_head_valid && !head_guarded && !head_hit && line_free_valid &&
+      fetch_ready && reads_in_flight < read_cap;
+  assign op_pop = op_head_valid && !head_guarded && (head_hit || head_allocate);
+  assign op_queued = op_count;
+  assign line_reads = 4'(reads_in_flight);
+
+  always_comb begin
+    guard_lines_busy = 1'b0;
+    for (int l = 0; l < LINES; l++) begin
+      if (line_valid_q[l] && line_q[l][LINE_W-1-:SB_W] == guard_sb) begin
+        guard_lines_busy = 1'b1;
+      end
+    end
+  end
 
   // Write port choice
   logic [LINES-1:0] write_wait;
@@ -585,7 +520,7 @@ module mm_blk_delta
 
   // STATUS
   always_comb begin
-    quiet = !valid_s1 && !valid_s2 && op_count == '0 && !write_busy_q && fetch_count == '0;
+    quiet = op_count == '0 && !write_busy_q && fetch_count == '0;
     for (int l = 0; l < LINES; l++) begin
       quiet = quiet && !line_valid_q[l];
     end

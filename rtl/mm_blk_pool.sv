@@ -2,35 +2,50 @@
 module mm_blk_pool
   import mm_pkg::*;
 #(
-    parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS
+    parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS,
+    localparam int unsigned SB_W = (SUPERBLOCKS > 1) ? $clog2(SUPERBLOCKS) : 1
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic      [MM_SB_W:0] free_critical,
-    input  logic                  alloc_blk_take_valid,
-    output logic                  alloc_blk_take_ready,
-    input  stream_e               alloc_blk_take,
-    output logic                  blk_alloc_grant_valid,
-    output sb_grant_t             blk_alloc_grant,
-    input  logic                  alloc_blk_close_valid,
-    input  sb_t                   alloc_blk_close,
-    output logic      [MM_SB_W:0] free_count,
-    output logic                  pool_empty,
-    input  logic                  hold,
-    input  logic                  sweep_start,
-    output logic                  sweep_done,
-    output logic                  quiet
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic      [     MM_SB_W:0] free_critical,
+    input  logic                       alloc_blk_take_valid,
+    output logic                       alloc_blk_take_ready,
+    input  stream_e                    alloc_blk_take,
+    output logic                       blk_alloc_grant_valid,
+    output sb_grant_t                  blk_alloc_grant,
+    input  logic                       alloc_blk_close_valid,
+    input  sb_t                        alloc_blk_close,
+    output logic                       close_op_valid,
+    input  logic                       close_op_ready,
+    output logic      [      SB_W-1:0] close_op_sb,
+    output stream_e                    close_op_stream,
+    output logic      [MM_ERASE_W-1:0] close_op_erase,
+    input  logic                       mark_valid,
+    input  logic      [      SB_W-1:0] mark_sb,
+    output logic                       mark_busy,
+    input  logic                       release_valid,
+    output logic                       release_ready,
+    input  logic      [      SB_W-1:0] release_sb,
+    output logic      [     MM_SB_W:0] free_count,
+    output logic                       free_any,
+    output logic      [MM_ERASE_W-1:0] free_max,
+    output logic                       map_reserve_open,
+    output logic                       pool_empty,
+    input  logic                       hold,
+    input  logic                       sweep_start,
+    output logic                       sweep_done,
+    output logic                       quiet
 );
 
-  localparam int unsigned SB_W = (SUPERBLOCKS > 1) ? $clog2(SUPERBLOCKS) : 1;
-  localparam int unsigned BUCKETS = 64;  // erase counts of free superblocks, modulo 64
+
+  localparam int unsigned BUCKETS = 64;  // erase counts of free superblocks
   localparam int unsigned BUCKET_W = $clog2(BUCKETS);
   localparam int unsigned CLOSE_DEPTH = 4;
   localparam int unsigned STREAMS = 4;
 
   typedef logic [SB_W-1:0] index_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     POOL_SWEEP,
     POOL_IDLE,
     POOL_FIND,
@@ -38,7 +53,14 @@ module mm_blk_pool
     POOL_READ,
     POOL_WRITE,
     POOL_CLOSE_READ,
-    POOL_CLOSE_WRITE
+    POOL_CLOSE_WRITE,
+    POOL_CLOSE_SEND,
+    POOL_MARK_READ,
+    POOL_MARK_WRITE,
+    POOL_FREE_READ,
+    POOL_FREE_ADD,
+    POOL_FREE_PLACE,
+    POOL_FREE_WRITE
   } pool_state_e;
 
   // Why the current pop was started
@@ -51,19 +73,12 @@ module mm_blk_pool
   pool_state_e state_q;
   index_t sweep_index_q;
   logic sweep_last;
-
-  // BUCKETS
-  // Each bucket is a linked list through the next-pointer RAM. Free superblocks must span fewer
-  // than 64 erase counts, which wear leveling keeps well inside.
-  logic [BUCKETS-1:0] bucket_nonempty_q;
-  index_t bucket_head_q[BUCKETS];
-  index_t bucket_tail_q[BUCKETS];
-  logic [BUCKET_W-1:0] erase_base_q;  // bucket of the lowest free erase count
   logic [MM_SB_W:0] free_count_q;
 
   logic reserve_valid_q[2];  // 0 GC, 1 map
   index_t reserve_sb_q[2];
   logic [MM_ERASE_W-1:0] reserve_erase_q[2];
+  logic map_reserve_open_q;
 
   logic [STREAMS-1:0] take_pending_q;
   logic [1:0] episode_q;
@@ -74,16 +89,23 @@ module mm_blk_pool
   logic [BUCKET_W-1:0] pop_bucket_q;
   index_t pop_sb_q;
 
+  logic mark_pending_q;
+  index_t mark_sb_q;
+  logic release_pending_q;
+  index_t release_sb_q;
+  logic [MM_ERASE_W-1:0] release_erase_q;
+  logic [BUCKET_W-1:0] release_bucket_q;
+  logic release_base_q;
+
   // Open primitive outputs and checker flags, watched by the bound checker
   // verilator lint_off UNUSEDSIGNAL
   logic close_fifo_ready;
   logic [$clog2(CLOSE_DEPTH+1)-1:0] close_fifo_count;
   logic close_almost_full;
-  logic bucket_any;
-  logic [BUCKETS-1:0] above_onehot;
-  logic [BUCKETS-1:0] wrapped_onehot;
   logic close_not_open;
   logic close_out_of_range;
+  logic mark_not_closed;
+  logic release_not_victim;
   // verilator lint_on UNUSEDSIGNAL
 
   // CLOSE QUEUE
@@ -107,39 +129,59 @@ module mm_blk_pool
       .almost_full(close_almost_full)
   );
 
-  // LOWEST NON-EMPTY BUCKET
-  // Buckets at or above the base come first, then the ones that wrapped around below it
-  logic [BUCKETS-1:0] above_base;
-  logic above_valid;
-  logic [BUCKET_W-1:0] above_index;
-  logic [BUCKET_W-1:0] wrapped_index;
+  // ERASE-COUNT BUCKETS
+  // Host and map streams take from the lowest bucket and the GC stream from the highest.
+  logic wear_clear;
+  logic [BUCKET_W-1:0] place_bucket;
+  logic place_base;
+  logic fill_valid;
+  logic empty_valid;
+  logic head_valid;
+  logic [BUCKET_W-1:0] head_bucket;
+  index_t head_sb;
+  logic tail_valid;
+  logic [BUCKET_W-1:0] tail_bucket;
+  index_t tail_sb;
+  index_t bucket_head[BUCKETS];
+  index_t bucket_tail[BUCKETS];
+  logic [BUCKETS-1:0] bucket_nonempty;
+  logic bucket_any;
   logic [BUCKET_W-1:0] lowest_bucket;
+  logic [BUCKET_W-1:0] highest_bucket;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [MM_ERASE_W-1:0] lowest_erase;
+  // verilator lint_on UNUSEDSIGNAL
 
-  always_comb begin
-    for (int b = 0; b < BUCKETS; b++) begin
-      above_base[b] = bucket_nonempty_q[b] && BUCKET_W'(b) >= erase_base_q;
-    end
-  end
-
-  mm_prio_enc #(
-      .WIDTH(BUCKETS)
-  ) u_above_enc (
-      .request(above_base),
-      .valid  (above_valid),
-      .index  (above_index),
-      .onehot (above_onehot)
+  mm_blk_wear #(
+      .SUPERBLOCKS(SUPERBLOCKS)
+  ) u_wear (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (wear_clear),
+      .place_erase   (release_erase_q),
+      .place_bucket  (place_bucket),
+      .place_base    (place_base),
+      .fill_valid    (fill_valid),
+      .fill_bucket   (state_q == POOL_SWEEP ? '0 : release_bucket_q),
+      .fill_erase    (state_q == POOL_SWEEP ? '0 : release_erase_q),
+      .fill_base     (state_q == POOL_SWEEP || release_base_q),
+      .empty_valid   (empty_valid),
+      .empty_bucket  (pop_bucket_q),
+      .head_valid    (head_valid),
+      .head_bucket   (head_bucket),
+      .head_sb       (head_sb),
+      .tail_valid    (tail_valid),
+      .tail_bucket   (tail_bucket),
+      .tail_sb       (tail_sb),
+      .head          (bucket_head),
+      .tail          (bucket_tail),
+      .nonempty      (bucket_nonempty),
+      .any           (bucket_any),
+      .lowest_bucket (lowest_bucket),
+      .lowest_erase  (lowest_erase),
+      .highest_bucket(highest_bucket),
+      .highest_erase (free_max)
   );
-
-  mm_prio_enc #(
-      .WIDTH(BUCKETS)
-  ) u_wrapped_enc (
-      .request(bucket_nonempty_q),
-      .valid  (bucket_any),
-      .index  (wrapped_index),
-      .onehot (wrapped_onehot)
-  );
-
-  assign lowest_bucket = above_valid ? above_index : wrapped_index;
 
   // TAKES
   logic take_accept;
@@ -152,6 +194,8 @@ module mm_blk_pool
   logic refill_gc;
   logic refill_map;
   logic start_close;
+  logic start_mark;
+  logic start_release;
   logic start_pop;
   logic grant_reserve;
   logic reserve_slot;
@@ -165,9 +209,12 @@ module mm_blk_pool
   assign host_stream = (take_pending_q[STREAM_COLD] &&
       (host_turn_cold_q || !take_pending_q[STREAM_HOT])) ? STREAM_COLD : STREAM_HOT;
 
-  // Priority: closes, reserve refills (GC first), GC and map takes, then host takes
+  // Priority: closes, victim marks, erased superblocks, reserve refills (GC first), GC and map
+  // takes, then host takes
   always_comb begin
     start_close = 1'b0;
+    start_mark = 1'b0;
+    start_release = 1'b0;
     refill_gc = 1'b0;
     refill_map = 1'b0;
     serve_gc = 1'b0;
@@ -176,6 +223,10 @@ module mm_blk_pool
     if (state_q == POOL_IDLE) begin
       if (close_valid) begin
         start_close = 1'b1;
+      end else if (mark_pending_q) begin
+        start_mark = 1'b1;
+      end else if (release_pending_q) begin
+        start_release = 1'b1;
       end else if (!reserve_valid_q[0] && pool_available) begin
         refill_gc = 1'b1;
       end else if (!reserve_valid_q[1] && pool_available) begin
@@ -207,6 +258,9 @@ module mm_blk_pool
   index_t next_addr;
   index_t next_wr_data;
   index_t next_rd_data;
+  stream_e close_stream_q;
+  logic [MM_ERASE_W-1:0] close_erase_q;
+  index_t close_sb_q;
 
   mm_ram_1p #(
       .DEPTH(SUPERBLOCKS),
@@ -296,6 +350,34 @@ module mm_blk_pool
             erase: info_rd_data.erase
         };
       end
+      POOL_MARK_READ: begin
+        info_en   = 1'b1;
+        info_addr = mark_sb_q;
+      end
+      POOL_MARK_WRITE: begin
+        info_en = 1'b1;
+        info_we = 1'b1;
+        info_addr = mark_sb_q;
+        info_wr_data = '{
+            state: SB_VICTIM,
+            stream: info_rd_data.stream,
+            erase: info_rd_data.erase
+        };
+      end
+      POOL_FREE_READ: begin
+        info_en   = 1'b1;
+        info_addr = release_sb_q;
+      end
+      POOL_FREE_WRITE: begin
+        info_en = 1'b1;
+        info_we = 1'b1;
+        info_addr = release_sb_q;
+        info_wr_data = '{state: SB_FREE, stream: STREAM_HOT, erase: release_erase_q};
+        next_en = bucket_nonempty[release_bucket_q];
+        next_we = 1'b1;
+        next_addr = bucket_tail[release_bucket_q];
+        next_wr_data = release_sb_q;
+      end
       default: ;
     endcase
   end
@@ -303,6 +385,8 @@ module mm_blk_pool
   assign close_pop = state_q == POOL_CLOSE_WRITE;
   assign close_out_of_range = close_valid && 32'(close_sb) >= SUPERBLOCKS;
   assign close_not_open = state_q == POOL_CLOSE_WRITE && info_rd_data.state != SB_OPEN;
+  assign mark_not_closed = state_q == POOL_MARK_WRITE && info_rd_data.state != SB_CLOSED;
+  assign release_not_victim = state_q == POOL_FREE_ADD && info_rd_data.state != SB_VICTIM;
 
   // CONTROL
   assign sweep_last = sweep_index_q == index_t'(SUPERBLOCKS - 1);
@@ -328,6 +412,10 @@ module mm_blk_pool
         POOL_IDLE: begin
           if (start_close) begin
             state_q <= POOL_CLOSE_READ;
+          end else if (start_mark) begin
+            state_q <= POOL_MARK_READ;
+          end else if (start_release) begin
+            state_q <= POOL_FREE_READ;
           end else if (start_pop) begin
             state_q <= POOL_FIND;
             if (refill_gc) begin
@@ -347,7 +435,18 @@ module mm_blk_pool
         POOL_READ: state_q <= POOL_WRITE;
         POOL_WRITE: state_q <= POOL_IDLE;
         POOL_CLOSE_READ: state_q <= POOL_CLOSE_WRITE;
-        POOL_CLOSE_WRITE: state_q <= POOL_IDLE;
+        POOL_CLOSE_WRITE: state_q <= POOL_CLOSE_SEND;
+        POOL_CLOSE_SEND: begin
+          if (close_op_ready) begin
+            state_q <= POOL_IDLE;
+          end
+        end
+        POOL_MARK_READ: state_q <= POOL_MARK_WRITE;
+        POOL_MARK_WRITE: state_q <= POOL_IDLE;
+        POOL_FREE_READ: state_q <= POOL_FREE_ADD;
+        POOL_FREE_ADD: state_q <= POOL_FREE_PLACE;
+        POOL_FREE_PLACE: state_q <= POOL_FREE_WRITE;
+        POOL_FREE_WRITE: state_q <= POOL_IDLE;
         default: state_q <= POOL_IDLE;
       endcase
     end
@@ -356,38 +455,108 @@ module mm_blk_pool
   // The bucket search and the head read take a cycle each
   always_ff @(posedge clk) begin
     if (state_q == POOL_FIND) begin
-      pop_bucket_q <= lowest_bucket;
+      pop_bucket_q <= (pop_stream_q == STREAM_GC) ? highest_bucket : lowest_bucket;
     end
     if (state_q == POOL_HEAD) begin
-      pop_sb_q <= bucket_head_q[pop_bucket_q];
+      pop_sb_q <= bucket_head[pop_bucket_q];
+    end
+    if (state_q == POOL_CLOSE_WRITE) begin
+      close_stream_q <= info_rd_data.stream;
+      close_erase_q <= info_rd_data.erase;
+      close_sb_q <= index_t'(close_sb);
     end
   end
 
-  // Buckets, base and free count
+  // Close forwarded to the count pipeline, which links the superblock into its buckets
+  assign close_op_valid  = state_q == POOL_CLOSE_SEND;
+  assign close_op_sb     = close_sb_q;
+  assign close_op_stream = close_stream_q;
+  assign close_op_erase  = close_erase_q;
+
+  // Victim marks and erased superblocks, one of each held until the state machine takes it
+  assign mark_busy       = mark_pending_q;
+  assign release_ready   = !release_pending_q && state_q != POOL_SWEEP;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bucket_nonempty_q <= '0;
-      erase_base_q <= '0;
-      free_count_q <= '0;
-    end else if (state_q == POOL_SWEEP && !sweep_start) begin
-      bucket_nonempty_q <= BUCKETS'(1);
-      erase_base_q <= '0;
-      free_count_q <= (MM_SB_W + 1)'(SUPERBLOCKS);
-    end else if (state_q == POOL_WRITE) begin
-      free_count_q <= free_count_q - 1'b1;
-      erase_base_q <= info_rd_data.erase[BUCKET_W-1:0];
-      if (pop_sb_q == bucket_tail_q[pop_bucket_q]) begin
-        bucket_nonempty_q[pop_bucket_q] <= 1'b0;
+      mark_pending_q <= 1'b0;
+      release_pending_q <= 1'b0;
+    end else if (sweep_start) begin
+      mark_pending_q <= 1'b0;
+      release_pending_q <= 1'b0;
+    end else begin
+      if (mark_valid) begin
+        mark_pending_q <= 1'b1;
+      end else if (state_q == POOL_MARK_WRITE) begin
+        mark_pending_q <= 1'b0;
+      end
+      if (release_valid && release_ready) begin
+        release_pending_q <= 1'b1;
+      end else if (state_q == POOL_FREE_WRITE) begin
+        release_pending_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
+    if (mark_valid) begin
+      mark_sb_q <= index_t'(mark_sb);
+    end
+    if (release_valid && release_ready) begin
+      release_sb_q <= index_t'(release_sb);
+    end
+    if (state_q == POOL_FREE_ADD) begin
+      release_erase_q <= info_rd_data.erase + 1'b1;
+    end
+    if (state_q == POOL_FREE_PLACE) begin
+      release_bucket_q <= place_bucket;
+      release_base_q   <= place_base;
+    end
+  end
+
+  // List updates
+  // A pop moves the head on, and an erased superblock goes in at the tail of its bucket.
+  logic pop_last;
+
+  assign pop_last = pop_sb_q == bucket_tail[pop_bucket_q];
+  assign wear_clear = state_q == POOL_SWEEP;
+  assign fill_valid = (state_q == POOL_SWEEP && sweep_last) || state_q == POOL_FREE_WRITE;
+  assign empty_valid = state_q == POOL_WRITE && pop_last;
+
+  always_comb begin
+    head_valid  = 1'b0;
+    head_bucket = '0;
+    head_sb     = '0;
+    tail_valid  = 1'b0;
+    tail_bucket = '0;
+    tail_sb     = '0;
     if (state_q == POOL_SWEEP) begin
-      bucket_head_q[0] <= '0;
-      bucket_tail_q[0] <= index_t'(SUPERBLOCKS - 1);
+      head_valid = 1'b1;
+      tail_valid = 1'b1;
+      tail_sb    = index_t'(SUPERBLOCKS - 1);
     end else if (state_q == POOL_WRITE) begin
-      bucket_head_q[pop_bucket_q] <= next_rd_data;
+      head_valid  = 1'b1;
+      head_bucket = pop_bucket_q;
+      head_sb     = next_rd_data;
+    end else if (state_q == POOL_FREE_WRITE) begin
+      head_valid  = !bucket_nonempty[release_bucket_q];
+      head_bucket = release_bucket_q;
+      head_sb     = release_sb_q;
+      tail_valid  = 1'b1;
+      tail_bucket = release_bucket_q;
+      tail_sb     = release_sb_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_count_q <= '0;
+    end else if (state_q == POOL_SWEEP && !sweep_start) begin
+      free_count_q <= (MM_SB_W + 1)'(SUPERBLOCKS);
+    end else if (state_q == POOL_WRITE) begin
+      free_count_q <= free_count_q - 1'b1;
+    end else if (state_q == POOL_FREE_WRITE) begin
+      free_count_q <= free_count_q + 1'b1;
     end
   end
 
@@ -396,9 +565,11 @@ module mm_blk_pool
     if (!rst_n) begin
       reserve_valid_q[0] <= 1'b0;
       reserve_valid_q[1] <= 1'b0;
+      map_reserve_open_q <= 1'b0;
     end else if (sweep_start || state_q == POOL_SWEEP) begin
       reserve_valid_q[0] <= 1'b0;
       reserve_valid_q[1] <= 1'b0;
+      map_reserve_open_q <= 1'b0;
     end else begin
       if (state_q == POOL_WRITE && pop_reason_q == POP_GC_RESERVE) begin
         reserve_valid_q[0] <= 1'b1;
@@ -407,8 +578,10 @@ module mm_blk_pool
       end
       if (state_q == POOL_WRITE && pop_reason_q == POP_MAP_RESERVE) begin
         reserve_valid_q[1] <= 1'b1;
+        map_reserve_open_q <= 1'b0;
       end else if (grant_reserve && serve_map) begin
         reserve_valid_q[1] <= 1'b0;
+        map_reserve_open_q <= 1'b1;
       end
     end
   end
@@ -491,7 +664,9 @@ module mm_blk_pool
 
   // STATUS
   assign free_count = free_count_q;
+  assign free_any = bucket_any;
+  assign map_reserve_open = map_reserve_open_q;
   assign sweep_done = state_q != POOL_SWEEP && reserve_valid_q[0] && reserve_valid_q[1];
-  assign quiet = state_q == POOL_IDLE && !close_valid;
+  assign quiet = state_q == POOL_IDLE && !close_valid && !mark_pending_q && !release_pending_q;
 
 endmodule
