@@ -448,6 +448,58 @@ unlinks it and marks the superblock VICTIM. Closed data superblocks are also
 linked into erase-count buckets (64, modulo 64 above the lowest), which give
 the lowest erase count among them and the wear-leveling victim.
 
+Inside mm_blk one in-order pipeline owns the valid count and the tracking state
+of every superblock (closed or victim, stream, erase count). Deltas, closes,
+victim marks, clears and the count reset of an erase all pass through it, so
+they take effect in one order. The bucket lists are kept by a sequencer behind a
+small event queue:
+
+- A close links the superblock at the tail of its valid-count bucket, and for a
+  data superblock also at the tail of its erase-count bucket.
+- A change of a closed superblock that crosses a bucket boundary queues a move.
+  Moves are rare (one per bucket width of changes), so the sequencer spends a
+  few cycles on each. The pipeline stops taking deltas while the event queue is
+  almost full, and the delta FIFOs then fill and raise their almost-full.
+- A victim request holds every pipeline input except the victim mark. Once the
+  pipeline and the event queue are empty, the sequencer reads the head of the
+  lowest bucket and sends the mark through the pipeline. The mark returns the
+  count of that moment, so every later decrement is counted after it and the
+  zero report matches the count that mm_gc was given. The sequencer then
+  unlinks the superblock from both its lists and answers. A victim request
+  stalls deltas for about fifteen cycles.
+- A clear records how many deltas sit in each input FIFO when it is accepted
+  and enters the pipeline once those have been issued, ahead of later deltas.
+- mm_blk reports zero when a decrement or a clear takes a VICTIM count from
+  nonzero to zero. A victim picked with a count of zero gets no zero report.
+
+The bucket shift is the base-2 logarithm of the slots of a superblock minus 8,
+and a count beyond bucket 255 is clamped into it. At the default geometry a
+full superblock is in bucket 255. At reduced geometries the summary takes a
+larger share, so a full superblock lands one or two buckets lower.
+
+The free pool and the closed data superblocks use the same erase-count bucket
+scheme. Bucket b holds the counts at offset b minus the base bucket, modulo 64,
+and the base is the bucket of the lowest count. A count below the lowest moves
+the base down when the highest bucket still fits within 64 of it. When the
+counts span more than 64, they are clamped: a count too high for the window goes
+into the top bucket and one too low into the base bucket. The lists stay sound,
+picks are then exact only to within those two buckets, and the reported lowest
+and highest counts become bounds (each bucket keeps the lowest and highest count
+linked into it since it was last empty). We chose clamping over wider buckets
+because wear leveling keeps the spread near ``WEAR_THRESHOLD``, and at the
+reset value of 64 only the extremes are affected.
+
+The erase step runs in this order. The count reset (count zero, erase count plus
+one, tracking cleared) passes through the pipeline. The step then waits until
+every block-table operation queued before that reset has reached the delta line
+table and no line of the superblock is held there. It rewrites every
+block-table entry of the superblock with read-modify-write (erase count into
+52:37, zero into 63:53, other fields kept), with two of the four delta line
+reads lent to it while it runs. A delta of the same superblock waits at the head
+of the operation queue until the last write is acknowledged. Last, the
+superblock goes into the free pool with its new erase count, and a reserve that
+is empty is refilled from the pool before any take, GC first.
+
 A superblock is closed, and so becomes a candidate, only after every slot
 allocated into it has finished its compare-and-swap. mm_alloc sends the close
 after the last swap of the superblock has returned, not when its summary is
@@ -500,6 +552,13 @@ that one has drained. The fence is met when the recorded epoch is no longer
 current and every epoch other than the current one has drained. Lookups and
 reads of mm_gc are not counted, because mm_gc reads only its own victim and
 erases it after its own reads.
+
+An increment must reach mm_blk within two cycles of the cycle in which its
+epoch was read from ``blk_epoch``. mm_blk registers the events, and judges an
+epoch drained only four cycles after it stopped being current, so a late
+increment of the old epoch is still seen. Each counter is 12 bits wide, and all
+six event lanes (two increments, four decrements) may pulse in one cycle. One
+fence is handled at a time.
 
 The map stream reclaims its own space (DR-06). When mm_blk reports that the map
 stream has opened its reserve and at least ``MAP_VICTIM_MIN`` map superblocks

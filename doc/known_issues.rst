@@ -19,6 +19,8 @@ Not built
        erase, location epochs of rule 6)
      - Second release. Until then the drive fills and host writes wait with the
        pool-empty interrupt raised. The epoch field is carried but always 0.
+       The mm_blk side (buckets, victims, clears, fences, epochs and the erase
+       step) is built and runs in the ``gtd_blk`` bench only.
    * - Failure handling (program fail and erase fail with retire and replay,
        uncorrectable GC reads)
      - Third release. A program or erase fail is only counted and raised as an
@@ -68,8 +70,24 @@ Weaknesses
      - The placement of a map page in the cache is internal, so the end-of-test
        audit reads entries back through the command port instead of reading the
        cache image.
-   * - Lowest-erase-count choice in mm_blk
-     - Untested, because every erase count is 0 until erases exist.
+   * - Erase-count buckets of mm_blk
+     - Free and closed data superblocks whose erase counts span more than 64
+       are clamped into the lowest or highest bucket. Picks are then exact only
+       to within those buckets, and ``free_max`` and ``closed_min`` become
+       bounds. ``gtd_blk`` exercises spreads of a few counts only.
+   * - Failed erase
+     - ``gc_blk_erased.fail`` is ignored, and the superblock goes back to the
+       pool as good. Retiring or sparing it comes with the third release.
+   * - Block-table rewrite of an erase
+     - It runs one superblock at a time with two DRAM reads, about 128 line
+       read-modify-writes at the default geometry, and holds only changes of
+       that superblock. A remap that software writes into the block table
+       while the rewrite runs could be overwritten, because the rewrite keeps
+       the fields it read.
+   * - mm_top and the GC ports of mm_blk
+     - mm_top does not yet connect the new mm_blk ports (GC, fences, epochs),
+       so the ``top`` builds lint with missing pins until the GC units are
+       wired in.
    * - mm_gtd write-back completion
      - ``gtd_mshr_wb_done`` is sent when the on-chip copy is updated, before the
        DRAM write is acknowledged. Lookups are correct, but a later reader of
