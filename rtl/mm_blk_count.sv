@@ -24,8 +24,10 @@ module mm_blk_count
     input  logic    [              2:0] delta_amount,
     input  logic    [QUEUE_COUNT_W-1:0] xlt_queued,
     input  logic                        xlt_pop,
+    input  logic                        xlt_push,
     input  logic    [QUEUE_COUNT_W-1:0] gtd_queued,
     input  logic                        gtd_pop,
+    input  logic                        gtd_push,
     // Closes forwarded by the pool
     input  logic                        close_valid,
     output logic                        close_ready,
@@ -140,8 +142,8 @@ module mm_blk_count
   assign sweep_done = !sweeping_q;
 
   // CLEAR ORDER
-  // A clear waits until every delta that sat in the input queues when it was accepted has been
-  // issued, then goes ahead of the deltas behind them.
+  // A clear waits until every delta that sat in the input queues when it was accepted, or arrived
+  // in that cycle, has been issued, then goes ahead of the deltas behind them.
   logic clear_pending_q;
   logic [SB_W-1:0] clear_sb_q;
   logic [QUEUE_COUNT_W-1:0] xlt_left_q;
@@ -164,8 +166,8 @@ module mm_blk_count
       clear_pending_q <= 1'b0;
     end else if (clear_accept) begin
       clear_pending_q <= 1'b1;
-      xlt_left_q <= xlt_queued - QUEUE_COUNT_W'(xlt_pop);
-      gtd_left_q <= gtd_queued - QUEUE_COUNT_W'(gtd_pop);
+      xlt_left_q <= xlt_queued - QUEUE_COUNT_W'(xlt_pop) + QUEUE_COUNT_W'(xlt_push);
+      gtd_left_q <= gtd_queued - QUEUE_COUNT_W'(gtd_pop) + QUEUE_COUNT_W'(gtd_push);
     end else begin
       if (clear_pending_q && clear_issue) begin
         clear_pending_q <= 1'b0;
