@@ -37,8 +37,6 @@ bind mm_blk_delta mm_blk_delta_chk #(
     .xlt_fifo_ready     (xlt_fifo_ready),
     .gtd_blk_delta_valid(gtd_blk_delta_valid),
     .gtd_fifo_ready     (gtd_fifo_ready),
-    .sb_count_underflow (sb_count_underflow),
-    .sb_count_overflow  (sb_count_overflow),
     .block_count_bad    (block_count_bad),
     .line_valid         (line_valid_q),
     .line               (line_q),
@@ -46,7 +44,8 @@ bind mm_blk_delta mm_blk_delta_chk #(
     .r_line             (r_line),
     .r_id               (r.id),
     .b_line             (b_line),
-    .b_id               (b.id)
+    .b_id               (b.id),
+    .guard_violation    (op_pop && guard_valid && op_head.block[BLOCK_W-1-:SB_W] == guard_sb)
 );
 
 bind mm_blk_pool mm_blk_pool_chk u_mm_blk_pool_chk (
@@ -56,6 +55,8 @@ bind mm_blk_pool mm_blk_pool_chk u_mm_blk_pool_chk (
     .close_fifo_ready     (close_fifo_ready),
     .close_not_open       (close_not_open),
     .close_out_of_range   (close_out_of_range),
+    .mark_not_closed      (mark_not_closed),
+    .release_not_victim   (release_not_victim),
     .grant_fire           (grant_fire),
     .grant_stream         (grant_stream),
     .take_pending         (take_pending_q),
@@ -74,4 +75,61 @@ bind mm_blk_pblock mm_blk_pblock_chk u_mm_blk_pblock_chk (
     .fetch_ready        (fetch_ready),
     .fast_response      (fast_s1),
     .dram_response      (dram_out)
+);
+
+bind mm_blk_count mm_blk_count_chk u_mm_blk_count_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .count_underflow   (count_underflow),
+    .count_overflow    (count_overflow),
+    .close_not_free    (close_not_free),
+    .victim_not_closed (victim_not_closed),
+    .erase_not_victim  (erase_not_victim),
+    .clear_out_of_range(clear_out_of_range),
+    .held_issue        (issue && pick_hold && op.kind != OP_VICTIM)
+);
+
+bind mm_blk_bucket mm_blk_bucket_chk #(
+    .SUPERBLOCKS(SUPERBLOCKS),
+    .SB_W       (SB_W)
+) u_mm_blk_bucket_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .sweep_start        (sweep_start),
+    .event_valid        (event_valid),
+    .event_fifo_ready   (event_fifo_ready),
+    .unlink_not_member  (unlink_not_member),
+    .victim_req_valid   (gc_blk_victim_req_valid),
+    .victim_req_ready   (gc_blk_victim_req_ready),
+    .victim_req         (gc_blk_victim_req),
+    .victim_answer      (blk_gc_victim_valid),
+    .unlink_write       (state_q == BUCKET_UNLINK_WRITE),
+    .link_write         (state_q == BUCKET_LINK_WRITE),
+    .erase_unlink_write (state_q == BUCKET_ERASE_WRITE),
+    .erase_link         (state_q == BUCKET_LINK_WRITE && link_q && !map_q),
+    .sb                 (sb_q),
+    .map                (map_q),
+    .from               (from_q),
+    .to                 (to_q),
+    .unlink_head        (unlink_head),
+    .unlink_tail        (unlink_tail),
+    .unlink_prev        (unlink_prev),
+    .unlink_next        (unlink_next),
+    .link_nonempty      (link_nonempty),
+    .link_tail          (ends_rd_data.tail),
+    .erase_link_bucket  (erase_bucket_q),
+    .erase_unlink_bucket(erase_prev_rd_data.bucket),
+    .valid_nonempty     (valid_nonempty_q)
+);
+
+bind mm_blk_epoch mm_blk_epoch_chk u_mm_blk_epoch_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .underflow   (underflow),
+    .overflow    (overflow),
+    .fence_valid (gc_blk_fence_valid),
+    .fence_ready (gc_blk_fence_ready),
+    .fence       (gc_blk_fence),
+    .fence_active(fence_active_q),
+    .fence_done  (blk_gc_fence_done_valid)
 );

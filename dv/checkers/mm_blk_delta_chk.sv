@@ -9,8 +9,6 @@ module mm_blk_delta_chk #(
     input logic              xlt_fifo_ready,
     input logic              gtd_blk_delta_valid,
     input logic              gtd_fifo_ready,
-    input logic              sb_count_underflow,
-    input logic              sb_count_overflow,
     input logic              block_count_bad,
     input logic              line_valid         [LINES],
     input logic [LINE_W-1:0] line               [LINES],
@@ -18,7 +16,8 @@ module mm_blk_delta_chk #(
     input logic              r_line,
     input logic [       6:0] r_id,
     input logic              b_line,
-    input logic [       6:0] b_id
+    input logic [       6:0] b_id,
+    input logic              guard_violation
 );
 
   localparam int unsigned LINES_W = $clog2(LINES);
@@ -33,11 +32,8 @@ module mm_blk_delta_chk #(
   else $error("directory delta arrived with its queue full");
 
   // COUNT RANGES
-  assert property (@(posedge clk) disable iff (!rst_n) !sb_count_underflow)
-  else $error("superblock valid count below zero");
-
-  assert property (@(posedge clk) disable iff (!rst_n) !sb_count_overflow)
-  else $error("superblock valid count above its slot count");
+  assert property (@(posedge clk) disable iff (!rst_n) !guard_violation)
+  else $error("block-table change of a superblock whose erase rewrites its lines");
 
   assert property (@(posedge clk) disable iff (!rst_n) !block_count_bad)
   else $error("block valid count outside zero to its slot count");

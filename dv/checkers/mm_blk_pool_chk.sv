@@ -8,6 +8,8 @@ module mm_blk_pool_chk
     input logic                close_fifo_ready,
     input logic                close_not_open,
     input logic                close_out_of_range,
+    input logic                mark_not_closed,
+    input logic                release_not_victim,
     input logic                grant_fire,
     input stream_e             grant_stream,
     input logic    [      3:0] take_pending,
@@ -25,6 +27,12 @@ module mm_blk_pool_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) !close_out_of_range)
   else $error("close of a superblock beyond the table");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !mark_not_closed)
+  else $error("victim state written over a superblock that was not closed");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !release_not_victim)
+  else $error("erased superblock returned to the pool while not a victim");
 
   assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> take_pending[grant_stream])
   else $error("grant for a stream with no take pending");
