@@ -45,7 +45,8 @@ Benches
        pages, random traffic at the small and default cache sizes.
    * - ``gtd_blk``
      - mm_gtd with mm_blk: directory lookups and updates, format, valid counts,
-       free pool, reserves and remapping.
+       free pool, reserves and remapping, and the GC side of mm_blk (buckets,
+       victims, zero reports, clears, fences, epochs, erase step).
    * - ``alloc``
      - mm_alloc: program packing, summaries, padding, compare-and-swap and
        release order.
@@ -423,6 +424,58 @@ median, with at least 200 misses in flight.
   not yet answered whose latency ends above twice the miss-free median. The
   figure is the peak over the run. The test also prints the number of whole-page
   map reads the flash model served during the run.
+
+Block unit GC tests
+===================
+
+The GC tests of ``dv/gtd_blk`` drive the GC, fence and epoch ports of mm_blk
+from the harness. The harness keeps its own model of every superblock (stream,
+live slots, valid count, erase count, state) and of the free pool and reserves
+as erase-count multisets, and predicts each answer from it. Takes, deltas and
+closes go through the ordinary ports. Block lookups, directory lookups, epoch
+traffic and changing DRAM backpressure run alongside.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it checks
+   * - ``gc_small``, ``gc_two_planes``
+     - Rounds of: open superblocks of random streams, write up to 96 slots,
+       close, pick a data, map or cold victim, empty it with decrements mixed
+       with decrements of other closed superblocks, sometimes send a clear
+       behind queued decrements, fence, erase. With the delta path quiet, the
+       victim must be in the lowest non-empty bucket of its kind with the
+       model's count, and the cold victim must have the lowest erase count.
+       Half the picks run with decrements flowing, where the reported count
+       must not be below the model. Every victim gets exactly one zero report
+       (none if it was empty when picked), each take must get the erase count
+       the model predicts (GC the highest, host and map the lowest), and each
+       erased superblock must show its new erase count and a zero valid count
+       in every block-table entry with its other fields kept. The test fails
+       unless it saw relinks, concurrent picks, a zero report caused by a clear
+       and takes that chose between different erase counts.
+   * - ``gc_fence_small``
+     - A read counted before the fence is held for 3,000 cycles, and the fence
+       must not be met meanwhile. Once the read retires the fence must be met.
+       Then twelve fences under random epoch traffic. At every fence done, no
+       read of an epoch other than the current one, and none counted before the
+       fence, may be outstanding.
+   * - ``gc_reserve_small``, ``gc_reserve_two_planes``
+     - The pool and both reserves are used up by GC and map takes. The first
+       erased superblock refills the GC reserve, the second the map reserve,
+       and only the third reaches the pool. GC and map takes then get them.
+   * - ``gc_reset_small``
+     - Reset at a random cycle in the middle of GC rounds, then format and
+       further rounds with the full state check.
+
+The bound checkers (``mm_blk_bucket_chk``, ``mm_blk_count_chk``,
+``mm_blk_epoch_chk``) keep a shadow of every list membership. They flag a
+superblock linked into a second list, an unlink from a list it is not in, a
+neighbour pointer that leaves its list, a non-empty flag that disagrees with the
+membership, any count operation other than the victim mark during a pick, a
+valid count outside its range, and an epoch counter that underflows.
 
 Design-review findings
 ======================

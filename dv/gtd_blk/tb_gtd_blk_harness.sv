@@ -97,6 +97,30 @@ module tb_gtd_blk_harness
   logic blk_csr_format_done;
   irq_event_t blk_csr_irq;
   logic blk_csr_init_done;
+  blk_gc_status_t blk_gc_status;
+  logic gc_blk_victim_req_valid;
+  logic gc_blk_victim_req_ready;
+  victim_kind_e gc_blk_victim_req;
+  logic blk_gc_victim_valid;
+  gc_victim_t blk_gc_victim;
+  logic blk_gc_zero_valid;
+  sb_t blk_gc_zero;
+  logic gc_blk_clear_valid;
+  logic gc_blk_clear_ready;
+  sb_t gc_blk_clear;
+  logic gc_blk_fence_valid;
+  logic gc_blk_fence_ready;
+  sb_t gc_blk_fence;
+  logic blk_gc_fence_done_valid;
+  sb_t blk_gc_fence_done;
+  logic gc_blk_erased_valid;
+  logic gc_blk_erased_ready;
+  gc_erased_t gc_blk_erased;
+  epoch_t blk_epoch;
+  epoch_event_t model_xlt_epoch_inc;
+  epoch_event_t model_gtd_epoch_inc;
+  epoch_event_t [1:0] model_cmd_epoch_dec;
+  epoch_event_t [1:0] model_mshr_epoch_dec;
 
   logic gtd_dram_ar_valid;
   logic gtd_dram_ar_ready;
@@ -222,7 +246,31 @@ module tb_gtd_blk_harness
       .dram_blk_b_valid          (dram_blk_b_valid),
       .dram_blk_b                (dram_blk_b),
       .blk_csr_irq               (blk_csr_irq),
-      .blk_csr_init_done         (blk_csr_init_done)
+      .blk_csr_init_done         (blk_csr_init_done),
+      .blk_gc_status             (blk_gc_status),
+      .gc_blk_victim_req_valid   (gc_blk_victim_req_valid),
+      .gc_blk_victim_req_ready   (gc_blk_victim_req_ready),
+      .gc_blk_victim_req         (gc_blk_victim_req),
+      .blk_gc_victim_valid       (blk_gc_victim_valid),
+      .blk_gc_victim             (blk_gc_victim),
+      .blk_gc_zero_valid         (blk_gc_zero_valid),
+      .blk_gc_zero               (blk_gc_zero),
+      .gc_blk_clear_valid        (gc_blk_clear_valid),
+      .gc_blk_clear_ready        (gc_blk_clear_ready),
+      .gc_blk_clear              (gc_blk_clear),
+      .gc_blk_fence_valid        (gc_blk_fence_valid),
+      .gc_blk_fence_ready        (gc_blk_fence_ready),
+      .gc_blk_fence              (gc_blk_fence),
+      .blk_gc_fence_done_valid   (blk_gc_fence_done_valid),
+      .blk_gc_fence_done         (blk_gc_fence_done),
+      .gc_blk_erased_valid       (gc_blk_erased_valid),
+      .gc_blk_erased_ready       (gc_blk_erased_ready),
+      .gc_blk_erased             (gc_blk_erased),
+      .blk_epoch                 (blk_epoch),
+      .xlt_blk_epoch_inc         (model_xlt_epoch_inc),
+      .gtd_blk_epoch_inc         (model_gtd_epoch_inc),
+      .cmd_blk_epoch_dec         (model_cmd_epoch_dec),
+      .mshr_blk_epoch_dec        (model_mshr_epoch_dec)
   );
 
   tb_gtd_blk_dram u_gtd_dram (
@@ -312,8 +360,8 @@ module tb_gtd_blk_harness
         install_forwards++;
       end
       if (u_blk.u_delta.op_pop && u_blk.u_delta.head_hit) line_merges++;
-      if (u_blk.u_delta.valid_s2 && u_blk.u_delta.valid_s1 &&
-          u_blk.u_delta.sb_s2 == u_blk.u_delta.sb_s1) begin
+      if (u_blk.u_count.valid_s2 && u_blk.u_count.valid_s1 &&
+          u_blk.u_count.op_s2.sb == u_blk.u_count.op_s1.sb) begin
         count_forwards++;
       end
     end
@@ -378,6 +426,7 @@ module tb_gtd_blk_harness
       remapped[b]  = 0;
     end
     map_location_next = 0;
+    gc_model_reset();
     pool_model = SUPERBLOCKS - 2;
     gc_reserve_model = 1;
     map_reserve_model = 1;
@@ -761,9 +810,11 @@ module tb_gtd_blk_harness
       logic [63:0] entry = data[(block%4)*64+:64];
       int unsigned sb = block / (DIES * PLANES);
       if (!remapped[block]) begin
-        `CHECK(entry[12:0] == 13'(sb) && entry[25:13] == 13'h1FFF && entry[52:26] == '0,
+        `CHECK(entry[12:0] == 13'(sb) && entry[25:13] == 13'h1FFF && entry[36:26] == '0,
                ("block-table entry %0d fields %h", block, entry))
       end
+      `CHECK(int'(entry[52:37]) == sb_erase[sb],
+             ("block %0d erase count %0d in DRAM, expected %0d", block, entry[52:37], sb_erase[sb]))
       `CHECK(int'(entry[63:53]) == blk_count[block],
              ("block %0d valid count %0d in DRAM, expected %0d", block, entry[63:53],
               blk_count[block]))
@@ -787,6 +838,7 @@ module tb_gtd_blk_harness
       busy |= alloc_blk_take_valid || sched_blk_pblock_req_valid;
       busy |= u_blk.u_delta.xlt_fifo_count != 0 || u_blk.u_delta.gtd_fifo_count != 0;
       busy |= !u_blk.u_delta.quiet || u_blk_dram.writes_outstanding != 0;
+      busy |= !u_blk.all_quiet || gc_busy();
       busy |= u_gtd_dram.writes_outstanding != 0;
       idle = busy ? 0 : idle + 1;
     end
@@ -805,7 +857,7 @@ module tb_gtd_blk_harness
            ("%0d directory deltas never sent", gtd_delta_expect.size()))
     // Superblock counts, read from the count RAM
     for (int s = 0; s < SUPERBLOCKS; s++) begin
-      int actual = int'(u_blk.u_delta.u_count_ram.g_array.memory_q[s]);
+      int actual = int'(u_blk.u_count.u_count_ram.g_array.memory_q[s][MM_SBCOUNT_W-1:0]);
       `CHECK(actual == sb_count[s],
              ("superblock %0d count %0d, expected %0d", s, actual, sb_count[s]))
     end
@@ -814,7 +866,7 @@ module tb_gtd_blk_harness
     for (int s = 0; s < SUPERBLOCKS; s++) begin
       if (granted[s]) begin
         sb_info_t info = u_blk.u_pool.u_info_ram.g_array.memory_q[s];
-        `CHECK(info.state == (closed[s] ? SB_CLOSED : SB_OPEN),
+        `CHECK(info.state == (victim[s] ? SB_VICTIM : closed[s] ? SB_CLOSED : SB_OPEN),
                ("superblock %0d state %s", s, info.state.name()))
       end
     end
@@ -1027,11 +1079,614 @@ module tb_gtd_blk_harness
     wait (!take_busy);
   endtask
 
+  // GARBAGE COLLECTION MODEL
+  // Bucket of a valid count: shifted so that the slots of a superblock fit in 256 buckets
+  localparam int unsigned SB_SLOTS_W = $clog2(SB_SLOTS);
+  localparam int unsigned GC_SHIFT = (SB_SLOTS_W > 8) ? SB_SLOTS_W - 8 : 0;
+  localparam int unsigned GC_FILL_MAX = 96;  // slots written into a superblock before its close
+  localparam int unsigned GC_CLOSED_TARGET = 8;
+
+  bit victim[SUPERBLOCKS];
+  stream_e sb_stream[SUPERBLOCKS];
+  int sb_erase[SUPERBLOCKS];
+  int unsigned sb_live[SUPERBLOCKS][$];
+  int unsigned sb_fill_next[SUPERBLOCKS];
+  int victim_count_at_pick[SUPERBLOCKS];
+  int zero_events[SUPERBLOCKS];
+  bit cleared[SUPERBLOCKS];
+  bit free_set[SUPERBLOCKS];  // in the pool or a reserve
+  int gc_reserve_erase;
+  int map_reserve_erase;
+  bit gc_reserve_spread;  // the GC reserve was refilled from superblocks of different wear
+
+  gc_victim_t victim_log[$];
+  int unsigned victims_seen;
+  int unsigned fences_done;
+  int unsigned erases_done;
+  int unsigned relinks;
+  int unsigned concurrent_picks;
+  int unsigned zero_by_clear;
+  int unsigned most_worn_takes;  // GC takes where the free superblocks differed in wear
+  int unsigned lowest_wear_takes;  // host and map takes where they differed
+
+  victim_kind_e victim_queue[$];
+  sb_t clear_queue[$];
+  sb_t fence_queue[$];
+  gc_erased_t erased_queue[$];
+  longint unsigned fence_accept_cycle;
+  sb_t fence_sb_sent;
+
+  function automatic int unsigned gc_bucket(int count);
+    int unsigned shifted = int'(count) >> GC_SHIFT;
+    return (shifted > 255) ? 255 : shifted;
+  endfunction
+
+  function automatic void gc_model_reset();
+    victim_log.delete();
+    victim_queue.delete();
+    clear_queue.delete();
+    fence_queue.delete();
+    erased_queue.delete();
+    for (int s = 0; s < SUPERBLOCKS; s++) begin
+      victim[s] = 0;
+      sb_stream[s] = STREAM_HOT;
+      sb_erase[s] = 0;
+      sb_live[s].delete();
+      zero_events[s] = 0;
+      cleared[s] = 0;
+      free_set[s] = 1;
+    end
+    gc_reserve_erase  = 0;
+    map_reserve_erase = 0;
+    gc_reserve_spread = 0;
+  endfunction
+
+  function automatic bit gc_busy();
+    return victim_queue.size() != 0 || clear_queue.size() != 0 || fence_queue.size() != 0 ||
+        erased_queue.size() != 0 || gc_blk_victim_req_valid || gc_blk_clear_valid ||
+        gc_blk_fence_valid || gc_blk_erased_valid || !gc_blk_erased_ready;
+  endfunction
+
+  // Free superblocks not held by a reserve, as the model sees them: the reserves are counted by
+  // erase value only, so one member of each reserved value is left out.
+  function automatic void pool_bounds(output int lowest, output int highest);
+    int counts[int];
+    lowest = 1 << 30;
+    highest = -1;
+    for (int s = 0; s < SUPERBLOCKS; s++) begin
+      if (free_set[s] && !granted[s]) begin
+        if (counts.exists(sb_erase[s])) counts[sb_erase[s]]++;
+        else counts[sb_erase[s]] = 1;
+      end
+    end
+    if (gc_reserve_model && counts.exists(gc_reserve_erase)) counts[gc_reserve_erase]--;
+    if (map_reserve_model && counts.exists(map_reserve_erase)) counts[map_reserve_erase]--;
+    foreach (counts[e]) begin
+      if (counts[e] > 0) begin
+        if (e < lowest) lowest = e;
+        if (e > highest) highest = e;
+      end
+    end
+  endfunction
+
+  // The reserves hide which superblock they hold, so the model keeps only their erase counts
+  function automatic void refill_reserves();
+    int lowest;
+    int highest;
+    if (!gc_reserve_model && pool_model > 0) begin
+      pool_bounds(lowest, highest);
+      gc_reserve_spread = lowest != highest;
+      gc_reserve_model = 1;
+      gc_reserve_erase = highest;
+      pool_model--;
+    end
+    if (!map_reserve_model && pool_model > 0) begin
+      pool_bounds(lowest, highest);
+      map_reserve_model = 1;
+      map_reserve_erase = lowest;
+      pool_model--;
+    end
+  endfunction
+
+  // Take with the wear-leveled choice checked: GC the most worn, the others the least worn
+  task automatic gc_take(stream_e stream, output int sb);
+    int grants_before = grants_seen;
+    int lowest;
+    int highest;
+    int expected;
+    bit from_reserve;
+    pool_bounds(lowest, highest);
+    from_reserve = (stream == STREAM_GC && gc_reserve_model) ||
+        (stream == STREAM_MAP && map_reserve_model);
+    if (stream == STREAM_GC) expected = gc_reserve_model ? gc_reserve_erase : highest;
+    else if (stream == STREAM_MAP) expected = map_reserve_model ? map_reserve_erase : lowest;
+    else expected = lowest;
+    take_busy = 1;
+    take_queue.push_back(stream);
+    for (int i = 0; i < 400 && grants_seen == grants_before; i++) @(posedge clk);
+    sb = -1;
+    `CHECK(grants_seen == grants_before + 1, ("no grant for a %s take", stream.name()))
+    if (grants_seen == grants_before + 1) begin
+      sb = int'(grant_log[$].sb);
+      `CHECK(grant_log[$].stream == stream, ("grant for the wrong stream"))
+      `CHECK(free_set[sb], ("superblock %0d granted while not free", sb))
+      `CHECK(sb_erase[sb] == expected,
+             ("%s take got superblock %0d with erase count %0d, expected %0d", stream.name(), sb,
+              sb_erase[sb], expected))
+      if (stream == STREAM_GC && (from_reserve ? gc_reserve_spread : lowest != highest)) begin
+        most_worn_takes++;
+      end
+      if (stream != STREAM_GC && !from_reserve && lowest != highest) lowest_wear_takes++;
+      free_set[sb] = 0;
+      sb_stream[sb] = stream;
+      sb_fill_next[sb] = 0;
+      if (stream == STREAM_GC && gc_reserve_model) gc_reserve_model = 0;
+      else if (stream == STREAM_MAP && map_reserve_model) map_reserve_model = 0;
+      else pool_model--;
+      refill_reserves();
+    end
+    wait_cycles(12);
+    `CHECK(int'(blk_sched_free_count) == pool_model,
+           ("free count %0d after a take, expected %0d", blk_sched_free_count, pool_model))
+    take_busy = 0;
+  endtask
+
+  // Slot i of a superblock in PPA order, or plane page i for a map superblock
+  function automatic int unsigned fill_ppa(int sb, int unsigned index, bit map);
+    return map ? sb * SB_SLOTS + index * 4 : sb * SB_SLOTS + index;
+  endfunction
+
+  function automatic void push_inc(int sb);
+    blk_delta_t delta = '0;
+    bit map = sb_stream[sb] == STREAM_MAP;
+    int unsigned ppa = fill_ppa(sb, sb_fill_next[sb]++, map);
+    delta.inc_valid = 1'b1;
+    delta.inc_ppa = ppa_t'(ppa);
+    delta.count = map ? 3'd4 : 3'd1;
+    xlt_queue.push_back(delta);
+    sb_live[sb].push_back(ppa);
+  endfunction
+
+  function automatic void push_dec(int sb);
+    blk_delta_t delta = '0;
+    int unsigned index = $urandom_range(sb_live[sb].size() - 1);
+    delta.dec_valid = 1'b1;
+    delta.dec_ppa = ppa_t'(sb_live[sb][index]);
+    delta.count = (sb_stream[sb] == STREAM_MAP) ? 3'd4 : 3'd1;
+    sb_live[sb].delete(index);
+    xlt_queue.push_back(delta);
+  endfunction
+
+  task automatic wait_deltas();
+    while (xlt_queue.size() != 0) @(posedge clk);
+  endtask
+
+  // Open a superblock of a random stream, write some slots and close it
+  task automatic gc_fill_one();
+    int sb;
+    int unsigned slots;
+    stream_e stream;
+    int unsigned pick = $urandom_range(99);
+    if (pool_model <= int'(FREE_CRITICAL) + 1) stream = (pick < 70) ? STREAM_GC : STREAM_MAP;
+    else if (pick < 30) stream = STREAM_HOT;
+    else if (pick < 50) stream = STREAM_COLD;
+    else if (pick < 75) stream = STREAM_GC;
+    else stream = STREAM_MAP;
+    gc_take(stream, sb);
+    if (sb < 0) return;
+    slots = $urandom_range(GC_FILL_MAX);
+    if (stream == STREAM_MAP) slots = slots / 4;
+    if ($urandom_range(9) == 0) slots = 0;
+    for (int unsigned i = 0; i < slots; i++) push_inc(sb);
+    wait_deltas();
+    close_queue.push_back(sb);
+    closed[sb] = 1;
+  endtask
+
+  function automatic int closed_members(bit map_kind);
+    int members = 0;
+    for (int s = 0; s < SUPERBLOCKS; s++) begin
+      if (closed[s] && !victim[s] && ((sb_stream[s] == STREAM_MAP) == map_kind)) members++;
+    end
+    return members;
+  endfunction
+
+  // Victim request; with exact set, the delta path is quiet and the choice is checked in full
+  task automatic gc_pick(victim_kind_e kind, bit exact, output int sb);
+    int unsigned seen = victims_seen;
+    gc_victim_t answer;
+    int best_bucket = 1 << 30;
+    int best_erase = 1 << 30;
+    bit any = 0;
+    if (exact) quiesce();
+    for (int s = 0; s < SUPERBLOCKS; s++) begin
+      if (closed[s] && !victim[s]) begin
+        bit map = sb_stream[s] == STREAM_MAP;
+        if (kind == VICTIM_MAP && map || kind == VICTIM_DATA && !map) begin
+          any = 1;
+          if (int'(gc_bucket(sb_count[s])) < best_bucket) best_bucket = gc_bucket(sb_count[s]);
+        end
+        if (kind == VICTIM_COLD && !map) begin
+          any = 1;
+          if (sb_erase[s] < best_erase) best_erase = sb_erase[s];
+        end
+      end
+    end
+    victim_queue.push_back(kind);
+    for (int i = 0; i < 2000 && victims_seen == seen; i++) @(posedge clk);
+    sb = -1;
+    `CHECK(victims_seen == seen + 1, ("no answer to a %s victim request", kind.name()))
+    if (victims_seen != seen + 1) return;
+    answer = victim_log[$];
+    `CHECK(answer.kind == kind, ("victim answer of kind %s for a %s request", answer.kind.name(),
+                                 kind.name()))
+    `CHECK(answer.found == any, ("%s victim found %0d, expected %0d", kind.name(), answer.found,
+                                 any))
+    if (!answer.found) return;
+    sb = int'(answer.sb);
+    `CHECK(closed[sb] && !victim[sb], ("victim %0d is not a closed superblock", sb))
+    `CHECK(answer.stream == sb_stream[sb], ("victim %0d stream %s, expected %s", sb,
+                                            answer.stream.name(), sb_stream[sb].name()))
+    `CHECK(int'(answer.erase) == sb_erase[sb], ("victim %0d erase count %0d, expected %0d", sb,
+                                                answer.erase, sb_erase[sb]))
+    if (kind == VICTIM_COLD) begin
+      `CHECK(sb_stream[sb] != STREAM_MAP, ("cold victim %0d is a map superblock", sb))
+      `CHECK(sb_erase[sb] == best_erase, ("cold victim %0d has erase count %0d, lowest is %0d", sb,
+                                          sb_erase[sb], best_erase))
+    end
+    if (exact) begin
+      `CHECK(int'(answer.valid) == sb_count[sb], ("victim %0d reported %0d valid, model %0d", sb,
+                                                  answer.valid, sb_count[sb]))
+      if (kind != VICTIM_COLD) begin
+        `CHECK(int'(gc_bucket(sb_count[sb])) == best_bucket,
+               ("%s victim %0d in bucket %0d, lowest non-empty is %0d", kind.name(), sb,
+                gc_bucket(sb_count[sb]), best_bucket))
+      end
+    end else begin
+      // Only decrements reach a closed superblock, so the count seen can only be at or above the
+      // model's, which counts every decrement already sent
+      `CHECK(int'(answer.valid) >= sb_count[sb], ("victim %0d reported %0d valid below model %0d",
+                                                  sb, answer.valid, sb_count[sb]))
+      concurrent_picks++;
+    end
+    victim[sb] = 1;
+    victim_count_at_pick[sb] = int'(answer.valid);
+    zero_events[sb] = 0;
+    cleared[sb] = 0;
+  endtask
+
+  // Random decrements of other closed superblocks, which move them across buckets
+  function automatic void push_background_decrement();
+    int candidates[$];
+    for (int s = 0; s < SUPERBLOCKS; s++) begin
+      if (closed[s] && !victim[s] && sb_live[s].size() > 2) candidates.push_back(s);
+    end
+    if (candidates.size() != 0) push_dec(candidates[$urandom_range(candidates.size() - 1)]);
+  endfunction
+
+  // Empty the victim, optionally with a clear behind queued decrements, then fence and erase it
+  task automatic gc_reclaim(int sb, bit use_clear);
+    int unsigned keep = use_clear ? $urandom_range(3) : 0;
+    int unsigned fences_before = fences_done;
+    longint unsigned start;
+    while (sb_live[sb].size() > keep) begin
+      push_dec(sb);
+      if ($urandom_range(2) == 0) push_background_decrement();
+    end
+    if (use_clear) begin
+      // The decrements just queued must be applied before the clear
+      clear_queue.push_back(sb_t'(sb));
+      cleared[sb] = 1;
+      sb_live[sb].delete();
+      sb_count[sb] = 0;
+      if (keep != 0) zero_by_clear++;
+    end
+    wait_deltas();
+    start = cycle;
+    while (victim_count_at_pick[sb] != 0 && zero_events[sb] == 0 && cycle - start < 20000) begin
+      @(posedge clk);
+    end
+    `CHECK(victim_count_at_pick[sb] == 0 || zero_events[sb] == 1,
+           ("victim %0d: %0d zero events after it emptied", sb, zero_events[sb]))
+    fence_queue.push_back(sb_t'(sb));
+    start = cycle;
+    while (fences_done == fences_before && cycle - start < 20000) @(posedge clk);
+    `CHECK(fences_done == fences_before + 1, ("fence of victim %0d never met", sb))
+    gc_erase(sb);
+  endtask
+
+  task automatic gc_erase(int sb);
+    int unsigned erases_before = erases_done;
+    longint unsigned start = cycle;
+    erased_queue.push_back('{sb: sb_t'(sb), fail: 1'b0});
+    while (erased_queue.size() != 0 || gc_blk_erased_valid) @(posedge clk);
+    // The erase step ends when the superblock is back in the pool
+    while (!gc_blk_erased_ready && cycle - start < 50000) @(posedge clk);
+    wait_cycles(30);
+    `CHECK(gc_blk_erased_ready, ("erase of superblock %0d never finished", sb))
+    `CHECK(zero_events[sb] == (victim_count_at_pick[sb] != 0 ? 1 : 0),
+           ("victim %0d: %0d zero events, count at pick %0d", sb, zero_events[sb],
+            victim_count_at_pick[sb]))
+    sb_erase[sb]++;
+    sb_count[sb] = 0;
+    for (int b = 0; b < DIES * PLANES; b++) blk_count[sb*DIES*PLANES+b] = 0;
+    sb_live[sb].delete();
+    victim[sb] = 0;
+    closed[sb] = 0;
+    granted[sb] = 0;
+    free_set[sb] = 1;
+    pool_model++;
+    refill_reserves();
+    erases_done++;
+    `CHECK(int'(blk_sched_free_count) == pool_model,
+           ("free count %0d after an erase, expected %0d", blk_sched_free_count, pool_model))
+    check_erased_entries(sb);
+  endtask
+
+  task automatic check_erased_entries(int sb);
+    int unsigned idle = 0;
+    while (idle < 20) begin
+      @(posedge clk);
+      idle = (u_blk_dram.writes_outstanding == 0) ? idle + 1 : 0;
+    end
+    for (int unsigned b = 0; b < DIES * PLANES; b++) begin
+      int unsigned block = sb * DIES * PLANES + b;
+      logic [255:0] data = u_blk_dram.read_line((BLK_BASE >> 5) + block / 4);
+      logic [63:0] entry = data[(block%4)*64+:64];
+      `CHECK(int'(entry[52:37]) == sb_erase[sb] && entry[63:53] == '0,
+             ("erased block %0d: erase count %0d valid %0d, expected %0d and 0", block,
+              entry[52:37], entry[63:53], sb_erase[sb]))
+      if (!remapped[block]) begin
+        `CHECK(entry[12:0] == 13'(sb) && entry[25:13] == 13'h1FFF && entry[36:26] == '0,
+               ("erased block %0d lost its other fields: %h", block, entry))
+      end
+    end
+  endtask
+
+  // One GC round per loop: fill up the closed set, pick a victim, reclaim it
+  task automatic gc_rounds(int unsigned rounds, bit concurrent);
+    for (int unsigned r = 0; r < rounds; r++) begin
+      int sb;
+      int unsigned pick = $urandom_range(99);
+      victim_kind_e kind;
+      bit exact;
+      while (closed_members(0) + closed_members(1) < GC_CLOSED_TARGET &&
+             pool_model + int'(gc_reserve_model) + int'(map_reserve_model) > 2) begin
+        gc_fill_one();
+      end
+      if (pick < 50) kind = VICTIM_DATA;
+      else if (pick < 75) kind = VICTIM_MAP;
+      else kind = VICTIM_COLD;
+      // Half the picks run while decrements of the closed set keep flowing
+      exact = !concurrent || $urandom_range(1) == 0;
+      if (!exact) begin
+        for (int i = 0; i < 24; i++) push_background_decrement();
+      end
+      gc_pick(kind, exact, sb);
+      lookup_enable = 1;
+      pblock_enable = 1;
+      if (sb >= 0) gc_reclaim(sb, $urandom_range(2) == 0);
+    end
+  endtask
+
+  // Background traffic on the other ports, and DRAM backpressure that changes now and then
+  bit gc_traffic = 0;
+
+  task automatic gc_traffic_on();
+    lookup_enable = 1;
+    pblock_enable = 1;
+    epoch_enable  = 1;
+    gc_traffic    = 1;
+  endtask
+
+  always @(posedge clk) begin
+    if (gc_traffic && $urandom_range(499) == 0) stall_percent = $urandom_range(70);
+  end
+
+  task automatic check_gc_state();
+    quiesce();
+    for (int s = 0; s < SUPERBLOCKS; s++) begin
+      if (closed[s] || victim[s]) begin
+        logic [MM_ERASE_W-1:0] erase = MM_ERASE_W'(u_blk.u_pool.u_info_ram.g_array.memory_q[s]);
+        `CHECK(int'(erase) == sb_erase[s], ("superblock %0d erase count %0d in the table, model %0d",
+                                            s, erase, sb_erase[s]))
+      end
+    end
+    `CHECK(int'(blk_gc_status.map_closed) == closed_members(1),
+           ("%0d closed map superblocks reported, model %0d", blk_gc_status.map_closed,
+            closed_members(1)))
+    `CHECK(blk_gc_status.closed_any == (closed_members(0) != 0), ("closed data flag wrong"))
+    $display("gc: %0d victims (%0d concurrent), %0d fences, %0d erases, %0d relinks, %0d zeroed by clear",
+             victims_seen, concurrent_picks, fences_done, erases_done, relinks, zero_by_clear);
+    $display("gc: %0d most-worn GC takes, %0d least-worn takes", most_worn_takes,
+             lowest_wear_takes);
+  endtask
+
+  // GC PORT DRIVERS AND MONITORS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gc_blk_victim_req_valid <= 1'b0;
+      gc_blk_clear_valid <= 1'b0;
+      gc_blk_fence_valid <= 1'b0;
+      gc_blk_erased_valid <= 1'b0;
+    end else begin
+      if (blk_gc_victim_valid) begin
+        victim_log.push_back(blk_gc_victim);
+        victims_seen++;
+      end
+      if (blk_gc_zero_valid) begin
+        automatic int sb = int'(blk_gc_zero);
+        `CHECK(sb < SUPERBLOCKS && victim[sb], ("zero event for superblock %0d, not a victim", sb))
+        if (sb < SUPERBLOCKS) begin
+          zero_events[sb]++;
+          `CHECK(sb_count[sb] == 0 || cleared[sb],
+                 ("zero event for victim %0d with %0d slots still counted", sb, sb_count[sb]))
+        end
+      end
+      if (blk_gc_fence_done_valid) begin
+        `CHECK(blk_gc_fence_done == fence_sb_sent, ("fence done for the wrong superblock"))
+        foreach (epoch_reads[i]) begin
+          `CHECK(epoch_reads[i].epoch == blk_epoch && epoch_reads[i].cycle > fence_accept_cycle,
+                 ("fence met with a read of epoch %0d from cycle %0d outstanding (fence at %0d)",
+                  epoch_reads[i].epoch, epoch_reads[i].cycle, fence_accept_cycle))
+        end
+        fences_done++;
+      end
+      if (u_blk.u_bucket.event_pop && !u_blk.u_bucket.event_head.link) relinks++;
+
+      if (gc_blk_victim_req_valid && gc_blk_victim_req_ready) gc_blk_victim_req_valid <= 1'b0;
+      if ((!gc_blk_victim_req_valid || gc_blk_victim_req_ready) && victim_queue.size() != 0) begin
+        gc_blk_victim_req_valid <= 1'b1;
+        gc_blk_victim_req <= victim_queue.pop_front();
+      end
+      if (gc_blk_clear_valid && gc_blk_clear_ready) gc_blk_clear_valid <= 1'b0;
+      if ((!gc_blk_clear_valid || gc_blk_clear_ready) && clear_queue.size() != 0 &&
+          xlt_queue.size() == 0) begin
+        gc_blk_clear_valid <= 1'b1;
+        gc_blk_clear <= clear_queue.pop_front();
+      end
+      if (gc_blk_fence_valid && gc_blk_fence_ready) begin
+        gc_blk_fence_valid <= 1'b0;
+        fence_accept_cycle = cycle;
+        fence_sb_sent = gc_blk_fence;
+      end
+      if ((!gc_blk_fence_valid || gc_blk_fence_ready) && fence_queue.size() != 0) begin
+        gc_blk_fence_valid <= 1'b1;
+        gc_blk_fence <= fence_queue.pop_front();
+      end
+      if (gc_blk_erased_valid && gc_blk_erased_ready) gc_blk_erased_valid <= 1'b0;
+      if ((!gc_blk_erased_valid || gc_blk_erased_ready) && erased_queue.size() != 0) begin
+        gc_blk_erased_valid <= 1'b1;
+        gc_blk_erased <= erased_queue.pop_front();
+      end
+    end
+  end
+
+  // LOCATION EPOCHS
+  // Reads are counted in the epoch shown on blk_epoch and retired at random later. A held read
+  // stays outstanding until the test lets it go.
+  typedef struct {
+    epoch_t epoch;
+    longint unsigned cycle;
+    bit held;
+  } epoch_read_t;
+
+  epoch_read_t epoch_reads[$];
+  bit epoch_enable = 0;
+  bit epoch_hold_next = 0;
+  bit epoch_release_held = 0;
+  int unsigned epoch_rate = 20;
+  int unsigned epoch_reads_done;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_xlt_epoch_inc <= '0;
+      model_gtd_epoch_inc <= '0;
+      model_cmd_epoch_dec <= '0;
+      model_mshr_epoch_dec <= '0;
+      epoch_reads.delete();
+    end else begin
+      epoch_event_t [3:0] decs;
+      epoch_event_t [1:0] incs;
+      decs = '0;
+      incs = '0;
+      for (int lane = 0; lane < 4; lane++) begin
+        if (epoch_reads.size() != 0 && $urandom_range(99) < epoch_rate * 2) begin
+          automatic int unsigned index = $urandom_range(epoch_reads.size() - 1);
+          if (!epoch_reads[index].held || epoch_release_held) begin
+            decs[lane] = '{valid: 1'b1, epoch: epoch_reads[index].epoch};
+            epoch_reads.delete(index);
+            epoch_reads_done++;
+          end
+        end
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if ((epoch_enable && $urandom_range(99) < epoch_rate) || (lane == 0 && epoch_hold_next)) begin
+          incs[lane] = '{valid: 1'b1, epoch: blk_epoch};
+          epoch_reads.push_back('{epoch: blk_epoch, cycle: cycle, held: lane == 0 && epoch_hold_next});
+          if (lane == 0) epoch_hold_next = 0;
+        end
+      end
+      model_xlt_epoch_inc <= incs[0];
+      model_gtd_epoch_inc <= incs[1];
+      model_cmd_epoch_dec <= decs[1:0];
+      model_mshr_epoch_dec <= decs[3:2];
+    end
+  end
+
+  // A fence is not met while a read counted before it is outstanding, and is met once it retires
+  task automatic gc_fence_test();
+    int unsigned fences_before;
+    longint unsigned start;
+    epoch_enable = 1;
+    wait_cycles(200);
+    epoch_hold_next = 1;
+    wait_cycles(2);
+    fences_before = fences_done;
+    fence_queue.push_back(sb_t'(1));
+    wait_cycles(3000);
+    `CHECK(fences_done == fences_before, ("fence met while a counted read was outstanding"))
+    epoch_release_held = 1;
+    start = cycle;
+    while (fences_done == fences_before && cycle - start < 3000) @(posedge clk);
+    epoch_release_held = 0;
+    `CHECK(fences_done == fences_before + 1, ("fence not met after the read retired"))
+    // Fences back to back under traffic
+    for (int i = 0; i < 12; i++) begin
+      fences_before = fences_done;
+      fence_queue.push_back(sb_t'(i));
+      start = cycle;
+      while (fences_done == fences_before && cycle - start < 5000) @(posedge clk);
+      `CHECK(fences_done == fences_before + 1, ("fence %0d under traffic never met", i))
+    end
+    epoch_enable = 0;
+    while (epoch_reads.size() != 0) @(posedge clk);
+    $display("epochs: %0d reads retired, %0d fences", epoch_reads_done, fences_done);
+  endtask
+
+  // Reserves are refilled from erased superblocks before the pool, GC first
+  task automatic gc_reserve_test();
+    int sb;
+    int unsigned slots;
+    // Use up the pool with GC and map takes, writing a few slots into some of them
+    while (pool_model > 0 || gc_reserve_model || map_reserve_model) begin
+      stream_e stream = ($urandom_range(1) == 0) ? STREAM_GC : STREAM_MAP;
+      if (stream == STREAM_GC && !gc_reserve_model && pool_model == 0) stream = STREAM_MAP;
+      if (stream == STREAM_MAP && !map_reserve_model && pool_model == 0) stream = STREAM_GC;
+      gc_take(stream, sb);
+      if (sb < 0) break;
+      slots = $urandom_range(12);
+      for (int unsigned i = 0; i < slots; i++) push_inc(sb);
+      wait_deltas();
+      close_queue.push_back(sb);
+      closed[sb] = 1;
+    end
+    `CHECK(blk_sched_free_count == '0 && !blk_gc_status.free_any, ("pool not empty"))
+    // First erase refills the GC reserve, the second the map reserve, the third the pool
+    for (int round = 0; round < 6; round++) begin
+      victim_kind_e kind = (round % 2 == 0) ? VICTIM_DATA : VICTIM_MAP;
+      if (round % 2 == 1 && sb >= 0) continue;
+      gc_pick(kind, 1, sb);
+      if (sb < 0) continue;
+      gc_reclaim(sb, 0);
+      `CHECK(gc_reserve_model == 1 && map_reserve_model == (erases_done >= 2) &&
+             pool_model == (erases_done >= 3 ? 1 : 0), ("reserves after erase %0d", erases_done))
+      if (erases_done == 3) break;
+    end
+    `CHECK(erases_done == 3, ("only %0d superblocks reclaimed", erases_done))
+    // GC and map takes then get the erased superblocks
+    for (int i = 0; i < 2; i++) begin
+      gc_take((i == 0) ? STREAM_GC : STREAM_MAP, sb);
+      `CHECK(sb >= 0 && sb_erase[sb] == 1, ("take %0d after the refill", i))
+    end
+  endtask
+
   // MAIN
   initial begin
     string test;
     automatic int unsigned seed = 1;
     automatic longint unsigned cycles = 20000;
+    automatic int unsigned rounds = 20;
     string geometry;
     if (!$value$plusargs("geometry=%s", geometry)) geometry = "small";
     if (geometry != NAME) begin
@@ -1041,6 +1696,7 @@ module tb_gtd_blk_harness
     if (!$value$plusargs("test=%s", test)) test = "directed";
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("cycles=%d", cycles));
+    void'($value$plusargs("rounds=%d", rounds));
     void'($urandom(seed));
     $display("test %s seed %0d geometry %s", test, seed, NAME);
 
@@ -1111,6 +1767,42 @@ module tb_gtd_blk_harness
         format_and_check();
         random_traffic(cycles / 2);
         check_state();
+      end
+      "gc", "gc_fence", "gc_reserve", "gc_reset": begin
+        // gc_reset lands a reset in the middle of the first run, then runs again from a format
+        for (int phase = 0; phase < ((test == "gc_reset") ? 2 : 1); phase++) begin
+          if (phase == 1) begin
+            gc_traffic = 0;
+            apply_reset();
+            `CHECK(!gc_blk_victim_req_ready && !gc_blk_clear_ready && !gc_blk_erased_ready,
+                   ("GC ports ready in the first cycle after reset"))
+            wait_init();
+            format_and_check();
+          end
+          gc_traffic_on();
+          if (test == "gc_fence") begin
+            gc_fence_test();
+          end else if (test == "gc_reserve") begin
+            gc_reserve_test();
+          end else begin
+            fork
+              gc_rounds(rounds, 1);
+              begin
+                if (test == "gc_reset" && phase == 0) wait_cycles(cycles);
+                else wait (0);
+              end
+            join_any
+            disable fork;
+          end
+        end
+        check_state();
+        check_gc_state();
+        if (test == "gc") begin
+          `CHECK(relinks > 0 && concurrent_picks > 0 && erases_done > 0 && zero_by_clear > 0,
+                 ("GC traffic missed a case"))
+          `CHECK(most_worn_takes > 0 && lowest_wear_takes > 0,
+                 ("no take chose between free superblocks of different wear"))
+        end
       end
       default: begin
         `CHECK(0, ("unknown test %s", test))
