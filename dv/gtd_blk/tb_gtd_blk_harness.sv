@@ -126,7 +126,6 @@ module tb_gtd_blk_harness
   logic gc_blk_erased_valid;
   logic gc_blk_erased_ready;
   gc_erased_t gc_blk_erased;
-  epoch_t blk_epoch;
   epoch_event_t model_xlt_epoch_inc;
   epoch_event_t model_gtd_epoch_inc;
   epoch_event_t [1:0] model_cmd_epoch_dec;
@@ -447,6 +446,7 @@ module tb_gtd_blk_harness
     end
     map_location_next = 0;
     gc_model_reset();
+    blk_gc_model_reset();
     pool_model = SUPERBLOCKS - 2;
     gc_reserve_model = 1;
     map_reserve_model = 1;
@@ -1175,7 +1175,7 @@ module tb_gtd_blk_harness
     return (shifted > 255) ? 255 : shifted;
   endfunction
 
-  function automatic void gc_model_reset();
+  function automatic void blk_gc_model_reset();
     victim_log.delete();
     victim_queue.delete();
     clear_queue.delete();
