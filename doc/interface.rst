@@ -604,9 +604,10 @@ GC buffer
 ---------
 
 The GC buffer at ``GC_BASE`` holds the summary of the data victim at offset 0,
-the summary of the map victim at offset S, and 64 relocation frames of 4 KiB
-from offset 2 x S, where S is the summary buffer size above. A map page being
-relocated takes four consecutive frames. Software reserves 2 x S + 256 KiB for
+the summary of the map victim at offset G, and 64 relocation frames of 4 KiB
+from offset 2 x G, where G is SLOTS_PER_SB x 4 bytes rounded up to a whole 16
+KiB plane page, because summaries are read page by page. A map page being
+relocated takes four consecutive frames. Software reserves 2 x G + 256 KiB for
 the region. Its content is internal to the block.
 
 Journal

@@ -96,7 +96,8 @@ module mm_gc
   localparam int unsigned SUMMARY_UNITS_CEIL = (SUMMARY_BYTES + UNIT_FLASH_BYTES - 1) / UNIT_FLASH_BYTES;
   localparam int unsigned SUMMARY_UNITS = (SUMMARY_UNITS_CEIL > 0) ? SUMMARY_UNITS_CEIL : 1;
   localparam int unsigned DATA_SLOTS = (UNITS - SUMMARY_UNITS) * UNIT_SLOTS;
-  localparam int unsigned SUMMARY_FRAMES = (SUMMARY_BYTES + 4095) / 4096;
+  // Each summary area is a whole number of plane pages, since summaries are read page by page
+  localparam int unsigned SUMMARY_FRAMES = (SUMMARY_BYTES + 16383) / 16384 * MM_SLOTS_PER_PAGE;
   localparam int unsigned MAP_PAGES = (LOGICAL_PAGES + MM_ENTRIES_PER_MAP_PAGE - 1) /
       MM_ENTRIES_PER_MAP_PAGE;
   localparam int unsigned MAP_VICTIM_MIN = 1 + (MAP_PAGES * MM_SLOTS_PER_PAGE) / DATA_SLOTS;

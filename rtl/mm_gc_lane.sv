@@ -62,11 +62,7 @@ module mm_gc_lane
   localparam int unsigned SUMMARY_SLOTS = (SUMMARY_BYTES + 4095) / 4096;
   localparam int unsigned FIRST_SUMMARY_DIE = DIES - SUMMARY_UNITS;
 
-  // A summary of under four slots lies in the first plane page of its unit, and a whole-page read
-  // would run past the summary area into the next one, so it is read slot by slot.
-  localparam bit WHOLE_PAGES = SUMMARY_SLOTS >= MM_SLOTS_PER_PAGE;
-  localparam int unsigned SUMMARY_READS = WHOLE_PAGES ? SUMMARY_SLOTS / MM_SLOTS_PER_PAGE :
-      SUMMARY_SLOTS;
+  localparam int unsigned SUMMARY_READS = (SUMMARY_SLOTS + MM_SLOTS_PER_PAGE - 1) / MM_SLOTS_PER_PAGE;
   localparam int unsigned READ_COUNT_W = $clog2(SUMMARY_READS + 1);
   localparam int unsigned ERASE_COUNT_W = $clog2(DIES + 1);
   localparam logic [3:0] PLANE_MASK = 4'((1 << PLANES) - 1);
@@ -242,19 +238,10 @@ module mm_gc_lane
 
   assign read_index = issued_q;
 
-  always_comb begin
-    if (WHOLE_PAGES) begin
-      read_slot   = '0;
-      read_plane  = MM_PLANE_W'(32'(read_index) & (PLANES - 1));
-      read_die    = die_t'(FIRST_SUMMARY_DIE + (32'(read_index) >> PLANE_W));
-      read_offset = MM_FRAME_W'(32'(read_index) * MM_SLOTS_PER_PAGE);
-    end else begin
-      read_slot   = MM_SLOT_W'(read_index);
-      read_plane  = '0;
-      read_die    = die_t'(FIRST_SUMMARY_DIE);
-      read_offset = MM_FRAME_W'(read_index);
-    end
-  end
+  assign read_slot   = '0;
+  assign read_plane  = MM_PLANE_W'(32'(read_index) & (PLANES - 1));
+  assign read_die    = die_t'(FIRST_SUMMARY_DIE + (32'(read_index) >> PLANE_W));
+  assign read_offset = MM_FRAME_W'(32'(read_index) * MM_SLOTS_PER_PAGE);
 
   assign summary_read_valid = (state_q == LANE_SUMMARY) && !zero_seen_q && !summary_all_issued;
   assign summary_read = '{
@@ -266,7 +253,7 @@ module mm_gc_lane
           ),
           dest: area_frame + read_offset,
           epoch: '0,
-          whole_page: WHOLE_PAGES
+          whole_page: 1'b1
       };
 
   // ERASES

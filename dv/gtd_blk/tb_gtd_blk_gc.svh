@@ -100,12 +100,13 @@ function automatic void accept_relocation(map_update_t update);
 endfunction
 
 always @(posedge clk) begin
-  blk_epoch_last <= blk_epoch;
+  blk_epoch_last <= model_blk_epoch;
   if (!rst_n) begin
     gc_gtd_lookup_valid <= 1'b0;
-    blk_epoch <= '0;
+    model_blk_epoch <= '0;
   end else begin
-    if (epoch_period != 0 && cycle % epoch_period == 0) blk_epoch <= blk_epoch + epoch_t'(1);
+    if (epoch_period != 0 && cycle % epoch_period == 0)
+      model_blk_epoch <= model_blk_epoch + epoch_t'(1);
 
     // RELOCATION ANSWERS
     if (gtd_gc_done_valid) begin

@@ -78,6 +78,7 @@ module tb_gtd_blk_harness
   logic gtd_gc_loc_valid;
   gtd_gc_loc_t gtd_gc_loc;
   epoch_t blk_epoch;
+  epoch_t model_blk_epoch;  // epoch shown to mm_gtd by its own model
   epoch_event_t gtd_blk_epoch_inc;
   logic gtd_blk_delta_valid;
   blk_delta_t gtd_blk_delta;
@@ -195,7 +196,7 @@ module tb_gtd_blk_harness
       .gc_gtd_lookup              (gc_gtd_lookup),
       .gtd_gc_loc_valid           (gtd_gc_loc_valid),
       .gtd_gc_loc                 (gtd_gc_loc),
-      .blk_epoch                  (blk_epoch),
+      .blk_epoch                  (model_blk_epoch),
       .gtd_blk_epoch_inc          (gtd_blk_epoch_inc),
       .gtd_blk_delta_valid        (gtd_blk_delta_valid),
       .gtd_blk_delta              (gtd_blk_delta),
@@ -1205,7 +1206,7 @@ module tb_gtd_blk_harness
   // erase value only, so one member of each reserved value is left out.
   function automatic void pool_bounds(output int lowest, output int highest);
     int counts[int];
-    lowest = 1 << 30;
+    lowest  = 1 << 30;
     highest = -1;
     for (int s = 0; s < SUPERBLOCKS; s++) begin
       if (free_set[s] && !granted[s]) begin
@@ -1230,8 +1231,8 @@ module tb_gtd_blk_harness
     if (!gc_reserve_model && pool_model > 0) begin
       pool_bounds(lowest, highest);
       gc_reserve_spread = lowest != highest;
-      gc_reserve_model = 1;
-      gc_reserve_erase = highest;
+      gc_reserve_model  = 1;
+      gc_reserve_erase  = highest;
       pool_model--;
     end
     if (!map_reserve_model && pool_model > 0) begin
@@ -1264,9 +1265,9 @@ module tb_gtd_blk_harness
       sb = int'(grant_log[$].sb);
       `CHECK(grant_log[$].stream == stream, ("grant for the wrong stream"))
       `CHECK(free_set[sb], ("superblock %0d granted while not free", sb))
-      `CHECK(sb_erase[sb] == expected,
-             ("%s take got superblock %0d with erase count %0d, expected %0d", stream.name(), sb,
-              sb_erase[sb], expected))
+      `CHECK(
+          sb_erase[sb] == expected,
+          ("%s take got superblock %0d with erase count %0d, expected %0d", stream.name(), sb, sb_erase[sb], expected))
       if (stream == STREAM_GC && (from_reserve ? gc_reserve_spread : lowest != highest)) begin
         most_worn_takes++;
       end
@@ -1302,7 +1303,7 @@ module tb_gtd_blk_harness
   endfunction
 
   function automatic void push_dec(int sb);
-    blk_delta_t delta = '0;
+    blk_delta_t  delta = '0;
     int unsigned index = $urandom_range(sb_live[sb].size() - 1);
     delta.dec_valid = 1'b1;
     delta.dec_ppa = ppa_t'(sb_live[sb][index]);
@@ -1372,35 +1373,36 @@ module tb_gtd_blk_harness
     `CHECK(victims_seen == seen + 1, ("no answer to a %s victim request", kind.name()))
     if (victims_seen != seen + 1) return;
     answer = victim_log[$];
-    `CHECK(answer.kind == kind, ("victim answer of kind %s for a %s request", answer.kind.name(),
-                                 kind.name()))
-    `CHECK(answer.found == any, ("%s victim found %0d, expected %0d", kind.name(), answer.found,
-                                 any))
+    `CHECK(answer.kind == kind,
+           ("victim answer of kind %s for a %s request", answer.kind.name(), kind.name()))
+    `CHECK(answer.found == any,
+           ("%s victim found %0d, expected %0d", kind.name(), answer.found, any))
     if (!answer.found) return;
     sb = int'(answer.sb);
     `CHECK(closed[sb] && !victim[sb], ("victim %0d is not a closed superblock", sb))
-    `CHECK(answer.stream == sb_stream[sb], ("victim %0d stream %s, expected %s", sb,
-                                            answer.stream.name(), sb_stream[sb].name()))
-    `CHECK(int'(answer.erase) == sb_erase[sb], ("victim %0d erase count %0d, expected %0d", sb,
-                                                answer.erase, sb_erase[sb]))
+    `CHECK(answer.stream == sb_stream[sb],
+           ("victim %0d stream %s, expected %s", sb, answer.stream.name(), sb_stream[sb].name()))
+    `CHECK(int'(answer.erase) == sb_erase[sb],
+           ("victim %0d erase count %0d, expected %0d", sb, answer.erase, sb_erase[sb]))
     if (kind == VICTIM_COLD) begin
       `CHECK(sb_stream[sb] != STREAM_MAP, ("cold victim %0d is a map superblock", sb))
-      `CHECK(sb_erase[sb] == best_erase, ("cold victim %0d has erase count %0d, lowest is %0d", sb,
-                                          sb_erase[sb], best_erase))
+      `CHECK(sb_erase[sb] == best_erase,
+             ("cold victim %0d has erase count %0d, lowest is %0d", sb, sb_erase[sb], best_erase))
     end
     if (exact) begin
-      `CHECK(int'(answer.valid) == sb_count[sb], ("victim %0d reported %0d valid, model %0d", sb,
-                                                  answer.valid, sb_count[sb]))
+      `CHECK(int'(answer.valid) == sb_count[sb],
+             ("victim %0d reported %0d valid, model %0d", sb, answer.valid, sb_count[sb]))
       if (kind != VICTIM_COLD) begin
-        `CHECK(int'(gc_bucket(sb_count[sb])) == best_bucket,
-               ("%s victim %0d in bucket %0d, lowest non-empty is %0d", kind.name(), sb,
-                gc_bucket(sb_count[sb]), best_bucket))
+        `CHECK(
+            int'(gc_bucket(sb_count[sb])) == best_bucket,
+                ("%s victim %0d in bucket %0d, lowest non-empty is %0d", kind.name(), sb, gc_bucket(
+                sb_count[sb]), best_bucket))
       end
     end else begin
       // Only decrements reach a closed superblock, so the count seen can only be at or above the
       // model's, which counts every decrement already sent
-      `CHECK(int'(answer.valid) >= sb_count[sb], ("victim %0d reported %0d valid below model %0d",
-                                                  sb, answer.valid, sb_count[sb]))
+      `CHECK(int'(answer.valid) >= sb_count[sb],
+             ("victim %0d reported %0d valid below model %0d", sb, answer.valid, sb_count[sb]))
       concurrent_picks++;
     end
     victim[sb] = 1;
@@ -1415,7 +1417,7 @@ module tb_gtd_blk_harness
     for (int s = 0; s < SUPERBLOCKS; s++) begin
       if (closed[s] && !victim[s] && sb_live[s].size() > 2) candidates.push_back(s);
     end
-    if (candidates.size() != 0) push_dec(candidates[$urandom_range(candidates.size() - 1)]);
+    if (candidates.size() != 0) push_dec(candidates[$urandom_range(candidates.size()-1)]);
   endfunction
 
   // Empty the victim, optionally with a clear behind queued decrements, then fence and erase it
@@ -1458,16 +1460,16 @@ module tb_gtd_blk_harness
     while (!gc_blk_erased_ready && cycle - start < 50000) @(posedge clk);
     wait_cycles(30);
     `CHECK(gc_blk_erased_ready, ("erase of superblock %0d never finished", sb))
-    `CHECK(zero_events[sb] == (victim_count_at_pick[sb] != 0 ? 1 : 0),
-           ("victim %0d: %0d zero events, count at pick %0d", sb, zero_events[sb],
-            victim_count_at_pick[sb]))
+    `CHECK(
+        zero_events[sb] == (victim_count_at_pick[sb] != 0 ? 1 : 0),
+        ("victim %0d: %0d zero events, count at pick %0d", sb, zero_events[sb], victim_count_at_pick[sb]))
     sb_erase[sb]++;
     sb_count[sb] = 0;
     for (int b = 0; b < DIES * PLANES; b++) blk_count[sb*DIES*PLANES+b] = 0;
     sb_live[sb].delete();
-    victim[sb] = 0;
-    closed[sb] = 0;
-    granted[sb] = 0;
+    victim[sb]   = 0;
+    closed[sb]   = 0;
+    granted[sb]  = 0;
     free_set[sb] = 1;
     pool_model++;
     refill_reserves();
@@ -1504,8 +1506,12 @@ module tb_gtd_blk_harness
       int unsigned pick = $urandom_range(99);
       victim_kind_e kind;
       bit exact;
-      while (closed_members(0) + closed_members(1) < GC_CLOSED_TARGET &&
-             pool_model + int'(gc_reserve_model) + int'(map_reserve_model) > 2) begin
+      while (closed_members(
+          0
+      ) + closed_members(
+          1
+      ) < GC_CLOSED_TARGET &&
+          pool_model + int'(gc_reserve_model) + int'(map_reserve_model) > 2) begin
         gc_fill_one();
       end
       if (pick < 50) kind = VICTIM_DATA;
@@ -1542,16 +1548,18 @@ module tb_gtd_blk_harness
     for (int s = 0; s < SUPERBLOCKS; s++) begin
       if (closed[s] || victim[s]) begin
         logic [MM_ERASE_W-1:0] erase = MM_ERASE_W'(u_blk.u_pool.u_info_ram.g_array.memory_q[s]);
-        `CHECK(int'(erase) == sb_erase[s], ("superblock %0d erase count %0d in the table, model %0d",
-                                            s, erase, sb_erase[s]))
+        `CHECK(int'(erase) == sb_erase[s],
+               ("superblock %0d erase count %0d in the table, model %0d", s, erase, sb_erase[s]))
       end
     end
-    `CHECK(int'(blk_gc_status.map_closed) == closed_members(1),
-           ("%0d closed map superblocks reported, model %0d", blk_gc_status.map_closed,
-            closed_members(1)))
+    `CHECK(
+        int'(blk_gc_status.map_closed) == closed_members(1),
+            ("%0d closed map superblocks reported, model %0d", blk_gc_status.map_closed, closed_members(
+            1)))
     `CHECK(blk_gc_status.closed_any == (closed_members(0) != 0), ("closed data flag wrong"))
-    $display("gc: %0d victims (%0d concurrent), %0d fences, %0d erases, %0d relinks, %0d zeroed by clear",
-             victims_seen, concurrent_picks, fences_done, erases_done, relinks, zero_by_clear);
+    $display(
+        "gc: %0d victims (%0d concurrent), %0d fences, %0d erases, %0d relinks, %0d zeroed by clear",
+        victims_seen, concurrent_picks, fences_done, erases_done, relinks, zero_by_clear);
     $display("gc: %0d most-worn GC takes, %0d least-worn takes", most_worn_takes,
              lowest_wear_takes);
   endtask
@@ -1634,9 +1642,9 @@ module tb_gtd_blk_harness
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      model_xlt_epoch_inc <= '0;
-      model_gtd_epoch_inc <= '0;
-      model_cmd_epoch_dec <= '0;
+      model_xlt_epoch_inc  <= '0;
+      model_gtd_epoch_inc  <= '0;
+      model_cmd_epoch_dec  <= '0;
       model_mshr_epoch_dec <= '0;
       epoch_reads.delete();
     end else begin
@@ -1655,15 +1663,18 @@ module tb_gtd_blk_harness
         end
       end
       for (int lane = 0; lane < 2; lane++) begin
-        if ((epoch_enable && $urandom_range(99) < epoch_rate) || (lane == 0 && epoch_hold_next)) begin
+        if ((epoch_enable && $urandom_range(
+                99
+            ) < epoch_rate) || (lane == 0 && epoch_hold_next)) begin
           incs[lane] = '{valid: 1'b1, epoch: blk_epoch};
-          epoch_reads.push_back('{epoch: blk_epoch, cycle: cycle, held: lane == 0 && epoch_hold_next});
+          epoch_reads.push_back('{epoch: blk_epoch, cycle: cycle,
+                                held: lane == 0 && epoch_hold_next});
           if (lane == 0) epoch_hold_next = 0;
         end
       end
-      model_xlt_epoch_inc <= incs[0];
-      model_gtd_epoch_inc <= incs[1];
-      model_cmd_epoch_dec <= decs[1:0];
+      model_xlt_epoch_inc  <= incs[0];
+      model_gtd_epoch_inc  <= incs[1];
+      model_cmd_epoch_dec  <= decs[1:0];
       model_mshr_epoch_dec <= decs[3:2];
     end
   end
@@ -1723,8 +1734,10 @@ module tb_gtd_blk_harness
       gc_pick(kind, 1, sb);
       if (sb < 0) continue;
       gc_reclaim(sb, 0);
-      `CHECK(gc_reserve_model == 1 && map_reserve_model == (erases_done >= 2) &&
-             pool_model == (erases_done >= 3 ? 1 : 0), ("reserves after erase %0d", erases_done))
+      `CHECK(
+          gc_reserve_model == 1 && map_reserve_model == (erases_done >= 2) &&
+             pool_model == (erases_done >= 3 ? 1 : 0),
+          ("reserves after erase %0d", erases_done))
       if (erases_done == 3) break;
     end
     `CHECK(erases_done == 3, ("only %0d superblocks reclaimed", erases_done))

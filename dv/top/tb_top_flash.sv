@@ -30,7 +30,7 @@ module tb_top_flash
   localparam int unsigned DIE_W = mm_log2(DIES);
   localparam int unsigned PAGE_W = mm_log2(PAGES_PER_BLOCK);
   localparam longint unsigned SLOTS_PER_SB = longint'(DIES) * PLANES * 4 * PAGES_PER_BLOCK;
-  localparam longint unsigned SUMMARY_BYTES = (SLOTS_PER_SB * 4 + 4095) / 4096 * 4096;
+  localparam longint unsigned SUMMARY_BYTES = (SLOTS_PER_SB * 4 + 16383) / 16384 * 16384;
   localparam longint unsigned GC_FRAME_FIRST = GC_BASE >> 12;
   localparam longint unsigned GC_FRAME_LIMIT = (GC_BASE + 2 * SUMMARY_BYTES + 256 * 1024) >> 12;
 
