@@ -10,5 +10,8 @@ bind mm_top mm_stream_chk #(
     .alloc_blk_close       (alloc_blk_close),
     .alloc_sched_prog_valid(alloc_sched_prog_valid),
     .alloc_sched_prog_ready(alloc_sched_prog_ready),
-    .alloc_sched_prog      (alloc_sched_prog)
+    .alloc_sched_prog      (alloc_sched_prog),
+    .gc_blk_erased_valid   (gc_blk_erased_valid),
+    .gc_blk_erased_ready   (gc_blk_erased_ready),
+    .gc_blk_erased         (gc_blk_erased)
 );

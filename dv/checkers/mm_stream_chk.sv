@@ -7,17 +7,20 @@ module mm_stream_chk
     input logic clk,
     input logic rst_n,
 
-    input logic      blk_alloc_grant_valid,
-    input sb_grant_t blk_alloc_grant,
-    input logic      alloc_blk_close_valid,
-    input sb_t       alloc_blk_close,
-    input logic      alloc_sched_prog_valid,
-    input logic      alloc_sched_prog_ready,
-    input prog_req_t alloc_sched_prog
+    input logic       blk_alloc_grant_valid,
+    input sb_grant_t  blk_alloc_grant,
+    input logic       alloc_blk_close_valid,
+    input sb_t        alloc_blk_close,
+    input logic       alloc_sched_prog_valid,
+    input logic       alloc_sched_prog_ready,
+    input prog_req_t  alloc_sched_prog,
+    input logic       gc_blk_erased_valid,
+    input logic       gc_blk_erased_ready,
+    input gc_erased_t gc_blk_erased
 );
 
   // OWNERSHIP SHADOW
-  // Without erases a superblock is granted once, so a second grant means two owners.
+  // A superblock is granted once between two erases, so a second grant means two owners.
   logic [SUPERBLOCKS-1:0] granted_q;
   logic [SUPERBLOCKS-1:0] open_q;
   stream_e owner_q[SUPERBLOCKS];
@@ -33,6 +36,7 @@ module mm_stream_chk
         owner_q[blk_alloc_grant.sb] <= blk_alloc_grant.stream;
       end
       if (alloc_blk_close_valid) open_q[alloc_blk_close] <= 1'b0;
+      if (gc_blk_erased_valid && gc_blk_erased_ready) granted_q[gc_blk_erased.sb] <= 1'b0;
     end
   end
 
@@ -46,6 +50,12 @@ module mm_stream_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       alloc_blk_close_valid |-> open_q[alloc_blk_close])
   else $error("close of superblock %0d that is not open", alloc_blk_close);
+
+  erase_of_closed_superblock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gc_blk_erased_valid && gc_blk_erased_ready |->
+      granted_q[gc_blk_erased.sb] && !open_q[gc_blk_erased.sb])
+  else $error("erase of superblock %0d that is open or was never granted", gc_blk_erased.sb);
 
   program_inside_open_superblock :
   assert property (@(posedge clk) disable iff (!rst_n)
