@@ -21,7 +21,7 @@ module mm_xlt_tags #(
 );
 
   function automatic logic [BANK_W-1:0] bank_of(logic [SET_W-1:0] set);
-    return BANK_W'(set >> OFFSET_W);
+    return BANK_W'(32'(set) >> OFFSET_W);
   endfunction
 
   logic [BANK_W-1:0] rd_bank_q;
