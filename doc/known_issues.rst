@@ -84,22 +84,27 @@ Weaknesses
    * - Mutant M18
      - Survives, and is waived as equivalent in every build (``dv/mutants.tsv``).
    * - ``make synth`` at the full size
-     - Fails on this RTL. The write-back completion FIFO of mm_mshr is 64 x 66
-       = 4,224 bits of flops, which the flow refuses as a memory over 4,096
-       bits. The last full run, on an earlier RTL without that FIFO, gave
-       311,227 cells, 294 macros and a worst setup slack of -424.8 ps at the
-       slow corner, so timing at 425 MHz is not closed.
+     - The flow now accepts every array of the design. The write-back
+       completions of mm_mshr queue in SRAM, and the largest flop array left is
+       3,584 bits (the input FIFO of mm_alloc). A full ``make synth`` run on
+       that RTL passed the memory check but had not finished technology mapping
+       after more than 35 minutes of ABC CPU time on a shared machine, so cell
+       count, area and slack were not measured on this RTL. The last complete
+       run, on an earlier RTL, gave 311,227 cells, 294 macros and a worst setup
+       slack of -424.8 ps at the slow corner, so timing at 425 MHz is not
+       closed.
    * - Timing paths found by ``make synth`` on single units
-     - mm_xlt: the tag RAM write address passes one gate that drives all 256
-       macro tiles (-6,184 ps). mm_alloc: a summary counter bit with 103 loads
-       (-3,105 ps) and the beat RAM read address (-301 ps). mm_sched: the beat
-       counter of program fetch (-425 ps). These figures are from synthesized
-       netlists without buffering or wires, and the fixes (registered,
-       replicated addresses) are not made yet.
+     - Fixed in the RTL but not yet measured by ``make synth``: the tag rows of
+       mm_xlt sit in 8 banks of 512 sets, and each bank registers its own read
+       and write address, so an address copy drives 32 macro tiles instead of
+       256 (was -6,184 ps). mm_alloc registers the slot beat request before the
+       beat RAM (was -301 ps). Not fixed: a summary counter bit of mm_alloc
+       with 103 loads (-3,105 ps) and the beat counter of program fetch in
+       mm_sched (-425 ps). The figures are from synthesized netlists of single
+       units without buffering or wires.
    * - ``make pnr``
      - Runs unit by unit at the reduced sizes of ``syn/orfs/pnr_blocks.txt``,
        because the reduced top has 243,469 cells. Only mm_csr has passed every
        check (17,417 cells, no unrouted net, no router DRC, setup +652.0 ps and
        hold +74.9 ps at the slow corner, +929.5 ps and +37.3 ps at the fast
-       one). The other units have not finished layout, and mm_mshr stops in
-       synthesis for the reason above.
+       one). The other units have not finished layout.

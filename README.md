@@ -72,7 +72,7 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3 and a C++ compi
 
 ## Measured results
 
-Figures from the RTL of this landing. Each names the make target and test that measured it.
+Figures from the RTL of this landing. Each names the make target and test that measured it. The throughput and hit-latency rows were measured again after the last change to the admission of mm_xlt, and the other rows come from the full run before it.
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
@@ -83,4 +83,4 @@ Figures from the RTL of this landing. Each names the make target and test that m
 | tests | 138 passed, 0 failed | | `make test` |
 | mutants | 29 killed, 1 survived and waived as equivalent | | `make mutants` |
 
-`make synth` does not pass on this RTL and timing at 425 MHz is not closed. Of `make pnr`, only mm_csr has passed. Write amplification comes with garbage collection. `doc/known_issues.rst` has the details.
+`make synth` now accepts every array of the full-size design, but no full run has finished on this RTL, and timing at 425 MHz is not closed. Of `make pnr`, only mm_csr has passed. Write amplification comes with garbage collection. `doc/known_issues.rst` has the details.
