@@ -86,13 +86,14 @@ Weaknesses
    * - ``make synth`` at the full size
      - The flow now accepts every array of the design. The write-back
        completions of mm_mshr queue in SRAM, and the largest flop array left is
-       3,584 bits (the input FIFO of mm_alloc). A full ``make synth`` run on
-       that RTL passed the memory check but had not finished technology mapping
-       after more than 35 minutes of ABC CPU time on a shared machine, so cell
-       count, area and slack were not measured on this RTL. The last complete
-       run, on an earlier RTL, gave 311,227 cells, 294 macros and a worst setup
-       slack of -424.8 ps at the slow corner, so timing at 425 MHz is not
-       closed.
+       3,584 bits (the input FIFO of mm_alloc). ``make synth`` on that RTL,
+       before the timing fixes below, synthesized 505,831 cells (568 of them
+       macros) with an area of 307,222 um2 in 2 h 6 min on a shared machine.
+       Its floorplan and timing report had not finished when these notes were
+       written, so the worst setup slack on this RTL is not measured. The last
+       complete run, on an earlier RTL, gave 311,227 cells, 294 macros and a
+       worst setup slack of -424.8 ps at the slow corner, so timing at 425 MHz
+       is not closed.
    * - Timing paths found by ``make synth`` on single units
      - Fixed in the RTL but not yet measured by ``make synth``: the tag rows of
        mm_xlt sit in 8 banks of 512 sets, and each bank registers its own read
