@@ -80,7 +80,7 @@ build/test/top_large_map/Vtb_top +test=mixed_evictions +seed=51 +fast +short +co
 
 ## Measured results
 
-Figures from the RTL of this landing. Each names the make target and test that measured it.
+Figures from the RTL of this landing. Each names the make target and test that measured it. The throughput and hit-latency rows were measured again after the last change to the admission of mm_xlt, and the other rows come from the full run before it.
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
@@ -91,6 +91,7 @@ Figures from the RTL of this landing. Each names the make target and test that m
 | release proof with evictions, shortened to 10,000 commands, 5,089 map pages touched against 1,024 cache slots | passed with 36,617 map misses, 22,812 write-backs, 2,170 map loads | 200,000 commands | `make proof` build, `top_large_map/mixed_evictions` run with `+commands=10000` |
 | tests | 138 passed, 0 failed | | `make test` |
 | mutants | 29 killed, 1 survived and waived as equivalent | | `make mutants` |
+| full-size synthesis, before the timing fixes of mm_xlt and mm_alloc | 505,831 cells (568 macros), 307,222 um2, slack not measured | 425 MHz | `make synth` |
 
 ## CI run time
 
@@ -107,3 +108,4 @@ Before the build cache, `.ci/run` took about 22 minutes on 8 cores and about 100
 The mutant rows above were run alone, so their baselines compiled their bench from scratch. In `make lint test elab mutants` the baselines come whole from the cache that `make test` filled (a copy of `gtd_blk` built in 11 s instead of 216 s), and a mutant of `gtd_blk` rebuilt in 62 s. From these figures the 41 bench builds of `make mutants` should fall from about 5,500 to at most about 2,000 CPU seconds on the loaded machine. That is an estimate: the whole of `.ci/run` has not been run again with the cache.
 
 `make synth` does not pass on this RTL and timing at 425 MHz is not closed. Of `make pnr`, only mm_csr has passed. Write amplification comes with garbage collection. `doc/known_issues.rst` has the details.
+`make synth` now accepts every array of the full-size design. Its slack on this RTL is not measured yet, and timing at 425 MHz is not closed. Of `make pnr`, only mm_csr has passed. Write amplification comes with garbage collection. `doc/known_issues.rst` has the details.
