@@ -18,8 +18,8 @@ module tb_gc;
   end
 
   // GEOMETRIES
-  // One plane with a summary smaller than a slot, read slot by slot, two planes with a summary of
-  // two units, read as whole plane pages, and the default build.
+  // One plane with a summary smaller than a slot, two planes with a summary of two units, and the
+  // default build. Every summary is read as whole plane pages.
   tb_gc_harness #(
       .CHANNELS(4),
       .WAYS(1),

@@ -27,7 +27,9 @@ module tb_gc_harness
   localparam int unsigned DATA_SLOTS = SLOTS_PER_SB - SUMMARY_UNITS * UNIT_SLOTS;
   localparam int unsigned MAP_PAGES = (LOGICAL_PAGES + 4095) / 4096;
   localparam longint unsigned GC_BASE = 64'h40_0000_0000;
-  localparam longint unsigned AREA_BYTES = longint'(SUMMARY_SLOTS) * 4096;
+  localparam longint unsigned SUMMARY_BYTES = longint'(SLOTS_PER_SB) * 4;
+  localparam longint unsigned AREA_BYTES = (SUMMARY_BYTES + 16383) / 16384 * 16384;
+  localparam int unsigned AREA_FRAMES = int'(AREA_BYTES >> 12);
   localparam longint unsigned FRAME_BASE = (GC_BASE + 2 * AREA_BYTES) >> 12;
   localparam int unsigned FRAMES = 64;
   localparam int unsigned TRAP_LPNS = 64;  // LPNs that only summary slots name
@@ -356,6 +358,10 @@ module tb_gc_harness
 
   function automatic bit tracked(int unsigned sb);
     return sb_state.exists(sb);
+  endfunction
+
+  function automatic bit in_summary(longint unsigned address, longint unsigned area);
+    return address >= area && address < area + SUMMARY_BYTES;
   endfunction
 
   function automatic void dram_write(longint unsigned address, int unsigned word);
@@ -947,12 +953,15 @@ module tb_gc_harness
             longint unsigned area;
             area = (GC_BASE + (sb_map[sb] ? AREA_BYTES : 0)) >> 12;
             sb_summary_reads[sb]++;
+            if (sb_summary_reads[sb] > (SUMMARY_SLOTS + 3) / 4) fail("summary page read twice");
             if (sb_was_empty[sb]) fail("summary read of a victim that was empty at its pick");
             if (longint'(request.dest) != area + (index - DATA_SLOTS)) begin
               fail($sformatf(
                    "summary slot %0d read into frame %0h", index - DATA_SLOTS, request.dest));
             end
-            if (request.whole_page != (SUMMARY_SLOTS >= 4)) fail("summary read width");
+            if (!request.whole_page) fail("summary read width");
+            if (index - DATA_SLOTS >= SUMMARY_SLOTS) fail("summary read past the summary");
+            if (index - DATA_SLOTS + 4 > AREA_FRAMES) fail("summary read past its area");
           end else begin
             longint unsigned frame;
             int unsigned slots;
@@ -1049,8 +1058,9 @@ module tb_gc_harness
         if (dram_outstanding > MM_READS_GC) fail("more DRAM reads outstanding than the budget");
         if (gc_dram_ar.len != 0) fail("DRAM burst longer than one line");
         if (gc_dram_ar.addr[4:0] != 0) fail("DRAM read not line aligned");
-        if (longint'(gc_dram_ar.addr) < GC_BASE || longint'(gc_dram_ar.addr) >= GC_BASE + 2 * AREA_BYTES) begin
-          fail("DRAM read outside the summary areas");
+        if (!in_summary(longint'(gc_dram_ar.addr), GC_BASE) &&
+            !in_summary(longint'(gc_dram_ar.addr), GC_BASE + AREA_BYTES)) begin
+          fail("DRAM read outside the summaries");
         end
         due = cycle + delay();
         if (line_queue.size() != 0 && line_queue[$].due >= due) due = line_queue[$].due + 1;
