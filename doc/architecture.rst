@@ -667,9 +667,8 @@ if needed, fence, erase of every die, and the erased report. The lanes share one
 scan engine, one pool of 64 lookup contexts and the 64 relocation frames.
 
 - The summary is read with whole-page reads into the lane's area of the GC
-  buffer. A summary of fewer than four slots (one plane and at most 1,024 slots
-  per superblock) fits in the first plane page of its unit, and we read it slot
-  by slot, because a whole-page read would run past the area.
+  buffer, one plane page per read. Each area is rounded up to whole plane pages,
+  so a summary of fewer than four slots is read the same way.
 - The scan reads one 32-byte line per DRAM read, all with one id per lane so
   the lines return in order, and keeps at most ``MM_READS_GC`` lines between
   the read and the lookups. It looks up one word per cycle and skips pads, the
