@@ -32,6 +32,8 @@
 #define MM_REG_DIE_CAP            0x070u
 #define MM_REG_WEAR_THRESHOLD     0x074u
 #define MM_REG_CACHE_LIMIT        0x078u
+#define MM_REG_BAD_BLOCK          0x080u      /* write only, lists one factory bad block */
+#define MM_REG_BAD_BLOCK_COUNT    0x084u
 
 /* Statistics counters, 32-bit wrapping, any write clears */
 #define MM_REG_STAT_COMMANDS      0x100u
@@ -73,6 +75,20 @@
 #define MM_IRQ_PROGRAM_FAIL       (1u << 3)
 #define MM_IRQ_ERASE_FAIL         (1u << 4)
 #define MM_IRQ_ALL                0x1Fu
+
+/* BAD_BLOCK fields, listed before a format */
+#define MM_BAD_BLOCK_SB_SHIFT     10
+#define MM_BAD_BLOCK_DIE_SHIFT    2
+#define MM_BAD_BLOCK_PLANE_SHIFT  0
+#define MM_BAD_BLOCK(sb, die, plane) \
+  (((unsigned)(sb) << MM_BAD_BLOCK_SB_SHIFT) | ((unsigned)(die) << MM_BAD_BLOCK_DIE_SHIFT) | \
+   ((unsigned)(plane) << MM_BAD_BLOCK_PLANE_SHIFT))
+#define MM_BAD_BLOCK_MASK         0x3FFFFFu
+
+/* BAD_BLOCK_COUNT */
+#define MM_BAD_BLOCK_COUNT_MASK   0xFFu       /* blocks listed since reset */
+#define MM_BAD_BLOCK_REFUSED      (1u << 8)   /* a listing was refused, sticky until reset */
+#define MM_BAD_BLOCKS_MAX         32u
 
 /* Field widths */
 #define MM_BASE_HI_MASK           0xFFu       /* address bits 39:32 */

@@ -108,6 +108,10 @@ module mm_blk
   logic pool_quiet;
   logic pool_empty;
   logic pblock_sweep_done;
+  logic format_remap_valid;
+  logic format_remap_ready;
+  blk_remap_t format_remap;
+  logic format_remap_idle;
   logic pblock_quiet;
   logic pblock_ar_valid;
   logic pblock_ar_ready;
@@ -450,8 +454,10 @@ module mm_blk
       .sched_blk_pblock_req      (sched_blk_pblock_req),
       .blk_sched_pblock_rsp_valid(blk_sched_pblock_rsp_valid),
       .blk_sched_pblock_rsp      (blk_sched_pblock_rsp),
-      .csr_blk_remap_valid       (csr_blk_remap_valid),
-      .csr_blk_remap             (csr_blk_remap),
+      .csr_blk_remap_valid       (format_remap_valid),
+      .remap_ready               (format_remap_ready),
+      .csr_blk_remap             (format_remap),
+      .remap_idle                (format_remap_idle),
       .hold                      (hold),
       .sweep_start               (sweep_start),
       .sweep_done                (pblock_sweep_done),
@@ -548,6 +554,12 @@ module mm_blk
       .rst_n              (rst_n),
       .blk_base           (cfg.blk_base),
       .csr_blk_format     (csr_blk_format),
+      .csr_blk_remap_valid(csr_blk_remap_valid),
+      .csr_blk_remap      (csr_blk_remap),
+      .remap_valid        (format_remap_valid),
+      .remap_ready        (format_remap_ready),
+      .remap              (format_remap),
+      .remap_idle         (format_remap_idle),
       .init_done          (init_done_q),
       .all_quiet          (all_quiet),
       .all_swept          (all_swept),

@@ -17,7 +17,9 @@ module mm_blk_pblock
     output logic                             blk_sched_pblock_rsp_valid,
     output pblock_rsp_t                      blk_sched_pblock_rsp,
     input  logic                             csr_blk_remap_valid,
+    output logic                             remap_ready,
     input  blk_remap_t                       csr_blk_remap,
+    output logic                             remap_idle,
     input  logic                             hold,
     input  logic                             sweep_start,
     output logic                             sweep_done,
@@ -69,7 +71,6 @@ module mm_blk_pblock
 
   // Open primitive outputs, watched by the bound checker
   // verilator lint_off UNUSEDSIGNAL
-  logic remap_fifo_ready;
   logic [$clog2(4+1)-1:0] remap_fifo_count;
   logic remap_almost_full;
   logic ctx_free_valid;
@@ -104,6 +105,7 @@ module mm_blk_pblock
   logic remap_valid;
   blk_remap_t remap;
   logic remap_write_q;
+  logic remap_fifo_ready;
   group_t remap_group;
 
   mm_fifo #(
@@ -123,6 +125,8 @@ module mm_blk_pblock
   );
 
   assign remap_group = request_group(remap.sb, remap.die);
+  assign remap_ready = remap_fifo_ready;
+  assign remap_idle = !remap_valid && !remap_write_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

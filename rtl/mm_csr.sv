@@ -137,6 +137,8 @@ module mm_csr
     input  logic gtd_csr_format_done,
     output logic csr_blk_format,
     input  logic blk_csr_format_done,
+    output logic csr_blk_remap_valid,
+    output blk_remap_t csr_blk_remap,
 
     input stat_t cmd_csr_stat,
     input stat_t xlt_csr_stat,
@@ -332,6 +334,8 @@ module mm_csr
       .gtd_csr_format_done(gtd_csr_format_done),
       .csr_blk_format(csr_blk_format),
       .blk_csr_format_done(blk_csr_format_done),
+      .csr_blk_remap_valid(csr_blk_remap_valid),
+      .csr_blk_remap(csr_blk_remap),
       .cmd_csr_stat(cmd_csr_stat),
       .xlt_csr_stat(xlt_csr_stat),
       .mshr_csr_stat(mshr_csr_stat),

@@ -23,6 +23,8 @@ module mm_csr_regs
     input  logic gtd_csr_format_done,
     output logic csr_blk_format,
     input  logic blk_csr_format_done,
+    output logic csr_blk_remap_valid,
+    output blk_remap_t csr_blk_remap,
 
     // Each unit drives only the event fields it owns.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -61,12 +63,15 @@ module mm_csr_regs
   localparam logic [11:0] ADDR_DIE_CAP = 12'h070;
   localparam logic [11:0] ADDR_WEAR_THRESHOLD = 12'h074;
   localparam logic [11:0] ADDR_CACHE_LIMIT = 12'h078;
+  localparam logic [11:0] ADDR_BAD_BLOCK = 12'h080;
+  localparam logic [11:0] ADDR_BAD_BLOCK_COUNT = 12'h084;
   localparam logic [11:0] ADDR_STAT = 12'h100;
 
   localparam logic [31:0] BLOCK_ID = 32'h4D4D_0001;
   localparam int unsigned BASES = 7;
   localparam int unsigned STATS = 18;
   localparam int unsigned IRQS = 5;
+  localparam int unsigned BAD_COUNT_W = $clog2(MM_BAD_BLOCKS + 1);
 
   // Statistics counter order, matching their addresses
   localparam int unsigned STAT_COMMANDS = 0;
@@ -125,6 +130,11 @@ module mm_csr_regs
   logic [4:0] cache_set_bits_q;
   logic [15:0] wear_threshold_q;
 
+  logic [BAD_COUNT_W-1:0] bad_count_q;
+  logic bad_refused_q;
+  logic bad_refuse;
+  logic bad_push;
+
   logic [31:0] stat_q[STATS];
   logic [31:0] stat_add[STATS];
 
@@ -154,6 +164,8 @@ module mm_csr_regs
       ADDR_DIE_CAP: read_value = 32'(die_cap_q);
       ADDR_WEAR_THRESHOLD: read_value = 32'(wear_threshold_q);
       ADDR_CACHE_LIMIT: read_value = {19'd0, cache_set_bits_q, 3'd0, cache_ways_q};
+      ADDR_BAD_BLOCK: read_value = '0;
+      ADDR_BAD_BLOCK_COUNT: read_value = {23'd0, bad_refused_q, 8'(bad_count_q)};
       default: begin
         read_hit = 1'b0;
         for (int base = 0; base < BASES; base++) begin
@@ -184,7 +196,7 @@ module mm_csr_regs
       s_apb_pslverr <= 1'b0;
     end else if (setup) begin
       s_apb_prdata  <= read_hit ? read_value : '0;
-      s_apb_pslverr <= !read_hit;
+      s_apb_pslverr <= !read_hit || (s_apb_pwrite && bad_refuse);
     end
   end
 
@@ -238,6 +250,35 @@ module mm_csr_regs
       csr_all_ready <= 1'b0;
     end else begin
       csr_all_ready <= (&init_done) && enable_q && !format_busy_q;
+    end
+  end
+
+  // FACTORY BAD BLOCKS
+  // A listing that the block cannot take is refused in the setup phase, so its access ends with
+  // pslverr. The list is full, or a format is running and may already have passed the end of it.
+  assign bad_refuse = offset == ADDR_BAD_BLOCK &&
+      (bad_count_q == BAD_COUNT_W'(MM_BAD_BLOCKS) || format_busy_q);
+  assign bad_push = write && offset == ADDR_BAD_BLOCK && !s_apb_pslverr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bad_count_q <= '0;
+      bad_refused_q <= 1'b0;
+      csr_blk_remap_valid <= 1'b0;
+    end else begin
+      csr_blk_remap_valid <= bad_push;
+      if (bad_push) begin
+        bad_count_q <= bad_count_q + 1'b1;
+      end
+      if (write && offset == ADDR_BAD_BLOCK && s_apb_pslverr) begin
+        bad_refused_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bad_push) begin
+      csr_blk_remap <= blk_remap_t'(s_apb_pwdata[$bits(blk_remap_t)-1:0]);
     end
   end
 

@@ -15,6 +15,7 @@ package mm_pkg;
   localparam int unsigned MM_MISSES = 256;
   localparam int unsigned MM_COMMANDS = 1024;
   localparam int unsigned MM_PROGRAMS = 256;  // program units tracked by mm_alloc
+  localparam int unsigned MM_BAD_BLOCKS = 32;  // factory bad blocks listed for a format
 
   // FIELD WIDTHS (sized for the largest legal geometry)
   localparam int unsigned MM_LPN_W = 31;

@@ -93,6 +93,8 @@ module mm_top
   logic                           gtd_csr_format_done;
   logic                           csr_blk_format;
   logic                           blk_csr_format_done;
+  logic                           csr_blk_remap_valid;
+  blk_remap_t                     csr_blk_remap;
   stat_t                          cmd_csr_stat;
   stat_t                          xlt_csr_stat;
   stat_t                          mshr_csr_stat;
@@ -714,8 +716,8 @@ module mm_top
       .mshr_blk_epoch_dec(mshr_blk_epoch_dec),
       .csr_blk_format(csr_blk_format),
       .blk_csr_format_done(blk_csr_format_done),
-      .csr_blk_remap_valid(1'b0),
-      .csr_blk_remap('0),
+      .csr_blk_remap_valid(csr_blk_remap_valid),
+      .csr_blk_remap(csr_blk_remap),
       .blk_dram_ar_valid(blk_dram_ar_valid),
       .blk_dram_ar_ready(blk_dram_ar_ready),
       .blk_dram_ar(blk_dram_ar),
@@ -992,6 +994,8 @@ module mm_top
       .gtd_csr_format_done(gtd_csr_format_done),
       .csr_blk_format(csr_blk_format),
       .blk_csr_format_done(blk_csr_format_done),
+      .csr_blk_remap_valid(csr_blk_remap_valid),
+      .csr_blk_remap(csr_blk_remap),
       .cmd_csr_stat(cmd_csr_stat),
       .xlt_csr_stat(xlt_csr_stat),
       .mshr_csr_stat(mshr_csr_stat),
