@@ -33,7 +33,7 @@ int unsigned passed_over[2];  // grants to the other port since this one began t
 int unsigned passed_over_max;
 epoch_t blk_epoch_last;
 
-function automatic void gc_model_reset();
+function automatic void gtd_gc_model_reset();
   mixed_queue.delete();
   gc_lookup_queue.delete();
   gc_loc_expect.delete();
@@ -100,12 +100,12 @@ function automatic void accept_relocation(map_update_t update);
 endfunction
 
 always @(posedge clk) begin
-  blk_epoch_last <= blk_epoch;
+  blk_epoch_last <= model_blk_epoch;
   if (!rst_n) begin
     gc_gtd_lookup_valid <= 1'b0;
-    blk_epoch <= '0;
+    model_blk_epoch <= '0;
   end else begin
-    if (epoch_period != 0 && cycle % epoch_period == 0) blk_epoch <= blk_epoch + epoch_t'(1);
+    if (epoch_period != 0 && cycle % epoch_period == 0) model_blk_epoch <= model_blk_epoch + epoch_t'(1);
 
     // RELOCATION ANSWERS
     if (gtd_gc_done_valid) begin

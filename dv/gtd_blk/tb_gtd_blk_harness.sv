@@ -78,6 +78,7 @@ module tb_gtd_blk_harness
   logic gtd_gc_loc_valid;
   gtd_gc_loc_t gtd_gc_loc;
   epoch_t blk_epoch;
+  epoch_t model_blk_epoch;  // epoch shown to mm_gtd by the GC model
   epoch_event_t gtd_blk_epoch_inc;
   logic gtd_blk_delta_valid;
   blk_delta_t gtd_blk_delta;
@@ -126,7 +127,6 @@ module tb_gtd_blk_harness
   logic gc_blk_erased_valid;
   logic gc_blk_erased_ready;
   gc_erased_t gc_blk_erased;
-  epoch_t blk_epoch;
   epoch_event_t model_xlt_epoch_inc;
   epoch_event_t model_gtd_epoch_inc;
   epoch_event_t [1:0] model_cmd_epoch_dec;
@@ -196,7 +196,7 @@ module tb_gtd_blk_harness
       .gc_gtd_lookup              (gc_gtd_lookup),
       .gtd_gc_loc_valid           (gtd_gc_loc_valid),
       .gtd_gc_loc                 (gtd_gc_loc),
-      .blk_epoch                  (blk_epoch),
+      .blk_epoch                  (model_blk_epoch),
       .gtd_blk_epoch_inc          (gtd_blk_epoch_inc),
       .gtd_blk_delta_valid        (gtd_blk_delta_valid),
       .gtd_blk_delta              (gtd_blk_delta),
@@ -447,6 +447,7 @@ module tb_gtd_blk_harness
     end
     map_location_next = 0;
     gc_model_reset();
+    gtd_gc_model_reset();
     pool_model = SUPERBLOCKS - 2;
     gc_reserve_model = 1;
     map_reserve_model = 1;
