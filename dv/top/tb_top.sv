@@ -35,6 +35,8 @@ module tb_top
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h010;
   localparam logic [11:0] REG_UNC_LPN = 12'h014;
   localparam logic [11:0] REG_FREE_COUNT = 12'h018;
+  localparam logic [11:0] REG_BAD_BLOCK = 12'h080;
+  localparam logic [11:0] REG_BAD_BLOCK_COUNT = 12'h084;
   localparam logic [11:0] REG_CACHE_BASE = 12'h020;
   localparam logic [11:0] REG_DIR_BASE = 12'h028;
   localparam logic [11:0] REG_BLK_BASE = 12'h030;
@@ -270,6 +272,7 @@ module tb_top
   int wear_threshold_setting = -1;  // negative leaves the reset value
   int cache_limit_setting = -1;
   bit format_by_backdoor;
+  blk_remap_t bad_blocks[$];  // factory bad blocks listed before the format
 
   // APB MASTER
   // One process runs every access, and the tasks below only post a request and wait for it.
@@ -363,6 +366,7 @@ module tb_top
     if (wear_threshold_setting >= 0) apb_write(REG_WEAR_THRESHOLD, wear_threshold_setting);
     if (cache_limit_setting >= 0) apb_write(REG_CACHE_LIMIT, cache_limit_setting);
     apb_write(REG_IRQ_ENABLE, 32'h1F);
+    list_bad_blocks();
     poll_status(0, 2000000);
     if (format_by_backdoor) begin
       // The directory reads as all ones, which is what a format writes.
@@ -375,6 +379,36 @@ module tb_top
     apb_write(REG_CTRL, 32'h1);
     poll_status(3, 100000);
   endtask
+
+  // The k-th listed block of a plane is expected on spare SUPERBLOCKS + k
+  task automatic list_bad_blocks();
+    int unsigned used[int unsigned];
+    logic [31:0] value;
+    foreach (bad_blocks[i]) begin
+      int unsigned plane_key = bad_blocks[i].die * PLANES + bad_blocks[i].plane;
+      int unsigned rank = used.exists(plane_key) ? used[plane_key] : 0;
+      used[plane_key] = rank + 1;
+      apb_write(REG_BAD_BLOCK, 32'(bad_blocks[i]));
+      u_flash.declare_bad_block(bad_blocks[i].die, bad_blocks[i].plane, bad_blocks[i].sb,
+                                SUPERBLOCKS + rank);
+    end
+    apb_read(REG_BAD_BLOCK_COUNT, value);
+    if (value != 32'(bad_blocks.size())) begin
+      fail($sformatf("BAD_BLOCK_COUNT reads %08h after %0d listings", value, bad_blocks.size()));
+    end
+  endtask
+
+  // Four bad blocks in each of superblocks 0 to 7, spread over dies and planes, with several in
+  // one plane
+  function automatic void choose_bad_blocks();
+    bad_blocks.delete();
+    for (int unsigned sb = 0; sb < 8; sb++) begin
+      for (int unsigned k = 0; k < 4; k++) begin
+        bad_blocks.push_back('{sb: sb_t'(sb), die: die_t'((sb * 3 + k * 2) % DIES),
+                               plane: 2'(k % PLANES)});
+      end
+    end
+  endfunction
 
   task automatic reset_pulse(input int unsigned cycles);
     #3 rst_n = 1'b0;
@@ -1014,8 +1048,9 @@ module tb_top
     audit(0);
   endtask
 
-  task automatic test_translation_throughput();
+  task automatic test_translation_throughput(input bit with_bad_blocks);
     longint unsigned lpns[$];
+    longint unsigned spare_before;
     longint unsigned base;
     real throughput;
     flash_fast = 1;
@@ -1029,6 +1064,7 @@ module tb_top
     dram_b_stall_percent = 0;
     cpl_stall_percent = 6;
     fw_stall_percent = 6;
+    if (with_bad_blocks) choose_bad_blocks();
     start_up();
 
     // PREPARATION
@@ -1043,15 +1079,34 @@ module tb_top
     count_target = 100000;
     count_seen = 0;
     count_on = 1;
+    spare_before = u_flash.spare_accesses;
     for (int unsigned i = 0; i < 100000; i++) read(lpns[$urandom%lpns.size()], 1);
     settle();
     count_on   = 0;
     throughput = real'(count_seen) / real'(count_last - count_first + 1);
-    $display("MEASURE translation_throughput %0.4f", throughput);
+    if (with_bad_blocks) begin
+      $display("MEASURE translation_throughput_badblocks %0.4f", throughput);
+      $display("MEASURE translation_badblock_reads %0d", u_flash.spare_accesses - spare_before);
+      if (u_flash.spare_accesses == spare_before) fail("no measured read reached a spare block");
+    end else begin
+      $display("MEASURE translation_throughput %0.4f", throughput);
+    end
     $display("MEASURE translation_window_cycles %0d", count_last - count_first + 1);
     if (count_seen != 100000) fail($sformatf("%0d responses counted", count_seen));
     if (throughput < 0.85) fail($sformatf("translation throughput %0.4f below 0.85", throughput));
     audit(0);
+  endtask
+
+  // Mixed traffic over a drive with factory bad blocks: the flash model fails any access to a bad
+  // block, so every read, program and erase of them has to reach the spare
+  task automatic test_factory_bad_blocks();
+    choose_bad_blocks();
+    start_up();
+    random_traffic(2000, 0, 200000, 256, 64, 45, 35, 12);
+    settle();
+    audit(0);
+    $display("spare block accesses %0d", u_flash.spare_accesses);
+    if (u_flash.spare_accesses == 0) fail("no flash operation reached a spare block");
   endtask
 
   // Returns the median hit latency and the peak number of slow misses in flight
@@ -1301,7 +1356,9 @@ module tb_top
       "release_fence_skew": test_release_fence_skew();
       "writeback_redirty": test_writeback_redirty();
       "oldest_slot_pad": test_oldest_slot_pad();
-      "translation_throughput": test_translation_throughput();
+      "translation_throughput": test_translation_throughput(0);
+      "translation_throughput_badblocks": test_translation_throughput(1);
+      "factory_bad_blocks": test_factory_bad_blocks();
       "hit_latency": test_hit_latency();
       "fill_drive": test_fill_drive();
       "range_default_geometry": test_range_default();

@@ -131,7 +131,46 @@ module tb_top_flash
     return (longint'(block) * 256 + die) * 4 + plane;
   endfunction
 
-  // A PPA names the block of its superblock, since no block is remapped in this release
+  // FACTORY BAD BLOCKS
+  // A listed bad block is never touched, and its spare stands in for it under the superblock's
+  // PPAs. The spares are the ones the format is expected to choose, from a model of its own.
+  int unsigned spare_of_bad[longint unsigned];  // block key of a bad block -> its spare
+  int unsigned sb_of_spare[longint unsigned];  // block key of a spare -> its superblock
+  longint unsigned spare_accesses;
+
+  function automatic void declare_bad_block(int unsigned die, int unsigned plane, int unsigned sb,
+                                            int unsigned spare);
+    spare_of_bad[block_key(die, plane, sb)] = spare;
+    sb_of_spare[block_key(die, plane, spare)] = sb;
+  endfunction
+
+  function automatic int unsigned physical_block(int unsigned die, int unsigned plane,
+                                                 int unsigned sb);
+    return spare_of_bad.exists(block_key(die, plane, sb)) ? spare_of_bad[block_key(die, plane, sb)]
+        : sb;
+  endfunction
+
+  function automatic int unsigned superblock_of(int unsigned die, int unsigned plane,
+                                                int unsigned block);
+    return sb_of_spare.exists(block_key(die, plane, block)) ?
+        sb_of_spare[block_key(die, plane, block)] : block;
+  endfunction
+
+  function automatic void check_block(string what, int unsigned die, int unsigned plane,
+                                      int unsigned block);
+    longint unsigned key = block_key(die, plane, block);
+    if (spare_of_bad.exists(key)) begin
+      fail($sformatf("flash: %s of factory bad block die %0d plane %0d block %0d", what, die, plane,
+                     block));
+    end else if (sb_of_spare.exists(key)) begin
+      spare_accesses++;
+    end else if (block >= SUPERBLOCKS) begin
+      fail($sformatf("flash: %s of block %0d in die %0d plane %0d, which is no assigned spare",
+                     what, block, die, plane));
+    end
+  endfunction
+
+  // A PPA names its superblock, and the block is the spare where that block is bad
   function automatic longint unsigned ppa_key(longint unsigned ppa);
     int unsigned slot, plane, die, page, sb;
     slot = ppa & 3;
@@ -139,13 +178,14 @@ module tb_top_flash
     die = (ppa >> (2 + PLANE_W)) & ((1 << DIE_W) - 1);
     page = (ppa >> (2 + PLANE_W + DIE_W)) & ((1 << PAGE_W) - 1);
     sb = ppa >> (2 + PLANE_W + DIE_W + PAGE_W);
-    return slot_key(die, plane, sb, page, slot);
+    return slot_key(die, plane, physical_block(die, plane, sb), page, slot);
   endfunction
 
   function automatic longint unsigned make_ppa(int unsigned die, int unsigned plane,
                                                int unsigned block, int unsigned page,
                                                int unsigned slot);
-    return ((((longint'(block) << PAGE_W) | page) << DIE_W | die) << PLANE_W | plane) << 2 | slot;
+    longint unsigned sb = superblock_of(die, plane, block);
+    return ((((sb << PAGE_W) | page) << DIE_W | die) << PLANE_W | plane) << 2 | slot;
   endfunction
 
   function automatic bit in_gc_buffer(longint unsigned frame);
@@ -209,6 +249,7 @@ module tb_top_flash
     token_t token;
     hdr   = op.hdr;
     block = hdr.block[hdr.plane];
+    check_block("read", hdr.die, hdr.plane, block);
     if (trace) begin
       $display("[%0d] flash: read die %0d page %0d plane %0d slot %0d block %0d whole %0d dest %0h",
                cycle, hdr.die, hdr.page, hdr.plane, hdr.slot, block, hdr.whole_page, hdr.dest);
@@ -299,7 +340,8 @@ module tb_top_flash
       if (!hdr.plane_mask[p]) continue;
       block = hdr.block[p];
       bkey  = block_key(hdr.die, p, block);
-      programmed_sb[block] = 1;
+      check_block("program", hdr.die, p, block);
+      programmed_sb[superblock_of(hdr.die, p, block)] = 1;
       if (!next_page.exists(bkey)) next_page[bkey] = 0;
       if (next_page[bkey] != hdr.page) begin
         fail($sformatf(
@@ -451,6 +493,7 @@ module tb_top_flash
     fw_hdr_t  hdr;
     longint unsigned bkey;
     longint unsigned key;
+    int unsigned sb;
     hdr = op.hdr;
     erases++;
     if (trace) begin
@@ -460,12 +503,14 @@ module tb_top_flash
     for (int p = 0; p < PLANES; p++) begin
       if (!hdr.plane_mask[p]) continue;
       bkey = block_key(hdr.die, p, hdr.block[p]);
+      check_block("erase", hdr.die, p, hdr.block[p]);
       next_page.delete(bkey);
-      map_victim_sb.delete(hdr.block[p]);
+      map_victim_sb.delete(superblock_of(hdr.die, p, hdr.block[p]));
       if (!block_erases.exists(bkey)) block_erases[bkey] = 0;
       block_erases[bkey]++;
-      if (!sb_block_erases.exists(hdr.block[p])) sb_block_erases[hdr.block[p]] = 0;
-      sb_block_erases[hdr.block[p]]++;
+      sb = superblock_of(hdr.die, p, hdr.block[p]);
+      if (!sb_block_erases.exists(sb)) sb_block_erases[sb] = 0;
+      sb_block_erases[sb]++;
       for (int page = 0; page < PAGES_PER_BLOCK; page++) begin
         for (int s = 0; s < 4; s++) begin
           check_erased_slot(hdr.die, p, hdr.block[p], page, s);
@@ -525,7 +570,9 @@ module tb_top_flash
       if (!hdr.whole_page && token.kind == TOKEN_DATA && collect_relocating) begin
         relocating_lpns.push_back(token.id);
       end
-      if (hdr.whole_page && token.kind == TOKEN_MAP) map_victim_sb[block] = 1;
+      if (hdr.whole_page && token.kind == TOKEN_MAP) begin
+        map_victim_sb[superblock_of(hdr.die, hdr.plane, block)] = 1;
+      end
     end else if (hdr.whole_page && map_victim_sb.exists(block)) begin
       loads_from_map_victim++;
     end
