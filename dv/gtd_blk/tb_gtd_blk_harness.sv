@@ -1114,6 +1114,56 @@ module tb_gtd_blk_harness
     wait_cycles(500);
   endtask
 
+  // Factory bad blocks listed before a format: the k-th in-range block of a plane gets spare
+  // SUPERBLOCKS + k, and a listing outside the geometry is ignored
+  task automatic format_bad_blocks();
+    int unsigned rank[int unsigned];  // in-range listings so far, by die and plane
+    int unsigned listed[$];
+    int unsigned spare_of[int unsigned];
+    for (int i = 0; i < 12; i++) begin
+      int unsigned block = (i < 3) ? listed.size() * DIES * PLANES :
+          ((i == 5) ? listed[1] : $urandom_range(BLOCKS - 1));
+      int unsigned plane_key = block % (DIES * PLANES);
+      listed.push_back(block);
+      remap_queue.push_back('{sb: sb_t'(block / (DIES * PLANES)),
+                            die: die_t'((block / PLANES) % DIES), plane: 2'(block % PLANES)});
+      spare_of[block] = SUPERBLOCKS + (rank.exists(plane_key) ? rank[plane_key] : 0);
+      rank[plane_key] = rank.exists(plane_key) ? rank[plane_key] + 1 : 1;
+    end
+    // A die past the last one is outside the geometry and is ignored
+    remap_queue.push_back('{sb: sb_t'(1), die: die_t'(DIES), plane: 2'(0)});
+    wait_cycles(40);
+    foreach (spare_of[block]) begin
+      remapped[block] = 1;
+      remap_physical[block] = 13'(block / (DIES * PLANES));
+      remap_spare[block] = 13'(spare_of[block]);
+      remap_switch[block] = 8'd0;
+    end
+    format_and_check();
+    for (int unsigned block = 0; block < BLOCKS; block++) begin
+      logic [255:0] data = u_blk_dram.read_line((BLK_BASE >> 5) + block / 4);
+      logic [63:0] entry = data[(block%4)*64+:64];
+      if (spare_of.exists(block)) begin
+        `CHECK(entry[12:0] == remap_physical[block] && entry[25:13] == remap_spare[block] &&
+               entry[33:26] == 8'd0 && entry[36:34] == 3'd1,
+               ("bad block %0d entry %h, expected spare %0d", block, entry, remap_spare[block]))
+      end
+    end
+    pblock_enable = 1;
+    foreach (listed[i]) begin
+      for (int page = 0; page < PAGES_PER_BLOCK; page += 7) begin
+        pblock_queue.push_back('{tag: '0, sb: sb_t'(listed[i] / (DIES * PLANES)),
+                               die: die_t'((listed[i] / PLANES) % DIES), page: page});
+      end
+    end
+    wait_cycles(2000);
+    `CHECK(pblocks_remapped_done >= 12, ("only %0d lookups of bad blocks", pblocks_remapped_done))
+    // A second format maps the same list onto the same spares
+    pblock_enable = 0;
+    wait_cycles(100);
+    format_and_check();
+  endtask
+
   task automatic random_traffic(longint unsigned cycles);
     lookup_enable = 1;
     update_enable = 1;
@@ -1805,6 +1855,10 @@ module tb_gtd_blk_harness
         end
         check_state();
         `CHECK(pblocks_remapped_done > 50, ("only %0d remapped lookups", pblocks_remapped_done))
+      end
+      "format_bad_blocks": begin
+        format_bad_blocks();
+        check_state();
       end
       "reset": begin
         // Reset lands at a random point of random traffic, then everything starts again
