@@ -1006,9 +1006,9 @@ Reset and initialization
 not reset. After reset each unit sweeps its own tables (tags, miss entries,
 queues, superblock table), and the command port stays not ready until all
 sweeps are done, no format is running and software has set ``enable``. A format
-(started by a register write) writes the directory and the block table in DRAM.
-From the third release it also maps the factory bad blocks, which software lists
-in a register window, onto spares. A rebuild (third release) recovers the map
+(started by a register write) writes the directory and the block table in DRAM,
+and maps the factory bad blocks, which software lists in a register window,
+onto spares of their planes. A rebuild (third release) recovers the map
 after a power cut.
 
 A reset in mid-traffic drops all commands in flight. The front end, the DRAM

@@ -133,9 +133,7 @@ yet names the test planned for it.
      - target missed
      - An on-chip remapped-block bitmap. Only a remapped block costs a
        block-table read.
-     - not built yet, planned test: ``top/translation_throughput_badblocks``
-       (the throughput measurement with factory bad blocks remapped, once the
-       format maps them)
+     - ``top/translation_throughput_badblocks``
    * - DR-12
      - Read descriptors took several beats of the flash-work stream, and a zero
        or write-buffer page needed a page descriptor plus a command completion.

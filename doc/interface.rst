@@ -577,7 +577,7 @@ The 64-bit entry of the block of superblock sb in plane p of die d is placed at
      - 0 to PAGES_PER_BLOCK x 4 (1,024 at the default)
 
 A format writes physical block = sb, no spare, state good, erase count 0 and
-valid count 0. The valid counts in DRAM may lag while changes are queued, and
+valid count 0, except for listed factory bad blocks (see `Factory bad blocks`_). The valid counts in DRAM may lag while changes are queued, and
 they are exact once traffic is quiet.
 
 Summaries
@@ -756,6 +756,18 @@ with ``pslverr`` high. A write to a read-only register is ignored.
        number of low set-index bits in use (values from the set-index width up
        mean all sets). A test and diagnostic setting that shrinks the map cache
        without a new build. Software leaves it at its reset value.
+   * - 0x080
+     - ``BAD_BLOCK``
+     - WO
+     - 0
+     - lists one factory bad block: bits 21:10 superblock, 9:2 die, 1:0 plane
+       (reads 0)
+   * - 0x084
+     - ``BAD_BLOCK_COUNT``
+     - RO
+     - 0
+     - bits 7:0 blocks listed since reset (0 to 32), bit 8 a listing was
+       refused (held until reset)
    * - 0x100 to 0x144
      - ``STAT_*``
      - RO, write clears
@@ -847,9 +859,35 @@ and no format is running, which ``STATUS.ready`` shows.
 Software starts the block as follows:
 
 1. Write the region bases, ``WB_SLOTS`` and any other settings.
-2. Write 1 to ``CTRL.format`` while ``CTRL.enable`` is 0.
-3. Poll ``STATUS`` until format done is set.
-4. Write 1 to ``CTRL.enable``. Commands are accepted from then on.
+2. Write each factory bad block to ``BAD_BLOCK``, one write per block.
+3. Write 1 to ``CTRL.format`` while ``CTRL.enable`` is 0.
+4. Poll ``STATUS`` until format done is set.
+5. Write 1 to ``CTRL.enable``. Commands are accepted from then on.
+
+Factory bad blocks
+------------------
+
+The block keeps a list of up to 32 factory bad blocks. Each write to
+``BAD_BLOCK`` appends one, and only a reset empties the list, so every format
+maps the same blocks. A format first writes every block-table entry as good and
+then maps each listed block onto a spare of its own die and plane. The spares of
+a plane are the physical blocks from ``SUPERBLOCKS`` up, taken in list order, so
+the k-th listed block of a plane (counting from 0) gets block ``SUPERBLOCKS`` +
+k. Its entry gets physical block = superblock, that spare, switch page 0 and
+state remapped, and its bit in the remapped-block bitmap is set. Every read,
+program and erase of the block then addresses the spare.
+
+- A write to ``BAD_BLOCK`` while the list is full or a format is running is
+  refused with ``pslverr``, and it sets the refused bit of ``BAD_BLOCK_COUNT``.
+- A listing outside the geometry (superblock, die or plane out of range) is
+  counted but never mapped and takes no spare.
+- A block listed twice takes two spares and ends on the later one.
+- A plane cannot run out of spares. The list is far shorter than the 8,191 -
+  ``SUPERBLOCKS`` spare numbers of a plane (0x1FFF means no spare).
+- Software must list bad blocks only before a format. A block listed after a
+  format gets its bitmap bit at once, but its entry stays good, so it keeps its
+  own physical block (at the cost of a block-table read per operation) until
+  the next format moves it onto a spare.
 
 Settings must not change while ``CTRL.enable`` is set, and a format must not be
 started while a command is in flight.

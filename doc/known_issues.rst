@@ -45,11 +45,10 @@ Not built
    * - Checkpoints, journal and rebuild (mm_ckpt), and write-back on request
      - Third release. A flush waits only for earlier writes and trims, and the
        map does not survive a power cut or a reset.
-   * - Factory bad-block mapping at format, and the throughput test with
-       remapped blocks
-     - The format writes every block as good and the remap input of mm_blk is
-       tied off at the top, so the remapped path of descriptor build runs only
-       in the ``gtd_blk`` and ``sched`` benches.
+   * - A bad-block list longer than 32 entries
+     - The list sits in flops in mm_blk. A drive at the usual factory rate has
+       far more bad blocks, so the list has to move to DRAM before a full-size
+       drive can be formatted with all of them mapped.
    * - Coverage and formal CI targets, and the SymbiYosys proofs of the mshr
        waiter lists and of the compare-and-swap arbitration
      - CI adds them once every unit runs at the top level.

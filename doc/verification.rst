@@ -534,6 +534,18 @@ the set-up says otherwise.
    * - ``translation_throughput``
      - The throughput target (see `Targets`_).
      - measured figure
+   * - ``translation_throughput_badblocks``
+     - The set-up of ``translation_throughput`` with 32 factory bad blocks
+       listed before the format, four in each of superblocks 0 to 7 over
+       different dies and planes, so the measured data sits in remapped blocks.
+       It must reach 0.85 per cycle, and some measured reads must reach a spare.
+     - remapped lookups under load, figure printed as ``MEASURE``
+   * - ``factory_bad_blocks``
+     - The same 32 bad blocks, then 2,000 mixed commands of 1 to 256 pages over
+       the first 200,000 LPNs and an audit. The flash model fails any read,
+       program or erase of a listed bad block, and of a block past the
+       superblocks that is not the spare the bench expects for it.
+     - spare accesses, audit with remapped PPAs
    * - ``hit_latency``
      - The hit-latency target (see `Targets`_).
      - measured figures
@@ -947,6 +959,11 @@ that each load location reports the epoch current when it was served.
        relocation of one page in flight together in both orders, updates that
        finish out of order with their done pulses in order, and both lookup
        ports busy at once, where a waiting port may be passed over at most once.
+   * - ``gtd_blk/format_bad_blocks_small``, ``_two_planes``, ``_default``
+     - Twelve listed blocks (three in one plane, one listed twice) and one
+       outside the geometry, then a format. The remapped entries are compared
+       with a model of the spare order, lookups of every page group must reach
+       the spares, and a second format must give the same spares.
    * - ``gtd_blk/random_gc_small``, ``gtd_blk/random_gc_two_planes``
      - Random traffic with GC lookups and relocations from current and old
        copies, checked against the directory model, the valid counts and the
@@ -1054,9 +1071,8 @@ Design-review findings
      - ``top_default/range_default_geometry``
      - first
    * - DR-11
-     - ``top/translation_throughput_badblocks`` (planned, factory bad blocks
-       come with the format of a later release)
-     - later
+     - ``top/translation_throughput_badblocks``
+     - first
    * - DR-12
      - ``top/translation_throughput``
      - first
