@@ -419,9 +419,11 @@ front end, whether or not the swap won.
 Descriptor build
 ----------------
 
-mm_sched asks mm_blk for the physical block of each plane a descriptor touches.
-A block whose bit in the remapped-block bitmap is clear is its own physical
-block, and only a remapped block costs a block-table read. At the usual factory
+mm_sched asks mm_blk for the physical block of each plane a descriptor touches,
+naming the planes it addresses (the plane of a read, the plane mask of a program
+or erase). A block whose bit in the remapped-block bitmap is clear is its own
+physical block, and only an operation that addresses a remapped block costs a
+block-table read. Up to eight such reads are in flight. At the usual factory
 rate of bad blocks this adds a DRAM read to about 2% of flash operations.
 
 Flush

@@ -131,7 +131,8 @@ yet names the test planned for it.
        In the throughput test each hit is a flash read, so each translation took
        two AXI reads, which caps it at 0.5 per cycle.
      - target missed
-     - An on-chip remapped-block bitmap. Only a remapped block costs a
+     - An on-chip remapped-block bitmap, read for the planes that the
+       operation addresses. Only an operation on a remapped block costs a
        block-table read.
      - ``top/translation_throughput_badblocks``
    * - DR-12

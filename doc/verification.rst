@@ -962,8 +962,10 @@ that each load location reports the epoch current when it was served.
    * - ``gtd_blk/format_bad_blocks_small``, ``_two_planes``, ``_default``
      - Twelve listed blocks (three in one plane, one listed twice) and one
        outside the geometry, then a format. The remapped entries are compared
-       with a model of the spare order, lookups of every page group must reach
-       the spares, and a second format must give the same spares.
+       with a model of the spare order. Lookups of all planes and of the bad
+       plane alone must reach the spares, a lookup of the neighbouring plane
+       alone must get its own block, and a second format must give the same
+       spares.
    * - ``gtd_blk/random_gc_small``, ``gtd_blk/random_gc_two_planes``
      - Random traffic with GC lookups and relocations from current and old
        copies, checked against the directory model, the valid counts and the

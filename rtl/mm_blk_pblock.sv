@@ -50,7 +50,7 @@ module mm_blk_pblock
   localparam int unsigned LINE_BYTES_W = 5;
 
   // DRAM READ CONTEXTS
-  localparam int unsigned CONTEXTS = 4;
+  localparam int unsigned CONTEXTS = 8;
   localparam int unsigned CONTEXT_W = $clog2(CONTEXTS);
   localparam logic [MM_PBLOCK_W-1:0] NO_SPARE = '1;
 
@@ -251,8 +251,10 @@ module mm_blk_pblock
   pblock_t [3:0] block_s1;
 
   assign bits_s1 = bitmap_rd_data[group_bit(request_group(request_s1.sb, request_s1.die))+:PLANES];
-  assign fast_s1 = valid_s1 && bits_s1 == '0;
-  assign remapped_s1 = valid_s1 && bits_s1 != '0;
+  // Only the planes that the operation addresses decide, so a read of a good plane next to a
+  // remapped one stays on the fast path. Its other planes are answered with their own blocks.
+  assign fast_s1 = valid_s1 && (bits_s1 & request_s1.planes[PLANES-1:0]) == '0;
+  assign remapped_s1 = valid_s1 && (bits_s1 & request_s1.planes[PLANES-1:0]) != '0;
 
   always_comb begin
     for (int p = 0; p < 4; p++) begin

@@ -402,6 +402,7 @@ package mm_pkg;
     sb_t sb;
     die_t die;
     page_t page;
+    logic [3:0] planes;  // planes the operation addresses
   } pblock_req_t;
 
   typedef struct packed {

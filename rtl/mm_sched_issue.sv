@@ -83,6 +83,8 @@ module mm_sched_issue
   assign block_req.sb   = build_op.entry.sb;
   assign block_req.die  = build_op.die;
   assign block_req.page = build_op.entry.page;
+  assign block_req.planes = (build_op.entry.op_class inside {SCHED_MAP_READ, SCHED_HOST_READ,
+      SCHED_GC_READ}) ? 4'(1) << build_op.entry.plane : build_op.entry.plane_mask;
 
   // verilator lint_off UNUSEDSIGNAL
   logic block_fifo_in_ready;  // watched by the bound checker

@@ -133,3 +133,18 @@ bind mm_blk_epoch mm_blk_epoch_chk u_mm_blk_epoch_chk (
     .fence_active(fence_active_q),
     .fence_done  (blk_gc_fence_done_valid)
 );
+
+bind mm_blk_format mm_blk_format_chk #(
+    .SUPERBLOCKS(SUPERBLOCKS),
+    .BAD_BLOCKS (BAD_BLOCKS)
+) u_mm_blk_format_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .append_request(csr_blk_remap_valid),
+    .count         (bad_count_q),
+    .forward       (bad_forward_q),
+    .remap_valid   (remap_valid),
+    .remap_ready   (remap_ready),
+    .spare_valid   (format_state_q == FORMAT_BAD_BIT),
+    .spare         (bad_spare_q)
+);

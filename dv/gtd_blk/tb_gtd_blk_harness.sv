@@ -604,6 +604,8 @@ module tb_gtd_blk_harness
             int unsigned
             block = (int'(request.sb) * DIES + int'(request.die)) * PLANES + p;
             int unsigned expected;
+            // A plane the operation does not address may be answered either way
+            if (p < PLANES && !request.planes[p]) continue;
             if (p >= PLANES) expected = 0;
             else if (!remapped[block]) expected = int'(request.sb);
             else begin
@@ -1096,7 +1098,7 @@ module tb_gtd_blk_harness
     end
     // Before the bits are set the bitmap says the blocks are their own
     for (int page = 0; page < 16; page += 5) begin
-      pblock_queue.push_back('{tag: '0, sb: 5, die: 2, page: page});
+      pblock_queue.push_back('{tag: '0, sb: 5, die: 2, page: page, planes: '1});
     end
     wait_cycles(100);
     foreach (blocks[i]) begin
@@ -1107,9 +1109,9 @@ module tb_gtd_blk_harness
     wait_cycles(20);
     foreach (blocks[i]) remapped[blocks[i]] = 1;
     for (int page = 0; page < 16; page++) begin
-      pblock_queue.push_back('{tag: '0, sb: 5, die: 2, page: page});
-      pblock_queue.push_back('{tag: '0, sb: 9, die: die_t'(DIES - 1), page: page});
-      pblock_queue.push_back('{tag: '0, sb: 5, die: 3, page: page});
+      pblock_queue.push_back('{tag: '0, sb: 5, die: 2, page: page, planes: '1});
+      pblock_queue.push_back('{tag: '0, sb: 9, die: die_t'(DIES - 1), page: page, planes: '1});
+      pblock_queue.push_back('{tag: '0, sb: 5, die: 3, page: page, planes: '1});
     end
     wait_cycles(500);
   endtask
@@ -1150,10 +1152,17 @@ module tb_gtd_blk_harness
       end
     end
     pblock_enable = 1;
+    // Whole lookups, then single-plane ones of the bad plane and of its neighbour
     foreach (listed[i]) begin
       for (int page = 0; page < PAGES_PER_BLOCK; page += 7) begin
         pblock_queue.push_back('{tag: '0, sb: sb_t'(listed[i] / (DIES * PLANES)),
-                               die: die_t'((listed[i] / PLANES) % DIES), page: page});
+                               die: die_t'((listed[i] / PLANES) % DIES), page: page, planes: '1});
+        pblock_queue.push_back('{tag: '0, sb: sb_t'(listed[i] / (DIES * PLANES)),
+                               die: die_t'((listed[i] / PLANES) % DIES), page: page,
+                               planes: 4'(1) << (listed[i] % PLANES)});
+        pblock_queue.push_back('{tag: '0, sb: sb_t'(listed[i] / (DIES * PLANES)),
+                               die: die_t'((listed[i] / PLANES) % DIES), page: page,
+                               planes: 4'(1) << ((listed[i] + 1) % PLANES)});
       end
     end
     wait_cycles(2000);
@@ -1849,7 +1858,7 @@ module tb_gtd_blk_harness
           pblock_enable   = 1;
           for (int page = 0; page < 16; page++) begin
             pblock_queue.push_back('{tag: '0, sb: sb_t'(block / (DIES * PLANES)),
-                                   die: die_t'((block / PLANES) % DIES), page: page});
+                                   die: die_t'((block / PLANES) % DIES), page: page, planes: '1});
           end
           wait_cycles(cycles / 4);
         end
@@ -1868,7 +1877,7 @@ module tb_gtd_blk_harness
                ("ports ready in the first cycle after reset"))
         // A block lookup presented from the first cycle waits for the sweep
         lookups_before_init = pblocks_done;
-        pblock_queue.push_back('{tag: '0, sb: 3, die: 1, page: 2});
+        pblock_queue.push_back('{tag: '0, sb: 3, die: 1, page: 2, planes: '1});
         wait_init();
         wait_cycles(10);
         `CHECK(pblock_expect.size() == 0 && pblocks_done == lookups_before_init + 1,

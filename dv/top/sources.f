@@ -4,6 +4,7 @@ dv/checkers/mm_alloc_chk.sv
 dv/checkers/mm_blk_chk.sv
 dv/checkers/mm_blk_delta_chk.sv
 dv/checkers/mm_blk_pblock_chk.sv
+dv/checkers/mm_blk_format_chk.sv
 dv/checkers/mm_blk_pool_chk.sv
 dv/checkers/mm_blk_count_chk.sv
 dv/checkers/mm_blk_bucket_chk.sv
