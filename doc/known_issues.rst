@@ -100,6 +100,16 @@ Weaknesses
        that superblock. A remap that software writes into the block table
        while the rewrite runs could be overwritten, because the rewrite keeps
        the fields it read.
+   * - Lookups of remapped blocks under heavy read traffic
+     - Each operation that addresses a remapped block costs a block-table read,
+       and at most eight are in flight (the DRAM read budget of mm_blk). When
+       about one read in ten or more lands on a spare, descriptor build waits
+       on DRAM. A run of ``top/translation_throughput_badblocks`` with four bad
+       blocks in each data superblock (one measured read in eight on a spare)
+       reached 0.5748 per cycle against the 0.85 target.
+   * - Bad blocks that grow after the format
+     - Only the format maps bad blocks. A program or erase fail is counted and
+       raised as an interrupt, and the block stays in use (third release).
    * - mm_top and the GC ports of mm_blk
      - mm_top does not yet connect the new mm_blk ports (GC, fences, epochs),
        so the ``top`` builds lint with missing pins until the GC units are

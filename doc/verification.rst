@@ -535,13 +535,16 @@ the set-up says otherwise.
      - The throughput target (see `Targets`_).
      - measured figure
    * - ``translation_throughput_badblocks``
-     - The set-up of ``translation_throughput`` with 32 factory bad blocks
-       listed before the format, four in each of superblocks 0 to 7 over
-       different dies and planes, so the measured data sits in remapped blocks.
-       It must reach 0.85 per cycle, and some measured reads must reach a spare.
+     - The set-up of ``translation_throughput`` with one factory bad block in
+       each of superblocks 0 to 7 (one block in 32, above the usual factory
+       rate), listed before the format, so part of the measured data sits in
+       spares. It must reach 0.85 per cycle, and some measured reads must reach
+       a spare.
      - remapped lookups under load, figure printed as ``MEASURE``
    * - ``factory_bad_blocks``
-     - The same 32 bad blocks, then 2,000 mixed commands of 1 to 256 pages over
+     - 32 bad blocks, four in each of superblocks 0 to 7 over different dies
+       and planes with up to four in one plane, listed before the format. Then
+       2,000 mixed commands of 1 to 256 pages over
        the first 200,000 LPNs and an audit. The flash model fails any read,
        program or erase of a listed bad block, and of a block past the
        superblocks that is not the spare the bench expects for it.

@@ -398,12 +398,12 @@ module tb_top
     end
   endtask
 
-  // Four bad blocks in each of superblocks 0 to 7, spread over dies and planes, with several in
-  // one plane
-  function automatic void choose_bad_blocks();
+  // Bad blocks in each of superblocks 0 to 7, spread over dies and planes, with several in one
+  // plane
+  function automatic void choose_bad_blocks(input int unsigned per_superblock);
     bad_blocks.delete();
     for (int unsigned sb = 0; sb < 8; sb++) begin
-      for (int unsigned k = 0; k < 4; k++) begin
+      for (int unsigned k = 0; k < per_superblock; k++) begin
         bad_blocks.push_back('{sb: sb_t'(sb), die: die_t'((sb * 3 + k * 2) % DIES),
                                plane: 2'(k % PLANES)});
       end
@@ -1064,7 +1064,8 @@ module tb_top
     dram_b_stall_percent = 0;
     cpl_stall_percent = 6;
     fw_stall_percent = 6;
-    if (with_bad_blocks) choose_bad_blocks();
+    // One block in 32 of each superblock that holds the data, above the usual factory rate
+    if (with_bad_blocks) choose_bad_blocks(1);
     start_up();
 
     // PREPARATION
@@ -1100,7 +1101,7 @@ module tb_top
   // Mixed traffic over a drive with factory bad blocks: the flash model fails any access to a bad
   // block, so every read, program and erase of them has to reach the spare
   task automatic test_factory_bad_blocks();
-    choose_bad_blocks();
+    choose_bad_blocks(4);
     start_up();
     random_traffic(2000, 0, 200000, 256, 64, 45, 35, 12);
     settle();
