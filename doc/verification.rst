@@ -1136,9 +1136,14 @@ the short one.
      - Target
      - Test
    * - Translation throughput
-     - 0.9340 per cycle (100,000 results in 107,065 cycles)
+     - 0.9355 per cycle (100,000 results in 106,897 cycles)
      - at least 0.85
      - ``top/translation_throughput``
+   * - Translation throughput, one bad block in each data superblock
+     - 0.9008 per cycle (100,000 results in 111,010 cycles, 3,786 of them read
+       from spares)
+     - at least 0.85
+     - ``top/translation_throughput_badblocks``
    * - Median hit latency, no misses
      - 103 cycles
      -

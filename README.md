@@ -84,7 +84,8 @@ Figures from the RTL of this landing. Each names the make target and test that m
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
-| translation throughput, 100,000 random map-cache hits, DRAM at 80 cycles, backpressure | 0.9340 per cycle | at least 0.85 | `make test`, `top/translation_throughput` |
+| translation throughput, 100,000 random map-cache hits, DRAM at 80 cycles, backpressure | 0.9355 per cycle | at least 0.85 | `make test`, `top/translation_throughput` |
+| the same with one factory bad block in each data superblock | 0.9008 per cycle (3,786 reads from spares) | at least 0.85 | `make test`, `top/translation_throughput_badblocks` |
 | median hit latency with half of the requests missing, against none missing | 93 against 103 cycles (0.903 times) | at most 1.2 times | `make test`, `top/hit_latency` |
 | peak map misses in flight in that run | 240 | at least 200 | `make test`, `top/hit_latency` |
 | release proof, mixed commands checked against the reference model | 281,738 commands (640,541 pages written, 226,590 trimmed), all read back, passed | 200,000 | `make proof`, `top/mixed_200k` |
