@@ -126,7 +126,7 @@ module mm_blk_pblock
 
   assign remap_group = request_group(remap.sb, remap.die);
   assign remap_ready = remap_fifo_ready;
-  assign remap_idle = !remap_valid && !remap_write_q;
+  assign remap_idle  = !remap_valid && !remap_write_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -134,9 +134,9 @@ module mm_csr
     output logic csr_all_ready,
 
     output logic csr_gtd_format,
-    input  logic gtd_csr_format_done,
+    input logic gtd_csr_format_done,
     output logic csr_blk_format,
-    input  logic blk_csr_format_done,
+    input logic blk_csr_format_done,
     output logic csr_blk_remap_valid,
     output blk_remap_t csr_blk_remap,
 
