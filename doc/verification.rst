@@ -1168,10 +1168,8 @@ on this change.
 Factory bad blocks came after that, with the per-plane block lookup in mm_sched
 and mm_blk. For them we ran ``top/smoke``, ``top/mixed_random``,
 ``top/translation_throughput``, ``top/translation_throughput_badblocks`` and
-``top/factory_bad_blocks``, the ``csr`` and ``sched`` benches, and of the
-``gtd_blk`` bench the three ``format_bad_blocks`` tests, both ``remap`` tests,
-``directed_small``, ``directed_default`` and ``random_small_1``, all through
-``scripts/run_tests.py``. Lint and elab were run on the ``blk``,
+``top/factory_bad_blocks`` and the whole ``csr``, ``sched`` and ``gtd_blk``
+benches, all through ``scripts/run_tests.py``. Lint and elab were run on the ``blk``,
 ``blk_small``, ``sched``, ``sched_small``, ``csr`` and ``top`` builds, and
 lint on ``top_small``, ``top_wide`` and ``top_mid``. On ``top_small`` and
 ``top_mid`` slang stops at a shift-count error in ``mm_xlt_tags.sv`` that was
