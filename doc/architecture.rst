@@ -419,9 +419,11 @@ front end, whether or not the swap won.
 Descriptor build
 ----------------
 
-mm_sched asks mm_blk for the physical block of each plane a descriptor touches.
-A block whose bit in the remapped-block bitmap is clear is its own physical
-block, and only a remapped block costs a block-table read. At the usual factory
+mm_sched asks mm_blk for the physical block of each plane a descriptor touches,
+naming the planes it addresses (the plane of a read, the plane mask of a program
+or erase). A block whose bit in the remapped-block bitmap is clear is its own
+physical block, and only an operation that addresses a remapped block costs a
+block-table read. Up to eight such reads are in flight. At the usual factory
 rate of bad blocks this adds a DRAM read to about 2% of flash operations.
 
 Flush
@@ -1005,9 +1007,9 @@ Reset and initialization
 not reset. After reset each unit sweeps its own tables (tags, miss entries,
 queues, superblock table), and the command port stays not ready until all
 sweeps are done, no format is running and software has set ``enable``. A format
-(started by a register write) writes the directory and the block table in DRAM.
-From the third release it also maps the factory bad blocks, which software lists
-in a register window, onto spares. A rebuild (third release) recovers the map
+(started by a register write) writes the directory and the block table in DRAM,
+and maps the factory bad blocks, which software lists in a register window,
+onto spares of their planes. A rebuild (third release) recovers the map
 after a power cut.
 
 A reset in mid-traffic drops all commands in flight. The front end, the DRAM

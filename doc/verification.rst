@@ -534,6 +534,21 @@ the set-up says otherwise.
    * - ``translation_throughput``
      - The throughput target (see `Targets`_).
      - measured figure
+   * - ``translation_throughput_badblocks``
+     - The set-up of ``translation_throughput`` with one factory bad block in
+       each of superblocks 0 to 7 (one block in 32, above the usual factory
+       rate), listed before the format, so part of the measured data sits in
+       spares. It must reach 0.85 per cycle, and some measured reads must reach
+       a spare.
+     - remapped lookups under load, figure printed as ``MEASURE``
+   * - ``factory_bad_blocks``
+     - 32 bad blocks, four in each of superblocks 0 to 7 over different dies
+       and planes with up to four in one plane, listed before the format. Then
+       2,000 mixed commands of 1 to 256 pages over
+       the first 200,000 LPNs and an audit. The flash model fails any read,
+       program or erase of a listed bad block, and of a block past the
+       superblocks that is not the spare the bench expects for it.
+     - spare accesses, audit with remapped PPAs
    * - ``hit_latency``
      - The hit-latency target (see `Targets`_).
      - measured figures
@@ -947,6 +962,13 @@ that each load location reports the epoch current when it was served.
        relocation of one page in flight together in both orders, updates that
        finish out of order with their done pulses in order, and both lookup
        ports busy at once, where a waiting port may be passed over at most once.
+   * - ``gtd_blk/format_bad_blocks_small``, ``_two_planes``, ``_default``
+     - Twelve listed blocks (three in one plane, one listed twice) and one
+       outside the geometry, then a format. The remapped entries are compared
+       with a model of the spare order. Lookups of all planes and of the bad
+       plane alone must reach the spares, a lookup of the neighbouring plane
+       alone must get its own block, and a second format must give the same
+       spares.
    * - ``gtd_blk/random_gc_small``, ``gtd_blk/random_gc_two_planes``
      - Random traffic with GC lookups and relocations from current and old
        copies, checked against the directory model, the valid counts and the
@@ -1054,9 +1076,8 @@ Design-review findings
      - ``top_default/range_default_geometry``
      - first
    * - DR-11
-     - ``top/translation_throughput_badblocks`` (planned, factory bad blocks
-       come with the format of a later release)
-     - later
+     - ``top/translation_throughput_badblocks``
+     - first
    * - DR-12
      - ``top/translation_throughput``
      - first
@@ -1115,9 +1136,14 @@ the short one.
      - Target
      - Test
    * - Translation throughput
-     - 0.9340 per cycle (100,000 results in 107,065 cycles)
+     - 0.9355 per cycle (100,000 results in 106,897 cycles)
      - at least 0.85
      - ``top/translation_throughput``
+   * - Translation throughput, one bad block in each data superblock
+     - 0.9008 per cycle (100,000 results in 111,010 cycles, 3,786 of them read
+       from spares)
+     - at least 0.85
+     - ``top/translation_throughput_badblocks``
    * - Median hit latency, no misses
      - 103 cycles
      -
@@ -1138,6 +1164,17 @@ ran every test of the ``alloc`` and ``cmd`` benches and ``top/smoke``,
 ``alloc``, ``alloc_small``, ``top``, ``top_small`` and ``top_wide`` builds. The
 other top-level tests, the other unit benches and ``make mutants`` were not run
 on this change.
+
+Factory bad blocks came after that, with the per-plane block lookup in mm_sched
+and mm_blk. For them we ran ``top/smoke``, ``top/mixed_random``,
+``top/translation_throughput``, ``top/translation_throughput_badblocks`` and
+``top/factory_bad_blocks`` and the whole ``csr``, ``sched`` and ``gtd_blk``
+benches, all through ``scripts/run_tests.py``. Lint and elab were run on the ``blk``,
+``blk_small``, ``sched``, ``sched_small``, ``csr`` and ``top`` builds, and
+lint on ``top_small``, ``top_wide`` and ``top_mid``. On ``top_small`` and
+``top_mid`` slang stops at a shift-count error in ``mm_xlt_tags.sv`` that was
+there before this change. The other tests and ``make mutants`` were not run on
+this change.
 
 .. list-table::
    :header-rows: 1

@@ -17,7 +17,9 @@ module mm_blk_pblock
     output logic                             blk_sched_pblock_rsp_valid,
     output pblock_rsp_t                      blk_sched_pblock_rsp,
     input  logic                             csr_blk_remap_valid,
+    output logic                             remap_ready,
     input  blk_remap_t                       csr_blk_remap,
+    output logic                             remap_idle,
     input  logic                             hold,
     input  logic                             sweep_start,
     output logic                             sweep_done,
@@ -48,7 +50,7 @@ module mm_blk_pblock
   localparam int unsigned LINE_BYTES_W = 5;
 
   // DRAM READ CONTEXTS
-  localparam int unsigned CONTEXTS = 4;
+  localparam int unsigned CONTEXTS = 8;
   localparam int unsigned CONTEXT_W = $clog2(CONTEXTS);
   localparam logic [MM_PBLOCK_W-1:0] NO_SPARE = '1;
 
@@ -69,7 +71,6 @@ module mm_blk_pblock
 
   // Open primitive outputs, watched by the bound checker
   // verilator lint_off UNUSEDSIGNAL
-  logic remap_fifo_ready;
   logic [$clog2(4+1)-1:0] remap_fifo_count;
   logic remap_almost_full;
   logic ctx_free_valid;
@@ -104,6 +105,7 @@ module mm_blk_pblock
   logic remap_valid;
   blk_remap_t remap;
   logic remap_write_q;
+  logic remap_fifo_ready;
   group_t remap_group;
 
   mm_fifo #(
@@ -123,6 +125,8 @@ module mm_blk_pblock
   );
 
   assign remap_group = request_group(remap.sb, remap.die);
+  assign remap_ready = remap_fifo_ready;
+  assign remap_idle  = !remap_valid && !remap_write_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,8 +251,10 @@ module mm_blk_pblock
   pblock_t [3:0] block_s1;
 
   assign bits_s1 = bitmap_rd_data[group_bit(request_group(request_s1.sb, request_s1.die))+:PLANES];
-  assign fast_s1 = valid_s1 && bits_s1 == '0;
-  assign remapped_s1 = valid_s1 && bits_s1 != '0;
+  // Only the planes that the operation addresses decide, so a read of a good plane next to a
+  // remapped one stays on the fast path. Its other planes are answered with their own blocks.
+  assign fast_s1 = valid_s1 && (bits_s1 & request_s1.planes[PLANES-1:0]) == '0;
+  assign remapped_s1 = valid_s1 && (bits_s1 & request_s1.planes[PLANES-1:0]) != '0;
 
   always_comb begin
     for (int p = 0; p < 4; p++) begin
