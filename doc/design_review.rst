@@ -41,9 +41,9 @@ yet names the test planned for it.
      - Rule 6. Location epochs also cover directory lookups, and S is erased
        only after every epoch up to the one in which it reached zero has
        drained.
-     - not built yet, planned test: ``top/gc_map_superblock_load_race`` (GC
-       empties the map superblock while the load is queued, and the page reads
-       back correctly)
+     - ``top_gc/gc_map_superblock_load_race`` (GC empties the map superblock
+       while the load is queued). It hangs in this landing with a one-slot map
+       cache (``doc/known_issues.rst``), so the row is open.
    * - DR-03
      - A host miss queues its map load as host work. At the critical watermark
        the scheduler gives all dies to GC, a GC lookup joins the same miss,
@@ -51,10 +51,8 @@ yet names the test planned for it.
      - hang
      - Only program and erase slots are throttled. Reads of all kinds, map
        loads and map-stream programs are not.
-     - The throttle is built in mm_sched and covered at the unit level by
-       ``sched/throttle_levels_default`` and ``sched/throttle_levels_small``.
-       Planned test: ``top/gc_critical_watermark_misses`` (pool held at the
-       critical watermark with host misses outstanding, under a cycle watchdog)
+     - ``top_gc/gc_critical_watermark_misses``,
+       ``sched/throttle_levels_default``, ``sched/throttle_levels_small``
    * - DR-04
      - Page M is written back as image A, a host write re-dirties it, and a
        threshold or checkpoint starts a second write-back with image B. B
@@ -83,9 +81,9 @@ yet names the test planned for it.
      - The map stream reclaims its own space. Map superblocks are GC victims
        relocated without map loads, and the reserve rules with a critical
        watermark of at least six apply.
-     - not built yet, planned test: ``top/reserve_full_drive_overwrite``
-       (random overwrite of a full small drive with a small map cache until all
-       superblocks are reclaimed several times, under a cycle watchdog)
+     - ``top_gc/reserve_full_drive_overwrite`` in ``make proof``, not run yet.
+       Its shorter relative ``top_gc/gc_map_superblock_load_race`` hangs, so the
+       row is open.
    * - DR-07
      - A GC read of slot P (LPN X) is uncorrectable. X keeps pointing at P, so
        the victim keeps one valid slot, is chosen again each time and is not
@@ -94,8 +92,9 @@ yet names the test planned for it.
      - The entry is swapped to the reserved uncorrectable value, which
        invalidates P and is journaled. Reads of X complete uncorrectable until X
        is written or trimmed.
-     - not built yet, planned test: ``top/gc_read_uncorrectable`` (injected
-       failure on a GC read, then the victim is erased and X reads uncorrectable)
+     - The swap is built in mm_gc and covered by ``gc/read_uncorrectable``.
+       The journal part comes with the third release, and the planned top-level
+       test is ``top_gc/gc_read_uncorrectable``.
    * - DR-08
      - Superblock H is open at checkpoint C1, and X is then programmed into H
        and released before a power cut. Rebuild scanned only superblocks opened
@@ -196,9 +195,7 @@ yet names the test planned for it.
      - A request leaves its epoch when it misses or is parked. Its replay is
        tagged with the current epoch when it hits and issues its entry read, and
        a map load is tagged when its directory lookup is issued.
-     - not built yet, planned test: ``top/erase_fence_parked_miss`` (a miss
-       parked while GC empties a map superblock, under a cycle watchdog, with the
-       replayed read checked)
+     - ``top_gc/erase_fence_parked_miss``, ``xlt_mshr/epoch_replay``
    * - R2-5
      - A map page read is uncorrectable. The plan freed the miss entry and left
        the page unloaded, so each access to its 4,096 LPNs failed again, writes
@@ -209,10 +206,10 @@ yet names the test planned for it.
        installed dirty, the event is journaled and raised as an interrupt,
        waiters complete uncorrectable, and later writes and trims work. GC may
        clear the remaining valid count of a fully checked victim.
-     - ``xlt_mshr/map_unc``, ``top/map_read_uncorrectable``.
-       Journal and GC parts not built yet, planned test:
-       ``top/gc_victim_after_map_unc`` (the victim holding slots of the lost page
-       is erased)
+     - ``xlt_mshr/map_unc``, ``top/map_read_uncorrectable`` (failing in this
+       landing, see ``doc/known_issues.rst``), ``top_gc/gc_victim_after_map_unc``
+       and ``gc/stale_count`` for the GC part. The journal part comes with the
+       third release.
    * - R2-6
      - X is written into ring slot s, then trimmed, and both complete. Power is
        cut before s is programmed. After rebuild the front end replays s, and X
@@ -270,7 +267,8 @@ yet names the test planned for it.
        victim with a swap outstanding. A count clear is applied behind every
        valid-count change queued before it.
      - ``top_gc/gc_closed_superblock_programs_queued``,
-       ``alloc/gc_close_after_swaps``, ``gtd_blk/blk_clear_order``
+       ``alloc/close_after_swaps``, ``gtd_blk/gc_small`` (clear behind queued
+       decrements)
    * - DR-17
      - The map stream opens its reserve and GC relocates map superblock S. The
        read of live map page M, not resident, is uncorrectable. With the

@@ -1,6 +1,6 @@
 # Mudminnow-FTL
 
-Mudminnow-FTL is a hardware flash translation layer for a 16-channel, 8-way NVMe SSD controller. It owns the logical-to-physical map of the drive: host commands come in as descriptors, each 4 KiB logical page is translated through a map cache held in DRAM, writes are packed into open superblocks, and die-addressed flash work goes out to the channel controllers. Host data never passes through the block, which moves buffer addresses and map entries only.
+Mudminnow-FTL is a hardware flash translation layer for a 16-channel, 8-way NVMe SSD controller. It owns the logical-to-physical map of the drive: host commands come in as descriptors, each 4 KiB logical page is translated through a map cache held in DRAM, writes are packed into open superblocks, garbage collection reclaims closed superblocks, and die-addressed flash work goes out to the channel controllers. Host data never passes through the block, which moves buffer addresses and map entries only.
 
 ## Block diagram
 
@@ -15,29 +15,36 @@ Mudminnow-FTL is a hardware flash translation layer for a 16-channel, 8-way NVMe
      v                    |                      |
   +----------------------------------+           |
   |   mm_xlt  <------------> mm_mshr |<--> mm_gtd (map-page directory)
-  |  tag pipeline,          256 misses,          |
-  |  update lines, ring     fills, write-back    |
-  +----------------------------------+           |
-     | valid-count changes  | write-backs        |
-     v                      v                    v
-  +--------+   takes   +----------+  programs  +----------+ --> flash work out
-  | mm_blk |<--------->| mm_alloc |----------->| mm_sched | <-- flash status in
-  +--------+           +----------+            +----------+
-     ^  physical blocks                             |
-     +----------------------------------------------+
+  |  tag pipeline,          256 misses,      ^   |
+  |  update lines, ring     fills, write-back|   |
+  +----------------------------------+       |   |
+     ^ lookups    | valid-count changes      |   |
+     |            v                          |   |
+  +--------+  victims, fence   +--------+    |   |
+  | mm_gc  |<----------------->| mm_blk |    |   |
+  +--------+                   +--------+    |   |
+     | relocations, erases, GC reads  ^ takes|   |
+     v                                v      |   v
+  +----------+          programs          +----------+ --> flash work out
+  | mm_alloc |--------------------------->| mm_sched | <-- flash status in
+  +----------+                            +----------+
 
   mm_csr: APB registers, interrupt, statistics, and the AXI4 DRAM port shared by
-          mm_xlt, mm_mshr, mm_gtd, mm_blk and mm_alloc
+          mm_xlt, mm_mshr, mm_gtd, mm_blk, mm_alloc and mm_gc
 ```
 
 ## Features
 
 - Full default geometry: 16 channels x 8 ways, 4 planes, 256 pages per block, 4,096 superblocks (2^31 slots), 1,875,000,000 logical pages, a 64K-slot 16-way map cache and 256 map misses in flight. Channels (4 to 32), ways (1 to 8), planes (1 to 4) and map-cache slots (1K to 64K) are parameters of `mm_top`.
-- Reads, writes, trims and flushes end to end, with non-blocking map misses, coalescing of requests to a loading map page, write-back of dirty map pages while they stay resident, and allocation into open superblocks until the drive fills.
-- The ordering rules of `doc/architecture.rst`: in-order tag pipeline with forwarding, linearizable entries, the outstanding-lookup ring as fill and release fence, and the compare-and-swap that loses to any newer update.
+- Reads, writes, trims and flushes end to end, with non-blocking map misses, coalescing of requests to a loading map page, and write-back of dirty map pages while they stay resident.
+- Garbage collection: valid-count buckets of closed superblocks in SRAM, greedy victim choice, validity check of each slot through the translation pipeline, relocation through the GC buffer with a compare-and-swap that loses to any newer write or trim, relocation of map superblocks with a directory swap, the erase fence of location epochs, erase and return to the pool, and the GC and map reserves.
+- Wear leveling: host and map streams take the least-worn free superblock, the GC stream the most-worn, and the lowest-erase-count closed superblock is relocated when it trails the most-worn free one by more than `WEAR_THRESHOLD`.
+- GC throttling of each die's program and erase slots by the free-pool watermarks. Reads, map loads and map programs are never throttled.
+- Factory bad blocks listed in a register window and mapped onto spares at format.
+- Padding of the program unit that holds the oldest unreleased write-buffer slot.
 - One AXI4 DRAM master, AXI4-Stream command, completion, flash work and flash status ports, APB registers (`include/mm_regs.h`) and one interrupt.
 
-Garbage collection, wear leveling, failure handling, checkpoints and rebuild are not built yet. `doc/known_issues.rst` lists them with every failing test and missed target.
+Failure handling, checkpoints and rebuild are not built yet. `doc/known_issues.rst` lists them with every failing test and missed target.
 
 ## Documents
 
@@ -70,43 +77,24 @@ make lint test elab mutants
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3, a C++ compiler and ccache. `.ci/run` checks for them and installs `g++` and `ccache`.
 
-`scripts/run_tests.py` compiles the C++ that Verilator generates through ccache whenever `ccache` is on the path, with the cache in `build/ccache`. The mutant copies use the same cache, so their unmutated baselines compile nothing new and each mutant recompiles only the generated files that its line changes. `OBJCACHE=` in the environment turns the cache off.
+`scripts/run_tests.py` compiles the C++ that Verilator generates through ccache whenever `ccache` is on the path, with the cache in `build/ccache`. The mutant copies use the same cache, so their unmutated baselines compile nothing new. `OBJCACHE=` in the environment turns the cache off. Tests listed in `dv/known_failures.txt` are reported as known failures and do not fail `make test`.
 
-`make proof` runs `top/mixed_200k` and `top_large_map/mixed_evictions`, each for hours. The mixed-traffic tests of the top-level bench take `+commands=N` for a shorter run, for example of the built proof binary:
-
-```
-build/test/top_large_map/Vtb_top +test=mixed_evictions +seed=51 +fast +short +commands=10000
-```
+`make proof` runs `top/mixed_200k`, `top_large_map/mixed_evictions`, `top_gc/reserve_full_drive_overwrite` and `top_gc/gc_week`, each for hours. The mixed-traffic tests of the top-level bench take `+commands=N` for a shorter run.
 
 ## Measured results
 
-Figures from the RTL of this landing. Each names the make target and test that measured it. The throughput and hit-latency rows were measured again after the last change to the admission of mm_xlt, and the other rows come from the full run before it.
+Figures from the RTL of this landing unless the row says otherwise. Each names the make target and test that measured it.
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
 | translation throughput, 100,000 random map-cache hits, DRAM at 80 cycles, backpressure | 0.9355 per cycle | at least 0.85 | `make test`, `top/translation_throughput` |
-| the same with one factory bad block in each data superblock | 0.9008 per cycle (3,786 reads from spares) | at least 0.85 | `make test`, `top/translation_throughput_badblocks` |
+| the same with a factory bad block in every data superblock | 0.9008 per cycle | at least 0.85 | `make test`, `top/translation_throughput_badblocks` |
 | median hit latency with half of the requests missing, against none missing | 93 against 103 cycles (0.903 times) | at most 1.2 times | `make test`, `top/hit_latency` |
 | peak map misses in flight in that run | 240 | at least 200 | `make test`, `top/hit_latency` |
-| release proof, mixed commands checked against the reference model | 281,738 commands (640,541 pages written, 226,590 trimmed), all read back, passed | 200,000 | `make proof`, `top/mixed_200k` |
-| release proof with evictions, shortened to 10,000 commands, 5,089 map pages touched against 1,024 cache slots | passed with 36,617 map misses, 22,812 write-backs, 2,170 map loads | 200,000 commands | `make proof` build, `top_large_map/mixed_evictions` run with `+commands=10000` |
-| tests | 138 passed, 0 failed | | `make test` |
-| mutants | 29 killed, 1 survived and waived as equivalent | | `make mutants` |
-| full-size synthesis, before the timing fixes of mm_xlt and mm_alloc | 505,831 cells (568 macros), 307,222 um2, slack not measured | 425 MHz | `make synth` |
+| write amplification against the greedy reference | not measured, see `doc/known_issues.rst` | within 3% | `make test`, `top_gc/gc_write_amplification` |
+| first release proof, mixed commands checked against the reference model (first-release RTL) | 281,738 commands (640,541 pages written, 226,590 trimmed), all read back, passed | 200,000 | `make proof`, `top/mixed_200k` |
+| release proof with evictions, shortened to 10,000 commands (RTL before the GC merge) | passed with 36,617 map misses, 22,812 write-backs, 2,170 map loads | 200,000 commands | `top_large_map/mixed_evictions` with `+commands=10000` |
+| second release proof, a simulated week | not run | passes | `make proof`, `top_gc/gc_week` |
+| full-size synthesis (RTL before the GC merge and the timing fixes) | 505,831 cells (568 macros), 307,222 um2, slack not measured | 425 MHz | `make synth` |
 
-## CI run time
-
-Before the build cache, `.ci/run` took about 22 minutes on 8 cores and about 100 CPU-minutes, nearly all of it in the C++ compiler: each of the 12 benches built once for `make test`, and each of the 30 mutant rows built its bench twice from scratch, once for its unmutated baseline and once for the mutant. CPU seconds of single steps, measured on the shared machine under heavy load (`doc/verification.rst` has every bench):
-
-| step | before | after | measured by |
-| --- | --- | --- | --- |
-| `top` bench build and `top/smoke`, cold cache | 198 | 231 | `scripts/run_tests.py --bench top --test smoke` |
-| the same from a copy with a one-line change in `mm_blk.sv` | 198 | 53 | the same, in the copy |
-| mutant row M15 (`cmd`) | 269 | 128 | `scripts/mutants.py run --id M15` |
-| mutant row M03 (`xlt_mshr`) | 280 | 146 | `scripts/mutants.py run --id M03` |
-| mutant row M20 (`gtd_blk`) | 458 | 264 | `scripts/mutants.py run --id M20` |
-
-The mutant rows above were run alone, so their baselines compiled their bench from scratch. In `make lint test elab mutants` the baselines come whole from the cache that `make test` filled (a copy of `gtd_blk` built in 11 s instead of 216 s), and a mutant of `gtd_blk` rebuilt in 62 s. From these figures the 41 bench builds of `make mutants` should fall from about 5,500 to at most about 2,000 CPU seconds on the loaded machine. That is an estimate: the whole of `.ci/run` has not been run again with the cache.
-
-`make synth` does not pass on this RTL and timing at 425 MHz is not closed. Of `make pnr`, only mm_csr has passed. Write amplification comes with garbage collection. `doc/known_issues.rst` has the details.
-`make synth` now accepts every array of the full-size design. Its slack on this RTL is not measured yet, and timing at 425 MHz is not closed. Of `make pnr`, only mm_csr has passed. Write amplification comes with garbage collection. `doc/known_issues.rst` has the details.
+The figures of tests and mutants of this landing are in `doc/verification.rst` under "Results of the current landing".
