@@ -17,12 +17,17 @@ Failing tests
    * - Test
      - Reason
    * - ``top_gc/gc_map_superblock_load_race``
-     - Hangs. With the map cache limited to one slot (``CACHE_LIMIT`` =
-       0x0001) and ``DIRTY_WAYS`` = 0, 48 requests stay inside the map cache
-       from about cycle 800,000 on while the flash model is idle, after 192
-       map-page relocations and 208 die erases. The cycle of waits is not found
-       yet. It breaks the reserve argument in the architecture for this
-       setting, so the DR-02 and DR-06 rows count as open.
+     - Hangs with the map cache limited to one slot (``CACHE_LIMIT`` = 0x0001)
+       and ``DIRTY_WAYS`` = 0. The first cycle of waits is found: the pages of
+       the map victim wait in the one ready queue of mm_gc behind a data slot,
+       mm_alloc does not take that slot while the GC stream drains, the GC
+       stream drains only when its swaps return, those swaps miss on the one
+       cache slot and need the write-back of its dirty way, and
+       ``gc_alloc_map_hold`` holds that write-back until the map victim is
+       erased. A fix in mm_gc (a separate ready queue for map pages, and frames
+       and lookup contexts kept free for a map victim) clears this cycle but
+       meets a second stall, with four entry reads of mm_xlt never answered, so
+       it is not in this landing. The DR-02 and DR-06 rows count as open.
    * - ``top_gc/gc_write_amplification``
      - Runs out of its 6,000,000-cycle watchdog before its measurement window
        ends. Host writes during GC run at about 0.009 per cycle on the
