@@ -206,8 +206,8 @@ yet names the test planned for it.
        installed dirty, the event is journaled and raised as an interrupt,
        waiters complete uncorrectable, and later writes and trims work. GC may
        clear the remaining valid count of a fully checked victim.
-     - ``xlt_mshr/map_unc``, ``top/map_read_uncorrectable`` (failing in this
-       landing, see ``doc/known_issues.rst``), ``top_gc/gc_victim_after_map_unc``
+     - ``xlt_mshr/map_unc``, ``top/map_read_uncorrectable``,
+       ``top_gc/gc_victim_after_map_unc``
        and ``gc/stale_count`` for the GC part. The journal part comes with the
        third release.
    * - R2-6

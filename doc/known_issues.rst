@@ -34,11 +34,6 @@ Failing tests
        ``top_gc`` geometry, so the window of 24,192 host slots takes about
        10,000,000 cycles more than planned. The write-amplification target is
        therefore not measured by ``make test`` in this landing.
-   * - ``top/map_read_uncorrectable``
-     - Fails since the garbage-collection units were merged: page 101 is never
-       loaded from flash after the 1,500 eviction reads, so the injected
-       uncorrectable load does not happen and its waiters complete OK. The
-       cause is not found yet. Passed on the first-release RTL.
 
 Not built
 =========
@@ -165,6 +160,12 @@ Weaknesses
      - ``top/mixed_200k`` uses 489 map pages, which fit in the map cache.
        ``top_large_map/mixed_evictions`` covers evictions under mixed traffic,
        but it has only been run shortened to 10,000 commands, not at 200,000.
+   * - Replacement order of the map cache
+     - The specification fixes no order among clean ways, and mm_xlt takes the
+       first clean way from a rotating pointer. ``top/map_read_uncorrectable``
+       relied on one page being evicted by 1,500 reads over the whole cache,
+       which held in only about half of the timings, so it now limits the cache
+       to one set with ``CACHE_LIMIT``.
    * - Map-cache audit
      - The placement of a map page in the cache is internal, so the end-of-test
        audit reads entries back through the command port.

@@ -508,7 +508,10 @@ the set-up says otherwise.
    * - ``map_read_uncorrectable``
      - An injected uncorrectable map-page read. Every waiter completes
        uncorrectable, later reads of the page's LPNs do too, and writes and
-       trims of them then work.
+       trims of them then work. ``CACHE_LIMIT`` leaves one set of 16 ways, so
+       the 1,500 eviction reads push the page out whatever way the replacement
+       picks. The specification fixes no replacement order, and with the whole
+       cache the page survived about half of the runs.
      - uncorrectable map read, write after it
    * - ``program_fail``
      - An injected program fail raises the program-fail interrupt, and the data

@@ -923,6 +923,9 @@ module tb_top
     logic [31:0] value;
     longint unsigned mpn;
     dirty_ways_setting = 0;
+    // One set of 16 ways, so the eviction reads push out the page under test whatever way the
+    // replacement picks
+    cache_limit_setting = 32'h0010;
     start_up();
     push_to_flash(100, 4, 1000, 1500);
     mpn = 101;
