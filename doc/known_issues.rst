@@ -28,12 +28,6 @@ Failing tests
        and lookup contexts kept free for a map victim) clears this cycle but
        meets a second stall, with four entry reads of mm_xlt never answered, so
        it is not in this landing. The DR-02 and DR-06 rows count as open.
-   * - ``top_gc/gc_write_amplification``
-     - Runs out of its 6,000,000-cycle watchdog before its measurement window
-       ends. Host writes during GC run at about 0.009 per cycle on the
-       ``top_gc`` geometry, so the window of 24,192 host slots takes about
-       10,000,000 cycles more than planned. The write-amplification target is
-       therefore not measured by ``make test`` in this landing.
 
 Not built
 =========
@@ -81,9 +75,6 @@ Missed targets and unmeasured figures
 
    * - Item
      - Reason
-   * - Write amplification within 3% of the greedy reference
-     - Not measured in ``make test`` (see ``top_gc/gc_write_amplification``
-       above). The figure of a longer run by hand is in ``doc/verification.rst``.
    * - The second release's proof, ``top_gc/gc_week``
      - Built and in ``make proof``, not run yet.
    * - ``top_gc/reserve_full_drive_overwrite``
