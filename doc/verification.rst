@@ -1111,24 +1111,9 @@ superblock closed before its last swap) is tested by
 Results of the current landing
 ==============================
 
-Every test listed in the ``tests.txt`` files was run by ``make test`` on the RTL
-of this landing, with the seeds that ``scripts/run_tests.py`` derives from the
-test names: 138 passed and none failed. The release proof ``top/mixed_200k``
-was run by ``make proof`` on the same RTL and passed in 12,778,166 cycles. It
-accepted 281,738 commands (640,541 pages written, 226,590 trimmed, 16,045
-flushes) and read back every LPN through the command port. Its 489 map pages fit
-in the map cache, so this run has no eviction or write-back. Those paths are
-covered by ``top/cache_churn``, ``top/fresh_drive_misses`` and
-``top/writeback_redirty``.
-
-The release proof with evictions, ``top_large_map/mixed_evictions``, has not
-been run at its full 200,000 commands. It was built as ``make proof`` builds it
-and run by hand with ``+commands=10000`` to show that it works, and it passed in
-5,413,361 cycles and 377 CPU seconds. The traffic touched 5,089 map pages
-against 1,024 map-cache slots and caused 36,617 map misses, 22,812 write-backs
-and 2,170 whole-page map loads, and the audit read back 89,740 LPNs. The full
-run should take about twenty times as long and more memory than the 590 MB of
-the short one.
+The final ``.ci/run`` of this landing ran ``make lint test elab mutants`` on a
+fresh clone: 219 tests passed and none failed, and ``top_gc/gc_map_superblock_load_race`` failed as a listed known failure. The lint and elab targets were clean. The mutant run of that clone had not finished when these notes were written. The top-level figures below come from that run unless the
+row says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -1143,96 +1128,57 @@ the short one.
      - at least 0.85
      - ``top/translation_throughput``
    * - Translation throughput, one bad block in each data superblock
-     - 0.9008 per cycle (100,000 results in 111,010 cycles, 3,786 of them read
-       from spares)
+     - 0.9008 per cycle (100,000 results in 111,010 cycles, 3,786 read from spares)
      - at least 0.85
      - ``top/translation_throughput_badblocks``
-   * - Median hit latency, no misses
-     - 103 cycles
-     -
-     - ``top/hit_latency``
-   * - Median hit latency, half misses
-     - 93 cycles (0.903 times)
+   * - Median hit latency, no misses and half misses
+     - 103 and 94 cycles (0.913 times)
      - at most 1.2 times
      - ``top/hit_latency``
    * - Peak misses in flight
-     - 240
+     - 241
      - at least 200
      - ``top/hit_latency``
-
-The pad of the oldest unreleased slot was added after the run above. For it we
-ran every test of the ``alloc`` and ``cmd`` benches and ``top/smoke``,
-``top/mixed_random`` and ``top/oldest_slot_pad`` through
-``scripts/run_tests.py``, and the lint and elab targets of the ``cmd``,
-``alloc``, ``alloc_small``, ``top``, ``top_small`` and ``top_wide`` builds. The
-other top-level tests, the other unit benches and ``make mutants`` were not run
-on this change.
-
-Factory bad blocks came after that, with the per-plane block lookup in mm_sched
-and mm_blk. For them we ran ``top/smoke``, ``top/mixed_random``,
-``top/translation_throughput``, ``top/translation_throughput_badblocks`` and
-``top/factory_bad_blocks`` and the whole ``csr``, ``sched`` and ``gtd_blk``
-benches, all through ``scripts/run_tests.py``. Lint and elab were run on the ``blk``,
-``blk_small``, ``sched``, ``sched_small``, ``csr`` and ``top`` builds, and
-lint on ``top_small``, ``top_wide`` and ``top_mid``. On ``top_small`` and
-``top_mid`` slang stops at a shift-count error in ``mm_xlt_tags.sv`` that was
-there before this change. The other tests and ``make mutants`` were not run on
-this change.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 18 22 20
-
-   * - Figure
-     - Measured
-     - Limit
-     - Test
-   * - Release of a lone slot on an idle drive, cycles from the write
-     - 3,165
-     - 16,384
-     - ``top/oldest_slot_pad``
-   * - Release of a lone hot slot among cold writes, cycles from the write
-     - 8,964
+   * - Write amplification, RTL against the greedy model
+     - 1.2109 against 1.2031 (ratio 1.0065)
+     - within 3%
+     - ``top_gc/gc_write_amplification``
+   * - Erase-count spread, RTL and model peaks
+     - 3 and 2
+     - threshold 2 plus a margin of 2
+     - ``top_gc/wear_leveling``
+   * - Release of a lone slot on an idle drive and among cold writes, cycles
+       from the write
+     - 3,165 and 8,964
      - 16,384
      - ``top/oldest_slot_pad``
 
-Both releases include one program of 1,660 cycles at scaled NAND timing. Among
-cold writes the hot program also waits behind cold programs on its die. To
-see that the test depends on the new pad, we ran it once on a copy of the RTL
-with the pad of the oldest slot switched off. Both releases then came only at
-the pad timeout, 65,536 cycles after the write, and the test failed. The same
-copy also failed ``alloc/oldest_slot_sparse`` on its bound of 2,000 cycles.
+The write-amplification test ran out of its first budget of 6,000,000 cycles,
+because host writes run at about 0.009 per cycle while GC runs on this
+geometry. A run by hand with a larger budget took 9,307,027 cycles, so its
+budget in ``tests.txt`` is now 12,000,000 cycles. In the final run it took 861
+CPU seconds.
 
-The first throughput runs measured 0.0555 per cycle. The DRAM arbiter counted a
-read against its client whenever the client held the grant, also in a cycle in
-which ``arready`` was low, so the count of the translation pipeline crept up to
-its budget of 96 while only a few reads were outstanding. The arbiter now counts
-a read only when it is pushed, and the ``mm_csr`` checker compares each count
-with the reads outstanding at the AXI port, which catches the old fault in
-``csr/csr_saturate`` and ``csr/csr_reset``.
+``top_gc/gc_map_superblock_load_race`` hangs and is listed in
+``dv/known_failures.txt`` (see ``doc/known_issues.rst``).
+``top/map_read_uncorrectable`` relied on an eviction that the replacement
+order of the map cache gives in only about half of the timings, and it now
+limits the cache to one set with ``CACHE_LIMIT``.
 
-The throughput margin is small. The remaining stalls come from the admission
-limit of mm_xlt, which keeps the ring of outstanding lookups at most 96 entries
-including returned entries that wait for in-order retirement at the head.
+The release proofs were not run on this RTL. ``top/mixed_200k`` passed on the
+first-release RTL in 12,778,166 cycles with 281,738 commands. The release proof
+with evictions, ``top_large_map/mixed_evictions``, was run only shortened to
+10,000 commands on the RTL before the GC merge, where it passed with 5,089 map
+pages touched against 1,024 map-cache slots, 36,617 map misses, 22,812
+write-backs and 2,170 whole-page map loads. ``top_gc/gc_week`` and
+``top_gc/reserve_full_drive_overwrite`` have not been run.
 
-GC bench changes
-----------------
+The first throughput runs of the first release measured 0.0555 per cycle. The
+DRAM arbiter counted a read against its client whenever the client held the
+grant, also in a cycle in which ``arready`` was low. The arbiter now counts a
+read only when it is pushed, and the ``mm_csr`` checker compares each count with
+the reads outstanding at the AXI port.
 
-The flash model, the audit and the port checker changed for garbage collection,
-so the existing top-level tests were run again on the RTL of this landing with
-``scripts/run_tests.py --bench top --bench top_small --bench top_wide --bench
-top_default``. All 20 CI tests of those benches passed, and
-``top/translation_throughput`` and ``top/hit_latency`` measured the same figures
-as above. ``top/mixed_200k`` was not run again.
-
-The ``top_gc`` tests need the GC RTL. On the RTL of this landing the ten CI
-tests were run only to check the bench, with the watchdog cut to 800,000
-cycles, and all of them failed. Nine ran until host writes waited for a
-superblock and the watchdog stopped them. ``gc_victim_after_map_unc`` stopped
-earlier, because its lost map page was never loaded. No ``top_gc`` run loaded a
-map page at all, so ``CACHE_LIMIT`` does not yet shrink the map cache in this
-RTL, and the tests that use it depend on that as well as on GC. No GC result is
-claimed yet.
 CI run time
 ===========
 

@@ -89,9 +89,10 @@ Figures from the RTL of this landing unless the row says otherwise. Each names t
 | --- | --- | --- | --- |
 | translation throughput, 100,000 random map-cache hits, DRAM at 80 cycles, backpressure | 0.9355 per cycle | at least 0.85 | `make test`, `top/translation_throughput` |
 | the same with a factory bad block in every data superblock | 0.9008 per cycle | at least 0.85 | `make test`, `top/translation_throughput_badblocks` |
-| median hit latency with half of the requests missing, against none missing | 93 against 103 cycles (0.903 times) | at most 1.2 times | `make test`, `top/hit_latency` |
-| peak map misses in flight in that run | 240 | at least 200 | `make test`, `top/hit_latency` |
-| write amplification, steady random 4 KiB writes on the `top_gc` geometry, against the greedy reference model | 1.2109 against 1.2031 (0.65% above) | within 3% | `top_gc/gc_write_amplification`, run by hand on the RTL before the bad-block merge |
+| median hit latency with half of the requests missing, against none missing | 94 against 103 cycles (0.913 times) | at most 1.2 times | `make test`, `top/hit_latency` |
+| peak map misses in flight in that run | 241 | at least 200 | `make test`, `top/hit_latency` |
+| tests | 219 passed, 0 failed, 1 known failure | | `make test` |
+| write amplification, steady random 4 KiB writes on the `top_gc` geometry, against the greedy reference model | 1.2109 against 1.2031 (0.65% above) | within 3% | `make test`, `top_gc/gc_write_amplification` |
 | first release proof, mixed commands checked against the reference model (first-release RTL) | 281,738 commands (640,541 pages written, 226,590 trimmed), all read back, passed | 200,000 | `make proof`, `top/mixed_200k` |
 | release proof with evictions, shortened to 10,000 commands (RTL before the GC merge) | passed with 36,617 map misses, 22,812 write-backs, 2,170 map loads | 200,000 commands | `top_large_map/mixed_evictions` with `+commands=10000` |
 | second release proof, a simulated week | not run | passes | `make proof`, `top_gc/gc_week` |
