@@ -89,7 +89,7 @@ FLOW_SUMMARY = grep -E '^(design|WC|BC|unrouted|router|FLOW) '
 synth:
 	@test -d "$${FLOW_HOME:-}" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
 	MM_UNTIMED_RESET=1 $(FLOW_MAKE) WORK_HOME=$(FLOW_WORK)/synth MM_TOP=$(SYNTH_TOP) \
-	  $(FLOW_WORK)/synth/results/asap7/$(SYNTH_TOP)/base/2_1_floorplan.odb
+	  $(FLOW_WORK)/synth/results/asap7/$(SYNTH_TOP)/base/1_synth.odb
 	MM_UNTIMED_RESET=1 MM_REPORT_STAGE=synth $(FLOW_MAKE) WORK_HOME=$(FLOW_WORK)/synth \
 	  MM_TOP=$(SYNTH_TOP) $(FLOW_REPORT) | $(FLOW_SUMMARY)
 

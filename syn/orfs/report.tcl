@@ -2,7 +2,9 @@ source $::env(SCRIPTS_DIR)/load.tcl
 
 set stage $::env(MM_REPORT_STAGE)
 if {$stage == "synth"} {
-  load_design 2_1_floorplan.odb 2_1_floorplan.sdc
+  # The floorplan step repairs setup over the whole netlist, which takes hours at full size, so the
+  # synthesis figures come straight from the mapped netlist.
+  load_design 1_synth.odb 1_synth.sdc
 } else {
   load_design 6_final.odb 6_1_fill.sdc
   set_propagated_clock [get_clocks clk]
