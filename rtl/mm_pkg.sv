@@ -526,6 +526,39 @@ package mm_pkg;
     logic map_reserve_open;
   } gc_stat_t;
 
+  // JOURNAL EVENTS
+  // Units hand events to the journal writer, which adds the sequence number and the record layout.
+  localparam int unsigned MM_JOURNAL_PAYLOAD_W = 96;
+
+  typedef enum logic [3:0] {
+    JR_NONE       = 4'd0,
+    JR_TRIM       = 4'd1,
+    JR_UNC        = 4'd2,
+    JR_SB_OPEN    = 4'd3,
+    JR_SB_CLOSE   = 4'd4,
+    JR_SB_ERASE   = 4'd5,
+    JR_SB_RETIRE  = 4'd6,
+    JR_REMAP      = 4'd7,
+    JR_DIR_DELTA  = 4'd8,
+    JR_BLK_DELTA  = 4'd9,
+    JR_CKPT_START = 4'd10,
+    JR_CKPT_ROOT  = 4'd11,
+    JR_MAP_LOST   = 4'd12
+  } journal_kind_e;
+
+  typedef struct packed {
+    sb_t sb;
+    die_t die;
+    logic [MM_PLANE_W-1:0] plane;
+    pblock_t spare;
+    page_t switch_page;
+  } journal_remap_t;
+
+  typedef struct packed {
+    journal_kind_e kind;
+    logic [MM_JOURNAL_PAYLOAD_W-1:0] payload;  // a kind's struct or field, zero-extended
+  } journal_event_t;
+
   // CONFIGURATION FROM THE REGISTERS
   typedef struct packed {
     logic enable;
