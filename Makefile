@@ -68,7 +68,8 @@ mutants:
 	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then \
 	  echo "no unit takes part in the mutant run yet"; \
 	else \
-	  python3 scripts/mutants.py run --units "$(strip $(MUTANT_UNITS))" -j 4; \
+	  python3 scripts/mutants.py run --units "$(strip $(MUTANT_UNITS))" --build $(BUILD)/test \
+	    -j $(JOBS); \
 	fi
 
 # SYNTHESIS AND LAYOUT

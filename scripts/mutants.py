@@ -10,6 +10,8 @@ import subprocess
 import sys
 import tempfile
 
+import run_tests
+
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
@@ -232,29 +234,41 @@ def make_copy(folder):
             shutil.copytree(ROOT / name, folder / name)
 
 
-def run_test(folder, test):
-    if "/" not in test:
-        return "no test"
-    bench, name = test.split("/", 1)
-    command = [sys.executable, "scripts/run_tests.py", "--bench", bench, "--test", name,
-               "--build", str(folder / "build"), "-j", "1"]
-    try:
-        output = subprocess.run(command, cwd=folder, capture_output=True, text=True,
-                                timeout=RUN_TIMEOUT, stdin=subprocess.DEVNULL).stdout
-    except subprocess.TimeoutExpired:
-        return "time-out"
+def verdict_in(output, test):
+    bench = test.split("/", 1)[0]
     for line in output.splitlines():
-        if line.startswith("BUILD FAIL"):
+        if line.startswith(f"BUILD FAIL  {bench} "):
             return "no build"
-        if line.startswith(f"PASS  {test}"):
+        name = line.split("  ", 1)[-1].split(":", 1)[0].split()[0] if "  " in line else ""
+        if name != test:
+            continue
+        if line.startswith("PASS  "):
             return "survived"
-        if line.startswith(f"KNOWN FAILURE  {test}"):
+        if line.startswith("KNOWN FAILURE  "):
             return "known failure"
-        if line.startswith(f"FAIL  {test}:"):
+        if line.startswith("FAIL  "):
             if "timeout" in line:
                 return "time-out"
             return "no build" if "build failed" in line else "killed"
     return "no test"
+
+
+def call_run_tests(folder, tests, build, jobs):
+    command = [sys.executable, "scripts/run_tests.py", "--build", str(build), "-j", str(jobs)]
+    for test in tests:
+        command += ["--name", test]
+    try:
+        return subprocess.run(command, cwd=folder, capture_output=True, text=True,
+                              timeout=RUN_TIMEOUT, stdin=subprocess.DEVNULL).stdout
+    except subprocess.TimeoutExpired:
+        return None
+
+
+def run_test(folder, test):
+    if "/" not in test:
+        return "no test"
+    output = call_run_tests(folder, [test], folder / "build", 1)
+    return "time-out" if output is None else verdict_in(output, test)
 
 
 def prune(folder, test):
@@ -283,15 +297,25 @@ def run_row(row):
     return row, verdict
 
 
-def run_baseline(test):
-    folder = WORK / "baseline" / test.replace("/", "_")
-    make_copy(folder)
-    verdict = run_test(folder, test)
-    prune(folder, test)
-    return test, verdict
+def run_baselines(tests, build, jobs):
+    """Run the named tests on the working tree, in the build folder of make test.
+
+    Verilator skips a bench that make test has already built from the same sources, so the
+    baselines build nothing after make test and only run their tests.
+    """
+    named = [test for test in tests if "/" in test]
+    output = call_run_tests(ROOT, named, build, jobs) if named else ""
+    if output is None:
+        return {test: "time-out" for test in tests}
+    return {test: verdict_in(output, test) if "/" in test else "no test" for test in tests}
 
 
-def run(units, mutant_id, jobs):
+def cost_of(row, costs):
+    bench = row["test"].split("/", 1)[0]
+    return costs.get(bench, 0) + costs.get(row["test"], 0)
+
+
+def run(units, mutant_id, jobs, build):
     rows = read_table()
     waived = [row for row in rows if row["note"].startswith("waived:")]
     unknown = [unit for unit in units if unit not in UNITS]
@@ -306,16 +330,19 @@ def run(units, mutant_id, jobs):
     WORK.mkdir(parents=True, exist_ok=True)
     os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
 
-    # UNMUTATED COPY
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        baseline = dict(pool.map(run_baseline, sorted({row["test"] for row in selected})))
+    # UNMUTATED TREE
+    baseline = run_baselines(sorted({row["test"] for row in selected}), build, jobs)
     for test, verdict in sorted(baseline.items()):
         print(f"baseline  {test}  {'passed' if verdict == 'survived' else verdict}", flush=True)
 
     # MUTATED COPIES
+    # The longest rows start first, and the lines are still printed in table order.
+    costs = run_tests.read_costs()
     passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, verdict in pool.map(run_row, selected):
+        futures = {row["id"]: pool.submit(run_row, row)
+                   for row in sorted(selected, key=lambda row: -cost_of(row, costs))}
+        for row, verdict in (futures[row["id"]].result() for row in selected):
             if baseline[row["test"]] != "survived" and verdict in ("killed", "survived"):
                 verdict = "baseline fails"
             note = "  [" + row["note"] + "]" if row in waived else ""
@@ -343,11 +370,13 @@ def main():
     run_parser.add_argument("--units", default="", help="comma-separated units")
     run_parser.add_argument("--id", dest="mutant_id")
     run_parser.add_argument("-j", type=int, default=2, dest="jobs")
+    run_parser.add_argument("--build", default="build/test",
+                            help="build folder of make test, where the baselines run")
     args = parser.parse_args()
     units = [unit for unit in args.units.replace(",", " ").split() if unit]
     if args.command == "draw":
         return draw(args.count, args.seed, units)
-    return run(units, args.mutant_id, max(1, args.jobs))
+    return run(units, args.mutant_id, max(1, args.jobs), (ROOT / args.build).resolve())
 
 
 if __name__ == "__main__":

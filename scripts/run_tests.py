@@ -1,16 +1,21 @@
 #!/usr/bin/env python3
 import argparse
-import concurrent.futures
+import heapq
 import os
 import pathlib
 import shutil
+import signal
+import statistics
 import subprocess
 import sys
+import threading
+import time
 import zlib
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 DV = ROOT / "dv"
 KNOWN_FAILURES = DV / "known_failures.txt"
+COSTS = DV / "costs.txt"
 DEFAULT_TIMEOUT = 600
 BUILD_TIMEOUT = 1800
 VERILATOR_FLAGS = [
@@ -26,6 +31,11 @@ CCACHE_SETTINGS = {
     "CCACHE_DIR": str(ROOT / "build" / "ccache"),
     "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
 }
+# Costs of benches and tests missing from dv/costs.txt, in CPU seconds
+UNKNOWN_BUILD_COST = 300
+UNKNOWN_TEST_COST = 60
+# Verilator reports this when --skip-identical found the bench up to date
+SKIPPED_BUILD = "Built from 0.000 MB sources in 0 modules"
 
 
 def parse_tests(bench):
@@ -59,26 +69,85 @@ def parse_known_failures():
     return known
 
 
+# COST TABLE
+def read_costs(path=COSTS):
+    costs = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            fields = line.split()
+            if len(fields) >= 2 and not fields[0].startswith("#"):
+                costs[fields[0]] = float(fields[1])
+    return costs
+
+
+def write_costs(measured, path=COSTS):
+    """Merge measured CPU seconds into the cost table, keeping its comment lines."""
+    header = []
+    if path.exists():
+        header = [line for line in path.read_text().splitlines() if line.startswith("#")]
+    costs = read_costs(path)
+    costs.update({name: round(seconds) for name, seconds in measured.items()})
+    lines = header + [f"{name} {costs[name]:.0f}" for name in sorted(costs)]
+    path.write_text("\n".join(lines) + "\n")
+
+
+def estimate(costs, tests, benches):
+    """Cost of each build and test, from the table or from its neighbours."""
+    known_builds = [costs[bench] for bench in costs if "/" not in bench]
+    build_default = statistics.median(known_builds) if known_builds else UNKNOWN_BUILD_COST
+    build_cost = {bench: costs.get(bench, build_default) for bench in benches}
+    test_cost = {}
+    for bench in benches:
+        names = [f"{bench}/{test['name']}" for test in tests if test["bench"] == bench]
+        known = [costs[name] for name in names if name in costs]
+        default = statistics.median(known) if known else UNKNOWN_TEST_COST
+        test_cost.update({name: costs.get(name, default) for name in names})
+    return build_cost, test_cost
+
+
+# JOBS
+def execute(command, log, timeout, environment=None):
+    """Run a command with its output in log, and return exit status, timed-out flag and CPU seconds.
+
+    The command gets its own process group, so that a time-out also stops the compilers that a
+    build has started, and wait4 counts the CPU time of every process below it.
+    """
+    with log.open("a") as log_file:
+        process = subprocess.Popen(command, cwd=ROOT, stdout=log_file, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, env=environment,
+                                   start_new_session=True)
+    expired = threading.Event()
+
+    def stop():
+        expired.set()
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(timeout, stop)
+    timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, expired.is_set(), usage.ru_utime + usage.ru_stime
+
+
 def build(bench, build_dir):
-    bench_dir = DV / bench
-    top = (bench_dir / "top.txt").read_text().strip()
+    top = (DV / bench / "top.txt").read_text().strip()
     object_dir = build_dir / bench
     object_dir.mkdir(parents=True, exist_ok=True)
     command = ["verilator", *VERILATOR_FLAGS, "-f", f"dv/{bench}/bench.f",
                "--top-module", top, "-Mdir", str(object_dir)]
     log = build_dir / f"{bench}.build.log"
+    log.write_text("")
     environment = dict(os.environ)
     if shutil.which("ccache"):
         environment = {**CCACHE_SETTINGS, **environment}
-    try:
-        with log.open("w") as log_file:
-            result = subprocess.run(command, cwd=ROOT, stdout=log_file,
-                                    stderr=subprocess.STDOUT, timeout=BUILD_TIMEOUT,
-                                    stdin=subprocess.DEVNULL, env=environment)
-        ok = result.returncode == 0 and (object_dir / f"V{top}").exists()
-    except subprocess.TimeoutExpired:
-        ok = False
-    return bench, ok, object_dir / f"V{top}", log
+    status, expired, seconds = execute(command, log, BUILD_TIMEOUT, environment)
+    ok = status == 0 and not expired and (object_dir / f"V{top}").exists()
+    skipped = SKIPPED_BUILD in log.read_text(errors="replace")
+    return ok, object_dir / f"V{top}", log, seconds, skipped
 
 
 def run(test, binary, build_dir):
@@ -86,36 +155,152 @@ def run(test, binary, build_dir):
     seed = zlib.crc32(name.encode()) % 1000000 + 1
     command = [str(binary), *test["plusargs"], *RUN_FLAGS, f"+verilator+seed+{seed}"]
     log = build_dir / test["bench"] / f"{test['name']}.log"
-    try:
-        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
-                                errors="replace", timeout=test["timeout"],
-                                stdin=subprocess.DEVNULL)
-        output = result.stdout + result.stderr
-        lines = output.splitlines()
-        passed = (result.returncode == 0 and "TEST PASSED" in lines and
-                  not any("%Error" in line or line.startswith("TEST FAILED") for line in lines))
-        reason = "" if passed else f"exit {result.returncode}"
-    except subprocess.TimeoutExpired as error:
-        output = (error.stdout or b"").decode(errors="replace") if isinstance(
-            error.stdout, bytes) else (error.stdout or "")
-        passed = False
+    log.write_text(" ".join(command) + "\n")
+    status, expired, seconds = execute(command, log, test["timeout"])
+    lines = log.read_text(errors="replace").splitlines()[1:]
+    passed = (not expired and status == 0 and "TEST PASSED" in lines and
+              not any("%Error" in line or line.startswith("TEST FAILED") for line in lines))
+    if expired:
         reason = f"timeout after {test['timeout']} s"
-    log.write_text(" ".join(command) + "\n" + output)
-    return name, passed, reason, log
+    else:
+        reason = "" if passed else f"exit {status}"
+    return passed, reason, log, seconds
+
+
+# SCHEDULER
+def first_jobs(tests_of, build_cost, test_cost):
+    """Builds ranked by the build plus the longest test of the bench."""
+    return [(build_cost[bench] + max(test_cost[f"{bench}/{test['name']}"] for test in tests),
+             "build", bench) for bench, tests in tests_of.items()]
+
+
+def plan(slots, tests, build_cost, test_cost):
+    """Wall time of the schedule that Pool follows when every job takes its cost."""
+    tests_of = {}
+    for test in tests:
+        tests_of.setdefault(test["bench"], []).append(test)
+    ready = first_jobs(tests_of, build_cost, test_cost)
+    running = []
+    clock = 0.0
+    while ready or running:
+        while ready and len(running) < slots:
+            ready.sort(key=lambda job: job[0])
+            _, kind, item = ready.pop()
+            cost = build_cost[item] if kind == "build" else test_cost[item]
+            heapq.heappush(running, (clock + cost, kind, item))
+        clock, kind, item = heapq.heappop(running)
+        if kind == "build":
+            ready += [(test_cost[f"{item}/{test['name']}"], "test", f"{item}/{test['name']}")
+                      for test in tests_of[item]]
+    return clock
+
+
+class Pool:
+    """One pool of job slots for builds and tests.
+
+    A bench's tests become ready when its build is done. The ready job with the longest chain
+    of work behind it starts first, so that a long build or test does not end up alone at
+    the tail of the run.
+    """
+
+    def __init__(self, slots, build_dir, tests, build_cost, test_cost):
+        self.slots = slots
+        self.build_dir = build_dir
+        self.build_cost = build_cost
+        self.test_cost = test_cost
+        self.tests_of = {}
+        for test in tests:
+            self.tests_of.setdefault(test["bench"], []).append(test)
+        self.ready = first_jobs(self.tests_of, build_cost, test_cost)
+        self.condition = threading.Condition()
+        self.running = 0
+        self.binaries = {}
+        self.results = []
+        self.measured = {}
+        self.cpu = {"build": 0.0, "test": 0.0}
+
+    def cost(self, test):
+        return self.test_cost[f"{test['bench']}/{test['name']}"]
+
+    def work(self, kind, item):
+        try:
+            self.finish(kind, item)
+        except Exception as error:
+            with self.condition:
+                if kind == "build":
+                    print(f"BUILD FAIL  {item} ({error})", flush=True)
+                    self.results += [(f"{item}/{test['name']}", False, "build failed", None)
+                                     for test in self.tests_of[item]]
+                else:
+                    self.results.append((f"{item['bench']}/{item['name']}", False,
+                                         f"error {error}", None))
+        finally:
+            with self.condition:
+                self.running -= 1
+                self.condition.notify_all()
+
+    def finish(self, kind, item):
+        if kind == "build":
+            ok, binary, log, seconds, skipped = build(item, self.build_dir)
+            with self.condition:
+                self.cpu["build"] += seconds
+                if not skipped:
+                    self.measured[item] = seconds
+                if ok:
+                    self.binaries[item] = binary
+                    self.ready += [(self.cost(test), "test", test) for test in self.tests_of[item]]
+                else:
+                    print(f"BUILD FAIL  {item} (log {log.relative_to(ROOT)})", flush=True)
+                    self.results += [(f"{item}/{test['name']}", False, "build failed", None)
+                                     for test in self.tests_of[item]]
+        else:
+            name = f"{item['bench']}/{item['name']}"
+            passed, reason, log, seconds = run(item, self.binaries[item["bench"]],
+                                               self.build_dir)
+            with self.condition:
+                self.cpu["test"] += seconds
+                self.measured[name] = seconds
+                self.results.append((name, passed, reason, log))
+
+    def run(self):
+        workers = []
+        with self.condition:
+            while self.ready or self.running:
+                if self.ready and self.running < self.slots:
+                    self.ready.sort(key=lambda job: job[0])
+                    _, kind, item = self.ready.pop()
+                    self.running += 1
+                    worker = threading.Thread(target=self.work, args=(kind, item))
+                    worker.start()
+                    workers.append(worker)
+                else:
+                    self.condition.wait()
+        for worker in workers:
+            worker.join()
 
 
 def main():
     parser = argparse.ArgumentParser(description="Build the testbenches and run their tests.")
     parser.add_argument("--bench", action="append", help="bench to run (repeatable)")
     parser.add_argument("--test", help="run only the test with this name")
+    parser.add_argument("--name", action="append",
+                        help="run only this bench/test (repeatable, selects its bench)")
     parser.add_argument("--build", default="build/test", help="build and log folder")
     parser.add_argument("-j", type=int, default=2, dest="jobs", help="parallel jobs")
     parser.add_argument("--suite", default="ci",
                         help="suite to run: ci (default), long (release proofs) or all")
+    parser.add_argument("--update-costs", action="store_true",
+                        help="write the measured CPU seconds into dv/costs.txt")
+    parser.add_argument("--plan", action="store_true",
+                        help="print the CPU seconds and wall time that dv/costs.txt predicts, "
+                        "and run nothing")
     args = parser.parse_args()
+    started = time.monotonic()
 
     all_benches = sorted(path.parent.name for path in DV.glob("*/tests.txt"))
     benches = args.bench or all_benches
+    if args.name:
+        benches = sorted({name.split("/", 1)[0] for name in args.name})
     failed_setup = [bench for bench in benches if bench not in all_benches]
     for bench in failed_setup:
         print(f"FAIL  {bench}: no dv/{bench}/tests.txt")
@@ -129,34 +314,33 @@ def main():
     stale = [name for name in known if name not in existing]
     for name in stale:
         print(f"FAIL  {name}: listed in known_failures.txt but no such test")
+    missing = [name for name in args.name or [] if name not in existing]
+    for name in missing:
+        print(f"FAIL  {name}: no such test")
 
     tests = [test for bench in benches for test in parse_tests(bench)
              if (args.test is None or test["name"] == args.test) and
+             (args.name is None or f"{bench}/{test['name']}" in args.name) and
              args.suite in ("all", test["suite"])]
     needed = sorted({test["bench"] for test in tests})
 
-    # BUILD
-    binaries = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for bench, ok, binary, log in pool.map(lambda bench: build(bench, build_dir), needed):
-            if ok:
-                binaries[bench] = binary
-            else:
-                print(f"BUILD FAIL  {bench} (log {log.relative_to(ROOT)})")
+    # BUILD AND RUN
+    build_cost, test_cost = estimate(read_costs(), tests, needed)
+    if args.plan:
+        total = sum(build_cost.values()) + sum(test_cost.values())
+        print(f"{len(needed)} builds and {len(tests)} tests, {total:.0f} CPU s, about "
+              f"{plan(max(1, args.jobs), tests, build_cost, test_cost):.0f} s on "
+              f"{max(1, args.jobs)} jobs")
+        return 0
+    pool = Pool(max(1, args.jobs), build_dir, tests, build_cost, test_cost)
+    pool.run()
+    results = pool.results
+    (build_dir / "costs.txt").write_text(
+        "".join(f"{name} {seconds:.1f}\n" for name, seconds in sorted(pool.measured.items())))
+    if args.update_costs:
+        write_costs(pool.measured)
 
-    # RUN
-    results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = []
-        for test in tests:
-            name = f"{test['bench']}/{test['name']}"
-            if test["bench"] in binaries:
-                futures.append(pool.submit(run, test, binaries[test["bench"]], build_dir))
-            else:
-                results.append((name, False, "build failed", None))
-        for future in futures:
-            results.append(future.result())
-
+    # SUMMARY
     passed = failed = known_failed = 0
     for name, ok, reason, log in sorted(results, key=lambda result: result[0]):
         where = f" (log {log.relative_to(ROOT)})" if log else ""
@@ -175,8 +359,10 @@ def main():
         print("no tests selected")
     print(f"{known_failed} known failures")
     print(f"{passed} passed, {failed} failed")
-    build_failed = len(binaries) < len(needed)
-    if failed or build_failed or stale or failed_setup or not tests:
+    print(f"CPU {pool.cpu['build']:.0f} s in builds, {pool.cpu['test']:.0f} s in tests, "
+          f"wall {time.monotonic() - started:.0f} s")
+    build_failed = len(pool.binaries) < len(needed)
+    if failed or build_failed or stale or failed_setup or missing or not tests:
         return 1
     return 0
 
