@@ -92,8 +92,8 @@ Table columns
 Verdicts
 ========
 
-``scripts/mutants.py run`` first runs every named test on an unmutated copy,
-so that a test which already fails cannot count as a kill. Then it copies
+``scripts/mutants.py run`` first runs every named test on the unmutated working
+tree, so that a test which already fails cannot count as a kill. Then it copies
 ``rtl/``, ``dv/``, ``scripts/``, ``syn/`` and ``include/`` into
 ``build/mutants/<id>/``, checks that the line still reads as ``old``, writes
 ``new`` in its place and runs the test there through ``scripts/run_tests.py``.
@@ -160,9 +160,17 @@ status 0. Typical commands::
 
 The draw feeds the candidate lines to ``shuf --random-source`` with a byte
 stream made from the seed, so the same seed and the same RTL give the same
-rows. Every copy builds its bench in its own folder, and the object files are
-deleted after the run while the logs stay under ``build/mutants/<id>/build/``.
-The copies compile through the ccache of the tree they were copied from
-(``build/ccache``), so a baseline copy compiles nothing that ``make test`` has
-compiled, and a mutant recompiles only the generated files that its line
-changes. A mutant whose build fails still counts as no build.
+rows. The baselines run in one call of ``scripts/run_tests.py`` in the build
+folder of ``make test`` (``--build``, ``build/test`` by default), where Verilator
+finds each bench already built from the same sources and skips it, so after
+``make test`` they only run their tests. Every mutated copy builds its bench in
+its own folder, and the object files are deleted after the run while the logs
+stay under ``build/mutants/<id>/build/``. The copies compile through the ccache
+of the tree they were copied from (``build/ccache``), so a mutant recompiles
+only the generated files that its line changes. The rows start in the order of
+their cost in ``dv/costs.txt``, the longest first, and are printed in table
+order.
+
+A mutant counts as killed only when its test fails by its own checks, an
+assertion or its cycle watchdog. A build that fails is no build, and a test
+stopped by the wall-clock limit is a time-out, and neither is a kill.

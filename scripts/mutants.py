@@ -257,10 +257,14 @@ def call_run_tests(folder, tests, build, jobs):
     command = [sys.executable, "scripts/run_tests.py", "--build", str(build), "-j", str(jobs)]
     for test in tests:
         command += ["--name", test]
+    process = subprocess.Popen(command, cwd=folder, stdout=subprocess.PIPE,
+                               stderr=subprocess.PIPE, text=True, stdin=subprocess.DEVNULL)
     try:
-        return subprocess.run(command, cwd=folder, capture_output=True, text=True,
-                              timeout=RUN_TIMEOUT, stdin=subprocess.DEVNULL).stdout
+        return process.communicate(timeout=RUN_TIMEOUT)[0]
     except subprocess.TimeoutExpired:
+        # SIGTERM lets run_tests.py stop the builds and tests it started
+        process.terminate()
+        process.communicate()
         return None
 
 

@@ -106,6 +106,19 @@ def estimate(costs, tests, benches):
 
 
 # JOBS
+# Process groups of the running jobs, stopped when the run is stopped
+ACTIVE = set()
+
+
+def stop_jobs(signal_number, frame):
+    for group in list(ACTIVE):
+        try:
+            os.killpg(group, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + signal_number)
+
+
 def execute(command, log, timeout, environment=None):
     """Run a command with its output in log, and return exit status, timed-out flag and CPU seconds.
 
@@ -116,6 +129,7 @@ def execute(command, log, timeout, environment=None):
         process = subprocess.Popen(command, cwd=ROOT, stdout=log_file, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, env=environment,
                                    start_new_session=True)
+    ACTIVE.add(process.pid)
     expired = threading.Event()
 
     def stop():
@@ -129,6 +143,7 @@ def execute(command, log, timeout, environment=None):
     timer.start()
     _, status, usage = os.wait4(process.pid, 0)
     timer.cancel()
+    ACTIVE.discard(process.pid)
     process.returncode = os.waitstatus_to_exitcode(status)
     return process.returncode, expired.is_set(), usage.ru_utime + usage.ru_stime
 
@@ -205,6 +220,8 @@ class Pool:
 
     def __init__(self, slots, build_dir, tests, build_cost, test_cost):
         self.slots = slots
+        self.cost_log = build_dir / "costs.txt"
+        self.cost_log.write_text("")
         self.build_dir = build_dir
         self.build_cost = build_cost
         self.test_cost = test_cost
@@ -218,6 +235,11 @@ class Pool:
         self.results = []
         self.measured = {}
         self.cpu = {"build": 0.0, "test": 0.0}
+
+    def record(self, name, seconds):
+        self.measured[name] = seconds
+        with self.cost_log.open("a") as cost_log:
+            cost_log.write(f"{name} {seconds:.1f}\n")
 
     def cost(self, test):
         return self.test_cost[f"{test['bench']}/{test['name']}"]
@@ -245,7 +267,7 @@ class Pool:
             with self.condition:
                 self.cpu["build"] += seconds
                 if not skipped:
-                    self.measured[item] = seconds
+                    self.record(item, seconds)
                 if ok:
                     self.binaries[item] = binary
                     self.ready += [(self.cost(test), "test", test) for test in self.tests_of[item]]
@@ -259,7 +281,7 @@ class Pool:
                                                self.build_dir)
             with self.condition:
                 self.cpu["test"] += seconds
-                self.measured[name] = seconds
+                self.record(name, seconds)
                 self.results.append((name, passed, reason, log))
 
     def run(self):
@@ -333,10 +355,10 @@ def main():
               f"{max(1, args.jobs)} jobs")
         return 0
     pool = Pool(max(1, args.jobs), build_dir, tests, build_cost, test_cost)
+    signal.signal(signal.SIGTERM, stop_jobs)
+    signal.signal(signal.SIGINT, stop_jobs)
     pool.run()
     results = pool.results
-    (build_dir / "costs.txt").write_text(
-        "".join(f"{name} {seconds:.1f}\n" for name, seconds in sorted(pool.measured.items())))
     if args.update_costs:
         write_costs(pool.measured)
 
