@@ -221,7 +221,7 @@ class Pool:
     def __init__(self, slots, build_dir, tests, build_cost, test_cost):
         self.slots = slots
         self.cost_log = build_dir / "costs.txt"
-        self.cost_log.write_text("")
+        self.logged = read_costs(self.cost_log)
         self.build_dir = build_dir
         self.build_cost = build_cost
         self.test_cost = test_cost
@@ -237,9 +237,11 @@ class Pool:
         self.cpu = {"build": 0.0, "test": 0.0}
 
     def record(self, name, seconds):
+        """Keep the latest CPU seconds of every job run in this build folder."""
         self.measured[name] = seconds
-        with self.cost_log.open("a") as cost_log:
-            cost_log.write(f"{name} {seconds:.1f}\n")
+        self.logged[name] = seconds
+        self.cost_log.write_text("".join(f"{job} {cost:.1f}\n"
+                                         for job, cost in sorted(self.logged.items())))
 
     def cost(self, test):
         return self.test_cost[f"{test['bench']}/{test['name']}"]
