@@ -86,13 +86,17 @@ def write_costs(measured, path=COSTS):
     if path.exists():
         header = [line for line in path.read_text().splitlines() if line.startswith("#")]
     costs = read_costs(path)
-    costs.update({name: round(seconds) for name, seconds in measured.items()})
-    lines = header + [f"{name} {costs[name]:.0f}" for name in sorted(costs)]
+    costs.update(measured)
+    lines = header + [f"{name} {costs[name]:.1f}" if costs[name] < 10 else
+                      f"{name} {costs[name]:.0f}" for name in sorted(costs)]
     path.write_text("\n".join(lines) + "\n")
 
 
 def estimate(costs, tests, benches):
-    """Cost of each build and test, from the table or from its neighbours."""
+    """Cost of each build and test, from the table or from its neighbours.
+
+    A line bench/* gives the cost of a test of the bench that has no line of its own.
+    """
     known_builds = [costs[bench] for bench in costs if "/" not in bench]
     build_default = statistics.median(known_builds) if known_builds else UNKNOWN_BUILD_COST
     build_cost = {bench: costs.get(bench, build_default) for bench in benches}
@@ -101,6 +105,7 @@ def estimate(costs, tests, benches):
         names = [f"{bench}/{test['name']}" for test in tests if test["bench"] == bench]
         known = [costs[name] for name in names if name in costs]
         default = statistics.median(known) if known else UNKNOWN_TEST_COST
+        default = costs.get(f"{bench}/*", default)
         test_cost.update({name: costs.get(name, default) for name in names})
     return build_cost, test_cost
 

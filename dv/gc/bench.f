@@ -1,3 +1,4 @@
+--output-split 5000
 -f rtl/mm_common.f
 -f rtl/mm_gc.f
 dv/checkers/mm_fifo_chk.sv

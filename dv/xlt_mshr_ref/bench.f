@@ -1,3 +1,4 @@
+-MAKEFLAGS OPT_FAST=-O1
 -f rtl/mm_common.f
 -f rtl/mm_xlt.f
 -f rtl/mm_mshr.f
