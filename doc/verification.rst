@@ -1179,21 +1179,30 @@ grant, also in a cycle in which ``arready`` was low. The arbiter now counts a
 read only when it is pushed, and the ``mm_csr`` checker compares each count with
 the reads outstanding at the AXI port.
 
+The throughput was 0.8712 per cycle while the admission limit of mm_xlt counted
+every ring entry against its 96 DRAM reads, including returned entries that
+wait for in-order retirement at the head. Admission now counts only the reads
+still at DRAM against the 96 and lets the 128-entry ring hold the rest. The
+throughput and latency figures above were measured after that change with
+``top/translation_throughput`` and ``top/hit_latency`` only, and the miss-free
+median moved from 95 to 103 cycles with it. The other figures and the test count
+are from the full run described above, which was not repeated.
+
 CI run time
 ===========
 
 Almost all of the CPU time of ``make test`` and ``make mutants`` goes into the
-C++ compiler, because every bench is a Verilator build of 30 to 900 CPU seconds
-and every mutant row used to build its bench twice from scratch (once for the
-unmutated baseline copy, once for the mutant). The unit tests themselves run
-for a second or two each.
+C++ compiler. Every bench is a Verilator build of 30 to 930 CPU seconds, most
+unit tests run for a second or two, and the long jobs are the top-level tests
+(``top_gc/gc_write_amplification`` takes about 860 CPU seconds).
 
-The figures below are CPU seconds (user plus system) of one step at a time,
-each run with two jobs while the shared 8-core machine carried a load of 20 to
-29 from other work. A loaded machine inflates CPU time, so the figures compare
-with each other but are higher than on an idle machine. Builds use the Verilator
-command of ``scripts/run_tests.py`` and tests the command line of ``tests.txt``,
-as ``make test`` runs them.
+The figures below were measured earlier on older RTL, as CPU seconds (user
+plus system) of one step at a time, each run with two jobs while the shared
+8-core machine carried a load of 20 to 29 from other work. A loaded machine
+inflates CPU time, so the figures compare with each other but are higher than
+on an idle machine. Builds use the Verilator command of
+``scripts/run_tests.py`` and tests the command line of ``tests.txt``, as ``make
+test`` runs them. Newer figures are in `Measurements`_ and ``dv/costs.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -1244,6 +1253,51 @@ as ``make test`` runs them.
      - 29
      - 2
 
+Job pool
+--------
+
+``scripts/run_tests.py`` runs builds and tests from one pool of ``-j`` slots. The
+tests of a bench become ready as soon as its build is done, so a machine with
+two cores does not wait on the slowest build before it runs any test. Whenever
+a slot is free, the ready job with the most CPU time behind it starts. For a
+build that is its own cost plus the cost of the longest test of its bench, and
+for a test its own cost.
+
+The costs are CPU seconds in ``dv/costs.txt``, one line per bench (its build)
+or per ``bench/test``. A line ``bench/*`` gives the cost of a test of that
+bench that has no line of its own, and is used for the unit benches whose tests
+take a second or less. A bench missing from the table is given the median of
+the builds, and a test without a line the median of the other tests of its
+bench, so a new test runs in a sensible place before it has been measured. A
+new test that runs for minutes should get its own line.
+
+Every run writes the CPU seconds (user plus system, of the job and of every
+process below it) of each job to ``costs.txt`` in its build folder as the job
+ends, and prints the totals and the wall time as its last line.
+``--update-costs`` merges the figures of the run into ``dv/costs.txt``. It
+should be used on a run with an empty cache, because a build that ccache serves
+costs a fraction of a cold one. ``--plan`` prints the CPU seconds and the wall
+time that the table predicts for the selection and ``-j``, and runs nothing.
+
+The pass rule, the known failures, the time-outs and the summary lines are
+unchanged. A build or test that reaches its wall-clock limit is killed with its
+process group, and a SIGTERM or Ctrl-C to the script kills every job it started.
+
+Mutant run
+----------
+
+``make mutants`` passes the build folder of ``make test`` to
+``scripts/mutants.py``, which runs the unmutated baselines there in one call of
+``scripts/run_tests.py``. Verilator finds each bench built from the same
+sources with the same options and skips it (``--skip-identical`` is its
+default), so the baselines only run their tests. Before, each baseline test
+had a copy of the tree of its own, which verilated and linked its bench again
+and looked up every compile in the cache. The mutated copies share
+``build/ccache`` with ``make test`` as before, and start longest first by
+their cost in ``dv/costs.txt``. The verdicts are those of ``doc/mutants.rst``:
+only a failure by the test's own checks, an assertion or the cycle watchdog
+is a kill, never a build error or the wall-clock limit.
+
 Build cache
 -----------
 
@@ -1257,7 +1311,8 @@ names, so the folder of a copy does not enter the hash and no
 folder hit on all 14 of its compiles and took 11 s.
 
 Verilator flattens each bench into its ``$root`` class and splits that by size
-into about 10 to 20 files, so there are no per-module files to keep apart. A
+into about 10 to 20 files (more with the output split below), so there are no
+per-module files to keep apart. A
 one-line mutant still changes only the file that holds its logic: mutant M20
 (``mm_blk.sv``) missed on one of the 14 compiles of ``gtd_blk`` and rebuilt in
 62 s, against 236 s for the same bench with an empty cache.
@@ -1296,28 +1351,201 @@ Before and after the cache, on the same loaded machine:
 
 Before the cache a copy in a new folder compiled everything, so the second
 row has the same figure before as the first. The mutant rows were run alone,
-so their baseline copies found nothing of their bench in the cache. In
-``make lint test elab mutants`` the baselines follow ``make test`` and are
-served whole from the cache, as the copy of ``gtd_blk`` above (11 s). The cold ``top`` build is slower with the cache,
-because ccache preprocesses every file to hash it and the load on the
-machine rose during the run.
+so their baseline copies found nothing of their bench in the cache. The
+baselines no longer use copies (see `Mutant run`_). The cold ``top`` build is
+slower with the cache, because ccache preprocesses every file to hash it and
+the load on the machine rose during the run.
+
+Output split
+------------
+
+Verilator writes each bench into files of about 20,000 statements by default,
+and a mutant recompiles every file whose text its line changes. The unit
+benches that carry mutant rows (``alloc``, ``cmd``, ``gc``, ``gtd_blk``,
+``sched`` and ``xlt_mshr``) now set ``--output-split 5000`` in their
+``bench.f``, so a changed function drags less unchanged code into the
+recompile. Each pair below was built with the Verilator command of
+``scripts/run_tests.py`` into an empty cache, then the mutant was built from a
+copy of the tree into the same cache.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Step, CPU seconds
+     - Default split
+     - Split 5000
+     - Change
+   * - ``cmd`` build, empty cache
+     - 138
+     - 135
+     - -2%
+   * - ``cmd`` mutant M15 build
+     - 13.5
+     - 7.9
+     - -41%
+   * - ``cmd/cmd_random_1``
+     - 1.6
+     - 1.2
+     - 
+   * - ``sched`` build, empty cache
+     - 130
+     - 94
+     - -27%
+   * - ``sched`` mutant M16 build
+     - 102
+     - 74
+     - -27%
+   * - ``sched/random_default``
+     - 11.1
+     - 11.7
+     - +5%
+
+M16 changes the class header of the bench, so every file of ``sched`` is
+compiled again whatever the split. The test times differ by no more than the
+noise of the loaded machine. The top-level benches keep the default split,
+because their tests run for minutes and the effect of the split on their
+simulation speed was not measured.
 
 Optimisation level
 ------------------
 
-The largest build is ``xlt_mshr_ref`` (909 s), whose test program becomes one
-coroutine of about 92,000 lines of C++. With ``OPT_FAST=-O0`` it built in 178 s,
+The largest build is ``xlt_mshr_ref`` (929 s with an empty cache), because its
+harness is instantiated at two cache sizes and each copy of its test program
+becomes one coroutine of about 92,500 lines of C++. Verilator inlines every
+task and function into it (``op_text`` alone 335 times), and
+``/*verilator no_inline_task*/`` is refused for tasks that use module
+variables, as nearly all of them do. With ``OPT_FAST=-O0`` it built in 178 s,
 but its tests ran about six times slower (``smoke`` 2.2 s against 0.4 s,
 ``hit_rate_small`` 11.9 s against 1.8 s). Its tests take 203 s at ``-Os``, so
-at ``-O0`` they would lose more than the build gains. For ``common_blocks``
-``-O0`` saved nothing, because most of that build is the Verilator runtime
-library, which the cache now serves. A trial at ``-O1`` was stopped unfinished
-for lack of machine time. Every bench keeps the default ``-Os``.
-The throughput was 0.8712 per cycle while the admission limit of mm_xlt counted
-every ring entry against its 96 DRAM reads, including returned entries that
-wait for in-order retirement at the head. Admission now counts only the reads
-still at DRAM against the 96 and lets the 128-entry ring hold the rest. The
-throughput and latency figures above were measured after that change with
-``top/translation_throughput`` and ``top/hit_latency`` only, and the miss-free
-median moved from 95 to 103 cycles with it. The other figures and the test count
-are from the full run described above, which was not repeated.
+at ``-O0`` they would lose more than the build gains. At ``-O1`` it built in
+771 CPU seconds against 929 at ``-Os``, both into an empty cache, and its 34
+tests passed and took 161 CPU seconds, against 197 for the same tests on the
+``-Os`` build. The difference is within the noise of the loaded machine, but
+it shows no slowdown. ``dv/xlt_mshr_ref/bench.f`` therefore passes
+``-MAKEFLAGS OPT_FAST=-O1``. This applies to the generated model files only,
+and the Verilator runtime library keeps ``-Os``.
+
+For ``cmd``, ``-O1`` saved nothing (a build of 124.5 CPU seconds against 127.3
+at ``-Os``, tests 2.5 s against 2.7 s), so little of its build time depends
+on the optimisation level. For ``common_blocks`` ``-O0`` saved nothing either. Every
+other bench keeps the default ``-Os``.
+
+Measurements
+------------
+
+The figures are CPU seconds (user plus system) from the shell ``time`` of the
+command or from the ``costs.txt`` of the run, with two jobs to stand for a
+machine with two cores. The shared 8-core machine carried a load of 27 to 38
+from other work throughout, which inflates CPU time somewhat and wall time by a
+factor of three to five, so a wall time below describes that machine and not a
+two-core one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - Step
+     - Before
+     - After
+     - Command
+   * - ``make lint``, 30 builds
+     - 64
+     - unchanged
+     - ``make lint``
+   * - ``make elab``, 30 builds
+     - 232
+     - unchanged
+     - ``make elab``
+   * - Builds and tests of ``cmd``, ``sched`` and ``gc`` (3 builds, 50
+       tests), default split
+     - not run
+     - 556 (339 in builds)
+     - ``scripts/run_tests.py --bench cmd --bench sched --bench gc -j 2``
+   * - Mutant rows of cmd, sched and gc (13 rows, 7 baseline tests), after
+       the line above, default split
+     - 642 (wall 1,798 s)
+     - 626 (wall 554 s)
+     - ``scripts/mutants.py run --units cmd,sched,gc -j 2``
+   * - ``top_gc`` build, empty cache
+     - 316
+     - unchanged
+     - ``scripts/run_tests.py -j 2``
+   * - ``xlt_mshr_ref`` build, empty cache
+     - 929
+     - 771
+     - ``scripts/run_tests.py --bench xlt_mshr_ref -j 2``
+
+The shared baselines saved little CPU time, because the cache already served
+every compile of a baseline copy. What is left of a mutant row is the
+verilation (2 to 7 CPU seconds), the compile of the changed files, the link and
+the test, and the output split above cuts the compile.
+
+Full runs of ``make test`` before and after the change were both started on a
+fresh copy with an empty cache, and they were stopped after 28 and 15 minutes
+with only the first builds done, because at that load each would have run for
+well over two hours. A third run (``scripts/run_tests.py -j 2`` into an empty
+cache) measured the ``top_gc`` and ``xlt_mshr_ref`` builds and nine of the ten
+``top_gc`` tests before these notes were written, and those figures are in
+``dv/costs.txt``. The job pool does not change the work of ``make test``, only
+its order, so its CPU time before and after differs only by the output split
+and the ``-O1`` build of ``xlt_mshr_ref``.
+
+Two-core estimate
+-----------------
+
+No full ``.ci/run`` could be timed, so the wall time on two cores is estimated
+from ``dv/costs.txt``. About half of its lines were measured on this RTL, the
+``top`` tests and builds and the test sums of the unit benches come from the
+earlier measurement in the first table of this section, and a bench median
+stands in for the rest (for example 107 s for each of the nine unmeasured
+``top`` tests). ``scripts/run_tests.py --plan -j 2`` schedules the table the way
+the pool does, with each job on one slot for its CPU time. For the old order,
+every build on two slots in name order and then every test in file order, the
+same table was scheduled by hand with the ``-Os`` build of ``xlt_mshr_ref`` and
+the default split of ``sched``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Step, seconds
+     - Before
+     - After
+     - Source
+   * - ``make test``, CPU
+     - 7,853
+     - 7,659
+     - ``dv/costs.txt``
+   * - ``make test``, wall on two jobs
+     - 4,394
+     - 3,830
+     - ``--plan -j 2``
+   * - ``make test``, wall on eight jobs
+     - 2,230
+     - 1,177
+     - ``--plan -j 8``
+   * - ``make mutants``, 34 rows, wall on two jobs
+     - 840
+     - 819
+     - 642 and 626 CPU seconds for 13 rows, scaled
+   * - ``make lint`` and ``make elab``, one process each
+     - 296
+     - 296
+     - measured above
+   * - ``.ci/run`` less the package installation, two cores
+     - 5,530 (92 min)
+     - 4,945 (82 min)
+     - the sum
+
+In the old order the 929 s build of ``xlt_mshr_ref`` came last by name and ran
+alone at the end of the build phase, and the 861 s of
+``top_gc/gc_write_amplification`` ran near the end of the test phase. The pool
+starts both first, and on two jobs its wall time is the CPU time divided by
+two. On eight jobs the chain of the ``top_gc`` build and that test (1,177 s)
+sets the wall time. The mutant figure after the change does not yet include
+the output split, which cut the two mutant builds measured by 27% and 41%. The
+CPU figures come from a loaded machine and are higher than an idle two-core
+machine would give, so 82 minutes is an upper estimate against the limit of
+120 minutes. New tests for failure handling and checkpoints add their own CPU
+time, which ``--plan`` shows once they have lines in ``dv/costs.txt``.
