@@ -247,6 +247,8 @@ def verdict_in(output, test):
         if line.startswith("KNOWN FAILURE  "):
             return "known failure"
         if line.startswith("FAIL  "):
+            if "no such test" in line:
+                return "no test"
             if "timeout" in line:
                 return "time-out"
             return "no build" if "build failed" in line else "killed"
