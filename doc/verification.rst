@@ -1194,7 +1194,7 @@ CI run time
 Almost all of the CPU time of ``make test`` and ``make mutants`` goes into the
 C++ compiler. Every bench is a Verilator build of 30 to 930 CPU seconds, most
 unit tests run for a second or two, and the long jobs are the top-level tests
-(``top_gc/gc_write_amplification`` takes about 860 CPU seconds).
+(``top_gc/gc_write_amplification`` takes 670 to 860 CPU seconds).
 
 The figures below were measured earlier on older RTL, as CPU seconds (user
 plus system) of one step at a time, each run with two jobs while the shared
@@ -1485,9 +1485,9 @@ Full runs of ``make test`` before and after the change were both started on a
 fresh copy with an empty cache, and they were stopped after 28 and 15 minutes
 with only the first builds done, because at that load each would have run for
 well over two hours. A third run (``scripts/run_tests.py -j 2`` into an empty
-cache) measured the ``top_gc`` and ``xlt_mshr_ref`` builds and nine of the ten
-``top_gc`` tests before these notes were written, and those figures are in
-``dv/costs.txt``. The job pool does not change the work of ``make test``, only
+cache) measured the ``top_gc``, ``xlt_mshr_ref`` and ``top_wide`` builds and
+the ten CI tests of ``top_gc`` before these notes were written, and those
+figures are in ``dv/costs.txt``. The job pool does not change the work of ``make test``, only
 its order, so its CPU time before and after differs only by the output split
 and the ``-O1`` build of ``xlt_mshr_ref``.
 
@@ -1495,15 +1495,16 @@ Two-core estimate
 -----------------
 
 No full ``.ci/run`` could be timed, so the wall time on two cores is estimated
-from ``dv/costs.txt``. About half of its lines were measured on this RTL, the
-``top`` tests and builds and the test sums of the unit benches come from the
-earlier measurement in the first table of this section, and a bench median
-stands in for the rest (for example 107 s for each of the nine unmeasured
-``top`` tests). ``scripts/run_tests.py --plan -j 2`` schedules the table the way
-the pool does, with each job on one slot for its CPU time. For the old order,
-every build on two slots in name order and then every test in file order, the
-same table was scheduled by hand with the ``-Os`` build of ``xlt_mshr_ref`` and
-the default split of ``sched``.
+from ``dv/costs.txt``. Most of its lines were measured on this RTL. The builds
+of ``top``, ``top_small``, ``top_mid`` and ``top_default``, six ``top`` tests
+and the test sums of the unit benches (as ``bench/*`` lines) come from the
+first table of this section, and a bench median stands in for the rest (for
+example 107 s for each of the nine unmeasured ``top`` tests).
+``scripts/run_tests.py --plan -j 2`` schedules the table the way the pool does,
+with each job on one slot for its CPU time. For the old order, every build on
+two slots in name order and then every test in file order, the same table was
+scheduled in that order with the ``-Os`` build of ``xlt_mshr_ref`` and the
+default split of ``sched``.
 
 .. list-table::
    :header-rows: 1
@@ -1514,16 +1515,16 @@ the default split of ``sched``.
      - After
      - Source
    * - ``make test``, CPU
-     - 7,853
-     - 7,659
+     - 7,839
+     - 7,645
      - ``dv/costs.txt``
    * - ``make test``, wall on two jobs
-     - 4,394
-     - 3,830
+     - 4,302
+     - 3,823
      - ``--plan -j 2``
    * - ``make test``, wall on eight jobs
-     - 2,230
-     - 1,177
+     - 2,037
+     - 984
      - ``--plan -j 8``
    * - ``make mutants``, 34 rows, wall on two jobs
      - 840
@@ -1534,15 +1535,15 @@ the default split of ``sched``.
      - 296
      - measured above
    * - ``.ci/run`` less the package installation, two cores
-     - 5,530 (92 min)
-     - 4,945 (82 min)
+     - 5,438 (91 min)
+     - 4,938 (82 min)
      - the sum
 
 In the old order the 929 s build of ``xlt_mshr_ref`` came last by name and ran
-alone at the end of the build phase, and the 861 s of
+alone at the end of the build phase, and the 668 s of
 ``top_gc/gc_write_amplification`` ran near the end of the test phase. The pool
 starts both first, and on two jobs its wall time is the CPU time divided by
-two. On eight jobs the chain of the ``top_gc`` build and that test (1,177 s)
+two. On eight jobs the chain of the ``top_gc`` build and that test (984 s)
 sets the wall time. The mutant figure after the change does not yet include
 the output split, which cut the two mutant builds measured by 27% and 41%. The
 CPU figures come from a loaded machine and are higher than an idle two-core
