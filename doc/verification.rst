@@ -58,8 +58,7 @@ Benches
    * - ``gtd_blk``
      - mm_gtd with mm_blk: directory lookups and updates, format, valid counts,
        free pool, reserves and remapping, map-page relocations, GC lookups,
-       update done order and load epochs.
-       free pool, reserves and remapping, and the GC side of mm_blk (buckets,
+       update done order, load epochs, and the GC side of mm_blk (buckets,
        victims, zero reports, clears, fences, epochs, erase step).
    * - ``alloc``
      - mm_alloc: program packing, summaries, padding, compare-and-swap and
@@ -70,15 +69,12 @@ Benches
      - mm_sched: per-die queues, read priority, turns of host and GC reads, die
        cap, the GC throttle, descriptor build for reads, programs and erases,
        and status routing.
-     - mm_sched: per-die queues, read priority, die cap, descriptor build and
-       status routing.
    * - ``gc``
      - mm_gc: data, map and wear-leveling victims, preemption, stale counts,
        uncorrectable GC reads, erase order and reset.
    * - ``cmd``
      - mm_cmd: command split, credits, completion descriptors, errors, flush
-       order and location epochs.
-       order, and the ring epoch of each accepted write.
+       order, location epochs and the ring epoch of each accepted write.
    * - ``csr``
      - mm_csr: registers, interrupts, statistics and the DRAM arbiter with its
        six clients, including the zero read budget of mm_alloc.
@@ -310,12 +306,6 @@ Geometries
      - 128
      - 1,024
      - 27,417 (7 map pages)
-
-Logical pages are 85% of the data slots (superblock slots less the summary
-units), rounded down. At ``top_small`` and ``top_gc`` a superblock has 256 slots,
-of which one program unit of four slots holds the summary, which leaves 252 data
-slots. The ``top`` map of 3,475 pages is more than three times
-the map cache, so random traffic evicts and writes back all the time.
    * - ``top_large_map``
      - 4
      - 2
@@ -326,9 +316,11 @@ the map cache, so random traffic evicts and writes back all the time.
      - 28,465,561 (6,950 map pages)
 
 Logical pages are 85% of the data slots (superblock slots less the summary
-units), rounded down. The ``top`` map of 3,475 pages is more than three times
-the map cache, so random traffic evicts and writes back all the time. The
-``top_large_map`` map of 6,950 pages is 6.8 times the map cache.
+units), rounded down. At ``top_small`` and ``top_gc`` a superblock has 256 slots,
+of which one program unit of four slots holds the summary, which leaves 252 data
+slots. The ``top`` map of 3,475 pages is more than three times the map cache, so
+random traffic evicts and writes back all the time. The ``top_large_map`` map of
+6,950 pages is 6.8 times the map cache.
 
 Flash timing
 ------------
@@ -1053,8 +1045,7 @@ Design-review findings
      - second
    * - DR-03
      - ``sched/throttle_levels_default``, ``sched/throttle_levels_small``,
-       ``top/gc_critical_watermark_misses`` (planned)
-     - ``top_gc/gc_critical_watermark_misses``
+       ``top_gc/gc_critical_watermark_misses``
      - second
    * - DR-04
      - ``top/writeback_redirty``, ``xlt_mshr/writeback_redirty_evict``
