@@ -231,7 +231,16 @@ The first release connects the units as follows.
      - dirty map pages to write back
    * - mm_gtd
      - mm_mshr
-     - write-back done, after the directory has been updated
+     - write-back done, after the DRAM write of the directory entry has been
+       acknowledged
+   * - mm_xlt
+     - mm_mshr
+     - the dirty and WRITING ways of each set a flush visits, and the way of
+       each write-back completion, in tag order
+   * - mm_ckpt
+     - mm_mshr
+     - write-back on request, answered by a done pulse (tied off until mm_ckpt
+       is built)
    * - mm_xlt, mm_gtd
      - mm_blk
      - valid-count changes (1 for a data slot, 4 for a map page)
@@ -459,8 +468,8 @@ resident. mm_mshr waits until the pin count of the slot is zero, so that no
 update is pending, marks the way WRITING and hands the slot to the map stream,
 which packs one map page per plane into a multi-plane program. The dirty bit is
 cleared when the way enters WRITING. When the program succeeds, mm_gtd records
-the new location and invalidates the old copy, and only then does the way leave
-WRITING. An update that arrives while the page is WRITING is applied as usual
+the new location and invalidates the old copy. It answers mm_mshr once the DRAM
+has acknowledged the entry write, and only then does the way leave WRITING. An update that arrives while the page is WRITING is applied as usual
 and sets the dirty bit again, so the page leaves WRITING dirty and can be
 written back again later.
 
@@ -472,6 +481,43 @@ start when a miss finds no clean way, when a set holds more than ``DIRTY_WAYS``
 dirty ways, and on a checkpoint. The dirty-way count of a set is checked when a
 request passes its tag row, so a set that sees no traffic is not scanned and
 keeps its dirty ways until the next request to it.
+
+Write-back on request
+~~~~~~~~~~~~~~~~~~~~~
+
+A checkpoint asks mm_mshr to write back every page that is dirty at that moment
+(``ckpt_mshr_flush_valid``). mm_mshr then sweeps the tag sets in order, sending
+one visit op of its own into the tag pipeline every four cycles at most, behind
+its fills, write-back completions and replays. Hits and misses therefore keep
+at least three cycles in four. A visit starts a write-back of one dirty,
+unpinned RESIDENT way when a credit is free, like the dirty-way threshold does,
+and mm_xlt reports the row it saw. Because the report leaves the pipeline at the
+same stage as every write-back start and every write-back completion, mm_mshr
+sees all three in tag order.
+
+mm_mshr keeps two bits per way in a RAM of one row per set, saying what the way
+still owes the flush:
+
+- A way that is dirty at the first visit owes a start and then a completion.
+- A WRITING way that is clean owes the completion of the write-back in flight.
+- A WRITING way that is dirty again owes that completion, then a start and a
+  second completion, because the write-back in flight may have read the page
+  before the last update.
+
+A way that owes a start puts its set on a revisit queue in SRAM. Revisits go
+before new sets, each starts one more write-back, and a set goes back on the
+queue while a way still owes a start (a way pinned by an update, or no credit).
+Write-backs started by the threshold or by a park also pay what a way owes. A
+counter holds the number of ways that still owe anything. Once every set has
+been visited, no visit is in flight, the revisit queue is empty and the counter
+is zero, mm_mshr pulses ``mshr_ckpt_flush_done_valid``. Every row is then clear
+again for the next request, which is not taken before the pulse. Pages that are
+dirtied after the first visit of their set are not waited for.
+
+The completions that the flush counts come from mm_gtd after the DRAM write of
+the directory entry, so the DRAM directory names the new copy of every page by
+the time of the pulse. mm_ckpt is not built yet, and ``mm_top`` ties the request
+low.
 
 Superblock summary
 ------------------
@@ -741,7 +787,11 @@ acceptance order, also when they wait for a line fetch, so a write-back and a
 relocation of the same page are linearizable. A relocation that finds the
 expected PPA writes the new one and sends the change of four at both
 locations. One that does not writes nothing and sends no change. Either way it
-answers mm_gc on ``gtd_gc_done`` and never mm_mshr. Updates finish out of order
+answers mm_gc on ``gtd_gc_done`` and never mm_mshr. Every served update keeps
+its answer in one of 16 answer slots, in the order the updates were served, until the
+DRAM has acknowledged its entry write (a lost swap needs no write). The entry
+writes carry the slot as their AXI ID, so their responses may come in any
+order, and the answers leave from the oldest slot. Updates finish out of order
 when one waits for its line, so each update takes one of 16 places in
 acceptance order, and ``gtd_alloc_update_done_valid`` pulses from the oldest
 place once its update has been answered and its change sent. A new update is

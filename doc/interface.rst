@@ -544,6 +544,11 @@ to MAP_PAGES - 1. Bit 31 is zero, and bits 30:0 hold the PPA of slot 0 of the
 plane page that holds the newest flash copy, or 0x7FFF_FFFF if the page was
 never written. A format writes 0x7FFF_FFFF into all entries.
 
+The block reports a write-back or a map-page relocation as done only once the
+DRAM has acknowledged the write of its entry. Once a write-back on request has
+finished, the entries in DRAM therefore name a flash copy of every map page that
+was dirty when the request was taken, with no write of them still in flight.
+
 Block table
 -----------
 

@@ -49,8 +49,7 @@ Not built
        directory still names the page. A later miss then reads an erased page.
        Only an injected fault reaches this. The status of a summary read is not
        checked either.
-   * - Checkpoints, journal and rebuild (mm_ckpt), write-back on request, the
-       map-copy stamp of DR-15, the map-token check of DR-13 and the recount of
+   * - Checkpoints, journal and rebuild (mm_ckpt), the map-copy stamp of DR-15, the map-token check of DR-13 and the recount of
        DR-14
      - Third release. A flush waits only for earlier writes and trims, and the
        map does not survive a power cut or a reset. The architecture for
@@ -160,11 +159,6 @@ Weaknesses
    * - Map-cache audit
      - The placement of a map page in the cache is internal, so the end-of-test
        audit reads entries back through the command port.
-   * - mm_gtd completions
-     - ``gtd_mshr_wb_done``, ``gtd_gc_done`` and ``gtd_alloc_update_done_valid``
-       are sent once the on-chip copy is updated, before the DRAM write is
-       acknowledged. A later reader of the DRAM directory must wait for traffic
-       to stop, which a checkpoint cannot.
    * - mm_cmd limits
      - At most 31 flush epochs are open at once. The first write-buffer slot of
        a write must be below twice ``WB_SLOTS``.

@@ -983,6 +983,39 @@ lint`` and ``make elab`` are clean for the ``xlt``, ``xlt_small``, ``mshr``,
 ``mshr_small``, ``gtd``, ``gtd_small`` and ``cmd`` builds. The top-level benches
 were not run on these units, because ``mm_top`` does not connect their new
 ports yet, and no top-level test covers the epochs or the relocations.
+Write-back on request
+=====================
+
+The ``xlt_mshr`` bench drives the flush port of mm_mshr and checks the result
+against the flash images of its write-back model, not against the tags. At the
+request it takes a copy of every entry of its reference map that no update in
+flight can still change. At the done pulse, each copied entry must read back
+from the newest flash copy that the directory model names, unless the bench
+sent an update of that LPN after the request. The ``gtd_blk`` bench checks at
+every write-back done that the directory entry in its DRAM model already holds
+the new location, and the mm_gtd checker counts that no answer of an update
+that wrote its entry leaves before the DRAM response of that write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``xlt_mshr/flush_on_request``
+     - 300 map pages written and partly trimmed with no threshold write-backs,
+       one page WRITING with a slow write-back and dirty again at the request,
+       and random hits and misses on 200 other pages while the flush runs. The
+       flush must end, every copied entry must be on flash, and requests must
+       be answered meanwhile. A second flush then covers the traffic of the
+       first.
+   * - ``xlt_mshr/flush_during_random``
+     - A flush every 7,000 cycles under random traffic with a dirty-way
+       threshold of four, each checked at its done pulse.
+   * - ``gtd_blk/slow_writes_small``, ``gtd_blk/slow_writes_default``
+     - The directed directory sequence with DRAM responses 200 to 400 cycles
+       late, so that every answer waits for its write.
+
 Block unit GC tests
 ===================
 

@@ -80,7 +80,10 @@ module mm_gtd
   localparam int unsigned BURST_BEATS = 16;
   localparam int unsigned UPDATES = 16;  // updates between acceptance and their done pulse
   localparam int unsigned UPDATE_W = $clog2(UPDATES);
+  localparam int unsigned ANSWERS = WRITE_CREDITS;  // served updates waiting for their write
+  localparam int unsigned ANSWER_W = $clog2(ANSWERS);
   localparam logic [MM_DRAM_LID_W-1:0] FORMAT_ID = MM_DRAM_LID_W'(PENDING);
+  localparam logic [MM_DRAM_LID_W-1:0] ANSWER_ID_BASE = MM_DRAM_LID_W'(1 << $clog2(PENDING + 1));
   localparam logic [MM_ENTRY_W-1:0] UNMAPPED_WORD = {1'b0, MM_PPA_UNMAPPED};
 
   typedef logic [LINE_W-1:0] line_t;
@@ -112,6 +115,16 @@ module mm_gtd
     line_data_t data;
     logic [MM_DRAM_STRB_W-1:0] strb;
   } write_t;
+
+  typedef struct packed {
+    logic relocate;
+    logic [UPDATE_W-1:0] order;
+    mpn_t mpn;
+    cslot_t cslot;
+    ppa_t ppa;
+    frame_t frame;
+    logic cas_ok;
+  } answer_t;
 
   typedef enum logic {
     LINE_FETCH = 1'b0,
@@ -440,8 +453,13 @@ module mm_gtd
   logic r_fill;
   logic b_line;
 
-  assign r_fill = dram_gtd_r_valid;
-  assign b_line = dram_gtd_b_valid && dram_gtd_b.id != FORMAT_ID;
+  logic [ANSWER_W-1:0] b_answer;
+  logic [ANSWER_W-1:0] answer_tail_q;
+  logic [PENDING_W-1:0] answer_entry_q[ANSWERS];
+
+  assign r_fill   = dram_gtd_r_valid;
+  assign b_line   = dram_gtd_b_valid && dram_gtd_b.id != FORMAT_ID;
+  assign b_answer = ANSWER_W'(dram_gtd_b.id - ANSWER_ID_BASE);
 
   logic [PENDING-1:0] pend_touched;
   logic [WRITE_COUNT_W-1:0] pend_writes_next[PENDING];
@@ -455,7 +473,7 @@ module mm_gtd
       if (pend_touched[e] && write_s2) begin
         pend_writes_next[e] = pend_writes_next[e] + WRITE_COUNT_W'(1);
       end
-      if (b_line && dram_gtd_b.id == MM_DRAM_LID_W'(e)) begin
+      if (b_line && answer_entry_q[b_answer] == PENDING_W'(e)) begin
         pend_writes_next[e] = pend_writes_next[e] - WRITE_COUNT_W'(1);
       end
       if (pend_touched[e] && park_s2) begin
@@ -592,7 +610,7 @@ module mm_gtd
   logic   write_data_done;
   logic   write_pop;
 
-  assign write_push_data.id   = MM_DRAM_LID_W'(pend_hit_s2 ? pend_entry_s2 : allocate_entry_s2);
+  assign write_push_data.id   = ANSWER_ID_BASE + MM_DRAM_LID_W'(answer_tail_q);
   assign write_push_data.addr = line_address(cfg.dir_base, line_s2);
   assign write_push_data.data = new_line_s2;
   assign write_push_data.strb = MM_DRAM_STRB_W'(4'hF) << (word_s2 * (MM_ENTRY_W / 8));
@@ -613,11 +631,92 @@ module mm_gtd
       .almost_full(write_almost_full)
   );
 
+  // WRITE ANSWERS
+  // A served update keeps its answer here until the DRAM has acknowledged its entry write, so a
+  // later reader of the DRAM directory finds it. Answers leave in the order they were served. A
+  // relocation that lost its swap writes nothing and is acknowledged at once.
+  logic [ANSWER_W-1:0] answer_head_q;
+  logic [ANSWERS-1:0] answer_acked_q;
+  logic answer_retire;
+  logic [ANSWER_W-1:0] answer_rd_addr;
+  answer_t answer_in;
+  answer_t answer_rd_data;
+  answer_t answer_head;
+  logic answer_bypass_q;
+  answer_t answer_bypass_data_q;
+
+  assign answer_in.relocate = request_s2.relocate;
+  assign answer_in.order = request_s2.order;
+  assign answer_in.mpn = request_s2.mpn;
+  assign answer_in.cslot = request_s2.cslot;
+  assign answer_in.ppa = request_s2.ppa;
+  assign answer_in.frame = request_s2.frame;
+  assign answer_in.cas_ok = swap_ok_s2;
+
+  assign answer_retire = writes_total_q != '0 && answer_acked_q[answer_head_q];
+  assign answer_rd_addr = answer_retire ? answer_head_q + ANSWER_W'(1) : answer_head_q;
+
+  mm_ram_1r1w #(
+      .DEPTH(ANSWERS),
+      .WIDTH($bits(answer_t))
+  ) u_answer_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (1'b1),
+      .rd_addr(answer_rd_addr),
+      .rd_data(answer_rd_data),
+      .wr_en  (update_served_s2),
+      .wr_addr(answer_tail_q),
+      .wr_data(answer_in)
+  );
+
+  // The RAM returns the old word when the head is written in the cycle it is read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_bypass_q <= 1'b0;
+    end else begin
+      answer_bypass_q <= update_served_s2 && answer_tail_q == answer_rd_addr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_served_s2) begin
+      answer_bypass_data_q <= answer_in;
+      answer_entry_q[answer_tail_q] <= pend_hit_s2 ? pend_entry_s2 : allocate_entry_s2;
+    end
+  end
+
+  assign answer_head = answer_bypass_q ? answer_bypass_data_q : answer_rd_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_tail_q  <= '0;
+      answer_head_q  <= '0;
+      answer_acked_q <= '0;
+    end else begin
+      if (update_served_s2) begin
+        answer_tail_q <= answer_tail_q + ANSWER_W'(1);
+      end
+      if (answer_retire) begin
+        answer_head_q <= answer_head_q + ANSWER_W'(1);
+      end
+      for (int a = 0; a < ANSWERS; a++) begin
+        if (update_served_s2 && answer_tail_q == ANSWER_W'(a)) begin
+          answer_acked_q[a] <= !write_s2;
+        end else if (b_line && b_answer == ANSWER_W'(a)) begin
+          answer_acked_q[a] <= 1'b1;
+        end else if (answer_retire && answer_head_q == ANSWER_W'(a)) begin
+          answer_acked_q[a] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       writes_total_q <= '0;
-    end else if (write_s2 != b_line) begin
-      writes_total_q <= write_s2 ? writes_total_q + WRITE_COUNT_W'(1) :
+    end else if (update_served_s2 != answer_retire) begin
+      writes_total_q <= update_served_s2 ? writes_total_q + WRITE_COUNT_W'(1) :
           writes_total_q - WRITE_COUNT_W'(1);
     end
   end
@@ -806,8 +905,8 @@ module mm_gtd
     end else begin
       gtd_mshr_loc_valid <= load_served_s2;
       gtd_gc_loc_valid <= serve_s2 && !request_s2.update && request_s2.gc;
-      gtd_mshr_wb_done_valid <= update_served_s2 && !request_s2.relocate;
-      gtd_gc_done_valid <= update_served_s2 && request_s2.relocate;
+      gtd_mshr_wb_done_valid <= answer_retire && !answer_head.relocate;
+      gtd_gc_done_valid <= answer_retire && answer_head.relocate;
       gtd_blk_delta_valid <= write_s2;
       gtd_blk_epoch_inc.valid <= load_served_s2;
       gtd_blk_epoch_inc.epoch <= blk_epoch;
@@ -821,17 +920,19 @@ module mm_gtd
       gtd_mshr_loc.epoch <= blk_epoch;
       gtd_gc_loc.ctx <= request_s2.ctx;
       gtd_gc_loc.ppa <= old_ppa_s2;
-      gtd_gc_done.map <= 1'b1;
-      gtd_gc_done.frame <= request_s2.frame;
-      gtd_gc_done.cas_ok <= swap_ok_s2;
-      gtd_mshr_wb_done.mpn <= request_s2.mpn;
-      gtd_mshr_wb_done.cslot <= request_s2.cslot;
-      gtd_mshr_wb_done.ppa <= request_s2.ppa;
       gtd_blk_delta.inc_valid <= 1'b1;
       gtd_blk_delta.inc_ppa <= request_s2.ppa;
       gtd_blk_delta.dec_valid <= old_ppa_s2 != MM_PPA_UNMAPPED;
       gtd_blk_delta.dec_ppa <= old_ppa_s2;
       gtd_blk_delta.count <= 3'd4;
+    end
+    if (answer_retire) begin
+      gtd_gc_done.map <= 1'b1;
+      gtd_gc_done.frame <= answer_head.frame;
+      gtd_gc_done.cas_ok <= answer_head.cas_ok;
+      gtd_mshr_wb_done.mpn <= answer_head.mpn;
+      gtd_mshr_wb_done.cslot <= answer_head.cslot;
+      gtd_mshr_wb_done.ppa <= answer_head.ppa;
     end
   end
 
@@ -865,7 +966,7 @@ module mm_gtd
             order_count_q - (UPDATE_W + 1)'(1);
       end
       for (int u = 0; u < UPDATES; u++) begin
-        if (update_served_s2 && request_s2.order == UPDATE_W'(u)) begin
+        if (answer_retire && answer_head.order == UPDATE_W'(u)) begin
           order_done_q[u] <= 1'b1;
         end else if (order_retire && order_head_q == UPDATE_W'(u)) begin
           order_done_q[u] <= 1'b0;

@@ -1,4 +1,5 @@
 rtl/mm_mshr_queue.sv
 rtl/mm_mshr_fill.sv
 rtl/mm_mshr_waiters.sv
+rtl/mm_mshr_flush.sv
 rtl/mm_mshr.sv

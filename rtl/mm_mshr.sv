@@ -11,22 +11,24 @@ module mm_mshr
     input cfg_t cfg,
 
     // MAP CACHE INTERNAL PORTS
-    output logic                    mshr_xlt_op_valid,
-    input  logic                    mshr_xlt_op_ready,
-    output mshr_op_t                mshr_xlt_op,
-    output logic      [MM_MISS_W:0] mshr_xlt_free_count,
-    output miss_id_t                mshr_xlt_free_id,
-    output logic                    mshr_xlt_init_done,
-    input  logic                    xlt_mshr_free_pop,
-    input  logic                    xlt_mshr_miss_valid,
-    input  xlt_miss_t               xlt_mshr_miss,
-    input  logic                    xlt_mshr_wb_valid,
-    input  map_wb_t                 xlt_mshr_wb,
-    input  logic                    xlt_mshr_unpark_valid,
-    input  cslot_t                  xlt_mshr_unpark,
-    input  logic                    xlt_mshr_fill_ack,
-    input  fence_t                  xlt_mshr_ring_head,
-    input  fence_t                  xlt_mshr_ring_tail,
+    output logic                     mshr_xlt_op_valid,
+    input  logic                     mshr_xlt_op_ready,
+    output mshr_op_t                 mshr_xlt_op,
+    output logic       [MM_MISS_W:0] mshr_xlt_free_count,
+    output miss_id_t                 mshr_xlt_free_id,
+    output logic                     mshr_xlt_init_done,
+    input  logic                     xlt_mshr_free_pop,
+    input  logic                     xlt_mshr_miss_valid,
+    input  xlt_miss_t                xlt_mshr_miss,
+    input  logic                     xlt_mshr_wb_valid,
+    input  map_wb_t                  xlt_mshr_wb,
+    input  logic                     xlt_mshr_unpark_valid,
+    input  cslot_t                   xlt_mshr_unpark,
+    input  logic                     xlt_mshr_fill_ack,
+    input  fence_t                   xlt_mshr_ring_head,
+    input  fence_t                   xlt_mshr_ring_tail,
+    input  logic                     xlt_mshr_sweep_valid,
+    input  map_sweep_t               xlt_mshr_sweep,
 
     // DIRECTORY
     output logic        mshr_gtd_lookup_valid,
@@ -48,6 +50,11 @@ module mm_mshr
     output map_wb_t      mshr_alloc_wb,
     input  logic         gtd_mshr_wb_done_valid,
     input  map_wb_done_t gtd_mshr_wb_done,
+
+    // FLUSH
+    input  logic ckpt_mshr_flush_valid,
+    output logic ckpt_mshr_flush_ready,
+    output logic mshr_ckpt_flush_done_valid,
 
     // LOCATION EPOCHS
     output epoch_event_t [1:0] mshr_blk_epoch_dec,
@@ -116,6 +123,9 @@ module mm_mshr
   logic             [                MM_MISS_W:0] free_count;
   logic                                           unused_free_ready;
   logic                                           waiters_init_done;
+  logic                                           flush_init_done;
+  logic                                           visit_valid;
+  logic             [                  SET_W-1:0] visit_set;
 
   logic                                           take;
   miss_info_t                                     loc_info;
@@ -172,6 +182,7 @@ module mm_mshr
   logic                                           op_from_done;
   logic                                           op_from_wb;
   logic                                           op_from_replay;
+  logic                                           op_from_visit;
   logic             [             KICK_DELAY-1:0] kick_q;
   logic                                           unused_free_valid;
   logic                                           unused_free_full;
@@ -212,7 +223,7 @@ module mm_mshr
   );
 
   assign mshr_xlt_free_count = free_init_q ? '0 : free_count;
-  assign mshr_xlt_init_done = !free_init_q && waiters_init_done;
+  assign mshr_xlt_init_done = !free_init_q && waiters_init_done && flush_init_done;
   assign mshr_csr_init_done = mshr_xlt_init_done;
 
   // MISS TABLE
@@ -558,11 +569,31 @@ module mm_mshr
       .out_data (wb_done_front)
   );
 
+  // FLUSH
+  mm_mshr_flush #(
+      .SETS(SETS)
+  ) u_flush (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .init_done                 (flush_init_done),
+      .ckpt_mshr_flush_valid     (ckpt_mshr_flush_valid),
+      .ckpt_mshr_flush_ready     (ckpt_mshr_flush_ready),
+      .mshr_ckpt_flush_done_valid(mshr_ckpt_flush_done_valid),
+      .xlt_mshr_sweep_valid      (xlt_mshr_sweep_valid),
+      .xlt_mshr_sweep            (xlt_mshr_sweep),
+      .xlt_mshr_wb_valid         (xlt_mshr_wb_valid),
+      .xlt_mshr_wb_cslot         (xlt_mshr_wb.cslot),
+      .visit_valid               (visit_valid),
+      .visit_set                 (visit_set),
+      .visit_accept              (op_free && op_from_visit)
+  );
+
   // OPS TOWARD THE PIPELINE
   assign op_free        = !mshr_xlt_op_valid || mshr_xlt_op_ready;
   assign op_from_done   = done_state_q == DONE_FILLED || done_state_q == DONE_UNPIN;
   assign op_from_wb     = !op_from_done && wb_done_valid;
   assign op_from_replay = !op_from_done && !op_from_wb && replay_valid;
+  assign op_from_visit  = !op_from_done && !op_from_wb && !replay_valid && visit_valid;
   assign wb_done_pop    = op_free && op_from_wb;
   assign replay_ready   = op_free && op_from_replay;
 
@@ -570,7 +601,7 @@ module mm_mshr
     if (!rst_n) begin
       mshr_xlt_op_valid <= 1'b0;
     end else if (op_free) begin
-      mshr_xlt_op_valid <= op_from_done || op_from_wb || op_from_replay;
+      mshr_xlt_op_valid <= op_from_done || op_from_wb || op_from_replay || op_from_visit;
     end
   end
 
@@ -584,9 +615,12 @@ module mm_mshr
       end else if (op_from_wb) begin
         mshr_xlt_op.kind  <= MSHR_OP_WB_DONE;
         mshr_xlt_op.cslot <= wb_done_front.cslot;
-      end else begin
+      end else if (op_from_replay) begin
         mshr_xlt_op.kind  <= MSHR_OP_REPLAY;
         mshr_xlt_op.cslot <= '0;
+      end else begin
+        mshr_xlt_op.kind  <= MSHR_OP_SWEEP;
+        mshr_xlt_op.cslot <= MM_CSLOT_W'({visit_set, MM_CWAY_W'(0)});
       end
     end
   end

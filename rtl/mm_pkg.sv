@@ -765,11 +765,12 @@ package mm_pkg;
 
   typedef tag_way_t [MM_CACHE_WAYS-1:0] tag_row_t;
 
-  typedef enum logic [1:0] {
-    MSHR_OP_REPLAY    = 2'd0,
-    MSHR_OP_FILL_DONE = 2'd1,
-    MSHR_OP_UNPIN     = 2'd2,
-    MSHR_OP_WB_DONE   = 2'd3
+  typedef enum logic [2:0] {
+    MSHR_OP_REPLAY    = 3'd0,
+    MSHR_OP_FILL_DONE = 3'd1,
+    MSHR_OP_UNPIN     = 3'd2,
+    MSHR_OP_WB_DONE   = 3'd3,
+    MSHR_OP_SWEEP     = 3'd4   // flush visit of the set in cslot
   } mshr_op_e;
 
   // unc installs the filled page dirty; req is used by a replay only.
@@ -792,7 +793,8 @@ package mm_pkg;
     XLT_UNPIN_UPDATE = 3'd1,  // update finished, drop its pin and respond
     XLT_FILL_DONE    = 3'd2,
     XLT_UNPIN        = 3'd3,  // last waiter of a fill replayed
-    XLT_WB_DONE      = 3'd4
+    XLT_WB_DONE      = 3'd4,
+    XLT_SWEEP        = 3'd5   // flush visit: report the row, start one write-back
   } xlt_kind_e;
 
   typedef enum logic [1:0] {
@@ -839,6 +841,15 @@ package mm_pkg;
     logic any_set;
     xlt_req_t req;
   } xlt_miss_t;
+
+  // Tag-row events that the flush of mm_mshr follows, in pipeline order. A visit reports the
+  // dirty and WRITING ways of its set, a done reports the way of a write-back done op.
+  typedef struct packed {
+    logic done;
+    cslot_t cslot;
+    logic [MM_CACHE_WAYS-1:0] dirty;
+    logic [MM_CACHE_WAYS-1:0] writing;
+  } map_sweep_t;
 
   // GEOMETRY HELPERS
   function automatic int unsigned mm_log2(int unsigned value);

@@ -364,6 +364,8 @@ module mm_top
   logic                           xlt_mshr_unpark_valid;
   cslot_t                         xlt_mshr_unpark;
   logic                           xlt_mshr_fill_ack;
+  logic                           xlt_mshr_sweep_valid;
+  map_sweep_t                     xlt_mshr_sweep;
   fence_t                         xlt_mshr_ring_head;
   fence_t                         xlt_mshr_ring_tail;
 
@@ -477,6 +479,8 @@ module mm_top
       .xlt_mshr_unpark_valid(xlt_mshr_unpark_valid),
       .xlt_mshr_unpark(xlt_mshr_unpark),
       .xlt_mshr_fill_ack(xlt_mshr_fill_ack),
+      .xlt_mshr_sweep_valid(xlt_mshr_sweep_valid),
+      .xlt_mshr_sweep(xlt_mshr_sweep),
       .xlt_mshr_ring_head(xlt_mshr_ring_head),
       .xlt_mshr_ring_tail(xlt_mshr_ring_tail),
       // END MAP CACHE INTERNAL PORTS
@@ -505,6 +509,8 @@ module mm_top
       .xlt_mshr_unpark_valid(xlt_mshr_unpark_valid),
       .xlt_mshr_unpark(xlt_mshr_unpark),
       .xlt_mshr_fill_ack(xlt_mshr_fill_ack),
+      .xlt_mshr_sweep_valid(xlt_mshr_sweep_valid),
+      .xlt_mshr_sweep(xlt_mshr_sweep),
       .xlt_mshr_ring_head(xlt_mshr_ring_head),
       .xlt_mshr_ring_tail(xlt_mshr_ring_tail),
       // END MAP CACHE INTERNAL PORTS
@@ -524,6 +530,9 @@ module mm_top
       .mshr_alloc_wb(mshr_alloc_wb),
       .gtd_mshr_wb_done_valid(gtd_mshr_wb_done_valid),
       .gtd_mshr_wb_done(gtd_mshr_wb_done),
+      .ckpt_mshr_flush_valid(1'b0),
+      .ckpt_mshr_flush_ready(),
+      .mshr_ckpt_flush_done_valid(),
       .mshr_blk_epoch_dec(mshr_blk_epoch_dec),
       .mshr_dram_ar_valid(mshr_dram_ar_valid),
       .mshr_dram_ar_ready(mshr_dram_ar_ready),

@@ -71,22 +71,24 @@ module mm_xlt
     input  dram_b_t dram_xlt_b,
 
     // MAP CACHE INTERNAL PORTS
-    input  logic                    mshr_xlt_op_valid,
-    output logic                    mshr_xlt_op_ready,
-    input  mshr_op_t                mshr_xlt_op,
-    input  logic      [MM_MISS_W:0] mshr_xlt_free_count,
-    input  miss_id_t                mshr_xlt_free_id,
-    input  logic                    mshr_xlt_init_done,
-    output logic                    xlt_mshr_free_pop,
-    output logic                    xlt_mshr_miss_valid,
-    output xlt_miss_t               xlt_mshr_miss,
-    output logic                    xlt_mshr_wb_valid,
-    output map_wb_t                 xlt_mshr_wb,
-    output logic                    xlt_mshr_unpark_valid,
-    output cslot_t                  xlt_mshr_unpark,
-    output logic                    xlt_mshr_fill_ack,
-    output fence_t                  xlt_mshr_ring_head,
-    output fence_t                  xlt_mshr_ring_tail,
+    input  logic                     mshr_xlt_op_valid,
+    output logic                     mshr_xlt_op_ready,
+    input  mshr_op_t                 mshr_xlt_op,
+    input  logic       [MM_MISS_W:0] mshr_xlt_free_count,
+    input  miss_id_t                 mshr_xlt_free_id,
+    input  logic                     mshr_xlt_init_done,
+    output logic                     xlt_mshr_free_pop,
+    output logic                     xlt_mshr_miss_valid,
+    output xlt_miss_t                xlt_mshr_miss,
+    output logic                     xlt_mshr_wb_valid,
+    output map_wb_t                  xlt_mshr_wb,
+    output logic                     xlt_mshr_unpark_valid,
+    output cslot_t                   xlt_mshr_unpark,
+    output logic                     xlt_mshr_fill_ack,
+    output logic                     xlt_mshr_sweep_valid,
+    output map_sweep_t               xlt_mshr_sweep,
+    output fence_t                   xlt_mshr_ring_head,
+    output fence_t                   xlt_mshr_ring_tail,
 
     output stat_t xlt_csr_stat,
     output logic  xlt_csr_init_done
@@ -151,6 +153,8 @@ module mm_xlt
   logic            [     MM_DRAM_ADDR_W-1:0] s4_addr_q;
   logic                                      s4_wrote_q;
   tag_row_t                                  s4_wdata_q;
+  logic            [      MM_CACHE_WAYS-1:0] s4_dirty_q;
+  logic            [      MM_CACHE_WAYS-1:0] s4_writing_q;
 
   // tag RAM
   logic                                      tag_wr_en;
@@ -342,6 +346,7 @@ module mm_xlt
         MSHR_OP_FILL_DONE: s0.kind = XLT_FILL_DONE;
         MSHR_OP_UNPIN:     s0.kind = XLT_UNPIN;
         MSHR_OP_WB_DONE:   s0.kind = XLT_WB_DONE;
+        MSHR_OP_SWEEP:     s0.kind = XLT_SWEEP;
         default:           s0.kind = XLT_REQUEST;
       endcase
     end
@@ -382,6 +387,10 @@ module mm_xlt
     if (s3_valid_q) begin
       s4_q          <= s3_q;
       s4_decision_q <= s3_decision;
+      for (int way = 0; way < MM_CACHE_WAYS; way++) begin
+        s4_dirty_q[way]   <= s3_row_q[way].state != TAG_INVALID && s3_row_q[way].dirty;
+        s4_writing_q[way] <= s3_row_q[way].state == TAG_WRITING;
+      end
     end
     if (s3_valid_q && s3_decision_q.modify) begin
       s4_wdata_q <= s3_wdata;
@@ -601,11 +610,13 @@ module mm_xlt
       xlt_mshr_wb_valid     <= 1'b0;
       xlt_mshr_unpark_valid <= 1'b0;
       xlt_mshr_fill_ack     <= 1'b0;
+      xlt_mshr_sweep_valid  <= 1'b0;
     end else begin
       xlt_mshr_miss_valid   <= s4_request && s4_decision_q.outcome != XLT_HIT;
       xlt_mshr_wb_valid     <= s4_valid_q && s4_decision_q.wb_start;
       xlt_mshr_unpark_valid <= s4_valid_q && s4_decision_q.unpark;
       xlt_mshr_fill_ack     <= s4_valid_q && s4_q.kind == XLT_FILL_DONE;
+      xlt_mshr_sweep_valid  <= s4_valid_q && (s4_q.kind == XLT_SWEEP || s4_q.kind == XLT_WB_DONE);
     end
   end
 
@@ -622,6 +633,10 @@ module mm_xlt
       xlt_mshr_wb.mpn <= s4_decision_q.wb_mpn;
       xlt_mshr_wb.cslot <= MM_CSLOT_W'({s4_q.set, s4_decision_q.wb_way});
       xlt_mshr_unpark <= MM_CSLOT_W'({s4_q.set, WAY_W'(0)});
+      xlt_mshr_sweep.done <= s4_q.kind == XLT_WB_DONE;
+      xlt_mshr_sweep.cslot <= MM_CSLOT_W'({s4_q.set, s4_q.way});
+      xlt_mshr_sweep.dirty <= s4_dirty_q;
+      xlt_mshr_sweep.writing <= s4_writing_q;
     end
   end
 
@@ -714,7 +729,6 @@ module mm_xlt
     cfg,
     unpin_cslot,
     s4_q.unc,
-    s4_q.way,
     s4_q.replay,
     s4_decision_q.modify_entry,
     s4_decision_q.modify_way,

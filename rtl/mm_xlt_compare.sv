@@ -181,6 +181,9 @@ module mm_xlt_compare
           end
         end
       end
+      XLT_SWEEP: begin
+        decision.modify = 1'b0;
+      end
       XLT_FILL_DONE: begin
         decision.modify             = 1'b1;
         decision.modify_way         = op_way;
@@ -198,8 +201,9 @@ module mm_xlt_compare
       end
     endcase
 
-    // Start a write-back when the set holds too many dirty ways and this op leaves the row alone
-    if (threshold_allowed && over_threshold && wb_any && wb_credit_ok) begin
+    // Start a write-back when the set holds too many dirty ways and this op leaves the row alone,
+    // or when a flush visits the set
+    if (((threshold_allowed && over_threshold) || kind == XLT_SWEEP) && wb_any && wb_credit_ok) begin
       decision.wb_start           = 1'b1;
       decision.modify             = 1'b1;
       decision.modify_way         = wb_way;

@@ -18,6 +18,9 @@ module mm_gtd_chk
     input logic           gtd_alloc_update_done_valid,
     input logic           gtd_mshr_wb_done_valid,
     input logic           gtd_gc_done_valid,
+    input gc_page_done_t  gtd_gc_done,
+    input logic           dram_gtd_b_valid,
+    input dram_b_t        dram_gtd_b,
     input logic           gc_gtd_lookup_valid,
     input logic           gc_gtd_lookup_ready,
     input gc_gtd_lookup_t gc_gtd_lookup,
@@ -223,6 +226,26 @@ module mm_gtd_chk
       {gtd_mshr_wb_done_valid, gtd_gc_done_valid}
   ) <= 1)
   else $error("one cycle answers both a write-back and a relocation");
+
+  // An answer of an update that wrote its entry leaves only after that write was acknowledged. The
+  // format uses the id PENDING and every other write response is an entry write.
+  int entry_writes_acked;
+  int written_answers;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_writes_acked <= 0;
+      written_answers <= 0;
+    end else begin
+      entry_writes_acked <= entry_writes_acked +
+          ((dram_gtd_b_valid && dram_gtd_b.id != MM_DRAM_LID_W'(PENDING)) ? 1 : 0);
+      written_answers <= written_answers + (gtd_mshr_wb_done_valid ? 1 : 0) +
+          ((gtd_gc_done_valid && gtd_gc_done.cas_ok) ? 1 : 0);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) written_answers <= entry_writes_acked)
+  else $error("directory write answered before its DRAM write response");
 
   // LOCATION EPOCHS
   // Every load location is counted in the epoch it reports, and nothing else is counted

@@ -52,3 +52,27 @@ bind mm_mshr_queue mm_mshr_queue_chk #(
     .out_ready(out_ready),
     .out_data (out_data)
 );
+
+bind mm_mshr_flush mm_mshr_flush_chk #(
+    .SETS         (SETS),
+    .SET_W        (SET_W),
+    .COUNT_W      (COUNT_W),
+    .OUTSTANDING_W(OUTSTANDING_W)
+) u_mm_mshr_flush_chk (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .ckpt_mshr_flush_valid     (ckpt_mshr_flush_valid),
+    .ckpt_mshr_flush_ready     (ckpt_mshr_flush_ready),
+    .mshr_ckpt_flush_done_valid(mshr_ckpt_flush_done_valid),
+    .visit_valid               (visit_valid),
+    .visit_accept              (visit_accept),
+    .revisit_valid             (revisit_valid),
+    .visit_set                 (visit_set),
+    .event_valid_q             (event_valid_q),
+    .cleared                   (cleared),
+    .push                      (push),
+    .visit_arrived             (visit_arrived),
+    .pending_q                 (pending_q),
+    .outstanding_q             (outstanding_q),
+    .queued_count_q            (queued_count_q)
+);

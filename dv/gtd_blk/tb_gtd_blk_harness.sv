@@ -562,7 +562,10 @@ module tb_gtd_blk_harness
         automatic int unsigned mpn = int'(gtd_mshr_wb_done.mpn);
         `CHECK(update_busy.exists(mpn), ("write-back done for map page %0d with no update", mpn))
         if (update_busy.exists(mpn)) begin
+          automatic logic [255:0] stored = u_gtd_dram.read_line((DIR_BASE >> 5) + mpn / 8);
           `CHECK(gtd_mshr_wb_done == update_expect[mpn], ("write-back done payload mismatch"))
+          `CHECK(stored[(mpn%8)*32+:MM_PPA_W] == gtd_mshr_wb_done.ppa,
+                 ("write-back of map page %0d answered before its entry reached DRAM", mpn))
           update_finished[update_order_of_mpn[mpn]] = cycle;
           note_answered(mpn);
           update_busy.delete(mpn);
@@ -1876,6 +1879,15 @@ module tb_gtd_blk_harness
         end
         check_state();
         `CHECK(pblocks_remapped_done > 50, ("only %0d remapped lookups", pblocks_remapped_done))
+      end
+      "slow_writes": begin
+        // Answers must wait for write responses that come long after the line is updated
+        latency_min = 200;
+        latency_max = 400;
+        directed_directory();
+        latency_min = 2;
+        latency_max = 80;
+        check_state();
       end
       "format_bad_blocks": begin
         format_bad_blocks();

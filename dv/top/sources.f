@@ -16,6 +16,7 @@ dv/checkers/mm_csr_chk.sv
 dv/checkers/mm_fifo_chk.sv
 dv/checkers/mm_gtd_chk.sv
 dv/checkers/mm_mshr_chk.sv
+dv/checkers/mm_mshr_flush_chk.sv
 dv/checkers/mm_mshr_queue_chk.sv
 dv/checkers/mm_prio_enc_chk.sv
 dv/checkers/mm_ram_1p_chk.sv

@@ -12,6 +12,7 @@ dv/checkers/mm_common_bind.sv
 dv/checkers/mm_xlt_chk.sv
 dv/checkers/mm_xlt_bind.sv
 dv/checkers/mm_mshr_chk.sv
+dv/checkers/mm_mshr_flush_chk.sv
 dv/checkers/mm_mshr_queue_chk.sv
 dv/checkers/mm_mshr_bind.sv
 dv/xlt_mshr/tb_xlt_mshr.sv

@@ -103,6 +103,9 @@ module tb_xlt_mshr
   logic xlt_mshr_unpark_valid;
   cslot_t xlt_mshr_unpark;
   logic xlt_mshr_fill_ack;
+  logic xlt_mshr_sweep_valid;
+  map_sweep_t xlt_mshr_sweep;
+  logic ckpt_mshr_flush_valid, ckpt_mshr_flush_ready, mshr_ckpt_flush_done_valid;
   fence_t xlt_mshr_ring_head, xlt_mshr_ring_tail;
   logic mshr_gtd_lookup_valid, mshr_gtd_lookup_ready;
   gtd_lookup_t mshr_gtd_lookup;
@@ -187,6 +190,8 @@ module tb_xlt_mshr
       .xlt_mshr_unpark_valid  (xlt_mshr_unpark_valid),
       .xlt_mshr_unpark        (xlt_mshr_unpark),
       .xlt_mshr_fill_ack      (xlt_mshr_fill_ack),
+      .xlt_mshr_sweep_valid   (xlt_mshr_sweep_valid),
+      .xlt_mshr_sweep         (xlt_mshr_sweep),
       .xlt_mshr_ring_head     (xlt_mshr_ring_head),
       .xlt_mshr_ring_tail     (xlt_mshr_ring_tail),
       .xlt_csr_stat           (xlt_csr_stat),
@@ -213,6 +218,11 @@ module tb_xlt_mshr
       .xlt_mshr_unpark_valid     (xlt_mshr_unpark_valid),
       .xlt_mshr_unpark           (xlt_mshr_unpark),
       .xlt_mshr_fill_ack         (xlt_mshr_fill_ack),
+      .xlt_mshr_sweep_valid      (xlt_mshr_sweep_valid),
+      .xlt_mshr_sweep            (xlt_mshr_sweep),
+      .ckpt_mshr_flush_valid     (ckpt_mshr_flush_valid),
+      .ckpt_mshr_flush_ready     (ckpt_mshr_flush_ready),
+      .mshr_ckpt_flush_done_valid(mshr_ckpt_flush_done_valid),
       .xlt_mshr_ring_head        (xlt_mshr_ring_head),
       .xlt_mshr_ring_tail        (xlt_mshr_ring_tail),
       .mshr_gtd_lookup_valid     (mshr_gtd_lookup_valid),
@@ -725,6 +735,7 @@ module tb_xlt_mshr
     request.expected = expected;
     next_ctx         = (next_ctx + 1) & 16'hFFFF;
     if (op != XOP_LOOKUP) begin
+      if (flush_watch) flush_touched[lpn] = 1'b1;
       update_locked[lpn] = 1'b1;
       update_value[lpn]  = (op == XOP_TRIM) ? MM_ENTRY_UNMAPPED : value;
       if (overlap_mode) overlap_history[lpn].push_back(update_value[lpn]);
@@ -1083,6 +1094,11 @@ module tb_xlt_mshr
   int unsigned hits_counted;
   int unsigned misses_counted;
   int unsigned requests_sent;
+  int unsigned flush_done_count;
+  int unsigned flushes_checked;
+  int unsigned flush_period;
+  bit flush_watch;  // updates sent while set are left out of the flush check
+  bit flush_touched[int unsigned];
   int unsigned writebacks_counted;
   int unsigned writebacks_handed;
   always @(posedge clk) begin
@@ -1095,6 +1111,7 @@ module tb_xlt_mshr
       if (gc_xlt_req_valid && gc_xlt_req_ready) requests_sent++;
       if (mshr_csr_stat.writeback) writebacks_counted++;
       if (mshr_alloc_wb_valid && mshr_alloc_wb_ready) writebacks_handed++;
+      if (mshr_ckpt_flush_done_valid) flush_done_count++;
     end
   end
 
@@ -1731,6 +1748,120 @@ module tb_xlt_mshr
     epoch_period = 41;
   endtask
 
+  // Ask for a flush and return once it has been taken
+  task automatic request_flush();
+    @(negedge clk);
+    ckpt_mshr_flush_valid = 1'b1;
+    while (!ckpt_mshr_flush_ready) @(negedge clk);
+    @(negedge clk);
+    ckpt_mshr_flush_valid = 1'b0;
+  endtask
+
+  // Every entry written before the request must be in the newest flash copy of its page
+  task automatic check_flushed(input entry_t snapshot[int unsigned], input string label);
+    int unsigned wrong = 0;
+    foreach (snapshot[lpn]) begin
+      entry_t stored;
+      if (flush_touched.exists(lpn)) continue;
+      stored = directory.exists(lpn >> 12) ? flash_entry(directory[lpn>>12], lpn & 12'hFFF) :
+          MM_ENTRY_UNMAPPED;
+      if (stored != snapshot[lpn]) begin
+        if (wrong < 5) begin
+          $error("%s: lpn %0h holds %0h on flash after the flush, %0h was written before it",
+                 label, lpn, stored, snapshot[lpn]);
+        end
+        wrong++;
+      end
+    end
+    errors += wrong;
+  endtask
+
+  // Snapshot the settled entries, flush, and check them at the done pulse
+  task automatic flush_and_check(input int unsigned limit, input string label);
+    entry_t snapshot[int unsigned];
+    int unsigned done_before;
+    int unsigned started;
+    foreach (reference[lpn]) begin
+      if (!update_locked.exists(lpn)) snapshot[lpn] = reference[lpn];
+    end
+    flush_touched.delete();
+    flush_watch = 1'b1;
+    done_before = flush_done_count;
+    started = cycle;
+    request_flush();
+    while (flush_done_count == done_before && cycle - started < limit) @(posedge clk);
+    if (flush_done_count != done_before + 1) begin
+      $error("%s: no done pulse within %0d cycles", label, limit);
+      errors++;
+    end
+    check_flushed(snapshot, label);
+    flush_watch = 1'b0;
+    flushes_checked++;
+    $display("%s: done after %0d cycles, %0d entries checked", label, cycle - started,
+             snapshot.size());
+  endtask
+
+  // DIRECTED: write-back on request, with one page WRITING and dirty again at the request and
+  // hits and misses on other pages while the flush runs
+  task automatic test_flush();
+    int unsigned set;
+    int unsigned pages[$];
+    int unsigned handed_before;
+    int unsigned responses_before;
+    set = 5;
+    for (int index = 0; index < 2; index++) pages.push_back(page_in_set(set, index));
+    cfg.dirty_ways = 5'd16;
+    for (int mpn = 0; mpn < 300; mpn++) begin
+      if (mpn % 3 != 0) preload_page(mpn);
+      send(REQ_CMD, XOP_WRITE, lpn_in(mpn), fresh_slot(), '0);
+      if (mpn % 2 == 0) send(REQ_CMD, XOP_TRIM, lpn_in(mpn), '0, '0);
+      wait_cycles(2);
+    end
+    drain(200000);
+
+    // one page of the set is being written back, and both are dirty again
+    wb_delay = 3000;
+    send(REQ_CMD, XOP_WRITE, pages[0] << 12, fresh_slot(), '0);
+    send(REQ_CMD, XOP_WRITE, pages[1] << 12, fresh_slot(), '0);
+    drain(20000);
+    handed_before  = writebacks_handed;
+    cfg.dirty_ways = 5'd1;
+    send(REQ_CMD, XOP_LOOKUP, pages[1] << 12, '0, '0);
+    drain(20000);
+    wait_cycles(50);
+    cfg.dirty_ways = 5'd16;
+    wb_delay       = 400;
+    if (writebacks_handed != handed_before + 1) begin
+      $error("flush: %0d write-backs started in the set, expected one",
+             writebacks_handed - handed_before);
+      errors++;
+    end
+    send(REQ_CMD, XOP_WRITE, (pages[0] << 12) | 1, fresh_slot(), '0);
+    send(REQ_CMD, XOP_WRITE, (pages[1] << 12) | 1, fresh_slot(), '0);
+    drain(20000);
+
+    // the flush, with traffic on other pages until it is done
+    responses_before = responses;
+    fork
+      flush_and_check(400000, "flush");
+      while (flushes_checked == 0) begin
+        if (chance(50)) random_request(2000, 200, 40);
+        @(posedge clk);
+      end
+    join
+    if (responses == responses_before) begin
+      $error("flush: no request answered while the flush ran");
+      errors++;
+    end
+    $display("flush: %0d responses while it ran", responses - responses_before);
+    drain(200000);
+
+    // a second flush covers the traffic of the first
+    flush_and_check(400000, "second flush");
+    read_back();
+    drain(100000);
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // MAIN
   initial begin
@@ -1774,6 +1905,10 @@ module tb_xlt_mshr
     cfg.cache_set_bits = 5'(set_bits);
     epoch_manual = '0;
     flash_hold = 1'b0;
+    ckpt_mshr_flush_valid = 1'b0;
+    flush_watch = 1'b0;
+    flushes_checked = 0;
+    if (!$value$plusargs("flush_period=%d", flush_period)) flush_period = 0;
 
     rst_n = 1'b0;
     wait_cycles(4);
@@ -1801,11 +1936,26 @@ module tb_xlt_mshr
       "cas_behind_write": test_cas_behind_write();
       "gc_cas": test_gc_cas();
       "epoch_replay": test_epoch_replay();
+      "flush": test_flush();
       default: begin
         for (int mpn = 0; mpn < working_pages; mpn++) begin
           if (mpn % 32 != 5) preload_page(mpn);
         end
-        random_traffic(0, working_pages, cycles_limit, update_percent);
+        if (flush_period != 0) begin
+          fork
+            random_traffic(0, working_pages, cycles_limit, update_percent);
+            while (cycle < cycles_limit) begin
+              wait_cycles(flush_period);
+              flush_and_check(400000, "periodic flush");
+            end
+          join
+          if (flushes_checked == 0) begin
+            $error("flush: no flush finished during the traffic");
+            errors++;
+          end
+        end else begin
+          random_traffic(0, working_pages, cycles_limit, update_percent);
+        end
         drain(200000);
         read_back();
         drain(200000);

@@ -86,6 +86,11 @@ module xref_harness
   logic xlt_mshr_unpark_valid;
   cslot_t xlt_mshr_unpark;
   logic xlt_mshr_fill_ack;
+  logic xlt_mshr_sweep_valid;
+  map_sweep_t xlt_mshr_sweep;
+  logic ckpt_mshr_flush_valid;
+  logic ckpt_mshr_flush_ready;
+  logic mshr_ckpt_flush_done_valid;
   fence_t xlt_mshr_ring_head;
   fence_t xlt_mshr_ring_tail;
   stat_t xlt_csr_stat;
@@ -128,6 +133,9 @@ module xref_harness
   epoch_event_t [1:0] mshr_blk_epoch_dec;
 
   assign blk_epoch = '0;
+
+  // No flush requests in this bench
+  assign ckpt_mshr_flush_valid = 1'b0;
 
   // UNITS UNDER TEST
   mm_xlt #(
