@@ -1062,6 +1062,14 @@ and maps the factory bad blocks, which software lists in a register window,
 onto spares of their planes. A rebuild (third release) recovers the map
 after a power cut.
 
+The directory format of mm_gtd, the block-table format of mm_blk and the fill
+of a never-written map page in mm_mshr share one writer, ``mm_burst_fill``. It
+writes a run of consecutive DRAM lines in bursts of 16 beats, starting at a
+512-byte boundary so that no burst crosses one, with only the last burst
+shorter. Its address and data channels run independently, and it reports done
+once every burst has its write response. The user supplies the data of each
+beat from the line number the writer offers.
+
 A reset in mid-traffic drops all commands in flight. The front end, the DRAM
 interconnect and the channel controllers are reset with the block. Dirty
 map-cache pages are lost, so the map in DRAM and flash is trusted again only

@@ -171,12 +171,6 @@ Weaknesses
      - Ring epochs are shared once four hold slots, so the pad of the oldest
        slot can also wait for the programs of later writes in its epoch.
        ``PAD_TIMEOUT`` still bounds the wait.
-   * - Repeated burst-fill logic
-     - The format writers of mm_gtd and mm_blk (now ``mm_blk_format.sv``)
-       repeat the same burst-fill state machine as the never-written fill of
-       mm_mshr. They should become one shared block. The mutant table names
-       lines in these files, so the merge waits for a landing that can redraw
-       their rows.
    * - mm_csr write data
      - A client's write data is taken only after its address wins arbitration.
        No client waits for its data to be taken before raising its address.

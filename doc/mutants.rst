@@ -144,6 +144,16 @@ the scan from a data victim and when a map-page read is uncorrectable. M31 sets
 the reset value of a flag that every victim overwrites at its start, and is
 waived as equivalent with the reason in the table.
 
+Redrawn rows
+============
+
+M01 (directory format done) and M20 (last beat of the block-table format) named
+lines of the two format writers, which are now one shared block,
+``rtl/mm_burst_fill.sv``. Both rows were moved by hand onto that file: M01 ends a
+fill before its write responses, and M20 moves the last beat of a short final
+burst. They keep their units and ``gtd_blk/directed_small``, which runs both
+formats and a directory of two lines at the small geometry.
+
 Running
 =======
 

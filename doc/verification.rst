@@ -83,8 +83,11 @@ Benches
      - mm_csr: registers, interrupts, statistics and the DRAM arbiter with its
        six clients, including the zero read budget of mm_alloc.
    * - ``common_blocks``
-     - FIFO, skid buffer, arbiter, credit counter, priority encoder and the two
-       RAM wrappers.
+     - FIFO, skid buffer, arbiter, credit counter, priority encoder, the two
+       RAM wrappers and the burst-fill writer (jobs of 1 to 7 and 1 to 40
+       beats with random stalls, late write responses and responses for other
+       IDs, checked for burst addresses and lengths, last beats and the done
+       after the final response).
 
 Top-level bench
 ===============

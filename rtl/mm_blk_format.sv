@@ -44,8 +44,7 @@ module mm_blk_format
   localparam int unsigned ENTRIES_PER_BEAT = MM_DRAM_DATA_W / 64;
   localparam int unsigned BEATS = ENTRIES / ENTRIES_PER_BEAT;
   localparam int unsigned BEAT_W = (BEATS > 1) ? $clog2(BEATS) : 1;
-  localparam int unsigned BURST_BEATS = 16;
-  localparam int unsigned BURST_W = $clog2(BURST_BEATS);
+  localparam int unsigned BEAT_COUNT_W = $clog2(BEATS + 1);
   localparam int unsigned LINE_BYTES_W = 5;
   localparam int unsigned ENTRY_BYTES_W = 3;
   localparam int unsigned BAD_W = $clog2(BAD_BLOCKS);
@@ -55,8 +54,6 @@ module mm_blk_format
   typedef enum logic [3:0] {
     FORMAT_IDLE,
     FORMAT_DRAIN,
-    FORMAT_ADDRESS,
-    FORMAT_DATA,
     FORMAT_WAIT,
     FORMAT_BAD_NEXT,
     FORMAT_BAD_MATCH,
@@ -69,30 +66,52 @@ module mm_blk_format
 
   format_state_e format_state_q;
 
-  // The table is written in bursts of sixteen beats, four entries a beat, after the subunits have
-  // gone quiet. Their sweeps run at the same time.
-  logic [BEAT_W-1:0] format_beat_q;
-  logic [BURST_W-1:0] format_burst_beat_q;
-  logic [BURST_W-1:0] format_burst_last_q;
-  logic [BEAT_W:0] format_beats_left;
+  // The table is written in bursts, four entries a beat, after the subunits have gone quiet.
+  // Their sweeps run at the same time. The bad-block entries that follow are single writes.
   logic [23:0] format_bursts_q;
-  logic [MM_DRAM_ADDR_W-1:0] format_address_q;
   logic format_aw_fire;
-  logic format_w_fire;
   logic format_b;
-  logic format_last_beat;
-  logic format_last_burst_beat;
-  dram_a_t format_address;
+  logic fill_start;
+  logic fill_busy;
+  logic fill_sending;
+  logic [BEAT_W-1:0] fill_beat;
+  logic fill_done;
+  logic fill_aw_valid;
+  dram_a_t fill_aw;
+  logic fill_w_valid;
+  logic fill_w_last;
+  logic unused_fill_ready;
   dram_w_t format_write;
 
   assign sweep_start = format_state_q == FORMAT_DRAIN && all_quiet;
-  assign format_aw_fire = (format_state_q == FORMAT_ADDRESS || format_state_q == FORMAT_BAD_ADDRESS)
-      && aw_ready;
-  assign format_w_fire = format_state_q == FORMAT_DATA && w_ready;
-  assign format_b = b_valid && b_id == MM_DRAM_LID_W'(FORMAT_ID);
-  assign format_last_beat = format_beat_q == BEAT_W'(BEATS - 1);
-  assign format_last_burst_beat = format_burst_beat_q == format_burst_last_q;
-  assign format_beats_left = (BEAT_W + 1)'(BEATS - 1) - (BEAT_W + 1)'(format_beat_q);
+  assign fill_start = sweep_start;
+  assign format_aw_fire = format_state_q == FORMAT_BAD_ADDRESS && aw_ready;
+  assign format_b = b_valid && b_id == MM_DRAM_LID_W'(FORMAT_ID) && !fill_busy;
+
+  mm_burst_fill #(
+      .MAX_BEATS(BEATS)
+  ) u_fill (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start_valid(fill_start),
+      .start_ready(unused_fill_ready),
+      .start_base (blk_base),
+      .start_beats(BEAT_COUNT_W'(BEATS)),
+      .start_id   (MM_DRAM_LID_W'(FORMAT_ID)),
+      .busy       (fill_busy),
+      .sending    (fill_sending),
+      .beat       (fill_beat),
+      .done_valid (fill_done),
+      .done_ready (format_state_q == FORMAT_WAIT && all_swept),
+      .aw_valid   (fill_aw_valid),
+      .aw_ready   (aw_ready),
+      .aw         (fill_aw),
+      .w_valid    (fill_w_valid),
+      .w_ready    (w_ready),
+      .w_last     (fill_w_last),
+      .b_valid    (b_valid),
+      .b_id       (b_id)
+  );
 
   // BAD-BLOCK LIST
   // The list survives a format, because factory bad blocks stay bad, and only a reset empties it.
@@ -186,10 +205,6 @@ module mm_blk_format
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       format_state_q <= FORMAT_IDLE;
-      format_beat_q <= '0;
-      format_burst_beat_q <= '0;
-      format_burst_last_q <= '0;
-      format_address_q <= '0;
     end else begin
       unique case (format_state_q)
         FORMAT_IDLE: begin
@@ -199,39 +214,11 @@ module mm_blk_format
         end
         FORMAT_DRAIN: begin
           if (all_quiet) begin
-            format_state_q <= FORMAT_ADDRESS;
-            format_address_q <= blk_base;
-            format_beat_q <= '0;
-            format_burst_beat_q <= '0;
-            format_burst_last_q <= (BEATS >= BURST_BEATS) ? '1 : BURST_W'(BEATS - 1);
-          end
-        end
-        FORMAT_ADDRESS: begin
-          if (format_aw_fire) begin
-            format_state_q <= FORMAT_DATA;
-          end
-        end
-        FORMAT_DATA: begin
-          if (format_w_fire) begin
-            format_address_q <= format_address_q + (MM_DRAM_ADDR_W'(1) << LINE_BYTES_W);
-            format_burst_beat_q <= format_burst_beat_q + 1'b1;
-            if (!format_last_beat) begin
-              format_beat_q <= format_beat_q + 1'b1;
-            end
-            if (format_last_burst_beat) begin
-              format_burst_beat_q <= '0;
-              if (format_last_beat) begin
-                format_state_q <= FORMAT_WAIT;
-              end else begin
-                format_state_q <= FORMAT_ADDRESS;
-                format_burst_last_q <= (format_beats_left > (BEAT_W + 1)'(BURST_BEATS)) ? '1 :
-                    BURST_W'(format_beats_left - 1'b1);
-              end
-            end
+            format_state_q <= FORMAT_WAIT;
           end
         end
         FORMAT_WAIT: begin
-          if (format_bursts_q == '0 && all_swept) begin
+          if (fill_done && all_swept) begin
             format_state_q <= FORMAT_BAD_NEXT;
           end
         end
@@ -305,18 +292,14 @@ module mm_blk_format
   end
 
   // Fresh entry: physical block = superblock, no spare, switch page 0, good, erase 0, valid 0
-  assign format_address.id   = MM_DRAM_LID_W'(FORMAT_ID);
-  assign format_address.addr = format_address_q;
-  assign format_address.len  = 8'(format_burst_last_q);
-
   always_comb begin
     logic [MM_PBLOCK_W-1:0] physical;
-    physical = MM_PBLOCK_W'((32'(format_beat_q) * ENTRIES_PER_BEAT) >> (DIE_W + PLANE_W));
+    physical = MM_PBLOCK_W'((32'(fill_beat) * ENTRIES_PER_BEAT) >> (DIE_W + PLANE_W));
     for (int e = 0; e < ENTRIES_PER_BEAT; e++) begin
       format_write.data[e*64+:64] = {11'd0, 16'd0, 3'd0, 8'd0, 13'h1FFF, physical};
     end
     format_write.strb = '1;
-    format_write.last = format_last_burst_beat;
+    format_write.last = fill_w_last;
   end
 
   // Remapped entry: the superblock as physical block, the spare from page 0, erase 0, valid 0
@@ -345,11 +328,11 @@ module mm_blk_format
 
   // DRAM WRITES
   assign busy = format_state_q != FORMAT_IDLE;
-  assign owns_write = format_state_q == FORMAT_ADDRESS || format_state_q == FORMAT_DATA ||
-      format_state_q == FORMAT_BAD_ADDRESS || format_state_q == FORMAT_BAD_DATA;
-  assign aw_valid = format_state_q == FORMAT_ADDRESS || format_state_q == FORMAT_BAD_ADDRESS;
-  assign aw = (format_state_q == FORMAT_BAD_ADDRESS) ? bad_address : format_address;
-  assign w_valid = format_state_q == FORMAT_DATA || format_state_q == FORMAT_BAD_DATA;
+  assign owns_write = fill_sending || format_state_q == FORMAT_BAD_ADDRESS ||
+      format_state_q == FORMAT_BAD_DATA;
+  assign aw_valid = fill_aw_valid || format_state_q == FORMAT_BAD_ADDRESS;
+  assign aw = (format_state_q == FORMAT_BAD_ADDRESS) ? bad_address : fill_aw;
+  assign w_valid = fill_w_valid || format_state_q == FORMAT_BAD_DATA;
   assign w = (format_state_q == FORMAT_BAD_DATA) ? bad_write : format_write;
 
 endmodule

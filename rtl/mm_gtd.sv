@@ -77,7 +77,6 @@ module mm_gtd
   localparam int unsigned WRITE_QUEUE_COUNT_W = $clog2(WRITE_QUEUE + 1);
   localparam int unsigned WRITE_CREDITS = 16;
   localparam int unsigned WRITE_COUNT_W = $clog2(WRITE_CREDITS + 1);
-  localparam int unsigned BURST_BEATS = 16;
   localparam int unsigned UPDATES = 16;  // updates between acceptance and their done pulse
   localparam int unsigned UPDATE_W = $clog2(UPDATES);
   localparam int unsigned ANSWERS = WRITE_CREDITS;  // served updates waiting for their write
@@ -131,11 +130,9 @@ module mm_gtd
     LINE_READY = 1'b1
   } line_state_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     FORMAT_IDLE,
     FORMAT_DRAIN,
-    FORMAT_ADDRESS,
-    FORMAT_DATA,
     FORMAT_WAIT
   } format_state_e;
 
@@ -722,21 +719,21 @@ module mm_gtd
   end
 
   // FORMAT
+  localparam int unsigned DIR_LINE_COUNT_W = $clog2(DIR_LINES + 1);
+  localparam int unsigned DIR_LINE_W = (DIR_LINES > 1) ? $clog2(DIR_LINES) : 1;
+
   logic format_start;
   logic format_idle;
-  line_t format_line_q;
-  logic [$clog2(BURST_BEATS)-1:0] format_beat_q;
-  logic [$clog2(BURST_BEATS)-1:0] format_burst_last_q;
-  logic [15:0] format_bursts_q;
-  logic [MM_DRAM_ADDR_W-1:0] format_address_q;
-  logic format_last_beat;
-  logic format_last_line;
+  logic format_fill_start;
+  logic unused_format_busy;
+  logic format_sending;
+  logic [DIR_LINE_W-1:0] format_line;
+  logic format_done;
   logic format_aw_valid;
+  dram_a_t format_address;
   logic format_w_valid;
-  logic format_aw_fire;
-  logic format_w_fire;
-  logic format_b;
-  line_t format_lines_left;
+  logic format_w_last;
+  logic unused_format_ready;
 
   assign format_start = csr_gtd_format && format_state_q == FORMAT_IDLE && init_done_q;
   assign accepting = init_done_q && format_state_q == FORMAT_IDLE && !csr_gtd_format;
@@ -749,23 +746,12 @@ module mm_gtd
     end
   end
 
-  assign format_lines_left = LINE_W'(DIR_LINES - 1) - format_line_q;
-  assign format_last_beat = format_beat_q == format_burst_last_q;
-  assign format_last_line = format_line_q == LINE_W'(DIR_LINES - 1);
-  assign format_aw_valid = format_state_q == FORMAT_ADDRESS;
-  assign format_w_valid = format_state_q == FORMAT_DATA;
-  assign format_aw_fire = format_aw_valid && gtd_dram_aw_ready;
-  assign format_w_fire = format_w_valid && gtd_dram_w_ready;
-  assign format_b = dram_gtd_b_valid && dram_gtd_b.id == FORMAT_ID;
   assign tag_clear = format_state_q == FORMAT_DRAIN && format_idle;
+  assign format_fill_start = tag_clear;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       format_state_q <= FORMAT_IDLE;
-      format_line_q <= '0;
-      format_beat_q <= '0;
-      format_burst_last_q <= '0;
-      format_address_q <= '0;
     end else begin
       unique case (format_state_q)
         FORMAT_IDLE: begin
@@ -775,42 +761,11 @@ module mm_gtd
         end
         FORMAT_DRAIN: begin
           if (format_idle) begin
-            format_state_q <= FORMAT_ADDRESS;
-            format_address_q <= cfg.dir_base;
-            format_line_q <= '0;
-            format_beat_q <= '0;
-            format_burst_last_q <= (DIR_LINES >= BURST_BEATS) ? '1 : $clog2(
-                BURST_BEATS
-            )'(DIR_LINES - 1);
-          end
-        end
-        FORMAT_ADDRESS: begin
-          if (format_aw_fire) begin
-            format_state_q <= FORMAT_DATA;
-          end
-        end
-        FORMAT_DATA: begin
-          if (format_w_fire) begin
-            format_address_q <= format_address_q + (MM_DRAM_ADDR_W'(1) << LINE_BYTES_W);
-            format_beat_q <= format_beat_q + 1'b1;
-            if (!format_last_line) begin
-              format_line_q <= format_line_q + 1'b1;
-            end
-            if (format_last_beat) begin
-              format_beat_q <= '0;
-              if (format_last_line) begin
-                format_state_q <= FORMAT_WAIT;
-              end else begin
-                format_state_q <= FORMAT_ADDRESS;
-                format_burst_last_q <= (format_lines_left > LINE_W'(BURST_BEATS)) ? '1 : $clog2(
-                    BURST_BEATS
-                )'(format_lines_left - 1'b1);
-              end
-            end
+            format_state_q <= FORMAT_WAIT;
           end
         end
         FORMAT_WAIT: begin
-          if (format_bursts_q == '0) begin
+          if (format_done) begin
             format_state_q <= FORMAT_IDLE;
           end
         end
@@ -821,35 +776,47 @@ module mm_gtd
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      format_bursts_q <= '0;
-    end else if (format_aw_fire != format_b) begin
-      format_bursts_q <= format_aw_fire ? format_bursts_q + 1'b1 : format_bursts_q - 1'b1;
+      gtd_csr_format_done <= 1'b0;
+    end else begin
+      gtd_csr_format_done <= format_done;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gtd_csr_format_done <= 1'b0;
-    end else begin
-      gtd_csr_format_done <= format_state_q == FORMAT_WAIT && format_bursts_q == '0;
-    end
-  end
+  mm_burst_fill #(
+      .MAX_BEATS(DIR_LINES)
+  ) u_format_fill (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start_valid(format_fill_start),
+      .start_ready(unused_format_ready),
+      .start_base (cfg.dir_base),
+      .start_beats(DIR_LINE_COUNT_W'(DIR_LINES)),
+      .start_id   (FORMAT_ID),
+      .busy       (unused_format_busy),
+      .sending    (format_sending),
+      .beat       (format_line),
+      .done_valid (format_done),
+      .done_ready (1'b1),
+      .aw_valid   (format_aw_valid),
+      .aw_ready   (gtd_dram_aw_ready),
+      .aw         (format_address),
+      .w_valid    (format_w_valid),
+      .w_ready    (gtd_dram_w_ready),
+      .w_last     (format_w_last),
+      .b_valid    (dram_gtd_b_valid),
+      .b_id       (dram_gtd_b.id)
+  );
 
   // The last line holds fewer entries when the map page count is not a multiple of eight
   dram_w_t format_write;
-  dram_a_t format_address;
-
-  assign format_address.id   = FORMAT_ID;
-  assign format_address.addr = format_address_q;
-  assign format_address.len  = 8'(format_burst_last_q);
 
   always_comb begin
     format_write.data = {LINE_ENTRIES{UNMAPPED_WORD}};
     format_write.strb = '1;
-    if (format_last_line) begin
+    if (format_line == DIR_LINE_W'(DIR_LINES - 1)) begin
       format_write.strb = MM_DRAM_STRB_W'({(LAST_LINE_ENTRIES * MM_ENTRY_W / 8) {1'b1}});
     end
-    format_write.last = format_last_beat;
+    format_write.last = format_w_last;
   end
 
   // WRITE PORT
@@ -871,7 +838,7 @@ module mm_gtd
   end
 
   always_comb begin
-    if (format_state_q == FORMAT_ADDRESS || format_state_q == FORMAT_DATA) begin
+    if (format_sending) begin
       gtd_dram_aw_valid = format_aw_valid;
       gtd_dram_aw = format_address;
       gtd_dram_w_valid = format_w_valid;

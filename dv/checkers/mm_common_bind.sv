@@ -81,3 +81,25 @@ bind mm_ram_1r1w mm_ram_1r1w_chk #(
     .wr_en  (wr_en),
     .wr_addr(wr_addr)
 );
+
+bind mm_burst_fill mm_burst_fill_chk #(
+    .MAX_BEATS(MAX_BEATS),
+    .COUNT_W  (COUNT_W)
+) u_mm_burst_fill_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .start_valid(start_valid),
+    .start_ready(start_ready),
+    .start_base (start_base),
+    .start_beats(start_beats),
+    .done_valid (done_valid),
+    .done_ready (done_ready),
+    .aw_valid   (aw_valid),
+    .aw_ready   (aw_ready),
+    .aw         (aw),
+    .w_valid    (w_valid),
+    .w_ready    (w_ready),
+    .w_last     (w_last),
+    .b_valid    (b_valid),
+    .b_id       (b_id)
+);

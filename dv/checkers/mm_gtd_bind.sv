@@ -51,5 +51,5 @@ bind mm_gtd mm_gtd_chk #(
     .pend_writes                (pend_writes_q),
     .pend_waiters               (pend_waiters_q),
     .writes_total               (writes_total_q),
-    .format_bursts              (format_bursts_q)
+    .format_bursts              (16'(u_format_fill.bursts_q))
 );

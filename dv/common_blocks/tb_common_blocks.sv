@@ -1,7 +1,7 @@
 // Random traffic test of the shared primitives against their models.
 module tb_common_blocks;
 
-  localparam int unsigned HARNESSES = 16;
+  localparam int unsigned HARNESSES = 18;
   localparam int unsigned DRAIN_CYCLES = 200;
   localparam int unsigned ERROR_STOP = 20;
 
@@ -274,6 +274,34 @@ module tb_common_blocks;
       .errors       (errors[15]),
       .transfers    (transfers[15]),
       .idle         (idle[15])
+  );
+
+  tb_burst_fill_harness #(
+      .MAX_BEATS(7)
+  ) u_burst_fill_7 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .traffic      (traffic),
+      .seed         (seed * 32 + 16),
+      .load_percent (load_percent),
+      .ready_percent(ready_percent),
+      .errors       (errors[16]),
+      .transfers    (transfers[16]),
+      .idle         (idle[16])
+  );
+
+  tb_burst_fill_harness #(
+      .MAX_BEATS(40)
+  ) u_burst_fill_40 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .traffic      (traffic),
+      .seed         (seed * 32 + 17),
+      .load_percent (load_percent),
+      .ready_percent(ready_percent),
+      .errors       (errors[17]),
+      .transfers    (transfers[17]),
+      .idle         (idle[17])
   );
 
   // SEQUENCE
