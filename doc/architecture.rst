@@ -276,13 +276,31 @@ Where the state lives
      - 128 entries, up to 96 entry reads at DRAM
      - mm_xlt
    * - Miss entries and waiter lists
-     - SRAM macros
+     - SRAM macros, the list heads in flops
      - 256 entries, waiters for all request credits
+     - mm_mshr
+   * - Free miss ids
+     - SRAM macro with a four-entry flop buffer
+     - 256 x 8 bits
      - mm_mshr
    * - Map-page directory
      - DRAM, on-chip cache
      - 457,764 x 32 bits
      - mm_gtd
+   * - Directory cache lines and their tags (the tag in bit 31 of the eight
+       entries of a line, which the directory holds at zero)
+     - SRAM macros, valid bits in flops
+     - 256 lines
+     - mm_gtd
+   * - Directory retry queue (requests parked on a line being fetched)
+     - SRAM macros with a four-entry flop buffer
+     - 16 requests
+     - mm_gtd
+   * - What each map-cache way owes a write-back on request, and the sets
+       waiting for a revisit
+     - SRAM macros
+     - one row of 33 bits per set, a queue of 4,096 sets
+     - mm_mshr
    * - Block table (physical block, spare, switch page, state, erase count,
        valid count)
      - DRAM
@@ -332,6 +350,12 @@ Where the state lives
      - checkpoint superblocks
      - about 18 MiB per image
      - mm_ckpt
+
+The RAM wrappers build an array of up to 4,096 bits from flops unless the
+instance sets ``MACRO``, which the free miss ids and the directory retry queue
+do. A free miss id is counted from the second
+cycle after its return, because it takes three cycles to reach the flop buffer
+and mm_xlt checks the count a cycle before it takes an id.
 
 DRAM region bases are registers. The DRAM layouts are part of the interface
 specification (``interface.rst``), because firmware sets them up and the
@@ -469,9 +493,10 @@ update is pending, marks the way WRITING and hands the slot to the map stream,
 which packs one map page per plane into a multi-plane program. The dirty bit is
 cleared when the way enters WRITING. When the program succeeds, mm_gtd records
 the new location and invalidates the old copy. It answers mm_mshr once the DRAM
-has acknowledged the entry write, and only then does the way leave WRITING. An update that arrives while the page is WRITING is applied as usual
-and sets the dirty bit again, so the page leaves WRITING dirty and can be
-written back again later.
+has acknowledged the entry write, and only then does the way leave WRITING. An
+update that arrives while the page is WRITING is applied as usual and sets the
+dirty bit again, so the page leaves WRITING dirty and can be written back again
+later.
 
 A page has at most one write-back in flight. A WRITING way is not chosen for
 another write-back, and a checkpoint that needs a WRITING page waits for it and
@@ -788,10 +813,10 @@ relocation of the same page are linearizable. A relocation that finds the
 expected PPA writes the new one and sends the change of four at both
 locations. One that does not writes nothing and sends no change. Either way it
 answers mm_gc on ``gtd_gc_done`` and never mm_mshr. Every served update keeps
-its answer in one of 16 answer slots, in the order the updates were served, until the
-DRAM has acknowledged its entry write (a lost swap needs no write). The entry
-writes carry the slot as their AXI ID, so their responses may come in any
-order, and the answers leave from the oldest slot. Updates finish out of order
+its answer in one of 16 answer slots, in the order the updates were served,
+until the DRAM has acknowledged its entry write (a lost swap needs no write).
+The entry writes carry the slot as their AXI ID, so their responses may come in
+any order, and the answers leave from the oldest slot. Updates finish out of order
 when one waits for its line, so each update takes one of 16 places in
 acceptance order, and ``gtd_alloc_update_done_valid`` pulses from the oldest
 place once its update has been answered and its change sent. A new update is

@@ -117,10 +117,12 @@ Weaknesses
        been through ``make synth``. The timing of the new count pipeline of
        mm_blk and of the swap compare of mm_gtd is not checked.
    * - Flop arrays that the requirements want in SRAM
-     - The waiter heads and the free-id queue of mm_mshr, the bucket heads and
-       tails of mm_blk and the tags of mm_gtd are flop arrays under 4,096 bits.
-       The flow accepts them. The retry queue of mm_gtd holds about 2,500 bits
-       of flops, because a parked request keeps every field of a relocation.
+     - The tags and the retry queue of mm_gtd and the free miss ids of mm_mshr
+       are now in SRAM. The waiter heads of mm_mshr (256 list heads) and the
+       erase-count bucket heads and tails of mm_blk are still flop arrays under
+       4,096 bits. The heads of a miss are read and written in the cycle a
+       waiter is inserted, so a RAM needs the insertion a cycle earlier from
+       mm_xlt or one more stage with forwarding. The flow accepts them.
    * - Erase-count buckets of mm_blk
      - Free and closed data superblocks whose erase counts span more than 64
        are clamped into the lowest or highest bucket. Picks are then exact only

@@ -152,7 +152,6 @@ module mm_gtd
   logic [PENDING-1:0] pend_free_onehot;
   logic pend_free_valid;
   logic retry_fifo_ready;
-  logic retry_almost_full;
   logic fetch_fifo_ready;
   logic [$clog2(PENDING+1)-1:0] fetch_fifo_count;
   logic fetch_almost_full;
@@ -174,7 +173,6 @@ module mm_gtd
   logic [WAITERS_W-1:0] pend_waiters_q[PENDING];
 
   logic tag_valid_q[CACHE_LINES];
-  logic [TAG_W-1:0] tag_q[CACHE_LINES];
 
   logic valid_s1;
   logic replay_s1;
@@ -302,7 +300,34 @@ module mm_gtd
   assign issue_index = issue_request.mpn[WORD_W+:INDEX_W];
 
   // CACHE DATA
+  // The tag of a cached line is kept in bit 31 of its entries, which the directory holds at zero,
+  // so the tags need no array of their own. Entry writes only enable the bytes of their entry.
+  if (TAG_W > LINE_ENTRIES) begin : g_tag_room
+    $error("mm_gtd: a %0d-bit line tag does not fit in bit 31 of %0d entries", TAG_W, LINE_ENTRIES);
+  end
+
+  function automatic line_data_t with_tag(line_data_t data, logic [TAG_W-1:0] tag);
+    line_data_t result = data;
+    for (int word = 0; word < LINE_ENTRIES; word++) begin
+      result[word*MM_ENTRY_W+MM_PPA_W] = (word < TAG_W) ? tag[word] : 1'b0;
+    end
+    return result;
+  endfunction
+
+  function automatic logic [TAG_W-1:0] tag_of(line_data_t data);
+    logic [TAG_W-1:0] tag;
+    for (int word = 0; word < TAG_W; word++) begin
+      tag[word] = data[word*MM_ENTRY_W+MM_PPA_W];
+    end
+    return tag;
+  endfunction
+
   line_data_t ram_rd_data;
+  line_data_t install_data;
+
+  assign install_data = with_tag(
+      pend_data_q[install_entry], pend_line_q[install_entry][LINE_W-1:INDEX_W]
+  );
 
   mm_ram_1p #(
       .DEPTH(CACHE_LINES),
@@ -313,7 +338,7 @@ module mm_gtd
       .en     (install_valid || issue),
       .we     (install_valid),
       .addr   (install_valid ? install_index : issue_index),
-      .wr_data(pend_data_q[install_entry]),
+      .wr_data(install_data),
       .rd_data(ram_rd_data)
   );
 
@@ -338,8 +363,7 @@ module mm_gtd
   line_data_t data_s1;
 
   assign index_s1 = request_s1.mpn[WORD_W+:INDEX_W];
-  assign data_s1  = (install_valid && install_index == index_s1) ? pend_data_q[install_entry] :
-      ram_rd_data;
+  assign data_s1  = (install_valid && install_index == index_s1) ? install_data : ram_rd_data;
 
   // STAGE 2
   always_ff @(posedge clk or negedge rst_n) begin
@@ -410,7 +434,7 @@ module mm_gtd
   );
 
   // A new request queues behind earlier waiters of its line so that it never overtakes them
-  assign cache_hit_s2 = tag_valid_q[index_s2] && tag_q[index_s2] == tag_s2;
+  assign cache_hit_s2 = tag_valid_q[index_s2] && tag_of(data_s2) == tag_s2;
   assign park_s2 = valid_s2 && pend_hit_s2 && (pend_state_q[pend_entry_s2] == LINE_FETCH ||
       (!replay_s2 && pend_waiters_q[pend_entry_s2] != '0));
   assign serve_s2 = valid_s2 && !park_s2 && (pend_hit_s2 || cache_hit_s2);
@@ -544,32 +568,42 @@ module mm_gtd
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (install_valid) begin
-      tag_q[install_index] <= pend_line_q[install_entry][LINE_W-1:INDEX_W];
-    end
-  end
-
   // RETRY QUEUE
   retry_t retry_push_data;
 
   assign retry_push_data.request = request_s2;
   assign retry_push_data.entry   = miss_s2 ? allocate_entry_s2 : pend_entry_s2;
 
-  mm_fifo #(
+  // A parked relocation keeps all its fields, so the queue sits in a macro. Its head comes out of a
+  // flop buffer a few cycles after the push, and the count here covers the entries on their way.
+  logic retry_push;
+  logic [RETRY_COUNT_W-1:0] retry_count_q;
+
+  assign retry_push  = park_s2 || miss_s2;
+  assign retry_count = retry_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_count_q <= '0;
+    end else if (retry_push != issue_replay) begin
+      retry_count_q <= retry_push ? retry_count_q + RETRY_COUNT_W'(1) :
+          retry_count_q - RETRY_COUNT_W'(1);
+    end
+  end
+
+  mm_mshr_queue #(
       .WIDTH($bits(retry_t)),
-      .DEPTH(RETRY_DEPTH)
+      .DEPTH(RETRY_DEPTH),
+      .MACRO(1'b1)
   ) u_retry_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (park_s2 || miss_s2),
-      .in_ready   (retry_fifo_ready),
-      .in_data    (retry_push_data),
-      .out_valid  (retry_valid),
-      .out_ready  (issue_replay),
-      .out_data   (retry_head),
-      .count      (retry_count),
-      .almost_full(retry_almost_full)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (retry_push),
+      .in_ready (retry_fifo_ready),
+      .in_data  (retry_push_data),
+      .out_valid(retry_valid),
+      .out_ready(issue_replay),
+      .out_data (retry_head)
   );
 
   // LINE READS
@@ -739,7 +773,7 @@ module mm_gtd
   assign accepting = init_done_q && format_state_q == FORMAT_IDLE && !csr_gtd_format;
 
   always_comb begin
-    format_idle = !valid_s1 && !valid_s2 && !retry_valid && !write_head_valid &&
+    format_idle = !valid_s1 && !valid_s2 && retry_count_q == '0 && !write_head_valid &&
         writes_total_q == '0 && !gtd_dram_ar_valid;
     for (int e = 0; e < PENDING; e++) begin
       format_idle = format_idle && !pend_valid_q[e];
@@ -944,7 +978,7 @@ module mm_gtd
   end
 
   // INITIALIZATION
-  // The tags live in flops and are cleared by reset, so no sweep is needed.
+  // The tag valid bits live in flops and are cleared by reset, so no sweep is needed.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_done_q <= 1'b0;

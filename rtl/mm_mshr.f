@@ -1,4 +1,3 @@
-rtl/mm_mshr_queue.sv
 rtl/mm_mshr_fill.sv
 rtl/mm_mshr_waiters.sv
 rtl/mm_mshr_flush.sv

@@ -121,6 +121,7 @@ module mm_mshr
   logic                                           free_push;
   miss_id_t                                       free_push_id;
   logic             [                MM_MISS_W:0] free_count;
+  logic             [                        1:0] free_recent_q;  // pushes of the last two cycles
   logic                                           unused_free_ready;
   logic                                           waiters_init_done;
   logic                                           flush_init_done;
@@ -185,7 +186,6 @@ module mm_mshr
   logic                                           op_from_visit;
   logic             [             KICK_DELAY-1:0] kick_q;
   logic                                           unused_free_valid;
-  logic                                           unused_free_full;
   logic             [$clog2(MM_WB_CREDITS+1)-1:0] unused_wb_count;
   logic                                           unused_wb_full;
   logic                                           unused_fields;
@@ -206,23 +206,36 @@ module mm_mshr
   assign free_push    = free_init_q || (done_state_q == DONE_UNPIN && op_free);
   assign free_push_id = free_init_q ? free_init_id_q : done_q.miss;
 
-  mm_fifo #(
+  // The ids sit in a macro with a flop buffer in front, and a pushed id reaches the buffer three
+  // cycles later. mm_xlt checks the count a cycle before it pops, so an id is counted only from the
+  // second cycle after its push.
+  mm_mshr_queue #(
       .WIDTH(MM_MISS_W),
-      .DEPTH(MISSES)
+      .DEPTH(MISSES),
+      .MACRO(1'b1)
   ) u_free_ids (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (free_push),
-      .in_ready   (unused_free_ready),
-      .in_data    (free_push_id),
-      .out_valid  (unused_free_valid),
-      .out_ready  (xlt_mshr_free_pop),
-      .out_data   (mshr_xlt_free_id),
-      .count      (free_count),
-      .almost_full(unused_free_full)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (free_push),
+      .in_ready (unused_free_ready),
+      .in_data  (free_push_id),
+      .out_valid(unused_free_valid),
+      .out_ready(xlt_mshr_free_pop),
+      .out_data (mshr_xlt_free_id)
   );
 
-  assign mshr_xlt_free_count = free_init_q ? '0 : free_count;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_count    <= '0;
+      free_recent_q <= '0;
+    end else begin
+      free_count <= free_count + (MM_MISS_W + 1)'(free_push) - (MM_MISS_W + 1)'(xlt_mshr_free_pop);
+      free_recent_q <= {free_recent_q[0], free_push};
+    end
+  end
+
+  assign mshr_xlt_free_count = free_init_q ? '0 :
+      free_count - (MM_MISS_W + 1)'(free_recent_q[0]) - (MM_MISS_W + 1)'(free_recent_q[1]);
   assign mshr_xlt_init_done = !free_init_q && waiters_init_done && flush_init_done;
   assign mshr_csr_init_done = mshr_xlt_init_done;
 

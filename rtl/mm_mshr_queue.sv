@@ -2,6 +2,7 @@
 module mm_mshr_queue #(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH = 256,
+    parameter bit MACRO = 1'b0,
     localparam int unsigned POINTER_W = $clog2(DEPTH),
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1),
     localparam int unsigned BUFFER = 4
@@ -58,7 +59,8 @@ module mm_mshr_queue #(
 
   mm_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .MACRO(MACRO)
   ) u_ram (
       .clk    (clk),
       .rst_n  (rst_n),

@@ -2,6 +2,7 @@
 module mm_ram_1r1w #(
     parameter  int unsigned DEPTH  = 64,
     parameter  int unsigned WIDTH  = 32,
+    parameter  bit          MACRO  = 1'b0,  // a macro even below the flop limit
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -60,7 +61,7 @@ module mm_ram_1r1w #(
     return best_kind;
   endfunction
 
-  localparam bit USE_MACRO = (DEPTH * WIDTH) > FLOP_BITS_MAX;
+  localparam bit USE_MACRO = MACRO || (DEPTH * WIDTH) > FLOP_BITS_MAX;
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif

@@ -8,6 +8,7 @@ dv/checkers/mm_prio_enc_chk.sv
 dv/checkers/mm_ram_1p_chk.sv
 dv/checkers/mm_ram_1r1w_chk.sv
 dv/checkers/mm_burst_fill_chk.sv
+dv/checkers/mm_mshr_queue_chk.sv
 dv/checkers/mm_common_bind.sv
 dv/checkers/mm_alloc_chk.sv
 dv/checkers/mm_alloc_bind.sv

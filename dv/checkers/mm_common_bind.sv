@@ -103,3 +103,15 @@ bind mm_burst_fill mm_burst_fill_chk #(
     .b_valid    (b_valid),
     .b_id       (b_id)
 );
+
+bind mm_mshr_queue mm_mshr_queue_chk #(
+    .WIDTH(WIDTH)
+) u_mm_mshr_queue_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data)
+);

@@ -38,19 +38,8 @@ bind mm_mshr mm_mshr_chk #(
     .replay_miss               (done_q.miss),
     .replaying                 (done_state_q == DONE_START || done_state_q == DONE_REPLAY),
     .node_insert               (xlt_mshr_miss_valid),
-    .node_available            (u_waiters.u_free.out_valid)
-);
-
-bind mm_mshr_queue mm_mshr_queue_chk #(
-    .WIDTH(WIDTH)
-) u_mm_mshr_queue_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (in_valid),
-    .in_ready (in_ready),
-    .out_valid(out_valid),
-    .out_ready(out_ready),
-    .out_data (out_data)
+    .node_available            (u_waiters.u_free.out_valid),
+    .free_id_at_head           (u_free_ids.out_valid)
 );
 
 bind mm_mshr_flush mm_mshr_flush_chk #(

@@ -44,7 +44,8 @@ module mm_mshr_chk
     input miss_id_t replay_miss,
     input logic     replaying,
     input logic     node_insert,
-    input logic     node_available
+    input logic     node_available,
+    input logic     free_id_at_head
 );
 
   localparam int unsigned SLOT_W = $clog2(CACHE_SLOTS);
@@ -155,6 +156,10 @@ module mm_mshr_chk
   assert property (node_insert |-> node_available);
   free_id_available :
   assert property (xlt_mshr_free_pop |-> mshr_xlt_free_count != '0);
+
+  // The count runs behind the id queue, so a counted id is at the queue output when it is popped
+  free_id_at_output :
+  assert property (xlt_mshr_free_pop |-> free_id_at_head);
 
   // LOCATION EPOCHS
   // Each load counted by the directory is taken out of its epoch once: at its location when the

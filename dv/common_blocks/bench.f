@@ -7,6 +7,7 @@ dv/checkers/mm_prio_enc_chk.sv
 dv/checkers/mm_ram_1p_chk.sv
 dv/checkers/mm_ram_1r1w_chk.sv
 dv/checkers/mm_burst_fill_chk.sv
+dv/checkers/mm_mshr_queue_chk.sv
 dv/checkers/mm_common_bind.sv
 dv/common_blocks/tb_common_blocks_pkg.sv
 dv/common_blocks/tb_fifo_harness.sv
