@@ -49,8 +49,8 @@ Not built
        directory still names the page. A later miss then reads an erased page.
        Only an injected fault reaches this. The status of a summary read is not
        checked either.
-   * - Checkpoints, journal and rebuild (mm_ckpt), the map-copy stamp of DR-15, the map-token check of DR-13 and the recount of
-       DR-14
+   * - Checkpoints, journal and rebuild (mm_ckpt), the map-copy stamp of
+       DR-15, the map-token check of DR-13 and the recount of DR-14
      - Third release. A flush waits only for earlier writes and trims, and the
        map does not survive a power cut or a reset. The architecture for
        DR-13 to DR-15 is written, the RTL is not.
@@ -123,6 +123,12 @@ Weaknesses
        4,096 bits. The heads of a miss are read and written in the cycle a
        waiter is inserted, so a RAM needs the insertion a cycle earlier from
        mm_xlt or one more stage with forwarding. The flow accepts them.
+   * - Write-back on request
+     - mm_mshr visits every set, so a request takes at least four cycles per set
+       (16,384 at the default geometry) even when no page is dirty, and its
+       visits take up to a quarter of the tag-pipeline slots meanwhile. Nothing
+       at the top level sends a request until mm_ckpt is built, so neither the
+       duration nor the effect on throughput is measured there.
    * - Erase-count buckets of mm_blk
      - Free and closed data superblocks whose erase counts span more than 64
        are clamped into the lowest or highest bucket. Picks are then exact only
