@@ -815,8 +815,9 @@ locations. One that does not writes nothing and sends no change. Either way it
 answers mm_gc on ``gtd_gc_done`` and never mm_mshr. Every served update keeps
 its answer in one of 16 answer slots, in the order the updates were served,
 until the DRAM has acknowledged its entry write (a lost swap needs no write).
-The entry writes carry the slot as their AXI ID, so their responses may come in
-any order, and the answers leave from the oldest slot. Updates finish out of order
+The entry writes of one line keep the AXI ID of the line, so the DRAM applies
+them in order and answers them in order, and a response acknowledges the oldest
+waiting answer of its line. The answers leave from the oldest slot. Updates finish out of order
 when one waits for its line, so each update takes one of 16 places in
 acceptance order, and ``gtd_alloc_update_done_valid`` pulses from the oldest
 place once its update has been answered and its change sent. A new update is

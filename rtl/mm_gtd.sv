@@ -82,7 +82,6 @@ module mm_gtd
   localparam int unsigned ANSWERS = WRITE_CREDITS;  // served updates waiting for their write
   localparam int unsigned ANSWER_W = $clog2(ANSWERS);
   localparam logic [MM_DRAM_LID_W-1:0] FORMAT_ID = MM_DRAM_LID_W'(PENDING);
-  localparam logic [MM_DRAM_LID_W-1:0] ANSWER_ID_BASE = MM_DRAM_LID_W'(1 << $clog2(PENDING + 1));
   localparam logic [MM_ENTRY_W-1:0] UNMAPPED_WORD = {1'b0, MM_PPA_UNMAPPED};
 
   typedef logic [LINE_W-1:0] line_t;
@@ -474,13 +473,10 @@ module mm_gtd
   logic r_fill;
   logic b_line;
 
-  logic [ANSWER_W-1:0] b_answer;
   logic [ANSWER_W-1:0] answer_tail_q;
-  logic [PENDING_W-1:0] answer_entry_q[ANSWERS];
 
-  assign r_fill   = dram_gtd_r_valid;
-  assign b_line   = dram_gtd_b_valid && dram_gtd_b.id != FORMAT_ID;
-  assign b_answer = ANSWER_W'(dram_gtd_b.id - ANSWER_ID_BASE);
+  assign r_fill = dram_gtd_r_valid;
+  assign b_line = dram_gtd_b_valid && dram_gtd_b.id != FORMAT_ID;
 
   logic [PENDING-1:0] pend_touched;
   logic [WRITE_COUNT_W-1:0] pend_writes_next[PENDING];
@@ -494,7 +490,7 @@ module mm_gtd
       if (pend_touched[e] && write_s2) begin
         pend_writes_next[e] = pend_writes_next[e] + WRITE_COUNT_W'(1);
       end
-      if (b_line && answer_entry_q[b_answer] == PENDING_W'(e)) begin
+      if (b_line && dram_gtd_b.id == MM_DRAM_LID_W'(e)) begin
         pend_writes_next[e] = pend_writes_next[e] - WRITE_COUNT_W'(1);
       end
       if (pend_touched[e] && park_s2) begin
@@ -641,7 +637,7 @@ module mm_gtd
   logic   write_data_done;
   logic   write_pop;
 
-  assign write_push_data.id   = ANSWER_ID_BASE + MM_DRAM_LID_W'(answer_tail_q);
+  assign write_push_data.id   = MM_DRAM_LID_W'(pend_hit_s2 ? pend_entry_s2 : allocate_entry_s2);
   assign write_push_data.addr = line_address(cfg.dir_base, line_s2);
   assign write_push_data.data = new_line_s2;
   assign write_push_data.strb = MM_DRAM_STRB_W'(4'hF) << (word_s2 * (MM_ENTRY_W / 8));
@@ -675,6 +671,36 @@ module mm_gtd
   answer_t answer_head;
   logic answer_bypass_q;
   answer_t answer_bypass_data_q;
+  logic [PENDING_W-1:0] answer_entry_q[ANSWERS];
+  logic [ANSWERS-1:0] b_match;
+  logic [ANSWERS-1:0] b_match_rotated;
+  logic [ANSWERS-1:0] unused_b_onehot;
+  logic unused_b_match_any;
+  logic [ANSWER_W-1:0] b_match_offset;
+  logic [ANSWER_W-1:0] b_answer;
+
+  // Entry writes of one line share its AXI ID, so the DRAM keeps them in order and its responses
+  // come back in that order. A response therefore acknowledges the oldest answer of its line that
+  // is still waiting.
+  always_comb begin
+    for (int a = 0; a < ANSWERS; a++) begin
+      b_match[a] = !answer_acked_q[a] && answer_entry_q[a] == PENDING_W'(dram_gtd_b.id) &&
+          32'(ANSWER_W'(ANSWER_W'(a) - answer_head_q)) < 32'(writes_total_q);
+    end
+  end
+
+  assign b_match_rotated = (b_match >> answer_head_q) | (b_match << (ANSWERS - 32'(answer_head_q)));
+
+  mm_prio_enc #(
+      .WIDTH(ANSWERS)
+  ) u_b_enc (
+      .request(b_match_rotated),
+      .valid  (unused_b_match_any),
+      .index  (b_match_offset),
+      .onehot (unused_b_onehot)
+  );
+
+  assign b_answer = b_match_offset + answer_head_q;
 
   assign answer_in.relocate = request_s2.relocate;
   assign answer_in.order = request_s2.order;

@@ -39,11 +39,12 @@ module mm_mshr_flush_chk #(
       busy         <= 1'b0;
       first_visits <= 0;
     end else begin
+      // The request after a flush may be taken in the cycle of its done pulse
+      if (mshr_ckpt_flush_done_valid) busy <= 1'b0;
       if (ckpt_mshr_flush_valid && ckpt_mshr_flush_ready) begin
         busy         <= 1'b1;
         first_visits <= 0;
       end
-      if (mshr_ckpt_flush_done_valid) busy <= 1'b0;
       if (visit_accept && !revisit_valid) first_visits <= first_visits + 1;
     end
   end
@@ -52,7 +53,7 @@ module mm_mshr_flush_chk #(
   request_held :
   assert property (ckpt_mshr_flush_valid && !ckpt_mshr_flush_ready |=> ckpt_mshr_flush_valid);
   no_request_while_busy :
-  assert property (busy |-> !ckpt_mshr_flush_ready);
+  assert property (busy && !mshr_ckpt_flush_done_valid |-> !ckpt_mshr_flush_ready);
   done_only_for_a_request :
   assert property (mshr_ckpt_flush_done_valid |-> busy);
   done_is_a_pulse :

@@ -134,6 +134,7 @@ module tb_burst_fill_harness
       now = 0;
     end else begin
       now++;
+      if (busy != job_open) fail("busy differs from the model");
       if (start_valid && start_ready) begin
         if (job_open) fail("job taken while the previous one is open");
         job_open        = 1'b1;
@@ -181,7 +182,6 @@ module tb_burst_fill_harness
         end
         if (done_ready) job_open = 1'b0;
       end
-      if (busy != job_open) fail("busy differs from the model");
     end
   end
 

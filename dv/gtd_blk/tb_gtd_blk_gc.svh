@@ -73,6 +73,11 @@ function automatic void note_accepted(int unsigned mpn);
   unanswered_of_mpn[mpn] = unanswered_of_mpn.exists(mpn) ? unanswered_of_mpn[mpn] + 1 : 1;
 endfunction
 
+// A later update of the same page may land in DRAM before an earlier one is answered
+function automatic bit alone_in_flight(int unsigned mpn);
+  return !unanswered_of_mpn.exists(mpn) || unanswered_of_mpn[mpn] <= 1;
+endfunction
+
 function automatic void note_answered(int unsigned mpn);
   if (unanswered_of_mpn.exists(mpn) && unanswered_of_mpn[mpn] != 0) unanswered_of_mpn[mpn]--;
 endfunction
