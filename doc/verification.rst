@@ -1019,6 +1019,16 @@ that wrote its entry leaves before the DRAM response of that write.
      - The directed directory sequence with DRAM responses 200 to 400 cycles
        late, so that every answer waits for its write.
 
+For the write-back on request, the shared burst-fill writer and the moves into
+SRAM, the ``common_blocks``, ``xlt_mshr`` and ``gtd_blk`` benches were run in
+full on the final RTL with ``scripts/run_tests.py`` (62 tests, all passed), and
+``make lint`` and ``make elab`` are clean for every build in
+``syn/builds.txt``. The top-level benches were not run on the final RTL.
+``top/smoke`` passed on an earlier state in which every directory entry write
+had an AXI ID of its own, a scheme that ``gtd_blk/relocate_default`` and the
+``random_gc`` tests then showed to reorder two writes of one entry. ``top_gc``
+was not run, and the mutant rows M01 and M20 were moved but not run.
+
 Block unit GC tests
 ===================
 
