@@ -1020,8 +1020,9 @@ that wrote its entry leaves before the DRAM response of that write.
        late, so that every answer waits for its write.
 
 For the write-back on request, the shared burst-fill writer and the moves into
-SRAM, the ``common_blocks``, ``xlt_mshr`` and ``gtd_blk`` benches were run in
-full on the final RTL with ``scripts/run_tests.py`` (62 tests, all passed), and
+SRAM, the ``common_blocks``, ``xlt_mshr``, ``xlt_mshr_ref`` and ``gtd_blk``
+benches were run in full on the final RTL with ``scripts/run_tests.py`` (96
+tests, all passed), and
 ``make lint`` and ``make elab`` are clean for every build in
 ``syn/builds.txt``. The top-level benches were not run on the final RTL.
 ``top/smoke`` passed on an earlier state in which every directory entry write
