@@ -49,9 +49,8 @@ Not built
        directory still names the page. A later miss then reads an erased page.
        Only an injected fault reaches this. The status of a summary read is not
        checked either.
-   * - Checkpoints, journal and rebuild (mm_ckpt), write-back on request, the
-       map-copy stamp of DR-15, the map-token check of DR-13 and the recount of
-       DR-14
+   * - Checkpoints, journal and rebuild (mm_ckpt), the map-copy stamp of
+       DR-15, the map-token check of DR-13 and the recount of DR-14
      - Third release. A flush waits only for earlier writes and trims, and the
        map does not survive a power cut or a reset. The architecture for
        DR-13 to DR-15 is written, the RTL is not.
@@ -118,10 +117,18 @@ Weaknesses
        been through ``make synth``. The timing of the new count pipeline of
        mm_blk and of the swap compare of mm_gtd is not checked.
    * - Flop arrays that the requirements want in SRAM
-     - The waiter heads and the free-id queue of mm_mshr, the bucket heads and
-       tails of mm_blk and the tags of mm_gtd are flop arrays under 4,096 bits.
-       The flow accepts them. The retry queue of mm_gtd holds about 2,500 bits
-       of flops, because a parked request keeps every field of a relocation.
+     - The tags and the retry queue of mm_gtd and the free miss ids of mm_mshr
+       are now in SRAM. The waiter heads of mm_mshr (256 list heads) and the
+       erase-count bucket heads and tails of mm_blk are still flop arrays under
+       4,096 bits. The heads of a miss are read and written in the cycle a
+       waiter is inserted, so a RAM needs the insertion a cycle earlier from
+       mm_xlt or one more stage with forwarding. The flow accepts them.
+   * - Write-back on request
+     - mm_mshr visits every set, so a request takes at least four cycles per set
+       (16,384 at the default geometry) even when no page is dirty, and its
+       visits take up to a quarter of the tag-pipeline slots meanwhile. Nothing
+       at the top level sends a request until mm_ckpt is built, so neither the
+       duration nor the effect on throughput is measured there.
    * - Erase-count buckets of mm_blk
      - Free and closed data superblocks whose erase counts span more than 64
        are clamped into the lowest or highest bucket. Picks are then exact only
@@ -160,11 +167,6 @@ Weaknesses
    * - Map-cache audit
      - The placement of a map page in the cache is internal, so the end-of-test
        audit reads entries back through the command port.
-   * - mm_gtd completions
-     - ``gtd_mshr_wb_done``, ``gtd_gc_done`` and ``gtd_alloc_update_done_valid``
-       are sent once the on-chip copy is updated, before the DRAM write is
-       acknowledged. A later reader of the DRAM directory must wait for traffic
-       to stop, which a checkpoint cannot.
    * - mm_cmd limits
      - At most 31 flush epochs are open at once. The first write-buffer slot of
        a write must be below twice ``WB_SLOTS``.
@@ -177,12 +179,6 @@ Weaknesses
      - Ring epochs are shared once four hold slots, so the pad of the oldest
        slot can also wait for the programs of later writes in its epoch.
        ``PAD_TIMEOUT`` still bounds the wait.
-   * - Repeated burst-fill logic
-     - The format writers of mm_gtd and mm_blk (now ``mm_blk_format.sv``)
-       repeat the same burst-fill state machine as the never-written fill of
-       mm_mshr. They should become one shared block. The mutant table names
-       lines in these files, so the merge waits for a landing that can redraw
-       their rows.
    * - mm_csr write data
      - A client's write data is taken only after its address wins arbitration.
        No client waits for its data to be taken before raising its address.

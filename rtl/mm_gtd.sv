@@ -77,9 +77,10 @@ module mm_gtd
   localparam int unsigned WRITE_QUEUE_COUNT_W = $clog2(WRITE_QUEUE + 1);
   localparam int unsigned WRITE_CREDITS = 16;
   localparam int unsigned WRITE_COUNT_W = $clog2(WRITE_CREDITS + 1);
-  localparam int unsigned BURST_BEATS = 16;
   localparam int unsigned UPDATES = 16;  // updates between acceptance and their done pulse
   localparam int unsigned UPDATE_W = $clog2(UPDATES);
+  localparam int unsigned ANSWERS = WRITE_CREDITS;  // served updates waiting for their write
+  localparam int unsigned ANSWER_W = $clog2(ANSWERS);
   localparam logic [MM_DRAM_LID_W-1:0] FORMAT_ID = MM_DRAM_LID_W'(PENDING);
   localparam logic [MM_ENTRY_W-1:0] UNMAPPED_WORD = {1'b0, MM_PPA_UNMAPPED};
 
@@ -113,16 +114,24 @@ module mm_gtd
     logic [MM_DRAM_STRB_W-1:0] strb;
   } write_t;
 
+  typedef struct packed {
+    logic relocate;
+    logic [UPDATE_W-1:0] order;
+    mpn_t mpn;
+    cslot_t cslot;
+    ppa_t ppa;
+    frame_t frame;
+    logic cas_ok;
+  } answer_t;
+
   typedef enum logic {
     LINE_FETCH = 1'b0,
     LINE_READY = 1'b1
   } line_state_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     FORMAT_IDLE,
     FORMAT_DRAIN,
-    FORMAT_ADDRESS,
-    FORMAT_DATA,
     FORMAT_WAIT
   } format_state_e;
 
@@ -142,7 +151,6 @@ module mm_gtd
   logic [PENDING-1:0] pend_free_onehot;
   logic pend_free_valid;
   logic retry_fifo_ready;
-  logic retry_almost_full;
   logic fetch_fifo_ready;
   logic [$clog2(PENDING+1)-1:0] fetch_fifo_count;
   logic fetch_almost_full;
@@ -164,7 +172,6 @@ module mm_gtd
   logic [WAITERS_W-1:0] pend_waiters_q[PENDING];
 
   logic tag_valid_q[CACHE_LINES];
-  logic [TAG_W-1:0] tag_q[CACHE_LINES];
 
   logic valid_s1;
   logic replay_s1;
@@ -292,7 +299,34 @@ module mm_gtd
   assign issue_index = issue_request.mpn[WORD_W+:INDEX_W];
 
   // CACHE DATA
+  // The tag of a cached line is kept in bit 31 of its entries, which the directory holds at zero,
+  // so the tags need no array of their own. Entry writes only enable the bytes of their entry.
+  if (TAG_W > LINE_ENTRIES) begin : g_tag_room
+    $error("mm_gtd: a %0d-bit line tag does not fit in bit 31 of %0d entries", TAG_W, LINE_ENTRIES);
+  end
+
+  function automatic line_data_t with_tag(line_data_t data, logic [TAG_W-1:0] tag);
+    line_data_t result = data;
+    for (int word = 0; word < LINE_ENTRIES; word++) begin
+      result[word*MM_ENTRY_W+MM_PPA_W] = (word < TAG_W) ? tag[word] : 1'b0;
+    end
+    return result;
+  endfunction
+
+  function automatic logic [TAG_W-1:0] tag_of(line_data_t data);
+    logic [TAG_W-1:0] tag;
+    for (int word = 0; word < TAG_W; word++) begin
+      tag[word] = data[word*MM_ENTRY_W+MM_PPA_W];
+    end
+    return tag;
+  endfunction
+
   line_data_t ram_rd_data;
+  line_data_t install_data;
+
+  assign install_data = with_tag(
+      pend_data_q[install_entry], pend_line_q[install_entry][LINE_W-1:INDEX_W]
+  );
 
   mm_ram_1p #(
       .DEPTH(CACHE_LINES),
@@ -303,7 +337,7 @@ module mm_gtd
       .en     (install_valid || issue),
       .we     (install_valid),
       .addr   (install_valid ? install_index : issue_index),
-      .wr_data(pend_data_q[install_entry]),
+      .wr_data(install_data),
       .rd_data(ram_rd_data)
   );
 
@@ -328,8 +362,7 @@ module mm_gtd
   line_data_t data_s1;
 
   assign index_s1 = request_s1.mpn[WORD_W+:INDEX_W];
-  assign data_s1  = (install_valid && install_index == index_s1) ? pend_data_q[install_entry] :
-      ram_rd_data;
+  assign data_s1  = (install_valid && install_index == index_s1) ? install_data : ram_rd_data;
 
   // STAGE 2
   always_ff @(posedge clk or negedge rst_n) begin
@@ -400,7 +433,7 @@ module mm_gtd
   );
 
   // A new request queues behind earlier waiters of its line so that it never overtakes them
-  assign cache_hit_s2 = tag_valid_q[index_s2] && tag_q[index_s2] == tag_s2;
+  assign cache_hit_s2 = tag_valid_q[index_s2] && tag_of(data_s2) == tag_s2;
   assign park_s2 = valid_s2 && pend_hit_s2 && (pend_state_q[pend_entry_s2] == LINE_FETCH ||
       (!replay_s2 && pend_waiters_q[pend_entry_s2] != '0));
   assign serve_s2 = valid_s2 && !park_s2 && (pend_hit_s2 || cache_hit_s2);
@@ -439,6 +472,8 @@ module mm_gtd
   // PENDING LINES
   logic r_fill;
   logic b_line;
+
+  logic [ANSWER_W-1:0] answer_tail_q;
 
   assign r_fill = dram_gtd_r_valid;
   assign b_line = dram_gtd_b_valid && dram_gtd_b.id != FORMAT_ID;
@@ -529,32 +564,42 @@ module mm_gtd
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (install_valid) begin
-      tag_q[install_index] <= pend_line_q[install_entry][LINE_W-1:INDEX_W];
-    end
-  end
-
   // RETRY QUEUE
   retry_t retry_push_data;
 
   assign retry_push_data.request = request_s2;
   assign retry_push_data.entry   = miss_s2 ? allocate_entry_s2 : pend_entry_s2;
 
-  mm_fifo #(
+  // A parked relocation keeps all its fields, so the queue sits in a macro. Its head comes out of a
+  // flop buffer a few cycles after the push, and the count here covers the entries on their way.
+  logic retry_push;
+  logic [RETRY_COUNT_W-1:0] retry_count_q;
+
+  assign retry_push  = park_s2 || miss_s2;
+  assign retry_count = retry_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_count_q <= '0;
+    end else if (retry_push != issue_replay) begin
+      retry_count_q <= retry_push ? retry_count_q + RETRY_COUNT_W'(1) :
+          retry_count_q - RETRY_COUNT_W'(1);
+    end
+  end
+
+  mm_mshr_queue #(
       .WIDTH($bits(retry_t)),
-      .DEPTH(RETRY_DEPTH)
+      .DEPTH(RETRY_DEPTH),
+      .MACRO(1'b1)
   ) u_retry_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (park_s2 || miss_s2),
-      .in_ready   (retry_fifo_ready),
-      .in_data    (retry_push_data),
-      .out_valid  (retry_valid),
-      .out_ready  (issue_replay),
-      .out_data   (retry_head),
-      .count      (retry_count),
-      .almost_full(retry_almost_full)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (retry_push),
+      .in_ready (retry_fifo_ready),
+      .in_data  (retry_push_data),
+      .out_valid(retry_valid),
+      .out_ready(issue_replay),
+      .out_data (retry_head)
   );
 
   // LINE READS
@@ -613,60 +658,160 @@ module mm_gtd
       .almost_full(write_almost_full)
   );
 
+  // WRITE ANSWERS
+  // A served update keeps its answer here until the DRAM has acknowledged its entry write, so a
+  // later reader of the DRAM directory finds it. Answers leave in the order they were served. A
+  // relocation that lost its swap writes nothing and is acknowledged at once.
+  logic [ANSWER_W-1:0] answer_head_q;
+  logic [ANSWERS-1:0] answer_acked_q;
+  logic answer_retire;
+  logic [ANSWER_W-1:0] answer_rd_addr;
+  answer_t answer_in;
+  answer_t answer_rd_data;
+  answer_t answer_head;
+  logic answer_bypass_q;
+  answer_t answer_bypass_data_q;
+  logic [PENDING_W-1:0] answer_entry_q[ANSWERS];
+  logic [ANSWERS-1:0] b_match;
+  logic [ANSWERS-1:0] b_match_rotated;
+  logic [ANSWERS-1:0] unused_b_onehot;
+  logic unused_b_match_any;
+  logic [ANSWER_W-1:0] b_match_offset;
+  logic [ANSWER_W-1:0] b_answer;
+
+  // Entry writes of one line share its AXI ID, so the DRAM keeps them in order and its responses
+  // come back in that order. A response therefore acknowledges the oldest answer of its line that
+  // is still waiting.
+  always_comb begin
+    for (int a = 0; a < ANSWERS; a++) begin
+      b_match[a] = !answer_acked_q[a] && answer_entry_q[a] == PENDING_W'(dram_gtd_b.id) &&
+          32'(ANSWER_W'(ANSWER_W'(a) - answer_head_q)) < 32'(writes_total_q);
+    end
+  end
+
+  assign b_match_rotated = (b_match >> answer_head_q) | (b_match << (ANSWERS - 32'(answer_head_q)));
+
+  mm_prio_enc #(
+      .WIDTH(ANSWERS)
+  ) u_b_enc (
+      .request(b_match_rotated),
+      .valid  (unused_b_match_any),
+      .index  (b_match_offset),
+      .onehot (unused_b_onehot)
+  );
+
+  assign b_answer = b_match_offset + answer_head_q;
+
+  assign answer_in.relocate = request_s2.relocate;
+  assign answer_in.order = request_s2.order;
+  assign answer_in.mpn = request_s2.mpn;
+  assign answer_in.cslot = request_s2.cslot;
+  assign answer_in.ppa = request_s2.ppa;
+  assign answer_in.frame = request_s2.frame;
+  assign answer_in.cas_ok = swap_ok_s2;
+
+  assign answer_retire = writes_total_q != '0 && answer_acked_q[answer_head_q];
+  assign answer_rd_addr = answer_retire ? answer_head_q + ANSWER_W'(1) : answer_head_q;
+
+  mm_ram_1r1w #(
+      .DEPTH(ANSWERS),
+      .WIDTH($bits(answer_t))
+  ) u_answer_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (1'b1),
+      .rd_addr(answer_rd_addr),
+      .rd_data(answer_rd_data),
+      .wr_en  (update_served_s2),
+      .wr_addr(answer_tail_q),
+      .wr_data(answer_in)
+  );
+
+  // The RAM returns the old word when the head is written in the cycle it is read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_bypass_q <= 1'b0;
+    end else begin
+      answer_bypass_q <= update_served_s2 && answer_tail_q == answer_rd_addr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_served_s2) begin
+      answer_bypass_data_q <= answer_in;
+      answer_entry_q[answer_tail_q] <= pend_hit_s2 ? pend_entry_s2 : allocate_entry_s2;
+    end
+  end
+
+  assign answer_head = answer_bypass_q ? answer_bypass_data_q : answer_rd_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_tail_q  <= '0;
+      answer_head_q  <= '0;
+      answer_acked_q <= '0;
+    end else begin
+      if (update_served_s2) begin
+        answer_tail_q <= answer_tail_q + ANSWER_W'(1);
+      end
+      if (answer_retire) begin
+        answer_head_q <= answer_head_q + ANSWER_W'(1);
+      end
+      for (int a = 0; a < ANSWERS; a++) begin
+        if (update_served_s2 && answer_tail_q == ANSWER_W'(a)) begin
+          answer_acked_q[a] <= !write_s2;
+        end else if (b_line && b_answer == ANSWER_W'(a)) begin
+          answer_acked_q[a] <= 1'b1;
+        end else if (answer_retire && answer_head_q == ANSWER_W'(a)) begin
+          answer_acked_q[a] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       writes_total_q <= '0;
-    end else if (write_s2 != b_line) begin
-      writes_total_q <= write_s2 ? writes_total_q + WRITE_COUNT_W'(1) :
+    end else if (update_served_s2 != answer_retire) begin
+      writes_total_q <= update_served_s2 ? writes_total_q + WRITE_COUNT_W'(1) :
           writes_total_q - WRITE_COUNT_W'(1);
     end
   end
 
   // FORMAT
+  localparam int unsigned DIR_LINE_COUNT_W = $clog2(DIR_LINES + 1);
+  localparam int unsigned DIR_LINE_W = (DIR_LINES > 1) ? $clog2(DIR_LINES) : 1;
+
   logic format_start;
   logic format_idle;
-  line_t format_line_q;
-  logic [$clog2(BURST_BEATS)-1:0] format_beat_q;
-  logic [$clog2(BURST_BEATS)-1:0] format_burst_last_q;
-  logic [15:0] format_bursts_q;
-  logic [MM_DRAM_ADDR_W-1:0] format_address_q;
-  logic format_last_beat;
-  logic format_last_line;
+  logic format_fill_start;
+  logic unused_format_busy;
+  logic format_sending;
+  logic [DIR_LINE_W-1:0] format_line;
+  logic format_done;
   logic format_aw_valid;
+  dram_a_t format_address;
   logic format_w_valid;
-  logic format_aw_fire;
-  logic format_w_fire;
-  logic format_b;
-  line_t format_lines_left;
+  logic format_w_last;
+  logic unused_format_ready;
 
   assign format_start = csr_gtd_format && format_state_q == FORMAT_IDLE && init_done_q;
   assign accepting = init_done_q && format_state_q == FORMAT_IDLE && !csr_gtd_format;
 
   always_comb begin
-    format_idle = !valid_s1 && !valid_s2 && !retry_valid && !write_head_valid &&
+    format_idle = !valid_s1 && !valid_s2 && retry_count_q == '0 && !write_head_valid &&
         writes_total_q == '0 && !gtd_dram_ar_valid;
     for (int e = 0; e < PENDING; e++) begin
       format_idle = format_idle && !pend_valid_q[e];
     end
   end
 
-  assign format_lines_left = LINE_W'(DIR_LINES - 1) - format_line_q;
-  assign format_last_beat = format_beat_q == format_burst_last_q;
-  assign format_last_line = format_line_q == LINE_W'(DIR_LINES - 1);
-  assign format_aw_valid = format_state_q == FORMAT_ADDRESS;
-  assign format_w_valid = format_state_q == FORMAT_DATA;
-  assign format_aw_fire = format_aw_valid && gtd_dram_aw_ready;
-  assign format_w_fire = format_w_valid && gtd_dram_w_ready;
-  assign format_b = dram_gtd_b_valid && dram_gtd_b.id == FORMAT_ID;
   assign tag_clear = format_state_q == FORMAT_DRAIN && format_idle;
+  assign format_fill_start = tag_clear;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       format_state_q <= FORMAT_IDLE;
-      format_line_q <= '0;
-      format_beat_q <= '0;
-      format_burst_last_q <= '0;
-      format_address_q <= '0;
     end else begin
       unique case (format_state_q)
         FORMAT_IDLE: begin
@@ -676,42 +821,11 @@ module mm_gtd
         end
         FORMAT_DRAIN: begin
           if (format_idle) begin
-            format_state_q <= FORMAT_ADDRESS;
-            format_address_q <= cfg.dir_base;
-            format_line_q <= '0;
-            format_beat_q <= '0;
-            format_burst_last_q <= (DIR_LINES >= BURST_BEATS) ? '1 : $clog2(
-                BURST_BEATS
-            )'(DIR_LINES - 1);
-          end
-        end
-        FORMAT_ADDRESS: begin
-          if (format_aw_fire) begin
-            format_state_q <= FORMAT_DATA;
-          end
-        end
-        FORMAT_DATA: begin
-          if (format_w_fire) begin
-            format_address_q <= format_address_q + (MM_DRAM_ADDR_W'(1) << LINE_BYTES_W);
-            format_beat_q <= format_beat_q + 1'b1;
-            if (!format_last_line) begin
-              format_line_q <= format_line_q + 1'b1;
-            end
-            if (format_last_beat) begin
-              format_beat_q <= '0;
-              if (format_last_line) begin
-                format_state_q <= FORMAT_WAIT;
-              end else begin
-                format_state_q <= FORMAT_ADDRESS;
-                format_burst_last_q <= (format_lines_left > LINE_W'(BURST_BEATS)) ? '1 : $clog2(
-                    BURST_BEATS
-                )'(format_lines_left - 1'b1);
-              end
-            end
+            format_state_q <= FORMAT_WAIT;
           end
         end
         FORMAT_WAIT: begin
-          if (format_bursts_q == '0) begin
+          if (format_done) begin
             format_state_q <= FORMAT_IDLE;
           end
         end
@@ -722,35 +836,47 @@ module mm_gtd
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      format_bursts_q <= '0;
-    end else if (format_aw_fire != format_b) begin
-      format_bursts_q <= format_aw_fire ? format_bursts_q + 1'b1 : format_bursts_q - 1'b1;
+      gtd_csr_format_done <= 1'b0;
+    end else begin
+      gtd_csr_format_done <= format_done;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gtd_csr_format_done <= 1'b0;
-    end else begin
-      gtd_csr_format_done <= format_state_q == FORMAT_WAIT && format_bursts_q == '0;
-    end
-  end
+  mm_burst_fill #(
+      .MAX_BEATS(DIR_LINES)
+  ) u_format_fill (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start_valid(format_fill_start),
+      .start_ready(unused_format_ready),
+      .start_base (cfg.dir_base),
+      .start_beats(DIR_LINE_COUNT_W'(DIR_LINES)),
+      .start_id   (FORMAT_ID),
+      .busy       (unused_format_busy),
+      .sending    (format_sending),
+      .beat       (format_line),
+      .done_valid (format_done),
+      .done_ready (1'b1),
+      .aw_valid   (format_aw_valid),
+      .aw_ready   (gtd_dram_aw_ready),
+      .aw         (format_address),
+      .w_valid    (format_w_valid),
+      .w_ready    (gtd_dram_w_ready),
+      .w_last     (format_w_last),
+      .b_valid    (dram_gtd_b_valid),
+      .b_id       (dram_gtd_b.id)
+  );
 
   // The last line holds fewer entries when the map page count is not a multiple of eight
   dram_w_t format_write;
-  dram_a_t format_address;
-
-  assign format_address.id   = FORMAT_ID;
-  assign format_address.addr = format_address_q;
-  assign format_address.len  = 8'(format_burst_last_q);
 
   always_comb begin
     format_write.data = {LINE_ENTRIES{UNMAPPED_WORD}};
     format_write.strb = '1;
-    if (format_last_line) begin
+    if (format_line == DIR_LINE_W'(DIR_LINES - 1)) begin
       format_write.strb = MM_DRAM_STRB_W'({(LAST_LINE_ENTRIES * MM_ENTRY_W / 8) {1'b1}});
     end
-    format_write.last = format_last_beat;
+    format_write.last = format_w_last;
   end
 
   // WRITE PORT
@@ -772,7 +898,7 @@ module mm_gtd
   end
 
   always_comb begin
-    if (format_state_q == FORMAT_ADDRESS || format_state_q == FORMAT_DATA) begin
+    if (format_sending) begin
       gtd_dram_aw_valid = format_aw_valid;
       gtd_dram_aw = format_address;
       gtd_dram_w_valid = format_w_valid;
@@ -806,8 +932,8 @@ module mm_gtd
     end else begin
       gtd_mshr_loc_valid <= load_served_s2;
       gtd_gc_loc_valid <= serve_s2 && !request_s2.update && request_s2.gc;
-      gtd_mshr_wb_done_valid <= update_served_s2 && !request_s2.relocate;
-      gtd_gc_done_valid <= update_served_s2 && request_s2.relocate;
+      gtd_mshr_wb_done_valid <= answer_retire && !answer_head.relocate;
+      gtd_gc_done_valid <= answer_retire && answer_head.relocate;
       gtd_blk_delta_valid <= write_s2;
       gtd_blk_epoch_inc.valid <= load_served_s2;
       gtd_blk_epoch_inc.epoch <= blk_epoch;
@@ -821,17 +947,19 @@ module mm_gtd
       gtd_mshr_loc.epoch <= blk_epoch;
       gtd_gc_loc.ctx <= request_s2.ctx;
       gtd_gc_loc.ppa <= old_ppa_s2;
-      gtd_gc_done.map <= 1'b1;
-      gtd_gc_done.frame <= request_s2.frame;
-      gtd_gc_done.cas_ok <= swap_ok_s2;
-      gtd_mshr_wb_done.mpn <= request_s2.mpn;
-      gtd_mshr_wb_done.cslot <= request_s2.cslot;
-      gtd_mshr_wb_done.ppa <= request_s2.ppa;
       gtd_blk_delta.inc_valid <= 1'b1;
       gtd_blk_delta.inc_ppa <= request_s2.ppa;
       gtd_blk_delta.dec_valid <= old_ppa_s2 != MM_PPA_UNMAPPED;
       gtd_blk_delta.dec_ppa <= old_ppa_s2;
       gtd_blk_delta.count <= 3'd4;
+    end
+    if (answer_retire) begin
+      gtd_gc_done.map <= 1'b1;
+      gtd_gc_done.frame <= answer_head.frame;
+      gtd_gc_done.cas_ok <= answer_head.cas_ok;
+      gtd_mshr_wb_done.mpn <= answer_head.mpn;
+      gtd_mshr_wb_done.cslot <= answer_head.cslot;
+      gtd_mshr_wb_done.ppa <= answer_head.ppa;
     end
   end
 
@@ -865,7 +993,7 @@ module mm_gtd
             order_count_q - (UPDATE_W + 1)'(1);
       end
       for (int u = 0; u < UPDATES; u++) begin
-        if (update_served_s2 && request_s2.order == UPDATE_W'(u)) begin
+        if (answer_retire && answer_head.order == UPDATE_W'(u)) begin
           order_done_q[u] <= 1'b1;
         end else if (order_retire && order_head_q == UPDATE_W'(u)) begin
           order_done_q[u] <= 1'b0;
@@ -876,7 +1004,7 @@ module mm_gtd
   end
 
   // INITIALIZATION
-  // The tags live in flops and are cleared by reset, so no sweep is needed.
+  // The tag valid bits live in flops and are cleared by reset, so no sweep is needed.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_done_q <= 1'b0;

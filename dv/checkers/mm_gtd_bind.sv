@@ -16,6 +16,9 @@ bind mm_gtd mm_gtd_chk #(
     .gtd_alloc_update_done_valid(gtd_alloc_update_done_valid),
     .gtd_mshr_wb_done_valid     (gtd_mshr_wb_done_valid),
     .gtd_gc_done_valid          (gtd_gc_done_valid),
+    .gtd_gc_done                (gtd_gc_done),
+    .dram_gtd_b_valid           (dram_gtd_b_valid),
+    .dram_gtd_b                 (dram_gtd_b),
     .gc_gtd_lookup_valid        (gc_gtd_lookup_valid),
     .gc_gtd_lookup_ready        (gc_gtd_lookup_ready),
     .gc_gtd_lookup              (gc_gtd_lookup),
@@ -48,5 +51,5 @@ bind mm_gtd mm_gtd_chk #(
     .pend_writes                (pend_writes_q),
     .pend_waiters               (pend_waiters_q),
     .writes_total               (writes_total_q),
-    .format_bursts              (format_bursts_q)
+    .format_bursts              (16'(u_format_fill.bursts_q))
 );
