@@ -613,11 +613,134 @@ the region. Its content is internal to the block.
 Journal
 -------
 
-The journal at ``JOURNAL_BASE`` (third release) lies in
-power-protected DRAM. It is planned as a log of records for trims, uncorrectable
-marks, superblock open, close, erase and retire, remaps, directory and
-block-table deltas, and checkpoint start and root records, each with its version
-or sequence number. Its record format is fixed with the third release.
+The journal is a circular log of 128-bit records in power-protected DRAM. Record
+slot i lies at ``JOURNAL_BASE`` + i x 16, for i from 0 to N - 1, where N is
+``JOURNAL_SIZE`` / 16. One 256-bit DRAM beat holds two records, slot 2k in bits
+127:0 and slot 2k + 1 in bits 255:128. ``JOURNAL_SIZE`` is a multiple of 32
+bytes between 2 KiB and 8 MiB, so N is even and at most 2^19. Records are
+written in slot order with sequence numbers that rise by one per record, and the
+slot after N - 1 is slot 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 127:124
+     - kind
+     - ``journal_kind_e`` of ``mm_pkg``. Kind 0 (``JR_NONE``) and kinds above
+       12 are never written.
+   * - 123:104
+     - sequence
+     - sequence number, modulo 2^20
+   * - 103:8
+     - payload
+     - the payload of the kind (below), zero-extended
+   * - 7:0
+     - check
+     - CRC-8 of bits 127:8, polynomial x^8 + x^2 + x + 1 (0x07), initial value
+       0xFF, taken from bit 127 down, no reflection and no final XOR
+
+A slot holds a valid record when its kind is 1 to 12 and its check matches. An
+all-zero slot fails the check because of the initial value. A format writes
+zeros over the whole journal before the first record, and the writer then starts
+at slot 0 with sequence 0.
+
+Payloads
+~~~~~~~~
+
+Payload bits count from bit 0 of the payload (record bit 8).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Kind
+     - Payload bits
+     - Content
+   * - ``JR_TRIM``
+     - 78:48, 47:0
+     - LPN, version that the map applied to the trim
+   * - ``JR_UNC``
+     - 79, 78:48, 47:0
+     - map flag, LPN (flag 0) or map page number (flag 1), version that the
+       map applied. Flag 1 marks every entry of the map page.
+   * - ``JR_SB_OPEN``
+     - 13:12, 11:0
+     - stream, superblock
+   * - ``JR_SB_CLOSE``
+     - 13:12, 11:0
+     - stream, superblock
+   * - ``JR_SB_ERASE``
+     - 14, 11:0
+     - erase failure of some block, superblock
+   * - ``JR_SB_RETIRE``
+     - 11:0
+     - superblock
+   * - ``JR_REMAP``
+     - 42:0
+     - ``journal_remap_t``: superblock 42:31, die 30:23, plane 22:21, spare
+       block 20:8, switch page 7:0
+   * - ``JR_DIR_DELTA``
+     - 49:31, 30:0
+     - map page number, directory entry (PPA of slot 0 of its plane page)
+   * - ``JR_BLK_DELTA``
+     - 85:64, 63:0
+     - block index ((sb x DIES + d) x PLANES + p), block-table entry
+   * - ``JR_CKPT_START``
+     - 34:32, 31:0
+     - cause (bit 0 flush, bit 1 high watermark, bit 2 superblock closes),
+       checkpoint number
+   * - ``JR_CKPT_ROOT``
+     - 87:68, 67:65, 64, 63:60, 59:0
+     - sequence number of the start record, part number, last part, count of
+       superblocks in this part (0 to 5), five 12-bit superblocks from bit 0
+   * - ``JR_MAP_LOST``
+     - 49:31, 30:0
+     - map page number, directory entry that was lost
+
+A root lists every superblock that was open when its checkpoint started or was
+opened since. It takes as many ``JR_CKPT_ROOT`` records as it needs, numbered
+from part 0, and the last of them has the last-part bit set. A root is complete
+only when all its parts are valid and consecutive.
+
+Head and tail
+~~~~~~~~~~~~~
+
+Sequence numbers compare as 20-bit serial numbers (a is newer than b when
+(a - b) mod 2^20 lies between 1 and 2^19 - 1). Because N is at most 2^19, every
+valid record of the journal compares without ambiguity.
+
+The writer keeps at most 16 beats (32 records) in flight and acknowledges
+records in sequence order after their write responses. A power cut can therefore
+leave a hole only among the 32 slots before the newest valid record. A rebuild
+reads every slot and finds the head as follows:
+
+1. The newest valid record is found by sequence number.
+2. Walking back from it over at most 32 slots, each slot must hold a valid
+   record whose sequence number is one less than that of the slot after it.
+   The head is the last record before the oldest break found in that walk, or
+   the newest record if there is none. Records past the head were never
+   acknowledged and are ignored.
+3. Walking back from the head, the latest complete root is found. Its start
+   sequence number names the start record from which the journal is replayed.
+
+The tail is the start record of the latest checkpoint whose root was
+acknowledged. The writer never overwrites a slot at or after the tail, so every
+record from the tail to the head is intact.
+
+Room
+~~~~
+
+The fill is the number of records from the tail to the newest record accepted,
+and the room is N minus the fill. A record is accepted while the room is above
+zero. ``JR_TRIM`` and ``JR_UNC`` records are accepted only while the room is
+above 64 records, so the last 64 slots are kept for superblock, remap, delta and
+checkpoint records and a full journal never stops GC or a stream. When the fill
+reaches ``JOURNAL_HIGH`` a checkpoint starts, and its root moves the tail.
+``JOURNAL_HIGH`` must leave room for the delta records of one checkpoint.
 
 Registers
 =========
@@ -657,7 +780,8 @@ with ``pslverr`` high. A write to a read-only register is ignored.
      - W1C
      - 0
      - bit 0 pool empty, bit 1 uncorrectable read, bit 2 map page
-       uncorrectable, bit 3 program fail, bit 4 erase fail
+       uncorrectable, bit 3 program fail, bit 4 erase fail, bit 6 journal full
+       past its reserve
    * - 0x010
      - ``IRQ_ENABLE``
      - RW
@@ -769,11 +893,31 @@ with ``pslverr`` high. A write to a read-only register is ignored.
      - 0
      - bits 7:0 blocks listed since reset (0 to 32), bit 8 a listing was
        refused (held until reset)
+   * - 0x090
+     - ``JOURNAL_SIZE``
+     - RW
+     - 0x1_0000
+     - journal size in bytes (see `Journal`_), written only before a format
+   * - 0x094
+     - ``JOURNAL_HIGH``
+     - RW
+     - 3,072
+     - fill in records that starts a checkpoint
+   * - 0x098
+     - ``CKPT_CLOSES``
+     - RW
+     - 16
+     - superblock closes that start a checkpoint, 0 for none
    * - 0x100 to 0x144
      - ``STAT_*``
      - RO, write clears
      - 0
      - 32-bit wrapping counters (below)
+   * - 0x160 to 0x168
+     - ``CHECKPOINTS``, ``JOURNAL_RECORDS``, ``JOURNAL_FILL``
+     - RO, write clears the counters
+     - 0
+     - journal counters and fill (below)
 
 .. list-table::
    :header-rows: 1
@@ -836,11 +980,23 @@ with ``pslverr`` high. A write to a read-only register is ignored.
    * - 0x144
      - ``MAP_RESERVE_OPENS``
      - times the map stream opened its reserve
+   * - 0x160
+     - ``CHECKPOINTS``
+     - checkpoints whose root was acknowledged
+   * - 0x164
+     - ``JOURNAL_RECORDS``
+     - journal records acknowledged
+   * - 0x168
+     - ``JOURNAL_FILL``
+     - records from the tail to the newest record accepted (a level, not a
+       counter, and a write is ignored)
 
 A write of any value to a counter clears it. ``irq`` is high while any bit of
 ``IRQ_STATUS`` AND ``IRQ_ENABLE`` is set. An event sets its ``IRQ_STATUS`` bit,
 and software clears the bit by writing 1 to it. Pool empty is raised once each
-time a host stream is refused a superblock.
+time a host stream is refused a superblock. Journal full is raised in each
+cycle in which a record of a superblock, remap, delta or checkpoint kind waits
+because the room, reserve included, is zero.
 
 Reset and initialization
 ========================
