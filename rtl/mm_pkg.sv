@@ -559,6 +559,70 @@ package mm_pkg;
     logic [MM_JOURNAL_PAYLOAD_W-1:0] payload;  // a kind's struct or field, zero-extended
   } journal_event_t;
 
+  // JOURNAL RECORDS
+  localparam int unsigned MM_JOURNAL_SEQ_W = 20;
+  localparam int unsigned MM_JOURNAL_CHECK_W = 8;
+  localparam int unsigned MM_JOURNAL_RECORD_W = 128;
+  localparam int unsigned MM_JOURNAL_SIZE_W = 24;  // bytes, up to 8 MiB
+  localparam int unsigned MM_JOURNAL_RESERVE = 64;  // records kept from trims and marks
+  localparam int unsigned MM_JOURNAL_ROOT_SBS = 5;  // superblocks in one root part
+
+  typedef logic [MM_JOURNAL_SEQ_W-1:0] journal_seq_t;
+
+  typedef struct packed {
+    journal_kind_e kind;
+    journal_seq_t seq;
+    logic [MM_JOURNAL_PAYLOAD_W-1:0] payload;
+    logic [MM_JOURNAL_CHECK_W-1:0] check;
+  } journal_record_t;
+
+  typedef struct packed {
+    lpn_t lpn;
+    version_t version;
+  } journal_trim_t;
+
+  typedef struct packed {
+    logic map;
+    logic [MM_LPN_W-1:0] id;  // LPN, or map page number
+    version_t version;
+  } journal_unc_t;
+
+  typedef struct packed {
+    logic fail;  // erase: some block failed
+    stream_e stream;  // open and close
+    sb_t sb;
+  } journal_sb_t;
+
+  typedef struct packed {
+    mpn_t mpn;
+    ppa_t ppa;
+  } journal_dir_t;
+
+  typedef struct packed {
+    logic [MM_SB_W+MM_DIE_W+MM_PLANE_W-1:0] block;
+    logic [63:0] entry;
+  } journal_blk_t;
+
+  typedef struct packed {
+    logic [2:0] cause;  // bit 0 flush, bit 1 high watermark, bit 2 superblock closes
+    logic [31:0] number;
+  } journal_start_t;
+
+  typedef struct packed {
+    journal_seq_t start;
+    logic [2:0] part;
+    logic last;
+    logic [3:0] count;
+    sb_t [MM_JOURNAL_ROOT_SBS-1:0] sbs;  // entry 0 in the low bits
+  } journal_root_t;
+
+  // JOURNAL STATISTICS EVENTS (pulses)
+  typedef struct packed {
+    logic checkpoint;  // root acknowledged
+    logic record;  // record acknowledged
+    logic full;  // a superblock or checkpoint record waits on a full journal
+  } ckpt_stat_t;
+
   // CONFIGURATION FROM THE REGISTERS
   typedef struct packed {
     logic enable;
@@ -579,6 +643,9 @@ package mm_pkg;
     logic [15:0] wear_threshold;
     logic [4:0] cache_ways;  // ways a miss may take in each set, 1 to 16
     logic [4:0] cache_set_bits;  // set-index bits in use, larger values mean all
+    logic [MM_JOURNAL_SIZE_W-1:0] journal_size;  // bytes
+    journal_seq_t journal_high;  // records
+    logic [15:0] ckpt_closes;
   } cfg_t;
 
   // STATISTICS EVENTS (pulses, at most one of each kind per cycle)

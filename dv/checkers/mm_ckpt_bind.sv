@@ -1,0 +1,27 @@
+// Attaches the journal checks to every mm_ckpt instance.
+bind mm_ckpt mm_ckpt_chk u_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ckpt_dram_aw_valid(ckpt_dram_aw_valid),
+    .ckpt_dram_aw_ready(ckpt_dram_aw_ready),
+    .ckpt_dram_aw      (ckpt_dram_aw),
+    .ckpt_dram_w_valid (ckpt_dram_w_valid),
+    .ckpt_dram_w_ready (ckpt_dram_w_ready),
+    .ckpt_dram_w       (ckpt_dram_w),
+    .dram_ckpt_b_valid (dram_ckpt_b_valid),
+    .done_valid        (done_valid),
+    .event_valid       (event_valid),
+    .event_ready       (event_ready),
+    .event_ack         (event_ack),
+    .accept            (accept),
+    .accepted_kind     (accepted.kind),
+    .room_any          (room_any),
+    .room_open         (room_open),
+    .fill_q            (fill_q),
+    .records_q         (records_q),
+    .running           (running),
+    .open_overflow     (open_overflow),
+    .ack_pop           (ack_pop),
+    .answered_q        (7'(answered_q)),
+    .ack_count         (7'(ack_count))
+);

@@ -1,0 +1,109 @@
+// Protocol, room and acknowledge checks for mm_ckpt.
+module mm_ckpt_chk
+  import mm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic    ckpt_dram_aw_valid,
+    input logic    ckpt_dram_aw_ready,
+    input dram_a_t ckpt_dram_aw,
+    input logic    ckpt_dram_w_valid,
+    input logic    ckpt_dram_w_ready,
+    input dram_w_t ckpt_dram_w,
+    input logic    dram_ckpt_b_valid,
+    input logic    done_valid,
+
+    input logic [7:0] event_valid,
+    input logic [7:0] event_ready,
+    input logic [7:0] event_ack,
+    input logic accept,
+    input journal_kind_e accepted_kind,
+    input logic room_any,
+    input logic room_open,
+    input journal_seq_t fill_q,
+    input journal_seq_t records_q,
+    input logic running,
+    input logic open_overflow,
+    input logic ack_pop,
+    input logic [6:0] answered_q,
+    input logic [6:0] ack_count
+);
+
+  // The bench reads this count, so a failed property also fails the test
+  int unsigned failures = 0;
+
+  function automatic void report(string message);
+    $error("mm_ckpt: %s", message);
+    failures++;
+  endfunction
+
+  // HANDSHAKES HELD
+  aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ckpt_dram_aw_valid && !ckpt_dram_aw_ready |=> ckpt_dram_aw_valid && $stable(
+      ckpt_dram_aw
+  ))
+  else report("journal write address changed before it was accepted");
+
+  w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ckpt_dram_w_valid && !ckpt_dram_w_ready |=> ckpt_dram_w_valid && $stable(
+      ckpt_dram_w
+  ))
+  else report("journal write data changed before it was accepted");
+
+  single_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ckpt_dram_aw_valid |-> ckpt_dram_aw.len == '0 && ckpt_dram_aw.addr[4:0] == '0)
+  else report("journal write is not one aligned beat");
+
+  response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) dram_ckpt_b_valid |-> done_valid)
+  else report("write response with no journal beat in flight");
+
+  // ARBITER
+  ready_only_when_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (event_ready & ~event_valid) == '0)
+  else report("ready given to a source without a record");
+
+  one_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(event_ready))
+  else report("more than one record accepted in a cycle");
+
+  accept_while_running :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> running)
+  else report("record accepted during the format clear");
+
+  // ROOM
+  fill_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) running |-> fill_q <= records_q)
+  else report("fill above the journal size");
+
+  room_for_any :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> room_any)
+  else report("record accepted into a full journal");
+
+  reserve_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && (accepted_kind == JR_TRIM || accepted_kind == JR_UNC) |-> room_open)
+  else report("trim or mark accepted into the reserve");
+
+  open_set_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) !open_overflow)
+  else report("more superblocks open than the open set holds");
+
+  // ACKNOWLEDGES
+  one_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(event_ack))
+  else report("more than one acknowledge in a cycle");
+
+  ack_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_pop |-> answered_q != '0)
+  else report("acknowledge before a write response");
+
+  answered_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) answered_q <= ack_count)
+  else report("more records answered than accepted");
+
+endmodule

@@ -1,0 +1,906 @@
+// Journal writer bench: producers, a DRAM model and an independent model of the record format.
+module tb_ckpt;
+  import mm_pkg::*;
+
+  localparam int unsigned PRODUCERS = 7;
+  localparam int unsigned P_CMD = 0;
+  localparam int unsigned P_MSHR = 1;
+  localparam int unsigned P_GC = 2;
+  localparam int unsigned P_ALLOC = 3;
+  localparam int unsigned P_BLK = 4;
+  localparam int unsigned P_GTD = 5;
+  localparam int unsigned P_FAIL = 6;
+  localparam longint unsigned JOURNAL_BASE = 64'h00_B800_0000;
+  localparam int unsigned SEQ_RANGE = 1 << MM_JOURNAL_SEQ_W;
+  localparam int unsigned IN_FLIGHT_RECORDS = 32;
+
+  typedef struct {
+    journal_event_t event_data;
+    longint unsigned presented;
+    longint unsigned accepted;
+    bit committed;
+  } sent_t;
+
+  logic clk;
+  logic rst_n;
+  cfg_t cfg;
+  logic csr_ckpt_format;
+
+  logic [PRODUCERS-1:0] event_valid;
+  logic [PRODUCERS-1:0] event_ready;
+  logic [PRODUCERS-1:0] event_ack;
+  journal_event_t event_data[PRODUCERS];
+
+  logic cmd_ckpt_flush_valid;
+  logic cmd_ckpt_flush_ready;
+  logic ckpt_cmd_flush_done;
+  logic ckpt_mshr_writeback;
+  logic mshr_ckpt_writeback_done;
+  logic ckpt_gtd_delta;
+  logic gtd_ckpt_delta_done;
+  logic ckpt_blk_delta;
+  logic blk_ckpt_delta_done;
+
+  logic ckpt_dram_aw_valid;
+  logic ckpt_dram_aw_ready;
+  dram_a_t ckpt_dram_aw;
+  logic ckpt_dram_w_valid;
+  logic ckpt_dram_w_ready;
+  dram_w_t ckpt_dram_w;
+  logic dram_ckpt_b_valid;
+  dram_b_t dram_ckpt_b;
+
+  ckpt_stat_t ckpt_csr_stat;
+  journal_seq_t ckpt_csr_fill;
+  logic ckpt_csr_busy;
+
+  // SETTINGS
+  string test;
+  int unsigned seed;
+  int unsigned cycles;
+  int unsigned journal_bytes;
+  int unsigned records;
+  int unsigned ready_percent;
+  int unsigned b_latency;
+  int unsigned events[PRODUCERS];
+  int unsigned rate[PRODUCERS];  // chance in 1,000 per cycle of a new event
+  int unsigned flushes;
+  int unsigned flush_rate;
+  int unsigned deltas;
+  int unsigned sb_wait_limit;
+  int unsigned min_wraps;
+  int unsigned min_checkpoints;
+  bit format_first;
+  bit all_kinds;
+
+  // STATE
+  int unsigned errors = 0;
+  longint unsigned now = 0;
+  int unsigned tag = 0;
+  journal_event_t to_send[PRODUCERS][$];
+  sent_t sent[PRODUCERS][$];
+  int unsigned acked[PRODUCERS];
+  int unsigned generated[PRODUCERS];
+  int unsigned open_by_alloc[$];
+  int unsigned next_sb = 0;
+
+  logic [MM_DRAM_DATA_W-1:0] memory[longint unsigned];
+  dram_a_t aw_queue[$];
+  dram_w_t w_queue[$];
+  dram_w_t b_beat_queue[$];
+  longint unsigned b_addr_queue[$];
+  longint unsigned b_time_queue[$];
+
+  // Format model
+  bit clearing = 0;
+  int unsigned cleared_beats = 0;
+  longint unsigned expect_seq = 0;  // not wrapped
+  int unsigned expect_slot = 0;
+  longint unsigned model_tail = 0;
+  int unsigned kinds_seen[16];
+
+  // Checkpoint model
+  bit ckpt_open = 0;
+  longint unsigned ckpt_start_seq;
+  longint unsigned ckpt_start_time;
+  int unsigned ckpt_cause;
+  int unsigned ckpt_expect_sbs[int unsigned];
+  int unsigned ckpt_root_sbs[int unsigned];
+  int unsigned ckpt_next_part;
+  bit root_listing;
+  int unsigned open_set[int unsigned];
+  int unsigned roots = 0;
+  int unsigned closes_cause = 0;
+  int unsigned high_cause = 0;
+  longint unsigned root_start_times[$];
+  longint unsigned root_times[$];
+  longint unsigned flush_times[$];
+  int unsigned flush_done_count = 0;
+  int unsigned writebacks = 0;
+  int unsigned writeback_dones = 0;
+  int unsigned delta_goal[PRODUCERS];
+  bit gtd_delta_pending = 0;
+  bit blk_delta_pending = 0;
+  longint unsigned writeback_due = 0;
+  bit writeback_waiting = 0;
+  int unsigned stat_records = 0;
+  int unsigned stat_checkpoints = 0;
+  int unsigned full_cycles = 0;
+  int unsigned reserve_waits = 0;
+  int unsigned min_reserve_waits;
+
+  // DUT
+  mm_ckpt u_dut (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .cfg                     (cfg),
+      .csr_ckpt_format         (csr_ckpt_format),
+      .cmd_ckpt_event_valid    (event_valid[P_CMD]),
+      .cmd_ckpt_event_ready    (event_ready[P_CMD]),
+      .cmd_ckpt_event          (event_data[P_CMD]),
+      .ckpt_cmd_event_ack      (event_ack[P_CMD]),
+      .mshr_ckpt_event_valid   (event_valid[P_MSHR]),
+      .mshr_ckpt_event_ready   (event_ready[P_MSHR]),
+      .mshr_ckpt_event         (event_data[P_MSHR]),
+      .ckpt_mshr_event_ack     (event_ack[P_MSHR]),
+      .gc_ckpt_event_valid     (event_valid[P_GC]),
+      .gc_ckpt_event_ready     (event_ready[P_GC]),
+      .gc_ckpt_event           (event_data[P_GC]),
+      .ckpt_gc_event_ack       (event_ack[P_GC]),
+      .alloc_ckpt_event_valid  (event_valid[P_ALLOC]),
+      .alloc_ckpt_event_ready  (event_ready[P_ALLOC]),
+      .alloc_ckpt_event        (event_data[P_ALLOC]),
+      .ckpt_alloc_event_ack    (event_ack[P_ALLOC]),
+      .blk_ckpt_event_valid    (event_valid[P_BLK]),
+      .blk_ckpt_event_ready    (event_ready[P_BLK]),
+      .blk_ckpt_event          (event_data[P_BLK]),
+      .ckpt_blk_event_ack      (event_ack[P_BLK]),
+      .gtd_ckpt_event_valid    (event_valid[P_GTD]),
+      .gtd_ckpt_event_ready    (event_ready[P_GTD]),
+      .gtd_ckpt_event          (event_data[P_GTD]),
+      .ckpt_gtd_event_ack      (event_ack[P_GTD]),
+      .fail_ckpt_event_valid   (event_valid[P_FAIL]),
+      .fail_ckpt_event_ready   (event_ready[P_FAIL]),
+      .fail_ckpt_event         (event_data[P_FAIL]),
+      .ckpt_fail_event_ack     (event_ack[P_FAIL]),
+      .cmd_ckpt_flush_valid    (cmd_ckpt_flush_valid),
+      .cmd_ckpt_flush_ready    (cmd_ckpt_flush_ready),
+      .ckpt_cmd_flush_done     (ckpt_cmd_flush_done),
+      .ckpt_mshr_writeback     (ckpt_mshr_writeback),
+      .mshr_ckpt_writeback_done(mshr_ckpt_writeback_done),
+      .ckpt_gtd_delta          (ckpt_gtd_delta),
+      .gtd_ckpt_delta_done     (gtd_ckpt_delta_done),
+      .ckpt_blk_delta          (ckpt_blk_delta),
+      .blk_ckpt_delta_done     (blk_ckpt_delta_done),
+      .ckpt_dram_aw_valid      (ckpt_dram_aw_valid),
+      .ckpt_dram_aw_ready      (ckpt_dram_aw_ready),
+      .ckpt_dram_aw            (ckpt_dram_aw),
+      .ckpt_dram_w_valid       (ckpt_dram_w_valid),
+      .ckpt_dram_w_ready       (ckpt_dram_w_ready),
+      .ckpt_dram_w             (ckpt_dram_w),
+      .dram_ckpt_b_valid       (dram_ckpt_b_valid),
+      .dram_ckpt_b             (dram_ckpt_b),
+      .ckpt_csr_stat           (ckpt_csr_stat),
+      .ckpt_csr_fill           (ckpt_csr_fill),
+      .ckpt_csr_busy           (ckpt_csr_busy)
+  );
+
+  // CLOCK
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  function automatic void fail(string message);
+    $error("%s", message);
+    errors++;
+  endfunction
+
+  // CRC-8 WITH A BYTE TABLE
+  // The design computes the check bit by bit, and the bench takes it byte by byte from a table.
+  byte unsigned crc_table[256];
+
+  function automatic void build_crc_table();
+    for (int value = 0; value < 256; value++) begin
+      byte unsigned crc = byte'(value);
+      for (int step = 0; step < 8; step++) begin
+        crc = crc[7] ? byte'((crc << 1) ^ 8'h07) : byte'(crc << 1);
+      end
+      crc_table[value] = crc;
+    end
+  endfunction
+
+  function automatic byte unsigned record_crc(logic [127:0] record);
+    byte unsigned crc = 8'hFF;
+    for (int index = 15; index >= 1; index--) begin
+      crc = crc_table[crc^record[index*8+:8]];
+    end
+    return crc;
+  endfunction
+
+  function automatic bit record_valid(logic [127:0] record);
+    int unsigned kind = record[127:124];
+    return kind >= 1 && kind <= 12 && record_crc(record) == record[7:0];
+  endfunction
+
+  function automatic int unsigned serial_newer(int unsigned a, int unsigned b);
+    int unsigned difference = (a - b) % SEQ_RANGE;
+    return difference != 0 && difference < SEQ_RANGE / 2;
+  endfunction
+
+  // EVENT GENERATION
+  function automatic journal_event_t make_event(int unsigned producer, int unsigned choice);
+    journal_event_t value;
+    journal_trim_t trim;
+    journal_unc_t unc;
+    journal_sb_t sb_record;
+    journal_remap_t remap;
+    journal_dir_t dir;
+    journal_blk_t blk;
+    value = '0;
+    tag++;
+    case (producer)
+      P_CMD: begin
+        trim  = '{lpn: lpn_t'(tag), version: version_t'({$urandom, $urandom})};
+        value = '{kind: JR_TRIM, payload: MM_JOURNAL_PAYLOAD_W'(trim)};
+      end
+      P_MSHR: begin
+        unc   = '{map: 1'b1, id: 31'(tag), version: version_t'($urandom)};
+        value = '{kind: JR_UNC, payload: MM_JOURNAL_PAYLOAD_W'(unc)};
+      end
+      P_GC: begin
+        if (choice % 3 == 0) begin
+          unc   = '{map: 1'b0, id: 31'(tag), version: version_t'($urandom)};
+          value = '{kind: JR_UNC, payload: MM_JOURNAL_PAYLOAD_W'(unc)};
+        end else if (choice % 3 == 1) begin
+          sb_record = '{fail: 1'($urandom), stream: STREAM_GC, sb: sb_t'(1000 + tag % 1000)};
+          value = '{kind: JR_SB_ERASE, payload: MM_JOURNAL_PAYLOAD_W'(sb_record)};
+        end else begin
+          dir   = '{mpn: mpn_t'(tag), ppa: ppa_t'($urandom)};
+          value = '{kind: JR_MAP_LOST, payload: MM_JOURNAL_PAYLOAD_W'(dir)};
+        end
+      end
+      P_ALLOC: begin
+        if (open_by_alloc.size() > 0 && (choice % 2 == 1 || open_by_alloc.size() >= 6)) begin
+          int unsigned pick = $urandom_range(0, open_by_alloc.size() - 1);
+          sb_record = '{fail: 1'b0, stream: stream_e'(pick % 4), sb: sb_t'(open_by_alloc[pick])};
+          open_by_alloc.delete(pick);
+          value = '{kind: JR_SB_CLOSE, payload: MM_JOURNAL_PAYLOAD_W'(sb_record)};
+        end else begin
+          sb_record = '{fail: 1'b0, stream: stream_e'(choice % 4), sb: sb_t'(next_sb)};
+          open_by_alloc.push_back(next_sb);
+          next_sb = (next_sb + 1) % 900;
+          value   = '{kind: JR_SB_OPEN, payload: MM_JOURNAL_PAYLOAD_W'(sb_record)};
+        end
+      end
+      P_BLK: begin
+        if (choice == 1000) begin
+          blk   = '{block: 22'(tag), entry: {$urandom, $urandom}};
+          value = '{kind: JR_BLK_DELTA, payload: MM_JOURNAL_PAYLOAD_W'(blk)};
+        end else begin
+          sb_record = '{fail: 1'b0, stream: STREAM_HOT, sb: sb_t'(2000 + tag % 1000)};
+          value = '{kind: JR_SB_RETIRE, payload: MM_JOURNAL_PAYLOAD_W'(sb_record)};
+        end
+      end
+      P_GTD: begin
+        dir   = '{mpn: mpn_t'(tag), ppa: ppa_t'($urandom)};
+        value = '{kind: JR_DIR_DELTA, payload: MM_JOURNAL_PAYLOAD_W'(dir)};
+      end
+      default: begin
+        if (choice % 2 == 0) begin
+          remap = '{
+              sb: sb_t'(3000 + tag % 1000),
+              die: die_t'($urandom),
+              plane: 2'($urandom),
+              spare: pblock_t'($urandom),
+              switch_page: page_t'(tag)
+          };
+          value = '{kind: JR_REMAP, payload: MM_JOURNAL_PAYLOAD_W'(remap)};
+        end else begin
+          sb_record = '{fail: 1'b0, stream: STREAM_HOT, sb: sb_t'(3000 + tag % 1000)};
+          value = '{kind: JR_SB_RETIRE, payload: MM_JOURNAL_PAYLOAD_W'(sb_record)};
+        end
+      end
+    endcase
+    return value;
+  endfunction
+
+  // JOURNAL MODEL
+  function automatic bit same_set(int unsigned a[int unsigned], int unsigned b[int unsigned]);
+    if (a.size() != b.size()) return 0;
+    foreach (a[key]) if (!b.exists(key)) return 0;
+    return 1;
+  endfunction
+
+  function automatic void match_record(logic [127:0] record, longint unsigned seq);
+    journal_kind_e kind = journal_kind_e'(record[127:124]);
+    logic [MM_JOURNAL_PAYLOAD_W-1:0] payload = record[103:8];
+    bit found = 0;
+    for (int producer = 0; producer < PRODUCERS && !found; producer++) begin
+      foreach (sent[producer][index]) begin
+        if (!sent[producer][index].committed) begin
+          if (sent[producer][index].event_data.kind == kind &&
+              sent[producer][index].event_data.payload == payload) begin
+            sent[producer][index].committed = 1;
+            found = 1;
+          end
+          break;
+        end
+      end
+    end
+    if (!found) begin
+      fail($sformatf(
+           "record %0d of kind %0d matches no event at the head of its producer", seq, kind));
+    end
+  endfunction
+
+  function automatic void checkpoint_record(logic [127:0] record, longint unsigned seq);
+    journal_kind_e kind = journal_kind_e'(record[127:124]);
+    logic [MM_JOURNAL_PAYLOAD_W-1:0] payload = record[103:8];
+    journal_start_t start;
+    journal_root_t root;
+    if (kind == JR_CKPT_START) begin
+      start = journal_start_t'(payload[$bits(journal_start_t)-1:0]);
+      if (ckpt_open) fail("a checkpoint started before the previous one wrote its root");
+      if (payload[MM_JOURNAL_PAYLOAD_W-1:$bits(journal_start_t)] != '0) begin
+        fail("start record has bits set above its payload");
+      end
+      if (start.cause == '0) fail("start record without a cause");
+      if (start.cause[1]) high_cause++;
+      if (start.cause[2]) closes_cause++;
+      ckpt_open = 1;
+      root_listing = 1;
+      ckpt_start_seq = seq;
+      ckpt_start_time = now;
+      ckpt_expect_sbs = open_set;
+      ckpt_root_sbs.delete();
+      ckpt_next_part = 0;
+    end else begin
+      root = journal_root_t'(payload[$bits(journal_root_t)-1:0]);
+      if (!ckpt_open) fail("root record outside a checkpoint");
+      if (payload[MM_JOURNAL_PAYLOAD_W-1:$bits(journal_root_t)] != '0) begin
+        fail("root record has bits set above its payload");
+      end
+      if (int'(root.start) != int'(ckpt_start_seq % SEQ_RANGE)) begin
+        fail(
+            $sformatf(
+            "root names start %0d, the start record was %0d", root.start, ckpt_start_seq % SEQ_RANGE
+            ));
+      end
+      if (root.part != 3'(ckpt_next_part)) fail("root parts out of order");
+      if (root.count > MM_JOURNAL_ROOT_SBS) fail("root part lists too many superblocks");
+      if (!root.last && root.count != MM_JOURNAL_ROOT_SBS)
+        fail("a root part before the last is not full");
+      for (int entry = 0; entry < MM_JOURNAL_ROOT_SBS; entry++) begin
+        if (entry < int'(root.count)) ckpt_root_sbs[int'(root.sbs[entry])] = 1;
+        else if (root.sbs[entry] != '0) fail("unused root entry is not zero");
+      end
+      ckpt_next_part++;
+      if (root.last) begin
+        if (writeback_dones < writebacks || writebacks == 0) begin
+          fail("root written before the write-back pass finished");
+        end
+        for (int producer = 0; producer < PRODUCERS; producer++) begin
+          int unsigned committed = 0;
+          foreach (sent[producer][index]) committed += sent[producer][index].committed;
+          if (committed < delta_goal[producer]) fail("root written before its delta records");
+        end
+        if (!same_set(ckpt_root_sbs, ckpt_expect_sbs)) begin
+          fail($sformatf(
+               "root lists %0d superblocks, %0d were open at the start or opened since",
+               ckpt_root_sbs.size(),
+               ckpt_expect_sbs.size()
+               ));
+        end
+        ckpt_open = 0;
+        root_listing = 0;
+        model_tail = ckpt_start_seq;
+        roots++;
+        root_start_times.push_back(ckpt_start_time);
+        root_times.push_back(now);
+      end
+    end
+  endfunction
+
+  function automatic void commit_record(logic [127:0] record, int unsigned slot);
+    journal_kind_e kind = journal_kind_e'(record[127:124]);
+    journal_sb_t   sb_record = journal_sb_t'(record[8+:$bits(journal_sb_t)]);
+    if (record_crc(record) != record[7:0]) fail($sformatf("slot %0d: check mismatch", slot));
+    if (record[127:124] == 0 || record[127:124] > 12) fail($sformatf("slot %0d: bad kind", slot));
+    if (int'(record[123:104]) != int'(expect_seq % SEQ_RANGE)) begin
+      fail($sformatf(
+           "slot %0d: sequence %0d, expected %0d", slot, record[123:104], expect_seq % SEQ_RANGE));
+    end
+    if (slot != expect_slot) fail($sformatf("record in slot %0d, expected %0d", slot, expect_slot));
+    if (expect_seq - model_tail >= records) fail("record written over the live journal");
+    if ((kind == JR_TRIM || kind == JR_UNC) &&
+        expect_seq - model_tail >= records - MM_JOURNAL_RESERVE) begin
+      fail("trim or mark written into the reserve");
+    end
+    kinds_seen[int'(kind)]++;
+    if (kind == JR_CKPT_START || kind == JR_CKPT_ROOT) begin
+      checkpoint_record(record, expect_seq);
+    end else begin
+      match_record(record, expect_seq);
+    end
+    if (kind == JR_SB_OPEN) begin
+      open_set[int'(sb_record.sb)] = 1;
+      if (root_listing) ckpt_expect_sbs[int'(sb_record.sb)] = 1;
+    end
+    if (kind == JR_SB_CLOSE || kind == JR_SB_RETIRE) open_set.delete(int'(sb_record.sb));
+    expect_seq++;
+    expect_slot = (expect_slot + 1) % records;
+  endfunction
+
+  // Applies a beat when its write response is sent, and checks what it holds.
+  function automatic void commit_beat(longint unsigned address, dram_w_t beat);
+    longint unsigned offset = address - JOURNAL_BASE;
+    logic [MM_DRAM_DATA_W-1:0] old_data;
+    if (address < JOURNAL_BASE || offset >= journal_bytes || offset % 32 != 0) begin
+      fail($sformatf("write to 0x%0h outside the journal", address));
+      return;
+    end
+    old_data = memory.exists(address) ? memory[address] : '0;
+    for (int lane = 0; lane < MM_DRAM_STRB_W; lane++) begin
+      if (beat.strb[lane]) old_data[lane*8+:8] = beat.data[lane*8+:8];
+    end
+    memory[address] = old_data;
+    if (!beat.last) fail("beat without last");
+    if (clearing) begin
+      if (beat.strb != '1 || beat.data != '0) fail("a format clear beat is not all zero");
+      if (offset / 32 != cleared_beats) fail("format clear out of order");
+      cleared_beats++;
+      if (cleared_beats == records / 2) clearing = 0;
+      return;
+    end
+    for (int half = 0; half < 2; half++) begin
+      logic [15:0] lanes = beat.strb[half*16+:16];
+      if (lanes == '1) begin
+        commit_record(beat.data[half*128+:128], int'(offset / 16) + half);
+      end else if (lanes != '0) begin
+        fail("a record is written with part of its strobes");
+      end
+    end
+    if (beat.strb == '0) fail("beat without strobes");
+  endfunction
+
+  // HEAD AND TAIL AS A REBUILD FINDS THEM
+  task automatic check_rebuild_view();
+    int unsigned newest = 0;
+    int unsigned newest_seq = 0;
+    bit any = 0;
+    int unsigned head;
+    int unsigned slot;
+    int unsigned root_start = 0;
+    bit root_found = 0;
+    bit seen_last = 0;
+    int unsigned expect_part;
+    logic [127:0] slots[];
+    slots = new[records];
+    for (int index = 0; index < int'(records); index++) begin
+      longint unsigned address = JOURNAL_BASE + longint'(index / 2) * 32;
+      logic [MM_DRAM_DATA_W-1:0] beat = memory.exists(address) ? memory[address] : '0;
+      slots[index] = beat[(index%2)*128+:128];
+      if (record_valid(slots[index])) begin
+        if (!any || serial_newer(slots[index][123:104], newest_seq)) begin
+          newest = index;
+          newest_seq = slots[index][123:104];
+        end
+        any = 1;
+      end
+    end
+    if (!any) begin
+      if (expect_seq != 0) fail("rebuild view: no valid record in the journal");
+      return;
+    end
+    // A quiet journal has no hole among the records that were in flight
+    head = newest;
+    slot = newest;
+    for (
+        int step = 0; step < int'(IN_FLIGHT_RECORDS) && longint'(step) + 1 < expect_seq; step++
+    ) begin
+      int unsigned previous = (slot + records - 1) % records;
+      if (!record_valid(
+              slots[previous]
+          ) || int'(slots[previous][123:104]) !=
+              int'((slots[slot][123:104] + SEQ_RANGE - 1) % SEQ_RANGE)) begin
+        fail($sformatf("rebuild view: break before slot %0d in a quiet journal", slot));
+        break;
+      end
+      slot = previous;
+    end
+    if (newest_seq != (expect_seq - 1) % SEQ_RANGE) begin
+      fail($sformatf(
+           "rebuild view: head sequence %0d, the model wrote up to %0d",
+           newest_seq,
+           (expect_seq - 1) % SEQ_RANGE
+           ));
+    end
+    // Latest complete root, walking back from the head
+    slot = head;
+    expect_part = 0;
+    for (int step = 0; step < int'(records); step++) begin
+      logic [127:0] record = slots[slot];
+      journal_root_t root = journal_root_t'(record[8+:$bits(journal_root_t)]);
+      if (!record_valid(record)) break;
+      if (record[127:124] == JR_CKPT_ROOT) begin
+        if (root.last) begin
+          seen_last   = 1;
+          expect_part = root.part;
+        end else if (seen_last) begin
+          expect_part = expect_part - 1;
+        end
+        if (seen_last && root.part == 0) begin
+          root_found = 1;
+          root_start = root.start;
+          break;
+        end
+      end
+      if (step > 0 && int'(record[123:104]) !=
+          int'((slots[(slot + 1) % records][123:104] + SEQ_RANGE - 1) % SEQ_RANGE)) begin
+        break;
+      end
+      slot = (slot + records - 1) % records;
+    end
+    if (roots > 0 && !root_found) fail("rebuild view: no complete root before the head");
+    if (root_found && root_start != model_tail % SEQ_RANGE) begin
+      fail($sformatf(
+           "rebuild view: latest root starts at %0d, the model tail is %0d",
+           root_start,
+           model_tail % SEQ_RANGE
+           ));
+    end
+    $display("rebuild view: head sequence %0d in slot %0d, latest root start %0d", newest_seq,
+             head, root_start);
+  endtask
+
+  // ONE CYCLE OF THE BENCH
+  // Inputs change after the falling edge, and handshakes are sampled one step later, once the
+  // design has settled for the rising edge that follows.
+  bit [PRODUCERS-1:0] fire;
+  bit aw_fire;
+  bit w_fire;
+  bit flush_fire;
+  longint unsigned waiting_since[PRODUCERS];
+  bit stop_producers = 0;
+  int unsigned flush_sent = 0;
+
+  task automatic drive();
+    // Producers
+    for (int producer = 0; producer < PRODUCERS; producer++) begin
+      if (fire[producer]) begin
+        sent_t entry;
+        entry.event_data = event_data[producer];
+        entry.presented  = waiting_since[producer];
+        entry.accepted   = now;
+        entry.committed  = 0;
+        sent[producer].push_back(entry);
+        event_valid[producer] = 1'b0;
+        event_data[producer]  = '0;
+      end
+      if (!stop_producers && producer != P_GTD && generated[producer] < events[producer] &&
+          $urandom_range(
+              0, 999
+          ) < rate[producer]) begin
+        to_send[producer].push_back(make_event(producer, $urandom_range(0, 999)));
+        generated[producer]++;
+      end
+      if (!event_valid[producer] && to_send[producer].size() > 0) begin
+        event_valid[producer] = 1'b1;
+        event_data[producer] = to_send[producer].pop_front();
+        waiting_since[producer] = now;
+      end
+      if (event_valid[producer]) begin
+        journal_kind_e kind = event_data[producer].kind;
+        if (kind != JR_TRIM && kind != JR_UNC && now - waiting_since[producer] > sb_wait_limit) begin
+          fail($sformatf(
+               "producer %0d waited %0d cycles with a kind %0d record",
+               producer,
+               now - waiting_since[producer],
+               kind
+               ));
+          waiting_since[producer] = now;
+        end
+      end
+    end
+
+    // Deltas after each delta request
+    gtd_ckpt_delta_done = 1'b0;
+    if (gtd_delta_pending && sent[P_GTD].size() >= delta_goal[P_GTD]) begin
+      gtd_ckpt_delta_done = 1'b1;
+      gtd_delta_pending   = 0;
+    end
+    blk_ckpt_delta_done = 1'b0;
+    if (blk_delta_pending && sent[P_BLK].size() >= delta_goal[P_BLK]) begin
+      blk_ckpt_delta_done = 1'b1;
+      blk_delta_pending   = 0;
+    end
+
+    // Write-back pass
+    mshr_ckpt_writeback_done = 1'b0;
+    if (writeback_waiting && now >= writeback_due) begin
+      mshr_ckpt_writeback_done = 1'b1;
+      writeback_waiting = 0;
+      writeback_dones++;
+    end
+
+    // Flushes
+    if (flush_fire) begin
+      flush_times.push_back(now);
+      cmd_ckpt_flush_valid = 1'b0;
+    end
+    if (!stop_producers && !cmd_ckpt_flush_valid && flush_sent < flushes && $urandom_range(
+            0, 9999
+        ) < flush_rate) begin
+      cmd_ckpt_flush_valid = 1'b1;
+      flush_sent++;
+    end
+
+    // DRAM
+    ckpt_dram_aw_ready = $urandom_range(0, 99) < ready_percent;
+    ckpt_dram_w_ready = $urandom_range(0, 99) < ready_percent;
+    dram_ckpt_b_valid = 1'b0;
+    dram_ckpt_b = '0;
+    if (b_time_queue.size() > 0 && b_time_queue[0] <= now) begin
+      void'(b_time_queue.pop_front());
+      dram_ckpt_b_valid = 1'b1;
+      commit_beat(b_addr_queue.pop_front(), b_beat_queue.pop_front());
+    end
+  endtask
+
+  task automatic sample ();
+    for (int producer = 0; producer < PRODUCERS; producer++) begin
+      fire[producer] = event_valid[producer] && event_ready[producer];
+      if (event_ack[producer]) begin
+        int unsigned index = acked[producer];
+        acked[producer]++;
+        if (index >= sent[producer].size() && !fire[producer]) begin
+          fail($sformatf("producer %0d acknowledged a record it never sent", producer));
+        end else if (index < sent[producer].size() && !sent[producer][index].committed) begin
+          fail($sformatf(
+               "producer %0d record %0d acknowledged before its write response", producer, index));
+        end else if (index >= sent[producer].size()) begin
+          fail($sformatf("producer %0d acknowledged in the cycle it was accepted", producer));
+        end
+      end
+    end
+    aw_fire = ckpt_dram_aw_valid && ckpt_dram_aw_ready;
+    w_fire  = ckpt_dram_w_valid && ckpt_dram_w_ready;
+    if (aw_fire) begin
+      if (ckpt_dram_aw.len != 0) fail("journal burst longer than one beat");
+      aw_queue.push_back(ckpt_dram_aw);
+    end
+    if (w_fire) w_queue.push_back(ckpt_dram_w);
+    while (aw_queue.size() > 0 && w_queue.size() > 0) begin
+      dram_a_t address = aw_queue.pop_front();
+      b_addr_queue.push_back(longint'(address.addr));
+      b_beat_queue.push_back(w_queue.pop_front());
+      b_time_queue.push_back(now + longint'(b_latency) + $urandom_range(0, b_latency / 2 + 1));
+    end
+    flush_fire = cmd_ckpt_flush_valid && cmd_ckpt_flush_ready;
+    if (ckpt_cmd_flush_done) begin
+      bit covered = 0;
+      if (flush_done_count >= flush_times.size()) begin
+        fail("flush completed that was never requested");
+      end else begin
+        foreach (root_start_times[index]) begin
+          if (root_start_times[index] > flush_times[flush_done_count]) covered = 1;
+        end
+        if (!covered) fail("flush completed before a checkpoint that started after it");
+      end
+      flush_done_count++;
+    end
+    if (ckpt_mshr_writeback) begin
+      if (writeback_waiting) fail("second write-back request before the first finished");
+      writebacks++;
+      writeback_waiting = 1;
+      writeback_due = now + $urandom_range(1, 200);
+    end
+    if (ckpt_gtd_delta) begin
+      gtd_delta_pending = 1;
+      for (int delta = 0; delta < int'(deltas); delta++) begin
+        to_send[P_GTD].push_back(make_event(P_GTD, 0));
+      end
+      delta_goal[P_GTD] = sent[P_GTD].size() + to_send[P_GTD].size() + int'(event_valid[P_GTD]);
+    end
+    if (ckpt_blk_delta) begin
+      blk_delta_pending = 1;
+      for (int delta = 0; delta < int'(deltas); delta++) begin
+        to_send[P_BLK].push_back(make_event(P_BLK, 1000));
+      end
+      delta_goal[P_BLK] = sent[P_BLK].size() + to_send[P_BLK].size() + int'(event_valid[P_BLK]);
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      stat_records += ckpt_csr_stat.record;
+      stat_checkpoints += ckpt_csr_stat.checkpoint;
+      full_cycles += ckpt_csr_stat.full;
+      // Coverage only: a trim held at the reserve while a superblock record goes in
+      if (event_valid[P_CMD] && !event_ready[P_CMD] && !u_dut.room_open &&
+          (event_ready[P_ALLOC] || event_ready[P_GC])) begin
+        reserve_waits++;
+      end
+    end
+  end
+
+  function automatic bit quiet();
+    for (int producer = 0; producer < PRODUCERS; producer++) begin
+      if (event_valid[producer] || to_send[producer].size() > 0) return 0;
+      if (acked[producer] != sent[producer].size()) return 0;
+    end
+    return !cmd_ckpt_flush_valid && flush_done_count == flush_times.size() && !ckpt_csr_busy &&
+        b_time_queue.size() == 0 && !clearing;
+  endfunction
+
+  // SETTINGS
+  initial begin
+    if (!$value$plusargs("test=%s", test)) test = "unnamed";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 200000;
+    if (!$value$plusargs("size=%d", journal_bytes)) journal_bytes = 65536;
+    if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 100;
+    if (!$value$plusargs("b_latency=%d", b_latency)) b_latency = 20;
+    if (!$value$plusargs("flushes=%d", flushes)) flushes = 0;
+    if (!$value$plusargs("flush_rate=%d", flush_rate)) flush_rate = 10;
+    if (!$value$plusargs("deltas=%d", deltas)) deltas = 2;
+    if (!$value$plusargs("sb_wait=%d", sb_wait_limit)) sb_wait_limit = 100000;
+    if (!$value$plusargs("min_wraps=%d", min_wraps)) min_wraps = 0;
+    if (!$value$plusargs("min_checkpoints=%d", min_checkpoints)) min_checkpoints = 0;
+    if (!$value$plusargs("min_reserve_waits=%d", min_reserve_waits)) min_reserve_waits = 0;
+    format_first = $test$plusargs("format");
+    all_kinds = $test$plusargs("all_kinds");
+    begin
+      string names[PRODUCERS] = '{"cmd", "mshr", "gc", "alloc", "blk", "gtd", "fail"};
+      for (int producer = 0; producer < PRODUCERS; producer++) begin
+        if (!$value$plusargs({names[producer], "=%d"}, events[producer])) events[producer] = 0;
+        if (!$value$plusargs({names[producer], "_rate=%d"}, rate[producer])) rate[producer] = 50;
+      end
+    end
+    records = journal_bytes / 16;
+    void'($urandom(seed));
+    build_crc_table();
+    $display("test %s, journal of %0d records", test, records);
+  end
+
+  // RUN
+  initial begin
+    int unsigned high;
+    int unsigned closes;
+    rst_n = 1'b0;
+    cfg = '0;
+    csr_ckpt_format = 1'b0;
+    event_valid = '0;
+    for (int producer = 0; producer < PRODUCERS; producer++) event_data[producer] = '0;
+    cmd_ckpt_flush_valid = 1'b0;
+    mshr_ckpt_writeback_done = 1'b0;
+    gtd_ckpt_delta_done = 1'b0;
+    blk_ckpt_delta_done = 1'b0;
+    ckpt_dram_aw_ready = 1'b0;
+    ckpt_dram_w_ready = 1'b0;
+    dram_ckpt_b_valid = 1'b0;
+    dram_ckpt_b = '0;
+    fire = '0;
+    aw_fire = 0;
+    w_fire = 0;
+    flush_fire = 0;
+    #1;
+    if (!$value$plusargs("high=%d", high)) high = records * 3 / 4;
+    if (!$value$plusargs("closes=%d", closes)) closes = 0;
+    cfg.journal_base = MM_DRAM_ADDR_W'(JOURNAL_BASE);
+    cfg.journal_size = MM_JOURNAL_SIZE_W'(journal_bytes);
+    cfg.journal_high = journal_seq_t'(high);
+    cfg.ckpt_closes  = 16'(closes);
+    if (format_first) begin
+      // Old contents that a format must clear
+      for (int beat = 0; beat < int'(records / 2); beat++) begin
+        memory[JOURNAL_BASE+longint'(beat)*32] = {8{$urandom}};
+      end
+    end
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    if (format_first) begin
+      @(negedge clk);
+      csr_ckpt_format = 1'b1;
+      clearing = 1;
+      @(negedge clk);
+      csr_ckpt_format = 1'b0;
+    end
+    fork
+      begin
+        forever begin
+          @(negedge clk);
+          now++;
+          drive();
+          #1;
+          sample ();
+          if (!stop_producers) begin
+            bit done;
+            done = 1;
+            for (int producer = 0; producer < PRODUCERS; producer++) begin
+              if (generated[producer] < events[producer]) done = 0;
+            end
+            if (flush_sent < flushes) done = 0;
+            if (done) stop_producers = 1;
+          end
+          if (stop_producers && quiet()) break;
+        end
+      end
+      begin
+        repeat (cycles) @(posedge clk);
+        fail($sformatf("watchdog: test still running after %0d cycles", cycles));
+        $display("stopped %0d, flush %0d of %0d done, busy %0d, responses due %0d", stop_producers,
+                 flush_done_count, flush_times.size(), ckpt_csr_busy, b_time_queue.size());
+      end
+    join_any
+    disable fork;
+    repeat (5) @(posedge clk);
+    finish_test();
+  end
+
+  task automatic finish_test();
+    int unsigned total_acked = 0;
+    int unsigned wraps = int'(expect_seq / records);
+    for (int producer = 0; producer < PRODUCERS; producer++) begin
+      total_acked += acked[producer];
+      if (acked[producer] != sent[producer].size()) begin
+        fail($sformatf(
+             "producer %0d: %0d of %0d records acknowledged",
+             producer,
+             acked[producer],
+             sent[producer].size()
+             ));
+      end
+      foreach (sent[producer][index]) begin
+        if (!sent[producer][index].committed) begin
+          fail($sformatf("producer %0d record %0d never reached the journal", producer, index));
+          break;
+        end
+      end
+    end
+    if (format_first && clearing) fail("the format clear did not finish");
+    if (stat_records != expect_seq) begin
+      fail($sformatf("record counter %0d, journal holds %0d", stat_records, expect_seq));
+    end
+    if (stat_checkpoints != roots) begin
+      fail($sformatf("checkpoint counter %0d, roots written %0d", stat_checkpoints, roots));
+    end
+    if (int'(ckpt_csr_fill) != int'(expect_seq - model_tail)) begin
+      fail($sformatf("fill %0d, model %0d", ckpt_csr_fill, expect_seq - model_tail));
+    end
+    if (flush_done_count != flushes) begin
+      fail($sformatf("%0d of %0d flushes completed", flush_done_count, flushes));
+    end
+    if (wraps < min_wraps)
+      fail($sformatf("journal wrapped %0d times, %0d wanted", wraps, min_wraps));
+    if (roots < min_checkpoints) begin
+      fail($sformatf("%0d checkpoints, %0d wanted", roots, min_checkpoints));
+    end
+    if (reserve_waits < min_reserve_waits) begin
+      fail($sformatf(
+           "%0d superblock records passed a held trim, %0d wanted", reserve_waits, min_reserve_waits
+           ));
+    end
+    if (all_kinds) begin
+      for (int kind = 1; kind <= 12; kind++) begin
+        if (kinds_seen[kind] == 0) fail($sformatf("no record of kind %0d", kind));
+      end
+    end
+    check_rebuild_view();
+    $display("records %0d (%0d acknowledged to producers), wraps %0d, checkpoints %0d", expect_seq,
+             total_acked, wraps, roots);
+    $display("causes: high watermark %0d, closes %0d, flushes %0d, cycles with a full journal %0d",
+             high_cause, closes_cause, flush_done_count, full_cycles);
+    $display("superblock records that passed a trim held at the reserve: %0d", reserve_waits);
+    if (errors == 0 && u_dut.u_chk.failures == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d errors", errors + u_dut.u_chk.failures);
+    end
+  endtask
+
+endmodule

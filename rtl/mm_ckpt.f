@@ -1,0 +1,3 @@
+rtl/mm_ckpt_beat.sv
+rtl/mm_ckpt_seq.sv
+rtl/mm_ckpt.sv

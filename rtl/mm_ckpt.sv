@@ -1,0 +1,451 @@
+// Journal writer and checkpoint control of the translation layer.
+module mm_ckpt
+  import mm_pkg::*;
+#(
+    parameter int unsigned INFLIGHT = 16,  // journal beats written and not yet answered
+    parameter int unsigned ACKS = 64  // records accepted and not yet acknowledged
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input cfg_t cfg,
+    input logic csr_ckpt_format,
+
+    input  logic           cmd_ckpt_event_valid,
+    output logic           cmd_ckpt_event_ready,
+    input  journal_event_t cmd_ckpt_event,
+    output logic           ckpt_cmd_event_ack,
+
+    input  logic           mshr_ckpt_event_valid,
+    output logic           mshr_ckpt_event_ready,
+    input  journal_event_t mshr_ckpt_event,
+    output logic           ckpt_mshr_event_ack,
+
+    input  logic           gc_ckpt_event_valid,
+    output logic           gc_ckpt_event_ready,
+    input  journal_event_t gc_ckpt_event,
+    output logic           ckpt_gc_event_ack,
+
+    input  logic           alloc_ckpt_event_valid,
+    output logic           alloc_ckpt_event_ready,
+    input  journal_event_t alloc_ckpt_event,
+    output logic           ckpt_alloc_event_ack,
+
+    input  logic           blk_ckpt_event_valid,
+    output logic           blk_ckpt_event_ready,
+    input  journal_event_t blk_ckpt_event,
+    output logic           ckpt_blk_event_ack,
+
+    input  logic           gtd_ckpt_event_valid,
+    output logic           gtd_ckpt_event_ready,
+    input  journal_event_t gtd_ckpt_event,
+    output logic           ckpt_gtd_event_ack,
+
+    input  logic           fail_ckpt_event_valid,
+    output logic           fail_ckpt_event_ready,
+    input  journal_event_t fail_ckpt_event,
+    output logic           ckpt_fail_event_ack,
+
+    input  logic cmd_ckpt_flush_valid,
+    output logic cmd_ckpt_flush_ready,
+    output logic ckpt_cmd_flush_done,
+
+    output logic ckpt_mshr_writeback,
+    input  logic mshr_ckpt_writeback_done,
+    output logic ckpt_gtd_delta,
+    input  logic gtd_ckpt_delta_done,
+    output logic ckpt_blk_delta,
+    input  logic blk_ckpt_delta_done,
+
+    output logic    ckpt_dram_aw_valid,
+    input  logic    ckpt_dram_aw_ready,
+    output dram_a_t ckpt_dram_aw,
+    output logic    ckpt_dram_w_valid,
+    input  logic    ckpt_dram_w_ready,
+    output dram_w_t ckpt_dram_w,
+    input  logic    dram_ckpt_b_valid,
+    input  dram_b_t dram_ckpt_b,
+
+    output ckpt_stat_t   ckpt_csr_stat,
+    output journal_seq_t ckpt_csr_fill,
+    output logic         ckpt_csr_busy
+);
+
+  // Arbiter inputs, the checkpoint's own records first
+  localparam int unsigned SOURCES = 8;
+  localparam int unsigned SOURCE_W = $clog2(SOURCES);
+  localparam int unsigned SRC_CKPT = 0;
+  localparam int unsigned SRC_FAIL = 1;
+  localparam int unsigned SRC_GC = 2;
+  localparam int unsigned SRC_BLK = 3;
+  localparam int unsigned SRC_ALLOC = 4;
+  localparam int unsigned SRC_GTD = 5;
+  localparam int unsigned SRC_MSHR = 6;
+  localparam int unsigned SRC_CMD = 7;
+  localparam int unsigned ROOT_ROOM = 8;  // a start record and up to seven root parts
+  localparam int unsigned BEATS = 4;
+  localparam int unsigned BEAT_COUNT_W = $clog2(BEATS + 1);
+  localparam int unsigned ACK_COUNT_W = $clog2(ACKS + 1);
+
+  typedef struct packed {
+    logic [SOURCE_W-1:0] source;
+    logic root_last;
+  } ack_entry_t;
+
+  typedef enum logic [1:0] {
+    CLEAR_OFF   = 2'd0,
+    CLEAR_DRAIN = 2'd1,
+    CLEAR_WRITE = 2'd2,
+    CLEAR_WAIT  = 2'd3
+  } clear_state_e;
+
+  logic [SOURCES-1:0] event_valid;
+  journal_event_t [SOURCES-1:0] event_data;
+  logic [SOURCES-1:0] event_ready;
+  logic [SOURCES-1:0] event_ack;
+  logic [SOURCES-1:0] eligible;
+  logic [SOURCES-1:0] waits_on_reserve;
+
+  logic seq_event_valid;
+  journal_event_t seq_event;
+  journal_seq_t start_seq;
+  logic root_acked;
+  logic open_hold;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic open_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic grant_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SOURCES-1:0] grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SOURCE_W-1:0] grant_index;
+  logic accept;
+  journal_event_t accepted;
+  journal_root_t accepted_root;
+
+  journal_seq_t records_q;
+  journal_seq_t open_limit_q;
+  journal_seq_t head_seq_q;
+  journal_seq_t head_slot_q;
+  journal_seq_t tail_seq_q;
+  journal_seq_t fill_q;
+  journal_seq_t head_seq_next;
+  journal_seq_t tail_seq_next;
+  logic room_any;
+  logic room_open;
+  logic room_reserved;
+  journal_seq_t reserved_limit_q;
+  logic space;
+
+  logic a1_valid_q;
+  journal_record_t a1_record_q;
+  journal_seq_t a1_slot_q;
+
+  clear_state_e clear_state_q;
+  journal_seq_t clear_beat_q;
+  logic clear_push;
+  logic running;
+
+  logic [BEAT_COUNT_W-1:0] beat_count;
+  logic hold_valid;
+  logic beat_idle;
+  logic done_valid;
+  logic [1:0] done_records;
+
+  ack_entry_t ack_in;
+  logic ack_in_ready;
+  logic ack_out_valid;
+  ack_entry_t ack_head;
+  logic ack_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ACK_COUNT_W-1:0] ack_count;
+  logic ack_almost_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ACK_COUNT_W-1:0] answered_q;
+
+  // SOURCES
+  assign event_valid[SRC_CKPT] = seq_event_valid;
+  assign event_data[SRC_CKPT] = seq_event;
+  assign event_valid[SRC_FAIL] = fail_ckpt_event_valid;
+  assign event_data[SRC_FAIL] = fail_ckpt_event;
+  assign event_valid[SRC_GC] = gc_ckpt_event_valid;
+  assign event_data[SRC_GC] = gc_ckpt_event;
+  assign event_valid[SRC_BLK] = blk_ckpt_event_valid;
+  assign event_data[SRC_BLK] = blk_ckpt_event;
+  assign event_valid[SRC_ALLOC] = alloc_ckpt_event_valid;
+  assign event_data[SRC_ALLOC] = alloc_ckpt_event;
+  assign event_valid[SRC_GTD] = gtd_ckpt_event_valid;
+  assign event_data[SRC_GTD] = gtd_ckpt_event;
+  assign event_valid[SRC_MSHR] = mshr_ckpt_event_valid;
+  assign event_data[SRC_MSHR] = mshr_ckpt_event;
+  assign event_valid[SRC_CMD] = cmd_ckpt_event_valid;
+  assign event_data[SRC_CMD] = cmd_ckpt_event;
+
+  assign fail_ckpt_event_ready = event_ready[SRC_FAIL];
+  assign gc_ckpt_event_ready = event_ready[SRC_GC];
+  assign blk_ckpt_event_ready = event_ready[SRC_BLK];
+  assign alloc_ckpt_event_ready = event_ready[SRC_ALLOC];
+  assign gtd_ckpt_event_ready = event_ready[SRC_GTD];
+  assign mshr_ckpt_event_ready = event_ready[SRC_MSHR];
+  assign cmd_ckpt_event_ready = event_ready[SRC_CMD];
+
+  assign ckpt_fail_event_ack = event_ack[SRC_FAIL];
+  assign ckpt_gc_event_ack = event_ack[SRC_GC];
+  assign ckpt_blk_event_ack = event_ack[SRC_BLK];
+  assign ckpt_alloc_event_ack = event_ack[SRC_ALLOC];
+  assign ckpt_gtd_event_ack = event_ack[SRC_GTD];
+  assign ckpt_mshr_event_ack = event_ack[SRC_MSHR];
+  assign ckpt_cmd_event_ack = event_ack[SRC_CMD];
+
+  // ROOM
+  // Trims and uncorrectable marks stop short of the reserve, which only superblock, remap, delta
+  // and checkpoint records may take. The last slots are kept for the start and root records, so a
+  // checkpoint can always finish and free the journal.
+  assign room_any = fill_q < records_q;
+  assign room_open = fill_q < open_limit_q;
+  assign room_reserved = fill_q < reserved_limit_q;
+  assign space = ack_in_ready && (32'(beat_count) + 32'(a1_valid_q) + 32'(hold_valid) + 1 <= BEATS);
+
+  always_comb begin
+    for (int source = 0; source < SOURCES; source++) begin
+      waits_on_reserve[source] = event_data[source].kind == JR_TRIM ||
+          event_data[source].kind == JR_UNC;
+      eligible[source] = event_valid[source] && running && space &&
+          (waits_on_reserve[source] ? room_open : (source == SRC_CKPT ? room_any : room_reserved)) &&
+          !(event_data[source].kind == JR_SB_OPEN && open_hold);
+    end
+  end
+
+  // ARBITER
+  mm_rr_arb #(
+      .REQUESTERS(SOURCES)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (eligible),
+      .accept     (1'b1),
+      .grant_valid(grant_valid),
+      .grant      (grant),
+      .grant_index(grant_index)
+  );
+
+  assign accept = grant_valid;
+  assign accepted = event_data[grant_index];
+  assign accepted_root = journal_root_t'(accepted.payload[$bits(journal_root_t)-1:0]);
+
+  always_comb begin
+    event_ready = '0;
+    event_ready[grant_index] = accept;
+  end
+
+  // SEQUENCE NUMBERS AND FILL
+  assign head_seq_next = head_seq_q + journal_seq_t'(accept);
+  assign tail_seq_next = root_acked ? start_seq : tail_seq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      records_q <= '0;
+      open_limit_q <= '0;
+      reserved_limit_q <= '0;
+      head_seq_q <= '0;
+      head_slot_q <= '0;
+      tail_seq_q <= '0;
+      fill_q <= '0;
+    end else begin
+      records_q <= journal_seq_t'(cfg.journal_size >> 4);
+      open_limit_q <= journal_seq_t'(cfg.journal_size >> 4) - journal_seq_t'(MM_JOURNAL_RESERVE);
+      reserved_limit_q <= journal_seq_t'(cfg.journal_size >> 4) - journal_seq_t'(ROOT_ROOM);
+      if (clear_state_q == CLEAR_WAIT && beat_idle) begin
+        head_seq_q <= '0;
+        head_slot_q <= '0;
+        tail_seq_q <= '0;
+        fill_q <= '0;
+      end else begin
+        head_seq_q <= head_seq_next;
+        tail_seq_q <= tail_seq_next;
+        fill_q <= head_seq_next - tail_seq_next;
+        if (accept) begin
+          head_slot_q <= (head_slot_q == records_q - journal_seq_t'(1)) ? '0 :
+              head_slot_q + journal_seq_t'(1);
+        end
+      end
+    end
+  end
+
+  // ACCEPTED STAGE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a1_valid_q <= 1'b0;
+    end else begin
+      a1_valid_q <= accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      a1_record_q <= '{kind: accepted.kind, seq: head_seq_q, payload: accepted.payload, check: '0};
+      a1_slot_q   <= head_slot_q;
+    end
+  end
+
+  // FORMAT CLEAR
+  // A format writes zeros over the whole journal once earlier records have drained, and no record
+  // is taken until the last zero beat is answered.
+  assign running = clear_state_q == CLEAR_OFF;
+  assign clear_push = clear_state_q == CLEAR_WRITE && beat_count < BEAT_COUNT_W'(BEATS - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_state_q <= CLEAR_OFF;
+      clear_beat_q  <= '0;
+    end else begin
+      case (clear_state_q)
+        CLEAR_OFF: begin
+          if (csr_ckpt_format) begin
+            clear_state_q <= CLEAR_DRAIN;
+          end
+        end
+        CLEAR_DRAIN: begin
+          if (beat_idle && !a1_valid_q) begin
+            clear_state_q <= CLEAR_WRITE;
+            clear_beat_q  <= '0;
+          end
+        end
+        CLEAR_WRITE: begin
+          if (clear_push) begin
+            clear_beat_q <= clear_beat_q + journal_seq_t'(1);
+            if (clear_beat_q == (records_q >> 1) - journal_seq_t'(1)) begin
+              clear_state_q <= CLEAR_WAIT;
+            end
+          end
+        end
+        CLEAR_WAIT: begin
+          if (beat_idle) begin
+            clear_state_q <= CLEAR_OFF;
+          end
+        end
+        default: clear_state_q <= CLEAR_OFF;
+      endcase
+    end
+  end
+
+  // BEATS
+  mm_ckpt_beat #(
+      .INFLIGHT(INFLIGHT)
+  ) u_beat (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .journal_base      (cfg.journal_base),
+      .record_valid      (a1_valid_q),
+      .record            (a1_record_q),
+      .record_slot       (a1_slot_q),
+      .clear_valid       (clear_push),
+      .clear_beat        (clear_beat_q),
+      .beat_count        (beat_count),
+      .hold_valid        (hold_valid),
+      .idle              (beat_idle),
+      .done_valid        (done_valid),
+      .done_records      (done_records),
+      .ckpt_dram_aw_valid(ckpt_dram_aw_valid),
+      .ckpt_dram_aw_ready(ckpt_dram_aw_ready),
+      .ckpt_dram_aw      (ckpt_dram_aw),
+      .ckpt_dram_w_valid (ckpt_dram_w_valid),
+      .ckpt_dram_w_ready (ckpt_dram_w_ready),
+      .ckpt_dram_w       (ckpt_dram_w),
+      .dram_ckpt_b_valid (dram_ckpt_b_valid),
+      .dram_ckpt_b       (dram_ckpt_b)
+  );
+
+  // ACKNOWLEDGES
+  assign ack_in.source = grant_index;
+  assign ack_in.root_last = grant_index == SOURCE_W'(SRC_CKPT) && accepted.kind == JR_CKPT_ROOT &&
+      accepted_root.last;
+
+  // Records are acknowledged in journal order, one per cycle, once the write of their beat is
+  // answered.
+  mm_fifo #(
+      .WIDTH($bits(ack_entry_t)),
+      .DEPTH(ACKS)
+  ) u_acks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(accept),
+      .in_ready(ack_in_ready),
+      .in_data(ack_in),
+      .out_valid(ack_out_valid),
+      .out_ready(ack_pop),
+      .out_data(ack_head),
+      .count(ack_count),
+      .almost_full(ack_almost_full)
+  );
+
+  assign ack_pop = ack_out_valid && answered_q != '0;
+  assign root_acked = ack_pop && ack_head.root_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answered_q <= '0;
+    end else begin
+      answered_q <= answered_q + (done_valid ? ACK_COUNT_W'(done_records) : '0) -
+          ACK_COUNT_W'(ack_pop);
+    end
+  end
+
+  always_comb begin
+    event_ack = '0;
+    event_ack[ack_head.source] = ack_pop;
+  end
+
+  // CHECKPOINTS
+  mm_ckpt_seq u_seq (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .running                 (running),
+      .fill                    (fill_q),
+      .reserve_reached         (!room_open && |(event_valid & waits_on_reserve)),
+      .journal_high            (cfg.journal_high),
+      .ckpt_closes             (cfg.ckpt_closes),
+      .accepted_valid          (a1_valid_q),
+      .accepted_kind           (a1_record_q.kind),
+      .accepted_sb             (journal_sb_t'(a1_record_q.payload[$bits(journal_sb_t)-1:0])),
+      .event_valid             (seq_event_valid),
+      .event_ready             (event_ready[SRC_CKPT]),
+      .event_data              (seq_event),
+      .event_seq               (head_seq_q),
+      .start_seq               (start_seq),
+      .root_acked              (root_acked),
+      .cmd_ckpt_flush_valid    (cmd_ckpt_flush_valid),
+      .cmd_ckpt_flush_ready    (cmd_ckpt_flush_ready),
+      .ckpt_cmd_flush_done     (ckpt_cmd_flush_done),
+      .ckpt_mshr_writeback     (ckpt_mshr_writeback),
+      .mshr_ckpt_writeback_done(mshr_ckpt_writeback_done),
+      .ckpt_gtd_delta          (ckpt_gtd_delta),
+      .gtd_ckpt_delta_done     (gtd_ckpt_delta_done),
+      .ckpt_blk_delta          (ckpt_blk_delta),
+      .blk_ckpt_delta_done     (blk_ckpt_delta_done),
+      .open_hold               (open_hold),
+      .busy                    (ckpt_csr_busy),
+      .open_overflow           (open_overflow)
+  );
+
+  // STATISTICS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ckpt_csr_stat <= '0;
+    end else begin
+      ckpt_csr_stat.checkpoint <= root_acked;
+      ckpt_csr_stat.record <= ack_pop;
+      ckpt_csr_stat.full <= |(event_valid & ~waits_on_reserve) && running && !room_reserved;
+    end
+  end
+
+  assign ckpt_csr_fill = fill_q;
+
+  // UNUSED
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg, accepted_root.start, accepted_root.part, accepted_root.count,
+      accepted_root.sbs};
+
+endmodule
