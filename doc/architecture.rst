@@ -1073,6 +1073,99 @@ of the streams, GC and checkpoints. A trim or an uncorrectable mark waits when
 only that room is left, so a full journal never stops GC or a stream, and the
 checkpoint that the high watermark starts frees the space.
 
+Journal unit structure
+----------------------
+
+mm_ckpt holds the journal writer and the checkpoint sequence. The record layout,
+the head and tail rule and the room rules are in ``interface.rst`` under
+"Journal". Seven producers and the checkpoint sequence itself hand it
+``journal_event_t`` events, each with its own valid, ready and acknowledge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Producer
+     - Port prefix
+     - Kinds
+   * - mm_cmd
+     - ``cmd_ckpt_event``
+     - ``JR_TRIM`` with the version the map applied
+   * - mm_mshr
+     - ``mshr_ckpt_event``
+     - ``JR_UNC`` for an uncorrectable map-page fill
+   * - mm_gc
+     - ``gc_ckpt_event``
+     - ``JR_UNC`` for the DR-07 swap, ``JR_SB_ERASE``, ``JR_MAP_LOST``
+   * - mm_alloc
+     - ``alloc_ckpt_event``
+     - ``JR_SB_OPEN``, ``JR_SB_CLOSE``
+   * - mm_blk
+     - ``blk_ckpt_event``
+     - ``JR_SB_RETIRE``, ``JR_BLK_DELTA``
+   * - mm_gtd
+     - ``gtd_ckpt_event``
+     - ``JR_DIR_DELTA``
+   * - mm_fail
+     - ``fail_ckpt_event``
+     - ``JR_REMAP``, ``JR_SB_RETIRE``
+
+The writer works as follows.
+
+- A round-robin arbiter takes at most one record per cycle. The accepted record
+  gets the next sequence number and slot and is registered for one cycle.
+- An even slot waits one cycle for the odd slot of its beat. Two records go out
+  as one beat with all strobes set, and a lone record goes out with the strobes
+  of its own half. Each beat is a single-beat write with AXI id 0 on DRAM
+  client 6, and at most 16 beats are in flight.
+- Write responses of one id return in order, so the records of each answered
+  beat are acknowledged in journal order, one per cycle, on the acknowledge
+  output of their producer. A producer that needs the record before it
+  completes its own work waits for that pulse, and it pairs acknowledges with
+  its events in order.
+- The fill counts records from the tail to the newest record accepted. A trim
+  or uncorrectable mark is accepted only while more than 64 slots are free, the
+  other producers only while more than 8 are free, and the checkpoint's start
+  and root records down to the last slot. A trim that waits at the reserve
+  starts a checkpoint even below ``JOURNAL_HIGH``, so a full journal cannot hold
+  trims for good.
+- A format writes zeros over the whole journal once earlier records have been
+  answered, and records are accepted again after the last zero beat is
+  answered.
+
+The checkpoint sequence runs one checkpoint at a time. It starts on a flush,
+when the fill reaches ``JOURNAL_HIGH``, when trims wait at the reserve, or after
+``CKPT_CLOSES`` superblock close records. It then proceeds as follows.
+
+1. The start record is written. Its sequence number becomes the tail once the
+   root is acknowledged.
+2. ``ckpt_mshr_writeback`` pulses, and mm_mshr writes back every page dirty at
+   that moment. It pulses ``mshr_ckpt_writeback_done`` when they are all
+   written and their directory entries updated.
+3. ``ckpt_gtd_delta`` and ``ckpt_blk_delta`` pulse. mm_gtd and mm_blk send
+   their changed entries as delta events and then pulse
+   ``gtd_ckpt_delta_done`` and ``blk_ckpt_delta_done``. A done must follow the
+   acceptance of the last delta event, so every delta lies before the root.
+4. The root parts are written, five superblocks each. A flush completes with
+   the pulse of ``ckpt_cmd_flush_done`` after the last root part is
+   acknowledged. A flush request that arrives while a checkpoint runs waits for
+   the next one.
+
+mm_ckpt keeps the open superblocks itself, from the open, close and retire
+records it accepts. It holds up to 16, and up to 16 more that open while a
+checkpoint runs. The start record copies the open set into the root list, and
+each open accepted after the start is appended. An open record is held back
+while either list could be full, and a root part is held back for one cycle
+while an open record sits in the accepted stage, so an open that precedes the
+root in the journal is always listed in it.
+
+In this landing the producers are not connected at the top level. mm_top ties
+their events, the flush request and the write-back and delta answers to zero,
+so no record and no checkpoint is written there. Full images in checkpoint
+superblocks and the rebuild are not built either. Until images exist, the tail
+that a root moves past also drops the delta records before it, so this journal
+alone cannot rebuild the directory and the block table.
+
 Rebuild
 -------
 

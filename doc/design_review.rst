@@ -171,9 +171,12 @@ yet names the test planned for it.
        Full images are written at the journal high watermark or after a set
        number of superblock closes, into checkpoint superblocks taken from the
        wear-leveled pool and returned once a newer image is complete.
-     - not built yet, planned test: ``top/checkpoint_flush_storm`` (flushes at a
-       high rate, no erase per flush, and checkpoint superblock erase counts stay
-       within the wear threshold)
+     - Partly built. The checkpoint of mm_ckpt writes start, delta and root
+       records and erases nothing, covered by ``ckpt/flush`` at the unit level.
+       Images and the flush path through mm_cmd are not built. Planned test:
+       ``top/checkpoint_flush_storm`` (flushes at a high rate, no erase per
+       flush, and checkpoint superblock erase counts stay within the wear
+       threshold)
    * - R2-3
      - Superblock H opens after checkpoint C starts and closes before C writes
        its root. Writes in H dirtied map pages after the write-back pass of C.
@@ -183,8 +186,10 @@ yet names the test planned for it.
      - The root lists every superblock open when the checkpoint started or
        opened since, and journal replay starts at the start record of that
        checkpoint.
-     - not built yet, planned test: ``top/power_cut_during_checkpoint`` (a
-       superblock opens and closes while a checkpoint runs, then a cut and full
+     - Partly built. The root of mm_ckpt lists every superblock open at the
+       start or opened since, checked in every ``ckpt`` test. Replay is not
+       built. Planned test: ``top/power_cut_during_checkpoint`` (a superblock
+       opens and closes while a checkpoint runs, then a cut and full
        read-back)
    * - R2-4
      - A read misses and is parked on a full set, still counted in the epoch it
@@ -254,8 +259,11 @@ yet names the test planned for it.
        and an unmapped entry takes a token only if the token is newer than that
        stamp. A trim record can then be dropped once a checkpoint that started
        after it has completed, and room is reserved for superblock records.
-     - not built yet (third release), planned test: ``top/journal_trim_storm``
-       (trims with an idle half-filled GC superblock, under a cycle watchdog)
+     - Partly built. The journal reserve of mm_ckpt and the checkpoint that a
+       trim held at the reserve starts are covered by ``ckpt/trim_storm``. The
+       map-copy stamp is not built, and the trim records do not come from
+       mm_cmd yet. Planned test: ``top/journal_trim_storm`` (trims with an idle
+       half-filled GC superblock, under a cycle watchdog)
    * - DR-16
      - Superblock H closes while some of its programs are still queued, so
        entries of its slots still hold write-buffer values. GC takes H, counts

@@ -738,9 +738,11 @@ The fill is the number of records from the tail to the newest record accepted,
 and the room is N minus the fill. A record is accepted while the room is above
 zero. ``JR_TRIM`` and ``JR_UNC`` records are accepted only while the room is
 above 64 records, so the last 64 slots are kept for superblock, remap, delta and
-checkpoint records and a full journal never stops GC or a stream. When the fill
-reaches ``JOURNAL_HIGH`` a checkpoint starts, and its root moves the tail.
-``JOURNAL_HIGH`` must leave room for the delta records of one checkpoint.
+checkpoint records and a full journal never stops GC or a stream. Of those, the
+last 8 slots take only the start and root records of a checkpoint. When the fill
+reaches ``JOURNAL_HIGH``, or a trim or mark waits at the reserve, a checkpoint
+starts, and its root moves the tail. The reserve must hold the superblock,
+remap and delta records written while one checkpoint runs.
 
 Registers
 =========

@@ -49,12 +49,24 @@ Not built
        directory still names the page. A later miss then reads an erased page.
        Only an injected fault reaches this. The status of a summary read is not
        checked either.
-   * - Checkpoints, journal and rebuild (mm_ckpt), write-back on request, the
-       map-copy stamp of DR-15, the map-token check of DR-13 and the recount of
-       DR-14
-     - Third release. A flush waits only for earlier writes and trims, and the
-       map does not survive a power cut or a reset. The architecture for
-       DR-13 to DR-15 is written, the RTL is not.
+   * - Journal producers and checkpoints at the top level
+     - mm_ckpt writes the journal and runs the checkpoint sequence, and its unit
+       bench passes, but no unit sends it events yet. mm_top ties off the
+       events of mm_cmd, mm_mshr, mm_gc, mm_alloc, mm_blk, mm_gtd and mm_fail,
+       the flush request, and the write-back and delta answers. A trim and a
+       flush therefore still complete without a journal record or a
+       checkpoint, and a flush waits only for earlier writes and trims.
+   * - Write-back on request in mm_mshr, and delta records from mm_gtd and
+       mm_blk
+     - The ports are defined by mm_ckpt (``ckpt_mshr_writeback``,
+       ``mshr_ckpt_writeback_done``, ``ckpt_gtd_delta``,
+       ``gtd_ckpt_delta_done``, ``ckpt_blk_delta``, ``blk_ckpt_delta_done``).
+       mm_gtd and mm_blk do not track their changed entries yet.
+   * - Full images in checkpoint superblocks (R2-2), the rebuild, the map-copy
+       stamp of DR-15, the map-token check of DR-13 and the recount of DR-14
+     - Third release. The map does not survive a power cut or a reset. After a
+       reset the writer starts again at slot 0 with sequence 0, because taking
+       up the old head belongs to the rebuild.
    * - Complete register map, statistics and interrupt coverage
      - Done last, once the register set is final. The GC counters at 0x12C to
        0x144 exist, the rest of the statistics of the requirements do not.

@@ -81,7 +81,11 @@ Benches
        order, and the ring epoch of each accepted write.
    * - ``csr``
      - mm_csr: registers, interrupts, statistics and the DRAM arbiter with its
-       six clients, including the zero read budget of mm_alloc.
+       seven clients, including the zero read budgets of mm_alloc and mm_ckpt.
+   * - ``ckpt``
+     - mm_ckpt: the journal writer and the checkpoint sequence, with seven
+       producers, a DRAM model and a model of the record format (see `Journal
+       unit bench`_).
    * - ``common_blocks``
      - FIFO, skid buffer, arbiter, credit counter, priority encoder and the two
        RAM wrappers.
@@ -700,6 +704,73 @@ The ``cmd`` bench offers an epoch that moves on at random. Every write that runs
 must be reported once, in port order, with its page count and an epoch that was
 offered no earlier than the cycle the command was accepted, and each of its
 pages must reach mm_alloc with that epoch.
+
+Journal unit bench
+------------------
+
+The ``ckpt`` bench drives mm_ckpt alone. Seven producers send events at random
+rates, the write-back and delta requests are answered after random delays
+(each delta request adds ``+deltas`` delta events before its done), and a DRAM
+model takes writes with random ready and answers each beat after
+``+b_latency`` to 1.5 times that many cycles. A beat is applied to the model's
+memory when its response is sent, and its records are checked at that moment
+against an independent model:
+
+- The check is recomputed with a byte-wise CRC-8 table, and the kind, sequence
+  number and slot must follow the previous record.
+- Each record must match the oldest unwritten event of one producer, so every
+  producer's records are in its own order. Start and root records are checked
+  against the model's checkpoint: one checkpoint at a time, root parts in order,
+  and a root that lists exactly the superblocks open at its start or opened
+  since, after the write-back done and every delta event of the checkpoint.
+- No record may overwrite a slot at or after the model's tail, and a trim or
+  mark may not be written into the reserve.
+- Every acknowledge must name a record whose beat has already been answered,
+  and a flush done must follow a root whose start was written after the flush.
+
+At the end of a test the bench waits until everything is acknowledged and then
+scans the journal memory as a rebuild would. The newest valid record must be the
+last one the model wrote, the 32 slots before it must hold no break, and the
+latest complete root must start at the model's tail. The record and checkpoint
+counters must match the model, and the fill output must equal the model's fill.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``ckpt/record_kinds``
+     - Every one of the 12 kinds is written at least once, with three flushes.
+   * - ``ckpt/ack_after_response``
+     - Write responses after 300 to 450 cycles and DRAM ready at 50%, so that
+       many records wait for their response.
+   * - ``ckpt/trim_storm``
+     - DR-15. A 128-record journal, ``JOURNAL_HIGH`` above the reserve, 20,000
+       trims offered every cycle, and rare superblock open, close and erase
+       records. Every superblock record must be accepted within 400 cycles, at
+       least 20 of them must pass a trim held at the reserve, at least 50
+       checkpoints must run, and the test must end within its cycle watchdog.
+   * - ``ckpt/wrap``
+     - A 128-record journal wraps at least 10 times under mixed traffic and 40
+       flushes.
+   * - ``ckpt/flush``
+     - 60 flushes at a high rate, each completed only after a later root.
+   * - ``ckpt/format_clear``
+     - The journal holds random data before a format. The clear must write
+       zero beats over the whole journal in order before the first record.
+   * - ``ckpt/closes_trigger``
+     - ``CKPT_CLOSES`` = 4, and at least 20 checkpoints start on closes.
+   * - ``ckpt/random_backpressure``
+     - All producers, flushes, high watermark and closes together, with DRAM
+       ready at 40% and responses after 100 cycles or more.
+
+The checker ``mm_ckpt_chk`` asserts that the DRAM handshakes hold, that every
+write is one aligned beat, that no response arrives with nothing in flight, that
+at most one record is accepted and one acknowledged per cycle, that no record is
+taken during the clear, into a full journal or (for trims and marks) into the
+reserve, that the open set never overflows, and that no acknowledge precedes a
+write response.
 
 Targets
 =======

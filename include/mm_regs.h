@@ -34,6 +34,9 @@
 #define MM_REG_CACHE_LIMIT        0x078u
 #define MM_REG_BAD_BLOCK          0x080u      /* write only, lists one factory bad block */
 #define MM_REG_BAD_BLOCK_COUNT    0x084u
+#define MM_REG_JOURNAL_SIZE       0x090u      /* bytes */
+#define MM_REG_JOURNAL_HIGH       0x094u      /* records */
+#define MM_REG_CKPT_CLOSES        0x098u
 
 /* Statistics counters, 32-bit wrapping, any write clears */
 #define MM_REG_STAT_COMMANDS      0x100u
@@ -54,6 +57,9 @@
 #define MM_REG_STAT_RELOCATED     0x13Cu
 #define MM_REG_STAT_LOST_SWAPS    0x140u
 #define MM_REG_STAT_MAP_RESERVE_OPENS 0x144u
+#define MM_REG_STAT_CHECKPOINTS   0x160u
+#define MM_REG_STAT_JOURNAL_RECORDS 0x164u
+#define MM_REG_JOURNAL_FILL       0x168u      /* read only, records, a write is ignored */
 
 /* ID */
 #define MM_ID_VALUE               0x4D4D0001u
@@ -74,7 +80,8 @@
 #define MM_IRQ_MAP_UNC            (1u << 2)
 #define MM_IRQ_PROGRAM_FAIL       (1u << 3)
 #define MM_IRQ_ERASE_FAIL         (1u << 4)
-#define MM_IRQ_ALL                0x1Fu
+#define MM_IRQ_JOURNAL_FULL       (1u << 6)
+#define MM_IRQ_ALL                0x5Fu
 
 /* BAD_BLOCK fields, listed before a format */
 #define MM_BAD_BLOCK_SB_SHIFT     10
@@ -103,6 +110,9 @@
 #define MM_CACHE_LIMIT_MASK       0x1F1Fu     /* ways in 4:0, set-index bits in 12:8 */
 #define MM_UNC_LPN_MASK           0x7FFFFFFFu
 #define MM_FREE_COUNT_MASK        0x1FFFu
+#define MM_JOURNAL_SIZE_MASK      0xFFFFFFu
+#define MM_JOURNAL_HIGH_MASK      0xFFFFFu
+#define MM_CKPT_CLOSES_MASK       0xFFFFu
 
 /* Reset values */
 #define MM_COLD_PAGES_RESET       32u
@@ -113,5 +123,8 @@
 #define MM_DIE_CAP_RESET          2u
 #define MM_WEAR_THRESHOLD_RESET   64u
 #define MM_CACHE_LIMIT_RESET      0x1F10u
+#define MM_JOURNAL_SIZE_RESET     0x10000u
+#define MM_JOURNAL_HIGH_RESET     3072u
+#define MM_CKPT_CLOSES_RESET      16u
 
 #endif

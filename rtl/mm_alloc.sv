@@ -1080,6 +1080,6 @@ module mm_alloc
       input_almost_full, issue_count, issue_almost_full, 32'(SUPERBLOCKS), cfg.enable,
       cfg.dir_base, cfg.blk_base, cfg.gc_base, cfg.journal_base, cfg.wb_slots, cfg.cold_pages,
       cfg.dirty_ways, cfg.free_low, cfg.free_critical, cfg.die_cap, cfg.wear_threshold,
-      cfg.cache_ways, cfg.cache_set_bits};
+      cfg.cache_ways, cfg.cache_set_bits, cfg.journal_size, cfg.journal_high, cfg.ckpt_closes};
 
 endmodule

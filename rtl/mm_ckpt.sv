@@ -105,6 +105,7 @@ module mm_ckpt
   logic [SOURCES-1:0] event_ack;
   logic [SOURCES-1:0] eligible;
   logic [SOURCES-1:0] waits_on_reserve;
+  logic [SOURCES-1:0] room_for;
 
   logic seq_event_valid;
   journal_event_t seq_event;
@@ -212,8 +213,9 @@ module mm_ckpt
     for (int source = 0; source < SOURCES; source++) begin
       waits_on_reserve[source] = event_data[source].kind == JR_TRIM ||
           event_data[source].kind == JR_UNC;
-      eligible[source] = event_valid[source] && running && space &&
-          (waits_on_reserve[source] ? room_open : (source == SRC_CKPT ? room_any : room_reserved)) &&
+      room_for[source] = waits_on_reserve[source] ? room_open :
+          (source == SRC_CKPT ? room_any : room_reserved);
+      eligible[source] = event_valid[source] && running && space && room_for[source] &&
           !(event_data[source].kind == JR_SB_OPEN && open_hold);
     end
   end

@@ -100,7 +100,9 @@ module mm_ckpt_beat
   assign record_addr = journal_base + {
     {(MM_DRAM_ADDR_W - MM_JOURNAL_SEQ_W - 4) {1'b0}}, record_slot[MM_JOURNAL_SEQ_W-1:1], 5'd0
   };
-  assign clear_addr = journal_base + {{(MM_DRAM_ADDR_W - MM_JOURNAL_SEQ_W - 5) {1'b0}}, clear_beat, 5'd0};
+  assign clear_addr = journal_base + {
+    {(MM_DRAM_ADDR_W - MM_JOURNAL_SEQ_W - 5) {1'b0}}, clear_beat, 5'd0
+  };
 
   // PAIRING
   // An even slot waits one cycle in the hold register for the odd slot of its beat. A lone record

@@ -130,6 +130,20 @@ module mm_csr
     output logic    dram_gc_b_valid,
     output dram_b_t dram_gc_b,
 
+    input  logic    ckpt_dram_ar_valid,
+    output logic    ckpt_dram_ar_ready,
+    input  dram_a_t ckpt_dram_ar,
+    output logic    dram_ckpt_r_valid,
+    output dram_r_t dram_ckpt_r,
+    input  logic    ckpt_dram_aw_valid,
+    output logic    ckpt_dram_aw_ready,
+    input  dram_a_t ckpt_dram_aw,
+    input  logic    ckpt_dram_w_valid,
+    output logic    ckpt_dram_w_ready,
+    input  dram_w_t ckpt_dram_w,
+    output logic    dram_ckpt_b_valid,
+    output dram_b_t dram_ckpt_b,
+
     output cfg_t cfg,
     output logic csr_all_ready,
 
@@ -146,6 +160,8 @@ module mm_csr
     input stat_t alloc_csr_stat,
     input stat_t sched_csr_stat,
     input gc_stat_t gc_csr_stat,
+    input ckpt_stat_t ckpt_csr_stat,
+    input journal_seq_t ckpt_csr_fill,
 
     input irq_event_t cmd_csr_irq,
     input irq_event_t mshr_csr_irq,
@@ -164,7 +180,7 @@ module mm_csr
     input logic [MM_SB_W:0] blk_csr_free_count
 );
 
-  localparam int unsigned CLIENTS = 6;
+  localparam int unsigned CLIENTS = MM_DRAM_CLIENTS;
 
   logic    [CLIENTS-1:0] ar_valid;
   logic    [CLIENTS-1:0] ar_ready;
@@ -265,6 +281,20 @@ module mm_csr
   assign dram_gc_b_valid = b_valid[MM_CLIENT_GC];
   assign dram_gc_b = b;
 
+  assign ar_valid[MM_CLIENT_CKPT] = ckpt_dram_ar_valid;
+  assign ckpt_dram_ar_ready = ar_ready[MM_CLIENT_CKPT];
+  assign ar[MM_CLIENT_CKPT] = ckpt_dram_ar;
+  assign dram_ckpt_r_valid = r_valid[MM_CLIENT_CKPT];
+  assign dram_ckpt_r = r;
+  assign aw_valid[MM_CLIENT_CKPT] = ckpt_dram_aw_valid;
+  assign ckpt_dram_aw_ready = aw_ready[MM_CLIENT_CKPT];
+  assign aw[MM_CLIENT_CKPT] = ckpt_dram_aw;
+  assign w_valid[MM_CLIENT_CKPT] = ckpt_dram_w_valid;
+  assign ckpt_dram_w_ready = w_ready[MM_CLIENT_CKPT];
+  assign w[MM_CLIENT_CKPT] = ckpt_dram_w;
+  assign dram_ckpt_b_valid = b_valid[MM_CLIENT_CKPT];
+  assign dram_ckpt_b = b;
+
   // DRAM ARBITER
   mm_csr_dram #(
       .CLIENTS(CLIENTS)
@@ -342,6 +372,8 @@ module mm_csr
       .alloc_csr_stat(alloc_csr_stat),
       .sched_csr_stat(sched_csr_stat),
       .gc_csr_stat(gc_csr_stat),
+      .ckpt_csr_stat(ckpt_csr_stat),
+      .ckpt_csr_fill(ckpt_csr_fill),
       .cmd_csr_irq(cmd_csr_irq),
       .mshr_csr_irq(mshr_csr_irq),
       .blk_csr_irq(blk_csr_irq),

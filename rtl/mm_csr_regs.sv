@@ -34,6 +34,7 @@ module mm_csr_regs
     input stat_t alloc_csr_stat,
     input stat_t sched_csr_stat,
     input gc_stat_t gc_csr_stat,
+    input ckpt_stat_t ckpt_csr_stat,
 
     input irq_event_t cmd_csr_irq,
     input irq_event_t mshr_csr_irq,
@@ -42,7 +43,8 @@ module mm_csr_regs
     /* verilator lint_on UNUSEDSIGNAL */
 
     input logic [7:0] init_done,
-    input logic [MM_SB_W:0] blk_csr_free_count
+    input logic [MM_SB_W:0] blk_csr_free_count,
+    input journal_seq_t ckpt_csr_fill
 );
 
   // REGISTER MAP
@@ -65,12 +67,19 @@ module mm_csr_regs
   localparam logic [11:0] ADDR_CACHE_LIMIT = 12'h078;
   localparam logic [11:0] ADDR_BAD_BLOCK = 12'h080;
   localparam logic [11:0] ADDR_BAD_BLOCK_COUNT = 12'h084;
+  localparam logic [11:0] ADDR_JOURNAL_SIZE = 12'h090;
+  localparam logic [11:0] ADDR_JOURNAL_HIGH = 12'h094;
+  localparam logic [11:0] ADDR_CKPT_CLOSES = 12'h098;
   localparam logic [11:0] ADDR_STAT = 12'h100;
+  localparam logic [11:0] ADDR_CHECKPOINTS = 12'h160;
+  localparam logic [11:0] ADDR_JOURNAL_RECORDS = 12'h164;
+  localparam logic [11:0] ADDR_JOURNAL_FILL = 12'h168;
 
   localparam logic [31:0] BLOCK_ID = 32'h4D4D_0001;
   localparam int unsigned BASES = 7;
   localparam int unsigned STATS = 18;
-  localparam int unsigned IRQS = 5;
+  localparam int unsigned IRQS = 7;
+  localparam logic [IRQS-1:0] IRQ_USED = 7'h5F;  // bit 5 is not assigned
   localparam int unsigned BAD_COUNT_W = $clog2(MM_BAD_BLOCKS + 1);
 
   // Statistics counter order, matching their addresses
@@ -96,6 +105,7 @@ module mm_csr_regs
   localparam int unsigned IRQ_MAP_UNC = 2;
   localparam int unsigned IRQ_PROGRAM_FAIL = 3;
   localparam int unsigned IRQ_ERASE_FAIL = 4;
+  localparam int unsigned IRQ_JOURNAL_FULL = 6;
 
   logic awake_q;
   logic setup;
@@ -129,6 +139,11 @@ module mm_csr_regs
   logic [4:0] cache_ways_q;
   logic [4:0] cache_set_bits_q;
   logic [15:0] wear_threshold_q;
+  logic [MM_JOURNAL_SIZE_W-1:0] journal_size_q;
+  journal_seq_t journal_high_q;
+  logic [15:0] ckpt_closes_q;
+  logic [31:0] checkpoints_q;
+  logic [31:0] journal_records_q;
 
   logic [BAD_COUNT_W-1:0] bad_count_q;
   logic bad_refused_q;
@@ -166,6 +181,12 @@ module mm_csr_regs
       ADDR_CACHE_LIMIT: read_value = {19'd0, cache_set_bits_q, 3'd0, cache_ways_q};
       ADDR_BAD_BLOCK: read_value = '0;
       ADDR_BAD_BLOCK_COUNT: read_value = {23'd0, bad_refused_q, 8'(bad_count_q)};
+      ADDR_JOURNAL_SIZE: read_value = 32'(journal_size_q);
+      ADDR_JOURNAL_HIGH: read_value = 32'(journal_high_q);
+      ADDR_CKPT_CLOSES: read_value = 32'(ckpt_closes_q);
+      ADDR_CHECKPOINTS: read_value = checkpoints_q;
+      ADDR_JOURNAL_RECORDS: read_value = journal_records_q;
+      ADDR_JOURNAL_FILL: read_value = 32'(ckpt_csr_fill);
       default: begin
         read_hit = 1'b0;
         for (int base = 0; base < BASES; base++) begin
@@ -289,6 +310,8 @@ module mm_csr_regs
   assign irq_events[IRQ_MAP_UNC] = mshr_csr_irq.map_unc;
   assign irq_events[IRQ_PROGRAM_FAIL] = sched_csr_irq.program_fail;
   assign irq_events[IRQ_ERASE_FAIL] = sched_csr_irq.erase_fail;
+  assign irq_events[5] = 1'b0;
+  assign irq_events[IRQ_JOURNAL_FULL] = ckpt_csr_stat.full;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -303,7 +326,7 @@ module mm_csr_regs
         irq_status_q <= irq_status_q | irq_events;
       end
       if (write && offset == ADDR_IRQ_ENABLE) begin
-        irq_enable_q <= s_apb_pwdata[IRQS-1:0];
+        irq_enable_q <= s_apb_pwdata[IRQS-1:0] & IRQ_USED;
       end
       if (cmd_csr_irq.read_unc) begin
         unc_lpn_q <= 32'(cmd_csr_irq.read_unc_lpn);
@@ -328,6 +351,9 @@ module mm_csr_regs
       wear_threshold_q <= 16'd64;
       cache_ways_q <= 5'd16;
       cache_set_bits_q <= 5'd31;
+      journal_size_q <= MM_JOURNAL_SIZE_W'(32'h1_0000);
+      journal_high_q <= journal_seq_t'(3072);
+      ckpt_closes_q <= 16'd16;
     end else if (write) begin
       for (int base = 0; base < BASES; base++) begin
         if (offset == ADDR_CACHE_BASE + 12'(base * 8)) begin
@@ -346,6 +372,9 @@ module mm_csr_regs
         ADDR_FREE_CRITICAL: free_critical_q <= s_apb_pwdata[MM_SB_W:0];
         ADDR_DIE_CAP: die_cap_q <= s_apb_pwdata[3:0];
         ADDR_WEAR_THRESHOLD: wear_threshold_q <= s_apb_pwdata[15:0];
+        ADDR_JOURNAL_SIZE: journal_size_q <= s_apb_pwdata[MM_JOURNAL_SIZE_W-1:0];
+        ADDR_JOURNAL_HIGH: journal_high_q <= s_apb_pwdata[MM_JOURNAL_SEQ_W-1:0];
+        ADDR_CKPT_CLOSES: ckpt_closes_q <= s_apb_pwdata[15:0];
         ADDR_CACHE_LIMIT: begin
           cache_ways_q <= s_apb_pwdata[4:0];
           cache_set_bits_q <= s_apb_pwdata[12:8];
@@ -375,6 +404,9 @@ module mm_csr_regs
     cfg.wear_threshold = wear_threshold_q;
     cfg.cache_ways = cache_ways_q;
     cfg.cache_set_bits = cache_set_bits_q;
+    cfg.journal_size = journal_size_q;
+    cfg.journal_high = journal_high_q;
+    cfg.ckpt_closes = ckpt_closes_q;
   end
 
   // STATISTICS
@@ -414,6 +446,26 @@ module mm_csr_regs
         end else if (stat_add[stat] != '0) begin
           stat_q[stat] <= stat_q[stat] + stat_add[stat];
         end
+      end
+    end
+  end
+
+  // JOURNAL COUNTERS
+  // A write clears the counter, and an event in the same cycle is dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checkpoints_q <= '0;
+      journal_records_q <= '0;
+    end else begin
+      if (write && offset == ADDR_CHECKPOINTS) begin
+        checkpoints_q <= '0;
+      end else if (ckpt_csr_stat.checkpoint) begin
+        checkpoints_q <= checkpoints_q + 32'd1;
+      end
+      if (write && offset == ADDR_JOURNAL_RECORDS) begin
+        journal_records_q <= '0;
+      end else if (ckpt_csr_stat.record) begin
+        journal_records_q <= journal_records_q + 32'd1;
       end
     end
   end

@@ -348,6 +348,22 @@ module mm_top
   dram_w_t                        gc_dram_w;
   logic                           dram_gc_b_valid;
   dram_b_t                        dram_gc_b;
+  logic                           ckpt_dram_ar_valid;
+  dram_a_t                        ckpt_dram_ar;
+  logic                           ckpt_dram_aw_valid;
+  logic                           ckpt_dram_aw_ready;
+  dram_a_t                        ckpt_dram_aw;
+  logic                           ckpt_dram_w_valid;
+  logic                           ckpt_dram_w_ready;
+  dram_w_t                        ckpt_dram_w;
+  logic                           dram_ckpt_b_valid;
+  dram_b_t                        dram_ckpt_b;
+
+  // JOURNAL
+  logic                           journal_event_none;
+  journal_event_t                 journal_event_zero;
+  ckpt_stat_t                     ckpt_csr_stat;
+  journal_seq_t                   ckpt_csr_fill;
 
   // MAP CACHE INTERNAL
   logic                           mshr_xlt_op_valid;
@@ -869,6 +885,70 @@ module mm_top
       .gc_csr_init_done(gc_csr_init_done)
   );
 
+  // JOURNAL AND CHECKPOINTS
+  // No unit hands events to the journal yet, and the write-back and delta requests have no
+  // answer, so a checkpoint that started here would wait in its write-back step. Nothing starts
+  // one until the producers are connected.
+  assign journal_event_none = 1'b0;
+  assign journal_event_zero = '0;
+  assign ckpt_dram_ar_valid = 1'b0;
+  assign ckpt_dram_ar = '0;
+
+  mm_ckpt u_ckpt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .csr_ckpt_format(csr_blk_format),
+      .cmd_ckpt_event_valid(journal_event_none),
+      .cmd_ckpt_event_ready(),
+      .cmd_ckpt_event(journal_event_zero),
+      .ckpt_cmd_event_ack(),
+      .mshr_ckpt_event_valid(journal_event_none),
+      .mshr_ckpt_event_ready(),
+      .mshr_ckpt_event(journal_event_zero),
+      .ckpt_mshr_event_ack(),
+      .gc_ckpt_event_valid(journal_event_none),
+      .gc_ckpt_event_ready(),
+      .gc_ckpt_event(journal_event_zero),
+      .ckpt_gc_event_ack(),
+      .alloc_ckpt_event_valid(journal_event_none),
+      .alloc_ckpt_event_ready(),
+      .alloc_ckpt_event(journal_event_zero),
+      .ckpt_alloc_event_ack(),
+      .blk_ckpt_event_valid(journal_event_none),
+      .blk_ckpt_event_ready(),
+      .blk_ckpt_event(journal_event_zero),
+      .ckpt_blk_event_ack(),
+      .gtd_ckpt_event_valid(journal_event_none),
+      .gtd_ckpt_event_ready(),
+      .gtd_ckpt_event(journal_event_zero),
+      .ckpt_gtd_event_ack(),
+      .fail_ckpt_event_valid(journal_event_none),
+      .fail_ckpt_event_ready(),
+      .fail_ckpt_event(journal_event_zero),
+      .ckpt_fail_event_ack(),
+      .cmd_ckpt_flush_valid(journal_event_none),
+      .cmd_ckpt_flush_ready(),
+      .ckpt_cmd_flush_done(),
+      .ckpt_mshr_writeback(),
+      .mshr_ckpt_writeback_done(journal_event_none),
+      .ckpt_gtd_delta(),
+      .gtd_ckpt_delta_done(journal_event_none),
+      .ckpt_blk_delta(),
+      .blk_ckpt_delta_done(journal_event_none),
+      .ckpt_dram_aw_valid(ckpt_dram_aw_valid),
+      .ckpt_dram_aw_ready(ckpt_dram_aw_ready),
+      .ckpt_dram_aw(ckpt_dram_aw),
+      .ckpt_dram_w_valid(ckpt_dram_w_valid),
+      .ckpt_dram_w_ready(ckpt_dram_w_ready),
+      .ckpt_dram_w(ckpt_dram_w),
+      .dram_ckpt_b_valid(dram_ckpt_b_valid),
+      .dram_ckpt_b(dram_ckpt_b),
+      .ckpt_csr_stat(ckpt_csr_stat),
+      .ckpt_csr_fill(ckpt_csr_fill),
+      .ckpt_csr_busy()
+  );
+
   mm_csr u_csr (
       .clk(clk),
       .rst_n(rst_n),
@@ -988,6 +1068,19 @@ module mm_top
       .gc_dram_w(gc_dram_w),
       .dram_gc_b_valid(dram_gc_b_valid),
       .dram_gc_b(dram_gc_b),
+      .ckpt_dram_ar_valid(ckpt_dram_ar_valid),
+      .ckpt_dram_ar_ready(),
+      .ckpt_dram_ar(ckpt_dram_ar),
+      .dram_ckpt_r_valid(),
+      .dram_ckpt_r(),
+      .ckpt_dram_aw_valid(ckpt_dram_aw_valid),
+      .ckpt_dram_aw_ready(ckpt_dram_aw_ready),
+      .ckpt_dram_aw(ckpt_dram_aw),
+      .ckpt_dram_w_valid(ckpt_dram_w_valid),
+      .ckpt_dram_w_ready(ckpt_dram_w_ready),
+      .ckpt_dram_w(ckpt_dram_w),
+      .dram_ckpt_b_valid(dram_ckpt_b_valid),
+      .dram_ckpt_b(dram_ckpt_b),
       .cfg(cfg),
       .csr_all_ready(csr_all_ready),
       .csr_gtd_format(csr_gtd_format),
@@ -1002,6 +1095,8 @@ module mm_top
       .alloc_csr_stat(alloc_csr_stat),
       .sched_csr_stat(sched_csr_stat),
       .gc_csr_stat(gc_csr_stat),
+      .ckpt_csr_stat(ckpt_csr_stat),
+      .ckpt_csr_fill(ckpt_csr_fill),
       .cmd_csr_irq(cmd_csr_irq),
       .mshr_csr_irq(mshr_csr_irq),
       .blk_csr_irq(blk_csr_irq),

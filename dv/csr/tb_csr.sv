@@ -2,8 +2,9 @@
 module tb_csr;
   import mm_pkg::*;
 
-  localparam int CLIENTS = 6;
+  localparam int CLIENTS = 7;
   localparam int STATS = 18;
+  localparam int JOURNAL_STATS = 2;
 
   import "DPI-C" function longint mm_header_value(input string name);
 
@@ -80,6 +81,8 @@ module tb_csr;
   stat_t alloc_csr_stat;
   stat_t sched_csr_stat;
   gc_stat_t gc_csr_stat;
+  ckpt_stat_t ckpt_csr_stat;
+  journal_seq_t ckpt_csr_fill;
   irq_event_t cmd_csr_irq;
   irq_event_t mshr_csr_irq;
   irq_event_t blk_csr_irq;
@@ -206,6 +209,19 @@ module tb_csr;
       .gc_dram_w          (w[MM_CLIENT_GC]),
       .dram_gc_b_valid    (b_valid[MM_CLIENT_GC]),
       .dram_gc_b          (b[MM_CLIENT_GC]),
+      .ckpt_dram_ar_valid (ar_valid[MM_CLIENT_CKPT]),
+      .ckpt_dram_ar_ready (ar_ready[MM_CLIENT_CKPT]),
+      .ckpt_dram_ar       (ar[MM_CLIENT_CKPT]),
+      .dram_ckpt_r_valid  (r_valid[MM_CLIENT_CKPT]),
+      .dram_ckpt_r        (r[MM_CLIENT_CKPT]),
+      .ckpt_dram_aw_valid (aw_valid[MM_CLIENT_CKPT]),
+      .ckpt_dram_aw_ready (aw_ready[MM_CLIENT_CKPT]),
+      .ckpt_dram_aw       (aw[MM_CLIENT_CKPT]),
+      .ckpt_dram_w_valid  (w_valid[MM_CLIENT_CKPT]),
+      .ckpt_dram_w_ready  (w_ready[MM_CLIENT_CKPT]),
+      .ckpt_dram_w        (w[MM_CLIENT_CKPT]),
+      .dram_ckpt_b_valid  (b_valid[MM_CLIENT_CKPT]),
+      .dram_ckpt_b        (b[MM_CLIENT_CKPT]),
       .cfg                (cfg),
       .csr_all_ready      (csr_all_ready),
       .csr_gtd_format     (csr_gtd_format),
@@ -220,6 +236,8 @@ module tb_csr;
       .alloc_csr_stat     (alloc_csr_stat),
       .sched_csr_stat     (sched_csr_stat),
       .gc_csr_stat        (gc_csr_stat),
+      .ckpt_csr_stat      (ckpt_csr_stat),
+      .ckpt_csr_fill      (ckpt_csr_fill),
       .cmd_csr_irq        (cmd_csr_irq),
       .mshr_csr_irq       (mshr_csr_irq),
       .blk_csr_irq        (blk_csr_irq),
@@ -683,8 +701,8 @@ module tb_csr;
     };
     add_register("ID", 'h000, ACCESS_RO, 'h4D4D_0001, 0);
     add_register("STATUS", 'h008, ACCESS_RO, 0, 0);
-    add_register("IRQ_STATUS", 'h00C, ACCESS_W1C, 0, 'h1F);
-    add_register("IRQ_ENABLE", 'h010, ACCESS_RW, 0, 'h1F);
+    add_register("IRQ_STATUS", 'h00C, ACCESS_W1C, 0, 'h5F);
+    add_register("IRQ_ENABLE", 'h010, ACCESS_RW, 0, 'h5F);
     add_register("UNC_LPN", 'h014, ACCESS_RO, 0, 0);
     add_register("FREE_COUNT", 'h018, ACCESS_RO, 0, 0);
     for (int base = 0; base < 7; base++) begin
@@ -702,9 +720,15 @@ module tb_csr;
     add_register("CACHE_LIMIT", 'h078, ACCESS_RW, 'h1F10, 'h1F1F);
     add_register("BAD_BLOCK", 'h080, ACCESS_WO, 0, 0);
     add_register("BAD_BLOCK_COUNT", 'h084, ACCESS_RO, 0, 0);
+    add_register("JOURNAL_SIZE", 'h090, ACCESS_RW, 'h1_0000, 'hFF_FFFF);
+    add_register("JOURNAL_HIGH", 'h094, ACCESS_RW, 3072, 'hF_FFFF);
+    add_register("CKPT_CLOSES", 'h098, ACCESS_RW, 16, 'hFFFF);
+    add_register("JOURNAL_FILL", 'h168, ACCESS_RO, 0, 0);
     for (int stat = 0; stat < STATS; stat++) begin
       add_register({"STAT_", stats[stat]}, 'h100 + stat * 4, ACCESS_CLEAR, 0, 0);
     end
+    add_register("STAT_CHECKPOINTS", 'h160, ACCESS_CLEAR, 0, 0);
+    add_register("STAT_JOURNAL_RECORDS", 'h164, ACCESS_CLEAR, 0, 0);
   endfunction
 
   function automatic int header_offset(string name);
@@ -861,6 +885,18 @@ module tb_csr;
     mshr_csr_irq  = '0;
     sched_csr_irq = '0;
     expect_read(12'(header_offset("IRQ_STATUS")), 32'h0F, "irq map and program");
+    ckpt_csr_stat.full = 1'b1;
+    @(negedge clk);
+    ckpt_csr_stat = '0;
+    expect_read(12'(header_offset("IRQ_STATUS")), 32'h4F, "irq journal full");
+    apb_write(12'(header_offset("IRQ_STATUS")), 32'h40, error);
+    expect_read(12'(header_offset("IRQ_STATUS")), 32'h0F, "irq after the journal clear");
+    if (mm_header_value("IRQ_JOURNAL_FULL") != 'h40) fail("header journal IRQ bit wrong");
+
+    // Journal fill
+    ckpt_csr_fill = journal_seq_t'(20'h8_1234);
+    expect_read(12'(header_offset("JOURNAL_FILL")), 32'h8_1234, "journal fill");
+    ckpt_csr_fill = '0;
 
     // Free count
     blk_csr_free_count = 13'h1ABC;
@@ -963,7 +999,7 @@ module tb_csr;
     foreach (registers[index]) begin
       if (registers[index].access == ACCESS_CLEAR && first < 0) first = index;
     end
-    for (int index = 0; index < STATS; index++) stat_expect[first+index] = 0;
+    for (int index = 0; index < STATS + JOURNAL_STATS; index++) stat_expect[first+index] = 0;
     for (int round = 0; round < rounds; round++) begin
       stream_e stream = stream_e'($urandom_range(3, 0));
       int slots = $urandom_range(16, 0);
@@ -990,6 +1026,11 @@ module tb_csr;
       gc_csr_stat.relocated = chance(50);
       gc_csr_stat.lost_swap = chance(50);
       gc_csr_stat.map_reserve_open = chance(50);
+      ckpt_csr_stat = '0;
+      ckpt_csr_stat.checkpoint = chance(50);
+      ckpt_csr_stat.record = chance(50);
+      stat_expect[first+STATS] += ckpt_csr_stat.checkpoint;
+      stat_expect[first+STATS+1] += ckpt_csr_stat.record;
       stat_expect[first+0] += cmd_csr_stat.command;
       stat_expect[first+1] += cmd_csr_stat.page_op;
       stat_expect[first+2] += xlt_csr_stat.map_hit;
@@ -1013,6 +1054,7 @@ module tb_csr;
     alloc_csr_stat = '0;
     sched_csr_stat = '0;
     gc_csr_stat    = '0;
+    ckpt_csr_stat  = '0;
   endtask
 
   // DRAM TRAFFIC
@@ -1221,6 +1263,8 @@ module tb_csr;
       client_write_pct[client] = (client == MM_CLIENT_XLT) ? 30 : 100;
     end
     client_burst_max[MM_CLIENT_XLT] = 0;
+    // The journal writer issues single beats only
+    client_burst_max[MM_CLIENT_CKPT] = 0;
     repeat (5000) @(negedge clk);
     drain_dram("bursts");
     $display("[%0d] single-beat write waited at most %0d cycles for its address", cycle,
@@ -1302,6 +1346,8 @@ module tb_csr;
     alloc_csr_stat = '0;
     sched_csr_stat = '0;
     gc_csr_stat = '0;
+    ckpt_csr_stat = '0;
+    ckpt_csr_fill = '0;
     cmd_csr_irq = '0;
     mshr_csr_irq = '0;
     blk_csr_irq = '0;
