@@ -9,7 +9,7 @@ the product, and the working tree is never edited.
 
 The mutants are kept in ``dv/mutants.tsv``. The rows are drawn once, with
 ``shuf``, from the lines of the unit RTL files (``rtl/mm_<unit>*.sv`` for cmd,
-xlt, mshr, gtd, alloc, blk, sched, csr and gc) on which one of the fault
+xlt, mshr, gtd, alloc, blk, sched, csr, gc and ckpt) on which one of the fault
 operators applies. A draw may be limited to some units with ``--units``. Half of each draw comes from control lines (an ``if`` or ``case``
 condition, a ``?:`` select, a logical expression or a state, valid, ready or
 enable signal) and half from data lines. Declarations, comments, loop headers,
@@ -143,6 +143,15 @@ drawn ``gc/data_mixed``, because their lines act only when a map victim takes
 the scan from a data victim and when a map-page read is uncorrectable. M31 sets
 the reset value of a flag that every victim overwrites at its start, and is
 waived as equivalent with the reason in the table.
+
+Journal rows
+============
+
+The six ckpt rows (M35 to M40) were drawn with ``--units ckpt`` and seed
+20261220. M35 names ``ckpt/closes_trigger`` and M38 ``ckpt/random_backpressure``
+instead of the drawn ``ckpt/record_kinds``, because their lines act only when
+superblock closes start a checkpoint and when the delta answers of mm_gtd and
+mm_blk arrive in either order.
 
 Running
 =======
