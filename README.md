@@ -30,7 +30,7 @@ Mudminnow-FTL is a hardware flash translation layer for a 16-channel, 8-way NVMe
   +----------+                            +----------+
 
   mm_csr: APB registers, interrupt, statistics, and the AXI4 DRAM port shared by
-          mm_xlt, mm_mshr, mm_gtd, mm_blk, mm_alloc and mm_gc
+          mm_xlt, mm_mshr, mm_gtd, mm_blk, mm_alloc, mm_gc and mm_ckpt
 ```
 
 ## Features
@@ -44,7 +44,7 @@ Mudminnow-FTL is a hardware flash translation layer for a 16-channel, 8-way NVMe
 - Padding of the program unit that holds the oldest unreleased write-buffer slot.
 - One AXI4 DRAM master, AXI4-Stream command, completion, flash work and flash status ports, APB registers (`include/mm_regs.h`) and one interrupt.
 
-Failure handling, checkpoints and rebuild are not built yet. `doc/known_issues.rst` lists them with every failing test and missed target.
+The journal writer and the checkpoint sequence (`mm_ckpt`) are built and pass their unit bench, but no other unit sends them events yet. Failure handling, checkpoint images and rebuild are not built yet. `doc/known_issues.rst` lists them with every failing test and missed target.
 
 ## Documents
 
