@@ -148,10 +148,14 @@ Journal rows
 ============
 
 The six ckpt rows (M35 to M40) were drawn with ``--units ckpt`` and seed
-20261220. M35 names ``ckpt/closes_trigger`` and M38 ``ckpt/random_backpressure``
-instead of the drawn ``ckpt/record_kinds``, because their lines act only when
-superblock closes start a checkpoint and when the delta answers of mm_gtd and
-mm_blk arrive in either order.
+20261220. M35 names ``ckpt/closes_trigger`` instead of the drawn
+``ckpt/record_kinds``, because its line acts only when superblock closes start
+a checkpoint. M38 sets the reset value of a flag that the end of every
+write-back step clears before it is read, so it is equivalent to the original.
+Two rows are waived already, so M38 cannot be, and ckpt stays out of
+``MUTANT_UNITS`` until the flag is restructured or M38 gets a test that sees
+it. The line numbers of the rows follow one edit of the file made after the
+draw and before the first run.
 
 Running
 =======

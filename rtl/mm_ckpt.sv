@@ -405,6 +405,7 @@ module mm_ckpt
       .clk                     (clk),
       .rst_n                   (rst_n),
       .running                 (running),
+      .format                  (csr_ckpt_format),
       .fill                    (fill_q),
       .reserve_reached         (!room_open && |(event_valid & waits_on_reserve)),
       .journal_high            (cfg.journal_high),

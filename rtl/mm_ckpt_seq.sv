@@ -14,6 +14,7 @@ module mm_ckpt_seq
     input logic rst_n,
 
     input logic running,
+    input logic format,
     input journal_seq_t fill,
     input logic reserve_reached,
     input journal_seq_t journal_high,
@@ -136,6 +137,8 @@ module mm_ckpt_seq
     if (!rst_n) begin
       open_valid_q  <= '0;
       open_overflow <= 1'b0;
+    end else if (format) begin
+      open_valid_q <= '0;
     end else begin
       open_valid_q <= open_valid_next;
       if (accepted_open && !open_free_any) begin
