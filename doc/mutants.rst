@@ -148,9 +148,11 @@ Journal rows
 ============
 
 The six ckpt rows (M35 to M40) were drawn with ``--units ckpt`` and seed
-20261220. M35 names ``ckpt/closes_trigger`` instead of the drawn
-``ckpt/record_kinds``, because its line acts only when superblock closes start
-a checkpoint. M38 sets the reset value of a flag that the end of every
+20261220. M35 names ``ckpt/closes_trigger`` and M36 ``ckpt/format_clear``
+instead of the drawn ``ckpt/record_kinds``, because their lines act only when
+superblock closes start a checkpoint and when a format clears the journal. M35,
+M36, M37, M39 and M40 were killed in a run of ``scripts/mutants.py run --units
+ckpt`` (M36 after its test was changed), and M38 survived. M38 sets the reset value of a flag that the end of every
 write-back step clears before it is read, so it is equivalent to the original.
 Two rows are waived already, so M38 cannot be, and ckpt stays out of
 ``MUTANT_UNITS`` until the flag is restructured or M38 gets a test that sees
