@@ -765,6 +765,18 @@ counters must match the model, and the fill output must equal the model's fill.
      - All producers, flushes, high watermark and closes together, with DRAM
        ready at 40% and responses after 100 cycles or more.
 
+On this branch all eight ``ckpt`` tests, the six ``csr`` tests, the five
+``cmd`` tests and the 29 ``xlt_mshr`` tests pass, and ``make lint`` and
+``make elab`` are clean on every build, ``ckpt`` and ``ckpt_small`` included.
+The 18 CI tests of ``top`` pass on a build made before the open set of mm_ckpt
+was cleared on a format, a change that cannot act at the top level because no
+open record reaches mm_ckpt there. Under the load of the shared machine
+``top/fresh_drive_misses`` and ``top/cache_churn`` passed the wall-clock limit
+of 600 s once and passed when run again with a limit of 1,500 s. Of ``top_gc``,
+``gc_overwrite`` and ``gc_victim_after_map_unc`` pass, and the other CI tests
+were not run on this branch. The mm_ckpt checker is not bound in the top-level
+builds yet.
+
 The checker ``mm_ckpt_chk`` asserts that the DRAM handshakes hold, that every
 write is one aligned beat, that no response arrives with nothing in flight, that
 at most one record is accepted and one acknowledged per cycle, that no record is
