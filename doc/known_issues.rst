@@ -29,6 +29,14 @@ Failing tests
        meets a second stall, with four entry reads of mm_xlt never answered, so
        it is not in this landing. The DR-02 and DR-06 rows count as open.
 
+   * - ``top_gc/erase_fence_parked_miss``
+     - Passed before mm_ckpt was connected and hangs on this branch: at the
+       cycle watchdog of 6,000,000 cycles, 128 commands have no command done,
+       after 116 die erases and 133 map relocations. The journal is idle at the
+       top level apart from the format clear of 2,048 beats, which shifts the
+       DRAM timing of everything after it, so a hang that depends on timing
+       may be exposed rather than caused. It was not diagnosed in this landing.
+
 Not built
 =========
 

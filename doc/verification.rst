@@ -773,8 +773,9 @@ was cleared on a format, a change that cannot act at the top level because no
 open record reaches mm_ckpt there. Under the load of the shared machine
 ``top/fresh_drive_misses`` and ``top/cache_churn`` passed the wall-clock limit
 of 600 s once and passed when run again with a limit of 1,500 s. Of ``top_gc``,
-``gc_overwrite`` and ``gc_victim_after_map_unc`` pass, and the other CI tests
-were not run on this branch. The mm_ckpt checker is not bound in the top-level
+``gc_overwrite``, ``gc_victim_after_map_unc`` and ``gc_flush_critical`` pass,
+``erase_fence_parked_miss`` hangs (see ``known_issues.rst``), and the other CI
+tests were not run on this branch. The mm_ckpt checker is not bound in the top-level
 builds yet.
 
 The checker ``mm_ckpt_chk`` asserts that the DRAM handshakes hold, that every
