@@ -28,7 +28,6 @@ Failing tests
        and lookup contexts kept free for a map victim) clears this cycle but
        meets a second stall, with four entry reads of mm_xlt never answered, so
        it is not in this landing. The DR-02 and DR-06 rows count as open.
-
    * - ``top_gc/erase_fence_parked_miss``
      - Passed before mm_ckpt was connected and hangs on this branch: at the
        cycle watchdog of 6,000,000 cycles, 128 commands have no command done,
