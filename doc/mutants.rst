@@ -9,7 +9,7 @@ the product, and the working tree is never edited.
 
 The mutants are kept in ``dv/mutants.tsv``. The rows are drawn once, with
 ``shuf``, from the lines of the unit RTL files (``rtl/mm_<unit>*.sv`` for cmd,
-xlt, mshr, gtd, alloc, blk, sched, csr and gc) on which one of the fault
+xlt, mshr, gtd, alloc, blk, sched, csr, gc and ckpt) on which one of the fault
 operators applies. A draw may be limited to some units with ``--units``. Half of each draw comes from control lines (an ``if`` or ``case``
 condition, a ``?:`` select, a logical expression or a state, valid, ready or
 enable signal) and half from data lines. Declarations, comments, loop headers,
@@ -153,6 +153,20 @@ lines of the two format writers, which are now one shared block,
 fill before its write responses, and M20 moves the last beat of a short final
 burst. They keep their units and ``gtd_blk/directed_small``, which runs both
 formats and a directory of two lines at the small geometry.
+Journal rows
+============
+
+The six ckpt rows (M35 to M40) were drawn with ``--units ckpt`` and seed
+20261220. M35 names ``ckpt/closes_trigger`` and M36 ``ckpt/format_clear``
+instead of the drawn ``ckpt/record_kinds``, because their lines act only when
+superblock closes start a checkpoint and when a format clears the journal. M35,
+M36, M37, M39 and M40 were killed in a run of ``scripts/mutants.py run --units
+ckpt`` (M36 after its test was changed), and M38 survived. M38 sets the reset value of a flag that the end of every
+write-back step clears before it is read, so it is equivalent to the original.
+Two rows are waived already, so M38 cannot be, and ckpt stays out of
+``MUTANT_UNITS`` until the flag is restructured or M38 gets a test that sees
+it. The line numbers of the rows follow one edit of the file made after the
+draw and before the first run.
 
 Running
 =======
