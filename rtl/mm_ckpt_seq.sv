@@ -238,8 +238,6 @@ module mm_ckpt_seq
         SEQ_WRITEBACK: begin
           if (mshr_ckpt_writeback_done) begin
             state_q <= SEQ_DELTA;
-            gtd_done_q <= 1'b0;
-            blk_done_q <= 1'b0;
             ckpt_gtd_delta <= 1'b1;
             ckpt_blk_delta <= 1'b1;
           end
@@ -249,6 +247,8 @@ module mm_ckpt_seq
           blk_done_q <= blk_done_q || blk_ckpt_delta_done;
           if ((gtd_done_q || gtd_ckpt_delta_done) && (blk_done_q || blk_ckpt_delta_done)) begin
             state_q <= SEQ_ROOT;
+            gtd_done_q <= 1'b0;
+            blk_done_q <= 1'b0;
           end
         end
         SEQ_ROOT: begin
