@@ -680,6 +680,20 @@ scan engine, one pool of 64 lookup contexts and the 64 relocation frames.
   at most 64 lookups and uncorrectable marks are outstanding toward mm_xlt, and
   the queues of live slots cannot overflow. A map page waits for a free aligned
   group of four frames, and data slots wait behind it.
+- mm_blk refills the map reserve from the pool a few cycles after the map
+  stream opens it, so mm_gc keeps the request for a map victim from the opening
+  until it picks one.
+- Data lookups and swaps that are in flight when a map victim is picked can
+  wait in mm_xlt for the write-back that the hold stops, and they keep their
+  contexts and frames until the map victim is erased. From the request of a map
+  victim until its erase, a data lookup is therefore issued only while another
+  context is free, and a data slot takes a frame only while a free aligned group
+  of four is left for map pages.
+- Map pages and data slots wait for mm_alloc in separate queues, and a map page
+  is handed over first. The GC stream cannot take a data slot while it waits for
+  swaps behind the held write-back, so no data slot is handed over from the pick
+  of a map victim until its erase. The map victim is picked once a frame group
+  and a context are free and no data slot waits at mm_alloc.
 - When a map victim is picked, the scan drops the lines it holds and the data
   lane keeps its word position. The data victim's lookups, reads and
   relocations already in flight still finish. The scan returns to the data

@@ -279,7 +279,16 @@ module mm_gc
   logic         [ RETRY_W-1:0] retry_q;
   logic                        pool_low;
   logic                        wear_due;
+  logic                        map_opened;
+  logic                        map_answer;
+  logic                        map_wanted_q;
   logic                        map_due;
+  logic                        map_ready;
+  logic                        data_slot_offered;
+  logic                        map_picking;
+  logic                        map_pending;
+  logic                        map_room;
+  logic                        context_room;
   logic                        data_due;
   logic                        cold_due;
   logic                        pick_start;
@@ -290,12 +299,36 @@ module mm_gc
       (MM_ERASE_W + 1)'(cfg.wear_threshold);
   assign wear_due = blk_gc_status.closed_any && blk_gc_status.free_any &&
       (wear_floor < (MM_ERASE_W + 1)'(blk_gc_status.free_max));
-  assign map_due = !lane_active[LANE_MAP] && blk_gc_status.map_reserve_open &&
+  assign map_opened = !lane_active[LANE_MAP] && blk_gc_status.map_reserve_open &&
       (blk_gc_status.map_closed >= (MM_SB_W + 1)'(MAP_VICTIM_MIN));
+  assign map_answer = (pick_state_q == PICK_WAIT) && blk_gc_victim_valid &&
+      (pick_kind_q == VICTIM_MAP);
+  assign map_due = map_wanted_q && !lane_active[LANE_MAP];
+
+  // mm_blk refills the map reserve from the pool within a few cycles, so the opening is kept until
+  // a map victim is picked. Frames and contexts are kept back for it meanwhile.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_wanted_q <= 1'b0;
+    end else if (map_answer) begin
+      map_wanted_q <= 1'b0;
+    end else if (map_opened) begin
+      map_wanted_q <= 1'b1;
+    end
+  end
+
   assign data_due = !lane_active[LANE_DATA] && pool_low;
   assign cold_due = !lane_active[LANE_DATA] && !pool_low && wear_due;
+
+  // A map victim is taken only once a frame group and a context are free and no data slot waits
+  // at mm_alloc, because from the pick on mm_alloc may not take one until the map victim is erased.
+  assign map_picking = (pick_state_q != PICK_IDLE) && (pick_kind_q == VICTIM_MAP);
+  assign map_pending = map_wanted_q || map_picking || lane_active[LANE_MAP];
+  assign data_slot_offered = gc_alloc_page_valid && !gc_alloc_page.map;
+  assign map_ready = map_due && map_room && context_room && !data_slot_offered;
+
   assign pick_start = (pick_state_q == PICK_IDLE) && init_done_q && cfg.enable &&
-      (retry_q == '0) && (map_due || data_due || cold_due);
+      (retry_q == '0) && (map_ready || data_due || cold_due);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -326,7 +359,7 @@ module mm_gc
     if (!rst_n) begin
       pick_kind_q <= VICTIM_DATA;
     end else if (pick_start) begin
-      pick_kind_q <= map_due ? VICTIM_MAP : (data_due ? VICTIM_DATA : VICTIM_COLD);
+      pick_kind_q <= map_ready ? VICTIM_MAP : (data_due ? VICTIM_DATA : VICTIM_COLD);
     end
   end
 
@@ -375,6 +408,7 @@ module mm_gc
   flash_read_t       slot_read;
   logic              stat_relocated;
   logic              stat_lost_swap;
+  logic              data_hold;
 
   assign target_lane  = lane_ahead[LANE_MAP];
   assign target_valid = lane_ahead[LANE_MAP] ? lane_scanning[LANE_MAP] : lane_scanning[LANE_DATA];
@@ -395,6 +429,8 @@ module mm_gc
       .target_lane        (target_lane),
       .scan_done          (scan_done),
       .lookups_busy       (lookups_busy),
+      .map_pending        (map_pending),
+      .context_room       (context_room),
       .gc_dram_ar_valid   (gc_dram_ar_valid),
       .gc_dram_ar_ready   (gc_dram_ar_ready),
       .gc_dram_ar         (gc_dram_ar),
@@ -428,6 +464,9 @@ module mm_gc
       .clk                (clk),
       .rst_n              (rst_n),
       .frame_base         (frame_base_q),
+      .map_pending        (map_pending),
+      .data_hold          (data_hold),
+      .map_room           (map_room),
       .live_valid         (live_valid),
       .live_ready         (live_ready),
       .live_map           (live_map),
@@ -581,6 +620,8 @@ module mm_gc
 
   // MAP WRITE-BACK HOLD
   assign gc_alloc_map_hold = lane_active[LANE_MAP];
+  assign data_hold = map_picking || lane_active[LANE_MAP] ||
+      (map_due && retry_q == '0 && map_room && context_room);
 
   // STATISTICS
   logic     reserve_open_q;

@@ -4,9 +4,12 @@ module mm_gc_move
 #(
     localparam int unsigned FRAME_INDEX_W = $clog2(MM_GC_FRAMES)
 ) (
-    input logic   clk,
-    input logic   rst_n,
-    input frame_t frame_base, // first relocation frame of the GC buffer
+    input  logic   clk,
+    input  logic   rst_n,
+    input  frame_t frame_base,   // first relocation frame of the GC buffer
+    input  logic   map_pending,  // keep a frame group for a map victim
+    input  logic   data_hold,    // keep data slots back from mm_alloc
+    output logic   map_room,
 
     // LIVE SLOTS
     input  logic live_valid,
@@ -60,8 +63,8 @@ module mm_gc_move
   // FRAME TABLE
   logic [       FRAMES-1:0] used_q;
   logic [       FRAMES-1:0] map_q;
-  ppa_t                     ppa_q         [FRAMES];
-  lpn_t                     id_q          [FRAMES];
+  ppa_t                     ppa_q              [FRAMES];
+  lpn_t                     id_q               [FRAMES];
   logic [       FRAMES-1:0] take;
   logic [       FRAMES-1:0] release_mask;
 
@@ -74,6 +77,7 @@ module mm_gc_move
   logic [       GROUPS-1:0] group_onehot;
   logic                     group_any;
   logic [      GROUP_W-1:0] group_index;
+  logic                     single_keeps_group;
   logic                     frame_ok;
   logic [FRAME_INDEX_W-1:0] chosen;
   logic                     accept;
@@ -102,7 +106,13 @@ module mm_gc_move
       .onehot (group_onehot)
   );
 
-  assign frame_ok = live_map ? group_any : single_any;
+  // While a map victim is pending, a data slot takes a frame only if a free group is left for map
+  // pages. Data frames can then stay taken until the map victim is erased, because their swaps may
+  // wait for a held write-back.
+  assign single_keeps_group = group_any &&
+      (!group_free[single_index[FRAME_INDEX_W-1:MM_SLOT_W]] || |(group_free & ~group_onehot));
+  assign frame_ok = live_map ? group_any : single_any && (!map_pending || single_keeps_group);
+  assign map_room = group_any;
   assign chosen = live_map ? {group_index, 2'b00} : single_index;
   assign read_valid = live_valid && frame_ok;
   assign accept = read_valid && read_ready;
@@ -165,28 +175,34 @@ module mm_gc_move
   assign map_failed = read_done_valid && !done_ok && done_map;
   assign ready_in = '{frame: done_frame, version: read_done.token.version};
 
-  logic                       ready_valid;
-  logic                       ready_pop;
-  ready_entry_t               ready_head;
-  logic                       ready_in_ready;
-  logic         [COUNT_W-1:0] ready_count;
-  logic                       ready_almost_full;
+  // Map pages and data slots queue apart, so a data slot that mm_alloc cannot take yet does not
+  // hold back the map victim.
+  logic         [        1:0] ready_valid;
+  logic         [        1:0] ready_pop;
+  ready_entry_t               ready_head        [2];
+  logic         [        1:0] ready_in_ready;
+  logic         [COUNT_W-1:0] ready_count       [2];
+  logic         [        1:0] ready_almost_full;
+  logic                       ready_map;
+  ready_entry_t               ready_pick;
 
-  mm_fifo #(
-      .WIDTH($bits(ready_entry_t)),
-      .DEPTH(FRAMES)
-  ) u_ready_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (ready_push),
-      .in_ready   (ready_in_ready),
-      .in_data    (ready_in),
-      .out_valid  (ready_valid),
-      .out_ready  (ready_pop),
-      .out_data   (ready_head),
-      .count      (ready_count),
-      .almost_full(ready_almost_full)
-  );
+  for (genvar kind = 0; kind < 2; kind++) begin : g_ready
+    mm_fifo #(
+        .WIDTH($bits(ready_entry_t)),
+        .DEPTH(FRAMES)
+    ) u_ready_fifo (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (ready_push && (done_map == 1'(kind))),
+        .in_ready   (ready_in_ready[kind]),
+        .in_data    (ready_in),
+        .out_valid  (ready_valid[kind]),
+        .out_ready  (ready_pop[kind]),
+        .out_data   (ready_head[kind]),
+        .count      (ready_count[kind]),
+        .almost_full(ready_almost_full[kind])
+    );
+  end
 
   logic                     failed_valid;
   logic [FRAME_INDEX_W-1:0] failed_head;
@@ -219,12 +235,18 @@ module mm_gc_move
   logic     page_valid_q;
   gc_page_t page_q;
 
-  assign ready_pop = ready_valid && (!page_valid_q || gc_alloc_page_ready);
+  // A data slot is not handed over while data_hold is set, because mm_alloc may not take it until
+  // the map victim has been erased, and the register must then stay free for map pages.
+  assign ready_map = ready_valid[1];
+  assign ready_pick = ready_map ? ready_head[1] : ready_head[0];
+  assign ready_pop[1] = ready_valid[1] && (!page_valid_q || gc_alloc_page_ready);
+  assign ready_pop[0] = ready_valid[0] && !ready_valid[1] && !data_hold &&
+      (!page_valid_q || gc_alloc_page_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       page_valid_q <= 1'b0;
-    end else if (ready_pop) begin
+    end else if (|ready_pop) begin
       page_valid_q <= 1'b1;
     end else if (gc_alloc_page_ready) begin
       page_valid_q <= 1'b0;
@@ -232,13 +254,13 @@ module mm_gc_move
   end
 
   always_ff @(posedge clk) begin
-    if (ready_pop) begin
+    if (|ready_pop) begin
       page_q <= '{
-          map: map_q[ready_head.frame],
-          id: id_q[ready_head.frame],
-          version: ready_head.version,
-          frame: frame_base + frame_t'(ready_head.frame),
-          old_ppa: ppa_q[ready_head.frame]
+          map: map_q[ready_pick.frame],
+          id: id_q[ready_pick.frame],
+          version: ready_pick.version,
+          frame: frame_base + frame_t'(ready_pick.frame),
+          old_ppa: ppa_q[ready_pick.frame]
       };
     end
   end
@@ -321,8 +343,8 @@ module mm_gc_move
 
   // UNUSED
   logic unused_inputs;
-  assign unused_inputs = ^{ready_in_ready, ready_count, ready_almost_full, failed_in_ready,
-      failed_count, failed_almost_full, read_done.ctx[MM_CTX_W-1:FRAME_INDEX_W],
+  assign unused_inputs = ^{ready_in_ready, ready_count[0], ready_count[1], ready_almost_full,
+      failed_in_ready, failed_count, failed_almost_full, read_done.ctx[MM_CTX_W-1:FRAME_INDEX_W],
       read_done.token.kind, read_done.token.id, alloc_gc_done.map, gtd_gc_done.map};
 
 endmodule

@@ -20,6 +20,8 @@ module mm_gc_scan
     input  logic                      target_lane,
     output logic [               1:0] scan_done,
     output logic [               1:0] lookups_busy,
+    input  logic                      map_pending,      // keep a context for a map victim
+    output logic                      context_room,
 
     // DRAM
     output logic    gc_dram_ar_valid,
@@ -301,6 +303,7 @@ module mm_gc_scan
   logic [ CONTEXTS-1:0] context_free_onehot;
   logic [ CONTEXTS-1:0] context_take;
   logic [ CONTEXTS-1:0] context_release;
+  logic                 context_spare;
 
   mm_prio_enc #(
       .WIDTH(CONTEXTS)
@@ -340,13 +343,18 @@ module mm_gc_scan
   lpn_t           pick_id;
   ppa_t           pick_ppa;
 
-  assign xlt_free  = !xlt_valid_q || gc_xlt_req_ready;
-  assign gtd_free  = !gtd_valid_q || gc_gtd_lookup_ready;
-  assign cas_load  = cas_valid && xlt_free && credit_available;
+  assign xlt_free = !xlt_valid_q || gc_xlt_req_ready;
+  assign gtd_free = !gtd_valid_q || gc_gtd_lookup_ready;
+  assign cas_load = cas_valid && xlt_free && credit_available;
   assign cas_ready = cas_load;
 
-  assign pick_id   = lpn_t'(line_words_q[pick_word]);
-  assign pick_ppa  = ppa_t'((32'(lane_sb[lane_q]) << INDEX_W) | 32'(pick_position[INDEX_W-1:0]));
+  assign pick_id = lpn_t'(line_words_q[pick_word]);
+  assign pick_ppa = ppa_t'((32'(lane_sb[lane_q]) << INDEX_W) | 32'(pick_position[INDEX_W-1:0]));
+
+  // While a map victim is pending, a data lookup leaves one context to the map lane. Data lookups
+  // can stay parked in mm_xlt until the map victim is erased.
+  assign context_spare = |(~context_used_q & ~context_free_onehot);
+  assign context_room = context_free_any;
 
   always_comb begin
     issue = 1'b0;
@@ -354,7 +362,7 @@ module mm_gc_scan
       if (lane_q) begin
         issue = gtd_free;
       end else begin
-        issue = xlt_free && credit_available && !cas_valid;
+        issue = xlt_free && credit_available && !cas_valid && (!map_pending || context_spare);
       end
     end
   end
