@@ -42,8 +42,8 @@ yet names the test planned for it.
        only after every epoch up to the one in which it reached zero has
        drained.
      - ``top_gc/gc_map_superblock_load_race`` (GC empties the map superblock
-       while the load is queued). It hangs in this landing with a one-slot map
-       cache (``doc/known_issues.rst``), so the row is open.
+       while the load is queued), with a one-slot map cache. It passes, with
+       two map loads sent to a map superblock under relocation.
    * - DR-03
      - A host miss queues its map load as host work. At the critical watermark
        the scheduler gives all dies to GC, a GC lookup joins the same miss,
@@ -81,9 +81,10 @@ yet names the test planned for it.
      - The map stream reclaims its own space. Map superblocks are GC victims
        relocated without map loads, and the reserve rules with a critical
        watermark of at least six apply.
-     - ``top_gc/reserve_full_drive_overwrite`` in ``make proof``, not run yet.
-       Its shorter relative ``top_gc/gc_map_superblock_load_race`` hangs, so the
-       row is open.
+     - ``top_gc/reserve_full_drive_overwrite`` in ``make proof``, started on
+       this RTL and not finished when these notes were written, so the row is
+       open. Its shorter relative ``top_gc/gc_map_superblock_load_race``
+       passes.
    * - DR-07
      - A GC read of slot P (LPN X) is uncorrectable. X keeps pointing at P, so
        the victim keeps one valid slot, is chosen again each time and is not

@@ -10,24 +10,7 @@ reports them as known failures and does not fail on them.
 Failing tests
 =============
 
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - Test
-     - Reason
-   * - ``top_gc/gc_map_superblock_load_race``
-     - Hangs with the map cache limited to one slot (``CACHE_LIMIT`` = 0x0001)
-       and ``DIRTY_WAYS`` = 0. The first cycle of waits is found: the pages of
-       the map victim wait in the one ready queue of mm_gc behind a data slot,
-       mm_alloc does not take that slot while the GC stream drains, the GC
-       stream drains only when its swaps return, those swaps miss on the one
-       cache slot and need the write-back of its dirty way, and
-       ``gc_alloc_map_hold`` holds that write-back until the map victim is
-       erased. A fix in mm_gc (a separate ready queue for map pages, and frames
-       and lookup contexts kept free for a map victim) clears this cycle but
-       meets a second stall, with four entry reads of mm_xlt never answered, so
-       it is not in this landing. The DR-02 and DR-06 rows count as open.
+No test is listed as failing. ``dv/known_failures.txt`` is empty.
 
 Not built
 =========
@@ -78,8 +61,8 @@ Missed targets and unmeasured figures
    * - The second release's proof, ``top_gc/gc_week``
      - Built and in ``make proof``, not run yet.
    * - ``top_gc/reserve_full_drive_overwrite``
-     - In ``make proof``, not run yet. Its shorter relative
-       ``top_gc/gc_map_superblock_load_race`` hangs.
+     - In ``make proof``. It was started on this RTL and had not finished when
+       these notes were written.
    * - Timing at 425 MHz (``make synth``)
      - Not closed. The full-size design now passes the memory check of the
        flow. A run on the RTL before the GC merge synthesized 505,831 cells
@@ -186,6 +169,12 @@ Weaknesses
    * - mm_csr write data
      - A client's write data is taken only after its address wins arbitration.
        No client waits for its data to be taken before raising its address.
+   * - Data relocation during a map victim
+     - From the request of a map victim until its erase, data slots are not
+       handed to mm_alloc, and one frame group and one lookup context are kept
+       from the data lane. Data relocation therefore pauses while a map
+       superblock is relocated. The pause is short on the tested geometries,
+       where a map victim holds few live pages.
    * - Mutants M18 and M31
      - Survive, and are waived as equivalent (``dv/mutants.tsv``). No further
        row may be waived.

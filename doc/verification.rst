@@ -911,7 +911,7 @@ statistic pulses must match the model's counts. The checkers of
    * - ``full_size``
      - One data victim at the default geometry (523,776 data slots).
    * - ``slow_flash``
-     - Model latencies up to 200 cycles and relocations that take up to 1,000
+     - Model latencies up to 200 cycles and relocations that take up to 1,500
        cycles to finish. All 64 frames and all 64 translation credits must be
        in use at some point, so relocation is not run one slot at a time.
 
@@ -1159,8 +1159,8 @@ geometry. A run by hand with a larger budget took 9,307,027 cycles, so its
 budget in ``tests.txt`` is now 12,000,000 cycles. In the final run it took 861
 CPU seconds.
 
-``top_gc/gc_map_superblock_load_race`` hangs and is listed in
-``dv/known_failures.txt`` (see ``doc/known_issues.rst``).
+``top_gc/gc_map_superblock_load_race`` hung in that run and was listed in
+``dv/known_failures.txt``. The map-victim change described below fixes it.
 ``top/map_read_uncorrectable`` relied on an eviction that the replacement
 order of the map cache gives in only about half of the timings, and it now
 limits the cache to one set with ``CACHE_LIMIT``.
@@ -1321,3 +1321,35 @@ throughput and latency figures above were measured after that change with
 ``top/translation_throughput`` and ``top/hit_latency`` only, and the miss-free
 median moved from 95 to 103 cycles with it. The other figures and the test count
 are from the full run described above, which was not repeated.
+
+Map victims with a one-slot map cache
+-------------------------------------
+
+``top_gc/gc_map_superblock_load_race`` hung at about 700,000 cycles. Three
+waits closed a cycle. The pages of the map victim queued behind a data slot in
+the one ready queue of mm_gc, mm_alloc did not take that slot while the GC
+stream drained, and the drain waited for swaps that missed on the one cache
+slot and needed a write-back that ``gc_alloc_map_hold`` held until the map
+victim was erased. Separate ready queues and the frames and contexts kept for
+the map victim removed that cycle, but the test then stopped completing host
+commands at about 650,000 cycles. GC kept running, yet the free pool stayed at
+or below ``FREE_CRITICAL``. Only one map victim was taken in 140,000 cycles
+while the map stream wrote five superblocks, because mm_blk refills the map
+reserve from the pool a few cycles after it opens, and the new pick conditions
+were rarely all met in that window. mm_gc now keeps the request until a map
+victim is picked. With that change the test passed in 1,337,643 cycles with 63
+victims, 36 of them map victims, 37 openings of the map reserve and two map
+loads sent to a map superblock under relocation.
+
+A debug probe of the earlier attempt had reported 150 reads for DRAM client 6.
+It read entry 6 of the read counters of ``mm_csr_dram``, which has six clients,
+so the value came from outside the array. An id check on the AXI port found
+every read answered and every write acknowledged in the stalled runs, so
+neither the DRAM model nor the arbiter lost a transfer.
+
+``gc/slow_flash`` reached 63 frames after the change. Any change in the RTL
+moves the random draws of the gc bench, and with relocations of up to 1,000
+cycles the run reached all 64 frames with four of six seeds on the new RTL.
+With up to 1,500 cycles it reached 64 frames and 64 lookups with eight of eight
+seeds, so the test now uses 1,500. The check itself is unchanged.
+
