@@ -170,11 +170,10 @@ Weaknesses
      - A client's write data is taken only after its address wins arbitration.
        No client waits for its data to be taken before raising its address.
    * - Data relocation during a map victim
-     - From the request of a map victim until its erase, data slots are not
-       handed to mm_alloc, and one frame group and one lookup context are kept
-       from the data lane. Data relocation therefore pauses while a map
-       superblock is relocated. The pause is short on the tested geometries,
-       where a map victim holds few live pages.
+     - From the pick of a map victim until its erase, no data slot is handed
+       to mm_alloc, and from its request one frame group and one lookup context
+       are kept from the data lane. Data relocation therefore pauses while a map
+       superblock is relocated. The length of the pause was not measured.
    * - Mutants M18 and M31
      - Survive, and are waived as equivalent (``dv/mutants.tsv``). No further
        row may be waived.
