@@ -51,8 +51,10 @@ yet names the test planned for it.
      - hang
      - Only program and erase slots are throttled. Reads of all kinds, map
        loads and map-stream programs are not.
-     - ``top_gc/gc_critical_watermark_misses``,
-       ``sched/throttle_levels_default``, ``sched/throttle_levels_small``
+     - ``top_gc/gc_critical_watermark_misses`` (fails in this landing,
+       because the pool no longer reaches the critical watermark, see
+       ``doc/known_issues.rst``), ``sched/throttle_levels_default``,
+       ``sched/throttle_levels_small``
    * - DR-04
      - Page M is written back as image A, a host write re-dirties it, and a
        threshold or checkpoint starts a second write-back with image B. B

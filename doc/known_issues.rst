@@ -10,7 +10,19 @@ reports them as known failures and does not fail on them.
 Failing tests
 =============
 
-No test is listed as failing. ``dv/known_failures.txt`` is empty.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Reason
+   * - ``top_gc/gc_critical_watermark_misses``
+     - Its check that ``FREE_COUNT`` is read at or below ``FREE_CRITICAL``
+       fails (lowest read 105 against 104). Since mm_gc takes a map victim at
+       every opening of the map reserve, GC keeps the pool at ``FREE_LOW`` in
+       the 500 commands of the measured window, so the test has to drive the
+       pool lower before the window. The DR-03 row stays covered by the sched
+       tests only until then.
 
 Not built
 =========
