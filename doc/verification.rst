@@ -1353,3 +1353,46 @@ cycles the run reached all 64 frames with four of six seeds on the new RTL.
 With up to 1,500 cycles it reached 64 frames and 64 lookups with eight of eight
 seeds, so the test now uses 1,500. The check itself is unchanged.
 
+On this RTL the whole gc bench was run with ``scripts/run_tests.py --bench
+gc``, where ``slow_flash`` failed with 63 frames and the other 15 tests passed.
+``slow_flash`` was then run alone from the same build with the new set-up and
+passed with 64 frames and 64 lookups. The mutant rows M32 and M34, whose lines
+moved, were run with ``scripts/mutants.py run --id`` and both were killed. Of
+the ci suite of ``top_gc``, these tests were run from one build with the
+arguments of ``tests.txt``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Test
+     - Result
+     - Cycles
+   * - ``gc_map_superblock_load_race``
+     - passed
+     - 1,337,643
+   * - ``erase_fence_parked_miss``
+     - passed
+     - 1,152,077
+   * - ``gc_victim_after_map_unc``
+     - passed
+     - 276,656
+   * - ``gc_host_overwrite_during_copy``
+     - passed
+     - 148,765
+   * - ``gc_closed_superblock_programs_queued``
+     - passed
+     - 685,615
+   * - ``gc_flush_critical``
+     - passed
+     - 195,020
+   * - ``gc_critical_watermark_misses``
+     - failed, the pool never reached the critical watermark (lowest 105)
+     - 806,561
+
+``gc_critical_watermark_misses`` is listed in ``dv/known_failures.txt``. The
+other tests of ``top_gc`` and the ``gtd_blk`` bench were not run on this RTL.
+The ``gtd_blk`` bench contains none of the changed files. ``make lint`` and
+``make elab`` were run by hand on the ``gc``, ``gc_small``, ``top_small`` and
+``top_mid`` builds, and lint also on ``top`` and ``top_wide``, all clean.
+
