@@ -1386,6 +1386,12 @@ arguments of ``tests.txt``:
    * - ``gc_flush_critical``
      - passed
      - 195,020
+   * - ``wear_leveling``
+     - passed
+     - 1,371,651
+   * - ``gc_overwrite``
+     - passed
+     - 1,739,548
    * - ``gc_critical_watermark_misses``
      - failed, the pool never reached the critical watermark (lowest 105)
      - 806,561
