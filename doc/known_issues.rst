@@ -72,9 +72,6 @@ Missed targets and unmeasured figures
      - Reason
    * - The second release's proof, ``top_gc/gc_week``
      - Built and in ``make proof``, not run yet.
-   * - ``top_gc/reserve_full_drive_overwrite``
-     - In ``make proof``. It was started on this RTL and had not finished when
-       these notes were written.
    * - Timing at 425 MHz (``make synth``)
      - Not closed. The full-size design now passes the memory check of the
        flow. A run on the RTL before the GC merge synthesized 505,831 cells

@@ -1170,8 +1170,7 @@ first-release RTL in 12,778,166 cycles with 281,738 commands. The release proof
 with evictions, ``top_large_map/mixed_evictions``, was run only shortened to
 10,000 commands on the RTL before the GC merge, where it passed with 5,089 map
 pages touched against 1,024 map-cache slots, 36,617 map misses, 22,812
-write-backs and 2,170 whole-page map loads. ``top_gc/gc_week`` and
-``top_gc/reserve_full_drive_overwrite`` have not been run.
+write-backs and 2,170 whole-page map loads. ``top_gc/gc_week`` has not been run.
 
 The first throughput runs of the first release measured 0.0555 per cycle. The
 DRAM arbiter counted a read against its client whenever the client held the
@@ -1401,4 +1400,13 @@ other tests of ``top_gc`` and the ``gtd_blk`` bench were not run on this RTL.
 The ``gtd_blk`` bench contains none of the changed files. ``make lint`` and
 ``make elab`` were run by hand on the ``gc``, ``gc_small``, ``top_small`` and
 ``top_mid`` builds, and lint also on ``top`` and ``top_wide``, all clean.
+
+``top_gc/reserve_full_drive_overwrite`` (suite ``long``) was run on this RTL
+with ``scripts/run_tests.py --bench top_gc --test reserve_full_drive_overwrite
+--suite long -j 1`` and passed in 2,963,589 cycles (228 CPU seconds). GC took
+601 victims, 136 of them map victims, for 137 openings of the map reserve, and
+relocated 94,740 slots with 83 lost swaps, 8,039 write-backs and 137,360
+misses. The pool fell to one superblock, and 1,106 of 1,156 polls read it at or
+below three. All 27,417 LPNs read back correctly, with every superblock erased
+at least three times.
 
