@@ -1391,13 +1391,17 @@ arguments of ``tests.txt``:
    * - ``gc_overwrite``
      - passed
      - 1,739,548
+   * - ``gc_write_amplification``
+     - passed, 1.2109 against 1.2031 (unchanged)
+     - 9,307,027
    * - ``gc_critical_watermark_misses``
      - failed, the pool never reached the critical watermark (lowest 105)
      - 806,561
 
+This is every test of the ci suite of ``top_gc``.
 ``gc_critical_watermark_misses`` is listed in ``dv/known_failures.txt``. The
-other tests of ``top_gc`` and the ``gtd_blk`` bench were not run on this RTL.
-The ``gtd_blk`` bench contains none of the changed files. ``make lint`` and
+``gtd_blk`` bench was not run on this RTL, because it contains none of the
+changed files. ``make lint`` and
 ``make elab`` were run by hand on the ``gc``, ``gc_small``, ``top_small`` and
 ``top_mid`` builds, and lint also on ``top`` and ``top_wide``, all clean.
 
