@@ -35,6 +35,13 @@ Failing tests
        top level apart from the format clear of 2,048 beats, which shifts the
        DRAM timing of everything after it, so a hang that depends on timing
        may be exposed rather than caused. It was not diagnosed in this landing.
+   * - ``top_gc/gc_critical_watermark_misses``
+     - Its check that ``FREE_COUNT`` is read at or below ``FREE_CRITICAL``
+       fails (lowest read 105 against 104). Since mm_gc takes a map victim at
+       every opening of the map reserve, GC keeps the pool at ``FREE_LOW`` in
+       the 500 commands of the measured window, so the test has to drive the
+       pool lower before the window. The DR-03 row stays covered by the sched
+       tests only until then.
 
 Not built
 =========
@@ -101,9 +108,6 @@ Missed targets and unmeasured figures
      - Reason
    * - The second release's proof, ``top_gc/gc_week``
      - Built and in ``make proof``, not run yet.
-   * - ``top_gc/reserve_full_drive_overwrite``
-     - In ``make proof``, not run yet. Its shorter relative
-       ``top_gc/gc_map_superblock_load_race`` hangs.
    * - Timing at 425 MHz (``make synth``)
      - Not closed. The full-size design now passes the memory check of the
        flow. A run on the RTL before the GC merge synthesized 505,831 cells
@@ -207,6 +211,11 @@ Weaknesses
    * - mm_csr write data
      - A client's write data is taken only after its address wins arbitration.
        No client waits for its data to be taken before raising its address.
+   * - Data relocation during a map victim
+     - From the pick of a map victim until its erase, no data slot is handed
+       to mm_alloc, and from its request one frame group and one lookup context
+       are kept from the data lane. Data relocation therefore pauses while a map
+       superblock is relocated. The length of the pause was not measured.
    * - Mutants M18 and M31
      - Survive, and are waived as equivalent (``dv/mutants.tsv``). No further
        row may be waived.

@@ -990,7 +990,7 @@ statistic pulses must match the model's counts. The checkers of
    * - ``full_size``
      - One data victim at the default geometry (523,776 data slots).
    * - ``slow_flash``
-     - Model latencies up to 200 cycles and relocations that take up to 1,000
+     - Model latencies up to 200 cycles and relocations that take up to 1,500
        cycles to finish. All 64 frames and all 64 translation credits must be
        in use at some point, so relocation is not run one slot at a time.
 
@@ -1281,8 +1281,8 @@ geometry. A run by hand with a larger budget took 9,307,027 cycles, so its
 budget in ``tests.txt`` is now 12,000,000 cycles. In the final run it took 861
 CPU seconds.
 
-``top_gc/gc_map_superblock_load_race`` hangs and is listed in
-``dv/known_failures.txt`` (see ``doc/known_issues.rst``).
+``top_gc/gc_map_superblock_load_race`` hung in that run and was listed in
+``dv/known_failures.txt``. The map-victim change described below fixes it.
 ``top/map_read_uncorrectable`` relied on an eviction that the replacement
 order of the map cache gives in only about half of the timings, and it now
 limits the cache to one set with ``CACHE_LIMIT``.
@@ -1292,8 +1292,7 @@ first-release RTL in 12,778,166 cycles with 281,738 commands. The release proof
 with evictions, ``top_large_map/mixed_evictions``, was run only shortened to
 10,000 commands on the RTL before the GC merge, where it passed with 5,089 map
 pages touched against 1,024 map-cache slots, 36,617 map misses, 22,812
-write-backs and 2,170 whole-page map loads. ``top_gc/gc_week`` and
-``top_gc/reserve_full_drive_overwrite`` have not been run.
+write-backs and 2,170 whole-page map loads. ``top_gc/gc_week`` has not been run.
 
 The first throughput runs of the first release measured 0.0555 per cycle. The
 DRAM arbiter counted a read against its client whenever the client held the
@@ -1672,3 +1671,109 @@ CPU figures come from a loaded machine and are higher than an idle two-core
 machine would give, so 82 minutes is an upper estimate against the limit of
 120 minutes. New tests for failure handling and checkpoints add their own CPU
 time, which ``--plan`` shows once they have lines in ``dv/costs.txt``.
+at ``-O0`` they would lose more than the build gains. For ``common_blocks``
+``-O0`` saved nothing, because most of that build is the Verilator runtime
+library, which the cache now serves. A trial at ``-O1`` was stopped unfinished
+for lack of machine time. Every bench keeps the default ``-Os``.
+The throughput was 0.8712 per cycle while the admission limit of mm_xlt counted
+every ring entry against its 96 DRAM reads, including returned entries that
+wait for in-order retirement at the head. Admission now counts only the reads
+still at DRAM against the 96 and lets the 128-entry ring hold the rest. The
+throughput and latency figures above were measured after that change with
+``top/translation_throughput`` and ``top/hit_latency`` only, and the miss-free
+median moved from 95 to 103 cycles with it. The other figures and the test count
+are from the full run described above, which was not repeated.
+
+Map victims with a one-slot map cache
+-------------------------------------
+
+``top_gc/gc_map_superblock_load_race`` hung at about 700,000 cycles. Three
+waits closed a cycle. The pages of the map victim queued behind a data slot in
+the one ready queue of mm_gc, mm_alloc did not take that slot while the GC
+stream drained, and the drain waited for swaps that missed on the one cache
+slot and needed a write-back that ``gc_alloc_map_hold`` held until the map
+victim was erased. Separate ready queues and the frames and contexts kept for
+the map victim removed that cycle, but the test then stopped completing host
+commands at about 650,000 cycles. GC kept running, yet the free pool stayed at
+or below ``FREE_CRITICAL``. Only one map victim was taken in 140,000 cycles
+while the map stream wrote five superblocks, because mm_blk refills the map
+reserve from the pool a few cycles after it opens, and the new pick conditions
+were rarely all met in that window. mm_gc now keeps the request until a map
+victim is picked. With that change the test passed in 1,337,643 cycles with 63
+victims, 36 of them map victims, 37 openings of the map reserve and two map
+loads sent to a map superblock under relocation.
+
+A debug probe of the earlier attempt had reported 150 reads for DRAM client 6.
+It read entry 6 of the read counters of ``mm_csr_dram``, which has six clients,
+so the value came from outside the array. An id check on the AXI port found
+every read answered and every write acknowledged in the stalled runs, so
+neither the DRAM model nor the arbiter lost a transfer.
+
+``gc/slow_flash`` reached 63 frames after the change. Any change in the RTL
+moves the random draws of the gc bench, and with relocations of up to 1,000
+cycles the run reached all 64 frames with four of six seeds on the new RTL.
+With up to 1,500 cycles it reached 64 frames and 64 lookups with eight of eight
+seeds, so the test now uses 1,500. The check itself is unchanged.
+
+On this RTL the whole gc bench was run with ``scripts/run_tests.py --bench
+gc``, where ``slow_flash`` failed with 63 frames and the other 15 tests passed.
+``slow_flash`` was then run alone from the same build with the new set-up and
+passed with 64 frames and 64 lookups. The mutant rows M32 and M34, whose lines
+moved, were run with ``scripts/mutants.py run --id`` and both were killed. Of
+the ci suite of ``top_gc``, these tests were run from one build with the
+arguments of ``tests.txt``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Test
+     - Result
+     - Cycles
+   * - ``gc_map_superblock_load_race``
+     - passed
+     - 1,337,643
+   * - ``erase_fence_parked_miss``
+     - passed
+     - 1,152,077
+   * - ``gc_victim_after_map_unc``
+     - passed
+     - 276,656
+   * - ``gc_host_overwrite_during_copy``
+     - passed
+     - 148,765
+   * - ``gc_closed_superblock_programs_queued``
+     - passed
+     - 685,615
+   * - ``gc_flush_critical``
+     - passed
+     - 195,020
+   * - ``wear_leveling``
+     - passed
+     - 1,371,651
+   * - ``gc_overwrite``
+     - passed
+     - 1,739,548
+   * - ``gc_write_amplification``
+     - passed, 1.2109 against 1.2031 (unchanged)
+     - 9,307,027
+   * - ``gc_critical_watermark_misses``
+     - failed, the pool never reached the critical watermark (lowest 105)
+     - 806,561
+
+This is every test of the ci suite of ``top_gc``.
+``gc_critical_watermark_misses`` is listed in ``dv/known_failures.txt``. The
+``gtd_blk`` bench was not run on this RTL, because it contains none of the
+changed files. ``make lint`` and
+``make elab`` were run by hand on the ``gc``, ``gc_small``, ``top_small`` and
+``top_mid`` builds, and lint also on ``top`` and ``top_wide``, all clean.
+
+``top_gc/reserve_full_drive_overwrite`` (suite ``long``) was run on this RTL
+with ``scripts/run_tests.py --bench top_gc --test reserve_full_drive_overwrite
+--suite long -j 1`` and passed in 2,963,589 cycles (228 CPU seconds). GC took
+601 victims, 136 of them map victims, for 137 openings of the map reserve, and
+relocated 94,740 slots with 83 lost swaps, 8,039 write-backs and 137,360
+misses. The pool fell to one superblock, and 1,106 of 1,156 polls read it at or
+below three. All 27,417 LPNs read back correctly, with every superblock erased
+at least three times.
+
