@@ -116,7 +116,7 @@ task automatic watch_pool();
   pool_polls = 0;
   pool_critical_polls = 0;
   while (pool_watch) begin
-    repeat (2000) @(posedge clk);
+    repeat (500) @(posedge clk);
     apb_read(REG_FREE_COUNT, count);
     pool_polls++;
     if (count < pool_lowest) pool_lowest = count;
@@ -324,7 +324,12 @@ task automatic test_gc_critical_watermark_misses();
   fork
     watch_pool();
   join_none
-  overwrite(500, DATA_SLOTS * 12, 1, 40, 0, 0, 128, stride);
+  // GC holds the pool at FREE_LOW and dips to the critical watermark only now and then, so the
+  // window runs in batches until a poll has seen it there
+  for (int unsigned batch = 0; batch < 6; batch++) begin
+    overwrite(500, DATA_SLOTS * 12, 1, 40, 0, 0, 128, stride);
+    if (pool_critical_polls > 0) break;
+  end
   pool_watch = 0;
   settle();
   read_gc_stats(at_end);
