@@ -78,13 +78,14 @@ FLOW_WORK = $(abspath $(BUILD))/flow
 FLOW_CORES ?= 4
 SYNTH_TOP ?= mm_top
 PNR_BLOCKS := syn/orfs/pnr_blocks.txt
+SYNTH_BLOCKS ?= syn/orfs/timing_blocks.txt
 PNR_ONLY ?=
 FLOW_MAKE = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/orfs/config.mk \
   NUM_CORES=$(FLOW_CORES)
 FLOW_REPORT = RUN_SCRIPT=$(CURDIR)/syn/orfs/report.tcl RUN_LOG_NAME_STEM=mm_report run
 FLOW_SUMMARY = grep -E '^(design|WC|BC|unrouted|router|FLOW) '
 
-.PHONY: synth pnr
+.PHONY: synth synth_blocks pnr
 
 synth:
 	@test -d "$${FLOW_HOME:-}" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
@@ -92,6 +93,30 @@ synth:
 	  $(FLOW_WORK)/synth/results/asap7/$(SYNTH_TOP)/base/1_synth.odb
 	MM_UNTIMED_RESET=1 MM_REPORT_STAGE=synth $(FLOW_MAKE) WORK_HOME=$(FLOW_WORK)/synth \
 	  MM_TOP=$(SYNTH_TOP) $(FLOW_REPORT) | $(FLOW_SUMMARY)
+
+# synth_blocks maps the blocks of syn/orfs/timing_blocks.txt (or those named in PNR_ONLY) on one
+# core each and reports the worst paths of the mapped netlist.
+synth_blocks:
+	@test -d "$${FLOW_HOME:-}" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
+	@mkdir -p $(FLOW_WORK)/synth_blocks
+	@failed=""; \
+	while read -r top lists settings; do \
+	  if [ -n "$(PNR_ONLY)" ] && [[ " $(PNR_ONLY) " != *" $$top "* ]]; then continue; fi; \
+	  params=""; \
+	  for word in $$settings; do \
+	    if [[ $$word != *=* ]]; then params="$$params $$word"; fi; \
+	  done; \
+	  echo "synth $$top ($$params), log in $(FLOW_WORK)/synth_blocks/$$top.log"; \
+	  block="MM_UNTIMED_RESET=1 $(FLOW_MAKE) NUM_CORES=1 WORK_HOME=$(FLOW_WORK)/synth_blocks MM_TOP=$$top \
+	    MM_FILELIST='$${lists//,/ }' MM_PARAMS='$$params'"; \
+	  if ! eval "$$block $(FLOW_WORK)/synth_blocks/results/asap7/$$top/base/1_synth.odb" \
+	      < /dev/null > $(FLOW_WORK)/synth_blocks/$$top.log 2>&1; then \
+	    echo "$$top synthesis failed"; failed="$$failed $$top"; continue; \
+	  fi; \
+	  eval "MM_REPORT_STAGE=synth $$block $(FLOW_REPORT)" < /dev/null 2>&1 | $(FLOW_SUMMARY) \
+	    || { echo "$$top report failed"; failed="$$failed $$top"; }; \
+	done < <(grep -v -e '^\s*#' -e '^\s*$$' $(SYNTH_BLOCKS)); \
+	if [ -n "$$failed" ]; then echo "synth_blocks failed:$$failed"; exit 1; fi
 
 pnr:
 	@test -d "$${FLOW_HOME:-}" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
