@@ -116,6 +116,8 @@ module mm_alloc
   localparam int unsigned PARTIAL_W = FILL_W + 1;  // epoch slots in both partial host units
   localparam logic [TIMER_W-1:0] RING_WAIT = TIMER_W'(64);  // cycles a unit waits for company
   localparam int unsigned INPUT_COUNT_W = $clog2(INPUT_DEPTH + 1);
+  localparam int unsigned ISSUE_DEPTH = 4;
+  localparam int unsigned ISSUE_COUNT_W = $clog2(ISSUE_DEPTH + 1);
   localparam logic [FILL_W-1:0] FULL = FILL_W'(UNIT_SLOTS);
   localparam logic [3:0] PLANE_MASK = 4'((1 << PLANES) - 1);
 
@@ -279,12 +281,12 @@ module mm_alloc
   end
 
   // QUEUE ROOM
-  logic issue_in_ready;
+  logic issue_room;
   logic summary_in_ready;
   logic queues_room;
   logic [3:0] summary_idle;
 
-  assign queues_room = issue_in_ready && summary_in_ready;
+  assign queues_room = issue_room && summary_in_ready;
 
   // ACTION CHOICE
   // One action per cycle, in this order: a pad, a summary unit, a map page, a GC slot, a host page.
@@ -330,7 +332,7 @@ module mm_alloc
         end
       end
     end
-    if (!act_pad && issue_in_ready && spare_valid) begin
+    if (!act_pad && issue_room && spare_valid) begin
       for (int stream = STREAMS - 1; stream >= 0; stream--) begin
         if (summary_due[stream]) begin
           act_summary = 1'b1;
@@ -430,8 +432,6 @@ module mm_alloc
   prog_id_t                                     unit_write_addr;
   alloc_unit_t                                  unit_write_data;
   stream_e                                      unit_stream;
-  logic                                         issue_push;
-  issue_entry_t                                 issue_entry;
   logic                                         summary_push;
   alloc_summary_t                               summary_job;
 
@@ -462,19 +462,6 @@ module mm_alloc
           page: unit_page(unit_q[unit_stream]),
           die: unit_die(unit_q[unit_stream]),
           fill: finalize ? final_fill : '0
-      };
-
-  assign issue_push = unit_write;
-  assign issue_entry = '{
-          request: '{
-              prog: unit_write_addr,
-              stream: unit_stream,
-              sb: unit_write_data.sb,
-              page: unit_write_data.page,
-              die: unit_write_data.die,
-              plane_mask: PLANE_MASK
-          },
-          slots: unit_write_data.fill
       };
 
   assign summary_push = finalize;
@@ -937,14 +924,57 @@ module mm_alloc
     end
   end
 
+  // UNIT WRITE STAGE
+  // A finished unit is registered before it reaches the unit tables and the issue queue, because
+  // its program entry and superblock come out of the action choice, which starts at the late valid
+  // inputs. Its program cannot be read earlier, since mm_sched sees it only from the queue. The
+  // queue keeps a place for the registered unit.
+  logic                             unit_write_q;
+  prog_id_t                         unit_write_addr_q;
+  alloc_unit_t                      unit_write_data_q;
+  logic                             issue_push;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                             issue_in_ready;  // watched by the bound checker
+  // verilator lint_on UNUSEDSIGNAL
+  issue_entry_t                     issue_entry;
+  issue_entry_t                     issue_head;
+  logic         [ISSUE_COUNT_W-1:0] issue_count;
+  logic                             issue_almost_full;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unit_write_q <= 1'b0;
+    end else begin
+      unit_write_q <= unit_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (unit_write) begin
+      unit_write_addr_q <= unit_write_addr;
+      unit_write_data_q <= unit_write_data;
+    end
+  end
+
+  assign issue_room = issue_count + ISSUE_COUNT_W'(unit_write_q) < ISSUE_COUNT_W'(ISSUE_DEPTH);
+
   // PROGRAM ISSUE
-  issue_entry_t       issue_head;
-  logic         [2:0] issue_count;
-  logic               issue_almost_full;
+  assign issue_push = unit_write_q;
+  assign issue_entry = '{
+          request: '{
+              prog: unit_write_addr_q,
+              stream: unit_write_data_q.stream,
+              sb: unit_write_data_q.sb,
+              page: unit_write_data_q.page,
+              die: unit_write_data_q.die,
+              plane_mask: PLANE_MASK
+          },
+          slots: unit_write_data_q.fill
+      };
 
   mm_fifo #(
       .WIDTH($bits(issue_entry_t)),
-      .DEPTH(4)
+      .DEPTH(ISSUE_DEPTH)
   ) u_issue_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -1023,9 +1053,9 @@ module mm_alloc
       .slot_write_addr  (slot_write_addr),
       .slot_write_data  (place_record),
       .slot_write_gc    (place_relocate),
-      .unit_write       (unit_write),
-      .unit_write_addr  (unit_write_addr),
-      .unit_write_data  (unit_write_data),
+      .unit_write       (unit_write_q),
+      .unit_write_addr  (unit_write_addr_q),
+      .unit_write_data  (unit_write_data_q),
       .prog_kind        (prog_kind_q),
       .beat_request     (sched_alloc_beat_req_valid && init_done_q),
       .beat_request_data(sched_alloc_beat_req),
@@ -1048,9 +1078,9 @@ module mm_alloc
       .slot_write_gc              (place_relocate),
       .slot_write_old_ppa         (place_old_ppa),
       .slot_write_ring_epoch      (input_head.ring_epoch),
-      .unit_write                 (unit_write),
-      .unit_write_addr            (unit_write_addr),
-      .unit_write_data            (unit_write_data),
+      .unit_write                 (unit_write_q),
+      .unit_write_addr            (unit_write_addr_q),
+      .unit_write_data            (unit_write_data_q),
       .prog_kind                  (prog_kind_q),
       .sched_alloc_prog_done_valid(sched_alloc_prog_done_valid),
       .sched_alloc_prog_done      (sched_alloc_prog_done),
@@ -1077,7 +1107,7 @@ module mm_alloc
   // UNUSED INPUTS
   logic unused_inputs;
   assign unused_inputs = ^{alloc_dram_ar_ready, dram_alloc_r_valid, dram_alloc_r, input_ready,
-      input_almost_full, issue_count, issue_almost_full, 32'(SUPERBLOCKS), cfg.enable,
+      input_almost_full, issue_almost_full, 32'(SUPERBLOCKS), cfg.enable,
       cfg.dir_base, cfg.blk_base, cfg.gc_base, cfg.journal_base, cfg.wb_slots, cfg.cold_pages,
       cfg.dirty_ways, cfg.free_low, cfg.free_critical, cfg.die_cap, cfg.wear_threshold,
       cfg.cache_ways, cfg.cache_set_bits};

@@ -69,19 +69,21 @@ module mm_alloc_chk
     input logic  alloc_csr_init_done,
 
     // internal state
-    input logic                          input_ready,
-    input logic        [MM_PROGRAMS-1:0] free_q,
-    input logic                          spare_take,
-    input prog_id_t                      spare,
-    input alloc_kind_e                   spare_kind,
-    input logic                          host_may_take,
-    input logic        [    MM_PROG_W:0] free_count_q,
-    input logic                          place,
-    input sb_t                           place_sb,
-    input logic                          release_valid_q,
-    input logic        [            31:0] release_count,
-    input logic                          cmd_alloc_accept_valid,
-    input ring_accept_t                  cmd_alloc_accept
+    input logic                           input_ready,
+    input logic         [MM_PROGRAMS-1:0] free_q,
+    input logic                           spare_take,
+    input prog_id_t                       spare,
+    input alloc_kind_e                    spare_kind,
+    input logic                           host_may_take,
+    input logic         [    MM_PROG_W:0] free_count_q,
+    input logic                           place,
+    input sb_t                            place_sb,
+    input logic                           issue_push,
+    input logic                           issue_in_ready,
+    input logic                           release_valid_q,
+    input logic         [           31:0] release_count,
+    input logic                           cmd_alloc_accept_valid,
+    input ring_accept_t                   cmd_alloc_accept
 );
 
   localparam int unsigned UNIT_SLOTS = PLANES * MM_SLOTS_PER_PAGE;
@@ -97,6 +99,11 @@ module mm_alloc_chk
     $error("mm_alloc: %s", message);
     failures++;
   endfunction
+
+  // ISSUE STAGE
+  issue_stage_room :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_push |-> issue_in_ready)
+  else report("registered unit found the issue queue full");
 
   // RING EPOCHS
   ring_release_counted :
