@@ -425,19 +425,15 @@ module mm_alloc
   // UNIT FINALIZATION
   logic                                         finalize;
   stream_e                                      final_stream;
-  prog_id_t                                     final_prog;
   logic           [           FILL_W-1:0]       final_fill;
   logic           [MM_UNIT_SLOTS_MAX-1:0][31:0] final_ids;
   logic                                         unit_write;
-  prog_id_t                                     unit_write_addr;
-  alloc_unit_t                                  unit_write_data;
   stream_e                                      unit_stream;
   logic                                         summary_push;
   alloc_summary_t                               summary_job;
 
   assign finalize = act_pad || place_completes;
   assign final_stream = act_pad ? stream_e'(act_stream) : place_stream;
-  assign final_prog = act_pad ? prog_q[act_stream] : place_prog;
   assign final_fill = act_pad ? fill_q[act_stream] : FULL;
 
   // Slots past the fill are pads, and their summary entries read all ones
@@ -454,15 +450,62 @@ module mm_alloc
   end
 
   assign unit_stream = finalize ? final_stream : stream_e'(act_stream);
-  assign unit_write = finalize || act_summary;
-  assign unit_write_addr = finalize ? final_prog : spare;
-  assign unit_write_data = '{
-          stream: unit_stream,
-          sb: sb_q[unit_stream],
-          page: unit_page(unit_q[unit_stream]),
-          die: unit_die(unit_q[unit_stream]),
-          fill: finalize ? final_fill : '0
+  assign unit_write  = finalize || act_summary;
+
+  // UNIT WRITE CANDIDATES
+  // The unit that a placement completes is formed for every stream from flops alone, and the late
+  // placement choice only picks one at the end. A pad or a summary unit does not wait on the late
+  // inputs.
+  logic        [STREAMS-1:0] stream_completes;
+  logic        [STREAMS-1:0] completes_onehot;
+  prog_id_t                  complete_prog    [STREAMS];
+  alloc_unit_t               complete_unit    [STREAMS];
+  prog_id_t                  own_write_addr;
+  alloc_unit_t               own_write_data;
+  prog_id_t                  unit_write_addr;
+  alloc_unit_t               unit_write_data;
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      stream_completes[stream] = (fill_q[stream] + ((stream == int'(STREAM_MAP)) ?
+          FILL_W'(MM_SLOTS_PER_PAGE) : FILL_W'(1))) == FULL;
+      completes_onehot[stream] = stream_completes[stream] &&
+          ((act_map && (stream == int'(STREAM_MAP))) || (act_gc && (stream == int'(STREAM_GC))) ||
+          (act_host && (host_stream == stream_e'(stream))));
+      complete_prog[stream] = (fill_q[stream] == '0) ? spare : prog_q[stream];
+      complete_unit[stream] = '{
+          stream: stream_e'(stream),
+          sb: sb_q[stream],
+          page: unit_page(unit_q[stream]),
+          die: unit_die(unit_q[stream]),
+          fill: FULL
       };
+    end
+  end
+
+  assign own_write_addr = act_pad ? prog_q[act_stream] : spare;
+  assign own_write_data = '{
+          stream: stream_e'(act_stream),
+          sb: sb_q[act_stream],
+          page: unit_page(unit_q[act_stream]),
+          die: unit_die(unit_q[act_stream]),
+          fill: act_pad ? fill_q[act_stream] : '0
+      };
+
+  always_comb begin
+    unit_write_addr = '0;
+    unit_write_data = '0;
+    if (act_pad || act_summary) begin
+      unit_write_addr = own_write_addr;
+      unit_write_data = own_write_data;
+    end
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (completes_onehot[stream]) begin
+        unit_write_addr = unit_write_addr | complete_prog[stream];
+        unit_write_data = unit_write_data | complete_unit[stream];
+      end
+    end
+  end
 
   assign summary_push = finalize;
   assign summary_job = '{
@@ -949,11 +992,10 @@ module mm_alloc
     end
   end
 
+  // Loaded in every cycle, because unit_write is too late to serve as their enable
   always_ff @(posedge clk) begin
-    if (unit_write) begin
-      unit_write_addr_q <= unit_write_addr;
-      unit_write_data_q <= unit_write_data;
-    end
+    unit_write_addr_q <= unit_write_addr;
+    unit_write_data_q <= unit_write_data;
   end
 
   assign issue_room = issue_count + ISSUE_COUNT_W'(unit_write_q) < ISSUE_COUNT_W'(ISSUE_DEPTH);
