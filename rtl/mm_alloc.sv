@@ -118,6 +118,7 @@ module mm_alloc
   localparam int unsigned INPUT_COUNT_W = $clog2(INPUT_DEPTH + 1);
   localparam int unsigned ISSUE_DEPTH = 4;
   localparam int unsigned ISSUE_COUNT_W = $clog2(ISSUE_DEPTH + 1);
+  localparam int unsigned SUMMARY_DEPTH = 2;  // jobs the summary queue of mm_alloc_summary holds
   localparam logic [FILL_W-1:0] FULL = FILL_W'(UNIT_SLOTS);
   localparam logic [3:0] PLANE_MASK = 4'((1 << PLANES) - 1);
 
@@ -282,11 +283,11 @@ module mm_alloc
 
   // QUEUE ROOM
   logic issue_room;
-  logic summary_in_ready;
+  logic summary_room;
   logic queues_room;
   logic [3:0] summary_idle;
 
-  assign queues_room = issue_room && summary_in_ready;
+  assign queues_room = issue_room && summary_room;
 
   // ACTION CHOICE
   // One action per cycle, in this order: a pad, a summary unit, a map page, a GC slot, a host page.
@@ -384,7 +385,6 @@ module mm_alloc
   alloc_slot_t                   place_record;
   logic                          place_relocate;
   ppa_t                          place_old_ppa;
-  logic        [           31:0] place_id;
   logic                          slot_write;
   logic        [SLOT_ADDR_W-1:0] slot_write_addr;
 
@@ -418,39 +418,24 @@ module mm_alloc
     end
   end
 
-  assign place_id = 32'(place_record.id);
   assign slot_write = place;
   assign slot_write_addr = {place_prog, place_fill[SLOT_INDEX_W-1:0]};
 
   // UNIT FINALIZATION
-  logic                                         finalize;
-  stream_e                                      final_stream;
-  logic           [           FILL_W-1:0]       final_fill;
-  logic           [MM_UNIT_SLOTS_MAX-1:0][31:0] final_ids;
-  logic                                         unit_write;
-  stream_e                                      unit_stream;
-  logic                                         summary_push;
-  alloc_summary_t                               summary_job;
+  logic                        finalize;
+  stream_e                     final_stream;
+  logic           [FILL_W-1:0] final_fill;
+  logic                        unit_write;
+  stream_e                     unit_stream;
+  logic                        summary_push;
+  alloc_summary_t              summary_job;
 
   assign finalize = act_pad || place_completes;
   assign final_stream = act_pad ? stream_e'(act_stream) : place_stream;
   assign final_fill = act_pad ? fill_q[act_stream] : FULL;
 
-  // Slots past the fill are pads, and their summary entries read all ones
-  always_comb begin
-    final_ids = '1;
-    for (int entry = 0; entry < UNIT_SLOTS; entry++) begin
-      if (FILL_W'(entry) < final_fill) begin
-        final_ids[entry] = ids_q[final_stream][entry];
-        if (place && (FILL_W'(entry) >= place_fill) && (FILL_W'(entry) < place_fill_next)) begin
-          final_ids[entry] = place_id;
-        end
-      end
-    end
-  end
-
   assign unit_stream = finalize ? final_stream : stream_e'(act_stream);
-  assign unit_write  = finalize || act_summary;
+  assign unit_write = finalize || act_summary;
 
   // UNIT WRITE CANDIDATES
   // The unit that a placement completes is formed for every stream from flops alone, and the late
@@ -507,12 +492,60 @@ module mm_alloc
     end
   end
 
-  assign summary_push = finalize;
+  // SUMMARY STAGE
+  // The summary entries of a finished unit are read from ids_q one cycle later, once the placement
+  // that completed it is written there, so the late placement choice does not reach the summary
+  // job. Slots past the fill are pads, and their entries read all ones. A stream is not idle while
+  // its job waits here, and the summary queue keeps a place for the job.
+  logic                                  summary_stage_q;
+  stream_e                               summary_stream_q;
+  logic    [           FILL_W-1:0]       summary_fill_q;
+  logic    [           UNIT_W-1:0]       summary_unit_q;
+  logic    [MM_UNIT_SLOTS_MAX-1:0][31:0] summary_ids;
+  logic    [                  1:0]       summary_count;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                  summary_in_ready;  // watched by the bound checker
+  // verilator lint_on UNUSEDSIGNAL
+  logic    [          STREAMS-1:0]       summary_quiet;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      summary_stage_q <= 1'b0;
+    end else begin
+      summary_stage_q <= finalize;
+    end
+  end
+
+  // Loaded in every cycle, because finalize is too late to serve as their enable
+  always_ff @(posedge clk) begin
+    summary_stream_q <= final_stream;
+    summary_fill_q   <= final_fill;
+    summary_unit_q   <= unit_q[final_stream];
+  end
+
+  always_comb begin
+    summary_ids = '1;
+    for (int entry = 0; entry < UNIT_SLOTS; entry++) begin
+      if (FILL_W'(entry) < summary_fill_q) begin
+        summary_ids[entry] = ids_q[summary_stream_q][entry];
+      end
+    end
+  end
+
+  assign summary_push = summary_stage_q;
   assign summary_job = '{
-          stream: final_stream,
-          unit: (MM_PAGE_W + MM_DIE_W)'(unit_q[final_stream]),
-          ids: final_ids
+          stream: summary_stream_q,
+          unit: (MM_PAGE_W + MM_DIE_W)'(summary_unit_q),
+          ids: summary_ids
       };
+  assign summary_room = 32'(summary_count) + 32'(summary_stage_q) < SUMMARY_DEPTH;
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      summary_quiet[stream] = summary_idle[stream] &&
+          !(summary_stage_q && (summary_stream_q == stream_e'(stream)));
+    end
+  end
 
   // PROGRAM ENTRY ALLOCATION
   assign spare_take = (place && place_new_unit) || act_summary;
@@ -674,7 +707,7 @@ module mm_alloc
             end
           end
           STATE_SUMMARY_WAIT: begin
-            if (summary_idle[stream]) begin
+            if (summary_quiet[stream]) begin
               state_q[stream] <= STATE_SUMMARY_ISSUE;
             end
           end
@@ -733,15 +766,43 @@ module mm_alloc
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (act_map) begin
+  // Each stream decodes its entry writes from its own fill and takes its own source, so the late
+  // action choice only enables them
+  logic [STREAMS-1:0]                 stream_place;
+  logic [STREAMS-1:0][UNIT_SLOTS-1:0] stream_entry;
+  logic [       31:0]                 stream_id    [STREAMS];
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (stream == int'(STREAM_MAP)) begin
+        stream_place[stream] = act_map;
+        stream_id[stream] = map_relocate_valid ? 32'(gc_alloc_page.id) :
+            32'(MM_LPN_W'(mshr_alloc_wb.mpn));
+      end else if (stream == int'(STREAM_GC)) begin
+        stream_place[stream] = act_gc;
+        stream_id[stream] = 32'(gc_alloc_page.id);
+      end else begin
+        stream_place[stream] = act_host && (host_stream == stream_e'(stream));
+        stream_id[stream] = 32'(input_head.lpn);
+      end
       for (int entry = 0; entry < UNIT_SLOTS; entry++) begin
-        if ((FILL_W'(entry) >= place_fill) && (FILL_W'(entry) < place_fill_next)) begin
-          ids_q[STREAM_MAP][entry] <= place_id;
+        if (stream == int'(STREAM_MAP)) begin
+          stream_entry[stream][entry] = (FILL_W'(entry) >= fill_q[stream]) &&
+              (FILL_W'(entry) < fill_q[stream] + FILL_W'(MM_SLOTS_PER_PAGE));
+        end else begin
+          stream_entry[stream][entry] = FILL_W'(entry) == fill_q[stream];
         end
       end
-    end else if (act_gc || act_host) begin
-      ids_q[place_stream][place_fill[SLOT_INDEX_W-1:0]] <= place_id;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      for (int entry = 0; entry < UNIT_SLOTS; entry++) begin
+        if (stream_place[stream] && stream_entry[stream][entry]) begin
+          ids_q[stream][entry] <= stream_id[stream];
+        end
+      end
     end
   end
 
@@ -1063,6 +1124,7 @@ module mm_alloc
       .job_valid          (summary_push),
       .job_ready          (summary_in_ready),
       .job                (summary_job),
+      .job_count          (summary_count),
       .stream_idle        (summary_idle),
       .alloc_dram_aw_valid(alloc_dram_aw_valid),
       .alloc_dram_aw_ready(alloc_dram_aw_ready),

@@ -15,6 +15,7 @@ module mm_alloc_summary
     input  logic                 job_valid,
     output logic                 job_ready,
     input  alloc_summary_t       job,
+    output logic           [1:0] job_count,
     output logic           [3:0] stream_idle,
 
     // DRAM WRITES
@@ -66,6 +67,8 @@ module mm_alloc_summary
       .count      (queue_count),
       .almost_full(queue_almost_full)
   );
+
+  assign job_count = queue_count;
 
   // STREAM BUFFER BASES
   logic [MM_DRAM_ADDR_W-1:0] stream_base_q[STREAMS];
@@ -200,7 +203,7 @@ module mm_alloc_summary
 
   // UNUSED RESPONSE FIELDS
   logic unused_inputs;
-  assign unused_inputs = ^{queue_count, queue_almost_full, dram_alloc_b.id[MM_DRAM_LID_W-1:2],
+  assign unused_inputs = ^{queue_almost_full, dram_alloc_b.id[MM_DRAM_LID_W-1:2],
       dram_alloc_b.resp};
 
 endmodule
