@@ -68,6 +68,8 @@ bind mm_alloc mm_alloc_chk #(
     .place_sb                   (sb_q[place_stream]),
     .issue_push                 (issue_push),
     .issue_in_ready             (issue_in_ready),
+    .summary_push               (summary_push),
+    .summary_in_ready           (summary_in_ready),
     .release_valid_q            (release_valid_q),
     .release_count              (ring_count_q[release_epoch_q]),
     .cmd_alloc_accept_valid     (cmd_alloc_accept_valid),

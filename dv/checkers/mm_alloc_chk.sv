@@ -80,6 +80,8 @@ module mm_alloc_chk
     input sb_t                            place_sb,
     input logic                           issue_push,
     input logic                           issue_in_ready,
+    input logic                           summary_push,
+    input logic                           summary_in_ready,
     input logic                           release_valid_q,
     input logic         [           31:0] release_count,
     input logic                           cmd_alloc_accept_valid,
@@ -100,10 +102,14 @@ module mm_alloc_chk
     failures++;
   endfunction
 
-  // ISSUE STAGE
+  // UNIT AND SUMMARY STAGES
   issue_stage_room :
   assert property (@(posedge clk) disable iff (!rst_n) issue_push |-> issue_in_ready)
   else report("registered unit found the issue queue full");
+
+  summary_stage_room :
+  assert property (@(posedge clk) disable iff (!rst_n) summary_push |-> summary_in_ready)
+  else report("registered summary job found the summary queue full");
 
   // RING EPOCHS
   ring_release_counted :
