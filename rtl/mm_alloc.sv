@@ -375,18 +375,15 @@ module mm_alloc
   assign input_pop = act_host;
 
   // SLOT PLACEMENT
-  logic                          place;
-  stream_e                       place_stream;
-  logic        [     FILL_W-1:0] place_fill;
-  logic        [     FILL_W-1:0] place_fill_next;
-  logic                          place_new_unit;
-  logic                          place_completes;
-  prog_id_t                      place_prog;
-  alloc_slot_t                   place_record;
-  logic                          place_relocate;
-  ppa_t                          place_old_ppa;
-  logic                          slot_write;
-  logic        [SLOT_ADDR_W-1:0] slot_write_addr;
+  logic                     place;
+  stream_e                  place_stream;
+  logic        [FILL_W-1:0] place_fill;
+  logic        [FILL_W-1:0] place_fill_next;
+  logic                     place_new_unit;
+  logic                     place_completes;
+  alloc_slot_t              place_record;
+  logic                     place_relocate;
+  ppa_t                     place_old_ppa;
 
   assign place = act_map || act_gc || act_host;
   assign place_stream = act_map ? STREAM_MAP : (act_gc ? STREAM_GC : host_stream);
@@ -394,7 +391,6 @@ module mm_alloc
   assign place_fill_next = place_fill + (act_map ? FILL_W'(MM_SLOTS_PER_PAGE) : FILL_W'(1));
   assign place_new_unit = place_fill == '0;
   assign place_completes = place && (place_fill_next == FULL);
-  assign place_prog = place_new_unit ? spare : prog_q[place_stream];
 
   // A relocated page keeps its own version and names its first GC buffer frame in aux
   assign place_relocate = act_relocate || act_gc;
@@ -418,8 +414,6 @@ module mm_alloc
     end
   end
 
-  assign slot_write = place;
-  assign slot_write_addr = {place_prog, place_fill[SLOT_INDEX_W-1:0]};
 
   // UNIT FINALIZATION
   logic                        finalize;
@@ -806,6 +800,45 @@ module mm_alloc
     end
   end
 
+  // SLOT WRITE STAGE
+  // A placed slot is registered before the slot tables, whose address pins span every tile. The
+  // address is formed for every stream from flops, and the late choice only picks one. No beat reads
+  // the slot before its unit, registered in the same way, reaches the issue queue.
+  logic                          slot_write_q;
+  logic        [SLOT_ADDR_W-1:0] slot_write_addr_q;
+  logic        [SLOT_ADDR_W-1:0] slot_write_addr;
+  alloc_slot_t                   slot_write_data_q;
+  logic                          slot_write_gc_q;
+  ppa_t                          slot_write_old_ppa_q;
+  ring_epoch_t                   slot_write_epoch_q;
+
+  always_comb begin
+    slot_write_addr = '0;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (stream_place[stream]) begin
+        slot_write_addr = slot_write_addr |
+            {complete_prog[stream], fill_q[stream][SLOT_INDEX_W-1:0]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_write_q <= 1'b0;
+    end else begin
+      slot_write_q <= place;
+    end
+  end
+
+  // Loaded in every cycle, because place is too late to serve as their enable
+  always_ff @(posedge clk) begin
+    slot_write_addr_q    <= slot_write_addr;
+    slot_write_data_q    <= place_record;
+    slot_write_gc_q      <= place_relocate;
+    slot_write_old_ppa_q <= place_old_ppa;
+    slot_write_epoch_q   <= input_head.ring_epoch;
+  end
+
   // The timeout compare is registered to keep it off the action choice path, so a pad can come
   // one cycle late. It is cleared with the timer because it still shows the previous unit.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -1153,10 +1186,10 @@ module mm_alloc
       .wb_base          (cfg.wb_base),
       .cache_base       (cfg.cache_base),
       .summary_base     (cfg.summary_base),
-      .slot_write       (slot_write),
-      .slot_write_addr  (slot_write_addr),
-      .slot_write_data  (place_record),
-      .slot_write_gc    (place_relocate),
+      .slot_write       (slot_write_q),
+      .slot_write_addr  (slot_write_addr_q),
+      .slot_write_data  (slot_write_data_q),
+      .slot_write_gc    (slot_write_gc_q),
       .unit_write       (unit_write_q),
       .unit_write_addr  (unit_write_addr_q),
       .unit_write_data  (unit_write_data_q),
@@ -1176,12 +1209,12 @@ module mm_alloc
   ) u_done (
       .clk                        (clk),
       .rst_n                      (rst_n),
-      .slot_write                 (slot_write),
-      .slot_write_addr            (slot_write_addr),
-      .slot_write_data            (place_record),
-      .slot_write_gc              (place_relocate),
-      .slot_write_old_ppa         (place_old_ppa),
-      .slot_write_ring_epoch      (input_head.ring_epoch),
+      .slot_write                 (slot_write_q),
+      .slot_write_addr            (slot_write_addr_q),
+      .slot_write_data            (slot_write_data_q),
+      .slot_write_gc              (slot_write_gc_q),
+      .slot_write_old_ppa         (slot_write_old_ppa_q),
+      .slot_write_ring_epoch      (slot_write_epoch_q),
       .unit_write                 (unit_write_q),
       .unit_write_addr            (unit_write_addr_q),
       .unit_write_data            (unit_write_data_q),
