@@ -86,13 +86,92 @@ Missed targets and unmeasured figures
        (568 of them macros) with an area of 307,222 um2, but its floorplan and
        timing report did not finish, so the worst setup slack of this RTL is
        not measured. The last complete run, on the first-release RTL, gave a
-       worst setup slack of -424.8 ps at the slow corner.
+       worst setup slack of -424.8 ps at the slow corner. Single units are
+       timed under "Timing of single units" below.
    * - ``make pnr``
      - Runs unit by unit at the reduced sizes of ``syn/orfs/pnr_blocks.txt``,
        because the reduced top has more than 40,000 cells. Only mm_csr has
        passed every check (first-release RTL: 17,417 cells, no unrouted net,
        no router DRC, setup +652.0 ps and hold +74.9 ps at the slow corner,
        +929.5 ps and +37.3 ps at the fast one). It was not run in this landing.
+
+Timing of single units
+======================
+
+We time single units with ``make synth_blocks``, which stops at the mapped
+netlist and times it without wires. Synthesis runs with ``-noabc``, and only the
+final mapping buffers nets, so a net with a hundred loads or more can cost
+2 ns. The figures are therefore pessimistic and serve to compare two versions of
+the RTL on the same unit and settings, not to predict the slack after layout.
+Each figure is the worst setup slack at the slow corner. The sizes are those of
+``syn/orfs/timing_blocks.txt``, measured with
+``make synth_blocks PNR_ONLY=<unit>``, unless the row names
+``pnr_blocks.txt``, which was measured with
+``make synth_blocks SYNTH_BLOCKS=syn/orfs/pnr_blocks.txt PNR_ONLY=<unit>``.
+"Before" is the RTL of the landing before the timing fixes. Figures for a
+part of a unit were read from the netlist of the same run with OpenSTA
+(``find_timing_paths`` to the flops of that instance).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 13 52
+
+   * - Unit and size
+     - Before
+     - After
+     - Worst path
+   * - mm_alloc, ``pnr_blocks.txt`` (one plane)
+     - -352.0 ps
+     - +590.3 ps
+     - Before, from the GC page valid input through the action choice to the
+       issue queue, and also to the write address of both unit tables
+       (-308.5 ps). The unit write, the summary job and the slot write now
+       leave the choice through registers, and each is formed per stream
+       from flops so that the late choice only selects at the end. After, the
+       worst path is inside the completion engine, and the late valid and
+       hold inputs have at least +627.6 ps. A finished unit reaches mm_sched
+       one cycle later than before.
+   * - mm_alloc, four planes
+     - -4,224.5 ps
+     - not run
+     - From the GC page valid input through the action choice. One net of the
+       choice drives about 135 loads with no buffer and costs 2.1 ns before
+       the fixes. At this size the slot tables have 128 tiles, and most state
+       flops that the choice updates also fail. On the RTL before the slot-write
+       stage the worst was -6,311.1 ps, into the write address of the slot
+       tables, with the same net at 4.1 ns because the mapping gave it a smaller
+       driver. Registering the outputs of the choice cannot close this size.
+       The valid and hold inputs themselves have to be registered, which needs
+       one queue for map relocations and write-backs, so that they keep the
+       order in which they were handed over, and the hold still applied at the
+       write-back port. The final RTL was not run at this size.
+   * - mm_sched, four planes
+     - +652.6 ps
+     - not changed
+     - From a dequeue flag to the per-die non-empty flags of the pick. Every
+       flop of the issue stage, those of program fetch and slot streaming
+       included, has at least +1,110.0 ps, so the -425 ps beat-counter path of
+       earlier netlists does not appear in this flow and mm_sched is left as it
+       was. At the ``pnr_blocks.txt`` size the worst is +603.2 ps.
+   * - mm_blk, ``pnr_blocks.txt``
+     - +492.6 ps
+     - not changed
+     - From a configuration input to the DRAM write address, port to port. The
+       worst endpoint of the count pipeline (``u_count``) has +1,239.2 ps, so
+       it is left as it was. Four planes were not run.
+   * - mm_gtd, ``pnr_blocks.txt``
+     - +813.5 ps
+     - not changed
+     - From the format request to the GC lookup ready, port to port. Inside the
+       clock domain the worst is +902.1 ps, into the fetch queue. The swap
+       compare reaches the pending lines with +1,240.0 ps and the
+       compare-and-swap result with +1,294.1 ps, so it is left as it was.
+   * - mm_xlt, full map cache (8 tag banks)
+     - not measured
+     - not changed
+     - The run with ``CACHE_SLOTS`` = 65536 had not finished technology
+       mapping after about 90 minutes on the shared machine, so the tag-bank
+       fix is still not confirmed by a netlist.
 
 Weaknesses
 ==========
@@ -110,13 +189,6 @@ Weaknesses
        DRAM sustains about 0.08 changes per cycle, and its almost-full holds
        mm_xlt back. A victim pick also stalls the count pipeline for about 15
        cycles.
-   * - Timing paths not fixed yet
-     - A summary counter bit of mm_alloc with 103 loads (-3,105 ps) and the beat
-       counter of program fetch in mm_sched (-425 ps), both from synthesized
-       netlists of single units without buffering or wires. The tag-bank and
-       beat-request fixes of mm_xlt and mm_alloc are in the RTL but have not
-       been through ``make synth``. The timing of the new count pipeline of
-       mm_blk and of the swap compare of mm_gtd is not checked.
    * - Flop arrays that the requirements want in SRAM
      - The waiter heads and the free-id queue of mm_mshr, the bucket heads and
        tails of mm_blk and the tags of mm_gtd are flop arrays under 4,096 bits.

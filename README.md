@@ -74,6 +74,7 @@ make lint test elab mutants
 | `proof` | the long release-proof runs, outside CI |
 | `model` | the Murphi models in `dv/murphi/` (needs the Debian package `rumur`), outside CI |
 | `synth`, `pnr` | the OpenROAD flow on ASAP7, outside CI. `synth` takes the full-size design, and `pnr` takes each unit at the reduced sizes of `syn/orfs/pnr_blocks.txt`, because the reduced top is past 40,000 cells |
+| `synth_blocks` | synthesis of single units to the mapped netlist and their worst paths, outside CI. It takes the units and sizes of `syn/orfs/timing_blocks.txt`, or another list given as `SYNTH_BLOCKS` |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3, a C++ compiler and ccache. `.ci/run` checks for them and installs `g++` and `ccache`.
 
