@@ -133,18 +133,15 @@ part of a unit were read from the netlist of the same run with OpenSTA
        one cycle later than before.
    * - mm_alloc, four planes
      - -4,224.5 ps
-     - not run
-     - From the GC page valid input through the action choice. One net of the
-       choice drives about 135 loads with no buffer and costs 2.1 ns before
-       the fixes. At this size the slot tables have 128 tiles, and most state
-       flops that the choice updates also fail. On the RTL before the slot-write
-       stage the worst was -6,311.1 ps, into the write address of the slot
-       tables, with the same net at 4.1 ns because the mapping gave it a smaller
-       driver. Registering the outputs of the choice cannot close this size.
-       The valid and hold inputs themselves have to be registered, which needs
-       one queue for map relocations and write-backs, so that they keep the
-       order in which they were handed over, and the hold still applied at the
-       write-back port. The final RTL was not run at this size.
+     - -1,131.3 ps
+     - Before, from the GC page valid input through the action choice to the
+       issue queue, where one net of the choice drives about 135 loads with no
+       buffer and costs 2.1 ns. After, the late valid and hold
+       inputs have at least +748.7 ps, and the worst path runs inside the
+       completion engine (mm_alloc_done), from its index register to its kind
+       register, through one inverter with 66 loads at 2.1 ns. That engine is
+       not changed. An intermediate RTL without the slot-write stage measured
+       -6,311.1 ps into the slot-table write address.
    * - mm_sched, four planes
      - +652.6 ps
      - not changed
