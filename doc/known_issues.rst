@@ -164,11 +164,14 @@ part of a unit were read from the netlist of the same run with OpenSTA
        compare reaches the pending lines with +1,240.0 ps and the
        compare-and-swap result with +1,294.1 ps, so it is left as it was.
    * - mm_xlt, full map cache (8 tag banks)
-     - not measured
+     - +454.3 ps
      - not changed
-     - The run with ``CACHE_SLOTS`` = 65536 had not finished technology
-       mapping after about 90 minutes on the shared machine, so the tag-bank
-       fix is still not confirmed by a netlist.
+     - The RTL before and after is the same, with the tag banks already in it.
+       The worst path runs from the free miss id input to the write data of a
+       tag bank. The tag write address starts at the offset register of its
+       own bank and has +1,186.4 ps, and the read address +1,173.8 ps, so the
+       tag-bank fix holds (the earlier netlist gave -6,184 ps for the write
+       address without banks).
 
 Weaknesses
 ==========
