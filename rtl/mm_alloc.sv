@@ -116,6 +116,9 @@ module mm_alloc
   localparam int unsigned PARTIAL_W = FILL_W + 1;  // epoch slots in both partial host units
   localparam logic [TIMER_W-1:0] RING_WAIT = TIMER_W'(64);  // cycles a unit waits for company
   localparam int unsigned INPUT_COUNT_W = $clog2(INPUT_DEPTH + 1);
+  localparam int unsigned ISSUE_DEPTH = 4;
+  localparam int unsigned ISSUE_COUNT_W = $clog2(ISSUE_DEPTH + 1);
+  localparam int unsigned SUMMARY_DEPTH = 2;  // jobs the summary queue of mm_alloc_summary holds
   localparam logic [FILL_W-1:0] FULL = FILL_W'(UNIT_SLOTS);
   localparam logic [3:0] PLANE_MASK = 4'((1 << PLANES) - 1);
 
@@ -279,12 +282,12 @@ module mm_alloc
   end
 
   // QUEUE ROOM
-  logic issue_in_ready;
-  logic summary_in_ready;
+  logic issue_room;
+  logic summary_room;
   logic queues_room;
   logic [3:0] summary_idle;
 
-  assign queues_room = issue_in_ready && summary_in_ready;
+  assign queues_room = issue_room && summary_room;
 
   // ACTION CHOICE
   // One action per cycle, in this order: a pad, a summary unit, a map page, a GC slot, a host page.
@@ -330,7 +333,7 @@ module mm_alloc
         end
       end
     end
-    if (!act_pad && issue_in_ready && spare_valid) begin
+    if (!act_pad && issue_room && spare_valid) begin
       for (int stream = STREAMS - 1; stream >= 0; stream--) begin
         if (summary_due[stream]) begin
           act_summary = 1'b1;
@@ -372,19 +375,15 @@ module mm_alloc
   assign input_pop = act_host;
 
   // SLOT PLACEMENT
-  logic                          place;
-  stream_e                       place_stream;
-  logic        [     FILL_W-1:0] place_fill;
-  logic        [     FILL_W-1:0] place_fill_next;
-  logic                          place_new_unit;
-  logic                          place_completes;
-  prog_id_t                      place_prog;
-  alloc_slot_t                   place_record;
-  logic                          place_relocate;
-  ppa_t                          place_old_ppa;
-  logic        [           31:0] place_id;
-  logic                          slot_write;
-  logic        [SLOT_ADDR_W-1:0] slot_write_addr;
+  logic                     place;
+  stream_e                  place_stream;
+  logic        [FILL_W-1:0] place_fill;
+  logic        [FILL_W-1:0] place_fill_next;
+  logic                     place_new_unit;
+  logic                     place_completes;
+  alloc_slot_t              place_record;
+  logic                     place_relocate;
+  ppa_t                     place_old_ppa;
 
   assign place = act_map || act_gc || act_host;
   assign place_stream = act_map ? STREAM_MAP : (act_gc ? STREAM_GC : host_stream);
@@ -392,7 +391,6 @@ module mm_alloc
   assign place_fill_next = place_fill + (act_map ? FILL_W'(MM_SLOTS_PER_PAGE) : FILL_W'(1));
   assign place_new_unit = place_fill == '0;
   assign place_completes = place && (place_fill_next == FULL);
-  assign place_prog = place_new_unit ? spare : prog_q[place_stream];
 
   // A relocated page keeps its own version and names its first GC buffer frame in aux
   assign place_relocate = act_relocate || act_gc;
@@ -416,73 +414,132 @@ module mm_alloc
     end
   end
 
-  assign place_id = 32'(place_record.id);
-  assign slot_write = place;
-  assign slot_write_addr = {place_prog, place_fill[SLOT_INDEX_W-1:0]};
 
   // UNIT FINALIZATION
-  logic                                         finalize;
-  stream_e                                      final_stream;
-  prog_id_t                                     final_prog;
-  logic           [           FILL_W-1:0]       final_fill;
-  logic           [MM_UNIT_SLOTS_MAX-1:0][31:0] final_ids;
-  logic                                         unit_write;
-  prog_id_t                                     unit_write_addr;
-  alloc_unit_t                                  unit_write_data;
-  stream_e                                      unit_stream;
-  logic                                         issue_push;
-  issue_entry_t                                 issue_entry;
-  logic                                         summary_push;
-  alloc_summary_t                               summary_job;
+  logic                        finalize;
+  stream_e                     final_stream;
+  logic           [FILL_W-1:0] final_fill;
+  logic                        unit_write;
+  stream_e                     unit_stream;
+  logic                        summary_push;
+  alloc_summary_t              summary_job;
 
   assign finalize = act_pad || place_completes;
   assign final_stream = act_pad ? stream_e'(act_stream) : place_stream;
-  assign final_prog = act_pad ? prog_q[act_stream] : place_prog;
   assign final_fill = act_pad ? fill_q[act_stream] : FULL;
 
-  // Slots past the fill are pads, and their summary entries read all ones
+  assign unit_stream = finalize ? final_stream : stream_e'(act_stream);
+  assign unit_write = finalize || act_summary;
+
+  // UNIT WRITE CANDIDATES
+  // The unit that a placement completes is formed for every stream from flops alone, and the late
+  // placement choice only picks one at the end. A pad or a summary unit does not wait on the late
+  // inputs.
+  logic        [STREAMS-1:0] stream_completes;
+  logic        [STREAMS-1:0] completes_onehot;
+  prog_id_t                  complete_prog    [STREAMS];
+  alloc_unit_t               complete_unit    [STREAMS];
+  prog_id_t                  own_write_addr;
+  alloc_unit_t               own_write_data;
+  prog_id_t                  unit_write_addr;
+  alloc_unit_t               unit_write_data;
+
   always_comb begin
-    final_ids = '1;
-    for (int entry = 0; entry < UNIT_SLOTS; entry++) begin
-      if (FILL_W'(entry) < final_fill) begin
-        final_ids[entry] = ids_q[final_stream][entry];
-        if (place && (FILL_W'(entry) >= place_fill) && (FILL_W'(entry) < place_fill_next)) begin
-          final_ids[entry] = place_id;
-        end
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      stream_completes[stream] = (fill_q[stream] + ((stream == int'(STREAM_MAP)) ?
+          FILL_W'(MM_SLOTS_PER_PAGE) : FILL_W'(1))) == FULL;
+      completes_onehot[stream] = stream_completes[stream] &&
+          ((act_map && (stream == int'(STREAM_MAP))) || (act_gc && (stream == int'(STREAM_GC))) ||
+          (act_host && (host_stream == stream_e'(stream))));
+      complete_prog[stream] = (fill_q[stream] == '0) ? spare : prog_q[stream];
+      complete_unit[stream] = '{
+          stream: stream_e'(stream),
+          sb: sb_q[stream],
+          page: unit_page(unit_q[stream]),
+          die: unit_die(unit_q[stream]),
+          fill: FULL
+      };
+    end
+  end
+
+  assign own_write_addr = act_pad ? prog_q[act_stream] : spare;
+  assign own_write_data = '{
+          stream: stream_e'(act_stream),
+          sb: sb_q[act_stream],
+          page: unit_page(unit_q[act_stream]),
+          die: unit_die(unit_q[act_stream]),
+          fill: act_pad ? fill_q[act_stream] : '0
+      };
+
+  always_comb begin
+    unit_write_addr = '0;
+    unit_write_data = '0;
+    if (act_pad || act_summary) begin
+      unit_write_addr = own_write_addr;
+      unit_write_data = own_write_data;
+    end
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (completes_onehot[stream]) begin
+        unit_write_addr = unit_write_addr | complete_prog[stream];
+        unit_write_data = unit_write_data | complete_unit[stream];
       end
     end
   end
 
-  assign unit_stream = finalize ? final_stream : stream_e'(act_stream);
-  assign unit_write = finalize || act_summary;
-  assign unit_write_addr = finalize ? final_prog : spare;
-  assign unit_write_data = '{
-          stream: unit_stream,
-          sb: sb_q[unit_stream],
-          page: unit_page(unit_q[unit_stream]),
-          die: unit_die(unit_q[unit_stream]),
-          fill: finalize ? final_fill : '0
-      };
+  // SUMMARY STAGE
+  // The summary entries of a finished unit are read from ids_q one cycle later, once the placement
+  // that completed it is written there, so the late placement choice does not reach the summary
+  // job. Slots past the fill are pads, and their entries read all ones. A stream is not idle while
+  // its job waits here, and the summary queue keeps a place for the job.
+  logic                                  summary_stage_q;
+  stream_e                               summary_stream_q;
+  logic    [           FILL_W-1:0]       summary_fill_q;
+  logic    [           UNIT_W-1:0]       summary_unit_q;
+  logic    [MM_UNIT_SLOTS_MAX-1:0][31:0] summary_ids;
+  logic    [                  1:0]       summary_count;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                  summary_in_ready;  // watched by the bound checker
+  // verilator lint_on UNUSEDSIGNAL
+  logic    [          STREAMS-1:0]       summary_quiet;
 
-  assign issue_push = unit_write;
-  assign issue_entry = '{
-          request: '{
-              prog: unit_write_addr,
-              stream: unit_stream,
-              sb: unit_write_data.sb,
-              page: unit_write_data.page,
-              die: unit_write_data.die,
-              plane_mask: PLANE_MASK
-          },
-          slots: unit_write_data.fill
-      };
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      summary_stage_q <= 1'b0;
+    end else begin
+      summary_stage_q <= finalize;
+    end
+  end
 
-  assign summary_push = finalize;
+  // Loaded in every cycle, because finalize is too late to serve as their enable
+  always_ff @(posedge clk) begin
+    summary_stream_q <= final_stream;
+    summary_fill_q   <= final_fill;
+    summary_unit_q   <= unit_q[final_stream];
+  end
+
+  always_comb begin
+    summary_ids = '1;
+    for (int entry = 0; entry < UNIT_SLOTS; entry++) begin
+      if (FILL_W'(entry) < summary_fill_q) begin
+        summary_ids[entry] = ids_q[summary_stream_q][entry];
+      end
+    end
+  end
+
+  assign summary_push = summary_stage_q;
   assign summary_job = '{
-          stream: final_stream,
-          unit: (MM_PAGE_W + MM_DIE_W)'(unit_q[final_stream]),
-          ids: final_ids
+          stream: summary_stream_q,
+          unit: (MM_PAGE_W + MM_DIE_W)'(summary_unit_q),
+          ids: summary_ids
       };
+  assign summary_room = 32'(summary_count) + 32'(summary_stage_q) < SUMMARY_DEPTH;
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      summary_quiet[stream] = summary_idle[stream] &&
+          !(summary_stage_q && (summary_stream_q == stream_e'(stream)));
+    end
+  end
 
   // PROGRAM ENTRY ALLOCATION
   assign spare_take = (place && place_new_unit) || act_summary;
@@ -644,7 +701,7 @@ module mm_alloc
             end
           end
           STATE_SUMMARY_WAIT: begin
-            if (summary_idle[stream]) begin
+            if (summary_quiet[stream]) begin
               state_q[stream] <= STATE_SUMMARY_ISSUE;
             end
           end
@@ -703,16 +760,83 @@ module mm_alloc
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (act_map) begin
+  // Each stream decodes its entry writes from its own fill and takes its own source, so the late
+  // action choice only enables them
+  logic [STREAMS-1:0]                 stream_place;
+  logic [STREAMS-1:0][UNIT_SLOTS-1:0] stream_entry;
+  logic [       31:0]                 stream_id    [STREAMS];
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (stream == int'(STREAM_MAP)) begin
+        stream_place[stream] = act_map;
+        stream_id[stream] = map_relocate_valid ? 32'(gc_alloc_page.id) :
+            32'(MM_LPN_W'(mshr_alloc_wb.mpn));
+      end else if (stream == int'(STREAM_GC)) begin
+        stream_place[stream] = act_gc;
+        stream_id[stream] = 32'(gc_alloc_page.id);
+      end else begin
+        stream_place[stream] = act_host && (host_stream == stream_e'(stream));
+        stream_id[stream] = 32'(input_head.lpn);
+      end
       for (int entry = 0; entry < UNIT_SLOTS; entry++) begin
-        if ((FILL_W'(entry) >= place_fill) && (FILL_W'(entry) < place_fill_next)) begin
-          ids_q[STREAM_MAP][entry] <= place_id;
+        if (stream == int'(STREAM_MAP)) begin
+          stream_entry[stream][entry] = (FILL_W'(entry) >= fill_q[stream]) &&
+              (FILL_W'(entry) < fill_q[stream] + FILL_W'(MM_SLOTS_PER_PAGE));
+        end else begin
+          stream_entry[stream][entry] = FILL_W'(entry) == fill_q[stream];
         end
       end
-    end else if (act_gc || act_host) begin
-      ids_q[place_stream][place_fill[SLOT_INDEX_W-1:0]] <= place_id;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      for (int entry = 0; entry < UNIT_SLOTS; entry++) begin
+        if (stream_place[stream] && stream_entry[stream][entry]) begin
+          ids_q[stream][entry] <= stream_id[stream];
+        end
+      end
+    end
+  end
+
+  // SLOT WRITE STAGE
+  // A placed slot is registered before the slot tables, whose address pins span every tile. The
+  // address is formed for every stream from flops, and the late choice only picks one. No beat reads
+  // the slot before its unit, registered in the same way, reaches the issue queue.
+  logic                          slot_write_q;
+  logic        [SLOT_ADDR_W-1:0] slot_write_addr_q;
+  logic        [SLOT_ADDR_W-1:0] slot_write_addr;
+  alloc_slot_t                   slot_write_data_q;
+  logic                          slot_write_gc_q;
+  ppa_t                          slot_write_old_ppa_q;
+  ring_epoch_t                   slot_write_epoch_q;
+
+  always_comb begin
+    slot_write_addr = '0;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (stream_place[stream]) begin
+        slot_write_addr = slot_write_addr |
+            {complete_prog[stream], fill_q[stream][SLOT_INDEX_W-1:0]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_write_q <= 1'b0;
+    end else begin
+      slot_write_q <= place;
+    end
+  end
+
+  // Loaded in every cycle, because place is too late to serve as their enable
+  always_ff @(posedge clk) begin
+    slot_write_addr_q    <= slot_write_addr;
+    slot_write_data_q    <= place_record;
+    slot_write_gc_q      <= place_relocate;
+    slot_write_old_ppa_q <= place_old_ppa;
+    slot_write_epoch_q   <= input_head.ring_epoch;
   end
 
   // The timeout compare is registered to keep it off the action choice path, so a pad can come
@@ -937,14 +1061,56 @@ module mm_alloc
     end
   end
 
+  // UNIT WRITE STAGE
+  // A finished unit is registered before it reaches the unit tables and the issue queue, because
+  // its program entry and superblock come out of the action choice, which starts at the late valid
+  // inputs. Its program cannot be read earlier, since mm_sched sees it only from the queue. The
+  // queue keeps a place for the registered unit.
+  logic                             unit_write_q;
+  prog_id_t                         unit_write_addr_q;
+  alloc_unit_t                      unit_write_data_q;
+  logic                             issue_push;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                             issue_in_ready;  // watched by the bound checker
+  // verilator lint_on UNUSEDSIGNAL
+  issue_entry_t                     issue_entry;
+  issue_entry_t                     issue_head;
+  logic         [ISSUE_COUNT_W-1:0] issue_count;
+  logic                             issue_almost_full;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unit_write_q <= 1'b0;
+    end else begin
+      unit_write_q <= unit_write;
+    end
+  end
+
+  // Loaded in every cycle, because unit_write is too late to serve as their enable
+  always_ff @(posedge clk) begin
+    unit_write_addr_q <= unit_write_addr;
+    unit_write_data_q <= unit_write_data;
+  end
+
+  assign issue_room = issue_count + ISSUE_COUNT_W'(unit_write_q) < ISSUE_COUNT_W'(ISSUE_DEPTH);
+
   // PROGRAM ISSUE
-  issue_entry_t       issue_head;
-  logic         [2:0] issue_count;
-  logic               issue_almost_full;
+  assign issue_push = unit_write_q;
+  assign issue_entry = '{
+          request: '{
+              prog: unit_write_addr_q,
+              stream: unit_write_data_q.stream,
+              sb: unit_write_data_q.sb,
+              page: unit_write_data_q.page,
+              die: unit_write_data_q.die,
+              plane_mask: PLANE_MASK
+          },
+          slots: unit_write_data_q.fill
+      };
 
   mm_fifo #(
       .WIDTH($bits(issue_entry_t)),
-      .DEPTH(4)
+      .DEPTH(ISSUE_DEPTH)
   ) u_issue_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -991,6 +1157,7 @@ module mm_alloc
       .job_valid          (summary_push),
       .job_ready          (summary_in_ready),
       .job                (summary_job),
+      .job_count          (summary_count),
       .stream_idle        (summary_idle),
       .alloc_dram_aw_valid(alloc_dram_aw_valid),
       .alloc_dram_aw_ready(alloc_dram_aw_ready),
@@ -1019,13 +1186,13 @@ module mm_alloc
       .wb_base          (cfg.wb_base),
       .cache_base       (cfg.cache_base),
       .summary_base     (cfg.summary_base),
-      .slot_write       (slot_write),
-      .slot_write_addr  (slot_write_addr),
-      .slot_write_data  (place_record),
-      .slot_write_gc    (place_relocate),
-      .unit_write       (unit_write),
-      .unit_write_addr  (unit_write_addr),
-      .unit_write_data  (unit_write_data),
+      .slot_write       (slot_write_q),
+      .slot_write_addr  (slot_write_addr_q),
+      .slot_write_data  (slot_write_data_q),
+      .slot_write_gc    (slot_write_gc_q),
+      .unit_write       (unit_write_q),
+      .unit_write_addr  (unit_write_addr_q),
+      .unit_write_data  (unit_write_data_q),
       .prog_kind        (prog_kind_q),
       .beat_request     (sched_alloc_beat_req_valid && init_done_q),
       .beat_request_data(sched_alloc_beat_req),
@@ -1042,15 +1209,15 @@ module mm_alloc
   ) u_done (
       .clk                        (clk),
       .rst_n                      (rst_n),
-      .slot_write                 (slot_write),
-      .slot_write_addr            (slot_write_addr),
-      .slot_write_data            (place_record),
-      .slot_write_gc              (place_relocate),
-      .slot_write_old_ppa         (place_old_ppa),
-      .slot_write_ring_epoch      (input_head.ring_epoch),
-      .unit_write                 (unit_write),
-      .unit_write_addr            (unit_write_addr),
-      .unit_write_data            (unit_write_data),
+      .slot_write                 (slot_write_q),
+      .slot_write_addr            (slot_write_addr_q),
+      .slot_write_data            (slot_write_data_q),
+      .slot_write_gc              (slot_write_gc_q),
+      .slot_write_old_ppa         (slot_write_old_ppa_q),
+      .slot_write_ring_epoch      (slot_write_epoch_q),
+      .unit_write                 (unit_write_q),
+      .unit_write_addr            (unit_write_addr_q),
+      .unit_write_data            (unit_write_data_q),
       .prog_kind                  (prog_kind_q),
       .sched_alloc_prog_done_valid(sched_alloc_prog_done_valid),
       .sched_alloc_prog_done      (sched_alloc_prog_done),
@@ -1077,7 +1244,7 @@ module mm_alloc
   // UNUSED INPUTS
   logic unused_inputs;
   assign unused_inputs = ^{alloc_dram_ar_ready, dram_alloc_r_valid, dram_alloc_r, input_ready,
-      input_almost_full, issue_count, issue_almost_full, 32'(SUPERBLOCKS), cfg.enable,
+      input_almost_full, issue_almost_full, 32'(SUPERBLOCKS), cfg.enable,
       cfg.dir_base, cfg.blk_base, cfg.gc_base, cfg.journal_base, cfg.wb_slots, cfg.cold_pages,
       cfg.dirty_ways, cfg.free_low, cfg.free_critical, cfg.die_cap, cfg.wear_threshold,
       cfg.cache_ways, cfg.cache_set_bits, cfg.journal_size, cfg.journal_high, cfg.ckpt_closes};
