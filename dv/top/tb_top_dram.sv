@@ -53,6 +53,7 @@ module tb_top_dram
   typedef struct {
     logic [MM_DRAM_ID_W-1:0] id;
     longint unsigned due;
+    longint unsigned records[$];  // watched 16-byte record slots the burst wrote
   } response_t;
 
   read_t reads[$];
@@ -98,9 +99,17 @@ module tb_top_dram
   // Apply a burst once all its write beats are in
   function automatic void drain_writes();
     burst_t burst;
+    longint unsigned records[$];
+    longint unsigned byte_addr;
     while (bursts.size() > 0 && wbeat_data.size() >= bursts[0].beats) begin
       burst = bursts.pop_front();
+      records.delete();
       for (int i = 0; i < burst.beats; i++) begin
+        byte_addr = (burst.line_addr + i) << 5;
+        if (byte_addr >= ack_watch_base && byte_addr < ack_watch_limit) begin
+          if (wbeat_strb[0][15:0] != 0) records.push_back(byte_addr >> 4);
+          if (wbeat_strb[0][31:16] != 0) records.push_back((byte_addr >> 4) + 1);
+        end
         if (wbeat_last[0] != (i == burst.beats - 1)) begin
           fail($sformatf(
                "DRAM: wlast %0d on beat %0d of a %0d-beat burst", wbeat_last[0], i, burst.beats));
@@ -110,7 +119,7 @@ module tb_top_dram
         void'(wbeat_strb.pop_front());
         void'(wbeat_last.pop_front());
       end
-      responses.push_back('{id: burst.id, due: cycle + latency(burst.id, 0)});
+      responses.push_back('{id: burst.id, due: cycle + latency(burst.id, 0), records: records});
       writes_total++;
     end
   endfunction
@@ -204,6 +213,7 @@ module tb_top_dram
                 dram_b_stall_percent
             )) begin
           response = responses.pop_front();
+          foreach (response.records[i]) record_acked_at[response.records[i]] = cycle + 1;
           bvalid <= 1'b1;
           bid <= response.id;
           bresp <= 2'b00;

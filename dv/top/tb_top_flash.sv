@@ -42,11 +42,19 @@ module tb_top_flash
   localparam int unsigned T_FAST_READ = 20;
   localparam int unsigned T_FAST_OTHER = 40;
 
+  // Stream codes of a program, as the flash port shows them
+  localparam int STREAM_ANY = -1;
+  localparam int STREAM_SUMMARY = 4;
+  localparam int STREAM_PADS = 5;
+
   typedef struct {
     fw_hdr_t hdr;
     fw_slot_t slots[$];
     int unsigned stage;
     longint unsigned due;
+    logic [3:0] fail_mask;  // planes the fault rules fail
+    int stream;
+    longint unsigned received;
   } flash_op_t;
 
   // CONTENTS
@@ -71,8 +79,76 @@ module tb_top_flash
   // FAILURE HOOKS
   bit unc_map_page[longint unsigned];  // map pages whose next load fails
   bit unc_lpn[longint unsigned];  // LPNs whose next host read fails
+  bit unc_gc_lpn[longint unsigned];  // LPNs whose next one-slot GC read fails
+  // The first release treats the data of a failed program as written, and these two hooks keep
+  // that behaviour: the status fails, but the slots or the erase take effect.
   int unsigned program_fail_next;
   int unsigned erase_fail_next;
+
+  // FAULT RULES
+  // A rule fails the planes of matching programs or erases, and the failed slots are not
+  // written. Fields at STREAM_ANY or -1 match anything.
+  typedef struct {
+    bit erase;
+    int stream;
+    int sb;
+    int die;
+    int page;
+    logic [3:0] planes;  // planes to fail within the operation's mask, zero for all of them
+    int unsigned count;  // matching operations still to fail
+    int unsigned per_mille;  // chance that a match fails
+  } fault_rule_t;
+
+  fault_rule_t fault_rules[$];
+
+  function automatic void add_fault(bit erase, int stream, int sb, int die, int page,
+                                    logic [3:0] planes, int unsigned count,
+                                    int unsigned per_mille = 1000);
+    fault_rules.push_back('{erase: erase, stream: stream, sb: sb, die: die, page: page,
+                            planes: planes, count: count, per_mille: per_mille});
+  endfunction
+
+  // One entry per failed plane of a program or erase
+  typedef struct {
+    bit erase;
+    longint unsigned cycle;
+    longint unsigned reported;  // cycle its status was accepted, 0 until then
+    int unsigned die;
+    int unsigned plane;
+    int unsigned block;
+    int unsigned sb;
+    int unsigned page;
+    int stream;
+    bit spare_expected;  // a spare was left in the plane at the report
+    longint unsigned data_ids[$];
+    longint unsigned map_pages[$];
+  } fault_event_t;
+
+  fault_event_t fault_log[$];
+  int unsigned faults_of_op[int unsigned][$];  // op id -> fault_log indexes awaiting the status
+
+  // BLOCK STATE AFTER FAILS
+  // A block that failed a program or erase is bad from the report of its status on. Programs of a
+  // program-failed block may continue below its switch point, which is the first page of its
+  // superblock and die that a program after the report placed elsewhere (on the spare, or with the
+  // plane left out).
+  bit failed_slot[longint unsigned];  // slots of failed and cut programs, never readable
+  bit unc_slot[longint unsigned];  // slots whose GC read failed; host reads fail too
+  int unsigned bad_block_fault[longint unsigned];  // block key -> fault_log index
+  int unsigned bad_of_position[longint unsigned];  // block key of (die, plane, sb) -> bad block
+  int unsigned switch_point[longint unsigned];  // bad block key -> first page served elsewhere
+  int unsigned spare_of_grown[longint unsigned];  // bad block key -> its spare
+  bit replaced_block[longint unsigned];  // bad blocks whose superblock has been erased since
+  int unsigned spares_used[int unsigned];  // die x 4 + plane -> spares taken, factory ones included
+  int unsigned spares_pending[int unsigned];  // die x 4 + plane -> reported fails owed a spare
+  int unsigned spare_limit;  // SPARE_LIMIT as the test set it
+  bit retire_mark[int unsigned];  // superblocks to retire at their next erase
+  bit retired_sb[int unsigned];
+  int unsigned retire_expected;
+  longint unsigned program_fails;
+  longint unsigned bad_block_accesses;
+
+  initial spare_limit = 13'h1FFF;
 
   bit trace;
 
@@ -85,6 +161,9 @@ module tb_top_flash
   longint unsigned erases;
   longint unsigned erase_fails;
   longint unsigned map_unc_events;
+  longint unsigned gc_unc_events;
+  longint unsigned gc_unc_ppa;
+  longint unsigned gc_unc_lpn;
   longint unsigned gc_reads;
   longint unsigned summary_reads;
   longint unsigned map_relocations;
@@ -97,6 +176,7 @@ module tb_top_flash
   longint unsigned slots_summary;
   longint unsigned slots_pad;
   bit seen_version[longint unsigned];
+  bit version_written[longint unsigned];  // data versions with a successful program
 
   // Extra array-program time, for a slow flash
   int unsigned program_extra;
@@ -142,6 +222,60 @@ module tb_top_flash
                                             int unsigned spare);
     spare_of_bad[block_key(die, plane, sb)] = spare;
     sb_of_spare[block_key(die, plane, spare)] = sb;
+    if (!spares_used.exists(die * 4 + plane)) spares_used[die*4+plane] = 0;
+    spares_used[die*4+plane]++;
+  endfunction
+
+  function automatic bit spare_left(int unsigned die, int unsigned plane);
+    int unsigned taken;
+    taken = spares_used.exists(die * 4 + plane) ? spares_used[die*4+plane] : 0;
+    if (spares_pending.exists(die * 4 + plane)) taken += spares_pending[die*4+plane];
+    return taken < spare_limit && SUPERBLOCKS + taken < 13'h1FFF;
+  endfunction
+
+  // A spare at run time continues the count of its plane. It is bound to a reported bad block of
+  // the plane that is owed one, which is exact while a plane has one such block at a time.
+  function automatic bit bind_grown_spare(int unsigned die, int unsigned plane, int unsigned block,
+                                          int unsigned page);
+    longint unsigned spare_key;
+    int unsigned used;
+    int unsigned index;
+    spare_key = block_key(die, plane, block);
+    used = spares_used.exists(die * 4 + plane) ? spares_used[die*4+plane] : 0;
+    foreach (bad_block_fault[bad_key]) begin
+      if (spare_of_grown.exists(bad_key) || (bad_key & 3) != plane || ((bad_key >> 2) & 255) != die)
+        continue;
+      index = bad_block_fault[bad_key];
+      if (fault_log[index].reported == 0 || !fault_log[index].spare_expected) continue;
+      if (block != SUPERBLOCKS + used) begin
+        fail($sformatf("flash: die %0d plane %0d takes spare %0d, the next unused one is %0d", die,
+                       plane, block, SUPERBLOCKS + used));
+      end
+      spares_used[die*4+plane] = used + 1;
+      spares_pending[die*4+plane]--;
+      spare_of_grown[bad_key] = block;
+      sb_of_spare[spare_key] = fault_log[index].sb;
+      if (fault_log[index].erase) begin
+        switch_point[bad_key] = 0;
+      end else begin
+        note_switch(bad_key, page);
+        next_page[spare_key] = page;
+      end
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // The first page of a bad block's position served elsewhere. The old block must hold no page at
+  // or above it.
+  function automatic void note_switch(longint unsigned bad_key, int unsigned page);
+    if (switch_point.exists(bad_key)) return;
+    switch_point[bad_key] = page;
+    if (next_page.exists(bad_key) && next_page[bad_key] > page) begin
+      fail($sformatf(
+           "flash: failed block %0d of die %0d plane %0d holds page %0d, at or above its switch page %0d",
+           bad_key >> 10, (bad_key >> 2) & 255, bad_key & 3, next_page[bad_key] - 1, page));
+    end
   endfunction
 
   function automatic int unsigned physical_block(int unsigned die, int unsigned plane,
@@ -157,28 +291,56 @@ module tb_top_flash
   endfunction
 
   function automatic void check_block(string what, int unsigned die, int unsigned plane,
-                                      int unsigned block);
+                                      int unsigned block, int unsigned page = 0);
     longint unsigned key = block_key(die, plane, block);
     if (spare_of_bad.exists(key)) begin
       fail($sformatf("flash: %s of factory bad block die %0d plane %0d block %0d", what, die, plane,
                      block));
     end else if (sb_of_spare.exists(key)) begin
       spare_accesses++;
-    end else if (block >= SUPERBLOCKS) begin
+    end else if (block >= SUPERBLOCKS && !(what == "program" && bind_grown_spare(
+                     die, plane, block, page
+                 ))) begin
       fail($sformatf("flash: %s of block %0d in die %0d plane %0d, which is no assigned spare",
                      what, block, die, plane));
     end
+    if (what != "erase" && bad_block_fault.exists(key) && fault_log[bad_block_fault[key]].erase &&
+        fault_log[bad_block_fault[key]].reported != 0) begin
+      bad_block_accesses++;
+      fail($sformatf("flash: %s of die %0d plane %0d block %0d after its erase failed", what, die,
+                     plane, block));
+    end
+    if (what != "erase" && replaced_block.exists(key)) begin
+      bad_block_accesses++;
+      fail($sformatf(
+           "flash: %s of die %0d plane %0d block %0d, replaced since its program fail", what, die,
+           plane, block));
+    end
+  endfunction
+
+  // Usable for a live entry: programmed, not failed or cut, not on a block left behind
+  function automatic bit slot_usable(longint unsigned key);
+    longint unsigned bkey;
+    bkey = block_key((key >> 4) & 255, (key >> 2) & 3, key >> 20);
+    if (!slot_token.exists(key) || failed_slot.exists(key) || unc_slot.exists(key)) return 0;
+    if (replaced_block.exists(bkey)) return 0;
+    if (bad_block_fault.exists(bkey) && fault_log[bad_block_fault[bkey]].erase) return 0;
+    return 1;
   endfunction
 
   // A PPA names its superblock, and the block is the spare where that block is bad
   function automatic longint unsigned ppa_key(longint unsigned ppa);
-    int unsigned slot, plane, die, page, sb;
+    int unsigned slot, plane, die, page, sb, block;
+    longint unsigned bkey;
     slot = ppa & 3;
     plane = (ppa >> 2) & ((1 << PLANE_W) - 1);
     die = (ppa >> (2 + PLANE_W)) & ((1 << DIE_W) - 1);
     page = (ppa >> (2 + PLANE_W + DIE_W)) & ((1 << PAGE_W) - 1);
     sb = ppa >> (2 + PLANE_W + DIE_W + PAGE_W);
-    return slot_key(die, plane, physical_block(die, plane, sb), page, slot);
+    block = physical_block(die, plane, sb);
+    bkey = block_key(die, plane, block);
+    if (spare_of_grown.exists(bkey) && page >= switch_point[bkey]) block = spare_of_grown[bkey];
+    return slot_key(die, plane, block, page, slot);
   endfunction
 
   function automatic longint unsigned make_ppa(int unsigned die, int unsigned plane,
@@ -210,6 +372,75 @@ module tb_top_flash
     relocating_lpns.delete();
     flash_read_key.delete();
     flash_unc_frame.delete();
+    version_written.delete();
+    failed_slot.delete();
+    unc_slot.delete();
+    bad_block_fault.delete();
+    bad_of_position.delete();
+    switch_point.delete();
+    spare_of_grown.delete();
+    replaced_block.delete();
+    spares_pending.delete();
+    retire_mark.delete();
+    retired_sb.delete();
+    fault_log.delete();
+    faults_of_op.delete();
+    cut_programs = 0;
+    sb_events.delete();
+    sb_open_seen.delete();
+  endfunction
+
+  // SUPERBLOCK EVENTS SEEN AT THE PORT
+  // An open is the first program into a superblock since its erase, a close is implied by a GC
+  // read of its summary, and an erase is its first block erase after a program.
+  typedef struct {
+    journal_kind_e kind;
+    longint unsigned cycle;
+    int stream;
+  } sb_event_t;
+
+  sb_event_t sb_events[int unsigned][$];
+  bit sb_open_seen[int unsigned];
+
+  function automatic void note_sb_event(int unsigned sb, journal_kind_e kind, int stream);
+    if (kind == JR_SB_OPEN) begin
+      if (sb_open_seen.exists(sb)) return;
+      sb_open_seen[sb] = 1;
+    end else if (kind == JR_SB_ERASE) begin
+      if (!sb_open_seen.exists(sb)) return;
+      sb_open_seen.delete(sb);
+    end else if (sb_events.exists(sb) && sb_events[sb].size() > 0 &&
+                 sb_events[sb][$].kind == JR_SB_CLOSE) begin
+      return;
+    end
+    sb_events[sb].push_back('{kind: kind, cycle: cycle, stream: stream});
+  endfunction
+
+  // POWER CUT
+  // The flash keeps what it holds. A program that has arrived and not finished leaves its pages
+  // unreadable, work not yet finished is dropped, and no status is sent. The reset that follows
+  // keeps the contents.
+  bit keep_contents;
+  longint unsigned cut_programs;
+
+  function automatic void cut_program(flash_op_t op);
+    for (int p = 0; p < PLANES; p++) begin
+      if (!op.hdr.plane_mask[p]) continue;
+      for (int s = 0; s < 4; s++) begin
+        failed_slot[slot_key(op.hdr.die, p, op.hdr.block[p], op.hdr.page, s)] = 1;
+      end
+      next_page[block_key(op.hdr.die, p, op.hdr.block[p])] = op.hdr.page + 1;
+    end
+    cut_programs++;
+  endfunction
+
+  function automatic void power_cut();
+    foreach (die_queue[d]) begin
+      foreach (die_queue[d][i]) if (die_queue[d][i].hdr.op == FW_PROGRAM) cut_program(die_queue[d][i]);
+    end
+    foreach (fast_programs[i]) cut_program(fast_programs[i]);
+    if (receiving_busy) cut_program(receiving);
+    keep_contents = 1;
   endfunction
 
   // Erase count of a superblock, taken as the erases of its least-erased block
@@ -260,7 +491,16 @@ module tb_top_flash
     key = slot_key(hdr.die, hdr.plane, block, hdr.page, hdr.whole_page ? 0 : hdr.slot);
     token = slot_token.exists(key) ? slot_token[key] : '0;
     status.token = token;
-    if (!slot_token.exists(key)) begin
+    if (failed_slot.exists(key)) begin
+      fail($sformatf(
+           "flash: read of die %0d plane %0d block %0d page %0d slot %0d, whose program failed or was cut",
+           hdr.die,
+           hdr.plane,
+           block,
+           hdr.page,
+           hdr.slot
+           ));
+    end else if (!slot_token.exists(key)) begin
       fail($sformatf(
            "flash: read of erased slot die %0d plane %0d block %0d page %0d slot %0d",
            hdr.die,
@@ -303,11 +543,26 @@ module tb_top_flash
       if (slot_token.exists(key) && token.kind != TOKEN_DATA) begin
         fail($sformatf("flash: one-slot GC read of a slot holding token kind %0d", token.kind));
       end
-      if (slot_line.exists(key)) frame_write(hdr.dest, slot_line[key]);
+      if (slot_token.exists(key) && token.kind == TOKEN_DATA && unc_gc_lpn.exists(token.id)) begin
+        unc_gc_lpn.delete(token.id);
+        unc_slot[key] = 1;
+        gc_unc_events++;
+        gc_unc_ppa = make_ppa(hdr.die, hdr.plane, block, hdr.page, hdr.slot);
+        gc_unc_lpn = token.id;
+        status.status = FS_UNCORRECTABLE;
+        model_slot_unc(token.id);
+      end else if (unc_slot.exists(key)) begin
+        status.status = FS_UNCORRECTABLE;
+      end else if (slot_line.exists(key)) begin
+        frame_write(hdr.dest, slot_line[key]);
+      end
     end else begin
       host_reads++;
       flash_read_key[hdr.dest] = key;
-      if (slot_token.exists(key) && unc_lpn.exists(token.id)) begin
+      if (unc_slot.exists(key)) begin
+        flash_unc_frame[hdr.dest] = 1;
+        status.status = FS_UNCORRECTABLE;
+      end else if (slot_token.exists(key) && unc_lpn.exists(token.id)) begin
         unc_lpn.delete(token.id);
         flash_unc_frame[hdr.dest] = 1;
         status.status = FS_UNCORRECTABLE;
@@ -340,8 +595,12 @@ module tb_top_flash
       if (!hdr.plane_mask[p]) continue;
       block = hdr.block[p];
       bkey  = block_key(hdr.die, p, block);
-      check_block("program", hdr.die, p, block);
+      check_block("program", hdr.die, p, block, hdr.page);
       programmed_sb[superblock_of(hdr.die, p, block)] = 1;
+      if (op.fail_mask[p]) begin
+        fail_plane(op, p);
+        continue;
+      end
       if (!next_page.exists(bkey)) next_page[bkey] = 0;
       if (next_page[bkey] != hdr.page) begin
         fail($sformatf(
@@ -383,6 +642,7 @@ module tb_top_flash
             if (!copies_of_data.exists(line[191:128])) copies_of_data[line[191:128]] = 0;
             copies_of_data[line[191:128]]++;
             model_version(line[191:128], beat.token.id, beat.token.version);
+            version_written[beat.token.version] = 1;
           end
           TOKEN_MAP: begin
             slot_image[key] = {};
@@ -416,12 +676,68 @@ module tb_top_flash
     status = '0;
     status.op_id = hdr.op_id;
     status.status = FS_OK;
-    if (program_fail_next > 0) begin
+    if (op.fail_mask != 0) begin
+      program_fails++;
+      status.status = FS_PROGRAM_FAIL;
+      status.fail_mask = op.fail_mask;
+    end else if (program_fail_next > 0) begin
       program_fail_next--;
       status.status = FS_PROGRAM_FAIL;
       status.fail_mask = hdr.plane_mask;
     end
     status_queue.push_back(status);
+  endfunction
+
+  // The slots of a failed plane are left unwritten and unreadable, and the block turns bad once
+  // the status is reported
+  function automatic void fail_plane(flash_op_t op, int unsigned plane);
+    fault_event_t event_entry;
+    longint unsigned key;
+    longint unsigned bkey;
+    fw_slot_t beat;
+    line_t line;
+    int unsigned block;
+    block = op.hdr.block[plane];
+    bkey = block_key(op.hdr.die, plane, block);
+    event_entry.erase = 0;
+    event_entry.cycle = cycle;
+    event_entry.reported = 0;
+    event_entry.die = op.hdr.die;
+    event_entry.plane = plane;
+    event_entry.block = block;
+    event_entry.sb = superblock_of(op.hdr.die, plane, block);
+    event_entry.page = op.hdr.page;
+    event_entry.stream = op.stream;
+    event_entry.spare_expected = 0;
+    event_entry.data_ids = {};
+    event_entry.map_pages = {};
+    if (!next_page.exists(bkey)) next_page[bkey] = 0;
+    if (next_page[bkey] != op.hdr.page) begin
+      fail($sformatf("flash: program of page %0d in die %0d plane %0d block %0d, expected %0d",
+                     op.hdr.page, op.hdr.die, plane, block, next_page[bkey]));
+    end
+    next_page[bkey] = op.hdr.page + 1;
+    for (int s = 0; s < 4; s++) begin
+      beat = op.slots[plane*4+s];
+      key  = slot_key(op.hdr.die, plane, block, op.hdr.page, s);
+      failed_slot[key] = 1;
+      if (beat.token.kind == TOKEN_DATA) begin
+        line = frame_read(beat.source);
+        event_entry.data_ids.push_back(line[191:128]);
+      end else if (beat.token.kind == TOKEN_MAP && s == 0) begin
+        event_entry.map_pages.push_back(beat.token.id);
+      end
+    end
+    if (trace) begin
+      $display("[%0d] flash: program fail die %0d plane %0d block %0d page %0d stream %0d", cycle,
+               op.hdr.die, plane, block, op.hdr.page, op.stream);
+    end
+    if (!bad_block_fault.exists(bkey)) begin
+      bad_block_fault[bkey] = fault_log.size();
+      bad_of_position[block_key(op.hdr.die, plane, event_entry.sb)] = bkey;
+    end
+    faults_of_op[op.hdr.op_id].push_back(fault_log.size());
+    fault_log.push_back(event_entry);
   endfunction
 
   // The directory in DRAM may trail the on-chip copy of mm_gtd, so an erased map page that it
@@ -504,6 +820,13 @@ module tb_top_flash
       if (!hdr.plane_mask[p]) continue;
       bkey = block_key(hdr.die, p, hdr.block[p]);
       check_block("erase", hdr.die, p, hdr.block[p]);
+      sb = superblock_of(hdr.die, p, hdr.block[p]);
+      note_sb_event(sb, JR_SB_ERASE, STREAM_ANY);
+      leave_bad_blocks(sb);
+      if (retire_mark.exists(sb)) begin
+        retire_mark.delete(sb);
+        retired_sb[sb] = 1;
+      end
       next_page.delete(bkey);
       map_victim_sb.delete(superblock_of(hdr.die, p, hdr.block[p]));
       if (!block_erases.exists(bkey)) block_erases[bkey] = 0;
@@ -525,13 +848,169 @@ module tb_top_flash
     status = '0;
     status.op_id = hdr.op_id;
     status.status = FS_OK;
-    if (erase_fail_next > 0) begin
+    if (op.fail_mask != 0) begin
+      erase_fails++;
+      status.status = FS_ERASE_FAIL;
+      status.fail_mask = op.fail_mask;
+      for (int p = 0; p < PLANES; p++) begin
+        if (op.fail_mask[p]) fail_erase_plane(op, p);
+      end
+    end else if (erase_fail_next > 0) begin
       erase_fail_next--;
       erase_fails++;
       status.status = FS_ERASE_FAIL;
       status.fail_mask = hdr.plane_mask;
     end
     status_queue.push_back(status);
+  endfunction
+
+  // The erase of a superblock leaves its program-failed blocks behind: a spare serves the whole
+  // block from then on, and the old block is never used again
+  function automatic void leave_bad_blocks(int unsigned sb);
+    foreach (bad_block_fault[bad_key]) begin
+      if (fault_log[bad_block_fault[bad_key]].erase || fault_log[bad_block_fault[bad_key]].sb != sb)
+        continue;
+      if (fault_log[bad_block_fault[bad_key]].reported == 0 || replaced_block.exists(bad_key))
+        continue;
+      replaced_block[bad_key] = 1;
+      if (spare_of_grown.exists(bad_key)) switch_point[bad_key] = 0;
+    end
+  endfunction
+
+  function automatic void fail_erase_plane(flash_op_t op, int unsigned plane);
+    fault_event_t event_entry;
+    longint unsigned bkey;
+    bkey = block_key(op.hdr.die, plane, op.hdr.block[plane]);
+    event_entry.erase = 1;
+    event_entry.cycle = cycle;
+    event_entry.reported = 0;
+    event_entry.die = op.hdr.die;
+    event_entry.plane = plane;
+    event_entry.block = op.hdr.block[plane];
+    event_entry.sb = superblock_of(op.hdr.die, plane, op.hdr.block[plane]);
+    event_entry.page = 0;
+    event_entry.stream = STREAM_ANY;
+    event_entry.spare_expected = 0;
+    event_entry.data_ids = {};
+    event_entry.map_pages = {};
+    bad_block_fault[bkey] = fault_log.size();
+    bad_of_position[block_key(op.hdr.die, plane, event_entry.sb)] = bkey;
+    faults_of_op[op.hdr.op_id].push_back(fault_log.size());
+    fault_log.push_back(event_entry);
+  endfunction
+
+  // The block learns of the fail when it accepts the status. A plane with a spare left is owed
+  // one, and otherwise its superblock is retired: at once for an erase fail, at its next erase
+  // for a program fail.
+  function automatic void report_faults(int unsigned op_id);
+    int unsigned index;
+    int unsigned plane_key;
+    if (!faults_of_op.exists(op_id)) return;
+    foreach (faults_of_op[op_id][i]) begin
+      index = faults_of_op[op_id][i];
+      fault_log[index].reported = cycle;
+      plane_key = fault_log[index].die * 4 + fault_log[index].plane;
+      if (bad_block_fault[block_key(
+              fault_log[index].die, fault_log[index].plane, fault_log[index].block
+          )] != index) begin
+        continue;
+      end
+      if (spare_left(fault_log[index].die, fault_log[index].plane)) begin
+        fault_log[index].spare_expected = 1;
+        if (!spares_pending.exists(plane_key)) spares_pending[plane_key] = 0;
+        spares_pending[plane_key]++;
+      end else if (fault_log[index].erase) begin
+        if (!retired_sb.exists(fault_log[index].sb)) retire_expected++;
+        retired_sb[fault_log[index].sb] = 1;
+      end else begin
+        if (!retire_mark.exists(fault_log[index].sb) && !retired_sb.exists(fault_log[index].sb))
+          retire_expected++;
+        retire_mark[fault_log[index].sb] = 1;
+      end
+    end
+    faults_of_op.delete(op_id);
+  endfunction
+
+  // Stream of a program as the port shows it: a data version programmed before is a relocation,
+  // and host data goes to the stream its command chose
+  function automatic int program_stream(flash_op_t op);
+    line_t line;
+    foreach (op.slots[i]) begin
+      case (op.slots[i].token.kind)
+        TOKEN_DATA: begin
+          if (version_written.exists(op.slots[i].token.version)) return int'(STREAM_GC);
+          line = frame_read(op.slots[i].source);
+          return cold_data.exists(line[191:128]) ? int'(STREAM_COLD) : int'(STREAM_HOT);
+        end
+        TOKEN_MAP: return int'(STREAM_MAP);
+        TOKEN_SUMMARY: return STREAM_SUMMARY;
+        default: ;
+      endcase
+    end
+    return STREAM_PADS;
+  endfunction
+
+  function automatic int unsigned op_superblock(fw_hdr_t hdr);
+    for (int p = 0; p < PLANES; p++) begin
+      if (hdr.plane_mask[p]) return superblock_of(hdr.die, p, hdr.block[p]);
+    end
+    return 0;
+  endfunction
+
+  function automatic void apply_faults(ref flash_op_t op);
+    int unsigned sb;
+    logic [3:0] planes;
+    op.fail_mask = '0;
+    op.stream = op.hdr.op == FW_PROGRAM ? program_stream(op) : STREAM_ANY;
+    if (op.hdr.op == FW_READ) return;
+    sb = op_superblock(op.hdr);
+    foreach (fault_rules[i]) begin
+      if (fault_rules[i].erase != (op.hdr.op == FW_ERASE)) continue;
+      if (fault_rules[i].stream != STREAM_ANY && fault_rules[i].stream != op.stream) continue;
+      if (fault_rules[i].sb >= 0 && fault_rules[i].sb != int'(sb)) continue;
+      if (fault_rules[i].die >= 0 && fault_rules[i].die != int'(op.hdr.die)) continue;
+      if (op.hdr.op == FW_PROGRAM && fault_rules[i].page >= 0 &&
+          fault_rules[i].page != int'(op.hdr.page))
+        continue;
+      planes = fault_rules[i].planes == 0 ? op.hdr.plane_mask :
+          fault_rules[i].planes & op.hdr.plane_mask;
+      if (planes == 0) continue;
+      if (($urandom % 1000) >= fault_rules[i].per_mille) continue;
+      op.fail_mask = planes;
+      fault_rules[i].count--;
+      if (fault_rules[i].count == 0) fault_rules.delete(i);
+      return;
+    end
+  endfunction
+
+  // Checks of a program as it arrives: no program into a retired superblock, none into a failed
+  // block at or above its switch point, and a plane left out or moved to a spare sets that point
+  function automatic void check_program_arrival(fw_hdr_t hdr);
+    int unsigned sb;
+    longint unsigned bkey;
+    longint unsigned position;
+    sb = op_superblock(hdr);
+    if (retired_sb.exists(sb)) begin
+      fail($sformatf("flash: program of die %0d page %0d in superblock %0d, which is retired",
+                     hdr.die, hdr.page, sb));
+    end
+    for (int p = 0; p < PLANES; p++) begin
+      position = block_key(hdr.die, p, sb);
+      if (!bad_of_position.exists(position)) continue;
+      bkey = bad_of_position[position];
+      if (fault_log[bad_block_fault[bkey]].erase || fault_log[bad_block_fault[bkey]].reported == 0)
+        continue;
+      if (hdr.plane_mask[p] && hdr.block[p] == bkey >> 10) begin
+        if (switch_point.exists(bkey) && hdr.page >= switch_point[bkey]) begin
+          bad_block_accesses++;
+          fail($sformatf(
+               "flash: program of failed block %0d die %0d plane %0d at page %0d, at or above its switch page %0d",
+               hdr.block[p], hdr.die, p, hdr.page, switch_point[bkey]));
+        end
+      end else if (!hdr.plane_mask[p]) begin
+        note_switch(bkey, hdr.page);
+      end
+    end
   endfunction
 
   function automatic void finish(flash_op_t op);
@@ -572,6 +1051,9 @@ module tb_top_flash
       end
       if (hdr.whole_page && token.kind == TOKEN_MAP) begin
         map_victim_sb[superblock_of(hdr.die, hdr.plane, block)] = 1;
+      end
+      if (hdr.whole_page && token.kind == TOKEN_SUMMARY) begin
+        note_sb_event(superblock_of(hdr.die, hdr.plane, block), JR_SB_CLOSE, STREAM_ANY);
       end
     end else if (hdr.whole_page && map_victim_sb.exists(block)) begin
       loads_from_map_victim++;
@@ -642,7 +1124,8 @@ module tb_top_flash
       status_queue.delete();
       op_in_flight.delete();
       receiving_busy = 0;
-      clear_contents();
+      faults_of_op.delete();
+      if (!keep_contents) clear_contents();
     end else begin
       // WORK IN
       if (m_fw_tvalid && m_fw_tready) begin
@@ -687,6 +1170,12 @@ module tb_top_flash
         end
         if (!receiving_busy) begin
           op_in_flight[receiving.hdr.op_id] = 1;
+          receiving.received = cycle;
+          apply_faults(receiving);
+          if (receiving.hdr.op == FW_PROGRAM) begin
+            check_program_arrival(receiving.hdr);
+            note_sb_event(op_superblock(receiving.hdr), JR_SB_OPEN, receiving.stream);
+          end
           if (flash_fast) begin
             receiving.due = cycle + (receiving.hdr.op == FW_READ ? T_FAST_READ : T_FAST_OTHER);
             if (receiving.hdr.op == FW_PROGRAM) receiving.due += program_extra;
@@ -716,6 +1205,7 @@ module tb_top_flash
       if (s_fs_tvalid && s_fs_tready) begin
         sent = s_fs_tdata;
         op_in_flight.delete(sent.op_id);
+        report_faults(sent.op_id);
         s_fs_tvalid <= 1'b0;
       end
       if (!(s_fs_tvalid && !s_fs_tready) && status_queue.size() > 0) begin

@@ -41,6 +41,7 @@ module tb_top_frontend
     bit is_error;
     status_e expected;
     bit probe;  // sent with a tag that is in flight
+    longint unsigned ring_mark;  // ring slots allocated before the command
     longint unsigned accepted;
     longint unsigned values[$];  // write: data id of each page, read: result
     bit resolved[$];
@@ -92,6 +93,27 @@ module tb_top_frontend
   longint unsigned key_of_lpn[longint unsigned];
 
   int unsigned wb_slots = 4096;  // ring size, set before the start-up
+  int unsigned cold_pages = 32;  // COLD_PAGES as the start-up set it
+
+  // TRIMS AND POWER CUTS
+  // Every page of a trim whose command done was accepted, with the cycle that command done was
+  // first offered. The front end keeps a completed trim in power-protected memory until every ring
+  // slot allocated before it has been freed.
+  typedef struct {
+    longint unsigned lpn;
+    longint unsigned accepted;
+    longint unsigned offered;
+    longint unsigned done;
+    longint unsigned ring_mark;  // slots allocated before the trim
+  } trim_page_t;
+
+  trim_page_t trim_log[$];
+  trim_page_t kept_trims[$];
+  longint unsigned slots_allocated;
+  longint unsigned slots_freed;
+  longint unsigned cpl_offered;  // cycle the completion on the port was first offered
+  bit cpl_waiting;
+  bit keep_on_reset;
 
   initial begin
     slot_state = new[wb_slots];
@@ -117,10 +139,15 @@ module tb_top_frontend
     in_flight.delete();
     probes.delete();
     tag_taken.delete();
-    foreach (slot_state[i]) slot_state[i] = SLOT_FREE;
-    ring_head = 0;
-    ring_tail = 0;
-    ring_free = wb_slots;
+    cpl_waiting = 0;
+    // After a power cut the ring and the kept trims stay for the replay
+    if (!keep_on_reset) begin
+      foreach (slot_state[i]) slot_state[i] = SLOT_FREE;
+      ring_head = 0;
+      ring_tail = 0;
+      ring_free = wb_slots;
+      kept_trims.delete();
+    end
     open_read.delete();
     open_update.delete();
     sending_valid = 0;
@@ -203,6 +230,7 @@ module tb_top_frontend
     command.values = {};
     command.resolved = {};
     command.buffer = 0;
+    command.ring_mark = slots_allocated;
 
     // EXPECTED STATUS
     command.is_error = 1;
@@ -244,6 +272,7 @@ module tb_top_frontend
       end
       ring_head = (ring_head + count) % wb_slots;
       ring_free -= count;
+      slots_allocated += count;
     end else if (pages_ok && opcode == OP_READ) begin
       if (count > MAX_READ_PAGES) fail("front end: read longer than its frame area");
       command.buffer = read_frame(command.tag, 0);
@@ -291,6 +320,9 @@ module tb_top_frontend
     if (!command.is_error) begin
       if (command.opcode == OP_WRITE || command.opcode == OP_TRIM) begin
         for (int i = 0; i < command.count; i++) model_accept(command.lpn + i, command.values[i]);
+        if (command.opcode == OP_WRITE && (command.hint_cold || command.count >= cold_pages)) begin
+          foreach (command.values[i]) cold_data[command.values[i]] = 1;
+        end
         for (int i = 0; i < command.count && gm_enabled; i++) begin
           if (command.opcode == OP_TRIM) gm_host_trim(command.lpn + i);
           else gm_host_write(command.lpn + i, command.hint_cold || command.count >= gm_cold_pages);
@@ -399,6 +431,8 @@ module tb_top_frontend
   // COMPLETIONS
   function automatic void complete(cpl_desc_t cpl);
     command_t command;
+    trim_page_t trim_page;
+    line_t line;
     bit any_unc;
     int unsigned slot;
     case (cpl.kind)
@@ -411,11 +445,20 @@ module tb_top_frontend
           fail($sformatf("release of slot %0d, which is not in use", slot));
           return;
         end
+        line = frame_read(WB_FRAME + slot);
+        if (!programmed_at.exists(line[191:128])) begin
+          fail($sformatf("release of slot %0d (LPN %0d, data id %0h) before its data was programmed",
+                         slot, line[223:192], line[191:128]));
+        end
         slot_state[slot] = SLOT_RELEASED;
         while (ring_free < wb_slots && slot_state[ring_tail] == SLOT_RELEASED) begin
           slot_state[ring_tail] = SLOT_FREE;
           ring_tail = (ring_tail + 1) % wb_slots;
           ring_free++;
+          slots_freed++;
+        end
+        while (kept_trims.size() > 0 && kept_trims[0].ring_mark <= slots_freed) begin
+          void'(kept_trims.pop_front());
         end
       end
       CPL_READ_WB, CPL_READ_ZERO: begin
@@ -513,6 +556,14 @@ module tb_top_frontend
             open_update.delete(command.accepted);
             if (command.opcode == OP_WRITE) pages_written += command.count;
             else pages_trimmed += command.count;
+            if (command.opcode == OP_TRIM) begin
+              for (int i = 0; i < command.count; i++) begin
+                trim_page = '{lpn: command.lpn + i, accepted: command.accepted,
+                              offered: cpl_offered, done: cycle, ring_mark: command.ring_mark};
+                trim_log.push_back(trim_page);
+                if (command.ring_mark > slots_freed) kept_trims.push_back(trim_page);
+              end
+            end
           end
           default: begin
             longint unsigned first;
@@ -577,6 +628,8 @@ module tb_top_frontend
         s_cmd_tdata <= beat;
       end
 
+      if (m_cpl_tvalid && !cpl_waiting) cpl_offered = cycle;
+      cpl_waiting = m_cpl_tvalid && !m_cpl_tready;
       if (m_cpl_tvalid && m_cpl_tready) complete(cpl_desc_t'(m_cpl_tdata));
       m_cpl_tready <= !chance(cpl_stall_percent);
     end

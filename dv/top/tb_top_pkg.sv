@@ -29,10 +29,25 @@ package tb_top_pkg;
   line_t dram_mem[longint unsigned];
   longint unsigned fill_base;  // lines in [fill_base, fill_limit) read as all ones until written
   longint unsigned fill_limit;
+  bit dram_garbage;  // after a power cut, lines never written since read as noise
+  int unsigned garbage_seed;
+
+  function automatic line_t garbage_line(longint unsigned line_addr);
+    line_t line;
+    longint unsigned state;
+    state = line_addr * 64'h9E37_79B9_7F4A_7C15 + garbage_seed;
+    for (int i = 0; i < 4; i++) begin
+      state = state ^ (state >> 29);
+      state = state * 64'hBF58_476D_1CE4_E5B9 + 1;
+      line[i*64+:64] = state;
+    end
+    return line;
+  endfunction
 
   function automatic line_t dram_read(longint unsigned line_addr);
     if (dram_mem.exists(line_addr)) return dram_mem[line_addr];
     if (line_addr >= fill_base && line_addr < fill_limit) return '1;
+    if (dram_garbage) return garbage_line(line_addr);
     return '0;
   endfunction
 
@@ -54,6 +69,33 @@ package tb_top_pkg;
                                       int unsigned line_index = 0);
     dram_mem[(frame<<7)+line_index] = data;
   endfunction
+
+  // A power cut keeps the lines of the power-protected regions, given as byte ranges, and turns
+  // every other line into noise.
+  function automatic void dram_power_cut(longint unsigned keep_base[$],
+                                         longint unsigned keep_limit[$]);
+    line_t kept[longint unsigned];
+    bit keep;
+    foreach (dram_mem[line_addr]) begin
+      keep = 0;
+      foreach (keep_base[i]) begin
+        if ((line_addr << 5) >= keep_base[i] && (line_addr << 5) < keep_limit[i]) keep = 1;
+      end
+      if (keep) kept[line_addr] = dram_mem[line_addr];
+    end
+    dram_mem = kept;
+    fill_base = 0;
+    fill_limit = 0;
+    garbage_seed = $urandom;
+    dram_garbage = 1;
+  endfunction
+
+  // WRITE RESPONSES OF WATCHED RECORDS
+  // The DRAM model notes the cycle of the write response for each 16-byte record slot of the
+  // watched byte range, so that a test can tell when a journal record became durable.
+  longint unsigned ack_watch_base;
+  longint unsigned ack_watch_limit;
+  longint unsigned record_acked_at[longint unsigned];  // byte address / 16 -> cycle
 
   function automatic logic [31:0] dram_word(longint unsigned byte_addr);
     line_t line;
@@ -84,6 +126,7 @@ package tb_top_pkg;
   longint unsigned lpn_of[longint unsigned];  // data id -> LPN
   longint unsigned data_of_version[longint unsigned];
   longint unsigned programmed_at[longint unsigned];  // data id -> cycle its program finished
+  bit cold_data[longint unsigned];  // data ids written by commands of the host-cold stream
   longint unsigned oldest_read_accept;  // kept by the front end, for pruning
 
   function automatic void model_reset();
@@ -93,6 +136,7 @@ package tb_top_pkg;
     unc_since.delete();
     version_of.delete();
     programmed_at.delete();
+    cold_data.delete();
     lpn_of.delete();
     data_of_version.delete();
   endfunction
@@ -274,6 +318,13 @@ package tb_top_pkg;
              version_of[ops[i].value]
              ));
     end
+  endfunction
+
+  // A GC read of a data slot came back uncorrectable, so the entry of its LPN takes the
+  // uncorrectable value (DR-07). Reads complete uncorrectable until the LPN is written or trimmed.
+  function automatic void model_slot_unc(longint unsigned lpn);
+    model_touch(lpn);
+    lpn_ops[lpn].push_back('{value: VALUE_UNC, accepted: cycle, done: cycle});
   endfunction
 
   // FLASH READ LOG
