@@ -37,6 +37,10 @@ module tb_top
   localparam logic [11:0] REG_FREE_COUNT = 12'h018;
   localparam logic [11:0] REG_BAD_BLOCK = 12'h080;
   localparam logic [11:0] REG_BAD_BLOCK_COUNT = 12'h084;
+  localparam logic [11:0] REG_SPARE_LIMIT = 12'h088;
+  localparam logic [11:0] REG_JOURNAL_SIZE = 12'h090;
+  localparam logic [11:0] REG_JOURNAL_HIGH = 12'h094;
+  localparam logic [11:0] REG_CKPT_CLOSES = 12'h098;
   localparam logic [11:0] REG_CACHE_BASE = 12'h020;
   localparam logic [11:0] REG_DIR_BASE = 12'h028;
   localparam logic [11:0] REG_BLK_BASE = 12'h030;
@@ -66,6 +70,11 @@ module tb_top
   localparam logic [11:0] REG_STAT_RELOCATED = 12'h13C;
   localparam logic [11:0] REG_STAT_LOST_SWAPS = 12'h140;
   localparam logic [11:0] REG_STAT_MAP_RESERVE_OPENS = 12'h144;
+  localparam logic [11:0] REG_STAT_PROG_FAILS = 12'h148;
+  localparam logic [11:0] REG_STAT_ERASE_FAILS = 12'h14C;
+  localparam logic [11:0] REG_STAT_RETIRED = 12'h150;
+  localparam logic [11:0] REG_STAT_REMAPS = 12'h154;
+  localparam logic [11:0] REG_STAT_CHECKPOINTS = 12'h160;
 
   localparam logic [31:0] BLOCK_ID = 32'h4D4D_0001;
   localparam logic [31:0] IRQ_POOL_EMPTY = 32'h1;
@@ -73,6 +82,7 @@ module tb_top
   localparam logic [31:0] IRQ_MAP_UNC = 32'h4;
   localparam logic [31:0] IRQ_PROGRAM_FAIL = 32'h8;
   localparam logic [31:0] IRQ_ERASE_FAIL = 32'h10;
+  localparam logic [31:0] IRQ_OUT_OF_SPARES = 32'h20;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -271,6 +281,10 @@ module tb_top
   int unsigned die_cap_setting = 2;
   int wear_threshold_setting = -1;  // negative leaves the reset value
   int cache_limit_setting = -1;
+  int spare_limit_setting = -1;
+  int journal_size_setting = -1;
+  int journal_high_setting = -1;
+  int ckpt_closes_setting = -1;
   bit format_by_backdoor;
   blk_remap_t bad_blocks[$];  // factory bad blocks listed before the format
 
@@ -349,6 +363,7 @@ module tb_top
     apb_read(REG_ID, value);
     if (value != BLOCK_ID) fail($sformatf("ID reads %08h", value));
     u_front.set_ring(wb_slots_setting);
+    u_front.cold_pages = cold_pages_setting;
     apb_write_base(REG_CACHE_BASE, CACHE_BASE);
     apb_write_base(REG_DIR_BASE, DIR_BASE);
     apb_write_base(REG_BLK_BASE, BLK_BASE);
@@ -365,6 +380,13 @@ module tb_top
     apb_write(REG_DIE_CAP, die_cap_setting);
     if (wear_threshold_setting >= 0) apb_write(REG_WEAR_THRESHOLD, wear_threshold_setting);
     if (cache_limit_setting >= 0) apb_write(REG_CACHE_LIMIT, cache_limit_setting);
+    if (spare_limit_setting >= 0) begin
+      apb_write(REG_SPARE_LIMIT, spare_limit_setting);
+      u_flash.spare_limit = spare_limit_setting;
+    end
+    if (journal_size_setting >= 0) apb_write(REG_JOURNAL_SIZE, journal_size_setting);
+    if (journal_high_setting >= 0) apb_write(REG_JOURNAL_HIGH, journal_high_setting);
+    if (ckpt_closes_setting >= 0) apb_write(REG_CKPT_CLOSES, ckpt_closes_setting);
     apb_write(REG_IRQ_ENABLE, 32'h1F);
     list_bad_blocks();
     poll_status(0, 2000000);
@@ -559,6 +581,10 @@ module tb_top
              ));
       end
       lpn_of_key[key] = lpn;
+      if (!u_flash.slot_usable(key)) begin
+        fail($sformatf("audit: LPN %0d reads a slot of a failed program or a block left behind",
+                       lpn));
+      end
     end
 
     // DIRECTORY
@@ -573,7 +599,7 @@ module tb_top
       end
       map_copies++;
       key = u_flash.ppa_key(entry[30:0]);
-      if (entry[31] || !u_flash.slot_token.exists(key)) begin
+      if (entry[31] || !u_flash.slot_usable(key)) begin
         fail($sformatf(
              "audit: directory entry %08h of map page %0d names no programmed slot", entry, mpn));
         continue;
@@ -1250,6 +1276,7 @@ module tb_top
   endtask
 
   `include "tb_top_gc_tests.svh"
+  `include "tb_top_fail_tests.svh"
 
   // WATCHDOG AND RESULT
   longint unsigned max_cycles;
@@ -1378,6 +1405,22 @@ module tb_top
       "reserve_full_drive_overwrite": test_reserve_full_drive_overwrite();
       "wear_leveling": test_wear_leveling();
       "gc_week": test_gc_week();
+      "program_fail_hot": test_program_fail_stream(STREAM_HOT, 0);
+      "program_fail_cold": test_program_fail_stream(STREAM_COLD, 0);
+      "program_fail_map": test_program_fail_stream(STREAM_MAP, 0);
+      "program_fail_hot_no_spare": test_program_fail_stream(STREAM_HOT, 1);
+      "program_fail_cold_no_spare": test_program_fail_stream(STREAM_COLD, 1);
+      "program_fail_map_no_spare": test_program_fail_stream(STREAM_MAP, 1);
+      "program_fail_spare_fails": test_program_fail_spare_fails();
+      "program_fail_in_flight": test_program_fail_in_flight();
+      "program_fail_random": test_program_fail_random();
+      "program_fail_buffered_reads": test_program_fail_buffered_reads();
+      "gc_program_fail": test_gc_program_fail(0);
+      "gc_program_fail_no_spare": test_gc_program_fail(1);
+      "gc_erase_fail": test_gc_erase_fail(0);
+      "gc_erase_fail_no_spare": test_gc_erase_fail(1);
+      "gc_read_uncorrectable": test_gc_read_uncorrectable();
+      "power_cut_journal": test_power_cut_journal();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
