@@ -149,6 +149,40 @@ Models
   programmed from a GC buffer frame is a relocated copy and keeps the name of the
   image it was read from, while a write-back names a new image by its map-stream
   sequence.
+- **Faults in the flash model.** A fault rule fails the chosen planes of a
+  program or erase that matches its stream, superblock, die and page, or of
+  any match at a rate given in thousandths, for a set number of operations.
+  The stream of a program is read from its slots: a data version that has
+  been programmed successfully before is a relocation (GC stream), other data
+  goes to the stream its write command chose, and map, summary and pad tokens
+  name the rest. The slots of a failed plane are not written and are marked
+  failed, so any later read of them is flagged. A block turns bad when the
+  block accepts the status of its fail. The model then expects a spare
+  (block ``SUPERBLOCKS`` + k, the next unused one of the plane, factory spares
+  counted) while the plane is below ``SPARE_LIMIT``, and otherwise the retire
+  of the superblock (at once for an erase fail, at its next erase for a
+  program fail). It flags a spare out of order or beyond the limit, any
+  program into a retired superblock, any read or program of a block whose
+  erase failed, and any read or program of a program-failed block after its
+  superblock has been erased. The switch point of a program-failed block is
+  the first page of its die and superblock that a program after the report
+  puts on the spare or leaves the plane out of. A program of the old block at
+  or above it is flagged, and so is an old block already holding such a page
+  when the point is set. Programs below it may still arrive, because up to
+  ``DIE_CAP`` programs per die can be in flight when the fail returns. A hook
+  fails the next one-slot GC read of a chosen LPN, after which every read of
+  that slot is uncorrectable. The first-release hooks, which fail the status of
+  the next program or erase but let it take effect, are kept for
+  ``top/program_fail``.
+- **Power cut.** At the chosen cycle the flash model keeps its contents, marks
+  every slot of a program that has arrived and not finished as failed, and
+  drops its queued work and statuses. The DRAM image keeps the write buffer and
+  the journal region and turns every other line into noise that differs from
+  run to run. The front end keeps its ring slots that are not freed and its
+  kept trims, drops every command in flight, and ``rst_n`` is asserted. The
+  front end keeps a completed trim, with the count of ring slots allocated
+  before it, until that many slots have been freed. The DRAM model notes the
+  cycle of the write response of each 16-byte record slot of the journal.
 - **APB master.** Read and write tasks, and the start-up sequence: a read of
   ``ID``, the region bases, ``WB_SLOTS`` and the other settings, a poll of
   ``STATUS.init_done``, ``CTRL.format``, a poll of ``STATUS.format_done``, then
@@ -161,6 +195,9 @@ Models
   in AW order, at most 128 reads outstanding and at most the read budget of each
   client. Completion port: no descriptor for a tag that is not in flight, and
   exactly one command done per accepted command.
+
+The front end flags a release of a write-buffer slot whose data has not been
+programmed successfully (rule 4).
 
 The unit checkers in ``dv/checkers`` are bound in the top-level builds too, so
 their assertions also run under end-to-end traffic.
@@ -243,9 +280,35 @@ the flash model idle for 3,000 cycles), the audit runs:
   to stay counted as valid until GC clears and erases their superblock, so the
   model adds those of them that are still in flash.
 
+Each LPN read back from flash, and each directory entry, must name a slot
+that was programmed successfully, whose GC read did not fail, and that does not
+lie on a block left behind by a fail.
+
 Which map-cache slot holds a map page is internal to the block, so the audit
 reads the entries of resident pages through the command port and not from the
 cache image.
+
+Journal check
+-------------
+
+After a power cut the test reads every record slot of the journal. A slot is
+valid when its kind is 1 to 12 and its CRC-8 matches. The head is found as the
+interface specification describes, with the walk back stopping at sequence 0
+because the test journal never wraps. Every slot up to the head must hold a
+valid record whose sequence equals its slot. Then:
+
+- No checkpoint record may appear, since the test sets ``CKPT_CLOSES`` to 0,
+  sends no flush and stays far below ``JOURNAL_HIGH``.
+- Every trim page whose command done was accepted needs a ``JR_TRIM`` record of
+  its LPN acknowledged by a write response before the command done was first
+  offered. When an LPN was trimmed n times, the n-th trim, ordered by that
+  cycle, needs n such records.
+- The superblock events seen at the flash port must appear, in order, among
+  the ``JR_SB_OPEN``, ``JR_SB_CLOSE`` and ``JR_SB_ERASE`` records of the
+  superblock acknowledged before the cut: each open (the first program since
+  an erase, with the stream the port shows when the program holds data or a
+  map page), each close (implied by a GC read of its summary), and each erase
+  that was followed by another open.
 
 Geometries
 ----------
@@ -660,6 +723,64 @@ the set-up says otherwise.
    * - ``top_gc/gc_week``
      - The second release proof, ``suite=long`` (see `Simulated week`_).
      - all of the above
+   * - ``program_fail_hot``, ``program_fail_cold``, ``program_fail_map``
+     - One plane of page 1 of die 2 fails in the host-hot, host-cold or map
+       stream, and the stream writes on to page 3 of every die. The failed
+       slots must be programmed again, the block must take the next spare of
+       its plane, and ``STAT_PROG_FAILS``, ``STAT_REMAPS``, ``STAT_RETIRED``
+       and ``IRQ_STATUS`` bits 3 to 5 must match the model. The map test sets
+       ``DIRTY_WAYS`` to 0 and evicts the pages before the audit.
+     - program fail with a spare in each stream
+   * - ``program_fail_hot_no_spare``, ``program_fail_cold_no_spare``,
+       ``program_fail_map_no_spare``
+     - The same with ``SPARE_LIMIT`` = 0. No spare may be taken, the stream
+       must leave the plane out, and bit 5 must be raised.
+     - program fail out of spares in each stream
+   * - ``program_fail_spare_fails``
+     - ``SPARE_LIMIT`` = 1. Page 1 and then page 3 of the same plane of die 2
+       fail in the host-hot stream, so the second fail hits the spare and the
+       plane runs out. Exactly one spare may be used.
+     - fail of a spare
+   * - ``program_fail_in_flight``
+     - ``DIE_CAP`` = 8 and 3,000 cycles more per program. Fails on three dies
+       of the host-hot stream (one of them on two planes) and one of the
+       host-cold stream are outstanding together while reads run.
+     - several fails in flight, two planes of one program
+   * - ``program_fail_random``
+     - 2,000 mixed commands with 12 program fails injected at a rate of 3% of
+       programs of any stream.
+     - random fails, summary and pad programs
+   * - ``program_fail_buffered_reads``
+     - Programs take 6,000 cycles more. The first host program (all planes of
+       page 0 of die 0) fails while reads hit its 16 LPNs. Reads after the fail
+       must be served from the write buffer, reads after the repeated program
+       from flash, and no release may come before the repeated program.
+     - reads of buffered data across a program fail
+   * - ``top_gc/gc_program_fail``, ``top_gc/gc_program_fail_no_spare``
+     - Raised ``FREE_LOW``, 3,024 LPNs of which one in eight stays cold. The
+       first GC-stream program on page 1 of die 1 fails, with a spare, or with
+       ``SPARE_LIMIT`` = 0, when the superblock must be retired at its next
+       erase and never be programmed again. Writes continue after it.
+     - GC-stream program fail, retire at erase
+   * - ``top_gc/gc_erase_fail``, ``top_gc/gc_erase_fail_no_spare``
+     - The same traffic. The first erase of die 1 fails. With a spare, the
+       superblock must come back and program page 0 of the spare. With
+       ``SPARE_LIMIT`` = 0 it must be retired and never programmed again.
+       ``STAT_ERASES`` must match the erases the flash saw.
+     - erase fail with and without a spare
+   * - ``top_gc/gc_read_uncorrectable``
+     - DR-07. The same traffic, and the first GC read of a cold LPN is
+       uncorrectable. The victim must still be erased, ``UNC_LPN`` must name
+       the LPN, a read of it must complete with ``ST_UNCORRECTABLE``, and a
+       write and a trim of it then work.
+     - uncorrectable GC read of a data slot
+   * - ``top_gc/power_cut_journal``
+     - A journal of 1 MiB with ``CKPT_CLOSES`` = 0, raised ``FREE_LOW`` and
+       writes, trims and reads over 3,024 LPNs with no flush. After 12
+       superblock erases, the power is cut at a random cycle within the next
+       20,000, and the journal is checked (see `Journal check`_). The map is
+       not read back, because rebuild is not built.
+     - cut with programs, trims and GC in flight
    * - ``top_mid/smoke``
      - Smoke at 8 channels, 4 ways, 2 planes, 4K cache slots.
      -
