@@ -162,8 +162,8 @@ Units
      - Per-die queues, read priority, GC throttling, descriptor build and issue,
        status routing
    * - mm_fail
-     - Program fail, erase fail and uncorrectable GC read handling (third
-       release)
+     - Spares, remaps and retires for program and erase fails (see `Failure
+       handling`_). The uncorrectable GC read is handled in mm_gc
    * - mm_ckpt
      - Journal, checkpoints and rebuild (third release)
    * - mm_csr
@@ -279,6 +279,10 @@ Where the state lives
      - DRAM
      - 2^21 blocks x 64 bits
      - mm_blk
+   * - Spares used per plane
+     - SRAM macro
+     - 512 x 13 bits
+     - mm_fail
    * - Remapped-block bitmap
      - SRAM macros
      - 2^21 bits
@@ -978,16 +982,18 @@ Errors
        which marks the page lost and invalidates its four slots, so the victim
        reaches zero (DR-17). A miss that finds the lost marker in the directory
        reads no flash and is filled like an uncorrectable map page.
-   * - Program fail (third release)
+   * - Program fail
      - The slots of the failed planes are programmed again from their buffers
-       at the next position of the stream. The failed block gets a spare from
-       its plane, which takes over from the next page. The block-table entry
-       records the spare and the switch page, so earlier pages still read from
-       the old block. Without a spare, the stream skips that plane for the rest
-       of the superblock, and the superblock is retired at its next erase.
-   * - Erase fail (third release)
-     - The block is replaced by a spare before the superblock returns to the
-       free pool, or the superblock is retired.
+       at the next position of their stream, and no compare-and-swap is sent
+       for the failed position. The failed block takes a spare of its plane
+       from the switch page on, and earlier pages still read from the old
+       block. Without a spare, the stream skips that plane for the rest of the
+       superblock, and the superblock is retired at its next erase (see
+       `Failure handling`_).
+   * - Erase fail
+     - The block is replaced by a spare from page 0 before the superblock
+       returns to the free pool. Without a spare the superblock is retired and
+       never returns to the pool.
    * - Free pool exhausted
      - Host writes wait and an interrupt is raised.
 
@@ -997,8 +1003,211 @@ the second release, GC may therefore clear the remaining valid count of a victim
 once every slot of the victim has been checked against the map and all its
 swaps have finished.
 
-In the first release a program or erase fail is only counted and raised as an
-interrupt, and the data of a failed program is treated as written.
+Failure handling
+================
+
+Program and erase fails are handled by mm_fail together with hooks in
+mm_alloc, mm_gc and mm_blk. mm_fail owns the spare numbers and every decision.
+mm_alloc and mm_gc report the fails, mm_blk writes the block table and retires
+superblocks, and mm_alloc programs the failed slots again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Unit
+     - Part in failure handling
+   * - mm_alloc
+     - Reports each failed program with its superblock, page, die, fail mask
+       and switch page. Programs the slots of the failed planes again, holds
+       their releases and compare-and-swaps, and skips a plane that has no
+       spare.
+   * - mm_gc
+     - Reports each failed erase with its superblock, die and fail mask.
+   * - mm_fail
+     - Keeps the spares used in each plane, chooses a spare or a retire for
+       every failed plane, and sends the remaps and retire marks to mm_blk.
+       Answers mm_alloc, counts the events, raises the interrupt and emits the
+       journal events.
+   * - mm_blk
+     - Writes a remap into the block-table entry and the remapped-block
+       bitmap, records retire marks, and keeps a retired superblock out of the
+       pool at its erase.
+
+Spares
+------
+
+The spares of a plane are the physical blocks from ``SUPERBLOCKS`` up. Spare k
+of a plane is block ``SUPERBLOCKS`` + k, and factory bad blocks and run-time
+fails take them from one count per plane. mm_fail keeps the count of spares
+used in each (die, plane) in a RAM of DIES x PLANES entries. The counts are
+cleared when a format starts, and mm_blk reports every listed block that the
+format maps onto a spare, so the count of a plane continues after the factory
+spares. A spare is available while the count is below ``SPARE_LIMIT`` and
+``SUPERBLOCKS`` + count is below 0x1FFF. The reset value of ``SPARE_LIMIT``
+allows the whole range, and tests lower it to run a plane out of spares.
+
+mm_fail handles one failed plane at a time, in the order the fails arrive. For
+each plane it reads the count, asks mm_blk to write the remap, and advances the
+count only when mm_blk has written it. The handshakes are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Signals
+     - Direction
+     - Content
+   * - ``alloc_fail_prog_valid``, ``alloc_fail_prog``
+     - mm_alloc to mm_fail
+     - a failed program (``fail_prog_t``), accepted in every cycle
+   * - ``fail_alloc_answer_valid``, ``fail_alloc_answer``
+     - mm_fail to mm_alloc
+     - per failed program, the planes that got a spare and the planes that are
+       skipped (``fail_answer_t``)
+   * - ``gc_fail_erase_valid``, ``gc_fail_erase``
+     - mm_gc to mm_fail
+     - a failed erase (``fail_erase_t``), accepted in every cycle
+   * - ``fail_blk_remap_valid``, ``_ready``, ``fail_blk_remap``
+     - mm_fail to mm_blk
+     - one remap (``fail_remap_t``): superblock, die, plane, spare, switch
+       page and failed page
+   * - ``blk_fail_remap_done_valid``, ``blk_fail_remap_done``
+     - mm_blk to mm_fail
+     - the remap is written (remapped), was not needed (covered), or cannot be
+       placed (refused)
+   * - ``fail_blk_retire_valid``, ``fail_blk_retire``
+     - mm_fail to mm_blk
+     - mark a superblock for retirement at its next erase
+   * - ``fail_blk_busy``
+     - mm_fail to mm_blk
+     - fails are queued or being handled, so the erase step must not yet
+       decide about the pool
+   * - ``blk_fail_factory_valid``, ``blk_fail_factory``
+     - mm_blk to mm_fail
+     - the format mapped a listed block of this die and plane onto a spare
+   * - ``blk_fail_retired_valid``, ``blk_fail_retired``
+     - mm_blk to mm_fail
+     - a superblock was retired at its erase
+   * - ``fail_ckpt_event_valid``, ``_ready``, ``fail_ckpt_event``
+     - mm_fail to the journal
+     - ``JR_REMAP`` with a ``journal_remap_t`` payload, and ``JR_SB_RETIRE``
+       with the superblock
+
+The journal unit is not built yet, so ``mm_top`` ties
+``fail_ckpt_event_ready`` high and the events are dropped.
+
+Block-table entry
+-----------------
+
+The entry keeps its layout (see ``interface.rst``). A remap writes the spare
+and the switch page and sets the state to remapped. The physical block field
+keeps the block that serves the pages before the switch page. mm_blk writes the
+entry with a read-modify-write behind the delta and erase traffic of the same
+line, and then sets the bit of the block in the remapped-block bitmap. The
+physical block lookup already takes the spare for pages at or above the switch
+page, so reads of earlier pages still go to the old block.
+
+At its erase the superblock rewrites every entry, and an entry with a spare then
+takes switch page 0, so the spare serves the whole block from then on. A remap
+of an entry whose switch page is 0 moves the old spare into the physical block
+field first. An entry can therefore take one remap in each erase cycle with a
+switch page above 0, and mm_blk answers a second one as follows:
+
+- A failed page below the current switch page lies on the old block, which is
+  already being left. The answer is covered and no spare is taken.
+- A failed page at or above the switch page is a fail of the spare itself. The
+  answer is refused and the plane is handled as out of spares.
+
+An erase fail writes switch page 0 with the new spare, and replaces any spare
+the entry held.
+
+Program fail
+------------
+
+mm_sched passes the status of every program to mm_alloc in ``prog_done_t``,
+and status 1 carries the failed planes in ``fail_mask``. mm_alloc then:
+
+1. Sends no compare-and-swap and no directory update for the slots of the
+   failed planes. A write-buffer slot is not released, and its map entry keeps
+   the write-buffer value, so reads keep returning the buffered data.
+2. Places those slots again at the next position of their stream, sourced from
+   the same buffer as before (write buffer for host data, map-cache slot for a
+   write-back, GC buffer frame for a relocation, summary buffer for a summary).
+   They keep their LPN, version and ring epoch. The slots of the planes that
+   did not fail finish as usual.
+3. Reports the fail to mm_fail with the switch page, which is the first page
+   of that die that the stream has not yet handed to mm_sched in that
+   superblock. The stream hands no new program of the superblock to mm_sched
+   until mm_fail has answered.
+
+When the repeated program succeeds, its compare-and-swaps run as for any
+program. The write-buffer slot is then released, and reads find the data at its
+new location. The slot at the failed position is never swapped in, so it is dead
+and GC skips it.
+
+Programs to the same block at later pages can already be in flight when the
+fail returns, up to ``DIE_CAP`` per die. The switch page is placed after all of
+them, so they stay on the old block, and a read of them goes to the old block
+whether it looks up the table before or after the remap. If one of them fails
+too, its slots are programmed again in the same way, and mm_blk answers covered
+because its page is below the switch page. The stream holds its next program of
+the superblock until the remap and its bitmap bit are written, so no program at
+or above the switch page is built with the old block.
+
+When a plane has no spare, mm_fail marks the superblock for retirement and
+answers the plane as skipped. mm_alloc then treats the plane as absent for the
+rest of the superblock: its slots in later program units are not filled, it is
+left out of the plane mask, and the summary word of each of its slots is a
+pad. If the stream has already handed out the last page of that die (the fail
+came back after the superblock was fully handed out), no switch page is left
+and the block is handled as out of spares as well.
+
+Erase fail
+----------
+
+mm_gc reports every erase status with status 2 to mm_fail, with the die taken
+from the erase context. mm_fail takes a spare for each failed plane and asks
+mm_blk to write it with switch page 0, or marks the superblock for retirement.
+The erased report of mm_gc reaches mm_blk at least two cycles after the last
+erase status, and the erase step of mm_blk does not accept it while
+``fail_blk_busy`` is high. The remaps are therefore written before the step
+rewrites the entries of the superblock, and the retire mark is known when the
+step decides about the pool.
+
+Retire rule
+-----------
+
+A superblock is retired at the end of its next erase step if a retire mark was
+set for it since its previous erase. Its entries are rewritten as usual, but it
+is not returned to the free pool and no reserve takes it. mm_blk clears the mark,
+reports the superblock to mm_fail, and mm_fail counts it in ``STAT_RETIRED``,
+raises the interrupt and emits a ``JR_SB_RETIRE`` event. A superblock marked
+while it is open is filled to its end with the skipped planes left out, closed
+and collected as usual, because its other blocks still hold data.
+
+Counters and interrupt
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Counter or bit
+     - Counts
+   * - ``STAT_PROG_FAILS``
+     - program statuses with status 1
+   * - ``STAT_ERASE_FAILS``
+     - erase statuses with status 2
+   * - ``STAT_REMAPS``
+     - block-table remaps written at run time (factory remaps not counted)
+   * - ``STAT_RETIRED``
+     - superblocks retired
+   * - ``IRQ_STATUS`` bit 5
+     - a plane ran out of spares or a superblock was retired
+
+Bits 3 and 4 of ``IRQ_STATUS`` stay with mm_sched, which raises them for every
+failed program or erase status.
 
 Reset and initialization
 ========================

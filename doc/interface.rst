@@ -439,8 +439,10 @@ A channel controller sends the status of a read only after its DMA writes into
 DRAM are visible to later AXI reads of the block. The block accepts each status.
 A status whose ``op_id`` is not in flight is dropped, and an assertion flags it.
 
-In the first release a program fail or erase fail is counted and raised as an
-interrupt, and the data of a failed program is treated as written.
+A program fail or erase fail is counted, raised as an interrupt and handled
+with a spare block or a retire (see "Failure handling" in ``architecture.rst``).
+The data of a failed program is programmed again elsewhere, and reads return it
+from the write buffer or its buffer until then.
 
 DRAM port
 =========
@@ -568,7 +570,7 @@ The 64-bit entry of the block of superblock sb in plane p of die d is placed at
      - first page read from the spare
    * - 36:34
      - state
-     - 0 good, 1 remapped, 2 retired
+     - 0 good, 1 remapped (a spare is named)
    * - 52:37
      - erase count
      -
@@ -579,6 +581,12 @@ The 64-bit entry of the block of superblock sb in plane p of die d is placed at
 A format writes physical block = sb, no spare, state good, erase count 0 and
 valid count 0, except for listed factory bad blocks (see `Factory bad blocks`_). The valid counts in DRAM may lag while changes are queued, and
 they are exact once traffic is quiet.
+
+A program fail writes the spare and the switch page into the entry of the failed
+block and sets the state to remapped. An erase fail writes the spare with switch
+page 0. The erase of a superblock sets the switch page of every entry that names
+a spare to 0, so the spare then serves the whole block. A retired superblock is
+not marked in its entries. It is simply never returned to the free pool.
 
 Summaries
 ---------
@@ -657,7 +665,8 @@ with ``pslverr`` high. A write to a read-only register is ignored.
      - W1C
      - 0
      - bit 0 pool empty, bit 1 uncorrectable read, bit 2 map page
-       uncorrectable, bit 3 program fail, bit 4 erase fail
+       uncorrectable, bit 3 program fail, bit 4 erase fail, bit 5 a plane out
+       of spares or a superblock retired
    * - 0x010
      - ``IRQ_ENABLE``
      - RW
@@ -769,7 +778,14 @@ with ``pslverr`` high. A write to a read-only register is ignored.
      - 0
      - bits 7:0 blocks listed since reset (0 to 32), bit 8 a listing was
        refused (held until reset)
-   * - 0x100 to 0x144
+   * - 0x088
+     - ``SPARE_LIMIT``
+     - RW
+     - 0x1FFF
+     - bits 12:0 spares of each plane that may be used, factory and run-time
+       together. A plane whose count of used spares has reached the limit has
+       no spare left for a program or erase fail.
+   * - 0x100 to 0x154
      - ``STAT_*``
      - RO, write clears
      - 0
@@ -836,11 +852,24 @@ with ``pslverr`` high. A write to a read-only register is ignored.
    * - 0x144
      - ``MAP_RESERVE_OPENS``
      - times the map stream opened its reserve
+   * - 0x148
+     - ``PROG_FAILS``
+     - program statuses with status 1 (program fail)
+   * - 0x14C
+     - ``ERASE_FAILS``
+     - erase statuses with status 2 (erase fail)
+   * - 0x150
+     - ``RETIRED``
+     - superblocks retired at their erase
+   * - 0x154
+     - ``REMAPS``
+     - block-table remaps written for program and erase fails
 
 A write of any value to a counter clears it. ``irq`` is high while any bit of
 ``IRQ_STATUS`` AND ``IRQ_ENABLE`` is set. An event sets its ``IRQ_STATUS`` bit,
 and software clears the bit by writing 1 to it. Pool empty is raised once each
-time a host stream is refused a superblock.
+time a host stream is refused a superblock. Bit 5 is raised each time a failed
+plane finds no spare and each time a superblock is retired.
 
 Reset and initialization
 ========================
@@ -883,8 +912,11 @@ program and erase of the block then addresses the spare.
 - A listing outside the geometry (superblock, die or plane out of range) is
   counted but never mapped and takes no spare.
 - A block listed twice takes two spares and ends on the later one.
-- A plane cannot run out of spares. The list is far shorter than the 8,191 -
-  ``SUPERBLOCKS`` spare numbers of a plane (0x1FFF means no spare).
+- The list is far shorter than the 8,191 - ``SUPERBLOCKS`` spare numbers of a
+  plane (0x1FFF means no spare), so a format never runs out of spares.
+  ``SPARE_LIMIT`` is not applied to the factory list. Spares taken at run time
+  for program and erase fails continue from the next unused spare of the plane,
+  and ``SPARE_LIMIT`` bounds the factory and run-time spares together.
 - Software must list bad blocks only before a format. A block listed after a
   format gets its bitmap bit at once, but its entry stays good, so it keeps its
   own physical block (at the cost of a block-table read per operation) until

@@ -34,6 +34,7 @@
 #define MM_REG_CACHE_LIMIT        0x078u
 #define MM_REG_BAD_BLOCK          0x080u      /* write only, lists one factory bad block */
 #define MM_REG_BAD_BLOCK_COUNT    0x084u
+#define MM_REG_SPARE_LIMIT        0x088u
 
 /* Statistics counters, 32-bit wrapping, any write clears */
 #define MM_REG_STAT_COMMANDS      0x100u
@@ -54,6 +55,10 @@
 #define MM_REG_STAT_RELOCATED     0x13Cu
 #define MM_REG_STAT_LOST_SWAPS    0x140u
 #define MM_REG_STAT_MAP_RESERVE_OPENS 0x144u
+#define MM_REG_STAT_PROG_FAILS    0x148u
+#define MM_REG_STAT_ERASE_FAILS   0x14Cu
+#define MM_REG_STAT_RETIRED       0x150u
+#define MM_REG_STAT_REMAPS        0x154u
 
 /* ID */
 #define MM_ID_VALUE               0x4D4D0001u
@@ -74,7 +79,8 @@
 #define MM_IRQ_MAP_UNC            (1u << 2)
 #define MM_IRQ_PROGRAM_FAIL       (1u << 3)
 #define MM_IRQ_ERASE_FAIL         (1u << 4)
-#define MM_IRQ_ALL                0x1Fu
+#define MM_IRQ_SPARES             (1u << 5) /* a plane out of spares or a superblock retired */
+#define MM_IRQ_ALL                0x3Fu
 
 /* BAD_BLOCK fields, listed before a format */
 #define MM_BAD_BLOCK_SB_SHIFT     10
