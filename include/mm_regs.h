@@ -119,5 +119,6 @@
 #define MM_DIE_CAP_RESET          2u
 #define MM_WEAR_THRESHOLD_RESET   64u
 #define MM_CACHE_LIMIT_RESET      0x1F10u
+#define MM_SPARE_LIMIT_RESET      0x1FFFu
 
 #endif

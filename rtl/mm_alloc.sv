@@ -62,6 +62,15 @@ module mm_alloc
     input  logic           sched_alloc_prog_done_valid,
     input  prog_done_t     sched_alloc_prog_done,
 
+    // FAILURE HANDLING
+    output logic         alloc_fail_prog_valid,
+    output fail_prog_t   alloc_fail_prog,
+    // The repeated program of failed slots is not built yet, so the answer is not acted on
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         fail_alloc_answer_valid,
+    input  fail_answer_t fail_alloc_answer,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // SUPERBLOCKS
     output logic      alloc_blk_take_valid,
     input  logic      alloc_blk_take_ready,
@@ -1074,12 +1083,45 @@ module mm_alloc
       .retire_stream              (retire_stream)
   );
 
+  // FAILED PROGRAMS
+  logic [STREAMS-1:0] stream_open;
+  sb_t [STREAMS-1:0] stream_sb;
+  logic [STREAMS-1:0][UNIT_W-1:0] stream_unit;
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      stream_open[stream] = state_q[stream] inside {STATE_OPEN, STATE_SUMMARY_WAIT,
+          STATE_SUMMARY_ISSUE};
+      stream_sb[stream] = sb_q[stream];
+      stream_unit[stream] = unit_q[stream];
+    end
+  end
+
+  mm_alloc_fail #(
+      .CHANNELS(CHANNELS),
+      .WAYS(WAYS),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK)
+  ) u_fail (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .unit_write                 (unit_write),
+      .unit_write_addr            (unit_write_addr),
+      .unit_write_data            (unit_write_data),
+      .stream_open                (stream_open),
+      .stream_sb                  (stream_sb),
+      .stream_unit                (stream_unit),
+      .sched_alloc_prog_done_valid(sched_alloc_prog_done_valid),
+      .sched_alloc_prog_done      (sched_alloc_prog_done),
+      .alloc_fail_prog_valid      (alloc_fail_prog_valid),
+      .alloc_fail_prog            (alloc_fail_prog)
+  );
+
   // UNUSED INPUTS
   logic unused_inputs;
   assign unused_inputs = ^{alloc_dram_ar_ready, dram_alloc_r_valid, dram_alloc_r, input_ready,
       input_almost_full, issue_count, issue_almost_full, 32'(SUPERBLOCKS), cfg.enable,
       cfg.dir_base, cfg.blk_base, cfg.gc_base, cfg.journal_base, cfg.wb_slots, cfg.cold_pages,
       cfg.dirty_ways, cfg.free_low, cfg.free_critical, cfg.die_cap, cfg.wear_threshold,
-      cfg.cache_ways, cfg.cache_set_bits};
+      cfg.cache_ways, cfg.cache_set_bits, cfg.spare_limit};
 
 endmodule

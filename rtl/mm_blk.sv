@@ -71,6 +71,19 @@ module mm_blk
     input  logic                       gc_blk_erased_valid,
     output logic                       gc_blk_erased_ready,
     input  gc_erased_t                 gc_blk_erased,
+    input  logic                       fail_blk_busy,
+    input  logic                       fail_blk_remap_valid,
+    output logic                       fail_blk_remap_ready,
+    input  fail_remap_t                fail_blk_remap,
+    output logic                       blk_fail_remap_done_valid,
+    output fail_remap_result_e         blk_fail_remap_done,
+    input  logic                       fail_blk_retire_valid,
+    input  sb_t                        fail_blk_retire,
+    output logic                       blk_fail_format_start,
+    output logic                       blk_fail_factory_valid,
+    output blk_remap_t                 blk_fail_factory,
+    output logic                       blk_fail_retired_valid,
+    output sb_t                        blk_fail_retired,
     output epoch_t                     blk_epoch,
     input  epoch_event_t               xlt_blk_epoch_inc,
     input  epoch_event_t               gtd_blk_epoch_inc,
@@ -112,6 +125,12 @@ module mm_blk
   logic format_remap_ready;
   blk_remap_t format_remap;
   logic format_remap_idle;
+  logic bitmap_valid;
+  logic bitmap_ready;
+  blk_remap_t bitmap;
+  logic pblock_remap_valid;
+  logic pblock_remap_ready;
+  blk_remap_t pblock_remap;
   logic pblock_quiet;
   logic pblock_ar_valid;
   logic pblock_ar_ready;
@@ -391,10 +410,24 @@ module mm_blk
       .blk_base           (cfg.blk_base),
       .hold               (hold),
       .swept              (init_done_q),
+      .sweep_start        (sweep_start),
       .quiet              (erase_quiet),
       .gc_blk_erased_valid(gc_blk_erased_valid),
       .gc_blk_erased_ready(gc_blk_erased_ready),
       .gc_blk_erased      (gc_blk_erased),
+      .fail_busy          (fail_blk_busy),
+      .fail_remap_valid   (fail_blk_remap_valid),
+      .fail_remap_ready   (fail_blk_remap_ready),
+      .fail_remap         (fail_blk_remap),
+      .remap_done_valid   (blk_fail_remap_done_valid),
+      .remap_done         (blk_fail_remap_done),
+      .bitmap_valid       (bitmap_valid),
+      .bitmap_ready       (bitmap_ready),
+      .bitmap             (bitmap),
+      .retire_valid       (fail_blk_retire_valid),
+      .retire_sb          (fail_blk_retire),
+      .retired_valid      (blk_fail_retired_valid),
+      .retired_sb         (blk_fail_retired),
       .erase_valid        (erase_op_valid),
       .erase_ready        (erase_op_ready),
       .erase_sb           (erase_op_sb),
@@ -439,6 +472,15 @@ module mm_blk
       .blk_gc_fence_done      (blk_gc_fence_done)
   );
 
+  assign blk_fail_format_start = sweep_start;
+
+  // BITMAP SETS
+  // A format runs only while the erase step is quiet, so its remaps never meet a run-time one.
+  assign pblock_remap_valid = format_remap_valid || bitmap_valid;
+  assign pblock_remap = format_remap_valid ? format_remap : bitmap;
+  assign format_remap_ready = pblock_remap_ready;
+  assign bitmap_ready = pblock_remap_ready && !format_remap_valid;
+
   mm_blk_pblock #(
       .CHANNELS   (CHANNELS),
       .WAYS       (WAYS),
@@ -454,9 +496,9 @@ module mm_blk
       .sched_blk_pblock_req      (sched_blk_pblock_req),
       .blk_sched_pblock_rsp_valid(blk_sched_pblock_rsp_valid),
       .blk_sched_pblock_rsp      (blk_sched_pblock_rsp),
-      .csr_blk_remap_valid       (format_remap_valid),
-      .remap_ready               (format_remap_ready),
-      .csr_blk_remap             (format_remap),
+      .csr_blk_remap_valid       (pblock_remap_valid),
+      .remap_ready               (pblock_remap_ready),
+      .csr_blk_remap             (pblock_remap),
       .remap_idle                (format_remap_idle),
       .hold                      (hold),
       .sweep_start               (sweep_start),
@@ -560,6 +602,8 @@ module mm_blk
       .remap_ready        (format_remap_ready),
       .remap              (format_remap),
       .remap_idle         (format_remap_idle),
+      .factory_valid      (blk_fail_factory_valid),
+      .factory            (blk_fail_factory),
       .init_done          (init_done_q),
       .all_quiet          (all_quiet),
       .all_swept          (all_swept),

@@ -19,6 +19,8 @@ module mm_blk_format
     input  logic                            remap_ready,
     output blk_remap_t                      remap,
     input  logic                            remap_idle,
+    output logic                            factory_valid,
+    output blk_remap_t                      factory,
     input  logic                            init_done,
     input  logic                            all_quiet,
     input  logic                            all_swept,
@@ -342,6 +344,10 @@ module mm_blk_format
   assign remap_valid = bad_walk_push || (bad_forward && remap_ready &&
       bad_in_range_q[bad_forward_q[BAD_W-1:0]]);
   assign remap = bad_walk_push ? bad_entry_q : bad_q[bad_forward_q[BAD_W-1:0]];
+
+  // Each block mapped onto a spare is counted by mm_fail, so run-time spares follow on
+  assign factory_valid = bad_walk_push;
+  assign factory = bad_entry_q;
 
   // DRAM WRITES
   assign busy = format_state_q != FORMAT_IDLE;

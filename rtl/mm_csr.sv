@@ -151,6 +151,8 @@ module mm_csr
     input irq_event_t mshr_csr_irq,
     input irq_event_t blk_csr_irq,
     input irq_event_t sched_csr_irq,
+    input fail_stat_t fail_csr_stat,
+    input logic fail_csr_irq,
 
     input logic cmd_csr_init_done,
     input logic xlt_csr_init_done,
@@ -346,6 +348,8 @@ module mm_csr
       .mshr_csr_irq(mshr_csr_irq),
       .blk_csr_irq(blk_csr_irq),
       .sched_csr_irq(sched_csr_irq),
+      .fail_csr_stat(fail_csr_stat),
+      .fail_csr_irq(fail_csr_irq),
       .init_done({
         gc_csr_init_done,
         sched_csr_init_done,

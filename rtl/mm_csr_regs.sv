@@ -40,6 +40,8 @@ module mm_csr_regs
     input irq_event_t blk_csr_irq,
     input irq_event_t sched_csr_irq,
     /* verilator lint_on UNUSEDSIGNAL */
+    input fail_stat_t fail_csr_stat,
+    input logic fail_csr_irq,
 
     input logic [7:0] init_done,
     input logic [MM_SB_W:0] blk_csr_free_count
@@ -65,12 +67,13 @@ module mm_csr_regs
   localparam logic [11:0] ADDR_CACHE_LIMIT = 12'h078;
   localparam logic [11:0] ADDR_BAD_BLOCK = 12'h080;
   localparam logic [11:0] ADDR_BAD_BLOCK_COUNT = 12'h084;
+  localparam logic [11:0] ADDR_SPARE_LIMIT = 12'h088;
   localparam logic [11:0] ADDR_STAT = 12'h100;
 
   localparam logic [31:0] BLOCK_ID = 32'h4D4D_0001;
   localparam int unsigned BASES = 7;
-  localparam int unsigned STATS = 18;
-  localparam int unsigned IRQS = 5;
+  localparam int unsigned STATS = 22;
+  localparam int unsigned IRQS = 6;
   localparam int unsigned BAD_COUNT_W = $clog2(MM_BAD_BLOCKS + 1);
 
   // Statistics counter order, matching their addresses
@@ -89,6 +92,10 @@ module mm_csr_regs
   localparam int unsigned STAT_RELOCATED = 15;
   localparam int unsigned STAT_LOST_SWAPS = 16;
   localparam int unsigned STAT_MAP_RESERVE_OPENS = 17;
+  localparam int unsigned STAT_PROG_FAILS = 18;
+  localparam int unsigned STAT_ERASE_FAILS = 19;
+  localparam int unsigned STAT_RETIRED = 20;
+  localparam int unsigned STAT_REMAPS = 21;
 
   // Interrupt bits
   localparam int unsigned IRQ_POOL_EMPTY = 0;
@@ -96,6 +103,7 @@ module mm_csr_regs
   localparam int unsigned IRQ_MAP_UNC = 2;
   localparam int unsigned IRQ_PROGRAM_FAIL = 3;
   localparam int unsigned IRQ_ERASE_FAIL = 4;
+  localparam int unsigned IRQ_SPARES = 5;
 
   logic awake_q;
   logic setup;
@@ -129,6 +137,7 @@ module mm_csr_regs
   logic [4:0] cache_ways_q;
   logic [4:0] cache_set_bits_q;
   logic [15:0] wear_threshold_q;
+  logic [MM_PBLOCK_W-1:0] spare_limit_q;
 
   logic [BAD_COUNT_W-1:0] bad_count_q;
   logic bad_refused_q;
@@ -166,6 +175,7 @@ module mm_csr_regs
       ADDR_CACHE_LIMIT: read_value = {19'd0, cache_set_bits_q, 3'd0, cache_ways_q};
       ADDR_BAD_BLOCK: read_value = '0;
       ADDR_BAD_BLOCK_COUNT: read_value = {23'd0, bad_refused_q, 8'(bad_count_q)};
+      ADDR_SPARE_LIMIT: read_value = 32'(spare_limit_q);
       default: begin
         read_hit = 1'b0;
         for (int base = 0; base < BASES; base++) begin
@@ -289,6 +299,7 @@ module mm_csr_regs
   assign irq_events[IRQ_MAP_UNC] = mshr_csr_irq.map_unc;
   assign irq_events[IRQ_PROGRAM_FAIL] = sched_csr_irq.program_fail;
   assign irq_events[IRQ_ERASE_FAIL] = sched_csr_irq.erase_fail;
+  assign irq_events[IRQ_SPARES] = fail_csr_irq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -328,6 +339,7 @@ module mm_csr_regs
       wear_threshold_q <= 16'd64;
       cache_ways_q <= 5'd16;
       cache_set_bits_q <= 5'd31;
+      spare_limit_q <= MM_NO_SPARE;
     end else if (write) begin
       for (int base = 0; base < BASES; base++) begin
         if (offset == ADDR_CACHE_BASE + 12'(base * 8)) begin
@@ -350,6 +362,7 @@ module mm_csr_regs
           cache_ways_q <= s_apb_pwdata[4:0];
           cache_set_bits_q <= s_apb_pwdata[12:8];
         end
+        ADDR_SPARE_LIMIT: spare_limit_q <= s_apb_pwdata[MM_PBLOCK_W-1:0];
         default: ;
       endcase
     end
@@ -375,6 +388,7 @@ module mm_csr_regs
     cfg.wear_threshold = wear_threshold_q;
     cfg.cache_ways = cache_ways_q;
     cfg.cache_set_bits = cache_set_bits_q;
+    cfg.spare_limit = spare_limit_q;
   end
 
   // STATISTICS
@@ -396,6 +410,10 @@ module mm_csr_regs
     stat_add[STAT_RELOCATED] = 32'(gc_csr_stat.relocated);
     stat_add[STAT_LOST_SWAPS] = 32'(gc_csr_stat.lost_swap);
     stat_add[STAT_MAP_RESERVE_OPENS] = 32'(gc_csr_stat.map_reserve_open);
+    stat_add[STAT_PROG_FAILS] = 32'(fail_csr_stat.prog_fail);
+    stat_add[STAT_ERASE_FAILS] = 32'(fail_csr_stat.erase_fail);
+    stat_add[STAT_RETIRED] = 32'(fail_csr_stat.retired);
+    stat_add[STAT_REMAPS] = 32'(fail_csr_stat.remap);
     if (alloc_csr_stat.programmed) begin
       stat_add[STAT_SLOTS_HOT+32'(alloc_csr_stat.slots_stream)] = 32'(alloc_csr_stat.slots);
     end

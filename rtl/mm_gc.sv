@@ -34,6 +34,8 @@ module mm_gc
     output logic                       gc_blk_erased_valid,
     input  logic                       gc_blk_erased_ready,
     output gc_erased_t                 gc_blk_erased,
+    output logic                       gc_fail_erase_valid,
+    output fail_erase_t                gc_fail_erase,
 
     // TRANSLATION AND DIRECTORY
     output logic           gc_xlt_req_valid,
@@ -265,6 +267,16 @@ module mm_gc
         .erased            (erased_report[lane])
     );
   end
+
+  // ERASE FAILS
+  // Reported two cycles ahead of the erased report of the lane, so mm_fail is busy with them before
+  // mm_blk sees the report.
+  assign gc_fail_erase_valid = erase_done_q && erase_done_data_q.status == FS_ERASE_FAIL;
+  assign gc_fail_erase = '{
+          sb: lane_sb[erase_done_lane],
+          die: die_t'(erase_done_data_q.ctx[MM_CTX_W-4:0]),
+          fail_mask: erase_done_data_q.fail_mask
+      };
 
   // VICTIM REQUESTS
   // A map victim goes first, then a data victim while the pool is low, then a wear-leveling one.
@@ -614,6 +626,6 @@ module mm_gc
   logic unused_inputs;
   assign unused_inputs = ^{gc_dram_aw_ready, gc_dram_w_ready, dram_gc_b_valid, dram_gc_b,
       blk_gc_victim.kind, blk_gc_victim.stream, blk_gc_victim.erase, 32'(SUPERBLOCKS),
-      erase_done_data_q.fail_mask, erase_done_data_q.ctx, read_done_data_q.ctx, cfg};
+      erase_done_data_q.ctx, read_done_data_q.ctx, cfg};
 
 endmodule

@@ -579,6 +579,7 @@ package mm_pkg;
     logic [15:0] wear_threshold;
     logic [4:0] cache_ways;  // ways a miss may take in each set, 1 to 16
     logic [4:0] cache_set_bits;  // set-index bits in use, larger values mean all
+    logic [MM_PBLOCK_W-1:0] spare_limit;  // spares of a plane that may be used
   } cfg_t;
 
   // STATISTICS EVENTS (pulses, at most one of each kind per cycle)
@@ -603,6 +604,58 @@ package mm_pkg;
     logic program_fail;
     logic erase_fail;
   } irq_event_t;
+
+  // FAILURE HANDLING
+  localparam pblock_t MM_NO_SPARE = 13'h1FFF;
+
+  // switch_ok is clear when the stream has already handed out the last page of the die.
+  typedef struct packed {
+    prog_id_t prog;
+    sb_t sb;
+    page_t page;
+    die_t die;
+    logic [3:0] fail_mask;
+    page_t switch_page;
+    logic switch_ok;
+  } fail_prog_t;
+
+  typedef struct packed {
+    prog_id_t prog;
+    logic [3:0] spared;  // failed planes that go on, on a spare or the old block
+    logic [3:0] skipped;  // failed planes without a spare, left out for the rest of the superblock
+  } fail_answer_t;
+
+  typedef struct packed {
+    sb_t sb;
+    die_t die;
+    logic [3:0] fail_mask;
+  } fail_erase_t;
+
+  // An erase remap takes switch page 0. spare_ok is clear when the plane has no spare left.
+  typedef struct packed {
+    sb_t sb;
+    die_t die;
+    logic [MM_PLANE_W-1:0] plane;
+    pblock_t spare;
+    page_t switch_page;
+    page_t failed_page;
+    logic erase;
+    logic spare_ok;
+  } fail_remap_t;
+
+  typedef enum logic [1:0] {
+    REMAP_WRITTEN = 2'd0,
+    REMAP_COVERED = 2'd1,  // the failed page lies before a switch page already written
+    REMAP_REFUSED = 2'd2   // no spare, or the spare itself failed
+  } fail_remap_result_e;
+
+  // Statistics pulses
+  typedef struct packed {
+    logic prog_fail;
+    logic erase_fail;
+    logic retired;
+    logic remap;
+  } fail_stat_t;
 
   // MM_SCHED LOCAL TYPES
   localparam int unsigned MM_SCHED_CLASS_W = 3;

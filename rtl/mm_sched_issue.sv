@@ -82,7 +82,9 @@ module mm_sched_issue
   assign block_req.tag = op_id_t'(build_context);
   assign block_req.sb = build_op.entry.sb;
   assign block_req.die = build_op.die;
-  assign block_req.page = build_op.entry.page;
+  // An erase asks with the last page, so a block that has a spare erases the spare, which serves
+  // the whole block after the erase.
+  assign block_req.page = (build_op.entry.op_class == SCHED_ERASE) ? '1 : build_op.entry.page;
   assign block_req.planes = (build_op.entry.op_class inside {SCHED_MAP_READ, SCHED_HOST_READ,
       SCHED_GC_READ}) ? 4'(1) << build_op.entry.plane : build_op.entry.plane_mask;
 

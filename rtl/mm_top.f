@@ -7,5 +7,6 @@
 -f rtl/mm_blk.f
 -f rtl/mm_sched.f
 -f rtl/mm_gc.f
+-f rtl/mm_fail.f
 -f rtl/mm_csr.f
 rtl/mm_top.sv

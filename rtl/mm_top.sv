@@ -328,6 +328,35 @@ module mm_top
   gc_stat_t                       gc_csr_stat;
   logic                           gc_csr_init_done;
 
+  // FAILURE HANDLING
+  logic                           alloc_fail_prog_valid;
+  fail_prog_t                     alloc_fail_prog;
+  logic                           fail_alloc_answer_valid;
+  fail_answer_t                   fail_alloc_answer;
+  logic                           gc_fail_erase_valid;
+  fail_erase_t                    gc_fail_erase;
+  logic                           fail_blk_remap_valid;
+  logic                           fail_blk_remap_ready;
+  fail_remap_t                    fail_blk_remap;
+  logic                           blk_fail_remap_done_valid;
+  fail_remap_result_e             blk_fail_remap_done;
+  logic                           fail_blk_retire_valid;
+  sb_t                            fail_blk_retire;
+  logic                           fail_blk_busy;
+  logic                           blk_fail_format_start;
+  logic                           blk_fail_factory_valid;
+  blk_remap_t                     blk_fail_factory;
+  logic                           blk_fail_retired_valid;
+  sb_t                            blk_fail_retired;
+  // Read by the journal writer once it is built
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           fail_ckpt_event_valid;
+  journal_event_t                 fail_ckpt_event;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           fail_ckpt_event_ready;
+  fail_stat_t                     fail_csr_stat;
+  logic                           fail_csr_irq;
+
   // LOCATION EPOCHS
   epoch_t                         blk_epoch;
   epoch_event_t                   xlt_blk_epoch_inc;
@@ -637,6 +666,10 @@ module mm_top
       .alloc_sched_beat(alloc_sched_beat),
       .sched_alloc_prog_done_valid(sched_alloc_prog_done_valid),
       .sched_alloc_prog_done(sched_alloc_prog_done),
+      .alloc_fail_prog_valid(alloc_fail_prog_valid),
+      .alloc_fail_prog(alloc_fail_prog),
+      .fail_alloc_answer_valid(fail_alloc_answer_valid),
+      .fail_alloc_answer(fail_alloc_answer),
       .alloc_blk_take_valid(alloc_blk_take_valid),
       .alloc_blk_take_ready(alloc_blk_take_ready),
       .alloc_blk_take(alloc_blk_take),
@@ -709,6 +742,19 @@ module mm_top
       .gc_blk_erased_valid(gc_blk_erased_valid),
       .gc_blk_erased_ready(gc_blk_erased_ready),
       .gc_blk_erased(gc_blk_erased),
+      .fail_blk_busy(fail_blk_busy),
+      .fail_blk_remap_valid(fail_blk_remap_valid),
+      .fail_blk_remap_ready(fail_blk_remap_ready),
+      .fail_blk_remap(fail_blk_remap),
+      .blk_fail_remap_done_valid(blk_fail_remap_done_valid),
+      .blk_fail_remap_done(blk_fail_remap_done),
+      .fail_blk_retire_valid(fail_blk_retire_valid),
+      .fail_blk_retire(fail_blk_retire),
+      .blk_fail_format_start(blk_fail_format_start),
+      .blk_fail_factory_valid(blk_fail_factory_valid),
+      .blk_fail_factory(blk_fail_factory),
+      .blk_fail_retired_valid(blk_fail_retired_valid),
+      .blk_fail_retired(blk_fail_retired),
       .blk_epoch(blk_epoch),
       .xlt_blk_epoch_inc(xlt_blk_epoch_inc),
       .gtd_blk_epoch_inc(gtd_blk_epoch_inc),
@@ -824,6 +870,8 @@ module mm_top
       .gc_blk_erased_valid(gc_blk_erased_valid),
       .gc_blk_erased_ready(gc_blk_erased_ready),
       .gc_blk_erased(gc_blk_erased),
+      .gc_fail_erase_valid(gc_fail_erase_valid),
+      .gc_fail_erase(gc_fail_erase),
       .gc_xlt_req_valid(gc_xlt_req_valid),
       .gc_xlt_req_ready(gc_xlt_req_ready),
       .gc_xlt_req(gc_xlt_req),
@@ -868,6 +916,44 @@ module mm_top
       .gc_csr_stat(gc_csr_stat),
       .gc_csr_init_done(gc_csr_init_done)
   );
+
+  mm_fail #(
+      .CHANNELS(CHANNELS),
+      .WAYS(WAYS),
+      .PLANES(PLANES),
+      .SUPERBLOCKS(SUPERBLOCKS)
+  ) u_fail (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .alloc_fail_prog_valid(alloc_fail_prog_valid),
+      .alloc_fail_prog(alloc_fail_prog),
+      .fail_alloc_answer_valid(fail_alloc_answer_valid),
+      .fail_alloc_answer(fail_alloc_answer),
+      .gc_fail_erase_valid(gc_fail_erase_valid),
+      .gc_fail_erase(gc_fail_erase),
+      .fail_blk_remap_valid(fail_blk_remap_valid),
+      .fail_blk_remap_ready(fail_blk_remap_ready),
+      .fail_blk_remap(fail_blk_remap),
+      .blk_fail_remap_done_valid(blk_fail_remap_done_valid),
+      .blk_fail_remap_done(blk_fail_remap_done),
+      .fail_blk_retire_valid(fail_blk_retire_valid),
+      .fail_blk_retire(fail_blk_retire),
+      .fail_blk_busy(fail_blk_busy),
+      .blk_fail_format_start(blk_fail_format_start),
+      .blk_fail_factory_valid(blk_fail_factory_valid),
+      .blk_fail_factory(blk_fail_factory),
+      .blk_fail_retired_valid(blk_fail_retired_valid),
+      .blk_fail_retired(blk_fail_retired),
+      .fail_ckpt_event_valid(fail_ckpt_event_valid),
+      .fail_ckpt_event_ready(fail_ckpt_event_ready),
+      .fail_ckpt_event(fail_ckpt_event),
+      .fail_csr_stat(fail_csr_stat),
+      .fail_csr_irq(fail_csr_irq)
+  );
+
+  // The journal writer is not built yet, so fail events are taken and dropped
+  assign fail_ckpt_event_ready = 1'b1;
 
   mm_csr u_csr (
       .clk(clk),
@@ -1006,6 +1092,8 @@ module mm_top
       .mshr_csr_irq(mshr_csr_irq),
       .blk_csr_irq(blk_csr_irq),
       .sched_csr_irq(sched_csr_irq),
+      .fail_csr_stat(fail_csr_stat),
+      .fail_csr_irq(fail_csr_irq),
       .cmd_csr_init_done(cmd_csr_init_done),
       .xlt_csr_init_done(xlt_csr_init_done),
       .mshr_csr_init_done(mshr_csr_init_done),

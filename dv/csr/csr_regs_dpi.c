@@ -40,6 +40,7 @@ static const struct named_value header_values[] = {
     {"CACHE_LIMIT", MM_REG_CACHE_LIMIT},
     {"BAD_BLOCK", MM_REG_BAD_BLOCK},
     {"BAD_BLOCK_COUNT", MM_REG_BAD_BLOCK_COUNT},
+    {"SPARE_LIMIT", MM_REG_SPARE_LIMIT},
     {"STAT_COMMANDS", MM_REG_STAT_COMMANDS},
     {"STAT_PAGE_OPS", MM_REG_STAT_PAGE_OPS},
     {"STAT_MAP_HITS", MM_REG_STAT_MAP_HITS},
@@ -58,6 +59,10 @@ static const struct named_value header_values[] = {
     {"STAT_RELOCATED", MM_REG_STAT_RELOCATED},
     {"STAT_LOST_SWAPS", MM_REG_STAT_LOST_SWAPS},
     {"STAT_MAP_RESERVE_OPENS", MM_REG_STAT_MAP_RESERVE_OPENS},
+    {"STAT_PROG_FAILS", MM_REG_STAT_PROG_FAILS},
+    {"STAT_ERASE_FAILS", MM_REG_STAT_ERASE_FAILS},
+    {"STAT_RETIRED", MM_REG_STAT_RETIRED},
+    {"STAT_REMAPS", MM_REG_STAT_REMAPS},
     {"ID_VALUE", MM_ID_VALUE},
     {"CTRL_ENABLE", MM_CTRL_ENABLE},
     {"CTRL_FORMAT", MM_CTRL_FORMAT},
@@ -70,6 +75,7 @@ static const struct named_value header_values[] = {
     {"IRQ_MAP_UNC", MM_IRQ_MAP_UNC},
     {"IRQ_PROGRAM_FAIL", MM_IRQ_PROGRAM_FAIL},
     {"IRQ_ERASE_FAIL", MM_IRQ_ERASE_FAIL},
+    {"IRQ_SPARES", MM_IRQ_SPARES},
     {"IRQ_ALL", MM_IRQ_ALL},
     {"BASE_HI_MASK", MM_BASE_HI_MASK},
     {"WB_SLOTS_MASK", MM_WB_SLOTS_MASK},
@@ -97,6 +103,7 @@ static const struct named_value header_values[] = {
     {"DIE_CAP_RESET", MM_DIE_CAP_RESET},
     {"WEAR_THRESHOLD_RESET", MM_WEAR_THRESHOLD_RESET},
     {"CACHE_LIMIT_RESET", MM_CACHE_LIMIT_RESET},
+    {"SPARE_LIMIT_RESET", MM_SPARE_LIMIT_RESET},
 };
 
 /* Verilator builds this file as C++, and the bench imports the function by its C name. */

@@ -3,7 +3,7 @@ module tb_csr;
   import mm_pkg::*;
 
   localparam int CLIENTS = 6;
-  localparam int STATS = 18;
+  localparam int STATS = 22;
 
   import "DPI-C" function longint mm_header_value(input string name);
 
@@ -84,6 +84,8 @@ module tb_csr;
   irq_event_t mshr_csr_irq;
   irq_event_t blk_csr_irq;
   irq_event_t sched_csr_irq;
+  fail_stat_t fail_csr_stat;
+  logic fail_csr_irq;
   logic [7:0] init_done;
   logic [MM_SB_W:0] blk_csr_free_count;
 
@@ -224,6 +226,8 @@ module tb_csr;
       .mshr_csr_irq       (mshr_csr_irq),
       .blk_csr_irq        (blk_csr_irq),
       .sched_csr_irq      (sched_csr_irq),
+      .fail_csr_stat      (fail_csr_stat),
+      .fail_csr_irq       (fail_csr_irq),
       .cmd_csr_init_done  (init_done[0]),
       .xlt_csr_init_done  (init_done[1]),
       .mshr_csr_init_done (init_done[2]),
@@ -679,12 +683,16 @@ module tb_csr;
         "WEAR_SWAPS",
         "RELOCATED",
         "LOST_SWAPS",
-        "MAP_RESERVE_OPENS"
+        "MAP_RESERVE_OPENS",
+        "PROG_FAILS",
+        "ERASE_FAILS",
+        "RETIRED",
+        "REMAPS"
     };
     add_register("ID", 'h000, ACCESS_RO, 'h4D4D_0001, 0);
     add_register("STATUS", 'h008, ACCESS_RO, 0, 0);
-    add_register("IRQ_STATUS", 'h00C, ACCESS_W1C, 0, 'h1F);
-    add_register("IRQ_ENABLE", 'h010, ACCESS_RW, 0, 'h1F);
+    add_register("IRQ_STATUS", 'h00C, ACCESS_W1C, 0, 'h3F);
+    add_register("IRQ_ENABLE", 'h010, ACCESS_RW, 0, 'h3F);
     add_register("UNC_LPN", 'h014, ACCESS_RO, 0, 0);
     add_register("FREE_COUNT", 'h018, ACCESS_RO, 0, 0);
     for (int base = 0; base < 7; base++) begin
@@ -702,6 +710,7 @@ module tb_csr;
     add_register("CACHE_LIMIT", 'h078, ACCESS_RW, 'h1F10, 'h1F1F);
     add_register("BAD_BLOCK", 'h080, ACCESS_WO, 0, 0);
     add_register("BAD_BLOCK_COUNT", 'h084, ACCESS_RO, 0, 0);
+    add_register("SPARE_LIMIT", 'h088, ACCESS_RW, 'h1FFF, 'h1FFF);
     for (int stat = 0; stat < STATS; stat++) begin
       add_register({"STAT_", stats[stat]}, 'h100 + stat * 4, ACCESS_CLEAR, 0, 0);
     end
@@ -758,7 +767,9 @@ module tb_csr;
             "IRQ_PROGRAM_FAIL"
         ) != 8 || mm_header_value(
             "IRQ_ERASE_FAIL"
-        ) != 16) begin
+        ) != 16 || mm_header_value(
+            "IRQ_SPARES"
+        ) != 32) begin
       fail("header IRQ bits wrong");
     end
     foreach (registers[index]) begin
@@ -833,7 +844,7 @@ module tb_csr;
 
     // Interrupts
     apb_write(12'(header_offset("IRQ_ENABLE")), 32'h0, error);
-    apb_write(12'(header_offset("IRQ_STATUS")), 32'h1F, error);
+    apb_write(12'(header_offset("IRQ_STATUS")), 32'h3F, error);
     expect_read(12'(header_offset("IRQ_STATUS")), 0, "irq cleared");
     @(negedge clk);
     blk_csr_irq.pool_empty = 1'b1;
@@ -861,6 +872,12 @@ module tb_csr;
     mshr_csr_irq  = '0;
     sched_csr_irq = '0;
     expect_read(12'(header_offset("IRQ_STATUS")), 32'h0F, "irq map and program");
+    fail_csr_irq = 1'b1;
+    @(negedge clk);
+    fail_csr_irq = 1'b0;
+    expect_read(12'(header_offset("IRQ_STATUS")), 32'h2F, "irq spares");
+    apb_write(12'(header_offset("IRQ_STATUS")), 32'h20, error);
+    expect_read(12'(header_offset("IRQ_STATUS")), 32'h0F, "irq after the spares clear");
 
     // Free count
     blk_csr_free_count = 13'h1ABC;
@@ -974,6 +991,7 @@ module tb_csr;
       alloc_csr_stat = '0;
       sched_csr_stat = '0;
       gc_csr_stat = '0;
+      fail_csr_stat = '0;
       cmd_csr_stat.command = chance(50);
       cmd_csr_stat.page_op = chance(50);
       xlt_csr_stat.map_hit = chance(50);
@@ -990,6 +1008,10 @@ module tb_csr;
       gc_csr_stat.relocated = chance(50);
       gc_csr_stat.lost_swap = chance(50);
       gc_csr_stat.map_reserve_open = chance(50);
+      fail_csr_stat.prog_fail = chance(50);
+      fail_csr_stat.erase_fail = chance(50);
+      fail_csr_stat.retired = chance(50);
+      fail_csr_stat.remap = chance(50);
       stat_expect[first+0] += cmd_csr_stat.command;
       stat_expect[first+1] += cmd_csr_stat.page_op;
       stat_expect[first+2] += xlt_csr_stat.map_hit;
@@ -1005,6 +1027,10 @@ module tb_csr;
       stat_expect[first+15] += gc_csr_stat.relocated;
       stat_expect[first+16] += gc_csr_stat.lost_swap;
       stat_expect[first+17] += gc_csr_stat.map_reserve_open;
+      stat_expect[first+18] += fail_csr_stat.prog_fail;
+      stat_expect[first+19] += fail_csr_stat.erase_fail;
+      stat_expect[first+20] += fail_csr_stat.retired;
+      stat_expect[first+21] += fail_csr_stat.remap;
     end
     @(negedge clk);
     cmd_csr_stat   = '0;
@@ -1013,6 +1039,7 @@ module tb_csr;
     alloc_csr_stat = '0;
     sched_csr_stat = '0;
     gc_csr_stat    = '0;
+    fail_csr_stat  = '0;
   endtask
 
   // DRAM TRAFFIC
@@ -1306,6 +1333,8 @@ module tb_csr;
     mshr_csr_irq = '0;
     blk_csr_irq = '0;
     sched_csr_irq = '0;
+    fail_csr_stat = '0;
+    fail_csr_irq = 1'b0;
     init_done = '0;
     blk_csr_free_count = '0;
     format_pulses_gtd = 0;

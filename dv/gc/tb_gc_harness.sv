@@ -98,6 +98,9 @@ module tb_gc_harness
   logic gc_blk_erased_valid;
   logic gc_blk_erased_ready;
   gc_erased_t gc_blk_erased;
+  logic gc_fail_erase_valid;
+  fail_erase_t gc_fail_erase;
+  fail_erase_t expected_erase_fails[$];
   logic gc_xlt_req_valid;
   logic gc_xlt_req_ready;
   xlt_req_t gc_xlt_req;
@@ -169,6 +172,8 @@ module tb_gc_harness
       .gc_blk_erased_valid      (gc_blk_erased_valid),
       .gc_blk_erased_ready      (gc_blk_erased_ready),
       .gc_blk_erased            (gc_blk_erased),
+      .gc_fail_erase_valid      (gc_fail_erase_valid),
+      .gc_fail_erase            (gc_fail_erase),
       .gc_xlt_req_valid         (gc_xlt_req_valid),
       .gc_xlt_req_ready         (gc_xlt_req_ready),
       .gc_xlt_req               (gc_xlt_req),
@@ -1040,7 +1045,30 @@ module tb_gc_harness
           sb_erase_done[sb]++;
           if (failed) sb_erase_fail[sb] = 1'b1;
         end
+        if (failed) begin
+          expected_erase_fails.push_back('{
+              sb: erase_queue[0].request.sb,
+              die: erase_queue[0].request.die,
+              fail_mask: 4'b0001
+          });
+        end
         void'(erase_queue.pop_front());
+      end
+    end
+  end
+
+  // ERASE FAIL REPORTS
+  always @(posedge clk) begin
+    if (rst_n && gc_fail_erase_valid) begin
+      if (expected_erase_fails.size() == 0) begin
+        fail("erase fail reported that was not injected");
+      end else begin
+        if (gc_fail_erase != expected_erase_fails[0]) begin
+          fail($sformatf("erase fail report sb %0d die %0d mask %b, expected sb %0d die %0d",
+                         gc_fail_erase.sb, gc_fail_erase.die, gc_fail_erase.fail_mask,
+                         expected_erase_fails[0].sb, expected_erase_fails[0].die));
+        end
+        void'(expected_erase_fails.pop_front());
       end
     end
   end

@@ -1,0 +1,2 @@
+rtl/mm_fail_queue.sv
+rtl/mm_fail.sv

@@ -1,0 +1,516 @@
+// Program and erase fail handling: spare choice per plane, remap and retire requests, statistics.
+module mm_fail
+  import mm_pkg::*;
+#(
+    parameter int unsigned CHANNELS = MM_CHANNELS,
+    parameter int unsigned WAYS = MM_WAYS,
+    parameter int unsigned PLANES = MM_PLANES,
+    parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS
+) (
+    input logic clk,
+    input logic rst_n,
+    // Only the spare limit is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // PROGRAM FAILS
+    input  logic         alloc_fail_prog_valid,
+    input  fail_prog_t   alloc_fail_prog,
+    output logic         fail_alloc_answer_valid,
+    output fail_answer_t fail_alloc_answer,
+
+    // ERASE FAILS
+    input logic        gc_fail_erase_valid,
+    input fail_erase_t gc_fail_erase,
+
+    // BLOCK TABLE
+    output logic               fail_blk_remap_valid,
+    input  logic               fail_blk_remap_ready,
+    output fail_remap_t        fail_blk_remap,
+    input  logic               blk_fail_remap_done_valid,
+    input  fail_remap_result_e blk_fail_remap_done,
+    output logic               fail_blk_retire_valid,
+    output sb_t                fail_blk_retire,
+    output logic               fail_blk_busy,
+    input  logic               blk_fail_format_start,
+    input  logic               blk_fail_factory_valid,
+    input  blk_remap_t         blk_fail_factory,
+    input  logic               blk_fail_retired_valid,
+    input  sb_t                blk_fail_retired,
+
+    // JOURNAL
+    output logic           fail_ckpt_event_valid,
+    input  logic           fail_ckpt_event_ready,
+    output journal_event_t fail_ckpt_event,
+
+    output fail_stat_t fail_csr_stat,
+    output logic       fail_csr_irq
+);
+
+  // GEOMETRY
+  localparam int unsigned DIES = CHANNELS * WAYS;
+  localparam int unsigned PLANE_W = mm_log2(PLANES);
+  localparam int unsigned PLANES_TOTAL = DIES * PLANES;
+  localparam int unsigned PLANE_INDEX_W = (PLANES_TOTAL > 1) ? $clog2(PLANES_TOTAL) : 1;
+  localparam int unsigned PROG_DEPTH = MM_PROGRAMS;
+  localparam int unsigned ERASE_DEPTH = 2 * DIES;  // both GC lanes erase every die at most once
+  localparam int unsigned SIDE_DEPTH = 2;
+  localparam int unsigned JOURNAL_DEPTH = 4;
+  localparam logic [3:0] PLANE_MASK = 4'((1 << PLANES) - 1);
+
+  typedef logic [PLANE_INDEX_W-1:0] plane_index_t;
+
+  function automatic plane_index_t plane_index(die_t die, logic [MM_PLANE_W-1:0] plane);
+    return plane_index_t'(((32'(die) & (DIES - 1)) << PLANE_W) | (32'(plane) & (PLANES - 1)));
+  endfunction
+
+  typedef enum logic [3:0] {
+    FAIL_SWEEP,
+    FAIL_IDLE,
+    FAIL_FACTORY,
+    FAIL_LOAD,
+    FAIL_PLANE,
+    FAIL_DECIDE,
+    FAIL_REMAP,
+    FAIL_WAIT,
+    FAIL_RESULT,
+    FAIL_FINISH
+  } fail_state_e;
+
+  fail_state_e state_q;
+
+  // Open outputs of the primitives, watched by the bound checker
+  // verilator lint_off UNUSEDSIGNAL
+  logic [$clog2(PROG_DEPTH+1)-1:0] prog_count;
+  logic [$clog2(ERASE_DEPTH+1)-1:0] erase_count;
+  logic factory_in_ready;
+  logic retired_in_ready;
+  logic [$clog2(SIDE_DEPTH+1)-1:0] factory_count;
+  logic [$clog2(SIDE_DEPTH+1)-1:0] retired_count;
+  logic factory_almost_full;
+  logic retired_almost_full;
+  logic [$clog2(JOURNAL_DEPTH+1)-1:0] journal_count;
+  logic journal_almost_full;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // INPUT REGISTERS
+  logic prog_in_q;
+  fail_prog_t prog_in_data_q;
+  logic erase_in_q;
+  fail_erase_t erase_in_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prog_in_q  <= 1'b0;
+      erase_in_q <= 1'b0;
+    end else begin
+      prog_in_q  <= alloc_fail_prog_valid;
+      erase_in_q <= gc_fail_erase_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_fail_prog_valid) begin
+      prog_in_data_q <= alloc_fail_prog;
+    end
+    if (gc_fail_erase_valid) begin
+      erase_in_data_q <= gc_fail_erase;
+    end
+  end
+
+  // QUEUES
+  logic prog_pop;
+  logic prog_empty;
+  fail_prog_t prog_head;
+  logic erase_pop;
+  logic erase_empty;
+  fail_erase_t erase_head;
+
+  mm_fail_queue #(
+      .WIDTH($bits(fail_prog_t)),
+      .DEPTH(PROG_DEPTH)
+  ) u_prog_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(prog_in_q),
+      .push_data (prog_in_data_q),
+      .pop       (prog_pop),
+      .pop_data  (prog_head),
+      .empty     (prog_empty),
+      .count     (prog_count)
+  );
+
+  mm_fail_queue #(
+      .WIDTH($bits(fail_erase_t)),
+      .DEPTH(ERASE_DEPTH)
+  ) u_erase_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(erase_in_q),
+      .push_data (erase_in_data_q),
+      .pop       (erase_pop),
+      .pop_data  (erase_head),
+      .empty     (erase_empty),
+      .count     (erase_count)
+  );
+
+  // Factory spares come during a format and retires at the end of an erase step, both many cycles
+  // apart, so two entries each are enough.
+  logic factory_valid;
+  logic factory_pop;
+  // The superblock of a factory spare does not matter, only its plane
+  /* verilator lint_off UNUSEDSIGNAL */
+  blk_remap_t factory_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic retired_valid;
+  logic retired_pop;
+  sb_t retired_head;
+
+  mm_fifo #(
+      .WIDTH($bits(blk_remap_t)),
+      .DEPTH(SIDE_DEPTH)
+  ) u_factory_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (blk_fail_factory_valid),
+      .in_ready   (factory_in_ready),
+      .in_data    (blk_fail_factory),
+      .out_valid  (factory_valid),
+      .out_ready  (factory_pop),
+      .out_data   (factory_head),
+      .count      (factory_count),
+      .almost_full(factory_almost_full)
+  );
+
+  mm_fifo #(
+      .WIDTH($bits(sb_t)),
+      .DEPTH(SIDE_DEPTH)
+  ) u_retired_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (blk_fail_retired_valid),
+      .in_ready   (retired_in_ready),
+      .in_data    (blk_fail_retired),
+      .out_valid  (retired_valid),
+      .out_ready  (retired_pop),
+      .out_data   (retired_head),
+      .count      (retired_count),
+      .almost_full(retired_almost_full)
+  );
+
+  // JOURNAL EVENTS
+  logic journal_push;
+  logic journal_room;
+  journal_event_t journal_in;
+
+  mm_fifo #(
+      .WIDTH($bits(journal_event_t)),
+      .DEPTH(JOURNAL_DEPTH)
+  ) u_journal_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (journal_push),
+      .in_ready   (journal_room),
+      .in_data    (journal_in),
+      .out_valid  (fail_ckpt_event_valid),
+      .out_ready  (fail_ckpt_event_ready),
+      .out_data   (fail_ckpt_event),
+      .count      (journal_count),
+      .almost_full(journal_almost_full)
+  );
+
+  // SPARES USED PER PLANE
+  logic sweep_start;
+  plane_index_t sweep_index_q;
+  logic count_read;
+  plane_index_t count_read_index;
+  pblock_t count_read_data;
+  logic count_write;
+  plane_index_t count_write_index;
+  pblock_t count_write_data;
+
+  assign sweep_start = blk_fail_format_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_index_q <= '0;
+    end else if (sweep_start) begin
+      sweep_index_q <= '0;
+    end else if (state_q == FAIL_SWEEP) begin
+      sweep_index_q <= sweep_index_q + 1'b1;
+    end
+  end
+
+  mm_ram_1r1w #(
+      .DEPTH(PLANES_TOTAL),
+      .WIDTH(MM_PBLOCK_W)
+  ) u_spares (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (count_read),
+      .rd_addr(count_read_index),
+      .rd_data(count_read_data),
+      .wr_en  (count_write),
+      .wr_addr(count_write_index),
+      .wr_data(count_write_data)
+  );
+
+  // EVENT IN HAND
+  logic event_erase_q;
+  // The fail mask is taken into planes_left_q when the event is loaded
+  /* verilator lint_off UNUSEDSIGNAL */
+  fail_prog_t event_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [3:0] planes_left_q;
+  logic [MM_PLANE_W-1:0] plane_q;
+  pblock_t used_q;
+  logic [3:0] spared_q;
+  logic [3:0] skipped_q;
+  fail_remap_t remap_q;
+  fail_remap_result_e result_q;
+  logic [MM_PLANE_W-1:0] next_plane;
+
+  always_comb begin
+    next_plane = '0;
+    for (int p = 3; p >= 0; p--) begin
+      if (planes_left_q[p]) begin
+        next_plane = MM_PLANE_W'(p);
+      end
+    end
+  end
+
+  // ENGINE
+  // Factory spares go first, so a format has counted them before any fail can take a spare.
+  logic start_factory;
+  logic start_retired;
+  logic start_erase;
+  logic start_prog;
+  logic spare_ok;
+  pblock_t spare_number;
+  logic result_written;
+  logic result_refused;
+
+  assign start_factory = state_q == FAIL_IDLE && factory_valid;
+  assign start_retired = state_q == FAIL_IDLE && !factory_valid && retired_valid && journal_room;
+  assign start_erase = state_q == FAIL_IDLE && !factory_valid && !start_retired && !erase_empty;
+  assign start_prog = state_q == FAIL_IDLE && !factory_valid && !start_retired && erase_empty &&
+      !prog_empty;
+
+  assign factory_pop = state_q == FAIL_FACTORY;
+  assign retired_pop = start_retired;
+  assign erase_pop = start_erase;
+  assign prog_pop = start_prog;
+
+  assign spare_number = pblock_t'(SUPERBLOCKS) + count_read_data;
+  assign spare_ok = count_read_data < cfg.spare_limit && spare_number < MM_NO_SPARE;
+  assign result_written = result_q == REMAP_WRITTEN;
+  assign result_refused = result_q == REMAP_REFUSED;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= FAIL_SWEEP;
+    end else if (sweep_start) begin
+      state_q <= FAIL_SWEEP;
+    end else begin
+      unique case (state_q)
+        FAIL_SWEEP: begin
+          if (sweep_index_q == plane_index_t'(PLANES_TOTAL - 1)) begin
+            state_q <= FAIL_IDLE;
+          end
+        end
+        FAIL_IDLE: begin
+          if (start_factory) begin
+            state_q <= FAIL_FACTORY;
+          end else if (start_erase || start_prog) begin
+            state_q <= FAIL_LOAD;
+          end
+        end
+        FAIL_FACTORY: state_q <= FAIL_IDLE;
+        FAIL_LOAD: state_q <= FAIL_PLANE;
+        FAIL_PLANE: begin
+          if (planes_left_q == '0) begin
+            state_q <= FAIL_FINISH;
+          end else begin
+            state_q <= FAIL_DECIDE;
+          end
+        end
+        FAIL_DECIDE: state_q <= FAIL_REMAP;
+        FAIL_REMAP: begin
+          if (fail_blk_remap_ready) begin
+            state_q <= FAIL_WAIT;
+          end
+        end
+        FAIL_WAIT: begin
+          if (blk_fail_remap_done_valid) begin
+            state_q <= FAIL_RESULT;
+          end
+        end
+        FAIL_RESULT: begin
+          if (journal_room) begin
+            state_q <= FAIL_PLANE;
+          end
+        end
+        FAIL_FINISH: state_q <= FAIL_IDLE;
+        default: state_q <= FAIL_IDLE;
+      endcase
+    end
+  end
+
+  // An erase event is carried in the program event format with page and switch page 0
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_erase_q <= 1'b0;
+      planes_left_q <= '0;
+      spared_q <= '0;
+      skipped_q <= '0;
+    end else begin
+      if (state_q == FAIL_IDLE) begin
+        event_erase_q <= start_erase;
+        spared_q <= '0;
+        skipped_q <= '0;
+      end
+      if (state_q == FAIL_LOAD) begin
+        planes_left_q <= (event_erase_q ? erase_head.fail_mask : prog_head.fail_mask) & PLANE_MASK;
+      end
+      if (state_q == FAIL_PLANE && planes_left_q != '0) begin
+        planes_left_q[next_plane] <= 1'b0;
+      end
+      if (state_q == FAIL_RESULT && journal_room) begin
+        if (result_refused) begin
+          skipped_q[plane_q] <= 1'b1;
+        end else begin
+          spared_q[plane_q] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == FAIL_LOAD) begin
+      if (event_erase_q) begin
+        event_q <= '{
+            prog: '0,
+            sb: erase_head.sb,
+            page: '0,
+            die: erase_head.die,
+            fail_mask: erase_head.fail_mask,
+            switch_page: '0,
+            switch_ok: 1'b1
+        };
+      end else begin
+        event_q <= prog_head;
+      end
+    end
+    if (state_q == FAIL_PLANE) begin
+      plane_q <= next_plane;
+    end
+    if (state_q == FAIL_DECIDE) begin
+      used_q <= count_read_data;
+      remap_q <= '{
+          sb: event_q.sb,
+          die: event_q.die,
+          plane: plane_q,
+          spare: spare_ok ? spare_number : MM_NO_SPARE,
+          switch_page: event_q.switch_page,
+          failed_page: event_q.page,
+          erase: event_erase_q,
+          spare_ok: spare_ok && event_q.switch_ok
+      };
+    end
+    if (state_q == FAIL_WAIT) begin
+      result_q <= blk_fail_remap_done;
+    end
+  end
+
+  // SPARE COUNTS
+  always_comb begin
+    count_read = 1'b0;
+    count_read_index = plane_index(event_q.die, next_plane);
+    count_write = 1'b0;
+    count_write_index = sweep_index_q;
+    count_write_data = '0;
+    if (start_factory) begin
+      count_read = 1'b1;
+      count_read_index = plane_index(factory_head.die, factory_head.plane);
+    end else if (state_q == FAIL_PLANE) begin
+      count_read = planes_left_q != '0;
+    end
+    if (state_q == FAIL_SWEEP) begin
+      count_write = 1'b1;
+    end else if (state_q == FAIL_FACTORY) begin
+      count_write = count_read_data != MM_NO_SPARE;
+      count_write_index = plane_index(factory_head.die, factory_head.plane);
+      count_write_data = count_read_data + 1'b1;
+    end else if (state_q == FAIL_RESULT && journal_room && result_written) begin
+      count_write = 1'b1;
+      count_write_index = plane_index(remap_q.die, remap_q.plane);
+      count_write_data = used_q + 1'b1;
+    end
+  end
+
+  // REQUESTS
+  assign fail_blk_remap_valid = state_q == FAIL_REMAP;
+  assign fail_blk_remap = remap_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_blk_retire_valid <= 1'b0;
+      fail_alloc_answer_valid <= 1'b0;
+    end else begin
+      fail_blk_retire_valid <= state_q == FAIL_RESULT && journal_room && result_refused;
+      fail_alloc_answer_valid <= state_q == FAIL_FINISH && !event_erase_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == FAIL_RESULT) begin
+      fail_blk_retire <= remap_q.sb;
+    end
+    if (state_q == FAIL_FINISH) begin
+      fail_alloc_answer <= '{prog: event_q.prog, spared: spared_q, skipped: skipped_q};
+    end
+  end
+
+  // Fails sit in the input registers for a cycle before they count in the queues
+  assign fail_blk_busy = prog_in_q || erase_in_q || !prog_empty || !erase_empty ||
+      (state_q != FAIL_IDLE && state_q != FAIL_SWEEP);
+
+  // JOURNAL
+  journal_remap_t journal_remap;
+
+  assign journal_remap = '{
+          sb: remap_q.sb,
+          die: remap_q.die,
+          plane: remap_q.plane,
+          spare: remap_q.spare,
+          switch_page: remap_q.switch_page
+      };
+
+  always_comb begin
+    journal_push = 1'b0;
+    journal_in = '{kind: JR_NONE, payload: '0};
+    if (start_retired) begin
+      journal_push = 1'b1;
+      journal_in = '{kind: JR_SB_RETIRE, payload: MM_JOURNAL_PAYLOAD_W'(retired_head)};
+    end else if (state_q == FAIL_RESULT && journal_room && result_written) begin
+      journal_push = 1'b1;
+      journal_in = '{kind: JR_REMAP, payload: MM_JOURNAL_PAYLOAD_W'(journal_remap)};
+    end
+  end
+
+  // STATISTICS AND INTERRUPT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_csr_stat <= '0;
+      fail_csr_irq  <= 1'b0;
+    end else begin
+      fail_csr_stat.prog_fail <= prog_in_q;
+      fail_csr_stat.erase_fail <= erase_in_q;
+      fail_csr_stat.retired <= start_retired;
+      fail_csr_stat.remap <= state_q == FAIL_RESULT && journal_room && result_written;
+      fail_csr_irq <= start_retired || (state_q == FAIL_RESULT && journal_room && result_refused);
+    end
+  end
+
+endmodule
