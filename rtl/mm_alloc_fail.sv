@@ -54,8 +54,7 @@ module mm_alloc_fail
           die: unit_write_data.die
       };
 
-  assign fail_done = sched_alloc_prog_done_valid &&
-      sched_alloc_prog_done.status == FS_PROGRAM_FAIL;
+  assign fail_done = sched_alloc_prog_done_valid && sched_alloc_prog_done.status == FS_PROGRAM_FAIL;
 
   mm_ram_1r1w #(
       .DEPTH(MM_PROGRAMS),

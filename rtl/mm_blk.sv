@@ -76,7 +76,7 @@ module mm_blk
     output logic                       fail_blk_remap_ready,
     input  fail_remap_t                fail_blk_remap,
     output logic                       blk_fail_remap_done_valid,
-    output fail_remap_result_e         blk_fail_remap_done,
+    output remap_result_e              blk_fail_remap_done,
     input  logic                       fail_blk_retire_valid,
     input  sb_t                        fail_blk_retire,
     output logic                       blk_fail_format_start,

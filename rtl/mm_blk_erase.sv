@@ -11,70 +11,70 @@ module mm_blk_erase
     parameter int unsigned OP_COUNT_W = 4,
     localparam int unsigned SB_W = (SUPERBLOCKS > 1) ? $clog2(SUPERBLOCKS) : 1
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic       [MM_DRAM_ADDR_W-1:0] blk_base,
-    input  logic                            hold,
-    input  logic                            swept,
-    input  logic                            sweep_start,
-    output logic                            quiet,
-    input  logic                            gc_blk_erased_valid,
-    output logic                            gc_blk_erased_ready,
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic          [MM_DRAM_ADDR_W-1:0] blk_base,
+    input  logic                               hold,
+    input  logic                               swept,
+    input  logic                               sweep_start,
+    output logic                               quiet,
+    input  logic                               gc_blk_erased_valid,
+    output logic                               gc_blk_erased_ready,
     // The fail flag is acted on through mm_fail, which sends the remaps and retire marks
     /* verilator lint_off UNUSEDSIGNAL */
-    input  gc_erased_t                      gc_blk_erased,
+    input  gc_erased_t                         gc_blk_erased,
     /* verilator lint_on UNUSEDSIGNAL */
     // Remaps and retires of mm_fail
-    input  logic                            fail_busy,
-    input  logic                            fail_remap_valid,
-    output logic                            fail_remap_ready,
-    input  fail_remap_t                     fail_remap,
-    output logic                            remap_done_valid,
-    output fail_remap_result_e              remap_done,
-    output logic                            bitmap_valid,
-    input  logic                            bitmap_ready,
-    output blk_remap_t                      bitmap,
-    input  logic                            retire_valid,
+    input  logic                               fail_busy,
+    input  logic                               fail_remap_valid,
+    output logic                               fail_remap_ready,
+    input  fail_remap_t                        fail_remap,
+    output logic                               remap_done_valid,
+    output remap_result_e                      remap_done,
+    output logic                               bitmap_valid,
+    input  logic                               bitmap_ready,
+    output blk_remap_t                         bitmap,
+    input  logic                               retire_valid,
     // Superblock numbers are below SUPERBLOCKS, so the upper bits are zero at reduced geometries
     /* verilator lint_off UNUSEDSIGNAL */
-    input  sb_t                             retire_sb,
+    input  sb_t                                retire_sb,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                            retired_valid,
-    output sb_t                             retired_sb,
+    output logic                               retired_valid,
+    output sb_t                                retired_sb,
     // Count pipeline
-    output logic                            erase_valid,
-    input  logic                            erase_ready,
-    output logic       [          SB_W-1:0] erase_sb,
-    input  logic                            erase_done,
-    input  logic       [    MM_ERASE_W-1:0] erase_count,
+    output logic                               erase_valid,
+    input  logic                               erase_ready,
+    output logic          [          SB_W-1:0] erase_sb,
+    input  logic                               erase_done,
+    input  logic          [    MM_ERASE_W-1:0] erase_count,
     // Order against the delta lines
-    input  logic       [    OP_COUNT_W-1:0] op_queued,
-    input  logic                            op_pop,
-    output logic                            guard_valid,
-    output logic       [          SB_W-1:0] guard_sb,
-    input  logic                            guard_lines_busy,
-    output logic                            table_active,
-    input  logic       [               3:0] delta_reads,
+    input  logic          [    OP_COUNT_W-1:0] op_queued,
+    input  logic                               op_pop,
+    output logic                               guard_valid,
+    output logic          [          SB_W-1:0] guard_sb,
+    input  logic                               guard_lines_busy,
+    output logic                               table_active,
+    input  logic          [               3:0] delta_reads,
     // Return to the pool
-    output logic                            release_valid,
-    input  logic                            release_ready,
-    output logic       [          SB_W-1:0] release_sb,
+    output logic                               release_valid,
+    input  logic                               release_ready,
+    output logic          [          SB_W-1:0] release_sb,
     // DRAM
-    output logic                            ar_valid,
-    input  logic                            ar_ready,
-    output dram_a_t                         ar,
-    input  logic                            r_valid,
+    output logic                               ar_valid,
+    input  logic                               ar_ready,
+    output dram_a_t                            ar,
+    input  logic                               r_valid,
     // Every read is a single beat
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dram_r_t                         r,
+    input  dram_r_t                            r,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                            aw_valid,
-    input  logic                            aw_ready,
-    output dram_a_t                         aw,
-    output logic                            w_valid,
-    input  logic                            w_ready,
-    output dram_w_t                         w,
-    input  logic                            b_valid
+    output logic                               aw_valid,
+    input  logic                               aw_ready,
+    output dram_a_t                            aw,
+    output logic                               w_valid,
+    input  logic                               w_ready,
+    output dram_w_t                            w,
+    input  logic                               b_valid
 );
 
   // GEOMETRY
@@ -216,12 +216,12 @@ module mm_blk_erase
   logic [MM_DRAM_ADDR_W-1:0] remap_line_addr;
   logic remap_read_room;
   logic [MM_DRAM_DATA_W-1:0] remap_line_q;
-  fail_remap_result_e remap_result_q;
+  remap_result_e remap_result_q;
   logic remap_aw_sent_q;
   logic remap_w_sent_q;
   logic [63:0] old_entry;
   logic [63:0] new_entry;
-  fail_remap_result_e new_result;
+  remap_result_e new_result;
 
   // The erased report waits while mm_fail holds fails, so the remaps of its failed erases are
   // written and its retire mark is set before the table rewrite and the pool decision.
@@ -504,7 +504,7 @@ module mm_blk_erase
     logic has_spare;
     logic switched;
     has_spare = old_entry[SPARE_LSB+:MM_PBLOCK_W] != MM_NO_SPARE;
-    switched = has_spare && old_entry[SWITCH_LSB+:MM_PAGE_W] != '0;
+    switched  = has_spare && old_entry[SWITCH_LSB+:MM_PAGE_W] != '0;
     new_entry = old_entry;
     if (!remap_q.erase && switched) begin
       new_result = (remap_q.failed_page < old_entry[SWITCH_LSB+:MM_PAGE_W]) ? REMAP_COVERED :

@@ -25,19 +25,19 @@ module mm_fail
     input fail_erase_t gc_fail_erase,
 
     // BLOCK TABLE
-    output logic               fail_blk_remap_valid,
-    input  logic               fail_blk_remap_ready,
-    output fail_remap_t        fail_blk_remap,
-    input  logic               blk_fail_remap_done_valid,
-    input  fail_remap_result_e blk_fail_remap_done,
-    output logic               fail_blk_retire_valid,
-    output sb_t                fail_blk_retire,
-    output logic               fail_blk_busy,
-    input  logic               blk_fail_format_start,
-    input  logic               blk_fail_factory_valid,
-    input  blk_remap_t         blk_fail_factory,
-    input  logic               blk_fail_retired_valid,
-    input  sb_t                blk_fail_retired,
+    output logic          fail_blk_remap_valid,
+    input  logic          fail_blk_remap_ready,
+    output fail_remap_t   fail_blk_remap,
+    input  logic          blk_fail_remap_done_valid,
+    input  remap_result_e blk_fail_remap_done,
+    output logic          fail_blk_retire_valid,
+    output sb_t           fail_blk_retire,
+    output logic          fail_blk_busy,
+    input  logic          blk_fail_format_start,
+    input  logic          blk_fail_factory_valid,
+    input  blk_remap_t    blk_fail_factory,
+    input  logic          blk_fail_retired_valid,
+    input  sb_t           blk_fail_retired,
 
     // JOURNAL
     output logic           fail_ckpt_event_valid,
@@ -268,7 +268,7 @@ module mm_fail
   logic [3:0] spared_q;
   logic [3:0] skipped_q;
   fail_remap_t remap_q;
-  fail_remap_result_e result_q;
+  remap_result_e result_q;
   logic [MM_PLANE_W-1:0] next_plane;
 
   always_comb begin
@@ -455,10 +455,10 @@ module mm_fail
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fail_blk_retire_valid <= 1'b0;
+      fail_blk_retire_valid   <= 1'b0;
       fail_alloc_answer_valid <= 1'b0;
     end else begin
-      fail_blk_retire_valid <= state_q == FAIL_RESULT && journal_room && result_refused;
+      fail_blk_retire_valid   <= state_q == FAIL_RESULT && journal_room && result_refused;
       fail_alloc_answer_valid <= state_q == FAIL_FINISH && !event_erase_q;
     end
   end
@@ -489,13 +489,13 @@ module mm_fail
 
   always_comb begin
     journal_push = 1'b0;
-    journal_in = '{kind: JR_NONE, payload: '0};
+    journal_in   = '{kind: JR_NONE, payload: '0};
     if (start_retired) begin
       journal_push = 1'b1;
-      journal_in = '{kind: JR_SB_RETIRE, payload: MM_JOURNAL_PAYLOAD_W'(retired_head)};
+      journal_in   = '{kind: JR_SB_RETIRE, payload: MM_JOURNAL_PAYLOAD_W'(retired_head)};
     end else if (state_q == FAIL_RESULT && journal_room && result_written) begin
       journal_push = 1'b1;
-      journal_in = '{kind: JR_REMAP, payload: MM_JOURNAL_PAYLOAD_W'(journal_remap)};
+      journal_in   = '{kind: JR_REMAP, payload: MM_JOURNAL_PAYLOAD_W'(journal_remap)};
     end
   end
 

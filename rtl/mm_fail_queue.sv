@@ -19,7 +19,7 @@ module mm_fail_queue #(
 
   logic [POINTER_W-1:0] write_pointer_q;
   logic [POINTER_W-1:0] read_pointer_q;
-  logic [COUNT_W-1:0] count_q;
+  logic [  COUNT_W-1:0] count_q;
 
   // POINTERS AND COUNT
   always_ff @(posedge clk or negedge rst_n) begin

@@ -620,8 +620,8 @@ package mm_pkg;
   } fail_prog_t;
 
   typedef struct packed {
-    prog_id_t prog;
-    logic [3:0] spared;  // failed planes that go on, on a spare or the old block
+    prog_id_t   prog;
+    logic [3:0] spared;   // failed planes that go on, on a spare or the old block
     logic [3:0] skipped;  // failed planes without a spare, left out for the rest of the superblock
   } fail_answer_t;
 
@@ -647,7 +647,7 @@ package mm_pkg;
     REMAP_WRITTEN = 2'd0,
     REMAP_COVERED = 2'd1,  // the failed page lies before a switch page already written
     REMAP_REFUSED = 2'd2   // no spare, or the spare itself failed
-  } fail_remap_result_e;
+  } remap_result_e;
 
   // Statistics pulses
   typedef struct packed {

@@ -339,7 +339,7 @@ module mm_top
   logic                           fail_blk_remap_ready;
   fail_remap_t                    fail_blk_remap;
   logic                           blk_fail_remap_done_valid;
-  fail_remap_result_e             blk_fail_remap_done;
+  remap_result_e                  blk_fail_remap_done;
   logic                           fail_blk_retire_valid;
   sb_t                            fail_blk_retire;
   logic                           fail_blk_busy;

@@ -1,6 +1,7 @@
 -f rtl/mm_common.f
 -f rtl/mm_gtd.f
 -f rtl/mm_blk.f
+-f rtl/mm_fail.f
 dv/checkers/mm_fifo_chk.sv
 dv/checkers/mm_skid_chk.sv
 dv/checkers/mm_rr_arb_chk.sv
@@ -20,6 +21,8 @@ dv/checkers/mm_blk_count_chk.sv
 dv/checkers/mm_blk_bucket_chk.sv
 dv/checkers/mm_blk_epoch_chk.sv
 dv/checkers/mm_blk_bind.sv
+dv/checkers/mm_fail_chk.sv
+dv/checkers/mm_fail_bind.sv
 +incdir+dv/gtd_blk
 dv/gtd_blk/tb_gtd_blk_dram.sv
 dv/gtd_blk/tb_gtd_blk_harness.sv

@@ -128,6 +128,31 @@ module tb_gtd_blk_harness
   logic gc_blk_erased_ready;
   gc_erased_t gc_blk_erased;
   epoch_event_t model_xlt_epoch_inc;
+  logic alloc_fail_prog_valid;
+  fail_prog_t alloc_fail_prog;
+  logic fail_alloc_answer_valid;
+  fail_answer_t fail_alloc_answer;
+  logic gc_fail_erase_valid;
+  fail_erase_t gc_fail_erase;
+  logic fail_blk_remap_valid;
+  logic fail_blk_remap_ready;
+  fail_remap_t fail_blk_remap;
+  logic blk_fail_remap_done_valid;
+  remap_result_e blk_fail_remap_done;
+  logic fail_blk_retire_valid;
+  sb_t fail_blk_retire;
+  logic fail_blk_busy;
+  logic blk_fail_format_start;
+  logic blk_fail_factory_valid;
+  blk_remap_t blk_fail_factory;
+  logic blk_fail_retired_valid;
+  sb_t blk_fail_retired;
+  logic fail_ckpt_event_valid;
+  logic fail_ckpt_event_ready;
+  journal_event_t fail_ckpt_event;
+  fail_stat_t fail_csr_stat;
+  logic fail_csr_irq;
+  int unsigned spare_limit = 13'h1FFF;
   epoch_event_t model_gtd_epoch_inc;
   epoch_event_t [1:0] model_cmd_epoch_dec;
   epoch_event_t [1:0] model_mshr_epoch_dec;
@@ -169,6 +194,7 @@ module tb_gtd_blk_harness
     cfg.dir_base = DIR_BASE;
     cfg.blk_base = BLK_BASE;
     cfg.free_critical = (MM_SB_W + 1)'(FREE_CRITICAL);
+    cfg.spare_limit = MM_PBLOCK_W'(spare_limit);
   end
 
   // UNITS
@@ -286,24 +312,59 @@ module tb_gtd_blk_harness
       .gc_blk_erased_valid       (gc_blk_erased_valid),
       .gc_blk_erased_ready       (gc_blk_erased_ready),
       .gc_blk_erased             (gc_blk_erased),
-      .fail_blk_busy             (1'b0),
-      .fail_blk_remap_valid      (1'b0),
-      .fail_blk_remap_ready      (),
-      .fail_blk_remap            ('0),
-      .blk_fail_remap_done_valid (),
-      .blk_fail_remap_done       (),
-      .fail_blk_retire_valid     (1'b0),
-      .fail_blk_retire           ('0),
-      .blk_fail_format_start     (),
-      .blk_fail_factory_valid    (),
-      .blk_fail_factory          (),
-      .blk_fail_retired_valid    (),
-      .blk_fail_retired          (),
+      .fail_blk_busy             (fail_blk_busy),
+      .fail_blk_remap_valid      (fail_blk_remap_valid),
+      .fail_blk_remap_ready      (fail_blk_remap_ready),
+      .fail_blk_remap            (fail_blk_remap),
+      .blk_fail_remap_done_valid (blk_fail_remap_done_valid),
+      .blk_fail_remap_done       (blk_fail_remap_done),
+      .fail_blk_retire_valid     (fail_blk_retire_valid),
+      .fail_blk_retire           (fail_blk_retire),
+      .blk_fail_format_start     (blk_fail_format_start),
+      .blk_fail_factory_valid    (blk_fail_factory_valid),
+      .blk_fail_factory          (blk_fail_factory),
+      .blk_fail_retired_valid    (blk_fail_retired_valid),
+      .blk_fail_retired          (blk_fail_retired),
       .blk_epoch                 (blk_epoch),
       .xlt_blk_epoch_inc         (model_xlt_epoch_inc),
       .gtd_blk_epoch_inc         (model_gtd_epoch_inc),
       .cmd_blk_epoch_dec         (model_cmd_epoch_dec),
       .mshr_blk_epoch_dec        (model_mshr_epoch_dec)
+  );
+
+  mm_fail #(
+      .CHANNELS   (CHANNELS),
+      .WAYS       (WAYS),
+      .PLANES     (PLANES),
+      .SUPERBLOCKS(SUPERBLOCKS)
+  ) u_fail (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .cfg                      (cfg),
+      .alloc_fail_prog_valid    (alloc_fail_prog_valid),
+      .alloc_fail_prog          (alloc_fail_prog),
+      .fail_alloc_answer_valid  (fail_alloc_answer_valid),
+      .fail_alloc_answer        (fail_alloc_answer),
+      .gc_fail_erase_valid      (gc_fail_erase_valid),
+      .gc_fail_erase            (gc_fail_erase),
+      .fail_blk_remap_valid     (fail_blk_remap_valid),
+      .fail_blk_remap_ready     (fail_blk_remap_ready),
+      .fail_blk_remap           (fail_blk_remap),
+      .blk_fail_remap_done_valid(blk_fail_remap_done_valid),
+      .blk_fail_remap_done      (blk_fail_remap_done),
+      .fail_blk_retire_valid    (fail_blk_retire_valid),
+      .fail_blk_retire          (fail_blk_retire),
+      .fail_blk_busy            (fail_blk_busy),
+      .blk_fail_format_start    (blk_fail_format_start),
+      .blk_fail_factory_valid   (blk_fail_factory_valid),
+      .blk_fail_factory         (blk_fail_factory),
+      .blk_fail_retired_valid   (blk_fail_retired_valid),
+      .blk_fail_retired         (blk_fail_retired),
+      .fail_ckpt_event_valid    (fail_ckpt_event_valid),
+      .fail_ckpt_event_ready    (fail_ckpt_event_ready),
+      .fail_ckpt_event          (fail_ckpt_event),
+      .fail_csr_stat            (fail_csr_stat),
+      .fail_csr_irq             (fail_csr_irq)
   );
 
   tb_gtd_blk_dram u_gtd_dram (
@@ -460,6 +521,7 @@ module tb_gtd_blk_harness
     end
     map_location_next = 0;
     gc_model_reset();
+    fail_model_reset();
     blk_gc_model_reset();
     pool_model = SUPERBLOCKS - 2;
     gc_reserve_model = 1;
@@ -782,6 +844,7 @@ module tb_gtd_blk_harness
   end
 
   `include "tb_gtd_blk_gc.svh"
+  `include "tb_gtd_blk_fail.svh"
 
   // SEQUENCES
   task automatic wait_cycles(int unsigned count);
@@ -1538,6 +1601,12 @@ module tb_gtd_blk_harness
     sb_erase[sb]++;
     sb_count[sb] = 0;
     for (int b = 0; b < DIES * PLANES; b++) blk_count[sb*DIES*PLANES+b] = 0;
+    // A spare serves the whole block after the erase
+    for (int b = 0; b < DIES * PLANES; b++) begin
+      if (remapped[sb*DIES*PLANES+b] && remap_spare[sb*DIES*PLANES+b] != 13'h1FFF) begin
+        remap_switch[sb*DIES*PLANES+b] = 8'd0;
+      end
+    end
     sb_live[sb].delete();
     victim[sb]   = 0;
     closed[sb]   = 0;
@@ -1962,7 +2031,9 @@ module tb_gtd_blk_harness
         end
       end
       default: begin
-        `CHECK(0, ("unknown test %s", test))
+        bit known;
+        fail_test(test, known);
+        `CHECK(known, ("unknown test %s", test))
       end
     endcase
 

@@ -24,6 +24,7 @@ dv/checkers/mm_rr_arb_chk.sv
 dv/checkers/mm_sched_chk.sv
 dv/checkers/mm_skid_chk.sv
 dv/checkers/mm_xlt_chk.sv
+dv/checkers/mm_fail_chk.sv
 dv/checkers/mm_alloc_bind.sv
 dv/checkers/mm_blk_bind.sv
 dv/checkers/mm_cmd_bind.sv
@@ -33,6 +34,7 @@ dv/checkers/mm_gtd_bind.sv
 dv/checkers/mm_mshr_bind.sv
 dv/checkers/mm_sched_bind.sv
 dv/checkers/mm_xlt_bind.sv
+dv/checkers/mm_fail_bind.sv
 dv/checkers/mm_top_chk.sv
 dv/checkers/mm_top_bind.sv
 dv/checkers/mm_stream_chk.sv

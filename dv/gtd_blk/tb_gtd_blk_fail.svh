@@ -1,0 +1,605 @@
+// Failure handling: program and erase fails sent to mm_fail, scored against a model of the spares
+// of each plane and of the block-table entries. Included in the harness, so it shares its model.
+
+// FAIL MODEL
+typedef struct {
+  fail_prog_t event_data;
+  bit erase;
+  logic [3:0] planes_left;
+  logic [3:0] spared;
+  logic [3:0] skipped;
+} fail_pending_t;
+
+int unsigned spares_used[int unsigned];  // by die * PLANES + plane
+bit retire_mark[SUPERBLOCKS];
+fail_prog_t prog_fail_queue[$];
+fail_erase_t erase_fail_queue[$];
+fail_pending_t pending_progs[$];
+fail_pending_t pending_erases[$];
+fail_answer_t answer_expect[$];
+journal_remap_t journal_remap_expect[$];
+sb_t journal_retire_expect[$];
+fail_remap_t remap_sent;
+remap_result_e result_expect;
+bit remap_open;
+int unsigned journal_ready_percent = 70;
+
+int unsigned prog_fails_sent;
+int unsigned erase_fails_sent;
+int unsigned remaps_expected;
+int unsigned retired_expected;
+int unsigned marks_expected;
+int unsigned irqs_expected;
+int unsigned prog_fails_seen;
+int unsigned erase_fails_seen;
+int unsigned remaps_seen;
+int unsigned retired_seen;
+int unsigned marks_seen;
+int unsigned irqs_seen;
+int unsigned answers_seen;
+int unsigned factory_seen;
+int unsigned written_count;
+int unsigned covered_count;
+int unsigned refused_count;
+int unsigned busy_holds;  // cycles an erased report waited while mm_fail was busy
+
+function automatic void fail_model_reset();
+  spares_used.delete();
+  prog_fail_queue.delete();
+  erase_fail_queue.delete();
+  pending_progs.delete();
+  pending_erases.delete();
+  answer_expect.delete();
+  journal_remap_expect.delete();
+  journal_retire_expect.delete();
+  for (int s = 0; s < SUPERBLOCKS; s++) retire_mark[s] = 0;
+  remap_open = 0;
+  prog_fails_sent = 0;
+  erase_fails_sent = 0;
+  remaps_expected = 0;
+  retired_expected = 0;
+  marks_expected = 0;
+  irqs_expected = 0;
+  prog_fails_seen = 0;
+  erase_fails_seen = 0;
+  remaps_seen = 0;
+  retired_seen = 0;
+  marks_seen = 0;
+  irqs_seen = 0;
+  answers_seen = 0;
+  factory_seen = 0;
+endfunction
+
+function automatic int unsigned plane_key(int unsigned die, int unsigned plane);
+  return die * PLANES + plane;
+endfunction
+
+function automatic int unsigned used_of(int unsigned die, int unsigned plane);
+  return spares_used.exists(plane_key(die, plane)) ? spares_used[plane_key(die, plane)] : 0;
+endfunction
+
+function automatic int unsigned lowest_plane(logic [3:0] planes);
+  for (int p = 0; p < 4; p++) begin
+    if (planes[p]) return p;
+  end
+  return 4;
+endfunction
+
+function automatic int unsigned block_of(int unsigned sb, int unsigned die, int unsigned plane);
+  return (sb * DIES + die) * PLANES + plane;
+endfunction
+
+// The expected outcome of a remap against the model entry, by the rules of the architecture
+function automatic remap_result_e model_result(fail_remap_t remap, bit spare_ok);
+  int unsigned block = block_of(remap.sb, remap.die, remap.plane);
+  bit has_spare = remapped[block] && remap_spare[block] != 13'h1FFF;
+  bit switched = has_spare && remap_switch[block] != 8'd0;
+  if (!remap.erase && switched) begin
+    return (int'(remap.failed_page) < int'(remap_switch[block])) ? REMAP_COVERED : REMAP_REFUSED;
+  end
+  if (!spare_ok) return REMAP_REFUSED;
+  return REMAP_WRITTEN;
+endfunction
+
+function automatic void model_apply(fail_remap_t remap, remap_result_e result);
+  int unsigned block = block_of(remap.sb, remap.die, remap.plane);
+  bit has_spare = remapped[block] && remap_spare[block] != 13'h1FFF;
+  if (result == REMAP_WRITTEN) begin
+    if (!remapped[block]) remap_physical[block] = 13'(remap.sb);
+    else if (!remap.erase && has_spare) remap_physical[block] = remap_spare[block];
+    remap_spare[block] = 13'(SUPERBLOCKS + used_of(remap.die, remap.plane));
+    remap_switch[block] = remap.erase ? 8'd0 : remap.switch_page;
+    remapped[block] = 1;
+    spares_used[plane_key(remap.die, remap.plane)] = used_of(remap.die, remap.plane) + 1;
+    journal_remap_expect.push_back('{
+        sb: remap.sb,
+        die: remap.die,
+        plane: remap.plane,
+        spare: remap_spare[block],
+        switch_page: remap_switch[block]
+    });
+    remaps_expected++;
+    written_count++;
+  end else if (result == REMAP_REFUSED) begin
+    retire_mark[int'(remap.sb)] = 1;
+    marks_expected++;
+    irqs_expected++;
+    refused_count++;
+  end else begin
+    covered_count++;
+  end
+endfunction
+
+// DRIVERS AND MONITORS
+always @(posedge clk) begin
+  fail_ckpt_event_ready <= $urandom_range(99) < journal_ready_percent;
+  if (!rst_n) begin
+    alloc_fail_prog_valid <= 1'b0;
+    gc_fail_erase_valid <= 1'b0;
+  end else begin
+    alloc_fail_prog_valid <= 1'b0;
+    gc_fail_erase_valid <= 1'b0;
+    if (prog_fail_queue.size() != 0) begin
+      automatic fail_prog_t next = prog_fail_queue.pop_front();
+      alloc_fail_prog_valid <= 1'b1;
+      alloc_fail_prog <= next;
+      pending_progs.push_back('{
+          event_data: next,
+          erase: 0,
+          planes_left: next.fail_mask & 4'((1 << PLANES) - 1),
+          spared: '0,
+          skipped: '0
+      });
+      prog_fails_sent++;
+    end
+    if (erase_fail_queue.size() != 0) begin
+      automatic fail_erase_t next = erase_fail_queue.pop_front();
+      gc_fail_erase_valid <= 1'b1;
+      gc_fail_erase <= next;
+      pending_erases.push_back('{
+          event_data: '{
+              prog: '0,
+              sb: next.sb,
+              page: '0,
+              die: next.die,
+              fail_mask: next.fail_mask,
+              switch_page: '0,
+              switch_ok: 1'b1
+          },
+          erase: 1,
+          planes_left: next.fail_mask & 4'((1 << PLANES) - 1),
+          spared: '0,
+          skipped: '0
+      });
+      erase_fails_sent++;
+    end
+
+    // Each remap request belongs to the oldest pending event of its kind and its lowest plane
+    if (fail_blk_remap_valid && fail_blk_remap_ready) begin
+      automatic fail_remap_t remap = fail_blk_remap;
+      automatic bit found = 0;
+      automatic fail_pending_t head;
+      `CHECK(!remap_open, ("remap request while another is open"))
+      if (remap.erase && pending_erases.size() != 0) begin
+        head  = pending_erases[0];
+        found = 1;
+      end else if (!remap.erase && pending_progs.size() != 0) begin
+        head  = pending_progs[0];
+        found = 1;
+      end
+      `CHECK(found, ("remap request with no pending fail: %p", remap))
+      if (found) begin
+        automatic int unsigned used = used_of(remap.die, remap.plane);
+        automatic bit spare_free = used < spare_limit && SUPERBLOCKS + used < 'h1FFF;
+        `CHECK(remap.sb == head.event_data.sb && remap.die == head.event_data.die &&
+               int'(remap.plane) == lowest_plane(head.planes_left) &&
+               remap.failed_page == head.event_data.page &&
+               remap.switch_page == head.event_data.switch_page,
+               ("remap request %p does not match the pending fail %p", remap, head.event_data))
+        `CHECK(remap.spare == (spare_free ? 13'(SUPERBLOCKS + used) : 13'h1FFF),
+               ("remap of die %0d plane %0d offers spare %0d with %0d used", remap.die,
+                remap.plane, remap.spare, used))
+        `CHECK(remap.spare_ok == (spare_free && head.event_data.switch_ok),
+               ("remap spare_ok %0d with %0d spares used and switch_ok %0d", remap.spare_ok, used,
+                head.event_data.switch_ok))
+        result_expect = model_result(remap, spare_free && head.event_data.switch_ok);
+      end
+      remap_sent = remap;
+      remap_open = 1;
+    end
+    if (blk_fail_remap_done_valid) begin
+      `CHECK(remap_open, ("remap done with no request"))
+      if (remap_open) begin
+        automatic int unsigned plane = int'(remap_sent.plane);
+        `CHECK(blk_fail_remap_done == result_expect,
+               ("remap of sb %0d die %0d plane %0d answered %s, expected %s", remap_sent.sb,
+                remap_sent.die, plane, blk_fail_remap_done.name(), result_expect.name()))
+        model_apply(remap_sent, result_expect);
+        if (remap_sent.erase && pending_erases.size() != 0) begin
+          pending_erases[0].planes_left[plane] = 1'b0;
+          if (pending_erases[0].planes_left == '0) void'(pending_erases.pop_front());
+        end else if (!remap_sent.erase && pending_progs.size() != 0) begin
+          pending_progs[0].planes_left[plane] = 1'b0;
+          if (result_expect == REMAP_REFUSED) pending_progs[0].skipped[plane] = 1'b1;
+          else pending_progs[0].spared[plane] = 1'b1;
+          if (pending_progs[0].planes_left == '0) begin
+            answer_expect.push_back('{
+                prog: pending_progs[0].event_data.prog,
+                spared: pending_progs[0].spared,
+                skipped: pending_progs[0].skipped
+            });
+            void'(pending_progs.pop_front());
+          end
+        end
+      end
+      remap_open = 0;
+    end
+    // A fail without a failed plane gets an answer at once
+    if (pending_progs.size() != 0 && pending_progs[0].planes_left == '0 && !remap_open) begin
+      answer_expect.push_back('{prog: pending_progs[0].event_data.prog, spared: '0, skipped: '0});
+      void'(pending_progs.pop_front());
+    end
+    if (pending_erases.size() != 0 && pending_erases[0].planes_left == '0 && !remap_open) begin
+      void'(pending_erases.pop_front());
+    end
+
+    if (fail_alloc_answer_valid) begin
+      `CHECK(answer_expect.size() != 0, ("answer %p with none expected", fail_alloc_answer))
+      if (answer_expect.size() != 0) begin
+        `CHECK(fail_alloc_answer == answer_expect[0],
+               ("answer %p, expected %p", fail_alloc_answer, answer_expect[0]))
+        void'(answer_expect.pop_front());
+      end
+      answers_seen++;
+    end
+    if (fail_blk_retire_valid) begin
+      `CHECK(retire_mark[int'(fail_blk_retire)], ("retire mark of superblock %0d not expected",
+                                                   fail_blk_retire))
+      marks_seen++;
+    end
+    if (blk_fail_retired_valid) begin
+      `CHECK(retire_mark[int'(blk_fail_retired)],
+             ("superblock %0d retired without a mark", blk_fail_retired))
+      retire_mark[int'(blk_fail_retired)] = 0;
+      journal_retire_expect.push_back(blk_fail_retired);
+      retired_expected++;
+      irqs_expected++;
+    end
+    if (fail_ckpt_event_valid && fail_ckpt_event_ready) begin
+      if (fail_ckpt_event.kind == JR_REMAP) begin
+        `CHECK(journal_remap_expect.size() != 0, ("journal remap with none expected"))
+        if (journal_remap_expect.size() != 0) begin
+          `CHECK(fail_ckpt_event.payload == MM_JOURNAL_PAYLOAD_W'(journal_remap_expect[0]),
+                 ("journal remap payload %h, expected %p", fail_ckpt_event.payload,
+                  journal_remap_expect[0]))
+          void'(journal_remap_expect.pop_front());
+        end
+      end else if (fail_ckpt_event.kind == JR_SB_RETIRE) begin
+        `CHECK(journal_retire_expect.size() != 0, ("journal retire with none expected"))
+        if (journal_retire_expect.size() != 0) begin
+          `CHECK(fail_ckpt_event.payload == MM_JOURNAL_PAYLOAD_W'(journal_retire_expect[0]),
+                 ("journal retire payload %h, expected superblock %0d", fail_ckpt_event.payload,
+                  journal_retire_expect[0]))
+          void'(journal_retire_expect.pop_front());
+        end
+      end else begin
+        `CHECK(0, ("journal event of kind %s", fail_ckpt_event.kind.name()))
+      end
+    end
+    if (gc_blk_erased_valid && !gc_blk_erased_ready && fail_blk_busy) busy_holds++;
+    if (fail_csr_stat.prog_fail) prog_fails_seen++;
+    if (fail_csr_stat.erase_fail) erase_fails_seen++;
+    if (fail_csr_stat.remap) remaps_seen++;
+    if (fail_csr_stat.retired) retired_seen++;
+    if (fail_csr_irq) irqs_seen++;
+    if (blk_fail_factory_valid) factory_seen++;
+  end
+end
+
+// SEQUENCES
+// List bad blocks and format, so run-time spares follow the factory ones
+task automatic fail_factory(int unsigned count);
+  int unsigned rank[int unsigned];
+  for (int i = 0; i < int'(count); i++) begin
+    int unsigned block = (i < 2) ? block_of(2, 1, 0) + i * DIES * PLANES :
+        $urandom_range(BLOCKS - 1);
+    int unsigned key = block % (DIES * PLANES);
+    remap_queue.push_back('{sb: sb_t'(block / (DIES * PLANES)),
+                          die: die_t'((block / PLANES) % DIES), plane: 2'(block % PLANES)});
+    remapped[block] = 1;
+    remap_physical[block] = 13'(block / (DIES * PLANES));
+    remap_spare[block] = 13'(SUPERBLOCKS + (rank.exists(key) ? rank[key] : 0));
+    remap_switch[block] = 8'd0;
+    rank[key] = rank.exists(key) ? rank[key] + 1 : 1;
+  end
+  wait_cycles(40);
+  factory_seen = 0;
+  format_and_check();
+  spares_used.delete();
+  foreach (rank[key]) spares_used[key] = rank[key];
+  `CHECK(factory_seen == count, ("%0d factory spares counted by mm_fail, %0d listed", factory_seen,
+                                 count))
+endtask
+
+function automatic void send_prog_fail(int unsigned prog, int unsigned sb, int unsigned page,
+                                       int unsigned die, logic [3:0] mask,
+                                       int unsigned switch_page, bit switch_ok = 1);
+  prog_fail_queue.push_back('{
+      prog: prog_id_t'(prog),
+      sb: sb_t'(sb),
+      page: page_t'(page),
+      die: die_t'(die),
+      fail_mask: mask,
+      switch_page: page_t'(switch_page),
+      switch_ok: switch_ok
+  });
+endfunction
+
+function automatic void send_erase_fail(int unsigned sb, int unsigned die, logic [3:0] mask);
+  erase_fail_queue.push_back('{sb: sb_t'(sb), die: die_t'(die), fail_mask: mask});
+endfunction
+
+task automatic fail_drain();
+  int unsigned idle = 0;
+  longint unsigned start = cycle;
+  while (idle < 30 && cycle - start < 200000) begin
+    @(posedge clk);
+    idle = (prog_fail_queue.size() == 0 && erase_fail_queue.size() == 0 && !fail_blk_busy &&
+            !remap_open && !fail_ckpt_event_valid) ? idle + 1 : 0;
+  end
+  `CHECK(idle >= 30, ("fail handling did not drain"))
+endtask
+
+// Lookups of every page of the blocks of one die, checked against the model by the monitor
+task automatic fail_lookups(int unsigned sb, int unsigned die);
+  for (int page = 0; page < int'(PAGES_PER_BLOCK); page++) begin
+    pblock_queue.push_back('{tag: '0, sb: sb_t'(sb), die: die_t'(die), page: page_t'(page),
+                           planes: '1});
+  end
+  while (pblock_queue.size() != 0 || pblock_expect.size() != 0) @(posedge clk);
+endtask
+
+task automatic check_remap_entries();
+  int unsigned idle = 0;
+  while (idle < 20) begin
+    @(posedge clk);
+    idle = (u_blk_dram.writes_outstanding == 0) ? idle + 1 : 0;
+  end
+  for (int unsigned block = 0; block < BLOCKS; block++) begin
+    if (remapped[block]) begin
+      logic [255:0] data = u_blk_dram.read_line((BLK_BASE >> 5) + block / 4);
+      logic [63:0] entry = data[(block%4)*64+:64];
+      `CHECK(entry[12:0] == remap_physical[block] && entry[25:13] == remap_spare[block] &&
+             entry[33:26] == remap_switch[block] && entry[36:34] == 3'd1,
+             ("block %0d entry %h, expected physical %0d spare %0d switch %0d", block, entry,
+              remap_physical[block], remap_spare[block], remap_switch[block]))
+    end
+  end
+endtask
+
+// An erase of a closed superblock that has been picked as a victim, with erase fails of some dies
+// reported ahead of the erased report as mm_gc does
+task automatic fail_erase(int sb, int unsigned fail_dies, logic [3:0] mask);
+  int unsigned fences_before = fences_done;
+  longint unsigned start = cycle;
+  fence_queue.push_back(sb_t'(sb));
+  while (fences_done == fences_before && cycle - start < 20000) @(posedge clk);
+  `CHECK(fences_done == fences_before + 1, ("fence of victim %0d never met", sb))
+  for (int unsigned d = 0; d < fail_dies; d++) send_erase_fail(sb, (d * 3) % DIES, mask);
+  while (erase_fail_queue.size() != 0) @(posedge clk);
+  wait_cycles(2);
+  erased_queue.push_back('{sb: sb_t'(sb), fail: fail_dies != 0});
+  while (erased_queue.size() != 0 || gc_blk_erased_valid) @(posedge clk);
+  start = cycle;
+  while ((!gc_blk_erased_ready || u_blk.u_erase.state_q != 0) && cycle - start < 50000) begin
+    @(posedge clk);
+  end
+  wait_cycles(30);
+  sb_erase[sb]++;
+  sb_count[sb] = 0;
+  for (int b = 0; b < DIES * PLANES; b++) begin
+    int unsigned block = sb * DIES * PLANES + b;
+    blk_count[block] = 0;
+    if (remapped[block] && remap_spare[block] != 13'h1FFF) remap_switch[block] = 8'd0;
+  end
+  sb_live[sb].delete();
+  victim[sb]  = 0;
+  closed[sb]  = 0;
+  granted[sb] = 0;
+  erases_done++;
+endtask
+
+// Take, close and pick a superblock of a stream, ready for its erase
+task automatic fail_victim(stream_e stream, output int sb);
+  int picked;
+  gc_take(stream, sb);
+  if (sb < 0) return;
+  close_queue.push_back(sb);
+  closed[sb] = 1;
+  wait_cycles(20);
+  gc_pick((stream == STREAM_MAP) ? VICTIM_MAP : VICTIM_DATA, 1, picked);
+  `CHECK(picked == sb, ("victim %0d picked, %0d expected", picked, sb))
+endtask
+
+task automatic fail_back_in_pool(int sb, bit retired);
+  if (!retired) begin
+    free_set[sb] = 1;
+    pool_model++;
+    refill_reserves();
+  end
+  wait_cycles(12);
+  `CHECK(int'(blk_sched_free_count) == pool_model,
+         ("free count %0d after the erase of %0d, expected %0d", blk_sched_free_count, sb,
+          pool_model))
+endtask
+
+task automatic fail_totals();
+  fail_drain();
+  wait_cycles(50);
+  `CHECK(pending_progs.size() == 0 && pending_erases.size() == 0 && answer_expect.size() == 0,
+         ("fails left unanswered: %0d programs, %0d erases, %0d answers", pending_progs.size(),
+          pending_erases.size(), answer_expect.size()))
+  `CHECK(journal_remap_expect.size() == 0 && journal_retire_expect.size() == 0,
+         ("journal events missing: %0d remaps, %0d retires", journal_remap_expect.size(),
+          journal_retire_expect.size()))
+  `CHECK(prog_fails_seen == prog_fails_sent && erase_fails_seen == erase_fails_sent,
+         ("fail counters %0d and %0d, sent %0d and %0d", prog_fails_seen, erase_fails_seen,
+          prog_fails_sent, erase_fails_sent))
+  `CHECK(remaps_seen == remaps_expected && retired_seen == retired_expected,
+         ("remap and retire counters %0d and %0d, expected %0d and %0d", remaps_seen,
+          retired_seen, remaps_expected, retired_expected))
+  `CHECK(marks_seen == marks_expected && irqs_seen == irqs_expected,
+         ("retire marks %0d and interrupts %0d, expected %0d and %0d", marks_seen, irqs_seen,
+          marks_expected, irqs_expected))
+  check_remap_entries();
+  $display("fails: %0d programs, %0d erases, %0d written, %0d covered, %0d refused, %0d retired",
+           prog_fails_sent, erase_fails_sent, written_count, covered_count, refused_count,
+           retired_seen);
+endtask
+
+// TESTS
+task automatic fail_program_streams();
+  stream_e streams[4] = '{STREAM_HOT, STREAM_COLD, STREAM_GC, STREAM_MAP};
+  int sb[4];
+  fail_factory(6);
+  foreach (streams[s]) gc_take(streams[s], sb[s]);
+  // One fail per stream, on different dies and planes, then lookups of every page
+  foreach (streams[s]) begin
+    int unsigned die = (s * 5 + 1) % DIES;
+    int unsigned page = 2 + s;
+    send_prog_fail(s, sb[s], page, die, 4'(1) << (s % PLANES), page + 1 + s % 2);
+  end
+  fail_drain();
+  foreach (streams[s]) fail_lookups(sb[s], (s * 5 + 1) % DIES);
+  fail_totals();
+  `CHECK(written_count == 4 && refused_count == 0, ("every stream should have taken a spare"))
+endtask
+
+task automatic fail_program_no_spare();
+  int sb;
+  int unsigned used;
+  fail_factory(4);
+  gc_take(STREAM_HOT, sb);
+  // Plane 0 of die 1 holds two factory spares, and the limit allows no more
+  used = used_of(1, 0);
+  spare_limit = used;
+  send_prog_fail(1, sb, 3, 1, 4'b0001, 5);
+  // A plane with fewer factory spares still gets one
+  for (int d = 0; d < int'(DIES); d++) begin
+    if (used_of(d, PLANES - 1) < used) begin
+      send_prog_fail(2, sb, 3, d, 4'(1) << (PLANES - 1), 5);
+      break;
+    end
+  end
+  // A fail that came back after the last page of its die was issued has no switch page
+  send_prog_fail(3, sb, PAGES_PER_BLOCK - 1, 2, 4'b0001, 0, 0);
+  fail_drain();
+  fail_lookups(sb, 1);
+  fail_totals();
+  `CHECK(refused_count >= 2 && retire_mark[sb], ("no plane ran out of spares"))
+  spare_limit = 13'h1FFF;
+endtask
+
+// Two fails of one block: one before the switch page is covered, one on the spare is refused
+task automatic fail_program_twice();
+  int sb;
+  fail_factory(2);
+  gc_take(STREAM_COLD, sb);
+  send_prog_fail(10, sb, 4, 3 % DIES, 4'b0001, 7);
+  fail_drain();
+  send_prog_fail(11, sb, 5, 3 % DIES, 4'b0001, 8);
+  send_prog_fail(12, sb, 7, 3 % DIES, 4'b0001, 9);
+  fail_drain();
+  fail_lookups(sb, 3 % DIES);
+  fail_totals();
+  `CHECK(written_count == 1 && covered_count == 1 && refused_count == 1,
+         ("expected one written, one covered and one refused remap"))
+endtask
+
+// Erase fails with spares: written with switch page 0 before the erase step, pool as usual
+task automatic fail_erase_spare(bit with_spare);
+  int sb;
+  fail_factory(3);
+  fail_victim(STREAM_HOT, sb);
+  if (sb < 0) return;
+  if (!with_spare) spare_limit = 0;
+  fail_erase(sb, 2, 4'((1 << PLANES) - 1));
+  fail_drain();
+  fail_back_in_pool(sb, !with_spare);
+  spare_limit = 13'h1FFF;
+  fail_lookups(sb, 0);
+  fail_lookups(sb, 3 % DIES);
+  fail_totals();
+  if (with_spare) begin
+    `CHECK(written_count == 2 * PLANES && retired_seen == 0, ("erase fails did not all remap"))
+  end else begin
+    `CHECK(retired_seen == 1 && busy_holds > 0, ("superblock %0d was not retired", sb))
+  end
+endtask
+
+// A program fail marks the superblock, and its next erase retires it. A mid-block spare of
+// another superblock serves from page 0 after that superblock's erase.
+task automatic fail_retire_at_erase();
+  int sb;
+  int other;
+  fail_factory(2);
+  fail_victim(STREAM_GC, other);
+  send_prog_fail(20, other, 6, 0, 4'b0001, 9);
+  fail_drain();
+  fail_erase(other, 0, '0);
+  fail_back_in_pool(other, 0);
+  fail_lookups(other, 0);
+  fail_victim(STREAM_HOT, sb);
+  spare_limit = 0;
+  send_prog_fail(21, sb, 2, 1 % DIES, 4'b0001, 3);
+  fail_drain();
+  spare_limit = 13'h1FFF;
+  fail_erase(sb, 0, '0);
+  fail_back_in_pool(sb, 1);
+  fail_totals();
+  `CHECK(retired_seen == 1, ("superblock %0d was not retired at its erase", sb))
+endtask
+
+// Program and erase fails back to back, several in flight, against a random spare limit
+task automatic fail_burst(int unsigned rounds);
+  int sb[4];
+  fail_factory(8);
+  for (int s = 0; s < 3; s++) gc_take(stream_e'(s), sb[s]);
+  for (int unsigned r = 0; r < rounds; r++) begin
+    int unsigned count = $urandom_range(12, 1);
+    spare_limit = $urandom_range(9, 1);
+    for (int unsigned i = 0; i < count; i++) begin
+      int unsigned page = $urandom_range(PAGES_PER_BLOCK - 2);
+      int s = $urandom_range(2);
+      int unsigned switch_page = page + 1 + $urandom_range(1);
+      if (switch_page > PAGES_PER_BLOCK - 1) switch_page = PAGES_PER_BLOCK - 1;
+      send_prog_fail(r * 16 + i, sb[s], page, $urandom_range(DIES - 1), 4'($urandom_range(15)),
+                     switch_page, $urandom_range(9) != 0);
+      if ($urandom_range(3) == 0) wait_cycles($urandom_range(5));
+    end
+    fail_drain();
+  end
+  spare_limit = 13'h1FFF;
+  for (int s = 0; s < 3; s++) fail_lookups(sb[s], $urandom_range(DIES - 1));
+  fail_totals();
+  `CHECK(written_count > 0 && covered_count > 0 && refused_count > 0,
+         ("the burst missed an outcome: %0d written, %0d covered, %0d refused", written_count,
+          covered_count, refused_count))
+endtask
+
+task automatic fail_test(string test, output bit known);
+  int unsigned rounds = 20;
+  void'($value$plusargs("rounds=%d", rounds));
+  known = 1;
+  case (test)
+    "fail_program_streams": fail_program_streams();
+    "fail_program_no_spare": fail_program_no_spare();
+    "fail_program_twice": fail_program_twice();
+    "fail_erase_spare": fail_erase_spare(1);
+    "fail_erase_no_spare": fail_erase_spare(0);
+    "fail_retire_at_erase": fail_retire_at_erase();
+    "fail_burst": fail_burst(rounds);
+    default: known = 0;
+  endcase
+  if (known) check_state();
+endtask
