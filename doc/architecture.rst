@@ -659,9 +659,11 @@ slot k goes to GC when k with its three bits reversed is below the share. The
 GC slots are therefore spread over the eight (slots 0 and 4 at a share of two).
 Among GC work an erase goes ahead of a GC-stream program. Host reads and GC
 reads of one die take turns while both wait, and map-page loads go ahead of
-both. An erase is one descriptor beat for all planes of its mask, each with the
-physical block of page 0 from mm_blk, and its status returns to mm_gc with the
-fail mask. An erase fail also raises the erase-fail interrupt.
+both. An erase is one descriptor beat for all planes of its mask. Each plane takes the
+block that mm_blk gives for the last page, which is the spare whenever the
+block has one, because the spare serves the whole block after the erase. The
+status returns to mm_gc with the fail mask. An erase fail also raises the
+erase-fail interrupt.
 
 GC unit structure
 -----------------

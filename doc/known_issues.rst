@@ -38,11 +38,25 @@ Not built
 
    * - Item
      - Reason
-   * - Failure handling (mm_fail): program fail and erase fail with retire and
-       replay, grown bad blocks
-     - Third release. A program or erase fail is counted and raised as an
-       interrupt, the data of a failed program is treated as written, and a
-       failed erase returns its superblock to the pool as good.
+   * - Repeated program of failed slots in mm_alloc
+     - mm_alloc reports every program fail to mm_fail with its switch page, and
+       the spare, remap and retire side is built. mm_alloc does not yet act on
+       the answer. The slots of the failed planes still get their
+       compare-and-swaps as if written, write-buffer slots are released, the
+       stream is not held while the remap is written, and a plane without a
+       spare is not skipped. The data of a failed program therefore stays on
+       the failed block, and the read of a failed write-buffer slot is not
+       tested.
+   * - Journal events of mm_fail
+     - ``fail_ckpt_event`` is tied ready in ``mm_top`` until the journal writer
+       of mm_ckpt exists, so the remap and retire events are dropped.
+   * - Retire marks and spare counts across a format
+     - A format clears both, so grown bad blocks and retired superblocks are
+       forgotten. The block table keeps no grown list that a format could
+       replay.
+   * - Run-time spares
+     - A spare is assumed erased when it is first taken, because spares come
+       from the factory unused.
    * - Uncorrectable map-page read during map-superblock relocation (DR-17)
      - Third release. mm_gc frees the frames of the page and leaves the
        directory as it was, so the victim is cleared and erased while the

@@ -61,6 +61,11 @@ Benches
        update done order and load epochs.
        free pool, reserves and remapping, and the GC side of mm_blk (buckets,
        victims, zero reports, clears, fences, epochs, erase step).
+   * - ``fail``
+     - mm_fail with mm_blk and the block-table DRAM model of ``gtd_blk``:
+       spare choice per plane after the factory spares, remaps with a switch
+       page, covered and refused second fails, ``SPARE_LIMIT``, erase fails,
+       retire at the next erase, statistics, interrupt and journal events.
    * - ``alloc``
      - mm_alloc: program packing, summaries, padding, compare-and-swap and
        release order, GC slot and map-page relocation with the map hold, the
@@ -1034,6 +1039,64 @@ superblock linked into a second list, an unlink from a list it is not in, a
 neighbour pointer that leaves its list, a non-empty flag that disagrees with the
 membership, any count operation other than the victim mark during a pick, a
 valid count outside its range, and an epoch counter that underflows.
+
+Failure-handling bench
+======================
+
+``dv/fail`` runs the ``gtd_blk`` harness with mm_fail attached to mm_blk, at the
+``small`` and ``two_planes`` geometries. The harness plays mm_alloc and mm_gc on
+the fail ports, and its scoreboard keeps its own count of the spares used in
+each plane and its own copy of every remapped block-table entry. Each remap
+request is matched to the oldest pending fail of its kind and to the lowest
+failed plane left. The offered spare, its ``spare_ok`` flag and the answer of
+mm_blk (written, covered or refused) are predicted from the model, and so is
+each answer to mm_alloc. After each test the remapped entries in DRAM, the
+physical block lookups of every page of the touched dies, the counters of the
+four statistics, the interrupt pulses and the journal events must all match
+the model. The bound checkers ``mm_fail_chk`` and ``mm_blk_erase_chk`` add the
+queue, handshake and ordering assertions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``program_streams``, ``program_streams_two_planes``
+     - After six factory bad blocks, a program fail on an open superblock of
+       each stream. Each takes the next spare of its plane from the switch
+       page, and lookups below the switch page still give the old block.
+   * - ``program_no_spare``
+     - ``SPARE_LIMIT`` at the factory count of one plane. Its fail is refused,
+       the plane is answered as skipped and the superblock is marked, while a
+       plane with fewer factory spares still gets one. A fail reported after
+       the last page of its die was issued has no switch page and is refused.
+   * - ``program_twice``
+     - Two more fails of a block that already has a switch page. The one before
+       the switch page is covered and takes no spare, the one on the spare is
+       refused.
+   * - ``erase_spare``, ``erase_spare_two_planes``
+     - Erase fails of all planes of two dies, reported two cycles ahead of the
+       erased report as mm_gc does. The spares are written with switch page 0
+       before the erase step, and the superblock returns to the pool.
+   * - ``erase_no_spare``
+     - The same with ``SPARE_LIMIT`` at 0. The erased report waits while
+       mm_fail is busy, and the superblock is retired instead of returned.
+   * - ``retire_at_erase``
+     - A mid-block spare serves from page 0 after the erase of its superblock.
+       A refused program fail marks another superblock, and its next erase
+       retires it with a retire event, a counter step and an interrupt.
+   * - ``burst``, ``burst_two_planes``
+     - Twenty rounds of up to twelve program fails back to back, with random
+       masks, dies, pages and spare limits, one in ten without a switch page.
+       The test fails unless written, covered and refused outcomes all
+       occurred.
+
+The bench covers mm_fail and the mm_blk side only. The repeated program of the
+failed slots in mm_alloc is not built (see ``known_issues.rst``), so no test
+checks it, nor the read of a failed write-buffer slot. ``dv/gc`` checks that
+every injected erase fail is reported on ``gc_fail_erase`` with its superblock,
+die and mask.
 
 Design-review findings
 ======================

@@ -148,3 +148,24 @@ bind mm_blk_format mm_blk_format_chk #(
     .spare_valid   (format_state_q == FORMAT_BAD_BIT),
     .spare         (bad_spare_q)
 );
+
+bind mm_blk_erase mm_blk_erase_chk u_mm_blk_erase_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .gc_blk_erased_valid(gc_blk_erased_valid),
+    .gc_blk_erased_ready(gc_blk_erased_ready),
+    .fail_busy          (fail_busy),
+    .fail_remap_valid   (fail_remap_valid),
+    .fail_remap_ready   (fail_remap_ready),
+    .remap_done_valid   (remap_done_valid),
+    .remap_active       (remap_active),
+    .retire_valid       (retire_valid),
+    .retired_valid      (retired_valid),
+    .release_valid      (release_valid),
+    .bitmap_valid       (bitmap_valid),
+    .bitmap_ready       (bitmap_ready),
+    .bitmap             (bitmap),
+    .aw_valid           (aw_valid),
+    .w_valid            (w_valid),
+    .guard_valid        (guard_valid)
+);
