@@ -175,8 +175,8 @@ Models
   or above it is flagged, and so is an old block already holding such a page
   when the point is set. Programs below it may still arrive, because up to
   ``DIE_CAP`` programs per die can be in flight when the fail returns. A hook
-  fails the next one-slot GC read of a chosen LPN, after which every read of
-  that slot is uncorrectable. The first-release hooks, which fail the status of
+  fails the next one-slot GC read of any LPN of a chosen set and then drops
+  the set. Every later read of that slot is uncorrectable. The first-release hooks, which fail the status of
   the next program or erase but let it take effect, are kept for
   ``top/program_fail``.
 - **Power cut.** At the chosen cycle the flash model keeps its contents, marks

@@ -83,43 +83,63 @@ function automatic void check_rules_used();
   end
 endfunction
 
-// Writes that give the stream under test enough programs to reach page 2 of every die
-task automatic stream_traffic(input int stream, input longint unsigned base);
-  longint unsigned units;
-  units = longint'(DIES) * 4;
+// One write of the stream under test. Map-stream slots come from write-backs, which
+// DIRTY_WAYS at 0 starts for every write to a map page not yet dirty.
+task automatic stream_step(input int stream, input longint unsigned base,
+                           inout longint unsigned index);
   case (stream)
     STREAM_HOT: begin
-      for (longint unsigned i = 0; i < units * PLANES * 4; i++) begin
-        while (u_front.in_flight_count() >= 32) @(posedge clk);
-        write(base + i, 1);
-      end
+      while (u_front.in_flight_count() >= 32) @(posedge clk);
+      write(base + index, 1);
+      index++;
     end
     STREAM_COLD: begin
-      for (longint unsigned i = 0; i < units * PLANES * 4; i += 32) begin
-        while (u_front.in_flight_count() >= 8) @(posedge clk);
-        write(base + i, 32, 1);
-      end
+      while (u_front.in_flight_count() >= 8) @(posedge clk);
+      write(base + index, 32, 1);
+      index += 32;
     end
     default: begin
-      // Every write leads to a write-back with DIRTY_WAYS at 0, and a map unit holds one page per
-      // plane
-      for (longint unsigned i = 0; i < units * PLANES + 8; i++) begin
-        while (u_front.in_flight_count() >= 16) @(posedge clk);
-        write((i % MAP_PAGES) * 4096 + i / MAP_PAGES, 1);
-      end
+      while (u_front.in_flight_count() >= 16) @(posedge clk);
+      write((index % MAP_PAGES) * 4096 + index / MAP_PAGES, 1);
+      index++;
     end
   endcase
+endtask
+
+// True once the newest failed block has been reported and the stream has placed a later page of
+// its die elsewhere, on a spare or with the plane left out
+function automatic bit past_newest_fail();
+  longint unsigned bad_key;
+  if (u_flash.fault_log.size() == 0 || u_flash.fault_log[$].reported == 0) return 0;
+  bad_key = u_flash.block_key(u_flash.fault_log[$].die, u_flash.fault_log[$].plane,
+                              u_flash.fault_log[$].block);
+  return u_flash.switch_point.exists(bad_key);
+endfunction
+
+// Writes of the stream until its rules have fired and it has moved past the newest fail
+task automatic stream_traffic(input int stream, input longint unsigned base,
+                              inout longint unsigned index);
+  longint unsigned limit;
+  limit = index + longint'(DIES) * 32 * PLANES * 4;
+  while ((u_flash.fault_rules.size() != 0 || !past_newest_fail()) && index < limit) begin
+    stream_step(stream, base, index);
+  end
+  if (!past_newest_fail()) begin
+    fail("the stream never placed a page of the failed die past its switch page");
+  end
 endtask
 
 // Program fail on one plane of page 1 of die 2 in a host or map stream, with or without a spare
 task automatic test_program_fail_stream(input int stream, input bit no_spare);
   longint unsigned base;
+  longint unsigned index;
   if (no_spare) spare_limit_setting = 0;
   if (stream == STREAM_MAP) dirty_ways_setting = 0;
   start_up();
   u_flash.add_fault(0, stream, -1, 2 % DIES, 1, ONE_PLANE, 1);
   base = 20000;
-  stream_traffic(stream, base);
+  index = 0;
+  stream_traffic(stream, base, index);
   settle();
   check_rules_used();
   foreach (u_flash.fault_log[i]) begin
@@ -137,18 +157,22 @@ endtask
 
 // The spare of a failed block fails too, so the plane runs out of spares with SPARE_LIMIT 1
 task automatic test_program_fail_spare_fails();
+  longint unsigned index;
   spare_limit_setting = 1;
   start_up();
   u_flash.add_fault(0, STREAM_HOT, -1, 2 % DIES, 1, ONE_PLANE, 1);
-  u_flash.add_fault(0, STREAM_HOT, -1, 2 % DIES, 3, ONE_PLANE, 1);
-  for (longint unsigned i = 0; i < longint'(DIES) * 5 * PLANES * 4; i++) begin
-    while (u_front.in_flight_count() >= 32) @(posedge clk);
-    write(30000 + i, 1);
-  end
+  index = 0;
+  stream_traffic(STREAM_HOT, 30000, index);
+  // The next program of that plane and die lies on the spare
+  u_flash.add_fault(0, STREAM_HOT, -1, 2 % DIES, -1, ONE_PLANE, 1);
+  stream_traffic(STREAM_HOT, 30000, index);
   settle();
   check_rules_used();
   if (u_flash.spare_of_grown.num() != 1) begin
     fail($sformatf("%0d spares used, expected exactly one", u_flash.spare_of_grown.num()));
+  end
+  if (u_flash.fault_log.size() == 2 && u_flash.fault_log[1].block < SUPERBLOCKS) begin
+    fail("the second fail did not hit the spare");
   end
   check_fail_outcome();
   audit(0);
@@ -355,14 +379,14 @@ task automatic test_gc_read_uncorrectable();
   start_up();
   span = DATA_SLOTS * 12;
   fill_sequential(0, span, 16);
-  // The cold LPNs stay in the victims, and the first GC read of one of them fails
+  // The cold LPNs stay in the victims, and the first GC read of one of them fails, which drops
+  // the hooks of the others
   for (longint unsigned l = 0; l < span; l += 8) u_flash.unc_gc_lpn[l] = 1;
   rounds = 0;
   while (u_flash.gc_unc_events == 0 && rounds < 60) begin
     churn(200, span, 48);
     rounds++;
   end
-  u_flash.unc_gc_lpn.delete();
   if (u_flash.gc_unc_events == 0) begin
     fail("no GC read of a cold LPN took place");
     return;
@@ -370,8 +394,8 @@ task automatic test_gc_read_uncorrectable();
   lpn = u_flash.gc_unc_lpn;
   sb = u_flash.gc_unc_ppa >> (2 + mm_log2(PLANES) + mm_log2(DIES) + mm_log2(PAGES_PER_BLOCK));
   erased_before = u_flash.sb_erase_count(sb);
-  $display("COVER uncorrectable GC read of LPN %0d at PPA %08h in superblock %0d", lpn,
-           u_flash.gc_unc_ppa, sb);
+  $display("COVER uncorrectable GC read of LPN %0d at PPA %08h in superblock %0d, %0d such reads",
+           lpn, u_flash.gc_unc_ppa, sb, u_flash.gc_unc_events);
   rounds = 0;
   while (u_flash.sb_erase_count(sb) == erased_before && rounds < 60) begin
     churn(500, span, 48);

@@ -79,7 +79,7 @@ module tb_top_flash
   // FAILURE HOOKS
   bit unc_map_page[longint unsigned];  // map pages whose next load fails
   bit unc_lpn[longint unsigned];  // LPNs whose next host read fails
-  bit unc_gc_lpn[longint unsigned];  // LPNs whose next one-slot GC read fails
+  bit unc_gc_lpn[longint unsigned];  // the next one-slot GC read of any of these LPNs fails
   // The first release treats the data of a failed program as written, and these two hooks keep
   // that behaviour: the status fails, but the slots or the erase take effect.
   int unsigned program_fail_next;
@@ -266,6 +266,10 @@ module tb_top_flash
     return 0;
   endfunction
 
+  function automatic bit spare_owed(int unsigned die, int unsigned plane);
+    return spares_pending.exists(die * 4 + plane) && spares_pending[die*4+plane] > 0;
+  endfunction
+
   // The first page of a bad block's position served elsewhere. The old block must hold no page at
   // or above it.
   function automatic void note_switch(longint unsigned bad_key, int unsigned page);
@@ -301,8 +305,9 @@ module tb_top_flash
     end else if (block >= SUPERBLOCKS && !(what == "program" && bind_grown_spare(
                      die, plane, block, page
                  ))) begin
-      fail($sformatf("flash: %s of block %0d in die %0d plane %0d, which is no assigned spare",
-                     what, block, die, plane));
+      fail($sformatf("flash: %s of block %0d in die %0d plane %0d, which is no assigned spare%0s",
+                     what, block, die, plane, spare_owed(die, plane) ?
+                     " (a spare is owed to the plane, but no program has placed data on it)" : ""));
     end
     if (what != "erase" && bad_block_fault.exists(key) && fault_log[bad_block_fault[key]].erase &&
         fault_log[bad_block_fault[key]].reported != 0) begin
@@ -544,7 +549,7 @@ module tb_top_flash
         fail($sformatf("flash: one-slot GC read of a slot holding token kind %0d", token.kind));
       end
       if (slot_token.exists(key) && token.kind == TOKEN_DATA && unc_gc_lpn.exists(token.id)) begin
-        unc_gc_lpn.delete(token.id);
+        unc_gc_lpn.delete();
         unc_slot[key] = 1;
         gc_unc_events++;
         gc_unc_ppa = make_ppa(hdr.die, hdr.plane, block, hdr.page, hdr.slot);
