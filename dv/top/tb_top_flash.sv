@@ -496,7 +496,9 @@ module tb_top_flash
     key = slot_key(hdr.die, hdr.plane, block, hdr.page, hdr.whole_page ? 0 : hdr.slot);
     token = slot_token.exists(key) ? slot_token[key] : '0;
     status.token = token;
+    // A page whose program failed or was cut holds no good data, so its read is uncorrectable
     if (failed_slot.exists(key)) begin
+      status.status = FS_UNCORRECTABLE;
       fail($sformatf(
            "flash: read of die %0d plane %0d block %0d page %0d slot %0d, whose program failed or was cut",
            hdr.die,

@@ -44,10 +44,18 @@ package tb_top_pkg;
     return line;
   endfunction
 
+  longint unsigned kept_base[$];  // power-protected byte ranges, which read as before the cut
+  longint unsigned kept_limit[$];
+
   function automatic line_t dram_read(longint unsigned line_addr);
     if (dram_mem.exists(line_addr)) return dram_mem[line_addr];
     if (line_addr >= fill_base && line_addr < fill_limit) return '1;
-    if (dram_garbage) return garbage_line(line_addr);
+    if (dram_garbage) begin
+      foreach (kept_base[i]) begin
+        if ((line_addr << 5) >= kept_base[i] && (line_addr << 5) < kept_limit[i]) return '0;
+      end
+      return garbage_line(line_addr);
+    end
     return '0;
   endfunction
 
@@ -84,6 +92,8 @@ package tb_top_pkg;
       if (keep) kept[line_addr] = dram_mem[line_addr];
     end
     dram_mem = kept;
+    kept_base = keep_base;
+    kept_limit = keep_limit;
     fill_base = 0;
     fill_limit = 0;
     garbage_seed = $urandom;
