@@ -28,6 +28,27 @@ Failing tests
        and lookup contexts kept free for a map victim) clears this cycle but
        meets a second stall, with four entry reads of mm_xlt never answered, so
        it is not in this landing. The DR-02 and DR-06 rows count as open.
+   * - ``top/program_fail_hot``, ``_cold``, ``_map``, ``_hot_no_spare``,
+       ``_cold_no_spare``, ``_map_no_spare``, ``_spare_fails``,
+       ``_in_flight``, ``_random``, ``_buffered_reads``,
+       ``top_gc/gc_program_fail``, ``top_gc/gc_program_fail_no_spare``
+     - mm_alloc does not yet act on the answer of mm_fail. The slots of a
+       failed plane are swapped in as if written and their write-buffer slots
+       are released, so reads and the audit reach the failed page, and the data
+       is never programmed again. The counters, the remap and the spare are
+       right where the runs got that far.
+   * - ``top_gc/gc_erase_fail``
+     - After an erase fail of die 1, the superblock comes back on spare 128,
+       and the flash receives page 11 of that block before page 10. Programs
+       of one die that address a remapped block can leave the scheduler out of
+       page order.
+   * - ``top_gc/gc_read_uncorrectable``
+     - ``UNC_LPN`` is not set by an uncorrectable GC read, although the
+       architecture says the LPN is logged, and the block-table valid counts of
+       the audit come out above the LPNs found in flash.
+   * - ``top_gc/power_cut_journal``
+     - The journal writer of mm_ckpt is not connected in ``mm_top``, and the
+       journal registers do not exist, so the journal holds no record.
 
 Not built
 =========

@@ -1250,7 +1250,7 @@ Design-review findings
      - ``top_gc/reserve_full_drive_overwrite``
      - second
    * - DR-07
-     - ``top/gc_read_uncorrectable`` (planned)
+     - ``top_gc/gc_read_uncorrectable``
      - third
    * - DR-08
      - ``top/power_cut_random``, ``top/power_cut_open_superblock``,
@@ -1291,6 +1291,39 @@ Design-review findings
 The second-release tests are written and wait for the GC RTL. DR-16 (a
 superblock closed before its last swap) is tested by
 ``top_gc/gc_closed_superblock_programs_queued``.
+
+Fault and power-cut tests on the failure-handling RTL
+=====================================================
+
+The fault and power-cut tests were run on this branch merged with the
+failure-handling RTL (mm_fail with its hooks in mm_blk, mm_gc and mm_alloc),
+one test at a time on the bench binaries that ``scripts/run_tests.py`` builds.
+The journal writer of mm_ckpt is not in ``mm_top`` yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Test
+     - Result
+   * - ``top_gc/gc_erase_fail_no_spare``
+     - passed: one erase fail, superblock 14 retired, ``STAT_RETIRED`` 1 and
+       ``IRQ_STATUS`` bits 4 and 5 set, and no later program of it
+   * - ``top/program_fail_hot``, ``top/program_fail_cold``,
+       ``top/program_fail_hot_no_spare``, ``top_gc/gc_program_fail``,
+       ``top_gc/gc_program_fail_no_spare``
+     - failed as listed in ``known_issues.rst``: the failed slots are swapped
+       in and released and never programmed again. ``STAT_PROG_FAILS``,
+       ``STAT_REMAPS``, the interrupt bits and the spare numbers matched.
+   * - ``top_gc/gc_erase_fail``
+     - failed: page 11 of the spare arrived before page 10
+   * - ``top_gc/gc_read_uncorrectable``
+     - failed: ``UNC_LPN`` not set, valid counts above the LPNs in flash
+   * - ``top_gc/power_cut_journal``
+     - failed: no journal writer in ``mm_top``
+
+``top/smoke``, ``top/program_fail`` and ``top/factory_bad_blocks`` passed
+on the changed bench.
 
 Results of the current landing
 ==============================
