@@ -1318,12 +1318,20 @@ The journal writer of mm_ckpt is not in ``mm_top`` yet.
    * - ``top_gc/gc_erase_fail``
      - failed: page 11 of the spare arrived before page 10
    * - ``top_gc/gc_read_uncorrectable``
-     - failed: ``UNC_LPN`` not set, valid counts above the LPNs in flash
+     - failed: the victim was erased and the LPN read back uncorrectable, but
+       ``UNC_LPN`` read 0, and with one uncorrectable GC read the valid counts
+       summed to 3,023 against 3,022 LPNs in flash
    * - ``top_gc/power_cut_journal``
-     - failed: no journal writer in ``mm_top``
+     - failed: the cut came at cycle 145,998 after 16 superblock erases, and
+       the journal held no valid record, because ``mm_top`` has no journal
+       writer and the journal registers answer ``pslverr``
 
-``top/smoke``, ``top/program_fail`` and ``top/factory_bad_blocks`` passed
-on the changed bench.
+``top/smoke``, ``top/program_fail``, ``top/factory_bad_blocks``,
+``top/host_read_uncorrectable`` and ``top/reset_midtraffic`` passed on the
+changed bench. The other existing tests were not run on it.
+
+When the block-table valid counts do not add up, the audit lists up to eight
+superblocks whose counts differ from the LPNs and map pages found in them.
 
 Results of the current landing
 ==============================

@@ -635,6 +635,7 @@ module tb_top
     foreach (orphan_data[i]) if (u_flash.copies_of_data.exists(orphan_data[i])) orphan_slots++;
     expected_sum = u_front.key_of_lpn.num() + 4 * map_copies + orphan_slots;
     if (valid_sum != expected_sum) begin
+      audit_valid_by_superblock(map_copies);
       fail($sformatf(
            "audit: block table valid counts sum to %0d, expected %0d (%0d LPNs in flash, %0d map copies, %0d slots of lost map pages)",
            valid_sum,
@@ -647,6 +648,38 @@ module tb_top
     $display("AUDIT %0d LPNs read back, %0d in flash, %0d map pages in flash, valid sum %0d",
              lpns.size(), u_front.key_of_lpn.num(), map_copies, valid_sum);
   endtask
+
+  // Superblocks whose block-table valid counts differ from the LPNs and map pages found in them
+  function automatic void audit_valid_by_superblock(longint unsigned map_copies);
+    longint unsigned found[int unsigned];
+    longint unsigned counted;
+    longint unsigned key;
+    logic [31:0] entry;
+    int unsigned shown;
+    foreach (u_front.key_of_lpn[lpn]) begin
+      key = u_front.key_of_lpn[lpn];
+      found[u_flash.superblock_of((key >> 4) & 255, (key >> 2) & 3, key >> 20)]++;
+    end
+    for (longint unsigned mpn = 0; mpn < MAP_PAGES; mpn++) begin
+      entry = dram_word(DIR_BASE + mpn * 4);
+      if (entry != 32'h7FFF_FFFF) begin
+        found[entry[30:0] >> (2 + mm_log2(PLANES) + mm_log2(DIES) + mm_log2(PAGES_PER_BLOCK))] += 4;
+      end
+    end
+    shown = 0;
+    for (int unsigned sb = 0; sb < SUPERBLOCKS && shown < 8; sb++) begin
+      counted = 0;
+      for (longint unsigned index = longint'(sb) * DIES * PLANES;
+           index < longint'(sb + 1) * DIES * PLANES; index++) begin
+        counted += dram_word(BLK_BASE + index * 8 + 4) >> 21;
+      end
+      if (counted != (found.exists(sb) ? found[sb] : 0)) begin
+        $display("AUDIT superblock %0d: block table counts %0d valid slots, %0d found in flash",
+                 sb, counted, found.exists(sb) ? found[sb] : 0);
+        shown++;
+      end
+    end
+  endfunction
 
   // SERVICES
   // Start-up, settle and audit run in one process each, so each body is compiled once.
