@@ -1327,8 +1327,8 @@ The journal writer of mm_ckpt is not in ``mm_top`` yet.
        writer and the journal registers answer ``pslverr``
 
 ``top/smoke``, ``top/program_fail``, ``top/factory_bad_blocks``,
-``top/host_read_uncorrectable`` and ``top/reset_midtraffic`` passed on the
-changed bench. The other existing tests were not run on it.
+``top/host_read_uncorrectable``, ``top/reset_midtraffic`` and
+``top_gc/gc_host_overwrite_during_copy`` passed on the changed bench. The other existing tests were not run on it.
 
 When the block-table valid counts do not add up, the audit lists up to eight
 superblocks whose counts differ from the LPNs and map pages found in them.
