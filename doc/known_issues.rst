@@ -44,8 +44,9 @@ Failing tests
        page order.
    * - ``top_gc/gc_read_uncorrectable``
      - ``UNC_LPN`` is not set by an uncorrectable GC read, although the
-       architecture says the LPN is logged, and the block-table valid counts of
-       the audit come out above the LPNs found in flash.
+       architecture says the LPN is logged. After one such read, the
+       superblock that held the slot is erased and reused, and its block-table
+       valid counts end one above the LPNs found in it.
    * - ``top_gc/power_cut_journal``
      - The journal writer of mm_ckpt is not connected in ``mm_top``, and the
        journal registers do not exist, so the journal holds no record.

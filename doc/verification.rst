@@ -1320,7 +1320,8 @@ The journal writer of mm_ckpt is not in ``mm_top`` yet.
    * - ``top_gc/gc_read_uncorrectable``
      - failed: the victim was erased and the LPN read back uncorrectable, but
        ``UNC_LPN`` read 0, and with one uncorrectable GC read the valid counts
-       summed to 3,023 against 3,022 LPNs in flash
+       summed to 3,023 against 3,022 LPNs in flash, the extra slot in the
+       superblock of the failed read (erased and reused since)
    * - ``top_gc/power_cut_journal``
      - failed: the cut came at cycle 145,998 after 16 superblock erases, and
        the journal held no valid record, because ``mm_top`` has no journal
