@@ -490,13 +490,21 @@ task automatic check_journal(input longint unsigned cut);
   int unsigned covered;
   int unsigned checked_trims;
   int unsigned checked_events;
+  int unsigned written;
+  int unsigned bad_checks;
   records = new[JOURNAL_RECORDS];
   newest = -1;
+  written = 0;
+  bad_checks = 0;
   for (int unsigned i = 0; i < JOURNAL_RECORDS; i++) begin
     records[i] = journal_record(i);
+    if (records[i].kind != JR_NONE || records[i].serial != 0 || records[i].payload != 0) written++;
+    if (!records[i].valid && records[i].kind inside {[JR_TRIM : JR_MAP_LOST]}) bad_checks++;
     if (!records[i].valid) continue;
     if (newest < 0 || sequence_newer(records[i].serial, records[newest].serial)) newest = i;
   end
+  $display("COVER journal slots not zero %0d, with a kind but a wrong check %0d", written,
+           bad_checks);
   if (newest < 0) begin
     fail("journal: no valid record after the cut");
     return;
