@@ -922,7 +922,10 @@ module tb_top_flash
           )] != index) begin
         continue;
       end
-      if (spare_left(fault_log[index].die, fault_log[index].plane)) begin
+      // A program fail on the last page of a block leaves no switch page, so it counts as out of
+      // spares
+      if (spare_left(fault_log[index].die, fault_log[index].plane) &&
+          (fault_log[index].erase || fault_log[index].page + 1 < PAGES_PER_BLOCK)) begin
         fault_log[index].spare_expected = 1;
         if (!spares_pending.exists(plane_key)) spares_pending[plane_key] = 0;
         spares_pending[plane_key]++;
