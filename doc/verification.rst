@@ -1315,6 +1315,13 @@ The journal writer of mm_ckpt is not in ``mm_top`` yet.
      - failed as listed in ``known_issues.rst``: the failed slots are swapped
        in and released and never programmed again. ``STAT_PROG_FAILS``,
        ``STAT_REMAPS``, the interrupt bits and the spare numbers matched.
+   * - ``top/program_fail_map``
+     - failed: the directory named the failed map-page copy
+   * - ``top/program_fail_random``
+     - failed: 12 program fails on 48 planes, the failed slots released and
+       never programmed again. ``STAT_REMAPS`` read 40 and bit 5 was set,
+       while the bench then expected 48 spares. The bench now expects no spare
+       for a fail on the last page of a block, and the test was not run again.
    * - ``top_gc/gc_erase_fail``
      - failed: page 11 of the spare arrived before page 10
    * - ``top_gc/gc_read_uncorrectable``
