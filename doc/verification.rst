@@ -1332,7 +1332,10 @@ The journal writer of mm_ckpt is not in ``mm_top`` yet.
    * - ``top_gc/power_cut_journal``
      - failed: the cut came at cycle 145,998 after 16 superblock erases, and
        the journal held no valid record, because ``mm_top`` has no journal
-       writer and the journal registers answer ``pslverr``
+       writer and the journal registers answer ``pslverr``. The same test on
+       the checkpoint branch, which connects mm_ckpt (bench files copied onto
+       it, not merged), cut at cycle 159,012 after 14 superblock erases and
+       found every slot of the journal still zero
 
 ``top/smoke``, ``top/program_fail``, ``top/factory_bad_blocks``,
 ``top/host_read_uncorrectable``, ``top/reset_midtraffic`` and
