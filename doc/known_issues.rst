@@ -42,6 +42,28 @@ Failing tests
        the 500 commands of the measured window, so the test has to drive the
        pool lower before the window. The DR-03 row stays covered by the sched
        tests only until then.
+   * - ``top/program_fail_hot``, ``_cold``, ``_map``, ``_hot_no_spare``,
+       ``_cold_no_spare``, ``_map_no_spare``, ``_spare_fails``,
+       ``_in_flight``, ``_random``, ``_buffered_reads``,
+       ``top_gc/gc_program_fail``, ``top_gc/gc_program_fail_no_spare``
+     - mm_alloc does not yet act on the answer of mm_fail. The slots of a
+       failed plane are swapped in as if written and their write-buffer slots
+       are released, so reads and the audit reach the failed page, and the data
+       is never programmed again. The counters, the remap and the spare are
+       right where the runs got that far.
+   * - ``top_gc/gc_erase_fail``
+     - After an erase fail of die 1, the superblock comes back on spare 128,
+       and the flash receives page 11 of that block before page 10. Programs
+       of one die that address a remapped block can leave the scheduler out of
+       page order.
+   * - ``top_gc/gc_read_uncorrectable``
+     - ``UNC_LPN`` is not set by an uncorrectable GC read, although the
+       architecture says the LPN is logged. After one such read, the
+       superblock that held the slot is erased and reused, and its block-table
+       valid counts end one above the LPNs found in it.
+   * - ``top_gc/power_cut_journal``
+     - The journal writer of mm_ckpt is not connected in ``mm_top``, and the
+       journal registers do not exist, so the journal holds no record.
 
 Not built
 =========
@@ -52,11 +74,25 @@ Not built
 
    * - Item
      - Reason
-   * - Failure handling (mm_fail): program fail and erase fail with retire and
-       replay, grown bad blocks
-     - Third release. A program or erase fail is counted and raised as an
-       interrupt, the data of a failed program is treated as written, and a
-       failed erase returns its superblock to the pool as good.
+   * - Repeated program of failed slots in mm_alloc
+     - mm_alloc reports every program fail to mm_fail with its switch page, and
+       the spare, remap and retire side is built. mm_alloc does not yet act on
+       the answer. The slots of the failed planes still get their
+       compare-and-swaps as if written, write-buffer slots are released, the
+       stream is not held while the remap is written, and a plane without a
+       spare is not skipped. The data of a failed program therefore stays on
+       the failed block, and the read of a failed write-buffer slot is not
+       tested.
+   * - Journal events of mm_fail
+     - ``fail_ckpt_event`` is tied ready in ``mm_top`` until the journal writer
+       of mm_ckpt exists, so the remap and retire events are dropped.
+   * - Retire marks and spare counts across a format
+     - A format clears both, so grown bad blocks and retired superblocks are
+       forgotten. The block table keeps no grown list that a format could
+       replay.
+   * - Run-time spares
+     - A spare is assumed erased when it is first taken, because spares come
+       from the factory unused.
    * - Uncorrectable map-page read during map-superblock relocation (DR-17)
      - Third release. mm_gc frees the frames of the page and leaves the
        directory as it was, so the victim is cleared and erased while the

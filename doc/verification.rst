@@ -60,6 +60,11 @@ Benches
        free pool, reserves and remapping, map-page relocations, GC lookups,
        update done order, load epochs, and the GC side of mm_blk (buckets,
        victims, zero reports, clears, fences, epochs, erase step).
+   * - ``fail``
+     - mm_fail with mm_blk and the block-table DRAM model of ``gtd_blk``:
+       spare choice per plane after the factory spares, remaps with a switch
+       page, covered and refused second fails, ``SPARE_LIMIT``, erase fails,
+       retire at the next erase, statistics, interrupt and journal events.
    * - ``alloc``
      - mm_alloc: program packing, summaries, padding, compare-and-swap and
        release order, GC slot and map-page relocation with the map hold, the
@@ -152,6 +157,40 @@ Models
   programmed from a GC buffer frame is a relocated copy and keeps the name of the
   image it was read from, while a write-back names a new image by its map-stream
   sequence.
+- **Faults in the flash model.** A fault rule fails the chosen planes of a
+  program or erase that matches its stream, superblock, die and page, or of
+  any match at a rate given in thousandths, for a set number of operations.
+  The stream of a program is read from its slots: a data version that has
+  been programmed successfully before is a relocation (GC stream), other data
+  goes to the stream its write command chose, and map, summary and pad tokens
+  name the rest. The slots of a failed plane are not written and are marked
+  failed, so any later read of them is flagged. A block turns bad when the
+  block accepts the status of its fail. The model then expects a spare
+  (block ``SUPERBLOCKS`` + k, the next unused one of the plane, factory spares
+  counted) while the plane is below ``SPARE_LIMIT``, and otherwise the retire
+  of the superblock (at once for an erase fail, at its next erase for a
+  program fail). It flags a spare out of order or beyond the limit, any
+  program into a retired superblock, any read or program of a block whose
+  erase failed, and any read or program of a program-failed block after its
+  superblock has been erased. The switch point of a program-failed block is
+  the first page of its die and superblock that a program after the report
+  puts on the spare or leaves the plane out of. A program of the old block at
+  or above it is flagged, and so is an old block already holding such a page
+  when the point is set. Programs below it may still arrive, because up to
+  ``DIE_CAP`` programs per die can be in flight when the fail returns. A hook
+  fails the next one-slot GC read of any LPN of a chosen set and then drops
+  the set. Every later read of that slot is uncorrectable. The first-release hooks, which fail the status of
+  the next program or erase but let it take effect, are kept for
+  ``top/program_fail``.
+- **Power cut.** At the chosen cycle the flash model keeps its contents, marks
+  every slot of a program that has arrived and not finished as failed, and
+  drops its queued work and statuses. The DRAM image keeps the write buffer and
+  the journal region and turns every other line into noise that differs from
+  run to run. The front end keeps its ring slots that are not freed and its
+  kept trims, drops every command in flight, and ``rst_n`` is asserted. The
+  front end keeps a completed trim, with the count of ring slots allocated
+  before it, until that many slots have been freed. The DRAM model notes the
+  cycle of the write response of each 16-byte record slot of the journal.
 - **APB master.** Read and write tasks, and the start-up sequence: a read of
   ``ID``, the region bases, ``WB_SLOTS`` and the other settings, a poll of
   ``STATUS.init_done``, ``CTRL.format``, a poll of ``STATUS.format_done``, then
@@ -164,6 +203,9 @@ Models
   in AW order, at most 128 reads outstanding and at most the read budget of each
   client. Completion port: no descriptor for a tag that is not in flight, and
   exactly one command done per accepted command.
+
+The front end flags a release of a write-buffer slot whose data has not been
+programmed successfully (rule 4).
 
 The unit checkers in ``dv/checkers`` are bound in the top-level builds too, so
 their assertions also run under end-to-end traffic.
@@ -246,9 +288,35 @@ the flash model idle for 3,000 cycles), the audit runs:
   to stay counted as valid until GC clears and erases their superblock, so the
   model adds those of them that are still in flash.
 
+Each LPN read back from flash, and each directory entry, must name a slot
+that was programmed successfully, whose GC read did not fail, and that does not
+lie on a block left behind by a fail.
+
 Which map-cache slot holds a map page is internal to the block, so the audit
 reads the entries of resident pages through the command port and not from the
 cache image.
+
+Journal check
+-------------
+
+After a power cut the test reads every record slot of the journal. A slot is
+valid when its kind is 1 to 12 and its CRC-8 matches. The head is found as the
+interface specification describes, with the walk back stopping at sequence 0
+because the test journal never wraps. Every slot up to the head must hold a
+valid record whose sequence equals its slot. Then:
+
+- No checkpoint record may appear, since the test sets ``CKPT_CLOSES`` to 0,
+  sends no flush and stays far below ``JOURNAL_HIGH``.
+- Every trim page whose command done was accepted needs a ``JR_TRIM`` record of
+  its LPN acknowledged by a write response before the command done was first
+  offered. When an LPN was trimmed n times, the n-th trim, ordered by that
+  cycle, needs n such records.
+- The superblock events seen at the flash port must appear, in order, among
+  the ``JR_SB_OPEN``, ``JR_SB_CLOSE`` and ``JR_SB_ERASE`` records of the
+  superblock acknowledged before the cut: each open (the first program since
+  an erase, with the stream the port shows when the program holds data or a
+  map page), each close (implied by a GC read of its summary), and each erase
+  that was followed by another open.
 
 Geometries
 ----------
@@ -659,6 +727,64 @@ the set-up says otherwise.
    * - ``top_gc/gc_week``
      - The second release proof, ``suite=long`` (see `Simulated week`_).
      - all of the above
+   * - ``program_fail_hot``, ``program_fail_cold``, ``program_fail_map``
+     - One plane of page 1 of die 2 fails in the host-hot, host-cold or map
+       stream, and the stream writes on to page 3 of every die. The failed
+       slots must be programmed again, the block must take the next spare of
+       its plane, and ``STAT_PROG_FAILS``, ``STAT_REMAPS``, ``STAT_RETIRED``
+       and ``IRQ_STATUS`` bits 3 to 5 must match the model. The map test sets
+       ``DIRTY_WAYS`` to 0 and evicts the pages before the audit.
+     - program fail with a spare in each stream
+   * - ``program_fail_hot_no_spare``, ``program_fail_cold_no_spare``,
+       ``program_fail_map_no_spare``
+     - The same with ``SPARE_LIMIT`` = 0. No spare may be taken, the stream
+       must leave the plane out, and bit 5 must be raised.
+     - program fail out of spares in each stream
+   * - ``program_fail_spare_fails``
+     - ``SPARE_LIMIT`` = 1. Page 1 and then page 3 of the same plane of die 2
+       fail in the host-hot stream, so the second fail hits the spare and the
+       plane runs out. Exactly one spare may be used.
+     - fail of a spare
+   * - ``program_fail_in_flight``
+     - ``DIE_CAP`` = 8 and 3,000 cycles more per program. Fails on three dies
+       of the host-hot stream (one of them on two planes) and one of the
+       host-cold stream are outstanding together while reads run.
+     - several fails in flight, two planes of one program
+   * - ``program_fail_random``
+     - 2,000 mixed commands with 12 program fails injected at a rate of 3% of
+       programs of any stream.
+     - random fails, summary and pad programs
+   * - ``program_fail_buffered_reads``
+     - Programs take 6,000 cycles more. The first host program (all planes of
+       page 0 of die 0) fails while reads hit its 16 LPNs. Reads after the fail
+       must be served from the write buffer, reads after the repeated program
+       from flash, and no release may come before the repeated program.
+     - reads of buffered data across a program fail
+   * - ``top_gc/gc_program_fail``, ``top_gc/gc_program_fail_no_spare``
+     - Raised ``FREE_LOW``, 3,024 LPNs of which one in eight stays cold. The
+       first GC-stream program on page 1 of die 1 fails, with a spare, or with
+       ``SPARE_LIMIT`` = 0, when the superblock must be retired at its next
+       erase and never be programmed again. Writes continue after it.
+     - GC-stream program fail, retire at erase
+   * - ``top_gc/gc_erase_fail``, ``top_gc/gc_erase_fail_no_spare``
+     - The same traffic. The first erase of die 1 fails. With a spare, the
+       superblock must come back and program page 0 of the spare. With
+       ``SPARE_LIMIT`` = 0 it must be retired and never programmed again.
+       ``STAT_ERASES`` must match the erases the flash saw.
+     - erase fail with and without a spare
+   * - ``top_gc/gc_read_uncorrectable``
+     - DR-07. The same traffic, and the first GC read of a cold LPN is
+       uncorrectable. The victim must still be erased, ``UNC_LPN`` must name
+       the LPN, a read of it must complete with ``ST_UNCORRECTABLE``, and a
+       write and a trim of it then work.
+     - uncorrectable GC read of a data slot
+   * - ``top_gc/power_cut_journal``
+     - A journal of 1 MiB with ``CKPT_CLOSES`` = 0, raised ``FREE_LOW`` and
+       writes, trims and reads over 3,024 LPNs with no flush. After 12
+       superblock erases, the power is cut at a random cycle within the next
+       20,000, and the journal is checked (see `Journal check`_). The map is
+       not read back, because rebuild is not built.
+     - cut with programs, trims and GC in flight
    * - ``top_mid/smoke``
      - Smoke at 8 channels, 4 ways, 2 planes, 4K cache slots.
      -
@@ -1158,6 +1284,64 @@ neighbour pointer that leaves its list, a non-empty flag that disagrees with the
 membership, any count operation other than the victim mark during a pick, a
 valid count outside its range, and an epoch counter that underflows.
 
+Failure-handling bench
+======================
+
+``dv/fail`` runs the ``gtd_blk`` harness with mm_fail attached to mm_blk, at the
+``small`` and ``two_planes`` geometries. The harness plays mm_alloc and mm_gc on
+the fail ports, and its scoreboard keeps its own count of the spares used in
+each plane and its own copy of every remapped block-table entry. Each remap
+request is matched to the oldest pending fail of its kind and to the lowest
+failed plane left. The offered spare, its ``spare_ok`` flag and the answer of
+mm_blk (written, covered or refused) are predicted from the model, and so is
+each answer to mm_alloc. After each test the remapped entries in DRAM, the
+physical block lookups of every page of the touched dies, the counters of the
+four statistics, the interrupt pulses and the journal events must all match
+the model. The bound checkers ``mm_fail_chk`` and ``mm_blk_erase_chk`` add the
+queue, handshake and ordering assertions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``program_streams``, ``program_streams_two_planes``
+     - After six factory bad blocks, a program fail on an open superblock of
+       each stream. Each takes the next spare of its plane from the switch
+       page, and lookups below the switch page still give the old block.
+   * - ``program_no_spare``
+     - ``SPARE_LIMIT`` at the factory count of one plane. Its fail is refused,
+       the plane is answered as skipped and the superblock is marked, while a
+       plane with fewer factory spares still gets one. A fail reported after
+       the last page of its die was issued has no switch page and is refused.
+   * - ``program_twice``
+     - Two more fails of a block that already has a switch page. The one before
+       the switch page is covered and takes no spare, the one on the spare is
+       refused.
+   * - ``erase_spare``, ``erase_spare_two_planes``
+     - Erase fails of all planes of two dies, reported two cycles ahead of the
+       erased report as mm_gc does. The spares are written with switch page 0
+       before the erase step, and the superblock returns to the pool.
+   * - ``erase_no_spare``
+     - The same with ``SPARE_LIMIT`` at 0. The erased report waits while
+       mm_fail is busy, and the superblock is retired instead of returned.
+   * - ``retire_at_erase``
+     - A mid-block spare serves from page 0 after the erase of its superblock.
+       A refused program fail marks another superblock, and its next erase
+       retires it with a retire event, a counter step and an interrupt.
+   * - ``burst``, ``burst_two_planes``
+     - Twenty rounds of up to twelve program fails back to back, with random
+       masks, dies, pages and spare limits, one in ten without a switch page.
+       The test fails unless written, covered and refused outcomes all
+       occurred.
+
+The bench covers mm_fail and the mm_blk side only. The repeated program of the
+failed slots in mm_alloc is not built (see ``known_issues.rst``), so no test
+checks it, nor the read of a failed write-buffer slot. ``dv/gc`` checks that
+every injected erase fail is reported on ``gc_fail_erase`` with its superblock,
+die and mask.
+
 Design-review findings
 ======================
 
@@ -1188,7 +1372,7 @@ Design-review findings
      - ``top_gc/reserve_full_drive_overwrite``
      - second
    * - DR-07
-     - ``top/gc_read_uncorrectable`` (planned)
+     - ``top_gc/gc_read_uncorrectable``
      - third
    * - DR-08
      - ``top/power_cut_random``, ``top/power_cut_open_superblock``,
@@ -1229,6 +1413,58 @@ Design-review findings
 The second-release tests are written and wait for the GC RTL. DR-16 (a
 superblock closed before its last swap) is tested by
 ``top_gc/gc_closed_superblock_programs_queued``.
+
+Fault and power-cut tests on the failure-handling RTL
+=====================================================
+
+The fault and power-cut tests were run on this branch merged with the
+failure-handling RTL (mm_fail with its hooks in mm_blk, mm_gc and mm_alloc),
+one test at a time on the bench binaries that ``scripts/run_tests.py`` builds.
+The journal writer of mm_ckpt is not in ``mm_top`` yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Test
+     - Result
+   * - ``top_gc/gc_erase_fail_no_spare``
+     - passed: one erase fail, superblock 14 retired, ``STAT_RETIRED`` 1 and
+       ``IRQ_STATUS`` bits 4 and 5 set, and no later program of it
+   * - ``top/program_fail_hot``, ``top/program_fail_cold``,
+       ``top/program_fail_hot_no_spare``, ``top_gc/gc_program_fail``,
+       ``top_gc/gc_program_fail_no_spare``
+     - failed as listed in ``known_issues.rst``: the failed slots are swapped
+       in and released and never programmed again. ``STAT_PROG_FAILS``,
+       ``STAT_REMAPS``, the interrupt bits and the spare numbers matched.
+   * - ``top/program_fail_map``
+     - failed: the directory named the failed map-page copy
+   * - ``top/program_fail_random``
+     - failed: 12 program fails on 48 planes, the failed slots released and
+       never programmed again. ``STAT_REMAPS`` read 40 and bit 5 was set,
+       while the bench then expected 48 spares. The bench now expects no spare
+       for a fail on the last page of a block, and the test was not run again.
+   * - ``top_gc/gc_erase_fail``
+     - failed: page 11 of the spare arrived before page 10
+   * - ``top_gc/gc_read_uncorrectable``
+     - failed: the victim was erased and the LPN read back uncorrectable, but
+       ``UNC_LPN`` read 0, and with one uncorrectable GC read the valid counts
+       summed to 3,023 against 3,022 LPNs in flash, the extra slot in the
+       superblock of the failed read (erased and reused since)
+   * - ``top_gc/power_cut_journal``
+     - failed: the cut came at cycle 145,998 after 16 superblock erases, and
+       the journal held no valid record, because ``mm_top`` has no journal
+       writer and the journal registers answer ``pslverr``. The same test on
+       the checkpoint branch, which connects mm_ckpt (bench files copied onto
+       it, not merged), cut at cycle 159,012 after 14 superblock erases and
+       found every slot of the journal still zero
+
+``top/smoke``, ``top/program_fail``, ``top/factory_bad_blocks``,
+``top/host_read_uncorrectable``, ``top/reset_midtraffic`` and
+``top_gc/gc_host_overwrite_during_copy`` passed on the changed bench. The other existing tests were not run on it.
+
+When the block-table valid counts do not add up, the audit lists up to eight
+superblocks whose counts differ from the LPNs and map pages found in them.
 
 Results of the current landing
 ==============================

@@ -37,6 +37,7 @@
 #define MM_REG_JOURNAL_SIZE       0x090u      /* bytes */
 #define MM_REG_JOURNAL_HIGH       0x094u      /* records */
 #define MM_REG_CKPT_CLOSES        0x098u
+#define MM_REG_SPARE_LIMIT        0x088u
 
 /* Statistics counters, 32-bit wrapping, any write clears */
 #define MM_REG_STAT_COMMANDS      0x100u
@@ -60,6 +61,10 @@
 #define MM_REG_STAT_CHECKPOINTS   0x160u
 #define MM_REG_STAT_JOURNAL_RECORDS 0x164u
 #define MM_REG_JOURNAL_FILL       0x168u      /* read only, records, a write is ignored */
+#define MM_REG_STAT_PROG_FAILS    0x148u
+#define MM_REG_STAT_ERASE_FAILS   0x14Cu
+#define MM_REG_STAT_RETIRED       0x150u
+#define MM_REG_STAT_REMAPS        0x154u
 
 /* ID */
 #define MM_ID_VALUE               0x4D4D0001u
@@ -81,7 +86,8 @@
 #define MM_IRQ_PROGRAM_FAIL       (1u << 3)
 #define MM_IRQ_ERASE_FAIL         (1u << 4)
 #define MM_IRQ_JOURNAL_FULL       (1u << 6)
-#define MM_IRQ_ALL                0x5Fu
+#define MM_IRQ_SPARES             (1u << 5) /* a plane out of spares or a superblock retired */
+#define MM_IRQ_ALL                0x7Fu
 
 /* BAD_BLOCK fields, listed before a format */
 #define MM_BAD_BLOCK_SB_SHIFT     10
@@ -126,5 +132,6 @@
 #define MM_JOURNAL_SIZE_RESET     0x10000u
 #define MM_JOURNAL_HIGH_RESET     3072u
 #define MM_CKPT_CLOSES_RESET      16u
+#define MM_SPARE_LIMIT_RESET      0x1FFFu
 
 #endif

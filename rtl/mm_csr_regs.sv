@@ -41,6 +41,8 @@ module mm_csr_regs
     input irq_event_t blk_csr_irq,
     input irq_event_t sched_csr_irq,
     /* verilator lint_on UNUSEDSIGNAL */
+    input fail_stat_t fail_csr_stat,
+    input logic fail_csr_irq,
 
     input logic [7:0] init_done,
     input logic [MM_SB_W:0] blk_csr_free_count,
@@ -70,6 +72,7 @@ module mm_csr_regs
   localparam logic [11:0] ADDR_JOURNAL_SIZE = 12'h090;
   localparam logic [11:0] ADDR_JOURNAL_HIGH = 12'h094;
   localparam logic [11:0] ADDR_CKPT_CLOSES = 12'h098;
+  localparam logic [11:0] ADDR_SPARE_LIMIT = 12'h088;
   localparam logic [11:0] ADDR_STAT = 12'h100;
   localparam logic [11:0] ADDR_CHECKPOINTS = 12'h160;
   localparam logic [11:0] ADDR_JOURNAL_RECORDS = 12'h164;
@@ -77,9 +80,9 @@ module mm_csr_regs
 
   localparam logic [31:0] BLOCK_ID = 32'h4D4D_0001;
   localparam int unsigned BASES = 7;
-  localparam int unsigned STATS = 18;
+  localparam int unsigned STATS = 22;
   localparam int unsigned IRQS = 7;
-  localparam logic [IRQS-1:0] IRQ_USED = 7'h5F;  // bit 5 is not assigned
+  localparam logic [IRQS-1:0] IRQ_USED = 7'h7F;
   localparam int unsigned BAD_COUNT_W = $clog2(MM_BAD_BLOCKS + 1);
 
   // Statistics counter order, matching their addresses
@@ -98,6 +101,10 @@ module mm_csr_regs
   localparam int unsigned STAT_RELOCATED = 15;
   localparam int unsigned STAT_LOST_SWAPS = 16;
   localparam int unsigned STAT_MAP_RESERVE_OPENS = 17;
+  localparam int unsigned STAT_PROG_FAILS = 18;
+  localparam int unsigned STAT_ERASE_FAILS = 19;
+  localparam int unsigned STAT_RETIRED = 20;
+  localparam int unsigned STAT_REMAPS = 21;
 
   // Interrupt bits
   localparam int unsigned IRQ_POOL_EMPTY = 0;
@@ -106,6 +113,7 @@ module mm_csr_regs
   localparam int unsigned IRQ_PROGRAM_FAIL = 3;
   localparam int unsigned IRQ_ERASE_FAIL = 4;
   localparam int unsigned IRQ_JOURNAL_FULL = 6;
+  localparam int unsigned IRQ_SPARES = 5;
 
   logic awake_q;
   logic setup;
@@ -144,6 +152,7 @@ module mm_csr_regs
   logic [15:0] ckpt_closes_q;
   logic [31:0] checkpoints_q;
   logic [31:0] journal_records_q;
+  logic [MM_PBLOCK_W-1:0] spare_limit_q;
 
   logic [BAD_COUNT_W-1:0] bad_count_q;
   logic bad_refused_q;
@@ -187,6 +196,7 @@ module mm_csr_regs
       ADDR_CHECKPOINTS: read_value = checkpoints_q;
       ADDR_JOURNAL_RECORDS: read_value = journal_records_q;
       ADDR_JOURNAL_FILL: read_value = 32'(ckpt_csr_fill);
+      ADDR_SPARE_LIMIT: read_value = 32'(spare_limit_q);
       default: begin
         read_hit = 1'b0;
         for (int base = 0; base < BASES; base++) begin
@@ -310,8 +320,8 @@ module mm_csr_regs
   assign irq_events[IRQ_MAP_UNC] = mshr_csr_irq.map_unc;
   assign irq_events[IRQ_PROGRAM_FAIL] = sched_csr_irq.program_fail;
   assign irq_events[IRQ_ERASE_FAIL] = sched_csr_irq.erase_fail;
-  assign irq_events[5] = 1'b0;
   assign irq_events[IRQ_JOURNAL_FULL] = ckpt_csr_stat.full;
+  assign irq_events[IRQ_SPARES] = fail_csr_irq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -354,6 +364,7 @@ module mm_csr_regs
       journal_size_q <= MM_JOURNAL_SIZE_W'(32'h1_0000);
       journal_high_q <= journal_seq_t'(3072);
       ckpt_closes_q <= 16'd16;
+      spare_limit_q <= MM_NO_SPARE;
     end else if (write) begin
       for (int base = 0; base < BASES; base++) begin
         if (offset == ADDR_CACHE_BASE + 12'(base * 8)) begin
@@ -379,6 +390,7 @@ module mm_csr_regs
           cache_ways_q <= s_apb_pwdata[4:0];
           cache_set_bits_q <= s_apb_pwdata[12:8];
         end
+        ADDR_SPARE_LIMIT: spare_limit_q <= s_apb_pwdata[MM_PBLOCK_W-1:0];
         default: ;
       endcase
     end
@@ -407,6 +419,7 @@ module mm_csr_regs
     cfg.journal_size = journal_size_q;
     cfg.journal_high = journal_high_q;
     cfg.ckpt_closes = ckpt_closes_q;
+    cfg.spare_limit = spare_limit_q;
   end
 
   // STATISTICS
@@ -428,6 +441,10 @@ module mm_csr_regs
     stat_add[STAT_RELOCATED] = 32'(gc_csr_stat.relocated);
     stat_add[STAT_LOST_SWAPS] = 32'(gc_csr_stat.lost_swap);
     stat_add[STAT_MAP_RESERVE_OPENS] = 32'(gc_csr_stat.map_reserve_open);
+    stat_add[STAT_PROG_FAILS] = 32'(fail_csr_stat.prog_fail);
+    stat_add[STAT_ERASE_FAILS] = 32'(fail_csr_stat.erase_fail);
+    stat_add[STAT_RETIRED] = 32'(fail_csr_stat.retired);
+    stat_add[STAT_REMAPS] = 32'(fail_csr_stat.remap);
     if (alloc_csr_stat.programmed) begin
       stat_add[STAT_SLOTS_HOT+32'(alloc_csr_stat.slots_stream)] = 32'(alloc_csr_stat.slots);
     end

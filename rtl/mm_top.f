@@ -8,5 +8,6 @@
 -f rtl/mm_sched.f
 -f rtl/mm_gc.f
 -f rtl/mm_ckpt.f
+-f rtl/mm_fail.f
 -f rtl/mm_csr.f
 rtl/mm_top.sv

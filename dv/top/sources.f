@@ -9,6 +9,7 @@ dv/checkers/mm_blk_pool_chk.sv
 dv/checkers/mm_blk_count_chk.sv
 dv/checkers/mm_blk_bucket_chk.sv
 dv/checkers/mm_blk_epoch_chk.sv
+dv/checkers/mm_blk_erase_chk.sv
 dv/checkers/mm_cmd_chk.sv
 dv/checkers/mm_cmd_queue_chk.sv
 dv/checkers/mm_credit_chk.sv
@@ -26,6 +27,7 @@ dv/checkers/mm_rr_arb_chk.sv
 dv/checkers/mm_sched_chk.sv
 dv/checkers/mm_skid_chk.sv
 dv/checkers/mm_xlt_chk.sv
+dv/checkers/mm_fail_chk.sv
 dv/checkers/mm_alloc_bind.sv
 dv/checkers/mm_blk_bind.sv
 dv/checkers/mm_cmd_bind.sv
@@ -35,6 +37,7 @@ dv/checkers/mm_gtd_bind.sv
 dv/checkers/mm_mshr_bind.sv
 dv/checkers/mm_sched_bind.sv
 dv/checkers/mm_xlt_bind.sv
+dv/checkers/mm_fail_bind.sv
 dv/checkers/mm_top_chk.sv
 dv/checkers/mm_top_bind.sv
 dv/checkers/mm_stream_chk.sv
