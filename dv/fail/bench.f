@@ -9,6 +9,8 @@ dv/checkers/mm_credit_chk.sv
 dv/checkers/mm_prio_enc_chk.sv
 dv/checkers/mm_ram_1p_chk.sv
 dv/checkers/mm_ram_1r1w_chk.sv
+dv/checkers/mm_burst_fill_chk.sv
+dv/checkers/mm_mshr_queue_chk.sv
 dv/checkers/mm_common_bind.sv
 dv/checkers/mm_gtd_chk.sv
 dv/checkers/mm_gtd_bind.sv
