@@ -581,7 +581,9 @@ module tb_top
              ));
       end
       lpn_of_key[key] = lpn;
-      if (!u_flash.slot_usable(key)) begin
+      // GC may have moved the data and erased the slot since the read. A read of an erased slot is
+      // flagged by the flash model when it happens.
+      if (u_flash.slot_token.exists(key) && !u_flash.slot_usable(key)) begin
         fail($sformatf("audit: LPN %0d reads a slot of a failed program or a block left behind",
                        lpn));
       end
