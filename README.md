@@ -31,6 +31,8 @@ Mudminnow-FTL is a hardware flash translation layer for a 16-channel, 8-way NVMe
 
   mm_csr: APB registers, interrupt, statistics, and the AXI4 DRAM port shared by
           mm_xlt, mm_mshr, mm_gtd, mm_blk, mm_alloc and mm_gc
+  mm_fail: spare choice, remaps and retires for the program and erase fails
+           that mm_alloc and mm_gc report, written into the block table by mm_blk
 ```
 
 ## Features
@@ -41,10 +43,11 @@ Mudminnow-FTL is a hardware flash translation layer for a 16-channel, 8-way NVMe
 - Wear leveling: host and map streams take the least-worn free superblock, the GC stream the most-worn, and the lowest-erase-count closed superblock is relocated when it trails the most-worn free one by more than `WEAR_THRESHOLD`.
 - GC throttling of each die's program and erase slots by the free-pool watermarks. Reads, map loads and map programs are never throttled.
 - Factory bad blocks listed in a register window and mapped onto spares at format.
+- Spares for program and erase fails: each failed plane takes the next spare of its plane from a switch page (or from page 0 after an erase fail), bounded by `SPARE_LIMIT`, and a superblock with a plane out of spares is retired at its next erase. The repeated program of the failed slots in mm_alloc is not built yet.
 - Padding of the program unit that holds the oldest unreleased write-buffer slot.
 - One AXI4 DRAM master, AXI4-Stream command, completion, flash work and flash status ports, APB registers (`include/mm_regs.h`) and one interrupt.
 
-Failure handling, checkpoints and rebuild are not built yet. `doc/known_issues.rst` lists them with every failing test and missed target.
+Checkpoints and rebuild are not built yet, and neither is the repeated program of failed slots. `doc/known_issues.rst` lists them with every failing test and missed target.
 
 ## Documents
 
