@@ -650,7 +650,7 @@ module tb_csr;
 
   register_t registers[$];
   logic [11:0] unmapped[8] = '{
-      12'h01C, 12'h07C, 12'h088, 12'h0FC, 12'h148, 12'hFFC, 12'h002, 12'h021
+      12'h01C, 12'h07C, 12'h08C, 12'h0FC, 12'h158, 12'hFFC, 12'h002, 12'h021
   };
   blk_remap_t remaps_seen[$];
   longint stat_expect[int];

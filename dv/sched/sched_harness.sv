@@ -803,7 +803,8 @@ module sched_harness
     if (block_seen_cycle.exists(op_id)) begin
       requests[seq].block_cycle = block_seen_cycle[op_id];
       if (block_seen[op_id].die != die_t'(die) || block_seen[op_id].sb != sb_t'(requests[seq].sb) ||
-          block_seen[op_id].page != page_t'(requests[seq].page)) begin
+          block_seen[op_id].page != ((requests[seq].kind == KIND_ERASE) ? page_t'('1) :
+          page_t'(requests[seq].page))) begin
         fail($sformatf("block request of op %0d does not match its request", op_id));
       end
       block_seen.delete(op_id);
@@ -879,8 +880,9 @@ module sched_harness
     if (header.plane_mask != requests[found].plane_mask) fail("erase plane mask");
     if (header.whole_page || header.dest != '0) fail("erase read fields not zero");
     for (int plane = 0; plane < 4; plane++) begin
+      // The erase takes the block of the last page, which is the spare whenever there is one
       if (header.block[plane] != (header.plane_mask[plane] ? expected_block(
-              requests[found].sb, requests[found].die, plane, 0
+              requests[found].sb, requests[found].die, plane, 255
           ) : pblock_t'(0))) begin
         fail($sformatf("erase block of plane %0d", plane));
       end
