@@ -1098,6 +1098,42 @@ checks it, nor the read of a failed write-buffer slot. ``dv/gc`` checks that
 every injected erase fail is reported on ``gc_fail_erase`` with its superblock,
 die and mask.
 
+Runs on the failure-handling branch
+-----------------------------------
+
+The shared machine carried a load of 31 to 36 while this branch was tested, and
+Verilator builds of the block-unit harness took more than the 1,800 s build
+limit of ``scripts/run_tests.py``. What ran is listed below. Everything else
+has not been run on this RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Run
+     - Result
+   * - ``make lint`` commands on ``fail``, ``fail_small``, ``alloc``,
+       ``alloc_small``, ``blk``, ``blk_small``, ``gc``, ``gc_small``,
+       ``csr``, ``sched``, ``sched_small``, ``top``, ``top_small``,
+       ``top_mid`` and ``top_wide``
+     - Verilator ``-Wall`` and slang clean
+   * - ``make elab`` commands on ``fail``, ``fail_small``, ``blk_small``,
+       ``alloc_small``, ``gc_small`` and ``top_small``
+     - clean
+   * - ``alloc`` bench
+     - 37 of 37 passed
+   * - ``csr`` bench
+     - 5 of 6 passed. ``csr_regs`` probed 0x088 and 0x148 as unmapped, which
+       are now registers. The probes moved to 0x08C and 0x158, and the test
+       has not been run again
+   * - ``gc`` bench
+     - ``data_mixed_wide`` passed with the new erase-fail report check, the
+       other tests were stopped to free the machine
+   * - ``sched`` bench
+     - built before the erase lookup change of the bench, not run
+   * - ``fail``, ``gtd_blk``, ``top``, ``top_gc``
+     - not run, the builds did not finish in time
+
 Design-review findings
 ======================
 
