@@ -1117,9 +1117,17 @@ has not been run on this RTL.
        ``csr``, ``sched``, ``sched_small``, ``top``, ``top_small``,
        ``top_mid`` and ``top_wide``
      - Verilator ``-Wall`` and slang clean
-   * - ``make elab`` commands on ``fail``, ``fail_small``, ``blk_small``,
-       ``alloc_small``, ``gc_small`` and ``top_small``
+   * - ``make elab`` commands on ``fail``, ``fail_small``, ``blk``,
+       ``blk_small``, ``alloc``, ``alloc_small``, ``gc``, ``gc_small``,
+       ``csr``, ``sched_small``, ``top_small`` and ``top_mid``
      - clean
+   * - ``fail`` bench
+     - 10 of 10 passed. The binary was built by hand with the Verilator
+       command of ``scripts/run_tests.py``, because the build through the
+       script hit its time limit, and each test ran with the plusargs of
+       ``tests.txt`` and the run flags of the script, without its
+       ``+verilator+seed``. The burst tests saw 85 written, 73 covered and 97
+       refused remaps (``small``) and 39, 48 and 61 (``two_planes``)
    * - ``alloc`` bench
      - 37 of 37 passed
    * - ``csr`` bench
@@ -1131,8 +1139,9 @@ has not been run on this RTL.
        other tests were stopped to free the machine
    * - ``sched`` bench
      - built before the erase lookup change of the bench, not run
-   * - ``fail``, ``gtd_blk``, ``top``, ``top_gc``
-     - not run, the builds did not finish in time
+   * - ``gtd_blk``, ``top``, ``top_gc``
+     - not run, the builds did not finish in time. ``gtd_blk`` now carries
+       mm_fail in its harness with the fail ports idle
 
 Design-review findings
 ======================
