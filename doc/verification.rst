@@ -1131,9 +1131,8 @@ has not been run on this RTL.
    * - ``alloc`` bench
      - 37 of 37 passed
    * - ``csr`` bench
-     - 5 of 6 passed. ``csr_regs`` probed 0x088 and 0x148 as unmapped, which
-       are now registers. The probes moved to 0x08C and 0x158, and the test
-       has not been run again
+     - 6 of 6 passed, after the unmapped probes of ``csr_regs`` moved from
+       0x088 and 0x148, which are now registers, to 0x08C and 0x158
    * - ``gc`` bench
      - ``data_mixed_wide`` passed with the new erase-fail report check, the
        other tests were stopped to free the machine
