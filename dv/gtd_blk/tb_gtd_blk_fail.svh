@@ -131,8 +131,19 @@ function automatic void model_apply(fail_remap_t remap, remap_result_e result);
 endfunction
 
 // DRIVERS AND MONITORS
+// Only the fail tests draw journal backpressure at random, so the other tests keep their random
+// sequences.
+bit fail_random_ready = 0;
+
+initial begin
+  string name;
+  if ($value$plusargs("test=%s", name) && name.len() > 5 && name.substr(0, 4) == "fail_") begin
+    fail_random_ready = 1;
+  end
+end
+
 always @(posedge clk) begin
-  fail_ckpt_event_ready <= $urandom_range(99) < journal_ready_percent;
+  fail_ckpt_event_ready <= fail_random_ready ? $urandom_range(99) < journal_ready_percent : 1'b1;
   if (!rst_n) begin
     alloc_fail_prog_valid <= 1'b0;
     gc_fail_erase_valid <= 1'b0;
