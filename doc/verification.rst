@@ -1127,7 +1127,10 @@ has not been run on this RTL.
        script hit its time limit, and each test ran with the plusargs of
        ``tests.txt`` and the run flags of the script, without its
        ``+verilator+seed``. The burst tests saw 85 written, 73 covered and 97
-       refused remaps (``small``) and 39, 48 and 61 (``two_planes``)
+       refused remaps (``small``) and 39, 48 and 61 (``two_planes``). The
+       harness was changed afterwards to draw the journal backpressure at
+       random only in the fail tests, and the bench has not been run again on
+       that change
    * - ``alloc`` bench
      - 37 of 37 passed
    * - ``csr`` bench
