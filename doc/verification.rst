@@ -1140,7 +1140,7 @@ has not been run on this RTL.
      - ``data_mixed_wide`` passed with the new erase-fail report check, the
        other tests were stopped to free the machine
    * - ``sched`` bench
-     - built before the erase lookup change of the bench, not run
+     - 29 of 29 passed, with the erase block lookup expected at the last page
    * - ``gtd_blk``, ``top``, ``top_gc``
      - not run, the builds did not finish in time. ``gtd_blk`` now carries
        mm_fail in its harness with the fail ports idle
