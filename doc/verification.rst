@@ -1137,8 +1137,11 @@ has not been run on this RTL.
      - 6 of 6 passed, after the unmapped probes of ``csr_regs`` moved from
        0x088 and 0x148, which are now registers, to 0x08C and 0x158
    * - ``gc`` bench
-     - ``data_mixed_wide`` passed with the new erase-fail report check, the
-       other tests were stopped to free the machine
+     - 16 of 16 passed with the new erase-fail report check
+       (``random_backpressure`` injects erase fails). The binary was the
+       one built by ``scripts/run_tests.py`` before the RTL was formatted
+       with Verible and ``fail_remap_result_e`` was renamed, and the tests
+       ran from the command lines of ``tests.txt`` without the script
    * - ``sched`` bench
      - 29 of 29 passed, with the erase block lookup expected at the last page
    * - ``gtd_blk``, ``top``, ``top_gc``
