@@ -1342,6 +1342,56 @@ checks it, nor the read of a failed write-buffer slot. ``dv/gc`` checks that
 every injected erase fail is reported on ``gc_fail_erase`` with its superblock,
 die and mask.
 
+Runs on the failure-handling branch
+-----------------------------------
+
+The shared machine carried a load of 31 to 36 while this branch was tested, and
+Verilator builds of the block-unit harness took more than the 1,800 s build
+limit of ``scripts/run_tests.py``. What ran is listed below. Everything else
+has not been run on this RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Run
+     - Result
+   * - ``make lint`` commands on ``fail``, ``fail_small``, ``alloc``,
+       ``alloc_small``, ``blk``, ``blk_small``, ``gc``, ``gc_small``,
+       ``csr``, ``sched``, ``sched_small``, ``top``, ``top_small``,
+       ``top_mid`` and ``top_wide``
+     - Verilator ``-Wall`` and slang clean
+   * - ``make elab`` commands on ``fail``, ``fail_small``, ``blk``,
+       ``blk_small``, ``alloc``, ``alloc_small``, ``gc``, ``gc_small``,
+       ``csr``, ``sched_small``, ``top_small`` and ``top_mid``
+     - clean
+   * - ``fail`` bench
+     - 10 of 10 passed. The binary was built by hand with the Verilator
+       command of ``scripts/run_tests.py``, because the build through the
+       script hit its time limit, and each test ran with the plusargs of
+       ``tests.txt`` and the run flags of the script, without its
+       ``+verilator+seed``. The burst tests saw 85 written, 73 covered and 97
+       refused remaps (``small``) and 39, 48 and 61 (``two_planes``). The
+       harness was changed afterwards to draw the journal backpressure at
+       random only in the fail tests, and the bench has not been run again on
+       that change
+   * - ``alloc`` bench
+     - 37 of 37 passed
+   * - ``csr`` bench
+     - 6 of 6 passed, after the unmapped probes of ``csr_regs`` moved from
+       0x088 and 0x148, which are now registers, to 0x08C and 0x158
+   * - ``gc`` bench
+     - 16 of 16 passed with the new erase-fail report check
+       (``random_backpressure`` injects erase fails). The binary was the
+       one built by ``scripts/run_tests.py`` before the RTL was formatted
+       with Verible and ``fail_remap_result_e`` was renamed, and the tests
+       ran from the command lines of ``tests.txt`` without the script
+   * - ``sched`` bench
+     - 29 of 29 passed, with the erase block lookup expected at the last page
+   * - ``gtd_blk``, ``top``, ``top_gc``
+     - not run, the builds did not finish in time. ``gtd_blk`` now carries
+       mm_fail in its harness with the fail ports idle
+
 Design-review findings
 ======================
 
