@@ -1,3 +1,5 @@
+--output-split 5000
+--output-split-cfuncs 5000
 -f rtl/mm_common.f
 -f rtl/mm_gtd.f
 -f rtl/mm_blk.f
