@@ -1371,7 +1371,7 @@ module tb_top
       "gc_host_overwrite_during_copy": test_gc_host_overwrite_during_copy();
       "gc_flush_critical": test_gc_flush_critical();
       "gc_critical_watermark_misses": test_gc_critical_watermark_misses();
-      "gc_map_superblock_load_race": map_victim_race(30, 64, 12);
+      "gc_map_superblock_load_race": map_victim_race(30, 64, 30);
       "erase_fence_parked_miss": map_victim_race(70, 256, 12);
       "gc_victim_after_map_unc": test_gc_victim_after_map_unc();
       "gc_closed_superblock_programs_queued": test_gc_closed_superblock_programs_queued();
