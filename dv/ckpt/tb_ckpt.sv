@@ -67,6 +67,8 @@ module tb_ckpt;
   int unsigned flushes;
   int unsigned flush_rate;
   int unsigned deltas;
+  int unsigned gtd_delta_delay;  // cycles the directory holds its delta records back
+  longint unsigned gtd_delta_from;
   int unsigned sb_wait_limit;
   int unsigned min_wraps;
   int unsigned min_checkpoints;
@@ -585,7 +587,8 @@ module tb_ckpt;
         to_send[producer].push_back(make_event(producer, $urandom_range(0, 999)));
         generated[producer]++;
       end
-      if (!event_valid[producer] && to_send[producer].size() > 0) begin
+      if (!event_valid[producer] && to_send[producer].size() > 0 &&
+          !(producer == P_GTD && now < gtd_delta_from)) begin
         event_valid[producer] = 1'b1;
         event_data[producer] = to_send[producer].pop_front();
         waiting_since[producer] = now;
@@ -698,6 +701,7 @@ module tb_ckpt;
     end
     if (ckpt_gtd_delta) begin
       gtd_delta_pending = 1;
+      gtd_delta_from = now + gtd_delta_delay;
       for (int delta = 0; delta < int'(deltas); delta++) begin
         to_send[P_GTD].push_back(make_event(P_GTD, 0));
       end
@@ -745,6 +749,8 @@ module tb_ckpt;
     if (!$value$plusargs("flushes=%d", flushes)) flushes = 0;
     if (!$value$plusargs("flush_rate=%d", flush_rate)) flush_rate = 10;
     if (!$value$plusargs("deltas=%d", deltas)) deltas = 2;
+    if (!$value$plusargs("gtd_delta_delay=%d", gtd_delta_delay)) gtd_delta_delay = 0;
+    gtd_delta_from = 0;
     if (!$value$plusargs("sb_wait=%d", sb_wait_limit)) sb_wait_limit = 100000;
     if (!$value$plusargs("min_wraps=%d", min_wraps)) min_wraps = 0;
     if (!$value$plusargs("min_checkpoints=%d", min_checkpoints)) min_checkpoints = 0;
