@@ -42,8 +42,8 @@ yet names the test planned for it.
        only after every epoch up to the one in which it reached zero has
        drained.
      - ``top_gc/gc_map_superblock_load_race`` (GC empties the map superblock
-       while the load is queued), with a one-slot map cache. It passes, with
-       two map loads sent to a map superblock under relocation.
+       while the load is queued), with a one-slot map cache, and
+       ``top_gc/erase_fence_parked_miss``. Both pass.
    * - DR-03
      - A host miss queues its map load as host work. At the critical watermark
        the scheduler gives all dies to GC, a GC lookup joins the same miss,
@@ -51,10 +51,10 @@ yet names the test planned for it.
      - hang
      - Only program and erase slots are throttled. Reads of all kinds, map
        loads and map-stream programs are not.
-     - ``top_gc/gc_critical_watermark_misses`` (fails in this landing,
-       because the pool no longer reaches the critical watermark, see
-       ``doc/known_issues.rst``), ``sched/throttle_levels_default``,
-       ``sched/throttle_levels_small``
+     - ``top_gc/gc_critical_watermark_misses`` (map misses and erases while
+       ``FREE_COUNT`` reads at the critical watermark; the measured window runs
+       in batches until a poll sees the pool there),
+       ``sched/throttle_levels_default``, ``sched/throttle_levels_small``
    * - DR-04
      - Page M is written back as image A, a host write re-dirties it, and a
        threshold or checkpoint starts a second write-back with image B. B

@@ -10,38 +10,7 @@ reports them as known failures and does not fail on them.
 Failing tests
 =============
 
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - Test
-     - Reason
-   * - ``top_gc/gc_map_superblock_load_race``
-     - Hangs with the map cache limited to one slot (``CACHE_LIMIT`` = 0x0001)
-       and ``DIRTY_WAYS`` = 0. The first cycle of waits is found: the pages of
-       the map victim wait in the one ready queue of mm_gc behind a data slot,
-       mm_alloc does not take that slot while the GC stream drains, the GC
-       stream drains only when its swaps return, those swaps miss on the one
-       cache slot and need the write-back of its dirty way, and
-       ``gc_alloc_map_hold`` holds that write-back until the map victim is
-       erased. A fix in mm_gc (a separate ready queue for map pages, and frames
-       and lookup contexts kept free for a map victim) clears this cycle but
-       meets a second stall, with four entry reads of mm_xlt never answered, so
-       it is not in this landing. The DR-02 and DR-06 rows count as open.
-   * - ``top_gc/erase_fence_parked_miss``
-     - Passed before mm_ckpt was connected and hangs on this branch: at the
-       cycle watchdog of 6,000,000 cycles, 128 commands have no command done,
-       after 116 die erases and 133 map relocations. The journal is idle at the
-       top level apart from the format clear of 2,048 beats, which shifts the
-       DRAM timing of everything after it, so a hang that depends on timing
-       may be exposed rather than caused. It was not diagnosed in this landing.
-   * - ``top_gc/gc_critical_watermark_misses``
-     - Its check that ``FREE_COUNT`` is read at or below ``FREE_CRITICAL``
-       fails (lowest read 105 against 104). Since mm_gc takes a map victim at
-       every opening of the map reserve, GC keeps the pool at ``FREE_LOW`` in
-       the 500 commands of the measured window, so the test has to drive the
-       pool lower before the window. The DR-03 row stays covered by the sched
-       tests only until then.
+No test of ``make test`` fails in this landing.
 
 Not built
 =========
@@ -63,11 +32,6 @@ Not built
        directory still names the page. A later miss then reads an erased page.
        Only an injected fault reaches this. The status of a summary read is not
        checked either.
-   * - Checkpoints, journal and rebuild (mm_ckpt), the map-copy stamp of
-       DR-15, the map-token check of DR-13 and the recount of DR-14
-     - Third release. A flush waits only for earlier writes and trims, and the
-       map does not survive a power cut or a reset. The architecture for
-       DR-13 to DR-15 is written, the RTL is not.
    * - Journal producers and checkpoints at the top level
      - mm_ckpt writes the journal and runs the checkpoint sequence, and its unit
        bench passes, but no unit sends it events yet. mm_top ties off the
@@ -75,12 +39,13 @@ Not built
        the flush request, and the write-back and delta answers. A trim and a
        flush therefore still complete without a journal record or a
        checkpoint, and a flush waits only for earlier writes and trims.
-   * - Write-back on request in mm_mshr, and delta records from mm_gtd and
-       mm_blk
-     - The ports are defined by mm_ckpt (``ckpt_mshr_writeback``,
-       ``mshr_ckpt_writeback_done``, ``ckpt_gtd_delta``,
-       ``gtd_ckpt_delta_done``, ``ckpt_blk_delta``, ``blk_ckpt_delta_done``).
-       mm_gtd and mm_blk do not track their changed entries yet.
+   * - Write-back on request and delta records at the top level
+     - mm_mshr writes back on request (``ckpt_mshr_flush_valid``,
+       ``ckpt_mshr_flush_ready``, ``mshr_ckpt_flush_done_valid``), and mm_ckpt
+       asks with a pulse (``ckpt_mshr_writeback``,
+       ``mshr_ckpt_writeback_done``). The two are not connected yet. mm_gtd and
+       mm_blk do not track their changed entries, so the delta requests
+       (``ckpt_gtd_delta``, ``ckpt_blk_delta``) have no answer.
    * - Full images in checkpoint superblocks (R2-2), the rebuild, the map-copy
        stamp of DR-15, the map-token check of DR-13 and the recount of DR-14
      - Third release. The map does not survive a power cut or a reset. After a
@@ -106,16 +71,20 @@ Missed targets and unmeasured figures
 
    * - Item
      - Reason
-   * - The second release's proof, ``top_gc/gc_week``
-     - Built and in ``make proof``, not run yet.
    * - Timing at 425 MHz (``make synth``)
-     - Not closed. The full-size design now passes the memory check of the
-       flow. A run on the RTL before the GC merge synthesized 505,831 cells
-       (568 of them macros) with an area of 307,222 um2, but its floorplan and
-       timing report did not finish, so the worst setup slack of this RTL is
-       not measured. The last complete run, on the first-release RTL, gave a
-       worst setup slack of -424.8 ps at the slow corner. Single units are
-       timed under "Timing of single units" below.
+     - Not closed. ``make synth`` of the full-size design, on the RTL at the
+       start of this landing (before the timing fixes of mm_alloc), mapped
+       713,963 cells (696 of them macros) with an area of 370,855 um2, and its
+       worst setup slack at the slow corner was -4,113.5 ps, from the fill
+       count of a stream in mm_alloc to its program-id register. The fixes
+       since then were timed on single units only (see below), where mm_alloc
+       at four planes still misses by 1,131.3 ps. The synthesis figures come
+       from a netlist mapped without ABC and without buffering, so they are
+       pessimistic.
+   * - Release proof with evictions at 200,000 commands
+     - ``top_large_map/mixed_evictions`` was started on the RTL of this landing
+       but had not finished when it landed. It has passed only shortened to
+       10,000 commands, on the RTL before the GC merge.
    * - ``make pnr``
      - Runs unit by unit at the reduced sizes of ``syn/orfs/pnr_blocks.txt``,
        because the reduced top has more than 40,000 cells. Only mm_csr has
@@ -291,11 +260,6 @@ Weaknesses
    * - Mutants M18 and M31
      - Survive, and are waived as equivalent (``dv/mutants.tsv``). No further
        row may be waived.
-   * - Mutant M38 and the ckpt rows in CI
-     - M38 survives. It sets the reset value of a flag of mm_ckpt_seq that is
-       cleared before it is read, so it is equivalent, but no further row may be
-       waived. ckpt is therefore left out of ``MUTANT_UNITS``, and its rows run
-       only with ``--units ckpt``.
    * - Journal sizing
      - The 64-record reserve must hold every superblock, remap and delta record
        written while one checkpoint runs. If it does not, the journal fills

@@ -153,20 +153,21 @@ lines of the two format writers, which are now one shared block,
 fill before its write responses, and M20 moves the last beat of a short final
 burst. They keep their units and ``gtd_blk/directed_small``, which runs both
 formats and a directory of two lines at the small geometry.
+
 Journal rows
 ============
 
 The six ckpt rows (M35 to M40) were drawn with ``--units ckpt`` and seed
 20261220. M35 names ``ckpt/closes_trigger`` and M36 ``ckpt/format_clear``
 instead of the drawn ``ckpt/record_kinds``, because their lines act only when
-superblock closes start a checkpoint and when a format clears the journal. M35,
-M36, M37, M39 and M40 were killed in a run of ``scripts/mutants.py run --units
-ckpt`` (M36 after its test was changed), and M38 survived. M38 sets the reset value of a flag that the end of every
-write-back step clears before it is read, so it is equivalent to the original.
-Two rows are waived already, so M38 cannot be, and ckpt stays out of
-``MUTANT_UNITS`` until the flag is restructured or M38 gets a test that sees
-it. The line numbers of the rows follow one edit of the file made after the
-draw and before the first run.
+superblock closes start a checkpoint and when a format clears the journal. M38
+sets the reset value of a flag of the delta step. The flag used to be cleared
+on entry to that step, which made the row equivalent, so the sequence now clears
+it on leaving the step, and the first checkpoint after reset depends on the
+reset value. ``ckpt/delta_order`` holds the delta records of the directory back
+for 500 cycles, so that a root written before them is seen, and kills M38. The
+line numbers of the rows follow one edit of the file made after the draw and
+before the first run.
 
 Running
 =======

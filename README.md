@@ -31,6 +31,7 @@ Mudminnow-FTL is a hardware flash translation layer for a 16-channel, 8-way NVMe
 
   mm_csr: APB registers, interrupt, statistics, and the AXI4 DRAM port shared by
           mm_xlt, mm_mshr, mm_gtd, mm_blk, mm_alloc, mm_gc and mm_ckpt
+  mm_ckpt: journal writer and checkpoint sequence in power-protected DRAM
 ```
 
 ## Features
@@ -44,7 +45,12 @@ Mudminnow-FTL is a hardware flash translation layer for a 16-channel, 8-way NVMe
 - Padding of the program unit that holds the oldest unreleased write-buffer slot.
 - One AXI4 DRAM master, AXI4-Stream command, completion, flash work and flash status ports, APB registers (`include/mm_regs.h`) and one interrupt.
 
-The journal writer and the checkpoint sequence (`mm_ckpt`) are built and pass their unit bench, but no other unit sends them events yet. Failure handling, checkpoint images and rebuild are not built yet. `doc/known_issues.rst` lists them with every failing test and missed target.
+Built but not yet connected at the top level:
+
+- The journal writer and the checkpoint sequence (`mm_ckpt`). Records go to DRAM and are acknowledged after the write response, with room kept for superblock records. It is in `mm_top` with its registers and clears the journal at format, but no other unit sends it events yet, so trims and flushes still complete without a journal record or a checkpoint.
+- Write-back on request in mm_mshr, for the checkpoint. mm_gtd already answers write-backs only after the DRAM write response.
+
+Not built yet: failure handling (a program or erase fail is counted and raised as an interrupt only), checkpoint images, the delta records of mm_gtd and mm_blk, and the rebuild after a power cut. `doc/known_issues.rst` lists them with every missed target.
 
 ## Documents
 
@@ -88,15 +94,15 @@ Figures from the RTL of this landing unless the row says otherwise. Each names t
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
-| translation throughput, 100,000 random map-cache hits, DRAM at 80 cycles, backpressure | 0.9355 per cycle | at least 0.85 | `make test`, `top/translation_throughput` |
-| the same with a factory bad block in every data superblock | 0.9008 per cycle | at least 0.85 | `make test`, `top/translation_throughput_badblocks` |
-| median hit latency with half of the requests missing, against none missing | 94 against 103 cycles (0.913 times) | at most 1.2 times | `make test`, `top/hit_latency` |
+| translation throughput, 100,000 random map-cache hits, DRAM at 80 cycles, backpressure | 0.9333 per cycle | at least 0.85 | `make test`, `top/translation_throughput` |
+| the same with a factory bad block in every data superblock | 0.9002 per cycle | at least 0.85 | `make test`, `top/translation_throughput_badblocks` |
+| median hit latency with half of the requests missing, against none missing | 93 against 102 cycles (0.912 times) | at most 1.2 times | `make test`, `top/hit_latency` |
 | peak map misses in flight in that run | 241 | at least 200 | `make test`, `top/hit_latency` |
-| tests | 219 passed, 0 failed, 1 known failure | | `make test` |
-| write amplification, steady random 4 KiB writes on the `top_gc` geometry, against the greedy reference model | 1.2109 against 1.2031 (0.65% above) | within 3% | `make test`, `top_gc/gc_write_amplification` |
+| write amplification, steady random 4 KiB writes on the `top_gc` geometry, against the greedy reference model | 1.2124 against 1.2031 (0.77% above) | within 3% | `make test`, `top_gc/gc_write_amplification` |
+| second release proof, a simulated week of random overwrite on the `top_gc` geometry (RTL at the start of this landing) | 7 drive writes, 229,647 pages, passed; write amplification 4.2842 against the model's 4.5541; erase-count spread at most 6 | passes | `make proof`, `top_gc/gc_week` |
+| map-stream growth on a full drive with a one-slot map cache (DR-06, RTL of the map-victim fix) | passed in 2,963,589 cycles, 601 victims of which 136 map victims, 137 map-reserve openings | passes | `make proof`, `top_gc/reserve_full_drive_overwrite` |
 | first release proof, mixed commands checked against the reference model (first-release RTL) | 281,738 commands (640,541 pages written, 226,590 trimmed), all read back, passed | 200,000 | `make proof`, `top/mixed_200k` |
 | release proof with evictions, shortened to 10,000 commands (RTL before the GC merge) | passed with 36,617 map misses, 22,812 write-backs, 2,170 map loads | 200,000 commands | `top_large_map/mixed_evictions` with `+commands=10000` |
-| second release proof, a simulated week | not run | passes | `make proof`, `top_gc/gc_week` |
-| full-size synthesis (RTL before the GC merge and the timing fixes) | 505,831 cells (568 macros), 307,222 um2, slack not measured | 425 MHz | `make synth` |
+| full-size synthesis at 425 MHz (RTL at the start of this landing, before the timing fixes of mm_alloc) | 713,963 cells (696 macros), 370,855 um2, worst setup slack -4,113.5 ps at the slow corner | 425 MHz, slack at least 0 | `make synth` |
 
 The figures of tests and mutants of this landing are in `doc/verification.rst` under "Results of the current landing".
