@@ -923,12 +923,12 @@ mm_blk is almost full, with room left for what is already in the pipeline.
 The AXI read data and write response channels are always ready. The DRAM read
 budget of 128 is split between the clients (96 for mm_xlt, 8 each for mm_mshr,
 mm_gtd, mm_blk and mm_gc). mm_alloc reads no DRAM and has no read budget.
+mm_xlt counts only the reads still at DRAM against its 96. Returned entries that
+wait to retire in order take the remaining entries of its 128-entry ring, and
+admission stops when either is used up.
+
 Flash status is always accepted, because mm_sched keeps a context for each
 operation it issued.
-mm_gtd, mm_blk and mm_alloc). mm_xlt counts only the reads still at DRAM against
-its 96. Returned entries that wait to retire in order take the remaining entries
-of its 128-entry ring, and admission stops when either is used up. Flash status is always accepted, because mm_sched
-keeps a context for each operation it issued.
 
 Free-pool reserves
 ==================
