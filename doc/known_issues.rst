@@ -81,10 +81,6 @@ Missed targets and unmeasured figures
        at four planes still misses by 1,131.3 ps. The synthesis figures come
        from a netlist mapped without ABC and without buffering, so they are
        pessimistic.
-   * - Release proof with evictions at 200,000 commands
-     - ``top_large_map/mixed_evictions`` was started on the RTL of this landing
-       but had not finished when it landed. It has passed only shortened to
-       10,000 commands, on the RTL before the GC merge.
    * - ``make pnr``
      - Runs unit by unit at the reduced sizes of ``syn/orfs/pnr_blocks.txt``,
        because the reduced top has more than 40,000 cells. Only mm_csr has
@@ -224,10 +220,6 @@ Weaknesses
      - mm_xlt stamps the version when the update is applied (its line read has
        returned), not when it enters the line table as the protocol model
        assumes. The order per LPN is the same.
-   * - Release proof reach
-     - ``top/mixed_200k`` uses 489 map pages, which fit in the map cache.
-       ``top_large_map/mixed_evictions`` covers evictions under mixed traffic,
-       but it has only been run shortened to 10,000 commands, not at 200,000.
    * - Replacement order of the map cache
      - The specification fixes no order among clean ways, and mm_xlt takes the
        first clean way from a rotating pointer. ``top/map_read_uncorrectable``

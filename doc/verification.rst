@@ -1329,10 +1329,11 @@ watermark or below. All 27,417 LPNs were read back and every superblock was
 erased at least three times.
 
 ``top/mixed_200k`` passed on the first-release RTL in 12,778,166 cycles with
-281,738 commands and was not repeated. ``top_large_map/mixed_evictions`` ran
-only shortened to 10,000 commands on the RTL before the GC merge, where it
-passed with 5,089 map pages touched against 1,024 map-cache slots, 36,617 map
-misses, 22,812 write-backs and 2,170 whole-page map loads.
+281,738 commands and was not repeated. ``top_large_map/mixed_evictions``
+(``make proof``) passed on the RTL of this landing in 26,256,122 cycles (2,408
+CPU seconds). Its 200,000 mixed commands touched 6,950 map pages against 1,024
+map-cache slots, with 544,812 map misses, 226,284 write-backs and 166,293
+whole-page map loads, and the audit then read back all 1,639,865 LPNs.
 
 Final run
 ---------
