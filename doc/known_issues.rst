@@ -39,6 +39,7 @@ Failing tests
      - mm_ckpt and its registers are in ``mm_top``, but only mm_fail hands it
        events. The trim, open, close and erase records that the test looks for
        are never written.
+No test of ``make test`` fails in this landing.
 
 Not built
 =========
@@ -119,6 +120,15 @@ Missed targets and unmeasured figures
        units only (see below), where mm_alloc at four planes still misses by
        1,131.3 ps. The synthesis figures are from a netlist mapped without ABC
        and without buffering, so they are pessimistic.
+     - Not closed. ``make synth`` of the full-size design, on the RTL at the
+       start of this landing (before the timing fixes of mm_alloc), mapped
+       713,963 cells (696 of them macros) with an area of 370,855 um2, and its
+       worst setup slack at the slow corner was -4,113.5 ps, from the fill
+       count of a stream in mm_alloc to its program-id register. The fixes
+       since then were timed on single units only (see below), where mm_alloc
+       at four planes still misses by 1,131.3 ps. The synthesis figures come
+       from a netlist mapped without ABC and without buffering, so they are
+       pessimistic.
    * - ``make pnr``
      - Runs unit by unit at the reduced sizes of ``syn/orfs/pnr_blocks.txt``,
        because the reduced top has more than 40,000 cells. Only mm_csr has
@@ -258,10 +268,6 @@ Weaknesses
      - mm_xlt stamps the version when the update is applied (its line read has
        returned), not when it enters the line table as the protocol model
        assumes. The order per LPN is the same.
-   * - Release proof reach
-     - ``top/mixed_200k`` uses 489 map pages, which fit in the map cache.
-       ``top_large_map/mixed_evictions`` covers evictions under mixed traffic,
-       but it has only been run shortened to 10,000 commands, not at 200,000.
    * - Replacement order of the map cache
      - The specification fixes no order among clean ways, and mm_xlt takes the
        first clean way from a rotating pointer. ``top/map_read_uncorrectable``

@@ -1473,6 +1473,9 @@ The branches of this landing were merged and their tests run on the merged RTL
 with ``scripts/run_tests.py`` before the final ``.ci/run``. The figures below
 come from those runs. The final ``.ci/run`` and its counts are given at the end
 of this section.
+The final ``.ci/run`` of this landing ran ``make lint test elab mutants`` on a
+fresh clone of the landed RTL. The top-level figures below come from that run.
+Its counts are given at the end of this section.
 
 .. list-table::
    :header-rows: 1
@@ -1561,6 +1564,48 @@ one overwrite of the logical capacity of the ``top_gc`` geometry.
      - 6
      - 4.2842 and 4.5541
 
+Release proofs
+--------------
+
+``top_gc/gc_week`` (``make proof``) passed on the RTL at the start of this
+landing, after the GC merge and before the map-victim fix. Each simulated day is
+one overwrite of the logical capacity of the ``top_gc`` geometry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 18 12 12 30
+
+   * - Day
+     - Cycle
+     - Pages written
+     - Erases
+     - Spread
+     - Write amplification, RTL and model
+   * - 1
+     - 2,145,129
+     - 55,933
+     - 491
+     - 3
+     - 2.7388 and 2.8331
+   * - 3
+     - 5,903,946
+     - 113,810
+     - 1,597
+     - 5
+     - 3.7801 and 3.9825
+   * - 5
+     - 9,664,988
+     - 171,931
+     - 2,706
+     - 6
+     - 4.1179 and 4.3608
+   * - 7
+     - 13,395,424
+     - 229,647
+     - 3,807
+     - 6
+     - 4.2842 and 4.5541
+
 The invariants were audited after each day, and the peak erase-count spread was
 6 against a model peak of 10 on the same traffic.
 
@@ -1577,6 +1622,22 @@ erased at least three times.
 only shortened to 10,000 commands on the RTL before the GC merge, where it
 passed with 5,089 map pages touched against 1,024 map-cache slots, 36,617 map
 misses, 22,812 write-backs and 2,170 whole-page map loads.
+281,738 commands and was not repeated. ``top_large_map/mixed_evictions``
+(``make proof``) passed on the RTL of this landing in 26,256,122 cycles (2,408
+CPU seconds). Its 200,000 mixed commands touched 6,950 map pages against 1,024
+map-cache slots, with 544,812 map misses, 226,284 write-backs and 166,293
+whole-page map loads, and the audit then read back all 1,639,865 LPNs.
+
+Final run
+---------
+
+The final ``.ci/run`` took 45 minutes of wall time on the shared 8-core machine,
+with one long proof running beside it. ``make lint`` and ``make elab`` were
+clean on every build. ``make test`` passed 233 tests with none failed and no
+known failure, in 3,616 CPU seconds of builds and 3,277 of tests (1,068 s of
+wall time). ``make mutants`` ran the 40 rows of cmd, xlt, mshr, gtd, alloc,
+blk, sched, csr, gc and ckpt: 38 were killed, and M18 and M31 survived as
+waived (``38 passed, 0 failed``).
 
 CI run time
 ===========
