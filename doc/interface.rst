@@ -795,10 +795,8 @@ with ``pslverr`` high. A write to a read-only register is ignored.
      - W1C
      - 0
      - bit 0 pool empty, bit 1 uncorrectable read, bit 2 map page
-       uncorrectable, bit 3 program fail, bit 4 erase fail, bit 6 journal full
-       past its reserve
        uncorrectable, bit 3 program fail, bit 4 erase fail, bit 5 a plane out
-       of spares or a superblock retired
+       of spares or a superblock retired, bit 6 journal full past its reserve
    * - 0x010
      - ``IRQ_ENABLE``
      - RW
@@ -910,6 +908,13 @@ with ``pslverr`` high. A write to a read-only register is ignored.
      - 0
      - bits 7:0 blocks listed since reset (0 to 32), bit 8 a listing was
        refused (held until reset)
+   * - 0x088
+     - ``SPARE_LIMIT``
+     - RW
+     - 0x1FFF
+     - bits 12:0 spares of each plane that may be used, factory and run-time
+       together. A plane whose count of used spares has reached the limit has
+       no spare left for a program or erase fail.
    * - 0x090
      - ``JOURNAL_SIZE``
      - RW
@@ -925,14 +930,6 @@ with ``pslverr`` high. A write to a read-only register is ignored.
      - RW
      - 16
      - superblock closes that start a checkpoint, 0 for none
-   * - 0x100 to 0x144
-   * - 0x088
-     - ``SPARE_LIMIT``
-     - RW
-     - 0x1FFF
-     - bits 12:0 spares of each plane that may be used, factory and run-time
-       together. A plane whose count of used spares has reached the limit has
-       no spare left for a program or erase fail.
    * - 0x100 to 0x154
      - ``STAT_*``
      - RO, write clears
@@ -1031,11 +1028,10 @@ with ``pslverr`` high. A write to a read-only register is ignored.
 A write of any value to a counter clears it. ``irq`` is high while any bit of
 ``IRQ_STATUS`` AND ``IRQ_ENABLE`` is set. An event sets its ``IRQ_STATUS`` bit,
 and software clears the bit by writing 1 to it. Pool empty is raised once each
-time a host stream is refused a superblock. Journal full is raised in each
-cycle in which a record of a superblock, remap, delta or checkpoint kind waits
-because the room, reserve included, is zero.
 time a host stream is refused a superblock. Bit 5 is raised each time a failed
-plane finds no spare and each time a superblock is retired.
+plane finds no spare and each time a superblock is retired. Journal full is
+raised in each cycle in which a record of a superblock, remap, delta or
+checkpoint kind waits because the room, reserve included, is zero.
 
 Reset and initialization
 ========================

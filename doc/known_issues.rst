@@ -39,7 +39,6 @@ Failing tests
      - mm_ckpt and its registers are in ``mm_top``, but only mm_fail hands it
        events. The trim, open, close and erase records that the test looks for
        are never written.
-No test of ``make test`` fails in this landing.
 
 Not built
 =========
@@ -112,14 +111,6 @@ Missed targets and unmeasured figures
    * - Item
      - Reason
    * - Timing at 425 MHz (``make synth``)
-     - Not closed. ``make synth`` of the full-size design, on the RTL before
-       the timing fixes of mm_alloc, mapped 713,963 cells (696 of them macros)
-       with an area of 370,855 um2, and its worst setup slack at the slow
-       corner was -4,113.5 ps, from the fill count of a stream in mm_alloc to
-       its program-id register. The fixes since then were timed on single
-       units only (see below), where mm_alloc at four planes still misses by
-       1,131.3 ps. The synthesis figures are from a netlist mapped without ABC
-       and without buffering, so they are pessimistic.
      - Not closed. ``make synth`` of the full-size design, on the RTL at the
        start of this landing (before the timing fixes of mm_alloc), mapped
        713,963 cells (696 of them macros) with an area of 370,855 um2, and its

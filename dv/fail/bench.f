@@ -1,3 +1,4 @@
+-MAKEFLAGS OPT_FAST=-O0
 --output-split 5000
 --output-split-cfuncs 5000
 -f rtl/mm_common.f

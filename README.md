@@ -54,10 +54,6 @@ Built but not yet connected at the top level:
 - Write-back on request in mm_mshr, for the checkpoint. mm_gtd already answers write-backs only after the DRAM write response.
 
 Not built yet: the repeated program of failed slots in mm_alloc, checkpoint images, the delta records of mm_gtd and mm_blk, and the rebuild after a power cut. `doc/known_issues.rst` lists them with every failing test and missed target.
-- The journal writer and the checkpoint sequence (`mm_ckpt`). Records go to DRAM and are acknowledged after the write response, with room kept for superblock records. It is in `mm_top` with its registers and clears the journal at format, but no other unit sends it events yet, so trims and flushes still complete without a journal record or a checkpoint.
-- Write-back on request in mm_mshr, for the checkpoint. mm_gtd already answers write-backs only after the DRAM write response.
-
-Not built yet: failure handling (a program or erase fail is counted and raised as an interrupt only), checkpoint images, the delta records of mm_gtd and mm_blk, and the rebuild after a power cut. `doc/known_issues.rst` lists them with every missed target.
 
 ## Documents
 
@@ -106,10 +102,6 @@ Figures from the RTL of this landing unless the row says otherwise. Each names t
 | median hit latency with half of the requests missing, against none missing | 93 against 102 cycles (0.912 times) | at most 1.2 times | `make test`, `top/hit_latency` |
 | peak map misses in flight in that run | 241 | at least 200 | `make test`, `top/hit_latency` |
 | write amplification, steady random 4 KiB writes on the `top_gc` geometry, against the greedy reference model | 1.2124 against 1.2031 (0.77% above) | within 3% | `make test`, `top_gc/gc_write_amplification` |
-| second release proof, a simulated week of random overwrite on the `top_gc` geometry (RTL at the start of this landing) | 7 drive writes, 229,647 pages, passed; write amplification 4.2842 against the model's 4.5541; erase-count spread at most 6 | passes | `make proof`, `top_gc/gc_week` |
-| map-stream growth on a full drive with a one-slot map cache (DR-06, RTL of the map-victim fix) | passed in 2,963,589 cycles, 601 victims of which 136 map victims, 137 map-reserve openings | passes | `make proof`, `top_gc/reserve_full_drive_overwrite` |
-| first release proof, mixed commands checked against the reference model (first-release RTL) | 281,738 commands (640,541 pages written, 226,590 trimmed), all read back, passed | 200,000 | `make proof`, `top/mixed_200k` |
-| release proof with evictions, shortened to 10,000 commands (RTL before the GC merge) | passed with 36,617 map misses, 22,812 write-backs, 2,170 map loads | 200,000 commands | `top_large_map/mixed_evictions` with `+commands=10000` |
 | tests and planted faults | 233 passed, 0 failed, no known failure; 38 of 40 mutants killed, 2 waived as equivalent | | `make test`, `make mutants` |
 | second release proof, a simulated week of random overwrite on the `top_gc` geometry (RTL at the start of this landing) | 7 drive writes, 229,647 pages, passed; write amplification 4.2842 against the model's 4.5541; erase-count spread at most 6 | passes | `make proof`, `top_gc/gc_week` |
 | map-stream growth on a full drive with a one-slot map cache (DR-06, RTL of the map-victim fix) | passed in 2,963,589 cycles, 601 victims of which 136 map victims, 137 map-reserve openings | passes | `make proof`, `top_gc/reserve_full_drive_overwrite` |
