@@ -1516,6 +1516,165 @@ uncorrectable marks taking the part of trim records. An entry that holds a
 write-buffer index is also handled as unmapped, because a slot that was not
 freed is replayed by the front end.
 
+Rebuild unit structure
+----------------------
+
+The rebuild is its own unit, mm_rebuild. It runs only while the rest of the
+block is idle, so it borrows three paths that already exist instead of adding
+its own.
+
+- Journal reads and the writes of the rebuild region use DRAM client 6, the
+  client of mm_ckpt. mm_ckpt writes nothing during a rebuild, so the client's
+  ports are switched to mm_rebuild while it is busy. Client 6 then needs a
+  read budget of 16.
+- Token reads go out on the GC read path of mm_sched (``gc_sched_read``), as
+  one-slot reads into a scratch frame of the rebuild region. The token comes
+  back in the flash status. mm_gc asks for no victim while ``CTRL.enable`` is
+  clear, so the path is free.
+- The token rule and the trims are applied through the translation pipeline
+  with the lookup contexts that mm_gc uses (requester ``REQ_GC``). A token is
+  applied as an ``XOP_CAS`` from the entry it was judged against to its slot.
+  A lost swap means another token of the LPN got there first, so the token is
+  judged again against the new entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 18 40
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``cfg``
+     - in
+     - ``cfg_t``
+     - region bases and journal size
+   * - ``csr_rebuild_start``
+     - in
+     - pulse
+     - ``REBUILD.start`` written with 1
+   * - ``rebuild_csr_busy``, ``rebuild_csr_done``
+     - out
+     - 1, 1
+     - ``STATUS`` bits 4 and 5
+   * - ``rebuild_csr_result``
+     - out
+     - ``rebuild_result_t``
+     - ``REBUILD_RESULT``
+   * - ``rebuild_dram_ar_*``, ``dram_rebuild_r_*``
+     - out, in
+     - ``dram_a_t``, ``dram_r_t``
+     - journal and rebuild-region reads, client 6
+   * - ``rebuild_dram_aw_*``, ``rebuild_dram_w_*``, ``dram_rebuild_b_*``
+     - out, in
+     - ``dram_a_t``, ``dram_w_t``, ``dram_b_t``
+     - directory, block-table and rebuild-region writes, client 6
+   * - ``rebuild_sched_read_*``, ``sched_rebuild_read_done_*``
+     - out, in
+     - ``flash_read_t``, ``flash_read_done_t``
+     - token reads, shared with ``gc_sched_read``
+   * - ``rebuild_xlt_req_*``, ``xlt_rebuild_rsp_*``
+     - out, in
+     - ``xlt_req_t``, ``xlt_rsp_t``
+     - lookups and swaps, shared with ``gc_xlt_req``
+   * - ``rebuild_gtd_format``, ``gtd_rebuild_format_done``
+     - out, in
+     - pulse, pulse
+     - directory format when no root exists
+   * - ``rebuild_blk_format``, ``blk_rebuild_format_done``
+     - out, in
+     - pulse, pulse
+     - block-table format when no root exists
+   * - ``rebuild_busy``
+     - out
+     - 1
+     - selects the shared paths and holds the command port
+
+The unit contains the journal side, ``mm_rebuild_journal``, and the token rule,
+``mm_rebuild_token``, which are built, and the sequence, the token scan and the
+recount, which are not. The steps run in this order.
+
+1. The journal side reads the journal and finds the head and the latest
+   complete root (see below). It replays the records from the start record of
+   that checkpoint to the head as a stream of events in journal order, and it
+   sends the list of superblocks to scan.
+2. The full image named by the root is loaded (once images exist), and the
+   directory, block-table and remap events of the replay are written into DRAM.
+   The trims and uncorrectable marks of the replay are kept in a trim list in
+   the rebuild region, and the open, close, erase and retire events give the
+   state of every superblock.
+3. Every slot of each listed superblock is read, and its token is written into
+   the rebuild region in PPA order. A superblock that appears twice in the list
+   is read once.
+4. The map-page tokens are applied to the directory, the highest stamp winning
+   (DR-13).
+5. The data tokens are judged by the token rule (R2-1) and applied as swaps.
+   The rule takes the stamp of the map-page copy that the directory names, and
+   the token of the slot the entry points to, from the rebuild region or from a
+   flash read when that slot lies outside the scanned set.
+6. The kept trims and marks are applied in journal order, each as a swap that
+   wins when the entry points to a slot whose token is older than the trim.
+   This has the same effect as the trim condition of the token rule, because a
+   token never overrides a trim that is applied after it.
+7. The valid counts are recomputed from the map (DR-14) and written into the
+   block table, and mm_blk loads its superblock table from it.
+8. ``STATUS.rebuild_done`` is set. Software then sets ``CTRL.enable`` and the
+   front end replays its kept trims and ring slots (R2-6) as ordinary commands.
+
+``rebuild_busy`` is high from the start pulse until done. ``STATUS.ready``, and
+with it the command port, stays low while it is high, in the same way as during
+a format. Software starts a rebuild with ``REBUILD.start`` while
+``CTRL.enable`` is clear, after the region bases and the factory bad blocks are
+written, and polls ``STATUS`` for bit 5 (see ``interface.rst``). A start while
+``CTRL.enable`` is set or a format runs is ignored.
+
+When the journal holds no complete root, the drive was formatted and no
+checkpoint finished since. The rebuild then starts from an empty map. It runs
+the directory and block-table formats of mm_gtd and mm_blk (without the
+journal clear of a format, which would erase the records it needs), replays the
+journal from its first record, and scans every superblock opened in it. A
+journal with no acknowledged record gives an empty map and nothing to scan.
+
+Journal side
+~~~~~~~~~~~~
+
+``mm_rebuild_journal`` reads the journal in four passes. Each pass reads a run
+of slots in journal order with bursts of up to 16 beats that never cross a
+512-byte boundary or the end of the journal, and it keeps at most 16 beats
+between the read request and its use, so ``m_axi_rready`` can stay high. Slots
+are checked one per cycle (kind 1 to 12 and the CRC-8 of ``interface.rst``),
+which takes two cycles per beat.
+
+1. All N slots are read and the newest valid record is found by serial
+   comparison of the sequence numbers. The pass also notes whether any valid
+   record lies after the newest one in slot order.
+2. The 32 slots before the newest record are read. Each must hold a valid
+   record whose sequence number is the newest one minus its distance. The head
+   is the record after the oldest slot that fails, or the newest record if none
+   fails. When no valid record lies after the newest one, the journal is in its
+   first lap since a format, and the slots before slot 0 are not part of the
+   walk. If even slot 0 fails there, no record was acknowledged.
+3. All N slots are read again, from the slot after the head to the head. The
+   pass follows the run of consecutive sequence numbers that ends at the head
+   and the root parts in it. A root is complete when its parts are numbered
+   from 0 without a gap, carry one start sequence number and end with the last
+   bit, other records between parts being allowed. The latest complete root
+   whose start record lies in the run is kept. A break in the run drops it.
+4. The slots from the start record (or, with no root, from the first record of
+   the run) to the head are read again, and each record goes out as one event.
+   The superblocks of the root parts, and of each open record after the last
+   part, go out on the scan list.
+
+The comparison with the sequence that the newest record implies, rather than
+with the neighbouring slot, keeps a stale record of the previous lap in a hole
+from breaking the walk twice. A start record that is not where the root says
+sets the error bit of the result, and the replay then sends no events.
+
+The token rule is a pure pipeline of three stages in ``mm_rebuild_token``. Its
+inputs are the found token and its slot, the entry, the token of the slot the
+entry points to, the stamp of the map-page copy and the newest trim or mark of
+the LPN, and its output says whether the token is applied.
+
 Trims and the write buffer
 --------------------------
 

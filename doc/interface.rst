@@ -732,11 +732,13 @@ leave a hole only among the 32 slots before the newest valid record. A rebuild
 reads every slot and finds the head as follows:
 
 1. The newest valid record is found by sequence number.
-2. Walking back from it over at most 32 slots, each slot must hold a valid
-   record whose sequence number is one less than that of the slot after it.
-   The head is the last record before the oldest break found in that walk, or
-   the newest record if there is none. Records past the head were never
-   acknowledged and are ignored.
+2. Walking back from it over at most 32 slots, the slot at distance d must
+   hold a valid record whose sequence number is that of the newest record
+   minus d. The head is the record just older than the oldest slot that
+   fails, or the newest record if none fails. Records past the head were never
+   acknowledged and are ignored. In the first lap after a format (no valid
+   record lies after the newest one in slot order) the walk stops at slot 0,
+   and if slot 0 fails no record was acknowledged.
 3. Walking back from the head, the latest complete root is found. Its start
    sequence number names the start record from which the journal is replayed.
 
@@ -789,7 +791,8 @@ with ``pslverr`` high. A write to a read-only register is ignored.
      - RO
      - 0
      - bit 0 init done (all sweeps finished), bit 1 format busy, bit 2 format
-       done (held until reset), bit 3 ready (commands accepted)
+       done (held until reset), bit 3 ready (commands accepted), bit 4
+       rebuild busy, bit 5 rebuild done (held until reset)
    * - 0x00C
      - ``IRQ_STATUS``
      - W1C
@@ -930,6 +933,19 @@ with ``pslverr`` high. A write to a read-only register is ignored.
      - RW
      - 16
      - superblock closes that start a checkpoint, 0 for none
+   * - 0x09C
+     - ``REBUILD``
+     - RW
+     - 0
+     - bit 0 start (write 1 while ``CTRL.enable`` is 0 and no format runs,
+       reads 0)
+   * - 0x0A0
+     - ``REBUILD_RESULT``
+     - RO
+     - 0
+     - bit 0 a complete root was found, bit 1 no record was acknowledged, bit
+       2 the start record named by the root is missing, bits 31:12 sequence
+       number of the head. Valid once rebuild done is set
    * - 0x100 to 0x154
      - ``STAT_*``
      - RO, write clears
@@ -1055,6 +1071,15 @@ Software starts the block as follows:
 3. Write 1 to ``CTRL.format`` while ``CTRL.enable`` is 0.
 4. Poll ``STATUS`` until format done is set.
 5. Write 1 to ``CTRL.enable``. Commands are accepted from then on.
+
+After a power cut (third release), steps 3 and 4 are replaced by a rebuild:
+write 1 to ``REBUILD.start`` while ``CTRL.enable`` is 0 and poll ``STATUS``
+until rebuild done is set. The command port stays not ready while rebuild busy
+is set. After step 5 the front end replays its kept trims and unfreed ring
+slots (see `Front-end duties after a power cut (third release)`_). The rebuild
+is not connected in ``mm_top`` yet, and ``REBUILD`` and ``REBUILD_RESULT`` are
+not yet decoded, so they read 0 with ``pslverr`` like other unmapped addresses,
+and ``STATUS`` bits 4 and 5 read 0.
 
 Factory bad blocks
 ------------------
