@@ -943,9 +943,10 @@ with ``pslverr`` high. A write to a read-only register is ignored.
      - ``REBUILD_RESULT``
      - RO
      - 0
-     - bit 0 a complete root was found, bit 1 no record was acknowledged, bit
-       2 the start record named by the root is missing, bits 31:12 sequence
-       number of the head. Valid once rebuild done is set
+     - bit 0 the replay started from a complete root, bit 1 no record was
+       acknowledged, bit 2 the journal is inconsistent and nothing was
+       replayed, bits 31:12 sequence number of the head. Valid once rebuild
+       done is set
    * - 0x100 to 0x154
      - ``STAT_*``
      - RO, write clears

@@ -623,6 +623,25 @@ package mm_pkg;
     logic full;  // a superblock or checkpoint record waits on a full journal
   } ckpt_stat_t;
 
+  // REBUILD
+  localparam int unsigned MM_REBUILD_WALK = 32;  // slots before the newest record that may be holes
+
+  // One replayed journal record, in journal order
+  typedef struct packed {
+    journal_kind_e kind;
+    journal_seq_t seq;
+    logic [MM_JOURNAL_PAYLOAD_W-1:0] payload;
+  } rebuild_event_t;
+
+  // Laid out as the REBUILD_RESULT register
+  typedef struct packed {
+    journal_seq_t head;
+    logic [8:0] reserved;
+    logic error;  // the journal is inconsistent and nothing was replayed
+    logic empty;  // no record was acknowledged
+    logic root;  // the replay started from a complete root
+  } rebuild_result_t;
+
   // CONFIGURATION FROM THE REGISTERS
   typedef struct packed {
     logic enable;

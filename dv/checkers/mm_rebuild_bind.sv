@@ -1,0 +1,38 @@
+// Attaches the rebuild checks to every journal-side instance.
+bind mm_rebuild_jread mm_rebuild_jread_chk #(
+    .BEATS(BEATS)
+) u_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .rebuild_dram_ar_valid(rebuild_dram_ar_valid),
+    .rebuild_dram_ar_ready(rebuild_dram_ar_ready),
+    .rebuild_dram_ar      (rebuild_dram_ar),
+    .dram_rebuild_r_valid (dram_rebuild_r_valid),
+    .buffer_in_ready      (buffer_in_ready),
+    .free_q               (free_q),
+    .run_start            (run_start),
+    .run_idle             (run_idle),
+    .slot_valid           (slot_valid),
+    .slot_ready           (slot_ready),
+    .slot_record          (slot_record),
+    .slot_index           (slot_index),
+    .journal_slots        (journal_slots)
+);
+
+bind mm_rebuild_journal mm_rebuild_journal_chk u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .busy         (busy),
+    .done         (done),
+    .replay_valid (replay_valid),
+    .replay_ready (replay_ready),
+    .replay_event (replay_event),
+    .scan_valid   (scan_valid),
+    .scan_ready   (scan_ready),
+    .scan_sb      (scan_sb),
+    .slot_valid   (slot_valid),
+    .slot_last    (slot_last),
+    .run_pending_q(run_pending_q),
+    .run_count_q  (run_count_q),
+    .slots_q      (slots_q)
+);

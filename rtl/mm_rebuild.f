@@ -1,0 +1,2 @@
+rtl/mm_rebuild_jread.sv
+rtl/mm_rebuild_journal.sv
