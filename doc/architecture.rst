@@ -1612,10 +1612,12 @@ recount, which are not. The steps run in this order.
    The rule takes the stamp of the map-page copy that the directory names, and
    the token of the slot the entry points to, from the rebuild region or from a
    flash read when that slot lies outside the scanned set.
-6. The kept trims and marks are applied in journal order, each as a swap that
-   wins when the entry points to a slot whose token is older than the trim.
-   This has the same effect as the trim condition of the token rule, because a
-   token never overrides a trim that is applied after it.
+6. The kept trims and marks that are newer than the stamp of their map-page
+   copy are applied in journal order. Each is a swap that wins when the entry
+   holds no PPA or points to a slot whose token is older than the trim. This
+   has the same effect as the trim condition of the token rule, because a
+   token never overrides a trim that is applied after it, so step 5 can leave
+   the trim input of the rule unused.
 7. The valid counts are recomputed from the map (DR-14) and written into the
    block table, and mm_blk loads its superblock table from it.
 8. ``STATUS.rebuild_done`` is set. Software then sets ``CTRL.enable`` and the

@@ -642,6 +642,33 @@ package mm_pkg;
     logic root;  // the replay started from a complete root
   } rebuild_result_t;
 
+  // A data token found at slot, judged by the token rule against the entry of its LPN
+  typedef struct packed {
+    ctx_t ctx;
+    ppa_t slot;
+    token_t token;
+    entry_t entry;
+    logic target_ok;  // the token of the slot the entry points to could be read
+    token_t target;
+    version_t stamp;  // of the map-page copy that holds the entry
+    logic trim_valid;
+    version_t trim;  // newest trim or uncorrectable mark of the LPN
+  } rebuild_judge_t;
+
+  typedef enum logic [1:0] {
+    VERDICT_KEEP  = 2'd0,
+    VERDICT_EMPTY = 2'd1,  // entry unmapped, token newer than the map-page copy and any trim
+    VERDICT_NEWER = 2'd2   // entry points to another LPN or an older version
+  } rebuild_verdict_e;
+
+  // entry is the value the swap expects, and slot the value it writes
+  typedef struct packed {
+    ctx_t ctx;
+    ppa_t slot;
+    entry_t entry;
+    rebuild_verdict_e verdict;
+  } rebuild_verdict_t;
+
   // CONFIGURATION FROM THE REGISTERS
   typedef struct packed {
     logic enable;

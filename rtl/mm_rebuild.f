@@ -1,2 +1,3 @@
 rtl/mm_rebuild_jread.sv
 rtl/mm_rebuild_journal.sv
+rtl/mm_rebuild_token.sv

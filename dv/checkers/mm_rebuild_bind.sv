@@ -1,4 +1,4 @@
-// Attaches the rebuild checks to every journal-side instance.
+// Attaches the rebuild checks to every instance of the journal side and the token rule.
 bind mm_rebuild_jread mm_rebuild_jread_chk #(
     .BEATS(BEATS)
 ) u_chk (
@@ -35,4 +35,14 @@ bind mm_rebuild_journal mm_rebuild_journal_chk u_chk (
     .run_pending_q(run_pending_q),
     .run_count_q  (run_count_q),
     .slots_q      (slots_q)
+);
+
+bind mm_rebuild_token mm_rebuild_token_chk u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .judge_valid  (judge_valid),
+    .judge_ready  (judge_ready),
+    .verdict_valid(verdict_valid),
+    .verdict_ready(verdict_ready),
+    .verdict      (verdict)
 );
