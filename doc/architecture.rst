@@ -1471,7 +1471,8 @@ root in the journal is always listed in it.
 In this landing the producers are not connected at the top level. mm_top ties
 their events, the flush request and the write-back and delta answers to zero,
 so no record and no checkpoint is written there. Full images in checkpoint
-superblocks and the rebuild are not built either. Until images exist, the tail
+superblocks are not built either, and the rebuild only in part (see `Rebuild
+unit structure`_). Until images exist, the tail
 that a root moves past also drops the delta records before it, so this journal
 alone cannot rebuild the directory and the block table.
 
@@ -1652,8 +1653,8 @@ which takes two cycles per beat.
    record lies after the newest one in slot order.
 2. The 32 slots before the newest record are read. Each must hold a valid
    record whose sequence number is the newest one minus its distance. The head
-   is the record after the oldest slot that fails, or the newest record if none
-   fails. When no valid record lies after the newest one, the journal is in its
+   is the record just older than the oldest slot that fails, or the newest
+   record if none fails. When no valid record lies after the newest one, the journal is in its
    first lap since a format, and the slots before slot 0 are not part of the
    walk. If even slot 0 fails there, no record was acknowledged.
 3. All N slots are read again, from the slot after the head to the head. The
@@ -1661,7 +1662,8 @@ which takes two cycles per beat.
    and the root parts in it. A root is complete when its parts are numbered
    from 0 without a gap, carry one start sequence number and end with the last
    bit, other records between parts being allowed. The latest complete root
-   whose start record lies in the run is kept. A break in the run drops it.
+   is kept, and a break in the run drops it. Its start record must lie in the
+   run, or the error bit is set and nothing is replayed.
 4. The slots from the start record (or, with no root, from the first record of
    the run) to the head are read again, and each record goes out as one event.
    The superblocks of the root parts, and of each open record after the last
@@ -1672,10 +1674,18 @@ with the neighbouring slot, keeps a stale record of the previous lap in a hole
 from breaking the walk twice. A start record that is not where the root says
 sets the error bit of the result, and the replay then sends no events.
 
-The token rule is a pure pipeline of three stages in ``mm_rebuild_token``. Its
-inputs are the found token and its slot, the entry, the token of the slot the
-entry points to, the stamp of the map-page copy and the newest trim or mark of
-the LPN, and its output says whether the token is applied.
+With no root, the run must begin at slot 0 with sequence 0, since the writer
+cannot have wrapped past a tail that never left slot 0. Otherwise the error bit
+is set and nothing is replayed.
+
+``mm_rebuild_token`` decides the token rule in two pipeline stages, the version
+compares and then the verdict. Its inputs are the found token and its slot,
+the entry, the token of the slot the entry points to (with a bit that says it
+could be read), the stamp of the map-page copy and the newest trim or mark of
+the LPN. The verdict is keep, apply to an empty entry (case one) or apply over
+an older slot (case two), and it returns the entry it was judged against as the
+expected value of the swap. A token of another kind, and an entry whose slot
+could not be read, are kept.
 
 Trims and the write buffer
 --------------------------

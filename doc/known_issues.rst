@@ -85,11 +85,33 @@ Not built
        ``mshr_ckpt_writeback_done``). The two are not connected yet. mm_gtd and
        mm_blk do not track their changed entries, so the delta requests
        (``ckpt_gtd_delta``, ``ckpt_blk_delta``) have no answer.
-   * - Full images in checkpoint superblocks (R2-2), the rebuild, the map-copy
-       stamp of DR-15, the map-token check of DR-13 and the recount of DR-14
+   * - Full images in checkpoint superblocks (R2-2), the map-copy stamp of
+       DR-15, the map-token check of DR-13 and the recount of DR-14
      - Third release. The map does not survive a power cut or a reset. After a
        reset the writer starts again at slot 0 with sequence 0, because taking
        up the old head belongs to the rebuild.
+   * - The rebuild unit mm_rebuild
+     - Built but not yet connected. The journal side (``mm_rebuild_journal``)
+       and the token rule (``mm_rebuild_token``) pass their unit benches and
+       are not instantiated in ``mm_top``. Not built yet: the unit itself with
+       its sequence, the switch of DRAM client 6 and of the GC read and lookup
+       paths, the read budget of client 6, the ``REBUILD`` and
+       ``REBUILD_RESULT`` registers and ``STATUS`` bits 4 and 5 in mm_csr, the
+       hold of the command port, the directory and block-table writes of the
+       replayed deltas and remaps, the superblock states from the replayed
+       opens, closes, erases and retires, the trim list, the token scan and
+       its rebuild region, the map-page tokens into the directory, the swaps
+       of the token and trim steps, the recount, and the load of mm_blk's
+       superblock table. The flash status has no way to report an erased page,
+       which the token scan needs to find the end of each superblock.
+   * - Journal side of the rebuild on an inconsistent journal
+     - With no complete root the run that ends at the head must start at
+       slot 0 with sequence 0, otherwise the error bit is set and nothing is
+       replayed. A record broken by DRAM between the replay start and the walk
+       therefore stops the rebuild rather than replaying what is left. The
+       checks that root parts share one start sequence number and that the
+       replay begins with the start record are never reached by the journals
+       the writer produces.
    * - Complete register map, statistics and interrupt coverage
      - Done last, once the register set is final. The GC counters at 0x12C to
        0x144 exist, the rest of the statistics of the requirements do not.

@@ -87,6 +87,13 @@ Benches
      - mm_ckpt: the journal writer and the checkpoint sequence, with seven
        producers, a DRAM model and a model of the record format (see `Journal
        unit bench`_).
+   * - ``rebuild``
+     - mm_rebuild_journal with mm_rebuild_jread: head, root and replay of
+       journals built by a writer model, with a DRAM model (see `Rebuild unit
+       benches`_).
+   * - ``rebuild_token``
+     - mm_rebuild_token: the token rule against a model, and rebuilt histories
+       of one LPN (see `Rebuild unit benches`_).
    * - ``common_blocks``
      - FIFO, skid buffer, arbiter, credit counter, priority encoder, the two
        RAM wrappers and the burst-fill writer (jobs of 1 to 7 and 1 to 40
@@ -905,6 +912,123 @@ at most one record is accepted and one acknowledged per cycle, that no record is
 taken during the clear, into a full journal or (for trims and marks) into the
 reserve, that the open set never overflows, and that no acknowledge precedes a
 write response.
+
+Rebuild unit benches
+--------------------
+
+The ``rebuild`` bench drives ``mm_rebuild_journal`` alone. For each journal a
+writer model appends random records of every kind from slot 0 and sequence 0,
+as after a format. It keeps up to eight superblocks open, starts a checkpoint
+once the fill passes a random watermark, and writes the root parts at random
+points after the start, with other records between them. A root moves the
+model's tail only 33 records after its last part, and the model stops with an
+error if a record would overwrite a slot at or after its tail. At the power cut
+the last 0 to 32 records are in flight. Each lands with the chance given by
+``+land``, and one that does not keeps the slot's previous record (a stale
+record of the last lap, or zeros) or, with the chance given by ``+torn``, holds
+random bits that fail the check.
+
+The expected outcome comes from what the model wrote, not from a walk over the
+slots. The head is the last record of the run of landed records that follows
+the acknowledged ones. The replay starts at the start record of the latest
+checkpoint whose last root part is at or before the head, or at sequence 0 when
+there is none. The expected events are the records from there to the head, and
+the expected scan list is the superblocks of that root's parts followed by
+those of the open records after its last part. The DRAM model answers bursts
+after ``+r_latency`` to that plus 7 cycles with random gaps, and it fails a
+burst that is unaligned, crosses 512 bytes or leaves the journal. Each event,
+each listed superblock and the result are compared in order, and a journal must
+finish within 24 cycles per slot plus 20,000.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``rebuild/random_small``
+     - 30 journals of 128 slots with up to 3,000 records, at least 20 with a
+       root.
+   * - ``rebuild/random_sizes``
+     - 30 journals of random sizes from 2 KiB to 8 KiB in steps of 32 bytes,
+       so most slot counts are not powers of two.
+   * - ``rebuild/torn_tail``
+     - 40 journals where 20% of the records in flight land and 80% of the rest
+       are torn, with at least 150 torn slots.
+   * - ``rebuild/all_landed``
+     - Every record in flight lands, so the head is the newest record.
+   * - ``rebuild/no_root``
+     - One checkpoint that never writes its last part, in a journal that has
+       not wrapped. The replay starts at sequence 0 and lists every open.
+   * - ``rebuild/first_lap``
+     - 60 journals of at most 60 records in 256 slots, 40% landing, so that
+       the walk stops at slot 0 and at least two journals have no record
+       acknowledged.
+   * - ``rebuild/head_near_zero``
+     - The cut leaves the head within 32 slots of slot 0 after at least one
+       wrap, so the walk crosses the end of the journal. At least 25 journals
+       have wrapped.
+   * - ``rebuild/crc_broken_old``
+     - One valid record older than the replay start, and older than the walk,
+       gets a wrong check. The outcome must not change (at least 15 journals).
+   * - ``rebuild/crc_broken_run``
+     - One record between the replay start and the walk gets a wrong check.
+       The result must have the error bit and nothing may be replayed (at
+       least 15 journals).
+   * - ``rebuild/backpressure``
+     - Replay and scan ready at 30%, read address ready at 40%, half of the
+       read beats delayed, and a DRAM latency of 100 cycles.
+   * - ``rebuild/seq_wrap``
+     - About 1,049,000 records in 128 slots, so the 20-bit sequence numbers
+       wrap.
+   * - ``rebuild/large_journal``
+     - A 1 MiB journal (65,536 slots) with up to 200,000 records.
+   * - ``rebuild/full_size``
+     - An 8 MiB journal (524,288 slots), the largest ``JOURNAL_SIZE``.
+
+The ``rebuild_token`` bench drives ``mm_rebuild_token``. Each verdict is
+compared with a model written from the two cases of the token rule. The random
+questions draw the versions of the token, the target, the stamp and the trim
+from a window of five values, so equal and neighbouring versions are common,
+and they cover unmapped, uncorrectable, write-buffer and PPA entries, unread
+targets and tokens of other kinds. The histories take the writes, trims and
+marks of one LPN, a map-page copy written back at a random point and the tokens
+a scan finds (every write after the copy and some before it). Eight histories
+run at once. The tokens of each are judged one at a time in random order, each
+against the entry left by the ones before, and the trims and marks after the
+copy are then applied as step 6 of the rebuild does. The entry must end on the
+newest write, or be unmapped or uncorrectable when a trim or mark is newer.
+Every verdict must be seen in at least 2% of the answers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Test
+     - What it checks
+   * - ``rebuild_token/random_questions``
+     - 20,000 random questions.
+   * - ``rebuild_token/random_backpressure``
+     - The same with questions offered at 60% and verdicts taken at 40%.
+   * - ``rebuild_token/histories``
+     - 5,000 histories.
+   * - ``rebuild_token/histories_backpressure``
+     - 5,000 histories with questions at 70% and verdicts taken at 50%.
+   * - ``rebuild_token/histories_no_trim_input``
+     - 5,000 histories with the trim input of the rule left unused, so that
+       only the trim step holds the trims.
+
+The checkers ``mm_rebuild_jread_chk``, ``mm_rebuild_journal_chk`` and
+``mm_rebuild_token_chk`` assert that the read requests, the slot stream, the
+replay, the scan list and the verdicts hold until taken, that every burst is
+aligned and stays within 512 bytes, that read data never finds the beat buffer
+full, that a run starts only when the reader is idle and covers 1 to N slots,
+and that a verdict that applies a token matches the kind of entry it was given.
+
+On this branch all 13 ``rebuild`` tests and all five ``rebuild_token`` tests
+pass, and ``make lint`` and ``make elab`` are clean on ``rebuild_journal``,
+``rebuild_journal_small`` and ``rebuild_token``. The unit is not in
+``mm_top``, so no top-level test covers it.
 
 Targets
 =======
