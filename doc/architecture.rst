@@ -1676,7 +1676,8 @@ sets the error bit of the result, and the replay then sends no events.
 
 With no root, the run must begin at slot 0 with sequence 0, since the writer
 cannot have wrapped past a tail that never left slot 0. Otherwise the error bit
-is set and nothing is replayed.
+is set and nothing is replayed. A ``JOURNAL_SIZE`` below 16 bytes sets the
+error bit at once, with no read.
 
 ``mm_rebuild_token`` decides the token rule in two pipeline stages, the version
 compares and then the verdict. Its inputs are the found token and its slot,

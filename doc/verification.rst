@@ -985,6 +985,9 @@ finish within 24 cycles per slot plus 20,000.
      - A 1 MiB journal (65,536 slots) with up to 200,000 records.
    * - ``rebuild/full_size``
      - An 8 MiB journal (524,288 slots), the largest ``JOURNAL_SIZE``.
+   * - ``rebuild/zero_size``
+     - A ``JOURNAL_SIZE`` of zero is refused with the error bit and no read,
+       and three ordinary journals follow.
 
 The ``rebuild_token`` bench drives ``mm_rebuild_token``. Each verdict is
 compared with a model written from the two cases of the token rule. The random
@@ -1025,7 +1028,7 @@ aligned and stays within 512 bytes, that read data never finds the beat buffer
 full, that a run starts only when the reader is idle and covers 1 to N slots,
 and that a verdict that applies a token matches the kind of entry it was given.
 
-On this branch all 13 ``rebuild`` tests and all five ``rebuild_token`` tests
+On this branch all 14 ``rebuild`` tests and all five ``rebuild_token`` tests
 pass, and ``make lint`` and ``make elab`` are clean on ``rebuild_journal``,
 ``rebuild_journal_small`` and ``rebuild_token``. The unit is not in
 ``mm_top``, so no top-level test covers it.

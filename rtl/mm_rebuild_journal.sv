@@ -52,6 +52,7 @@ module mm_rebuild_journal
 
   journal_state_e state_q;
   journal_seq_t slots_q;
+  logic no_slots;
 
   // Reader
   logic run_pending_q;
@@ -139,6 +140,9 @@ module mm_rebuild_journal
     return (slot >= distance) ? slot - distance : slot + slots - distance;
   endfunction
 
+  // A journal of no slots is refused at once rather than read.
+  assign no_slots = journal_size[MM_JOURNAL_SIZE_W-1:4] == '0;
+
   assign slot_seq = slot_record.seq;
   assign slot_root = journal_root_t'(slot_record.payload[$bits(journal_root_t)-1:0]);
   assign slot_open_sb = slot_record.payload[MM_SB_W-1:0];
@@ -181,7 +185,7 @@ module mm_rebuild_journal
       unique case (state_q)
         JOURNAL_IDLE: begin
           if (start) begin
-            state_q <= JOURNAL_NEWEST;
+            state_q <= no_slots ? JOURNAL_DONE : JOURNAL_NEWEST;
           end
         end
         JOURNAL_NEWEST: begin
@@ -265,7 +269,7 @@ module mm_rebuild_journal
       unique case (state_q)
         JOURNAL_IDLE: begin
           if (start) begin
-            run_pending_q <= 1'b1;
+            run_pending_q <= !no_slots;
             run_first_q   <= '0;
             run_count_q   <= journal_seq_t'(journal_size >> 4);
           end
@@ -536,8 +540,9 @@ module mm_rebuild_journal
       result_q <= '0;
     end else begin
       if (state_q == JOURNAL_IDLE && start) begin
-        done_q   <= 1'b0;
+        done_q <= 1'b0;
         result_q <= '0;
+        result_q.error <= no_slots;
       end
       if (state_q == JOURNAL_DONE) begin
         done_q <= 1'b1;

@@ -628,6 +628,21 @@ module tb_rebuild;
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
 
+    // A journal size of zero must be refused with the error bit and nothing read.
+    if ($test$plusargs("zero_size")) begin
+      rebuild_result_t refused;
+      refused = '0;
+      refused.error = 1'b1;
+      journal_size = '0;
+      @(posedge clk);
+      start <= 1'b1;
+      @(posedge clk);
+      start <= 1'b0;
+      repeat (20) @(posedge clk);
+      if (!done || busy || result !== refused) fail("a journal of no slots was not refused");
+      if (read_queue.size() != 0) fail("a journal of no slots was read");
+    end
+
     for (int unsigned index = 0; index < journals; index++) begin
       run_journal(index);
     end
