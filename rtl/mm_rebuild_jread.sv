@@ -27,6 +27,7 @@ module mm_rebuild_jread
     input  logic    rebuild_dram_ar_ready,
     output dram_a_t rebuild_dram_ar,
     input  logic    dram_rebuild_r_valid,
+    // All reads use one id and return in order, and the DRAM answers OKAY
     /* verilator lint_off UNUSEDSIGNAL */
     input  dram_r_t dram_rebuild_r
     /* verilator lint_on UNUSEDSIGNAL */
@@ -81,6 +82,7 @@ module mm_rebuild_jread
   /* verilator lint_off UNUSEDSIGNAL */
   logic buffer_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  // The beat credits already bound the buffer
   /* verilator lint_off UNUSEDSIGNAL */
   logic [FREE_W-1:0] buffer_count;
   logic buffer_almost_full;
