@@ -226,6 +226,17 @@ part of a unit were read from the netlist of the same run with OpenSTA
        own bank and has +1,186.4 ps, and the read address +1,173.8 ps, so the
        tag-bank fix holds (the earlier netlist gave -6,184 ps for the write
        address without banks).
+   * - mm_rebuild_journal, default (16 beats read ahead)
+     - new
+     - +679.8 ps
+     - From the journal base input through the address add to the read
+       address register, port to flop. The netlist has 29,730 cells, most of
+       them the 16-beat read buffer in flops.
+   * - mm_rebuild_token
+     - new
+     - +1,020.9 ps
+     - From the verdict ready input to the question ready output, port to
+       port. The netlist has 1,072 cells.
 
 Weaknesses
 ==========
