@@ -1029,9 +1029,10 @@ full, that a run starts only when the reader is idle and covers 1 to N slots,
 and that a verdict that applies a token matches the kind of entry it was given.
 
 On this branch all 14 ``rebuild`` tests and all five ``rebuild_token`` tests
-pass, and ``make lint`` and ``make elab`` are clean on ``rebuild_journal``,
-``rebuild_journal_small`` and ``rebuild_token``. The unit is not in
-``mm_top``, so no top-level test covers it.
+pass, and ``make lint`` and ``make elab`` are clean on every build of
+``syn/builds.txt``, ``rebuild_journal``, ``rebuild_journal_small`` and
+``rebuild_token`` included. The unit is not in ``mm_top``, so no top-level
+test covers it, and no other bench was run on this branch.
 
 Targets
 =======
