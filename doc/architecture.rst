@@ -1550,6 +1550,10 @@ its own.
      - in
      - ``cfg_t``
      - region bases and journal size
+   * - ``rebuild_base``
+     - in
+     - 40
+     - rebuild region base (proposed ``REBUILD_BASE``)
    * - ``csr_rebuild_start``
      - in
      - pulse
@@ -1590,20 +1594,28 @@ its own.
      - out
      - 1
      - selects the shared paths and holds the command port
+   * - ``blk_rebuild_sb_read_valid``, ``blk_rebuild_sb_read``,
+       ``rebuild_blk_sb_state``
+     - in, in, out
+     - 1, ``sb_t``, ``rebuild_sb_t``
+     - state of a superblock after the replay, one cycle after the read, for
+       the load of mm_blk's superblock table
 
-The unit contains the journal side, ``mm_rebuild_journal``, and the token rule,
-``mm_rebuild_token``, which are built, and the sequence, the token scan and the
-recount, which are not. The steps run in this order.
+The unit contains the sequence itself, the journal side
+(``mm_rebuild_journal``), the replay applier (``mm_rebuild_apply``) and the
+token rule (``mm_rebuild_token``), which are built, and the token scan, the
+token and trim swaps and the recount, which are not. The steps run in this
+order.
 
 1. The journal side reads the journal and finds the head and the latest
    complete root (see below). It replays the records from the start record of
    that checkpoint to the head as a stream of events in journal order, and it
    sends the list of superblocks to scan.
 2. The full image named by the root is loaded (once images exist), and the
-   directory, block-table and remap events of the replay are written into DRAM.
-   The trims and uncorrectable marks of the replay are kept in a trim list in
-   the rebuild region, and the open, close, erase and retire events give the
-   state of every superblock.
+   replay applier writes the directory, block-table, remap and erase events of
+   the replay into DRAM. The trims and uncorrectable marks of the replay are
+   kept in a trim list in the rebuild region, and the open, close, erase and
+   retire events give the state of every superblock (see `Replay applier`_).
 3. Every slot of each listed superblock is read, and its token is written into
    the rebuild region in PPA order. A superblock that appears twice in the list
    is read once.
@@ -1637,6 +1649,20 @@ the directory and block-table formats of mm_gtd and mm_blk (without the
 journal clear of a format, which would erase the records it needs), replays the
 journal from its first record, and scans every superblock opened in it. A
 journal with no acknowledged record gives an empty map and nothing to scan.
+
+The sequence in ``mm_rebuild`` starts the journal side and the clear of the
+applier's RAMs together. The journal side tells, before its first event,
+whether the replay starts from a root. The applier takes no event until its
+RAMs are clear and, for a replay without a root, until ``rebuild_gtd_format``
+and ``rebuild_blk_format`` have both been answered. A journal with no
+acknowledged record runs the two formats and nothing else, and an inconsistent
+journal runs neither. The replay ends when the journal side is done and the
+applier has every write response. Steps 3 to 7 are not built, so the sequence
+then sets done at once. Their ports are in the unit and tied off (no token
+read, no lookup or swap), and the scan list stays in the scan RAM of the
+applier for the token scan. A start while ``CTRL.enable`` is set or a rebuild
+runs is ignored. mm_csr is to ignore a start during a format, because the unit
+does not see the format.
 
 Journal side
 ~~~~~~~~~~~~
@@ -1687,6 +1713,95 @@ the LPN. The verdict is keep, apply to an empty entry (case one) or apply over
 an older slot (case two), and it returns the entry it was judged against as the
 expected value of the swap. A token of another kind, and an entry whose slot
 could not be read, are kept.
+
+Replay applier
+~~~~~~~~~~~~~~
+
+``mm_rebuild_apply`` takes the replayed events in journal order, at up to one
+per cycle, and applies each to the state left by the events before it. The base
+is the directory and block table in DRAM when the replay starts, which is the
+loaded image or, with no root, the format. The effect of each kind is as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Kind
+     - Effect
+   * - ``JR_DIR_DELTA``
+     - The directory entry of the map page is written with the PPA of the
+       record.
+   * - ``JR_MAP_LOST``
+     - The directory entry of the map page is written with 0x7FFF_FFFE. The
+       record is written only for a swap that won (DR-17), so the entry is not
+       compared first.
+   * - ``JR_BLK_DELTA``
+     - The block-table entry of the block index is written with the entry of
+       the record.
+   * - ``JR_REMAP``
+     - Read-modify-write of the block-table entry, with the rule of mm_blk. A
+       switch page above 0 is a program fail, and when the entry already names
+       a spare that spare moves into the physical block field. The spare and
+       the switch page of the record are then written and the state is set to
+       remapped. A switch page of 0 is an erase fail and replaces the spare.
+   * - ``JR_SB_ERASE``
+     - Read-modify-write of every block-table entry of the superblock, as the
+       erase step of mm_blk does: the erase count plus one, a valid count of 0,
+       and switch page 0 where a spare is named. The superblock becomes free.
+   * - ``JR_SB_OPEN``, ``JR_SB_CLOSE``
+     - The superblock becomes open or closed, with the stream of the record.
+   * - ``JR_SB_RETIRE``
+     - The superblock becomes retired.
+   * - ``JR_TRIM``, ``JR_UNC``
+     - The record is appended to the trim list.
+   * - ``JR_CKPT_START``, ``JR_CKPT_ROOT``
+     - None.
+
+The erase adds one to the count of each entry instead of writing the count of
+the superblock, because every entry of a superblock carries the same count
+(the format writes 0 into all of them and each erase writes one value into
+all). The erase fail flag of ``JR_SB_ERASE`` is not used, because the spares
+of a failed erase come as ``JR_REMAP`` records of their own.
+
+Replaying in journal order is exact only if every record lies in the journal
+in the order its change was made to the directory, the block table or the
+state of the superblock, and a delta record holds the entry after every change
+journaled before it and none journaled after it. The producers of the delta
+and erase records are not built yet, so they must keep this order when they
+are: the erase record is accepted before mm_blk rewrites the entries of the
+superblock, and a retire follows the erase of its step.
+
+The state of each superblock sits in a RAM of ``SUPERBLOCKS`` entries behind
+``mm_ram_1r1w``, with the values none (no event in the replay), open, closed,
+free and retired, and the stream of the latest open or close. A second RAM of
+one bit per superblock marks the superblocks of the scan list, so a superblock
+listed twice is marked once. Both RAMs are cleared at the start of the rebuild,
+one entry per cycle, while the journal side makes its first pass, and they are
+read by the later steps through a read port of the applier.
+
+DRAM writes are single beats with AXI id 0 on client 6, each with the strobes
+of the words it changes only, so two writes to different words of one line
+never undo each other. Writes of one id are taken to reach DRAM in order, as
+elsewhere in the block. Reads of the read-modify-writes use id 64 (the journal
+side uses id 0), return in order and are matched in order with their
+operations. The applier works in three stages.
+
+1. Each event becomes one line operation, except an erase, which becomes one
+   per line of the superblock (DIES x PLANES / 4 lines, 128 at the default
+   geometry), one per cycle.
+2. An operation enters a queue of 16 in order. A read-modify-write sends its
+   line read on entry, but only when no write of the same line is queued or
+   unanswered. The line of every write is kept from its entry until its write
+   response in a 16-entry FIFO, and the line of a read is compared with all of
+   them in one cycle. A read that meets one waits, and so does every later
+   event.
+3. The head of the queue leaves as a write once its read data, if it needs
+   any, has returned. The modification is made on the read data in that cycle.
+
+A replay of directory and block-table deltas therefore runs at one event per
+cycle, and a remap or an erase line at one per cycle while 16 reads cover the
+DRAM latency. The trim list takes one write per record.
 
 Trims and the write buffer
 --------------------------

@@ -719,6 +719,19 @@ opened since. It takes as many ``JR_CKPT_ROOT`` records as it needs, numbered
 from part 0, and the last of them has the last-part bit set. A root is complete
 only when all its parts are valid and consecutive.
 
+Rebuild region
+~~~~~~~~~~~~~~
+
+The rebuild region is used only while a rebuild runs. Its base comes from
+``REBUILD_BASE`` (proposed, not yet decoded by mm_csr), and it starts with the
+trim list. Entry i of the trim list is the 16 bytes at ``REBUILD_BASE`` + i x
+16 and holds the i-th ``JR_TRIM`` or ``JR_UNC`` record of the replay in journal
+order, without its check: kind in bits 119:116, sequence number in bits
+115:96, payload in bits 95:0 and zero in bits 127:120. The list holds at most
+one entry per journal slot, so it takes at most ``JOURNAL_SIZE`` bytes. The
+rest of the region, from ``REBUILD_BASE`` + ``JOURNAL_SIZE`` rounded up to
+4 KiB, is left to the token scan, whose layout is not defined yet.
+
 Head and tail
 ~~~~~~~~~~~~~
 
@@ -947,6 +960,11 @@ with ``pslverr`` high. A write to a read-only register is ignored.
        acknowledged, bit 2 the journal is inconsistent and nothing was
        replayed, bits 31:12 sequence number of the head. Valid once rebuild
        done is set
+   * - 0x0A4, 0x0A8
+     - ``REBUILD_BASE_LO``, ``_HI``
+     - RW
+     - 0
+     - rebuild region base (proposed, see `Rebuild region`_)
    * - 0x100 to 0x154
      - ``STAT_*``
      - RO, write clears
