@@ -669,6 +669,23 @@ package mm_pkg;
     rebuild_verdict_e verdict;
   } rebuild_verdict_t;
 
+  localparam int unsigned MM_REBUILD_READ_ID = 64;  // line reads of the replay applier
+
+  // State of a superblock after the replay
+  typedef enum logic [2:0] {
+    RB_SB_NONE    = 3'd0,  // no event of the superblock in the replay
+    RB_SB_OPEN    = 3'd1,
+    RB_SB_CLOSED  = 3'd2,
+    RB_SB_FREE    = 3'd3,
+    RB_SB_RETIRED = 3'd4
+  } rebuild_sb_state_e;
+
+  typedef struct packed {
+    logic scan;  // on the scan list
+    rebuild_sb_state_e state;
+    stream_e stream;  // of the latest open or close
+  } rebuild_sb_t;
+
   // CONFIGURATION FROM THE REGISTERS
   typedef struct packed {
     logic enable;

@@ -46,3 +46,30 @@ bind mm_rebuild_token mm_rebuild_token_chk u_chk (
     .verdict_ready(verdict_ready),
     .verdict      (verdict)
 );
+
+bind mm_rebuild_apply mm_rebuild_apply_chk #(
+    .TRACK(TRACK)
+) u_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .cleared              (cleared),
+    .clearing_q           (clearing_q),
+    .event_out_valid      (event_out_valid),
+    .event_out_ready      (event_out_ready),
+    .op_take              (op_take),
+    .hazard               (hazard),
+    .stage_kind           (stage_op_q.kind),
+    .track_count_q        (track_count_q),
+    .line_ready           (line_ready),
+    .rebuild_dram_ar_valid(rebuild_dram_ar_valid),
+    .rebuild_dram_ar_ready(rebuild_dram_ar_ready),
+    .rebuild_dram_ar      (rebuild_dram_ar),
+    .dram_rebuild_r_valid (dram_rebuild_r_valid),
+    .rebuild_dram_aw_valid(rebuild_dram_aw_valid),
+    .rebuild_dram_aw_ready(rebuild_dram_aw_ready),
+    .rebuild_dram_aw      (rebuild_dram_aw),
+    .rebuild_dram_w_valid (rebuild_dram_w_valid),
+    .rebuild_dram_w_ready (rebuild_dram_w_ready),
+    .rebuild_dram_w       (rebuild_dram_w),
+    .dram_rebuild_b_valid (dram_rebuild_b_valid)
+);

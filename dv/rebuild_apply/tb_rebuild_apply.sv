@@ -1,0 +1,499 @@
+// Replay-applier bench: random events against a model of their effect on DRAM and the superblock states.
+module tb_rebuild_apply;
+  import mm_pkg::*;
+
+  localparam int unsigned CHANNELS = 4;
+  localparam int unsigned WAYS = 2;
+  localparam int unsigned PLANES = 2;
+  localparam int unsigned SUPERBLOCKS = 16;
+  localparam int unsigned DIES = CHANNELS * WAYS;
+  localparam int unsigned BLOCKS = SUPERBLOCKS * DIES * PLANES;
+  localparam longint unsigned DIR_BASE = 64'h01_0000_0000;
+  localparam longint unsigned BLK_BASE = 64'h02_0000_0000;
+  localparam longint unsigned REBUILD_BASE = 64'h03_0000_0000;
+  localparam int unsigned NO_SPARE = 13'h1FFF;
+
+  logic clk;
+  logic rst_n;
+  logic clear;
+  logic cleared;
+  logic idle;
+  journal_seq_t trim_count;
+  logic event_valid;
+  logic event_ready;
+  rebuild_event_t event_in;
+  logic scan_valid;
+  logic scan_ready;
+  sb_t scan_sb;
+  logic sb_read_valid;
+  sb_t sb_read;
+  rebuild_sb_t sb_state;
+  logic ar_valid;
+  logic ar_ready;
+  dram_a_t ar;
+  logic r_valid;
+  dram_r_t r;
+  logic aw_valid;
+  logic aw_ready;
+  dram_a_t aw;
+  logic w_valid;
+  logic w_ready;
+  dram_w_t w;
+  logic b_valid;
+  dram_b_t b;
+
+  // SETTINGS
+  string test;
+  int unsigned seed;
+  int unsigned rounds;
+  int unsigned events_per_round;
+  int unsigned valid_percent;
+  int unsigned map_pages;  // directory entries the deltas touch
+  int unsigned superblocks_used;  // superblocks the block events touch
+  int unsigned weight[13];
+  real min_rate;
+
+  // MODEL
+  logic [MM_DRAM_DATA_W-1:0] model[longint unsigned];
+  rebuild_sb_t model_state[SUPERBLOCKS];
+  logic [127:0] model_trims[$];
+  rebuild_event_t events[$];
+  sb_t scans[$];
+
+  int unsigned errors = 0;
+  longint unsigned checked_lines = 0;
+  longint unsigned checked_events = 0;
+  int unsigned kind_seen[13];
+  longint unsigned first_take;
+  longint unsigned last_take;
+  longint unsigned taken;
+
+  mm_rebuild_apply #(
+      .CHANNELS   (CHANNELS),
+      .WAYS       (WAYS),
+      .PLANES     (PLANES),
+      .SUPERBLOCKS(SUPERBLOCKS)
+  ) u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .dir_base             (MM_DRAM_ADDR_W'(DIR_BASE)),
+      .blk_base             (MM_DRAM_ADDR_W'(BLK_BASE)),
+      .rebuild_base         (MM_DRAM_ADDR_W'(REBUILD_BASE)),
+      .clear                (clear),
+      .cleared              (cleared),
+      .idle                 (idle),
+      .trim_count           (trim_count),
+      .event_valid          (event_valid),
+      .event_ready          (event_ready),
+      .event_in             (event_in),
+      .scan_valid           (scan_valid),
+      .scan_ready           (scan_ready),
+      .scan_sb              (scan_sb),
+      .sb_read_valid        (sb_read_valid),
+      .sb_read              (sb_read),
+      .sb_state             (sb_state),
+      .rebuild_dram_ar_valid(ar_valid),
+      .rebuild_dram_ar_ready(ar_ready),
+      .rebuild_dram_ar      (ar),
+      .dram_rebuild_r_valid (r_valid),
+      .dram_rebuild_r       (r),
+      .rebuild_dram_aw_valid(aw_valid),
+      .rebuild_dram_aw_ready(aw_ready),
+      .rebuild_dram_aw      (aw),
+      .rebuild_dram_w_valid (w_valid),
+      .rebuild_dram_w_ready (w_ready),
+      .rebuild_dram_w       (w),
+      .dram_rebuild_b_valid (b_valid),
+      .dram_rebuild_b       (b)
+  );
+
+  tb_rebuild_dram u_dram (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .ar_valid(ar_valid),
+      .ar_ready(ar_ready),
+      .ar      (ar),
+      .r_valid (r_valid),
+      .r       (r),
+      .aw_valid(aw_valid),
+      .aw_ready(aw_ready),
+      .aw      (aw),
+      .w_valid (w_valid),
+      .w_ready (w_ready),
+      .w       (w),
+      .b_valid (b_valid),
+      .b       (b)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  function automatic void fail(string message);
+    $error("%s", message);
+    errors++;
+  endfunction
+
+  // MODEL MEMORY
+  function automatic logic [63:0] model_read(longint unsigned address, int unsigned bytes);
+    logic [MM_DRAM_DATA_W-1:0] line;
+    longint unsigned base = address - address % 32;
+    line = model.exists(base) ? model[base] : '0;
+    return 64'(line >> ((address % 32) * 8)) & ((bytes >= 8) ? '1 : (64'd1 << (bytes * 8)) - 1);
+  endfunction
+
+  function automatic void model_write(longint unsigned address, int unsigned bytes,
+                                      logic [127:0] value);
+    logic [MM_DRAM_DATA_W-1:0] line;
+    longint unsigned base = address - address % 32;
+    line = model.exists(base) ? model[base] : '0;
+    for (int index = 0; index < int'(bytes); index++) begin
+      line[((address%32)+index)*8+:8] = value[index*8+:8];
+    end
+    model[base] = line;
+  endfunction
+
+  // Block-table entry fields, from the layout of the interface document
+  function automatic logic [63:0] make_entry(int unsigned physical, int unsigned spare,
+                                             int unsigned switch_page, int unsigned state,
+                                             int unsigned erases, int unsigned valid);
+    return {11'(valid), 16'(erases), 3'(state), 8'(switch_page), 13'(spare), 13'(physical)};
+  endfunction
+
+  function automatic longint unsigned block_address(longint unsigned block);
+    return BLK_BASE + block * 8;
+  endfunction
+
+  // EFFECT OF ONE EVENT
+  function automatic void model_apply(rebuild_event_t event_item);
+    logic [95:0] payload = event_item.payload;
+    unique case (event_item.kind)
+      JR_DIR_DELTA: model_write(DIR_BASE + payload[49:31] * 4, 4, 128'({1'b0, payload[30:0]}));
+      JR_MAP_LOST:  model_write(DIR_BASE + payload[49:31] * 4, 4, 128'(32'h7FFF_FFFE));
+      JR_BLK_DELTA: model_write(block_address(payload[85:64]), 8, 128'(payload[63:0]));
+      JR_REMAP: begin
+        longint unsigned block;
+        logic [63:0] entry;
+        int unsigned spare = payload[20:8];
+        int unsigned switch_page = payload[7:0];
+        block = (longint'(payload[42:31]) * DIES + payload[30:23]) * PLANES + payload[22:21];
+        entry = model_read(block_address(block), 8);
+        // A program-fail remap of an entry that has a spare serves the old pages from it.
+        if (switch_page != 0 && entry[25:13] != NO_SPARE) entry[12:0] = entry[25:13];
+        entry[25:13] = 13'(spare);
+        entry[33:26] = 8'(switch_page);
+        entry[36:34] = 3'd1;
+        model_write(block_address(block), 8, 128'(entry));
+      end
+      JR_SB_ERASE: begin
+        int unsigned sb = payload[11:0];
+        for (
+            int unsigned block = sb * DIES * PLANES; block < (sb + 1) * DIES * PLANES; block++
+        ) begin
+          logic [63:0] entry = model_read(block_address(block), 8);
+          entry[52:37] = entry[52:37] + 16'd1;
+          entry[63:53] = '0;
+          if (entry[25:13] != NO_SPARE) entry[33:26] = '0;
+          model_write(block_address(block), 8, 128'(entry));
+        end
+        model_state[sb].state  = RB_SB_FREE;
+        model_state[sb].stream = stream_e'(payload[13:12]);
+      end
+      JR_SB_OPEN, JR_SB_CLOSE: begin
+        model_state[payload[11:0]].state =
+            (event_item.kind == JR_SB_OPEN) ? RB_SB_OPEN : RB_SB_CLOSED;
+        model_state[payload[11:0]].stream = stream_e'(payload[13:12]);
+      end
+      JR_SB_RETIRE: begin
+        model_state[payload[11:0]].state  = RB_SB_RETIRED;
+        model_state[payload[11:0]].stream = stream_e'(payload[13:12]);
+      end
+      JR_TRIM, JR_UNC: begin
+        model_write(REBUILD_BASE + model_trims.size() * 16, 16, {
+                    8'd0, event_item.kind, event_item.seq, event_item.payload});
+        model_trims.push_back({8'd0, event_item.kind, event_item.seq, event_item.payload});
+      end
+      default: begin
+      end
+    endcase
+  endfunction
+
+  // BASE CONTENT
+  // Each superblock carries one erase count in all its entries, as a format and the erases leave it.
+  function automatic void fill_base();
+    u_dram.memory.delete();
+    model.delete();
+    for (int unsigned line = 0; line < (map_pages + 7) / 8; line++) begin
+      logic [MM_DRAM_DATA_W-1:0] data;
+      for (int word = 0; word < 8; word++) data[word*32+:32] = {1'b0, 31'($urandom)};
+      u_dram.poke(DIR_BASE + line * 32, data);
+      model[DIR_BASE+line*32] = data;
+    end
+    for (int unsigned sb = 0; sb < SUPERBLOCKS; sb++) begin
+      int unsigned erases = $urandom % 65536;
+      for (int unsigned block = sb * DIES * PLANES; block < (sb + 1) * DIES * PLANES; block++) begin
+        int unsigned spare = ($urandom % 5 < 3) ? NO_SPARE : SUPERBLOCKS + $urandom % 64;
+        model_write(block_address(block), 8, 128'(make_entry(
+                    sb,
+                    spare,
+                    (spare == NO_SPARE) ? 0 : $urandom % 256,
+                    (spare == NO_SPARE) ? 0 : 1,
+                    erases,
+                    $urandom % 2048
+                    )));
+      end
+    end
+    foreach (model[address]) u_dram.poke(address, model[address]);
+    foreach (model_state[sb]) model_state[sb] = '0;
+    model_trims.delete();
+  endfunction
+
+  // RANDOM EVENTS
+  function automatic int unsigned pick_kind();
+    int unsigned total = 0;
+    int unsigned choice;
+    foreach (weight[kind]) total += weight[kind];
+    choice = $urandom % total;
+    foreach (weight[kind]) begin
+      if (choice < weight[kind]) return kind;
+      choice -= weight[kind];
+    end
+    return JR_DIR_DELTA;
+  endfunction
+
+  function automatic rebuild_event_t random_event(int unsigned seq);
+    rebuild_event_t item;
+    logic [95:0] payload;
+    int unsigned sb = $urandom % superblocks_used;
+    payload   = {$urandom, $urandom, $urandom};
+    item.kind = journal_kind_e'(pick_kind());
+    item.seq  = journal_seq_t'(seq);
+    unique case (item.kind)
+      JR_DIR_DELTA, JR_MAP_LOST: begin
+        payload = '0;
+        payload[49:31] = 19'($urandom % map_pages);
+        payload[30:0] = 31'($urandom);
+      end
+      JR_BLK_DELTA: begin
+        payload[95:86] = '0;
+        payload[85:64] = 22'(sb * DIES * PLANES + $urandom % (DIES * PLANES));
+      end
+      JR_REMAP: begin
+        payload = '0;
+        payload[42:31] = 12'(sb);
+        payload[30:23] = 8'($urandom % DIES);
+        payload[22:21] = 2'($urandom % PLANES);
+        payload[20:8] = 13'(SUPERBLOCKS + $urandom % 2000);
+        payload[7:0] = ($urandom % 3 == 0) ? 8'd0 : 8'(1 + $urandom % 255);
+      end
+      JR_SB_OPEN, JR_SB_CLOSE, JR_SB_ERASE, JR_SB_RETIRE: begin
+        payload = '0;
+        payload[11:0] = 12'(sb);
+        if (item.kind != JR_SB_RETIRE) payload[13:12] = 2'($urandom % 4);
+        if (item.kind == JR_SB_ERASE) payload[13:12] = 2'd0;
+        if (item.kind == JR_SB_ERASE) payload[14] = 1'($urandom % 2);
+      end
+      default: begin
+      end
+    endcase
+    item.payload = payload;
+    return item;
+  endfunction
+
+  // DRIVERS
+  always @(posedge clk) begin
+    if (rst_n && event_valid && event_ready) begin
+      if (taken == 0) first_take = u_dram.now;
+      last_take = u_dram.now;
+      taken++;
+      void'(events.pop_front());
+    end
+    if (rst_n && scan_valid && scan_ready) begin
+      if ($test$plusargs("trace")) $display("scan %0d", scan_sb);
+      void'(scans.pop_front());
+    end
+    if (events.size() > 0 && (($urandom % 100) < valid_percent ||
+                              (event_valid && !event_ready))) begin
+      event_valid <= 1'b1;
+      event_in <= (event_valid && event_ready) ? ((events.size() > 0) ? events[0] : '0) : events[0];
+    end else begin
+      event_valid <= 1'b0;
+    end
+    if (scans.size() > 0 && ($urandom % 100) < valid_percent) begin
+      scan_valid <= 1'b1;
+      scan_sb <= scans[0];
+    end else if (!(scan_valid && !scan_ready)) begin
+      scan_valid <= 1'b0;
+    end
+  end
+
+  // ONE ROUND
+  task automatic run_round(int unsigned round);
+    longint unsigned limit;
+    int unsigned count;
+    fill_base();
+    events.delete();
+    scans.delete();
+    count = events_per_round / 2 + $urandom % (events_per_round / 2 + 1);
+    for (int unsigned index = 0; index < count; index++) begin
+      rebuild_event_t item = random_event(index);
+      events.push_back(item);
+      kind_seen[item.kind]++;
+      model_apply(item);
+    end
+    for (int unsigned index = 0; index < count / 16; index++) begin
+      sb_t sb = sb_t'($urandom % SUPERBLOCKS);
+      scans.push_back(sb);
+      model_state[sb].scan = 1'b1;
+    end
+    taken = 0;
+
+    @(posedge clk);
+    clear <= 1'b1;
+    @(posedge clk);
+    clear <= 1'b0;
+    limit = u_dram.now + 200 * longint'(count) + 20000;
+    while (!(events.size() == 0 && scans.size() == 0 && !event_valid && !scan_valid && idle &&
+             u_dram.quiet()) && u_dram.now < limit) begin
+      @(posedge clk);
+    end
+    repeat (4) @(posedge clk);
+    if (events.size() != 0 || !idle || !u_dram.quiet()) begin
+      fail(
+          $sformatf(
+          "round %0d: %0d events left, idle %0d after %0d cycles", round, events.size(), idle, limit
+          ));
+    end
+
+    // DRAM against the model
+    foreach (model[address]) begin
+      if (u_dram.peek(address) !== model[address]) begin
+        fail($sformatf(
+             "round %0d: line 0x%0h is %h, expected %h",
+             round,
+             address,
+             u_dram.peek(
+                 address
+             ),
+             model[address]
+             ));
+      end
+      checked_lines++;
+    end
+    foreach (u_dram.memory[address]) begin
+      if (!model.exists(address)) fail($sformatf("round %0d: write to 0x%0h", round, address));
+    end
+    if (int'(trim_count) != model_trims.size()) begin
+      fail($sformatf(
+           "round %0d: trim count %0d, expected %0d", round, trim_count, model_trims.size()));
+    end
+
+    // Superblock states through the read port
+    for (int unsigned sb = 0; sb < SUPERBLOCKS; sb++) begin
+      sb_read_valid <= 1'b1;
+      sb_read <= sb_t'(sb);
+      @(posedge clk);
+      #1;
+      if (sb_state !== model_state[sb]) begin
+        fail($sformatf(
+             "round %0d: superblock %0d state %0d stream %0d scan %0d, expected %0d %0d %0d",
+             round,
+             sb,
+             sb_state.state,
+             sb_state.stream,
+             sb_state.scan,
+             model_state[sb].state,
+             model_state[sb].stream,
+             model_state[sb].scan
+             ));
+      end
+    end
+    sb_read_valid <= 1'b0;
+    checked_events += count;
+    if (taken > 1) begin
+      real rate = real'(taken - 1) / real'(last_take - first_take);
+      if (rate < min_rate) begin
+        fail($sformatf(
+             "round %0d: %0d events in %0d cycles, %f per cycle",
+             round,
+             taken,
+             last_take - first_take,
+             rate
+             ));
+      end
+      $display("round %0d: %0d events, %0.3f per cycle, %0d trims", round, count, rate,
+               model_trims.size());
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test)) test = "unnamed";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 5;
+    if (!$value$plusargs("events=%d", events_per_round)) events_per_round = 2000;
+    if (!$value$plusargs("valid=%d", valid_percent)) valid_percent = 100;
+    if (!$value$plusargs("map_pages=%d", map_pages)) map_pages = 64;
+    if (!$value$plusargs("superblocks=%d", superblocks_used)) superblocks_used = SUPERBLOCKS;
+    if (!$value$plusargs("min_rate=%f", min_rate)) min_rate = 0.0;
+    if (!$value$plusargs("ar_ready=%d", u_dram.ar_ready_percent)) u_dram.ar_ready_percent = 100;
+    if (!$value$plusargs("aw_ready=%d", u_dram.aw_ready_percent)) u_dram.aw_ready_percent = 100;
+    if (!$value$plusargs("w_ready=%d", u_dram.w_ready_percent)) u_dram.w_ready_percent = 100;
+    if (!$value$plusargs("r_gap=%d", u_dram.r_gap_percent)) u_dram.r_gap_percent = 0;
+    if (!$value$plusargs("read_latency=%d", u_dram.read_latency)) u_dram.read_latency = 40;
+    if (!$value$plusargs("write_latency=%d", u_dram.write_latency)) u_dram.write_latency = 40;
+    foreach (weight[kind]) weight[kind] = 0;
+    if ($test$plusargs("deltas_only")) begin
+      weight[JR_DIR_DELTA] = 1;
+      weight[JR_BLK_DELTA] = 1;
+    end else begin
+      weight[JR_TRIM] = 3;
+      weight[JR_UNC] = 1;
+      weight[JR_SB_OPEN] = 2;
+      weight[JR_SB_CLOSE] = 2;
+      weight[JR_SB_ERASE] = 1;
+      weight[JR_SB_RETIRE] = 1;
+      weight[JR_REMAP] = 3;
+      weight[JR_DIR_DELTA] = 6;
+      weight[JR_BLK_DELTA] = 4;
+      weight[JR_CKPT_START] = 1;
+      weight[JR_CKPT_ROOT] = 1;
+      weight[JR_MAP_LOST] = 1;
+    end
+    if ($value$plusargs("remap_weight=%d", weight[JR_REMAP])) begin
+    end
+    if ($value$plusargs("erase_weight=%d", weight[JR_SB_ERASE])) begin
+    end
+    if (superblocks_used > SUPERBLOCKS) superblocks_used = SUPERBLOCKS;
+    process::self().srandom(seed);
+    void'($urandom(seed));
+
+    clear = 1'b0;
+    event_valid = 1'b0;
+    event_in = '0;
+    scan_valid = 1'b0;
+    scan_sb = '0;
+    sb_read_valid = 1'b0;
+    sb_read = '0;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    for (int unsigned round = 0; round < rounds; round++) run_round(round);
+
+    foreach (weight[kind]) begin
+      if (weight[kind] != 0 && kind_seen[kind] == 0) fail($sformatf("no event of kind %0d", kind));
+    end
+    $display("%s: %0d events, %0d lines checked, %0d reads, %0d writes", test, checked_events,
+             checked_lines, u_dram.reads, u_dram.writes);
+    if (errors == 0 && u_dram.errors == 0 && u_dut.u_chk.failures == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d errors", errors + u_dram.errors + u_dut.u_chk.failures);
+    end
+    $finish;
+  end
+
+endmodule
