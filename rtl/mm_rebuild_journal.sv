@@ -18,6 +18,7 @@ module mm_rebuild_journal
     output logic           replay_valid,
     input  logic           replay_ready,
     output rebuild_event_t replay_event,
+    output logic           replay_root,   // replay from a root, set before the first event
 
     output logic scan_valid,
     input  logic scan_ready,
@@ -530,6 +531,7 @@ module mm_rebuild_journal
 
   assign replay_valid = record_valid_q && !event_sent_q;
   assign replay_event = record_q;
+  assign replay_root = from_root_q;
   assign scan_valid = record_valid_q && event_sent_q && scan_index_q != scan_count_q;
   assign scan_sb = scan_sbs_q[scan_index_q];
 

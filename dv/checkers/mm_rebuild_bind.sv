@@ -73,3 +73,20 @@ bind mm_rebuild_apply mm_rebuild_apply_chk #(
     .rebuild_dram_w       (rebuild_dram_w),
     .dram_rebuild_b_valid (dram_rebuild_b_valid)
 );
+
+bind mm_rebuild mm_rebuild_chk u_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .rebuild_busy            (rebuild_busy),
+    .rebuild_gtd_format      (rebuild_gtd_format),
+    .rebuild_blk_format      (rebuild_blk_format),
+    .formatted               (formatted),
+    .replay_root             (replay_root),
+    .apply_event_valid       (apply_event_valid),
+    .apply_event_ready       (apply_event_ready),
+    .rebuild_dram_ar_valid   (rebuild_dram_ar_valid),
+    .rebuild_dram_ar_ready   (rebuild_dram_ar_ready),
+    .rebuild_dram_ar         (rebuild_dram_ar),
+    .rebuild_sched_read_valid(rebuild_sched_read_valid),
+    .rebuild_xlt_req_valid   (rebuild_xlt_req_valid)
+);

@@ -20,6 +20,7 @@ module tb_rebuild;
   logic replay_valid;
   logic replay_ready;
   rebuild_event_t replay_event;
+  logic replay_root;
   logic scan_valid;
   logic scan_ready;
   sb_t scan_sb;
@@ -103,6 +104,7 @@ module tb_rebuild;
       .replay_valid         (replay_valid),
       .replay_ready         (replay_ready),
       .replay_event         (replay_event),
+      .replay_root          (replay_root),
       .scan_valid           (scan_valid),
       .scan_ready           (scan_ready),
       .scan_sb              (scan_sb),
@@ -499,6 +501,14 @@ module tb_rebuild;
                expected.kind,
                expected.seq,
                expected.payload
+               ));
+        end
+        if (replay_root !== expect_result.root) begin
+          fail($sformatf(
+               "event seq %0d: replay root %0d, expected %0d",
+               replay_event.seq,
+               replay_root,
+               expect_result.root
                ));
         end
         events_checked++;

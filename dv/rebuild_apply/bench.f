@@ -12,6 +12,7 @@ dv/checkers/mm_rebuild_jread_chk.sv
 dv/checkers/mm_rebuild_journal_chk.sv
 dv/checkers/mm_rebuild_token_chk.sv
 dv/checkers/mm_rebuild_apply_chk.sv
+dv/checkers/mm_rebuild_chk.sv
 dv/checkers/mm_rebuild_bind.sv
 dv/rebuild_apply/tb_rebuild_dram.sv
 dv/rebuild_apply/tb_rebuild_apply.sv

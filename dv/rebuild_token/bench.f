@@ -12,5 +12,6 @@ dv/checkers/mm_rebuild_jread_chk.sv
 dv/checkers/mm_rebuild_journal_chk.sv
 dv/checkers/mm_rebuild_token_chk.sv
 dv/checkers/mm_rebuild_apply_chk.sv
+dv/checkers/mm_rebuild_chk.sv
 dv/checkers/mm_rebuild_bind.sv
 dv/rebuild_token/tb_rebuild_token.sv

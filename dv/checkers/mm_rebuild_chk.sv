@@ -1,0 +1,53 @@
+// Sequence, format and read-arbiter checks for mm_rebuild.
+module mm_rebuild_chk
+  import mm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic    rebuild_busy,
+    input logic    rebuild_gtd_format,
+    input logic    rebuild_blk_format,
+    input logic    formatted,
+    input logic    replay_root,
+    input logic    apply_event_valid,
+    input logic    apply_event_ready,
+    input logic    rebuild_dram_ar_valid,
+    input logic    rebuild_dram_ar_ready,
+    input dram_a_t rebuild_dram_ar,
+    input logic    rebuild_sched_read_valid,
+    input logic    rebuild_xlt_req_valid
+);
+
+  // The bench reads this count, so a failed property also fails the test
+  int unsigned failures = 0;
+
+  function automatic void report(string message);
+    $error("mm_rebuild: %s", message);
+    failures++;
+  endfunction
+
+  ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rebuild_dram_ar_valid && !rebuild_dram_ar_ready |=> rebuild_dram_ar_valid && $stable(
+      rebuild_dram_ar
+  ))
+  else report("read address changed before it was taken");
+
+  format_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rebuild_gtd_format || rebuild_blk_format |-> rebuild_busy && rebuild_gtd_format &&
+      rebuild_blk_format ##1 !rebuild_gtd_format && !rebuild_blk_format)
+  else report("format requests not a single pulse of both while busy");
+
+  events_after_format :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apply_event_valid && apply_event_ready |-> replay_root || formatted)
+  else report("event applied before the formats of a replay without a root");
+
+  steps_not_built :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rebuild_sched_read_valid && !rebuild_xlt_req_valid)
+  else report("token read or swap from a step that is not built");
+
+endmodule
