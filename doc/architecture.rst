@@ -1527,7 +1527,8 @@ its own.
 - Journal reads and the writes of the rebuild region use DRAM client 6, the
   client of mm_ckpt. mm_ckpt writes nothing during a rebuild, so the client's
   ports are switched to mm_rebuild while it is busy. Client 6 then needs a
-  read budget of 16.
+  read budget of 16, which the journal reads and the line reads of the
+  applier share.
 - Token reads go out on the GC read path of mm_sched (``gc_sched_read``), as
   one-slot reads into a scratch frame of the rebuild region. The token comes
   back in the flash status. mm_gc asks for no victim while ``CTRL.enable`` is
@@ -1602,10 +1603,10 @@ its own.
        the load of mm_blk's superblock table
 
 The unit contains the sequence itself, the journal side
-(``mm_rebuild_journal``), the replay applier (``mm_rebuild_apply``) and the
-token rule (``mm_rebuild_token``), which are built, and the token scan, the
-token and trim swaps and the recount, which are not. The steps run in this
-order.
+(``mm_rebuild_journal``) and the replay applier (``mm_rebuild_apply``). The
+token rule (``mm_rebuild_token``) is built but not yet instantiated in it, and
+the token scan, the token and trim swaps and the recount are not built. The
+steps run in this order.
 
 1. The journal side reads the journal and finds the head and the latest
    complete root (see below). It replays the records from the start record of
@@ -1774,7 +1775,8 @@ superblock, and a retire follows the erase of its step.
 
 The state of each superblock sits in a RAM of ``SUPERBLOCKS`` entries behind
 ``mm_ram_1r1w``, with the values none (no event in the replay), open, closed,
-free and retired, and the stream of the latest open or close. A second RAM of
+free and retired, and the stream of the latest record of the superblock
+(0 after an erase or a retire). A second RAM of
 one bit per superblock marks the superblocks of the scan list, so a superblock
 listed twice is marked once. Both RAMs are cleared at the start of the rebuild,
 one entry per cycle, while the journal side makes its first pass, and they are

@@ -91,19 +91,48 @@ Not built
        reset the writer starts again at slot 0 with sequence 0, because taking
        up the old head belongs to the rebuild.
    * - The rebuild unit mm_rebuild
-     - Built but not yet connected. The journal side (``mm_rebuild_journal``)
-       and the token rule (``mm_rebuild_token``) pass their unit benches and
-       are not instantiated in ``mm_top``. Not built yet: the unit itself with
-       its sequence, the switch of DRAM client 6 and of the GC read and lookup
-       paths, the read budget of client 6, the ``REBUILD`` and
-       ``REBUILD_RESULT`` registers and ``STATUS`` bits 4 and 5 in mm_csr, the
-       hold of the command port, the directory and block-table writes of the
-       replayed deltas and remaps, the superblock states from the replayed
-       opens, closes, erases and retires, the trim list, the token scan and
-       its rebuild region, the map-page tokens into the directory, the swaps
-       of the token and trim steps, the recount, and the load of mm_blk's
-       superblock table. The flash status has no way to report an erased page,
-       which the token scan needs to find the end of each superblock.
+     - Built but not yet connected. ``mm_rebuild`` runs the journal side
+       (``mm_rebuild_journal``) and the replay applier (``mm_rebuild_apply``),
+       asks for the formats of a replay without a root, and holds
+       ``rebuild_busy`` until the replay is written. Its benches pass
+       (``dv/rebuild_seq``, ``dv/rebuild_apply``), and it is not instantiated
+       in ``mm_top``. Still missing for a complete rebuild:
+
+       - in ``mm_top``, the switch of DRAM client 6 and of the GC read and
+         lookup paths to the unit, and the read budget of 16 for client 6
+       - in mm_csr, the ``REBUILD``, ``REBUILD_RESULT`` and ``REBUILD_BASE``
+         registers and ``STATUS`` bits 4 and 5, with a start ignored during a
+         format
+       - in mm_gtd and mm_blk, a format request from the rebuild that leaves
+         the journal alone, and in mm_blk the load of its superblock table
+         from the applier's read port (``rebuild_blk_sb_state``) and the
+         recounted block table
+       - the load of the full image named by the root (images are not built)
+       - the token scan (step 3) and the layout of its part of the rebuild
+         region, for which the flash status also needs a way to report an
+         erased page
+       - the map-page tokens into the directory (step 4), the token swaps of
+         step 5 (``mm_rebuild_token`` is built but not yet instantiated in
+         ``mm_rebuild``) and the trim swaps of step 6
+       - the recount of the valid counts (step 7)
+
+       The sequence ends after the replay, and the ports of the token read
+       and swap paths are tied off.
+   * - Replay of erases and remaps over an image
+     - The applier adds one to the erase count for each erase and moves a
+       named spare into the physical block field for each program-fail
+       remap, so these two kinds must be applied exactly once. That holds over
+       a format. An image written during its checkpoint can already hold an
+       erase or remap that lies between the start record and the image in the
+       journal, and the replay would apply it a second time. Images must
+       therefore hold the tables as at their start record, or say up to which
+       record they hold changes, before they are built.
+   * - Order of the delta and erase records
+     - The replay is exact only if every delta record holds its entry after
+       the changes journaled before it and none journaled after it, and an
+       erase record is accepted before mm_blk rewrites the entries of the
+       superblock. The producers of these records are not built, so nothing
+       checks this yet.
    * - Journal side of the rebuild on an inconsistent journal
      - With no complete root the run that ends at the head must start at
        slot 0 with sequence 0, otherwise the error bit is set and nothing is
@@ -334,6 +363,19 @@ Weaknesses
      - Not synthesized. The arbiter request includes a 16-bit population count
        of the open set, and the check of a record is a 120-bit XOR tree in the
        cycle after acceptance.
+   * - Timing of mm_rebuild and mm_rebuild_apply
+     - Not synthesized. The hazard check of the applier reads one of 64
+       bucket counters and gates the entry into its queue in the same cycle,
+       and each bucket counter takes an increment and a decrement per cycle.
+   * - Replay of an erase
+     - Each erase rewrites every line of the block table of its superblock,
+       one read-modify-write per cycle with 16 reads in flight, so about 128
+       cycles at the default geometry when the DRAM keeps up. The bench
+       measures the rate of deltas only.
+   * - Lines that share a hazard bucket
+     - A read-modify-write waits while any write of a line in its bucket of
+       64 is unanswered, so lines that share a bucket stall each other. The
+       effect on the replay time was not measured.
    * - Wear-leveling spread
      - ``top_gc/wear_leveling`` allows the threshold plus two, because with
        cold data filling most of the drive the swap rule cannot hold the spread

@@ -94,6 +94,14 @@ Benches
    * - ``rebuild_token``
      - mm_rebuild_token: the token rule against a model, and rebuilt histories
        of one LPN (see `Rebuild unit benches`_).
+   * - ``rebuild_apply``
+     - mm_rebuild_apply: random replayed events against a model of their
+       effect on the directory, the block table, the trim list and the
+       superblock states (see `Rebuild unit benches`_).
+   * - ``rebuild_seq``
+     - mm_rebuild: random journals through the journal side and the applier,
+       with the formats of a replay without a root (see `Rebuild unit
+       benches`_).
    * - ``common_blocks``
      - FIFO, skid buffer, arbiter, credit counter, priority encoder, the two
        RAM wrappers and the burst-fill writer (jobs of 1 to 7 and 1 to 40
@@ -1021,18 +1029,120 @@ Every verdict must be seen in at least 2% of the answers.
      - 5,000 histories with the trim input of the rule left unused, so that
        only the trim step holds the trims.
 
+The ``rebuild`` bench also checks, with every event, that the journal side
+reports whether the replay starts from a root.
+
+The ``rebuild_apply`` bench drives ``mm_rebuild_apply`` alone, at 4 channels,
+2 ways, 2 planes and 16 superblocks (16 block-table entries and four lines per
+superblock). Each round fills the directory with random entries and the block
+table with random entries that share one erase count per superblock, clears
+the applier, and sends random events of every kind in journal order together
+with random superblocks on the scan list. A model written from the effects
+table of the architecture applies the same events to its own copy of DRAM, the
+superblock states and the trim list. At the end of a round every line of the
+model must match DRAM, no other line may have been written, the trim count
+must match, and every superblock state is read back through the read port.
+
+The DRAM model of the rebuild benches (``tb_rebuild_dram``) answers reads in
+order after half of ``+read_latency`` up to its whole, and it lands each write
+up to ``+write_latency`` cycles after both its halves arrived, in order, before
+the response. A read served meanwhile sees the line as it was, so a read that
+overtakes an earlier write of its line reads stale data and fails the
+comparison. With the hazard check of the applier removed, five of the six
+tests fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Test
+     - What it checks
+   * - ``rebuild_apply/random_mix``, ``random_mix_2``
+     - Eight rounds of 1,500 to 3,000 events, two seeds.
+   * - ``rebuild_apply/line_hazards``
+     - Deltas on 16 map pages and events on two superblocks only, writes
+       landing up to 120 cycles late and reads after 5 to 10, so most
+       read-modify-writes meet an earlier write of their line.
+   * - ``rebuild_apply/backpressure``
+     - Events offered at 60% and the read address, write address and write
+       data ready at 30%, 40% and 50%, with 40% of the read beats delayed.
+   * - ``rebuild_apply/erase_heavy``
+     - Erases and remaps eight times as frequent, with a read latency of 80.
+   * - ``rebuild_apply/delta_rate``
+     - Directory and block-table deltas only, over 100,000 map pages, with
+       writes landing up to 80 cycles late. Each round must take at least 0.9
+       events per cycle (0.994 measured).
+
+The ``rebuild_seq`` bench drives ``mm_rebuild`` with the journal side, the
+applier and the DRAM model, at 4 channels, 2 ways, 2 planes, 64 superblocks
+and 512 map pages. Each journal comes from the writer model of the ``rebuild``
+bench, with payloads that stay inside that geometry, and is cut in the same way.
+DRAM holds the journal after the cut and a random directory and block table in
+place of the loaded image. The expected replay comes from the writer model as
+in the ``rebuild`` bench. When it has no root, or no record was acknowledged,
+the model formats its copy of the tables first, and the bench answers each
+format request after 200 to 400 cycles by writing the formatted tables into
+DRAM at that moment, so an event applied before the answer is overwritten and
+caught. The model then applies the replayed events with the rules of the
+effects table and marks the listed superblocks. After done, the result, the
+number of format requests, every line of the tables and the trim list, and
+every superblock state are compared, and the token read and swap paths must
+have stayed idle. A start while ``CTRL.enable`` is set must be ignored. With
+the format wait removed from the sequence, four of the eight tests fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Test
+     - What it checks
+   * - ``rebuild_seq/random_small``
+     - 20 journals of 128 slots with up to 3,000 records, at least 12 with a
+       root.
+   * - ``rebuild_seq/random_sizes``
+     - 20 journals of random sizes from 2 KiB to 8 KiB.
+   * - ``rebuild_seq/random_seed_3``
+     - 20 journals of 256 slots with up to 5,000 records.
+   * - ``rebuild_seq/no_root``
+     - 20 journals whose only checkpoint never writes its last part, so every
+       rebuild formats first and replays from sequence 0.
+   * - ``rebuild_seq/first_lap``
+     - 40 journals of at most 60 records, 40% of those in flight landing, so
+       that some have no record acknowledged and only format.
+   * - ``rebuild_seq/broken_run``
+     - 40 journals, at least 10 with a broken record in the replay, which must
+       end with the error bit, no format and no write.
+   * - ``rebuild_seq/backpressure``
+     - Random sizes with the read address, write address and write data ready
+       at 40%, 50% and 40%, 40% of the read beats delayed, reads after 50 to
+       100 cycles and writes landing up to 120 cycles late.
+   * - ``rebuild_seq/large_journal``
+     - Three journals of 256 KiB (16,384 slots) with 20,000 to 60,000 records.
+
 The checkers ``mm_rebuild_jread_chk``, ``mm_rebuild_journal_chk`` and
 ``mm_rebuild_token_chk`` assert that the read requests, the slot stream, the
 replay, the scan list and the verdicts hold until taken, that every burst is
 aligned and stays within 512 bytes, that read data never finds the beat buffer
 full, that a run starts only when the reader is idle and covers 1 to N slots,
 and that a verdict that applies a token matches the kind of entry it was given.
+``mm_rebuild_apply_chk`` asserts that the read and write channels hold until
+taken and carry single beats, that line reads use their own id, that read data
+never finds its FIFO full, that no write response arrives with no write
+outstanding, that no line read leaves while a write of its bucket is
+unanswered, and that no event is taken before the state RAMs are cleared.
+``mm_rebuild_chk`` asserts that the shared read address holds until taken,
+that both format requests are one pulse together while busy, that no event is
+applied to a replay without a root before both formats are answered, and that
+the token read and swap paths stay idle.
 
-On this branch all 14 ``rebuild`` tests and all five ``rebuild_token`` tests
-pass, and ``make lint`` and ``make elab`` are clean on every build of
-``syn/builds.txt``, ``rebuild_journal``, ``rebuild_journal_small`` and
-``rebuild_token`` included. The unit is not in ``mm_top``, so no top-level
-test covers it, and no other bench was run on this branch.
+On this branch all 14 ``rebuild`` tests, all five ``rebuild_token`` tests, all
+six ``rebuild_apply`` tests and all eight ``rebuild_seq`` tests pass, each run
+with ``scripts/run_tests.py --bench <bench>``. ``make lint`` and ``make elab``
+were run on the rebuild builds of ``syn/builds.txt`` (``rebuild_journal``,
+``rebuild_journal_small``, ``rebuild_token``, ``rebuild_apply``,
+``rebuild_apply_small``, ``rebuild`` and ``rebuild_small``) and are clean. The
+unit is not in ``mm_top``, so no top-level test covers it, and no other bench
+was run on this branch.
 
 Targets
 =======

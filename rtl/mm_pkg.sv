@@ -683,7 +683,7 @@ package mm_pkg;
   typedef struct packed {
     logic scan;  // on the scan list
     rebuild_sb_state_e state;
-    stream_e stream;  // of the latest open or close
+    stream_e stream;  // of an open or close, 0 after an erase or retire
   } rebuild_sb_t;
 
   // CONFIGURATION FROM THE REGISTERS

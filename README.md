@@ -52,9 +52,9 @@ Built but not yet connected at the top level:
 
 - The journal writer and the checkpoint sequence (`mm_ckpt`). Records go to DRAM and are acknowledged after the write response, with room kept for superblock records. It is in `mm_top` with its registers, but only the remap and retire events of mm_fail reach it, so trims and flushes still complete without a journal record or a checkpoint.
 - Write-back on request in mm_mshr, for the checkpoint. mm_gtd already answers write-backs only after the DRAM write response.
-- Two parts of the rebuild after a power cut. `mm_rebuild_journal` reads the journal through DRAM client 6, finds the head and the latest complete root, replays the records from its start record and lists the superblocks to scan. `mm_rebuild_token` decides the token rule. Both pass their unit benches (`dv/rebuild`, `dv/rebuild_token`) and are not instantiated in `mm_top`.
+- The first steps of the rebuild after a power cut, in `mm_rebuild`. Its journal side (`mm_rebuild_journal`) reads the journal through DRAM client 6, finds the head and the latest complete root, replays the records from its start record and lists the superblocks to scan. Its replay applier (`mm_rebuild_apply`) writes the replayed directory and block-table deltas, remaps and erases into DRAM, keeps the trims and marks in a trim list and the state of every superblock in a RAM. The sequence asks mm_gtd and mm_blk for a format when the replay has no root and holds the command port while it runs. `mm_rebuild_token` decides the token rule. They pass their unit benches (`dv/rebuild`, `dv/rebuild_apply`, `dv/rebuild_seq`, `dv/rebuild_token`) and are not instantiated in `mm_top`.
 
-Not built yet: the repeated program of failed slots in mm_alloc, checkpoint images, the delta records of mm_gtd and mm_blk, and the rest of the rebuild (its sequence, registers, token scan, directory and map swaps, and recount). `doc/known_issues.rst` lists them with every failing test and missed target.
+Not built yet: the repeated program of failed slots in mm_alloc, checkpoint images, the delta records of mm_gtd and mm_blk, and the rest of the rebuild (its registers and top-level paths, the image load, token scan, token and trim swaps, and recount). `doc/known_issues.rst` lists them with every failing test and missed target.
 
 ## Documents
 
