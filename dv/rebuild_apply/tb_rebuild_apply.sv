@@ -1,11 +1,13 @@
 // Replay-applier bench: random events against a model of their effect on DRAM and the superblock states.
-module tb_rebuild_apply;
+module tb_rebuild_apply
   import mm_pkg::*;
+#(
+    parameter int unsigned CHANNELS = 4,
+    parameter int unsigned WAYS = 2,
+    parameter int unsigned PLANES = 2,
+    parameter int unsigned SUPERBLOCKS = 16
+);
 
-  localparam int unsigned CHANNELS = 4;
-  localparam int unsigned WAYS = 2;
-  localparam int unsigned PLANES = 2;
-  localparam int unsigned SUPERBLOCKS = 16;
   localparam int unsigned DIES = CHANNELS * WAYS;
   localparam int unsigned BLOCKS = SUPERBLOCKS * DIES * PLANES;
   localparam longint unsigned DIR_BASE = 64'h01_0000_0000;
@@ -230,7 +232,7 @@ module tb_rebuild_apply;
       u_dram.poke(DIR_BASE + line * 32, data);
       model[DIR_BASE+line*32] = data;
     end
-    for (int unsigned sb = 0; sb < SUPERBLOCKS; sb++) begin
+    for (int unsigned sb = 0; sb < superblocks_used; sb++) begin
       int unsigned erases = $urandom % 65536;
       for (int unsigned block = sb * DIES * PLANES; block < (sb + 1) * DIES * PLANES; block++) begin
         int unsigned spare = ($urandom % 5 < 3) ? NO_SPARE : SUPERBLOCKS + $urandom % 64;
@@ -335,6 +337,10 @@ module tb_rebuild_apply;
     fill_base();
     events.delete();
     scans.delete();
+    @(posedge clk);
+    clear <= 1'b1;
+    @(posedge clk);
+    clear <= 1'b0;
     count = events_per_round / 2 + $urandom % (events_per_round / 2 + 1);
     for (int unsigned index = 0; index < count; index++) begin
       rebuild_event_t item = random_event(index);
@@ -348,11 +354,6 @@ module tb_rebuild_apply;
       model_state[sb].scan = 1'b1;
     end
     taken = 0;
-
-    @(posedge clk);
-    clear <= 1'b1;
-    @(posedge clk);
-    clear <= 1'b0;
     limit = u_dram.now + 200 * longint'(count) + 20000;
     while (!(events.size() == 0 && scans.size() == 0 && !event_valid && !scan_valid && idle &&
              u_dram.quiet()) && u_dram.now < limit) begin
