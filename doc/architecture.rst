@@ -1802,8 +1802,10 @@ operations. The applier works in three stages.
    any, has returned. The modification is made on the read data in that cycle.
 
 A replay of directory and block-table deltas therefore runs at one event per
-cycle, and a remap or an erase line at one per cycle while 16 reads cover the
-DRAM latency. The trim list takes one write per record.
+cycle. At most 16 line reads are in flight, so a read-modify-write line takes
+about L / 16 cycles at a DRAM read latency of L cycles, and an erase at the
+default geometry about 128 x L / 16 cycles. The trim list takes one write per
+record.
 
 Trims and the write buffer
 --------------------------

@@ -368,10 +368,11 @@ Weaknesses
        bucket counters and gates the entry into its queue in the same cycle,
        and each bucket counter takes an increment and a decrement per cycle.
    * - Replay of an erase
-     - Each erase rewrites every line of the block table of its superblock,
-       one read-modify-write per cycle with 16 reads in flight, so about 128
-       cycles at the default geometry when the DRAM keeps up. The bench
-       measures the rate of deltas only.
+     - Each erase rewrites the 128 block-table lines of its superblock (at the
+       default geometry) with read-modify-writes, and at most 16 line reads
+       are in flight. At a read latency of 80 cycles an erase therefore takes
+       about 640 cycles. This is an estimate, and the benches measure the rate
+       of deltas only. A deeper read queue needs its line buffer in a RAM.
    * - Lines that share a hazard bucket
      - A read-modify-write waits while any write of a line in its bucket of
        64 is unanswered, so lines that share a bucket stall each other. The

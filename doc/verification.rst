@@ -94,10 +94,11 @@ Benches
    * - ``rebuild_token``
      - mm_rebuild_token: the token rule against a model, and rebuilt histories
        of one LPN (see `Rebuild unit benches`_).
-   * - ``rebuild_apply``
-     - mm_rebuild_apply: random replayed events against a model of their
-       effect on the directory, the block table, the trim list and the
-       superblock states (see `Rebuild unit benches`_).
+   * - ``rebuild_apply``, ``rebuild_apply_full``
+     - mm_rebuild_apply at a small and at the default geometry: random
+       replayed events against a model of their effect on the directory, the
+       block table, the trim list and the superblock states (see `Rebuild
+       unit benches`_).
    * - ``rebuild_seq``
      - mm_rebuild: random journals through the journal side and the applier,
        with the formats of a replay without a root (see `Rebuild unit
@@ -1073,6 +1074,14 @@ tests fail.
        writes landing up to 80 cycles late. Each round must take at least 0.9
        events per cycle (0.994 measured).
 
+The ``rebuild_apply_full`` bench runs the same bench at the default geometry
+(16 channels, 8 ways, 4 planes and 4,096 superblocks, so 128 lines per erase),
+with the events limited to a few superblocks so that the model stays small.
+Its tests are ``random_mix`` (eight superblocks and 4,096 map pages),
+``line_hazards`` (two superblocks and 16 map pages, writes up to 120 cycles
+late) and ``erase_heavy`` (six superblocks, erases and remaps eight times as
+frequent).
+
 The ``rebuild_seq`` bench drives ``mm_rebuild`` with the journal side, the
 applier and the DRAM model, at 4 channels, 2 ways, 2 planes, 64 superblocks
 and 512 map pages. Each journal comes from the writer model of the ``rebuild``
@@ -1136,7 +1145,8 @@ applied to a replay without a root before both formats are answered, and that
 the token read and swap paths stay idle.
 
 On this branch all 14 ``rebuild`` tests, all five ``rebuild_token`` tests, all
-six ``rebuild_apply`` tests and all eight ``rebuild_seq`` tests pass, each run
+six ``rebuild_apply`` tests, all three ``rebuild_apply_full`` tests and all
+eight ``rebuild_seq`` tests pass, each run
 with ``scripts/run_tests.py --bench <bench>``. ``make lint`` and ``make elab``
 were run on the rebuild builds of ``syn/builds.txt`` (``rebuild_journal``,
 ``rebuild_journal_small``, ``rebuild_token``, ``rebuild_apply``,
