@@ -1775,10 +1775,9 @@ superblock, and a retire follows the erase of its step.
 
 The state of each superblock sits in a RAM of ``SUPERBLOCKS`` entries behind
 ``mm_ram_1r1w``, with the values none (no event in the replay), open, closed,
-free and retired, and the stream of the latest record of the superblock
-(0 after an erase or a retire). A second RAM of
-one bit per superblock marks the superblocks of the scan list, so a superblock
-listed twice is marked once. Both RAMs are cleared at the start of the rebuild,
+free and retired, and the stream of the latest record of the superblock (0
+after an erase or a retire). A second RAM of one bit per superblock marks the
+superblocks of the scan list, so a superblock listed twice is marked once. Both RAMs are cleared at the start of the rebuild,
 one entry per cycle, while the journal side makes its first pass, and they are
 read by the later steps through a read port of the applier.
 
@@ -1794,10 +1793,12 @@ operations. The applier works in three stages.
    geometry), one per cycle.
 2. An operation enters a queue of 16 in order. A read-modify-write sends its
    line read on entry, but only when no write of the same line is queued or
-   unanswered. The line of every write is kept from its entry until its write
-   response in a 16-entry FIFO, and the line of a read is compared with all of
-   them in one cycle. A read that meets one waits, and so does every later
-   event.
+   unanswered. Every operation counts in one of 64 buckets, picked by the
+   XOR of three 6-bit fields of its line number, from its entry until its
+   write response, and up to 128 writes can be unanswered. A read waits while
+   its bucket is not empty, and so does every later event. It therefore waits
+   for every earlier write of its own line, and at worst for writes of other
+   lines of the same bucket.
 3. The head of the queue leaves as a write once its read data, if it needs
    any, has returned. The modification is made on the read data in that cycle.
 

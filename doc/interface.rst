@@ -1096,9 +1096,10 @@ write 1 to ``REBUILD.start`` while ``CTRL.enable`` is 0 and poll ``STATUS``
 until rebuild done is set. The command port stays not ready while rebuild busy
 is set. After step 5 the front end replays its kept trims and unfreed ring
 slots (see `Front-end duties after a power cut (third release)`_). The rebuild
-is not connected in ``mm_top`` yet, and ``REBUILD`` and ``REBUILD_RESULT`` are
-not yet decoded, so they read 0 with ``pslverr`` like other unmapped addresses,
-and ``STATUS`` bits 4 and 5 read 0.
+is not connected in ``mm_top`` yet, and ``REBUILD``, ``REBUILD_RESULT`` and
+``REBUILD_BASE`` are not yet decoded, so they read 0 with ``pslverr`` like
+other unmapped addresses, and ``STATUS`` bits 4 and 5 read 0. Software also
+writes ``REBUILD_BASE`` in step 1 once it is decoded.
 
 Factory bad blocks
 ------------------
