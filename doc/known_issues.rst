@@ -266,6 +266,18 @@ part of a unit were read from the netlist of the same run with OpenSTA
      - +1,020.9 ps
      - From the verdict ready input to the question ready output, port to
        port. The netlist has 1,072 cells.
+   * - mm_rebuild_apply, default
+     - new
+     - +814.2 ps
+     - From the clear flag to the write data of the superblock-state macros,
+       which fans out to 32 macros. The netlist has 80,118 cells and 32
+       macros.
+   * - mm_rebuild, default
+     - new
+     - +667.3 ps
+     - From the block-table base input through the line-address add of the
+       applier to its read-address register, port to flop. The netlist has
+       105,534 cells and 32 macros.
 
 Weaknesses
 ==========
@@ -363,10 +375,12 @@ Weaknesses
      - Not synthesized. The arbiter request includes a 16-bit population count
        of the open set, and the check of a record is a 120-bit XOR tree in the
        cycle after acceptance.
-   * - Timing of mm_rebuild and mm_rebuild_apply
-     - Not synthesized. The hazard check of the applier reads one of 64
-       bucket counters and gates the entry into its queue in the same cycle,
-       and each bucket counter takes an increment and a decrement per cycle.
+   * - Area of mm_rebuild_apply
+     - 80,118 cells at the default geometry (``make synth_blocks``), of which
+       13,196 are flops. The scan marks (4,096 bits), the 16 read lines of
+       256 bits and the queue of 16 operations sit in flops, as they are at
+       or under the flop limit. The superblock states take 32 macros of
+       128 x 64 bits for 4,096 x 5 bits, because the wrapper tiles by depth.
    * - Replay of an erase
      - Each erase rewrites the 128 block-table lines of its superblock (at the
        default geometry) with read-modify-writes, and at most 16 line reads
