@@ -1,4 +1,4 @@
-// Replay-applier bench: random events against a model of their effect on DRAM and the superblock states.
+// Replay-applier bench: random events checked against a model of their effect.
 module tb_rebuild_apply
   import mm_pkg::*;
 #(
@@ -222,7 +222,7 @@ module tb_rebuild_apply
   endfunction
 
   // BASE CONTENT
-  // Each superblock carries one erase count in all its entries, as a format and the erases leave it.
+  // Each superblock carries one erase count in all its entries, as the format and erases leave it.
   function automatic void fill_base();
     u_dram.memory.delete();
     model.delete();

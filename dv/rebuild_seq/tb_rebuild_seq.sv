@@ -1,4 +1,4 @@
-// Rebuild-sequence bench: random journals through the journal side and the applier, checked against a model of the replay.
+// Rebuild-sequence bench: random journals replayed into DRAM and checked against a model.
 module tb_rebuild_seq;
   import mm_pkg::*;
 
@@ -296,7 +296,8 @@ module tb_rebuild_seq;
         tail = pending_start.pop_front();
         void'(pending_last.pop_front());
       end
-      if (written - tail >= slots) $fatal(1, "writer model overran its tail at record %0d", written);
+      if (written - tail >= slots)
+        $fatal(1, "writer model overran its tail at record %0d", written);
       if (!in_ckpt && written - tail >= high && !(no_root && started)) begin
         journal_start_t start_payload;
         start_payload.cause = 3'(1 << ($urandom % 3));
@@ -341,7 +342,7 @@ module tb_rebuild_seq;
     longint signed acked;
     longint signed head;
     longint signed root_index;
-    int unsigned inflight;
+    int unsigned   inflight;
     image = truth;
     landed.delete();
     inflight = int'((written < IN_FLIGHT) ? written : IN_FLIGHT);
@@ -448,8 +449,8 @@ module tb_rebuild_seq;
     end
     for (int unsigned sb = 0; sb < SUPERBLOCKS; sb++) begin
       for (int unsigned entry = 0; entry < ENTRIES_PER_SB; entry++) begin
-        model_write(BLK_BASE + (sb * ENTRIES_PER_SB + entry) * 8, 8,
-                    128'(make_entry(sb, NO_SPARE, 0, 0, 0, 0)));
+        model_write(BLK_BASE + (sb * ENTRIES_PER_SB + entry) * 8, 8, 128'(make_entry(
+                    sb, NO_SPARE, 0, 0, 0, 0)));
       end
     end
   endfunction
@@ -464,9 +465,14 @@ module tb_rebuild_seq;
       int unsigned erases = $urandom % 65536;
       for (int unsigned entry = 0; entry < ENTRIES_PER_SB; entry++) begin
         int unsigned spare = ($urandom % 5 < 3) ? NO_SPARE : SUPERBLOCKS + $urandom % 64;
-        model_write(BLK_BASE + (sb * ENTRIES_PER_SB + entry) * 8, 8,
-                    128'(make_entry(sb, spare, (spare == NO_SPARE) ? 0 : $urandom % 256,
-                                    (spare == NO_SPARE) ? 0 : 1, erases, $urandom % 2048)));
+        model_write(BLK_BASE + (sb * ENTRIES_PER_SB + entry) * 8, 8, 128'(make_entry(
+                    sb,
+                    spare,
+                    (spare == NO_SPARE) ? 0 : $urandom % 256,
+                    (spare == NO_SPARE) ? 0 : 1,
+                    erases,
+                    $urandom % 2048
+                    )));
       end
     end
   endfunction
@@ -475,7 +481,7 @@ module tb_rebuild_seq;
     logic [95:0] payload = event_item.payload;
     unique case (event_item.kind)
       JR_DIR_DELTA: model_write(DIR_BASE + payload[49:31] * 4, 4, 128'({1'b0, payload[30:0]}));
-      JR_MAP_LOST: model_write(DIR_BASE + payload[49:31] * 4, 4, 128'(32'h7FFF_FFFE));
+      JR_MAP_LOST:  model_write(DIR_BASE + payload[49:31] * 4, 4, 128'(32'h7FFF_FFFE));
       JR_BLK_DELTA: model_write(BLK_BASE + payload[85:64] * 8, 8, 128'(payload[63:0]));
       JR_REMAP: begin
         longint unsigned address;
@@ -512,8 +518,8 @@ module tb_rebuild_seq;
         model_state[payload[11:0]].stream = STREAM_HOT;
       end
       JR_TRIM, JR_UNC: begin
-        model_write(REBUILD_BASE + model_trims * 16, 16,
-                    {8'd0, event_item.kind, event_item.seq, event_item.payload});
+        model_write(REBUILD_BASE + model_trims * 16, 16, {
+                    8'd0, event_item.kind, event_item.seq, event_item.payload});
         model_trims++;
       end
       default: begin
@@ -558,7 +564,8 @@ module tb_rebuild_seq;
         answer_format(0);
       join_none
     end
-    if (rst_n && (sched_read_valid || xlt_req_valid)) fail("token read or swap from a step not built");
+    if (rst_n && (sched_read_valid || xlt_req_valid))
+      fail("token read or swap from a step not built");
   end
 
   // ONE JOURNAL
@@ -614,25 +621,47 @@ module tb_rebuild_seq;
     repeat (2) @(posedge clk);
 
     if (result !== expect_result) begin
-      fail($sformatf("journal %0d: result root %0d empty %0d error %0d head %0d, expected %0d %0d %0d %0d",
-                     index, result.root, result.empty, result.error, result.head,
-                     expect_result.root, expect_result.empty, expect_result.error,
-                     expect_result.head));
+      fail($sformatf(
+           "journal %0d: result root %0d empty %0d error %0d head %0d, expected %0d %0d %0d %0d",
+           index,
+           result.root,
+           result.empty,
+           result.error,
+           result.head,
+           expect_result.root,
+           expect_result.empty,
+           expect_result.error,
+           expect_result.head
+           ));
     end
     if (gtd_formats != 32'(expect_format) || blk_formats != 32'(expect_format)) begin
-      fail($sformatf("journal %0d: %0d directory and %0d block-table formats, expected %0d", index,
-                     gtd_formats, blk_formats, expect_format));
+      fail($sformatf(
+           "journal %0d: %0d directory and %0d block-table formats, expected %0d",
+           index,
+           gtd_formats,
+           blk_formats,
+           expect_format
+           ));
     end
 
     foreach (model[address]) begin
       if (u_dram.peek(address) !== model[address]) begin
-        fail($sformatf("journal %0d: line 0x%0h is %h, expected %h", index, address,
-                       u_dram.peek(address), model[address]));
+        fail($sformatf(
+             "journal %0d: line 0x%0h is %h, expected %h",
+             index,
+             address,
+             u_dram.peek(
+                 address
+             ),
+             model[address]
+             ));
       end
       lines_checked++;
     end
     foreach (u_dram.memory[address]) begin
-      if (!model.exists(address) && (address < JOURNAL_BASE || address >= JOURNAL_BASE + slots * 16)) begin
+      if (!model.exists(
+              address
+          ) && (address < JOURNAL_BASE || address >= JOURNAL_BASE + slots * 16)) begin
         fail($sformatf("journal %0d: write to 0x%0h", index, address));
       end
     end
@@ -643,9 +672,17 @@ module tb_rebuild_seq;
       @(posedge clk);
       #1;
       if (sb_state !== model_state[sb]) begin
-        fail($sformatf("journal %0d: superblock %0d state %0d stream %0d scan %0d, expected %0d %0d %0d",
-                       index, sb, sb_state.state, sb_state.stream, sb_state.scan,
-                       model_state[sb].state, model_state[sb].stream, model_state[sb].scan));
+        fail($sformatf(
+             "journal %0d: superblock %0d state %0d stream %0d scan %0d, expected %0d %0d %0d",
+             index,
+             sb,
+             sb_state.state,
+             sb_state.stream,
+             sb_state.scan,
+             model_state[sb].state,
+             model_state[sb].stream,
+             model_state[sb].scan
+             ));
       end
     end
     sb_read_valid <= 1'b0;
@@ -654,7 +691,7 @@ module tb_rebuild_seq;
     if (expect_result.root) roots_seen++;
     if (expect_format) formats_seen++;
     if (expect_result.error) errors_seen++;
-    $display("journal %0d: %0d slots, %0d records, %0d replayed, %0d trims, root %0d, empty %0d, error %0d",
+    $display("journal %0d: %0d slots, %0d written, %0d replayed, %0d trims, flags %0d%0d%0d",
              index, slots, written, expect_events.size(), model_trims, expect_result.root,
              expect_result.empty, expect_result.error);
   endtask
@@ -707,17 +744,19 @@ module tb_rebuild_seq;
     @(posedge clk);
     start <= 1'b0;
     repeat (20) @(posedge clk);
-    if (busy || rebuild_busy || done || u_dram.reads != 0) fail("a start with enable set was taken");
+    if (busy || rebuild_busy || done || u_dram.reads != 0)
+      fail("a start with enable set was taken");
     cfg.enable = 1'b0;
 
     for (int unsigned index = 0; index < journals; index++) run_journal(index);
 
     if (roots_seen < min_roots) fail($sformatf("%0d journals had a root", roots_seen));
-    if (formats_seen < min_formats) fail($sformatf("%0d journals needed the formats", formats_seen));
+    if (formats_seen < min_formats)
+      fail($sformatf("%0d journals needed the formats", formats_seen));
     if (errors_seen < min_errors) fail($sformatf("%0d broken journals", errors_seen));
     if (events_applied == 0 && !broken_run) fail("no event was replayed");
-    $display("%s: %0d events replayed, %0d lines checked, %0d roots, %0d formats, %0d broken", test,
-             events_applied, lines_checked, roots_seen, formats_seen, errors_seen);
+    $display("%s: %0d events replayed, %0d lines checked, %0d roots, %0d formats, %0d broken",
+             test, events_applied, lines_checked, roots_seen, formats_seen, errors_seen);
     if (errors == 0 && u_dram.errors == 0 && u_dut.u_journal.u_chk.failures == 0 &&
         u_dut.u_journal.u_read.u_chk.failures == 0 && u_dut.u_apply.u_chk.failures == 0 &&
         u_dut.u_chk.failures == 0) begin
