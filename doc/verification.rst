@@ -1148,11 +1148,11 @@ On this branch all 14 ``rebuild`` tests, all five ``rebuild_token`` tests, all
 six ``rebuild_apply`` tests, all three ``rebuild_apply_full`` tests and all
 eight ``rebuild_seq`` tests pass, each run
 with ``scripts/run_tests.py --bench <bench>``. ``make lint`` and ``make elab``
-were run on the rebuild builds of ``syn/builds.txt`` (``rebuild_journal``,
-``rebuild_journal_small``, ``rebuild_token``, ``rebuild_apply``,
-``rebuild_apply_small``, ``rebuild`` and ``rebuild_small``) and are clean. The
-unit is not in ``mm_top``, so no top-level test covers it, and no other bench
-was run on this branch.
+are clean on every build of ``syn/builds.txt``, the rebuild builds
+(``rebuild_journal``, ``rebuild_journal_small``, ``rebuild_token``,
+``rebuild_apply``, ``rebuild_apply_small``, ``rebuild`` and ``rebuild_small``)
+included. The unit is not in ``mm_top``, so no top-level test covers it, and no
+other bench was run on this branch.
 
 Targets
 =======
