@@ -586,7 +586,9 @@ small event queue:
   Moves are rare (one per bucket width of changes), so the sequencer spends a
   few cycles on each. The pipeline stops taking deltas while the event queue is
   almost full, and the delta FIFOs then fill and raise their almost-full.
-- A victim request holds every pipeline input except the victim mark. Once the
+- A victim request first lets the closes that arrived before it into the
+  pipeline, so a superblock closed ahead of the request is a candidate. It then
+  holds every pipeline input except the victim mark. Once the
   pipeline and the event queue are empty, the sequencer reads the head of the
   lowest bucket and sends the mark through the pipeline. The mark returns the
   count of that moment, so every later decrement is counted after it and the

@@ -340,6 +340,8 @@ module mm_blk
       .event_erase            (event_erase),
       .event_afull            (event_afull),
       .count_idle             (count_idle),
+      .close_accept           (alloc_blk_close_valid),
+      .close_issue            (close_op_valid && close_op_ready),
       .pick_hold              (pick_hold),
       .victim_valid           (victim_op_valid),
       .victim_ready           (victim_op_ready),

@@ -22,6 +22,8 @@ module mm_blk_bucket
     output logic                            event_afull,
     // Victim marking in the count pipeline
     input  logic                            count_idle,
+    input  logic                            close_accept,
+    input  logic                            close_issue,
     output logic                            pick_hold,
     output logic                            victim_valid,
     input  logic                            victim_ready,
@@ -150,9 +152,37 @@ module mm_blk_bucket
   logic [ERASE_BUCKET_W-1:0] erase_bucket_q;
   logic erase_base_q;
 
+  // CLOSES AHEAD OF A PICK
+  // A close received before the victim request is let into the pipeline and linked before the
+  // pick, so a superblock closed ahead of the request is a candidate. Later closes wait behind it.
+  localparam int unsigned CLOSE_COUNT_W = SB_W + 1;
+
+  logic [CLOSE_COUNT_W-1:0] closes_open_q;
+  logic [CLOSE_COUNT_W-1:0] closes_open_next;
+  logic [CLOSE_COUNT_W-1:0] closes_ahead_q;
+  logic victim_accept;
+
+  assign closes_open_next = closes_open_q + CLOSE_COUNT_W'(close_accept) -
+      CLOSE_COUNT_W'(close_issue);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closes_open_q  <= '0;
+      closes_ahead_q <= '0;
+    end else begin
+      closes_open_q <= closes_open_next;
+      if (victim_accept) begin
+        closes_ahead_q <= closes_open_next;
+      end else if (close_issue && closes_ahead_q != '0) begin
+        closes_ahead_q <= closes_ahead_q - 1'b1;
+      end
+    end
+  end
+
   logic pick_start;
-  assign pick_start = pick_pending_q && !event_head_valid && count_idle && !mark_busy;
-  assign event_pop  = state_q == BUCKET_IDLE && !pick_start && event_head_valid;
+  assign pick_start = pick_pending_q && closes_ahead_q == '0 && !event_head_valid && count_idle &&
+      !mark_busy;
+  assign event_pop = state_q == BUCKET_IDLE && !pick_start && event_head_valid;
 
   // VALID-COUNT BUCKETS
   // Heads and tails sit in a RAM addressed by {map, bucket}, the non-empty flags in flops.
@@ -457,11 +487,9 @@ module mm_blk_bucket
   end
 
   // CONTROL
-  logic victim_accept;
-
   assign gc_blk_victim_req_ready = !pick_pending_q && swept && !hold;
   assign victim_accept = gc_blk_victim_req_valid && gc_blk_victim_req_ready;
-  assign pick_hold = pick_pending_q;
+  assign pick_hold = pick_pending_q && closes_ahead_q == '0;
   assign victim_valid = state_q == BUCKET_PICK_ISSUE;
   assign victim_sb = sb_q;
 

@@ -119,7 +119,10 @@ bind mm_blk_bucket mm_blk_bucket_chk #(
     .link_tail          (ends_rd_data.tail),
     .erase_link_bucket  (erase_bucket_q),
     .erase_unlink_bucket(erase_prev_rd_data.bucket),
-    .valid_nonempty     (valid_nonempty_q)
+    .valid_nonempty     (valid_nonempty_q),
+    .close_issue        (close_issue),
+    .closes_open        (closes_open_q),
+    .closes_ahead       (closes_ahead_q)
 );
 
 bind mm_blk_epoch mm_blk_epoch_chk u_mm_blk_epoch_chk (

@@ -31,8 +31,17 @@ module mm_blk_bucket_chk
     input logic         [SB_W-1:0] link_tail,
     input logic         [     5:0] erase_link_bucket,
     input logic         [     5:0] erase_unlink_bucket,
-    input logic         [   511:0] valid_nonempty
+    input logic         [   511:0] valid_nonempty,
+    input logic                    close_issue,
+    input logic         [  SB_W:0] closes_open,
+    input logic         [  SB_W:0] closes_ahead
 );
+
+  assert property (@(posedge clk) disable iff (!rst_n) close_issue |-> closes_open != '0)
+  else $error("close issued to the count pipeline without one received");
+
+  assert property (@(posedge clk) disable iff (!rst_n) closes_ahead <= closes_open)
+  else $error("more closes ahead of a pick than received");
 
   assert property (@(posedge clk) disable iff (!rst_n) event_valid |-> event_fifo_ready)
   else $error("bucket event queue overflow");
