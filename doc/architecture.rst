@@ -463,6 +463,15 @@ physical block, and only an operation that addresses a remapped block costs a
 block-table read. Up to eight such reads are in flight. At the usual factory
 rate of bad blocks this adds a DRAM read to about 2% of flash operations.
 
+Lookups answer out of order, because a block-table read takes longer than a
+bitmap read and the reads themselves can return in any order. Program slots are
+filled in answer order, so a die dequeues its next program only once the lookup
+of its previous program has answered. The pages of a block therefore reach the
+flash in the order the stream handed them out. Reads of the die are not held,
+and an erase waits like a program because it is picked as one. The wait costs a
+few cycles per program on a block without a remap and one DRAM read on a
+remapped one.
+
 Flush
 -----
 

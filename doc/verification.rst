@@ -73,7 +73,9 @@ Benches
    * - ``sched``
      - mm_sched: per-die queues, read priority, turns of host and GC reads, die
        cap, the GC throttle, descriptor build for reads, programs and erases,
-       and status routing.
+       and status routing. The block lookup model answers in random order, and
+       every program must reach the flash in the order its die and queue
+       accepted it.
    * - ``gc``
      - mm_gc: data, map and wear-leveling victims, preemption, stale counts,
        uncorrectable GC reads, erase order and reset.

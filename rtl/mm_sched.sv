@@ -365,6 +365,8 @@ module mm_sched
   logic [DIE_INDEX_W-1:0] dequeue2_die_q;
   logic [DIES-1:0] dequeue2_lock_q;
 
+  logic [DIES-1:0] program_lookup_q;
+
   for (genvar die = 0; die < DIES; die++) begin : g_under_cap
     assign die_under_cap[die] = outstanding_q[die] < cfg.die_cap;
   end
@@ -383,6 +385,7 @@ module mm_sched
       .nonempty         (nonempty_q),
       .under_cap        (die_under_cap),
       .locked           (die_locked),
+      .program_held     (program_lookup_q),
       .read_slot_free   (read_slot_free),
       .program_slot_free(program_slot_free),
       .grant_valid      (die_grant_valid),
@@ -604,6 +607,8 @@ module mm_sched
   end
 
   // ISSUE AND STATUS
+  logic program_built;
+  die_t program_built_die;
   logic header_issued;
   op_id_t header_op_id;
   logic flash_read_issued;
@@ -640,6 +645,8 @@ module mm_sched
       .read_issued               (read_issued),
       .flash_read_issued         (flash_read_issued),
       .program_issued            (program_issued),
+      .program_built             (program_built),
+      .program_built_die         (program_built_die),
       .header_issued             (header_issued),
       .header_op_id              (header_op_id)
   );
@@ -677,6 +684,27 @@ module mm_sched
       .sched_csr_stat             (sched_csr_stat),
       .sched_csr_irq              (sched_csr_irq)
   );
+
+  // PROGRAM ORDER
+  // Block lookups can answer out of order, and program slots fill in answer order. A die therefore
+  // dequeues its next program only once the block lookup of its previous one has answered.
+  for (genvar die = 0; die < DIES; die++) begin : g_program_lookup
+    logic lookup_start;
+    logic lookup_end;
+
+    assign lookup_start = program_taken && (dequeue_die_q == DIE_INDEX_W'(die));
+    assign lookup_end   = program_built && (program_built_die == die_t'(die));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        program_lookup_q[die] <= 1'b0;
+      end else if (lookup_start) begin
+        program_lookup_q[die] <= 1'b1;
+      end else if (lookup_end) begin
+        program_lookup_q[die] <= 1'b0;
+      end
+    end
+  end
 
   // OUTSTANDING COUNTS
 

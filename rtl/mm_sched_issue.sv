@@ -42,6 +42,8 @@ module mm_sched_issue
     output logic   read_issued,
     output logic   flash_read_issued,
     output logic   program_issued,
+    output logic   program_built,
+    output die_t   program_built_die,
     output logic   header_issued,
     output op_id_t header_op_id
 );
@@ -409,6 +411,8 @@ module mm_sched_issue
   assign read_issued    = read_fifo_pop;
   assign flash_read_issued = read_fifo_pop && (read_fifo_header.op == FW_READ);
   assign program_issued = program_release;
+  assign program_built  = built_program;
+  assign program_built_die = build_rd_data.die;
   assign header_issued  = stream_fire && !stream_active_q;
   assign header_op_id   = choose_program ? program_header.op_id : read_fifo_header.op_id;
 

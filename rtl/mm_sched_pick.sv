@@ -17,6 +17,7 @@ module mm_sched_pick
     input logic [DIES*CLASSES-1:0] nonempty,
     input logic [        DIES-1:0] under_cap,
     input logic [        DIES-1:0] locked,
+    input logic [        DIES-1:0] program_held,
     input logic                    read_slot_free,
     input logic                    program_slot_free,
 
@@ -179,9 +180,10 @@ module mm_sched_pick
   end
 
   // An erase leaves as one beat like a read, but is picked as a program, because a die that waits
-  // on an erase can still turn to a map or host program before its class is fixed.
+  // on an erase can still turn to a map or host program before its class is fixed. A die whose
+  // last program still waits for its block lookup is picked for reads only.
   assign die_request = die_ready_q & ~locked & {DIES{read_slot_free}} &
-      (die_read_q | {DIES{program_slot_free}});
+      (die_read_q | ({DIES{program_slot_free}} & ~program_held));
 
   // The class comes from the copy registered in the pick cycle. Lists only fill between the pick
   // and this cycle, so a die picked for a read still serves a read, and a die picked for anything

@@ -54,5 +54,8 @@ bind mm_sched mm_sched_chk #(
     .program_push              (u_issue.built_program),
     .program_room              (!u_issue.program_valid_q[u_issue.program_write_q]),
     .beat_matched              (|u_issue.beat_match),
-    .beat_overflow             (u_issue.beat_overflow)
+    .beat_overflow             (u_issue.beat_overflow),
+    .program_lookup            (program_lookup_q),
+    .program_built             (program_built),
+    .program_built_die         ((DIE_INDEX_W)'(program_built_die))
 );

@@ -62,7 +62,10 @@ module mm_sched_chk
     input logic                            program_push,
     input logic                            program_room,
     input logic                            beat_matched,
-    input logic                            beat_overflow
+    input logic                            beat_overflow,
+    input logic         [        DIES-1:0] program_lookup,
+    input logic                            program_built,
+    input logic         [ DIE_INDEX_W-1:0] program_built_die
 );
 
   localparam int unsigned BEATS = PLANES * MM_SLOTS_PER_PAGE;
@@ -320,6 +323,22 @@ module mm_sched_chk
   else begin
     failures++;
     $error("slot beat for no waiting program");
+  end
+
+  // PROGRAM ORDER
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dequeue_valid && (dequeue_class inside {SCHED_MAP_PROGRAM, SCHED_HOST_PROGRAM,
+      SCHED_GC_PROGRAM}) |-> !program_lookup[dequeue_die])
+  else begin
+    failures++;
+    $error("program of die %0d dequeued while its previous block lookup is open", dequeue_die);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      program_built |-> program_lookup[program_built_die])
+  else begin
+    failures++;
+    $error("program of die %0d built with no block lookup open", program_built_die);
   end
 
   // STREAM FRAMING

@@ -253,6 +253,14 @@ module sched_harness
   bit saw_input_stall;
   int unsigned input_stall_run;
 
+  // Programs of one die and one program queue, in acceptance order (hot and cold share a queue)
+  int unsigned program_order[int unsigned][$];
+  int unsigned programs_in_order;
+
+  function automatic int unsigned program_queue(int unsigned die, int unsigned stream);
+    return die * 4 + ((stream == STREAM_COLD) ? STREAM_HOT : stream);
+  endfunction
+
   // Neighbour model state
   pblock_req_t block_pending[$];
   longint unsigned block_due[$];
@@ -432,6 +440,7 @@ module sched_harness
       if (!requests[seq].done) requests[seq].abandoned = 1'b1;
     end
     epoch_first = requests.size();
+    program_order.delete();
     cmd_busy = 0;
     mshr_busy = 0;
     prog_busy = 0;
@@ -495,6 +504,8 @@ module sched_harness
     if (prog_busy && alloc_sched_prog_valid && alloc_sched_prog_ready) begin
       requests[prog_seq].accepted = 1;
       requests[prog_seq].accept_cycle = cycle;
+      program_order[program_queue(requests[prog_seq].die, requests[prog_seq].stream)].push_back(
+          prog_seq);
       prog_busy = 0;
     end
     if (gc_read_busy && gc_sched_read_valid && gc_sched_read_ready) begin
@@ -785,6 +796,26 @@ module sched_harness
       KIND_ERASE: die_free_at[die] = start + 30 + random_below(60);
       default: die_free_at[die] = start + 3 + random_below(20);
     endcase
+    // A block lookup that answers late must not let a later program of its queue overtake it
+    if (requests[seq].kind == KIND_PROGRAM) begin
+      int unsigned queue;
+      queue = program_queue(die, requests[seq].stream);
+      if (!program_order.exists(queue) || program_order[queue].size() == 0) begin
+        fail($sformatf("program %0d of die %0d issued but never accepted", seq, die));
+      end else if (program_order[queue][0] != seq) begin
+        fail($sformatf("program %0d of die %0d issued ahead of program %0d of its queue", seq, die,
+                       program_order[queue][0]));
+        for (int index = 0; index < program_order[queue].size(); index++) begin
+          if (program_order[queue][index] == seq) begin
+            program_order[queue].delete(index);
+            break;
+          end
+        end
+      end else begin
+        void'(program_order[queue].pop_front());
+        programs_in_order++;
+      end
+    end
     op.seq   = seq;
     op.op_id = op_id;
     op.due   = die_free_at[die];
@@ -1454,6 +1485,7 @@ module sched_harness
       $display("%0d erase descriptors, %0d erase fails", erase_headers, erase_fails_sent);
     end
     $display("longest wait from acceptance to issue %0d cycles", longest_wait);
+    $display("%0d programs issued in the order of their queue", programs_in_order);
     if (u_dut.u_sched_chk.strays != strays_sent) begin
       fail($sformatf(
            "checker flagged %0d stray statuses, %0d sent", u_dut.u_sched_chk.strays, strays_sent));
