@@ -25,11 +25,6 @@ Failing tests
        are released, so reads and the audit reach the failed page, and the data
        is never programmed again. The counters, the remap and the spare are
        right where the runs got that far.
-   * - ``top_gc/gc_erase_fail``
-     - After an erase fail of die 1, the superblock comes back on spare 128,
-       and the flash receives page 11 of that block before page 10. Programs
-       of one die that address a remapped block can leave the scheduler out of
-       page order.
    * - ``top_gc/gc_read_uncorrectable``
      - ``UNC_LPN`` is not set by an uncorrectable GC read, although the
        architecture says the LPN is logged. After one such read, the

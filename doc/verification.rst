@@ -1447,7 +1447,9 @@ The journal writer of mm_ckpt is not in ``mm_top`` yet.
        while the bench then expected 48 spares. The bench now expects no spare
        for a fail on the last page of a block, and the test was not run again.
    * - ``top_gc/gc_erase_fail``
-     - failed: page 11 of the spare arrived before page 10
+     - passed once a die waits for the block lookup of its previous program:
+       the erase fail of superblock 13 on die 1 plane 0 took spare 128, the
+       superblock was programmed again, and the audit read back all 3,024 LPNs
    * - ``top_gc/gc_read_uncorrectable``
      - failed: the victim was erased and the LPN read back uncorrectable, but
        ``UNC_LPN`` read 0, and with one uncorrectable GC read the valid counts
