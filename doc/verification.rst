@@ -73,7 +73,9 @@ Benches
    * - ``sched``
      - mm_sched: per-die queues, read priority, turns of host and GC reads, die
        cap, the GC throttle, descriptor build for reads, programs and erases,
-       and status routing.
+       and status routing. The block lookup model answers in random order, and
+       every program must reach the flash in the order its die and queue
+       accepted it.
    * - ``gc``
      - mm_gc: data, map and wear-leveling victims, preemption, stale counts,
        uncorrectable GC reads, erase order and reset.
@@ -1693,7 +1695,9 @@ The journal writer of mm_ckpt is not in ``mm_top`` yet.
        while the bench then expected 48 spares. The bench now expects no spare
        for a fail on the last page of a block, and the test was not run again.
    * - ``top_gc/gc_erase_fail``
-     - failed: page 11 of the spare arrived before page 10
+     - passed once a die waits for the block lookup of its previous program:
+       the erase fail of superblock 13 on die 1 plane 0 took spare 128, the
+       superblock was programmed again, and the audit read back all 3,024 LPNs
    * - ``top_gc/gc_read_uncorrectable``
      - failed: the victim was erased and the LPN read back uncorrectable, but
        ``UNC_LPN`` read 0, and with one uncorrectable GC read the valid counts
