@@ -46,10 +46,19 @@ module mm_mshr_waiters
     logic [NODE_W-1:0] next;
   } node_t;
 
+  typedef struct packed {
+    logic park;
+    logic from_ram;  // next is the head read from the RAM
+    miss_id_t miss;
+    logic [NODE_W-1:0] node;
+    node_t content;
+  } stage_t;
+
   typedef enum logic [1:0] {
     WALK_IDLE = 2'd0,
-    WALK_DATA = 2'd1,
-    WALK_HOLD = 2'd2
+    WALK_HEAD = 2'd1,
+    WALK_DATA = 2'd2,
+    WALK_HOLD = 2'd3
   } walk_state_e;
 
   // node free list
@@ -64,11 +73,13 @@ module mm_mshr_waiters
 
   // list heads
   logic        [MISSES-1:0] miss_head_valid_q;
-  logic        [NODE_W-1:0] miss_head_q       [MISSES];
+  logic                     head_rd_en;
+  miss_id_t                 head_rd_addr;
+  logic        [NODE_W-1:0] head_rd_data;
   logic        [ PARKS-1:0] park_valid_q;
   logic        [ PARKS-1:0] park_ready_q;
-  logic        [ SET_W-1:0] park_set_q        [ PARKS];
-  logic        [NODE_W-1:0] park_head_q       [ PARKS];
+  logic        [ SET_W-1:0] park_set_q           [PARKS];
+  logic        [NODE_W-1:0] park_head_q          [PARKS];
   logic                     any_head_valid_q;
   logic                     any_ready_q;
   logic        [NODE_W-1:0] any_head_q;
@@ -82,10 +93,15 @@ module mm_mshr_waiters
   logic        [ PARKS-1:0] park_ready_vector;
   logic                     park_ready_any;
   logic        [PARK_W-1:0] park_ready_index;
-  logic        [ PARKS-1:0] unused_onehot     [     3];
+  logic        [ PARKS-1:0] unused_onehot        [    3];
   logic                     insert_to_any;
   logic                     insert_to_new;
+  logic                     insert_to_miss;
+  logic                     insert_forward;
   node_t                    insert_node;
+  logic                     stage_valid_q;
+  stage_t                   stage_q;
+  node_t                    stage_node;
 
   // walker
   walk_state_e              walk_state_q;
@@ -101,6 +117,9 @@ module mm_mshr_waiters
   logic                     replay_accept;
   logic        [NODE_W-1:0] start_head;
   logic                     start_head_valid;
+  logic                     start_forward_q;
+  logic        [NODE_W-1:0] start_forward_node_q;
+  logic        [NODE_W-1:0] miss_head;
 
   // NODE FREE LIST
   always_ff @(posedge clk or negedge rst_n) begin
@@ -172,21 +191,52 @@ module mm_mshr_waiters
   // INSERTION AT THE HEAD OF A LIST
   // Lists are pushed at the head, so waiters replay newest first. Requests in flight together
   // have no order between them, so this is allowed.
-  assign insert_to_any = insert_park && (insert_any_set || (!park_match_any && !park_free_any));
-  assign insert_to_new = insert_park && !insert_to_any && !park_match_any;
+  assign insert_to_any  = insert_park && (insert_any_set || (!park_match_any && !park_free_any));
+  assign insert_to_new  = insert_park && !insert_to_any && !park_match_any;
+  assign insert_to_miss = insert_valid && !insert_park;
+
+  // The head of a miss comes from the RAM a cycle later. The insert one cycle ahead writes its head
+  // in the same cycle as the read, so a second waiter of that miss takes the node from the stage.
+  assign insert_forward = stage_valid_q && !stage_q.park && stage_q.miss == insert_miss;
 
   always_comb begin
     insert_node     = '0;
     insert_node.req = insert_req;
     if (!insert_park) begin
       insert_node.next_valid = miss_head_valid_q[insert_miss];
-      insert_node.next       = miss_head_q[insert_miss];
+      insert_node.next       = stage_q.node;
     end else if (insert_to_any) begin
       insert_node.next_valid = any_head_valid_q;
       insert_node.next       = any_head_q;
     end else if (!insert_to_new) begin
       insert_node.next_valid = 1'b1;
       insert_node.next       = park_head_q[park_match_index];
+    end
+  end
+
+  // Node write stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= insert_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (insert_valid) begin
+      stage_q.park     <= insert_park;
+      stage_q.from_ram <= !insert_park && !insert_forward;
+      stage_q.miss     <= insert_miss;
+      stage_q.node     <= free_node;
+      stage_q.content  <= insert_node;
+    end
+  end
+
+  always_comb begin
+    stage_node = stage_q.content;
+    if (stage_q.from_ram) begin
+      stage_node.next = head_rd_data;
     end
   end
 
@@ -199,35 +249,73 @@ module mm_mshr_waiters
       .rd_en  (read_en),
       .rd_addr(read_node),
       .rd_data(read_data),
-      .wr_en  (insert_valid),
-      .wr_addr(free_node),
-      .wr_data(insert_node)
+      .wr_en  (stage_valid_q),
+      .wr_addr(stage_q.node),
+      .wr_data(stage_node)
+  );
+
+  // MISS LIST HEADS
+  // An insert owns the read port in its first cycle, and the walker starts a miss in a cycle
+  // without one.
+  assign head_rd_en   = insert_to_miss || start_miss;
+  assign head_rd_addr = insert_to_miss ? insert_miss : miss_replay_id;
+
+  mm_ram_1r1w #(
+      .DEPTH(MISSES),
+      .WIDTH(NODE_W),
+      .MACRO(1'b1)
+  ) u_head_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (head_rd_en),
+      .rd_addr(head_rd_addr),
+      .rd_data(head_rd_data),
+      .wr_en  (stage_valid_q && !stage_q.park),
+      .wr_addr(stage_q.miss),
+      .wr_data(stage_q.node)
   );
 
   // WALK SELECTION
-  assign miss_replay_ready = walk_state_q == WALK_IDLE;
-  assign start_miss = walk_state_q == WALK_IDLE && miss_replay_valid;
-  // A retry list is not taken in a cycle that inserts, because the insertion could land on it
-  assign start_park        = walk_state_q == WALK_IDLE && !miss_replay_valid && !insert_valid &&
-      park_ready_any;
-  assign start_any         = walk_state_q == WALK_IDLE && !miss_replay_valid && !insert_valid &&
-      !park_ready_any && any_ready_q && any_head_valid_q;
+  // A retry list is not taken in a cycle that inserts, because the insertion could land on it, nor
+  // while the node of a retry insert is still being written.
+  assign miss_replay_ready = walk_state_q == WALK_IDLE && !insert_to_miss;
+  assign start_miss = walk_state_q == WALK_IDLE && miss_replay_valid && !insert_to_miss;
+  assign start_park = walk_state_q == WALK_IDLE && !miss_replay_valid && !insert_valid &&
+      !(stage_valid_q && stage_q.park) && park_ready_any;
+  assign start_any = walk_state_q == WALK_IDLE && !miss_replay_valid && !insert_valid &&
+      !(stage_valid_q && stage_q.park) && !park_ready_any && any_ready_q && any_head_valid_q;
 
   always_comb begin
     start_head       = any_head_q;
     start_head_valid = start_any;
-    if (start_miss) begin
-      start_head       = miss_head_q[miss_replay_id];
-      start_head_valid = miss_head_valid_q[miss_replay_id];
-    end else if (start_park) begin
+    if (start_park) begin
       start_head       = park_head_q[park_ready_index];
       start_head_valid = 1'b1;
     end
   end
 
+  // No waiter joins a miss once its replay is requested, so only the insert one cycle ahead can
+  // still be writing the head that the walker reads.
+  always_ff @(posedge clk) begin
+    if (start_miss) begin
+      start_forward_q      <= stage_valid_q && !stage_q.park && stage_q.miss == miss_replay_id;
+      start_forward_node_q <= stage_q.node;
+    end
+  end
+
+  assign miss_head = start_forward_q ? start_forward_node_q : head_rd_data;
+
   assign replay_accept = walk_state_q == WALK_HOLD && replay_ready;
-  assign read_en       = start_head_valid || (replay_accept && hold_q.next_valid);
-  assign read_node     = (walk_state_q == WALK_HOLD) ? hold_q.next : start_head;
+  assign read_en = start_head_valid || walk_state_q == WALK_HEAD ||
+      (replay_accept && hold_q.next_valid);
+
+  always_comb begin
+    unique case (walk_state_q)
+      WALK_HEAD: read_node = miss_head;
+      WALK_HOLD: read_node = hold_q.next;
+      default:   read_node = start_head;
+    endcase
+  end
 
   // LIST HEADS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -277,10 +365,8 @@ module mm_mshr_waiters
   end
 
   always_ff @(posedge clk) begin
-    if (insert_valid) begin
-      if (!insert_park) begin
-        miss_head_q[insert_miss] <= free_node;
-      end else if (insert_to_any) begin
+    if (insert_valid && insert_park) begin
+      if (insert_to_any) begin
         any_head_q <= free_node;
       end else if (insert_to_new) begin
         park_set_q[park_free_index]  <= insert_set;
@@ -302,11 +388,16 @@ module mm_mshr_waiters
       unique case (walk_state_q)
         WALK_IDLE: begin
           walk_miss_q <= start_miss;
-          if (start_head_valid) begin
+          if (start_miss && miss_head_valid_q[miss_replay_id]) begin
+            walk_state_q <= WALK_HEAD;
+          end else if (start_head_valid) begin
             walk_state_q <= WALK_DATA;
           end else if (start_miss) begin
             miss_replay_done <= 1'b1;
           end
+        end
+        WALK_HEAD: begin
+          walk_state_q <= WALK_DATA;
         end
         WALK_DATA: begin
           walk_state_q <= WALK_HOLD;
