@@ -78,6 +78,7 @@ module mm_blk_bucket
     BUCKET_UNLINK_READ,
     BUCKET_UNLINK_WRITE,
     BUCKET_LINK_READ,
+    BUCKET_LINK_ENDS,
     BUCKET_LINK_WRITE,
     BUCKET_PICK_FIND,
     BUCKET_PICK_HEAD,
@@ -85,6 +86,7 @@ module mm_blk_bucket
     BUCKET_PICK_ISSUE,
     BUCKET_PICK_WAIT,
     BUCKET_ERASE_READ,
+    BUCKET_ERASE_ENDS,
     BUCKET_ERASE_WRITE,
     BUCKET_RESPOND
   } bucket_state_e;
@@ -270,8 +272,10 @@ module mm_blk_bucket
   index_t head_sb;
   logic tail_valid;
   index_t tail_sb;
-  index_t erase_head[ERASE_BUCKETS];
-  index_t erase_tail[ERASE_BUCKETS];
+  logic erase_lookup_valid;
+  logic [ERASE_BUCKET_W-1:0] erase_lookup_bucket;
+  index_t erase_lookup_head;
+  index_t erase_lookup_tail;
   logic [ERASE_BUCKETS-1:0] erase_nonempty;
   logic [ERASE_BUCKET_W-1:0] erase_lowest_bucket;
   logic [ERASE_BUCKET_W-1:0] erase_list_bucket;
@@ -297,8 +301,10 @@ module mm_blk_bucket
       .tail_valid    (tail_valid),
       .tail_bucket   (erase_list_bucket),
       .tail_sb       (tail_sb),
-      .head          (erase_head),
-      .tail          (erase_tail),
+      .lookup_valid  (erase_lookup_valid),
+      .lookup_bucket (erase_lookup_bucket),
+      .lookup_head   (erase_lookup_head),
+      .lookup_tail   (erase_lookup_tail),
       .nonempty      (erase_nonempty),
       .any           (closed_any),
       .lowest_bucket (erase_lowest_bucket),
@@ -327,8 +333,22 @@ module mm_blk_bucket
   assign erase_list_bucket = state_q == BUCKET_LINK_WRITE ? erase_bucket_q :
       erase_prev_rd_data.bucket;
   assign erase_unlink_prev = erase_prev_rd_data.prev;
-  assign erase_unlink_head = erase_head[erase_list_bucket] == sb_q;
-  assign erase_unlink_tail = erase_tail[erase_list_bucket] == sb_q;
+
+  // The ends of an erase-count bucket come from the RAM of u_wear a cycle after the lookup. The cold
+  // pick takes the head of the lowest bucket, a close the tail of its bucket, and an erase unlink
+  // both ends of the bucket it leaves.
+  assign erase_lookup_valid = (state_q == BUCKET_PICK_FIND && pick_kind_q == VICTIM_COLD) ||
+      state_q == BUCKET_LINK_ENDS || state_q == BUCKET_ERASE_ENDS;
+
+  always_comb begin
+    unique case (state_q)
+      BUCKET_LINK_ENDS:  erase_lookup_bucket = erase_bucket_q;
+      BUCKET_ERASE_ENDS: erase_lookup_bucket = erase_prev_rd_data.bucket;
+      default:           erase_lookup_bucket = erase_lowest_bucket;
+    endcase
+  end
+  assign erase_unlink_head = erase_lookup_head == sb_q;
+  assign erase_unlink_tail = erase_lookup_tail == sb_q;
   assign unlink_not_member = state_q == BUCKET_UNLINK_WRITE && !valid_nonempty_q[map_q][from_q];
 
   always_comb begin
@@ -392,6 +412,10 @@ module mm_blk_bucket
         ends_en   = 1'b1;
         ends_addr = {map_q, to_q};
       end
+      BUCKET_LINK_ENDS: begin
+        ends_en   = 1'b1;
+        ends_addr = {map_q, to_q};
+      end
       BUCKET_LINK_WRITE: begin
         ends_en = 1'b1;
         ends_we = 1'b1;
@@ -411,12 +435,12 @@ module mm_blk_bucket
         if (link_q && !map_q) begin
           erase_next_en = erase_nonempty[erase_bucket_q];
           erase_next_we = 1'b1;
-          erase_next_addr = erase_tail[erase_bucket_q];
+          erase_next_addr = erase_lookup_tail;
           erase_next_wr_data = sb_q;
           erase_prev_en = 1'b1;
           erase_prev_we = 1'b1;
           erase_prev_addr = sb_q;
-          erase_prev_wr_data = '{bucket: erase_bucket_q, prev: erase_tail[erase_bucket_q]};
+          erase_prev_wr_data = '{bucket: erase_bucket_q, prev: erase_lookup_tail};
           fill_valid = 1'b1;
           head_valid = !erase_nonempty[erase_bucket_q];
           tail_valid = 1'b1;
@@ -426,7 +450,7 @@ module mm_blk_bucket
         ends_en   = 1'b1;
         ends_addr = {pick_kind_q == VICTIM_MAP, pick_bucket_q};
       end
-      BUCKET_ERASE_READ: begin
+      BUCKET_ERASE_READ, BUCKET_ERASE_ENDS: begin
         erase_next_en   = 1'b1;
         erase_next_addr = sb_q;
         erase_prev_en   = 1'b1;
@@ -495,11 +519,12 @@ module mm_blk_bucket
             state_q <= BUCKET_ERASE_READ;
           end
         end
-        BUCKET_LINK_READ: state_q <= BUCKET_LINK_WRITE;
+        BUCKET_LINK_READ: state_q <= (link_q && !map_q) ? BUCKET_LINK_ENDS : BUCKET_LINK_WRITE;
+        BUCKET_LINK_ENDS: state_q <= BUCKET_LINK_WRITE;
         BUCKET_LINK_WRITE: state_q <= BUCKET_IDLE;
         BUCKET_PICK_FIND: begin
           if (pick_kind_q == VICTIM_COLD) begin
-            state_q <= closed_any ? BUCKET_PICK_ISSUE : BUCKET_RESPOND;
+            state_q <= closed_any ? BUCKET_PICK_LATCH : BUCKET_RESPOND;
           end else begin
             state_q <= lowest_valid ? BUCKET_PICK_HEAD : BUCKET_RESPOND;
           end
@@ -516,7 +541,8 @@ module mm_blk_bucket
             state_q <= BUCKET_UNLINK_READ;
           end
         end
-        BUCKET_ERASE_READ: state_q <= BUCKET_ERASE_WRITE;
+        BUCKET_ERASE_READ: state_q <= BUCKET_ERASE_ENDS;
+        BUCKET_ERASE_ENDS: state_q <= BUCKET_ERASE_WRITE;
         BUCKET_ERASE_WRITE: state_q <= BUCKET_RESPOND;
         BUCKET_RESPOND: state_q <= BUCKET_IDLE;
         default: state_q <= BUCKET_IDLE;
@@ -542,13 +568,10 @@ module mm_blk_bucket
         erase_bucket_q <= place_bucket;
         erase_base_q   <= place_base;
       end
-      BUCKET_PICK_FIND: begin
-        pick_bucket_q <= lowest_bucket;
-        if (pick_kind_q == VICTIM_COLD) begin
-          sb_q <= erase_head[erase_lowest_bucket];
-        end
+      BUCKET_PICK_FIND: pick_bucket_q <= lowest_bucket;
+      BUCKET_PICK_LATCH: begin
+        sb_q <= (pick_kind_q == VICTIM_COLD) ? erase_lookup_head : ends_rd_data.head;
       end
-      BUCKET_PICK_LATCH: sb_q <= ends_rd_data.head;
       BUCKET_PICK_WAIT: begin
         victim_q <= 1'b1;
         found_q <= 1'b1;

@@ -60,6 +60,7 @@ module mm_blk_pool
     POOL_FREE_READ,
     POOL_FREE_ADD,
     POOL_FREE_PLACE,
+    POOL_FREE_ENDS,
     POOL_FREE_WRITE
   } pool_state_e;
 
@@ -88,6 +89,7 @@ module mm_blk_pool
   stream_e pop_stream_q;
   logic [BUCKET_W-1:0] pop_bucket_q;
   index_t pop_sb_q;
+  index_t pop_tail_q;
 
   logic mark_pending_q;
   index_t mark_sb_q;
@@ -142,8 +144,10 @@ module mm_blk_pool
   logic tail_valid;
   logic [BUCKET_W-1:0] tail_bucket;
   index_t tail_sb;
-  index_t bucket_head[BUCKETS];
-  index_t bucket_tail[BUCKETS];
+  logic lookup_valid;
+  logic [BUCKET_W-1:0] lookup_bucket;
+  index_t lookup_head;
+  index_t lookup_tail;
   logic [BUCKETS-1:0] bucket_nonempty;
   logic bucket_any;
   logic [BUCKET_W-1:0] lowest_bucket;
@@ -173,8 +177,10 @@ module mm_blk_pool
       .tail_valid    (tail_valid),
       .tail_bucket   (tail_bucket),
       .tail_sb       (tail_sb),
-      .head          (bucket_head),
-      .tail          (bucket_tail),
+      .lookup_valid  (lookup_valid),
+      .lookup_bucket (lookup_bucket),
+      .lookup_head   (lookup_head),
+      .lookup_tail   (lookup_tail),
       .nonempty      (bucket_nonempty),
       .any           (bucket_any),
       .lowest_bucket (lowest_bucket),
@@ -375,7 +381,7 @@ module mm_blk_pool
         info_wr_data = '{state: SB_FREE, stream: STREAM_HOT, erase: release_erase_q};
         next_en = bucket_nonempty[release_bucket_q];
         next_we = 1'b1;
-        next_addr = bucket_tail[release_bucket_q];
+        next_addr = lookup_tail;
         next_wr_data = release_sb_q;
       end
       default: ;
@@ -445,20 +451,27 @@ module mm_blk_pool
         POOL_MARK_WRITE: state_q <= POOL_IDLE;
         POOL_FREE_READ: state_q <= POOL_FREE_ADD;
         POOL_FREE_ADD: state_q <= POOL_FREE_PLACE;
-        POOL_FREE_PLACE: state_q <= POOL_FREE_WRITE;
+        POOL_FREE_PLACE: state_q <= POOL_FREE_ENDS;
+        POOL_FREE_ENDS: state_q <= POOL_FREE_WRITE;
         POOL_FREE_WRITE: state_q <= POOL_IDLE;
         default: state_q <= POOL_IDLE;
       endcase
     end
   end
 
-  // The bucket search and the head read take a cycle each
+  // The bucket search and the read of its ends take a cycle each, and an erased superblock looks up
+  // the tail of its bucket before it is linked in
+  assign lookup_valid = state_q == POOL_FIND || state_q == POOL_FREE_ENDS;
+  assign lookup_bucket = (state_q == POOL_FREE_ENDS) ? release_bucket_q :
+      (pop_stream_q == STREAM_GC) ? highest_bucket : lowest_bucket;
+
   always_ff @(posedge clk) begin
     if (state_q == POOL_FIND) begin
-      pop_bucket_q <= (pop_stream_q == STREAM_GC) ? highest_bucket : lowest_bucket;
+      pop_bucket_q <= lookup_bucket;
     end
     if (state_q == POOL_HEAD) begin
-      pop_sb_q <= bucket_head[pop_bucket_q];
+      pop_sb_q   <= lookup_head;
+      pop_tail_q <= lookup_tail;
     end
     if (state_q == POOL_CLOSE_WRITE) begin
       close_stream_q <= info_rd_data.stream;
@@ -518,7 +531,7 @@ module mm_blk_pool
   // A pop moves the head on, and an erased superblock goes in at the tail of its bucket.
   logic pop_last;
 
-  assign pop_last = pop_sb_q == bucket_tail[pop_bucket_q];
+  assign pop_last = pop_sb_q == pop_tail_q;
   assign wear_clear = state_q == POOL_SWEEP;
   assign fill_valid = (state_q == POOL_SWEEP && sweep_last) || state_q == POOL_FREE_WRITE;
   assign empty_valid = state_q == POOL_WRITE && pop_last;

@@ -27,8 +27,11 @@ module mm_blk_wear
     input  logic                  tail_valid,
     input  logic [  BUCKET_W-1:0] tail_bucket,
     input  logic [      SB_W-1:0] tail_sb,
-    output logic [      SB_W-1:0] head          [BUCKETS],
-    output logic [      SB_W-1:0] tail          [BUCKETS],
+    // Ends of one bucket, answered in the next cycle
+    input  logic                  lookup_valid,
+    input  logic [  BUCKET_W-1:0] lookup_bucket,
+    output logic [      SB_W-1:0] lookup_head,
+    output logic [      SB_W-1:0] lookup_tail,
     output logic [   BUCKETS-1:0] nonempty,
     // Registered summary, one cycle behind the lists
     output logic                  any,
@@ -38,11 +41,12 @@ module mm_blk_wear
     output logic [MM_ERASE_W-1:0] highest_erase
 );
 
+  typedef struct packed {
+    logic [SB_W-1:0] head;
+    logic [SB_W-1:0] tail;
+  } ends_t;
+
   logic [BUCKETS-1:0] nonempty_q;
-  logic [SB_W-1:0] head_q[BUCKETS];
-  logic [SB_W-1:0] tail_q[BUCKETS];
-  logic [MM_ERASE_W-1:0] min_q[BUCKETS];
-  logic [MM_ERASE_W-1:0] max_q[BUCKETS];
   logic [BUCKET_W-1:0] base_q;  // bucket of the lowest erase count
 
   // Open encoder outputs
@@ -127,17 +131,80 @@ module mm_blk_wear
     if (!rst_n) begin
       any <= 1'b0;
       lowest_bucket <= '0;
-      lowest_erase <= '0;
       highest_bucket <= '0;
-      highest_erase <= '0;
     end else begin
       any <= any_comb && !clear;
       lowest_bucket <= lowest_comb;
-      lowest_erase <= min_q[lowest_comb];
       highest_bucket <= highest_comb;
-      highest_erase <= max_q[highest_comb];
     end
   end
+
+  // BOUNDS
+  // The bound RAMs read the lowest and highest bucket in every cycle without a lookup. A lookup
+  // takes the read ports for the fill that follows it, and the bounds then hold their last value.
+  // The list owners never fill or empty a bucket in the cycle before a lookup, so the value held is
+  // still current.
+  logic bounds_read;
+  logic bounds_fresh_q;
+  logic [MM_ERASE_W-1:0] min_rd_data;
+  logic [MM_ERASE_W-1:0] max_rd_data;
+  logic [MM_ERASE_W-1:0] lowest_erase_q;
+  logic [MM_ERASE_W-1:0] highest_erase_q;
+  logic fill_fresh;
+  logic [MM_ERASE_W-1:0] fill_min;
+  logic [MM_ERASE_W-1:0] fill_max;
+
+  assign bounds_read = any_comb && !lookup_valid;
+
+  mm_ram_1r1w #(
+      .DEPTH(BUCKETS),
+      .WIDTH(MM_ERASE_W),
+      .MACRO(1'b1)
+  ) u_min_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (bounds_read || lookup_valid),
+      .rd_addr(lookup_valid ? lookup_bucket : lowest_comb),
+      .rd_data(min_rd_data),
+      .wr_en  (fill_valid),
+      .wr_addr(fill_bucket),
+      .wr_data(fill_min)
+  );
+
+  mm_ram_1r1w #(
+      .DEPTH(BUCKETS),
+      .WIDTH(MM_ERASE_W),
+      .MACRO(1'b1)
+  ) u_max_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (bounds_read || lookup_valid),
+      .rd_addr(lookup_valid ? lookup_bucket : highest_comb),
+      .rd_data(max_rd_data),
+      .wr_en  (fill_valid),
+      .wr_addr(fill_bucket),
+      .wr_data(fill_max)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bounds_fresh_q  <= 1'b0;
+      lowest_erase_q  <= '0;
+      highest_erase_q <= '0;
+    end else begin
+      bounds_fresh_q  <= bounds_read;
+      lowest_erase_q  <= lowest_erase;
+      highest_erase_q <= highest_erase;
+    end
+  end
+
+  assign lowest_erase  = bounds_fresh_q ? min_rd_data : lowest_erase_q;
+  assign highest_erase = bounds_fresh_q ? max_rd_data : highest_erase_q;
+
+  // A fill into a non-empty bucket widens the bounds read by the lookup of the cycle before
+  assign fill_fresh    = clear || !nonempty_q[fill_bucket];
+  assign fill_min = (fill_fresh || fill_erase < min_rd_data) ? fill_erase : min_rd_data;
+  assign fill_max = (fill_fresh || fill_erase > max_rd_data) ? fill_erase : max_rd_data;
 
   // PLACEMENT
   // A count below the lowest moves the base down when the highest bucket still fits within 64 of
@@ -195,25 +262,64 @@ module mm_blk_wear
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (fill_valid) begin
-      if (clear || !nonempty_q[fill_bucket] || fill_erase < min_q[fill_bucket]) begin
-        min_q[fill_bucket] <= fill_erase;
-      end
-      if (clear || !nonempty_q[fill_bucket] || fill_erase > max_q[fill_bucket]) begin
-        max_q[fill_bucket] <= fill_erase;
-      end
-    end
+  // ENDS
+  // Heads and tails share a word. A write of one end takes the other from the latest lookup, which
+  // the list owners always make on the bucket before they change one end of it.
+  logic lookup_answer_q;
+  ends_t ends_rd_data;
+  ends_t ends_seen_q;
+  ends_t ends_base;
+  ends_t ends_wr_data;
+  logic ends_we;
+  logic [BUCKET_W-1:0] ends_wr_bucket;
+
+  assign ends_base = lookup_answer_q ? ends_rd_data : ends_seen_q;
+  assign ends_we = head_valid || tail_valid;
+  assign ends_wr_bucket = head_valid ? head_bucket : tail_bucket;
+
+  always_comb begin
+    ends_wr_data = ends_base;
     if (head_valid) begin
-      head_q[head_bucket] <= head_sb;
+      ends_wr_data.head = head_sb;
     end
     if (tail_valid) begin
-      tail_q[tail_bucket] <= tail_sb;
+      ends_wr_data.tail = tail_sb;
     end
   end
 
-  assign head = head_q;
-  assign tail = tail_q;
+  mm_ram_1r1w #(
+      .DEPTH(BUCKETS),
+      .WIDTH($bits(ends_t)),
+      .MACRO(1'b1)
+  ) u_ends_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (lookup_valid),
+      .rd_addr(lookup_bucket),
+      .rd_data(ends_rd_data),
+      .wr_en  (ends_we),
+      .wr_addr(ends_wr_bucket),
+      .wr_data(ends_wr_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_answer_q <= 1'b0;
+    end else begin
+      lookup_answer_q <= lookup_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ends_we) begin
+      ends_seen_q <= ends_wr_data;
+    end else if (lookup_answer_q) begin
+      ends_seen_q <= ends_rd_data;
+    end
+  end
+
+  assign lookup_head = ends_rd_data.head;
+  assign lookup_tail = ends_rd_data.tail;
   assign nonempty = nonempty_q;
 
 endmodule

@@ -169,3 +169,33 @@ bind mm_blk_erase mm_blk_erase_chk u_mm_blk_erase_chk (
     .w_valid            (w_valid),
     .guard_valid        (guard_valid)
 );
+
+bind mm_blk_wear mm_blk_wear_chk #(
+    .SB_W    (SB_W),
+    .BUCKETS (BUCKETS),
+    .BUCKET_W(BUCKET_W)
+) u_mm_blk_wear_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .clear        (clear),
+    .fill_valid   (fill_valid),
+    .fill_bucket  (fill_bucket),
+    .fill_erase   (fill_erase),
+    .empty_valid  (empty_valid),
+    .head_valid   (head_valid),
+    .head_bucket  (head_bucket),
+    .head_sb      (head_sb),
+    .tail_valid   (tail_valid),
+    .tail_bucket  (tail_bucket),
+    .tail_sb      (tail_sb),
+    .lookup_valid (lookup_valid),
+    .lookup_bucket(lookup_bucket),
+    .lookup_head  (lookup_head),
+    .lookup_tail  (lookup_tail),
+    .nonempty     (nonempty_q),
+    .lowest_comb  (lowest_comb),
+    .highest_comb (highest_comb),
+    .any          (any),
+    .lowest_erase (lowest_erase),
+    .highest_erase(highest_erase)
+);

@@ -24,6 +24,7 @@ dv/checkers/mm_blk_pblock_chk.sv
 dv/checkers/mm_blk_format_chk.sv
 dv/checkers/mm_blk_count_chk.sv
 dv/checkers/mm_blk_bucket_chk.sv
+dv/checkers/mm_blk_wear_chk.sv
 dv/checkers/mm_blk_epoch_chk.sv
 dv/checkers/mm_blk_erase_chk.sv
 dv/checkers/mm_blk_bind.sv
