@@ -276,7 +276,8 @@ Where the state lives
      - 128 entries, up to 96 entry reads at DRAM
      - mm_xlt
    * - Miss entries and waiter lists
-     - SRAM macros, the list heads in flops
+     - SRAM macros, the valid bits of the miss-list heads and the 16 retry-list
+       heads in flops
      - 256 entries, waiters for all request credits
      - mm_mshr
    * - Free miss ids
@@ -330,6 +331,11 @@ Where the state lives
      - SRAM macros and flops
      -
      - mm_blk, read by mm_gc
+   * - Erase-count buckets of the free pool and of closed data superblocks
+       (head, tail, lowest and highest count of each bucket)
+     - SRAM macros, the non-empty flags in flops
+     - 2 x 64 buckets
+     - mm_blk
    * - Per-die queues
      - SRAM pool with linked lists
      -
@@ -356,8 +362,8 @@ Where the state lives
      - mm_ckpt
 
 The RAM wrappers build an array of up to 4,096 bits from flops unless the
-instance sets ``MACRO``, which the free miss ids and the directory retry queue
-do. A free miss id is counted from the second
+instance sets ``MACRO``, which the free miss ids, the heads of the waiter lists,
+the erase-count buckets and the directory retry queue do. A free miss id is counted from the second
 cycle after its return, because it takes three cycles to reach the flop buffer
 and mm_xlt checks the count a cycle before it takes an id.
 
@@ -488,6 +494,18 @@ last waiter has been replayed, and the waiters re-enter the pipeline ahead of
 new requests. If no way of the set can be taken, the request is parked on a
 retry list of that set and a write-back of a dirty way is started.
 
+Waiters are pushed at the head of their list, one per cycle, so they replay
+newest first. The heads of the 256 miss lists are in an SRAM macro and their
+valid bits in flops. An insertion reads the head in its first cycle and writes
+the node and the new head in its second. When two waiters of one miss arrive
+back to back, the second takes the node of the first from the write stage,
+because the RAM still holds the older head. The walker that replays a miss
+reads its head in one extra cycle and then follows the nodes at the old rate. It
+starts in a cycle without a miss insertion, since the insertion owns the read
+port, and it also takes the head from the write stage when the last waiter was
+inserted one cycle before. No waiter joins a miss once its replay has been
+requested. The 16 retry-list heads stay in flops.
+
 Write-back
 ----------
 
@@ -614,6 +632,19 @@ and highest counts become bounds (each bucket keeps the lowest and highest count
 linked into it since it was last empty). We chose clamping over wider buckets
 because wear leveling keeps the spread near ``WEAR_THRESHOLD``, and at the
 reset value of 64 only the extremes are affected.
+
+The heads and tails of the 64 buckets share one SRAM word, and the lowest and
+highest counts sit in two more macros, while the non-empty flags stay in flops
+for the priority encoders. The owner of the lists looks up a bucket one cycle
+before it uses the ends, and before it changes one end of a bucket or links a
+superblock into it. The bound RAMs read the lowest and the highest bucket in
+every cycle without a lookup, so the reported counts keep the timing of the flop version,
+one cycle behind the lists. A lookup takes their read ports for the bounds that
+the following link widens, and the reported counts hold for that cycle. This is
+safe because no bucket is filled or emptied in the cycle before a lookup, which
+the checker of mm_blk_wear asserts against a flop model. A close of a data
+superblock, the unlink of a data victim and the return of an erased superblock
+to the pool each take one cycle more for the lookup.
 
 The erase step runs in this order. The count reset (count zero, erase count plus
 one, tracking cleared) passes through the pipeline. The step then waits until

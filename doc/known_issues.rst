@@ -140,9 +140,11 @@ Each figure is the worst setup slack at the slow corner. The sizes are those of
 ``make synth_blocks PNR_ONLY=<unit>``, unless the row names
 ``pnr_blocks.txt``, which was measured with
 ``make synth_blocks SYNTH_BLOCKS=syn/orfs/pnr_blocks.txt PNR_ONLY=<unit>``.
-"Before" is the RTL of the landing before the timing fixes. Figures for a
+"Before" is the RTL of the landing before the timing fixes, and for the rows of
+mm_mshr and of mm_blk at four planes the RTL before the waiter heads and the
+erase-count buckets moved into SRAM. Figures for a
 part of a unit were read from the netlist of the same run with OpenSTA
-(``find_timing_paths`` to the flops of that instance).
+(``find_timing_paths`` to the flops and macro inputs of that instance).
 
 .. list-table::
    :header-rows: 1
@@ -187,7 +189,28 @@ part of a unit were read from the netlist of the same run with OpenSTA
      - not changed
      - From a configuration input to the DRAM write address, port to port. The
        worst endpoint of the count pipeline (``u_count``) has +1,239.2 ps, so
-       it is left as it was. Four planes were not run.
+       it is left as it was. Four planes are in the next row.
+   * - mm_blk, four planes
+     - +423.8 ps
+     - +350.7 ps
+     - From a configuration input to the DRAM write address, port to port, in
+       both netlists. The erase-count buckets of the closed superblocks
+       (``u_bucket.u_wear``) went from +1,240.9 ps to +1,400.9 ps and those of
+       the free pool (``u_pool.u_wear``) from +1,227.3 ps to +1,402.0 ps.
+       ``u_bucket`` and ``u_pool`` as a whole went from +1,211.7 ps to
+       +1,254.1 ps and from +1,040.4 ps to +1,065.8 ps. The netlist went from
+       104,377 cells and 2 macros to 74,685 cells and 7 macros. The
+       highest-count RAM of ``u_bucket.u_wear`` has no reader and is removed by
+       synthesis.
+   * - mm_mshr, full map cache
+     - +220.9 ps
+     - +220.9 ps
+     - From the sweep valid input to the event register of the write-back
+       rows, in both netlists. Inside the waiter lists (``u_waiters``) the worst
+       path had +810.9 ps before, from the miss input through the 256-way head
+       multiplexer to the write data of the node RAM, and has +991.9 ps after,
+       from the miss input to a retry-list head. The netlist went from 53,992
+       cells and 96 macros to 35,721 cells and 98 macros.
    * - mm_gtd, ``pnr_blocks.txt``
      - +813.5 ps
      - not changed
@@ -221,13 +244,12 @@ Weaknesses
        DRAM sustains about 0.08 changes per cycle, and its almost-full holds
        mm_xlt back. A victim pick also stalls the count pipeline for about 15
        cycles.
-   * - Flop arrays that the requirements want in SRAM
-     - The tags and the retry queue of mm_gtd and the free miss ids of mm_mshr
-       are now in SRAM. The waiter heads of mm_mshr (256 list heads) and the
-       erase-count bucket heads and tails of mm_blk are still flop arrays under
-       4,096 bits. The heads of a miss are read and written in the cycle a
-       waiter is inserted, so a RAM needs the insertion a cycle earlier from
-       mm_xlt or one more stage with forwarding. The flow accepts them.
+   * - Start of a miss replay
+     - The head of a waiter list now comes from SRAM, so the walker spends one
+       more cycle on each miss before its first replay, and it waits for a cycle
+       in which mm_xlt inserts no waiter on a miss. The rate of replays within
+       a list is unchanged. The effect on ``top/hit_latency`` is in
+       ``doc/verification.rst``.
    * - Write-back on request
      - mm_mshr visits every set, so a request takes at least four cycles per set
        (16,384 at the default geometry) even when no page is dirty, and its
