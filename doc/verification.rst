@@ -1639,6 +1639,81 @@ wall time). ``make mutants`` ran the 40 rows of cmd, xlt, mshr, gtd, alloc,
 blk, sched, csr, gc and ckpt: 38 were killed, and M18 and M31 survived as
 waived (``38 passed, 0 failed``).
 
+Waiter heads and erase-count buckets in SRAM
+============================================
+
+The heads of the 256 miss lists of mm_mshr and the erase-count buckets of
+mm_blk (heads, tails and the lowest and highest count of each bucket) moved from
+flop arrays into RAM wrappers that are built as macros. The design is in
+``architecture.rst`` under "Map miss" and under the erase-count buckets.
+
+mm_blk_wear has its own checker, ``dv/checkers/mm_blk_wear_chk.sv``, bound in
+every build that contains mm_blk. It keeps the lists and bounds as flop
+arrays, as the RTL did before, and asserts that:
+
+- a lookup of a non-empty bucket returns the head and tail of the model,
+- the reported lowest and highest counts equal those of the model in every
+  cycle in which a bucket is non-empty,
+- a write of one end alone goes to the bucket looked up last, and both ends
+  are written to one bucket,
+- a link into a non-empty bucket follows a lookup of it in the cycle before,
+- no lookup follows a fill or an empty in the next cycle.
+
+The waiter lists keep the checks of ``mm_mshr_chk``, which count every waiter
+inserted on a miss against the replays of that miss.
+
+The tests below were run on this RTL with ``scripts/run_tests.py -j 2``, and
+all passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Command
+     - Result
+   * - ``--bench xlt_mshr --bench xlt_mshr_ref``
+     - 65 passed, 0 failed
+   * - ``--bench gtd_blk --bench gc``
+     - 42 passed, 0 failed
+   * - ``--name top/smoke --name top/hit_latency --name
+       top_gc/gc_write_amplification``
+     - 3 passed, 0 failed
+
+The ``gc`` bench contains neither changed unit and was run for completeness.
+``make lint`` and ``make elab`` were clean on every build. The rest of ``make
+test``, the ``fail`` bench included, and ``make mutants`` were not run on this
+RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure
+     - Before
+     - After
+     - Test
+   * - Median hit latency, no misses and half misses
+     - 102 and 93 cycles (0.912 times)
+     - 101 and 94 cycles (0.931 times)
+     - ``top/hit_latency``
+   * - Peak misses in flight
+     - 241
+     - 242
+     - ``top/hit_latency``
+   * - Write amplification, RTL against the greedy model
+     - 1.2124 against 1.2031
+     - 1.2122 against 1.2031 (0.76% above)
+     - ``top_gc/gc_write_amplification``
+
+Both stay within their targets (at most 1.2 times, at least 200, within 3%).
+The "before" figures are those of the current landing above.
+
+The synthesis figures of mm_mshr and of mm_blk at four planes, before and after,
+are in ``known_issues.rst`` under "Timing of single units". They were measured
+with ``make synth_blocks`` at the sizes of ``syn/orfs/timing_blocks.txt``
+(``PNR_ONLY=mm_mshr`` and ``PNR_ONLY=mm_blk``), each on an export of the RTL
+before and after the change, given a block list that held those two lines.
+
 CI run time
 ===========
 

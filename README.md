@@ -99,9 +99,9 @@ Figures from the RTL of this landing unless the row says otherwise. Each names t
 | --- | --- | --- | --- |
 | translation throughput, 100,000 random map-cache hits, DRAM at 80 cycles, backpressure | 0.9333 per cycle | at least 0.85 | `make test`, `top/translation_throughput` |
 | the same with a factory bad block in every data superblock | 0.9002 per cycle | at least 0.85 | `make test`, `top/translation_throughput_badblocks` |
-| median hit latency with half of the requests missing, against none missing | 93 against 102 cycles (0.912 times) | at most 1.2 times | `make test`, `top/hit_latency` |
-| peak map misses in flight in that run | 241 | at least 200 | `make test`, `top/hit_latency` |
-| write amplification, steady random 4 KiB writes on the `top_gc` geometry, against the greedy reference model | 1.2124 against 1.2031 (0.77% above) | within 3% | `make test`, `top_gc/gc_write_amplification` |
+| median hit latency with half of the requests missing, against none missing (RTL with the waiter heads in SRAM) | 94 against 101 cycles (0.931 times) | at most 1.2 times | `make test`, `top/hit_latency` |
+| peak map misses in flight in that run | 242 | at least 200 | `make test`, `top/hit_latency` |
+| write amplification, steady random 4 KiB writes on the `top_gc` geometry, against the greedy reference model (RTL with the erase-count buckets in SRAM) | 1.2122 against 1.2031 (0.76% above) | within 3% | `make test`, `top_gc/gc_write_amplification` |
 | tests and planted faults | 233 passed, 0 failed, no known failure; 38 of 40 mutants killed, 2 waived as equivalent | | `make test`, `make mutants` |
 | second release proof, a simulated week of random overwrite on the `top_gc` geometry (RTL at the start of this landing) | 7 drive writes, 229,647 pages, passed; write amplification 4.2842 against the model's 4.5541; erase-count spread at most 6 | passes | `make proof`, `top_gc/gc_week` |
 | map-stream growth on a full drive with a one-slot map cache (DR-06, RTL of the map-victim fix) | passed in 2,963,589 cycles, 601 victims of which 136 map victims, 137 map-reserve openings | passes | `make proof`, `top_gc/reserve_full_drive_overwrite` |
