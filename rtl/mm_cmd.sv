@@ -53,6 +53,15 @@ module mm_cmd
 
     input logic csr_all_ready,
 
+    output logic           cmd_ckpt_event_valid,
+    input  logic           cmd_ckpt_event_ready,
+    output journal_event_t cmd_ckpt_event,
+    input  logic           ckpt_cmd_event_ack,
+
+    output logic cmd_ckpt_flush_valid,
+    input  logic cmd_ckpt_flush_ready,
+    input  logic ckpt_cmd_flush_done,
+
     output stat_t      cmd_csr_stat,
     output irq_event_t cmd_csr_irq,
     output logic       cmd_csr_init_done
@@ -366,7 +375,11 @@ module mm_cmd
       .rsp_event                (rsp_event),
       .flash_event_valid        (flash_event_valid),
       .flash_event_ready        (flash_event_ready),
-      .flash_event              (flash_event)
+      .flash_event              (flash_event),
+      .cmd_ckpt_event_valid     (cmd_ckpt_event_valid),
+      .cmd_ckpt_event_ready     (cmd_ckpt_event_ready),
+      .cmd_ckpt_event           (cmd_ckpt_event),
+      .ckpt_cmd_event_ack       (ckpt_cmd_event_ack)
   );
 
   // COMMAND COMPLETION
@@ -396,8 +409,11 @@ module mm_cmd
       .cpl_valid        (done_cpl_valid),
       .cpl_ready        (done_cpl_ready),
       .cpl              (done_cpl),
-      .read_unc_valid   (read_unc_valid),
-      .read_unc_lpn     (read_unc_lpn)
+      .read_unc_valid      (read_unc_valid),
+      .read_unc_lpn        (read_unc_lpn),
+      .cmd_ckpt_flush_valid(cmd_ckpt_flush_valid),
+      .cmd_ckpt_flush_ready(cmd_ckpt_flush_ready),
+      .ckpt_cmd_flush_done (ckpt_cmd_flush_done)
   );
 
   // COMPLETION PORT ARBITER

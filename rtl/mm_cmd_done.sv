@@ -36,7 +36,11 @@ module mm_cmd_done
     output cpl_desc_t cpl,
 
     output logic read_unc_valid,
-    output lpn_t read_unc_lpn
+    output lpn_t read_unc_lpn,
+
+    output logic cmd_ckpt_flush_valid,
+    input  logic cmd_ckpt_flush_ready,
+    input  logic ckpt_cmd_flush_done
 );
 
   localparam int unsigned EPOCHS = 32;
@@ -45,6 +49,7 @@ module mm_cmd_done
   localparam int unsigned PENDING_W = $clog2(MM_COMMANDS + 1);
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned CHECKPOINT_W = $clog2(FLUSHES + 1);
 
   typedef logic [EPOCH_W-1:0] epoch_t;
 
@@ -70,6 +75,8 @@ module mm_cmd_done
   logic flush_almost_full;
   logic out_in_ready;
   logic out_almost_full;
+  logic [CHECKPOINT_W-1:0] checkpoint_count;
+  logic checkpoint_almost_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // EPOCH STATE
@@ -84,6 +91,10 @@ module mm_cmd_done
   logic epoch_room;
   logic flush_due;
   logic flush_finish;
+  logic checkpoint_in_ready;
+  logic checkpoint_valid;
+  cmd_tag_t checkpoint_tag;
+  logic [CHECKPOINT_W-1:0] checkpoint_done_q;
 
   // PIPELINE
   logic pick_flash_q;
@@ -127,7 +138,7 @@ module mm_cmd_done
   // pipeline never stalls and the RAM outputs need no holding register.
   assign out_reserved = (OUT_COUNT_W + 2)'(out_count) + (OUT_COUNT_W + 2)'(d1_valid_q) +
       (OUT_COUNT_W + 2)'(d2_valid_q);
-  assign pick = (out_reserved < (OUT_COUNT_W + 2)'(OUT_DEPTH)) && !flush_due &&
+  assign pick = (out_reserved < (OUT_COUNT_W + 2)'(OUT_DEPTH)) && checkpoint_done_q == '0 &&
       (rsp_event_valid || flash_event_valid);
   assign pick_flash = pick && flash_event_valid && (pick_flash_q || !rsp_event_valid);
   assign pick_rsp = pick && !pick_flash;
@@ -322,12 +333,43 @@ module mm_cmd_done
     end
   end
 
-  // A due flush stops new events until the pipeline has drained, so its completion queues behind
-  // the completions of the writes it waited for and a steady event stream cannot starve it.
+  // CHECKPOINT OF A FLUSH
+  // A flush whose epoch has drained asks for a checkpoint and waits for its done pulse. The pulses
+  // come in request order, one for each request.
   assign flush_due = flush_out_valid && pending_q[flush_head.epoch] == '0;
-  assign flush_finish = flush_due && !d1_valid_q && !d2_valid_q &&
+  assign cmd_ckpt_flush_valid = flush_due && checkpoint_in_ready;
+  assign flush_pop = cmd_ckpt_flush_valid && cmd_ckpt_flush_ready;
+
+  mm_fifo #(
+      .WIDTH($bits(cmd_tag_t)),
+      .DEPTH(FLUSHES)
+  ) u_checkpoints (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (flush_pop),
+      .in_ready   (checkpoint_in_ready),
+      .in_data    (flush_head.tag),
+      .out_valid  (checkpoint_valid),
+      .out_ready  (flush_finish),
+      .out_data   (checkpoint_tag),
+      .count      (checkpoint_count),
+      .almost_full(checkpoint_almost_full)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checkpoint_done_q <= '0;
+    end else if (ckpt_cmd_flush_done != flush_finish) begin
+      checkpoint_done_q <= flush_finish ? checkpoint_done_q - CHECKPOINT_W'(1) :
+          checkpoint_done_q + CHECKPOINT_W'(1);
+    end
+  end
+
+  // A finished checkpoint stops new events until the pipeline has drained, because the
+  // completion of the flush takes the input of the output queue and a steady event stream must not
+  // starve it.
+  assign flush_finish = checkpoint_done_q != '0 && checkpoint_valid && !d1_valid_q && !d2_valid_q &&
       (out_count < OUT_COUNT_W'(OUT_DEPTH));
-  assign flush_pop = flush_finish;
 
   // COMPLETIONS
   always_comb begin
@@ -360,7 +402,7 @@ module mm_cmd_done
     end else if (flush_finish) begin
       out_push = 1'b1;
       out_entry.kind = CPL_CMD_DONE;
-      out_entry.tag = flush_head.tag;
+      out_entry.tag = checkpoint_tag;
       out_entry.status = ST_OK;
     end
   end
@@ -382,7 +424,7 @@ module mm_cmd_done
   );
 
   assign tag_free_valid = (d2_valid_q && d2_last) || flush_finish;
-  assign tag_free = d2_valid_q ? d2_owner_q.tag : flush_head.tag;
+  assign tag_free = d2_valid_q ? d2_owner_q.tag : checkpoint_tag;
 
   // UNCORRECTABLE READ REPORT
   always_ff @(posedge clk or negedge rst_n) begin

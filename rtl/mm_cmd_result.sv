@@ -32,7 +32,12 @@ module mm_cmd_result
 
     output logic       flash_event_valid,
     input  logic       flash_event_ready,
-    output cmd_event_t flash_event
+    output cmd_event_t flash_event,
+
+    output logic           cmd_ckpt_event_valid,
+    input  logic           cmd_ckpt_event_ready,
+    output journal_event_t cmd_ckpt_event,
+    input  logic           ckpt_cmd_event_ack
 );
 
   localparam int unsigned OPS = MM_XLT_CREDITS_CMD;
@@ -54,12 +59,22 @@ module mm_cmd_result
   logic flash_push;
   cmd_event_t flash_push_event;
 
+  logic trim_push;
+  journal_trim_t trim_record;
+  journal_trim_t trim_head;
+  logic trim_done_valid;
+  cmd_op_t trim_done_op;
+  cmd_event_t trim_done_event;
+
 
   // The queues are sized so that they never fill, which leaves these outputs unused.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [OPS_COUNT_W-1:0] rsp_event_count;
   logic [OPS_COUNT_W-1:0] read_count;
   logic [OPS_COUNT_W-1:0] flash_event_count;
+  logic [OPS_COUNT_W-1:0] trim_record_count;
+  logic [OPS_COUNT_W-1:0] trim_wait_count;
+  logic trim_wait_valid;  // read by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
 
   // OPERATION METADATA
@@ -98,6 +113,7 @@ module mm_cmd_result
     rsp_push = 1'b0;
     read_push = 1'b0;
     alloc_push = 1'b0;
+    trim_push = 1'b0;
     rsp_push_event = '{op: MM_CMD_OP_W'(rsp_q.ctx), kind: CMD_EVENT_DONE, slot: '0};
     read_push_entry = '{
         ctx: rsp_q.ctx,
@@ -121,6 +137,8 @@ module mm_cmd_result
         end else begin
           read_push = 1'b1;
         end
+      end else if (rsp_q.op == XOP_TRIM) begin
+        trim_push = 1'b1;
       end else begin
         rsp_push   = 1'b1;
         alloc_push = rsp_q.op == XOP_WRITE;
@@ -137,8 +155,8 @@ module mm_cmd_result
       .rst_n       (rst_n),
       .first_valid (rsp_push),
       .first_data  (rsp_push_event),
-      .second_valid(1'b0),
-      .second_data (rsp_push_event),
+      .second_valid(trim_done_valid),
+      .second_data (trim_done_event),
       .out_valid   (rsp_event_valid),
       .out_ready   (rsp_event_ready),
       .out_data    (rsp_event),
@@ -160,6 +178,48 @@ module mm_cmd_result
       .out_data    (cmd_sched_read),
       .count       (read_count)
   );
+
+  // TRIM RECORDS
+  // A trim page finishes only when the journal has acknowledged its record. Acknowledges come in
+  // the order the records were offered, so the waiting operations form a second queue.
+  assign trim_record = '{lpn: rsp_q.lpn, version: rsp_q.version};
+
+  mm_cmd_queue #(
+      .WIDTH($bits(journal_trim_t)),
+      .DEPTH(OPS)
+  ) u_trim_records (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_valid (trim_push),
+      .first_data  (trim_record),
+      .second_valid(1'b0),
+      .second_data (trim_record),
+      .out_valid   (cmd_ckpt_event_valid),
+      .out_ready   (cmd_ckpt_event_ready),
+      .out_data    (trim_head),
+      .count       (trim_record_count)
+  );
+
+  assign cmd_ckpt_event = '{kind: JR_TRIM, payload: MM_JOURNAL_PAYLOAD_W'(trim_head)};
+
+  mm_cmd_queue #(
+      .WIDTH(MM_CMD_OP_W),
+      .DEPTH(OPS)
+  ) u_trim_waits (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_valid (trim_push),
+      .first_data  (MM_CMD_OP_W'(rsp_q.ctx)),
+      .second_valid(1'b0),
+      .second_data (MM_CMD_OP_W'(rsp_q.ctx)),
+      .out_valid   (trim_wait_valid),
+      .out_ready   (ckpt_cmd_event_ack),
+      .out_data    (trim_done_op),
+      .count       (trim_wait_count)
+  );
+
+  assign trim_done_valid = ckpt_cmd_event_ack;
+  assign trim_done_event = '{op: trim_done_op, kind: CMD_EVENT_DONE, slot: '0};
 
   // PAGE TO THE ALLOCATOR
   always_ff @(posedge clk or negedge rst_n) begin

@@ -35,7 +35,16 @@ bind mm_cmd mm_cmd_chk u_mm_cmd_chk (
     .tag_free                 (tag_free),
     .busy_q                   (busy_q),
     .done_out_push            (u_done.out_push),
-    .done_out_in_ready        (u_done.out_in_ready)
+    .done_out_in_ready        (u_done.out_in_ready),
+    .cmd_ckpt_event_valid     (cmd_ckpt_event_valid),
+    .cmd_ckpt_event_ready     (cmd_ckpt_event_ready),
+    .cmd_ckpt_event           (cmd_ckpt_event),
+    .ckpt_cmd_event_ack       (ckpt_cmd_event_ack),
+    .trim_wait_valid          (u_result.trim_wait_valid),
+    .cmd_ckpt_flush_valid     (cmd_ckpt_flush_valid),
+    .cmd_ckpt_flush_ready     (cmd_ckpt_flush_ready),
+    .ckpt_cmd_flush_done      (ckpt_cmd_flush_done),
+    .checkpoint_valid         (u_done.checkpoint_valid)
 );
 
 bind mm_cmd_queue mm_cmd_queue_chk #(

@@ -44,7 +44,17 @@ module mm_cmd_chk
     input cmd_tag_t                   tag_free,
     input logic     [MM_COMMANDS-1:0] busy_q,
     input logic                       done_out_push,
-    input logic                       done_out_in_ready
+    input logic                       done_out_in_ready,
+
+    input logic           cmd_ckpt_event_valid,
+    input logic           cmd_ckpt_event_ready,
+    input journal_event_t cmd_ckpt_event,
+    input logic           ckpt_cmd_event_ack,
+    input logic           trim_wait_valid,
+    input logic           cmd_ckpt_flush_valid,
+    input logic           cmd_ckpt_flush_ready,
+    input logic           ckpt_cmd_flush_done,
+    input logic           checkpoint_valid
 );
 
   localparam int unsigned OPS = MM_XLT_CREDITS_CMD;
@@ -208,5 +218,48 @@ module mm_cmd_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) epoch_total <= OPS)
   else $error("more lookups held in epochs than page operations");
+
+  // JOURNAL RECORDS
+  int trims_accepted_q;
+
+  journal_held :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_ckpt_event_valid && !cmd_ckpt_event_ready |=> cmd_ckpt_event_valid && $stable(
+      cmd_ckpt_event
+  ));
+
+  journal_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_ckpt_event_valid |-> cmd_ckpt_event.kind == JR_TRIM);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trims_accepted_q <= 0;
+    end else begin
+      trims_accepted_q <= trims_accepted_q + int'(cmd_ckpt_event_valid && cmd_ckpt_event_ready) -
+          int'(ckpt_cmd_event_ack);
+    end
+  end
+
+  ack_of_accepted_record :
+  assert property (@(posedge clk) disable iff (!rst_n) ckpt_cmd_event_ack |-> trims_accepted_q > 0 && trim_wait_valid)
+  else $error("trim acknowledge with no accepted record or no waiting page");
+
+  // FLUSH CHECKPOINTS
+  int flush_requests_q;
+
+  flush_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_ckpt_flush_valid && !cmd_ckpt_flush_ready |=> cmd_ckpt_flush_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_requests_q <= 0;
+    end else begin
+      flush_requests_q <= flush_requests_q + int'(cmd_ckpt_flush_valid && cmd_ckpt_flush_ready) -
+          int'(ckpt_cmd_flush_done);
+    end
+  end
+
+  flush_done_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) ckpt_cmd_flush_done |-> flush_requests_q > 0 && checkpoint_valid)
+  else $error("checkpoint done pulse with no flush waiting for it");
 
 endmodule

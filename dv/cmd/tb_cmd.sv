@@ -12,6 +12,7 @@ module tb_cmd;
   localparam int PAGE_DESC = 2;
   localparam int PAGE_FLASH = 3;
   localparam int PAGE_DONE = 4;
+  localparam int PAGE_JOURNAL = 5;  // trim applied, record not yet acknowledged
   localparam int RESULT_ZERO = 1;
   localparam int RESULT_WB = 2;
 
@@ -54,6 +55,13 @@ module tb_cmd;
   stat_t cmd_csr_stat;
   irq_event_t cmd_csr_irq;
   logic cmd_csr_init_done;
+  logic cmd_ckpt_event_valid;
+  logic cmd_ckpt_event_ready;
+  journal_event_t cmd_ckpt_event;
+  logic ckpt_cmd_event_ack;
+  logic cmd_ckpt_flush_valid;
+  logic cmd_ckpt_flush_ready;
+  logic ckpt_cmd_flush_done;
 
   mm_cmd #(
       .LOGICAL_PAGES(MM_LOGICAL_PAGES)
@@ -93,7 +101,14 @@ module tb_cmd;
       .csr_all_ready            (csr_all_ready),
       .cmd_csr_stat             (cmd_csr_stat),
       .cmd_csr_irq              (cmd_csr_irq),
-      .cmd_csr_init_done        (cmd_csr_init_done)
+      .cmd_csr_init_done        (cmd_csr_init_done),
+      .cmd_ckpt_event_valid     (cmd_ckpt_event_valid),
+      .cmd_ckpt_event_ready     (cmd_ckpt_event_ready),
+      .cmd_ckpt_event           (cmd_ckpt_event),
+      .ckpt_cmd_event_ack       (ckpt_cmd_event_ack),
+      .cmd_ckpt_flush_valid     (cmd_ckpt_flush_valid),
+      .cmd_ckpt_flush_ready     (cmd_ckpt_flush_ready),
+      .ckpt_cmd_flush_done      (ckpt_cmd_flush_done)
   );
 
   // TESTBENCH STATE
@@ -126,6 +141,11 @@ module tb_cmd;
     longint due;
     host_page_t page;
   } credit_pending_t;
+
+  typedef struct {
+    longint key;
+    journal_trim_t trim;
+  } trim_record_t;
 
   command_t commands[TAGS];
   int busy_rejects[TAGS];
@@ -183,6 +203,14 @@ module tb_cmd;
   longint xlt_requests;
   longint flush_expect;
   longint flush_seen;
+  trim_record_t trim_expect[$];  // trims applied, in response order, record not yet offered
+  longint trim_ack_key[$];  // records accepted, waiting for their acknowledge
+  longint trim_ack_due[$];
+  longint trim_records;
+  longint checkpoint_due[$];  // done pulses owed for accepted flush requests
+  longint checkpoints_requested;
+  longint checkpoints_done;
+  longint flushes_completed;
   longint last_xlt_request_cycle;
   longint first_xlt_request_cycle;
 
@@ -195,6 +223,10 @@ module tb_cmd;
   int xlt_miss_pct;
   int sched_latency_max;
   int credit_latency_max;
+  int journal_ready_pct;
+  int journal_latency_max;
+  int checkpoint_ready_pct;
+  int checkpoint_latency_max;
   bit xlt_hold_all;
   bit xlt_hold_writes;
   longint xlt_hold_lpn;  // responses for this LPN are held, -1 for none
@@ -259,6 +291,14 @@ module tb_cmd;
     xlt_requests = 0;
     flush_expect = 0;
     flush_seen = 0;
+    trim_expect.delete();
+    trim_ack_key.delete();
+    trim_ack_due.delete();
+    checkpoint_due.delete();
+    trim_records = 0;
+    checkpoints_requested = 0;
+    checkpoints_done = 0;
+    flushes_completed = 0;
   endfunction
 
   // COMMAND GENERATION
@@ -524,12 +564,76 @@ module tb_cmd;
         version_counter++;
         rsp.version = version_t'(version_counter);
         map_table[lpn] = MM_ENTRY_UNMAPPED;
-        page_state[item.key] = PAGE_DONE;
+        page_state[item.key] = PAGE_JOURNAL;
+        trim_expect.push_back('{key: item.key,
+                                trim: '{lpn: item.req.lpn, version: version_t'(version_counter)}});
       end
     endcase
     if (page_state[item.key] != PAGE_FLASH) ctx_owner.delete(int'(item.req.ctx));
     xlt_cmd_rsp_valid <= 1'b1;
     xlt_cmd_rsp <= rsp;
+  endfunction
+
+  // MM_CKPT MODEL
+  // Trim records are checked against the trims the map model applied, in order, and acknowledged
+  // in order after a random delay. A flush request is answered with one done pulse, in order.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_ckpt_event_ready <= 1'b0;
+      ckpt_cmd_event_ack <= 1'b0;
+      cmd_ckpt_flush_ready <= 1'b0;
+      ckpt_cmd_flush_done <= 1'b0;
+    end else begin
+      ckpt_cmd_event_ack <= 1'b0;
+      ckpt_cmd_flush_done <= 1'b0;
+      if (cmd_ckpt_event_valid && cmd_ckpt_event_ready) accept_trim_record(cmd_ckpt_event);
+      if (trim_ack_due.size() != 0 && trim_ack_due[0] <= cycle) begin
+        longint key;
+        key = trim_ack_key.pop_front();
+        void'(trim_ack_due.pop_front());
+        if (page_state.exists(key) && page_state[key] == PAGE_JOURNAL) page_state[key] = PAGE_DONE;
+        else fail($sformatf("acknowledged trim record of page %0d that does not wait", key));
+        ckpt_cmd_event_ack <= 1'b1;
+      end
+      if (cmd_ckpt_flush_valid && cmd_ckpt_flush_ready) begin
+        longint due;
+        due = cycle + longint'($urandom_range(checkpoint_latency_max, 1));
+        if (checkpoint_due.size() != 0 && checkpoint_due[$] >= due) due = checkpoint_due[$] + 1;
+        checkpoint_due.push_back(due);
+        checkpoints_requested++;
+      end
+      if (checkpoint_due.size() != 0 && checkpoint_due[0] <= cycle) begin
+        void'(checkpoint_due.pop_front());
+        checkpoints_done++;
+        ckpt_cmd_flush_done <= 1'b1;
+      end
+      cmd_ckpt_event_ready <= chance(journal_ready_pct);
+      cmd_ckpt_flush_ready <= chance(checkpoint_ready_pct);
+    end
+  end
+
+  function automatic void accept_trim_record(journal_event_t event_in);
+    journal_trim_t trim;
+    longint due;
+    trim = journal_trim_t'(event_in.payload[$bits(journal_trim_t)-1:0]);
+    trim_records++;
+    if (event_in.kind != JR_TRIM) fail($sformatf("journal event of kind %0d", event_in.kind));
+    if (event_in.payload[MM_JOURNAL_PAYLOAD_W-1:$bits(journal_trim_t)] != '0) begin
+      fail("trim record payload not zero-extended");
+    end
+    if (trim_expect.size() == 0) begin
+      fail("trim record with no trim applied");
+      return;
+    end
+    if (trim != trim_expect[0].trim) begin
+      fail($sformatf("trim record LPN %0d version %0d, expected LPN %0d version %0d", trim.lpn,
+                     trim.version, trim_expect[0].trim.lpn, trim_expect[0].trim.version));
+    end
+    due = cycle + longint'($urandom_range(journal_latency_max, 1));
+    if (trim_ack_due.size() != 0 && trim_ack_due[$] >= due) due = trim_ack_due[$] + 1;
+    trim_ack_key.push_back(trim_expect[0].key);
+    trim_ack_due.push_back(due);
+    void'(trim_expect.pop_front());
   endfunction
 
   // EPOCH MONITOR
@@ -781,6 +885,10 @@ module tb_cmd;
             end
           end
           if (cpl.status != ST_OK) fail("flush completed with an error");
+          flushes_completed++;
+          if (flushes_completed > checkpoints_done) begin
+            fail($sformatf("flush tag %0d completed before the done pulse of its checkpoint", tag));
+          end
           commands[tag].active = 1'b0;
         end else begin
           check_command_done(cpl);
@@ -908,6 +1016,14 @@ module tb_cmd;
     if (flush_seen != flush_expect) begin
       fail($sformatf("%s: %0d flush pulses for %0d flushes", phase, flush_seen, flush_expect));
     end
+    if (checkpoints_requested != flush_expect || flushes_completed != flush_expect) begin
+      fail($sformatf("%s: %0d checkpoint requests and %0d flush completions for %0d flushes", phase,
+                     checkpoints_requested, flushes_completed, flush_expect));
+    end
+    if (trim_expect.size() != 0 || trim_ack_key.size() != 0) begin
+      fail($sformatf("%s: %0d trim records not offered, %0d not acknowledged", phase,
+                     trim_expect.size(), trim_ack_key.size()));
+    end
     if (unc_expect.size() != 0)
       fail($sformatf("%s: %0d read_unc irqs missing", phase, unc_expect.size()));
     if (alloc_expect.size() != 0) fail($sformatf("%s: pages never handed to mm_alloc", phase));
@@ -924,6 +1040,8 @@ module tb_cmd;
              phase, commands_accepted, xlt_requests, xlt_outstanding_max, alloc_outstanding_max);
     $display("[%0d] %s: %0d lookups counted, %0d taken out", cycle, phase, epoch_counted,
              epoch_taken);
+    $display("[%0d] %s: %0d trim records, %0d checkpoints for flushes", cycle, phase, trim_records,
+             checkpoints_done);
   endtask
 
   task automatic apply_reset(int hold_cycles);
@@ -949,6 +1067,10 @@ module tb_cmd;
     alloc_hold = 1'b0;
     program_pages = 1'b1;
     ring_epoch_pct = 10;
+    journal_ready_pct = 100;
+    journal_latency_max = 40;
+    checkpoint_ready_pct = 100;
+    checkpoint_latency_max = 200;
   endtask
 
   task automatic random_knobs();
@@ -961,6 +1083,10 @@ module tb_cmd;
     sched_latency_max = $urandom_range(200, 5);
     credit_latency_max = $urandom_range(100, 2);
     ring_epoch_pct = $urandom_range(60, 0);
+    journal_ready_pct = $urandom_range(100, 20);
+    journal_latency_max = $urandom_range(400, 5);
+    checkpoint_ready_pct = $urandom_range(100, 20);
+    checkpoint_latency_max = $urandom_range(2000, 5);
   endtask
 
   // Seeds the map with PPAs, uncorrectable marks and write-buffer slots.
