@@ -51,6 +51,12 @@ module mm_mshr
     input  logic         gtd_mshr_wb_done_valid,
     input  map_wb_done_t gtd_mshr_wb_done,
 
+    // JOURNAL
+    output logic           mshr_ckpt_event_valid,
+    input  logic           mshr_ckpt_event_ready,
+    output journal_event_t mshr_ckpt_event,
+    input  logic           ckpt_mshr_event_ack,
+
     // FLUSH
     input  logic ckpt_mshr_flush_valid,
     output logic ckpt_mshr_flush_ready,
@@ -190,6 +196,16 @@ module mm_mshr
   logic                                           unused_wb_full;
   logic                                           unused_fields;
 
+  mpn_t                                           read_mpn;
+  logic                                           read_unc;
+  journal_unc_t                                   unc_record;
+  journal_unc_t                                   unc_head;
+  logic                                           unc_release;
+  filled_t                                        unc_waiting;
+  logic                                           unused_unc_ready;
+  logic                                           unused_unc_wait_ready;
+  logic                                           unc_wait_valid;  // read by the bound checker
+
   // FREE MISS IDS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,6 +285,20 @@ module mm_mshr
       .wr_en  (take),
       .wr_addr(xlt_mshr_miss.miss),
       .wr_data({xlt_mshr_miss.cslot, xlt_mshr_miss.take})
+  );
+
+  mm_ram_1r1w #(
+      .DEPTH(MISSES),
+      .WIDTH(MM_MPN_W)
+  ) u_mpn_read (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (sched_mshr_read_done_valid),
+      .rd_addr(miss_id_t'(sched_mshr_read_done.ctx)),
+      .rd_data(read_mpn),
+      .wr_en  (take),
+      .wr_addr(xlt_mshr_miss.miss),
+      .wr_data(xlt_mshr_miss.mpn)
   );
 
   // DIRECTORY LOOKUPS
@@ -358,7 +388,7 @@ module mm_mshr
 
   // The blank-fill queue is shared with uncorrectable reads, which win a tie
   assign fill_pop = fill_valid && fence_passed &&
-      (fill_unmapped ? !(read_valid_q && read_done_q.status == FS_UNCORRECTABLE) :
+      (fill_unmapped ? !unc_release :
                        (!read_out_valid_q || mshr_sched_read_ready));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -382,13 +412,52 @@ module mm_mshr
   assign mshr_sched_read_valid = read_out_valid_q;
   assign mshr_sched_read       = read_out_q;
 
+  // UNCORRECTABLE MARKS
+  // An uncorrectable map page is filled only after the journal has acknowledged its mark, so
+  // the read waits in a second queue. Acknowledges come in the order the marks were offered. No
+  // map operation stamps a fill, so the mark carries version 0.
+  assign read_unc = read_valid_q && read_done_q.status == FS_UNCORRECTABLE;
+  assign unc_record = '{map: 1'b1, id: MM_LPN_W'(read_mpn), version: '0};
+
+  mm_mshr_queue #(
+      .WIDTH($bits(journal_unc_t)),
+      .DEPTH(MISSES)
+  ) u_unc_records (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (read_unc),
+      .in_ready (unused_unc_ready),
+      .in_data  (unc_record),
+      .out_valid(mshr_ckpt_event_valid),
+      .out_ready(mshr_ckpt_event_ready),
+      .out_data (unc_head)
+  );
+
+  assign mshr_ckpt_event = '{kind: JR_UNC, payload: MM_JOURNAL_PAYLOAD_W'(unc_head)};
+
+  mm_mshr_queue #(
+      .WIDTH($bits(filled_t)),
+      .DEPTH(MISSES)
+  ) u_unc_waits (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (read_unc),
+      .in_ready (unused_unc_wait_ready),
+      .in_data  ({miss_id_t'(read_done_q.ctx), read_info.cslot, 1'b1}),
+      .out_valid(unc_wait_valid),
+      .out_ready(ckpt_mshr_event_ack),
+      .out_data (unc_waiting)
+  );
+
+  assign unc_release = ckpt_mshr_event_ack;
+
   // BLANK AND UNCORRECTABLE FILLS
   always_comb begin
     blank_push = 1'b0;
     blank_in   = '{miss: fill_front.miss, cslot: fill_front.cslot, unc: 1'b0};
-    if (read_valid_q && read_done_q.status == FS_UNCORRECTABLE) begin
+    if (unc_release) begin
       blank_push = 1'b1;
-      blank_in   = '{miss: miss_id_t'(read_done_q.ctx), cslot: read_info.cslot, unc: 1'b1};
+      blank_in   = unc_waiting;
     end else if (fill_pop && fill_unmapped) begin
       blank_push = 1'b1;
     end
@@ -437,7 +506,8 @@ module mm_mshr
 
   assign unused_fields = ^{cfg, xlt_mshr_unpark, mshr_dram_ar_ready, dram_mshr_r_valid, dram_mshr_r,
                            dram_mshr_b, read_info.take, read_done_q.token, locate_ready,
-                           fill_push_ready, wb_done_front.mpn, wb_done_front.ppa};
+                           fill_push_ready, wb_done_front.mpn, wb_done_front.ppa,
+                           unused_unc_ready, unused_unc_wait_ready, unc_wait_valid};
 
   // FILLED PAGES
   // A completed flash read wins a tie with the blank-fill writer, which holds its result

@@ -39,7 +39,12 @@ bind mm_mshr mm_mshr_chk #(
     .replaying                 (done_state_q == DONE_START || done_state_q == DONE_REPLAY),
     .node_insert               (xlt_mshr_miss_valid),
     .node_available            (u_waiters.u_free.out_valid),
-    .free_id_at_head           (u_free_ids.out_valid)
+    .free_id_at_head           (u_free_ids.out_valid),
+    .mshr_ckpt_event_valid     (mshr_ckpt_event_valid),
+    .mshr_ckpt_event_ready     (mshr_ckpt_event_ready),
+    .mshr_ckpt_event           (mshr_ckpt_event),
+    .ckpt_mshr_event_ack       (ckpt_mshr_event_ack),
+    .unc_wait_valid            (unc_wait_valid)
 );
 
 bind mm_mshr_flush mm_mshr_flush_chk #(

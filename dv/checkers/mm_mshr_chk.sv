@@ -45,7 +45,13 @@ module mm_mshr_chk
     input logic     replaying,
     input logic     node_insert,
     input logic     node_available,
-    input logic     free_id_at_head
+    input logic     free_id_at_head,
+
+    input logic           mshr_ckpt_event_valid,
+    input logic           mshr_ckpt_event_ready,
+    input journal_event_t mshr_ckpt_event,
+    input logic           ckpt_mshr_event_ack,
+    input logic           unc_wait_valid
 );
 
   localparam int unsigned SLOT_W = $clog2(CACHE_SLOTS);
@@ -205,5 +211,29 @@ module mm_mshr_chk
   // A read completion leaves its epoch exactly two cycles later
   assert property (reads_due_q >= 0 && reads_due_q <= 2)
   else $error("map-load read completions and their epoch pulses out of step");
+
+  // UNCORRECTABLE MARKS
+  int marks_accepted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marks_accepted_q <= 0;
+    end else begin
+      marks_accepted_q <= marks_accepted_q + int'(mshr_ckpt_event_valid && mshr_ckpt_event_ready) -
+          int'(ckpt_mshr_event_ack);
+    end
+  end
+
+  mark_held :
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_ckpt_event_valid && !mshr_ckpt_event_ready |=> mshr_ckpt_event_valid && $stable(
+      mshr_ckpt_event
+  ));
+
+  mark_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_ckpt_event_valid |-> mshr_ckpt_event.kind == JR_UNC);
+
+  mark_ack_of_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) ckpt_mshr_event_ack |-> marks_accepted_q > 0 && unc_wait_valid)
+  else $error("mark acknowledge with no accepted mark or no waiting fill");
 
 endmodule

@@ -106,6 +106,8 @@ module tb_xlt_mshr
   logic xlt_mshr_sweep_valid;
   map_sweep_t xlt_mshr_sweep;
   logic ckpt_mshr_flush_valid, ckpt_mshr_flush_ready, mshr_ckpt_flush_done_valid;
+  logic mshr_ckpt_event_valid, mshr_ckpt_event_ready, ckpt_mshr_event_ack;
+  journal_event_t mshr_ckpt_event;
   fence_t xlt_mshr_ring_head, xlt_mshr_ring_tail;
   logic mshr_gtd_lookup_valid, mshr_gtd_lookup_ready;
   gtd_lookup_t mshr_gtd_lookup;
@@ -223,6 +225,10 @@ module tb_xlt_mshr
       .ckpt_mshr_flush_valid     (ckpt_mshr_flush_valid),
       .ckpt_mshr_flush_ready     (ckpt_mshr_flush_ready),
       .mshr_ckpt_flush_done_valid(mshr_ckpt_flush_done_valid),
+      .mshr_ckpt_event_valid     (mshr_ckpt_event_valid),
+      .mshr_ckpt_event_ready     (mshr_ckpt_event_ready),
+      .mshr_ckpt_event           (mshr_ckpt_event),
+      .ckpt_mshr_event_ack       (ckpt_mshr_event_ack),
       .xlt_mshr_ring_head        (xlt_mshr_ring_head),
       .xlt_mshr_ring_tail        (xlt_mshr_ring_tail),
       .mshr_gtd_lookup_valid     (mshr_gtd_lookup_valid),
@@ -1090,6 +1096,39 @@ module tb_xlt_mshr
   end
 
   // INTERRUPTS AND STATISTICS
+  // JOURNAL MODEL
+  // Every uncorrectable map read is offered as a mark of a map page with version 0, and the marks
+  // are acknowledged in order after a random delay.
+  int unsigned unc_marks;
+  int unsigned unc_mark_due[$];
+
+  always @(posedge clk) begin
+    ckpt_mshr_event_ack <= 1'b0;
+    mshr_ckpt_event_ready <= ($urandom % 4) != 0;
+    if (!rst_n) begin
+      unc_mark_due.delete();
+    end else begin
+      if (mshr_ckpt_event_valid && mshr_ckpt_event_ready) begin
+        journal_unc_t mark;
+        int unsigned due;
+        mark = journal_unc_t'(mshr_ckpt_event.payload[$bits(journal_unc_t)-1:0]);
+        unc_marks++;
+        if (mshr_ckpt_event.kind != JR_UNC || !mark.map || mark.version != '0) begin
+          $error("journal: event of kind %0d map %0d version %0d is not a map-page mark",
+                 mshr_ckpt_event.kind, mark.map, mark.version);
+          errors++;
+        end
+        due = cycle + 1 + ($urandom % 60);
+        if (unc_mark_due.size() != 0 && unc_mark_due[$] >= due) due = unc_mark_due[$] + 1;
+        unc_mark_due.push_back(due);
+      end
+      if (unc_mark_due.size() != 0 && unc_mark_due[0] <= cycle) begin
+        void'(unc_mark_due.pop_front());
+        ckpt_mshr_event_ack <= 1'b1;
+      end
+    end
+  end
+
   int unsigned map_unc_irqs;
   int unsigned hits_counted;
   int unsigned misses_counted;
@@ -1185,6 +1224,7 @@ module tb_xlt_mshr
     writebacks_counted = 0;
     writebacks_handed  = 0;
     map_unc_irqs       = 0;
+    unc_marks          = 0;
     map_unc_events     = 0;
     // requests wait at the ports from the first cycle after reset, through the tag sweep
     for (int index = 0; index < 4; index++) send(REQ_CMD, XOP_LOOKUP, lpn_in(index), '0, '0);
@@ -2018,6 +2058,11 @@ module tb_xlt_mshr
     end
     if (map_unc_irqs != map_unc_events) begin
       $error("irq: %0d map_unc events for %0d uncorrectable map reads", map_unc_irqs,
+             map_unc_events);
+      errors++;
+    end
+    if (unc_marks != map_unc_events) begin
+      $error("journal: %0d map-page marks for %0d uncorrectable map reads", unc_marks,
              map_unc_events);
       errors++;
     end

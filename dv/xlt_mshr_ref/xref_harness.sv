@@ -91,6 +91,10 @@ module xref_harness
   logic ckpt_mshr_flush_valid;
   logic ckpt_mshr_flush_ready;
   logic mshr_ckpt_flush_done_valid;
+  logic mshr_ckpt_event_valid;
+  logic mshr_ckpt_event_ready;
+  journal_event_t mshr_ckpt_event;
+  logic ckpt_mshr_event_ack;
   fence_t xlt_mshr_ring_head;
   fence_t xlt_mshr_ring_tail;
   stat_t xlt_csr_stat;
@@ -533,6 +537,44 @@ module xref_harness
     end
   end
 
+  // JOURNAL MODEL
+  // A mark must name a map page whose read came back uncorrectable, and marks are acknowledged
+  // in order after a short delay.
+  int unsigned unc_marks_owed[int unsigned];
+  longint unc_mark_due[$];
+
+  always @(posedge clk) begin
+    ckpt_mshr_event_ack <= 1'b0;
+    mshr_ckpt_event_ready <= ($urandom % 3) != 0;
+    if (!rst_n) begin
+      unc_mark_due.delete();
+      unc_marks_owed.delete();
+    end else begin
+      if (mshr_ckpt_event_valid && mshr_ckpt_event_ready) begin
+        journal_unc_t mark;
+        longint due;
+        mark = journal_unc_t'(mshr_ckpt_event.payload[$bits(journal_unc_t)-1:0]);
+        if (mshr_ckpt_event.kind != JR_UNC || !mark.map || mark.version != '0) begin
+          $error("journal: event of kind %0d map %0d version %0d is not a map-page mark",
+                 mshr_ckpt_event.kind, mark.map, mark.version);
+          errors++;
+        end else if (!unc_marks_owed.exists(int'(mark.id))) begin
+          $error("journal: mark of map page %0d that had no uncorrectable read", mark.id);
+          errors++;
+        end else if (--unc_marks_owed[int'(mark.id)] == 0) begin
+          unc_marks_owed.delete(int'(mark.id));
+        end
+        due = cycle + 1 + longint'($urandom % 30);
+        if (unc_mark_due.size() != 0 && unc_mark_due[$] >= due) due = unc_mark_due[$] + 1;
+        unc_mark_due.push_back(due);
+      end
+      if (unc_mark_due.size() != 0 && unc_mark_due[0] <= cycle) begin
+        void'(unc_mark_due.pop_front());
+        ckpt_mshr_event_ack <= 1'b1;
+      end
+    end
+  end
+
   // RESPONSE MONITOR
   always @(posedge clk) begin
     if (rst_n) begin
@@ -934,6 +976,7 @@ module xref_harness
               end
               done.status = FS_UNCORRECTABLE;
               unc_events.push_back('{phase: phase, mpn: job.mpn, at: cycle});
+              unc_marks_owed[int'(job.mpn)]++;
               unc_pages.delete(int'(job.mpn));
               unc_reads++;
             end else begin
