@@ -80,6 +80,12 @@ module mm_alloc
     output logic      alloc_blk_close_valid,
     output sb_t       alloc_blk_close,
 
+    // JOURNAL
+    output logic           alloc_ckpt_event_valid,
+    input  logic           alloc_ckpt_event_ready,
+    output journal_event_t alloc_ckpt_event,
+    input  logic           ckpt_alloc_event_ack,
+
     // DRAM
     output logic    alloc_dram_ar_valid,
     input  logic    alloc_dram_ar_ready,
@@ -590,6 +596,9 @@ module mm_alloc
   logic    [        1:0] close_pick;
   logic                  close_valid_q;
   sb_t                   close_sb_q;
+  stream_e               close_stream_q;
+  logic                  grant_valid;
+  sb_grant_t             grant;
 
   always_comb begin
     demand = '0;
@@ -673,11 +682,29 @@ module mm_alloc
   always_ff @(posedge clk) begin
     if (close_go) begin
       close_sb_q <= sb_q[close_pick];
+      close_stream_q <= stream_e'(close_pick);
     end
   end
 
-  assign alloc_blk_close_valid = close_valid_q;
-  assign alloc_blk_close = close_sb_q;
+  // A stream uses its superblock only after the open record is acknowledged, and mm_blk sees the
+  // close only after the close record is acknowledged.
+  mm_alloc_journal u_journal (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .grant_in_valid        (blk_alloc_grant_valid),
+      .grant_in              (blk_alloc_grant),
+      .close_in_valid        (close_valid_q),
+      .close_in_stream       (close_stream_q),
+      .close_in_sb           (close_sb_q),
+      .grant_out_valid       (grant_valid),
+      .grant_out             (grant),
+      .close_out_valid       (alloc_blk_close_valid),
+      .close_out_sb          (alloc_blk_close),
+      .alloc_ckpt_event_valid(alloc_ckpt_event_valid),
+      .alloc_ckpt_event_ready(alloc_ckpt_event_ready),
+      .alloc_ckpt_event      (alloc_ckpt_event),
+      .ckpt_alloc_event_ack  (ckpt_alloc_event_ack)
+  );
 
   // PER-STREAM REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -699,7 +726,7 @@ module mm_alloc
             end
           end
           STATE_GRANT_WAIT: begin
-            if (blk_alloc_grant_valid && (blk_alloc_grant.stream == stream_e'(stream))) begin
+            if (grant_valid && (grant.stream == stream_e'(stream))) begin
               state_q[stream] <= STATE_OPEN;
             end
           end
@@ -735,8 +762,8 @@ module mm_alloc
 
   always_ff @(posedge clk) begin
     for (int stream = 0; stream < STREAMS; stream++) begin
-      if (blk_alloc_grant_valid && (blk_alloc_grant.stream == stream_e'(stream))) begin
-        sb_q[stream] <= blk_alloc_grant.sb;
+      if (grant_valid && (grant.stream == stream_e'(stream))) begin
+        sb_q[stream] <= grant.sb;
       end
     end
   end
@@ -749,7 +776,7 @@ module mm_alloc
       end
     end else begin
       for (int stream = 0; stream < STREAMS; stream++) begin
-        if (blk_alloc_grant_valid && (blk_alloc_grant.stream == stream_e'(stream))) begin
+        if (grant_valid && (grant.stream == stream_e'(stream))) begin
           unit_q[stream] <= '0;
         end else if (unit_write && (unit_stream == stream_e'(stream))) begin
           unit_q[stream] <= unit_q[stream] + UNIT_W'(1);

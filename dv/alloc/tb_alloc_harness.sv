@@ -114,6 +114,10 @@ module tb_alloc_harness
   sb_grant_t      blk_alloc_grant;
   logic           alloc_blk_close_valid;
   sb_t            alloc_blk_close;
+  logic           alloc_ckpt_event_valid;
+  logic           alloc_ckpt_event_ready;
+  journal_event_t alloc_ckpt_event;
+  logic           ckpt_alloc_event_ack;
   logic           alloc_dram_ar_valid;
   dram_a_t        alloc_dram_ar;
   logic           alloc_dram_aw_valid;
@@ -186,6 +190,10 @@ module tb_alloc_harness
       .blk_alloc_grant            (blk_alloc_grant),
       .alloc_blk_close_valid      (alloc_blk_close_valid),
       .alloc_blk_close            (alloc_blk_close),
+      .alloc_ckpt_event_valid     (alloc_ckpt_event_valid),
+      .alloc_ckpt_event_ready     (alloc_ckpt_event_ready),
+      .alloc_ckpt_event           (alloc_ckpt_event),
+      .ckpt_alloc_event_ack       (ckpt_alloc_event_ack),
       .alloc_dram_ar_valid        (alloc_dram_ar_valid),
       .alloc_dram_ar_ready        (1'b1),
       .alloc_dram_ar              (alloc_dram_ar),
@@ -442,6 +450,8 @@ module tb_alloc_harness
     fetch_queue.delete();
     done_list.delete();
     grants.delete();
+    record_acks.delete();
+    closes_acked.delete();
     cas_order.delete();
     answers.delete();
     cas_expect.delete();
@@ -663,39 +673,84 @@ module tb_alloc_harness
         foreach (summary_ids[grant.stream][index]) summary_ids[grant.stream][index] = 32'hDEAD_0000;
       end
       if (alloc_blk_close_valid) begin
-        int unsigned found;
-        found = 4;
-        for (int stream = 0; stream < 4; stream++) begin
-          if (stream_open[stream] && stream_sb[stream] == int'(alloc_blk_close)) found = stream;
+        if (!closes_acked.exists(int'(alloc_blk_close))) begin
+          fail($sformatf("close of superblock %0d reached mm_blk before its record was acknowledged",
+                         alloc_blk_close));
         end
-        if (found == 4) begin
-          fail($sformatf("close of superblock %0d that no stream holds", alloc_blk_close));
-        end else begin
-          if (stream_unit[found] != UNITS) begin
-            fail($sformatf("close of superblock %0d before its summary units", alloc_blk_close));
-          end
-          if (stream_live[found] != 0) begin
-            fail($sformatf(
-                 "close of superblock %0d with %0d programs unfinished",
-                 alloc_blk_close,
-                 stream_live[found]
-                 ));
-          end
-          if (sb_swaps.exists(stream_sb[found]) && sb_swaps[stream_sb[found]] != 0) begin
-            fail($sformatf(
-                 "close of superblock %0d before %0d of its swaps finished",
-                 alloc_blk_close,
-                 sb_swaps[stream_sb[found]]
-                 ));
-          end
-          sb_swaps.delete(stream_sb[found]);
-          stream_open[found] = 1'b0;
-          stream_closes[found]++;
-          close_count++;
-        end
+        closes_acked.delete(int'(alloc_blk_close));
       end
     end
   end
+
+  // JOURNAL (mm_ckpt)
+  // An open record must name the stream and superblock of a grant, and a close record the
+  // superblock its stream holds. The checks of a close are made when its record is accepted,
+  // since mm_blk sees the close only after the acknowledge.
+  typedef struct {
+    int unsigned due;
+    bit          close;
+    int unsigned sb;
+  } record_ack_t;
+
+  record_ack_t record_acks[$];
+  bit closes_acked[int unsigned];
+  int unsigned open_records;
+
+  always @(posedge clk) begin
+    ckpt_alloc_event_ack <= 1'b0;
+    alloc_ckpt_event_ready <= chance(ready_percent);
+    if (rst_n) begin
+      if (alloc_ckpt_event_valid && alloc_ckpt_event_ready) begin
+        journal_sb_t record;
+        int unsigned due;
+        record = journal_sb_t'(alloc_ckpt_event.payload[$bits(journal_sb_t)-1:0]);
+        if (alloc_ckpt_event.kind == JR_SB_OPEN) begin
+          open_records++;
+          if (!stream_open[int'(record.stream)] ||
+              stream_sb[int'(record.stream)] != int'(record.sb)) begin
+            fail($sformatf("open record of superblock %0d stream %0d that was not granted",
+                           record.sb, record.stream));
+          end
+        end else if (alloc_ckpt_event.kind == JR_SB_CLOSE) begin
+          check_close(int'(record.stream), int'(record.sb));
+        end else begin
+          fail($sformatf("journal event of kind %0d", alloc_ckpt_event.kind));
+        end
+        due = cycle + 1 + ($urandom % 40);
+        if (record_acks.size() != 0 && record_acks[$].due >= due) due = record_acks[$].due + 1;
+        record_acks.push_back('{due: due, close: alloc_ckpt_event.kind == JR_SB_CLOSE,
+                                sb: int'(record.sb)});
+      end
+      if (record_acks.size() != 0 && record_acks[0].due <= cycle) begin
+        record_ack_t acked;
+        acked = record_acks.pop_front();
+        if (acked.close) closes_acked[acked.sb] = 1'b1;
+        ckpt_alloc_event_ack <= 1'b1;
+      end
+    end
+  end
+
+  function automatic void check_close(int unsigned stream, int unsigned sb);
+    if (!stream_open[stream] || stream_sb[stream] != sb) begin
+      fail($sformatf("close of superblock %0d that stream %0d does not hold", sb, stream));
+      return;
+    end
+    if (stream_unit[stream] != UNITS) begin
+      fail($sformatf("close of superblock %0d before its summary units", sb));
+    end
+    if (stream_live[stream] != 0) begin
+      fail($sformatf("close of superblock %0d with %0d programs unfinished", sb,
+                     stream_live[stream]));
+    end
+    if (sb_swaps.exists(sb) && sb_swaps[sb] != 0) begin
+      fail($sformatf("close of superblock %0d before %0d of its swaps finished", sb,
+                     sb_swaps[sb]));
+    end
+    sb_swaps.delete(sb);
+    stream_open[stream] = 1'b0;
+    stream_closes[stream]++;
+    close_count++;
+  endfunction
 
   // PROGRAM ACCEPTANCE (mm_sched)
   always @(posedge clk) begin
