@@ -51,7 +51,9 @@ module mm_gtd
     input  logic           dram_gtd_b_valid,
     input  dram_b_t        dram_gtd_b,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic           gtd_csr_init_done
+    output logic           gtd_csr_init_done,
+    input  logic           ckpt_gtd_delta,
+    output logic           gtd_ckpt_delta_done
 );
 
   // GEOMETRY
@@ -1014,5 +1016,16 @@ module mm_gtd
   end
 
   assign gtd_csr_init_done = init_done_q;
+
+  // CHECKPOINT DELTAS
+  // The directory delta records are not built yet, so a request is answered in the next cycle
+  // with no records.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gtd_ckpt_delta_done <= 1'b0;
+    end else begin
+      gtd_ckpt_delta_done <= ckpt_gtd_delta;
+    end
+  end
 
 endmodule

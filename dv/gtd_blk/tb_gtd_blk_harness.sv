@@ -86,6 +86,8 @@ module tb_gtd_blk_harness
   logic csr_gtd_format;
   logic gtd_csr_format_done;
   logic gtd_csr_init_done;
+  logic gtd_ckpt_delta_done;
+  logic blk_ckpt_delta_done;
   logic xlt_blk_delta_valid;
   blk_delta_t xlt_blk_delta;
   logic blk_xlt_delta_afull;
@@ -242,7 +244,9 @@ module tb_gtd_blk_harness
       .gtd_dram_w                 (gtd_dram_w),
       .dram_gtd_b_valid           (dram_gtd_b_valid),
       .dram_gtd_b                 (dram_gtd_b),
-      .gtd_csr_init_done          (gtd_csr_init_done)
+      .gtd_csr_init_done          (gtd_csr_init_done),
+      .ckpt_gtd_delta             (1'b0),
+      .gtd_ckpt_delta_done        (gtd_ckpt_delta_done)
   );
 
   mm_blk #(
@@ -329,7 +333,9 @@ module tb_gtd_blk_harness
       .xlt_blk_epoch_inc         (model_xlt_epoch_inc),
       .gtd_blk_epoch_inc         (model_gtd_epoch_inc),
       .cmd_blk_epoch_dec         (model_cmd_epoch_dec),
-      .mshr_blk_epoch_dec        (model_mshr_epoch_dec)
+      .mshr_blk_epoch_dec        (model_mshr_epoch_dec),
+      .ckpt_blk_delta            (1'b0),
+      .blk_ckpt_delta_done       (blk_ckpt_delta_done)
   );
 
   mm_fail #(
