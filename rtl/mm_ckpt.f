@@ -1,3 +1,4 @@
 rtl/mm_ckpt_beat.sv
 rtl/mm_ckpt_seq.sv
+rtl/mm_ckpt_writeback.sv
 rtl/mm_ckpt.sv

@@ -348,11 +348,8 @@ module mm_top
   blk_remap_t                     blk_fail_factory;
   logic                           blk_fail_retired_valid;
   sb_t                            blk_fail_retired;
-  // Read by the journal writer once it is built
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                           fail_ckpt_event_valid;
   journal_event_t                 fail_ckpt_event;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                           fail_ckpt_event_ready;
   fail_stat_t                     fail_csr_stat;
   logic                           fail_csr_irq;
@@ -391,6 +388,30 @@ module mm_top
   // JOURNAL
   logic                           journal_event_none;
   journal_event_t                 journal_event_zero;
+  logic                           cmd_ckpt_event_valid;
+  logic                           cmd_ckpt_event_ready;
+  journal_event_t                 cmd_ckpt_event;
+  logic                           ckpt_cmd_event_ack;
+  logic                           mshr_ckpt_event_valid;
+  logic                           mshr_ckpt_event_ready;
+  journal_event_t                 mshr_ckpt_event;
+  logic                           ckpt_mshr_event_ack;
+  logic                           alloc_ckpt_event_valid;
+  logic                           alloc_ckpt_event_ready;
+  journal_event_t                 alloc_ckpt_event;
+  logic                           ckpt_alloc_event_ack;
+  logic                           cmd_ckpt_flush_valid;
+  logic                           cmd_ckpt_flush_ready;
+  logic                           ckpt_cmd_flush_done;
+  logic                           ckpt_mshr_writeback;
+  logic                           mshr_ckpt_writeback_done;
+  logic                           ckpt_mshr_flush_valid;
+  logic                           ckpt_mshr_flush_ready;
+  logic                           mshr_ckpt_flush_done_valid;
+  logic                           ckpt_gtd_delta;
+  logic                           gtd_ckpt_delta_done;
+  logic                           ckpt_blk_delta;
+  logic                           blk_ckpt_delta_done;
   ckpt_stat_t                     ckpt_csr_stat;
   journal_seq_t                   ckpt_csr_fill;
 
@@ -451,6 +472,13 @@ module mm_top
       .cmd_alloc_accept(cmd_alloc_accept),
       .cmd_blk_epoch_dec(cmd_blk_epoch_dec),
       .csr_all_ready(csr_all_ready),
+      .cmd_ckpt_event_valid(cmd_ckpt_event_valid),
+      .cmd_ckpt_event_ready(cmd_ckpt_event_ready),
+      .cmd_ckpt_event(cmd_ckpt_event),
+      .ckpt_cmd_event_ack(ckpt_cmd_event_ack),
+      .cmd_ckpt_flush_valid(cmd_ckpt_flush_valid),
+      .cmd_ckpt_flush_ready(cmd_ckpt_flush_ready),
+      .ckpt_cmd_flush_done(ckpt_cmd_flush_done),
       .cmd_csr_stat(cmd_csr_stat),
       .cmd_csr_irq(cmd_csr_irq),
       .cmd_csr_init_done(cmd_csr_init_done)
@@ -575,9 +603,13 @@ module mm_top
       .mshr_alloc_wb(mshr_alloc_wb),
       .gtd_mshr_wb_done_valid(gtd_mshr_wb_done_valid),
       .gtd_mshr_wb_done(gtd_mshr_wb_done),
-      .ckpt_mshr_flush_valid(1'b0),
-      .ckpt_mshr_flush_ready(),
-      .mshr_ckpt_flush_done_valid(),
+      .mshr_ckpt_event_valid(mshr_ckpt_event_valid),
+      .mshr_ckpt_event_ready(mshr_ckpt_event_ready),
+      .mshr_ckpt_event(mshr_ckpt_event),
+      .ckpt_mshr_event_ack(ckpt_mshr_event_ack),
+      .ckpt_mshr_flush_valid(ckpt_mshr_flush_valid),
+      .ckpt_mshr_flush_ready(ckpt_mshr_flush_ready),
+      .mshr_ckpt_flush_done_valid(mshr_ckpt_flush_done_valid),
       .mshr_blk_epoch_dec(mshr_blk_epoch_dec),
       .mshr_dram_ar_valid(mshr_dram_ar_valid),
       .mshr_dram_ar_ready(mshr_dram_ar_ready),
@@ -640,7 +672,9 @@ module mm_top
       .gtd_dram_w(gtd_dram_w),
       .dram_gtd_b_valid(dram_gtd_b_valid),
       .dram_gtd_b(dram_gtd_b),
-      .gtd_csr_init_done(gtd_csr_init_done)
+      .gtd_csr_init_done(gtd_csr_init_done),
+      .ckpt_gtd_delta(ckpt_gtd_delta),
+      .gtd_ckpt_delta_done(gtd_ckpt_delta_done)
   );
 
   mm_alloc #(
@@ -702,6 +736,10 @@ module mm_top
       .blk_alloc_grant(blk_alloc_grant),
       .alloc_blk_close_valid(alloc_blk_close_valid),
       .alloc_blk_close(alloc_blk_close),
+      .alloc_ckpt_event_valid(alloc_ckpt_event_valid),
+      .alloc_ckpt_event_ready(alloc_ckpt_event_ready),
+      .alloc_ckpt_event(alloc_ckpt_event),
+      .ckpt_alloc_event_ack(ckpt_alloc_event_ack),
       .alloc_dram_ar_valid(alloc_dram_ar_valid),
       .alloc_dram_ar_ready(alloc_dram_ar_ready),
       .alloc_dram_ar(alloc_dram_ar),
@@ -785,6 +823,8 @@ module mm_top
       .gtd_blk_epoch_inc(gtd_blk_epoch_inc),
       .cmd_blk_epoch_dec(cmd_blk_epoch_dec),
       .mshr_blk_epoch_dec(mshr_blk_epoch_dec),
+      .ckpt_blk_delta(ckpt_blk_delta),
+      .blk_ckpt_delta_done(blk_ckpt_delta_done),
       .csr_blk_format(csr_blk_format),
       .blk_csr_format_done(blk_csr_format_done),
       .csr_blk_remap_valid(csr_blk_remap_valid),
@@ -978,35 +1018,44 @@ module mm_top
   );
 
   // JOURNAL AND CHECKPOINTS
-  // Only mm_fail hands events to the journal yet, and the write-back and delta requests have no
-  // answer, so a checkpoint that started here would wait in its write-back step. Nothing starts
-  // one until the other producers are connected.
+  // mm_gc has no journal port yet, and mm_blk and mm_gtd write no delta records, so their event
+  // inputs are tied off.
   assign journal_event_none = 1'b0;
   assign journal_event_zero = '0;
   assign ckpt_dram_ar_valid = 1'b0;
   assign ckpt_dram_ar = '0;
+
+  mm_ckpt_writeback u_ckpt_writeback (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ckpt_mshr_writeback(ckpt_mshr_writeback),
+      .mshr_ckpt_writeback_done(mshr_ckpt_writeback_done),
+      .ckpt_mshr_flush_valid(ckpt_mshr_flush_valid),
+      .ckpt_mshr_flush_ready(ckpt_mshr_flush_ready),
+      .mshr_ckpt_flush_done_valid(mshr_ckpt_flush_done_valid)
+  );
 
   mm_ckpt u_ckpt (
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg),
       .csr_ckpt_format(csr_blk_format),
-      .cmd_ckpt_event_valid(journal_event_none),
-      .cmd_ckpt_event_ready(),
-      .cmd_ckpt_event(journal_event_zero),
-      .ckpt_cmd_event_ack(),
-      .mshr_ckpt_event_valid(journal_event_none),
-      .mshr_ckpt_event_ready(),
-      .mshr_ckpt_event(journal_event_zero),
-      .ckpt_mshr_event_ack(),
+      .cmd_ckpt_event_valid(cmd_ckpt_event_valid),
+      .cmd_ckpt_event_ready(cmd_ckpt_event_ready),
+      .cmd_ckpt_event(cmd_ckpt_event),
+      .ckpt_cmd_event_ack(ckpt_cmd_event_ack),
+      .mshr_ckpt_event_valid(mshr_ckpt_event_valid),
+      .mshr_ckpt_event_ready(mshr_ckpt_event_ready),
+      .mshr_ckpt_event(mshr_ckpt_event),
+      .ckpt_mshr_event_ack(ckpt_mshr_event_ack),
       .gc_ckpt_event_valid(journal_event_none),
       .gc_ckpt_event_ready(),
       .gc_ckpt_event(journal_event_zero),
       .ckpt_gc_event_ack(),
-      .alloc_ckpt_event_valid(journal_event_none),
-      .alloc_ckpt_event_ready(),
-      .alloc_ckpt_event(journal_event_zero),
-      .ckpt_alloc_event_ack(),
+      .alloc_ckpt_event_valid(alloc_ckpt_event_valid),
+      .alloc_ckpt_event_ready(alloc_ckpt_event_ready),
+      .alloc_ckpt_event(alloc_ckpt_event),
+      .ckpt_alloc_event_ack(ckpt_alloc_event_ack),
       .blk_ckpt_event_valid(journal_event_none),
       .blk_ckpt_event_ready(),
       .blk_ckpt_event(journal_event_zero),
@@ -1019,15 +1068,15 @@ module mm_top
       .fail_ckpt_event_ready(fail_ckpt_event_ready),
       .fail_ckpt_event(fail_ckpt_event),
       .ckpt_fail_event_ack(),
-      .cmd_ckpt_flush_valid(journal_event_none),
-      .cmd_ckpt_flush_ready(),
-      .ckpt_cmd_flush_done(),
-      .ckpt_mshr_writeback(),
-      .mshr_ckpt_writeback_done(journal_event_none),
-      .ckpt_gtd_delta(),
-      .gtd_ckpt_delta_done(journal_event_none),
-      .ckpt_blk_delta(),
-      .blk_ckpt_delta_done(journal_event_none),
+      .cmd_ckpt_flush_valid(cmd_ckpt_flush_valid),
+      .cmd_ckpt_flush_ready(cmd_ckpt_flush_ready),
+      .ckpt_cmd_flush_done(ckpt_cmd_flush_done),
+      .ckpt_mshr_writeback(ckpt_mshr_writeback),
+      .mshr_ckpt_writeback_done(mshr_ckpt_writeback_done),
+      .ckpt_gtd_delta(ckpt_gtd_delta),
+      .gtd_ckpt_delta_done(gtd_ckpt_delta_done),
+      .ckpt_blk_delta(ckpt_blk_delta),
+      .blk_ckpt_delta_done(blk_ckpt_delta_done),
       .ckpt_dram_aw_valid(ckpt_dram_aw_valid),
       .ckpt_dram_aw_ready(ckpt_dram_aw_ready),
       .ckpt_dram_aw(ckpt_dram_aw),

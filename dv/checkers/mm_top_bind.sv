@@ -49,3 +49,13 @@ bind mm_top mm_top_chk #(
     .s_apb_pready (s_apb_pready),
     .irq          (irq)
 );
+
+bind mm_ckpt_writeback mm_ckpt_writeback_chk u_writeback_chk (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .ckpt_mshr_writeback       (ckpt_mshr_writeback),
+    .mshr_ckpt_writeback_done  (mshr_ckpt_writeback_done),
+    .ckpt_mshr_flush_valid     (ckpt_mshr_flush_valid),
+    .ckpt_mshr_flush_ready     (ckpt_mshr_flush_ready),
+    .mshr_ckpt_flush_done_valid(mshr_ckpt_flush_done_valid)
+);

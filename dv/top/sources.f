@@ -28,6 +28,8 @@ dv/checkers/mm_sched_chk.sv
 dv/checkers/mm_skid_chk.sv
 dv/checkers/mm_xlt_chk.sv
 dv/checkers/mm_fail_chk.sv
+dv/checkers/mm_ckpt_chk.sv
+dv/checkers/mm_ckpt_writeback_chk.sv
 dv/checkers/mm_alloc_bind.sv
 dv/checkers/mm_blk_bind.sv
 dv/checkers/mm_cmd_bind.sv
@@ -38,6 +40,7 @@ dv/checkers/mm_mshr_bind.sv
 dv/checkers/mm_sched_bind.sv
 dv/checkers/mm_xlt_bind.sv
 dv/checkers/mm_fail_bind.sv
+dv/checkers/mm_ckpt_bind.sv
 dv/checkers/mm_top_chk.sv
 dv/checkers/mm_top_bind.sv
 dv/checkers/mm_stream_chk.sv
