@@ -587,18 +587,18 @@ module mm_alloc
   end
 
   // SUPERBLOCK TAKE AND CLOSE
-  logic    [STREAMS-1:0] demand;
-  logic                  take_valid_q;
-  stream_e               take_stream_q;
-  logic                  take_load;
-  logic    [        1:0] take_pick;
-  logic                  close_go;
-  logic    [        1:0] close_pick;
-  logic                  close_valid_q;
-  sb_t                   close_sb_q;
-  stream_e               close_stream_q;
-  logic                  grant_valid;
-  sb_grant_t             grant;
+  logic      [STREAMS-1:0] demand;
+  logic                    take_valid_q;
+  stream_e                 take_stream_q;
+  logic                    take_load;
+  logic      [        1:0] take_pick;
+  logic                    close_go;
+  logic      [        1:0] close_pick;
+  logic                    close_valid_q;
+  sb_t                     close_sb_q;
+  stream_e                 close_stream_q;
+  logic                    grant_valid;
+  sb_grant_t               grant;
 
   always_comb begin
     demand = '0;

@@ -57,6 +57,7 @@ module mm_alloc_journal
   logic presented_close_q;
   logic accept;
   record_t accepted;
+  journal_sb_t accepted_sb;
   record_t wait_head;
 
   // OPENS AND CLOSES
@@ -110,15 +111,11 @@ module mm_alloc_journal
     end
   end
 
-  always_comb begin
-    alloc_ckpt_event = '0;
-    alloc_ckpt_event.kind = accepted.close ? JR_SB_CLOSE : JR_SB_OPEN;
-    alloc_ckpt_event.payload = MM_JOURNAL_PAYLOAD_W'(journal_sb_t'{
-        fail: 1'b0,
-        stream: accepted.stream,
-        sb: accepted.sb
-    });
-  end
+  assign accepted_sb = '{fail: 1'b0, stream: accepted.stream, sb: accepted.sb};
+  assign alloc_ckpt_event = '{
+          kind: accepted.close ? JR_SB_CLOSE : JR_SB_OPEN,
+          payload: MM_JOURNAL_PAYLOAD_W'(accepted_sb)
+      };
 
   // ACKNOWLEDGES
   mm_fifo #(

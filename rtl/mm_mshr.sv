@@ -416,8 +416,8 @@ module mm_mshr
   // An uncorrectable map page is filled only after the journal has acknowledged its mark, so
   // the read waits in a second queue. Acknowledges come in the order the marks were offered. No
   // map operation stamps a fill, so the mark carries version 0.
-  assign read_unc = read_valid_q && read_done_q.status == FS_UNCORRECTABLE;
-  assign unc_record = '{map: 1'b1, id: MM_LPN_W'(read_mpn), version: '0};
+  assign read_unc              = read_valid_q && read_done_q.status == FS_UNCORRECTABLE;
+  assign unc_record            = '{map: 1'b1, id: MM_LPN_W'(read_mpn), version: '0};
 
   mm_mshr_queue #(
       .WIDTH($bits(journal_unc_t)),
