@@ -467,8 +467,10 @@ Flush
 -----
 
 A flush completes once every write and trim that arrived before it has
-completed. From the third release it also waits for a checkpoint. Commands that
-arrive after a flush are not held back by it.
+completed and a checkpoint that started after that point has written its root.
+mm_cmd asks mm_ckpt for the checkpoint when the flush epoch has drained and
+completes the flush on ``ckpt_cmd_flush_done``. Commands that arrive after a
+flush are not held back by it.
 
 Map miss
 --------
@@ -1186,8 +1188,7 @@ count only when mm_blk has written it. The handshakes are:
      - ``JR_REMAP`` with a ``journal_remap_t`` payload, and ``JR_SB_RETIRE``
        with the superblock
 
-The journal unit is not built yet, so ``mm_top`` ties
-``fail_ckpt_event_ready`` high and the events are dropped.
+mm_ckpt writes both into the journal.
 
 Block-table entry
 -----------------
@@ -1411,13 +1412,16 @@ the head and tail rule and the room rules are in ``interface.rst`` under
      - ``JR_SB_OPEN``, ``JR_SB_CLOSE``
    * - mm_blk
      - ``blk_ckpt_event``
-     - ``JR_SB_RETIRE``, ``JR_BLK_DELTA``
+     - ``JR_BLK_DELTA``
    * - mm_gtd
      - ``gtd_ckpt_event``
      - ``JR_DIR_DELTA``
    * - mm_fail
      - ``fail_ckpt_event``
      - ``JR_REMAP``, ``JR_SB_RETIRE``
+
+Every retire passes through mm_fail, which writes its record, so mm_blk sends
+no retire record of its own.
 
 The writer works as follows.
 
@@ -1468,12 +1472,42 @@ while either list could be full, and a root part is held back for one cycle
 while an open record sits in the accepted stage, so an open that precedes the
 root in the journal is always listed in it.
 
-In this landing the producers are not connected at the top level. mm_top ties
-their events, the flush request and the write-back and delta answers to zero,
-so no record and no checkpoint is written there. Full images in checkpoint
-superblocks and the rebuild are not built either. Until images exist, the tail
-that a root moves past also drops the delta records before it, so this journal
-alone cannot rebuild the directory and the block table.
+Producers at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A producer that must not go on before its record is safe waits for the
+acknowledge. The producers connected in ``mm_top`` behave as follows.
+
+- mm_cmd queues a ``JR_TRIM`` record for each trim page when the map result
+  returns, with the LPN and the version the map applied. The page counts as
+  finished only at the acknowledge of its record, so a trim command completes
+  after all its records are in the journal. A flush whose epoch has drained
+  raises ``cmd_ckpt_flush_valid`` and completes at its ``ckpt_cmd_flush_done``
+  pulse.
+- mm_mshr queues a ``JR_UNC`` record with the map flag set for each map-page
+  read that returns uncorrectable. The uncorrectable fill of the slot starts
+  only at the acknowledge, so no request sees the marked entries before the
+  mark is safe.
+- mm_alloc sends ``JR_SB_OPEN`` when mm_blk grants a superblock and
+  ``JR_SB_CLOSE`` when a stream closes one, both with the stream. A stream
+  starts to fill its superblock only after the acknowledge of the open record,
+  so no program reaches a superblock whose open is not in the journal. The
+  close reaches mm_blk only after the acknowledge of its record, so a
+  superblock becomes a GC candidate only once its close is safe.
+- mm_fail sends its remap and retire records.
+- ``mm_ckpt_writeback`` turns the ``ckpt_mshr_writeback`` pulse into the
+  ``ckpt_mshr_flush_valid`` request of mm_mshr, held until
+  ``ckpt_mshr_flush_ready``, and returns ``mshr_ckpt_flush_done_valid``
+  one cycle later as ``mshr_ckpt_writeback_done``.
+- mm_gtd and mm_blk answer ``ckpt_gtd_delta`` and ``ckpt_blk_delta`` in the
+  next cycle without records, because their delta records are not built.
+
+mm_gc has no journal port in this landing, so ``mm_top`` ties its events to
+zero and no ``JR_SB_ERASE``, ``JR_MAP_LOST`` or DR-07 ``JR_UNC`` record is
+written. Full images in checkpoint superblocks and the rebuild are not built
+either. Until images and delta records exist, a root moves the tail past every
+record before its start, so this journal alone cannot rebuild the directory and
+the block table.
 
 Rebuild
 -------

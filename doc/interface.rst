@@ -172,10 +172,28 @@ Page i of a command (0 to count - 1) is logical page lpn + i.
   front end must have written the data before it sends the command, and must not
   change the slot until the slot is freed. The write completes once all its pages
   are applied to the map, which is before they are programmed.
-- A trim unmaps its pages and completes once they are applied to the map. A later
-  read of them returns zeros.
-- A flush completes once every write and trim accepted before it has completed.
-  Its ``count``, ``lpn``, ``buffer`` and ``hint_cold`` are ignored.
+- A trim unmaps its pages and completes once they are applied to the map and
+  their journal records are written. A later read of them returns zeros.
+- A flush completes once every write and trim accepted before it has completed
+  and a checkpoint that started after them has written its root. Its ``count``,
+  ``lpn``, ``buffer`` and ``hint_cold`` are ignored.
+
+A power cut keeps the flash, the write buffer and the journal region. Once a
+flush has completed, the following hold after a cut for every write and trim
+accepted before the flush:
+
+- The data of each write is in flash or in a write-buffer slot that the block
+  has not released.
+- Each trim page has a ``JR_TRIM`` record in the journal with the version the
+  map applied, and its DRAM write was answered before the trim completed.
+- The checkpoint that the flush waited for has its start record and every root
+  part in the journal. Each map page that was dirty when it started has been
+  programmed to flash, and the root lists every superblock that was open at its
+  start or opened since, each with its ``JR_SB_OPEN`` record before the root.
+
+The flush does not make the map readable after the cut on its own. The map
+lives in DRAM, and the rebuild that recovers it from the flash and the journal
+is not built yet (see ``known_issues.rst``).
 
 A write goes to the host-cold stream when ``hint_cold`` is set or ``count`` is
 at least ``COLD_PAGES``, and to the host-hot stream otherwise. The stream changes
@@ -679,7 +697,8 @@ Payload bits count from bit 0 of the payload (record bit 8).
    * - ``JR_UNC``
      - 79, 78:48, 47:0
      - map flag, LPN (flag 0) or map page number (flag 1), version that the
-       map applied. Flag 1 marks every entry of the map page.
+       map applied. Flag 1 marks every entry of the map page and carries
+       version 0, because no map operation stamps a fill.
    * - ``JR_SB_OPEN``
      - 13:12, 11:0
      - stream, superblock

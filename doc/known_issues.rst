@@ -36,9 +36,10 @@ Failing tests
        superblock that held the slot is erased and reused, and its block-table
        valid counts end one above the LPNs found in it.
    * - ``top_gc/power_cut_journal``
-     - mm_ckpt and its registers are in ``mm_top``, but only mm_fail hands it
-       events. The trim, open, close and erase records that the test looks for
-       are never written.
+     - mm_gc has no journal port on this branch, so ``mm_top`` ties its events
+       off and no ``JR_SB_ERASE`` record is written. The trim, open and close
+       records the test looks for are all found, and only the erase records
+       of reused superblocks are missing.
 
 Not built
 =========
@@ -71,20 +72,15 @@ Not built
        directory still names the page. A later miss then reads an erased page.
        Only an injected fault reaches this. The status of a summary read is not
        checked either.
-   * - Journal producers and checkpoints at the top level
-     - mm_ckpt writes the journal and runs the checkpoint sequence, and its unit
-       bench passes, but no unit sends it events yet. mm_top ties off the
-       events of mm_cmd, mm_mshr, mm_gc, mm_alloc, mm_blk, mm_gtd and mm_fail,
-       the flush request, and the write-back and delta answers. A trim and a
-       flush therefore still complete without a journal record or a
-       checkpoint, and a flush waits only for earlier writes and trims.
-   * - Write-back on request and delta records at the top level
-     - mm_mshr writes back on request (``ckpt_mshr_flush_valid``,
-       ``ckpt_mshr_flush_ready``, ``mshr_ckpt_flush_done_valid``), and mm_ckpt
-       asks with a pulse (``ckpt_mshr_writeback``,
-       ``mshr_ckpt_writeback_done``). The two are not connected yet. mm_gtd and
-       mm_blk do not track their changed entries, so the delta requests
-       (``ckpt_gtd_delta``, ``ckpt_blk_delta``) have no answer.
+   * - Journal records of mm_gc
+     - mm_gc has no journal port on this branch. ``mm_top`` ties off its
+       events, so the ``JR_SB_ERASE``, ``JR_MAP_LOST`` and DR-07 ``JR_UNC``
+       records are not written, and an erased superblock can be opened again
+       with no erase record before its open.
+   * - Delta records of mm_gtd and mm_blk
+     - Neither unit tracks its changed entries. Each answers the delta request
+       of a checkpoint in the next cycle with no ``JR_DIR_DELTA`` or
+       ``JR_BLK_DELTA`` record, so step 3 of the checkpoint writes nothing.
    * - Full images in checkpoint superblocks (R2-2), the rebuild, the map-copy
        stamp of DR-15, the map-token check of DR-13 and the recount of DR-14
      - Third release. The map does not survive a power cut or a reset. After a

@@ -79,7 +79,8 @@ Benches
        uncorrectable GC reads, erase order and reset.
    * - ``cmd``
      - mm_cmd: command split, credits, completion descriptors, errors, flush
-       order, location epochs and the ring epoch of each accepted write.
+       order, location epochs, the ring epoch of each accepted write, trim
+       records and the checkpoint of each flush.
    * - ``csr``
      - mm_csr: registers, interrupts, statistics and the DRAM arbiter with its
        seven clients, including the zero read budgets of mm_alloc and mm_ckpt.
@@ -896,8 +897,8 @@ open record reaches mm_ckpt there. Under the load of the shared machine
 of 600 s once and passed when run again with a limit of 1,500 s. Of ``top_gc``,
 ``gc_overwrite``, ``gc_victim_after_map_unc`` and ``gc_flush_critical`` pass,
 ``erase_fence_parked_miss`` hangs (see ``known_issues.rst``), and the other CI
-tests were not run on this branch. The mm_ckpt checker is not bound in the top-level
-builds yet.
+tests were not run on this branch. The top-level builds bind the mm_ckpt checker
+since the producers were connected.
 
 The checker ``mm_ckpt_chk`` asserts that the DRAM handshakes hold, that every
 write is one aligned beat, that no response arrives with nothing in flight, that
@@ -905,6 +906,36 @@ at most one record is accepted and one acknowledged per cycle, that no record is
 taken during the clear, into a full journal or (for trims and marks) into the
 reserve, that the open set never overflows, and that no acknowledge precedes a
 write response.
+
+Journal producers in the unit benches
+-------------------------------------
+
+Each unit bench of a producer models the journal side of mm_ckpt. It takes
+records with random ready, checks them against its own reference, and
+acknowledges them in order after a random delay.
+
+- ``cmd`` checks each trim record against the trims its map model applied, in
+  result order, with the LPN and the version the model stamped. A trim page
+  finishes in the model only at the acknowledge of its record, so a trim
+  command that completes earlier fails the existing page check. A flush
+  request is answered with one done pulse after up to 2,000 cycles, and a flush
+  that completes before the done of its checkpoint fails. At every drain the
+  counts of checkpoint requests and flush completions must equal the flushes
+  sent, and no trim record may be left unanswered.
+- ``alloc`` checks that an open record names the stream and superblock of a
+  grant, runs the close checks (all summary units issued, no program or swap
+  open) when the close record is accepted, and fails a close that reaches the
+  mm_blk port before its record is acknowledged.
+- ``xlt_mshr`` and ``xlt_mshr_ref`` check that each mark is ``JR_UNC`` with the
+  map flag and version 0. ``xlt_mshr_ref`` also checks that it names a map page
+  whose read the bench made uncorrectable, and ``xlt_mshr`` that the marks
+  equal the uncorrectable map reads at the end of a test.
+
+The checkers of mm_cmd and mm_mshr assert that a record is held until taken,
+is of its one kind, and that no acknowledge arrives with no record accepted or
+no page waiting for it. ``mm_ckpt_writeback_chk`` asserts that a write-back
+request is held until mm_mshr takes it, that no second request comes while one
+runs, and that each done of mm_mshr is passed on in the next cycle.
 
 Targets
 =======
