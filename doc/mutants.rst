@@ -177,6 +177,15 @@ The four fail rows (M41 to M44) were drawn with ``--units fail`` and seed
 ``fail/program_streams``, because its line decides whether a plane has a spare
 left, which only a test that runs a plane out of spares can see.
 
+Journal producer row
+====================
+
+M45 was placed by hand rather than drawn. It applies the ``!=`` operator to the
+line of mm_cmd that lets a flush complete only after the done pulse of its
+checkpoint, so a flush completes as soon as it has asked for one.
+``cmd/cmd_random_1`` kills it, because its model of mm_ckpt fails a flush that
+completes before the done of its checkpoint.
+
 Running
 =======
 
