@@ -227,9 +227,10 @@ Weaknesses
    * - Write-back on request
      - mm_mshr visits every set, so a request takes at least four cycles per set
        (16,384 at the default geometry) even when no page is dirty, and its
-       visits take up to a quarter of the tag-pipeline slots meanwhile. Nothing
-       at the top level sends a request until mm_ckpt is built, so neither the
-       duration nor the effect on throughput is measured there.
+       visits take up to a quarter of the tag-pipeline slots meanwhile. Every
+       checkpoint at the top level now sends one, a flush included, but
+       neither the duration nor the effect on throughput has been measured
+       there.
    * - Erase-count buckets of mm_blk
      - Free and closed data superblocks whose erase counts span more than 64
        are clamped into the lowest or highest bucket. Picks are then exact only

@@ -786,6 +786,16 @@ the set-up says otherwise.
        20,000, and the journal is checked (see `Journal check`_). The map is
        not read back, because rebuild is not built.
      - cut with programs, trims and GC in flight
+   * - ``top_gc/power_cut_flush``
+     - The same set-up with one flush sent after four superblock erases while
+       the traffic goes on, and a cut within 20,000 cycles after the flush
+       completes. Every trim page offered complete before the flush was sent
+       must have a record answered before its completion. The last root
+       answered before the flush completed must have a start record with the
+       flush cause after all those trim records, parts numbered from 0 with the
+       last-part bit on the last only, and must list exactly the superblocks
+       that the journal shows open at its start or opened before its last part.
+     - cut after a completed flush with trims, programs and GC in flight
    * - ``top_mid/smoke``
      - Smoke at 8 channels, 4 ways, 2 planes, 4K cache slots.
      -

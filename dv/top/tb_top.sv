@@ -1456,6 +1456,7 @@ module tb_top
       "gc_erase_fail_no_spare": test_gc_erase_fail(1);
       "gc_read_uncorrectable": test_gc_read_uncorrectable();
       "power_cut_journal": test_power_cut_journal();
+      "power_cut_flush": test_power_cut_flush();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

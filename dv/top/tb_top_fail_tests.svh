@@ -648,3 +648,181 @@ task automatic test_power_cut_journal();
   while (traffic_running) @(posedge clk);
   check_journal(cut);
 endtask
+
+// The journal after a cut that follows a completed flush: the checkpoint the flush waited for
+// started after the records of every trim completed before the flush, its root is complete and
+// was answered before the flush completed, and the root lists exactly the superblocks that the
+// journal shows open at its start or opened before its last part
+task automatic check_flush_checkpoint(input longint unsigned flush_issued,
+                                      input longint unsigned flush_done);
+  record_t records[];
+  int head;
+  int start;
+  int last_part;
+  int parts;
+  int unsigned trim_last;
+  int unsigned checked_trims;
+  bit open_at[int unsigned];
+  bit listed[int unsigned];
+  bit expected[int unsigned];
+  journal_root_t root;
+  journal_sb_t sb_record;
+  records = new[JOURNAL_RECORDS];
+  head = -1;
+  for (int unsigned i = 0; i < JOURNAL_RECORDS; i++) begin
+    records[i] = journal_record(i);
+    if (!records[i].valid || records[i].serial != i) break;
+    head = i;
+  end
+  if (head < 0) begin
+    fail("journal: no valid record after the cut");
+    return;
+  end
+
+  // TRIMS BEFORE THE FLUSH
+  // Each trim page offered complete before the flush was sent has an acknowledged record, and
+  // the newest of those records sets the earliest slot the checkpoint start may take
+  checked_trims = 0;
+  trim_last = 0;
+  foreach (u_front.trim_log[t]) begin
+    int found;
+    if (u_front.trim_log[t].offered >= flush_issued) continue;
+    found = -1;
+    for (int i = 0; i <= head; i++) begin
+      if (records[i].kind == JR_TRIM && records[i].payload[78:48] == u_front.trim_log[t].lpn &&
+          acked_at(i) < u_front.trim_log[t].offered) begin
+        found = i;
+      end
+    end
+    checked_trims++;
+    if (found < 0) begin
+      fail($sformatf("journal: trim of LPN %0d offered complete at cycle %0d has no record before it",
+                     u_front.trim_log[t].lpn, u_front.trim_log[t].offered));
+    end else if (found > int'(trim_last)) begin
+      trim_last = found;
+    end
+  end
+
+  // CHECKPOINT OF THE FLUSH
+  // The last root whose last part was answered before the flush completed
+  start = -1;
+  last_part = -1;
+  for (int i = 0; i <= head; i++) begin
+    root = journal_root_t'(records[i].payload[$bits(journal_root_t)-1:0]);
+    if (records[i].kind == JR_CKPT_ROOT && root.last && acked_at(i) < flush_done) begin
+      last_part = i;
+      start = int'(root.start);
+    end
+  end
+  if (last_part < 0) begin
+    fail($sformatf("journal: no root answered before the flush completed at cycle %0d", flush_done));
+    return;
+  end
+  if (start > head || records[start].kind != JR_CKPT_START) begin
+    fail($sformatf("journal: the root at slot %0d names start %0d, which holds no start record",
+                   last_part, start));
+    return;
+  end
+  if (!records[start].payload[32]) fail("journal: the checkpoint of the flush has no flush cause");
+  if (start <= int'(trim_last)) begin
+    fail($sformatf("journal: checkpoint start at slot %0d is not after the trim record at slot %0d",
+                   start, trim_last));
+  end
+
+  // ROOT PARTS
+  parts = 0;
+  for (int i = start + 1; i <= last_part; i++) begin
+    if (records[i].kind != JR_CKPT_ROOT) continue;
+    root = journal_root_t'(records[i].payload[$bits(journal_root_t)-1:0]);
+    if (int'(root.start) != start) begin
+      fail($sformatf("journal: root part at slot %0d names start %0d, expected %0d", i, root.start,
+                     start));
+    end
+    if (int'(root.part) != parts) begin
+      fail($sformatf("journal: root part at slot %0d is part %0d, expected %0d", i, root.part,
+                     parts));
+    end
+    if (root.last != (i == last_part)) fail($sformatf("journal: last-part bit wrong at slot %0d", i));
+    if (root.count > MM_JOURNAL_ROOT_SBS) fail($sformatf("journal: root part of %0d superblocks", root.count));
+    for (int k = 0; k < int'(root.count) && k < MM_JOURNAL_ROOT_SBS; k++) begin
+      listed[int'(root.sbs[k])] = 1;
+    end
+    parts++;
+  end
+
+  // SUPERBLOCKS THE ROOT MUST LIST
+  for (int i = 0; i < last_part; i++) begin
+    sb_record = journal_sb_t'(records[i].payload[$bits(journal_sb_t)-1:0]);
+    if (i < start) begin
+      if (records[i].kind == JR_SB_OPEN) open_at[int'(sb_record.sb)] = 1;
+      if (records[i].kind inside {JR_SB_CLOSE, JR_SB_RETIRE}) open_at.delete(int'(sb_record.sb));
+    end else if (records[i].kind == JR_SB_OPEN) begin
+      expected[int'(sb_record.sb)] = 1;
+    end
+  end
+  foreach (open_at[sb]) expected[sb] = 1;
+  foreach (expected[sb]) begin
+    if (!listed.exists(sb)) fail($sformatf("journal: the root does not list superblock %0d", sb));
+  end
+  foreach (listed[sb]) begin
+    if (!expected.exists(sb)) fail($sformatf("journal: the root lists superblock %0d, which is not open", sb));
+  end
+  $display("COVER flush checkpoint start slot %0d, root of %0d parts ending at slot %0d, %0d superblocks listed, %0d trim pages before the flush, head slot %0d",
+           start, parts, last_part, listed.num(), checked_trims, head);
+  if (checked_trims == 0) fail("journal: no trim completed before the flush");
+  if (listed.num() == 0) fail("journal: the root lists no superblock");
+endtask
+
+// Writes, trims and GC with one flush among them, and a cut at a random cycle after the flush
+task automatic test_power_cut_flush();
+  longint unsigned span;
+  longint unsigned cut;
+  longint unsigned flush_issued;
+  longint unsigned flush_done;
+  longint unsigned done_before;
+  longint unsigned keep_base[$];
+  longint unsigned keep_limit[$];
+  gc_settings(RAISED_LOW, CRITICAL_MIN);
+  journal_size_setting = JOURNAL_BYTES;
+  journal_high_setting = JOURNAL_RECORDS - 1024;
+  ckpt_closes_setting = 0;
+  flash_fast = 1;
+  ack_watch_base = JOURNAL_BASE;
+  ack_watch_limit = JOURNAL_BASE + JOURNAL_BYTES;
+  start_up();
+  span = DATA_SLOTS * 12;
+  fill_sequential(0, span, 16);
+  fork
+    random_traffic(1000000, 0, span, 8, 48, 20, 65, 15);
+  join_none
+  while (superblock_erases() < 4 && cycle < 4000000) @(posedge clk);
+
+  // FLUSH
+  done_before = u_front.flushes_done;
+  flush_issued = cycle;
+  flush();
+  while (u_front.flushes_done == done_before && cycle < flush_issued + 1000000) @(posedge clk);
+  if (u_front.flushes_done == done_before) begin
+    fail("flush among writes and trims never completed");
+    return;
+  end
+  flush_done = cycle;
+  $display("COVER flush sent at cycle %0d completed at cycle %0d", flush_issued, flush_done);
+  repeat ($urandom % 20000) @(posedge clk);
+
+  // CUT
+  @(negedge clk);
+  cut = cycle;
+  traffic_stop = 1;
+  u_front.keep_on_reset = 1;
+  u_flash.power_cut();
+  keep_base = {WB_BASE, JOURNAL_BASE};
+  keep_limit = {WB_BASE + longint'(wb_slots_setting) * 4096, JOURNAL_BASE + JOURNAL_BYTES};
+  dram_power_cut(keep_base, keep_limit);
+  rst_n = 1'b0;
+  $display("COVER power cut at cycle %0d, %0d cycles after the flush completed", cut,
+           cut - flush_done);
+  repeat (50) @(posedge clk);
+  while (traffic_running) @(posedge clk);
+  check_flush_checkpoint(flush_issued, flush_done);
+endtask
