@@ -35,6 +35,15 @@ Failing tests
        architecture says the LPN is logged. After one such read, the
        superblock that held the slot is erased and reused, and its block-table
        valid counts end one above the LPNs found in it.
+   * - ``top_gc/gc_map_superblock_load_race``
+     - Passed before the journal producers were connected. Now all 30 batches
+       run without a map load sent to a map superblock under relocation (42
+       map relocations, 63 map victims), so the cover point fails while the
+       audit passes. The same happens with ``CKPT_CLOSES`` = 0, so the
+       checkpoints on closes are not the cause. The delay of each open until
+       its record is acknowledged, and of each close on its way to mm_blk,
+       moves the timing of the map stream, and the race is not met. The cause
+       was not found further.
    * - ``top_gc/power_cut_journal``
      - mm_gc has no journal port on this branch, so ``mm_top`` ties its events
        off and no ``JR_SB_ERASE`` record is written. The trim, open and close
