@@ -452,6 +452,7 @@ module tb_alloc_harness
     grants.delete();
     record_acks.delete();
     closes_acked.delete();
+    closed_early.delete();
     cas_order.delete();
     answers.delete();
     cas_expect.delete();
@@ -654,7 +655,13 @@ module tb_alloc_harness
       if (alloc_blk_take_valid && alloc_blk_take_ready) begin
         int unsigned stream;
         stream = int'(alloc_blk_take);
-        if (take_waiting[stream] || stream_open[stream]) fail("take for a stream that has one");
+        if (take_waiting[stream]) fail("take for a stream that waits for a grant");
+        // A stream takes again once it has closed its superblock, which can be before the close
+        // record is accepted, so the close is checked here and its record matched later
+        if (stream_open[stream]) begin
+          closed_early[stream] = stream_sb[stream];
+          check_close(stream, stream_sb[stream]);
+        end
         take_waiting[stream] = 1'b1;
         grants.push_back('{due: cycle + 1 + ($urandom % 20), stream: stream, sb: next_sb});
         next_sb = (next_sb + 1) % SUPERBLOCKS;
@@ -694,6 +701,7 @@ module tb_alloc_harness
 
   record_ack_t record_acks[$];
   bit closes_acked[int unsigned];
+  int unsigned closed_early[int unsigned];  // by stream, superblock closed before its record
   int unsigned open_records;
 
   always @(posedge clk) begin
@@ -712,7 +720,12 @@ module tb_alloc_harness
                            record.sb, record.stream));
           end
         end else if (alloc_ckpt_event.kind == JR_SB_CLOSE) begin
-          check_close(int'(record.stream), int'(record.sb));
+          if (closed_early.exists(int'(record.stream)) &&
+              closed_early[int'(record.stream)] == int'(record.sb)) begin
+            closed_early.delete(int'(record.stream));
+          end else begin
+            check_close(int'(record.stream), int'(record.sb));
+          end
         end else begin
           fail($sformatf("journal event of kind %0d", alloc_ckpt_event.kind));
         end
