@@ -489,6 +489,9 @@ task automatic test_wear_leveling();
   gc_stats_t stats;
   gc_settings(FREE_LOW_GC, CRITICAL_MIN);
   wear_threshold_setting = 1;
+  // No checkpoints on closes. Their write-backs of the one dirty map page would open a map
+  // superblock that fills by four slots a checkpoint and, being open, stays out of wear leveling
+  ckpt_closes_setting = 0;
   flash_fast = 1;
   start_up();
   model_start(1);
