@@ -239,8 +239,18 @@ The first release connects the units as follows.
        each write-back completion, in tag order
    * - mm_ckpt
      - mm_mshr
-     - write-back on request, answered by a done pulse (tied off until mm_ckpt
-       is built)
+     - write-back on request through ``mm_ckpt_writeback``, answered by a done
+       pulse
+   * - mm_cmd, mm_mshr, mm_alloc, mm_fail
+     - mm_ckpt
+     - journal events, each answered by an acknowledge after its DRAM write
+       response
+   * - mm_cmd
+     - mm_ckpt
+     - checkpoint requests of flushes, each answered by a done pulse
+   * - mm_ckpt
+     - mm_gtd, mm_blk
+     - delta requests of a checkpoint, each answered by a done pulse
    * - mm_xlt, mm_gtd
      - mm_blk
      - valid-count changes (1 for a data slot, 4 for a map page)
