@@ -35,11 +35,12 @@ Failing tests
        architecture says the LPN is logged. After one such read, the
        superblock that held the slot is erased and reused, and its block-table
        valid counts end one above the LPNs found in it.
-   * - ``top_gc/gc_map_superblock_load_race``
-     - Passed before the journal producers were connected. Now all 30 batches
-       run without a map load sent to a map superblock under relocation (42
-       map relocations, 63 map victims), so the cover point fails while the
-       audit passes. The same happens with ``CKPT_CLOSES`` = 0, so the
+   * - ``top_gc/gc_map_superblock_load_race``,
+       ``top_gc/erase_fence_parked_miss``
+     - Passed before the journal producers were connected. Now no map load is
+       sent to a map superblock under relocation: 42 map relocations in 63 map
+       victims over all 30 batches of the first, and 7 in 22 in the second, so
+       the cover point fails in both while the audit passes. The same happens with ``CKPT_CLOSES`` = 0, so the
        checkpoints on closes are not the cause. The delay of each open until
        its record is acknowledged, and of each close on its way to mm_blk,
        moves the timing of the map stream, and the race is not met. The cause
