@@ -1758,9 +1758,11 @@ All other CI tests of ``top`` and ``top_gc`` were run once on this branch.
 ``top_gc/gc_map_superblock_load_race`` and ``top_gc/erase_fence_parked_miss``
 fail on their cover point (see ``known_issues.rst``). ``top_gc/wear_leveling``
 failed with checkpoints on closes and passes with ``CKPT_CLOSES`` = 0, which
-it now sets. ``top_gc/gc_erase_fail``, listed as a known failure, passed once.
-The program-fail tests and ``top_gc/gc_read_uncorrectable`` fail as listed.
-The other tests pass. Of the figures in ``README.md``, the
+it now sets. ``top_gc/gc_erase_fail`` and ``top/program_fail_map``, listed as
+known failures, passed once. The other program-fail tests and
+``top_gc/gc_read_uncorrectable`` fail as listed, and
+``top/program_fail_map_no_spare`` reached the wall-clock limit of 600 s. The
+other tests pass. ``make lint`` and ``make elab`` are clean on every build. Of the figures in ``README.md``, the
 write amplification of ``top_gc/gc_write_amplification`` moved from 1.2124 to
 1.2271 against the model's 1.2031 (ratio 1.0200, within the 3%), the hit
 latencies of ``top/hit_latency`` were 103 and 93 cycles (ratio 0.903) with a
