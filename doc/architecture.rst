@@ -239,8 +239,18 @@ The first release connects the units as follows.
        each write-back completion, in tag order
    * - mm_ckpt
      - mm_mshr
-     - write-back on request, answered by a done pulse (tied off until mm_ckpt
-       is built)
+     - write-back on request through ``mm_ckpt_writeback``, answered by a done
+       pulse
+   * - mm_cmd, mm_mshr, mm_alloc, mm_fail
+     - mm_ckpt
+     - journal events, each answered by an acknowledge after its DRAM write
+       response
+   * - mm_cmd
+     - mm_ckpt
+     - checkpoint requests of flushes, each answered by a done pulse
+   * - mm_ckpt
+     - mm_gtd, mm_blk
+     - delta requests of a checkpoint, each answered by a done pulse
    * - mm_xlt, mm_gtd
      - mm_blk
      - valid-count changes (1 for a data slot, 4 for a map page)
@@ -482,8 +492,10 @@ Flush
 -----
 
 A flush completes once every write and trim that arrived before it has
-completed. From the third release it also waits for a checkpoint. Commands that
-arrive after a flush are not held back by it.
+completed and a checkpoint that started after that point has written its root.
+mm_cmd asks mm_ckpt for the checkpoint when the flush epoch has drained and
+completes the flush on ``ckpt_cmd_flush_done``. Commands that arrive after a
+flush are not held back by it.
 
 Map miss
 --------
@@ -1228,8 +1240,7 @@ count only when mm_blk has written it. The handshakes are:
      - ``JR_REMAP`` with a ``journal_remap_t`` payload, and ``JR_SB_RETIRE``
        with the superblock
 
-The journal unit is not built yet, so ``mm_top`` ties
-``fail_ckpt_event_ready`` high and the events are dropped.
+mm_ckpt writes both into the journal.
 
 Block-table entry
 -----------------
@@ -1453,13 +1464,16 @@ the head and tail rule and the room rules are in ``interface.rst`` under
      - ``JR_SB_OPEN``, ``JR_SB_CLOSE``
    * - mm_blk
      - ``blk_ckpt_event``
-     - ``JR_SB_RETIRE``, ``JR_BLK_DELTA``
+     - ``JR_BLK_DELTA``
    * - mm_gtd
      - ``gtd_ckpt_event``
      - ``JR_DIR_DELTA``
    * - mm_fail
      - ``fail_ckpt_event``
      - ``JR_REMAP``, ``JR_SB_RETIRE``
+
+Every retire passes through mm_fail, which writes its record, so mm_blk sends
+no retire record of its own.
 
 The writer works as follows.
 
@@ -1517,6 +1531,42 @@ superblocks are not built either, and the rebuild only in part (see `Rebuild
 unit structure`_). Until images exist, the tail
 that a root moves past also drops the delta records before it, so this journal
 alone cannot rebuild the directory and the block table.
+Producers at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A producer that must not go on before its record is safe waits for the
+acknowledge. The producers connected in ``mm_top`` behave as follows.
+
+- mm_cmd queues a ``JR_TRIM`` record for each trim page when the map result
+  returns, with the LPN and the version the map applied. The page counts as
+  finished only at the acknowledge of its record, so a trim command completes
+  after all its records are in the journal. A flush whose epoch has drained
+  raises ``cmd_ckpt_flush_valid`` and completes at its ``ckpt_cmd_flush_done``
+  pulse.
+- mm_mshr queues a ``JR_UNC`` record with the map flag set for each map-page
+  read that returns uncorrectable. The uncorrectable fill of the slot starts
+  only at the acknowledge, so no request sees the marked entries before the
+  mark is safe.
+- mm_alloc sends ``JR_SB_OPEN`` when mm_blk grants a superblock and
+  ``JR_SB_CLOSE`` when a stream closes one, both with the stream. A stream
+  starts to fill its superblock only after the acknowledge of the open record,
+  so no program reaches a superblock whose open is not in the journal. The
+  close reaches mm_blk only after the acknowledge of its record, so a
+  superblock becomes a GC candidate only once its close is safe.
+- mm_fail sends its remap and retire records.
+- ``mm_ckpt_writeback`` turns the ``ckpt_mshr_writeback`` pulse into the
+  ``ckpt_mshr_flush_valid`` request of mm_mshr, held until
+  ``ckpt_mshr_flush_ready``, and returns ``mshr_ckpt_flush_done_valid``
+  one cycle later as ``mshr_ckpt_writeback_done``.
+- mm_gtd and mm_blk answer ``ckpt_gtd_delta`` and ``ckpt_blk_delta`` in the
+  next cycle without records, because their delta records are not built.
+
+mm_gc has no journal port in this landing, so ``mm_top`` ties its events to
+zero and no ``JR_SB_ERASE``, ``JR_MAP_LOST`` or DR-07 ``JR_UNC`` record is
+written. Full images in checkpoint superblocks and the rebuild are not built
+either. Until images and delta records exist, a root moves the tail past every
+record before its start, so this journal alone cannot rebuild the directory and
+the block table.
 
 Rebuild
 -------
