@@ -179,7 +179,15 @@ Models
   when the point is set. Programs below it may still arrive, because up to
   ``DIE_CAP`` programs per die can be in flight when the fail returns. A hook
   fails the next one-slot GC read of any LPN of a chosen set and then drops
-  the set. Every later read of that slot is uncorrectable. The first-release hooks, which fail the status of
+  the set. Every later read of that slot is uncorrectable. Another fails the
+  next whole-page GC read of any map page of a chosen set (DR-17), marks that
+  map page lost in the reference model, and leaves the page unreadable, so a
+  later load of the old copy also completes uncorrectable. A rule can be
+  limited to pages below a given page, which keeps a random fail away from the
+  end of a block where the switch page depends on how far the stream had
+  handed out. A run-time spare is bound to the owed block of its die and
+  plane whose kind of fail fits the first page programmed on it (page 0 after
+  an erase fail, a later page after a program fail). The first-release hooks, which fail the status of
   the next program or erase but let it take effect, are kept for
   ``top/program_fail``.
 - **Power cut.** At the chosen cycle the flash model keeps its contents, marks
@@ -281,7 +289,8 @@ the flash model idle for 3,000 cycles), the audit runs:
 - The directory in DRAM: each entry that is not 0x7FFF_FFFF must point to slot 0
   of a plane page holding a map token of that map page, and to the newest image
   written back for it, either where the write-back put it or where GC moved
-  it.
+  it. The lost marker 0x7FFF_FFFE is accepted only for a map page whose
+  relocation read the flash model failed.
 - The block table in DRAM: the valid slots of all blocks must sum to the number
   of LPNs that the read-back found in flash plus four for each map page that has
   a flash copy. The slots that the entries of an uncorrectable map page pointed
@@ -295,6 +304,25 @@ lie on a block left behind by a fail.
 Which map-cache slot holds a map page is internal to the block, so the audit
 reads the entries of resident pages through the command port and not from the
 cache image.
+
+Outcome of a fault test
+-----------------------
+
+Before its audit, every test with fault rules compares the block with what the
+flash model injected and reported:
+
+- ``STAT_PROG_FAILS`` and ``STAT_ERASE_FAILS`` against the failed statuses
+  sent, ``STAT_REMAPS`` against the failed blocks that had a spare left at
+  their report, and ``STAT_RETIRED`` against the superblocks the model retired.
+- ``IRQ_STATUS`` bits 3 and 4 against the failed statuses reported since the
+  bits were last cleared, and bit 5 against the failed blocks left without a
+  spare.
+- The data of every failed plane, including a second fail of a block already
+  left behind, must have been programmed again.
+- ``irq`` must equal the OR of ``IRQ_STATUS`` AND ``IRQ_ENABLE``, with the
+  test's enable and with bit 3, 4 or 5 enabled alone, and must be low with
+  ``IRQ_ENABLE`` at 0. A write of 1 must clear bits 3 to 5, and a write to
+  each of the four failure counters must clear it.
 
 Journal check
 -------------
@@ -775,9 +803,58 @@ the set-up says otherwise.
    * - ``top_gc/gc_read_uncorrectable``
      - DR-07. The same traffic, and the first GC read of a cold LPN is
        uncorrectable. The victim must still be erased, ``UNC_LPN`` must name
-       the LPN, a read of it must complete with ``ST_UNCORRECTABLE``, and a
+       the LPN, the journal must hold a valid ``JR_UNC`` record with map flag 0
+       and that LPN, a read of it must complete with ``ST_UNCORRECTABLE``, and a
        write and a trim of it then work.
      - uncorrectable GC read of a data slot
+   * - ``program_fail_same_block``
+     - ``DIE_CAP`` = 8 and 3,000 cycles more per program. Pages 1 and 2 of one
+       plane of die 2 fail in the host-hot stream while both are in flight, so
+       the second fail lies on the block already being left, below its switch
+       page. Exactly one spare may be used, and the slots of both fails must
+       be programmed again.
+     - second fail of the same block (covered)
+   * - ``program_fail_two_planes``
+     - A factory bad block in plane 1 of die 2 and ``SPARE_LIMIT`` = 1. Planes
+       1 and 2 of page 1 of die 2 fail in one host-hot program. Plane 2 must
+       take the next spare of its plane, plane 1 must be left out, and
+       ``STAT_REMAPS`` must read 1 with bit 5 set.
+     - fails on two planes of one program, one of them out of spares
+   * - ``top_gc/gc_program_fail_last_page``
+     - The traffic of ``gc_program_fail``. A host-hot program on the last page
+       of die 1 fails, so no switch page is left. No spare may be taken, and
+       the superblock must be retired at its next erase and never be
+       programmed again.
+     - fail with the switch page past the last page
+   * - ``top_gc/gc_summary_program_fail``
+     - The same traffic. The first summary program fails. It lies on the last
+       page, so the superblock must be retired at its next erase with no
+       spare, and no read may reach the failed summary page.
+     - summary-page program fail
+   * - ``top_gc/gc_erase_fail_spare_fails``
+     - The same traffic with ``SPARE_LIMIT`` = 1. The first erase of die 1
+       fails and the superblock comes back on the spare. A later erase of the
+       same superblock, die and plane fails on that spare, so the superblock
+       must be retired. Exactly one spare may be used.
+     - second erase fail of one block position, on its spare
+   * - ``top_gc/gc_fail_mixed_random``
+     - The same traffic with ``SPARE_LIMIT`` = 2 and ``IRQ_ENABLE`` at bits 3
+       to 5. Eight program fails of any stream at 1.5% of programs on the first
+       half of a block, and three erase fails at 6% of erases. Every 4,000
+       cycles the bench reads ``IRQ_STATUS``, checks bits 3 and 4 against the
+       statuses the flash model reported since its last clear (200 cycles of
+       slack either way), checks that ``irq`` is high when an enabled bit is
+       set, and clears the bits it saw.
+     - random program and erase fails under GC, interrupt while traffic runs
+   * - ``top_gc/gc_map_read_uncorrectable``
+     - DR-17. A map cache of one slot and ``DIRTY_WAYS`` = 0, writes spread
+       over the 7 map pages, and then traffic only on map pages 3 to 6. The
+       first relocation read of map page 0, 1 or 2 fails. The map victim must
+       still be erased, the directory entry of the lost page must then hold
+       0x7FFF_FFFE, the journal must hold a valid ``JR_MAP_LOST`` record of
+       the page, and reads of its LPNs, written or not, must complete with
+       ``ST_UNCORRECTABLE``. Writes and a trim of them then work.
+     - uncorrectable read of a live map page during map-superblock relocation
    * - ``top_gc/power_cut_journal``
      - A journal of 1 MiB with ``CKPT_CLOSES`` = 0, raised ``FREE_LOW`` and
        writes, trims and reads over 3,024 LPNs with no flush. After 12

@@ -599,6 +599,8 @@ module tb_top
         end
         continue;
       end
+      // The lost marker stands for a map page whose relocation read failed (DR-17)
+      if (entry == 32'h7FFF_FFFE && u_flash.lost_map_page.exists(mpn)) continue;
       map_copies++;
       key = u_flash.ppa_key(entry[30:0]);
       if (entry[31] || !u_flash.slot_usable(key)) begin
@@ -664,7 +666,7 @@ module tb_top
     end
     for (longint unsigned mpn = 0; mpn < MAP_PAGES; mpn++) begin
       entry = dram_word(DIR_BASE + mpn * 4);
-      if (entry != 32'h7FFF_FFFF) begin
+      if (entry != 32'h7FFF_FFFF && entry != 32'h7FFF_FFFE) begin
         found[entry[30:0] >> (2 + mm_log2(PLANES) + mm_log2(DIES) + mm_log2(PAGES_PER_BLOCK))] += 4;
       end
     end
@@ -1456,6 +1458,13 @@ module tb_top
       "gc_erase_fail_no_spare": test_gc_erase_fail(1);
       "gc_read_uncorrectable": test_gc_read_uncorrectable();
       "power_cut_journal": test_power_cut_journal();
+      "program_fail_same_block": test_program_fail_same_block();
+      "program_fail_two_planes": test_program_fail_two_planes();
+      "gc_program_fail_last_page": test_gc_program_fail_last_page();
+      "gc_summary_program_fail": test_gc_summary_program_fail();
+      "gc_erase_fail_spare_fails": test_gc_erase_fail_spare_fails();
+      "gc_fail_mixed_random": test_gc_fail_mixed_random();
+      "gc_map_read_uncorrectable": test_gc_map_read_uncorrectable();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

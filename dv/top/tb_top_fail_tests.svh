@@ -32,9 +32,11 @@ task automatic check_fail_outcome();
   foreach (u_flash.fault_log[i]) begin
     bad_key = u_flash.block_key(u_flash.fault_log[i].die, u_flash.fault_log[i].plane,
                                 u_flash.fault_log[i].block);
-    if (u_flash.bad_block_fault[bad_key] != i) continue;
-    if (u_flash.fault_log[i].spare_expected) owed_spares++;
-    else unspared++;
+    if (u_flash.bad_block_fault[bad_key] == i) begin
+      if (u_flash.fault_log[i].spare_expected) owed_spares++;
+      else unspared++;
+    end
+    // A later fail of a block already left behind takes no spare, but its slots are placed again
     foreach (u_flash.fault_log[i].data_ids[k]) begin
       if (!programmed_at.exists(u_flash.fault_log[i].data_ids[k])) begin
         fail($sformatf("data id %0h of the failed program on die %0d page %0d was never programmed again",
@@ -62,17 +64,129 @@ task automatic check_fail_outcome();
     fail($sformatf("STAT_RETIRED reads %0d, the flash saw %0d superblocks retired", stats.retired,
                    u_flash.retired_sb.num()));
   end
-  if ((u_flash.program_fails != 0) != ((stats.irq & IRQ_PROGRAM_FAIL) != 0)) begin
-    fail($sformatf("program-fail interrupt bit is %0d after %0d program fails",
-                   (stats.irq & IRQ_PROGRAM_FAIL) != 0, u_flash.program_fails));
-  end
-  if ((u_flash.erase_fails != 0) != ((stats.irq & IRQ_ERASE_FAIL) != 0)) begin
-    fail($sformatf("erase-fail interrupt bit is %0d after %0d erase fails",
-                   (stats.irq & IRQ_ERASE_FAIL) != 0, u_flash.erase_fails));
-  end
+  check_fail_bit(stats.irq, IRQ_PROGRAM_FAIL, 0, "program-fail");
+  check_fail_bit(stats.irq, IRQ_ERASE_FAIL, 1, "erase-fail");
   if ((unspared != 0) != ((stats.irq & IRQ_OUT_OF_SPARES) != 0)) begin
     fail($sformatf("out-of-spares interrupt bit is %0d with %0d failed blocks left without a spare",
                    (stats.irq & IRQ_OUT_OF_SPARES) != 0, unspared));
+  end
+  check_irq_output();
+  check_fail_counters_clear();
+endtask
+
+// INTERRUPT OF FAILURE HANDLING
+// A status accepted within IRQ_SLACK cycles of a clear may or may not have left its bit set
+localparam longint unsigned IRQ_SLACK = 200;
+longint unsigned fail_irq_cleared_at;  // cycle the watcher last cleared bits 3 and 4, 0 for never
+
+function automatic bit fail_reported_between(bit erase, longint unsigned from_cycle,
+                                             longint unsigned to_cycle);
+  foreach (u_flash.fault_log[i]) begin
+    if (u_flash.fault_log[i].erase != erase || u_flash.fault_log[i].reported == 0) continue;
+    if (u_flash.fault_log[i].reported > from_cycle && u_flash.fault_log[i].reported <= to_cycle)
+      return 1;
+  end
+  return 0;
+endfunction
+
+// Bit 3 or 4 of IRQ_STATUS against the statuses the flash reported since the last clear
+function automatic void check_fail_bit(logic [31:0] status, logic [31:0] mask, bit erase,
+                                       string what);
+  longint unsigned cleared;
+  cleared = fail_irq_cleared_at;
+  if ((status & mask) == 0 && fail_reported_between(erase, cleared + IRQ_SLACK, cycle - IRQ_SLACK)) begin
+    fail($sformatf("%s interrupt bit is clear after a failed status at least %0d cycles old",
+                   what, IRQ_SLACK));
+  end
+  if ((status & mask) != 0 &&
+      !fail_reported_between(erase, cleared > IRQ_SLACK ? cleared - IRQ_SLACK : 0, cycle)) begin
+    fail($sformatf("%s interrupt bit is set with no failed status since cycle %0d", what,
+                   cleared));
+  end
+endfunction
+
+// On a quiet drive, irq follows IRQ_STATUS AND IRQ_ENABLE for each fail bit alone, and a write
+// of 1 clears each bit
+task automatic check_irq_output();
+  logic [31:0] status;
+  logic [31:0] enable;
+  logic [31:0] cleared;
+  logic [31:0] bit_mask;
+  apb_read(REG_IRQ_ENABLE, enable);
+  apb_read(REG_IRQ_STATUS, status);
+  repeat (2) @(posedge clk);
+  if (irq != ((status & enable) != 0)) begin
+    fail($sformatf("irq is %0d with IRQ_STATUS %02h and IRQ_ENABLE %02h", irq, status, enable));
+  end
+  for (int b = 3; b <= 5; b++) begin
+    bit_mask = 32'h1 << b;
+    apb_write(REG_IRQ_ENABLE, bit_mask);
+    repeat (2) @(posedge clk);
+    if (irq != status[b]) begin
+      fail($sformatf("irq is %0d with only bit %0d enabled, which reads %0d", irq, b, status[b]));
+    end
+  end
+  apb_write(REG_IRQ_ENABLE, 32'h0);
+  repeat (2) @(posedge clk);
+  if (irq) fail("irq is high with IRQ_ENABLE 0");
+
+  // CLEAR
+  apb_write(REG_IRQ_ENABLE, IRQ_PROGRAM_FAIL | IRQ_ERASE_FAIL | IRQ_OUT_OF_SPARES);
+  apb_write(REG_IRQ_STATUS, status & (IRQ_PROGRAM_FAIL | IRQ_ERASE_FAIL | IRQ_OUT_OF_SPARES));
+  apb_read(REG_IRQ_STATUS, cleared);
+  repeat (2) @(posedge clk);
+  if ((cleared & (IRQ_PROGRAM_FAIL | IRQ_ERASE_FAIL | IRQ_OUT_OF_SPARES)) != 0) begin
+    fail($sformatf("IRQ_STATUS reads %02h after a write of %02h", cleared, status));
+  end
+  if (irq) fail("irq stays high after the fail bits were cleared");
+  apb_write(REG_IRQ_ENABLE, enable);
+  $display("COVER interrupt output checked with IRQ_STATUS %02h and IRQ_ENABLE %02h", status,
+           enable);
+endtask
+
+// A write of any value clears a counter
+task automatic check_fail_counters_clear();
+  fail_stats_t stats;
+  apb_write(REG_STAT_PROG_FAILS, 32'h1234);
+  apb_write(REG_STAT_ERASE_FAILS, 32'h0);
+  apb_write(REG_STAT_RETIRED, 32'hFFFF_FFFF);
+  apb_write(REG_STAT_REMAPS, 32'h1);
+  read_fail_stats(stats);
+  if (stats.prog_fails != 0 || stats.erase_fails != 0 || stats.retired != 0 || stats.remaps != 0)
+  begin
+    fail("a write to the failure counters did not clear them");
+  end
+endtask
+
+// Bits 3 and 4 and the interrupt output sampled while traffic runs, with the bits cleared after
+// each sample
+bit fail_irq_watch;
+int unsigned fail_irq_samples;
+int unsigned fail_irq_samples_set;
+
+task automatic watch_fail_irq(input int unsigned period);
+  logic [31:0] status;
+  logic [31:0] enable;
+  logic [31:0] fail_bits;
+  fail_irq_samples = 0;
+  fail_irq_samples_set = 0;
+  while (fail_irq_watch) begin
+    repeat (period) @(posedge clk);
+    apb_read(REG_IRQ_ENABLE, enable);
+    apb_read(REG_IRQ_STATUS, status);
+    fail_irq_samples++;
+    // Bits only rise until the clear below, so the output must already be high
+    if ((status & enable) != 0 && !irq) begin
+      fail($sformatf("irq is low with IRQ_STATUS %02h and IRQ_ENABLE %02h", status, enable));
+    end
+    check_fail_bit(status, IRQ_PROGRAM_FAIL, 0, "program-fail");
+    check_fail_bit(status, IRQ_ERASE_FAIL, 1, "erase-fail");
+    fail_bits = status & (IRQ_PROGRAM_FAIL | IRQ_ERASE_FAIL);
+    if (fail_bits != 0) begin
+      fail_irq_samples_set++;
+      apb_write(REG_IRQ_STATUS, fail_bits);
+      fail_irq_cleared_at = cycle;
+    end
   end
 endtask
 
@@ -405,6 +519,9 @@ task automatic test_gc_read_uncorrectable();
   if (u_flash.sb_erase_count(sb) == erased_before) fail("the victim with the failed slot was never erased");
   apb_read(REG_UNC_LPN, value);
   if (value != 32'(lpn)) fail($sformatf("UNC_LPN reads %0d after the GC read of LPN %0d", value, lpn));
+  if (journal_kind_count(JR_UNC, 1'b0, lpn) == 0) begin
+    fail($sformatf("journal: no JR_UNC record of LPN %0d after its GC read failed", lpn));
+  end
   u_front.log_done = 1;
   read(lpn, 1);
   settle();
@@ -418,6 +535,342 @@ task automatic test_gc_read_uncorrectable();
   read(lpn, 1);
   read(lpn + 8, 1);
   settle();
+  audit(0);
+endtask
+
+// FAILS ON STREAMS AND CASES NOT COVERED ABOVE
+// Every program-failed block must have moved past its fail: a later page of its die was placed
+// on a spare or left the plane out
+function automatic void check_every_fail_passed();
+  longint unsigned bad_key;
+  foreach (u_flash.fault_log[i]) begin
+    if (u_flash.fault_log[i].erase || u_flash.fault_log[i].page + 1 >= PAGES_PER_BLOCK) continue;
+    bad_key = u_flash.block_key(u_flash.fault_log[i].die, u_flash.fault_log[i].plane,
+                                u_flash.fault_log[i].block);
+    if (!u_flash.switch_point.exists(bad_key)) begin
+      fail($sformatf("die %0d plane %0d never placed a page past its fail on page %0d",
+                     u_flash.fault_log[i].die, u_flash.fault_log[i].plane,
+                     u_flash.fault_log[i].page));
+    end
+  end
+endfunction
+
+function automatic void show_faults();
+  foreach (u_flash.fault_log[i]) begin
+    $display("COVER %0s fail on die %0d plane %0d block %0d page %0d of superblock %0d, stream %0d, spare %0s, %0d data slots",
+             u_flash.fault_log[i].erase ? "erase" : "program", u_flash.fault_log[i].die,
+             u_flash.fault_log[i].plane, u_flash.fault_log[i].block, u_flash.fault_log[i].page,
+             u_flash.fault_log[i].sb, u_flash.fault_log[i].stream,
+             u_flash.fault_log[i].spare_expected ? "expected" : "not expected",
+             u_flash.fault_log[i].data_ids.size());
+  end
+endfunction
+
+// Pages 1 and 2 of one plane of die 2 fail while both are in flight. The second fail lies below
+// the switch page on the block already being left, so it takes no spare (covered).
+task automatic test_program_fail_same_block();
+  longint unsigned index;
+  die_cap_setting = 8;
+  flash_fast = 1;
+  u_flash.program_extra = 3000;
+  start_up();
+  u_flash.add_fault(0, STREAM_HOT, -1, 2 % DIES, 1, ONE_PLANE, 1);
+  u_flash.add_fault(0, STREAM_HOT, -1, 2 % DIES, 2, ONE_PLANE, 1);
+  index = 0;
+  stream_traffic(STREAM_HOT, 20000, index);
+  settle();
+  check_rules_used();
+  show_faults();
+  if (u_flash.fault_log.size() != 2) begin
+    fail($sformatf("%0d failed planes, expected two", u_flash.fault_log.size()));
+  end else if (u_flash.fault_log[1].block != u_flash.fault_log[0].block) begin
+    fail("the second fail was not on the block of the first, so the covered case was not reached");
+  end
+  if (u_flash.spare_of_grown.num() != 1) begin
+    fail($sformatf("%0d spares used, expected exactly one", u_flash.spare_of_grown.num()));
+  end
+  check_every_fail_passed();
+  check_fail_outcome();
+  audit(0);
+endtask
+
+// Two planes of one program fail, one with a spare left and one without: a factory bad block
+// has used the only spare that SPARE_LIMIT 1 allows in plane 1 of die 2
+task automatic test_program_fail_two_planes();
+  longint unsigned index;
+  longint unsigned bad_key;
+  bad_blocks.push_back('{sb: sb_t'(SUPERBLOCKS - 1), die: die_t'(2 % DIES), plane: 2'(1)});
+  spare_limit_setting = 1;
+  start_up();
+  u_flash.add_fault(0, STREAM_HOT, -1, 2 % DIES, 1, 4'b0110, 1);
+  index = 0;
+  stream_traffic(STREAM_HOT, 50000, index);
+  settle();
+  check_rules_used();
+  show_faults();
+  if (u_flash.fault_log.size() != 2) begin
+    fail($sformatf("%0d failed planes, expected two", u_flash.fault_log.size()));
+  end else begin
+    if (u_flash.fault_log[0].spare_expected || !u_flash.fault_log[1].spare_expected) begin
+      fail("the model does not expect a spare for plane 2 alone");
+    end
+    bad_key = u_flash.block_key(u_flash.fault_log[1].die, u_flash.fault_log[1].plane,
+                                u_flash.fault_log[1].block);
+    if (!u_flash.spare_of_grown.exists(bad_key)) fail("plane 2 never used its spare");
+  end
+  if (u_flash.spare_of_grown.num() != 1) begin
+    fail($sformatf("%0d spares used, expected exactly one", u_flash.spare_of_grown.num()));
+  end
+  check_every_fail_passed();
+  check_fail_outcome();
+  audit(0);
+endtask
+
+// A program fail in the GC bench that leaves no switch page, either on the last page of a die
+// or in the summary, so the superblock must be retired at its next erase
+task automatic gc_fail_until_retired(input longint unsigned span);
+  int unsigned rounds;
+  rounds = 0;
+  while ((u_flash.fault_rules.size() != 0 || u_flash.fault_log.size() == 0 ||
+          !u_flash.retired_sb.exists(u_flash.fault_log[0].sb)) && rounds < 60) begin
+    churn(500, span, 48);
+    rounds++;
+  end
+  check_rules_used();
+  churn(2000, span, 48);
+  settle();
+  show_faults();
+  if (u_flash.fault_log.size() == 0) return;
+  $display("COVER superblock %0d erased %0d times, retired %0d", u_flash.fault_log[0].sb,
+           u_flash.sb_erase_count(u_flash.fault_log[0].sb),
+           u_flash.retired_sb.exists(u_flash.fault_log[0].sb));
+  if (!u_flash.retired_sb.exists(u_flash.fault_log[0].sb)) begin
+    fail("the superblock of the fail was never retired");
+  end
+  if (u_flash.spare_of_grown.num() != 0) fail("a spare was used with no switch page left");
+endtask
+
+task automatic test_gc_program_fail_last_page();
+  longint unsigned span;
+  gc_settings(RAISED_LOW, CRITICAL_MIN);
+  flash_fast = 1;
+  start_up();
+  span = DATA_SLOTS * 12;
+  fill_sequential(0, span, 16);
+  u_flash.add_fault(0, STREAM_HOT, -1, 1 % DIES, PAGES_PER_BLOCK - 1, ONE_PLANE, 1);
+  gc_fail_until_retired(span);
+  check_erase_count();
+  check_fail_outcome();
+  audit(0);
+endtask
+
+task automatic test_gc_summary_program_fail();
+  longint unsigned span;
+  gc_settings(RAISED_LOW, CRITICAL_MIN);
+  flash_fast = 1;
+  start_up();
+  span = DATA_SLOTS * 12;
+  fill_sequential(0, span, 16);
+  u_flash.add_fault(0, u_flash.STREAM_SUMMARY, -1, -1, -1, 4'b0000, 1);
+  gc_fail_until_retired(span);
+  check_erase_count();
+  check_fail_outcome();
+  audit(0);
+endtask
+
+// SPARE_LIMIT 1: an erase fail takes the one spare of its plane, and a later erase fail of the
+// same superblock, die and plane hits that spare, so the superblock is retired
+task automatic test_gc_erase_fail_spare_fails();
+  longint unsigned span;
+  longint unsigned bad_key;
+  int unsigned rounds;
+  int unsigned sb;
+  gc_settings(RAISED_LOW, CRITICAL_MIN);
+  spare_limit_setting = 1;
+  flash_fast = 1;
+  start_up();
+  span = DATA_SLOTS * 12;
+  fill_sequential(0, span, 16);
+  u_flash.add_fault(1, STREAM_ANY_CODE, -1, 1 % DIES, -1, ONE_PLANE, 1);
+  rounds = 0;
+  while ((u_flash.fault_rules.size() != 0 || !u_flash.spare_of_grown.num()) && rounds < 60) begin
+    churn(500, span, 48);
+    rounds++;
+  end
+  if (u_flash.fault_log.size() == 0 || u_flash.spare_of_grown.num() == 0) begin
+    fail("the first erase fail never came back on a spare");
+    return;
+  end
+  sb = u_flash.fault_log[0].sb;
+  bad_key = u_flash.block_key(u_flash.fault_log[0].die, u_flash.fault_log[0].plane,
+                              u_flash.fault_log[0].block);
+  $display("COVER erase fail of superblock %0d die %0d plane %0d on spare %0d",
+           sb, u_flash.fault_log[0].die, u_flash.fault_log[0].plane,
+           u_flash.spare_of_grown[bad_key]);
+  u_flash.add_fault(1, STREAM_ANY_CODE, int'(sb), int'(u_flash.fault_log[0].die), -1,
+                    4'b0001 << u_flash.fault_log[0].plane, 1);
+  rounds = 0;
+  while ((u_flash.fault_rules.size() != 0 || !u_flash.retired_sb.exists(sb)) && rounds < 80) begin
+    churn(500, span, 48);
+    rounds++;
+  end
+  check_rules_used();
+  churn(2000, span, 48);
+  settle();
+  show_faults();
+  if (u_flash.fault_log.size() != 2) begin
+    fail($sformatf("%0d failed planes, expected two", u_flash.fault_log.size()));
+  end else if (u_flash.fault_log[1].block != u_flash.spare_of_grown[bad_key]) begin
+    fail("the second erase fail did not hit the spare");
+  end
+  if (u_flash.spare_of_grown.num() != 1) begin
+    fail($sformatf("%0d spares used, expected exactly one", u_flash.spare_of_grown.num()));
+  end
+  if (!u_flash.retired_sb.exists(sb)) fail("the superblock whose spare failed was not retired");
+  check_erase_count();
+  check_fail_outcome();
+  audit(0);
+endtask
+
+// Program fails of every stream and erase fails at random under GC, with SPARE_LIMIT 2 so some
+// planes run out. Bits 3 and 4 are sampled and cleared while traffic runs. Only pages in the first
+// half of a block fail, so a switch page is always left.
+task automatic test_gc_fail_mixed_random();
+  longint unsigned span;
+  int unsigned rounds;
+  gc_settings(RAISED_LOW, CRITICAL_MIN);
+  spare_limit_setting = 2;
+  flash_fast = 1;
+  start_up();
+  apb_write(REG_IRQ_ENABLE, IRQ_PROGRAM_FAIL | IRQ_ERASE_FAIL | IRQ_OUT_OF_SPARES);
+  span = DATA_SLOTS * 12;
+  fill_sequential(0, span, 16);
+  u_flash.add_fault(0, STREAM_ANY_CODE, -1, -1, -1, 4'b0000, 8, 15, PAGES_PER_BLOCK / 2);
+  u_flash.add_fault(1, STREAM_ANY_CODE, -1, -1, -1, 4'b0000, 3, 60);
+  fail_irq_watch = 1;
+  fork
+    watch_fail_irq(4000);
+  join_none
+  rounds = 0;
+  while (u_flash.fault_rules.size() != 0 && rounds < 40) begin
+    churn(500, span, 48);
+    rounds++;
+  end
+  churn(2000, span, 48);
+  fail_irq_watch = 0;
+  settle();
+  show_faults();
+  $display("COVER %0d program fails and %0d erase fails at random, %0d interrupt samples, %0d with a fail bit set",
+           u_flash.program_fails, u_flash.erase_fails, fail_irq_samples, fail_irq_samples_set);
+  if (u_flash.program_fails == 0) fail("no program failed at random");
+  if (u_flash.erase_fails == 0) fail("no erase failed at random");
+  if (fail_irq_samples_set == 0) fail("no interrupt sample saw a fail bit set");
+  check_erase_count();
+  check_fail_outcome();
+  audit(0);
+endtask
+
+// DR-17: the relocation read of a live map page that is not resident fails. Every later read of
+// an LPN of that page completes uncorrectable, the map victim is still erased, and the directory
+// holds the lost marker and not the erased superblock.
+task automatic test_gc_map_read_uncorrectable();
+  longint unsigned stride;
+  longint unsigned base;
+  longint unsigned span;
+  longint unsigned lost;
+  longint unsigned lpn;
+  int unsigned sb;
+  int unsigned erased_before;
+  int unsigned rounds;
+  int unsigned reads;
+  logic [31:0] entry;
+  gc_settings(RAISED_LOW, RAISED_CRITICAL);
+  cache_limit_setting = 32'h0001;
+  dirty_ways_setting = 0;
+  flash_fast = 1;
+  start_up();
+  stride = LOGICAL_PAGES / (DATA_SLOTS * 12);
+  overwrite(DATA_SLOTS * 12, DATA_SLOTS * 12, 1, 0, 0, 0, 64, stride);
+
+  // Map pages 0 to 2 are not touched from here on, so with one map-cache slot none of them is
+  // resident when GC reads it
+  base = 3 * 4096;
+  span = (LOGICAL_PAGES - base) / stride;
+  overwrite(200, span, 1, 50, 0, 0, 64, stride, base);
+  settle();
+  for (longint unsigned mpn = 0; mpn < 3; mpn++) u_flash.unc_gc_map_page[mpn] = 1;
+  rounds = 0;
+  while (u_flash.gc_map_unc_events == 0 && rounds < 40) begin
+    overwrite(500, span, 1, 0, 0, 0, 64, stride, base);
+    rounds++;
+  end
+  if (u_flash.gc_map_unc_events == 0) begin
+    fail("no map superblock holding map pages 0 to 2 was relocated");
+    return;
+  end
+  lost = u_flash.gc_map_unc_page;
+  sb = u_flash.gc_map_unc_sb;
+  erased_before = u_flash.sb_erase_count(sb);
+  $display("COVER uncorrectable relocation read of map page %0d at PPA %08h in superblock %0d",
+           lost, u_flash.gc_map_unc_ppa, sb);
+
+  // VICTIM
+  rounds = 0;
+  while (u_flash.sb_erase_count(sb) == erased_before && rounds < 40) begin
+    overwrite(500, span, 1, 0, 0, 0, 64, stride, base);
+    rounds++;
+  end
+  settle();
+  if (u_flash.sb_erase_count(sb) == erased_before) begin
+    fail($sformatf("map victim %0d with the lost page was never erased", sb));
+  end
+  entry = dram_word(DIR_BASE + lost * 4);
+  if (entry != 32'h7FFF_FFFE) begin
+    fail($sformatf("directory entry of lost map page %0d reads %08h, not the lost marker", lost,
+                   entry));
+  end
+  if (entry != 32'h7FFF_FFFE && entry != 32'h7FFF_FFFF &&
+      entry[30:0] >> (2 + mm_log2(PLANES) + mm_log2(DIES) + mm_log2(PAGES_PER_BLOCK)) == sb) begin
+    fail($sformatf("directory entry of lost map page %0d still names erased superblock %0d", lost,
+                   sb));
+  end
+
+  if (journal_kind_count(JR_MAP_LOST, 1'b1, lost) == 0) begin
+    fail($sformatf("journal: no JR_MAP_LOST record of map page %0d", lost));
+  end
+
+  // READS OF THE LOST PAGE
+  u_front.log_done = 1;
+  reads = 0;
+  for (longint unsigned k = 0; k < DATA_SLOTS * 12; k += 97) begin
+    lpn = k * stride;
+    if ((lpn >> 12) != lost) continue;
+    read(lpn, 1);
+    reads++;
+  end
+  read(lost * 4096 + 4095, 1);
+  settle();
+  foreach (u_front.done_log[i]) begin
+    if (u_front.done_log[i].status != ST_UNCORRECTABLE) begin
+      fail($sformatf("read of LPN %0d of lost map page %0d completed with status %0d",
+                     u_front.done_log[i].lpn, lost, u_front.done_log[i].status));
+    end
+  end
+  if (u_front.done_log.size() != reads + 1) begin
+    fail($sformatf("%0d reads of the lost page completed, %0d issued", u_front.done_log.size(),
+                   reads + 1));
+  end
+  u_front.log_done = 0;
+  $display("COVER %0d reads of the lost page, %0d map loads of its failed copy", reads + 1,
+           u_flash.lost_page_loads);
+
+  // The LPNs of the lost page still take writes and trims
+  write(lost * 4096 + 5, 4);
+  trim(lost * 4096 + 7, 1);
+  settle();
+  read(lost * 4096, 16);
+  settle();
+  check_erase_count();
   audit(0);
 endtask
 
@@ -456,6 +909,26 @@ function automatic record_t journal_record(int unsigned index);
   record.payload = bits[103:8];
   record.valid = bits[127:124] >= 1 && bits[127:124] <= 12 && journal_crc(bits[127:8]) == bits[7:0];
   return record;
+endfunction
+
+// Valid records of one kind in a journal of the reset size that has not wrapped. For JR_UNC the
+// map flag and the LPN or map page must match, and for JR_MAP_LOST the map page.
+localparam int unsigned JOURNAL_RESET_RECORDS = 32'h1_0000 / 16;
+
+function automatic int unsigned journal_kind_count(journal_kind_e kind, bit map_flag,
+                                                   longint unsigned id);
+  record_t record;
+  int unsigned count;
+  count = 0;
+  for (int unsigned i = 0; i < JOURNAL_RESET_RECORDS; i++) begin
+    record = journal_record(i);
+    if (!record.valid || record.kind != kind) continue;
+    if (kind == JR_UNC && (record.payload[79] != map_flag || 64'(record.payload[78:48]) != id))
+      continue;
+    if (kind == JR_MAP_LOST && 64'(record.payload[49:31]) != id) continue;
+    count++;
+  end
+  return count;
 endfunction
 
 function automatic bit sequence_newer(int unsigned a, int unsigned b);

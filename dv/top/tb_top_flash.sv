@@ -80,6 +80,7 @@ module tb_top_flash
   bit unc_map_page[longint unsigned];  // map pages whose next load fails
   bit unc_lpn[longint unsigned];  // LPNs whose next host read fails
   bit unc_gc_lpn[longint unsigned];  // the next one-slot GC read of any of these LPNs fails
+  bit unc_gc_map_page[longint unsigned];  // the next whole-page GC read of any of these fails
   // The first release treats the data of a failed program as written, and these two hooks keep
   // that behaviour: the status fails, but the slots or the erase take effect.
   int unsigned program_fail_next;
@@ -97,15 +98,17 @@ module tb_top_flash
     logic [3:0] planes;  // planes to fail within the operation's mask, zero for all of them
     int unsigned count;  // matching operations still to fail
     int unsigned per_mille;  // chance that a match fails
+    int page_limit;  // with page -1, only pages below this match, -1 for all
   } fault_rule_t;
 
   fault_rule_t fault_rules[$];
 
   function automatic void add_fault(bit erase, int stream, int sb, int die, int page,
                                     logic [3:0] planes, int unsigned count,
-                                    int unsigned per_mille = 1000);
+                                    int unsigned per_mille = 1000, int page_limit = -1);
     fault_rules.push_back('{erase: erase, stream: stream, sb: sb, die: die, page: page,
-                            planes: planes, count: count, per_mille: per_mille});
+                            planes: planes, count: count, per_mille: per_mille,
+                            page_limit: page_limit});
   endfunction
 
   // One entry per failed plane of a program or erase
@@ -164,6 +167,12 @@ module tb_top_flash
   longint unsigned gc_unc_events;
   longint unsigned gc_unc_ppa;
   longint unsigned gc_unc_lpn;
+  longint unsigned gc_map_unc_events;
+  longint unsigned gc_map_unc_page;
+  longint unsigned gc_map_unc_ppa;
+  int unsigned gc_map_unc_sb;
+  bit lost_map_page[longint unsigned];  // map pages lost to a failed GC read (DR-17)
+  longint unsigned lost_page_loads;  // map loads of a slot whose GC read failed
   longint unsigned gc_reads;
   longint unsigned summary_reads;
   longint unsigned map_relocations;
@@ -242,11 +251,15 @@ module tb_top_flash
     int unsigned index;
     spare_key = block_key(die, plane, block);
     used = spares_used.exists(die * 4 + plane) ? spares_used[die*4+plane] : 0;
-    foreach (bad_block_fault[bad_key]) begin
+    // The first pass takes a block whose kind of fail fits the page: page 0 after an erase fail,
+    // a page past the failed one after a program fail. The second pass takes any owed block.
+    for (int pass = 0; pass < 2; pass++) foreach (bad_block_fault[bad_key]) begin
       if (spare_of_grown.exists(bad_key) || (bad_key & 3) != plane || ((bad_key >> 2) & 255) != die)
         continue;
       index = bad_block_fault[bad_key];
       if (fault_log[index].reported == 0 || !fault_log[index].spare_expected) continue;
+      if (pass == 0 && (fault_log[index].erase ? page != 0 : page <= fault_log[index].page))
+        continue;
       if (block != SUPERBLOCKS + used) begin
         fail($sformatf("flash: die %0d plane %0d takes spare %0d, the next unused one is %0d", die,
                        plane, block, SUPERBLOCKS + used));
@@ -380,6 +393,7 @@ module tb_top_flash
     version_written.delete();
     failed_slot.delete();
     unc_slot.delete();
+    lost_map_page.delete();
     bad_block_fault.delete();
     bad_of_position.delete();
     switch_point.delete();
@@ -533,6 +547,22 @@ module tb_top_flash
         status.status = FS_UNCORRECTABLE;
         map_unc_events++;
         model_map_unc(token.id);
+      end else if (unc_gc_map_page.exists(token.id) && token.kind == TOKEN_MAP &&
+                   in_gc_buffer(hdr.dest)) begin
+        // DR-17: the relocation read of a live map page fails, and the page is lost
+        unc_gc_map_page.delete();
+        for (int s = 0; s < 4; s++) unc_slot[slot_key(hdr.die, hdr.plane, block, hdr.page, s)] = 1;
+        status.status = FS_UNCORRECTABLE;
+        gc_map_unc_events++;
+        gc_map_unc_page = token.id;
+        gc_map_unc_ppa = make_ppa(hdr.die, hdr.plane, block, hdr.page, 0);
+        gc_map_unc_sb = superblock_of(hdr.die, hdr.plane, block);
+        lost_map_page[token.id] = 1;
+        model_map_unc(token.id);
+      end else if (unc_slot.exists(key)) begin
+        // A load that took the old location before the directory swap reads the failed page
+        status.status = FS_UNCORRECTABLE;
+        if (!in_gc_buffer(hdr.dest)) lost_page_loads++;
       end else begin
         for (int s = 0; s < 4; s++) begin
           key = slot_key(hdr.die, hdr.plane, block, hdr.page, s);
@@ -981,6 +1011,9 @@ module tb_top_flash
       if (fault_rules[i].die >= 0 && fault_rules[i].die != int'(op.hdr.die)) continue;
       if (op.hdr.op == FW_PROGRAM && fault_rules[i].page >= 0 &&
           fault_rules[i].page != int'(op.hdr.page))
+        continue;
+      if (op.hdr.op == FW_PROGRAM && fault_rules[i].page_limit >= 0 &&
+          int'(op.hdr.page) >= fault_rules[i].page_limit)
         continue;
       planes = fault_rules[i].planes == 0 ? op.hdr.plane_mask :
           fault_rules[i].planes & op.hdr.plane_mask;
