@@ -289,6 +289,6 @@ yet names the test planned for it.
      - A resident page is copied from the map cache. Otherwise the directory
        takes a lost-page marker, which a miss fills like an uncorrectable map
        page, and S reaches zero.
-     - not built yet (third release), planned test:
-       ``top/gc_map_read_uncorrectable`` (an injected uncorrectable read during
-       map-superblock relocation with the page not resident)
+     - not built yet (third release). ``top_gc/gc_map_read_uncorrectable``
+       (an injected uncorrectable read during map-superblock relocation with
+       the page not resident) is written and listed as a known failure

@@ -18,13 +18,27 @@ Failing tests
      - Reason
    * - ``top/program_fail_hot``, ``_cold``, ``_map``, ``_hot_no_spare``,
        ``_cold_no_spare``, ``_map_no_spare``, ``_spare_fails``,
-       ``_in_flight``, ``_random``, ``_buffered_reads``,
-       ``top_gc/gc_program_fail``, ``top_gc/gc_program_fail_no_spare``
+       ``_in_flight``, ``_random``, ``_buffered_reads``, ``_same_block``,
+       ``_two_planes``, ``top_gc/gc_program_fail``,
+       ``top_gc/gc_program_fail_no_spare``, ``top_gc/gc_program_fail_last_page``,
+       ``top_gc/gc_fail_mixed_random``
      - mm_alloc does not yet act on the answer of mm_fail. The slots of a
        failed plane are swapped in as if written and their write-buffer slots
        are released, so reads and the audit reach the failed page, and the data
        is never programmed again. The counters, the remap and the spare are
-       right where the runs got that far.
+       right where the runs got that far. In ``gc_fail_mixed_random`` (8
+       program and 3 erase fails) the four counters, the spares and the
+       interrupt samples matched the model, and the failed data that GC later
+       read caused the other errors.
+   * - ``top_gc/gc_summary_program_fail``
+     - The summary program on page 15 of die 3 of superblock 12 fails. The
+       counters, bit 5 and the retire at the next erase are right, but GC then
+       reads the failed summary page, goes on although the read is
+       uncorrectable, relocates none of the 44 live slots of the superblock
+       and erases it. Those LPNs read back uncorrectable, and the valid count
+       of the superblock wraps below zero. The architecture places failed
+       summary slots again at the next position of their stream, but does
+       not say where GC finds a summary placed there.
    * - ``top_gc/gc_erase_fail``
      - After an erase fail of die 1, the superblock comes back on spare 128,
        and the flash receives page 11 of that block before page 10. Programs
@@ -34,7 +48,15 @@ Failing tests
      - ``UNC_LPN`` is not set by an uncorrectable GC read, although the
        architecture says the LPN is logged. After one such read, the
        superblock that held the slot is erased and reused, and its block-table
-       valid counts end one above the LPNs found in it.
+       valid counts end one above the LPNs found in it. mm_top ties off the
+       journal events of mm_gc, so no ``JR_UNC`` record is written.
+   * - ``top_gc/gc_map_read_uncorrectable``
+     - DR-17 is not built. The relocation read of map page 1 in map
+       superblock 25 fails, the directory keeps naming the failed copy, and
+       the superblock is erased under it. A later miss reads the erased page,
+       the valid count of the superblock goes below zero, and after the
+       superblock is reused a live data slot in it is erased. No
+       ``JR_MAP_LOST`` record is written.
    * - ``top_gc/power_cut_journal``
      - mm_ckpt and its registers are in ``mm_top``, but only mm_fail hands it
        events. The trim, open, close and erase records that the test looks for

@@ -833,9 +833,10 @@ the set-up says otherwise.
      - summary-page program fail
    * - ``top_gc/gc_erase_fail_spare_fails``
      - The same traffic with ``SPARE_LIMIT`` = 1. The first erase of die 1
-       fails and the superblock comes back on the spare. A later erase of the
-       same superblock, die and plane fails on that spare, so the superblock
-       must be retired. Exactly one spare may be used.
+       fails and the superblock comes back on the spare. Random overwrites of
+       all 3,024 LPNs follow, so that the superblock is collected again even
+       if GC filled it with cold LPNs. Its next erase fails on the spare, and
+       the superblock must be retired. Exactly one spare may be used.
      - second erase fail of one block position, on its spare
    * - ``top_gc/gc_fail_mixed_random``
      - The same traffic with ``SPARE_LIMIT`` = 2 and ``IRQ_ENABLE`` at bits 3

@@ -709,9 +709,11 @@ task automatic test_gc_erase_fail_spare_fails();
            u_flash.spare_of_grown[bad_key]);
   u_flash.add_fault(1, STREAM_ANY_CODE, int'(sb), int'(u_flash.fault_log[0].die), -1,
                     4'b0001 << u_flash.fault_log[0].plane, 1);
+  // Overwrites of every LPN, because a superblock that GC filled with the cold LPNs of the churn
+  // may never be a victim again
   rounds = 0;
   while ((u_flash.fault_rules.size() != 0 || !u_flash.retired_sb.exists(sb)) && rounds < 80) begin
-    churn(500, span, 48);
+    overwrite(500, span, 4, 10, 0, 0, 48);
     rounds++;
   end
   check_rules_used();
