@@ -1544,6 +1544,62 @@ The journal writer of mm_ckpt is not in ``mm_top`` yet.
 When the block-table valid counts do not add up, the audit lists up to eight
 superblocks whose counts differ from the LPNs and map pages found in them.
 
+Failure-handling tests against the specification
+================================================
+
+We added the fault cases that the tests above leave out and ran each new test
+once with ``scripts/run_tests.py --name <bench>/<test> --build build/test -j 2``
+on the RTL of this landing, in which mm_alloc does not yet program failed slots
+again. The figures are those the tests printed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Test
+     - Result
+   * - ``top/program_fail_same_block``
+     - failed, known issue: both fails hit block 2 of die 2 plane 1, one spare
+       was bound, and ``STAT_PROG_FAILS`` 2, ``STAT_REMAPS`` 1 and the
+       interrupt checks matched. The eight failed slots were released and
+       never programmed again.
+   * - ``top/program_fail_two_planes``
+     - failed, known issue: plane 2 took its spare, ``STAT_REMAPS`` read 1 and
+       bit 5 was set, but plane 1 was never left out of later programs and the
+       failed slots were never programmed again.
+   * - ``top_gc/gc_program_fail_last_page``
+     - failed, known issue: no spare was taken, superblock 12 was retired at
+       its next erase, and the counters and interrupt checks matched. The four
+       failed slots were never programmed again.
+   * - ``top_gc/gc_summary_program_fail``
+     - failed: counters, bit 5 and the retire of superblock 12 were right, but
+       GC took the failed summary page as valid and erased 44 live slots (see
+       ``known_issues.rst``)
+   * - ``top_gc/gc_fail_mixed_random``
+     - failed, known issue: 8 program and 3 erase fails, 6 remaps, 4
+       superblocks retired, all matching the model, and 28 interrupt samples
+       (9 with a fail bit set) without a mismatch. The failed slots were
+       released and never programmed again.
+   * - ``top_gc/gc_map_read_uncorrectable``
+     - failed, DR-17 not built: the relocation read of map page 1 in map
+       superblock 25 failed at cycle 290,026 of 1,605,296, and the superblock
+       was erased while the directory still named it
+   * - ``top_gc/gc_erase_fail_spare_fails``
+     - passed on its second run: superblock 12 came back on spare 128 of die
+       1, its next erase failed on that spare, and it was retired with
+       ``STAT_ERASE_FAILS`` 2, ``STAT_REMAPS`` 1, ``STAT_RETIRED`` 1 and bits
+       4 and 5 set. The first run kept to the churn traffic after the first
+       fail, and the superblock was not erased again in 40,000 commands.
+
+``top_gc/gc_read_uncorrectable`` now also looks for its ``JR_UNC`` record. On
+the changed bench it failed as listed before, with ``UNC_LPN`` at 0, no
+``JR_UNC`` record and valid counts of 3,023 against 3,022 LPNs.
+``top_gc/gc_erase_fail_no_spare``, the one fault test that passed before, still
+passes with the interrupt and counter checks, and
+``top_gc/gc_host_overwrite_during_copy`` and ``top_gc/gc_victim_after_map_unc``
+passed too. The other existing tests of ``top`` and ``top_gc`` were not run on
+the changed bench.
+
 Results of the current landing
 ==============================
 
