@@ -1595,10 +1595,14 @@ again. The figures are those the tests printed.
 the changed bench it failed as listed before, with ``UNC_LPN`` at 0, no
 ``JR_UNC`` record and valid counts of 3,023 against 3,022 LPNs.
 ``top_gc/gc_erase_fail_no_spare``, the one fault test that passed before, still
-passes with the interrupt and counter checks, and
+passes with the interrupt and counter checks. ``top/smoke``,
+``top/program_fail``, ``top/factory_bad_blocks``,
+``top/host_read_uncorrectable``, ``top/map_read_uncorrectable``,
 ``top_gc/gc_host_overwrite_during_copy`` and ``top_gc/gc_victim_after_map_unc``
-passed too. The other existing tests of ``top`` and ``top_gc`` were not run on
-the changed bench.
+passed. ``top/program_fail_hot`` and ``top_gc/gc_program_fail_no_spare``, run
+from the bench binaries with their seeds, failed as listed before, and their
+counter, interrupt output and clear checks passed. The other existing tests of
+``top`` and ``top_gc`` were not run on the changed bench.
 
 Results of the current landing
 ==============================
