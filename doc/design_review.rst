@@ -175,10 +175,10 @@ yet names the test planned for it.
        wear-leveled pool and returned once a newer image is complete.
      - Partly built. The checkpoint of mm_ckpt writes start, delta and root
        records and erases nothing, covered by ``ckpt/flush`` at the unit level.
-       Images and the flush path through mm_cmd are not built. Planned test:
-       ``top/checkpoint_flush_storm`` (flushes at a high rate, no erase per
-       flush, and checkpoint superblock erase counts stay within the wear
-       threshold)
+       Images and the flush path through mm_cmd are not built.
+       ``top_gc/checkpoint_flush_storm`` (flushes at a high rate with GC idle,
+       no erase at all) waits for the flush path. The erase counts of
+       checkpoint superblocks are left for the images.
    * - R2-3
      - Superblock H opens after checkpoint C starts and closes before C writes
        its root. Writes in H dirtied map pages after the write-back pass of C.
@@ -189,10 +189,11 @@ yet names the test planned for it.
        opened since, and journal replay starts at the start record of that
        checkpoint.
      - Partly built. The root of mm_ckpt lists every superblock open at the
-       start or opened since, checked in every ``ckpt`` test. Replay is not
-       built. Planned test: ``top/power_cut_during_checkpoint`` (a superblock
-       opens and closes while a checkpoint runs, then a cut and full
-       read-back)
+       start or opened since, checked in every ``ckpt`` test and, against the
+       opens the flash port shows, by ``top_gc/checkpoint_root_open_superblocks``,
+       which waits for the producers at the top level. Replay is not built.
+       Planned test: ``top/power_cut_during_checkpoint`` (a superblock opens
+       and closes while a checkpoint runs, then a cut and full read-back)
    * - R2-4
      - A read misses and is parked on a full set, still counted in the epoch it
        took at first issue. GC empties a map superblock, whose erase waits for
@@ -264,8 +265,8 @@ yet names the test planned for it.
      - Partly built. The journal reserve of mm_ckpt and the checkpoint that a
        trim held at the reserve starts are covered by ``ckpt/trim_storm``. The
        map-copy stamp is not built, and the trim records do not come from
-       mm_cmd yet. Planned test: ``top/journal_trim_storm`` (trims with an idle
-       half-filled GC superblock, under a cycle watchdog)
+       mm_cmd yet. ``top_gc/journal_trim_storm`` (trims fill a 128-record
+       journal while GC relocates, under a cycle watchdog) waits for them.
    * - DR-16
      - Superblock H closes while some of its programs are still queued, so
        entries of its slots still hold write-buffer values. GC takes H, counts

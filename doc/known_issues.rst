@@ -39,6 +39,14 @@ Failing tests
      - mm_ckpt and its registers are in ``mm_top``, but only mm_fail hands it
        events. The trim, open, close and erase records that the test looks for
        are never written.
+   * - ``top_gc/checkpoint_flush_storm``, ``_root_open_superblocks``,
+       ``top_gc/journal_trim_storm``, ``_watermark_closes``,
+       ``top_gc/checkpoint_deltas``
+     - The journal producers, the flush request and the write-back and delta
+       answers are not connected in ``mm_top``. No record and no checkpoint is
+       written, so a flush completes with no root behind it and with its dirty
+       map pages still in the cache, and no trim has a record. The tests come
+       off the list once that connection is merged.
 
 Not built
 =========
@@ -100,6 +108,67 @@ Not built
    * - Coverage and formal CI targets, and the SymbiYosys proofs of the mshr
        waiter lists and of the compare-and-swap arbitration
      - CI adds them once every unit runs at the top level.
+
+Questions on the journal specification
+======================================
+
+The top-level journal tests were written from the specification alone. Where it
+leaves a point open we took the reading below, which is the most lenient one
+that still tests the rule, and we list the point so that it can be settled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Point
+     - Question and the reading of the tests
+   * - Cause of a checkpoint started by a trim at the reserve
+     - The start record has cause bits for a flush, the high watermark and
+       closes only. Which bit, if any, marks a start by trims waiting? The
+       tests accept any cause there.
+   * - Close count of ``CKPT_CLOSES``
+     - Are closes accepted while a checkpoint runs counted, and is the count
+       cleared at the start, at the root or only by a checkpoint that the
+       closes started? The tests count only closes between the response of a
+       root and the next start, and demand a start after the
+       ``CKPT_CLOSES``-th of them.
+   * - Trigger latency
+     - No bound is given between a trigger and its start record, nor on the
+       records accepted and not yet written. The tests allow 32 records from a
+       trigger to its start, 5,000 cycles for a trim waiting at the reserve,
+       and ``JOURNAL_FILL`` up to 64 records ahead of the records in DRAM.
+   * - Valid counts in block-table deltas
+     - The delta record carries the whole 64-bit entry, and DR-14 speaks of a
+       delta with a valid count, so a change of the count alone is taken as a
+       change of the entry. Under writes nearly every block of an open or
+       victim superblock changes between two checkpoints, far more than the
+       64-record reserve can hold, although the reserve must hold every delta
+       written while one checkpoint runs. ``journal_trim_storm`` keeps the
+       changed blocks few so as not to depend on the answer.
+   * - Value of a delta record
+     - Is it the entry in DRAM or the on-chip value, and must every entry
+       changed since the previous start be included, or since its delta step?
+       The tests accept any value that the entry holds in DRAM from 200 cycles
+       before the start record reached DRAM until the end of the test.
+   * - Updates in flight at a flush
+     - A flush completes after the writes and trims accepted before it. Must
+       its checkpoint also write back the map pages of updates that completed
+       after the flush was accepted? The tests require it only for updates
+       that completed before.
+   * - Open record before the first program
+     - Must the open record of a superblock be acknowledged before its first
+       program? ``top_gc/power_cut_journal`` assumes so. The R2-3 check does
+       not, and accepts a superblock missing from a root when its open record
+       follows the root.
+   * - Checkpoint superblocks at the flash port
+     - Once images exist, how does a program of an image show at the flash
+       port (stream, token kind)? Without it the R2-2 check can only count
+       erases while a flush is pending, so ``checkpoint_flush_storm`` keeps GC
+       idle and allows no erase at all.
+   * - Fields left open
+     - The first checkpoint number after a format, bits 13:12 of a
+       ``JR_SB_ERASE`` payload, and the superblock fields of a root part past
+       its count are not specified and not checked.
 
 Missed targets and unmeasured figures
 =====================================

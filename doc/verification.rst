@@ -318,6 +318,78 @@ valid record whose sequence equals its slot. Then:
   map page), each close (implied by a GC read of its summary), and each erase
   that was followed by another open.
 
+Journal monitor
+---------------
+
+The journal and checkpoint tests follow the journal while it is written. The
+DRAM model hands each write beat to the monitor in ``tb_top_journal_pkg`` when
+it applies the beat, and each write response when it sends it, so the monitor
+knows the cycle at which every record reached DRAM and the cycle at which its
+response became visible to the block. Records are numbered from the format on,
+and record n must lie in slot n mod N with sequence n mod 2^20. The monitor
+checks every record as it arrives:
+
+- The format zeroes every slot before the first record, and no zero slot is
+  written after it.
+- A written record half has all 16 strobes set, a kind from 1 to 12, the CRC-8
+  of the interface, and no payload bit set above the fields of its kind.
+- The fill counts from the tail, which is the start record of the latest
+  checkpoint whose last root part was acknowledged. A trim or mark may not take
+  it above N - 64, other records except start and root not above N - 8, and no
+  record above N.
+- One checkpoint runs at a time, from its start record to the response of its
+  last root part. Delta records lie between a start and part 0 of its root.
+  Root parts carry the sequence of their start, count up from part 0, list
+  five superblocks in every part but the last and name only superblocks of the
+  geometry. Checkpoint numbers rise by one.
+- A root lists exactly the superblocks that the open, close and retire records
+  show open at its start, plus those opened before its part 0. An open between
+  two root parts may be listed or not.
+- A start that names a flush needs a flush pending at the front end, and one
+  that names closes needs ``CKPT_CLOSES`` above 0. When no checkpoint runs and
+  the fill reaches ``JOURNAL_HIGH``, or the ``CKPT_CLOSES``-th close since the
+  last checkpoint ended is written, a start must follow within 32 records.
+
+The monitor also keeps every value that each directory and block-table entry
+takes in DRAM after the format. When the last root part of a checkpoint is
+written, the newest value that the delta records give an entry (its format value
+if there is none) must be one that the entry held in DRAM 200 cycles before the
+start record was written, or any value it took later. A value that DRAM takes
+only after the root is looked for again at the end of the test, because the
+on-chip copies run ahead of DRAM. The 200 cycles cover the way of the start
+record to DRAM, during which a change may fall to the next checkpoint.
+
+Each flush is checked when its command done is accepted:
+
+- A checkpoint must have its start record written after the flush was accepted
+  and its last root part acknowledged before the command done was first
+  offered.
+- For each LPN with a write or trim that completed before the flush was
+  accepted, the map-page copy that the directory names must hold that update or
+  a later one: unmapped for a trim, or the write-buffer slot or a PPA that held
+  the data id of a write. A page that the directory names as never written
+  reads as all unmapped. For this the front end keeps the ring slot of every
+  data id, and the flash model every data id programmed into each slot.
+- Erase descriptors that arrive between the accept and that offer are counted.
+
+At the end of a test the journal must go quiet (no record for 3,000 cycles,
+every record acknowledged and no checkpoint running), and then:
+
+- ``JOURNAL_FILL``, ``STAT_CHECKPOINTS`` and ``STAT_JOURNAL_RECORDS`` must equal
+  the fill, the acknowledged roots and the acknowledged records of the monitor,
+  and no trigger may be left without its start.
+- The n-th trim page of an LPN, ordered by the cycle its command done was
+  offered, needs n trim records of the LPN acknowledged before that cycle, as
+  in the journal check above. Each LPN must have exactly as many trim records
+  as completed trim pages, and no trim version may repeat or equal the version
+  of a data slot.
+- R2-3 against the flash model. A superblock whose first program since its
+  erase arrived before part 0 of a root was written, and which had not yet
+  received all DIES x PAGES_PER_BLOCK programs when the start record was
+  written, must be listed in that root, unless its open record follows the root
+  in the journal. A close needs every program of the superblock, so such a
+  superblock was still open at the start.
+
 Geometries
 ----------
 
@@ -785,6 +857,53 @@ the set-up says otherwise.
        20,000, and the journal is checked (see `Journal check`_). The map is
        not read back, because rebuild is not built.
      - cut with programs, trims and GC in flight
+   * - ``top_gc/checkpoint_flush_storm``
+     - R2-2 and the flush path. Start-up watermarks, so GC stays idle,
+       ``CKPT_CLOSES`` = 0, 3,024 LPNs written, then 2,500 random commands
+       over them with one in ten a flush and up to 48 in flight. Every flush is
+       checked (see `Journal monitor`_), at least 100 must complete,
+       ``FREE_COUNT`` must stay above ``FREE_LOW`` and no erase may reach the
+       flash port in the whole test, since no erase can come from GC and
+       images are not built. The end-of-test journal checks and the audit
+       follow.
+     - flush through a checkpoint, write-back on request
+   * - ``top_gc/checkpoint_root_open_superblocks``
+     - R2-3. ``CKPT_CLOSES`` = 1, raised ``FREE_LOW``, ``DIE_CAP`` = 8 and
+       3,000 cycles more per program, so the write-backs of a checkpoint wait
+       behind host programs. Batches of 300 hot one-page writes and reads and
+       six cold writes of 32 pages, each batch ended by a flush, run until at
+       least three superblocks have had their first program while a checkpoint
+       ran (at most 24 batches). The root of every checkpoint is then checked
+       against the flash model.
+     - superblock opened and filled while a checkpoint runs
+   * - ``top_gc/journal_trim_storm``
+     - DR-15. A 128-record journal (``JOURNAL_SIZE`` = 2,048),
+       ``JOURNAL_HIGH`` = 120, ``CKPT_CLOSES`` = 0, raised ``FREE_LOW`` and no
+       flush. 2,000 trims of 1 to 8 pages of LPNs that hold nothing run
+       alongside 2,400 sequential writes of four pages, which keep GC and the
+       host stream busy and the block-table changes few. Trims wait while the
+       fill is at N - 64 with a trim page outstanding, and a checkpoint must
+       then start within 5,000 cycles. ``IRQ_STATUS`` bit 6 must stay clear.
+       There must be cycles with trims waiting, a checkpoint start among them,
+       and a GC slot or a superblock record while trims wait.
+     - trims held at the reserve while GC relocates
+   * - ``top_gc/journal_watermark_closes``
+     - A 512-record journal, ``JOURNAL_HIGH`` = 256, ``CKPT_CLOSES`` = 3 and
+       raised ``FREE_LOW``. Three rounds of 500 commands with 70% trims and
+       then 400 commands with 90% writes, each round followed by a quiet
+       journal and the register check. ``JOURNAL_FILL`` is read every 2,000
+       cycles during traffic and must lie between the monitor's fill less 4 and
+       plus 64. Starts on the high watermark and on closes must both be seen,
+       and the journal must wrap twice.
+     - both triggers, journal wrap
+   * - ``top_gc/checkpoint_deltas``
+     - Delta records. Raised watermarks, a two-slot map cache
+       (``CACHE_LIMIT``), ``DIRTY_WAYS`` = 0 and ``CKPT_CLOSES`` = 2, so
+       write-backs, evictions and map relocations change the directory between
+       checkpoints, and GC changes the block table. 3,024 LPNs spread over all
+       map pages are written, then eight batches of 500 commands, each ended
+       by a trim and a flush. At least 10 checkpoints must run.
+     - directory and block-table deltas
    * - ``top_mid/smoke``
      - Smoke at 8 channels, 4 ways, 2 planes, 4K cache slots.
      -
@@ -1394,10 +1513,11 @@ Design-review findings
      - ``top/power_cut_stale_token``, ``top/power_cut_trim_record`` (planned)
      - third
    * - R2-2
-     - ``top/checkpoint_flush_storm`` (planned)
+     - ``top_gc/checkpoint_flush_storm`` (waits for the producers)
      - third
    * - R2-3
-     - ``top/power_cut_during_checkpoint`` (planned)
+     - ``top_gc/checkpoint_root_open_superblocks`` (waits for the producers),
+       ``top/power_cut_during_checkpoint`` (planned)
      - third
    * - R2-4
      - ``top_gc/erase_fence_parked_miss``

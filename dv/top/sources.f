@@ -43,6 +43,7 @@ dv/checkers/mm_top_bind.sv
 dv/checkers/mm_stream_chk.sv
 dv/checkers/mm_stream_bind.sv
 dv/top/tb_top_pkg.sv
+dv/top/tb_top_journal_pkg.sv
 dv/top/tb_top_gc_model.sv
 dv/top/tb_top_dram.sv
 dv/top/tb_top_flash.sv

@@ -3,6 +3,7 @@ module tb_top
   import mm_pkg::*;
   import tb_top_pkg::*;
   import tb_top_gc_model_pkg::*;
+  import tb_top_journal_pkg::*;
 #(
     parameter int unsigned CHANNELS = 4,
     parameter int unsigned WAYS = 2,
@@ -75,6 +76,8 @@ module tb_top
   localparam logic [11:0] REG_STAT_RETIRED = 12'h150;
   localparam logic [11:0] REG_STAT_REMAPS = 12'h154;
   localparam logic [11:0] REG_STAT_CHECKPOINTS = 12'h160;
+  localparam logic [11:0] REG_STAT_JOURNAL_RECORDS = 12'h164;
+  localparam logic [11:0] REG_JOURNAL_FILL = 12'h168;
 
   localparam logic [31:0] BLOCK_ID = 32'h4D4D_0001;
   localparam logic [31:0] IRQ_POOL_EMPTY = 32'h1;
@@ -286,6 +289,7 @@ module tb_top
   int journal_high_setting = -1;
   int ckpt_closes_setting = -1;
   bit format_by_backdoor;
+  bit journal_watch;  // the journal monitor follows the format and every record after it
   blk_remap_t bad_blocks[$];  // factory bad blocks listed before the format
 
   // APB MASTER
@@ -395,8 +399,14 @@ module tb_top
       fill_base  = DIR_BASE >> 5;
       fill_limit = (DIR_BASE + MAP_PAGES * 4 + 31) >> 5;
     end else begin
+      if (journal_watch) begin
+        jw_begin(JOURNAL_BASE, journal_size_setting >= 0 ? journal_size_setting : 32'h1_0000,
+                 journal_high_setting >= 0 ? journal_high_setting : 3072,
+                 ckpt_closes_setting >= 0 ? ckpt_closes_setting : 16, SUPERBLOCKS);
+      end
       apb_write(REG_CTRL, 32'h2);
       poll_status(2, 4000000);
+      if (journal_watch) jw_begin_entries(DIR_BASE, MAP_PAGES, BLK_BASE, BLOCKS);
     end
     apb_write(REG_CTRL, 32'h1);
     poll_status(3, 100000);
@@ -1312,6 +1322,7 @@ module tb_top
 
   `include "tb_top_gc_tests.svh"
   `include "tb_top_fail_tests.svh"
+  `include "tb_top_journal_tests.svh"
 
   // WATCHDOG AND RESULT
   longint unsigned max_cycles;
@@ -1456,6 +1467,11 @@ module tb_top
       "gc_erase_fail_no_spare": test_gc_erase_fail(1);
       "gc_read_uncorrectable": test_gc_read_uncorrectable();
       "power_cut_journal": test_power_cut_journal();
+      "checkpoint_flush_storm": test_checkpoint_flush_storm();
+      "checkpoint_root_open_superblocks": test_checkpoint_root_open_superblocks();
+      "journal_trim_storm": test_journal_trim_storm();
+      "journal_watermark_closes": test_journal_watermark_closes();
+      "checkpoint_deltas": test_checkpoint_deltas();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -2,6 +2,7 @@
 module tb_top_dram
   import mm_pkg::*;
   import tb_top_pkg::*;
+  import tb_top_journal_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -54,6 +55,7 @@ module tb_top_dram
     logic [MM_DRAM_ID_W-1:0] id;
     longint unsigned due;
     longint unsigned records[$];  // watched 16-byte record slots the burst wrote
+    longint unsigned journal[$];  // numbers of the journal records the burst wrote
   } response_t;
 
   read_t reads[$];
@@ -100,10 +102,13 @@ module tb_top_dram
   function automatic void drain_writes();
     burst_t burst;
     longint unsigned records[$];
+    longint unsigned journal[$];
+    longint unsigned numbers[$];
     longint unsigned byte_addr;
     while (bursts.size() > 0 && wbeat_data.size() >= bursts[0].beats) begin
       burst = bursts.pop_front();
       records.delete();
+      journal.delete();
       for (int i = 0; i < burst.beats; i++) begin
         byte_addr = (burst.line_addr + i) << 5;
         if (byte_addr >= ack_watch_base && byte_addr < ack_watch_limit) begin
@@ -115,11 +120,14 @@ module tb_top_dram
                "DRAM: wlast %0d on beat %0d of a %0d-beat burst", wbeat_last[0], i, burst.beats));
         end
         dram_write(burst.line_addr + i, wbeat_data[0], wbeat_strb[0]);
+        jw_beat(burst.line_addr + i, dram_read(burst.line_addr + i), wbeat_strb[0], numbers);
+        foreach (numbers[n]) journal.push_back(numbers[n]);
         void'(wbeat_data.pop_front());
         void'(wbeat_strb.pop_front());
         void'(wbeat_last.pop_front());
       end
-      responses.push_back('{id: burst.id, due: cycle + latency(burst.id, 0), records: records});
+      responses.push_back('{id: burst.id, due: cycle + latency(burst.id, 0), records: records,
+                            journal: journal});
       writes_total++;
     end
   endfunction
@@ -214,6 +222,7 @@ module tb_top_dram
             )) begin
           response = responses.pop_front();
           foreach (response.records[i]) record_acked_at[response.records[i]] = cycle + 1;
+          jw_ack(response.journal, cycle + 1);
           bvalid <= 1'b1;
           bid <= response.id;
           bresp <= 2'b00;

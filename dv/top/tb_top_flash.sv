@@ -393,6 +393,9 @@ module tb_top_flash
     cut_programs = 0;
     sb_events.delete();
     sb_open_seen.delete();
+    sb_episodes.delete();
+    erase_arrivals.delete();
+    data_history.delete();
   endfunction
 
   // SUPERBLOCK EVENTS SEEN AT THE PORT
@@ -419,6 +422,33 @@ module tb_top_flash
       return;
     end
     sb_events[sb].push_back('{kind: kind, cycle: cycle, stream: stream});
+  endfunction
+
+  // OPEN EPISODES
+  // An episode of a superblock runs from its first program after an erase to its next erase, as
+  // the port shows them. It is full once every die page of the superblock has a program.
+  typedef struct {
+    longint unsigned first;
+    longint unsigned full;
+    longint unsigned erased;
+    int unsigned programs;
+  } episode_t;
+
+  episode_t sb_episodes[int unsigned][$];
+  longint unsigned erase_arrivals[$];  // cycles of erase descriptors, kept with keep_history
+  longint unsigned data_history[longint unsigned][$];  // slot -> data ids, kept with keep_history
+
+  function automatic void note_episode(int unsigned sb, bit erase);
+    bit open;
+    open = sb_episodes.exists(sb) && sb_episodes[sb].size() > 0 &&
+        sb_episodes[sb][$].erased == NEVER;
+    if (erase) begin
+      if (open) sb_episodes[sb][$].erased = cycle;
+      return;
+    end
+    if (!open) sb_episodes[sb].push_back('{first: cycle, full: NEVER, erased: NEVER, programs: 0});
+    sb_episodes[sb][$].programs++;
+    if (sb_episodes[sb][$].programs == DIES * PAGES_PER_BLOCK) sb_episodes[sb][$].full = cycle;
   endfunction
 
   // POWER CUT
@@ -646,6 +676,7 @@ module tb_top_flash
                    ));
             end
             slot_line[key] = line;
+            if (keep_history) data_history[key].push_back(line[191:128]);
             if (!copies_of_data.exists(line[191:128])) copies_of_data[line[191:128]] = 0;
             copies_of_data[line[191:128]]++;
             model_version(line[191:128], beat.token.id, beat.token.version);
@@ -1153,6 +1184,10 @@ module tb_top_flash
           end
           if (hdr.op == FW_READ) note_read(hdr);
           if (hdr.op == FW_ERASE) begin
+            if (keep_history) erase_arrivals.push_back(cycle);
+            for (int p = 0; p < PLANES; p++) begin
+              if (hdr.plane_mask[p]) note_episode(superblock_of(hdr.die, p, hdr.block[p]), 1);
+            end
             for (int p = 0; p < 4; p++) begin
               if ((p >= PLANES || !hdr.plane_mask[p]) && hdr.block[p] != 0) begin
                 fail($sformatf("flash: erase on die %0d names block %0d for plane %0d outside its mask",
@@ -1185,6 +1220,7 @@ module tb_top_flash
           if (receiving.hdr.op == FW_PROGRAM) begin
             check_program_arrival(receiving.hdr);
             note_sb_event(op_superblock(receiving.hdr), JR_SB_OPEN, receiving.stream);
+            note_episode(op_superblock(receiving.hdr), 0);
           end
           if (flash_fast) begin
             receiving.due = cycle + (receiving.hdr.op == FW_READ ? T_FAST_READ : T_FAST_OTHER);

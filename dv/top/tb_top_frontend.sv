@@ -3,6 +3,7 @@ module tb_top_frontend
   import mm_pkg::*;
   import tb_top_pkg::*;
   import tb_top_gc_model_pkg::*;
+  import tb_top_journal_pkg::*;
 #(
     parameter longint unsigned LOGICAL_PAGES = 1024,
     parameter longint unsigned WB_BASE = 64'hC0_0000_0000,
@@ -108,6 +109,16 @@ module tb_top_frontend
   } trim_page_t;
 
   trim_page_t trim_log[$];
+
+  // Every flush that completed OK, with its accept cycle and the cycle its command done was first
+  // offered
+  typedef struct {
+    longint unsigned accepted;
+    longint unsigned offered;
+    longint unsigned done;
+  } flush_done_t;
+
+  flush_done_t flush_log[$];
   trim_page_t kept_trims[$];
   longint unsigned slots_allocated;
   longint unsigned slots_freed;
@@ -152,6 +163,8 @@ module tb_top_frontend
     open_update.delete();
     sending_valid = 0;
     oldest_read_accept = NEVER;
+    flush_pending = 0;
+    trim_pages_open = 0;
   endfunction
 
   function automatic int unsigned in_flight_count();
@@ -267,6 +280,7 @@ module tb_top_frontend
         if (slot_state[slot] != SLOT_FREE) fail("front end: ring slot allocated twice");
         slot_state[slot] = SLOT_USED;
         frame_write(WB_FRAME + slot, data_line(MARK_DATA, lpn + i, next_data_id, '0));
+        if (keep_history) wb_slot_of_data[next_data_id] = slot;
         command.values.push_back(next_data_id);
         next_data_id++;
       end
@@ -328,6 +342,9 @@ module tb_top_frontend
           else gm_host_write(command.lpn + i, command.hint_cold || command.count >= gm_cold_pages);
         end
         open_update[cycle] = 1;
+        if (command.opcode == OP_TRIM) trim_pages_open += command.count;
+      end else if (command.opcode == OP_FLUSH) begin
+        flush_pending++;
       end else if (command.opcode == OP_READ) begin
         open_read[cycle] = 1;
         update_oldest_read();
@@ -557,6 +574,7 @@ module tb_top_frontend
             if (command.opcode == OP_WRITE) pages_written += command.count;
             else pages_trimmed += command.count;
             if (command.opcode == OP_TRIM) begin
+              trim_pages_open -= command.count;
               for (int i = 0; i < command.count; i++) begin
                 trim_page = '{lpn: command.lpn + i, accepted: command.accepted,
                               offered: cpl_offered, done: cycle, ring_mark: command.ring_mark};
@@ -574,6 +592,8 @@ module tb_top_frontend
                    "flush tag %0d done before the update accepted at cycle %0d", cpl.tag, first));
             end
             flushes_done++;
+            flush_pending--;
+            flush_log.push_back('{accepted: command.accepted, offered: cpl_offered, done: cycle});
           end
         endcase
       end

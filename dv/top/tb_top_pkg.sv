@@ -337,6 +337,12 @@ package tb_top_pkg;
     lpn_ops[lpn].push_back('{value: VALUE_UNC, accepted: cycle, done: cycle});
   endfunction
 
+  // HISTORY FOR THE CHECKPOINT TESTS
+  // With keep_history set, the front end notes the ring slot of each data id and the flash model
+  // every data id programmed into each slot, so that entries of an old map-page copy can be named.
+  bit keep_history;
+  longint unsigned wb_slot_of_data[longint unsigned];
+
   // FLASH READ LOG
   longint unsigned flash_read_key[longint unsigned];  // frame -> slot of the last host read into it
   bit flash_unc_frame[longint unsigned];  // frames left unwritten by an injected failure
