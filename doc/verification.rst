@@ -884,8 +884,9 @@ the set-up says otherwise.
        host stream busy and the block-table changes few. Trims wait while the
        fill is at N - 64 with a trim page outstanding, and a checkpoint must
        then start within 5,000 cycles. ``IRQ_STATUS`` bit 6 must stay clear.
-       There must be cycles with trims waiting, a checkpoint start among them,
-       and a GC slot or a superblock record while trims wait.
+       There must be cycles with trims waiting, and among them a checkpoint
+       start, a superblock record, and a GC relocation or erase. The writes
+       leave the victims without valid slots, so GC progress shows as erases.
      - trims held at the reserve while GC relocates
    * - ``top_gc/journal_watermark_closes``
      - A 512-record journal, ``JOURNAL_HIGH`` = 256, ``CKPT_CLOSES`` = 3 and

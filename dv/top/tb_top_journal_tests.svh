@@ -420,9 +420,11 @@ longint unsigned hold_since;
 longint unsigned hold_gc_slots;
 longint unsigned hold_host_slots;
 longint unsigned hold_sb_records;
+longint unsigned hold_erases;
 longint unsigned hold_starts;
 longint unsigned last_moved;
 longint unsigned last_host;
+longint unsigned last_erases;
 longint unsigned last_records;
 longint unsigned last_starts;
 
@@ -432,6 +434,7 @@ always @(posedge clk) begin
       hold_cycles++;
       hold_gc_slots += u_flash.slots_moved - last_moved;
       hold_host_slots += u_flash.slots_host - last_host;
+      hold_erases += u_flash.erases - last_erases;
       for (longint unsigned i = last_records; i < jw_log.size(); i++) begin
         if (jw_log[i].kind inside {JR_SB_OPEN, JR_SB_CLOSE, JR_SB_ERASE}) hold_sb_records++;
       end
@@ -450,6 +453,7 @@ always @(posedge clk) begin
     end
     last_moved = u_flash.slots_moved;
     last_host = u_flash.slots_host;
+    last_erases = u_flash.erases;
     last_records = jw_log.size();
     last_starts = jw_ckpts.size();
   end
@@ -485,14 +489,13 @@ task automatic test_journal_trim_storm();
   trim_storm_watch = 0;
   check_journal_end();
   apb_read(REG_IRQ_STATUS, irq_status);
-  $display("COVER trim storm: trims waited %0d cycles, meanwhile %0d GC slots, %0d host slots, %0d superblock records, %0d checkpoint starts",
-           hold_cycles, hold_gc_slots, hold_host_slots, hold_sb_records, hold_starts);
+  $display("COVER trim storm: trims waited %0d cycles, meanwhile %0d GC slots, %0d die erases, %0d host slots, %0d superblock records, %0d checkpoint starts",
+           hold_cycles, hold_gc_slots, hold_erases, hold_host_slots, hold_sb_records, hold_starts);
   if (irq_status & IRQ_JOURNAL_FULL) fail("a superblock or checkpoint record waited on a full journal");
   if (hold_cycles == 0) fail("no trim ever waited at the journal reserve");
   if (hold_starts == 0) fail("no checkpoint started while trims waited at the reserve");
-  if (hold_gc_slots + hold_sb_records == 0) begin
-    fail("no GC slot and no superblock record while trims waited at the reserve");
-  end
+  if (hold_sb_records == 0) fail("no superblock record was written while trims waited at the reserve");
+  if (hold_gc_slots + hold_erases == 0) fail("GC neither relocated nor erased while trims waited");
   audit(0);
 endtask
 
