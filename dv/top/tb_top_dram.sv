@@ -127,7 +127,7 @@ module tb_top_dram
         void'(wbeat_last.pop_front());
       end
       responses.push_back('{id: burst.id, due: cycle + latency(burst.id, 0), records: records,
-                            journal: journal});
+                          journal: journal});
       writes_total++;
     end
   endfunction

@@ -182,9 +182,8 @@ package tb_top_journal_pkg;
       jw_history[m].push_back('{cycle: cycle, value: 64'(dram_word(dir_base + m * 4))});
     end
     for (longint unsigned b = 0; b < blocks; b++) begin
-      jw_history[map_pages+b].push_back('{cycle: cycle, value: {
-                                          dram_word(blk_base + b * 8 + 4), dram_word(blk_base + b * 8)
-                                          }});
+      jw_history[map_pages+b].push_back(
+          '{cycle: cycle, value: {dram_word(blk_base + b * 8 + 4), dram_word(blk_base + b * 8)}});
     end
     jw_entries_on = 1;
   endfunction
@@ -200,7 +199,8 @@ package tb_top_journal_pkg;
 
   // ENTRY CHANGES
   function automatic void jw_note_value(longint unsigned key, logic [63:0] value);
-    if (jw_history[key][$].value != value) jw_history[key].push_back('{cycle: cycle, value: value});
+    if (jw_history[key][$].value != value)
+      jw_history[key].push_back('{cycle: cycle, value: value});
   endfunction
 
   function automatic void jw_entry_beat(longint unsigned line_addr, line_t after);
@@ -230,7 +230,8 @@ package tb_top_journal_pkg;
     return 0;
   endfunction
 
-  function automatic bit jw_value_from(longint unsigned key, logic [63:0] value, int unsigned first);
+  function automatic bit jw_value_from(longint unsigned key, logic [63:0] value,
+                                       int unsigned first);
     for (int i = first; i < jw_history[key].size(); i++) begin
       if (jw_history[key][i].value == value) return 1;
     end
@@ -269,11 +270,17 @@ package tb_top_journal_pkg;
       end
       jw_fail($sformatf(
               "checkpoint %0d (start record %0d): the journal holds %0s as %016h, %0s than the %016h it held in DRAM at the start",
-              jw_pending[i].checkpoint, jw_ckpts[jw_pending[i].checkpoint].start,
-              jw_entry_name(jw_pending[i].key), jw_pending[i].value,
-              jw_value_from(jw_pending[i].key, jw_pending[i].value, 0) ? "older" :
-                  "a value DRAM never held, other",
-              jw_history[jw_pending[i].key][jw_pending[i].first].value));
+              jw_pending[i].checkpoint,
+              jw_ckpts[jw_pending[i].checkpoint].start,
+              jw_entry_name(
+                  jw_pending[i].key
+              ),
+              jw_pending[i].value,
+              jw_value_from(
+                  jw_pending[i].key, jw_pending[i].value, 0
+              ) ? "older" : "a value DRAM never held, other",
+              jw_history[jw_pending[i].key][jw_pending[i].first].value
+              ));
     end
   endfunction
 
@@ -289,8 +296,12 @@ package tb_top_journal_pkg;
     start = journal_start_t'(payload[34:0]);
     if (jw_running) jw_fail($sformatf("start record %0d while a checkpoint runs", number));
     if (jw_ckpts.size() > 0 && start.number != jw_ckpts[$].number + 1) begin
-      jw_fail($sformatf("start record %0d has checkpoint number %0d after %0d", number,
-                        start.number, jw_ckpts[$].number));
+      jw_fail($sformatf(
+              "start record %0d has checkpoint number %0d after %0d",
+              number,
+              start.number,
+              jw_ckpts[$].number
+              ));
     end
     if (start.cause[0] && flush_pending == 0) begin
       jw_fail($sformatf("start record %0d names a flush, and no flush is pending", number));
@@ -324,7 +335,7 @@ package tb_top_journal_pkg;
 
   function automatic void jw_root(longint unsigned number, logic [95:0] payload);
     journal_root_t root;
-    int unsigned index;
+    int unsigned   index;
     root = journal_root_t'(payload[87:0]);
     if (!jw_running || jw_ckpts[$].root_done != NEVER) begin
       jw_fail($sformatf("root record %0d with no checkpoint running", number));
@@ -332,19 +343,27 @@ package tb_top_journal_pkg;
     end
     index = jw_ckpts.size() - 1;
     if (int'(root.start) != int'(jw_ckpts[index].start % JW_SEQ_MOD)) begin
-      jw_fail($sformatf("root record %0d names start sequence %0d, the start record has %0d",
-                        number, root.start, jw_ckpts[index].start % JW_SEQ_MOD));
+      jw_fail($sformatf(
+              "root record %0d names start sequence %0d, the start record has %0d",
+              number,
+              root.start,
+              jw_ckpts[index].start % JW_SEQ_MOD
+              ));
     end
     if (root.part != jw_ckpts[index].parts) begin
-      jw_fail($sformatf("root record %0d is part %0d, expected part %0d", number, root.part,
-                        jw_ckpts[index].parts));
+      jw_fail(
+          $sformatf(
+          "root record %0d is part %0d, expected part %0d", number, root.part, jw_ckpts[index].parts
+          ));
     end
     if (root.count > MM_JOURNAL_ROOT_SBS || (!root.last && root.count != MM_JOURNAL_ROOT_SBS)) begin
-      jw_fail($sformatf("root record %0d lists %0d superblocks with last part %0d", number,
-                        root.count, root.last));
+      jw_fail(
+          $sformatf(
+          "root record %0d lists %0d superblocks with last part %0d", number, root.count, root.last
+          ));
     end
     if (jw_ckpts[index].parts == 0) begin
-      jw_ckpts[index].root_first = number;
+      jw_ckpts[index].root_first   = number;
       jw_ckpts[index].root_written = cycle;
     end
     jw_ckpts[index].parts++;
@@ -368,15 +387,22 @@ package tb_top_journal_pkg;
       if (!jw_listed(jw_ckpts[index].listed, jw_ckpts[index].expected[i])) begin
         jw_fail($sformatf(
                 "root of checkpoint %0d leaves out superblock %0d, open at its start or opened before its root",
-                index, jw_ckpts[index].expected[i]));
+                index,
+                jw_ckpts[index].expected[i]
+                ));
       end
     end
     foreach (jw_ckpts[index].listed[i]) begin
-      if (!jw_listed(jw_ckpts[index].expected, jw_ckpts[index].listed[i]) &&
-          !jw_listed(jw_ckpts[index].allowed, jw_ckpts[index].listed[i])) begin
+      if (!jw_listed(
+              jw_ckpts[index].expected, jw_ckpts[index].listed[i]
+          ) && !jw_listed(
+              jw_ckpts[index].allowed, jw_ckpts[index].listed[i]
+          )) begin
         jw_fail($sformatf(
                 "root of checkpoint %0d lists superblock %0d, which the journal does not show open",
-                index, jw_ckpts[index].listed[i]));
+                index,
+                jw_ckpts[index].listed[i]
+                ));
       end
     end
   endfunction
@@ -392,8 +418,8 @@ package tb_top_journal_pkg;
     case (kind)
       JR_SB_OPEN: begin
         if (jw_open.exists(sb)) begin
-          jw_fail($sformatf("superblock %0d opened again at record %0d without a close", sb,
-                            number));
+          jw_fail($sformatf("superblock %0d opened again at record %0d without a close", sb, number
+                  ));
         end
         jw_open[sb] = number;
         jw_open_records[sb].push_back('{number: number, written: cycle});
@@ -417,8 +443,8 @@ package tb_top_journal_pkg;
                                    logic [95:0] payload);
     longint unsigned key;
     if (!jw_running || jw_in_root) begin
-      jw_fail($sformatf("%0s record %0d outside the delta step of a checkpoint", kind.name(),
-                        number));
+      jw_fail($sformatf("%0s record %0d outside the delta step of a checkpoint", kind.name(), number
+              ));
     end
     if (kind == JR_DIR_DELTA) begin
       if (payload[49:31] >= jw_map_pages) begin
@@ -446,14 +472,17 @@ package tb_top_journal_pkg;
     longint unsigned limit;
     number = jw_log.size();
     if (bits == '0) begin
-      if (number != 0) jw_fail($sformatf("zeros written over slot %0d after record %0d", slot,
-                                         number - 1));
+      if (number != 0)
+        jw_fail($sformatf("zeros written over slot %0d after record %0d", slot, number - 1));
       jw_cleared[slot] = 1;
       return NEVER;
     end
     if (number == 0 && jw_cleared.num() != jw_slots) begin
-      jw_fail($sformatf("first record written with %0d of %0d slots cleared by the format",
-                        jw_cleared.num(), jw_slots));
+      jw_fail($sformatf(
+              "first record written with %0d of %0d slots cleared by the format",
+              jw_cleared.num(),
+              jw_slots
+              ));
     end
     record.kind = journal_kind_e'(bits[127:124]);
     record.seq = bits[123:104];
@@ -465,24 +494,43 @@ package tb_top_journal_pkg;
     if (bits[127:124] < 1 || bits[127:124] > 12) begin
       jw_fail($sformatf("record %0d in slot %0d has kind %0d", number, slot, bits[127:124]));
     end else if (jw_crc(bits[127:8]) != bits[7:0]) begin
-      jw_fail($sformatf("record %0d (%0s) in slot %0d has check %02h, expected %02h", number,
-                        record.kind.name(), slot, bits[7:0], jw_crc(bits[127:8])));
+      jw_fail($sformatf(
+              "record %0d (%0s) in slot %0d has check %02h, expected %02h",
+              number,
+              record.kind.name(),
+              slot,
+              bits[7:0],
+              jw_crc(
+                  bits[127:8]
+              )
+              ));
     end
     if (slot != number % jw_slots || record.seq != number % JW_SEQ_MOD) begin
-      jw_fail($sformatf("record %0d written to slot %0d with sequence %0d", number, slot,
-                        record.seq));
+      jw_fail($sformatf("record %0d written to slot %0d with sequence %0d", number, slot, record.seq
+              ));
     end
     if ((record.payload >> jw_payload_width(record.kind)) != 0) begin
-      jw_fail($sformatf("%0s record %0d has payload bits set above bit %0d", record.kind.name(),
-                        number, jw_payload_width(record.kind) - 1));
+      jw_fail($sformatf(
+              "%0s record %0d has payload bits set above bit %0d",
+              record.kind.name(),
+              number,
+              jw_payload_width(
+                  record.kind
+              ) - 1
+              ));
     end
 
     // ROOM
     limit = record.kind inside {JR_TRIM, JR_UNC} ? jw_slots - JW_RESERVE :
         record.kind inside {JR_CKPT_START, JR_CKPT_ROOT} ? jw_slots : jw_slots - JW_CKPT_ONLY;
     if (record.fill > limit) begin
-      jw_fail($sformatf("%0s record %0d written at fill %0d, its limit is %0d", record.kind.name(),
-                        number, record.fill, limit));
+      jw_fail($sformatf(
+              "%0s record %0d written at fill %0d, its limit is %0d",
+              record.kind.name(),
+              number,
+              record.fill,
+              limit
+              ));
     end
     if (!(record.kind inside {JR_TRIM, JR_UNC}) && record.fill > jw_slots - JW_RESERVE) begin
       jw_reserve_records++;
@@ -492,7 +540,8 @@ package tb_top_journal_pkg;
     case (record.kind)
       JR_CKPT_START: jw_start(number, record.payload);
       JR_CKPT_ROOT: jw_root(number, record.payload);
-      JR_SB_OPEN, JR_SB_CLOSE, JR_SB_RETIRE: jw_superblock_record(number, record.kind, record.payload);
+      JR_SB_OPEN, JR_SB_CLOSE, JR_SB_RETIRE:
+      jw_superblock_record(number, record.kind, record.payload);
       JR_DIR_DELTA, JR_BLK_DELTA: jw_delta(number, record.kind, record.payload);
       default: ;
     endcase
@@ -500,13 +549,21 @@ package tb_top_journal_pkg;
     // TRIGGERS
     if (!jw_running && jw_high_armed == NEVER && record.fill >= jw_high) jw_high_armed = number;
     if (jw_high_armed != NEVER && number - jw_high_armed > JW_TRIGGER_SLACK) begin
-      jw_fail($sformatf("no start record within %0d records of the fill reaching JOURNAL_HIGH %0d at record %0d",
-                        JW_TRIGGER_SLACK, jw_high, jw_high_armed));
+      jw_fail($sformatf(
+              "no start record within %0d records of the fill reaching JOURNAL_HIGH %0d at record %0d",
+              JW_TRIGGER_SLACK,
+              jw_high,
+              jw_high_armed
+              ));
       jw_high_armed = NEVER;
     end
     if (jw_closes_armed != NEVER && number - jw_closes_armed > JW_TRIGGER_SLACK) begin
-      jw_fail($sformatf("no start record within %0d records of close %0d at record %0d",
-                        JW_TRIGGER_SLACK, jw_closes, jw_closes_armed));
+      jw_fail($sformatf(
+              "no start record within %0d records of close %0d at record %0d",
+              JW_TRIGGER_SLACK,
+              jw_closes,
+              jw_closes_armed
+              ));
       jw_closes_armed = NEVER;
     end
     return number;
@@ -527,8 +584,8 @@ package tb_top_journal_pkg;
       half = strb[h*16+:16];
       if (half == 0) continue;
       if (half != '1) begin
-        jw_fail($sformatf("write of slot %0d with strobes %04h", (byte_addr - jw_base) / 16 + h,
-                          half));
+        jw_fail($sformatf(
+                "write of slot %0d with strobes %04h", (byte_addr - jw_base) / 16 + h, half));
       end
       number = jw_record(int'((byte_addr - jw_base) / 16 + h), after[h*128+:128]);
       if (number != NEVER) numbers.push_back(number);

@@ -243,7 +243,9 @@ function automatic void check_root_opens(input bit report);
             end
           end
         end
-        if (!exempt && shown++ < 8) begin
+        if (!exempt && shown++ >= 8) begin
+          error_count++;
+        end else if (!exempt) begin
           fail($sformatf(
                "root of checkpoint %0d (start written at %0d, root at %0d) leaves out superblock %0d, first programmed at %0d and %0s",
                k, started, rooted, sb, u_flash.sb_episodes[sb][e].first,
@@ -275,7 +277,9 @@ function automatic void check_trim_records();
     lpn = jw_log[i].payload[78:48];
     version = jw_log[i].payload[47:0];
     acks[lpn].push_back(jw_log[i].acked);
-    if ((version_seen.exists(version) || data_of_version.exists(version)) && shown++ < 5) begin
+    if ((version_seen.exists(version) || data_of_version.exists(version)) && shown++ >= 5) begin
+      error_count++;
+    end else if (version_seen.exists(version) || data_of_version.exists(version)) begin
       fail($sformatf("journal: trim record %0d of LPN %0d repeats version %0d", i, lpn, version));
     end
     version_seen[version] = 1;
@@ -288,7 +292,8 @@ function automatic void check_trim_records();
       if (acks.exists(l)) foreach (acks[l][r]) if (acks[l][r] < offered[l][n]) covered++;
       checked++;
       if (covered < n + 1) begin
-        if (shown++ < 5) begin
+        if (shown++ >= 5) error_count++;
+        else begin
           fail($sformatf("journal: trim %0d of LPN %0d, offered complete at cycle %0d, has %0d acknowledged trim records before it",
                          n + 1, l, offered[l][n], covered));
         end
@@ -297,7 +302,9 @@ function automatic void check_trim_records();
     end
   end
   foreach (acks[l]) begin
-    if ((!offered.exists(l) || acks[l].size() != offered[l].size()) && shown++ < 5) begin
+    if ((!offered.exists(l) || acks[l].size() != offered[l].size()) && shown++ >= 5) begin
+      error_count++;
+    end else if (!offered.exists(l) || acks[l].size() != offered[l].size()) begin
       fail($sformatf("journal: %0d trim records of LPN %0d for %0d completed trim pages",
                      acks[l].size(), l, offered.exists(l) ? offered[l].size() : 0));
     end
