@@ -390,6 +390,24 @@ every record acknowledged and no checkpoint running), and then:
   in the journal. A close needs every program of the superblock, so such a
   superblock was still open at the start.
 
+On this branch mm_top connects no journal producer, so no record and no
+checkpoint is written and the five tests below fail as listed in
+``dv/known_failures.txt``. In a run of ``scripts/run_tests.py --bench top_gc
+--bench top -j 2`` each reached its own ``TEST FAILED`` line for that reason
+alone, and the 29 other CI tests of the two benches passed, with the 15 known
+failures from before (``top/program_fail_map_no_spare`` among them at the
+600 s limit). The flush tests report a flush offered complete with no
+checkpoint in the journal, and where ``DIRTY_WAYS`` keeps the map pages in the
+cache, a directory that names no copy of them. ``checkpoint_flush_storm`` ran
+176,092 cycles with 261 flushes, no erase and ``FREE_COUNT`` at 85 at the
+end. The trim tests report trim pages completed with no trim record, and
+``journal_trim_storm`` reports that no trim ever waited at the reserve. The
+journal registers read 0 and matched the monitor. The monitor itself was also
+run, outside CI, on a record stream made by hand with a byte-wise CRC. It
+passed the well-formed stream with a flush and a close checkpoint, and flagged
+a wrong check, a delta outside a checkpoint, a directory change missing from
+the deltas and trims written into the reserve.
+
 Geometries
 ----------
 
