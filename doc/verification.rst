@@ -1278,6 +1278,11 @@ traffic and changing DRAM backpressure run alongside.
    * - ``gc_reset_small``
      - Reset at a random cycle in the middle of GC rounds, then format and
        further rounds with the full state check.
+   * - ``gc_close_pick_small``
+     - Four host superblocks are closed with 24 slots each. An empty cold
+       superblock is then closed in the same cycle as a data victim request,
+       and the pick must return it, because its close arrived first and it is
+       alone in the lowest bucket.
 
 The bound checkers (``mm_blk_bucket_chk``, ``mm_blk_count_chk``,
 ``mm_blk_epoch_chk``) keep a shadow of every list membership. They flag a

@@ -2006,6 +2006,35 @@ module tb_gtd_blk_harness
         `CHECK(gc_lookups_done > 0 && relocations_won > 0 && relocations_lost > 0,
                ("random traffic missed a GC case"))
       end
+      // An empty data superblock closed in the cycle of a data victim request is alone in the
+      // lowest bucket, so the pick must find it although its close is still in the pool
+      "gc_close_pick": begin
+        int sb;
+        for (int i = 0; i < 4; i++) begin
+          gc_take(STREAM_HOT, sb);
+          if (sb < 0) break;
+          for (int slot = 0; slot < 24; slot++) push_inc(sb);
+          wait_deltas();
+          close_queue.push_back(sb);
+          closed[sb] = 1;
+        end
+        quiesce();
+        gc_take(STREAM_COLD, sb);
+        quiesce();
+        if (sb >= 0) begin
+          automatic int unsigned seen = victims_seen;
+          close_queue.push_back(sb);
+          closed[sb] = 1;
+          victim_queue.push_back(VICTIM_DATA);
+          for (int i = 0; i < 2000 && victims_seen == seen; i++) @(posedge clk);
+          `CHECK(victims_seen == seen + 1, ("no answer to the data victim request"))
+          if (victims_seen == seen + 1) begin
+            `CHECK(victim_log[$].found && int'(victim_log[$].sb) == sb,
+                   ("data victim %0d picked, expected superblock %0d closed with the request",
+                    victim_log[$].sb, sb))
+          end
+        end
+      end
       "gc", "gc_fence", "gc_reserve", "gc_reset": begin
         // gc_reset lands a reset in the middle of the first run, then runs again from a format
         for (int phase = 0; phase < ((test == "gc_reset") ? 2 : 1); phase++) begin
