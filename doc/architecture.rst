@@ -107,7 +107,8 @@ A map entry is 32 bits.
 
 Two PPA values are reserved. 0x7FFF_FFFF means unmapped, and a read of it
 returns zeros. 0x7FFF_FFFE means the data was lost to an uncorrectable error,
-and a read of it completes with uncorrectable status. At the default geometry
+and a read of it completes with uncorrectable status. In the directory the same
+value marks a map page lost during map-superblock relocation. At the default geometry
 these are the last two slots of the drive, which lie in a summary and cannot
 hold data. At a geometry with fewer than 2^31 slots they lie above the last
 slot.
@@ -120,7 +121,7 @@ map page, summary or pad), an identifier (the LPN, or the map page number) and a
 48-bit version. mm_xlt takes the version from a counter when it applies a host
 write or trim to the map, so version order is the order in which the map saw
 them. The counter starts at 1 after reset and advances by one for each applied
-write or trim. A relocated slot keeps the version of the data it carries. A map
+write, trim and swap to the uncorrectable value. A relocated slot keeps the version of the data it carries. A map
 page copy carries in the same field the value of the counter when its write-back
 started, and a relocated copy keeps it (third release; until then the field holds
 a sequence number of the map stream). Since a page has at most one write-back in
@@ -778,15 +779,89 @@ scan engine, one pool of 64 lookup contexts and the 64 relocation frames.
 - A drained lane waits 64 cycles for its zero report before it sends a clear,
   because the report of the last relocation trails its done by the valid-count
   queue of mm_blk. A clear is therefore sent only for a stale count.
-- An uncorrectable data-slot read sends an ``XOP_CAS`` from the slot's PPA to
-  the uncorrectable value (DR-07) and frees the frame when it returns. An
-  uncorrectable map-page read and an uncorrectable summary read are not handled
+- Uncorrectable slot and map-page reads are marked one at a time (see
+  `Uncorrectable GC reads`_). The frames of a mark stay taken until its swap
+  has lost or its journal record has been acknowledged, so the lane cannot
+  reach its erase before that. An uncorrectable summary read is not handled
   yet (see ``known_issues.rst``).
+- When every erase of a lane has returned, the lane hands ``JR_SB_ERASE`` to
+  the journal and sends the erased report to mm_blk once the record is
+  acknowledged, so the erase record comes before any open record of the
+  superblock.
 - New victims are requested only while ``CTRL.enable`` is set. After an answer
   with ``found`` clear, mm_gc waits 255 cycles before it asks again.
 
 The ``GC_VICTIMS`` statistic counts every victim taken, map victims included,
 and ``MAP_VICTIMS`` and ``WEAR_SWAPS`` count the two special kinds again.
+
+Uncorrectable GC reads
+----------------------
+
+A GC read that fails loses the data it was meant to move. mm_gc records the
+loss in the map, so that the victim can still reach zero, and in the journal,
+so that the loss survives a power cut. The marks run one at a time, because
+they are rare and each one waits for a swap and a journal write.
+
+When the one-slot read of a live data slot P of LPN X is uncorrectable, mm_gc
+keeps the frame and sends mm_xlt an ``XOP_CAS`` of X from P to the
+uncorrectable value (DR-07). A swap to the uncorrectable value that wins is
+stamped with the next version, like a trim, and the response carries that
+version. It decrements the valid counts of P and increments nothing, since the
+uncorrectable value names no slot. For a swap that wins, mm_gc then:
+
+- sets ``UNC_LPN`` to X and raises the uncorrectable-read interrupt, as a host
+  read does,
+- hands ``JR_UNC`` with the map flag clear, X and the version of the swap to
+  the journal,
+- frees the frame once the record has been acknowledged.
+
+A swap that loses found a newer write or trim of X, which already invalidated
+P, so nothing is logged or journaled and the frame is freed at once. Reads of X
+complete with uncorrectable status until X is written or trimmed.
+
+The record must be acknowledged before the victim is erased. After a power cut
+the checkpointed map can still name P, and once P has been erased and
+programmed again it holds another LPN, so without the mark the rebuild could
+leave X pointing at that data.
+
+When the whole-page read of a live map page M at L in a map victim S is
+uncorrectable, M is lost (DR-17). mm_gc keeps the four frames and sends mm_gtd
+a lost swap of M from L to 0x7FFF_FFFE, the lost-page marker, on
+``gc_gtd_lost``. mm_gtd serves it on the directory line in acceptance order,
+like a relocation:
+
+- If the entry still holds L, the marker is written, the valid counts of L are
+  decremented by four and nothing is incremented. mm_gc then counts the page in
+  ``MAP_LOST``, raises the map-page uncorrectable interrupt, hands
+  ``JR_MAP_LOST`` with M and L to the journal and frees the frames once the
+  record has been acknowledged.
+- If the entry no longer holds L, a write-back has already named a newer copy
+  of M, nothing is written or recorded, and the frames are freed at once.
+
+Either way mm_gtd answers on ``gtd_gc_done`` once the DRAM has acknowledged the
+entry write, and the lost swap takes none of the 16 update places, so
+``gtd_alloc_update_done_valid`` does not pulse for it. S then reaches zero as
+for any map victim. The data slots that the entries of M pointed to stay
+counted as valid, and their victims are cleared once fully checked, as for an
+uncorrectable map page (R2-5).
+
+A miss of M that finds the marker in the directory reads no flash. mm_mshr
+fills the map-cache slot like an uncorrectable map page: every entry takes the
+uncorrectable value, the page is installed dirty, the waiters complete with
+uncorrectable status and the map-page uncorrectable interrupt is raised. The
+load leaves its location epoch at once, on lane 0, as for a page never written.
+Writes and trims of the LPNs of M then work as usual, and the first write-back
+of M replaces the marker with a real copy. The miss handling is not built yet
+(see ``known_issues.rst``).
+
+A copy of M in the map cache is not used by the mark. If it is dirty, or is
+dirtied before it is evicted, its write-back replaces the marker and no entry
+is lost. A clean copy is dropped when it is evicted, and the LPNs of M read
+uncorrectable from then on. We chose this over a copy from the map cache,
+because that needs mm_gc to find and pin a map-cache slot while a flash error
+is handled. Because a write-back can meet the marker, mm_gtd decrements the old
+location of an update only when it holds a PPA, and neither the unmapped value
+nor the marker does.
 
 Map cache and directory under GC
 --------------------------------
@@ -1062,18 +1137,19 @@ Errors
        persisted. The event is journaled (third release) and an interrupt is
        raised. Each waiter replays and completes with uncorrectable status.
        Later writes and trims of those LPNs work as usual.
-   * - Uncorrectable GC read (third release)
+   * - Uncorrectable GC read of a data slot
      - The entry is swapped from the PPA of the failed slot to the uncorrectable
-       value, which invalidates the slot, and the change is journaled. The LPN is
-       logged, and later reads of it complete with uncorrectable status until it
-       is written or trimmed. The victim can still reach zero.
+       value, which invalidates the slot, and the swap is journaled as
+       ``JR_UNC``. The LPN is logged in ``UNC_LPN`` and an interrupt is raised.
+       Later reads of it complete with uncorrectable status until it is written
+       or trimmed. The victim still reaches zero (DR-07, see `Uncorrectable GC
+       reads`_).
    * - Uncorrectable read of a live map page during map-superblock relocation
-       (third release)
-     - A resident page is copied from the map cache instead. Otherwise the
-       directory entry is swapped from the old PPA to the uncorrectable value,
-       which marks the page lost and invalidates its four slots, so the victim
-       reaches zero (DR-17). A miss that finds the lost marker in the directory
-       reads no flash and is filled like an uncorrectable map page.
+     - The directory entry is swapped from the old PPA to the lost-page marker,
+       which invalidates its four slots, so the victim reaches zero. The loss
+       is journaled as ``JR_MAP_LOST``, counted and raised as an interrupt. A
+       miss that finds the marker reads no flash and is filled like an
+       uncorrectable map page (DR-17, see `Uncorrectable GC reads`_).
    * - Program fail
      - The slots of the failed planes are programmed again from their buffers
        at the next position of their stream, and no compare-and-swap is sent

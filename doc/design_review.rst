@@ -94,9 +94,9 @@ yet names the test planned for it.
      - The entry is swapped to the reserved uncorrectable value, which
        invalidates P and is journaled. Reads of X complete uncorrectable until X
        is written or trimmed.
-     - The swap is built in mm_gc and covered by ``gc/read_uncorrectable``.
-       The journal part comes with the third release, and the planned top-level
-       test is ``top_gc/gc_read_uncorrectable``.
+     - Built in mm_gc with the ``JR_UNC`` record, the ``UNC_LPN`` update and
+       the interrupt. Covered by ``gc/read_uncorrectable`` and
+       ``top_gc/gc_read_uncorrectable``.
    * - DR-08
      - Superblock H is open at checkpoint C1, and X is then programmed into H
        and released before a power cut. Rebuild scanned only superblocks opened
@@ -286,9 +286,15 @@ yet names the test planned for it.
        With the uncorrectable value in the directory, a miss read flash at that
        value and installed a summary page as map entries.
      - hang or data corruption
-     - A resident page is copied from the map cache. Otherwise the directory
-       takes a lost-page marker, which a miss fills like an uncorrectable map
-       page, and S reaches zero.
-     - not built yet (third release), planned test:
-       ``top/gc_map_read_uncorrectable`` (an injected uncorrectable read during
-       map-superblock relocation with the page not resident)
+     - The page is lost. The directory entry is swapped from L to the
+       lost-page marker 0x7FFF_FFFE, which decrements S by four, and the loss
+       is journaled as ``JR_MAP_LOST``, counted and raised. A miss that finds
+       the marker reads no flash and fills the page like an uncorrectable map
+       page. A copy in the map cache is not used, and its write-back replaces
+       the marker if it is dirty.
+     - The mm_gc and mm_gtd part is built and covered by
+       ``gc/map_read_uncorrectable`` and ``gc/map_lost``. The fill of a miss
+       that finds the marker belongs to mm_mshr and is not built yet. Planned
+       top-level test: ``top/gc_map_read_uncorrectable`` (an injected
+       uncorrectable read during map-superblock relocation with the page not
+       resident)

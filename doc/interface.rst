@@ -543,8 +543,11 @@ Directory
 
 The entry of map page m is the 32-bit word at ``DIR_BASE`` + m x 4, for m from 0
 to MAP_PAGES - 1. Bit 31 is zero, and bits 30:0 hold the PPA of slot 0 of the
-plane page that holds the newest flash copy, or 0x7FFF_FFFF if the page was
-never written. A format writes 0x7FFF_FFFF into all entries.
+plane page that holds the newest flash copy, 0x7FFF_FFFF if the page was
+never written, or 0x7FFF_FFFE if the page was lost to an uncorrectable read
+while its map superblock was relocated. A miss of a lost page completes as for an
+uncorrectable map page, and its next write-back replaces the marker. A format
+writes 0x7FFF_FFFF into all entries.
 
 The block reports a write-back or a map-page relocation as done only once the
 DRAM has acknowledged the write of its entry. Once a write-back on request has
@@ -806,7 +809,11 @@ with ``pslverr`` high. A write to a read-only register is ignored.
      - ``UNC_LPN``
      - RO
      - 0
-     - LPN of the latest uncorrectable host read
+     - LPN of the latest uncorrectable read of a data page. Host reads set it,
+       and so do GC reads of a data slot whose swap to the uncorrectable value
+       won. A GC read whose swap lost, and an uncorrectable map-page read, leave
+       it unchanged. When a host read and a GC read report in the same cycle,
+       the host read's LPN is kept.
    * - 0x018
      - ``FREE_COUNT``
      - RO
@@ -930,7 +937,7 @@ with ``pslverr`` high. A write to a read-only register is ignored.
      - RW
      - 16
      - superblock closes that start a checkpoint, 0 for none
-   * - 0x100 to 0x154
+   * - 0x100 to 0x158
      - ``STAT_*``
      - RO, write clears
      - 0
@@ -1024,11 +1031,17 @@ with ``pslverr`` high. A write to a read-only register is ignored.
    * - 0x154
      - ``REMAPS``
      - block-table remaps written for program and erase fails
+   * - 0x158
+     - ``MAP_LOST``
+     - map pages lost to an uncorrectable read during map-superblock
+       relocation, whose directory entry took the lost-page marker
 
 A write of any value to a counter clears it. ``irq`` is high while any bit of
 ``IRQ_STATUS`` AND ``IRQ_ENABLE`` is set. An event sets its ``IRQ_STATUS`` bit,
 and software clears the bit by writing 1 to it. Pool empty is raised once each
-time a host stream is refused a superblock. Bit 5 is raised each time a failed
+time a host stream is refused a superblock. Bit 1 is raised with every update of
+``UNC_LPN``. Bit 2 is raised by each uncorrectable map-page fill and by each map
+page lost during map-superblock relocation. Bit 5 is raised each time a failed
 plane finds no spare and each time a superblock is retired. Journal full is
 raised in each cycle in which a record of a superblock, remap, delta or
 checkpoint kind waits because the room, reserve included, is zero.
