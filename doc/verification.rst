@@ -1051,7 +1051,17 @@ architecture:
   superblock. It drives the pool count, the wear-leveling status and the map
   reserve.
 - **mm_xlt and mm_gtd.** The map and the directory, answering lookups with a
-  random latency and in any order, and applying uncorrectable marks.
+  random latency and in any order, and applying uncorrectable marks and
+  lost-page swaps. A mark that wins takes a fresh version. With ``+mark_race=``
+  a host write or a write-back of the page lands before that share of the
+  marks, which then lose.
+- **mm_ckpt.** Takes journal records with random backpressure and acknowledges
+  them in order after up to ``+ack_delay=`` cycles, or in the cycle it takes
+  them with ``+ack_now=1``. Each record must be one the other models expect: a
+  ``JR_UNC`` for each won data mark with its LPN and version, a
+  ``JR_MAP_LOST`` for each won lost-page swap with its map page and old PPA,
+  and a ``JR_SB_ERASE`` for each victim once all its dies have returned. The
+  frames of a mark count as in use until its record is acknowledged.
 - **mm_sched.** The token of every slot, and the summary words, which a summary
   read copies into the DRAM model. A slot read writes a marker word per slot
   into its frame. Reads and erases finish after a random delay, and reads and
@@ -1069,10 +1079,14 @@ lookup of a summary slot, a second lookup of a slot, a read of a slot that was
 never valid, a frame used twice, a relocation whose LPN, version, frame content
 or old PPA differs from the slot, a clear or fence while work of the victim is
 in flight, a fence before the zero report, an erase before the fence is met, an
-erased report before every die has returned, and any output active in reset.
+erased report before every die has returned or before its erase record is
+acknowledged, and any output active in reset.
 At the end every entry must be off the erased superblocks, every slot that was
-valid and not overwritten must have been relocated exactly once, and the
-statistic pulses must match the model's counts. The checkers of
+valid and not overwritten must have been relocated exactly once, every lost
+map page must hold the lost-page marker, the statistic pulses, the
+``MAP_LOST`` pulses and the interrupt events (with the LPN of each won data
+mark, in order) must match the model's counts, and every expected record must
+have been taken and acknowledged. The checkers of
 ``mm_gc_bind.sv`` run in every test.
 
 .. list-table::
@@ -1102,12 +1116,20 @@ statistic pulses must match the model's counts. The checkers of
    * - ``empty_victim``
      - A victim with no valid slot at its pick is fenced without summary reads.
    * - ``read_uncorrectable``
-     - Uncorrectable slot reads are marked in the map (DR-07) and the victim
-       still reaches its erase.
+     - Uncorrectable slot reads are marked in the map (DR-07), journaled and
+       logged, and the victim still reaches its erase.
+   * - ``read_uncorrectable_race``
+     - As ``read_uncorrectable`` with 40% of the marks overtaken by a host write
+       and every record acknowledged in the cycle it is taken. An overtaken
+       mark must free its frame with no record and no event.
    * - ``map_read_uncorrectable``
-     - Uncorrectable map-page reads free their frames, the page is left in
-       place, and the victim is cleared and erased (the third release handles
-       the page itself).
+     - Uncorrectable map-page reads take the lost-page marker (DR-17), and the
+       map victim reaches zero without a clear.
+   * - ``map_lost``
+     - DR-17 at geometry 1 with a data victim, two map victims, 25% of the map
+       page reads uncorrectable, 30% of the lost-page swaps overtaken by a
+       write-back, backpressure and acknowledges up to 80 cycles late. At least
+       two pages must be lost.
    * - ``random_backpressure``, ``random_backpressure_wide``
      - Several victims of each kind, host traffic, preemption, uncorrectable
        reads, erase fails and backpressure on every port.
@@ -1120,7 +1142,8 @@ statistic pulses must match the model's counts. The checkers of
        cycles to finish. All 64 frames and all 64 translation credits must be
        in use at some point, so relocation is not run one slot at a time.
 
-All 16 tests passed with ``scripts/run_tests.py --bench gc``, the longest
+All 18 tests passed with ``scripts/run_tests.py --bench gc --build build/test -j 2``
+after the uncorrectable GC reads were built. Before that, all 16 tests passed with ``scripts/run_tests.py --bench gc``, the longest
 (``full_size``, 498,012 cycles) in about 10 seconds. In ``full_size`` the whole
 victim (523,776 data slots, 1% of them valid) took 498,012 cycles from reset to
 its erased report, so the scan ran at close to one summary word per cycle. The four gc mutant rows were

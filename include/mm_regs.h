@@ -65,6 +65,7 @@
 #define MM_REG_STAT_ERASE_FAILS   0x14Cu
 #define MM_REG_STAT_RETIRED       0x150u
 #define MM_REG_STAT_REMAPS        0x154u
+#define MM_REG_STAT_MAP_LOST      0x158u
 
 /* ID */
 #define MM_ID_VALUE               0x4D4D0001u

@@ -167,6 +167,7 @@ module mm_csr
     input irq_event_t mshr_csr_irq,
     input irq_event_t blk_csr_irq,
     input irq_event_t sched_csr_irq,
+    input irq_event_t gc_csr_irq,
     input fail_stat_t fail_csr_stat,
     input logic fail_csr_irq,
 
@@ -380,6 +381,7 @@ module mm_csr
       .mshr_csr_irq(mshr_csr_irq),
       .blk_csr_irq(blk_csr_irq),
       .sched_csr_irq(sched_csr_irq),
+      .gc_csr_irq(gc_csr_irq),
       .fail_csr_stat(fail_csr_stat),
       .fail_csr_irq(fail_csr_irq),
       .init_done({

@@ -40,6 +40,7 @@ module mm_csr_regs
     input irq_event_t mshr_csr_irq,
     input irq_event_t blk_csr_irq,
     input irq_event_t sched_csr_irq,
+    input irq_event_t gc_csr_irq,
     /* verilator lint_on UNUSEDSIGNAL */
     input fail_stat_t fail_csr_stat,
     input logic fail_csr_irq,
@@ -80,7 +81,7 @@ module mm_csr_regs
 
   localparam logic [31:0] BLOCK_ID = 32'h4D4D_0001;
   localparam int unsigned BASES = 7;
-  localparam int unsigned STATS = 22;
+  localparam int unsigned STATS = 23;
   localparam int unsigned IRQS = 7;
   localparam logic [IRQS-1:0] IRQ_USED = 7'h7F;
   localparam int unsigned BAD_COUNT_W = $clog2(MM_BAD_BLOCKS + 1);
@@ -105,6 +106,7 @@ module mm_csr_regs
   localparam int unsigned STAT_ERASE_FAILS = 19;
   localparam int unsigned STAT_RETIRED = 20;
   localparam int unsigned STAT_REMAPS = 21;
+  localparam int unsigned STAT_MAP_LOST = 22;
 
   // Interrupt bits
   localparam int unsigned IRQ_POOL_EMPTY = 0;
@@ -316,8 +318,8 @@ module mm_csr_regs
   // INTERRUPTS
   // An event in the cycle of a write-one-to-clear keeps its bit set.
   assign irq_events[IRQ_POOL_EMPTY] = blk_csr_irq.pool_empty;
-  assign irq_events[IRQ_READ_UNC] = cmd_csr_irq.read_unc;
-  assign irq_events[IRQ_MAP_UNC] = mshr_csr_irq.map_unc;
+  assign irq_events[IRQ_READ_UNC] = cmd_csr_irq.read_unc || gc_csr_irq.read_unc;
+  assign irq_events[IRQ_MAP_UNC] = mshr_csr_irq.map_unc || gc_csr_irq.map_unc;
   assign irq_events[IRQ_PROGRAM_FAIL] = sched_csr_irq.program_fail;
   assign irq_events[IRQ_ERASE_FAIL] = sched_csr_irq.erase_fail;
   assign irq_events[IRQ_JOURNAL_FULL] = ckpt_csr_stat.full;
@@ -338,8 +340,11 @@ module mm_csr_regs
       if (write && offset == ADDR_IRQ_ENABLE) begin
         irq_enable_q <= s_apb_pwdata[IRQS-1:0] & IRQ_USED;
       end
+      // A host read wins a tie with a GC read
       if (cmd_csr_irq.read_unc) begin
         unc_lpn_q <= 32'(cmd_csr_irq.read_unc_lpn);
+      end else if (gc_csr_irq.read_unc) begin
+        unc_lpn_q <= 32'(gc_csr_irq.read_unc_lpn);
       end
       irq <= |(irq_status_q & irq_enable_q);
     end
@@ -445,6 +450,7 @@ module mm_csr_regs
     stat_add[STAT_ERASE_FAILS] = 32'(fail_csr_stat.erase_fail);
     stat_add[STAT_RETIRED] = 32'(fail_csr_stat.retired);
     stat_add[STAT_REMAPS] = 32'(fail_csr_stat.remap);
+    stat_add[STAT_MAP_LOST] = 32'(gc_csr_stat.map_lost);
     if (alloc_csr_stat.programmed) begin
       stat_add[STAT_SLOTS_HOT+32'(alloc_csr_stat.slots_stream)] = 32'(alloc_csr_stat.slots);
     end

@@ -48,6 +48,9 @@ module mm_gc
     output gc_gtd_lookup_t gc_gtd_lookup,
     input  logic           gtd_gc_loc_valid,
     input  gtd_gc_loc_t    gtd_gc_loc,
+    output logic           gc_gtd_lost_valid,
+    input  logic           gc_gtd_lost_ready,
+    output gc_map_lost_t   gc_gtd_lost,
 
     // SCHEDULER
     output logic             gc_sched_read_valid,
@@ -86,8 +89,15 @@ module mm_gc
     input  logic    dram_gc_b_valid,
     input  dram_b_t dram_gc_b,
 
-    output gc_stat_t gc_csr_stat,
-    output logic     gc_csr_init_done
+    // JOURNAL
+    output logic           gc_ckpt_event_valid,
+    input  logic           gc_ckpt_event_ready,
+    output journal_event_t gc_ckpt_event,
+    input  logic           ckpt_gc_event_ack,
+
+    output gc_stat_t   gc_csr_stat,
+    output irq_event_t gc_csr_irq,
+    output logic       gc_csr_init_done
 );
 
   localparam int unsigned DIES = CHANNELS * WAYS;
@@ -196,29 +206,33 @@ module mm_gc
   assign erase_done_lane = erase_done_data_q.ctx[MM_CTX_W-3];
 
   // LANES
-  logic        [1:0] lane_start;
-  logic              start_empty;
-  sb_t               start_sb;
-  logic        [1:0] lane_active;
-  logic        [1:0] lane_scanning;
-  logic        [1:0] lane_ahead;
-  sb_t               lane_sb            [2];
-  logic        [1:0] summary_read_valid;
-  logic        [1:0] summary_read_ready;
-  flash_read_t       summary_read       [2];
-  logic        [1:0] scan_done;
-  logic        [1:0] lookups_busy;
-  logic        [1:0] frames_busy;
-  logic        [1:0] clear_valid;
-  logic        [1:0] clear_ready;
-  logic        [1:0] fence_valid;
-  logic        [1:0] fence_ready;
-  logic        [1:0] erase_valid;
-  logic        [1:0] erase_ready;
-  erase_req_t        erase_request      [2];
-  logic        [1:0] erased_valid;
-  logic        [1:0] erased_ready;
-  gc_erased_t        erased_report      [2];
+  logic           [1:0] lane_start;
+  logic                 start_empty;
+  sb_t                  start_sb;
+  logic           [1:0] lane_active;
+  logic           [1:0] lane_scanning;
+  logic           [1:0] lane_ahead;
+  sb_t                  lane_sb            [2];
+  logic           [1:0] summary_read_valid;
+  logic           [1:0] summary_read_ready;
+  flash_read_t          summary_read       [2];
+  logic           [1:0] scan_done;
+  logic           [1:0] lookups_busy;
+  logic           [1:0] frames_busy;
+  logic           [1:0] clear_valid;
+  logic           [1:0] clear_ready;
+  logic           [1:0] fence_valid;
+  logic           [1:0] fence_ready;
+  logic           [1:0] erase_valid;
+  logic           [1:0] erase_ready;
+  erase_req_t           erase_request      [2];
+  logic           [1:0] erased_valid;
+  logic           [1:0] erased_ready;
+  gc_erased_t           erased_report      [2];
+  logic           [1:0] record_valid;
+  logic           [1:0] record_ready;
+  journal_event_t       lane_record        [2];
+  logic           [1:0] record_ack;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     logic zero_match;
@@ -262,6 +276,10 @@ module mm_gc
         .erase             (erase_request[lane]),
         .erase_done        (erase_done_q && (erase_done_lane == 1'(lane))),
         .erase_failed      (erase_done_data_q.status != FS_OK),
+        .record_valid      (record_valid[lane]),
+        .record_ready      (record_ready[lane]),
+        .record            (lane_record[lane]),
+        .record_ack        (record_ack[lane]),
         .erased_valid      (erased_valid[lane]),
         .erased_ready      (erased_ready[lane]),
         .erased            (erased_report[lane])
@@ -401,26 +419,35 @@ module mm_gc
   // SCAN AND RELOCATION
   // A map victim holds the scan from its pick until all its slots are looked up, and the data
   // victim then resumes where it stopped.
-  logic              target_valid;
-  logic              target_lane;
-  logic              live_valid;
-  logic              live_ready;
-  logic              live_map;
-  ppa_t              live_ppa;
-  lpn_t              live_id;
-  logic              cas_valid;
-  logic              cas_ready;
-  logic        [5:0] cas_frame;
-  ppa_t              cas_ppa;
-  lpn_t              cas_lpn;
-  logic              cas_done_valid;
-  logic        [5:0] cas_done_frame;
-  logic              slot_read_valid;
-  logic              slot_read_ready;
-  flash_read_t       slot_read;
-  logic              stat_relocated;
-  logic              stat_lost_swap;
-  logic              data_hold;
+  logic                 target_valid;
+  logic                 target_lane;
+  logic                 live_valid;
+  logic                 live_ready;
+  logic                 live_map;
+  ppa_t                 live_ppa;
+  lpn_t                 live_id;
+  logic                 cas_valid;
+  logic                 cas_ready;
+  logic           [5:0] cas_frame;
+  ppa_t                 cas_ppa;
+  lpn_t                 cas_lpn;
+  logic                 cas_done_valid;
+  logic           [5:0] cas_done_frame;
+  logic                 cas_done_ok;
+  version_t             cas_done_version;
+  logic                 mark_record_valid;
+  logic                 mark_record_ready;
+  journal_event_t       mark_record;
+  logic                 mark_record_ack;
+  logic                 mark_unc_valid;
+  lpn_t                 mark_unc_lpn;
+  logic                 mark_lost_valid;
+  logic                 slot_read_valid;
+  logic                 slot_read_ready;
+  flash_read_t          slot_read;
+  logic                 stat_relocated;
+  logic                 stat_lost_swap;
+  logic                 data_hold;
 
   assign target_lane  = lane_ahead[LANE_MAP];
   assign target_valid = lane_ahead[LANE_MAP] ? lane_scanning[LANE_MAP] : lane_scanning[LANE_DATA];
@@ -469,7 +496,9 @@ module mm_gc
       .cas_ppa            (cas_ppa),
       .cas_lpn            (cas_lpn),
       .cas_done_valid     (cas_done_valid),
-      .cas_done_frame     (cas_done_frame)
+      .cas_done_frame     (cas_done_frame),
+      .cas_done_ok        (cas_done_ok),
+      .cas_done_version   (cas_done_version)
   );
 
   mm_gc_move u_move (
@@ -503,6 +532,18 @@ module mm_gc
       .cas_lpn            (cas_lpn),
       .cas_done_valid     (cas_done_valid),
       .cas_done_frame     (cas_done_frame),
+      .cas_done_ok        (cas_done_ok),
+      .cas_done_version   (cas_done_version),
+      .gc_gtd_lost_valid  (gc_gtd_lost_valid),
+      .gc_gtd_lost_ready  (gc_gtd_lost_ready),
+      .gc_gtd_lost        (gc_gtd_lost),
+      .mark_record_valid  (mark_record_valid),
+      .mark_record_ready  (mark_record_ready),
+      .mark_record        (mark_record),
+      .mark_record_ack    (mark_record_ack),
+      .mark_unc_valid     (mark_unc_valid),
+      .mark_unc_lpn       (mark_unc_lpn),
+      .mark_lost_valid    (mark_lost_valid),
       .frames_busy        (frames_busy),
       .stat_relocated     (stat_relocated),
       .stat_lost_swap     (stat_lost_swap)
@@ -625,10 +666,122 @@ module mm_gc
     end
   end
 
-  assign gc_blk_clear_valid = clear_valid_q;
-  assign gc_blk_fence_valid = fence_valid_q;
+  assign gc_blk_clear_valid   = clear_valid_q;
+  assign gc_blk_fence_valid   = fence_valid_q;
   assign gc_sched_erase_valid = erase_valid_q;
-  assign gc_blk_erased_valid = erased_valid_q;
+  assign gc_blk_erased_valid  = erased_valid_q;
+
+  // JOURNAL RECORDS
+  // Marks go first, then the map lane, then the data lane. Each source has at most one record
+  // without its acknowledge, and the acknowledges return in the order the records were taken.
+  localparam int unsigned SOURCE_MARK = 0;
+  localparam int unsigned SOURCE_LANE_DATA = 1;
+  localparam int unsigned SOURCE_LANE_MAP = 2;
+  localparam int unsigned RECORDS_OUT = 4;
+  localparam int unsigned RECORDS_OUT_W = $clog2(RECORDS_OUT + 1);
+
+  logic                               record_in_ready;
+  logic                               record_in_valid;
+  logic           [              1:0] record_source;
+  journal_event_t                     record_in;
+  logic                               record_valid_q;
+  logic           [              1:0] record_source_q;
+  journal_event_t                     record_q;
+  logic                               record_taken;
+  logic                               ack_q;
+  logic                               ack_fifo_valid;
+  logic           [              1:0] ack_source;
+  logic                               ack_fifo_ready;
+  logic           [RECORDS_OUT_W-1:0] ack_fifo_count;
+  logic                               ack_fifo_almost_full;
+
+  always_comb begin
+    record_in_valid = 1'b1;
+    record_source = 2'(SOURCE_MARK);
+    record_in = mark_record;
+    if (mark_record_valid) begin
+      record_source = 2'(SOURCE_MARK);
+      record_in = mark_record;
+    end else if (record_valid[LANE_MAP]) begin
+      record_source = 2'(SOURCE_LANE_MAP);
+      record_in = lane_record[LANE_MAP];
+    end else if (record_valid[LANE_DATA]) begin
+      record_source = 2'(SOURCE_LANE_DATA);
+      record_in = lane_record[LANE_DATA];
+    end else begin
+      record_in_valid = 1'b0;
+    end
+  end
+
+  assign record_in_ready = !record_valid_q || gc_ckpt_event_ready;
+  assign mark_record_ready = record_in_ready && mark_record_valid;
+  assign record_ready[LANE_MAP] = record_in_ready && !mark_record_valid && record_valid[LANE_MAP];
+  assign record_ready[LANE_DATA] = record_in_ready && !mark_record_valid &&
+      !record_valid[LANE_MAP] && record_valid[LANE_DATA];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_valid_q <= 1'b0;
+    end else if (record_in_ready) begin
+      record_valid_q <= record_in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (record_in_ready && record_in_valid) begin
+      record_q        <= record_in;
+      record_source_q <= record_source;
+    end
+  end
+
+  assign gc_ckpt_event_valid = record_valid_q;
+  assign gc_ckpt_event = record_q;
+  assign record_taken = record_valid_q && gc_ckpt_event_ready;
+
+  // An acknowledge is taken a cycle late, so one in the cycle of acceptance still finds its entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_q <= 1'b0;
+    end else begin
+      ack_q <= ckpt_gc_event_ack;
+    end
+  end
+
+  mm_fifo #(
+      .WIDTH(2),
+      .DEPTH(RECORDS_OUT)
+  ) u_ack_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (record_taken),
+      .in_ready   (ack_fifo_ready),
+      .in_data    (record_source_q),
+      .out_valid  (ack_fifo_valid),
+      .out_ready  (ack_q),
+      .out_data   (ack_source),
+      .count      (ack_fifo_count),
+      .almost_full(ack_fifo_almost_full)
+  );
+
+  assign mark_record_ack = ack_q && ack_source == 2'(SOURCE_MARK);
+  assign record_ack[LANE_MAP] = ack_q && ack_source == 2'(SOURCE_LANE_MAP);
+  assign record_ack[LANE_DATA] = ack_q && ack_source == 2'(SOURCE_LANE_DATA);
+
+  // INTERRUPTS
+  // A data slot marked uncorrectable is logged like an uncorrectable host read
+  irq_event_t irq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_q <= '0;
+    end else begin
+      irq_q.read_unc     <= mark_unc_valid;
+      irq_q.read_unc_lpn <= mark_unc_lpn;
+      irq_q.map_unc      <= mark_lost_valid;
+    end
+  end
+
+  assign gc_csr_irq = irq_q;
 
   // MAP WRITE-BACK HOLD
   assign gc_alloc_map_hold = lane_active[LANE_MAP];
@@ -652,6 +805,7 @@ module mm_gc
       stat_q.relocated        <= stat_relocated;
       stat_q.lost_swap        <= stat_lost_swap;
       stat_q.map_reserve_open <= blk_gc_status.map_reserve_open && !reserve_open_q;
+      stat_q.map_lost         <= mark_lost_valid;
     end
   end
 
@@ -667,6 +821,7 @@ module mm_gc
   logic unused_inputs;
   assign unused_inputs = ^{gc_dram_aw_ready, gc_dram_w_ready, dram_gc_b_valid, dram_gc_b,
       blk_gc_victim.kind, blk_gc_victim.stream, blk_gc_victim.erase, 32'(SUPERBLOCKS),
-      erase_done_data_q.ctx, read_done_data_q.ctx, cfg};
+      erase_done_data_q.ctx, read_done_data_q.ctx, cfg, ack_fifo_valid, ack_fifo_ready,
+      ack_fifo_count, ack_fifo_almost_full};
 
 endmodule

@@ -34,19 +34,23 @@ module mm_gc_lane
     input logic frames_busy,
 
     // FINISH
-    output logic       clear_valid,
-    input  logic       clear_ready,
-    output logic       fence_valid,
-    input  logic       fence_ready,
-    input  logic       fence_done,
-    output logic       erase_valid,
-    input  logic       erase_ready,
-    output erase_req_t erase,
-    input  logic       erase_done,
-    input  logic       erase_failed,
-    output logic       erased_valid,
-    input  logic       erased_ready,
-    output gc_erased_t erased
+    output logic           clear_valid,
+    input  logic           clear_ready,
+    output logic           fence_valid,
+    input  logic           fence_ready,
+    input  logic           fence_done,
+    output logic           erase_valid,
+    input  logic           erase_ready,
+    output erase_req_t     erase,
+    input  logic           erase_done,
+    input  logic           erase_failed,
+    output logic           record_valid,
+    input  logic           record_ready,
+    output journal_event_t record,
+    input  logic           record_ack,
+    output logic           erased_valid,
+    input  logic           erased_ready,
+    output gc_erased_t     erased
 );
 
   localparam int unsigned DIES = CHANNELS * WAYS;
@@ -84,7 +88,9 @@ module mm_gc_lane
     LANE_FENCE_WAIT = 4'd7,
     LANE_ERASE      = 4'd8,
     LANE_ERASE_WAIT = 4'd9,
-    LANE_ERASED     = 4'd10
+    LANE_ERASED     = 4'd10,
+    LANE_RECORD     = 4'd11,
+    LANE_RECORD_ACK = 4'd12
   } lane_state_e;
 
   lane_state_e                     state_q;
@@ -160,6 +166,16 @@ module mm_gc_lane
       end
       LANE_ERASE_WAIT: begin
         if (erase_returned_q == ERASE_COUNT_W'(DIES)) begin
+          state_next = LANE_RECORD;
+        end
+      end
+      LANE_RECORD: begin
+        if (record_ready) begin
+          state_next = LANE_RECORD_ACK;
+        end
+      end
+      LANE_RECORD_ACK: begin
+        if (record_ack) begin
           state_next = LANE_ERASED;
         end
       end
@@ -238,9 +254,9 @@ module mm_gc_lane
 
   assign read_index = issued_q;
 
-  assign read_slot   = '0;
-  assign read_plane  = MM_PLANE_W'(32'(read_index) & (PLANES - 1));
-  assign read_die    = die_t'(FIRST_SUMMARY_DIE + (32'(read_index) >> PLANE_W));
+  assign read_slot = '0;
+  assign read_plane = MM_PLANE_W'(32'(read_index) & (PLANES - 1));
+  assign read_die = die_t'(FIRST_SUMMARY_DIE + (32'(read_index) >> PLANE_W));
   assign read_offset = MM_FRAME_W'(32'(read_index) * MM_SLOTS_PER_PAGE);
 
   assign summary_read_valid = (state_q == LANE_SUMMARY) && !zero_seen_q && !summary_all_issued;
@@ -287,6 +303,15 @@ module mm_gc_lane
           die: die_t'(erase_die_q),
           plane_mask: PLANE_MASK
       };
+
+  // ERASE RECORD
+  // The erased report waits for the acknowledge, so the record lies before any open record of the
+  // superblock in the journal.
+  journal_sb_t record_payload;
+
+  assign record_payload = '{fail: erase_fail_q, stream: stream_e'(0), sb: sb_q};
+  assign record_valid = state_q == LANE_RECORD;
+  assign record = '{kind: JR_SB_ERASE, payload: MM_JOURNAL_PAYLOAD_W'(record_payload)};
 
   // OUTPUTS
   assign clear_valid = state_q == LANE_CLEAR;

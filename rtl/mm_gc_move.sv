@@ -35,13 +35,25 @@ module mm_gc_move
     input  gc_page_done_t gtd_gc_done,
 
     // UNCORRECTABLE MARKS
-    output logic                     cas_valid,
-    input  logic                     cas_ready,
+    output logic cas_valid,
+    input logic cas_ready,
     output logic [FRAME_INDEX_W-1:0] cas_frame,
-    output ppa_t                     cas_ppa,
-    output lpn_t                     cas_lpn,
-    input  logic                     cas_done_valid,
-    input  logic [FRAME_INDEX_W-1:0] cas_done_frame,
+    output ppa_t cas_ppa,
+    output lpn_t cas_lpn,
+    input logic cas_done_valid,
+    input logic [FRAME_INDEX_W-1:0] cas_done_frame,
+    input logic cas_done_ok,
+    input version_t cas_done_version,
+    output logic gc_gtd_lost_valid,
+    input logic gc_gtd_lost_ready,
+    output gc_map_lost_t gc_gtd_lost,
+    output logic mark_record_valid,
+    input logic mark_record_ready,
+    output journal_event_t mark_record,
+    input logic mark_record_ack,
+    output logic mark_unc_valid,  // a data slot was marked uncorrectable
+    output lpn_t mark_unc_lpn,
+    output logic mark_lost_valid,  // a map page was marked lost
 
     output logic [1:0] frames_busy,
     output logic       stat_relocated,
@@ -161,18 +173,13 @@ module mm_gc_move
   logic                             done_map;
   logic                             ready_push;
   logic                             failed_push;
-  logic                             map_failed;
   ready_entry_t                     ready_in;
 
   assign done_frame = FRAME_INDEX_W'(read_done.ctx);
   assign done_ok = read_done.status == FS_OK;
   assign done_map = map_q[done_frame];
   assign ready_push = read_done_valid && done_ok;
-  assign failed_push = read_done_valid && !done_ok && !done_map;
-
-  // An uncorrectable map page is left in place and its frames are freed. Its four slots stay
-  // counted, so the victim is cleared before its erase.
-  assign map_failed = read_done_valid && !done_ok && done_map;
+  assign failed_push = read_done_valid && !done_ok;
   assign ready_in = '{frame: done_frame, version: read_done.token.version};
 
   // Map pages and data slots queue apart, so a data slot that mm_alloc cannot take yet does not
@@ -205,6 +212,7 @@ module mm_gc_move
   end
 
   logic                     failed_valid;
+  logic                     failed_pop;
   logic [FRAME_INDEX_W-1:0] failed_head;
   logic                     failed_in_ready;
   logic [      COUNT_W-1:0] failed_count;
@@ -220,16 +228,132 @@ module mm_gc_move
       .in_ready   (failed_in_ready),
       .in_data    (done_frame),
       .out_valid  (failed_valid),
-      .out_ready  (cas_ready),
+      .out_ready  (failed_pop),
       .out_data   (failed_head),
       .count      (failed_count),
       .almost_full(failed_almost_full)
   );
 
-  assign cas_valid = failed_valid;
-  assign cas_frame = failed_head;
-  assign cas_ppa   = ppa_q[failed_head];
-  assign cas_lpn   = id_q[failed_head];
+  // Answers of relocations and lost-page swaps, registered below
+  logic                     alloc_done_q;
+  logic                     alloc_won_q;
+  logic [FRAME_INDEX_W-1:0] alloc_frame_q;
+  logic                     gtd_done_q;
+  logic                     gtd_won_q;
+  logic [FRAME_INDEX_W-1:0] gtd_frame_q;
+  logic                     gtd_moved;
+
+  // MARKS
+  // One failed read at a time is marked in the map (a data slot through mm_xlt, a map page in the
+  // directory through mm_gtd) and, if its swap won, recorded in the journal. Its frames stay taken
+  // until the record is acknowledged, so the lane cannot erase the victim before that.
+  typedef enum logic [2:0] {
+    MARK_IDLE   = 3'd0,
+    MARK_SWAP   = 3'd1,
+    MARK_WAIT   = 3'd2,
+    MARK_RECORD = 3'd3,
+    MARK_ACK    = 3'd4
+  } mark_state_e;
+
+  mark_state_e                     mark_state_q;
+  logic        [FRAME_INDEX_W-1:0] mark_frame_q;
+  logic                            mark_map_q;
+  version_t                        mark_version_q;
+  logic                            mark_sent;
+  logic                            mark_answer;
+  logic                            mark_won;
+  logic                            mark_release;
+  logic                            gtd_lost_answer;
+
+  assign failed_pop = (mark_state_q == MARK_IDLE) && failed_valid;
+  assign mark_sent = mark_map_q ? gc_gtd_lost_valid && gc_gtd_lost_ready : cas_valid && cas_ready;
+  assign mark_answer = mark_map_q ? gtd_lost_answer : cas_done_valid;
+  assign mark_won = mark_map_q ? gtd_won_q : cas_done_ok;
+  assign mark_release = ((mark_state_q == MARK_WAIT) && mark_answer && !mark_won) ||
+      ((mark_state_q == MARK_ACK) && mark_record_ack);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_state_q <= MARK_IDLE;
+    end else begin
+      unique case (mark_state_q)
+        MARK_IDLE: begin
+          if (failed_pop) begin
+            mark_state_q <= MARK_SWAP;
+          end
+        end
+        MARK_SWAP: begin
+          if (mark_sent) begin
+            mark_state_q <= MARK_WAIT;
+          end
+        end
+        MARK_WAIT: begin
+          if (mark_answer) begin
+            mark_state_q <= mark_won ? MARK_RECORD : MARK_IDLE;
+          end
+        end
+        MARK_RECORD: begin
+          if (mark_record_ready) begin
+            mark_state_q <= MARK_ACK;
+          end
+        end
+        MARK_ACK: begin
+          if (mark_record_ack) begin
+            mark_state_q <= MARK_IDLE;
+          end
+        end
+        default: mark_state_q <= MARK_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (failed_pop) begin
+      mark_frame_q <= failed_head;
+      mark_map_q   <= map_q[failed_head];
+    end
+    if ((mark_state_q == MARK_WAIT) && cas_done_valid) begin
+      mark_version_q <= cas_done_version;
+    end
+  end
+
+  assign cas_valid = (mark_state_q == MARK_SWAP) && !mark_map_q;
+  assign cas_frame = mark_frame_q;
+  assign cas_ppa = ppa_q[mark_frame_q];
+  assign cas_lpn = id_q[mark_frame_q];
+
+  assign gc_gtd_lost_valid = (mark_state_q == MARK_SWAP) && mark_map_q;
+  assign gc_gtd_lost = '{
+          mpn: mpn_t'(id_q[mark_frame_q]),
+          expected: ppa_q[mark_frame_q],
+          frame: frame_base + frame_t'(mark_frame_q)
+      };
+
+  journal_unc_t mark_unc_payload;
+  journal_dir_t mark_lost_payload;
+
+  assign mark_unc_payload = '{map: 1'b0, id: id_q[mark_frame_q], version: mark_version_q};
+  assign mark_lost_payload = '{mpn: mpn_t'(id_q[mark_frame_q]), ppa: ppa_q[mark_frame_q]};
+  assign mark_record_valid = mark_state_q == MARK_RECORD;
+  assign mark_record.kind = mark_map_q ? JR_MAP_LOST : JR_UNC;
+  assign mark_record.payload = mark_map_q ? MM_JOURNAL_PAYLOAD_W'(mark_lost_payload) :
+      MM_JOURNAL_PAYLOAD_W'(mark_unc_payload);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_unc_valid  <= 1'b0;
+      mark_lost_valid <= 1'b0;
+    end else begin
+      mark_unc_valid  <= (mark_state_q == MARK_WAIT) && mark_answer && mark_won && !mark_map_q;
+      mark_lost_valid <= (mark_state_q == MARK_WAIT) && mark_answer && mark_won && mark_map_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((mark_state_q == MARK_WAIT) && mark_answer) begin
+      mark_unc_lpn <= id_q[mark_frame_q];
+    end
+  end
 
   // HAND-OVER
   logic     page_valid_q;
@@ -269,12 +393,6 @@ module mm_gc_move
   assign gc_alloc_page = page_q;
 
   // FINISHED RELOCATIONS
-  logic                     alloc_done_q;
-  logic                     alloc_won_q;
-  logic [FRAME_INDEX_W-1:0] alloc_frame_q;
-  logic                     gtd_done_q;
-  logic                     gtd_won_q;
-  logic [FRAME_INDEX_W-1:0] gtd_frame_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,20 +415,25 @@ module mm_gc_move
     end
   end
 
+  // A directory answer for the frames under a map mark is the answer of its lost swap
+  assign gtd_lost_answer = gtd_done_q && (mark_state_q == MARK_WAIT) && mark_map_q &&
+      (gtd_frame_q == mark_frame_q);
+  assign gtd_moved = gtd_done_q && !gtd_lost_answer;
+
   always_comb begin
     release_mask = '0;
     if (alloc_done_q) begin
       release_mask[alloc_frame_q] = 1'b1;
     end
-    if (cas_done_valid) begin
-      release_mask[cas_done_frame] = 1'b1;
+    if (mark_release && !mark_map_q) begin
+      release_mask[mark_frame_q] = 1'b1;
     end
     for (int slot = 0; slot < MM_SLOTS_PER_PAGE; slot++) begin
-      if (gtd_done_q) begin
+      if (gtd_moved) begin
         release_mask[gtd_frame_q+FRAME_INDEX_W'(slot)] = 1'b1;
       end
-      if (map_failed) begin
-        release_mask[done_frame+FRAME_INDEX_W'(slot)] = 1'b1;
+      if (mark_release && mark_map_q) begin
+        release_mask[mark_frame_q+FRAME_INDEX_W'(slot)] = 1'b1;
       end
     end
   end
@@ -323,9 +446,9 @@ module mm_gc_move
   logic [PENDING_W-1:0] lost_sum;
 
   assign relocated_sum = relocated_q + PENDING_W'(alloc_done_q && alloc_won_q) +
-      PENDING_W'(gtd_done_q && gtd_won_q);
+      PENDING_W'(gtd_moved && gtd_won_q);
   assign lost_sum = lost_q + PENDING_W'(alloc_done_q && !alloc_won_q) +
-      PENDING_W'(gtd_done_q && !gtd_won_q);
+      PENDING_W'(gtd_moved && !gtd_won_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -344,7 +467,8 @@ module mm_gc_move
   // UNUSED
   logic unused_inputs;
   assign unused_inputs = ^{ready_in_ready, ready_count[0], ready_count[1], ready_almost_full,
-      failed_in_ready, failed_count, failed_almost_full, read_done.ctx[MM_CTX_W-1:FRAME_INDEX_W],
+      failed_in_ready, failed_count, failed_almost_full, cas_done_frame,
+      read_done.ctx[MM_CTX_W-1:FRAME_INDEX_W],
       read_done.token.kind, read_done.token.id, alloc_gc_done.map, gtd_gc_done.map};
 
 endmodule

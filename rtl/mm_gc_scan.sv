@@ -50,13 +50,15 @@ module mm_gc_scan
     output lpn_t live_id,
 
     // UNCORRECTABLE MARKS
-    input  logic                     cas_valid,
-    output logic                     cas_ready,
-    input  logic [FRAME_INDEX_W-1:0] cas_frame,
-    input  ppa_t                     cas_ppa,
-    input  lpn_t                     cas_lpn,
-    output logic                     cas_done_valid,
-    output logic [FRAME_INDEX_W-1:0] cas_done_frame
+    input  logic                         cas_valid,
+    output logic                         cas_ready,
+    input  logic     [FRAME_INDEX_W-1:0] cas_frame,
+    input  ppa_t                         cas_ppa,
+    input  lpn_t                         cas_lpn,
+    output logic                         cas_done_valid,
+    output logic     [FRAME_INDEX_W-1:0] cas_done_frame,
+    output logic                         cas_done_ok,
+    output version_t                     cas_done_version
 );
 
   localparam int unsigned DIES = CHANNELS * WAYS;
@@ -433,13 +435,15 @@ module mm_gc_scan
   assign context_take = issue ? context_free_onehot : '0;
 
   // ANSWERS
-  logic                   xlt_answer_q;
-  logic                   xlt_cas_q;
-  logic   [CONTEXT_W-1:0] xlt_context_q;
-  entry_t                 xlt_entry_q;
-  logic                   gtd_answer_q;
-  logic   [CONTEXT_W-1:0] gtd_context_q;
-  ppa_t                   gtd_ppa_q;
+  logic                     xlt_answer_q;
+  logic                     xlt_cas_q;
+  logic                     xlt_cas_ok_q;
+  version_t                 xlt_version_q;
+  logic     [CONTEXT_W-1:0] xlt_context_q;
+  entry_t                   xlt_entry_q;
+  logic                     gtd_answer_q;
+  logic     [CONTEXT_W-1:0] gtd_context_q;
+  ppa_t                     gtd_ppa_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -454,6 +458,8 @@ module mm_gc_scan
   always_ff @(posedge clk) begin
     if (xlt_gc_rsp_valid) begin
       xlt_cas_q     <= xlt_gc_rsp.ctx[CAS_BIT];
+      xlt_cas_ok_q  <= xlt_gc_rsp.cas_ok;
+      xlt_version_q <= xlt_gc_rsp.version;
       xlt_context_q <= CONTEXT_W'(xlt_gc_rsp.ctx);
       xlt_entry_q   <= xlt_gc_rsp.entry;
     end
@@ -476,6 +482,8 @@ module mm_gc_scan
 
   assign cas_done_valid = xlt_answer_q && xlt_cas_q;
   assign cas_done_frame = FRAME_INDEX_W'(xlt_context_q);
+  assign cas_done_ok = xlt_cas_ok_q;
+  assign cas_done_version = xlt_version_q;
 
   // LIVE QUEUES
   // Each queue holds contexts only, so it never holds more than the contexts in use.
@@ -568,7 +576,7 @@ module mm_gc_scan
   assign unused_inputs = ^{line_fifo_ready, line_fifo_count, line_fifo_almost_full, credit_count,
       data_queue_ready, data_queue_count, data_queue_almost_full, map_queue_ready, map_queue_count,
       map_queue_almost_full, dram_gc_r.id, dram_gc_r.resp, dram_gc_r.last, xlt_gc_rsp.op,
-      xlt_gc_rsp.src, xlt_gc_rsp.lpn, xlt_gc_rsp.version, xlt_gc_rsp.cas_ok, xlt_gc_rsp.epoch,
+      xlt_gc_rsp.src, xlt_gc_rsp.lpn, xlt_gc_rsp.epoch,
       xlt_gc_rsp.fence, xlt_gc_rsp.ctx[MM_CTX_W-2:CONTEXT_W], gtd_gc_loc.ctx[MM_CTX_W-1:CONTEXT_W]};
 
 endmodule

@@ -26,6 +26,9 @@ module mm_gtd
     input  logic           gc_gtd_lookup_valid,
     output logic           gc_gtd_lookup_ready,
     input  gc_gtd_lookup_t gc_gtd_lookup,
+    input  logic           gc_gtd_lost_valid,
+    output logic           gc_gtd_lost_ready,
+    input  gc_map_lost_t   gc_gtd_lost,
     output logic           gtd_gc_loc_valid,
     output gtd_gc_loc_t    gtd_gc_loc,
     input  epoch_t         blk_epoch,
@@ -91,6 +94,7 @@ module mm_gtd
   typedef struct packed {
     logic update;
     logic relocate;
+    logic lost;  // swap to the lost-page marker, answered like a relocation without an order place
     logic gc;
     logic [UPDATE_W-1:0] order;
     miss_id_t miss;
@@ -116,6 +120,7 @@ module mm_gtd
 
   typedef struct packed {
     logic relocate;
+    logic lost;
     logic [UPDATE_W-1:0] order;
     mpn_t mpn;
     cslot_t cslot;
@@ -232,13 +237,14 @@ module mm_gtd
       (RETRY_COUNT_W'(RETRY_DEPTH) - retry_count > RETRY_COUNT_W'(inflight));
 
   // ISSUE
-  // Replays go first, then updates, then lookups. An install takes the RAM port for its cycle.
-  // The two lookup requesters alternate when both wait.
+  // Replays go first, then updates, then lost-page swaps, then lookups. An install takes the RAM
+  // port for its cycle. The two lookup requesters alternate when both wait.
   logic retry_valid;
   retry_t retry_head;
   logic replay_ready;
   logic issue_replay;
   logic issue_update;
+  logic issue_lost;
   logic lookup_slot;
   logic issue_lookup;
   logic issue_gc_lookup;
@@ -254,16 +260,20 @@ module mm_gtd
   assign issue_replay = !install_valid && replay_ready;
   assign issue_update = !install_valid && !replay_ready && accepting && new_credit &&
       alloc_gtd_update_valid && !blk_gtd_delta_afull && update_room;
-  assign lookup_slot = !install_valid && !replay_ready && accepting && new_credit && !issue_update;
+  assign issue_lost = !install_valid && !replay_ready && accepting && new_credit && !issue_update &&
+      gc_gtd_lost_valid && !blk_gtd_delta_afull;
+  assign lookup_slot = !install_valid && !replay_ready && accepting && new_credit &&
+      !issue_update && !issue_lost;
   assign issue_lookup = lookup_slot && mshr_gtd_lookup_valid &&
       !(gc_gtd_lookup_valid && prefer_gc_q);
   assign issue_gc_lookup = lookup_slot && gc_gtd_lookup_valid &&
       !(mshr_gtd_lookup_valid && !prefer_gc_q);
-  assign issue = issue_replay || issue_update || issue_lookup || issue_gc_lookup;
+  assign issue = issue_replay || issue_update || issue_lost || issue_lookup || issue_gc_lookup;
 
   assign alloc_gtd_update_ready = issue_update;
   assign mshr_gtd_lookup_ready = issue_lookup;
   assign gc_gtd_lookup_ready = issue_gc_lookup;
+  assign gc_gtd_lost_ready = issue_lost;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -286,6 +296,14 @@ module mm_gtd
       issue_request.ppa = alloc_gtd_update.ppa;
       issue_request.expected = alloc_gtd_update.expected;
       issue_request.frame = alloc_gtd_update.frame;
+    end else if (issue_lost) begin
+      issue_request.update = 1'b1;
+      issue_request.relocate = 1'b1;
+      issue_request.lost = 1'b1;
+      issue_request.mpn = gc_gtd_lost.mpn;
+      issue_request.ppa = MM_PPA_MAP_LOST;
+      issue_request.expected = gc_gtd_lost.expected;
+      issue_request.frame = gc_gtd_lost.frame;
     end else if (issue_gc_lookup) begin
       issue_request.gc  = 1'b1;
       issue_request.ctx = gc_gtd_lookup.ctx;
@@ -703,6 +721,7 @@ module mm_gtd
   assign b_answer = b_match_offset + answer_head_q;
 
   assign answer_in.relocate = request_s2.relocate;
+  assign answer_in.lost = request_s2.lost;
   assign answer_in.order = request_s2.order;
   assign answer_in.mpn = request_s2.mpn;
   assign answer_in.cslot = request_s2.cslot;
@@ -947,9 +966,9 @@ module mm_gtd
       gtd_mshr_loc.epoch <= blk_epoch;
       gtd_gc_loc.ctx <= request_s2.ctx;
       gtd_gc_loc.ppa <= old_ppa_s2;
-      gtd_blk_delta.inc_valid <= 1'b1;
+      gtd_blk_delta.inc_valid <= !request_s2.lost;
       gtd_blk_delta.inc_ppa <= request_s2.ppa;
-      gtd_blk_delta.dec_valid <= old_ppa_s2 != MM_PPA_UNMAPPED;
+      gtd_blk_delta.dec_valid <= old_ppa_s2 != MM_PPA_UNMAPPED && old_ppa_s2 != MM_PPA_MAP_LOST;
       gtd_blk_delta.dec_ppa <= old_ppa_s2;
       gtd_blk_delta.count <= 3'd4;
     end
@@ -993,7 +1012,7 @@ module mm_gtd
             order_count_q - (UPDATE_W + 1)'(1);
       end
       for (int u = 0; u < UPDATES; u++) begin
-        if (answer_retire && answer_head.order == UPDATE_W'(u)) begin
+        if (answer_retire && !answer_head.lost && answer_head.order == UPDATE_W'(u)) begin
           order_done_q[u] <= 1'b1;
         end else if (order_retire && order_head_q == UPDATE_W'(u)) begin
           order_done_q[u] <= 1'b0;

@@ -510,6 +510,15 @@ package mm_pkg;
     mpn_t mpn;
   } gc_gtd_lookup_t;
 
+  // Swaps the directory entry of a lost map page from expected to the lost-page marker.
+  typedef struct packed {
+    mpn_t   mpn;
+    ppa_t   expected;
+    frame_t frame;     // first GC buffer frame of the page, returned on gtd_gc_done
+  } gc_map_lost_t;
+
+  localparam ppa_t MM_PPA_MAP_LOST = MM_PPA_UNC;
+
   typedef struct packed {
     ctx_t ctx;
     ppa_t ppa;
@@ -524,6 +533,7 @@ package mm_pkg;
     logic relocated;
     logic lost_swap;
     logic map_reserve_open;
+    logic map_lost;  // a map page took the lost-page marker
   } gc_stat_t;
 
   // JOURNAL EVENTS

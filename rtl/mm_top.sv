@@ -288,6 +288,9 @@ module mm_top
   gc_gtd_lookup_t                 gc_gtd_lookup;
   logic                           gtd_gc_loc_valid;
   gtd_gc_loc_t                    gtd_gc_loc;
+  logic                           gc_gtd_lost_valid;
+  logic                           gc_gtd_lost_ready;
+  gc_map_lost_t                   gc_gtd_lost;
   logic                           gtd_gc_done_valid;
   gc_page_done_t                  gtd_gc_done;
   logic                           gc_alloc_page_valid;
@@ -326,7 +329,15 @@ module mm_top
   logic                           gc_blk_erased_ready;
   gc_erased_t                     gc_blk_erased;
   gc_stat_t                       gc_csr_stat;
+  irq_event_t                     gc_csr_irq;
   logic                           gc_csr_init_done;
+  // Read by the journal writer once it is connected
+  /* verilator lint_off UNUSEDSIGNAL */
+  journal_event_t                 gc_ckpt_event;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           gc_ckpt_event_valid;
+  logic                           gc_ckpt_event_ready;
+  logic                           ckpt_gc_event_ack;
 
   // FAILURE HANDLING
   logic                           alloc_fail_prog_valid;
@@ -618,6 +629,9 @@ module mm_top
       .gc_gtd_lookup(gc_gtd_lookup),
       .gtd_gc_loc_valid(gtd_gc_loc_valid),
       .gtd_gc_loc(gtd_gc_loc),
+      .gc_gtd_lost_valid(gc_gtd_lost_valid),
+      .gc_gtd_lost_ready(gc_gtd_lost_ready),
+      .gc_gtd_lost(gc_gtd_lost),
       .gtd_gc_done_valid(gtd_gc_done_valid),
       .gtd_gc_done(gtd_gc_done),
       .blk_epoch(blk_epoch),
@@ -907,6 +921,9 @@ module mm_top
       .gc_gtd_lookup(gc_gtd_lookup),
       .gtd_gc_loc_valid(gtd_gc_loc_valid),
       .gtd_gc_loc(gtd_gc_loc),
+      .gc_gtd_lost_valid(gc_gtd_lost_valid),
+      .gc_gtd_lost_ready(gc_gtd_lost_ready),
+      .gc_gtd_lost(gc_gtd_lost),
       .gc_sched_read_valid(gc_sched_read_valid),
       .gc_sched_read_ready(gc_sched_read_ready),
       .gc_sched_read(gc_sched_read),
@@ -938,9 +955,19 @@ module mm_top
       .gc_dram_w(gc_dram_w),
       .dram_gc_b_valid(dram_gc_b_valid),
       .dram_gc_b(dram_gc_b),
+      .gc_ckpt_event_valid(gc_ckpt_event_valid),
+      .gc_ckpt_event_ready(gc_ckpt_event_ready),
+      .gc_ckpt_event(gc_ckpt_event),
+      .ckpt_gc_event_ack(ckpt_gc_event_ack),
       .gc_csr_stat(gc_csr_stat),
+      .gc_csr_irq(gc_csr_irq),
       .gc_csr_init_done(gc_csr_init_done)
   );
+
+  // The GC records are taken and acknowledged at once until mm_gc is connected to the journal
+  // writer below
+  assign gc_ckpt_event_ready = 1'b1;
+  assign ckpt_gc_event_ack   = gc_ckpt_event_valid;
 
   mm_fail #(
       .CHANNELS(CHANNELS),
@@ -1193,6 +1220,7 @@ module mm_top
       .mshr_csr_irq(mshr_csr_irq),
       .blk_csr_irq(blk_csr_irq),
       .sched_csr_irq(sched_csr_irq),
+      .gc_csr_irq(gc_csr_irq),
       .fail_csr_stat(fail_csr_stat),
       .fail_csr_irq(fail_csr_irq),
       .cmd_csr_init_done(cmd_csr_init_done),

@@ -222,6 +222,9 @@ module mm_xlt_update
         if (apply_cas_ok) begin
           apply_new = apply_req.value;
         end
+        // A mark of lost data takes a version, so that the journal can order it against the
+        // tokens of the LPN as it does a trim
+        apply_stamps = apply_cas_ok && (apply_req.value == MM_ENTRY_UNC);
       end
       default: ;
     endcase

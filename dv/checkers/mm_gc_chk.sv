@@ -27,6 +27,15 @@ module mm_gc_chk
     input logic           gc_gtd_lookup_valid,
     input logic           gc_gtd_lookup_ready,
     input gc_gtd_lookup_t gc_gtd_lookup,
+    input logic           gc_gtd_lost_valid,
+    input logic           gc_gtd_lost_ready,
+    input gc_map_lost_t   gc_gtd_lost,
+
+    input logic           gc_ckpt_event_valid,
+    input logic           gc_ckpt_event_ready,
+    input journal_event_t gc_ckpt_event,
+    input logic           ckpt_gc_event_ack,
+    input irq_event_t     gc_csr_irq,
 
     input logic        gc_sched_read_valid,
     input logic        gc_sched_read_ready,
@@ -102,6 +111,51 @@ module mm_gc_chk
       gc_gtd_lookup
   ))
   else report("directory lookup changed before it was accepted");
+
+  lost_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gc_gtd_lost_valid && !gc_gtd_lost_ready |=> gc_gtd_lost_valid && $stable(gc_gtd_lost))
+  else report("lost-page swap changed before it was accepted");
+
+  record_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gc_ckpt_event_valid && !gc_ckpt_event_ready |=> gc_ckpt_event_valid && $stable(
+      gc_ckpt_event
+  ))
+  else report("journal record changed before it was accepted");
+
+  // JOURNAL RECORDS
+  // Only the three GC kinds, at most one record of each source waiting for its acknowledge, and no
+  // acknowledge without a record behind it
+  int records_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      records_open <= 0;
+    end else begin
+      records_open <= records_open + ((gc_ckpt_event_valid && gc_ckpt_event_ready) ? 1 : 0) -
+          (ckpt_gc_event_ack ? 1 : 0);
+    end
+  end
+
+  record_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gc_ckpt_event_valid |-> gc_ckpt_event.kind inside {JR_UNC, JR_SB_ERASE, JR_MAP_LOST})
+  else report("journal record of a kind GC does not own");
+
+  records_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) records_open >= 0 && records_open <= 3)
+  else report("journal acknowledges out of step with the records taken");
+
+  unc_marks_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gc_ckpt_event_valid && gc_ckpt_event.kind == JR_UNC |-> !gc_ckpt_event.payload[79])
+  else report("JR_UNC record of GC with the map flag set");
+
+  irq_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !gc_csr_irq.pool_empty && !gc_csr_irq.program_fail && !gc_csr_irq.erase_fail)
+  else report("interrupt event of another unit");
 
   read_held :
   assert property (@(posedge clk) disable iff (!rst_n)

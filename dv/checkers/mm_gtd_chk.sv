@@ -25,6 +25,9 @@ module mm_gtd_chk
     input logic           gc_gtd_lookup_ready,
     input gc_gtd_lookup_t gc_gtd_lookup,
     input logic           gtd_gc_loc_valid,
+    input logic           gc_gtd_lost_valid,
+    input logic           gc_gtd_lost_ready,
+    input gc_map_lost_t   gc_gtd_lost,
     input logic           gtd_mshr_loc_valid,
     input gtd_loc_t       gtd_mshr_loc,
     input epoch_event_t   gtd_blk_epoch_inc,
@@ -175,9 +178,17 @@ module mm_gtd_chk
   assert property (@(posedge clk) disable iff (!rst_n) !gtd_csr_init_done |-> !gc_gtd_lookup_ready)
   else $error("GC directory lookup accepted before initialization");
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gc_gtd_lost_valid && !gc_gtd_lost_ready |=> gc_gtd_lost_valid && $stable(gc_gtd_lost))
+  else $error("lost-page swap changed before it was accepted");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gc_gtd_lost_ready |-> !blk_gtd_delta_afull && gtd_csr_init_done)
+  else $error("lost-page swap accepted while the delta queue is almost full or before init");
+
   // UPDATES, ANSWERS AND DELTAS
-  // A write-back answers mm_mshr and a relocation answers mm_gc, each once. Only a write-back or a
-  // relocation that won its swap sends a delta, and every update ends in one done pulse.
+  // A write-back answers mm_mshr and a relocation or lost-page swap answers mm_gc, each once. Only
+  // an update that won its swap sends a delta, and every update of mm_alloc ends in one done pulse.
   int writebacks_waiting;
   int relocations_waiting;
   int deltas_allowed;
@@ -196,10 +207,11 @@ module mm_gtd_chk
           alloc_gtd_update_ready && !alloc_gtd_update.relocate) ? 1 : 0) -
           (gtd_mshr_wb_done_valid ? 1 : 0);
       relocations_waiting <= relocations_waiting + ((alloc_gtd_update_valid &&
-          alloc_gtd_update_ready && alloc_gtd_update.relocate) ? 1 : 0) -
-          (gtd_gc_done_valid ? 1 : 0);
+          alloc_gtd_update_ready && alloc_gtd_update.relocate) ? 1 : 0) +
+          ((gc_gtd_lost_valid && gc_gtd_lost_ready) ? 1 : 0) - (gtd_gc_done_valid ? 1 : 0);
       deltas_allowed <= deltas_allowed + ((alloc_gtd_update_valid && alloc_gtd_update_ready) ?
-          1 : 0) - (gtd_blk_delta_valid ? 1 : 0);
+          1 : 0) + ((gc_gtd_lost_valid && gc_gtd_lost_ready) ? 1 : 0) -
+          (gtd_blk_delta_valid ? 1 : 0);
       done_waiting <= done_waiting + ((alloc_gtd_update_valid && alloc_gtd_update_ready) ? 1 : 0) -
           (gtd_alloc_update_done_valid ? 1 : 0);
       gc_lookups_waiting <= gc_lookups_waiting + ((gc_gtd_lookup_valid && gc_gtd_lookup_ready) ?

@@ -3,7 +3,7 @@ module tb_csr;
   import mm_pkg::*;
 
   localparam int CLIENTS = 7;
-  localparam int STATS = 22;
+  localparam int STATS = 23;
   localparam int JOURNAL_STATS = 2;
 
   import "DPI-C" function longint mm_header_value(input string name);
@@ -85,6 +85,7 @@ module tb_csr;
   journal_seq_t ckpt_csr_fill;
   irq_event_t cmd_csr_irq;
   irq_event_t mshr_csr_irq;
+  irq_event_t gc_csr_irq;
   irq_event_t blk_csr_irq;
   irq_event_t sched_csr_irq;
   fail_stat_t fail_csr_stat;
@@ -242,6 +243,7 @@ module tb_csr;
       .ckpt_csr_fill      (ckpt_csr_fill),
       .cmd_csr_irq        (cmd_csr_irq),
       .mshr_csr_irq       (mshr_csr_irq),
+      .gc_csr_irq         (gc_csr_irq),
       .blk_csr_irq        (blk_csr_irq),
       .sched_csr_irq      (sched_csr_irq),
       .fail_csr_stat      (fail_csr_stat),
@@ -668,7 +670,7 @@ module tb_csr;
 
   register_t registers[$];
   logic [11:0] unmapped[8] = '{
-      12'h01C, 12'h07C, 12'h08C, 12'h0FC, 12'h158, 12'hFFC, 12'h002, 12'h021
+      12'h01C, 12'h07C, 12'h08C, 12'h0FC, 12'h15C, 12'hFFC, 12'h002, 12'h021
   };
   blk_remap_t remaps_seen[$];
   longint stat_expect[int];
@@ -705,7 +707,8 @@ module tb_csr;
         "PROG_FAILS",
         "ERASE_FAILS",
         "RETIRED",
-        "REMAPS"
+        "REMAPS",
+        "MAP_LOST"
     };
     add_register("ID", 'h000, ACCESS_RO, 'h4D4D_0001, 0);
     add_register("STATUS", 'h008, ACCESS_RO, 0, 0);
@@ -904,6 +907,44 @@ module tb_csr;
     expect_read(12'(header_offset("IRQ_STATUS")), 32'h0F, "irq after the journal clear");
     if (mm_header_value("IRQ_JOURNAL_FULL") != 'h40) fail("header journal IRQ bit wrong");
 
+    // A GC read logs its LPN and raises bit 1 alone, a host read in the same cycle wins, and a lost
+    // map page raises bit 2
+    apb_write(12'(header_offset("IRQ_STATUS")), 32'h7F, error);
+    @(negedge clk);
+    gc_csr_irq.read_unc = 1'b1;
+    gc_csr_irq.read_unc_lpn = 31'h1234_5677;
+    @(negedge clk);
+    gc_csr_irq = '0;
+    expect_read(12'(header_offset("IRQ_STATUS")), 32'h02, "irq after a GC read");
+    expect_read(12'(header_offset("UNC_LPN")), 32'h1234_5677, "unc lpn of a GC read");
+    @(negedge clk);
+    gc_csr_irq.read_unc = 1'b1;
+    gc_csr_irq.read_unc_lpn = 31'h0000_0042;
+    cmd_csr_irq.read_unc = 1'b1;
+    cmd_csr_irq.read_unc_lpn = 31'h0000_0777;
+    @(negedge clk);
+    gc_csr_irq  = '0;
+    cmd_csr_irq = '0;
+    expect_read(12'(header_offset("UNC_LPN")), 32'h0000_0777, "unc lpn of a tie");
+    apb_write(12'(header_offset("IRQ_STATUS")), 32'h7F, error);
+    @(negedge clk);
+    gc_csr_irq.map_unc = 1'b1;
+    @(negedge clk);
+    gc_csr_irq = '0;
+    expect_read(12'(header_offset("IRQ_STATUS")), 32'h04, "irq after a lost map page");
+    expect_read(12'(header_offset("UNC_LPN")), 32'h0000_0777, "unc lpn kept by a lost map page");
+    // Back to the four low bits that the checks below start from
+    @(negedge clk);
+    blk_csr_irq.pool_empty = 1'b1;
+    gc_csr_irq.read_unc = 1'b1;
+    gc_csr_irq.read_unc_lpn = 31'h0000_0777;
+    sched_csr_irq.program_fail = 1'b1;
+    @(negedge clk);
+    blk_csr_irq   = '0;
+    gc_csr_irq    = '0;
+    sched_csr_irq = '0;
+    expect_read(12'(header_offset("IRQ_STATUS")), 32'h0F, "irq restored");
+
     // Journal fill
     ckpt_csr_fill = journal_seq_t'(20'h8_1234);
     expect_read(12'(header_offset("JOURNAL_FILL")), 32'h8_1234, "journal fill");
@@ -1044,6 +1085,7 @@ module tb_csr;
       gc_csr_stat.relocated = chance(50);
       gc_csr_stat.lost_swap = chance(50);
       gc_csr_stat.map_reserve_open = chance(50);
+      gc_csr_stat.map_lost = chance(50);
       ckpt_csr_stat = '0;
       ckpt_csr_stat.checkpoint = chance(50);
       ckpt_csr_stat.record = chance(50);
@@ -1072,6 +1114,7 @@ module tb_csr;
       stat_expect[first+19] += fail_csr_stat.erase_fail;
       stat_expect[first+20] += fail_csr_stat.retired;
       stat_expect[first+21] += fail_csr_stat.remap;
+      stat_expect[first+22] += gc_csr_stat.map_lost;
     end
     @(negedge clk);
     cmd_csr_stat   = '0;
@@ -1377,6 +1420,7 @@ module tb_csr;
     ckpt_csr_fill = '0;
     cmd_csr_irq = '0;
     mshr_csr_irq = '0;
+    gc_csr_irq = '0;
     blk_csr_irq = '0;
     sched_csr_irq = '0;
     fail_csr_stat = '0;

@@ -74,6 +74,10 @@ module tb_gc_harness
   int expect_clears;
   int unsigned min_frames;
   int unsigned min_lookups;
+  int unsigned mark_race;  // percent of marks that a host write or write-back overtakes
+  int unsigned ack_delay;
+  bit ack_now;  // acknowledge each record in the cycle it is taken
+  int min_map_lost;
 
   // DUT PORTS
   logic rst_n;
@@ -138,7 +142,16 @@ module tb_gc_harness
   dram_a_t gc_dram_aw;
   logic gc_dram_w_valid;
   dram_w_t gc_dram_w;
+  logic gc_gtd_lost_valid;
+  logic gc_gtd_lost_ready;
+  gc_map_lost_t gc_gtd_lost;
+  logic gc_ckpt_event_valid;
+  logic gc_ckpt_event_ready;
+  journal_event_t gc_ckpt_event;
+  logic ckpt_gc_event_ack;
+  logic model_ack;
   gc_stat_t gc_csr_stat;
+  irq_event_t gc_csr_irq;
   logic gc_csr_init_done;
 
   mm_gc #(
@@ -184,6 +197,9 @@ module tb_gc_harness
       .gc_gtd_lookup            (gc_gtd_lookup),
       .gtd_gc_loc_valid         (gtd_gc_loc_valid),
       .gtd_gc_loc               (gtd_gc_loc),
+      .gc_gtd_lost_valid        (gc_gtd_lost_valid),
+      .gc_gtd_lost_ready        (gc_gtd_lost_ready),
+      .gc_gtd_lost              (gc_gtd_lost),
       .gc_sched_read_valid      (gc_sched_read_valid),
       .gc_sched_read_ready      (gc_sched_read_ready),
       .gc_sched_read            (gc_sched_read),
@@ -215,9 +231,16 @@ module tb_gc_harness
       .gc_dram_w                (gc_dram_w),
       .dram_gc_b_valid          (1'b0),
       .dram_gc_b                ('0),
+      .gc_ckpt_event_valid      (gc_ckpt_event_valid),
+      .gc_ckpt_event_ready      (gc_ckpt_event_ready),
+      .gc_ckpt_event            (gc_ckpt_event),
+      .ckpt_gc_event_ack        (ckpt_gc_event_ack),
       .gc_csr_stat              (gc_csr_stat),
+      .gc_csr_irq               (gc_csr_irq),
       .gc_csr_init_done         (gc_csr_init_done)
   );
+
+  assign ckpt_gc_event_ack = ack_now ? gc_ckpt_event_valid && gc_ckpt_event_ready : model_ack;
 
   // MODEL STATE
   typedef struct {
@@ -254,6 +277,24 @@ module tb_gc_harness
     int unsigned due;
     dram_a_t     request;
   } timed_line_t;
+
+  typedef struct {
+    int unsigned  due;
+    gc_map_lost_t request;
+  } timed_lost_t;
+
+  // A record the journal expects, and the frames and victim it holds until its acknowledge
+  typedef struct {
+    journal_event_t content;
+    int unsigned    first_frame;
+    int unsigned    frames;
+    int             sb;
+  } record_t;
+
+  typedef struct {
+    int unsigned due;
+    record_t     record;
+  } timed_record_t;
 
   int unsigned cycle = 0;
   int unsigned map_entry[int unsigned];  // LPN to entry
@@ -301,6 +342,21 @@ module tb_gc_harness
   timed_page_t alloc_queue[$];
   timed_page_t relocate_queue[$];
   timed_line_t line_queue[$];
+  timed_lost_t lost_queue[$];
+  record_t expected_records[$];
+  timed_record_t ack_queue[$];
+  bit erase_recorded[int unsigned];
+  int unsigned unc_lpns[$];  // LPNs of won data marks, in order
+  int unsigned unc_irqs;
+  int unsigned map_irqs;
+  int unsigned stat_map_lost;
+  int unsigned map_lost_won;
+  int unsigned map_lost_failed;
+  int unsigned unc_failed;
+  int unsigned records_taken;
+  int unsigned unc_records;
+  int unsigned lost_records;
+  int unsigned erase_records;
   int unsigned xlt_outstanding;
   int unsigned dram_outstanding;
   int unsigned victims_found;
@@ -511,6 +567,21 @@ module tb_gc_harness
     alloc_queue.delete();
     relocate_queue.delete();
     line_queue.delete();
+    lost_queue.delete();
+    expected_records.delete();
+    ack_queue.delete();
+    erase_recorded.delete();
+    unc_lpns.delete();
+    unc_irqs = 0;
+    map_irqs = 0;
+    stat_map_lost = 0;
+    map_lost_won = 0;
+    map_lost_failed = 0;
+    unc_failed = 0;
+    records_taken = 0;
+    unc_records = 0;
+    lost_records = 0;
+    erase_records = 0;
     next_lpn = TRAP_LPNS;
     next_version = 1;
     next_dest = 0;
@@ -628,7 +699,7 @@ module tb_gc_harness
       if (gc_blk_victim_req_valid || gc_blk_clear_valid || gc_blk_fence_valid ||
           gc_blk_erased_valid || gc_xlt_req_valid || gc_gtd_lookup_valid || gc_sched_read_valid ||
           gc_sched_erase_valid || gc_alloc_page_valid || gc_dram_ar_valid || gc_alloc_map_hold ||
-          gc_csr_init_done) begin
+          gc_gtd_lost_valid || gc_ckpt_event_valid || gc_csr_init_done) begin
         fail("output active during reset");
       end
     end
@@ -788,6 +859,10 @@ module tb_gc_harness
                  ));
           end
           if (gc_blk_erased.fail != sb_erase_fail[sb]) fail("erase fail flag differs");
+          if (!erase_recorded.exists(sb)) begin
+            fail($sformatf("erased report of superblock %0d before its erase record was answered",
+                           sb));
+          end
           sb_state[sb] = ST_ERASED;
           erased_count++;
           if (sb_map[sb]) map_active = 1'b0;
@@ -829,6 +904,11 @@ module tb_gc_harness
                   lpn
               ) || request.expected.value != lpn_ppa[lpn]) begin
             fail($sformatf("uncorrectable mark of LPN %0d malformed", lpn));
+          end else if (chance(mark_race) && map_entry[lpn] == lpn_ppa[lpn]) begin
+            // A host write lands first, so the mark loses and nothing is lost
+            map_entry[lpn] = ppa_of(HOST_SB, next_host++ % SLOTS_PER_SB);
+            lpn_overwritten[lpn] = 1'b1;
+            count_down(sb_of(lpn_ppa[lpn]), 1);
           end
         end else begin
           fail("GC sent a translation write or trim");
@@ -858,14 +938,28 @@ module tb_gc_harness
             int unsigned frame;
             frame = int'(request.ctx) & (FRAMES - 1);
             if (!frame_busy.exists(frame)) fail("uncorrectable mark names a free frame");
-            frame_busy.delete(frame);
+            // A won mark is stamped like a trim and holds its frame until its record is answered
             if (entry == int'(request.expected)) begin
+              journal_unc_t payload;
               map_entry[lpn] = ENTRY_UNC;
               xlt_gc_rsp.cas_ok <= 1'b1;
+              xlt_gc_rsp.version <= version_t'(next_version);
+              payload = '{map: 1'b0, id: lpn_t'(lpn), version: version_t'(next_version)};
+              next_version++;
               unc_marked++;
+              unc_lpns.push_back(lpn);
               count_down(sb_of(entry), 1);
+              expected_records.push_back('{
+                  content: '{kind: JR_UNC, payload: MM_JOURNAL_PAYLOAD_W'(payload)},
+                  first_frame: frame,
+                  frames: 1,
+                  sb: lpn_sb.exists(lpn) ? int'(lpn_sb[lpn]) : -1
+              });
+            end else begin
+              frame_busy.delete(frame);
+              unc_failed++;
+              if (lpn_sb.exists(lpn)) sb_moves[lpn_sb[lpn]]--;
             end
-            if (lpn_sb.exists(lpn)) sb_moves[lpn_sb[lpn]]--;
           end
           break;
         end
@@ -1001,19 +1095,12 @@ module tb_gc_harness
           sched_gc_read_done.ctx <= request.ctx;
           sched_gc_read_done.status <= unc ? FS_UNCORRECTABLE : FS_OK;
           sched_gc_read_done.token <= flash_token[int'(request.ppa)];
-          // An uncorrectable map page is left where it is and its frames are freed at once
+          // A failed read keeps its frames until its mark has lost or its record is answered
           if (tracked(sb)) begin
             sb_reads[sb]--;
             if (index_of(int'(request.ppa)) < DATA_SLOTS) begin
-              if (unc && sb_map[sb]) begin
-                longint unsigned frame;
-                frame = longint'(request.dest) - FRAME_BASE;
-                for (int slot = 0; slot < 4; slot++) frame_busy.delete(int'(frame) + slot);
-                lost_mpns[flash_token[int'(request.ppa)].id] = 1'b1;
-                map_unc_reads++;
-              end else begin
-                sb_moves[sb]++;
-              end
+              sb_moves[sb]++;
+              if (unc && sb_map[sb]) map_unc_reads++;
             end
           end
           break;
@@ -1042,8 +1129,18 @@ module tb_gc_harness
         sched_gc_erase_done.status <= failed ? FS_ERASE_FAIL : FS_OK;
         sched_gc_erase_done.fail_mask <= failed ? 4'b0001 : 4'b0000;
         if (tracked(sb)) begin
+          journal_sb_t payload;
           sb_erase_done[sb]++;
           if (failed) sb_erase_fail[sb] = 1'b1;
+          if (sb_erase_done[sb] == DIES) begin
+            payload = '{fail: sb_erase_fail[sb], stream: stream_e'(0), sb: sb_t'(sb)};
+            expected_records.push_back('{
+                content: '{kind: JR_SB_ERASE, payload: MM_JOURNAL_PAYLOAD_W'(payload)},
+                first_frame: 0,
+                frames: 0,
+                sb: int'(sb)
+            });
+          end
         end
         if (failed) begin
           expected_erase_fails.push_back('{
@@ -1111,14 +1208,80 @@ module tb_gc_harness
     end
   end
 
-  // ALLOCATOR (mm_alloc, and the directory swap of mm_gtd)
+  // ALLOCATOR (mm_alloc, and the directory swaps of mm_gtd)
+  // One directory answer leaves per cycle, and a lost-page swap goes ahead of a relocation.
   always @(posedge clk) begin
+    bit gtd_used;
+    gtd_used = 1'b0;
     alloc_gc_done_valid <= 1'b0;
     gtd_gc_done_valid   <= 1'b0;
     gc_alloc_page_ready <= chance(ready_percent);
+    gc_gtd_lost_ready   <= chance(ready_percent);
     if (!rst_n) begin
       gc_alloc_page_ready <= 1'b0;
+      gc_gtd_lost_ready   <= 1'b0;
     end else begin
+      if (gc_gtd_lost_valid && gc_gtd_lost_ready) begin
+        gc_map_lost_t request;
+        int unsigned mpn;
+        int unsigned expected;
+        longint unsigned frame;
+        request = gc_gtd_lost;
+        mpn = int'(request.mpn);
+        expected = int'(request.expected);
+        frame = longint'(request.frame) - FRAME_BASE;
+        if (!map_active) fail("lost-page swap without a map victim");
+        if (!tracked(sb_of(expected)) || !sb_map[sb_of(expected)] ||
+            sb_state[sb_of(expected)] != ST_VICTIM) begin
+          fail($sformatf("lost-page swap from %0h off a map victim", expected));
+        end else if (!valid_at_start.exists(expected) || flash_token[expected].id != mpn) begin
+          fail($sformatf("lost-page swap of map page %0d from %0h", mpn, expected));
+        end
+        if (frame % 4 != 0 || frame + 4 > FRAMES) fail("lost-page swap names a frame off a group");
+        for (int slot = 0; slot < 4; slot++) begin
+          if (!frame_busy.exists(int'(frame) + slot)) fail("lost-page swap names a free frame");
+        end
+        if (chance(mark_race) && dir_entry.exists(mpn) && dir_entry[mpn] == expected) begin
+          // A write-back finishes first, so the page is not lost
+          dir_entry[mpn] = ppa_of(HOST_SB, (next_host++ * 4) % SLOTS_PER_SB);
+          count_down(sb_of(expected), 4);
+        end
+        lost_queue.push_back('{due: cycle + delay(), request: request});
+      end
+      if (lost_queue.size() != 0 && lost_queue[0].due <= cycle) begin
+        gc_map_lost_t request;
+        int unsigned mpn;
+        int unsigned expected;
+        int unsigned frame;
+        bit won;
+        request = lost_queue[0].request;
+        void'(lost_queue.pop_front());
+        mpn = int'(request.mpn);
+        expected = int'(request.expected);
+        frame = int'(longint'(request.frame) - FRAME_BASE);
+        won = dir_entry.exists(mpn) && dir_entry[mpn] == expected;
+        if (won) begin
+          journal_dir_t payload;
+          dir_entry[mpn] = ENTRY_UNC;
+          count_down(sb_of(expected), 4);
+          lost_mpns[mpn] = 1'b1;
+          map_lost_won++;
+          payload = '{mpn: mpn_t'(mpn), ppa: ppa_t'(expected)};
+          expected_records.push_back('{
+              content: '{kind: JR_MAP_LOST, payload: MM_JOURNAL_PAYLOAD_W'(payload)},
+              first_frame: frame,
+              frames: 4,
+              sb: int'(sb_of(expected))
+          });
+        end else begin
+          map_lost_failed++;
+          for (int slot = 0; slot < 4; slot++) frame_busy.delete(frame + slot);
+          if (tracked(sb_of(expected))) sb_moves[sb_of(expected)]--;
+        end
+        gtd_gc_done_valid <= 1'b1;
+        gtd_gc_done <= '{map: 1'b1, frame: request.frame, cas_ok: won};
+        gtd_used = 1'b1;
+      end
       if (gc_alloc_page_valid && gc_alloc_page_ready) begin
         gc_page_t page;
         int unsigned old_ppa;
@@ -1155,7 +1318,8 @@ module tb_gc_harness
         relocate_queue.push_back('{due: cycle + 1 + $urandom % done_delay, page: page});
       end
       foreach (relocate_queue[position]) begin
-        if (relocate_queue[position].due <= cycle) begin
+        if (relocate_queue[position].due <= cycle &&
+            !(gtd_used && relocate_queue[position].page.map)) begin
           gc_page_t page;
           int unsigned old_ppa;
           int unsigned id;
@@ -1214,6 +1378,88 @@ module tb_gc_harness
         dir_entry[mpn] = ppa_of(HOST_SB, (next_host++ * 4) % SLOTS_PER_SB);
         count_down(sb_of(old), 4);
       end
+    end
+  end
+
+  // JOURNAL
+  // Each record must be one the models expect. Acknowledges return in order after a delay, or in
+  // the cycle of acceptance, and only then free what the record holds.
+  function automatic void answer_record(record_t record);
+    for (int unsigned slot = 0; slot < record.frames; slot++) begin
+      if (!frame_busy.exists(record.first_frame + slot)) fail("record held a free frame");
+      frame_busy.delete(record.first_frame + slot);
+    end
+    if (record.content.kind == JR_SB_ERASE) begin
+      erase_recorded[record.sb] = 1'b1;
+    end else if (record.sb >= 0 && tracked(record.sb)) begin
+      sb_moves[record.sb]--;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    model_ack <= 1'b0;
+    gc_ckpt_event_ready <= chance(ready_percent);
+    if (!rst_n) begin
+      gc_ckpt_event_ready <= 1'b0;
+    end else begin
+      if (gc_ckpt_event_valid && gc_ckpt_event_ready) begin
+        int found;
+        found = -1;
+        foreach (expected_records[position]) begin
+          if (found < 0 && expected_records[position].content == gc_ckpt_event) found = position;
+        end
+        records_taken++;
+        case (gc_ckpt_event.kind)
+          JR_UNC: unc_records++;
+          JR_MAP_LOST: lost_records++;
+          JR_SB_ERASE: erase_records++;
+          default: fail($sformatf("journal record of kind %0d", gc_ckpt_event.kind));
+        endcase
+        if (found < 0) begin
+          fail($sformatf("journal record kind %0d payload %h not expected", gc_ckpt_event.kind,
+                         gc_ckpt_event.payload));
+        end else begin
+          record_t record;
+          int unsigned due;
+          record = expected_records[found];
+          expected_records.delete(found);
+          if (ack_now) begin
+            answer_record(record);
+          end else begin
+            due = cycle + 1 + $urandom % (ack_delay + 1);
+            if (ack_queue.size() != 0 && ack_queue[$].due >= due) due = ack_queue[$].due + 1;
+            ack_queue.push_back('{due: due, record: record});
+          end
+        end
+      end
+      if (ack_queue.size() != 0 && ack_queue[0].due <= cycle) begin
+        model_ack <= 1'b1;
+        answer_record(ack_queue[0].record);
+        void'(ack_queue.pop_front());
+      end
+    end
+  end
+
+  // INTERRUPTS
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (gc_csr_irq.read_unc) begin
+        unc_irqs++;
+        if (unc_lpns.size() == 0) begin
+          fail("uncorrectable-read event without a won mark");
+        end else begin
+          if (int'(gc_csr_irq.read_unc_lpn) != unc_lpns[0]) begin
+            fail($sformatf("uncorrectable-read event names LPN %0d, expected %0d",
+                           gc_csr_irq.read_unc_lpn, unc_lpns[0]));
+          end
+          void'(unc_lpns.pop_front());
+        end
+      end
+      if (gc_csr_irq.map_unc) map_irqs++;
+      if (gc_csr_irq.pool_empty || gc_csr_irq.program_fail || gc_csr_irq.erase_fail) begin
+        fail("GC raised an interrupt it does not own");
+      end
+      stat_map_lost <= stat_map_lost + int'(gc_csr_stat.map_lost);
     end
   end
 
@@ -1291,8 +1537,28 @@ module tb_gc_harness
       fail($sformatf("%0d lost-swap pulses for %0d swaps lost", stat_lost, lost_expected));
     end
     if (stat_reserve != reserve_opens) fail("map reserve pulses");
+    if (expected_records.size() != 0 || ack_queue.size() != 0) begin
+      fail($sformatf("%0d journal records never taken, %0d never answered",
+                     expected_records.size(), ack_queue.size()));
+    end
+    if (unc_records != unc_marked || unc_irqs != unc_marked || unc_lpns.size() != 0) begin
+      fail($sformatf("%0d marks won, %0d JR_UNC records, %0d uncorrectable-read events",
+                     unc_marked, unc_records, unc_irqs));
+    end
+    if (lost_records != map_lost_won || map_irqs != map_lost_won || stat_map_lost != map_lost_won)
+        begin
+      fail($sformatf("%0d map pages lost, %0d JR_MAP_LOST records, %0d events, %0d counted",
+                     map_lost_won, lost_records, map_irqs, stat_map_lost));
+    end
+    if (erase_records != erased_count) begin
+      fail($sformatf("%0d erase records for %0d erased victims", erase_records, erased_count));
+    end
+    foreach (lost_mpns[mpn]) begin
+      if (dir_entry[mpn] != ENTRY_UNC) fail($sformatf("lost map page %0d not marked", mpn));
+    end
     if (xlt_queue.size() != 0 || gtd_queue.size() != 0 || read_queue.size() != 0 ||
-        relocate_queue.size() != 0 || line_queue.size() != 0 || frame_busy.size() != 0) begin
+        relocate_queue.size() != 0 || line_queue.size() != 0 || lost_queue.size() != 0 ||
+        frame_busy.size() != 0) begin
       fail("work still in flight at the end");
     end
     checker_failures = u_dut.u_mm_gc_chk.failures + u_dut.u_move.u_mm_gc_move_chk.failures +
@@ -1323,6 +1589,9 @@ module tb_gc_harness
     alloc_gc_done = '0;
     gtd_gc_done_valid = 1'b0;
     gtd_gc_done = '0;
+    gc_gtd_lost_ready = 1'b0;
+    gc_ckpt_event_ready = 1'b0;
+    model_ack = 1'b0;
     dram_gc_r_valid = 1'b0;
     dram_gc_r = '0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1348,6 +1617,10 @@ module tb_gc_harness
     if (!$value$plusargs("expect_clears=%d", expect_clears)) expect_clears = -1;
     if (!$value$plusargs("min_frames=%d", min_frames)) min_frames = 0;
     if (!$value$plusargs("min_lookups=%d", min_lookups)) min_lookups = 0;
+    if (!$value$plusargs("mark_race=%d", mark_race)) mark_race = 0;
+    if (!$value$plusargs("ack_delay=%d", ack_delay)) ack_delay = 30;
+    if (!$value$plusargs("ack_now=%d", ack_now)) ack_now = 1'b0;
+    if (!$value$plusargs("min_map_lost=%d", min_map_lost)) min_map_lost = -1;
     void'($urandom(seed * 13 + PLANES));
     cfg.enable = 1'b1;
     cfg.gc_base = MM_DRAM_ADDR_W'(GC_BASE);
@@ -1410,6 +1683,13 @@ module tb_gc_harness
     if (expect_clears >= 0 && clears != expect_clears) begin
       fail($sformatf("%0d clears where %0d victims had stale counts", clears, expect_clears));
     end
+    if (min_map_lost >= 0 && map_lost_won < min_map_lost) begin
+      fail($sformatf("%0d map pages lost, at least %0d expected", map_lost_won, min_map_lost));
+    end
+    if (mark_race != 0 && unc_percent + map_unc_percent != 0 &&
+        unc_failed + map_lost_failed == 0) begin
+      fail("no mark lost its swap to a newer write");
+    end
     if (frame_peak < min_frames || lookup_peak < min_lookups) begin
       fail($sformatf("at most %0d frames and %0d lookups in flight", frame_peak, lookup_peak));
     end
@@ -1419,9 +1699,10 @@ module tb_gc_harness
     $display("[planes %0d] peak %0d frames in use, peak %0d translation requests outstanding",
              PLANES, frame_peak, lookup_peak);
     $display(
-        "[planes %0d] %0d cycles, %0d victims (%0d map, %0d cold), %0d erased, %0d relocated, %0d lost, %0d marked uncorrectable, %0d map pages unreadable, %0d clears, %0d errors",
+        "[planes %0d] %0d cycles, %0d victims (%0d map, %0d cold), %0d erased, %0d relocated, %0d lost, %0d marked uncorrectable (%0d overtaken), %0d map pages unreadable, %0d lost (%0d overtaken), %0d records, %0d clears, %0d errors",
         PLANES, cycle, victims_found, map_victims_found, cold_victims_found, erased_count,
-        relocated_expected, lost_expected, unc_marked, map_unc_reads, clears, errors);
+        relocated_expected, lost_expected, unc_marked, unc_failed, map_unc_reads, map_lost_won,
+        map_lost_failed, records_taken, clears, errors);
     finished = 1'b1;
   end
 

@@ -849,6 +849,8 @@ module tb_top_flash
           slot_line.delete(key);
           slot_image.delete(key);
           image_of_slot.delete(key);
+          // The read error belonged to the data erased here, not to the slot
+          unc_slot.delete(key);
         end
       end
     end

@@ -881,6 +881,20 @@ module tb_xlt_mshr
         if (mm_entry_is_ppa(expected_old)) expected_dec[expected_old.value]++;
         if (mm_entry_is_ppa(entry.value)) expected_inc[entry.value.value]++;
       end
+      // A swap to the uncorrectable value that wins is stamped like a trim, other swaps are not
+      if (should_win && entry.value == MM_ENTRY_UNC) begin
+        if (rsp.version == 0 || rsp.version <= entry.floor_version ||
+            versions_seen.exists(rsp.version)) begin
+          $error("cas: lpn %0h mark version %0d (floor %0d) not fresh", entry.lpn, rsp.version,
+                 entry.floor_version);
+          errors++;
+        end
+        versions_seen[rsp.version] = 1'b1;
+        if (rsp.version > max_version) max_version = rsp.version;
+      end else if (rsp.version != 0) begin
+        $error("cas: lpn %0h version %0d on a swap that takes none", entry.lpn, rsp.version);
+        errors++;
+      end
       if (entry.expected.wb) begin
         release_queue.push_back('{slot: entry.expected.value, fence: rsp.fence});
         release_requested[entry.expected.value] = 1'b1;
