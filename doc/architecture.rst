@@ -779,8 +779,8 @@ scan engine, one pool of 64 lookup contexts and the 64 relocation frames.
 - A drained lane waits 64 cycles for its zero report before it sends a clear,
   because the report of the last relocation trails its done by the valid-count
   queue of mm_blk. A clear is therefore sent only for a stale count.
-- Uncorrectable slot and map-page reads are marked one at a time (see
-  `Uncorrectable GC reads`_). The frames of a mark stay taken until its swap
+- Uncorrectable slot reads and map-page reads are marked one at a time of
+  each kind (see `Uncorrectable GC reads`_). The frames of a mark stay taken until its swap
   has lost or its journal record has been acknowledged, so the lane cannot
   reach its erase before that. An uncorrectable summary read is not handled
   yet (see ``known_issues.rst``).
@@ -799,8 +799,11 @@ Uncorrectable GC reads
 
 A GC read that fails loses the data it was meant to move. mm_gc records the
 loss in the map, so that the victim can still reach zero, and in the journal,
-so that the loss survives a power cut. The marks run one at a time, because
-they are rare and each one waits for a swap and a journal write.
+so that the loss survives a power cut. Data slots and map pages are marked by
+two engines, each one mark at a time, because marks are rare and each waits
+for a swap and a journal write. The engines are separate because a data swap
+can wait in mm_xlt for a write-back that a map victim holds, and that map
+victim can only finish once its own marks are done.
 
 When the one-slot read of a live data slot P of LPN X is uncorrectable, mm_gc
 keeps the frame and sends mm_xlt an ``XOP_CAS`` of X from P to the
@@ -1546,7 +1549,8 @@ root in the journal is always listed in it.
 
 In this landing the producers are not connected at the top level. mm_top ties
 their events, the flush request and the write-back and delta answers to zero,
-so no record and no checkpoint is written there. Full images in checkpoint
+so no record and no checkpoint is written there. The records of mm_gc are taken
+and acknowledged at once in ``mm_top`` without being written. Full images in checkpoint
 superblocks and the rebuild are not built either. Until images exist, the tail
 that a root moves past also drops the delta records before it, so this journal
 alone cannot rebuild the directory and the block table.

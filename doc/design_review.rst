@@ -293,7 +293,9 @@ yet names the test planned for it.
        page. A copy in the map cache is not used, and its write-back replaces
        the marker if it is dirty.
      - The mm_gc and mm_gtd part is built and covered by
-       ``gc/map_read_uncorrectable`` and ``gc/map_lost``. The fill of a miss
+       ``gc/map_read_uncorrectable``, ``gc/map_lost``,
+       ``gtd_blk/relocate_small``, ``gtd_blk/relocate_default`` and
+       ``gtd_blk/random_gc_small``. The fill of a miss
        that finds the marker belongs to mm_mshr and is not built yet. Planned
        top-level test: ``top/gc_map_read_uncorrectable`` (an injected
        uncorrectable read during map-superblock relocation with the page not

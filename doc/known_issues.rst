@@ -30,11 +30,6 @@ Failing tests
        and the flash receives page 11 of that block before page 10. Programs
        of one die that address a remapped block can leave the scheduler out of
        page order.
-   * - ``top_gc/gc_read_uncorrectable``
-     - ``UNC_LPN`` is not set by an uncorrectable GC read, although the
-       architecture says the LPN is logged. After one such read, the
-       superblock that held the slot is erased and reused, and its block-table
-       valid counts end one above the LPNs found in it.
    * - ``top_gc/power_cut_journal``
      - mm_ckpt and its registers are in ``mm_top``, but only mm_fail hands it
        events. The trim, open, close and erase records that the test looks for
@@ -65,16 +60,27 @@ Not built
    * - Run-time spares
      - A spare is assumed erased when it is first taken, because spares come
        from the factory unused.
-   * - Uncorrectable map-page read during map-superblock relocation (DR-17)
-     - Third release. mm_gc frees the frames of the page and leaves the
-       directory as it was, so the victim is cleared and erased while the
-       directory still names the page. A later miss then reads an erased page.
-       Only an injected fault reaches this. The status of a summary read is not
-       checked either.
+   * - Miss of a map page lost during map-superblock relocation (DR-17)
+     - mm_gc and mm_gtd swap the directory entry of the lost page to the
+       lost-page marker 0x7FFF_FFFE, journal, count and raise it, and the
+       victim reaches zero. mm_mshr does not yet recognize the marker in a
+       directory location, so a miss of the lost page still sends a flash read
+       to PPA 0x7FFF_FFFE and installs whatever it returns. It must take a
+       location equal to ``MM_PPA_MAP_LOST`` like a never-written page (no
+       flash read, epoch out on lane 0), but fill with the uncorrectable value,
+       install the page dirty and raise the map-page uncorrectable interrupt.
+       Only an injected fault reaches this.
+   * - Uncorrectable summary read
+     - The status of a summary read is not checked. A failed read leaves
+       whatever the GC buffer held in the summary area, so the scan looks up
+       the wrong slots, and the victim can be cleared and erased with live
+       slots not moved. Only an injected fault reaches this.
    * - Journal producers and checkpoints at the top level
      - mm_ckpt writes the journal and runs the checkpoint sequence, and its unit
-       bench passes, but no unit sends it events yet. mm_top ties off the
-       events of mm_cmd, mm_mshr, mm_gc, mm_alloc, mm_blk, mm_gtd and mm_fail,
+       bench passes, but no unit sends it events yet. mm_gc hands out its
+       ``JR_UNC``, ``JR_MAP_LOST`` and ``JR_SB_ERASE`` records, and mm_top
+       takes and acknowledges them at once without writing them. mm_top ties
+       off the events of mm_cmd, mm_mshr, mm_alloc, mm_blk, mm_gtd and mm_fail,
        the flush request, and the write-back and delta answers. A trim and a
        flush therefore still complete without a journal record or a
        checkpoint, and a flush waits only for earlier writes and trims.

@@ -140,7 +140,10 @@ GC rows
 The four gc rows (M31 to M34) were drawn with ``--units gc`` and seed 20261221.
 M32 names ``gc/map_preempt`` and M34 ``gc/map_read_uncorrectable`` instead of the
 drawn ``gc/data_mixed``, because their lines act only when a map victim takes
-the scan from a data victim and when a map-page read is uncorrectable. M31 sets
+the scan from a data victim and when a map-page read is uncorrectable. The line
+drawn for M34, which freed the frames of an uncorrectable map page at once, was
+removed when DR-17 was built, so M34 now clears the release of those frames
+after the record of the lost page is acknowledged, on the same test. M31 sets
 the reset value of a flag that every victim overwrites at its start, and is
 waived as equivalent with the reason in the table.
 

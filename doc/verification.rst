@@ -1193,6 +1193,11 @@ that each load location reports the epoch current when it was served.
        relocation of one page in flight together in both orders, updates that
        finish out of order with their done pulses in order, and both lookup
        ports busy at once, where a waiting port may be passed over at most once.
+       Then DR-17: a lost-page swap from the current copy writes the marker,
+       which a miss and a GC lookup find, one from a replaced copy fails, a
+       write-back replaces the marker without a decrement, and a write-back
+       and a lost-page swap of one page meet in both orders. A lost-page swap
+       must send a decrement of four and no increment, and no done pulse.
    * - ``gtd_blk/format_bad_blocks_small``, ``_two_planes``, ``_default``
      - Twelve listed blocks (three in one plane, one listed twice) and one
        outside the geometry, then a format. The remapped entries are compared
@@ -1201,9 +1206,10 @@ that each load location reports the epoch current when it was served.
        alone must get its own block, and a second format must give the same
        spares.
    * - ``gtd_blk/random_gc_small``, ``gtd_blk/random_gc_two_planes``
-     - Random traffic with GC lookups and relocations from current and old
-       copies, checked against the directory model, the valid counts and the
-       done order.
+     - Random traffic with GC lookups, relocations and lost-page swaps from
+       current and old copies, checked against the directory model, the valid
+       counts and the done order. Both outcomes of the lost-page swap must
+       occur.
 
 These tests and every other test of the ``xlt_mshr``, ``xlt_mshr_ref``,
 ``cmd`` and ``gtd_blk`` benches pass with ``scripts/run_tests.py``, and ``make
@@ -1473,7 +1479,8 @@ The journal writer of mm_ckpt is not in ``mm_top`` yet.
      - failed: the victim was erased and the LPN read back uncorrectable, but
        ``UNC_LPN`` read 0, and with one uncorrectable GC read the valid counts
        summed to 3,023 against 3,022 LPNs in flash, the extra slot in the
-       superblock of the failed read (erased and reused since)
+       superblock of the failed read (erased and reused since). Both are fixed
+       and the test now passes (see `Uncorrectable GC reads`_ below)
    * - ``top_gc/power_cut_journal``
      - failed: the cut came at cycle 145,998 after 16 superblock erases, and
        the journal held no valid record, because ``mm_top`` has no journal

@@ -435,10 +435,10 @@ module mm_gc
   logic           [5:0] cas_done_frame;
   logic                 cas_done_ok;
   version_t             cas_done_version;
-  logic                 mark_record_valid;
-  logic                 mark_record_ready;
-  journal_event_t       mark_record;
-  logic                 mark_record_ack;
+  logic           [1:0] mark_record_valid;
+  logic           [1:0] mark_record_ready;
+  journal_event_t       mark_record       [2];
+  logic           [1:0] mark_record_ack;
   logic                 mark_unc_valid;
   lpn_t                 mark_unc_lpn;
   logic                 mark_lost_valid;
@@ -531,7 +531,6 @@ module mm_gc
       .cas_ppa            (cas_ppa),
       .cas_lpn            (cas_lpn),
       .cas_done_valid     (cas_done_valid),
-      .cas_done_frame     (cas_done_frame),
       .cas_done_ok        (cas_done_ok),
       .cas_done_version   (cas_done_version),
       .gc_gtd_lost_valid  (gc_gtd_lost_valid),
@@ -672,52 +671,60 @@ module mm_gc
   assign gc_blk_erased_valid  = erased_valid_q;
 
   // JOURNAL RECORDS
-  // Marks go first, then the map lane, then the data lane. Each source has at most one record
-  // without its acknowledge, and the acknowledges return in the order the records were taken.
-  localparam int unsigned SOURCE_MARK = 0;
-  localparam int unsigned SOURCE_LANE_DATA = 1;
+  // Marks go first, map before data, then the map lane and the data lane. Each source has at most
+  // one record waiting for its acknowledge, and the acknowledges return in the order the records
+  // were taken.
+  localparam int unsigned SOURCES = 4;
+  localparam int unsigned SOURCE_W = $clog2(SOURCES);
+  localparam int unsigned SOURCE_MARK_MAP = 0;
+  localparam int unsigned SOURCE_MARK_DATA = 1;
   localparam int unsigned SOURCE_LANE_MAP = 2;
-  localparam int unsigned RECORDS_OUT = 4;
-  localparam int unsigned RECORDS_OUT_W = $clog2(RECORDS_OUT + 1);
+  localparam int unsigned SOURCE_LANE_DATA = 3;
+  localparam int unsigned SOURCE_COUNT_W = $clog2(SOURCES + 1);
 
-  logic                               record_in_ready;
-  logic                               record_in_valid;
-  logic           [              1:0] record_source;
-  journal_event_t                     record_in;
-  logic                               record_valid_q;
-  logic           [              1:0] record_source_q;
-  journal_event_t                     record_q;
-  logic                               record_taken;
-  logic                               ack_q;
-  logic                               ack_fifo_valid;
-  logic           [              1:0] ack_source;
-  logic                               ack_fifo_ready;
-  logic           [RECORDS_OUT_W-1:0] ack_fifo_count;
-  logic                               ack_fifo_almost_full;
+  logic           [       SOURCES-1:0] source_valid;
+  journal_event_t                      source_record        [SOURCES];
+  logic                                record_in_valid;
+  logic           [      SOURCE_W-1:0] record_source;
+  logic           [       SOURCES-1:0] record_onehot;
+  logic                                record_in_ready;
+  logic                                record_valid_q;
+  logic           [      SOURCE_W-1:0] record_source_q;
+  journal_event_t                      record_q;
+  logic                                record_taken;
+  logic                                ack_q;
+  logic                                ack_fifo_valid;
+  logic           [      SOURCE_W-1:0] ack_source;
+  logic                                ack_fifo_ready;
+  logic           [SOURCE_COUNT_W-1:0] ack_fifo_count;
+  logic                                ack_fifo_almost_full;
+  logic           [       SOURCES-1:0] source_ack;
 
-  always_comb begin
-    record_in_valid = 1'b1;
-    record_source = 2'(SOURCE_MARK);
-    record_in = mark_record;
-    if (mark_record_valid) begin
-      record_source = 2'(SOURCE_MARK);
-      record_in = mark_record;
-    end else if (record_valid[LANE_MAP]) begin
-      record_source = 2'(SOURCE_LANE_MAP);
-      record_in = lane_record[LANE_MAP];
-    end else if (record_valid[LANE_DATA]) begin
-      record_source = 2'(SOURCE_LANE_DATA);
-      record_in = lane_record[LANE_DATA];
-    end else begin
-      record_in_valid = 1'b0;
-    end
-  end
+  assign source_valid = {
+    record_valid[LANE_DATA],
+    record_valid[LANE_MAP],
+    mark_record_valid[LANE_DATA],
+    mark_record_valid[LANE_MAP]
+  };
+  assign source_record[SOURCE_MARK_MAP] = mark_record[LANE_MAP];
+  assign source_record[SOURCE_MARK_DATA] = mark_record[LANE_DATA];
+  assign source_record[SOURCE_LANE_MAP] = lane_record[LANE_MAP];
+  assign source_record[SOURCE_LANE_DATA] = lane_record[LANE_DATA];
+
+  mm_prio_enc #(
+      .WIDTH(SOURCES)
+  ) u_record_pick (
+      .request(source_valid),
+      .valid  (record_in_valid),
+      .index  (record_source),
+      .onehot (record_onehot)
+  );
 
   assign record_in_ready = !record_valid_q || gc_ckpt_event_ready;
-  assign mark_record_ready = record_in_ready && mark_record_valid;
-  assign record_ready[LANE_MAP] = record_in_ready && !mark_record_valid && record_valid[LANE_MAP];
-  assign record_ready[LANE_DATA] = record_in_ready && !mark_record_valid &&
-      !record_valid[LANE_MAP] && record_valid[LANE_DATA];
+  assign mark_record_ready[LANE_MAP] = record_in_ready && record_onehot[SOURCE_MARK_MAP];
+  assign mark_record_ready[LANE_DATA] = record_in_ready && record_onehot[SOURCE_MARK_DATA];
+  assign record_ready[LANE_MAP] = record_in_ready && record_onehot[SOURCE_LANE_MAP];
+  assign record_ready[LANE_DATA] = record_in_ready && record_onehot[SOURCE_LANE_DATA];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -729,7 +736,7 @@ module mm_gc
 
   always_ff @(posedge clk) begin
     if (record_in_ready && record_in_valid) begin
-      record_q        <= record_in;
+      record_q        <= source_record[record_source];
       record_source_q <= record_source;
     end
   end
@@ -748,8 +755,8 @@ module mm_gc
   end
 
   mm_fifo #(
-      .WIDTH(2),
-      .DEPTH(RECORDS_OUT)
+      .WIDTH(SOURCE_W),
+      .DEPTH(SOURCES)
   ) u_ack_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -763,9 +770,15 @@ module mm_gc
       .almost_full(ack_fifo_almost_full)
   );
 
-  assign mark_record_ack = ack_q && ack_source == 2'(SOURCE_MARK);
-  assign record_ack[LANE_MAP] = ack_q && ack_source == 2'(SOURCE_LANE_MAP);
-  assign record_ack[LANE_DATA] = ack_q && ack_source == 2'(SOURCE_LANE_DATA);
+  always_comb begin
+    source_ack = '0;
+    source_ack[ack_source] = ack_q;
+  end
+
+  assign mark_record_ack[LANE_MAP] = source_ack[SOURCE_MARK_MAP];
+  assign mark_record_ack[LANE_DATA] = source_ack[SOURCE_MARK_DATA];
+  assign record_ack[LANE_MAP] = source_ack[SOURCE_LANE_MAP];
+  assign record_ack[LANE_DATA] = source_ack[SOURCE_LANE_DATA];
 
   // INTERRUPTS
   // A data slot marked uncorrectable is logged like an uncorrectable host read
@@ -822,6 +835,6 @@ module mm_gc
   assign unused_inputs = ^{gc_dram_aw_ready, gc_dram_w_ready, dram_gc_b_valid, dram_gc_b,
       blk_gc_victim.kind, blk_gc_victim.stream, blk_gc_victim.erase, 32'(SUPERBLOCKS),
       erase_done_data_q.ctx, read_done_data_q.ctx, cfg, ack_fifo_valid, ack_fifo_ready,
-      ack_fifo_count, ack_fifo_almost_full};
+      ack_fifo_count, ack_fifo_almost_full, cas_done_frame};
 
 endmodule

@@ -34,23 +34,22 @@ module mm_gc_move
     input  logic          gtd_gc_done_valid,
     input  gc_page_done_t gtd_gc_done,
 
-    // UNCORRECTABLE MARKS
+    // UNCORRECTABLE MARKS (0 data slot, 1 map page)
     output logic cas_valid,
     input logic cas_ready,
     output logic [FRAME_INDEX_W-1:0] cas_frame,
     output ppa_t cas_ppa,
     output lpn_t cas_lpn,
     input logic cas_done_valid,
-    input logic [FRAME_INDEX_W-1:0] cas_done_frame,
     input logic cas_done_ok,
     input version_t cas_done_version,
     output logic gc_gtd_lost_valid,
     input logic gc_gtd_lost_ready,
     output gc_map_lost_t gc_gtd_lost,
-    output logic mark_record_valid,
-    input logic mark_record_ready,
-    output journal_event_t mark_record,
-    input logic mark_record_ack,
+    output logic [1:0] mark_record_valid,
+    input logic [1:0] mark_record_ready,
+    output journal_event_t mark_record[2],
+    input logic [1:0] mark_record_ack,
     output logic mark_unc_valid,  // a data slot was marked uncorrectable
     output lpn_t mark_unc_lpn,
     output logic mark_lost_valid,  // a map page was marked lost
@@ -211,29 +210,6 @@ module mm_gc_move
     );
   end
 
-  logic                     failed_valid;
-  logic                     failed_pop;
-  logic [FRAME_INDEX_W-1:0] failed_head;
-  logic                     failed_in_ready;
-  logic [      COUNT_W-1:0] failed_count;
-  logic                     failed_almost_full;
-
-  mm_fifo #(
-      .WIDTH(FRAME_INDEX_W),
-      .DEPTH(FRAMES)
-  ) u_failed_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (failed_push),
-      .in_ready   (failed_in_ready),
-      .in_data    (done_frame),
-      .out_valid  (failed_valid),
-      .out_ready  (failed_pop),
-      .out_data   (failed_head),
-      .count      (failed_count),
-      .almost_full(failed_almost_full)
-  );
-
   // Answers of relocations and lost-page swaps, registered below
   logic                     alloc_done_q;
   logic                     alloc_won_q;
@@ -244,116 +220,98 @@ module mm_gc_move
   logic                     gtd_moved;
 
   // MARKS
-  // One failed read at a time is marked in the map (a data slot through mm_xlt, a map page in the
-  // directory through mm_gtd) and, if its swap won, recorded in the journal. Its frames stay taken
-  // until the record is acknowledged, so the lane cannot erase the victim before that.
-  typedef enum logic [2:0] {
-    MARK_IDLE   = 3'd0,
-    MARK_SWAP   = 3'd1,
-    MARK_WAIT   = 3'd2,
-    MARK_RECORD = 3'd3,
-    MARK_ACK    = 3'd4
-  } mark_state_e;
+  // Failed reads are marked in the map, a data slot through mm_xlt and a map page in the directory
+  // through mm_gtd, and if the swap won they are recorded in the journal. The frames stay taken
+  // until the record is acknowledged, so the lane cannot erase the victim before that. The two
+  // kinds have their own engines, because a data swap can wait in mm_xlt for a write-back that a
+  // map victim holds until its own marks are done.
+  localparam int unsigned KIND_DATA = 0;
+  localparam int unsigned KIND_MAP = 1;
 
-  mark_state_e                     mark_state_q;
-  logic        [FRAME_INDEX_W-1:0] mark_frame_q;
-  logic                            mark_map_q;
-  version_t                        mark_version_q;
-  logic                            mark_sent;
-  logic                            mark_answer;
-  logic                            mark_won;
-  logic                            mark_release;
-  logic                            gtd_lost_answer;
+  logic     [              1:0] mark_failed;
+  logic     [              1:0] mark_busy;
+  logic     [              1:0] mark_swap_valid;
+  logic     [              1:0] mark_swap_ready;
+  logic     [FRAME_INDEX_W-1:0] mark_frame      [2];
+  logic     [              1:0] mark_waiting;
+  logic     [              1:0] mark_answer;
+  logic     [              1:0] mark_won;
+  logic     [              1:0] mark_release;
+  logic     [              1:0] mark_won_valid;
+  logic                         gtd_lost_answer;
+  version_t                     unc_version_q;
 
-  assign failed_pop = (mark_state_q == MARK_IDLE) && failed_valid;
-  assign mark_sent = mark_map_q ? gc_gtd_lost_valid && gc_gtd_lost_ready : cas_valid && cas_ready;
-  assign mark_answer = mark_map_q ? gtd_lost_answer : cas_done_valid;
-  assign mark_won = mark_map_q ? gtd_won_q : cas_done_ok;
-  assign mark_release = ((mark_state_q == MARK_WAIT) && mark_answer && !mark_won) ||
-      ((mark_state_q == MARK_ACK) && mark_record_ack);
+  assign mark_failed[KIND_DATA] = failed_push && !done_map;
+  assign mark_failed[KIND_MAP] = failed_push && done_map;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mark_state_q <= MARK_IDLE;
-    end else begin
-      unique case (mark_state_q)
-        MARK_IDLE: begin
-          if (failed_pop) begin
-            mark_state_q <= MARK_SWAP;
-          end
-        end
-        MARK_SWAP: begin
-          if (mark_sent) begin
-            mark_state_q <= MARK_WAIT;
-          end
-        end
-        MARK_WAIT: begin
-          if (mark_answer) begin
-            mark_state_q <= mark_won ? MARK_RECORD : MARK_IDLE;
-          end
-        end
-        MARK_RECORD: begin
-          if (mark_record_ready) begin
-            mark_state_q <= MARK_ACK;
-          end
-        end
-        MARK_ACK: begin
-          if (mark_record_ack) begin
-            mark_state_q <= MARK_IDLE;
-          end
-        end
-        default: mark_state_q <= MARK_IDLE;
-      endcase
-    end
+  // A directory answer for the frames under a map mark is the answer of its lost-page swap
+  assign gtd_lost_answer = gtd_done_q && mark_waiting[KIND_MAP] &&
+      (gtd_frame_q == mark_frame[KIND_MAP]);
+  assign gtd_moved = gtd_done_q && !gtd_lost_answer;
+
+  assign mark_swap_ready[KIND_DATA] = cas_ready;
+  assign mark_swap_ready[KIND_MAP] = gc_gtd_lost_ready;
+  assign mark_answer[KIND_DATA] = cas_done_valid;
+  assign mark_answer[KIND_MAP] = gtd_lost_answer;
+  assign mark_won[KIND_DATA] = cas_done_ok;
+  assign mark_won[KIND_MAP] = gtd_won_q;
+
+  for (genvar kind = 0; kind < 2; kind++) begin : g_mark
+    mm_gc_mark u_mark (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .failed_valid (mark_failed[kind]),
+        .failed_frame (done_frame),
+        .busy         (mark_busy[kind]),
+        .swap_valid   (mark_swap_valid[kind]),
+        .swap_ready   (mark_swap_ready[kind]),
+        .swap_frame   (mark_frame[kind]),
+        .waiting      (mark_waiting[kind]),
+        .answer_valid (mark_answer[kind]),
+        .answer_won   (mark_won[kind]),
+        .record_valid (mark_record_valid[kind]),
+        .record_ready (mark_record_ready[kind]),
+        .record_ack   (mark_record_ack[kind]),
+        .release_valid(mark_release[kind]),
+        .won_valid    (mark_won_valid[kind])
+    );
   end
 
   always_ff @(posedge clk) begin
-    if (failed_pop) begin
-      mark_frame_q <= failed_head;
-      mark_map_q   <= map_q[failed_head];
-    end
-    if ((mark_state_q == MARK_WAIT) && cas_done_valid) begin
-      mark_version_q <= cas_done_version;
+    if (cas_done_valid) begin
+      unc_version_q <= cas_done_version;
     end
   end
 
-  assign cas_valid = (mark_state_q == MARK_SWAP) && !mark_map_q;
-  assign cas_frame = mark_frame_q;
-  assign cas_ppa = ppa_q[mark_frame_q];
-  assign cas_lpn = id_q[mark_frame_q];
+  assign cas_valid = mark_swap_valid[KIND_DATA];
+  assign cas_frame = mark_frame[KIND_DATA];
+  assign cas_ppa = ppa_q[mark_frame[KIND_DATA]];
+  assign cas_lpn = id_q[mark_frame[KIND_DATA]];
 
-  assign gc_gtd_lost_valid = (mark_state_q == MARK_SWAP) && mark_map_q;
+  assign gc_gtd_lost_valid = mark_swap_valid[KIND_MAP];
   assign gc_gtd_lost = '{
-          mpn: mpn_t'(id_q[mark_frame_q]),
-          expected: ppa_q[mark_frame_q],
-          frame: frame_base + frame_t'(mark_frame_q)
+          mpn: mpn_t'(id_q[mark_frame[KIND_MAP]]),
+          expected: ppa_q[mark_frame[KIND_MAP]],
+          frame: frame_base + frame_t'(mark_frame[KIND_MAP])
       };
 
-  journal_unc_t mark_unc_payload;
-  journal_dir_t mark_lost_payload;
+  journal_unc_t unc_payload;
+  journal_dir_t lost_payload;
 
-  assign mark_unc_payload = '{map: 1'b0, id: id_q[mark_frame_q], version: mark_version_q};
-  assign mark_lost_payload = '{mpn: mpn_t'(id_q[mark_frame_q]), ppa: ppa_q[mark_frame_q]};
-  assign mark_record_valid = mark_state_q == MARK_RECORD;
-  assign mark_record.kind = mark_map_q ? JR_MAP_LOST : JR_UNC;
-  assign mark_record.payload = mark_map_q ? MM_JOURNAL_PAYLOAD_W'(mark_lost_payload) :
-      MM_JOURNAL_PAYLOAD_W'(mark_unc_payload);
+  assign unc_payload = '{map: 1'b0, id: id_q[mark_frame[KIND_DATA]], version: unc_version_q};
+  assign lost_payload = '{
+          mpn: mpn_t'(id_q[mark_frame[KIND_MAP]]),
+          ppa: ppa_q[mark_frame[KIND_MAP]]
+      };
+  assign mark_record[KIND_DATA] = '{kind: JR_UNC, payload: MM_JOURNAL_PAYLOAD_W'(unc_payload)};
+  assign mark_record[KIND_MAP] = '{
+          kind: JR_MAP_LOST,
+          payload: MM_JOURNAL_PAYLOAD_W'(lost_payload)
+      };
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mark_unc_valid  <= 1'b0;
-      mark_lost_valid <= 1'b0;
-    end else begin
-      mark_unc_valid  <= (mark_state_q == MARK_WAIT) && mark_answer && mark_won && !mark_map_q;
-      mark_lost_valid <= (mark_state_q == MARK_WAIT) && mark_answer && mark_won && mark_map_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if ((mark_state_q == MARK_WAIT) && mark_answer) begin
-      mark_unc_lpn <= id_q[mark_frame_q];
-    end
-  end
+  assign mark_unc_valid = mark_won_valid[KIND_DATA];
+  assign mark_unc_lpn = id_q[mark_frame[KIND_DATA]];
+  assign mark_lost_valid = mark_won_valid[KIND_MAP];
 
   // HAND-OVER
   logic     page_valid_q;
@@ -415,25 +373,20 @@ module mm_gc_move
     end
   end
 
-  // A directory answer for the frames under a map mark is the answer of its lost swap
-  assign gtd_lost_answer = gtd_done_q && (mark_state_q == MARK_WAIT) && mark_map_q &&
-      (gtd_frame_q == mark_frame_q);
-  assign gtd_moved = gtd_done_q && !gtd_lost_answer;
-
   always_comb begin
     release_mask = '0;
     if (alloc_done_q) begin
       release_mask[alloc_frame_q] = 1'b1;
     end
-    if (mark_release && !mark_map_q) begin
-      release_mask[mark_frame_q] = 1'b1;
+    if (mark_release[KIND_DATA]) begin
+      release_mask[mark_frame[KIND_DATA]] = 1'b1;
     end
     for (int slot = 0; slot < MM_SLOTS_PER_PAGE; slot++) begin
       if (gtd_moved) begin
         release_mask[gtd_frame_q+FRAME_INDEX_W'(slot)] = 1'b1;
       end
-      if (mark_release && mark_map_q) begin
-        release_mask[mark_frame_q+FRAME_INDEX_W'(slot)] = 1'b1;
+      if (mark_release[KIND_MAP]) begin
+        release_mask[mark_frame[KIND_MAP]+FRAME_INDEX_W'(slot)] = 1'b1;
       end
     end
   end
@@ -467,8 +420,7 @@ module mm_gc_move
   // UNUSED
   logic unused_inputs;
   assign unused_inputs = ^{ready_in_ready, ready_count[0], ready_count[1], ready_almost_full,
-      failed_in_ready, failed_count, failed_almost_full, cas_done_frame,
-      read_done.ctx[MM_CTX_W-1:FRAME_INDEX_W],
+      mark_busy, read_done.ctx[MM_CTX_W-1:FRAME_INDEX_W],
       read_done.token.kind, read_done.token.id, alloc_gc_done.map, gtd_gc_done.map};
 
 endmodule

@@ -144,7 +144,7 @@ module mm_gc_chk
   else report("journal record of a kind GC does not own");
 
   records_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) records_open >= 0 && records_open <= 3)
+  assert property (@(posedge clk) disable iff (!rst_n) records_open >= 0 && records_open <= 4)
   else report("journal acknowledges out of step with the records taken");
 
   unc_marks_only :

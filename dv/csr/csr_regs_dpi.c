@@ -73,6 +73,7 @@ static const struct named_value header_values[] = {
     {"STAT_ERASE_FAILS", MM_REG_STAT_ERASE_FAILS},
     {"STAT_RETIRED", MM_REG_STAT_RETIRED},
     {"STAT_REMAPS", MM_REG_STAT_REMAPS},
+    {"STAT_MAP_LOST", MM_REG_STAT_MAP_LOST},
     {"ID_VALUE", MM_ID_VALUE},
     {"CTRL_ENABLE", MM_CTRL_ENABLE},
     {"CTRL_FORMAT", MM_CTRL_FORMAT},

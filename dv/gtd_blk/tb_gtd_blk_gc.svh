@@ -9,6 +9,13 @@ int unsigned relocate_rate = 5;
 int unsigned epoch_period = 61;
 
 map_update_t mixed_queue[$];  // write-backs and relocations in one order
+bit lost_enable = 0;
+int unsigned lost_rate = 3;
+gc_map_lost_t lost_queue[$];
+bit lost_done_expect[int unsigned];  // swap result by frame
+blk_delta_t lost_delta_expect[int unsigned];  // by the location left
+int unsigned lost_won;
+int unsigned lost_failed;
 int unsigned gc_lookup_queue[$];
 int unsigned gc_loc_expect[int unsigned];  // by ctx
 int unsigned gc_ctx_next;
@@ -44,6 +51,9 @@ function automatic void gc_model_reset();
   update_finished.delete();
   unanswered_of_mpn.delete();
   mpn_of_frame.delete();
+  lost_queue.delete();
+  lost_done_expect.delete();
+  lost_delta_expect.delete();
   foreach (loads_counted[epoch]) loads_counted[epoch] = 0;
   passed_over = '{0, 0};
 endfunction
@@ -51,7 +61,15 @@ endfunction
 function automatic bit gc_busy();
   return mixed_queue.size() != 0 || gc_lookup_queue.size() != 0 || gc_loc_expect.size() != 0 ||
       gc_done_expect.size() != 0 || update_order.size() != 0 || alloc_gtd_update_valid ||
-      gc_gtd_lookup_valid;
+      gc_gtd_lookup_valid || lost_queue.size() != 0 || lost_done_expect.size() != 0 ||
+      gc_gtd_lost_valid;
+endfunction
+
+// A page whose directory entry names a flash copy. GC moves or loses only such a copy, never the
+// never-written value or the lost-page marker.
+function automatic bit in_flash(int unsigned mpn);
+  return dir_model.exists(mpn) && dir_model[mpn] != int'(MM_PPA_UNMAPPED) &&
+      dir_model[mpn] != int'(MM_PPA_MAP_LOST);
 endfunction
 
 // A relocation of map page mpn from its current location, or from one it no longer holds
@@ -61,7 +79,7 @@ function automatic map_update_t relocation(int unsigned mpn, bit current);
   update.mpn = mpn_t'(mpn);
   update.cslot = cslot_t'($urandom());
   update.ppa = ppa_t'(next_map_location());
-  update.expected = (current && dir_model.exists(mpn)) ? ppa_t'(dir_model[mpn]) :
+  update.expected = (current && in_flash(mpn)) ? ppa_t'(dir_model[mpn]) :
       ppa_t'(ppa_make(MAP_SB_FIRST, 0, 0, 0, 0));
   update.frame = frame_t'(frame_next);
   frame_next += 4;
@@ -104,17 +122,77 @@ function automatic void accept_relocation(map_update_t update);
   update_order.push_back(update_accepted++);
 endfunction
 
+// A lost-page swap of map page mpn from its current location, or from one it no longer holds
+function automatic gc_map_lost_t lost_swap(int unsigned mpn, bit current);
+  gc_map_lost_t swap = '0;
+  swap.mpn = mpn_t'(mpn);
+  swap.expected = (current && in_flash(mpn)) ? ppa_t'(dir_model[mpn]) :
+      ppa_t'(ppa_make(MAP_SB_FIRST, 0, 0, 0, 0));
+  swap.frame = frame_t'(frame_next);
+  frame_next += 4;
+  return swap;
+endfunction
+
+// Decided against the model at acceptance, like a relocation, and given no update place
+function automatic void accept_lost(gc_map_lost_t swap);
+  int unsigned mpn = int'(swap.mpn);
+  bit won = dir_model.exists(mpn) && dir_model[mpn] == int'(swap.expected);
+  if (won) begin
+    blk_delta_t delta = '0;
+    delta.dec_valid = 1'b1;
+    delta.dec_ppa = swap.expected;
+    delta.inc_valid = 1'b0;
+    delta.inc_ppa = MM_PPA_MAP_LOST;
+    delta.count = 3'd4;
+    `CHECK(!lost_delta_expect.exists(int'(swap.expected)),
+           ("two lost-page swaps won from %h", swap.expected))
+    lost_delta_expect[int'(swap.expected)] = delta;
+    dir_model[mpn] = int'(MM_PPA_MAP_LOST);
+  end
+  `CHECK(!lost_done_expect.exists(int'(swap.frame)), ("frame %0d swapped twice", swap.frame))
+  lost_done_expect[int'(swap.frame)] = won;
+  note_accepted(mpn);
+  mpn_of_frame[int'(swap.frame)] = mpn;
+endfunction
+
 always @(posedge clk) begin
   blk_epoch_last <= model_blk_epoch;
   if (!rst_n) begin
     gc_gtd_lookup_valid <= 1'b0;
+    gc_gtd_lost_valid <= 1'b0;
     model_blk_epoch <= '0;
   end else begin
+    // LOST-PAGE SWAPS
+    if (gc_gtd_lost_valid && gc_gtd_lost_ready) begin
+      accept_lost(gc_gtd_lost);
+      gc_gtd_lost_valid <= 1'b0;
+    end
+    if (!gc_gtd_lost_valid || gc_gtd_lost_ready) begin
+      if (lost_queue.size() != 0) begin
+        gc_gtd_lost_valid <= 1'b1;
+        gc_gtd_lost <= lost_queue.pop_front();
+      end else if (lost_enable && $urandom_range(99) < lost_rate && touched_mpns.size() != 0) begin
+        automatic int unsigned mpn = touched_mpns[$urandom_range(touched_mpns.size()-1)];
+        gc_gtd_lost_valid <= 1'b1;
+        gc_gtd_lost <= lost_swap(mpn, $urandom_range(99) < 70);
+      end
+    end
+
     if (epoch_period != 0 && cycle % epoch_period == 0)
       model_blk_epoch <= model_blk_epoch + epoch_t'(1);
 
     // RELOCATION ANSWERS
-    if (gtd_gc_done_valid) begin
+    if (gtd_gc_done_valid && lost_done_expect.exists(int'(gtd_gc_done.frame))) begin
+      automatic int unsigned frame = int'(gtd_gc_done.frame);
+      `CHECK(gtd_gc_done.map && gtd_gc_done.cas_ok == lost_done_expect[frame],
+             ("lost-page swap of frame %0d answered swap %0b, expected %0b", frame,
+              gtd_gc_done.cas_ok, lost_done_expect[frame]))
+      if (lost_done_expect[frame]) lost_won++;
+      else lost_failed++;
+      note_answered(mpn_of_frame[frame]);
+      mpn_of_frame.delete(frame);
+      lost_done_expect.delete(frame);
+    end else if (gtd_gc_done_valid) begin
       automatic int unsigned frame = int'(gtd_gc_done.frame);
       `CHECK(gc_done_expect.exists(frame), ("relocation done for frame %0d not in flight", frame))
       if (gc_done_expect.exists(frame)) begin
@@ -200,7 +278,8 @@ end
 
 // Answers arrive in acceptance order except where a line fetch holds an older update back
 always @(posedge clk) begin
-  if (rst_n && (gtd_mshr_wb_done_valid || gtd_gc_done_valid) && update_order.size() != 0) begin
+  if (rst_n && (gtd_mshr_wb_done_valid || (gtd_gc_done_valid &&
+      relocation_order_of_frame.exists(int'(gtd_gc_done.frame)))) && update_order.size() != 0) begin
     automatic
     int unsigned
     answered = gtd_gc_done_valid ?
@@ -215,6 +294,9 @@ task automatic check_gc_state();
   quiesce();
   `CHECK(gc_loc_expect.size() == 0, ("%0d GC lookups never answered", gc_loc_expect.size()))
   `CHECK(gc_done_expect.size() == 0, ("%0d relocations never answered", gc_done_expect.size()))
+  `CHECK(lost_done_expect.size() == 0 && lost_delta_expect.size() == 0,
+         ("%0d lost-page swaps never answered, %0d deltas never sent", lost_done_expect.size(),
+          lost_delta_expect.size()))
   `CHECK(update_order.size() == 0 && done_pulses == update_accepted,
          ("%0d done pulses for %0d updates", done_pulses, update_accepted))
   foreach (loads_counted[epoch]) counted += loads_counted[epoch];
@@ -222,6 +304,7 @@ task automatic check_gc_state();
          ("%0d load lookups counted for %0d answered", counted, lookups_done))
   $display("gc: %0d GC lookups, %0d relocations won, %0d lost, %0d done pulses, %0d reorders",
            gc_lookups_done, relocations_won, relocations_lost, done_pulses, reorders);
+  $display("gc: %0d lost-page swaps won, %0d failed", lost_won, lost_failed);
   $display("gc: %0d updates met another of their page in flight", same_page_overlaps);
   $display("gc: %0d lookup grants under contention, a waiting port passed over at most %0d times",
            alternations, passed_over_max);
@@ -294,4 +377,42 @@ task automatic directed_relocation();
   wait_cycles(2000);
   `CHECK(reorders > 0, ("no update finished ahead of an older one"))
   `CHECK(alternations > 10, ("only %0d lookup grants under contention", alternations))
+
+  // DR-17: a lost-page swap from the current copy marks the page, and a miss and a GC lookup then
+  // find the marker. One from a copy a write-back has replaced loses. A write-back of the marked
+  // page names a new copy and decrements nothing.
+  lost_queue.push_back(lost_swap(page, 1));
+  wait_cycles(400);
+  `CHECK(lost_won == 1 && dir_model[page] == int'(MM_PPA_MAP_LOST),
+         ("lost-page swap from the current copy did not win"))
+  lookup_queue.push_back(page);
+  gc_lookup_queue.push_back(page);
+  wait_cycles(400);
+  lost_queue.push_back(lost_swap(far, 0));
+  wait_cycles(400);
+  `CHECK(lost_failed == 1 && dir_model[far] != int'(MM_PPA_MAP_LOST),
+         ("lost-page swap from a replaced copy won"))
+  writeback.mpn = mpn_t'(page);
+  writeback.ppa = ppa_t'(next_map_location());
+  mixed_queue.push_back(writeback);
+  wait_cycles(600);
+  `CHECK(dir_model[page] == int'(writeback.ppa), ("write-back did not replace the marker"))
+
+  // A write-back and a lost-page swap of one page back to back. Updates go first when both wait,
+  // so the swap loses. Then the swap is taken first and the write-back replaces its marker.
+  writeback.mpn = mpn_t'(far);
+  writeback.ppa = ppa_t'(next_map_location());
+  mixed_queue.push_back(writeback);
+  lost_queue.push_back(lost_swap(far, 1));
+  wait_cycles(600);
+  `CHECK(lost_failed == 2 && dir_model[far] == int'(writeback.ppa),
+         ("lost-page swap taken ahead of a waiting write-back"))
+  lost_queue.push_back(lost_swap(far, 1));
+  wait_cycles(20);
+  writeback.ppa = ppa_t'(next_map_location());
+  mixed_queue.push_back(writeback);
+  lookup_queue.push_back(far);
+  wait_cycles(600);
+  `CHECK(lost_won == 2 && dir_model[far] == int'(writeback.ppa),
+         ("lost-page swap %0d won, write-back behind it %0d", lost_won, dir_model[far]))
 endtask

@@ -75,6 +75,9 @@ module tb_gtd_blk_harness
   logic gc_gtd_lookup_valid;
   logic gc_gtd_lookup_ready;
   gc_gtd_lookup_t gc_gtd_lookup;
+  logic gc_gtd_lost_valid;
+  logic gc_gtd_lost_ready;
+  gc_map_lost_t gc_gtd_lost;
   logic gtd_gc_loc_valid;
   gtd_gc_loc_t gtd_gc_loc;
   epoch_t blk_epoch;
@@ -222,9 +225,9 @@ module tb_gtd_blk_harness
       .gc_gtd_lookup              (gc_gtd_lookup),
       .gtd_gc_loc_valid           (gtd_gc_loc_valid),
       .gtd_gc_loc                 (gtd_gc_loc),
-      .gc_gtd_lost_valid          (1'b0),
-      .gc_gtd_lost_ready          (),
-      .gc_gtd_lost                ('0),
+      .gc_gtd_lost_valid          (gc_gtd_lost_valid),
+      .gc_gtd_lost_ready          (gc_gtd_lost_ready),
+      .gc_gtd_lost                (gc_gtd_lost),
       .blk_epoch                  (model_blk_epoch),
       .gtd_blk_epoch_inc          (gtd_blk_epoch_inc),
       .gtd_blk_delta_valid        (gtd_blk_delta_valid),
@@ -651,7 +654,17 @@ module tb_gtd_blk_harness
         end
       end
 
-      if (gtd_blk_delta_valid) begin
+      // A lost-page swap increments nothing, so its delta is found by the location it left
+      if (gtd_blk_delta_valid && !gtd_blk_delta.inc_valid) begin
+        automatic int unsigned key = int'(gtd_blk_delta.dec_ppa);
+        `CHECK(lost_delta_expect.exists(key), ("unexpected lost-page delta for %h", key))
+        if (lost_delta_expect.exists(key)) begin
+          `CHECK(gtd_blk_delta == lost_delta_expect[key],
+                 ("lost-page delta %p, expected %p", gtd_blk_delta, lost_delta_expect[key]))
+          lost_delta_expect.delete(key);
+        end
+        apply_delta(gtd_blk_delta);
+      end else if (gtd_blk_delta_valid) begin
         automatic int unsigned key = int'(gtd_blk_delta.inc_ppa);
         `CHECK(gtd_delta_expect.exists(key), ("unexpected directory delta for %h", key))
         if (gtd_delta_expect.exists(key)) begin
@@ -749,8 +762,9 @@ module tb_gtd_blk_harness
         delta = '0;
         delta.inc_valid = 1'b1;
         delta.inc_ppa = alloc_gtd_update.ppa;
-        delta.dec_valid = old != MM_PPA_UNMAPPED;
-        delta.dec_ppa = delta.dec_valid ? ppa_t'(old) : ppa_t'(MM_PPA_UNMAPPED);
+        // Neither the never-written value nor the lost-page marker names a slot
+        delta.dec_valid = old != MM_PPA_UNMAPPED && old != MM_PPA_MAP_LOST;
+        delta.dec_ppa = ppa_t'(old);
         delta.count = 3'd4;
         gtd_delta_expect[int'(alloc_gtd_update.ppa)] = delta;
         dir_model[mpn] = int'(alloc_gtd_update.ppa);
@@ -966,6 +980,7 @@ module tb_gtd_blk_harness
     pblock_enable = 0;
     gc_lookup_enable = 0;
     relocate_enable = 0;
+    lost_enable = 0;
     while (idle < 50) begin
       bit busy = 0;
       @(posedge clk);
@@ -2003,11 +2018,12 @@ module tb_gtd_blk_harness
       "random_gc": begin
         gc_lookup_enable = 1;
         relocate_enable  = 1;
+        lost_enable      = 1;
         random_traffic(cycles);
         check_state();
         check_gc_state();
-        `CHECK(gc_lookups_done > 0 && relocations_won > 0 && relocations_lost > 0,
-               ("random traffic missed a GC case"))
+        `CHECK(gc_lookups_done > 0 && relocations_won > 0 && relocations_lost > 0 &&
+                   lost_won > 0 && lost_failed > 0, ("random traffic missed a GC case"))
       end
       "gc", "gc_fence", "gc_reserve", "gc_reset": begin
         // gc_reset lands a reset in the middle of the first run, then runs again from a format
