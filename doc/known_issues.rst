@@ -297,6 +297,13 @@ Weaknesses
    * - Mutants M18 and M31
      - Survive, and are waived as equivalent (``dv/mutants.tsv``). No further
        row may be waived.
+   * - GC records behind a waiting mark
+     - mm_gc hands its records out through one register. A ``JR_UNC`` that
+       waits at the journal reserve holds back the erase and ``JR_MAP_LOST``
+       records behind it until a checkpoint frees room, so a full journal can
+       stop GC for that long. The data mark is taken last to make this rare.
+       Not measured, because mm_top does not connect the GC records to the
+       journal writer yet.
    * - Journal sizing
      - The 64-record reserve must hold every superblock, remap and delta record
        written while one checkpoint runs. If it does not, the journal fills

@@ -2137,3 +2137,32 @@ misses. The pool fell to one superblock, and 1,106 of 1,156 polls read it at or
 below three. All 27,417 LPNs read back correctly, with every superblock erased
 at least three times.
 
+
+Uncorrectable GC reads
+======================
+
+DR-07 and DR-17 were built on a branch of their own, after the landing above.
+The runs below are from that branch, with ``scripts/run_tests.py --build
+build/test -j 2``.
+
+The gc unit bench models the journal writer, the lost-page swap of mm_gtd and
+the version that mm_xlt stamps on a won mark (see `GC unit bench`_). All 18 of
+its tests passed, ``map_lost`` and ``read_uncorrectable_race`` among them. In
+``map_lost`` 55 map-page reads failed, 36 pages were lost and 19 lost-page swaps
+were overtaken by a write-back, with 39 records taken.
+
+``top_gc/gc_read_uncorrectable`` failed for two reasons. ``UNC_LPN`` was set
+only by host reads, and mm_gc now sets it through ``gc_csr_irq``. The count
+that did not add up came from the flash model of the bench, which kept the
+read error of the slot after the erase, so the next LPN programmed into that
+slot read uncorrectable and the audit did not find it. The model now clears the
+error when the block is erased. With both changes the test passed: LPN 2,600
+at PPA 0x0000_0D17 in superblock 13 failed its GC read, the superblock was
+erased, and 3,023 LPNs in flash matched a valid sum of 3,023. mm_top takes and
+acknowledges the GC records at once, so the journal part of DR-07 is covered
+by the unit bench only.
+
+The mm_gtd side of DR-17 is covered by ``gtd_blk/relocate_small``,
+``gtd_blk/relocate_default`` and the two ``gtd_blk/random_gc`` tests. No
+top-level test of DR-17 was run, because mm_mshr does not yet fill a miss that
+finds the lost-page marker (see ``known_issues.rst``).

@@ -671,15 +671,16 @@ module mm_gc
   assign gc_blk_erased_valid  = erased_valid_q;
 
   // JOURNAL RECORDS
-  // Marks go first, map before data, then the map lane and the data lane. Each source has at most
-  // one record waiting for its acknowledge, and the acknowledges return in the order the records
-  // were taken.
+  // The map mark goes first, then the map lane, the data lane and the data mark last, because a
+  // JR_UNC can wait at the journal reserve and would then hold back every record behind it. Each
+  // source has at most one record waiting for its acknowledge, and the acknowledges return in the
+  // order the records were taken.
   localparam int unsigned SOURCES = 4;
   localparam int unsigned SOURCE_W = $clog2(SOURCES);
   localparam int unsigned SOURCE_MARK_MAP = 0;
-  localparam int unsigned SOURCE_MARK_DATA = 1;
-  localparam int unsigned SOURCE_LANE_MAP = 2;
-  localparam int unsigned SOURCE_LANE_DATA = 3;
+  localparam int unsigned SOURCE_LANE_MAP = 1;
+  localparam int unsigned SOURCE_LANE_DATA = 2;
+  localparam int unsigned SOURCE_MARK_DATA = 3;
   localparam int unsigned SOURCE_COUNT_W = $clog2(SOURCES + 1);
 
   logic           [       SOURCES-1:0] source_valid;
@@ -701,9 +702,9 @@ module mm_gc
   logic           [       SOURCES-1:0] source_ack;
 
   assign source_valid = {
+    mark_record_valid[LANE_DATA],
     record_valid[LANE_DATA],
     record_valid[LANE_MAP],
-    mark_record_valid[LANE_DATA],
     mark_record_valid[LANE_MAP]
   };
   assign source_record[SOURCE_MARK_MAP] = mark_record[LANE_MAP];
