@@ -789,9 +789,14 @@ module mm_gc
     if (!rst_n) begin
       irq_q <= '0;
     end else begin
-      irq_q.read_unc     <= mark_unc_valid;
-      irq_q.read_unc_lpn <= mark_unc_lpn;
-      irq_q.map_unc      <= mark_lost_valid;
+      irq_q <= '{
+          pool_empty: 1'b0,
+          read_unc: mark_unc_valid,
+          read_unc_lpn: mark_unc_lpn,
+          map_unc: mark_lost_valid,
+          program_fail: 1'b0,
+          erase_fail: 1'b0
+      };
     end
   end
 
