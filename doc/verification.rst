@@ -2163,6 +2163,25 @@ acknowledges the GC records at once, so the journal part of DR-07 is covered
 by the unit bench only.
 
 The mm_gtd side of DR-17 is covered by ``gtd_blk/relocate_small``,
-``gtd_blk/relocate_default`` and the two ``gtd_blk/random_gc`` tests. No
+``gtd_blk/relocate_default`` and the two ``gtd_blk/random_gc`` tests, which
+passed (``random_gc_small`` with 204 lost-page swaps won and 162 failed). No
 top-level test of DR-17 was run, because mm_mshr does not yet fill a miss that
 finds the lost-page marker (see ``known_issues.rst``).
+
+mm_xlt now stamps a won swap to the uncorrectable value with a version, and the
+``xlt_mshr`` bench checks that version like that of a trim. All 31 tests of
+``xlt_mshr`` passed. All six tests of the ``csr`` bench passed, ``csr_regs``
+with the ``MAP_LOST`` counter and the GC interrupt events. Of the ``gtd_blk``
+bench every test passed except ``gc_small``, which fails in the same way on the
+RTL of the landing before this branch (a cold victim with erase count 1 where
+the lowest is 0), so it is not caused by this change.
+
+``make lint`` (Verilator and slang) was run by hand on every build of
+``syn/builds.txt`` and was clean. ``make elab`` was run on ``gc``,
+``gc_small``, ``gtd_small``, ``xlt_small``, ``csr``, ``cmd``, ``alloc_small``,
+``sched_small``, ``blk_small``, ``mshr_small``, ``ckpt_small``, ``fail_small``
+and ``top_small``, all clean. The last change to mm_gc, which loads constant
+zeros into three fields of the GC interrupt register so that elaboration finds
+them driven, was made after the gc bench run above and was not simulated in
+that bench. ``make mutants`` was not run. The rows of ``dv/mutants.tsv`` whose
+lines moved were given their new line numbers, and M34 was replaced.

@@ -40,7 +40,7 @@ Mudminnow-FTL is a hardware flash translation layer for a 16-channel, 8-way NVMe
 
 - Full default geometry: 16 channels x 8 ways, 4 planes, 256 pages per block, 4,096 superblocks (2^31 slots), 1,875,000,000 logical pages, a 64K-slot 16-way map cache and 256 map misses in flight. Channels (4 to 32), ways (1 to 8), planes (1 to 4) and map-cache slots (1K to 64K) are parameters of `mm_top`.
 - Reads, writes, trims and flushes end to end, with non-blocking map misses, coalescing of requests to a loading map page, and write-back of dirty map pages while they stay resident.
-- Garbage collection: valid-count buckets of closed superblocks in SRAM, greedy victim choice, validity check of each slot through the translation pipeline, relocation through the GC buffer with a compare-and-swap that loses to any newer write or trim, relocation of map superblocks with a directory swap, the erase fence of location epochs, erase and return to the pool, and the GC and map reserves.
+- Garbage collection: valid-count buckets of closed superblocks in SRAM, greedy victim choice, validity check of each slot through the translation pipeline, relocation through the GC buffer with a compare-and-swap that loses to any newer write or trim, relocation of map superblocks with a directory swap, marks of slots and map pages whose GC read is uncorrectable, the erase fence of location epochs, erase and return to the pool, and the GC and map reserves.
 - Wear leveling: host and map streams take the least-worn free superblock, the GC stream the most-worn, and the lowest-erase-count closed superblock is relocated when it trails the most-worn free one by more than `WEAR_THRESHOLD`.
 - GC throttling of each die's program and erase slots by the free-pool watermarks. Reads, map loads and map programs are never throttled.
 - Factory bad blocks listed in a register window and mapped onto spares at format.
