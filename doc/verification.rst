@@ -2185,3 +2185,13 @@ zeros into three fields of the GC interrupt register so that elaboration finds
 them driven, was made after the gc bench run above and was not simulated in
 that bench. ``make mutants`` was not run. The rows of ``dv/mutants.tsv`` whose
 lines moved were given their new line numbers, and M34 was replaced.
+
+Every test of the ci suite of ``top_gc`` was run on this branch with
+``scripts/run_tests.py --bench top_gc --build build/test -j 2``. Thirteen
+passed, ``gc_read_uncorrectable`` among them, and ``gc_program_fail``,
+``gc_program_fail_no_spare`` and ``power_cut_journal`` failed as listed in
+``dv/known_failures.txt``. ``gc_erase_fail``, also listed there, passed in this
+run. It stays listed, because nothing in this branch touches the page order of
+a remapped block. ``gc_write_amplification`` measured 1.2119 against the
+model's 1.2031 (0.74% above). The RTL of this run is the last one of the
+branch. The ``top`` bench was not run on this branch.
