@@ -2146,7 +2146,7 @@ The runs below are from that branch, with ``scripts/run_tests.py --build
 build/test -j 2``.
 
 The gc unit bench models the journal writer, the lost-page swap of mm_gtd and
-the version that mm_xlt stamps on a won mark (see `GC unit bench`_). All 18 of
+the version that mm_xlt stamps on a won mark (see "GC unit bench" above). All 18 of
 its tests passed, ``map_lost`` and ``read_uncorrectable_race`` among them. In
 ``map_lost`` 55 map-page reads failed, 36 pages were lost and 19 lost-page swaps
 were overtaken by a write-back, with 39 records taken.
