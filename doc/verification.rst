@@ -2180,10 +2180,8 @@ the lowest is 0), so it is not caused by this change.
 ``syn/builds.txt`` and was clean. ``make elab`` was run on ``gc``,
 ``gc_small``, ``gtd_small``, ``xlt_small``, ``csr``, ``cmd``, ``alloc_small``,
 ``sched_small``, ``blk_small``, ``mshr_small``, ``ckpt_small``, ``fail_small``
-and ``top_small``, all clean. The last change to mm_gc, which loads constant
-zeros into three fields of the GC interrupt register so that elaboration finds
-them driven, was made after the gc bench run above and was not simulated in
-that bench. ``make mutants`` was not run. The rows of ``dv/mutants.tsv`` whose
+and ``top_small``, all clean. The gc bench was run again on the last RTL of
+the branch, and all 18 tests passed. ``make mutants`` was not run. The rows of ``dv/mutants.tsv`` whose
 lines moved were given their new line numbers, and M34 was replaced.
 
 Every test of the ci suite of ``top_gc`` was run on this branch with
