@@ -1557,7 +1557,17 @@ architecture:
   superblock. It drives the pool count, the wear-leveling status and the map
   reserve.
 - **mm_xlt and mm_gtd.** The map and the directory, answering lookups with a
-  random latency and in any order, and applying uncorrectable marks.
+  random latency and in any order, and applying uncorrectable marks and
+  lost-page swaps. A mark that wins takes a fresh version. With ``+mark_race=``
+  a host write or a write-back of the page lands before that share of the
+  marks, which then lose.
+- **mm_ckpt.** Takes journal records with random backpressure and acknowledges
+  them in order after up to ``+ack_delay=`` cycles, or in the cycle it takes
+  them with ``+ack_now=1``. Each record must be one the other models expect: a
+  ``JR_UNC`` for each won data mark with its LPN and version, a
+  ``JR_MAP_LOST`` for each won lost-page swap with its map page and old PPA,
+  and a ``JR_SB_ERASE`` for each victim once all its dies have returned. The
+  frames of a mark count as in use until its record is acknowledged.
 - **mm_sched.** The token of every slot, and the summary words, which a summary
   read copies into the DRAM model. A slot read writes a marker word per slot
   into its frame. Reads and erases finish after a random delay, and reads and
@@ -1575,10 +1585,14 @@ lookup of a summary slot, a second lookup of a slot, a read of a slot that was
 never valid, a frame used twice, a relocation whose LPN, version, frame content
 or old PPA differs from the slot, a clear or fence while work of the victim is
 in flight, a fence before the zero report, an erase before the fence is met, an
-erased report before every die has returned, and any output active in reset.
+erased report before every die has returned or before its erase record is
+acknowledged, and any output active in reset.
 At the end every entry must be off the erased superblocks, every slot that was
-valid and not overwritten must have been relocated exactly once, and the
-statistic pulses must match the model's counts. The checkers of
+valid and not overwritten must have been relocated exactly once, every lost
+map page must hold the lost-page marker, the statistic pulses, the
+``MAP_LOST`` pulses and the interrupt events (with the LPN of each won data
+mark, in order) must match the model's counts, and every expected record must
+have been taken and acknowledged. The checkers of
 ``mm_gc_bind.sv`` run in every test.
 
 .. list-table::
@@ -1608,12 +1622,20 @@ statistic pulses must match the model's counts. The checkers of
    * - ``empty_victim``
      - A victim with no valid slot at its pick is fenced without summary reads.
    * - ``read_uncorrectable``
-     - Uncorrectable slot reads are marked in the map (DR-07) and the victim
-       still reaches its erase.
+     - Uncorrectable slot reads are marked in the map (DR-07), journaled and
+       logged, and the victim still reaches its erase.
+   * - ``read_uncorrectable_race``
+     - As ``read_uncorrectable`` with 40% of the marks overtaken by a host write
+       and every record acknowledged in the cycle it is taken. An overtaken
+       mark must free its frame with no record and no event.
    * - ``map_read_uncorrectable``
-     - Uncorrectable map-page reads free their frames, the page is left in
-       place, and the victim is cleared and erased (the third release handles
-       the page itself).
+     - Uncorrectable map-page reads take the lost-page marker (DR-17), and the
+       map victim reaches zero without a clear.
+   * - ``map_lost``
+     - DR-17 at geometry 1 with a data victim, two map victims, 25% of the map
+       page reads uncorrectable, 30% of the lost-page swaps overtaken by a
+       write-back, backpressure and acknowledges up to 80 cycles late. At least
+       two pages must be lost.
    * - ``random_backpressure``, ``random_backpressure_wide``
      - Several victims of each kind, host traffic, preemption, uncorrectable
        reads, erase fails and backpressure on every port.
@@ -1626,7 +1648,8 @@ statistic pulses must match the model's counts. The checkers of
        cycles to finish. All 64 frames and all 64 translation credits must be
        in use at some point, so relocation is not run one slot at a time.
 
-All 16 tests passed with ``scripts/run_tests.py --bench gc``, the longest
+All 18 tests passed with ``scripts/run_tests.py --bench gc --build build/test -j 2``
+after the uncorrectable GC reads were built. Before that, all 16 tests passed with ``scripts/run_tests.py --bench gc``, the longest
 (``full_size``, 498,012 cycles) in about 10 seconds. In ``full_size`` the whole
 victim (523,776 data slots, 1% of them valid) took 498,012 cycles from reset to
 its erased report, so the scan ran at close to one summary word per cycle. The four gc mutant rows were
@@ -1676,6 +1699,11 @@ that each load location reports the epoch current when it was served.
        relocation of one page in flight together in both orders, updates that
        finish out of order with their done pulses in order, and both lookup
        ports busy at once, where a waiting port may be passed over at most once.
+       Then DR-17: a lost-page swap from the current copy writes the marker,
+       which a miss and a GC lookup find, one from a replaced copy fails, a
+       write-back replaces the marker without a decrement, and a write-back
+       and a lost-page swap of one page meet in both orders. A lost-page swap
+       must send a decrement of four and no increment, and no done pulse.
    * - ``gtd_blk/format_bad_blocks_small``, ``_two_planes``, ``_default``
      - Twelve listed blocks (three in one plane, one listed twice) and one
        outside the geometry, then a format. The remapped entries are compared
@@ -1684,9 +1712,10 @@ that each load location reports the epoch current when it was served.
        alone must get its own block, and a second format must give the same
        spares.
    * - ``gtd_blk/random_gc_small``, ``gtd_blk/random_gc_two_planes``
-     - Random traffic with GC lookups and relocations from current and old
-       copies, checked against the directory model, the valid counts and the
-       done order.
+     - Random traffic with GC lookups, relocations and lost-page swaps from
+       current and old copies, checked against the directory model, the valid
+       counts and the done order. Both outcomes of the lost-page swap must
+       occur.
 
 These tests and every other test of the ``xlt_mshr``, ``xlt_mshr_ref``,
 ``cmd`` and ``gtd_blk`` benches pass with ``scripts/run_tests.py``, and ``make
@@ -1964,7 +1993,8 @@ The journal writer of mm_ckpt is not in ``mm_top`` yet.
      - failed: the victim was erased and the LPN read back uncorrectable, but
        ``UNC_LPN`` read 0, and with one uncorrectable GC read the valid counts
        summed to 3,023 against 3,022 LPNs in flash, the extra slot in the
-       superblock of the failed read (erased and reused since)
+       superblock of the failed read (erased and reused since). Both are fixed
+       and the test now passes (see `Uncorrectable GC reads`_ below)
    * - ``top_gc/power_cut_journal``
      - failed: the cut came at cycle 145,998 after 16 superblock erases, and
        the journal held no valid record, because ``mm_top`` has no journal
@@ -2839,3 +2869,59 @@ misses. The pool fell to one superblock, and 1,106 of 1,156 polls read it at or
 below three. All 27,417 LPNs read back correctly, with every superblock erased
 at least three times.
 
+
+Uncorrectable GC reads
+======================
+
+DR-07 and DR-17 were built on a branch of their own, after the landing above.
+The runs below are from that branch, with ``scripts/run_tests.py --build
+build/test -j 2``.
+
+The gc unit bench models the journal writer, the lost-page swap of mm_gtd and
+the version that mm_xlt stamps on a won mark (see "GC unit bench" above). All 18 of
+its tests passed, ``map_lost`` and ``read_uncorrectable_race`` among them. In
+``map_lost`` 55 map-page reads failed, 36 pages were lost and 19 lost-page swaps
+were overtaken by a write-back, with 39 records taken.
+
+``top_gc/gc_read_uncorrectable`` failed for two reasons. ``UNC_LPN`` was set
+only by host reads, and mm_gc now sets it through ``gc_csr_irq``. The count
+that did not add up came from the flash model of the bench, which kept the
+read error of the slot after the erase, so the next LPN programmed into that
+slot read uncorrectable and the audit did not find it. The model now clears the
+error when the block is erased. With both changes the test passed: LPN 2,600
+at PPA 0x0000_0D17 in superblock 13 failed its GC read, the superblock was
+erased, and 3,023 LPNs in flash matched a valid sum of 3,023. mm_top takes and
+acknowledges the GC records at once, so the journal part of DR-07 is covered
+by the unit bench only.
+
+The mm_gtd side of DR-17 is covered by ``gtd_blk/relocate_small``,
+``gtd_blk/relocate_default`` and the two ``gtd_blk/random_gc`` tests, which
+passed (``random_gc_small`` with 204 lost-page swaps won and 162 failed). No
+top-level test of DR-17 was run, because mm_mshr does not yet fill a miss that
+finds the lost-page marker (see ``known_issues.rst``).
+
+mm_xlt now stamps a won swap to the uncorrectable value with a version, and the
+``xlt_mshr`` bench checks that version like that of a trim. All 31 tests of
+``xlt_mshr`` passed. All six tests of the ``csr`` bench passed, ``csr_regs``
+with the ``MAP_LOST`` counter and the GC interrupt events. Of the ``gtd_blk``
+bench every test passed except ``gc_small``, which fails in the same way on the
+RTL of the landing before this branch (a cold victim with erase count 1 where
+the lowest is 0), so it is not caused by this change.
+
+``make lint`` (Verilator and slang) was run by hand on every build of
+``syn/builds.txt`` and was clean. ``make elab`` was run on ``gc``,
+``gc_small``, ``gtd_small``, ``xlt_small``, ``csr``, ``cmd``, ``alloc_small``,
+``sched_small``, ``blk_small``, ``mshr_small``, ``ckpt_small``, ``fail_small``
+and ``top_small``, all clean. The gc bench was run again on the last RTL of
+the branch, and all 18 tests passed. ``make mutants`` was not run. The rows of ``dv/mutants.tsv`` whose
+lines moved were given their new line numbers, and M34 was replaced.
+
+Every test of the ci suite of ``top_gc`` was run on this branch with
+``scripts/run_tests.py --bench top_gc --build build/test -j 2``. Thirteen
+passed, ``gc_read_uncorrectable`` among them, and ``gc_program_fail``,
+``gc_program_fail_no_spare`` and ``power_cut_journal`` failed as listed in
+``dv/known_failures.txt``. ``gc_erase_fail``, also listed there, passed in this
+run. It stays listed, because nothing in this branch touches the page order of
+a remapped block. ``gc_write_amplification`` measured 1.2119 against the
+model's 1.2031 (0.74% above). The RTL of this run is the last one of the
+branch. The ``top`` bench was not run on this branch.
