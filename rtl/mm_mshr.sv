@@ -150,7 +150,8 @@ module mm_mshr
   fence_t                                         fence_distance;
   fence_t                                         ring_distance;
   logic                                           fence_passed;
-  logic                                           fill_unmapped;
+  logic                                           fill_blank;
+  logic                                           fill_lost;
   logic                                           read_out_valid_q;
   flash_read_t                                    read_out_q;
 
@@ -336,7 +337,8 @@ module mm_mshr
   end
 
   // LOCATION EPOCHS
-  // A load leaves its epoch when its flash read completes, or at once for a page never written.
+  // A load leaves its epoch when its flash read completes, or at once for a page never written
+  // or lost.
   // Lane 0 takes the directory answers and lane 1 the read completions.
   epoch_t read_epoch;
 
@@ -358,7 +360,8 @@ module mm_mshr
     if (!rst_n) begin
       mshr_blk_epoch_dec <= '0;
     end else begin
-      mshr_blk_epoch_dec[0].valid <= loc_valid_q && loc_q.ppa == MM_PPA_UNMAPPED;
+      mshr_blk_epoch_dec[0].valid <= loc_valid_q &&
+          (loc_q.ppa == MM_PPA_UNMAPPED || loc_q.ppa == MM_PPA_MAP_LOST);
       mshr_blk_epoch_dec[0].epoch <= loc_q.epoch;
       mshr_blk_epoch_dec[1].valid <= read_valid_q;
       mshr_blk_epoch_dec[1].epoch <= read_epoch;
@@ -384,23 +387,25 @@ module mm_mshr
   assign fence_distance = fill_front.take - xlt_mshr_ring_head;
   assign ring_distance = xlt_mshr_ring_tail - xlt_mshr_ring_head;
   assign fence_passed = fence_distance == '0 || fence_distance > ring_distance;
-  assign fill_unmapped = fill_front.ppa == MM_PPA_UNMAPPED;
+  // A lost map page is filled as uncorrectable without a flash read, like a page never written
+  assign fill_lost = fill_front.ppa == MM_PPA_MAP_LOST;
+  assign fill_blank = fill_front.ppa == MM_PPA_UNMAPPED || fill_lost;
 
   // The blank-fill queue is shared with uncorrectable reads, which win a tie
   assign fill_pop = fill_valid && fence_passed &&
-      (fill_unmapped ? !unc_release :
+      (fill_blank ? !unc_release :
                        (!read_out_valid_q || mshr_sched_read_ready));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_out_valid_q <= 1'b0;
     end else if (!read_out_valid_q || mshr_sched_read_ready) begin
-      read_out_valid_q <= fill_pop && !fill_unmapped;
+      read_out_valid_q <= fill_pop && !fill_blank;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fill_pop && !fill_unmapped) begin
+    if (fill_pop && !fill_blank) begin
       read_out_q.ctx        <= ctx_t'(fill_front.miss);
       read_out_q.ppa        <= fill_front.ppa;
       read_out_q.dest       <= frame_t'(cfg.cache_base >> 12) + (frame_t'(fill_front.cslot) << 2);
@@ -458,8 +463,9 @@ module mm_mshr
     if (unc_release) begin
       blank_push = 1'b1;
       blank_in   = unc_waiting;
-    end else if (fill_pop && fill_unmapped) begin
-      blank_push = 1'b1;
+    end else if (fill_pop && fill_blank) begin
+      blank_push   = 1'b1;
+      blank_in.unc = fill_lost;
     end
   end
 
@@ -715,9 +721,10 @@ module mm_mshr
       mshr_csr_irq  <= '0;
     end else begin
       mshr_csr_stat <= '0;
-      mshr_csr_irq  <= '0;
+      mshr_csr_irq <= '0;
       mshr_csr_stat.writeback <= mshr_alloc_wb_valid && mshr_alloc_wb_ready;
-      mshr_csr_irq.map_unc    <= read_valid_q && read_done_q.status == FS_UNCORRECTABLE;
+      mshr_csr_irq.map_unc    <= (read_valid_q && read_done_q.status == FS_UNCORRECTABLE) ||
+          (fill_pop && fill_lost);
     end
   end
 

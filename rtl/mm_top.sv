@@ -1004,11 +1004,6 @@ module mm_top
       .gc_csr_init_done(gc_csr_init_done)
   );
 
-  // The GC records are taken and acknowledged at once until mm_gc is connected to the journal
-  // writer below
-  assign gc_ckpt_event_ready = 1'b1;
-  assign ckpt_gc_event_ack   = gc_ckpt_event_valid;
-
   mm_fail #(
       .CHANNELS(CHANNELS),
       .WAYS(WAYS),
@@ -1075,10 +1070,10 @@ module mm_top
       .mshr_ckpt_event_ready(mshr_ckpt_event_ready),
       .mshr_ckpt_event(mshr_ckpt_event),
       .ckpt_mshr_event_ack(ckpt_mshr_event_ack),
-      .gc_ckpt_event_valid(journal_event_none),
-      .gc_ckpt_event_ready(),
-      .gc_ckpt_event(journal_event_zero),
-      .ckpt_gc_event_ack(),
+      .gc_ckpt_event_valid(gc_ckpt_event_valid),
+      .gc_ckpt_event_ready(gc_ckpt_event_ready),
+      .gc_ckpt_event(gc_ckpt_event),
+      .ckpt_gc_event_ack(ckpt_gc_event_ack),
       .alloc_ckpt_event_valid(alloc_ckpt_event_valid),
       .alloc_ckpt_event_ready(alloc_ckpt_event_ready),
       .alloc_ckpt_event(alloc_ckpt_event),
