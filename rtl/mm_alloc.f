@@ -3,4 +3,5 @@ rtl/mm_alloc_beat.sv
 rtl/mm_alloc_summary.sv
 rtl/mm_alloc_done.sv
 rtl/mm_alloc_fail.sv
+rtl/mm_alloc_replay.sv
 rtl/mm_alloc.sv

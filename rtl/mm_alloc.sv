@@ -65,11 +65,8 @@ module mm_alloc
     // FAILURE HANDLING
     output logic         alloc_fail_prog_valid,
     output fail_prog_t   alloc_fail_prog,
-    // The repeated program of failed slots is not built yet, so the answer is not acted on
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic         fail_alloc_answer_valid,
     input  fail_answer_t fail_alloc_answer,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // SUPERBLOCKS
     output logic      alloc_blk_take_valid,
@@ -129,7 +126,6 @@ module mm_alloc
   localparam int unsigned ISSUE_COUNT_W = $clog2(ISSUE_DEPTH + 1);
   localparam int unsigned SUMMARY_DEPTH = 2;  // jobs the summary queue of mm_alloc_summary holds
   localparam logic [FILL_W-1:0] FULL = FILL_W'(UNIT_SLOTS);
-  localparam logic [3:0] PLANE_MASK = 4'((1 << PLANES) - 1);
 
   typedef enum logic [2:0] {
     STATE_NONE          = 3'd0,
@@ -290,6 +286,33 @@ module mm_alloc
     end
   end
 
+  // FAILED SLOTS AND HOLDS
+  logic                                   replay_valid;
+  alloc_replay_t                          replay_head;
+  logic                                   replay_push;
+  alloc_replay_t                          replay_push_data;
+  logic                                   replay_room;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                   replay_taken;  // watched by the bound checker
+  sb_t                                    replay_taken_sb;
+  // verilator lint_on UNUSEDSIGNAL
+  logic          [         STREAMS-1:0]   replay_owns;
+  logic          [         STREAMS-1:0]   stream_hold;
+  logic          [         STREAMS-1:0][3:0] stream_planes;
+  logic          [STREAMS-1:0][FILL_W-1:0] slot_position;
+  logic          [STREAMS-1:0][FILL_W-1:0] fill_after;
+  logic          [         STREAMS-1:0]   unit_completes;
+  logic                                   fail_report_stall;
+  stream_e                                fail_report_stream;
+  logic                                   fail_report_held;
+
+  // A failed slot goes ahead of new slots of its stream, so the stream sources from flops alone
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      replay_owns[stream] = replay_valid && (replay_head.stream == stream_e'(stream));
+    end
+  end
+
   // QUEUE ROOM
   logic issue_room;
   logic summary_room;
@@ -303,6 +326,8 @@ module mm_alloc
   logic    [STREAMS-1:0] pad_due;
   logic    [STREAMS-1:0] summary_due;
   logic                  act_pad;
+  logic    [STREAMS-1:0] skip_due;
+  logic                  act_skip;
   logic                  act_summary;
   logic    [        1:0] act_stream;
   stream_e               host_stream;
@@ -320,13 +345,20 @@ module mm_alloc
   logic                  act_relocate;
   logic                  act_gc;
   logic                  act_host;
+  logic                  replay_completes;
+  logic                  replay_can;
+  logic                  act_replay;
 
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
       pad_due[stream] = (state_q[stream] == STATE_OPEN) && (fill_q[stream] != '0) &&
+          !stream_hold[stream] &&
           (pad_request_q[stream] || timed_out_q[stream] || ring_due_q[stream]);
-      summary_due[stream] = (state_q[stream] == STATE_SUMMARY_ISSUE) &&
-          ((stream == int'(STREAM_MAP)) || host_may_take);
+      summary_due[stream] = (state_q[stream] == STATE_SUMMARY_ISSUE) && !stream_hold[stream] &&
+          (stream_planes[stream] != '0) && ((stream == int'(STREAM_MAP)) || host_may_take);
+      skip_due[stream] = (((state_q[stream] == STATE_OPEN) && (fill_q[stream] == '0)) ||
+          (state_q[stream] == STATE_SUMMARY_ISSUE)) && (stream_planes[stream] == '0) &&
+          !stream_hold[stream];
     end
   end
 
@@ -336,7 +368,7 @@ module mm_alloc
     act_stream  = '0;
     if (queues_room) begin
       for (int stream = STREAMS - 1; stream >= 0; stream--) begin
-        if (pad_due[stream]) begin
+        if (pad_due[stream] || skip_due[stream]) begin
           act_pad    = 1'b1;
           act_stream = 2'(stream);
         end
@@ -352,32 +384,48 @@ module mm_alloc
     end
   end
 
+  // A unit whose die has no plane left is passed over like an empty pad, and no program is issued
+  assign act_skip = act_pad && skip_due[act_stream];
+
   assign host_stream = input_head.stream;
   assign host_stream_ok = (host_stream == STREAM_HOT) || (host_stream == STREAM_COLD);
 
-  assign map_completes = (fill_q[STREAM_MAP] + FILL_W'(MM_SLOTS_PER_PAGE)) == FULL;
-  assign gc_completes = (fill_q[STREAM_GC] + FILL_W'(1)) == FULL;
-  assign host_completes = (fill_q[host_stream] + FILL_W'(1)) == FULL;
+  assign map_completes = unit_completes[STREAM_MAP];
+  assign gc_completes = unit_completes[STREAM_GC];
+  assign host_completes = unit_completes[host_stream];
+  assign replay_completes = unit_completes[replay_head.stream];
 
   // A map relocation goes ahead of a write-back, and the hold stops write-backs only
   assign map_relocate_valid = gc_alloc_page_valid && gc_alloc_page.map;
   assign map_writeback_valid = mshr_alloc_wb_valid && !gc_alloc_map_hold;
   assign gc_data_valid = gc_alloc_page_valid && !gc_alloc_page.map;
 
-  assign map_can = (state_q[STREAM_MAP] == STATE_OPEN) &&
-      ((fill_q[STREAM_MAP] != '0) || spare_valid) && (!map_completes || queues_room);
-  assign gc_can = (state_q[STREAM_GC] == STATE_OPEN) &&
-      ((fill_q[STREAM_GC] != '0) || (spare_valid && host_may_take)) &&
+  assign map_can = (state_q[STREAM_MAP] == STATE_OPEN) && !stream_hold[STREAM_MAP] &&
+      (stream_planes[STREAM_MAP] != '0) &&
+      !replay_owns[STREAM_MAP] && ((fill_q[STREAM_MAP] != '0) || spare_valid) &&
+      (!map_completes || queues_room);
+  assign gc_can = (state_q[STREAM_GC] == STATE_OPEN) && !stream_hold[STREAM_GC] &&
+      (stream_planes[STREAM_GC] != '0) &&
+      !replay_owns[STREAM_GC] && ((fill_q[STREAM_GC] != '0) || (spare_valid && host_may_take)) &&
       (!gc_completes || queues_room);
   assign host_can = host_stream_ok && (state_q[host_stream] == STATE_OPEN) &&
+      !stream_hold[host_stream] && !replay_owns[host_stream] &&
+      (stream_planes[host_stream] != '0) &&
       ((fill_q[host_stream] != '0) || (spare_valid && host_may_take)) &&
       (!host_completes || queues_room);
+  assign replay_can = replay_valid && (state_q[replay_head.stream] == STATE_OPEN) &&
+      !stream_hold[replay_head.stream] && (stream_planes[replay_head.stream] != '0) &&
+      ((fill_q[replay_head.stream] != '0) ||
+      (spare_valid && ((replay_head.stream == STREAM_MAP) || host_may_take))) &&
+      (!replay_completes || queues_room);
 
-  assign act_map = !act_pad && !act_summary && (map_relocate_valid || map_writeback_valid) &&
-      map_can;
+  assign act_replay = !act_pad && !act_summary && replay_can;
+  assign act_map = !act_pad && !act_summary && !act_replay &&
+      (map_relocate_valid || map_writeback_valid) && map_can;
   assign act_relocate = act_map && map_relocate_valid;
-  assign act_gc = !act_pad && !act_summary && !act_map && gc_data_valid && gc_can;
-  assign act_host = !act_pad && !act_summary && !act_map && !act_gc && input_valid && host_can;
+  assign act_gc = !act_pad && !act_summary && !act_replay && !act_map && gc_data_valid && gc_can;
+  assign act_host = !act_pad && !act_summary && !act_replay && !act_map && !act_gc &&
+      input_valid && host_can;
 
   assign mshr_alloc_wb_ready = act_map && !map_relocate_valid;
   assign gc_alloc_page_ready = act_relocate || act_gc;
@@ -394,19 +442,22 @@ module mm_alloc
   logic                     place_relocate;
   ppa_t                     place_old_ppa;
 
-  assign place = act_map || act_gc || act_host;
-  assign place_stream = act_map ? STREAM_MAP : (act_gc ? STREAM_GC : host_stream);
+  assign place = act_replay || act_map || act_gc || act_host;
+  assign place_stream = act_replay ? replay_head.stream :
+      (act_map ? STREAM_MAP : (act_gc ? STREAM_GC : host_stream));
   assign place_fill = fill_q[place_stream];
-  assign place_fill_next = place_fill + (act_map ? FILL_W'(MM_SLOTS_PER_PAGE) : FILL_W'(1));
+  assign place_fill_next = fill_after[place_stream];
   assign place_new_unit = place_fill == '0;
-  assign place_completes = place && (place_fill_next == FULL);
+  assign place_completes = place && unit_completes[place_stream];
 
   // A relocated page keeps its own version and names its first GC buffer frame in aux
-  assign place_relocate = act_relocate || act_gc;
-  assign place_old_ppa = gc_alloc_page.old_ppa;
+  assign place_relocate = act_replay ? replay_head.gc : (act_relocate || act_gc);
+  assign place_old_ppa = act_replay ? replay_head.old_ppa : gc_alloc_page.old_ppa;
 
   always_comb begin
-    if (place_relocate) begin
+    if (act_replay) begin
+      place_record = replay_head.slot;
+    end else if (place_relocate) begin
       place_record = '{
           id: gc_alloc_page.id,
           version: gc_alloc_page.version,
@@ -444,8 +495,10 @@ module mm_alloc
   // The unit that a placement completes is formed for every stream from flops alone, and the late
   // placement choice only picks one at the end. A pad or a summary unit does not wait on the late
   // inputs.
-  logic        [STREAMS-1:0] stream_completes;
   logic        [STREAMS-1:0] completes_onehot;
+  logic        [STREAMS-1:0] stream_place;
+  logic        [STREAMS-1:0][UNIT_SLOTS-1:0] stream_entry;
+  logic        [31:0] stream_id[STREAMS];
   prog_id_t                  complete_prog    [STREAMS];
   alloc_unit_t               complete_unit    [STREAMS];
   prog_id_t                  own_write_addr;
@@ -455,18 +508,15 @@ module mm_alloc
 
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
-      stream_completes[stream] = (fill_q[stream] + ((stream == int'(STREAM_MAP)) ?
-          FILL_W'(MM_SLOTS_PER_PAGE) : FILL_W'(1))) == FULL;
-      completes_onehot[stream] = stream_completes[stream] &&
-          ((act_map && (stream == int'(STREAM_MAP))) || (act_gc && (stream == int'(STREAM_GC))) ||
-          (act_host && (host_stream == stream_e'(stream))));
+      completes_onehot[stream] = unit_completes[stream] && stream_place[stream];
       complete_prog[stream] = (fill_q[stream] == '0) ? spare : prog_q[stream];
       complete_unit[stream] = '{
           stream: stream_e'(stream),
           sb: sb_q[stream],
           page: unit_page(unit_q[stream]),
           die: unit_die(unit_q[stream]),
-          fill: FULL
+          fill: FULL,
+          planes: stream_planes[stream]
       };
     end
   end
@@ -477,7 +527,8 @@ module mm_alloc
           sb: sb_q[act_stream],
           page: unit_page(unit_q[act_stream]),
           die: unit_die(unit_q[act_stream]),
-          fill: act_pad ? fill_q[act_stream] : '0
+          fill: act_pad ? fill_q[act_stream] : '0,
+          planes: stream_planes[act_stream]
       };
 
   always_comb begin
@@ -504,6 +555,7 @@ module mm_alloc
   stream_e                               summary_stream_q;
   logic    [           FILL_W-1:0]       summary_fill_q;
   logic    [           UNIT_W-1:0]       summary_unit_q;
+  logic    [                  3:0]       summary_planes_q;
   logic    [MM_UNIT_SLOTS_MAX-1:0][31:0] summary_ids;
   logic    [                  1:0]       summary_count;
   // verilator lint_off UNUSEDSIGNAL
@@ -524,12 +576,13 @@ module mm_alloc
     summary_stream_q <= final_stream;
     summary_fill_q   <= final_fill;
     summary_unit_q   <= unit_q[final_stream];
+    summary_planes_q <= stream_planes[final_stream];
   end
 
   always_comb begin
     summary_ids = '1;
     for (int entry = 0; entry < UNIT_SLOTS; entry++) begin
-      if (FILL_W'(entry) < summary_fill_q) begin
+      if ((FILL_W'(entry) < summary_fill_q) && summary_planes_q[entry/MM_SLOTS_PER_PAGE]) begin
         summary_ids[entry] = ids_q[summary_stream_q][entry];
       end
     end
@@ -553,7 +606,7 @@ module mm_alloc
   // PROGRAM ENTRY ALLOCATION
   assign spare_take = (place && place_new_unit) || act_summary;
   assign spare_kind = act_summary ? ALLOC_KIND_SUMMARY :
-      (act_map ? ALLOC_KIND_MAP : ALLOC_KIND_DATA);
+      ((place_stream == STREAM_MAP) ? ALLOC_KIND_MAP : ALLOC_KIND_DATA);
 
   // FLUSH
   // A flush pads only after the pages queued ahead of it have been placed.
@@ -597,6 +650,7 @@ module mm_alloc
     demand[STREAM_COLD] = input_valid && (host_stream == STREAM_COLD);
     demand[STREAM_GC] = gc_data_valid;
     demand[STREAM_MAP] = map_relocate_valid || map_writeback_valid;
+    demand = demand | replay_owns;
   end
 
   // The map stream asks first, because write-backs are what unblock everything else
@@ -715,7 +769,7 @@ module mm_alloc
             end
           end
           STATE_SUMMARY_ISSUE: begin
-            if (act_summary && (act_stream == 2'(stream)) &&
+            if ((act_summary || act_skip) && (act_stream == 2'(stream)) &&
                 (unit_q[stream] == UNIT_W'(UNITS - 1))) begin
               state_q[stream] <= STATE_DRAIN;
             end
@@ -771,9 +825,6 @@ module mm_alloc
 
   // Each stream decodes its entry writes from its own fill and takes its own source, so the late
   // action choice only enables them
-  logic [STREAMS-1:0]                 stream_place;
-  logic [STREAMS-1:0][UNIT_SLOTS-1:0] stream_entry;
-  logic [       31:0]                 stream_id    [STREAMS];
 
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
@@ -788,12 +839,16 @@ module mm_alloc
         stream_place[stream] = act_host && (host_stream == stream_e'(stream));
         stream_id[stream] = 32'(input_head.lpn);
       end
+      if (replay_owns[stream]) begin
+        stream_place[stream] = act_replay;
+        stream_id[stream] = 32'(replay_head.slot.id);
+      end
       for (int entry = 0; entry < UNIT_SLOTS; entry++) begin
         if (stream == int'(STREAM_MAP)) begin
-          stream_entry[stream][entry] = (FILL_W'(entry) >= fill_q[stream]) &&
-              (FILL_W'(entry) < fill_q[stream] + FILL_W'(MM_SLOTS_PER_PAGE));
+          stream_entry[stream][entry] = (FILL_W'(entry) >= slot_position[stream]) &&
+              (FILL_W'(entry) < slot_position[stream] + FILL_W'(MM_SLOTS_PER_PAGE));
         end else begin
-          stream_entry[stream][entry] = FILL_W'(entry) == fill_q[stream];
+          stream_entry[stream][entry] = FILL_W'(entry) == slot_position[stream];
         end
       end
     end
@@ -826,7 +881,7 @@ module mm_alloc
     for (int stream = 0; stream < STREAMS; stream++) begin
       if (stream_place[stream]) begin
         slot_write_addr = slot_write_addr |
-            {complete_prog[stream], fill_q[stream][SLOT_INDEX_W-1:0]};
+            {complete_prog[stream], slot_position[stream][SLOT_INDEX_W-1:0]};
       end
     end
   end
@@ -845,7 +900,7 @@ module mm_alloc
     slot_write_data_q    <= place_record;
     slot_write_gc_q      <= place_relocate;
     slot_write_old_ppa_q <= place_old_ppa;
-    slot_write_epoch_q   <= input_head.ring_epoch;
+    slot_write_epoch_q   <= act_replay ? replay_head.ring_epoch : input_head.ring_epoch;
   end
 
   // The timeout compare is registered to keep it off the action choice path, so a pad can come
@@ -980,8 +1035,10 @@ module mm_alloc
         for (int epoch = 0; epoch < MM_RING_EPOCHS; epoch++) begin
           if (finalize && (final_stream == stream_e'(stream))) begin
             partial_q[stream][epoch] <= '0;
-          end else if (act_host && (host_stream == stream_e'(stream)) &&
-                       (input_head.ring_epoch == ring_epoch_t'(epoch))) begin
+          end else if ((act_host && (host_stream == stream_e'(stream)) &&
+                        (input_head.ring_epoch == ring_epoch_t'(epoch))) ||
+                       (act_replay && (replay_head.stream == stream_e'(stream)) &&
+                        (replay_head.ring_epoch == ring_epoch_t'(epoch)))) begin
             partial_q[stream][epoch] <= partial_q[stream][epoch] + FILL_W'(1);
           end
         end
@@ -1076,6 +1133,8 @@ module mm_alloc
   // inputs. Its program cannot be read earlier, since mm_sched sees it only from the queue. The
   // queue keeps a place for the registered unit.
   logic                             unit_write_q;
+  logic                             unit_skip_q;
+  logic                             unit_issue_q;
   prog_id_t                         unit_write_addr_q;
   alloc_unit_t                      unit_write_data_q;
   logic                             issue_push;
@@ -1090,10 +1149,14 @@ module mm_alloc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unit_write_q <= 1'b0;
+      unit_skip_q  <= 1'b0;
     end else begin
       unit_write_q <= unit_write;
+      unit_skip_q  <= act_skip;
     end
   end
+
+  assign unit_issue_q = unit_write_q && !unit_skip_q;
 
   // Loaded in every cycle, because unit_write is too late to serve as their enable
   always_ff @(posedge clk) begin
@@ -1104,7 +1167,20 @@ module mm_alloc
   assign issue_room = issue_count + ISSUE_COUNT_W'(unit_write_q) < ISSUE_COUNT_W'(ISSUE_DEPTH);
 
   // PROGRAM ISSUE
-  assign issue_push = unit_write_q;
+  // The slot statistic leaves out the slots of planes that are absent
+  logic [FILL_W-1:0] issue_slots;
+
+  always_comb begin
+    issue_slots = '0;
+    for (int entry = 0; entry < UNIT_SLOTS; entry++) begin
+      if ((FILL_W'(entry) < unit_write_data_q.fill) &&
+          unit_write_data_q.planes[entry/MM_SLOTS_PER_PAGE]) begin
+        issue_slots = issue_slots + FILL_W'(1);
+      end
+    end
+  end
+
+  assign issue_push = unit_issue_q;
   assign issue_entry = '{
           request: '{
               prog: unit_write_addr_q,
@@ -1112,9 +1188,9 @@ module mm_alloc
               sb: unit_write_data_q.sb,
               page: unit_write_data_q.page,
               die: unit_write_data_q.die,
-              plane_mask: PLANE_MASK
+              plane_mask: unit_write_data_q.planes
           },
-          slots: unit_write_data_q.fill
+          slots: issue_slots
       };
 
   mm_fifo #(
@@ -1199,7 +1275,7 @@ module mm_alloc
       .slot_write_addr  (slot_write_addr_q),
       .slot_write_data  (slot_write_data_q),
       .slot_write_gc    (slot_write_gc_q),
-      .unit_write       (unit_write_q),
+      .unit_write       (unit_issue_q),
       .unit_write_addr  (unit_write_addr_q),
       .unit_write_data  (unit_write_data_q),
       .prog_kind        (prog_kind_q),
@@ -1224,7 +1300,7 @@ module mm_alloc
       .slot_write_gc              (slot_write_gc_q),
       .slot_write_old_ppa         (slot_write_old_ppa_q),
       .slot_write_ring_epoch      (slot_write_epoch_q),
-      .unit_write                 (unit_write_q),
+      .unit_write                 (unit_issue_q),
       .unit_write_addr            (unit_write_addr_q),
       .unit_write_data            (unit_write_data_q),
       .prog_kind                  (prog_kind_q),
@@ -1245,6 +1321,11 @@ module mm_alloc
       .alloc_gtd_update           (alloc_gtd_update),
       .alloc_gc_done_valid        (alloc_gc_done_valid),
       .alloc_gc_done              (alloc_gc_done),
+      .replay_room                (replay_room),
+      .replay_push                (replay_push),
+      .replay_push_data           (replay_push_data),
+      .replay_taken               (replay_taken),
+      .replay_taken_sb            (replay_taken_sb),
       .retire_valid               (retire_valid),
       .retire_prog                (retire_prog),
       .retire_stream              (retire_stream)
@@ -1254,6 +1335,8 @@ module mm_alloc
   logic [STREAMS-1:0] stream_open;
   sb_t [STREAMS-1:0] stream_sb;
   logic [STREAMS-1:0][UNIT_W-1:0] stream_unit;
+  logic [STREAMS-1:0][FILL_W-1:0] stream_fill;
+  logic [STREAMS-1:0] stream_started;
 
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
@@ -1261,26 +1344,70 @@ module mm_alloc
           STATE_SUMMARY_ISSUE};
       stream_sb[stream] = sb_q[stream];
       stream_unit[stream] = unit_q[stream];
+      stream_fill[stream] = fill_q[stream];
+      stream_started[stream] = fill_q[stream] != '0;
     end
   end
 
   mm_alloc_fail #(
       .CHANNELS(CHANNELS),
       .WAYS(WAYS),
+      .PLANES(PLANES),
       .PAGES_PER_BLOCK(PAGES_PER_BLOCK)
   ) u_fail (
       .clk                        (clk),
       .rst_n                      (rst_n),
-      .unit_write                 (unit_write),
+      .unit_write                 (unit_write && !act_skip),
       .unit_write_addr            (unit_write_addr),
       .unit_write_data            (unit_write_data),
       .stream_open                (stream_open),
       .stream_sb                  (stream_sb),
       .stream_unit                (stream_unit),
+      .stream_started             (stream_started),
       .sched_alloc_prog_done_valid(sched_alloc_prog_done_valid),
       .sched_alloc_prog_done      (sched_alloc_prog_done),
       .alloc_fail_prog_valid      (alloc_fail_prog_valid),
-      .alloc_fail_prog            (alloc_fail_prog)
+      .alloc_fail_prog            (alloc_fail_prog),
+      .alloc_fail_stream          (fail_report_stream),
+      .alloc_fail_held            (fail_report_held),
+      .report_stall               (fail_report_stall)
+  );
+
+  // REPEATED PROGRAMS
+  mm_alloc_replay #(
+      .CHANNELS(CHANNELS),
+      .WAYS(WAYS),
+      .PLANES(PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK)
+  ) u_replay (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .replay_push            (replay_push),
+      .replay_push_data       (replay_push_data),
+      .replay_room            (replay_room),
+      .replay_valid           (replay_valid),
+      .replay_head            (replay_head),
+      .replay_pop             (act_replay),
+      .report_stall           (fail_report_stall),
+      .report_valid           (alloc_fail_prog_valid),
+      .report                 (alloc_fail_prog),
+      .report_stream          (fail_report_stream),
+      .report_held            (fail_report_held),
+      .fail_alloc_answer_valid(fail_alloc_answer_valid),
+      .fail_alloc_answer      (fail_alloc_answer),
+      .stream_open            (stream_open),
+      .stream_sb              (stream_sb),
+      .stream_unit            (stream_unit),
+      .stream_fill            (stream_fill),
+      .unit_write             (unit_write),
+      .unit_stream            (unit_stream),
+      .grant_valid            (blk_alloc_grant_valid),
+      .grant_stream           (blk_alloc_grant.stream),
+      .stream_hold            (stream_hold),
+      .stream_planes          (stream_planes),
+      .stream_slot            (slot_position),
+      .stream_fill_next       (fill_after),
+      .stream_completes       (unit_completes)
   );
 
   // UNUSED INPUTS

@@ -174,10 +174,13 @@ module mm_alloc_beat
   frame_t                    base_s1;
   frame_t                    offset_s1;
   logic   [SLOT_INDEX_W-1:0] beat_index_s1;
+  logic   [  MM_PLANE_W-1:0] beat_plane_s1;
   die_t                      summary_unit_s1;
 
   assign beat_index_s1 = request_s1.beat[SLOT_INDEX_W-1:0];
-  assign pad_s1 = (kind_s1 != ALLOC_KIND_SUMMARY) && ((MM_BEAT_W + 1)'(beat_index_s1) >= unit_s1.fill);
+  assign beat_plane_s1 = MM_PLANE_W'(request_s1.beat >> MM_SLOT_W);
+  assign pad_s1 = !unit_s1.planes[beat_plane_s1] ||
+      ((kind_s1 != ALLOC_KIND_SUMMARY) && ((MM_BEAT_W + 1)'(beat_index_s1) >= unit_s1.fill));
   assign summary_unit_s1 = unit_s1.die - die_t'(FIRST_SUMMARY_DIE);
 
   always_comb begin

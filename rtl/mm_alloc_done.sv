@@ -1,4 +1,4 @@
-// Program completion: compare-and-swaps, releases, relocation answers and directory updates.
+// Program completion: compare-and-swaps, releases, relocation answers, directory updates and failed slots.
 module mm_alloc_done
   import mm_pkg::*;
 #(
@@ -48,6 +48,13 @@ module mm_alloc_done
     output logic          alloc_gc_done_valid,
     output gc_page_done_t alloc_gc_done,
 
+    // FAILED SLOTS
+    input  logic                               replay_room,
+    output logic                               replay_push,
+    output alloc_replay_t                      replay_push_data,
+    output logic                               replay_taken,
+    output sb_t                                replay_taken_sb,
+
     // RETIRED PROGRAMS
     output logic     [2:0] retire_valid,
     output prog_id_t [2:0] retire_prog,
@@ -72,16 +79,20 @@ module mm_alloc_done
   localparam int unsigned RETIRE_MAP = 1;
   localparam int unsigned RETIRE_SUMMARY = 2;
 
+  // A quiet entry stands for a map page of a failed or absent plane. It sends no update and only
+  // retires its program when it is the last.
   typedef struct packed {
     map_update_t update;
     prog_id_t    prog;
     stream_e     stream;
     logic        last;
+    logic        quiet;
   } gtd_entry_t;
 
   // A relocated slot or map page has gc set, its first GC buffer frame in aux and its old PPA
   typedef struct packed {
     logic [MM_LPN_W-1:0]     id;
+    version_t                version;
     logic [MM_WB_SLOT_W-1:0] aux;
     ppa_t                    old_ppa;
     logic                    gc;
@@ -109,6 +120,16 @@ module mm_alloc_done
   logic                       done_is_host;
 
   assign done_is_host = prog_kind[sched_alloc_prog_done.prog] == ALLOC_KIND_DATA;
+
+  // FAILED PLANES
+  logic [3:0] failed_planes_q[MM_PROGRAMS];
+
+  always_ff @(posedge clk) begin
+    if (sched_alloc_prog_done_valid) begin
+      failed_planes_q[sched_alloc_prog_done.prog] <=
+          (sched_alloc_prog_done.status == FS_PROGRAM_FAIL) ? sched_alloc_prog_done.fail_mask : '0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -160,6 +181,7 @@ module mm_alloc_done
 
   assign slot_write_short = '{
           id: slot_write_data.id,
+          version: slot_write_data.version,
           aux: slot_write_data.aux,
           old_ppa: slot_write_old_ppa,
           gc: slot_write_gc,
@@ -220,6 +242,10 @@ module mm_alloc_done
   logic          [OUT_COUNT_W-1:0] gtd_count;
   logic                            summary_retire;
   logic                            engine_free;
+  logic          [            3:0] engine_failed_q;
+  logic          [ MM_PLANE_W-1:0] engine_plane;
+  logic                            engine_absent;
+  logic                            engine_failed;
 
   // Start a host program only with room for every slot it can hold, so it never stops halfway.
   assign host_room = (32'(rob_used) + 32'(read_valid_s1 && read_kind_s1 == ALLOC_KIND_DATA) +
@@ -236,9 +262,12 @@ module mm_alloc_done
   assign engine_step = (engine_kind_q == ALLOC_KIND_MAP) ? FILL_W'(MM_SLOTS_PER_PAGE) : FILL_W'(1);
   assign engine_index_next = engine_index_q + engine_step;
   assign engine_last = engine_index_next >= engine_unit_q.fill;
-  assign engine_room = (engine_kind_q == ALLOC_KIND_MAP) ?
+  assign engine_plane = MM_PLANE_W'(engine_index_q >> MM_SLOT_W);
+  assign engine_absent = !engine_unit_q.planes[engine_plane];
+  assign engine_failed = engine_failed_q[engine_plane] && !engine_absent;
+  assign engine_room = (replay_room || !engine_failed) && ((engine_kind_q == ALLOC_KIND_MAP) ?
       (32'(gtd_count) + 32'(read_valid_s1) < OUT_DEPTH) :
-      (32'(cas_count) + 32'(read_valid_s1) < OUT_DEPTH);
+      (32'(cas_count) + 32'(read_valid_s1) < OUT_DEPTH));
   assign slot_read = (engine_state_q == ENGINE_SLOTS) && engine_room;
   assign slot_read_addr = {engine_prog_q, engine_index_q[SLOT_INDEX_W-1:0]};
   assign summary_retire = (engine_state_q == ENGINE_HEADER) && (engine_kind_q == ALLOC_KIND_SUMMARY);
@@ -272,8 +301,9 @@ module mm_alloc_done
 
   always_ff @(posedge clk) begin
     if (unit_read) begin
-      engine_prog_q <= take_prog;
-      engine_kind_q <= prog_kind[take_prog];
+      engine_prog_q   <= take_prog;
+      engine_kind_q   <= prog_kind[take_prog];
+      engine_failed_q <= failed_planes_q[take_prog];
     end
   end
 
@@ -297,6 +327,8 @@ module mm_alloc_done
   prog_id_t              read_prog_s1;
   logic     [FILL_W-1:0] read_index_s1;
   logic                  read_last_s1;
+  logic                  read_quiet_s1;
+  logic                  read_failed_s1;
   ppa_t                  read_ppa_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -313,6 +345,8 @@ module mm_alloc_done
       read_kind_s1  <= engine_kind_q;
       read_index_s1 <= engine_index_q;
       read_last_s1  <= engine_last;
+      read_quiet_s1 <= engine_absent || engine_failed;
+      read_failed_s1 <= engine_failed;
     end
   end
 
@@ -337,8 +371,8 @@ module mm_alloc_done
   logic     cas_almost_full;
   entry_t   cas_expected;
 
-  assign cas_push = read_valid_s1 && (read_kind_s1 == ALLOC_KIND_DATA);
-  assign rob_push = cas_push;
+  assign rob_push = read_valid_s1 && (read_kind_s1 == ALLOC_KIND_DATA);
+  assign cas_push = rob_push && !read_quiet_s1;
   assign cas_expected = slot_read_data.gc ?
       '{wb: 1'b0, value: slot_read_data.old_ppa} :
       '{wb: 1'b1, value: slot_read_data.aux};
@@ -371,6 +405,8 @@ module mm_alloc_done
   logic       gtd_push;
   gtd_entry_t gtd_entry;
   gtd_entry_t gtd_head;
+  logic       gtd_valid;
+  logic       gtd_pop;
   logic       gtd_in_ready;
   logic       gtd_almost_full;
 
@@ -386,7 +422,8 @@ module mm_alloc_done
           },
           prog: read_prog_s1,
           stream: engine_unit_q.stream,
-          last: read_last_s1
+          last: read_last_s1,
+          quiet: read_quiet_s1
       };
 
   mm_fifo #(
@@ -398,14 +435,30 @@ module mm_alloc_done
       .in_valid   (gtd_push),
       .in_ready   (gtd_in_ready),
       .in_data    (gtd_entry),
-      .out_valid  (alloc_gtd_update_valid),
-      .out_ready  (alloc_gtd_update_ready),
+      .out_valid  (gtd_valid),
+      .out_ready  (gtd_pop),
       .out_data   (gtd_head),
       .count      (gtd_count),
       .almost_full(gtd_almost_full)
   );
 
+  assign alloc_gtd_update_valid = gtd_valid && !gtd_head.quiet;
+  assign gtd_pop = gtd_valid && (gtd_head.quiet || alloc_gtd_update_ready);
   assign alloc_gtd_update = gtd_head.update;
+
+  // FAILED SLOTS
+  // A slot of a failed plane keeps its buffer, LPN, version and ring epoch, and goes back to the
+  // placement. Its write-buffer slot or GC frame is not released or answered.
+  assign replay_push = read_valid_s1 && read_failed_s1;
+  assign replay_push_data = '{
+          stream: engine_unit_q.stream,
+          slot: '{id: slot_read_data.id, version: slot_read_data.version, aux: slot_read_data.aux},
+          gc: slot_read_data.gc,
+          old_ppa: slot_read_data.old_ppa,
+          ring_epoch: slot_read_data.ring_epoch
+      };
+  assign replay_taken = replay_push;
+  assign replay_taken_sb = engine_unit_q.sb;
 
   // REORDER BUFFER
   // Releases leave in compare-and-swap issue order, which is slot order within a program. A GC
@@ -417,6 +470,7 @@ module mm_alloc_done
   ring_epoch_t                 rob_epoch_q    [ROB_DEPTH];
   logic        [ROB_DEPTH-1:0] rob_last_q;
   logic        [ROB_DEPTH-1:0] rob_gc_q;
+  logic        [ROB_DEPTH-1:0] rob_quiet_q;
   logic        [ROB_DEPTH-1:0] rob_done_q;
   logic        [    ROB_W-1:0] rob_head_index;
   logic        [    ROB_W-1:0] rob_tail_index;
@@ -427,7 +481,8 @@ module mm_alloc_done
   assign rob_tail_index = rob_tail_q[ROB_W-1:0];
   assign response_index = xlt_alloc_rsp.ctx[ROB_W-1:0];
   assign rob_head_done = rob_done_q[rob_head_index] && (rob_used != '0);
-  assign rob_pop = rob_head_done && (rob_gc_q[rob_head_index] || alloc_xlt_release_ready);
+  assign rob_pop = rob_head_done && (rob_gc_q[rob_head_index] || rob_quiet_q[rob_head_index] ||
+      alloc_xlt_release_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -453,6 +508,7 @@ module mm_alloc_done
       rob_last_q[rob_tail_index]   <= read_last_s1;
       rob_gc_q[rob_tail_index]     <= slot_read_data.gc;
       rob_epoch_q[rob_tail_index]  <= slot_read_data.ring_epoch;
+      rob_quiet_q[rob_tail_index]  <= read_quiet_s1;
     end
     if (xlt_alloc_rsp_valid) begin
       rob_fence_q[response_index] <= xlt_alloc_rsp.fence;
@@ -469,16 +525,20 @@ module mm_alloc_done
       if (xlt_alloc_rsp_valid) begin
         rob_done_q[response_index] <= 1'b1;
       end
+      if (rob_push && read_quiet_s1) begin
+        rob_done_q[rob_tail_index] <= 1'b1;
+      end
     end
   end
 
-  assign alloc_xlt_release_valid = rob_head_done && !rob_gc_q[rob_head_index];
+  assign alloc_xlt_release_valid = rob_head_done && !rob_gc_q[rob_head_index] &&
+      !rob_quiet_q[rob_head_index];
   assign alloc_xlt_release = '{
           slot: rob_slot_q[rob_head_index],
           fence: rob_fence_q[rob_head_index]
       };
 
-  assign host_release_valid = rob_pop && !rob_gc_q[rob_head_index];
+  assign host_release_valid = rob_pop && !rob_gc_q[rob_head_index] && !rob_quiet_q[rob_head_index];
   assign host_release_epoch = rob_epoch_q[rob_head_index];
 
   // RELOCATION ANSWERS
@@ -511,7 +571,7 @@ module mm_alloc_done
   assign retire_prog[RETIRE_HOST] = rob_prog_q[rob_head_index];
   assign retire_stream[RETIRE_HOST] = rob_stream_q[rob_head_index];
 
-  assign retire_valid[RETIRE_MAP] = alloc_gtd_update_valid && alloc_gtd_update_ready && gtd_head.last;
+  assign retire_valid[RETIRE_MAP] = gtd_pop && gtd_head.last;
   assign retire_prog[RETIRE_MAP] = gtd_head.prog;
   assign retire_stream[RETIRE_MAP] = gtd_head.stream;
 
@@ -520,10 +580,8 @@ module mm_alloc_done
   assign retire_stream[RETIRE_SUMMARY] = unit_read_data.stream;
 
   // UNUSED FIELDS
-  // Program status is not acted on here because every status counts as written in this release.
   logic unused_inputs;
-  assign unused_inputs = ^{sched_alloc_prog_done.status, sched_alloc_prog_done.fail_mask,
-      slot_write_data.version, xlt_alloc_rsp.op, xlt_alloc_rsp.src, xlt_alloc_rsp.ctx[MM_CTX_W-1:ROB_W],
+  assign unused_inputs = ^{xlt_alloc_rsp.op, xlt_alloc_rsp.src, xlt_alloc_rsp.ctx[MM_CTX_W-1:ROB_W],
       xlt_alloc_rsp.lpn, xlt_alloc_rsp.entry, xlt_alloc_rsp.version, xlt_alloc_rsp.epoch, cas_in_ready, cas_almost_full, gtd_in_ready, gtd_almost_full};
 
 endmodule

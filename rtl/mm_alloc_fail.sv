@@ -4,6 +4,7 @@ module mm_alloc_fail
 #(
     parameter int unsigned CHANNELS = MM_CHANNELS,
     parameter int unsigned WAYS = MM_WAYS,
+    parameter int unsigned PLANES = MM_PLANES,
     parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
     localparam int unsigned UNIT_W = mm_log2(PAGES_PER_BLOCK) + mm_log2(CHANNELS * WAYS),
     localparam int unsigned STREAMS = 4
@@ -23,17 +24,22 @@ module mm_alloc_fail
     input logic [STREAMS-1:0]             stream_open,
     input sb_t  [STREAMS-1:0]             stream_sb,
     input logic [STREAMS-1:0][UNIT_W-1:0] stream_unit,
+    input logic [STREAMS-1:0]             stream_started,
 
     input logic       sched_alloc_prog_done_valid,
     input prog_done_t sched_alloc_prog_done,
 
     output logic       alloc_fail_prog_valid,
-    output fail_prog_t alloc_fail_prog
+    output fail_prog_t alloc_fail_prog,
+    output stream_e    alloc_fail_stream,
+    output logic       alloc_fail_held,
+    output logic       report_stall
 );
 
   localparam int unsigned DIES = CHANNELS * WAYS;
   localparam int unsigned DIE_W = mm_log2(DIES);
   localparam int unsigned PAGE_W = mm_log2(PAGES_PER_BLOCK);
+  localparam logic [3:0] PLANE_MASK = 4'((1 << PLANES) - 1);
 
   typedef struct packed {
     stream_e stream;
@@ -54,7 +60,9 @@ module mm_alloc_fail
           die: unit_write_data.die
       };
 
-  assign fail_done = sched_alloc_prog_done_valid && sched_alloc_prog_done.status == FS_PROGRAM_FAIL;
+  // A fail status that names no plane of the program has nothing to place again
+  assign fail_done = sched_alloc_prog_done_valid && sched_alloc_prog_done.status == FS_PROGRAM_FAIL &&
+      ((sched_alloc_prog_done.fail_mask & PLANE_MASK) != '0);
 
   mm_ram_1r1w #(
       .DEPTH(MM_PROGRAMS),
@@ -92,7 +100,9 @@ module mm_alloc_fail
 
   // SWITCH PAGE
   // Units before the open unit of the stream may already sit at mm_sched. The die of the failed
-  // program has had its page of the open unit issued when its number is below the open die.
+  // program has had its page of the open unit issued when its number is below the open die. An
+  // open unit of that die that already holds slots also counts as issued, because its slots may
+  // lie in a plane that the answer leaves out. It is programmed on the old block after the answer.
   logic [UNIT_W-1:0] position;
   logic [PAGE_W-1:0] open_page;
   die_t open_die;
@@ -103,7 +113,8 @@ module mm_alloc_fail
   assign open_page = PAGE_W'(32'(position) >> DIE_W);
   assign open_die = die_t'(32'(position) & (DIES - 1));
   assign in_superblock = stream_open[unit_read.stream] && stream_sb[unit_read.stream] == unit_read.sb;
-  assign switch_page = (PAGE_W + 1)'(open_page) + (PAGE_W + 1)'(unit_read.die < open_die);
+  assign switch_page = (PAGE_W + 1)'(open_page) + (PAGE_W + 1)'((unit_read.die < open_die) ||
+      ((unit_read.die == open_die) && stream_started[unit_read.stream]));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -113,8 +124,12 @@ module mm_alloc_fail
     end
   end
 
+  assign report_stall = read_q || alloc_fail_prog_valid;
+
   always_ff @(posedge clk) begin
     if (read_q) begin
+      alloc_fail_stream <= unit_read.stream;
+      alloc_fail_held <= in_superblock;
       alloc_fail_prog <= '{
           prog: done_q.prog,
           sb: unit_read.sb,

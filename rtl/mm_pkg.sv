@@ -820,13 +820,15 @@ package mm_pkg;
     ALLOC_KIND_SUMMARY = 2'd2
   } alloc_kind_e;
 
-  // fill counts the data or map slots of the unit, so beats at or above it are pads.
+  // fill counts the data or map slots of the unit, so beats at or above it are pads. A plane
+  // missing from planes has run out of spares, and its beats are pads as well.
   typedef struct packed {
     stream_e stream;
     sb_t sb;
     page_t page;
     die_t die;
     logic [MM_BEAT_W:0] fill;
+    logic [3:0] planes;
   } alloc_unit_t;
 
   // aux is the write-buffer slot of a host page or the cache slot of a map page.
@@ -841,6 +843,15 @@ package mm_pkg;
     logic [MM_PAGE_W+MM_DIE_W-1:0] unit;  // page * DIES + die
     logic [MM_UNIT_SLOTS_MAX-1:0][31:0] ids;
   } alloc_summary_t;
+
+  // A slot of a failed plane, placed again in its stream from the same buffer
+  typedef struct packed {
+    stream_e stream;
+    alloc_slot_t slot;
+    logic gc;
+    ppa_t old_ppa;
+    ring_epoch_t ring_epoch;
+  } alloc_replay_t;
 
   // MM_GTD AND MM_BLK LOCAL TYPES
   typedef struct packed {

@@ -65,6 +65,9 @@ module tb_alloc_harness
   int unsigned    ring_bound;  // cycles the oldest unreleased page may wait once handed over
   int unsigned    max_command;
   int unsigned    shuffle;
+  int unsigned    prog_fail;  // per thousand data and map programs, one plane fails
+  int unsigned    skip_percent;  // failed planes that mm_fail answers as out of spares
+  int unsigned    answer_delay;
 
   // DUT PORTS
   logic           rst_n;
@@ -126,6 +129,10 @@ module tb_alloc_harness
   dram_b_t        dram_alloc_b;
   stat_t          alloc_csr_stat;
   logic           alloc_csr_init_done;
+  logic           alloc_fail_prog_valid;
+  fail_prog_t     alloc_fail_prog;
+  logic           fail_alloc_answer_valid;
+  fail_answer_t   fail_alloc_answer;
 
   mm_alloc #(
       .CHANNELS(CHANNELS),
@@ -175,10 +182,10 @@ module tb_alloc_harness
       .alloc_sched_beat           (alloc_sched_beat),
       .sched_alloc_prog_done_valid(sched_alloc_prog_done_valid),
       .sched_alloc_prog_done      (sched_alloc_prog_done),
-      .alloc_fail_prog_valid      (),
-      .alloc_fail_prog            (),
-      .fail_alloc_answer_valid    (1'b0),
-      .fail_alloc_answer          ('0),
+      .alloc_fail_prog_valid      (alloc_fail_prog_valid),
+      .alloc_fail_prog            (alloc_fail_prog),
+      .fail_alloc_answer_valid    (fail_alloc_answer_valid),
+      .fail_alloc_answer          (fail_alloc_answer),
       .alloc_blk_take_valid       (alloc_blk_take_valid),
       .alloc_blk_take_ready       (alloc_blk_take_ready),
       .alloc_blk_take             (alloc_blk_take),
@@ -252,7 +259,31 @@ module tb_alloc_harness
     bit              current_relocate;
     int unsigned     current_frame;
     bit              ring_ok;  // the oldest unreleased page had been handed over at issue
+    logic [3:0]      plane_mask;
+    item_t           cas_item                                    [$];
+    int unsigned     cas_plane                                   [$];
+    item_t           gtd_item                                    [$];
+    int unsigned     gtd_plane                                   [$];
   endclass
+
+  // FAILED PROGRAMS (mm_fail)
+  // A failed plane is reported with the first page of its die that the stream has not issued,
+  // and the stream issues nothing at or above that page until the answer.
+  typedef struct {
+    program_c    job;
+    logic [3:0]  mask;
+  } fail_expect_t;
+
+  typedef struct {
+    int unsigned due;
+    int unsigned prog;
+    logic [3:0]  mask;
+    logic [3:0]  skipped;
+    int unsigned stream;
+    int unsigned sb;
+    int unsigned die;
+    int unsigned switch_page;
+  } fail_pending_t;
 
   typedef struct {
     int unsigned lpn;
@@ -428,6 +459,14 @@ module tb_alloc_harness
   int unsigned host_accepted;
   int unsigned ring_pads;
   int unsigned oldest_wait_max;
+  item_t replay_items[4][$];  // slots of failed planes, to be programmed again
+  fail_expect_t fail_reports[$];
+  fail_pending_t fail_pending[$];
+  int unsigned absent_page[4][int unsigned];  // die x 4 + plane -> first page left out
+  int unsigned fails_injected;
+  int unsigned slots_replayed;
+  int unsigned planes_skipped;
+  int unsigned units_skipped;
 
   task automatic clear_models();
     for (int stream = 0; stream < 4; stream++) begin
@@ -480,7 +519,39 @@ module tb_alloc_harness
     program_base = program_count;
     map_accepted = 0;
     map_offered = 0;
+    for (int stream = 0; stream < 4; stream++) begin
+      replay_items[stream].delete();
+      absent_page[stream].delete();
+    end
+    fail_reports.delete();
+    fail_pending.delete();
   endtask
+
+  // Planes of a program of the stream at this page and die, with the planes left out removed
+  function automatic logic [3:0] present_planes(int unsigned stream, int unsigned page,
+                                                int unsigned die);
+    logic [3:0] mask;
+    mask = 4'((1 << PLANES) - 1);
+    for (int plane = 0; plane < PLANES; plane++) begin
+      if (absent_page[stream].exists(die * 4 + plane) && page >= absent_page[stream][die*4+plane])
+        mask[plane] = 1'b0;
+    end
+    return mask;
+  endfunction
+
+  // Units of a die without any plane left are passed over, their summary entries pads
+  function automatic void pass_absent_units(int unsigned stream);
+    while (stream_open[stream] && stream_unit[stream] < UNITS &&
+           present_planes(stream, stream_unit[stream] / DIES, stream_unit[stream] % DIES) == 0) begin
+      if (stream_unit[stream] < DATA_UNITS) begin
+        for (int beat = 0; beat < UNIT_SLOTS; beat++) begin
+          summary_ids[stream][stream_unit[stream]*UNIT_SLOTS+beat] = 32'hFFFF_FFFF;
+        end
+      end
+      stream_unit[stream]++;
+      units_skipped++;
+    end
+  endfunction
 
   // CONFIGURATION
   always_comb begin
@@ -659,6 +730,7 @@ module tb_alloc_harness
         stream_sb[grant.stream] = grant.sb;
         stream_granted[grant.stream] = cycle;
         stream_unit[grant.stream] = 0;
+        absent_page[grant.stream].delete();
         summary_ids[grant.stream] = new[DATA_UNITS * UNIT_SLOTS];
         foreach (summary_ids[grant.stream][index]) summary_ids[grant.stream][index] = 32'hDEAD_0000;
       end
@@ -671,6 +743,7 @@ module tb_alloc_harness
         if (found == 4) begin
           fail($sformatf("close of superblock %0d that no stream holds", alloc_blk_close));
         end else begin
+          pass_absent_units(found);
           if (stream_unit[found] != UNITS) begin
             fail($sformatf("close of superblock %0d before its summary units", alloc_blk_close));
           end
@@ -721,8 +794,19 @@ module tb_alloc_harness
         job.ring_ok = unreleased[oldest] != 0;
       end
       program_count++;
-      if (alloc_sched_prog.plane_mask != 4'((1 << PLANES) - 1))
-        fail("plane mask is not all planes");
+      pass_absent_units(stream);
+      job.plane_mask = present_planes(stream, job.page, job.die);
+      if (alloc_sched_prog.plane_mask != job.plane_mask) begin
+        fail($sformatf("plane mask %b at page %0d die %0d, expected %b", alloc_sched_prog.plane_mask,
+                       job.page, job.die, job.plane_mask));
+      end
+      foreach (fail_pending[index]) begin
+        if (fail_pending[index].stream == stream && fail_pending[index].sb == job.sb &&
+            fail_pending[index].die == job.die && job.page >= fail_pending[index].switch_page) begin
+          fail($sformatf("program at page %0d die %0d before the answer for switch page %0d",
+                         job.page, job.die, fail_pending[index].switch_page));
+        end
+      end
       if (programs.exists(job.prog)) fail($sformatf("prog id %0d reused while busy", job.prog));
       if (!stream_open[stream]) begin
         fail($sformatf("program on stream %0d without a superblock", stream));
@@ -763,6 +847,19 @@ module tb_alloc_harness
     end
   end
 
+  // A slot of a failed plane comes back with its own LPN and version, once
+  function automatic bit take_replay(int unsigned stream, token_t token, output item_t item);
+    foreach (replay_items[stream][index]) begin
+      if (replay_items[stream][index].id == int'(token.id) &&
+          replay_items[stream][index].version == longint'(token.version)) begin
+        item = replay_items[stream][index];
+        replay_items[stream].delete(index);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // BEAT CHECK
   function automatic void check_beat(program_c job, int unsigned beat, fw_slot_t slot);
     int unsigned plane;
@@ -776,6 +873,10 @@ module tb_alloc_harness
     if (job.kind == KIND_SUMMARY) begin
       int unsigned index;
       index = (job.unit - DATA_UNITS) * UNIT_SLOTS + beat;
+      if (!job.plane_mask[plane]) begin
+        if (slot.token.kind != TOKEN_PAD) fail("summary beat of a plane left out is not a pad");
+        return;
+      end
       if (slot.token.kind != TOKEN_SUMMARY) fail("summary unit beat without a summary token");
       if (source != summary_frame(stream, index)) begin
         fail($sformatf(
@@ -799,8 +900,13 @@ module tb_alloc_harness
       end
       return;
     end
+    if (!job.plane_mask[plane]) begin
+      if (slot.token.kind != TOKEN_PAD || source != 0) fail("beat of a plane left out is not a pad");
+      summary_ids[stream][job.unit*UNIT_SLOTS+beat] = 32'hFFFF_FFFF;
+      return;
+    end
     if (slot.token.kind == TOKEN_PAD) begin
-      if (beat == 0) fail("program unit starts with a pad");
+      if (job.slots == 0) fail("program unit starts with a pad");
       if (source != 0) fail("pad with a source");
       job.padded = 1'b1;
       summary_ids[stream][job.unit*UNIT_SLOTS+beat] = 32'hFFFF_FFFF;
@@ -811,11 +917,14 @@ module tb_alloc_harness
     if (job.kind == KIND_DATA) begin
       item_t item;
       if (slot.token.kind != TOKEN_DATA) fail("host stream beat without a data token");
-      if (expected[stream].size() == 0) begin
+      if (take_replay(stream, slot.token, item)) begin
+        slots_replayed++;
+      end else if (expected[stream].size() == 0) begin
         fail($sformatf("stream %0d programs a slot that was never handed over", stream));
         return;
+      end else begin
+        item = expected[stream].pop_front();
       end
-      item = expected[stream].pop_front();
       if (beat == 0) job.first_handed = item.handed;
       if (int'(slot.token.id) != item.id || slot.token.version != item.version) begin
         fail($sformatf(
@@ -841,20 +950,28 @@ module tb_alloc_harness
       job.cas_gc.push_back(item.relocate);
       job.cas_old.push_back(item.old_ppa);
       job.cas_frame.push_back(item.frame);
+      job.cas_item.push_back(item);
+      job.cas_plane.push_back(plane);
       summary_ids[stream][job.unit*UNIT_SLOTS+beat] = item.id;
       sb_swaps[job.sb] = sb_swaps.exists(job.sb) ? sb_swaps[job.sb] + 1 : 1;
     end else begin
       if (slot.token.kind != TOKEN_MAP) fail("map stream beat without a map token");
       if (slot_index == 0) begin
         item_t item;
-        if (expected[stream].size() == 0) begin
+        bit    replayed;
+        replayed = take_replay(stream, slot.token, item);
+        if (replayed) begin
+          slots_replayed++;
+        end else if (expected[stream].size() == 0) begin
           fail("map stream programs a page that was never handed over");
           return;
+        end else begin
+          item = expected[stream].pop_front();
         end
-        item = expected[stream].pop_front();
         if (beat == 0) job.first_handed = item.handed;
-        // A relocated map page keeps its version, and write-backs are numbered in sequence
-        if (item.relocate) begin
+        // A relocated or repeated map page keeps its version, and write-backs are numbered in
+        // sequence
+        if (item.relocate || replayed) begin
           if (slot.token.version != item.version) begin
             fail($sformatf(
                  "relocated map page version %0d, expected %0d", slot.token.version, item.version));
@@ -877,6 +994,9 @@ module tb_alloc_harness
         job.gtd_relocate.push_back(item.relocate);
         job.gtd_old.push_back(item.old_ppa);
         job.gtd_frame.push_back(item.frame);
+        item.version = slot.token.version;
+        job.gtd_item.push_back(item);
+        job.gtd_plane.push_back(plane);
         sb_swaps[job.sb] = sb_swaps.exists(job.sb) ? sb_swaps[job.sb] + 1 : 1;
       end
       if (int'(slot.token.id) != job.current_mpn || slot.token.version != job.current_version) begin
@@ -1021,6 +1141,16 @@ module tb_alloc_harness
           sched_alloc_prog_done.prog <= prog_id_t'(job.prog);
           sched_alloc_prog_done.status <= chance(fail_percent) ? FS_PROGRAM_FAIL : FS_OK;
           sched_alloc_prog_done.fail_mask <= '0;
+          if (job.kind != KIND_SUMMARY && ($urandom % 1000) < prog_fail) begin
+            int unsigned plane;
+            plane = $urandom % PLANES;
+            while (!job.plane_mask[plane]) plane = (plane + 1) % PLANES;
+            sched_alloc_prog_done.status <= FS_PROGRAM_FAIL;
+            sched_alloc_prog_done.fail_mask <= 4'(1 << plane);
+            fail_reports.push_back('{job: job, mask: 4'(1 << plane)});
+            fails_injected++;
+            drop_failed_slots(job, plane);
+          end
           if (job.kind == KIND_DATA) begin
             job.open_work = job.cas_lpn.size();
             foreach (job.cas_lpn[index]) begin
@@ -1046,6 +1176,116 @@ module tb_alloc_harness
             job.open_work = 0;
           end
           if (job.open_work == 0) retire(job);
+        end
+      end
+    end
+  end
+
+  // The slots of the failed plane get no swap or update and wait to be placed again
+  function automatic void drop_failed_slots(program_c job, int unsigned plane);
+    program_c kept;
+    kept = new;
+    foreach (job.cas_lpn[index]) begin
+      if (job.cas_plane[index] == plane) begin
+        replay_items[job.stream].push_back(job.cas_item[index]);
+        sb_swaps[job.sb]--;
+      end else begin
+        kept.cas_lpn.push_back(job.cas_lpn[index]);
+        kept.cas_slot.push_back(job.cas_slot[index]);
+        kept.cas_ppa.push_back(job.cas_ppa[index]);
+        kept.cas_gc.push_back(job.cas_gc[index]);
+        kept.cas_old.push_back(job.cas_old[index]);
+        kept.cas_frame.push_back(job.cas_frame[index]);
+      end
+    end
+    foreach (job.gtd_mpn[index]) begin
+      if (job.gtd_plane[index] == plane) begin
+        replay_items[job.stream].push_back(job.gtd_item[index]);
+        sb_swaps[job.sb]--;
+      end else begin
+        kept.gtd_mpn.push_back(job.gtd_mpn[index]);
+        kept.gtd_cslot.push_back(job.gtd_cslot[index]);
+        kept.gtd_ppa.push_back(job.gtd_ppa[index]);
+        kept.gtd_relocate.push_back(job.gtd_relocate[index]);
+        kept.gtd_old.push_back(job.gtd_old[index]);
+        kept.gtd_frame.push_back(job.gtd_frame[index]);
+      end
+    end
+    job.cas_lpn = kept.cas_lpn;
+    job.cas_slot = kept.cas_slot;
+    job.cas_ppa = kept.cas_ppa;
+    job.cas_gc = kept.cas_gc;
+    job.cas_old = kept.cas_old;
+    job.cas_frame = kept.cas_frame;
+    job.gtd_mpn = kept.gtd_mpn;
+    job.gtd_cslot = kept.gtd_cslot;
+    job.gtd_ppa = kept.gtd_ppa;
+    job.gtd_relocate = kept.gtd_relocate;
+    job.gtd_old = kept.gtd_old;
+    job.gtd_frame = kept.gtd_frame;
+  endfunction
+
+  // FAIL REPORTS AND ANSWERS (mm_fail)
+  always @(posedge clk) begin
+    fail_alloc_answer_valid <= 1'b0;
+    if (rst_n && alloc_fail_prog_valid) begin
+      fail_expect_t  report;
+      fail_pending_t pending;
+      int unsigned   first_free;
+      bit            in_superblock;
+      if (fail_reports.size() == 0) begin
+        fail("fail report with no failed program");
+      end else begin
+        report = fail_reports.pop_front();
+        if (int'(alloc_fail_prog.prog) != report.job.prog || int'(alloc_fail_prog.sb) != report.job.sb ||
+            int'(alloc_fail_prog.page) != report.job.page ||
+            int'(alloc_fail_prog.die) != report.job.die || alloc_fail_prog.fail_mask != report.mask) begin
+          fail($sformatf("fail report prog %0d sb %0d page %0d die %0d mask %b, expected %0d %0d %0d %0d %b",
+                         alloc_fail_prog.prog, alloc_fail_prog.sb, alloc_fail_prog.page,
+                         alloc_fail_prog.die, alloc_fail_prog.fail_mask, report.job.prog,
+                         report.job.sb, report.job.page, report.job.die, report.mask));
+        end
+        // Every page of the die that the stream has issued lies below the switch page
+        in_superblock = stream_open[report.job.stream] && stream_sb[report.job.stream] == report.job.sb;
+        first_free = 0;
+        while (first_free * DIES + report.job.die < stream_unit[report.job.stream]) first_free++;
+        if (in_superblock && int'(alloc_fail_prog.switch_page) < first_free &&
+            alloc_fail_prog.switch_ok) begin
+          fail($sformatf("switch page %0d of die %0d, but page %0d was already issued",
+                         alloc_fail_prog.switch_page, report.job.die, first_free - 1));
+        end
+        if (alloc_fail_prog.switch_ok && !in_superblock) begin
+          fail("switch page offered for a superblock the stream has left");
+        end
+        pending = '{
+            due: cycle + 4 + ($urandom % (answer_delay + 1)),
+            prog: report.job.prog,
+            mask: report.mask,
+            skipped: (!alloc_fail_prog.switch_ok || chance(skip_percent)) ? report.mask : 4'b0000,
+            stream: report.job.stream,
+            sb: report.job.sb,
+            die: report.job.die,
+            switch_page: alloc_fail_prog.switch_ok ? int'(alloc_fail_prog.switch_page) : PAGES_PER_BLOCK
+        };
+        fail_pending.push_back(pending);
+      end
+    end
+    if (rst_n && fail_pending.size() != 0 && fail_pending[0].due <= cycle) begin
+      fail_pending_t answer;
+      answer = fail_pending.pop_front();
+      fail_alloc_answer_valid <= 1'b1;
+      fail_alloc_answer <= '{
+          prog: prog_id_t'(answer.prog),
+          spared: answer.mask & ~answer.skipped,
+          skipped: answer.skipped
+      };
+      if (stream_open[answer.stream] && stream_sb[answer.stream] == answer.sb) begin
+        for (int plane = 0; plane < PLANES; plane++) begin
+          if (answer.skipped[plane] && answer.switch_page < PAGES_PER_BLOCK &&
+              !absent_page[answer.stream].exists(answer.die * 4 + plane)) begin
+            absent_page[answer.stream][answer.die*4+plane] = answer.switch_page;
+            planes_skipped++;
+          end
         end
       end
     end
@@ -1415,8 +1655,9 @@ module tb_alloc_harness
   // TEST SEQUENCE
   // A superblock whose summary units are all issued must also have been closed
   function automatic bit drained();
+    if (fail_reports.size() != 0 || fail_pending.size() != 0) return 1'b0;
     for (int stream = 0; stream < 4; stream++) begin
-      if (expected[stream].size() != 0) return 1'b0;
+      if (expected[stream].size() != 0 || replay_items[stream].size() != 0) return 1'b0;
       if (stream_open[stream] && stream_unit[stream] == UNITS) return 1'b0;
     end
     return programs.size() == 0 && fetch_queue.size() == 0 && fetch_current == null &&
@@ -1458,6 +1699,11 @@ module tb_alloc_harness
     held_waits = 0;
     next_gc_lpn = 32'h1000_0000;
     next_gc_mpn = 200000;
+    fails_injected = 0;
+    slots_replayed = 0;
+    planes_skipped = 0;
+    units_skipped = 0;
+    fail_alloc_answer = '0;
     foreach (stream_closes[stream]) stream_closes[stream] = 0;
     gc_alloc_page = '0;
     cmd_alloc_page = '0;
@@ -1496,6 +1742,9 @@ module tb_alloc_harness
     if (!$value$plusargs("ring_bound=%d", ring_bound)) ring_bound = 0;
     if (!$value$plusargs("max_command=%d", max_command)) max_command = 1;
     if (!$value$plusargs("shuffle=%d", shuffle)) shuffle = 0;
+    if (!$value$plusargs("prog_fail=%d", prog_fail)) prog_fail = 0;
+    if (!$value$plusargs("skip=%d", skip_percent)) skip_percent = 0;
+    if (!$value$plusargs("answer_delay=%d", answer_delay)) answer_delay = 300;
     void'($urandom(seed * 7 + PLANES));
 
     wait (run === 1'b1);
@@ -1591,6 +1840,17 @@ module tb_alloc_harness
            ));
     end
     if (lost_percent != 0 && gc_lost == 0) fail("no lost swap was answered");
+    if (prog_fail != 0 && (fails_injected == 0 || slots_replayed == 0)) begin
+      fail($sformatf("%0d programs failed and %0d slots were programmed again", fails_injected,
+                     slots_replayed));
+    end
+    if (skip_percent != 0 && planes_skipped == 0) fail("no plane was left out");
+    for (int stream = 0; stream < 4; stream++) begin
+      foreach (replay_items[stream][index]) begin
+        fail($sformatf("slot %0d of a failed plane of stream %0d was never programmed again",
+                       replay_items[stream][index].id, stream));
+      end
+    end
     if (stat_programs != program_count - program_base) begin
       fail($sformatf(
            "%0d program statistics for %0d programs", stat_programs, program_count - program_base));
@@ -1603,6 +1863,8 @@ module tb_alloc_harness
         "[planes %0d] %0d GC slots answered (%0d lost), %0d map pages relocated (%0d under the hold), closes per stream %0d/%0d/%0d/%0d",
         PLANES, gc_answered, gc_lost, relocations, relocations_held, stream_closes[0],
         stream_closes[1], stream_closes[2], stream_closes[3]);
+    $display("[planes %0d] %0d programs failed, %0d slots programmed again, %0d planes left out, %0d units passed over",
+             PLANES, fails_injected, slots_replayed, planes_skipped, units_skipped);
     finished = 1'b1;
   end
 

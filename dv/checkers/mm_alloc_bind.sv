@@ -73,5 +73,7 @@ bind mm_alloc mm_alloc_chk #(
     .release_valid_q            (release_valid_q),
     .release_count              (ring_count_q[release_epoch_q]),
     .cmd_alloc_accept_valid     (cmd_alloc_accept_valid),
-    .cmd_alloc_accept           (cmd_alloc_accept)
+    .cmd_alloc_accept           (cmd_alloc_accept),
+    .replay_taken               (replay_taken),
+    .replay_taken_sb            (replay_taken_sb)
 );

@@ -85,7 +85,9 @@ module mm_alloc_chk
     input logic                           release_valid_q,
     input logic         [           31:0] release_count,
     input logic                           cmd_alloc_accept_valid,
-    input ring_accept_t                   cmd_alloc_accept
+    input ring_accept_t                   cmd_alloc_accept,
+    input logic                           replay_taken,
+    input sb_t                            replay_taken_sb
 );
 
   localparam int unsigned UNIT_SLOTS = PLANES * MM_SLOTS_PER_PAGE;
@@ -268,10 +270,11 @@ module mm_alloc_chk
       alloc_sched_prog_valid |-> !issued_q[alloc_sched_prog.prog])
   else report("program id issued while still in flight");
 
-  prog_all_planes :
+  prog_planes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_sched_prog_valid |-> alloc_sched_prog.plane_mask == 4'((1 << PLANES) - 1))
-  else report("program plane mask is not every plane");
+      alloc_sched_prog_valid |-> (alloc_sched_prog.plane_mask != '0) &&
+      ((alloc_sched_prog.plane_mask & ~4'((1 << PLANES) - 1)) == '0))
+  else report("program plane mask is empty or names a plane past PLANES");
 
   beat_of_issued_prog :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -400,7 +403,8 @@ module mm_alloc_chk
 
   // CLOSE AFTER THE LAST SWAP
   // Each placed slot or map page counts against its superblock until its compare-and-swap has
-  // been answered or mm_gtd has finished its update (DR-16).
+  // been answered or mm_gtd has finished its update (DR-16), or until a failed program hands it
+  // back to be placed again.
   int unsigned swaps_open[          1<<MM_SB_W];
   sb_t         cas_sb    [MM_XLT_CREDITS_ALLOC];
   sb_t         update_sb [                   $];
@@ -432,6 +436,9 @@ module mm_alloc_chk
       end
       if (place) begin
         swaps_open[place_sb]++;
+      end
+      if (replay_taken) begin
+        swaps_open[replay_taken_sb]--;
       end
       if (alloc_blk_close_valid && swaps_open[alloc_blk_close] != 0) begin
         report($sformatf(

@@ -1,0 +1,287 @@
+// Slots of failed programs waiting to be placed again, stream holds until mm_fail answers, and planes left out.
+module mm_alloc_replay
+  import mm_pkg::*;
+#(
+    parameter int unsigned CHANNELS = MM_CHANNELS,
+    parameter int unsigned WAYS = MM_WAYS,
+    parameter int unsigned PLANES = MM_PLANES,
+    parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
+    localparam int unsigned UNIT_W = mm_log2(PAGES_PER_BLOCK) + mm_log2(CHANNELS * WAYS),
+    localparam int unsigned FILL_W = MM_BEAT_W + 1,
+    localparam int unsigned REPLAY_DEPTH = 24,
+    localparam int unsigned REPLAY_COUNT_W = $clog2(REPLAY_DEPTH + 1),
+    localparam int unsigned STREAMS = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // FAILED SLOTS
+    input  logic                      replay_push,
+    input  alloc_replay_t             replay_push_data,
+    output logic                      replay_room,
+    output logic                      replay_valid,
+    output alloc_replay_t             replay_head,
+    input  logic                      replay_pop,
+
+    // FAIL REPORTS AND ANSWERS
+    input logic         report_stall,
+    input logic         report_valid,
+    input fail_prog_t   report,
+    input stream_e      report_stream,
+    input logic         report_held,
+    input logic         fail_alloc_answer_valid,
+    input fail_answer_t fail_alloc_answer,
+
+    // STREAM POSITIONS
+    input logic    [STREAMS-1:0]             stream_open,
+    input sb_t     [STREAMS-1:0]             stream_sb,
+    input logic    [STREAMS-1:0][UNIT_W-1:0] stream_unit,
+    input logic    [STREAMS-1:0][FILL_W-1:0] stream_fill,
+    input logic                              unit_write,
+    input stream_e                           unit_stream,
+    input logic                              grant_valid,
+    input stream_e                           grant_stream,
+
+    // PLACEMENT TERMS
+    output logic [STREAMS-1:0]             stream_hold,
+    output logic [STREAMS-1:0][       3:0] stream_planes,
+    output logic [STREAMS-1:0][FILL_W-1:0] stream_slot,
+    output logic [STREAMS-1:0][FILL_W-1:0] stream_fill_next,
+    output logic [STREAMS-1:0]             stream_completes
+);
+
+  localparam int unsigned DIES = CHANNELS * WAYS;
+  localparam int unsigned DIE_W = mm_log2(DIES);
+  localparam int unsigned UNIT_SLOTS = PLANES * MM_SLOTS_PER_PAGE;
+  localparam int unsigned HOLD_W = MM_PROG_W + 1;
+  localparam logic [FILL_W-1:0] FULL = FILL_W'(UNIT_SLOTS);
+  localparam logic [3:0] PLANE_MASK = 4'((1 << PLANES) - 1);
+
+  typedef struct packed {
+    stream_e stream;
+    sb_t     sb;
+    die_t    die;
+    logic    held;
+  } pending_t;
+
+  // Next slot index at or after index that lies in a present plane, or FULL
+  function automatic logic [FILL_W-1:0] next_present(logic [FILL_W-1:0] index, logic [3:0] planes);
+    logic [FILL_W-1:0] result;
+    result = FULL;
+    if (index >= FULL) begin
+      result = FULL;
+    end else if (index[MM_SLOT_W-1:0] != '0) begin
+      result = index;
+    end else begin
+      for (int plane = PLANES - 1; plane >= 0; plane--) begin
+        if (planes[plane] && (FILL_W'(plane * MM_SLOTS_PER_PAGE) >= index)) begin
+          result = FILL_W'(plane * MM_SLOTS_PER_PAGE);
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // FAILED SLOT QUEUE
+  // A slot read in the completion engine reaches the queue one cycle later, so the room counts it.
+  logic [REPLAY_COUNT_W-1:0] replay_count;
+
+  assign replay_room = 32'(replay_count) + 32'(replay_push) < REPLAY_DEPTH;
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic replay_in_ready;  // the completion engine reads a slot only with room left
+  logic replay_almost_full;
+  // verilator lint_on UNUSEDSIGNAL
+
+  mm_fifo #(
+      .WIDTH($bits(alloc_replay_t)),
+      .DEPTH(REPLAY_DEPTH)
+  ) u_replay_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (replay_push),
+      .in_ready   (replay_in_ready),
+      .in_data    (replay_push_data),
+      .out_valid  (replay_valid),
+      .out_ready  (replay_pop),
+      .out_data   (replay_head),
+      .count      (replay_count),
+      .almost_full(replay_almost_full)
+  );
+
+  // REPORTS AWAITING THEIR ANSWER
+  // mm_fail answers the program fails in the order they were reported, at the earliest some cycles
+  // after the report, so the read of an entry never meets its write. The queue has a place for
+  // every program entry.
+  pending_t                   pending_in;
+  pending_t                   pending_head;
+  logic     [  MM_PROG_W-1:0] pending_write_q;
+  logic     [  MM_PROG_W-1:0] pending_read_q;
+  logic                       answer_q;
+  logic     [            3:0] skipped_q;
+
+  assign pending_in = '{
+          stream: report_stream,
+          sb: report.sb,
+          die: report.die,
+          held: report_held
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_write_q <= '0;
+      pending_read_q  <= '0;
+    end else begin
+      if (report_valid) begin
+        pending_write_q <= pending_write_q + MM_PROG_W'(1);
+      end
+      if (fail_alloc_answer_valid) begin
+        pending_read_q <= pending_read_q + MM_PROG_W'(1);
+      end
+    end
+  end
+
+  mm_ram_1r1w #(
+      .DEPTH(MM_PROGRAMS),
+      .WIDTH($bits(pending_t))
+  ) u_pending (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (fail_alloc_answer_valid),
+      .rd_addr(pending_read_q),
+      .rd_data(pending_head),
+      .wr_en  (report_valid),
+      .wr_addr(pending_write_q),
+      .wr_data(pending_in)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_q <= 1'b0;
+    end else begin
+      answer_q <= fail_alloc_answer_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fail_alloc_answer_valid) begin
+      skipped_q <= fail_alloc_answer.skipped & PLANE_MASK;
+    end
+  end
+
+  // HOLDS
+  // A held stream finalizes no unit of its superblock until the answer, so no program at or above
+  // the switch page is built before the remap is written. In the cycles that read the failed
+  // program and register its report every stream is held, because the stream is known only then.
+  logic              answer_held;
+  logic [HOLD_W-1:0] hold_count_q[STREAMS];
+
+  assign answer_held = answer_q && pending_head.held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        hold_count_q[stream] <= '0;
+      end
+    end else begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        logic add;
+        logic remove;
+        add = report_valid && report_held && (report_stream == stream_e'(stream));
+        remove = answer_held && (pending_head.stream == stream_e'(stream));
+        if (add != remove) begin
+          hold_count_q[stream] <= add ? hold_count_q[stream] + HOLD_W'(1) :
+              hold_count_q[stream] - HOLD_W'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      stream_hold[stream] = report_stall || (hold_count_q[stream] != '0);
+    end
+  end
+
+  // PLANES LEFT OUT
+  // Each stream keeps the present planes of every die of its superblock, and a copy of the mask of
+  // the die of its open unit, which the placement reads.
+  logic [3:0] present_q[STREAMS][DIES];
+  logic [3:0] planes_q[STREAMS];
+  logic       answer_applies[STREAMS];
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      answer_applies[stream] = answer_held && (pending_head.stream == stream_e'(stream)) &&
+          stream_open[stream] && (stream_sb[stream] == pending_head.sb);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      for (int die = 0; die < DIES; die++) begin
+        if (grant_valid && (grant_stream == stream_e'(stream))) begin
+          present_q[stream][die] <= PLANE_MASK;
+        end else if (answer_applies[stream] && (pending_head.die == die_t'(die))) begin
+          present_q[stream][die] <= present_q[stream][die] & ~skipped_q;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        planes_q[stream] <= PLANE_MASK;
+      end
+    end else begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        logic [DIE_W-1:0] die_now;
+        logic [DIE_W-1:0] die_next;
+        die_now  = DIE_W'(stream_unit[stream]);
+        die_next = die_now + DIE_W'(1);
+        if (grant_valid && (grant_stream == stream_e'(stream))) begin
+          planes_q[stream] <= PLANE_MASK;
+        end else if (unit_write && (unit_stream == stream_e'(stream))) begin
+          planes_q[stream] <= present_q[stream][die_next];
+        end else if (answer_applies[stream] && (32'(pending_head.die) == 32'(die_now)) &&
+                     (stream_fill[stream] == '0)) begin
+          // An open unit that holds slots was counted below the switch page and keeps its planes
+          planes_q[stream] <= planes_q[stream] & ~skipped_q;
+        end
+      end
+    end
+  end
+
+  // SLOT POSITIONS
+  // A slot goes to the first free index of a present plane, so an empty unit starts at its first
+  // present plane and a placement skips the planes left out. The unit completes at the last slot
+  // of its last present plane. That compare takes the place of the fill adder on the path into the
+  // action choice, and all its terms come from flops.
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      logic [FILL_W-1:0] step;
+      logic [FILL_W-1:0] first_slot;
+      logic [FILL_W-1:0] last_slot;
+      step = (stream == int'(STREAM_MAP)) ? FILL_W'(MM_SLOTS_PER_PAGE) : FILL_W'(1);
+      first_slot = next_present('0, planes_q[stream]);
+      last_slot = '0;
+      for (int plane = 0; plane < PLANES; plane++) begin
+        if (planes_q[stream][plane]) begin
+          last_slot = FILL_W'((plane + 1) * MM_SLOTS_PER_PAGE) - step;
+        end
+      end
+      stream_planes[stream] = planes_q[stream];
+      stream_slot[stream] = (stream_fill[stream] == '0) ? first_slot : stream_fill[stream];
+      stream_fill_next[stream] = next_present(stream_slot[stream] + step, planes_q[stream]);
+      stream_completes[stream] = (stream_fill[stream] == '0) ? (first_slot == last_slot) :
+          (stream_fill[stream] == last_slot);
+    end
+  end
+
+  // UNUSED FIELDS
+  logic unused_inputs;
+  assign unused_inputs = ^{report.prog, report.page, report.fail_mask,
+      report.switch_page, report.switch_ok, fail_alloc_answer.prog, fail_alloc_answer.spared};
+
+endmodule
