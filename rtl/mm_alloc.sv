@@ -287,24 +287,24 @@ module mm_alloc
   end
 
   // FAILED SLOTS AND HOLDS
-  logic                                   replay_valid;
-  alloc_replay_t                          replay_head;
-  logic                                   replay_push;
-  alloc_replay_t                          replay_push_data;
-  logic                                   replay_room;
+  logic                                    replay_valid;
+  alloc_replay_t                           replay_head;
+  logic                                    replay_push;
+  alloc_replay_t                           replay_push_data;
+  logic                                    replay_room;
   // verilator lint_off UNUSEDSIGNAL
-  logic                                   replay_taken;  // watched by the bound checker
-  sb_t                                    replay_taken_sb;
+  logic                                    replay_taken;  // watched by the bound checker
+  sb_t                                     replay_taken_sb;
   // verilator lint_on UNUSEDSIGNAL
-  logic          [         STREAMS-1:0]   replay_owns;
-  logic          [         STREAMS-1:0]   stream_hold;
-  logic          [         STREAMS-1:0][3:0] stream_planes;
+  logic          [STREAMS-1:0]             replay_owns;
+  logic          [STREAMS-1:0]             stream_hold;
+  logic          [STREAMS-1:0][       3:0] stream_planes;
   logic          [STREAMS-1:0][FILL_W-1:0] slot_position;
   logic          [STREAMS-1:0][FILL_W-1:0] fill_after;
-  logic          [         STREAMS-1:0]   unit_completes;
-  logic                                   fail_report_stall;
-  stream_e                                fail_report_stream;
-  logic                                   fail_report_held;
+  logic          [STREAMS-1:0]             unit_completes;
+  logic                                    fail_report_stall;
+  stream_e                                 fail_report_stream;
+  logic                                    fail_report_held;
 
   // A failed slot goes ahead of new slots of its stream, so the stream sources from flops alone
   always_comb begin
@@ -495,16 +495,16 @@ module mm_alloc
   // The unit that a placement completes is formed for every stream from flops alone, and the late
   // placement choice only picks one at the end. A pad or a summary unit does not wait on the late
   // inputs.
-  logic        [STREAMS-1:0] completes_onehot;
-  logic        [STREAMS-1:0] stream_place;
+  logic        [STREAMS-1:0]                 completes_onehot;
+  logic        [STREAMS-1:0]                 stream_place;
   logic        [STREAMS-1:0][UNIT_SLOTS-1:0] stream_entry;
-  logic        [31:0] stream_id[STREAMS];
-  prog_id_t                  complete_prog    [STREAMS];
-  alloc_unit_t               complete_unit    [STREAMS];
-  prog_id_t                  own_write_addr;
-  alloc_unit_t               own_write_data;
-  prog_id_t                  unit_write_addr;
-  alloc_unit_t               unit_write_data;
+  logic        [       31:0]                 stream_id        [STREAMS];
+  prog_id_t                                  complete_prog    [STREAMS];
+  alloc_unit_t                               complete_unit    [STREAMS];
+  prog_id_t                                  own_write_addr;
+  alloc_unit_t                               own_write_data;
+  prog_id_t                                  unit_write_addr;
+  alloc_unit_t                               unit_write_data;
 
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin

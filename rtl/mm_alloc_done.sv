@@ -49,11 +49,11 @@ module mm_alloc_done
     output gc_page_done_t alloc_gc_done,
 
     // FAILED SLOTS
-    input  logic                               replay_room,
-    output logic                               replay_push,
-    output alloc_replay_t                      replay_push_data,
-    output logic                               replay_taken,
-    output sb_t                                replay_taken_sb,
+    input  logic          replay_room,
+    output logic          replay_push,
+    output alloc_replay_t replay_push_data,
+    output logic          replay_taken,
+    output sb_t           replay_taken_sb,
 
     // RETIRED PROGRAMS
     output logic     [2:0] retire_valid,
@@ -341,11 +341,11 @@ module mm_alloc_done
 
   always_ff @(posedge clk) begin
     if (slot_read) begin
-      read_prog_s1  <= engine_prog_q;
-      read_kind_s1  <= engine_kind_q;
-      read_index_s1 <= engine_index_q;
-      read_last_s1  <= engine_last;
-      read_quiet_s1 <= engine_absent || engine_failed;
+      read_prog_s1   <= engine_prog_q;
+      read_kind_s1   <= engine_kind_q;
+      read_index_s1  <= engine_index_q;
+      read_last_s1   <= engine_last;
+      read_quiet_s1  <= engine_absent || engine_failed;
       read_failed_s1 <= engine_failed;
     end
   end
@@ -452,7 +452,11 @@ module mm_alloc_done
   assign replay_push = read_valid_s1 && read_failed_s1;
   assign replay_push_data = '{
           stream: engine_unit_q.stream,
-          slot: '{id: slot_read_data.id, version: slot_read_data.version, aux: slot_read_data.aux},
+          slot: '{
+              id: slot_read_data.id,
+              version: slot_read_data.version,
+              aux: slot_read_data.aux
+          },
           gc: slot_read_data.gc,
           old_ppa: slot_read_data.old_ppa,
           ring_epoch: slot_read_data.ring_epoch

@@ -16,12 +16,12 @@ module mm_alloc_replay
     input logic rst_n,
 
     // FAILED SLOTS
-    input  logic                      replay_push,
-    input  alloc_replay_t             replay_push_data,
-    output logic                      replay_room,
-    output logic                      replay_valid,
-    output alloc_replay_t             replay_head,
-    input  logic                      replay_pop,
+    input  logic          replay_push,
+    input  alloc_replay_t replay_push_data,
+    output logic          replay_room,
+    output logic          replay_valid,
+    output alloc_replay_t replay_head,
+    input  logic          replay_pop,
 
     // FAIL REPORTS AND ANSWERS
     input logic         report_stall,
@@ -113,12 +113,12 @@ module mm_alloc_replay
   // mm_fail answers the program fails in the order they were reported, at the earliest some cycles
   // after the report, so the read of an entry never meets its write. The queue has a place for
   // every program entry.
-  pending_t                   pending_in;
-  pending_t                   pending_head;
-  logic     [  MM_PROG_W-1:0] pending_write_q;
-  logic     [  MM_PROG_W-1:0] pending_read_q;
-  logic                       answer_q;
-  logic     [            3:0] skipped_q;
+  pending_t                 pending_in;
+  pending_t                 pending_head;
+  logic     [MM_PROG_W-1:0] pending_write_q;
+  logic     [MM_PROG_W-1:0] pending_read_q;
+  logic                     answer_q;
+  logic     [          3:0] skipped_q;
 
   assign pending_in = '{
           stream: report_stream,
@@ -206,8 +206,8 @@ module mm_alloc_replay
   // PLANES LEFT OUT
   // Each stream keeps the present planes of every die of its superblock, and a copy of the mask of
   // the die of its open unit, which the placement reads.
-  logic [3:0] present_q[STREAMS][DIES];
-  logic [3:0] planes_q[STREAMS];
+  logic [3:0] present_q     [STREAMS] [DIES];
+  logic [3:0] planes_q      [STREAMS];
   logic       answer_applies[STREAMS];
 
   always_comb begin
