@@ -1253,7 +1253,44 @@ rest of the superblock: its slots in later program units are not filled, it is
 left out of the plane mask, and the summary word of each of its slots is a
 pad. If the stream has already handed out the last page of that die (the fail
 came back after the superblock was fully handed out), no switch page is left
-and the block is handled as out of spares as well.
+and the block is handled as out of spares as well. A die with no plane left
+gets no program in its later units. Those units are passed over, and their
+summary words are pads.
+
+Repeated program in mm_alloc
+----------------------------
+
+The completion engine of mm_alloc reads every slot of a finished program. A
+slot of a failed plane gets no compare-and-swap or directory update. It takes a
+quiet entry in the reorder buffer or the update queue instead, which releases
+nothing and only retires the program when it is the last, and the slot itself
+(LPN or map page number, version, buffer, GC flag, old PPA and ring epoch) goes
+into a replay queue of 24 entries. The engine reads a failed slot only while
+the queue has room. The head of the queue goes ahead of new slots of its stream
+and is placed like any of them, so the slot keeps its write-buffer slot, cache
+slot or GC frame, and its ring epoch still counts it as unreleased. The
+completion of the repeated program then swaps and releases it as usual.
+
+mm_alloc_fail reads the stream and the position of the failed program in the
+cycle after the status and registers the report in the next. All streams are
+held in those two cycles, and from then on the stream of the failed program is
+held until mm_fail answers. A held stream places, pads and finalizes nothing,
+so every unit it finalized before the report lies below the switch page.
+mm_fail answers the fails in the order they were reported, and mm_alloc keeps
+the stream, superblock and die of each report in a queue of 256 entries until
+its answer.
+
+An open unit on the failed die that already holds slots is counted as handed
+out, and the switch page is placed after it. Its slots may lie in the plane
+that the answer leaves out, so the unit keeps its planes and is programmed on
+the old block below the switch page once the stream is released.
+
+Each stream keeps the planes present in every die of its superblock, and a
+copy for the die of its open unit. A placement takes the next slot of a present
+plane, and the unit completes at the last slot of its last present plane.
+
+Summary programs are not repeated. A failed plane of a summary program leaves
+its summary words unwritten on flash (see ``known_issues.rst``).
 
 Erase fail
 ----------

@@ -16,15 +16,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top/program_fail_hot``, ``_cold``, ``_map``, ``_hot_no_spare``,
-       ``_cold_no_spare``, ``_map_no_spare``, ``_spare_fails``,
-       ``_in_flight``, ``_random``, ``_buffered_reads``,
-       ``top_gc/gc_program_fail``, ``top_gc/gc_program_fail_no_spare``
-     - mm_alloc does not yet act on the answer of mm_fail. The slots of a
-       failed plane are swapped in as if written and their write-buffer slots
-       are released, so reads and the audit reach the failed page, and the data
-       is never programmed again. The counters, the remap and the spare are
-       right where the runs got that far.
    * - ``top_gc/gc_erase_fail``
      - After an erase fail of die 1, the superblock comes back on spare 128,
        and the flash receives page 11 of that block before page 10. Programs
@@ -49,15 +40,21 @@ Not built
 
    * - Item
      - Reason
-   * - Repeated program of failed slots in mm_alloc
-     - mm_alloc reports every program fail to mm_fail with its switch page, and
-       the spare, remap and retire side is built. mm_alloc does not yet act on
-       the answer. The slots of the failed planes still get their
-       compare-and-swaps as if written, write-buffer slots are released, the
-       stream is not held while the remap is written, and a plane without a
-       spare is not skipped. The data of a failed program therefore stays on
-       the failed block, and the read of a failed write-buffer slot is not
-       tested.
+   * - Repeated program of a failed summary program
+     - mm_alloc repeats the slots of failed data and map programs only. A
+       summary program retires as written, so the summary words of its failed
+       plane are missing on flash, and GC of that superblock reads a failed
+       page. The same holds for a summary unit on a die with no plane left,
+       which is passed over. No test injects a fail into a summary program on
+       purpose, and ``top/program_fail_random`` can reach one only by chance.
+   * - Replay queue of mm_alloc
+     - The completion engine reads a slot of a failed plane only while the 24
+       entries of the replay queue have room, and the queue drains only into
+       an open stream. A head that waits for the next superblock of its stream
+       while the queue is full could therefore stall the completion of the
+       programs that the close of the stream needs. No test came near it, since
+       a fail holds at most 16 slots and the queue drains as soon as the stream
+       is answered.
    * - Retire marks and spare counts across a format
      - A format clears both, so grown bad blocks and retired superblocks are
        forgotten. The block table keeps no grown list that a format could

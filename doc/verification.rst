@@ -68,8 +68,9 @@ Benches
    * - ``alloc``
      - mm_alloc: program packing, summaries, padding, compare-and-swap and
        release order, GC slot and map-page relocation with the map hold, the
-       superblock close after the last swap, and the pad of the oldest
-       unreleased slot.
+       superblock close after the last swap, the pad of the oldest
+       unreleased slot, and the repeated program of failed slots with the
+       stream hold and the planes left out.
    * - ``sched``
      - mm_sched: per-die queues, read priority, turns of host and GC reads, die
        cap, the GC throttle, descriptor build for reads, programs and erases,
@@ -826,6 +827,47 @@ must be reported once, in port order, with its page count and an epoch that was
 offered no earlier than the cycle the command was accepted, and each of its
 pages must reach mm_alloc with that epoch.
 
+Program fails in the unit bench
+-------------------------------
+
+With ``+prog_fail`` the ``alloc`` harness fails one random present plane of
+that many data and map programs per thousand, and plays mm_fail. It takes each
+report, checks its program, superblock, page, die and mask against the failed
+program, and answers after up to ``+answer_delay`` cycles. A plane is answered
+as skipped in ``+skip`` percent of the fails, and always when the report offers
+no switch page. The harness checks the following against its own model:
+
+- The slots of the failed plane get no compare-and-swap, release, relocation
+  answer or directory update at their failed place.
+- Each of them is programmed again in its stream, once, with its LPN or map
+  page number, its version and its source frame (write buffer, map cache or GC
+  frame).
+- The switch page lies above every page of its die that the stream had issued
+  at the report, and no program of that die at or above it is issued before
+  the answer.
+- After a skip, every program of that die at or above the switch page leaves
+  the plane out of its mask, its beats in that plane are pads, and so are its
+  summary words. A die with no plane left gets no program in the rest of the
+  superblock, and its summary words are pads.
+- The slot statistic counts the slots of present planes only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Set-up
+   * - ``replay_host``, ``replay_host_one_plane``
+     - host slots of both host streams, 6% of programs fail, no skip
+   * - ``replay_map``
+     - write-back pages at a high rate, 8% of programs fail
+   * - ``replay_gc``
+     - relocated data slots and map pages, 6% of programs fail
+   * - ``plane_skip``, ``plane_skip_two_planes``
+     - host and map traffic, 60% of the fails answered as skipped
+   * - ``die_skip_one_plane``
+     - one plane, so a skip leaves a die without planes, with GC traffic
+
 Journal unit bench
 ------------------
 
@@ -1336,9 +1378,9 @@ queue, handshake and ordering assertions.
        The test fails unless written, covered and refused outcomes all
        occurred.
 
-The bench covers mm_fail and the mm_blk side only. The repeated program of the
-failed slots in mm_alloc is not built (see ``known_issues.rst``), so no test
-checks it, nor the read of a failed write-buffer slot. ``dv/gc`` checks that
+The bench covers mm_fail and the mm_blk side only. The ``alloc`` bench checks
+the repeated program (see `Program fails in the unit bench`_), and the
+``top`` and ``top_gc`` program-fail tests check both sides together. ``dv/gc`` checks that
 every injected erase fail is reported on ``gc_fail_erase`` with its superblock,
 die and mask.
 

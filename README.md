@@ -44,7 +44,7 @@ Mudminnow-FTL is a hardware flash translation layer for a 16-channel, 8-way NVMe
 - Wear leveling: host and map streams take the least-worn free superblock, the GC stream the most-worn, and the lowest-erase-count closed superblock is relocated when it trails the most-worn free one by more than `WEAR_THRESHOLD`.
 - GC throttling of each die's program and erase slots by the free-pool watermarks. Reads, map loads and map programs are never throttled.
 - Factory bad blocks listed in a register window and mapped onto spares at format.
-- Spares for program and erase fails: each failed plane takes the next spare of its plane from a switch page (or from page 0 after an erase fail), bounded by `SPARE_LIMIT`, and a superblock with a plane out of spares is retired at its next erase. The repeated program of the failed slots in mm_alloc is not built yet.
+- Spares for program and erase fails: each failed plane takes the next spare of its plane from a switch page (or from page 0 after an erase fail), bounded by `SPARE_LIMIT`, and a superblock with a plane out of spares is retired at its next erase. mm_alloc programs the slots of a failed plane again from their own buffers, holds the stream until the remap is written, and leaves a plane without a spare out for the rest of the superblock.
 - Padding of the program unit that holds the oldest unreleased write-buffer slot.
 - One AXI4 DRAM master, AXI4-Stream command, completion, flash work and flash status ports, APB registers (`include/mm_regs.h`) and one interrupt.
 
@@ -53,7 +53,7 @@ Built but not yet connected at the top level:
 - The journal writer and the checkpoint sequence (`mm_ckpt`). Records go to DRAM and are acknowledged after the write response, with room kept for superblock records. It is in `mm_top` with its registers, but only the remap and retire events of mm_fail reach it, so trims and flushes still complete without a journal record or a checkpoint.
 - Write-back on request in mm_mshr, for the checkpoint. mm_gtd already answers write-backs only after the DRAM write response.
 
-Not built yet: the repeated program of failed slots in mm_alloc, checkpoint images, the delta records of mm_gtd and mm_blk, and the rebuild after a power cut. `doc/known_issues.rst` lists them with every failing test and missed target.
+Not built yet: the repeated program of a failed summary program, checkpoint images, the delta records of mm_gtd and mm_blk, and the rebuild after a power cut. `doc/known_issues.rst` lists them with every failing test and missed target.
 
 ## Documents
 
