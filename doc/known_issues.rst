@@ -16,6 +16,21 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``top/program_fail_random``
+     - The flash model of the bench disagrees with the architecture in two
+       cases that 12 random fails reach. A second fail of one plane comes
+       while the first still waits for its spare (die 7, superblocks 2 and
+       3), and the superblock that failed second programs its spare first.
+       mm_fail hands out spares in the order of the fails, so it takes spare
+       2049, while the model binds spares to failed blocks in block order and
+       expects 2048. The model then also places the switch page of the wrong
+       block. Besides, the spare of die 4 (block 2048) and of die 1 fail again
+       at or above their switch pages. The architecture answers such a fail as
+       refused and the plane as out of spares, but the model owes a spare to
+       every fail short of the last page, so it expects 40 remaps where 32
+       were written and no out-of-spares bit. The repeated programs themselves
+       held: every failed data slot was programmed again and the audit read
+       back every LPN.
    * - ``top_gc/gc_erase_fail``
      - After an erase fail of die 1, the superblock comes back on spare 128,
        and the flash receives page 11 of that block before page 10. Programs
@@ -53,8 +68,7 @@ Not built
        an open stream. A head that waits for the next superblock of its stream
        while the queue is full could therefore stall the completion of the
        programs that the close of the stream needs. No test came near it, since
-       a fail holds at most 16 slots and the queue drains as soon as the stream
-       is answered.
+       the queue drains as soon as the stream of its head is answered.
    * - Retire marks and spare counts across a format
      - A format clears both, so grown bad blocks and retired superblocks are
        forgotten. The block table keeps no grown list that a format could

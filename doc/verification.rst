@@ -1505,6 +1505,39 @@ The journal writer of mm_ckpt is not in ``mm_top`` yet.
 ``top/host_read_uncorrectable``, ``top/reset_midtraffic`` and
 ``top_gc/gc_host_overwrite_during_copy`` passed on the changed bench. The other existing tests were not run on it.
 
+The rows above for the program-fail tests describe the RTL before mm_alloc
+repeated failed slots. With the repeated program we ran the following, one
+``scripts/run_tests.py`` call each, with ``--build build/test -j 2``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Test
+     - Result
+   * - ``top/program_fail_hot``, ``_cold``, ``_map``, ``_hot_no_spare``,
+       ``_cold_no_spare``, ``_map_no_spare``, ``_spare_fails``,
+       ``_in_flight``
+     - passed. ``_in_flight`` had four program fails and five remapped
+       planes outstanding together, and ``_spare_fails`` used exactly one
+       spare and raised bit 5.
+   * - ``top_gc/gc_program_fail``, ``top_gc/gc_program_fail_no_spare``
+     - passed. Without a spare the plane of die 1 was left out, the die was
+       passed over for the rest of the superblock, and the superblock was
+       retired at its next erase.
+   * - ``top/program_fail_random``
+     - failed on the flash model (see ``known_issues.rst``). Every failed data
+       slot was programmed again, and the audit read back 23,480 LPNs.
+   * - ``top/program_fail_buffered_reads``
+     - 819 reads were served from the write buffer between the fail and the
+       repeated program, and 476 from flash after it. The test then ran into
+       its watchdog, because its reader process kept its own copy of the stop
+       flag and never stopped. The flag is now at module level.
+   * - ``top/smoke``, ``top/program_fail``, ``top/mixed_random``,
+       ``top_gc/gc_write_amplification``
+     - passed. Write amplification stayed at 1.2124 against the model's
+       1.2031.
+
 When the block-table valid counts do not add up, the audit lists up to eight
 superblocks whose counts differ from the LPNs and map pages found in them.
 

@@ -2,6 +2,10 @@
 localparam int STREAM_ANY_CODE = -1;
 localparam logic [3:0] ONE_PLANE = PLANES > 1 ? 4'b0010 : 4'b0001;
 
+// Stops the reader of the buffered-read test. It sits at module level, because a forked process
+// keeps its own copy of an automatic variable of the task that forked it.
+bit buffered_reading;
+
 typedef struct {
   logic [31:0] prog_fails;
   logic [31:0] erase_fails;
@@ -227,16 +231,15 @@ task automatic test_program_fail_buffered_reads();
   longint unsigned flash_before_repeat;
   longint unsigned data_ids[$];
   bit repeated;
-  bit reading;
   flash_fast = 1;
   u_flash.program_extra = 6000;
   start_up();
   base = 60000;
   u_flash.add_fault(0, STREAM_HOT, -1, 0, 0, 4'b0000, 1);
   for (int unsigned i = 0; i < PLANES * 4; i++) write(base + i, 1);
-  reading = 1;
+  buffered_reading = 1;
   fork
-    while (reading) begin
+    while (buffered_reading) begin
       while (u_front.in_flight_count() >= 24) @(posedge clk);
       read(base + $urandom % (PLANES * 4), 1);
       repeat (8) @(posedge clk);
@@ -265,7 +268,7 @@ task automatic test_program_fail_buffered_reads();
     if (wb_before_repeat == wb_at_report) fail("no read was served from the write buffer after the fail");
     if (u_front.pages_read_flash == flash_before_repeat) fail("no read reached flash after the repeated program");
   end
-  reading = 0;
+  buffered_reading = 0;
   settle();
   check_fail_outcome();
   audit(0);
