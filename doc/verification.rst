@@ -1529,10 +1529,11 @@ repeated failed slots. With the repeated program we ran the following, one
      - failed on the flash model (see ``known_issues.rst``). Every failed data
        slot was programmed again, and the audit read back 23,480 LPNs.
    * - ``top/program_fail_buffered_reads``
-     - 819 reads were served from the write buffer between the fail and the
-       repeated program, and 476 from flash after it. The test then ran into
-       its watchdog, because its reader process kept its own copy of the stop
-       flag and never stopped. The flag is now at module level.
+     - passed, with 819 reads served from the write buffer between the fail
+       and the repeated program and 476 from flash after it, once its reader
+       stops through a module-level flag. Before,
+       the forked reader kept its own copy of the automatic stop flag and the
+       test ran into its watchdog after its checks.
    * - ``top/smoke``, ``top/program_fail``, ``top/mixed_random``,
        ``top_gc/gc_write_amplification``
      - passed. Write amplification stayed at 1.2124 against the model's
