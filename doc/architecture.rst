@@ -1278,7 +1278,9 @@ held until mm_fail answers. A held stream places, pads and finalizes nothing,
 so every unit it finalized before the report lies below the switch page.
 mm_fail answers the fails in the order they were reported, and mm_alloc keeps
 the stream, superblock and die of each report in a queue of 256 entries until
-its answer.
+its answer. The entry read from that queue is registered before its superblock
+is compared, so an answer releases the stream and leaves out its planes two
+cycles after it arrives.
 
 An open unit on the failed die that already holds slots is counted as handed
 out, and the switch page is placed after it. Its slots may lie in the plane

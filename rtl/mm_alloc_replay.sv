@@ -115,6 +115,9 @@ module mm_alloc_replay
   // every program entry.
   pending_t                 pending_in;
   pending_t                 pending_head;
+  pending_t                 pending_q;
+  logic     [          3:0] pending_skip_q;
+  logic                     pending_valid_q;
   logic     [MM_PROG_W-1:0] pending_write_q;
   logic     [MM_PROG_W-1:0] pending_read_q;
   logic                     answer_q;
@@ -155,17 +158,25 @@ module mm_alloc_replay
       .wr_data(pending_in)
   );
 
+  // The entry read from the RAM is registered before its superblock is compared, and the answer
+  // takes effect one cycle later.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      answer_q <= 1'b0;
+      answer_q        <= 1'b0;
+      pending_valid_q <= 1'b0;
     end else begin
-      answer_q <= fail_alloc_answer_valid;
+      answer_q        <= fail_alloc_answer_valid;
+      pending_valid_q <= answer_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (fail_alloc_answer_valid) begin
       skipped_q <= fail_alloc_answer.skipped & PLANE_MASK;
+    end
+    if (answer_q) begin
+      pending_q      <= pending_head;
+      pending_skip_q <= skipped_q;
     end
   end
 
@@ -176,7 +187,7 @@ module mm_alloc_replay
   logic              answer_held;
   logic [HOLD_W-1:0] hold_count_q[STREAMS];
 
-  assign answer_held = answer_q && pending_head.held;
+  assign answer_held = pending_valid_q && pending_q.held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -188,7 +199,7 @@ module mm_alloc_replay
         logic add;
         logic remove;
         add = report_valid && report_held && (report_stream == stream_e'(stream));
-        remove = answer_held && (pending_head.stream == stream_e'(stream));
+        remove = answer_held && (pending_q.stream == stream_e'(stream));
         if (add != remove) begin
           hold_count_q[stream] <= add ? hold_count_q[stream] + HOLD_W'(1) :
               hold_count_q[stream] - HOLD_W'(1);
@@ -212,8 +223,8 @@ module mm_alloc_replay
 
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
-      answer_applies[stream] = answer_held && (pending_head.stream == stream_e'(stream)) &&
-          stream_open[stream] && (stream_sb[stream] == pending_head.sb);
+      answer_applies[stream] = answer_held && (pending_q.stream == stream_e'(stream)) &&
+          stream_open[stream] && (stream_sb[stream] == pending_q.sb);
     end
   end
 
@@ -222,8 +233,8 @@ module mm_alloc_replay
       for (int die = 0; die < DIES; die++) begin
         if (grant_valid && (grant_stream == stream_e'(stream))) begin
           present_q[stream][die] <= PLANE_MASK;
-        end else if (answer_applies[stream] && (pending_head.die == die_t'(die))) begin
-          present_q[stream][die] <= present_q[stream][die] & ~skipped_q;
+        end else if (answer_applies[stream] && (pending_q.die == die_t'(die))) begin
+          present_q[stream][die] <= present_q[stream][die] & ~pending_skip_q;
         end
       end
     end
@@ -244,10 +255,10 @@ module mm_alloc_replay
           planes_q[stream] <= PLANE_MASK;
         end else if (unit_write && (unit_stream == stream_e'(stream))) begin
           planes_q[stream] <= present_q[stream][die_next];
-        end else if (answer_applies[stream] && (32'(pending_head.die) == 32'(die_now)) &&
+        end else if (answer_applies[stream] && (32'(pending_q.die) == 32'(die_now)) &&
                      (stream_fill[stream] == '0)) begin
           // An open unit that holds slots was counted below the switch page and keeps its planes
-          planes_q[stream] <= planes_q[stream] & ~skipped_q;
+          planes_q[stream] <= planes_q[stream] & ~pending_skip_q;
         end
       end
     end
