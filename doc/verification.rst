@@ -1539,6 +1539,10 @@ repeated failed slots. With the repeated program we ran the following, one
      - passed. Write amplification stayed at 1.2124 against the model's
        1.2031.
 
+These runs came before the answer of mm_fail gained one register stage in
+mm_alloc_replay. All 44 tests of the ``alloc`` bench passed on the final RTL,
+and the ``top`` and ``top_gc`` tests were not run again on it.
+
 When the block-table valid counts do not add up, the audit lists up to eight
 superblocks whose counts differ from the LPNs and map pages found in them.
 
