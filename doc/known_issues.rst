@@ -40,6 +40,21 @@ Failing tests
        of the superblock wraps below zero. The architecture places failed
        summary slots again at the next position of their stream, but does
        not say where GC finds a summary placed there.
+   * - ``top/program_fail_random``
+     - The flash model of the bench disagrees with the architecture in two
+       cases that 12 random fails reach. A second fail of one plane comes
+       while the first still waits for its spare (die 7, superblocks 2 and
+       3), and the superblock that failed second programs its spare first.
+       mm_fail hands out spares in the order of the fails, so it takes spare
+       2049, while the model binds spares to failed blocks in block order and
+       expects 2048. The model then also places the switch page of the wrong
+       block. Besides, the spare of die 4 (block 2048) and of die 1 fail again
+       at or above their switch pages. The architecture answers such a fail as
+       refused and the plane as out of spares, but the model owes a spare to
+       every fail short of the last page, so it expects 40 remaps where 32
+       were written and no out-of-spares bit. The repeated programs themselves
+       held: every failed data slot was programmed again and the audit read
+       back every LPN.
    * - ``top_gc/gc_erase_fail``
      - After an erase fail of die 1, the superblock comes back on spare 128,
        and the flash receives page 11 of that block before page 10. Programs
@@ -95,15 +110,20 @@ Not built
 
    * - Item
      - Reason
-   * - Repeated program of failed slots in mm_alloc
-     - mm_alloc reports every program fail to mm_fail with its switch page, and
-       the spare, remap and retire side is built. mm_alloc does not yet act on
-       the answer. The slots of the failed planes still get their
-       compare-and-swaps as if written, write-buffer slots are released, the
-       stream is not held while the remap is written, and a plane without a
-       spare is not skipped. The data of a failed program therefore stays on
-       the failed block, and the read of a failed write-buffer slot is not
-       tested.
+   * - Repeated program of a failed summary program
+     - mm_alloc repeats the slots of failed data and map programs only. A
+       summary program retires as written, so the summary words of its failed
+       plane are missing on flash, and GC of that superblock reads a failed
+       page. The same holds for a summary unit on a die with no plane left,
+       which is passed over. No test injects a fail into a summary program on
+       purpose, and ``top/program_fail_random`` can reach one only by chance.
+   * - Replay queue of mm_alloc
+     - The completion engine reads a slot of a failed plane only while the 24
+       entries of the replay queue have room, and the queue drains only into
+       an open stream. A head that waits for the next superblock of its stream
+       while the queue is full could therefore stall the completion of the
+       programs that the close of the stream needs. No test came near it, since
+       the queue drains as soon as the stream of its head is answered.
    * - Retire marks and spare counts across a format
      - A format clears both, so grown bad blocks and retired superblocks are
        forgotten. The block table keeps no grown list that a format could

@@ -68,8 +68,9 @@ Benches
    * - ``alloc``
      - mm_alloc: program packing, summaries, padding, compare-and-swap and
        release order, GC slot and map-page relocation with the map hold, the
-       superblock close after the last swap, and the pad of the oldest
-       unreleased slot.
+       superblock close after the last swap, the pad of the oldest
+       unreleased slot, and the repeated program of failed slots with the
+       stream hold and the planes left out.
    * - ``sched``
      - mm_sched: per-die queues, read priority, turns of host and GC reads, die
        cap, the GC throttle, descriptor build for reads, programs and erases,
@@ -1071,6 +1072,47 @@ must be reported once, in port order, with its page count and an epoch that was
 offered no earlier than the cycle the command was accepted, and each of its
 pages must reach mm_alloc with that epoch.
 
+Program fails in the unit bench
+-------------------------------
+
+With ``+prog_fail`` the ``alloc`` harness fails one random present plane of
+that many data and map programs per thousand, and plays mm_fail. It takes each
+report, checks its program, superblock, page, die and mask against the failed
+program, and answers after up to ``+answer_delay`` cycles. A plane is answered
+as skipped in ``+skip`` percent of the fails, and always when the report offers
+no switch page. The harness checks the following against its own model:
+
+- The slots of the failed plane get no compare-and-swap, release, relocation
+  answer or directory update at their failed place.
+- Each of them is programmed again in its stream, once, with its LPN or map
+  page number, its version and its source frame (write buffer, map cache or GC
+  frame).
+- The switch page lies above every page of its die that the stream had issued
+  at the report, and no program of that die at or above it is issued before
+  the answer.
+- After a skip, every program of that die at or above the switch page leaves
+  the plane out of its mask, its beats in that plane are pads, and so are its
+  summary words. A die with no plane left gets no program in the rest of the
+  superblock, and its summary words are pads.
+- The slot statistic counts the slots of present planes only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Set-up
+   * - ``replay_host``, ``replay_host_one_plane``
+     - host slots of both host streams, 6% of programs fail, no skip
+   * - ``replay_map``
+     - write-back pages at a high rate, 8% of programs fail
+   * - ``replay_gc``
+     - relocated data slots and map pages, 6% of programs fail
+   * - ``plane_skip``, ``plane_skip_two_planes``
+     - host and map traffic, 60% of the fails answered as skipped
+   * - ``die_skip_one_plane``
+     - one plane, so a skip leaves a die without planes, with GC traffic
+
 Journal unit bench
 ------------------
 
@@ -1876,9 +1918,9 @@ queue, handshake and ordering assertions.
        The test fails unless written, covered and refused outcomes all
        occurred.
 
-The bench covers mm_fail and the mm_blk side only. The repeated program of the
-failed slots in mm_alloc is not built (see ``known_issues.rst``), so no test
-checks it, nor the read of a failed write-buffer slot. ``dv/gc`` checks that
+The bench covers mm_fail and the mm_blk side only. The ``alloc`` bench checks
+the repeated program (see `Program fails in the unit bench`_), and the
+``top`` and ``top_gc`` program-fail tests check both sides together. ``dv/gc`` checks that
 every injected erase fail is reported on ``gc_fail_erase`` with its superblock,
 die and mask.
 
@@ -2006,6 +2048,44 @@ The journal writer of mm_ckpt is not in ``mm_top`` yet.
 ``top/smoke``, ``top/program_fail``, ``top/factory_bad_blocks``,
 ``top/host_read_uncorrectable``, ``top/reset_midtraffic`` and
 ``top_gc/gc_host_overwrite_during_copy`` passed on the changed bench. The other existing tests were not run on it.
+
+The rows above for the program-fail tests describe the RTL before mm_alloc
+repeated failed slots. With the repeated program we ran the following, one
+``scripts/run_tests.py`` call each, with ``--build build/test -j 2``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Test
+     - Result
+   * - ``top/program_fail_hot``, ``_cold``, ``_map``, ``_hot_no_spare``,
+       ``_cold_no_spare``, ``_map_no_spare``, ``_spare_fails``,
+       ``_in_flight``
+     - passed. ``_in_flight`` had four program fails and five remapped
+       planes outstanding together, and ``_spare_fails`` used exactly one
+       spare and raised bit 5.
+   * - ``top_gc/gc_program_fail``, ``top_gc/gc_program_fail_no_spare``
+     - passed. Without a spare the plane of die 1 was left out, the die was
+       passed over for the rest of the superblock, and the superblock was
+       retired at its next erase.
+   * - ``top/program_fail_random``
+     - failed on the flash model (see ``known_issues.rst``). Every failed data
+       slot was programmed again, and the audit read back 23,480 LPNs.
+   * - ``top/program_fail_buffered_reads``
+     - passed, with 819 reads served from the write buffer between the fail
+       and the repeated program and 476 from flash after it, once its reader
+       stops through a module-level flag. Before,
+       the forked reader kept its own copy of the automatic stop flag and the
+       test ran into its watchdog after its checks.
+   * - ``top/smoke``, ``top/program_fail``, ``top/mixed_random``,
+       ``top_gc/gc_write_amplification``
+     - passed. Write amplification stayed at 1.2124 against the model's
+       1.2031.
+
+These runs came before the answer of mm_fail gained one register stage in
+mm_alloc_replay. All 44 tests of the ``alloc`` bench passed on the final RTL,
+and the ``top`` and ``top_gc`` tests were not run again on it.
 
 When the block-table valid counts do not add up, the audit lists up to eight
 superblocks whose counts differ from the LPNs and map pages found in them.
