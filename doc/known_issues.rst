@@ -131,44 +131,11 @@ Not built
    * - Run-time spares
      - A spare is assumed erased when it is first taken, because spares come
        from the factory unused.
-   * - Miss of a map page lost during map-superblock relocation (DR-17)
-     - mm_gc and mm_gtd swap the directory entry of the lost page to the
-       lost-page marker 0x7FFF_FFFE, journal, count and raise it, and the
-       victim reaches zero. mm_mshr does not yet recognize the marker in a
-       directory location, so a miss of the lost page still sends a flash read
-       to PPA 0x7FFF_FFFE and installs whatever it returns. It must take a
-       location equal to ``MM_PPA_MAP_LOST`` like a never-written page (no
-       flash read, epoch out on lane 0), but fill with the uncorrectable value,
-       install the page dirty and raise the map-page uncorrectable interrupt.
-       Only an injected fault reaches this.
    * - Uncorrectable summary read
      - The status of a summary read is not checked. A failed read leaves
        whatever the GC buffer held in the summary area, so the scan looks up
        the wrong slots, and the victim can be cleared and erased with live
        slots not moved. Only an injected fault reaches this.
-   * - Journal producers and checkpoints at the top level
-     - mm_ckpt writes the journal and runs the checkpoint sequence, and its unit
-       bench passes, but no unit sends it events yet. mm_gc hands out its
-       ``JR_UNC``, ``JR_MAP_LOST`` and ``JR_SB_ERASE`` records, and mm_top
-       takes and acknowledges them at once without writing them. mm_top ties
-       off the events of mm_cmd, mm_mshr, mm_alloc, mm_blk, mm_gtd and mm_fail,
-       the flush request, and the write-back and delta answers. A trim and a
-       flush therefore still complete without a journal record or a
-       checkpoint, and a flush waits only for earlier writes and trims.
-   * - Write-back on request and delta records at the top level
-     - mm_mshr writes back on request (``ckpt_mshr_flush_valid``,
-       ``ckpt_mshr_flush_ready``, ``mshr_ckpt_flush_done_valid``), and mm_ckpt
-       asks with a pulse (``ckpt_mshr_writeback``,
-       ``mshr_ckpt_writeback_done``). The two are not connected yet. mm_gtd and
-       mm_blk do not track their changed entries, so the delta requests
-       (``ckpt_gtd_delta``, ``ckpt_blk_delta``) have no answer.
-   * - Full images in checkpoint superblocks (R2-2), the map-copy stamp of
-       DR-15, the map-token check of DR-13 and the recount of DR-14
-   * - Journal records of mm_gc
-     - mm_gc has no journal port on this branch. ``mm_top`` ties off its
-       events, so the ``JR_SB_ERASE``, ``JR_MAP_LOST`` and DR-07 ``JR_UNC``
-       records are not written, and an erased superblock can be opened again
-       with no erase record before its open.
    * - Delta records of mm_gtd and mm_blk
      - Neither unit tracks its changed entries. Each answers the delta request
        of a checkpoint in the next cycle with no ``JR_DIR_DELTA`` or

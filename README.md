@@ -48,17 +48,13 @@ Mudminnow-FTL is a hardware flash translation layer for a 16-channel, 8-way NVMe
 - Padding of the program unit that holds the oldest unreleased write-buffer slot.
 - One AXI4 DRAM master, AXI4-Stream command, completion, flash work and flash status ports, APB registers (`include/mm_regs.h`) and one interrupt.
 
-The journal writer and the checkpoint sequence (`mm_ckpt`) are connected at the top level. Trims, uncorrectable map pages, superblock opens and closes, remaps and retires are written to the journal in DRAM, and each record is acknowledged after its write response and before the work that needs it goes on. A flush completes after a checkpoint, whose write-back step runs the write-back on request of mm_mshr.
+The journal writer and the checkpoint sequence (`mm_ckpt`) are connected at the top level. Trims, uncorrectable map pages and GC marks, lost map pages, superblock opens, closes and erases, remaps and retires are written to the journal in DRAM, and each record is acknowledged after its write response and before the work that needs it goes on. A flush completes after a checkpoint, whose write-back step runs the write-back on request of mm_mshr.
 
 Built but not yet connected at the top level:
 
-- The journal writer and the checkpoint sequence (`mm_ckpt`). Records go to DRAM and are acknowledged after the write response, with room kept for superblock records. It is in `mm_top` with its registers, but only the remap and retire events of mm_fail reach it, so trims and flushes still complete without a journal record or a checkpoint.
-- Write-back on request in mm_mshr, for the checkpoint. mm_gtd already answers write-backs only after the DRAM write response.
 - The first steps of the rebuild after a power cut, in `mm_rebuild`. Its journal side (`mm_rebuild_journal`) reads the journal through DRAM client 6, finds the head and the latest complete root, replays the records from its start record and lists the superblocks to scan. Its replay applier (`mm_rebuild_apply`) writes the replayed directory and block-table deltas, remaps and erases into DRAM, keeps the trims and marks in a trim list and the state of every superblock in a RAM. The sequence asks mm_gtd and mm_blk for a format when the replay has no root and holds the command port while it runs. `mm_rebuild_token` decides the token rule. They pass their unit benches (`dv/rebuild`, `dv/rebuild_apply`, `dv/rebuild_seq`, `dv/rebuild_token`) and are not instantiated in `mm_top`.
-- The journal records of mm_gc (erase, lost map page and the DR-07 mark). mm_gc has no journal port on this branch, and `mm_top` ties its events off.
 
-Not built yet: the repeated program of failed slots in mm_alloc, checkpoint images, the delta records of mm_gtd and mm_blk, and the rest of the rebuild (its registers and top-level paths, the image load, token scan, token and trim swaps, and recount). `doc/known_issues.rst` lists them with every failing test and missed target.
-Not built yet: the repeated program of a failed summary program, checkpoint images, the delta records of mm_gtd and mm_blk, and the rebuild after a power cut. `doc/known_issues.rst` lists them with every failing test and missed target.
+Not built yet: the repeated program of a failed summary program, checkpoint images, the delta records of mm_gtd and mm_blk, and the rest of the rebuild (its registers and top-level paths, the image load, token scan, token and trim swaps, and recount). The map therefore does not yet survive a power cut. `doc/known_issues.rst` lists them with every failing test and missed target.
 
 ## Documents
 
