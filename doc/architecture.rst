@@ -502,9 +502,11 @@ back to back, the second takes the node of the first from the write stage,
 because the RAM still holds the older head. The walker that replays a miss
 reads its head in one extra cycle and then follows the nodes at the old rate. It
 starts in a cycle without a miss insertion, since the insertion owns the read
-port, and it also takes the head from the write stage when the last waiter was
-inserted one cycle before. No waiter joins a miss once its replay has been
-requested. The 16 retry-list heads stay in flops.
+port. No waiter joins a miss once its replay has been requested, and mm_xlt
+sends the fill acknowledge from the stage that sends misses, so the last
+waiter of a miss was inserted at least two cycles before the walker reads the
+head, and its write has reached the RAM. The checker of mm_mshr asserts this.
+The 16 retry-list heads stay in flops.
 
 Write-back
 ----------

@@ -78,8 +78,8 @@ module mm_mshr_waiters
   logic        [NODE_W-1:0] head_rd_data;
   logic        [ PARKS-1:0] park_valid_q;
   logic        [ PARKS-1:0] park_ready_q;
-  logic        [ SET_W-1:0] park_set_q           [PARKS];
-  logic        [NODE_W-1:0] park_head_q          [PARKS];
+  logic        [ SET_W-1:0] park_set_q        [PARKS];
+  logic        [NODE_W-1:0] park_head_q       [PARKS];
   logic                     any_head_valid_q;
   logic                     any_ready_q;
   logic        [NODE_W-1:0] any_head_q;
@@ -93,7 +93,7 @@ module mm_mshr_waiters
   logic        [ PARKS-1:0] park_ready_vector;
   logic                     park_ready_any;
   logic        [PARK_W-1:0] park_ready_index;
-  logic        [ PARKS-1:0] unused_onehot        [    3];
+  logic        [ PARKS-1:0] unused_onehot     [    3];
   logic                     insert_to_any;
   logic                     insert_to_new;
   logic                     insert_to_miss;
@@ -117,9 +117,6 @@ module mm_mshr_waiters
   logic                     replay_accept;
   logic        [NODE_W-1:0] start_head;
   logic                     start_head_valid;
-  logic                     start_forward_q;
-  logic        [NODE_W-1:0] start_forward_node_q;
-  logic        [NODE_W-1:0] miss_head;
 
   // NODE FREE LIST
   always_ff @(posedge clk or negedge rst_n) begin
@@ -277,7 +274,9 @@ module mm_mshr_waiters
 
   // WALK SELECTION
   // A retry list is not taken in a cycle that inserts, because the insertion could land on it, nor
-  // while the node of a retry insert is still being written.
+  // while the node of a retry insert is still being written. A miss starts at least two cycles
+  // after its last insertion, because mm_xlt sends the fill acknowledge and the misses from one
+  // stage, so the head that the walker reads is already in the RAM.
   assign miss_replay_ready = walk_state_q == WALK_IDLE && !insert_to_miss;
   assign start_miss = walk_state_q == WALK_IDLE && miss_replay_valid && !insert_to_miss;
   assign start_park = walk_state_q == WALK_IDLE && !miss_replay_valid && !insert_valid &&
@@ -294,24 +293,13 @@ module mm_mshr_waiters
     end
   end
 
-  // No waiter joins a miss once its replay is requested, so only the insert one cycle ahead can
-  // still be writing the head that the walker reads.
-  always_ff @(posedge clk) begin
-    if (start_miss) begin
-      start_forward_q      <= stage_valid_q && !stage_q.park && stage_q.miss == miss_replay_id;
-      start_forward_node_q <= stage_q.node;
-    end
-  end
-
-  assign miss_head = start_forward_q ? start_forward_node_q : head_rd_data;
-
   assign replay_accept = walk_state_q == WALK_HOLD && replay_ready;
   assign read_en = start_head_valid || walk_state_q == WALK_HEAD ||
       (replay_accept && hold_q.next_valid);
 
   always_comb begin
     unique case (walk_state_q)
-      WALK_HEAD: read_node = miss_head;
+      WALK_HEAD: read_node = head_rd_data;
       WALK_HOLD: read_node = hold_q.next;
       default:   read_node = start_head;
     endcase

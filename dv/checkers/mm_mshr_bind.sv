@@ -39,7 +39,10 @@ bind mm_mshr mm_mshr_chk #(
     .replaying                 (done_state_q == DONE_START || done_state_q == DONE_REPLAY),
     .node_insert               (xlt_mshr_miss_valid),
     .node_available            (u_waiters.u_free.out_valid),
-    .free_id_at_head           (u_free_ids.out_valid)
+    .free_id_at_head           (u_free_ids.out_valid),
+    .walk_start_miss           (u_waiters.start_miss),
+    .stage_insert_miss         (u_waiters.stage_valid_q && !u_waiters.stage_q.park),
+    .stage_miss                (u_waiters.stage_q.miss)
 );
 
 bind mm_mshr_flush mm_mshr_flush_chk #(

@@ -45,7 +45,10 @@ module mm_mshr_chk
     input logic     replaying,
     input logic     node_insert,
     input logic     node_available,
-    input logic     free_id_at_head
+    input logic     free_id_at_head,
+    input logic     walk_start_miss,
+    input logic     stage_insert_miss,
+    input miss_id_t stage_miss
 );
 
   localparam int unsigned SLOT_W = $clog2(CACHE_SLOTS);
@@ -154,6 +157,10 @@ module mm_mshr_chk
   assert property (mshr_sched_read_valid |-> mshr_sched_read.whole_page);
   waiter_node_available :
   assert property (node_insert |-> node_available);
+
+  // The walker reads the head of a miss from the RAM, which misses an insertion still being written
+  miss_start_after_head_write :
+  assert property (walk_start_miss && stage_insert_miss |-> stage_miss != replay_miss);
   free_id_available :
   assert property (xlt_mshr_free_pop |-> mshr_xlt_free_count != '0);
 
