@@ -204,13 +204,18 @@ part of a unit were read from the netlist of the same run with OpenSTA
        synthesis.
    * - mm_mshr, full map cache
      - +220.9 ps
-     - +220.9 ps
-     - From the sweep valid input to the event register of the write-back
-       rows, in both netlists. Inside the waiter lists (``u_waiters``) the worst
-       path had +810.9 ps before, from the miss input through the 256-way head
-       multiplexer to the write data of the node RAM, and has +991.9 ps after,
-       from the miss input to a retry-list head. The netlist went from 53,992
-       cells and 96 macros to 35,721 cells and 98 macros.
+     - -260.6 ps
+     - Before, from the sweep valid input to the event register of the
+       write-back rows. After, from that event register to the write data of
+       the row RAM, through one AOI cell that drives 32 loads without a buffer
+       at 1.53 ns. mm_mshr_flush is not changed, and a netlist of an earlier
+       version of this change, which differed only by a 10-bit head forward in
+       the walker, had +220.9 ps on the path of the "before" netlist. Inside
+       the waiter lists (``u_waiters``) the worst path had +810.9 ps before,
+       from the miss input through the 256-way head multiplexer to the write
+       data of the node RAM, and has +976.7 ps after, from the miss input to a
+       retry-list head. The netlist went from 53,992 cells and 96 macros to
+       35,367 cells and 98 macros.
    * - mm_gtd, ``pnr_blocks.txt``
      - +813.5 ps
      - not changed

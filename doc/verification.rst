@@ -1660,10 +1660,23 @@ arrays, as the RTL did before, and asserts that:
 - no lookup follows a fill or an empty in the next cycle.
 
 The waiter lists keep the checks of ``mm_mshr_chk``, which count every waiter
-inserted on a miss against the replays of that miss.
+inserted on a miss against the replays of that miss. A new assertion
+(``miss_start_after_head_write``) checks that the walker never starts a miss
+while an insertion on it is still being written.
 
-The tests below were run on this RTL with ``scripts/run_tests.py -j 2``, and
-all passed.
+Two faults were planted by hand in copies of the tree, to see whether the
+``xlt_mshr`` tests reach the forwarding of the heads. Without the forward from
+one insertion to a second insertion of the same miss right behind it, 19 of the
+31 tests failed, most on ``no_waiter_lost_or_duplicated``. An earlier version
+of the change also forwarded the head from the write stage to the walker.
+Removing that forward failed no test, because mm_xlt sends the fill
+acknowledge and the misses from one stage, so it was replaced by the assertion
+above. No fault was planted in mm_blk_wear.
+
+The tests below were run with ``scripts/run_tests.py -j 2``, and all passed.
+``top_gc/gc_write_amplification`` ran on the RTL before the head forward of the
+walker was replaced by an assertion (see above). The other rows ran on the
+final RTL, or on one that differs from it only in files outside their bench.
 
 .. list-table::
    :header-rows: 1
@@ -1675,9 +1688,10 @@ all passed.
      - 65 passed, 0 failed
    * - ``--bench gtd_blk --bench gc``
      - 42 passed, 0 failed
-   * - ``--name top/smoke --name top/hit_latency --name
-       top_gc/gc_write_amplification``
-     - 3 passed, 0 failed
+   * - ``--name top/smoke --name top/hit_latency``
+     - 2 passed, 0 failed
+   * - ``--name top_gc/gc_write_amplification``
+     - 1 passed, 0 failed
 
 The ``gc`` bench contains neither changed unit and was run for completeness.
 ``make lint`` and ``make elab`` were clean on every build. The rest of ``make
@@ -1705,14 +1719,17 @@ RTL.
      - 1.2122 against 1.2031 (0.76% above)
      - ``top_gc/gc_write_amplification``
 
-Both stay within their targets (at most 1.2 times, at least 200, within 3%).
+All three stay within their targets (at most 1.2 times, at least 200, within
+3%).
 The "before" figures are those of the current landing above.
 
 The synthesis figures of mm_mshr and of mm_blk at four planes, before and after,
 are in ``known_issues.rst`` under "Timing of single units". They were measured
-with ``make synth_blocks`` at the sizes of ``syn/orfs/timing_blocks.txt``
-(``PNR_ONLY=mm_mshr`` and ``PNR_ONLY=mm_blk``), each on an export of the RTL
-before and after the change, given a block list that held those two lines.
+with ``make synth_blocks PNR_ONLY=mm_mshr`` and ``make synth_blocks
+PNR_ONLY=mm_blk`` on exports of the RTL before and after the change. The
+"before" runs and the mm_blk "after" run took the two lines of
+``syn/orfs/timing_blocks.txt`` from a separate block list given as
+``SYNTH_BLOCKS``, because mm_mshr was not yet in that file.
 
 CI run time
 ===========
