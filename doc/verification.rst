@@ -1688,6 +1688,8 @@ final RTL, or on one that differs from it only in files outside their bench.
      - 65 passed, 0 failed
    * - ``--bench gtd_blk --bench gc``
      - 42 passed, 0 failed
+   * - ``--bench fail``
+     - 10 passed, 0 failed
    * - ``--name top/smoke --name top/hit_latency``
      - 2 passed, 0 failed
    * - ``--name top_gc/gc_write_amplification``
@@ -1695,8 +1697,7 @@ final RTL, or on one that differs from it only in files outside their bench.
 
 The ``gc`` bench contains neither changed unit and was run for completeness.
 ``make lint`` and ``make elab`` were clean on every build. The rest of ``make
-test``, the ``fail`` bench included, and ``make mutants`` were not run on this
-RTL.
+test`` and ``make mutants`` were not run on this RTL.
 
 .. list-table::
    :header-rows: 1
