@@ -44,7 +44,10 @@ bind mm_mshr mm_mshr_chk #(
     .mshr_ckpt_event_ready     (mshr_ckpt_event_ready),
     .mshr_ckpt_event           (mshr_ckpt_event),
     .ckpt_mshr_event_ack       (ckpt_mshr_event_ack),
-    .unc_wait_valid            (unc_wait_valid)
+    .unc_wait_valid            (unc_wait_valid),
+    .walk_start_miss           (u_waiters.start_miss),
+    .stage_insert_miss         (u_waiters.stage_valid_q && !u_waiters.stage_q.park),
+    .stage_miss                (u_waiters.stage_q.miss)
 );
 
 bind mm_mshr_flush mm_mshr_flush_chk #(
