@@ -1541,7 +1541,9 @@ repeated failed slots. With the repeated program we ran the following, one
 
 These runs came before the answer of mm_fail gained one register stage in
 mm_alloc_replay. All 44 tests of the ``alloc`` bench passed on the final RTL,
-and the ``top`` and ``top_gc`` tests were not run again on it.
+and ``top/smoke``, ``top/program_fail_map``, ``_hot_no_spare``,
+``_spare_fails``, ``_in_flight`` and ``_buffered_reads`` passed again on it.
+The other ``top`` and ``top_gc`` tests above were not run again.
 
 When the block-table valid counts do not add up, the audit lists up to eight
 superblocks whose counts differ from the LPNs and map pages found in them.
