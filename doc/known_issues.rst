@@ -278,15 +278,17 @@ Missed targets and unmeasured figures
    * - Item
      - Reason
    * - Timing at 425 MHz (``make synth``)
-     - Not closed. ``make synth`` of the full-size design, on the RTL at the
-       start of this landing (before the timing fixes of mm_alloc), mapped
-       713,963 cells (696 of them macros) with an area of 370,855 um2, and its
-       worst setup slack at the slow corner was -4,113.5 ps, from the fill
-       count of a stream in mm_alloc to its program-id register. The fixes
-       since then were timed on single units only (see below), where mm_alloc
-       at four planes still misses by 1,131.3 ps. The synthesis figures come
-       from a netlist mapped without ABC and without buffering, so they are
-       pessimistic.
+     - Not closed after two rounds of fixes. ``make synth`` of the full-size
+       design, on the RTL of the previous landing (with the timing fixes of
+       mm_alloc, before the merges of this one), mapped 728,730 cells (766 of
+       them macros) with an area of 391,526 um2. Its worst setup slack at the
+       slow corner is -476.0 ps, from the index register of the completion
+       engine of mm_alloc (``mm_alloc_done``) back into itself, and only six
+       endpoints of that engine fail. Every other path meets 425 MHz, the next
+       worst with +111.3 ps. The first full-size run, before the mm_alloc
+       fixes, had -4,113.5 ps. The figures come from the mapped netlist before
+       the floorplan step buffers and resizes it, with no wire delay. The RTL
+       of this landing has not been through ``make synth``.
    * - ``make pnr``
      - Runs unit by unit at the reduced sizes of ``syn/orfs/pnr_blocks.txt``,
        because the reduced top has more than 40,000 cells. Only mm_csr has
@@ -298,9 +300,8 @@ Timing of single units
 ======================
 
 We time single units with ``make synth_blocks``, which stops at the mapped
-netlist and times it without wires. Synthesis runs with ``-noabc``, and only the
-final mapping buffers nets, so a net with a hundred loads or more can cost
-2 ns. The figures are therefore pessimistic and serve to compare two versions of
+netlist and times it without wires. No step before the timing buffers nets, so
+a net with a hundred loads or more can cost 2 ns. The figures are therefore pessimistic and serve to compare two versions of
 the RTL on the same unit and settings, not to predict the slack after layout.
 Each figure is the worst setup slack at the slow corner. The sizes are those of
 ``syn/orfs/timing_blocks.txt``, measured with
