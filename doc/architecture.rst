@@ -1644,21 +1644,11 @@ while either list could be full, and a root part is held back for one cycle
 while an open record sits in the accepted stage, so an open that precedes the
 root in the journal is always listed in it.
 
-In this landing the producers are not connected at the top level. mm_top ties
-their events, the flush request and the write-back and delta answers to zero,
-so no record and no checkpoint is written there. Full images in checkpoint
-superblocks are not built either, and the rebuild only in part (see `Rebuild
-unit structure`_). Until images exist, the tail
-so no record and no checkpoint is written there. The records of mm_gc are taken
-and acknowledged at once in ``mm_top`` without being written. Full images in checkpoint
-superblocks and the rebuild are not built either. Until images exist, the tail
-that a root moves past also drops the delta records before it, so this journal
-alone cannot rebuild the directory and the block table.
 Producers at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A producer that must not go on before its record is safe waits for the
-acknowledge. The producers connected in ``mm_top`` behave as follows.
+acknowledge. The producers behave as follows once connected to mm_ckpt.
 
 - mm_cmd queues a ``JR_TRIM`` record for each trim page when the map result
   returns, with the LPN and the version the map applied. The page counts as
@@ -1684,12 +1674,21 @@ acknowledge. The producers connected in ``mm_top`` behave as follows.
 - mm_gtd and mm_blk answer ``ckpt_gtd_delta`` and ``ckpt_blk_delta`` in the
   next cycle without records, because their delta records are not built.
 
-mm_gc has no journal port in this landing, so ``mm_top`` ties its events to
-zero and no ``JR_SB_ERASE``, ``JR_MAP_LOST`` or DR-07 ``JR_UNC`` record is
-written. Full images in checkpoint superblocks and the rebuild are not built
-either. Until images and delta records exist, a root moves the tail past every
-record before its start, so this journal alone cannot rebuild the directory and
-the block table.
+- mm_gc sends ``JR_SB_ERASE`` for each erased victim before its erased
+  report, ``JR_MAP_LOST`` for a lost map page and ``JR_UNC`` for the DR-07
+  mark of a data slot, and waits for each acknowledge.
+
+In this landing only mm_fail is connected to mm_ckpt. ``mm_top`` takes the
+records of mm_cmd, mm_mshr, mm_alloc and mm_gc and acknowledges each in the
+next cycle without writing it, raises ``ckpt_cmd_flush_done`` in the cycle
+after each flush request, and leaves the write-back bridge out, because the
+connected journal changed the timing of the map stream so that the map-victim
+race tests no longer met their race, and a flush could stall (see
+``known_issues.rst``). No checkpoint is therefore started at the top level.
+Full images in checkpoint superblocks are not built, and the rebuild only in
+part (see `Rebuild unit structure`_). Until images and delta records exist, a
+root moves the tail past every record before its start, so this journal alone
+cannot rebuild the directory and the block table.
 
 Rebuild
 -------

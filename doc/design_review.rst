@@ -287,12 +287,6 @@ yet names the test planned for it.
        With the uncorrectable value in the directory, a miss read flash at that
        value and installed a summary page as map entries.
      - hang or data corruption
-     - A resident page is copied from the map cache. Otherwise the directory
-       takes a lost-page marker, which a miss fills like an uncorrectable map
-       page, and S reaches zero.
-     - not built yet (third release). ``top_gc/gc_map_read_uncorrectable``
-       (an injected uncorrectable read during map-superblock relocation with
-       the page not resident) is written and listed as a known failure
      - The page is lost. The directory entry is swapped from L to the
        lost-page marker 0x7FFF_FFFE, which decrements S by four, and the loss
        is journaled as ``JR_MAP_LOST``, counted and raised. A miss that finds
@@ -302,8 +296,8 @@ yet names the test planned for it.
      - The mm_gc and mm_gtd part is built and covered by
        ``gc/map_read_uncorrectable``, ``gc/map_lost``,
        ``gtd_blk/relocate_small``, ``gtd_blk/relocate_default`` and
-       ``gtd_blk/random_gc_small``. The fill of a miss
-       that finds the marker belongs to mm_mshr and is not built yet. Planned
-       top-level test: ``top/gc_map_read_uncorrectable`` (an injected
-       uncorrectable read during map-superblock relocation with the page not
-       resident)
+       ``gtd_blk/random_gc_small``. mm_mshr fills a miss that finds the marker
+       as uncorrectable without a flash read. The top-level test
+       ``top_gc/gc_map_read_uncorrectable`` (an injected uncorrectable read
+       during map-superblock relocation with the page not resident) fails and
+       is listed in ``known_issues.rst``.

@@ -826,8 +826,9 @@ with ``pslverr`` high. A write to a read-only register is ignored.
      - RO
      - 0
      - bit 0 init done (all sweeps finished), bit 1 format busy, bit 2 format
-       done (held until reset), bit 3 ready (commands accepted), bit 4
-       rebuild busy, bit 5 rebuild done (held until reset)
+       done (held until reset), bit 3 ready (commands accepted). Bits 4
+       (rebuild busy) and 5 (rebuild done, held until reset) are proposed and
+       read 0 until the rebuild is connected
    * - 0x00C
      - ``IRQ_STATUS``
      - W1C
@@ -976,13 +977,14 @@ with ``pslverr`` high. A write to a read-only register is ignored.
      - ``REBUILD``
      - RW
      - 0
-     - bit 0 start (write 1 while ``CTRL.enable`` is 0 and no format runs,
-       reads 0)
+     - proposed and not decoded yet: bit 0 start (write 1 while
+       ``CTRL.enable`` is 0 and no format runs, reads 0)
    * - 0x0A0
      - ``REBUILD_RESULT``
      - RO
      - 0
-     - bit 0 the replay started from a complete root, bit 1 no record was
+     - proposed and not decoded yet: bit 0 the replay started from a
+       complete root, bit 1 no record was
        acknowledged, bit 2 the journal is inconsistent and nothing was
        replayed, bits 31:12 sequence number of the head. Valid once rebuild
        done is set
@@ -991,7 +993,6 @@ with ``pslverr`` high. A write to a read-only register is ignored.
      - RW
      - 0
      - rebuild region base (proposed, see `Rebuild region`_)
-   * - 0x100 to 0x154
    * - 0x100 to 0x158
      - ``STAT_*``
      - RO, write clears

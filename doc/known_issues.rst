@@ -16,30 +16,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top/program_fail_hot``, ``_cold``, ``_map``, ``_hot_no_spare``,
-       ``_cold_no_spare``, ``_map_no_spare``, ``_spare_fails``,
-       ``_in_flight``, ``_random``, ``_buffered_reads``, ``_same_block``,
-       ``_two_planes``, ``top_gc/gc_program_fail``,
-       ``top_gc/gc_program_fail_no_spare``, ``top_gc/gc_program_fail_last_page``,
-       ``top_gc/gc_fail_mixed_random``
-     - mm_alloc does not yet act on the answer of mm_fail. The slots of a
-       failed plane are swapped in as if written and their write-buffer slots
-       are released, so reads and the audit reach the failed page, and the data
-       is never programmed again. The counters, the remap and the spare are
-       right where the runs got that far.
-       right where the runs got that far. In ``gc_fail_mixed_random`` (8
-       program and 3 erase fails) the four counters, the spares and the
-       interrupt samples matched the model, and the failed data that GC later
-       read caused the other errors.
-   * - ``top_gc/gc_summary_program_fail``
-     - The summary program on page 15 of die 3 of superblock 12 fails. The
-       counters, bit 5 and the retire at the next erase are right, but GC then
-       reads the failed summary page, goes on although the read is
-       uncorrectable, relocates none of the 44 live slots of the superblock
-       and erases it. Those LPNs read back uncorrectable, and the valid count
-       of the superblock wraps below zero. The architecture places failed
-       summary slots again at the next position of their stream, but does
-       not say where GC finds a summary placed there.
    * - ``top/program_fail_random``
      - The flash model of the bench disagrees with the architecture in two
        cases that 12 random fails reach. A second fail of one plane comes
@@ -48,58 +24,61 @@ Failing tests
        mm_fail hands out spares in the order of the fails, so it takes spare
        2049, while the model binds spares to failed blocks in block order and
        expects 2048. The model then also places the switch page of the wrong
-       block. Besides, the spare of die 4 (block 2048) and of die 1 fail again
-       at or above their switch pages. The architecture answers such a fail as
-       refused and the plane as out of spares, but the model owes a spare to
-       every fail short of the last page, so it expects 40 remaps where 32
-       were written and no out-of-spares bit. The repeated programs themselves
-       held: every failed data slot was programmed again and the audit read
-       back every LPN.
-   * - ``top_gc/gc_erase_fail``
-     - After an erase fail of die 1, the superblock comes back on spare 128,
-       and the flash receives page 11 of that block before page 10. Programs
-       of one die that address a remapped block can leave the scheduler out of
-       page order.
-   * - ``top_gc/gc_read_uncorrectable``
-     - ``UNC_LPN`` is not set by an uncorrectable GC read, although the
-       architecture says the LPN is logged. After one such read, the
-       superblock that held the slot is erased and reused, and its block-table
-       valid counts end one above the LPNs found in it.
-   * - ``top_gc/gc_map_superblock_load_race``,
-       ``top_gc/erase_fence_parked_miss``
-     - Passed before the journal producers were connected. Now no map load is
-       sent to a map superblock under relocation: 42 map relocations in 63 map
-       victims over all 30 batches of the first, and 7 in 22 in the second, so
-       the cover point fails in both while the audit passes. The same happens with ``CKPT_CLOSES`` = 0, so the
-       checkpoints on closes are not the cause. The delay of each open until
-       its record is acknowledged, and of each close on its way to mm_blk,
-       moves the timing of the map stream, and the race is not met. The cause
-       was not found further.
-       valid counts end one above the LPNs found in it. mm_top ties off the
-       journal events of mm_gc, so no ``JR_UNC`` record is written.
+       block. Besides, the spares of dies 4 and 1 fail again at or above their
+       switch pages. The architecture answers such a fail as refused and the
+       plane as out of spares, but the model owes a spare to every fail short
+       of the last page, so it expects 40 remaps where 32 were written. The
+       repeated programs themselves held: every failed data slot was
+       programmed again and the audit read back every LPN. The model is to be
+       brought in line with the architecture.
+   * - ``top_gc/gc_summary_program_fail``
+     - The summary program on page 15 of die 3 of superblock 12 fails. The
+       counters, bit 5 and the retire at the next erase are right, but a
+       failed summary program is not programmed again (see `Not built`_), and
+       GC then reads the failed summary page, goes on although the read is
+       uncorrectable, relocates none of the 44 live slots of the superblock
+       and erases it. The architecture does not yet say where GC finds a
+       summary placed again elsewhere.
+   * - ``top_gc/gc_fail_mixed_random``
+     - Random program and erase fails under GC (8 program and 3 erase fails)
+       end in a read of an erased slot on a spare block and in erases of the
+       only copy of live LPNs. The four counters, the spares and the interrupt
+       samples matched the model. The cause was not found.
    * - ``top_gc/gc_map_read_uncorrectable``
-     - DR-17 is not built. The relocation read of map page 1 in map
-       superblock 25 fails, the directory keeps naming the failed copy, and
-       the superblock is erased under it. A later miss reads the erased page,
-       the valid count of the superblock goes below zero, and after the
-       superblock is reused a live data slot in it is erased. No
-       ``JR_MAP_LOST`` record is written.
-   * - ``top_gc/power_cut_journal``
-     - mm_gc has no journal port on this branch, so ``mm_top`` ties its events
-       off and no ``JR_SB_ERASE`` record is written. The trim, open and close
-       records the test looks for are all found, and only the erase records
-       of reused superblocks are missing.
-     - mm_ckpt and its registers are in ``mm_top``, but only mm_fail hands it
-       events. The trim, open, close and erase records that the test looks for
-       are never written.
-   * - ``top_gc/checkpoint_flush_storm``, ``_root_open_superblocks``,
-       ``top_gc/journal_trim_storm``, ``_watermark_closes``,
+     - The relocation read of map page 2 fails and the map victim is erased,
+       but at its check the test finds a later location of the page (0x5104)
+       in the directory instead of the lost-page marker. The architecture lets
+       the write-back of a copy of the page replace the marker, and a miss of
+       a lost page installs the page as uncorrectable and dirty, so whether
+       the test or the design is wrong is not settled.
+   * - ``top_gc/power_cut_journal``, ``top_gc/power_cut_flush``,
+       ``top_gc/checkpoint_flush_storm``,
+       ``top_gc/checkpoint_root_open_superblocks``,
+       ``top_gc/journal_trim_storm``, ``top_gc/journal_watermark_closes``,
        ``top_gc/checkpoint_deltas``
-     - The journal producers, the flush request and the write-back and delta
-       answers are not connected in ``mm_top``. No record and no checkpoint is
-       written, so a flush completes with no root behind it and with its dirty
-       map pages still in the cache, and no trim has a record. The tests come
-       off the list once that connection is merged.
+     - The journal records of mm_cmd, mm_mshr, mm_alloc and mm_gc are built
+       and pass their unit benches, but ``mm_top`` takes them without writing
+       them, and a flush completes without a checkpoint (see
+       `Journal producers at the top level`_). ``power_cut_journal`` and
+       ``power_cut_flush`` passed with the producers connected, and the
+       checkpoint tests also need the delta records, which are not built.
+
+Journal producers at the top level
+==================================
+
+With the producers connected to mm_ckpt, a stream starts to fill a superblock
+only after its open record is acknowledged, and a close reaches mm_blk only
+after its record is. In that build ``top_gc/gc_map_superblock_load_race`` and
+``top_gc/erase_fence_parked_miss`` no longer meet a map load on a map
+superblock under relocation, which they exist to cover, and
+``top_gc/power_cut_flush`` and ``top_gc/journal_trim_storm`` end with commands
+that never complete. One cause was found and fixed on a separate branch (the
+map stream took its next superblock before mm_blk had the close of the last
+one, so mm_gc counted one closed map superblock too few at the opening of the
+map reserve), but the race was still not met after it. ``mm_top`` therefore
+takes the records of these four units and acknowledges them in the next cycle,
+and completes a flush without a checkpoint, so the map-victim tests keep
+passing. Only mm_fail writes records at the top level.
 
 Not built
 =========
@@ -203,6 +182,21 @@ Not built
      - The list sits in flops in mm_blk. A drive at the usual factory rate has
        far more bad blocks, so the list has to move to DRAM before a full-size
        drive can be formatted with all of them mapped.
+   * - Planted fault M48 in the journal side of the rebuild
+     - It survives every rebuild test tried, because the writer model of the
+       bench never writes a root part out of order (see ``mutants.rst``). The
+       rebuild rows therefore do not run in CI yet.
+   * - Reference models shared between the rebuild benches
+     - ``dv/rebuild_seq`` holds copies of the journal writer model of
+       ``dv/rebuild`` and of the applier model of ``dv/rebuild_apply``. They
+       are to be moved into one package that the three benches import.
+   * - Journal producers with the map-victim hold
+     - In the build with the journal producers connected, the map stream took
+       its next superblock before mm_blk had the close of the previous one, so
+       mm_gc counted one closed map superblock too few at the opening of the
+       map reserve. A fix that holds the map take until the close has reached
+       mm_blk was made and tested on its own branch. It is not in this
+       landing, because the producers are not connected here.
    * - Coverage and formal CI targets, and the SymbiYosys proofs of the mshr
        waiter lists and of the compare-and-swap arbitration
      - CI adds them once every unit runs at the top level.

@@ -178,7 +178,25 @@ Failure-handling rows
 The four fail rows (M41 to M44) were drawn with ``--units fail`` and seed
 20261222. M44 names ``fail/program_no_spare`` instead of the drawn
 ``fail/program_streams``, because its line decides whether a plane has a spare
-left, which only a test that runs a plane out of spares can see.
+left, which only a test that runs a plane out of spares can see. M41 names
+``fail/program_twice`` and M42 ``fail/erase_spare`` instead of the drawn
+``fail/program_streams``, which survives both. M41 stops the count of used
+spares of a plane, which only a second fail in the same plane can see, and M42
+refuses every spare for an erase fail, which only an erase fail test can see.
+The fail rows run in CI from this landing on.
+
+Rebuild rows
+============
+
+The four rebuild rows (M46 to M49) were drawn with ``--units rebuild`` and seed
+20261223. M46 names ``rebuild_apply/random_mix`` and M49
+``rebuild_seq/random_small`` instead of the drawn ``rebuild/random_small``,
+whose bench holds only the journal side. M48 survives ``rebuild/random_small``,
+``torn_tail``, ``crc_broken_run`` and ``first_lap``. It lets a root part follow
+any record of an unbroken run, whatever its part number and start sequence, and
+the writer model of the bench never writes a root part out of order, so no
+test can see it. No waiver is left, so the rebuild rows stay out of
+``MUTANT_UNITS`` until a test writes such a journal.
 
 Journal producer row
 ====================

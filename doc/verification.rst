@@ -2385,28 +2385,7 @@ The ``gc`` bench contains neither changed unit and was run for completeness.
 ``make lint`` and ``make elab`` were clean on every build. The rest of ``make
 test``, the ``fail`` bench included, and ``make mutants`` were not run on this
 RTL.
-Results of the journal producers
-================================
 
-These runs were made on the branch that connects the journal producers, with
-``scripts/run_tests.py`` at two jobs or fewer on a shared machine, so the CPU
-seconds below carry the noise of that load.
-
-- ``cmd`` (5 tests), ``ckpt`` (9), ``xlt_mshr`` (31), ``xlt_mshr_ref`` (34)
-  and ``alloc`` (37) pass. ``gtd_blk`` passes 25 of 26. ``gtd_blk/gc_small``
-  fails at cycle 33,695 because a cold victim has erase count 1 while the
-  lowest is 0, and it fails in the same way on the RTL before this branch.
-- ``top_gc/power_cut_flush`` passes. Its flush took 10,416 cycles among the
-  traffic, 743 trim pages were checked before it, and its root listed 6
-  superblocks in 2 parts.
-- ``top_gc/power_cut_journal`` finds all 1,311 trim pages and every open and
-  close record, and fails only on the erase records of reused superblocks,
-  which mm_gc does not write on this branch.
-- The mutant row M45 is killed by ``cmd/cmd_random_1``.
-
-Flushes now wait for a checkpoint. The CI tests that flush were run on this
-branch and on the RTL before it, on the same machine within the same hour:
-test`` and ``make mutants`` were not run on this RTL.
 
 .. list-table::
    :header-rows: 1
@@ -2438,6 +2417,35 @@ are in ``known_issues.rst`` under "Timing of single units". They were measured
 with ``make synth_blocks`` at the sizes of ``syn/orfs/timing_blocks.txt``
 (``PNR_ONLY=mm_mshr`` and ``PNR_ONLY=mm_blk``), each on an export of the RTL
 before and after the change, given a block list that held those two lines.
+
+Results of the journal producers
+================================
+
+These runs were made on the branch that connects the journal producers, with
+``scripts/run_tests.py`` at two jobs or fewer on a shared machine, so the CPU
+seconds below carry the noise of that load.
+
+- ``cmd`` (5 tests), ``ckpt`` (9), ``xlt_mshr`` (31), ``xlt_mshr_ref`` (34)
+  and ``alloc`` (37) pass. ``gtd_blk`` passes 25 of 26. ``gtd_blk/gc_small``
+  fails at cycle 33,695 because a cold victim has erase count 1 while the
+  lowest is 0, and it fails in the same way on the RTL before this branch.
+- ``top_gc/power_cut_flush`` passes. Its flush took 10,416 cycles among the
+  traffic, 743 trim pages were checked before it, and its root listed 6
+  superblocks in 2 parts.
+- ``top_gc/power_cut_journal`` finds all 1,311 trim pages and every open and
+  close record, and fails only on the erase records of reused superblocks,
+  which mm_gc does not write on this branch.
+- The mutant row M45 is killed by ``cmd/cmd_random_1``.
+
+On the branch with the journal producers connected, flushes waited for a
+checkpoint. The CI tests that flush were run there and on the RTL before it, on
+the same machine within the same hour. In this landing ``mm_top`` completes a
+flush without a checkpoint again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
    * - Test
      - CPU s before
      - CPU s after

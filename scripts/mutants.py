@@ -15,7 +15,7 @@ import run_tests
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
-UNITS = ["cmd", "xlt", "mshr", "gtd", "alloc", "blk", "sched", "csr", "gc", "ckpt", "fail"]
+UNITS = ["cmd", "xlt", "mshr", "gtd", "alloc", "blk", "sched", "csr", "gc", "ckpt", "fail", "rebuild"]
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "note"]
 # The csr bench compiles a C model that includes the register header
 COPIED = ["rtl", "dv", "scripts", "syn", "include"]
