@@ -1665,7 +1665,14 @@ acknowledge. The producers behave as follows once connected to mm_ckpt.
   starts to fill its superblock only after the acknowledge of the open record,
   so no program reaches a superblock whose open is not in the journal. The
   close reaches mm_blk only after the acknowledge of its record, so a
-  superblock becomes a GC candidate only once its close is safe.
+  superblock becomes a GC candidate only once its close is safe. The map
+  stream also asks mm_blk for its next superblock only after that close has
+  reached mm_blk. mm_gc counts the closed map superblocks at the moment the
+  map stream opens its reserve, and a take sent ahead of the close would leave
+  the superblock just closed out of that count. The opening would then pass
+  without a map victim whenever the count fell short of ``MAP_VICTIM_MIN``,
+  and from then on each map victim would be the superblock closed one round
+  earlier, which by then often holds no live page.
 - mm_fail sends its remap and retire records.
 - ``mm_ckpt_writeback`` turns the ``ckpt_mshr_writeback`` pulse into the
   ``ckpt_mshr_flush_valid`` request of mm_mshr, held until

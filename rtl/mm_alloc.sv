@@ -652,6 +652,8 @@ module mm_alloc
   stream_e                 close_stream_q;
   logic                    grant_valid;
   sb_grant_t               grant;
+  stream_e                 close_out_stream;
+  logic                    map_closing_q;
 
   always_comb begin
     demand = '0;
@@ -753,12 +755,27 @@ module mm_alloc
       .grant_out_valid       (grant_valid),
       .grant_out             (grant),
       .close_out_valid       (alloc_blk_close_valid),
+      .close_out_stream      (close_out_stream),
       .close_out_sb          (alloc_blk_close),
       .alloc_ckpt_event_valid(alloc_ckpt_event_valid),
       .alloc_ckpt_event_ready(alloc_ckpt_event_ready),
       .alloc_ckpt_event      (alloc_ckpt_event),
       .ckpt_alloc_event_ack  (ckpt_alloc_event_ack)
   );
+
+  // MAP CLOSE BEFORE THE NEXT TAKE
+  // The map stream takes its next superblock only once mm_blk has its close. mm_gc picks a map
+  // victim when the map stream opens its reserve, and counts the closed map superblocks in mm_blk
+  // at that moment, so a close still waiting for its record would be missed.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_closing_q <= 1'b0;
+    end else if (close_go && (close_pick == 2'(STREAM_MAP))) begin
+      map_closing_q <= 1'b1;
+    end else if (alloc_blk_close_valid && (close_out_stream == STREAM_MAP)) begin
+      map_closing_q <= 1'b0;
+    end
+  end
 
   // PER-STREAM REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -770,7 +787,8 @@ module mm_alloc
       for (int stream = 0; stream < STREAMS; stream++) begin
         case (state_q[stream])
           STATE_NONE: begin
-            if (demand[stream] && init_done_q) begin
+            if (demand[stream] && init_done_q &&
+                !((stream == int'(STREAM_MAP)) && map_closing_q)) begin
               state_q[stream] <= STATE_TAKE;
             end
           end

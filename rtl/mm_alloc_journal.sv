@@ -16,6 +16,7 @@ module mm_alloc_journal
     output logic      grant_out_valid,
     output sb_grant_t grant_out,
     output logic      close_out_valid,
+    output stream_e   close_out_stream,
     output sb_t       close_out_sb,
 
     output logic           alloc_ckpt_event_valid,
@@ -147,6 +148,7 @@ module mm_alloc_journal
   always_ff @(posedge clk) begin
     if (ckpt_alloc_event_ack) begin
       grant_out <= '{stream: wait_head.stream, sb: wait_head.sb};
+      close_out_stream <= wait_head.stream;
       close_out_sb <= wait_head.sb;
     end
   end

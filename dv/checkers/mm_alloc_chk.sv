@@ -249,6 +249,31 @@ module mm_alloc_chk
       blk_alloc_grant_valid |-> take_waiting_q[blk_alloc_grant.stream])
   else report("grant for a stream that did not ask");
 
+  // The map superblock granted last must reach mm_blk as a close before the next map take
+  logic map_granted_q;
+  sb_t  map_granted_sb_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_granted_q <= 1'b0;
+    end else if (blk_alloc_grant_valid && (blk_alloc_grant.stream == STREAM_MAP)) begin
+      map_granted_q <= 1'b1;
+    end else if (alloc_blk_close_valid && (alloc_blk_close == map_granted_sb_q)) begin
+      map_granted_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (blk_alloc_grant_valid && (blk_alloc_grant.stream == STREAM_MAP)) begin
+      map_granted_sb_q <= blk_alloc_grant.sb;
+    end
+  end
+
+  map_take_after_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_blk_take_valid && (alloc_blk_take == STREAM_MAP) |-> !map_granted_q)
+  else report("map stream takes again before mm_blk has the close of its superblock");
+
   // PROGRAMS
   logic [MM_PROGRAMS-1:0] issued_q;
 
