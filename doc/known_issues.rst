@@ -72,10 +72,12 @@ after its record is. In that build ``top_gc/gc_map_superblock_load_race`` and
 ``top_gc/erase_fence_parked_miss`` no longer meet a map load on a map
 superblock under relocation, which they exist to cover, and
 ``top_gc/power_cut_flush`` and ``top_gc/journal_trim_storm`` end with commands
-that never complete. One cause was found and fixed on a separate branch (the
-map stream took its next superblock before mm_blk had the close of the last
-one, so mm_gc counted one closed map superblock too few at the opening of the
-map reserve), but the race was still not met after it. ``mm_top`` therefore
+that never complete. One cause was found and fixed. The map stream took its next superblock before
+mm_blk had the close of the last one, so mm_gc counted one closed map
+superblock too few at the opening of the map reserve. The map stream now takes
+its next superblock only after mm_blk has the close, which is needed even with
+the acknowledge in the next cycle. With the producers connected the race was
+still not met after that fix. ``mm_top`` therefore
 takes the records of these four units and acknowledges them in the next cycle,
 and completes a flush without a checkpoint, so the map-victim tests keep
 passing. Only mm_fail writes records at the top level.
@@ -190,13 +192,6 @@ Not built
      - ``dv/rebuild_seq`` holds copies of the journal writer model of
        ``dv/rebuild`` and of the applier model of ``dv/rebuild_apply``. They
        are to be moved into one package that the three benches import.
-   * - Journal producers with the map-victim hold
-     - In the build with the journal producers connected, the map stream took
-       its next superblock before mm_blk had the close of the previous one, so
-       mm_gc counted one closed map superblock too few at the opening of the
-       map reserve. A fix that holds the map take until the close has reached
-       mm_blk was made and tested on its own branch. It is not in this
-       landing, because the producers are not connected here.
    * - Coverage and formal CI targets, and the SymbiYosys proofs of the mshr
        waiter lists and of the compare-and-swap arbitration
      - CI adds them once every unit runs at the top level.
