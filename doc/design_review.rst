@@ -95,8 +95,10 @@ yet names the test planned for it.
        invalidates P and is journaled. Reads of X complete uncorrectable until X
        is written or trimmed.
      - Built in mm_gc with the ``JR_UNC`` record, the ``UNC_LPN`` update and
-       the interrupt. Covered by ``gc/read_uncorrectable`` and
-       ``top_gc/gc_read_uncorrectable``.
+       the interrupt. Covered by ``gc/read_uncorrectable``.
+       ``top_gc/gc_read_uncorrectable`` passes all but its check of the
+       ``JR_UNC`` record, because ``mm_top`` does not write the GC records in
+       this landing.
    * - DR-08
      - Superblock H is open at checkpoint C1, and X is then programmed into H
        and released before a power cut. Rebuild scanned only superblocks opened

@@ -51,6 +51,12 @@ Failing tests
        the write-back of a copy of the page replace the marker, and a miss of
        a lost page installs the page as uncorrectable and dirty, so whether
        the test or the design is wrong is not settled.
+   * - ``top_gc/gc_read_uncorrectable``
+     - It passes with the journal producers connected. In this landing mm_gc
+       sends its ``JR_UNC`` record, but ``mm_top`` takes it without writing
+       it, so the test's check of that record in the journal fails. The swap
+       to the uncorrectable value, ``UNC_LPN``, the interrupt and the valid
+       counts pass.
    * - ``top_gc/power_cut_journal``, ``top_gc/power_cut_flush``,
        ``top_gc/checkpoint_flush_storm``,
        ``top_gc/checkpoint_root_open_superblocks``,
