@@ -2160,7 +2160,8 @@ Lint was clean, and ``make test`` passed 306 tests with 11 known failures and
 failed one, ``top_gc/gc_read_uncorrectable``, on its check of the ``JR_UNC``
 record, which ``mm_top`` does not write in this landing. That test was then
 listed as a known failure, and ``make elab`` and ``make mutants`` were run
-on the same clone with the new list. The top-level figures below come from that
+on the same clone with the new list. Elab was clean, and ``make mutants`` killed 43 of
+its 45 rows, with M18 and M31 waived as before. The top-level figures below come from that
 ``make test`` run.
 
 .. list-table::
