@@ -5,6 +5,10 @@ if {$stage == "synth"} {
   # The floorplan step repairs setup over the whole netlist, which takes hours at full size, so the
   # synthesis figures come straight from the mapped netlist.
   load_design 1_synth.odb 1_synth.sdc
+
+  # Buffer insertion only, so that a high-fanout net of the mapped netlist is driven as it would be
+  # after placement. Setup repair is left out because it runs for hours at full size.
+  repair_design
 } else {
   load_design 6_final.odb 6_1_fill.sdc
   set_propagated_clock [get_clocks clk]
