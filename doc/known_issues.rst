@@ -489,7 +489,7 @@ Weaknesses
      - Host-hot and host-cold pages share one input queue, and GC slots and map
        relocations share the relocation port. A stream waits for every program
        and swap of its old superblock before it takes a new one, because its
-       summary buffer is reused. ``rtl/mm_alloc.sv`` is past the split size.
+       summary buffer is reused.
    * - Oldest-slot pad with many writes in flight
      - Ring epochs are shared once four hold slots, so the pad of the oldest
        slot can also wait for the programs of later writes in its epoch.

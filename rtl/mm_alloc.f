@@ -5,4 +5,8 @@ rtl/mm_alloc_done.sv
 rtl/mm_alloc_fail.sv
 rtl/mm_alloc_journal.sv
 rtl/mm_alloc_replay.sv
+rtl/mm_alloc_pad.sv
+rtl/mm_alloc_close.sv
+rtl/mm_alloc_slot.sv
+rtl/mm_alloc_issue.sv
 rtl/mm_alloc.sv

@@ -106,8 +106,7 @@ module mm_alloc
   localparam int unsigned PLANE_W = mm_log2(PLANES);
   localparam int unsigned DIE_W = mm_log2(DIES);
   localparam int unsigned PAGE_W = mm_log2(PAGES_PER_BLOCK);
-  localparam int unsigned SLOT_INDEX_W = PLANE_W + MM_SLOT_W;
-  localparam int unsigned SLOT_ADDR_W = MM_PROG_W + SLOT_INDEX_W;
+  localparam int unsigned SLOT_ADDR_W = MM_PROG_W + PLANE_W + MM_SLOT_W;
   localparam int unsigned UNIT_SLOTS = PLANES * MM_SLOTS_PER_PAGE;
   localparam int unsigned UNIT_W = PAGE_W + DIE_W;
   localparam int unsigned UNITS = DIES * PAGES_PER_BLOCK;
@@ -118,19 +117,9 @@ module mm_alloc
   localparam int unsigned DATA_UNITS = UNITS - SUMMARY_UNITS;
   localparam int unsigned FILL_W = MM_BEAT_W + 1;
   localparam int unsigned STREAMS = 4;
-  localparam int unsigned TIMER_W = 16;
-  localparam int unsigned OUTSTANDING_W = MM_PROG_W + 1;
   localparam int unsigned MAP_RESERVE = 4;  // program entries only the map stream may take
-  localparam int unsigned UPDATES_W = 16;  // directory updates accepted and not finished
   localparam int unsigned INPUT_DEPTH = MM_ALLOC_CREDITS;
-  localparam int unsigned HOST_STREAMS = 2;
-  localparam int unsigned RING_COUNT_W = 32;
-  localparam int unsigned PARTIAL_W = FILL_W + 1;  // epoch slots in both partial host units
-  localparam logic [TIMER_W-1:0] RING_WAIT = TIMER_W'(64);  // cycles a unit waits for company
   localparam int unsigned INPUT_COUNT_W = $clog2(INPUT_DEPTH + 1);
-  localparam int unsigned ISSUE_DEPTH = 4;
-  localparam int unsigned ISSUE_COUNT_W = $clog2(ISSUE_DEPTH + 1);
-  localparam int unsigned SUMMARY_DEPTH = 2;  // jobs the summary queue of mm_alloc_summary holds
   localparam logic [FILL_W-1:0] FULL = FILL_W'(UNIT_SLOTS);
 
   typedef enum logic [2:0] {
@@ -142,11 +131,6 @@ module mm_alloc
     STATE_SUMMARY_ISSUE = 3'd5,
     STATE_DRAIN         = 3'd6
   } stream_state_e;
-
-  typedef struct packed {
-    prog_req_t         request;
-    logic [FILL_W-1:0] slots;
-  } issue_entry_t;
 
   function automatic page_t unit_page(logic [UNIT_W-1:0] unit);
     return page_t'(32'(unit) >> DIE_W);
@@ -206,29 +190,44 @@ module mm_alloc
   assign alloc_cmd_credit = credit_q;
 
   // STREAM STATE
-  stream_state_e                     state_q        [STREAMS];
-  sb_t                               sb_q           [STREAMS];
-  logic          [       UNIT_W-1:0] unit_q         [STREAMS];
-  logic          [       FILL_W-1:0] fill_q         [STREAMS];
-  prog_id_t                          prog_q         [STREAMS];
-  logic          [      TIMER_W-1:0] timer_q        [STREAMS];
-  logic          [             31:0] ids_q          [STREAMS] [UNIT_SLOTS];
-  logic          [OUTSTANDING_W-1:0] outstanding_q  [STREAMS];
-  logic          [      STREAMS-1:0] pad_request_q;
-  logic          [      STREAMS-1:0] timed_out_q;
-  logic          [      STREAMS-1:0] ring_due_q;
-  version_t                          map_sequence_q;
+  stream_state_e                           state_q        [STREAMS];
+  sb_t                                     sb_q           [STREAMS];
+  logic          [ UNIT_W-1:0]             unit_q         [STREAMS];
+  logic          [ FILL_W-1:0]             fill_q         [STREAMS];
+  prog_id_t                                prog_q         [STREAMS];
+  logic          [STREAMS-1:0]             pad_request;
+  logic          [STREAMS-1:0]             timed_out;
+  logic          [STREAMS-1:0]             ring_due;
+  version_t                                map_sequence_q;
+
+  // STREAM VIEWS
+  logic          [STREAMS-1:0]             stream_open;
+  sb_t           [STREAMS-1:0]             stream_sb;
+  logic          [STREAMS-1:0][UNIT_W-1:0] stream_unit;
+  logic          [STREAMS-1:0][FILL_W-1:0] stream_fill;
+  logic          [STREAMS-1:0]             stream_started;
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      stream_open[stream] = state_q[stream] inside {STATE_OPEN, STATE_SUMMARY_WAIT,
+          STATE_SUMMARY_ISSUE};
+      stream_sb[stream] = sb_q[stream];
+      stream_unit[stream] = unit_q[stream];
+      stream_fill[stream] = fill_q[stream];
+      stream_started[stream] = fill_q[stream] != '0;
+    end
+  end
 
   // FREE PROGRAM ENTRIES
-  logic          [  MM_PROGRAMS-1:0] free_q;
-  logic                              spare_valid;
-  prog_id_t                          spare;
-  logic                              spare_take;
-  alloc_kind_e                       spare_kind;
-  alloc_kind_e   [  MM_PROGRAMS-1:0] prog_kind_q;
-  logic          [              2:0] retire_valid;
-  prog_id_t      [              2:0] retire_prog;
-  stream_e       [              2:0] retire_stream;
+  logic        [MM_PROGRAMS-1:0] free_q;
+  logic                          spare_valid;
+  prog_id_t                      spare;
+  logic                          spare_take;
+  alloc_kind_e                   spare_kind;
+  alloc_kind_e [MM_PROGRAMS-1:0] prog_kind_q;
+  logic        [            2:0] retire_valid;
+  prog_id_t    [            2:0] retire_prog;
+  stream_e     [            2:0] retire_stream;
 
   mm_alloc_pick #(
       .WIDTH(MM_PROGRAMS)
@@ -324,6 +323,7 @@ module mm_alloc
   logic summary_room;
   logic queues_room;
   logic [3:0] summary_idle;
+  logic [STREAMS-1:0] summary_quiet;
 
   assign queues_room = issue_room && summary_room;
 
@@ -359,7 +359,7 @@ module mm_alloc
     for (int stream = 0; stream < STREAMS; stream++) begin
       pad_due[stream] = (state_q[stream] == STATE_OPEN) && (fill_q[stream] != '0) &&
           !stream_hold[stream] &&
-          (pad_request_q[stream] || timed_out_q[stream] || ring_due_q[stream]);
+          (pad_request[stream] || timed_out[stream] || ring_due[stream]);
       summary_due[stream] = (state_q[stream] == STATE_SUMMARY_ISSUE) && !stream_hold[stream] &&
           (stream_planes[stream] != '0) && ((stream == int'(STREAM_MAP)) || host_may_take);
       skip_due[stream] = (((state_q[stream] == STATE_OPEN) && (fill_q[stream] == '0)) ||
@@ -501,16 +501,15 @@ module mm_alloc
   // The unit that a placement completes is formed for every stream from flops alone, and the late
   // placement choice only picks one at the end. A pad or a summary unit does not wait on the late
   // inputs.
-  logic        [STREAMS-1:0]                 completes_onehot;
-  logic        [STREAMS-1:0]                 stream_place;
-  logic        [STREAMS-1:0][UNIT_SLOTS-1:0] stream_entry;
-  logic        [       31:0]                 stream_id        [STREAMS];
-  prog_id_t                                  complete_prog    [STREAMS];
-  alloc_unit_t                               complete_unit    [STREAMS];
-  prog_id_t                                  own_write_addr;
-  alloc_unit_t                               own_write_data;
-  prog_id_t                                  unit_write_addr;
-  alloc_unit_t                               unit_write_data;
+  logic        [STREAMS-1:0]       completes_onehot;
+  logic        [STREAMS-1:0]       stream_place;
+  logic        [STREAMS-1:0][31:0] stream_id;
+  prog_id_t    [STREAMS-1:0]       complete_prog;
+  alloc_unit_t                     complete_unit    [STREAMS];
+  prog_id_t                        own_write_addr;
+  alloc_unit_t                     own_write_data;
+  prog_id_t                        unit_write_addr;
+  alloc_unit_t                     unit_write_data;
 
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
@@ -552,108 +551,26 @@ module mm_alloc
     end
   end
 
-  // SUMMARY STAGE
-  // The summary entries of a finished unit are read from ids_q one cycle later, once the placement
-  // that completed it is written there, so the late placement choice does not reach the summary
-  // job. Slots past the fill are pads, and their entries read all ones. A stream is not idle while
-  // its job waits here, and the summary queue keeps a place for the job.
-  logic                                  summary_stage_q;
-  stream_e                               summary_stream_q;
-  logic    [           FILL_W-1:0]       summary_fill_q;
-  logic    [           UNIT_W-1:0]       summary_unit_q;
-  logic    [                  3:0]       summary_planes_q;
-  logic    [MM_UNIT_SLOTS_MAX-1:0][31:0] summary_ids;
-  logic    [                  1:0]       summary_count;
-  // verilator lint_off UNUSEDSIGNAL
-  logic                                  summary_in_ready;  // watched by the bound checker
-  // verilator lint_on UNUSEDSIGNAL
-  logic    [          STREAMS-1:0]       summary_quiet;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      summary_stage_q <= 1'b0;
-    end else begin
-      summary_stage_q <= finalize;
-    end
-  end
-
-  // Loaded in every cycle, because finalize is too late to serve as their enable
-  always_ff @(posedge clk) begin
-    summary_stream_q <= final_stream;
-    summary_fill_q   <= final_fill;
-    summary_unit_q   <= unit_q[final_stream];
-    summary_planes_q <= stream_planes[final_stream];
-  end
-
-  always_comb begin
-    summary_ids = '1;
-    for (int entry = 0; entry < UNIT_SLOTS; entry++) begin
-      if ((FILL_W'(entry) < summary_fill_q) && summary_planes_q[entry/MM_SLOTS_PER_PAGE]) begin
-        summary_ids[entry] = ids_q[summary_stream_q][entry];
-      end
-    end
-  end
-
-  assign summary_push = summary_stage_q;
-  assign summary_job = '{
-          stream: summary_stream_q,
-          unit: (MM_PAGE_W + MM_DIE_W)'(summary_unit_q),
-          ids: summary_ids
-      };
-  assign summary_room = 32'(summary_count) + 32'(summary_stage_q) < SUMMARY_DEPTH;
-
-  always_comb begin
-    for (int stream = 0; stream < STREAMS; stream++) begin
-      summary_quiet[stream] = summary_idle[stream] &&
-          !(summary_stage_q && (summary_stream_q == stream_e'(stream)));
-    end
-  end
-
   // PROGRAM ENTRY ALLOCATION
   assign spare_take = (place && place_new_unit) || act_summary;
   assign spare_kind = act_summary ? ALLOC_KIND_SUMMARY :
       ((place_stream == STREAM_MAP) ? ALLOC_KIND_MAP : ALLOC_KIND_DATA);
 
-  // FLUSH
-  // A flush pads only after the pages queued ahead of it have been placed.
-  logic                     flush_pending_q;
-  logic [INPUT_COUNT_W-1:0] flush_remaining_q;
-  logic                     flush_trigger;
-  logic [INPUT_COUNT_W-1:0] input_count_next;
-
-  assign input_count_next = input_count + INPUT_COUNT_W'(cmd_alloc_page_valid && input_ready) -
-      INPUT_COUNT_W'(input_pop);
-  assign flush_trigger = flush_pending_q && (flush_remaining_q == '0) && !cmd_alloc_flush;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_pending_q   <= 1'b0;
-      flush_remaining_q <= '0;
-    end else if (cmd_alloc_flush) begin
-      flush_pending_q   <= 1'b1;
-      flush_remaining_q <= input_count_next;
-    end else if (flush_trigger) begin
-      flush_pending_q <= 1'b0;
-    end else if (flush_pending_q && input_pop) begin
-      flush_remaining_q <= flush_remaining_q - INPUT_COUNT_W'(1);
-    end
-  end
-
   // SUPERBLOCK TAKE AND CLOSE
   logic      [STREAMS-1:0] demand;
-  logic                    take_valid_q;
-  stream_e                 take_stream_q;
+  logic      [STREAMS-1:0] stream_take;
+  logic      [STREAMS-1:0] stream_drain;
   logic                    take_load;
   logic      [        1:0] take_pick;
   logic                    close_go;
   logic      [        1:0] close_pick;
-  logic                    close_valid_q;
-  sb_t                     close_sb_q;
-  stream_e                 close_stream_q;
+  logic                    close_valid;
+  sb_t                     close_sb;
+  stream_e                 close_stream;
   logic                    grant_valid;
   sb_grant_t               grant;
   stream_e                 close_out_stream;
-  logic                    map_closing_q;
+  logic                    map_closing;
 
   always_comb begin
     demand = '0;
@@ -664,83 +581,42 @@ module mm_alloc
     demand = demand | replay_owns;
   end
 
-  // The map stream asks first, because write-backs are what unblock everything else
   always_comb begin
-    take_load = 1'b0;
-    take_pick = '0;
-    if (!take_valid_q || alloc_blk_take_ready) begin
-      for (int stream = 0; stream < STREAMS; stream++) begin
-        if (state_q[stream] == STATE_TAKE) begin
-          take_load = 1'b1;
-          take_pick = 2'(stream);
-        end
-      end
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      stream_take[stream]  = state_q[stream] == STATE_TAKE;
+      stream_drain[stream] = state_q[stream] == STATE_DRAIN;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      take_valid_q <= 1'b0;
-    end else if (take_load) begin
-      take_valid_q <= 1'b1;
-    end else if (alloc_blk_take_ready) begin
-      take_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take_load) begin
-      take_stream_q <= stream_e'(take_pick);
-    end
-  end
-
-  assign alloc_blk_take_valid = take_valid_q;
-  assign alloc_blk_take = take_stream_q;
-
-  // A data program retires only after the answers to all its compare-and-swaps, and a map program
-  // once its directory updates are accepted. The map stream therefore also waits until mm_gtd
-  // has finished every update it accepted, because the superblock must not become a GC candidate
-  // while a directory entry can still move into it (DR-16).
-  logic [UPDATES_W-1:0] updates_pending_q;
-  logic                 update_sent;
-
-  assign update_sent = alloc_gtd_update_valid && alloc_gtd_update_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      updates_pending_q <= '0;
-    end else if (update_sent != gtd_alloc_update_done_valid) begin
-      updates_pending_q <= update_sent ? updates_pending_q + UPDATES_W'(1) :
-          updates_pending_q - UPDATES_W'(1);
-    end
-  end
-
-  always_comb begin
-    close_go   = 1'b0;
-    close_pick = '0;
-    for (int stream = STREAMS - 1; stream >= 0; stream--) begin
-      if ((state_q[stream] == STATE_DRAIN) && (outstanding_q[stream] == '0) &&
-          ((stream != int'(STREAM_MAP)) || (updates_pending_q == '0))) begin
-        close_go   = 1'b1;
-        close_pick = 2'(stream);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      close_valid_q <= 1'b0;
-    end else begin
-      close_valid_q <= close_go;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (close_go) begin
-      close_sb_q <= sb_q[close_pick];
-      close_stream_q <= stream_e'(close_pick);
-    end
-  end
+  mm_alloc_close u_close (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .stream_take                (stream_take),
+      .stream_drain               (stream_drain),
+      .stream_sb                  (stream_sb),
+      .take_load                  (take_load),
+      .take_pick                  (take_pick),
+      .alloc_blk_take_valid       (alloc_blk_take_valid),
+      .alloc_blk_take_ready       (alloc_blk_take_ready),
+      .alloc_blk_take             (alloc_blk_take),
+      .close_go                   (close_go),
+      .close_pick                 (close_pick),
+      .close_valid                (close_valid),
+      .close_stream               (close_stream),
+      .close_sb                   (close_sb),
+      .close_out_valid            (alloc_blk_close_valid),
+      .close_out_stream           (close_out_stream),
+      .map_closing                (map_closing),
+      .alloc_gtd_update_valid     (alloc_gtd_update_valid),
+      .alloc_gtd_update_ready     (alloc_gtd_update_ready),
+      .gtd_alloc_update_done_valid(gtd_alloc_update_done_valid),
+      .spare_take                 (spare_take),
+      .act_summary                (act_summary),
+      .act_stream                 (act_stream),
+      .place_stream               (place_stream),
+      .retire_valid               (retire_valid),
+      .retire_stream              (retire_stream)
+  );
 
   // A stream uses its superblock only after the open record is acknowledged, and mm_blk sees the
   // close only after the close record is acknowledged.
@@ -749,9 +625,9 @@ module mm_alloc
       .rst_n                 (rst_n),
       .grant_in_valid        (blk_alloc_grant_valid),
       .grant_in              (blk_alloc_grant),
-      .close_in_valid        (close_valid_q),
-      .close_in_stream       (close_stream_q),
-      .close_in_sb           (close_sb_q),
+      .close_in_valid        (close_valid),
+      .close_in_stream       (close_stream),
+      .close_in_sb           (close_sb),
       .grant_out_valid       (grant_valid),
       .grant_out             (grant),
       .close_out_valid       (alloc_blk_close_valid),
@@ -762,20 +638,6 @@ module mm_alloc
       .alloc_ckpt_event      (alloc_ckpt_event),
       .ckpt_alloc_event_ack  (ckpt_alloc_event_ack)
   );
-
-  // MAP CLOSE BEFORE THE NEXT TAKE
-  // The map stream takes its next superblock only once mm_blk has its close. mm_gc picks a map
-  // victim when the map stream opens its reserve, and counts the closed map superblocks in mm_blk
-  // at that moment, so a close still waiting for its record would be missed.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      map_closing_q <= 1'b0;
-    end else if (close_go && (close_pick == 2'(STREAM_MAP))) begin
-      map_closing_q <= 1'b1;
-    end else if (alloc_blk_close_valid && (close_out_stream == STREAM_MAP)) begin
-      map_closing_q <= 1'b0;
-    end
-  end
 
   // PER-STREAM REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -788,7 +650,7 @@ module mm_alloc
         case (state_q[stream])
           STATE_NONE: begin
             if (demand[stream] && init_done_q &&
-                !((stream == int'(STREAM_MAP)) && map_closing_q)) begin
+                !((stream == int'(STREAM_MAP)) && map_closing)) begin
               state_q[stream] <= STATE_TAKE;
             end
           end
@@ -868,9 +730,7 @@ module mm_alloc
     end
   end
 
-  // Each stream decodes its entry writes from its own fill and takes its own source, so the late
-  // action choice only enables them
-
+  // Each stream takes its own source, so the late action choice only enables its slot writes
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
       if (stream == int'(STREAM_MAP)) begin
@@ -888,251 +748,96 @@ module mm_alloc
         stream_place[stream] = act_replay;
         stream_id[stream] = 32'(replay_head.slot.id);
       end
-      for (int entry = 0; entry < UNIT_SLOTS; entry++) begin
-        if (stream == int'(STREAM_MAP)) begin
-          stream_entry[stream][entry] = (FILL_W'(entry) >= slot_position[stream]) &&
-              (FILL_W'(entry) < slot_position[stream] + FILL_W'(MM_SLOTS_PER_PAGE));
-        end else begin
-          stream_entry[stream][entry] = FILL_W'(entry) == slot_position[stream];
-        end
-      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int stream = 0; stream < STREAMS; stream++) begin
-      for (int entry = 0; entry < UNIT_SLOTS; entry++) begin
-        if (stream_place[stream] && stream_entry[stream][entry]) begin
-          ids_q[stream][entry] <= stream_id[stream];
-        end
-      end
-    end
-  end
+  // SLOT IDS AND SUMMARY JOBS
+  logic slot_write_q;
+  logic [SLOT_ADDR_W-1:0] slot_write_addr_q;
+  alloc_slot_t slot_write_data_q;
+  logic slot_write_gc_q;
+  ppa_t slot_write_old_ppa_q;
+  ring_epoch_t slot_write_epoch_q;
+  logic [1:0] summary_count;
+  // verilator lint_off UNUSEDSIGNAL
+  logic summary_in_ready;  // watched by the bound checker
+  // verilator lint_on UNUSEDSIGNAL
 
-  // SLOT WRITE STAGE
-  // A placed slot is registered before the slot tables, whose address pins span every tile. The
-  // address is formed for every stream from flops, and the late choice only picks one. No beat reads
-  // the slot before its unit, registered in the same way, reaches the issue queue.
-  logic                          slot_write_q;
-  logic        [SLOT_ADDR_W-1:0] slot_write_addr_q;
-  logic        [SLOT_ADDR_W-1:0] slot_write_addr;
-  alloc_slot_t                   slot_write_data_q;
-  logic                          slot_write_gc_q;
-  ppa_t                          slot_write_old_ppa_q;
-  ring_epoch_t                   slot_write_epoch_q;
+  mm_alloc_slot #(
+      .CHANNELS(CHANNELS),
+      .WAYS(WAYS),
+      .PLANES(PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK)
+  ) u_slot (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .stream_place        (stream_place),
+      .stream_id           (stream_id),
+      .stream_slot         (slot_position),
+      .stream_prog         (complete_prog),
+      .place               (place),
+      .place_record        (place_record),
+      .place_relocate      (place_relocate),
+      .place_old_ppa       (place_old_ppa),
+      .place_epoch         (act_replay ? replay_head.ring_epoch : input_head.ring_epoch),
+      .slot_write_q        (slot_write_q),
+      .slot_write_addr_q   (slot_write_addr_q),
+      .slot_write_data_q   (slot_write_data_q),
+      .slot_write_gc_q     (slot_write_gc_q),
+      .slot_write_old_ppa_q(slot_write_old_ppa_q),
+      .slot_write_epoch_q  (slot_write_epoch_q),
+      .finalize            (finalize),
+      .final_stream        (final_stream),
+      .final_fill          (final_fill),
+      .final_unit          (unit_q[final_stream]),
+      .final_planes        (stream_planes[final_stream]),
+      .summary_idle        (summary_idle),
+      .summary_count       (summary_count),
+      .summary_push        (summary_push),
+      .summary_job         (summary_job),
+      .summary_room        (summary_room),
+      .summary_quiet       (summary_quiet)
+  );
 
-  always_comb begin
-    slot_write_addr = '0;
-    for (int stream = 0; stream < STREAMS; stream++) begin
-      if (stream_place[stream]) begin
-        slot_write_addr = slot_write_addr |
-            {complete_prog[stream], slot_position[stream][SLOT_INDEX_W-1:0]};
-      end
-    end
-  end
+  // PAD REQUESTS
+  logic               host_release_valid;
+  ring_epoch_t        host_release_epoch;
+  // verilator lint_off UNUSEDSIGNAL
+  logic               release_valid_q;  // watched by the bound checker
+  logic        [31:0] release_count;
+  // verilator lint_on UNUSEDSIGNAL
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_write_q <= 1'b0;
-    end else begin
-      slot_write_q <= place;
-    end
-  end
-
-  // Loaded in every cycle, because place is too late to serve as their enable
-  always_ff @(posedge clk) begin
-    slot_write_addr_q    <= slot_write_addr;
-    slot_write_data_q    <= place_record;
-    slot_write_gc_q      <= place_relocate;
-    slot_write_old_ppa_q <= place_old_ppa;
-    slot_write_epoch_q   <= act_replay ? replay_head.ring_epoch : input_head.ring_epoch;
-  end
-
-  // The timeout compare is registered to keep it off the action choice path, so a pad can come
-  // one cycle late. It is cleared with the timer because it still shows the previous unit.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int stream = 0; stream < STREAMS; stream++) begin
-        timer_q[stream] <= '0;
-      end
-      timed_out_q <= '0;
-    end else begin
-      for (int stream = 0; stream < STREAMS; stream++) begin
-        if (place && place_new_unit && (place_stream == stream_e'(stream))) begin
-          timer_q[stream]     <= '0;
-          timed_out_q[stream] <= 1'b0;
-        end else begin
-          if ((fill_q[stream] != '0) && (timer_q[stream] != '1)) begin
-            timer_q[stream] <= timer_q[stream] + TIMER_W'(1);
-          end
-          timed_out_q[stream] <= (fill_q[stream] != '0) && (timer_q[stream] >= cfg.pad_timeout);
-        end
-      end
-    end
-  end
-
-  logic [STREAMS-1:0] fill_next_nonzero;
-
-  always_comb begin
-    for (int stream = 0; stream < STREAMS; stream++) begin
-      fill_next_nonzero[stream] = fill_q[stream] != '0;
-      if (finalize && (final_stream == stream_e'(stream))) begin
-        fill_next_nonzero[stream] = 1'b0;
-      end else if (place && (place_stream == stream_e'(stream))) begin
-        fill_next_nonzero[stream] = 1'b1;
-      end
-    end
-  end
-
-  // A flush leaves the GC stream to the pad timeout, because its slots hold no write-buffer slot
-  // that the front end waits for.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pad_request_q <= '0;
-    end else begin
-      for (int stream = 0; stream < STREAMS; stream++) begin
-        if (flush_trigger && (stream != int'(STREAM_GC))) begin
-          pad_request_q[stream] <= fill_next_nonzero[stream];
-        end else if (finalize && (final_stream == stream_e'(stream))) begin
-          pad_request_q[stream] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // OLDEST UNRELEASED SLOT
-  // Each write command is counted in the ring epoch that was current when mm_cmd accepted it, until
-  // every slot of it has been released. Writes arrive in ring order, so the oldest epoch with a
-  // count holds the oldest unreleased slot. When all its slots left sit in partly filled host
-  // units, only a pad can release them, and those units are padded after a short wait.
-  ring_epoch_t                      ring_current_q;
-  ring_epoch_t                      ring_next;
-  logic                             ring_advance;
-  logic        [  RING_COUNT_W-1:0] ring_count_q       [MM_RING_EPOCHS];
-  logic        [        FILL_W-1:0] partial_q          [  HOST_STREAMS] [MM_RING_EPOCHS];
-  logic                             host_release_valid;
-  ring_epoch_t                      host_release_epoch;
-  logic                             release_valid_q;
-  ring_epoch_t                      release_epoch_q;
-  logic        [MM_RING_EPOCHS-1:0] ring_live_q;
-  logic        [MM_RING_EPOCHS-1:0] ring_stuck_q;
-  ring_epoch_t                      ring_oldest;
-  logic                             ring_oldest_valid;
-
-  assign alloc_cmd_ring_epoch = ring_current_q;
-  assign ring_next = ring_current_q + ring_epoch_t'(1);
-
-  // An epoch is reused only once it has drained, and a write tagged with it reaches this point at
-  // most one cycle after it was tagged, which is less than the three advances a reuse needs.
-  assign ring_advance = cmd_alloc_accept_valid && (ring_count_q[ring_next] == '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ring_current_q <= '0;
-    end else if (ring_advance) begin
-      ring_current_q <= ring_next;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_valid_q <= 1'b0;
-    end else begin
-      release_valid_q <= host_release_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (host_release_valid) begin
-      release_epoch_q <= host_release_epoch;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int epoch = 0; epoch < MM_RING_EPOCHS; epoch++) begin
-        ring_count_q[epoch] <= '0;
-      end
-    end else begin
-      for (int epoch = 0; epoch < MM_RING_EPOCHS; epoch++) begin
-        logic accept_hit;
-        logic release_hit;
-        accept_hit  = cmd_alloc_accept_valid && (cmd_alloc_accept.epoch == ring_epoch_t'(epoch));
-        release_hit = release_valid_q && (release_epoch_q == ring_epoch_t'(epoch));
-        if (accept_hit || release_hit) begin
-          ring_count_q[epoch] <= ring_count_q[epoch] +
-              (accept_hit ? RING_COUNT_W'(cmd_alloc_accept.pages) : '0) - RING_COUNT_W'(release_hit);
-        end
-      end
-    end
-  end
-
-  // Slots of each epoch in the partly filled host units
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int stream = 0; stream < HOST_STREAMS; stream++) begin
-        for (int epoch = 0; epoch < MM_RING_EPOCHS; epoch++) begin
-          partial_q[stream][epoch] <= '0;
-        end
-      end
-    end else begin
-      for (int stream = 0; stream < HOST_STREAMS; stream++) begin
-        for (int epoch = 0; epoch < MM_RING_EPOCHS; epoch++) begin
-          if (finalize && (final_stream == stream_e'(stream))) begin
-            partial_q[stream][epoch] <= '0;
-          end else if ((act_host && (host_stream == stream_e'(stream)) &&
-                        (input_head.ring_epoch == ring_epoch_t'(epoch))) ||
-                       (act_replay && (replay_head.stream == stream_e'(stream)) &&
-                        (replay_head.ring_epoch == ring_epoch_t'(epoch)))) begin
-            partial_q[stream][epoch] <= partial_q[stream][epoch] + FILL_W'(1);
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ring_live_q  <= '0;
-      ring_stuck_q <= '0;
-    end else begin
-      for (int epoch = 0; epoch < MM_RING_EPOCHS; epoch++) begin
-        ring_live_q[epoch] <= ring_count_q[epoch] != '0;
-        ring_stuck_q[epoch] <= ring_count_q[epoch] == RING_COUNT_W'(
-            PARTIAL_W'(partial_q[0][epoch]) + PARTIAL_W'(partial_q[1][epoch]));
-      end
-    end
-  end
-
-  // Epochs age from the one after the current, so the last live one found is the oldest
-  always_comb begin
-    ring_oldest = ring_current_q;
-    ring_oldest_valid = 1'b0;
-    for (int step = MM_RING_EPOCHS; step > 0; step--) begin
-      if (ring_live_q[ring_current_q+ring_epoch_t'(step)]) begin
-        ring_oldest = ring_current_q + ring_epoch_t'(step);
-        ring_oldest_valid = 1'b1;
-      end
-    end
-  end
-
-  // Cleared with the unit, like the timeout, because the flags still describe the previous unit
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ring_due_q <= '0;
-    end else begin
-      ring_due_q <= '0;
-      for (int stream = 0; stream < HOST_STREAMS; stream++) begin
-        if ((finalize && (final_stream == stream_e'(stream))) ||
-            (place && place_new_unit && (place_stream == stream_e'(stream)))) begin
-          ring_due_q[stream] <= 1'b0;
-        end else begin
-          ring_due_q[stream] <= ring_oldest_valid && ring_stuck_q[ring_oldest] &&
-              (partial_q[stream][ring_oldest] != '0) && (timer_q[stream] >= RING_WAIT);
-        end
-      end
-    end
-  end
+  mm_alloc_pad u_pad (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .pad_timeout           (cfg.pad_timeout),
+      .cmd_alloc_flush       (cmd_alloc_flush),
+      .input_push            (cmd_alloc_page_valid && input_ready),
+      .input_pop             (input_pop),
+      .input_count           (input_count),
+      .alloc_cmd_ring_epoch  (alloc_cmd_ring_epoch),
+      .cmd_alloc_accept_valid(cmd_alloc_accept_valid),
+      .cmd_alloc_accept      (cmd_alloc_accept),
+      .host_release_valid    (host_release_valid),
+      .host_release_epoch    (host_release_epoch),
+      .stream_fill           (stream_fill),
+      .finalize              (finalize),
+      .final_stream          (final_stream),
+      .place                 (place),
+      .place_stream          (place_stream),
+      .place_new_unit        (place_new_unit),
+      .act_host              (act_host),
+      .host_stream           (host_stream),
+      .host_epoch            (input_head.ring_epoch),
+      .act_replay            (act_replay),
+      .replay_stream         (replay_head.stream),
+      .replay_epoch          (replay_head.ring_epoch),
+      .pad_request           (pad_request),
+      .timed_out             (timed_out),
+      .ring_due              (ring_due),
+      .release_valid         (release_valid_q),
+      .release_count         (release_count)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1142,137 +847,35 @@ module mm_alloc
     end
   end
 
-  // Up to three programs of one stream retire per cycle, one per retire port
-  logic [OUTSTANDING_W-1:0] outstanding_next[STREAMS];
-
-  always_comb begin
-    for (int stream = 0; stream < STREAMS; stream++) begin
-      outstanding_next[stream] = outstanding_q[stream];
-      if (spare_take && (act_summary ? (act_stream == 2'(stream)) :
-                                        (place_stream == stream_e'(stream)))) begin
-        outstanding_next[stream] = outstanding_next[stream] + OUTSTANDING_W'(1);
-      end
-      for (int port = 0; port < 3; port++) begin
-        if (retire_valid[port] && (retire_stream[port] == stream_e'(stream))) begin
-          outstanding_next[stream] = outstanding_next[stream] - OUTSTANDING_W'(1);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int stream = 0; stream < STREAMS; stream++) begin
-        outstanding_q[stream] <= '0;
-      end
-    end else begin
-      for (int stream = 0; stream < STREAMS; stream++) begin
-        outstanding_q[stream] <= outstanding_next[stream];
-      end
-    end
-  end
-
-  // UNIT WRITE STAGE
-  // A finished unit is registered before it reaches the unit tables and the issue queue, because
-  // its program entry and superblock come out of the action choice, which starts at the late valid
-  // inputs. Its program cannot be read earlier, since mm_sched sees it only from the queue. The
-  // queue keeps a place for the registered unit.
-  logic                             unit_write_q;
-  logic                             unit_skip_q;
-  logic                             unit_issue_q;
-  prog_id_t                         unit_write_addr_q;
-  alloc_unit_t                      unit_write_data_q;
-  logic                             issue_push;
-  // verilator lint_off UNUSEDSIGNAL
-  logic                             issue_in_ready;  // watched by the bound checker
-  // verilator lint_on UNUSEDSIGNAL
-  issue_entry_t                     issue_entry;
-  issue_entry_t                     issue_head;
-  logic         [ISSUE_COUNT_W-1:0] issue_count;
-  logic                             issue_almost_full;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      unit_write_q <= 1'b0;
-      unit_skip_q  <= 1'b0;
-    end else begin
-      unit_write_q <= unit_write;
-      unit_skip_q  <= act_skip;
-    end
-  end
-
-  assign unit_issue_q = unit_write_q && !unit_skip_q;
-
-  // Loaded in every cycle, because unit_write is too late to serve as their enable
-  always_ff @(posedge clk) begin
-    unit_write_addr_q <= unit_write_addr;
-    unit_write_data_q <= unit_write_data;
-  end
-
-  assign issue_room = issue_count + ISSUE_COUNT_W'(unit_write_q) < ISSUE_COUNT_W'(ISSUE_DEPTH);
-
   // PROGRAM ISSUE
-  // The slot statistic leaves out the slots of planes that are absent
-  logic [FILL_W-1:0] issue_slots;
+  logic        unit_issue_q;
+  prog_id_t    unit_write_addr_q;
+  alloc_unit_t unit_write_data_q;
+  // verilator lint_off UNUSEDSIGNAL
+  logic        issue_push;  // watched by the bound checker
+  logic        issue_in_ready;
+  // verilator lint_on UNUSEDSIGNAL
 
-  always_comb begin
-    issue_slots = '0;
-    for (int entry = 0; entry < UNIT_SLOTS; entry++) begin
-      if ((FILL_W'(entry) < unit_write_data_q.fill) &&
-          unit_write_data_q.planes[entry/MM_SLOTS_PER_PAGE]) begin
-        issue_slots = issue_slots + FILL_W'(1);
-      end
-    end
-  end
-
-  assign issue_push = unit_issue_q;
-  assign issue_entry = '{
-          request: '{
-              prog: unit_write_addr_q,
-              stream: unit_write_data_q.stream,
-              sb: unit_write_data_q.sb,
-              page: unit_write_data_q.page,
-              die: unit_write_data_q.die,
-              plane_mask: unit_write_data_q.planes
-          },
-          slots: issue_slots
-      };
-
-  mm_fifo #(
-      .WIDTH($bits(issue_entry_t)),
-      .DEPTH(ISSUE_DEPTH)
-  ) u_issue_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (issue_push),
-      .in_ready   (issue_in_ready),
-      .in_data    (issue_entry),
-      .out_valid  (alloc_sched_prog_valid),
-      .out_ready  (alloc_sched_prog_ready),
-      .out_data   (issue_head),
-      .count      (issue_count),
-      .almost_full(issue_almost_full)
+  mm_alloc_issue #(
+      .PLANES(PLANES)
+  ) u_issue (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .unit_write            (unit_write),
+      .unit_skip             (act_skip),
+      .unit_write_addr       (unit_write_addr),
+      .unit_write_data       (unit_write_data),
+      .unit_issue_q          (unit_issue_q),
+      .unit_write_addr_q     (unit_write_addr_q),
+      .unit_write_data_q     (unit_write_data_q),
+      .issue_room            (issue_room),
+      .issue_push            (issue_push),
+      .issue_in_ready        (issue_in_ready),
+      .alloc_sched_prog_valid(alloc_sched_prog_valid),
+      .alloc_sched_prog_ready(alloc_sched_prog_ready),
+      .alloc_sched_prog      (alloc_sched_prog),
+      .alloc_csr_stat        (alloc_csr_stat)
   );
-
-  assign alloc_sched_prog = issue_head.request;
-
-  // STATISTICS
-  stat_t stat_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stat_q <= '0;
-    end else begin
-      stat_q <= '0;
-      if (alloc_sched_prog_valid && alloc_sched_prog_ready) begin
-        stat_q.programmed   <= 1'b1;
-        stat_q.slots        <= issue_head.slots;
-        stat_q.slots_stream <= issue_head.request.stream;
-      end
-    end
-  end
-
-  assign alloc_csr_stat = stat_q;
 
   // SUMMARY WRITES
   mm_alloc_summary #(
@@ -1377,23 +980,6 @@ module mm_alloc
   );
 
   // FAILED PROGRAMS
-  logic [STREAMS-1:0] stream_open;
-  sb_t [STREAMS-1:0] stream_sb;
-  logic [STREAMS-1:0][UNIT_W-1:0] stream_unit;
-  logic [STREAMS-1:0][FILL_W-1:0] stream_fill;
-  logic [STREAMS-1:0] stream_started;
-
-  always_comb begin
-    for (int stream = 0; stream < STREAMS; stream++) begin
-      stream_open[stream] = state_q[stream] inside {STATE_OPEN, STATE_SUMMARY_WAIT,
-          STATE_SUMMARY_ISSUE};
-      stream_sb[stream] = sb_q[stream];
-      stream_unit[stream] = unit_q[stream];
-      stream_fill[stream] = fill_q[stream];
-      stream_started[stream] = fill_q[stream] != '0;
-    end
-  end
-
   mm_alloc_fail #(
       .CHANNELS(CHANNELS),
       .WAYS(WAYS),
@@ -1458,7 +1044,7 @@ module mm_alloc
   // UNUSED INPUTS
   logic unused_inputs;
   assign unused_inputs = ^{alloc_dram_ar_ready, dram_alloc_r_valid, dram_alloc_r, input_ready,
-      input_almost_full, issue_almost_full, 32'(SUPERBLOCKS), cfg.enable,
+      input_almost_full, 32'(SUPERBLOCKS), cfg.enable,
       cfg.dir_base, cfg.blk_base, cfg.gc_base, cfg.journal_base, cfg.wb_slots, cfg.cold_pages,
       cfg.dirty_ways, cfg.free_low, cfg.free_critical, cfg.die_cap, cfg.wear_threshold,
       cfg.cache_ways, cfg.cache_set_bits, cfg.journal_size, cfg.journal_high, cfg.ckpt_closes,

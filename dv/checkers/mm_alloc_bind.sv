@@ -71,7 +71,7 @@ bind mm_alloc mm_alloc_chk #(
     .summary_push               (summary_push),
     .summary_in_ready           (summary_in_ready),
     .release_valid_q            (release_valid_q),
-    .release_count              (ring_count_q[release_epoch_q]),
+    .release_count              (release_count),
     .cmd_alloc_accept_valid     (cmd_alloc_accept_valid),
     .cmd_alloc_accept           (cmd_alloc_accept),
     .replay_taken               (replay_taken),
