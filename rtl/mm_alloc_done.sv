@@ -234,6 +234,8 @@ module mm_alloc_done
   alloc_kind_e                     engine_kind_q;
   alloc_unit_t                     engine_unit_q;
   logic          [     FILL_W-1:0] engine_index_q;
+  logic          [     FILL_W-1:0] engine_ahead_q;
+  logic          [            3:0] engine_plane_q;  // one-hot
   logic          [     FILL_W-1:0] engine_step;
   logic          [     FILL_W-1:0] engine_index_next;
   logic                            engine_last;
@@ -243,9 +245,12 @@ module mm_alloc_done
   logic                            summary_retire;
   logic                            engine_free;
   logic          [            3:0] engine_failed_q;
-  logic          [ MM_PLANE_W-1:0] engine_plane;
   logic                            engine_absent;
   logic                            engine_failed;
+  alloc_kind_e                     other_kind;
+  alloc_kind_e                     host_kind;
+  logic          [            3:0] other_failed;
+  logic          [            3:0] host_failed;
 
   // Start a host program only with room for every slot it can hold, so it never stops halfway.
   assign host_room = (32'(rob_used) + 32'(read_valid_s1 && read_kind_s1 == ALLOC_KIND_DATA) +
@@ -259,12 +264,14 @@ module mm_alloc_done
   assign take_prog = take_other ? other_pick : host_pick;
   assign unit_read = take_other || take_host;
 
+  // The slot read address has a large fanout, so the index register only drives the address. The
+  // next index and the plane of the current slot come from their own registers, and the plane is
+  // kept one-hot so that synthesis cannot merge it with the index.
   assign engine_step = (engine_kind_q == ALLOC_KIND_MAP) ? FILL_W'(MM_SLOTS_PER_PAGE) : FILL_W'(1);
-  assign engine_index_next = engine_index_q + engine_step;
+  assign engine_index_next = engine_ahead_q;
   assign engine_last = engine_index_next >= engine_unit_q.fill;
-  assign engine_plane = MM_PLANE_W'(engine_index_q >> MM_SLOT_W);
-  assign engine_absent = !engine_unit_q.planes[engine_plane];
-  assign engine_failed = engine_failed_q[engine_plane] && !engine_absent;
+  assign engine_absent = (engine_unit_q.planes & engine_plane_q) == '0;
+  assign engine_failed = ((engine_failed_q & engine_plane_q) != '0) && !engine_absent;
   assign engine_room = (replay_room || !engine_failed) && ((engine_kind_q == ALLOC_KIND_MAP) ?
       (32'(gtd_count) + 32'(read_valid_s1) < OUT_DEPTH) :
       (32'(cas_count) + 32'(read_valid_s1) < OUT_DEPTH));
@@ -299,11 +306,17 @@ module mm_alloc_done
     end
   end
 
+  // Both candidates are looked up ahead of the late take, which then only selects
+  assign other_kind = prog_kind[other_pick];
+  assign host_kind = prog_kind[host_pick];
+  assign other_failed = failed_planes_q[other_pick];
+  assign host_failed = failed_planes_q[host_pick];
+
   always_ff @(posedge clk) begin
     if (unit_read) begin
       engine_prog_q   <= take_prog;
-      engine_kind_q   <= prog_kind[take_prog];
-      engine_failed_q <= failed_planes_q[take_prog];
+      engine_kind_q   <= take_other ? other_kind : host_kind;
+      engine_failed_q <= take_other ? other_failed : host_failed;
     end
   end
 
@@ -316,10 +329,16 @@ module mm_alloc_done
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       engine_index_q <= '0;
+      engine_ahead_q <= '0;
+      engine_plane_q <= 4'b0001;
     end else if (engine_state_q == ENGINE_HEADER) begin
       engine_index_q <= '0;
+      engine_ahead_q <= engine_step;
+      engine_plane_q <= 4'b0001;
     end else if (slot_read) begin
       engine_index_q <= engine_index_next;
+      engine_ahead_q <= engine_ahead_q + engine_step;
+      engine_plane_q <= 4'b0001 << (engine_ahead_q >> MM_SLOT_W);
     end
   end
 
