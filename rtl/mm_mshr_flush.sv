@@ -85,6 +85,9 @@ module mm_mshr_flush
   logic                             last_valid_q;
   logic         [        SET_W-1:0] last_set_q;
   flush_row_t                       last_row_q;
+  logic                             older_valid_q;
+  logic         [        SET_W-1:0] older_set_q;
+  flush_row_t                       older_row_q;
   logic         [          WAY_W:0] marked;
   logic                             cleared;
   logic                             owes_start;
@@ -145,9 +148,11 @@ module mm_mshr_flush
     if (!rst_n) begin
       event_valid_q <= 1'b0;
       last_valid_q  <= 1'b0;
+      older_valid_q <= 1'b0;
     end else begin
       event_valid_q <= event_valid;
       last_valid_q  <= event_valid_q;
+      older_valid_q <= last_valid_q;
     end
   end
 
@@ -158,6 +163,10 @@ module mm_mshr_flush
     if (event_valid_q) begin
       last_set_q <= event_q.set;
       last_row_q <= new_row;
+    end
+    if (last_valid_q) begin
+      older_set_q <= last_set_q;
+      older_row_q <= last_row_q;
     end
   end
 
@@ -176,8 +185,18 @@ module mm_mshr_flush
   );
 
   // ROW UPDATE
-  // The read of a row misses the write of the event just before it, so that write is forwarded.
-  assign old_row = (last_valid_q && last_set_q == event_q.set) ? last_row_q : read_row;
+  // A row is written one cycle after its update, from the forward register, because the write data
+  // fans out to every RAM tile. The read of a row therefore misses the writes of the two events
+  // before it, and both are forwarded, the later one first.
+  always_comb begin
+    old_row = read_row;
+    if (older_valid_q && older_set_q == event_q.set) begin
+      old_row = older_row_q;
+    end
+    if (last_valid_q && last_set_q == event_q.set) begin
+      old_row = last_row_q;
+    end
+  end
 
   always_comb begin
     new_row = old_row;
@@ -217,9 +236,9 @@ module mm_mshr_flush
   end
 
   always_comb begin
-    row_wr_en   = event_valid_q;
-    row_wr_addr = event_q.set;
-    row_wr_data = new_row;
+    row_wr_en   = last_valid_q;
+    row_wr_addr = last_set_q;
+    row_wr_data = last_row_q;
     if (clear_q) begin
       row_wr_en   = 1'b1;
       row_wr_addr = clear_set_q;
