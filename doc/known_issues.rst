@@ -283,7 +283,10 @@ Missed targets and unmeasured figures
        worst with +111.3 ps. The first full-size run, before the mm_alloc
        fixes, had -4,113.5 ps. The figures come from the mapped netlist before
        the floorplan step buffers and resizes it, with no wire delay. The RTL
-       of this landing has not been through ``make synth``.
+       of this landing has not been through ``make synth``. The index register
+       of that engine has been taken off its control paths since, and has
+       +1,126.5 ps at four planes in ``make synth_blocks`` (see
+       `Timing of single units`_), but the full-size design was not run again.
    * - ``make pnr``
      - Runs unit by unit at the reduced sizes of ``syn/orfs/pnr_blocks.txt``,
        because the reduced top has more than 40,000 cells. Only mm_csr has
@@ -294,20 +297,25 @@ Missed targets and unmeasured figures
 Timing of single units
 ======================
 
-We time single units with ``make synth_blocks``, which stops at the mapped
-netlist and times it without wires. No step before the timing buffers nets, so
-a net with a hundred loads or more can cost 2 ns. The figures are therefore pessimistic and serve to compare two versions of
-the RTL on the same unit and settings, not to predict the slack after layout.
-Each figure is the worst setup slack at the slow corner. The sizes are those of
+We time single units with ``make synth_blocks``, which maps the unit, buffers
+the nets of the mapped netlist (``repair_design``) and times it without wires
+and without setup repair. The figures serve to compare two versions of the RTL
+on the same unit and settings, not to predict the slack after layout. Each
+figure is the worst setup slack at the slow corner. The sizes are those of
 ``syn/orfs/timing_blocks.txt``, measured with
 ``make synth_blocks PNR_ONLY=<unit>``, unless the row names
 ``pnr_blocks.txt``, which was measured with
 ``make synth_blocks SYNTH_BLOCKS=syn/orfs/pnr_blocks.txt PNR_ONLY=<unit>``.
-"Before" is the RTL of the landing before the timing fixes, and for the rows of
-mm_mshr and of mm_blk at four planes the RTL before the waiter heads and the
-erase-count buckets moved into SRAM. Figures for a
-part of a unit were read from the netlist of the same run with OpenSTA
-(``find_timing_paths`` to the flops and macro inputs of that instance).
+
+The rows of mm_alloc at four planes, mm_mshr and mm_ckpt were measured with the
+buffering. The other rows come from netlists without it, in which a net with a
+hundred loads or more could cost 2 ns, so they are pessimistic wherever such a
+net lies on the path. "Before" is the RTL before the change that the row
+describes, which for mm_alloc at one plane is the first round of its timing
+fixes and for mm_blk at four planes the move of the erase-count buckets into
+SRAM. Figures for a part of a unit were read from the netlist of the same run
+with OpenSTA (``find_timing_paths`` from the flops to the flops and macro
+inputs of that instance).
 
 .. list-table::
    :header-rows: 1
@@ -329,16 +337,22 @@ part of a unit were read from the netlist of the same run with OpenSTA
        hold inputs have at least +627.6 ps. A finished unit reaches mm_sched
        one cycle later than before.
    * - mm_alloc, four planes
-     - -4,224.5 ps
-     - -1,131.3 ps
-     - Before, from the GC page valid input through the action choice to the
-       issue queue, where one net of the choice drives about 135 loads with no
-       buffer and costs 2.1 ns. After, the late valid and hold
-       inputs have at least +748.7 ps, and the worst path runs inside the
-       completion engine (mm_alloc_done), from its index register to its kind
-       register, through one inverter with 66 loads at 2.1 ns. That engine is
-       not changed. An intermediate RTL without the slot-write stage measured
-       -6,311.1 ps into the slot-table write address.
+     - +356.3 ps
+     - +681.3 ps
+     - Before, from the index register of the completion engine
+       (``u_done``) to its kind register. The index drove the read address of
+       the slot table (one inverter with 100 loads at 0.8 ns), and the room
+       check, the last-slot compare, the take of the next program and the
+       lookup of its kind came after it. The next index and the one-hot plane
+       of the current slot now have their own registers, and the kind and
+       failed planes of both pick candidates are looked up before the take.
+       After, the kind register has +1,629.7 ps, the index register
+       +1,126.5 ps, and every flop of the engine at least +1,112.7 ps. The
+       worst path runs from the accept input to the ring-epoch counts
+       (``u_pad``), and the worst between flops (+960.5 ps) from the program
+       register of the engine through the summary retire to the free flags.
+       The "after" RTL is also the split one. The netlist went from 133,213
+       to 134,207 cells, with 168 macros in both.
    * - mm_sched, four planes
      - +652.6 ps
      - not changed
@@ -366,19 +380,18 @@ part of a unit were read from the netlist of the same run with OpenSTA
        highest-count RAM of ``u_bucket.u_wear`` has no reader and is removed by
        synthesis.
    * - mm_mshr, full map cache
-     - +220.9 ps
-     - -260.6 ps
-     - Before, from the sweep valid input to the event register of the
-       write-back rows. After, from that event register to the write data of
-       the row RAM, through one AOI cell that drives 32 loads without a buffer
-       at 1.53 ns. mm_mshr_flush is not changed, and a netlist of an earlier
-       version of this change, which differed only by a 10-bit head forward in
-       the walker, had +220.9 ps on the path of the "before" netlist. Inside
-       the waiter lists (``u_waiters``) the worst path had +810.9 ps before,
-       from the miss input through the 256-way head multiplexer to the write
-       data of the node RAM, and has +976.7 ps after, from the miss input to a
-       retry-list head. The netlist went from 53,992 cells and 96 macros to
-       35,367 cells and 98 macros.
+     - +793.7 ps
+     - +859.3 ps
+     - Before, from the event register of the write-back rows (``u_flush``)
+       through the row update to the write data of the row RAM, where one cell
+       drives the 32 RAM tiles at 0.52 ns. A row is now written one cycle
+       after its update, from the forward register, and a row read forwards
+       the last two updates. After, the write data of the row RAM has
+       +1,853.7 ps and the worst path between flops of ``u_flush`` +972.8 ps,
+       from the event register to the pointer of the revisit queue. The worst
+       path of the unit runs from a burst counter of the map writer to the
+       DRAM write address output. The netlist went from 38,483 to 38,784
+       cells, with 106 macros in both.
    * - mm_gtd, ``pnr_blocks.txt``
      - +813.5 ps
      - not changed
@@ -395,6 +408,14 @@ part of a unit were read from the netlist of the same run with OpenSTA
        own bank and has +1,186.4 ps, and the read address +1,173.8 ps, so the
        tag-bank fix holds (the earlier netlist gave -6,184 ps for the write
        address without banks).
+   * - mm_ckpt, default
+     - new
+     - +472.2 ps
+     - From the record input of mm_fail through the arbiter and the ready of
+       the journal writer to the enable of the checkpoint number register in
+       the sequencer (``u_seq``). The worst path between flops has
+       +591.9 ps, from the open-superblock set to the same register. The
+       netlist has 17,144 cells and no macros.
    * - mm_rebuild_journal, default (16 beats read ahead)
      - new
      - +679.8 ps
@@ -518,10 +539,6 @@ Weaknesses
        before the root is written and every producer stops. Only the unit bench
        has measured this, at open and close rates far above those of real
        streams.
-   * - Timing of mm_ckpt
-     - Not synthesized. The arbiter request includes a 16-bit population count
-       of the open set, and the check of a record is a 120-bit XOR tree in the
-       cycle after acceptance.
    * - Area of mm_rebuild_apply
      - 80,118 cells at the default geometry (``make synth_blocks``), of which
        13,196 are flops. The scan marks (4,096 bits), the 16 read lines of
