@@ -16,6 +16,14 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``alloc/replay_queue_full``
+     - Half of the data and map programs fail one plane, and completions
+       return 2,000 cycles late. The replay queue of mm_alloc fills while its
+       head waits for the next superblock of its stream, and that stream waits
+       to close for programs that the completion engine has not read (see
+       `Not built`_). The checker property ``replay_full_head_waits`` fails
+       from cycle 1,478 on. With the error limit raised so that the run goes
+       on past the property, the bench watchdog ends it after 201,000 cycles.
    * - ``top/program_fail_random``
      - The flash model of the bench disagrees with the architecture in two
        cases that 12 random fails reach. A second fail of one plane comes
@@ -108,9 +116,15 @@ Not built
      - The completion engine reads a slot of a failed plane only while the 24
        entries of the replay queue have room, and the queue drains only into
        an open stream. A head that waits for the next superblock of its stream
-       while the queue is full could therefore stall the completion of the
-       programs that the close of the stream needs. No test came near it, since
-       the queue drains as soon as the stream of its head is answered.
+       while the queue is full stalls the completion of the programs that the
+       close of the stream needs, and nothing moves again. The number of
+       failed slots in flight is bounded only by the program entries, so no
+       queue depth rules it out. ``alloc/replay_queue_full`` reaches it with
+       a fail rate far above that of real flash, and the checker property
+       ``replay_full_head_waits`` fails wherever the queue is full while its
+       head waits. A removal has to let a program retire for its stream while
+       its failed slots wait in the slot table, which needs a second read of
+       that table and a program entry that is freed later than it retires.
    * - Retire marks and spare counts across a format
      - A format clears both, so grown bad blocks and retired superblocks are
        forgotten. The block table keeps no grown list that a format could

@@ -1112,6 +1112,9 @@ no switch page. The harness checks the following against its own model:
      - host and map traffic, 60% of the fails answered as skipped
    * - ``die_skip_one_plane``
      - one plane, so a skip leaves a die without planes, with GC traffic
+   * - ``replay_queue_full``
+     - 50% of programs fail and completions come 2,000 cycles late, so the
+       replay queue fills (a known failure, see ``known_issues.rst``)
 
 Journal unit bench
 ------------------

@@ -75,5 +75,7 @@ bind mm_alloc mm_alloc_chk #(
     .cmd_alloc_accept_valid     (cmd_alloc_accept_valid),
     .cmd_alloc_accept           (cmd_alloc_accept),
     .replay_taken               (replay_taken),
-    .replay_taken_sb            (replay_taken_sb)
+    .replay_taken_sb            (replay_taken_sb),
+    .replay_room                (replay_room),
+    .replay_head_waits          (replay_valid && (state_q[replay_head.stream] != STATE_OPEN))
 );

@@ -87,7 +87,9 @@ module mm_alloc_chk
     input logic                           cmd_alloc_accept_valid,
     input ring_accept_t                   cmd_alloc_accept,
     input logic                           replay_taken,
-    input sb_t                            replay_taken_sb
+    input sb_t                            replay_taken_sb,
+    input logic                           replay_room,
+    input logic                           replay_head_waits
 );
 
   localparam int unsigned UNIT_SLOTS = PLANES * MM_SLOTS_PER_PAGE;
@@ -112,6 +114,13 @@ module mm_alloc_chk
   summary_stage_room :
   assert property (@(posedge clk) disable iff (!rst_n) summary_push |-> summary_in_ready)
   else report("registered summary job found the summary queue full");
+
+  // REPLAY QUEUE
+  // The completion engine reads no failed slot while the queue is full. If the head then waits for
+  // the next superblock of its stream, whose close needs the engine, nothing moves again.
+  replay_full_head_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) !(!replay_room && replay_head_waits))
+  else report("replay queue full while its head waits for a stream that is not open");
 
   // RING EPOCHS
   ring_release_counted :
