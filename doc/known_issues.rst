@@ -117,14 +117,13 @@ Not built
        entries of the replay queue have room, and the queue drains only into
        an open stream. A head that waits for the next superblock of its stream
        while the queue is full stalls the completion of the programs that the
-       close of the stream needs, and nothing moves again. The number of
-       failed slots in flight is bounded only by the program entries, so no
-       queue depth rules it out. ``alloc/replay_queue_full`` reaches it with
-       a fail rate far above that of real flash, and the checker property
+       close of the stream needs, and nothing moves again. Failed slots can
+       come from every program in flight, up to 256 programs of 16 slots, so
+       neither a deeper queue nor room reserved at placement removes it at a
+       practical size. ``alloc/replay_queue_full`` reaches it with a fail rate
+       far above that of real flash, and the checker property
        ``replay_full_head_waits`` fails wherever the queue is full while its
-       head waits. A removal has to let a program retire for its stream while
-       its failed slots wait in the slot table, which needs a second read of
-       that table and a program entry that is freed later than it retires.
+       head waits.
    * - Retire marks and spare counts across a format
      - A format clears both, so grown bad blocks and retired superblocks are
        forgotten. The block table keeps no grown list that a format could
