@@ -803,7 +803,7 @@ module mm_alloc
   logic               host_release_valid;
   ring_epoch_t        host_release_epoch;
   // verilator lint_off UNUSEDSIGNAL
-  logic               release_valid_q;  // watched by the bound checker
+  logic               release_valid;  // watched by the bound checker
   logic        [31:0] release_count;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -835,7 +835,7 @@ module mm_alloc
       .pad_request           (pad_request),
       .timed_out             (timed_out),
       .ring_due              (ring_due),
-      .release_valid         (release_valid_q),
+      .release_valid         (release_valid),
       .release_count         (release_count)
   );
 

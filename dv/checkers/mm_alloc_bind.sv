@@ -70,7 +70,7 @@ bind mm_alloc mm_alloc_chk #(
     .issue_in_ready             (issue_in_ready),
     .summary_push               (summary_push),
     .summary_in_ready           (summary_in_ready),
-    .release_valid_q            (release_valid_q),
+    .release_valid_q            (release_valid),
     .release_count              (release_count),
     .cmd_alloc_accept_valid     (cmd_alloc_accept_valid),
     .cmd_alloc_accept           (cmd_alloc_accept),
