@@ -360,12 +360,12 @@ inputs of that instance).
        of the current slot now have their own registers, and the kind and
        failed planes of both pick candidates are looked up before the take.
        After, the kind register has +1,629.7 ps, the index register
-       +1,126.5 ps, and every flop of the engine at least +1,112.7 ps. The
-       worst path runs from the accept input to the ring-epoch counts
-       (``u_pad``), and the worst between flops (+960.5 ps) from the program
-       register of the engine through the summary retire to the free flags.
-       The "after" RTL is also the split one. The netlist went from 133,213
-       to 134,207 cells, with 168 macros in both.
+       +1,126.5 ps, and every path between flops of ``u_done`` at least
+       +1,112.7 ps. The worst path runs from the accept input to the
+       ring-epoch counts (``u_pad``), and the worst between flops (+960.5 ps)
+       from the program register of the engine through the summary retire to
+       the free flags. The "after" RTL is also the split one. The netlist went
+       from 133,213 to 134,207 cells, with 168 macros in both.
    * - mm_sched, four planes
      - +652.6 ps
      - not changed
