@@ -16,21 +16,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top/program_fail_random``
-     - The flash model of the bench disagrees with the architecture in two
-       cases that 12 random fails reach. A second fail of one plane comes
-       while the first still waits for its spare (die 7, superblocks 2 and
-       3), and the superblock that failed second programs its spare first.
-       mm_fail hands out spares in the order of the fails, so it takes spare
-       2049, while the model binds spares to failed blocks in block order and
-       expects 2048. The model then also places the switch page of the wrong
-       block. Besides, the spares of dies 4 and 1 fail again at or above their
-       switch pages. The architecture answers such a fail as refused and the
-       plane as out of spares, but the model owes a spare to every fail short
-       of the last page, so it expects 40 remaps where 32 were written. The
-       repeated programs themselves held: every failed data slot was
-       programmed again and the audit read back every LPN. The model is to be
-       brought in line with the architecture.
    * - ``top_gc/gc_summary_program_fail``
      - The summary program on page 15 of die 3 of superblock 12 fails. The
        counters, bit 5 and the retire at the next erase are right, but a

@@ -180,17 +180,21 @@ Models
 - **Faults in the flash model.** A fault rule fails the chosen planes of a
   program or erase that matches its stream, superblock, die and page, or of
   any match at a rate given in thousandths, for a set number of operations.
-  The stream of a program is read from its slots: a data version that has
-  been programmed successfully before is a relocation (GC stream), other data
-  goes to the stream its write command chose, and map, summary and pad tokens
-  name the rest. The slots of a failed plane are not written and are marked
-  failed, so any later read of them is flagged. A block turns bad when the
-  block accepts the status of its fail. The model then expects a spare
-  (block ``SUPERBLOCKS`` + k, the next unused one of the plane, factory spares
+  The stream of a program is read from its slots: a data version that has been
+  programmed successfully before is a relocation (GC stream), other data goes
+  to the stream its write command chose, and map, summary and pad tokens name
+  the rest. The slots of a failed plane are not written and are marked failed,
+  so any later read of them is flagged. A block turns bad when the block
+  accepts the status of its fail, and the model hands out spares in the order
+  of those statuses, as mm_fail does. It expects a spare (block
+  ``SUPERBLOCKS`` + k, the next unused one of the plane, factory spares
   counted) while the plane is below ``SPARE_LIMIT``, and otherwise the retire
   of the superblock (at once for an erase fail, at its next erase for a
-  program fail). It flags a spare out of order or beyond the limit, any
-  program into a retired superblock, any read or program of a block whose
+  program fail). A program fail on the last page of a block, or on a spare
+  that a program fail placed since the last erase of the superblock, is
+  refused and counts as out of spares. A later fail of a block already left
+  behind changes nothing. It flags a spare out of order or beyond the limit,
+  any program into a retired superblock, any read or program of a block whose
   erase failed, and any read or program of a program-failed block after its
   superblock has been erased. The switch point of a program-failed block is
   the first page of its die and superblock that a program after the report
@@ -205,11 +209,14 @@ Models
   later load of the old copy also completes uncorrectable. A rule can be
   limited to pages below a given page, which keeps a random fail away from the
   end of a block where the switch page depends on how far the stream had
-  handed out. A run-time spare is bound to the owed block of its die and
-  plane whose kind of fail fits the first page programmed on it (page 0 after
-  an erase fail, a later page after a program fail). The first-release hooks, which fail the status of
-  the next program or erase but let it take effect, are kept for
-  ``top/program_fail``.
+  handed out. A third hook fails the next whole-page GC read of the summary of
+  a data superblock and leaves that page unreadable. A superblock whose
+  summary page failed to program, was left out with its plane, or read
+  uncorrectable has no summary, and GC must read the tokens of its slots
+  instead. One-slot GC reads of such a superblock may therefore reach pads,
+  erased slots and slots of failed programs, and the last two read
+  uncorrectable. The first-release hooks, which fail the status of the next
+  program or erase but let it take effect, are kept for ``top/program_fail``.
 - **Power cut.** At the chosen cycle the flash model keeps its contents, marks
   every slot of a program that has arrived and not finished as failed, and
   drops its queued work and statuses. The DRAM image keeps the write buffer and

@@ -49,9 +49,9 @@ task automatic check_fail_outcome();
       end
     end
   end
-  $display("COVER faults %0d (program %0d, erase %0d), spares owed %0d bound %0d, without spare %0d, retired %0d",
+  $display("COVER faults %0d (program %0d, erase %0d), spares owed %0d programmed %0d, without spare %0d, retired %0d",
            u_flash.fault_log.size(), u_flash.program_fails, u_flash.erase_fails, owed_spares,
-           u_flash.spare_of_grown.num(), unspared, u_flash.retired_sb.num());
+           u_flash.spare_programmed.num(), unspared, u_flash.retired_sb.num());
   if (stats.prog_fails != 32'(u_flash.program_fails)) begin
     fail($sformatf("STAT_PROG_FAILS reads %0d, the flash failed %0d programs", stats.prog_fails,
                    u_flash.program_fails));
@@ -266,8 +266,8 @@ task automatic test_program_fail_stream(input int stream, input bit no_spare);
              u_flash.fault_log[i].page, u_flash.fault_log[i].stream,
              u_flash.fault_log[i].data_ids.size(), u_flash.fault_log[i].map_pages.size());
   end
-  if (!no_spare && u_flash.spare_of_grown.num() == 0) fail("the failed block never used a spare");
-  if (no_spare && u_flash.spare_of_grown.num() != 0) fail("a spare was used beyond SPARE_LIMIT 0");
+  if (!no_spare && u_flash.spare_programmed.num() == 0) fail("the failed block never used a spare");
+  if (no_spare && u_flash.spare_programmed.num() != 0) fail("a spare was used beyond SPARE_LIMIT 0");
   if (stream == STREAM_MAP) push_to_flash(2000, 0, 1000, 1500);
   check_fail_outcome();
   audit(0);
@@ -286,8 +286,8 @@ task automatic test_program_fail_spare_fails();
   stream_traffic(STREAM_HOT, 30000, index);
   settle();
   check_rules_used();
-  if (u_flash.spare_of_grown.num() != 1) begin
-    fail($sformatf("%0d spares used, expected exactly one", u_flash.spare_of_grown.num()));
+  if (u_flash.spare_programmed.num() != 1) begin
+    fail($sformatf("%0d spares used, expected exactly one", u_flash.spare_programmed.num()));
   end
   if (u_flash.fault_log.size() == 2 && u_flash.fault_log[1].block < SUPERBLOCKS) begin
     fail("the second fail did not hit the spare");
@@ -461,15 +461,15 @@ task automatic test_gc_erase_fail(input bit no_spare);
     bad_key = u_flash.block_key(u_flash.fault_log[0].die, u_flash.fault_log[0].plane,
                                 u_flash.fault_log[0].block);
     rounds = 0;
-    while (!no_spare && !u_flash.spare_of_grown.exists(bad_key) && rounds < 60) begin
+    while (!no_spare && !u_flash.spare_programmed.exists(bad_key) && rounds < 60) begin
       churn(500, span, 48);
       rounds++;
     end
     churn(2000, span, 48);
     $display("COVER erase fail of superblock %0d die %0d plane %0d, spare %0d",
              u_flash.fault_log[0].sb, u_flash.fault_log[0].die, u_flash.fault_log[0].plane,
-             u_flash.spare_of_grown.exists(bad_key) ? int'(u_flash.spare_of_grown[bad_key]) : -1);
-    if (!no_spare && !u_flash.spare_of_grown.exists(bad_key)) begin
+             u_flash.spare_programmed.exists(bad_key) ? int'(u_flash.spare_of_grown[bad_key]) : -1);
+    if (!no_spare && !u_flash.spare_programmed.exists(bad_key)) begin
       fail("the superblock of the failed erase never came back on a spare");
     end
     if (no_spare && !u_flash.retired_sb.exists(u_flash.fault_log[0].sb)) begin
@@ -589,8 +589,8 @@ task automatic test_program_fail_same_block();
   end else if (u_flash.fault_log[1].block != u_flash.fault_log[0].block) begin
     fail("the second fail was not on the block of the first, so the covered case was not reached");
   end
-  if (u_flash.spare_of_grown.num() != 1) begin
-    fail($sformatf("%0d spares used, expected exactly one", u_flash.spare_of_grown.num()));
+  if (u_flash.spare_programmed.num() != 1) begin
+    fail($sformatf("%0d spares used, expected exactly one", u_flash.spare_programmed.num()));
   end
   check_every_fail_passed();
   check_fail_outcome();
@@ -619,10 +619,10 @@ task automatic test_program_fail_two_planes();
     end
     bad_key = u_flash.block_key(u_flash.fault_log[1].die, u_flash.fault_log[1].plane,
                                 u_flash.fault_log[1].block);
-    if (!u_flash.spare_of_grown.exists(bad_key)) fail("plane 2 never used its spare");
+    if (!u_flash.spare_programmed.exists(bad_key)) fail("plane 2 never used its spare");
   end
-  if (u_flash.spare_of_grown.num() != 1) begin
-    fail($sformatf("%0d spares used, expected exactly one", u_flash.spare_of_grown.num()));
+  if (u_flash.spare_programmed.num() != 1) begin
+    fail($sformatf("%0d spares used, expected exactly one", u_flash.spare_programmed.num()));
   end
   check_every_fail_passed();
   check_fail_outcome();
@@ -650,7 +650,7 @@ task automatic gc_fail_until_retired(input longint unsigned span);
   if (!u_flash.retired_sb.exists(u_flash.fault_log[0].sb)) begin
     fail("the superblock of the fail was never retired");
   end
-  if (u_flash.spare_of_grown.num() != 0) fail("a spare was used with no switch page left");
+  if (u_flash.spare_programmed.num() != 0) fail("a spare was used with no switch page left");
 endtask
 
 task automatic test_gc_program_fail_last_page();
@@ -696,11 +696,11 @@ task automatic test_gc_erase_fail_spare_fails();
   fill_sequential(0, span, 16);
   u_flash.add_fault(1, STREAM_ANY_CODE, -1, 1 % DIES, -1, ONE_PLANE, 1);
   rounds = 0;
-  while ((u_flash.fault_rules.size() != 0 || !u_flash.spare_of_grown.num()) && rounds < 60) begin
+  while ((u_flash.fault_rules.size() != 0 || !u_flash.spare_programmed.num()) && rounds < 60) begin
     churn(500, span, 48);
     rounds++;
   end
-  if (u_flash.fault_log.size() == 0 || u_flash.spare_of_grown.num() == 0) begin
+  if (u_flash.fault_log.size() == 0 || u_flash.spare_programmed.num() == 0) begin
     fail("the first erase fail never came back on a spare");
     return;
   end
@@ -728,8 +728,8 @@ task automatic test_gc_erase_fail_spare_fails();
   end else if (u_flash.fault_log[1].block != u_flash.spare_of_grown[bad_key]) begin
     fail("the second erase fail did not hit the spare");
   end
-  if (u_flash.spare_of_grown.num() != 1) begin
-    fail($sformatf("%0d spares used, expected exactly one", u_flash.spare_of_grown.num()));
+  if (u_flash.spare_programmed.num() != 1) begin
+    fail($sformatf("%0d spares used, expected exactly one", u_flash.spare_programmed.num()));
   end
   if (!u_flash.retired_sb.exists(sb)) fail("the superblock whose spare failed was not retired");
   check_erase_count();

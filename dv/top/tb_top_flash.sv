@@ -81,6 +81,7 @@ module tb_top_flash
   bit unc_lpn[longint unsigned];  // LPNs whose next host read fails
   bit unc_gc_lpn[longint unsigned];  // the next one-slot GC read of any of these LPNs fails
   bit unc_gc_map_page[longint unsigned];  // the next whole-page GC read of any of these fails
+  bit unc_gc_summary;  // the next whole-page GC read of the summary of a data superblock fails
   // The first release treats the data of a failed program as written, and these two hooks keep
   // that behaviour: the status fails, but the slots or the erase take effect.
   int unsigned program_fail_next;
@@ -138,14 +139,16 @@ module tb_top_flash
   bit failed_slot[longint unsigned];  // slots of failed and cut programs, never readable
   bit unc_slot[longint unsigned];  // slots whose GC read failed; host reads fail too
   int unsigned bad_block_fault[longint unsigned];  // block key -> fault_log index
-  int unsigned bad_of_position[longint unsigned];  // block key of (die, plane, sb) -> bad block
+  longint unsigned bad_of_position[longint unsigned][$];  // key of (die, plane, sb) -> bad blocks
   int unsigned switch_point[longint unsigned];  // bad block key -> first page served elsewhere
   int unsigned spare_of_grown[longint unsigned];  // bad block key -> its spare
+  longint unsigned owner_of_spare[longint unsigned];  // block key of a run-time spare -> bad block
+  bit spare_programmed[longint unsigned];  // bad block keys whose spare has taken a program
   bit replaced_block[longint unsigned];  // bad blocks whose superblock has been erased since
   int unsigned spares_used[int unsigned];  // die x 4 + plane -> spares taken, factory ones included
-  int unsigned spares_pending[int unsigned];  // die x 4 + plane -> reported fails owed a spare
   int unsigned spare_limit;  // SPARE_LIMIT as the test set it
   bit retire_mark[int unsigned];  // superblocks to retire at their next erase
+  bit summary_lost[int unsigned];  // superblocks with a summary page that cannot be read
   bit retired_sb[int unsigned];
   int unsigned retire_expected;
   longint unsigned program_fails;
@@ -173,6 +176,10 @@ module tb_top_flash
   int unsigned gc_map_unc_sb;
   bit lost_map_page[longint unsigned];  // map pages lost to a failed GC read (DR-17)
   longint unsigned lost_page_loads;  // map loads of a slot whose GC read failed
+  longint unsigned gc_summary_unc_events;
+  int unsigned gc_summary_unc_sb;
+  longint unsigned token_reads;  // one-slot GC reads in superblocks without a summary
+  int unsigned live_at_gc_start[int unsigned];  // live slots of such a superblock at its first GC read
   longint unsigned gc_reads;
   longint unsigned summary_reads;
   longint unsigned map_relocations;
@@ -238,49 +245,53 @@ module tb_top_flash
   function automatic bit spare_left(int unsigned die, int unsigned plane);
     int unsigned taken;
     taken = spares_used.exists(die * 4 + plane) ? spares_used[die*4+plane] : 0;
-    if (spares_pending.exists(die * 4 + plane)) taken += spares_pending[die*4+plane];
     return taken < spare_limit && SUPERBLOCKS + taken < 13'h1FFF;
   endfunction
 
-  // A spare at run time continues the count of its plane. It is bound to a reported bad block of
-  // the plane that is owed one, which is exact while a plane has one such block at a time.
-  function automatic bit bind_grown_spare(int unsigned die, int unsigned plane, int unsigned block,
-                                          int unsigned page);
-    longint unsigned spare_key;
-    int unsigned used;
-    int unsigned index;
-    spare_key = block_key(die, plane, block);
-    used = spares_used.exists(die * 4 + plane) ? spares_used[die*4+plane] : 0;
-    // The first pass takes a block whose kind of fail fits the page: page 0 after an erase fail,
-    // a page past the failed one after a program fail. The second pass takes any owed block.
-    for (int pass = 0; pass < 2; pass++) foreach (bad_block_fault[bad_key]) begin
-      if (spare_of_grown.exists(bad_key) || (bad_key & 3) != plane || ((bad_key >> 2) & 255) != die)
-        continue;
-      index = bad_block_fault[bad_key];
-      if (fault_log[index].reported == 0 || !fault_log[index].spare_expected) continue;
-      if (pass == 0 && (fault_log[index].erase ? page != 0 : page <= fault_log[index].page))
-        continue;
-      if (block != SUPERBLOCKS + used) begin
-        fail($sformatf("flash: die %0d plane %0d takes spare %0d, the next unused one is %0d", die,
-                       plane, block, SUPERBLOCKS + used));
-      end
-      spares_used[die*4+plane] = used + 1;
-      spares_pending[die*4+plane]--;
-      spare_of_grown[bad_key] = block;
-      sb_of_spare[spare_key] = fault_log[index].sb;
-      if (fault_log[index].erase) begin
-        switch_point[bad_key] = 0;
-      end else begin
-        note_switch(bad_key, page);
-        next_page[spare_key] = page;
-      end
-      return 1;
+  // A run-time spare is the next one of its plane in the order the fails are reported, as mm_fail
+  // hands them out. A program fail takes its switch page from the first later program that
+  // places the plane elsewhere.
+  function automatic void take_spare(int unsigned index);
+    longint unsigned bad_key;
+    int unsigned die;
+    int unsigned plane;
+    int unsigned spare;
+    die = fault_log[index].die;
+    plane = fault_log[index].plane;
+    bad_key = block_key(die, plane, fault_log[index].block);
+    if (!spares_used.exists(die * 4 + plane)) spares_used[die*4+plane] = 0;
+    spare = SUPERBLOCKS + spares_used[die*4+plane];
+    spares_used[die*4+plane]++;
+    spare_of_grown[bad_key] = spare;
+    owner_of_spare[block_key(die, plane, spare)] = bad_key;
+    sb_of_spare[block_key(die, plane, spare)] = fault_log[index].sb;
+    if (fault_log[index].erase) switch_point[bad_key] = 0;
+  endfunction
+
+  // A block that serves its position from a switch page above 0, taken by a program fail since
+  // the last erase of the superblock. A fail of it is at or above that switch page.
+  function automatic bit spare_since_erase(int unsigned die, int unsigned plane, int unsigned sb,
+                                           int unsigned block);
+    longint unsigned position;
+    position = block_key(die, plane, sb);
+    if (!bad_of_position.exists(position)) return 0;
+    foreach (bad_of_position[position][i]) begin
+      if (spare_of_grown.exists(bad_of_position[position][i]) &&
+          spare_of_grown[bad_of_position[position][i]] == block &&
+          !fault_log[bad_block_fault[bad_of_position[position][i]]].erase &&
+          !replaced_block.exists(bad_of_position[position][i]))
+        return 1;
     end
     return 0;
   endfunction
 
-  function automatic bit spare_owed(int unsigned die, int unsigned plane);
-    return spares_pending.exists(die * 4 + plane) && spares_pending[die*4+plane] > 0;
+  // Superblocks whose summary page is not programmed or cannot be read. A plane left out on
+  // a die of the summary units takes its part of the summary with it.
+  localparam longint unsigned SUMMARY_UNITS = (SLOTS_PER_SB * 4 + PLANES * 16384 - 1) /
+      (PLANES * 16384);
+
+  function automatic void leave_plane_out(int unsigned die, int unsigned plane, int unsigned sb);
+    if (longint'(die) + SUMMARY_UNITS >= DIES) summary_lost[sb] = 1;
   endfunction
 
   // The first page of a bad block's position served elsewhere. The old block must hold no page at
@@ -315,12 +326,9 @@ module tb_top_flash
                      block));
     end else if (sb_of_spare.exists(key)) begin
       spare_accesses++;
-    end else if (block >= SUPERBLOCKS && !(what == "program" && bind_grown_spare(
-                     die, plane, block, page
-                 ))) begin
-      fail($sformatf("flash: %s of block %0d in die %0d plane %0d, which is no assigned spare%0s",
-                     what, block, die, plane, spare_owed(die, plane) ?
-                     " (a spare is owed to the plane, but no program has placed data on it)" : ""));
+    end else if (block >= SUPERBLOCKS) begin
+      fail($sformatf("flash: %s of block %0d in die %0d plane %0d, which is no assigned spare", what,
+                     block, die, plane));
     end
     if (what != "erase" && bad_block_fault.exists(key) && fault_log[bad_block_fault[key]].erase &&
         fault_log[bad_block_fault[key]].reported != 0) begin
@@ -357,7 +365,12 @@ module tb_top_flash
     sb = ppa >> (2 + PLANE_W + DIE_W + PAGE_W);
     block = physical_block(die, plane, sb);
     bkey = block_key(die, plane, block);
-    if (spare_of_grown.exists(bkey) && page >= switch_point[bkey]) block = spare_of_grown[bkey];
+    // A spare that failed in a later erase cycle has a spare of its own
+    while (spare_of_grown.exists(bkey) && switch_point.exists(bkey) && page >= switch_point[bkey])
+    begin
+      block = spare_of_grown[bkey];
+      bkey  = block_key(die, plane, block);
+    end
     return slot_key(die, plane, block, page, slot);
   endfunction
 
@@ -390,6 +403,7 @@ module tb_top_flash
     relocating_lpns.delete();
     flash_read_key.delete();
     flash_unc_frame.delete();
+    live_at_gc_start.delete();
     version_written.delete();
     failed_slot.delete();
     unc_slot.delete();
@@ -398,9 +412,11 @@ module tb_top_flash
     bad_of_position.delete();
     switch_point.delete();
     spare_of_grown.delete();
+    owner_of_spare.delete();
+    spare_programmed.delete();
     replaced_block.delete();
-    spares_pending.delete();
     retire_mark.delete();
+    summary_lost.delete();
     retired_sb.delete();
     fault_log.delete();
     faults_of_op.delete();
@@ -423,6 +439,15 @@ module tb_top_flash
 
   sb_event_t sb_events[int unsigned][$];
   bit sb_open_seen[int unsigned];
+
+  // Stream of the program that opened the superblock last, as the port showed it
+  function automatic int opened_stream(int unsigned sb);
+    if (!sb_events.exists(sb)) return STREAM_ANY;
+    for (int i = sb_events[sb].size() - 1; i >= 0; i--) begin
+      if (sb_events[sb][i].kind == JR_SB_OPEN) return sb_events[sb][i].stream;
+    end
+    return STREAM_ANY;
+  endfunction
 
   function automatic void note_sb_event(int unsigned sb, journal_kind_e kind, int stream);
     if (kind == JR_SB_OPEN) begin
@@ -526,9 +551,12 @@ module tb_top_flash
     fs_desc_t status;
     longint unsigned key;
     int unsigned block;
+    int unsigned sb;
     token_t token;
+    bit token_read;
     hdr   = op.hdr;
     block = hdr.block[hdr.plane];
+    sb = superblock_of(hdr.die, hdr.plane, block);
     check_block("read", hdr.die, hdr.plane, block);
     if (trace) begin
       $display("[%0d] flash: read die %0d page %0d plane %0d slot %0d block %0d whole %0d dest %0h",
@@ -540,10 +568,16 @@ module tb_top_flash
     key = slot_key(hdr.die, hdr.plane, block, hdr.page, hdr.whole_page ? 0 : hdr.slot);
     token = slot_token.exists(key) ? slot_token[key] : '0;
     status.token = token;
+
+    // Without its summary page GC reads the token of every slot the page covers. Erased slots
+    // and slots of failed programs are among them, and those read uncorrectable.
+    token_read = !hdr.whole_page && in_gc_buffer(hdr.dest) && summary_lost.exists(sb);
+    if (token_read) token_reads++;
+
     // A page whose program failed or was cut holds no good data, so its read is uncorrectable
     if (failed_slot.exists(key)) begin
       status.status = FS_UNCORRECTABLE;
-      fail($sformatf(
+      if (!token_read) fail($sformatf(
            "flash: read of die %0d plane %0d block %0d page %0d slot %0d, whose program failed or was cut",
            hdr.die,
            hdr.plane,
@@ -551,6 +585,8 @@ module tb_top_flash
            hdr.page,
            hdr.slot
            ));
+    end else if (!slot_token.exists(key) && token_read) begin
+      status.status = FS_UNCORRECTABLE;
     end else if (!slot_token.exists(key)) begin
       fail($sformatf(
            "flash: read of erased slot die %0d plane %0d block %0d page %0d slot %0d",
@@ -589,6 +625,16 @@ module tb_top_flash
         gc_map_unc_sb = superblock_of(hdr.die, hdr.plane, block);
         lost_map_page[token.id] = 1;
         model_map_unc(token.id);
+      end else if (unc_gc_summary && token.kind == TOKEN_SUMMARY && in_gc_buffer(hdr.dest) &&
+                   slot_token.exists(key) && opened_stream(sb) != int'(STREAM_MAP)) begin
+        // The summary read of a data victim fails, and the page stays unreadable
+        unc_gc_summary = 0;
+        for (int s = 0; s < 4; s++) unc_slot[slot_key(hdr.die, hdr.plane, block, hdr.page, s)] = 1;
+        status.status = FS_UNCORRECTABLE;
+        gc_summary_unc_events++;
+        gc_summary_unc_sb = sb;
+        summary_lost[sb] = 1;
+        live_at_gc_start[sb] = live_slots(sb);
       end else if (unc_slot.exists(key)) begin
         // A load that took the old location before the directory swap reads the failed page
         status.status = FS_UNCORRECTABLE;
@@ -607,7 +653,7 @@ module tb_top_flash
     end else if (in_gc_buffer(hdr.dest)) begin
       // A relocation read copies the slot as it was programmed
       gc_reads++;
-      if (slot_token.exists(key) && token.kind != TOKEN_DATA) begin
+      if (slot_token.exists(key) && token.kind != TOKEN_DATA && !token_read) begin
         fail($sformatf("flash: one-slot GC read of a slot holding token kind %0d", token.kind));
       end
       if (slot_token.exists(key) && token.kind == TOKEN_DATA && unc_gc_lpn.exists(token.id)) begin
@@ -802,7 +848,10 @@ module tb_top_flash
     end
     if (!bad_block_fault.exists(bkey)) begin
       bad_block_fault[bkey] = fault_log.size();
-      bad_of_position[block_key(op.hdr.die, plane, event_entry.sb)] = bkey;
+      bad_of_position[block_key(op.hdr.die, plane, event_entry.sb)].push_back(bkey);
+    end
+    foreach (op.slots[i]) begin
+      if (i / 4 == plane && op.slots[i].token.kind == TOKEN_SUMMARY) summary_lost[event_entry.sb] = 1;
     end
     faults_of_op[op.hdr.op_id].push_back(fault_log.size());
     fault_log.push_back(event_entry);
@@ -891,6 +940,7 @@ module tb_top_flash
       sb = superblock_of(hdr.die, p, hdr.block[p]);
       note_sb_event(sb, JR_SB_ERASE, STREAM_ANY);
       leave_bad_blocks(sb);
+      summary_lost.delete(sb);
       if (retire_mark.exists(sb)) begin
         retire_mark.delete(sb);
         retired_sb[sb] = 1;
@@ -964,34 +1014,37 @@ module tb_top_flash
     event_entry.data_ids = {};
     event_entry.map_pages = {};
     bad_block_fault[bkey] = fault_log.size();
-    bad_of_position[block_key(op.hdr.die, plane, event_entry.sb)] = bkey;
+    bad_of_position[block_key(op.hdr.die, plane, event_entry.sb)].push_back(bkey);
     faults_of_op[op.hdr.op_id].push_back(fault_log.size());
     fault_log.push_back(event_entry);
   endfunction
 
-  // The block learns of the fail when it accepts the status. A plane with a spare left is owed
-  // one, and otherwise its superblock is retired: at once for an erase fail, at its next erase
-  // for a program fail.
+  // The block learns of the fail when it accepts the status, and mm_fail handles the fails in
+  // that order. A plane with a spare left takes the next one. Otherwise its superblock is retired,
+  // at once for an erase fail and at its next erase for a program fail. A later fail of a block
+  // already left behind lies below its switch page and changes nothing (covered).
   function automatic void report_faults(int unsigned op_id);
     int unsigned index;
-    int unsigned plane_key;
+    bit refused;
     if (!faults_of_op.exists(op_id)) return;
     foreach (faults_of_op[op_id][i]) begin
       index = faults_of_op[op_id][i];
       fault_log[index].reported = cycle;
-      plane_key = fault_log[index].die * 4 + fault_log[index].plane;
       if (bad_block_fault[block_key(
               fault_log[index].die, fault_log[index].plane, fault_log[index].block
           )] != index) begin
         continue;
       end
-      // A program fail on the last page of a block leaves no switch page, so it counts as out of
-      // spares
-      if (spare_left(fault_log[index].die, fault_log[index].plane) &&
-          (fault_log[index].erase || fault_log[index].page + 1 < PAGES_PER_BLOCK)) begin
+
+      // A fail of a spare that a program fail placed since the last erase is refused, and a
+      // fail on the last page leaves no switch page. Both count as out of spares.
+      refused = !fault_log[index].erase &&
+          (fault_log[index].page + 1 >= PAGES_PER_BLOCK ||
+           spare_since_erase(fault_log[index].die, fault_log[index].plane, fault_log[index].sb,
+                             fault_log[index].block));
+      if (!refused && spare_left(fault_log[index].die, fault_log[index].plane)) begin
         fault_log[index].spare_expected = 1;
-        if (!spares_pending.exists(plane_key)) spares_pending[plane_key] = 0;
-        spares_pending[plane_key]++;
+        take_spare(index);
       end else if (fault_log[index].erase) begin
         if (!retired_sb.exists(fault_log[index].sb)) retire_expected++;
         retired_sb[fault_log[index].sb] = 1;
@@ -999,6 +1052,7 @@ module tb_top_flash
         if (!retire_mark.exists(fault_log[index].sb) && !retired_sb.exists(fault_log[index].sb))
           retire_expected++;
         retire_mark[fault_log[index].sb] = 1;
+        leave_plane_out(fault_log[index].die, fault_log[index].plane, fault_log[index].sb);
       end
     end
     faults_of_op.delete(op_id);
@@ -1071,20 +1125,32 @@ module tb_top_flash
                      hdr.die, hdr.page, sb));
     end
     for (int p = 0; p < PLANES; p++) begin
+      if (hdr.plane_mask[p] && owner_of_spare.exists(block_key(hdr.die, p, hdr.block[p]))) begin
+        spare_programmed[owner_of_spare[block_key(hdr.die, p, hdr.block[p])]] = 1;
+      end
       position = block_key(hdr.die, p, sb);
       if (!bad_of_position.exists(position)) continue;
-      bkey = bad_of_position[position];
-      if (fault_log[bad_block_fault[bkey]].erase || fault_log[bad_block_fault[bkey]].reported == 0)
-        continue;
-      if (hdr.plane_mask[p] && hdr.block[p] == bkey >> 10) begin
-        if (switch_point.exists(bkey) && hdr.page >= switch_point[bkey]) begin
-          bad_block_accesses++;
-          fail($sformatf(
-               "flash: program of failed block %0d die %0d plane %0d at page %0d, at or above its switch page %0d",
-               hdr.block[p], hdr.die, p, hdr.page, switch_point[bkey]));
+      foreach (bad_of_position[position][i]) begin
+        bkey = bad_of_position[position][i];
+        if (fault_log[bad_block_fault[bkey]].erase || fault_log[bad_block_fault[bkey]].reported == 0
+            || replaced_block.exists(bkey))
+          continue;
+        if (hdr.plane_mask[p] && hdr.block[p] == bkey >> 10) begin
+          if (switch_point.exists(bkey) && hdr.page >= switch_point[bkey]) begin
+            bad_block_accesses++;
+            fail($sformatf(
+                 "flash: program of failed block %0d die %0d plane %0d at page %0d, at or above its switch page %0d",
+                 hdr.block[p], hdr.die, p, hdr.page, switch_point[bkey]));
+          end
+        end else if (!hdr.plane_mask[p]) begin
+          note_switch(bkey, hdr.page);
+        end else if (spare_of_grown.exists(bkey) && hdr.block[p] == spare_of_grown[bkey]) begin
+          // The first program on the spare sets the switch page and the page order of the spare
+          if (!switch_point.exists(bkey)) begin
+            note_switch(bkey, hdr.page);
+            next_page[block_key(hdr.die, p, hdr.block[p])] = hdr.page;
+          end
         end
-      end else if (!hdr.plane_mask[p]) begin
-        note_switch(bkey, hdr.page);
       end
     end
   endfunction
@@ -1113,11 +1179,31 @@ module tb_top_flash
     endcase
   endfunction
 
+  // Data slots of a superblock that hold the only value a read of their LPN may return
+  function automatic int unsigned live_slots(int unsigned sb);
+    longint unsigned ppa;
+    longint unsigned key;
+    int unsigned live;
+    live = 0;
+    for (longint unsigned slot = 0; slot < SLOTS_PER_SB; slot++) begin
+      ppa = (longint'(sb) << (PAGE_W + DIE_W + PLANE_W + 2)) | slot;
+      key = ppa_key(ppa);
+      if (!slot_line.exists(key) || !slot_usable(key) || slot_token[key].kind != TOKEN_DATA) continue;
+      if (model_only_value(slot_token[key].id, slot_line[key][191:128])) live++;
+    end
+    return live;
+  endfunction
+
   function automatic void note_read(fw_hdr_t hdr);
     longint unsigned key;
     int unsigned block;
+    int unsigned sb;
     token_t token;
     block = hdr.block[hdr.plane];
+    sb = superblock_of(hdr.die, hdr.plane, block);
+    if (in_gc_buffer(hdr.dest) && summary_lost.exists(sb) && !live_at_gc_start.exists(sb)) begin
+      live_at_gc_start[sb] = live_slots(sb);
+    end
     key = slot_key(hdr.die, hdr.plane, block, hdr.page, hdr.whole_page ? 0 : hdr.slot);
     if (!slot_token.exists(key)) return;
     token = slot_token[key];
