@@ -18,17 +18,32 @@ Failing tests
      - Reason
    * - ``top_gc/gc_summary_program_fail``
      - The summary program on page 15 of die 3 of superblock 12 fails. The
-       counters, bit 5 and the retire at the next erase are right, but a
-       failed summary program is not programmed again (see `Not built`_), and
-       GC then reads the failed summary page, goes on although the read is
-       uncorrectable, relocates none of the 44 live slots of the superblock
-       and erases it. The architecture does not yet say where GC finds a
-       summary placed again elsewhere.
+       counters, bit 5 and the retire at the next erase are right, and the
+       summary is not programmed again, as the specification wants. GC then
+       reads the failed summary page instead of the tokens of the slots it
+       covers, goes on although the read is uncorrectable, and erases the
+       superblock without moving any of its 44 live slots.
+   * - ``top_gc/gc_summary_read_uncorrectable``
+     - The whole-page read of the summary of data victim 15 is made
+       uncorrectable while 104 of its slots are live. GC reads none of its
+       slots and erases it, and the flash model flags 102 live slots erased
+       (the other two were overwritten meanwhile). The specification wants GC
+       to read the tokens of the slots that the summary page covers and move
+       every live one.
+   * - ``top_gc/gc_summary_die_no_plane``
+     - With ``SPARE_LIMIT`` = 0, a program fail on page 1 of die 3 of
+       superblock 13 leaves die 3 without a plane, so its summary unit (page
+       15 of die 3) is passed over. GC later reads that erased page as the
+       summary and erases the superblock, and the flash model flags 103 of
+       the 105 slots that were live at its first GC read. The counters and
+       the retire are right.
    * - ``top_gc/gc_fail_mixed_random``
-     - Random program and erase fails under GC (8 program and 3 erase fails)
-       end in a read of an erased slot on a spare block and in erases of the
-       only copy of live LPNs. The four counters, the spares and the interrupt
-       samples matched the model. The cause was not found.
+     - Its random fails reach the case of ``gc_summary_die_no_plane``. Die 3
+       of superblock 32 fails with both of its spares used, so the summary
+       unit is passed over, GC reads the erased summary page, and the
+       superblock is erased with live slots not moved. The later reads of
+       erased slots follow from that erase. The four counters, the spares and
+       the interrupt samples match the flash model.
    * - ``top_gc/gc_map_read_uncorrectable``
      - The relocation read of map page 2 fails and the map victim is erased,
        but at its check the test finds a later location of the page (0x5104)

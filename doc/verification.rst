@@ -946,8 +946,23 @@ the set-up says otherwise.
    * - ``top_gc/gc_summary_program_fail``
      - The same traffic. The first summary program fails. It lies on the last
        page, so the superblock must be retired at its next erase with no
-       spare, and no read may reach the failed summary page.
+       spare, and no read may reach the failed summary page. The superblock
+       must hold live slots when GC first reads it, and none of them may be
+       erased before it is moved.
      - summary-page program fail
+   * - ``top_gc/gc_summary_read_uncorrectable``
+     - The same traffic. The whole-page read of the summary of the first data
+       victim is uncorrectable. The victim must hold live slots at that read,
+       must be erased, and none of its live slots may be erased before it is
+       moved.
+     - uncorrectable summary read
+   * - ``top_gc/gc_summary_die_no_plane``
+     - The same traffic with ``SPARE_LIMIT`` = 0. A host-hot program on page 1
+       of the last die fails on every plane, so that die, which holds the
+       summary unit, has no plane left and the unit is passed over. The
+       superblock must hold live slots when GC first reads it, none of them
+       may be erased before it is moved, and it must be retired at its erase.
+     - summary unit on a die with no plane left
    * - ``top_gc/gc_erase_fail_spare_fails``
      - The same traffic with ``SPARE_LIMIT`` = 1. The first erase of die 1
        fails and the superblock comes back on the spare. Random overwrites of

@@ -1324,6 +1324,7 @@ module tb_top
 
   `include "tb_top_gc_tests.svh"
   `include "tb_top_fail_tests.svh"
+  `include "tb_top_summary_tests.svh"
   `include "tb_top_journal_tests.svh"
 
   // WATCHDOG AND RESULT
@@ -1477,6 +1478,8 @@ module tb_top
       "gc_erase_fail_spare_fails": test_gc_erase_fail_spare_fails();
       "gc_fail_mixed_random": test_gc_fail_mixed_random();
       "gc_map_read_uncorrectable": test_gc_map_read_uncorrectable();
+      "gc_summary_read_uncorrectable": test_gc_summary_read_uncorrectable();
+      "gc_summary_die_no_plane": test_gc_summary_die_no_plane();
       "checkpoint_flush_storm": test_checkpoint_flush_storm();
       "checkpoint_root_open_superblocks": test_checkpoint_root_open_superblocks();
       "journal_trim_storm": test_journal_trim_storm();

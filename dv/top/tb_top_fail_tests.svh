@@ -676,6 +676,10 @@ task automatic test_gc_summary_program_fail();
   fill_sequential(0, span, 16);
   u_flash.add_fault(0, u_flash.STREAM_SUMMARY, -1, -1, -1, 4'b0000, 1);
   gc_fail_until_retired(span);
+  if (u_flash.fault_log.size() > 0) begin
+    show_summary_victim(u_flash.fault_log[0].sb);
+    check_victim_had_live_slots(u_flash.fault_log[0].sb);
+  end
   check_erase_count();
   check_fail_outcome();
   audit(0);
