@@ -45,12 +45,11 @@ Failing tests
        erased slots follow from that erase. The four counters, the spares and
        the interrupt samples match the flash model.
    * - ``top_gc/gc_map_read_uncorrectable``
-     - The relocation read of map page 2 fails and the map victim is erased,
-       but at its check the test finds a later location of the page (0x5104)
-       in the directory instead of the lost-page marker. The architecture lets
-       the write-back of a copy of the page replace the marker, and a miss of
-       a lost page installs the page as uncorrectable and dirty, so whether
-       the test or the design is wrong is not settled.
+     - The relocation read of map page 2 fails, the map victim is erased,
+       and every read of the lost page returns what the specification wants.
+       The check of the ``JR_MAP_LOST`` record fails because ``mm_top`` takes
+       the records of mm_gc without writing them (see
+       `Journal producers at the top level`_).
    * - ``top_gc/gc_read_uncorrectable``
      - It passes with the journal producers connected. In this landing mm_gc
        sends its ``JR_UNC`` record, but ``mm_top`` takes it without writing

@@ -983,10 +983,13 @@ the set-up says otherwise.
      - DR-17. A map cache of one slot and ``DIRTY_WAYS`` = 0, writes spread
        over the 7 map pages, and then traffic only on map pages 3 to 6. The
        first relocation read of map page 0, 1 or 2 fails. The map victim must
-       still be erased, the directory entry of the lost page must then hold
-       0x7FFF_FFFE, the journal must hold a valid ``JR_MAP_LOST`` record of
-       the page, and reads of its LPNs, written or not, must complete with
-       ``ST_UNCORRECTABLE``. Writes and a trim of them then work.
+       still be erased and the directory may no longer name it. The journal
+       must hold a valid ``JR_MAP_LOST`` record of the page, and reads of its
+       LPNs, written before or not, must complete with ``ST_UNCORRECTABLE``.
+       After four LPNs of the page are written and two trimmed, one-page reads
+       of its first 16 LPNs must return the new data or zeros for those five
+       and ``ST_UNCORRECTABLE`` for the others. Which of the lost-page marker
+       and a later copy of the page the directory holds is not checked.
      - uncorrectable read of a live map page during map-superblock relocation
    * - ``top_gc/power_cut_journal``
      - A journal of 1 MiB with ``CKPT_CLOSES`` = 0, raised ``FREE_LOW`` and

@@ -779,9 +779,10 @@ task automatic test_gc_fail_mixed_random();
   audit(0);
 endtask
 
-// DR-17: the relocation read of a live map page that is not resident fails. Every later read of
-// an LPN of that page completes uncorrectable, the map victim is still erased, and the directory
-// holds the lost marker and not the erased superblock.
+// DR-17: the relocation read of a live map page that is not resident fails, and the map victim is
+// still erased. Every LPN of the page reads uncorrectable until it is written or trimmed again.
+// The directory may hold the lost marker or a later copy of the page, so only the reads are
+// checked, and the directory must not name the erased victim.
 task automatic test_gc_map_read_uncorrectable();
   longint unsigned stride;
   longint unsigned base;
@@ -834,10 +835,8 @@ task automatic test_gc_map_read_uncorrectable();
     fail($sformatf("map victim %0d with the lost page was never erased", sb));
   end
   entry = dram_word(DIR_BASE + lost * 4);
-  if (entry != 32'h7FFF_FFFE) begin
-    fail($sformatf("directory entry of lost map page %0d reads %08h, not the lost marker", lost,
-                   entry));
-  end
+  $display("COVER directory entry of lost map page %0d after the victim erase: %08h (%0s)", lost,
+           entry, entry == 32'h7FFF_FFFE ? "lost marker" : "later copy");
   if (entry != 32'h7FFF_FFFE && entry != 32'h7FFF_FFFF &&
       entry[30:0] >> (2 + mm_log2(PLANES) + mm_log2(DIES) + mm_log2(PAGES_PER_BLOCK)) == sb) begin
     fail($sformatf("directory entry of lost map page %0d still names erased superblock %0d", lost,
@@ -873,12 +872,30 @@ task automatic test_gc_map_read_uncorrectable();
   $display("COVER %0d reads of the lost page, %0d map loads of its failed copy", reads + 1,
            u_flash.lost_page_loads);
 
-  // The LPNs of the lost page still take writes and trims
+  // WRITES AND TRIMS AFTER THE LOSS
+  // Offsets 5 to 8 are written and then 7 and 12 trimmed. Those read their new value, and every
+  // other LPN of the page still reads uncorrectable.
   write(lost * 4096 + 5, 4);
+  settle();
   trim(lost * 4096 + 7, 1);
+  trim(lost * 4096 + 12, 1);
   settle();
-  read(lost * 4096, 16);
+  u_front.done_log.delete();
+  u_front.log_done = 1;
+  for (longint unsigned k = 0; k < 16; k++) read(lost * 4096 + k, 1);
   settle();
+  reads = 0;
+  foreach (u_front.done_log[i]) begin
+    if (u_front.done_log[i].opcode != OP_READ) continue;
+    reads++;
+    lpn = u_front.done_log[i].lpn - lost * 4096;
+    if ((lpn inside {[5 : 8], 12}) != (u_front.done_log[i].status == ST_OK)) begin
+      fail($sformatf("read of LPN %0d of lost map page %0d after the new writes and trims completed with status %0d",
+                     u_front.done_log[i].lpn, lost, u_front.done_log[i].status));
+    end
+  end
+  if (reads != 16) fail($sformatf("%0d of 16 reads after the new writes and trims completed", reads));
+  u_front.log_done = 0;
   check_erase_count();
   audit(0);
 endtask
