@@ -772,6 +772,18 @@ and its reserve take the free superblock with the highest erase count, so the
 cold data is moved into the most-worn free blocks, while the host and map
 streams take the free superblock with the lowest erase count.
 
+The rule bounds the spread of the free and closed data superblocks only. An
+open superblock is no candidate and keeps the erase count it had when it was
+opened, so a stream that fills slowly falls behind the others for as long as
+its superblock stays open. The map stream does this when checkpoint
+write-backs are its only traffic, because each one adds four slots. Once
+closed, a map superblock is reclaimed as a map victim and never by a swap, so
+its count can stay behind after the close as well. The spread over every
+programmed superblock therefore has no bound. ``top_gc/wear_leveling`` checks
+the spread of the free and closed data superblocks against
+``WEAR_THRESHOLD`` and its margin, and only reports the spread over every
+programmed superblock.
+
 mm_sched shares the program and erase slots of each die between host programs
 and GC work (GC-stream programs and erases) in eighths. Above ``FREE_LOW`` GC
 gets two of eight, down to the midpoint of ``FREE_LOW`` and ``FREE_CRITICAL``

@@ -538,15 +538,17 @@ Weaknesses
        64 is unanswered, so lines that share a bucket stall each other. The
        effect on the replay time was not measured.
    * - Open superblocks and wear leveling
-     - An open superblock is no wear-leveling candidate. With the default
-       ``CKPT_CLOSES`` of 16, ``top_gc/wear_leveling`` made 190 map write-backs
-       through checkpoints (none without them), at four slots each, and one
-       programmed superblock kept erase count 0 over 1,581 erases while others
-       reached 13, so the test failed with a spread of 13. We take it to be the
-       map superblock that these write-backs opened and filled slowly. With
-       ``CKPT_CLOSES`` = 0, which the test now sets, it made no write-back and
-       passed with a spread of 3. A stream that fills this slowly on a real
-       drive has the same effect.
+     - A superblock that stays open falls behind in erase count, and the
+       spread over every programmed superblock has no bound (see the
+       architecture). ``top_gc/wear_leveling`` runs at the default
+       ``CKPT_CLOSES`` and checks the spread of the free and closed data
+       superblocks only. In this landing no checkpoint starts at the top
+       level (``STAT_CHECKPOINTS`` reads 0, see
+       `Journal producers at the top level`_), so the test programmed no map
+       slot, and both spreads peaked at 3 (``make test``). With the journal
+       producers connected, an earlier landing made 190 checkpoint
+       write-backs in this test, and one map superblock kept erase count 0
+       while others reached 13.
    * - Wear-leveling spread
      - ``top_gc/wear_leveling`` allows the threshold plus two, because with
        cold data filling most of the drive the swap rule cannot hold the spread

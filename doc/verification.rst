@@ -156,27 +156,29 @@ Models
 - **Erases and garbage collection in the flash model.** An erase (one beat)
   erases the block of each plane in its mask on its die, so every slot of it
   reads as erased and its page order starts again at page 0. An erase with an
-  empty mask, a mask bit for a plane the geometry lacks, or a block field for a
-  plane outside its mask is flagged. Before it erases, the model
-  checks each slot. A data slot may not be the last programmed copy of its data
-  id while the reference model says that the data id is the only value a read of
-  its LPN may return (no write or trim of the LPN in flight, and the last one to
+  empty mask, a mask bit for a plane the geometry lacks, or a block field for
+  a plane outside its mask is flagged. Before it erases, the model checks each
+  slot. A data slot may not be the last programmed copy of its data id while
+  the reference model says that the data id is the only value a read of its
+  LPN may return (no write or trim of the LPN in flight, and the last one to
   complete wrote that data id). Slot 0 of a map plane page may not be the
   location that the directory in DRAM holds for its map page. Because the
-  directory in DRAM may trail the on-chip copy of mm_gtd, such a slot counts as
-  live only if the directory still names it 1,000 cycles after the erase and no
-  copy of the same map page has been programmed there since. Erases are counted
-  per physical block, and the erase count of a superblock is that of its
-  least-erased block. The erase-count spread is taken over the superblocks that
-  have been programmed at least once, since a reserve that has been held since
-  the format is never worn. A read whose ``dest`` lies in the GC buffer
-  (``GC_BASE`` up to 2 x S + 256 KiB, see ``interface.rst``) is a GC read. A
-  one-slot GC read copies the slot's data line unchanged into the frame, and a
-  whole-page GC read may target a summary as well as a map page, because the
-  model keeps the image of every summary slot it programs. A map page
-  programmed from a GC buffer frame is a relocated copy and keeps the name of the
-  image it was read from, while a write-back names a new image by its map-stream
-  sequence.
+  directory in DRAM may trail the on-chip copy of mm_gtd, such a slot counts
+  as live only if the directory still names it 1,000 cycles after the erase
+  and no copy of the same map page has been programmed there since. Erases are
+  counted per physical block, and the erase count of a superblock is that of
+  its least-erased block. The erase-count spread is taken over the superblocks
+  that have been programmed at least once, since a reserve that has been held
+  since the format is never worn. The wear-leveling spread is taken over those
+  of them that are free (erased since their last program) or closed data
+  superblocks (every die page programmed, opened by a data stream). A read
+  whose ``dest`` lies in the GC buffer (``GC_BASE`` up to 2 x S + 256 KiB, see
+  ``interface.rst``) is a GC read. A one-slot GC read copies the slot's data
+  line unchanged into the frame, and a whole-page GC read may target a summary
+  as well as a map page, because the model keeps the image of every summary
+  slot it programs. A map page programmed from a GC buffer frame is a
+  relocated copy and keeps the name of the image it was read from, while a
+  write-back names a new image by its map-stream sequence.
 - **Faults in the flash model.** A fault rule fails the chosen planes of a
   program or erase that matches its stream, superblock, die and page, or of
   any match at a rate given in thousandths, for a set number of operations.
@@ -855,10 +857,12 @@ the set-up says otherwise.
        until 60 superblocks have been erased.
      - erase of a superblock closed with programs queued
    * - ``top_gc/wear_leveling``
-     - ``WEAR_THRESHOLD`` = 1. Half of the data slots are written once, then
-       one-page writes go to 1,024 hot LPNs until every programmed superblock
-       has been erased. The spread must stay within 1 plus the margin of 2 at
-       every sample, and ``STAT_WEAR_SWAPS`` must not be zero.
+     - ``WEAR_THRESHOLD`` = 1 and the default ``CKPT_CLOSES``. Half of the
+       data slots are written once, then one-page writes go to 1,024 hot LPNs
+       until every free and closed data superblock has been erased. The
+       wear-leveling spread must stay within 1 plus the margin of 2 at every
+       sample, and ``STAT_WEAR_SWAPS`` must not be zero. The spread over all
+       programmed superblocks is printed and not checked.
      - wear-leveling swap
    * - ``top_gc/reserve_full_drive_overwrite``
      - DR-06, ``suite=long``. The drive is written in full with a map cache of

@@ -545,6 +545,33 @@ module tb_top_flash
     end
   endfunction
 
+  // Spread over the superblocks that wear leveling acts on, free ones and closed data ones, as the
+  // port shows them. Open superblocks and map superblocks are left out, and so is a superblock
+  // never programmed, since a reserve held from the format on is never worn.
+  function automatic void wear_spread(output int unsigned lowest, output int unsigned highest,
+                                      output int unsigned open_lowest);
+    int unsigned count;
+    bit free;
+    bit closed;
+    lowest = '1;
+    highest = 0;
+    open_lowest = '1;
+    foreach (programmed_sb[sb]) begin
+      if (retired_sb.exists(sb)) continue;
+      count = sb_erase_count(sb);
+      free = sb_episodes.exists(sb) && sb_episodes[sb][$].erased != NEVER;
+      closed = sb_episodes.exists(sb) && sb_episodes[sb][$].erased == NEVER &&
+          sb_episodes[sb][$].full != NEVER;
+      if (!free && !closed) begin
+        if (count < open_lowest) open_lowest = count;
+        continue;
+      end
+      if (closed && opened_stream(sb) == int'(STREAM_MAP)) continue;
+      if (count < lowest) lowest = count;
+      if (count > highest) highest = count;
+    end
+  endfunction
+
   // OPERATION EFFECTS
   function automatic void finish_read(flash_op_t op);
     fw_hdr_t hdr;

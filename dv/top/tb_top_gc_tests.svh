@@ -479,41 +479,55 @@ task automatic test_reserve_full_drive_overwrite();
   audit(1);
 endtask
 
-// Half of the data slots hold cold data and the host rewrites a hot set of 1,024 LPNs
+// Half of the data slots hold cold data and the host rewrites a hot set of 1,024 LPNs. The spread
+// is taken over free and closed data superblocks, which the swap rule acts on. Checkpoint
+// write-backs fill a map superblock a few slots at a time, and while it stays open its erase
+// count falls behind without any rule being broken, so it is only reported.
 localparam int unsigned WEAR_MARGIN = 2;
 
 task automatic test_wear_leveling();
   int unsigned lowest;
   int unsigned highest;
+  int unsigned open_lowest;
   int unsigned peak;
+  int unsigned all_lowest;
+  int unsigned all_highest;
+  int unsigned all_peak;
+  logic [31:0] checkpoints;
   gc_stats_t stats;
   gc_settings(FREE_LOW_GC, CRITICAL_MIN);
   wear_threshold_setting = 1;
-  // No checkpoints on closes. Their write-backs of the one dirty map page would open a map
-  // superblock that fills by four slots a checkpoint and, being open, stays out of wear leveling
-  ckpt_closes_setting = 0;
   flash_fast = 1;
   start_up();
   model_start(1);
   fill_sequential(0, SUPERBLOCKS * DATA_SLOTS / 2, 16);
   peak = 0;
+  all_peak = 0;
   do begin
     overwrite(1000, 1024, 1, 0, 0, 0, 64);
-    u_flash.erase_spread(lowest, highest);
+    u_flash.wear_spread(lowest, highest, open_lowest);
+    u_flash.erase_spread(all_lowest, all_highest);
     if (highest - lowest > peak) peak = highest - lowest;
-    $display("PROGRESS erase counts %0d to %0d", lowest, highest);
+    if (all_highest - all_lowest > all_peak) all_peak = all_highest - all_lowest;
+    $display("PROGRESS erase counts %0d to %0d over free and closed data superblocks, lowest open %0d",
+             lowest, highest, open_lowest);
   end while (lowest < 1);
   settle();
-  u_flash.erase_spread(lowest, highest);
+  u_flash.wear_spread(lowest, highest, open_lowest);
+  u_flash.erase_spread(all_lowest, all_highest);
   if (highest - lowest > peak) peak = highest - lowest;
+  if (all_highest - all_lowest > all_peak) all_peak = all_highest - all_lowest;
   read_gc_stats(stats);
+  apb_read(REG_STAT_CHECKPOINTS, checkpoints);
   model_report();
+  $display("COVER %0d checkpoints, %0d map slots programmed", checkpoints, u_flash.slots_map);
   $display("MEASURE erase_spread_peak %0d", peak);
+  $display("MEASURE erase_spread_all_programmed_peak %0d", all_peak);
   $display("MEASURE erase_spread_model_peak %0d", gm_spread_peak);
   if (stats.wear_swaps == 0) fail("STAT_WEAR_SWAPS is zero");
   if (peak > 1 + WEAR_MARGIN) begin
-    fail($sformatf("erase counts spread by %0d, more than the threshold 1 plus %0d", peak,
-                   WEAR_MARGIN));
+    fail($sformatf("erase counts of free and closed data superblocks spread by %0d, more than the threshold 1 plus %0d",
+                   peak, WEAR_MARGIN));
   end
   audit(0);
 endtask
