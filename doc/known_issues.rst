@@ -101,8 +101,8 @@ Not built
        summary program retires as written, so the summary words of its failed
        plane are missing on flash, and GC of that superblock reads a failed
        page. The same holds for a summary unit on a die with no plane left,
-       which is passed over. No test injects a fail into a summary program on
-       purpose, and ``top/program_fail_random`` can reach one only by chance.
+       which is passed over. ``top_gc/gc_summary_program_fail`` and
+       ``top_gc/gc_summary_die_no_plane`` test the two cases.
    * - Replay queue of mm_alloc
      - The completion engine reads a slot of a failed plane only while the 24
        entries of the replay queue have room, and the queue drains only into
@@ -121,7 +121,8 @@ Not built
      - The status of a summary read is not checked. A failed read leaves
        whatever the GC buffer held in the summary area, so the scan looks up
        the wrong slots, and the victim can be cleared and erased with live
-       slots not moved. Only an injected fault reaches this.
+       slots not moved. ``top_gc/gc_summary_read_uncorrectable`` injects
+       such a read.
    * - Delta records of mm_gtd and mm_blk
      - Neither unit tracks its changed entries. Each answers the delta request
        of a checkpoint in the next cycle with no ``JR_DIR_DELTA`` or
