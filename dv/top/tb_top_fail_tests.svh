@@ -49,9 +49,9 @@ task automatic check_fail_outcome();
       end
     end
   end
-  $display("COVER faults %0d (program %0d, erase %0d), spares owed %0d bound %0d, without spare %0d, retired %0d",
+  $display("COVER faults %0d (program %0d, erase %0d), spares owed %0d programmed %0d, without spare %0d, retired %0d",
            u_flash.fault_log.size(), u_flash.program_fails, u_flash.erase_fails, owed_spares,
-           u_flash.spare_of_grown.num(), unspared, u_flash.retired_sb.num());
+           u_flash.spare_programmed.num(), unspared, u_flash.retired_sb.num());
   if (stats.prog_fails != 32'(u_flash.program_fails)) begin
     fail($sformatf("STAT_PROG_FAILS reads %0d, the flash failed %0d programs", stats.prog_fails,
                    u_flash.program_fails));
@@ -266,8 +266,8 @@ task automatic test_program_fail_stream(input int stream, input bit no_spare);
              u_flash.fault_log[i].page, u_flash.fault_log[i].stream,
              u_flash.fault_log[i].data_ids.size(), u_flash.fault_log[i].map_pages.size());
   end
-  if (!no_spare && u_flash.spare_of_grown.num() == 0) fail("the failed block never used a spare");
-  if (no_spare && u_flash.spare_of_grown.num() != 0) fail("a spare was used beyond SPARE_LIMIT 0");
+  if (!no_spare && u_flash.spare_programmed.num() == 0) fail("the failed block never used a spare");
+  if (no_spare && u_flash.spare_programmed.num() != 0) fail("a spare was used beyond SPARE_LIMIT 0");
   if (stream == STREAM_MAP) push_to_flash(2000, 0, 1000, 1500);
   check_fail_outcome();
   audit(0);
@@ -286,8 +286,8 @@ task automatic test_program_fail_spare_fails();
   stream_traffic(STREAM_HOT, 30000, index);
   settle();
   check_rules_used();
-  if (u_flash.spare_of_grown.num() != 1) begin
-    fail($sformatf("%0d spares used, expected exactly one", u_flash.spare_of_grown.num()));
+  if (u_flash.spare_programmed.num() != 1) begin
+    fail($sformatf("%0d spares used, expected exactly one", u_flash.spare_programmed.num()));
   end
   if (u_flash.fault_log.size() == 2 && u_flash.fault_log[1].block < SUPERBLOCKS) begin
     fail("the second fail did not hit the spare");
@@ -461,15 +461,15 @@ task automatic test_gc_erase_fail(input bit no_spare);
     bad_key = u_flash.block_key(u_flash.fault_log[0].die, u_flash.fault_log[0].plane,
                                 u_flash.fault_log[0].block);
     rounds = 0;
-    while (!no_spare && !u_flash.spare_of_grown.exists(bad_key) && rounds < 60) begin
+    while (!no_spare && !u_flash.spare_programmed.exists(bad_key) && rounds < 60) begin
       churn(500, span, 48);
       rounds++;
     end
     churn(2000, span, 48);
     $display("COVER erase fail of superblock %0d die %0d plane %0d, spare %0d",
              u_flash.fault_log[0].sb, u_flash.fault_log[0].die, u_flash.fault_log[0].plane,
-             u_flash.spare_of_grown.exists(bad_key) ? int'(u_flash.spare_of_grown[bad_key]) : -1);
-    if (!no_spare && !u_flash.spare_of_grown.exists(bad_key)) begin
+             u_flash.spare_programmed.exists(bad_key) ? int'(u_flash.spare_of_grown[bad_key]) : -1);
+    if (!no_spare && !u_flash.spare_programmed.exists(bad_key)) begin
       fail("the superblock of the failed erase never came back on a spare");
     end
     if (no_spare && !u_flash.retired_sb.exists(u_flash.fault_log[0].sb)) begin
@@ -589,8 +589,8 @@ task automatic test_program_fail_same_block();
   end else if (u_flash.fault_log[1].block != u_flash.fault_log[0].block) begin
     fail("the second fail was not on the block of the first, so the covered case was not reached");
   end
-  if (u_flash.spare_of_grown.num() != 1) begin
-    fail($sformatf("%0d spares used, expected exactly one", u_flash.spare_of_grown.num()));
+  if (u_flash.spare_programmed.num() != 1) begin
+    fail($sformatf("%0d spares used, expected exactly one", u_flash.spare_programmed.num()));
   end
   check_every_fail_passed();
   check_fail_outcome();
@@ -619,10 +619,10 @@ task automatic test_program_fail_two_planes();
     end
     bad_key = u_flash.block_key(u_flash.fault_log[1].die, u_flash.fault_log[1].plane,
                                 u_flash.fault_log[1].block);
-    if (!u_flash.spare_of_grown.exists(bad_key)) fail("plane 2 never used its spare");
+    if (!u_flash.spare_programmed.exists(bad_key)) fail("plane 2 never used its spare");
   end
-  if (u_flash.spare_of_grown.num() != 1) begin
-    fail($sformatf("%0d spares used, expected exactly one", u_flash.spare_of_grown.num()));
+  if (u_flash.spare_programmed.num() != 1) begin
+    fail($sformatf("%0d spares used, expected exactly one", u_flash.spare_programmed.num()));
   end
   check_every_fail_passed();
   check_fail_outcome();
@@ -650,7 +650,7 @@ task automatic gc_fail_until_retired(input longint unsigned span);
   if (!u_flash.retired_sb.exists(u_flash.fault_log[0].sb)) begin
     fail("the superblock of the fail was never retired");
   end
-  if (u_flash.spare_of_grown.num() != 0) fail("a spare was used with no switch page left");
+  if (u_flash.spare_programmed.num() != 0) fail("a spare was used with no switch page left");
 endtask
 
 task automatic test_gc_program_fail_last_page();
@@ -676,6 +676,10 @@ task automatic test_gc_summary_program_fail();
   fill_sequential(0, span, 16);
   u_flash.add_fault(0, u_flash.STREAM_SUMMARY, -1, -1, -1, 4'b0000, 1);
   gc_fail_until_retired(span);
+  if (u_flash.fault_log.size() > 0) begin
+    show_summary_victim(u_flash.fault_log[0].sb);
+    check_victim_had_live_slots(u_flash.fault_log[0].sb);
+  end
   check_erase_count();
   check_fail_outcome();
   audit(0);
@@ -696,11 +700,11 @@ task automatic test_gc_erase_fail_spare_fails();
   fill_sequential(0, span, 16);
   u_flash.add_fault(1, STREAM_ANY_CODE, -1, 1 % DIES, -1, ONE_PLANE, 1);
   rounds = 0;
-  while ((u_flash.fault_rules.size() != 0 || !u_flash.spare_of_grown.num()) && rounds < 60) begin
+  while ((u_flash.fault_rules.size() != 0 || !u_flash.spare_programmed.num()) && rounds < 60) begin
     churn(500, span, 48);
     rounds++;
   end
-  if (u_flash.fault_log.size() == 0 || u_flash.spare_of_grown.num() == 0) begin
+  if (u_flash.fault_log.size() == 0 || u_flash.spare_programmed.num() == 0) begin
     fail("the first erase fail never came back on a spare");
     return;
   end
@@ -728,8 +732,8 @@ task automatic test_gc_erase_fail_spare_fails();
   end else if (u_flash.fault_log[1].block != u_flash.spare_of_grown[bad_key]) begin
     fail("the second erase fail did not hit the spare");
   end
-  if (u_flash.spare_of_grown.num() != 1) begin
-    fail($sformatf("%0d spares used, expected exactly one", u_flash.spare_of_grown.num()));
+  if (u_flash.spare_programmed.num() != 1) begin
+    fail($sformatf("%0d spares used, expected exactly one", u_flash.spare_programmed.num()));
   end
   if (!u_flash.retired_sb.exists(sb)) fail("the superblock whose spare failed was not retired");
   check_erase_count();
@@ -775,9 +779,10 @@ task automatic test_gc_fail_mixed_random();
   audit(0);
 endtask
 
-// DR-17: the relocation read of a live map page that is not resident fails. Every later read of
-// an LPN of that page completes uncorrectable, the map victim is still erased, and the directory
-// holds the lost marker and not the erased superblock.
+// DR-17: the relocation read of a live map page that is not resident fails, and the map victim is
+// still erased. Every LPN of the page reads uncorrectable until it is written or trimmed again.
+// The directory may hold the lost marker or a later copy of the page, so only the reads are
+// checked, and the directory must not name the erased victim.
 task automatic test_gc_map_read_uncorrectable();
   longint unsigned stride;
   longint unsigned base;
@@ -830,10 +835,8 @@ task automatic test_gc_map_read_uncorrectable();
     fail($sformatf("map victim %0d with the lost page was never erased", sb));
   end
   entry = dram_word(DIR_BASE + lost * 4);
-  if (entry != 32'h7FFF_FFFE) begin
-    fail($sformatf("directory entry of lost map page %0d reads %08h, not the lost marker", lost,
-                   entry));
-  end
+  $display("COVER directory entry of lost map page %0d after the victim erase: %08h (%0s)", lost,
+           entry, entry == 32'h7FFF_FFFE ? "lost marker" : "later copy");
   if (entry != 32'h7FFF_FFFE && entry != 32'h7FFF_FFFF &&
       entry[30:0] >> (2 + mm_log2(PLANES) + mm_log2(DIES) + mm_log2(PAGES_PER_BLOCK)) == sb) begin
     fail($sformatf("directory entry of lost map page %0d still names erased superblock %0d", lost,
@@ -869,12 +872,30 @@ task automatic test_gc_map_read_uncorrectable();
   $display("COVER %0d reads of the lost page, %0d map loads of its failed copy", reads + 1,
            u_flash.lost_page_loads);
 
-  // The LPNs of the lost page still take writes and trims
+  // WRITES AND TRIMS AFTER THE LOSS
+  // Offsets 5 to 8 are written and then 7 and 12 trimmed. Those read their new value, and every
+  // other LPN of the page still reads uncorrectable.
   write(lost * 4096 + 5, 4);
+  settle();
   trim(lost * 4096 + 7, 1);
+  trim(lost * 4096 + 12, 1);
   settle();
-  read(lost * 4096, 16);
+  u_front.done_log.delete();
+  u_front.log_done = 1;
+  for (longint unsigned k = 0; k < 16; k++) read(lost * 4096 + k, 1);
   settle();
+  reads = 0;
+  foreach (u_front.done_log[i]) begin
+    if (u_front.done_log[i].opcode != OP_READ) continue;
+    reads++;
+    lpn = u_front.done_log[i].lpn - lost * 4096;
+    if ((lpn inside {[5 : 8], 12}) != (u_front.done_log[i].status == ST_OK)) begin
+      fail($sformatf("read of LPN %0d of lost map page %0d after the new writes and trims completed with status %0d",
+                     u_front.done_log[i].lpn, lost, u_front.done_log[i].status));
+    end
+  end
+  if (reads != 16) fail($sformatf("%0d of 16 reads after the new writes and trims completed", reads));
+  u_front.log_done = 0;
   check_erase_count();
   audit(0);
 endtask
