@@ -50,7 +50,7 @@ module mm_blk_pblock
   localparam int unsigned LINE_BYTES_W = 5;
 
   // DRAM READ CONTEXTS
-  localparam int unsigned CONTEXTS = 8;
+  localparam int unsigned CONTEXTS = 16;  // block-table reads in flight
   localparam int unsigned CONTEXT_W = $clog2(CONTEXTS);
   localparam logic [MM_PBLOCK_W-1:0] NO_SPARE = '1;
 
