@@ -32,8 +32,9 @@
 #define MM_REG_DIE_CAP            0x070u
 #define MM_REG_WEAR_THRESHOLD     0x074u
 #define MM_REG_CACHE_LIMIT        0x078u
-#define MM_REG_BAD_BLOCK          0x080u      /* write only, lists one factory bad block */
-#define MM_REG_BAD_BLOCK_COUNT    0x084u
+#define MM_REG_BAD_TABLE_BASE_LO  0x080u
+#define MM_REG_BAD_TABLE_BASE_HI  0x084u
+#define MM_REG_BAD_TABLE_COUNT    0x08Cu      /* entries */
 #define MM_REG_JOURNAL_SIZE       0x090u      /* bytes */
 #define MM_REG_JOURNAL_HIGH       0x094u      /* records */
 #define MM_REG_CKPT_CLOSES        0x098u
@@ -90,7 +91,7 @@
 #define MM_IRQ_SPARES             (1u << 5) /* a plane out of spares or a superblock retired */
 #define MM_IRQ_ALL                0x7Fu
 
-/* BAD_BLOCK fields, listed before a format */
+/* Factory bad-block table entry, one 32-bit word per block */
 #define MM_BAD_BLOCK_SB_SHIFT     10
 #define MM_BAD_BLOCK_DIE_SHIFT    2
 #define MM_BAD_BLOCK_PLANE_SHIFT  0
@@ -98,11 +99,8 @@
   (((unsigned)(sb) << MM_BAD_BLOCK_SB_SHIFT) | ((unsigned)(die) << MM_BAD_BLOCK_DIE_SHIFT) | \
    ((unsigned)(plane) << MM_BAD_BLOCK_PLANE_SHIFT))
 #define MM_BAD_BLOCK_MASK         0x3FFFFFu
-
-/* BAD_BLOCK_COUNT */
-#define MM_BAD_BLOCK_COUNT_MASK   0xFFu       /* blocks listed since reset */
-#define MM_BAD_BLOCK_REFUSED      (1u << 8)   /* a listing was refused, sticky until reset */
-#define MM_BAD_BLOCKS_MAX         32u
+#define MM_BAD_BLOCK_BYTES        4u
+#define MM_BAD_TABLE_COUNT_MASK   0xFFFFFFu
 
 /* Field widths */
 #define MM_BASE_HI_MASK           0xFFu       /* address bits 39:32 */

@@ -33,8 +33,8 @@ module mm_blk
     output logic                       blk_sched_pblock_rsp_valid,
     output pblock_rsp_t                blk_sched_pblock_rsp,
     output logic           [MM_SB_W:0] blk_sched_free_count,
-    input  logic                       csr_blk_remap_valid,
-    input  blk_remap_t                 csr_blk_remap,
+    input  dram_addr_t                 csr_blk_bad_table_base,
+    input  bad_count_t                 csr_blk_bad_table_count,
     input  logic                       csr_blk_format,
     output logic                       blk_csr_format_done,
     output logic                       blk_dram_ar_valid,
@@ -97,7 +97,8 @@ module mm_blk
   localparam int unsigned SB_W = (SUPERBLOCKS > 1) ? $clog2(SUPERBLOCKS) : 1;
   localparam int unsigned DELTA_IDS = 8;  // read and write ids 0 to 7 belong to the deltas
   localparam int unsigned FORMAT_ID = 16;  // write id of format bursts
-  localparam int unsigned ERASE_IDS = 24;  // ids from 24 up belong to the erase step
+  localparam int unsigned ERASE_IDS = 24;  // ids 24 to 31 belong to the erase step
+  localparam int unsigned TABLE_ID = 32;  // read id of the bad-block table
 
   logic hold;
   logic sweep_start;
@@ -157,7 +158,8 @@ module mm_blk
   assign delta_r_valid = dram_blk_r_valid && dram_blk_r.id < MM_DRAM_LID_W'(DELTA_IDS);
   assign pblock_r_valid = dram_blk_r_valid && dram_blk_r.id >= MM_DRAM_LID_W'(DELTA_IDS) &&
       dram_blk_r.id < MM_DRAM_LID_W'(ERASE_IDS);
-  assign erase_r_valid = dram_blk_r_valid && dram_blk_r.id >= MM_DRAM_LID_W'(ERASE_IDS);
+  assign erase_r_valid = dram_blk_r_valid && dram_blk_r.id >= MM_DRAM_LID_W'(ERASE_IDS) &&
+      dram_blk_r.id < MM_DRAM_LID_W'(TABLE_ID);
   assign delta_b_valid = dram_blk_b_valid && dram_blk_b.id < MM_DRAM_LID_W'(DELTA_IDS);
   assign erase_b_valid = dram_blk_b_valid && dram_blk_b.id >= MM_DRAM_LID_W'(ERASE_IDS);
 
@@ -516,9 +518,13 @@ module mm_blk
   );
 
   // READ ADDRESS
-  // Round robin over block lookups, delta lines and the erase step. The winner stays selected until
-  // its request is taken, so the channel holds steady.
-  localparam int unsigned AR_SOURCES = 3;
+  // Round robin over block lookups, delta lines, the erase step and the format. The winner stays
+  // selected until its request is taken, so the channel holds steady.
+  localparam int unsigned AR_SOURCES = 4;
+
+  logic format_ar_valid;
+  logic format_ar_ready;
+  dram_a_t format_ar;
 
   logic [AR_SOURCES-1:0] ar_request;
   logic ar_grant_valid;
@@ -532,7 +538,7 @@ module mm_blk
   logic [AR_SOURCES-1:0] ar_grant_onehot;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign ar_request = {erase_ar_valid, delta_ar_valid, pblock_ar_valid};
+  assign ar_request = {format_ar_valid, erase_ar_valid, delta_ar_valid, pblock_ar_valid};
   assign ar_fire = blk_dram_ar_valid && blk_dram_ar_ready;
 
   mm_rr_arb #(
@@ -556,13 +562,15 @@ module mm_blk
     unique case (ar_index)
       2'd0: blk_dram_ar = pblock_ar;
       2'd1: blk_dram_ar = delta_ar;
-      default: blk_dram_ar = erase_ar;
+      2'd2: blk_dram_ar = erase_ar;
+      default: blk_dram_ar = format_ar;
     endcase
   end
 
   assign pblock_ar_ready = ar_grant[0] && blk_dram_ar_ready;
   assign delta_ar_ready  = ar_grant[1] && blk_dram_ar_ready;
   assign erase_ar_ready  = ar_grant[2] && blk_dram_ar_ready;
+  assign format_ar_ready = ar_grant[3] && blk_dram_ar_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -594,14 +602,15 @@ module mm_blk
       .WAYS       (WAYS),
       .PLANES     (PLANES),
       .SUPERBLOCKS(SUPERBLOCKS),
-      .FORMAT_ID  (FORMAT_ID)
+      .FORMAT_ID  (FORMAT_ID),
+      .TABLE_ID   (TABLE_ID)
   ) u_format (
       .clk                (clk),
       .rst_n              (rst_n),
       .blk_base           (cfg.blk_base),
+      .bad_table_base     (csr_blk_bad_table_base),
+      .bad_table_count    (csr_blk_bad_table_count),
       .csr_blk_format     (csr_blk_format),
-      .csr_blk_remap_valid(csr_blk_remap_valid),
-      .csr_blk_remap      (csr_blk_remap),
       .remap_valid        (format_remap_valid),
       .remap_ready        (format_remap_ready),
       .remap              (format_remap),
@@ -615,6 +624,11 @@ module mm_blk
       .sweep_start        (sweep_start),
       .owns_write         (format_owns_write),
       .blk_csr_format_done(blk_csr_format_done),
+      .ar_valid           (format_ar_valid),
+      .ar_ready           (format_ar_ready),
+      .ar                 (format_ar),
+      .r_valid            (dram_blk_r_valid),
+      .r                  (dram_blk_r),
       .aw_valid           (format_aw_valid),
       .aw_ready           (blk_dram_aw_ready),
       .aw                 (format_address),

@@ -1,4 +1,4 @@
-// Block-table format: every entry written fresh, then the listed factory bad blocks mapped to spares.
+// Block-table format: every entry written fresh, then the factory bad-block table mapped to spares.
 module mm_blk_format
   import mm_pkg::*;
 #(
@@ -7,14 +7,17 @@ module mm_blk_format
     parameter int unsigned PLANES = MM_PLANES,
     parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS,
     parameter int unsigned FORMAT_ID = 16,
-    parameter int unsigned BAD_BLOCKS = MM_BAD_BLOCKS
+    parameter int unsigned TABLE_ID = 32
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
     input  logic       [MM_DRAM_ADDR_W-1:0] blk_base,
+    // The table is 4 KiB aligned, so its low address bits are not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic       [MM_DRAM_ADDR_W-1:0] bad_table_base,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  bad_count_t                      bad_table_count,
     input  logic                            csr_blk_format,
-    input  logic                            csr_blk_remap_valid,
-    input  blk_remap_t                      csr_blk_remap,
     output logic                            remap_valid,
     input  logic                            remap_ready,
     output blk_remap_t                      remap,
@@ -28,6 +31,14 @@ module mm_blk_format
     output logic                            sweep_start,
     output logic                            owns_write,
     output logic                            blk_csr_format_done,
+    output logic                            ar_valid,
+    input  logic                            ar_ready,
+    output dram_a_t                         ar,
+    input  logic                            r_valid,
+    // Response codes are not checked, and the last flag follows from the burst length
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dram_r_t                         r,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                            aw_valid,
     input  logic                            aw_ready,
     output dram_a_t                         aw,
@@ -42,6 +53,8 @@ module mm_blk_format
   localparam int unsigned DIES = CHANNELS * WAYS;
   localparam int unsigned PLANE_W = mm_log2(PLANES);
   localparam int unsigned DIE_W = mm_log2(DIES);
+  localparam int unsigned PLANES_TOTAL = DIES * PLANES;
+  localparam int unsigned PLANE_INDEX_W = (PLANES_TOTAL > 1) ? $clog2(PLANES_TOTAL) : 1;
   localparam int unsigned ENTRIES = SUPERBLOCKS * DIES * PLANES;
   localparam int unsigned ENTRIES_PER_BEAT = MM_DRAM_DATA_W / 64;
   localparam int unsigned BEATS = ENTRIES / ENTRIES_PER_BEAT;
@@ -49,28 +62,37 @@ module mm_blk_format
   localparam int unsigned BEAT_COUNT_W = $clog2(BEATS + 1);
   localparam int unsigned LINE_BYTES_W = 5;
   localparam int unsigned ENTRY_BYTES_W = 3;
-  localparam int unsigned BAD_W = $clog2(BAD_BLOCKS);
   localparam int unsigned ENTRY_INDEX_W = MM_SB_W + DIE_W + PLANE_W;
   localparam logic [2:0] STATE_REMAPPED = 3'd1;
 
-  typedef enum logic [3:0] {
+  // BAD-BLOCK TABLE
+  localparam int unsigned TABLE_ENTRY_W = 32;
+  localparam int unsigned TABLE_PER_BEAT = MM_DRAM_DATA_W / TABLE_ENTRY_W;
+  localparam int unsigned TABLE_LANE_W = $clog2(TABLE_PER_BEAT);
+  localparam int unsigned TABLE_BEAT_W = MM_BAD_TABLE_COUNT_W - TABLE_LANE_W + 1;
+  localparam int unsigned BURST_BEATS = 2;
+  localparam int unsigned BUFFER_BEATS = 8;  // covers the DRAM latency at the walk rate
+  localparam int unsigned BUFFER_COUNT_W = $clog2(BUFFER_BEATS + 1);
+  localparam int unsigned REGION_BYTES_W = 12;
+
+  typedef logic [PLANE_INDEX_W-1:0] plane_index_t;
+
+  typedef enum logic [2:0] {
     FORMAT_IDLE,
     FORMAT_DRAIN,
     FORMAT_WAIT,
-    FORMAT_BAD_NEXT,
-    FORMAT_BAD_MATCH,
-    FORMAT_BAD_RANK,
-    FORMAT_BAD_BIT,
-    FORMAT_BAD_ADDRESS,
-    FORMAT_BAD_DATA,
-    FORMAT_BAD_WAIT
+    FORMAT_PICK,
+    FORMAT_RANK,
+    FORMAT_SEND,
+    FORMAT_FINISH
   } format_state_e;
 
   format_state_e format_state_q;
 
+  // FRESH TABLE
   // The table is written in bursts, four entries a beat, after the subunits have gone quiet.
-  // Their sweeps run at the same time. The bad-block entries that follow are single writes.
-  logic [23:0] format_bursts_q;
+  // Their sweeps run at the same time.
+  logic [23:0] format_writes_q;
   logic format_aw_fire;
   logic format_b;
   logic fill_start;
@@ -84,10 +106,10 @@ module mm_blk_format
   logic fill_w_last;
   logic unused_fill_ready;
   dram_w_t format_write;
+  logic spares_swept;
 
   assign sweep_start = format_state_q == FORMAT_DRAIN && all_quiet;
   assign fill_start = sweep_start;
-  assign format_aw_fire = format_state_q == FORMAT_BAD_ADDRESS && aw_ready;
   assign format_b = b_valid && b_id == MM_DRAM_LID_W'(FORMAT_ID) && !fill_busy;
 
   mm_burst_fill #(
@@ -104,7 +126,7 @@ module mm_blk_format
       .sending    (fill_sending),
       .beat       (fill_beat),
       .done_valid (fill_done),
-      .done_ready (format_state_q == FORMAT_WAIT && all_swept),
+      .done_ready (format_state_q == FORMAT_WAIT && all_swept && spares_swept),
       .aw_valid   (fill_aw_valid),
       .aw_ready   (aw_ready),
       .aw         (fill_aw),
@@ -115,95 +137,269 @@ module mm_blk_format
       .b_id       (b_id)
   );
 
-  // BAD-BLOCK LIST
-  // The list survives a format, because factory bad blocks stay bad, and only a reset empties it.
-  // An entry outside the geometry is kept but never remapped.
-  blk_remap_t bad_q[BAD_BLOCKS];
-  logic bad_in_range_q[BAD_BLOCKS];
-  logic [BAD_W:0] bad_count_q;
-  logic [BAD_W:0] bad_forward_q;
-  logic [BAD_W:0] bad_index_q;
-  logic bad_append;
-  logic bad_in_range;
-  logic bad_forward;
-  logic bad_walk_push;
+  // Fresh entry: physical block = superblock, no spare, switch page 0, good, erase 0, valid 0
+  always_comb begin
+    logic [MM_PBLOCK_W-1:0] physical;
+    physical = MM_PBLOCK_W'((32'(fill_beat) * ENTRIES_PER_BEAT) >> (DIE_W + PLANE_W));
+    for (int e = 0; e < ENTRIES_PER_BEAT; e++) begin
+      format_write.data[e*64+:64] = {11'd0, 16'd0, 3'd0, 8'd0, MM_NO_SPARE, physical};
+    end
+    format_write.strb = '1;
+    format_write.last = fill_w_last;
+  end
 
-  assign bad_append = csr_blk_remap_valid && bad_count_q != (BAD_W + 1)'(BAD_BLOCKS);
-  assign bad_in_range = 32'(csr_blk_remap.sb) < SUPERBLOCKS && 32'(csr_blk_remap.die) < DIES &&
-      32'(csr_blk_remap.plane) < PLANES;
+  // TABLE READS
+  // Two-beat bursts are issued while the beat buffer has room for them, so several reads are in
+  // flight and the walk below rarely waits on DRAM. The region is 4 KiB aligned, so no burst
+  // crosses a 4 KiB boundary.
+  logic table_phase;
+  bad_count_t table_count_q;
+  logic [TABLE_BEAT_W-1:0] table_beats_q;
+  logic [TABLE_BEAT_W-1:0] table_read_beat_q;
+  logic [BUFFER_COUNT_W-1:0] table_reserved_q;
+  logic [TABLE_BEAT_W-1:0] table_beats_left;
+  logic [1:0] table_burst_beats;
+  logic table_ar_fire;
+  logic table_r_valid;
+  logic table_buffer_valid;
+  logic table_buffer_pop;
+  logic [MM_DRAM_DATA_W-1:0] table_buffer_head;
+  // verilator lint_off UNUSEDSIGNAL
+  logic table_buffer_ready;
+  logic [BUFFER_COUNT_W-1:0] table_buffer_count;
+  logic table_buffer_almost_full;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign table_phase = format_state_q == FORMAT_PICK || format_state_q == FORMAT_RANK ||
+      format_state_q == FORMAT_SEND;
+  assign table_beats_left = table_beats_q - table_read_beat_q;
+  assign table_burst_beats = (table_beats_left >= TABLE_BEAT_W'(BURST_BEATS)) ? 2'(BURST_BEATS) :
+      2'(table_beats_left);
+  assign ar_valid = table_phase && table_beats_left != '0 &&
+      32'(table_reserved_q) + BURST_BEATS <= BUFFER_BEATS;
+  assign table_ar_fire = ar_valid && ar_ready;
+  assign table_r_valid = r_valid && r.id == MM_DRAM_LID_W'(TABLE_ID);
+
+  assign ar.id = MM_DRAM_LID_W'(TABLE_ID);
+  assign ar.addr = {bad_table_base[MM_DRAM_ADDR_W-1:REGION_BYTES_W], REGION_BYTES_W'(0)} +
+      (MM_DRAM_ADDR_W'(table_read_beat_q) << LINE_BYTES_W);
+  assign ar.len = 8'(table_burst_beats - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bad_count_q <= '0;
-      for (int e = 0; e < BAD_BLOCKS; e++) begin
-        bad_in_range_q[e] <= 1'b0;
+      table_count_q <= '0;
+      table_beats_q <= '0;
+      table_read_beat_q <= '0;
+      table_reserved_q <= '0;
+    end else begin
+      if (sweep_start) begin
+        table_count_q <= bad_table_count;
+        table_beats_q <= TABLE_BEAT_W'((32'(bad_table_count) + TABLE_PER_BEAT - 1) >> TABLE_LANE_W);
+        table_read_beat_q <= '0;
+      end else if (table_ar_fire) begin
+        table_read_beat_q <= table_read_beat_q + TABLE_BEAT_W'(table_burst_beats);
       end
-    end else if (bad_append) begin
-      bad_count_q <= bad_count_q + 1'b1;
-      bad_in_range_q[bad_count_q[BAD_W-1:0]] <= bad_in_range;
+      if (table_ar_fire || table_buffer_pop) begin
+        table_reserved_q <= table_reserved_q +
+            (table_ar_fire ? BUFFER_COUNT_W'(table_burst_beats) : '0) -
+            BUFFER_COUNT_W'(table_buffer_pop);
+      end
+    end
+  end
+
+  // Space for every beat was reserved when its burst was issued
+  mm_fifo #(
+      .WIDTH(MM_DRAM_DATA_W),
+      .DEPTH(BUFFER_BEATS)
+  ) u_table_buffer (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (table_r_valid),
+      .in_ready   (table_buffer_ready),
+      .in_data    (r.data),
+      .out_valid  (table_buffer_valid),
+      .out_ready  (table_buffer_pop),
+      .out_data   (table_buffer_head),
+      .count      (table_buffer_count),
+      .almost_full(table_buffer_almost_full)
+  );
+
+  // TABLE WALK
+  bad_count_t walk_index_q;
+  logic [TABLE_LANE_W-1:0] walk_lane;
+  logic walk_take;
+  logic walk_end;
+  blk_remap_t walk_entry;
+  blk_remap_t entry_q;
+  logic entry_in_range_q;
+  logic [ENTRY_INDEX_W-1:0] entry_index_q;
+  pblock_t spare_q;
+
+  assign walk_lane = walk_index_q[TABLE_LANE_W-1:0];
+  assign walk_end = walk_index_q == table_count_q;
+  assign walk_take = format_state_q == FORMAT_PICK && !walk_end && table_buffer_valid;
+  assign walk_entry = blk_remap_t'(table_buffer_head[32'(walk_lane)*TABLE_ENTRY_W+:$bits(
+      blk_remap_t
+  )]);
+  assign table_buffer_pop = walk_take &&
+      (walk_lane == TABLE_LANE_W'(TABLE_PER_BEAT - 1) || walk_index_q + 1'b1 == table_count_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_index_q <= '0;
+    end else if (sweep_start) begin
+      walk_index_q <= '0;
+    end else if (walk_take) begin
+      walk_index_q <= walk_index_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (bad_append) begin
-      bad_q[bad_count_q[BAD_W-1:0]] <= csr_blk_remap;
+    if (walk_take) begin
+      entry_q <= walk_entry;
+      entry_in_range_q <= 32'(walk_entry.sb) < SUPERBLOCKS && 32'(walk_entry.die) < DIES &&
+          32'(walk_entry.plane) < PLANES;
+      entry_index_q <= ENTRY_INDEX_W'(((32'(walk_entry.sb) << DIE_W | 32'(walk_entry.die)) <<
+          PLANE_W) | 32'(walk_entry.plane));
     end
   end
 
-  // Outside a format a new entry only sets its bitmap bit. Its table entry is still good, so the
-  // block keeps its own physical block until the next format gives it a spare.
-  assign bad_forward = format_state_q == FORMAT_IDLE && bad_forward_q != bad_count_q;
+  // SPARES USED PER PLANE
+  // The k-th in-range entry of a plane takes spare SUPERBLOCKS + k. A plane whose next spare
+  // number would be 0x1FFF has none left, and its later entries are not mapped.
+  logic spare_sweeping_q;
+  plane_index_t spare_sweep_index_q;
+  logic spare_en;
+  logic spare_we;
+  plane_index_t spare_addr;
+  pblock_t spare_wr_data;
+  pblock_t spare_count;
+  pblock_t spare_next;
+  logic spare_mapped;
+
+  assign spares_swept = !spare_sweeping_q;
+  assign spare_next   = pblock_t'(SUPERBLOCKS) + spare_count;
+  assign spare_mapped = entry_in_range_q && spare_next != MM_NO_SPARE;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bad_forward_q <= '0;
-    end else if (format_state_q == FORMAT_DRAIN) begin
-      bad_forward_q <= bad_count_q;
-    end else if (bad_forward && (remap_ready || !bad_in_range_q[bad_forward_q[BAD_W-1:0]])) begin
-      bad_forward_q <= bad_forward_q + 1'b1;
+      spare_sweeping_q <= 1'b0;
+      spare_sweep_index_q <= '0;
+    end else if (sweep_start) begin
+      spare_sweeping_q <= 1'b1;
+      spare_sweep_index_q <= '0;
+    end else if (spare_sweeping_q) begin
+      spare_sweep_index_q <= spare_sweep_index_q + 1'b1;
+      if (spare_sweep_index_q == plane_index_t'(PLANES_TOTAL - 1)) begin
+        spare_sweeping_q <= 1'b0;
+      end
     end
   end
-
-  // SPARE CHOICE
-  // The spare of an entry is SUPERBLOCKS plus the number of earlier in-range entries of its plane.
-  // The list is far shorter than the 8,191 - SUPERBLOCKS spare numbers of a plane, so no plane
-  // runs out and 0x1FFF is never handed out.
-  blk_remap_t bad_entry_q;
-  logic bad_entry_in_range_q;
-  logic [BAD_BLOCKS-1:0] bad_match_q;
-  logic [ENTRY_INDEX_W-1:0] bad_entry_index_q;
-  pblock_t bad_spare_q;
-  logic [BAD_W:0] bad_rank;
-  logic bad_walk_done;
 
   always_comb begin
-    bad_rank = '0;
-    for (int e = 0; e < BAD_BLOCKS; e++) begin
-      bad_rank += (BAD_W + 1)'(bad_match_q[e]);
+    spare_en = 1'b0;
+    spare_we = 1'b0;
+    spare_addr = plane_index_t'(32'(walk_entry.die) * PLANES + 32'(walk_entry.plane));
+    spare_wr_data = '0;
+    if (spare_sweeping_q) begin
+      spare_en   = 1'b1;
+      spare_we   = 1'b1;
+      spare_addr = spare_sweep_index_q;
+    end else if (format_state_q == FORMAT_RANK) begin
+      spare_en = spare_mapped;
+      spare_we = 1'b1;
+      spare_addr = plane_index_t'(32'(entry_q.die) * PLANES + 32'(entry_q.plane));
+      spare_wr_data = spare_count + 1'b1;
+    end else if (walk_take) begin
+      spare_en = 1'b1;
     end
   end
+
+  mm_ram_1p #(
+      .DEPTH(PLANES_TOTAL),
+      .WIDTH(MM_PBLOCK_W)
+  ) u_spare_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .en     (spare_en),
+      .we     (spare_we),
+      .addr   (spare_addr),
+      .wr_data(spare_wr_data),
+      .rd_data(spare_count)
+  );
 
   always_ff @(posedge clk) begin
-    if (format_state_q == FORMAT_BAD_NEXT) begin
-      bad_entry_q <= bad_q[bad_index_q[BAD_W-1:0]];
-      bad_entry_in_range_q <= bad_in_range_q[bad_index_q[BAD_W-1:0]];
-    end
-    if (format_state_q == FORMAT_BAD_MATCH) begin
-      for (int e = 0; e < BAD_BLOCKS; e++) begin
-        bad_match_q[e] <= (BAD_W + 1)'(e) < bad_index_q && bad_in_range_q[e] &&
-            bad_q[e].die == bad_entry_q.die && bad_q[e].plane == bad_entry_q.plane;
-      end
-      bad_entry_index_q <= ENTRY_INDEX_W'(((32'(bad_entry_q.sb) << DIE_W | 32'(bad_entry_q.die)) <<
-          PLANE_W) | 32'(bad_entry_q.plane));
-    end
-    if (format_state_q == FORMAT_BAD_RANK) begin
-      bad_spare_q <= pblock_t'(SUPERBLOCKS) + pblock_t'(bad_rank);
+    if (format_state_q == FORMAT_RANK) begin
+      spare_q <= spare_next;
     end
   end
 
-  assign bad_walk_done = bad_index_q == bad_count_q && format_bursts_q == '0 && remap_idle;
-  assign bad_walk_push = format_state_q == FORMAT_BAD_BIT && remap_ready;
+  // REMAPPED ENTRY
+  // The superblock stays the physical block, and the spare serves the block from page 0
+  logic remap_sent_q;
+  logic aw_sent_q;
+  logic w_sent_q;
+  logic send_aw;
+  logic send_w;
+  logic send_done;
+  dram_a_t bad_address;
+  dram_w_t bad_write;
+  logic [1:0] bad_lane;
 
+  assign send_aw = format_state_q == FORMAT_SEND && !aw_sent_q;
+  assign send_w = format_state_q == FORMAT_SEND && !w_sent_q;
+  assign remap_valid = format_state_q == FORMAT_SEND && !remap_sent_q && remap_ready;
+  assign remap = entry_q;
+  assign send_done = (remap_sent_q || remap_ready) && (aw_sent_q || aw_ready) &&
+      (w_sent_q || w_ready);
+  assign format_aw_fire = send_aw && aw_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remap_sent_q <= 1'b0;
+      aw_sent_q <= 1'b0;
+      w_sent_q <= 1'b0;
+    end else if (format_state_q != FORMAT_SEND || send_done) begin
+      remap_sent_q <= 1'b0;
+      aw_sent_q <= 1'b0;
+      w_sent_q <= 1'b0;
+    end else begin
+      remap_sent_q <= remap_sent_q || remap_ready;
+      aw_sent_q <= aw_sent_q || aw_ready;
+      w_sent_q <= w_sent_q || w_ready;
+    end
+  end
+
+  assign bad_lane = entry_index_q[1:0];
+  assign bad_address.id = MM_DRAM_LID_W'(FORMAT_ID);
+  assign bad_address.addr = blk_base + (((MM_DRAM_ADDR_W'(entry_index_q) << ENTRY_BYTES_W) >>
+      LINE_BYTES_W) << LINE_BYTES_W);
+  assign bad_address.len = '0;
+
+  always_comb begin
+    bad_write.data = '0;
+    bad_write.data[32'(bad_lane)*64+:64] = {
+      11'd0, 16'd0, STATE_REMAPPED, 8'd0, spare_q, pblock_t'(entry_q.sb)
+    };
+    bad_write.strb = MM_DRAM_STRB_W'(8'hFF) << (32'(bad_lane) * 8);
+    bad_write.last = 1'b1;
+  end
+
+  // Each block mapped onto a spare is counted by mm_fail, so run-time spares follow on. Entries
+  // are at least three cycles apart, which its two-entry queue needs.
+  assign factory_valid = format_state_q == FORMAT_RANK && spare_mapped;
+  assign factory = entry_q;
+
+  // Writes of one id complete in order, so a block listed twice ends on its later spare
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      format_writes_q <= '0;
+    end else if (format_aw_fire != format_b) begin
+      format_writes_q <= format_aw_fire ? format_writes_q + 1'b1 : format_writes_q - 1'b1;
+    end
+  end
+
+  // SEQUENCE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       format_state_q <= FORMAT_IDLE;
@@ -220,46 +416,32 @@ module mm_blk_format
           end
         end
         FORMAT_WAIT: begin
-          if (fill_done && all_swept) begin
-            format_state_q <= FORMAT_BAD_NEXT;
+          if (fill_done && all_swept && spares_swept) begin
+            format_state_q <= FORMAT_PICK;
           end
         end
-        FORMAT_BAD_NEXT: begin
-          if (bad_index_q == bad_count_q) begin
-            if (bad_walk_done) begin
-              format_state_q <= FORMAT_IDLE;
-            end
+        FORMAT_PICK: begin
+          if (walk_end) begin
+            format_state_q <= FORMAT_FINISH;
+          end else if (walk_take) begin
+            format_state_q <= FORMAT_RANK;
+          end
+        end
+        FORMAT_RANK: begin
+          if (spare_mapped) begin
+            format_state_q <= FORMAT_SEND;
           end else begin
-            format_state_q <= FORMAT_BAD_MATCH;
+            format_state_q <= FORMAT_PICK;
           end
         end
-        FORMAT_BAD_MATCH: format_state_q <= FORMAT_BAD_RANK;
-        FORMAT_BAD_RANK: begin
-          if (bad_entry_in_range_q) begin
-            format_state_q <= FORMAT_BAD_BIT;
-          end else begin
-            format_state_q <= FORMAT_BAD_NEXT;
+        FORMAT_SEND: begin
+          if (send_done) begin
+            format_state_q <= FORMAT_PICK;
           end
         end
-        FORMAT_BAD_BIT: begin
-          if (bad_walk_push) begin
-            format_state_q <= FORMAT_BAD_ADDRESS;
-          end
-        end
-        FORMAT_BAD_ADDRESS: begin
-          if (aw_ready) begin
-            format_state_q <= FORMAT_BAD_DATA;
-          end
-        end
-        FORMAT_BAD_DATA: begin
-          if (w_ready) begin
-            format_state_q <= FORMAT_BAD_WAIT;
-          end
-        end
-        // Each entry waits for its write response, so a block listed twice ends on its later spare
-        FORMAT_BAD_WAIT: begin
-          if (format_bursts_q == '0) begin
-            format_state_q <= FORMAT_BAD_NEXT;
+        FORMAT_FINISH: begin
+          if (format_writes_q == '0 && remap_idle) begin
+            format_state_q <= FORMAT_IDLE;
           end
         end
         default: format_state_q <= FORMAT_IDLE;
@@ -269,76 +451,18 @@ module mm_blk_format
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bad_index_q <= '0;
-    end else if (format_state_q == FORMAT_WAIT) begin
-      bad_index_q <= '0;
-    end else if (format_state_q == FORMAT_BAD_RANK) begin
-      bad_index_q <= bad_index_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      format_bursts_q <= '0;
-    end else if (format_aw_fire != format_b) begin
-      format_bursts_q <= format_aw_fire ? format_bursts_q + 1'b1 : format_bursts_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       blk_csr_format_done <= 1'b0;
     end else begin
-      blk_csr_format_done <= format_state_q == FORMAT_BAD_NEXT && bad_walk_done;
+      blk_csr_format_done <= format_state_q == FORMAT_FINISH && format_writes_q == '0 && remap_idle;
     end
   end
-
-  // Fresh entry: physical block = superblock, no spare, switch page 0, good, erase 0, valid 0
-  always_comb begin
-    logic [MM_PBLOCK_W-1:0] physical;
-    physical = MM_PBLOCK_W'((32'(fill_beat) * ENTRIES_PER_BEAT) >> (DIE_W + PLANE_W));
-    for (int e = 0; e < ENTRIES_PER_BEAT; e++) begin
-      format_write.data[e*64+:64] = {11'd0, 16'd0, 3'd0, 8'd0, 13'h1FFF, physical};
-    end
-    format_write.strb = '1;
-    format_write.last = fill_w_last;
-  end
-
-  // Remapped entry: the superblock as physical block, the spare from page 0, erase 0, valid 0
-  dram_a_t bad_address;
-  dram_w_t bad_write;
-  logic [1:0] bad_lane;
-
-  assign bad_lane = bad_entry_index_q[1:0];
-  assign bad_address.id = MM_DRAM_LID_W'(FORMAT_ID);
-  assign bad_address.addr = blk_base + (((MM_DRAM_ADDR_W'(bad_entry_index_q) << ENTRY_BYTES_W) >>
-      LINE_BYTES_W) << LINE_BYTES_W);
-  assign bad_address.len = '0;
-
-  always_comb begin
-    bad_write.data = '0;
-    bad_write.data[32'(bad_lane)*64+:64] = {
-      11'd0, 16'd0, STATE_REMAPPED, 8'd0, bad_spare_q, pblock_t'(bad_entry_q.sb)
-    };
-    bad_write.strb = MM_DRAM_STRB_W'(8'hFF) << (32'(bad_lane) * 8);
-    bad_write.last = 1'b1;
-  end
-
-  assign remap_valid = bad_walk_push || (bad_forward && remap_ready &&
-      bad_in_range_q[bad_forward_q[BAD_W-1:0]]);
-  assign remap = bad_walk_push ? bad_entry_q : bad_q[bad_forward_q[BAD_W-1:0]];
-
-  // Each block mapped onto a spare is counted by mm_fail, so run-time spares follow on
-  assign factory_valid = bad_walk_push;
-  assign factory = bad_entry_q;
 
   // DRAM WRITES
   assign busy = format_state_q != FORMAT_IDLE;
-  assign owns_write = fill_sending || format_state_q == FORMAT_BAD_ADDRESS ||
-      format_state_q == FORMAT_BAD_DATA;
-  assign aw_valid = fill_aw_valid || format_state_q == FORMAT_BAD_ADDRESS;
-  assign aw = (format_state_q == FORMAT_BAD_ADDRESS) ? bad_address : fill_aw;
-  assign w_valid = fill_w_valid || format_state_q == FORMAT_BAD_DATA;
-  assign w = (format_state_q == FORMAT_BAD_DATA) ? bad_write : format_write;
+  assign owns_write = fill_sending || format_state_q == FORMAT_SEND;
+  assign aw_valid = fill_aw_valid || send_aw;
+  assign aw = (format_state_q == FORMAT_SEND) ? bad_address : fill_aw;
+  assign w_valid = fill_w_valid || send_w;
+  assign w = (format_state_q == FORMAT_SEND) ? bad_write : format_write;
 
 endmodule

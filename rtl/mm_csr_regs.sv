@@ -23,8 +23,8 @@ module mm_csr_regs
     input logic gtd_csr_format_done,
     output logic csr_blk_format,
     input logic blk_csr_format_done,
-    output logic csr_blk_remap_valid,
-    output blk_remap_t csr_blk_remap,
+    output dram_addr_t csr_blk_bad_table_base,
+    output bad_count_t csr_blk_bad_table_count,
 
     // Each unit drives only the event fields it owns.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -68,8 +68,9 @@ module mm_csr_regs
   localparam logic [11:0] ADDR_DIE_CAP = 12'h070;
   localparam logic [11:0] ADDR_WEAR_THRESHOLD = 12'h074;
   localparam logic [11:0] ADDR_CACHE_LIMIT = 12'h078;
-  localparam logic [11:0] ADDR_BAD_BLOCK = 12'h080;
-  localparam logic [11:0] ADDR_BAD_BLOCK_COUNT = 12'h084;
+  localparam logic [11:0] ADDR_BAD_TABLE_BASE_LO = 12'h080;
+  localparam logic [11:0] ADDR_BAD_TABLE_BASE_HI = 12'h084;
+  localparam logic [11:0] ADDR_BAD_TABLE_COUNT = 12'h08C;
   localparam logic [11:0] ADDR_JOURNAL_SIZE = 12'h090;
   localparam logic [11:0] ADDR_JOURNAL_HIGH = 12'h094;
   localparam logic [11:0] ADDR_CKPT_CLOSES = 12'h098;
@@ -84,7 +85,6 @@ module mm_csr_regs
   localparam int unsigned STATS = 23;
   localparam int unsigned IRQS = 7;
   localparam logic [IRQS-1:0] IRQ_USED = 7'h7F;
-  localparam int unsigned BAD_COUNT_W = $clog2(MM_BAD_BLOCKS + 1);
 
   // Statistics counter order, matching their addresses
   localparam int unsigned STAT_COMMANDS = 0;
@@ -156,10 +156,8 @@ module mm_csr_regs
   logic [31:0] journal_records_q;
   logic [MM_PBLOCK_W-1:0] spare_limit_q;
 
-  logic [BAD_COUNT_W-1:0] bad_count_q;
-  logic bad_refused_q;
-  logic bad_refuse;
-  logic bad_push;
+  logic [MM_DRAM_ADDR_W-1:0] bad_table_base_q;
+  bad_count_t bad_table_count_q;
 
   logic [31:0] stat_q[STATS];
   logic [31:0] stat_add[STATS];
@@ -190,8 +188,9 @@ module mm_csr_regs
       ADDR_DIE_CAP: read_value = 32'(die_cap_q);
       ADDR_WEAR_THRESHOLD: read_value = 32'(wear_threshold_q);
       ADDR_CACHE_LIMIT: read_value = {19'd0, cache_set_bits_q, 3'd0, cache_ways_q};
-      ADDR_BAD_BLOCK: read_value = '0;
-      ADDR_BAD_BLOCK_COUNT: read_value = {23'd0, bad_refused_q, 8'(bad_count_q)};
+      ADDR_BAD_TABLE_BASE_LO: read_value = bad_table_base_q[31:0];
+      ADDR_BAD_TABLE_BASE_HI: read_value = 32'(bad_table_base_q[MM_DRAM_ADDR_W-1:32]);
+      ADDR_BAD_TABLE_COUNT: read_value = 32'(bad_table_count_q);
       ADDR_JOURNAL_SIZE: read_value = 32'(journal_size_q);
       ADDR_JOURNAL_HIGH: read_value = 32'(journal_high_q);
       ADDR_CKPT_CLOSES: read_value = 32'(ckpt_closes_q);
@@ -229,7 +228,7 @@ module mm_csr_regs
       s_apb_pslverr <= 1'b0;
     end else if (setup) begin
       s_apb_prdata  <= read_hit ? read_value : '0;
-      s_apb_pslverr <= !read_hit || (s_apb_pwrite && bad_refuse);
+      s_apb_pslverr <= !read_hit;
     end
   end
 
@@ -286,34 +285,24 @@ module mm_csr_regs
     end
   end
 
-  // FACTORY BAD BLOCKS
-  // A listing that the block cannot take is refused in the setup phase, so its access ends with
-  // pslverr. The list is full, or a format is running and may already have passed the end of it.
-  assign bad_refuse = offset == ADDR_BAD_BLOCK &&
-      (bad_count_q == BAD_COUNT_W'(MM_BAD_BLOCKS) || format_busy_q);
-  assign bad_push = write && offset == ADDR_BAD_BLOCK && !s_apb_pslverr;
-
+  // FACTORY BAD-BLOCK TABLE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bad_count_q <= '0;
-      bad_refused_q <= 1'b0;
-      csr_blk_remap_valid <= 1'b0;
-    end else begin
-      csr_blk_remap_valid <= bad_push;
-      if (bad_push) begin
-        bad_count_q <= bad_count_q + 1'b1;
-      end
-      if (write && offset == ADDR_BAD_BLOCK && s_apb_pslverr) begin
-        bad_refused_q <= 1'b1;
-      end
+      bad_table_base_q  <= '0;
+      bad_table_count_q <= '0;
+    end else if (write) begin
+      unique case (offset)
+        ADDR_BAD_TABLE_BASE_LO: bad_table_base_q[31:0] <= s_apb_pwdata;
+        ADDR_BAD_TABLE_BASE_HI:
+        bad_table_base_q[MM_DRAM_ADDR_W-1:32] <= s_apb_pwdata[MM_DRAM_ADDR_W-33:0];
+        ADDR_BAD_TABLE_COUNT: bad_table_count_q <= s_apb_pwdata[MM_BAD_TABLE_COUNT_W-1:0];
+        default: ;
+      endcase
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (bad_push) begin
-      csr_blk_remap <= blk_remap_t'(s_apb_pwdata[$bits(blk_remap_t)-1:0]);
-    end
-  end
+  assign csr_blk_bad_table_base = bad_table_base_q;
+  assign csr_blk_bad_table_count = bad_table_count_q;
 
   // INTERRUPTS
   // An event in the cycle of a write-one-to-clear keeps its bit set.

@@ -15,7 +15,7 @@ package mm_pkg;
   localparam int unsigned MM_MISSES = 256;
   localparam int unsigned MM_COMMANDS = 1024;
   localparam int unsigned MM_PROGRAMS = 256;  // program units tracked by mm_alloc
-  localparam int unsigned MM_BAD_BLOCKS = 32;  // factory bad blocks listed for a format
+  localparam int unsigned MM_BAD_TABLE_COUNT_W = 24;  // entries of the factory bad-block table
 
   // FIELD WIDTHS (sized for the largest legal geometry)
   localparam int unsigned MM_LPN_W = 31;
@@ -111,6 +111,8 @@ package mm_pkg;
   typedef logic [MM_RING_EPOCH_W-1:0] ring_epoch_t;
   typedef logic [MM_CTX_W-1:0] ctx_t;
   typedef logic [MM_FENCE_W-1:0] fence_t;
+  typedef logic [MM_BAD_TABLE_COUNT_W-1:0] bad_count_t;
+  typedef logic [MM_DRAM_ADDR_W-1:0] dram_addr_t;
 
   // MAP ENTRY
   // With wb set, value holds a write-buffer slot; otherwise it holds a PPA.

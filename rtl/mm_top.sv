@@ -93,8 +93,8 @@ module mm_top
   logic                           gtd_csr_format_done;
   logic                           csr_blk_format;
   logic                           blk_csr_format_done;
-  logic                           csr_blk_remap_valid;
-  blk_remap_t                     csr_blk_remap;
+  dram_addr_t                     csr_blk_bad_table_base;
+  bad_count_t                     csr_blk_bad_table_count;
   stat_t                          cmd_csr_stat;
   stat_t                          xlt_csr_stat;
   stat_t                          mshr_csr_stat;
@@ -837,8 +837,8 @@ module mm_top
       .blk_ckpt_delta_done(blk_ckpt_delta_done),
       .csr_blk_format(csr_blk_format),
       .blk_csr_format_done(blk_csr_format_done),
-      .csr_blk_remap_valid(csr_blk_remap_valid),
-      .csr_blk_remap(csr_blk_remap),
+      .csr_blk_bad_table_base(csr_blk_bad_table_base),
+      .csr_blk_bad_table_count(csr_blk_bad_table_count),
       .blk_dram_ar_valid(blk_dram_ar_valid),
       .blk_dram_ar_ready(blk_dram_ar_ready),
       .blk_dram_ar(blk_dram_ar),
@@ -1261,8 +1261,8 @@ module mm_top
       .gtd_csr_format_done(gtd_csr_format_done),
       .csr_blk_format(csr_blk_format),
       .blk_csr_format_done(blk_csr_format_done),
-      .csr_blk_remap_valid(csr_blk_remap_valid),
-      .csr_blk_remap(csr_blk_remap),
+      .csr_blk_bad_table_base(csr_blk_bad_table_base),
+      .csr_blk_bad_table_count(csr_blk_bad_table_count),
       .cmd_csr_stat(cmd_csr_stat),
       .xlt_csr_stat(xlt_csr_stat),
       .mshr_csr_stat(mshr_csr_stat),

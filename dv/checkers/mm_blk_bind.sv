@@ -17,6 +17,7 @@ bind mm_blk mm_blk_chk #(
     .blk_dram_ar_ready         (blk_dram_ar_ready),
     .blk_dram_ar               (blk_dram_ar),
     .dram_blk_r_valid          (dram_blk_r_valid),
+    .dram_blk_r_last           (dram_blk_r.last),
     .blk_dram_aw_valid         (blk_dram_aw_valid),
     .blk_dram_aw_ready         (blk_dram_aw_ready),
     .blk_dram_aw               (blk_dram_aw),
@@ -138,18 +139,20 @@ bind mm_blk_epoch mm_blk_epoch_chk u_mm_blk_epoch_chk (
 );
 
 bind mm_blk_format mm_blk_format_chk #(
-    .SUPERBLOCKS(SUPERBLOCKS),
-    .BAD_BLOCKS (BAD_BLOCKS)
+    .SUPERBLOCKS (SUPERBLOCKS),
+    .BUFFER_BEATS(BUFFER_BEATS)
 ) u_mm_blk_format_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .append_request(csr_blk_remap_valid),
-    .count         (bad_count_q),
-    .forward       (bad_forward_q),
-    .remap_valid   (remap_valid),
-    .remap_ready   (remap_ready),
-    .spare_valid   (format_state_q == FORMAT_BAD_BIT),
-    .spare         (bad_spare_q)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .table_beat_valid(table_r_valid),
+    .table_beat_ready(table_buffer_ready),
+    .reserved        (table_reserved_q),
+    .walk_index      (walk_index_q),
+    .walk_count      (table_count_q),
+    .remap_valid     (remap_valid),
+    .remap_ready     (remap_ready),
+    .spare_valid     (factory_valid),
+    .spare           (spare_next)
 );
 
 bind mm_blk_erase mm_blk_erase_chk u_mm_blk_erase_chk (

@@ -19,6 +19,7 @@ module mm_blk_chk
     input logic                    blk_dram_ar_ready,
     input dram_a_t                 blk_dram_ar,
     input logic                    dram_blk_r_valid,
+    input logic                    dram_blk_r_last,
     input logic                    blk_dram_aw_valid,
     input logic                    blk_dram_aw_ready,
     input dram_a_t                 blk_dram_aw,
@@ -78,7 +79,7 @@ module mm_blk_chk
       lookups_waiting <= 0;
     end else begin
       reads_outstanding <= reads_outstanding + ((blk_dram_ar_valid && blk_dram_ar_ready) ? 1 : 0) -
-          (dram_blk_r_valid ? 1 : 0);
+          ((dram_blk_r_valid && dram_blk_r_last) ? 1 : 0);
       takes_waiting <= takes_waiting + ((alloc_blk_take_valid && alloc_blk_take_ready) ? 1 : 0) -
           (blk_alloc_grant_valid ? 1 : 0);
       lookups_waiting <= lookups_waiting + ((sched_blk_pblock_req_valid &&

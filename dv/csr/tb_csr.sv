@@ -73,8 +73,8 @@ module tb_csr;
   logic gtd_csr_format_done;
   logic csr_blk_format;
   logic blk_csr_format_done;
-  logic csr_blk_remap_valid;
-  blk_remap_t csr_blk_remap;
+  dram_addr_t csr_blk_bad_table_base;
+  bad_count_t csr_blk_bad_table_count;
   stat_t cmd_csr_stat;
   stat_t xlt_csr_stat;
   stat_t mshr_csr_stat;
@@ -231,8 +231,8 @@ module tb_csr;
       .gtd_csr_format_done(gtd_csr_format_done),
       .csr_blk_format     (csr_blk_format),
       .blk_csr_format_done(blk_csr_format_done),
-      .csr_blk_remap_valid(csr_blk_remap_valid),
-      .csr_blk_remap      (csr_blk_remap),
+      .csr_blk_bad_table_base(csr_blk_bad_table_base),
+      .csr_blk_bad_table_count(csr_blk_bad_table_count),
       .cmd_csr_stat       (cmd_csr_stat),
       .xlt_csr_stat       (xlt_csr_stat),
       .mshr_csr_stat      (mshr_csr_stat),
@@ -670,9 +670,8 @@ module tb_csr;
 
   register_t registers[$];
   logic [11:0] unmapped[8] = '{
-      12'h01C, 12'h07C, 12'h08C, 12'h0FC, 12'h15C, 12'hFFC, 12'h002, 12'h021
+      12'h01C, 12'h07C, 12'h0EC, 12'h0FC, 12'h15C, 12'hFFC, 12'h002, 12'h021
   };
-  blk_remap_t remaps_seen[$];
   longint stat_expect[int];
   int format_pulses_gtd;
   int format_pulses_blk;
@@ -729,8 +728,9 @@ module tb_csr;
     add_register("DIE_CAP", 'h070, ACCESS_RW, 2, 'hF);
     add_register("WEAR_THRESHOLD", 'h074, ACCESS_RW, 64, 'hFFFF);
     add_register("CACHE_LIMIT", 'h078, ACCESS_RW, 'h1F10, 'h1F1F);
-    add_register("BAD_BLOCK", 'h080, ACCESS_WO, 0, 0);
-    add_register("BAD_BLOCK_COUNT", 'h084, ACCESS_RO, 0, 0);
+    add_register("BAD_TABLE_BASE_LO", 'h080, ACCESS_RW, 0, 'hFFFF_FFFF);
+    add_register("BAD_TABLE_BASE_HI", 'h084, ACCESS_RW, 0, 'hFF);
+    add_register("BAD_TABLE_COUNT", 'h08C, ACCESS_RW, 0, 'hFF_FFFF);
     add_register("JOURNAL_SIZE", 'h090, ACCESS_RW, 'h1_0000, 'hFF_FFFF);
     add_register("JOURNAL_HIGH", 'h094, ACCESS_RW, 3072, 'hF_FFFF);
     add_register("CKPT_CLOSES", 'h098, ACCESS_RW, 16, 'hFFFF);
@@ -975,10 +975,6 @@ module tb_csr;
     if (format_pulses_gtd != 1 || format_pulses_blk != 1) fail("format start not pulsed once");
     expect_read(12'(header_offset("CTRL")), 0, "CTRL.format reads 0");
     expect_read(12'(header_offset("STATUS")), 32'h3, "format busy");
-    remaps_seen.delete();
-    apb_write(12'(header_offset("BAD_BLOCK")), 32'h0000_0401, error);
-    repeat (2) @(negedge clk);
-    if (!error || remaps_seen.size() != 0) fail("bad block listed while a format runs");
     apb_write(12'(header_offset("CTRL")), 32'h3, error);
     repeat (2) @(negedge clk);
     if (format_pulses_gtd != 1) fail("format restarted while busy");
@@ -1003,48 +999,40 @@ module tb_csr;
     if (csr_all_ready) fail("ready with a unit not swept");
   endtask
 
-  // Bad-block window: each accepted listing reaches mm_blk once with its fields, the count follows,
-  // and a listing past the last entry is refused
+  // Bad-block table: the base and count registers reach mm_blk unchanged, and the header agrees
+  // with the entry layout of the package
   task automatic test_bad_blocks();
     logic error;
-    blk_remap_t listed[$];
-    int unsigned max_blocks = int'(mm_header_value("BAD_BLOCKS_MAX"));
-    int unsigned refused = int'(mm_header_value("BAD_BLOCK_REFUSED"));
-    if (max_blocks != MM_BAD_BLOCKS) fail("header bad-block list size differs from the package");
+    logic [31:0] base_low;
+    logic [7:0] base_high;
+    logic [31:0] count;
     if (mm_header_value("BAD_BLOCK_SB_SHIFT") != 10 || mm_header_value("BAD_BLOCK_DIE_SHIFT") != 2)
-      fail("header BAD_BLOCK fields wrong");
-    remaps_seen.delete();
-    for (int unsigned index = 0; index < max_blocks; index++) begin
-      blk_remap_t entry;
-      entry.sb = sb_t'($urandom);
-      entry.die = die_t'($urandom);
-      entry.plane = 2'($urandom);
-      listed.push_back(entry);
-      apb_write(12'(header_offset("BAD_BLOCK")), {$urandom_range(1023), 22'(entry)}, error);
-      if (error) fail($sformatf("bad block %0d refused", index));
-      expect_read(12'(header_offset("BAD_BLOCK_COUNT")), index + 1, "bad-block count");
-      expect_read(12'(header_offset("BAD_BLOCK")), 0, "BAD_BLOCK reads 0");
-    end
-    apb_write(12'(header_offset("BAD_BLOCK")), 32'h0000_0802, error);
-    if (!error) fail("bad block accepted past the end of the list");
-    repeat (2) @(negedge clk);
-    expect_read(12'(header_offset("BAD_BLOCK_COUNT")), refused | max_blocks, "full list");
-    if (remaps_seen.size() != listed.size()) begin
-      fail($sformatf("%0d listings reached the block unit, expected %0d", remaps_seen.size(),
-                     listed.size()));
-    end else begin
-      foreach (listed[index]) begin
-        if (remaps_seen[index] != listed[index]) begin
-          fail($sformatf("listing %0d reached the block unit as %h, written %h", index,
-                         remaps_seen[index], listed[index]));
-        end
+      fail("header bad-block entry fields wrong");
+    if (mm_header_value("BAD_BLOCK_BYTES") != 4) fail("header bad-block entry size wrong");
+    if (mm_header_value("BAD_BLOCK_MASK") != (longint'(1) << $bits(blk_remap_t)) - 1)
+      fail("header bad-block entry mask differs from the package");
+    if (mm_header_value("BAD_TABLE_COUNT_MASK") != (longint'(1) << MM_BAD_TABLE_COUNT_W) - 1)
+      fail("header bad-block table count mask differs from the package");
+    repeat (8) begin
+      base_low = $urandom;
+      base_high = 8'($urandom);
+      count = $urandom;
+      apb_write(12'(header_offset("BAD_TABLE_BASE_LO")), base_low, error);
+      apb_write(12'(header_offset("BAD_TABLE_BASE_HI")), 32'(base_high), error);
+      apb_write(12'(header_offset("BAD_TABLE_COUNT")), count, error);
+      if (error) fail("bad-block table register write refused");
+      @(negedge clk);
+      if (csr_blk_bad_table_base != {base_high, base_low}) begin
+        fail($sformatf("bad-block table base %h reached mm_blk, written %h", csr_blk_bad_table_base,
+                       {base_high, base_low}));
+      end
+      if (csr_blk_bad_table_count != count[MM_BAD_TABLE_COUNT_W-1:0]) begin
+        fail($sformatf("bad-block table count %0d reached mm_blk, written %0d",
+                       csr_blk_bad_table_count, count[MM_BAD_TABLE_COUNT_W-1:0]));
       end
     end
   endtask
 
-  always @(posedge clk) begin
-    if (rst_n && csr_blk_remap_valid) remaps_seen.push_back(csr_blk_remap);
-  end
 
   always @(posedge clk) begin
     if (rst_n && csr_gtd_format) format_pulses_gtd++;

@@ -1,7 +1,9 @@
 // DRAM client-port model with random latency, random stalls and out-of-order responses.
 module tb_gtd_blk_dram
   import mm_pkg::*;
-(
+#(
+    parameter int unsigned READ_LIMIT = 0  // reads outstanding at most, 0 for no limit
+) (
     input  logic        clk,
     input  logic        rst_n,
     input  int unsigned stall_percent,
@@ -211,7 +213,8 @@ module tb_gtd_blk_dram
       end
 
       // STALLS
-      ar_ready <= $urandom_range(99) >= stall_percent;
+      ar_ready <= $urandom_range(99) >= stall_percent &&
+          (READ_LIMIT == 0 || reads_outstanding < READ_LIMIT);
       aw_ready <= $urandom_range(99) >= stall_percent;
       w_ready  <= $urandom_range(99) >= stall_percent;
     end

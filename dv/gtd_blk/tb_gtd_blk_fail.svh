@@ -315,8 +315,8 @@ task automatic fail_factory(int unsigned count);
     int unsigned block = (i < 2) ? block_of(2, 1, 0) + i * DIES * PLANES :
         $urandom_range(BLOCKS - 1);
     int unsigned key = block % (DIES * PLANES);
-    remap_queue.push_back('{sb: sb_t'(block / (DIES * PLANES)),
-                          die: die_t'((block / PLANES) % DIES), plane: 2'(block % PLANES)});
+    bad_table.push_back('{sb: sb_t'(block / (DIES * PLANES)),
+                        die: die_t'((block / PLANES) % DIES), plane: 2'(block % PLANES)});
     remapped[block] = 1;
     remap_physical[block] = 13'(block / (DIES * PLANES));
     remap_spare[block] = 13'(SUPERBLOCKS + (rank.exists(key) ? rank[key] : 0));

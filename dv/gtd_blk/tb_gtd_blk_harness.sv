@@ -26,6 +26,7 @@ module tb_gtd_blk_harness
   localparam int unsigned FREE_CRITICAL = 6;
   localparam logic [MM_DRAM_ADDR_W-1:0] DIR_BASE = 40'h01_0000_0000;
   localparam logic [MM_DRAM_ADDR_W-1:0] BLK_BASE = 40'h02_0000_0000;
+  localparam logic [MM_DRAM_ADDR_W-1:0] BAD_TABLE_BASE = 40'h03_0000_0000;
   localparam int unsigned MISS_IDS = 32;
   localparam longint unsigned WATCHDOG = 3_000_000;
 
@@ -107,8 +108,8 @@ module tb_gtd_blk_harness
   logic blk_sched_pblock_rsp_valid;
   pblock_rsp_t blk_sched_pblock_rsp;
   logic [MM_SB_W:0] blk_sched_free_count;
-  logic csr_blk_remap_valid;
-  blk_remap_t csr_blk_remap;
+  dram_addr_t csr_blk_bad_table_base;
+  bad_count_t csr_blk_bad_table_count;
   logic csr_blk_format;
   logic blk_csr_format_done;
   irq_event_t blk_csr_irq;
@@ -284,8 +285,8 @@ module tb_gtd_blk_harness
       .blk_sched_pblock_rsp_valid(blk_sched_pblock_rsp_valid),
       .blk_sched_pblock_rsp      (blk_sched_pblock_rsp),
       .blk_sched_free_count      (blk_sched_free_count),
-      .csr_blk_remap_valid       (csr_blk_remap_valid),
-      .csr_blk_remap             (csr_blk_remap),
+      .csr_blk_bad_table_base    (csr_blk_bad_table_base),
+      .csr_blk_bad_table_count   (csr_blk_bad_table_count),
       .csr_blk_format            (csr_blk_format),
       .blk_csr_format_done       (blk_csr_format_done),
       .blk_dram_ar_valid         (blk_dram_ar_valid),
@@ -400,7 +401,10 @@ module tb_gtd_blk_harness
       .b            (dram_gtd_b)
   );
 
-  tb_gtd_blk_dram u_blk_dram (
+  // The arbiter of the top level holds mm_blk to its read budget
+  tb_gtd_blk_dram #(
+      .READ_LIMIT(MM_READS_BLK)
+  ) u_blk_dram (
       .clk          (clk),
       .rst_n        (rst_n),
       .stall_percent(stall_percent),
@@ -580,6 +584,30 @@ module tb_gtd_blk_harness
   stream_e take_queue[$];
   int unsigned close_queue[$];
   blk_remap_t remap_queue[$];
+  blk_remap_t bad_table[$];  // factory bad-block table, written to DRAM before each format
+
+  assign csr_blk_bad_table_base = BAD_TABLE_BASE;
+
+  // Bits 31:22 of a table entry are ignored, so they are filled at random
+  function automatic void write_bad_table();
+    foreach (bad_table[i]) begin
+      longint unsigned line = (BAD_TABLE_BASE >> 5) + i / 8;
+      logic [255:0] data = u_blk_dram.read_line(line);
+      data[(i%8)*32+:32] = {10'($urandom), 22'(bad_table[i])};
+      u_blk_dram.memory[line] = data;
+    end
+    csr_blk_bad_table_count = bad_count_t'(bad_table.size());
+  endfunction
+
+  // A run-time remap sets its bitmap bit through the back door, because only a format and the
+  // fail path set bits in the design
+  function automatic void bitmap_set(blk_remap_t remap);
+    int unsigned groups = SUPERBLOCKS * DIES;
+    int unsigned word_groups = (groups < 256 / PLANES) ? groups : 256 / PLANES;
+    int unsigned group = int'(remap.sb) * DIES + int'(remap.die);
+    u_blk.u_pblock.u_bitmap_ram.g_array.memory_q[group/word_groups][(group%word_groups)*PLANES+
+        int'(remap.plane)] = 1'b1;
+  endfunction
   pblock_req_t pblock_queue[$];
 
   function automatic blk_delta_t random_xlt_delta();
@@ -626,7 +654,6 @@ module tb_gtd_blk_harness
       xlt_blk_delta_valid <= 1'b0;
       alloc_blk_take_valid <= 1'b0;
       alloc_blk_close_valid <= 1'b0;
-      csr_blk_remap_valid <= 1'b0;
       sched_blk_pblock_req_valid <= 1'b0;
     end else begin
       // RESPONSES
@@ -839,10 +866,8 @@ module tb_gtd_blk_harness
         alloc_blk_close_valid <= 1'b1;
         alloc_blk_close <= sb_t'(close_queue.pop_front());
       end
-      csr_blk_remap_valid <= 1'b0;
       if (remap_queue.size() != 0) begin
-        csr_blk_remap_valid <= 1'b1;
-        csr_blk_remap <= remap_queue.pop_front();
+        bitmap_set(remap_queue.pop_front());
       end
 
       // BLOCK LOOKUPS
@@ -892,6 +917,8 @@ module tb_gtd_blk_harness
     close_queue.delete();
     remap_queue.delete();
     pblock_queue.delete();
+    bad_table.delete();
+    csr_blk_bad_table_count = '0;
     wait_cycles(5);
     model_reset();
     @(negedge clk);
@@ -917,6 +944,7 @@ module tb_gtd_blk_harness
     int gtd_pulses = 0;
     int blk_pulses = 0;
     longint unsigned start = cycle;
+    write_bad_table();
     @(negedge clk);
     csr_gtd_format = 1'b1;
     csr_blk_format = 1'b1;
@@ -1230,13 +1258,13 @@ module tb_gtd_blk_harness
           ((i == 5) ? listed[1] : $urandom_range(BLOCKS - 1));
       int unsigned plane_key = block % (DIES * PLANES);
       listed.push_back(block);
-      remap_queue.push_back('{sb: sb_t'(block / (DIES * PLANES)),
-                            die: die_t'((block / PLANES) % DIES), plane: 2'(block % PLANES)});
+      bad_table.push_back('{sb: sb_t'(block / (DIES * PLANES)),
+                          die: die_t'((block / PLANES) % DIES), plane: 2'(block % PLANES)});
       spare_of[block] = SUPERBLOCKS + (rank.exists(plane_key) ? rank[plane_key] : 0);
       rank[plane_key] = rank.exists(plane_key) ? rank[plane_key] + 1 : 1;
     end
     // A die past the last one is outside the geometry and is ignored
-    remap_queue.push_back('{sb: sb_t'(1), die: die_t'(DIES), plane: 2'(0)});
+    bad_table.push_back('{sb: sb_t'(1), die: die_t'(DIES), plane: 2'(0)});
     wait_cycles(40);
     foreach (spare_of[block]) begin
       remapped[block] = 1;

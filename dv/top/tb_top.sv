@@ -27,6 +27,7 @@ module tb_top
   localparam longint unsigned JOURNAL_BASE = 64'h00_B800_0000;
   localparam longint unsigned WB_BASE = 64'h00_C000_0000;
   localparam longint unsigned READ_BASE = 64'h01_0000_0000;
+  localparam longint unsigned BAD_TABLE_BASE = 64'h00_D000_0000;
 
   // REGISTERS
   localparam logic [11:0] REG_ID = 12'h000;
@@ -36,8 +37,8 @@ module tb_top
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h010;
   localparam logic [11:0] REG_UNC_LPN = 12'h014;
   localparam logic [11:0] REG_FREE_COUNT = 12'h018;
-  localparam logic [11:0] REG_BAD_BLOCK = 12'h080;
-  localparam logic [11:0] REG_BAD_BLOCK_COUNT = 12'h084;
+  localparam logic [11:0] REG_BAD_TABLE_BASE = 12'h080;
+  localparam logic [11:0] REG_BAD_TABLE_COUNT = 12'h08C;
   localparam logic [11:0] REG_SPARE_LIMIT = 12'h088;
   localparam logic [11:0] REG_JOURNAL_SIZE = 12'h090;
   localparam logic [11:0] REG_JOURNAL_HIGH = 12'h094;
@@ -290,7 +291,7 @@ module tb_top
   int ckpt_closes_setting = -1;
   bit format_by_backdoor;
   bit journal_watch;  // the journal monitor follows the format and every record after it
-  blk_remap_t bad_blocks[$];  // factory bad blocks listed before the format
+  blk_remap_t bad_blocks[$];  // factory bad-block table, placed in DRAM before the format
 
   // APB MASTER
   // One process runs every access, and the tasks below only post a request and wait for it.
@@ -412,21 +413,34 @@ module tb_top
     poll_status(3, 100000);
   endtask
 
-  // The k-th listed block of a plane is expected on spare SUPERBLOCKS + k
+  // The k-th in-range entry of a plane is expected on spare SUPERBLOCKS + k, and an entry outside
+  // the geometry or past the last spare number is expected to be passed over
+  int unsigned bad_spare[longint unsigned];  // block index -> spare the format should give it
+
   task automatic list_bad_blocks();
     int unsigned used[int unsigned];
+    logic [31:0] words[$];
     logic [31:0] value;
+    bad_spare.delete();
     foreach (bad_blocks[i]) begin
       int unsigned plane_key = bad_blocks[i].die * PLANES + bad_blocks[i].plane;
       int unsigned rank = used.exists(plane_key) ? used[plane_key] : 0;
+      words.push_back(32'(bad_blocks[i]));
+      if (bad_blocks[i].sb >= SUPERBLOCKS || bad_blocks[i].die >= DIES ||
+          bad_blocks[i].plane >= PLANES || SUPERBLOCKS + rank >= 32'h1FFF)
+        continue;
       used[plane_key] = rank + 1;
-      apb_write(REG_BAD_BLOCK, 32'(bad_blocks[i]));
+      bad_spare[(longint'(bad_blocks[i].sb) * DIES + bad_blocks[i].die) * PLANES +
+                bad_blocks[i].plane] = SUPERBLOCKS + rank;
       u_flash.declare_bad_block(bad_blocks[i].die, bad_blocks[i].plane, bad_blocks[i].sb,
                                 SUPERBLOCKS + rank);
     end
-    apb_read(REG_BAD_BLOCK_COUNT, value);
-    if (value != 32'(bad_blocks.size())) begin
-      fail($sformatf("BAD_BLOCK_COUNT reads %08h after %0d listings", value, bad_blocks.size()));
+    dram_put_words(BAD_TABLE_BASE, words);
+    apb_write_base(REG_BAD_TABLE_BASE, BAD_TABLE_BASE);
+    apb_write(REG_BAD_TABLE_COUNT, words.size());
+    apb_read(REG_BAD_TABLE_COUNT, value);
+    if (value != 32'(words.size())) begin
+      fail($sformatf("BAD_TABLE_COUNT reads %0d after writing %0d", value, words.size()));
     end
   endtask
 

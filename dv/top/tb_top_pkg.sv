@@ -107,6 +107,18 @@ package tb_top_pkg;
   longint unsigned ack_watch_limit;
   longint unsigned record_acked_at[longint unsigned];  // byte address / 16 -> cycle
 
+  // Software places tables in DRAM before start-up, so they go in through the back door
+  function automatic void dram_put_words(longint unsigned byte_addr, logic [31:0] words[$]);
+    line_t data;
+    longint unsigned address;
+    foreach (words[i]) begin
+      address = byte_addr + 4 * i;
+      data = '0;
+      data[(address%32)*8+:32] = words[i];
+      dram_write(address >> 5, data, MM_DRAM_STRB_W'(4'hF) << (address % 32));
+    end
+  endfunction
+
   function automatic logic [31:0] dram_word(longint unsigned byte_addr);
     line_t line;
     line = dram_read(byte_addr >> 5);
