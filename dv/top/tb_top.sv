@@ -1339,6 +1339,7 @@ module tb_top
   `include "tb_top_gc_tests.svh"
   `include "tb_top_fail_tests.svh"
   `include "tb_top_journal_tests.svh"
+  `include "tb_top_badblock_tests.svh"
 
   // WATCHDOG AND RESULT
   longint unsigned max_cycles;
@@ -1452,6 +1453,9 @@ module tb_top
       "translation_throughput": test_translation_throughput(0);
       "translation_throughput_badblocks": test_translation_throughput(1);
       "factory_bad_blocks": test_factory_bad_blocks();
+      "bad_table_2pct": test_bad_table_2pct();
+      "gc_bad_table_2pct": test_gc_bad_table_2pct();
+      "translation_throughput_badblocks_2pct": test_translation_throughput_2pct();
       "hit_latency": test_hit_latency();
       "fill_drive": test_fill_drive();
       "range_default_geometry": test_range_default();
