@@ -1304,6 +1304,48 @@ module tb_gtd_blk_harness
     format_and_check();
   endtask
 
+  // Plane 0 of die 1 listed past its last spare number: the entries after the
+  // (8,191 - SUPERBLOCKS)-th are passed over, each block ends on the spare of its last mapped
+  // entry, and an entry of another plane that follows still gets its first spare
+  task automatic format_table_full();
+    int unsigned limit = 32'h1FFF - SUPERBLOCKS;
+    int unsigned spare_of[int unsigned];
+    int unsigned other;
+    for (int unsigned i = 0; i < limit + 5; i++) begin
+      int unsigned sb = $urandom_range(SUPERBLOCKS - 1);
+      bad_table.push_back('{sb: sb_t'(sb), die: die_t'(1), plane: 2'(0)});
+      if (i < limit) spare_of[(sb*DIES+1)*PLANES] = SUPERBLOCKS + i;
+    end
+    other = (2 * DIES + 0) * PLANES + PLANES - 1;
+    bad_table.push_back('{sb: sb_t'(2), die: die_t'(0), plane: 2'(PLANES - 1)});
+    spare_of[other] = SUPERBLOCKS;
+    foreach (spare_of[block]) begin
+      remapped[block] = 1;
+      remap_physical[block] = 13'(block / (DIES * PLANES));
+      remap_spare[block] = 13'(spare_of[block]);
+      remap_switch[block] = 8'd0;
+    end
+    factory_seen = 0;
+    format_and_check();
+    `CHECK(factory_seen == int'(limit) + 1, ("%0d factory spares counted by mm_fail, expected %0d",
+                                             factory_seen, limit + 1))
+    for (int unsigned block = 0; block < BLOCKS; block++) begin
+      logic [255:0] data = u_blk_dram.read_line((BLK_BASE >> 5) + block / 4);
+      logic [63:0] entry = data[(block%4)*64+:64];
+      if (spare_of.exists(block)) begin
+        `CHECK(entry[12:0] == remap_physical[block] && entry[25:13] == remap_spare[block] &&
+               entry[33:26] == 8'd0 && entry[36:34] == 3'd1,
+               ("bad block %0d entry %h, expected spare %0d", block, entry, remap_spare[block]))
+      end
+    end
+    pblock_enable = 1;
+    foreach (spare_of[block]) begin
+      pblock_queue.push_back('{tag: '0, sb: sb_t'(block / (DIES * PLANES)),
+                             die: die_t'((block / PLANES) % DIES), page: 3, planes: '1});
+    end
+    wait_cycles(2000);
+  endtask
+
   task automatic random_traffic(longint unsigned cycles);
     lookup_enable = 1;
     update_enable = 1;
@@ -2025,6 +2067,10 @@ module tb_gtd_blk_harness
       end
       "format_bad_blocks": begin
         format_bad_blocks();
+        check_state();
+      end
+      "format_table_full": begin
+        format_table_full();
         check_state();
       end
       "reset": begin
