@@ -477,8 +477,17 @@ mm_sched asks mm_blk for the physical block of each plane a descriptor touches,
 naming the planes it addresses (the plane of a read, the plane mask of a program
 or erase). A block whose bit in the remapped-block bitmap is clear is its own
 physical block, and only an operation that addresses a remapped block costs a
-block-table read. Up to eight such reads are in flight. At the usual factory
-rate of bad blocks this adds a DRAM read to about 2% of flash operations.
+block-table read. At the usual factory rate of bad blocks this adds a DRAM read
+to about 2% of flash operations.
+
+mm_blk_pblock keeps 16 contexts for lookups of remapped blocks. A context holds
+the request from its bitmap read until its answer leaves, so the fast path
+keeps flowing while up to 16 remapped lookups wait. Their reads share the DRAM
+read budget of mm_blk (8) with the delta lines and the erase step, and we did
+not raise the budget, because the budgets of the clients add up to the 128
+reads of the port. Eight reads in flight at 80 to 100 cycles each cover a
+remapped lookup in about every eleventh cycle, which is over four times the
+rate at 2% remapped blocks and one lookup per cycle.
 
 Lookups answer out of order, because a block-table read takes longer than a
 bitmap read and the reads themselves can return in any order. Program slots are
@@ -1348,6 +1357,32 @@ switch page above 0, and mm_blk answers a second one as follows:
 An erase fail writes switch page 0 with the new spare, and replaces any spare
 the entry held.
 
+Format of the block table
+-------------------------
+
+mm_blk_format writes the table in two passes. The first writes every entry fresh
+with ``mm_burst_fill`` while the subunits sweep their own state. It also clears
+a RAM of DIES x PLANES counts of spares used, one per plane.
+
+The second pass walks the factory bad-block table. Its reads are issued as
+two-beat bursts with one id while an eight-beat buffer has room for them, so
+up to four bursts are in flight and the walk rarely waits on DRAM. The walk
+handles one entry at a time, one step per cycle, so a mapped entry takes three
+cycles and a passed-over entry two:
+
+1. Take the entry, check that it lies inside the geometry, and read the spare
+   count of its plane.
+2. Form the spare from the count. If the plane still has a spare number, write
+   the count back one higher and report the block to mm_fail.
+3. Write the remapped entry as a single masked beat, and set the bitmap bit.
+
+An entry outside the geometry, or one of a plane with no spare number left,
+skips step 3. The entry writes are not waited for one by one. They share one
+write id, so they complete in order and a block listed twice ends on its later
+spare, and the format is done once every write has its response and the last
+bitmap bit is set. mm_fail takes a factory report in two cycles and holds a
+queue of two, which the spacing of three cycles respects.
+
 Program fail
 ------------
 
@@ -1482,9 +1517,9 @@ not reset. After reset each unit sweeps its own tables (tags, miss entries,
 queues, superblock table), and the command port stays not ready until all
 sweeps are done, no format is running and software has set ``enable``. A format
 (started by a register write) writes the directory and the block table in DRAM,
-and maps the factory bad blocks, which software lists in a register window,
-onto spares of their planes. A rebuild (third release) recovers the map
-after a power cut.
+and maps the factory bad blocks, which software lists in a table in DRAM, onto
+spares of their planes. A rebuild (third release) recovers the map after a
+power cut.
 
 The directory format of mm_gtd, the block-table format of mm_blk and the fill
 of a never-written map page in mm_mshr share one writer, ``mm_burst_fill``. It

@@ -605,8 +605,9 @@ The 64-bit entry of the block of superblock sb in plane p of die d is placed at
      - 0 to PAGES_PER_BLOCK x 4 (1,024 at the default)
 
 A format writes physical block = sb, no spare, state good, erase count 0 and
-valid count 0, except for listed factory bad blocks (see `Factory bad blocks`_). The valid counts in DRAM may lag while changes are queued, and
-they are exact once traffic is quiet.
+valid count 0, except for the blocks of the factory bad-block table (see
+`Factory bad blocks`_). The valid counts in DRAM may lag while changes are
+queued, and they are exact once traffic is quiet.
 
 A program fail writes the spare and the switch page into the entry of the failed
 block and sets the state to remapped. An erase fail writes the spare with switch
@@ -820,7 +821,9 @@ with ``pslverr`` high. A write to a read-only register is ignored.
      - ``CTRL``
      - RW
      - 0
-     - bit 0 enable. Bit 1 format (write 1 to start, reads 0)
+     - bit 0 enable. Bit 1 format (write 1 to start, reads 0). Bit 2 keep
+       grown bad blocks across the format (proposed and not decoded yet, see
+       `Grown bad blocks across a format (proposed)`_)
    * - 0x008
      - ``STATUS``
      - RO
@@ -939,18 +942,11 @@ with ``pslverr`` high. A write to a read-only register is ignored.
        number of low set-index bits in use (values from the set-index width up
        mean all sets). A test and diagnostic setting that shrinks the map cache
        without a new build. Software leaves it at its reset value.
-   * - 0x080
-     - ``BAD_BLOCK``
-     - WO
+   * - 0x080, 0x084
+     - ``BAD_TABLE_BASE_LO``, ``_HI``
+     - RW
      - 0
-     - lists one factory bad block: bits 21:10 superblock, 9:2 die, 1:0 plane
-       (reads 0)
-   * - 0x084
-     - ``BAD_BLOCK_COUNT``
-     - RO
-     - 0
-     - bits 7:0 blocks listed since reset (0 to 32), bit 8 a listing was
-       refused (held until reset)
+     - factory bad-block table base (see `Factory bad blocks`_)
    * - 0x088
      - ``SPARE_LIMIT``
      - RW
@@ -958,6 +954,12 @@ with ``pslverr`` high. A write to a read-only register is ignored.
      - bits 12:0 spares of each plane that may be used, factory and run-time
        together. A plane whose count of used spares has reached the limit has
        no spare left for a program or erase fail.
+   * - 0x08C
+     - ``BAD_TABLE_COUNT``
+     - RW
+     - 0
+     - bits 23:0 entries in the factory bad-block table, read by the next
+       format
    * - 0x090
      - ``JOURNAL_SIZE``
      - RW
@@ -1120,7 +1122,8 @@ and no format is running, which ``STATUS.ready`` shows.
 Software starts the block as follows:
 
 1. Write the region bases, ``WB_SLOTS`` and any other settings.
-2. Write each factory bad block to ``BAD_BLOCK``, one write per block.
+2. Place the factory bad-block table in DRAM and write its base and entry
+   count to ``BAD_TABLE_BASE`` and ``BAD_TABLE_COUNT``.
 3. Write 1 to ``CTRL.format`` while ``CTRL.enable`` is 0.
 4. Poll ``STATUS`` until format done is set.
 5. Write 1 to ``CTRL.enable``. Commands are accepted from then on.
@@ -1138,30 +1141,77 @@ writes ``REBUILD_BASE`` in step 1 once it is decoded.
 Factory bad blocks
 ------------------
 
-The block keeps a list of up to 32 factory bad blocks. Each write to
-``BAD_BLOCK`` appends one, and only a reset empties the list, so every format
-maps the same blocks. A format first writes every block-table entry as good and
-then maps each listed block onto a spare of its own die and plane. The spares of
-a plane are the physical blocks from ``SUPERBLOCKS`` up, taken in list order, so
-the k-th listed block of a plane (counting from 0) gets block ``SUPERBLOCKS`` +
-k. Its entry gets physical block = superblock, that spare, switch page 0 and
-state remapped, and its bit in the remapped-block bitmap is set. Every read,
-program and erase of the block then addresses the spare.
+The factory bad blocks are listed in a table that software places in DRAM
+before a format. Entry i is the 32-bit word at ``BAD_TABLE_BASE`` + 4 x i, for
+i from 0 to ``BAD_TABLE_COUNT`` - 1. The base must be 4 KiB aligned like every
+region, and its bits 11:0 are ignored. Eight entries share a 256-bit beat, entry
+8k in bits 31:0.
 
-- A write to ``BAD_BLOCK`` while the list is full or a format is running is
-  refused with ``pslverr``, and it sets the refused bit of ``BAD_BLOCK_COUNT``.
-- A listing outside the geometry (superblock, die or plane out of range) is
-  counted but never mapped and takes no spare.
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 31:22
+     -
+     - ignored
+   * - 21:10
+     - superblock
+     - the superblock of the bad block
+   * - 9:2
+     - die
+     -
+   * - 1:0
+     - plane
+     -
+
+A format first writes every block-table entry as good. It then reads the table
+in entry order and maps each entry onto a spare of its own die and plane. The
+spares of a plane are the physical blocks from ``SUPERBLOCKS`` up, taken in
+table order, so the k-th in-range entry of a plane (counting from 0) gets block
+``SUPERBLOCKS`` + k. Its block-table entry gets physical block = superblock,
+that spare, switch page 0 and state remapped, and its bit in the
+remapped-block bitmap is set. Every read, program and erase of the block then
+addresses the spare. The rules for unusual tables are:
+
+- The entries may come in any order. The order decides only which spare each
+  block gets.
+- An entry outside the geometry (superblock, die or plane out of range) is
+  passed over and takes no spare.
 - A block listed twice takes two spares and ends on the later one.
-- The list is far shorter than the 8,191 - ``SUPERBLOCKS`` spare numbers of a
-  plane (0x1FFF means no spare), so a format never runs out of spares.
-  ``SPARE_LIMIT`` is not applied to the factory list. Spares taken at run time
-  for program and erase fails continue from the next unused spare of the plane,
+- A plane has 8,191 - ``SUPERBLOCKS`` spare numbers (0x1FFF means no spare).
+  An entry of a plane whose spare numbers are used up is passed over, and its
+  block stays in use, so software must not list more blocks of one plane.
+  ``SPARE_LIMIT`` is not applied to the table. Spares taken at run time for
+  program and erase fails continue from the next unused spare of the plane,
   and ``SPARE_LIMIT`` bounds the factory and run-time spares together.
-- Software must list bad blocks only before a format. A block listed after a
-  format gets its bitmap bit at once, but its entry stays good, so it keeps its
-  own physical block (at the cost of a block-table read per operation) until
-  the next format moves it onto a spare.
+- The table is read during the format only, and each format maps the table as
+  it then stands. A count of 0 maps nothing.
+
+Grown bad blocks across a format (proposed)
+-------------------------------------------
+
+``CTRL`` bit 2 is not decoded yet, and a format always starts from the factory
+table. The intended behaviour is as follows.
+
+Software writes bit 2 together with bit 1 to start a format that keeps the
+grown bad blocks of the block table it replaces. Such a format reads every
+entry of the old table before it writes the new one.
+
+- An entry in state remapped keeps its spare with switch page 0, so the spare
+  serves the whole block, and its bitmap bit is set. Its physical block is the
+  superblock, and its erase and valid counts are 0 as in every format.
+- A superblock retired before the format, or marked for retirement since its
+  last erase, stays retired and is not put into the free pool. To make this
+  possible the erase step of a retirement writes state 2 (retired) into the
+  entries of the superblock.
+- The spare count of each plane continues one above the highest spare that a
+  kept entry names, so a spare left behind by an erase fail is never taken
+  again.
+- The factory table is not read, because the remapped entries of the old table
+  already hold its blocks. Entries in state good are written fresh.
 
 Settings must not change while ``CTRL.enable`` is set, and a format must not be
 started while a command is in flight.

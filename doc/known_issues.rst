@@ -113,8 +113,16 @@ Not built
        the queue drains as soon as the stream of its head is answered.
    * - Retire marks and spare counts across a format
      - A format clears both, so grown bad blocks and retired superblocks are
-       forgotten. The block table keeps no grown list that a format could
-       replay.
+       forgotten. ``CTRL`` bit 2 (keep) is defined in ``interface.rst`` but not
+       built. It needs the erase step to write a retired state into the
+       entries of a retired superblock, the pool sweep to pass over retired
+       superblocks, and mm_fail to take the spare count of a plane from the
+       highest kept spare.
+   * - Factory table entries past the spares of a plane
+     - The format passes over an entry of a plane whose 8,191 - ``SUPERBLOCKS``
+       spare numbers are used up, and the block stays in use. No register
+       counts such entries, so software learns of them only from the table it
+       wrote. A table that stays below 2% of the blocks is far from the limit.
    * - Run-time spares
      - A spare is assumed erased when it is first taken, because spares come
        from the factory unused.
@@ -186,10 +194,6 @@ Not built
    * - Complete register map, statistics and interrupt coverage
      - Done last, once the register set is final. The GC counters at 0x12C to
        0x144 exist, the rest of the statistics of the requirements do not.
-   * - A bad-block list longer than 32 entries
-     - The list sits in flops in mm_blk. A drive at the usual factory rate has
-       far more bad blocks, so the list has to move to DRAM before a full-size
-       drive can be formatted with all of them mapped.
    * - Planted fault M48 in the journal side of the rebuild
      - It survives every rebuild test tried, because the writer model of the
        bench never writes a root part out of order (see ``mutants.rst``). The
@@ -463,12 +467,15 @@ Weaknesses
        empty, while mm_blk grants the GC reserve first and refills it. The
        effect on write amplification is below one superblock per run.
    * - Lookups of remapped blocks under heavy read traffic
-     - Each operation that addresses a remapped block costs a block-table read,
-       and at most eight are in flight. With four bad blocks in each data
-       superblock (one measured read in eight on a spare) a run of
-       ``top/translation_throughput_badblocks`` reached 0.5748 per cycle against
-       the 0.85 target. The test as committed lists one bad block per
-       superblock.
+     - Each operation that addresses a remapped block costs a block-table read.
+       Up to 16 such lookups wait in mm_blk_pblock, but only eight reads are in
+       flight, because the DRAM read budget of mm_blk stays at eight. With four
+       bad blocks in each data superblock (one measured read in eight on a
+       spare) a run of ``top/translation_throughput_badblocks`` with eight
+       contexts reached 0.5748 per cycle against the 0.85 target, and that
+       case was not run again with 16. At one bad block per superblock (3.7% of
+       the reads on spares) ``top/translation_throughput_badblocks_2pct``
+       reaches 0.9006.
    * - Version stamping point
      - mm_xlt stamps the version when the update is applied (its line read has
        returned), not when it enters the line table as the protocol model

@@ -751,12 +751,27 @@ the set-up says otherwise.
      - remapped lookups under load, figure printed as ``MEASURE``
    * - ``factory_bad_blocks``
      - 32 bad blocks, four in each of superblocks 0 to 7 over different dies
-       and planes with up to four in one plane, listed before the format. Then
+       and planes with up to four in one plane, placed in the bad-block table
+       before the format. Then
        2,000 mixed commands of 1 to 256 pages over
        the first 200,000 LPNs and an audit. The flash model fails any read,
        program or erase of a listed bad block, and of a block past the
        superblocks that is not the spare the bench expects for it.
      - spare accesses, audit with remapped PPAs
+   * - ``bad_table_2pct``
+     - A bad-block table of 2% of the blocks (1,311 of 65,536), drawn at random
+       over the whole drive in random order, then two entries that repeat
+       earlier ones and two outside the geometry. After the format every
+       block-table entry is compared with the spares the bench expects, and
+       1,200 mixed commands of 1 to 64 pages over the first 200,000 LPNs
+       follow, with an audit. GC does not start at this geometry in a CI run,
+       so ``top_gc/gc_bad_table_2pct`` covers it.
+     - format over a DRAM table, spare accesses, audit
+   * - ``translation_throughput_badblocks_2pct``
+     - The set-up of ``translation_throughput`` with one bad block in every
+       superblock (3.1% of the blocks), in random order. It must reach 0.85
+       per cycle, and at least 2% of the measured reads must reach a spare.
+     - remapped lookups under load, figure printed as ``MEASURE``
    * - ``hit_latency``
      - The hit-latency target (see `Targets`_).
      - measured figures
@@ -805,6 +820,14 @@ the set-up says otherwise.
        work port is answered at once by a host write of its LPN, 600 times. The
        host write must win, and ``STAT_LOST_SWAPS`` must not be zero.
      - relocation swap lost to a host write
+   * - ``top_gc/gc_bad_table_2pct``
+     - A bad-block table of 2% of the blocks (11 of 512) with the repeated and
+       out-of-range entries of ``top/bad_table_2pct``, checked after the format
+       in the same way. ``FREE_LOW`` raised, 3,024 LPNs written and then 6,000
+       random commands of 1 to 4 pages with 20% reads. Victims and relocations
+       must be counted, ``STAT_ERASES`` must match the flash model, some
+       operations must reach a spare, and the audit reads back every LPN.
+     - GC, erases and relocations over factory spares
    * - ``top_gc/gc_flush_critical``
      - Raised watermarks, 3,780 LPNs under random writes. Five times, when
        ``FREE_COUNT`` reads at or below ``FREE_CRITICAL``, a flush is sent and
@@ -1747,12 +1770,20 @@ that each load location reports the epoch current when it was served.
        and a lost-page swap of one page meet in both orders. A lost-page swap
        must send a decrement of four and no increment, and no done pulse.
    * - ``gtd_blk/format_bad_blocks_small``, ``_two_planes``, ``_default``
-     - Twelve listed blocks (three in one plane, one listed twice) and one
-       outside the geometry, then a format. The remapped entries are compared
+     - A bad-block table in the DRAM model with twelve blocks (three in one
+       plane, one listed twice) and one outside the geometry, with random bits
+       in the ignored top of each entry, then a format. The remapped entries are compared
        with a model of the spare order. Lookups of all planes and of the bad
        plane alone must reach the spares, a lookup of the neighbouring plane
        alone must get its own block, and a second format must give the same
        spares.
+   * - ``gtd_blk/format_table_full_small``, ``_two_planes``
+     - A table of 8,191 - ``SUPERBLOCKS`` + 5 entries of plane 0 of die 1 at
+       random superblocks, five more than the spare numbers of the plane, then
+       one entry of another plane. Each block must end on the spare of its last mapped
+       entry, the passed-over entries must take no spare, the last entry must
+       get the first spare of its plane, and mm_fail must count one spare per
+       mapped entry. Lookups of every remapped block follow.
    * - ``gtd_blk/random_gc_small``, ``gtd_blk/random_gc_two_planes``
      - Random traffic with GC lookups, relocations and lost-page swaps from
        current and old copies, checked against the directory model, the valid
@@ -3034,3 +3065,61 @@ run. It stays listed, because nothing in this branch touches the page order of
 a remapped block. ``gc_write_amplification`` measured 1.2119 against the
 model's 1.2031 (0.74% above). The RTL of this run is the last one of the
 branch. The ``top`` bench was not run on this branch.
+
+
+Bad-block table at full size
+============================
+
+The factory bad-block list moved from 32 flops to a table in DRAM, and
+mm_blk_pblock keeps 16 contexts for lookups of remapped blocks. The runs below
+are from that branch, each with ``make test TESTARGS="--name <bench>/<test>"``
+(``scripts/run_tests.py --build build/test -j 2`` with the same names).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 18 38
+
+   * - Test
+     - CPU seconds
+     - Result
+   * - ``top/bad_table_2pct``
+     - 29.7
+     - passed, 1,315 entries and 1,311 blocks remapped, every entry as
+       expected, 130 flash operations on spares, start-up in 26,499 cycles
+   * - ``top/translation_throughput_badblocks_2pct``
+     - 53.0
+     - passed, 0.9006 per cycle (100,000 results in 111,042 cycles, 3,748
+       reads from spares)
+   * - ``top/translation_throughput_badblocks``
+     - 49.9
+     - passed, 0.9012 per cycle (110,962 cycles, 3,805 reads from spares)
+   * - ``top/factory_bad_blocks``
+     - 65.0
+     - passed
+   * - ``top_gc/gc_bad_table_2pct``
+     - 27.7
+     - passed, 15 entries and 11 blocks remapped, 51 victims and erases,
+       2,468 slots relocated, 233 flash operations on spares, 3,024 LPNs read
+       back
+   * - ``top_gc/gc_overwrite``
+     - 165.7
+     - passed
+   * - ``top/smoke``, ``top/reset_midtraffic``, ``top/program_fail_two_planes``,
+       ``top/program_fail_hot_no_spare``
+     - 82 together
+     - passed
+
+All 27 tests of the ``gtd_blk`` bench and all six of the ``csr`` bench passed.
+``gtd_blk/format_bad_blocks_default`` took 158 CPU seconds. The two
+``gtd_blk/format_table_full`` tests were added afterwards and passed together
+with ``format_bad_blocks_small`` and ``remap_small`` on the final RTL. ``csr_regs`` now
+checks the three table registers in the register sweep, and the
+``test_bad_blocks`` part of it checks that base and count reach mm_blk and
+that the header agrees with the entry layout. The window checks (a listing
+past 32 and one during a format answered with ``pslverr``) went with the
+window. ``make lint`` was run by hand on the ``blk``, ``blk_small``, ``csr``,
+``fail``, ``fail_small``, ``top_small``, ``top_mid``, ``top_wide`` and ``top``
+builds, and ``make elab`` on ``blk``, ``blk_small``, ``csr``, ``top_small`` and
+``top_mid``, all clean. No row of ``dv/mutants.tsv`` names a file of this
+change, and ``make mutants`` was not run. The other tests of the ``top`` and
+``top_gc`` benches were not run on this branch.

@@ -43,7 +43,7 @@ Mudminnow-FTL is a hardware flash translation layer for a 16-channel, 8-way NVMe
 - Garbage collection: valid-count buckets of closed superblocks in SRAM, greedy victim choice, validity check of each slot through the translation pipeline, relocation through the GC buffer with a compare-and-swap that loses to any newer write or trim, relocation of map superblocks with a directory swap, marks of slots and map pages whose GC read is uncorrectable, the erase fence of location epochs, erase and return to the pool, and the GC and map reserves.
 - Wear leveling: host and map streams take the least-worn free superblock, the GC stream the most-worn, and the lowest-erase-count closed superblock is relocated when it trails the most-worn free one by more than `WEAR_THRESHOLD`.
 - GC throttling of each die's program and erase slots by the free-pool watermarks. Reads, map loads and map programs are never throttled.
-- Factory bad blocks listed in a register window and mapped onto spares at format.
+- Factory bad blocks read at format from a table in DRAM of any length and mapped onto spares.
 - Spares for program and erase fails: each failed plane takes the next spare of its plane from a switch page (or from page 0 after an erase fail), bounded by `SPARE_LIMIT`, and a superblock with a plane out of spares is retired at its next erase. mm_alloc programs the slots of a failed plane again from their own buffers, holds the stream until the remap is written, and leaves a plane without a spare out for the rest of the superblock.
 - Padding of the program unit that holds the oldest unreleased write-buffer slot.
 - One AXI4 DRAM master, AXI4-Stream command, completion, flash work and flash status ports, APB registers (`include/mm_regs.h`) and one interrupt.
@@ -100,7 +100,8 @@ Figures from the RTL of this landing unless the row says otherwise. Each names t
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
 | translation throughput, 100,000 random map-cache hits, DRAM at 80 cycles, backpressure | 0.9327 per cycle | at least 0.85 | `make test`, `top/translation_throughput` |
-| the same with a factory bad block in every data superblock | 0.9002 per cycle | at least 0.85 | `make test`, `top/translation_throughput_badblocks` |
+| the same with a factory bad block in every data superblock | 0.9012 per cycle | at least 0.85 | `make test`, `top/translation_throughput_badblocks` |
+| the same with a factory bad block in every superblock of the drive (3.1% of the blocks, 3.7% of the reads on spares), listed in a DRAM table | 0.9006 per cycle | at least 0.85 | `make test`, `top/translation_throughput_badblocks_2pct` |
 | median hit latency with half of the requests missing, against none missing | 94 against 102 cycles (0.922 times) | at most 1.2 times | `make test`, `top/hit_latency` |
 | peak map misses in flight in that run | 243 | at least 200 | `make test`, `top/hit_latency` |
 | write amplification, steady random 4 KiB writes on the `top_gc` geometry, against the greedy reference model | 1.2112 against 1.2031 (0.68% above) | within 3% | `make test`, `top_gc/gc_write_amplification` |
