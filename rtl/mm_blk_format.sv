@@ -279,7 +279,7 @@ module mm_blk_format
 
   assign spares_swept = !spare_sweeping_q;
   assign spare_next   = pblock_t'(SUPERBLOCKS) + spare_count;
-  assign spare_mapped = entry_in_range_q && spare_next != MM_NO_SPARE;
+  assign spare_mapped = entry_in_range_q && spare_count != MM_NO_SPARE - pblock_t'(SUPERBLOCKS);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -306,10 +306,12 @@ module mm_blk_format
       spare_we   = 1'b1;
       spare_addr = spare_sweep_index_q;
     end else if (format_state_q == FORMAT_RANK) begin
-      spare_en = spare_mapped;
+      // The count is written back in every case, unchanged for an entry that is passed over, so
+      // that the RAM enable does not wait for the compare
+      spare_en = 1'b1;
       spare_we = 1'b1;
       spare_addr = plane_index_t'(32'(entry_q.die) * PLANES + 32'(entry_q.plane));
-      spare_wr_data = spare_count + 1'b1;
+      spare_wr_data = spare_count + pblock_t'(spare_mapped);
     end else if (walk_take) begin
       spare_en = 1'b1;
     end
