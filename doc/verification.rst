@@ -3108,6 +3108,17 @@ are from that branch, each with ``make test TESTARGS="--name <bench>/<test>"``
        ``top/program_fail_hot_no_spare``
      - 82 together
      - passed
+   * - ``top/errors``, ``host_read_uncorrectable``, ``oldest_slot_pad``,
+       ``release_fence_skew``, ``program_fail`` and its ``_hot``, ``_cold``,
+       ``_cold_no_spare``, ``_spare_fails``, ``_in_flight``,
+       ``_buffered_reads`` and ``_same_block`` variants, and
+       ``top_gc/gc_host_overwrite_during_copy``, ``gc_flush_critical``,
+       ``gc_victim_after_map_unc``, ``gc_program_fail``,
+       ``gc_program_fail_no_spare``, ``gc_program_fail_last_page``,
+       ``gc_erase_fail``, ``gc_erase_fail_no_spare`` and
+       ``gc_erase_fail_spare_fails``
+     - 264 together
+     - passed
 
 All 27 tests of the ``gtd_blk`` bench and all six of the ``csr`` bench passed.
 ``gtd_blk/format_bad_blocks_default`` took 158 CPU seconds. The two
@@ -3123,3 +3134,11 @@ builds, and ``make elab`` on ``blk``, ``blk_small``, ``csr``, ``top_small`` and
 ``top_mid``, all clean. No row of ``dv/mutants.tsv`` names a file of this
 change, and ``make mutants`` was not run. The other tests of the ``top`` and
 ``top_gc`` benches were not run on this branch.
+
+The last change of the branch writes the spare count of a plane back on every
+entry, so that the RAM enable no longer waits for the compare. The five
+``gtd_blk`` format tests, ``top/bad_table_2pct``,
+``top/translation_throughput_badblocks_2pct`` and ``top_gc/gc_bad_table_2pct``
+were run again on it and passed with the same figures (59.0 CPU seconds for
+the throughput test on a loaded machine). The other runs above are from the
+RTL before that change.
