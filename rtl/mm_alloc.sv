@@ -202,6 +202,7 @@ module mm_alloc
 
   // STREAM VIEWS
   logic          [STREAMS-1:0]             stream_open;
+  logic          [STREAMS-1:0]             stream_placing;
   sb_t           [STREAMS-1:0]             stream_sb;
   logic          [STREAMS-1:0][UNIT_W-1:0] stream_unit;
   logic          [STREAMS-1:0][FILL_W-1:0] stream_fill;
@@ -211,6 +212,7 @@ module mm_alloc
     for (int stream = 0; stream < STREAMS; stream++) begin
       stream_open[stream] = state_q[stream] inside {STATE_OPEN, STATE_SUMMARY_WAIT,
           STATE_SUMMARY_ISSUE};
+      stream_placing[stream] = state_q[stream] == STATE_OPEN;
       stream_sb[stream] = sb_q[stream];
       stream_unit[stream] = unit_q[stream];
       stream_fill[stream] = fill_q[stream];
@@ -296,12 +298,12 @@ module mm_alloc
   alloc_replay_t                           replay_head;
   logic                                    replay_push;
   alloc_replay_t                           replay_push_data;
-  logic                                    replay_room;
   // verilator lint_off UNUSEDSIGNAL
   logic                                    replay_taken;  // watched by the bound checker
   sb_t                                     replay_taken_sb;
   // verilator lint_on UNUSEDSIGNAL
-  logic          [STREAMS-1:0]             replay_owns;
+  logic          [STREAMS-1:0]             replay_owns;  // failed slots go ahead of new ones
+  logic          [STREAMS-1:0]             replay_offer;  // stream of the offered head
   logic          [STREAMS-1:0]             stream_hold;
   logic          [STREAMS-1:0][       3:0] stream_planes;
   logic          [STREAMS-1:0][FILL_W-1:0] slot_position;
@@ -311,19 +313,12 @@ module mm_alloc
   stream_e                                 fail_report_stream;
   logic                                    fail_report_held;
 
-  // A failed slot goes ahead of new slots of its stream, so the stream sources from flops alone
-  always_comb begin
-    for (int stream = 0; stream < STREAMS; stream++) begin
-      replay_owns[stream] = replay_valid && (replay_head.stream == stream_e'(stream));
-    end
-  end
-
   // QUEUE ROOM
-  logic issue_room;
-  logic summary_room;
-  logic queues_room;
-  logic [3:0] summary_idle;
-  logic [STREAMS-1:0] summary_quiet;
+  logic                                    issue_room;
+  logic                                    summary_room;
+  logic                                    queues_room;
+  logic          [        3:0]             summary_idle;
+  logic          [STREAMS-1:0]             summary_quiet;
 
   assign queues_room = issue_room && summary_room;
 
@@ -744,7 +739,7 @@ module mm_alloc
         stream_place[stream] = act_host && (host_stream == stream_e'(stream));
         stream_id[stream] = 32'(input_head.lpn);
       end
-      if (replay_owns[stream]) begin
+      if (replay_offer[stream]) begin
         stream_place[stream] = act_replay;
         stream_id[stream] = 32'(replay_head.slot.id);
       end
@@ -969,7 +964,6 @@ module mm_alloc
       .alloc_gtd_update           (alloc_gtd_update),
       .alloc_gc_done_valid        (alloc_gc_done_valid),
       .alloc_gc_done              (alloc_gc_done),
-      .replay_room                (replay_room),
       .replay_push                (replay_push),
       .replay_push_data           (replay_push_data),
       .replay_taken               (replay_taken),
@@ -1015,10 +1009,11 @@ module mm_alloc
       .rst_n                  (rst_n),
       .replay_push            (replay_push),
       .replay_push_data       (replay_push_data),
-      .replay_room            (replay_room),
       .replay_valid           (replay_valid),
       .replay_head            (replay_head),
       .replay_pop             (act_replay),
+      .replay_owns            (replay_owns),
+      .replay_offer           (replay_offer),
       .report_stall           (fail_report_stall),
       .report_valid           (alloc_fail_prog_valid),
       .report                 (alloc_fail_prog),
@@ -1027,6 +1022,7 @@ module mm_alloc
       .fail_alloc_answer_valid(fail_alloc_answer_valid),
       .fail_alloc_answer      (fail_alloc_answer),
       .stream_open            (stream_open),
+      .stream_placing         (stream_placing),
       .stream_sb              (stream_sb),
       .stream_unit            (stream_unit),
       .stream_fill            (stream_fill),

@@ -49,7 +49,6 @@ module mm_alloc_done
     output gc_page_done_t alloc_gc_done,
 
     // FAILED SLOTS
-    input  logic          replay_room,
     output logic          replay_push,
     output alloc_replay_t replay_push_data,
     output logic          replay_taken,
@@ -272,9 +271,9 @@ module mm_alloc_done
   assign engine_last = engine_index_next >= engine_unit_q.fill;
   assign engine_absent = (engine_unit_q.planes & engine_plane_q) == '0;
   assign engine_failed = ((engine_failed_q & engine_plane_q) != '0) && !engine_absent;
-  assign engine_room = (replay_room || !engine_failed) && ((engine_kind_q == ALLOC_KIND_MAP) ?
+  assign engine_room = (engine_kind_q == ALLOC_KIND_MAP) ?
       (32'(gtd_count) + 32'(read_valid_s1) < OUT_DEPTH) :
-      (32'(cas_count) + 32'(read_valid_s1) < OUT_DEPTH));
+      (32'(cas_count) + 32'(read_valid_s1) < OUT_DEPTH);
   assign slot_read = (engine_state_q == ENGINE_SLOTS) && engine_room;
   assign slot_read_addr = {engine_prog_q, engine_index_q[SLOT_INDEX_W-1:0]};
   assign summary_retire = (engine_state_q == ENGINE_HEADER) && (engine_kind_q == ALLOC_KIND_SUMMARY);

@@ -8,20 +8,19 @@ module mm_alloc_replay
     parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
     localparam int unsigned UNIT_W = mm_log2(PAGES_PER_BLOCK) + mm_log2(CHANNELS * WAYS),
     localparam int unsigned FILL_W = MM_BEAT_W + 1,
-    localparam int unsigned REPLAY_DEPTH = 24,
-    localparam int unsigned REPLAY_COUNT_W = $clog2(REPLAY_DEPTH + 1),
     localparam int unsigned STREAMS = 4
 ) (
     input logic clk,
     input logic rst_n,
 
     // FAILED SLOTS
-    input  logic          replay_push,
-    input  alloc_replay_t replay_push_data,
-    output logic          replay_room,
-    output logic          replay_valid,
-    output alloc_replay_t replay_head,
-    input  logic          replay_pop,
+    input  logic                        replay_push,
+    input  alloc_replay_t               replay_push_data,
+    output logic                        replay_valid,
+    output alloc_replay_t               replay_head,
+    input  logic                        replay_pop,
+    output logic          [STREAMS-1:0] replay_owns,
+    output logic          [STREAMS-1:0] replay_offer,
 
     // FAIL REPORTS AND ANSWERS
     input logic         report_stall,
@@ -34,6 +33,7 @@ module mm_alloc_replay
 
     // STREAM POSITIONS
     input logic    [STREAMS-1:0]             stream_open,
+    input logic    [STREAMS-1:0]             stream_placing,
     input sb_t     [STREAMS-1:0]             stream_sb,
     input logic    [STREAMS-1:0][UNIT_W-1:0] stream_unit,
     input logic    [STREAMS-1:0][FILL_W-1:0] stream_fill,
@@ -81,33 +81,6 @@ module mm_alloc_replay
     end
     return result;
   endfunction
-
-  // FAILED SLOT QUEUE
-  // A slot read in the completion engine reaches the queue one cycle later, so the room counts it.
-  logic [REPLAY_COUNT_W-1:0] replay_count;
-
-  assign replay_room = 32'(replay_count) + 32'(replay_push) < REPLAY_DEPTH;
-
-  // verilator lint_off UNUSEDSIGNAL
-  logic replay_in_ready;  // the completion engine reads a slot only with room left
-  logic replay_almost_full;
-  // verilator lint_on UNUSEDSIGNAL
-
-  mm_fifo #(
-      .WIDTH($bits(alloc_replay_t)),
-      .DEPTH(REPLAY_DEPTH)
-  ) u_replay_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (replay_push),
-      .in_ready   (replay_in_ready),
-      .in_data    (replay_push_data),
-      .out_valid  (replay_valid),
-      .out_ready  (replay_pop),
-      .out_data   (replay_head),
-      .count      (replay_count),
-      .almost_full(replay_almost_full)
-  );
 
   // REPORTS AWAITING THEIR ANSWER
   // mm_fail answers the program fails in the order they were reported, at the earliest some cycles
@@ -213,6 +186,161 @@ module mm_alloc_replay
       stream_hold[stream] = report_stall || (hold_count_q[stream] != '0);
     end
   end
+
+  // FAILED SLOT STORE
+  // Every stream has its own region of the store, as deep as the slots of the program table. New
+  // slots enter a stream only while its region is empty, so the slots of one stream waiting here or
+  // in flight never outnumber the table and a push always finds room. The completion engine
+  // therefore never waits for the store, and a stream that waits for its next superblock blocks no
+  // other stream.
+  localparam int unsigned STORE_W = $clog2(MM_PROGRAMS * UNIT_SLOTS);
+  localparam int unsigned HEAD_DEPTH = 2;
+  localparam int unsigned HEAD_COUNT_W = $clog2(HEAD_DEPTH + 1);
+
+  logic                             store_bypass;
+  logic                             store_write;
+  logic                             store_read;
+  stream_e                          push_stream;
+  stream_e                          fetch_stream;
+  alloc_replay_t                    store_read_data;
+  logic          [     STORE_W+1:0] store_address;
+  logic          [     STREAMS-1:0] store_empty;
+  logic          [     STREAMS-1:0] fetch_want;
+  logic          [     STREAMS-1:0] fetch_land_q;
+  logic          [       STORE_W:0] store_write_q   [STREAMS];
+  logic          [       STORE_W:0] store_read_q    [STREAMS];
+  alloc_replay_t                    head_q          [STREAMS];
+  alloc_replay_t                    behind_q        [STREAMS];
+  logic          [HEAD_COUNT_W-1:0] head_count_q    [STREAMS];
+  logic          [     STREAMS-1:0] head_valid;
+  logic          [     STREAMS-1:0] stream_pop;
+  logic          [     STREAMS-1:0] candidate;
+  logic          [             1:0] select_q;
+  logic          [             1:0] select_next;
+
+  assign push_stream = replay_push_data.stream;
+
+  // A slot goes straight to the head buffer while nothing of its stream waits in the RAM, so the
+  // common case costs no RAM access.
+  assign store_bypass = replay_push && store_empty[push_stream] && !fetch_land_q[push_stream] &&
+      (head_count_q[push_stream] != HEAD_COUNT_W'(HEAD_DEPTH));
+  assign store_write = replay_push && !store_bypass;
+
+  // Fetch
+  // The RAM has one port and a push never waits, so a fetch takes the cycles without a write.
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      store_empty[stream] = store_write_q[stream] == store_read_q[stream];
+      fetch_want[stream] = !store_empty[stream] &&
+          (32'(head_count_q[stream]) + 32'(fetch_land_q[stream]) < HEAD_DEPTH);
+    end
+    fetch_stream = STREAM_HOT;
+    for (int stream = STREAMS - 1; stream >= 0; stream--) begin
+      if (fetch_want[stream]) begin
+        fetch_stream = stream_e'(stream);
+      end
+    end
+  end
+
+  assign store_read = !store_write && (fetch_want != '0);
+  assign store_address = store_write ? {push_stream, store_write_q[push_stream][STORE_W-1:0]} :
+      {fetch_stream, store_read_q[fetch_stream][STORE_W-1:0]};
+
+  mm_ram_1p #(
+      .DEPTH(STREAMS << STORE_W),
+      .WIDTH($bits(alloc_replay_t))
+  ) u_store (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .en     (store_write || store_read),
+      .we     (store_write),
+      .addr   (store_address),
+      .wr_data(replay_push_data),
+      .rd_data(store_read_data)
+  );
+
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_stream
+    logic          write_here;
+    logic          read_here;
+    logic          arrive;
+    alloc_replay_t arrive_data;
+
+    assign write_here = store_write && (push_stream == stream_e'(stream));
+    assign read_here = store_read && (fetch_stream == stream_e'(stream));
+    assign head_valid[stream] = head_count_q[stream] != '0;
+    assign stream_pop[stream] = replay_pop && (select_q == 2'(stream));
+    assign replay_offer[stream] = head_valid[stream] && (select_q == 2'(stream));
+    assign replay_owns[stream] = !store_empty[stream] || fetch_land_q[stream] || head_valid[stream];
+
+    // Pointers
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        store_write_q[stream] <= '0;
+        store_read_q[stream]  <= '0;
+        fetch_land_q[stream]  <= 1'b0;
+      end else begin
+        if (write_here) begin
+          store_write_q[stream] <= store_write_q[stream] + (STORE_W + 1)'(1);
+        end
+        if (read_here) begin
+          store_read_q[stream] <= store_read_q[stream] + (STORE_W + 1)'(1);
+        end
+        fetch_land_q[stream] <= read_here;
+      end
+    end
+
+    // Head buffer
+    assign arrive = fetch_land_q[stream] || (store_bypass && (push_stream == stream_e'(stream)));
+    assign arrive_data = fetch_land_q[stream] ? store_read_data : replay_push_data;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_count_q[stream] <= '0;
+      end else if (arrive != stream_pop[stream]) begin
+        head_count_q[stream] <= arrive ? head_count_q[stream] + HEAD_COUNT_W'(1) :
+            head_count_q[stream] - HEAD_COUNT_W'(1);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (stream_pop[stream]) begin
+        head_q[stream] <= (head_count_q[stream] == HEAD_COUNT_W'(1)) ? arrive_data :
+            behind_q[stream];
+      end else if (arrive && (head_count_q[stream] == '0)) begin
+        head_q[stream] <= arrive_data;
+      end
+      if (arrive && (head_count_q[stream] == HEAD_COUNT_W'(stream_pop[stream] ? 2 : 1))) begin
+        behind_q[stream] <= arrive_data;
+      end
+    end
+  end
+
+  // HEAD SELECTION
+  // One head is offered to the placement. The choice stays while its stream places and otherwise
+  // moves to the next stream that has slots, is open and is not held.
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      candidate[stream] = replay_owns[stream] && stream_placing[stream] &&
+          (hold_count_q[stream] == '0);
+    end
+    select_next = select_q;
+    for (int offset = STREAMS - 1; offset > 0; offset--) begin
+      if (candidate[2'(select_q+2'(offset))]) begin
+        select_next = select_q + 2'(offset);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_q <= '0;
+    end else if (!replay_pop) begin
+      select_q <= select_next;
+    end
+  end
+
+  assign replay_valid = head_valid[select_q];
+  assign replay_head  = head_q[select_q];
 
   // PLANES LEFT OUT
   // Each stream keeps the present planes of every die of its superblock, and a copy of the mask of

@@ -76,6 +76,11 @@ bind mm_alloc mm_alloc_chk #(
     .cmd_alloc_accept           (cmd_alloc_accept),
     .replay_taken               (replay_taken),
     .replay_taken_sb            (replay_taken_sb),
-    .replay_room                (replay_room),
+    .replay_push                (replay_push),
+    .replay_push_stream         (replay_push_data.stream),
+    .replay_pop                 (act_replay),
+    .replay_pop_stream          (replay_head.stream),
+    .replay_owns                (replay_owns),
+    .replay_placing             (stream_placing & ~stream_hold),
     .replay_head_waits          (replay_valid && (state_q[replay_head.stream] != STATE_OPEN))
 );

@@ -88,7 +88,12 @@ module mm_alloc_chk
     input ring_accept_t                   cmd_alloc_accept,
     input logic                           replay_taken,
     input sb_t                            replay_taken_sb,
-    input logic                           replay_room,
+    input logic                           replay_push,
+    input stream_e                        replay_push_stream,
+    input logic                           replay_pop,
+    input stream_e                        replay_pop_stream,
+    input logic         [            3:0] replay_owns,
+    input logic         [            3:0] replay_placing,
     input logic                           replay_head_waits
 );
 
@@ -115,12 +120,55 @@ module mm_alloc_chk
   assert property (@(posedge clk) disable iff (!rst_n) summary_push |-> summary_in_ready)
   else report("registered summary job found the summary queue full");
 
-  // REPLAY QUEUE
-  // The completion engine reads no failed slot while the queue is full. If the head then waits for
-  // the next superblock of its stream, whose close needs the engine, nothing moves again.
-  replay_full_head_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) !(!replay_room && replay_head_waits))
-  else report("replay queue full while its head waits for a stream that is not open");
+  // REPLAY STORE
+  // New slots enter a stream only while none of its failed slots waits, so the failed slots of one
+  // stream never outnumber the slots of the program table. More would stall the completion engine.
+  localparam int unsigned REPLAY_BOUND = MM_PROGRAMS * UNIT_SLOTS;
+  localparam int unsigned REPLAY_WAIT_MAX = 4;
+
+  int unsigned replay_waiting     [4];
+  int unsigned replay_blocked;
+  logic        replay_other_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (replay_waiting[stream]) replay_waiting[stream] = 0;
+    end else begin
+      if (replay_pop) begin
+        if (replay_waiting[replay_pop_stream] == 0) begin
+          report($sformatf("replay placed for stream %0d with no failed slot", replay_pop_stream));
+        end else begin
+          replay_waiting[replay_pop_stream]--;
+        end
+      end
+      if (replay_push) begin
+        if (replay_waiting[replay_push_stream] >= REPLAY_BOUND) begin
+          report($sformatf(
+                 "stream %0d holds more than %0d failed slots", replay_push_stream, REPLAY_BOUND));
+        end
+        replay_waiting[replay_push_stream]++;
+      end
+    end
+  end
+
+  // A head that waits for a stream which is not open must give way within a few cycles to a stream
+  // that can place its own failed slots.
+  assign replay_other_ready = (replay_owns & replay_placing &
+      ~(4'b0001 << replay_pop_stream)) != '0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_blocked = 0;
+    end else if (replay_head_waits && replay_other_ready) begin
+      replay_blocked++;
+    end else begin
+      replay_blocked = 0;
+    end
+  end
+
+  replay_head_gives_way :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_blocked <= REPLAY_WAIT_MAX)
+  else report("replay head waits for a stream that is not open and blocks an open stream");
 
   // RING EPOCHS
   ring_release_counted :
