@@ -1399,11 +1399,36 @@ slot of a failed plane gets no compare-and-swap or directory update. It takes a
 quiet entry in the reorder buffer or the update queue instead, which releases
 nothing and only retires the program when it is the last, and the slot itself
 (LPN or map page number, version, buffer, GC flag, old PPA and ring epoch) goes
-into a replay queue of 24 entries. The engine reads a failed slot only while
-the queue has room. The head of the queue goes ahead of new slots of its stream
-and is placed like any of them, so the slot keeps its write-buffer slot, cache
-slot or GC frame, and its ring epoch still counts it as unreleased. The
-completion of the repeated program then swaps and releases it as usual.
+into the replay queue of its stream. While a stream has a slot in its queue,
+the queue goes ahead of the new slots of that stream, and the slot is placed
+like any of them. It keeps its write-buffer slot, cache slot or GC frame, and
+its ring epoch still counts it as unreleased. The completion of the repeated
+program then swaps and releases it as usual.
+
+Each stream has its own queue, as deep as the slots of the program table
+(``MM_PROGRAMS`` times the slots of a unit, 4,096 at full size). We need that
+depth because a queue can wait a long time. A stream closes its superblock only
+after every program of it has retired, and its queue drains only once the next
+superblock is open. The bound holds for the following reasons:
+
+- a stream takes a new slot only while its queue is empty
+- after that take, the slots of the stream sit either in its queue or in
+  programs not yet read by the engine, and only move between the two or leave
+- programs hold at most the slots of the table
+
+A push therefore always finds room, so the engine reads failed slots without
+waiting. A queue whose stream waits for its next superblock holds back neither
+the engine nor the queues of the other streams. The engine can then complete
+the programs that the close of that stream needs.
+
+The four queues are regions of one single-port RAM (``mm_alloc_replay``). A
+push writes the RAM in its own cycle, and a read for a head buffer takes a
+cycle without a push. Every stream has a head buffer of two entries in flops,
+and a slot goes straight into it while nothing of its stream waits in the RAM.
+One head at a time is offered to the placement. The offer stays on a stream
+while that stream places, and otherwise moves in each cycle to the next stream
+that has slots, is open and is not held. The order of the repeated slots
+within a stream is the order in which the engine read them.
 
 mm_alloc_fail reads the stream and the position of the failed program in the
 cycle after the status and registers the report in the next. All streams are

@@ -16,14 +16,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``alloc/replay_queue_full``
-     - Half of the data and map programs fail one plane, and completions
-       return 2,000 cycles late. The replay queue of mm_alloc fills while its
-       head waits for the next superblock of its stream, and that stream waits
-       to close for programs that the completion engine has not read (see
-       `Not built`_). The checker property ``replay_full_head_waits`` fails
-       from cycle 1,478 on. With the error limit raised so that the run goes
-       on past the property, the bench watchdog ends it after 201,000 cycles.
    * - ``top/program_fail_random``
      - The flash model of the bench disagrees with the architecture in two
        cases that 12 random fails reach. A second fail of one plane comes
@@ -112,18 +104,6 @@ Not built
        page. The same holds for a summary unit on a die with no plane left,
        which is passed over. No test injects a fail into a summary program on
        purpose, and ``top/program_fail_random`` can reach one only by chance.
-   * - Replay queue of mm_alloc
-     - The completion engine reads a slot of a failed plane only while the 24
-       entries of the replay queue have room, and the queue drains only into
-       an open stream. A head that waits for the next superblock of its stream
-       while the queue is full stalls the completion of the programs that the
-       close of the stream needs, and nothing moves again. Failed slots can
-       come from every program in flight, up to 256 programs of 16 slots, so
-       neither a deeper queue nor room reserved at placement removes it at a
-       practical size. ``alloc/replay_queue_full`` reaches it with a fail rate
-       far above that of real flash, and the checker property
-       ``replay_full_head_waits`` fails wherever the queue is full while its
-       head waits.
    * - Retire marks and spare counts across a format
      - A format clears both, so grown bad blocks and retired superblocks are
        forgotten. The block table keeps no grown list that a format could
@@ -462,6 +442,14 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Size of the replay queues of mm_alloc
+     - Each stream has a replay queue as deep as the slots of the program
+       table, so that no queue can fill while its stream waits for the next
+       superblock. At full size that is 4 times 4,096 entries of 146 bits in
+       one single-port RAM, which the RAM wrapper tiles as 32 macros of
+       2048x39. The depth comes from that bound and not from the fail rate of
+       real flash. The queues have not been through ``make synth`` or
+       ``make synth_blocks``, so their area and timing are not measured.
    * - Host write rate at the top level
      - About 0.04 writes per cycle without GC and about 0.009 with GC running
        on the ``top_gc`` geometry. Each write, trim and relocation swap sends

@@ -1096,6 +1096,13 @@ no switch page. The harness checks the following against its own model:
   superblock, and its summary words are pads.
 - The slot statistic counts the slots of present planes only.
 
+The checker of mm_alloc counts the failed slots that wait in each stream and
+reports a stream that would hold more than the slots of the program table,
+because its replay queue would then be full. It also reports a head that waits
+for a stream which is not open, for more than four cycles in a row, while
+another open stream that is not held has failed slots of its own
+(``replay_head_gives_way``).
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -1113,8 +1120,8 @@ no switch page. The harness checks the following against its own model:
    * - ``die_skip_one_plane``
      - one plane, so a skip leaves a die without planes, with GC traffic
    * - ``replay_queue_full``
-     - 50% of programs fail and completions come 2,000 cycles late, so the
-       replay queue fills (a known failure, see ``known_issues.rst``)
+     - 50% of programs fail and completions come 2,000 cycles late, so
+       hundreds of failed slots wait while their streams close
 
 Journal unit bench
 ------------------
