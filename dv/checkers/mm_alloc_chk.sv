@@ -122,7 +122,7 @@ module mm_alloc_chk
 
   // REPLAY STORE
   // New slots enter a stream only while none of its failed slots waits, so the failed slots of one
-  // stream never outnumber the slots of the program table. More would stall the completion engine.
+  // stream never outnumber the slots of the program table, which is the depth of its replay queue.
   localparam int unsigned REPLAY_BOUND = MM_PROGRAMS * UNIT_SLOTS;
   localparam int unsigned REPLAY_WAIT_MAX = 4;
 
