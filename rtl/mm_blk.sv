@@ -79,6 +79,8 @@ module mm_blk
     output remap_result_e              blk_fail_remap_done,
     input  logic                       fail_blk_retire_valid,
     input  sb_t                        fail_blk_retire,
+    input  logic                       fail_blk_summary_valid,
+    input  sb_t                        fail_blk_summary,
     output logic                       blk_fail_format_start,
     output logic                       blk_fail_factory_valid,
     output blk_remap_t                 blk_fail_factory,
@@ -324,6 +326,35 @@ module mm_blk
       .blk_gc_zero       (blk_gc_zero)
   );
 
+  // VICTIM ANSWER
+  // The answer waits a cycle for the summary mark of the victim
+  logic       bucket_victim_valid;
+  gc_victim_t bucket_victim;
+  logic       summary_lost;
+  logic       victim_valid_q;
+  gc_victim_t victim_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      victim_valid_q <= 1'b0;
+    end else begin
+      victim_valid_q <= bucket_victim_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bucket_victim_valid) begin
+      victim_q <= bucket_victim;
+    end
+  end
+
+  always_comb begin
+    blk_gc_victim = victim_q;
+    blk_gc_victim.summary_lost = victim_q.found && summary_lost;
+  end
+
+  assign blk_gc_victim_valid = victim_valid_q;
+
   mm_blk_bucket #(
       .SUPERBLOCKS(SUPERBLOCKS)
   ) u_bucket (
@@ -356,8 +387,8 @@ module mm_blk
       .gc_blk_victim_req_valid(gc_blk_victim_req_valid),
       .gc_blk_victim_req_ready(gc_blk_victim_req_ready),
       .gc_blk_victim_req      (gc_blk_victim_req),
-      .blk_gc_victim_valid    (blk_gc_victim_valid),
-      .blk_gc_victim          (blk_gc_victim),
+      .blk_gc_victim_valid    (bucket_victim_valid),
+      .blk_gc_victim          (bucket_victim),
       .mark_valid             (mark_valid),
       .mark_sb                (mark_sb),
       .mark_busy              (mark_busy),
@@ -432,6 +463,11 @@ module mm_blk
       .retire_sb          (fail_blk_retire),
       .retired_valid      (blk_fail_retired_valid),
       .retired_sb         (blk_fail_retired),
+      .summary_valid      (fail_blk_summary_valid),
+      .summary_sb         (fail_blk_summary),
+      .summary_read       (bucket_victim_valid),
+      .summary_read_sb    (bucket_victim.sb),
+      .summary_bit        (summary_lost),
       .erase_valid        (erase_op_valid),
       .erase_ready        (erase_op_ready),
       .erase_sb           (erase_op_sb),

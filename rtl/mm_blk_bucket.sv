@@ -658,6 +658,7 @@ module mm_blk_bucket
       blk_gc_victim.stream <= found_q ? found_stream_q : STREAM_HOT;
       blk_gc_victim.valid <= found_q ? found_count_q : '0;
       blk_gc_victim.erase <= found_q ? erase_q : '0;
+      blk_gc_victim.summary_lost <= 1'b0;
       mark_sb <= sb_q;
     end
   end

@@ -41,6 +41,14 @@ module mm_blk_erase
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                               retired_valid,
     output sb_t                                retired_sb,
+    // Lost summaries: marked by mm_fail, read at a victim pick
+    input  logic                               summary_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sb_t                                summary_sb,
+    input  sb_t                                summary_read_sb,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                               summary_read,
+    output logic                               summary_bit,
     // Count pipeline
     output logic                               erase_valid,
     input  logic                               erase_ready,
@@ -201,6 +209,38 @@ module mm_blk_erase
   assign retire_clear = state_q == ERASE_RELEASE && retire_q && !retire_valid;
   assign retired_valid = retire_clear;
   assign retired_sb = sb_t'(sb_q);
+
+  // SUMMARY MARKS
+  // One bit per superblock, cleared while the erase step rewrites the table. The step lasts many
+  // cycles, so the clear always finds one without a mark.
+  logic summary_write;
+  logic [SB_W-1:0] summary_write_sb;
+  logic summary_write_bit;
+
+  always_comb begin
+    summary_write = 1'b1;
+    summary_write_sb = retire_sweep_q;
+    summary_write_bit = 1'b0;
+    if (!retire_sweeping_q) begin
+      summary_write = summary_valid || state_q == ERASE_TABLE;
+      summary_write_sb = summary_valid ? SB_W'(summary_sb) : sb_q;
+      summary_write_bit = summary_valid;
+    end
+  end
+
+  mm_ram_1r1w #(
+      .DEPTH(SUPERBLOCKS),
+      .WIDTH(1)
+  ) u_summary (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (summary_read),
+      .rd_addr(SB_W'(summary_read_sb)),
+      .rd_data(summary_bit),
+      .wr_en  (summary_write),
+      .wr_addr(summary_write_sb),
+      .wr_data(summary_write_bit)
+  );
 
   // SEQUENCE
   logic table_done;

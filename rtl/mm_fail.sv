@@ -5,6 +5,7 @@ module mm_fail
     parameter int unsigned CHANNELS = MM_CHANNELS,
     parameter int unsigned WAYS = MM_WAYS,
     parameter int unsigned PLANES = MM_PLANES,
+    parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
     parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS
 ) (
     input logic clk,
@@ -32,6 +33,8 @@ module mm_fail
     input  remap_result_e blk_fail_remap_done,
     output logic          fail_blk_retire_valid,
     output sb_t           fail_blk_retire,
+    output logic          fail_blk_summary_valid,
+    output sb_t           fail_blk_summary,
     output logic          fail_blk_busy,
     input  logic          blk_fail_format_start,
     input  logic          blk_fail_factory_valid,
@@ -58,11 +61,27 @@ module mm_fail
   localparam int unsigned SIDE_DEPTH = 2;
   localparam int unsigned JOURNAL_DEPTH = 4;
   localparam logic [3:0] PLANE_MASK = 4'((1 << PLANES) - 1);
+  localparam int unsigned UNIT_SLOTS = PLANES * MM_SLOTS_PER_PAGE;
+  localparam int unsigned UNITS = DIES * PAGES_PER_BLOCK;
+  localparam int unsigned SUMMARY_BYTES = UNITS * UNIT_SLOTS * 4;
+  localparam int unsigned UNIT_FLASH_BYTES = UNIT_SLOTS * 4096;
+  localparam int unsigned SUMMARY_UNITS_CEIL = (SUMMARY_BYTES + UNIT_FLASH_BYTES - 1) / UNIT_FLASH_BYTES;
+  localparam int unsigned SUMMARY_UNITS = (SUMMARY_UNITS_CEIL > 0) ? SUMMARY_UNITS_CEIL : 1;
+  localparam int unsigned FIRST_SUMMARY_DIE = DIES - SUMMARY_UNITS;
+  localparam int unsigned SUMMARY_SLOTS = (SUMMARY_BYTES + 4095) / 4096;
+  localparam int unsigned SUMMARY_READS = (SUMMARY_SLOTS + MM_SLOTS_PER_PAGE - 1) / MM_SLOTS_PER_PAGE;
 
   typedef logic [PLANE_INDEX_W-1:0] plane_index_t;
 
   function automatic plane_index_t plane_index(die_t die, logic [MM_PLANE_W-1:0] plane);
     return plane_index_t'(((32'(die) & (DIES - 1)) << PLANE_W) | (32'(plane) & (PLANES - 1)));
+  endfunction
+
+  // A plane page of the summary sits on the last page of each plane from FIRST_SUMMARY_DIE up
+  function automatic logic summary_plane(die_t die, logic [MM_PLANE_W-1:0] plane);
+    int unsigned page;
+    page = ((32'(die) - FIRST_SUMMARY_DIE) << PLANE_W) | (32'(plane) & (PLANES - 1));
+    return 32'(die) >= FIRST_SUMMARY_DIE && page < SUMMARY_READS;
   endfunction
 
   typedef enum logic [3:0] {
@@ -456,16 +475,22 @@ module mm_fail
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fail_blk_retire_valid   <= 1'b0;
+      fail_blk_summary_valid  <= 1'b0;
       fail_alloc_answer_valid <= 1'b0;
     end else begin
-      fail_blk_retire_valid   <= state_q == FAIL_RESULT && journal_room && result_refused;
+      fail_blk_retire_valid <= state_q == FAIL_RESULT && journal_room && result_refused;
+      fail_blk_summary_valid  <= state_q == FAIL_RESULT && journal_room && result_refused &&
+          !event_erase_q && summary_plane(
+          remap_q.die, remap_q.plane
+      );
       fail_alloc_answer_valid <= state_q == FAIL_FINISH && !event_erase_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (state_q == FAIL_RESULT) begin
-      fail_blk_retire <= remap_q.sb;
+      fail_blk_retire  <= remap_q.sb;
+      fail_blk_summary <= remap_q.sb;
     end
     if (state_q == FAIL_FINISH) begin
       fail_alloc_answer <= '{prog: event_q.prog, spared: spared_q, skipped: skipped_q};

@@ -108,6 +108,8 @@ module mm_gc
   localparam int unsigned SUMMARY_UNITS_CEIL = (SUMMARY_BYTES + UNIT_FLASH_BYTES - 1) / UNIT_FLASH_BYTES;
   localparam int unsigned SUMMARY_UNITS = (SUMMARY_UNITS_CEIL > 0) ? SUMMARY_UNITS_CEIL : 1;
   localparam int unsigned DATA_SLOTS = (UNITS - SUMMARY_UNITS) * UNIT_SLOTS;
+  localparam int unsigned SUMMARY_SLOTS = (SUMMARY_BYTES + 4095) / 4096;
+  localparam int unsigned SUMMARY_READS = (SUMMARY_SLOTS + MM_SLOTS_PER_PAGE - 1) / MM_SLOTS_PER_PAGE;
   // Each summary area is a whole number of plane pages, since summaries are read page by page
   localparam int unsigned SUMMARY_FRAMES = (SUMMARY_BYTES + 16383) / 16384 * MM_SLOTS_PER_PAGE;
   localparam int unsigned MAP_PAGES = (LOGICAL_PAGES + MM_ENTRIES_PER_MAP_PAGE - 1) /
@@ -135,6 +137,7 @@ module mm_gc
   logic   [MM_DRAM_ADDR_W-1:0] area_address_q[2];
   frame_t                      area_frame_q  [2];
   frame_t                      frame_base_q;
+  frame_t                      token_frame_q;
   frame_t                      gc_frame;
 
   assign gc_frame = cfg.gc_base[MM_DRAM_ADDR_W-1:12];
@@ -146,12 +149,14 @@ module mm_gc
       area_frame_q[0]   <= '0;
       area_frame_q[1]   <= '0;
       frame_base_q      <= '0;
+      token_frame_q     <= '0;
     end else begin
       area_address_q[0] <= cfg.gc_base;
       area_address_q[1] <= cfg.gc_base + MM_DRAM_ADDR_W'(longint'(SUMMARY_FRAMES) * 4096);
       area_frame_q[0]   <= gc_frame;
       area_frame_q[1]   <= gc_frame + frame_t'(SUMMARY_FRAMES);
       frame_base_q      <= gc_frame + frame_t'(2 * SUMMARY_FRAMES);
+      token_frame_q     <= gc_frame + frame_t'(2 * SUMMARY_FRAMES + MM_GC_FRAMES);
     end
   end
 
@@ -194,45 +199,51 @@ module mm_gc
     end
   end
 
-  // Context bits 15:14 name the kind of read (0 summary, 1 slot) and bit 13 the lane
+  // Context bits 15:14 name the kind of read (0 summary, 1 slot, 3 token) and bit 13 the lane
   logic read_done_summary;
   logic read_done_slot;
+  logic read_done_token;
   logic read_done_lane;
   logic erase_done_lane;
 
   assign read_done_summary = read_done_q && (read_done_data_q.ctx[MM_CTX_W-1-:2] == 2'b00);
   assign read_done_slot = read_done_q && (read_done_data_q.ctx[MM_CTX_W-1-:2] == 2'b01);
+  assign read_done_token = read_done_q && (read_done_data_q.ctx[MM_CTX_W-1-:2] == 2'b11);
   assign read_done_lane = read_done_data_q.ctx[MM_CTX_W-3];
   assign erase_done_lane = erase_done_data_q.ctx[MM_CTX_W-3];
 
   // LANES
-  logic           [1:0] lane_start;
-  logic                 start_empty;
-  sb_t                  start_sb;
-  logic           [1:0] lane_active;
-  logic           [1:0] lane_scanning;
-  logic           [1:0] lane_ahead;
-  sb_t                  lane_sb            [2];
-  logic           [1:0] summary_read_valid;
-  logic           [1:0] summary_read_ready;
-  flash_read_t          summary_read       [2];
-  logic           [1:0] scan_done;
-  logic           [1:0] lookups_busy;
-  logic           [1:0] frames_busy;
-  logic           [1:0] clear_valid;
-  logic           [1:0] clear_ready;
-  logic           [1:0] fence_valid;
-  logic           [1:0] fence_ready;
-  logic           [1:0] erase_valid;
-  logic           [1:0] erase_ready;
-  erase_req_t           erase_request      [2];
-  logic           [1:0] erased_valid;
-  logic           [1:0] erased_ready;
-  gc_erased_t           erased_report      [2];
-  logic           [1:0] record_valid;
-  logic           [1:0] record_ready;
-  journal_event_t       lane_record        [2];
-  logic           [1:0] record_ack;
+  logic           [              1:0] lane_start;
+  logic                               start_empty;
+  logic                               start_lost;
+  sb_t                                start_sb;
+  logic           [              1:0] lane_active;
+  logic           [              1:0] lane_scanning;
+  logic           [              1:0] lane_ahead;
+  sb_t                                lane_sb            [2];
+  logic           [              1:0] summary_read_valid;
+  logic           [              1:0] summary_read_ready;
+  flash_read_t                        summary_read       [2];
+  logic           [              1:0] scan_done;
+  logic           [              1:0] lookups_busy;
+  logic           [              1:0] frames_busy;
+  logic           [              1:0] clear_valid;
+  logic           [              1:0] clear_ready;
+  logic           [              1:0] fence_valid;
+  logic           [              1:0] fence_ready;
+  logic           [              1:0] erase_valid;
+  logic           [              1:0] erase_ready;
+  erase_req_t                         erase_request      [2];
+  logic           [              1:0] erased_valid;
+  logic           [              1:0] erased_ready;
+  gc_erased_t                         erased_report      [2];
+  logic           [              1:0] record_valid;
+  logic           [              1:0] record_ready;
+  journal_event_t                     lane_record        [2];
+  logic           [              1:0] record_ack;
+  logic           [              1:0] token_request;
+  logic           [SUMMARY_READS-1:0] token_lost         [2];
+  logic           [              1:0] token_done;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     logic zero_match;
@@ -246,7 +257,8 @@ module mm_gc
         .WAYS(WAYS),
         .PLANES(PLANES),
         .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
-        .LANE(lane)
+        .LANE(lane),
+        .SUMMARY_READS(SUMMARY_READS)
     ) u_lane (
         .clk               (clk),
         .rst_n             (rst_n),
@@ -254,6 +266,7 @@ module mm_gc
         .start             (lane_start[lane]),
         .start_sb          (start_sb),
         .start_empty       (start_empty),
+        .start_lost        (start_lost),
         .active            (lane_active[lane]),
         .scanning          (lane_scanning[lane]),
         .ahead_of_drain    (lane_ahead[lane]),
@@ -262,6 +275,11 @@ module mm_gc
         .summary_read_ready(summary_read_ready[lane]),
         .summary_read      (summary_read[lane]),
         .summary_done      (read_done_summary && (read_done_lane == 1'(lane))),
+        .summary_done_ok   (read_done_data_q.status == FS_OK),
+        .summary_done_index(read_done_data_q.ctx[MM_CTX_W-4:0]),
+        .token_request     (token_request[lane]),
+        .token_lost        (token_lost[lane]),
+        .token_done        (token_done[lane]),
         .zero              (zero_match),
         .scan_done         (scan_done[lane]),
         .lookups_busy      (lookups_busy[lane]),
@@ -415,6 +433,7 @@ module mm_gc
   assign lane_start[LANE_DATA] = victim_taken && !victim_map;
   assign start_sb = blk_gc_victim.sb;
   assign start_empty = blk_gc_victim.valid == '0;
+  assign start_lost = blk_gc_victim.summary_lost;
 
   // SCAN AND RELOCATION
   // A map victim holds the scan from its pick until all its slots are looked up, and the data
@@ -548,9 +567,44 @@ module mm_gc
       .stat_lost_swap     (stat_lost_swap)
   );
 
+  // SUMMARY FROM TOKENS
+  logic        token_read_valid;
+  logic        token_read_ready;
+  flash_read_t token_read;
+
+  mm_gc_token #(
+      .CHANNELS(CHANNELS),
+      .WAYS(WAYS),
+      .PLANES(PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
+      .SUMMARY_READS(SUMMARY_READS)
+  ) u_token (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .area_address    (area_address_q),
+      .token_frame     (token_frame_q),
+      .request         (token_request),
+      .lane_sb         (lane_sb),
+      .lost            (token_lost),
+      .done            (token_done),
+      .read_valid      (token_read_valid),
+      .read_ready      (token_read_ready),
+      .read            (token_read),
+      .read_done_valid (read_done_token),
+      .read_done       (read_done_data_q),
+      .gc_dram_aw_valid(gc_dram_aw_valid),
+      .gc_dram_aw_ready(gc_dram_aw_ready),
+      .gc_dram_aw      (gc_dram_aw),
+      .gc_dram_w_valid (gc_dram_w_valid),
+      .gc_dram_w_ready (gc_dram_w_ready),
+      .gc_dram_w       (gc_dram_w),
+      .dram_gc_b_valid (dram_gc_b_valid)
+  );
+
   // FLASH READS
-  // The map summary goes first, then slot reads, then the data summary. Each output register below
-  // loads whenever it is empty or being taken, so the choice may change while the port waits.
+  // The map summary goes first, then slot reads, token reads and the data summary. Each output
+  // register below loads whenever it is empty or being taken, so the choice may change while the
+  // port waits.
   logic        read_in_valid;
   logic        read_in_ready;
   flash_read_t read_in;
@@ -560,12 +614,16 @@ module mm_gc
     read_in = summary_read[LANE_DATA];
     summary_read_ready = '0;
     slot_read_ready = 1'b0;
+    token_read_ready = 1'b0;
     if (summary_read_valid[LANE_MAP]) begin
       read_in = summary_read[LANE_MAP];
       summary_read_ready[LANE_MAP] = read_in_ready;
     end else if (slot_read_valid) begin
       read_in = slot_read;
       slot_read_ready = read_in_ready;
+    end else if (token_read_valid) begin
+      read_in = token_read;
+      token_read_ready = read_in_ready;
     end else if (summary_read_valid[LANE_DATA]) begin
       summary_read_ready[LANE_DATA] = read_in_ready;
     end else begin
@@ -830,15 +888,9 @@ module mm_gc
 
   assign gc_csr_stat = stat_q;
 
-  // DRAM WRITES ARE NOT USED
-  assign gc_dram_aw_valid = 1'b0;
-  assign gc_dram_aw = '0;
-  assign gc_dram_w_valid = 1'b0;
-  assign gc_dram_w = '0;
-
   // UNUSED
   logic unused_inputs;
-  assign unused_inputs = ^{gc_dram_aw_ready, gc_dram_w_ready, dram_gc_b_valid, dram_gc_b,
+  assign unused_inputs = ^{dram_gc_b,
       blk_gc_victim.kind, blk_gc_victim.stream, blk_gc_victim.erase, 32'(SUPERBLOCKS),
       erase_done_data_q.ctx, read_done_data_q.ctx, cfg, ack_fifo_valid, ack_fifo_ready,
       ack_fifo_count, ack_fifo_almost_full, cas_done_frame};

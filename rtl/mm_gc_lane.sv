@@ -6,7 +6,8 @@ module mm_gc_lane
     parameter int unsigned WAYS = MM_WAYS,
     parameter int unsigned PLANES = MM_PLANES,
     parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
-    parameter int unsigned LANE = 0
+    parameter int unsigned LANE = 0,
+    parameter int unsigned SUMMARY_READS = 1  // plane pages of one summary
 ) (
     input logic   clk,
     input logic   rst_n,
@@ -16,16 +17,24 @@ module mm_gc_lane
     input logic start,
     input sb_t start_sb,
     input logic start_empty,  // valid count was zero at the pick
+    input logic start_lost,  // the block table marks the summary as lost
     output logic active,
     output logic scanning,
     output logic ahead_of_drain,
     output sb_t sb,
 
     // SUMMARY READS
-    output logic        summary_read_valid,
-    input  logic        summary_read_ready,
-    output flash_read_t summary_read,
-    input  logic        summary_done,
+    output logic                       summary_read_valid,
+    input  logic                       summary_read_ready,
+    output flash_read_t                summary_read,
+    input  logic                       summary_done,
+    input  logic                       summary_done_ok,
+    input  logic        [MM_CTX_W-4:0] summary_done_index,
+
+    // SUMMARY FROM TOKENS
+    output logic                     token_request,
+    output logic [SUMMARY_READS-1:0] token_lost,
+    input  logic                     token_done,
 
     // PROGRESS OF THE SLOTS
     input logic zero,
@@ -63,10 +72,8 @@ module mm_gc_lane
   localparam int unsigned UNIT_FLASH_BYTES = UNIT_SLOTS * 4096;
   localparam int unsigned SUMMARY_UNITS_CEIL = (SUMMARY_BYTES + UNIT_FLASH_BYTES - 1) / UNIT_FLASH_BYTES;
   localparam int unsigned SUMMARY_UNITS = (SUMMARY_UNITS_CEIL > 0) ? SUMMARY_UNITS_CEIL : 1;
-  localparam int unsigned SUMMARY_SLOTS = (SUMMARY_BYTES + 4095) / 4096;
   localparam int unsigned FIRST_SUMMARY_DIE = DIES - SUMMARY_UNITS;
 
-  localparam int unsigned SUMMARY_READS = (SUMMARY_SLOTS + MM_SLOTS_PER_PAGE - 1) / MM_SLOTS_PER_PAGE;
   localparam int unsigned READ_COUNT_W = $clog2(SUMMARY_READS + 1);
   localparam int unsigned ERASE_COUNT_W = $clog2(DIES + 1);
   localparam logic [3:0] PLANE_MASK = 4'((1 << PLANES) - 1);
@@ -90,7 +97,8 @@ module mm_gc_lane
     LANE_ERASE_WAIT = 4'd9,
     LANE_ERASED     = 4'd10,
     LANE_RECORD     = 4'd11,
-    LANE_RECORD_ACK = 4'd12
+    LANE_RECORD_ACK = 4'd12,
+    LANE_TOKEN      = 4'd13
   } lane_state_e;
 
   lane_state_e                     state_q;
@@ -107,6 +115,7 @@ module mm_gc_lane
   logic                            erase_sent;
   logic                            erase_last;
   logic        [      GRACE_W-1:0] grace_q;
+  logic        [SUMMARY_READS-1:0] lost_q;
 
   assign summary_sent = summary_read_valid && summary_read_ready;
   assign summary_all_issued = issued_q == READ_COUNT_W'(SUMMARY_READS);
@@ -119,11 +128,20 @@ module mm_gc_lane
     unique case (state_q)
       LANE_IDLE: begin
         if (start) begin
-          state_next = start_empty ? LANE_FENCE : LANE_SUMMARY;
+          state_next = start_empty ? LANE_FENCE : (start_lost ? LANE_TOKEN : LANE_SUMMARY);
         end
       end
       LANE_SUMMARY: begin
         if (outstanding_q == '0 && (zero_seen_q || summary_all_issued)) begin
+          if (zero_seen_q) begin
+            state_next = LANE_DRAIN;
+          end else begin
+            state_next = (lost_q != '0) ? LANE_TOKEN : LANE_SCAN;
+          end
+        end
+      end
+      LANE_TOKEN: begin
+        if (token_done) begin
           state_next = zero_seen_q ? LANE_DRAIN : LANE_SCAN;
         end
       end
@@ -226,6 +244,25 @@ module mm_gc_lane
     end
   end
 
+  // LOST SUMMARY PAGES
+  // A page whose read failed is rebuilt from tokens like the pages of a marked victim
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_q <= '0;
+    end else if (start && state_q == LANE_IDLE) begin
+      lost_q <= start_lost ? '1 : '0;
+    end else if (summary_done && !summary_done_ok) begin
+      for (int page = 0; page < SUMMARY_READS; page++) begin
+        if (32'(summary_done_index) == page) begin
+          lost_q[page] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign token_request = state_q == LANE_TOKEN;
+  assign token_lost = lost_q;
+
   // SUMMARY READS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -320,7 +357,8 @@ module mm_gc_lane
   assign erased = '{sb: sb_q, fail: erase_fail_q};
   assign active = state_q != LANE_IDLE;
   assign scanning = state_q == LANE_SCAN;
-  assign ahead_of_drain = (state_q == LANE_SUMMARY) || (state_q == LANE_SCAN);
+  assign ahead_of_drain = (state_q == LANE_SUMMARY) || (state_q == LANE_TOKEN) ||
+      (state_q == LANE_SCAN);
   assign sb = sb_q;
 
 endmodule

@@ -473,6 +473,7 @@ package mm_pkg;
     stream_e stream;
     logic [MM_SBCOUNT_W-1:0] valid;
     logic [MM_ERASE_W-1:0] erase;
+    logic summary_lost;  // the summary is rebuilt from the tokens of its slots
   } gc_victim_t;
 
   typedef struct packed {
@@ -485,7 +486,7 @@ package mm_pkg;
   } blk_gc_status_t;
 
   typedef struct packed {
-    sb_t sb;
+    sb_t  sb;
     logic fail;  // some erase of the superblock failed
   } gc_erased_t;
 
@@ -614,7 +615,7 @@ package mm_pkg;
   } journal_blk_t;
 
   typedef struct packed {
-    logic [2:0] cause;  // bit 0 flush, bit 1 high watermark, bit 2 superblock closes
+    logic [2:0]  cause;   // bit 0 flush, bit 1 high watermark, bit 2 superblock closes
     logic [31:0] number;
   } journal_start_t;
 

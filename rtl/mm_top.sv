@@ -353,6 +353,8 @@ module mm_top
   remap_result_e                  blk_fail_remap_done;
   logic                           fail_blk_retire_valid;
   sb_t                            fail_blk_retire;
+  logic                           fail_blk_summary_valid;
+  sb_t                            fail_blk_summary;
   logic                           fail_blk_busy;
   logic                           blk_fail_format_start;
   logic                           blk_fail_factory_valid;
@@ -823,6 +825,8 @@ module mm_top
       .blk_fail_remap_done(blk_fail_remap_done),
       .fail_blk_retire_valid(fail_blk_retire_valid),
       .fail_blk_retire(fail_blk_retire),
+      .fail_blk_summary_valid(fail_blk_summary_valid),
+      .fail_blk_summary(fail_blk_summary),
       .blk_fail_format_start(blk_fail_format_start),
       .blk_fail_factory_valid(blk_fail_factory_valid),
       .blk_fail_factory(blk_fail_factory),
@@ -1004,6 +1008,7 @@ module mm_top
       .CHANNELS(CHANNELS),
       .WAYS(WAYS),
       .PLANES(PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
       .SUPERBLOCKS(SUPERBLOCKS)
   ) u_fail (
       .clk(clk),
@@ -1022,6 +1027,8 @@ module mm_top
       .blk_fail_remap_done(blk_fail_remap_done),
       .fail_blk_retire_valid(fail_blk_retire_valid),
       .fail_blk_retire(fail_blk_retire),
+      .fail_blk_summary_valid(fail_blk_summary_valid),
+      .fail_blk_summary(fail_blk_summary),
       .fail_blk_busy(fail_blk_busy),
       .blk_fail_format_start(blk_fail_format_start),
       .blk_fail_factory_valid(blk_fail_factory_valid),

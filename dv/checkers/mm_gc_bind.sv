@@ -45,7 +45,13 @@ bind mm_gc mm_gc_chk u_mm_gc_chk (
     .gc_dram_ar             (gc_dram_ar),
     .dram_gc_r_valid        (dram_gc_r_valid),
     .gc_dram_aw_valid       (gc_dram_aw_valid),
+    .gc_dram_aw_ready       (gc_dram_aw_ready),
+    .gc_dram_aw             (gc_dram_aw),
     .gc_dram_w_valid        (gc_dram_w_valid),
+    .gc_dram_w_ready        (gc_dram_w_ready),
+    .gc_dram_w              (gc_dram_w),
+    .summary_first          (area_address_q[0]),
+    .summary_end            (frame_base_q),
     .gc_csr_stat            (gc_csr_stat),
     .gc_csr_init_done       (gc_csr_init_done)
 );
@@ -77,4 +83,24 @@ bind mm_gc_scan mm_gc_scan_chk u_mm_gc_scan_chk (
     .attached_q     (attached_q),
     .line_valid_q   (line_valid_q),
     .issue          (issue)
+);
+
+bind mm_gc_lane mm_gc_lane_chk u_mm_gc_lane_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .start          (start && !active),
+    .start_empty    (start_empty),
+    .start_lost     (start_lost),
+    .summary_done   (summary_done),
+    .summary_done_ok(summary_done_ok),
+    .token_request  (token_request),
+    .token_done     (token_done),
+    .zero_seen      (zero_seen_q),
+    .scan_done      (scan_done),
+    .scanning       (scanning),
+    .lookups_busy   (lookups_busy),
+    .frames_busy    (frames_busy),
+    .clear_valid    (clear_valid),
+    .fence_valid    (fence_valid),
+    .erase_valid    (erase_valid)
 );

@@ -53,7 +53,13 @@ module mm_gc_chk
     input dram_a_t gc_dram_ar,
     input logic    dram_gc_r_valid,
     input logic    gc_dram_aw_valid,
+    input logic    gc_dram_aw_ready,
+    input dram_a_t gc_dram_aw,
     input logic    gc_dram_w_valid,
+    input logic    gc_dram_w_ready,
+    input dram_w_t gc_dram_w,
+    input logic [MM_DRAM_ADDR_W-1:0] summary_first,  // first byte of the summary areas
+    input frame_t  summary_end,  // first frame past them
 
     input gc_stat_t gc_csr_stat,
     input logic     gc_csr_init_done
@@ -114,7 +120,9 @@ module mm_gc_chk
 
   lost_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gc_gtd_lost_valid && !gc_gtd_lost_ready |=> gc_gtd_lost_valid && $stable(gc_gtd_lost))
+      gc_gtd_lost_valid && !gc_gtd_lost_ready |=> gc_gtd_lost_valid && $stable(
+      gc_gtd_lost
+  ))
   else report("lost-page swap changed before it was accepted");
 
   record_held :
@@ -190,9 +198,26 @@ module mm_gc_chk
   assert property (@(posedge clk) disable iff (!rst_n) gc_csr_init_done |=> gc_csr_init_done)
   else report("init done fell without a reset");
 
-  no_dram_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) !gc_dram_aw_valid && !gc_dram_w_valid)
-  else report("DRAM write issued");
+  // Only summary words rebuilt from tokens are written, one word per beat
+  dram_write_in_summary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gc_dram_aw_valid |-> gc_dram_aw.len == '0 && gc_dram_aw.addr >= summary_first &&
+      frame_t'(gc_dram_aw.addr >> 12) < summary_end)
+  else report("DRAM write outside the summary areas");
+
+  dram_write_one_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gc_dram_w_valid |-> gc_dram_w.last && $countones(
+      gc_dram_w.strb
+  ) == 4)
+  else report("DRAM write of other than one word");
+
+  dram_write_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gc_dram_aw_valid && !gc_dram_aw_ready |=> gc_dram_aw_valid && $stable(
+      gc_dram_aw
+  ))
+  else report("DRAM write address changed before it was accepted");
 
   // VICTIM REQUESTS
   logic         victim_waiting_q;

@@ -13,6 +13,7 @@ dv/checkers/mm_mshr_queue_chk.sv
 dv/checkers/mm_common_bind.sv
 dv/checkers/mm_gc_chk.sv
 dv/checkers/mm_gc_move_chk.sv
+dv/checkers/mm_gc_lane_chk.sv
 dv/checkers/mm_gc_scan_chk.sv
 dv/checkers/mm_gc_bind.sv
 dv/gc/tb_gc_harness.sv

@@ -699,11 +699,13 @@ module tb_gc_harness
       if (gc_blk_victim_req_valid || gc_blk_clear_valid || gc_blk_fence_valid ||
           gc_blk_erased_valid || gc_xlt_req_valid || gc_gtd_lookup_valid || gc_sched_read_valid ||
           gc_sched_erase_valid || gc_alloc_page_valid || gc_dram_ar_valid || gc_alloc_map_hold ||
-          gc_gtd_lost_valid || gc_ckpt_event_valid || gc_csr_init_done) begin
+          gc_gtd_lost_valid || gc_ckpt_event_valid || gc_csr_init_done || gc_dram_aw_valid ||
+          gc_dram_w_valid) begin
         fail("output active during reset");
       end
     end
-    if (gc_dram_aw_valid || gc_dram_w_valid) fail("DRAM write from mm_gc");
+    // No summary is lost here, so no token rebuild writes DRAM
+    if (cycle > 1 && (gc_dram_aw_valid || gc_dram_w_valid)) fail("DRAM write from mm_gc");
   end
 
   // VICTIMS (mm_blk)
@@ -1562,7 +1564,8 @@ module tb_gc_harness
       fail("work still in flight at the end");
     end
     checker_failures = u_dut.u_mm_gc_chk.failures + u_dut.u_move.u_mm_gc_move_chk.failures +
-        u_dut.u_scan.u_mm_gc_scan_chk.failures;
+        u_dut.u_scan.u_mm_gc_scan_chk.failures + u_dut.g_lane[0].u_lane.u_mm_gc_lane_chk.failures +
+        u_dut.g_lane[1].u_lane.u_mm_gc_lane_chk.failures;
     if (checker_failures != 0) fail($sformatf("%0d checker properties failed", checker_failures));
   endtask
 

@@ -12,6 +12,7 @@ typedef struct {
 
 int unsigned spares_used[int unsigned];  // by die * PLANES + plane
 bit retire_mark[SUPERBLOCKS];
+bit summary_mark[SUPERBLOCKS];
 fail_prog_t prog_fail_queue[$];
 fail_erase_t erase_fail_queue[$];
 fail_pending_t pending_progs[$];
@@ -29,6 +30,8 @@ int unsigned erase_fails_sent;
 int unsigned remaps_expected;
 int unsigned retired_expected;
 int unsigned marks_expected;
+int unsigned summary_marks_expected;
+int unsigned summary_marks_seen;
 int unsigned irqs_expected;
 int unsigned prog_fails_seen;
 int unsigned erase_fails_seen;
@@ -53,6 +56,9 @@ function automatic void fail_model_reset();
   journal_remap_expect.delete();
   journal_retire_expect.delete();
   for (int s = 0; s < SUPERBLOCKS; s++) retire_mark[s] = 0;
+  for (int s = 0; s < SUPERBLOCKS; s++) summary_mark[s] = 0;
+  summary_marks_expected = 0;
+  summary_marks_seen = 0;
   remap_open = 0;
   prog_fails_sent = 0;
   erase_fails_sent = 0;
@@ -89,6 +95,18 @@ function automatic int unsigned block_of(int unsigned sb, int unsigned die, int 
   return (sb * DIES + die) * PLANES + plane;
 endfunction
 
+// The summary fills 4 KiB slots from the last die down, one plane page after another on the last
+// page of each die, so a plane of die d holds a summary page when the pages of the dies above it
+// and of the planes before it do not hold the whole summary
+function automatic bit holds_summary(int unsigned die, int unsigned plane);
+  longint unsigned summary_slots = (longint'(DIES) * PAGES_PER_BLOCK * PLANES * 4 * 4 + 4095) / 4096;
+  longint unsigned unit_slots = PLANES * 4;
+  longint unsigned units = (summary_slots + unit_slots - 1) / unit_slots;
+  longint unsigned first_die = DIES - units;
+  if (die < first_die) return 0;
+  return ((die - first_die) * PLANES + plane) * 4 < summary_slots;
+endfunction
+
 // The expected outcome of a remap against the model entry, by the rules of the architecture
 function automatic remap_result_e model_result(fail_remap_t remap, bit spare_ok);
   int unsigned block = block_of(remap.sb, remap.die, remap.plane);
@@ -123,6 +141,10 @@ function automatic void model_apply(fail_remap_t remap, remap_result_e result);
   end else if (result == REMAP_REFUSED) begin
     retire_mark[int'(remap.sb)] = 1;
     marks_expected++;
+    if (!remap.erase && holds_summary(remap.die, remap.plane)) begin
+      summary_mark[int'(remap.sb)] = 1;
+      summary_marks_expected++;
+    end
     irqs_expected++;
     refused_count++;
   end else begin
@@ -267,6 +289,11 @@ always @(posedge clk) begin
       `CHECK(retire_mark[int'(fail_blk_retire)], ("retire mark of superblock %0d not expected",
                                                    fail_blk_retire))
       marks_seen++;
+    end
+    if (fail_blk_summary_valid) begin
+      `CHECK(summary_mark[int'(fail_blk_summary)], ("summary mark of superblock %0d not expected",
+                                                     fail_blk_summary))
+      summary_marks_seen++;
     end
     if (blk_fail_retired_valid) begin
       `CHECK(retire_mark[int'(blk_fail_retired)],
@@ -462,6 +489,8 @@ task automatic fail_totals();
   `CHECK(marks_seen == marks_expected && irqs_seen == irqs_expected,
          ("retire marks %0d and interrupts %0d, expected %0d and %0d", marks_seen, irqs_seen,
           marks_expected, irqs_expected))
+  `CHECK(summary_marks_seen == summary_marks_expected,
+         ("summary marks %0d, expected %0d", summary_marks_seen, summary_marks_expected))
   check_remap_entries();
   $display("fails: %0d programs, %0d erases, %0d written, %0d covered, %0d refused, %0d retired",
            prog_fails_sent, erase_fails_sent, written_count, covered_count, refused_count,
@@ -504,10 +533,13 @@ task automatic fail_program_no_spare();
   end
   // A fail that came back after the last page of its die was issued has no switch page
   send_prog_fail(3, sb, PAGES_PER_BLOCK - 1, 2, 4'b0001, 0, 0);
+  // The summary program on the last die fails, which loses its summary page
+  send_prog_fail(4, sb, PAGES_PER_BLOCK - 1, DIES - 1, 4'b0001, 0, 0);
   fail_drain();
   fail_lookups(sb, 1);
   fail_totals();
-  `CHECK(refused_count >= 2 && retire_mark[sb], ("no plane ran out of spares"))
+  `CHECK(refused_count >= 3 && retire_mark[sb], ("no plane ran out of spares"))
+  `CHECK(summary_marks_seen == 1, ("%0d summary marks, expected one", summary_marks_seen))
   spare_limit = 13'h1FFF;
 endtask
 

@@ -146,6 +146,8 @@ module tb_gtd_blk_harness
   remap_result_e blk_fail_remap_done;
   logic fail_blk_retire_valid;
   sb_t fail_blk_retire;
+  logic fail_blk_summary_valid;
+  sb_t fail_blk_summary;
   logic fail_blk_busy;
   logic blk_fail_format_start;
   logic blk_fail_factory_valid;
@@ -330,6 +332,8 @@ module tb_gtd_blk_harness
       .blk_fail_remap_done       (blk_fail_remap_done),
       .fail_blk_retire_valid     (fail_blk_retire_valid),
       .fail_blk_retire           (fail_blk_retire),
+      .fail_blk_summary_valid    (fail_blk_summary_valid),
+      .fail_blk_summary          (fail_blk_summary),
       .blk_fail_format_start     (blk_fail_format_start),
       .blk_fail_factory_valid    (blk_fail_factory_valid),
       .blk_fail_factory          (blk_fail_factory),
@@ -348,6 +352,7 @@ module tb_gtd_blk_harness
       .CHANNELS   (CHANNELS),
       .WAYS       (WAYS),
       .PLANES     (PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
       .SUPERBLOCKS(SUPERBLOCKS)
   ) u_fail (
       .clk                      (clk),
@@ -366,6 +371,8 @@ module tb_gtd_blk_harness
       .blk_fail_remap_done      (blk_fail_remap_done),
       .fail_blk_retire_valid    (fail_blk_retire_valid),
       .fail_blk_retire          (fail_blk_retire),
+      .fail_blk_summary_valid   (fail_blk_summary_valid),
+      .fail_blk_summary         (fail_blk_summary),
       .fail_blk_busy            (fail_blk_busy),
       .blk_fail_format_start    (blk_fail_format_start),
       .blk_fail_factory_valid   (blk_fail_factory_valid),

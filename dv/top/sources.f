@@ -55,5 +55,6 @@ dv/top/tb_top_frontend.sv
 dv/top/tb_top.sv
 dv/checkers/mm_gc_chk.sv
 dv/checkers/mm_gc_move_chk.sv
+dv/checkers/mm_gc_lane_chk.sv
 dv/checkers/mm_gc_scan_chk.sv
 dv/checkers/mm_gc_bind.sv

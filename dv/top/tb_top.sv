@@ -1349,10 +1349,11 @@ module tb_top
         u_front.releases_seen, u_front.flushes_done, u_flash.map_reads, u_flash.programs);
     if (u_flash.erases > 0) begin
       $display(
-          "GC cycles %0d die erases %0d erase fails %0d, slots programmed: host %0d moved %0d map %0d summary %0d pad %0d, GC reads %0d summary reads %0d map relocations %0d",
+          "GC cycles %0d die erases %0d erase fails %0d, slots programmed: host %0d moved %0d map %0d summary %0d pad %0d, GC reads %0d summary reads %0d token reads %0d (%0d failed) map relocations %0d",
           cycle, u_flash.erases, u_flash.erase_fails, u_flash.slots_host, u_flash.slots_moved,
           u_flash.slots_map, u_flash.slots_summary, u_flash.slots_pad, u_flash.gc_reads,
-          u_flash.summary_reads, u_flash.map_relocations);
+          u_flash.summary_reads, u_flash.token_reads, u_flash.token_reads_failed,
+          u_flash.map_relocations);
     end
     if (total == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", total);

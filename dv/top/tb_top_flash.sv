@@ -33,6 +33,7 @@ module tb_top_flash
   localparam longint unsigned SUMMARY_BYTES = (SLOTS_PER_SB * 4 + 16383) / 16384 * 16384;
   localparam longint unsigned GC_FRAME_FIRST = GC_BASE >> 12;
   localparam longint unsigned GC_FRAME_LIMIT = (GC_BASE + 2 * SUMMARY_BYTES + 256 * 1024) >> 12;
+  localparam longint unsigned TOKEN_FRAME = GC_FRAME_LIMIT;  // token reads of a lost summary
 
   // SCALED NAND TIMING (cycles of 2.35 ns, NAND times divided by 100)
   localparam int unsigned T_READ = 149;
@@ -175,6 +176,8 @@ module tb_top_flash
   longint unsigned lost_page_loads;  // map loads of a slot whose GC read failed
   longint unsigned gc_reads;
   longint unsigned summary_reads;
+  longint unsigned token_reads;
+  longint unsigned token_reads_failed;
   longint unsigned map_relocations;
   longint unsigned live_data_erased;
 
@@ -540,6 +543,18 @@ module tb_top_flash
     key = slot_key(hdr.die, hdr.plane, block, hdr.page, hdr.whole_page ? 0 : hdr.slot);
     token = slot_token.exists(key) ? slot_token[key] : '0;
     status.token = token;
+    // A token read of GC may meet any slot the lost summary covers, erased or failed ones too. Only
+    // its status and token are used, so nothing is written to the frame.
+    if (hdr.dest == TOKEN_FRAME && !hdr.whole_page) begin
+      token_reads++;
+      if (failed_slot.exists(key) || unc_slot.exists(key)) begin
+        status.status = FS_UNCORRECTABLE;
+        status.token  = '0;
+        token_reads_failed++;
+      end
+      status_queue.push_back(status);
+      return;
+    end
     // A page whose program failed or was cut holds no good data, so its read is uncorrectable
     if (failed_slot.exists(key)) begin
       status.status = FS_UNCORRECTABLE;
