@@ -16,41 +16,40 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top/program_fail_random``
-     - The flash model of the bench disagrees with the architecture in two
-       cases that 12 random fails reach. A second fail of one plane comes
-       while the first still waits for its spare (die 7, superblocks 2 and
-       3), and the superblock that failed second programs its spare first.
-       mm_fail hands out spares in the order of the fails, so it takes spare
-       2049, while the model binds spares to failed blocks in block order and
-       expects 2048. The model then also places the switch page of the wrong
-       block. Besides, the spares of dies 4 and 1 fail again at or above their
-       switch pages. The architecture answers such a fail as refused and the
-       plane as out of spares, but the model owes a spare to every fail short
-       of the last page, so it expects 40 remaps where 32 were written. The
-       repeated programs themselves held: every failed data slot was
-       programmed again and the audit read back every LPN. The model is to be
-       brought in line with the architecture.
    * - ``top_gc/gc_summary_program_fail``
      - The summary program on page 15 of die 3 of superblock 12 fails. The
-       counters, bit 5 and the retire at the next erase are right, but a
-       failed summary program is not programmed again (see `Not built`_), and
-       GC then reads the failed summary page, goes on although the read is
-       uncorrectable, relocates none of the 44 live slots of the superblock
-       and erases it. The architecture does not yet say where GC finds a
-       summary placed again elsewhere.
+       counters, bit 5 and the retire at the next erase are right, and the
+       summary is not programmed again, as the specification wants. GC then
+       reads the failed summary page instead of the tokens of the slots it
+       covers, goes on although the read is uncorrectable, and erases the
+       superblock without moving any of its 44 live slots.
+   * - ``top_gc/gc_summary_read_uncorrectable``
+     - The whole-page read of the summary of data victim 15 is made
+       uncorrectable while 104 of its slots are live. GC reads none of its
+       slots and erases it, and the flash model flags 102 live slots erased
+       (the other two were overwritten meanwhile). The specification wants GC
+       to read the tokens of the slots that the summary page covers and move
+       every live one.
+   * - ``top_gc/gc_summary_die_no_plane``
+     - With ``SPARE_LIMIT`` = 0, a program fail on page 1 of die 3 of
+       superblock 13 leaves die 3 without a plane, so its summary unit (page
+       15 of die 3) is passed over. GC later reads that erased page as the
+       summary and erases the superblock, and the flash model flags 103 of
+       the 105 slots that were live at its first GC read. The counters and
+       the retire are right.
    * - ``top_gc/gc_fail_mixed_random``
-     - Random program and erase fails under GC (8 program and 3 erase fails)
-       end in a read of an erased slot on a spare block and in erases of the
-       only copy of live LPNs. The four counters, the spares and the interrupt
-       samples matched the model. The cause was not found.
+     - Its random fails reach the case of ``gc_summary_die_no_plane``. Die 3
+       of superblock 32 fails with both of its spares used, so the summary
+       unit is passed over, GC reads the erased summary page, and the
+       superblock is erased with live slots not moved. The later reads of
+       erased slots follow from that erase. The four counters, the spares and
+       the interrupt samples match the flash model.
    * - ``top_gc/gc_map_read_uncorrectable``
-     - The relocation read of map page 2 fails and the map victim is erased,
-       but at its check the test finds a later location of the page (0x5104)
-       in the directory instead of the lost-page marker. The architecture lets
-       the write-back of a copy of the page replace the marker, and a miss of
-       a lost page installs the page as uncorrectable and dirty, so whether
-       the test or the design is wrong is not settled.
+     - The relocation read of map page 2 fails, the map victim is erased,
+       and every read of the lost page returns what the specification wants.
+       The check of the ``JR_MAP_LOST`` record fails because ``mm_top`` takes
+       the records of mm_gc without writing them (see
+       `Journal producers at the top level`_).
    * - ``top_gc/gc_read_uncorrectable``
      - It passes with the journal producers connected. In this landing mm_gc
        sends its ``JR_UNC`` record, but ``mm_top`` takes it without writing
@@ -102,8 +101,8 @@ Not built
        summary program retires as written, so the summary words of its failed
        plane are missing on flash, and GC of that superblock reads a failed
        page. The same holds for a summary unit on a die with no plane left,
-       which is passed over. No test injects a fail into a summary program on
-       purpose, and ``top/program_fail_random`` can reach one only by chance.
+       which is passed over. ``top_gc/gc_summary_program_fail`` and
+       ``top_gc/gc_summary_die_no_plane`` test the two cases.
    * - Replay queue of mm_alloc
      - The completion engine reads a slot of a failed plane only while the 24
        entries of the replay queue have room, and the queue drains only into
@@ -122,7 +121,8 @@ Not built
      - The status of a summary read is not checked. A failed read leaves
        whatever the GC buffer held in the summary area, so the scan looks up
        the wrong slots, and the victim can be cleared and erased with live
-       slots not moved. Only an injected fault reaches this.
+       slots not moved. ``top_gc/gc_summary_read_uncorrectable`` injects
+       such a read.
    * - Delta records of mm_gtd and mm_blk
      - Neither unit tracks its changed entries. Each answers the delta request
        of a checkpoint in the next cycle with no ``JR_DIR_DELTA`` or
@@ -539,15 +539,17 @@ Weaknesses
        64 is unanswered, so lines that share a bucket stall each other. The
        effect on the replay time was not measured.
    * - Open superblocks and wear leveling
-     - An open superblock is no wear-leveling candidate. With the default
-       ``CKPT_CLOSES`` of 16, ``top_gc/wear_leveling`` made 190 map write-backs
-       through checkpoints (none without them), at four slots each, and one
-       programmed superblock kept erase count 0 over 1,581 erases while others
-       reached 13, so the test failed with a spread of 13. We take it to be the
-       map superblock that these write-backs opened and filled slowly. With
-       ``CKPT_CLOSES`` = 0, which the test now sets, it made no write-back and
-       passed with a spread of 3. A stream that fills this slowly on a real
-       drive has the same effect.
+     - A superblock that stays open falls behind in erase count, and the
+       spread over every programmed superblock has no bound (see the
+       architecture). ``top_gc/wear_leveling`` runs at the default
+       ``CKPT_CLOSES`` and checks the spread of the free and closed data
+       superblocks only. In this landing no checkpoint starts at the top
+       level (``STAT_CHECKPOINTS`` reads 0, see
+       `Journal producers at the top level`_), so the test programmed no map
+       slot, and both spreads peaked at 3 (``make test``). With the journal
+       producers connected, an earlier landing made 190 checkpoint
+       write-backs in this test, and one map superblock kept erase count 0
+       while others reached 13.
    * - Wear-leveling spread
      - ``top_gc/wear_leveling`` allows the threshold plus two, because with
        cold data filling most of the drive the swap rule cannot hold the spread

@@ -156,41 +156,47 @@ Models
 - **Erases and garbage collection in the flash model.** An erase (one beat)
   erases the block of each plane in its mask on its die, so every slot of it
   reads as erased and its page order starts again at page 0. An erase with an
-  empty mask, a mask bit for a plane the geometry lacks, or a block field for a
-  plane outside its mask is flagged. Before it erases, the model
-  checks each slot. A data slot may not be the last programmed copy of its data
-  id while the reference model says that the data id is the only value a read of
-  its LPN may return (no write or trim of the LPN in flight, and the last one to
+  empty mask, a mask bit for a plane the geometry lacks, or a block field for
+  a plane outside its mask is flagged. Before it erases, the model checks each
+  slot. A data slot may not be the last programmed copy of its data id while
+  the reference model says that the data id is the only value a read of its
+  LPN may return (no write or trim of the LPN in flight, and the last one to
   complete wrote that data id). Slot 0 of a map plane page may not be the
   location that the directory in DRAM holds for its map page. Because the
-  directory in DRAM may trail the on-chip copy of mm_gtd, such a slot counts as
-  live only if the directory still names it 1,000 cycles after the erase and no
-  copy of the same map page has been programmed there since. Erases are counted
-  per physical block, and the erase count of a superblock is that of its
-  least-erased block. The erase-count spread is taken over the superblocks that
-  have been programmed at least once, since a reserve that has been held since
-  the format is never worn. A read whose ``dest`` lies in the GC buffer
-  (``GC_BASE`` up to 2 x S + 256 KiB, see ``interface.rst``) is a GC read. A
-  one-slot GC read copies the slot's data line unchanged into the frame, and a
-  whole-page GC read may target a summary as well as a map page, because the
-  model keeps the image of every summary slot it programs. A map page
-  programmed from a GC buffer frame is a relocated copy and keeps the name of the
-  image it was read from, while a write-back names a new image by its map-stream
-  sequence.
+  directory in DRAM may trail the on-chip copy of mm_gtd, such a slot counts
+  as live only if the directory still names it 1,000 cycles after the erase
+  and no copy of the same map page has been programmed there since. Erases are
+  counted per physical block, and the erase count of a superblock is that of
+  its least-erased block. The erase-count spread is taken over the superblocks
+  that have been programmed at least once, since a reserve that has been held
+  since the format is never worn. The wear-leveling spread is taken over those
+  of them that are free (erased since their last program) or closed data
+  superblocks (every die page programmed, opened by a data stream). A read
+  whose ``dest`` lies in the GC buffer (``GC_BASE`` up to 2 x S + 256 KiB, see
+  ``interface.rst``) is a GC read. A one-slot GC read copies the slot's data
+  line unchanged into the frame, and a whole-page GC read may target a summary
+  as well as a map page, because the model keeps the image of every summary
+  slot it programs. A map page programmed from a GC buffer frame is a
+  relocated copy and keeps the name of the image it was read from, while a
+  write-back names a new image by its map-stream sequence.
 - **Faults in the flash model.** A fault rule fails the chosen planes of a
   program or erase that matches its stream, superblock, die and page, or of
   any match at a rate given in thousandths, for a set number of operations.
-  The stream of a program is read from its slots: a data version that has
-  been programmed successfully before is a relocation (GC stream), other data
-  goes to the stream its write command chose, and map, summary and pad tokens
-  name the rest. The slots of a failed plane are not written and are marked
-  failed, so any later read of them is flagged. A block turns bad when the
-  block accepts the status of its fail. The model then expects a spare
-  (block ``SUPERBLOCKS`` + k, the next unused one of the plane, factory spares
+  The stream of a program is read from its slots: a data version that has been
+  programmed successfully before is a relocation (GC stream), other data goes
+  to the stream its write command chose, and map, summary and pad tokens name
+  the rest. The slots of a failed plane are not written and are marked failed,
+  so any later read of them is flagged. A block turns bad when the block
+  accepts the status of its fail, and the model hands out spares in the order
+  of those statuses, as mm_fail does. It expects a spare (block
+  ``SUPERBLOCKS`` + k, the next unused one of the plane, factory spares
   counted) while the plane is below ``SPARE_LIMIT``, and otherwise the retire
   of the superblock (at once for an erase fail, at its next erase for a
-  program fail). It flags a spare out of order or beyond the limit, any
-  program into a retired superblock, any read or program of a block whose
+  program fail). A program fail on the last page of a block, or on a spare
+  that a program fail placed since the last erase of the superblock, is
+  refused and counts as out of spares. A later fail of a block already left
+  behind changes nothing. It flags a spare out of order or beyond the limit,
+  any program into a retired superblock, any read or program of a block whose
   erase failed, and any read or program of a program-failed block after its
   superblock has been erased. The switch point of a program-failed block is
   the first page of its die and superblock that a program after the report
@@ -205,11 +211,14 @@ Models
   later load of the old copy also completes uncorrectable. A rule can be
   limited to pages below a given page, which keeps a random fail away from the
   end of a block where the switch page depends on how far the stream had
-  handed out. A run-time spare is bound to the owed block of its die and
-  plane whose kind of fail fits the first page programmed on it (page 0 after
-  an erase fail, a later page after a program fail). The first-release hooks, which fail the status of
-  the next program or erase but let it take effect, are kept for
-  ``top/program_fail``.
+  handed out. A third hook fails the next whole-page GC read of the summary of
+  a data superblock and leaves that page unreadable. A superblock whose
+  summary page failed to program, was left out with its plane, or read
+  uncorrectable has no summary, and GC must read the tokens of its slots
+  instead. One-slot GC reads of such a superblock may therefore reach pads,
+  erased slots and slots of failed programs, and the last two read
+  uncorrectable. The first-release hooks, which fail the status of the next
+  program or erase but let it take effect, are kept for ``top/program_fail``.
 - **Power cut.** At the chosen cycle the flash model keeps its contents, marks
   every slot of a program that has arrived and not finished as failed, and
   drops its queued work and statuses. The DRAM image keeps the write buffer and
@@ -848,10 +857,12 @@ the set-up says otherwise.
        until 60 superblocks have been erased.
      - erase of a superblock closed with programs queued
    * - ``top_gc/wear_leveling``
-     - ``WEAR_THRESHOLD`` = 1. Half of the data slots are written once, then
-       one-page writes go to 1,024 hot LPNs until every programmed superblock
-       has been erased. The spread must stay within 1 plus the margin of 2 at
-       every sample, and ``STAT_WEAR_SWAPS`` must not be zero.
+     - ``WEAR_THRESHOLD`` = 1 and the default ``CKPT_CLOSES``. Half of the
+       data slots are written once, then one-page writes go to 1,024 hot LPNs
+       until every free and closed data superblock has been erased. The
+       wear-leveling spread must stay within 1 plus the margin of 2 at every
+       sample, and ``STAT_WEAR_SWAPS`` must not be zero. The spread over all
+       programmed superblocks is printed and not checked.
      - wear-leveling swap
    * - ``top_gc/reserve_full_drive_overwrite``
      - DR-06, ``suite=long``. The drive is written in full with a map cache of
@@ -939,8 +950,23 @@ the set-up says otherwise.
    * - ``top_gc/gc_summary_program_fail``
      - The same traffic. The first summary program fails. It lies on the last
        page, so the superblock must be retired at its next erase with no
-       spare, and no read may reach the failed summary page.
+       spare, and no read may reach the failed summary page. The superblock
+       must hold live slots when GC first reads it, and none of them may be
+       erased before it is moved.
      - summary-page program fail
+   * - ``top_gc/gc_summary_read_uncorrectable``
+     - The same traffic. The whole-page read of the summary of the first data
+       victim is uncorrectable. The victim must hold live slots at that read,
+       must be erased, and none of its live slots may be erased before it is
+       moved.
+     - uncorrectable summary read
+   * - ``top_gc/gc_summary_die_no_plane``
+     - The same traffic with ``SPARE_LIMIT`` = 0. A host-hot program on page 1
+       of the last die fails on every plane, so that die, which holds the
+       summary unit, has no plane left and the unit is passed over. The
+       superblock must hold live slots when GC first reads it, none of them
+       may be erased before it is moved, and it must be retired at its erase.
+     - summary unit on a die with no plane left
    * - ``top_gc/gc_erase_fail_spare_fails``
      - The same traffic with ``SPARE_LIMIT`` = 1. The first erase of die 1
        fails and the superblock comes back on the spare. Random overwrites of
@@ -961,10 +987,13 @@ the set-up says otherwise.
      - DR-17. A map cache of one slot and ``DIRTY_WAYS`` = 0, writes spread
        over the 7 map pages, and then traffic only on map pages 3 to 6. The
        first relocation read of map page 0, 1 or 2 fails. The map victim must
-       still be erased, the directory entry of the lost page must then hold
-       0x7FFF_FFFE, the journal must hold a valid ``JR_MAP_LOST`` record of
-       the page, and reads of its LPNs, written or not, must complete with
-       ``ST_UNCORRECTABLE``. Writes and a trim of them then work.
+       still be erased and the directory may no longer name it. The journal
+       must hold a valid ``JR_MAP_LOST`` record of the page, and reads of its
+       LPNs, written before or not, must complete with ``ST_UNCORRECTABLE``.
+       After four LPNs of the page are written and two trimmed, one-page reads
+       of its first 16 LPNs must return the new data or zeros for those five
+       and ``ST_UNCORRECTABLE`` for the others. Which of the lost-page marker
+       and a later copy of the page the directory holds is not checked.
      - uncorrectable read of a live map page during map-superblock relocation
    * - ``top_gc/power_cut_journal``
      - A journal of 1 MiB with ``CKPT_CLOSES`` = 0, raised ``FREE_LOW`` and
