@@ -32,6 +32,7 @@ module tb_gc_harness
   localparam int unsigned AREA_FRAMES = int'(AREA_BYTES >> 12);
   localparam longint unsigned FRAME_BASE = (GC_BASE + 2 * AREA_BYTES) >> 12;
   localparam int unsigned FRAMES = 64;
+  localparam longint unsigned TOKEN_FRAME = FRAME_BASE + FRAMES;
   localparam int unsigned TRAP_LPNS = 64;  // LPNs that only summary slots name
   localparam int unsigned DEST_SB = SUPERBLOCKS - 1;
   localparam int unsigned HOST_SB = SUPERBLOCKS - 2;
@@ -66,6 +67,11 @@ module tb_gc_harness
   int unsigned latency;
   int unsigned done_delay;
   int unsigned unc_percent;
+  int unsigned lost_percent;  // victims whose summary the block table marks as lost
+  bit sb_lost[int unsigned];
+  int unsigned token_reads;
+  int unsigned summary_writes;
+  int unsigned lost_victims;
   int unsigned map_unc_percent;
   int unsigned erase_fail_percent;
   int unsigned preempt_after;
@@ -139,6 +145,9 @@ module tb_gc_harness
   logic dram_gc_r_valid;
   dram_r_t dram_gc_r;
   logic gc_dram_aw_valid;
+  logic gc_dram_aw_ready;
+  logic gc_dram_w_ready;
+  logic dram_gc_b_valid;
   dram_a_t gc_dram_aw;
   logic gc_dram_w_valid;
   dram_w_t gc_dram_w;
@@ -224,12 +233,12 @@ module tb_gc_harness
       .dram_gc_r_valid          (dram_gc_r_valid),
       .dram_gc_r                (dram_gc_r),
       .gc_dram_aw_valid         (gc_dram_aw_valid),
-      .gc_dram_aw_ready         (1'b1),
+      .gc_dram_aw_ready         (gc_dram_aw_ready),
       .gc_dram_aw               (gc_dram_aw),
       .gc_dram_w_valid          (gc_dram_w_valid),
-      .gc_dram_w_ready          (1'b1),
+      .gc_dram_w_ready          (gc_dram_w_ready),
       .gc_dram_w                (gc_dram_w),
-      .dram_gc_b_valid          (1'b0),
+      .dram_gc_b_valid          (dram_gc_b_valid),
       .dram_gc_b                ('0),
       .gc_ckpt_event_valid      (gc_ckpt_event_valid),
       .gc_ckpt_event_ready      (gc_ckpt_event_ready),
@@ -528,6 +537,8 @@ module tb_gc_harness
   endfunction
 
   task automatic clear_models();
+    sb_lost.delete();
+    write_queue.delete();
     map_entry.delete();
     dir_entry.delete();
     flash_token.delete();
@@ -704,8 +715,57 @@ module tb_gc_harness
         fail("output active during reset");
       end
     end
-    // No summary is lost here, so no token rebuild writes DRAM
-    if (cycle > 1 && (gc_dram_aw_valid || gc_dram_w_valid)) fail("DRAM write from mm_gc");
+  end
+
+  // SUMMARY WORDS REBUILT FROM TOKENS
+  // Address and data are taken together, one word per beat, and answered after a random delay
+  typedef struct {
+    longint unsigned due;
+    longint unsigned address;
+    int unsigned word;
+  } summary_write_t;
+
+  summary_write_t write_queue[$];
+
+  always @(posedge clk) begin
+    dram_gc_b_valid  <= 1'b0;
+    gc_dram_aw_ready <= 1'b0;
+    gc_dram_w_ready  <= 1'b0;
+    if (rst_n) begin
+      if (gc_dram_aw_valid && gc_dram_w_valid && !gc_dram_aw_ready && chance(ready_percent)) begin
+        gc_dram_aw_ready <= 1'b1;
+        gc_dram_w_ready  <= 1'b1;
+      end
+      if (gc_dram_aw_valid && gc_dram_aw_ready) begin
+        longint unsigned address;
+        int unsigned word;
+        int unsigned lanes;
+        lanes = 0;
+        word = 0;
+        address = longint'(gc_dram_aw.addr);
+        for (int lane = 0; lane < MM_DRAM_STRB_W / 4; lane++) begin
+          if (gc_dram_w.strb[lane*4+:4] == 4'hF) begin
+            lanes++;
+            word = gc_dram_w.data[lane*32+:32];
+            address = longint'(gc_dram_aw.addr) + lane * 4;
+          end else if (gc_dram_w.strb[lane*4+:4] != 4'h0) begin
+            fail("summary write with a partial word");
+          end
+        end
+        if (lanes != 1 || !gc_dram_w.last || gc_dram_aw.len != '0) fail("summary write shape");
+        if (!in_summary(address, GC_BASE) && !in_summary(address, GC_BASE + AREA_BYTES)) begin
+          fail($sformatf("DRAM write at %0h outside the summary areas", address));
+        end
+        if (lost_percent == 0) fail("DRAM write from mm_gc with no summary lost");
+        write_queue.push_back('{due: cycle + delay(), address: address, word: word});
+        summary_writes++;
+      end
+      if (write_queue.size() != 0 && write_queue[0].due <= cycle) begin
+        dram_write(write_queue[0].address, write_queue[0].word);
+        void'(write_queue.pop_front());
+        dram_gc_b_valid <= 1'b1;
+      end
+    end
   end
 
   // VICTIMS (mm_blk)
@@ -750,6 +810,11 @@ module tb_gc_harness
           blk_gc_victim.valid <= MM_SBCOUNT_W'(sb_count[best]);
           sb_state[best] = ST_VICTIM;
           sb_was_empty[best] = sb_count[best] == 0;
+          if (chance(lost_percent)) begin
+            blk_gc_victim.summary_lost <= 1'b1;
+            sb_lost[best] = 1'b1;
+            lost_victims++;
+          end
           victims_found++;
           if (kind == VICTIM_MAP) begin
             map_victims_found++;
@@ -1050,9 +1115,18 @@ module tb_gc_harness
           sb_reads[sb]++;
           if (request.epoch != '0) fail("GC read carries an epoch");
           if (request.whole_page && index % 4 != 0) fail("whole-page read not at slot 0");
-          if (index >= DATA_SLOTS) begin
+          if (request.ctx[MM_CTX_W-1-:2] == 2'b11) begin
+            token_reads++;
+            if (!sb_lost.exists(sb)) fail($sformatf("token read of superblock %0d", sb));
+            if (request.whole_page || longint'(request.dest) != TOKEN_FRAME) begin
+              fail("token read shape");
+            end
+            if (index >= DATA_SLOTS) fail("token read of a summary slot");
+            if (sb_map[sb] && index % 4 != 0) fail("token read of a map victim past slot 0");
+          end else if (index >= DATA_SLOTS) begin
             longint unsigned area;
             area = (GC_BASE + (sb_map[sb] ? AREA_BYTES : 0)) >> 12;
+            if (sb_lost.exists(sb)) fail($sformatf("summary read of superblock %0d, marked lost", sb));
             sb_summary_reads[sb]++;
             if (sb_summary_reads[sb] > (SUMMARY_SLOTS + 3) / 4) fail("summary page read twice");
             if (sb_was_empty[sb]) fail("summary read of a victim that was empty at its pick");
@@ -1092,7 +1166,8 @@ module tb_gc_harness
           sb = sb_of(int'(request.ppa));
           unc = index_of(int'(request.ppa)) < DATA_SLOTS &&
               chance(sb_map[sb] ? map_unc_percent : unc_percent);
-          flash_read(request);
+          if (request.ctx[MM_CTX_W-1-:2] == 2'b11) unc = 1'b0;
+          else flash_read(request);
           sched_gc_read_done_valid <= 1'b1;
           sched_gc_read_done.ctx <= request.ctx;
           sched_gc_read_done.status <= unc ? FS_UNCORRECTABLE : FS_OK;
@@ -1100,7 +1175,7 @@ module tb_gc_harness
           // A failed read keeps its frames until its mark has lost or its record is answered
           if (tracked(sb)) begin
             sb_reads[sb]--;
-            if (index_of(int'(request.ppa)) < DATA_SLOTS) begin
+            if (index_of(int'(request.ppa)) < DATA_SLOTS && request.ctx[MM_CTX_W-1-:2] != 2'b11) begin
               sb_moves[sb]++;
               if (unc && sb_map[sb]) map_unc_reads++;
             end
@@ -1560,8 +1635,14 @@ module tb_gc_harness
     end
     if (xlt_queue.size() != 0 || gtd_queue.size() != 0 || read_queue.size() != 0 ||
         relocate_queue.size() != 0 || line_queue.size() != 0 || lost_queue.size() != 0 ||
-        frame_busy.size() != 0) begin
+        frame_busy.size() != 0 || write_queue.size() != 0) begin
       fail("work still in flight at the end");
+    end
+    if (lost_percent != 0) begin
+      $display("[planes %0d] %0d victims with a lost summary, %0d token reads, %0d words rebuilt",
+               PLANES, lost_victims, token_reads, summary_writes);
+      if (lost_victims == 0) fail("no victim had a lost summary");
+      else if (token_reads == 0 || summary_writes == 0) fail("no summary word was rebuilt");
     end
     checker_failures = u_dut.u_mm_gc_chk.failures + u_dut.u_move.u_mm_gc_move_chk.failures +
         u_dut.u_scan.u_mm_gc_scan_chk.failures + u_dut.g_lane[0].u_lane.u_mm_gc_lane_chk.failures +
@@ -1612,6 +1693,7 @@ module tb_gc_harness
     if (!$value$plusargs("latency=%d", latency)) latency = 8;
     if (!$value$plusargs("done_delay=%d", done_delay)) done_delay = 20;
     if (!$value$plusargs("unc=%d", unc_percent)) unc_percent = 0;
+    if (!$value$plusargs("lost=%d", lost_percent)) lost_percent = 0;
     if (!$value$plusargs("map_unc=%d", map_unc_percent)) map_unc_percent = 0;
     if (!$value$plusargs("erase_fail=%d", erase_fail_percent)) erase_fail_percent = 0;
     if (!$value$plusargs("preempt_after=%d", preempt_after)) preempt_after = 0;
