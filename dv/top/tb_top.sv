@@ -1325,6 +1325,7 @@ module tb_top
   `include "tb_top_gc_tests.svh"
   `include "tb_top_fail_tests.svh"
   `include "tb_top_summary_tests.svh"
+  `include "tb_top_fail_directed_tests.svh"
   `include "tb_top_journal_tests.svh"
 
   // WATCHDOG AND RESULT
@@ -1477,6 +1478,7 @@ module tb_top
       "gc_summary_program_fail": test_gc_summary_program_fail();
       "gc_erase_fail_spare_fails": test_gc_erase_fail_spare_fails();
       "gc_fail_mixed_random": test_gc_fail_mixed_random();
+      "gc_fail_data_then_summary_die": test_gc_fail_data_then_summary_die();
       "gc_map_read_uncorrectable": test_gc_map_read_uncorrectable();
       "gc_summary_read_uncorrectable": test_gc_summary_read_uncorrectable();
       "gc_summary_die_no_plane": test_gc_summary_die_no_plane();
