@@ -41,7 +41,7 @@ module mm_blk_erase
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                               retired_valid,
     output sb_t                                retired_sb,
-    // Lost summaries: marked by mm_fail, read at a victim pick
+    // Summary marks of mm_fail, read at a victim pick
     input  logic                               summary_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input  sb_t                                summary_sb,
