@@ -598,6 +598,13 @@ summary buffer of its open superblock in DRAM. When the data slots of the
 superblock are full, the summary is programmed into the last program units and
 the superblock is closed. Capacity accounting leaves the summary slots out.
 
+A summary page can be lost. Its program can fail, or a fail elsewhere can leave
+its plane without a spare, so that the plane is skipped and the summary unit of a
+die with no plane left is passed over. A summary page is never programmed
+again. mm_fail marks the superblock in mm_blk instead, and GC then rebuilds the
+summary from the spare-area tokens of the slots (see `Lost summaries`_). A
+summary page whose GC read is uncorrectable is rebuilt in the same way.
+
 Garbage collection
 ------------------
 
@@ -816,7 +823,9 @@ scan engine, one pool of 64 lookup contexts and the 64 relocation frames.
 
 - The summary is read with whole-page reads into the lane's area of the GC
   buffer, one plane page per read. Each area is rounded up to whole plane pages,
-  so a summary of fewer than four slots is read the same way.
+  so a summary of fewer than four slots is read the same way. A victim with a
+  lost summary reads no summary page, and a summary page whose read fails is
+  rebuilt before the scan starts (see `Lost summaries`_).
 - The scan reads one 32-byte line per DRAM read, all with one id per lane so
   the lines return in order, and keeps at most ``MM_READS_GC`` lines between
   the read and the lookups. It looks up one word per cycle and skips pads, the
@@ -850,8 +859,7 @@ scan engine, one pool of 64 lookup contexts and the 64 relocation frames.
 - Uncorrectable slot reads and map-page reads are marked one at a time of
   each kind (see `Uncorrectable GC reads`_). The frames of a mark stay taken until its swap
   has lost or its journal record has been acknowledged, so the lane cannot
-  reach its erase before that. An uncorrectable summary read is not handled
-  yet (see ``known_issues.rst``).
+  reach its erase before that.
 - When every erase of a lane has returned, the lane hands ``JR_SB_ERASE`` to
   the journal and sends the erased report to mm_blk once the record is
   acknowledged, so the erase record comes before any open record of the
@@ -861,6 +869,51 @@ scan engine, one pool of 64 lookup contexts and the 64 relocation frames.
 
 The ``GC_VICTIMS`` statistic counts every victim taken, map victims included,
 and ``MAP_VICTIMS`` and ``WEAR_SWAPS`` count the two special kinds again.
+
+Lost summaries
+--------------
+
+mm_blk keeps one summary mark per superblock next to its retire marks. mm_fail
+sets the mark when it answers a failed program plane as skipped and that plane
+holds a summary page, which is on the last page of every plane from die
+``DIES`` minus the summary units on. A failed summary program is always
+answered so, because no switch page is left after it. The mark is also set when
+the skip comes after the summary was programmed, which costs only a needless
+rebuild. The erase step clears the mark while it rewrites the block table, and a
+format clears all marks. Every marked superblock also carries a retire mark, so
+it is retired at the erase that follows its collection.
+
+mm_blk answers a victim request one cycle later than the bucket sequencer, with
+the mark of the victim in ``gc_victim_t.summary_lost``. A lane then proceeds as
+follows:
+
+- A marked victim skips the summary reads and treats every summary page as
+  lost. Otherwise, a summary read that returns a status other than ok marks its
+  own page as lost.
+- Once the summary reads are done, the token engine (mm_gc_token) rebuilds the
+  words of each lost page. It reads every slot that the page covers with a
+  one-slot read into the token frame of the GC buffer, at most 16 at a time. For
+  a map victim it reads only slot 0 of each plane page. The word of a slot is
+  the identifier of the returned token when the status is ok and the kind is
+  data or map page, and a pad otherwise, so failed slots, pads and summary
+  slots are never looked up.
+- Each word is written into the lane's summary area as a single-beat write with
+  one word enabled. The scan starts when every read has returned and every
+  write has been acknowledged, and then checks each word against the map as for
+  a programmed summary.
+- The engine serves one lane at a time, the map lane first. Token reads go to
+  the scheduler after slot reads and ahead of the summary reads of the data
+  lane. While the map lane rebuilds, the scan waits for it as during its
+  summary reads.
+
+A slot is live only when the map names its own PPA for the identifier in its
+token, so a stale token, or the token of an erased slot read with status ok,
+cannot make a dead slot look live. A live slot is missed only when its token
+read is uncorrectable, and its LPN is then unknown (see ``known_issues.rst``).
+The rebuild costs one flash read per covered slot, which is 523,776 reads for a
+data victim at the default geometry, against 128 summary reads. Lost summaries
+are expected only on superblocks that are retired afterwards, so the cost is
+paid once per retired superblock.
 
 Uncorrectable GC reads
 ----------------------
@@ -1265,13 +1318,13 @@ superblocks, and mm_alloc programs the failed slots again.
      - Reports each failed erase with its superblock, die and fail mask.
    * - mm_fail
      - Keeps the spares used in each plane, chooses a spare or a retire for
-       every failed plane, and sends the remaps and retire marks to mm_blk.
-       Answers mm_alloc, counts the events, raises the interrupt and emits the
-       journal events.
+       every failed plane, and sends the remaps, retire marks and summary marks
+       to mm_blk. Answers mm_alloc, counts the events, raises the interrupt and
+       emits the journal events.
    * - mm_blk
      - Writes a remap into the block-table entry and the remapped-block
-       bitmap, records retire marks, and keeps a retired superblock out of the
-       pool at its erase.
+       bitmap, records retire and summary marks, and keeps a retired superblock
+       out of the pool at its erase.
 
 Spares
 ------
@@ -1318,6 +1371,9 @@ count only when mm_blk has written it. The handshakes are:
    * - ``fail_blk_retire_valid``, ``fail_blk_retire``
      - mm_fail to mm_blk
      - mark a superblock for retirement at its next erase
+   * - ``fail_blk_summary_valid``, ``fail_blk_summary``
+     - mm_fail to mm_blk
+     - mark a superblock whose summary has a lost page
    * - ``fail_blk_busy``
      - mm_fail to mm_blk
      - fails are queued or being handled, so the erase step must not yet
@@ -1438,7 +1494,8 @@ copy for the die of its open unit. A placement takes the next slot of a present
 plane, and the unit completes at the last slot of its last present plane.
 
 Summary programs are not repeated. A failed plane of a summary program leaves
-its summary words unwritten on flash (see ``known_issues.rst``).
+its summary words unwritten on flash, and the superblock is marked so that GC
+rebuilds them (see `Lost summaries`_).
 
 Erase fail
 ----------

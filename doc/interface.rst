@@ -462,6 +462,12 @@ with a spare block or a retire (see "Failure handling" in ``architecture.rst``).
 The data of a failed program is programmed again elsewhere, and reads return it
 from the write buffer or its buffer until then.
 
+To rebuild a lost summary, GC reads the token of every slot the summary page
+covers with one-slot reads into its token frame. Such a read can name an erased
+slot or a slot whose program failed. The controller must answer it with status
+3, or with status 0 and the token it finds. The map never names an erased slot,
+so such a slot is found dead whatever token it returns.
+
 DRAM port
 =========
 
@@ -614,6 +620,13 @@ page 0. The erase of a superblock sets the switch page of every entry that names
 a spare to 0, so the spare then serves the whole block. A retired superblock is
 not marked in its entries. It is simply never returned to the free pool.
 
+A superblock with a lost summary page is marked in the block unit, not in its
+entries. A summary page is lost when its program fails, or when its plane has no
+spare left after a fail of that superblock. Such a superblock is always marked
+for retirement too, so software sees it in ``STAT_RETIRED`` and through
+``IRQ_STATUS`` bit 5. GC rebuilds its summary from the tokens of its slots and
+moves its live data as usual.
+
 Summaries
 ---------
 
@@ -641,8 +654,10 @@ The GC buffer at ``GC_BASE`` holds the summary of the data victim at offset 0,
 the summary of the map victim at offset G, and 64 relocation frames of 4 KiB
 from offset 2 x G, where G is SLOTS_PER_SB x 4 bytes rounded up to a whole 16
 KiB plane page, because summaries are read page by page. A map page being
-relocated takes four consecutive frames. Software reserves 2 x G + 256 KiB for
-the region. Its content is internal to the block.
+relocated takes four consecutive frames. The token frame of 4 KiB at offset 2 x
+G + 256 KiB takes the data of the token reads that rebuild a lost summary, and
+its content is never used. Software reserves 2 x G + 260 KiB for the region. Its
+content is internal to the block.
 
 Journal
 -------

@@ -16,34 +16,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_gc/gc_summary_program_fail``
-     - The summary program on page 15 of die 3 of superblock 12 fails. The
-       counters, bit 5 and the retire at the next erase are right, and the
-       summary is not programmed again, as the specification wants. GC then
-       reads the failed summary page instead of the tokens of the slots it
-       covers, goes on although the read is uncorrectable, and erases the
-       superblock without moving any of its 44 live slots.
-   * - ``top_gc/gc_summary_read_uncorrectable``
-     - The whole-page read of the summary of data victim 15 is made
-       uncorrectable while 104 of its slots are live. GC reads none of its
-       slots and erases it, and the flash model flags 102 live slots erased
-       (the other two were overwritten meanwhile). The specification wants GC
-       to read the tokens of the slots that the summary page covers and move
-       every live one.
-   * - ``top_gc/gc_summary_die_no_plane``
-     - With ``SPARE_LIMIT`` = 0, a program fail on page 1 of die 3 of
-       superblock 13 leaves die 3 without a plane, so its summary unit (page
-       15 of die 3) is passed over. GC later reads that erased page as the
-       summary and erases the superblock, and the flash model flags 103 of
-       the 105 slots that were live at its first GC read. The counters and
-       the retire are right.
-   * - ``top_gc/gc_fail_mixed_random``
-     - Its random fails reach the case of ``gc_summary_die_no_plane``. Die 3
-       of superblock 32 fails with both of its spares used, so the summary
-       unit is passed over, GC reads the erased summary page, and the
-       superblock is erased with live slots not moved. The later reads of
-       erased slots follow from that erase. The four counters, the spares and
-       the interrupt samples match the flash model.
    * - ``top_gc/gc_map_read_uncorrectable``
      - The relocation read of map page 2 fails, the map victim is erased,
        and every read of the lost page returns what the specification wants.
@@ -96,13 +68,6 @@ Not built
 
    * - Item
      - Reason
-   * - Repeated program of a failed summary program
-     - mm_alloc repeats the slots of failed data and map programs only. A
-       summary program retires as written, so the summary words of its failed
-       plane are missing on flash, and GC of that superblock reads a failed
-       page. The same holds for a summary unit on a die with no plane left,
-       which is passed over. ``top_gc/gc_summary_program_fail`` and
-       ``top_gc/gc_summary_die_no_plane`` test the two cases.
    * - Replay queue of mm_alloc
      - The completion engine reads a slot of a failed plane only while the 24
        entries of the replay queue have room, and the queue drains only into
@@ -117,12 +82,24 @@ Not built
    * - Run-time spares
      - A spare is assumed erased when it is first taken, because spares come
        from the factory unused.
-   * - Uncorrectable summary read
-     - The status of a summary read is not checked. A failed read leaves
-       whatever the GC buffer held in the summary area, so the scan looks up
-       the wrong slots, and the victim can be cleared and erased with live
-       slots not moved. ``top_gc/gc_summary_read_uncorrectable`` injects
-       such a read.
+   * - Uncorrectable token read of a live slot
+     - When a summary is rebuilt from tokens, a slot whose token read fails
+       gets a pad word, because its LPN is unknown. If that slot was live, it
+       is neither moved nor marked uncorrectable, the victim is cleared and
+       erased, and the map still names the erased slot. It takes a second
+       fault in the same superblock, and no test injects one.
+   * - Summary mark and the summary program in flight
+     - A superblock is closed after its last swap and not after its summary
+       program (DR-16), so it can be picked as a victim before mm_fail has
+       marked a failed summary page. GC then reads the failed page, gets an
+       uncorrectable status and rebuilds the page anyway. A summary read that
+       reaches the die ahead of the summary program itself would see an erased
+       page and take it as valid. No test picks a victim that early.
+   * - Summary marks across a power cut
+     - The marks sit in a RAM of mm_blk and are neither journaled nor written
+       into the block table in DRAM. The rebuild must therefore find a lost
+       summary page by reading it. A passed-over unit reads as erased, and the
+       flash status has no way yet to report an erased page.
    * - Delta records of mm_gtd and mm_blk
      - Neither unit tracks its changed entries. Each answers the delta request
        of a checkpoint in the next cycle with no ``JR_DIR_DELTA`` or

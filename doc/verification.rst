@@ -983,6 +983,15 @@ the set-up says otherwise.
        slack either way), checks that ``irq`` is high when an enabled bit is
        set, and clears the bits it saw.
      - random program and erase fails under GC, interrupt while traffic runs
+   * - ``top_gc/gc_fail_data_then_summary_die``
+     - The sequence that ``gc_fail_mixed_random`` reached. The same traffic with
+       ``SPARE_LIMIT`` = 0. A host-hot program on page 2 of die 0 fails, and
+       then the next host-hot program of the same superblock on the last die,
+       so that die has no plane left and its summary unit is passed over. GC
+       must read the tokens of the slots (at least one token read), no read
+       may reach the erased summary page, the audit must find every LPN, and
+       the superblock must be retired at its next erase.
+     - a data plane and then the summary die lost in one superblock
    * - ``top_gc/gc_map_read_uncorrectable``
      - DR-17. A map cache of one slot and ``DIRTY_WAYS`` = 0, writes spread
        over the 7 map pages, and then traffic only on map pages 3 to 6. The
@@ -3063,3 +3072,68 @@ run. It stays listed, because nothing in this branch touches the page order of
 a remapped block. ``gc_write_amplification`` measured 1.2119 against the
 model's 1.2031 (0.74% above). The RTL of this run is the last one of the
 branch. The ``top`` bench was not run on this branch.
+
+Lost summaries
+==============
+
+The summary mark and the token rebuild were built on a branch of their own,
+with the summary tests of ``tb_top_summary_tests.svh`` merged in. The runs
+below use ``scripts/run_tests.py --build build/test -j 2`` on the last RTL of
+the branch. The CPU seconds are those the script measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Test
+     - Result
+   * - ``gc`` (20 tests)
+     - all passed, with the lane checker bound. ``summary_lost`` marked 3
+       data victims, made 756 token reads and 756 word writes, moved 396
+       slots and needed no clear (4.1 s). ``summary_lost_map`` marked 3
+       victims, 2 of them map victims, with 20,460 token reads and 6,076
+       slots moved and no clear (3.5 s).
+   * - ``fail`` (10 tests)
+     - all passed. ``program_no_spare`` now also fails the summary program
+       of the last die and expects exactly one summary mark.
+   * - ``top_gc/gc_summary_program_fail``
+     - passed: superblock 12 held 44 live slots, was rebuilt from tokens,
+       erased once and retired, with no slot erased while live (20.7 s)
+   * - ``top_gc/gc_summary_read_uncorrectable``
+     - passed: victim 15 held 104 live slots at its failed summary read, and
+       none was erased while live (8.6 s)
+   * - ``top_gc/gc_summary_die_no_plane``
+     - passed: superblock 13 held 105 live slots, none was erased while live,
+       and it was retired (12.8 s)
+   * - ``top_gc/gc_fail_data_then_summary_die``
+     - passed: die 0 and then die 3 of superblock 13 failed without a spare,
+       the superblock was rebuilt from tokens, erased once and retired, and
+       the audit found every LPN (11.6 s)
+   * - ``top_gc/gc_fail_mixed_random``
+     - passed (15.3 s). The seed of ``tests.txt`` no longer reaches a summary
+       die without a plane. Six more seeds (101 to 106) were run by hand, and
+       all passed. Seed 106 lost die 3 of one superblock and rebuilt it from
+       252 token reads, 4 of them uncorrectable on the failed slots.
+   * - ``top_gc/gc_program_fail``, ``_no_spare``, ``_last_page``,
+       ``gc_erase_fail``, ``_no_spare``, ``_spare_fails``,
+       ``gc_victim_after_map_unc``, ``gc_overwrite``,
+       ``gc_host_overwrite_during_copy``
+     - all passed
+   * - ``top_gc/gc_read_uncorrectable``
+     - failed as listed, on its check of the ``JR_UNC`` record only
+
+The cause of the data loss in ``gc_fail_mixed_random`` was found from the
+prints of the bench. Superblock 32 failed on page 3 of die 3 and on page 5 of
+die 0, both with no spare left. Die 3 then had no plane, so its summary unit
+was passed over, and GC read the erased summary page of that die as the
+summary and erased live slots. The test was run again on the first version of
+the fix and at seeds 101 to 106 before ``gc_fail_data_then_summary_die`` was
+written for that sequence.
+
+A fault planted by hand in a copy of the RTL, which let the token engine read
+only slot 0 of each plane page of a data victim, made ``gc/summary_lost`` fail
+with a clear after 55 of 220 lookups and an LPN left in an erased superblock.
+``make lint`` was run by hand on the ``gc``, ``gc_small``, ``blk``,
+``blk_small`` and ``top_small`` builds, and ``make elab`` on ``gc_small`` and
+``blk_small``, all clean. ``make mutants`` was not run. The rows of
+``dv/mutants.tsv`` whose lines moved were given their new line numbers.
