@@ -97,9 +97,11 @@ Not built
        page and take it as valid. No test picks a victim that early.
    * - Summary marks across a power cut
      - The marks sit in a RAM of mm_blk and are neither journaled nor written
-       into the block table in DRAM. The rebuild must therefore find a lost
-       summary page by reading it. A passed-over unit reads as erased, and the
-       flash status has no way yet to report an erased page.
+       into the block table in DRAM. A summary page whose GC read is
+       uncorrectable is rebuilt at once and not marked, since the erase
+       follows. The rebuild must therefore find a lost summary page by reading
+       it. A passed-over unit reads as erased, and the flash status has no way
+       yet to report an erased page.
    * - Delta records of mm_gtd and mm_blk
      - Neither unit tracks its changed entries. Each answers the delta request
        of a checkpoint in the next cycle with no ``JR_DIR_DELTA`` or
