@@ -32,7 +32,8 @@ module tb_top_flash
   localparam longint unsigned SLOTS_PER_SB = longint'(DIES) * PLANES * 4 * PAGES_PER_BLOCK;
   localparam longint unsigned SUMMARY_BYTES = (SLOTS_PER_SB * 4 + 16383) / 16384 * 16384;
   localparam longint unsigned GC_FRAME_FIRST = GC_BASE >> 12;
-  localparam longint unsigned GC_FRAME_LIMIT = (GC_BASE + 2 * SUMMARY_BYTES + 256 * 1024) >> 12;
+  // The relocation frames and the token frame
+  localparam longint unsigned GC_FRAME_LIMIT = (GC_BASE + 2 * SUMMARY_BYTES + 260 * 1024) >> 12;
 
   // SCALED NAND TIMING (cycles of 2.35 ns, NAND times divided by 100)
   localparam int unsigned T_READ = 149;
