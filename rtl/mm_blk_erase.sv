@@ -31,6 +31,7 @@ module mm_blk_erase
     input  fail_remap_t                        fail_remap,
     output logic                               remap_done_valid,
     output remap_result_e                      remap_done,
+    output blk_map_t                           remap_done_map,
     output logic                               bitmap_valid,
     input  logic                               bitmap_ready,
     output blk_remap_t                         bitmap,
@@ -550,5 +551,6 @@ module mm_blk_erase
   assign bitmap = '{sb: remap_q.sb, die: remap_q.die, plane: remap_q.plane};
   assign remap_done_valid = state_q == REMAP_DONE;
   assign remap_done = remap_result_q;
+  assign remap_done_map = blk_map_t'(remap_line_q[32'(remap_lane)*64+:$bits(blk_map_t)]);
 
 endmodule

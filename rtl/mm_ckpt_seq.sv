@@ -349,7 +349,7 @@ module mm_ckpt_seq
       };
 
   always_comb begin
-    start_payload = '{cause: cause_q, number: number_q};
+    start_payload = '{version: '0, cause: cause_q, number: number_q};
     event_valid = 1'b0;
     event_data = '0;
     if (state_q == SEQ_START) begin
@@ -365,6 +365,6 @@ module mm_ckpt_seq
 
   // UNUSED
   logic unused_inputs;
-  assign unused_inputs = ^{accepted_sb.fail, accepted_sb.stream};
+  assign unused_inputs = ^{accepted_sb.erase, accepted_sb.fail, accepted_sb.stream};
 
 endmodule

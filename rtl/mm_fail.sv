@@ -30,6 +30,7 @@ module mm_fail
     output fail_remap_t   fail_blk_remap,
     input  logic          blk_fail_remap_done_valid,
     input  remap_result_e blk_fail_remap_done,
+    input  blk_map_t      blk_fail_remap_map,         // entry after a written remap
     output logic          fail_blk_retire_valid,
     output sb_t           fail_blk_retire,
     output logic          fail_blk_busy,
@@ -269,6 +270,7 @@ module mm_fail
   logic [3:0] skipped_q;
   fail_remap_t remap_q;
   remap_result_e result_q;
+  blk_map_t map_q;
   logic [MM_PLANE_W-1:0] next_plane;
 
   always_comb begin
@@ -420,6 +422,7 @@ module mm_fail
     end
     if (state_q == FAIL_WAIT) begin
       result_q <= blk_fail_remap_done;
+      map_q <= blk_fail_remap_map;
     end
   end
 
@@ -479,13 +482,7 @@ module mm_fail
   // JOURNAL
   journal_remap_t journal_remap;
 
-  assign journal_remap = '{
-          sb: remap_q.sb,
-          die: remap_q.die,
-          plane: remap_q.plane,
-          spare: remap_q.spare,
-          switch_page: remap_q.switch_page
-      };
+  assign journal_remap = '{sb: remap_q.sb, die: remap_q.die, plane: remap_q.plane, map: map_q};
 
   always_comb begin
     journal_push = 1'b0;

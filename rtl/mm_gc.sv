@@ -254,6 +254,7 @@ module mm_gc
         .start             (lane_start[lane]),
         .start_sb          (start_sb),
         .start_empty       (start_empty),
+        .start_erase       (blk_gc_victim.erase),
         .active            (lane_active[lane]),
         .scanning          (lane_scanning[lane]),
         .ahead_of_drain    (lane_ahead[lane]),

@@ -16,6 +16,7 @@ module mm_gc_lane
     input logic start,
     input sb_t start_sb,
     input logic start_empty,  // valid count was zero at the pick
+    input logic [MM_ERASE_W-1:0] start_erase,  // erase count at the pick
     output logic active,
     output logic scanning,
     output logic ahead_of_drain,
@@ -96,6 +97,7 @@ module mm_gc_lane
   lane_state_e                     state_q;
   lane_state_e                     state_next;
   sb_t                             sb_q;
+  logic        [   MM_ERASE_W-1:0] erase_count_q;
   logic                            zero_seen_q;
   logic        [ READ_COUNT_W-1:0] issued_q;
   logic        [ READ_COUNT_W-1:0] outstanding_q;
@@ -199,8 +201,10 @@ module mm_gc_lane
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sb_q <= '0;
+      erase_count_q <= '0;
     end else if (start && state_q == LANE_IDLE) begin
       sb_q <= start_sb;
+      erase_count_q <= start_erase + MM_ERASE_W'(1);
     end
   end
 
@@ -306,10 +310,16 @@ module mm_gc_lane
 
   // ERASE RECORD
   // The erased report waits for the acknowledge, so the record lies before any open record of the
-  // superblock in the journal.
+  // superblock in the journal. The record carries the count mm_blk will write, one above the count
+  // at the pick, since a closed superblock is not erased in between.
   journal_sb_t record_payload;
 
-  assign record_payload = '{fail: erase_fail_q, stream: stream_e'(0), sb: sb_q};
+  assign record_payload = '{
+          erase: erase_count_q,
+          fail: erase_fail_q,
+          stream: stream_e'(0),
+          sb: sb_q
+      };
   assign record_valid = state_q == LANE_RECORD;
   assign record = '{kind: JR_SB_ERASE, payload: MM_JOURNAL_PAYLOAD_W'(record_payload)};
 

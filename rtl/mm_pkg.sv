@@ -550,18 +550,26 @@ package mm_pkg;
     JR_SB_RETIRE  = 4'd6,
     JR_REMAP      = 4'd7,
     JR_DIR_DELTA  = 4'd8,
-    JR_BLK_DELTA  = 4'd9,
+    JR_BLK_DELTA  = 4'd9,   // reserved, never written
     JR_CKPT_START = 4'd10,
     JR_CKPT_ROOT  = 4'd11,
     JR_MAP_LOST   = 4'd12
   } journal_kind_e;
 
+  // Bits 36:0 of a block-table entry, the fields a remap sets
+  typedef struct packed {
+    logic [2:0] state;
+    page_t switch_page;
+    pblock_t spare;
+    pblock_t pblock;
+  } blk_map_t;
+
+  // A remap carries the whole resulting entry, not the change, so that replay can set it.
   typedef struct packed {
     sb_t sb;
     die_t die;
     logic [MM_PLANE_W-1:0] plane;
-    pblock_t spare;
-    page_t switch_page;
+    blk_map_t map;
   } journal_remap_t;
 
   typedef struct packed {
@@ -598,6 +606,7 @@ package mm_pkg;
   } journal_unc_t;
 
   typedef struct packed {
+    logic [MM_ERASE_W-1:0] erase;  // erase: count after the erase
     logic fail;  // erase: some block failed
     stream_e stream;  // open and close
     sb_t sb;
@@ -609,11 +618,7 @@ package mm_pkg;
   } journal_dir_t;
 
   typedef struct packed {
-    logic [MM_SB_W+MM_DIE_W+MM_PLANE_W-1:0] block;
-    logic [63:0] entry;
-  } journal_blk_t;
-
-  typedef struct packed {
+    version_t version;  // version counter when the record is made
     logic [2:0] cause;  // bit 0 flush, bit 1 high watermark, bit 2 superblock closes
     logic [31:0] number;
   } journal_start_t;

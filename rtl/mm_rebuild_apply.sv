@@ -80,8 +80,8 @@ module mm_rebuild_apply
   localparam int unsigned ERASE_LSB = STATE_LSB + 3;
   localparam int unsigned VALID_LSB = ERASE_LSB + MM_ERASE_W;
   localparam int unsigned VALID_W = 64 - VALID_LSB;
+  localparam int unsigned MAP_W = $bits(blk_map_t);
   localparam pblock_t NO_SPARE = '1;
-  localparam logic [2:0] STATE_REMAPPED = 3'd1;
 
   typedef enum logic [1:0] {
     LINE_WRITE = 2'd0,
@@ -100,7 +100,7 @@ module mm_rebuild_apply
     logic [LINE_W-1:0] line;
     logic [4:0] offset;  // first byte written
     op_size_e size;
-    logic [127:0] value;  // write: the bytes, remap: spare and switch page
+    logic [127:0] value;  // write: the bytes, remap: the entry fields, erase: the erase count
   } op_t;
 
   // Open outputs of the primitives, and the region bases below a line
@@ -161,7 +161,6 @@ module mm_rebuild_apply
   journal_sb_t event_sb;
   journal_remap_t event_remap;
   journal_dir_t event_dir;
-  journal_blk_t event_blk;
   logic [LINE_W-1:0] dir_line_base;
   logic [LINE_W-1:0] blk_line_base;
   logic [LINE_W-1:0] rebuild_line_base;
@@ -176,7 +175,6 @@ module mm_rebuild_apply
   assign event_sb = journal_sb_t'(event_out.payload[$bits(journal_sb_t)-1:0]);
   assign event_remap = journal_remap_t'(event_out.payload[$bits(journal_remap_t)-1:0]);
   assign event_dir = journal_dir_t'(event_out.payload[$bits(journal_dir_t)-1:0]);
-  assign event_blk = journal_blk_t'(event_out.payload[$bits(journal_blk_t)-1:0]);
   assign dir_line_base = dir_base[MM_DRAM_ADDR_W-1:5];
   assign blk_line_base = blk_base[MM_DRAM_ADDR_W-1:5];
   assign rebuild_line_base = rebuild_base[MM_DRAM_ADDR_W-1:5];
@@ -203,26 +201,19 @@ module mm_rebuild_apply
         decode_op.size = SIZE_WORD;
         decode_op.value = (event_out.kind == JR_MAP_LOST) ? 128'(MM_PPA_UNC) : 128'(event_dir.ppa);
       end
-      JR_BLK_DELTA: begin
-        decode_has_op = 1'b1;
-        decode_op.kind = LINE_WRITE;
-        decode_op.line = blk_line_base + LINE_W'(event_blk.block >> 2);
-        decode_op.offset = {event_blk.block[1:0], 3'b000};
-        decode_op.size = SIZE_ENTRY;
-        decode_op.value = 128'(event_blk.entry);
-      end
       JR_REMAP: begin
         decode_has_op = 1'b1;
         decode_op.kind = LINE_REMAP;
         decode_op.line = blk_line_base + LINE_W'(remap_block >> 2);
         decode_op.offset = {remap_block[1:0], 3'b000};
         decode_op.size = SIZE_ENTRY;
-        decode_op.value = 128'({event_remap.spare, event_remap.switch_page});
+        decode_op.value = 128'(event_remap.map);
       end
       JR_SB_ERASE: begin
         decode_has_op = 1'b1;
         decode_op.kind = LINE_ERASE;
         decode_op.line = blk_line_base + LINE_W'(erase_first_block >> 2);
+        decode_op.value = 128'(event_sb.erase);
         decode_state_write = 1'b1;
         decode_state = RB_SB_FREE;
       end
@@ -429,8 +420,8 @@ module mm_rebuild_apply
   );
 
   // WRITE FORMING
-  pblock_t head_spare;
-  page_t head_switch;
+  // Replay writes the values of the record and keeps only the fields it does not carry, so a record
+  // replayed over an entry that already holds it leaves the entry as it is.
   logic [1:0] head_lane;
   logic [63:0] remap_old;
   logic [63:0] remap_new;
@@ -440,27 +431,14 @@ module mm_rebuild_apply
   logic aw_in_ready;
   logic w_in_ready;
 
-  assign head_spare  = head.value[MM_PAGE_W+:MM_PBLOCK_W];
-  assign head_switch = head.value[0+:MM_PAGE_W];
-  assign head_lane   = head.offset[4:3];
-  assign remap_old   = line_data[64*head_lane+:64];
-
-  // A program-fail remap (switch page above 0) first moves a named spare into the physical field.
-  always_comb begin
-    remap_new = remap_old;
-    if (head_switch != '0 && remap_old[SPARE_LSB+:MM_PBLOCK_W] != NO_SPARE) begin
-      remap_new[0+:MM_PBLOCK_W] = remap_old[SPARE_LSB+:MM_PBLOCK_W];
-    end
-    remap_new[SPARE_LSB+:MM_PBLOCK_W] = head_spare;
-    remap_new[SWITCH_LSB+:MM_PAGE_W] = head_switch;
-    remap_new[STATE_LSB+:3] = STATE_REMAPPED;
-  end
+  assign head_lane = head.offset[4:3];
+  assign remap_old = line_data[64*head_lane+:64];
+  assign remap_new = {remap_old[63:MAP_W], head.value[MAP_W-1:0]};
 
   always_comb begin
     erase_data = line_data;
     for (int lane = 0; lane < ENTRIES_PER_LINE; lane++) begin
-      erase_data[lane*64+ERASE_LSB+:MM_ERASE_W] =
-          line_data[lane*64+ERASE_LSB+:MM_ERASE_W] + MM_ERASE_W'(1);
+      erase_data[lane*64+ERASE_LSB+:MM_ERASE_W] = head.value[MM_ERASE_W-1:0];
       erase_data[lane*64+VALID_LSB+:VALID_W] = '0;
       if (line_data[lane*64+SPARE_LSB+:MM_PBLOCK_W] != NO_SPARE) begin
         erase_data[lane*64+SWITCH_LSB+:MM_PAGE_W] = '0;

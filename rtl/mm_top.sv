@@ -351,6 +351,7 @@ module mm_top
   fail_remap_t                    fail_blk_remap;
   logic                           blk_fail_remap_done_valid;
   remap_result_e                  blk_fail_remap_done;
+  blk_map_t                       blk_fail_remap_map;
   logic                           fail_blk_retire_valid;
   sb_t                            fail_blk_retire;
   logic                           fail_blk_busy;
@@ -565,7 +566,8 @@ module mm_top
       .xlt_mshr_ring_tail(xlt_mshr_ring_tail),
       // END MAP CACHE INTERNAL PORTS
       .xlt_csr_init_done(xlt_csr_init_done),
-      .xlt_csr_stat(xlt_csr_stat)
+      .xlt_csr_stat(xlt_csr_stat),
+      .xlt_ckpt_version()
   );
 
   mm_mshr #(
@@ -821,6 +823,7 @@ module mm_top
       .fail_blk_remap(fail_blk_remap),
       .blk_fail_remap_done_valid(blk_fail_remap_done_valid),
       .blk_fail_remap_done(blk_fail_remap_done),
+      .blk_fail_remap_map(blk_fail_remap_map),
       .fail_blk_retire_valid(fail_blk_retire_valid),
       .fail_blk_retire(fail_blk_retire),
       .blk_fail_format_start(blk_fail_format_start),
@@ -1020,6 +1023,7 @@ module mm_top
       .fail_blk_remap(fail_blk_remap),
       .blk_fail_remap_done_valid(blk_fail_remap_done_valid),
       .blk_fail_remap_done(blk_fail_remap_done),
+      .blk_fail_remap_map(blk_fail_remap_map),
       .fail_blk_retire_valid(fail_blk_retire_valid),
       .fail_blk_retire(fail_blk_retire),
       .fail_blk_busy(fail_blk_busy),

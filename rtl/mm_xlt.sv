@@ -90,8 +90,9 @@ module mm_xlt
     output fence_t                   xlt_mshr_ring_head,
     output fence_t                   xlt_mshr_ring_tail,
 
-    output stat_t xlt_csr_stat,
-    output logic  xlt_csr_init_done
+    output stat_t    xlt_csr_stat,
+    output logic     xlt_csr_init_done,
+    output version_t xlt_ckpt_version    // for the checkpoint start record
 );
 
   localparam int unsigned WAY_W = MM_CWAY_W;
@@ -600,7 +601,8 @@ module mm_xlt
       .xlt_dram_w_ready   (xlt_dram_w_ready),
       .xlt_dram_w         (xlt_dram_w),
       .dram_xlt_b_valid   (dram_xlt_b_valid),
-      .dram_xlt_b         (dram_xlt_b)
+      .dram_xlt_b         (dram_xlt_b),
+      .version_counter    (xlt_ckpt_version)
   );
 
   // MESSAGES TO THE MISS HANDLER

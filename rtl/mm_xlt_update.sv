@@ -51,7 +51,9 @@ module mm_xlt_update
     input  logic    xlt_dram_w_ready,
     output dram_w_t xlt_dram_w,
     input  logic    dram_xlt_b_valid,
-    input  dram_b_t dram_xlt_b
+    input  dram_b_t dram_xlt_b,
+
+    output version_t version_counter  // last version stamped
 );
 
   typedef enum logic [2:0] {
@@ -239,6 +241,7 @@ module mm_xlt_update
   end
 
   assign apply_writes = apply_stamps || apply_cas_ok;
+  assign version_counter = version_counter_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

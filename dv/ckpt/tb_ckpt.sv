@@ -238,7 +238,6 @@ module tb_ckpt;
     journal_sb_t sb_record;
     journal_remap_t remap;
     journal_dir_t dir;
-    journal_blk_t blk;
     value = '0;
     tag++;
     case (producer)
@@ -255,7 +254,7 @@ module tb_ckpt;
           unc   = '{map: 1'b0, id: 31'(tag), version: version_t'($urandom)};
           value = '{kind: JR_UNC, payload: MM_JOURNAL_PAYLOAD_W'(unc)};
         end else if (choice % 3 == 1) begin
-          sb_record = '{fail: 1'($urandom), stream: STREAM_GC, sb: sb_t'(1000 + tag % 1000)};
+          sb_record = '{erase: 16'($urandom), fail: 1'($urandom), stream: STREAM_GC, sb: sb_t'(1000 + tag % 1000)};
           value = '{kind: JR_SB_ERASE, payload: MM_JOURNAL_PAYLOAD_W'(sb_record)};
         end else begin
           dir   = '{mpn: mpn_t'(tag), ppa: ppa_t'($urandom)};
@@ -265,11 +264,11 @@ module tb_ckpt;
       P_ALLOC: begin
         if (open_by_alloc.size() > 0 && (choice % 2 == 1 || open_by_alloc.size() >= 6)) begin
           int unsigned pick = $urandom_range(0, open_by_alloc.size() - 1);
-          sb_record = '{fail: 1'b0, stream: stream_e'(pick % 4), sb: sb_t'(open_by_alloc[pick])};
+          sb_record = '{erase: '0, fail: 1'b0, stream: stream_e'(pick % 4), sb: sb_t'(open_by_alloc[pick])};
           open_by_alloc.delete(pick);
           value = '{kind: JR_SB_CLOSE, payload: MM_JOURNAL_PAYLOAD_W'(sb_record)};
         end else begin
-          sb_record = '{fail: 1'b0, stream: stream_e'(choice % 4), sb: sb_t'(next_sb)};
+          sb_record = '{erase: '0, fail: 1'b0, stream: stream_e'(choice % 4), sb: sb_t'(next_sb)};
           open_by_alloc.push_back(next_sb);
           next_sb = (next_sb + 1) % 900;
           value   = '{kind: JR_SB_OPEN, payload: MM_JOURNAL_PAYLOAD_W'(sb_record)};
@@ -277,10 +276,9 @@ module tb_ckpt;
       end
       P_BLK: begin
         if (choice == 1000) begin
-          blk   = '{block: 22'(tag), entry: {$urandom, $urandom}};
-          value = '{kind: JR_BLK_DELTA, payload: MM_JOURNAL_PAYLOAD_W'(blk)};
+          value = '{kind: JR_BLK_DELTA, payload: {10'd0, 22'(tag), $urandom, $urandom}};
         end else begin
-          sb_record = '{fail: 1'b0, stream: STREAM_HOT, sb: sb_t'(2000 + tag % 1000)};
+          sb_record = '{erase: '0, fail: 1'b0, stream: STREAM_HOT, sb: sb_t'(2000 + tag % 1000)};
           value = '{kind: JR_SB_RETIRE, payload: MM_JOURNAL_PAYLOAD_W'(sb_record)};
         end
       end
@@ -294,12 +292,16 @@ module tb_ckpt;
               sb: sb_t'(3000 + tag % 1000),
               die: die_t'($urandom),
               plane: 2'($urandom),
-              spare: pblock_t'($urandom),
-              switch_page: page_t'(tag)
+              map: '{
+                  state: 3'd1,
+                  switch_page: page_t'(tag),
+                  spare: pblock_t'($urandom),
+                  pblock: pblock_t'($urandom)
+              }
           };
           value = '{kind: JR_REMAP, payload: MM_JOURNAL_PAYLOAD_W'(remap)};
         end else begin
-          sb_record = '{fail: 1'b0, stream: STREAM_HOT, sb: sb_t'(3000 + tag % 1000)};
+          sb_record = '{erase: '0, fail: 1'b0, stream: STREAM_HOT, sb: sb_t'(3000 + tag % 1000)};
           value = '{kind: JR_SB_RETIRE, payload: MM_JOURNAL_PAYLOAD_W'(sb_record)};
         end
       end

@@ -313,6 +313,7 @@ module tb_gc_harness
   int unsigned sb_summary_reads[int unsigned];
   bit sb_erased_die[int unsigned][int unsigned];
   int unsigned sb_erase_done[int unsigned];
+  logic [MM_ERASE_W-1:0] sb_erases[int unsigned];  // erase count the block unit reports
   bit sb_erase_fail[int unsigned];
   bit sb_zero_sent[int unsigned];
   bit sb_was_empty[int unsigned];
@@ -639,6 +640,7 @@ module tb_gc_harness
       sb_moves[index] = 0;
       sb_summary_reads[index] = 0;
       sb_erase_done[index] = 0;
+      sb_erases[index] = ($urandom % 8 == 0) ? '1 : MM_ERASE_W'($urandom);
       sb_erase_fail[index] = 1'b0;
       sb_zero_sent[index] = 1'b0;
       sb_was_empty[index] = 1'b0;
@@ -746,6 +748,7 @@ module tb_gc_harness
           blk_gc_victim.sb <= sb_t'(best);
           blk_gc_victim.stream <= sb_map[best] ? STREAM_MAP : STREAM_HOT;
           blk_gc_victim.valid <= MM_SBCOUNT_W'(sb_count[best]);
+          blk_gc_victim.erase <= sb_erases[best];
           sb_state[best] = ST_VICTIM;
           sb_was_empty[best] = sb_count[best] == 0;
           victims_found++;
@@ -1133,7 +1136,12 @@ module tb_gc_harness
           sb_erase_done[sb]++;
           if (failed) sb_erase_fail[sb] = 1'b1;
           if (sb_erase_done[sb] == DIES) begin
-            payload = '{fail: sb_erase_fail[sb], stream: stream_e'(0), sb: sb_t'(sb)};
+            payload = '{
+                erase: sb_erases[sb] + MM_ERASE_W'(1),
+                fail: sb_erase_fail[sb],
+                stream: stream_e'(0),
+                sb: sb_t'(sb)
+            };
             expected_records.push_back('{
                 content: '{kind: JR_SB_ERASE, payload: MM_JOURNAL_PAYLOAD_W'(payload)},
                 first_frame: 0,

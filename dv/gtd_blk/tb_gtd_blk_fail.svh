@@ -115,8 +115,12 @@ function automatic void model_apply(fail_remap_t remap, remap_result_e result);
         sb: remap.sb,
         die: remap.die,
         plane: remap.plane,
-        spare: remap_spare[block],
-        switch_page: remap_switch[block]
+        map: '{
+            state: 3'd1,
+            switch_page: remap_switch[block],
+            spare: remap_spare[block],
+            pblock: remap_physical[block]
+        }
     });
     remaps_expected++;
     written_count++;

@@ -144,6 +144,7 @@ module tb_gtd_blk_harness
   fail_remap_t fail_blk_remap;
   logic blk_fail_remap_done_valid;
   remap_result_e blk_fail_remap_done;
+  blk_map_t blk_fail_remap_map;
   logic fail_blk_retire_valid;
   sb_t fail_blk_retire;
   logic fail_blk_busy;
@@ -328,6 +329,7 @@ module tb_gtd_blk_harness
       .fail_blk_remap            (fail_blk_remap),
       .blk_fail_remap_done_valid (blk_fail_remap_done_valid),
       .blk_fail_remap_done       (blk_fail_remap_done),
+      .blk_fail_remap_map        (blk_fail_remap_map),
       .fail_blk_retire_valid     (fail_blk_retire_valid),
       .fail_blk_retire           (fail_blk_retire),
       .blk_fail_format_start     (blk_fail_format_start),
@@ -364,6 +366,7 @@ module tb_gtd_blk_harness
       .fail_blk_remap           (fail_blk_remap),
       .blk_fail_remap_done_valid(blk_fail_remap_done_valid),
       .blk_fail_remap_done      (blk_fail_remap_done),
+      .blk_fail_remap_map       (blk_fail_remap_map),
       .fail_blk_retire_valid    (fail_blk_retire_valid),
       .fail_blk_retire          (fail_blk_retire),
       .fail_blk_busy            (fail_blk_busy),

@@ -223,23 +223,23 @@ module tb_rebuild;
           return 96'(sb_record);
         end
         kind = JR_SB_ERASE;
-        return random_bits(15);
+        return random_bits(31);
       end
       5: begin
         kind = ($urandom % 2) ? JR_SB_ERASE : JR_SB_RETIRE;
-        return random_bits(kind == JR_SB_ERASE ? 15 : 12);
+        return random_bits(kind == JR_SB_ERASE ? 31 : 12);
       end
       6: begin
         kind = JR_REMAP;
-        return random_bits(43);
+        return random_bits(59);
       end
       7: begin
         kind = JR_DIR_DELTA;
         return random_bits(50);
       end
       8: begin
-        kind = JR_BLK_DELTA;
-        return random_bits(86);
+        kind = JR_DIR_DELTA;
+        return random_bits(50);
       end
       default: begin
         kind = JR_MAP_LOST;
@@ -277,6 +277,7 @@ module tb_rebuild;
         journal_start_t start_payload;
         start_payload.cause = 3'(1 << ($urandom % 3));
         start_payload.number = number++;
+        start_payload.version = version_t'(written) * 3;
         start_seq = written;
         in_ckpt = 1;
         started = 1;

@@ -57,6 +57,10 @@ module tb_rebuild_apply
 
   // MODEL
   logic [MM_DRAM_DATA_W-1:0] model[longint unsigned];
+  rebuild_event_t round_events[$];
+  sb_t round_scans[$];
+  bit twice;  // replay every round a second time over its own result
+  int unsigned replayed_twice;
   rebuild_sb_t model_state[SUPERBLOCKS];
   logic [127:0] model_trims[$];
   rebuild_event_t events[$];
@@ -167,25 +171,21 @@ module tb_rebuild_apply
     return BLK_BASE + block * 8;
   endfunction
 
+  // Remap payload: superblock 58:47, die 46:39, plane 38:37, entry bits 36:0
+  function automatic longint unsigned remap_block(logic [95:0] payload);
+    return (longint'(payload[58:47]) * DIES + payload[46:39]) * PLANES + payload[38:37];
+  endfunction
+
   // EFFECT OF ONE EVENT
   function automatic void model_apply(rebuild_event_t event_item);
     logic [95:0] payload = event_item.payload;
     unique case (event_item.kind)
       JR_DIR_DELTA: model_write(DIR_BASE + payload[49:31] * 4, 4, 128'({1'b0, payload[30:0]}));
       JR_MAP_LOST:  model_write(DIR_BASE + payload[49:31] * 4, 4, 128'(32'h7FFF_FFFE));
-      JR_BLK_DELTA: model_write(block_address(payload[85:64]), 8, 128'(payload[63:0]));
       JR_REMAP: begin
-        longint unsigned block;
-        logic [63:0] entry;
-        int unsigned spare = payload[20:8];
-        int unsigned switch_page = payload[7:0];
-        block = (longint'(payload[42:31]) * DIES + payload[30:23]) * PLANES + payload[22:21];
-        entry = model_read(block_address(block), 8);
-        // A program-fail remap of an entry that has a spare serves the old pages from it.
-        if (switch_page != 0 && entry[25:13] != NO_SPARE) entry[12:0] = entry[25:13];
-        entry[25:13] = 13'(spare);
-        entry[33:26] = 8'(switch_page);
-        entry[36:34] = 3'd1;
+        longint unsigned block = remap_block(payload);
+        logic [63:0] entry = model_read(block_address(block), 8);
+        entry[36:0] = payload[36:0];
         model_write(block_address(block), 8, 128'(entry));
       end
       JR_SB_ERASE: begin
@@ -194,7 +194,7 @@ module tb_rebuild_apply
             int unsigned block = sb * DIES * PLANES; block < (sb + 1) * DIES * PLANES; block++
         ) begin
           logic [63:0] entry = model_read(block_address(block), 8);
-          entry[52:37] = entry[52:37] + 16'd1;
+          entry[52:37] = payload[30:15];
           entry[63:53] = '0;
           if (entry[25:13] != NO_SPARE) entry[33:26] = '0;
           model_write(block_address(block), 8, 128'(entry));
@@ -277,17 +277,15 @@ module tb_rebuild_apply
         payload[49:31] = 19'($urandom % map_pages);
         payload[30:0] = 31'($urandom);
       end
-      JR_BLK_DELTA: begin
-        payload[95:86] = '0;
-        payload[85:64] = 22'(sb * DIES * PLANES + $urandom % (DIES * PLANES));
-      end
       JR_REMAP: begin
         payload = '0;
-        payload[42:31] = 12'(sb);
-        payload[30:23] = 8'($urandom % DIES);
-        payload[22:21] = 2'($urandom % PLANES);
-        payload[20:8] = 13'(SUPERBLOCKS + $urandom % 2000);
-        payload[7:0] = ($urandom % 3 == 0) ? 8'd0 : 8'(1 + $urandom % 255);
+        payload[58:47] = 12'(sb);
+        payload[46:39] = 8'($urandom % DIES);
+        payload[38:37] = 2'($urandom % PLANES);
+        payload[36:34] = 3'd1;
+        payload[33:26] = ($urandom % 3 == 0) ? 8'd0 : 8'(1 + $urandom % 255);
+        payload[25:13] = 13'(SUPERBLOCKS + $urandom % 2000);
+        payload[12:0] = ($urandom % 2 == 0) ? 13'(sb) : 13'(SUPERBLOCKS + $urandom % 2000);
       end
       JR_SB_OPEN, JR_SB_CLOSE, JR_SB_ERASE, JR_SB_RETIRE: begin
         payload = '0;
@@ -295,6 +293,7 @@ module tb_rebuild_apply
         if (item.kind != JR_SB_RETIRE) payload[13:12] = 2'($urandom % 4);
         if (item.kind == JR_SB_ERASE) payload[13:12] = 2'd0;
         if (item.kind == JR_SB_ERASE) payload[14] = 1'($urandom % 2);
+        if (item.kind == JR_SB_ERASE) payload[30:15] = 16'($urandom);
       end
       default: begin
       end
@@ -332,28 +331,112 @@ module tb_rebuild_apply
 
   // ONE ROUND
   task automatic run_round(int unsigned round);
-    longint unsigned limit;
     int unsigned count;
     fill_base();
-    events.delete();
-    scans.delete();
-    @(posedge clk);
-    clear <= 1'b1;
-    @(posedge clk);
-    clear <= 1'b0;
+    round_events.delete();
+    round_scans.delete();
     count = events_per_round / 2 + $urandom % (events_per_round / 2 + 1);
     for (int unsigned index = 0; index < count; index++) begin
       rebuild_event_t item = random_event(index);
-      events.push_back(item);
+      round_events.push_back(item);
       kind_seen[item.kind]++;
       model_apply(item);
     end
     for (int unsigned index = 0; index < count / 16; index++) begin
       sb_t sb = sb_t'($urandom % SUPERBLOCKS);
-      scans.push_back(sb);
+      round_scans.push_back(sb);
       model_state[sb].scan = 1'b1;
     end
-    taken = 0;
+    replay(round);
+
+    // The DRAM now holds every change of the round, and a second replay must leave it as it is
+    if (twice) begin
+      model_trims.delete();
+      foreach (round_events[index]) begin
+        if (round_events[index].kind inside {JR_TRIM, JR_UNC}) begin
+          model_trims.push_back({8'd0, round_events[index].kind, round_events[index].seq,
+                                 round_events[index].payload});
+        end
+      end
+      replay(round);
+      replayed_twice++;
+    end
+  endtask
+
+  // DR-21: block B serves from spare s1 with switch page 0 when its superblock is erased. The
+  // superblock is reopened and page 100 of B fails, so B becomes (s1, s2, 100). The base already
+  // holds that entry and the new erase count, as an image taken across the change would.
+  task automatic run_remap_over_image(int unsigned round);
+    int unsigned sb = $urandom % superblocks_used;
+    int unsigned die = $urandom % DIES;
+    int unsigned plane = $urandom % PLANES;
+    longint unsigned block = (longint'(sb) * DIES + die) * PLANES + plane;
+    int unsigned old_block = 700 + $urandom % 100;
+    int unsigned spare_one = SUPERBLOCKS + 1 + $urandom % 500;
+    int unsigned spare_two = spare_one + 1 + $urandom % 500;
+    int unsigned erases = 1 + $urandom % 60000;
+    logic [36:0] remap_map = {3'd1, 8'd100, 13'(spare_two), 13'(spare_one)};
+    logic [95:0] payload;
+    logic [63:0] entry;
+    fill_base();
+    round_events.delete();
+    round_scans.delete();
+    for (
+        int unsigned other = sb * DIES * PLANES; other < (sb + 1) * DIES * PLANES; other++
+    ) begin
+      entry = model_read(block_address(other), 8);
+      entry[52:37] = 16'(erases);
+      model_write(block_address(other), 8, 128'(entry));
+    end
+    entry = model_read(block_address(block), 8);
+    entry[36:0] = remap_map;
+    model_write(block_address(block), 8, 128'(entry));
+    foreach (model[address]) u_dram.poke(address, model[address]);
+
+    payload = '0;
+    payload[30:15] = 16'(erases);
+    payload[11:0] = 12'(sb);
+    round_events.push_back('{kind: JR_SB_ERASE, seq: 0, payload: payload});
+    payload = '0;
+    payload[13:12] = 2'd2;
+    payload[11:0] = 12'(sb);
+    round_events.push_back('{kind: JR_SB_OPEN, seq: 1, payload: payload});
+    payload = '0;
+    payload[58:47] = 12'(sb);
+    payload[46:39] = 8'(die);
+    payload[38:37] = 2'(plane);
+    payload[36:0] = remap_map;
+    round_events.push_back('{kind: JR_REMAP, seq: 2, payload: payload});
+    foreach (round_events[index]) begin
+      kind_seen[round_events[index].kind]++;
+      model_apply(round_events[index]);
+    end
+    replay(round);
+
+    // Checked against the entry the remap made, apart from the model
+    entry = u_dram.peek(block_address(block) - block_address(block) % 32) >>
+        ((block_address(block) % 32) * 8);
+    if (entry[36:0] !== remap_map || entry[12:0] !== 13'(spare_one)) begin
+      fail($sformatf("round %0d: block %0d holds %h after the replay, expected fields %h", round,
+                     block, entry[36:0], remap_map));
+    end
+    if (entry[52:37] !== 16'(erases)) begin
+      fail($sformatf("round %0d: block %0d erase count %0d, expected %0d", round, block,
+                     entry[52:37], erases));
+    end
+  endtask
+
+  // REPLAY OF THE ROUND
+  task automatic replay(int unsigned round);
+    longint unsigned limit;
+    int unsigned count = round_events.size();
+    @(posedge clk);
+    clear <= 1'b1;
+    @(posedge clk);
+    clear <= 1'b0;
+    events = round_events;
+    scans  = round_scans;
+    taken  = 0;
     limit = u_dram.now + 200 * longint'(count) + 20000;
     while (!(events.size() == 0 && scans.size() == 0 && !event_valid && !scan_valid && idle &&
              u_dram.quiet()) && u_dram.now < limit) begin
@@ -446,7 +529,10 @@ module tb_rebuild_apply
     foreach (weight[kind]) weight[kind] = 0;
     if ($test$plusargs("deltas_only")) begin
       weight[JR_DIR_DELTA] = 1;
-      weight[JR_BLK_DELTA] = 1;
+    end else if ($test$plusargs("remap_over_image")) begin
+      weight[JR_SB_ERASE] = 1;
+      weight[JR_SB_OPEN] = 1;
+      weight[JR_REMAP] = 1;
     end else begin
       weight[JR_TRIM] = 3;
       weight[JR_UNC] = 1;
@@ -456,7 +542,6 @@ module tb_rebuild_apply
       weight[JR_SB_RETIRE] = 1;
       weight[JR_REMAP] = 3;
       weight[JR_DIR_DELTA] = 6;
-      weight[JR_BLK_DELTA] = 4;
       weight[JR_CKPT_START] = 1;
       weight[JR_CKPT_ROOT] = 1;
       weight[JR_MAP_LOST] = 1;
@@ -481,7 +566,12 @@ module tb_rebuild_apply
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
 
-    for (int unsigned round = 0; round < rounds; round++) run_round(round);
+    twice = $test$plusargs("twice");
+    for (int unsigned round = 0; round < rounds; round++) begin
+      if ($test$plusargs("remap_over_image")) run_remap_over_image(round);
+      else run_round(round);
+    end
+    if (twice && replayed_twice != rounds) fail($sformatf("%0d rounds replayed twice", replayed_twice));
 
     foreach (weight[kind]) begin
       if (weight[kind] != 0 && kind_seen[kind] == 0) fail($sformatf("no event of kind %0d", kind));

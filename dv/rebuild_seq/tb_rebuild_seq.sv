@@ -241,6 +241,7 @@ module tb_rebuild_seq;
       end
       4: begin
         kind = JR_SB_ERASE;
+        payload[30:15] = 16'($urandom);
         payload[14] = 1'($urandom % 2);
         payload[11:0] = 12'($urandom % SUPERBLOCKS);
       end
@@ -250,21 +251,18 @@ module tb_rebuild_seq;
       end
       6: begin
         kind = JR_REMAP;
-        payload[42:31] = 12'($urandom % SUPERBLOCKS);
-        payload[30:23] = 8'($urandom % DIES);
-        payload[22:21] = 2'($urandom % PLANES);
-        payload[20:8] = 13'(SUPERBLOCKS + $urandom % 3000);
-        payload[7:0] = ($urandom % 3 == 0) ? 8'd0 : 8'(1 + $urandom % 255);
+        payload[58:47] = 12'($urandom % SUPERBLOCKS);
+        payload[46:39] = 8'($urandom % DIES);
+        payload[38:37] = 2'($urandom % PLANES);
+        payload[36:34] = 3'd1;
+        payload[33:26] = ($urandom % 3 == 0) ? 8'd0 : 8'(1 + $urandom % 255);
+        payload[25:13] = 13'(SUPERBLOCKS + $urandom % 3000);
+        payload[12:0] = 13'($urandom % (SUPERBLOCKS + 3000));
       end
-      7, 8: begin
+      7, 8, 9, 10: begin
         kind = JR_DIR_DELTA;
         payload[49:31] = 19'($urandom % MAP_PAGES);
         payload[30:0] = 31'($urandom);
-      end
-      9, 10: begin
-        kind = JR_BLK_DELTA;
-        payload[85:64] = 22'($urandom % (SUPERBLOCKS * ENTRIES_PER_SB));
-        payload[63:0] = {$urandom, $urandom};
       end
       default: begin
         kind = JR_MAP_LOST;
@@ -302,6 +300,7 @@ module tb_rebuild_seq;
         journal_start_t start_payload;
         start_payload.cause = 3'(1 << ($urandom % 3));
         start_payload.number = number++;
+        start_payload.version = version_t'(written) * 3;
         start_seq = written;
         in_ckpt = 1;
         started = 1;
@@ -482,17 +481,13 @@ module tb_rebuild_seq;
     unique case (event_item.kind)
       JR_DIR_DELTA: model_write(DIR_BASE + payload[49:31] * 4, 4, 128'({1'b0, payload[30:0]}));
       JR_MAP_LOST:  model_write(DIR_BASE + payload[49:31] * 4, 4, 128'(32'h7FFF_FFFE));
-      JR_BLK_DELTA: model_write(BLK_BASE + payload[85:64] * 8, 8, 128'(payload[63:0]));
       JR_REMAP: begin
         longint unsigned address;
         logic [63:0] entry;
         address = BLK_BASE +
-            ((longint'(payload[42:31]) * DIES + payload[30:23]) * PLANES + payload[22:21]) * 8;
+            ((longint'(payload[58:47]) * DIES + payload[46:39]) * PLANES + payload[38:37]) * 8;
         entry = model_read(address, 8);
-        if (payload[7:0] != 0 && entry[25:13] != NO_SPARE) entry[12:0] = entry[25:13];
-        entry[25:13] = payload[20:8];
-        entry[33:26] = payload[7:0];
-        entry[36:34] = 3'd1;
+        entry[36:0] = payload[36:0];
         model_write(address, 8, 128'(entry));
       end
       JR_SB_ERASE: begin
@@ -500,7 +495,7 @@ module tb_rebuild_seq;
         for (int unsigned entry_index = 0; entry_index < ENTRIES_PER_SB; entry_index++) begin
           longint unsigned address = BLK_BASE + (sb * ENTRIES_PER_SB + entry_index) * 8;
           logic [63:0] entry = model_read(address, 8);
-          entry[52:37] = entry[52:37] + 16'd1;
+          entry[52:37] = payload[30:15];
           entry[63:53] = '0;
           if (entry[25:13] != NO_SPARE) entry[33:26] = '0;
           model_write(address, 8, 128'(entry));

@@ -128,12 +128,13 @@ package tb_top_journal_pkg;
     case (kind)
       JR_TRIM: return 79;
       JR_UNC: return 80;
-      JR_SB_OPEN, JR_SB_CLOSE, JR_SB_ERASE: return 15;
+      JR_SB_OPEN, JR_SB_CLOSE: return 15;
+      JR_SB_ERASE: return 31;
       JR_SB_RETIRE: return 12;
-      JR_REMAP: return 43;
+      JR_REMAP: return 59;
       JR_DIR_DELTA, JR_MAP_LOST: return 50;
       JR_BLK_DELTA: return 86;
-      JR_CKPT_START: return 35;
+      JR_CKPT_START: return 83;
       JR_CKPT_ROOT: return 88;
       default: return 96;
     endcase
@@ -293,7 +294,7 @@ package tb_top_journal_pkg;
   function automatic void jw_start(longint unsigned number, logic [95:0] payload);
     jw_ckpt_t ckpt;
     journal_start_t start;
-    start = journal_start_t'(payload[34:0]);
+    start = journal_start_t'(payload[$bits(journal_start_t)-1:0]);
     if (jw_running) jw_fail($sformatf("start record %0d while a checkpoint runs", number));
     if (jw_ckpts.size() > 0 && start.number != jw_ckpts[$].number + 1) begin
       jw_fail($sformatf(
