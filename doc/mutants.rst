@@ -157,6 +157,11 @@ fill before its write responses, and M20 moves the last beat of a short final
 burst. They keep their units and ``gtd_blk/directed_small``, which runs both
 formats and a directory of two lines at the small geometry.
 
+M10 (the pop of the directory write queue) moved with its line into
+``rtl/mm_gtd_write.sv`` when mm_gtd was split along its stages. The line now
+reads ``assign pop = write_valid && address_done && data_done;``, and the fault
+is the same ``||`` in place of the first ``&&``.
+
 Journal rows
 ============
 

@@ -89,9 +89,7 @@ module mm_blk
     input  epoch_event_t               xlt_blk_epoch_inc,
     input  epoch_event_t               gtd_blk_epoch_inc,
     input  epoch_event_t   [      1:0] cmd_blk_epoch_dec,
-    input  epoch_event_t   [      1:0] mshr_blk_epoch_dec,
-    input  logic                       ckpt_blk_delta,
-    output logic                       blk_ckpt_delta_done
+    input  epoch_event_t   [      1:0] mshr_blk_epoch_dec
 );
 
   // GEOMETRY
@@ -703,17 +701,6 @@ module mm_blk
   always_comb begin
     blk_csr_irq = '0;
     blk_csr_irq.pool_empty = pool_empty;
-  end
-
-  // CHECKPOINT DELTAS
-  // The block-table delta records are not built yet, so a request is answered in the next cycle
-  // with no records.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      blk_ckpt_delta_done <= 1'b0;
-    end else begin
-      blk_ckpt_delta_done <= ckpt_blk_delta;
-    end
   end
 
 endmodule

@@ -90,10 +90,14 @@ module mm_gc
     input  dram_b_t dram_gc_b,
 
     // JOURNAL
-    output logic           gc_ckpt_event_valid,
+    output logic           gc_ckpt_event_valid,  // erase records
     input  logic           gc_ckpt_event_ready,
     output journal_event_t gc_ckpt_event,
     input  logic           ckpt_gc_event_ack,
+    output logic           gc_ckpt_mark_valid,   // uncorrectable marks of data slots
+    input  logic           gc_ckpt_mark_ready,
+    output journal_event_t gc_ckpt_mark,
+    input  logic           ckpt_gc_mark_ack,
 
     output gc_stat_t   gc_csr_stat,
     output irq_event_t gc_csr_irq,
@@ -436,10 +440,10 @@ module mm_gc
   logic           [5:0] cas_done_frame;
   logic                 cas_done_ok;
   version_t             cas_done_version;
-  logic           [1:0] mark_record_valid;
-  logic           [1:0] mark_record_ready;
-  journal_event_t       mark_record       [2];
-  logic           [1:0] mark_record_ack;
+  logic                 mark_record_valid;
+  logic                 mark_record_ready;
+  journal_event_t       mark_record;
+  logic                 mark_record_ack;
   logic                 mark_unc_valid;
   lpn_t                 mark_unc_lpn;
   logic                 mark_lost_valid;
@@ -672,61 +676,33 @@ module mm_gc
   assign gc_blk_erased_valid  = erased_valid_q;
 
   // JOURNAL RECORDS
-  // The map mark goes first, then the map lane, the data lane and the data mark last, because a
-  // JR_UNC can wait at the journal reserve and would then hold back every record behind it. Each
-  // source has at most one record waiting for its acknowledge, and the acknowledges return in the
-  // order the records were taken.
-  localparam int unsigned SOURCES = 4;
-  localparam int unsigned SOURCE_W = $clog2(SOURCES);
-  localparam int unsigned SOURCE_MARK_MAP = 0;
-  localparam int unsigned SOURCE_LANE_MAP = 1;
-  localparam int unsigned SOURCE_LANE_DATA = 2;
-  localparam int unsigned SOURCE_MARK_DATA = 3;
-  localparam int unsigned SOURCE_COUNT_W = $clog2(SOURCES + 1);
+  // Each record class has its own register and port, because a JR_UNC can wait at the journal
+  // reserve and must not hold back an erase record. The map lane goes ahead of the data lane, and
+  // the erase acknowledges return in the order the records were taken.
+  localparam int unsigned LANE_COUNT_W = 2;
 
-  logic           [       SOURCES-1:0] source_valid;
-  journal_event_t                      source_record        [SOURCES];
-  logic                                record_in_valid;
-  logic           [      SOURCE_W-1:0] record_source;
-  logic           [       SOURCES-1:0] record_onehot;
-  logic                                record_in_ready;
-  logic                                record_valid_q;
-  logic           [      SOURCE_W-1:0] record_source_q;
-  journal_event_t                      record_q;
-  logic                                record_taken;
-  logic                                ack_q;
-  logic                                ack_fifo_valid;
-  logic           [      SOURCE_W-1:0] ack_source;
-  logic                                ack_fifo_ready;
-  logic           [SOURCE_COUNT_W-1:0] ack_fifo_count;
-  logic                                ack_fifo_almost_full;
-  logic           [       SOURCES-1:0] source_ack;
+  logic                              record_in_valid;
+  logic                              record_in_lane;
+  logic                              record_in_ready;
+  logic                              record_valid_q;
+  logic                              record_lane_q;
+  journal_event_t                    record_q;
+  logic                              record_taken;
+  logic                              record_ack_q;
+  logic                              record_ack_valid;
+  logic                              record_ack_lane;
+  logic                              record_ack_in_ready;
+  logic           [LANE_COUNT_W-1:0] record_ack_count;
+  logic                              record_ack_almost_full;
+  logic                              mark_valid_q;
+  journal_event_t                    mark_record_q;
 
-  assign source_valid = {
-    mark_record_valid[LANE_DATA],
-    record_valid[LANE_DATA],
-    record_valid[LANE_MAP],
-    mark_record_valid[LANE_MAP]
-  };
-  assign source_record[SOURCE_MARK_MAP] = mark_record[LANE_MAP];
-  assign source_record[SOURCE_MARK_DATA] = mark_record[LANE_DATA];
-  assign source_record[SOURCE_LANE_MAP] = lane_record[LANE_MAP];
-  assign source_record[SOURCE_LANE_DATA] = lane_record[LANE_DATA];
-
-  mm_prio_enc #(
-      .WIDTH(SOURCES)
-  ) u_record_pick (
-      .request(source_valid),
-      .valid  (record_in_valid),
-      .index  (record_source),
-      .onehot (record_onehot)
-  );
-
+  assign record_in_valid = |record_valid;
+  assign record_in_lane = record_valid[LANE_MAP] ? 1'(LANE_MAP) : 1'(LANE_DATA);
   assign record_in_ready = !record_valid_q || gc_ckpt_event_ready;
-  assign mark_record_ready[LANE_MAP] = record_in_ready && record_onehot[SOURCE_MARK_MAP];
-  assign mark_record_ready[LANE_DATA] = record_in_ready && record_onehot[SOURCE_MARK_DATA];
-  assign record_ready[LANE_MAP] = record_in_ready && record_onehot[SOURCE_LANE_MAP];
-  assign record_ready[LANE_DATA] = record_in_ready && record_onehot[SOURCE_LANE_DATA];
+  assign record_ready[LANE_MAP] = record_in_ready && record_valid[LANE_MAP];
+  assign record_ready[LANE_DATA] = record_in_ready && record_valid[LANE_DATA] &&
+      !record_valid[LANE_MAP];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -738,8 +714,8 @@ module mm_gc
 
   always_ff @(posedge clk) begin
     if (record_in_ready && record_in_valid) begin
-      record_q        <= source_record[record_source];
-      record_source_q <= record_source;
+      record_q <= lane_record[record_in_lane];
+      record_lane_q <= record_in_lane;
     end
   end
 
@@ -750,37 +726,51 @@ module mm_gc
   // An acknowledge is taken a cycle late, so one in the cycle of acceptance still finds its entry
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ack_q <= 1'b0;
+      record_ack_q <= 1'b0;
     end else begin
-      ack_q <= ckpt_gc_event_ack;
+      record_ack_q <= ckpt_gc_event_ack;
     end
   end
 
   mm_fifo #(
-      .WIDTH(SOURCE_W),
-      .DEPTH(SOURCES)
-  ) u_ack_fifo (
+      .WIDTH(1),
+      .DEPTH(2)
+  ) u_record_acks (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (record_taken),
-      .in_ready   (ack_fifo_ready),
-      .in_data    (record_source_q),
-      .out_valid  (ack_fifo_valid),
-      .out_ready  (ack_q),
-      .out_data   (ack_source),
-      .count      (ack_fifo_count),
-      .almost_full(ack_fifo_almost_full)
+      .in_ready   (record_ack_in_ready),
+      .in_data    (record_lane_q),
+      .out_valid  (record_ack_valid),
+      .out_ready  (record_ack_q),
+      .out_data   (record_ack_lane),
+      .count      (record_ack_count),
+      .almost_full(record_ack_almost_full)
   );
 
-  always_comb begin
-    source_ack = '0;
-    source_ack[ack_source] = ack_q;
+  assign record_ack[LANE_MAP] = record_ack_q && record_ack_lane == 1'(LANE_MAP);
+  assign record_ack[LANE_DATA] = record_ack_q && record_ack_lane == 1'(LANE_DATA);
+
+  // The data mark engine has at most one record out, so its acknowledge needs no queue
+  assign mark_record_ready = !mark_valid_q || gc_ckpt_mark_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_valid_q <= 1'b0;
+    end else if (mark_record_ready) begin
+      mark_valid_q <= mark_record_valid;
+    end
   end
 
-  assign mark_record_ack[LANE_MAP] = source_ack[SOURCE_MARK_MAP];
-  assign mark_record_ack[LANE_DATA] = source_ack[SOURCE_MARK_DATA];
-  assign record_ack[LANE_MAP] = source_ack[SOURCE_LANE_MAP];
-  assign record_ack[LANE_DATA] = source_ack[SOURCE_LANE_DATA];
+  always_ff @(posedge clk) begin
+    if (mark_record_ready && mark_record_valid) begin
+      mark_record_q <= mark_record;
+    end
+  end
+
+  assign gc_ckpt_mark_valid = mark_valid_q;
+  assign gc_ckpt_mark = mark_record_q;
+  assign mark_record_ack = ckpt_gc_mark_ack;
 
   // INTERRUPTS
   // A data slot marked uncorrectable is logged like an uncorrectable host read
@@ -840,8 +830,8 @@ module mm_gc
   // UNUSED
   logic unused_inputs;
   assign unused_inputs = ^{gc_dram_aw_ready, gc_dram_w_ready, dram_gc_b_valid, dram_gc_b,
-      blk_gc_victim.kind, blk_gc_victim.stream, blk_gc_victim.erase, 32'(SUPERBLOCKS),
-      erase_done_data_q.ctx, read_done_data_q.ctx, cfg, ack_fifo_valid, ack_fifo_ready,
-      ack_fifo_count, ack_fifo_almost_full, cas_done_frame};
+      blk_gc_victim.kind, blk_gc_victim.stream, 32'(SUPERBLOCKS), erase_done_data_q.ctx,
+      read_done_data_q.ctx, cfg, record_ack_valid, record_ack_in_ready, record_ack_count,
+      record_ack_almost_full, cas_done_frame};
 
 endmodule

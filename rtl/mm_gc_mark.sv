@@ -2,6 +2,7 @@
 module mm_gc_mark
   import mm_pkg::*;
 #(
+    parameter bit RECORD = 1'b1,  // the mark writes its own journal record once the swap has won
     localparam int unsigned FRAME_INDEX_W = $clog2(MM_GC_FRAMES)
 ) (
     input logic clk,
@@ -87,7 +88,7 @@ module mm_gc_mark
         end
         MARK_WAIT: begin
           if (answer_valid) begin
-            state_q <= answer_won ? MARK_RECORD : MARK_IDLE;
+            state_q <= (answer_won && RECORD) ? MARK_RECORD : MARK_IDLE;
           end
         end
         MARK_RECORD: begin
@@ -127,7 +128,7 @@ module mm_gc_mark
   assign swap_frame = frame_q;
   assign waiting = state_q == MARK_WAIT;
   assign record_valid = state_q == MARK_RECORD;
-  assign release_valid = ((state_q == MARK_WAIT) && answer_valid && !answer_won) ||
+  assign release_valid = ((state_q == MARK_WAIT) && answer_valid && !(answer_won && RECORD)) ||
       ((state_q == MARK_ACK) && record_ack);
 
   // UNUSED

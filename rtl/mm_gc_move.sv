@@ -46,10 +46,10 @@ module mm_gc_move
     output logic gc_gtd_lost_valid,
     input logic gc_gtd_lost_ready,
     output gc_map_lost_t gc_gtd_lost,
-    output logic [1:0] mark_record_valid,
-    input logic [1:0] mark_record_ready,
-    output journal_event_t mark_record[2],
-    input logic [1:0] mark_record_ack,
+    output logic mark_record_valid,
+    input logic mark_record_ready,
+    output journal_event_t mark_record,
+    input logic mark_record_ack,
     output logic mark_unc_valid,  // a data slot was marked uncorrectable
     output lpn_t mark_unc_lpn,
     output logic mark_lost_valid,  // a map page was marked lost
@@ -221,8 +221,9 @@ module mm_gc_move
 
   // MARKS
   // Failed reads are marked in the map, a data slot through mm_xlt and a map page in the directory
-  // through mm_gtd, and if the swap won they are recorded in the journal. The frames stay taken
-  // until the record is acknowledged, so the lane cannot erase the victim before that. The two
+  // through mm_gtd. A data mark that won is recorded in the journal here, and the frames stay taken
+  // until the record is acknowledged, so the lane cannot erase the victim before that. mm_gtd
+  // writes the record of a map mark itself and answers only once the marker is in DRAM. The two
   // kinds have their own engines, because a data swap can wait in mm_xlt for a write-back that a
   // map victim holds until its own marks are done.
   localparam int unsigned KIND_DATA = 0;
@@ -256,8 +257,18 @@ module mm_gc_move
   assign mark_won[KIND_DATA] = cas_done_ok;
   assign mark_won[KIND_MAP] = gtd_won_q;
 
+  logic [1:0] mark_record_valids;
+  logic [1:0] mark_record_readies;
+  logic [1:0] mark_record_acks;
+
+  assign mark_record_valid = mark_record_valids[KIND_DATA];
+  assign mark_record_readies = {1'b0, mark_record_ready};
+  assign mark_record_acks = {1'b0, mark_record_ack};
+
   for (genvar kind = 0; kind < 2; kind++) begin : g_mark
-    mm_gc_mark u_mark (
+    mm_gc_mark #(
+        .RECORD(kind == KIND_DATA)
+    ) u_mark (
         .clk          (clk),
         .rst_n        (rst_n),
         .failed_valid (mark_failed[kind]),
@@ -269,9 +280,9 @@ module mm_gc_move
         .waiting      (mark_waiting[kind]),
         .answer_valid (mark_answer[kind]),
         .answer_won   (mark_won[kind]),
-        .record_valid (mark_record_valid[kind]),
-        .record_ready (mark_record_ready[kind]),
-        .record_ack   (mark_record_ack[kind]),
+        .record_valid (mark_record_valids[kind]),
+        .record_ready (mark_record_readies[kind]),
+        .record_ack   (mark_record_acks[kind]),
         .release_valid(mark_release[kind]),
         .won_valid    (mark_won_valid[kind])
     );
@@ -296,18 +307,9 @@ module mm_gc_move
       };
 
   journal_unc_t unc_payload;
-  journal_dir_t lost_payload;
 
   assign unc_payload = '{map: 1'b0, id: id_q[mark_frame[KIND_DATA]], version: unc_version_q};
-  assign lost_payload = '{
-          mpn: mpn_t'(id_q[mark_frame[KIND_MAP]]),
-          ppa: ppa_q[mark_frame[KIND_MAP]]
-      };
-  assign mark_record[KIND_DATA] = '{kind: JR_UNC, payload: MM_JOURNAL_PAYLOAD_W'(unc_payload)};
-  assign mark_record[KIND_MAP] = '{
-          kind: JR_MAP_LOST,
-          payload: MM_JOURNAL_PAYLOAD_W'(lost_payload)
-      };
+  assign mark_record = '{kind: JR_UNC, payload: MM_JOURNAL_PAYLOAD_W'(unc_payload)};
 
   assign mark_unc_valid = mark_won_valid[KIND_DATA];
   assign mark_unc_lpn = id_q[mark_frame[KIND_DATA]];

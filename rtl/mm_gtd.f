@@ -1,1 +1,3 @@
+rtl/mm_gtd_write.sv
+rtl/mm_gtd_answer.sv
 rtl/mm_gtd.sv

@@ -55,8 +55,10 @@ module mm_gtd
     input  dram_b_t        dram_gtd_b,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic           gtd_csr_init_done,
-    input  logic           ckpt_gtd_delta,
-    output logic           gtd_ckpt_delta_done
+    output logic           gtd_ckpt_event_valid,
+    input  logic           gtd_ckpt_event_ready,
+    output journal_event_t gtd_ckpt_event,
+    input  logic           ckpt_gtd_event_ack
 );
 
   // GEOMETRY
@@ -78,16 +80,13 @@ module mm_gtd
   localparam int unsigned WAITERS_W = 6;
   localparam int unsigned RETRY_DEPTH = 16;
   localparam int unsigned RETRY_COUNT_W = $clog2(RETRY_DEPTH + 1);
-  localparam int unsigned WRITE_QUEUE = 4;
+  localparam int unsigned WRITE_QUEUE = 16;  // entry writes, most of them waiting for a record
   localparam int unsigned WRITE_QUEUE_COUNT_W = $clog2(WRITE_QUEUE + 1);
   localparam int unsigned WRITE_CREDITS = 16;
   localparam int unsigned WRITE_COUNT_W = $clog2(WRITE_CREDITS + 1);
   localparam int unsigned UPDATES = 16;  // updates between acceptance and their done pulse
   localparam int unsigned UPDATE_W = $clog2(UPDATES);
-  localparam int unsigned ANSWERS = WRITE_CREDITS;  // served updates waiting for their write
-  localparam int unsigned ANSWER_W = $clog2(ANSWERS);
   localparam logic [MM_DRAM_LID_W-1:0] FORMAT_ID = MM_DRAM_LID_W'(PENDING);
-  localparam logic [MM_ENTRY_W-1:0] UNMAPPED_WORD = {1'b0, MM_PPA_UNMAPPED};
 
   typedef logic [LINE_W-1:0] line_t;
   typedef logic [MM_DRAM_DATA_W-1:0] line_data_t;
@@ -113,34 +112,10 @@ module mm_gtd
     logic [PENDING_W-1:0] entry;
   } retry_t;
 
-  typedef struct packed {
-    logic [MM_DRAM_LID_W-1:0] id;
-    logic [MM_DRAM_ADDR_W-1:0] addr;
-    line_data_t data;
-    logic [MM_DRAM_STRB_W-1:0] strb;
-  } write_t;
-
-  typedef struct packed {
-    logic relocate;
-    logic lost;
-    logic [UPDATE_W-1:0] order;
-    mpn_t mpn;
-    cslot_t cslot;
-    ppa_t ppa;
-    frame_t frame;
-    logic cas_ok;
-  } answer_t;
-
   typedef enum logic {
     LINE_FETCH = 1'b0,
     LINE_READY = 1'b1
   } line_state_e;
-
-  typedef enum logic [1:0] {
-    FORMAT_IDLE,
-    FORMAT_DRAIN,
-    FORMAT_WAIT
-  } format_state_e;
 
   function automatic line_t mpn_line(mpn_t mpn);
     return line_t'(mpn >> WORD_W);
@@ -162,12 +137,12 @@ module mm_gtd
   logic [$clog2(PENDING+1)-1:0] fetch_fifo_count;
   logic fetch_almost_full;
   logic write_fifo_ready;
-  logic write_almost_full;
   // verilator lint_on UNUSEDSIGNAL
 
   // STATE
   logic init_done_q;
-  format_state_e format_state_q;
+  logic format_busy;
+  logic pipeline_drained;
   logic accepting;
 
   // Lines with a DRAM access in flight. While an entry exists it holds the newest copy of its line.
@@ -188,7 +163,7 @@ module mm_gtd
   request_t request_s2;
   line_data_t data_s2;
 
-  logic [WRITE_COUNT_W-1:0] writes_total_q;
+  logic [WRITE_COUNT_W-1:0] writes_total;
 
   // INSTALL SELECT
   // An entry with no waiter and no write outstanding copies its line into the cache and retires.
@@ -232,7 +207,7 @@ module mm_gtd
     end
   end
 
-  assign replay_credit = (WRITE_COUNT_W'(WRITE_CREDITS) - writes_total_q > WRITE_COUNT_W'(inflight))
+  assign replay_credit = (WRITE_COUNT_W'(WRITE_CREDITS) - writes_total > WRITE_COUNT_W'(inflight))
       && (WRITE_QUEUE_COUNT_W'(WRITE_QUEUE) - write_queue_count >
       WRITE_QUEUE_COUNT_W'(inflight));
   assign new_credit = replay_credit && (pend_free > (PENDING_W + 1)'(inflight)) &&
@@ -253,7 +228,7 @@ module mm_gtd
   logic issue;
   logic prefer_gc_q;
   logic update_room;
-  logic [UPDATE_W-1:0] order_tail_q;
+  logic [UPDATE_W-1:0] order_tail;
   request_t issue_request;
   logic [INDEX_W-1:0] issue_index;
 
@@ -292,7 +267,7 @@ module mm_gtd
     end else if (issue_update) begin
       issue_request.update = 1'b1;
       issue_request.relocate = alloc_gtd_update.relocate;
-      issue_request.order = order_tail_q;
+      issue_request.order = order_tail;
       issue_request.mpn = alloc_gtd_update.mpn;
       issue_request.cslot = alloc_gtd_update.cslot;
       issue_request.ppa = alloc_gtd_update.ppa;
@@ -493,8 +468,6 @@ module mm_gtd
   logic r_fill;
   logic b_line;
 
-  logic [ANSWER_W-1:0] answer_tail_q;
-
   assign r_fill = dram_gtd_r_valid;
   assign b_line = dram_gtd_b_valid && dram_gtd_b.id != FORMAT_ID;
 
@@ -646,295 +619,106 @@ module mm_gtd
   );
 
   // ENTRY WRITES
-  // Only the four bytes of the updated entry are written, so writes to one line may land in any
-  // order.
-  write_t write_push_data;
-  logic   write_head_valid;
-  write_t write_head;
-  logic   write_address_sent_q;
-  logic   write_data_sent_q;
-  logic   write_address_done;
-  logic   write_data_done;
-  logic   write_pop;
+  // A write-back update and a lost-page swap that won are journaled, and their entry goes to DRAM
+  // after the record is acknowledged. A relocation swap of GC writes no record.
+  logic record_s2;
+  journal_dir_t record_payload_s2;
+  journal_event_t record_s2_event;
 
-  assign write_push_data.id   = MM_DRAM_LID_W'(pend_hit_s2 ? pend_entry_s2 : allocate_entry_s2);
-  assign write_push_data.addr = line_address(cfg.dir_base, line_s2);
-  assign write_push_data.data = new_line_s2;
-  assign write_push_data.strb = MM_DRAM_STRB_W'(4'hF) << (word_s2 * (MM_ENTRY_W / 8));
+  assign record_s2 = !request_s2.relocate || request_s2.lost;
+  assign record_payload_s2 = '{
+          mpn: request_s2.mpn,
+          ppa: request_s2.lost ? request_s2.expected : request_s2.ppa
+      };
+  assign record_s2_event = '{
+          kind: request_s2.lost ? JR_MAP_LOST : JR_DIR_DELTA,
+          payload: MM_JOURNAL_PAYLOAD_W'(record_payload_s2)
+      };
 
-  mm_fifo #(
-      .WIDTH($bits(write_t)),
-      .DEPTH(WRITE_QUEUE)
-  ) u_write_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (write_s2),
-      .in_ready   (write_fifo_ready),
-      .in_data    (write_push_data),
-      .out_valid  (write_head_valid),
-      .out_ready  (write_pop),
-      .out_data   (write_head),
-      .count      (write_queue_count),
-      .almost_full(write_almost_full)
+  mm_gtd_write #(
+      .DIR_LINES        (DIR_LINES),
+      .LAST_LINE_ENTRIES(LAST_LINE_ENTRIES),
+      .WRITE_QUEUE      (WRITE_QUEUE),
+      .FORMAT_ID        (FORMAT_ID)
+  ) u_write (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .dir_base            (cfg.dir_base),
+      .push_valid          (write_s2),
+      .push_ready          (write_fifo_ready),
+      .push_id             (MM_DRAM_LID_W'(pend_hit_s2 ? pend_entry_s2 : allocate_entry_s2)),
+      .push_addr           (line_address(cfg.dir_base, line_s2)),
+      .push_word           (word_s2),
+      .push_ppa            (request_s2.ppa),
+      .push_record         (record_s2),
+      .push_event          (record_s2_event),
+      .count               (write_queue_count),
+      .init_done           (init_done_q),
+      .csr_gtd_format      (csr_gtd_format),
+      .pipeline_drained    (pipeline_drained),
+      .format_busy         (format_busy),
+      .format_clear        (tag_clear),
+      .gtd_csr_format_done (gtd_csr_format_done),
+      .gtd_ckpt_event_valid(gtd_ckpt_event_valid),
+      .gtd_ckpt_event_ready(gtd_ckpt_event_ready),
+      .gtd_ckpt_event      (gtd_ckpt_event),
+      .ckpt_gtd_event_ack  (ckpt_gtd_event_ack),
+      .gtd_dram_aw_valid   (gtd_dram_aw_valid),
+      .gtd_dram_aw_ready   (gtd_dram_aw_ready),
+      .gtd_dram_aw         (gtd_dram_aw),
+      .gtd_dram_w_valid    (gtd_dram_w_valid),
+      .gtd_dram_w_ready    (gtd_dram_w_ready),
+      .gtd_dram_w          (gtd_dram_w),
+      .dram_gtd_b_valid    (dram_gtd_b_valid),
+      .dram_gtd_b          (dram_gtd_b)
   );
 
   // WRITE ANSWERS
-  // A served update keeps its answer here until the DRAM has acknowledged its entry write, so a
-  // later reader of the DRAM directory finds it. Answers leave in the order they were served. A
-  // relocation that lost its swap writes nothing and is acknowledged at once.
-  logic [ANSWER_W-1:0] answer_head_q;
-  logic [ANSWERS-1:0] answer_acked_q;
-  logic answer_retire;
-  logic [ANSWER_W-1:0] answer_rd_addr;
-  answer_t answer_in;
-  answer_t answer_rd_data;
-  answer_t answer_head;
-  logic answer_bypass_q;
-  answer_t answer_bypass_data_q;
-  logic [PENDING_W-1:0] answer_entry_q[ANSWERS];
-  logic [ANSWERS-1:0] b_match;
-  logic [ANSWERS-1:0] b_match_rotated;
-  logic [ANSWERS-1:0] unused_b_onehot;
-  logic unused_b_match_any;
-  logic [ANSWER_W-1:0] b_match_offset;
-  logic [ANSWER_W-1:0] b_answer;
-
-  // Entry writes of one line share its AXI ID, so the DRAM keeps them in order and its responses
-  // come back in that order. A response therefore acknowledges the oldest answer of its line that
-  // is still waiting.
-  always_comb begin
-    for (int a = 0; a < ANSWERS; a++) begin
-      b_match[a] = !answer_acked_q[a] && answer_entry_q[a] == PENDING_W'(dram_gtd_b.id) &&
-          32'(ANSWER_W'(ANSWER_W'(a) - answer_head_q)) < 32'(writes_total_q);
-    end
-  end
-
-  assign b_match_rotated = (b_match >> answer_head_q) | (b_match << (ANSWERS - 32'(answer_head_q)));
-
-  mm_prio_enc #(
-      .WIDTH(ANSWERS)
-  ) u_b_enc (
-      .request(b_match_rotated),
-      .valid  (unused_b_match_any),
-      .index  (b_match_offset),
-      .onehot (unused_b_onehot)
+  // A served update keeps its answer until the DRAM has acknowledged its entry write, so a later
+  // reader of the DRAM directory finds it. A relocation that lost its swap is answered at once.
+  mm_gtd_answer #(
+      .ANSWERS(WRITE_CREDITS),
+      .UPDATES(UPDATES),
+      .PENDING(PENDING)
+  ) u_answer (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .served_valid               (update_served_s2),
+      .served_write               (write_s2),
+      .served_relocate            (request_s2.relocate),
+      .served_lost                (request_s2.lost),
+      .served_order               (request_s2.order),
+      .served_mpn                 (request_s2.mpn),
+      .served_cslot               (request_s2.cslot),
+      .served_ppa                 (request_s2.ppa),
+      .served_frame               (request_s2.frame),
+      .served_cas_ok              (swap_ok_s2),
+      .served_entry               (pend_hit_s2 ? pend_entry_s2 : allocate_entry_s2),
+      .b_valid                    (b_line),
+      .b_id                       (PENDING_W'(dram_gtd_b.id)),
+      .writes_total               (writes_total),
+      .update_issue               (issue_update),
+      .order_tail                 (order_tail),
+      .update_room                (update_room),
+      .gtd_alloc_update_done_valid(gtd_alloc_update_done_valid),
+      .gtd_mshr_wb_done_valid     (gtd_mshr_wb_done_valid),
+      .gtd_mshr_wb_done           (gtd_mshr_wb_done),
+      .gtd_gc_done_valid          (gtd_gc_done_valid),
+      .gtd_gc_done                (gtd_gc_done)
   );
-
-  assign b_answer = b_match_offset + answer_head_q;
-
-  assign answer_in.relocate = request_s2.relocate;
-  assign answer_in.lost = request_s2.lost;
-  assign answer_in.order = request_s2.order;
-  assign answer_in.mpn = request_s2.mpn;
-  assign answer_in.cslot = request_s2.cslot;
-  assign answer_in.ppa = request_s2.ppa;
-  assign answer_in.frame = request_s2.frame;
-  assign answer_in.cas_ok = swap_ok_s2;
-
-  assign answer_retire = writes_total_q != '0 && answer_acked_q[answer_head_q];
-  assign answer_rd_addr = answer_retire ? answer_head_q + ANSWER_W'(1) : answer_head_q;
-
-  mm_ram_1r1w #(
-      .DEPTH(ANSWERS),
-      .WIDTH($bits(answer_t))
-  ) u_answer_ram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .rd_en  (1'b1),
-      .rd_addr(answer_rd_addr),
-      .rd_data(answer_rd_data),
-      .wr_en  (update_served_s2),
-      .wr_addr(answer_tail_q),
-      .wr_data(answer_in)
-  );
-
-  // The RAM returns the old word when the head is written in the cycle it is read
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      answer_bypass_q <= 1'b0;
-    end else begin
-      answer_bypass_q <= update_served_s2 && answer_tail_q == answer_rd_addr;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (update_served_s2) begin
-      answer_bypass_data_q <= answer_in;
-      answer_entry_q[answer_tail_q] <= pend_hit_s2 ? pend_entry_s2 : allocate_entry_s2;
-    end
-  end
-
-  assign answer_head = answer_bypass_q ? answer_bypass_data_q : answer_rd_data;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      answer_tail_q  <= '0;
-      answer_head_q  <= '0;
-      answer_acked_q <= '0;
-    end else begin
-      if (update_served_s2) begin
-        answer_tail_q <= answer_tail_q + ANSWER_W'(1);
-      end
-      if (answer_retire) begin
-        answer_head_q <= answer_head_q + ANSWER_W'(1);
-      end
-      for (int a = 0; a < ANSWERS; a++) begin
-        if (update_served_s2 && answer_tail_q == ANSWER_W'(a)) begin
-          answer_acked_q[a] <= !write_s2;
-        end else if (b_line && b_answer == ANSWER_W'(a)) begin
-          answer_acked_q[a] <= 1'b1;
-        end else if (answer_retire && answer_head_q == ANSWER_W'(a)) begin
-          answer_acked_q[a] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      writes_total_q <= '0;
-    end else if (update_served_s2 != answer_retire) begin
-      writes_total_q <= update_served_s2 ? writes_total_q + WRITE_COUNT_W'(1) :
-          writes_total_q - WRITE_COUNT_W'(1);
-    end
-  end
 
   // FORMAT
-  localparam int unsigned DIR_LINE_COUNT_W = $clog2(DIR_LINES + 1);
-  localparam int unsigned DIR_LINE_W = (DIR_LINES > 1) ? $clog2(DIR_LINES) : 1;
-
-  logic format_start;
-  logic format_idle;
-  logic format_fill_start;
-  logic unused_format_busy;
-  logic format_sending;
-  logic [DIR_LINE_W-1:0] format_line;
-  logic format_done;
-  logic format_aw_valid;
-  dram_a_t format_address;
-  logic format_w_valid;
-  logic format_w_last;
-  logic unused_format_ready;
-
-  assign format_start = csr_gtd_format && format_state_q == FORMAT_IDLE && init_done_q;
-  assign accepting = init_done_q && format_state_q == FORMAT_IDLE && !csr_gtd_format;
-
+  // The format waits until the pipeline has drained and then clears the tags in the cycle its
+  // fill starts
   always_comb begin
-    format_idle = !valid_s1 && !valid_s2 && retry_count_q == '0 && !write_head_valid &&
-        writes_total_q == '0 && !gtd_dram_ar_valid;
+    pipeline_drained = !valid_s1 && !valid_s2 && retry_count_q == '0 && writes_total == '0 &&
+        !gtd_dram_ar_valid;
     for (int e = 0; e < PENDING; e++) begin
-      format_idle = format_idle && !pend_valid_q[e];
+      pipeline_drained = pipeline_drained && !pend_valid_q[e];
     end
   end
 
-  assign tag_clear = format_state_q == FORMAT_DRAIN && format_idle;
-  assign format_fill_start = tag_clear;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      format_state_q <= FORMAT_IDLE;
-    end else begin
-      unique case (format_state_q)
-        FORMAT_IDLE: begin
-          if (format_start) begin
-            format_state_q <= FORMAT_DRAIN;
-          end
-        end
-        FORMAT_DRAIN: begin
-          if (format_idle) begin
-            format_state_q <= FORMAT_WAIT;
-          end
-        end
-        FORMAT_WAIT: begin
-          if (format_done) begin
-            format_state_q <= FORMAT_IDLE;
-          end
-        end
-        default: format_state_q <= FORMAT_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gtd_csr_format_done <= 1'b0;
-    end else begin
-      gtd_csr_format_done <= format_done;
-    end
-  end
-
-  mm_burst_fill #(
-      .MAX_BEATS(DIR_LINES)
-  ) u_format_fill (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start_valid(format_fill_start),
-      .start_ready(unused_format_ready),
-      .start_base (cfg.dir_base),
-      .start_beats(DIR_LINE_COUNT_W'(DIR_LINES)),
-      .start_id   (FORMAT_ID),
-      .busy       (unused_format_busy),
-      .sending    (format_sending),
-      .beat       (format_line),
-      .done_valid (format_done),
-      .done_ready (1'b1),
-      .aw_valid   (format_aw_valid),
-      .aw_ready   (gtd_dram_aw_ready),
-      .aw         (format_address),
-      .w_valid    (format_w_valid),
-      .w_ready    (gtd_dram_w_ready),
-      .w_last     (format_w_last),
-      .b_valid    (dram_gtd_b_valid),
-      .b_id       (dram_gtd_b.id)
-  );
-
-  // The last line holds fewer entries when the map page count is not a multiple of eight
-  dram_w_t format_write;
-
-  always_comb begin
-    format_write.data = {LINE_ENTRIES{UNMAPPED_WORD}};
-    format_write.strb = '1;
-    if (format_line == DIR_LINE_W'(DIR_LINES - 1)) begin
-      format_write.strb = MM_DRAM_STRB_W'({(LAST_LINE_ENTRIES * MM_ENTRY_W / 8) {1'b1}});
-    end
-    format_write.last = format_w_last;
-  end
-
-  // WRITE PORT
-  assign write_address_done = write_address_sent_q || (gtd_dram_aw_valid && gtd_dram_aw_ready);
-  assign write_data_done = write_data_sent_q || (gtd_dram_w_valid && gtd_dram_w_ready);
-  assign write_pop = write_head_valid && write_address_done && write_data_done;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_address_sent_q <= 1'b0;
-      write_data_sent_q <= 1'b0;
-    end else if (write_pop) begin
-      write_address_sent_q <= 1'b0;
-      write_data_sent_q <= 1'b0;
-    end else begin
-      write_address_sent_q <= write_address_done && write_head_valid;
-      write_data_sent_q <= write_data_done && write_head_valid;
-    end
-  end
-
-  always_comb begin
-    if (format_sending) begin
-      gtd_dram_aw_valid = format_aw_valid;
-      gtd_dram_aw = format_address;
-      gtd_dram_w_valid = format_w_valid;
-      gtd_dram_w = format_write;
-    end else begin
-      gtd_dram_aw_valid = write_head_valid && !write_address_sent_q;
-      gtd_dram_aw.id = write_head.id;
-      gtd_dram_aw.addr = write_head.addr;
-      gtd_dram_aw.len = '0;
-      gtd_dram_w_valid = write_head_valid && !write_data_sent_q;
-      gtd_dram_w.data = write_head.data;
-      gtd_dram_w.strb = write_head.strb;
-      gtd_dram_w.last = 1'b1;
-    end
-  end
+  assign accepting = init_done_q && !format_busy && !csr_gtd_format;
 
   // RESPONSES
   // A load lookup is counted in the epoch current when it reads the directory
@@ -946,15 +730,11 @@ module mm_gtd
     if (!rst_n) begin
       gtd_mshr_loc_valid <= 1'b0;
       gtd_gc_loc_valid <= 1'b0;
-      gtd_mshr_wb_done_valid <= 1'b0;
-      gtd_gc_done_valid <= 1'b0;
       gtd_blk_delta_valid <= 1'b0;
       gtd_blk_epoch_inc <= '0;
     end else begin
       gtd_mshr_loc_valid <= load_served_s2;
       gtd_gc_loc_valid <= serve_s2 && !request_s2.update && request_s2.gc;
-      gtd_mshr_wb_done_valid <= answer_retire && !answer_head.relocate;
-      gtd_gc_done_valid <= answer_retire && answer_head.relocate;
       gtd_blk_delta_valid <= write_s2;
       gtd_blk_epoch_inc.valid <= load_served_s2;
       gtd_blk_epoch_inc.epoch <= blk_epoch;
@@ -974,56 +754,7 @@ module mm_gtd
       gtd_blk_delta.dec_ppa <= old_ppa_s2;
       gtd_blk_delta.count <= 3'd4;
     end
-    if (answer_retire) begin
-      gtd_gc_done.map <= 1'b1;
-      gtd_gc_done.frame <= answer_head.frame;
-      gtd_gc_done.cas_ok <= answer_head.cas_ok;
-      gtd_mshr_wb_done.mpn <= answer_head.mpn;
-      gtd_mshr_wb_done.cslot <= answer_head.cslot;
-      gtd_mshr_wb_done.ppa <= answer_head.ppa;
-    end
   end
-
-  // UPDATE ORDER
-  // Updates finish out of order when one waits for its line, so each takes a place in acceptance
-  // order and the done pulses leave from the head. A place is taken only while one is free.
-  logic [UPDATE_W-1:0] order_head_q;
-  logic [UPDATE_W:0] order_count_q;
-  logic [UPDATES-1:0] order_done_q;
-  logic order_retire;
-
-  assign update_room  = 32'(order_count_q) < UPDATES;
-  assign order_retire = order_done_q[order_head_q];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      order_tail_q <= '0;
-      order_head_q <= '0;
-      order_count_q <= '0;
-      order_done_q <= '0;
-      gtd_alloc_update_done_valid <= 1'b0;
-    end else begin
-      if (issue_update) begin
-        order_tail_q <= order_tail_q + UPDATE_W'(1);
-      end
-      if (order_retire) begin
-        order_head_q <= order_head_q + UPDATE_W'(1);
-      end
-      if (issue_update != order_retire) begin
-        order_count_q <= issue_update ? order_count_q + (UPDATE_W + 1)'(1) :
-            order_count_q - (UPDATE_W + 1)'(1);
-      end
-      for (int u = 0; u < UPDATES; u++) begin
-        if (answer_retire && !answer_head.lost && answer_head.order == UPDATE_W'(u)) begin
-          order_done_q[u] <= 1'b1;
-        end else if (order_retire && order_head_q == UPDATE_W'(u)) begin
-          order_done_q[u] <= 1'b0;
-        end
-      end
-      gtd_alloc_update_done_valid <= order_retire;
-    end
-  end
-
   // INITIALIZATION
   // The tag valid bits live in flops and are cleared by reset, so no sweep is needed.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -1035,16 +766,5 @@ module mm_gtd
   end
 
   assign gtd_csr_init_done = init_done_q;
-
-  // CHECKPOINT DELTAS
-  // The directory delta records are not built yet, so a request is answered in the next cycle
-  // with no records.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gtd_ckpt_delta_done <= 1'b0;
-    end else begin
-      gtd_ckpt_delta_done <= ckpt_gtd_delta;
-    end
-  end
 
 endmodule

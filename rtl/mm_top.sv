@@ -338,6 +338,14 @@ module mm_top
   logic                           gc_ckpt_event_valid;
   logic                           gc_ckpt_event_ready;
   logic                           ckpt_gc_event_ack;
+  logic                           gc_ckpt_mark_valid;
+  logic                           gc_ckpt_mark_ready;
+  journal_event_t                 gc_ckpt_mark;
+  logic                           ckpt_gc_mark_ack;
+  logic                           gtd_ckpt_event_valid;
+  logic                           gtd_ckpt_event_ready;
+  journal_event_t                 gtd_ckpt_event;
+  logic                           ckpt_gtd_event_ack;
 
   // FAILURE HANDLING
   logic                           alloc_fail_prog_valid;
@@ -685,8 +693,10 @@ module mm_top
       .dram_gtd_b_valid(dram_gtd_b_valid),
       .dram_gtd_b(dram_gtd_b),
       .gtd_csr_init_done(gtd_csr_init_done),
-      .ckpt_gtd_delta(ckpt_gtd_delta),
-      .gtd_ckpt_delta_done(gtd_ckpt_delta_done)
+      .gtd_ckpt_event_valid(gtd_ckpt_event_valid),
+      .gtd_ckpt_event_ready(gtd_ckpt_event_ready),
+      .gtd_ckpt_event(gtd_ckpt_event),
+      .ckpt_gtd_event_ack(ckpt_gtd_event_ack)
   );
 
   mm_alloc #(
@@ -836,8 +846,6 @@ module mm_top
       .gtd_blk_epoch_inc(gtd_blk_epoch_inc),
       .cmd_blk_epoch_dec(cmd_blk_epoch_dec),
       .mshr_blk_epoch_dec(mshr_blk_epoch_dec),
-      .ckpt_blk_delta(ckpt_blk_delta),
-      .blk_ckpt_delta_done(blk_ckpt_delta_done),
       .csr_blk_format(csr_blk_format),
       .blk_csr_format_done(blk_csr_format_done),
       .csr_blk_remap_valid(csr_blk_remap_valid),
@@ -998,6 +1006,10 @@ module mm_top
       .gc_ckpt_event_ready(gc_ckpt_event_ready),
       .gc_ckpt_event(gc_ckpt_event),
       .ckpt_gc_event_ack(ckpt_gc_event_ack),
+      .gc_ckpt_mark_valid(gc_ckpt_mark_valid),
+      .gc_ckpt_mark_ready(gc_ckpt_mark_ready),
+      .gc_ckpt_mark(gc_ckpt_mark),
+      .ckpt_gc_mark_ack(ckpt_gc_mark_ack),
       .gc_csr_stat(gc_csr_stat),
       .gc_csr_irq(gc_csr_irq),
       .gc_csr_init_done(gc_csr_init_done)
@@ -1052,9 +1064,11 @@ module mm_top
   assign mshr_ckpt_event_ready = 1'b1;
   assign alloc_ckpt_event_ready = 1'b1;
   assign gc_ckpt_event_ready = 1'b1;
+  assign gc_ckpt_mark_ready = 1'b1;
+  assign gtd_ckpt_event_ready = 1'b1;
   assign cmd_ckpt_flush_ready = 1'b1;
   assign unused_journal_records = ^{cmd_ckpt_event, mshr_ckpt_event, alloc_ckpt_event,
-                                    gc_ckpt_event};
+                                    gc_ckpt_event, gc_ckpt_mark, gtd_ckpt_event};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1062,12 +1076,20 @@ module mm_top
       ckpt_mshr_event_ack  <= 1'b0;
       ckpt_alloc_event_ack <= 1'b0;
       ckpt_gc_event_ack    <= 1'b0;
+      ckpt_gc_mark_ack     <= 1'b0;
+      ckpt_gtd_event_ack   <= 1'b0;
+      gtd_ckpt_delta_done  <= 1'b0;
+      blk_ckpt_delta_done  <= 1'b0;
       ckpt_cmd_flush_done  <= 1'b0;
     end else begin
       ckpt_cmd_event_ack   <= cmd_ckpt_event_valid;
       ckpt_mshr_event_ack  <= mshr_ckpt_event_valid;
       ckpt_alloc_event_ack <= alloc_ckpt_event_valid;
       ckpt_gc_event_ack    <= gc_ckpt_event_valid;
+      ckpt_gc_mark_ack     <= gc_ckpt_mark_valid;
+      ckpt_gtd_event_ack   <= gtd_ckpt_event_valid;
+      gtd_ckpt_delta_done  <= ckpt_gtd_delta;
+      blk_ckpt_delta_done  <= ckpt_blk_delta;
       ckpt_cmd_flush_done  <= cmd_ckpt_flush_valid;
     end
   end

@@ -35,6 +35,10 @@ module mm_gc_chk
     input logic           gc_ckpt_event_ready,
     input journal_event_t gc_ckpt_event,
     input logic           ckpt_gc_event_ack,
+    input logic           gc_ckpt_mark_valid,
+    input logic           gc_ckpt_mark_ready,
+    input journal_event_t gc_ckpt_mark,
+    input logic           ckpt_gc_mark_ack,
     input irq_event_t     gc_csr_irq,
 
     input logic        gc_sched_read_valid,
@@ -124,32 +128,47 @@ module mm_gc_chk
   ))
   else report("journal record changed before it was accepted");
 
+  mark_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gc_ckpt_mark_valid && !gc_ckpt_mark_ready |=> gc_ckpt_mark_valid && $stable(gc_ckpt_mark))
+  else report("journal mark changed before it was accepted");
+
   // JOURNAL RECORDS
-  // Only the three GC kinds, at most one record of each source waiting for its acknowledge, and no
-  // acknowledge without a record behind it
+  // Erase records on one port and data marks on the other, at most one record of each source
+  // waiting for its acknowledge, and no acknowledge without a record behind it
   int records_open;
+  int marks_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       records_open <= 0;
+      marks_open   <= 0;
     end else begin
       records_open <= records_open + ((gc_ckpt_event_valid && gc_ckpt_event_ready) ? 1 : 0) -
           (ckpt_gc_event_ack ? 1 : 0);
+      marks_open <= marks_open + ((gc_ckpt_mark_valid && gc_ckpt_mark_ready) ? 1 : 0) -
+          (ckpt_gc_mark_ack ? 1 : 0);
     end
   end
 
   record_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gc_ckpt_event_valid |-> gc_ckpt_event.kind inside {JR_UNC, JR_SB_ERASE, JR_MAP_LOST})
-  else report("journal record of a kind GC does not own");
+      gc_ckpt_event_valid |-> gc_ckpt_event.kind == JR_SB_ERASE)
+  else report("erase port carries a record of another kind");
+
+  mark_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gc_ckpt_mark_valid |-> gc_ckpt_mark.kind == JR_UNC)
+  else report("mark port carries a record of another kind");
 
   records_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) records_open >= 0 && records_open <= 4)
+  assert property (@(posedge clk) disable iff (!rst_n) records_open >= 0 && records_open <= 2 &&
+      marks_open >= 0 && marks_open <= 1)
   else report("journal acknowledges out of step with the records taken");
 
   unc_marks_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gc_ckpt_event_valid && gc_ckpt_event.kind == JR_UNC |-> !gc_ckpt_event.payload[79])
+      gc_ckpt_mark_valid |-> !gc_ckpt_mark.payload[79])
   else report("JR_UNC record of GC with the map flag set");
 
   irq_owned :

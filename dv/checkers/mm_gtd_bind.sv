@@ -53,6 +53,9 @@ bind mm_gtd mm_gtd_chk #(
     .pend_line                  (pend_line_q),
     .pend_writes                (pend_writes_q),
     .pend_waiters               (pend_waiters_q),
-    .writes_total               (writes_total_q),
-    .format_bursts              (16'(u_format_fill.bursts_q))
+    .writes_total               (writes_total),
+    .format_bursts              (16'(u_write.u_format_fill.bursts_q)),
+    .gtd_ckpt_event_valid       (gtd_ckpt_event_valid),
+    .gtd_ckpt_event_ready       (gtd_ckpt_event_ready),
+    .gtd_ckpt_event             (gtd_ckpt_event)
 );

@@ -58,8 +58,22 @@ module mm_gtd_chk
     input logic [WRITE_COUNT_W-1:0] pend_writes     [PENDING],
     input logic [    WAITERS_W-1:0] pend_waiters    [PENDING],
     input logic [WRITE_COUNT_W-1:0] writes_total,
-    input logic [             15:0] format_bursts
+    input logic [             15:0] format_bursts,
+    input logic                     gtd_ckpt_event_valid,
+    input logic                     gtd_ckpt_event_ready,
+    input journal_event_t           gtd_ckpt_event
 );
+
+  // JOURNAL RECORDS
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gtd_ckpt_event_valid && !gtd_ckpt_event_ready |=> gtd_ckpt_event_valid && $stable(
+      gtd_ckpt_event
+  ))
+  else $error("directory record changed before it was accepted");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gtd_ckpt_event_valid |-> gtd_ckpt_event.kind inside {JR_DIR_DELTA, JR_MAP_LOST})
+  else $error("directory record of a kind mm_gtd does not own");
 
   // REQUEST HANDSHAKES
   assert property (@(posedge clk) disable iff (!rst_n)

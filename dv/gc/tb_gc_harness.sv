@@ -150,6 +150,11 @@ module tb_gc_harness
   journal_event_t gc_ckpt_event;
   logic ckpt_gc_event_ack;
   logic model_ack;
+  logic gc_ckpt_mark_valid;
+  logic gc_ckpt_mark_ready;
+  journal_event_t gc_ckpt_mark;
+  logic ckpt_gc_mark_ack;
+  logic model_mark_ack;
   gc_stat_t gc_csr_stat;
   irq_event_t gc_csr_irq;
   logic gc_csr_init_done;
@@ -235,12 +240,17 @@ module tb_gc_harness
       .gc_ckpt_event_ready      (gc_ckpt_event_ready),
       .gc_ckpt_event            (gc_ckpt_event),
       .ckpt_gc_event_ack        (ckpt_gc_event_ack),
+      .gc_ckpt_mark_valid       (gc_ckpt_mark_valid),
+      .gc_ckpt_mark_ready       (gc_ckpt_mark_ready),
+      .gc_ckpt_mark             (gc_ckpt_mark),
+      .ckpt_gc_mark_ack         (ckpt_gc_mark_ack),
       .gc_csr_stat              (gc_csr_stat),
       .gc_csr_irq               (gc_csr_irq),
       .gc_csr_init_done         (gc_csr_init_done)
   );
 
   assign ckpt_gc_event_ack = ack_now ? gc_ckpt_event_valid && gc_ckpt_event_ready : model_ack;
+  assign ckpt_gc_mark_ack = ack_now ? gc_ckpt_mark_valid && gc_ckpt_mark_ready : model_mark_ack;
 
   // MODEL STATE
   typedef struct {
@@ -346,6 +356,7 @@ module tb_gc_harness
   timed_lost_t lost_queue[$];
   record_t expected_records[$];
   timed_record_t ack_queue[$];
+  timed_record_t mark_ack_queue[$];
   bit erase_recorded[int unsigned];
   int unsigned unc_lpns[$];  // LPNs of won data marks, in order
   int unsigned unc_irqs;
@@ -356,7 +367,6 @@ module tb_gc_harness
   int unsigned unc_failed;
   int unsigned records_taken;
   int unsigned unc_records;
-  int unsigned lost_records;
   int unsigned erase_records;
   int unsigned xlt_outstanding;
   int unsigned dram_outstanding;
@@ -571,6 +581,7 @@ module tb_gc_harness
     lost_queue.delete();
     expected_records.delete();
     ack_queue.delete();
+    mark_ack_queue.delete();
     erase_recorded.delete();
     unc_lpns.delete();
     unc_irqs = 0;
@@ -581,7 +592,6 @@ module tb_gc_harness
     unc_failed = 0;
     records_taken = 0;
     unc_records = 0;
-    lost_records = 0;
     erase_records = 0;
     next_lpn = TRAP_LPNS;
     next_version = 1;
@@ -701,7 +711,7 @@ module tb_gc_harness
       if (gc_blk_victim_req_valid || gc_blk_clear_valid || gc_blk_fence_valid ||
           gc_blk_erased_valid || gc_xlt_req_valid || gc_gtd_lookup_valid || gc_sched_read_valid ||
           gc_sched_erase_valid || gc_alloc_page_valid || gc_dram_ar_valid || gc_alloc_map_hold ||
-          gc_gtd_lost_valid || gc_ckpt_event_valid || gc_csr_init_done) begin
+          gc_gtd_lost_valid || gc_ckpt_event_valid || gc_ckpt_mark_valid || gc_csr_init_done) begin
         fail("output active during reset");
       end
     end
@@ -1268,24 +1278,18 @@ module tb_gc_harness
         expected = int'(request.expected);
         frame = int'(longint'(request.frame) - FRAME_BASE);
         won = dir_entry.exists(mpn) && dir_entry[mpn] == expected;
+        // The directory unit writes the record of a won swap before it answers, so the frames
+        // are free at the answer either way
         if (won) begin
-          journal_dir_t payload;
           dir_entry[mpn] = ENTRY_UNC;
           count_down(sb_of(expected), 4);
           lost_mpns[mpn] = 1'b1;
           map_lost_won++;
-          payload = '{mpn: mpn_t'(mpn), ppa: ppa_t'(expected)};
-          expected_records.push_back('{
-              content: '{kind: JR_MAP_LOST, payload: MM_JOURNAL_PAYLOAD_W'(payload)},
-              first_frame: frame,
-              frames: 4,
-              sb: int'(sb_of(expected))
-          });
         end else begin
           map_lost_failed++;
-          for (int slot = 0; slot < 4; slot++) frame_busy.delete(frame + slot);
-          if (tracked(sb_of(expected))) sb_moves[sb_of(expected)]--;
         end
+        for (int slot = 0; slot < 4; slot++) frame_busy.delete(frame + slot);
+        if (tracked(sb_of(expected))) sb_moves[sb_of(expected)]--;
         gtd_gc_done_valid <= 1'b1;
         gtd_gc_done <= '{map: 1'b1, frame: request.frame, cas_ok: won};
         gtd_used = 1'b1;
@@ -1404,46 +1408,66 @@ module tb_gc_harness
     end
   endfunction
 
+  // Erase records and marks come on ports of their own, each answered in its own order
+  function automatic void take_record(journal_event_t content, journal_kind_e port_kind,
+                                      ref timed_record_t queue[$]);
+    int found;
+    found = -1;
+    foreach (expected_records[position]) begin
+      if (found < 0 && expected_records[position].content == content) found = position;
+    end
+    records_taken++;
+    if (content.kind != port_kind) begin
+      fail($sformatf("journal record of kind %0d on the port of kind %0d", content.kind,
+                     port_kind));
+    end
+    case (content.kind)
+      JR_UNC: unc_records++;
+      JR_SB_ERASE: erase_records++;
+      default: ;
+    endcase
+    if (found < 0) begin
+      fail($sformatf("journal record kind %0d payload %h not expected", content.kind,
+                     content.payload));
+    end else begin
+      record_t record;
+      int unsigned due;
+      record = expected_records[found];
+      expected_records.delete(found);
+      if (ack_now) begin
+        answer_record(record);
+      end else begin
+        due = cycle + 1 + $urandom % (ack_delay + 1);
+        if (queue.size() != 0 && queue[$].due >= due) due = queue[$].due + 1;
+        queue.push_back('{due: due, record: record});
+      end
+    end
+  endfunction
+
   always @(posedge clk) begin
     model_ack <= 1'b0;
+    model_mark_ack <= 1'b0;
     gc_ckpt_event_ready <= chance(ready_percent);
+    gc_ckpt_mark_ready <= chance(ready_percent);
     if (!rst_n) begin
       gc_ckpt_event_ready <= 1'b0;
+      gc_ckpt_mark_ready  <= 1'b0;
     end else begin
       if (gc_ckpt_event_valid && gc_ckpt_event_ready) begin
-        int found;
-        found = -1;
-        foreach (expected_records[position]) begin
-          if (found < 0 && expected_records[position].content == gc_ckpt_event) found = position;
-        end
-        records_taken++;
-        case (gc_ckpt_event.kind)
-          JR_UNC: unc_records++;
-          JR_MAP_LOST: lost_records++;
-          JR_SB_ERASE: erase_records++;
-          default: fail($sformatf("journal record of kind %0d", gc_ckpt_event.kind));
-        endcase
-        if (found < 0) begin
-          fail($sformatf("journal record kind %0d payload %h not expected", gc_ckpt_event.kind,
-                         gc_ckpt_event.payload));
-        end else begin
-          record_t record;
-          int unsigned due;
-          record = expected_records[found];
-          expected_records.delete(found);
-          if (ack_now) begin
-            answer_record(record);
-          end else begin
-            due = cycle + 1 + $urandom % (ack_delay + 1);
-            if (ack_queue.size() != 0 && ack_queue[$].due >= due) due = ack_queue[$].due + 1;
-            ack_queue.push_back('{due: due, record: record});
-          end
-        end
+        take_record(gc_ckpt_event, JR_SB_ERASE, ack_queue);
+      end
+      if (gc_ckpt_mark_valid && gc_ckpt_mark_ready) begin
+        take_record(gc_ckpt_mark, JR_UNC, mark_ack_queue);
       end
       if (ack_queue.size() != 0 && ack_queue[0].due <= cycle) begin
         model_ack <= 1'b1;
         answer_record(ack_queue[0].record);
         void'(ack_queue.pop_front());
+      end
+      if (mark_ack_queue.size() != 0 && mark_ack_queue[0].due <= cycle) begin
+        model_mark_ack <= 1'b1;
+        answer_record(mark_ack_queue[0].record);
+        void'(mark_ack_queue.pop_front());
       end
     end
   end
@@ -1545,18 +1569,17 @@ module tb_gc_harness
       fail($sformatf("%0d lost-swap pulses for %0d swaps lost", stat_lost, lost_expected));
     end
     if (stat_reserve != reserve_opens) fail("map reserve pulses");
-    if (expected_records.size() != 0 || ack_queue.size() != 0) begin
+    if (expected_records.size() != 0 || ack_queue.size() != 0 || mark_ack_queue.size() != 0) begin
       fail($sformatf("%0d journal records never taken, %0d never answered",
-                     expected_records.size(), ack_queue.size()));
+                     expected_records.size(), ack_queue.size() + mark_ack_queue.size()));
     end
     if (unc_records != unc_marked || unc_irqs != unc_marked || unc_lpns.size() != 0) begin
       fail($sformatf("%0d marks won, %0d JR_UNC records, %0d uncorrectable-read events",
                      unc_marked, unc_records, unc_irqs));
     end
-    if (lost_records != map_lost_won || map_irqs != map_lost_won || stat_map_lost != map_lost_won)
-        begin
-      fail($sformatf("%0d map pages lost, %0d JR_MAP_LOST records, %0d events, %0d counted",
-                     map_lost_won, lost_records, map_irqs, stat_map_lost));
+    if (map_irqs != map_lost_won || stat_map_lost != map_lost_won) begin
+      fail($sformatf("%0d map pages lost, %0d events, %0d counted", map_lost_won, map_irqs,
+                     stat_map_lost));
     end
     if (erase_records != erased_count) begin
       fail($sformatf("%0d erase records for %0d erased victims", erase_records, erased_count));
@@ -1600,6 +1623,8 @@ module tb_gc_harness
     gc_gtd_lost_ready = 1'b0;
     gc_ckpt_event_ready = 1'b0;
     model_ack = 1'b0;
+    gc_ckpt_mark_ready = 1'b0;
+    model_mark_ack = 1'b0;
     dram_gc_r_valid = 1'b0;
     dram_gc_r = '0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;

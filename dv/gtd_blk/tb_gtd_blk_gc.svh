@@ -113,6 +113,7 @@ function automatic void accept_relocation(map_update_t update);
     delta.count = 3'd4;
     gtd_delta_expect[int'(update.ppa)] = delta;
     dir_model[mpn] = int'(update.ppa);
+    relocation_target[int'(update.ppa)] = 1'b1;
   end
   `CHECK(!gc_done_expect.exists(int'(update.frame)), ("frame %0d relocated twice", update.frame))
   gc_done_expect[int'(update.frame)] = won;
@@ -148,6 +149,7 @@ function automatic void accept_lost(gc_map_lost_t swap);
            ("two lost-page swaps won from %h", swap.expected))
     lost_delta_expect[int'(swap.expected)] = delta;
     dir_model[mpn] = int'(MM_PPA_MAP_LOST);
+    expect_dir_record(JR_MAP_LOST, mpn, int'(swap.expected));
   end
   `CHECK(!lost_done_expect.exists(int'(swap.frame)), ("frame %0d swapped twice", swap.frame))
   lost_done_expect[int'(swap.frame)] = won;

@@ -89,8 +89,10 @@ module tb_gtd_blk_harness
   logic csr_gtd_format;
   logic gtd_csr_format_done;
   logic gtd_csr_init_done;
-  logic gtd_ckpt_delta_done;
-  logic blk_ckpt_delta_done;
+  logic gtd_ckpt_event_valid;
+  logic gtd_ckpt_event_ready;
+  journal_event_t gtd_ckpt_event;
+  logic ckpt_gtd_event_ack;
   logic xlt_blk_delta_valid;
   blk_delta_t xlt_blk_delta;
   logic blk_xlt_delta_afull;
@@ -252,8 +254,10 @@ module tb_gtd_blk_harness
       .dram_gtd_b_valid           (dram_gtd_b_valid),
       .dram_gtd_b                 (dram_gtd_b),
       .gtd_csr_init_done          (gtd_csr_init_done),
-      .ckpt_gtd_delta             (1'b0),
-      .gtd_ckpt_delta_done        (gtd_ckpt_delta_done)
+      .gtd_ckpt_event_valid       (gtd_ckpt_event_valid),
+      .gtd_ckpt_event_ready       (gtd_ckpt_event_ready),
+      .gtd_ckpt_event             (gtd_ckpt_event),
+      .ckpt_gtd_event_ack         (ckpt_gtd_event_ack)
   );
 
   mm_blk #(
@@ -341,9 +345,7 @@ module tb_gtd_blk_harness
       .xlt_blk_epoch_inc         (model_xlt_epoch_inc),
       .gtd_blk_epoch_inc         (model_gtd_epoch_inc),
       .cmd_blk_epoch_dec         (model_cmd_epoch_dec),
-      .mshr_blk_epoch_dec        (model_mshr_epoch_dec),
-      .ckpt_blk_delta            (1'b0),
-      .blk_ckpt_delta_done       (blk_ckpt_delta_done)
+      .mshr_blk_epoch_dec        (model_mshr_epoch_dec)
   );
 
   mm_fail #(
@@ -537,6 +539,7 @@ module tb_gtd_blk_harness
     map_location_next = 0;
     gc_model_reset();
     fail_model_reset();
+    journal_model_reset();
     blk_gc_model_reset();
     pool_model = SUPERBLOCKS - 2;
     gc_reserve_model = 1;
@@ -777,6 +780,7 @@ module tb_gtd_blk_harness
         delta.count = 3'd4;
         gtd_delta_expect[int'(alloc_gtd_update.ppa)] = delta;
         dir_model[mpn] = int'(alloc_gtd_update.ppa);
+        expect_dir_record(JR_DIR_DELTA, mpn, int'(alloc_gtd_update.ppa));
         update_expect[mpn] = '{
             mpn: alloc_gtd_update.mpn,
             cslot: alloc_gtd_update.cslot,
@@ -872,6 +876,7 @@ module tb_gtd_blk_harness
     end
   end
 
+  `include "tb_gtd_blk_journal.svh"
   `include "tb_gtd_blk_gc.svh"
   `include "tb_gtd_blk_fail.svh"
 
@@ -1002,7 +1007,7 @@ module tb_gtd_blk_harness
       busy |= !u_blk.u_delta.quiet || u_blk_dram.writes_outstanding != 0;
       busy |= !u_blk.all_quiet || blk_gc_busy();
       busy |= u_gtd_dram.writes_outstanding != 0;
-      busy |= gc_busy();
+      busy |= gc_busy() || journal_busy();
       idle = busy ? 0 : idle + 1;
     end
   endtask
@@ -1010,6 +1015,10 @@ module tb_gtd_blk_harness
   task automatic check_state();
     int unsigned mismatches = 0;
     quiesce();
+    foreach (dir_records_expect[key]) begin
+      `CHECK(dir_records_expect[key] == 0, ("directory record %s payload %h never sent",
+                                             key.kind.name(), key.payload))
+    end
     // Directory in DRAM
     foreach (dir_model[mpn]) begin
       logic [255:0] data = u_gtd_dram.read_line((DIR_BASE >> 5) + mpn / 8);
@@ -2107,6 +2116,10 @@ module tb_gtd_blk_harness
     endcase
 
     wait_cycles(10);
+    $display("%0d directory records taken, %0d entry writes checked against them",
+             dir_records_seen, dir_writes_checked);
+    `CHECK(dir_records_seen == 0 || dir_writes_checked != 0,
+           ("%0d directory records and no entry write checked", dir_records_seen))
     if (errors != 0) begin
       $display("%0d checks failed", errors);
       $display("TEST FAILED");
