@@ -843,7 +843,14 @@ scan engine, one pool of 64 lookup contexts and the 64 relocation frames.
 - When every erase of a lane has returned, the lane hands ``JR_SB_ERASE`` to
   the journal and sends the erased report to mm_blk once the record is
   acknowledged, so the erase record comes before any open record of the
-  superblock.
+  superblock. The record carries the erase count after the erase, which is
+  the count of the victim answer plus one, since a closed superblock is not
+  erased in between.
+- Erase records and ``JR_UNC`` marks leave mm_gc through a register and a port
+  each (``gc_ckpt_event`` and ``gc_ckpt_mark``). A mark can wait at the
+  journal reserve, and on a shared port it would hold back the erase record
+  that the checkpoint freeing the reserve may need (DR-19). The map lane goes
+  ahead of the data lane on the erase port.
 - New victims are requested only while ``CTRL.enable`` is set. After an answer
   with ``found`` clear, mm_gc waits 255 cycles before it asks again.
 
@@ -889,16 +896,17 @@ a lost swap of M from L to 0x7FFF_FFFE, the lost-page marker, on
 ``gc_gtd_lost``. mm_gtd serves it on the directory line in acceptance order,
 like a relocation:
 
-- If the entry still holds L, the marker is written, the valid counts of L are
-  decremented by four and nothing is incremented. mm_gc then counts the page in
-  ``MAP_LOST``, raises the map-page uncorrectable interrupt, hands
-  ``JR_MAP_LOST`` with M and L to the journal and frees the frames once the
-  record has been acknowledged.
+- If the entry still holds L, mm_gtd hands ``JR_MAP_LOST`` with M and L to
+  the journal and writes the marker once the record is acknowledged. The
+  valid counts of L are decremented by four and nothing is incremented. mm_gc
+  then counts the page in ``MAP_LOST``, raises the map-page uncorrectable
+  interrupt and frees the frames at the answer.
 - If the entry no longer holds L, a write-back has already named a newer copy
   of M, nothing is written or recorded, and the frames are freed at once.
 
 Either way mm_gtd answers on ``gtd_gc_done`` once the DRAM has acknowledged the
-entry write, and the lost swap takes none of the 16 update places, so
+entry write, so the record is in the journal before the victim can be erased,
+and the lost swap takes none of the 16 update places, so
 ``gtd_alloc_update_done_valid`` does not pulse for it. S then reaches zero as
 for any map victim. The data slots that the entries of M pointed to stay
 counted as valid, and their victims are cleared once fully checked, as for an
@@ -976,6 +984,26 @@ when one waits for its line, so each update takes one of 16 places in
 acceptance order, and ``gtd_alloc_update_done_valid`` pulses from the oldest
 place once its update has been answered and its change sent. A new update is
 not accepted while all 16 places are taken.
+
+Directory changes are journaled ahead of their entry writes. A write-back
+update sends ``JR_DIR_DELTA`` with the map page and its new entry, and a lost
+swap that won sends ``JR_MAP_LOST`` with the map page and the entry it
+replaced. Both records leave in the cycle the update is served, in serving
+order, through a queue of 16 toward mm_ckpt (``gtd_ckpt_event``). The entry
+write waits in the write queue, also 16 deep, until the acknowledge of its
+record has returned. Acknowledges come in record order, so a count of
+acknowledges not yet used is enough to release the head. A relocation swap of
+GC writes no record, because the rebuild finds the new copy by the map-page
+tokens of the map superblock it lies in (DR-13), and it waits in the same queue
+only behind the records ahead of it. The answer of an update waits for the
+DRAM response as before, so a write-back is answered only after its record is
+in the journal.
+
+The unit is split along these stages. ``mm_gtd`` holds the issue, the line
+cache, the two pipeline stages, the pending lines and the retry queue.
+``mm_gtd_write`` holds the entry writes, the records and their acknowledges,
+the format and the DRAM write port. ``mm_gtd_answer`` holds the 16 answer
+slots and the 16 update places.
 
 mm_gc looks up the directory through the issue slot of mm_mshr's lookups. When
 both wait, the two alternate, so neither waits behind more than one lookup of
@@ -1299,10 +1327,12 @@ count only when mm_blk has written it. The handshakes are:
      - mm_fail to mm_blk
      - one remap (``fail_remap_t``): superblock, die, plane, spare, switch
        page and failed page
-   * - ``blk_fail_remap_done_valid``, ``blk_fail_remap_done``
+   * - ``blk_fail_remap_done_valid``, ``blk_fail_remap_done``,
+       ``blk_fail_remap_map``
      - mm_blk to mm_fail
      - the remap is written (remapped), was not needed (covered), or cannot be
-       placed (refused)
+       placed (refused), and for a written remap bits 36:0 of the resulting
+       entry (``blk_map_t``), which ``JR_REMAP`` carries
    * - ``fail_blk_retire_valid``, ``fail_blk_retire``
      - mm_fail to mm_blk
      - mark a superblock for retirement at its next erase
@@ -1578,19 +1608,26 @@ the head and tail rule and the room rules are in ``interface.rst`` under
      - ``JR_UNC`` for an uncorrectable map-page fill
    * - mm_gc
      - ``gc_ckpt_event``
-     - ``JR_UNC`` for the DR-07 swap, ``JR_SB_ERASE``, ``JR_MAP_LOST``
+     - ``JR_SB_ERASE`` with the erase count after the erase
+   * - mm_gc
+     - ``gc_ckpt_mark``
+     - ``JR_UNC`` for the DR-07 swap
    * - mm_alloc
      - ``alloc_ckpt_event``
      - ``JR_SB_OPEN``, ``JR_SB_CLOSE``
-   * - mm_blk
-     - ``blk_ckpt_event``
-     - ``JR_BLK_DELTA``
    * - mm_gtd
      - ``gtd_ckpt_event``
-     - ``JR_DIR_DELTA``
+     - ``JR_DIR_DELTA`` for each write-back, ``JR_MAP_LOST`` for a lost swap
+       that won, each before its entry write
    * - mm_fail
      - ``fail_ckpt_event``
-     - ``JR_REMAP``, ``JR_SB_RETIRE``
+     - ``JR_REMAP`` with the whole resulting entry, ``JR_SB_RETIRE``
+
+mm_blk sends no record. Every block-table change other than a valid count
+travels in the event record that causes it, and valid counts are never
+journaled. ``JR_BLK_DELTA`` (kind 9) is kept as a reserved code and never
+written. The version counter of mm_xlt is available to the start record on
+``xlt_ckpt_version``.
 
 Every retire passes through mm_fail, which writes its record, so mm_blk sends
 no retire record of its own.
@@ -1673,21 +1710,23 @@ acknowledge. The producers behave as follows once connected to mm_ckpt.
   without a map victim whenever the count fell short of ``MAP_VICTIM_MIN``,
   and from then on each map victim would be the superblock closed one round
   earlier, which by then often holds no live page.
-- mm_fail sends its remap and retire records.
+- mm_fail sends its remap and retire records. A remap record is made after
+  mm_blk has written the entry, from the entry mm_blk returns.
 - ``mm_ckpt_writeback`` turns the ``ckpt_mshr_writeback`` pulse into the
   ``ckpt_mshr_flush_valid`` request of mm_mshr, held until
   ``ckpt_mshr_flush_ready``, and returns ``mshr_ckpt_flush_done_valid``
   one cycle later as ``mshr_ckpt_writeback_done``.
-- mm_gtd and mm_blk answer ``ckpt_gtd_delta`` and ``ckpt_blk_delta`` in the
-  next cycle without records, because their delta records are not built.
-
+- mm_gtd sends ``JR_DIR_DELTA`` and ``JR_MAP_LOST`` and holds each entry
+  write until its acknowledge. Neither unit answers a delta request any more,
+  and ``mm_top`` answers ``ckpt_gtd_delta`` and ``ckpt_blk_delta`` in the next
+  cycle itself.
 - mm_gc sends ``JR_SB_ERASE`` for each erased victim before its erased
-  report, ``JR_MAP_LOST`` for a lost map page and ``JR_UNC`` for the DR-07
-  mark of a data slot, and waits for each acknowledge.
+  report on ``gc_ckpt_event``, and ``JR_UNC`` for the DR-07 mark of a data
+  slot on ``gc_ckpt_mark``, and waits for each acknowledge.
 
 In this landing only mm_fail is connected to mm_ckpt. ``mm_top`` takes the
-records of mm_cmd, mm_mshr, mm_alloc and mm_gc and acknowledges each in the
-next cycle without writing it, raises ``ckpt_cmd_flush_done`` in the cycle
+records of mm_cmd, mm_mshr, mm_alloc, mm_gtd and mm_gc and acknowledges each
+in the next cycle without writing it, raises ``ckpt_cmd_flush_done`` in the cycle
 after each flush request, and leaves the write-back bridge out, because the
 connected journal changed the timing of the map stream so that the map-victim
 race tests no longer met their race, and a flush could stall (see
@@ -1894,7 +1933,10 @@ of slots in journal order with bursts of up to 16 beats that never cross a
 512-byte boundary or the end of the journal, and it keeps at most 16 beats
 between the read request and its use, so ``m_axi_rready`` can stay high. Slots
 are checked one per cycle (kind 1 to 12 and the CRC-8 of ``interface.rst``),
-which takes two cycles per beat.
+which takes two cycles per beat. The reserved kind 9 passes the check and is
+replayed as an event that the applier ignores. The journal side reads no
+payload other than those of the root parts and the open records, so the
+payload layouts of the other kinds do not concern it.
 
 1. All N slots are read and the newest valid record is found by serial
    comparison of the sequence numbers. The pass also notes whether any valid
@@ -1942,7 +1984,9 @@ Replay applier
 ``mm_rebuild_apply`` takes the replayed events in journal order, at up to one
 per cycle, and applies each to the state left by the events before it. The base
 is the directory and block table in DRAM when the replay starts, which is the
-loaded image or, with no root, the format. The effect of each kind is as
+loaded image or, with no root, the format. Each record is replayed by value. The
+applier writes the fields the record carries and keeps the others, and it
+derives nothing from the entry it finds. The effect of each kind is as
 follows.
 
 .. list-table::
@@ -1958,41 +2002,46 @@ follows.
      - The directory entry of the map page is written with 0x7FFF_FFFE. The
        record is written only for a swap that won (DR-17), so the entry is not
        compared first.
-   * - ``JR_BLK_DELTA``
-     - The block-table entry of the block index is written with the entry of
-       the record.
    * - ``JR_REMAP``
-     - Read-modify-write of the block-table entry, with the rule of mm_blk. A
-       switch page above 0 is a program fail, and when the entry already names
-       a spare that spare moves into the physical block field. The spare and
-       the switch page of the record are then written and the state is set to
-       remapped. A switch page of 0 is an erase fail and replaces the spare.
+     - Read-modify-write of the block-table entry. Bits 36:0 (physical block,
+       spare, switch page and state) take the entry of the record, and the
+       erase and valid counts are kept.
    * - ``JR_SB_ERASE``
-     - Read-modify-write of every block-table entry of the superblock, as the
-       erase step of mm_blk does: the erase count plus one, a valid count of 0,
-       and switch page 0 where a spare is named. The superblock becomes free.
+     - Read-modify-write of every block-table entry of the superblock: the
+       erase count of the record, a valid count of 0, and switch page 0 where
+       a spare is named. The superblock becomes free.
    * - ``JR_SB_OPEN``, ``JR_SB_CLOSE``
      - The superblock becomes open or closed, with the stream of the record.
    * - ``JR_SB_RETIRE``
      - The superblock becomes retired.
    * - ``JR_TRIM``, ``JR_UNC``
      - The record is appended to the trim list.
-   * - ``JR_CKPT_START``, ``JR_CKPT_ROOT``
-     - None.
+   * - ``JR_CKPT_START``, ``JR_CKPT_ROOT``, ``JR_BLK_DELTA``
+     - None. Kind 9 is reserved and never written.
 
-The erase adds one to the count of each entry instead of writing the count of
-the superblock, because every entry of a superblock carries the same count
-(the format writes 0 into all of them and each erase writes one value into
-all). The erase fail flag of ``JR_SB_ERASE`` is not used, because the spares
-of a failed erase come as ``JR_REMAP`` records of their own.
+The erase fail flag of ``JR_SB_ERASE`` is not used, because the spares of a
+failed erase come as ``JR_REMAP`` records of their own.
+
+Because every write is a value, a record replayed over a table that already
+holds its change leaves the table as it is, and an image read while the drive
+runs can hold any change journaled after its start record. The switch page 0
+of an erase is the one field set from the entry found, and it is set again by
+any later remap of the block, which carries the whole entry. For example, block
+B serves from spare s1 when its superblock is erased after the start record,
+the superblock is reopened and page 100 of B fails, so B becomes (s1, s2, 100).
+An image that already holds (s1, s2, 100) goes to (s1, s2, 0) at the erase and
+back to (s1, s2, 100) at the remap (DR-21).
 
 Replaying in journal order is exact only if every record lies in the journal
 in the order its change was made to the directory, the block table or the
-state of the superblock, and a delta record holds the entry after every change
-journaled before it and none journaled after it. The producers of the delta
-and erase records are not built yet, so they must keep this order when they
-are: the erase record is accepted before mm_blk rewrites the entries of the
-superblock, and a retire follows the erase of its step.
+state of the superblock. mm_gtd sends its records in the order it serves the
+updates, and each entry write follows the acknowledge of its own record. The
+erase record is acknowledged before mm_blk rewrites the entries of the
+superblock, and a retire follows the erase of its step. A remap record follows
+the write of its entry (see ``known_issues.rst``). The only record that can
+fall between the two is the erase record of an erase that failed, and the
+erase and the remap of the failed erase give the same entry in either order,
+because both leave switch page 0.
 
 The state of each superblock sits in a RAM of ``SUPERBLOCKS`` entries behind
 ``mm_ram_1r1w``, with the values none (no event in the replay), open, closed,

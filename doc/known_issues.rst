@@ -123,10 +123,6 @@ Not built
        whatever the GC buffer held in the summary area, so the scan looks up
        the wrong slots, and the victim can be cleared and erased with live
        slots not moved. Only an injected fault reaches this.
-   * - Delta records of mm_gtd and mm_blk
-     - Neither unit tracks its changed entries. Each answers the delta request
-       of a checkpoint in the next cycle with no ``JR_DIR_DELTA`` or
-       ``JR_BLK_DELTA`` record, so step 3 of the checkpoint writes nothing.
    * - Full images in checkpoint superblocks (R2-2), the rebuild, the map-copy
        stamp of DR-15, the map-token check of DR-13 and the recount of DR-14
      - Third release. The map does not survive a power cut or a reset. After a
@@ -160,21 +156,6 @@ Not built
 
        The sequence ends after the replay, and the ports of the token read
        and swap paths are tied off.
-   * - Replay of erases and remaps over an image
-     - The applier adds one to the erase count for each erase and moves a
-       named spare into the physical block field for each program-fail
-       remap, so these two kinds must be applied exactly once. That holds over
-       a format. An image written during its checkpoint can already hold an
-       erase or remap that lies between the start record and the image in the
-       journal, and the replay would apply it a second time. Images must
-       therefore hold the tables as at their start record, or say up to which
-       record they hold changes, before they are built.
-   * - Order of the delta and erase records
-     - The replay is exact only if every delta record holds its entry after
-       the changes journaled before it and none journaled after it, and an
-       erase record is accepted before mm_blk rewrites the entries of the
-       superblock. The producers of these records are not built, so nothing
-       checks this yet.
    * - Journal side of the rebuild on an inconsistent journal
      - With no complete root the run that ends at the head must start at
        slot 0 with sequence 0, otherwise the error bit is set and nothing is
@@ -505,13 +486,17 @@ Weaknesses
    * - Mutants M18 and M31
      - Survive, and are waived as equivalent (``dv/mutants.tsv``). No further
        row may be waived.
-   * - GC records behind a waiting mark
-     - mm_gc hands its records out through one register. A ``JR_UNC`` that
-       waits at the journal reserve holds back the erase and ``JR_MAP_LOST``
-       records behind it until a checkpoint frees room, so a full journal can
-       stop GC for that long. The data mark is taken last to make this rare.
-       Not measured, because mm_top does not connect the GC records to the
-       journal writer yet.
+   * - Remap records after the change
+     - mm_fail makes ``JR_REMAP`` from the entry that mm_blk returns once it
+       has written it, and does not wait for the acknowledge before it
+       answers mm_alloc, so a stream can program the spare before the remap is
+       in the journal. A cut in that window loses the remap although pages
+       lie on the spare. mm_fail has no acknowledge input yet.
+   * - Version in the start record
+     - ``JR_CKPT_START`` has a field for the version counter, and mm_xlt
+       offers the counter on ``xlt_ckpt_version``, but mm_ckpt does not take
+       it yet and writes 0 there. The rebuild does not yet set the counter
+       from the start record either (DR-22).
    * - Journal sizing
      - The 64-record reserve must hold every superblock, remap and delta record
        written while one checkpoint runs. If it does not, the journal fills

@@ -1341,9 +1341,21 @@ tests fail.
    * - ``rebuild_apply/erase_heavy``
      - Erases and remaps eight times as frequent, with a read latency of 80.
    * - ``rebuild_apply/delta_rate``
-     - Directory and block-table deltas only, over 100,000 map pages, with
-       writes landing up to 80 cycles late. Each round must take at least 0.9
-       events per cycle (0.994 measured).
+     - Directory deltas only, over 100,000 map pages, with writes landing up
+       to 80 cycles late. Each round must take at least 0.9 events per cycle
+       (0.993 to 0.996 measured with ``scripts/run_tests.py --name
+       rebuild_apply/delta_rate``).
+   * - ``rebuild_apply/replay_twice``
+     - Four rounds with erases and remaps four and six times as frequent. Each
+       round is replayed once over its base and once more over the result,
+       and DRAM, the trim list and the superblock states must match the model
+       after both replays.
+   * - ``rebuild_apply/remap_over_image``
+     - DR-21, twenty rounds. A block serves from spare s1, and the base
+       already holds the entry (s1, s2, 100) and the new erase count of its
+       superblock. The erase, open and remap records are replayed over it,
+       and the block must read back the remap's entry and erase count, checked
+       apart from the model as well.
 
 The ``rebuild_apply_full`` bench runs the same bench at the default geometry
 (16 channels, 8 ways, 4 planes and 4,096 superblocks, so 128 lines per erase),
@@ -1416,7 +1428,7 @@ applied to a replay without a root before both formats are answered, and that
 the token read and swap paths stay idle.
 
 On this branch all 14 ``rebuild`` tests, all five ``rebuild_token`` tests, all
-six ``rebuild_apply`` tests, all three ``rebuild_apply_full`` tests and all
+eight ``rebuild_apply`` tests, all three ``rebuild_apply_full`` tests and all
 eight ``rebuild_seq`` tests pass, each run
 with ``scripts/run_tests.py --bench <bench>``. ``make lint`` and ``make elab``
 are clean on every build of ``syn/builds.txt``, the rebuild builds
@@ -1443,6 +1455,21 @@ acknowledges them in order after a random delay.
   grant, runs the close checks (all summary units issued, no program or swap
   open) when the close record is accepted, and fails a close that reaches the
   mm_blk port before its record is acknowledged.
+- ``gtd_blk`` checks each ``JR_DIR_DELTA`` against the write-back updates its
+  model accepted and each ``JR_MAP_LOST`` against the lost swaps that won,
+  with the map page and the entry replaced. Every entry write offered to DRAM
+  must find the record of its value acknowledged, except the new location of
+  a relocation swap, which has none, and every expected record must have been
+  sent when the bench drains. With the acknowledge gate of ``mm_gtd_write``
+  removed in a copy of the tree, ``gtd_blk/random_small_1`` fails at its first
+  entry write.
+- ``gc`` takes erase records and ``JR_UNC`` marks on their two ports, each
+  with its own ready and acknowledge order, and checks the erase count after
+  the erase against the count its victim answer gave plus one. A lost map
+  page has no record of mm_gc, and its frames are freed at the directory
+  answer.
+- ``fail`` checks each ``JR_REMAP`` against the entry its block-table model
+  holds after the remap (physical block, spare, switch page and state).
 - ``xlt_mshr`` and ``xlt_mshr_ref`` check that each mark is ``JR_UNC`` with the
   map flag and version 0. ``xlt_mshr_ref`` also checks that it names a map page
   whose read the bench made uncorrectable, and ``xlt_mshr`` that the marks
