@@ -1355,7 +1355,9 @@ tests fail.
        already holds the entry (s1, s2, 100) and the new erase count of its
        superblock. The erase, open and remap records are replayed over it,
        and the block must read back the remap's entry and erase count, checked
-       apart from the model as well.
+       apart from the model as well. With the old rule, which moved a named
+       spare into the physical field at a program-fail remap, put back into a
+       copy of the applier, this test and ``replay_twice`` both fail.
 
 The ``rebuild_apply_full`` bench runs the same bench at the default geometry
 (16 channels, 8 ways, 4 planes and 4,096 superblocks, so 128 lines per erase),
