@@ -999,8 +999,9 @@ only behind the records ahead of it. The answer of an update waits for the
 DRAM response as before, so a write-back is answered only after its record is
 in the journal.
 
-The unit is split along these stages. ``mm_gtd`` holds the issue, the line
-cache, the two pipeline stages, the pending lines and the retry queue.
+The unit is split along these stages. ``mm_gtd`` holds the issue, the two
+pipeline stages, the pending lines and the retry queue. ``mm_gtd_cache``
+holds the line RAM with its tags and picks the pending line to install.
 ``mm_gtd_write`` holds the entry writes, the records and their acknowledges,
 the format and the DRAM write port. ``mm_gtd_answer`` holds the 16 answer
 slots and the 16 update places.

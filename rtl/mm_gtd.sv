@@ -128,7 +128,6 @@ module mm_gtd
 
   // Open primitive outputs, some watched by the bound checker
   // verilator lint_off UNUSEDSIGNAL
-  logic [PENDING-1:0] install_onehot;
   logic [PENDING-1:0] pend_onehot_s2;
   logic [PENDING-1:0] pend_free_onehot;
   logic pend_free_valid;
@@ -153,8 +152,6 @@ module mm_gtd
   logic [WRITE_COUNT_W-1:0] pend_writes_q[PENDING];
   logic [WAITERS_W-1:0] pend_waiters_q[PENDING];
 
-  logic tag_valid_q[CACHE_LINES];
-
   logic valid_s1;
   logic replay_s1;
   request_t request_s1;
@@ -166,11 +163,9 @@ module mm_gtd
   logic [WRITE_COUNT_W-1:0] writes_total;
 
   // INSTALL SELECT
-  // An entry with no waiter and no write outstanding copies its line into the cache and retires.
   logic [PENDING-1:0] install_candidate;
   logic install_valid;
   logic [PENDING_W-1:0] install_entry;
-  logic [INDEX_W-1:0] install_index;
 
   always_comb begin
     for (int e = 0; e < PENDING; e++) begin
@@ -178,17 +173,6 @@ module mm_gtd
           pend_writes_q[e] == '0 && pend_waiters_q[e] == '0;
     end
   end
-
-  mm_prio_enc #(
-      .WIDTH(PENDING)
-  ) u_install_enc (
-      .request(install_candidate),
-      .valid  (install_valid),
-      .index  (install_entry),
-      .onehot (install_onehot)
-  );
-
-  assign install_index = pend_line_q[install_entry][INDEX_W-1:0];
 
   // CREDITS
   logic [1:0] inflight;
@@ -293,47 +277,36 @@ module mm_gtd
 
   assign issue_index = issue_request.mpn[WORD_W+:INDEX_W];
 
-  // CACHE DATA
-  // The tag of a cached line is kept in bit 31 of its entries, which the directory holds at zero,
-  // so the tags need no array of their own. Entry writes only enable the bytes of their entry.
-  if (TAG_W > LINE_ENTRIES) begin : g_tag_room
-    $error("mm_gtd: a %0d-bit line tag does not fit in bit 31 of %0d entries", TAG_W, LINE_ENTRIES);
-  end
+  // LINE CACHE
+  logic [INDEX_W-1:0] index_s1;
+  line_data_t data_s1;
+  line_t line_s2;
+  logic [INDEX_W-1:0] index_s2;
+  logic [TAG_W-1:0] tag_s2;
+  logic cache_hit_s2;
+  logic tag_clear;
 
-  function automatic line_data_t with_tag(line_data_t data, logic [TAG_W-1:0] tag);
-    line_data_t result = data;
-    for (int word = 0; word < LINE_ENTRIES; word++) begin
-      result[word*MM_ENTRY_W+MM_PPA_W] = (word < TAG_W) ? tag[word] : 1'b0;
-    end
-    return result;
-  endfunction
-
-  function automatic logic [TAG_W-1:0] tag_of(line_data_t data);
-    logic [TAG_W-1:0] tag;
-    for (int word = 0; word < TAG_W; word++) begin
-      tag[word] = data[word*MM_ENTRY_W+MM_PPA_W];
-    end
-    return tag;
-  endfunction
-
-  line_data_t ram_rd_data;
-  line_data_t install_data;
-
-  assign install_data = with_tag(
-      pend_data_q[install_entry], pend_line_q[install_entry][LINE_W-1:INDEX_W]
-  );
-
-  mm_ram_1p #(
-      .DEPTH(CACHE_LINES),
-      .WIDTH(MM_DRAM_DATA_W)
-  ) u_line_ram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .en     (install_valid || issue),
-      .we     (install_valid),
-      .addr   (install_valid ? install_index : issue_index),
-      .wr_data(install_data),
-      .rd_data(ram_rd_data)
+  mm_gtd_cache #(
+      .PENDING    (PENDING),
+      .LINE_W     (LINE_W),
+      .CACHE_LINES(CACHE_LINES)
+  ) u_cache (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .install_candidate(install_candidate),
+      .pend_line        (pend_line_q),
+      .pend_data        (pend_data_q),
+      .install_valid    (install_valid),
+      .install_entry    (install_entry),
+      .issue            (issue),
+      .issue_index      (issue_index),
+      .index_s1         (index_s1),
+      .data_s1          (data_s1),
+      .index_s2         (index_s2),
+      .tag_s2           (tag_s2),
+      .data_s2          (data_s2),
+      .hit_s2           (cache_hit_s2),
+      .tag_clear        (tag_clear)
   );
 
   // STAGE 1
@@ -352,12 +325,7 @@ module mm_gtd
     end
   end
 
-  // Take an install of the same index in this cycle, since the read returned the line before it
-  logic [INDEX_W-1:0] index_s1;
-  line_data_t data_s1;
-
   assign index_s1 = request_s1.mpn[WORD_W+:INDEX_W];
-  assign data_s1  = (install_valid && install_index == index_s1) ? install_data : ram_rd_data;
 
   // STAGE 2
   always_ff @(posedge clk or negedge rst_n) begin
@@ -377,14 +345,10 @@ module mm_gtd
   end
 
   // Pending lines decide before the cache tags
-  line_t line_s2;
-  logic [INDEX_W-1:0] index_s2;
-  logic [TAG_W-1:0] tag_s2;
   logic [WORD_W-1:0] word_s2;
   logic [PENDING-1:0] pend_match_s2;
   logic pend_hit_s2;
   logic [PENDING_W-1:0] pend_entry_s2;
-  logic cache_hit_s2;
   logic park_s2;
   logic serve_s2;
   logic miss_s2;
@@ -428,7 +392,6 @@ module mm_gtd
   );
 
   // A new request queues behind earlier waiters of its line so that it never overtakes them
-  assign cache_hit_s2 = tag_valid_q[index_s2] && tag_of(data_s2) == tag_s2;
   assign park_s2 = valid_s2 && pend_hit_s2 && (pend_state_q[pend_entry_s2] == LINE_FETCH ||
       (!replay_s2 && pend_waiters_q[pend_entry_s2] != '0));
   assign serve_s2 = valid_s2 && !park_s2 && (pend_hit_s2 || cache_hit_s2);
@@ -537,23 +500,6 @@ module mm_gtd
       end else if (r_fill && dram_gtd_r.id == MM_DRAM_LID_W'(e)) begin
         pend_data_q[e] <= dram_gtd_r.data;
       end
-    end
-  end
-
-  // CACHE TAGS
-  logic tag_clear;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < CACHE_LINES; i++) begin
-        tag_valid_q[i] <= 1'b0;
-      end
-    end else if (tag_clear) begin
-      for (int i = 0; i < CACHE_LINES; i++) begin
-        tag_valid_q[i] <= 1'b0;
-      end
-    end else if (install_valid) begin
-      tag_valid_q[install_index] <= 1'b1;
     end
   end
 

@@ -467,7 +467,7 @@ module tb_gtd_blk_harness
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_gtd.park_s2) parked++;
-      if (u_gtd.install_valid && u_gtd.valid_s1 && u_gtd.install_index == u_gtd.index_s1) begin
+      if (u_gtd.install_valid && u_gtd.valid_s1 && u_gtd.u_cache.install_index == u_gtd.index_s1) begin
         install_forwards++;
       end
       if (u_blk.u_delta.op_pop && u_blk.u_delta.head_hit) line_merges++;
