@@ -77,6 +77,7 @@ module mm_blk
     input  fail_remap_t                fail_blk_remap,
     output logic                       blk_fail_remap_done_valid,
     output remap_result_e              blk_fail_remap_done,
+    output blk_map_t                   blk_fail_remap_map,
     input  logic                       fail_blk_retire_valid,
     input  sb_t                        fail_blk_retire,
     input  logic                       fail_blk_summary_valid,
@@ -90,9 +91,7 @@ module mm_blk
     input  epoch_event_t               xlt_blk_epoch_inc,
     input  epoch_event_t               gtd_blk_epoch_inc,
     input  epoch_event_t   [      1:0] cmd_blk_epoch_dec,
-    input  epoch_event_t   [      1:0] mshr_blk_epoch_dec,
-    input  logic                       ckpt_blk_delta,
-    output logic                       blk_ckpt_delta_done
+    input  epoch_event_t   [      1:0] mshr_blk_epoch_dec
 );
 
   // GEOMETRY
@@ -458,6 +457,7 @@ module mm_blk
       .fail_remap         (fail_blk_remap),
       .remap_done_valid   (blk_fail_remap_done_valid),
       .remap_done         (blk_fail_remap_done),
+      .remap_done_map     (blk_fail_remap_map),
       .bitmap_valid       (bitmap_valid),
       .bitmap_ready       (bitmap_ready),
       .bitmap             (bitmap),
@@ -751,17 +751,6 @@ module mm_blk
   always_comb begin
     blk_csr_irq = '0;
     blk_csr_irq.pool_empty = pool_empty;
-  end
-
-  // CHECKPOINT DELTAS
-  // The block-table delta records are not built yet, so a request is answered in the next cycle
-  // with no records.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      blk_ckpt_delta_done <= 1'b0;
-    end else begin
-      blk_ckpt_delta_done <= ckpt_blk_delta;
-    end
   end
 
 endmodule

@@ -90,8 +90,10 @@ module tb_gtd_blk_harness
   logic csr_gtd_format;
   logic gtd_csr_format_done;
   logic gtd_csr_init_done;
-  logic gtd_ckpt_delta_done;
-  logic blk_ckpt_delta_done;
+  logic gtd_ckpt_event_valid;
+  logic gtd_ckpt_event_ready;
+  journal_event_t gtd_ckpt_event;
+  logic ckpt_gtd_event_ack;
   logic xlt_blk_delta_valid;
   blk_delta_t xlt_blk_delta;
   logic blk_xlt_delta_afull;
@@ -145,6 +147,7 @@ module tb_gtd_blk_harness
   fail_remap_t fail_blk_remap;
   logic blk_fail_remap_done_valid;
   remap_result_e blk_fail_remap_done;
+  blk_map_t blk_fail_remap_map;
   logic fail_blk_retire_valid;
   sb_t fail_blk_retire;
   logic fail_blk_summary_valid;
@@ -254,8 +257,10 @@ module tb_gtd_blk_harness
       .dram_gtd_b_valid           (dram_gtd_b_valid),
       .dram_gtd_b                 (dram_gtd_b),
       .gtd_csr_init_done          (gtd_csr_init_done),
-      .ckpt_gtd_delta             (1'b0),
-      .gtd_ckpt_delta_done        (gtd_ckpt_delta_done)
+      .gtd_ckpt_event_valid       (gtd_ckpt_event_valid),
+      .gtd_ckpt_event_ready       (gtd_ckpt_event_ready),
+      .gtd_ckpt_event             (gtd_ckpt_event),
+      .ckpt_gtd_event_ack         (ckpt_gtd_event_ack)
   );
 
   mm_blk #(
@@ -331,6 +336,7 @@ module tb_gtd_blk_harness
       .fail_blk_remap            (fail_blk_remap),
       .blk_fail_remap_done_valid (blk_fail_remap_done_valid),
       .blk_fail_remap_done       (blk_fail_remap_done),
+      .blk_fail_remap_map        (blk_fail_remap_map),
       .fail_blk_retire_valid     (fail_blk_retire_valid),
       .fail_blk_retire           (fail_blk_retire),
       .fail_blk_summary_valid    (fail_blk_summary_valid),
@@ -344,9 +350,7 @@ module tb_gtd_blk_harness
       .xlt_blk_epoch_inc         (model_xlt_epoch_inc),
       .gtd_blk_epoch_inc         (model_gtd_epoch_inc),
       .cmd_blk_epoch_dec         (model_cmd_epoch_dec),
-      .mshr_blk_epoch_dec        (model_mshr_epoch_dec),
-      .ckpt_blk_delta            (1'b0),
-      .blk_ckpt_delta_done       (blk_ckpt_delta_done)
+      .mshr_blk_epoch_dec        (model_mshr_epoch_dec)
   );
 
   mm_fail #(
@@ -370,6 +374,7 @@ module tb_gtd_blk_harness
       .fail_blk_remap           (fail_blk_remap),
       .blk_fail_remap_done_valid(blk_fail_remap_done_valid),
       .blk_fail_remap_done      (blk_fail_remap_done),
+      .blk_fail_remap_map       (blk_fail_remap_map),
       .fail_blk_retire_valid    (fail_blk_retire_valid),
       .fail_blk_retire          (fail_blk_retire),
       .fail_blk_summary_valid   (fail_blk_summary_valid),
@@ -473,7 +478,7 @@ module tb_gtd_blk_harness
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_gtd.park_s2) parked++;
-      if (u_gtd.install_valid && u_gtd.valid_s1 && u_gtd.install_index == u_gtd.index_s1) begin
+      if (u_gtd.install_valid && u_gtd.valid_s1 && u_gtd.u_cache.install_index == u_gtd.index_s1) begin
         install_forwards++;
       end
       if (u_blk.u_delta.op_pop && u_blk.u_delta.head_hit) line_merges++;
@@ -545,6 +550,7 @@ module tb_gtd_blk_harness
     map_location_next = 0;
     gc_model_reset();
     fail_model_reset();
+    journal_model_reset();
     blk_gc_model_reset();
     pool_model = SUPERBLOCKS - 2;
     gc_reserve_model = 1;
@@ -808,6 +814,7 @@ module tb_gtd_blk_harness
         delta.count = 3'd4;
         gtd_delta_expect[int'(alloc_gtd_update.ppa)] = delta;
         dir_model[mpn] = int'(alloc_gtd_update.ppa);
+        expect_dir_record(JR_DIR_DELTA, mpn, int'(alloc_gtd_update.ppa));
         update_expect[mpn] = '{
             mpn: alloc_gtd_update.mpn,
             cslot: alloc_gtd_update.cslot,
@@ -901,6 +908,7 @@ module tb_gtd_blk_harness
     end
   end
 
+  `include "tb_gtd_blk_journal.svh"
   `include "tb_gtd_blk_gc.svh"
   `include "tb_gtd_blk_fail.svh"
 
@@ -1034,7 +1042,7 @@ module tb_gtd_blk_harness
       busy |= !u_blk.u_delta.quiet || u_blk_dram.writes_outstanding != 0;
       busy |= !u_blk.all_quiet || blk_gc_busy();
       busy |= u_gtd_dram.writes_outstanding != 0;
-      busy |= gc_busy();
+      busy |= gc_busy() || journal_busy();
       idle = busy ? 0 : idle + 1;
     end
   endtask
@@ -1042,6 +1050,10 @@ module tb_gtd_blk_harness
   task automatic check_state();
     int unsigned mismatches = 0;
     quiesce();
+    foreach (dir_records_expect[key]) begin
+      `CHECK(dir_records_expect[key] == 0, ("directory record %s payload %h never sent",
+                                             key.kind.name(), key.payload))
+    end
     // Directory in DRAM
     foreach (dir_model[mpn]) begin
       logic [255:0] data = u_gtd_dram.read_line((DIR_BASE >> 5) + mpn / 8);
@@ -2185,6 +2197,10 @@ module tb_gtd_blk_harness
     endcase
 
     wait_cycles(10);
+    $display("%0d directory records taken, %0d entry writes checked against them",
+             dir_records_seen, dir_writes_checked);
+    `CHECK(dir_records_seen == 0 || dir_writes_checked != 0,
+           ("%0d directory records and no entry write checked", dir_records_seen))
     if (errors != 0) begin
       $display("%0d checks failed", errors);
       $display("TEST FAILED");
