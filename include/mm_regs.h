@@ -117,9 +117,9 @@
 #define MM_CACHE_LIMIT_MASK       0x1F1Fu     /* ways in 4:0, set-index bits in 12:8 */
 #define MM_UNC_LPN_MASK           0x7FFFFFFFu
 #define MM_FREE_COUNT_MASK        0x1FFFu
-#define MM_JOURNAL_SIZE_MASK      0xFFFFFFu
-#define MM_JOURNAL_HIGH_MASK      0xFFFFFu
-#define MM_CKPT_CLOSES_MASK       0xFFFFu
+#define MM_JOURNAL_SIZE_MASK      0xFFFFE0u    /* reads back the size in use */
+#define MM_JOURNAL_HIGH_MASK      0xFFFFFu     /* reads back the value in use */
+#define MM_CKPT_CLOSES_MASK       0xFFFFu      /* 0 is stored as 1 */
 
 /* Reset values */
 #define MM_COLD_PAGES_RESET       32u
@@ -130,9 +130,11 @@
 #define MM_DIE_CAP_RESET          2u
 #define MM_WEAR_THRESHOLD_RESET   64u
 #define MM_CACHE_LIMIT_RESET      0x1F10u
-#define MM_JOURNAL_SIZE_RESET     0x10000u
-#define MM_JOURNAL_HIGH_RESET     3072u
+#define MM_JOURNAL_SIZE_RESET     0x200000u
+#define MM_JOURNAL_HIGH_RESET     65280u
 #define MM_CKPT_CLOSES_RESET      16u
+#define MM_JOURNAL_RESERVE_EXTRA  256u        /* reserve = map-cache ways in use + this */
+#define MM_JOURNAL_ROOM_EXTRA     256u        /* journal in use >= reserve + this, in records */
 #define MM_SPARE_LIMIT_RESET      0x1FFFu
 
 #endif

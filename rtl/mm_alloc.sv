@@ -82,6 +82,7 @@ module mm_alloc
     input  logic           alloc_ckpt_event_ready,
     output journal_event_t alloc_ckpt_event,
     input  logic           ckpt_alloc_event_ack,
+    input  logic           ckpt_alloc_open_hold,
 
     // DRAM
     output logic    alloc_dram_ar_valid,
@@ -760,7 +761,8 @@ module mm_alloc
       .alloc_ckpt_event_valid(alloc_ckpt_event_valid),
       .alloc_ckpt_event_ready(alloc_ckpt_event_ready),
       .alloc_ckpt_event      (alloc_ckpt_event),
-      .ckpt_alloc_event_ack  (ckpt_alloc_event_ack)
+      .ckpt_alloc_event_ack  (ckpt_alloc_event_ack),
+      .ckpt_alloc_open_hold  (ckpt_alloc_open_hold)
   );
 
   // MAP CLOSE BEFORE THE NEXT TAKE

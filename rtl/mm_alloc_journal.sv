@@ -22,7 +22,8 @@ module mm_alloc_journal
     output logic           alloc_ckpt_event_valid,
     input  logic           alloc_ckpt_event_ready,
     output journal_event_t alloc_ckpt_event,
-    input  logic           ckpt_alloc_event_ack
+    input  logic           ckpt_alloc_event_ack,
+    input  logic           ckpt_alloc_open_hold     // offer no open of a stream other than map
 );
 
   // Each stream has at most one grant and one close waiting, because it takes its next superblock
@@ -38,9 +39,12 @@ module mm_alloc_journal
   // Sized for every record that can wait, so the ready outputs and counts go unused.
   /* verilator lint_off UNUSEDSIGNAL */
   logic open_in_ready;
+  logic map_in_ready;
   logic close_in_ready;
   logic wait_in_ready;
   logic [$clog2(STREAMS+1)-1:0] open_count;
+  logic [1:0] map_count;
+  logic map_almost_full;
   logic [$clog2(STREAMS+1)-1:0] close_count;
   logic [$clog2(WAITS+1)-1:0] wait_count;
   logic open_almost_full;
@@ -51,6 +55,12 @@ module mm_alloc_journal
 
   logic open_valid;
   record_t open_head;
+  logic map_valid;
+  record_t map_head;
+  logic open_offer;
+  logic present_map;
+  logic presented_map_q;
+  logic grant_map;
   logic close_valid;
   record_t close_head;
   logic present_close;
@@ -62,20 +72,40 @@ module mm_alloc_journal
   record_t wait_head;
 
   // OPENS AND CLOSES
+  // Map-stream opens have their own queue, so that an open of another stream held back while a
+  // checkpoint runs never stands in front of the map stream, which the checkpoint's write-back needs.
+  assign grant_map = grant_in.stream == STREAM_MAP;
+
   mm_fifo #(
       .WIDTH($bits(record_t)),
       .DEPTH(STREAMS)
   ) u_opens (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (grant_in_valid),
+      .in_valid   (grant_in_valid && !grant_map),
       .in_ready   (open_in_ready),
       .in_data    ({1'b0, grant_in.stream, grant_in.sb}),
       .out_valid  (open_valid),
-      .out_ready  (accept && !present_close),
+      .out_ready  (accept && !present_close && !present_map),
       .out_data   (open_head),
       .count      (open_count),
       .almost_full(open_almost_full)
+  );
+
+  mm_fifo #(
+      .WIDTH($bits(record_t)),
+      .DEPTH(2)
+  ) u_map_opens (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (grant_in_valid && grant_map),
+      .in_ready   (map_in_ready),
+      .in_data    ({1'b0, grant_in.stream, grant_in.sb}),
+      .out_valid  (map_valid),
+      .out_ready  (accept && !present_close && present_map),
+      .out_data   (map_head),
+      .count      (map_count),
+      .almost_full(map_almost_full)
   );
 
   mm_fifo #(
@@ -95,20 +125,25 @@ module mm_alloc_journal
   );
 
   // RECORD CHOICE
-  // Closes go first, because an open can be held back until closes have shrunk the open set. A
-  // record already offered stays offered until it is taken.
+  // Closes go first, because an open can be held back until closes have shrunk the open set, and
+  // map opens go before other opens. A record already offered stays offered until it is taken, so
+  // the hold only keeps an open of another stream from being offered.
+  assign open_offer = open_valid && !ckpt_alloc_open_hold;
   assign present_close = presenting_q ? presented_close_q : close_valid;
-  assign alloc_ckpt_event_valid = open_valid || close_valid;
-  assign accepted = present_close ? close_head : open_head;
+  assign present_map = presenting_q ? presented_map_q : map_valid;
+  assign alloc_ckpt_event_valid = presenting_q || close_valid || map_valid || open_offer;
+  assign accepted = present_close ? close_head : (present_map ? map_head : open_head);
   assign accept = alloc_ckpt_event_valid && alloc_ckpt_event_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       presenting_q <= 1'b0;
       presented_close_q <= 1'b0;
+      presented_map_q <= 1'b0;
     end else begin
       presenting_q <= alloc_ckpt_event_valid && !alloc_ckpt_event_ready;
       presented_close_q <= present_close;
+      presented_map_q <= present_map;
     end
   end
 

@@ -10,6 +10,8 @@ module mm_ckpt
 
     input cfg_t cfg,
     input logic csr_ckpt_format,
+    input journal_seq_t csr_ckpt_reserve,
+    input version_t xlt_ckpt_version,
 
     input  logic           cmd_ckpt_event_valid,
     output logic           cmd_ckpt_event_ready,
@@ -52,10 +54,8 @@ module mm_ckpt
 
     output logic ckpt_mshr_writeback,
     input  logic mshr_ckpt_writeback_done,
-    output logic ckpt_gtd_delta,
-    input  logic gtd_ckpt_delta_done,
-    output logic ckpt_blk_delta,
-    input  logic blk_ckpt_delta_done,
+    output logic ckpt_mshr_reserve,
+    output logic ckpt_alloc_open_hold,
 
     output logic    ckpt_dram_aw_valid,
     input  logic    ckpt_dram_aw_ready,
@@ -82,7 +82,9 @@ module mm_ckpt
   localparam int unsigned SRC_GTD = 5;
   localparam int unsigned SRC_MSHR = 6;
   localparam int unsigned SRC_CMD = 7;
-  localparam int unsigned ROOT_ROOM = 8;  // a start record and up to seven root parts
+  localparam int unsigned ROOT_ROOM = 16;  // a start record and up to eight root parts
+  // Trims of mm_cmd are finished only at their acknowledge, so a flush waits for none of them
+  localparam logic [SOURCES-1:0] FLUSH_HELD = ~(SOURCES'(1) << SRC_CKPT | SOURCES'(1) << SRC_CMD);
   localparam int unsigned BEATS = 4;
   localparam int unsigned BEAT_COUNT_W = $clog2(BEATS + 1);
   localparam int unsigned ACK_COUNT_W = $clog2(ACKS + 1);
@@ -112,6 +114,7 @@ module mm_ckpt
   journal_seq_t start_seq;
   logic root_acked;
   logic open_hold;
+  logic erase_hold;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic open_overflow;
@@ -201,9 +204,9 @@ module mm_ckpt
   assign ckpt_cmd_event_ack = event_ack[SRC_CMD];
 
   // ROOM
-  // Trims and uncorrectable marks stop short of the reserve, which only superblock, remap, delta
-  // and checkpoint records may take. The last slots are kept for the start and root records, so a
-  // checkpoint can always finish and free the journal.
+  // Trims and uncorrectable marks stop short of the reserve, which every other record may take.
+  // The last slots are kept for the start and root records, so a checkpoint can always finish and
+  // free the journal.
   assign room_any = fill_q < records_q;
   assign room_open = fill_q < open_limit_q;
   assign room_reserved = fill_q < reserved_limit_q;
@@ -216,7 +219,8 @@ module mm_ckpt
       room_for[source] = waits_on_reserve[source] ? room_open :
           (source == SRC_CKPT ? room_any : room_reserved);
       eligible[source] = event_valid[source] && running && space && room_for[source] &&
-          !(event_data[source].kind == JR_SB_OPEN && open_hold);
+          !(event_data[source].kind == JR_SB_OPEN && open_hold) &&
+          !(event_data[source].kind == JR_SB_ERASE && erase_hold);
     end
   end
 
@@ -257,7 +261,8 @@ module mm_ckpt
       fill_q <= '0;
     end else begin
       records_q <= journal_seq_t'(cfg.journal_size >> 4);
-      open_limit_q <= journal_seq_t'(cfg.journal_size >> 4) - journal_seq_t'(MM_JOURNAL_RESERVE);
+      open_limit_q <= journal_seq_t'(cfg.journal_size >> 4) > csr_ckpt_reserve ?
+          journal_seq_t'(cfg.journal_size >> 4) - csr_ckpt_reserve : '0;
       reserved_limit_q <= journal_seq_t'(cfg.journal_size >> 4) - journal_seq_t'(ROOT_ROOM);
       if (clear_state_q == CLEAR_WAIT && beat_idle) begin
         head_seq_q <= '0;
@@ -410,6 +415,7 @@ module mm_ckpt
       .reserve_reached         (!room_open && |(event_valid & waits_on_reserve)),
       .journal_high            (cfg.journal_high),
       .ckpt_closes             (cfg.ckpt_closes),
+      .version                 (xlt_ckpt_version),
       .accepted_valid          (a1_valid_q),
       .accepted_kind           (a1_record_q.kind),
       .accepted_sb             (journal_sb_t'(a1_record_q.payload[$bits(journal_sb_t)-1:0])),
@@ -419,19 +425,41 @@ module mm_ckpt
       .event_seq               (head_seq_q),
       .start_seq               (start_seq),
       .root_acked              (root_acked),
-      .cmd_ckpt_flush_valid    (cmd_ckpt_flush_valid),
-      .cmd_ckpt_flush_ready    (cmd_ckpt_flush_ready),
-      .ckpt_cmd_flush_done     (ckpt_cmd_flush_done),
       .ckpt_mshr_writeback     (ckpt_mshr_writeback),
       .mshr_ckpt_writeback_done(mshr_ckpt_writeback_done),
-      .ckpt_gtd_delta          (ckpt_gtd_delta),
-      .gtd_ckpt_delta_done     (gtd_ckpt_delta_done),
-      .ckpt_blk_delta          (ckpt_blk_delta),
-      .blk_ckpt_delta_done     (blk_ckpt_delta_done),
       .open_hold               (open_hold),
+      .erase_hold              (erase_hold),
+      .stream_open_hold        (ckpt_alloc_open_hold),
       .busy                    (ckpt_csr_busy),
       .open_overflow           (open_overflow)
   );
+
+  // FLUSHES
+  mm_ckpt_flush #(
+      .SOURCES     (SOURCES),
+      .HELD_SOURCES(FLUSH_HELD)
+  ) u_flush (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cleared             (clear_state_q == CLEAR_WAIT && beat_idle),
+      .event_valid         (event_valid),
+      .accept              (accept),
+      .grant_index         (grant_index),
+      .head_seq            (head_seq_q),
+      .ack_pop             (ack_pop),
+      .cmd_ckpt_flush_valid(cmd_ckpt_flush_valid),
+      .cmd_ckpt_flush_ready(cmd_ckpt_flush_ready),
+      .ckpt_cmd_flush_done (ckpt_cmd_flush_done)
+  );
+
+  // RESERVE ONLY
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ckpt_mshr_reserve <= 1'b0;
+    end else begin
+      ckpt_mshr_reserve <= !room_open;
+    end
+  end
 
   // STATISTICS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -440,7 +468,8 @@ module mm_ckpt
     end else begin
       ckpt_csr_stat.checkpoint <= root_acked;
       ckpt_csr_stat.record <= ack_pop;
-      ckpt_csr_stat.full <= |(event_valid & ~waits_on_reserve) && running && !room_reserved;
+      ckpt_csr_stat.full <= running && (|(event_valid & ~waits_on_reserve & ~SOURCES'(1)) &&
+          !room_reserved || event_valid[SRC_CKPT] && !room_any);
     end
   end
 

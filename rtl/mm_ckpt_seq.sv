@@ -4,11 +4,13 @@ module mm_ckpt_seq
 #(
     parameter int unsigned OPEN_SBS = 16,  // superblocks open at once
     parameter int unsigned EXTRA_SBS = 16,  // superblocks opened while a checkpoint runs
-    localparam int unsigned FLUSH_W = 6,
+    parameter int unsigned ERASES = 32,  // erase records taken while a checkpoint runs
+    parameter int unsigned MAP_OPENS = 4,  // of the EXTRA_SBS, kept for the map stream
     localparam int unsigned ROOT_SBS = OPEN_SBS + EXTRA_SBS,
     localparam int unsigned ROOT_INDEX_W = $clog2(ROOT_SBS),
     localparam int unsigned OPEN_INDEX_W = $clog2(OPEN_SBS),
-    localparam int unsigned EXTRA_INDEX_W = $clog2(EXTRA_SBS)
+    localparam int unsigned EXTRA_INDEX_W = $clog2(EXTRA_SBS),
+    localparam int unsigned ERASE_COUNT_W = $clog2(ERASES + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,6 +21,7 @@ module mm_ckpt_seq
     input logic reserve_reached,
     input journal_seq_t journal_high,
     input logic [15:0] ckpt_closes,
+    input version_t version,  // next version of mm_xlt
 
     // Record accepted one cycle earlier, in journal order
     input logic accepted_valid,
@@ -33,18 +36,12 @@ module mm_ckpt_seq
     output journal_seq_t start_seq,
     input logic root_acked,
 
-    input  logic cmd_ckpt_flush_valid,
-    output logic cmd_ckpt_flush_ready,
-    output logic ckpt_cmd_flush_done,
-
     output logic ckpt_mshr_writeback,
     input  logic mshr_ckpt_writeback_done,
-    output logic ckpt_gtd_delta,
-    input  logic gtd_ckpt_delta_done,
-    output logic ckpt_blk_delta,
-    input  logic blk_ckpt_delta_done,
 
     output logic open_hold,
+    output logic erase_hold,
+    output logic stream_open_hold,
     output logic busy,
     output logic open_overflow
 );
@@ -53,32 +50,34 @@ module mm_ckpt_seq
     SEQ_IDLE      = 3'd0,
     SEQ_START     = 3'd1,
     SEQ_WRITEBACK = 3'd2,
-    SEQ_DELTA     = 3'd3,
-    SEQ_ROOT      = 3'd4,
-    SEQ_WAIT      = 3'd5
+    SEQ_ROOT      = 3'd3,
+    SEQ_WAIT      = 3'd4
   } seq_state_e;
 
-  localparam logic [2:0] CAUSE_FLUSH = 3'b001;
+  typedef struct packed {
+    version_t version;
+    logic [2:0] cause;
+    logic [31:0] number;
+  } start_payload_t;
+
+  localparam logic [2:0] CAUSE_RESERVE = 3'b001;
   localparam logic [2:0] CAUSE_HIGH = 3'b010;
   localparam logic [2:0] CAUSE_CLOSES = 3'b100;
   localparam logic [3:0] PART_FULL = 4'(MM_JOURNAL_ROOT_SBS);
+  localparam logic [MM_PPA_W-1:0] NO_IMAGE = '1;
 
   seq_state_e state_q;
   logic [2:0] cause;
   logic [2:0] cause_q;
   logic [31:0] number_q;
   logic [15:0] closes_q;
-  logic [FLUSH_W-1:0] flush_waiting_q;
-  logic [FLUSH_W-1:0] flush_served_q;
-  logic [FLUSH_W-1:0] flush_done_q;
-  logic flush_take;
   logic start_take;
   logic part_take;
-  logic gtd_done_q;
-  logic blk_done_q;
+  logic started;
 
   logic accepted_open;
   logic accepted_gone;
+  logic accepted_erase;
 
   logic [OPEN_SBS-1:0] open_valid_q;
   sb_t open_sb_q[OPEN_SBS];
@@ -90,6 +89,7 @@ module mm_ckpt_seq
   logic [ROOT_SBS-1:0] root_valid_q;
   sb_t root_sb_q[ROOT_SBS];
   logic [EXTRA_INDEX_W:0] extra_count_q;
+  logic [ERASE_COUNT_W-1:0] erase_count_q;
   logic listing;
   logic extra_take;
   logic root_pick_valid;
@@ -104,12 +104,13 @@ module mm_ckpt_seq
   sb_t [MM_JOURNAL_ROOT_SBS-1:0] part_sbs_q;
   journal_root_t root_payload;
   logic part_ready;
-  journal_start_t start_payload;
+  start_payload_t start_payload;
 
   // ACCEPTED RECORDS
   assign accepted_open = accepted_valid && accepted_kind == JR_SB_OPEN;
   assign accepted_gone = accepted_valid &&
       (accepted_kind == JR_SB_CLOSE || accepted_kind == JR_SB_RETIRE);
+  assign accepted_erase = accepted_valid && accepted_kind == JR_SB_ERASE;
 
   // OPEN SUPERBLOCKS
   mm_prio_enc #(
@@ -154,48 +155,22 @@ module mm_ckpt_seq
   end
 
   // TRIGGERS
+  // A CKPT_CLOSES of 0 counts as 1, so the closes always bound the superblocks a rebuild scans.
   always_comb begin
     cause = '0;
-    if (flush_waiting_q != '0) begin
-      cause = cause | CAUSE_FLUSH;
+    if (reserve_reached) begin
+      cause = cause | CAUSE_RESERVE;
     end
-    if ((journal_high != '0 && fill >= journal_high) || reserve_reached) begin
+    if (fill >= journal_high) begin
       cause = cause | CAUSE_HIGH;
     end
-    if (ckpt_closes != '0 && closes_q >= ckpt_closes) begin
+    if (closes_q != '0 && closes_q >= ckpt_closes) begin
       cause = cause | CAUSE_CLOSES;
     end
   end
 
-  // FLUSHES
-  assign cmd_ckpt_flush_ready = flush_waiting_q != '1;
-  assign flush_take = cmd_ckpt_flush_valid && cmd_ckpt_flush_ready;
-  assign start_take = state_q == SEQ_START && event_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_waiting_q <= '0;
-      flush_served_q <= '0;
-      flush_done_q <= '0;
-      ckpt_cmd_flush_done <= 1'b0;
-    end else begin
-      if (start_take) begin
-        flush_waiting_q <= FLUSH_W'(flush_take);
-        flush_served_q  <= flush_waiting_q;
-      end else if (flush_take) begin
-        flush_waiting_q <= flush_waiting_q + FLUSH_W'(1);
-      end
-      // One completion pulse per cycle while any is owed
-      ckpt_cmd_flush_done <= flush_done_q != '0;
-      if (root_acked) begin
-        flush_done_q <= flush_done_q + flush_served_q - FLUSH_W'(flush_done_q != '0);
-      end else if (flush_done_q != '0) begin
-        flush_done_q <= flush_done_q - FLUSH_W'(1);
-      end
-    end
-  end
-
   // SEQUENCE
+  assign start_take = state_q == SEQ_START && event_ready;
   assign part_ready = part_count_q == PART_FULL || root_valid_q == '0;
   assign part_take  = state_q == SEQ_ROOT && event_valid && event_ready;
 
@@ -205,16 +180,10 @@ module mm_ckpt_seq
       cause_q <= '0;
       number_q <= '0;
       closes_q <= '0;
-      gtd_done_q <= 1'b0;
-      blk_done_q <= 1'b0;
       ckpt_mshr_writeback <= 1'b0;
-      ckpt_gtd_delta <= 1'b0;
-      ckpt_blk_delta <= 1'b0;
       start_seq <= '0;
     end else begin
       ckpt_mshr_writeback <= 1'b0;
-      ckpt_gtd_delta <= 1'b0;
-      ckpt_blk_delta <= 1'b0;
       if (start_take) begin
         closes_q <= '0;
       end else if (accepted_valid && accepted_kind == JR_SB_CLOSE && closes_q != '1) begin
@@ -237,18 +206,7 @@ module mm_ckpt_seq
         end
         SEQ_WRITEBACK: begin
           if (mshr_ckpt_writeback_done) begin
-            state_q <= SEQ_DELTA;
-            ckpt_gtd_delta <= 1'b1;
-            ckpt_blk_delta <= 1'b1;
-          end
-        end
-        SEQ_DELTA: begin
-          gtd_done_q <= gtd_done_q || gtd_ckpt_delta_done;
-          blk_done_q <= blk_done_q || blk_ckpt_delta_done;
-          if ((gtd_done_q || gtd_ckpt_delta_done) && (blk_done_q || blk_ckpt_delta_done)) begin
             state_q <= SEQ_ROOT;
-            gtd_done_q <= 1'b0;
-            blk_done_q <= 1'b0;
           end
         end
         SEQ_ROOT: begin
@@ -268,19 +226,37 @@ module mm_ckpt_seq
 
   assign busy = state_q != SEQ_IDLE;
 
-  // ROOT LIST
-  // Entries 0 to OPEN_SBS-1 take the open set when the start record is accepted, and the rest take
-  // the superblocks opened after it. An open record is held back while either list might be full,
-  // counting the open record in the accepted stage, rather than leave a superblock out of a root.
+  // HOLDS
+  // An open record waits while the open set could be full. Once EXTRA_SBS opens, or ERASES erase
+  // records, have been taken since the start record, further ones wait for the root, so the
+  // records of one checkpoint stay within the journal reserve. The count includes the record in
+  // the accepted stage.
+  assign started = state_q == SEQ_WRITEBACK || state_q == SEQ_ROOT || state_q == SEQ_WAIT;
   assign open_hold = 32'($countones(
       open_valid_q
   )) + 32'(accepted_open) >= OPEN_SBS ||
-      (listing && 32'(extra_count_q) + 32'(accepted_open) >= EXTRA_SBS);
+      (started && 32'(extra_count_q) + 32'(accepted_open) >= EXTRA_SBS);
+  assign erase_hold = started && 32'(erase_count_q) + 32'(accepted_erase) >= ERASES;
 
-  // A part waits while an open record sits in the accepted stage, because that record is already
-  // ahead of the part in the journal.
-  assign listing = state_q == SEQ_WRITEBACK || state_q == SEQ_DELTA || state_q == SEQ_ROOT;
-  assign extra_take = accepted_open && listing;
+  // An open refused here would stall mm_alloc, and with it the map stream that the write-back
+  // needs. mm_alloc therefore stops offering the opens of other streams MAP_OPENS short of the
+  // limit. The margin of two covers an open taken in this cycle and one offered before the hold
+  // is seen, so the last MAP_OPENS are left to the map stream.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_open_hold <= 1'b0;
+    end else begin
+      stream_open_hold <= started &&
+          32'(extra_count_q) + 32'(accepted_open) + 2 >= EXTRA_SBS - MAP_OPENS;
+    end
+  end
+
+  // ROOT LIST
+  // Entries 0 to OPEN_SBS-1 take the open set when the start record is accepted, and the rest take
+  // the superblocks opened after it. A part waits while an open record sits in the accepted stage,
+  // because that record is already ahead of the part in the journal.
+  assign listing = state_q == SEQ_WRITEBACK || state_q == SEQ_ROOT;
+  assign extra_take = accepted_open && started;
 
   mm_prio_enc #(
       .WIDTH(ROOT_SBS)
@@ -291,12 +267,15 @@ module mm_ckpt_seq
       .onehot (root_pick_onehot)
   );
 
-  assign root_pick = state_q == SEQ_ROOT && root_pick_valid && part_count_q != PART_FULL;
+  // Part 0 names the image and lists no superblock
+  assign root_pick = state_q == SEQ_ROOT && part_number_q != '0 && root_pick_valid &&
+      part_count_q != PART_FULL;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       root_valid_q <= '0;
       extra_count_q <= '0;
+      erase_count_q <= '0;
       part_number_q <= '0;
       part_count_q <= '0;
       part_sbs_q <= '0;
@@ -304,13 +283,19 @@ module mm_ckpt_seq
       if (start_take) begin
         root_valid_q <= {{EXTRA_SBS{1'b0}}, open_valid_next};
         extra_count_q <= '0;
+        erase_count_q <= '0;
         part_number_q <= '0;
         part_count_q <= '0;
         part_sbs_q <= '0;
       end else begin
         if (extra_take) begin
-          root_valid_q[OPEN_SBS+32'(extra_count_q[EXTRA_INDEX_W-1:0])] <= 1'b1;
           extra_count_q <= extra_count_q + 1'b1;
+        end
+        if (extra_take && listing) begin
+          root_valid_q[OPEN_SBS+32'(extra_count_q[EXTRA_INDEX_W-1:0])] <= 1'b1;
+        end
+        if (accepted_erase && started) begin
+          erase_count_q <= erase_count_q + 1'b1;
         end
         if (root_pick) begin
           root_valid_q[root_pick_index] <= 1'b0;
@@ -334,29 +319,36 @@ module mm_ckpt_seq
       if (accepted_open && open_free_any) begin
         root_sb_q[ROOT_INDEX_W'(open_free_index)] <= accepted_sb.sb;
       end
-    end else if (extra_take) begin
+    end else if (extra_take && listing) begin
       root_sb_q[OPEN_SBS+32'(extra_count_q[EXTRA_INDEX_W-1:0])] <= accepted_sb.sb;
     end
   end
 
   // OWN RECORDS
-  assign root_payload = '{
-          start: start_seq,
-          part: part_number_q,
-          last: root_valid_q == '0,
-          count: part_count_q,
-          sbs: part_sbs_q
-      };
+  always_comb begin
+    root_payload = '{
+        start: start_seq,
+        part: part_number_q,
+        last: root_valid_q == '0,
+        count: part_count_q,
+        sbs: part_sbs_q
+    };
+    if (part_number_q == '0) begin
+      root_payload.count = '0;
+      root_payload.sbs   = ($bits(root_payload.sbs))'(NO_IMAGE);
+    end
+  end
+
+  assign start_payload = '{version: version, cause: cause_q, number: number_q};
 
   always_comb begin
-    start_payload = '{cause: cause_q, number: number_q};
     event_valid = 1'b0;
-    event_data = '0;
+    event_data  = '0;
     if (state_q == SEQ_START) begin
       event_valid = 1'b1;
       event_data.kind = JR_CKPT_START;
       event_data.payload = MM_JOURNAL_PAYLOAD_W'(start_payload);
-    end else if (state_q == SEQ_ROOT && part_ready && !accepted_open) begin
+    end else if (state_q == SEQ_ROOT && (part_ready || part_number_q == '0) && !accepted_open) begin
       event_valid = 1'b1;
       event_data.kind = JR_CKPT_ROOT;
       event_data.payload = MM_JOURNAL_PAYLOAD_W'(root_payload);

@@ -333,9 +333,9 @@ module mm_cmd_done
     end
   end
 
-  // CHECKPOINT OF A FLUSH
-  // A flush whose epoch has drained asks for a checkpoint and waits for its done pulse. The pulses
-  // come in request order, one for each request.
+  // JOURNAL WAIT OF A FLUSH
+  // A flush whose epoch has drained asks mm_ckpt for the journal and waits for its done pulse. The
+  // pulses come in request order, one for each request.
   assign flush_due = flush_out_valid && pending_q[flush_head.epoch] == '0;
   assign cmd_ckpt_flush_valid = flush_due && checkpoint_in_ready;
   assign flush_pop = cmd_ckpt_flush_valid && cmd_ckpt_flush_ready;
@@ -365,7 +365,7 @@ module mm_cmd_done
     end
   end
 
-  // A finished checkpoint stops new events until the pipeline has drained, because the
+  // A finished journal wait stops new events until the pipeline has drained, because the
   // completion of the flush takes the input of the output queue and a steady event stream must not
   // starve it.
   assign flush_finish = checkpoint_done_q != '0 && checkpoint_valid && !d1_valid_q && !d2_valid_q &&

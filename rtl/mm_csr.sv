@@ -1,7 +1,9 @@
 // DRAM port arbiter and register block of the translation layer.
 module mm_csr
   import mm_pkg::*;
-(
+#(
+    parameter int unsigned CACHE_SLOTS = MM_CACHE_SLOTS
+) (
     input logic clk,
     input logic rst_n,
 
@@ -162,6 +164,7 @@ module mm_csr
     input gc_stat_t gc_csr_stat,
     input ckpt_stat_t ckpt_csr_stat,
     input journal_seq_t ckpt_csr_fill,
+    output journal_seq_t csr_ckpt_reserve,
 
     input irq_event_t cmd_csr_irq,
     input irq_event_t mshr_csr_irq,
@@ -349,7 +352,9 @@ module mm_csr
   );
 
   // REGISTERS
-  mm_csr_regs u_regs (
+  mm_csr_regs #(
+      .CACHE_SLOTS(CACHE_SLOTS)
+  ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
       .s_apb_psel(s_apb_psel),
@@ -377,6 +382,7 @@ module mm_csr
       .gc_csr_stat(gc_csr_stat),
       .ckpt_csr_stat(ckpt_csr_stat),
       .ckpt_csr_fill(ckpt_csr_fill),
+      .csr_ckpt_reserve(csr_ckpt_reserve),
       .cmd_csr_irq(cmd_csr_irq),
       .mshr_csr_irq(mshr_csr_irq),
       .blk_csr_irq(blk_csr_irq),

@@ -1,7 +1,9 @@
 // APB register block with control, status, interrupts and statistics counters.
 module mm_csr_regs
   import mm_pkg::*;
-(
+#(
+    parameter int unsigned CACHE_SLOTS = MM_CACHE_SLOTS
+) (
     input logic clk,
     input logic rst_n,
 
@@ -47,7 +49,8 @@ module mm_csr_regs
 
     input logic [7:0] init_done,
     input logic [MM_SB_W:0] blk_csr_free_count,
-    input journal_seq_t ckpt_csr_fill
+    input journal_seq_t ckpt_csr_fill,
+    output journal_seq_t csr_ckpt_reserve
 );
 
   // REGISTER MAP
@@ -156,6 +159,20 @@ module mm_csr_regs
   logic [31:0] journal_records_q;
   logic [MM_PBLOCK_W-1:0] spare_limit_q;
 
+  localparam int unsigned SET_W = $clog2(CACHE_SLOTS / MM_CACHE_WAYS);
+  localparam int unsigned RESERVE_EXTRA = 256;  // records besides one per way in use
+  localparam int unsigned ROOM_EXTRA = 256;  // records past the reserve
+  localparam int unsigned RESET_RESERVE = CACHE_SLOTS + RESERVE_EXTRA;
+  localparam int unsigned RESET_SIZE = 32'h20_0000;
+  localparam int unsigned RESET_HIGH = 65280;
+
+  journal_seq_t written_ways;
+  journal_seq_t reserve_q;
+  logic [MM_JOURNAL_SIZE_W-1:0] size_floor_q;
+  logic [MM_JOURNAL_SIZE_W-1:0] size_use_q;
+  journal_seq_t high_use_q;
+  journal_seq_t high_ceiling;
+
   logic [BAD_COUNT_W-1:0] bad_count_q;
   logic bad_refused_q;
   logic bad_refuse;
@@ -192,8 +209,8 @@ module mm_csr_regs
       ADDR_CACHE_LIMIT: read_value = {19'd0, cache_set_bits_q, 3'd0, cache_ways_q};
       ADDR_BAD_BLOCK: read_value = '0;
       ADDR_BAD_BLOCK_COUNT: read_value = {23'd0, bad_refused_q, 8'(bad_count_q)};
-      ADDR_JOURNAL_SIZE: read_value = 32'(journal_size_q);
-      ADDR_JOURNAL_HIGH: read_value = 32'(journal_high_q);
+      ADDR_JOURNAL_SIZE: read_value = 32'(size_use_q);
+      ADDR_JOURNAL_HIGH: read_value = 32'(high_use_q);
       ADDR_CKPT_CLOSES: read_value = 32'(ckpt_closes_q);
       ADDR_CHECKPOINTS: read_value = checkpoints_q;
       ADDR_JOURNAL_RECORDS: read_value = journal_records_q;
@@ -366,8 +383,8 @@ module mm_csr_regs
       wear_threshold_q <= 16'd64;
       cache_ways_q <= 5'd16;
       cache_set_bits_q <= 5'd31;
-      journal_size_q <= MM_JOURNAL_SIZE_W'(32'h1_0000);
-      journal_high_q <= journal_seq_t'(3072);
+      journal_size_q <= MM_JOURNAL_SIZE_W'(RESET_SIZE);
+      journal_high_q <= journal_seq_t'(RESET_HIGH);
       ckpt_closes_q <= 16'd16;
       spare_limit_q <= MM_NO_SPARE;
     end else if (write) begin
@@ -388,9 +405,9 @@ module mm_csr_regs
         ADDR_FREE_CRITICAL: free_critical_q <= s_apb_pwdata[MM_SB_W:0];
         ADDR_DIE_CAP: die_cap_q <= s_apb_pwdata[3:0];
         ADDR_WEAR_THRESHOLD: wear_threshold_q <= s_apb_pwdata[15:0];
-        ADDR_JOURNAL_SIZE: journal_size_q <= s_apb_pwdata[MM_JOURNAL_SIZE_W-1:0];
+        ADDR_JOURNAL_SIZE: journal_size_q <= {s_apb_pwdata[MM_JOURNAL_SIZE_W-1:5], 5'd0};
         ADDR_JOURNAL_HIGH: journal_high_q <= s_apb_pwdata[MM_JOURNAL_SEQ_W-1:0];
-        ADDR_CKPT_CLOSES: ckpt_closes_q <= s_apb_pwdata[15:0];
+        ADDR_CKPT_CLOSES: ckpt_closes_q <= s_apb_pwdata[15:0] == '0 ? 16'd1 : s_apb_pwdata[15:0];
         ADDR_CACHE_LIMIT: begin
           cache_ways_q <= s_apb_pwdata[4:0];
           cache_set_bits_q <= s_apb_pwdata[12:8];
@@ -400,6 +417,51 @@ module mm_csr_regs
       endcase
     end
   end
+
+  // JOURNAL ROOM
+  // The reserve is one record per map-cache way in use plus a fixed allowance. The journal in use
+  // holds at least the reserve plus ROOM_EXTRA records, and JOURNAL_HIGH in use leaves the reserve
+  // free. The registers keep what was written, and the values in use are what a read returns.
+  function automatic journal_seq_t ways_in_use(logic [4:0] ways, logic [4:0] set_bits);
+    logic [4:0] used;
+    logic [4:0] shift;
+    used  = (ways == '0 || ways > 5'(MM_CACHE_WAYS)) ? 5'(MM_CACHE_WAYS) : ways;
+    shift = 32'(set_bits) > SET_W ? 5'(SET_W) : set_bits;
+    return journal_seq_t'(used) << shift;
+  endfunction
+
+  assign written_ways = ways_in_use(s_apb_pwdata[4:0], s_apb_pwdata[12:8]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_q <= journal_seq_t'(RESET_RESERVE);
+      size_floor_q <= MM_JOURNAL_SIZE_W'((RESET_RESERVE + ROOM_EXTRA + 1) / 2 * 32);
+    end else if (write && offset == ADDR_CACHE_LIMIT) begin
+      reserve_q <= written_ways + journal_seq_t'(RESERVE_EXTRA);
+      size_floor_q <= MM_JOURNAL_SIZE_W'(((32'(written_ways) + RESERVE_EXTRA + ROOM_EXTRA + 1) >>
+          1) << 5);
+    end
+  end
+
+  // The values in use follow a write one cycle later. This is a quasi-static path of a few adds
+  // and compares, and it may be timed as a two-cycle path.
+  always_comb begin
+    logic [MM_JOURNAL_SIZE_W-1:0] size_use;
+    size_use = journal_size_q < size_floor_q ? size_floor_q : journal_size_q;
+    high_ceiling = journal_seq_t'(size_use >> 4) - reserve_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      size_use_q <= MM_JOURNAL_SIZE_W'(RESET_SIZE);
+      high_use_q <= journal_seq_t'(RESET_HIGH);
+    end else begin
+      size_use_q <= journal_size_q < size_floor_q ? size_floor_q : journal_size_q;
+      high_use_q <= journal_high_q > high_ceiling ? high_ceiling : journal_high_q;
+    end
+  end
+
+  assign csr_ckpt_reserve = reserve_q;
 
   always_comb begin
     cfg = '0;
@@ -421,8 +483,8 @@ module mm_csr_regs
     cfg.wear_threshold = wear_threshold_q;
     cfg.cache_ways = cache_ways_q;
     cfg.cache_set_bits = cache_set_bits_q;
-    cfg.journal_size = journal_size_q;
-    cfg.journal_high = journal_high_q;
+    cfg.journal_size = size_use_q;
+    cfg.journal_high = high_use_q;
     cfg.ckpt_closes = ckpt_closes_q;
     cfg.spare_limit = spare_limit_q;
   end

@@ -17,6 +17,7 @@ module mm_mshr
     output logic       [MM_MISS_W:0] mshr_xlt_free_count,
     output miss_id_t                 mshr_xlt_free_id,
     output logic                     mshr_xlt_init_done,
+    output logic                     mshr_xlt_sweep_only,
     input  logic                     xlt_mshr_free_pop,
     input  logic                     xlt_mshr_miss_valid,
     input  xlt_miss_t                xlt_mshr_miss,
@@ -58,9 +59,10 @@ module mm_mshr
     input  logic           ckpt_mshr_event_ack,
 
     // FLUSH
-    input  logic ckpt_mshr_flush_valid,
+    input logic ckpt_mshr_flush_valid,
     output logic ckpt_mshr_flush_ready,
     output logic mshr_ckpt_flush_done_valid,
+    input logic ckpt_mshr_reserve,  // only the journal reserve is left
 
     // LOCATION EPOCHS
     output epoch_event_t [1:0] mshr_blk_epoch_dec,
@@ -676,6 +678,17 @@ module mm_mshr
       .visit_set                 (visit_set),
       .visit_accept              (op_free && op_from_visit)
   );
+
+  // JOURNAL RESERVE
+  // While only the journal reserve is left, only flush visits start write-backs, so that the
+  // directory records of evictions wait here and not in mm_gtd ahead of the checkpoint's own.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mshr_xlt_sweep_only <= 1'b0;
+    end else begin
+      mshr_xlt_sweep_only <= ckpt_mshr_reserve;
+    end
+  end
 
   // OPS TOWARD THE PIPELINE
   assign op_free        = !mshr_xlt_op_valid || mshr_xlt_op_ready;

@@ -411,14 +411,18 @@ module mm_top
   logic                           alloc_ckpt_event_ready;
   journal_event_t                 alloc_ckpt_event;
   logic                           ckpt_alloc_event_ack;
-  logic                           unused_journal_records;
+  logic                           ckpt_alloc_open_hold;
   logic                           cmd_ckpt_flush_valid;
   logic                           cmd_ckpt_flush_ready;
   logic                           ckpt_cmd_flush_done;
-  logic                           ckpt_gtd_delta;
-  logic                           gtd_ckpt_delta_done;
-  logic                           ckpt_blk_delta;
-  logic                           blk_ckpt_delta_done;
+  logic                           ckpt_mshr_writeback;
+  logic                           mshr_ckpt_writeback_done;
+  logic                           ckpt_mshr_flush_valid;
+  logic                           ckpt_mshr_flush_ready;
+  logic                           mshr_ckpt_flush_done_valid;
+  logic                           ckpt_mshr_reserve;
+  version_t                       xlt_ckpt_version;
+  journal_seq_t                   csr_ckpt_reserve;
   ckpt_stat_t                     ckpt_csr_stat;
   journal_seq_t                   ckpt_csr_fill;
 
@@ -429,6 +433,7 @@ module mm_top
   logic             [MM_MISS_W:0] mshr_xlt_free_count;
   miss_id_t                       mshr_xlt_free_id;
   logic                           mshr_xlt_init_done;
+  logic                           mshr_xlt_sweep_only;
   logic                           xlt_mshr_free_pop;
   logic                           xlt_mshr_miss_valid;
   xlt_miss_t                      xlt_mshr_miss;
@@ -507,17 +512,12 @@ module mm_top
       .gc_xlt_req_valid(gc_xlt_req_valid),
       .gc_xlt_req_ready(gc_xlt_req_ready),
       .gc_xlt_req(gc_xlt_req),
-      .ckpt_xlt_req_valid(1'b0),
-      .ckpt_xlt_req_ready(),
-      .ckpt_xlt_req('0),
       .xlt_cmd_rsp_valid(xlt_cmd_rsp_valid),
       .xlt_cmd_rsp(xlt_cmd_rsp),
       .xlt_alloc_rsp_valid(xlt_alloc_rsp_valid),
       .xlt_alloc_rsp(xlt_alloc_rsp),
       .xlt_gc_rsp_valid(xlt_gc_rsp_valid),
       .xlt_gc_rsp(xlt_gc_rsp),
-      .xlt_ckpt_rsp_valid(),
-      .xlt_ckpt_rsp(),
       .cmd_xlt_wbdone_valid(cmd_xlt_wbdone_valid),
       .cmd_xlt_wbdone_slot(cmd_xlt_wbdone_slot),
       .alloc_xlt_release_valid(alloc_xlt_release_valid),
@@ -526,6 +526,7 @@ module mm_top
       .xlt_cmd_release_valid(xlt_cmd_release_valid),
       .xlt_cmd_release_ready(xlt_cmd_release_ready),
       .xlt_cmd_release_slot(xlt_cmd_release_slot),
+      .xlt_ckpt_version(xlt_ckpt_version),
       .xlt_blk_delta_valid(xlt_blk_delta_valid),
       .xlt_blk_delta(xlt_blk_delta),
       .blk_xlt_delta_afull(blk_xlt_delta_afull),
@@ -551,6 +552,7 @@ module mm_top
       .mshr_xlt_free_count(mshr_xlt_free_count),
       .mshr_xlt_free_id(mshr_xlt_free_id),
       .mshr_xlt_init_done(mshr_xlt_init_done),
+      .mshr_xlt_sweep_only(mshr_xlt_sweep_only),
       .xlt_mshr_free_pop(xlt_mshr_free_pop),
       .xlt_mshr_miss_valid(xlt_mshr_miss_valid),
       .xlt_mshr_miss(xlt_mshr_miss),
@@ -581,6 +583,7 @@ module mm_top
       .mshr_xlt_free_count(mshr_xlt_free_count),
       .mshr_xlt_free_id(mshr_xlt_free_id),
       .mshr_xlt_init_done(mshr_xlt_init_done),
+      .mshr_xlt_sweep_only(mshr_xlt_sweep_only),
       .xlt_mshr_free_pop(xlt_mshr_free_pop),
       .xlt_mshr_miss_valid(xlt_mshr_miss_valid),
       .xlt_mshr_miss(xlt_mshr_miss),
@@ -614,9 +617,10 @@ module mm_top
       .mshr_ckpt_event_ready(mshr_ckpt_event_ready),
       .mshr_ckpt_event(mshr_ckpt_event),
       .ckpt_mshr_event_ack(ckpt_mshr_event_ack),
-      .ckpt_mshr_flush_valid(1'b0),
-      .ckpt_mshr_flush_ready(),
-      .mshr_ckpt_flush_done_valid(),
+      .ckpt_mshr_flush_valid(ckpt_mshr_flush_valid),
+      .ckpt_mshr_flush_ready(ckpt_mshr_flush_ready),
+      .mshr_ckpt_flush_done_valid(mshr_ckpt_flush_done_valid),
+      .ckpt_mshr_reserve(ckpt_mshr_reserve),
       .mshr_blk_epoch_dec(mshr_blk_epoch_dec),
       .mshr_dram_ar_valid(mshr_dram_ar_valid),
       .mshr_dram_ar_ready(mshr_dram_ar_ready),
@@ -683,8 +687,8 @@ module mm_top
       .dram_gtd_b_valid(dram_gtd_b_valid),
       .dram_gtd_b(dram_gtd_b),
       .gtd_csr_init_done(gtd_csr_init_done),
-      .ckpt_gtd_delta(ckpt_gtd_delta),
-      .gtd_ckpt_delta_done(gtd_ckpt_delta_done)
+      .ckpt_gtd_delta(1'b0),
+      .gtd_ckpt_delta_done()
   );
 
   mm_alloc #(
@@ -750,6 +754,7 @@ module mm_top
       .alloc_ckpt_event_ready(alloc_ckpt_event_ready),
       .alloc_ckpt_event(alloc_ckpt_event),
       .ckpt_alloc_event_ack(ckpt_alloc_event_ack),
+      .ckpt_alloc_open_hold(ckpt_alloc_open_hold),
       .alloc_dram_ar_valid(alloc_dram_ar_valid),
       .alloc_dram_ar_ready(alloc_dram_ar_ready),
       .alloc_dram_ar(alloc_dram_ar),
@@ -833,8 +838,8 @@ module mm_top
       .gtd_blk_epoch_inc(gtd_blk_epoch_inc),
       .cmd_blk_epoch_dec(cmd_blk_epoch_dec),
       .mshr_blk_epoch_dec(mshr_blk_epoch_dec),
-      .ckpt_blk_delta(ckpt_blk_delta),
-      .blk_ckpt_delta_done(blk_ckpt_delta_done),
+      .ckpt_blk_delta(1'b0),
+      .blk_ckpt_delta_done(),
       .csr_blk_format(csr_blk_format),
       .blk_csr_format_done(blk_csr_format_done),
       .csr_blk_remap_valid(csr_blk_remap_valid),
@@ -1036,59 +1041,44 @@ module mm_top
   );
 
   // JOURNAL AND CHECKPOINTS
-  // Only mm_fail writes the journal here. With the other producers connected, the open and close
-  // records delay the map stream so that no map load meets a map superblock under relocation any
-  // more, and a flush through the checkpoint can stall, so their records are taken and
-  // acknowledged in the next cycle, and a flush completes without a checkpoint.
   assign journal_event_none = 1'b0;
   assign journal_event_zero = '0;
   assign ckpt_dram_ar_valid = 1'b0;
   assign ckpt_dram_ar = '0;
-  assign cmd_ckpt_event_ready = 1'b1;
-  assign mshr_ckpt_event_ready = 1'b1;
-  assign alloc_ckpt_event_ready = 1'b1;
-  assign gc_ckpt_event_ready = 1'b1;
-  assign cmd_ckpt_flush_ready = 1'b1;
-  assign unused_journal_records = ^{cmd_ckpt_event, mshr_ckpt_event, alloc_ckpt_event,
-                                    gc_ckpt_event};
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ckpt_cmd_event_ack   <= 1'b0;
-      ckpt_mshr_event_ack  <= 1'b0;
-      ckpt_alloc_event_ack <= 1'b0;
-      ckpt_gc_event_ack    <= 1'b0;
-      ckpt_cmd_flush_done  <= 1'b0;
-    end else begin
-      ckpt_cmd_event_ack   <= cmd_ckpt_event_valid;
-      ckpt_mshr_event_ack  <= mshr_ckpt_event_valid;
-      ckpt_alloc_event_ack <= alloc_ckpt_event_valid;
-      ckpt_gc_event_ack    <= gc_ckpt_event_valid;
-      ckpt_cmd_flush_done  <= cmd_ckpt_flush_valid;
-    end
-  end
+  mm_ckpt_writeback u_ckpt_writeback (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ckpt_mshr_writeback(ckpt_mshr_writeback),
+      .mshr_ckpt_writeback_done(mshr_ckpt_writeback_done),
+      .ckpt_mshr_flush_valid(ckpt_mshr_flush_valid),
+      .ckpt_mshr_flush_ready(ckpt_mshr_flush_ready),
+      .mshr_ckpt_flush_done_valid(mshr_ckpt_flush_done_valid)
+  );
 
   mm_ckpt u_ckpt (
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg),
       .csr_ckpt_format(csr_blk_format),
-      .cmd_ckpt_event_valid(journal_event_none),
-      .cmd_ckpt_event_ready(),
-      .cmd_ckpt_event(journal_event_zero),
-      .ckpt_cmd_event_ack(),
-      .mshr_ckpt_event_valid(journal_event_none),
-      .mshr_ckpt_event_ready(),
-      .mshr_ckpt_event(journal_event_zero),
-      .ckpt_mshr_event_ack(),
-      .gc_ckpt_event_valid(journal_event_none),
-      .gc_ckpt_event_ready(),
-      .gc_ckpt_event(journal_event_zero),
-      .ckpt_gc_event_ack(),
-      .alloc_ckpt_event_valid(journal_event_none),
-      .alloc_ckpt_event_ready(),
-      .alloc_ckpt_event(journal_event_zero),
-      .ckpt_alloc_event_ack(),
+      .csr_ckpt_reserve(csr_ckpt_reserve),
+      .xlt_ckpt_version(xlt_ckpt_version),
+      .cmd_ckpt_event_valid(cmd_ckpt_event_valid),
+      .cmd_ckpt_event_ready(cmd_ckpt_event_ready),
+      .cmd_ckpt_event(cmd_ckpt_event),
+      .ckpt_cmd_event_ack(ckpt_cmd_event_ack),
+      .mshr_ckpt_event_valid(mshr_ckpt_event_valid),
+      .mshr_ckpt_event_ready(mshr_ckpt_event_ready),
+      .mshr_ckpt_event(mshr_ckpt_event),
+      .ckpt_mshr_event_ack(ckpt_mshr_event_ack),
+      .gc_ckpt_event_valid(gc_ckpt_event_valid),
+      .gc_ckpt_event_ready(gc_ckpt_event_ready),
+      .gc_ckpt_event(gc_ckpt_event),
+      .ckpt_gc_event_ack(ckpt_gc_event_ack),
+      .alloc_ckpt_event_valid(alloc_ckpt_event_valid),
+      .alloc_ckpt_event_ready(alloc_ckpt_event_ready),
+      .alloc_ckpt_event(alloc_ckpt_event),
+      .ckpt_alloc_event_ack(ckpt_alloc_event_ack),
       .blk_ckpt_event_valid(journal_event_none),
       .blk_ckpt_event_ready(),
       .blk_ckpt_event(journal_event_zero),
@@ -1101,15 +1091,13 @@ module mm_top
       .fail_ckpt_event_ready(fail_ckpt_event_ready),
       .fail_ckpt_event(fail_ckpt_event),
       .ckpt_fail_event_ack(),
-      .cmd_ckpt_flush_valid(journal_event_none),
-      .cmd_ckpt_flush_ready(),
-      .ckpt_cmd_flush_done(),
-      .ckpt_mshr_writeback(),
-      .mshr_ckpt_writeback_done(journal_event_none),
-      .ckpt_gtd_delta(ckpt_gtd_delta),
-      .gtd_ckpt_delta_done(gtd_ckpt_delta_done),
-      .ckpt_blk_delta(ckpt_blk_delta),
-      .blk_ckpt_delta_done(blk_ckpt_delta_done),
+      .cmd_ckpt_flush_valid(cmd_ckpt_flush_valid),
+      .cmd_ckpt_flush_ready(cmd_ckpt_flush_ready),
+      .ckpt_cmd_flush_done(ckpt_cmd_flush_done),
+      .ckpt_mshr_writeback(ckpt_mshr_writeback),
+      .mshr_ckpt_writeback_done(mshr_ckpt_writeback_done),
+      .ckpt_mshr_reserve(ckpt_mshr_reserve),
+      .ckpt_alloc_open_hold(ckpt_alloc_open_hold),
       .ckpt_dram_aw_valid(ckpt_dram_aw_valid),
       .ckpt_dram_aw_ready(ckpt_dram_aw_ready),
       .ckpt_dram_aw(ckpt_dram_aw),
@@ -1123,7 +1111,9 @@ module mm_top
       .ckpt_csr_busy()
   );
 
-  mm_csr u_csr (
+  mm_csr #(
+      .CACHE_SLOTS(CACHE_SLOTS)
+  ) u_csr (
       .clk(clk),
       .rst_n(rst_n),
       .s_apb_psel(s_apb_psel),
@@ -1271,6 +1261,7 @@ module mm_top
       .gc_csr_stat(gc_csr_stat),
       .ckpt_csr_stat(ckpt_csr_stat),
       .ckpt_csr_fill(ckpt_csr_fill),
+      .csr_ckpt_reserve(csr_ckpt_reserve),
       .cmd_csr_irq(cmd_csr_irq),
       .mshr_csr_irq(mshr_csr_irq),
       .blk_csr_irq(blk_csr_irq),

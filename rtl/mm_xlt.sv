@@ -24,17 +24,12 @@ module mm_xlt
     input  logic     gc_xlt_req_valid,
     output logic     gc_xlt_req_ready,
     input  xlt_req_t gc_xlt_req,
-    input  logic     ckpt_xlt_req_valid,
-    output logic     ckpt_xlt_req_ready,
-    input  xlt_req_t ckpt_xlt_req,
     output logic     xlt_cmd_rsp_valid,
     output xlt_rsp_t xlt_cmd_rsp,
     output logic     xlt_alloc_rsp_valid,
     output xlt_rsp_t xlt_alloc_rsp,
     output logic     xlt_gc_rsp_valid,
     output xlt_rsp_t xlt_gc_rsp,
-    output logic     xlt_ckpt_rsp_valid,
-    output xlt_rsp_t xlt_ckpt_rsp,
 
     // WRITE-BUFFER RECORDS AND RELEASES
     input  logic        cmd_xlt_wbdone_valid,
@@ -45,6 +40,9 @@ module mm_xlt
     output logic        xlt_cmd_release_valid,
     input  logic        xlt_cmd_release_ready,
     output wb_slot_t    xlt_cmd_release_slot,
+
+    // VERSION COUNTER
+    output version_t xlt_ckpt_version,
 
     // VALID-COUNT DELTAS
     output logic       xlt_blk_delta_valid,
@@ -77,6 +75,7 @@ module mm_xlt
     input  logic       [MM_MISS_W:0] mshr_xlt_free_count,
     input  miss_id_t                 mshr_xlt_free_id,
     input  logic                     mshr_xlt_init_done,
+    input  logic                     mshr_xlt_sweep_only,
     output logic                     xlt_mshr_free_pop,
     output logic                     xlt_mshr_miss_valid,
     output xlt_miss_t                xlt_mshr_miss,
@@ -95,7 +94,7 @@ module mm_xlt
 );
 
   localparam int unsigned WAY_W = MM_CWAY_W;
-  localparam int unsigned REQUESTERS = 4;
+  localparam int unsigned REQUESTERS = 3;
   localparam int unsigned AR_DEPTH = 16;
   localparam int unsigned RSP_DEPTH = 8;
   localparam int unsigned RING = 128;
@@ -265,11 +264,10 @@ module mm_xlt
   assign xlt_csr_init_done = init_done_q;
 
   // ADMISSION
-  assign req_valid = {ckpt_xlt_req_valid, gc_xlt_req_valid, alloc_xlt_req_valid, cmd_xlt_req_valid};
+  assign req_valid = {gc_xlt_req_valid, alloc_xlt_req_valid, cmd_xlt_req_valid};
   assign req_payload[0] = cmd_xlt_req;
   assign req_payload[1] = alloc_xlt_req;
   assign req_payload[2] = gc_xlt_req;
-  assign req_payload[3] = ckpt_xlt_req;
 
   always_comb begin
     in_pipe = 3'(s1_valid_q) + 3'(s2_valid_q) + 3'(s3_valid_q) + 3'(s4_valid_q);
@@ -321,7 +319,6 @@ module mm_xlt
   assign cmd_xlt_req_ready   = arb_grant[0];
   assign alloc_xlt_req_ready = arb_grant[1];
   assign gc_xlt_req_ready    = arb_grant[2];
-  assign ckpt_xlt_req_ready  = arb_grant[3];
   assign mshr_xlt_op_ready   = pick_mshr;
 
   // STAGE 0: SELECT AND HASH
@@ -447,6 +444,7 @@ module mm_xlt
       .dirty_ways  (cfg.dirty_ways),
       .way_mask    (way_mask_q),
       .wb_credit_ok(wb_credit_ok),
+      .sweep_only  (mshr_xlt_sweep_only),
       .miss_id_ok  (miss_id_ok),
       .decision    (decision)
   );
@@ -600,7 +598,8 @@ module mm_xlt
       .xlt_dram_w_ready   (xlt_dram_w_ready),
       .xlt_dram_w         (xlt_dram_w),
       .dram_xlt_b_valid   (dram_xlt_b_valid),
-      .dram_xlt_b         (dram_xlt_b)
+      .dram_xlt_b         (dram_xlt_b),
+      .next_version       (xlt_ckpt_version)
   );
 
   // MESSAGES TO THE MISS HANDLER
@@ -700,8 +699,6 @@ module mm_xlt
   assign xlt_alloc_rsp           = port_rsp[1];
   assign xlt_gc_rsp_valid        = port_valid[2];
   assign xlt_gc_rsp              = port_rsp[2];
-  assign xlt_ckpt_rsp_valid      = port_valid[3];
-  assign xlt_ckpt_rsp            = port_rsp[3];
 
   // RELEASES
   assign alloc_xlt_release_ready = release_ready && init_done_q;

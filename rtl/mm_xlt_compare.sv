@@ -15,6 +15,7 @@ module mm_xlt_compare
     input  logic          [              4:0] dirty_ways,
     input  logic          [MM_CACHE_WAYS-1:0] way_mask,      // ways a miss may take
     input  logic                              wb_credit_ok,
+    input  logic                              sweep_only,    // only flush visits start write-backs
     input  logic                              miss_id_ok,
     output xlt_decision_t                     decision
 );
@@ -37,6 +38,7 @@ module mm_xlt_compare
   logic [WAY_W-1:0] clean_rotated_way;
   logic [WAY_W-1:0] clean_way;
   logic             wb_any;
+  logic             wb_allowed;
   logic [WAY_W-1:0] wb_way;
   logic [WAY_W-1:0] rotate_q;
   logic [  WAY_W:0] dirty_count;
@@ -101,6 +103,7 @@ module mm_xlt_compare
 
   assign clean_way = clean_rotated_way + rotate_q;
   assign over_threshold = 32'(dirty_count) > 32'(dirty_ways);
+  assign wb_allowed = wb_credit_ok && !sweep_only;
 
   // Victims rotate over the clean ways so that one way is not evicted every time
   always_ff @(posedge clk or negedge rst_n) begin
@@ -153,7 +156,7 @@ module mm_xlt_compare
           // set only if some later tag change in the set is sure to retry the park.
           decision.outcome  = XLT_PARK;
           decision.map_miss = !replay;
-          if (!(invalid_any || clean_any) && wb_any && wb_credit_ok) begin
+          if (!(invalid_any || clean_any) && wb_any && wb_allowed) begin
             decision.wb_start           = 1'b1;
             decision.modify             = 1'b1;
             decision.modify_way         = wb_way;
@@ -170,7 +173,7 @@ module mm_xlt_compare
         decision.modify_entry     = current;
         decision.modify_entry.pin = current.pin - MM_PIN_W'(1);
         if (current.pin == MM_PIN_W'(1) && current.state == TAG_RESIDENT) begin
-          if (current.dirty && over_threshold && wb_credit_ok) begin
+          if (current.dirty && over_threshold && wb_allowed) begin
             decision.wb_start           = 1'b1;
             decision.wb_way             = op_way;
             decision.wb_mpn             = current.mpn;
@@ -203,7 +206,8 @@ module mm_xlt_compare
 
     // Start a write-back when the set holds too many dirty ways and this op leaves the row alone,
     // or when a flush visits the set
-    if (((threshold_allowed && over_threshold) || kind == XLT_SWEEP) && wb_any && wb_credit_ok) begin
+    if (((threshold_allowed && over_threshold && wb_allowed) || kind == XLT_SWEEP) && wb_any &&
+        wb_credit_ok) begin
       decision.wb_start           = 1'b1;
       decision.modify             = 1'b1;
       decision.modify_way         = wb_way;

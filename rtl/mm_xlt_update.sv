@@ -51,7 +51,9 @@ module mm_xlt_update
     input  logic    xlt_dram_w_ready,
     output dram_w_t xlt_dram_w,
     input  logic    dram_xlt_b_valid,
-    input  dram_b_t dram_xlt_b
+    input  dram_b_t dram_xlt_b,
+
+    output version_t next_version  // the version the next stamp takes
 );
 
   typedef enum logic [2:0] {
@@ -243,8 +245,10 @@ module mm_xlt_update
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       version_counter_q <= '0;
+      next_version <= version_t'(1);
     end else if (apply_fire && apply_stamps) begin
       version_counter_q <= version_counter_q + version_t'(1);
+      next_version <= next_version + version_t'(1);
     end
   end
 

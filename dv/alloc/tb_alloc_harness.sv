@@ -121,6 +121,7 @@ module tb_alloc_harness
   logic           alloc_ckpt_event_ready;
   journal_event_t alloc_ckpt_event;
   logic           ckpt_alloc_event_ack;
+  logic           ckpt_alloc_open_hold;
   logic           alloc_dram_ar_valid;
   dram_a_t        alloc_dram_ar;
   logic           alloc_dram_aw_valid;
@@ -201,6 +202,7 @@ module tb_alloc_harness
       .alloc_ckpt_event_ready     (alloc_ckpt_event_ready),
       .alloc_ckpt_event           (alloc_ckpt_event),
       .ckpt_alloc_event_ack       (ckpt_alloc_event_ack),
+      .ckpt_alloc_open_hold       (ckpt_alloc_open_hold),
       .alloc_dram_ar_valid        (alloc_dram_ar_valid),
       .alloc_dram_ar_ready        (1'b1),
       .alloc_dram_ar              (alloc_dram_ar),
@@ -776,10 +778,39 @@ module tb_alloc_harness
   int unsigned closed_early[int unsigned];  // by stream, superblock closed before its record
   int unsigned open_records;
 
+  // The hold of stream opens comes and goes in stretches. While it is up, only map opens may be
+  // offered anew.
+  int unsigned open_hold_stretch;
+  int unsigned map_opens_past_hold;
+  bit offered_q;
+
   always @(posedge clk) begin
     ckpt_alloc_event_ack <= 1'b0;
     alloc_ckpt_event_ready <= chance(ready_percent);
+    if (!rst_n) begin
+      ckpt_alloc_open_hold <= 1'b0;
+      open_hold_stretch <= 0;
+      offered_q <= 1'b0;
+    end else begin
+      if (open_hold_stretch == 0) begin
+        ckpt_alloc_open_hold <= chance(30);
+        open_hold_stretch <= 20 + $urandom % 400;
+      end else begin
+        open_hold_stretch <= open_hold_stretch - 1;
+      end
+      offered_q <= alloc_ckpt_event_valid && !alloc_ckpt_event_ready;
+    end
     if (rst_n) begin
+      if (alloc_ckpt_event_valid && !offered_q && ckpt_alloc_open_hold &&
+          alloc_ckpt_event.kind == JR_SB_OPEN) begin
+        journal_sb_t offered;
+        offered = journal_sb_t'(alloc_ckpt_event.payload[$bits(journal_sb_t)-1:0]);
+        if (offered.stream != STREAM_MAP) begin
+          fail($sformatf("open of stream %0d offered while stream opens are held", offered.stream));
+        end else begin
+          map_opens_past_hold++;
+        end
+      end
       if (alloc_ckpt_event_valid && alloc_ckpt_event_ready) begin
         journal_sb_t record;
         int unsigned due;

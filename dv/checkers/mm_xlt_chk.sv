@@ -18,9 +18,6 @@ module mm_xlt_chk
     input logic                       gc_xlt_req_valid,
     input logic                       gc_xlt_req_ready,
     input xlt_req_t                   gc_xlt_req,
-    input logic                       ckpt_xlt_req_valid,
-    input logic                       ckpt_xlt_req_ready,
-    input xlt_req_t                   ckpt_xlt_req,
     input logic                       alloc_xlt_release_valid,
     input logic                       alloc_xlt_release_ready,
     input wb_release_t                alloc_xlt_release,
@@ -108,13 +105,9 @@ module mm_xlt_chk
   assert property (gc_xlt_req_valid && !gc_xlt_req_ready |=> gc_xlt_req_valid && $stable(
       gc_xlt_req
   ));
-  ckpt_req_held :
-  assert property (ckpt_xlt_req_valid && !ckpt_xlt_req_ready |=> ckpt_xlt_req_valid && $stable(
-      ckpt_xlt_req
-  ));
   no_request_before_init :
   assert property (!xlt_csr_init_done |-> !(cmd_xlt_req_ready || alloc_xlt_req_ready ||
-                                            gc_xlt_req_ready || ckpt_xlt_req_ready));
+                                            gc_xlt_req_ready));
 
   no_release_before_init :
   assert property (!xlt_csr_init_done |-> !alloc_xlt_release_ready);

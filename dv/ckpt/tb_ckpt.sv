@@ -13,6 +13,9 @@ module tb_ckpt;
   localparam longint unsigned JOURNAL_BASE = 64'h00_B800_0000;
   localparam int unsigned SEQ_RANGE = 1 << MM_JOURNAL_SEQ_W;
   localparam int unsigned IN_FLIGHT_RECORDS = 32;
+  localparam int unsigned EXTRA_SBS = 16;  // opens taken between a start record and its root
+  localparam int unsigned ERASES = 32;  // erases taken between a start record and its root
+  localparam int unsigned EVENT_ROOM = 16;  // slots that only start and root records take
 
   typedef struct {
     journal_event_t event_data;
@@ -36,10 +39,11 @@ module tb_ckpt;
   logic ckpt_cmd_flush_done;
   logic ckpt_mshr_writeback;
   logic mshr_ckpt_writeback_done;
-  logic ckpt_gtd_delta;
-  logic gtd_ckpt_delta_done;
-  logic ckpt_blk_delta;
-  logic blk_ckpt_delta_done;
+  logic ckpt_mshr_reserve;
+  logic ckpt_alloc_open_hold;
+  journal_seq_t csr_ckpt_reserve;
+  version_t xlt_ckpt_version;
+  version_t version_at_trigger;
 
   logic ckpt_dram_aw_valid;
   logic ckpt_dram_aw_ready;
@@ -66,9 +70,11 @@ module tb_ckpt;
   int unsigned rate[PRODUCERS];  // chance in 1,000 per cycle of a new event
   int unsigned flushes;
   int unsigned flush_rate;
-  int unsigned deltas;
-  int unsigned gtd_delta_delay;  // cycles the directory holds its delta records back
-  longint unsigned gtd_delta_from;
+  int unsigned writeback_delay;  // longest write-back pass in cycles
+  int unsigned reserve;
+  int unsigned min_flush_holds;
+  int unsigned min_open_holds;
+  int unsigned min_erase_holds;
   int unsigned sb_wait_limit;
   int unsigned min_wraps;
   int unsigned min_checkpoints;
@@ -109,6 +115,7 @@ module tb_ckpt;
   int unsigned ckpt_expect_sbs[int unsigned];
   int unsigned ckpt_root_sbs[int unsigned];
   int unsigned ckpt_next_part;
+  int unsigned root_opens;
   bit root_listing;
   int unsigned open_set[int unsigned];
   int unsigned roots = 0;
@@ -116,13 +123,17 @@ module tb_ckpt;
   int unsigned high_cause = 0;
   longint unsigned root_start_times[$];
   longint unsigned root_times[$];
-  longint unsigned flush_times[$];
+  int unsigned flush_needs[$][PRODUCERS];  // records of each producer a flush waits for
   int unsigned flush_done_count = 0;
+  int unsigned flush_holds = 0;
+  int unsigned open_holds = 0;
+  int unsigned erase_holds = 0;
+  int unsigned root_erases;
+  int unsigned most_opens = 0;
+  int unsigned most_erases = 0;
+  int unsigned reserve_flag_cycles = 0;
   int unsigned writebacks = 0;
   int unsigned writeback_dones = 0;
-  int unsigned delta_goal[PRODUCERS];
-  bit gtd_delta_pending = 0;
-  bit blk_delta_pending = 0;
   longint unsigned writeback_due = 0;
   bit writeback_waiting = 0;
   int unsigned stat_records = 0;
@@ -137,6 +148,8 @@ module tb_ckpt;
       .rst_n                   (rst_n),
       .cfg                     (cfg),
       .csr_ckpt_format         (csr_ckpt_format),
+      .csr_ckpt_reserve        (csr_ckpt_reserve),
+      .xlt_ckpt_version        (xlt_ckpt_version),
       .cmd_ckpt_event_valid    (event_valid[P_CMD]),
       .cmd_ckpt_event_ready    (event_ready[P_CMD]),
       .cmd_ckpt_event          (event_data[P_CMD]),
@@ -170,10 +183,8 @@ module tb_ckpt;
       .ckpt_cmd_flush_done     (ckpt_cmd_flush_done),
       .ckpt_mshr_writeback     (ckpt_mshr_writeback),
       .mshr_ckpt_writeback_done(mshr_ckpt_writeback_done),
-      .ckpt_gtd_delta          (ckpt_gtd_delta),
-      .gtd_ckpt_delta_done     (gtd_ckpt_delta_done),
-      .ckpt_blk_delta          (ckpt_blk_delta),
-      .blk_ckpt_delta_done     (blk_ckpt_delta_done),
+      .ckpt_mshr_reserve       (ckpt_mshr_reserve),
+      .ckpt_alloc_open_hold    (ckpt_alloc_open_hold),
       .ckpt_dram_aw_valid      (ckpt_dram_aw_valid),
       .ckpt_dram_aw_ready      (ckpt_dram_aw_ready),
       .ckpt_dram_aw            (ckpt_dram_aw),
@@ -230,6 +241,15 @@ module tb_ckpt;
     return difference != 0 && difference < SEQ_RANGE / 2;
   endfunction
 
+  function automatic bit stream_open(journal_event_t value);
+    journal_sb_t sb_record = journal_sb_t'(value.payload[$bits(journal_sb_t)-1:0]);
+    return value.kind == JR_SB_OPEN && sb_record.stream != STREAM_MAP;
+  endfunction
+
+  function automatic version_t start_version(logic [MM_JOURNAL_PAYLOAD_W-1:0] payload);
+    return payload[82:35];
+  endfunction
+
   // EVENT GENERATION
   function automatic journal_event_t make_event(int unsigned producer, int unsigned choice);
     journal_event_t value;
@@ -276,7 +296,7 @@ module tb_ckpt;
         end
       end
       P_BLK: begin
-        if (choice == 1000) begin
+        if (choice % 2 == 0) begin
           blk   = '{block: 22'(tag), entry: {$urandom, $urandom}};
           value = '{kind: JR_BLK_DELTA, payload: MM_JOURNAL_PAYLOAD_W'(blk)};
         end else begin
@@ -344,7 +364,21 @@ module tb_ckpt;
     if (kind == JR_CKPT_START) begin
       start = journal_start_t'(payload[$bits(journal_start_t)-1:0]);
       if (ckpt_open) fail("a checkpoint started before the previous one wrote its root");
-      if (payload[MM_JOURNAL_PAYLOAD_W-1:$bits(journal_start_t)] != '0) begin
+      if (start_version(
+              payload
+          ) < version_at_trigger || start_version(
+              payload
+          ) > xlt_ckpt_version) begin
+        fail($sformatf(
+             "start record carries version %0d, the counter ran from %0d to %0d",
+             start_version(
+                 payload
+             ),
+             version_at_trigger,
+             xlt_ckpt_version
+             ));
+      end
+      if (payload[MM_JOURNAL_PAYLOAD_W-1:83] != '0) begin
         fail("start record has bits set above its payload");
       end
       if (start.cause == '0) fail("start record without a cause");
@@ -357,6 +391,8 @@ module tb_ckpt;
       ckpt_expect_sbs = open_set;
       ckpt_root_sbs.delete();
       ckpt_next_part = 0;
+      root_opens = 0;
+      root_erases = 0;
     end else begin
       root = journal_root_t'(payload[$bits(journal_root_t)-1:0]);
       if (!ckpt_open) fail("root record outside a checkpoint");
@@ -370,22 +406,26 @@ module tb_ckpt;
             ));
       end
       if (root.part != 3'(ckpt_next_part)) fail("root parts out of order");
-      if (root.count > MM_JOURNAL_ROOT_SBS) fail("root part lists too many superblocks");
-      if (!root.last && root.count != MM_JOURNAL_ROOT_SBS)
-        fail("a root part before the last is not full");
-      for (int entry = 0; entry < MM_JOURNAL_ROOT_SBS; entry++) begin
-        if (entry < int'(root.count)) ckpt_root_sbs[int'(root.sbs[entry])] = 1;
-        else if (root.sbs[entry] != '0) fail("unused root entry is not zero");
+      if (root.part == 0) begin
+        // Part 0 names the image, and no image is built
+        if (root.count != 0 || root.sbs != 60'h7FFF_FFFF)
+          fail("root part 0 does not name the image");
+      end else begin
+        if (root.count == 0 || root.count > MM_JOURNAL_ROOT_SBS) begin
+          fail("root part lists no superblock or too many");
+        end
+        if (!root.last && root.count != MM_JOURNAL_ROOT_SBS) begin
+          fail("a root part before the last is not full");
+        end
+        for (int entry = 0; entry < MM_JOURNAL_ROOT_SBS; entry++) begin
+          if (entry < int'(root.count)) ckpt_root_sbs[int'(root.sbs[entry])] = 1;
+          else if (root.sbs[entry] != '0) fail("unused root entry is not zero");
+        end
       end
       ckpt_next_part++;
       if (root.last) begin
         if (writeback_dones < writebacks || writebacks == 0) begin
           fail("root written before the write-back pass finished");
-        end
-        for (int producer = 0; producer < PRODUCERS; producer++) begin
-          int unsigned committed = 0;
-          foreach (sent[producer][index]) committed += sent[producer][index].committed;
-          if (committed < delta_goal[producer]) fail("root written before its delta records");
         end
         if (!same_set(ckpt_root_sbs, ckpt_expect_sbs)) begin
           fail($sformatf(
@@ -394,6 +434,14 @@ module tb_ckpt;
                ckpt_expect_sbs.size()
                ));
         end
+        if (root_opens > EXTRA_SBS) begin
+          fail($sformatf("%0d opens between a start record and its root", root_opens));
+        end
+        if (root_erases > ERASES) begin
+          fail($sformatf("%0d erases between a start record and its root", root_erases));
+        end
+        if (root_opens > most_opens) most_opens = root_opens;
+        if (root_erases > most_erases) most_erases = root_erases;
         ckpt_open = 0;
         root_listing = 0;
         model_tail = ckpt_start_seq;
@@ -415,10 +463,14 @@ module tb_ckpt;
     end
     if (slot != expect_slot) fail($sformatf("record in slot %0d, expected %0d", slot, expect_slot));
     if (expect_seq - model_tail >= records) fail("record written over the live journal");
-    if ((kind == JR_TRIM || kind == JR_UNC) &&
-        expect_seq - model_tail >= records - MM_JOURNAL_RESERVE) begin
+    if ((kind == JR_TRIM || kind == JR_UNC) && expect_seq - model_tail >= records - reserve) begin
       fail("trim or mark written into the reserve");
     end
+    if (kind != JR_CKPT_START && kind != JR_CKPT_ROOT &&
+        expect_seq - model_tail >= records - EVENT_ROOM) begin
+      fail($sformatf("record of kind %0d written into the last %0d slots", kind, EVENT_ROOM));
+    end
+    if (kind == JR_SB_ERASE && root_listing) root_erases++;
     kinds_seen[int'(kind)]++;
     if (kind == JR_CKPT_START || kind == JR_CKPT_ROOT) begin
       checkpoint_record(record, expect_seq);
@@ -427,7 +479,10 @@ module tb_ckpt;
     end
     if (kind == JR_SB_OPEN) begin
       open_set[int'(sb_record.sb)] = 1;
-      if (root_listing) ckpt_expect_sbs[int'(sb_record.sb)] = 1;
+      if (root_listing) begin
+        ckpt_expect_sbs[int'(sb_record.sb)] = 1;
+        root_opens++;
+      end
     end
     if (kind == JR_SB_CLOSE || kind == JR_SB_RETIRE) open_set.delete(int'(sb_record.sb));
     expect_seq++;
@@ -566,6 +621,7 @@ module tb_ckpt;
   longint unsigned waiting_since[PRODUCERS];
   bit stop_producers = 0;
   int unsigned flush_sent = 0;
+  int unsigned quiet_cycles = 0;
 
   task automatic drive();
     // Producers
@@ -580,15 +636,17 @@ module tb_ckpt;
         event_valid[producer] = 1'b0;
         event_data[producer]  = '0;
       end
-      if (!stop_producers && producer != P_GTD && generated[producer] < events[producer] &&
-          $urandom_range(
+      if (!stop_producers && generated[producer] < events[producer] && $urandom_range(
               0, 999
           ) < rate[producer]) begin
         to_send[producer].push_back(make_event(producer, $urandom_range(0, 999)));
         generated[producer]++;
       end
+      // mm_alloc offers no new open of a stream other than map while the hold is up
       if (!event_valid[producer] && to_send[producer].size() > 0 &&
-          !(producer == P_GTD && now < gtd_delta_from)) begin
+          !(producer == P_ALLOC && ckpt_alloc_open_hold && stream_open(
+              to_send[producer][0]
+          ))) begin
         event_valid[producer] = 1'b1;
         event_data[producer] = to_send[producer].pop_front();
         waiting_since[producer] = now;
@@ -607,18 +665,6 @@ module tb_ckpt;
       end
     end
 
-    // Deltas after each delta request
-    gtd_ckpt_delta_done = 1'b0;
-    if (gtd_delta_pending && sent[P_GTD].size() >= delta_goal[P_GTD]) begin
-      gtd_ckpt_delta_done = 1'b1;
-      gtd_delta_pending   = 0;
-    end
-    blk_ckpt_delta_done = 1'b0;
-    if (blk_delta_pending && sent[P_BLK].size() >= delta_goal[P_BLK]) begin
-      blk_ckpt_delta_done = 1'b1;
-      blk_delta_pending   = 0;
-    end
-
     // Write-back pass
     mshr_ckpt_writeback_done = 1'b0;
     if (writeback_waiting && now >= writeback_due) begin
@@ -629,7 +675,6 @@ module tb_ckpt;
 
     // Flushes
     if (flush_fire) begin
-      flush_times.push_back(now);
       cmd_ckpt_flush_valid = 1'b0;
     end
     if (!stop_producers && !cmd_ckpt_flush_valid && flush_sent < flushes && $urandom_range(
@@ -680,44 +725,71 @@ module tb_ckpt;
       b_beat_queue.push_back(w_queue.pop_front());
       b_time_queue.push_back(now + longint'(b_latency) + $urandom_range(0, b_latency / 2 + 1));
     end
+    // A flush waits for every record accepted up to its own acceptance, and for the record that
+    // each producer other than mm_cmd was offering at that moment.
     flush_fire = cmd_ckpt_flush_valid && cmd_ckpt_flush_ready;
     if (ckpt_cmd_flush_done) begin
-      bit covered = 0;
-      if (flush_done_count >= flush_times.size()) begin
+      if (flush_done_count >= flush_needs.size()) begin
         fail("flush completed that was never requested");
       end else begin
-        foreach (root_start_times[index]) begin
-          if (root_start_times[index] > flush_times[flush_done_count]) covered = 1;
+        for (int producer = 0; producer < PRODUCERS; producer++) begin
+          if (acked[producer] < flush_needs[flush_done_count][producer]) begin
+            fail($sformatf(
+                 "flush %0d completed with %0d of the %0d records of producer %0d acknowledged",
+                 flush_done_count,
+                 acked[producer],
+                 flush_needs[flush_done_count][producer],
+                 producer
+                 ));
+          end
         end
-        if (!covered) fail("flush completed before a checkpoint that started after it");
       end
       flush_done_count++;
     end
+    if (flush_fire) begin
+      int unsigned needs[PRODUCERS];
+      bit held = 0;
+      for (int producer = 0; producer < PRODUCERS; producer++) begin
+        needs[producer] = sent[producer].size() + int'(fire[producer]);
+        if (producer != P_CMD && event_valid[producer] && !fire[producer]) begin
+          needs[producer]++;
+          held = 1;
+        end
+      end
+      flush_needs.push_back(needs);
+      flush_holds += held;
+    end
+    if (ckpt_mshr_reserve) reserve_flag_cycles++;
     if (ckpt_mshr_writeback) begin
       if (writeback_waiting) fail("second write-back request before the first finished");
       writebacks++;
       writeback_waiting = 1;
-      writeback_due = now + $urandom_range(1, 200);
-    end
-    if (ckpt_gtd_delta) begin
-      gtd_delta_pending = 1;
-      gtd_delta_from = now + gtd_delta_delay;
-      for (int delta = 0; delta < int'(deltas); delta++) begin
-        to_send[P_GTD].push_back(make_event(P_GTD, 0));
-      end
-      delta_goal[P_GTD] = sent[P_GTD].size() + to_send[P_GTD].size() + int'(event_valid[P_GTD]);
-    end
-    if (ckpt_blk_delta) begin
-      blk_delta_pending = 1;
-      for (int delta = 0; delta < int'(deltas); delta++) begin
-        to_send[P_BLK].push_back(make_event(P_BLK, 1000));
-      end
-      delta_goal[P_BLK] = sent[P_BLK].size() + to_send[P_BLK].size() + int'(event_valid[P_BLK]);
+      writeback_due = now + $urandom_range(1, writeback_delay);
     end
   endtask
 
+  // The version counter of mm_xlt rises now and then, and its value when a checkpoint is
+  // triggered bounds the version of the start record from below
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      xlt_ckpt_version   <= version_t'(1);
+      version_at_trigger <= version_t'(1);
+    end else begin
+      if ($urandom_range(0, 3) == 0) xlt_ckpt_version <= xlt_ckpt_version + version_t'(1);
+      if (!ckpt_csr_busy) version_at_trigger <= xlt_ckpt_version;
+    end
+  end
+
   always @(negedge clk) begin
     if (rst_n) begin
+      if (event_valid[P_ALLOC] && event_data[P_ALLOC].kind == JR_SB_OPEN && !event_ready[P_ALLOC] &&
+          u_dut.open_hold && ckpt_csr_busy) begin
+        open_holds++;
+      end
+      if (event_valid[P_GC] && event_data[P_GC].kind == JR_SB_ERASE && !event_ready[P_GC] &&
+          u_dut.erase_hold) begin
+        erase_holds++;
+      end
       stat_records += ckpt_csr_stat.record;
       stat_checkpoints += ckpt_csr_stat.checkpoint;
       full_cycles += ckpt_csr_stat.full;
@@ -734,7 +806,7 @@ module tb_ckpt;
       if (event_valid[producer] || to_send[producer].size() > 0) return 0;
       if (acked[producer] != sent[producer].size()) return 0;
     end
-    return !cmd_ckpt_flush_valid && flush_done_count == flush_times.size() && !ckpt_csr_busy &&
+    return !cmd_ckpt_flush_valid && flush_done_count == flush_needs.size() && !ckpt_csr_busy &&
         b_time_queue.size() == 0 && !clearing;
   endfunction
 
@@ -748,9 +820,11 @@ module tb_ckpt;
     if (!$value$plusargs("b_latency=%d", b_latency)) b_latency = 20;
     if (!$value$plusargs("flushes=%d", flushes)) flushes = 0;
     if (!$value$plusargs("flush_rate=%d", flush_rate)) flush_rate = 10;
-    if (!$value$plusargs("deltas=%d", deltas)) deltas = 2;
-    if (!$value$plusargs("gtd_delta_delay=%d", gtd_delta_delay)) gtd_delta_delay = 0;
-    gtd_delta_from = 0;
+    if (!$value$plusargs("writeback_delay=%d", writeback_delay)) writeback_delay = 200;
+    if (!$value$plusargs("reserve=%d", reserve)) reserve = MM_JOURNAL_RESERVE;
+    if (!$value$plusargs("min_flush_holds=%d", min_flush_holds)) min_flush_holds = 0;
+    if (!$value$plusargs("min_open_holds=%d", min_open_holds)) min_open_holds = 0;
+    if (!$value$plusargs("min_erase_holds=%d", min_erase_holds)) min_erase_holds = 0;
     if (!$value$plusargs("sb_wait=%d", sb_wait_limit)) sb_wait_limit = 100000;
     if (!$value$plusargs("min_wraps=%d", min_wraps)) min_wraps = 0;
     if (!$value$plusargs("min_checkpoints=%d", min_checkpoints)) min_checkpoints = 0;
@@ -781,8 +855,6 @@ module tb_ckpt;
     for (int producer = 0; producer < PRODUCERS; producer++) event_data[producer] = '0;
     cmd_ckpt_flush_valid = 1'b0;
     mshr_ckpt_writeback_done = 1'b0;
-    gtd_ckpt_delta_done = 1'b0;
-    blk_ckpt_delta_done = 1'b0;
     ckpt_dram_aw_ready = 1'b0;
     ckpt_dram_w_ready = 1'b0;
     dram_ckpt_b_valid = 1'b0;
@@ -793,11 +865,12 @@ module tb_ckpt;
     flush_fire = 0;
     #1;
     if (!$value$plusargs("high=%d", high)) high = records * 3 / 4;
-    if (!$value$plusargs("closes=%d", closes)) closes = 0;
+    if (!$value$plusargs("closes=%d", closes)) closes = 16'hFFFF;
     cfg.journal_base = MM_DRAM_ADDR_W'(JOURNAL_BASE);
     cfg.journal_size = MM_JOURNAL_SIZE_W'(journal_bytes);
     cfg.journal_high = journal_seq_t'(high);
     cfg.ckpt_closes  = 16'(closes);
+    csr_ckpt_reserve = journal_seq_t'(reserve);
     if (format_first) begin
       // Old contents that a format must clear
       for (int beat = 0; beat < int'(records / 2); beat++) begin
@@ -831,14 +904,16 @@ module tb_ckpt;
             if (flush_sent < flushes) done = 0;
             if (done) stop_producers = 1;
           end
-          if (stop_producers && quiet()) break;
+          // A trigger left by the last checkpoint starts the next one a few cycles after its root
+          quiet_cycles = (stop_producers && quiet()) ? quiet_cycles + 1 : 0;
+          if (quiet_cycles > 20) break;
         end
       end
       begin
         repeat (cycles) @(posedge clk);
         fail($sformatf("watchdog: test still running after %0d cycles", cycles));
         $display("stopped %0d, flush %0d of %0d done, busy %0d, responses due %0d", stop_producers,
-                 flush_done_count, flush_times.size(), ckpt_csr_busy, b_time_queue.size());
+                 flush_done_count, flush_needs.size(), ckpt_csr_busy, b_time_queue.size());
       end
     join_any
     disable fork;
@@ -889,6 +964,18 @@ module tb_ckpt;
            "%0d superblock records passed a held trim, %0d wanted", reserve_waits, min_reserve_waits
            ));
     end
+    if (flush_holds < min_flush_holds) begin
+      fail($sformatf(
+           "%0d flushes waited for an offered record, %0d wanted", flush_holds, min_flush_holds));
+    end
+    if (open_holds < min_open_holds) begin
+      fail($sformatf(
+           "%0d cycles with an open held for the root, %0d wanted", open_holds, min_open_holds));
+    end
+    if (erase_holds < min_erase_holds) begin
+      fail($sformatf(
+           "%0d cycles with an erase held for the root, %0d wanted", erase_holds, min_erase_holds));
+    end
     if (all_kinds) begin
       for (int kind = 1; kind <= 12; kind++) begin
         if (kinds_seen[kind] == 0) fail($sformatf("no record of kind %0d", kind));
@@ -900,6 +987,11 @@ module tb_ckpt;
     $display("causes: high watermark %0d, closes %0d, flushes %0d, cycles with a full journal %0d",
              high_cause, closes_cause, flush_done_count, full_cycles);
     $display("superblock records that passed a trim held at the reserve: %0d", reserve_waits);
+    $display("flushes that waited for an offered record %0d, cycles with only the reserve left %0d",
+             flush_holds, reserve_flag_cycles);
+    $display(
+        "most opens %0d and erases %0d within one checkpoint, cycles held for a root: opens %0d erases %0d",
+        most_opens, most_erases, open_holds, erase_holds);
     if (errors == 0 && u_dut.u_chk.failures == 0) begin
       $display("TEST PASSED");
       $finish;

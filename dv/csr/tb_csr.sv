@@ -83,6 +83,7 @@ module tb_csr;
   gc_stat_t gc_csr_stat;
   ckpt_stat_t ckpt_csr_stat;
   journal_seq_t ckpt_csr_fill;
+  journal_seq_t csr_ckpt_reserve;
   irq_event_t cmd_csr_irq;
   irq_event_t mshr_csr_irq;
   irq_event_t gc_csr_irq;
@@ -241,6 +242,7 @@ module tb_csr;
       .gc_csr_stat        (gc_csr_stat),
       .ckpt_csr_stat      (ckpt_csr_stat),
       .ckpt_csr_fill      (ckpt_csr_fill),
+      .csr_ckpt_reserve   (csr_ckpt_reserve),
       .cmd_csr_irq        (cmd_csr_irq),
       .mshr_csr_irq       (mshr_csr_irq),
       .gc_csr_irq         (gc_csr_irq),
@@ -657,7 +659,8 @@ module tb_csr;
     ACCESS_RW,
     ACCESS_W1C,
     ACCESS_CLEAR,
-    ACCESS_WO
+    ACCESS_WO,
+    ACCESS_JOURNAL  // read and write, reads back the value in use (test_journal_room)
   } access_e;
 
   typedef struct {
@@ -731,9 +734,9 @@ module tb_csr;
     add_register("CACHE_LIMIT", 'h078, ACCESS_RW, 'h1F10, 'h1F1F);
     add_register("BAD_BLOCK", 'h080, ACCESS_WO, 0, 0);
     add_register("BAD_BLOCK_COUNT", 'h084, ACCESS_RO, 0, 0);
-    add_register("JOURNAL_SIZE", 'h090, ACCESS_RW, 'h1_0000, 'hFF_FFFF);
-    add_register("JOURNAL_HIGH", 'h094, ACCESS_RW, 3072, 'hF_FFFF);
-    add_register("CKPT_CLOSES", 'h098, ACCESS_RW, 16, 'hFFFF);
+    add_register("JOURNAL_SIZE", 'h090, ACCESS_JOURNAL, 'h20_0000, 'hFF_FFE0);
+    add_register("JOURNAL_HIGH", 'h094, ACCESS_JOURNAL, 65280, 'hF_FFFF);
+    add_register("CKPT_CLOSES", 'h098, ACCESS_JOURNAL, 16, 'hFFFF);
     add_register("JOURNAL_FILL", 'h168, ACCESS_RO, 0, 0);
     add_register("SPARE_LIMIT", 'h088, ACCESS_RW, 'h1FFF, 'h1FFF);
     for (int stat = 0; stat < STATS; stat++) begin
@@ -748,6 +751,110 @@ module tb_csr;
     if (value < 0) fail($sformatf("register %s missing from the header", name));
     return int'(value);
   endfunction
+
+  // JOURNAL ROOM
+  // Model of the values in use: the reserve R is one record per way in use plus 256, the journal in
+  // use holds at least R + 256 records rounded up to an even count, JOURNAL_HIGH in use is at most
+  // the record count minus R, and CKPT_CLOSES of 0 is stored as 1.
+  localparam longint CACHE_SETS = MM_CACHE_SLOTS / MM_CACHE_WAYS;
+  longint written_size;
+  longint written_high;
+  longint written_ways;
+  longint written_set_bits;
+
+  function automatic longint model_reserve();
+    longint ways = (written_ways == 0 || written_ways > MM_CACHE_WAYS) ? MM_CACHE_WAYS :
+        written_ways;
+    longint sets = written_set_bits >= $clog2(CACHE_SETS) ? CACHE_SETS : 1 << written_set_bits;
+    return ways * sets + 256;
+  endfunction
+
+  function automatic longint model_size();
+    longint floor_records = model_reserve() + 256;
+    if (floor_records % 2 != 0) floor_records++;
+    return written_size < floor_records * 16 ? floor_records * 16 : written_size;
+  endfunction
+
+  function automatic longint model_high();
+    longint ceiling = model_size() / 16 - model_reserve();
+    return written_high > ceiling ? ceiling : written_high;
+  endfunction
+
+  task automatic check_journal_room(string what);
+    logic [31:0] data;
+    logic error;
+    repeat (2) @(negedge clk);
+    apb_read(12'(header_offset("JOURNAL_SIZE")), data, error);
+    if (longint'(data) != model_size()) begin
+      fail($sformatf("%s: JOURNAL_SIZE reads %0d, expected %0d", what, data, model_size()));
+    end
+    apb_read(12'(header_offset("JOURNAL_HIGH")), data, error);
+    if (longint'(data) != model_high()) begin
+      fail($sformatf("%s: JOURNAL_HIGH reads %0d, expected %0d", what, data, model_high()));
+    end
+    if (longint'(cfg.journal_size) != model_size() || longint'(cfg.journal_high) != model_high()) begin
+      fail($sformatf("%s: configuration size %0d high %0d, expected %0d and %0d", what,
+                     cfg.journal_size, cfg.journal_high, model_size(), model_high()));
+    end
+    if (longint'(csr_ckpt_reserve) != model_reserve()) begin
+      fail($sformatf("%s: reserve %0d, expected %0d", what, csr_ckpt_reserve, model_reserve()));
+    end
+  endtask
+
+  task automatic write_journal_register(string name, longint value);
+    logic error;
+    apb_write(12'(header_offset(name)), 32'(value), error);
+    if (error) fail($sformatf("pslverr on write of %s", name));
+    case (name)
+      "JOURNAL_SIZE": written_size = value & 'hFF_FFE0;
+      "JOURNAL_HIGH": written_high = value & 'hF_FFFF;
+      default: begin
+        written_ways = value & 'h1F;
+        written_set_bits = (value >> 8) & 'h1F;
+      end
+    endcase
+  endtask
+
+  task automatic test_journal_room();
+    logic [31:0] data;
+    logic error;
+    written_size = 'h20_0000;
+    written_high = 65280;
+    write_journal_register("CACHE_LIMIT", 'h1F10);
+    check_journal_room("reset values");
+
+    // Directed: a small journal is raised, a high watermark above it is lowered, and a smaller
+    // cache frees both again
+    write_journal_register("JOURNAL_SIZE", 2048);
+    check_journal_room("small journal");
+    write_journal_register("JOURNAL_HIGH", 'hF_FFFF);
+    check_journal_room("high watermark past the journal");
+    write_journal_register("CACHE_LIMIT", 'h0301);
+    check_journal_room("one way in eight sets");
+    write_journal_register("CACHE_LIMIT", 'h0000);
+    check_journal_room("ways field 0");
+    write_journal_register("CACHE_LIMIT", 'h0403);
+    check_journal_room("three ways in 16 sets");
+
+    // Random writes in any order
+    for (int step = 0; step < 300; step++) begin
+      case ($urandom_range(0, 2))
+        0: write_journal_register("JOURNAL_SIZE", $urandom_range(0, 'hFF_FFFF));
+        1: write_journal_register("JOURNAL_HIGH", $urandom_range(0, 'hF_FFFF));
+        default: write_journal_register("CACHE_LIMIT", $urandom_range(0, 'h1F1F));
+      endcase
+      check_journal_room($sformatf("random write %0d", step));
+    end
+
+    // CKPT_CLOSES keeps what was written, except 0
+    apb_write(12'(header_offset("CKPT_CLOSES")), 32'h0, error);
+    expect_read(12'(header_offset("CKPT_CLOSES")), 32'd1, "CKPT_CLOSES written 0");
+    if (cfg.ckpt_closes != 16'd1) fail("cfg.ckpt_closes does not read 1 after a write of 0");
+    apb_write(12'(header_offset("CKPT_CLOSES")), 32'h1_2345, error);
+    expect_read(12'(header_offset("CKPT_CLOSES")), 32'h2345, "CKPT_CLOSES pattern");
+    apb_write(12'(header_offset("CACHE_LIMIT")), 32'h1F10, error);
+    apb_read(12'(header_offset("CACHE_LIMIT")), data, error);
+  endtask
 
   task automatic test_registers();
     logic [31:0] data;
@@ -801,7 +908,8 @@ module tb_csr;
     end
     foreach (registers[index]) begin
       string name = registers[index].name;
-      if (registers[index].access == ACCESS_RW && registers[index].reset != 0 && mm_header_value(
+      if ((registers[index].access == ACCESS_RW || registers[index].access == ACCESS_JOURNAL) &&
+          registers[index].reset != 0 && mm_header_value(
               {name, "_RESET"}
           ) != registers[index].reset) begin
         fail($sformatf("header reset value of %s wrong", name));
@@ -837,6 +945,8 @@ module tb_csr;
         default: ;
       endcase
     end
+
+    test_journal_room();
 
     // Configuration outputs follow the registers
     apb_write(12'(header_offset("DIR_BASE_LO")), 32'h1234_5000, error);

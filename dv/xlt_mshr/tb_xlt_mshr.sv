@@ -59,13 +59,13 @@ module tb_xlt_mshr
   xlt_req_t cmd_xlt_req;
   logic alloc_xlt_req_valid, alloc_xlt_req_ready;
   xlt_req_t alloc_xlt_req;
-  logic gc_xlt_req_valid, gc_xlt_req_ready, ckpt_xlt_req_ready;
+  logic gc_xlt_req_valid, gc_xlt_req_ready;
   xlt_req_t gc_xlt_req;
   epoch_t blk_epoch;
   epoch_event_t xlt_blk_epoch_inc;
   epoch_event_t [1:0] mshr_blk_epoch_dec;
-  logic xlt_cmd_rsp_valid, xlt_alloc_rsp_valid, xlt_gc_rsp_valid, xlt_ckpt_rsp_valid;
-  xlt_rsp_t xlt_cmd_rsp, xlt_alloc_rsp, xlt_gc_rsp, xlt_ckpt_rsp;
+  logic xlt_cmd_rsp_valid, xlt_alloc_rsp_valid, xlt_gc_rsp_valid;
+  xlt_rsp_t xlt_cmd_rsp, xlt_alloc_rsp, xlt_gc_rsp;
   logic cmd_xlt_wbdone_valid;
   wb_slot_t cmd_xlt_wbdone_slot;
   logic alloc_xlt_release_valid, alloc_xlt_release_ready;
@@ -95,7 +95,7 @@ module tb_xlt_mshr
   mshr_op_t mshr_xlt_op;
   logic [MM_MISS_W:0] mshr_xlt_free_count;
   miss_id_t mshr_xlt_free_id;
-  logic mshr_xlt_init_done, xlt_mshr_free_pop;
+  logic mshr_xlt_init_done, mshr_xlt_sweep_only, xlt_mshr_free_pop;
   logic xlt_mshr_miss_valid;
   xlt_miss_t xlt_mshr_miss;
   logic xlt_mshr_wb_valid;
@@ -106,6 +106,7 @@ module tb_xlt_mshr
   logic xlt_mshr_sweep_valid;
   map_sweep_t xlt_mshr_sweep;
   logic ckpt_mshr_flush_valid, ckpt_mshr_flush_ready, mshr_ckpt_flush_done_valid;
+  logic ckpt_mshr_reserve;
   logic mshr_ckpt_event_valid, mshr_ckpt_event_ready, ckpt_mshr_event_ack;
   journal_event_t mshr_ckpt_event;
   fence_t xlt_mshr_ring_head, xlt_mshr_ring_tail;
@@ -141,17 +142,12 @@ module tb_xlt_mshr
       .gc_xlt_req_valid       (gc_xlt_req_valid),
       .gc_xlt_req_ready       (gc_xlt_req_ready),
       .gc_xlt_req             (gc_xlt_req),
-      .ckpt_xlt_req_valid     (1'b0),
-      .ckpt_xlt_req_ready     (ckpt_xlt_req_ready),
-      .ckpt_xlt_req           ('0),
       .xlt_cmd_rsp_valid      (xlt_cmd_rsp_valid),
       .xlt_cmd_rsp            (xlt_cmd_rsp),
       .xlt_alloc_rsp_valid    (xlt_alloc_rsp_valid),
       .xlt_alloc_rsp          (xlt_alloc_rsp),
       .xlt_gc_rsp_valid       (xlt_gc_rsp_valid),
       .xlt_gc_rsp             (xlt_gc_rsp),
-      .xlt_ckpt_rsp_valid     (xlt_ckpt_rsp_valid),
-      .xlt_ckpt_rsp           (xlt_ckpt_rsp),
       .cmd_xlt_wbdone_valid   (cmd_xlt_wbdone_valid),
       .cmd_xlt_wbdone_slot    (cmd_xlt_wbdone_slot),
       .alloc_xlt_release_valid(alloc_xlt_release_valid),
@@ -184,6 +180,7 @@ module tb_xlt_mshr
       .mshr_xlt_free_count    (mshr_xlt_free_count),
       .mshr_xlt_free_id       (mshr_xlt_free_id),
       .mshr_xlt_init_done     (mshr_xlt_init_done),
+      .mshr_xlt_sweep_only    (mshr_xlt_sweep_only),
       .xlt_mshr_free_pop      (xlt_mshr_free_pop),
       .xlt_mshr_miss_valid    (xlt_mshr_miss_valid),
       .xlt_mshr_miss          (xlt_mshr_miss),
@@ -212,6 +209,7 @@ module tb_xlt_mshr
       .mshr_xlt_free_count       (mshr_xlt_free_count),
       .mshr_xlt_free_id          (mshr_xlt_free_id),
       .mshr_xlt_init_done        (mshr_xlt_init_done),
+      .mshr_xlt_sweep_only       (mshr_xlt_sweep_only),
       .xlt_mshr_free_pop         (xlt_mshr_free_pop),
       .xlt_mshr_miss_valid       (xlt_mshr_miss_valid),
       .xlt_mshr_miss             (xlt_mshr_miss),
@@ -225,6 +223,7 @@ module tb_xlt_mshr
       .ckpt_mshr_flush_valid     (ckpt_mshr_flush_valid),
       .ckpt_mshr_flush_ready     (ckpt_mshr_flush_ready),
       .mshr_ckpt_flush_done_valid(mshr_ckpt_flush_done_valid),
+      .ckpt_mshr_reserve         (ckpt_mshr_reserve),
       .mshr_ckpt_event_valid     (mshr_ckpt_event_valid),
       .mshr_ckpt_event_ready     (mshr_ckpt_event_ready),
       .mshr_ckpt_event           (mshr_ckpt_event),
@@ -945,10 +944,6 @@ module tb_xlt_mshr
       if (xlt_cmd_rsp_valid) check_response(REQ_CMD, xlt_cmd_rsp);
       if (xlt_alloc_rsp_valid) check_response(REQ_ALLOC, xlt_alloc_rsp);
       if (xlt_gc_rsp_valid) check_response(REQ_GC, xlt_gc_rsp);
-      if (xlt_ckpt_rsp_valid) begin
-        $error("rsp: response on an idle requester port");
-        errors++;
-      end
 
       // requests
       if (cmd_xlt_req_valid && cmd_xlt_req_ready) begin
@@ -1165,8 +1160,44 @@ module tb_xlt_mshr
       if (mshr_csr_stat.writeback) writebacks_counted++;
       if (mshr_alloc_wb_valid && mshr_alloc_wb_ready) writebacks_handed++;
       if (mshr_ckpt_flush_done_valid) flush_done_count++;
+      if (ckpt_mshr_flush_valid && ckpt_mshr_flush_ready) flush_request_count++;
     end
   end
+
+  // JOURNAL RESERVE
+  // Once the reserve flag has been up for a few cycles, a write-back starts only from the visits of
+  // a running flush.
+  int unsigned reserve_period;
+  int unsigned flush_request_count;
+  int unsigned reserve_flush_starts;
+  int unsigned reserve_windows;
+  logic [7:0] reserve_history;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reserve_history <= '0;
+    end else begin
+      reserve_history <= {reserve_history[6:0], ckpt_mshr_reserve};
+      if (xlt_mshr_wb_valid && &reserve_history) begin
+        if (flush_request_count != flush_done_count) begin
+          reserve_flush_starts++;
+        end else begin
+          $error("reserve: a write-back started outside a flush while only the reserve was left");
+          errors++;
+        end
+      end
+    end
+  end
+
+  task automatic reserve_windows_run();
+    while (cycle < cycles_limit) begin
+      wait_cycles(reserve_period);
+      ckpt_mshr_reserve = 1'b1;
+      reserve_windows++;
+      wait_cycles(reserve_period / 2);
+      ckpt_mshr_reserve = 1'b0;
+    end
+  endtask
 
   // ---------------------------------------------------------------------------------------------
   // SEQUENCES
@@ -1960,9 +1991,11 @@ module tb_xlt_mshr
     epoch_manual = '0;
     flash_hold = 1'b0;
     ckpt_mshr_flush_valid = 1'b0;
+    ckpt_mshr_reserve = 1'b0;
     flush_watch = 1'b0;
     flushes_checked = 0;
     if (!$value$plusargs("flush_period=%d", flush_period)) flush_period = 0;
+    if (!$value$plusargs("reserve_period=%d", reserve_period)) reserve_period = 0;
 
     rst_n = 1'b0;
     wait_cycles(4);
@@ -2002,10 +2035,20 @@ module tb_xlt_mshr
               wait_cycles(flush_period);
               flush_and_check(400000, "periodic flush");
             end
+            if (reserve_period != 0) reserve_windows_run();
           join
+          ckpt_mshr_reserve = 1'b0;
           if (flushes_checked == 0) begin
             $error("flush: no flush finished during the traffic");
             errors++;
+          end
+          if (reserve_period != 0) begin
+            $display("reserve: %0d windows, %0d write-backs started by flushes inside them",
+                     reserve_windows, reserve_flush_starts);
+            if (reserve_flush_starts == 0) begin
+              $error("reserve: no flush started a write-back while only the reserve was left");
+              errors++;
+            end
           end
         end else begin
           random_traffic(0, working_pages, cycles_limit, update_percent);

@@ -16,11 +16,10 @@ module xref_harness
       MM_ENTRIES_PER_MAP_PAGE;
   localparam longint SLOT_BYTES = 16384;
   localparam int LINES_PER_PAGE = 512;
-  localparam int REQUESTERS = 4;
+  localparam int REQUESTERS = 3;
   localparam int CMD = 0;
   localparam int ALLOC = 1;
   localparam int GC = 2;
-  localparam int CKPT = 3;
   localparam ppa_t INITIAL_IMAGE_BASE = 31'h1000_0000;
   localparam ppa_t WRITEBACK_BASE = 31'h4000_0000;
   localparam ppa_t CAS_BASE = 31'h2000_0000;
@@ -37,17 +36,12 @@ module xref_harness
   logic gc_xlt_req_valid;
   logic gc_xlt_req_ready;
   xlt_req_t gc_xlt_req;
-  logic ckpt_xlt_req_valid;
-  logic ckpt_xlt_req_ready;
-  xlt_req_t ckpt_xlt_req;
   logic xlt_cmd_rsp_valid;
   xlt_rsp_t xlt_cmd_rsp;
   logic xlt_alloc_rsp_valid;
   xlt_rsp_t xlt_alloc_rsp;
   logic xlt_gc_rsp_valid;
   xlt_rsp_t xlt_gc_rsp;
-  logic xlt_ckpt_rsp_valid;
-  xlt_rsp_t xlt_ckpt_rsp;
   logic cmd_xlt_wbdone_valid;
   wb_slot_t cmd_xlt_wbdone_slot;
   logic alloc_xlt_release_valid;
@@ -78,6 +72,8 @@ module xref_harness
   logic [MM_MISS_W:0] mshr_xlt_free_count;
   miss_id_t mshr_xlt_free_id;
   logic mshr_xlt_init_done;
+  logic mshr_xlt_sweep_only;
+  version_t xlt_ckpt_version;  // read by mm_ckpt at the top level
   logic xlt_mshr_free_pop;
   logic xlt_mshr_miss_valid;
   xlt_miss_t xlt_mshr_miss;
@@ -91,6 +87,7 @@ module xref_harness
   logic ckpt_mshr_flush_valid;
   logic ckpt_mshr_flush_ready;
   logic mshr_ckpt_flush_done_valid;
+  logic ckpt_mshr_reserve;
   logic mshr_ckpt_event_valid;
   logic mshr_ckpt_event_ready;
   journal_event_t mshr_ckpt_event;
@@ -140,6 +137,7 @@ module xref_harness
 
   // No flush requests in this bench
   assign ckpt_mshr_flush_valid = 1'b0;
+  assign ckpt_mshr_reserve = 1'b0;
 
   // UNITS UNDER TEST
   mm_xlt #(
@@ -220,12 +218,11 @@ module xref_harness
   bit phase_quiet_end[$];
 
   // KNOBS
-  int request_percent[REQUESTERS] = '{100, 100, 100, 100};
+  int request_percent[REQUESTERS] = '{100, 100, 100};
   int credit_limit[REQUESTERS] = '{
       MM_XLT_CREDITS_CMD,
       MM_XLT_CREDITS_ALLOC,
-      MM_XLT_CREDITS_GC,
-      MM_XLT_CREDITS_CKPT
+      MM_XLT_CREDITS_GC
   };
   bit auto_cas = 1;
   int cas_delay_min = 5;
@@ -453,8 +450,6 @@ module xref_harness
   assign alloc_xlt_req = req_payload[ALLOC];
   assign gc_xlt_req_valid = req_valid[GC];
   assign gc_xlt_req = req_payload[GC];
-  assign ckpt_xlt_req_valid = req_valid[CKPT];
-  assign ckpt_xlt_req = req_payload[CKPT];
 
   logic req_ready[REQUESTERS];
   logic rsp_valid[REQUESTERS];
@@ -463,15 +458,12 @@ module xref_harness
     req_ready[CMD] = cmd_xlt_req_ready;
     req_ready[ALLOC] = alloc_xlt_req_ready;
     req_ready[GC] = gc_xlt_req_ready;
-    req_ready[CKPT] = ckpt_xlt_req_ready;
     rsp_valid[CMD] = xlt_cmd_rsp_valid;
     rsp_valid[ALLOC] = xlt_alloc_rsp_valid;
     rsp_valid[GC] = xlt_gc_rsp_valid;
-    rsp_valid[CKPT] = xlt_ckpt_rsp_valid;
     rsp[CMD] = xlt_cmd_rsp;
     rsp[ALLOC] = xlt_alloc_rsp;
     rsp[GC] = xlt_gc_rsp;
-    rsp[CKPT] = xlt_ckpt_rsp;
   end
 
   function automatic xlt_req_t payload_of(int id);
@@ -841,7 +833,7 @@ module xref_harness
   always @(posedge clk) begin
     // Flops start random, so the first edge in reset is not checked.
     if (!rst_n && reset_edges > 0) begin
-      if (xlt_cmd_rsp_valid || xlt_alloc_rsp_valid || xlt_gc_rsp_valid || xlt_ckpt_rsp_valid ||
+      if (xlt_cmd_rsp_valid || xlt_alloc_rsp_valid || xlt_gc_rsp_valid ||
           xlt_dram_ar_valid || xlt_dram_aw_valid || xlt_dram_w_valid || mshr_dram_ar_valid ||
           mshr_dram_aw_valid || mshr_dram_w_valid || mshr_gtd_lookup_valid ||
           mshr_sched_read_valid || mshr_alloc_wb_valid || xlt_cmd_release_valid ||
@@ -1520,7 +1512,6 @@ module xref_harness
         else if (choice < traffic_lookup + traffic_write) void'(issue_write(CMD, lpn));
         else void'(issue(CMD, XOP_TRIM, lpn));
         if (($urandom % 100) < gc_percent) void'(issue(GC, XOP_LOOKUP, random_lpn()));
-        if (($urandom % 200) < gc_percent) void'(issue(CKPT, XOP_LOOKUP, random_lpn()));
         issued++;
       end else begin
         @(posedge clk);

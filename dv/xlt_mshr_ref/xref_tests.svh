@@ -654,7 +654,7 @@ task automatic random_knobs(bit skew);
     u_dram.write_latency_min = 1;
     u_dram.write_latency_max = 5;
   end
-  request_percent = '{70, 80, 60, 60};
+  request_percent = '{70, 80, 60};
   gtd_ready_percent = 70;
   flash_ready_percent = 70;
   wb_ready_percent = 70;
