@@ -242,16 +242,14 @@ The first release connects the units as follows.
      - mm_mshr
      - write-back on request through ``mm_ckpt_writeback``, answered by a done
        pulse
-   * - mm_cmd, mm_mshr, mm_alloc, mm_fail
+   * - mm_cmd, mm_mshr, mm_alloc, mm_gc, mm_gtd, mm_blk, mm_fail
      - mm_ckpt
      - journal events, each answered by an acknowledge after its DRAM write
        response
    * - mm_cmd
      - mm_ckpt
-     - checkpoint requests of flushes, each answered by a done pulse
-   * - mm_ckpt
-     - mm_gtd, mm_blk
-     - delta requests of a checkpoint, each answered by a done pulse
+     - flush requests, each answered by a done pulse once the records accepted
+       before it are acknowledged
    * - mm_xlt, mm_gtd
      - mm_blk
      - valid-count changes (1 for a data slot, 4 for a map page)
@@ -492,11 +490,13 @@ remapped one.
 Flush
 -----
 
-A flush completes once every write and trim that arrived before it has
-completed and a checkpoint that started after that point has written its root.
-mm_cmd asks mm_ckpt for the checkpoint when the flush epoch has drained and
-completes the flush on ``ckpt_cmd_flush_done``. Commands that arrive after a
-flush are not held back by it.
+A flush completes once every write and trim accepted before it has completed
+and every journal record made for them, and for the directory and block-table
+changes they caused, is acknowledged. The write-ahead rule puts those changes
+in the journal before they are made, so the flush waits only for the journal
+writer. mm_cmd asks mm_ckpt when the flush epoch has drained and completes the
+flush on ``ckpt_cmd_flush_done``. A flush programs no map page and no image and
+erases nothing. Commands that arrive after a flush are not held back by it.
 
 Map miss
 --------
@@ -567,7 +567,7 @@ same stage as every write-back start and every write-back completion, mm_mshr
 sees all three in tag order.
 
 mm_mshr keeps two bits per way in a RAM of one row per set, saying what the way
-still owes the flush:
+still owes the request:
 
 - A way that is dirty at the first visit owes a start and then a completion.
 - A WRITING way that is clean owes the completion of the write-back in flight.
@@ -585,10 +585,14 @@ is zero, mm_mshr pulses ``mshr_ckpt_flush_done_valid``. Every row is then clear
 again for the next request, which is not taken before the pulse. Pages that are
 dirtied after the first visit of their set are not waited for.
 
-The completions that the flush counts come from mm_gtd after the DRAM write of
+The completions that the request counts come from mm_gtd after the DRAM write of
 the directory entry, so the DRAM directory names the new copy of every page by
-the time of the pulse. mm_ckpt is not built yet, and ``mm_top`` ties the request
-low.
+the time of the pulse. Only a checkpoint sends the request, never a flush.
+
+While the journal room is down to its reserve, mm_ckpt holds
+``ckpt_mshr_reserve`` high, and mm_mshr then starts only the write-backs that
+a way owes the running request. A miss that finds no clean way, and a set past
+``DIRTY_WAYS``, wait until the level falls (DR-19).
 
 Superblock summary
 ------------------
@@ -1318,10 +1322,10 @@ count only when mm_blk has written it. The handshakes are:
      - a superblock was retired at its erase
    * - ``fail_ckpt_event_valid``, ``_ready``, ``fail_ckpt_event``
      - mm_fail to the journal
-     - ``JR_REMAP`` with a ``journal_remap_t`` payload, and ``JR_SB_RETIRE``
-       with the superblock
+     - ``JR_SB_RETIRE`` with the superblock
 
-mm_ckpt writes both into the journal.
+The ``JR_REMAP`` record of each remap comes from mm_blk, which writes the entry
+only after the record is acknowledged (see `Producers at the top level`_).
 
 Block-table entry
 -----------------
@@ -1509,51 +1513,179 @@ at the cut leaves its pages unreadable.
 Journal
 -------
 
-The journal records trims, uncorrectable marks, the open, close, erase and
-retire of superblocks, remaps, directory and block-table deltas, and the start
-and root of each checkpoint. Each record carries its version or a sequence
-number. A record is written, with its write response received, before the
-command or event that needs it completes.
+The journal records every change of the directory and of the block table before
+the change is made, together with trims, uncorrectable marks and the start and
+root of each checkpoint. A record is written, with its write response received,
+before its change reaches the DRAM table or is acted on, and before the command
+or event that needs it completes. Every record carries a sequence number.
+
+- mm_gtd sends a ``JR_DIR_DELTA`` (map page, new directory entry) for the
+  directory update of every write-back, and a ``JR_MAP_LOST`` for the lost-page
+  marker.
+- The relocation swap of a map page by GC is not journaled. The new copy lies
+  in a map superblock that the root lists or that opened after it, so the
+  rebuild finds it by its map-page token (DR-13), and a scanned copy wins a tie
+  on stamp against the copy that the directory names.
+- Block-table changes travel in the records of the events that cause them
+  (``JR_SB_OPEN``, ``JR_SB_CLOSE``, ``JR_SB_ERASE``, ``JR_REMAP`` and
+  ``JR_SB_RETIRE``). No unit tracks changed entries, and no block-table delta
+  is written.
+- Valid counts are never journaled and never taken from an image. The rebuild
+  recounts them from the rebuilt map (DR-14).
+
+A record carries the new value of each field it changes, never an increment.
+``JR_SB_ERASE`` carries the erase count after the erase, and ``JR_REMAP``
+carries the whole resulting entry (physical block, spare block, switch page and
+state), because a program fail on a block that already serves from a spare also
+moves that spare into the physical block field (DR-21). The replay writes these
+values and derives nothing from the entry it finds, so a record replayed over a
+table that already holds its change leaves the table unchanged.
+
+The version counter survives a cut. ``JR_CKPT_START`` carries its value, and
+before the command port opens the rebuild sets the counter one above the
+highest of that value, every replayed version and every token and map-page
+stamp it scanned (DR-22). The token rule, DR-13 and DR-15 all rely on versions
+that keep rising across cuts.
 
 Checkpoints
 -----------
 
-A checkpoint runs on flush, when the journal passes its high watermark, and
-after a register-set number of superblock closes, so the work of a rebuild stays
-bounded. It proceeds as follows:
+A checkpoint writes the directory and the block table to flash, so that the
+journal before it can be dropped. It starts when the fill reaches
+``JOURNAL_HIGH``, when ``CKPT_CLOSES`` superblock closes have been accepted
+since the previous start record, or when a trim or mark waits at the reserve.
+A flush starts no checkpoint. The steps are:
 
-1. A start record is written to the journal.
-2. Each map page that was dirty at the start is written back. A page that is
-   WRITING is waited for and written back again if it is dirty.
-3. The directory and block-table entries changed since the last checkpoint are
-   written as delta records into the journal. No erase takes place.
-4. The root record is written. It lists each superblock that was open when the
-   checkpoint started or was opened since.
+1. The start record is written.
+2. Every map page dirty at the start is written back, each with its
+   ``JR_DIR_DELTA``. A page that is WRITING is waited for and written back
+   again if it is dirty.
+3. An image of the directory and the block table is appended into a checkpoint
+   superblock. The image is read while the drive runs, but it must hold every
+   change journaled before the start record, so the on-chip copies in mm_gtd and
+   mm_blk reach DRAM first or the image reads through them. A change made after
+   the start can also be in the image. Its record lies after the start record
+   and the replay sets the same value again.
+4. The root is written. It names the image and lists every superblock open at
+   the start or opened since (R2-3).
 
-A full image of the directory and the block table replaces step 3 only when the
-journal passes its high watermark or after the register-set number of
-superblock closes. Images are appended into a checkpoint superblock, which is
-taken from the free pool by the same wear-leveled choice as host streams. When a
-newer image is in a different superblock, the superblock of the previous image
-is erased and returned to the pool once the newer image and its root are
-complete. A checkpoint superblock is never a GC victim while it holds the live
-image or the one before it. Records older than the start of the checkpoint that
-wrote the live image are dropped from the journal, except trim records and
-uncorrectable marks that the token rule below still needs.
+Once the root is acknowledged, the tail moves to the start record of this
+checkpoint and every older record is dropped, trims and marks included. A trim
+is needed only until a checkpoint that started after it has completed (DR-15).
+That checkpoint writes back every page dirty at its start, so the copy of the
+trimmed LPN's map page that the directory names carries a stamp newer than the
+trim, and the token rule never applies a token older than that stamp.
 
-A trim record is needed only until a checkpoint that started after the trim
-has completed (DR-15). That checkpoint writes back every page that was dirty at
-its start, so the copy of the trimmed LPN's map page that the directory names
-carries a stamp newer than the trim. A token older than the stamp of its map
-page copy is never applied by the token rule below, so no older slot of the LPN
-can come back. Records older than the start of the checkpoint that wrote the live
-image are therefore dropped with no exception for trims. Uncorrectable marks
-follow the same rule.
+A rebuild scans the superblocks that the latest complete root lists and those
+opened after it. Besides the 16 superblocks open at a start, at most 16 open
+while a checkpoint runs (`Journal unit structure`_), and the streams open at
+most one superblock per close, plus one each, between a root and the next
+start. With C = ``CKPT_CLOSES`` the scan therefore covers at most C + 69
+superblocks: 16 open at the start, 16 opened before the root, C + 16 closes
+counted until the next start record, 5 streams, and 16 opened by the next
+checkpoint before a cut. At the default geometry and C = 16 that is 85
+superblocks, about 17 s of token reads at the full channel rate, and the
+recount adds about one second. ``CKPT_CLOSES`` of 0 would leave the scan
+unbounded, so it is taken as 1.
 
-The journal keeps room for the superblock open, close, erase and retire records
-of the streams, GC and checkpoints. A trim or an uncorrectable mark waits when
-only that room is left, so a full journal never stops GC or a stream, and the
-checkpoint that the high watermark starts frees the space.
+Checkpoint superblocks
+~~~~~~~~~~~~~~~~~~~~~~
+
+A checkpoint superblock is taken from the free pool by the wear-leveled choice
+of the host streams, and its open and close are journaled with the checkpoint
+flag set. Images are appended from page 0 up in whole program units, and the
+superblock carries no summary. An image takes consecutive PPAs, the directory
+first and then the block table (4,544 slots at the default geometry, so one
+superblock holds 115 images). An image that does not fit in the units left
+starts a new checkpoint superblock, and the old one is closed.
+
+- The superblock of the previous image is erased and returned to the pool once
+  the root of the newer image is acknowledged and it holds no live image.
+- A checkpoint superblock never enters the closed buckets of mm_blk, so it is
+  never a GC victim, in particular while it holds the live image or the one
+  before it.
+- A program fail of an image and an erase fail of a checkpoint superblock go
+  through mm_fail, as for any stream. After a program fail the image is
+  written again from its first slot at the next program unit, or in a new
+  checkpoint superblock when the plane had no spare, and the root names the
+  copy that completed.
+
+Images are not built yet. Until they are, the root names no image (see
+``interface.rst``), and a root moves the tail past records that a rebuild
+would still need.
+
+Journal room
+~~~~~~~~~~~~
+
+The journal keeps a reserve of R records that holds everything one checkpoint
+can cause while it runs, so a started checkpoint always finishes. With W the
+number of map-cache ways within ``CACHE_LIMIT`` (the ways field times the sets
+in use),
+
+    R = W + 256
+
+The checkpoint's own write-back takes up to W directory records, because every
+dirty page sits in a way within the limit. ``DIRTY_WAYS`` does not cap this,
+since hits keep dirtying ways while write-backs are held and uncorrectable
+fills are installed dirty. The 256 cover the rest:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 10 54
+
+   * - Records
+     - Bound
+     - Reason
+   * - ``JR_DIR_DELTA`` of write-backs already in flight
+     - 64
+     - write-back credits of mm_mshr
+   * - ``JR_SB_OPEN``
+     - 16
+     - opens after a start wait for the root once 16 have been accepted
+   * - ``JR_SB_CLOSE``
+     - 32
+     - only a superblock open at the start or opened since can close
+   * - ``JR_SB_ERASE``
+     - 32
+     - an erase record waits for the root once 32 have been accepted since the
+       start
+   * - ``JR_SB_RETIRE``
+     - 32
+     - one at most per erase
+   * - ``JR_REMAP``, ``JR_MAP_LOST``
+     - 64
+     - allowance for program fails, erase fails and lost map pages
+   * - ``JR_CKPT_START``, ``JR_CKPT_ROOT``
+     - 16
+     - one start record and up to eight root parts, rounded up
+
+At the default geometry W is 65,536 and R is 65,792 records (1,052,672 bytes),
+which is why ``JOURNAL_SIZE`` resets to 2 MiB. The register rules that keep the
+journal larger than the reserve are in ``interface.rst``.
+
+The writer accepts records by class, so the reserve is used only by what a
+checkpoint needs:
+
+- ``JR_TRIM`` and ``JR_UNC`` are accepted only while the room is above R. A
+  trim or mark that waits there starts a checkpoint.
+- ``JR_DIR_DELTA``, ``JR_MAP_LOST`` and the superblock and remap records never
+  wait at the reserve. They are accepted while the room is above 16.
+- The start and root records are accepted down to the last slot.
+
+While the room is at or below R, mm_mshr starts only the write-backs that a way
+owes the running checkpoint. An eviction or threshold write-back waits at its
+source rather than inside mm_gtd, where it would hold back the answers that
+the checkpoint needs (DR-19). mm_gc keeps one record register for each of its
+record classes (erase, lost map page, data mark), so a mark that waits at the
+reserve never holds back an erase record.
+
+The bounds hold only if the checkpoint's own write-back fits into the 16 opens,
+which needs 4 x (min(W, MAP_PAGES) + 64) slots to fit in eight map superblocks.
+At the default geometry they fill about half of one. More than 64 fails and
+lost map pages within one checkpoint can use up the reserve. The superblock and
+remap records then wait in the last 16 slots with the journal-full interrupt
+raised, and if the map stream is among them the checkpoint does not finish. We
+take that as the end of the drive's life.
 
 Journal unit structure
 ----------------------
@@ -1584,13 +1716,13 @@ the head and tail rule and the room rules are in ``interface.rst`` under
      - ``JR_SB_OPEN``, ``JR_SB_CLOSE``
    * - mm_blk
      - ``blk_ckpt_event``
-     - ``JR_BLK_DELTA``
+     - ``JR_REMAP`` with the whole resulting entry
    * - mm_gtd
      - ``gtd_ckpt_event``
      - ``JR_DIR_DELTA``
    * - mm_fail
      - ``fail_ckpt_event``
-     - ``JR_REMAP``, ``JR_SB_RETIRE``
+     - ``JR_SB_RETIRE``
 
 Every retire passes through mm_fail, which writes its record, so mm_blk sends
 no retire record of its own.
@@ -1608,33 +1740,25 @@ The writer works as follows.
   output of their producer. A producer that needs the record before it
   completes its own work waits for that pulse, and it pairs acknowledges with
   its events in order.
-- The fill counts records from the tail to the newest record accepted. A trim
-  or uncorrectable mark is accepted only while more than 64 slots are free, the
-  other producers only while more than 8 are free, and the checkpoint's start
-  and root records down to the last slot. A trim that waits at the reserve
-  starts a checkpoint even below ``JOURNAL_HIGH``, so a full journal cannot hold
-  trims for good.
+- The fill counts records from the tail to the newest record accepted, and
+  each record class is accepted down to its own limit (`Journal room`_).
 - A format writes zeros over the whole journal once earlier records have been
   answered, and records are accepted again after the last zero beat is
   answered.
 
-The checkpoint sequence runs one checkpoint at a time. It starts on a flush,
-when the fill reaches ``JOURNAL_HIGH``, when trims wait at the reserve, or after
-``CKPT_CLOSES`` superblock close records. It then proceeds as follows.
+The checkpoint sequence runs one checkpoint at a time, and a trigger that
+holds while one runs starts the next one after its root.
 
-1. The start record is written. Its sequence number becomes the tail once the
+1. The start record is written with the cause, the checkpoint number and the
+   version counter of mm_xlt. Its sequence number becomes the tail once the
    root is acknowledged.
 2. ``ckpt_mshr_writeback`` pulses, and mm_mshr writes back every page dirty at
    that moment. It pulses ``mshr_ckpt_writeback_done`` when they are all
-   written and their directory entries updated.
-3. ``ckpt_gtd_delta`` and ``ckpt_blk_delta`` pulse. mm_gtd and mm_blk send
-   their changed entries as delta events and then pulse
-   ``gtd_ckpt_delta_done`` and ``blk_ckpt_delta_done``. A done must follow the
-   acceptance of the last delta event, so every delta lies before the root.
-4. The root parts are written, five superblocks each. A flush completes with
-   the pulse of ``ckpt_cmd_flush_done`` after the last root part is
-   acknowledged. A flush request that arrives while a checkpoint runs waits for
-   the next one.
+   written and their ``JR_DIR_DELTA`` records acknowledged and their directory
+   entries updated.
+3. The image is written (not built yet).
+4. The root parts are written, the image part first and then five superblocks
+   in each part.
 
 mm_ckpt keeps the open superblocks itself, from the open, close and retire
 records it accepts. It holds up to 16, and up to 16 more that open while a
@@ -1642,7 +1766,15 @@ checkpoint runs. The start record copies the open set into the root list, and
 each open accepted after the start is appended. An open record is held back
 while either list could be full, and a root part is held back for one cycle
 while an open record sits in the accepted stage, so an open that precedes the
-root in the journal is always listed in it.
+root in the journal is always listed in it. mm_ckpt also counts the erase
+records accepted since the start and holds an erase record back once 32 have
+been accepted, until the root is acknowledged.
+
+A flush does not go through the checkpoint sequence. mm_cmd raises
+``cmd_ckpt_flush_valid`` once the flush epoch has drained, mm_ckpt notes the
+sequence number of the newest record accepted up to that cycle, and it pulses
+``ckpt_cmd_flush_done`` once that record has been acknowledged (at once when
+every accepted record is). Flushes are answered in the order they are taken.
 
 Producers at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1653,13 +1785,14 @@ acknowledge. The producers behave as follows once connected to mm_ckpt.
 - mm_cmd queues a ``JR_TRIM`` record for each trim page when the map result
   returns, with the LPN and the version the map applied. The page counts as
   finished only at the acknowledge of its record, so a trim command completes
-  after all its records are in the journal. A flush whose epoch has drained
-  raises ``cmd_ckpt_flush_valid`` and completes at its ``ckpt_cmd_flush_done``
-  pulse.
+  after all its records are in the journal.
 - mm_mshr queues a ``JR_UNC`` record with the map flag set for each map-page
   read that returns uncorrectable. The uncorrectable fill of the slot starts
   only at the acknowledge, so no request sees the marked entries before the
   mark is safe.
+- mm_gtd sends a ``JR_DIR_DELTA`` for each write-back once the new location is
+  known and writes the directory entry only after its acknowledge. A
+  relocation swap of mm_gc writes no record.
 - mm_alloc sends ``JR_SB_OPEN`` when mm_blk grants a superblock and
   ``JR_SB_CLOSE`` when a stream closes one, both with the stream. A stream
   starts to fill its superblock only after the acknowledge of the open record,
@@ -1673,17 +1806,18 @@ acknowledge. The producers behave as follows once connected to mm_ckpt.
   without a map victim whenever the count fell short of ``MAP_VICTIM_MIN``,
   and from then on each map victim would be the superblock closed one round
   earlier, which by then often holds no live page.
-- mm_fail sends its remap and retire records.
+- mm_blk sends ``JR_REMAP`` for each remap that mm_fail asks for. Only mm_blk
+  knows the resulting entry, which its read-modify-write computes, so it sends
+  the record from that stage and writes the entry at the acknowledge. mm_fail
+  sends the retire records.
 - ``mm_ckpt_writeback`` turns the ``ckpt_mshr_writeback`` pulse into the
   ``ckpt_mshr_flush_valid`` request of mm_mshr, held until
   ``ckpt_mshr_flush_ready``, and returns ``mshr_ckpt_flush_done_valid``
   one cycle later as ``mshr_ckpt_writeback_done``.
-- mm_gtd and mm_blk answer ``ckpt_gtd_delta`` and ``ckpt_blk_delta`` in the
-  next cycle without records, because their delta records are not built.
-
-- mm_gc sends ``JR_SB_ERASE`` for each erased victim before its erased
-  report, ``JR_MAP_LOST`` for a lost map page and ``JR_UNC`` for the DR-07
-  mark of a data slot, and waits for each acknowledge.
+- mm_gc sends ``JR_SB_ERASE`` for each erased victim, with the erase count of
+  its victim grant plus one, before its erased report, ``JR_MAP_LOST`` for a lost map page
+  and ``JR_UNC`` for the DR-07 mark of a data slot, and waits for each
+  acknowledge.
 
 In this landing only mm_fail is connected to mm_ckpt. ``mm_top`` takes the
 records of mm_cmd, mm_mshr, mm_alloc and mm_gc and acknowledges each in the
@@ -1693,30 +1827,32 @@ connected journal changed the timing of the map stream so that the map-victim
 race tests no longer met their race, and a flush could stall (see
 ``known_issues.rst``). No checkpoint is therefore started at the top level.
 Full images in checkpoint superblocks are not built, and the rebuild only in
-part (see `Rebuild unit structure`_). Until images and delta records exist, a
-root moves the tail past every record before its start, so this journal alone
-cannot rebuild the directory and the block table.
+part (see `Rebuild unit structure`_). Until images exist, a root moves the tail
+past every record before its start, so this journal alone cannot rebuild the
+directory and the block table.
 
 Rebuild
 -------
 
-1. The latest complete root is read. The full image it refers to is loaded, and
-   the delta records written since that image are applied in journal order.
-2. The journal is replayed from the start record of the checkpoint that wrote
-   the root.
+1. The latest complete root is read, and the image it names is loaded into the
+   directory and the block table in DRAM.
+2. The journal is replayed from the start record of that checkpoint, each
+   record setting the values it carries.
 3. The tokens of all programmed pages of each superblock listed in the root,
    and of each superblock whose open record follows the root in the journal,
    are read into a rebuild region in DRAM.
 4. The map-page tokens among them are applied to the directory first (DR-13).
-   For each map page the copy with the highest stamp wins, whether it is the
-   one the checkpoint named or one found in the scan.
+   For each map page the copy with the highest stamp wins, and a scanned copy
+   wins a tie against the copy the directory names.
 5. Each data token is checked against the map by the token rule below.
 6. The valid counts of every superblock and block are recomputed from the
    rebuilt map (DR-14). Every map page is read once, each entry that holds a
-   PPA counts one slot of its block, and each directory entry counts four. The
-   counts in the checkpoint are not used. At the default geometry this reads
-   7.5 GB from flash and takes about a second at the channel rate.
-7. The front end replays the trims and ring slots it kept, in order (see
+   PPA counts one slot of its block, and each directory entry counts four. At
+   the default geometry this reads 7.5 GB from flash and takes about a second
+   at the channel rate.
+7. The version counter is set one above the highest of the start record's
+   value, every replayed version and every token and stamp scanned (DR-22).
+8. The front end replays the trims and ring slots it kept, in order (see
    `Trims and the write buffer`_).
 
 Every map page that a miss loads is checked against its token. A page whose
@@ -1730,8 +1866,15 @@ entry points at P, in two cases:
 - The entry is unmapped, the token is newer than the stamp of the map page copy
   that holds the entry, and the journal holds no trim record of that LPN newer
   than the token.
-- The entry points to a slot whose own token, read from that slot inside or
-  outside the scanned set, has a different LPN or a lower version.
+- The entry points to a slot of a different LPN or a lower version, judged by
+  the token read from that slot inside or outside the scanned set.
+
+An entry whose slot reads erased, or lies in a superblock that the replay saw
+erased after the start record, counts as pointing to a slot of a different LPN
+(DR-20). Without this, a slot that GC relocated after the last checkpoint, and
+whose victim was then erased, would be lost: the stale map page still names
+the old slot, and the relocated token carries the same version. An entry whose
+slot is uncorrectable is kept.
 
 An entry that holds the uncorrectable value is handled as unmapped, with
 uncorrectable marks taking the part of trim records. An entry that holds a
@@ -1854,7 +1997,8 @@ steps run in this order.
    token never overrides a trim that is applied after it, so step 5 can leave
    the trim input of the rule unused.
 7. The valid counts are recomputed from the map (DR-14) and written into the
-   block table, and mm_blk loads its superblock table from it.
+   block table, and mm_blk loads its superblock table from it. The version
+   counter of mm_xlt is set above every version the rebuild saw (DR-22).
 8. ``STATUS.rebuild_done`` is set. Software then sets ``CTRL.enable`` and the
    front end replays its kept trims and ring slots (R2-6) as ordinary commands.
 
@@ -1934,7 +2078,9 @@ could be read), the stamp of the map-page copy and the newest trim or mark of
 the LPN. The verdict is keep, apply to an empty entry (case one) or apply over
 an older slot (case two), and it returns the entry it was judged against as the
 expected value of the swap. A token of another kind, and an entry whose slot
-could not be read, are kept.
+is uncorrectable, are kept. The unit does not yet take the DR-20 input (slot
+read erased, or superblock erased in the replay), which must make an entry
+count as pointing to a different LPN.
 
 Replay applier
 ~~~~~~~~~~~~~~
@@ -1958,41 +2104,46 @@ follows.
      - The directory entry of the map page is written with 0x7FFF_FFFE. The
        record is written only for a swap that won (DR-17), so the entry is not
        compared first.
-   * - ``JR_BLK_DELTA``
-     - The block-table entry of the block index is written with the entry of
-       the record.
    * - ``JR_REMAP``
-     - Read-modify-write of the block-table entry, with the rule of mm_blk. A
-       switch page above 0 is a program fail, and when the entry already names
-       a spare that spare moves into the physical block field. The spare and
-       the switch page of the record are then written and the state is set to
-       remapped. A switch page of 0 is an erase fail and replaces the spare.
+     - Read-modify-write of the block-table entry. Physical block, spare block,
+       switch page and state (bits 36:0) take the values of the record, and the
+       erase count and valid count are kept.
    * - ``JR_SB_ERASE``
-     - Read-modify-write of every block-table entry of the superblock, as the
-       erase step of mm_blk does: the erase count plus one, a valid count of 0,
-       and switch page 0 where a spare is named. The superblock becomes free.
+     - Read-modify-write of every block-table entry of the superblock. The
+       erase count takes the value of the record, the valid count becomes 0,
+       and an entry that names a spare takes switch page 0. The superblock
+       becomes free.
    * - ``JR_SB_OPEN``, ``JR_SB_CLOSE``
-     - The superblock becomes open or closed, with the stream of the record.
+     - The superblock becomes open or closed, with the stream of the record
+       or as a checkpoint superblock.
    * - ``JR_SB_RETIRE``
      - The superblock becomes retired.
    * - ``JR_TRIM``, ``JR_UNC``
      - The record is appended to the trim list.
-   * - ``JR_CKPT_START``, ``JR_CKPT_ROOT``
+   * - ``JR_CKPT_START``
+     - The version counter it carries is kept for step 7.
+   * - ``JR_CKPT_ROOT``
      - None.
+   * - ``JR_BLK_DELTA``
+     - Never written. A record of this kind is ignored.
 
-The erase adds one to the count of each entry instead of writing the count of
-the superblock, because every entry of a superblock carries the same count
-(the format writes 0 into all of them and each erase writes one value into
-all). The erase fail flag of ``JR_SB_ERASE`` is not used, because the spares
-of a failed erase come as ``JR_REMAP`` records of their own.
+Every kind sets values, so a record replayed over an image that already holds
+its change leaves the tables unchanged. The switch page that an erase clears
+is the only field taken from the entry found, and clearing it twice gives the
+same entry. A program fail after the erase comes later in the journal, and its
+remap writes the switch page again (DR-21). The erase fail flag of
+``JR_SB_ERASE`` is not used, because the spares of a failed erase come as
+``JR_REMAP`` records of their own, with switch page 0, in either order with
+the erase record.
 
 Replaying in journal order is exact only if every record lies in the journal
 in the order its change was made to the directory, the block table or the
-state of the superblock, and a delta record holds the entry after every change
-journaled before it and none journaled after it. The producers of the delta
-and erase records are not built yet, so they must keep this order when they
-are: the erase record is accepted before mm_blk rewrites the entries of the
-superblock, and a retire follows the erase of its step.
+state of the superblock. The write-ahead rule gives this: the erase record is
+accepted before mm_blk rewrites the entries of the superblock, a remap before
+mm_blk writes it, a directory record before mm_gtd writes the entry, and a
+retire follows the erase of its step. The current applier still adds one to
+the erase count and moves a named spare into the physical block field on a
+remap, as the earlier records required (see ``known_issues.rst``).
 
 The state of each superblock sits in a RAM of ``SUPERBLOCKS`` entries behind
 ``mm_ram_1r1w``, with the values none (no event in the replay), open, closed,
@@ -2023,8 +2174,7 @@ operations. The applier works in three stages.
 3. The head of the queue leaves as a write once its read data, if it needs
    any, has returned. The modification is made on the read data in that cycle.
 
-A replay of directory and block-table deltas therefore runs at one event per
-cycle. At most 16 line reads are in flight, so a read-modify-write line takes
+A replay of directory records therefore runs at one event per cycle. At most 16 line reads are in flight, so a read-modify-write line takes
 about L / 16 cycles at a DRAM read latency of L cycles, and an erase at the
 default geometry about 128 x L / 16 cycles. The trim list takes one write per
 record.
