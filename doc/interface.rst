@@ -186,14 +186,18 @@ accepted before the flush:
   has not released.
 - Each trim page has a ``JR_TRIM`` record in the journal with the version the
   map applied, and its DRAM write was answered before the trim completed.
-- The checkpoint that the flush waited for has its start record and every root
-  part in the journal. Each map page that was dirty when it started has been
-  programmed to flash, and the root lists every superblock that was open at its
-  start or opened since, each with its ``JR_SB_OPEN`` record before the root.
+- Every journal record accepted before the flush completed its epoch is in the
+  journal. This includes the ``JR_SB_OPEN`` of every superblock that a program
+  of those writes reached, and a record for every directory and block-table
+  change made by then, because each change is journaled before it is made.
+- The flush itself has programmed no map page and no image and erased nothing.
 
-The flush does not make the map readable after the cut on its own. The map
-lives in DRAM, and the rebuild that recovers it from the flash and the journal
-is not built yet (see ``known_issues.rst``).
+After a rebuild, each such LPN reads as its write or trim, or as a later one.
+Map entries newer than the last full checkpoint come back through the token
+scan, trims through the journal, and unreleased write-buffer slots through the
+replay of the front end. The rebuild is not built yet (see
+``known_issues.rst``), so in this landing a flush guarantees the journal and
+write-buffer contents above and not yet a readable map.
 
 A write goes to the host-cold stream when ``hint_cold`` is set or ``count`` is
 at least ``COLD_PAGES``, and to the host-hot stream otherwise. The stream changes
@@ -404,16 +408,17 @@ The token is stored with the slot and returned by a later read of it.
      - Meaning
    * - 80:79
      - ``kind``
-     - 0 data, 1 map page, 2 summary, 3 pad
+     - 0 data, 1 map page, 2 summary, 3 pad or checkpoint image
    * - 78:48
      - ``id``
      - data: LPN. Map page: map page number. Summary: superblock number.
-       Zero for a pad
+       Image: 0x7FFF_FFFF. Zero for a pad
    * - 47:0
      - ``version``
      - data: version of the write. Map page: map-stream sequence of the
        write-back. A relocated slot or map page keeps the version of its old
-       copy. Summary: index of the slot within the summary. Zero for a pad
+       copy. Summary: index of the slot within the summary. Image: index of the
+       slot within the image. Zero for a pad
 
 A host slot is sourced from its write-buffer slot and a GC slot from its
 relocation frame in the GC buffer. A map page that is written back is sourced
@@ -567,6 +572,14 @@ while its map superblock was relocated. A miss of a lost page completes as for a
 uncorrectable map page, and its next write-back replaces the marker. A format
 writes 0x7FFF_FFFF into all entries.
 
+Once a page that was not resident has been lost, every LPN of it that is not
+written or trimmed afterwards reads as uncorrectable. The directory then holds
+either the marker or a later copy of the page whose untouched entries hold
+0x7FFF_FFFE. Which of the two it holds is internal to the block.
+
+Every write-back writes its ``JR_DIR_DELTA`` record before the entry. A
+relocation of a map page by GC writes none.
+
 The block reports a write-back or a map-page relocation as done only once the
 DRAM has acknowledged the write of its entry. Once a write-back on request has
 finished, the entries in DRAM therefore name a flash copy of every map page that
@@ -596,7 +609,7 @@ The 64-bit entry of the block of superblock sb in plane p of die d is placed at
      - first page read from the spare
    * - 36:34
      - state
-     - 0 good, 1 remapped (a spare is named)
+     - bit 34 remapped (a spare is named), bit 35 summary lost, bit 36 zero
    * - 52:37
      - erase count
      -
@@ -609,10 +622,24 @@ valid count 0, except for listed factory bad blocks (see `Factory bad blocks`_).
 they are exact once traffic is quiet.
 
 A program fail writes the spare and the switch page into the entry of the failed
-block and sets the state to remapped. An erase fail writes the spare with switch
-page 0. The erase of a superblock sets the switch page of every entry that names
-a spare to 0, so the spare then serves the whole block. A retired superblock is
-not marked in its entries. It is simply never returned to the free pool.
+block and sets the state to remapped. When the entry already served from a
+spare with switch page 0, that spare first moves into the physical block field.
+An erase fail writes the spare with switch page 0. The erase of a superblock
+sets the switch page of every entry that names a spare to 0, so the spare then
+serves the whole block, and writes the erase count after the erase into every
+entry. A retired superblock is not marked in its entries. It is simply never
+returned to the free pool.
+
+The summary-lost bit is set in the entry of a block whose summary program
+failed, as part of the remap of that fail, and cleared by the erase. GC and the
+rebuild do not read the summary page of such a block, or a summary page whose
+read is uncorrectable. They read the token of every slot that the page covers
+instead and check each against the map as usual. A summary is never programmed
+again, and GC never erases a victim whose live slots were not all moved.
+
+Each change other than a valid count is journaled before it is written:
+a remap in ``JR_REMAP`` with the whole resulting entry and an erase in
+``JR_SB_ERASE`` with the new erase count.
 
 Summaries
 ---------
@@ -648,12 +675,12 @@ Journal
 -------
 
 The journal is a circular log of 128-bit records in power-protected DRAM. Record
-slot i lies at ``JOURNAL_BASE`` + i x 16, for i from 0 to N - 1, where N is
-``JOURNAL_SIZE`` / 16. One 256-bit DRAM beat holds two records, slot 2k in bits
-127:0 and slot 2k + 1 in bits 255:128. ``JOURNAL_SIZE`` is a multiple of 32
-bytes between 2 KiB and 8 MiB, so N is even and at most 2^19. Records are
-written in slot order with sequence numbers that rise by one per record, and the
-slot after N - 1 is slot 0.
+slot i lies at ``JOURNAL_BASE`` + i x 16, for i from 0 to N - 1, where N is the
+``JOURNAL_SIZE`` in use divided by 16. One 256-bit DRAM beat holds two records,
+slot 2k in bits 127:0 and slot 2k + 1 in bits 255:128. ``JOURNAL_SIZE`` is a
+multiple of 32 bytes of at most 8 MiB, so N is even and at most 2^19. Records
+are written in slot order with sequence numbers that rise by one per record,
+and the slot after N - 1 is slot 0.
 
 .. list-table::
    :header-rows: 1
@@ -664,8 +691,9 @@ slot after N - 1 is slot 0.
      - Meaning
    * - 127:124
      - kind
-     - ``journal_kind_e`` of ``mm_pkg``. Kind 0 (``JR_NONE``) and kinds above
-       12 are never written.
+     - ``journal_kind_e`` of ``mm_pkg``. Kind 0 (``JR_NONE``), kind 9
+       (``JR_BLK_DELTA``, kept as a code only) and kinds above 12 are never
+       written.
    * - 123:104
      - sequence
      - sequence number, modulo 2^20
@@ -682,64 +710,136 @@ all-zero slot fails the check because of the initial value. A format writes
 zeros over the whole journal before the first record, and the writer then starts
 at slot 0 with sequence 0.
 
+Every change of the directory or the block table, other than a valid count, has
+its record acknowledged before the change is written to DRAM or acted on. A
+record carries the new value of each field it changes. The open record of a
+superblock is acknowledged before the first program descriptor of that
+superblock is sent, and its close record before the superblock can become a GC
+victim.
+
 Payloads
 ~~~~~~~~
 
-Payload bits count from bit 0 of the payload (record bit 8).
+Payload bits count from bit 0 of the payload (record bit 8). Bits not listed
+are zero.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 18 64
+   :widths: 18 14 68
 
    * - Kind
      - Payload bits
-     - Content
-   * - ``JR_TRIM``
-     - 78:48, 47:0
-     - LPN, version that the map applied to the trim
-   * - ``JR_UNC``
-     - 79, 78:48, 47:0
-     - map flag, LPN (flag 0) or map page number (flag 1), version that the
-       map applied. Flag 1 marks every entry of the map page and carries
-       version 0, because no map operation stamps a fill.
-   * - ``JR_SB_OPEN``
-     - 13:12, 11:0
-     - stream, superblock
-   * - ``JR_SB_CLOSE``
-     - 13:12, 11:0
-     - stream, superblock
-   * - ``JR_SB_ERASE``
-     - 14, 11:0
-     - erase failure of some block, superblock
-   * - ``JR_SB_RETIRE``
+     - Field
+   * - ``JR_TRIM`` (1)
+     - 78:48
+     - LPN
+   * -
+     - 47:0
+     - version that the map applied to the trim
+   * - ``JR_UNC`` (2)
+     - 79
+     - map flag
+   * -
+     - 78:48
+     - LPN (flag 0) or map page number (flag 1)
+   * -
+     - 47:0
+     - version that the map applied. Flag 1 marks every entry of the map page
+       and carries version 0, because no map operation stamps a fill.
+   * - ``JR_SB_OPEN`` (3), ``JR_SB_CLOSE`` (4), ``JR_SB_ERASE`` (5),
+       ``JR_SB_RETIRE`` (6)
+     - 31:16
+     - erase count after the erase (erase only)
+   * -
+     - 15
+     - checkpoint superblock (open and close only)
+   * -
+     - 14
+     - some block of the erase failed (erase only)
+   * -
+     - 13:12
+     - stream (open and close of a stream superblock only)
+   * -
      - 11:0
      - superblock
-   * - ``JR_REMAP``
-     - 42:0
-     - ``journal_remap_t``: superblock 42:31, die 30:23, plane 22:21, spare
-       block 20:8, switch page 7:0
-   * - ``JR_DIR_DELTA``
-     - 49:31, 30:0
-     - map page number, directory entry (PPA of slot 0 of its plane page)
-   * - ``JR_BLK_DELTA``
-     - 85:64, 63:0
-     - block index ((sb x DIES + d) x PLANES + p), block-table entry
-   * - ``JR_CKPT_START``
-     - 34:32, 31:0
-     - cause (bit 0 flush, bit 1 high watermark, bit 2 superblock closes),
-       checkpoint number
-   * - ``JR_CKPT_ROOT``
-     - 87:68, 67:65, 64, 63:60, 59:0
-     - sequence number of the start record, part number, last part, count of
-       superblocks in this part (0 to 5), five 12-bit superblocks from bit 0
-   * - ``JR_MAP_LOST``
-     - 49:31, 30:0
-     - map page number, directory entry that was lost
+   * - ``JR_REMAP`` (7)
+     - 58:47
+     - superblock
+   * -
+     - 46:39
+     - die
+   * -
+     - 38:37
+     - plane
+   * -
+     - 36:0
+     - bits 36:0 of the resulting block-table entry: state 36:34, switch page
+       33:26, spare block 25:13, physical block 12:0
+   * - ``JR_DIR_DELTA`` (8)
+     - 49:31
+     - map page number
+   * -
+     - 30:0
+     - new directory entry (PPA of slot 0 of the plane page of the new copy)
+   * - ``JR_CKPT_START`` (10)
+     - 82:35
+     - version counter of mm_xlt when the record is accepted (the next version
+       it hands out)
+   * -
+     - 34:32
+     - cause: bit 0 a trim or mark waits at the reserve, bit 1 the fill reached
+       ``JOURNAL_HIGH``, bit 2 ``CKPT_CLOSES`` closes
+   * -
+     - 31:0
+     - checkpoint number, 0 for the first checkpoint after a reset and one more
+       for each start
+   * - ``JR_CKPT_ROOT`` (11)
+     - 87:68
+     - sequence number of the start record
+   * -
+     - 67:65
+     - part number
+   * -
+     - 64
+     - last part
+   * -
+     - 63:60
+     - part 0: zero. Later parts: count of superblocks in this part (1 to 5)
+   * -
+     - 59:0
+     - part 0: PPA of the first slot of the image in bits 30:0, 0x7FFF_FFFF
+       while images are not built. Later parts: up to five 12-bit superblocks
+       from bit 0, zero past the count
+   * - ``JR_MAP_LOST`` (12)
+     - 49:31
+     - map page number
+   * -
+     - 30:0
+     - directory entry that was lost
 
-A root lists every superblock that was open when its checkpoint started or was
-opened since. It takes as many ``JR_CKPT_ROOT`` records as it needs, numbered
-from part 0, and the last of them has the last-part bit set. A root is complete
-only when all its parts are valid and consecutive.
+A root names the image of its checkpoint in part 0 and lists every superblock
+that was open when its checkpoint started or was opened since in parts 1 to 7,
+in the order the writer holds them. A root with no superblock to list is part 0
+alone with the last-part bit set. A root is complete only when all its parts
+are valid and consecutive.
+
+The mark in ``JR_SB_ERASE`` of a failed erase is informational. The spares of
+the failed blocks come as ``JR_REMAP`` records with switch page 0.
+
+Checkpoint image
+~~~~~~~~~~~~~~~~
+
+An image is the directory followed by the block table, written to consecutive
+PPAs of a checkpoint superblock from the PPA that root part 0 names. Image slot
+i holds the 4 KiB at ``DIR_BASE`` + i x 4,096 for i below D, where D is
+MAP_PAGES x 4 bytes rounded up to whole 4 KiB slots (448 at the default), and
+the 4 KiB at ``BLK_BASE`` + (i - D) x 4,096 after that. At the default
+geometry an image takes 4,544 slots. The program units of an image carry token
+kind 3 with id 0x7FFF_FFFF and the image slot index as version in every slot
+beat, and the slots past the end of the image in its last unit are pads (kind
+3 with id 0). A checkpoint superblock has no summary, and its erase is an
+ordinary erase descriptor. An image is programmed between its start record and
+its root, and a flush never causes one. Images are not built yet.
 
 Rebuild region
 ~~~~~~~~~~~~~~
@@ -785,14 +885,89 @@ Room
 ~~~~
 
 The fill is the number of records from the tail to the newest record accepted,
-and the room is N minus the fill. A record is accepted while the room is above
-zero. ``JR_TRIM`` and ``JR_UNC`` records are accepted only while the room is
-above 64 records, so the last 64 slots are kept for superblock, remap, delta and
-checkpoint records and a full journal never stops GC or a stream. Of those, the
-last 8 slots take only the start and root records of a checkpoint. When the fill
-reaches ``JOURNAL_HIGH``, or a trim or mark waits at the reserve, a checkpoint
-starts, and its root moves the tail. The reserve must hold the superblock,
-remap and delta records written while one checkpoint runs.
+and the room is N minus the fill. The reserve R keeps room for everything that
+one checkpoint can cause while it runs (see "Journal room" in
+``architecture.rst``):
+
+    R = W + 256
+
+where W is the number of map-cache ways within ``CACHE_LIMIT``, the ways field
+times the number of sets in use. At the reset values W is 65,536 and R is
+65,792 records.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Records
+     - Accepted while the room is
+   * - ``JR_TRIM``, ``JR_UNC``
+     - above R
+   * - ``JR_DIR_DELTA``, ``JR_MAP_LOST``, ``JR_SB_OPEN``, ``JR_SB_CLOSE``,
+       ``JR_SB_ERASE``, ``JR_SB_RETIRE``, ``JR_REMAP``
+     - above 16
+   * - ``JR_CKPT_START``, ``JR_CKPT_ROOT``
+     - above 0
+
+While the room is at or below R, mm_mshr starts only the write-backs that the
+running checkpoint is owed, so evictions and threshold write-backs wait. mm_ckpt
+also holds back a ``JR_SB_OPEN`` once 16 opens, and a ``JR_SB_ERASE`` once 32
+erases, have been accepted since the running checkpoint's start record, until
+its root is acknowledged.
+
+mm_csr keeps ``JOURNAL_SIZE``, ``JOURNAL_HIGH`` and ``CACHE_LIMIT`` as written
+and hands the block clamped values, which are also what a read returns:
+
+- The journal in use holds at least R + 256 records, rounded up to an even
+  count. A smaller ``JOURNAL_SIZE`` reads back as that size in bytes (1,056,768
+  at the reset ``CACHE_LIMIT``).
+- ``JOURNAL_HIGH`` in use is at most N - R for the size in use. A larger value
+  reads back as N - R.
+- ``CACHE_LIMIT`` is never clamped. A write of it changes R, and with it the
+  values in use of the two journal registers.
+
+The clamps take effect one cycle after the write. Software writes
+``CACHE_LIMIT`` first, reads ``JOURNAL_SIZE`` back, and reserves that many
+bytes at ``JOURNAL_BASE`` before the format, since the journal in use can be
+larger than the value written.
+
+Checkpoint triggers
+~~~~~~~~~~~~~~~~~~~
+
+A checkpoint starts when none is running and any of these holds:
+
+- The fill has reached the ``JOURNAL_HIGH`` in use. A value of 0 therefore
+  starts a checkpoint whenever none runs.
+- ``CKPT_CLOSES`` or more ``JR_SB_CLOSE`` records have been accepted since the
+  last start record was accepted. Closes of checkpoint superblocks count, and
+  so do closes accepted while a checkpoint runs. The count is cleared when a
+  start record is accepted.
+- A ``JR_TRIM`` or ``JR_UNC`` record waits at the reserve.
+
+A flush never starts a checkpoint. The start record sets every cause bit whose
+condition holds in the cycle the sequence takes the trigger. A trigger that
+holds while a checkpoint runs is taken once its root is acknowledged.
+
+The start record is accepted within 16 records from the first cycle in which a
+trigger holds and no checkpoint runs. ``JOURNAL_FILL`` counts accepted records,
+and it leads the records acknowledged by at most 34 (32 in flight, one in the
+accepted stage and one even record waiting for its pair). A trim or mark that
+waits at the reserve is accepted only after the root of the checkpoint it
+started moves the tail, and no cycle bound is given for that.
+
+Flush
+~~~~~
+
+mm_ckpt answers a flush request once every record accepted up to the cycle of
+the request has been acknowledged. The request is raised when every write and
+trim accepted before the flush has completed, and each of those commands
+completed only after its own records. Their directory and block-table changes
+were journaled before they were made. A flush programs nothing and erases
+nothing, and it writes no record of its own.
+
+Updates that complete after the flush was accepted are not covered by it, and
+neither are write-backs still in flight. A write-back that has not updated the
+directory leaves the map entries it carries to the token scan of a rebuild.
 
 Registers
 =========
@@ -938,7 +1113,8 @@ with ``pslverr`` high. A write to a read-only register is ignored.
      - bits 4:0 ways a map miss may take in each set (1 to 16), bits 12:8 the
        number of low set-index bits in use (values from the set-index width up
        mean all sets). A test and diagnostic setting that shrinks the map cache
-       without a new build. Software leaves it at its reset value.
+       without a new build. Software leaves it at its reset value. It sets the
+       journal reserve (`Room`_)
    * - 0x080
      - ``BAD_BLOCK``
      - WO
@@ -961,18 +1137,21 @@ with ``pslverr`` high. A write to a read-only register is ignored.
    * - 0x090
      - ``JOURNAL_SIZE``
      - RW
-     - 0x1_0000
-     - journal size in bytes (see `Journal`_), written only before a format
+     - 0x20_0000
+     - journal size in bytes (see `Journal`_), written only before a format.
+       Reads back the size in use, clamped as in `Room`_
    * - 0x094
      - ``JOURNAL_HIGH``
      - RW
-     - 3,072
-     - fill in records that starts a checkpoint
+     - 65,280
+     - fill in records that starts a checkpoint. Reads back the value in use,
+       at most the record count minus the reserve (`Room`_)
    * - 0x098
      - ``CKPT_CLOSES``
      - RW
      - 16
-     - superblock closes that start a checkpoint, 0 for none
+     - superblock closes that start a checkpoint, bits 15:0. A write of 0 is
+       stored as 1 and reads back 1
    * - 0x09C
      - ``REBUILD``
      - RW
@@ -1099,8 +1278,8 @@ time a host stream is refused a superblock. Bit 1 is raised with every update of
 ``UNC_LPN``. Bit 2 is raised by each uncorrectable map-page fill and by each map
 page lost during map-superblock relocation. Bit 5 is raised each time a failed
 plane finds no spare and each time a superblock is retired. Journal full is
-raised in each cycle in which a record of a superblock, remap, delta or
-checkpoint kind waits because the room, reserve included, is zero.
+raised in each cycle in which a record other than a trim or mark waits because
+the room is down to the limit of its class (`Room`_).
 
 Reset and initialization
 ========================
