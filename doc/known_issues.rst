@@ -123,10 +123,18 @@ Not built
        whatever the GC buffer held in the summary area, so the scan looks up
        the wrong slots, and the victim can be cleared and erased with live
        slots not moved. Only an injected fault reaches this.
-   * - Delta records of mm_gtd and mm_blk
-     - Neither unit tracks its changed entries. Each answers the delta request
-       of a checkpoint in the next cycle with no ``JR_DIR_DELTA`` or
-       ``JR_BLK_DELTA`` record, so step 3 of the checkpoint writes nothing.
+   * - Write-ahead journal records and replay by value
+     - The journal rules of ``interface.rst`` are ahead of the RTL of this
+       landing. Not built yet: the ``JR_DIR_DELTA`` of every write-back in
+       mm_gtd, the ``JR_REMAP`` with the whole resulting entry from mm_blk,
+       the erase count in ``JR_SB_ERASE``, the version counter in
+       ``JR_CKPT_START``, the image part of the root, the reserve of
+       W + 256 records with its register clamps and reset values, the hold of
+       opens and erases during a checkpoint, ``ckpt_mshr_reserve`` in mm_mshr,
+       one record register per class in mm_gc, a flush that waits for the
+       journal only, and the replay by value in ``mm_rebuild_apply``, which
+       still adds one to the erase count and moves a named spare on a remap.
+       mm_gtd and mm_blk still answer the delta request of the old step 3.
    * - Full images in checkpoint superblocks (R2-2), the rebuild, the map-copy
        stamp of DR-15, the map-token check of DR-13 and the recount of DR-14
      - Third release. The map does not survive a power cut or a reset. After a
@@ -160,21 +168,6 @@ Not built
 
        The sequence ends after the replay, and the ports of the token read
        and swap paths are tied off.
-   * - Replay of erases and remaps over an image
-     - The applier adds one to the erase count for each erase and moves a
-       named spare into the physical block field for each program-fail
-       remap, so these two kinds must be applied exactly once. That holds over
-       a format. An image written during its checkpoint can already hold an
-       erase or remap that lies between the start record and the image in the
-       journal, and the replay would apply it a second time. Images must
-       therefore hold the tables as at their start record, or say up to which
-       record they hold changes, before they are built.
-   * - Order of the delta and erase records
-     - The replay is exact only if every delta record holds its entry after
-       the changes journaled before it and none journaled after it, and an
-       erase record is accepted before mm_blk rewrites the entries of the
-       superblock. The producers of these records are not built, so nothing
-       checks this yet.
    * - Journal side of the rebuild on an inconsistent journal
      - With no complete root the run that ends at the head must start at
        slot 0 with sequence 0, otherwise the error bit is set and nothing is
@@ -201,67 +194,6 @@ Not built
    * - Coverage and formal CI targets, and the SymbiYosys proofs of the mshr
        waiter lists and of the compare-and-swap arbitration
      - CI adds them once every unit runs at the top level.
-
-Questions on the journal specification
-======================================
-
-The top-level journal tests were written from the specification alone. Where it
-leaves a point open we took the reading below, which is the most lenient one
-that still tests the rule, and we list the point so that it can be settled.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - Point
-     - Question and the reading of the tests
-   * - Cause of a checkpoint started by a trim at the reserve
-     - The start record has cause bits for a flush, the high watermark and
-       closes only. Which bit, if any, marks a start by trims waiting? The
-       tests accept any cause there.
-   * - Close count of ``CKPT_CLOSES``
-     - Are closes accepted while a checkpoint runs counted, and is the count
-       cleared at the start, at the root or only by a checkpoint that the
-       closes started? The tests count only closes between the response of a
-       root and the next start, and demand a start after the
-       ``CKPT_CLOSES``-th of them.
-   * - Trigger latency
-     - No bound is given between a trigger and its start record, nor on the
-       records accepted and not yet written. The tests allow 32 records from a
-       trigger to its start, 5,000 cycles for a trim waiting at the reserve,
-       and ``JOURNAL_FILL`` up to 64 records ahead of the records in DRAM.
-   * - Valid counts in block-table deltas
-     - The delta record carries the whole 64-bit entry, and DR-14 speaks of a
-       delta with a valid count, so a change of the count alone is taken as a
-       change of the entry. Under writes nearly every block of an open or
-       victim superblock changes between two checkpoints, far more than the
-       64-record reserve can hold, although the reserve must hold every delta
-       written while one checkpoint runs. ``journal_trim_storm`` keeps the
-       changed blocks few so as not to depend on the answer.
-   * - Value of a delta record
-     - Is it the entry in DRAM or the on-chip value, and must every entry
-       changed since the previous start be included, or since its delta step?
-       The tests accept any value that the entry holds in DRAM from 200 cycles
-       before the start record reached DRAM until the end of the test.
-   * - Updates in flight at a flush
-     - A flush completes after the writes and trims accepted before it. Must
-       its checkpoint also write back the map pages of updates that completed
-       after the flush was accepted? The tests require it only for updates
-       that completed before.
-   * - Open record before the first program
-     - Must the open record of a superblock be acknowledged before its first
-       program? ``top_gc/power_cut_journal`` assumes so. The R2-3 check does
-       not, and accepts a superblock missing from a root when its open record
-       follows the root.
-   * - Checkpoint superblocks at the flash port
-     - Once images exist, how does a program of an image show at the flash
-       port (stream, token kind)? Without it the R2-2 check can only count
-       erases while a flush is pending, so ``checkpoint_flush_storm`` keeps GC
-       idle and allows no erase at all.
-   * - Fields left open
-     - The first checkpoint number after a format, bits 13:12 of a
-       ``JR_SB_ERASE`` payload, and the superblock fields of a root part past
-       its count are not specified and not checked.
 
 Missed targets and unmeasured figures
 =====================================
@@ -445,9 +377,8 @@ Weaknesses
      - mm_mshr visits every set, so a request takes at least four cycles per set
        (16,384 at the default geometry) even when no page is dirty, and its
        visits take up to a quarter of the tag-pipeline slots meanwhile. Every
-       checkpoint at the top level now sends one, a flush included, but
-       neither the duration nor the effect on throughput has been measured
-       there.
+       checkpoint sends one, but neither the duration nor the effect on
+       throughput has been measured at the top level.
    * - Erase-count buckets of mm_blk
      - Free and closed data superblocks whose erase counts span more than 64
        are clamped into the lowest or highest bucket. Picks are then exact only
@@ -505,19 +436,15 @@ Weaknesses
    * - Mutants M18 and M31
      - Survive, and are waived as equivalent (``dv/mutants.tsv``). No further
        row may be waived.
-   * - GC records behind a waiting mark
-     - mm_gc hands its records out through one register. A ``JR_UNC`` that
-       waits at the journal reserve holds back the erase and ``JR_MAP_LOST``
-       records behind it until a checkpoint frees room, so a full journal can
-       stop GC for that long. The data mark is taken last to make this rare.
-       Not measured, because mm_top does not connect the GC records to the
-       journal writer yet.
-   * - Journal sizing
-     - The 64-record reserve must hold every superblock, remap and delta record
-       written while one checkpoint runs. If it does not, the journal fills
-       before the root is written and every producer stops. Only the unit bench
-       has measured this, at open and close rates far above those of real
-       streams.
+   * - Fails during one checkpoint
+     - The reserve allows 64 ``JR_REMAP`` and ``JR_MAP_LOST`` records while a
+       checkpoint runs. More fails than that can use it up, and if the map
+       stream is then held the checkpoint does not finish.
+   * - Token scan time of a rebuild
+     - A rebuild scans at most ``CKPT_CLOSES`` + 69 superblocks, about 17 s of
+       token reads at the default geometry. This is a bound from the channel
+       rate, not a measurement, and one-slot reads of 4 KiB to get a token
+       dominate it.
    * - Timing of mm_ckpt
      - Not synthesized. The arbiter request includes a 16-bit population count
        of the open set, and the check of a record is a 120-bit XOR tree in the
