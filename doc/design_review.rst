@@ -7,8 +7,9 @@ it. They worked concrete cases through it (operations that meet on the same
 state, full queues, errors and resets in mid-operation) and recomputed its
 budgets. Each fault below was shown with its failing case, and the fix is part
 of the architecture. Rows DR-01 to DR-12 come from the first review, rows R2-1
-to R2-6 from a second review of the fixed plan, and rows DR-13 to DR-17 from a
-review of the garbage-collection, failure and checkpoint architecture.
+to R2-6 from a second review of the fixed plan, rows DR-13 to DR-17 from a
+review of the garbage-collection, failure and checkpoint architecture, and rows
+DR-18 to DR-22 from a review of the journal and checkpoint design.
 
 Tests are named ``<bench>/<test>`` as in the test plan. A part that is not built
 yet names the test planned for it.
@@ -303,3 +304,78 @@ yet names the test planned for it.
        ``top_gc/gc_map_read_uncorrectable`` (an injected uncorrectable read
        during map-superblock relocation with the page not resident) fails and
        is listed in ``known_issues.rst``.
+   * - DR-18
+     - At the old reset values (a 64 KiB journal of 4,096 records and
+       ``JOURNAL_HIGH`` of 3,072) random writes leave tens of thousands of map
+       pages dirty. A full checkpoint starts with about 1,000 slots free and
+       needs one directory record per dirty page, so its write-back stops
+       when the journal is full. No root is written and every producer waits.
+       ``DIRTY_WAYS`` does not cap the dirty pages, because hits keep dirtying
+       ways while write-backs are held.
+     - hang
+     - The reserve is W + 256 records, W being every way within
+       ``CACHE_LIMIT``, and directory records never wait at it.
+       ``JOURNAL_SIZE`` resets to 2 MiB, and the journal registers read back
+       values clamped so that the journal always holds the reserve.
+     - ``top_gc/checkpoint_full_cache_small_journal`` (every way dirty, the
+       smallest journal the clamp allows, under a cycle watchdog) and
+       ``top_gc/journal_register_clamps``, both being written now
+   * - DR-19
+     - A trim at the reserve starts a checkpoint while map page M is WRITING
+       from a threshold write-back. Its directory record is classed with the
+       evictions and waits at the reserve, and mm_gtd answers in order, so the
+       checkpoint's own updates queue behind it. The relocation records of a
+       map victim, or a data mark ahead of an erase record in mm_gc's single
+       record register, stall the same way.
+     - hang
+     - Directory and lost-page records never wait at the reserve. While only
+       the reserve is left, mm_mshr starts only write-backs owed to the
+       checkpoint. A relocation swap of a map page writes no record, and mm_gc
+       has one record register per class.
+     - ``top_gc/checkpoint_reserve_trim_storm`` (a trim storm and a
+       map-superblock relocation during a checkpoint at the reserve, under a
+       cycle watchdog), being written now
+   * - DR-20
+     - After a checkpoint, GC moves X from slot P in superblock V to Q,
+       keeping its version, and V is erased. A flush completes and the power
+       is cut. The map page on flash still names P, P reads erased, and the
+       token rule keeps an entry whose slot it could not read, so X reads an
+       erased slot and, once V is reused, another LPN's data.
+     - data corruption
+     - An entry whose slot reads erased, or lies in a superblock that the
+       replay saw erased after the start record, counts as pointing to another
+       LPN, so the token at Q is applied.
+     - not built yet (third release), planned test:
+       ``top_gc/power_cut_relocated_victim_erased`` (a cut after a relocation
+       and the erase of its victim, before the next checkpoint, then full
+       read-back)
+   * - DR-21
+     - Block B serves from spare s1. After a checkpoint starts, its superblock
+       is erased and reopened and page 100 of B fails, so the entry becomes
+       (s1, s2, 100) while the remap record held only s2 and 100. The image
+       already holds (s1, s2, 100). Replaying the erase and the remap over it
+       gives (s2, s2, 100), and pages 0 to 99, programmed on s1, are read
+       from s2.
+     - data corruption
+     - ``JR_REMAP`` carries the whole resulting entry and ``JR_SB_ERASE`` the
+       erase count after the erase. The replay writes values and derives
+       nothing from the entry it finds.
+     - not built yet (third release), planned tests:
+       ``rebuild_apply/remap_over_image`` (the case above replayed over an
+       image that holds it) and ``top_gc/power_cut_remap_on_spare`` (a program
+       fail on a block already on a spare, a cut, rebuild and read-back)
+   * - DR-22
+     - After a rebuild the version counter starts again at 1. X maps to P with
+       token (X, 900,000). The host writes X at version 5 into a new
+       superblock, and the power is cut before the next checkpoint. The second
+       rebuild keeps P, because 900,000 is not lower than 5, so X reads its
+       data from before the first cut. The low stamps of later map-page copies
+       also defeat DR-13 and DR-15.
+     - data corruption
+     - ``JR_CKPT_START`` carries the version counter, and the rebuild sets the
+       counter above every version, token and stamp it saw before the command
+       port opens.
+     - The start record's value is checked against every earlier version by
+       ``top_gc/journal_write_ahead`` (being written now). The rebuild part is
+       not built yet, planned test: ``top_gc/power_cut_twice`` (two cuts in a
+       row with writes between them, then full read-back)
