@@ -1577,16 +1577,17 @@ trimmed LPN's map page that the directory names carries a stamp newer than the
 trim, and the token rule never applies a token older than that stamp.
 
 A rebuild scans the superblocks that the latest complete root lists and those
-opened after it. Besides the 16 superblocks open at a start, at most 16 open
-while a checkpoint runs (`Journal unit structure`_), and the streams open at
-most one superblock per close, plus one each, between a root and the next
-start. With C = ``CKPT_CLOSES`` the scan therefore covers at most C + 69
-superblocks: 16 open at the start, 16 opened before the root, C + 16 closes
-counted until the next start record, 5 streams, and 16 opened by the next
-checkpoint before a cut. At the default geometry and C = 16 that is 85
-superblocks, about 17 s of token reads at the full channel rate, and the
-recount adds about one second. ``CKPT_CLOSES`` of 0 would leave the scan
-unbounded, so it is taken as 1.
+opened after it. With C = ``CKPT_CLOSES`` that is at most C + 69 superblocks:
+
+- 16 open at the start of the checkpoint that wrote the root,
+- 16 opened while it ran, because further opens wait for its root,
+- one per close until the next start record, which is C plus at most 16
+  accepted in the trigger latency, and one more for each of the 5 streams,
+- 16 opened by the next checkpoint before the cut.
+
+At the default geometry and C = 16 that is 85 superblocks, about 17 s of token
+reads at the full channel rate, and the recount adds about one second.
+``CKPT_CLOSES`` of 0 would leave the scan unbounded, so it is taken as 1.
 
 Checkpoint superblocks
 ~~~~~~~~~~~~~~~~~~~~~~
