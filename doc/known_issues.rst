@@ -57,17 +57,28 @@ Failing tests
        it, so the test's check of that record in the journal fails. The swap
        to the uncorrectable value, ``UNC_LPN``, the interrupt and the valid
        counts pass.
-   * - ``top_gc/power_cut_journal``, ``top_gc/power_cut_flush``,
-       ``top_gc/checkpoint_flush_storm``,
-       ``top_gc/checkpoint_root_open_superblocks``,
-       ``top_gc/journal_trim_storm``, ``top_gc/journal_watermark_closes``,
-       ``top_gc/checkpoint_deltas``
+   * - ``top_gc/power_cut_journal``, ``top_gc/power_cut_flush``
      - The journal records of mm_cmd, mm_mshr, mm_alloc and mm_gc are built
        and pass their unit benches, but ``mm_top`` takes them without writing
-       them, and a flush completes without a checkpoint (see
-       `Journal producers at the top level`_). ``power_cut_journal`` and
-       ``power_cut_flush`` passed with the producers connected, and the
-       checkpoint tests also need the delta records, which are not built.
+       them, and a flush completes at once (see `Journal producers at the top
+       level`_). Both passed with the producers connected. They still expect
+       a checkpoint for each flush, which the interface no longer has.
+   * - ``top_gc/checkpoint_flush_storm``,
+       ``top_gc/checkpoint_root_open_superblocks``,
+       ``top_gc/journal_trim_storm``, ``top_gc/journal_watermark_closes``,
+       ``top_gc/checkpoint_deltas``, ``top_gc/journal_write_ahead``,
+       ``top_gc/checkpoint_full_cache_small_journal``,
+       ``top_gc/checkpoint_reserve_trim_storm``,
+       ``top_gc/journal_register_clamps``
+     - The tests check the journal rules of ``interface.rst``, which the RTL
+       of this landing does not follow yet (see `Not built`_). Every
+       superblock is programmed with no open record and every trim completes
+       with no trim record, because ``mm_top`` writes neither. No checkpoint
+       starts, and the journal registers keep the reset values 64 KiB and
+       3,072 and are not clamped, so ``CKPT_CLOSES`` reads back 0 after a
+       write of 0. ``checkpoint_flush_storm`` meets its flash-port checks
+       (384 flushes, no erase, no map-page program and no checkpoint), but no
+       record exists for a flush to wait for.
 
 Journal producers at the top level
 ==================================

@@ -375,86 +375,84 @@ it applies the beat, and each write response when it sends it, so the monitor
 knows the cycle at which every record reached DRAM and the cycle at which its
 response became visible to the block. Records are numbered from the format on,
 and record n must lie in slot n mod N with sequence n mod 2^20. The monitor
-checks every record as it arrives:
+decodes every field from the bit positions of ``interface.rst`` and takes no
+type of ``mm_pkg`` for it. It derives the journal in use from the register
+values the test wrote, with the clamp rules of the interface (R = W + 256, at
+least R + 256 records, ``JOURNAL_HIGH`` at most N - R, ``CKPT_CLOSES`` of 0 as
+1). It checks every record as it arrives:
 
-- The format zeroes every slot before the first record, and no zero slot is
-  written after it.
-- A written record half has all 16 strobes set, a kind from 1 to 12, the CRC-8
-  of the interface, and no payload bit set above the fields of its kind.
+- The format zeroes every slot of the journal in use before the first record,
+  and no zero slot is written after it.
+- A written record half has all 16 strobes set, a kind from 1 to 12 other than
+  9, the CRC-8 of the interface, and no payload bit set above the fields of
+  its kind.
 - The fill counts from the tail, which is the start record of the latest
   checkpoint whose last root part was acknowledged. A trim or mark may not take
-  it above N - 64, other records except start and root not above N - 8, and no
+  it above N - R, other records except start and root not above N - 16, and no
   record above N.
 - One checkpoint runs at a time, from its start record to the response of its
-  last root part. Delta records lie between a start and part 0 of its root.
-  Root parts carry the sequence of their start, count up from part 0, list
-  five superblocks in every part but the last and name only superblocks of the
-  geometry. Checkpoint numbers rise by one.
+  last root part. Checkpoint numbers count from 0. Root part 0 lists no
+  superblock and names an image (0x7FFF_FFFF while images are not built), and
+  later parts list five superblocks in every part but the last, with zeros past
+  the count, at most eight parts in all.
 - A root lists exactly the superblocks that the open, close and retire records
   show open at its start, plus those opened before its part 0. An open between
-  two root parts may be listed or not.
-- A start that names a flush needs a flush pending at the front end, and one
-  that names closes needs ``CKPT_CLOSES`` above 0. When no checkpoint runs and
-  the fill reaches ``JOURNAL_HIGH``, or the ``CKPT_CLOSES``-th close since the
-  last checkpoint ended is written, a start must follow within 32 records.
+  two root parts may be listed or not. At most 16 opens and 32 erase records
+  lie between a start record and the response of its root.
+- A start names at least one cause, and each cause must hold: bit 0 a fill
+  past N - R before it, bit 1 a fill at ``JOURNAL_HIGH``, bit 2 at least
+  ``CKPT_CLOSES`` closes since the previous start record. Its version counter
+  must lie above the version of every trim and mark written before it. When no
+  checkpoint runs (or its root has just been acknowledged) and the fill is at
+  ``JOURNAL_HIGH`` or ``CKPT_CLOSES`` closes have been written since the last
+  start, a start must follow within 50 written records, which is the 16 of the
+  interface plus the 34 that can be on their way to DRAM.
+- Each ``JR_SB_ERASE`` carries the erase count of its superblock's previous
+  erase record plus one, counting from 0 at the format.
 
-The monitor also keeps every value that each directory and block-table entry
-takes in DRAM after the format. When the last root part of a checkpoint is
-written, the newest value that the delta records give an entry (its format value
-if there is none) must be one that the entry held in DRAM 200 cycles before the
-start record was written, or any value it took later. A value that DRAM takes
-only after the root is looked for again at the end of the test, because the
-on-chip copies run ahead of DRAM. The 200 cycles cover the way of the start
-record to DRAM, during which a change may fall to the next checkpoint.
+The write-ahead rule is checked on DRAM. The monitor keeps the value of every
+directory and block-table entry from the end of the format, and judges each
+change when the DRAM model applies it:
 
-Each flush is checked when its command done is accepted:
+- A directory entry that changes to a PPA needs a ``JR_DIR_DELTA`` of its map
+  page with that PPA, and one that changes to the lost marker a
+  ``JR_MAP_LOST`` with the old entry, acknowledged at or before that cycle.
+  The bench exempts a relocation by GC: the flash slots of the old and the new
+  entry both hold map tokens of the page with the same stamp.
+- A block-table entry whose erase count changes needs a ``JR_SB_ERASE`` of its
+  superblock with that count, and its bits 36:0 may then only lose the switch
+  page of a named spare. Any other change of bits 52:0 needs a ``JR_REMAP`` of
+  the block with the new bits 36:0. Valid counts are not checked.
 
-- A checkpoint must have its start record written after the flush was accepted
-  and its last root part acknowledged before the command done was first
-  offered.
-- For each LPN with a write or trim that completed before the flush was
-  accepted, the map-page copy that the directory names must hold that update or
-  a later one: unmapped for a trim, or the write-buffer slot or a PPA that held
-  the data id of a write. A page that the directory names as never written
-  reads as all unmapped. For this the front end keeps the ring slot of every
-  data id, and the flash model every data id programmed into each slot.
-- Erase descriptors that arrive between the accept and that offer are counted.
+Each flush is checked when its command done arrives: every record written
+before the flush was accepted must have been acknowledged by the cycle the
+done was first offered. Erase descriptors that arrive between the accept and
+that offer are counted.
 
 At the end of a test the journal must go quiet (no record for 3,000 cycles,
 every record acknowledged and no checkpoint running), and then:
 
 - ``JOURNAL_FILL``, ``STAT_CHECKPOINTS`` and ``STAT_JOURNAL_RECORDS`` must equal
   the fill, the acknowledged roots and the acknowledged records of the monitor,
-  and no trigger may be left without its start.
+  no trigger may be left without its start, every root must be acknowledged,
+  and ``IRQ_STATUS`` bit 6 must be clear.
 - The n-th trim page of an LPN, ordered by the cycle its command done was
-  offered, needs n trim records of the LPN acknowledged before that cycle, as
-  in the journal check above. Each LPN must have exactly as many trim records
-  as completed trim pages, and no trim version may repeat or equal the version
-  of a data slot.
+  offered, needs n trim records of the LPN acknowledged before that cycle.
+  Each LPN must have exactly as many trim records as completed trim pages, and
+  no trim version may repeat or equal the version of a data slot.
+- Every run of programs of a superblock after an erase must have an open
+  record written after that erase and acknowledged before its first program
+  reached the flash port.
 - R2-3 against the flash model. A superblock whose first program since its
   erase arrived before part 0 of a root was written, and which had not yet
   received all DIES x PAGES_PER_BLOCK programs when the start record was
   written, must be listed in that root, unless its open record follows the root
-  in the journal. A close needs every program of the superblock, so such a
-  superblock was still open at the start.
+  in the journal.
+- A root that names an image must point at a slot holding image slot 0.
 
-On this branch mm_top connects no journal producer, so no record and no
-checkpoint is written and the five tests below fail as listed in
-``dv/known_failures.txt``. In a run of ``scripts/run_tests.py --bench top_gc
---bench top -j 2`` each reached its own ``TEST FAILED`` line for that reason
-alone, and the 29 other CI tests of the two benches passed, with the 15 known
-failures from before (``top/program_fail_map_no_spare`` among them at the
-600 s limit). The flush tests report a flush offered complete with no
-checkpoint in the journal, and where ``DIRTY_WAYS`` keeps the map pages in the
-cache, a directory that names no copy of them. ``checkpoint_flush_storm`` ran
-176,092 cycles with 261 flushes, no erase and ``FREE_COUNT`` at 85 at the
-end. The trim tests report trim pages completed with no trim record, and
-``journal_trim_storm`` reports that no trim ever waited at the reserve. The
-journal registers read 0 and matched the monitor. The monitor itself was also
-run, outside CI, on a record stream made by hand with a byte-wise CRC. It
-passed the well-formed stream with a flush and a close checkpoint, and flagged
-a wrong check, a delta outside a checkpoint, a directory change missing from
-the deltas and trims written into the reserve.
+On this branch mm_top writes only the records of mm_fail, completes a flush
+at once and starts no checkpoint, so the journal tests fail as listed in
+``dv/known_failures.txt``.
 
 Geometries
 ----------
@@ -984,15 +982,16 @@ the set-up says otherwise.
        that the journal shows open at its start or opened before its last part.
      - cut after a completed flush with trims, programs and GC in flight
    * - ``top_gc/checkpoint_flush_storm``
-     - R2-2 and the flush path. Start-up watermarks, so GC stays idle,
-       ``CKPT_CLOSES`` = 0, 3,024 LPNs written, then 2,500 random commands
-       over them with one in ten a flush and up to 48 in flight. Every flush is
-       checked (see `Journal monitor`_), at least 100 must complete,
-       ``FREE_COUNT`` must stay above ``FREE_LOW`` and no erase may reach the
-       flash port in the whole test, since no erase can come from GC and
-       images are not built. The end-of-test journal checks and the audit
-       follow.
-     - flush through a checkpoint, write-back on request
+     - J5 and R2-2. Start-up watermarks, so GC stays idle, ``CKPT_CLOSES`` and
+       ``JOURNAL_HIGH`` at their largest, 3,024 LPNs written, then 2,500
+       random commands over them with one in ten a flush and up to 48 in
+       flight. All seven map pages of the geometry fit in the cache below
+       ``DIRTY_WAYS``, so nothing but a flush could write one back. Every flush
+       is checked (see `Journal monitor`_), at least 100 must complete, and in
+       the whole test no checkpoint may start, no map-page slot may be
+       programmed and no erase may reach the flash port. ``FREE_COUNT`` must
+       stay above ``FREE_LOW``.
+     - flush without write-back, image or erase
    * - ``top_gc/checkpoint_root_open_superblocks``
      - R2-3. ``CKPT_CLOSES`` = 1, raised ``FREE_LOW``, ``DIE_CAP`` = 8 and
        3,000 cycles more per program, so the write-backs of a checkpoint wait
@@ -1003,34 +1002,72 @@ the set-up says otherwise.
        against the flash model.
      - superblock opened and filled while a checkpoint runs
    * - ``top_gc/journal_trim_storm``
-     - DR-15. A 128-record journal (``JOURNAL_SIZE`` = 2,048),
-       ``JOURNAL_HIGH`` = 120, ``CKPT_CLOSES`` = 0, raised ``FREE_LOW`` and no
-       flush. 2,000 trims of 1 to 8 pages of LPNs that hold nothing run
-       alongside 2,400 sequential writes of four pages, which keep GC and the
-       host stream busy and the block-table changes few. Trims wait while the
-       fill is at N - 64 with a trim page outstanding, and a checkpoint must
-       then start within 5,000 cycles. ``IRQ_STATUS`` bit 6 must stay clear.
-       There must be cycles with trims waiting, and among them a checkpoint
-       start, a superblock record, and a GC relocation or erase. The writes
-       leave the victims without valid slots, so GC progress shows as erases.
+     - DR-15. ``CACHE_LIMIT`` of 8 ways in one set, ``JOURNAL_SIZE`` = 2,048,
+       clamped to 520 records with a reserve of 264, no other trigger and
+       raised ``FREE_LOW``. 2,000 trims of 1 to 8 pages of LPNs that hold
+       nothing run alongside 2,400 sequential writes of four pages, which keep
+       GC and the host stream busy. Trims wait while the fill is at N - R with
+       a trim page outstanding, and a checkpoint must then start within 5,000
+       cycles. There must be cycles with trims waiting, and among them a
+       checkpoint start, a superblock record, and a GC relocation or erase, and
+       a start record must name the reserve.
      - trims held at the reserve while GC relocates
    * - ``top_gc/journal_watermark_closes``
-     - A 512-record journal, ``JOURNAL_HIGH`` = 256, ``CKPT_CLOSES`` = 3 and
-       raised ``FREE_LOW``. Three rounds of 500 commands with 70% trims and
-       then 400 commands with 90% writes, each round followed by a quiet
-       journal and the register check. ``JOURNAL_FILL`` is read every 2,000
-       cycles during traffic and must lie between the monitor's fill less 4 and
-       plus 64. Starts on the high watermark and on closes must both be seen,
-       and the journal must wrap twice.
+     - ``CACHE_LIMIT`` of two ways, a 514-record journal (``JOURNAL_SIZE`` =
+       8,192 clamped), ``JOURNAL_HIGH`` = 200, ``CKPT_CLOSES`` = 3 and raised
+       ``FREE_LOW``. Three rounds of 500 commands with 70% trims and then 400
+       commands with 90% writes, each round followed by a quiet journal and
+       the register check. ``JOURNAL_FILL`` is read every 2,000 cycles during
+       traffic and must lie between the monitor's fill less 4 and plus 34.
+       Starts on the high watermark and on closes must both be seen, and the
+       journal must wrap twice.
      - both triggers, journal wrap
    * - ``top_gc/checkpoint_deltas``
-     - Delta records. Raised watermarks, a two-slot map cache
+     - J1 under map traffic. Raised watermarks, a two-slot map cache
        (``CACHE_LIMIT``), ``DIRTY_WAYS`` = 0 and ``CKPT_CLOSES`` = 2, so
-       write-backs, evictions and map relocations change the directory between
-       checkpoints, and GC changes the block table. 3,024 LPNs spread over all
-       map pages are written, then eight batches of 500 commands, each ended
-       by a trim and a flush. At least 10 checkpoints must run.
-     - directory and block-table deltas
+       write-backs, evictions and map relocations change the directory and GC
+       changes the block table. 3,024 LPNs spread over all map pages are
+       written, then eight batches of 500 commands, each ended by a trim and a
+       flush. At least 10 checkpoints must run, and a directory change after a
+       ``JR_DIR_DELTA``, a block-table change after a ``JR_SB_ERASE`` and a map
+       relocation must all be seen. The name is kept from the delta records it
+       checked before.
+     - write-ahead of write-backs, relocation exemption
+   * - ``top_gc/journal_write_ahead``
+     - J1 and J3 with fails. Raised ``FREE_LOW``, a two-slot map cache,
+       ``CKPT_CLOSES`` = 2 and ``SPARE_LIMIT`` = 4. Up to four program fails
+       (2% of programs, below half the block) and two erase fails (6%) are
+       injected under random writes, reads and trims. At least one of each
+       must occur, a block-table change must follow a ``JR_REMAP`` and one a
+       ``JR_SB_ERASE``, and a start record must follow a trim, so that its
+       version counter is checked.
+     - remap and erase records before the block table, start version
+   * - ``top_gc/checkpoint_full_cache_small_journal``
+     - DR-18. ``CACHE_LIMIT`` of seven ways in one set, which holds all seven
+       map pages, ``DIRTY_WAYS`` = 16, and ``JOURNAL_SIZE`` = 32, clamped to
+       the smallest legal journal (520 records, reserve 263). 3,000 one-page
+       commands (70% writes over every LPN, 20% trims) push the fill to the
+       reserve. A watchdog fails any checkpoint whose root is not acknowledged
+       200,000 cycles after its start, and at least one checkpoint must write
+       back all seven pages.
+     - every way dirty at the smallest journal, under a cycle watchdog
+   * - ``top_gc/checkpoint_reserve_trim_storm``
+     - DR-19. The traffic of ``checkpoint_deltas`` at the smallest legal
+       journal for a two-slot cache, with 400 one-page trims beside each batch
+       of 400 commands, until GC takes a map superblock while a checkpoint runs
+       with trims waiting at the reserve (at most 12 batches). The checkpoint
+       watchdog of 200,000 cycles runs throughout.
+     - map relocation during a checkpoint at the reserve, under a cycle
+       watchdog
+   * - ``top_gc/journal_register_clamps``
+     - J6 registers. The reset values of ``JOURNAL_SIZE``, ``JOURNAL_HIGH``,
+       ``CKPT_CLOSES`` and ``CACHE_LIMIT``, a write of 0 to ``CKPT_CLOSES``
+       (reads 1), a ``JOURNAL_SIZE`` of 2,048 and a ``JOURNAL_HIGH`` of
+       0xF_FFFF read back clamped, both again after ``CACHE_LIMIT`` = 1, and an
+       8 MiB journal kept as written. The bench then formats with the clamped
+       journal, which must be cleared in full, and runs 600 commands with
+       ``CKPT_CLOSES`` = 0, which must start a checkpoint on a close.
+     - reset values, clamps and their read-back
    * - ``top_mid/smoke``
      - Smoke at 8 channels, 4 ways, 2 planes, 4K cache slots.
      -

@@ -400,9 +400,9 @@ module tb_top
       fill_limit = (DIR_BASE + MAP_PAGES * 4 + 31) >> 5;
     end else begin
       if (journal_watch) begin
-        jw_begin(JOURNAL_BASE, journal_size_setting >= 0 ? journal_size_setting : 32'h1_0000,
-                 journal_high_setting >= 0 ? journal_high_setting : 3072,
-                 ckpt_closes_setting >= 0 ? ckpt_closes_setting : 16, SUPERBLOCKS);
+        jw_begin(JOURNAL_BASE, journal_size_setting >= 0 ? journal_size_setting : JW_RESET_SIZE,
+                 journal_high_setting >= 0 ? journal_high_setting : JW_RESET_HIGH,
+                 ckpt_closes_setting >= 0 ? ckpt_closes_setting : JW_RESET_CLOSES, SUPERBLOCKS);
       end
       apb_write(REG_CTRL, 32'h2);
       poll_status(2, 4000000);
@@ -1482,6 +1482,10 @@ module tb_top
       "journal_trim_storm": test_journal_trim_storm();
       "journal_watermark_closes": test_journal_watermark_closes();
       "checkpoint_deltas": test_checkpoint_deltas();
+      "journal_write_ahead": test_journal_write_ahead();
+      "checkpoint_full_cache_small_journal": test_checkpoint_full_cache_small_journal();
+      "checkpoint_reserve_trim_storm": test_checkpoint_reserve_trim_storm();
+      "journal_register_clamps": test_journal_register_clamps();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

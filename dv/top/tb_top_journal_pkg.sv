@@ -3,21 +3,42 @@ package tb_top_journal_pkg;
   import mm_pkg::*;
   import tb_top_pkg::*;
 
-  localparam int unsigned JW_SEQ_MOD = 1 << MM_JOURNAL_SEQ_W;
-  localparam int unsigned JW_RESERVE = MM_JOURNAL_RESERVE;
-  localparam int unsigned JW_CKPT_ONLY = 8;  // last slots, for start and root records only
+  // Record fields are decoded from the bit positions of interface.rst, not from the structs of
+  // mm_pkg, so that a wrong struct in the design does not also change the expectation.
+  localparam int unsigned JW_SEQ_MOD = 1 << 20;
+  localparam logic [3:0] JW_TRIM = 4'd1;
+  localparam logic [3:0] JW_UNC = 4'd2;
+  localparam logic [3:0] JW_SB_OPEN = 4'd3;
+  localparam logic [3:0] JW_SB_CLOSE = 4'd4;
+  localparam logic [3:0] JW_SB_ERASE = 4'd5;
+  localparam logic [3:0] JW_SB_RETIRE = 4'd6;
+  localparam logic [3:0] JW_REMAP = 4'd7;
+  localparam logic [3:0] JW_DIR_DELTA = 4'd8;
+  localparam logic [3:0] JW_BLK_DELTA = 4'd9;
+  localparam logic [3:0] JW_CKPT_START = 4'd10;
+  localparam logic [3:0] JW_CKPT_ROOT = 4'd11;
+  localparam logic [3:0] JW_MAP_LOST = 4'd12;
 
-  // A start must follow a trigger within this many records. The arbiter serves eight requesters
-  // round robin, so twice that leaves room for the trigger's own latency.
-  localparam int unsigned JW_TRIGGER_SLACK = 32;
+  // ROOM AND REGISTER RULES
+  localparam longint unsigned JW_FIXED_RESERVE = 256;
+  localparam longint unsigned JW_CKPT_ONLY = 16;  // last slots, for start and root records only
+  localparam longint unsigned JW_RESET_SIZE = 32'h20_0000;
+  localparam longint unsigned JW_RESET_HIGH = 65280;
+  localparam longint unsigned JW_RESET_CLOSES = 16;
+  localparam logic [31:0] JW_RESET_CACHE_LIMIT = 32'h1F10;
+  localparam int unsigned JW_OPENS_PER_CKPT = 16;
+  localparam int unsigned JW_ERASES_PER_CKPT = 32;
+  localparam int unsigned JW_ROOT_PARTS = 8;
+  localparam int unsigned JW_ROOT_SBS = 5;
+  localparam logic [30:0] JW_NO_IMAGE = 31'h7FFF_FFFF;
 
-  // The start record reaches DRAM a little after it is accepted. An entry change later than the
-  // start write less this margin may belong to the next checkpoint.
-  localparam longint unsigned JW_START_MARGIN = 200;
+  // The monitor sees records as they are written, and up to 34 records accepted before a trigger
+  // can still be on their way, so a start may trail its trigger by 16 + 34 written records.
+  localparam int unsigned JW_TRIGGER_SLACK = 50;
 
   // RECORDS AND CHECKPOINTS
   typedef struct {
-    journal_kind_e kind;
+    logic [3:0] kind;
     int unsigned seq;
     logic [95:0] payload;
     int unsigned slot;
@@ -30,25 +51,36 @@ package tb_top_journal_pkg;
     longint unsigned start;  // record number of the start record
     logic [2:0] cause;
     logic [31:0] number;
+    logic [47:0] version;
     longint unsigned start_written;
     longint unsigned root_first;  // record number of part 0
     longint unsigned root_written;  // cycle part 0 was written
     longint unsigned root_done;  // cycle the last part was written
     longint unsigned root_acked;  // cycle the last part was acknowledged
     int unsigned parts;
+    logic [30:0] image;
     int unsigned listed[$];
     int unsigned expected[$];  // open at the start or opened before part 0
     int unsigned allowed[$];  // opened between the root parts
-    int unsigned dir_deltas;
-    int unsigned blk_deltas;
+    int unsigned dir_records;
+    int unsigned opens;
+    int unsigned erases;
+    longint unsigned fill_max;
   } jw_ckpt_t;
 
   bit jw_on;
   longint unsigned jw_base;
   longint unsigned jw_slots;
+  longint unsigned jw_reserve;
   longint unsigned jw_high;
   longint unsigned jw_closes;
   int unsigned jw_superblocks;
+
+  // Geometry, set by the bench before the format
+  logic [31:0] jw_cache_limit = JW_RESET_CACHE_LIMIT;
+  longint unsigned jw_cache_slots;
+  int unsigned jw_dies;
+  int unsigned jw_planes;
 
   jw_record_t jw_log[$];  // every record written since the format, by record number
   jw_ckpt_t jw_ckpts[$];
@@ -63,51 +95,75 @@ package tb_top_journal_pkg;
   longint unsigned jw_high_armed;  // record number that armed the trigger, NEVER when idle
   longint unsigned jw_closes_armed;
   longint unsigned jw_starts_by_cause[3];
-  longint unsigned jw_reserve_records;  // records other than trims written past N - 64
+  longint unsigned jw_reserve_records;  // records other than trims written past N - R
+  logic [47:0] jw_version_max;  // highest version of a trim or mark written so far
+  bit jw_version_seen;
+  longint unsigned jw_version_checks;
   int unsigned jw_errors_shown;
 
   // Pending flushes as the front end sees them
   int unsigned flush_pending;
   int unsigned trim_pages_open;
 
-  // OPEN RECORDS BY SUPERBLOCK
+  // RECORDS BY SUPERBLOCK, BLOCK AND MAP PAGE
   typedef struct {
     longint unsigned number;
     longint unsigned written;
   } jw_open_record_t;
 
   jw_open_record_t jw_open_records[int unsigned][$];
+  longint unsigned jw_erase_records[int unsigned][$];  // superblock -> record numbers
+  int unsigned jw_erase_count[int unsigned];  // superblock -> count after its last erase record
+  bit jw_ckpt_superblock[int unsigned];  // opened with the checkpoint flag
+  longint unsigned jw_remap_records[longint unsigned][$];  // block index -> record numbers
+  longint unsigned jw_dir_records[longint unsigned][$];  // map page -> record numbers
+  longint unsigned jw_lost_records[longint unsigned][$];
 
   // DIRECTORY AND BLOCK-TABLE ENTRIES
-  // Each tracked entry keeps the values it took in DRAM, from the end of the format on, and the
-  // journal keeps the newest value its delta records gave it.
+  // Every change of an entry in DRAM after the format is judged against the records acknowledged
+  // before it. Directory changes are handed to the bench, which can tell a relocation by its
+  // flash tokens.
   typedef struct {
+    longint unsigned map_page;
+    logic [31:0] old_entry;
+    logic [31:0] new_entry;
     longint unsigned cycle;
-    logic [63:0] value;
-  } jw_change_t;
+  } jw_dir_change_t;
 
   bit jw_entries_on;
   longint unsigned jw_dir_base;
   longint unsigned jw_map_pages;
   longint unsigned jw_blk_base;
   longint unsigned jw_blocks;
-  jw_change_t jw_history[longint unsigned][$];  // key: entry index, block entries after the directory
-  logic [63:0] jw_delta_value[longint unsigned];
-
-  typedef struct {
-    longint unsigned key;
-    logic [63:0] value;
-    int unsigned first;  // history index the value must reach
-    int unsigned checkpoint;
-  } jw_pending_t;
-
-  jw_pending_t jw_pending[$];
-  longint unsigned jw_delta_checks;
+  logic [63:0] jw_entry_now[longint unsigned];  // key: map page, or map pages + block index
+  jw_dir_change_t jw_dir_changes[$];
+  longint unsigned jw_blk_checked;
+  longint unsigned jw_blk_by_erase;
+  longint unsigned jw_blk_by_remap;
+  int unsigned jw_write_ahead_shown;
 
   function automatic void jw_fail(string message);
     jw_errors_shown++;
     if (jw_errors_shown <= 20) fail({"journal: ", message});
     else error_count++;
+  endfunction
+
+  function automatic string jw_kind_name(logic [3:0] kind);
+    case (kind)
+      JW_TRIM: return "JR_TRIM";
+      JW_UNC: return "JR_UNC";
+      JW_SB_OPEN: return "JR_SB_OPEN";
+      JW_SB_CLOSE: return "JR_SB_CLOSE";
+      JW_SB_ERASE: return "JR_SB_ERASE";
+      JW_SB_RETIRE: return "JR_SB_RETIRE";
+      JW_REMAP: return "JR_REMAP";
+      JW_DIR_DELTA: return "JR_DIR_DELTA";
+      JW_BLK_DELTA: return "JR_BLK_DELTA";
+      JW_CKPT_START: return "JR_CKPT_START";
+      JW_CKPT_ROOT: return "JR_CKPT_ROOT";
+      JW_MAP_LOST: return "JR_MAP_LOST";
+      default: return $sformatf("kind %0d", kind);
+    endcase
   endfunction
 
   // CRC-8, polynomial 0x07, initial 0xFF, from bit 127 down
@@ -124,37 +180,85 @@ package tb_top_journal_pkg;
   endfunction
 
   // Payload width of each kind; bits above it must be zero
-  function automatic int unsigned jw_payload_width(journal_kind_e kind);
+  function automatic int unsigned jw_payload_width(logic [3:0] kind);
     case (kind)
-      JR_TRIM: return 79;
-      JR_UNC: return 80;
-      JR_SB_OPEN, JR_SB_CLOSE, JR_SB_ERASE: return 15;
-      JR_SB_RETIRE: return 12;
-      JR_REMAP: return 43;
-      JR_DIR_DELTA, JR_MAP_LOST: return 50;
-      JR_BLK_DELTA: return 86;
-      JR_CKPT_START: return 35;
-      JR_CKPT_ROOT: return 88;
+      JW_TRIM: return 79;
+      JW_UNC: return 80;
+      JW_SB_OPEN, JW_SB_CLOSE: return 16;
+      JW_SB_ERASE: return 32;
+      JW_SB_RETIRE: return 12;
+      JW_REMAP: return 59;
+      JW_DIR_DELTA, JW_MAP_LOST: return 50;
+      JW_CKPT_START: return 83;
+      JW_CKPT_ROOT: return 88;
       default: return 96;
     endcase
   endfunction
 
+  // REGISTER RULES
+  function automatic longint unsigned jw_ways_in_limit(logic [31:0] cache_limit,
+                                                       longint unsigned cache_slots);
+    int unsigned set_bits;
+    int unsigned used_bits;
+    set_bits  = $clog2(cache_slots / 16);
+    used_bits = cache_limit[12:8];
+    if (used_bits > set_bits) used_bits = set_bits;
+    return longint'(cache_limit[4:0]) << used_bits;
+  endfunction
+
+  function automatic longint unsigned jw_reserve_of(logic [31:0] cache_limit,
+                                                    longint unsigned cache_slots);
+    return jw_ways_in_limit(cache_limit, cache_slots) + JW_FIXED_RESERVE;
+  endfunction
+
+  function automatic longint unsigned jw_size_in_use(longint unsigned written,
+                                                     logic [31:0] cache_limit,
+                                                     longint unsigned cache_slots);
+    longint unsigned least;
+    least = jw_reserve_of(cache_limit, cache_slots) + JW_FIXED_RESERVE;
+    if (least % 2 != 0) least++;
+    return written < least * 16 ? least * 16 : written;
+  endfunction
+
+  function automatic longint unsigned jw_high_in_use(longint unsigned written,
+                                                     longint unsigned size_bytes,
+                                                     logic [31:0] cache_limit,
+                                                     longint unsigned cache_slots);
+    longint unsigned most;
+    most = size_bytes / 16 - jw_reserve_of(cache_limit, cache_slots);
+    return written > most ? most : written;
+  endfunction
+
+  function automatic longint unsigned jw_closes_in_use(longint unsigned written);
+    return written[15:0] == 0 ? 1 : longint'(written[15:0]);
+  endfunction
+
   // SET-UP
-  // Called before the format, so that the clear of the journal is seen
-  function automatic void jw_begin(longint unsigned base, longint unsigned size_bytes,
-                                   longint unsigned high, longint unsigned closes,
+  // Called before the format with the values software wrote, so that the clear of the journal
+  // is seen
+  function automatic void jw_begin(longint unsigned base, longint unsigned size_written,
+                                   longint unsigned high_written, longint unsigned closes_written,
                                    int unsigned superblocks);
+    longint unsigned size_bytes;
+    size_bytes = jw_size_in_use(size_written, jw_cache_limit, jw_cache_slots);
     jw_on = 1;
     jw_base = base;
     jw_slots = size_bytes / 16;
-    jw_high = high;
-    jw_closes = closes;
+    jw_reserve = jw_reserve_of(jw_cache_limit, jw_cache_slots);
+    jw_high = jw_high_in_use(high_written, size_bytes, jw_cache_limit, jw_cache_slots);
+    jw_closes = jw_closes_in_use(closes_written);
     jw_superblocks = superblocks;
     jw_log.delete();
     jw_ckpts.delete();
     jw_cleared.delete();
     jw_open.delete();
     jw_open_records.delete();
+    jw_erase_records.delete();
+    jw_erase_count.delete();
+    jw_ckpt_superblock.delete();
+    jw_remap_records.delete();
+    jw_dir_records.delete();
+    jw_lost_records.delete();
     jw_tail = 0;
     jw_acked_records = 0;
     jw_acked_checkpoints = 0;
@@ -165,6 +269,9 @@ package tb_top_journal_pkg;
     jw_closes_armed = NEVER;
     jw_starts_by_cause = '{0, 0, 0};
     jw_reserve_records = 0;
+    jw_version_max = '0;
+    jw_version_seen = 0;
+    jw_version_checks = 0;
   endfunction
 
   // Called once the format is done: the entries as the format left them
@@ -174,16 +281,17 @@ package tb_top_journal_pkg;
     jw_map_pages = map_pages;
     jw_blk_base = blk_base;
     jw_blocks = blocks;
-    jw_history.delete();
-    jw_delta_value.delete();
-    jw_pending.delete();
-    jw_delta_checks = 0;
+    jw_entry_now.delete();
+    jw_dir_changes.delete();
+    jw_blk_checked = 0;
+    jw_blk_by_erase = 0;
+    jw_blk_by_remap = 0;
+    jw_write_ahead_shown = 0;
     for (longint unsigned m = 0; m < map_pages; m++) begin
-      jw_history[m].push_back('{cycle: cycle, value: 64'(dram_word(dir_base + m * 4))});
+      jw_entry_now[m] = 64'(dram_word(dir_base + m * 4));
     end
     for (longint unsigned b = 0; b < blocks; b++) begin
-      jw_history[map_pages+b].push_back(
-          '{cycle: cycle, value: {dram_word(blk_base + b * 8 + 4), dram_word(blk_base + b * 8)}});
+      jw_entry_now[map_pages+b] = {dram_word(blk_base + b * 8 + 4), dram_word(blk_base + b * 8)};
     end
     jw_entries_on = 1;
   endfunction
@@ -192,15 +300,76 @@ package tb_top_journal_pkg;
     return jw_log.size() - jw_tail;
   endfunction
 
-  function automatic string jw_entry_name(longint unsigned key);
-    if (key < jw_map_pages) return $sformatf("directory entry of map page %0d", key);
-    return $sformatf("block-table entry %0d", key - jw_map_pages);
+  function automatic bit jw_acked_by(longint unsigned number, longint unsigned at);
+    return jw_log[number].acked != NEVER && jw_log[number].acked <= at;
   endfunction
 
-  // ENTRY CHANGES
+  function automatic void jw_write_ahead_fail(string message);
+    jw_write_ahead_shown++;
+    if (jw_write_ahead_shown <= 10) jw_fail(message);
+    else error_count++;
+  endfunction
+
+  // ENTRY CHANGES (write-ahead rule)
+  // A block-table entry may change in DRAM, other than in its valid count, only after the record
+  // of the event has been acknowledged: an erase with the new erase count (which also clears the
+  // switch page of an entry that names a spare), or a remap with the new bits 36:0.
+  function automatic void jw_block_change(longint unsigned block, logic [63:0] old_value,
+                                          logic [63:0] new_value);
+    int unsigned sb;
+    bit found;
+    logic [63:0] cleared;
+    if (old_value[52:0] == new_value[52:0]) return;
+    jw_blk_checked++;
+    sb = block / (jw_dies * jw_planes);
+    found = 0;
+    if (old_value[52:37] != new_value[52:37]) begin
+      cleared = old_value;
+      if (old_value[25:13] != 13'h1FFF) cleared[33:26] = '0;
+      if (jw_erase_records.exists(sb)) begin
+        foreach (jw_erase_records[sb][i]) begin
+          if (jw_acked_by(jw_erase_records[sb][i], cycle) &&
+              jw_log[jw_erase_records[sb][i]].payload[31:16] == new_value[52:37]) begin
+            found = 1;
+          end
+        end
+      end
+      if (found && new_value[36:0] != old_value[36:0] && new_value[36:0] != cleared[36:0]) found = 0;
+      if (found) jw_blk_by_erase++;
+      else begin
+        jw_write_ahead_fail($sformatf(
+                            "block-table entry %0d (superblock %0d) changed from %016h to %016h at cycle %0d with no acknowledged JR_SB_ERASE of erase count %0d that explains it",
+                            block, sb, old_value, new_value, cycle, new_value[52:37]));
+      end
+      return;
+    end
+    if (jw_remap_records.exists(block)) begin
+      foreach (jw_remap_records[block][i]) begin
+        if (jw_acked_by(jw_remap_records[block][i], cycle) &&
+            jw_log[jw_remap_records[block][i]].payload[36:0] == new_value[36:0]) begin
+          found = 1;
+        end
+      end
+    end
+    if (found) jw_blk_by_remap++;
+    else begin
+      jw_write_ahead_fail($sformatf(
+                          "block-table entry %0d (superblock %0d) changed from %016h to %016h at cycle %0d with no acknowledged JR_REMAP carrying bits 36:0 = %010h",
+                          block, sb, old_value, new_value, cycle, new_value[36:0]));
+    end
+  endfunction
+
   function automatic void jw_note_value(longint unsigned key, logic [63:0] value);
-    if (jw_history[key][$].value != value)
-      jw_history[key].push_back('{cycle: cycle, value: value});
+    logic [63:0] old_value;
+    old_value = jw_entry_now[key];
+    if (old_value == value) return;
+    jw_entry_now[key] = value;
+    if (key < jw_map_pages) begin
+      jw_dir_changes.push_back('{map_page: key, old_entry: old_value[31:0], new_entry: value[31:0],
+                                 cycle: cycle});
+    end else begin
+      jw_block_change(key - jw_map_pages, old_value, value);
+    end
   endfunction
 
   function automatic void jw_entry_beat(longint unsigned line_addr, line_t after);
@@ -222,108 +391,73 @@ package tb_top_journal_pkg;
     end
   endfunction
 
-  // Index of the value an entry held in DRAM at a cycle
-  function automatic int unsigned jw_history_index(longint unsigned key, longint unsigned at);
-    for (int i = jw_history[key].size() - 1; i > 0; i--) begin
-      if (jw_history[key][i].cycle <= at) return i;
-    end
-    return 0;
-  endfunction
-
-  function automatic bit jw_value_from(longint unsigned key, logic [63:0] value,
-                                       int unsigned first);
-    for (int i = first; i < jw_history[key].size(); i++) begin
-      if (jw_history[key][i].value == value) return 1;
-    end
-    return 0;
-  endfunction
-
-  // At the root of a checkpoint, the journal must know each entry at least as new as DRAM held it
-  // at the checkpoint's start. A value DRAM takes only later is allowed, because the on-chip copy
-  // runs ahead of DRAM, and is looked for again at the end of the test.
-  function automatic void jw_check_deltas(int unsigned index);
-    longint unsigned at;
-    int unsigned first;
-    logic [63:0] known;
-    if (!jw_entries_on) return;
-    at = jw_ckpts[index].start_written > JW_START_MARGIN ?
-        jw_ckpts[index].start_written - JW_START_MARGIN : 0;
-    foreach (jw_history[key]) begin
-      first = jw_history_index(key, at);
-      known = jw_delta_value.exists(key) ? jw_delta_value[key] : jw_history[key][0].value;
-      jw_delta_checks++;
-      if (!jw_value_from(key, known, first)) begin
-        jw_pending.push_back('{key: key, value: known, first: first, checkpoint: index});
-      end
-    end
-  endfunction
-
-  function automatic void jw_final_delta_check();
-    int unsigned shown;
-    shown = 0;
-    foreach (jw_pending[i]) begin
-      if (jw_value_from(jw_pending[i].key, jw_pending[i].value, jw_pending[i].first)) continue;
-      shown++;
-      if (shown > 10) begin
-        error_count++;
-        continue;
-      end
-      jw_fail($sformatf(
-              "checkpoint %0d (start record %0d): the journal holds %0s as %016h, %0s than the %016h it held in DRAM at the start",
-              jw_pending[i].checkpoint,
-              jw_ckpts[jw_pending[i].checkpoint].start,
-              jw_entry_name(
-                  jw_pending[i].key
-              ),
-              jw_pending[i].value,
-              jw_value_from(
-                  jw_pending[i].key, jw_pending[i].value, 0
-              ) ? "older" : "a value DRAM never held, other",
-              jw_history[jw_pending[i].key][jw_pending[i].first].value
-              ));
-    end
-  endfunction
-
   // RECORDS
   function automatic bit jw_listed(int unsigned list[$], int unsigned sb);
     foreach (list[i]) if (list[i] == sb) return 1;
     return 0;
   endfunction
 
-  function automatic void jw_start(longint unsigned number, logic [95:0] payload);
+  function automatic void jw_arm_triggers(longint unsigned number, longint unsigned fill);
+    if (jw_running) return;
+    if (jw_high_armed == NEVER && fill >= jw_high) jw_high_armed = number;
+    if (jw_closes_armed == NEVER && jw_close_count >= jw_closes) jw_closes_armed = number;
+  endfunction
+
+  function automatic void jw_start(longint unsigned number, logic [95:0] payload,
+                                   longint unsigned fill);
     jw_ckpt_t ckpt;
-    journal_start_t start;
-    start = journal_start_t'(payload[34:0]);
+    logic [47:0] version;
+    logic [2:0] cause;
+    logic [31:0] checkpoint;
+    version = payload[82:35];
+    cause = payload[34:32];
+    checkpoint = payload[31:0];
     if (jw_running) jw_fail($sformatf("start record %0d while a checkpoint runs", number));
-    if (jw_ckpts.size() > 0 && start.number != jw_ckpts[$].number + 1) begin
+    if (checkpoint != 32'(jw_ckpts.size())) begin
+      jw_fail($sformatf("start record %0d has checkpoint number %0d, expected %0d", number,
+                        checkpoint, jw_ckpts.size()));
+    end
+    if (cause == 0) jw_fail($sformatf("start record %0d names no cause", number));
+    if (cause[0] && fill <= jw_slots - jw_reserve) begin
       jw_fail($sformatf(
-              "start record %0d has checkpoint number %0d after %0d",
-              number,
-              start.number,
-              jw_ckpts[$].number
-              ));
+              "start record %0d names a trim at the reserve, and the fill before it was %0d, below the reserve at %0d",
+              number, fill - 1, jw_slots - jw_reserve));
     end
-    if (start.cause[0] && flush_pending == 0) begin
-      jw_fail($sformatf("start record %0d names a flush, and no flush is pending", number));
+    if (cause[1] && fill - 1 < jw_high) begin
+      jw_fail($sformatf("start record %0d names JOURNAL_HIGH %0d with the fill at %0d", number,
+                        jw_high, fill - 1));
     end
-    if (start.cause[2] && jw_closes == 0) begin
-      jw_fail($sformatf("start record %0d names superblock closes with CKPT_CLOSES 0", number));
+    if (cause[2] && jw_close_count < jw_closes) begin
+      jw_fail($sformatf("start record %0d names closes after %0d of %0d closes", number,
+                        jw_close_count, jw_closes));
     end
-    for (int c = 0; c < 3; c++) if (start.cause[c]) jw_starts_by_cause[c]++;
+    if (jw_version_seen) begin
+      jw_version_checks++;
+      if (version <= jw_version_max) begin
+        jw_fail($sformatf(
+                "start record %0d carries version counter %0d, not above version %0d of an earlier trim or mark",
+                number, version, jw_version_max));
+      end
+    end
+    for (int c = 0; c < 3; c++) if (cause[c]) jw_starts_by_cause[c]++;
     ckpt.start = number;
-    ckpt.cause = start.cause;
-    ckpt.number = start.number;
+    ckpt.cause = cause;
+    ckpt.number = checkpoint;
+    ckpt.version = version;
     ckpt.start_written = cycle;
     ckpt.root_first = NEVER;
     ckpt.root_written = NEVER;
     ckpt.root_done = NEVER;
     ckpt.root_acked = NEVER;
     ckpt.parts = 0;
+    ckpt.image = JW_NO_IMAGE;
     ckpt.listed = {};
     ckpt.expected = {};
     ckpt.allowed = {};
-    ckpt.dir_deltas = 0;
-    ckpt.blk_deltas = 0;
+    ckpt.dir_records = 0;
+    ckpt.opens = 0;
+    ckpt.erases = 0;
+    ckpt.fill_max = fill;
     foreach (jw_open[sb]) ckpt.expected.push_back(sb);
     jw_ckpts.push_back(ckpt);
     jw_running = 1;
@@ -333,136 +467,177 @@ package tb_top_journal_pkg;
     jw_closes_armed = NEVER;
   endfunction
 
-  function automatic void jw_root(longint unsigned number, logic [95:0] payload);
-    journal_root_t root;
-    int unsigned   index;
-    root = journal_root_t'(payload[87:0]);
-    if (!jw_running || jw_ckpts[$].root_done != NEVER) begin
-      jw_fail($sformatf("root record %0d with no checkpoint running", number));
-      return;
-    end
-    index = jw_ckpts.size() - 1;
-    if (int'(root.start) != int'(jw_ckpts[index].start % JW_SEQ_MOD)) begin
-      jw_fail($sformatf(
-              "root record %0d names start sequence %0d, the start record has %0d",
-              number,
-              root.start,
-              jw_ckpts[index].start % JW_SEQ_MOD
-              ));
-    end
-    if (root.part != jw_ckpts[index].parts) begin
-      jw_fail(
-          $sformatf(
-          "root record %0d is part %0d, expected part %0d", number, root.part, jw_ckpts[index].parts
-          ));
-    end
-    if (root.count > MM_JOURNAL_ROOT_SBS || (!root.last && root.count != MM_JOURNAL_ROOT_SBS)) begin
-      jw_fail(
-          $sformatf(
-          "root record %0d lists %0d superblocks with last part %0d", number, root.count, root.last
-          ));
-    end
-    if (jw_ckpts[index].parts == 0) begin
-      jw_ckpts[index].root_first   = number;
-      jw_ckpts[index].root_written = cycle;
-    end
-    jw_ckpts[index].parts++;
-    jw_in_root = 1;
-    for (int i = 0; i < int'(root.count) && i < MM_JOURNAL_ROOT_SBS; i++) begin
-      if (root.sbs[i] >= jw_superblocks) begin
-        jw_fail($sformatf("root record %0d lists superblock %0d", number, root.sbs[i]));
-      end
-      jw_ckpts[index].listed.push_back(root.sbs[i]);
-    end
-    if (root.last) begin
-      jw_ckpts[index].root_done = cycle;
-      jw_check_root_list(index);
-      jw_check_deltas(index);
-    end
-  endfunction
-
   // The root against the open, close and retire records of the journal itself
   function automatic void jw_check_root_list(int unsigned index);
     foreach (jw_ckpts[index].expected[i]) begin
       if (!jw_listed(jw_ckpts[index].listed, jw_ckpts[index].expected[i])) begin
         jw_fail($sformatf(
                 "root of checkpoint %0d leaves out superblock %0d, open at its start or opened before its root",
-                index,
-                jw_ckpts[index].expected[i]
-                ));
+                index, jw_ckpts[index].expected[i]));
       end
     end
     foreach (jw_ckpts[index].listed[i]) begin
-      if (!jw_listed(
-              jw_ckpts[index].expected, jw_ckpts[index].listed[i]
-          ) && !jw_listed(
-              jw_ckpts[index].allowed, jw_ckpts[index].listed[i]
-          )) begin
+      if (!jw_listed(jw_ckpts[index].expected, jw_ckpts[index].listed[i]) &&
+          !jw_listed(jw_ckpts[index].allowed, jw_ckpts[index].listed[i])) begin
         jw_fail($sformatf(
                 "root of checkpoint %0d lists superblock %0d, which the journal does not show open",
-                index,
-                jw_ckpts[index].listed[i]
-                ));
+                index, jw_ckpts[index].listed[i]));
       end
     end
   endfunction
 
-  function automatic void jw_superblock_record(longint unsigned number, journal_kind_e kind,
+  function automatic void jw_root(longint unsigned number, logic [95:0] payload);
+    int unsigned index;
+    int unsigned start;
+    int unsigned part;
+    bit last;
+    int unsigned count;
+    start = payload[87:68];
+    part = payload[67:65];
+    last = payload[64];
+    count = payload[63:60];
+    if (!jw_running || jw_ckpts[$].root_done != NEVER) begin
+      jw_fail($sformatf("root record %0d with no checkpoint running", number));
+      return;
+    end
+    index = jw_ckpts.size() - 1;
+    if (start != int'(jw_ckpts[index].start % JW_SEQ_MOD)) begin
+      jw_fail($sformatf("root record %0d names start sequence %0d, the start record has %0d",
+                        number, start, jw_ckpts[index].start % JW_SEQ_MOD));
+    end
+    if (part != jw_ckpts[index].parts) begin
+      jw_fail($sformatf("root record %0d is part %0d, expected part %0d", number, part,
+                        jw_ckpts[index].parts));
+    end
+    if (part == 0) begin
+      // Part 0 names the image and lists no superblock
+      if (count != 0 || payload[59:31] != 0) begin
+        jw_fail($sformatf("root part 0 (record %0d) has count %0d and bits 59:31 %08h", number,
+                          count, payload[59:31]));
+      end
+      jw_ckpts[index].image = payload[30:0];
+      jw_ckpts[index].root_first = number;
+      jw_ckpts[index].root_written = cycle;
+    end else begin
+      if (count == 0 || count > JW_ROOT_SBS || (!last && count != JW_ROOT_SBS)) begin
+        jw_fail($sformatf("root record %0d lists %0d superblocks with last part %0d", number,
+                          count, last));
+      end
+      for (int i = 0; i < JW_ROOT_SBS; i++) begin
+        if (i >= int'(count)) begin
+          if (payload[i*12+:12] != 0) begin
+            jw_fail($sformatf("root record %0d has superblock field %0d set past its count",
+                              number, i));
+          end
+          continue;
+        end
+        if (payload[i*12+:12] >= jw_superblocks) begin
+          jw_fail($sformatf("root record %0d lists superblock %0d", number, payload[i*12+:12]));
+        end
+        jw_ckpts[index].listed.push_back(payload[i*12+:12]);
+      end
+    end
+    jw_ckpts[index].parts++;
+    if (jw_ckpts[index].parts > JW_ROOT_PARTS) begin
+      jw_fail($sformatf("root of checkpoint %0d has more than %0d parts", index, JW_ROOT_PARTS));
+    end
+    jw_in_root = 1;
+    if (last) begin
+      jw_ckpts[index].root_done = cycle;
+      jw_check_root_list(index);
+    end
+  endfunction
+
+  function automatic void jw_superblock_record(longint unsigned number, logic [3:0] kind,
                                                logic [95:0] payload);
     int unsigned sb;
     sb = payload[11:0];
     if (sb >= jw_superblocks) begin
-      jw_fail($sformatf("%0s record %0d names superblock %0d", kind.name(), number, sb));
+      jw_fail($sformatf("%0s record %0d names superblock %0d", jw_kind_name(kind), number, sb));
       return;
     end
     case (kind)
-      JR_SB_OPEN: begin
+      JW_SB_OPEN: begin
+        if (payload[14] != 0) jw_fail($sformatf("open record %0d has the erase-fail bit", number));
+        if (payload[15] && payload[13:12] != 0) begin
+          jw_fail($sformatf("open record %0d of a checkpoint superblock names stream %0d", number,
+                            payload[13:12]));
+        end
         if (jw_open.exists(sb)) begin
-          jw_fail($sformatf("superblock %0d opened again at record %0d without a close", sb, number
-                  ));
+          jw_fail($sformatf("superblock %0d opened again at record %0d without a close", sb,
+                            number));
         end
         jw_open[sb] = number;
+        if (payload[15]) jw_ckpt_superblock[sb] = 1;
         jw_open_records[sb].push_back('{number: number, written: cycle});
         if (jw_running && jw_ckpts[$].root_done == NEVER) begin
           if (jw_in_root) jw_ckpts[$].allowed.push_back(sb);
           else jw_ckpts[$].expected.push_back(sb);
         end
+        if (jw_running) begin
+          jw_ckpts[$].opens++;
+          if (jw_ckpts[$].opens > JW_OPENS_PER_CKPT) begin
+            jw_fail($sformatf("open record %0d is open %0d since start record %0d", number,
+                              jw_ckpts[$].opens, jw_ckpts[$].start));
+          end
+        end
       end
-      // Closes count only between checkpoints, which is the least any reading of the rule gives
-      JR_SB_CLOSE: begin
+      JW_SB_CLOSE: begin
+        if (payload[14] != 0) jw_fail($sformatf("close record %0d has the erase-fail bit", number));
         jw_open.delete(sb);
-        if (!jw_running) jw_close_count++;
-        if (jw_closes != 0 && jw_close_count == jw_closes && !jw_running) jw_closes_armed = number;
+        jw_close_count++;
       end
-      JR_SB_RETIRE: jw_open.delete(sb);
+      JW_SB_ERASE: begin
+        if (payload[15] != 0 || payload[13:12] != 0) begin
+          jw_fail($sformatf("erase record %0d has bits 15:12 = %0h", number, payload[15:12]));
+        end
+        if (payload[31:16] != 16'(jw_erase_count.exists(sb) ? jw_erase_count[sb] + 1 : 1)) begin
+          jw_fail($sformatf("erase record %0d of superblock %0d carries erase count %0d after %0d",
+                            number, sb, payload[31:16],
+                            jw_erase_count.exists(sb) ? jw_erase_count[sb] : 0));
+        end
+        jw_erase_count[sb] = payload[31:16];
+        jw_erase_records[sb].push_back(number);
+        jw_ckpt_superblock.delete(sb);
+        if (jw_running) begin
+          jw_ckpts[$].erases++;
+          if (jw_ckpts[$].erases > JW_ERASES_PER_CKPT) begin
+            jw_fail($sformatf("erase record %0d is erase %0d since start record %0d", number,
+                              jw_ckpts[$].erases, jw_ckpts[$].start));
+          end
+        end
+      end
+      JW_SB_RETIRE: jw_open.delete(sb);
       default: ;
     endcase
   endfunction
 
-  function automatic void jw_delta(longint unsigned number, journal_kind_e kind,
-                                   logic [95:0] payload);
-    longint unsigned key;
-    if (!jw_running || jw_in_root) begin
-      jw_fail($sformatf("%0s record %0d outside the delta step of a checkpoint", kind.name(), number
-              ));
+  function automatic void jw_map_record(longint unsigned number, logic [3:0] kind,
+                                        logic [95:0] payload);
+    longint unsigned map_page;
+    map_page = payload[49:31];
+    if (map_page >= jw_map_pages) begin
+      jw_fail($sformatf("%0s record %0d names map page %0d", jw_kind_name(kind), number, map_page));
+      return;
     end
-    if (kind == JR_DIR_DELTA) begin
-      if (payload[49:31] >= jw_map_pages) begin
-        jw_fail($sformatf("directory delta %0d names map page %0d", number, payload[49:31]));
-        return;
-      end
-      key = payload[49:31];
-      jw_delta_value[key] = 64'(payload[30:0]);
-      if (jw_running) jw_ckpts[$].dir_deltas++;
+    if (kind == JW_DIR_DELTA) begin
+      jw_dir_records[map_page].push_back(number);
+      if (jw_running && !jw_in_root) jw_ckpts[$].dir_records++;
     end else begin
-      if (payload[85:64] >= jw_blocks) begin
-        jw_fail($sformatf("block-table delta %0d names block %0d", number, payload[85:64]));
-        return;
-      end
-      key = jw_map_pages + payload[85:64];
-      jw_delta_value[key] = payload[63:0];
-      if (jw_running) jw_ckpts[$].blk_deltas++;
+      jw_lost_records[map_page].push_back(number);
     end
+  endfunction
+
+  function automatic void jw_remap_record(longint unsigned number, logic [95:0] payload);
+    longint unsigned block;
+    if (payload[58:47] >= jw_superblocks || payload[46:39] >= jw_dies ||
+        payload[38:37] >= jw_planes) begin
+      jw_fail($sformatf("remap record %0d names superblock %0d, die %0d, plane %0d", number,
+                        payload[58:47], payload[46:39], payload[38:37]));
+      return;
+    end
+    block = (longint'(payload[58:47]) * jw_dies + payload[46:39]) * jw_planes + payload[38:37];
+    jw_remap_records[block].push_back(number);
   endfunction
 
   // One 16-byte record slot written. Returns the record number, or NEVER for a zero slot.
@@ -478,92 +653,71 @@ package tb_top_journal_pkg;
       return NEVER;
     end
     if (number == 0 && jw_cleared.num() != jw_slots) begin
-      jw_fail($sformatf(
-              "first record written with %0d of %0d slots cleared by the format",
-              jw_cleared.num(),
-              jw_slots
-              ));
+      jw_fail($sformatf("first record written with %0d of %0d slots cleared by the format",
+                        jw_cleared.num(), jw_slots));
     end
-    record.kind = journal_kind_e'(bits[127:124]);
+    record.kind = bits[127:124];
     record.seq = bits[123:104];
     record.payload = bits[103:8];
     record.slot = slot;
     record.written = cycle;
     record.acked = NEVER;
     record.fill = number + 1 - jw_tail;
-    if (bits[127:124] < 1 || bits[127:124] > 12) begin
-      jw_fail($sformatf("record %0d in slot %0d has kind %0d", number, slot, bits[127:124]));
+    if (record.kind < 1 || record.kind > 12 || record.kind == JW_BLK_DELTA) begin
+      jw_fail($sformatf("record %0d in slot %0d has kind %0d", number, slot, record.kind));
     end else if (jw_crc(bits[127:8]) != bits[7:0]) begin
-      jw_fail($sformatf(
-              "record %0d (%0s) in slot %0d has check %02h, expected %02h",
-              number,
-              record.kind.name(),
-              slot,
-              bits[7:0],
-              jw_crc(
-                  bits[127:8]
-              )
-              ));
+      jw_fail($sformatf("record %0d (%0s) in slot %0d has check %02h, expected %02h", number,
+                        jw_kind_name(record.kind), slot, bits[7:0], jw_crc(bits[127:8])));
     end
     if (slot != number % jw_slots || record.seq != number % JW_SEQ_MOD) begin
-      jw_fail($sformatf("record %0d written to slot %0d with sequence %0d", number, slot, record.seq
-              ));
+      jw_fail($sformatf("record %0d written to slot %0d with sequence %0d", number, slot,
+                        record.seq));
     end
     if ((record.payload >> jw_payload_width(record.kind)) != 0) begin
-      jw_fail($sformatf(
-              "%0s record %0d has payload bits set above bit %0d",
-              record.kind.name(),
-              number,
-              jw_payload_width(
-                  record.kind
-              ) - 1
-              ));
+      jw_fail($sformatf("%0s record %0d has payload bits set above bit %0d",
+                        jw_kind_name(record.kind), number, jw_payload_width(record.kind) - 1));
     end
 
     // ROOM
-    limit = record.kind inside {JR_TRIM, JR_UNC} ? jw_slots - JW_RESERVE :
-        record.kind inside {JR_CKPT_START, JR_CKPT_ROOT} ? jw_slots : jw_slots - JW_CKPT_ONLY;
+    limit = record.kind inside {JW_TRIM, JW_UNC} ? jw_slots - jw_reserve :
+        record.kind inside {JW_CKPT_START, JW_CKPT_ROOT} ? jw_slots : jw_slots - JW_CKPT_ONLY;
     if (record.fill > limit) begin
-      jw_fail($sformatf(
-              "%0s record %0d written at fill %0d, its limit is %0d",
-              record.kind.name(),
-              number,
-              record.fill,
-              limit
-              ));
+      jw_fail($sformatf("%0s record %0d written at fill %0d, its limit is %0d",
+                        jw_kind_name(record.kind), number, record.fill, limit));
     end
-    if (!(record.kind inside {JR_TRIM, JR_UNC}) && record.fill > jw_slots - JW_RESERVE) begin
+    if (!(record.kind inside {JW_TRIM, JW_UNC}) && record.fill > jw_slots - jw_reserve) begin
       jw_reserve_records++;
     end
     jw_log.push_back(record);
+    if (jw_running && record.fill > jw_ckpts[$].fill_max) jw_ckpts[$].fill_max = record.fill;
 
     case (record.kind)
-      JR_CKPT_START: jw_start(number, record.payload);
-      JR_CKPT_ROOT: jw_root(number, record.payload);
-      JR_SB_OPEN, JR_SB_CLOSE, JR_SB_RETIRE:
+      JW_TRIM, JW_UNC: begin
+        if (!jw_version_seen || record.payload[47:0] > jw_version_max) begin
+          jw_version_max = record.payload[47:0];
+        end
+        jw_version_seen = 1;
+      end
+      JW_CKPT_START: jw_start(number, record.payload, record.fill);
+      JW_CKPT_ROOT: jw_root(number, record.payload);
+      JW_SB_OPEN, JW_SB_CLOSE, JW_SB_ERASE, JW_SB_RETIRE:
       jw_superblock_record(number, record.kind, record.payload);
-      JR_DIR_DELTA, JR_BLK_DELTA: jw_delta(number, record.kind, record.payload);
+      JW_DIR_DELTA, JW_MAP_LOST: jw_map_record(number, record.kind, record.payload);
+      JW_REMAP: jw_remap_record(number, record.payload);
       default: ;
     endcase
 
     // TRIGGERS
-    if (!jw_running && jw_high_armed == NEVER && record.fill >= jw_high) jw_high_armed = number;
+    jw_arm_triggers(number, record.fill);
     if (jw_high_armed != NEVER && number - jw_high_armed > JW_TRIGGER_SLACK) begin
       jw_fail($sformatf(
               "no start record within %0d records of the fill reaching JOURNAL_HIGH %0d at record %0d",
-              JW_TRIGGER_SLACK,
-              jw_high,
-              jw_high_armed
-              ));
+              JW_TRIGGER_SLACK, jw_high, jw_high_armed));
       jw_high_armed = NEVER;
     end
     if (jw_closes_armed != NEVER && number - jw_closes_armed > JW_TRIGGER_SLACK) begin
-      jw_fail($sformatf(
-              "no start record within %0d records of close %0d at record %0d",
-              JW_TRIGGER_SLACK,
-              jw_closes,
-              jw_closes_armed
-              ));
+      jw_fail($sformatf("no start record within %0d records of close %0d at record %0d",
+                        JW_TRIGGER_SLACK, jw_closes, jw_closes_armed));
       jw_closes_armed = NEVER;
     end
     return number;
@@ -584,8 +738,8 @@ package tb_top_journal_pkg;
       half = strb[h*16+:16];
       if (half == 0) continue;
       if (half != '1) begin
-        jw_fail($sformatf(
-                "write of slot %0d with strobes %04h", (byte_addr - jw_base) / 16 + h, half));
+        jw_fail($sformatf("write of slot %0d with strobes %04h", (byte_addr - jw_base) / 16 + h,
+                          half));
       end
       number = jw_record(int'((byte_addr - jw_base) / 16 + h), after[h*128+:128]);
       if (number != NEVER) numbers.push_back(number);
@@ -594,13 +748,10 @@ package tb_top_journal_pkg;
 
   // The write response of a beat, first visible to the block at cycle when
   function automatic void jw_ack(longint unsigned numbers[$], longint unsigned when);
-    journal_root_t root;
     foreach (numbers[i]) begin
       jw_log[numbers[i]].acked = when;
       jw_acked_records++;
-      if (jw_log[numbers[i]].kind != JR_CKPT_ROOT) continue;
-      root = journal_root_t'(jw_log[numbers[i]].payload[87:0]);
-      if (!root.last) continue;
+      if (jw_log[numbers[i]].kind != JW_CKPT_ROOT || !jw_log[numbers[i]].payload[64]) continue;
       foreach (jw_ckpts[k]) begin
         if (jw_ckpts[k].root_done != NEVER && jw_ckpts[k].root_acked == NEVER &&
             jw_ckpts[k].root_first <= numbers[i]) begin
@@ -609,7 +760,8 @@ package tb_top_journal_pkg;
           jw_tail = jw_ckpts[k].start;
           if (k == jw_ckpts.size() - 1) begin
             jw_running = 0;
-            jw_close_count = 0;
+            // A trigger that held while the checkpoint ran is due now
+            jw_arm_triggers(jw_log.size(), jw_fill());
           end
           break;
         end

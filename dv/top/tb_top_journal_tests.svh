@@ -1,24 +1,95 @@
 // JOURNAL AND CHECKPOINT CHECKS
-// The journal monitor of tb_top_journal_pkg sees every record as the DRAM model applies it. The
-// checks below join it with the front end, the flash model and the registers.
+// The journal monitor of tb_top_journal_pkg sees every record and every entry change as the DRAM
+// model applies them. The checks below join it with the front end, the flash model and the
+// registers.
 localparam logic [31:0] IRQ_JOURNAL_FULL = 32'h40;
 localparam logic [31:0] ENTRY_UNMAPPED = 32'h7FFF_FFFF;
 localparam logic [31:0] ENTRY_UNC = 32'h7FFF_FFFE;
 
+// Settings are taken here, so a test sets CACHE_LIMIT before it calls this
 task automatic journal_start();
   journal_watch = 1;
   keep_history = 1;
+  jw_cache_limit = cache_limit_setting >= 0 ? 32'(cache_limit_setting) : JW_RESET_CACHE_LIMIT;
+  jw_cache_slots = CACHE_SLOTS;
+  jw_dies = DIES;
+  jw_planes = PLANES;
 endtask
 
+// DIRECTORY CHANGES (write-ahead rule)
+// A directory entry may change in DRAM only after a JR_DIR_DELTA with the new entry, or a
+// JR_MAP_LOST for the marker, has been acknowledged. A relocation swap of GC is exempt, and is
+// told by the tokens: the copy it names carries the map page and the stamp of the copy before.
+longint unsigned dir_by_record;
+longint unsigned dir_by_relocation;
+longint unsigned dir_by_lost;
+int unsigned dir_failures;
+
+always @(posedge clk) begin
+  if (journal_watch) begin
+    while (jw_dir_changes.size() > 0) judge_dir_change(jw_dir_changes.pop_front());
+  end
+end
+
+function automatic bit map_token_at(logic [31:0] entry, longint unsigned map_page,
+                                    output logic [47:0] stamp);
+  longint unsigned key;
+  stamp = '0;
+  if (entry[31] || entry == ENTRY_UNMAPPED || entry == ENTRY_UNC) return 0;
+  key = u_flash.ppa_key(entry[30:0]);
+  if (!u_flash.slot_token.exists(key)) return 0;
+  if (u_flash.slot_token[key].kind != TOKEN_MAP || u_flash.slot_token[key].id != map_page) return 0;
+  stamp = u_flash.slot_token[key].version;
+  return 1;
+endfunction
+
+function automatic void judge_dir_change(jw_dir_change_t change);
+  longint unsigned page;
+  logic [47:0] stamp_before;
+  logic [47:0] stamp_after;
+  page = change.map_page;
+  if (change.new_entry == ENTRY_UNC) begin
+    if (jw_lost_records.exists(page)) begin
+      foreach (jw_lost_records[page][i]) begin
+        if (jw_acked_by(jw_lost_records[page][i], change.cycle) &&
+            jw_log[jw_lost_records[page][i]].payload[30:0] == change.old_entry[30:0]) begin
+          dir_by_lost++;
+          return;
+        end
+      end
+    end
+  end else if (jw_dir_records.exists(page)) begin
+    foreach (jw_dir_records[page][i]) begin
+      if (jw_acked_by(jw_dir_records[page][i], change.cycle) &&
+          jw_log[jw_dir_records[page][i]].payload[30:0] == change.new_entry[30:0]) begin
+        dir_by_record++;
+        return;
+      end
+    end
+  end
+  if (change.new_entry != ENTRY_UNC && map_token_at(change.old_entry, page, stamp_before) &&
+      map_token_at(change.new_entry, page, stamp_after) && stamp_before == stamp_after) begin
+    dir_by_relocation++;
+    return;
+  end
+  if (dir_failures++ >= 10) begin
+    error_count++;
+    return;
+  end
+  fail($sformatf(
+       "journal: directory entry of map page %0d changed from %08h to %08h at cycle %0d with no acknowledged %0s record for it, and it is no relocation",
+       page, change.old_entry, change.new_entry, change.cycle,
+       change.new_entry == ENTRY_UNC ? "JR_MAP_LOST" : "JR_DIR_DELTA"));
+endfunction
+
 // FLUSHES
-// Each flush is checked as its command done arrives: a root acknowledged before the completion
-// was offered, whose start record was written after the flush was accepted, and a directory whose
-// flash copies hold every update that completed before the flush was accepted.
+// A flush may complete only once every record written before it was accepted has been
+// acknowledged. It programs no map page and erases nothing, which the storm test counts.
 int unsigned flushes_checked;
-int unsigned flush_failures;  // only the first few are printed
+int unsigned flush_failures;
 longint unsigned flush_window_erases;
 longint unsigned flush_latency_max;
-longint unsigned writeback_entries_checked;
+longint unsigned flush_records_checked;
 
 always @(posedge clk) begin
   if (journal_watch && rst_n) begin
@@ -32,22 +103,21 @@ end
 function automatic void check_flush(int unsigned index);
   longint unsigned accepted;
   longint unsigned offered;
-  int found;
   accepted = u_front.flush_log[index].accepted;
   offered  = u_front.flush_log[index].offered;
-  found = -1;
-  foreach (jw_ckpts[k]) begin
-    if (jw_ckpts[k].start_written > accepted && jw_ckpts[k].root_acked < offered) begin
-      found = k;
-      break;
+  for (int i = int'(jw_log.size()) - 1; i >= 0; i--) begin
+    if (jw_log[i].written >= accepted) continue;
+    flush_records_checked++;
+    if (jw_log[i].acked == NEVER || jw_log[i].acked > offered) begin
+      if (flush_failures++ < 5) begin
+        fail($sformatf(
+             "journal: flush accepted at cycle %0d was offered complete at cycle %0d before record %0d (%0s, written at %0d) was acknowledged",
+             accepted, offered, i, jw_kind_name(jw_log[i].kind), jw_log[i].written));
+      end else begin
+        error_count++;
+      end
     end
-  end
-  if (found < 0 && flush_failures++ >= 5) begin
-    error_count++;
-  end else if (found < 0) begin
-    fail($sformatf(
-         "flush accepted at cycle %0d was offered complete at cycle %0d with no checkpoint root acknowledged whose start was written after it (%0d checkpoints in the journal)",
-         accepted, offered, jw_ckpts.size()));
+    break;
   end
   if (offered - accepted > flush_latency_max) flush_latency_max = offered - accepted;
   foreach (u_flash.erase_arrivals[i]) begin
@@ -55,80 +125,38 @@ function automatic void check_flush(int unsigned index);
       flush_window_erases++;
     end
   end
-  check_writeback(accepted, offered);
 endfunction
 
-// Entry of LPN lpn in the flash copy that the directory names, unmapped when there is none
-function automatic bit copy_entry(longint unsigned lpn, output logic [31:0] entry);
-  logic [31:0] directory;
-  longint unsigned key;
-  int unsigned index;
-  line_t line;
-  directory = dram_word(DIR_BASE + (lpn >> 12) * 4);
-  if (directory == ENTRY_UNMAPPED) begin
-    entry = ENTRY_UNMAPPED;
-    return 1;
-  end
-  index = lpn % 4096;
-  key = u_flash.ppa_key(directory[30:0]) + index / 1024;
-  if (!u_flash.slot_image.exists(key) || u_flash.slot_image[key].size() != 128) return 0;
-  line  = u_flash.slot_image[key][(index%1024)/8];
-  entry = line[(index%8)*32+:32];
-  return 1;
-endfunction
+// OPEN RECORDS
+// Each superblock's open record is acknowledged before its first program after an erase reaches
+// the flash port.
+longint unsigned opens_checked;
 
-function automatic bit entry_holds(logic [31:0] entry, longint unsigned value);
-  if (value == VALUE_ZERO) return entry == ENTRY_UNMAPPED;
-  if (value == VALUE_UNC) return entry == ENTRY_UNC;
-  if (entry[31]) begin
-    return wb_slot_of_data.exists(value) &&
-        longint'(entry[30:0]) % wb_slots_setting == wb_slot_of_data[value];
-  end
-  if (entry == ENTRY_UNMAPPED || entry == ENTRY_UNC) return 0;
-  if (!u_flash.data_history.exists(u_flash.ppa_key(entry[30:0]))) return 0;
-  foreach (u_flash.data_history[u_flash.ppa_key(entry[30:0])][i]) begin
-    if (u_flash.data_history[u_flash.ppa_key(entry[30:0])][i] == value) return 1;
-  end
-  return 0;
-endfunction
-
-// Every map page dirty at the start of the flush's checkpoint is written back, so the copy the
-// directory names holds, for each LPN, the newest update that completed before the flush was
-// accepted or one that is not older
-function automatic void check_writeback(longint unsigned accepted, longint unsigned offered);
-  op_t ops[$];
-  int newest;
-  logic [31:0] entry;
-  bit ok;
-  foreach (lpn_ops[lpn]) begin
-    ops = lpn_ops[lpn];
-    newest = -1;
-    foreach (ops[i]) begin
-      if (ops[i].accepted == 0 || ops[i].done == NEVER || ops[i].done >= accepted) continue;
-      if (newest < 0 || ops[i].accepted > ops[newest].accepted) newest = i;
-    end
-    if (newest < 0) continue;
-    writeback_entries_checked++;
-    if (!copy_entry(lpn, entry)) begin
-      if (flush_failures++ >= 5) error_count++;
-      else begin
-        fail($sformatf("flush offered at %0d: the directory of map page %0d names %08h, which holds no map image",
-                       offered, lpn >> 12, dram_word(DIR_BASE + (lpn >> 12) * 4)));
+function automatic void check_open_before_program();
+  longint unsigned after;
+  bit found;
+  int unsigned shown;
+  shown = 0;
+  foreach (u_flash.sb_episodes[sb]) begin
+    foreach (u_flash.sb_episodes[sb][e]) begin
+      after = e > 0 ? u_flash.sb_episodes[sb][e-1].erased : 0;
+      found = 0;
+      if (jw_open_records.exists(sb)) begin
+        foreach (jw_open_records[sb][i]) begin
+          if (jw_open_records[sb][i].written >= after &&
+              jw_acked_by(jw_open_records[sb][i].number, u_flash.sb_episodes[sb][e].first)) begin
+            found = 1;
+          end
+        end
       end
-      continue;
-    end
-    ok = 0;
-    foreach (ops[i]) begin
-      if (ops[i].done != NEVER && ops[i].done < ops[newest].accepted) continue;
-      if (entry_holds(entry, ops[i].value)) ok = 1;
-    end
-    if (!ok && flush_failures++ >= 5) begin
-      error_count++;
-    end else if (!ok) begin
-      fail($sformatf(
-           "flush accepted at %0d, offered at %0d: the flash copy of map page %0d (directory %08h) holds %08h for LPN %0d, older than the update completed at %0d",
-           accepted, offered, lpn >> 12, dram_word(DIR_BASE + (lpn >> 12) * 4), entry, lpn,
-           ops[newest].done));
+      opens_checked++;
+      if (!found && shown++ < 5) begin
+        fail($sformatf(
+             "journal: superblock %0d was programmed at cycle %0d with no open record acknowledged since its erase",
+             sb, u_flash.sb_episodes[sb][e].first));
+      end else if (!found) begin
+        error_count++;
+      end
     end
   end
 endfunction
@@ -181,8 +209,8 @@ task automatic check_journal_registers();
   end
 endtask
 
-// Reads JOURNAL_FILL during traffic. The register counts records accepted and not yet written,
-// so it may lead the monitor by those still waiting for the DRAM port.
+// Reads JOURNAL_FILL during traffic. The register counts accepted records, which lead those
+// written by at most 34.
 bit fill_watch;
 int unsigned fill_polls;
 
@@ -197,7 +225,7 @@ task automatic watch_fill();
     fill_after = jw_fill();
     fill_polls++;
     if (longint'(fill) + 4 < (fill_before < fill_after ? fill_before : fill_after) ||
-        longint'(fill) > (fill_before > fill_after ? fill_before : fill_after) + 64) begin
+        longint'(fill) > (fill_before > fill_after ? fill_before : fill_after) + 34) begin
       fail($sformatf("JOURNAL_FILL reads %0d while the journal holds %0d to %0d records from the tail",
                      fill, fill_before, fill_after));
     end
@@ -273,7 +301,7 @@ function automatic void check_trim_records();
   shown   = 0;
   checked = 0;
   foreach (jw_log[i]) begin
-    if (jw_log[i].kind != JR_TRIM) continue;
+    if (jw_log[i].kind != JW_TRIM) continue;
     lpn = jw_log[i].payload[78:48];
     version = jw_log[i].payload[47:0];
     acks[lpn].push_back(jw_log[i].acked);
@@ -312,13 +340,30 @@ function automatic void check_trim_records();
   $display("COVER trim records checked against %0d completed trim pages", checked);
 endfunction
 
+// IMAGES
+// Root part 0 names no image until images are built. A named image must start at a slot that
+// the flash holds as image slot 0 (token kind 3, id all ones, version 0).
+function automatic void check_root_images();
+  longint unsigned key;
+  foreach (jw_ckpts[k]) begin
+    if (jw_ckpts[k].root_done == NEVER || jw_ckpts[k].image == JW_NO_IMAGE) continue;
+    key = u_flash.ppa_key(jw_ckpts[k].image);
+    if (!u_flash.slot_token.exists(key) || u_flash.slot_token[key].kind != 2'd3 ||
+        u_flash.slot_token[key].id != 31'h7FFF_FFFF || u_flash.slot_token[key].version != 0) begin
+      fail($sformatf("journal: root of checkpoint %0d names image %08h, which holds no image slot 0",
+                     k, jw_ckpts[k].image));
+    end
+  end
+endfunction
+
 // END OF TEST
 // Run once the traffic is over and the journal is quiet
 task automatic check_journal_end();
   int unsigned running;
   int unsigned parts_max;
-  longint unsigned dir_deltas;
-  longint unsigned blk_deltas;
+  longint unsigned dir_records;
+  longint unsigned fill_max;
+  logic [31:0] irq_status;
   journal_quiet();
   check_journal_registers();
   if (jw_high_armed != NEVER) begin
@@ -331,48 +376,73 @@ task automatic check_journal_end();
   end
   running = 0;
   parts_max = 0;
-  dir_deltas = 0;
-  blk_deltas = 0;
+  dir_records = 0;
+  fill_max = 0;
   foreach (jw_ckpts[k]) begin
     if (jw_ckpts[k].root_acked == NEVER) running++;
     if (jw_ckpts[k].parts > parts_max) parts_max = jw_ckpts[k].parts;
-    dir_deltas += jw_ckpts[k].dir_deltas;
-    blk_deltas += jw_ckpts[k].blk_deltas;
+    if (jw_ckpts[k].fill_max > fill_max) fill_max = jw_ckpts[k].fill_max;
+    dir_records += jw_ckpts[k].dir_records;
   end
   if (running != 0) fail($sformatf("journal: %0d checkpoints never had their root acknowledged", running));
-  jw_final_delta_check();
+  apb_read(REG_IRQ_STATUS, irq_status);
+  if (irq_status & IRQ_JOURNAL_FULL) fail("journal: a record other than a trim or mark waited on a full journal");
   check_root_opens(1);
+  check_open_before_program();
   check_trim_records();
-  $display("COVER journal %0d records (%0d slots, wrapped %0d times), %0d checkpoints, starts by flush %0d, high watermark %0d, closes %0d",
-           jw_log.size(), jw_slots, jw_log.size() / jw_slots, jw_ckpts.size(),
-           jw_starts_by_cause[0], jw_starts_by_cause[1], jw_starts_by_cause[2]);
-  $display("COVER journal %0d directory and %0d block-table deltas, %0d entry checks, at most %0d root parts, %0d records past the trim reserve",
-           dir_deltas, blk_deltas, jw_delta_checks, parts_max, jw_reserve_records);
-  $display("COVER flushes %0d checked, longest %0d cycles, %0d update entries read from flash copies, %0d erases during flushes",
-           flushes_checked, flush_latency_max, writeback_entries_checked, flush_window_erases);
+  check_root_images();
+  $display("COVER journal %0d records (%0d slots, reserve %0d, JOURNAL_HIGH %0d, wrapped %0d times), %0d checkpoints, starts at the reserve %0d, high watermark %0d, closes %0d",
+           jw_log.size(), jw_slots, jw_reserve, jw_high, jw_log.size() / jw_slots,
+           jw_ckpts.size(), jw_starts_by_cause[0], jw_starts_by_cause[1], jw_starts_by_cause[2]);
+  $display("COVER write-ahead: directory changes %0d by record, %0d relocations, %0d lost; block-table changes %0d by erase, %0d by remap; %0d program runs checked for their open record",
+           dir_by_record, dir_by_relocation, dir_by_lost, jw_blk_by_erase, jw_blk_by_remap,
+           opens_checked);
+  $display("COVER journal %0d directory records inside checkpoints, at most %0d root parts, highest fill in a checkpoint %0d, %0d records past the trim reserve, %0d start versions checked",
+           dir_records, parts_max, fill_max, jw_reserve_records, jw_version_checks);
+  $display("COVER flushes %0d checked, longest %0d cycles, %0d erases during flushes",
+           flushes_checked, flush_latency_max, flush_window_erases);
   $display("COVER root superblocks: %0d opened during a checkpoint, %0d of them full before its root",
            opened_during_checkpoint, filled_during_checkpoint);
 endtask
 
+// Fails when a checkpoint has run longer than the limit since its start record
+bit ckpt_watchdog;
+longint unsigned ckpt_watchdog_limit;
+longint unsigned ckpt_longest;
+
+always @(posedge clk) begin
+  if (ckpt_watchdog && jw_running && jw_ckpts.size() > 0) begin
+    if (cycle - jw_ckpts[$].start_written > ckpt_longest) begin
+      ckpt_longest = cycle - jw_ckpts[$].start_written;
+    end
+    if (cycle - jw_ckpts[$].start_written == ckpt_watchdog_limit) begin
+      fail($sformatf("journal: checkpoint %0d has not had its root acknowledged %0d cycles after its start record (fill %0d of %0d)",
+                     jw_ckpts.size() - 1, ckpt_watchdog_limit, jw_fill(), jw_slots));
+    end
+  end
+end
+
 // TESTS
-// R2-2: flushes at a high rate with GC idle, so any erase would come from a checkpoint
+// J5: flushes at a high rate with nothing else that could start a checkpoint, write back a map
+// page or erase. The map cache holds every map page of this geometry, so no eviction either.
 task automatic test_checkpoint_flush_storm();
   longint unsigned span;
   logic [31:0] count;
   gc_settings(FREE_LOW_GC, CRITICAL_MIN);
-  ckpt_closes_setting = 0;
+  ckpt_closes_setting = 16'hFFFF;
+  journal_high_setting = 32'hF_FFFF;
   flash_fast = 1;
   journal_start();
   start_up();
   span = DATA_SLOTS * 12;
   fill_sequential(0, span, 16);
-  random_traffic(2500, 0, span, 8, 48, 20, 55, 15);
+  random_traffic(2500, 0, span, 8, 48, 20, 60, 5);
   flush();
   settle();
   check_journal_end();
   apb_read(REG_FREE_COUNT, count);
-  $display("COVER flush storm: %0d flushes, %0d erases, FREE_COUNT %0d", u_front.flushes_done,
-           u_flash.erases, count);
+  $display("COVER flush storm: %0d flushes, %0d erases, %0d map slots programmed, %0d checkpoints, FREE_COUNT %0d",
+           u_front.flushes_done, u_flash.erases, u_flash.slots_map, jw_ckpts.size(), count);
   if (count <= free_low_setting) begin
     fail($sformatf("FREE_COUNT fell to %0d, so GC may have erased and the test proves nothing",
                    count));
@@ -381,7 +451,13 @@ task automatic test_checkpoint_flush_storm();
     fail($sformatf("%0d die erases with GC idle, %0d of them while a flush was pending",
                    u_flash.erases, flush_window_erases));
   end
+  if (u_flash.slots_map != 0) begin
+    fail($sformatf("%0d map-page slots programmed, and only flushes could have caused them",
+                   u_flash.slots_map));
+  end
+  if (jw_ckpts.size() != 0) fail($sformatf("%0d checkpoints started with no trigger set", jw_ckpts.size()));
   if (flushes_checked < 100) fail($sformatf("only %0d flushes completed", flushes_checked));
+  if (flush_records_checked == 0) fail("no flush followed a journal record");
   audit(0);
 endtask
 
@@ -420,7 +496,8 @@ task automatic test_checkpoint_root_open_superblocks();
   audit(0);
 endtask
 
-// DR-15: trims fill a small journal while writes keep GC and the streams busy
+// Trims that wait at the reserve must start a checkpoint soon. The counters say what else went on
+// meanwhile.
 bit trim_storm_watch;
 longint unsigned hold_cycles;
 longint unsigned hold_since;
@@ -429,21 +506,36 @@ longint unsigned hold_host_slots;
 longint unsigned hold_sb_records;
 longint unsigned hold_erases;
 longint unsigned hold_starts;
+longint unsigned hold_map_victims;
 longint unsigned last_moved;
 longint unsigned last_host;
 longint unsigned last_erases;
 longint unsigned last_records;
 longint unsigned last_starts;
 
+// Map superblocks that GC starts to read. The flash model forgets each at its erase, so only
+// increases are counted.
+longint unsigned map_victims_seen;
+longint unsigned map_victims_new;
+longint unsigned map_victims_last;
+
+always @(posedge clk) begin
+  map_victims_new = u_flash.map_victim_sb.num() > map_victims_last ?
+      u_flash.map_victim_sb.num() - map_victims_last : 0;
+  map_victims_seen += map_victims_new;
+  map_victims_last = u_flash.map_victim_sb.num();
+end
+
 always @(posedge clk) begin
   if (trim_storm_watch) begin
-    if (jw_fill() >= jw_slots - JW_RESERVE && trim_pages_open > 0) begin
+    if (jw_fill() >= jw_slots - jw_reserve && trim_pages_open > 0) begin
       hold_cycles++;
       hold_gc_slots += u_flash.slots_moved - last_moved;
       hold_host_slots += u_flash.slots_host - last_host;
       hold_erases += u_flash.erases - last_erases;
+      if (jw_running) hold_map_victims += map_victims_new;
       for (longint unsigned i = last_records; i < jw_log.size(); i++) begin
-        if (jw_log[i].kind inside {JR_SB_OPEN, JR_SB_CLOSE, JR_SB_ERASE}) hold_sb_records++;
+        if (jw_log[i].kind inside {JW_SB_OPEN, JW_SB_CLOSE, JW_SB_ERASE}) hold_sb_records++;
       end
       hold_starts += jw_ckpts.size() - last_starts;
       if (jw_running) begin
@@ -466,13 +558,14 @@ always @(posedge clk) begin
   end
 end
 
+// DR-15: trims fill a small journal while writes keep GC and the streams busy
 task automatic test_journal_trim_storm();
   longint unsigned span;
-  logic [31:0] irq_status;
   gc_settings(RAISED_LOW, CRITICAL_MIN);
+  cache_limit_setting = 32'h0008;
   journal_size_setting = 2048;
-  journal_high_setting = 120;
-  ckpt_closes_setting = 0;
+  journal_high_setting = 32'hF_FFFF;
+  ckpt_closes_setting = 16'hFFFF;
   flash_fast = 1;
   journal_start();
   start_up();
@@ -481,7 +574,7 @@ task automatic test_journal_trim_storm();
   hold_since = NEVER;
   trim_storm_watch = 1;
   fork
-    // Sequential writes keep the old copies, and so the block-table changes, in few superblocks
+    // Sequential writes keep the old copies in few superblocks
     for (longint unsigned i = 0; i < 2400; i++) begin
       while (u_front.in_flight_count() >= 40) @(posedge clk);
       write((i * 4) % (span - 4), 4);
@@ -495,24 +588,24 @@ task automatic test_journal_trim_storm();
   settle();
   trim_storm_watch = 0;
   check_journal_end();
-  apb_read(REG_IRQ_STATUS, irq_status);
   $display("COVER trim storm: trims waited %0d cycles, meanwhile %0d GC slots, %0d die erases, %0d host slots, %0d superblock records, %0d checkpoint starts",
            hold_cycles, hold_gc_slots, hold_erases, hold_host_slots, hold_sb_records, hold_starts);
-  if (irq_status & IRQ_JOURNAL_FULL) fail("a superblock or checkpoint record waited on a full journal");
   if (hold_cycles == 0) fail("no trim ever waited at the journal reserve");
   if (hold_starts == 0) fail("no checkpoint started while trims waited at the reserve");
+  if (jw_starts_by_cause[0] == 0) fail("no start record names a trim at the reserve");
   if (hold_sb_records == 0) fail("no superblock record was written while trims waited at the reserve");
   if (hold_gc_slots + hold_erases == 0) fail("GC neither relocated nor erased while trims waited");
   audit(0);
 endtask
 
 // JOURNAL_HIGH and CKPT_CLOSES triggers, the fill register during traffic and at quiet points,
-// and a journal that wraps
+// and a journal that wraps. A small CACHE_LIMIT lets the journal be small.
 task automatic test_journal_watermark_closes();
   longint unsigned span;
   gc_settings(RAISED_LOW, CRITICAL_MIN);
+  cache_limit_setting = 32'h0002;
   journal_size_setting = 8192;
-  journal_high_setting = 256;
+  journal_high_setting = 200;
   ckpt_closes_setting = 3;
   flash_fast = 1;
   journal_start();
@@ -540,7 +633,8 @@ task automatic test_journal_watermark_closes();
   audit(0);
 endtask
 
-// Directory and block-table deltas under write-backs, evictions, map relocation and GC
+// J1 under write-backs, evictions, map relocation and GC: every directory and block-table change
+// follows its acknowledged record
 task automatic test_checkpoint_deltas();
   longint unsigned stride;
   gc_settings(RAISED_LOW, RAISED_CRITICAL);
@@ -560,6 +654,180 @@ task automatic test_checkpoint_deltas();
   settle();
   check_journal_end();
   if (jw_ckpts.size() < 10) fail($sformatf("only %0d checkpoints ran", jw_ckpts.size()));
-  if (jw_delta_checks == 0) fail("no entry was checked against the deltas");
+  if (dir_by_record == 0) fail("no directory change followed a JR_DIR_DELTA");
+  if (jw_blk_by_erase == 0) fail("no block-table change followed a JR_SB_ERASE");
+  if (map_victims_seen == 0) fail("no map superblock was relocated");
+  audit(0);
+endtask
+
+// J1 and J3 with program and erase fails: each remap reaches the block table only after a
+// JR_REMAP with the whole new entry, each erase after a JR_SB_ERASE with the new erase count, and
+// each start record carries a version counter above every earlier trim
+task automatic test_journal_write_ahead();
+  longint unsigned span;
+  int unsigned rounds;
+  gc_settings(RAISED_LOW, CRITICAL_MIN);
+  cache_limit_setting = 32'h0002;
+  ckpt_closes_setting = 2;
+  spare_limit_setting = 4;
+  flash_fast = 1;
+  journal_start();
+  start_up();
+  span = DATA_SLOTS * 12;
+  fill_sequential(0, span, 16);
+  u_flash.add_fault(0, STREAM_ANY_CODE, -1, -1, -1, 4'b0000, 4, 20, PAGES_PER_BLOCK / 2);
+  u_flash.add_fault(1, STREAM_ANY_CODE, -1, -1, -1, 4'b0000, 2, 60);
+  rounds = 0;
+  while (u_flash.fault_rules.size() != 0 && rounds < 30) begin
+    random_traffic(500, 0, span, 4, 48, 10, 80, 10);
+    rounds++;
+  end
+  random_traffic(1000, 0, span, 4, 48, 10, 80, 10);
+  settle();
+  check_journal_end();
+  $display("COVER %0d program fails, %0d erase fails", u_flash.program_fails, u_flash.erase_fails);
+  if (u_flash.program_fails == 0) fail("no program failed");
+  if (u_flash.erase_fails == 0) fail("no erase failed");
+  if (jw_blk_by_remap == 0) fail("no block-table change followed a JR_REMAP");
+  if (jw_blk_by_erase == 0) fail("no block-table change followed a JR_SB_ERASE");
+  if (jw_version_checks == 0) fail("no start record followed a trim");
+  audit(0);
+endtask
+
+// DR-18: every way within CACHE_LIMIT dirty when checkpoints start, at the smallest journal the
+// clamp allows. Seven ways in one set hold all seven map pages of this geometry, so nothing is
+// evicted and no threshold write-back runs, and a checkpoint must write back all of them.
+task automatic test_checkpoint_full_cache_small_journal();
+  longint unsigned span;
+  int unsigned full_checkpoints;
+  gc_settings(RAISED_LOW, CRITICAL_MIN);
+  cache_limit_setting = 32'h0007;
+  dirty_ways_setting = 16;
+  journal_size_setting = 32;
+  journal_high_setting = 32'hF_FFFF;
+  ckpt_closes_setting = 16'hFFFF;
+  flash_fast = 1;
+  journal_start();
+  ckpt_watchdog = 1;
+  ckpt_watchdog_limit = 200000;
+  start_up();
+  span = LOGICAL_PAGES;
+  fill_sequential(0, DATA_SLOTS * 12, 16);
+  // Writes spread over every map page, trims to push the fill to the reserve
+  random_traffic(3000, 0, span, 1, 48, 10, 70, 20);
+  settle();
+  ckpt_watchdog = 0;
+  check_journal_end();
+  full_checkpoints = 0;
+  foreach (jw_ckpts[k]) if (jw_ckpts[k].dir_records >= MAP_PAGES) full_checkpoints++;
+  $display("COVER full cache: %0d checkpoints, %0d wrote back all %0d map pages, longest %0d cycles, journal %0d records with reserve %0d",
+           jw_ckpts.size(), full_checkpoints, MAP_PAGES, ckpt_longest, jw_slots, jw_reserve);
+  if (jw_slots != (jw_reserve + 256 + 1) / 2 * 2) fail("the journal is not the smallest the clamp allows");
+  if (full_checkpoints == 0) fail("no checkpoint wrote back every way of the cache limit");
+  audit(0);
+endtask
+
+// DR-19: trims hold the journal at its reserve while checkpoints run, map write-backs fill map
+// superblocks and GC relocates them
+task automatic test_checkpoint_reserve_trim_storm();
+  longint unsigned stride;
+  gc_settings(RAISED_LOW, RAISED_CRITICAL);
+  cache_limit_setting = 32'h0002;
+  dirty_ways_setting = 0;
+  journal_size_setting = 32;
+  journal_high_setting = 32'hF_FFFF;
+  ckpt_closes_setting = 16'hFFFF;
+  flash_fast = 1;
+  journal_start();
+  ckpt_watchdog = 1;
+  ckpt_watchdog_limit = 200000;
+  start_up();
+  stride = LOGICAL_PAGES / (DATA_SLOTS * 12);
+  overwrite(DATA_SLOTS * 12, DATA_SLOTS * 12, 1, 0, 0, 0, 64, stride);
+  hold_since = NEVER;
+  trim_storm_watch = 1;
+  for (int unsigned batch = 0; batch < 12 && hold_map_victims == 0; batch++) begin
+    fork
+      overwrite(400, DATA_SLOTS * 12, 1, 10, 0, 0, 48, stride);
+      for (int unsigned i = 0; i < 400; i++) begin
+        while (u_front.in_flight_count() >= 56) @(posedge clk);
+        trim(LOGICAL_PAGES - 1 - $urandom % 2000, 1);
+      end
+    join
+  end
+  settle();
+  trim_storm_watch = 0;
+  ckpt_watchdog = 0;
+  check_journal_end();
+  $display("COVER reserve storm: trims waited %0d cycles, %0d map victims taken while a checkpoint ran at the reserve, %0d checkpoints, longest %0d cycles",
+           hold_cycles, hold_map_victims, jw_ckpts.size(), ckpt_longest);
+  if (hold_cycles == 0) fail("no trim ever waited at the journal reserve");
+  if (hold_map_victims == 0) fail("no map superblock was taken by GC while a checkpoint ran at the reserve");
+  audit(0);
+endtask
+
+// Reset values, the clamps of JOURNAL_SIZE and JOURNAL_HIGH that follow CACHE_LIMIT, and
+// CKPT_CLOSES of 0. A format then clears exactly the clamped journal.
+task automatic expect_register(input logic [11:0] address, input string name,
+                               input longint unsigned expected);
+  logic [31:0] value;
+  apb_read(address, value);
+  $display("REGISTER %0s reads %0d, expected %0d", name, value, expected);
+  if (longint'(value) != expected) fail($sformatf("%0s reads %0d, expected %0d", name, value, expected));
+endtask
+
+task automatic test_journal_register_clamps();
+  longint unsigned size;
+  poll_status(0, 2000000);
+  jw_cache_slots = CACHE_SLOTS;
+  expect_register(REG_JOURNAL_SIZE, "JOURNAL_SIZE", JW_RESET_SIZE);
+  expect_register(REG_JOURNAL_HIGH, "JOURNAL_HIGH",
+                  jw_high_in_use(JW_RESET_HIGH, JW_RESET_SIZE, JW_RESET_CACHE_LIMIT, CACHE_SLOTS));
+  expect_register(REG_CKPT_CLOSES, "CKPT_CLOSES", JW_RESET_CLOSES);
+  expect_register(REG_CACHE_LIMIT, "CACHE_LIMIT", JW_RESET_CACHE_LIMIT);
+
+  apb_write(REG_CKPT_CLOSES, 0);
+  expect_register(REG_CKPT_CLOSES, "CKPT_CLOSES after 0", 1);
+  apb_write(REG_CKPT_CLOSES, 5);
+  expect_register(REG_CKPT_CLOSES, "CKPT_CLOSES after 5", 5);
+
+  // Too small for the full cache, then raised high past N - R
+  apb_write(REG_JOURNAL_SIZE, 2048);
+  size = jw_size_in_use(2048, JW_RESET_CACHE_LIMIT, CACHE_SLOTS);
+  expect_register(REG_JOURNAL_SIZE, "JOURNAL_SIZE after 2048", size);
+  apb_write(REG_JOURNAL_HIGH, 32'hF_FFFF);
+  expect_register(REG_JOURNAL_HIGH, "JOURNAL_HIGH after 0xFFFFF",
+                  jw_high_in_use(32'hF_FFFF, size, JW_RESET_CACHE_LIMIT, CACHE_SLOTS));
+
+  // A smaller cache limit lowers the reserve, and both values follow it
+  apb_write(REG_CACHE_LIMIT, 32'h0001);
+  size = jw_size_in_use(2048, 32'h0001, CACHE_SLOTS);
+  expect_register(REG_JOURNAL_SIZE, "JOURNAL_SIZE at CACHE_LIMIT 1", size);
+  expect_register(REG_JOURNAL_HIGH, "JOURNAL_HIGH at CACHE_LIMIT 1",
+                  jw_high_in_use(32'hF_FFFF, size, 32'h0001, CACHE_SLOTS));
+  apb_write(REG_JOURNAL_HIGH, 100);
+  expect_register(REG_JOURNAL_HIGH, "JOURNAL_HIGH after 100",
+                  jw_high_in_use(100, size, 32'h0001, CACHE_SLOTS));
+
+  // A large journal is kept as written
+  apb_write(REG_JOURNAL_SIZE, 32'h80_0000);
+  expect_register(REG_JOURNAL_SIZE, "JOURNAL_SIZE after 8 MiB", 32'h80_0000);
+  expect_register(REG_JOURNAL_HIGH, "JOURNAL_HIGH in an 8 MiB journal", 100);
+
+  // The format and the records use the clamped journal
+  gc_settings(RAISED_LOW, CRITICAL_MIN);
+  cache_limit_setting = 32'h0001;
+  journal_size_setting = 2048;
+  journal_high_setting = 32'hF_FFFF;
+  ckpt_closes_setting = 0;
+  flash_fast = 1;
+  journal_start();
+  start_up();
+  expect_register(REG_JOURNAL_SIZE, "JOURNAL_SIZE in use", jw_slots * 16);
+  random_traffic(600, 0, DATA_SLOTS * 8, 4, 48, 10, 60, 30);
+  settle();
+  check_journal_end();
+  if (jw_cleared.num() != jw_slots) fail($sformatf("the format cleared %0d slots of %0d", jw_cleared.num(), jw_slots));
+  if (jw_starts_by_cause[2] == 0) fail("CKPT_CLOSES of 0 started no checkpoint after a close");
   audit(0);
 endtask
