@@ -172,16 +172,16 @@ yet names the test planned for it.
        of them 50 times a second, so they reach a few thousand cycles within
        about a minute.
      - data loss by wear-out
-     - A flush writes only delta records into the journal and erases nothing.
-       Full images are written at the journal high watermark or after a set
-       number of superblock closes, into checkpoint superblocks taken from the
-       wear-leveled pool and returned once a newer image is complete.
-     - Partly built. The checkpoint of mm_ckpt writes start, delta and root
-       records and erases nothing, covered by ``ckpt/flush`` at the unit level.
-       Images and the flush path through mm_cmd are not built.
-       ``top_gc/checkpoint_flush_storm`` (flushes at a high rate with GC idle,
-       no erase at all) waits for the flush path. The erase counts of
-       checkpoint superblocks are left for the images.
+     - A flush writes nothing of its own. It completes once the journal records
+       of the commands before it are acknowledged, so it programs no map page
+       and no image and erases nothing. Full images are written only by
+       checkpoints that the journal fill, superblock closes or trims at the
+       reserve start, into checkpoint superblocks taken from the wear-leveled
+       pool and returned once a newer image is complete.
+     - Not built in this landing, where mm_top completes a flush at once.
+       ``top_gc/checkpoint_flush_storm`` (a flush storm with no checkpoint, no
+       map-page program and no erase at the flash port) covers it. The erase
+       counts of checkpoint superblocks are left for the images.
    * - R2-3
      - Superblock H opens after checkpoint C starts and closes before C writes
        its root. Writes in H dirtied map pages after the write-back pass of C.
@@ -268,8 +268,9 @@ yet names the test planned for it.
      - Partly built. The journal reserve of mm_ckpt and the checkpoint that a
        trim held at the reserve starts are covered by ``ckpt/trim_storm``. The
        map-copy stamp is not built, and the trim records do not come from
-       mm_cmd yet. ``top_gc/journal_trim_storm`` (trims fill a 128-record
-       journal while GC relocates, under a cycle watchdog) waits for them.
+       mm_cmd yet. ``top_gc/journal_trim_storm`` (trims fill the smallest
+       legal journal while GC relocates, under a cycle watchdog) waits for
+       them.
    * - DR-16
      - Superblock H closes while some of its programs are still queued, so
        entries of its slots still hold write-buffer values. GC takes H, counts
