@@ -242,7 +242,7 @@ The first release connects the units as follows.
      - mm_mshr
      - write-back on request through ``mm_ckpt_writeback``, answered by a done
        pulse
-   * - mm_cmd, mm_mshr, mm_alloc, mm_gc, mm_gtd, mm_blk, mm_fail
+   * - mm_cmd, mm_mshr, mm_alloc, mm_gc, mm_gtd, mm_fail
      - mm_ckpt
      - journal events, each answered by an acknowledge after its DRAM write
        response
@@ -1322,10 +1322,11 @@ count only when mm_blk has written it. The handshakes are:
      - a superblock was retired at its erase
    * - ``fail_ckpt_event_valid``, ``_ready``, ``fail_ckpt_event``
      - mm_fail to the journal
-     - ``JR_SB_RETIRE`` with the superblock
+     - ``JR_REMAP`` with the resulting entry that mm_blk computed, and
+       ``JR_SB_RETIRE`` with the superblock
 
-The ``JR_REMAP`` record of each remap comes from mm_blk, which writes the entry
-only after the record is acknowledged (see `Producers at the top level`_).
+mm_ckpt writes both into the journal. The remapped entry reaches DRAM only
+after its ``JR_REMAP`` is acknowledged.
 
 Block-table entry
 -----------------
@@ -1717,13 +1718,13 @@ the head and tail rule and the room rules are in ``interface.rst`` under
      - ``JR_SB_OPEN``, ``JR_SB_CLOSE``
    * - mm_blk
      - ``blk_ckpt_event``
-     - ``JR_REMAP`` with the whole resulting entry
+     - none (tied off)
    * - mm_gtd
      - ``gtd_ckpt_event``
      - ``JR_DIR_DELTA``
    * - mm_fail
      - ``fail_ckpt_event``
-     - ``JR_SB_RETIRE``
+     - ``JR_REMAP`` with the whole resulting entry, ``JR_SB_RETIRE``
 
 Every retire passes through mm_fail, which writes its record, so mm_blk sends
 no retire record of its own.
@@ -1807,10 +1808,10 @@ acknowledge. The producers behave as follows once connected to mm_ckpt.
   without a map victim whenever the count fell short of ``MAP_VICTIM_MIN``,
   and from then on each map victim would be the superblock closed one round
   earlier, which by then often holds no live page.
-- mm_blk sends ``JR_REMAP`` for each remap that mm_fail asks for. Only mm_blk
-  knows the resulting entry, which its read-modify-write computes, so it sends
-  the record from that stage and writes the entry at the acknowledge. mm_fail
-  sends the retire records.
+- mm_fail sends ``JR_REMAP`` and ``JR_SB_RETIRE``. Only mm_blk knows the
+  resulting entry of a remap, which its read-modify-write computes, so it hands
+  bits 36:0 back to mm_fail. The entry must not reach DRAM before the record
+  is acknowledged.
 - ``mm_ckpt_writeback`` turns the ``ckpt_mshr_writeback`` pulse into the
   ``ckpt_mshr_flush_valid`` request of mm_mshr, held until
   ``ckpt_mshr_flush_ready``, and returns ``mshr_ckpt_flush_done_valid``
