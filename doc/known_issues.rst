@@ -137,8 +137,9 @@ Not built
    * - Write-ahead journal records and replay by value
      - The journal rules of ``interface.rst`` are ahead of the RTL of this
        landing. Not built yet: the ``JR_DIR_DELTA`` of every write-back in
-       mm_gtd, the ``JR_REMAP`` with the whole resulting entry from mm_blk,
-       the erase count in ``JR_SB_ERASE``, the version counter in
+       mm_gtd, the ``JR_REMAP`` with the whole resulting entry, acknowledged
+       before mm_blk writes it, the erase count in ``JR_SB_ERASE``, the
+       version counter in
        ``JR_CKPT_START``, the image part of the root, the reserve of
        W + 256 records with its register clamps and reset values, the hold of
        opens and erases during a checkpoint, ``ckpt_mshr_reserve`` in mm_mshr,
