@@ -310,6 +310,18 @@ package tb_top_journal_pkg;
     else error_count++;
   endfunction
 
+  function automatic bit jw_remap_acked(longint unsigned block, logic [36:0] bits,
+                                        longint unsigned at);
+    if (!jw_remap_records.exists(block)) return 0;
+    foreach (jw_remap_records[block][i]) begin
+      if (jw_acked_by(jw_remap_records[block][i], at) &&
+          jw_log[jw_remap_records[block][i]].payload[36:0] == bits) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   // ENTRY CHANGES (write-ahead rule)
   // A block-table entry may change in DRAM, other than in its valid count, only after the record
   // of the event has been acknowledged: an erase with the new erase count (which also clears the
@@ -334,7 +346,10 @@ package tb_top_journal_pkg;
           end
         end
       end
-      if (found && new_value[36:0] != old_value[36:0] && new_value[36:0] != cleared[36:0]) found = 0;
+      if (found && new_value[36:0] != old_value[36:0] && new_value[36:0] != cleared[36:0] &&
+          !jw_remap_acked(block, new_value[36:0], cycle)) begin
+        found = 0;
+      end
       if (found) jw_blk_by_erase++;
       else begin
         jw_write_ahead_fail($sformatf(
@@ -343,14 +358,7 @@ package tb_top_journal_pkg;
       end
       return;
     end
-    if (jw_remap_records.exists(block)) begin
-      foreach (jw_remap_records[block][i]) begin
-        if (jw_acked_by(jw_remap_records[block][i], cycle) &&
-            jw_log[jw_remap_records[block][i]].payload[36:0] == new_value[36:0]) begin
-          found = 1;
-        end
-      end
-    end
+    found = jw_remap_acked(block, new_value[36:0], cycle);
     if (found) jw_blk_by_remap++;
     else begin
       jw_write_ahead_fail($sformatf(
