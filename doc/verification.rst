@@ -1045,11 +1045,12 @@ the set-up says otherwise.
    * - ``top_gc/checkpoint_full_cache_small_journal``
      - DR-18. ``CACHE_LIMIT`` of seven ways in one set, which holds all seven
        map pages, ``DIRTY_WAYS`` = 16, and ``JOURNAL_SIZE`` = 32, clamped to
-       the smallest legal journal (520 records, reserve 263). 3,000 one-page
-       commands (70% writes over every LPN, 20% trims) push the fill to the
-       reserve. A watchdog fails any checkpoint whose root is not acknowledged
-       200,000 cycles after its start, and at least one checkpoint must write
-       back all seven pages.
+       the smallest legal journal (520 records, reserve 263). 3,024 LPNs
+       spread over every map page are written, then 3,000 one-page writes
+       and trims (a quarter trims) over them push the fill to the reserve. A
+       watchdog fails any checkpoint whose root is not acknowledged 200,000
+       cycles after its start, and at least one checkpoint must write back
+       all seven pages.
      - every way dirty at the smallest journal, under a cycle watchdog
    * - ``top_gc/checkpoint_reserve_trim_storm``
      - DR-19. The traffic of ``checkpoint_deltas`` at the smallest legal

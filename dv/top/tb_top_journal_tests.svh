@@ -699,6 +699,8 @@ endtask
 // evicted and no threshold write-back runs, and a checkpoint must write back all of them.
 task automatic test_checkpoint_full_cache_small_journal();
   longint unsigned span;
+  longint unsigned stride;
+  longint unsigned lpn;
   int unsigned full_checkpoints;
   gc_settings(RAISED_LOW, CRITICAL_MIN);
   cache_limit_setting = 32'h0007;
@@ -711,10 +713,19 @@ task automatic test_checkpoint_full_cache_small_journal();
   ckpt_watchdog = 1;
   ckpt_watchdog_limit = 200000;
   start_up();
-  span = LOGICAL_PAGES;
-  fill_sequential(0, DATA_SLOTS * 12, 16);
-  // Writes spread over every map page, trims to push the fill to the reserve
-  random_traffic(3000, 0, span, 1, 48, 10, 70, 20);
+
+  // A spread of LPNs over every map page, small enough for GC to keep up
+  span = DATA_SLOTS * 12;
+  stride = LOGICAL_PAGES / span;
+  overwrite(span, span, 1, 0, 0, 0, 48, stride);
+
+  // One-page writes keep every page dirty, and trims push the fill to the reserve
+  for (int unsigned i = 0; i < 3000; i++) begin
+    while (u_front.in_flight_count() >= 48) @(posedge clk);
+    lpn = ({$urandom, $urandom} % span) * stride;
+    if (chance(25)) trim(lpn, 1);
+    else write(lpn, 1);
+  end
   settle();
   ckpt_watchdog = 0;
   check_journal_end();
