@@ -21,7 +21,7 @@ module mm_ckpt_seq
     input logic reserve_reached,
     input journal_seq_t journal_high,
     input logic [15:0] ckpt_closes,
-    input version_t version,  // next version of mm_xlt
+    input version_t version,  // last version mm_xlt stamped
 
     // Record accepted one cycle earlier, in journal order
     input logic accepted_valid,
@@ -53,12 +53,6 @@ module mm_ckpt_seq
     SEQ_ROOT      = 3'd3,
     SEQ_WAIT      = 3'd4
   } seq_state_e;
-
-  typedef struct packed {
-    version_t version;
-    logic [2:0] cause;
-    logic [31:0] number;
-  } start_payload_t;
 
   localparam logic [2:0] CAUSE_RESERVE = 3'b001;
   localparam logic [2:0] CAUSE_HIGH = 3'b010;
@@ -104,7 +98,7 @@ module mm_ckpt_seq
   sb_t [MM_JOURNAL_ROOT_SBS-1:0] part_sbs_q;
   journal_root_t root_payload;
   logic part_ready;
-  start_payload_t start_payload;
+  journal_start_t start_payload;
 
   // ACCEPTED RECORDS
   assign accepted_open = accepted_valid && accepted_kind == JR_SB_OPEN;
@@ -339,7 +333,7 @@ module mm_ckpt_seq
     end
   end
 
-  assign start_payload = '{version: version, cause: cause_q, number: number_q};
+  assign start_payload = '{version: version + version_t'(1), cause: cause_q, number: number_q};
 
   always_comb begin
     event_valid = 1'b0;
@@ -357,6 +351,6 @@ module mm_ckpt_seq
 
   // UNUSED
   logic unused_inputs;
-  assign unused_inputs = ^{accepted_sb.fail, accepted_sb.stream};
+  assign unused_inputs = ^{accepted_sb.erase, accepted_sb.fail, accepted_sb.stream};
 
 endmodule

@@ -351,6 +351,7 @@ module mm_top
   fail_remap_t                    fail_blk_remap;
   logic                           blk_fail_remap_done_valid;
   remap_result_e                  blk_fail_remap_done;
+  blk_map_t                       blk_fail_remap_map;
   logic                           fail_blk_retire_valid;
   sb_t                            fail_blk_retire;
   logic                           fail_blk_busy;
@@ -526,7 +527,6 @@ module mm_top
       .xlt_cmd_release_valid(xlt_cmd_release_valid),
       .xlt_cmd_release_ready(xlt_cmd_release_ready),
       .xlt_cmd_release_slot(xlt_cmd_release_slot),
-      .xlt_ckpt_version(xlt_ckpt_version),
       .xlt_blk_delta_valid(xlt_blk_delta_valid),
       .xlt_blk_delta(xlt_blk_delta),
       .blk_xlt_delta_afull(blk_xlt_delta_afull),
@@ -567,7 +567,8 @@ module mm_top
       .xlt_mshr_ring_tail(xlt_mshr_ring_tail),
       // END MAP CACHE INTERNAL PORTS
       .xlt_csr_init_done(xlt_csr_init_done),
-      .xlt_csr_stat(xlt_csr_stat)
+      .xlt_csr_stat(xlt_csr_stat),
+      .xlt_ckpt_version(xlt_ckpt_version)
   );
 
   mm_mshr #(
@@ -826,6 +827,7 @@ module mm_top
       .fail_blk_remap(fail_blk_remap),
       .blk_fail_remap_done_valid(blk_fail_remap_done_valid),
       .blk_fail_remap_done(blk_fail_remap_done),
+      .blk_fail_remap_map(blk_fail_remap_map),
       .fail_blk_retire_valid(fail_blk_retire_valid),
       .fail_blk_retire(fail_blk_retire),
       .blk_fail_format_start(blk_fail_format_start),
@@ -1025,6 +1027,7 @@ module mm_top
       .fail_blk_remap(fail_blk_remap),
       .blk_fail_remap_done_valid(blk_fail_remap_done_valid),
       .blk_fail_remap_done(blk_fail_remap_done),
+      .blk_fail_remap_map(blk_fail_remap_map),
       .fail_blk_retire_valid(fail_blk_retire_valid),
       .fail_blk_retire(fail_blk_retire),
       .fail_blk_busy(fail_blk_busy),

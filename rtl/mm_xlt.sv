@@ -41,9 +41,6 @@ module mm_xlt
     input  logic        xlt_cmd_release_ready,
     output wb_slot_t    xlt_cmd_release_slot,
 
-    // VERSION COUNTER
-    output version_t xlt_ckpt_version,
-
     // VALID-COUNT DELTAS
     output logic       xlt_blk_delta_valid,
     output blk_delta_t xlt_blk_delta,
@@ -89,8 +86,9 @@ module mm_xlt
     output fence_t                   xlt_mshr_ring_head,
     output fence_t                   xlt_mshr_ring_tail,
 
-    output stat_t xlt_csr_stat,
-    output logic  xlt_csr_init_done
+    output stat_t    xlt_csr_stat,
+    output logic     xlt_csr_init_done,
+    output version_t xlt_ckpt_version    // for the checkpoint start record
 );
 
   localparam int unsigned WAY_W = MM_CWAY_W;
@@ -599,7 +597,7 @@ module mm_xlt
       .xlt_dram_w         (xlt_dram_w),
       .dram_xlt_b_valid   (dram_xlt_b_valid),
       .dram_xlt_b         (dram_xlt_b),
-      .next_version       (xlt_ckpt_version)
+      .version_counter    (xlt_ckpt_version)
   );
 
   // MESSAGES TO THE MISS HANDLER

@@ -53,7 +53,7 @@ module mm_xlt_update
     input  logic    dram_xlt_b_valid,
     input  dram_b_t dram_xlt_b,
 
-    output version_t next_version  // the version the next stamp takes
+    output version_t version_counter  // last version stamped
 );
 
   typedef enum logic [2:0] {
@@ -241,14 +241,13 @@ module mm_xlt_update
   end
 
   assign apply_writes = apply_stamps || apply_cas_ok;
+  assign version_counter = version_counter_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       version_counter_q <= '0;
-      next_version <= version_t'(1);
     end else if (apply_fire && apply_stamps) begin
       version_counter_q <= version_counter_q + version_t'(1);
-      next_version <= next_version + version_t'(1);
     end
   end
 

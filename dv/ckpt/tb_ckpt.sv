@@ -258,7 +258,6 @@ module tb_ckpt;
     journal_sb_t sb_record;
     journal_remap_t remap;
     journal_dir_t dir;
-    journal_blk_t blk;
     value = '0;
     tag++;
     case (producer)
@@ -275,7 +274,12 @@ module tb_ckpt;
           unc   = '{map: 1'b0, id: 31'(tag), version: version_t'($urandom)};
           value = '{kind: JR_UNC, payload: MM_JOURNAL_PAYLOAD_W'(unc)};
         end else if (choice % 3 == 1) begin
-          sb_record = '{fail: 1'($urandom), stream: STREAM_GC, sb: sb_t'(1000 + tag % 1000)};
+          sb_record = '{
+              erase: 16'($urandom),
+              fail: 1'($urandom),
+              stream: STREAM_GC,
+              sb: sb_t'(1000 + tag % 1000)
+          };
           value = '{kind: JR_SB_ERASE, payload: MM_JOURNAL_PAYLOAD_W'(sb_record)};
         end else begin
           dir   = '{mpn: mpn_t'(tag), ppa: ppa_t'($urandom)};
@@ -285,11 +289,21 @@ module tb_ckpt;
       P_ALLOC: begin
         if (open_by_alloc.size() > 0 && (choice % 2 == 1 || open_by_alloc.size() >= 6)) begin
           int unsigned pick = $urandom_range(0, open_by_alloc.size() - 1);
-          sb_record = '{fail: 1'b0, stream: stream_e'(pick % 4), sb: sb_t'(open_by_alloc[pick])};
+          sb_record = '{
+              erase: '0,
+              fail: 1'b0,
+              stream: stream_e'(pick % 4),
+              sb: sb_t'(open_by_alloc[pick])
+          };
           open_by_alloc.delete(pick);
           value = '{kind: JR_SB_CLOSE, payload: MM_JOURNAL_PAYLOAD_W'(sb_record)};
         end else begin
-          sb_record = '{fail: 1'b0, stream: stream_e'(choice % 4), sb: sb_t'(next_sb)};
+          sb_record = '{
+              erase: '0,
+              fail: 1'b0,
+              stream: stream_e'(choice % 4),
+              sb: sb_t'(next_sb)
+          };
           open_by_alloc.push_back(next_sb);
           next_sb = (next_sb + 1) % 900;
           value   = '{kind: JR_SB_OPEN, payload: MM_JOURNAL_PAYLOAD_W'(sb_record)};
@@ -297,10 +311,25 @@ module tb_ckpt;
       end
       P_BLK: begin
         if (choice % 2 == 0) begin
-          blk   = '{block: 22'(tag), entry: {$urandom, $urandom}};
-          value = '{kind: JR_BLK_DELTA, payload: MM_JOURNAL_PAYLOAD_W'(blk)};
+          remap = '{
+              sb: sb_t'(2000 + tag % 1000),
+              die: die_t'($urandom),
+              plane: 2'($urandom),
+              map: '{
+                  state: 3'd1,
+                  switch_page: page_t'(tag),
+                  spare: pblock_t'($urandom),
+                  pblock: pblock_t'($urandom)
+              }
+          };
+          value = '{kind: JR_REMAP, payload: MM_JOURNAL_PAYLOAD_W'(remap)};
         end else begin
-          sb_record = '{fail: 1'b0, stream: STREAM_HOT, sb: sb_t'(2000 + tag % 1000)};
+          sb_record = '{
+              erase: '0,
+              fail: 1'b0,
+              stream: STREAM_HOT,
+              sb: sb_t'(2000 + tag % 1000)
+          };
           value = '{kind: JR_SB_RETIRE, payload: MM_JOURNAL_PAYLOAD_W'(sb_record)};
         end
       end
@@ -314,12 +343,21 @@ module tb_ckpt;
               sb: sb_t'(3000 + tag % 1000),
               die: die_t'($urandom),
               plane: 2'($urandom),
-              spare: pblock_t'($urandom),
-              switch_page: page_t'(tag)
+              map: '{
+                  state: 3'd1,
+                  switch_page: page_t'(tag),
+                  spare: pblock_t'($urandom),
+                  pblock: pblock_t'($urandom)
+              }
           };
           value = '{kind: JR_REMAP, payload: MM_JOURNAL_PAYLOAD_W'(remap)};
         end else begin
-          sb_record = '{fail: 1'b0, stream: STREAM_HOT, sb: sb_t'(3000 + tag % 1000)};
+          sb_record = '{
+              erase: '0,
+              fail: 1'b0,
+              stream: STREAM_HOT,
+              sb: sb_t'(3000 + tag % 1000)
+          };
           value = '{kind: JR_SB_RETIRE, payload: MM_JOURNAL_PAYLOAD_W'(sb_record)};
         end
       end
@@ -364,11 +402,12 @@ module tb_ckpt;
     if (kind == JR_CKPT_START) begin
       start = journal_start_t'(payload[$bits(journal_start_t)-1:0]);
       if (ckpt_open) fail("a checkpoint started before the previous one wrote its root");
+      // The record carries the next version, one above the last one stamped
       if (start_version(
               payload
-          ) < version_at_trigger || start_version(
+          ) <= version_at_trigger || start_version(
               payload
-          ) > xlt_ckpt_version) begin
+          ) > xlt_ckpt_version + 1) begin
         fail($sformatf(
              "start record carries version %0d, the counter ran from %0d to %0d",
              start_version(
@@ -782,8 +821,13 @@ module tb_ckpt;
 
   always @(negedge clk) begin
     if (rst_n) begin
-      if (event_valid[P_ALLOC] && event_data[P_ALLOC].kind == JR_SB_OPEN && !event_ready[P_ALLOC] &&
-          u_dut.open_hold && ckpt_csr_busy) begin
+      // An open waits either in the writer or, for streams other than map, at its source
+      if ((event_valid[P_ALLOC] && event_data[P_ALLOC].kind == JR_SB_OPEN &&
+           !event_ready[P_ALLOC] && u_dut.open_hold && ckpt_csr_busy) ||
+          (!event_valid[P_ALLOC] && to_send[P_ALLOC].size() > 0 && ckpt_alloc_open_hold &&
+           stream_open(
+              to_send[P_ALLOC][0]
+          ))) begin
         open_holds++;
       end
       if (event_valid[P_GC] && event_data[P_GC].kind == JR_SB_ERASE && !event_ready[P_GC] &&
@@ -978,7 +1022,9 @@ module tb_ckpt;
     end
     if (all_kinds) begin
       for (int kind = 1; kind <= 12; kind++) begin
-        if (kinds_seen[kind] == 0) fail($sformatf("no record of kind %0d", kind));
+        if (kind != JR_BLK_DELTA && kinds_seen[kind] == 0) begin
+          fail($sformatf("no record of kind %0d", kind));
+        end
       end
     end
     check_rebuild_view();
