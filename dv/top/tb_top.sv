@@ -388,7 +388,9 @@ module tb_top
       apb_write(REG_SPARE_LIMIT, spare_limit_setting);
       u_flash.spare_limit = spare_limit_setting;
     end
-    if (journal_size_setting >= 0) apb_write(REG_JOURNAL_SIZE, journal_size_setting);
+    // A format clears the whole journal, and at the 2 MiB reset size that alone takes about
+    // 900,000 cycles, so tests that leave the size open use 64 KiB.
+    apb_write(REG_JOURNAL_SIZE, journal_size_setting >= 0 ? journal_size_setting : 32'h1_0000);
     if (journal_high_setting >= 0) apb_write(REG_JOURNAL_HIGH, journal_high_setting);
     if (ckpt_closes_setting >= 0) apb_write(REG_CKPT_CLOSES, ckpt_closes_setting);
     apb_write(REG_IRQ_ENABLE, 32'h1F);
@@ -400,7 +402,7 @@ module tb_top
       fill_limit = (DIR_BASE + MAP_PAGES * 4 + 31) >> 5;
     end else begin
       if (journal_watch) begin
-        jw_begin(JOURNAL_BASE, journal_size_setting >= 0 ? journal_size_setting : JW_RESET_SIZE,
+        jw_begin(JOURNAL_BASE, journal_size_setting >= 0 ? journal_size_setting : 32'h1_0000,
                  journal_high_setting >= 0 ? journal_high_setting : JW_RESET_HIGH,
                  ckpt_closes_setting >= 0 ? ckpt_closes_setting : JW_RESET_CLOSES, SUPERBLOCKS);
       end
@@ -1325,6 +1327,7 @@ module tb_top
   `include "tb_top_gc_tests.svh"
   `include "tb_top_fail_tests.svh"
   `include "tb_top_journal_tests.svh"
+  `include "tb_top_flush_tests.svh"
 
   // WATCHDOG AND RESULT
   longint unsigned max_cycles;
@@ -1486,6 +1489,8 @@ module tb_top
       "checkpoint_full_cache_small_journal": test_checkpoint_full_cache_small_journal();
       "checkpoint_reserve_trim_storm": test_checkpoint_reserve_trim_storm();
       "journal_register_clamps": test_journal_register_clamps();
+      "checkpoint_opens_during_writeback": test_checkpoint_opens_during_writeback();
+      "writeback_pass_reads": test_writeback_pass_reads();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
