@@ -590,9 +590,10 @@ the directory entry, so the DRAM directory names the new copy of every page by
 the time of the pulse. Only a checkpoint sends the request, never a flush.
 
 While the journal room is down to its reserve, mm_ckpt holds
-``ckpt_mshr_reserve`` high, and mm_mshr then starts only the write-backs that
-a way owes the running request. A miss that finds no clean way, and a set past
-``DIRTY_WAYS``, wait until the level falls (DR-19).
+``ckpt_mshr_reserve`` high, and only the visits of the running request then
+start write-backs. A miss that finds no clean way, and a set past
+``DIRTY_WAYS``, wait until the level falls (DR-19). A visit may still pick a
+dirty way that the request does not owe (see `Producers at the top level`_).
 
 Superblock summary
 ------------------
@@ -1772,11 +1773,28 @@ root in the journal is always listed in it. mm_ckpt also counts the erase
 records accepted since the start and holds an erase record back once 32 have
 been accepted, until the root is acknowledged.
 
+An open held back in the writer would stall every record of mm_alloc behind
+it, the map stream's open included, and the write-back that the checkpoint
+waits for needs the map stream. We therefore hold the opens of the other
+streams at their source. Once 10 opens have been taken since the start record
+(``EXTRA_SBS`` less ``MAP_OPENS`` of 4, less a margin of two for an open taken
+in that cycle and one already offered), mm_ckpt raises
+``ckpt_alloc_open_hold``, and mm_alloc offers no new open of a host, cold or
+GC stream until the root is acknowledged. Map-stream opens wait in a queue of
+their own in mm_alloc and pass the held ones, so the map stream has at least
+4 opens left in every checkpoint. The writer still refuses any open past the
+16th.
+
 A flush does not go through the checkpoint sequence. mm_cmd raises
 ``cmd_ckpt_flush_valid`` once the flush epoch has drained, mm_ckpt notes the
 sequence number of the newest record accepted up to that cycle, and it pulses
 ``ckpt_cmd_flush_done`` once that record has been acknowledged (at once when
-every accepted record is). Flushes are answered in the order they are taken.
+every accepted record is). A record that a producer other than mm_cmd is
+offering in that cycle may belong to the flushed commands, so mm_ckpt
+(``mm_ckpt_flush``) also waits for it to be accepted and moves the target past
+it. mm_cmd needs no such wait, because a trim page finishes only at the
+acknowledge of its record. mm_ckpt takes one flush at a time, and mm_cmd
+queues the others, so flushes are answered in the order they are taken.
 
 Producers at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1821,13 +1839,21 @@ acknowledge. The producers behave as follows once connected to mm_ckpt.
   and ``JR_UNC`` for the DR-07 mark of a data slot, and waits for each
   acknowledge.
 
-In this landing only mm_fail is connected to mm_ckpt. ``mm_top`` takes the
-records of mm_cmd, mm_mshr, mm_alloc and mm_gc and acknowledges each in the
-next cycle without writing it, raises ``ckpt_cmd_flush_done`` in the cycle
-after each flush request, and leaves the write-back bridge out, because the
-connected journal changed the timing of the map stream so that the map-victim
-race tests no longer met their race, and a flush could stall (see
-``known_issues.rst``). No checkpoint is therefore started at the top level.
+In this landing every producer except mm_gtd is connected to mm_ckpt in
+``mm_top``, with the write-back bridge and the flush. mm_gtd does not build its
+``JR_DIR_DELTA`` records yet, and its input of mm_ckpt is tied off. The delta
+requests of mm_gtd and mm_blk are tied low, since the checkpoint has no delta
+step. While only the reserve is left, mm_ckpt raises ``ckpt_mshr_reserve``, and
+mm_mshr passes it on to the tag compare of mm_xlt as ``mshr_xlt_sweep_only``.
+Write-backs are then started only by the visits of the running write-back on
+request, and the threshold and a parked miss start none.
+
+A visit starts a write-back of any dirty way of its set, not only of a way
+that the checkpoint is owed, because the tag compare does not see the owed
+bits of mm_mshr. Such a write-back still counts in the reserve, since every
+way is counted there once, but a way dirtied again after its visit can be
+written back a second time in the same checkpoint.
+
 Full images in checkpoint superblocks are not built, and the rebuild only in
 part (see `Rebuild unit structure`_). Until images exist, a root moves the tail
 past every record before its start, so this journal alone cannot rebuild the

@@ -909,11 +909,13 @@ times the number of sets in use. At the reset values W is 65,536 and R is
    * - ``JR_CKPT_START``, ``JR_CKPT_ROOT``
      - above 0
 
-While the room is at or below R, mm_mshr starts only the write-backs that the
-running checkpoint is owed, so evictions and threshold write-backs wait. mm_ckpt
-also holds back a ``JR_SB_OPEN`` once 16 opens, and a ``JR_SB_ERASE`` once 32
-erases, have been accepted since the running checkpoint's start record, until
-its root is acknowledged.
+While the room is at or below R, only the visits of the running checkpoint's
+write-back start write-backs, so evictions and threshold write-backs wait.
+mm_ckpt also holds back a ``JR_SB_OPEN`` once 16 opens, and a ``JR_SB_ERASE``
+once 32 erases, have been accepted since the running checkpoint's start record,
+until its root is acknowledged. Opens of streams other than the map stream
+already wait in mm_alloc once 10 have been accepted, so that the map stream
+keeps at least 4.
 
 mm_csr keeps ``JOURNAL_SIZE``, ``JOURNAL_HIGH`` and ``CACHE_LIMIT`` as written
 and hands the block clamped values, which are also what a read returns:

@@ -164,13 +164,9 @@ The six ckpt rows (M35 to M40) were drawn with ``--units ckpt`` and seed
 20261220. M35 names ``ckpt/closes_trigger`` and M36 ``ckpt/format_clear``
 instead of the drawn ``ckpt/record_kinds``, because their lines act only when
 superblock closes start a checkpoint and when a format clears the journal. M38
-sets the reset value of a flag of the delta step. The flag used to be cleared
-on entry to that step, which made the row equivalent, so the sequence now clears
-it on leaving the step, and the first checkpoint after reset depends on the
-reset value. ``ckpt/delta_order`` holds the delta records of the directory back
-for 500 cycles, so that a root written before them is seen, and kills M38. The
-line numbers of the rows follow one edit of the file made after the draw and
-before the first run.
+mutated a flag of the delta step of the checkpoint, and its row was removed
+with that step. The line numbers of the other rows follow the edits of the
+file since the draw.
 
 Failure-handling rows
 =====================

@@ -48,14 +48,13 @@ Mudminnow-FTL is a hardware flash translation layer for a 16-channel, 8-way NVMe
 - Padding of the program unit that holds the oldest unreleased write-buffer slot.
 - One AXI4 DRAM master, AXI4-Stream command, completion, flash work and flash status ports, APB registers (`include/mm_regs.h`) and one interrupt.
 
-The journal writer and the checkpoint sequence (`mm_ckpt`) are in `mm_top`, and the remap and retire records of mm_fail reach the journal there.
+The journal writer and the checkpoint sequence (`mm_ckpt`) are in `mm_top`. The trims of mm_cmd, the uncorrectable map pages of mm_mshr, the superblock opens and closes of mm_alloc, the erases, lost map pages and uncorrectable GC reads of mm_gc, and the remaps and retires of mm_fail reach the journal there, and each producer waits for its acknowledge. A checkpoint starts at `JOURNAL_HIGH`, after `CKPT_CLOSES` closes or when a trim waits at the journal reserve, and writes back every dirty map page before its root. A flush completes once the journal records of the commands before it are acknowledged, and starts no checkpoint.
 
 Built but not yet connected at the top level:
 
-- The journal records of mm_cmd (trims, and the flush through a checkpoint), mm_mshr (uncorrectable map pages), mm_alloc (superblock opens and closes) and mm_gc (erases, lost map pages and uncorrectable GC reads), and the bridge from the checkpoint's write-back step to the write-back on request of mm_mshr. They pass their unit benches. Connected, they stop the map-victim race tests from meeting their race, and a flush can stall, so `mm_top` acknowledges these records without writing them and completes a flush without a checkpoint (`doc/known_issues.rst`).
 - The first steps of the rebuild after a power cut, in `mm_rebuild`. Its journal side (`mm_rebuild_journal`) reads the journal through DRAM client 6, finds the head and the latest complete root, replays the records from its start record and lists the superblocks to scan. Its replay applier (`mm_rebuild_apply`) writes the replayed directory and block-table deltas, remaps and erases into DRAM, keeps the trims and marks in a trim list and the state of every superblock in a RAM. The sequence asks mm_gtd and mm_blk for a format when the replay has no root and holds the command port while it runs. `mm_rebuild_token` decides the token rule. They pass their unit benches (`dv/rebuild`, `dv/rebuild_apply`, `dv/rebuild_seq`, `dv/rebuild_token`) and are not instantiated in `mm_top`.
 
-Not built yet: the repeated program of a failed summary program, checkpoint images, the delta records of mm_gtd and mm_blk, and the rest of the rebuild (its registers and top-level paths, the image load, token scan, token and trim swaps, and recount). The map therefore does not yet survive a power cut. `doc/known_issues.rst` lists them with every failing test and missed target.
+Not built yet: the repeated program of a failed summary program, checkpoint images, the directory records (`JR_DIR_DELTA`) of mm_gtd, and the rest of the rebuild (its registers and top-level paths, the image load, token scan, token and trim swaps, and recount). The map therefore does not yet survive a power cut. `doc/known_issues.rst` lists them with every failing test and missed target.
 
 ## Documents
 
