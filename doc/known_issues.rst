@@ -28,17 +28,28 @@ Failing tests
        it, so the test's check of that record in the journal fails. The swap
        to the uncorrectable value, ``UNC_LPN``, the interrupt and the valid
        counts pass.
-   * - ``top_gc/power_cut_journal``, ``top_gc/power_cut_flush``,
-       ``top_gc/checkpoint_flush_storm``,
-       ``top_gc/checkpoint_root_open_superblocks``,
-       ``top_gc/journal_trim_storm``, ``top_gc/journal_watermark_closes``,
-       ``top_gc/checkpoint_deltas``
+   * - ``top_gc/power_cut_journal``, ``top_gc/power_cut_flush``
      - The journal records of mm_cmd, mm_mshr, mm_alloc and mm_gc are built
        and pass their unit benches, but ``mm_top`` takes them without writing
-       them, and a flush completes without a checkpoint (see
-       `Journal producers at the top level`_). ``power_cut_journal`` and
-       ``power_cut_flush`` passed with the producers connected, and the
-       checkpoint tests also need the delta records, which are not built.
+       them, and a flush completes at once (see `Journal producers at the top
+       level`_). Both passed with the producers connected. They still expect
+       a checkpoint for each flush, which the interface no longer has.
+   * - ``top_gc/checkpoint_flush_storm``,
+       ``top_gc/checkpoint_root_open_superblocks``,
+       ``top_gc/journal_trim_storm``, ``top_gc/journal_watermark_closes``,
+       ``top_gc/checkpoint_deltas``, ``top_gc/journal_write_ahead``,
+       ``top_gc/checkpoint_full_cache_small_journal``,
+       ``top_gc/checkpoint_reserve_trim_storm``,
+       ``top_gc/journal_register_clamps``
+     - The tests check the journal rules of ``interface.rst``, which the RTL
+       of this landing does not follow yet (see `Not built`_). Every
+       superblock is programmed with no open record and every trim completes
+       with no trim record, because ``mm_top`` writes neither. No checkpoint
+       starts, and the journal registers keep the reset values 64 KiB and
+       3,072 and are not clamped, so ``CKPT_CLOSES`` reads back 0 after a
+       write of 0. ``checkpoint_flush_storm`` meets its flash-port checks
+       (384 flushes, no erase, no map-page program and no checkpoint), but no
+       record exists for a flush to wait for.
 
 Journal producers at the top level
 ==================================
@@ -158,67 +169,6 @@ Not built
    * - Coverage and formal CI targets, and the SymbiYosys proofs of the mshr
        waiter lists and of the compare-and-swap arbitration
      - CI adds them once every unit runs at the top level.
-
-Questions on the journal specification
-======================================
-
-The top-level journal tests were written from the specification alone. Where it
-leaves a point open we took the reading below, which is the most lenient one
-that still tests the rule, and we list the point so that it can be settled.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - Point
-     - Question and the reading of the tests
-   * - Cause of a checkpoint started by a trim at the reserve
-     - The start record has cause bits for a flush, the high watermark and
-       closes only. Which bit, if any, marks a start by trims waiting? The
-       tests accept any cause there.
-   * - Close count of ``CKPT_CLOSES``
-     - Are closes accepted while a checkpoint runs counted, and is the count
-       cleared at the start, at the root or only by a checkpoint that the
-       closes started? The tests count only closes between the response of a
-       root and the next start, and demand a start after the
-       ``CKPT_CLOSES``-th of them.
-   * - Trigger latency
-     - No bound is given between a trigger and its start record, nor on the
-       records accepted and not yet written. The tests allow 32 records from a
-       trigger to its start, 5,000 cycles for a trim waiting at the reserve,
-       and ``JOURNAL_FILL`` up to 64 records ahead of the records in DRAM.
-   * - Valid counts in block-table deltas
-     - The delta record carries the whole 64-bit entry, and DR-14 speaks of a
-       delta with a valid count, so a change of the count alone is taken as a
-       change of the entry. Under writes nearly every block of an open or
-       victim superblock changes between two checkpoints, far more than the
-       64-record reserve can hold, although the reserve must hold every delta
-       written while one checkpoint runs. ``journal_trim_storm`` keeps the
-       changed blocks few so as not to depend on the answer.
-   * - Value of a delta record
-     - Is it the entry in DRAM or the on-chip value, and must every entry
-       changed since the previous start be included, or since its delta step?
-       The tests accept any value that the entry holds in DRAM from 200 cycles
-       before the start record reached DRAM until the end of the test.
-   * - Updates in flight at a flush
-     - A flush completes after the writes and trims accepted before it. Must
-       its checkpoint also write back the map pages of updates that completed
-       after the flush was accepted? The tests require it only for updates
-       that completed before.
-   * - Open record before the first program
-     - Must the open record of a superblock be acknowledged before its first
-       program? ``top_gc/power_cut_journal`` assumes so. The R2-3 check does
-       not, and accepts a superblock missing from a root when its open record
-       follows the root.
-   * - Checkpoint superblocks at the flash port
-     - Once images exist, how does a program of an image show at the flash
-       port (stream, token kind)? Without it the R2-2 check can only count
-       erases while a flush is pending, so ``checkpoint_flush_storm`` keeps GC
-       idle and allows no erase at all.
-   * - Fields left open
-     - The first checkpoint number after a format, bits 13:12 of a
-       ``JR_SB_ERASE`` payload, and the superblock fields of a root part past
-       its count are not specified and not checked.
 
 Missed targets and unmeasured figures
 =====================================
@@ -431,9 +381,8 @@ Weaknesses
      - mm_mshr visits every set, so a request takes at least four cycles per set
        (16,384 at the default geometry) even when no page is dirty, and its
        visits take up to a quarter of the tag-pipeline slots meanwhile. Every
-       checkpoint at the top level now sends one, a flush included, but
-       neither the duration nor the effect on throughput has been measured
-       there.
+       checkpoint sends one, but neither the duration nor the effect on
+       throughput has been measured at the top level.
    * - Erase-count buckets of mm_blk
      - Free and closed data superblocks whose erase counts span more than 64
        are clamped into the lowest or highest bucket. Picks are then exact only
@@ -500,17 +449,15 @@ Weaknesses
        answers mm_alloc, so a stream can program the spare before the remap is
        in the journal. A cut in that window loses the remap although pages
        lie on the spare. mm_fail has no acknowledge input yet.
-   * - Version in the start record
-     - ``JR_CKPT_START`` has a field for the version counter, and mm_xlt
-       offers the counter on ``xlt_ckpt_version``, but mm_ckpt does not take
-       it yet and writes 0 there. The rebuild does not yet set the counter
-       from the start record either (DR-22).
-   * - Journal sizing
-     - The 64-record reserve must hold every superblock, remap and delta record
-       written while one checkpoint runs. If it does not, the journal fills
-       before the root is written and every producer stops. Only the unit bench
-       has measured this, at open and close rates far above those of real
-       streams.
+   * - Fails during one checkpoint
+     - The reserve allows 64 ``JR_REMAP`` and ``JR_MAP_LOST`` records while a
+       checkpoint runs. More fails than that can use it up, and if the map
+       stream is then held the checkpoint does not finish.
+   * - Token scan time of a rebuild
+     - A rebuild scans at most ``CKPT_CLOSES`` + 69 superblocks, about 17 s of
+       token reads at the default geometry. This is a bound from the channel
+       rate, not a measurement, and one-slot reads of 4 KiB to get a token
+       dominate it.
    * - Area of mm_rebuild_apply
      - 80,118 cells at the default geometry (``make synth_blocks``), of which
        13,196 are flops. The scan marks (4,096 bits), the 16 read lines of
