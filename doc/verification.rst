@@ -450,6 +450,21 @@ every record acknowledged and no checkpoint running), and then:
   in the journal.
 - A root that names an image must point at a slot holding image slot 0.
 
+The monitor has its own bench, ``journal_monitor/self_test``, which feeds it
+hand-made streams with a CRC computed byte-wise from a table. A well-formed
+stream (open, trim, close, a start on closes, an erase and a remap each
+acknowledged before its block-table write, and a two-part root) and trims up
+to N - R must pass without a failure. Each of 15 faulty streams must be
+flagged: a block-table erase count with no erase record or ahead of its
+acknowledge, a remap written with another spare than its record, a wrong
+erase count, a stream in an erase record, starts that name JOURNAL_HIGH or
+the reserve below them, a start version not above a trim, a first checkpoint
+numbered 1, a root part 0 with a count, 17 opens in one checkpoint, no start
+52 records after a close trigger, a trim past N - R, a ``JR_BLK_DELTA`` and a
+wrong check. The register rules are compared with the figures of
+``interface.rst``. The directory judge and the flush check sit in the
+top-level bench and are not covered by it.
+
 On this branch mm_top writes only the records of mm_fail, completes a flush
 at once and starts no checkpoint, so the journal tests fail as listed in
 ``dv/known_failures.txt``.

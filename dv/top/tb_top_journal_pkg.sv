@@ -142,7 +142,13 @@ package tb_top_journal_pkg;
   longint unsigned jw_blk_by_remap;
   int unsigned jw_write_ahead_shown;
 
+  // The self-test of the monitor counts failures here instead of reporting them
+  bit jw_count_only;
+  int unsigned jw_failures;
+
   function automatic void jw_fail(string message);
+    jw_failures++;
+    if (jw_count_only) return;
     jw_errors_shown++;
     if (jw_errors_shown <= 20) fail({"journal: ", message});
     else error_count++;
@@ -305,6 +311,10 @@ package tb_top_journal_pkg;
   endfunction
 
   function automatic void jw_write_ahead_fail(string message);
+    if (jw_count_only) begin
+      jw_fail(message);
+      return;
+    end
     jw_write_ahead_shown++;
     if (jw_write_ahead_shown <= 10) jw_fail(message);
     else error_count++;
