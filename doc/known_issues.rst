@@ -63,22 +63,27 @@ Failing tests
        them, and a flush completes at once (see `Journal producers at the top
        level`_). Both passed with the producers connected. They still expect
        a checkpoint for each flush, which the interface no longer has.
-   * - ``top_gc/checkpoint_flush_storm``,
-       ``top_gc/checkpoint_root_open_superblocks``,
+   * - ``top_gc/checkpoint_root_open_superblocks``,
        ``top_gc/journal_trim_storm``, ``top_gc/journal_watermark_closes``,
        ``top_gc/checkpoint_deltas``, ``top_gc/journal_write_ahead``,
        ``top_gc/checkpoint_full_cache_small_journal``,
        ``top_gc/checkpoint_reserve_trim_storm``,
        ``top_gc/journal_register_clamps``
-     - The tests check the journal rules of ``interface.rst``, which the RTL
-       of this landing does not follow yet (see `Not built`_). Every
-       superblock is programmed with no open record and every trim completes
-       with no trim record, because ``mm_top`` writes neither. No checkpoint
-       starts, and the journal registers keep the reset values 64 KiB and
-       3,072 and are not clamped, so ``CKPT_CLOSES`` reads back 0 after a
-       write of 0. ``checkpoint_flush_storm`` meets its flash-port checks
-       (384 flushes, no erase, no map-page program and no checkpoint), but no
-       record exists for a flush to wait for.
+     - With the journal producers connected, the tests fail on three points
+       of the write-ahead rules. mm_gtd writes the directory entry of every
+       write-back with no ``JR_DIR_DELTA`` before it (all eight tests).
+       ``JR_SB_ERASE`` carries the erase count at payload bits 30:15, where
+       the interface puts it at 31:16 with the checkpoint flag at bit 15, so
+       the first erase of a superblock reads as count 0 with bit 15 set (all
+       but ``checkpoint_root_open_superblocks`` and
+       ``journal_register_clamps``). In ``journal_write_ahead`` the block-table
+       entry of each program fail is written before a ``JR_REMAP`` with its
+       bits 36:0 is acknowledged. The register clamps, the reset values, the
+       open records, the trim records, the triggers, the roots and the flush
+       rule met their checks in these runs, and
+       ``checkpoint_full_cache_small_journal`` fails its coverage check only
+       because it counts the write-backs of a checkpoint by their directory
+       records.
 
 Journal producers at the top level
 ==================================
@@ -134,19 +139,12 @@ Not built
        whatever the GC buffer held in the summary area, so the scan looks up
        the wrong slots, and the victim can be cleared and erased with live
        slots not moved. Only an injected fault reaches this.
-   * - Write-ahead journal records and replay by value
-     - The journal rules of ``interface.rst`` are ahead of the RTL of this
-       landing. Not built yet: the ``JR_DIR_DELTA`` of every write-back in
-       mm_gtd, the ``JR_REMAP`` with the whole resulting entry, acknowledged
-       before mm_blk writes it, the erase count in ``JR_SB_ERASE``, the
-       version counter in
-       ``JR_CKPT_START``, the image part of the root, the reserve of
-       W + 256 records with its register clamps and reset values, the hold of
-       opens and erases during a checkpoint, ``ckpt_mshr_reserve`` in mm_mshr,
-       one record register per class in mm_gc, a flush that waits for the
-       journal only, and the replay by value in ``mm_rebuild_apply``, which
-       still adds one to the erase count and moves a named spare on a remap.
-       mm_gtd and mm_blk still answer the delta request of the old step 3.
+   * - Write-ahead journal records
+     - The writer, its producers, the register clamps and the replay by value
+       are built. The top-level journal tests still find the directory
+       records of mm_gtd missing, the erase count of ``JR_SB_ERASE`` one bit
+       low and the remap record after the block-table write (see `Failing
+       tests`_). Root part 0 names no image, because images are not built.
    * - Full images in checkpoint superblocks (R2-2), the rebuild, the map-copy
        stamp of DR-15, the map-token check of DR-13 and the recount of DR-14
      - Third release. The map does not survive a power cut or a reset. After a

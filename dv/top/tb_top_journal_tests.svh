@@ -210,14 +210,22 @@ task automatic check_journal_registers();
 endtask
 
 // Reads JOURNAL_FILL during traffic. The register counts accepted records, which lead those
-// written by at most 34.
+// written by at most 34. The APB master returns one read value to whichever task waits, so the
+// watch must have ended before another task reads a register.
 bit fill_watch;
+bit fill_watch_running;
 int unsigned fill_polls;
+
+task automatic stop_fill_watch();
+  fill_watch = 0;
+  while (fill_watch_running) @(posedge clk);
+endtask
 
 task automatic watch_fill();
   logic [31:0] fill;
   longint unsigned fill_before;
   longint unsigned fill_after;
+  fill_watch_running = 1;
   while (fill_watch) begin
     repeat (2000) @(posedge clk);
     fill_before = jw_fill();
@@ -231,6 +239,7 @@ task automatic watch_fill();
     end
     if (fill > jw_slots) fail($sformatf("JOURNAL_FILL reads %0d of %0d slots", fill, jw_slots));
   end
+  fill_watch_running = 0;
 endtask
 
 // SUPERBLOCKS IN THE ROOT (R2-3)
@@ -612,19 +621,19 @@ task automatic test_journal_watermark_closes();
   start_up();
   span = DATA_SLOTS * 12;
   fill_sequential(0, span, 16);
-  fill_watch = 1;
-  fork
-    watch_fill();
-  join_none
   for (int unsigned round = 0; round < 3; round++) begin
     // Trims raise the fill to the watermark, then writes alone close superblocks
+    fill_watch = 1;
+    fork
+      watch_fill();
+    join_none
     random_traffic(500, 0, span, 8, 48, 20, 10, 70);
     random_traffic(400, 0, span, 8, 48, 10, 90, 0);
+    stop_fill_watch();
     settle();
     journal_quiet();
     check_journal_registers();
   end
-  fill_watch = 0;
   check_journal_end();
   $display("COVER %0d polls of JOURNAL_FILL during traffic", fill_polls);
   if (jw_starts_by_cause[1] == 0) fail("no checkpoint started at the high watermark");
