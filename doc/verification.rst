@@ -465,9 +465,12 @@ wrong check. The register rules are compared with the figures of
 ``interface.rst``. The directory judge and the flush check sit in the
 top-level bench and are not covered by it.
 
-On this branch mm_top writes only the records of mm_fail, completes a flush
-at once and starts no checkpoint, so the journal tests fail as listed in
-``dv/known_failures.txt``.
+With the journal wiring and the value-carrying records merged (before the
+directory records of mm_gtd), ``checkpoint_flush_storm`` and
+``journal_monitor/self_test`` pass. The other journal tests fail as listed in
+``dv/known_failures.txt``, each on the missing ``JR_DIR_DELTA`` records and
+most also on the position of the erase count in ``JR_SB_ERASE``. Each ran
+under 30 CPU-seconds.
 
 Geometries
 ----------
