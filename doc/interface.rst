@@ -909,8 +909,8 @@ times the number of sets in use. At the reset values W is 65,536 and R is
    * - ``JR_CKPT_START``, ``JR_CKPT_ROOT``
      - above 0
 
-While the room is at or below R, only the visits of the running checkpoint's
-write-back start write-backs, so evictions and threshold write-backs wait.
+While the room is at or below R, mm_mshr starts only the write-backs that a way
+owes the running checkpoint, so evictions and threshold write-backs wait.
 mm_ckpt also holds back a ``JR_SB_OPEN`` once 16 opens, and a ``JR_SB_ERASE``
 once 32 erases, have been accepted since the running checkpoint's start record,
 until its root is acknowledged. Opens of streams other than the map stream

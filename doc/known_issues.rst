@@ -446,6 +446,15 @@ Weaknesses
    * - Mutants M18 and M31
      - Survive, and are waived as equivalent (``dv/mutants.tsv``). No further
        row may be waived.
+   * - Write-backs while only the reserve is left
+     - The interface allows only the write-backs that a way owes the running
+       checkpoint. The built mm_mshr lets every visit of the checkpoint's
+       write-back pass start a write-back of any dirty way of its set,
+       because the tag compare does not see the owed bits. A way dirtied
+       again after its visit can then be written back twice in one
+       checkpoint, so the bound of W + 64 directory records in the reserve
+       is not guaranteed, and under steady writes to one set a visit can keep
+       choosing ways that are not owed.
    * - Fails during one checkpoint
      - The reserve allows 64 ``JR_REMAP`` and ``JR_MAP_LOST`` records while a
        checkpoint runs. More fails than that can use it up, and if the map
