@@ -453,8 +453,8 @@ Weaknesses
        because the tag compare does not see the owed bits. A way dirtied
        again after its visit can then be written back twice in one
        checkpoint, so the bound of W + 64 directory records in the reserve
-       is not guaranteed, and under steady writes to one set a visit can keep
-       choosing ways that are not owed.
+       is not guaranteed. Whether steady writes to one set can keep its
+       visits on ways that are not owed was not checked.
    * - Fails during one checkpoint
      - The reserve allows 64 ``JR_REMAP`` and ``JR_MAP_LOST`` records while a
        checkpoint runs. More fails than that can use it up, and if the map
