@@ -34,22 +34,27 @@ Failing tests
        them, and a flush completes at once (see `Journal producers at the top
        level`_). Both passed with the producers connected. They still expect
        a checkpoint for each flush, which the interface no longer has.
-   * - ``top_gc/checkpoint_flush_storm``,
-       ``top_gc/checkpoint_root_open_superblocks``,
+   * - ``top_gc/checkpoint_root_open_superblocks``,
        ``top_gc/journal_trim_storm``, ``top_gc/journal_watermark_closes``,
        ``top_gc/checkpoint_deltas``, ``top_gc/journal_write_ahead``,
        ``top_gc/checkpoint_full_cache_small_journal``,
        ``top_gc/checkpoint_reserve_trim_storm``,
        ``top_gc/journal_register_clamps``
-     - The tests check the journal rules of ``interface.rst``, which the RTL
-       of this landing does not follow yet (see `Not built`_). Every
-       superblock is programmed with no open record and every trim completes
-       with no trim record, because ``mm_top`` writes neither. No checkpoint
-       starts, and the journal registers keep the reset values 64 KiB and
-       3,072 and are not clamped, so ``CKPT_CLOSES`` reads back 0 after a
-       write of 0. ``checkpoint_flush_storm`` meets its flash-port checks
-       (384 flushes, no erase, no map-page program and no checkpoint), but no
-       record exists for a flush to wait for.
+     - With the journal producers connected, the tests fail on three points
+       of the write-ahead rules. mm_gtd writes the directory entry of every
+       write-back with no ``JR_DIR_DELTA`` before it (all eight tests).
+       ``JR_SB_ERASE`` carries the erase count at payload bits 30:15, where
+       the interface puts it at 31:16 with the checkpoint flag at bit 15, so
+       the first erase of a superblock reads as count 0 with bit 15 set (all
+       but ``checkpoint_root_open_superblocks`` and
+       ``journal_register_clamps``). In ``journal_write_ahead`` the block-table
+       entry of each program fail is written before a ``JR_REMAP`` with its
+       bits 36:0 is acknowledged. The register clamps, the reset values, the
+       open records, the trim records, the triggers, the roots and the flush
+       rule met their checks in these runs, and
+       ``checkpoint_full_cache_small_journal`` fails its coverage check only
+       because it counts the write-backs of a checkpoint by their directory
+       records.
 
 Journal producers at the top level
 ==================================
@@ -449,6 +454,15 @@ Weaknesses
        answers mm_alloc, so a stream can program the spare before the remap is
        in the journal. A cut in that window loses the remap although pages
        lie on the spare. mm_fail has no acknowledge input yet.
+   * - Write-backs while only the reserve is left
+     - The interface allows only the write-backs that a way owes the running
+       checkpoint. The built mm_mshr lets every visit of the checkpoint's
+       write-back pass start a write-back of any dirty way of its set,
+       because the tag compare does not see the owed bits. A way dirtied
+       again after its visit can then be written back twice in one
+       checkpoint, so the bound of W + 64 directory records in the reserve
+       is not guaranteed. Whether steady writes to one set can keep its
+       visits on ways that are not owed was not checked.
    * - Fails during one checkpoint
      - The reserve allows 64 ``JR_REMAP`` and ``JR_MAP_LOST`` records while a
        checkpoint runs. More fails than that can use it up, and if the map
