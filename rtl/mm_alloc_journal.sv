@@ -147,7 +147,13 @@ module mm_alloc_journal
     end
   end
 
-  assign accepted_sb = '{erase: '0, fail: 1'b0, stream: accepted.stream, sb: accepted.sb};
+  assign accepted_sb = '{
+          erase: '0,
+          ckpt: 1'b0,
+          fail: 1'b0,
+          stream: accepted.stream,
+          sb: accepted.sb
+      };
   assign alloc_ckpt_event = '{
           kind: accepted.close ? JR_SB_CLOSE : JR_SB_OPEN,
           payload: MM_JOURNAL_PAYLOAD_W'(accepted_sb)

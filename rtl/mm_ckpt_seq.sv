@@ -351,6 +351,6 @@ module mm_ckpt_seq
 
   // UNUSED
   logic unused_inputs;
-  assign unused_inputs = ^{accepted_sb.erase, accepted_sb.fail, accepted_sb.stream};
+  assign unused_inputs = ^{accepted_sb.erase, accepted_sb.ckpt, accepted_sb.fail, accepted_sb.stream};
 
 endmodule

@@ -353,6 +353,7 @@ module mm_gc_lane
 
   assign record_payload = '{
           erase: erase_count_q,
+          ckpt: 1'b0,
           fail: erase_fail_q,
           stream: stream_e'(0),
           sb: sb_q

@@ -610,6 +610,7 @@ package mm_pkg;
 
   typedef struct packed {
     logic [MM_ERASE_W-1:0] erase;  // erase: count after the erase
+    logic ckpt;  // open and close: a checkpoint superblock
     logic fail;  // erase: some block failed
     stream_e stream;  // open and close
     sb_t sb;

@@ -276,6 +276,7 @@ module tb_ckpt;
         end else if (choice % 3 == 1) begin
           sb_record = '{
               erase: 16'($urandom),
+              ckpt: 1'b0,
               fail: 1'($urandom),
               stream: STREAM_GC,
               sb: sb_t'(1000 + tag % 1000)
@@ -291,6 +292,7 @@ module tb_ckpt;
           int unsigned pick = $urandom_range(0, open_by_alloc.size() - 1);
           sb_record = '{
               erase: '0,
+              ckpt: 1'b0,
               fail: 1'b0,
               stream: stream_e'(pick % 4),
               sb: sb_t'(open_by_alloc[pick])
@@ -300,6 +302,7 @@ module tb_ckpt;
         end else begin
           sb_record = '{
               erase: '0,
+              ckpt: 1'b0,
               fail: 1'b0,
               stream: stream_e'(choice % 4),
               sb: sb_t'(next_sb)
@@ -326,6 +329,7 @@ module tb_ckpt;
         end else begin
           sb_record = '{
               erase: '0,
+              ckpt: 1'b0,
               fail: 1'b0,
               stream: STREAM_HOT,
               sb: sb_t'(2000 + tag % 1000)
@@ -354,6 +358,7 @@ module tb_ckpt;
         end else begin
           sb_record = '{
               erase: '0,
+              ckpt: 1'b0,
               fail: 1'b0,
               stream: STREAM_HOT,
               sb: sb_t'(3000 + tag % 1000)

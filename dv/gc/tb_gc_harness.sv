@@ -1225,6 +1225,7 @@ module tb_gc_harness
           if (sb_erase_done[sb] == DIES) begin
             payload = '{
                 erase: sb_erases[sb] + MM_ERASE_W'(1),
+                ckpt: 1'b0,
                 fail: sb_erase_fail[sb],
                 stream: stream_e'(0),
                 sb: sb_t'(sb)
