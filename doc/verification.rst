@@ -3096,6 +3096,8 @@ the branch. The CPU seconds are those the script measured.
    * - ``fail`` (10 tests)
      - all passed. ``program_no_spare`` now also fails the summary program
        of the last die and expects exactly one summary mark.
+   * - ``gtd_blk`` (27 tests)
+     - all passed, with the summary marks in the fail model
    * - ``top_gc/gc_summary_program_fail``
      - passed: superblock 12 held 44 live slots, was rebuilt from tokens,
        erased once and retired, with no slot erased while live (20.7 s)
@@ -3121,6 +3123,8 @@ the branch. The CPU seconds are those the script measured.
      - all passed
    * - ``top_gc/gc_read_uncorrectable``
      - failed as listed, on its check of the ``JR_UNC`` record only
+   * - ``top/program_fail`` and its twelve variants, ``top/smoke``
+     - all passed, ``program_fail_random`` among them
 
 The cause of the data loss in ``gc_fail_mixed_random`` was found from the
 prints of the bench. Superblock 32 failed on page 3 of die 3 and on page 5 of
