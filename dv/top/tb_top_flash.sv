@@ -189,6 +189,7 @@ module tb_top_flash
 
   // Extra array-program time, for a slow flash
   int unsigned program_extra;
+  int unsigned map_program_extra;  // added to programs of the map stream only
 
   // RELOCATION SEEN AT THE PORT
   bit collect_relocating;
@@ -200,6 +201,7 @@ module tb_top_flash
   flash_op_t die_queue[int unsigned][$];
   flash_op_t fast_reads[$];
   flash_op_t fast_programs[$];
+  flash_op_t fast_map_programs[$];  // held longer by map_program_extra
   flash_op_t fast_others[$];
   longint unsigned channel_free_at[int unsigned];
   fs_desc_t status_queue[$];
@@ -1168,7 +1170,8 @@ module tb_top_flash
               op.stage = 2;
             end
           end else begin
-            op.due   = cycle + T_PROGRAM + program_extra;
+            op.due = cycle + T_PROGRAM + program_extra +
+                (op.stream == STREAM_MAP ? map_program_extra : 0);
             op.stage = 2;
           end
         end
@@ -1260,7 +1263,11 @@ module tb_top_flash
           if (flash_fast) begin
             receiving.due = cycle + (receiving.hdr.op == FW_READ ? T_FAST_READ : T_FAST_OTHER);
             if (receiving.hdr.op == FW_PROGRAM) receiving.due += program_extra;
-            if (receiving.hdr.op == FW_READ) fast_reads.push_back(receiving);
+            if (receiving.hdr.op == FW_PROGRAM && receiving.stream == STREAM_MAP &&
+                map_program_extra != 0) begin
+              receiving.due += map_program_extra;
+              fast_map_programs.push_back(receiving);
+            end else if (receiving.hdr.op == FW_READ) fast_reads.push_back(receiving);
             else if (receiving.hdr.op == FW_PROGRAM) fast_programs.push_back(receiving);
             else fast_others.push_back(receiving);
           end else begin
@@ -1274,6 +1281,9 @@ module tb_top_flash
       while (fast_reads.size() > 0 && fast_reads[0].due <= cycle) finish(fast_reads.pop_front());
       while (fast_programs.size() > 0 && fast_programs[0].due <= cycle) begin
         finish(fast_programs.pop_front());
+      end
+      while (fast_map_programs.size() > 0 && fast_map_programs[0].due <= cycle) begin
+        finish(fast_map_programs.pop_front());
       end
       while (fast_others.size() > 0 && fast_others[0].due <= cycle) begin
         finish(fast_others.pop_front());

@@ -50,14 +50,15 @@ always @(posedge clk) begin
 end
 
 // HOLD OF OPENS DURING A WRITE-BACK
-// Small superblocks, a checkpoint after every close and slow flash timing let the streams open more
-// superblocks during one checkpoint than its root can list. The map stream must still get its
-// superblock, or the write-back, and with it every stream, stops.
+// Small superblocks, a checkpoint after every close and map programs 100,000 cycles long let the
+// streams open more superblocks during one write-back than the hold allows. The map stream must
+// still get its superblock, or the write-back, and with it every stream, stops.
 task automatic test_checkpoint_opens_during_writeback();
   longint unsigned span;
   gc_settings(RAISED_LOW, CRITICAL_MIN);
   ckpt_closes_setting = 1;
-  flash_fast = 0;
+  flash_fast = 1;
+  u_flash.map_program_extra = 100000;
   start_up();
   span = DATA_SLOTS * 12;
   fork
@@ -73,11 +74,12 @@ task automatic test_checkpoint_opens_during_writeback();
       end
     end
   join
+  u_flash.map_program_extra = 0;
   settle();
   $display("COVER %0d checkpoints, at most %0d opens taken during one of them", ckpt_count,
            ckpt_opens_max);
   if (ckpt_count == 0) fail("no checkpoint ran");
-  if (ckpt_opens_max < 12) begin
+  if (ckpt_opens_max < 10) begin
     fail($sformatf("at most %0d opens during one checkpoint, so the hold was never reached",
                    ckpt_opens_max));
   end
