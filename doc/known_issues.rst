@@ -51,53 +51,33 @@ Failing tests
        the write-back of a copy of the page replace the marker, and a miss of
        a lost page installs the page as uncorrectable and dirty, so whether
        the test or the design is wrong is not settled.
-   * - ``top_gc/gc_read_uncorrectable``
-     - It passes with the journal producers connected. In this landing mm_gc
-       sends its ``JR_UNC`` record, but ``mm_top`` takes it without writing
-       it, so the test's check of that record in the journal fails. The swap
-       to the uncorrectable value, ``UNC_LPN``, the interrupt and the valid
-       counts pass.
    * - ``top_gc/power_cut_journal``, ``top_gc/power_cut_flush``
-     - The journal records of mm_cmd, mm_mshr, mm_alloc and mm_gc are built
-       and pass their unit benches, but ``mm_top`` takes them without writing
-       them, and a flush completes at once (see `Journal producers at the top
-       level`_). Both passed with the producers connected. They still expect
-       a checkpoint for each flush, which the interface no longer has.
-   * - ``top_gc/checkpoint_flush_storm``,
-       ``top_gc/checkpoint_root_open_superblocks``,
+     - Both predate the journal rulings and are not rewritten yet.
+       ``power_cut_flush`` expects a checkpoint with the flush cause for each
+       flush, and a flush now starts none. ``power_cut_journal`` takes a
+       checkpoint that starts at the reserve, below the ``JOURNAL_HIGH`` it
+       wrote, as an error. Neither stops with commands outstanding any more,
+       and every command completes.
+   * - ``top_gc/checkpoint_root_open_superblocks``,
        ``top_gc/journal_trim_storm``, ``top_gc/journal_watermark_closes``,
        ``top_gc/checkpoint_deltas``, ``top_gc/journal_write_ahead``,
        ``top_gc/checkpoint_full_cache_small_journal``,
        ``top_gc/checkpoint_reserve_trim_storm``,
        ``top_gc/journal_register_clamps``
-     - The tests check the journal rules of ``interface.rst``, which the RTL
-       of this landing does not follow yet (see `Not built`_). Every
-       superblock is programmed with no open record and every trim completes
-       with no trim record, because ``mm_top`` writes neither. No checkpoint
-       starts, and the journal registers keep the reset values 64 KiB and
-       3,072 and are not clamped, so ``CKPT_CLOSES`` reads back 0 after a
-       write of 0. ``checkpoint_flush_storm`` meets its flash-port checks
-       (384 flushes, no erase, no map-page program and no checkpoint), but no
-       record exists for a flush to wait for.
-
-Journal producers at the top level
-==================================
-
-With the producers connected to mm_ckpt, a stream starts to fill a superblock
-only after its open record is acknowledged, and a close reaches mm_blk only
-after its record is. In that build ``top_gc/gc_map_superblock_load_race`` and
-``top_gc/erase_fence_parked_miss`` no longer meet a map load on a map
-superblock under relocation, which they exist to cover, and
-``top_gc/power_cut_flush`` and ``top_gc/journal_trim_storm`` end with commands
-that never complete. One cause was found and fixed. The map stream took its next superblock before
-mm_blk had the close of the last one, so mm_gc counted one closed map
-superblock too few at the opening of the map reserve. The map stream now takes
-its next superblock only after mm_blk has the close, which is needed even with
-the acknowledge in the next cycle. With the producers connected the race was
-still not met after that fix. ``mm_top`` therefore
-takes the records of these four units and acknowledges them in the next cycle,
-and completes a flush without a checkpoint, so the map-victim tests keep
-passing. Only mm_fail writes records at the top level.
+     - mm_gtd writes no ``JR_DIR_DELTA`` yet (see `Not built`_), so the journal
+       monitor finds directory changes with no record, and no checkpoint is
+       seen writing back every way. Most of them also find the erase count of
+       ``JR_SB_ERASE`` at payload bits 30:15 (``journal_sb_t``), where the
+       interface has 31:16 with the checkpoint flag in bit 15.
+       ``journal_write_ahead`` further finds remap entries in DRAM before
+       their ``JR_REMAP``, and takes the spare blocks 128 and 129 of the
+       ``top_gc`` geometry for superblocks. In ``journal_watermark_closes`` one
+       poll of ``JOURNAL_FILL`` overlaps a register read of another thread of
+       the bench and reads the record counter. The register clamps, the
+       reserve, the start versions and the trim records pass in these tests.
+       The root lists pass too, except in ``journal_write_ahead``, where the
+       roots leave out superblocks 16, 17 and 19 after their program fails,
+       which was not analysed.
 
 Not built
 =========
@@ -134,19 +114,12 @@ Not built
        whatever the GC buffer held in the summary area, so the scan looks up
        the wrong slots, and the victim can be cleared and erased with live
        slots not moved. Only an injected fault reaches this.
-   * - Write-ahead journal records and replay by value
-     - The journal rules of ``interface.rst`` are ahead of the RTL of this
-       landing. Not built yet: the ``JR_DIR_DELTA`` of every write-back in
-       mm_gtd, the ``JR_REMAP`` with the whole resulting entry, acknowledged
-       before mm_blk writes it, the erase count in ``JR_SB_ERASE``, the
-       version counter in
-       ``JR_CKPT_START``, the image part of the root, the reserve of
-       W + 256 records with its register clamps and reset values, the hold of
-       opens and erases during a checkpoint, ``ckpt_mshr_reserve`` in mm_mshr,
-       one record register per class in mm_gc, a flush that waits for the
-       journal only, and the replay by value in ``mm_rebuild_apply``, which
-       still adds one to the erase count and moves a named spare on a remap.
-       mm_gtd and mm_blk still answer the delta request of the old step 3.
+   * - Write-ahead journal records
+     - Not built yet: the ``JR_DIR_DELTA`` of every write-back in mm_gtd, whose
+       input of mm_ckpt is tied off in ``mm_top``, a ``JR_REMAP`` acknowledged
+       before mm_blk writes its entry (mm_fail sends it after the write), and
+       one record register per class in mm_gc. mm_gtd and mm_blk still have
+       the delta request ports of the old step 3, tied low in ``mm_top``.
    * - Full images in checkpoint superblocks (R2-2), the rebuild, the map-copy
        stamp of DR-15, the map-token check of DR-13 and the recount of DR-14
      - Third release. The map does not survive a power cut or a reset. After a
@@ -389,8 +362,9 @@ Weaknesses
      - mm_mshr visits every set, so a request takes at least four cycles per set
        (16,384 at the default geometry) even when no page is dirty, and its
        visits take up to a quarter of the tag-pipeline slots meanwhile. Every
-       checkpoint sends one, but neither the duration nor the effect on
-       throughput has been measured at the top level.
+       checkpoint sends one. At the ``top`` geometry a pass over 900 dirty pages
+       took 19,862 cycles and answered 0.358 translations per cycle against
+       0.418 for the same reads alone (``doc/verification.rst``).
    * - Erase-count buckets of mm_blk
      - Free and closed data superblocks whose erase counts span more than 64
        are clamped into the lowest or highest bucket. Picks are then exact only
@@ -452,6 +426,32 @@ Weaknesses
      - The reserve allows 64 ``JR_REMAP`` and ``JR_MAP_LOST`` records while a
        checkpoint runs. More fails than that can use it up, and if the map
        stream is then held the checkpoint does not finish.
+   * - Map-stream opens during one checkpoint
+     - The map stream keeps 4 of the 16 opens a checkpoint takes between its
+       start record and its root, because the opens of the other streams wait
+       in mm_alloc from the 10th on. A write-back that needs a fifth map
+       superblock waits for a root that needs that write-back, and the drive
+       stops. At the default geometry one write-back of every way fills about
+       half a map superblock. ``top_gc/checkpoint_opens_during_writeback``
+       reaches the hold of the other streams at a small geometry, but no test
+       makes the map stream itself run out.
+   * - Write-backs at the reserve
+     - While only the reserve is left, a visit of the write-back on request
+       starts a write-back of any dirty way of its set that is free of pins,
+       not only of one that the request is owed, because the tag compare does
+       not see the owed bits of mm_mshr. A way dirtied again after its first
+       visit can so take a second directory record within one checkpoint,
+       which the reserve of one record per way does not allow for.
+   * - A flush behind a held record
+     - A flush also waits for the record that a producer other than mm_cmd
+       offers when the flush is taken. If that record is an open or erase held
+       back for the running checkpoint, or a mark waiting at the reserve, the
+       flush completes only after that checkpoint's root.
+   * - Clamp path of the journal registers
+     - mm_csr computes the journal size and ``JOURNAL_HIGH`` in use from the
+       registers in one cycle, through a compare, a subtract and a second
+       compare. The path changes only after a register write, and it has not
+       been timed.
    * - Token scan time of a rebuild
      - A rebuild scans at most ``CKPT_CLOSES`` + 69 superblocks, about 17 s of
        token reads at the default geometry. This is a bound from the channel

@@ -573,6 +573,11 @@ the only cap is ``DIE_CAP`` in the block.
 In fast mode a read's status follows its header by a fixed 20 cycles, programs
 and erases by 40 cycles, and no die or channel is held.
 
+Two delays can be added to programs in either mode: ``program_extra`` to every
+program, and ``map_program_extra`` to the programs of the map stream only. In
+fast mode the map programs with an added delay complete on a queue of their
+own, so they do not hold back the programs of other streams.
+
 Garbage-collection bench
 ------------------------
 
@@ -758,6 +763,14 @@ the set-up says otherwise.
    * - ``hit_latency``
      - The hit-latency target (see `Targets`_).
      - measured figures
+   * - ``writeback_pass_reads``
+     - One LPN written in each of 900 map pages, so that most of the 1,024
+       cache ways are dirty, then reads of those LPNs with up to 64 in flight.
+       After a window of 40,000 cycles of reads alone, ``JOURNAL_HIGH`` is
+       written 0 and back, which starts one checkpoint. The pass must write
+       back at least one page and answer translations while it runs, and
+       every page must read back.
+     - pass cycles and translation rates printed as ``MEASURE``
    * - ``mixed_200k``
      - The release proof: 200,000 mixed commands of 1 to 256 pages over the
        first 2,000,000 LPNs against the model, up to 256 in flight, with
@@ -819,7 +832,9 @@ the set-up says otherwise.
        have happened meanwhile.
      - map misses at the critical watermark
    * - ``top_gc/gc_map_superblock_load_race``
-     - DR-02. As above with 30% reads in the fast mode, in batches of 500
+     - DR-02. As above with 30% reads in the fast mode and 1,500 cycles added
+       to every program, so that a map page of a victim stays long between its
+       GC read and its directory swap, in batches of 500
        commands until a map load has been sent to a map superblock whose pages
        GC has started to read and which is not erased yet (at least 4 and at
        most 12 batches), then 300 commands at scaled NAND timing, where loads
@@ -1069,6 +1084,15 @@ the set-up says otherwise.
        journal, which must be cleared in full, and runs 600 commands with
        ``CKPT_CLOSES`` = 0, which must start a checkpoint on a close.
      - reset values, clamps and their read-back
+   * - ``top_gc/checkpoint_opens_during_writeback``
+     - The hang of the first connected journal. A checkpoint after every
+       close, programs of the map stream held 100,000 cycles by the flash
+       model, and six rounds of 16-page sequential writes over 12
+       superblocks, with a write to a random map page every 32 commands. At
+       least 10 opens must be taken during one checkpoint, so that the other
+       streams wait in mm_alloc for its root, every command must complete,
+       and every page must read back.
+     - opens held during a write-back, count printed as ``COVER``
    * - ``top_mid/smoke``
      - Smoke at 8 channels, 4 ways, 2 planes, 4K cache slots.
      -
@@ -1155,8 +1179,8 @@ Journal unit bench
 ------------------
 
 The ``ckpt`` bench drives mm_ckpt alone. Seven producers send events at random
-rates, the write-back and delta requests are answered after random delays
-(each delta request adds ``+deltas`` delta events before its done), and a DRAM
+rates, the write-back request is answered after a random delay of up to
+``+writeback_delay`` cycles, a version counter rises at random, and a DRAM
 model takes writes with random ready and answers each beat after
 ``+b_latency`` to 1.5 times that many cycles. A beat is applied to the model's
 memory when its response is sent, and its records are checked at that moment
@@ -1166,13 +1190,21 @@ against an independent model:
   number and slot must follow the previous record.
 - Each record must match the oldest unwritten event of one producer, so every
   producer's records are in its own order. Start and root records are checked
-  against the model's checkpoint: one checkpoint at a time, root parts in order,
-  and a root that lists exactly the superblocks open at its start or opened
-  since, after the write-back done and every delta event of the checkpoint.
-- No record may overwrite a slot at or after the model's tail, and a trim or
-  mark may not be written into the reserve.
-- Every acknowledge must name a record whose beat has already been answered,
-  and a flush done must follow a root whose start was written after the flush.
+  against the model's checkpoint: one checkpoint at a time, no flush cause, a
+  version between the counter at the trigger and one above the counter at the
+  write, part 0 naming no image, root parts in order, and a root that lists
+  exactly the superblocks open at its start or opened since, after the
+  write-back done. At most 16 opens and 32 erases may lie between a start
+  record and its root.
+- No record may overwrite a slot at or after the model's tail, a trim or mark
+  may not be written into the reserve (``+reserve``), and no record other than
+  a start or root may be written into the last 16 slots.
+- Every acknowledge must name a record whose beat has already been answered.
+  A flush done must come after the acknowledge of every record accepted up to
+  the cycle the flush was taken, and of the record each producer other than
+  mm_cmd was offering in that cycle.
+- The alloc producer offers no new open of a stream other than map while
+  ``ckpt_alloc_open_hold`` is up, as mm_alloc does.
 
 At the end of a test the bench waits until everything is acknowledged and then
 scans the journal memory as a rebuild would. The newest valid record must be the
@@ -1187,7 +1219,8 @@ counters must match the model, and the fill output must equal the model's fill.
    * - Test
      - What it checks
    * - ``ckpt/record_kinds``
-     - Every one of the 12 kinds is written at least once, with three flushes.
+     - Every kind but the unused ``JR_BLK_DELTA`` is written at least once,
+       with three flushes.
    * - ``ckpt/ack_after_response``
      - Write responses after 300 to 450 cycles and DRAM ready at 50%, so that
        many records wait for their response.
@@ -1201,7 +1234,8 @@ counters must match the model, and the fill output must equal the model's fill.
      - A 128-record journal wraps at least 10 times under mixed traffic and 40
        flushes.
    * - ``ckpt/flush``
-     - 60 flushes at a high rate, each completed only after a later root.
+     - 60 flushes at a high rate among mixed records, at least 10 of them
+       taken while a producer offered a record.
    * - ``ckpt/format_clear``
      - The journal holds random data before a format. The clear must write
        zero beats over the whole journal in order before the first record.
@@ -1210,19 +1244,27 @@ counters must match the model, and the fill output must equal the model's fill.
    * - ``ckpt/random_backpressure``
      - All producers, flushes, high watermark and closes together, with DRAM
        ready at 40% and responses after 100 cycles or more.
+   * - ``ckpt/hold_opens_erases``
+     - Write-back passes of up to 4,000 cycles, a checkpoint after every two
+       closes and many opens and erases, so that opens wait at the source and
+       erases in the writer for the root.
+   * - ``ckpt/reserve_flag``
+     - A 256-record journal with a reserve of 120, so that
+       ``ckpt_mshr_reserve`` is up for long stretches while trims wait.
 
-On this branch all eight ``ckpt`` tests, the six ``csr`` tests, the five
-``cmd`` tests and the 29 ``xlt_mshr`` tests pass, and ``make lint`` and
-``make elab`` are clean on every build, ``ckpt`` and ``ckpt_small`` included.
-The 18 CI tests of ``top`` pass on a build made before the open set of mm_ckpt
-was cleared on a format, a change that cannot act at the top level because no
-open record reaches mm_ckpt there. Under the load of the shared machine
-``top/fresh_drive_misses`` and ``top/cache_churn`` passed the wall-clock limit
-of 600 s once and passed when run again with a limit of 1,500 s. Of ``top_gc``,
-``gc_overwrite``, ``gc_victim_after_map_unc`` and ``gc_flush_critical`` pass,
-``erase_fence_parked_miss`` hangs (see ``known_issues.rst``), and the other CI
-tests were not run on this branch. The top-level builds bind the mm_ckpt checker
-since the producers were connected.
+With the producers connected at the top level, the ten ``ckpt`` tests, the six
+``csr`` tests, the five ``cmd`` tests, the ``alloc`` tests and the 30
+``xlt_mshr`` tests pass, and the 34 ``xlt_mshr_ref`` tests passed before the
+journal branches were merged. Verilator and slang lint are clean on the
+``ckpt``, ``ckpt_small``, ``csr``, ``xlt``, ``xlt_small``, ``mshr``,
+``alloc``, ``alloc_small``, ``top_small`` and ``top`` builds, and the Yosys
+elaboration on ``ckpt``, ``csr`` and ``alloc_small``. The full ``make lint``
+and ``make elab`` were not run. Of the top-level tests, ``top/smoke``,
+``top/map_read_uncorrectable``, ``top/writeback_pass_reads``,
+``top_gc/gc_overwrite``, ``top_gc/gc_read_uncorrectable``,
+``top_gc/checkpoint_flush_storm`` and ``top_gc/gc_map_superblock_load_race``
+pass, and the journal tests listed in ``known_issues.rst`` fail for the
+reasons given there. The other CI tests were not run on this branch.
 
 The checker ``mm_ckpt_chk`` asserts that the DRAM handshakes hold, that every
 write is one aligned beat, that no response arrives with nothing in flight, that
@@ -1832,9 +1874,36 @@ that wrote its entry leaves before the DRAM response of that write.
    * - ``xlt_mshr/flush_during_random``
      - A flush every 7,000 cycles under random traffic with a dirty-way
        threshold of four, each checked at its done pulse.
+   * - ``xlt_mshr/flush_with_reserve``
+     - As ``flush_during_random`` with a threshold of two and a flush every
+       5,000 cycles, and ``ckpt_mshr_reserve`` raised for 1,500 of every 4,500
+       cycles. Once the flag has been up for eight cycles, a write-back may
+       start only while a flush runs, and at least one must start then.
    * - ``gtd_blk/slow_writes_small``, ``gtd_blk/slow_writes_default``
      - The directed directory sequence with DRAM responses 200 to 400 cycles
        late, so that every answer waits for its write.
+
+At the top level, ``top/writeback_pass_reads`` times one pass asked for by a
+checkpoint over a cache with 900 of its 1,024 ways dirty, under reads of those
+pages with up to 64 in flight, and sets the translations answered during the
+pass against 40,000 cycles of the same reads before it. The figures come from
+``make test TESTARGS="--name top/writeback_pass_reads"`` on the ``top`` bench
+(4 channels, 2 ways, 4 planes, 1,024 cache slots).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Value
+   * - Pass, request to done
+     - 19,862 cycles
+   * - Pages written back by the pass
+     - 900
+   * - Translations per cycle during the pass
+     - 0.358
+   * - Translations per cycle, same reads alone
+     - 0.418
 
 For the write-back on request, the shared burst-fill writer and the moves into
 SRAM, the ``common_blocks``, ``xlt_mshr``, ``xlt_mshr_ref`` and ``gtd_blk``
