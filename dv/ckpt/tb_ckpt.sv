@@ -120,6 +120,7 @@ module tb_ckpt;
   int unsigned open_set[int unsigned];
   int unsigned roots = 0;
   int unsigned closes_cause = 0;
+  int closes_since_start = 0;
   int unsigned high_cause = 0;
   longint unsigned root_start_times[$];
   longint unsigned root_times[$];
@@ -423,6 +424,14 @@ module tb_ckpt;
       if (start.cause == '0) fail("start record without a cause");
       if (start.cause[1]) high_cause++;
       if (start.cause[2]) closes_cause++;
+      // Closes name the cause only once CKPT_CLOSES of them lie between two start records
+      if (start.cause[2] && closes_since_start < int'(cfg.ckpt_closes)) begin
+        fail(
+            $sformatf(
+            "start record names closes after %0d of %0d closes", closes_since_start, cfg.ckpt_closes
+            ));
+      end
+      closes_since_start = 0;
       ckpt_open = 1;
       root_listing = 1;
       ckpt_start_seq = seq;
@@ -510,6 +519,7 @@ module tb_ckpt;
       fail($sformatf("record of kind %0d written into the last %0d slots", kind, EVENT_ROOM));
     end
     if (kind == JR_SB_ERASE && root_listing) root_erases++;
+    if (kind == JR_SB_CLOSE) closes_since_start++;
     kinds_seen[int'(kind)]++;
     if (kind == JR_CKPT_START || kind == JR_CKPT_ROOT) begin
       checkpoint_record(record, expect_seq);
