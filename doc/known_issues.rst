@@ -57,24 +57,7 @@ Failing tests
        records.
 
 Journal producers at the top level
-==================================
-
-With the producers connected to mm_ckpt, a stream starts to fill a superblock
-only after its open record is acknowledged, and a close reaches mm_blk only
-after its record is. In that build ``top_gc/gc_map_superblock_load_race`` and
-``top_gc/erase_fence_parked_miss`` no longer meet a map load on a map
-superblock under relocation, which they exist to cover, and
-``top_gc/power_cut_flush`` and ``top_gc/journal_trim_storm`` end with commands
-that never complete. One cause was found and fixed. The map stream took its next superblock before
-mm_blk had the close of the last one, so mm_gc counted one closed map
-superblock too few at the opening of the map reserve. The map stream now takes
-its next superblock only after mm_blk has the close, which is needed even with
-the acknowledge in the next cycle. With the producers connected the race was
-still not met after that fix. ``mm_top`` therefore
-takes the records of these four units and acknowledges them in the next cycle,
-and completes a flush without a checkpoint, so the map-victim tests keep
-passing. Only mm_fail writes records at the top level.
-
+===========================
 Not built
 =========
 
@@ -386,8 +369,9 @@ Weaknesses
      - mm_mshr visits every set, so a request takes at least four cycles per set
        (16,384 at the default geometry) even when no page is dirty, and its
        visits take up to a quarter of the tag-pipeline slots meanwhile. Every
-       checkpoint sends one, but neither the duration nor the effect on
-       throughput has been measured at the top level.
+       checkpoint sends one. At the ``top`` geometry a pass over 900 dirty pages
+       took 19,862 cycles and answered 0.358 translations per cycle against
+       0.418 for the same reads alone (``doc/verification.rst``).
    * - Erase-count buckets of mm_blk
      - Free and closed data superblocks whose erase counts span more than 64
        are clamped into the lowest or highest bucket. Picks are then exact only
@@ -467,6 +451,32 @@ Weaknesses
      - The reserve allows 64 ``JR_REMAP`` and ``JR_MAP_LOST`` records while a
        checkpoint runs. More fails than that can use it up, and if the map
        stream is then held the checkpoint does not finish.
+   * - Map-stream opens during one checkpoint
+     - The map stream keeps 4 of the 16 opens a checkpoint takes between its
+       start record and its root, because the opens of the other streams wait
+       in mm_alloc from the 10th on. A write-back that needs a fifth map
+       superblock waits for a root that needs that write-back, and the drive
+       stops. At the default geometry one write-back of every way fills about
+       half a map superblock. ``top_gc/checkpoint_opens_during_writeback``
+       reaches the hold of the other streams at a small geometry, but no test
+       makes the map stream itself run out.
+   * - Write-backs at the reserve
+     - While only the reserve is left, a visit of the write-back on request
+       starts a write-back of any dirty way of its set that is free of pins,
+       not only of one that the request is owed, because the tag compare does
+       not see the owed bits of mm_mshr. A way dirtied again after its first
+       visit can so take a second directory record within one checkpoint,
+       which the reserve of one record per way does not allow for.
+   * - A flush behind a held record
+     - A flush also waits for the record that a producer other than mm_cmd
+       offers when the flush is taken. If that record is an open or erase held
+       back for the running checkpoint, or a mark waiting at the reserve, the
+       flush completes only after that checkpoint's root.
+   * - Clamp path of the journal registers
+     - mm_csr computes the journal size and ``JOURNAL_HIGH`` in use from the
+       registers in one cycle, through a compare, a subtract and a second
+       compare. The path changes only after a register write, and it has not
+       been timed.
    * - Token scan time of a rebuild
      - A rebuild scans at most ``CKPT_CLOSES`` + 69 superblocks, about 17 s of
        token reads at the default geometry. This is a bound from the channel
