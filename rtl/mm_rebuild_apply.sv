@@ -435,6 +435,10 @@ module mm_rebuild_apply
   assign remap_old = line_data[64*head_lane+:64];
   assign remap_new = {remap_old[63:MAP_W], head.value[MAP_W-1:0]};
 
+  // The record carries the whole entry, so the old low bits are never read
+  logic unused_fields;
+  assign unused_fields = ^{remap_old[MAP_W-1:0], event_sb.ckpt};
+
   always_comb begin
     erase_data = line_data;
     for (int lane = 0; lane < ENTRIES_PER_LINE; lane++) begin
