@@ -3,6 +3,7 @@ import argparse
 import heapq
 import os
 import pathlib
+import re
 import shutil
 import signal
 import statistics
@@ -19,9 +20,13 @@ COSTS = DV / "costs.txt"
 DEFAULT_TIMEOUT = 600
 BUILD_TIMEOUT = 1800
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "-Wno-fatal",
+    "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
     "--x-assign", "unique", "--x-initial", "unique", "-j", "2",
 ]
+BUILD_JOBS = 2
+# A fast file made mostly of coroutines this long holds a test program, which gcc takes minutes to
+# optimise and which runs only between clock edges. It is compiled with the slow files instead.
+TEST_PROGRAM_LINES = 20000
 # Lets a bench go on after a failed check, so that it reaches its own TEST FAILED line.
 RUN_FLAGS = ["+verilator+rand+reset+2", "+verilator+error+limit+1000"]
 # The PCH sloppiness lets ccache serve the generated C++, which Verilator compiles with a
@@ -153,6 +158,35 @@ def execute(command, log, timeout, environment=None):
     return process.returncode, expired.is_set(), usage.ru_utime + usage.ru_stime
 
 
+# BUILD
+def make_flags(bench):
+    """Words given to -MAKEFLAGS in the bench file list, which Verilator does not build here."""
+    words = (DV / bench / "bench.f").read_text().split()
+    return [words[index + 1] for index, word in enumerate(words[:-1]) if word == "-MAKEFLAGS"]
+
+
+def test_program_objects(object_dir, prefix):
+    classes = (object_dir / f"{prefix}_classes.mk").read_text()
+    fast = re.search(r"^VM_CLASSES_FAST \+= \\\n((?:  \S+ \\\n)*)", classes, re.M)
+    objects = []
+    for name in fast.group(1).split("\\") if fast else []:
+        source = object_dir / f"{name.strip()}.cpp"
+        if not name.strip() or not source.exists():
+            continue
+        lines = source.read_text(errors="replace").splitlines()
+        inside = 0
+        start = None
+        for number, line in enumerate(lines):
+            if start is None and line.startswith("VlCoroutine ") and line.endswith("{"):
+                start = number
+            elif start is not None and line == "}":
+                inside += number - start + 1
+                start = None
+        if inside >= TEST_PROGRAM_LINES and inside * 10 >= len(lines) * 9:
+            objects.append(f"{name.strip()}.o")
+    return objects
+
+
 def build(bench, build_dir):
     top = (DV / bench / "top.txt").read_text().strip()
     object_dir = build_dir / bench
@@ -165,8 +199,24 @@ def build(bench, build_dir):
     if shutil.which("ccache"):
         environment = {**CCACHE_SETTINGS, **environment}
     status, expired, seconds = execute(command, log, BUILD_TIMEOUT, environment)
-    ok = status == 0 and not expired and (object_dir / f"V{top}").exists()
     skipped = SKIPPED_BUILD in log.read_text(errors="replace")
+
+    # C++ COMPILE
+    if status == 0 and not expired:
+        command = ["make", "-C", str(object_dir), "-f", f"V{top}.mk", "-j", str(BUILD_JOBS),
+                   *make_flags(bench)]
+        if "OBJCACHE" in environment:
+            command.append(f"OBJCACHE={environment['OBJCACHE']}")
+        program = " ".join(test_program_objects(object_dir, f"V{top}"))
+        if program:
+            command += [f"--eval={program}: override OPT_FAST = $(OPT_SLOW)",
+                        f"--eval={program}: override VK_PCH_I_FAST = $(VK_PCH_I_SLOW)",
+                        f"--eval={program}: V{top}__pch.h.slow.gch"]
+        # The rules above come first, so the goal of the generated makefile is named here.
+        command.append("default")
+        status, expired, compile_seconds = execute(command, log, BUILD_TIMEOUT, environment)
+        seconds += compile_seconds
+    ok = status == 0 and not expired and (object_dir / f"V{top}").exists()
     return ok, object_dir / f"V{top}", log, seconds, skipped
 
 

@@ -1,3 +1,4 @@
+-MAKEFLAGS OPT_FAST=-O1
 -f dv/top/sources.f
 -GCHANNELS=8
 -GWAYS=4

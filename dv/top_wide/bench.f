@@ -1,3 +1,4 @@
+-MAKEFLAGS OPT_FAST=-O0
 -f dv/top/sources.f
 -GCHANNELS=32
 -GWAYS=8
