@@ -680,9 +680,9 @@ the set-up says otherwise.
        count), busy tag. Each completes with its status and touches no page.
      - each error status, busy tag while the first is in flight
    * - ``mixed_random``
-     - 4,000 random reads, writes, trims and flushes of 1 to 256 pages over the
+     - 2,000 random reads, writes, trims and flushes of 1 to 256 pages over the
        first 200,000 LPNs, up to 64 commands in flight, backpressure on every
-       port.
+       port (``+commands=2000``, 4,000 without it).
      - overlapping commands on one LPN, read of an LPN in flight, release after
        a read from write buffer, command done with action
    * - ``fresh_drive_misses``
@@ -797,9 +797,13 @@ the set-up says otherwise.
    * - ``top_gc/gc_overwrite``
      - The drive is written in full, then random writes of 1 to 8 pages over
        the whole drive, with 30% reads, until every superblock has been erased
-       at least twice. ``STAT_ERASES`` must match the erases the flash model saw,
-       and the audit reads back the whole drive.
+       at least once (``+erase_rounds=1``). ``STAT_ERASES`` must match the
+       erases the flash model saw, and the audit reads back the whole drive.
      - victim, relocation, erase, superblock reuse
+   * - ``top_gc/gc_overwrite_twice``
+     - ``gc_overwrite`` until every superblock has been erased at least twice
+       (``+erase_rounds=2``), in ``suite=long``.
+     - as ``gc_overwrite``
    * - ``top_gc/gc_host_overwrite_during_copy``
      - ``FREE_LOW`` raised, 3,024 LPNs. Each one-slot GC read seen on the flash
        work port is answered at once by a host write of its LPN, 600 times. The

@@ -208,13 +208,15 @@ endtask
 
 task automatic test_gc_overwrite();
   int unsigned rounds;
+  int unsigned erase_rounds;
   gc_stats_t stats;
+  if (!$value$plusargs("erase_rounds=%d", erase_rounds)) erase_rounds = 2;
   gc_settings(FREE_LOW_GC, CRITICAL_MIN);
   flash_fast = 1;
   start_up();
   fill_sequential(0, LOGICAL_PAGES, 16);
   rounds = 0;
-  while (least_erased() < 2) begin
+  while (least_erased() < erase_rounds) begin
     overwrite(1000, LOGICAL_PAGES, 8, 30, 0, 0, 64);
     rounds++;
     if (rounds % 10 == 0) begin
