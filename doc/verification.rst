@@ -2517,369 +2517,207 @@ PNR_ONLY=mm_blk`` on exports of the RTL before and after the change. The
 CI run time
 ===========
 
-Almost all of the CPU time of ``make test`` and ``make mutants`` goes into the
-C++ compiler. Every bench is a Verilator build of 30 to 930 CPU seconds, most
-unit tests run for a second or two, and the long jobs are the top-level tests
-(``top_gc/gc_write_amplification`` takes 670 to 860 CPU seconds).
+CI runs ``make lint test elab mutants`` from a fresh clone, and the whole run
+must stay under 150 CPU-minutes and under 100 minutes of wall time on two cores.
+Almost all of that time is spent in Verilator builds and in the top-level tests.
+``.ci/run`` prints the wall and CPU time of each of the four targets, and the
+CPU time of the whole script at the end.
 
-The figures below were measured earlier on older RTL, as CPU seconds (user
-plus system) of one step at a time, each run with two jobs while the shared
-8-core machine carried a load of 20 to 29 from other work. A loaded machine
-inflates CPU time, so the figures compare with each other but are higher than
-on an idle machine. Builds use the Verilator command of
-``scripts/run_tests.py`` and tests the command line of ``tests.txt``, as ``make
-test`` runs them. Newer figures are in `Measurements`_ and ``dv/costs.txt``.
+Builds
+------
+
+``scripts/run_tests.py`` verilates a bench and compiles it in two steps, so
+that it can choose the flags of each generated file. The test program of a
+bench (the ``initial`` block that runs the tests, with every task inlined)
+becomes one C++ coroutine of 20,000 to 130,000 lines. gcc takes minutes to
+optimise it, and it runs only between clock edges. A fast file that is at least
+nine tenths coroutine and holds at least 20,000 lines of coroutines is
+therefore compiled with the flags and the precompiled header of the slow files
+(no optimisation). Every other fast file keeps the ``OPT_FAST`` of the bench,
+given by ``-MAKEFLAGS`` in its ``bench.f``. That option is read by
+``run_tests.py`` from the bench file itself, so it must not sit in a nested
+``-f`` file.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 18 60
+   :widths: 36 14 50
 
-   * - Bench
-     - Build
-     - Tests in CI (sum)
-   * - ``top``
-     - 195
-     - ``smoke`` 3, ``errors`` 3, ``mixed_random`` 116,
-       ``fresh_drive_misses`` 129, ``cache_churn`` 127, ``coalescing`` 99,
-       the other nine not timed
-   * - ``top_small``
-     - 208
-     - not timed
-   * - ``top_wide``
-     - 309
-     - not timed
-   * - ``top_mid``
-     - 210 (cold cache, the run less its two tests)
-     - ``smoke`` 2, ``mixed_random`` 36
-   * - ``top_default``
-     - 237
-     - not timed
-   * - ``xlt_mshr_ref``
-     - 909
-     - 203
-   * - ``gtd_blk``
-     - 216
-     - 38 (``directed_default`` 22)
-   * - ``xlt_mshr``
-     - 122
-     - 80 (``random_7_writeback_pressure`` 43)
-   * - ``cmd``
-     - 116
-     - 3
-   * - ``alloc``
-     - 96
-     - 6
-   * - ``csr``
-     - 74
-     - 1
-   * - ``sched``
-     - 68
-     - 44
-   * - ``common_blocks``
-     - 29
-     - 2
+   * - Benches
+     - ``OPT_FAST``
+     - Reason
+   * - ``top``, ``top_gc``, ``top_mid``, ``top_small``, ``top_large_map``,
+       ``xlt_mshr_ref``
+     - ``-O1``
+     - builds much faster than ``-Os`` and simulates faster too
+   * - ``top_default``, ``top_wide``, ``gtd_blk``, ``fail``
+     - ``-O0``
+     - the build costs more than the slower tests lose
+   * - the other unit benches
+     - ``-Os`` (default)
+     - small builds
+
+We measured the choice on the ``top_small`` geometry, with the generated
+makefile run by hand on two jobs. The figures are CPU seconds (user plus
+system) on the shared machine at a load of 8 to 20. The compile column leaves
+out the verilation, which took 15 CPU seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - ``top_small`` build
+     - Compile
+     - Test program file
+     - ``smoke``
+     - ``mixed_random``
+   * - ``-O0``
+     - 80
+     - in the compile
+     - 8.2
+     - 89.3
+   * - ``-O1``
+     - 291
+     - 149
+     - 1.9
+     - 19.4
+   * - ``-O1``, test program unoptimised
+     - about 160 (from the file times)
+     - 18
+     - 1.4
+     - 15.0
+
+Before the change, ``dv/costs.txt`` gave 572 CPU seconds for the ``-Os`` build
+with its verilation, and 4.0 and 32.4 for the two tests. To compare simulation
+speed on equal terms, ``mixed_random`` was run side by side on two builds with
+the test program unoptimised. It took 13.5 CPU seconds with the rest at
+``-O1`` and 18.3 with the rest at ``-Os``. The flags do not change the cycles
+that a test runs, so the measured targets are the same on every build.
+
+Through ``run_tests.py``, ``xlt_mshr_ref`` built in 115 CPU seconds against 652
+before, ``xlt_mshr`` in 58 against 113 and ``cmd`` in 29 against 110, and the
+tests of the three benches took 201 CPU seconds against 250 before.
+
+Test lengths
+------------
+
+Two CI tests were shortened where most of their cycles repeated what other
+tests already cover:
+
+- ``top/mixed_random`` runs 2,000 commands (``+commands=2000``) instead of
+  4,000. ``top/mixed_200k`` (``make proof``) runs the long version.
+- ``top_gc/gc_overwrite`` stops once every superblock has been erased once
+  (``+erase_rounds=1``). The run to two erases is kept as
+  ``top_gc/gc_overwrite_twice`` in ``suite=long``.
+
+The target tests (``top/translation_throughput``, ``top/hit_latency``,
+``top_gc/gc_write_amplification`` and ``top_gc/wear_leveling``) keep their
+length.
 
 Job pool
 --------
 
-``scripts/run_tests.py`` runs builds and tests from one pool of ``-j`` slots. The
-tests of a bench become ready as soon as its build is done, so a machine with
-two cores does not wait on the slowest build before it runs any test. Whenever
-a slot is free, the ready job with the most CPU time behind it starts. For a
+``scripts/run_tests.py`` runs builds and tests from one pool of ``-j`` slots.
+The tests of a bench become ready as soon as its build is done, and whenever a
+slot is free, the ready job with the most CPU time behind it starts. For a
 build that is its own cost plus the cost of the longest test of its bench, and
 for a test its own cost.
 
 The costs are CPU seconds in ``dv/costs.txt``, one line per bench (its build)
-or per ``bench/test``. A line ``bench/*`` gives the cost of a test of that
-bench that has no line of its own, and is used for the unit benches whose tests
-take a second or less. A bench missing from the table is given the median of
-the builds, and a test without a line the median of the other tests of its
-bench, so a new test runs in a sensible place before it has been measured. A
-new test that runs for minutes should get its own line.
+or per ``bench/test``. A line ``bench/*`` gives the cost of a test of that bench
+that has no line of its own. A bench missing from the table is given the median
+of the builds, and a test without a line the median of the other tests of its
+bench. Every run writes the CPU seconds of each job (user plus system, of the
+job and of every process below it) to ``costs.txt`` in its build folder, and
+prints the totals and the wall time as its last line. ``--update-costs`` merges
+the figures of the run into ``dv/costs.txt``, and should be used on a run with
+an empty cache. ``--plan`` prints the CPU seconds and the wall time that the
+table predicts for the selection and ``-j``, and runs nothing.
 
-Every run writes the CPU seconds (user plus system, of the job and of every
-process below it) of each job to ``costs.txt`` in its build folder as the job
-ends, and prints the totals and the wall time as its last line.
-``--update-costs`` merges the figures of the run into ``dv/costs.txt``. It
-should be used on a run with an empty cache, because a build that ccache serves
-costs a fraction of a cold one. ``--plan`` prints the CPU seconds and the wall
-time that the table predicts for the selection and ``-j``, and runs nothing.
+Build cache and mutant run
+--------------------------
 
-The pass rule, the known failures, the time-outs and the summary lines are
-unchanged. A build or test that reaches its wall-clock limit is killed with its
-process group, and a SIGTERM or Ctrl-C to the script kills every job it started.
-
-Mutant run
-----------
+The generated makefile runs with ``OBJCACHE=ccache`` when ccache is installed,
+with ``CCACHE_DIR`` in ``build/ccache`` and the sloppiness that ccache needs
+for the precompiled header. It compiles inside the ``-Mdir`` folder with
+relative file names, so the folder of a copy does not enter the hash.
 
 ``make mutants`` passes the build folder of ``make test`` to
-``scripts/mutants.py``, which runs the unmutated baselines there in one call of
-``scripts/run_tests.py``. Verilator finds each bench built from the same
-sources with the same options and skips it (``--skip-identical`` is its
-default), so the baselines only run their tests. Before, each baseline test
-had a copy of the tree of its own, which verilated and linked its bench again
-and looked up every compile in the cache. The mutated copies share
-``build/ccache`` with ``make test`` as before, and start longest first by
-their cost in ``dv/costs.txt``. The verdicts are those of ``doc/mutants.rst``:
-only a failure by the test's own checks, an assertion or the cycle watchdog
-is a kill, never a build error or the wall-clock limit.
+``scripts/mutants.py``. The unmutated baselines run there, where Verilator
+finds each bench up to date and only the tests run. Each mutated copy of the
+tree builds its bench into the cache of ``make test`` and recompiles only the
+files that its line changes. The seven rows of cmd, xlt and mshr took 165 CPU
+seconds together after ``make test`` of their benches, 6 to 52 CPU seconds of
+build each, and the cache served 72 of their 127 compiles.
 
-Build cache
------------
-
-``scripts/run_tests.py`` runs the generated makefile with ``OBJCACHE=ccache``
-when ccache is installed, with ``CCACHE_DIR`` in ``build/ccache`` and the
-sloppiness that ccache needs for the precompiled header that Verilator
-includes. ``scripts/mutants.py`` passes the same cache to its copies. The
-generated makefile compiles inside the ``-Mdir`` folder with relative file
-names, so the folder of a copy does not enter the hash and no
-``CCACHE_BASEDIR`` is needed. A build of ``gtd_blk`` from a copy in another
-folder hit on all 14 of its compiles and took 11 s.
-
-Verilator flattens each bench into its ``$root`` class and splits that by size
-into about 10 to 20 files (more with the output split below), so there are no
-per-module files to keep apart. A
-one-line mutant still changes only the file that holds its logic: mutant M20
-(``mm_blk.sv``) missed on one of the 14 compiles of ``gtd_blk`` and rebuilt in
-62 s, against 236 s for the same bench with an empty cache.
-
-Before and after the cache, on the same loaded machine:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 52 16 16 16
-
-   * - Step
-     - Before
-     - After
-     - Measured by
-   * - ``top`` bench build and ``top/smoke``, cold cache
-     - 198
-     - 231
-     - ``scripts/run_tests.py --bench top --test smoke``
-   * - The same after a one-line change in ``mm_blk.sv``, built from a copy
-       of the tree in another folder
-     - 198
-     - 53
-     - the same, in the copy
-   * - Mutant row M15 (``cmd``)
-     - 269
-     - 128
-     - ``scripts/mutants.py run --id M15``
-   * - Mutant row M03 (``xlt_mshr``)
-     - 280
-     - 146
-     - ``scripts/mutants.py run --id M03``
-   * - Mutant row M20 (``gtd_blk``)
-     - 458
-     - 264
-     - ``scripts/mutants.py run --id M20``
-
-Before the cache a copy in a new folder compiled everything, so the second
-row has the same figure before as the first. The mutant rows were run alone,
-so their baseline copies found nothing of their bench in the cache. The
-baselines no longer use copies (see `Mutant run`_). The cold ``top`` build is
-slower with the cache, because ccache preprocesses every file to hash it and
-the load on the machine rose during the run.
-
-Output split
+Measured run
 ------------
 
-Verilator writes each bench into files of about 20,000 statements by default,
-and a mutant recompiles every file whose text its line changes. The unit
-benches that carry mutant rows (``alloc``, ``cmd``, ``gc``, ``gtd_blk``,
-``sched`` and ``xlt_mshr``) now set ``--output-split 5000`` in their
-``bench.f``, so a changed function drags less unchanged code into the
-recompile. Each pair below was built with the Verilator command of
-``scripts/run_tests.py`` into an empty cache, then the mutant was built from a
-copy of the tree into the same cache.
+We ran ``.ci/run`` on a fresh clone of this branch with an empty ``HOME``,
+pinned to two cores with ``taskset -c 0,1``. The machine was shared with other
+work at a load of 17 to 33 on its eight cores throughout, so the CPU figures
+are somewhat inflated and the two cores were far from free. The run had not
+finished when these notes were written. It had passed ``make lint`` and, after
+about 70 minutes in ``make test``, had built 14 of the 22 benches (all six
+top-level benches among them) and run 20 tests, with no failure other than
+known failures. The CPU seconds of those
+jobs are in ``dv/costs.txt``, merged from the ``costs.txt`` of the run, with
+the ``cmd``, ``xlt_mshr`` and ``xlt_mshr_ref`` tests from the earlier run on
+this branch described under `Builds`_.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 34 16 16 34
 
-   * - Step, CPU seconds
-     - Default split
-     - Split 5000
-     - Change
-   * - ``cmd`` build, empty cache
-     - 138
-     - 135
-     - -2%
-   * - ``cmd`` mutant M15 build
-     - 13.5
-     - 7.9
-     - -41%
-   * - ``cmd/cmd_random_1``
-     - 1.6
-     - 1.2
-     - 
-   * - ``sched`` build, empty cache
-     - 130
-     - 94
-     - -27%
-   * - ``sched`` mutant M16 build
-     - 102
-     - 74
-     - -27%
-   * - ``sched/random_default``
-     - 11.1
-     - 11.7
-     - +5%
-
-M16 changes the class header of the bench, so every file of ``sched`` is
-compiled again whatever the split. The test times differ by no more than the
-noise of the loaded machine. The top-level benches keep the default split,
-because their tests run for minutes and the effect of the split on their
-simulation speed was not measured.
-
-Optimisation level
-------------------
-
-The largest build is ``xlt_mshr_ref`` (929 s with an empty cache), because its
-harness is instantiated at two cache sizes and each copy of its test program
-becomes one coroutine of about 92,500 lines of C++. Verilator inlines every
-task and function into it (``op_text`` alone 335 times), and
-``/*verilator no_inline_task*/`` is refused for tasks that use module
-variables, as nearly all of them do. With ``OPT_FAST=-O0`` it built in 178 s,
-but its tests ran about six times slower (``smoke`` 2.2 s against 0.4 s,
-``hit_rate_small`` 11.9 s against 1.8 s). Its tests take 203 s at ``-Os``, so
-at ``-O0`` they would lose more than the build gains. At ``-O1`` it built in
-771 CPU seconds against 929 at ``-Os``, both into an empty cache, and its 34
-tests passed and took 161 CPU seconds, against 197 for the same tests on the
-``-Os`` build. The difference is within the noise of the loaded machine, but
-it shows no slowdown. ``dv/xlt_mshr_ref/bench.f`` therefore passes
-``-MAKEFLAGS OPT_FAST=-O1``. This applies to the generated model files only,
-and the Verilator runtime library keeps ``-Os``.
-
-For ``cmd``, ``-O1`` saved nothing (a build of 124.5 CPU seconds against 127.3
-at ``-Os``, tests 2.5 s against 2.7 s), so little of its build time depends
-on the optimisation level. For ``common_blocks`` ``-O0`` saved nothing either. Every
-other bench keeps the default ``-Os``.
-
-Measurements
-------------
-
-The figures are CPU seconds (user plus system) from the shell ``time`` of the
-command or from the ``costs.txt`` of the run, with two jobs to stand for a
-machine with two cores. The shared 8-core machine carried a load of 27 to 38
-from other work throughout, which inflates CPU time somewhat and wall time by a
-factor of three to five, so a wall time below describes that machine and not a
-two-core one.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 15 15 30
-
-   * - Step
+   * - Part, CPU seconds
      - Before
      - After
-     - Command
-   * - ``make lint``, 30 builds
+     - Source of the after figure
+   * - ``make lint``
      - 64
-     - unchanged
-     - ``make lint``
-   * - ``make elab``, 30 builds
+     - 60 (119 s wall)
+     - measured in the pinned run
+   * - Builds of ``make test`` (22)
+     - 6,627
+     - 2,734
+     - measured for 14 builds, ``dv/costs.txt`` for the rest
+   * - The six top-level builds
+     - 4,772
+     - 1,631
+     - measured in the pinned run
+   * - Tests of ``make test`` (318)
+     - 6,494
+     - 4,292
+     - measured for 90 tests, ``dv/costs.txt`` at ``-Os`` for the rest
+   * - ``make elab``
      - 232
-     - unchanged
-     - ``make elab``
-   * - Builds and tests of ``cmd``, ``sched`` and ``gc`` (3 builds, 50
-       tests), default split
-     - not run
-     - 556 (339 in builds)
-     - ``scripts/run_tests.py --bench cmd --bench sched --bench gc -j 2``
-   * - Mutant rows of cmd, sched and gc (13 rows, 7 baseline tests), after
-       the line above, default split
-     - 642 (wall 1,798 s)
-     - 626 (wall 554 s)
-     - ``scripts/mutants.py run --units cmd,sched,gc -j 2``
-   * - ``top_gc`` build, empty cache
-     - 316
-     - unchanged
-     - ``scripts/run_tests.py -j 2``
-   * - ``xlt_mshr_ref`` build, empty cache
-     - 929
-     - 771
-     - ``scripts/run_tests.py --bench xlt_mshr_ref -j 2``
+     - not run again
+     - unchanged by this work
+   * - ``make mutants`` (45 rows)
+     - not measured as a whole
+     - about 1,060
+     - 165 for seven rows, scaled
+   * - Total
+     - about 15,600 (260 minutes)
+     - about 8,400 (140 minutes)
+     -
 
-The shared baselines saved little CPU time, because the cache already served
-every compile of a baseline copy. What is left of a mutant row is the
-verilation (2 to 7 CPU seconds), the compile of the changed files, the link and
-the test, and the output split above cuts the compile.
+The "before" figures of ``make test`` are ``dv/costs.txt`` as it stood, and the
+total before adds the earlier estimate of about 2,200 CPU seconds for the
+mutant rows. The 46 top-level tests that the run had not reached still carry
+their ``-Os`` figures, although the 15 passing top-level tests that it did
+reach, other than the two shortened ones, ran in 41% less CPU time at
+``-O1``. The real total should
+therefore be below 140 CPU-minutes, but it was not measured.
+``scripts/run_tests.py --plan -j 2`` schedules ``make test`` in about 3,500
+seconds of wall time on two jobs, and with lint, elab and the mutant rows the
+whole run comes to about 72 minutes on two free cores. This is an estimate
+from the table, not a measurement.
 
-Full runs of ``make test`` before and after the change were both started on a
-fresh copy with an empty cache, and they were stopped after 28 and 15 minutes
-with only the first builds done, because at that load each would have run for
-well over two hours. A third run (``scripts/run_tests.py -j 2`` into an empty
-cache) measured the ``top_gc``, ``xlt_mshr_ref`` and ``top_wide`` builds and
-the ten CI tests of ``top_gc`` before these notes were written, and those
-figures are in ``dv/costs.txt``. The job pool does not change the work of ``make test``, only
-its order, so its CPU time before and after differs only by the output split
-and the ``-O1`` build of ``xlt_mshr_ref``.
+The targets measured in the run were unchanged: ``top/hit_latency`` gave a
+median of 94 cycles with misses against 102 without (ratio 0.922) with 243
+misses in flight, and ``top_gc/gc_write_amplification`` gave 1.2112 against the
+model's 1.2031 (ratio 1.0068).
 
-Two-core estimate
------------------
-
-No full ``.ci/run`` could be timed, so the wall time on two cores is estimated
-from ``dv/costs.txt``. Most of its lines were measured on this RTL. The builds
-of ``top``, ``top_small``, ``top_mid`` and ``top_default``, six ``top`` tests
-and the test sums of the unit benches (as ``bench/*`` lines) come from the
-first table of this section, and a bench median stands in for the rest (for
-example 107 s for each of the nine unmeasured ``top`` tests).
-``scripts/run_tests.py --plan -j 2`` schedules the table the way the pool does,
-with each job on one slot for its CPU time. For the old order, every build on
-two slots in name order and then every test in file order, the same table was
-scheduled in that order with the ``-Os`` build of ``xlt_mshr_ref`` and the
-default split of ``sched``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Step, seconds
-     - Before
-     - After
-     - Source
-   * - ``make test``, CPU
-     - 7,839
-     - 7,645
-     - ``dv/costs.txt``
-   * - ``make test``, wall on two jobs
-     - 4,302
-     - 3,823
-     - ``--plan -j 2``
-   * - ``make test``, wall on eight jobs
-     - 2,037
-     - 984
-     - ``--plan -j 8``
-   * - ``make mutants``, 34 rows, wall on two jobs
-     - 840
-     - 819
-     - 642 and 626 CPU seconds for 13 rows, scaled
-   * - ``make lint`` and ``make elab``, one process each
-     - 296
-     - 296
-     - measured above
-   * - ``.ci/run`` less the package installation, two cores
-     - 5,438 (91 min)
-     - 4,938 (82 min)
-     - the sum
-
-In the old order the 929 s build of ``xlt_mshr_ref`` came last by name and ran
-alone at the end of the build phase, and the 668 s of
-``top_gc/gc_write_amplification`` ran near the end of the test phase. The pool
-starts both first, and on two jobs its wall time is the CPU time divided by
-two. On eight jobs the chain of the ``top_gc`` build and that test (984 s)
-sets the wall time. The mutant figure after the change does not yet include
-the output split, which cut the two mutant builds measured by 27% and 41%. The
-CPU figures come from a loaded machine and are higher than an idle two-core
-machine would give, so 82 minutes is an upper estimate against the limit of
-120 minutes. New tests for failure handling and checkpoints add their own CPU
-time, which ``--plan`` shows once they have lines in ``dv/costs.txt``.
-at ``-O0`` they would lose more than the build gains. For ``common_blocks``
-``-O0`` saved nothing, because most of that build is the Verilator runtime
-library, which the cache now serves. A trial at ``-O1`` was stopped unfinished
-for lack of machine time. Every bench keeps the default ``-Os``.
 The throughput was 0.8712 per cycle while the admission limit of mm_xlt counted
 every ring entry against its 96 DRAM reads, including returned entries that
 wait for in-order retirement at the head. Admission now counts only the reads
