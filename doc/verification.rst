@@ -2659,7 +2659,8 @@ are somewhat inflated and the two cores were far from free. The run had not
 finished when these notes were written. It had passed ``make lint`` and, after
 about 70 minutes in ``make test``, had built 14 of the 22 benches (all six
 top-level benches among them) and run 20 tests, with no failure other than
-known failures. The CPU seconds of those
+known failures. It was then stopped, after 4,475 seconds of wall time and 4,999
+CPU seconds, so the two cores gave it on average 1.1 cores' worth of time. The CPU seconds of those
 jobs are in ``dv/costs.txt``, merged from the ``costs.txt`` of the run, with
 the ``cmd``, ``xlt_mshr`` and ``xlt_mshr_ref`` tests from the earlier run on
 this branch described under `Builds`_.
