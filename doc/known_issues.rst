@@ -51,6 +51,16 @@ Failing tests
        the write-back of a copy of the page replace the marker, and a miss of
        a lost page installs the page as uncorrectable and dirty, so whether
        the test or the design is wrong is not settled.
+   * - ``top_gc/erase_fence_parked_miss``
+     - With the journal connected, no map load reached a map superblock under
+       relocation in 30 batches of 500 commands, so the race it exists for is
+       not met. Adding 1,500 cycles to every program did not help here, though
+       it raised the count of ``gc_map_superblock_load_race`` from 1 to 3. With
+       5,000 more cycles on map programs the test ran out of its 6,000,000
+       cycles, 256 commands still in flight behind the slow write-backs of the
+       one-slot cache. A miss that needs the dirty way waits while a map
+       victim is relocated, which may leave few clean loads for the race. Not
+       resolved.
    * - ``top_gc/power_cut_journal``, ``top_gc/power_cut_flush``
      - Both predate the journal rulings and are not rewritten yet.
        ``power_cut_flush`` expects a checkpoint with the flush cause for each

@@ -1085,13 +1085,15 @@ the set-up says otherwise.
        ``CKPT_CLOSES`` = 0, which must start a checkpoint on a close.
      - reset values, clamps and their read-back
    * - ``top_gc/checkpoint_opens_during_writeback``
-     - The hang of the first connected journal. A checkpoint after every
+     - The hold of opens during a write-back. A checkpoint after every
        close, programs of the map stream held 100,000 cycles by the flash
        model, and six rounds of 16-page sequential writes over 12
        superblocks, with a write to a random map page every 32 commands. At
        least 10 opens must be taken during one checkpoint, so that the other
        streams wait in mm_alloc for its root, every command must complete,
-       and every page must read back.
+       and every page must read back. It also passed on the RTL before the
+       hold moved to mm_alloc (17 opens in one checkpoint, no hang), so it does
+       not reproduce the hang of ``power_cut_flush`` there.
      - opens held during a write-back, count printed as ``COVER``
    * - ``top_mid/smoke``
      - Smoke at 8 channels, 4 ways, 2 planes, 4K cache slots.
@@ -1262,9 +1264,11 @@ elaboration on ``ckpt``, ``csr`` and ``alloc_small``. The full ``make lint``
 and ``make elab`` were not run. Of the top-level tests, ``top/smoke``,
 ``top/map_read_uncorrectable``, ``top/writeback_pass_reads``,
 ``top_gc/gc_overwrite``, ``top_gc/gc_read_uncorrectable``,
-``top_gc/checkpoint_flush_storm`` and ``top_gc/gc_map_superblock_load_race``
-pass, and the journal tests listed in ``known_issues.rst`` fail for the
-reasons given there. The other CI tests were not run on this branch.
+``top_gc/checkpoint_flush_storm``, ``top_gc/checkpoint_opens_during_writeback``
+(at most 10 opens in one of 12 checkpoints) and
+``top_gc/gc_map_superblock_load_race`` (3 loads from a map victim) pass, and
+the journal tests listed in ``known_issues.rst`` fail for the reasons given
+there. The other CI tests were not run on this branch.
 
 The checker ``mm_ckpt_chk`` asserts that the DRAM handshakes hold, that every
 write is one aligned beat, that no response arrives with nothing in flight, that

@@ -1450,7 +1450,7 @@ module tb_top
       "gc_flush_critical": test_gc_flush_critical();
       "gc_critical_watermark_misses": test_gc_critical_watermark_misses();
       "gc_map_superblock_load_race": map_victim_race(30, 64, 30);
-      "erase_fence_parked_miss": map_victim_race(70, 256, 30, 5000);
+      "erase_fence_parked_miss": map_victim_race(70, 256, 30);
       "gc_victim_after_map_unc": test_gc_victim_after_map_unc();
       "gc_closed_superblock_programs_queued": test_gc_closed_superblock_programs_queued();
       "reserve_full_drive_overwrite": test_reserve_full_drive_overwrite();

@@ -344,7 +344,7 @@ endtask
 // DR-02 and R2-4: a one-slot map cache and the pool at the critical watermark make the map
 // stream reclaim its own superblocks while host misses load pages from them
 task automatic map_victim_race(input int unsigned read_percent, input int unsigned in_flight,
-                               input int unsigned batches, input int unsigned map_extra = 0);
+                               input int unsigned batches);
   longint unsigned stride;
   gc_stats_t stats;
   gc_settings(RAISED_LOW, RAISED_CRITICAL);
@@ -358,16 +358,13 @@ task automatic map_victim_race(input int unsigned read_percent, input int unsign
 
   // Slow programs keep each map page of a victim between its GC read and its directory swap for
   // longer, so that loads of it reach the victim. With the journal connected the map stream waits
-  // for its open records, and at the fast timing alone the loads rarely met a relocation. The
-  // relocation writes into the map stream, so map_extra lengthens it alone.
+  // for its open records, and at the fast timing alone the loads rarely met a relocation.
   u_flash.program_extra = 1500;
-  u_flash.map_program_extra = map_extra;
   for (int unsigned batch = 0; batch < batches; batch++) begin
     overwrite(500, DATA_SLOTS * 12, 1, read_percent, 0, 0, in_flight, stride);
     if (batch >= 3 && u_flash.loads_from_map_victim > 0) break;
   end
   u_flash.program_extra = 0;
-  u_flash.map_program_extra = 0;
 
   // A tail at scaled NAND timing, where loads wait behind erases on their die
   flash_fast = 0;
