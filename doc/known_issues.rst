@@ -28,6 +28,16 @@ Failing tests
        it, so the test's check of that record in the journal fails. The swap
        to the uncorrectable value, ``UNC_LPN``, the interrupt and the valid
        counts pass.
+   * - ``top_gc/erase_fence_parked_miss``
+     - With the journal connected, no map load reached a map superblock under
+       relocation in 30 batches of 500 commands, so the race it exists for is
+       not met. Adding 1,500 cycles to every program did not help here, though
+       it raised the count of ``gc_map_superblock_load_race`` from 1 to 3. With
+       5,000 more cycles on map programs the test ran out of its 6,000,000
+       cycles, 256 commands still in flight behind the slow write-backs of the
+       one-slot cache. A miss that needs the dirty way waits while a map
+       victim is relocated, which may leave few clean loads for the race. Not
+       resolved.
    * - ``top_gc/power_cut_journal``, ``top_gc/power_cut_flush``
      - The journal records of mm_cmd, mm_mshr, mm_alloc and mm_gc are built
        and pass their unit benches, but ``mm_top`` takes them without writing
