@@ -29,9 +29,11 @@ module mm_blk_erase
     input  logic                               fail_remap_valid,
     output logic                               fail_remap_ready,
     input  fail_remap_t                        fail_remap,
+    output logic                               remap_entry_valid,
+    input  logic                               remap_write,
     output logic                               remap_done_valid,
     output remap_result_e                      remap_done,
-    output blk_map_t                           remap_done_map,
+    output blk_map_t                           remap_entry,
     output logic                               bitmap_valid,
     input  logic                               bitmap_ready,
     output blk_remap_t                         bitmap,
@@ -42,6 +44,7 @@ module mm_blk_erase
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                               retired_valid,
     output sb_t                                retired_sb,
+    input  logic                               retired_ack,
     // Summary marks of mm_fail, read at a victim pick
     input  logic                               summary_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -115,6 +118,7 @@ module mm_blk_erase
     REMAP_LINES,
     REMAP_READ,
     REMAP_DATA,
+    REMAP_JOURNAL,
     REMAP_WRITE,
     REMAP_RESPONSE,
     REMAP_BITMAP,
@@ -151,6 +155,8 @@ module mm_blk_erase
   logic retire_q;
   logic retire_capture_q;
   logic retire_clear;
+  logic retire_sent_q;
+  logic retire_acked_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,9 +213,23 @@ module mm_blk_erase
     end
   end
 
-  assign retire_clear = state_q == ERASE_RELEASE && retire_q && !retire_valid;
-  assign retired_valid = retire_clear;
+  // A retired superblock stays in the step until mm_fail has its JR_SB_RETIRE acknowledged
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_sent_q  <= 1'b0;
+      retire_acked_q <= 1'b0;
+    end else if (state_q != ERASE_RELEASE) begin
+      retire_sent_q  <= 1'b0;
+      retire_acked_q <= 1'b0;
+    end else begin
+      retire_sent_q  <= retire_sent_q || retired_valid;
+      retire_acked_q <= retire_acked_q || retired_ack;
+    end
+  end
+
+  assign retired_valid = state_q == ERASE_RELEASE && retire_q && !retire_sent_q;
   assign retired_sb = sb_t'(sb_q);
+  assign retire_clear = state_q == ERASE_RELEASE && retire_q && retire_acked_q && !retire_valid;
 
   // SUMMARY MARKS
   // One bit per superblock, cleared while the erase step rewrites the table. The step lasts many
@@ -337,13 +357,19 @@ module mm_blk_erase
         end
         REMAP_DATA: begin
           if (remap_line_here) begin
+            state_q <= REMAP_JOURNAL;
+          end
+        end
+        // The entry is written only once mm_fail has its JR_REMAP acknowledged
+        REMAP_JOURNAL: begin
+          if (!remap_needs_write) begin
+            state_q <= REMAP_DONE;
+          end else if (remap_write) begin
             state_q <= REMAP_WRITE;
           end
         end
         REMAP_WRITE: begin
-          if (!remap_needs_write) begin
-            state_q <= REMAP_DONE;
-          end else if (remap_line_written) begin
+          if (remap_line_written) begin
             state_q <= REMAP_RESPONSE;
           end
         end
@@ -508,13 +534,11 @@ module mm_blk_erase
     end
   end
 
-  assign aw_valid = (write_head_valid && !aw_sent_q) ||
-      (state_q == REMAP_WRITE && remap_needs_write && !remap_aw_sent_q);
+  assign aw_valid = (write_head_valid && !aw_sent_q) || (state_q == REMAP_WRITE && !remap_aw_sent_q);
   assign aw.id = MM_DRAM_LID_W'(ID_BASE);
   assign aw.addr = remap_active ? remap_line_addr : write_head.addr;
   assign aw.len = '0;
-  assign w_valid = (write_head_valid && !w_sent_q) ||
-      (state_q == REMAP_WRITE && remap_needs_write && !remap_w_sent_q);
+  assign w_valid = (write_head_valid && !w_sent_q) || (state_q == REMAP_WRITE && !remap_w_sent_q);
   assign w.data = remap_active ? remap_line_q : write_head.data;
   assign w.strb = remap_active ? MM_DRAM_STRB_W'(8'hFF) << (32'(remap_lane) * 8) : '1;
   assign w.last = 1'b1;
@@ -589,8 +613,9 @@ module mm_blk_erase
 
   assign bitmap_valid = state_q == REMAP_BITMAP;
   assign bitmap = '{sb: remap_q.sb, die: remap_q.die, plane: remap_q.plane};
+  assign remap_entry_valid = state_q == REMAP_JOURNAL && remap_needs_write;
+  assign remap_entry = blk_map_t'(remap_line_q[32'(remap_lane)*64+:$bits(blk_map_t)]);
   assign remap_done_valid = state_q == REMAP_DONE;
   assign remap_done = remap_result_q;
-  assign remap_done_map = blk_map_t'(remap_line_q[32'(remap_lane)*64+:$bits(blk_map_t)]);
 
 endmodule

@@ -29,9 +29,11 @@ module mm_fail
     output logic          fail_blk_remap_valid,
     input  logic          fail_blk_remap_ready,
     output fail_remap_t   fail_blk_remap,
+    input  logic          blk_fail_remap_entry_valid,
+    output logic          fail_blk_remap_write,
     input  logic          blk_fail_remap_done_valid,
     input  remap_result_e blk_fail_remap_done,
-    input  blk_map_t      blk_fail_remap_map,         // entry after a written remap
+    input  blk_map_t      blk_fail_remap_map,          // entry the remap will write
     output logic          fail_blk_retire_valid,
     output sb_t           fail_blk_retire,
     output logic          fail_blk_summary_valid,
@@ -42,11 +44,13 @@ module mm_fail
     input  blk_remap_t    blk_fail_factory,
     input  logic          blk_fail_retired_valid,
     input  sb_t           blk_fail_retired,
+    output logic          fail_blk_retired_ack,
 
     // JOURNAL
     output logic           fail_ckpt_event_valid,
     input  logic           fail_ckpt_event_ready,
     output journal_event_t fail_ckpt_event,
+    input  logic           ckpt_fail_event_ack,
 
     output fail_stat_t fail_csr_stat,
     output logic       fail_csr_irq
@@ -94,6 +98,9 @@ module mm_fail
     FAIL_DECIDE,
     FAIL_REMAP,
     FAIL_WAIT,
+    FAIL_RECORD,
+    FAIL_JOURNAL,
+    FAIL_WRITE,
     FAIL_RESULT,
     FAIL_FINISH
   } fail_state_e;
@@ -112,6 +119,9 @@ module mm_fail
   logic retired_almost_full;
   logic [$clog2(JOURNAL_DEPTH+1)-1:0] journal_count;
   logic journal_almost_full;
+  logic owed_in_ready;
+  logic [$clog2(JOURNAL_DEPTH+1)-1:0] owed_count;
+  logic owed_almost_full;
   // verilator lint_on UNUSEDSIGNAL
 
   // INPUT REGISTERS
@@ -240,6 +250,33 @@ module mm_fail
       .almost_full(journal_almost_full)
   );
 
+  // ACKNOWLEDGES
+  // The journal acknowledges the records of one producer in order, so the kind of each record
+  // accepted is queued to name the acknowledge that comes back for it.
+  logic owed_valid;
+  logic owed_retire;
+  logic ack_remap;
+  logic ack_retire;
+
+  mm_fifo #(
+      .WIDTH(1),
+      .DEPTH(JOURNAL_DEPTH)
+  ) u_owed_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (fail_ckpt_event_valid && fail_ckpt_event_ready),
+      .in_ready   (owed_in_ready),
+      .in_data    (fail_ckpt_event.kind == JR_SB_RETIRE),
+      .out_valid  (owed_valid),
+      .out_ready  (ckpt_fail_event_ack),
+      .out_data   (owed_retire),
+      .count      (owed_count),
+      .almost_full(owed_almost_full)
+  );
+
+  assign ack_remap  = ckpt_fail_event_ack && owed_valid && !owed_retire;
+  assign ack_retire = ckpt_fail_event_ack && owed_valid && owed_retire;
+
   // SPARES USED PER PLANE
   logic sweep_start;
   plane_index_t sweep_index_q;
@@ -304,22 +341,26 @@ module mm_fail
   // ENGINE
   // Factory spares go first, so a format has counted them before any fail can take a spare.
   logic start_factory;
-  logic start_retired;
   logic start_erase;
   logic start_prog;
   logic spare_ok;
   pblock_t spare_number;
   logic result_written;
   logic result_refused;
+  logic remap_push;
+  logic retire_push;
 
   assign start_factory = state_q == FAIL_IDLE && factory_valid;
-  assign start_retired = state_q == FAIL_IDLE && !factory_valid && retired_valid && journal_room;
-  assign start_erase = state_q == FAIL_IDLE && !factory_valid && !start_retired && !erase_empty;
-  assign start_prog = state_q == FAIL_IDLE && !factory_valid && !start_retired && erase_empty &&
-      !prog_empty;
+  assign start_erase = state_q == FAIL_IDLE && !factory_valid && !erase_empty;
+  assign start_prog = state_q == FAIL_IDLE && !factory_valid && erase_empty && !prog_empty;
+
+  // Retires bypass the engine, because the erase step holds a retired superblock until its record
+  // is acknowledged and would otherwise block a remap waiting in the engine.
+  assign remap_push = state_q == FAIL_RECORD && journal_room;
+  assign retire_push = retired_valid && journal_room && !remap_push;
 
   assign factory_pop = state_q == FAIL_FACTORY;
-  assign retired_pop = start_retired;
+  assign retired_pop = retire_push;
   assign erase_pop = start_erase;
   assign prog_pop = start_prog;
 
@@ -363,15 +404,28 @@ module mm_fail
           end
         end
         FAIL_WAIT: begin
+          if (blk_fail_remap_entry_valid) begin
+            state_q <= FAIL_RECORD;
+          end else if (blk_fail_remap_done_valid) begin
+            state_q <= FAIL_RESULT;
+          end
+        end
+        FAIL_RECORD: begin
+          if (journal_room) begin
+            state_q <= FAIL_JOURNAL;
+          end
+        end
+        FAIL_JOURNAL: begin
+          if (ack_remap) begin
+            state_q <= FAIL_WRITE;
+          end
+        end
+        FAIL_WRITE: begin
           if (blk_fail_remap_done_valid) begin
             state_q <= FAIL_RESULT;
           end
         end
-        FAIL_RESULT: begin
-          if (journal_room) begin
-            state_q <= FAIL_PLANE;
-          end
-        end
+        FAIL_RESULT: state_q <= FAIL_PLANE;
         FAIL_FINISH: state_q <= FAIL_IDLE;
         default: state_q <= FAIL_IDLE;
       endcase
@@ -397,7 +451,7 @@ module mm_fail
       if (state_q == FAIL_PLANE && planes_left_q != '0) begin
         planes_left_q[next_plane] <= 1'b0;
       end
-      if (state_q == FAIL_RESULT && journal_room) begin
+      if (state_q == FAIL_RESULT) begin
         if (result_refused) begin
           skipped_q[plane_q] <= 1'b1;
         end else begin
@@ -439,9 +493,11 @@ module mm_fail
           spare_ok: spare_ok && event_q.switch_ok
       };
     end
-    if (state_q == FAIL_WAIT) begin
-      result_q <= blk_fail_remap_done;
+    if (state_q == FAIL_WAIT && blk_fail_remap_entry_valid) begin
       map_q <= blk_fail_remap_map;
+    end
+    if (blk_fail_remap_done_valid) begin
+      result_q <= blk_fail_remap_done;
     end
   end
 
@@ -464,7 +520,7 @@ module mm_fail
       count_write = count_read_data != MM_NO_SPARE;
       count_write_index = plane_index(factory_head.die, factory_head.plane);
       count_write_data = count_read_data + 1'b1;
-    end else if (state_q == FAIL_RESULT && journal_room && result_written) begin
+    end else if (state_q == FAIL_RESULT && result_written) begin
       count_write = 1'b1;
       count_write_index = plane_index(remap_q.die, remap_q.plane);
       count_write_data = used_q + 1'b1;
@@ -477,13 +533,17 @@ module mm_fail
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fail_blk_remap_write    <= 1'b0;
+      fail_blk_retired_ack    <= 1'b0;
       fail_blk_retire_valid   <= 1'b0;
       fail_blk_summary_valid  <= 1'b0;
       fail_alloc_answer_valid <= 1'b0;
     end else begin
-      fail_blk_retire_valid <= state_q == FAIL_RESULT && journal_room && result_refused;
-      fail_blk_summary_valid  <= state_q == FAIL_RESULT && journal_room && result_refused &&
-          !event_erase_q && summary_plane(
+      fail_blk_remap_write <= state_q == FAIL_JOURNAL && ack_remap;
+      fail_blk_retired_ack <= ack_retire;
+      fail_blk_retire_valid <= state_q == FAIL_RESULT && result_refused;
+      fail_blk_summary_valid  <= state_q == FAIL_RESULT && result_refused && !event_erase_q &&
+          summary_plane(
           remap_q.die, remap_q.plane
       );
       fail_alloc_answer_valid <= state_q == FAIL_FINISH && !event_erase_q;
@@ -512,12 +572,12 @@ module mm_fail
   always_comb begin
     journal_push = 1'b0;
     journal_in   = '{kind: JR_NONE, payload: '0};
-    if (start_retired) begin
-      journal_push = 1'b1;
-      journal_in   = '{kind: JR_SB_RETIRE, payload: MM_JOURNAL_PAYLOAD_W'(retired_head)};
-    end else if (state_q == FAIL_RESULT && journal_room && result_written) begin
+    if (remap_push) begin
       journal_push = 1'b1;
       journal_in   = '{kind: JR_REMAP, payload: MM_JOURNAL_PAYLOAD_W'(journal_remap)};
+    end else if (retire_push) begin
+      journal_push = 1'b1;
+      journal_in   = '{kind: JR_SB_RETIRE, payload: MM_JOURNAL_PAYLOAD_W'(retired_head)};
     end
   end
 
@@ -529,9 +589,9 @@ module mm_fail
     end else begin
       fail_csr_stat.prog_fail <= prog_in_q;
       fail_csr_stat.erase_fail <= erase_in_q;
-      fail_csr_stat.retired <= start_retired;
-      fail_csr_stat.remap <= state_q == FAIL_RESULT && journal_room && result_written;
-      fail_csr_irq <= start_retired || (state_q == FAIL_RESULT && journal_room && result_refused);
+      fail_csr_stat.retired <= retire_push;
+      fail_csr_stat.remap <= state_q == FAIL_RESULT && result_written;
+      fail_csr_irq <= retire_push || (state_q == FAIL_RESULT && result_refused);
     end
   end
 

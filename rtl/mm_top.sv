@@ -357,6 +357,8 @@ module mm_top
   logic                           fail_blk_remap_valid;
   logic                           fail_blk_remap_ready;
   fail_remap_t                    fail_blk_remap;
+  logic                           blk_fail_remap_entry_valid;
+  logic                           fail_blk_remap_write;
   logic                           blk_fail_remap_done_valid;
   remap_result_e                  blk_fail_remap_done;
   blk_map_t                       blk_fail_remap_map;
@@ -370,9 +372,11 @@ module mm_top
   blk_remap_t                     blk_fail_factory;
   logic                           blk_fail_retired_valid;
   sb_t                            blk_fail_retired;
+  logic                           fail_blk_retired_ack;
   logic                           fail_ckpt_event_valid;
   journal_event_t                 fail_ckpt_event;
   logic                           fail_ckpt_event_ready;
+  logic                           ckpt_fail_event_ack;
   fail_stat_t                     fail_csr_stat;
   logic                           fail_csr_irq;
 
@@ -835,6 +839,8 @@ module mm_top
       .fail_blk_remap_valid(fail_blk_remap_valid),
       .fail_blk_remap_ready(fail_blk_remap_ready),
       .fail_blk_remap(fail_blk_remap),
+      .blk_fail_remap_entry_valid(blk_fail_remap_entry_valid),
+      .fail_blk_remap_write(fail_blk_remap_write),
       .blk_fail_remap_done_valid(blk_fail_remap_done_valid),
       .blk_fail_remap_done(blk_fail_remap_done),
       .blk_fail_remap_map(blk_fail_remap_map),
@@ -847,6 +853,7 @@ module mm_top
       .blk_fail_factory(blk_fail_factory),
       .blk_fail_retired_valid(blk_fail_retired_valid),
       .blk_fail_retired(blk_fail_retired),
+      .fail_blk_retired_ack(fail_blk_retired_ack),
       .blk_epoch(blk_epoch),
       .xlt_blk_epoch_inc(xlt_blk_epoch_inc),
       .gtd_blk_epoch_inc(gtd_blk_epoch_inc),
@@ -1040,6 +1047,8 @@ module mm_top
       .fail_blk_remap_valid(fail_blk_remap_valid),
       .fail_blk_remap_ready(fail_blk_remap_ready),
       .fail_blk_remap(fail_blk_remap),
+      .blk_fail_remap_entry_valid(blk_fail_remap_entry_valid),
+      .fail_blk_remap_write(fail_blk_remap_write),
       .blk_fail_remap_done_valid(blk_fail_remap_done_valid),
       .blk_fail_remap_done(blk_fail_remap_done),
       .blk_fail_remap_map(blk_fail_remap_map),
@@ -1053,9 +1062,11 @@ module mm_top
       .blk_fail_factory(blk_fail_factory),
       .blk_fail_retired_valid(blk_fail_retired_valid),
       .blk_fail_retired(blk_fail_retired),
+      .fail_blk_retired_ack(fail_blk_retired_ack),
       .fail_ckpt_event_valid(fail_ckpt_event_valid),
       .fail_ckpt_event_ready(fail_ckpt_event_ready),
       .fail_ckpt_event(fail_ckpt_event),
+      .ckpt_fail_event_ack(ckpt_fail_event_ack),
       .fail_csr_stat(fail_csr_stat),
       .fail_csr_irq(fail_csr_irq)
   );
@@ -1108,7 +1119,7 @@ module mm_top
       .fail_ckpt_event_valid(fail_ckpt_event_valid),
       .fail_ckpt_event_ready(fail_ckpt_event_ready),
       .fail_ckpt_event(fail_ckpt_event),
-      .ckpt_fail_event_ack(),
+      .ckpt_fail_event_ack(ckpt_fail_event_ack),
       .cmd_ckpt_flush_valid(cmd_ckpt_flush_valid),
       .cmd_ckpt_flush_ready(cmd_ckpt_flush_ready),
       .ckpt_cmd_flush_done(ckpt_cmd_flush_done),

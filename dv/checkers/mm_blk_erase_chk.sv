@@ -11,8 +11,12 @@ module mm_blk_erase_chk
     input logic        fail_remap_ready,
     input logic        remap_done_valid,
     input logic        remap_active,
+    input logic        remap_entry_valid,
+    input logic        remap_write,
     input logic        retire_valid,
     input logic        retired_valid,
+    input logic        retired_ack,
+    input logic        retire_clear,
     input logic        release_valid,
     input logic        bitmap_valid,
     input logic        bitmap_ready,
@@ -39,8 +43,36 @@ module mm_blk_erase_chk
       remap_active && (aw_valid || w_valid) |-> guard_valid)
   else $error("remap write without the guard of its superblock");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(retire_valid && retired_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) !(retire_valid && retire_clear))
   else $error("retire mark and retire clear in one cycle");
+
+  // WRITE-AHEAD
+  // The remap line is written, and a retired superblock leaves the step, only after mm_fail has
+  // passed on the acknowledge of the record.
+  logic write_allowed;
+  logic retire_allowed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_allowed  <= 1'b0;
+      retire_allowed <= 1'b0;
+    end else begin
+      if (remap_done_valid) write_allowed <= 1'b0;
+      else if (remap_write) write_allowed <= 1'b1;
+      if (retire_clear) retire_allowed <= 1'b0;
+      else if (retired_ack) retire_allowed <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      remap_active && (aw_valid || w_valid) |-> write_allowed)
+  else $error("remap entry write started before its JR_REMAP was acknowledged");
+
+  assert property (@(posedge clk) disable iff (!rst_n) remap_write |-> remap_entry_valid)
+  else $error("remap write allowed with no entry waiting");
+
+  assert property (@(posedge clk) disable iff (!rst_n) retire_clear |-> retire_allowed)
+  else $error("superblock retired before its JR_SB_RETIRE was acknowledged");
 
   assert property (@(posedge clk) disable iff (!rst_n) !(retired_valid && release_valid))
   else $error("retired superblock also returned to the pool");

@@ -18,8 +18,14 @@ bind mm_fail mm_fail_chk #(
     .fail_blk_remap_ready     (fail_blk_remap_ready),
     .fail_blk_remap           (fail_blk_remap),
     .blk_fail_remap_done_valid(blk_fail_remap_done_valid),
-    .waiting                  (state_q == FAIL_WAIT),
+    .waiting                  (state_q == FAIL_WAIT || state_q == FAIL_WRITE),
     .fail_ckpt_event_valid    (fail_ckpt_event_valid),
     .fail_ckpt_event_ready    (fail_ckpt_event_ready),
-    .fail_ckpt_event          (fail_ckpt_event)
+    .fail_ckpt_event          (fail_ckpt_event),
+    .ckpt_fail_event_ack      (ckpt_fail_event_ack),
+    .owed_valid               (owed_valid),
+    .owed_in_ready            (owed_in_ready),
+    .fail_blk_remap_write     (fail_blk_remap_write),
+    .blk_fail_remap_entry_valid(blk_fail_remap_entry_valid),
+    .fail_blk_retired_ack     (fail_blk_retired_ack)
 );

@@ -25,6 +25,19 @@ remap_result_e result_expect;
 bit remap_open;
 int unsigned journal_ready_percent = 70;
 
+// Records are acknowledged in order after a random delay. A remapped entry may change in DRAM only
+// once its JR_REMAP is acknowledged, and the erase step holds a retired superblock until its
+// JR_SB_RETIRE is.
+int unsigned fail_ack_delay = 40;
+journal_event_t fail_ack_queue[$];
+longint unsigned fail_ack_due[$];
+logic [36:0] remap_entry_before;
+bit remap_record_acked;
+bit retire_waiting;
+sb_t retire_waiting_sb;
+int unsigned remap_writes_checked;
+int unsigned retire_holds;  // cycles the erase step held a retired superblock for its record
+
 int unsigned prog_fails_sent;
 int unsigned erase_fails_sent;
 int unsigned remaps_expected;
@@ -55,6 +68,10 @@ function automatic void fail_model_reset();
   answer_expect.delete();
   journal_remap_expect.delete();
   journal_retire_expect.delete();
+  fail_ack_queue.delete();
+  fail_ack_due.delete();
+  remap_record_acked = 0;
+  retire_waiting = 0;
   for (int s = 0; s < SUPERBLOCKS; s++) retire_mark[s] = 0;
   for (int s = 0; s < SUPERBLOCKS; s++) summary_mark[s] = 0;
   summary_marks_expected = 0;
@@ -119,27 +136,40 @@ function automatic remap_result_e model_result(fail_remap_t remap, bit spare_ok)
   return REMAP_WRITTEN;
 endfunction
 
-function automatic void model_apply(fail_remap_t remap, remap_result_e result);
+function automatic logic [36:0] entry_bits(int unsigned block);
+  logic [255:0] line = u_blk_dram.read_line((BLK_BASE >> 5) + block / 4);
+  return line[(block%4)*64+:37];
+endfunction
+
+// The record of a written remap, with the whole entry the model gives after it
+function automatic journal_remap_t model_record(fail_remap_t remap);
   int unsigned block = block_of(remap.sb, remap.die, remap.plane);
   bit has_spare = remapped[block] && remap_spare[block] != 13'h1FFF;
+  logic [12:0] physical = remap_physical[block];
+  if (!remapped[block]) physical = 13'(remap.sb);
+  else if (!remap.erase && has_spare) physical = remap_spare[block];
+  return '{
+      sb: remap.sb,
+      die: remap.die,
+      plane: remap.plane,
+      map: '{
+          state: 3'd1,
+          switch_page: remap.erase ? 8'd0 : remap.switch_page,
+          spare: 13'(SUPERBLOCKS + used_of(remap.die, remap.plane)),
+          pblock: physical
+      }
+  };
+endfunction
+
+function automatic void model_apply(fail_remap_t remap, remap_result_e result);
+  int unsigned block = block_of(remap.sb, remap.die, remap.plane);
   if (result == REMAP_WRITTEN) begin
-    if (!remapped[block]) remap_physical[block] = 13'(remap.sb);
-    else if (!remap.erase && has_spare) remap_physical[block] = remap_spare[block];
-    remap_spare[block] = 13'(SUPERBLOCKS + used_of(remap.die, remap.plane));
-    remap_switch[block] = remap.erase ? 8'd0 : remap.switch_page;
+    journal_remap_t record = model_record(remap);
+    remap_physical[block] = record.map.pblock;
+    remap_spare[block] = record.map.spare;
+    remap_switch[block] = record.map.switch_page;
     remapped[block] = 1;
     spares_used[plane_key(remap.die, remap.plane)] = used_of(remap.die, remap.plane) + 1;
-    journal_remap_expect.push_back('{
-        sb: remap.sb,
-        die: remap.die,
-        plane: remap.plane,
-        map: '{
-            state: 3'd1,
-            switch_page: remap_switch[block],
-            spare: remap_spare[block],
-            pblock: remap_physical[block]
-        }
-    });
     remaps_expected++;
     written_count++;
   end else if (result == REMAP_REFUSED) begin
@@ -173,6 +203,9 @@ always @(posedge clk) begin
   if (!rst_n) begin
     alloc_fail_prog_valid <= 1'b0;
     gc_fail_erase_valid <= 1'b0;
+    ckpt_fail_event_ack <= 1'b0;
+    fail_ack_queue.delete();
+    fail_ack_due.delete();
   end else begin
     alloc_fail_prog_valid <= 1'b0;
     gc_fail_erase_valid <= 1'b0;
@@ -240,12 +273,28 @@ always @(posedge clk) begin
                ("remap spare_ok %0d with %0d spares used and switch_ok %0d", remap.spare_ok, used,
                 head.event_data.switch_ok))
         result_expect = model_result(remap, spare_free && head.event_data.switch_ok);
+        if (result_expect == REMAP_WRITTEN) journal_remap_expect.push_back(model_record(remap));
       end
+      `CHECK(!retire_waiting, ("remap of superblock %0d accepted while the erase step holds superblock %0d for its JR_SB_RETIRE",
+                               remap.sb, retire_waiting_sb))
       remap_sent = remap;
       remap_open = 1;
+      remap_record_acked = 0;
+      remap_entry_before = entry_bits(block_of(remap.sb, remap.die, remap.plane));
+    end
+    // The entry in DRAM keeps its old bits 36:0 until the record of the remap is acknowledged
+    if (remap_open && !remap_record_acked) begin
+      automatic int unsigned block = block_of(remap_sent.sb, remap_sent.die, remap_sent.plane);
+      `CHECK(entry_bits(block) == remap_entry_before,
+             ("block-table entry %0d changed to %h before its JR_REMAP was acknowledged", block,
+              entry_bits(block)))
+      remap_writes_checked++;
     end
     if (blk_fail_remap_done_valid) begin
       `CHECK(remap_open, ("remap done with no request"))
+      `CHECK(blk_fail_remap_done != REMAP_WRITTEN || remap_record_acked,
+             ("remap of sb %0d die %0d plane %0d answered written with no acknowledged JR_REMAP",
+              remap_sent.sb, remap_sent.die, remap_sent.plane))
       if (remap_open) begin
         automatic int unsigned plane = int'(remap_sent.plane);
         `CHECK(blk_fail_remap_done == result_expect,
@@ -306,6 +355,39 @@ always @(posedge clk) begin
       journal_retire_expect.push_back(blk_fail_retired);
       retired_expected++;
       irqs_expected++;
+      `CHECK(!retire_waiting, ("superblock %0d retired while %0d waits for its record",
+                               blk_fail_retired, retire_waiting_sb))
+      retire_waiting = 1;
+      retire_waiting_sb = blk_fail_retired;
+    end
+    if (retire_waiting) begin
+      `CHECK(!(gc_blk_erased_valid && gc_blk_erased_ready),
+             ("erased report accepted while superblock %0d waits for its JR_SB_RETIRE",
+              retire_waiting_sb))
+      retire_holds++;
+    end
+
+    // Acknowledges in order
+    if (fail_ckpt_event_valid && fail_ckpt_event_ready) begin
+      automatic longint unsigned due = cycle + 1 +
+          (fail_random_ready ? $urandom_range(fail_ack_delay) : 2);
+      if (fail_ack_due.size() != 0 && fail_ack_due[$] >= due) due = fail_ack_due[$] + 1;
+      fail_ack_queue.push_back(fail_ckpt_event);
+      fail_ack_due.push_back(due);
+    end
+    ckpt_fail_event_ack <= 1'b0;
+    if (fail_ack_due.size() != 0 && fail_ack_due[0] <= cycle) begin
+      automatic journal_event_t acked = fail_ack_queue.pop_front();
+      void'(fail_ack_due.pop_front());
+      ckpt_fail_event_ack <= 1'b1;
+      if (acked.kind == JR_REMAP) begin
+        `CHECK(remap_open && !remap_record_acked, ("JR_REMAP acknowledged with no remap waiting"))
+        remap_record_acked = 1;
+      end else if (acked.kind == JR_SB_RETIRE) begin
+        `CHECK(retire_waiting && MM_JOURNAL_PAYLOAD_W'(retire_waiting_sb) == acked.payload,
+               ("JR_SB_RETIRE of payload %h acknowledged with none waiting", acked.payload))
+        retire_waiting = 0;
+      end
     end
     if (fail_ckpt_event_valid && fail_ckpt_event_ready) begin
       if (fail_ckpt_event.kind == JR_REMAP) begin
@@ -387,7 +469,8 @@ task automatic fail_drain();
   while (idle < 30 && cycle - start < 200000) begin
     @(posedge clk);
     idle = (prog_fail_queue.size() == 0 && erase_fail_queue.size() == 0 && !fail_blk_busy &&
-            !remap_open && !fail_ckpt_event_valid) ? idle + 1 : 0;
+            !remap_open && !fail_ckpt_event_valid && fail_ack_queue.size() == 0 &&
+            !retire_waiting) ? idle + 1 : 0;
   end
   `CHECK(idle >= 30, ("fail handling did not drain"))
 endtask
@@ -495,10 +578,14 @@ task automatic fail_totals();
           marks_expected, irqs_expected))
   `CHECK(summary_marks_seen == summary_marks_expected,
          ("summary marks %0d, expected %0d", summary_marks_seen, summary_marks_expected))
+  `CHECK(remaps_expected == 0 || remap_writes_checked != 0,
+         ("no cycle of a written remap was checked against its record"))
+  `CHECK(retired_expected == 0 || retire_holds != 0,
+         ("no retired superblock was seen waiting for its record"))
   check_remap_entries();
-  $display("fails: %0d programs, %0d erases, %0d written, %0d covered, %0d refused, %0d retired",
+  $display("fails: %0d programs, %0d erases, %0d written, %0d covered, %0d refused, %0d retired, %0d remap cycles checked, %0d retire cycles held",
            prog_fails_sent, erase_fails_sent, written_count, covered_count, refused_count,
-           retired_seen);
+           retired_seen, remap_writes_checked, retire_holds);
 endtask
 
 // TESTS

@@ -145,6 +145,8 @@ module tb_gtd_blk_harness
   logic fail_blk_remap_valid;
   logic fail_blk_remap_ready;
   fail_remap_t fail_blk_remap;
+  logic blk_fail_remap_entry_valid;
+  logic fail_blk_remap_write;
   logic blk_fail_remap_done_valid;
   remap_result_e blk_fail_remap_done;
   blk_map_t blk_fail_remap_map;
@@ -158,8 +160,10 @@ module tb_gtd_blk_harness
   blk_remap_t blk_fail_factory;
   logic blk_fail_retired_valid;
   sb_t blk_fail_retired;
+  logic fail_blk_retired_ack;
   logic fail_ckpt_event_valid;
   logic fail_ckpt_event_ready;
+  logic ckpt_fail_event_ack;
   journal_event_t fail_ckpt_event;
   fail_stat_t fail_csr_stat;
   logic fail_csr_irq;
@@ -334,6 +338,8 @@ module tb_gtd_blk_harness
       .fail_blk_remap_valid      (fail_blk_remap_valid),
       .fail_blk_remap_ready      (fail_blk_remap_ready),
       .fail_blk_remap            (fail_blk_remap),
+      .blk_fail_remap_entry_valid(blk_fail_remap_entry_valid),
+      .fail_blk_remap_write      (fail_blk_remap_write),
       .blk_fail_remap_done_valid (blk_fail_remap_done_valid),
       .blk_fail_remap_done       (blk_fail_remap_done),
       .blk_fail_remap_map        (blk_fail_remap_map),
@@ -346,6 +352,7 @@ module tb_gtd_blk_harness
       .blk_fail_factory          (blk_fail_factory),
       .blk_fail_retired_valid    (blk_fail_retired_valid),
       .blk_fail_retired          (blk_fail_retired),
+      .fail_blk_retired_ack      (fail_blk_retired_ack),
       .blk_epoch                 (blk_epoch),
       .xlt_blk_epoch_inc         (model_xlt_epoch_inc),
       .gtd_blk_epoch_inc         (model_gtd_epoch_inc),
@@ -372,6 +379,8 @@ module tb_gtd_blk_harness
       .fail_blk_remap_valid     (fail_blk_remap_valid),
       .fail_blk_remap_ready     (fail_blk_remap_ready),
       .fail_blk_remap           (fail_blk_remap),
+      .blk_fail_remap_entry_valid(blk_fail_remap_entry_valid),
+      .fail_blk_remap_write     (fail_blk_remap_write),
       .blk_fail_remap_done_valid(blk_fail_remap_done_valid),
       .blk_fail_remap_done      (blk_fail_remap_done),
       .blk_fail_remap_map       (blk_fail_remap_map),
@@ -385,9 +394,11 @@ module tb_gtd_blk_harness
       .blk_fail_factory         (blk_fail_factory),
       .blk_fail_retired_valid   (blk_fail_retired_valid),
       .blk_fail_retired         (blk_fail_retired),
+      .fail_blk_retired_ack     (fail_blk_retired_ack),
       .fail_ckpt_event_valid    (fail_ckpt_event_valid),
       .fail_ckpt_event_ready    (fail_ckpt_event_ready),
       .fail_ckpt_event          (fail_ckpt_event),
+      .ckpt_fail_event_ack      (ckpt_fail_event_ack),
       .fail_csr_stat            (fail_csr_stat),
       .fail_csr_irq             (fail_csr_irq)
   );
