@@ -1383,8 +1383,12 @@ spares. A spare is available while the count is below ``SPARE_LIMIT`` and
 allows the whole range, and tests lower it to run a plane out of spares.
 
 mm_fail handles one failed plane at a time, in the order the fails arrive. For
-each plane it reads the count, asks mm_blk to write the remap, and advances the
-count only when mm_blk has written it. The handshakes are:
+each plane it reads the count and asks mm_blk for the remap. mm_blk reads the
+entry, works out the entry that results, and hands it back before writing
+anything. mm_fail sends the ``JR_REMAP`` record with that entry, and once the
+journal has acknowledged it, lets mm_blk write the entry and its bitmap bit.
+The count advances, and mm_alloc gets its answer, only after that write. The
+handshakes are:
 
 .. list-table::
    :header-rows: 1
@@ -1407,12 +1411,19 @@ count only when mm_blk has written it. The handshakes are:
      - mm_fail to mm_blk
      - one remap (``fail_remap_t``): superblock, die, plane, spare, switch
        page and failed page
-   * - ``blk_fail_remap_done_valid``, ``blk_fail_remap_done``,
-       ``blk_fail_remap_map``
+   * - ``blk_fail_remap_entry_valid``, ``blk_fail_remap_map``
+     - mm_blk to mm_fail
+     - held while a remap that will be written waits for its record, with
+       bits 36:0 of the resulting entry (``blk_map_t``), which ``JR_REMAP``
+       carries
+   * - ``fail_blk_remap_write``
+     - mm_fail to mm_blk
+     - one-cycle pulse after the ``JR_REMAP`` of the waiting remap is
+       acknowledged. mm_blk writes the entry only after it.
+   * - ``blk_fail_remap_done_valid``, ``blk_fail_remap_done``
      - mm_blk to mm_fail
      - the remap is written (remapped), was not needed (covered), or cannot be
-       placed (refused), and for a written remap bits 36:0 of the resulting
-       entry (``blk_map_t``), which ``JR_REMAP`` carries
+       placed (refused)
    * - ``fail_blk_retire_valid``, ``fail_blk_retire``
      - mm_fail to mm_blk
      - mark a superblock for retirement at its next erase
@@ -1428,14 +1439,31 @@ count only when mm_blk has written it. The handshakes are:
      - the format mapped a listed block of this die and plane onto a spare
    * - ``blk_fail_retired_valid``, ``blk_fail_retired``
      - mm_blk to mm_fail
-     - a superblock was retired at its erase
+     - one-cycle pulse when the erase step of a marked superblock is about to
+       retire it
+   * - ``fail_blk_retired_ack``
+     - mm_fail to mm_blk
+     - one-cycle pulse after the ``JR_SB_RETIRE`` of that superblock is
+       acknowledged
    * - ``fail_ckpt_event_valid``, ``_ready``, ``fail_ckpt_event``
      - mm_fail to the journal
      - ``JR_REMAP`` with the resulting entry that mm_blk computed, and
        ``JR_SB_RETIRE`` with the superblock
+   * - ``ckpt_fail_event_ack``
+     - journal to mm_fail
+     - one pulse per record, in the order the records were accepted
 
-mm_ckpt writes both into the journal. The remapped entry reaches DRAM only
-after its ``JR_REMAP`` is acknowledged.
+mm_fail queues the kind of every record the journal accepts and pops one at
+each acknowledge, so it knows whether an acknowledge belongs to a remap or a
+retire. Only one record waits at a time, because the erase step of mm_blk runs
+one remap or one erase step at a time and holds it until the acknowledge. The
+checker of mm_fail asserts this. Fails are therefore serialized as before, and
+each written remap now also waits one journal round trip.
+
+While a remap waits for its acknowledge, mm_blk keeps the guard on the
+superblock, so the delta lines of that superblock wait too. The
+read-modify-write covers the whole 64-bit entry, valid count included, and a
+delta written in between would be lost.
 
 Block-table entry
 -----------------
@@ -1611,9 +1639,12 @@ Retire rule
 
 A superblock is retired at the end of its next erase step if a retire mark was
 set for it since its previous erase. Its entries are rewritten as usual, but it
-is not returned to the free pool and no reserve takes it. mm_blk clears the mark,
-reports the superblock to mm_fail, and mm_fail counts it in ``STAT_RETIRED``,
-raises the interrupt and emits a ``JR_SB_RETIRE`` event. A superblock marked
+is not returned to the free pool and no reserve takes it. mm_blk reports the
+superblock to mm_fail and holds the step. mm_fail sends ``JR_SB_RETIRE``,
+counts the superblock in ``STAT_RETIRED`` and raises the interrupt. After the
+acknowledge of the record, mm_blk clears the mark and ends the step. mm_fail
+sends the retire record outside its fail engine, because the engine can be
+waiting for the erase step with a remap at that moment. A superblock marked
 while it is open is filled to its end with the skipped planes left out, closed
 and collected as usual, because its other blocks still hold data.
 
@@ -1993,8 +2024,10 @@ acknowledge. The producers behave as follows once connected to mm_ckpt.
   without a map victim whenever the count fell short of ``MAP_VICTIM_MIN``,
   and from then on each map victim would be the superblock closed one round
   earlier, which by then often holds no live page.
-- mm_fail sends its remap and retire records. A remap record is made after
-  mm_blk has written the entry, from the entry mm_blk returns.
+- mm_fail sends its remap and retire records. A remap record carries the entry
+  that mm_blk has worked out and not yet written, and mm_blk writes it only
+  after the acknowledge. A retired superblock leaves the erase step only after
+  the acknowledge of its retire record.
 - ``mm_ckpt_writeback`` turns the ``ckpt_mshr_writeback`` pulse into the
   ``ckpt_mshr_flush_valid`` request of mm_mshr, held until
   ``ckpt_mshr_flush_ready``, and returns ``mshr_ckpt_flush_done_valid``
@@ -2337,11 +2370,11 @@ in the order its change was made to the directory, the block table or the
 state of the superblock. mm_gtd sends its records in the order it serves the
 updates, and each entry write follows the acknowledge of its own record. The
 erase record is acknowledged before mm_blk rewrites the entries of the
-superblock, and a retire follows the erase of its step. A remap record follows
-the write of its entry (see ``known_issues.rst``). The only record that can
-fall between the two is the erase record of an erase that failed, and the
-erase and the remap of the failed erase give the same entry in either order,
-because both leave switch page 0.
+superblock, and a retire follows the erase of its step. A remap record is
+acknowledged before its entry is written. The remaps of a failed erase are
+written before the erase step of the superblock, but their records can lie on
+either side of its erase record. Both orders give the same entry, because both
+leave switch page 0.
 
 The state of each superblock sits in a RAM of ``SUPERBLOCKS`` entries behind
 ``mm_ram_1r1w``, with the values none (no event in the replay), open, closed,

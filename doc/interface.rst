@@ -731,7 +731,10 @@ its record acknowledged before the change is written to DRAM or acted on. A
 record carries the new value of each field it changes. The open record of a
 superblock is acknowledged before the first program descriptor of that
 superblock is sent, and its close record before the superblock can become a GC
-victim.
+victim. The remap record of a failed program or erase is acknowledged before
+the block-table entry is written, and so before any program reaches the
+spare. The retire record is acknowledged before the erased superblock is kept
+out of the free pool.
 
 Payloads
 ~~~~~~~~

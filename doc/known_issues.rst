@@ -36,25 +36,32 @@ Failing tests
        a checkpoint for each flush, which the interface no longer has.
    * - ``top_gc/checkpoint_root_open_superblocks``,
        ``top_gc/journal_trim_storm``, ``top_gc/journal_watermark_closes``,
-       ``top_gc/checkpoint_deltas``, ``top_gc/journal_write_ahead``,
+       ``top_gc/checkpoint_deltas``,
        ``top_gc/checkpoint_full_cache_small_journal``,
        ``top_gc/checkpoint_reserve_trim_storm``,
        ``top_gc/journal_register_clamps``
-     - With the journal producers connected, the tests fail on three points
+     - With the journal producers connected, the tests fail on two points
        of the write-ahead rules. mm_gtd writes the directory entry of every
-       write-back with no ``JR_DIR_DELTA`` before it (all eight tests).
+       write-back with no ``JR_DIR_DELTA`` before it (all seven tests).
        ``JR_SB_ERASE`` carries the erase count at payload bits 30:15, where
        the interface puts it at 31:16 with the checkpoint flag at bit 15, so
        the first erase of a superblock reads as count 0 with bit 15 set (all
        but ``checkpoint_root_open_superblocks`` and
-       ``journal_register_clamps``). In ``journal_write_ahead`` the block-table
-       entry of each program fail is written before a ``JR_REMAP`` with its
-       bits 36:0 is acknowledged. The register clamps, the reset values, the
-       open records, the trim records, the triggers, the roots and the flush
-       rule met their checks in these runs, and
+       ``journal_register_clamps``). The register clamps, the reset values,
+       the open records, the trim records, the triggers, the roots and the
+       flush rule met their checks in these runs, and
        ``checkpoint_full_cache_small_journal`` fails its coverage check only
        because it counts the write-backs of a checkpoint by their directory
        records.
+   * - ``top_gc/journal_write_ahead``
+     - Every remap, erase and directory change now follows its acknowledged
+       record (seed 74: 5 block-table changes by remap, 84 by erase, 16
+       directory changes by record). The test still fails its root check.
+       Superblock 14 loses die 3 when the spare of a failed program fails
+       too, is filled without that die, and is collected and erased at cycle
+       88,718. The bench takes a superblock for open until every page of
+       every die is programmed, so it reports that the roots of checkpoints 6
+       to 13 leave superblock 14 out.
 
 Journal producers at the top level
 ==================================
@@ -119,6 +126,12 @@ Not built
        follows. The rebuild must therefore find a lost summary page by reading
        it. A passed-over unit reads as erased, and the flash status has no way
        yet to report an erased page.
+   * - Retire marks across a power cut
+     - A refused remap sets a retire mark in a RAM of mm_blk and writes no
+       record. ``JR_SB_RETIRE`` is written only at the erase step that
+       retires the superblock. After a cut between the two, nothing tells
+       the rebuild that a plane of the superblock has no spare, and the
+       superblock goes back to the pool at its next erase.
    * - Full images in checkpoint superblocks (R2-2), the rebuild, the map-copy
        stamp of DR-15, the map-token check of DR-13 and the recount of DR-14
      - Third release. The map does not survive a power cut or a reset. After a
@@ -448,12 +461,6 @@ Weaknesses
    * - Mutants M18 and M31
      - Survive, and are waived as equivalent (``dv/mutants.tsv``). No further
        row may be waived.
-   * - Remap records after the change
-     - mm_fail makes ``JR_REMAP`` from the entry that mm_blk returns once it
-       has written it, and does not wait for the acknowledge before it
-       answers mm_alloc, so a stream can program the spare before the remap is
-       in the journal. A cut in that window loses the remap although pages
-       lie on the spare. mm_fail has no acknowledge input yet.
    * - Write-backs while only the reserve is left
      - The interface allows only the write-backs that a way owes the running
        checkpoint. The built mm_mshr lets every visit of the checkpoint's
