@@ -640,8 +640,10 @@ mark, the same two marks for the RTL and for the model.
 order, then random one-page writes, 80% of them to the first fifth of those
 LPNs, with at most 64 commands in flight. ``PAD_TIMEOUT`` is 65,535 and
 ``WEAR_THRESHOLD`` 65,535, so no pads and no wear-leveling swaps enter the
-window. The window runs from host slot 44,352 to host slot 68,544 (24,192 host
-slots), which opens about 14,000 host slots after GC first runs. The test
+window. The window opens at host slot 44,352, about 14,000 host slots after GC
+first runs. In CI it closes at host slot 56,448 (12,096 host slots,
+``+window_slots=12096``). ``gc_write_amplification_full`` in ``suite=long``
+runs the window of 24,192 host slots to host slot 68,544. The test
 prints ``MEASURE write_amplification_rtl``, ``MEASURE
 write_amplification_model`` and their ratio, and fails when the ratio is
 outside 0.97 to 1.03.
@@ -845,8 +847,13 @@ the set-up says otherwise.
      - Smoke at 32 channels, 8 ways, 4 planes, 64K cache slots.
      -
    * - ``top_gc/gc_write_amplification``
-     - The write-amplification target (see `Write amplification`_).
+     - The write-amplification target (see `Write amplification`_) over a
+       window of 12,096 host slots.
      - relocations in the window
+   * - ``top_gc/gc_write_amplification_full``
+     - ``gc_write_amplification`` over the window of 24,192 host slots, in
+       ``suite=long``.
+     - as ``gc_write_amplification``
    * - ``top_gc/gc_overwrite``
      - The drive is written in full, then random writes of 1 to 8 pages over
        the whole drive, with 30% reads, until every superblock has been erased
@@ -2425,10 +2432,15 @@ its 45 rows, with M18 and M31 waived as before. The top-level figures below come
      - 243
      - at least 200
      - ``top/hit_latency``
-   * - Write amplification, RTL against the greedy model
-     - 1.2112 against 1.2031 (ratio 1.0068)
+   * - Write amplification, RTL against the greedy model, 12,096 host slots
+     - 1.1954 against 1.1884 (ratio 1.0059)
      - within 3%
      - ``top_gc/gc_write_amplification``
+   * - Write amplification, RTL against the greedy model, 24,192 host slots
+     - 1.2112 against 1.2031 (ratio 1.0068)
+     - within 3%
+     - ``top_gc/gc_write_amplification_full``, run under the name
+       ``gc_write_amplification`` before the window was split
    * - Erase-count spread, RTL and model peaks
      - 3 and 2
      - threshold 2 plus a margin of 2
@@ -2842,9 +2854,16 @@ tests already cover:
   (``+erase_rounds=1``). The run to two erases is kept as
   ``top_gc/gc_overwrite_twice`` in ``suite=long``.
 
-The target tests (``top/translation_throughput``, ``top/hit_latency``,
-``top_gc/gc_write_amplification`` and ``top_gc/wear_leveling``) keep their
-length.
+``top_gc/gc_write_amplification`` measures over a window of 12,096 host slots
+(``+window_slots=12096``) instead of 24,192. The fill and the warm-up before
+the window are unchanged, so the window still opens at host slot 44,352, about
+14,000 host slots after GC first runs, and the traffic up to its close is the
+same as in the full run. The shortened test gave 1.1954 against the model's
+1.1884 (ratio 1.0059), within the 3%, in 470 CPU seconds against 566 in the
+table for the full window. ``top_gc/gc_write_amplification_full`` in
+``suite=long`` keeps the window of 24,192 host slots. The other target tests
+(``top/translation_throughput``, ``top/hit_latency`` and
+``top_gc/wear_leveling``) keep their length.
 
 Job pool
 --------

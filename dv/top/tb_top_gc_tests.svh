@@ -165,6 +165,7 @@ task automatic test_gc_write_amplification();
   real rtl;
   real model;
   real ratio;
+  if (!$value$plusargs("window_slots=%d", measured)) measured = SUPERBLOCKS * DATA_SLOTS * 3 / 4;
   gc_settings(FREE_LOW_GC, CRITICAL_MIN);
   pad_timeout_setting = 65535;
   wear_threshold_setting = 65535;
@@ -175,7 +176,6 @@ task automatic test_gc_write_amplification();
   // Half of the data slots are written, then random 4 KiB writes run with 80% on a hot fifth
   span = SUPERBLOCKS * DATA_SLOTS / 2;
   warm_up = SUPERBLOCKS * DATA_SLOTS * 11 / 8 - span;
-  measured = SUPERBLOCKS * DATA_SLOTS * 3 / 4;
   wa_mark = '{span + warm_up, span + warm_up + measured};
   gm_mark = wa_mark;
   wa_on = 1;
