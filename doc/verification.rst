@@ -718,11 +718,14 @@ the set-up says otherwise.
      - overlapping commands on one LPN, read of an LPN in flight, release after
        a read from write buffer, command done with action
    * - ``fresh_drive_misses``
-     - Reads and writes spread so that every first access of a map page misses.
+     - Reads and writes spread so that every first access of a map page misses,
+       over 1,200 map pages (``+rounds=1200``), then reads of the same pages.
+       ``fresh_drive_misses_full`` in ``suite=long`` uses 1,500.
      - miss on a never-written page, miss on a written-back page
    * - ``cache_churn``
-     - Random writes and reads over the whole map with ``DIRTY_WAYS`` = 2, so
-       write-backs and evictions run all the time.
+     - 2,000 random writes and reads (``+commands=2000``) over the whole map
+       with ``DIRTY_WAYS`` = 2, so write-backs and evictions run all the time.
+       ``cache_churn_full`` in ``suite=long`` runs 3,000.
      - write-back started, eviction, miss on an evicted page
    * - ``coalescing``
      - Sixteen map pages get a written LPN and are pushed out of the cache
@@ -746,9 +749,11 @@ the set-up says otherwise.
      - An injected uncorrectable map-page read. Every waiter completes
        uncorrectable, later reads of the page's LPNs do too, and writes and
        trims of them then work. ``CACHE_LIMIT`` leaves one set of 16 ways, so
-       the 1,500 eviction reads push the page out whatever way the replacement
-       picks. The specification fixes no replacement order, and with the whole
-       cache the page survived about half of the runs.
+       the 200 eviction reads (``+evict_pages=200``) push the page out whatever
+       way the replacement picks. The specification fixes no replacement order,
+       and with the whole cache the page survived about half of the runs.
+       ``map_read_uncorrectable_full`` in ``suite=long`` makes 1,500 eviction
+       reads.
      - uncorrectable map read, write after it
    * - ``program_fail``
      - An injected program fail raises the program-fail interrupt, and the data
@@ -2845,24 +2850,75 @@ tests of the three benches took 201 CPU seconds against 250 before.
 Test lengths
 ------------
 
-Two CI tests were shortened where most of their cycles repeated what other
-tests already cover:
+CI tests were shortened where most of their cycles repeated what the test or
+other tests already cover. Every check stays in place, the plusarg that sets
+the length defaults to the old length, and the old length is kept in
+``suite=long``:
 
 - ``top/mixed_random`` runs 2,000 commands (``+commands=2000``) instead of
   4,000. ``top/mixed_200k`` (``make proof``) runs the long version.
 - ``top_gc/gc_overwrite`` stops once every superblock has been erased once
   (``+erase_rounds=1``). The run to two erases is kept as
-  ``top_gc/gc_overwrite_twice`` in ``suite=long``.
+  ``top_gc/gc_overwrite_twice``.
+- ``top/cache_churn`` runs 2,000 commands instead of 3,000. The shortened
+  run still made 426 map loads and left 868 map pages in flash, against 956
+  and 1,190 in the full run.
+- ``top/map_read_uncorrectable`` makes 200 eviction reads instead of 1,500.
+  ``CACHE_LIMIT`` leaves 16 slots, so 200 reads push the page out many times
+  over, and the test fails if the page is not loaded again.
+- ``top/fresh_drive_misses`` spreads its traffic over 1,200 map pages instead
+  of 1,500, still more than the 1,024 slots of the map cache. The shortened
+  run made 205 map loads of written-back pages, against 316 in the full run.
+
+The full lengths are ``cache_churn_full``, ``map_read_uncorrectable_full`` and
+``fresh_drive_misses_full``.
+
+We left ``top/coalescing``, ``top/trim_loading_page``,
+``top/writeback_redirty``, ``top/program_fail_map`` and
+``top/program_fail_map_no_spare`` at their length, although most of their
+cycles go into 1,500 eviction reads. Those reads must push dirty pages out of
+the whole cache of 1,024 slots in hashed sets of 16 ways, and fewer would leave
+some sets untouched. ``writeback_redirty`` took 121.3 CPU seconds on this
+branch, and its 400 update rounds end before cycle 200,000 of 1,521,064.
+
+We measured each test before and after on this branch with ``run_tests.py``,
+at a machine load of 13 to 17, so the figures are above those of a quiet
+machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Test
+     - Before, CPU s
+     - After, CPU s
+     - Cycles after
+   * - ``top/cache_churn``
+     - 159.3
+     - 119.6
+     - 1,219,570
+   * - ``top/map_read_uncorrectable``
+     - 163.2
+     - 20.7
+     - 318,461
+   * - ``top/fresh_drive_misses``
+     - 161.3
+     - 106.0
+     - 1,238,800
+   * - ``top_gc/gc_write_amplification``
+     - 566 (``dv/costs.txt``)
+     - 470.1
+     - 6,623,531
 
 ``top_gc/gc_write_amplification`` measures over a window of 12,096 host slots
 (``+window_slots=12096``) instead of 24,192. The fill and the warm-up before
 the window are unchanged, so the window still opens at host slot 44,352, about
 14,000 host slots after GC first runs, and the traffic up to its close is the
 same as in the full run. The shortened test gave 1.1954 against the model's
-1.1884 (ratio 1.0059), within the 3%, in 470 CPU seconds against 566 in the
-table for the full window. ``top_gc/gc_write_amplification_full`` in
-``suite=long`` keeps the window of 24,192 host slots. The other target tests
-(``top/translation_throughput``, ``top/hit_latency`` and
+1.1884 (ratio 1.0059), within the 3%. ``top_gc/gc_write_amplification_full``
+keeps the window of 24,192 host slots. Its "before" figure is the one in the
+table from the earlier two-core run, because the full window was not run again.
+The other target tests (``top/translation_throughput``, ``top/hit_latency`` and
 ``top_gc/wear_leveling``) keep their length.
 
 Job pool

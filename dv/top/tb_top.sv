@@ -892,15 +892,17 @@ module tb_top
 
   task automatic test_fresh_drive_misses();
     longint unsigned mpn;
+    int unsigned rounds;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 1500;
     start_up();
-    for (int unsigned i = 0; i < 1500; i++) begin
+    for (int unsigned i = 0; i < rounds; i++) begin
       mpn = (i * 7) % MAP_PAGES;
       while (u_front.in_flight_count() >= 64) @(posedge clk);
       if (i % 3 == 0) write(mpn * 4096 + (i % 4000), 1 + i % 8);
       else read(mpn * 4096 + (i % 4000), 1 + i % 8);
     end
     settle();
-    for (int unsigned i = 0; i < 1500; i++) begin
+    for (int unsigned i = 0; i < rounds; i++) begin
       mpn = (i * 7) % MAP_PAGES;
       while (u_front.in_flight_count() >= 64) @(posedge clk);
       read(mpn * 4096 + (i % 4000), 1 + i % 8);
@@ -910,9 +912,11 @@ module tb_top
   endtask
 
   task automatic test_cache_churn();
+    longint unsigned commands;
+    if (!$value$plusargs("commands=%d", commands)) commands = 3000;
     dirty_ways_setting = 2;
     start_up();
-    random_traffic(3000, 0, LOGICAL_PAGES, 4, 96, 50, 40, 10);
+    random_traffic(commands, 0, LOGICAL_PAGES, 4, 96, 50, 40, 10);
     settle();
     audit(0);
   endtask
@@ -1011,12 +1015,14 @@ module tb_top
   task automatic test_map_read_uncorrectable();
     logic [31:0] value;
     longint unsigned mpn;
+    int unsigned evict_pages;
+    if (!$value$plusargs("evict_pages=%d", evict_pages)) evict_pages = 1500;
     dirty_ways_setting = 0;
     // One set of 16 ways, so the eviction reads push out the page under test whatever way the
     // replacement picks
     cache_limit_setting = 32'h0010;
     start_up();
-    push_to_flash(100, 4, 1000, 1500);
+    push_to_flash(100, 4, 1000, evict_pages);
     mpn = 101;
     u_flash.unc_map_page[mpn] = 1;
     u_front.log_done = 1;
