@@ -2882,8 +2882,15 @@ some sets untouched. ``writeback_redirty`` took 121.3 CPU seconds on this
 branch, and its 400 update rounds end before cycle 200,000 of 1,521,064.
 
 We measured each test before and after on this branch with ``run_tests.py``,
-at a machine load of 13 to 17, so the figures are above those of a quiet
-machine.
+at a machine load of 7 to 17, so the figures are above those of a quiet
+machine. An earlier run of the three shortened ``top`` tests gave 119.6, 106.0
+and 20.7 CPU seconds for the same cycle counts, so a figure can move by a third
+between runs. ``dv/costs.txt`` holds the figures of the table, and the ``_full``
+lines take the "before" figures. With them, ``run_tests.py --plan -j 2``
+estimates ``make test`` at 7,288 CPU seconds and about 3,644 seconds of wall
+time, against 7,548 and 3,774 before. That is well above the 6,000 CPU seconds
+we aimed for, and the remaining large tests either measure a target or spend
+their cycles on the eviction reads described above.
 
 .. list-table::
    :header-rows: 1
@@ -2895,15 +2902,15 @@ machine.
      - Cycles after
    * - ``top/cache_churn``
      - 159.3
-     - 119.6
+     - 114.9
      - 1,219,570
    * - ``top/map_read_uncorrectable``
      - 163.2
-     - 20.7
+     - 30.0
      - 318,461
    * - ``top/fresh_drive_misses``
      - 161.3
-     - 106.0
+     - 114.1
      - 1,238,800
    * - ``top_gc/gc_write_amplification``
      - 566 (``dv/costs.txt``)
