@@ -739,7 +739,9 @@ the set-up says otherwise.
    * - ``reset_midtraffic``
      - Reset during mixed traffic, then a command in the first cycle that the
        command port is ready after the new start-up. Checks that no port accepts
-       during reset and nothing from before the reset comes back.
+       during reset and nothing from before the reset comes back. After the
+       reset, 1,000 mixed commands (``+commands=1000``) run before the audit,
+       and ``reset_midtraffic_full`` in ``suite=long`` runs 2,000.
      - reset with commands, reads and programs in flight
    * - ``host_read_uncorrectable``
      - An injected uncorrectable host read completes the command with
@@ -2866,31 +2868,23 @@ the length defaults to the old length, and the old length is kept in
 - ``top/map_read_uncorrectable`` makes 200 eviction reads instead of 1,500.
   ``CACHE_LIMIT`` leaves 16 slots, so 200 reads push the page out many times
   over, and the test fails if the page is not loaded again.
+- ``top/reset_midtraffic`` runs 1,000 mixed commands after the reset instead
+  of 2,000. The reset in mid-traffic and the first command after it are
+  unchanged, and the traffic after it is ordinary mixed traffic, which
+  ``top/mixed_random`` also covers.
 - ``top/fresh_drive_misses`` spreads its traffic over 1,200 map pages instead
   of 1,500, still more than the 1,024 slots of the map cache. The shortened
   run made 205 map loads of written-back pages, against 316 in the full run.
 
-The full lengths are ``cache_churn_full``, ``map_read_uncorrectable_full`` and
-``fresh_drive_misses_full``.
-
-We left ``top/coalescing``, ``top/trim_loading_page``,
-``top/writeback_redirty``, ``top/program_fail_map`` and
-``top/program_fail_map_no_spare`` at their length, although most of their
-cycles go into 1,500 eviction reads. Those reads must push dirty pages out of
-the whole cache of 1,024 slots in hashed sets of 16 ways, and fewer would leave
-some sets untouched. ``writeback_redirty`` took 121.3 CPU seconds on this
-branch, and its 400 update rounds end before cycle 200,000 of 1,521,064.
+The full lengths are ``cache_churn_full``, ``map_read_uncorrectable_full``,
+``reset_midtraffic_full`` and ``fresh_drive_misses_full``.
 
 We measured each test before and after on this branch with ``run_tests.py``,
 at a machine load of 7 to 17, so the figures are above those of a quiet
 machine. An earlier run of the three shortened ``top`` tests gave 119.6, 106.0
 and 20.7 CPU seconds for the same cycle counts, so a figure can move by a third
-between runs. ``dv/costs.txt`` holds the figures of the table, and the ``_full``
-lines take the "before" figures. With them, ``run_tests.py --plan -j 2``
-estimates ``make test`` at 7,288 CPU seconds and about 3,644 seconds of wall
-time, against 7,548 and 3,774 before. That is well above the 6,000 CPU seconds
-we aimed for, and the remaining large tests either measure a target or spend
-their cycles on the eviction reads described above.
+between runs. The "before" figure of ``reset_midtraffic`` comes from
+``reset_midtraffic_full``, run next to it on the same build.
 
 .. list-table::
    :header-rows: 1
@@ -2912,6 +2906,10 @@ their cycles on the eviction reads described above.
      - 161.3
      - 114.1
      - 1,238,800
+   * - ``top/reset_midtraffic``
+     - 62.9
+     - 39.7
+     - 356,727
    * - ``top_gc/gc_write_amplification``
      - 566 (``dv/costs.txt``)
      - 470.1
@@ -2923,10 +2921,30 @@ the window are unchanged, so the window still opens at host slot 44,352, about
 14,000 host slots after GC first runs, and the traffic up to its close is the
 same as in the full run. The shortened test gave 1.1954 against the model's
 1.1884 (ratio 1.0059), within the 3%. ``top_gc/gc_write_amplification_full``
-keeps the window of 24,192 host slots. Its "before" figure is the one in the
-table from the earlier two-core run, because the full window was not run again.
-The other target tests (``top/translation_throughput``, ``top/hit_latency`` and
+keeps the window of 24,192 host slots. Its "before" figure is the one that
+``dv/costs.txt`` held from the earlier two-core run, because the full window
+was not run again. The other target tests (``top/translation_throughput``, ``top/hit_latency`` and
 ``top_gc/wear_leveling``) keep their length.
+
+``dv/costs.txt`` holds the "after" figures, and the ``_full`` lines take the
+"before" figures. With them, ``run_tests.py --plan -j 2`` estimates ``make
+test`` at 7,250 CPU seconds and about 3,625 seconds of wall time, against 7,548
+and 3,774 before. That is well above the 6,000 CPU seconds we aimed for.
+
+We left ``top/coalescing``, ``top/trim_loading_page``,
+``top/writeback_redirty``, ``top/program_fail_map`` and
+``top/program_fail_map_no_spare`` at their length, although most of their
+cycles go into 1,500 eviction reads. Those reads must push dirty pages out of
+the whole cache of 1,024 slots in hashed sets of 16 ways, and fewer would leave
+some sets untouched. ``writeback_redirty`` took 121.3 CPU seconds on this
+branch, and its 400 update rounds end before cycle 200,000 of 1,521,064.
+Of the other large tests, ``top_gc/erase_fence_parked_miss``,
+``top_gc/gc_critical_watermark_misses`` and
+``top_gc/gc_map_read_uncorrectable`` already stop their traffic once they have
+seen the event they test. ``top_small/fill_drive`` runs until the drive is
+full. ``top/factory_bad_blocks`` keeps its 2,000 commands because, by an
+estimate from its command mix that we did not measure, they write about
+15,700 pages, close to the eight superblocks that hold its bad blocks.
 
 Job pool
 --------

@@ -950,6 +950,8 @@ module tb_top
 
   task automatic test_reset_midtraffic();
     logic [31:0] value;
+    longint unsigned commands;
+    if (!$value$plusargs("commands=%d", commands)) commands = 2000;
     start_up();
     fork
       random_traffic(100000, 0, 200000, 64, 128, 45, 40, 10);
@@ -968,7 +970,7 @@ module tb_top
     repeat (10) @(posedge clk);
     traffic_stop = 0;
     start_up();
-    random_traffic(2000, 0, 200000, 64, 128, 45, 40, 10);
+    random_traffic(commands, 0, 200000, 64, 128, 45, 40, 10);
     settle();
     audit(0);
   endtask
