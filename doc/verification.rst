@@ -640,8 +640,10 @@ mark, the same two marks for the RTL and for the model.
 order, then random one-page writes, 80% of them to the first fifth of those
 LPNs, with at most 64 commands in flight. ``PAD_TIMEOUT`` is 65,535 and
 ``WEAR_THRESHOLD`` 65,535, so no pads and no wear-leveling swaps enter the
-window. The window runs from host slot 44,352 to host slot 68,544 (24,192 host
-slots), which opens about 14,000 host slots after GC first runs. The test
+window. The window opens at host slot 44,352, about 14,000 host slots after GC
+first runs. In CI it closes at host slot 56,448 (12,096 host slots,
+``+window_slots=12096``). ``gc_write_amplification_full`` in ``suite=long``
+runs the window of 24,192 host slots to host slot 68,544. The test
 prints ``MEASURE write_amplification_rtl``, ``MEASURE
 write_amplification_model`` and their ratio, and fails when the ratio is
 outside 0.97 to 1.03.
@@ -716,11 +718,14 @@ the set-up says otherwise.
      - overlapping commands on one LPN, read of an LPN in flight, release after
        a read from write buffer, command done with action
    * - ``fresh_drive_misses``
-     - Reads and writes spread so that every first access of a map page misses.
+     - Reads and writes spread so that every first access of a map page misses,
+       over 1,200 map pages (``+rounds=1200``), then reads of the same pages.
+       ``fresh_drive_misses_full`` in ``suite=long`` uses 1,500.
      - miss on a never-written page, miss on a written-back page
    * - ``cache_churn``
-     - Random writes and reads over the whole map with ``DIRTY_WAYS`` = 2, so
-       write-backs and evictions run all the time.
+     - 2,000 random writes and reads (``+commands=2000``) over the whole map
+       with ``DIRTY_WAYS`` = 2, so write-backs and evictions run all the time.
+       ``cache_churn_full`` in ``suite=long`` runs 3,000.
      - write-back started, eviction, miss on an evicted page
    * - ``coalescing``
      - Sixteen map pages get a written LPN and are pushed out of the cache
@@ -734,7 +739,9 @@ the set-up says otherwise.
    * - ``reset_midtraffic``
      - Reset during mixed traffic, then a command in the first cycle that the
        command port is ready after the new start-up. Checks that no port accepts
-       during reset and nothing from before the reset comes back.
+       during reset and nothing from before the reset comes back. After the
+       reset, 1,000 mixed commands (``+commands=1000``) run before the audit,
+       and ``reset_midtraffic_full`` in ``suite=long`` runs 2,000.
      - reset with commands, reads and programs in flight
    * - ``host_read_uncorrectable``
      - An injected uncorrectable host read completes the command with
@@ -744,9 +751,11 @@ the set-up says otherwise.
      - An injected uncorrectable map-page read. Every waiter completes
        uncorrectable, later reads of the page's LPNs do too, and writes and
        trims of them then work. ``CACHE_LIMIT`` leaves one set of 16 ways, so
-       the 1,500 eviction reads push the page out whatever way the replacement
-       picks. The specification fixes no replacement order, and with the whole
-       cache the page survived about half of the runs.
+       the 200 eviction reads (``+evict_pages=200``) push the page out whatever
+       way the replacement picks. The specification fixes no replacement order,
+       and with the whole cache the page survived about half of the runs.
+       ``map_read_uncorrectable_full`` in ``suite=long`` makes 1,500 eviction
+       reads.
      - uncorrectable map read, write after it
    * - ``program_fail``
      - An injected program fail raises the program-fail interrupt, and the data
@@ -845,8 +854,13 @@ the set-up says otherwise.
      - Smoke at 32 channels, 8 ways, 4 planes, 64K cache slots.
      -
    * - ``top_gc/gc_write_amplification``
-     - The write-amplification target (see `Write amplification`_).
+     - The write-amplification target (see `Write amplification`_) over a
+       window of 12,096 host slots.
      - relocations in the window
+   * - ``top_gc/gc_write_amplification_full``
+     - ``gc_write_amplification`` over the window of 24,192 host slots, in
+       ``suite=long``.
+     - as ``gc_write_amplification``
    * - ``top_gc/gc_overwrite``
      - The drive is written in full, then random writes of 1 to 8 pages over
        the whole drive, with 30% reads, until every superblock has been erased
@@ -2429,10 +2443,15 @@ its 45 rows, with M18 and M31 waived as before. The top-level figures below come
      - 243
      - at least 200
      - ``top/hit_latency``
-   * - Write amplification, RTL against the greedy model
-     - 1.2112 against 1.2031 (ratio 1.0068)
+   * - Write amplification, RTL against the greedy model, 12,096 host slots
+     - 1.1954 against 1.1884 (ratio 1.0059)
      - within 3%
      - ``top_gc/gc_write_amplification``
+   * - Write amplification, RTL against the greedy model, 24,192 host slots
+     - 1.2112 against 1.2031 (ratio 1.0068)
+     - within 3%
+     - ``top_gc/gc_write_amplification_full``, run under the name
+       ``gc_write_amplification`` before the window was split
    * - Erase-count spread, RTL and model peaks
      - 3 and 2
      - threshold 2 plus a margin of 2
@@ -2837,18 +2856,99 @@ tests of the three benches took 201 CPU seconds against 250 before.
 Test lengths
 ------------
 
-Two CI tests were shortened where most of their cycles repeated what other
-tests already cover:
+CI tests were shortened where most of their cycles repeated what the test or
+other tests already cover. Every check stays in place, the plusarg that sets
+the length defaults to the old length, and the old length is kept in
+``suite=long``:
 
 - ``top/mixed_random`` runs 2,000 commands (``+commands=2000``) instead of
   4,000. ``top/mixed_200k`` (``make proof``) runs the long version.
 - ``top_gc/gc_overwrite`` stops once every superblock has been erased once
   (``+erase_rounds=1``). The run to two erases is kept as
-  ``top_gc/gc_overwrite_twice`` in ``suite=long``.
+  ``top_gc/gc_overwrite_twice``.
+- ``top/cache_churn`` runs 2,000 commands instead of 3,000. The shortened
+  run still made 426 map loads and left 868 map pages in flash, against 956
+  and 1,190 in the full run.
+- ``top/map_read_uncorrectable`` makes 200 eviction reads instead of 1,500.
+  ``CACHE_LIMIT`` leaves 16 slots, so 200 reads push the page out many times
+  over, and the test fails if the page is not loaded again.
+- ``top/reset_midtraffic`` runs 1,000 mixed commands after the reset instead
+  of 2,000. The reset in mid-traffic and the first command after it are
+  unchanged, and the traffic after it is ordinary mixed traffic, which
+  ``top/mixed_random`` also covers.
+- ``top/fresh_drive_misses`` spreads its traffic over 1,200 map pages instead
+  of 1,500, still more than the 1,024 slots of the map cache. The shortened
+  run made 205 map loads of written-back pages, against 316 in the full run.
 
-The target tests (``top/translation_throughput``, ``top/hit_latency``,
-``top_gc/gc_write_amplification`` and ``top_gc/wear_leveling``) keep their
-length.
+The full lengths are ``cache_churn_full``, ``map_read_uncorrectable_full``,
+``reset_midtraffic_full`` and ``fresh_drive_misses_full``.
+
+We measured each test before and after on this branch with ``run_tests.py``,
+at a machine load of 7 to 17, so the figures are above those of a quiet
+machine. An earlier run of the three shortened ``top`` tests gave 119.6, 106.0
+and 20.7 CPU seconds for the same cycle counts, so a figure can move by a third
+between runs. The "before" figure of ``reset_midtraffic`` comes from
+``reset_midtraffic_full``, run next to it on the same build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Test
+     - Before, CPU s
+     - After, CPU s
+     - Cycles after
+   * - ``top/cache_churn``
+     - 159.3
+     - 114.9
+     - 1,219,570
+   * - ``top/map_read_uncorrectable``
+     - 163.2
+     - 30.0
+     - 318,461
+   * - ``top/fresh_drive_misses``
+     - 161.3
+     - 114.1
+     - 1,238,800
+   * - ``top/reset_midtraffic``
+     - 62.9
+     - 39.7
+     - 356,727
+   * - ``top_gc/gc_write_amplification``
+     - 566 (``dv/costs.txt``)
+     - 470.1
+     - 6,623,531
+
+``top_gc/gc_write_amplification`` measures over a window of 12,096 host slots
+(``+window_slots=12096``) instead of 24,192. The fill and the warm-up before
+the window are unchanged, so the window still opens at host slot 44,352, about
+14,000 host slots after GC first runs, and the traffic up to its close is the
+same as in the full run. The shortened test gave 1.1954 against the model's
+1.1884 (ratio 1.0059), within the 3%. ``top_gc/gc_write_amplification_full``
+keeps the window of 24,192 host slots. Its "before" figure is the one that
+``dv/costs.txt`` held from the earlier two-core run, because the full window
+was not run again. The other target tests (``top/translation_throughput``, ``top/hit_latency`` and
+``top_gc/wear_leveling``) keep their length.
+
+``dv/costs.txt`` holds the "after" figures, and the ``_full`` lines take the
+"before" figures. With them, ``run_tests.py --plan -j 2`` estimates ``make
+test`` at 7,250 CPU seconds and about 3,625 seconds of wall time, against 7,548
+and 3,774 before. That is well above the 6,000 CPU seconds we aimed for.
+
+We left ``top/coalescing``, ``top/trim_loading_page``,
+``top/writeback_redirty``, ``top/program_fail_map`` and
+``top/program_fail_map_no_spare`` at their length, although most of their
+cycles go into 1,500 eviction reads. Those reads must push dirty pages out of
+the whole cache of 1,024 slots in hashed sets of 16 ways, and fewer would leave
+some sets untouched. ``writeback_redirty`` took 121.3 CPU seconds on this
+branch, and its 400 update rounds end before cycle 200,000 of 1,521,064.
+Of the other large tests, ``top_gc/erase_fence_parked_miss``,
+``top_gc/gc_critical_watermark_misses`` and
+``top_gc/gc_map_read_uncorrectable`` already stop their traffic once they have
+seen the event they test. ``top_small/fill_drive`` runs until the drive is
+full. ``top/factory_bad_blocks`` keeps its 2,000 commands because, by an
+estimate from its command mix that we did not measure, they write about
+15,700 pages, close to the eight superblocks that hold its bad blocks.
 
 Job pool
 --------
