@@ -73,8 +73,7 @@ Failing tests
        every die is programmed, so it reports that the roots of checkpoints 6
        to 13 leave superblock 14 out.
 
-Journal producers at the top level
-===========================
+
 Not built
 =========
 

@@ -3217,7 +3217,7 @@ branch. The ``top`` bench was not run on this branch.
 
 
 Bad-block table at full size
-=====================
+============================
 
 The factory bad-block list moved from 32 flops to a table in DRAM, and
 mm_blk_pblock keeps 16 contexts for lookups of remapped blocks. The runs below
