@@ -45,16 +45,18 @@ Mudminnow-FTL is a hardware flash translation layer for a 16-channel, 8-way NVMe
 - GC throttling of each die's program and erase slots by the free-pool watermarks. Reads, map loads and map programs are never throttled.
 - Factory bad blocks read at format from a table in DRAM of any length and mapped onto spares.
 - Spares for program and erase fails: each failed plane takes the next spare of its plane from a switch page (or from page 0 after an erase fail), bounded by `SPARE_LIMIT`, and a superblock with a plane out of spares is retired at its next erase. mm_alloc programs the slots of a failed plane again from their own buffers, holds the stream until the remap is written, and leaves a plane without a spare out for the rest of the superblock.
+- Lost summary pages: a superblock whose summary program failed, or whose summary unit was passed over with no plane left, is marked in the block table, and GC rebuilds the summary from the spare-area tokens of the slots it covers, as it does after an uncorrectable summary read. A victim is never erased while a live slot is unmoved.
+- Repeated programs of failed slots from per-stream replay queues, deep enough that they never fill.
 - Padding of the program unit that holds the oldest unreleased write-buffer slot.
 - One AXI4 DRAM master, AXI4-Stream command, completion, flash work and flash status ports, APB registers (`include/mm_regs.h`) and one interrupt.
 
-The journal writer and the checkpoint sequence (`mm_ckpt`) are in `mm_top`. The trims of mm_cmd, the uncorrectable map pages of mm_mshr, the superblock opens and closes of mm_alloc, the erases, lost map pages and uncorrectable GC reads of mm_gc, and the remaps and retires of mm_fail reach the journal there, and each producer waits for its acknowledge. A checkpoint starts at `JOURNAL_HIGH`, after `CKPT_CLOSES` closes or when a trim waits at the journal reserve, and writes back every dirty map page before its root. A flush completes once the journal records of the commands before it are acknowledged, and starts no checkpoint.
+The journal writer and the checkpoint sequence (`mm_ckpt`) are in `mm_top`, and every producer writes to it: the trims of mm_cmd, the uncorrectable map pages of mm_mshr, the superblock opens and closes of mm_alloc, the directory changes and lost map pages of mm_gtd, the erases and uncorrectable GC reads of mm_gc, and the remaps and retires of mm_fail. Each record carries the new values of what it changes, and the change is written to its DRAM table or acted on only after the record is acknowledged. A checkpoint starts at `JOURNAL_HIGH`, after `CKPT_CLOSES` closes or when a trim or mark waits at the journal reserve, and writes back every dirty map page before its root. A flush completes once the journal records of the commands before it are acknowledged, and programs and erases nothing.
 
 Built but not yet connected at the top level:
 
-- The first steps of the rebuild after a power cut, in `mm_rebuild`. Its journal side (`mm_rebuild_journal`) reads the journal through DRAM client 6, finds the head and the latest complete root, replays the records from its start record and lists the superblocks to scan. Its replay applier (`mm_rebuild_apply`) writes the replayed directory and block-table deltas, remaps and erases into DRAM, keeps the trims and marks in a trim list and the state of every superblock in a RAM. The sequence asks mm_gtd and mm_blk for a format when the replay has no root and holds the command port while it runs. `mm_rebuild_token` decides the token rule. They pass their unit benches (`dv/rebuild`, `dv/rebuild_apply`, `dv/rebuild_seq`, `dv/rebuild_token`) and are not instantiated in `mm_top`.
+- The first steps of the rebuild after a power cut, in `mm_rebuild`. Its journal side (`mm_rebuild_journal`) reads the journal through DRAM client 6, finds the head and the latest complete root, replays the records from its start record and lists the superblocks to scan. Its replay applier (`mm_rebuild_apply`) writes the values of the replayed directory records, remaps and erases into DRAM, so a record replayed twice changes nothing, keeps the trims and marks in a trim list and the state of every superblock in a RAM. The sequence asks mm_gtd and mm_blk for a format when the replay has no root and holds the command port while it runs. `mm_rebuild_token` decides the token rule. They pass their unit benches (`dv/rebuild`, `dv/rebuild_apply`, `dv/rebuild_seq`, `dv/rebuild_token`) and are not instantiated in `mm_top`.
 
-Not built yet: the repeated program of a failed summary program, checkpoint images, the directory records (`JR_DIR_DELTA`) of mm_gtd, and the rest of the rebuild (its registers and top-level paths, the image load, token scan, token and trim swaps, and recount). The map therefore does not yet survive a power cut. `doc/known_issues.rst` lists them with every failing test and missed target.
+Not built yet: checkpoint images, the keeping of grown bad blocks across a format, and the rest of the rebuild (its registers and top-level paths, the image load, token scan, token and trim swaps, the version counter taken from the journal, and recount). The map therefore does not yet survive a power cut. `doc/known_issues.rst` lists them with every failing test and missed target.
 
 ## Documents
 
