@@ -320,7 +320,7 @@ yet names the test planned for it.
        values clamped so that the journal always holds the reserve.
      - ``top_gc/checkpoint_full_cache_small_journal`` (every way dirty, the
        smallest journal the clamp allows, under a cycle watchdog) and
-       ``top_gc/journal_register_clamps``, both being written now
+       ``top_gc/journal_register_clamps``. Both pass.
    * - DR-19
      - A trim at the reserve starts a checkpoint while map page M is WRITING
        from a threshold write-back. Its directory record is classed with the
@@ -335,7 +335,7 @@ yet names the test planned for it.
        has one record register per class.
      - ``top_gc/checkpoint_reserve_trim_storm`` (a trim storm and a
        map-superblock relocation during a checkpoint at the reserve, under a
-       cycle watchdog), being written now
+       cycle watchdog). See ``known_issues.rst`` for its state.
    * - DR-20
      - After a checkpoint, GC moves X from slot P in superblock V to Q,
        keeping its version, and V is erased. A flush completes and the power
@@ -361,10 +361,11 @@ yet names the test planned for it.
      - ``JR_REMAP`` carries the whole resulting entry and ``JR_SB_ERASE`` the
        erase count after the erase. The replay writes values and derives
        nothing from the entry it finds.
-     - not built yet (third release), planned tests:
-       ``rebuild_apply/remap_over_image`` (the case above replayed over an
-       image that holds it) and ``top_gc/power_cut_remap_on_spare`` (a program
-       fail on a block already on a spare, a cut, rebuild and read-back)
+     - ``rebuild_apply/remap_over_image`` (the case above replayed over an
+       image that holds it) and ``rebuild_apply/replay_twice`` pass. The
+       top-level rebuild is not built yet (third release), planned test:
+       ``top_gc/power_cut_remap_on_spare`` (a program fail on a block already
+       on a spare, a cut, rebuild and read-back)
    * - DR-22
      - After a rebuild the version counter starts again at 1. X maps to P with
        token (X, 900,000). The host writes X at version 5 into a new
@@ -376,7 +377,8 @@ yet names the test planned for it.
      - ``JR_CKPT_START`` carries the version counter, and the rebuild sets the
        counter above every version, token and stamp it saw before the command
        port opens.
-     - The start record's value is checked against every earlier version by
-       ``top_gc/journal_write_ahead`` (being written now). The rebuild part is
+     - The journal monitor of the top-level bench checks the version of every
+       start record against every earlier version in each journal test. The
+       rebuild part is
        not built yet, planned test: ``top_gc/power_cut_twice`` (two cuts in a
        row with writes between them, then full read-back)
