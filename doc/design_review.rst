@@ -377,8 +377,8 @@ yet names the test planned for it.
      - ``JR_CKPT_START`` carries the version counter, and the rebuild sets the
        counter above every version, token and stamp it saw before the command
        port opens.
-     - The journal monitor of the top-level bench checks the version of every
-       start record against every earlier version in each journal test. The
-       rebuild part is
+     - The journal monitor of the top-level bench checks that every start
+       record carries a version above that of every earlier trim or mark in
+       the journal, in each journal test. The rebuild part is
        not built yet, planned test: ``top_gc/power_cut_twice`` (two cuts in a
        row with writes between them, then full read-back)
