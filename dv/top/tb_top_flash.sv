@@ -474,6 +474,7 @@ module tb_top_flash
     longint unsigned full;
     longint unsigned erased;
     int unsigned programs;
+    longint unsigned last;  // latest program
   } episode_t;
 
   episode_t sb_episodes[int unsigned][$];
@@ -488,8 +489,11 @@ module tb_top_flash
       if (open) sb_episodes[sb][$].erased = cycle;
       return;
     end
-    if (!open) sb_episodes[sb].push_back('{first: cycle, full: NEVER, erased: NEVER, programs: 0});
+    if (!open) begin
+      sb_episodes[sb].push_back('{first: cycle, full: NEVER, erased: NEVER, programs: 0, last: cycle});
+    end
     sb_episodes[sb][$].programs++;
+    sb_episodes[sb][$].last = cycle;
     if (sb_episodes[sb][$].programs == DIES * PAGES_PER_BLOCK) sb_episodes[sb][$].full = cycle;
   endfunction
 

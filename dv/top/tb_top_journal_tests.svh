@@ -244,20 +244,57 @@ endtask
 
 // SUPERBLOCKS IN THE ROOT (R2-3)
 // A superblock whose first program since its erase reached the flash port before part 0 of a
-// root, and which had not received the program of its last die page before the start record was
-// written, was open at the start or opened since. The root must list it, unless its open record
-// follows the root in the journal, where a rebuild finds it anyway.
+// root, and which had neither received the program of its last die page nor been closed before
+// the start record was written, was open at the start or opened since. The root must list it,
+// unless its open record follows the root in the journal, where a rebuild finds it anyway.
+// A die left without a spare gets no program in its later units, so such a superblock is never
+// full at the flash port and only its close record ends it. That close must follow its last
+// program.
 int unsigned opened_during_checkpoint;
 int unsigned filled_during_checkpoint;
+int unsigned closed_short;
+int unsigned early_close_failures;
+
+function automatic longint unsigned close_written(int unsigned sb, longint unsigned first,
+                                                  longint unsigned erased);
+  foreach (jw_log[n]) begin
+    if (jw_log[n].kind != JW_SB_CLOSE || jw_log[n].payload[11:0] != 12'(sb)) continue;
+    if (jw_log[n].written > first && jw_log[n].written < erased) return jw_log[n].written;
+  end
+  return NEVER;
+endfunction
 
 function automatic void check_root_opens(input bit report);
   longint unsigned started;
   longint unsigned rooted;
+  longint unsigned closed;
+  longint unsigned ended[int unsigned][$];  // full at the flash port or closed, if earlier
   bit exempt;
   int unsigned shown;
   opened_during_checkpoint = 0;
   filled_during_checkpoint = 0;
+  closed_short = 0;
   shown = 0;
+
+  // END OF EACH EPISODE
+  foreach (u_flash.sb_episodes[sb]) begin
+    foreach (u_flash.sb_episodes[sb][e]) begin
+      closed = close_written(sb, u_flash.sb_episodes[sb][e].first,
+                             u_flash.sb_episodes[sb][e].erased);
+      if (closed != NEVER && u_flash.sb_episodes[sb][e].full == NEVER) closed_short++;
+      if (report && closed != NEVER && closed < u_flash.sb_episodes[sb][e].last) begin
+        if (early_close_failures++ < 5) begin
+          fail($sformatf("journal: close record of superblock %0d written at %0d, before its program at %0d",
+                         sb, closed, u_flash.sb_episodes[sb][e].last));
+        end else begin
+          error_count++;
+        end
+      end
+      ended[sb].push_back(closed < u_flash.sb_episodes[sb][e].full ? closed :
+                          u_flash.sb_episodes[sb][e].full);
+    end
+  end
+
   foreach (jw_ckpts[k]) begin
     if (jw_ckpts[k].root_done == NEVER) continue;
     started = jw_ckpts[k].start_written;
@@ -265,10 +302,10 @@ function automatic void check_root_opens(input bit report);
     foreach (u_flash.sb_episodes[sb]) begin
       foreach (u_flash.sb_episodes[sb][e]) begin
         if (u_flash.sb_episodes[sb][e].first >= rooted) continue;
-        if (u_flash.sb_episodes[sb][e].full < started) continue;
+        if (ended[sb][e] < started) continue;
         if (u_flash.sb_episodes[sb][e].first >= started) begin
           opened_during_checkpoint++;
-          if (u_flash.sb_episodes[sb][e].full < rooted) filled_during_checkpoint++;
+          if (ended[sb][e] < rooted) filled_during_checkpoint++;
         end
         if (!report || jw_listed(jw_ckpts[k].listed, sb)) continue;
         exempt = 0;
@@ -286,8 +323,8 @@ function automatic void check_root_opens(input bit report);
           fail($sformatf(
                "root of checkpoint %0d (start written at %0d, root at %0d) leaves out superblock %0d, first programmed at %0d and %0s",
                k, started, rooted, sb, u_flash.sb_episodes[sb][e].first,
-               u_flash.sb_episodes[sb][e].full == NEVER ? "not full" :
-                   $sformatf("full at %0d", u_flash.sb_episodes[sb][e].full)));
+               ended[sb][e] == NEVER ? "neither full nor closed" :
+                   $sformatf("full or closed at %0d", ended[sb][e])));
         end
       end
     end
@@ -410,8 +447,8 @@ task automatic check_journal_end();
            dir_records, parts_max, fill_max, jw_reserve_records, jw_version_checks);
   $display("COVER flushes %0d checked, longest %0d cycles, %0d erases during flushes",
            flushes_checked, flush_latency_max, flush_window_erases);
-  $display("COVER root superblocks: %0d opened during a checkpoint, %0d of them full before its root",
-           opened_during_checkpoint, filled_during_checkpoint);
+  $display("COVER root superblocks: %0d opened during a checkpoint, %0d of them full or closed before its root, %0d closed short of full",
+           opened_during_checkpoint, filled_during_checkpoint, closed_short);
 endtask
 
 // Fails when a checkpoint has run longer than the limit since its start record
