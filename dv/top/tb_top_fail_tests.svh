@@ -963,115 +963,263 @@ function automatic bit sequence_newer(int unsigned a, int unsigned b);
   return difference >= 1 && difference < SEQ_MOD / 2;
 endfunction
 
-function automatic longint unsigned acked_at(int unsigned index);
-  longint unsigned slot;
-  slot = (JOURNAL_BASE >> 4) + index;
-  return record_acked_at.exists(slot) ? record_acked_at[slot] : NEVER;
+
+// JOURNAL AT THE CUT
+// The journal region that survived a cut, read as a rebuild reads it and set against every record
+// the monitor saw written since the format
+record_t cut_records[];
+longint unsigned cut_head;  // record number of the head, NEVER when no record was acknowledged
+longint unsigned cut_tail;  // start record of the latest complete root, 0 without one
+int cut_checkpoint;  // monitor index of that checkpoint, -1 without one
+
+// Record number of a sequence number, taken as the latest record of the monitor that has it
+function automatic longint unsigned record_number(int unsigned serial);
+  longint unsigned last;
+  last = jw_log.size() - 1;
+  return last - longint'((jw_log[last].seq - serial) % SEQ_MOD);
 endfunction
 
-// The journal after the cut, from a format with no checkpoint since: the head as the
-// specification finds it, every record up to it intact, a record for every acknowledged trim page
-// written before its command done was offered, and the open, close and erase of each superblock
-// that the flash port showed
-task automatic check_journal(input longint unsigned cut);
-  record_t records[];
+function automatic int journal_head();
   int newest;
   int head;
-  int unsigned broken;
-  longint unsigned trim_acks[longint unsigned][$];
-  longint unsigned trims_of_lpn[longint unsigned][$];
+  int unsigned slots;
+  int unsigned position;
+  bit first_lap;
+  slots  = cut_records.size();
+  newest = -1;
+  foreach (cut_records[i]) begin
+    if (!cut_records[i].valid) continue;
+    if (newest < 0 || sequence_newer(cut_records[i].serial, cut_records[newest].serial)) newest = i;
+  end
+  if (newest < 0) return -1;
+
+  // In the first lap the walk back stops at slot 0
+  first_lap = 1;
+  for (int unsigned i = newest + 1; i < slots; i++) if (cut_records[i].valid) first_lap = 0;
+  head = newest;
+  for (int k = 1; k <= 32; k++) begin
+    if (first_lap && k > newest) break;
+    position = (newest + slots - k) % slots;
+    if (!cut_records[position].valid ||
+        cut_records[position].serial != (cut_records[newest].serial - k) % SEQ_MOD) begin
+      head = first_lap && position == 0 ? -1 : int'((position + slots - 1) % slots);
+    end
+  end
+  return head;
+endfunction
+
+function automatic longint unsigned last_root_part(int unsigned index);
+  for (longint unsigned n = jw_ckpts[index].root_first; n < jw_log.size(); n++) begin
+    if (jw_log[n].kind == JW_CKPT_ROOT && jw_log[n].payload[64]) return n;
+  end
+  return NEVER;
+endfunction
+
+// Finds the head and the tail, and checks that every acknowledged record is at or before the head
+// and that every slot from the tail to the head holds exactly the record the monitor saw. Returns
+// 0 when the region cannot be judged.
+function automatic bit check_journal_region(input longint unsigned cut);
+  int head;
+  longint unsigned acked_last;
+  longint unsigned slot;
+  int unsigned mismatches;
+  cut_records = new[jw_slots];
+  for (int unsigned i = 0; i < jw_slots; i++) cut_records[i] = journal_record(i);
+  cut_head = NEVER;
+  cut_tail = 0;
+  cut_checkpoint = -1;
+  acked_last = NEVER;
+  for (longint unsigned n = 0; n < jw_log.size(); n++) begin
+    if (jw_log[n].acked != NEVER && jw_log[n].acked <= cut) acked_last = n;
+  end
+
+  // HEAD
+  head = journal_head();
+  if (head < 0) begin
+    if (acked_last != NEVER) fail($sformatf("journal: no head after the cut, and record %0d was acknowledged", acked_last));
+    else fail("journal: no record was acknowledged before the cut");
+    return 0;
+  end
+  cut_head = record_number(cut_records[head].serial);
+  if (cut_head >= jw_log.size() || cut_head % jw_slots != longint'(head)) begin
+    fail($sformatf("journal: head slot %0d holds sequence %0d, which no record written to that slot had",
+                   head, cut_records[head].serial));
+    return 0;
+  end
+  if (acked_last != NEVER && acked_last > cut_head) begin
+    fail($sformatf("journal: record %0d (%0s) was acknowledged at cycle %0d, past the head at record %0d",
+                   acked_last, jw_kind_name(jw_log[acked_last].kind), jw_log[acked_last].acked,
+                   cut_head));
+  end
+
+  // TAIL
+  for (int k = jw_ckpts.size() - 1; k >= 0; k--) begin
+    if (jw_ckpts[k].root_done == NEVER || last_root_part(k) > cut_head) continue;
+    cut_checkpoint = k;
+    cut_tail = jw_ckpts[k].start;
+    break;
+  end
+  if (cut_head - cut_tail >= jw_slots) begin
+    fail($sformatf("journal: %0d records from the tail at record %0d to the head, in %0d slots",
+                   cut_head - cut_tail + 1, cut_tail, jw_slots));
+    return 0;
+  end
+
+  // RECORDS FROM THE TAIL TO THE HEAD
+  mismatches = 0;
+  for (longint unsigned n = cut_tail; n <= cut_head; n++) begin
+    slot = n % jw_slots;
+    if (cut_records[slot].valid && cut_records[slot].kind == journal_kind_e'(jw_log[n].kind) &&
+        cut_records[slot].serial == jw_log[n].seq && cut_records[slot].payload == jw_log[n].payload)
+      continue;
+    if (mismatches++ < 5) begin
+      fail($sformatf("journal: slot %0d should hold record %0d (%0s, sequence %0d) at the cut and holds %0s kind %0d sequence %0d",
+                     slot, n, jw_kind_name(jw_log[n].kind), jw_log[n].seq,
+                     cut_records[slot].valid ? "valid" : "invalid", cut_records[slot].kind,
+                     cut_records[slot].serial));
+    end else begin
+      error_count++;
+    end
+  end
+  $display("COVER journal at the cut: %0d records written, head record %0d in slot %0d, tail record %0d of checkpoint %0d, last acknowledged record %0d",
+           jw_log.size(), cut_head, head, cut_tail, cut_checkpoint, acked_last);
+  return mismatches == 0;
+endfunction
+
+// The n-th trim page of an LPN, sorted by the cycle its command done was offered, needs n trim
+// records of the LPN acknowledged before that cycle. Counts the trim pages whose covering record
+// lies in the journal at the cut and those a completed checkpoint took.
+function automatic void check_trims_before(input longint unsigned limit,
+                                           output int unsigned in_journal,
+                                           output int unsigned behind_tail);
+  longint unsigned records_of_lpn[longint unsigned][$];
+  longint unsigned offered_of_lpn[longint unsigned][$];
+  longint unsigned lpn;
+  int unsigned covered;
+  int unsigned shown;
+  in_journal = 0;
+  behind_tail = 0;
+  shown = 0;
+  foreach (jw_log[n]) begin
+    if (jw_log[n].kind == JW_TRIM && jw_log[n].acked != NEVER) begin
+      records_of_lpn[jw_log[n].payload[78:48]].push_back(n);
+    end
+  end
+  foreach (u_front.trim_log[t]) begin
+    if (u_front.trim_log[t].offered >= limit) continue;
+    offered_of_lpn[u_front.trim_log[t].lpn].push_back(u_front.trim_log[t].offered);
+  end
+  foreach (offered_of_lpn[l]) begin
+    offered_of_lpn[l].sort();
+    foreach (offered_of_lpn[l][k]) begin
+      covered = 0;
+      if (records_of_lpn.exists(l)) begin
+        foreach (records_of_lpn[l][r]) begin
+          if (jw_log[records_of_lpn[l][r]].acked < offered_of_lpn[l][k]) covered++;
+        end
+      end
+      if (covered < k + 1) begin
+        if (shown++ < 5) begin
+          fail($sformatf("journal: trim %0d of LPN %0d, offered complete at cycle %0d, has %0d acknowledged trim records before it",
+                         k + 1, l, offered_of_lpn[l][k], covered));
+        end else begin
+          error_count++;
+        end
+        break;
+      end
+      if (records_of_lpn[l][k] >= cut_tail) in_journal++;
+      else behind_tail++;
+    end
+  end
+endfunction
+
+// A completed trim page whose record follows the latest start record, so that a cut now leaves
+// it in the journal
+function automatic bit trim_past_start();
+  longint unsigned start;
+  start = jw_ckpts.size() > 0 ? jw_ckpts[$].start : 0;
+  for (longint unsigned n = jw_log.size(); n > start + 1; n--) begin
+    if (jw_log[n-1].kind != JW_TRIM || jw_log[n-1].acked == NEVER) continue;
+    foreach (u_front.trim_log[t]) begin
+      if (u_front.trim_log[t].lpn == jw_log[n-1].payload[78:48] &&
+          u_front.trim_log[t].offered >= jw_log[n-1].acked) begin
+        return 1;
+      end
+    end
+  end
+  return 0;
+endfunction
+
+// A cut at a random cycle of mixed writes, trims and reads with GC running, a checkpoint after
+// every four closes and a write-back of every dirty way
+task automatic test_power_cut_journal();
+  longint unsigned span;
+  longint unsigned cut;
+  longint unsigned keep_base[$];
+  longint unsigned keep_limit[$];
   journal_kind_e sb_kinds[int unsigned][$];
   int sb_streams[int unsigned][$];
   journal_kind_e required[$];
   int required_streams[$];
   int unsigned position;
   int unsigned sb;
-  int unsigned covered;
-  int unsigned checked_trims;
+  int unsigned trims_in_journal;
+  int unsigned trims_behind_tail;
   int unsigned checked_events;
-  int unsigned written;
-  int unsigned bad_checks;
-  records = new[JOURNAL_RECORDS];
-  newest = -1;
-  written = 0;
-  bad_checks = 0;
-  for (int unsigned i = 0; i < JOURNAL_RECORDS; i++) begin
-    records[i] = journal_record(i);
-    if (records[i].kind != JR_NONE || records[i].serial != 0 || records[i].payload != 0) written++;
-    if (!records[i].valid && records[i].kind inside {[JR_TRIM : JR_MAP_LOST]}) bad_checks++;
-    if (!records[i].valid) continue;
-    if (newest < 0 || sequence_newer(records[i].serial, records[newest].serial)) newest = i;
-  end
-  $display("COVER journal slots not zero %0d, with a kind but a wrong check %0d", written,
-           bad_checks);
-  if (newest < 0) begin
-    fail("journal: no valid record after the cut");
-    return;
-  end
+  int unsigned directory_records;
+  gc_settings(RAISED_LOW, CRITICAL_MIN);
+  dirty_ways_setting = 0;
+  journal_size_setting = JOURNAL_BYTES;
+  journal_high_setting = JOURNAL_RECORDS - 1024;
+  ckpt_closes_setting = 4;
+  flash_fast = 1;
+  journal_start();
+  start_up();
+  span = DATA_SLOTS * 12;
+  fill_sequential(0, span, 16);
+  fork
+    random_traffic(1000000, 0, span, 8, 48, 20, 65, 15);
+  join_none
+  while (superblock_erases() < 12 && cycle < 6000000) @(posedge clk);
+  repeat ($urandom % 20000) @(posedge clk);
+  while (!trim_past_start() && cycle < 6500000) @(posedge clk);
 
-  // HEAD
-  // The journal never wrapped, so the walk back stops at sequence 0
-  head = newest;
-  for (int unsigned k = 1; k <= 32 && k <= records[newest].serial; k++) begin
-    position = (newest + JOURNAL_RECORDS - k) % JOURNAL_RECORDS;
-    if (!records[position].valid ||
-        records[position].serial != (records[newest].serial - k) % SEQ_MOD) begin
-      head = int'((position + JOURNAL_RECORDS - 1) % JOURNAL_RECORDS);
-    end
-  end
-  $display("COVER journal newest slot %0d sequence %0d, head slot %0d", newest,
-           records[newest].serial, head);
-  broken = 0;
-  for (int i = 0; i <= head; i++) begin
-    if (!records[i].valid || records[i].serial != i) begin
-      if (broken < 5) begin
-        fail($sformatf("journal: slot %0d before the head holds %0s sequence %0d",
-                       i, records[i].valid ? "valid" : "no valid record with",
-                       records[i].serial));
-      end
-      broken++;
-      continue;
-    end
-    if (records[i].kind == JR_CKPT_START || records[i].kind == JR_CKPT_ROOT) begin
-      fail($sformatf("journal: checkpoint record at slot %0d with no flush, no close trigger and the fill below JOURNAL_HIGH",
-                     i));
-    end
-    if (records[i].kind == JR_TRIM) begin
-      trim_acks[records[i].payload[78:48]].push_back(acked_at(i));
-    end
-    if (records[i].kind inside {JR_SB_OPEN, JR_SB_CLOSE, JR_SB_ERASE} && acked_at(i) <= cut) begin
-      sb = records[i].payload[11:0];
-      sb_kinds[sb].push_back(records[i].kind);
-      sb_streams[sb].push_back(int'(records[i].payload[13:12]));
-    end
-  end
+  // CUT
+  @(negedge clk);
+  cut = cycle;
+  traffic_stop = 1;
+  u_front.keep_on_reset = 1;
+  u_flash.power_cut();
+  keep_base = {WB_BASE, JOURNAL_BASE};
+  keep_limit = {WB_BASE + longint'(wb_slots_setting) * 4096, JOURNAL_BASE + jw_slots * 16};
+  dram_power_cut(keep_base, keep_limit);
+  rst_n = 1'b0;
+  $display("COVER power cut at cycle %0d after %0d superblock erases, %0d programs cut, %0d ring slots unfreed",
+           cut, superblock_erases(), u_flash.cut_programs, u_front.wb_slots - u_front.ring_free);
+  repeat (50) @(posedge clk);
+  while (traffic_running) @(posedge clk);
+  if (!check_journal_region(cut)) return;
 
   // TRIMS
-  // Sorted by the cycle its command done was offered, the n-th trim page of an LPN needs n
-  // records of the LPN acknowledged before that cycle
-  foreach (u_front.trim_log[i]) begin
-    trims_of_lpn[u_front.trim_log[i].lpn].push_back(u_front.trim_log[i].offered);
-  end
-  checked_trims = 0;
-  foreach (trims_of_lpn[lpn]) begin
-    trims_of_lpn[lpn].sort();
-    foreach (trims_of_lpn[lpn][n]) begin
-      covered = 0;
-      if (trim_acks.exists(lpn)) begin
-        foreach (trim_acks[lpn][r]) if (trim_acks[lpn][r] < trims_of_lpn[lpn][n]) covered++;
-      end
-      checked_trims++;
-      if (covered < n + 1) begin
-        fail($sformatf("journal: trim %0d of LPN %0d, offered complete at cycle %0d, has %0d acknowledged trim records before it",
-                       n + 1, lpn, trims_of_lpn[lpn][n], covered));
-        break;
-      end
-    end
+  check_trims_before(cut, trims_in_journal, trims_behind_tail);
+
+  // DIRECTORY
+  // Each directory change was judged against its record when it was written
+  directory_records = 0;
+  for (longint unsigned n = cut_tail; n <= cut_head; n++) begin
+    if (jw_log[n].kind == JW_DIR_DELTA) directory_records++;
   end
 
   // SUPERBLOCKS
   // The opens and closes the flash port showed, and each erase followed by another open, must
-  // appear in this order among the superblock's records
+  // appear in this order among the superblock's acknowledged records
+  foreach (jw_log[n]) begin
+    if (!(jw_log[n].kind inside {JW_SB_OPEN, JW_SB_CLOSE, JW_SB_ERASE})) continue;
+    if (jw_log[n].acked == NEVER || jw_log[n].acked > cut) continue;
+    sb = jw_log[n].payload[11:0];
+    sb_kinds[sb].push_back(journal_kind_e'(jw_log[n].kind));
+    sb_streams[sb].push_back(int'(jw_log[n].payload[13:12]));
+  end
   checked_events = 0;
   foreach (u_flash.sb_events[s]) begin
     required.delete();
@@ -1103,191 +1251,41 @@ task automatic check_journal(input longint unsigned cut);
       position++;
     end
   end
-  $display("COVER journal %0d records to the head, %0d trim pages and %0d superblock events checked, %0d trims kept by the front end",
-           head + 1, checked_trims, checked_events, u_front.kept_trims.size());
-  if (checked_trims == 0) fail("journal: no trim completed before the cut");
+  check_open_before_program();
+  $display("COVER journal %0d checkpoints, %0d trim pages with their record in the journal and %0d behind the tail, %0d superblock events, %0d directory records from the tail, %0d directory changes by record, %0d trims kept by the front end",
+           jw_ckpts.size(), trims_in_journal, trims_behind_tail, checked_events,
+           directory_records, dir_by_record, u_front.kept_trims.size());
+  if (trims_in_journal == 0) fail("journal: no trim record of a completed trim lies in the journal at the cut");
   if (checked_events == 0) fail("journal: no superblock event seen before the cut");
+  if (dir_by_record == 0) fail("journal: no directory change before the cut followed its record");
+  if (cut_checkpoint < 0) fail("journal: no checkpoint completed before the cut");
 endtask
 
-// A cut at a random cycle of mixed writes, trims and reads with GC running, then the journal
-task automatic test_power_cut_journal();
-  longint unsigned span;
-  longint unsigned cut;
-  longint unsigned keep_base[$];
-  longint unsigned keep_limit[$];
-  gc_settings(RAISED_LOW, CRITICAL_MIN);
-  journal_size_setting = JOURNAL_BYTES;
-  journal_high_setting = JOURNAL_RECORDS - 1024;
-  ckpt_closes_setting = 0;
-  flash_fast = 1;
-  ack_watch_base = JOURNAL_BASE;
-  ack_watch_limit = JOURNAL_BASE + JOURNAL_BYTES;
-  start_up();
-  span = DATA_SLOTS * 12;
-  fill_sequential(0, span, 16);
-  fork
-    random_traffic(1000000, 0, span, 8, 48, 20, 65, 15);
-  join_none
-  while (superblock_erases() < 12 && cycle < 6000000) @(posedge clk);
-  repeat ($urandom % 20000) @(posedge clk);
-
-  // CUT
-  @(negedge clk);
-  cut = cycle;
-  traffic_stop = 1;
-  u_front.keep_on_reset = 1;
-  u_flash.power_cut();
-  keep_base = {WB_BASE, JOURNAL_BASE};
-  keep_limit = {WB_BASE + longint'(wb_slots_setting) * 4096, JOURNAL_BASE + JOURNAL_BYTES};
-  dram_power_cut(keep_base, keep_limit);
-  rst_n = 1'b0;
-  $display("COVER power cut at cycle %0d after %0d superblock erases, %0d programs cut, %0d ring slots unfreed",
-           cut, superblock_erases(), u_flash.cut_programs, u_front.wb_slots - u_front.ring_free);
-  repeat (50) @(posedge clk);
-  while (traffic_running) @(posedge clk);
-  check_journal(cut);
-endtask
-
-// The journal after a cut that follows a completed flush: the checkpoint the flush waited for
-// started after the records of every trim completed before the flush, its root is complete and
-// was answered before the flush completed, and the root lists exactly the superblocks that the
-// journal shows open at its start or opened before its last part
-task automatic check_flush_checkpoint(input longint unsigned flush_issued,
-                                      input longint unsigned flush_done);
-  record_t records[];
-  int head;
-  int start;
-  int last_part;
-  int parts;
-  int unsigned trim_last;
-  int unsigned checked_trims;
-  bit open_at[int unsigned];
-  bit listed[int unsigned];
-  bit expected[int unsigned];
-  journal_root_t root;
-  journal_sb_t sb_record;
-  records = new[JOURNAL_RECORDS];
-  head = -1;
-  for (int unsigned i = 0; i < JOURNAL_RECORDS; i++) begin
-    records[i] = journal_record(i);
-    if (!records[i].valid || records[i].serial != i) break;
-    head = i;
-  end
-  if (head < 0) begin
-    fail("journal: no valid record after the cut");
-    return;
-  end
-
-  // TRIMS BEFORE THE FLUSH
-  // Each trim page offered complete before the flush was sent has an acknowledged record, and
-  // the newest of those records sets the earliest slot the checkpoint start may take
-  checked_trims = 0;
-  trim_last = 0;
-  foreach (u_front.trim_log[t]) begin
-    int found;
-    if (u_front.trim_log[t].offered >= flush_issued) continue;
-    found = -1;
-    for (int i = 0; i <= head; i++) begin
-      if (records[i].kind == JR_TRIM && records[i].payload[78:48] == u_front.trim_log[t].lpn &&
-          acked_at(i) < u_front.trim_log[t].offered) begin
-        found = i;
-      end
-    end
-    checked_trims++;
-    if (found < 0) begin
-      fail($sformatf("journal: trim of LPN %0d offered complete at cycle %0d has no record before it",
-                     u_front.trim_log[t].lpn, u_front.trim_log[t].offered));
-    end else if (found > int'(trim_last)) begin
-      trim_last = found;
-    end
-  end
-
-  // CHECKPOINT OF THE FLUSH
-  // The last root whose last part was answered before the flush completed
-  start = -1;
-  last_part = -1;
-  for (int i = 0; i <= head; i++) begin
-    root = journal_root_t'(records[i].payload[$bits(journal_root_t)-1:0]);
-    if (records[i].kind == JR_CKPT_ROOT && root.last && acked_at(i) < flush_done) begin
-      last_part = i;
-      start = int'(root.start);
-    end
-  end
-  if (last_part < 0) begin
-    fail($sformatf("journal: no root answered before the flush completed at cycle %0d", flush_done));
-    return;
-  end
-  if (start > head || records[start].kind != JR_CKPT_START) begin
-    fail($sformatf("journal: the root at slot %0d names start %0d, which holds no start record",
-                   last_part, start));
-    return;
-  end
-  if (!records[start].payload[32]) fail("journal: the checkpoint of the flush has no flush cause");
-  if (start <= int'(trim_last)) begin
-    fail($sformatf("journal: checkpoint start at slot %0d is not after the trim record at slot %0d",
-                   start, trim_last));
-  end
-
-  // ROOT PARTS
-  parts = 0;
-  for (int i = start + 1; i <= last_part; i++) begin
-    if (records[i].kind != JR_CKPT_ROOT) continue;
-    root = journal_root_t'(records[i].payload[$bits(journal_root_t)-1:0]);
-    if (int'(root.start) != start) begin
-      fail($sformatf("journal: root part at slot %0d names start %0d, expected %0d", i, root.start,
-                     start));
-    end
-    if (int'(root.part) != parts) begin
-      fail($sformatf("journal: root part at slot %0d is part %0d, expected %0d", i, root.part,
-                     parts));
-    end
-    if (root.last != (i == last_part)) fail($sformatf("journal: last-part bit wrong at slot %0d", i));
-    if (root.count > MM_JOURNAL_ROOT_SBS) fail($sformatf("journal: root part of %0d superblocks", root.count));
-    for (int k = 0; k < int'(root.count) && k < MM_JOURNAL_ROOT_SBS; k++) begin
-      listed[int'(root.sbs[k])] = 1;
-    end
-    parts++;
-  end
-
-  // SUPERBLOCKS THE ROOT MUST LIST
-  for (int i = 0; i < last_part; i++) begin
-    sb_record = journal_sb_t'(records[i].payload[$bits(journal_sb_t)-1:0]);
-    if (i < start) begin
-      if (records[i].kind == JR_SB_OPEN) open_at[int'(sb_record.sb)] = 1;
-      if (records[i].kind inside {JR_SB_CLOSE, JR_SB_RETIRE}) open_at.delete(int'(sb_record.sb));
-    end else if (records[i].kind == JR_SB_OPEN) begin
-      expected[int'(sb_record.sb)] = 1;
-    end
-  end
-  foreach (open_at[sb]) expected[sb] = 1;
-  foreach (expected[sb]) begin
-    if (!listed.exists(sb)) fail($sformatf("journal: the root does not list superblock %0d", sb));
-  end
-  foreach (listed[sb]) begin
-    if (!expected.exists(sb)) fail($sformatf("journal: the root lists superblock %0d, which is not open", sb));
-  end
-  $display("COVER flush checkpoint start slot %0d, root of %0d parts ending at slot %0d, %0d superblocks listed, %0d trim pages before the flush, head slot %0d",
-           start, parts, last_part, listed.num(), checked_trims, head);
-  if (checked_trims == 0) fail("journal: no trim completed before the flush");
-  if (listed.num() == 0) fail("journal: the root lists no superblock");
-endtask
-
-// Writes, trims and GC with one flush among them, and a cut at a random cycle after the flush
+// Writes, trims and GC with one flush among them, and a cut at a random cycle after the flush.
+// Checkpoints start only at the reserve, so the records of the flushed commands normally still
+// lie in the journal. Write-backs of every dirty way keep directory records going, because
+// the traffic touches only a few map pages and the cache holds them all.
 task automatic test_power_cut_flush();
   longint unsigned span;
   longint unsigned cut;
   longint unsigned flush_issued;
+  longint unsigned flush_accepted;
   longint unsigned flush_done;
   longint unsigned done_before;
   longint unsigned keep_base[$];
   longint unsigned keep_limit[$];
+  longint unsigned last_before;
+  int unsigned trims_in_journal;
+  int unsigned trims_behind_tail;
+  int unsigned directory_records;
+  int unsigned block_records;
   gc_settings(RAISED_LOW, CRITICAL_MIN);
+  dirty_ways_setting = 0;
   journal_size_setting = JOURNAL_BYTES;
-  journal_high_setting = JOURNAL_RECORDS - 1024;
-  ckpt_closes_setting = 0;
+  journal_high_setting = 32'hF_FFFF;
+  ckpt_closes_setting = 16'hFFFF;
   flash_fast = 1;
-  ack_watch_base = JOURNAL_BASE;
-  ack_watch_limit = JOURNAL_BASE + JOURNAL_BYTES;
+  journal_start();
   start_up();
   span = DATA_SLOTS * 12;
   fill_sequential(0, span, 16);
@@ -1305,8 +1303,10 @@ task automatic test_power_cut_flush();
     fail("flush among writes and trims never completed");
     return;
   end
-  flush_done = cycle;
-  $display("COVER flush sent at cycle %0d completed at cycle %0d", flush_issued, flush_done);
+  flush_accepted = u_front.flush_log[$].accepted;
+  flush_done = u_front.flush_log[$].offered;
+  $display("COVER flush sent at cycle %0d, accepted at %0d, offered complete at %0d", flush_issued,
+           flush_accepted, flush_done);
   repeat ($urandom % 20000) @(posedge clk);
 
   // CUT
@@ -1316,12 +1316,42 @@ task automatic test_power_cut_flush();
   u_front.keep_on_reset = 1;
   u_flash.power_cut();
   keep_base = {WB_BASE, JOURNAL_BASE};
-  keep_limit = {WB_BASE + longint'(wb_slots_setting) * 4096, JOURNAL_BASE + JOURNAL_BYTES};
+  keep_limit = {WB_BASE + longint'(wb_slots_setting) * 4096, JOURNAL_BASE + jw_slots * 16};
   dram_power_cut(keep_base, keep_limit);
   rst_n = 1'b0;
   $display("COVER power cut at cycle %0d, %0d cycles after the flush completed", cut,
            cut - flush_done);
   repeat (50) @(posedge clk);
   while (traffic_running) @(posedge clk);
-  check_flush_checkpoint(flush_issued, flush_done);
+  if (!check_journal_region(cut)) return;
+
+  // RECORDS BEFORE THE FLUSH
+  // Every record written before the flush was accepted was acknowledged before it completed, and
+  // so lies at or before the head
+  last_before = NEVER;
+  foreach (jw_log[n]) if (jw_log[n].written < flush_accepted) last_before = n;
+  if (last_before != NEVER && (jw_log[last_before].acked == NEVER ||
+                               jw_log[last_before].acked > flush_done)) begin
+    fail($sformatf("journal: record %0d (%0s), written before the flush was accepted, was not acknowledged when the flush completed",
+                   last_before, jw_kind_name(jw_log[last_before].kind)));
+  end
+  if (last_before != NEVER && last_before > cut_head) begin
+    fail($sformatf("journal: record %0d, written before the flush was accepted, lies past the head at record %0d",
+                   last_before, cut_head));
+  end
+
+  // TRIMS AND TABLE CHANGES BEFORE THE FLUSH
+  check_trims_before(flush_accepted, trims_in_journal, trims_behind_tail);
+  directory_records = 0;
+  block_records = 0;
+  for (longint unsigned n = cut_tail; n <= cut_head; n++) begin
+    if (jw_log[n].acked == NEVER || jw_log[n].acked > flush_done) continue;
+    if (jw_log[n].kind inside {JW_DIR_DELTA, JW_MAP_LOST}) directory_records++;
+    if (jw_log[n].kind inside {JW_SB_ERASE, JW_REMAP}) block_records++;
+  end
+  $display("COVER flush: %0d checkpoints, %0d trim pages before it with their record in the journal and %0d behind the tail, %0d directory and %0d block-table records acknowledged before it lie in the journal, %0d directory changes by record",
+           jw_ckpts.size(), trims_in_journal, trims_behind_tail, directory_records,
+           block_records, dir_by_record);
+  if (trims_in_journal == 0) fail("journal: no trim before the flush has its record in the journal at the cut");
+  if (directory_records == 0) fail("journal: no directory record acknowledged before the flush lies in the journal at the cut");
 endtask
