@@ -785,12 +785,15 @@ task automatic test_checkpoint_full_cache_small_journal();
 endtask
 
 // DR-19: trims hold the journal at its reserve while checkpoints run, map write-backs fill map
-// superblocks and GC relocates them
+// superblocks and GC relocates them. The cache holds all seven map pages and writes back only
+// past four dirty ways, because write-backs other than the checkpoint's own wait at the reserve.
+// With fewer ways the map stream hardly moves while a checkpoint runs there, and no map victim
+// is ever taken in that window.
 task automatic test_checkpoint_reserve_trim_storm();
   longint unsigned stride;
   gc_settings(RAISED_LOW, RAISED_CRITICAL);
-  cache_limit_setting = 32'h0002;
-  dirty_ways_setting = 0;
+  cache_limit_setting = 32'h0007;
+  dirty_ways_setting = 4;
   journal_size_setting = 32;
   journal_high_setting = 32'hF_FFFF;
   ckpt_closes_setting = 16'hFFFF;
@@ -816,8 +819,8 @@ task automatic test_checkpoint_reserve_trim_storm();
   trim_storm_watch = 0;
   ckpt_watchdog = 0;
   check_journal_end();
-  $display("COVER reserve storm: trims waited %0d cycles, %0d map victims taken while a checkpoint ran at the reserve, %0d checkpoints, longest %0d cycles",
-           hold_cycles, hold_map_victims, jw_ckpts.size(), ckpt_longest);
+  $display("COVER reserve storm: trims waited %0d cycles, %0d map victims taken while a checkpoint ran at the reserve and %0d in all, %0d checkpoints, longest %0d cycles",
+           hold_cycles, hold_map_victims, map_victims_seen, jw_ckpts.size(), ckpt_longest);
   if (hold_cycles == 0) fail("no trim ever waited at the journal reserve");
   if (hold_map_victims == 0) fail("no map superblock was taken by GC while a checkpoint ran at the reserve");
   audit(0);
