@@ -16,18 +16,12 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_gc/gc_map_read_uncorrectable``
-     - The relocation read of map page 2 fails, the map victim is erased,
-       and every read of the lost page returns what the specification wants.
-       The check of the ``JR_MAP_LOST`` record fails because ``mm_top`` takes
-       the records of mm_gc without writing them (see
-       `Journal producers at the top level`_).
-   * - ``top_gc/gc_read_uncorrectable``
-     - It passes with the journal producers connected. In this landing mm_gc
-       sends its ``JR_UNC`` record, but ``mm_top`` takes it without writing
-       it, so the test's check of that record in the journal fails. The swap
-       to the uncorrectable value, ``UNC_LPN``, the interrupt and the valid
-       counts pass.
+   * - ``top_gc/journal_write_ahead``
+     - The block-table entry of a remap reaches DRAM before a ``JR_REMAP``
+       with its bits 36:0 has been acknowledged. With seed 74 this happened
+       for three program fails and two erase fails, so the test also finds
+       no block-table change that followed a ``JR_REMAP``. The erase, open,
+       trim, root and version checks of the same run pass.
    * - ``top_gc/erase_fence_parked_miss``
      - With the journal connected, no map load reached a map superblock under
        relocation in 30 batches of 500 commands, so the race it exists for is
@@ -38,33 +32,6 @@ Failing tests
        one-slot cache. A miss that needs the dirty way waits while a map
        victim is relocated, which may leave few clean loads for the race. Not
        resolved.
-   * - ``top_gc/power_cut_journal``, ``top_gc/power_cut_flush``
-     - The journal records of mm_cmd, mm_mshr, mm_alloc and mm_gc are built
-       and pass their unit benches, but ``mm_top`` takes them without writing
-       them, and a flush completes at once (see `Journal producers at the top
-       level`_). Both passed with the producers connected. They still expect
-       a checkpoint for each flush, which the interface no longer has.
-   * - ``top_gc/checkpoint_root_open_superblocks``,
-       ``top_gc/journal_trim_storm``, ``top_gc/journal_watermark_closes``,
-       ``top_gc/checkpoint_deltas``, ``top_gc/journal_write_ahead``,
-       ``top_gc/checkpoint_full_cache_small_journal``,
-       ``top_gc/checkpoint_reserve_trim_storm``,
-       ``top_gc/journal_register_clamps``
-     - With the journal producers connected, the tests fail on three points
-       of the write-ahead rules. mm_gtd writes the directory entry of every
-       write-back with no ``JR_DIR_DELTA`` before it (all eight tests).
-       ``JR_SB_ERASE`` carries the erase count at payload bits 30:15, where
-       the interface puts it at 31:16 with the checkpoint flag at bit 15, so
-       the first erase of a superblock reads as count 0 with bit 15 set (all
-       but ``checkpoint_root_open_superblocks`` and
-       ``journal_register_clamps``). In ``journal_write_ahead`` the block-table
-       entry of each program fail is written before a ``JR_REMAP`` with its
-       bits 36:0 is acknowledged. The register clamps, the reset values, the
-       open records, the trim records, the triggers, the roots and the flush
-       rule met their checks in these runs, and
-       ``checkpoint_full_cache_small_journal`` fails its coverage check only
-       because it counts the write-backs of a checkpoint by their directory
-       records.
 
 Journal producers at the top level
 ===========================

@@ -356,18 +356,24 @@ flash model injected and reported:
 Journal check
 -------------
 
-After a power cut the test reads every record slot of the journal. A slot is
-valid when its kind is 1 to 12 and its CRC-8 matches. The head is found as the
-interface specification describes, with the walk back stopping at sequence 0
-because the test journal never wraps. Every slot up to the head must hold a
-valid record whose sequence equals its slot. Then:
+After a power cut the test reads every record slot of the journal and sets it
+against the journal monitor (see `Journal monitor`_), which saw every record
+written since the format. A slot is valid when its kind is 1 to 12 and its
+CRC-8 matches. The head is found as the interface specification describes,
+including the first-lap rule. The tail is the start record of the latest
+checkpoint whose last root part lies at or before the head. Then:
 
-- No checkpoint record may appear, since the test sets ``CKPT_CLOSES`` to 0,
-  sends no flush and stays far below ``JOURNAL_HIGH``.
+- Every record acknowledged before the cut must lie at or before the head, and
+  every slot from the tail to the head must hold exactly the record that the
+  monitor saw written there.
 - Every trim page whose command done was accepted needs a ``JR_TRIM`` record of
   its LPN acknowledged by a write response before the command done was first
   offered. When an LPN was trimmed n times, the n-th trim, ordered by that
-  cycle, needs n such records.
+  cycle, needs n such records. A record older than the tail was dropped by a
+  completed checkpoint, and the test counts it apart.
+- Every directory and block-table change is judged against its record when
+  it reaches DRAM, as in the journal tests, so every such change after the
+  tail has its record in the region that survives.
 - The superblock events seen at the flash port must appear, in order, among
   the ``JR_SB_OPEN``, ``JR_SB_CLOSE`` and ``JR_SB_ERASE`` records of the
   superblock acknowledged before the cut: each open (the first program since
@@ -1063,21 +1069,24 @@ the set-up says otherwise.
        and a later copy of the page the directory holds is not checked.
      - uncorrectable read of a live map page during map-superblock relocation
    * - ``top_gc/power_cut_journal``
-     - A journal of 1 MiB with ``CKPT_CLOSES`` = 0, raised ``FREE_LOW`` and
-       writes, trims and reads over 3,024 LPNs with no flush. After 12
-       superblock erases, the power is cut at a random cycle within the next
-       20,000, and the journal is checked (see `Journal check`_). The map is
-       not read back, because rebuild is not built.
-     - cut with programs, trims and GC in flight
+     - A journal of 1 MiB with ``CKPT_CLOSES`` = 4, ``DIRTY_WAYS`` = 0, raised
+       ``FREE_LOW`` and writes, trims and reads over 3,024 LPNs with no flush.
+       After 12 superblock erases and a random delay of up to 20,000 cycles,
+       the power is cut once a completed trim has its record after the latest
+       start record, and the journal is checked (see `Journal check`_). The
+       test needs a trim record in the surviving region, a directory change
+       made after its record and a completed checkpoint. The map is not read
+       back, because rebuild is not built.
+     - cut with programs, trims, checkpoints and GC in flight
    * - ``top_gc/power_cut_flush``
-     - The same set-up with one flush sent after four superblock erases while
-       the traffic goes on, and a cut within 20,000 cycles after the flush
-       completes. Every trim page offered complete before the flush was sent
-       must have a record answered before its completion. The last root
-       answered before the flush completed must have a start record with the
-       flush cause after all those trim records, parts numbered from 0 with the
-       last-part bit on the last only, and must list exactly the superblocks
-       that the journal shows open at its start or opened before its last part.
+     - The same traffic with ``CKPT_CLOSES`` and ``JOURNAL_HIGH`` at their
+       largest, so checkpoints start only at the reserve, and one flush sent
+       after four superblock erases. The cut comes within 20,000 cycles after
+       the flush completes, and the journal is checked as above. Every record
+       written before the flush was accepted must have been acknowledged when
+       it completed, and every trim page offered complete before it was
+       accepted needs its record. At least one trim record and one directory
+       record acknowledged before the flush must lie in the surviving region.
      - cut after a completed flush with trims, programs and GC in flight
    * - ``top_gc/checkpoint_flush_storm``
      - J5 and R2-2. Start-up watermarks, so GC stays idle, ``CKPT_CLOSES`` and
