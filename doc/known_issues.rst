@@ -478,13 +478,11 @@ Weaknesses
        spread over every programmed superblock has no bound (see the
        architecture). ``top_gc/wear_leveling`` runs at the default
        ``CKPT_CLOSES`` and checks the spread of the free and closed data
-       superblocks only. In this landing no checkpoint starts at the top
-       level (``STAT_CHECKPOINTS`` reads 0, see
-       `Journal producers at the top level`_), so the test programmed no map
-       slot, and both spreads peaked at 3 (``make test``). With the journal
-       producers connected, an earlier landing made 190 checkpoint
-       write-backs in this test, and one map superblock kept erase count 0
-       while others reached 13.
+       superblocks only. With the journal connected it made 22 checkpoints
+       and programmed 164 map slots, and the spread of the free and closed
+       data superblocks and the spread over every programmed superblock both
+       peaked at 3 (``make test``). A map superblock that fills more slowly
+       than in this test can still hold the second spread open.
    * - Wear-leveling spread
      - ``top_gc/wear_leveling`` allows the threshold plus two, because with
        cold data filling most of the drive the swap rule cannot hold the spread
