@@ -10,28 +10,11 @@ reports them as known failures and does not fail on them.
 Failing tests
 =============
 
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - Test
-     - Reason
-   * - ``top_gc/journal_write_ahead``
-     - The block-table entry of a remap reaches DRAM before a ``JR_REMAP``
-       with its bits 36:0 has been acknowledged. With seed 74 this happened
-       for three program fails and two erase fails, so the test also finds
-       no block-table change that followed a ``JR_REMAP``. The erase, open,
-       trim, root and version checks of the same run pass.
-   * - ``top_gc/erase_fence_parked_miss``
-     - With the journal connected, no map load reached a map superblock under
-       relocation in 30 batches of 500 commands, so the race it exists for is
-       not met. Adding 1,500 cycles to every program did not help here, though
-       it raised the count of ``gc_map_superblock_load_race`` from 1 to 3. With
-       5,000 more cycles on map programs the test ran out of its 6,000,000
-       cycles, 256 commands still in flight behind the slow write-backs of the
-       one-slot cache. A miss that needs the dirty way waits while a map
-       victim is relocated, which may leave few clean loads for the race. Not
-       resolved.
+No test of ``make test`` fails in this landing. ``top_gc/erase_fence_parked_miss``
+and ``top_gc/gc_map_superblock_load_race`` meet their race once each with the
+journal connected, so each depends on the timing of one event and is the first
+place to look when a change of the map stream or of the flash model makes it
+fail.
 
 Not built
 =========
