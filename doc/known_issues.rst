@@ -132,20 +132,20 @@ Missed targets and unmeasured figures
    * - Item
      - Reason
    * - Timing at 425 MHz (``make synth``)
-     - Not closed after two rounds of fixes. ``make synth`` of the full-size
-       design, on the RTL of the previous landing (with the timing fixes of
-       mm_alloc, before the merges of this one), mapped 728,730 cells (766 of
-       them macros) with an area of 391,526 um2. Its worst setup slack at the
-       slow corner is -476.0 ps, from the index register of the completion
-       engine of mm_alloc (``mm_alloc_done``) back into itself, and only six
-       endpoints of that engine fail. Every other path meets 425 MHz, the next
-       worst with +111.3 ps. The first full-size run, before the mm_alloc
-       fixes, had -4,113.5 ps. The figures come from the mapped netlist before
-       the floorplan step buffers and resizes it, with no wire delay. The RTL
-       of this landing has not been through ``make synth``. The index register
-       of that engine has been taken off its control paths since, and has
-       +1,126.5 ps at four planes in ``make synth_blocks`` (see
-       `Timing of single units`_), but the full-size design was not run again.
+     - ``make synth`` now buffers the mapped netlist (``repair_design``, no
+       setup repair) before it times it, so that a net with many loads no
+       longer stands for a path. Two full-size runs were made in this landing,
+       neither on its final RTL. The RTL at the start of the landing mapped
+       777,433 cells (819 macros, 412,298 um2 before buffering) with a worst
+       setup slack of +326.4 ps at the slow corner, in the completion engine
+       of mm_alloc. The RTL with the timing fixes of ``mm_alloc_done`` and
+       ``mm_mshr_flush`` mapped 779,340 cells (819 macros, 412,557 um2) with
+       +527.6 ps, in mm_cmd_done. Both runs show a hold slack of -2.0 ps at
+       the fast corner into a data pin of the retry-queue macro of mm_gtd,
+       on the netlist before clock-tree synthesis and hold repair. The merges
+       of the journal, the bad-block table, the per-stream replay queues (32
+       more macros of 2048x39 at full size) and the lost-summary token engine
+       came after these runs and have not been through ``make synth``.
    * - ``make pnr``
      - Runs unit by unit at the reduced sizes of ``syn/orfs/pnr_blocks.txt``,
        because the reduced top has more than 40,000 cells. Only mm_csr has
