@@ -132,16 +132,17 @@ Missed targets and unmeasured figures
    * - Item
      - Reason
    * - Timing at 425 MHz (``make synth``)
-     - ``make synth`` now buffers the mapped netlist (``repair_design``, no
-       setup repair) before it times it, so that a net with many loads no
-       longer stands for a path. Two full-size runs were made in this landing,
-       neither on its final RTL. The RTL at the start of the landing mapped
-       777,433 cells (819 macros, 412,298 um2 before buffering) with a worst
+     - ``make synth`` now runs ``repair_design`` on the mapped netlist (no
+       setup repair, wire-load models) before it times it, so that a driver
+       with many loads is sized for them. Two full-size runs were made in this
+       landing, neither on its final RTL. The RTL at the start of the landing
+       mapped 776,614 cells and 819 macros (412,298 um2 before the repair,
+       which resized 1,128 instances and inserted no buffer) with a worst
        setup slack of +326.4 ps at the slow corner, in the completion engine
        of mm_alloc. The RTL with the timing fixes of ``mm_alloc_done`` and
-       ``mm_mshr_flush`` mapped 779,340 cells (819 macros, 412,557 um2) with
-       +527.6 ps, in mm_cmd_done. Both runs show a hold slack of -2.0 ps at
-       the fast corner into a data pin of the retry-queue macro of mm_gtd,
+       ``mm_mshr_flush`` mapped 779,340 cells and 819 macros (412,557 um2)
+       with +527.6 ps, in mm_cmd_done. Both runs show a hold slack of -2.0 ps
+       at the fast corner into a data pin of the retry-queue macro of mm_gtd,
        on the netlist before clock-tree synthesis and hold repair. The merges
        of the journal, the bad-block table, the per-stream replay queues (32
        more macros of 2048x39 at full size) and the lost-summary token engine

@@ -6,8 +6,8 @@ if {$stage == "synth"} {
   # synthesis figures come straight from the mapped netlist.
   load_design 1_synth.odb 1_synth.sdc
 
-  # Buffer insertion only, so that a high-fanout net of the mapped netlist is driven as it would be
-  # after placement. Setup repair is left out because it runs for hours at full size.
+  # Slew and capacitance repair only, so that a driver of many loads is sized as it would be after
+  # placement. Setup repair is left out because it runs for hours at full size.
   repair_design
 } else {
   load_design 6_final.odb 6_1_fill.sdc
