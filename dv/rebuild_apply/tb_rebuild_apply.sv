@@ -194,7 +194,7 @@ module tb_rebuild_apply
             int unsigned block = sb * DIES * PLANES; block < (sb + 1) * DIES * PLANES; block++
         ) begin
           logic [63:0] entry = model_read(block_address(block), 8);
-          entry[52:37] = payload[30:15];
+          entry[52:37] = payload[31:16];
           entry[63:53] = '0;
           if (entry[25:13] != NO_SPARE) entry[33:26] = '0;
           model_write(block_address(block), 8, 128'(entry));
@@ -293,7 +293,7 @@ module tb_rebuild_apply
         if (item.kind != JR_SB_RETIRE) payload[13:12] = 2'($urandom % 4);
         if (item.kind == JR_SB_ERASE) payload[13:12] = 2'd0;
         if (item.kind == JR_SB_ERASE) payload[14] = 1'($urandom % 2);
-        if (item.kind == JR_SB_ERASE) payload[30:15] = 16'($urandom);
+        if (item.kind == JR_SB_ERASE) payload[31:16] = 16'($urandom);
       end
       default: begin
       end
@@ -394,7 +394,7 @@ module tb_rebuild_apply
     foreach (model[address]) u_dram.poke(address, model[address]);
 
     payload = '0;
-    payload[30:15] = 16'(erases);
+    payload[31:16] = 16'(erases);
     payload[11:0] = 12'(sb);
     round_events.push_back('{kind: JR_SB_ERASE, seq: 0, payload: payload});
     payload = '0;

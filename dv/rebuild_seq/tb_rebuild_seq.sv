@@ -241,7 +241,7 @@ module tb_rebuild_seq;
       end
       4: begin
         kind = JR_SB_ERASE;
-        payload[30:15] = 16'($urandom);
+        payload[31:16] = 16'($urandom);
         payload[14] = 1'($urandom % 2);
         payload[11:0] = 12'($urandom % SUPERBLOCKS);
       end
@@ -495,7 +495,7 @@ module tb_rebuild_seq;
         for (int unsigned entry_index = 0; entry_index < ENTRIES_PER_SB; entry_index++) begin
           longint unsigned address = BLK_BASE + (sb * ENTRIES_PER_SB + entry_index) * 8;
           logic [63:0] entry = model_read(address, 8);
-          entry[52:37] = payload[30:15];
+          entry[52:37] = payload[31:16];
           entry[63:53] = '0;
           if (entry[25:13] != NO_SPARE) entry[33:26] = '0;
           model_write(address, 8, 128'(entry));
