@@ -131,6 +131,14 @@ Missed targets and unmeasured figures
 
    * - Item
      - Reason
+   * - CI budget (150 CPU-minutes, 100 minutes on two cores)
+     - The final ``.ci/run`` of this landing used 199.5 CPU-minutes with
+       eight jobs on eight cores, 31.4 minutes of wall time. ``make test``
+       took 144.6 and ``make mutants`` 48.6 of them. The two-core figures
+       were not measured. Scaled by the CPU time the same builds took when
+       pinned to two cores, the run comes to about 150 CPU-minutes and 75
+       minutes on two cores, which is an estimate (see ``verification.rst``,
+       "CI run time").
    * - Timing at 425 MHz (``make synth``)
      - ``make synth`` now runs ``repair_design`` on the mapped netlist (no
        setup repair, wire-load models) before it times it, so that a driver

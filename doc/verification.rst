@@ -2419,13 +2419,13 @@ counter, interrupt output and clear checks passed. The other existing tests of
 Results of the current landing
 ==============================
 
-The final ``.ci/run`` of this landing ran on a fresh clone of the landed RTL.
-Lint was clean, and ``make test`` passed 306 tests with 11 known failures and
-failed one, ``top_gc/gc_read_uncorrectable``, on its check of the ``JR_UNC``
-record, which ``mm_top`` does not write in this landing. That test was then
-listed as a known failure, and ``make elab`` and ``make mutants`` were run
-on the same clone with the new list. Elab was clean, and ``make mutants`` killed 43 of
-its 45 rows, with M18 and M31 waived as before. The top-level figures below come from that
+The final ``.ci/run`` of this landing ran on a fresh clone of the landed RTL
+with an empty ``HOME``, eight jobs on an eight-core machine. Lint was clean,
+``make test`` passed all 340 tests with no known failure, and elab was clean.
+``make mutants`` killed 42 of its 44 rows, with M18 and M31 waived as before.
+The whole script took 31.4 minutes of wall time and 199.5 CPU-minutes, of
+which lint took 0.9, ``make test`` 144.6 (59.6 in 23 builds and 85.0 in 340
+tests), elab 5.3 and ``make mutants`` 48.6. The figures below come from that
 ``make test`` run.
 
 .. list-table::
@@ -2437,19 +2437,28 @@ its 45 rows, with M18 and M31 waived as before. The top-level figures below come
      - Target
      - Test
    * - Translation throughput
-     - 0.9327 per cycle (100,000 results in 107,214 cycles)
+     - 0.9345 per cycle (100,000 results in 107,010 cycles)
      - at least 0.85
      - ``top/translation_throughput``
    * - Translation throughput, one bad block in each data superblock
-     - 0.9002 per cycle (100,000 results in 111,091 cycles, 3,823 read from spares)
+     - 0.9001 per cycle (100,000 results in 111,098 cycles, 3,851 read from spares)
      - at least 0.85
      - ``top/translation_throughput_badblocks``
+   * - Translation throughput, 2,048 of 65,536 blocks listed bad in a DRAM table
+     - 0.9021 per cycle (100,000 results in 110,852 cycles, 3,590 read from spares)
+     - at least 0.85
+     - ``top/translation_throughput_badblocks_2pct``
+   * - Write-back on request under reads, 900 pages
+     - 19,947 cycles, 0.3572 translations per cycle against 0.4179 for the
+       same reads alone
+     - none stated
+     - ``top/writeback_pass_reads``
    * - Median hit latency, no misses and half misses
-     - 102 and 94 cycles (0.922 times)
+     - 102 and 95 cycles (0.931 times)
      - at most 1.2 times
      - ``top/hit_latency``
    * - Peak misses in flight
-     - 243
+     - 242
      - at least 200
      - ``top/hit_latency``
    * - Write amplification, RTL against the greedy model, 12,096 host slots
@@ -2467,7 +2476,7 @@ its 45 rows, with M18 and M31 waived as before. The top-level figures below come
      - ``top_gc/wear_leveling``
    * - Release of a lone slot on an idle drive and among cold writes, cycles
        from the write
-     - 3,180 and 10,349
+     - 3,180 and 8,713
      - 16,384
      - ``top/oldest_slot_pad``
 
@@ -2787,6 +2796,19 @@ must stay under 150 CPU-minutes and under 100 minutes of wall time on two cores.
 Almost all of that time is spent in Verilator builds and in the top-level tests.
 ``.ci/run`` prints the wall and CPU time of each of the four targets, and the
 CPU time of the whole script at the end.
+
+Measured on the final run
+-------------------------
+
+The final ``.ci/run`` of this landing (eight jobs on eight cores, see `Results
+of the current landing`_) used 199.5 CPU-minutes, above the budget of 150.
+Its builds took 3,574 CPU-seconds, where the same builds took 2,734 in the
+earlier run pinned to two cores, so the CPU time of a job grows by about a
+third when eight run at once on this machine. ``make mutants`` took 2,914
+CPU-seconds, against an estimate of about 1,060 scaled from seven rows. The
+run was not repeated on two cores, so the two-core figures are not measured.
+Scaled by the build ratio above, the whole run would take about 150
+CPU-minutes and 75 minutes of wall time on two cores, an estimate only.
 
 Builds
 ------

@@ -100,13 +100,13 @@ Figures from the RTL of this landing unless the row says otherwise. Each names t
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
-| translation throughput, 100,000 random map-cache hits, DRAM at 80 cycles, backpressure | 0.9327 per cycle | at least 0.85 | `make test`, `top/translation_throughput` |
-| the same with a factory bad block in every data superblock | 0.9012 per cycle | at least 0.85 | `make test`, `top/translation_throughput_badblocks` |
-| the same with a factory bad block in every superblock of the drive (3.1% of the blocks, 3.7% of the reads on spares), listed in a DRAM table | 0.9006 per cycle | at least 0.85 | `make test`, `top/translation_throughput_badblocks_2pct` |
-| median hit latency with half of the requests missing, against none missing | 94 against 102 cycles (0.922 times) | at most 1.2 times | `make test`, `top/hit_latency` |
-| peak map misses in flight in that run | 243 | at least 200 | `make test`, `top/hit_latency` |
-| write amplification, steady random 4 KiB writes on the `top_gc` geometry, against the greedy reference model | 1.2112 against 1.2031 (0.68% above) | within 3% | `make test`, `top_gc/gc_write_amplification` |
-| tests | 306 passed, 12 known failures: `top_gc/gc_read_uncorrectable` failed only on its journal check in the final run and was then listed | | `make test` |
+| translation throughput, 100,000 random map-cache hits, DRAM at 80 cycles, backpressure | 0.9345 per cycle | at least 0.85 | `make test`, `top/translation_throughput` |
+| the same with a factory bad block in every data superblock | 0.9001 per cycle | at least 0.85 | `make test`, `top/translation_throughput_badblocks` |
+| the same with 2,048 of the 65,536 blocks listed bad in a DRAM table (3.1%) | 0.9021 per cycle | at least 0.85 | `make test`, `top/translation_throughput_badblocks_2pct` |
+| median hit latency with half of the requests missing, against none missing | 95 against 102 cycles (0.931 times) | at most 1.2 times | `make test`, `top/hit_latency` |
+| peak map misses in flight in that run | 242 | at least 200 | `make test`, `top/hit_latency` |
+| write amplification, steady random 4 KiB writes on the `top_gc` geometry over 12,096 host slots, against the greedy reference model | 1.1954 against 1.1884 (0.59% above) | within 3% | `make test`, `top_gc/gc_write_amplification` |
+| tests | 340 passed, no known failure | | `make test` |
 | second release proof, a simulated week of random overwrite on the `top_gc` geometry (RTL of an earlier landing) | 7 drive writes, 229,647 pages, passed; write amplification 4.2842 against the model's 4.5541; erase-count spread at most 6 | passes | `make proof`, `top_gc/gc_week` |
 | map-stream growth on a full drive with a one-slot map cache (DR-06, RTL of the map-victim fix) | passed in 2,963,589 cycles, 601 victims of which 136 map victims, 137 map-reserve openings | passes | `make proof`, `top_gc/reserve_full_drive_overwrite` |
 | first release proof, mixed commands checked against the reference model (first-release RTL) | 281,738 commands (640,541 pages written, 226,590 trimmed), all read back, passed | 200,000 | `make proof`, `top/mixed_200k` |
