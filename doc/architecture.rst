@@ -2190,6 +2190,26 @@ its own.
      - 1, ``sb_t``, ``rebuild_sb_t``
      - state of a superblock after the replay, one cycle after the read, for
        the load of mm_blk's superblock table
+   * - ``rebuild_blk_load``, ``blk_rebuild_load_done``
+     - out, in
+     - pulse, pulse
+     - mm_blk loads its tables from the rebuilt block table, after the recount
+   * - ``rebuild_ckpt_head_set``, ``rebuild_ckpt_head``
+     - out
+     - pulse, ``rebuild_head_t``
+     - slot and sequence number of the next record and the tail, from which
+       mm_ckpt resumes the journal
+   * - ``rebuild_xlt_version_set``, ``rebuild_xlt_version``
+     - out
+     - pulse, ``version_t``
+     - next version that mm_xlt hands out (DR-22)
+
+mm_rebuild takes the geometry parameters of mm_top (``CHANNELS``, ``WAYS``,
+``PLANES``, ``PAGES_PER_BLOCK``, ``SUPERBLOCKS`` and ``LOGICAL_PAGES``). The
+three pulses toward mm_blk, mm_ckpt and mm_xlt come once per rebuild, the load
+after the recount and the other two in the cycle before ``rebuild_busy``
+falls, with their values held until the next start. A rebuild that ends on an
+inconsistent journal sends no pulse.
 
 The unit contains the sequence itself, the journal side
 (``mm_rebuild_journal``) and the replay applier (``mm_rebuild_apply``). The

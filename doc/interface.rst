@@ -450,7 +450,8 @@ Each status is one 128-bit beat, sent once the operation has finished.
      - operation id from the header
    * - 87:85
      - ``status``
-     - 0 ok, 1 program fail, 2 erase fail, 3 uncorrectable read
+     - 0 ok, 1 program fail, 2 erase fail, 3 uncorrectable read, 4 erased
+       page (a read of a page not programmed since its erase)
    * - 84:81
      - ``fail_mask``
      - program and erase fail: bit p set when plane p failed
@@ -459,8 +460,15 @@ Each status is one 128-bit beat, sent once the operation has finished.
      - read: token of the first slot read. Zero otherwise
 
 A channel controller sends the status of a read only after its DMA writes into
-DRAM are visible to later AXI reads of the block. The block accepts each status.
-A status whose ``op_id`` is not in flight is dropped, and an assertion flags it.
+DRAM are visible to later AXI reads of the block. The block accepts each
+status. A status whose ``op_id`` is not in flight is dropped, and an assertion
+flags it.
+
+Status 4 is given to a read of a page that was not programmed since its erase,
+and its token is zero. The rebuild records such a slot as erased. Every other
+unit handles status 4 exactly like status 3, so a host read of an erased page
+completes with ``ST_UNCORRECTABLE`` and a map-page load of one is handled as an
+uncorrectable map page.
 
 A program fail or erase fail is counted, raised as an interrupt and handled
 with a spare block or a retire (see "Failure handling" in ``architecture.rst``).
@@ -470,7 +478,7 @@ from the write buffer or its buffer until then.
 To rebuild a lost summary, GC reads the token of every slot the summary page
 covers with one-slot reads into its token frame. Such a read can name an erased
 slot or a slot whose program failed. The controller must answer it with status
-3, or with status 0 and the token it finds. The map never names an erased slot,
+3 or 4, or with status 0 and the token it finds. The map never names an erased slot,
 so such a slot is found dead whatever token it returns.
 
 DRAM port
@@ -860,6 +868,14 @@ beat, and the slots past the end of the image in its last unit are pads (kind
 ordinary erase descriptor. An image is programmed between its start record and
 its root, and a flush never causes one. Images are not built yet.
 
+A rebuild reads each image slot with a one-slot read straight into its place in
+the directory or the block table. A slot whose read returns a status other than
+0, or a token other than the one above, sets bit 3 of ``REBUILD_RESULT``. The
+rebuild still runs to its end, but the map it leaves must not be used. A root
+whose part 0 holds 0x7FFF_FFFF names no image. The rebuild then formats the
+directory and the block table, as it does when no root is found, and replays
+the journal from the start record of that root.
+
 Rebuild region
 ~~~~~~~~~~~~~~
 
@@ -869,9 +885,73 @@ trim list. Entry i of the trim list is the 16 bytes at ``REBUILD_BASE`` + i x
 16 and holds the i-th ``JR_TRIM`` or ``JR_UNC`` record of the replay in journal
 order, without its check: kind in bits 119:116, sequence number in bits
 115:96, payload in bits 95:0 and zero in bits 127:120. The list holds at most
-one entry per journal slot, so it takes at most ``JOURNAL_SIZE`` bytes. The
-rest of the region, from ``REBUILD_BASE`` + ``JOURNAL_SIZE`` rounded up to
-4 KiB, is left to the token scan, whose layout is not defined yet.
+one entry per journal slot, so it takes at most ``JOURNAL_SIZE`` bytes.
+
+The rest of the region starts at T, which is ``REBUILD_BASE`` +
+``JOURNAL_SIZE`` rounded up to 4 KiB. It holds the following parts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Part
+     - Offset from T
+     - Content
+   * - read frames
+     - 0
+     - 256 frames of 4 KiB that flash reads of the rebuild write. Token reads
+       write frame 0, whose content is never used. Frames 1 to 255 are left to
+       the later steps.
+   * - token table
+     - 1 MiB
+     - one 16-byte entry per slot of each scanned superblock
+   * - map-token list
+     - 1 MiB + K x S x 16
+     - one 16-byte entry per map-page copy found by the scan
+
+S is SLOTS_PER_SB and K the number of scanned superblocks. The scanned
+superblocks are those of the scan list in ascending superblock number, and a
+superblock listed more than once is scanned once. Its scan index k is its
+position in that order, from 0 to K - 1. The entry of slot s (the PPA without
+its superblock field) of the superblock with index k lies at T + 1 MiB + (k x S
++ s) x 16. Since S is a power of two, the address takes a shift and two adds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits
+     - Token table entry
+   * - 127:84
+     - zero
+   * - 83:81
+     - status of the one-slot read: 0, 3 (uncorrectable) or 4 (erased)
+   * - 80:0
+     - token of the slot with status 0, zero otherwise
+
+A map-token list entry is written for slot 0 of every plane page whose read
+returns status 0 and token kind 1. Entries are appended in the order the reads
+complete, so their order is not defined. Entry j lies at T + 1 MiB + K x S x 16
++ j x 16.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits
+     - Map-token list entry
+   * - 127:112
+     - zero
+   * - 111:81
+     - PPA of the copy (slot 0 of its plane page)
+   * - 80:0
+     - token of the copy (kind 1, map page number, stamp)
+
+K is at most ``CKPT_CLOSES`` + 69 (see "Checkpoints" in ``architecture.rst``),
+and the map-token list holds at most one entry per four slots, so software
+reserves T - ``REBUILD_BASE`` + 1 MiB + (``CKPT_CLOSES`` + 69) x S x 20 bytes
+for the region. At the default geometry and ``CKPT_CLOSES`` of 16 the table and
+the list take 850 MiB.
 
 Head and tail
 ~~~~~~~~~~~~~
@@ -1187,8 +1267,9 @@ with ``pslverr`` high. A write to a read-only register is ignored.
      - proposed and not decoded yet: bit 0 the replay started from a
        complete root, bit 1 no record was
        acknowledged, bit 2 the journal is inconsistent and nothing was
-       replayed, bits 31:12 sequence number of the head. Valid once rebuild
-       done is set
+       replayed, bit 3 a slot of the image named by the root read
+       uncorrectable, erased or with a wrong token, bits 31:12 sequence number
+       of the head. Valid once rebuild done is set
    * - 0x0A4, 0x0A8
      - ``REBUILD_BASE_LO``, ``_HI``
      - RW

@@ -279,7 +279,7 @@ module mm_cmd_result
   assign flash_push = sched_cmd_read_done_valid;
   assign flash_push_event = '{
           op: MM_CMD_OP_W'(sched_cmd_read_done.ctx),
-          kind: (sched_cmd_read_done.status == FS_UNCORRECTABLE) ? CMD_EVENT_UNC : CMD_EVENT_DONE,
+          kind: mm_read_failed(sched_cmd_read_done.status) ? CMD_EVENT_UNC : CMD_EVENT_DONE,
           slot: '0
       };
 

@@ -423,7 +423,7 @@ module mm_mshr
   // An uncorrectable map page is filled only after the journal has acknowledged its mark, so
   // the read waits in a second queue. Acknowledges come in the order the marks were offered. No
   // map operation stamps a fill, so the mark carries version 0.
-  assign read_unc              = read_valid_q && read_done_q.status == FS_UNCORRECTABLE;
+  assign read_unc              = read_valid_q && mm_read_failed(read_done_q.status);
   assign unc_record            = '{map: 1'b1, id: MM_LPN_W'(read_mpn), version: '0};
 
   mm_mshr_queue #(
@@ -519,12 +519,12 @@ module mm_mshr
 
   // FILLED PAGES
   // A completed flash read wins a tie with the blank-fill writer, which holds its result
-  assign writer_done_ready = !(read_valid_q && read_done_q.status != FS_UNCORRECTABLE);
+  assign writer_done_ready = !(read_valid_q && !mm_read_failed(read_done_q.status));
 
   always_comb begin
     filled_push = 1'b0;
     filled_in   = writer_done;
-    if (read_valid_q && read_done_q.status != FS_UNCORRECTABLE) begin
+    if (read_valid_q && !mm_read_failed(read_done_q.status)) begin
       filled_push = 1'b1;
       filled_in   = '{miss: miss_id_t'(read_done_q.ctx), cslot: read_info.cslot, unc: 1'b0};
     end else if (writer_done_valid) begin
@@ -736,7 +736,7 @@ module mm_mshr
       mshr_csr_stat <= '0;
       mshr_csr_irq <= '0;
       mshr_csr_stat.writeback <= mshr_alloc_wb_valid && mshr_alloc_wb_ready;
-      mshr_csr_irq.map_unc    <= (read_valid_q && read_done_q.status == FS_UNCORRECTABLE) ||
+      mshr_csr_irq.map_unc    <= (read_valid_q && mm_read_failed(read_done_q.status)) ||
           (fill_pop && fill_lost);
     end
   end

@@ -239,8 +239,14 @@ package mm_pkg;
     FS_OK            = 3'd0,
     FS_PROGRAM_FAIL  = 3'd1,
     FS_ERASE_FAIL    = 3'd2,
-    FS_UNCORRECTABLE = 3'd3
+    FS_UNCORRECTABLE = 3'd3,
+    FS_ERASED        = 3'd4   // read of a page not programmed since its erase
   } fs_status_e;
+
+  // Outside the rebuild an erased page is handled as an uncorrectable one
+  function automatic logic mm_read_failed(fs_status_e status);
+    return status == FS_UNCORRECTABLE || status == FS_ERASED;
+  endfunction
 
   typedef struct packed {
     logic [27:0] reserved;
@@ -655,11 +661,19 @@ package mm_pkg;
   // Laid out as the REBUILD_RESULT register
   typedef struct packed {
     journal_seq_t head;
-    logic [8:0] reserved;
+    logic [7:0] reserved;
+    logic image_error;  // a slot of the root's image was unreadable or carried a wrong token
     logic error;  // the journal is inconsistent and nothing was replayed
     logic empty;  // no record was acknowledged
     logic root;  // the replay started from a complete root
   } rebuild_result_t;
+
+  // Where mm_ckpt resumes the journal after a rebuild
+  typedef struct packed {
+    journal_seq_t slot;  // slot of the next record
+    journal_seq_t seq;  // sequence number of the next record
+    journal_seq_t tail;  // sequence number of the start record the replay began at
+  } rebuild_head_t;
 
   // A data token found at slot, judged by the token rule against the entry of its LPN
   typedef struct packed {

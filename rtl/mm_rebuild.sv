@@ -5,7 +5,13 @@ module mm_rebuild
     parameter int unsigned CHANNELS = MM_CHANNELS,
     parameter int unsigned WAYS = MM_WAYS,
     parameter int unsigned PLANES = MM_PLANES,
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
+    /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS,
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned LOGICAL_PAGES = MM_LOGICAL_PAGES,
+    /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned BEATS = 16  // journal beats read ahead
 ) (
     input logic clk,
@@ -58,7 +64,19 @@ module mm_rebuild
 
     input  logic        blk_rebuild_sb_read_valid,
     input  sb_t         blk_rebuild_sb_read,
-    output rebuild_sb_t rebuild_blk_sb_state
+    output rebuild_sb_t rebuild_blk_sb_state,
+
+    // The load of mm_blk, the journal head and the version counter are not driven yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    output logic rebuild_blk_load,
+    input  logic blk_rebuild_load_done,
+
+    output logic          rebuild_ckpt_head_set,
+    output rebuild_head_t rebuild_ckpt_head,
+
+    output logic     rebuild_xlt_version_set,
+    output version_t rebuild_xlt_version
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   typedef enum logic [1:0] {
@@ -305,6 +323,11 @@ module mm_rebuild
   assign rebuild_sched_read = '0;
   assign rebuild_xlt_req_valid = 1'b0;
   assign rebuild_xlt_req = '0;
+  assign rebuild_blk_load = 1'b0;
+  assign rebuild_ckpt_head_set = 1'b0;
+  assign rebuild_ckpt_head = '0;
+  assign rebuild_xlt_version_set = 1'b0;
+  assign rebuild_xlt_version = '0;
 
   // STATUS
   always_ff @(posedge clk or negedge rst_n) begin

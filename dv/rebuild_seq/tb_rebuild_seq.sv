@@ -99,6 +99,12 @@ module tb_rebuild_seq;
   int unsigned gtd_formats = 0;
   int unsigned blk_formats = 0;
 
+  logic blk_load;
+  logic ckpt_head_set;
+  rebuild_head_t ckpt_head;
+  logic version_set;
+  version_t version;
+
   mm_rebuild #(
       .CHANNELS   (CHANNELS),
       .WAYS       (WAYS),
@@ -143,7 +149,13 @@ module tb_rebuild_seq;
       .blk_rebuild_format_done      (blk_format_done),
       .blk_rebuild_sb_read_valid    (sb_read_valid),
       .blk_rebuild_sb_read          (sb_read),
-      .rebuild_blk_sb_state         (sb_state)
+      .rebuild_blk_sb_state         (sb_state),
+      .rebuild_blk_load             (blk_load),
+      .blk_rebuild_load_done        (1'b0),
+      .rebuild_ckpt_head_set        (ckpt_head_set),
+      .rebuild_ckpt_head            (ckpt_head),
+      .rebuild_xlt_version_set      (version_set),
+      .rebuild_xlt_version          (version)
   );
 
   tb_rebuild_dram u_dram (
