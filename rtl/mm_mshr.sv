@@ -736,8 +736,7 @@ module mm_mshr
       mshr_csr_stat <= '0;
       mshr_csr_irq <= '0;
       mshr_csr_stat.writeback <= mshr_alloc_wb_valid && mshr_alloc_wb_ready;
-      mshr_csr_irq.map_unc    <= (read_valid_q && mm_read_failed(read_done_q.status)) ||
-          (fill_pop && fill_lost);
+      mshr_csr_irq.map_unc <= read_unc || (fill_pop && fill_lost);
     end
   end
 

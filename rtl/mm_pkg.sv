@@ -671,7 +671,7 @@ package mm_pkg;
   // Where mm_ckpt resumes the journal after a rebuild
   typedef struct packed {
     journal_seq_t slot;  // slot of the next record
-    journal_seq_t seq;  // sequence number of the next record
+    journal_seq_t seq;   // sequence number of the next record
     journal_seq_t tail;  // sequence number of the start record the replay began at
   } rebuild_head_t;
 
