@@ -2,4 +2,7 @@ rtl/mm_rebuild_jread.sv
 rtl/mm_rebuild_journal.sv
 rtl/mm_rebuild_token.sv
 rtl/mm_rebuild_apply.sv
+rtl/mm_rebuild_image.sv
+rtl/mm_rebuild_scan.sv
+rtl/mm_rebuild_maps.sv
 rtl/mm_rebuild.sv

@@ -5,13 +5,9 @@ module mm_rebuild
     parameter int unsigned CHANNELS = MM_CHANNELS,
     parameter int unsigned WAYS = MM_WAYS,
     parameter int unsigned PLANES = MM_PLANES,
-    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
-    /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS,
-    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned LOGICAL_PAGES = MM_LOGICAL_PAGES,
-    /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned BEATS = 16  // journal beats read ahead
 ) (
     input logic clk,
@@ -21,7 +17,7 @@ module mm_rebuild
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [MM_DRAM_ADDR_W-1:0] rebuild_base,
+    input logic [MM_DRAM_ADDR_W-1:0] rebuild_base,  // 4 KiB aligned
 
     input  logic            csr_rebuild_start,
     output logic            rebuild_csr_busy,
@@ -43,7 +39,7 @@ module mm_rebuild
     input  logic    dram_rebuild_b_valid,
     input  dram_b_t dram_rebuild_b,
 
-    // The token scan and the swaps are not built, so these paths stay idle
+    // The swaps are not built, so the lookup path stays idle
     /* verilator lint_off UNUSEDSIGNAL */
     output logic             rebuild_sched_read_valid,
     input  logic             rebuild_sched_read_ready,
@@ -66,8 +62,6 @@ module mm_rebuild
     input  sb_t         blk_rebuild_sb_read,
     output rebuild_sb_t rebuild_blk_sb_state,
 
-    // The load of mm_blk, the journal head and the version counter are not driven yet
-    /* verilator lint_off UNUSEDSIGNAL */
     output logic rebuild_blk_load,
     input  logic blk_rebuild_load_done,
 
@@ -76,14 +70,29 @@ module mm_rebuild
 
     output logic     rebuild_xlt_version_set,
     output version_t rebuild_xlt_version
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  typedef enum logic [1:0] {
-    REBUILD_IDLE   = 2'd0,
-    REBUILD_START  = 2'd1,
-    REBUILD_REPLAY = 2'd2,
-    REBUILD_DONE   = 2'd3
+  localparam int unsigned DIES = CHANNELS * WAYS;
+  localparam int unsigned MAP_PAGES = (LOGICAL_PAGES + MM_ENTRIES_PER_MAP_PAGE - 1) /
+      MM_ENTRIES_PER_MAP_PAGE;
+  localparam int unsigned DIR_SLOTS = (MAP_PAGES * 4 + 4095) / 4096;
+  localparam int unsigned BLK_SLOTS = (SUPERBLOCKS * DIES * PLANES * 8 + 4095) / 4096;
+  localparam int unsigned SLOT_BITS = $clog2(PAGES_PER_BLOCK * DIES * PLANES * 4);
+  localparam int unsigned SB_ADDR_W = (SUPERBLOCKS > 1) ? $clog2(SUPERBLOCKS) : 1;
+  localparam int unsigned COUNT_W = $clog2(SUPERBLOCKS + 1);
+  localparam int unsigned MAP_COUNT_W = SB_ADDR_W + SLOT_BITS;
+  localparam int unsigned FRAMES_SIZE = 1 << 20;  // read frames ahead of the token table
+  localparam int unsigned ROUNDED_W = MM_JOURNAL_SIZE_W - 12 + 1;
+
+  typedef enum logic [2:0] {
+    REBUILD_IDLE   = 3'd0,
+    REBUILD_START  = 3'd1,
+    REBUILD_REPLAY = 3'd2,  // image load and journal replay
+    REBUILD_SCAN   = 3'd3,  // token scan
+    REBUILD_MAPS   = 3'd4,  // map-page tokens into the directory
+    REBUILD_LOAD   = 3'd5,  // load of mm_blk
+    REBUILD_FINISH = 3'd6,
+    REBUILD_DONE   = 3'd7
   } rebuild_state_e;
 
   rebuild_state_e state_q;
@@ -100,6 +109,8 @@ module mm_rebuild
   logic replay_ready;
   rebuild_event_t replay_event;
   logic replay_root;
+  ppa_t replay_image;
+  rebuild_head_t journal_head;
   logic scan_valid;
   logic scan_ready;
   sb_t scan_sb;
@@ -121,23 +132,93 @@ module mm_rebuild
   logic apply_ar_ready;
   dram_a_t apply_ar;
   logic apply_r_valid;
+  logic apply_aw_valid;
+  dram_a_t apply_aw;
+  logic apply_w_valid;
+  dram_w_t apply_w;
+  logic apply_b_valid;
+  logic apply_sb_read_valid;
+  sb_t apply_sb_read;
 
-  // Formats
+  // Formats and image
   logic format_needed_q;
   logic format_started_q;
   logic gtd_formatted_q;
   logic blk_formatted_q;
   logic formatted;
+  logic image_named;
+  logic image_start_q;
+  logic image_started_q;
+  logic image_busy;
+  logic image_error;
+  logic image_loaded;
   logic events_allowed;
   logic replay_finished;
+  logic image_read_valid;
+  flash_read_t image_read;
+
+  // Token scan
+  logic scan_start_q;
+  logic scan_busy;
+  // The count of scanned superblocks waits for the swap step
+  // verilator lint_off UNUSEDSIGNAL
+  logic [COUNT_W-1:0] scan_count;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [MM_DRAM_ADDR_W-1:0] map_base;
+  logic [MAP_COUNT_W-1:0] map_count;
+  version_t scan_version_max;
+  logic scan_state_read_valid;
+  sb_t scan_state_read;
+  logic scan_read_valid;
+  flash_read_t scan_read;
+  logic scan_aw_valid;
+  dram_a_t scan_aw;
+  logic scan_w_valid;
+  dram_w_t scan_w;
+  logic scan_b_valid;
+  logic index_read_valid;
+  sb_t index_read;
+  logic index_scanned;
+  logic [SB_ADDR_W-1:0] index;
+
+  // Map-page tokens
+  logic maps_start_q;
+  logic maps_busy;
+  logic maps_read_valid;
+  flash_read_t maps_read;
+  logic maps_ar_valid;
+  dram_a_t maps_ar;
+  logic maps_r_valid;
+  logic maps_aw_valid;
+  dram_a_t maps_aw;
+  logic maps_w_valid;
+  dram_w_t maps_w;
+  logic maps_b_valid;
+
+  // Region
+  logic [ROUNDED_W-1:0] journal_frames_q;
+  logic [MM_DRAM_ADDR_W-1:0] frames_base_q;
+  logic [MM_DRAM_ADDR_W-1:0] token_base_q;
+  frame_t scratch;
+
+  // Load and versions
+  logic load_start_q;
+  logic replay_version_valid_q;
+  version_t replay_version_q;
+  version_t replay_max_q;
+  version_t seen_max_q;
+  version_t next_version_q;
 
   // SEQUENCE
-  // A start is ignored while a rebuild runs or commands are enabled.
+  // A start is ignored while a rebuild runs or commands are enabled. An inconsistent journal
+  // ends the rebuild after the replay, with nothing replayed and no step after it.
   assign start_taken = csr_rebuild_start && !cfg.enable &&
       (state_q == REBUILD_IDLE || state_q == REBUILD_DONE);
   assign formatted = gtd_formatted_q && blk_formatted_q;
+  assign image_loaded = image_started_q && !image_start_q && !image_busy;
   assign replay_finished = !journal_busy && journal_done && apply_idle &&
-      (!(format_needed_q || journal_result.empty) || formatted);
+      (!(format_needed_q || journal_result.empty) || formatted) &&
+      (!image_started_q || image_loaded);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,8 +235,26 @@ module mm_rebuild
         end
         REBUILD_REPLAY: begin
           if (replay_finished) begin
-            state_q <= REBUILD_DONE;
+            state_q <= journal_result.error ? REBUILD_DONE : REBUILD_SCAN;
           end
+        end
+        REBUILD_SCAN: begin
+          if (!scan_start_q && !scan_busy) begin
+            state_q <= REBUILD_MAPS;
+          end
+        end
+        REBUILD_MAPS: begin
+          if (!maps_start_q && !maps_busy) begin
+            state_q <= REBUILD_LOAD;
+          end
+        end
+        REBUILD_LOAD: begin
+          if (blk_rebuild_load_done) begin
+            state_q <= REBUILD_FINISH;
+          end
+        end
+        REBUILD_FINISH: begin
+          state_q <= REBUILD_DONE;
         end
         default: begin
           state_q <= REBUILD_IDLE;
@@ -166,9 +265,25 @@ module mm_rebuild
 
   assign journal_start = state_q == REBUILD_START;
 
+  // Each step is started by a pulse in its first cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_start_q <= 1'b0;
+      maps_start_q <= 1'b0;
+      load_start_q <= 1'b0;
+    end else begin
+      scan_start_q <= state_q == REBUILD_REPLAY && replay_finished && !journal_result.error;
+      maps_start_q <= state_q == REBUILD_SCAN && !scan_start_q && !scan_busy;
+      load_start_q <= state_q == REBUILD_MAPS && !maps_start_q && !maps_busy;
+    end
+  end
+
   // FORMATS
-  // A replay without a root, and a journal with no acknowledged record, start from a formatted
-  // directory and block table. No event is applied before both formats are answered.
+  // A replay without a root or from a root that names no image, and a journal with no
+  // acknowledged record, start from a formatted directory and block table. No event is applied
+  // before both formats are answered.
+  assign image_named = replay_image != MM_PPA_UNMAPPED;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       format_needed_q  <= 1'b0;
@@ -181,7 +296,7 @@ module mm_rebuild
       gtd_formatted_q  <= 1'b0;
       blk_formatted_q  <= 1'b0;
     end else if (state_q == REBUILD_REPLAY) begin
-      if ((replay_valid && !replay_root) ||
+      if ((replay_valid && (!replay_root || !image_named)) ||
           (!journal_busy && journal_done && journal_result.empty)) begin
         format_needed_q <= 1'b1;
       end
@@ -207,7 +322,46 @@ module mm_rebuild
     end
   end
 
-  assign events_allowed = state_q == REBUILD_REPLAY && (replay_root || formatted);
+  // IMAGE LOAD
+  // The image is loaded once the journal side has found a root that names one, and no event is
+  // applied before every slot has been answered.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      image_start_q   <= 1'b0;
+      image_started_q <= 1'b0;
+    end else if (start_taken) begin
+      image_start_q   <= 1'b0;
+      image_started_q <= 1'b0;
+    end else begin
+      image_start_q <= state_q == REBUILD_REPLAY && replay_valid && replay_root && image_named &&
+          !image_started_q && !image_start_q;
+      if (image_start_q) begin
+        image_started_q <= 1'b1;
+      end
+    end
+  end
+
+  mm_rebuild_image #(
+      .DIR_SLOTS(DIR_SLOTS),
+      .BLK_SLOTS(BLK_SLOTS)
+  ) u_image (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .dir_base  (cfg.dir_base),
+      .blk_base  (cfg.blk_base),
+      .start     (image_start_q),
+      .image     (replay_image),
+      .busy      (image_busy),
+      .error     (image_error),
+      .read_valid(image_read_valid),
+      .read_ready(rebuild_sched_read_ready && state_q == REBUILD_REPLAY),
+      .read      (image_read),
+      .done_valid(sched_rebuild_read_done_valid && state_q == REBUILD_REPLAY),
+      .done      (sched_rebuild_read_done)
+  );
+
+  assign events_allowed = state_q == REBUILD_REPLAY &&
+      ((replay_root && image_named) ? image_loaded : formatted);
   assign apply_event_valid = replay_valid && events_allowed;
   assign replay_ready = apply_event_ready && events_allowed;
 
@@ -227,6 +381,8 @@ module mm_rebuild
       .replay_ready         (replay_ready),
       .replay_event         (replay_event),
       .replay_root          (replay_root),
+      .replay_image         (replay_image),
+      .head                 (journal_head),
       .scan_valid           (scan_valid),
       .scan_ready           (scan_ready),
       .scan_sb              (scan_sb),
@@ -259,29 +415,163 @@ module mm_rebuild
       .scan_valid           (scan_valid),
       .scan_ready           (scan_ready),
       .scan_sb              (scan_sb),
-      .sb_read_valid        (blk_rebuild_sb_read_valid),
-      .sb_read              (blk_rebuild_sb_read),
+      .sb_read_valid        (apply_sb_read_valid),
+      .sb_read              (apply_sb_read),
       .sb_state             (rebuild_blk_sb_state),
       .rebuild_dram_ar_valid(apply_ar_valid),
       .rebuild_dram_ar_ready(apply_ar_ready),
       .rebuild_dram_ar      (apply_ar),
       .dram_rebuild_r_valid (apply_r_valid),
       .dram_rebuild_r       (dram_rebuild_r),
-      .rebuild_dram_aw_valid(rebuild_dram_aw_valid),
-      .rebuild_dram_aw_ready(rebuild_dram_aw_ready),
-      .rebuild_dram_aw      (rebuild_dram_aw),
-      .rebuild_dram_w_valid (rebuild_dram_w_valid),
-      .rebuild_dram_w_ready (rebuild_dram_w_ready),
-      .rebuild_dram_w       (rebuild_dram_w),
-      .dram_rebuild_b_valid (dram_rebuild_b_valid),
+      .rebuild_dram_aw_valid(apply_aw_valid),
+      .rebuild_dram_aw_ready(rebuild_dram_aw_ready && state_q == REBUILD_REPLAY),
+      .rebuild_dram_aw      (apply_aw),
+      .rebuild_dram_w_valid (apply_w_valid),
+      .rebuild_dram_w_ready (rebuild_dram_w_ready && state_q == REBUILD_REPLAY),
+      .rebuild_dram_w       (apply_w),
+      .dram_rebuild_b_valid (apply_b_valid),
       .dram_rebuild_b       (dram_rebuild_b)
   );
 
+  // The token scan reads the scan marks, and mm_blk the states once the scan is done
+  assign apply_sb_read_valid = (state_q == REBUILD_SCAN) ? scan_state_read_valid :
+      blk_rebuild_sb_read_valid;
+  assign apply_sb_read = (state_q == REBUILD_SCAN) ? scan_state_read : blk_rebuild_sb_read;
+
+  // REBUILD REGION
+  // The read frames follow the trim list at the next 4 KiB boundary, and the token table
+  // follows them. The settings do not change while a rebuild runs.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      journal_frames_q <= '0;
+      frames_base_q <= '0;
+      token_base_q <= '0;
+    end else begin
+      journal_frames_q <= ROUNDED_W'(cfg.journal_size[MM_JOURNAL_SIZE_W-1:12]) +
+          ROUNDED_W'(cfg.journal_size[11:0] != '0);
+      frames_base_q <= rebuild_base + (MM_DRAM_ADDR_W'(journal_frames_q) << 12);
+      token_base_q <= frames_base_q + MM_DRAM_ADDR_W'(FRAMES_SIZE);
+    end
+  end
+
+  assign scratch = frames_base_q[MM_DRAM_ADDR_W-1:12];
+
+  // TOKEN SCAN
+  mm_rebuild_scan #(
+      .CHANNELS       (CHANNELS),
+      .WAYS           (WAYS),
+      .PLANES         (PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
+      .SUPERBLOCKS    (SUPERBLOCKS)
+  ) u_scan (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .token_base           (token_base_q),
+      .scratch              (scratch),
+      .start                (scan_start_q),
+      .busy                 (scan_busy),
+      .scanned              (scan_count),
+      .map_base             (map_base),
+      .maps                 (map_count),
+      .version_max          (scan_version_max),
+      .state_read_valid     (scan_state_read_valid),
+      .state_read           (scan_state_read),
+      .state                (rebuild_blk_sb_state),
+      .index_read_valid     (index_read_valid),
+      .index_read           (index_read),
+      .index_scanned        (index_scanned),
+      .index                (index),
+      .read_valid           (scan_read_valid),
+      .read_ready           (rebuild_sched_read_ready && state_q == REBUILD_SCAN),
+      .read                 (scan_read),
+      .done_valid           (sched_rebuild_read_done_valid && state_q == REBUILD_SCAN),
+      .done                 (sched_rebuild_read_done),
+      .rebuild_dram_aw_valid(scan_aw_valid),
+      .rebuild_dram_aw_ready(rebuild_dram_aw_ready && state_q == REBUILD_SCAN),
+      .rebuild_dram_aw      (scan_aw),
+      .rebuild_dram_w_valid (scan_w_valid),
+      .rebuild_dram_w_ready (rebuild_dram_w_ready && state_q == REBUILD_SCAN),
+      .rebuild_dram_w       (scan_w),
+      .dram_rebuild_b_valid (scan_b_valid)
+  );
+
+  // MAP-PAGE TOKENS
+  mm_rebuild_maps #(
+      .CHANNELS       (CHANNELS),
+      .WAYS           (WAYS),
+      .PLANES         (PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
+      .SUPERBLOCKS    (SUPERBLOCKS)
+  ) u_maps (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .dir_base             (cfg.dir_base),
+      .token_base           (token_base_q),
+      .map_base             (map_base),
+      .maps                 (map_count),
+      .scratch              (scratch),
+      .start                (maps_start_q),
+      .busy                 (maps_busy),
+      .index_read_valid     (index_read_valid),
+      .index_read           (index_read),
+      .index_scanned        (index_scanned),
+      .index                (index),
+      .read_valid           (maps_read_valid),
+      .read_ready           (rebuild_sched_read_ready && state_q == REBUILD_MAPS),
+      .read                 (maps_read),
+      .done_valid           (sched_rebuild_read_done_valid && state_q == REBUILD_MAPS),
+      .done                 (sched_rebuild_read_done),
+      .rebuild_dram_ar_valid(maps_ar_valid),
+      .rebuild_dram_ar_ready(rebuild_dram_ar_ready && state_q == REBUILD_MAPS),
+      .rebuild_dram_ar      (maps_ar),
+      .dram_rebuild_r_valid (maps_r_valid),
+      .dram_rebuild_r       (dram_rebuild_r),
+      .rebuild_dram_aw_valid(maps_aw_valid),
+      .rebuild_dram_aw_ready(rebuild_dram_aw_ready && state_q == REBUILD_MAPS),
+      .rebuild_dram_aw      (maps_aw),
+      .rebuild_dram_w_valid (maps_w_valid),
+      .rebuild_dram_w_ready (rebuild_dram_w_ready && state_q == REBUILD_MAPS),
+      .rebuild_dram_w       (maps_w),
+      .dram_rebuild_b_valid (maps_b_valid)
+  );
+
+  // The swaps, the trims and the recount (steps 5 to 7) are to run between the map-page tokens
+  // and the load of mm_blk. They are not built, so the lookup path stays idle.
+  assign rebuild_xlt_req_valid = 1'b0;
+  assign rebuild_xlt_req = '0;
+
+  // FLASH READS
+  // Only one step reads at a time, and each has every answer before the next one starts.
+  always_comb begin
+    unique case (state_q)
+      REBUILD_REPLAY: begin
+        rebuild_sched_read_valid = image_read_valid;
+        rebuild_sched_read = image_read;
+      end
+      REBUILD_SCAN: begin
+        rebuild_sched_read_valid = scan_read_valid;
+        rebuild_sched_read = scan_read;
+      end
+      REBUILD_MAPS: begin
+        rebuild_sched_read_valid = maps_read_valid;
+        rebuild_sched_read = maps_read;
+      end
+      default: begin
+        rebuild_sched_read_valid = 1'b0;
+        rebuild_sched_read = image_read;
+      end
+    endcase
+  end
+
   // READ ADDRESS ARBITER
-  // The two readers alternate. A request offered and not yet taken keeps the port.
+  // The journal side and the applier alternate during the replay. A request offered and not yet
+  // taken keeps the port. The map-page step reads alone.
   logic ar_owner_q;  // 1: applier
   logic ar_locked_q;
   logic ar_pick;
+  logic maps_reading;
+
+  assign maps_reading = state_q == REBUILD_MAPS;
 
   always_comb begin
     if (ar_locked_q) begin
@@ -298,49 +588,107 @@ module mm_rebuild
       ar_owner_q  <= 1'b0;
       ar_locked_q <= 1'b0;
     end else begin
-      ar_locked_q <= rebuild_dram_ar_valid && !rebuild_dram_ar_ready;
-      if (rebuild_dram_ar_valid) begin
+      ar_locked_q <= rebuild_dram_ar_valid && !rebuild_dram_ar_ready && !maps_reading;
+      if (rebuild_dram_ar_valid && !maps_reading) begin
         ar_owner_q <= ar_pick;
       end
     end
   end
 
-  assign rebuild_dram_ar_valid = ar_pick ? apply_ar_valid : journal_ar_valid;
-  assign rebuild_dram_ar = ar_pick ? apply_ar : journal_ar;
-  assign apply_ar_ready = ar_pick && rebuild_dram_ar_ready;
-  assign journal_ar_ready = !ar_pick && rebuild_dram_ar_ready;
+  assign rebuild_dram_ar_valid = maps_reading ? maps_ar_valid :
+      (ar_pick ? apply_ar_valid : journal_ar_valid);
+  assign rebuild_dram_ar = maps_reading ? maps_ar : (ar_pick ? apply_ar : journal_ar);
+  assign apply_ar_ready = !maps_reading && ar_pick && rebuild_dram_ar_ready;
+  assign journal_ar_ready = !maps_reading && !ar_pick && rebuild_dram_ar_ready;
 
-  // The applier reads with its own id, and the journal side with id 0.
+  // The journal side reads with id 0, the applier with its own id and the map-page step with
+  // the id after it.
   assign apply_r_valid = dram_rebuild_r_valid &&
       dram_rebuild_r.id == MM_DRAM_LID_W'(MM_REBUILD_READ_ID);
-  assign journal_r_valid = dram_rebuild_r_valid &&
-      dram_rebuild_r.id != MM_DRAM_LID_W'(MM_REBUILD_READ_ID);
+  assign maps_r_valid = dram_rebuild_r_valid &&
+      dram_rebuild_r.id == MM_DRAM_LID_W'(MM_REBUILD_READ_ID + 1);
+  assign journal_r_valid = dram_rebuild_r_valid && dram_rebuild_r.id == '0;
 
-  // STEPS NOT BUILT
-  // The token scan, the token and trim swaps and the recount come after the replay. Until they
-  // exist, the replay is the last step and these paths are never used.
-  assign rebuild_sched_read_valid = 1'b0;
-  assign rebuild_sched_read = '0;
-  assign rebuild_xlt_req_valid = 1'b0;
-  assign rebuild_xlt_req = '0;
-  assign rebuild_blk_load = 1'b0;
-  assign rebuild_ckpt_head_set = 1'b0;
-  assign rebuild_ckpt_head = '0;
-  assign rebuild_xlt_version_set = 1'b0;
-  assign rebuild_xlt_version = '0;
+  // WRITES
+  // The applier writes with id 0, the token scan with id 1 and the map-page step with id 2.
+  always_comb begin
+    unique case (state_q)
+      REBUILD_SCAN: begin
+        rebuild_dram_aw_valid = scan_aw_valid;
+        rebuild_dram_aw = scan_aw;
+        rebuild_dram_w_valid = scan_w_valid;
+        rebuild_dram_w = scan_w;
+      end
+      REBUILD_MAPS: begin
+        rebuild_dram_aw_valid = maps_aw_valid;
+        rebuild_dram_aw = maps_aw;
+        rebuild_dram_w_valid = maps_w_valid;
+        rebuild_dram_w = maps_w;
+      end
+      default: begin
+        rebuild_dram_aw_valid = apply_aw_valid;
+        rebuild_dram_aw = apply_aw;
+        rebuild_dram_w_valid = apply_w_valid;
+        rebuild_dram_w = apply_w;
+      end
+    endcase
+  end
+
+  assign apply_b_valid = dram_rebuild_b_valid && dram_rebuild_b.id == '0;
+  assign scan_b_valid  = dram_rebuild_b_valid && dram_rebuild_b.id == MM_DRAM_LID_W'(1);
+  assign maps_b_valid  = dram_rebuild_b_valid && dram_rebuild_b.id == MM_DRAM_LID_W'(2);
+
+  // HIGHEST VERSION
+  // The start record carries the version counter, and trims and marks the version the map gave
+  // them. The counter is set one above these and every token and stamp the scan read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_version_valid_q <= 1'b0;
+      replay_version_q <= '0;
+      replay_max_q <= '0;
+      seen_max_q <= '0;
+      next_version_q <= '0;
+    end else if (start_taken) begin
+      replay_version_valid_q <= 1'b0;
+      replay_max_q <= '0;
+    end else begin
+      replay_version_valid_q <= apply_event_valid && apply_event_ready &&
+          (replay_event.kind == JR_TRIM || replay_event.kind == JR_UNC ||
+           replay_event.kind == JR_CKPT_START);
+      replay_version_q <= (replay_event.kind == JR_CKPT_START) ?
+          replay_event.payload[35+:MM_VERSION_W] : replay_event.payload[MM_VERSION_W-1:0];
+      if (replay_version_valid_q && replay_version_q > replay_max_q) begin
+        replay_max_q <= replay_version_q;
+      end
+      seen_max_q <= (replay_max_q > scan_version_max) ? replay_max_q : scan_version_max;
+      next_version_q <= seen_max_q + version_t'(1);
+    end
+  end
+
+  // LOAD AND HAND-OVER
+  assign rebuild_blk_load = load_start_q;
+  assign rebuild_ckpt_head_set = state_q == REBUILD_FINISH;
+  assign rebuild_ckpt_head = journal_head;
+  assign rebuild_xlt_version_set = state_q == REBUILD_FINISH;
+  assign rebuild_xlt_version = next_version_q;
 
   // STATUS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_q   <= 1'b0;
       result_q <= '0;
+    end else if (start_taken) begin
+      done_q <= 1'b0;
     end else if (state_q == REBUILD_REPLAY && replay_finished) begin
-      done_q   <= 1'b1;
       result_q <= journal_result;
+      result_q.image_error <= image_started_q && image_error;
+      done_q <= journal_result.error;
+    end else if (state_q == REBUILD_FINISH) begin
+      done_q <= 1'b1;
     end
   end
 
-  assign rebuild_busy = state_q == REBUILD_START || state_q == REBUILD_REPLAY;
+  assign rebuild_busy = state_q != REBUILD_IDLE && state_q != REBUILD_DONE;
   assign rebuild_csr_busy = rebuild_busy;
   assign rebuild_csr_done = done_q;
   assign rebuild_csr_result = result_q;

@@ -19,6 +19,8 @@ module mm_rebuild_journal
     input  logic           replay_ready,
     output rebuild_event_t replay_event,
     output logic           replay_root,   // replay from a root, set before the first event
+    output ppa_t           replay_image,  // image named by that root, with replay_root
+    output rebuild_head_t  head,          // where the writer resumes, once done
 
     output logic scan_valid,
     input  logic scan_ready,
@@ -107,6 +109,9 @@ module mm_rebuild_journal
   logic root_found_q;
   journal_seq_t root_start_q;
   journal_seq_t root_last_seq_q;
+  ppa_t part_image_q;
+  ppa_t root_image_q;
+  ppa_t slot_image;
   journal_seq_t chain_span_q;
   journal_seq_t root_span_q;
   logic replay_bad;
@@ -377,6 +382,7 @@ module mm_rebuild_journal
   // A root counts once its parts 0 to last carry one start sequence number, other records
   // between them allowed. A break in the run drops it.
   assign chain_continues = slot_ok && chain_valid_q && slot_seq == chain_prev_q + ONE;
+  assign slot_image = ppa_t'(slot_root.sbs);
   assign part_fits = slot_root.count <= 4'(MM_JOURNAL_ROOT_SBS);
   assign part_follows = chain_continues && part_valid_q && slot_root.part == part_next_q &&
       slot_root.start == part_start_q;
@@ -409,6 +415,8 @@ module mm_rebuild_journal
       root_found_q <= 1'b0;
       root_start_q <= '0;
       root_last_seq_q <= '0;
+      part_image_q <= '0;
+      root_image_q <= '0;
     end else if (state_q == JOURNAL_CHAIN_SETUP) begin
       part_valid_q <= 1'b0;
       root_found_q <= 1'b0;
@@ -421,11 +429,15 @@ module mm_rebuild_journal
         part_valid_q <= part_fits && !slot_root.last && (slot_root.part == '0 || part_follows);
         part_start_q <= slot_root.start;
         part_next_q  <= slot_root.part + 3'd1;
+        if (slot_root.part == '0) begin
+          part_image_q <= slot_image;
+        end
       end
       if (root_complete) begin
         root_found_q <= 1'b1;
         root_start_q <= slot_root.start;
         root_last_seq_q <= slot_seq;
+        root_image_q <= (slot_root.part == '0) ? slot_image : part_image_q;
       end
     end
   end
@@ -532,6 +544,7 @@ module mm_rebuild_journal
   assign replay_valid = record_valid_q && !event_sent_q;
   assign replay_event = record_q;
   assign replay_root = from_root_q;
+  assign replay_image = root_image_q;
   assign scan_valid = record_valid_q && event_sent_q && scan_index_q != scan_count_q;
   assign scan_sb = scan_sbs_q[scan_index_q];
 
@@ -572,6 +585,23 @@ module mm_rebuild_journal
     end
   end
 
+  // HEAD FOR THE WRITER
+  // With no acknowledged record the writer starts over at slot 0 with sequence 0.
+  rebuild_head_t head_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= '0;
+    end else if (state_q == JOURNAL_IDLE && start) begin
+      head_q <= '0;
+    end else if (state_q == JOURNAL_REPLAY_SETUP && !result_q.empty) begin
+      head_q.slot <= (head_slot_q == slots_q - ONE) ? '0 : head_slot_q + ONE;
+      head_q.seq  <= head_seq_q + ONE;
+      head_q.tail <= root_found_q ? root_start_q : '0;
+    end
+  end
+
+  assign head   = head_q;
   assign busy   = state_q != JOURNAL_IDLE;
   assign done   = done_q;
   assign result = result_q;

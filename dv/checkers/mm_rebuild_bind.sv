@@ -82,11 +82,15 @@ bind mm_rebuild mm_rebuild_chk u_chk (
     .rebuild_blk_format      (rebuild_blk_format),
     .formatted               (formatted),
     .replay_root             (replay_root),
+    .image_named             (image_named),
+    .image_loaded            (image_loaded),
     .apply_event_valid       (apply_event_valid),
     .apply_event_ready       (apply_event_ready),
     .rebuild_dram_ar_valid   (rebuild_dram_ar_valid),
     .rebuild_dram_ar_ready   (rebuild_dram_ar_ready),
     .rebuild_dram_ar         (rebuild_dram_ar),
     .rebuild_sched_read_valid(rebuild_sched_read_valid),
+    .rebuild_sched_read_ready(rebuild_sched_read_ready),
+    .rebuild_sched_read      (rebuild_sched_read),
     .rebuild_xlt_req_valid   (rebuild_xlt_req_valid)
 );

@@ -5,18 +5,22 @@ module mm_rebuild_chk
     input logic clk,
     input logic rst_n,
 
-    input logic    rebuild_busy,
-    input logic    rebuild_gtd_format,
-    input logic    rebuild_blk_format,
-    input logic    formatted,
-    input logic    replay_root,
-    input logic    apply_event_valid,
-    input logic    apply_event_ready,
-    input logic    rebuild_dram_ar_valid,
-    input logic    rebuild_dram_ar_ready,
-    input dram_a_t rebuild_dram_ar,
-    input logic    rebuild_sched_read_valid,
-    input logic    rebuild_xlt_req_valid
+    input logic        rebuild_busy,
+    input logic        rebuild_gtd_format,
+    input logic        rebuild_blk_format,
+    input logic        formatted,
+    input logic        replay_root,
+    input logic        image_named,
+    input logic        image_loaded,
+    input logic        apply_event_valid,
+    input logic        apply_event_ready,
+    input logic        rebuild_dram_ar_valid,
+    input logic        rebuild_dram_ar_ready,
+    input dram_a_t     rebuild_dram_ar,
+    input logic        rebuild_sched_read_valid,
+    input logic        rebuild_sched_read_ready,
+    input flash_read_t rebuild_sched_read,
+    input logic        rebuild_xlt_req_valid
 );
 
   // The bench reads this count, so a failed property also fails the test
@@ -42,12 +46,28 @@ module mm_rebuild_chk
 
   events_after_format :
   assert property (@(posedge clk) disable iff (!rst_n)
-      apply_event_valid && apply_event_ready |-> replay_root || formatted)
-  else report("event applied before the formats of a replay without a root");
+      apply_event_valid && apply_event_ready |-> (replay_root && image_named) || formatted)
+  else report("event applied before the formats of a replay without an image");
 
-  steps_not_built :
+  events_after_image :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !rebuild_sched_read_valid && !rebuild_xlt_req_valid)
-  else report("token read or swap from a step that is not built");
+      apply_event_valid && apply_event_ready && replay_root && image_named |-> image_loaded)
+  else report("event applied before the image was loaded");
+
+  read_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rebuild_sched_read_valid && !rebuild_sched_read_ready |=> rebuild_sched_read_valid &&
+      $stable(
+      rebuild_sched_read
+  ))
+  else report("flash read changed before it was taken");
+
+  reads_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) rebuild_sched_read_valid |-> rebuild_busy)
+  else report("flash read while no rebuild runs");
+
+  swaps_not_built :
+  assert property (@(posedge clk) disable iff (!rst_n) !rebuild_xlt_req_valid)
+  else report("swap from a step that is not built");
 
 endmodule

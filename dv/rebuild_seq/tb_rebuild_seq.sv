@@ -1,4 +1,4 @@
-// Rebuild-sequence bench: random journals replayed into DRAM and checked against a model.
+// Rebuild-sequence bench: random journals and flash contents rebuilt and checked against a model.
 module tb_rebuild_seq;
   import mm_pkg::*;
 
@@ -9,6 +9,16 @@ module tb_rebuild_seq;
   localparam int unsigned DIES = CHANNELS * WAYS;
   localparam int unsigned ENTRIES_PER_SB = DIES * PLANES;
   localparam int unsigned MAP_PAGES = 512;
+  localparam int unsigned PAGES_PER_BLOCK = 4;
+  localparam int unsigned LOGICAL_PAGES = MAP_PAGES * MM_ENTRIES_PER_MAP_PAGE;
+  localparam int unsigned SLOTS_PER_SB = PAGES_PER_BLOCK * DIES * PLANES * 4;
+  localparam int unsigned SLOT_BITS = $clog2(SLOTS_PER_SB);
+  localparam int unsigned DIR_SLOTS = (MAP_PAGES * 4 + 4095) / 4096;
+  localparam int unsigned BLK_SLOTS = (SUPERBLOCKS * ENTRIES_PER_SB * 8 + 4095) / 4096;
+  localparam int unsigned IMAGE_SLOTS = DIR_SLOTS + BLK_SLOTS;
+  localparam longint unsigned FRAMES_SIZE = 64'd1 << 20;
+  localparam int unsigned NO_IMAGE = 32'h7FFF_FFFF;
+  localparam int unsigned LOST = 32'h7FFF_FFFE;
   localparam longint unsigned JOURNAL_BASE = 64'h00_B800_0000;
   localparam longint unsigned DIR_BASE = 64'h01_0000_0000;
   localparam longint unsigned BLK_BASE = 64'h02_0000_0000;
@@ -40,7 +50,11 @@ module tb_rebuild_seq;
   logic b_valid;
   dram_b_t b;
   logic sched_read_valid;
+  logic sched_read_ready;
   flash_read_t sched_read;
+  logic read_done_valid;
+  flash_read_done_t read_done;
+  logic blk_load_done;
   logic xlt_req_valid;
   xlt_req_t xlt_req;
   logic gtd_format;
@@ -67,6 +81,18 @@ module tb_rebuild_seq;
   int unsigned min_roots;
   int unsigned min_formats;
   int unsigned min_errors;
+  int unsigned image_percent;
+  int unsigned bad_image_percent;
+  int unsigned reopen_percent;
+  int unsigned erased_percent;
+  int unsigned map_percent;
+  int unsigned unc_percent;
+  int unsigned flash_latency;
+  int unsigned read_ready_percent;
+  int unsigned min_images;
+  int unsigned min_bad_images;
+  int unsigned min_duplicates;
+  int unsigned min_map_changes;
 
   // JOURNAL MODEL
   int unsigned slots;
@@ -75,16 +101,34 @@ module tb_rebuild_seq;
   longint unsigned written;
   longint unsigned ckpt_start[$];
   longint unsigned ckpt_last[$];
+  int unsigned ckpt_image[$];
+  int unsigned listed_sbs[$];
   int unsigned open_set[$];
   int unsigned next_sb;
   logic [127:0] old_content[longint unsigned];
   bit landed[longint unsigned];
+
+  // FLASH MODEL
+  // Slots that were never programmed read erased.
+  token_t flash_token[int unsigned];
+  bit flash_unc[int unsigned];
+  logic [MM_DRAM_DATA_W-1:0] flash_frame[int unsigned][];
+  int unsigned flash_reads[int unsigned];  // token reads of each PPA into the scratch frame
 
   // EXPECTED
   rebuild_event_t expect_events[$];
   int unsigned expect_scans[$];
   rebuild_result_t expect_result;
   bit expect_format;
+  int unsigned expect_image;
+  bit scanned[SUPERBLOCKS];
+  int unsigned scan_index[SUPERBLOCKS];
+  int unsigned scan_count;
+  longint unsigned tables_base;
+  longint unsigned token_base;
+  logic [111:0] expect_list[$];
+  version_t expect_version;
+  rebuild_head_t expect_head;
   logic [MM_DRAM_DATA_W-1:0] model[longint unsigned];
   rebuild_sb_t model_state[SUPERBLOCKS];
   int unsigned model_trims;
@@ -98,6 +142,17 @@ module tb_rebuild_seq;
   longint unsigned lines_checked = 0;
   int unsigned gtd_formats = 0;
   int unsigned blk_formats = 0;
+  int unsigned images_seen = 0;
+  int unsigned bad_images_seen = 0;
+  int unsigned duplicates_seen = 0;
+  int unsigned map_changes = 0;
+  int unsigned map_copies_seen = 0;
+  longint unsigned tokens_checked = 0;
+  int unsigned loads = 0;
+  int unsigned head_sets = 0;
+  int unsigned version_sets = 0;
+  rebuild_head_t head_seen;
+  version_t version_seen;
 
   logic blk_load;
   logic ckpt_head_set;
@@ -106,10 +161,12 @@ module tb_rebuild_seq;
   version_t version;
 
   mm_rebuild #(
-      .CHANNELS   (CHANNELS),
-      .WAYS       (WAYS),
-      .PLANES     (PLANES),
-      .SUPERBLOCKS(SUPERBLOCKS)
+      .CHANNELS       (CHANNELS),
+      .WAYS           (WAYS),
+      .PLANES         (PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
+      .SUPERBLOCKS    (SUPERBLOCKS),
+      .LOGICAL_PAGES  (LOGICAL_PAGES)
   ) u_dut (
       .clk                          (clk),
       .rst_n                        (rst_n),
@@ -134,10 +191,10 @@ module tb_rebuild_seq;
       .dram_rebuild_b_valid         (b_valid),
       .dram_rebuild_b               (b),
       .rebuild_sched_read_valid     (sched_read_valid),
-      .rebuild_sched_read_ready     (1'b1),
+      .rebuild_sched_read_ready     (sched_read_ready),
       .rebuild_sched_read           (sched_read),
-      .sched_rebuild_read_done_valid(1'b0),
-      .sched_rebuild_read_done      ('0),
+      .sched_rebuild_read_done_valid(read_done_valid),
+      .sched_rebuild_read_done      (read_done),
       .rebuild_xlt_req_valid        (xlt_req_valid),
       .rebuild_xlt_req_ready        (1'b1),
       .rebuild_xlt_req              (xlt_req),
@@ -151,7 +208,7 @@ module tb_rebuild_seq;
       .blk_rebuild_sb_read          (sb_read),
       .rebuild_blk_sb_state         (sb_state),
       .rebuild_blk_load             (blk_load),
-      .blk_rebuild_load_done        (1'b0),
+      .blk_rebuild_load_done        (blk_load_done),
       .rebuild_ckpt_head_set        (ckpt_head_set),
       .rebuild_ckpt_head            (ckpt_head),
       .rebuild_xlt_version_set      (version_set),
@@ -243,12 +300,19 @@ module tb_rebuild_seq;
           payload[11:0] = 12'(open_set[index]);
           open_set.delete(index);
         end else begin
+          int unsigned sb = next_sb;
+          if (listed_sbs.size() > 0 && $urandom % 100 < reopen_percent) begin
+            sb = listed_sbs[$urandom%listed_sbs.size()];
+          end else begin
+            next_sb = (next_sb + 1 + $urandom % 7) % SUPERBLOCKS;
+          end
           kind = JR_SB_OPEN;
           payload[13:12] = 2'($urandom % 4);
-          payload[11:0] = 12'(next_sb);
-          open_set.push_back(next_sb);
-          if (in_ckpt) root_list.push_back(next_sb);
-          next_sb = (next_sb + 1 + $urandom % 7) % SUPERBLOCKS;
+          payload[11:0] = 12'(sb);
+          open_set.push_back(sb);
+          listed_sbs.push_back(sb);
+          if (listed_sbs.size() > 16) void'(listed_sbs.pop_front());
+          if (in_ckpt) root_list.push_back(sb);
         end
       end
       4: begin
@@ -274,7 +338,7 @@ module tb_rebuild_seq;
       7, 8, 9, 10: begin
         kind = JR_DIR_DELTA;
         payload[49:31] = 19'($urandom % MAP_PAGES);
-        payload[30:0] = 31'($urandom);
+        payload[30:0] = 31'(random_page_ppa());
       end
       default: begin
         kind = JR_MAP_LOST;
@@ -283,6 +347,11 @@ module tb_rebuild_seq;
       end
     endcase
     return payload;
+  endfunction
+
+  // Slot 0 of a random plane page
+  function automatic int unsigned random_page_ppa();
+    return ($urandom % (SUPERBLOCKS * SLOTS_PER_SB / 4)) * 4;
   endfunction
 
   // A root moves the tail only once it is past the records that can still be in flight.
@@ -298,6 +367,7 @@ module tb_rebuild_seq;
     int unsigned part = 0;
     int unsigned number = 0;
     int unsigned root_list[$];
+    int unsigned image = NO_IMAGE;
     high = slots / 8 + $urandom % (slots / 2 - slots / 8 - 8);
     while (written < total) begin
       int unsigned kind;
@@ -326,15 +396,22 @@ module tb_rebuild_seq;
         root_payload = '0;
         root_payload.start = journal_seq_t'(start_seq % SEQ_RANGE);
         root_payload.part = 3'(part);
-        while (root_payload.count < 4'(MM_JOURNAL_ROOT_SBS) && root_list.size() > 0) begin
-          root_payload.sbs[root_payload.count] = sb_t'(root_list.pop_front());
-          root_payload.count++;
+        if (part == 0) begin
+          image = ($urandom % 100 < image_percent) ?
+              ($urandom % SUPERBLOCKS) * SLOTS_PER_SB + ($urandom % 4) * 4 : NO_IMAGE;
+          root_payload.sbs = $bits(root_payload.sbs)'(image);
+        end else begin
+          while (root_payload.count < 4'(MM_JOURNAL_ROOT_SBS) && root_list.size() > 0) begin
+            root_payload.sbs[root_payload.count] = sb_t'(root_list.pop_front());
+            root_payload.count++;
+          end
         end
         root_payload.last = root_list.size() == 0;
         if (root_payload.last) begin
           in_ckpt = 0;
           ckpt_start.push_back(start_seq);
           ckpt_last.push_back(written);
+          ckpt_image.push_back(image);
           pending_start.push_back(start_seq);
           pending_last.push_back(written);
         end
@@ -372,12 +449,16 @@ module tb_rebuild_seq;
     expect_scans.delete();
     expect_result = '0;
     expect_format = 0;
+    expect_image  = NO_IMAGE;
+    expect_head   = '0;
     if (head < 0) begin
       expect_result.empty = 1'b1;
       expect_format = 1;
       return;
     end
     expect_result.head = journal_seq_t'(longint'(head) % SEQ_RANGE);
+    expect_head.slot = journal_seq_t'((longint'(head) + 1) % slots);
+    expect_head.seq = journal_seq_t'((longint'(head) + 1) % SEQ_RANGE);
     root_index = -1;
     for (int index = ckpt_last.size() - 1; index >= 0; index--) begin
       if (longint'(ckpt_last[index]) <= head) begin
@@ -403,6 +484,9 @@ module tb_rebuild_seq;
       longint unsigned first = ckpt_start[root_index];
       longint unsigned last = ckpt_last[root_index];
       expect_result.root = 1'b1;
+      expect_image = ckpt_image[root_index];
+      expect_format = expect_image == NO_IMAGE;
+      expect_head.tail = journal_seq_t'(first % SEQ_RANGE);
       for (longint unsigned seq = first; seq <= longint'(head); seq++) begin
         logic [127:0] record = truth[seq%slots];
         journal_root_t root_payload = journal_root_t'(record[8+:$bits(journal_root_t)]);
@@ -466,11 +550,23 @@ module tb_rebuild_seq;
     end
   endfunction
 
-  // Stands in for the loaded image: random directory entries, and block-table entries with one
-  // erase count per superblock.
+  // Tables as an image holds them: directory entries that are unmapped, lost or name a plane
+  // page (often a copy of their own map page), and block-table entries with one erase count per
+  // superblock.
+  int unsigned map_copies[int unsigned][$];
+
+  function automatic int unsigned random_directory_entry(int unsigned page);
+    int unsigned choice = $urandom % 10;
+    if (choice == 0) return NO_IMAGE;
+    if (choice == 1) return LOST;
+    if (choice < 7 && map_copies.exists(page))
+      return map_copies[page][$urandom%map_copies[page].size()];
+    return random_page_ppa();
+  endfunction
+
   function automatic void model_image();
     for (int unsigned page = 0; page < MAP_PAGES; page++) begin
-      model_write(DIR_BASE + page * 4, 4, 128'({1'b0, 31'($urandom)}));
+      model_write(DIR_BASE + page * 4, 4, 128'(random_directory_entry(page)));
     end
     for (int unsigned sb = 0; sb < SUPERBLOCKS; sb++) begin
       int unsigned erases = $urandom % 65536;
@@ -534,6 +630,305 @@ module tb_rebuild_seq;
     endcase
   endfunction
 
+  // FLASH CONTENTS
+  // Map-page copies use the first 64 map pages and small stamps, so that pages have several
+  // copies and stamps tie.
+  function automatic version_t random_version();
+    return version_t'({$urandom % 256, $urandom});
+  endfunction
+
+  function automatic void make_flash();
+    flash_token.delete();
+    flash_unc.delete();
+    flash_frame.delete();
+    flash_reads.delete();
+    map_copies.delete();
+    for (int unsigned ppa = 0; ppa < SUPERBLOCKS * SLOTS_PER_SB; ppa += 4) begin
+      int unsigned choice = $urandom % 100;
+      if (choice < erased_percent) continue;
+      if (choice < erased_percent + map_percent) begin
+        token_t copy;
+        copy.kind = TOKEN_MAP;
+        copy.id = MM_LPN_W'($urandom % 64);
+        copy.version = version_t'(1 + $urandom % 8);
+        for (int unsigned slot = 0; slot < 4; slot++) flash_token[ppa+slot] = copy;
+        map_copies[int'(copy.id)].push_back(ppa);
+      end else begin
+        for (int unsigned slot = 0; slot < 4; slot++) begin
+          token_t data;
+          data.kind = ($urandom % 20 == 0) ? TOKEN_PAD : TOKEN_DATA;
+          data.id = (data.kind == TOKEN_PAD) ? '0 : MM_LPN_W'($urandom);
+          data.version = (data.kind == TOKEN_PAD) ? '0 : random_version();
+          flash_token[ppa+slot] = data;
+        end
+      end
+      for (int unsigned slot = 0; slot < 4; slot++) begin
+        if ($urandom % 100 < unc_percent) flash_unc[ppa+slot] = 1'b1;
+      end
+    end
+  endfunction
+
+  // The image slots hold the model tables, the directory in whole slots first. A bad image has one
+  // slot that reads uncorrectable or carries a wrong token.
+  function automatic void program_image();
+    for (int unsigned index = 0; index < IMAGE_SLOTS; index++) begin
+      longint unsigned base = (index < DIR_SLOTS) ? DIR_BASE + index * 4096 :
+          BLK_BASE + (index - DIR_SLOTS) * 4096;
+      token_t image_token;
+      image_token.kind = TOKEN_PAD;
+      image_token.id = '1;
+      image_token.version = version_t'(index);
+      flash_token[expect_image+index] = image_token;
+      if (flash_unc.exists(expect_image + index)) flash_unc.delete(expect_image + index);
+      flash_frame[expect_image+index] = new[128];
+      for (int unsigned line = 0; line < 128; line++) begin
+        if (!model.exists(base + line * 32)) model[base+line*32] = '0;
+        flash_frame[expect_image+index][line] = model[base+line*32];
+      end
+    end
+    if ($urandom % 100 < bad_image_percent) begin
+      int unsigned bad = expect_image + $urandom % IMAGE_SLOTS;
+      int unsigned how = $urandom % 3;
+      unique case (how)
+        0: flash_unc[bad] = 1'b1;
+        1: flash_token[bad].version = flash_token[bad].version + 1;
+        default: flash_token[bad].kind = TOKEN_DATA;
+      endcase
+      expect_result.image_error = 1'b1;
+    end
+  endfunction
+
+  // What a one-slot read of ppa returns
+  function automatic void flash_answer(int unsigned ppa, output fs_status_e status,
+                                       output token_t token);
+    token = '0;
+    if (!flash_token.exists(ppa)) begin
+      status = FS_ERASED;
+    end else if (flash_unc.exists(ppa)) begin
+      status = FS_UNCORRECTABLE;
+    end else begin
+      status = FS_OK;
+      token  = flash_token[ppa];
+    end
+  endfunction
+
+  function automatic version_t version_above(version_t a, version_t b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // TOKEN SCAN
+  // Listed superblocks are scanned once each, in ascending number, and every slot gets an entry.
+  function automatic void predict_scan();
+    version_t highest = '0;
+    scan_count = 0;
+    foreach (scanned[sb]) scanned[sb] = 1'b0;
+    foreach (expect_scans[index]) begin
+      if (scanned[expect_scans[index]]) duplicates_seen++;
+      scanned[expect_scans[index]] = 1'b1;
+    end
+    expect_list.delete();
+    foreach (expect_events[index]) begin
+      if (expect_events[index].kind inside {JR_TRIM, JR_UNC}) begin
+        highest = version_above(highest, expect_events[index].payload[47:0]);
+      end else if (expect_events[index].kind == JR_CKPT_START) begin
+        highest = version_above(highest, expect_events[index].payload[82:35]);
+      end
+    end
+    for (int unsigned sb = 0; sb < SUPERBLOCKS; sb++) begin
+      if (!scanned[sb]) continue;
+      scan_index[sb] = scan_count++;
+      for (int unsigned slot = 0; slot < SLOTS_PER_SB; slot++) begin
+        int unsigned ppa = sb * SLOTS_PER_SB + slot;
+        fs_status_e status;
+        token_t token;
+        flash_answer(ppa, status, token);
+        model_write(token_base + (longint'(scan_index[sb]) * SLOTS_PER_SB + slot) * 16, 16, 128'({
+                    status, token}));
+        if (status == FS_OK && token.kind inside {TOKEN_DATA, TOKEN_MAP}) begin
+          highest = version_above(highest, token.version);
+        end
+        if (slot % 4 == 0 && status == FS_OK && token.kind == TOKEN_MAP) begin
+          expect_list.push_back({31'(ppa), token});
+        end
+      end
+    end
+    expect_version = highest + 1;
+  endfunction
+
+  // MAP-PAGE TOKENS
+  // The newest copy wins, and a scanned copy wins a tie against the copy the directory names,
+  // which counts only when it reads as a copy of its own page. A lost page keeps its marker.
+  // Among scanned copies of one stamp any may win.
+  function automatic void check_map_tokens(int unsigned journal);
+    version_t best[int unsigned];
+    int unsigned winners[int unsigned][$];
+    foreach (expect_list[index]) begin
+      token_t token = expect_list[index][80:0];
+      int unsigned page = token.id;
+      if (!best.exists(page) || token.version > best[page]) begin
+        best[page] = token.version;
+        winners[page].delete();
+      end
+      if (token.version == best[page]) winners[page].push_back(int'(expect_list[index][111:81]));
+    end
+    map_copies_seen += expect_list.size();
+    foreach (best[page]) begin
+      int unsigned named = 32'(model_read(DIR_BASE + page * 4, 4));
+      int unsigned got = 32'(u_dram.peek(
+          DIR_BASE + page * 4 - (DIR_BASE + page * 4) % 32
+      ) >> (((DIR_BASE + page * 4) % 32) * 8));
+      int unsigned allowed[$];
+      fs_status_e status;
+      token_t token;
+      if (named == LOST) begin
+        allowed.push_back(named);
+      end else begin
+        bit named_counts = 0;
+        if (named != NO_IMAGE && named[31] == 1'b0) begin
+          flash_answer(named, status, token);
+          named_counts = status == FS_OK && token.kind == TOKEN_MAP && token.id == page &&
+              token.version > best[page];
+        end
+        if (named_counts) allowed.push_back(named);
+        else allowed = winners[page];
+      end
+      if (!(got inside {allowed})) begin
+        fail(
+            $sformatf(
+            "journal %0d: map page %0d entry 0x%0h, expected one of %p", journal, page, got, allowed
+            ));
+      end else begin
+        if (got != named) map_changes++;
+        model_write(DIR_BASE + page * 4, 4, 128'(got));
+      end
+    end
+  endfunction
+
+  // The list order follows the read answers, so it is compared as a set.
+  function automatic void check_map_list(int unsigned journal);
+    longint unsigned base = token_base + longint'(scan_count) * SLOTS_PER_SB * 16;
+    logic [111:0] got[$];
+    logic [111:0] want[$];
+    want = expect_list;
+    for (int unsigned index = 0; index < expect_list.size(); index++) begin
+      longint unsigned address = base + index * 16;
+      logic [MM_DRAM_DATA_W-1:0] line = u_dram.peek(address - address % 32);
+      logic [127:0] entry = line[(address%32)*8+:128];
+      if (entry[127:112] != '0)
+        fail($sformatf("journal %0d: list entry %0d high bits set", journal, index));
+      got.push_back(entry[111:0]);
+      if (!model.exists(address - address % 32)) model[address-address%32] = line;
+    end
+    got.sort();
+    want.sort();
+    if (got != want) begin
+      fail($sformatf(
+           "journal %0d: map-token list differs from the %0d expected copies", journal, want.size()
+           ));
+    end
+  endfunction
+
+  // Each scanned slot is read once into the scratch frame, and no other slot of a scanned
+  // superblock is read there.
+  function automatic void check_scan_reads(int unsigned journal);
+    for (int unsigned sb = 0; sb < SUPERBLOCKS; sb++) begin
+      if (!scanned[sb]) continue;
+      for (int unsigned slot = 0; slot < SLOTS_PER_SB; slot++) begin
+        int unsigned ppa = sb * SLOTS_PER_SB + slot;
+        int unsigned count = flash_reads.exists(ppa) ? flash_reads[ppa] : 0;
+        if (count != 1) begin
+          fail($sformatf("journal %0d: slot 0x%0h read %0d times", journal, ppa, count));
+          return;
+        end
+      end
+    end
+  endfunction
+
+  // FLASH READ MODEL
+  // Reads answer out of order after a random latency. An image slot moves its data into the
+  // frame the read names before its status is sent. An uncorrectable read returns a random
+  // token, which the scan must not keep.
+  flash_read_t flash_queue[$];
+  longint unsigned flash_due[$];
+  longint unsigned flash_now = 0;
+
+  always @(posedge clk) sched_read_ready <= ($urandom % 100) < read_ready_percent;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_done_valid <= 1'b0;
+      read_done <= '0;
+    end else begin
+      flash_now++;
+      read_done_valid <= 1'b0;
+      if (sched_read_valid && sched_read_ready) begin
+        flash_queue.push_back(sched_read);
+        flash_due.push_back(flash_now + flash_latency / 2 + $urandom % (flash_latency + 1));
+        if (sched_read.whole_page) fail("whole-page read from the rebuild");
+        if (longint'(sched_read.dest) == tables_base >> 12) begin
+          if (flash_reads.exists(int'(sched_read.ppa))) flash_reads[int'(sched_read.ppa)]++;
+          else flash_reads[int'(sched_read.ppa)] = 1;
+        end
+      end
+      if (flash_queue.size() > 0) begin
+        int pick;
+        int first;
+        pick  = -1;
+        first = $urandom % flash_queue.size();
+        for (int offset = 0; offset < flash_queue.size(); offset++) begin
+          if (flash_due[(first+offset)%flash_queue.size()] <= flash_now) begin
+            pick = (first + offset) % flash_queue.size();
+            break;
+          end
+        end
+        if (pick >= 0) begin
+          flash_read_t request;
+          int unsigned ppa;
+          fs_status_e status;
+          token_t token;
+          request = flash_queue[pick];
+          ppa = request.ppa;
+          flash_queue.delete(pick);
+          flash_due.delete(pick);
+          flash_answer(ppa, status, token);
+          if (status == FS_UNCORRECTABLE) token = token_t'({$urandom, $urandom, $urandom});
+          if (flash_frame.exists(ppa)) begin
+            for (int unsigned line = 0; line < 128; line++) begin
+              u_dram.poke({request.dest, 12'h000} + line * 32, flash_frame[ppa][line]);
+            end
+          end
+          read_done_valid <= 1'b1;
+          read_done <= '{ctx: request.ctx, status: status, token: token};
+        end
+      end
+    end
+  end
+
+  // HAND-OVER PULSES
+  task automatic answer_load();
+    repeat (1 + $urandom % 50) @(posedge clk);
+    blk_load_done <= 1'b1;
+    @(posedge clk);
+    blk_load_done <= 1'b0;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && blk_load) begin
+      loads++;
+      fork
+        answer_load();
+      join_none
+    end
+    if (rst_n && ckpt_head_set) begin
+      head_sets++;
+      head_seen = ckpt_head;
+    end
+    if (rst_n && version_set) begin
+      version_sets++;
+      version_seen = version;
+    end
+  end
+
   // FORMATS
   // The formats land when they are answered, so an event applied before then is overwritten
   // and shows up in the check.
@@ -571,8 +966,7 @@ module tb_rebuild_seq;
         answer_format(0);
       join_none
     end
-    if (rst_n && (sched_read_valid || xlt_req_valid))
-      fail("token read or swap from a step not built");
+    if (rst_n && xlt_req_valid) fail("swap from a step not built");
   end
 
   // ONE JOURNAL
@@ -586,6 +980,8 @@ module tb_rebuild_seq;
     written = 0;
     ckpt_start.delete();
     ckpt_last.delete();
+    ckpt_image.delete();
+    listed_sbs.delete();
     open_set.delete();
     old_content.delete();
     next_sb = $urandom % SUPERBLOCKS;
@@ -594,8 +990,12 @@ module tb_rebuild_seq;
     if (no_root && total > slots - IN_FLIGHT - 2) total = slots - IN_FLIGHT - 2;
     write_journal(total);
     cut_and_predict();
+    make_flash();
+    tables_base = REBUILD_BASE + (longint'(slots) * 16 + 4095) / 4096 * 4096;
+    token_base  = tables_base + FRAMES_SIZE;
 
-    // Memory before the rebuild: the journal after the cut, and an image of the tables
+    // Memory before the rebuild: the journal after the cut, and stale tables that the image load
+    // or the formats must replace
     u_dram.memory.delete();
     model.delete();
     model_image();
@@ -603,13 +1003,27 @@ module tb_rebuild_seq;
     for (int unsigned beat = 0; beat < slots / 2; beat++) begin
       u_dram.poke(JOURNAL_BASE + beat * 32, {image[2*beat+1], image[2*beat]});
     end
+    if (expect_image != NO_IMAGE) begin
+      model.delete();
+      model_image();
+      program_image();
+      images_seen++;
+      if (expect_result.image_error) bad_images_seen++;
+    end
     if (expect_format) model_format();
     foreach (model_state[sb]) model_state[sb] = '0;
     model_trims = 0;
     foreach (expect_events[event_index]) model_apply(expect_events[event_index]);
     foreach (expect_scans[scan_index]) model_state[expect_scans[scan_index]].scan = 1'b1;
+    foreach (scanned[sb]) scanned[sb] = 1'b0;
+    scan_count = 0;
+    expect_list.delete();
+    if (!expect_result.error) predict_scan();
     gtd_formats = 0;
     blk_formats = 0;
+    loads = 0;
+    head_sets = 0;
+    version_sets = 0;
 
     @(posedge clk);
     start <= 1'b1;
@@ -617,7 +1031,9 @@ module tb_rebuild_seq;
     start <= 1'b0;
     @(posedge clk);
     if (!busy || !rebuild_busy) fail($sformatf("journal %0d: start not taken", index));
-    limit = u_dram.now + 40 * longint'(slots) + 40 * expect_events.size() + 40000;
+    limit = u_dram.now + 40 * longint'(slots) + 40 * expect_events.size() + 40000 +
+        longint'(scan_count) * SLOTS_PER_SB * 8 + longint'(expect_list.size()) * 4000 +
+        IMAGE_SLOTS * flash_latency * 4;
     while (busy && u_dram.now < limit) begin
       @(posedge clk);
       if (busy != rebuild_busy) fail("the two busy outputs differ");
@@ -629,17 +1045,51 @@ module tb_rebuild_seq;
 
     if (result !== expect_result) begin
       fail($sformatf(
-           "journal %0d: result root %0d empty %0d error %0d head %0d, expected %0d %0d %0d %0d",
+           "journal %0d: result root %0d empty %0d error %0d image %0d head %0d, expected %0d %0d %0d %0d %0d",
            index,
            result.root,
            result.empty,
            result.error,
+           result.image_error,
            result.head,
            expect_result.root,
            expect_result.empty,
            expect_result.error,
+           expect_result.image_error,
            expect_result.head
            ));
+    end
+    if (!expect_result.error) begin
+      check_map_tokens(index);
+      check_map_list(index);
+      check_scan_reads(index);
+    end
+    if (loads != 32'(!expect_result.error) || head_sets != 32'(!expect_result.error) ||
+        version_sets != 32'(!expect_result.error)) begin
+      fail($sformatf(
+           "journal %0d: %0d loads, %0d head and %0d version pulses",
+           index,
+           loads,
+           head_sets,
+           version_sets
+           ));
+    end else if (!expect_result.error) begin
+      if (head_seen !== expect_head) begin
+        fail($sformatf(
+             "journal %0d: head slot %0d seq %0d tail %0d, expected %0d %0d %0d",
+             index,
+             head_seen.slot,
+             head_seen.seq,
+             head_seen.tail,
+             expect_head.slot,
+             expect_head.seq,
+             expect_head.tail
+             ));
+      end
+      if (version_seen !== expect_version) begin
+        fail($sformatf("journal %0d: version %0d, expected %0d", index, version_seen, expect_version
+             ));
+      end
     end
     if (gtd_formats != 32'(expect_format) || blk_formats != 32'(expect_format)) begin
       fail($sformatf(
@@ -668,7 +1118,8 @@ module tb_rebuild_seq;
     foreach (u_dram.memory[address]) begin
       if (!model.exists(
               address
-          ) && (address < JOURNAL_BASE || address >= JOURNAL_BASE + slots * 16)) begin
+          ) && (address < JOURNAL_BASE || address >= JOURNAL_BASE + slots * 16) &&
+              (address < tables_base || address >= token_base)) begin
         fail($sformatf("journal %0d: write to 0x%0h", index, address));
       end
     end
@@ -695,12 +1146,14 @@ module tb_rebuild_seq;
     sb_read_valid <= 1'b0;
 
     events_applied += expect_events.size();
+    tokens_checked += longint'(scan_count) * SLOTS_PER_SB;
     if (expect_result.root) roots_seen++;
     if (expect_format) formats_seen++;
     if (expect_result.error) errors_seen++;
-    $display("journal %0d: %0d slots, %0d written, %0d replayed, %0d trims, flags %0d%0d%0d",
-             index, slots, written, expect_events.size(), model_trims, expect_result.root,
-             expect_result.empty, expect_result.error);
+    $display(
+        "journal %0d: %0d slots, %0d written, %0d replayed, %0d trims, %0d scanned, %0d copies, flags %0d%0d%0d%0d",
+        index, slots, written, expect_events.size(), model_trims, scan_count, expect_list.size(),
+        expect_result.root, expect_result.empty, expect_result.error, expect_result.image_error);
   endtask
 
   // TEST
@@ -724,6 +1177,18 @@ module tb_rebuild_seq;
     if (!$value$plusargs("r_gap=%d", u_dram.r_gap_percent)) u_dram.r_gap_percent = 0;
     if (!$value$plusargs("read_latency=%d", u_dram.read_latency)) u_dram.read_latency = 40;
     if (!$value$plusargs("write_latency=%d", u_dram.write_latency)) u_dram.write_latency = 40;
+    if (!$value$plusargs("image=%d", image_percent)) image_percent = 70;
+    if (!$value$plusargs("bad_image=%d", bad_image_percent)) bad_image_percent = 0;
+    if (!$value$plusargs("reopen=%d", reopen_percent)) reopen_percent = 10;
+    if (!$value$plusargs("erased=%d", erased_percent)) erased_percent = 30;
+    if (!$value$plusargs("maps=%d", map_percent)) map_percent = 10;
+    if (!$value$plusargs("unc=%d", unc_percent)) unc_percent = 2;
+    if (!$value$plusargs("flash_latency=%d", flash_latency)) flash_latency = 100;
+    if (!$value$plusargs("read_ready=%d", read_ready_percent)) read_ready_percent = 80;
+    if (!$value$plusargs("min_images=%d", min_images)) min_images = 0;
+    if (!$value$plusargs("min_bad_images=%d", min_bad_images)) min_bad_images = 0;
+    if (!$value$plusargs("min_duplicates=%d", min_duplicates)) min_duplicates = 0;
+    if (!$value$plusargs("min_map_changes=%d", min_map_changes)) min_map_changes = 0;
     no_root = $test$plusargs("no_root");
     broken_run = $test$plusargs("broken_run");
     process::self().srandom(seed);
@@ -739,6 +1204,8 @@ module tb_rebuild_seq;
     blk_format_done = 1'b0;
     sb_read_valid = 1'b0;
     sb_read = '0;
+    blk_load_done = 1'b0;
+    tables_base = REBUILD_BASE;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -761,9 +1228,19 @@ module tb_rebuild_seq;
     if (formats_seen < min_formats)
       fail($sformatf("%0d journals needed the formats", formats_seen));
     if (errors_seen < min_errors) fail($sformatf("%0d broken journals", errors_seen));
+    if (images_seen < min_images) fail($sformatf("%0d images loaded", images_seen));
+    if (bad_images_seen < min_bad_images) fail($sformatf("%0d bad images", bad_images_seen));
+    if (duplicates_seen < min_duplicates)
+      fail($sformatf("%0d superblocks listed twice", duplicates_seen));
+    if (map_changes < min_map_changes)
+      fail($sformatf("%0d directory entries moved to a scanned copy", map_changes));
     if (events_applied == 0 && !broken_run) fail("no event was replayed");
     $display("%s: %0d events replayed, %0d lines checked, %0d roots, %0d formats, %0d broken",
              test, events_applied, lines_checked, roots_seen, formats_seen, errors_seen);
+    $display(
+        "%s: %0d images (%0d bad), %0d tokens scanned, %0d listed twice, %0d map copies, %0d entries moved",
+        test, images_seen, bad_images_seen, tokens_checked, duplicates_seen, map_copies_seen,
+        map_changes);
     if (errors == 0 && u_dram.errors == 0 && u_dut.u_journal.u_chk.failures == 0 &&
         u_dut.u_journal.u_read.u_chk.failures == 0 && u_dut.u_apply.u_chk.failures == 0 &&
         u_dut.u_chk.failures == 0) begin
