@@ -12,6 +12,15 @@ module mm_rebuild_chk
     input logic        replay_root,
     input logic        image_named,
     input logic        image_loaded,
+    input logic        image_start_q,
+    input logic        image_busy,
+    input logic        scan_start_q,
+    input logic        scan_busy,
+    input logic        maps_start_q,
+    input logic        maps_busy,
+    input logic        sched_rebuild_read_done_valid,
+    input logic        dram_rebuild_b_valid,
+    input dram_b_t     dram_rebuild_b,
     input logic        apply_event_valid,
     input logic        apply_event_ready,
     input logic        rebuild_dram_ar_valid,
@@ -65,6 +74,31 @@ module mm_rebuild_chk
   reads_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) rebuild_sched_read_valid |-> rebuild_busy)
   else report("flash read while no rebuild runs");
+
+  image_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      image_start_q |-> !image_busy ##1 !image_start_q)
+  else report("image load started twice or while it ran");
+
+  scan_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_start_q |-> !scan_busy ##1 !scan_start_q)
+  else report("token scan started twice or while it ran");
+
+  maps_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      maps_start_q |-> !maps_busy ##1 !maps_start_q)
+  else report("map-page step started twice or while it ran");
+
+  answers_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_rebuild_read_done_valid |-> rebuild_busy)
+  else report("flash answer while no rebuild runs");
+
+  write_ids :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dram_rebuild_b_valid |-> dram_rebuild_b.id <= MM_DRAM_LID_W'(2))
+  else report("write response with an id the unit never sends");
 
   swaps_not_built :
   assert property (@(posedge clk) disable iff (!rst_n) !rebuild_xlt_req_valid)
