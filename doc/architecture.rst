@@ -2118,10 +2118,10 @@ its own.
   ports are switched to mm_rebuild while it is busy. Client 6 then needs a
   read budget of 16, which the journal reads and the line reads of the
   applier share.
-- Token reads go out on the GC read path of mm_sched (``gc_sched_read``), as
-  one-slot reads into a scratch frame of the rebuild region. The token comes
-  back in the flash status. mm_gc asks for no victim while ``CTRL.enable`` is
-  clear, so the path is free.
+- Image and token reads go out on the GC read path of mm_sched
+  (``gc_sched_read``) as one-slot reads. The token comes back in the flash
+  status. mm_gc asks for no victim while ``CTRL.enable`` is clear, so the path
+  is free.
 - The token rule and the trims are applied through the translation pipeline
   with the lookup contexts that mm_gc uses (requester ``REQ_GC``). A token is
   applied as an ``XOP_CAS`` from the entry it was judged against to its slot.
@@ -2212,23 +2212,24 @@ falls, with their values held until the next start. A rebuild that ends on an
 inconsistent journal sends no pulse.
 
 The unit contains the sequence itself, the journal side
-(``mm_rebuild_journal``) and the replay applier (``mm_rebuild_apply``). The
-token rule (``mm_rebuild_token``) is built but not yet instantiated in it, and
-the token scan, the token and trim swaps and the recount are not built. The
-steps run in this order.
+(``mm_rebuild_journal``), the image load (``mm_rebuild_image``), the replay
+applier (``mm_rebuild_apply``), the token scan (``mm_rebuild_scan``) and the
+map-page step (``mm_rebuild_maps``). The token rule (``mm_rebuild_token``) is
+built but not yet instantiated in it, and the token and trim swaps and the
+recount are not built. The steps run in this order.
 
 1. The journal side reads the journal and finds the head and the latest
    complete root (see below). It replays the records from the start record of
    that checkpoint to the head as a stream of events in journal order, and it
    sends the list of superblocks to scan.
-2. The full image named by the root is loaded (once images exist), and the
-   replay applier writes the directory, block-table, remap and erase events of
+2. The image named by the root is loaded before the first event is applied,
+   and the replay applier writes the directory, block-table, remap and erase events of
    the replay into DRAM. The trims and uncorrectable marks of the replay are
    kept in a trim list in the rebuild region, and the open, close, erase and
    retire events give the state of every superblock (see `Replay applier`_).
 3. Every slot of each listed superblock is read, and its token is written into
-   the rebuild region in PPA order. A superblock that appears twice in the list
-   is read once.
+   the rebuild region in PPA order, the superblocks in ascending number. A
+   superblock that appears twice in the list is read once.
 4. The map-page tokens are applied to the directory, the highest stamp winning
    (DR-13).
 5. The data tokens are judged by the token rule (R2-1) and applied as swaps.
@@ -2263,17 +2264,29 @@ journal with no acknowledged record gives an empty map and nothing to scan.
 
 The sequence in ``mm_rebuild`` starts the journal side and the clear of the
 applier's RAMs together. The journal side tells, before its first event,
-whether the replay starts from a root. The applier takes no event until its
-RAMs are clear and, for a replay without a root, until ``rebuild_gtd_format``
-and ``rebuild_blk_format`` have both been answered. A journal with no
-acknowledged record runs the two formats and nothing else, and an inconsistent
-journal runs neither. The replay ends when the journal side is done and the
-applier has every write response. Steps 3 to 7 are not built, so the sequence
-then sets done at once. Their ports are in the unit and tied off (no token
-read, no lookup or swap), and the scan list stays in the scan RAM of the
-applier for the token scan. A start while ``CTRL.enable`` is set or a rebuild
-runs is ignored. mm_csr is to ignore a start during a format, because the unit
-does not see the format.
+whether the replay starts from a root and which image that root names. The
+applier takes no event until its RAMs are clear and either the image is loaded
+or, for a replay without a root or from a root that names no image (part 0 of
+0x7FFF_FFFF), ``rebuild_gtd_format`` and ``rebuild_blk_format`` have both been
+answered. A journal with no acknowledged record runs the two formats, an empty
+scan and the hand-over, and an inconsistent journal ends the rebuild after the
+journal side with no other step. The replay ends when the journal side is done
+and the applier has every write response.
+
+The token scan and the map-page step follow the replay. Steps 5 to 7 are to
+run between the map-page step and the load of mm_blk, and until they exist the
+sequence goes straight on to the load. ``rebuild_blk_load`` is then pulsed and
+answered by ``blk_rebuild_load_done``, after which ``rebuild_ckpt_head_set``
+and ``rebuild_xlt_version_set`` are pulsed together and done is set. The lookup
+port is tied off. A start while ``CTRL.enable`` is set or a rebuild runs is
+ignored. mm_csr is to ignore a start during a format, because the unit does not
+see the format.
+
+Each step owns the GC read path alone and has every answer before the next
+step starts, so no read context is shared between them. DRAM writes carry AXI
+id 0 from the applier, 1 from the token scan and 2 from the map-page step,
+and reads carry id 0 from the journal side, 64 from the applier and 65 from
+the map-page step. Responses are routed by id.
 
 Journal side
 ~~~~~~~~~~~~
@@ -2329,6 +2342,102 @@ expected value of the swap. A token of another kind, and an entry whose slot
 is uncorrectable, are kept. The unit does not yet take the DR-20 input (slot
 read erased, or superblock erased in the replay), which must make an entry
 count as pointing to a different LPN.
+
+Image load
+~~~~~~~~~~
+
+``mm_rebuild_image`` reads the image slots in order with one-slot reads, each
+straight into its 4 KiB of the directory or the block table (see "Checkpoint
+image" in ``interface.rst``). It keeps up to 64 reads in flight and uses the
+image slot index as read context. Every answer is checked for status 0 and for
+the image token of its slot. A failed check sets bit 3 of the result and the
+load goes on, so the rebuild still ends with done. The load is started by the
+first event of a replay from a root that names an image, and events are held
+until the last slot has been answered. Since a controller makes its DMA
+visible before it sends the status, the applier's read-modify-writes see the
+image.
+
+Token scan
+~~~~~~~~~~
+
+``mm_rebuild_scan`` works in two walks over the superblock numbers. The first
+reads the scan mark of every superblock from the applier and writes a scan
+index RAM (``SUPERBLOCKS`` entries of a mark and an index), giving each marked
+superblock the next index. The base of the map-token list follows from the
+count. The second walk reads the index RAM and, for each marked superblock,
+sends one read per slot in PPA order. A superblock listed twice holds one mark,
+so it is read once. The index RAM keeps its content after the scan and has a
+read port for the later steps, which find the token-table entry of any PPA
+with a shift and two adds.
+
+We read the four tokens of a plane page with four one-slot reads, because the
+flash status carries the token of the first slot only. The channel time is
+the same as that of a whole-page read, since the data of all four slots
+crosses the channel either way. The data goes to frame 0 of the read frames
+and is never used.
+
+Each read takes one of 256 tags, which also serves as read context. The
+answer is written into a result RAM by its tag and the tag is queued, so the
+flash status is always taken. A writer takes the queued tags one at a time,
+writes the token-table entry and, for slot 0 of a map-page copy, a map-token
+list entry, and then returns the tag. The scan ends when every read has been
+answered and every write has its response. It also keeps the highest data
+version and map stamp it has read for the version counter.
+
+Map-page tokens
+~~~~~~~~~~~~~~~
+
+``mm_rebuild_maps`` takes the map-token list entries one at a time. For each
+copy it reads the directory entry of its map page and then the token of the
+copy that entry names, from the token table when that superblock was scanned
+and from flash otherwise. The directory entry is rewritten with the scanned
+copy unless the named copy is a map-page copy of the same page with a higher
+stamp. The following rules apply.
+
+- A lost entry (0x7FFF_FFFE) is kept.
+- An unmapped entry takes the copy.
+- A named copy that reads uncorrectable, erased or as anything other than
+  this map page loses to the scanned copy.
+- A tie goes to the scanned copy. Between scanned copies of one stamp, the
+  later list entry wins.
+
+Copies are taken one at a time, so a later copy of a page always sees the
+entry that an earlier one wrote. The cost is about four DRAM round trips per
+copy, and about one flash read more when the named copy lies outside the scan.
+
+Rebuild time
+~~~~~~~~~~~~
+
+The table gives computed times at the default geometry, with ``JOURNAL_SIZE``
+of 2 MiB and ``CKPT_CLOSES`` of 16 (at most 85 scanned superblocks), a 35 us
+read and 667 MB/s per channel. They have not been measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Step
+     - Time
+     - Bound by
+   * - journal side, four passes
+     - 1.3 ms
+     - two cycles per 32-byte beat
+   * - image load, 4,544 slots
+     - 3 ms
+     - 64 reads in flight
+   * - token scan, 44.6 million slots
+     - 17.1 s
+     - channel rate (182 GB)
+   * - map-page tokens
+     - 1 us to 40 us per copy
+     - DRAM latency, or a flash read when the named copy is not scanned
+   * - recount (not built)
+     - about 1 s
+     - channel rate (7.5 GB)
+
+A scanned map superblock holds up to 131,072 copies, so the map-page step
+adds between 0.13 s and 5 s for each one (see ``known_issues.rst``). The
+rebuild therefore takes about 18 s plus that share.
 
 Replay applier
 ~~~~~~~~~~~~~~

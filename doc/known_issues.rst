@@ -58,8 +58,7 @@ Not built
        into the block table in DRAM. A summary page whose GC read is
        uncorrectable is rebuilt at once and not marked, since the erase
        follows. The rebuild must therefore find a lost summary page by reading
-       it. A passed-over unit reads as erased, and the flash status has no way
-       yet to report an erased page.
+       it. A passed-over unit reads as erased (status 4).
    * - Retire marks across a power cut
      - A refused remap sets a retire mark in a RAM of mm_blk and writes no
        record. ``JR_SB_RETIRE`` is written only at the erase step that
@@ -73,9 +72,10 @@ Not built
        up the old head belongs to the rebuild.
    * - The rebuild unit mm_rebuild
      - Built but not yet connected. ``mm_rebuild`` runs the journal side
-       (``mm_rebuild_journal``) and the replay applier (``mm_rebuild_apply``),
-       asks for the formats of a replay without a root, and holds
-       ``rebuild_busy`` until the replay is written. Its benches pass
+       (``mm_rebuild_journal``), the image load, the replay applier
+       (``mm_rebuild_apply``), the token scan and the map-page step, asks for
+       the formats of a replay without an image, and ends with the load of
+       mm_blk and the head and version hand-over. Its benches pass
        (``dv/rebuild_seq``, ``dv/rebuild_apply``), and it is not instantiated
        in ``mm_top``. Still missing for a complete rebuild:
 
@@ -88,17 +88,26 @@ Not built
          the journal alone, and in mm_blk the load of its superblock table
          from the applier's read port (``rebuild_blk_sb_state``) and the
          recounted block table
-       - the load of the full image named by the root (images are not built)
-       - the token scan (step 3) and the layout of its part of the rebuild
-         region, for which the flash status also needs a way to report an
-         erased page
-       - the map-page tokens into the directory (step 4), the token swaps of
-         step 5 (``mm_rebuild_token`` is built but not yet instantiated in
-         ``mm_rebuild``) and the trim swaps of step 6
+       - the token swaps of step 5 (``mm_rebuild_token`` is built but not yet
+         instantiated in ``mm_rebuild``) and the trim swaps of step 6
        - the recount of the valid counts (step 7)
 
-       The sequence ends after the replay, and the ports of the token read
-       and swap paths are tied off.
+       The sequence goes from the map-page step straight to the load of
+       mm_blk, and the lookup port is tied off.
+   * - Map-page step of the rebuild, one copy at a time
+     - ``mm_rebuild_maps`` finishes each map-page copy before it takes the
+       next, so a copy costs about four DRAM round trips, and a flash read
+       more when the copy that the directory names lies outside the scan. At
+       the default geometry a scanned map superblock can add up to 5 s to the
+       rebuild. Keeping several copies in flight, with later copies of the
+       same map page held back, would remove most of it.
+   * - Block lookup of the rebuild reads
+     - Image and token reads pass through the block lookup of mm_sched, which
+       uses the remap state of mm_blk. Until mm_blk loads from the rebuilt
+       block table, that state holds only what mm_blk had when the rebuild
+       started, so a slot in a block remapped since then would be read from
+       the wrong physical block. ``dv/rebuild_seq`` has no mm_sched and does
+       not cover this.
    * - Journal side of the rebuild on an inconsistent journal
      - With no complete root the run that ends at the head must start at
        slot 0 with sequence 0, otherwise the error bit is set and nothing is

@@ -104,9 +104,9 @@ Benches
        block table, the trim list and the superblock states (see `Rebuild
        unit benches`_).
    * - ``rebuild_seq``
-     - mm_rebuild: random journals through the journal side and the applier,
-       with the formats of a replay without a root (see `Rebuild unit
-       benches`_).
+     - mm_rebuild: random journals and flash contents through the image load,
+       the journal side, the applier, the token scan and the map-page step
+       (see `Rebuild unit benches`_).
    * - ``common_blocks``
      - FIFO, skid buffer, arbiter, credit counter, priority encoder, the two
        RAM wrappers and the burst-fill writer (jobs of 1 to 7 and 1 to 40
@@ -1567,22 +1567,41 @@ Its tests are ``random_mix`` (eight superblocks and 4,096 map pages),
 late) and ``erase_heavy`` (six superblocks, erases and remaps eight times as
 frequent).
 
-The ``rebuild_seq`` bench drives ``mm_rebuild`` with the journal side, the
-applier and the DRAM model, at 4 channels, 2 ways, 2 planes, 64 superblocks
-and 512 map pages. Each journal comes from the writer model of the ``rebuild``
-bench, with payloads that stay inside that geometry, and is cut in the same way.
-DRAM holds the journal after the cut and a random directory and block table in
-place of the loaded image. The expected replay comes from the writer model as
-in the ``rebuild`` bench. When it has no root, or no record was acknowledged,
-the model formats its copy of the tables first, and the bench answers each
-format request after 200 to 400 cycles by writing the formatted tables into
-DRAM at that moment, so an event applied before the answer is overwritten and
-caught. The model then applies the replayed events with the rules of the
-effects table and marks the listed superblocks. After done, the result, the
-number of format requests, every line of the tables and the trim list, and
-every superblock state are compared, and the token read and swap paths must
-have stayed idle. A start while ``CTRL.enable`` is set must be ignored. With
-the format wait removed from the sequence, four of the eight tests fail.
+The ``rebuild_seq`` bench drives ``mm_rebuild`` with the DRAM model and a
+flash-read model, at 4 channels, 2 ways, 2 planes, 4 pages per block (256 slots
+per superblock), 64 superblocks and 512 map pages. Each journal comes from the
+writer model of the ``rebuild`` bench, with payloads that stay inside that
+geometry, and is cut in the same way. Part 0 of a root names an image in 70%
+of the roots by default and no image otherwise. Before each rebuild the bench
+draws the flash contents of every superblock plane page by plane page: erased
+pages, map-page copies of the first 64 map pages with stamps 1 to 8 (so that
+stamps tie), data slots and pads, and a share of uncorrectable slots. The
+flash model answers one-slot reads from that table after a random latency and
+out of order, and moves the data of an image slot into the frame the read
+names before it answers. DRAM holds the journal and stale tables. When the
+expected root names an image, the model tables are drawn again and programmed
+into the image slots with their tokens, and a bad image has one slot that
+reads uncorrectable or carries a wrong token.
+
+The expected replay comes from the writer model as in the ``rebuild`` bench.
+With no root, a root that names no image, or no record acknowledged, the model
+formats its copy of the tables first, and the bench answers each format
+request after 200 to 400 cycles by writing the formatted tables into DRAM at
+that moment, so an event applied before the answer is overwritten and caught.
+The model then applies the replayed events with the rules of the effects
+table, marks the listed superblocks and predicts the token table from the
+flash table, the superblocks in ascending number. The map-page entries are
+judged by the rules of "Map-page tokens" in ``architecture.rst``. Where
+scanned copies tie, the bench accepts any of them and takes the one chosen
+into its model. After done, the bench compares the result, the number of
+format requests, every line of the tables, the trim list and the token table,
+the map-token list as a set, every superblock state, the count of reads of
+each scanned slot (exactly one), the single load, head and version pulses and
+their values. The version must be one above the highest replayed version,
+start-record counter, data version and map stamp. A start while
+``CTRL.enable`` is set must be ignored. With the format wait removed from the
+sequence, four of the first eight tests failed (run before the image load and
+the scan were added).
 
 .. list-table::
    :header-rows: 1
@@ -1612,6 +1631,21 @@ the format wait removed from the sequence, four of the eight tests fail.
        100 cycles and writes landing up to 120 cycles late.
    * - ``rebuild_seq/large_journal``
      - Three journals of 256 KiB (16,384 slots) with 20,000 to 60,000 records.
+   * - ``rebuild_seq/image_load``
+     - Every root names an image, at least 12 images loaded.
+   * - ``rebuild_seq/image_bad``
+     - Every root names an image and half of them are bad, at least 4 ending
+       with bit 3 of the result.
+   * - ``rebuild_seq/scan_erased``
+     - 70% erased pages, 10% uncorrectable slots, and half of the opens reuse
+       a listed superblock, so that at least 10 superblocks are listed twice
+       and read once.
+   * - ``rebuild_seq/map_tokens``
+     - 40% of the plane pages are map-page copies, at least 800 directory
+       entries moved to a scanned copy.
+   * - ``rebuild_seq/flash_backpressure``
+     - Flash reads taken at 30% and answered after 300 to 900 cycles, with
+       DRAM backpressure.
 
 The checkers ``mm_rebuild_jread_chk``, ``mm_rebuild_journal_chk`` and
 ``mm_rebuild_token_chk`` assert that the read requests, the slot stream, the
