@@ -114,10 +114,6 @@ Not built
      - It survives every rebuild test tried, because the writer model of the
        bench never writes a root part out of order (see ``mutants.rst``). The
        rebuild rows therefore do not run in CI yet.
-   * - Reference models shared between the rebuild benches
-     - ``dv/rebuild_seq`` holds copies of the journal writer model of
-       ``dv/rebuild`` and of the applier model of ``dv/rebuild_apply``. They
-       are to be moved into one package that the three benches import.
    * - Coverage and formal CI targets, and the SymbiYosys proofs of the mshr
        waiter lists and of the compare-and-swap arbitration
      - CI adds them once every unit runs at the top level.

@@ -1582,7 +1582,10 @@ effects table and marks the listed superblocks. After done, the result, the
 number of format requests, every line of the tables and the trim list, and
 every superblock state are compared, and the token read and swap paths must
 have stayed idle. A start while ``CTRL.enable`` is set must be ignored. With
-the format wait removed from the sequence, four of the eight tests fail.
+the format wait removed from the sequence, four of the eight tests failed. That
+was measured before the models moved into the shared package, which changed
+the random draws of the base image and so the journals of each seed, and it has
+not been repeated since.
 
 .. list-table::
    :header-rows: 1
@@ -1612,6 +1615,77 @@ the format wait removed from the sequence, four of the eight tests fail.
        100 cycles and writes landing up to 120 cycles late.
    * - ``rebuild_seq/large_journal``
      - Three journals of 256 KiB (16,384 slots) with 20,000 to 60,000 records.
+
+Shared reference models
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``rebuild``, ``rebuild_seq`` and ``rebuild_apply`` benches take their
+models from the package ``tb_rebuild_ref_pkg``. A bench file list pulls it in
+with ``-f dv/rebuild_common/tb_rebuild_ref.f``, which also holds the DRAM model
+``tb_rebuild_dram``. The package contains:
+
+- the region bases of the benches (``JOURNAL_BASE``, ``DIR_BASE``,
+  ``BLK_BASE``, ``REBUILD_BASE``), ``IN_FLIGHT`` (32 records), ``OPEN_LIMIT``
+  and ``NO_SPARE``,
+- ``record_crc``, ``make_record``, ``torn_record``, ``record_event`` and
+  ``make_entry``, which build records, events and block-table entries from the
+  layouts of ``interface.rst``,
+- the class ``journal_writer``, the writer model and the expected replay
+  described above,
+- the class ``apply_model``, the applier model of the ``rebuild_apply`` bench.
+
+A bench makes one ``journal_writer``, sets its fields, and then for each
+journal calls ``reset`` with the slot count, ``write_journal`` with the number
+of records and ``cut_and_predict``. The journal after the cut is read with
+``beat``, and the prediction is left in ``expect_result``, ``expect_events``
+and ``expect_scans``. The writer counts what it produced (``roots_seen``,
+``torn_seen`` and so on) so that a test can demand a minimum.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Field
+     - Default
+     - Meaning
+   * - ``superblocks``
+     - 4,096
+     - superblocks the open records name
+   * - ``bounded``, ``dies``, ``planes``, ``map_pages``
+     - 0
+     - payloads inside this geometry, for a bench that applies them
+   * - ``no_root``
+     - 0
+     - one checkpoint only, which never writes its last part
+   * - ``inflight_max``
+     - 32
+     - records that can be in flight at the cut
+   * - ``land_percent``, ``torn_percent``
+     - 70, 30
+     - chance that a record in flight lands, and that one which does not is
+       torn
+   * - ``broken_old``
+     - 0
+     - one record older than the replay start gets a wrong check
+   * - ``broken_run``, ``broken_before_head``
+     - 0, 0
+     - one record of the replay gets a wrong check, taken from behind the
+       walk of the newest record, or of the head when the second bit is set
+   * - ``root_part_max``
+     - 5
+     - superblocks the writer puts into one root part
+   * - ``root_fault_percent``, ``root_faults``
+     - 0, empty
+     - chance that a checkpoint gets a damaged root, and the kinds to draw
+       from (``ROOT_GAP``, ``ROOT_MIXED_START``, ``ROOT_NO_START``)
+
+``apply_model`` is made with the dies, planes and superblocks of the bench.
+``apply`` applies one event by the effects table of the architecture to the
+model's own DRAM lines (``lines``), superblock states (``states``) and trim
+list (``trims``). ``format`` writes the formatted directory and block table,
+``fill_block_table`` writes random entries with one erase count per
+superblock, and ``read``, ``write`` and ``clear`` work on the lines directly.
+The directory content of the base stays in each bench.
 
 The checkers ``mm_rebuild_jread_chk``, ``mm_rebuild_journal_chk`` and
 ``mm_rebuild_token_chk`` assert that the read requests, the slot stream, the

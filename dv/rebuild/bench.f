@@ -14,4 +14,5 @@ dv/checkers/mm_rebuild_token_chk.sv
 dv/checkers/mm_rebuild_apply_chk.sv
 dv/checkers/mm_rebuild_chk.sv
 dv/checkers/mm_rebuild_bind.sv
+-f dv/rebuild_common/tb_rebuild_ref.f
 dv/rebuild/tb_rebuild.sv

@@ -1,6 +1,7 @@
 // Replay-applier bench: random events checked against a model of their effect.
 module tb_rebuild_apply
   import mm_pkg::*;
+  import tb_rebuild_ref_pkg::*;
 #(
     parameter int unsigned CHANNELS = 4,
     parameter int unsigned WAYS = 2,
@@ -10,10 +11,6 @@ module tb_rebuild_apply
 
   localparam int unsigned DIES = CHANNELS * WAYS;
   localparam int unsigned BLOCKS = SUPERBLOCKS * DIES * PLANES;
-  localparam longint unsigned DIR_BASE = 64'h01_0000_0000;
-  localparam longint unsigned BLK_BASE = 64'h02_0000_0000;
-  localparam longint unsigned REBUILD_BASE = 64'h03_0000_0000;
-  localparam int unsigned NO_SPARE = 13'h1FFF;
 
   logic clk;
   logic rst_n;
@@ -56,13 +53,11 @@ module tb_rebuild_apply
   real min_rate;
 
   // MODEL
-  logic [MM_DRAM_DATA_W-1:0] model[longint unsigned];
+  apply_model reference;
   rebuild_event_t round_events[$];
   sb_t round_scans[$];
   bit twice;  // replay every round a second time over its own result
   int unsigned replayed_twice;
-  rebuild_sb_t model_state[SUPERBLOCKS];
-  logic [127:0] model_trims[$];
   rebuild_event_t events[$];
   sb_t scans[$];
 
@@ -141,114 +136,19 @@ module tb_rebuild_apply
     errors++;
   endfunction
 
-  // MODEL MEMORY
-  function automatic logic [63:0] model_read(longint unsigned address, int unsigned bytes);
-    logic [MM_DRAM_DATA_W-1:0] line;
-    longint unsigned base = address - address % 32;
-    line = model.exists(base) ? model[base] : '0;
-    return 64'(line >> ((address % 32) * 8)) & ((bytes >= 8) ? '1 : (64'd1 << (bytes * 8)) - 1);
-  endfunction
-
-  function automatic void model_write(longint unsigned address, int unsigned bytes,
-                                      logic [127:0] value);
-    logic [MM_DRAM_DATA_W-1:0] line;
-    longint unsigned base = address - address % 32;
-    line = model.exists(base) ? model[base] : '0;
-    for (int index = 0; index < int'(bytes); index++) begin
-      line[((address%32)+index)*8+:8] = value[index*8+:8];
-    end
-    model[base] = line;
-  endfunction
-
-  // Block-table entry fields, from the layout of the interface document
-  function automatic logic [63:0] make_entry(int unsigned physical, int unsigned spare,
-                                             int unsigned switch_page, int unsigned state,
-                                             int unsigned erases, int unsigned valid);
-    return {11'(valid), 16'(erases), 3'(state), 8'(switch_page), 13'(spare), 13'(physical)};
-  endfunction
-
-  function automatic longint unsigned block_address(longint unsigned block);
-    return BLK_BASE + block * 8;
-  endfunction
-
-  // Remap payload: superblock 58:47, die 46:39, plane 38:37, entry bits 36:0
-  function automatic longint unsigned remap_block(logic [95:0] payload);
-    return (longint'(payload[58:47]) * DIES + payload[46:39]) * PLANES + payload[38:37];
-  endfunction
-
-  // EFFECT OF ONE EVENT
-  function automatic void model_apply(rebuild_event_t event_item);
-    logic [95:0] payload = event_item.payload;
-    unique case (event_item.kind)
-      JR_DIR_DELTA: model_write(DIR_BASE + payload[49:31] * 4, 4, 128'({1'b0, payload[30:0]}));
-      JR_MAP_LOST:  model_write(DIR_BASE + payload[49:31] * 4, 4, 128'(32'h7FFF_FFFE));
-      JR_REMAP: begin
-        longint unsigned block = remap_block(payload);
-        logic [63:0] entry = model_read(block_address(block), 8);
-        entry[36:0] = payload[36:0];
-        model_write(block_address(block), 8, 128'(entry));
-      end
-      JR_SB_ERASE: begin
-        int unsigned sb = payload[11:0];
-        for (
-            int unsigned block = sb * DIES * PLANES; block < (sb + 1) * DIES * PLANES; block++
-        ) begin
-          logic [63:0] entry = model_read(block_address(block), 8);
-          entry[52:37] = payload[31:16];
-          entry[63:53] = '0;
-          if (entry[25:13] != NO_SPARE) entry[33:26] = '0;
-          model_write(block_address(block), 8, 128'(entry));
-        end
-        model_state[sb].state  = RB_SB_FREE;
-        model_state[sb].stream = stream_e'(payload[13:12]);
-      end
-      JR_SB_OPEN, JR_SB_CLOSE: begin
-        model_state[payload[11:0]].state =
-            (event_item.kind == JR_SB_OPEN) ? RB_SB_OPEN : RB_SB_CLOSED;
-        model_state[payload[11:0]].stream = stream_e'(payload[13:12]);
-      end
-      JR_SB_RETIRE: begin
-        model_state[payload[11:0]].state  = RB_SB_RETIRED;
-        model_state[payload[11:0]].stream = stream_e'(payload[13:12]);
-      end
-      JR_TRIM, JR_UNC: begin
-        model_write(REBUILD_BASE + model_trims.size() * 16, 16, {
-                    8'd0, event_item.kind, event_item.seq, event_item.payload});
-        model_trims.push_back({8'd0, event_item.kind, event_item.seq, event_item.payload});
-      end
-      default: begin
-      end
-    endcase
-  endfunction
-
   // BASE CONTENT
   // Each superblock carries one erase count in all its entries, as the format and erases leave it.
   function automatic void fill_base();
     u_dram.memory.delete();
-    model.delete();
+    reference.clear();
     for (int unsigned line = 0; line < (map_pages + 7) / 8; line++) begin
       logic [MM_DRAM_DATA_W-1:0] data;
       for (int word = 0; word < 8; word++) data[word*32+:32] = {1'b0, 31'($urandom)};
       u_dram.poke(DIR_BASE + line * 32, data);
-      model[DIR_BASE+line*32] = data;
+      reference.lines[DIR_BASE+line*32] = data;
     end
-    for (int unsigned sb = 0; sb < superblocks_used; sb++) begin
-      int unsigned erases = $urandom % 65536;
-      for (int unsigned block = sb * DIES * PLANES; block < (sb + 1) * DIES * PLANES; block++) begin
-        int unsigned spare = ($urandom % 5 < 3) ? NO_SPARE : SUPERBLOCKS + $urandom % 64;
-        model_write(block_address(block), 8, 128'(make_entry(
-                    sb,
-                    spare,
-                    (spare == NO_SPARE) ? 0 : $urandom % 256,
-                    (spare == NO_SPARE) ? 0 : 1,
-                    erases,
-                    $urandom % 2048
-                    )));
-      end
-    end
-    foreach (model[address]) u_dram.poke(address, model[address]);
-    foreach (model_state[sb]) model_state[sb] = '0;
-    model_trims.delete();
+    reference.fill_block_table(superblocks_used);
+    foreach (reference.lines[address]) u_dram.poke(address, reference.lines[address]);
   endfunction
 
   // RANDOM EVENTS
@@ -340,22 +240,23 @@ module tb_rebuild_apply
       rebuild_event_t item = random_event(index);
       round_events.push_back(item);
       kind_seen[item.kind]++;
-      model_apply(item);
+      reference.apply(item);
     end
     for (int unsigned index = 0; index < count / 16; index++) begin
       sb_t sb = sb_t'($urandom % SUPERBLOCKS);
       round_scans.push_back(sb);
-      model_state[sb].scan = 1'b1;
+      reference.states[sb].scan = 1'b1;
     end
     replay(round);
 
     // The DRAM now holds every change of the round, and a second replay must leave it as it is
     if (twice) begin
-      model_trims.delete();
+      reference.trims.delete();
       foreach (round_events[index]) begin
         if (round_events[index].kind inside {JR_TRIM, JR_UNC}) begin
-          model_trims.push_back({8'd0, round_events[index].kind, round_events[index].seq,
-                                 round_events[index].payload});
+          reference.trims.push_back(
+              {8'd0, round_events[index].kind, round_events[index].seq, round_events[index].payload
+              });
         end
       end
       replay(round);
@@ -381,17 +282,15 @@ module tb_rebuild_apply
     fill_base();
     round_events.delete();
     round_scans.delete();
-    for (
-        int unsigned other = sb * DIES * PLANES; other < (sb + 1) * DIES * PLANES; other++
-    ) begin
-      entry = model_read(block_address(other), 8);
+    for (int unsigned other = sb * DIES * PLANES; other < (sb + 1) * DIES * PLANES; other++) begin
+      entry = reference.read(reference.block_address(other), 8);
       entry[52:37] = 16'(erases);
-      model_write(block_address(other), 8, 128'(entry));
+      reference.write(reference.block_address(other), 8, 128'(entry));
     end
-    entry = model_read(block_address(block), 8);
+    entry = reference.read(reference.block_address(block), 8);
     entry[36:0] = remap_map;
-    model_write(block_address(block), 8, 128'(entry));
-    foreach (model[address]) u_dram.poke(address, model[address]);
+    reference.write(reference.block_address(block), 8, 128'(entry));
+    foreach (reference.lines[address]) u_dram.poke(address, reference.lines[address]);
 
     payload = '0;
     payload[31:16] = 16'(erases);
@@ -409,20 +308,26 @@ module tb_rebuild_apply
     round_events.push_back('{kind: JR_REMAP, seq: 2, payload: payload});
     foreach (round_events[index]) begin
       kind_seen[round_events[index].kind]++;
-      model_apply(round_events[index]);
+      reference.apply(round_events[index]);
     end
     replay(round);
 
     // Checked against the entry the remap made, apart from the model
-    entry = u_dram.peek(block_address(block) - block_address(block) % 32) >>
-        ((block_address(block) % 32) * 8);
+    entry = u_dram.peek(reference.block_address(block) - reference.block_address(block) % 32) >>
+        ((reference.block_address(block) % 32) * 8);
     if (entry[36:0] !== remap_map || entry[12:0] !== 13'(spare_one)) begin
-      fail($sformatf("round %0d: block %0d holds %h after the replay, expected fields %h", round,
-                     block, entry[36:0], remap_map));
+      fail($sformatf(
+           "round %0d: block %0d holds %h after the replay, expected fields %h",
+           round,
+           block,
+           entry[36:0],
+           remap_map
+           ));
     end
     if (entry[52:37] !== 16'(erases)) begin
-      fail($sformatf("round %0d: block %0d erase count %0d, expected %0d", round, block,
-                     entry[52:37], erases));
+      fail($sformatf(
+           "round %0d: block %0d erase count %0d, expected %0d", round, block, entry[52:37], erases
+           ));
     end
   endtask
 
@@ -437,7 +342,7 @@ module tb_rebuild_apply
     events = round_events;
     scans  = round_scans;
     taken  = 0;
-    limit = u_dram.now + 200 * longint'(count) + 20000;
+    limit  = u_dram.now + 200 * longint'(count) + 20000;
     while (!(events.size() == 0 && scans.size() == 0 && !event_valid && !scan_valid && idle &&
              u_dram.quiet()) && u_dram.now < limit) begin
       @(posedge clk);
@@ -451,8 +356,8 @@ module tb_rebuild_apply
     end
 
     // DRAM against the model
-    foreach (model[address]) begin
-      if (u_dram.peek(address) !== model[address]) begin
+    foreach (reference.lines[address]) begin
+      if (u_dram.peek(address) !== reference.lines[address]) begin
         fail($sformatf(
              "round %0d: line 0x%0h is %h, expected %h",
              round,
@@ -460,17 +365,18 @@ module tb_rebuild_apply
              u_dram.peek(
                  address
              ),
-             model[address]
+             reference.lines[address]
              ));
       end
       checked_lines++;
     end
     foreach (u_dram.memory[address]) begin
-      if (!model.exists(address)) fail($sformatf("round %0d: write to 0x%0h", round, address));
+      if (!reference.lines.exists(address))
+        fail($sformatf("round %0d: write to 0x%0h", round, address));
     end
-    if (int'(trim_count) != model_trims.size()) begin
+    if (int'(trim_count) != reference.trims.size()) begin
       fail($sformatf(
-           "round %0d: trim count %0d, expected %0d", round, trim_count, model_trims.size()));
+           "round %0d: trim count %0d, expected %0d", round, trim_count, reference.trims.size()));
     end
 
     // Superblock states through the read port
@@ -479,7 +385,7 @@ module tb_rebuild_apply
       sb_read <= sb_t'(sb);
       @(posedge clk);
       #1;
-      if (sb_state !== model_state[sb]) begin
+      if (sb_state !== reference.states[sb]) begin
         fail($sformatf(
              "round %0d: superblock %0d state %0d stream %0d scan %0d, expected %0d %0d %0d",
              round,
@@ -487,9 +393,9 @@ module tb_rebuild_apply
              sb_state.state,
              sb_state.stream,
              sb_state.scan,
-             model_state[sb].state,
-             model_state[sb].stream,
-             model_state[sb].scan
+             reference.states[sb].state,
+             reference.states[sb].stream,
+             reference.states[sb].scan
              ));
       end
     end
@@ -507,11 +413,12 @@ module tb_rebuild_apply
              ));
       end
       $display("round %0d: %0d events, %0.3f per cycle, %0d trims", round, count, rate,
-               model_trims.size());
+               reference.trims.size());
     end
   endtask
 
   initial begin
+    reference = new(DIES, PLANES, SUPERBLOCKS);
     if (!$value$plusargs("test=%s", test)) test = "unnamed";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 5;
@@ -571,7 +478,8 @@ module tb_rebuild_apply
       if ($test$plusargs("remap_over_image")) run_remap_over_image(round);
       else run_round(round);
     end
-    if (twice && replayed_twice != rounds) fail($sformatf("%0d rounds replayed twice", replayed_twice));
+    if (twice && replayed_twice != rounds)
+      fail($sformatf("%0d rounds replayed twice", replayed_twice));
 
     foreach (weight[kind]) begin
       if (weight[kind] != 0 && kind_seen[kind] == 0) fail($sformatf("no event of kind %0d", kind));

@@ -14,7 +14,7 @@ dv/checkers/mm_rebuild_token_chk.sv
 dv/checkers/mm_rebuild_apply_chk.sv
 dv/checkers/mm_rebuild_chk.sv
 dv/checkers/mm_rebuild_bind.sv
-dv/rebuild_apply/tb_rebuild_dram.sv
+-f dv/rebuild_common/tb_rebuild_ref.f
 dv/rebuild_apply/tb_rebuild_apply.sv
 -GCHANNELS=16
 -GWAYS=8

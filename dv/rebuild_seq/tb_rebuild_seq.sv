@@ -1,6 +1,7 @@
 // Rebuild-sequence bench: random journals replayed into DRAM and checked against a model.
 module tb_rebuild_seq;
   import mm_pkg::*;
+  import tb_rebuild_ref_pkg::*;
 
   localparam int unsigned CHANNELS = 4;
   localparam int unsigned WAYS = 2;
@@ -9,14 +10,6 @@ module tb_rebuild_seq;
   localparam int unsigned DIES = CHANNELS * WAYS;
   localparam int unsigned ENTRIES_PER_SB = DIES * PLANES;
   localparam int unsigned MAP_PAGES = 512;
-  localparam longint unsigned JOURNAL_BASE = 64'h00_B800_0000;
-  localparam longint unsigned DIR_BASE = 64'h01_0000_0000;
-  localparam longint unsigned BLK_BASE = 64'h02_0000_0000;
-  localparam longint unsigned REBUILD_BASE = 64'h03_0000_0000;
-  localparam longint unsigned SEQ_RANGE = 64'd1 << MM_JOURNAL_SEQ_W;
-  localparam int unsigned IN_FLIGHT = 32;  // records the writer can have in flight
-  localparam int unsigned OPEN_LIMIT = 8;
-  localparam int unsigned NO_SPARE = 13'h1FFF;
 
   logic clk;
   logic rst_n;
@@ -59,35 +52,16 @@ module tb_rebuild_seq;
   bit size_random;
   longint unsigned records_min;
   longint unsigned records_max;
-  int unsigned land_percent;
-  int unsigned torn_percent;
   int unsigned format_latency;
-  bit no_root;
-  bit broken_run;
   int unsigned min_roots;
   int unsigned min_formats;
   int unsigned min_errors;
 
-  // JOURNAL MODEL
+  // MODELS
+  journal_writer writer;
+  apply_model reference;
   int unsigned slots;
-  logic [127:0] truth[];
-  logic [127:0] image[];
-  longint unsigned written;
-  longint unsigned ckpt_start[$];
-  longint unsigned ckpt_last[$];
-  int unsigned open_set[$];
-  int unsigned next_sb;
-  logic [127:0] old_content[longint unsigned];
-  bit landed[longint unsigned];
-
-  // EXPECTED
-  rebuild_event_t expect_events[$];
-  int unsigned expect_scans[$];
-  rebuild_result_t expect_result;
   bit expect_format;
-  logic [MM_DRAM_DATA_W-1:0] model[longint unsigned];
-  rebuild_sb_t model_state[SUPERBLOCKS];
-  int unsigned model_trims;
 
   // COUNTS
   int unsigned errors = 0;
@@ -174,352 +148,13 @@ module tb_rebuild_seq;
     errors++;
   endfunction
 
-  // RECORD FORMAT
-  function automatic byte unsigned record_crc(logic [127:0] record);
-    byte unsigned crc = 8'hFF;
-    for (int index = 127; index >= 8; index--) begin
-      crc = (crc[7] ^ record[index]) ? byte'((crc << 1) ^ 8'h07) : byte'(crc << 1);
-    end
-    return crc;
-  endfunction
-
-  function automatic logic [127:0] make_record(int unsigned kind, longint unsigned seq,
-                                               logic [95:0] payload);
-    logic [127:0] record;
-    record = {4'(kind), 20'(seq % SEQ_RANGE), payload, 8'h00};
-    record[7:0] = record_crc(record);
-    return record;
-  endfunction
-
-  function automatic logic [127:0] torn_record();
-    logic [127:0] record;
-    record = {$urandom, $urandom, $urandom, $urandom};
-    if (record[127:124] >= 1 && record[127:124] <= 12 && record_crc(record) == record[7:0]) begin
-      record[7:0] = ~record[7:0];
-    end
-    return record;
-  endfunction
-
-  // WRITER MODEL
-  // Payloads stay inside the bench geometry, as the producers of a real drive keep them.
-  function automatic void write_record(logic [127:0] record);
-    int unsigned slot = int'(written % slots);
-    old_content[written] = truth[slot];
-    if (old_content.exists(written - IN_FLIGHT - 1)) old_content.delete(written - IN_FLIGHT - 1);
-    truth[slot] = record;
-    written++;
-  endfunction
-
-  function automatic logic [95:0] other_payload(output int unsigned kind, input bit in_ckpt,
-                                                ref int unsigned root_list[$]);
-    int unsigned choice = $urandom % 12;
-    logic [95:0] payload = '0;
-    case (choice)
-      0: begin
-        kind = JR_TRIM;
-        payload[78:0] = {$urandom, $urandom, $urandom};
-      end
-      1: begin
-        kind = JR_UNC;
-        payload[79:0] = {$urandom, $urandom, $urandom};
-      end
-      2, 3: begin
-        if (open_set.size() >= OPEN_LIMIT || (open_set.size() > 0 && $urandom % 2)) begin
-          int unsigned index = $urandom % open_set.size();
-          kind = JR_SB_CLOSE;
-          payload[13:12] = 2'($urandom % 4);
-          payload[11:0] = 12'(open_set[index]);
-          open_set.delete(index);
-        end else begin
-          kind = JR_SB_OPEN;
-          payload[13:12] = 2'($urandom % 4);
-          payload[11:0] = 12'(next_sb);
-          open_set.push_back(next_sb);
-          if (in_ckpt) root_list.push_back(next_sb);
-          next_sb = (next_sb + 1 + $urandom % 7) % SUPERBLOCKS;
-        end
-      end
-      4: begin
-        kind = JR_SB_ERASE;
-        payload[31:16] = 16'($urandom);
-        payload[14] = 1'($urandom % 2);
-        payload[11:0] = 12'($urandom % SUPERBLOCKS);
-      end
-      5: begin
-        kind = JR_SB_RETIRE;
-        payload[11:0] = 12'($urandom % SUPERBLOCKS);
-      end
-      6: begin
-        kind = JR_REMAP;
-        payload[58:47] = 12'($urandom % SUPERBLOCKS);
-        payload[46:39] = 8'($urandom % DIES);
-        payload[38:37] = 2'($urandom % PLANES);
-        payload[36:34] = 3'd1;
-        payload[33:26] = ($urandom % 3 == 0) ? 8'd0 : 8'(1 + $urandom % 255);
-        payload[25:13] = 13'(SUPERBLOCKS + $urandom % 3000);
-        payload[12:0] = 13'($urandom % (SUPERBLOCKS + 3000));
-      end
-      7, 8, 9, 10: begin
-        kind = JR_DIR_DELTA;
-        payload[49:31] = 19'($urandom % MAP_PAGES);
-        payload[30:0] = 31'($urandom);
-      end
-      default: begin
-        kind = JR_MAP_LOST;
-        payload[49:31] = 19'($urandom % MAP_PAGES);
-        payload[30:0] = 31'($urandom);
-      end
-    endcase
-    return payload;
-  endfunction
-
-  // A root moves the tail only once it is past the records that can still be in flight.
-  function automatic void write_journal(longint unsigned total);
-    longint unsigned tail = 0;
-    longint unsigned pending_start[$];
-    longint unsigned pending_last[$];
-    longint unsigned start_seq = 0;
-    int unsigned high;
-    bit in_ckpt = 0;
-    bit started = 0;
-    int unsigned before_root = 0;
-    int unsigned part = 0;
-    int unsigned number = 0;
-    int unsigned root_list[$];
-    high = slots / 8 + $urandom % (slots / 2 - slots / 8 - 8);
-    while (written < total) begin
-      int unsigned kind;
-      logic [95:0] payload;
-      while (pending_last.size() > 0 && pending_last[0] + IN_FLIGHT < written) begin
-        tail = pending_start.pop_front();
-        void'(pending_last.pop_front());
-      end
-      if (written - tail >= slots)
-        $fatal(1, "writer model overran its tail at record %0d", written);
-      if (!in_ckpt && written - tail >= high && !(no_root && started)) begin
-        journal_start_t start_payload;
-        start_payload.cause = 3'(1 << ($urandom % 3));
-        start_payload.number = number++;
-        start_payload.version = version_t'(written) * 3;
-        start_seq = written;
-        in_ckpt = 1;
-        started = 1;
-        part = 0;
-        before_root = $urandom % 12;
-        root_list = open_set;
-        write_record(make_record(JR_CKPT_START, written, 96'(start_payload)));
-      end else if (in_ckpt && before_root == 0 && $urandom % 3 != 0 &&
-                   !(no_root && root_list.size() <= MM_JOURNAL_ROOT_SBS)) begin
-        journal_root_t root_payload;
-        root_payload = '0;
-        root_payload.start = journal_seq_t'(start_seq % SEQ_RANGE);
-        root_payload.part = 3'(part);
-        while (root_payload.count < 4'(MM_JOURNAL_ROOT_SBS) && root_list.size() > 0) begin
-          root_payload.sbs[root_payload.count] = sb_t'(root_list.pop_front());
-          root_payload.count++;
-        end
-        root_payload.last = root_list.size() == 0;
-        if (root_payload.last) begin
-          in_ckpt = 0;
-          ckpt_start.push_back(start_seq);
-          ckpt_last.push_back(written);
-          pending_start.push_back(start_seq);
-          pending_last.push_back(written);
-        end
-        part++;
-        write_record(make_record(JR_CKPT_ROOT, written, 96'(root_payload)));
-      end else begin
-        payload = other_payload(kind, in_ckpt, root_list);
-        if (in_ckpt && before_root > 0) before_root--;
-        write_record(make_record(kind, written, payload));
-      end
-    end
-  endfunction
-
-  // POWER CUT AND THE EXPECTED REPLAY
-  function automatic void cut_and_predict();
-    longint signed acked;
-    longint signed head;
-    longint signed root_index;
-    int unsigned   inflight;
-    image = truth;
-    landed.delete();
-    inflight = int'((written < IN_FLIGHT) ? written : IN_FLIGHT);
-    inflight = (inflight == 0) ? 0 : $urandom % (inflight + 1);
-    acked = longint'(written) - 1 - longint'(inflight);
-    for (longint unsigned seq = longint'(acked + 1); seq < written; seq++) begin
-      landed[seq] = ($urandom % 100) < land_percent;
-      if (!landed[seq]) begin
-        image[seq%slots] = (($urandom % 100) < torn_percent) ? torn_record() : old_content[seq];
-      end
-    end
-    head = acked;
-    while (head + 1 < longint'(written) && landed[head+1]) head++;
-
-    expect_events.delete();
-    expect_scans.delete();
-    expect_result = '0;
-    expect_format = 0;
-    if (head < 0) begin
-      expect_result.empty = 1'b1;
-      expect_format = 1;
-      return;
-    end
-    expect_result.head = journal_seq_t'(longint'(head) % SEQ_RANGE);
-    root_index = -1;
-    for (int index = ckpt_last.size() - 1; index >= 0; index--) begin
-      if (longint'(ckpt_last[index]) <= head) begin
-        root_index = index;
-        break;
-      end
-    end
-
-    // A record broken inside the replay, older than the records that can be in flight, makes
-    // the journal inconsistent, and then nothing is replayed.
-    if (broken_run) begin
-      longint signed first = (root_index >= 0) ? longint'(ckpt_start[root_index]) : 0;
-      longint signed last = head - IN_FLIGHT - 1;
-      if (last >= first) begin
-        longint unsigned victim = longint'(first) + $urandom % longint'(last - first + 1);
-        image[victim%slots][7:0] = ~image[victim%slots][7:0];
-        expect_result.error = 1'b1;
-        return;
-      end
-    end
-
-    if (root_index >= 0) begin
-      longint unsigned first = ckpt_start[root_index];
-      longint unsigned last = ckpt_last[root_index];
-      expect_result.root = 1'b1;
-      for (longint unsigned seq = first; seq <= longint'(head); seq++) begin
-        logic [127:0] record = truth[seq%slots];
-        journal_root_t root_payload = journal_root_t'(record[8+:$bits(journal_root_t)]);
-        expect_events.push_back('{kind: journal_kind_e'(record[127:124]), seq: record[123:104],
-                                payload: record[103:8]});
-        if (record[127:124] == JR_CKPT_ROOT && seq <= last &&
-            longint'(root_payload.start) == longint'(first % SEQ_RANGE)) begin
-          for (int index = 0; index < int'(root_payload.count); index++) begin
-            expect_scans.push_back(root_payload.sbs[index]);
-          end
-        end else if (record[127:124] == JR_SB_OPEN && seq > last) begin
-          expect_scans.push_back(int'(record[8+:MM_SB_W]));
-        end
-      end
-    end else begin
-      expect_format = 1;
-      for (longint unsigned seq = 0; seq <= longint'(head); seq++) begin
-        logic [127:0] record = truth[seq%slots];
-        expect_events.push_back('{kind: journal_kind_e'(record[127:124]), seq: record[123:104],
-                                payload: record[103:8]});
-        if (record[127:124] == JR_SB_OPEN) expect_scans.push_back(int'(record[8+:MM_SB_W]));
-      end
-    end
-  endfunction
-
-  // MODEL OF THE DIRECTORY, BLOCK TABLE AND STATES
-  function automatic logic [63:0] model_read(longint unsigned address, int unsigned bytes);
-    logic [MM_DRAM_DATA_W-1:0] line;
-    longint unsigned base = address - address % 32;
-    line = model.exists(base) ? model[base] : '0;
-    return 64'(line >> ((address % 32) * 8)) & ((bytes >= 8) ? '1 : (64'd1 << (bytes * 8)) - 1);
-  endfunction
-
-  function automatic void model_write(longint unsigned address, int unsigned bytes,
-                                      logic [127:0] value);
-    logic [MM_DRAM_DATA_W-1:0] line;
-    longint unsigned base = address - address % 32;
-    line = model.exists(base) ? model[base] : '0;
-    for (int index = 0; index < int'(bytes); index++) begin
-      line[((address%32)+index)*8+:8] = value[index*8+:8];
-    end
-    model[base] = line;
-  endfunction
-
-  function automatic logic [63:0] make_entry(int unsigned physical, int unsigned spare,
-                                             int unsigned switch_page, int unsigned state,
-                                             int unsigned erases, int unsigned valid);
-    return {11'(valid), 16'(erases), 3'(state), 8'(switch_page), 13'(spare), 13'(physical)};
-  endfunction
-
-  // The directory and the block table as a format leaves them
-  function automatic void model_format();
-    for (int unsigned page = 0; page < MAP_PAGES; page++) begin
-      model_write(DIR_BASE + page * 4, 4, 128'(32'h7FFF_FFFF));
-    end
-    for (int unsigned sb = 0; sb < SUPERBLOCKS; sb++) begin
-      for (int unsigned entry = 0; entry < ENTRIES_PER_SB; entry++) begin
-        model_write(BLK_BASE + (sb * ENTRIES_PER_SB + entry) * 8, 8, 128'(make_entry(
-                    sb, NO_SPARE, 0, 0, 0, 0)));
-      end
-    end
-  endfunction
-
   // Stands in for the loaded image: random directory entries, and block-table entries with one
   // erase count per superblock.
-  function automatic void model_image();
+  function automatic void fill_image();
     for (int unsigned page = 0; page < MAP_PAGES; page++) begin
-      model_write(DIR_BASE + page * 4, 4, 128'({1'b0, 31'($urandom)}));
+      reference.write(DIR_BASE + page * 4, 4, 128'({1'b0, 31'($urandom)}));
     end
-    for (int unsigned sb = 0; sb < SUPERBLOCKS; sb++) begin
-      int unsigned erases = $urandom % 65536;
-      for (int unsigned entry = 0; entry < ENTRIES_PER_SB; entry++) begin
-        int unsigned spare = ($urandom % 5 < 3) ? NO_SPARE : SUPERBLOCKS + $urandom % 64;
-        model_write(BLK_BASE + (sb * ENTRIES_PER_SB + entry) * 8, 8, 128'(make_entry(
-                    sb,
-                    spare,
-                    (spare == NO_SPARE) ? 0 : $urandom % 256,
-                    (spare == NO_SPARE) ? 0 : 1,
-                    erases,
-                    $urandom % 2048
-                    )));
-      end
-    end
-  endfunction
-
-  function automatic void model_apply(rebuild_event_t event_item);
-    logic [95:0] payload = event_item.payload;
-    unique case (event_item.kind)
-      JR_DIR_DELTA: model_write(DIR_BASE + payload[49:31] * 4, 4, 128'({1'b0, payload[30:0]}));
-      JR_MAP_LOST:  model_write(DIR_BASE + payload[49:31] * 4, 4, 128'(32'h7FFF_FFFE));
-      JR_REMAP: begin
-        longint unsigned address;
-        logic [63:0] entry;
-        address = BLK_BASE +
-            ((longint'(payload[58:47]) * DIES + payload[46:39]) * PLANES + payload[38:37]) * 8;
-        entry = model_read(address, 8);
-        entry[36:0] = payload[36:0];
-        model_write(address, 8, 128'(entry));
-      end
-      JR_SB_ERASE: begin
-        int unsigned sb = payload[11:0];
-        for (int unsigned entry_index = 0; entry_index < ENTRIES_PER_SB; entry_index++) begin
-          longint unsigned address = BLK_BASE + (sb * ENTRIES_PER_SB + entry_index) * 8;
-          logic [63:0] entry = model_read(address, 8);
-          entry[52:37] = payload[31:16];
-          entry[63:53] = '0;
-          if (entry[25:13] != NO_SPARE) entry[33:26] = '0;
-          model_write(address, 8, 128'(entry));
-        end
-        model_state[sb].state  = RB_SB_FREE;
-        model_state[sb].stream = STREAM_HOT;
-      end
-      JR_SB_OPEN, JR_SB_CLOSE: begin
-        model_state[payload[11:0]].state =
-            (event_item.kind == JR_SB_OPEN) ? RB_SB_OPEN : RB_SB_CLOSED;
-        model_state[payload[11:0]].stream = stream_e'(payload[13:12]);
-      end
-      JR_SB_RETIRE: begin
-        model_state[payload[11:0]].state  = RB_SB_RETIRED;
-        model_state[payload[11:0]].stream = STREAM_HOT;
-      end
-      JR_TRIM, JR_UNC: begin
-        model_write(REBUILD_BASE + model_trims * 16, 16, {
-                    8'd0, event_item.kind, event_item.seq, event_item.payload});
-        model_trims++;
-      end
-      default: begin
-      end
-    endcase
+    reference.fill_block_table(SUPERBLOCKS);
   endfunction
 
   // FORMATS
@@ -569,33 +204,25 @@ module tb_rebuild_seq;
     longint unsigned limit;
     slots = size_random ? (2048 + 32 * ($urandom % 193)) / 16 : size_fixed / 16;
     cfg.journal_size = MM_JOURNAL_SIZE_W'(slots * 16);
-    truth = new[slots];
-    foreach (truth[slot]) truth[slot] = '0;
-    written = 0;
-    ckpt_start.delete();
-    ckpt_last.delete();
-    open_set.delete();
-    old_content.delete();
-    next_sb = $urandom % SUPERBLOCKS;
+    writer.reset(slots);
     total = records_min + ((records_max > records_min) ?
         (longint'($urandom) % (records_max - records_min + 1)) : 0);
-    if (no_root && total > slots - IN_FLIGHT - 2) total = slots - IN_FLIGHT - 2;
-    write_journal(total);
-    cut_and_predict();
+    if (writer.no_root && total > slots - IN_FLIGHT - 2) total = slots - IN_FLIGHT - 2;
+    writer.write_journal(total);
+    writer.cut_and_predict();
+    expect_format = !writer.expect_result.root && !writer.expect_result.error;
 
     // Memory before the rebuild: the journal after the cut, and an image of the tables
     u_dram.memory.delete();
-    model.delete();
-    model_image();
-    foreach (model[address]) u_dram.poke(address, model[address]);
-    for (int unsigned beat = 0; beat < slots / 2; beat++) begin
-      u_dram.poke(JOURNAL_BASE + beat * 32, {image[2*beat+1], image[2*beat]});
+    reference.clear();
+    fill_image();
+    foreach (reference.lines[address]) u_dram.poke(address, reference.lines[address]);
+    for (int unsigned index = 0; index < slots / 2; index++) begin
+      u_dram.poke(JOURNAL_BASE + index * 32, writer.beat(index));
     end
-    if (expect_format) model_format();
-    foreach (model_state[sb]) model_state[sb] = '0;
-    model_trims = 0;
-    foreach (expect_events[event_index]) model_apply(expect_events[event_index]);
-    foreach (expect_scans[scan_index]) model_state[expect_scans[scan_index]].scan = 1'b1;
+    if (expect_format) reference.format(MAP_PAGES);
+    foreach (writer.expect_events[index]) reference.apply(writer.expect_events[index]);
+    foreach (writer.expect_scans[index]) reference.states[writer.expect_scans[index]].scan = 1'b1;
     gtd_formats = 0;
     blk_formats = 0;
 
@@ -605,7 +232,7 @@ module tb_rebuild_seq;
     start <= 1'b0;
     @(posedge clk);
     if (!busy || !rebuild_busy) fail($sformatf("journal %0d: start not taken", index));
-    limit = u_dram.now + 40 * longint'(slots) + 40 * expect_events.size() + 40000;
+    limit = u_dram.now + 40 * longint'(slots) + 40 * writer.expect_events.size() + 40000;
     while (busy && u_dram.now < limit) begin
       @(posedge clk);
       if (busy != rebuild_busy) fail("the two busy outputs differ");
@@ -615,7 +242,7 @@ module tb_rebuild_seq;
     if (!u_dram.quiet()) fail($sformatf("journal %0d: DRAM traffic after done", index));
     repeat (2) @(posedge clk);
 
-    if (result !== expect_result) begin
+    if (result !== writer.expect_result) begin
       fail($sformatf(
            "journal %0d: result root %0d empty %0d error %0d head %0d, expected %0d %0d %0d %0d",
            index,
@@ -623,10 +250,10 @@ module tb_rebuild_seq;
            result.empty,
            result.error,
            result.head,
-           expect_result.root,
-           expect_result.empty,
-           expect_result.error,
-           expect_result.head
+           writer.expect_result.root,
+           writer.expect_result.empty,
+           writer.expect_result.error,
+           writer.expect_result.head
            ));
     end
     if (gtd_formats != 32'(expect_format) || blk_formats != 32'(expect_format)) begin
@@ -639,8 +266,8 @@ module tb_rebuild_seq;
            ));
     end
 
-    foreach (model[address]) begin
-      if (u_dram.peek(address) !== model[address]) begin
+    foreach (reference.lines[address]) begin
+      if (u_dram.peek(address) !== reference.lines[address]) begin
         fail($sformatf(
              "journal %0d: line 0x%0h is %h, expected %h",
              index,
@@ -648,13 +275,13 @@ module tb_rebuild_seq;
              u_dram.peek(
                  address
              ),
-             model[address]
+             reference.lines[address]
              ));
       end
       lines_checked++;
     end
     foreach (u_dram.memory[address]) begin
-      if (!model.exists(
+      if (!reference.lines.exists(
               address
           ) && (address < JOURNAL_BASE || address >= JOURNAL_BASE + slots * 16)) begin
         fail($sformatf("journal %0d: write to 0x%0h", index, address));
@@ -666,7 +293,7 @@ module tb_rebuild_seq;
       sb_read <= sb_t'(sb);
       @(posedge clk);
       #1;
-      if (sb_state !== model_state[sb]) begin
+      if (sb_state !== reference.states[sb]) begin
         fail($sformatf(
              "journal %0d: superblock %0d state %0d stream %0d scan %0d, expected %0d %0d %0d",
              index,
@@ -674,25 +301,33 @@ module tb_rebuild_seq;
              sb_state.state,
              sb_state.stream,
              sb_state.scan,
-             model_state[sb].state,
-             model_state[sb].stream,
-             model_state[sb].scan
+             reference.states[sb].state,
+             reference.states[sb].stream,
+             reference.states[sb].scan
              ));
       end
     end
     sb_read_valid <= 1'b0;
 
-    events_applied += expect_events.size();
-    if (expect_result.root) roots_seen++;
+    events_applied += writer.expect_events.size();
+    if (writer.expect_result.root) roots_seen++;
     if (expect_format) formats_seen++;
-    if (expect_result.error) errors_seen++;
+    if (writer.expect_result.error) errors_seen++;
     $display("journal %0d: %0d slots, %0d written, %0d replayed, %0d trims, flags %0d%0d%0d",
-             index, slots, written, expect_events.size(), model_trims, expect_result.root,
-             expect_result.empty, expect_result.error);
+             index, slots, writer.written, writer.expect_events.size(), reference.trims.size(),
+             writer.expect_result.root, writer.expect_result.empty, writer.expect_result.error);
   endtask
 
   // TEST
   initial begin
+    writer = new();
+    writer.superblocks = SUPERBLOCKS;
+    writer.bounded = 1'b1;
+    writer.dies = DIES;
+    writer.planes = PLANES;
+    writer.map_pages = MAP_PAGES;
+    writer.broken_before_head = 1'b1;
+    reference = new(DIES, PLANES, SUPERBLOCKS);
     if (!$value$plusargs("test=%s", test)) test = "unnamed";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("journals=%d", journals)) journals = 10;
@@ -700,8 +335,8 @@ module tb_rebuild_seq;
     size_random = $test$plusargs("random_size");
     if (!$value$plusargs("records_min=%d", records_min)) records_min = 0;
     if (!$value$plusargs("records_max=%d", records_max)) records_max = 2000;
-    if (!$value$plusargs("land=%d", land_percent)) land_percent = 70;
-    if (!$value$plusargs("torn=%d", torn_percent)) torn_percent = 30;
+    if (!$value$plusargs("land=%d", writer.land_percent)) writer.land_percent = 70;
+    if (!$value$plusargs("torn=%d", writer.torn_percent)) writer.torn_percent = 30;
     if (!$value$plusargs("format_latency=%d", format_latency)) format_latency = 200;
     if (!$value$plusargs("min_roots=%d", min_roots)) min_roots = 0;
     if (!$value$plusargs("min_formats=%d", min_formats)) min_formats = 0;
@@ -712,8 +347,8 @@ module tb_rebuild_seq;
     if (!$value$plusargs("r_gap=%d", u_dram.r_gap_percent)) u_dram.r_gap_percent = 0;
     if (!$value$plusargs("read_latency=%d", u_dram.read_latency)) u_dram.read_latency = 40;
     if (!$value$plusargs("write_latency=%d", u_dram.write_latency)) u_dram.write_latency = 40;
-    no_root = $test$plusargs("no_root");
-    broken_run = $test$plusargs("broken_run");
+    writer.no_root = $test$plusargs("no_root");
+    writer.broken_run = $test$plusargs("broken_run");
     process::self().srandom(seed);
     void'($urandom(seed));
 
@@ -749,7 +384,7 @@ module tb_rebuild_seq;
     if (formats_seen < min_formats)
       fail($sformatf("%0d journals needed the formats", formats_seen));
     if (errors_seen < min_errors) fail($sformatf("%0d broken journals", errors_seen));
-    if (events_applied == 0 && !broken_run) fail("no event was replayed");
+    if (events_applied == 0 && !writer.broken_run) fail("no event was replayed");
     $display("%s: %0d events replayed, %0d lines checked, %0d roots, %0d formats, %0d broken",
              test, events_applied, lines_checked, roots_seen, formats_seen, errors_seen);
     if (errors == 0 && u_dram.errors == 0 && u_dut.u_journal.u_chk.failures == 0 &&
