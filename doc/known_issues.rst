@@ -104,16 +104,20 @@ Not built
        slot 0 with sequence 0, otherwise the error bit is set and nothing is
        replayed. A record broken by DRAM between the replay start and the walk
        therefore stops the rebuild rather than replaying what is left. The
-       checks that root parts share one start sequence number and that the
-       replay begins with the start record are never reached by the journals
-       the writer produces.
+       damaged roots of ``rebuild/root_gap``, ``root_mixed_start`` and
+       ``root_no_start`` reach the checks of part numbers, of one start
+       sequence number and of the start record. The writer damages only the
+       last part of a root (every part for a missing start record), so a
+       damaged middle part, a repeated part number or a second part 0 is
+       never written, and ``rebuild_seq`` has no damaged roots.
+   * - Root part 0 in the rebuild benches
+     - The writer model puts up to five superblocks with their count into
+       part 0 as into every later part, and expects them on the scan list.
+       The interface gives part 0 a count of zero and the image PPA instead,
+       so the benches never write a part 0 of that layout.
    * - Complete register map, statistics and interrupt coverage
      - Done last, once the register set is final. The GC counters at 0x12C to
        0x144 exist, the rest of the statistics of the requirements do not.
-   * - Planted fault M48 in the journal side of the rebuild
-     - It survives every rebuild test tried, because the writer model of the
-       bench never writes a root part out of order (see ``mutants.rst``). The
-       rebuild rows therefore do not run in CI yet.
    * - Coverage and formal CI targets, and the SymbiYosys proofs of the mshr
        waiter lists and of the compare-and-swap arbitration
      - CI adds them once every unit runs at the top level.

@@ -1420,6 +1420,14 @@ burst that is unaligned, crosses 512 bytes or leaves the journal. Each event,
 each listed superblock and the result are compared in order, and a journal must
 finish within 24 cycles per slot plus 20,000.
 
+A damaged root is incomplete, or names a record other than a start record, so
+the writer model keeps its tail where it was and the model never counts the
+root. The expected replay then starts from the previous complete root as
+before. Only when the latest complete root names a record other than its start
+record does the model expect the error bit, with no root, no event and no scan
+list. The damaged-root tests write their roots with at most three superblocks
+per part, so that most roots have several parts.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -1468,6 +1476,17 @@ finish within 24 cycles per slot plus 20,000.
    * - ``rebuild/zero_size``
      - A ``JOURNAL_SIZE`` of zero is refused with the error bit and no read,
        and three ordinary journals follow.
+   * - ``rebuild/root_gap``
+     - Every other checkpoint gets a root whose last part skips a part number
+       (a root of one part is numbered 1). At least 10 of 30 journals end with
+       such a root after the kept one, which must be ignored.
+   * - ``rebuild/root_mixed_start``
+     - As ``root_gap``, with the last part naming the record after the start
+       record, so the parts carry two start sequence numbers.
+   * - ``rebuild/root_no_start``
+     - Every other checkpoint gets a root whose parts all name the record after
+       the start record. At least 5 journals end on such a root, which must
+       give the error bit and no event.
 
 The ``rebuild_token`` bench drives ``mm_rebuild_token``. Each verdict is
 compared with a model written from the two cases of the token rule. The random
