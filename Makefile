@@ -8,7 +8,7 @@ MODEL_TIMEOUT := 300
 MODEL_THREADS := 2
 JOBS ?= $(shell nproc)
 # Units whose mutant rows run, comma separated
-MUTANT_UNITS := cmd,xlt,mshr,gtd,alloc,blk,sched,csr,gc,ckpt,fail
+MUTANT_UNITS := cmd,xlt,mshr,gtd,alloc,blk,sched,csr,gc,ckpt,fail,rebuild
 
 .PHONY: all lint test proof elab model mutants clean
 

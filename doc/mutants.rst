@@ -192,12 +192,18 @@ Rebuild rows
 The four rebuild rows (M46 to M49) were drawn with ``--units rebuild`` and seed
 20261223. M46 names ``rebuild_apply/random_mix`` and M49
 ``rebuild_seq/random_small`` instead of the drawn ``rebuild/random_small``,
-whose bench holds only the journal side. M48 survives ``rebuild/random_small``,
-``torn_tail``, ``crc_broken_run`` and ``first_lap``. It lets a root part follow
-any record of an unbroken run, whatever its part number and start sequence, and
-the writer model of the bench never writes a root part out of order, so no
-test can see it. No waiver is left, so the rebuild rows stay out of
-``MUTANT_UNITS`` until a test writes such a journal.
+whose bench holds only the journal side. M48 lets a root part follow any record
+of an unbroken run, whatever its part number and start sequence. It survives
+``rebuild/random_small``, ``torn_tail``, ``crc_broken_run`` and ``first_lap``,
+because the writer model writes every root in order there, so its row names
+``rebuild/root_gap``. That test writes damaged roots and kills M48 by replaying
+from the start record of a root with a missing part. ``rebuild/root_mixed_start``
+kills it as well.
+
+The rebuild rows run in CI, and all four are killed. Their first run after the
+unit benches were built (``scripts/mutants.py run --units rebuild -j 2``) took
+36 CPU seconds with the baselines. ``make mutants MUTANT_UNITS=rebuild JOBS=2``
+took 9 CPU seconds on a repeat, when every mutated file came from the cache.
 
 Journal producer row
 ====================
