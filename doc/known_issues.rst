@@ -104,12 +104,11 @@ Not built
        slot 0 with sequence 0, otherwise the error bit is set and nothing is
        replayed. A record broken by DRAM between the replay start and the walk
        therefore stops the rebuild rather than replaying what is left. The
-       damaged roots of ``rebuild/root_gap``, ``root_mixed_start`` and
-       ``root_no_start`` reach the checks of part numbers, of one start
-       sequence number and of the start record. The writer damages only the
-       last part of a root (every part for a missing start record), so a
-       damaged middle part, a repeated part number or a second part 0 is
-       never written, and ``rebuild_seq`` has no damaged roots.
+       damaged roots of the ``rebuild/root_*`` tests reach the checks of part
+       numbers, of one start sequence number and of the start record. The
+       writer damages part 1 or the last part of a root only, it never
+       repeats part 0 (the spec does not say whether a second part 0 starts
+       the root again), and ``rebuild_seq`` has no damaged roots.
    * - Root part 0 in the rebuild benches
      - The writer model puts up to five superblocks with their count into
        part 0 as into every later part, and expects them on the scan list.

@@ -1426,7 +1426,8 @@ root. The expected replay then starts from the previous complete root as
 before. Only when the latest complete root names a record other than its start
 record does the model expect the error bit, with no root, no event and no scan
 list. The damaged-root tests write their roots with at most three superblocks
-per part, so that most roots have several parts.
+per part, so that most roots have several parts, and each kind of damage they
+ask for must lie after the kept root in at least 5 journals.
 
 .. list-table::
    :header-rows: 1
@@ -1483,6 +1484,12 @@ per part, so that most roots have several parts.
    * - ``rebuild/root_mixed_start``
      - As ``root_gap``, with the last part naming the record after the start
        record, so the parts carry two start sequence numbers.
+   * - ``rebuild/root_repeat``
+     - As ``root_gap``, with the last part repeating the number of the part
+       before it (from part 2 on).
+   * - ``rebuild/root_damage_first``
+     - As ``root_gap`` and ``root_mixed_start``, with the damage in part 1
+       and the later parts numbered on from it.
    * - ``rebuild/root_no_start``
      - Every other checkpoint gets a root whose parts all name the record after
        the start record. At least 5 journals end on such a root, which must
@@ -1696,7 +1703,11 @@ and ``expect_scans``. The writer counts what it produced (``roots_seen``,
    * - ``root_fault_percent``, ``root_faults``
      - 0, empty
      - chance that a checkpoint gets a damaged root, and the kinds to draw
-       from (``ROOT_GAP``, ``ROOT_MIXED_START``, ``ROOT_NO_START``)
+       from (``ROOT_GAP``, ``ROOT_MIXED_START``, ``ROOT_REPEAT``,
+       ``ROOT_NO_START``)
+   * - ``damage_first``
+     - 0
+     - damage part 1 of a root rather than its last part
 
 ``apply_model`` is made with the dies, planes and superblocks of the bench.
 ``apply`` applies one event by the effects table of the architecture to the

@@ -48,6 +48,7 @@ module tb_rebuild;
   int unsigned min_old_broken;
   int unsigned min_damaged;  // journals with a damaged root between the kept root and the head
   int unsigned min_no_start;
+  int unsigned min_kind;  // journals that pass a root of each kind of damage asked for
 
   journal_writer writer;
   int unsigned slots;
@@ -295,6 +296,7 @@ module tb_rebuild;
     if (!$value$plusargs("min_old_broken=%d", min_old_broken)) min_old_broken = 0;
     if (!$value$plusargs("min_damaged=%d", min_damaged)) min_damaged = 0;
     if (!$value$plusargs("min_no_start=%d", min_no_start)) min_no_start = 0;
+    if (!$value$plusargs("min_kind=%d", min_kind)) min_kind = 0;
     writer.no_root = $test$plusargs("no_root");
     head_near_zero = $test$plusargs("head_near_zero");
     writer.broken_old = $test$plusargs("broken_old");
@@ -308,7 +310,9 @@ module tb_rebuild;
     end
     if ($test$plusargs("fault_gap")) writer.root_faults.push_back(ROOT_GAP);
     if ($test$plusargs("fault_mixed_start")) writer.root_faults.push_back(ROOT_MIXED_START);
+    if ($test$plusargs("fault_repeat")) writer.root_faults.push_back(ROOT_REPEAT);
     if ($test$plusargs("fault_no_start")) writer.root_faults.push_back(ROOT_NO_START);
+    writer.damage_first = $test$plusargs("damage_first");
     if (writer.root_fault_percent > 0 && writer.root_faults.size() == 0) begin
       $fatal(1, "+root_fault needs at least one kind of damage");
     end
@@ -355,6 +359,15 @@ module tb_rebuild;
     if (writer.damaged_passed < min_damaged) begin
       fail($sformatf("%0d journals had a damaged root after the kept one", writer.damaged_passed));
     end
+    foreach (writer.root_faults[index]) begin
+      root_fault_e kind;
+      int unsigned count;
+      kind  = writer.root_faults[index];
+      count = writer.kind_passed.exists(kind) ? writer.kind_passed[kind] : 0;
+      if (kind != ROOT_NO_START && count < min_kind) begin
+        fail($sformatf("%0d journals passed a root damaged as %s", count, kind.name()));
+      end
+    end
     if (writer.no_start_seen < min_no_start) begin
       fail($sformatf("%0d journals ended on a root without its start record", writer.no_start_seen
            ));
@@ -368,6 +381,8 @@ module tb_rebuild;
     if (writer.root_fault_percent > 0) begin
       $display("%0d damaged roots written, %0d journals passed one, %0d ended on one without start",
                writer.damaged_written, writer.damaged_passed, writer.no_start_seen);
+      foreach (writer.kind_passed[kind])
+      $display("%0d passed %s", writer.kind_passed[kind], kind.name());
     end
     if (errors == 0 && u_dut.u_chk.failures == 0 && u_dut.u_read.u_chk.failures == 0) begin
       $display("TEST PASSED");

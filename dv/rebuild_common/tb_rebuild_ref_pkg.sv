@@ -16,8 +16,9 @@ package tb_rebuild_ref_pkg;
   // Damage the writer can put into the root of a checkpoint
   typedef enum int unsigned {
     ROOT_GOOD,
-    ROOT_GAP,          // the last part skips a number
-    ROOT_MIXED_START,  // the last part names another start record
+    ROOT_GAP,          // a part skips a number, and the later parts follow it
+    ROOT_MIXED_START,  // a part names another start record
+    ROOT_REPEAT,       // the last part repeats the number before it
     ROOT_NO_START      // every part names a record that is not the start record
   } root_fault_e;
 
@@ -102,6 +103,7 @@ package tb_rebuild_ref_pkg;
     int unsigned root_part_max = MM_JOURNAL_ROOT_SBS;  // superblocks in one root part
     int unsigned root_fault_percent = 0;
     root_fault_e root_faults[$];  // damage to choose from
+    bit damage_first = 1'b0;  // damage part 1 rather than the last part
 
     // Journal
     int unsigned slots;
@@ -133,6 +135,7 @@ package tb_rebuild_ref_pkg;
     int unsigned old_broken_seen = 0;
     int unsigned damaged_written = 0;
     int unsigned damaged_passed = 0;  // journals with an incomplete root after the kept one
+    int unsigned kind_passed[root_fault_e];  // the same, by the damage of that root
     int unsigned no_start_seen = 0;
 
     // Empties the journal as a format leaves it.
@@ -307,6 +310,7 @@ package tb_rebuild_ref_pkg;
       int unsigned number = 0;
       int unsigned root_list[$];
       root_fault_e fault = ROOT_GOOD;
+      bit damaged_yet = 0;
       high = slots / 8 + $urandom % (slots / 2 - slots / 8 - 8);
       while (written < total) begin
         int unsigned kind;
@@ -333,6 +337,7 @@ package tb_rebuild_ref_pkg;
             end
           end
           start_seq = written;
+          damaged_yet = 0;
           in_ckpt = 1;
           started = 1;
           part = 0;
@@ -353,16 +358,25 @@ package tb_rebuild_ref_pkg;
             root_payload.count++;
           end
           root_payload.last = root_list.size() == 0;
-          // The damage goes into the last part. A mixed start needs a part before it, so a root
-          // of one part gets the gap instead and starts at part 1.
-          if (root_payload.last && fault == ROOT_MIXED_START && part == 0) fault = ROOT_GAP;
-          if (root_payload.last && fault == ROOT_GAP && part == 7) fault = ROOT_MIXED_START;
-          if (root_payload.last && fault == ROOT_GAP) root_payload.part = 3'(part + 1);
-          if (root_payload.last && fault == ROOT_MIXED_START) begin
+          // The damage goes into the last part, or into part 1 with damage_first. A part 0 gets
+          // the gap instead, and so does a repeat below part 2, so that no part 0 is repeated.
+          if (fault != ROOT_GOOD && fault != ROOT_NO_START && !damaged_yet) begin
+            damaged_yet = root_payload.last || (damage_first && part == 1 && fault != ROOT_REPEAT);
+            if (damaged_yet && fault == ROOT_MIXED_START && part == 0) fault = ROOT_GAP;
+            if (damaged_yet && fault == ROOT_REPEAT && part < 2) fault = ROOT_GAP;
+            if (damaged_yet && fault == ROOT_GAP && part == 7) fault = ROOT_MIXED_START;
+            if (damaged_yet && fault == ROOT_MIXED_START) begin
+              root_payload.start = journal_seq_t'((start_seq + 1) % SEQ_RANGE);
+            end
+          end
+          if (damaged_yet && fault == ROOT_GAP) begin
+            if (part == 7) $fatal(1, "writer model cannot skip past part 7 at record %0d", written);
+            root_payload.part = 3'(part + 1);
+          end
+          if (damaged_yet && fault == ROOT_REPEAT) root_payload.part = 3'(part - 1);
+          if (fault == ROOT_NO_START) begin
             root_payload.start = journal_seq_t'((start_seq + 1) % SEQ_RANGE);
           end
-          if (fault == ROOT_NO_START)
-            root_payload.start = journal_seq_t'((start_seq + 1) % SEQ_RANGE);
           if (root_payload.last) begin
             in_ckpt = 0;
             if (fault == ROOT_GOOD) begin
@@ -399,6 +413,7 @@ package tb_rebuild_ref_pkg;
       longint signed root_index;
       longint signed no_start_index;
       bit passed;
+      bit kinds[root_fault_e];
       int unsigned inflight;
       image = truth;
       landed.delete();
@@ -443,14 +458,22 @@ package tb_rebuild_ref_pkg;
       // the latest one the journal is inconsistent.
       no_start_index = -1;
       passed = 1'b0;
+      kinds.delete();
       for (int index = damaged_last.size() - 1; index >= 0; index--) begin
         if (longint'(damaged_last[index]) <= head &&
             (root_index < 0 || damaged_last[index] > ckpt_last[root_index])) begin
-          if (damaged_kind[index] != ROOT_NO_START) passed = 1'b1;
-          else if (no_start_index < 0) no_start_index = index;
+          if (damaged_kind[index] != ROOT_NO_START) begin
+            passed = 1'b1;
+            kinds[damaged_kind[index]] = 1'b1;
+          end else if (no_start_index < 0) begin
+            no_start_index = index;
+          end
         end
       end
       if (passed) damaged_passed++;
+      foreach (kinds[kind]) begin
+        kind_passed[kind] = kind_passed.exists(kind) ? kind_passed[kind] + 1 : 1;
+      end
       if (no_start_index >= 0) begin
         expect_result.error = 1'b1;
         errors_seen++;
