@@ -108,7 +108,7 @@ Not built
        numbers, of one start sequence number and of the start record. The
        writer damages part 1 or the last part of a root only, it never
        repeats part 0 (the spec does not say whether a second part 0 starts
-       the root again), and ``rebuild_seq`` has no damaged roots.
+       the root again).
    * - Root part 0 in the rebuild benches
      - The writer model puts up to five superblocks with their count into
        part 0 as into every later part, and expects them on the scan list.

@@ -1641,6 +1641,11 @@ not been repeated since.
        100 cycles and writes landing up to 120 cycles late.
    * - ``rebuild_seq/large_journal``
      - Three journals of 256 KiB (16,384 slots) with 20,000 to 60,000 records.
+   * - ``rebuild_seq/damaged_roots``
+     - 30 journals in which every other checkpoint gets a damaged root of any
+       kind. At least 12 end with one after the kept root, and at least 3 on
+       a root without its start record, which must give the error bit, no
+       format and no write.
 
 Shared reference models
 ~~~~~~~~~~~~~~~~~~~~~~~

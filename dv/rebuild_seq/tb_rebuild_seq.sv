@@ -56,6 +56,7 @@ module tb_rebuild_seq;
   int unsigned min_roots;
   int unsigned min_formats;
   int unsigned min_errors;
+  int unsigned min_damaged;
 
   // MODELS
   journal_writer writer;
@@ -341,6 +342,7 @@ module tb_rebuild_seq;
     if (!$value$plusargs("min_roots=%d", min_roots)) min_roots = 0;
     if (!$value$plusargs("min_formats=%d", min_formats)) min_formats = 0;
     if (!$value$plusargs("min_errors=%d", min_errors)) min_errors = 0;
+    if (!$value$plusargs("min_damaged=%d", min_damaged)) min_damaged = 0;
     if (!$value$plusargs("ar_ready=%d", u_dram.ar_ready_percent)) u_dram.ar_ready_percent = 100;
     if (!$value$plusargs("aw_ready=%d", u_dram.aw_ready_percent)) u_dram.aw_ready_percent = 100;
     if (!$value$plusargs("w_ready=%d", u_dram.w_ready_percent)) u_dram.w_ready_percent = 100;
@@ -349,6 +351,17 @@ module tb_rebuild_seq;
     if (!$value$plusargs("write_latency=%d", u_dram.write_latency)) u_dram.write_latency = 40;
     writer.no_root = $test$plusargs("no_root");
     writer.broken_run = $test$plusargs("broken_run");
+
+    // Damaged roots
+    if (!$value$plusargs("root_fault=%d", writer.root_fault_percent)) writer.root_fault_percent = 0;
+    if (!$value$plusargs("root_part_max=%d", writer.root_part_max)) begin
+      writer.root_part_max = MM_JOURNAL_ROOT_SBS;
+    end
+    if ($test$plusargs("fault_gap")) writer.root_faults.push_back(ROOT_GAP);
+    if ($test$plusargs("fault_mixed_start")) writer.root_faults.push_back(ROOT_MIXED_START);
+    if ($test$plusargs("fault_repeat")) writer.root_faults.push_back(ROOT_REPEAT);
+    if ($test$plusargs("fault_no_start")) writer.root_faults.push_back(ROOT_NO_START);
+    writer.damage_first = $test$plusargs("damage_first");
     process::self().srandom(seed);
     void'($urandom(seed));
 
@@ -384,6 +397,10 @@ module tb_rebuild_seq;
     if (formats_seen < min_formats)
       fail($sformatf("%0d journals needed the formats", formats_seen));
     if (errors_seen < min_errors) fail($sformatf("%0d broken journals", errors_seen));
+    if (writer.damaged_passed + writer.no_start_seen < min_damaged) begin
+      fail($sformatf(
+           "%0d journals passed a damaged root", writer.damaged_passed + writer.no_start_seen));
+    end
     if (events_applied == 0 && !writer.broken_run) fail("no event was replayed");
     $display("%s: %0d events replayed, %0d lines checked, %0d roots, %0d formats, %0d broken",
              test, events_applied, lines_checked, roots_seen, formats_seen, errors_seen);
