@@ -73,9 +73,11 @@ package tb_rebuild_ref_pkg;
   endfunction
 
   function automatic rebuild_event_t record_event(logic [127:0] record);
-    return
-    '{kind: journal_kind_e'(record[127:124]), seq: record[123:104], payload: record[103:8]}
-    ;
+    rebuild_event_t item;
+    item.kind = journal_kind_e'(record[127:124]);
+    item.seq = record[123:104];
+    item.payload = record[103:8];
+    return item;
   endfunction
 
   // Block-table entry fields, from the layout of the interface document
@@ -396,8 +398,8 @@ package tb_rebuild_ref_pkg;
 
           // Other records
         end else begin
-          payload = bounded ? bounded_payload(kind, in_ckpt, root_list) :
-              random_payload(kind, in_ckpt, root_list);
+          if (bounded) payload = bounded_payload(kind, in_ckpt, root_list);
+          else payload = random_payload(kind, in_ckpt, root_list);
           if (in_ckpt && before_root > 0) before_root--;
           write_record(make_record(kind, written, payload));
         end
