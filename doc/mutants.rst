@@ -200,10 +200,10 @@ because the writer model writes every root in order there, so its row names
 from the start record of a root with a missing part. ``rebuild/root_mixed_start``
 kills it as well.
 
-The rebuild rows run in CI, and all four are killed. Their first run after the
-unit benches were built (``scripts/mutants.py run --units rebuild -j 2``) took
-36 CPU seconds with the baselines. ``make mutants MUTANT_UNITS=rebuild JOBS=2``
-took 9 CPU seconds on a repeat, when every mutated file came from the cache.
+The rebuild rows run in CI, and all four are killed. With the baselines,
+``make mutants MUTANT_UNITS=rebuild JOBS=2`` took 58 CPU seconds after the
+bench sources had changed, so that the mutated copies compiled most of their
+files anew, and 9 CPU seconds on a repeat that took every file from the cache.
 
 Journal producer row
 ====================
