@@ -1420,6 +1420,15 @@ burst that is unaligned, crosses 512 bytes or leaves the journal. Each event,
 each listed superblock and the result are compared in order, and a journal must
 finish within 24 cycles per slot plus 20,000.
 
+A damaged root is incomplete, or names a record other than a start record, so
+the writer model keeps its tail where it was and the model never counts the
+root. The expected replay then starts from the previous complete root as
+before. Only when the latest complete root names a record other than its start
+record does the model expect the error bit, with no root, no event and no scan
+list. The damaged-root tests write their roots with at most three superblocks
+per part, so that most roots have several parts, and each kind of damage they
+ask for must lie after the kept root in at least 5 journals.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -1468,6 +1477,23 @@ finish within 24 cycles per slot plus 20,000.
    * - ``rebuild/zero_size``
      - A ``JOURNAL_SIZE`` of zero is refused with the error bit and no read,
        and three ordinary journals follow.
+   * - ``rebuild/root_gap``
+     - Every other checkpoint gets a root whose last part skips a part number
+       (a root of one part is numbered 1). At least 10 of 30 journals end with
+       such a root after the kept one, which must be ignored.
+   * - ``rebuild/root_mixed_start``
+     - As ``root_gap``, with the last part naming the record after the start
+       record, so the parts carry two start sequence numbers.
+   * - ``rebuild/root_repeat``
+     - As ``root_gap``, with the last part repeating the number of the part
+       before it (from part 2 on).
+   * - ``rebuild/root_damage_first``
+     - As ``root_gap`` and ``root_mixed_start``, with the damage in part 1
+       and the later parts numbered on from it.
+   * - ``rebuild/root_no_start``
+     - Every other checkpoint gets a root whose parts all name the record after
+       the start record. At least 5 journals end on such a root, which must
+       give the error bit and no event.
 
 The ``rebuild_token`` bench drives ``mm_rebuild_token``. Each verdict is
 compared with a model written from the two cases of the token rule. The random
@@ -1600,8 +1626,9 @@ each scanned slot (exactly one), the single load, head and version pulses and
 their values. The version must be one above the highest replayed version,
 start-record counter, data version and map stamp. A start while
 ``CTRL.enable`` is set must be ignored. With the format wait removed from the
-sequence, four of the first eight tests failed (run before the image load and
-the scan were added).
+sequence, four of the first eight tests failed. That was measured before the
+models moved into the shared package and before the image load and the scan
+were added, and it has not been repeated since.
 
 .. list-table::
    :header-rows: 1
@@ -1646,6 +1673,98 @@ the scan were added).
    * - ``rebuild_seq/flash_backpressure``
      - Flash reads taken at 30% and answered after 300 to 900 cycles, with
        DRAM backpressure.
+   * - ``rebuild_seq/damaged_roots``
+     - 30 journals in which every other checkpoint gets a damaged root of any
+       kind. At least 12 end with one after the kept root, and at least 3 on
+       a root without its start record, which must give the error bit, no
+       format and no write.
+
+Shared reference models
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``rebuild``, ``rebuild_seq`` and ``rebuild_apply`` benches take their
+models from the package ``tb_rebuild_ref_pkg``. A bench file list pulls it in
+with ``-f dv/rebuild_common/tb_rebuild_ref.f``, which also holds the DRAM model
+``tb_rebuild_dram``. The package contains:
+
+- the region bases of the benches (``JOURNAL_BASE``, ``DIR_BASE``,
+  ``BLK_BASE``, ``REBUILD_BASE``), ``IN_FLIGHT`` (32 records), ``OPEN_LIMIT``
+  and ``NO_SPARE``,
+- ``record_crc``, ``make_record``, ``torn_record``, ``record_event`` and
+  ``make_entry``, which build records, events and block-table entries from the
+  layouts of ``interface.rst``,
+- the class ``journal_writer``, the writer model and the expected replay
+  described above,
+- the class ``apply_model``, the applier model of the ``rebuild_apply`` bench.
+
+A bench makes one ``journal_writer``, sets its fields, and then for each
+journal calls ``reset`` with the slot count, ``write_journal`` with the number
+of records and ``cut_and_predict``. The journal after the cut is read with
+``beat``, and the prediction is left in ``expect_result``, ``expect_events``,
+``expect_scans``, ``expect_image`` (the image of the kept root) and
+``expect_head`` (where the journal writer resumes). The writer counts what it produced (``roots_seen``,
+``torn_seen`` and so on) so that a test can demand a minimum.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Field
+     - Default
+     - Meaning
+   * - ``superblocks``
+     - 4,096
+     - superblocks the open records name
+   * - ``bounded``, ``dies``, ``planes``, ``map_pages``
+     - 0
+     - payloads inside this geometry, for a bench that applies them
+   * - ``no_root``
+     - 0
+     - one checkpoint only, which never writes its last part
+   * - ``inflight_max``
+     - 32
+     - records that can be in flight at the cut
+   * - ``land_percent``, ``torn_percent``
+     - 70, 30
+     - chance that a record in flight lands, and that one which does not is
+       torn
+   * - ``broken_old``
+     - 0
+     - one record older than the replay start gets a wrong check
+   * - ``broken_run``, ``broken_before_head``
+     - 0, 0
+     - one record of the replay gets a wrong check, taken from behind the
+       walk of the newest record, or of the head when the second bit is set
+   * - ``root_part_max``
+     - 5
+     - superblocks the writer puts into one root part
+   * - ``root_fault_percent``, ``root_faults``
+     - 0, empty
+     - chance that a checkpoint gets a damaged root, and the kinds to draw
+       from (``ROOT_GAP``, ``ROOT_MIXED_START``, ``ROOT_REPEAT``,
+       ``ROOT_NO_START``)
+   * - ``damage_first``
+     - 0
+     - damage part 1 of a root rather than its last part
+   * - ``part0_image``, ``image_percent``
+     - 0, 0
+     - part 0 of a root names an image (in that share of the roots) or
+       0x7FFF_FFFF and lists no superblock, as ``interface.rst`` lays it out
+   * - ``slots_per_sb``
+     - 0
+     - when set, image PPAs and ``JR_DIR_DELTA`` entries name slot 0 of a plane
+       page inside the geometry
+   * - ``reopen_percent``
+     - 0
+     - share of the opens that take one of the last 16 superblocks opened
+
+``apply_model`` is made with the dies, planes and superblocks of the bench.
+``apply`` applies one event by the effects table of the architecture to the
+model's own DRAM lines (``lines``), superblock states (``states``) and trim
+list (``trims``). ``format`` writes the formatted directory and block table,
+``fill_block_table`` writes random entries with one erase count per
+superblock, and ``read``, ``write`` and ``clear`` work on the lines directly.
+The directory content of the base stays in each bench.
 
 The checkers ``mm_rebuild_jread_chk``, ``mm_rebuild_journal_chk`` and
 ``mm_rebuild_token_chk`` assert that the read requests, the slot stream, the
