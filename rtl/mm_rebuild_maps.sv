@@ -73,7 +73,8 @@ module mm_rebuild_maps
     MAPS_FLASH_WAIT = 4'd10,
     MAPS_COMPARE    = 4'd11,
     MAPS_WRITE      = 4'd12,  // until the write is answered
-    MAPS_NEXT       = 4'd13
+    MAPS_NEXT       = 4'd13,
+    MAPS_LOCATE     = 4'd14   // token-table address of the named copy
   } maps_state_e;
 
   typedef struct packed {
@@ -91,6 +92,8 @@ module mm_rebuild_maps
   logic [MM_DRAM_ADDR_W-1:0] dir_address_q;
   list_entry_t copy_q;
   entry_t named_q;
+  logic named_scanned_q;
+  logic [SB_ADDR_W-1:0] named_index_q;
   entry_t copy_entry;
   fs_status_e named_status_q;
   token_t named_token_q;
@@ -156,7 +159,10 @@ module mm_rebuild_maps
           end
         end
         MAPS_INDEX: begin
-          state_q <= index_scanned ? MAPS_TOKEN : MAPS_FLASH;
+          state_q <= MAPS_LOCATE;
+        end
+        MAPS_LOCATE: begin
+          state_q <= named_scanned_q ? MAPS_TOKEN : MAPS_FLASH;
         end
         MAPS_TOKEN: begin
           if (read_sent) begin
@@ -240,8 +246,12 @@ module mm_rebuild_maps
         end
       end
       MAPS_INDEX: begin
+        named_scanned_q <= index_scanned;
+        named_index_q   <= index;
+      end
+      MAPS_LOCATE: begin
         read_address_q <= token_base +
-            (MM_DRAM_ADDR_W'({index, named_q.value[SLOT_BITS-1:0]}) << 4);
+            (MM_DRAM_ADDR_W'({named_index_q, named_q.value[SLOT_BITS-1:0]}) << 4);
       end
       MAPS_TOKEN_WAIT: begin
         if (dram_rebuild_r_valid) begin

@@ -137,7 +137,11 @@ module mm_rebuild_scan
   logic [TAG_W-1:0] fetch_tag_q;
   request_t fetch_request;
   result_t fetch_result;
-  logic fetch_map;
+  logic held_valid_q;
+  logic [TAG_W-1:0] held_tag_q;
+  request_t held_request_q;
+  result_t held_result_q;
+  logic held_map;
   logic write_valid_q;
   logic map_valid_q;
   logic [TAG_W-1:0] write_tag_q;
@@ -446,32 +450,43 @@ module mm_rebuild_scan
 
   // WRITES
   // One answer at a time is fetched and written, its token entry first and then, for slot 0 of a
-  // map-page copy, its map-token list entry. The tag returns once both writes are taken.
-  assign writer_idle = !fetch_valid_q && !write_valid_q && !map_valid_q;
+  // map-page copy, its map-token list entry. The tag returns once both writes are taken. The RAM
+  // words are registered before the address adds.
+  assign writer_idle = !fetch_valid_q && !held_valid_q && !write_valid_q && !map_valid_q;
   assign pending_pop = pending_valid && writer_idle;
-  assign fetch_map = fetch_request.slot[1:0] == 2'd0 && fetch_result.status == FS_OK &&
-      fetch_result.token.kind == TOKEN_MAP;
+  assign held_map = held_request_q.slot[1:0] == 2'd0 && held_result_q.status == FS_OK &&
+      held_result_q.token.kind == TOKEN_MAP;
+
+  always_ff @(posedge clk) begin
+    if (fetch_valid_q) begin
+      held_tag_q     <= fetch_tag_q;
+      held_request_q <= fetch_request;
+      held_result_q  <= fetch_result;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_valid_q <= 1'b0;
       fetch_tag_q   <= '0;
+      held_valid_q  <= 1'b0;
       write_valid_q <= 1'b0;
       map_valid_q   <= 1'b0;
       maps_q        <= '0;
     end else begin
       fetch_valid_q <= pending_pop;
+      held_valid_q  <= fetch_valid_q;
       if (pending_pop) begin
         fetch_tag_q <= pending_tag;
       end
       if (state_q == SCAN_IDLE && start) begin
         maps_q <= '0;
-      end else if (fetch_valid_q && fetch_map) begin
+      end else if (held_valid_q && held_map) begin
         maps_q <= maps_q + MAP_COUNT_W'(1);
       end
-      if (fetch_valid_q) begin
+      if (held_valid_q) begin
         write_valid_q <= 1'b1;
-        map_valid_q   <= fetch_map;
+        map_valid_q   <= held_map;
       end else if (beat_push) begin
         if (write_valid_q) begin
           write_valid_q <= 1'b0;
@@ -483,13 +498,13 @@ module mm_rebuild_scan
   end
 
   always_ff @(posedge clk) begin
-    if (fetch_valid_q) begin
-      write_tag_q <= fetch_tag_q;
+    if (held_valid_q) begin
+      write_tag_q <= held_tag_q;
       write_address_q <= token_base +
-          (MM_DRAM_ADDR_W'({fetch_request.index, fetch_request.slot}) << 4);
-      write_entry_q <= 128'(fetch_result);
+          (MM_DRAM_ADDR_W'({held_request_q.index, held_request_q.slot}) << 4);
+      write_entry_q <= 128'(held_result_q);
       map_address_q <= map_base_q + (MM_DRAM_ADDR_W'(maps_q) << 4);
-      map_entry_q <= 128'({ppa_t'({fetch_request.sb, fetch_request.slot}), fetch_result.token});
+      map_entry_q <= 128'({ppa_t'({held_request_q.sb, held_request_q.slot}), held_result_q.token});
     end
   end
 
