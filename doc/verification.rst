@@ -1777,10 +1777,13 @@ taken and carry single beats, that line reads use their own id, that read data
 never finds its FIFO full, that no write response arrives with no write
 outstanding, that no line read leaves while a write of its bucket is
 unanswered, and that no event is taken before the state RAMs are cleared.
-``mm_rebuild_chk`` asserts that the shared read address holds until taken,
-that both format requests are one pulse together while busy, that no event is
-applied to a replay without a root before both formats are answered, and that
-the token read and swap paths stay idle.
+``mm_rebuild_chk`` asserts that the shared read address and the flash read
+hold until taken, that both format requests are one pulse together while busy,
+that no event is applied before both formats are answered or, from a root that
+names an image, before the image is loaded, that each step start is a single
+pulse while its step is idle, that flash reads and answers come only while the
+unit is busy, that write responses carry only the ids the unit sends, and that
+the lookup path stays idle.
 
 On this branch all 14 ``rebuild`` tests, all five ``rebuild_token`` tests, all
 eight ``rebuild_apply`` tests, all three ``rebuild_apply_full`` tests and all
