@@ -1785,15 +1785,17 @@ pulse while its step is idle, that flash reads and answers come only while the
 unit is busy, that write responses carry only the ids the unit sends, and that
 the lookup path stays idle.
 
-On this branch all 14 ``rebuild`` tests, all five ``rebuild_token`` tests, all
+On this branch all 19 ``rebuild`` tests, all five ``rebuild_token`` tests, all
 eight ``rebuild_apply`` tests, all three ``rebuild_apply_full`` tests and all
-eight ``rebuild_seq`` tests pass, each run
-with ``scripts/run_tests.py --bench <bench>``. ``make lint`` and ``make elab``
-are clean on every build of ``syn/builds.txt``, the rebuild builds
-(``rebuild_journal``, ``rebuild_journal_small``, ``rebuild_token``,
-``rebuild_apply``, ``rebuild_apply_small``, ``rebuild`` and ``rebuild_small``)
-included. The unit is not in ``mm_top``, so no top-level test covers it, and no
-other bench was run on this branch.
+14 ``rebuild_seq`` tests pass, run together with ``scripts/run_tests.py`` and
+one ``--bench`` per bench. Verilator lint, slang and the Yosys elaboration of
+the Makefile are clean on the rebuild builds (``rebuild_journal``,
+``rebuild_journal_small``, ``rebuild_token``, ``rebuild_apply``,
+``rebuild_apply_small``, ``rebuild`` and ``rebuild_small``) and on ``cmd`` and
+``mshr``, and Verilator lint on ``mshr_small`` and ``top_small``. The other
+builds were not run. ``make mutants MUTANT_UNITS=rebuild`` kills all four
+rebuild rows. The unit is not in ``mm_top`` on this branch, so no top-level
+test covers it, and no other bench was run on this branch.
 Journal producers in the unit benches
 -------------------------------------
 
