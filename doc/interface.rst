@@ -929,8 +929,8 @@ its superblock field) of the superblock with index k lies at T + 1 MiB + (k x S
    * - 80:0
      - token of the slot with status 0, zero otherwise
 
-A map-token list entry is written for slot 0 of every plane page whose read
-returns status 0 and token kind 1. Entries are appended in the order the reads
+A map-token list entry is written for slot 0 of every scanned plane page whose
+read returns status 0 and token kind 1. Entries are appended in the order the reads
 complete, so their order is not defined. Entry j lies at T + 1 MiB + K x S x 16
 + j x 16.
 
