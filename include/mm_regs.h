@@ -74,6 +74,7 @@
 /* CTRL */
 #define MM_CTRL_ENABLE            (1u << 0)
 #define MM_CTRL_FORMAT            (1u << 1) /* write 1 to start, reads 0 */
+#define MM_CTRL_KEEP              (1u << 2) /* with FORMAT: keep grown bad blocks, reads 0 */
 
 /* STATUS */
 #define MM_STATUS_INIT_DONE       (1u << 0)

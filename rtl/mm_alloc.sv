@@ -10,7 +10,10 @@ module mm_alloc
 ) (
     input logic clk,
     input logic rst_n,
+    // The keep bit of a format is not used here
+    /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // HOST PAGES
     input  logic       cmd_alloc_page_valid,

@@ -86,7 +86,7 @@ module mm_blk
     input  sb_t                        fail_blk_summary,
     output logic                       blk_fail_format_start,
     output logic                       blk_fail_factory_valid,
-    output blk_remap_t                 blk_fail_factory,
+    output blk_spare_t                 blk_fail_factory,
     output logic                       blk_fail_retired_valid,
     output sb_t                        blk_fail_retired,
     input  logic                       fail_blk_retired_ack,
@@ -106,6 +106,11 @@ module mm_blk
 
   logic hold;
   logic sweep_start;
+  logic pool_sweep_start;
+  logic format_keep;
+  logic retired_write;
+  logic [SB_W-1:0] retired_write_sb;
+  logic retired_write_bit;
   logic init_done_q;
 
   // SUBUNITS
@@ -431,7 +436,11 @@ module mm_blk
       .map_reserve_open     (blk_gc_status.map_reserve_open),
       .pool_empty           (pool_empty),
       .hold                 (hold),
-      .sweep_start          (sweep_start),
+      .sweep_keep           (format_keep),
+      .retired_write        (retired_write),
+      .retired_write_sb     (retired_write_sb),
+      .retired_write_bit    (retired_write_bit),
+      .sweep_start          (pool_sweep_start),
       .sweep_done           (pool_sweep_done),
       .quiet                (pool_quiet)
   );
@@ -653,12 +662,18 @@ module mm_blk
       .bad_table_base     (csr_blk_bad_table_base),
       .bad_table_count    (csr_blk_bad_table_count),
       .csr_blk_format     (csr_blk_format),
+      .keep               (cfg.format_keep),
       .remap_valid        (format_remap_valid),
       .remap_ready        (format_remap_ready),
       .remap              (format_remap),
       .remap_idle         (format_remap_idle),
       .factory_valid      (blk_fail_factory_valid),
       .factory            (blk_fail_factory),
+      .keep_q             (format_keep),
+      .pool_sweep_start   (pool_sweep_start),
+      .retired_write      (retired_write),
+      .retired_write_sb   (retired_write_sb),
+      .retired_write_bit  (retired_write_bit),
       .init_done          (init_done_q),
       .all_quiet          (all_quiet),
       .all_swept          (all_swept),

@@ -107,6 +107,7 @@ module mm_blk_erase
   localparam int unsigned DIE_W = mm_log2(DIES);
   localparam int unsigned ENTRY_BYTES_W = 3;
   localparam logic [2:0] STATE_REMAPPED = 3'd1;
+  localparam logic [2:0] STATE_RETIRED = 3'd4;
 
   typedef enum logic [3:0] {
     ERASE_IDLE,
@@ -153,6 +154,8 @@ module mm_blk_erase
   logic [SB_W-1:0] retire_write_sb;
   logic retire_write_bit;
   logic retire_q;
+  logic retire_found_q;
+  logic retiring;
   logic retire_capture_q;
   logic retire_clear;
   logic retire_sent_q;
@@ -227,9 +230,12 @@ module mm_blk_erase
     end
   end
 
-  assign retired_valid = state_q == ERASE_RELEASE && retire_q && !retire_sent_q;
+  // A refused remap writes the retired state into its entry before the mark is set, so the entry
+  // still retires the superblock when the mark was lost to a power cut
+  assign retiring = retire_q || retire_found_q;
+  assign retired_valid = state_q == ERASE_RELEASE && retiring && !retire_sent_q;
   assign retired_sb = sb_t'(sb_q);
-  assign retire_clear = state_q == ERASE_RELEASE && retire_q && retire_acked_q && !retire_valid;
+  assign retire_clear = state_q == ERASE_RELEASE && retiring && retire_acked_q && !retire_valid;
 
   // SUMMARY MARKS
   // One bit per superblock, cleared while the erase step rewrites the table. The step lasts many
@@ -270,6 +276,7 @@ module mm_blk_erase
   logic remap_line_here;
   logic remap_line_written;
   logic remap_needs_write;
+  logic remap_mark_q;
   logic remap_active;
   fail_remap_t remap_q;
   logic [ENTRY_INDEX_W-1:0] remap_index;
@@ -341,7 +348,7 @@ module mm_blk_erase
         end
         // A retired superblock skips the pool
         ERASE_RELEASE: begin
-          if (retire_q ? retire_clear : release_ready) begin
+          if (retiring ? retire_clear : release_ready) begin
             state_q <= ERASE_IDLE;
           end
         end
@@ -375,7 +382,7 @@ module mm_blk_erase
         end
         REMAP_RESPONSE: begin
           if (b_valid) begin
-            state_q <= REMAP_BITMAP;
+            state_q <= (remap_result_q == REMAP_WRITTEN) ? REMAP_BITMAP : REMAP_DONE;
           end
         end
         REMAP_BITMAP: begin
@@ -402,7 +409,7 @@ module mm_blk_erase
       (state_q >= REMAP_LINES && state_q <= REMAP_RESPONSE);
   assign guard_sb = remap_active ? SB_W'(remap_q.sb) : sb_q;
   assign table_active = state_q == ERASE_TABLE || state_q == REMAP_READ || state_q == REMAP_DATA;
-  assign release_valid = state_q == ERASE_RELEASE && !retire_q;
+  assign release_valid = state_q == ERASE_RELEASE && !retiring;
   assign release_sb = sb_q;
   assign quiet = state_q == ERASE_IDLE;
 
@@ -427,6 +434,20 @@ module mm_blk_erase
       5'(delta_reads) + 5'(reads_out_q) < 5'(LINE_READS);
   assign r_here = r_valid && !remap_active;
   assign r_slot = r.id[$clog2(READS)-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_found_q <= 1'b0;
+    end else if (state_q == ERASE_LINES) begin
+      retire_found_q <= 1'b0;
+    end else if (r_here) begin
+      for (int e = 0; e < ENTRIES_PER_LINE; e++) begin
+        if ((r.data[e*64+STATE_LSB+:3] & STATE_RETIRED) != '0) begin
+          retire_found_q <= 1'b1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -472,7 +493,9 @@ module mm_blk_erase
   assign ar.len = '0;
 
   // LINE WRITES
-  // Each entry takes the new erase count and a zero valid count, and keeps its other fields.
+  // Each entry takes the new erase count and a zero valid count, and keeps its other fields. The
+  // entries of a superblock that is being retired also take the retired state, which a format that
+  // keeps grown bad blocks reads back.
   line_write_t write_in;
   line_write_t write_head;
   logic write_head_valid;
@@ -491,6 +514,9 @@ module mm_blk_erase
       write_in.data[e*64+VALID_LSB+:VALID_W] = '0;
       if (r.data[e*64+SPARE_LSB+:MM_PBLOCK_W] != MM_NO_SPARE) begin
         write_in.data[e*64+SWITCH_LSB+:MM_PAGE_W] = '0;
+      end
+      if (retire_q) begin
+        write_in.data[e*64+STATE_LSB+:3] = r.data[e*64+STATE_LSB+:3] | STATE_RETIRED;
       end
     end
   end
@@ -560,17 +586,20 @@ module mm_blk_erase
   assign remap_read_sent = remap_read_room && ar_ready;
   assign remap_line_here = r_valid;
   assign remap_line_written = (remap_aw_sent_q || aw_ready) && (remap_w_sent_q || w_ready);
-  assign remap_needs_write = remap_result_q == REMAP_WRITTEN;
+  assign remap_needs_write = remap_result_q == REMAP_WRITTEN || remap_mark_q;
   assign old_entry = r.data[32'(remap_lane)*64+:64];
 
   // A second switch within one erase cycle cannot be recorded. A failed page before the switch
   // page lies on the old block and is covered, a later one is a fail of the spare.
+  // A refused remap sets the retired state in the entry, journaled like a remap, unless it is
+  // already set.
   always_comb begin
     logic has_spare;
     logic switched;
     has_spare = old_entry[SPARE_LSB+:MM_PBLOCK_W] != MM_NO_SPARE;
-    switched  = has_spare && old_entry[SWITCH_LSB+:MM_PAGE_W] != '0;
+    switched = has_spare && old_entry[SWITCH_LSB+:MM_PAGE_W] != '0;
     new_entry = old_entry;
+    new_entry[STATE_LSB+:3] = old_entry[STATE_LSB+:3] | STATE_RETIRED;
     if (!remap_q.erase && switched) begin
       new_result = (remap_q.failed_page < old_entry[SWITCH_LSB+:MM_PAGE_W]) ? REMAP_COVERED :
           REMAP_REFUSED;
@@ -583,7 +612,7 @@ module mm_blk_erase
       end
       new_entry[SPARE_LSB+:MM_PBLOCK_W] = remap_q.spare;
       new_entry[SWITCH_LSB+:MM_PAGE_W] = remap_q.erase ? '0 : remap_q.switch_page;
-      new_entry[STATE_LSB+:3] = STATE_REMAPPED;
+      new_entry[STATE_LSB+:3] = STATE_REMAPPED | (old_entry[STATE_LSB+:3] & STATE_RETIRED);
     end
   end
 
@@ -595,6 +624,8 @@ module mm_blk_erase
       remap_line_q <= '0;
       remap_line_q[32'(remap_lane)*64+:64] <= new_entry;
       remap_result_q <= new_result;
+      remap_mark_q <= new_result == REMAP_REFUSED &&
+          (old_entry[STATE_LSB+:3] & STATE_RETIRED) == '0;
     end
   end
 

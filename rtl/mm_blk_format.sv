@@ -1,4 +1,4 @@
-// Block-table format: every entry written fresh, then the factory bad-block table mapped to spares.
+// Block-table format: fresh or kept entries, then the factory bad-block table mapped to spares.
 module mm_blk_format
   import mm_pkg::*;
 #(
@@ -7,7 +7,8 @@ module mm_blk_format
     parameter int unsigned PLANES = MM_PLANES,
     parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS,
     parameter int unsigned FORMAT_ID = 16,
-    parameter int unsigned TABLE_ID = 32
+    parameter int unsigned TABLE_ID = 32,
+    localparam int unsigned SB_INDEX_W = (SUPERBLOCKS > 1) ? $clog2(SUPERBLOCKS) : 1
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
@@ -18,12 +19,18 @@ module mm_blk_format
     /* verilator lint_on UNUSEDSIGNAL */
     input  bad_count_t                      bad_table_count,
     input  logic                            csr_blk_format,
+    input  logic                            keep,
     output logic                            remap_valid,
     input  logic                            remap_ready,
     output blk_remap_t                      remap,
     input  logic                            remap_idle,
     output logic                            factory_valid,
-    output blk_remap_t                      factory,
+    output blk_spare_t                      factory,
+    output logic                            keep_q,
+    output logic                            pool_sweep_start,
+    output logic                            retired_write,
+    output logic       [    SB_INDEX_W-1:0] retired_write_sb,
+    output logic                            retired_write_bit,
     input  logic                            init_done,
     input  logic                            all_quiet,
     input  logic                            all_swept,
@@ -64,6 +71,10 @@ module mm_blk_format
   localparam int unsigned ENTRY_BYTES_W = 3;
   localparam int unsigned ENTRY_INDEX_W = MM_SB_W + DIE_W + PLANE_W;
   localparam logic [2:0] STATE_REMAPPED = 3'd1;
+  localparam logic [2:0] STATE_RETIRED = 3'd4;
+  localparam int unsigned SPARE_LSB = MM_PBLOCK_W;
+  localparam int unsigned STATE_LSB = 2 * MM_PBLOCK_W + MM_PAGE_W;
+  localparam int unsigned SB_BEATS = PLANES_TOTAL / ENTRIES_PER_BEAT;  // lines per superblock
 
   // BAD-BLOCK TABLE
   localparam int unsigned TABLE_ENTRY_W = 32;
@@ -77,14 +88,21 @@ module mm_blk_format
 
   typedef logic [PLANE_INDEX_W-1:0] plane_index_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     FORMAT_IDLE,
     FORMAT_DRAIN,
     FORMAT_WAIT,
     FORMAT_PICK,
     FORMAT_RANK,
     FORMAT_SEND,
-    FORMAT_FINISH
+    FORMAT_FINISH,
+    KEEP_PICK,
+    KEEP_ENTRY,
+    KEEP_COUNT,
+    KEEP_BITMAP,
+    KEEP_WRITE,
+    KEEP_POOL,
+    KEEP_POOL_WAIT
   } format_state_e;
 
   format_state_e format_state_q;
@@ -109,7 +127,7 @@ module mm_blk_format
   logic spares_swept;
 
   assign sweep_start = format_state_q == FORMAT_DRAIN && all_quiet;
-  assign fill_start = sweep_start;
+  assign fill_start = sweep_start && !keep_q;
   assign format_b = b_valid && b_id == MM_DRAM_LID_W'(FORMAT_ID) && !fill_busy;
 
   mm_burst_fill #(
@@ -151,8 +169,16 @@ module mm_blk_format
   // TABLE READS
   // Two-beat bursts are issued while the beat buffer has room for them, so several reads are in
   // flight and the walk below rarely waits on DRAM. The region is 4 KiB aligned, so no burst
-  // crosses a 4 KiB boundary.
+  // crosses a 4 KiB boundary. A keeping format first reads the old block table through the same
+  // buffer.
   logic table_phase;
+  logic keep_phase;
+  logic keep_take;
+  logic send_done;
+  logic wait_done;
+  logic keep_begin;
+  logic table_begin;
+  logic [MM_DRAM_ADDR_W-1:REGION_BYTES_W] read_page;
   bad_count_t table_count_q;
   logic [TABLE_BEAT_W-1:0] table_beats_q;
   logic [TABLE_BEAT_W-1:0] table_read_beat_q;
@@ -172,16 +198,23 @@ module mm_blk_format
 
   assign table_phase = format_state_q == FORMAT_PICK || format_state_q == FORMAT_RANK ||
       format_state_q == FORMAT_SEND;
+  assign keep_phase = format_state_q >= KEEP_PICK && format_state_q <= KEEP_WRITE;
+  assign wait_done = format_state_q == FORMAT_WAIT && (fill_done || keep_q) && all_swept &&
+      spares_swept;
+  assign keep_begin = wait_done && keep_q;
+  assign table_begin = (wait_done && !keep_q) || (format_state_q == KEEP_POOL_WAIT && all_swept);
+  assign read_page = keep_phase ? blk_base[MM_DRAM_ADDR_W-1:REGION_BYTES_W] :
+      bad_table_base[MM_DRAM_ADDR_W-1:REGION_BYTES_W];
   assign table_beats_left = table_beats_q - table_read_beat_q;
   assign table_burst_beats = (table_beats_left >= TABLE_BEAT_W'(BURST_BEATS)) ? 2'(BURST_BEATS) :
       2'(table_beats_left);
-  assign ar_valid = table_phase && table_beats_left != '0 &&
+  assign ar_valid = (table_phase || keep_phase) && table_beats_left != '0 &&
       32'(table_reserved_q) + BURST_BEATS <= BUFFER_BEATS;
   assign table_ar_fire = ar_valid && ar_ready;
   assign table_r_valid = r_valid && r.id == MM_DRAM_LID_W'(TABLE_ID);
 
   assign ar.id = MM_DRAM_LID_W'(TABLE_ID);
-  assign ar.addr = {bad_table_base[MM_DRAM_ADDR_W-1:REGION_BYTES_W], REGION_BYTES_W'(0)} +
+  assign ar.addr = {read_page, REGION_BYTES_W'(0)} +
       (MM_DRAM_ADDR_W'(table_read_beat_q) << LINE_BYTES_W);
   assign ar.len = 8'(table_burst_beats - 1'b1);
 
@@ -194,7 +227,12 @@ module mm_blk_format
     end else begin
       if (sweep_start) begin
         table_count_q <= bad_table_count;
-        table_beats_q <= TABLE_BEAT_W'((32'(bad_table_count) + TABLE_PER_BEAT - 1) >> TABLE_LANE_W);
+      end
+      if (keep_begin) begin
+        table_beats_q <= TABLE_BEAT_W'(BEATS);
+        table_read_beat_q <= '0;
+      end else if (table_begin) begin
+        table_beats_q <= TABLE_BEAT_W'((32'(table_count_q) + TABLE_PER_BEAT - 1) >> TABLE_LANE_W);
         table_read_beat_q <= '0;
       end else if (table_ar_fire) begin
         table_read_beat_q <= table_read_beat_q + TABLE_BEAT_W'(table_burst_beats);
@@ -241,13 +279,14 @@ module mm_blk_format
   assign walk_entry = blk_remap_t'(table_buffer_head[32'(walk_lane)*TABLE_ENTRY_W+:$bits(
       blk_remap_t
   )]);
-  assign table_buffer_pop = walk_take &&
-      (walk_lane == TABLE_LANE_W'(TABLE_PER_BEAT - 1) || walk_index_q + 1'b1 == table_count_q);
+  assign table_buffer_pop = (walk_take &&
+      (walk_lane == TABLE_LANE_W'(TABLE_PER_BEAT - 1) || walk_index_q + 1'b1 == table_count_q)) ||
+      keep_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_index_q <= '0;
-    end else if (sweep_start) begin
+    end else if (table_begin) begin
       walk_index_q <= '0;
     end else if (walk_take) begin
       walk_index_q <= walk_index_q + 1'b1;
@@ -263,6 +302,103 @@ module mm_blk_format
           PLANE_W) | 32'(walk_entry.plane));
     end
   end
+
+  // KEEP WALK
+  // Each line of the old table is taken from the buffer, its entries are rewritten, and every kept
+  // spare is counted and sets its bitmap bit, one entry in three cycles as for the factory walk.
+  // A remapped entry keeps its spare from page 0 and the retired state is kept, so the pool sweep
+  // can pass over a retired superblock. Every count starts again from 0.
+  logic keep_last_beat;
+  logic keep_line_retired;
+  logic keep_sb_end;
+  logic [ENTRIES_PER_BEAT-1:0] keep_kept;
+  logic [MM_DRAM_DATA_W-1:0] keep_line;
+  logic [BEAT_W-1:0] keep_beat_q;
+  logic [ENTRIES_PER_BEAT-1:0] keep_left_q;
+  logic [MM_DRAM_DATA_W-1:0] keep_line_q;
+  logic keep_retired_q;
+  logic [1:0] keep_lane;
+  logic [ENTRY_INDEX_W-1:0] keep_index;
+  pblock_t keep_spare;
+  pblock_t keep_used;
+  blk_remap_t keep_block;
+
+  assign keep_take = format_state_q == KEEP_PICK && table_buffer_valid;
+  assign keep_last_beat = keep_beat_q == BEAT_W'(BEATS - 1);
+  assign keep_sb_end = (32'(keep_beat_q) & (SB_BEATS - 1)) == SB_BEATS - 1;
+
+  always_comb begin
+    logic [MM_PBLOCK_W-1:0] physical;
+    logic [2:0] old_state;
+    pblock_t old_spare;
+    physical = MM_PBLOCK_W'((32'(keep_beat_q) * ENTRIES_PER_BEAT) >> (DIE_W + PLANE_W));
+    keep_line_retired = 1'b0;
+    for (int e = 0; e < ENTRIES_PER_BEAT; e++) begin
+      old_state = table_buffer_head[e*64+STATE_LSB+:3];
+      old_spare = table_buffer_head[e*64+SPARE_LSB+:MM_PBLOCK_W];
+      keep_kept[e] = (old_state & STATE_REMAPPED) != '0 && 32'(old_spare) >= SUPERBLOCKS &&
+          old_spare != MM_NO_SPARE;
+      keep_line_retired = keep_line_retired || (old_state & STATE_RETIRED) != '0;
+      keep_line[e*64+:64] = {
+        11'd0,
+        16'd0,
+        (old_state & STATE_RETIRED) | (keep_kept[e] ? STATE_REMAPPED : 3'd0),
+        8'd0,
+        keep_kept[e] ? old_spare : MM_NO_SPARE,
+        physical
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_beat_q <= '0;
+      keep_left_q <= '0;
+      keep_retired_q <= 1'b0;
+    end else begin
+      if (keep_begin) begin
+        keep_beat_q <= '0;
+        keep_retired_q <= 1'b0;
+      end else if (format_state_q == KEEP_WRITE && send_done) begin
+        keep_beat_q <= keep_beat_q + 1'b1;
+      end
+      if (keep_take) begin
+        keep_left_q <= keep_kept;
+        keep_retired_q <= keep_sb_end ? 1'b0 : keep_retired_q || keep_line_retired;
+      end else if (format_state_q == KEEP_BITMAP && remap_ready) begin
+        keep_left_q[keep_lane] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (keep_take) begin
+      keep_line_q <= keep_line;
+    end
+  end
+
+  // The bit of a superblock is written with its last line
+  assign retired_write = keep_take && keep_sb_end;
+  assign retired_write_sb = SB_INDEX_W'((32'(keep_beat_q) * ENTRIES_PER_BEAT) >> (DIE_W + PLANE_W));
+  assign retired_write_bit = keep_retired_q || keep_line_retired;
+
+  always_comb begin
+    keep_lane = '0;
+    for (int e = ENTRIES_PER_BEAT - 1; e >= 0; e--) begin
+      if (keep_left_q[e]) begin
+        keep_lane = 2'(e);
+      end
+    end
+  end
+
+  assign keep_index = ENTRY_INDEX_W'(32'(keep_beat_q) * ENTRIES_PER_BEAT + 32'(keep_lane));
+  assign keep_spare = keep_line_q[32'(keep_lane)*64+SPARE_LSB+:MM_PBLOCK_W];
+  assign keep_used = keep_spare - pblock_t'(SUPERBLOCKS) + 1'b1;
+  assign keep_block = '{
+          sb: sb_t'(32'(keep_index) >> (DIE_W + PLANE_W)),
+          die: die_t'((32'(keep_index) >> PLANE_W) & (DIES - 1)),
+          plane: MM_PLANE_W'(32'(keep_index) & (PLANES - 1))
+      };
 
   // SPARES USED PER PLANE
   // The k-th in-range entry of a plane takes spare SUPERBLOCKS + k. A plane whose next spare
@@ -314,6 +450,14 @@ module mm_blk_format
       spare_wr_data = spare_count + pblock_t'(spare_mapped);
     end else if (walk_take) begin
       spare_en = 1'b1;
+    end else if (format_state_q == KEEP_ENTRY) begin
+      spare_en   = 1'b1;
+      spare_addr = plane_index_t'(keep_index);
+    end else if (format_state_q == KEEP_COUNT) begin
+      spare_en = 1'b1;
+      spare_we = 1'b1;
+      spare_addr = plane_index_t'(keep_index);
+      spare_wr_data = (keep_used > spare_count) ? keep_used : spare_count;
     end
   end
 
@@ -343,17 +487,23 @@ module mm_blk_format
   logic w_sent_q;
   logic send_aw;
   logic send_w;
-  logic send_done;
   dram_a_t bad_address;
   dram_w_t bad_write;
   logic [1:0] bad_lane;
 
-  assign send_aw = format_state_q == FORMAT_SEND && !aw_sent_q;
-  assign send_w = format_state_q == FORMAT_SEND && !w_sent_q;
-  assign remap_valid = format_state_q == FORMAT_SEND && !remap_sent_q && remap_ready;
-  assign remap = entry_q;
-  assign send_done = (remap_sent_q || remap_ready) && (aw_sent_q || aw_ready) &&
-      (w_sent_q || w_ready);
+  logic send_phase;
+  logic remap_phase;
+
+  // A kept line goes out as a single beat over the same address and data handshakes, with no
+  // bitmap set of its own
+  assign send_phase = format_state_q == FORMAT_SEND || format_state_q == KEEP_WRITE;
+  assign remap_phase = format_state_q == FORMAT_SEND || format_state_q == KEEP_BITMAP;
+  assign send_aw = send_phase && !aw_sent_q;
+  assign send_w = send_phase && !w_sent_q;
+  assign remap_valid = remap_phase && !remap_sent_q && remap_ready;
+  assign remap = (format_state_q == KEEP_BITMAP) ? keep_block : entry_q;
+  assign send_done = (remap_sent_q || remap_ready || format_state_q == KEEP_WRITE) &&
+      (aw_sent_q || aw_ready) && (w_sent_q || w_ready);
   assign format_aw_fire = send_aw && aw_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -361,7 +511,9 @@ module mm_blk_format
       remap_sent_q <= 1'b0;
       aw_sent_q <= 1'b0;
       w_sent_q <= 1'b0;
-    end else if (format_state_q != FORMAT_SEND || send_done) begin
+    end else if (format_state_q == KEEP_BITMAP) begin
+      remap_sent_q <= 1'b0;
+    end else if (!send_phase || send_done) begin
       remap_sent_q <= 1'b0;
       aw_sent_q <= 1'b0;
       w_sent_q <= 1'b0;
@@ -374,8 +526,10 @@ module mm_blk_format
 
   assign bad_lane = entry_index_q[1:0];
   assign bad_address.id = MM_DRAM_LID_W'(FORMAT_ID);
-  assign bad_address.addr = blk_base + (((MM_DRAM_ADDR_W'(entry_index_q) << ENTRY_BYTES_W) >>
-      LINE_BYTES_W) << LINE_BYTES_W);
+  assign bad_address.addr = (format_state_q == KEEP_WRITE) ?
+      blk_base + (MM_DRAM_ADDR_W'(keep_beat_q) << LINE_BYTES_W) :
+      blk_base + (((MM_DRAM_ADDR_W'(entry_index_q) << ENTRY_BYTES_W) >> LINE_BYTES_W) <<
+      LINE_BYTES_W);
   assign bad_address.len = '0;
 
   always_comb begin
@@ -385,12 +539,19 @@ module mm_blk_format
     };
     bad_write.strb = MM_DRAM_STRB_W'(8'hFF) << (32'(bad_lane) * 8);
     bad_write.last = 1'b1;
+    if (format_state_q == KEEP_WRITE) begin
+      bad_write.data = keep_line_q;
+      bad_write.strb = '1;
+    end
   end
 
   // Each block mapped onto a spare is counted by mm_fail, so run-time spares follow on. Entries
   // are at least three cycles apart, which its two-entry queue needs.
-  assign factory_valid = format_state_q == FORMAT_RANK && spare_mapped;
-  assign factory = entry_q;
+  assign factory_valid = (format_state_q == FORMAT_RANK && spare_mapped) ||
+      format_state_q == KEEP_COUNT;
+  assign factory = (format_state_q == KEEP_COUNT) ?
+      '{die: keep_block.die, plane: keep_block.plane, spare: keep_spare} :
+      '{die: entry_q.die, plane: entry_q.plane, spare: spare_next};
 
   // Writes of one id complete in order, so a block listed twice ends on its later spare
   always_ff @(posedge clk or negedge rst_n) begin
@@ -418,7 +579,9 @@ module mm_blk_format
           end
         end
         FORMAT_WAIT: begin
-          if (fill_done && all_swept && spares_swept) begin
+          if (keep_begin) begin
+            format_state_q <= KEEP_PICK;
+          end else if (wait_done) begin
             format_state_q <= FORMAT_PICK;
           end
         end
@@ -446,6 +609,31 @@ module mm_blk_format
             format_state_q <= FORMAT_IDLE;
           end
         end
+        KEEP_PICK: begin
+          if (keep_take) begin
+            format_state_q <= (keep_kept != '0) ? KEEP_ENTRY : KEEP_WRITE;
+          end
+        end
+        KEEP_ENTRY: format_state_q <= KEEP_COUNT;
+        KEEP_COUNT: format_state_q <= KEEP_BITMAP;
+        KEEP_BITMAP: begin
+          if (remap_ready) begin
+            format_state_q <= (keep_left_q != ENTRIES_PER_BEAT'(1) << keep_lane) ? KEEP_ENTRY :
+                KEEP_WRITE;
+          end
+        end
+        KEEP_WRITE: begin
+          if (send_done) begin
+            format_state_q <= keep_last_beat ? KEEP_POOL : KEEP_PICK;
+          end
+        end
+        // The pool is swept only now, so that it can pass over the retired superblocks
+        KEEP_POOL: format_state_q <= KEEP_POOL_WAIT;
+        KEEP_POOL_WAIT: begin
+          if (all_swept) begin
+            format_state_q <= FORMAT_PICK;
+          end
+        end
         default: format_state_q <= FORMAT_IDLE;
       endcase
     end
@@ -461,10 +649,22 @@ module mm_blk_format
 
   // DRAM WRITES
   assign busy = format_state_q != FORMAT_IDLE;
-  assign owns_write = fill_sending || format_state_q == FORMAT_SEND;
+  assign owns_write = fill_sending || send_phase;
   assign aw_valid = fill_aw_valid || send_aw;
-  assign aw = (format_state_q == FORMAT_SEND) ? bad_address : fill_aw;
+  assign aw = send_phase ? bad_address : fill_aw;
   assign w_valid = fill_w_valid || send_w;
-  assign w = (format_state_q == FORMAT_SEND) ? bad_write : format_write;
+  assign w = send_phase ? bad_write : format_write;
+
+  // KEEP SETTING
+  // Taken when the format starts, and held for the pool sweep that follows
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_q <= 1'b0;
+    end else if (format_state_q == FORMAT_IDLE && csr_blk_format && init_done) begin
+      keep_q <= keep;
+    end
+  end
+
+  assign pool_sweep_start = keep_q ? format_state_q == KEEP_POOL : sweep_start;
 
 endmodule

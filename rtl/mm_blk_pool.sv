@@ -32,6 +32,10 @@ module mm_blk_pool
     output logic                       map_reserve_open,
     output logic                       pool_empty,
     input  logic                       hold,
+    input  logic                       sweep_keep,
+    input  logic                       retired_write,
+    input  logic      [      SB_W-1:0] retired_write_sb,
+    input  logic                       retired_write_bit,
     input  logic                       sweep_start,
     output logic                       sweep_done,
     output logic                       quiet
@@ -110,9 +114,62 @@ module mm_blk_pool
   logic release_not_victim;
   // verilator lint_on UNUSEDSIGNAL
 
+  // RETIRED SUPERBLOCKS
+  // A format that keeps grown bad blocks writes one bit per superblock before the sweep, and the
+  // sweep leaves the retired ones out of the free list. The bit of the next index is read one
+  // cycle ahead.
+  logic retired_read;
+  index_t retired_read_sb;
+  logic retired_bit;
+  logic sweep_retired;
+  logic sweep_free_seen_q;
+  index_t sweep_first_q;
+  index_t sweep_last_free_q;
+  logic [MM_SB_W:0] sweep_free_count_q;
+
+  assign retired_read = sweep_start || state_q == POOL_SWEEP;
+  assign retired_read_sb = sweep_start ? '0 : sweep_index_q + 1'b1;
+  assign sweep_retired = sweep_keep && retired_bit;
+
+  mm_ram_1r1w #(
+      .DEPTH(SUPERBLOCKS),
+      .WIDTH(1)
+  ) u_retired (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (retired_read),
+      .rd_addr(retired_read_sb),
+      .rd_data(retired_bit),
+      .wr_en  (retired_write),
+      .wr_addr(retired_write_sb),
+      .wr_data(retired_write_bit)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_free_seen_q  <= 1'b0;
+      sweep_free_count_q <= '0;
+    end else if (sweep_start) begin
+      sweep_free_seen_q  <= 1'b0;
+      sweep_free_count_q <= '0;
+    end else if (state_q == POOL_SWEEP && !sweep_retired) begin
+      sweep_free_seen_q  <= 1'b1;
+      sweep_free_count_q <= sweep_free_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == POOL_SWEEP && !sweep_retired) begin
+      if (!sweep_free_seen_q) begin
+        sweep_first_q <= sweep_index_q;
+      end
+      sweep_last_free_q <= sweep_index_q;
+    end
+  end
+
   // CLOSE QUEUE
   logic close_valid;
-  sb_t close_sb;
+  sb_t  close_sb;
   logic close_pop;
 
   mm_fifo #(
@@ -304,15 +361,20 @@ module mm_blk_pool
     next_addr = '0;
     next_wr_data = '0;
     unique case (state_q)
+      // A retired superblock is left as a victim that never returns
       POOL_SWEEP: begin
         info_en = 1'b1;
         info_we = 1'b1;
         info_addr = sweep_index_q;
-        info_wr_data = '{state: SB_FREE, stream: STREAM_HOT, erase: '0};
-        next_en = 1'b1;
+        info_wr_data = '{
+            state: sweep_retired ? SB_VICTIM : SB_FREE,
+            stream: STREAM_HOT,
+            erase: '0
+        };
+        next_en = sweep_free_seen_q && !sweep_retired;
         next_we = 1'b1;
-        next_addr = sweep_index_q;
-        next_wr_data = sweep_index_q + 1'b1;
+        next_addr = sweep_last_free_q;
+        next_wr_data = sweep_index_q;
       end
       POOL_IDLE: begin
         if (grant_reserve) begin
@@ -533,7 +595,8 @@ module mm_blk_pool
 
   assign pop_last = pop_sb_q == pop_tail_q;
   assign wear_clear = state_q == POOL_SWEEP;
-  assign fill_valid = (state_q == POOL_SWEEP && sweep_last) || state_q == POOL_FREE_WRITE;
+  assign fill_valid = (state_q == POOL_SWEEP && sweep_last &&
+      (sweep_free_seen_q || !sweep_retired)) || state_q == POOL_FREE_WRITE;
   assign empty_valid = state_q == POOL_WRITE && pop_last;
 
   always_comb begin
@@ -545,8 +608,9 @@ module mm_blk_pool
     tail_sb     = '0;
     if (state_q == POOL_SWEEP) begin
       head_valid = 1'b1;
+      head_sb    = sweep_free_seen_q ? sweep_first_q : sweep_index_q;
       tail_valid = 1'b1;
-      tail_sb    = index_t'(SUPERBLOCKS - 1);
+      tail_sb    = sweep_retired ? sweep_last_free_q : sweep_index_q;
     end else if (state_q == POOL_WRITE) begin
       head_valid  = 1'b1;
       head_bucket = pop_bucket_q;
@@ -565,7 +629,7 @@ module mm_blk_pool
     if (!rst_n) begin
       free_count_q <= '0;
     end else if (state_q == POOL_SWEEP && !sweep_start) begin
-      free_count_q <= (MM_SB_W + 1)'(SUPERBLOCKS);
+      free_count_q <= sweep_free_count_q + (MM_SB_W + 1)'(!sweep_retired);
     end else if (state_q == POOL_WRITE) begin
       free_count_q <= free_count_q - 1'b1;
     end else if (state_q == POOL_FREE_WRITE) begin

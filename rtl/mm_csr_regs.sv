@@ -129,6 +129,7 @@ module mm_csr_regs
   logic [11:0] stat_offset;
 
   logic enable_q;
+  logic format_keep_q;
   logic format_busy_q;
   logic format_done_q;
   logic gtd_formatted_q;
@@ -268,6 +269,7 @@ module mm_csr_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enable_q <= 1'b0;
+      format_keep_q <= 1'b0;
       format_busy_q <= 1'b0;
       format_done_q <= 1'b0;
       gtd_formatted_q <= 1'b0;
@@ -281,6 +283,7 @@ module mm_csr_regs
       csr_gtd_format <= format_start;
       csr_blk_format <= format_start;
       if (format_start) begin
+        format_keep_q   <= s_apb_pwdata[2];
         format_busy_q   <= 1'b1;
         gtd_formatted_q <= 1'b0;
         blk_formatted_q <= 1'b0;
@@ -476,6 +479,7 @@ module mm_csr_regs
     cfg.journal_high = high_use_q;
     cfg.ckpt_closes = ckpt_closes_q;
     cfg.spare_limit = spare_limit_q;
+    cfg.format_keep = format_keep_q;
   end
 
   // STATISTICS

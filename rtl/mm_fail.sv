@@ -41,7 +41,7 @@ module mm_fail
     output logic          fail_blk_busy,
     input  logic          blk_fail_format_start,
     input  logic          blk_fail_factory_valid,
-    input  blk_remap_t    blk_fail_factory,
+    input  blk_spare_t    blk_fail_factory,
     input  logic          blk_fail_retired_valid,
     input  sb_t           blk_fail_retired,
     output logic          fail_blk_retired_ack,
@@ -185,20 +185,17 @@ module mm_fail
       .count     (erase_count)
   );
 
-  // Factory spares come during a format and retires at the end of an erase step, both many cycles
-  // apart, so two entries each are enough.
+  // Format spares and retires at the end of an erase step come many cycles apart, so two entries
+  // each are enough.
   logic factory_valid;
   logic factory_pop;
-  // The superblock of a factory spare does not matter, only its plane
-  /* verilator lint_off UNUSEDSIGNAL */
-  blk_remap_t factory_head;
-  /* verilator lint_on UNUSEDSIGNAL */
+  blk_spare_t factory_head;
   logic retired_valid;
   logic retired_pop;
   sb_t retired_head;
 
   mm_fifo #(
-      .WIDTH($bits(blk_remap_t)),
+      .WIDTH($bits(blk_spare_t)),
       .DEPTH(SIDE_DEPTH)
   ) u_factory_fifo (
       .clk        (clk),
@@ -347,6 +344,7 @@ module mm_fail
   pblock_t spare_number;
   logic result_written;
   logic result_refused;
+  pblock_t factory_used;
   logic remap_push;
   logic retire_push;
 
@@ -366,6 +364,7 @@ module mm_fail
 
   assign spare_number = pblock_t'(SUPERBLOCKS) + count_read_data;
   assign spare_ok = count_read_data < cfg.spare_limit && spare_number < MM_NO_SPARE;
+  assign factory_used = factory_head.spare - pblock_t'(SUPERBLOCKS) + 1'b1;
   assign result_written = result_q == REMAP_WRITTEN;
   assign result_refused = result_q == REMAP_REFUSED;
 
@@ -517,9 +516,10 @@ module mm_fail
     if (state_q == FAIL_SWEEP) begin
       count_write = 1'b1;
     end else if (state_q == FAIL_FACTORY) begin
-      count_write = count_read_data != MM_NO_SPARE;
+      // Kept spares of a plane come in any order, so the count only grows
+      count_write = factory_used > count_read_data;
       count_write_index = plane_index(factory_head.die, factory_head.plane);
-      count_write_data = count_read_data + 1'b1;
+      count_write_data = factory_used;
     end else if (state_q == FAIL_RESULT && result_written) begin
       count_write = 1'b1;
       count_write_index = plane_index(remap_q.die, remap_q.plane);

@@ -729,6 +729,7 @@ package mm_pkg;
     journal_seq_t journal_high;  // records
     logic [15:0] ckpt_closes;
     logic [MM_PBLOCK_W-1:0] spare_limit;  // spares of a plane that may be used
+    logic format_keep;  // the format keeps grown bad blocks and retired superblocks
   } cfg_t;
 
   // STATISTICS EVENTS (pulses, at most one of each kind per cycle)
@@ -791,6 +792,13 @@ package mm_pkg;
     logic erase;
     logic spare_ok;
   } fail_remap_t;
+
+  // A spare that a format gave to a block, so mm_fail counts the plane past it
+  typedef struct packed {
+    die_t die;
+    logic [MM_PLANE_W-1:0] plane;
+    pblock_t spare;
+  } blk_spare_t;
 
   typedef enum logic [1:0] {
     REMAP_WRITTEN = 2'd0,

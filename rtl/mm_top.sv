@@ -369,7 +369,7 @@ module mm_top
   logic                           fail_blk_busy;
   logic                           blk_fail_format_start;
   logic                           blk_fail_factory_valid;
-  blk_remap_t                     blk_fail_factory;
+  blk_spare_t                     blk_fail_factory;
   logic                           blk_fail_retired_valid;
   sb_t                            blk_fail_retired;
   logic                           fail_blk_retired_ack;

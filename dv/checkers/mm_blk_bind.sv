@@ -152,7 +152,7 @@ bind mm_blk_format mm_blk_format_chk #(
     .remap_valid     (remap_valid),
     .remap_ready     (remap_ready),
     .spare_valid     (factory_valid),
-    .spare           (spare_next)
+    .spare           (factory.spare)
 );
 
 bind mm_blk_erase mm_blk_erase_chk u_mm_blk_erase_chk (

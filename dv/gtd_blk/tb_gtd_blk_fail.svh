@@ -12,6 +12,7 @@ typedef struct {
 
 int unsigned spares_used[int unsigned];  // by die * PLANES + plane
 bit retire_mark[SUPERBLOCKS];
+bit entry_retired[int unsigned];  // blocks whose entry holds the retired state
 bit summary_mark[SUPERBLOCKS];
 fail_prog_t prog_fail_queue[$];
 fail_erase_t erase_fail_queue[$];
@@ -61,6 +62,7 @@ int unsigned busy_holds;  // cycles an erased report waited while mm_fail was bu
 
 function automatic void fail_model_reset();
   spares_used.delete();
+  entry_retired.delete();
   prog_fail_queue.delete();
   erase_fail_queue.delete();
   pending_progs.delete();
@@ -141,19 +143,37 @@ function automatic logic [36:0] entry_bits(int unsigned block);
   return line[(block%4)*64+:37];
 endfunction
 
-// The record of a written remap, with the whole entry the model gives after it
-function automatic journal_remap_t model_record(fail_remap_t remap);
+function automatic bit retired_of(int unsigned block);
+  return entry_retired.exists(block) && entry_retired[block];
+endfunction
+
+// The record of a written remap, with the whole entry the model gives after it. A refused remap
+// writes the retired state into the entry it leaves as it is, unless the state is already there.
+function automatic journal_remap_t model_record(fail_remap_t remap, remap_result_e result);
   int unsigned block = block_of(remap.sb, remap.die, remap.plane);
   bit has_spare = remapped[block] && remap_spare[block] != 13'h1FFF;
   logic [12:0] physical = remap_physical[block];
   if (!remapped[block]) physical = 13'(remap.sb);
-  else if (!remap.erase && has_spare) physical = remap_spare[block];
+  if (result == REMAP_REFUSED) begin
+    return '{
+        sb: remap.sb,
+        die: remap.die,
+        plane: remap.plane,
+        map: '{
+            state: {1'b1, 1'b0, remapped[block]},
+            switch_page: remapped[block] ? remap_switch[block] : 8'd0,
+            spare: remapped[block] ? remap_spare[block] : 13'h1FFF,
+            pblock: physical
+        }
+    };
+  end
+  if (remapped[block] && !remap.erase && has_spare) physical = remap_spare[block];
   return '{
       sb: remap.sb,
       die: remap.die,
       plane: remap.plane,
       map: '{
-          state: 3'd1,
+          state: {retired_of(block), 2'b01},
           switch_page: remap.erase ? 8'd0 : remap.switch_page,
           spare: 13'(SUPERBLOCKS + used_of(remap.die, remap.plane)),
           pblock: physical
@@ -164,7 +184,7 @@ endfunction
 function automatic void model_apply(fail_remap_t remap, remap_result_e result);
   int unsigned block = block_of(remap.sb, remap.die, remap.plane);
   if (result == REMAP_WRITTEN) begin
-    journal_remap_t record = model_record(remap);
+    journal_remap_t record = model_record(remap, result);
     remap_physical[block] = record.map.pblock;
     remap_spare[block] = record.map.spare;
     remap_switch[block] = record.map.switch_page;
@@ -173,6 +193,7 @@ function automatic void model_apply(fail_remap_t remap, remap_result_e result);
     remaps_expected++;
     written_count++;
   end else if (result == REMAP_REFUSED) begin
+    entry_retired[block] = 1;
     retire_mark[int'(remap.sb)] = 1;
     marks_expected++;
     if (!remap.erase && holds_summary(remap.die, remap.plane)) begin
@@ -273,7 +294,10 @@ always @(posedge clk) begin
                ("remap spare_ok %0d with %0d spares used and switch_ok %0d", remap.spare_ok, used,
                 head.event_data.switch_ok))
         result_expect = model_result(remap, spare_free && head.event_data.switch_ok);
-        if (result_expect == REMAP_WRITTEN) journal_remap_expect.push_back(model_record(remap));
+        if (result_expect == REMAP_WRITTEN || (result_expect == REMAP_REFUSED &&
+                                               !retired_of(block_of(remap.sb, remap.die, remap.plane)))) begin
+          journal_remap_expect.push_back(model_record(remap, result_expect));
+        end
       end
       `CHECK(!retire_waiting, ("remap of superblock %0d accepted while the erase step holds superblock %0d for its JR_SB_RETIRE",
                                remap.sb, retire_waiting_sb))
@@ -292,7 +316,8 @@ always @(posedge clk) begin
     end
     if (blk_fail_remap_done_valid) begin
       `CHECK(remap_open, ("remap done with no request"))
-      `CHECK(blk_fail_remap_done != REMAP_WRITTEN || remap_record_acked,
+      `CHECK(blk_fail_remap_done == REMAP_COVERED || remap_record_acked ||
+             (blk_fail_remap_done == REMAP_REFUSED && remap_entry_before[36]),
              ("remap of sb %0d die %0d plane %0d answered written with no acknowledged JR_REMAP",
               remap_sent.sb, remap_sent.die, remap_sent.plane))
       if (remap_open) begin
@@ -352,6 +377,9 @@ always @(posedge clk) begin
       `CHECK(retire_mark[int'(blk_fail_retired)],
              ("superblock %0d retired without a mark", blk_fail_retired))
       retire_mark[int'(blk_fail_retired)] = 0;
+      for (int b = 0; b < int'(DIES * PLANES); b++) begin
+        entry_retired[int'(blk_fail_retired) * DIES * PLANES + b] = 1;
+      end
       journal_retire_expect.push_back(blk_fail_retired);
       retired_expected++;
       irqs_expected++;
@@ -495,9 +523,16 @@ task automatic check_remap_entries();
       logic [255:0] data = u_blk_dram.read_line((BLK_BASE >> 5) + block / 4);
       logic [63:0] entry = data[(block%4)*64+:64];
       `CHECK(entry[12:0] == remap_physical[block] && entry[25:13] == remap_spare[block] &&
-             entry[33:26] == remap_switch[block] && entry[36:34] == 3'd1,
-             ("block %0d entry %h, expected physical %0d spare %0d switch %0d", block, entry,
-              remap_physical[block], remap_spare[block], remap_switch[block]))
+             entry[33:26] == remap_switch[block] && entry[36:34] == {retired_of(block), 2'b01},
+             ("block %0d entry %h, expected physical %0d spare %0d switch %0d retired %0d", block,
+              entry, remap_physical[block], remap_spare[block], remap_switch[block],
+              retired_of(block)))
+    end else if (retired_of(block)) begin
+      logic [255:0] data = u_blk_dram.read_line((BLK_BASE >> 5) + block / 4);
+      logic [63:0] entry = data[(block%4)*64+:64];
+      `CHECK(entry[12:0] == 13'(block / (DIES * PLANES)) && entry[25:13] == 13'h1FFF &&
+             entry[33:26] == '0 && entry[36:34] == 3'd4,
+             ("block %0d entry %h, expected the retired state alone", block, entry))
     end
   end
 endtask
@@ -721,6 +756,211 @@ task automatic fail_burst(int unsigned rounds);
           covered_count, refused_count))
 endtask
 
+// The block table after a format that keeps grown bad blocks: every spare stays with switch page 0
+// and physical block = superblock, the retired state stays where it was, counts start from 0, a
+// superblock with a retired entry stays out of the pool, and the factory table takes the spares
+// after the highest kept spare of each plane.
+function automatic void keep_format_model(output int retired_sbs, output int kept);
+  int unsigned next[int unsigned];
+  bit retired_sb[int unsigned];
+  retired_sbs = 0;
+  kept = 0;
+  spares_used.delete();
+  for (int unsigned block = 0; block < BLOCKS; block++) begin
+    int unsigned sb = block / (DIES * PLANES);
+    int unsigned key = block % (DIES * PLANES);
+    if (remapped[block] && remap_spare[block] != 13'h1FFF) begin
+      kept++;
+      remap_physical[block] = 13'(sb);
+      remap_switch[block] = 8'd0;
+      if (!next.exists(key) || next[key] < remap_spare[block] - SUPERBLOCKS + 1) begin
+        next[key] = remap_spare[block] - SUPERBLOCKS + 1;
+      end
+    end else begin
+      remapped[block] = 0;
+    end
+    if (retired_of(block)) retired_sb[sb] = 1;
+    blk_count[block] = 0;
+  end
+  foreach (bad_table[i]) begin
+    int unsigned block = block_of(bad_table[i].sb, bad_table[i].die, bad_table[i].plane);
+    int unsigned key = block % (DIES * PLANES);
+    int unsigned rank = next.exists(key) ? next[key] : 0;
+    remapped[block] = 1;
+    remap_physical[block] = 13'(bad_table[i].sb);
+    remap_spare[block] = 13'(SUPERBLOCKS + rank);
+    remap_switch[block] = 8'd0;
+    next[key] = rank + 1;
+  end
+  foreach (next[key]) spares_used[key] = next[key];
+  for (int s = 0; s < SUPERBLOCKS; s++) begin
+    retire_mark[s] = 0;
+    summary_mark[s] = 0;
+    sb_erase[s] = 0;
+    sb_count[s] = 0;
+    sb_live[s].delete();
+    granted[s] = 0;
+    closed[s] = 0;
+    victim[s] = 0;
+    free_set[s] = !retired_sb.exists(s);
+    if (retired_sb.exists(s)) retired_sbs++;
+  end
+  pool_model = SUPERBLOCKS - retired_sbs - 2;
+  gc_reserve_model = 1;
+  map_reserve_model = 1;
+  gc_reserve_erase = 0;
+  map_reserve_erase = 0;
+  gc_reserve_spread = 0;
+endfunction
+
+// The same after a format that does not keep them
+function automatic void fresh_format_model();
+  int unsigned rank[int unsigned];
+  spares_used.delete();
+  entry_retired.delete();
+  for (int unsigned block = 0; block < BLOCKS; block++) begin
+    remapped[block]  = 0;
+    blk_count[block] = 0;
+  end
+  foreach (bad_table[i]) begin
+    int unsigned block = block_of(bad_table[i].sb, bad_table[i].die, bad_table[i].plane);
+    int unsigned key = block % (DIES * PLANES);
+    remapped[block] = 1;
+    remap_physical[block] = 13'(bad_table[i].sb);
+    remap_spare[block] = 13'(SUPERBLOCKS + (rank.exists(key) ? rank[key] : 0));
+    remap_switch[block] = 8'd0;
+    rank[key] = rank.exists(key) ? rank[key] + 1 : 1;
+  end
+  foreach (rank[key]) spares_used[key] = rank[key];
+  for (int s = 0; s < SUPERBLOCKS; s++) begin
+    retire_mark[s] = 0;
+    summary_mark[s] = 0;
+    sb_erase[s] = 0;
+    sb_count[s] = 0;
+    sb_live[s].delete();
+    granted[s] = 0;
+    closed[s] = 0;
+    victim[s] = 0;
+    free_set[s] = 1;
+  end
+  pool_model = SUPERBLOCKS - 2;
+  gc_reserve_model = 1;
+  map_reserve_model = 1;
+  gc_reserve_erase = 0;
+  map_reserve_erase = 0;
+  gc_reserve_spread = 0;
+endfunction
+
+// Takes every free superblock, which the model checks against the free set, so a retired one
+// can never be granted
+task automatic fail_take_all();
+  int sb;
+  while (pool_model > 0 || gc_reserve_model || map_reserve_model) begin
+    stream_e stream = gc_reserve_model ? STREAM_GC : map_reserve_model ? STREAM_MAP : STREAM_HOT;
+    if (stream == STREAM_HOT && int'(pool_model) <= FREE_CRITICAL) break;
+    gc_take(stream, sb);
+    if (sb < 0) break;
+  end
+endtask
+
+// Lookups of every page of each die that holds a remapped block, so a bitmap bit that is missing or
+// set for the wrong plane shows
+task automatic keep_lookups();
+  bit done[int unsigned];
+  for (int unsigned block = 0; block < BLOCKS; block++) begin
+    int unsigned group = block / PLANES;
+    if (remapped[block] && !done.exists(group)) begin
+      done[group] = 1;
+      fail_lookups(group / DIES, group % DIES);
+    end
+  end
+endtask
+
+// Grown bad blocks of every kind, a format with CTRL bit 2 that keeps them, run-time fails that
+// take the next spares, and a format without the bit that forgets them
+task automatic fail_keep_format();
+  int sb_prog;
+  int sb_erased;
+  int sb_marked;
+  int sb_retired;
+  int retired_sbs;
+  int kept;
+  int unsigned die_prog = 1 % DIES;
+  int unsigned die_erase = 0;
+  int unsigned die_marked = 2 % DIES;
+  logic [3:0] last_plane = 4'(1) << (PLANES - 1);
+  fail_factory(4);
+
+  // Program fail with a spare, mid-block
+  gc_take(STREAM_COLD, sb_prog);
+  send_prog_fail(30, sb_prog, 3, die_prog, last_plane, 5);
+  fail_drain();
+
+  // Erase fail with a spare, then back in the pool
+  fail_victim(STREAM_HOT, sb_erased);
+  fail_erase(sb_erased, 1, last_plane);
+  fail_drain();
+  fail_back_in_pool(sb_erased, 0);
+
+  // Refused remap of an open superblock, marked and not yet erased
+  gc_take(STREAM_HOT, sb_marked);
+  spare_limit = 0;
+  send_prog_fail(31, sb_marked, 2, die_marked, 4'(1) << (PLANES - 1), 4);
+  fail_drain();
+
+  // Refused remap and erase, so the superblock is retired
+  fail_victim(STREAM_GC, sb_retired);
+  send_prog_fail(32, sb_retired, 1, 0, 4'b0001, 2);
+  fail_drain();
+  spare_limit = 13'h1FFF;
+  fail_erase(sb_retired, 0, '0);
+  fail_back_in_pool(sb_retired, 1);
+  fail_totals();
+  `CHECK(written_count == 2 && refused_count == 2 && retired_seen == 1,
+         ("grown bad blocks: %0d written, %0d refused, %0d retired", written_count, refused_count,
+          retired_seen))
+
+  // Keep format, with the factory table applied on top
+  quiesce();
+  keep_format_model(retired_sbs, kept);
+  `CHECK(retired_sbs == 2, ("%0d superblocks hold a retired entry, expected 2", retired_sbs))
+  factory_seen = 0;
+  format_keep = 1;
+  format_and_check();
+  format_keep = 0;
+  `CHECK(factory_seen == kept + bad_table.size(),
+         ("%0d spares reported to mm_fail, expected %0d kept and %0d listed", factory_seen, kept,
+          bad_table.size()))
+  check_remap_entries();
+  foreach (free_set[s]) begin
+    sb_info_t info = u_blk.u_pool.u_info_ram.g_array.memory_q[s];
+    if (!free_set[s]) begin
+      `CHECK(info.state == SB_VICTIM, ("retired superblock %0d in state %s", s, info.state.name()))
+    end
+  end
+  `CHECK(!free_set[sb_marked] && !free_set[sb_retired] && free_set[sb_prog] && free_set[sb_erased],
+         ("wrong superblocks kept out of the pool"))
+  keep_lookups();
+
+  // Run-time spares follow the highest kept spare of their plane
+  gc_take(STREAM_COLD, sb_prog);
+  send_prog_fail(33, sb_prog, 4, die_prog, last_plane, 6);
+  send_prog_fail(34, sb_prog, 4, die_erase, last_plane, 6);
+  fail_drain();
+  fail_lookups(sb_prog, die_prog);
+  fail_totals();
+  fail_take_all();
+  `CHECK(written_count == 4, ("%0d remaps written, expected 4", written_count))
+
+  // A format without the bit forgets them
+  quiesce();
+  fresh_format_model();
+  format_and_check();
+  check_remap_entries();
+  keep_lookups();
+  fail_take_all();
+endtask
+
 task automatic fail_test(string test, output bit known);
   int unsigned rounds = 20;
   void'($value$plusargs("rounds=%d", rounds));
@@ -733,6 +973,7 @@ task automatic fail_test(string test, output bit known);
     "fail_erase_no_spare": fail_erase_spare(0);
     "fail_retire_at_erase": fail_retire_at_erase();
     "fail_burst": fail_burst(rounds);
+    "fail_keep_format": fail_keep_format();
     default: known = 0;
   endcase
   if (known) check_state();

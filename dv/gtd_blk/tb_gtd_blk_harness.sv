@@ -157,7 +157,7 @@ module tb_gtd_blk_harness
   logic fail_blk_busy;
   logic blk_fail_format_start;
   logic blk_fail_factory_valid;
-  blk_remap_t blk_fail_factory;
+  blk_spare_t blk_fail_factory;
   logic blk_fail_retired_valid;
   sb_t blk_fail_retired;
   logic fail_blk_retired_ack;
@@ -168,6 +168,7 @@ module tb_gtd_blk_harness
   fail_stat_t fail_csr_stat;
   logic fail_csr_irq;
   int unsigned spare_limit = 13'h1FFF;
+  bit format_keep = 0;
   epoch_event_t model_gtd_epoch_inc;
   epoch_event_t [1:0] model_cmd_epoch_dec;
   epoch_event_t [1:0] model_mshr_epoch_dec;
@@ -210,6 +211,7 @@ module tb_gtd_blk_harness
     cfg.blk_base = BLK_BASE;
     cfg.free_critical = (MM_SB_W + 1)'(FREE_CRITICAL);
     cfg.spare_limit = MM_PBLOCK_W'(spare_limit);
+    cfg.format_keep = format_keep;
   end
 
   // UNITS
@@ -1020,7 +1022,8 @@ module tb_gtd_blk_harness
       logic [63:0] entry = data[(block%4)*64+:64];
       int unsigned sb = block / (DIES * PLANES);
       if (!remapped[block]) begin
-        `CHECK(entry[12:0] == 13'(sb) && entry[25:13] == 13'h1FFF && entry[36:26] == '0,
+        `CHECK(entry[12:0] == 13'(sb) && entry[25:13] == 13'h1FFF &&
+               entry[36:26] == (retired_of(block) ? 11'h400 : 11'h0),
                ("block-table entry %0d fields %h", block, entry))
       end
       `CHECK(int'(entry[52:37]) == sb_erase[sb],
@@ -1761,7 +1764,8 @@ module tb_gtd_blk_harness
              ("erased block %0d: erase count %0d valid %0d, expected %0d and 0", block,
               entry[52:37], entry[63:53], sb_erase[sb]))
       if (!remapped[block]) begin
-        `CHECK(entry[12:0] == 13'(sb) && entry[25:13] == 13'h1FFF && entry[36:26] == '0,
+        `CHECK(entry[12:0] == 13'(sb) && entry[25:13] == 13'h1FFF &&
+               entry[36:26] == (retired_of(block) ? 11'h400 : 11'h0),
                ("erased block %0d lost its other fields: %h", block, entry))
       end
     end
