@@ -1103,6 +1103,23 @@ module tb_csr;
     apb_write(12'(header_offset("CTRL")), 32'h0, error);
     expect_read(12'(header_offset("STATUS")), 32'h5, "disabled, done stays");
     if (csr_all_ready) fail("ready with enable clear");
+
+    // Bit 2 is taken with bit 1 only, and holds until the next format starts
+    if (cfg.format_keep) fail("cfg.format_keep set by a format without CTRL bit 2");
+    apb_write(12'(header_offset("CTRL")), 32'h4, error);
+    repeat (2) @(negedge clk);
+    if (format_pulses_blk != 1 || cfg.format_keep) fail("CTRL bit 2 alone started a keep format");
+    apb_write(12'(header_offset("CTRL")), 32'h6, error);
+    repeat (2) @(negedge clk);
+    if (format_pulses_blk != 2 || !cfg.format_keep) fail("CTRL bits 1 and 2 did not start a keep format");
+    expect_read(12'(header_offset("CTRL")), 0, "CTRL bit 2 reads 0");
+    gtd_csr_format_done = 1'b1;
+    blk_csr_format_done = 1'b1;
+    @(negedge clk);
+    gtd_csr_format_done = 1'b0;
+    blk_csr_format_done = 1'b0;
+    expect_read(12'(header_offset("STATUS")), 32'h5, "keep format done");
+    if (!cfg.format_keep) fail("cfg.format_keep cleared before the next format");
     init_done[3] = 1'b0;
     apb_write(12'(header_offset("CTRL")), 32'h1, error);
     expect_read(12'(header_offset("STATUS")), 32'h4, "one unit not swept");
