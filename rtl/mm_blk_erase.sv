@@ -493,9 +493,7 @@ module mm_blk_erase
   assign ar.len = '0;
 
   // LINE WRITES
-  // Each entry takes the new erase count and a zero valid count, and keeps its other fields. The
-  // entries of a superblock that is being retired also take the retired state, which a format that
-  // keeps grown bad blocks reads back.
+  // Each entry takes the new erase count and a zero valid count, and keeps its other fields.
   line_write_t write_in;
   line_write_t write_head;
   logic write_head_valid;
@@ -514,9 +512,6 @@ module mm_blk_erase
       write_in.data[e*64+VALID_LSB+:VALID_W] = '0;
       if (r.data[e*64+SPARE_LSB+:MM_PBLOCK_W] != MM_NO_SPARE) begin
         write_in.data[e*64+SWITCH_LSB+:MM_PAGE_W] = '0;
-      end
-      if (retire_q) begin
-        write_in.data[e*64+STATE_LSB+:3] = r.data[e*64+STATE_LSB+:3] | STATE_RETIRED;
       end
     end
   end

@@ -377,9 +377,6 @@ always @(posedge clk) begin
       `CHECK(retire_mark[int'(blk_fail_retired)],
              ("superblock %0d retired without a mark", blk_fail_retired))
       retire_mark[int'(blk_fail_retired)] = 0;
-      for (int b = 0; b < int'(DIES * PLANES); b++) begin
-        entry_retired[int'(blk_fail_retired) * DIES * PLANES + b] = 1;
-      end
       journal_retire_expect.push_back(blk_fail_retired);
       retired_expected++;
       irqs_expected++;
