@@ -1376,9 +1376,11 @@ The spares of a plane are the physical blocks from ``SUPERBLOCKS`` up. Spare k
 of a plane is block ``SUPERBLOCKS`` + k, and factory bad blocks and run-time
 fails take them from one count per plane. mm_fail keeps the count of spares
 used in each (die, plane) in a RAM of DIES x PLANES entries. The counts are
-cleared when a format starts, and mm_blk reports every listed block that the
-format maps onto a spare, so the count of a plane continues after the factory
-spares. A spare is available while the count is below ``SPARE_LIMIT`` and
+cleared when a format starts, and mm_blk reports every spare that the format
+keeps or gives to a listed block. mm_fail raises the count of the plane to one
+above the reported spare and never lowers it, so the count continues after the
+highest spare in the table whatever the order of the reports. A spare is
+available while the count is below ``SPARE_LIMIT`` and
 ``SUPERBLOCKS`` + count is below 0x1FFF. The reset value of ``SPARE_LIMIT``
 allows the whole range, and tests lower it to run a plane out of spares.
 
@@ -1387,8 +1389,11 @@ each plane it reads the count and asks mm_blk for the remap. mm_blk reads the
 entry, works out the entry that results, and hands it back before writing
 anything. mm_fail sends the ``JR_REMAP`` record with that entry, and once the
 journal has acknowledged it, lets mm_blk write the entry and its bitmap bit.
-The count advances, and mm_alloc gets its answer, only after that write. The
-handshakes are:
+The count advances, and mm_alloc gets its answer, only after that write. A
+remap that finds no spare takes the same path with the retired bit (bit 36) set
+in the entry and every other field kept, so its ``JR_REMAP`` is acknowledged
+before the retire mark is set. An entry that already holds the bit is not
+written again. The handshakes are:
 
 .. list-table::
    :header-rows: 1
@@ -1413,9 +1418,9 @@ handshakes are:
        page and failed page
    * - ``blk_fail_remap_entry_valid``, ``blk_fail_remap_map``
      - mm_blk to mm_fail
-     - held while a remap that will be written waits for its record, with
-       bits 36:0 of the resulting entry (``blk_map_t``), which ``JR_REMAP``
-       carries
+     - held while a remap or a retired bit that will be written waits for its
+       record, with bits 36:0 of the resulting entry (``blk_map_t``), which
+       ``JR_REMAP`` carries
    * - ``fail_blk_remap_write``
      - mm_fail to mm_blk
      - one-cycle pulse after the ``JR_REMAP`` of the waiting remap is
@@ -1436,7 +1441,8 @@ handshakes are:
        decide about the pool
    * - ``blk_fail_factory_valid``, ``blk_fail_factory``
      - mm_blk to mm_fail
-     - the format mapped a listed block of this die and plane onto a spare
+     - the format gave a block of this die and plane a spare, kept from the old
+       table or taken for the factory table (``blk_spare_t``)
    * - ``blk_fail_retired_valid``, ``blk_fail_retired``
      - mm_blk to mm_fail
      - one-cycle pulse when the erase step of a marked superblock is about to
@@ -1487,6 +1493,9 @@ switch page above 0, and mm_blk answers a second one as follows:
 - A failed page at or above the switch page is a fail of the spare itself. The
   answer is refused and the plane is handled as out of spares.
 
+A refused answer writes the retired bit into the entry as described in
+`Spares`_.
+
 An erase fail writes switch page 0 with the new spare, and replaces any spare
 the entry held.
 
@@ -1515,6 +1524,26 @@ write id, so they complete in order and a block listed twice ends on its later
 spare, and the format is done once every write has its response and the last
 bitmap bit is set. mm_fail takes a factory report in two cycles and holds a
 queue of two, which the spacing of three cycles respects.
+
+A format with ``CTRL`` bit 2 set keeps the grown bad blocks. It does not start
+the fill. Once the other subunits have swept, it reads the old table through
+the beat buffer of the factory walk, one line at a time:
+
+1. The line is taken, and each entry is rewritten. A remapped entry keeps its
+   spare with switch page 0 and physical block = superblock, the retired bit is
+   kept, and everything else is written as in the fill.
+2. Each kept spare takes three cycles. The count of its plane is raised to one
+   above the spare, the spare is reported to mm_fail, and the bitmap bit is
+   set.
+3. The line is written back as a single beat with the format id.
+
+With the last line of a superblock the walk writes one bit into a RAM of
+mm_blk_pool, set when any entry of the superblock holds the retired bit.
+Only then does the pool sweep run, and it links the superblocks without the bit
+into the free list, in superblock order, and leaves the others in state
+victim. The factory walk follows and takes its spares from the counts the keep
+walk left. With four bursts of two beats in flight the walk reads about eight
+lines per DRAM round trip, so it takes several times as long as the fill.
 
 Program fail
 ------------
@@ -1638,8 +1667,11 @@ Retire rule
 -----------
 
 A superblock is retired at the end of its next erase step if a retire mark was
-set for it since its previous erase. Its entries are rewritten as usual, but it
-is not returned to the free pool and no reserve takes it. mm_blk reports the
+set for it since its previous erase, or if an entry that the step reads holds
+the retired bit. The bit covers a mark that a reset or power cut has cleared,
+because the refused remap wrote it before the mark was set. The entries are
+rewritten as usual, but the superblock is not returned to the free pool and no
+reserve takes it. mm_blk reports the
 superblock to mm_fail and holds the step. mm_fail sends ``JR_SB_RETIRE``,
 counts the superblock in ``STAT_RETIRED`` and raises the interrupt. After the
 acknowledge of the record, mm_blk clears the mark and ends the step. mm_fail
@@ -1680,7 +1712,9 @@ queues, superblock table), and the command port stays not ready until all
 sweeps are done, no format is running and software has set ``enable``. A format
 (started by a register write) writes the directory and the block table in DRAM,
 and maps the factory bad blocks, which software lists in a table in DRAM, onto
-spares of their planes. A rebuild (third release) recovers the map after a
+spares of their planes. With ``CTRL`` bit 2 set it also keeps the grown bad
+blocks and retired superblocks of the old table. A rebuild (third release)
+recovers the map after a
 power cut.
 
 The directory format of mm_gtd, the block-table format of mm_blk and the fill
@@ -1848,7 +1882,8 @@ fills are installed dirty. The 256 cover the rest:
      - one at most per erase
    * - ``JR_REMAP``, ``JR_MAP_LOST``
      - 64
-     - allowance for program fails, erase fails and lost map pages
+     - allowance for failed planes of programs and erases, whether they get a
+       spare or the retired bit, and lost map pages
    * - ``JR_CKPT_START``, ``JR_CKPT_ROOT``
      - 16
      - one start record and up to eight root parts, rounded up

@@ -615,7 +615,7 @@ The 64-bit entry of the block of superblock sb in plane p of die d is placed at
      - first page read from the spare
    * - 36:34
      - state
-     - bit 34 remapped (a spare is named), bit 35 summary lost, bit 36 zero
+     - bit 34 remapped (a spare is named), bit 35 summary lost, bit 36 retired
    * - 52:37
      - erase count
      -
@@ -634,8 +634,12 @@ spare with switch page 0, that spare first moves into the physical block field.
 An erase fail writes the spare with switch page 0. The erase of a superblock
 sets the switch page of every entry that names a spare to 0, so the spare then
 serves the whole block, and writes the erase count after the erase into every
-entry. A retired superblock is not marked in its entries. It is simply never
-returned to the free pool.
+entry.
+
+A fail that finds no spare sets the retired bit in the entry of its block and
+leaves the other fields as they are. A superblock with the bit set in any entry
+is retired at its next erase and never returns to the free pool, so the mark
+survives a reset and is what a format that keeps grown bad blocks reads.
 
 The summary-lost bit is set in the entry of a block whose summary program
 failed, as part of the remap of that fail, and cleared by the erase. GC and the
@@ -645,8 +649,8 @@ instead and check each against the map as usual. A summary is never programmed
 again, and GC never erases a victim whose live slots were not all moved.
 
 Each change other than a valid count is journaled before it is written:
-a remap in ``JR_REMAP`` with the whole resulting entry and an erase in
-``JR_SB_ERASE`` with the new erase count.
+a remap or a retired bit in ``JR_REMAP`` with the whole resulting entry and an
+erase in ``JR_SB_ERASE`` with the new erase count.
 
 A superblock with a lost summary page is marked in the block unit, not in its
 entries. A summary page is lost when its program fails, or when its plane has no
@@ -733,8 +737,9 @@ superblock is acknowledged before the first program descriptor of that
 superblock is sent, and its close record before the superblock can become a GC
 victim. The remap record of a failed program or erase is acknowledged before
 the block-table entry is written, and so before any program reaches the
-spare. The retire record is acknowledged before the erased superblock is kept
-out of the free pool.
+spare. A fail without a spare writes its ``JR_REMAP`` with the retired bit set
+before the superblock is marked for retirement. The retire record is
+acknowledged before the erased superblock is kept out of the free pool.
 
 Payloads
 ~~~~~~~~
@@ -1017,8 +1022,8 @@ with ``pslverr`` high. A write to a read-only register is ignored.
      - RW
      - 0
      - bit 0 enable. Bit 1 format (write 1 to start, reads 0). Bit 2 keep
-       grown bad blocks across the format (proposed and not decoded yet, see
-       `Grown bad blocks across a format (proposed)`_)
+       grown bad blocks across the format started by the same write (reads 0,
+       see `Grown bad blocks across a format`_)
    * - 0x008
      - ``STATUS``
      - RO
@@ -1389,28 +1394,32 @@ addresses the spare. The rules for unusual tables are:
 - The table is read during the format only, and each format maps the table as
   it then stands. A count of 0 maps nothing.
 
-Grown bad blocks across a format (proposed)
--------------------------------------------
+Grown bad blocks across a format
+--------------------------------
 
-``CTRL`` bit 2 is not decoded yet, and a format always starts from the factory
-table. The intended behaviour is as follows.
-
-Software writes bit 2 together with bit 1 to start a format that keeps the
-grown bad blocks of the block table it replaces. Such a format reads every
-entry of the old table before it writes the new one.
+Software writes bit 2 of ``CTRL`` together with bit 1 to start a format that
+keeps the grown bad blocks of the block table it replaces. Such a format reads
+every entry of the old table before it writes the new one. The table must have
+been written by an earlier format of the same geometry and ``BLK_BASE``.
 
 - An entry in state remapped keeps its spare with switch page 0, so the spare
   serves the whole block, and its bitmap bit is set. Its physical block is the
-  superblock, and its erase and valid counts are 0 as in every format.
-- A superblock retired before the format, or marked for retirement since its
-  last erase, stays retired and is not put into the free pool. To make this
-  possible the erase step of a retirement writes state 2 (retired) into the
-  entries of the superblock.
+  superblock.
+- An entry keeps its retired bit. A superblock with the bit in any entry, which
+  covers a superblock retired before the format and one marked since its last
+  erase, stays out of the free pool.
+- Every other field is written as in a plain format. The erase and valid counts
+  are 0 and the summary-lost bit is clear, so wear leveling starts again from
+  equal counts.
 - The spare count of each plane continues one above the highest spare that a
   kept entry names, so a spare left behind by an erase fail is never taken
   again.
-- The factory table is not read, because the remapped entries of the old table
-  already hold its blocks. Entries in state good are written fresh.
+- The factory table is then mapped as in a plain format, on spares that follow
+  the kept ones. A block listed again takes a new spare, so software that keeps
+  grown bad blocks normally writes ``BAD_TABLE_COUNT`` as 0.
+
+A format with bit 2 clear forgets the grown bad blocks and retired
+superblocks and starts from the factory table alone.
 
 Settings must not change while ``CTRL.enable`` is set, and a format must not be
 started while a command is in flight.

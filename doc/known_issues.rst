@@ -25,13 +25,6 @@ Not built
 
    * - Item
      - Reason
-   * - Retire marks and spare counts across a format
-     - A format clears both, so grown bad blocks and retired superblocks are
-       forgotten. ``CTRL`` bit 2 (keep) is defined in ``interface.rst`` but not
-       built. It needs the erase step to write a retired state into the
-       entries of a retired superblock, the pool sweep to pass over retired
-       superblocks, and mm_fail to take the spare count of a plane from the
-       highest kept spare.
    * - Factory table entries past the spares of a plane
      - The format passes over an entry of a plane whose 8,191 - ``SUPERBLOCKS``
        spare numbers are used up, and the block stays in use. No register
@@ -61,11 +54,11 @@ Not built
        it. A passed-over unit reads as erased, and the flash status has no way
        yet to report an erased page.
    * - Retire marks across a power cut
-     - A refused remap sets a retire mark in a RAM of mm_blk and writes no
-       record. ``JR_SB_RETIRE`` is written only at the erase step that
-       retires the superblock. After a cut between the two, nothing tells
-       the rebuild that a plane of the superblock has no spare, and the
-       superblock goes back to the pool at its next erase.
+     - A refused remap writes the retired bit into its entry with a
+       ``JR_REMAP`` before the mark is set, and the erase step retires a
+       superblock whose entries hold the bit. mm_rebuild_apply replays that
+       record by value, but the rebuild is not connected, so no test cuts the
+       power between a refusal and the erase.
    * - Full images in checkpoint superblocks (R2-2), the rebuild, the map-copy
        stamp of DR-15, the map-token check of DR-13 and the recount of DR-14
      - Third release. The map does not survive a power cut or a reset. After a
@@ -480,3 +473,17 @@ Weaknesses
        cold data filling most of the drive the swap rule cannot hold the spread
        nearer to the threshold. The greedy model reaches the threshold plus one
        on the same workload.
+   * - Format that keeps grown bad blocks
+     - The keep walk reads the old table through the eight-beat buffer of the
+       factory walk, so it takes several times as long as a plain format, and
+       its time at full size was not measured. It trusts the old table, so a
+       table that no format wrote gives spares and retired superblocks at
+       random. The erase counts start again from 0, as specified, so the wear
+       history is lost. A drive with fewer than two superblocks left out of
+       retirement never finishes the format, because the pool sweep waits for
+       both reserves.
+   * - Summary marks at a format that keeps grown bad blocks
+     - The keep walk clears the summary-lost bit and the format sweeps the
+       on-chip summary marks. A superblock whose summary page was lost is
+       always marked for retirement too, so it stays out of the pool and its
+       summary is never needed.
