@@ -1070,6 +1070,20 @@ the set-up says otherwise.
        may reach the erased summary page, the audit must find every LPN, and
        the superblock must be retired at its next erase.
      - a data plane and then the summary die lost in one superblock
+   * - ``top_gc/keep_bad_blocks``
+     - The traffic of ``gc_fail_mixed_random`` until a superblock is retired.
+       After a reset, a format with ``CTRL`` bit 2 and an empty factory table
+       must keep every spare that the flash model handed out, with switch page
+       0, set the retired bit in a superblock retired or marked before, leave
+       ``FREE_COUNT`` two reserves and those superblocks short, and zero every
+       count. The flash model treats each kept spare like a factory spare, so
+       any access to a failed block is an error. GC traffic with three program
+       and two erase fails follows. Every new spare must lie above the highest
+       spare of its plane before the format and be the one the entry names, no
+       retired superblock may be programmed or erased, and the whole drive is
+       read back. A format with bit 2 clear must then leave every entry good
+       and the pool full.
+     - grown bad blocks and retired superblocks across a format
    * - ``top_gc/gc_map_read_uncorrectable``
      - DR-17. A map cache of one slot and ``DIRTY_WAYS`` = 0, writes spread
        over the 7 map pages, and then traffic only on map pages 3 to 6. The
@@ -2140,7 +2154,8 @@ each plane and its own copy of every remapped block-table entry. Each remap
 request is matched to the oldest pending fail of its kind and to the lowest
 failed plane left. The offered spare, its ``spare_ok`` flag and the answer of
 mm_blk (written, covered or refused) are predicted from the model, and so is
-each answer to mm_alloc. After each test the remapped entries in DRAM, the
+each answer to mm_alloc. A refused fail must write the retired bit into its
+entry behind its own ``JR_REMAP``, unless the entry holds it already. After each test the remapped entries in DRAM, the
 physical block lookups of every page of the touched dies, the counters of the
 four statistics, the interrupt pulses and the journal events must all match
 the model. The bound checkers ``mm_fail_chk`` and ``mm_blk_erase_chk`` add the
@@ -2181,6 +2196,17 @@ queue, handshake and ordering assertions.
        masks, dies, pages and spare limits, one in ten without a switch page.
        The test fails unless written, covered and refused outcomes all
        occurred.
+   * - ``keep_format``, ``keep_format_two_planes``
+     - A program fail and an erase fail that take spares, a refused fail of an
+       open superblock and a refused fail of a victim that is then retired.
+       A format with ``CTRL`` bit 2 and the factory table listed again must
+       give the table the model predicts (kept spares from page 0, retired
+       bits where they were, factory blocks on spares above the highest kept
+       one, zero counts), report every kept and listed spare to mm_fail, keep
+       both superblocks out of the pool and set the bitmap bits for the
+       lookups. Two more fails must take the next spares of their planes, and
+       every free superblock is taken. A format without the bit must give the
+       factory table alone and a full pool.
 
 The bench covers mm_fail and the mm_blk side only. The ``alloc`` bench checks
 the repeated program (see `Program fails in the unit bench`_), and the

@@ -1353,6 +1353,7 @@ module tb_top
   `include "tb_top_journal_tests.svh"
   `include "tb_top_badblock_tests.svh"
   `include "tb_top_flush_tests.svh"
+  `include "tb_top_keepbad_tests.svh"
 
   // WATCHDOG AND RESULT
   longint unsigned max_cycles;
@@ -1522,6 +1523,7 @@ module tb_top
       "journal_register_clamps": test_journal_register_clamps();
       "checkpoint_opens_during_writeback": test_checkpoint_opens_during_writeback();
       "writeback_pass_reads": test_writeback_pass_reads();
+      "keep_bad_blocks": test_keep_bad_blocks();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
