@@ -39,6 +39,10 @@
 #define MM_REG_JOURNAL_HIGH       0x094u      /* records */
 #define MM_REG_CKPT_CLOSES        0x098u
 #define MM_REG_SPARE_LIMIT        0x088u
+#define MM_REG_REBUILD            0x09Cu
+#define MM_REG_REBUILD_RESULT     0x0A0u      /* read only, valid once rebuild done is set */
+#define MM_REG_REBUILD_BASE_LO    0x0A4u
+#define MM_REG_REBUILD_BASE_HI    0x0A8u
 
 /* Statistics counters, 32-bit wrapping, any write clears */
 #define MM_REG_STAT_COMMANDS      0x100u
@@ -80,6 +84,18 @@
 #define MM_STATUS_FORMAT_BUSY     (1u << 1)
 #define MM_STATUS_FORMAT_DONE     (1u << 2) /* sticky until reset */
 #define MM_STATUS_READY           (1u << 3)
+#define MM_STATUS_REBUILD_BUSY    (1u << 4)
+#define MM_STATUS_REBUILD_DONE    (1u << 5) /* sticky until reset */
+
+/* REBUILD */
+#define MM_REBUILD_START          (1u << 0) /* write 1 to start, reads 0 */
+
+/* REBUILD_RESULT */
+#define MM_REBUILD_RESULT_ROOT    (1u << 0) /* the replay started from a complete root */
+#define MM_REBUILD_RESULT_EMPTY   (1u << 1) /* no record was acknowledged */
+#define MM_REBUILD_RESULT_ERROR   (1u << 2) /* inconsistent journal, nothing replayed */
+#define MM_REBUILD_RESULT_HEAD_SHIFT 12     /* sequence number of the head in 31:12 */
+#define MM_REBUILD_RESULT_HEAD_MASK  0xFFFFFu
 
 /* IRQ_STATUS (write 1 to clear) and IRQ_ENABLE */
 #define MM_IRQ_POOL_EMPTY         (1u << 0)

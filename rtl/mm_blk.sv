@@ -37,6 +37,8 @@ module mm_blk
     input  bad_count_t                 csr_blk_bad_table_count,
     input  logic                       csr_blk_format,
     output logic                       blk_csr_format_done,
+    input  logic                       rebuild_blk_format,
+    output logic                       blk_rebuild_format_done,
     output logic                       blk_dram_ar_valid,
     input  logic                       blk_dram_ar_ready,
     output dram_a_t                    blk_dram_ar,
@@ -625,6 +627,9 @@ module mm_blk
   end
 
   // FORMAT
+  logic format_request;
+  logic format_done;
+  logic format_rebuild_q;  // the running format was asked for by the rebuild
   logic all_quiet;
   logic all_swept;
   logic format_busy;
@@ -639,6 +644,19 @@ module mm_blk
   assign all_swept = count_sweep_done && pool_sweep_done && pblock_sweep_done;
   assign hold = format_busy || !init_done_q;
 
+  // The rebuild asks for the same format as the register and gets its own done pulse.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      format_rebuild_q <= 1'b0;
+    end else if (format_request && !format_busy) begin
+      format_rebuild_q <= rebuild_blk_format;
+    end
+  end
+
+  assign format_request = csr_blk_format || rebuild_blk_format;
+  assign blk_csr_format_done = format_done && !format_rebuild_q;
+  assign blk_rebuild_format_done = format_done && format_rebuild_q;
+
   mm_blk_format #(
       .CHANNELS   (CHANNELS),
       .WAYS       (WAYS),
@@ -652,7 +670,7 @@ module mm_blk
       .blk_base           (cfg.blk_base),
       .bad_table_base     (csr_blk_bad_table_base),
       .bad_table_count    (csr_blk_bad_table_count),
-      .csr_blk_format     (csr_blk_format),
+      .csr_blk_format     (format_request),
       .remap_valid        (format_remap_valid),
       .remap_ready        (format_remap_ready),
       .remap              (format_remap),
@@ -665,7 +683,7 @@ module mm_blk
       .busy               (format_busy),
       .sweep_start        (sweep_start),
       .owns_write         (format_owns_write),
-      .blk_csr_format_done(blk_csr_format_done),
+      .blk_csr_format_done(format_done),
       .ar_valid           (format_ar_valid),
       .ar_ready           (format_ar_ready),
       .ar                 (format_ar),

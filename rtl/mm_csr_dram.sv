@@ -78,6 +78,7 @@ module mm_csr_dram
       MM_CLIENT_BLK: return READS_W'(MM_READS_BLK);
       MM_CLIENT_ALLOC: return READS_W'(MM_READS_ALLOC);
       MM_CLIENT_GC: return READS_W'(MM_READS_GC);
+      MM_CLIENT_CKPT: return READS_W'(MM_READS_CKPT);
       default: return '0;
     endcase
   endfunction

@@ -28,6 +28,12 @@ module mm_csr_regs
     output dram_addr_t csr_blk_bad_table_base,
     output bad_count_t csr_blk_bad_table_count,
 
+    output logic csr_rebuild_start,
+    output dram_addr_t csr_rebuild_base,
+    input logic rebuild_csr_busy,
+    input logic rebuild_csr_done,
+    input rebuild_result_t rebuild_csr_result,
+
     // Each unit drives only the event fields it owns.
     /* verilator lint_off UNUSEDSIGNAL */
     input stat_t cmd_csr_stat,
@@ -77,6 +83,10 @@ module mm_csr_regs
   localparam logic [11:0] ADDR_JOURNAL_SIZE = 12'h090;
   localparam logic [11:0] ADDR_JOURNAL_HIGH = 12'h094;
   localparam logic [11:0] ADDR_CKPT_CLOSES = 12'h098;
+  localparam logic [11:0] ADDR_REBUILD = 12'h09C;
+  localparam logic [11:0] ADDR_REBUILD_RESULT = 12'h0A0;
+  localparam logic [11:0] ADDR_REBUILD_BASE_LO = 12'h0A4;
+  localparam logic [11:0] ADDR_REBUILD_BASE_HI = 12'h0A8;
   localparam logic [11:0] ADDR_SPARE_LIMIT = 12'h088;
   localparam logic [11:0] ADDR_STAT = 12'h100;
   localparam logic [11:0] ADDR_CHECKPOINTS = 12'h160;
@@ -135,6 +145,7 @@ module mm_csr_regs
   logic blk_formatted_q;
   logic format_start;
   logic format_finish;
+  logic [MM_DRAM_ADDR_W-1:0] rebuild_base_q;
 
   logic [IRQS-1:0] irq_status_q;
   logic [IRQS-1:0] irq_enable_q;
@@ -191,7 +202,10 @@ module mm_csr_regs
     case (offset)
       ADDR_ID: read_value = BLOCK_ID;
       ADDR_CTRL: read_value = 32'(enable_q);
-      ADDR_STATUS: read_value = 32'({csr_all_ready, format_done_q, format_busy_q, &init_done});
+      ADDR_STATUS:
+      read_value = 32'({
+        rebuild_csr_done, rebuild_csr_busy, csr_all_ready, format_done_q, format_busy_q, &init_done
+      });
       ADDR_IRQ_STATUS: read_value = 32'(irq_status_q);
       ADDR_IRQ_ENABLE: read_value = 32'(irq_enable_q);
       ADDR_UNC_LPN: read_value = unc_lpn_q;
@@ -211,6 +225,10 @@ module mm_csr_regs
       ADDR_JOURNAL_SIZE: read_value = 32'(size_use_q);
       ADDR_JOURNAL_HIGH: read_value = 32'(high_use_q);
       ADDR_CKPT_CLOSES: read_value = 32'(ckpt_closes_q);
+      ADDR_REBUILD: read_value = '0;
+      ADDR_REBUILD_RESULT: read_value = 32'(rebuild_csr_result);
+      ADDR_REBUILD_BASE_LO: read_value = rebuild_base_q[31:0];
+      ADDR_REBUILD_BASE_HI: read_value = 32'(rebuild_base_q[MM_DRAM_ADDR_W-1:32]);
       ADDR_CHECKPOINTS: read_value = checkpoints_q;
       ADDR_JOURNAL_RECORDS: read_value = journal_records_q;
       ADDR_JOURNAL_FILL: read_value = 32'(ckpt_csr_fill);
@@ -261,7 +279,8 @@ module mm_csr_regs
   assign s_apb_pready = awake_q;
 
   // CONTROL AND FORMAT
-  assign format_start = write && offset == ADDR_CTRL && s_apb_pwdata[1] && !format_busy_q;
+  assign format_start = write && offset == ADDR_CTRL && s_apb_pwdata[1] && !format_busy_q &&
+      !rebuild_csr_busy;
   assign format_finish = format_busy_q && (gtd_formatted_q || gtd_csr_format_done) &&
       (blk_formatted_q || blk_csr_format_done);
 
@@ -298,9 +317,33 @@ module mm_csr_regs
     if (!rst_n) begin
       csr_all_ready <= 1'b0;
     end else begin
-      csr_all_ready <= (&init_done) && enable_q && !format_busy_q;
+      csr_all_ready <= (&init_done) && enable_q && !format_busy_q && !rebuild_csr_busy;
     end
   end
+
+  // REBUILD
+  // A start before the sweeps are done would lose the format requests of the rebuild, so it is
+  // ignored like a start during a format or with commands enabled.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_rebuild_start <= 1'b0;
+    end else begin
+      csr_rebuild_start <= write && offset == ADDR_REBUILD && s_apb_pwdata[0] && !enable_q &&
+          !format_busy_q && (&init_done);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rebuild_base_q <= '0;
+    end else if (write && offset == ADDR_REBUILD_BASE_LO) begin
+      rebuild_base_q[31:0] <= s_apb_pwdata;
+    end else if (write && offset == ADDR_REBUILD_BASE_HI) begin
+      rebuild_base_q[MM_DRAM_ADDR_W-1:32] <= s_apb_pwdata[MM_DRAM_ADDR_W-33:0];
+    end
+  end
+
+  assign csr_rebuild_base = rebuild_base_q;
 
   // FACTORY BAD-BLOCK TABLE
   always_ff @(posedge clk or negedge rst_n) begin

@@ -38,6 +38,8 @@ module mm_gtd
     input  logic           blk_gtd_delta_afull,
     input  logic           csr_gtd_format,
     output logic           gtd_csr_format_done,
+    input  logic           rebuild_gtd_format,
+    output logic           gtd_rebuild_format_done,
     output logic           gtd_dram_ar_valid,
     input  logic           gtd_dram_ar_ready,
     output dram_a_t        gtd_dram_ar,
@@ -141,6 +143,9 @@ module mm_gtd
   // STATE
   logic init_done_q;
   logic format_busy;
+  logic format_request;
+  logic format_done;
+  logic format_rebuild_q;  // the running format was asked for by the rebuild
   logic pipeline_drained;
   logic accepting;
 
@@ -600,11 +605,11 @@ module mm_gtd
       .push_event          (record_s2_event),
       .count               (write_queue_count),
       .init_done           (init_done_q),
-      .csr_gtd_format      (csr_gtd_format),
+      .csr_gtd_format      (format_request),
       .pipeline_drained    (pipeline_drained),
       .format_busy         (format_busy),
       .format_clear        (tag_clear),
-      .gtd_csr_format_done (gtd_csr_format_done),
+      .gtd_csr_format_done (format_done),
       .gtd_ckpt_event_valid(gtd_ckpt_event_valid),
       .gtd_ckpt_event_ready(gtd_ckpt_event_ready),
       .gtd_ckpt_event      (gtd_ckpt_event),
@@ -664,7 +669,21 @@ module mm_gtd
     end
   end
 
-  assign accepting = init_done_q && !format_busy && !csr_gtd_format;
+  assign accepting = init_done_q && !format_busy && !format_request;
+
+  // FORMAT REQUESTS
+  // The rebuild asks for the same directory format as the register and gets its own done pulse.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      format_rebuild_q <= 1'b0;
+    end else if (format_request && !format_busy) begin
+      format_rebuild_q <= rebuild_gtd_format;
+    end
+  end
+
+  assign format_request = csr_gtd_format || rebuild_gtd_format;
+  assign gtd_csr_format_done = format_done && !format_rebuild_q;
+  assign gtd_rebuild_format_done = format_done && format_rebuild_q;
 
   // RESPONSES
   // A load lookup is counted in the epoch current when it reads the directory

@@ -71,6 +71,7 @@ package mm_pkg;
   localparam int unsigned MM_READS_BLK = 8;
   localparam int unsigned MM_READS_ALLOC = 0;
   localparam int unsigned MM_READS_GC = 8;
+  localparam int unsigned MM_READS_CKPT = 16;  // used only by the rebuild, which runs alone
 
   // REQUESTER CREDITS TOWARD mm_xlt
   localparam int unsigned MM_XLT_CREDITS_CMD = 384;

@@ -10,4 +10,5 @@
 -f rtl/mm_ckpt.f
 -f rtl/mm_fail.f
 -f rtl/mm_csr.f
+-f rtl/mm_rebuild.f
 rtl/mm_top.sv

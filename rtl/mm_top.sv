@@ -112,6 +112,69 @@ module mm_top
   logic                           alloc_csr_init_done;
   logic                           sched_csr_init_done;
 
+  // REBUILD
+  logic                           csr_rebuild_start;
+  dram_addr_t                     csr_rebuild_base;
+  logic                           rebuild_csr_busy;
+  logic                           rebuild_csr_done;
+  rebuild_result_t                rebuild_csr_result;
+  logic                           rebuild_busy;
+  logic                           rebuild_gtd_format;
+  logic                           gtd_rebuild_format_done;
+  logic                           rebuild_blk_format;
+  logic                           blk_rebuild_format_done;
+  logic                           blk_rebuild_sb_read_valid;
+  sb_t                            blk_rebuild_sb_read;
+  // Read by mm_blk once it loads its superblock table
+  /* verilator lint_off UNUSEDSIGNAL */
+  rebuild_sb_t                    rebuild_blk_sb_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           rebuild_dram_ar_valid;
+  logic                           rebuild_dram_ar_ready;
+  dram_a_t                        rebuild_dram_ar;
+  logic                           dram_rebuild_r_valid;
+  dram_r_t                        dram_rebuild_r;
+  logic                           rebuild_dram_aw_valid;
+  logic                           rebuild_dram_aw_ready;
+  dram_a_t                        rebuild_dram_aw;
+  logic                           rebuild_dram_w_valid;
+  logic                           rebuild_dram_w_ready;
+  dram_w_t                        rebuild_dram_w;
+  logic                           dram_rebuild_b_valid;
+  logic                           rebuild_sched_read_valid;
+  logic                           rebuild_sched_read_ready;
+  flash_read_t                    rebuild_sched_read;
+  logic                           sched_rebuild_read_done_valid;
+  logic                           rebuild_xlt_req_valid;
+  logic                           rebuild_xlt_req_ready;
+  xlt_req_t                       rebuild_xlt_req;
+  logic                           xlt_rebuild_rsp_valid;
+
+  // Shared paths after the rebuild switch
+  logic                           client6_ar_valid;
+  logic                           client6_ar_ready;
+  dram_a_t                        client6_ar;
+  logic                           client6_r_valid;
+  dram_r_t                        client6_r;
+  logic                           client6_aw_valid;
+  logic                           client6_aw_ready;
+  dram_a_t                        client6_aw;
+  logic                           client6_w_valid;
+  logic                           client6_w_ready;
+  dram_w_t                        client6_w;
+  logic                           client6_b_valid;
+  dram_b_t                        client6_b;
+  logic                           shared_sched_read_valid;
+  logic                           shared_sched_read_ready;
+  flash_read_t                    shared_sched_read;
+  logic                           shared_read_done_valid;
+  flash_read_done_t               shared_read_done;
+  logic                           shared_xlt_req_valid;
+  logic                           shared_xlt_req_ready;
+  xlt_req_t                       shared_xlt_req;
+  logic                           shared_xlt_rsp_valid;
+  xlt_rsp_t                       shared_xlt_rsp;
+
   // TRANSLATION REQUESTS AND RESULTS
   logic                           cmd_xlt_req_valid;
   logic                           cmd_xlt_req_ready;
@@ -522,15 +585,15 @@ module mm_top
       .alloc_xlt_req_valid(alloc_xlt_req_valid),
       .alloc_xlt_req_ready(alloc_xlt_req_ready),
       .alloc_xlt_req(alloc_xlt_req),
-      .gc_xlt_req_valid(gc_xlt_req_valid),
-      .gc_xlt_req_ready(gc_xlt_req_ready),
-      .gc_xlt_req(gc_xlt_req),
+      .gc_xlt_req_valid(shared_xlt_req_valid),
+      .gc_xlt_req_ready(shared_xlt_req_ready),
+      .gc_xlt_req(shared_xlt_req),
       .xlt_cmd_rsp_valid(xlt_cmd_rsp_valid),
       .xlt_cmd_rsp(xlt_cmd_rsp),
       .xlt_alloc_rsp_valid(xlt_alloc_rsp_valid),
       .xlt_alloc_rsp(xlt_alloc_rsp),
-      .xlt_gc_rsp_valid(xlt_gc_rsp_valid),
-      .xlt_gc_rsp(xlt_gc_rsp),
+      .xlt_gc_rsp_valid(shared_xlt_rsp_valid),
+      .xlt_gc_rsp(shared_xlt_rsp),
       .cmd_xlt_wbdone_valid(cmd_xlt_wbdone_valid),
       .cmd_xlt_wbdone_slot(cmd_xlt_wbdone_slot),
       .alloc_xlt_release_valid(alloc_xlt_release_valid),
@@ -686,6 +749,8 @@ module mm_top
       .blk_gtd_delta_afull(blk_gtd_delta_afull),
       .csr_gtd_format(csr_gtd_format),
       .gtd_csr_format_done(gtd_csr_format_done),
+      .rebuild_gtd_format(rebuild_gtd_format),
+      .gtd_rebuild_format_done(gtd_rebuild_format_done),
       .gtd_dram_ar_valid(gtd_dram_ar_valid),
       .gtd_dram_ar_ready(gtd_dram_ar_ready),
       .gtd_dram_ar(gtd_dram_ar),
@@ -861,6 +926,8 @@ module mm_top
       .mshr_blk_epoch_dec(mshr_blk_epoch_dec),
       .csr_blk_format(csr_blk_format),
       .blk_csr_format_done(blk_csr_format_done),
+      .rebuild_blk_format(rebuild_blk_format),
+      .blk_rebuild_format_done(blk_rebuild_format_done),
       .csr_blk_bad_table_base(csr_blk_bad_table_base),
       .csr_blk_bad_table_count(csr_blk_bad_table_count),
       .blk_dram_ar_valid(blk_dram_ar_valid),
@@ -907,11 +974,11 @@ module mm_top
       .mshr_sched_read(mshr_sched_read),
       .sched_mshr_read_done_valid(sched_mshr_read_done_valid),
       .sched_mshr_read_done(sched_mshr_read_done),
-      .gc_sched_read_valid(gc_sched_read_valid),
-      .gc_sched_read_ready(gc_sched_read_ready),
-      .gc_sched_read(gc_sched_read),
-      .sched_gc_read_done_valid(sched_gc_read_done_valid),
-      .sched_gc_read_done(sched_gc_read_done),
+      .gc_sched_read_valid(shared_sched_read_valid),
+      .gc_sched_read_ready(shared_sched_read_ready),
+      .gc_sched_read(shared_sched_read),
+      .sched_gc_read_done_valid(shared_read_done_valid),
+      .sched_gc_read_done(shared_read_done),
       .gc_sched_erase_valid(gc_sched_erase_valid),
       .gc_sched_erase_ready(gc_sched_erase_ready),
       .gc_sched_erase(gc_sched_erase),
@@ -1140,6 +1207,94 @@ module mm_top
       .ckpt_csr_busy()
   );
 
+  // REBUILD
+  mm_rebuild #(
+      .CHANNELS   (CHANNELS),
+      .WAYS       (WAYS),
+      .PLANES     (PLANES),
+      .SUPERBLOCKS(SUPERBLOCKS)
+  ) u_rebuild (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .rebuild_base(csr_rebuild_base),
+      .csr_rebuild_start(csr_rebuild_start),
+      .rebuild_csr_busy(rebuild_csr_busy),
+      .rebuild_csr_done(rebuild_csr_done),
+      .rebuild_csr_result(rebuild_csr_result),
+      .rebuild_busy(rebuild_busy),
+      .rebuild_dram_ar_valid(rebuild_dram_ar_valid),
+      .rebuild_dram_ar_ready(rebuild_dram_ar_ready),
+      .rebuild_dram_ar(rebuild_dram_ar),
+      .dram_rebuild_r_valid(dram_rebuild_r_valid),
+      .dram_rebuild_r(dram_rebuild_r),
+      .rebuild_dram_aw_valid(rebuild_dram_aw_valid),
+      .rebuild_dram_aw_ready(rebuild_dram_aw_ready),
+      .rebuild_dram_aw(rebuild_dram_aw),
+      .rebuild_dram_w_valid(rebuild_dram_w_valid),
+      .rebuild_dram_w_ready(rebuild_dram_w_ready),
+      .rebuild_dram_w(rebuild_dram_w),
+      .dram_rebuild_b_valid(dram_rebuild_b_valid),
+      .dram_rebuild_b(client6_b),
+      .rebuild_sched_read_valid(rebuild_sched_read_valid),
+      .rebuild_sched_read_ready(rebuild_sched_read_ready),
+      .rebuild_sched_read(rebuild_sched_read),
+      .sched_rebuild_read_done_valid(sched_rebuild_read_done_valid),
+      .sched_rebuild_read_done(shared_read_done),
+      .rebuild_xlt_req_valid(rebuild_xlt_req_valid),
+      .rebuild_xlt_req_ready(rebuild_xlt_req_ready),
+      .rebuild_xlt_req(rebuild_xlt_req),
+      .xlt_rebuild_rsp_valid(xlt_rebuild_rsp_valid),
+      .xlt_rebuild_rsp(shared_xlt_rsp),
+      .rebuild_gtd_format(rebuild_gtd_format),
+      .gtd_rebuild_format_done(gtd_rebuild_format_done),
+      .rebuild_blk_format(rebuild_blk_format),
+      .blk_rebuild_format_done(blk_rebuild_format_done),
+      .blk_rebuild_sb_read_valid(blk_rebuild_sb_read_valid),
+      .blk_rebuild_sb_read(blk_rebuild_sb_read),
+      .rebuild_blk_sb_state(rebuild_blk_sb_state)
+  );
+
+  assign blk_rebuild_sb_read_valid = 1'b0;
+  assign blk_rebuild_sb_read = '0;
+
+  // PATHS LENT TO THE REBUILD
+  // DRAM client 6, the GC read path and the GC lookup path serve the rebuild while it is busy.
+  // mm_ckpt writes nothing and mm_gc asks for nothing then, because CTRL.enable is clear.
+  assign client6_ar_valid = rebuild_busy ? rebuild_dram_ar_valid : ckpt_dram_ar_valid;
+  assign client6_ar = rebuild_busy ? rebuild_dram_ar : ckpt_dram_ar;
+  assign rebuild_dram_ar_ready = rebuild_busy && client6_ar_ready;
+  assign dram_rebuild_r_valid = client6_r_valid;
+  assign dram_rebuild_r = client6_r;
+
+  assign client6_aw_valid = rebuild_busy ? rebuild_dram_aw_valid : ckpt_dram_aw_valid;
+  assign client6_aw = rebuild_busy ? rebuild_dram_aw : ckpt_dram_aw;
+  assign client6_w_valid = rebuild_busy ? rebuild_dram_w_valid : ckpt_dram_w_valid;
+  assign client6_w = rebuild_busy ? rebuild_dram_w : ckpt_dram_w;
+  assign rebuild_dram_aw_ready = rebuild_busy && client6_aw_ready;
+  assign rebuild_dram_w_ready = rebuild_busy && client6_w_ready;
+  assign ckpt_dram_aw_ready = !rebuild_busy && client6_aw_ready;
+  assign ckpt_dram_w_ready = !rebuild_busy && client6_w_ready;
+  assign dram_rebuild_b_valid = rebuild_busy && client6_b_valid;
+  assign dram_ckpt_b_valid = !rebuild_busy && client6_b_valid;
+  assign dram_ckpt_b = client6_b;
+
+  assign shared_sched_read_valid = rebuild_busy ? rebuild_sched_read_valid : gc_sched_read_valid;
+  assign shared_sched_read = rebuild_busy ? rebuild_sched_read : gc_sched_read;
+  assign rebuild_sched_read_ready = rebuild_busy && shared_sched_read_ready;
+  assign gc_sched_read_ready = !rebuild_busy && shared_sched_read_ready;
+  assign sched_rebuild_read_done_valid = rebuild_busy && shared_read_done_valid;
+  assign sched_gc_read_done_valid = !rebuild_busy && shared_read_done_valid;
+  assign sched_gc_read_done = shared_read_done;
+
+  assign shared_xlt_req_valid = rebuild_busy ? rebuild_xlt_req_valid : gc_xlt_req_valid;
+  assign shared_xlt_req = rebuild_busy ? rebuild_xlt_req : gc_xlt_req;
+  assign rebuild_xlt_req_ready = rebuild_busy && shared_xlt_req_ready;
+  assign gc_xlt_req_ready = !rebuild_busy && shared_xlt_req_ready;
+  assign xlt_rebuild_rsp_valid = rebuild_busy && shared_xlt_rsp_valid;
+  assign xlt_gc_rsp_valid = !rebuild_busy && shared_xlt_rsp_valid;
+  assign xlt_gc_rsp = shared_xlt_rsp;
+
   mm_csr #(
       .CACHE_SLOTS(CACHE_SLOTS)
   ) u_csr (
@@ -1261,19 +1416,19 @@ module mm_top
       .gc_dram_w(gc_dram_w),
       .dram_gc_b_valid(dram_gc_b_valid),
       .dram_gc_b(dram_gc_b),
-      .ckpt_dram_ar_valid(ckpt_dram_ar_valid),
-      .ckpt_dram_ar_ready(),
-      .ckpt_dram_ar(ckpt_dram_ar),
-      .dram_ckpt_r_valid(),
-      .dram_ckpt_r(),
-      .ckpt_dram_aw_valid(ckpt_dram_aw_valid),
-      .ckpt_dram_aw_ready(ckpt_dram_aw_ready),
-      .ckpt_dram_aw(ckpt_dram_aw),
-      .ckpt_dram_w_valid(ckpt_dram_w_valid),
-      .ckpt_dram_w_ready(ckpt_dram_w_ready),
-      .ckpt_dram_w(ckpt_dram_w),
-      .dram_ckpt_b_valid(dram_ckpt_b_valid),
-      .dram_ckpt_b(dram_ckpt_b),
+      .ckpt_dram_ar_valid(client6_ar_valid),
+      .ckpt_dram_ar_ready(client6_ar_ready),
+      .ckpt_dram_ar(client6_ar),
+      .dram_ckpt_r_valid(client6_r_valid),
+      .dram_ckpt_r(client6_r),
+      .ckpt_dram_aw_valid(client6_aw_valid),
+      .ckpt_dram_aw_ready(client6_aw_ready),
+      .ckpt_dram_aw(client6_aw),
+      .ckpt_dram_w_valid(client6_w_valid),
+      .ckpt_dram_w_ready(client6_w_ready),
+      .ckpt_dram_w(client6_w),
+      .dram_ckpt_b_valid(client6_b_valid),
+      .dram_ckpt_b(client6_b),
       .cfg(cfg),
       .csr_all_ready(csr_all_ready),
       .csr_gtd_format(csr_gtd_format),
@@ -1282,6 +1437,11 @@ module mm_top
       .blk_csr_format_done(blk_csr_format_done),
       .csr_blk_bad_table_base(csr_blk_bad_table_base),
       .csr_blk_bad_table_count(csr_blk_bad_table_count),
+      .csr_rebuild_start(csr_rebuild_start),
+      .csr_rebuild_base(csr_rebuild_base),
+      .rebuild_csr_busy(rebuild_csr_busy),
+      .rebuild_csr_done(rebuild_csr_done),
+      .rebuild_csr_result(rebuild_csr_result),
       .cmd_csr_stat(cmd_csr_stat),
       .xlt_csr_stat(xlt_csr_stat),
       .mshr_csr_stat(mshr_csr_stat),

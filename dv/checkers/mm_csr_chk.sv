@@ -61,6 +61,7 @@ module mm_csr_chk
       MM_CLIENT_BLK: return MM_READS_BLK;
       MM_CLIENT_ALLOC: return MM_READS_ALLOC;
       MM_CLIENT_GC: return MM_READS_GC;
+      MM_CLIENT_CKPT: return MM_READS_CKPT;
       default: return 0;
     endcase
   endfunction

@@ -53,7 +53,15 @@ module mm_top_chk
     input logic s_apb_psel,
     input logic s_apb_penable,
     input logic s_apb_pready,
-    input logic irq
+    input logic irq,
+
+    // Internal nets around the rebuild
+    input logic rebuild_busy,
+    input logic enable,
+    input logic gc_sched_read_valid,
+    input logic gc_xlt_req_valid,
+    input logic ckpt_dram_aw_valid,
+    input logic ckpt_dram_w_valid
 );
 
   localparam int unsigned PROGRAM_BEATS = PLANES * 4;
@@ -224,7 +232,13 @@ module mm_top_chk
 
   initial begin
     read_budget = '{
-        MM_READS_XLT, MM_READS_MSHR, MM_READS_GTD, MM_READS_BLK, MM_READS_ALLOC, MM_READS_GC, 0
+        MM_READS_XLT,
+        MM_READS_MSHR,
+        MM_READS_GTD,
+        MM_READS_BLK,
+        MM_READS_ALLOC,
+        MM_READS_GC,
+        0
     };
   end
 
@@ -311,6 +325,39 @@ module mm_top_chk
       end
       if (s_cmd_tvalid && s_cmd_tready) tag_count[command.tag]++;
     end
+  end
+
+  // LENT PATHS
+  // The rebuild borrows the GC read and lookup paths and DRAM client 6, so their owners must be
+  // silent while it runs.
+  a_rebuild_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) rebuild_busy |-> !enable)
+  else begin
+    errors++;
+    $error("rebuild: CTRL.enable set while the rebuild runs");
+  end
+
+  a_rebuild_gc_silent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rebuild_busy |-> !gc_sched_read_valid && !gc_xlt_req_valid)
+  else begin
+    errors++;
+    $error("rebuild: mm_gc asks for a read or a lookup while the rebuild holds its paths");
+  end
+
+  a_rebuild_ckpt_silent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rebuild_busy |-> !ckpt_dram_aw_valid && !ckpt_dram_w_valid)
+  else begin
+    errors++;
+    $error("rebuild: mm_ckpt writes while the rebuild holds DRAM client 6");
+  end
+
+  a_rebuild_port_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) rebuild_busy |-> !s_cmd_tready)
+  else begin
+    errors++;
+    $error("rebuild: the command port is ready while the rebuild runs");
   end
 
   // Commands still waiting for their command done, for the end-of-test check

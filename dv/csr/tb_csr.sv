@@ -234,6 +234,11 @@ module tb_csr;
       .blk_csr_format_done(blk_csr_format_done),
       .csr_blk_bad_table_base(csr_blk_bad_table_base),
       .csr_blk_bad_table_count(csr_blk_bad_table_count),
+      .csr_rebuild_start  (),
+      .csr_rebuild_base   (),
+      .rebuild_csr_busy   (1'b0),
+      .rebuild_csr_done   (1'b0),
+      .rebuild_csr_result ('0),
       .cmd_csr_stat       (cmd_csr_stat),
       .xlt_csr_stat       (xlt_csr_stat),
       .mshr_csr_stat      (mshr_csr_stat),
@@ -282,6 +287,7 @@ module tb_csr;
       MM_CLIENT_BLK: return MM_READS_BLK;
       MM_CLIENT_ALLOC: return MM_READS_ALLOC;
       MM_CLIENT_GC: return MM_READS_GC;
+      MM_CLIENT_CKPT: return MM_READS_CKPT;
       default: return 0;
     endcase
   endfunction
@@ -739,6 +745,9 @@ module tb_csr;
     add_register("CKPT_CLOSES", 'h098, ACCESS_JOURNAL, 16, 'hFFFF);
     add_register("JOURNAL_FILL", 'h168, ACCESS_RO, 0, 0);
     add_register("SPARE_LIMIT", 'h088, ACCESS_RW, 'h1FFF, 'h1FFF);
+    add_register("REBUILD_RESULT", 'h0A0, ACCESS_RO, 0, 0);
+    add_register("REBUILD_BASE_LO", 'h0A4, ACCESS_RW, 0, 'hFFFF_FFFF);
+    add_register("REBUILD_BASE_HI", 'h0A8, ACCESS_RW, 0, 'hFF);
     for (int stat = 0; stat < STATS; stat++) begin
       add_register({"STAT_", stats[stat]}, 'h100 + stat * 4, ACCESS_CLEAR, 0, 0);
     end
@@ -1327,8 +1336,12 @@ module tb_csr;
     slave_latency_max = 300;
     client_read_len_max = 0;
     set_traffic(100, 0);
+    // Client 6 reads only during a rebuild, when no other client reads, so its budget lies
+    // outside the total and is checked on its own below
+    client_read_pct[MM_CLIENT_CKPT] = 0;
     repeat (3000) @(negedge clk);
     for (int client = 0; client < CLIENTS; client++) begin
+      if (client == MM_CLIENT_CKPT) continue;
       if (slave_outstanding_max[client] != read_budget(client)) begin
         fail($sformatf(
              "client %0d peaked at %0d reads, budget %0d",
@@ -1345,6 +1358,16 @@ module tb_csr;
            ));
     end
     drain_dram("budgets");
+
+    // Client 6 alone
+    set_traffic(0, 0);
+    client_read_pct[MM_CLIENT_CKPT] = 100;
+    repeat (3000) @(negedge clk);
+    if (slave_outstanding_max[MM_CLIENT_CKPT] != MM_READS_CKPT) begin
+      fail($sformatf("client 6 alone peaked at %0d reads, budget %0d",
+                     slave_outstanding_max[MM_CLIENT_CKPT], MM_READS_CKPT));
+    end
+    drain_dram("client 6 budget");
 
     // Bursts, random latency and stalls on every channel
     slave_ar_pct = 80;

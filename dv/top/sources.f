@@ -58,3 +58,9 @@ dv/checkers/mm_gc_move_chk.sv
 dv/checkers/mm_gc_lane_chk.sv
 dv/checkers/mm_gc_scan_chk.sv
 dv/checkers/mm_gc_bind.sv
+dv/checkers/mm_rebuild_jread_chk.sv
+dv/checkers/mm_rebuild_journal_chk.sv
+dv/checkers/mm_rebuild_token_chk.sv
+dv/checkers/mm_rebuild_apply_chk.sv
+dv/checkers/mm_rebuild_chk.sv
+dv/checkers/mm_rebuild_bind.sv
