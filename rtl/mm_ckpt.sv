@@ -12,6 +12,8 @@ module mm_ckpt
     input logic csr_ckpt_format,
     input journal_seq_t csr_ckpt_reserve,
     input version_t xlt_ckpt_version,
+    input logic rebuild_ckpt_head_set,
+    input rebuild_head_t rebuild_ckpt_head,
 
     input  logic           cmd_ckpt_event_valid,
     output logic           cmd_ckpt_event_ready,
@@ -68,7 +70,8 @@ module mm_ckpt
 
     output ckpt_stat_t   ckpt_csr_stat,
     output journal_seq_t ckpt_csr_fill,
-    output logic         ckpt_csr_busy
+    output logic         ckpt_csr_busy,
+    output logic         ckpt_csr_clearing  // journal clear of a format
 );
 
   // Arbiter inputs, the checkpoint's own records first
@@ -269,6 +272,12 @@ module mm_ckpt
         head_slot_q <= '0;
         tail_seq_q <= '0;
         fill_q <= '0;
+      end else if (rebuild_ckpt_head_set) begin
+        // The writer goes on after the head that the rebuild found
+        head_seq_q <= rebuild_ckpt_head.seq;
+        head_slot_q <= rebuild_ckpt_head.slot;
+        tail_seq_q <= rebuild_ckpt_head.tail;
+        fill_q <= rebuild_ckpt_head.seq - rebuild_ckpt_head.tail;
       end else begin
         head_seq_q <= head_seq_next;
         tail_seq_q <= tail_seq_next;
@@ -301,6 +310,7 @@ module mm_ckpt
   // A format writes zeros over the whole journal once earlier records have drained, and no record
   // is taken until the last zero beat is answered.
   assign running = clear_state_q == CLEAR_OFF;
+  assign ckpt_csr_clearing = !running;
   assign clear_push = clear_state_q == CLEAR_WRITE && beat_count < BEAT_COUNT_W'(BEATS - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -442,6 +452,8 @@ module mm_ckpt
       .clk                 (clk),
       .rst_n               (rst_n),
       .cleared             (clear_state_q == CLEAR_WAIT && beat_idle),
+      .restart             (rebuild_ckpt_head_set),
+      .restart_seq         (rebuild_ckpt_head.seq),
       .event_valid         (event_valid),
       .accept              (accept),
       .grant_index         (grant_index),

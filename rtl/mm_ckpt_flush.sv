@@ -9,6 +9,8 @@ module mm_ckpt_flush
     input logic rst_n,
 
     input logic cleared,  // the format clear restarted the sequence numbers
+    input logic restart,  // the rebuild set the head
+    input journal_seq_t restart_seq,
 
     input logic [SOURCES-1:0] event_valid,
     input logic accept,
@@ -43,6 +45,8 @@ module mm_ckpt_flush
       acked_seq_q <= '0;
     end else if (cleared) begin
       acked_seq_q <= '0;
+    end else if (restart) begin
+      acked_seq_q <= restart_seq;
     end else if (ack_pop) begin
       acked_seq_q <= acked_seq_q + journal_seq_t'(1);
     end

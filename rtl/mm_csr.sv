@@ -170,6 +170,7 @@ module mm_csr
     input gc_stat_t gc_csr_stat,
     input ckpt_stat_t ckpt_csr_stat,
     input journal_seq_t ckpt_csr_fill,
+    input logic ckpt_csr_clearing,
     output journal_seq_t csr_ckpt_reserve,
 
     input irq_event_t cmd_csr_irq,
@@ -393,6 +394,7 @@ module mm_csr
       .gc_csr_stat(gc_csr_stat),
       .ckpt_csr_stat(ckpt_csr_stat),
       .ckpt_csr_fill(ckpt_csr_fill),
+      .ckpt_csr_clearing(ckpt_csr_clearing),
       .csr_ckpt_reserve(csr_ckpt_reserve),
       .cmd_csr_irq(cmd_csr_irq),
       .mshr_csr_irq(mshr_csr_irq),

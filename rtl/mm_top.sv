@@ -123,11 +123,17 @@ module mm_top
   logic                           gtd_rebuild_format_done;
   logic                           rebuild_blk_format;
   logic                           blk_rebuild_format_done;
+  logic                           blk_rebuild_load_done;
+  logic                           rebuild_ckpt_head_set;
+  rebuild_head_t                  rebuild_ckpt_head;
+  logic                           rebuild_xlt_version_set;
+  version_t                       rebuild_xlt_version;
   logic                           blk_rebuild_sb_read_valid;
   sb_t                            blk_rebuild_sb_read;
   // Read by mm_blk once it loads its superblock table
   /* verilator lint_off UNUSEDSIGNAL */
   rebuild_sb_t                    rebuild_blk_sb_state;
+  logic                           rebuild_blk_load;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                           rebuild_dram_ar_valid;
   logic                           rebuild_dram_ar_ready;
@@ -501,6 +507,7 @@ module mm_top
   journal_seq_t                   csr_ckpt_reserve;
   ckpt_stat_t                     ckpt_csr_stat;
   journal_seq_t                   ckpt_csr_fill;
+  logic                           ckpt_csr_clearing;
 
   // MAP CACHE INTERNAL
   logic                           mshr_xlt_op_valid;
@@ -643,7 +650,9 @@ module mm_top
       // END MAP CACHE INTERNAL PORTS
       .xlt_csr_init_done(xlt_csr_init_done),
       .xlt_csr_stat(xlt_csr_stat),
-      .xlt_ckpt_version(xlt_ckpt_version)
+      .xlt_ckpt_version(xlt_ckpt_version),
+      .rebuild_xlt_version_set(rebuild_xlt_version_set),
+      .rebuild_xlt_version(rebuild_xlt_version)
   );
 
   mm_mshr #(
@@ -1159,6 +1168,8 @@ module mm_top
       .csr_ckpt_format(csr_blk_format),
       .csr_ckpt_reserve(csr_ckpt_reserve),
       .xlt_ckpt_version(xlt_ckpt_version),
+      .rebuild_ckpt_head_set(rebuild_ckpt_head_set),
+      .rebuild_ckpt_head(rebuild_ckpt_head),
       .cmd_ckpt_event_valid(cmd_ckpt_event_valid),
       .cmd_ckpt_event_ready(cmd_ckpt_event_ready),
       .cmd_ckpt_event(cmd_ckpt_event),
@@ -1204,15 +1215,18 @@ module mm_top
       .dram_ckpt_b(dram_ckpt_b),
       .ckpt_csr_stat(ckpt_csr_stat),
       .ckpt_csr_fill(ckpt_csr_fill),
-      .ckpt_csr_busy()
+      .ckpt_csr_busy(),
+      .ckpt_csr_clearing(ckpt_csr_clearing)
   );
 
   // REBUILD
   mm_rebuild #(
-      .CHANNELS   (CHANNELS),
-      .WAYS       (WAYS),
-      .PLANES     (PLANES),
-      .SUPERBLOCKS(SUPERBLOCKS)
+      .CHANNELS       (CHANNELS),
+      .WAYS           (WAYS),
+      .PLANES         (PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
+      .SUPERBLOCKS    (SUPERBLOCKS),
+      .LOGICAL_PAGES  (LOGICAL_PAGES)
   ) u_rebuild (
       .clk(clk),
       .rst_n(rst_n),
@@ -1252,11 +1266,20 @@ module mm_top
       .blk_rebuild_format_done(blk_rebuild_format_done),
       .blk_rebuild_sb_read_valid(blk_rebuild_sb_read_valid),
       .blk_rebuild_sb_read(blk_rebuild_sb_read),
-      .rebuild_blk_sb_state(rebuild_blk_sb_state)
+      .rebuild_blk_sb_state(rebuild_blk_sb_state),
+      .rebuild_blk_load(rebuild_blk_load),
+      .blk_rebuild_load_done(blk_rebuild_load_done),
+      .rebuild_ckpt_head_set(rebuild_ckpt_head_set),
+      .rebuild_ckpt_head(rebuild_ckpt_head),
+      .rebuild_xlt_version_set(rebuild_xlt_version_set),
+      .rebuild_xlt_version(rebuild_xlt_version)
   );
 
+  // mm_blk cannot load its superblock table yet, so it never reads the replayed states and never
+  // answers a load. The top checker flags a load request.
   assign blk_rebuild_sb_read_valid = 1'b0;
   assign blk_rebuild_sb_read = '0;
+  assign blk_rebuild_load_done = 1'b0;
 
   // PATHS LENT TO THE REBUILD
   // DRAM client 6, the GC read path and the GC lookup path serve the rebuild while it is busy.
@@ -1450,6 +1473,7 @@ module mm_top
       .gc_csr_stat(gc_csr_stat),
       .ckpt_csr_stat(ckpt_csr_stat),
       .ckpt_csr_fill(ckpt_csr_fill),
+      .ckpt_csr_clearing(ckpt_csr_clearing),
       .csr_ckpt_reserve(csr_ckpt_reserve),
       .cmd_csr_irq(cmd_csr_irq),
       .mshr_csr_irq(mshr_csr_irq),

@@ -88,7 +88,9 @@ module mm_xlt
 
     output stat_t    xlt_csr_stat,
     output logic     xlt_csr_init_done,
-    output version_t xlt_ckpt_version    // for the checkpoint start record
+    output version_t xlt_ckpt_version,         // for the checkpoint start record
+    input  logic     rebuild_xlt_version_set,
+    input  version_t rebuild_xlt_version
 );
 
   localparam int unsigned WAY_W = MM_CWAY_W;
@@ -597,6 +599,8 @@ module mm_xlt
       .xlt_dram_w         (xlt_dram_w),
       .dram_xlt_b_valid   (dram_xlt_b_valid),
       .dram_xlt_b         (dram_xlt_b),
+      .version_set        (rebuild_xlt_version_set),
+      .version_next       (rebuild_xlt_version),
       .version_counter    (xlt_ckpt_version)
   );
 

@@ -53,6 +53,8 @@ module mm_xlt_update
     input  logic    dram_xlt_b_valid,
     input  dram_b_t dram_xlt_b,
 
+    input  logic     version_set,     // from the rebuild, before any stamp
+    input  version_t version_next,
     output version_t version_counter  // last version stamped
 );
 
@@ -246,6 +248,8 @@ module mm_xlt_update
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       version_counter_q <= '0;
+    end else if (version_set) begin
+      version_counter_q <= version_next - version_t'(1);
     end else if (apply_fire && apply_stamps) begin
       version_counter_q <= version_counter_q + version_t'(1);
     end

@@ -53,7 +53,8 @@ bind mm_top mm_top_chk #(
     .gc_sched_read_valid(gc_sched_read_valid),
     .gc_xlt_req_valid   (gc_xlt_req_valid),
     .ckpt_dram_aw_valid (ckpt_dram_aw_valid),
-    .ckpt_dram_w_valid  (ckpt_dram_w_valid)
+    .ckpt_dram_w_valid  (ckpt_dram_w_valid),
+    .rebuild_blk_load   (rebuild_blk_load)
 );
 
 bind mm_ckpt_writeback mm_ckpt_writeback_chk u_writeback_chk (

@@ -61,7 +61,8 @@ module mm_top_chk
     input logic gc_sched_read_valid,
     input logic gc_xlt_req_valid,
     input logic ckpt_dram_aw_valid,
-    input logic ckpt_dram_w_valid
+    input logic ckpt_dram_w_valid,
+    input logic rebuild_blk_load
 );
 
   localparam int unsigned PROGRAM_BEATS = PLANES * 4;
@@ -238,7 +239,7 @@ module mm_top_chk
         MM_READS_BLK,
         MM_READS_ALLOC,
         MM_READS_GC,
-        0
+        MM_READS_CKPT
     };
   end
 
@@ -358,6 +359,14 @@ module mm_top_chk
   else begin
     errors++;
     $error("rebuild: the command port is ready while the rebuild runs");
+  end
+
+  // mm_blk has no load of its superblock table, so a load request would wait for good
+  a_rebuild_no_load :
+  assert property (@(posedge clk) disable iff (!rst_n) !rebuild_blk_load)
+  else begin
+    errors++;
+    $error("rebuild: mm_blk was asked to load its superblock table, which it cannot do yet");
   end
 
   // Commands still waiting for their command done, for the end-of-test check

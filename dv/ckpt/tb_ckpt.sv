@@ -105,6 +105,9 @@ module tb_ckpt;
   longint unsigned expect_seq = 0;  // not wrapped
   int unsigned expect_slot = 0;
   longint unsigned model_tail = 0;
+  longint unsigned takeup_base = 0;  // records the journal held before the head was taken up
+  logic rebuild_head_set = 1'b0;
+  rebuild_head_t rebuild_head = '0;
   int unsigned kinds_seen[16];
 
   // Checkpoint model
@@ -151,6 +154,8 @@ module tb_ckpt;
       .csr_ckpt_format         (csr_ckpt_format),
       .csr_ckpt_reserve        (csr_ckpt_reserve),
       .xlt_ckpt_version        (xlt_ckpt_version),
+      .rebuild_ckpt_head_set   (rebuild_head_set),
+      .rebuild_ckpt_head       (rebuild_head),
       .cmd_ckpt_event_valid    (event_valid[P_CMD]),
       .cmd_ckpt_event_ready    (event_ready[P_CMD]),
       .cmd_ckpt_event          (event_data[P_CMD]),
@@ -575,6 +580,40 @@ module tb_ckpt;
     if (beat.strb == '0) fail("beat without strobes");
   endfunction
 
+  // HEAD FROM A REBUILD
+  // The journal holds the records from the tail up to takeup_base - 1 in the slots a writer
+  // running since the format would have used, and the writer takes up the head after them. The
+  // tail lies a quarter of the journal back, and takeup_base may sit near the wrap of the sequence
+  // numbers.
+  task automatic take_up_head();
+    longint unsigned tail;
+    logic [127:0] record;
+    longint unsigned address;
+    tail = takeup_base - records / 4;
+    for (longint unsigned n = tail; n < takeup_base; n++) begin
+      record = '0;
+      record[127:124] = JR_TRIM;
+      record[123:104] = 20'(n % SEQ_RANGE);
+      record[103:8] = {$urandom, $urandom, $urandom};
+      record[7:0] = record_crc(record);
+      address = JOURNAL_BASE + (n % records) / 2 * 32;
+      if (!memory.exists(address)) memory[address] = '0;
+      memory[address][(n%2)*128+:128] = record;
+    end
+    @(negedge clk);
+    rebuild_head_set = 1'b1;
+    rebuild_head.slot = journal_seq_t'(takeup_base % records);
+    rebuild_head.seq = journal_seq_t'(takeup_base % SEQ_RANGE);
+    rebuild_head.tail = journal_seq_t'(tail % SEQ_RANGE);
+    @(negedge clk);
+    rebuild_head_set = 1'b0;
+    expect_seq = takeup_base;
+    expect_slot = int'(takeup_base % records);
+    model_tail = tail;
+    $display("head taken up at sequence %0d, slot %0d, tail %0d", rebuild_head.seq,
+             rebuild_head.slot, rebuild_head.tail);
+  endtask
+
   // HEAD AND TAIL AS A REBUILD FINDS THEM
   task automatic check_rebuild_view();
     int unsigned newest = 0;
@@ -939,6 +978,7 @@ module tb_ckpt;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
+    if ($value$plusargs("takeup=%d", takeup_base)) take_up_head();
     if (format_first) begin
       @(negedge clk);
       csr_ckpt_format = 1'b1;
@@ -982,7 +1022,7 @@ module tb_ckpt;
 
   task automatic finish_test();
     int unsigned total_acked = 0;
-    int unsigned wraps = int'(expect_seq / records);
+    int unsigned wraps = int'((expect_seq - takeup_base) / records);
     for (int producer = 0; producer < PRODUCERS; producer++) begin
       total_acked += acked[producer];
       if (acked[producer] != sent[producer].size()) begin
@@ -1001,8 +1041,9 @@ module tb_ckpt;
       end
     end
     if (format_first && clearing) fail("the format clear did not finish");
-    if (stat_records != expect_seq) begin
-      fail($sformatf("record counter %0d, journal holds %0d", stat_records, expect_seq));
+    if (stat_records != expect_seq - takeup_base) begin
+      fail($sformatf("record counter %0d, journal holds %0d", stat_records,
+                     expect_seq - takeup_base));
     end
     if (stat_checkpoints != roots) begin
       fail($sformatf("checkpoint counter %0d, roots written %0d", stat_checkpoints, roots));

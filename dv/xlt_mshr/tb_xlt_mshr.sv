@@ -194,7 +194,9 @@ module tb_xlt_mshr
       .xlt_mshr_ring_head     (xlt_mshr_ring_head),
       .xlt_mshr_ring_tail     (xlt_mshr_ring_tail),
       .xlt_csr_stat           (xlt_csr_stat),
-      .xlt_csr_init_done      (xlt_csr_init_done)
+      .xlt_csr_init_done      (xlt_csr_init_done),
+      .rebuild_xlt_version_set(1'b0),
+      .rebuild_xlt_version    ('0)
   );
 
   mm_mshr #(

@@ -74,6 +74,8 @@ module xref_harness
   logic mshr_xlt_init_done;
   logic mshr_xlt_sweep_only;
   version_t xlt_ckpt_version;  // read by mm_ckpt at the top level
+  logic rebuild_xlt_version_set = 1'b0;
+  version_t rebuild_xlt_version = '0;
   logic xlt_mshr_free_pop;
   logic xlt_mshr_miss_valid;
   xlt_miss_t xlt_mshr_miss;
