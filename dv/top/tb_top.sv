@@ -1353,6 +1353,7 @@ module tb_top
   `include "tb_top_journal_tests.svh"
   `include "tb_top_badblock_tests.svh"
   `include "tb_top_flush_tests.svh"
+  `include "tb_top_rebuild_tests.svh"
 
   // WATCHDOG AND RESULT
   longint unsigned max_cycles;
@@ -1522,6 +1523,11 @@ module tb_top
       "journal_register_clamps": test_journal_register_clamps();
       "checkpoint_opens_during_writeback": test_checkpoint_opens_during_writeback();
       "writeback_pass_reads": test_writeback_pass_reads();
+      "rebuild_registers": test_rebuild_registers();
+      "rebuild_fresh_drive": test_rebuild_fresh_drive();
+      "rebuild_after_flush": test_rebuild_after_flush();
+      "rebuild_clean_stop": test_rebuild_clean_stop();
+      "rebuild_flush_readback": test_rebuild_flush_readback();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
