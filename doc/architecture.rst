@@ -2143,7 +2143,7 @@ its own.
    * - ``rebuild_base``
      - in
      - 40
-     - rebuild region base (proposed ``REBUILD_BASE``)
+     - rebuild region base (``REBUILD_BASE``)
    * - ``csr_rebuild_start``
      - in
      - pulse
@@ -2272,8 +2272,49 @@ applier has every write response. Steps 3 to 7 are not built, so the sequence
 then sets done at once. Their ports are in the unit and tied off (no token
 read, no lookup or swap), and the scan list stays in the scan RAM of the
 applier for the token scan. A start while ``CTRL.enable`` is set or a rebuild
-runs is ignored. mm_csr is to ignore a start during a format, because the unit
-does not see the format.
+runs is ignored. mm_csr ignores a start during a format, because the unit does
+not see the format.
+
+Rebuild in mm_top
+~~~~~~~~~~~~~~~~~
+
+mm_top selects the three lent paths with ``rebuild_busy``. While it is high,
+the address and data channels of DRAM client 6 come from mm_rebuild and its
+read data and write responses go to it. The GC read path to mm_sched and the
+GC lookup path to mm_xlt are switched in the same way, requests and answers
+alike. Steering the answers by the same signal is safe because the rebuild
+holds every answer it waits for before ``rebuild_busy`` falls, and the owners
+of the paths ask for nothing while it is high. mm_gc picks no victim while
+``CTRL.enable`` is clear, and mm_ckpt accepts no record because no producer
+runs. The top checker asserts both, together with a closed command port.
+
+Client 6 has a read budget of 16. It lies outside the total of 128 that the
+other budgets share, because client 6 reads only during a rebuild, when no
+other client reads.
+
+mm_gtd and mm_blk run the same format for ``rebuild_gtd_format`` and
+``rebuild_blk_format`` as for the register, and answer each requester with a
+done pulse of its own. The journal clear of mm_ckpt follows the register
+request only.
+
+The pulses at the end of a rebuild are taken as follows.
+
+- ``rebuild_ckpt_head_set`` loads the head sequence number, the head slot and
+  the tail of the journal writer in mm_ckpt, and the fill becomes their
+  distance. The checkpoint number still restarts at 0, since the head carries
+  none.
+- ``rebuild_xlt_version_set`` loads the version counter of mm_xlt so that the
+  next stamp it hands out is ``rebuild_xlt_version``.
+- ``rebuild_blk_load`` is not taken. mm_blk cannot yet load its superblock
+  table, so the top checker fails a test that asks for a load.
+
+The load of mm_blk will set each superblock from its replayed state. A free
+superblock enters the pool with the erase count of its block-table entries, a
+closed one enters the buckets with its recounted valid count, and a retired one
+stays out of both. A superblock that the replay leaves open was being filled at
+the cut. Its write point is lost and a program in flight at the cut left its
+unit unreadable, so it is loaded as closed, with the stream of its open record,
+and GC later moves its live pages and erases it. The load is not built yet.
 
 Journal side
 ~~~~~~~~~~~~

@@ -195,7 +195,7 @@ accepted before the flush:
 After a rebuild, each such LPN reads as its write or trim, or as a later one.
 Map entries newer than the last full checkpoint come back through the token
 scan, trims through the journal, and unreleased write-buffer slots through the
-replay of the front end. The rebuild is not built yet (see
+replay of the front end. The rebuild runs only its replay so far (see
 ``known_issues.rst``), so in this landing a flush guarantees the journal and
 write-buffer contents above and not yet a readable map.
 
@@ -880,7 +880,7 @@ Rebuild region
 ~~~~~~~~~~~~~~
 
 The rebuild region is used only while a rebuild runs. Its base comes from
-``REBUILD_BASE`` (proposed, not yet decoded by mm_csr), and it starts with the
+``REBUILD_BASE``, and it starts with the
 trim list. Entry i of the trim list is the 16 bytes at ``REBUILD_BASE`` + i x
 16 and holds the i-th ``JR_TRIM`` or ``JR_UNC`` record of the replay in journal
 order, without its check: kind in bits 119:116, sequence number in bits
@@ -1104,9 +1104,9 @@ with ``pslverr`` high. A write to a read-only register is ignored.
      - RO
      - 0
      - bit 0 init done (all sweeps finished), bit 1 format busy, bit 2 format
-       done (held until reset), bit 3 ready (commands accepted). Bits 4
-       (rebuild busy) and 5 (rebuild done, held until reset) are proposed and
-       read 0 until the rebuild is connected
+       done (directory, block table and journal written, held until reset),
+       bit 3 ready (commands accepted), bit 4
+       rebuild busy, bit 5 rebuild done (held until reset)
    * - 0x00C
      - ``IRQ_STATUS``
      - W1C
@@ -1258,14 +1258,13 @@ with ``pslverr`` high. A write to a read-only register is ignored.
      - ``REBUILD``
      - RW
      - 0
-     - proposed and not decoded yet: bit 0 start (write 1 while
-       ``CTRL.enable`` is 0 and no format runs, reads 0)
+     - bit 0 start (write 1 while ``CTRL.enable`` is 0, init done is set
+       and no format runs, reads 0). A start at any other time is ignored
    * - 0x0A0
      - ``REBUILD_RESULT``
      - RO
      - 0
-     - proposed and not decoded yet: bit 0 the replay started from a
-       complete root, bit 1 no record was
+     - bit 0 the replay started from a complete root, bit 1 no record was
        acknowledged, bit 2 the journal is inconsistent and nothing was
        replayed, bit 3 a slot of the image named by the root read
        uncorrectable, erased or with a wrong token, bits 31:12 sequence number
@@ -1274,7 +1273,7 @@ with ``pslverr`` high. A write to a read-only register is ignored.
      - ``REBUILD_BASE_LO``, ``_HI``
      - RW
      - 0
-     - rebuild region base (proposed, see `Rebuild region`_)
+     - rebuild region base (see `Rebuild region`_)
    * - 0x100 to 0x158
      - ``STAT_*``
      - RO, write clears
@@ -1408,15 +1407,34 @@ Software starts the block as follows:
 4. Poll ``STATUS`` until format done is set.
 5. Write 1 to ``CTRL.enable``. Commands are accepted from then on.
 
-After a power cut (third release), steps 3 and 4 are replaced by a rebuild:
-write 1 to ``REBUILD.start`` while ``CTRL.enable`` is 0 and poll ``STATUS``
-until rebuild done is set. The command port stays not ready while rebuild busy
-is set. After step 5 the front end replays its kept trims and unfreed ring
-slots (see `Front-end duties after a power cut (third release)`_). The rebuild
-is not connected in ``mm_top`` yet, and ``REBUILD``, ``REBUILD_RESULT`` and
-``REBUILD_BASE`` are not yet decoded, so they read 0 with ``pslverr`` like
-other unmapped addresses, and ``STATUS`` bits 4 and 5 read 0. Software also
-writes ``REBUILD_BASE`` in step 1 once it is decoded.
+After a power cut (third release) the block is started with a rebuild instead
+of a format:
+
+1. Reset the block, the front end, the DRAM interconnect and the channel
+   controllers together.
+2. Write the region bases, ``REBUILD_BASE`` included, ``WB_SLOTS`` and the
+   other settings, with the same ``JOURNAL_BASE`` and ``JOURNAL_SIZE`` as
+   before the cut.
+3. Place the factory bad-block table in DRAM and write ``BAD_TABLE_BASE`` and
+   ``BAD_TABLE_COUNT``, as for a format. A rebuild that finds no root formats
+   the block table and maps the table again.
+4. Poll ``STATUS`` until init done is set.
+5. Write 1 to ``REBUILD.start`` while ``CTRL.enable`` is 0.
+6. Poll ``STATUS`` until rebuild done is set, and read ``REBUILD_RESULT``. With
+   bit 2 or bit 3 set the map must not be used, and software formats the drive.
+7. Write 1 to ``CTRL.enable``.
+8. The front end replays its kept trims and unfreed ring slots as ordinary
+   commands (see `Front-end duties after a power cut (third release)`_).
+
+A start is ignored before init done, during a format and while ``CTRL.enable``
+is set, and a format is ignored while a rebuild runs. A rebuild must follow a
+reset, because GC and the journal writer can still be busy for a while after
+``CTRL.enable`` is cleared, and the rebuild takes over their paths. The command port stays
+not ready from the start until ``CTRL.enable`` is written after rebuild done,
+so a command sent during a rebuild waits on the port and is accepted as usual
+once the block is enabled. The token scan, the swaps and the recount are not
+built yet, and mm_blk does not load its superblock table from the rebuilt
+block table (see ``known_issues.rst``).
 
 Factory bad blocks
 ------------------

@@ -10,7 +10,12 @@ reports them as known failures and does not fail on them.
 Failing tests
 =============
 
-No test of ``make test`` fails in this landing. ``top_gc/erase_fence_parked_miss``
+``top_gc/rebuild_flush_readback`` fails. After a cut that follows a flush it
+reads every LPN back, and the map entries still dirty in the cache at the cut
+come back only through the token scan, which is not built (see the rebuild row
+below).
+
+No other test of ``make test`` fails in this landing. ``top_gc/erase_fence_parked_miss``
 and ``top_gc/gc_map_superblock_load_race`` meet their race once each with the
 journal connected, so each depends on the timing of one event and is the first
 place to look when a change of the map stream or of the flash model makes it
@@ -66,39 +71,34 @@ Not built
        retires the superblock. After a cut between the two, nothing tells
        the rebuild that a plane of the superblock has no spare, and the
        superblock goes back to the pool at its next erase.
-   * - Full images in checkpoint superblocks (R2-2), the rebuild, the map-copy
-       stamp of DR-15, the map-token check of DR-13 and the recount of DR-14
-     - Third release. The map does not survive a power cut or a reset. After a
-       reset the writer starts again at slot 0 with sequence 0, because taking
-       up the old head belongs to the rebuild.
+   * - Full images in checkpoint superblocks (R2-2), the token scan of the
+       rebuild, the map-copy stamp of DR-15, the map-token check of DR-13 and
+       the recount of DR-14
+     - Third release. The map does not survive a power cut or a reset.
    * - The rebuild unit mm_rebuild
-     - Built but not yet connected. ``mm_rebuild`` runs the journal side
-       (``mm_rebuild_journal``) and the replay applier (``mm_rebuild_apply``),
-       asks for the formats of a replay without a root, and holds
-       ``rebuild_busy`` until the replay is written. Its benches pass
-       (``dv/rebuild_seq``, ``dv/rebuild_apply``), and it is not instantiated
-       in ``mm_top``. Still missing for a complete rebuild:
+     - Connected in ``mm_top``, with the registers decoded, the lent paths
+       switched and the format requests of mm_gtd and mm_blk built. It runs
+       the journal side and the replay applier and then sets done. Still
+       missing for a complete rebuild:
 
-       - in ``mm_top``, the switch of DRAM client 6 and of the GC read and
-         lookup paths to the unit, and the read budget of 16 for client 6
-       - in mm_csr, the ``REBUILD``, ``REBUILD_RESULT`` and ``REBUILD_BASE``
-         registers and ``STATUS`` bits 4 and 5, with a start ignored during a
-         format
-       - in mm_gtd and mm_blk, a format request from the rebuild that leaves
-         the journal alone, and in mm_blk the load of its superblock table
-         from the applier's read port (``rebuild_blk_sb_state``) and the
-         recounted block table
+       - in mm_blk, the load of the superblock table from the replayed states
+         (``rebuild_blk_sb_state``) and of the recounted block table. After a
+         rebuild mm_blk keeps the state of its reset sweep, or of the format
+         of a rebuild without a root, so every superblock counts as free and
+         the drive must not take writes
        - the load of the full image named by the root (images are not built)
-       - the token scan (step 3) and the layout of its part of the rebuild
-         region, for which the flash status also needs a way to report an
-         erased page
-       - the map-page tokens into the directory (step 4), the token swaps of
-         step 5 (``mm_rebuild_token`` is built but not yet instantiated in
-         ``mm_rebuild``) and the trim swaps of step 6
+       - the token scan (step 3), the map-page tokens into the directory (step
+         4), the token swaps of step 5 and the trim swaps of step 6
        - the recount of the valid counts (step 7)
+       - the pulses that set the version counter of mm_xlt and the journal
+         head of mm_ckpt. Both units take them, and ``mm_rebuild`` does not
+         drive them yet, so after a rebuild the writer starts again at slot 0
+         with sequence 0 and the versions start again at 1
+       - the checkpoint number, which ``rebuild_head_t`` does not carry, so
+         the number in the start records restarts at 0 after a rebuild
 
-       The sequence ends after the replay, and the ports of the token read
-       and swap paths are tied off.
+       ``top_gc/rebuild_flush_readback`` fails until these are in (see the
+       failing tests above).
    * - Journal side of the rebuild on an inconsistent journal
      - With no complete root the run that ends at the head must start at
        slot 0 with sequence 0, otherwise the error bit is set and nothing is
@@ -317,6 +317,15 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Journal slots past the head after a rebuild
+     - The writer takes up the head that the rebuild found without clearing
+       the slots after it. A record written before the cut and never
+       acknowledged can lie there behind a hole, with the sequence number
+       that the writer will give the record of its slot. Once the writer has
+       filled the hole, a second cut before it reaches that slot makes the old
+       record part of the run, and it is replayed after newer records. The
+       rebuild should clear the 32 slots after the head before it sends the
+       head to mm_ckpt.
    * - Size of the replay queues of mm_alloc
      - Each stream has a replay queue as deep as the slots of the program
        table, so that no queue can fill while its stream waits for the next

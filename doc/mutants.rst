@@ -208,6 +208,12 @@ checkpoint, so a flush completes as soon as it has asked for one.
 ``cmd/cmd_random_1`` kills it, because its model of mm_ckpt fails a flush that
 completes before the done of its checkpoint.
 
+M50 was also placed by hand. It leaves the acknowledged count of
+``mm_ckpt_flush`` at 0 when a rebuild sets the journal head, so a flush after
+the take-up compares its target with a count from before the cut.
+``ckpt/head_takeup`` kills it, because its model fails a flush that completes
+before the records it waits for are acknowledged.
+
 Running
 =======
 

@@ -1102,6 +1102,52 @@ the set-up says otherwise.
        accepted needs its record. At least one trim record and one directory
        record acknowledged before the flush must lie in the surviving region.
      - cut after a completed flush with trims, programs and GC in flight
+   * - ``top_gc/rebuild_registers``
+     - ``REBUILD`` reads 0, ``REBUILD_BASE`` reads back and reaches the unit,
+       and ``REBUILD_RESULT`` reads 0 before any rebuild. A start with
+       ``CTRL.enable`` set and one written while a format is busy must leave
+       ``STATUS`` bits 4 and 5 clear and start no rebuild. A read sent before a
+       start with the block disabled must wait on the port through the whole
+       rebuild and be accepted only after ``CTRL.enable``. The rebuild of the
+       freshly formatted journal must report bit 1 alone in bits 2:0, and
+       rebuild done must stay set after the enable.
+     - rebuild start rules, status bits and the closed command port
+   * - ``top_gc/rebuild_fresh_drive``
+     - A 1 MiB journal, a format and 16 reads, then a cut. ``REBUILD_RESULT``
+       is checked against the journal region as the monitor reads it (empty
+       bit when no record was acknowledged, otherwise the root bit and the
+       head sequence number), and every directory entry must read as the
+       format left it or as the last directory record of the replay. After
+       the enable, 64 reads of 8 pages must return zeros with no flash read,
+       and 400 random commands over 4 superblocks of LPNs must pass the usual
+       audit.
+     - rebuild of a formatted drive, and the drive after it
+   * - ``top_gc/rebuild_after_flush``
+     - A 1 MiB journal with checkpoints only at the reserve and ``DIRTY_WAYS``
+       = 0, random writes, trims and reads over every LPN, one flush after
+       60,000 cycles and a cut within 5,000 cycles of its
+       completion while the traffic goes on. The journal region must pass the
+       journal check, ``REBUILD_RESULT`` must match the head and root that the
+       check found, and the directory in DRAM must match the last directory
+       record of each map page from the replay start to the head (and the
+       format elsewhere when there is no root). At least one directory record
+       must lie in the replay. Reads are not checked.
+     - replay of the directory after a cut that follows a flush
+   * - ``top_gc/rebuild_clean_stop``
+     - The settings of ``rebuild_after_flush`` and 1,500 random commands over
+       every LPN, a flush, a settle, and three rounds of one-page reads of
+       every map page, each round followed by a settle, so that the reads
+       write back the dirty pages. The cut comes with the block quiet. After
+       the rebuild and the enable every LPN is read back and must return its
+       last write or trim, and at least one page must come from flash.
+     - map rebuilt by the replay alone after a clean stop
+   * - ``top_gc/rebuild_flush_readback``
+     - The traffic of ``rebuild_after_flush`` at the reset ``DIRTY_WAYS``,
+       stopped and drained after the flush, then a cut and a rebuild. Every LPN of the span is read back and
+       must return its last write or trim. Listed in ``known_failures.txt``,
+       because the token scan, the swaps and the replay of the front end are
+       not built.
+     - read-back promised for a flush, which needs the whole rebuild
    * - ``top_gc/checkpoint_flush_storm``
      - J5 and R2-2. Start-up watermarks, so GC stays idle, ``CKPT_CLOSES`` and
        ``JOURNAL_HIGH`` at their largest, 3,024 LPNs written, then 2,500

@@ -54,9 +54,9 @@ The journal writer and the checkpoint sequence (`mm_ckpt`) are in `mm_top`, and 
 
 Built but not yet connected at the top level:
 
-- The first steps of the rebuild after a power cut, in `mm_rebuild`. Its journal side (`mm_rebuild_journal`) reads the journal through DRAM client 6, finds the head and the latest complete root, replays the records from its start record and lists the superblocks to scan. Its replay applier (`mm_rebuild_apply`) writes the values of the replayed directory records, remaps and erases into DRAM, so a record replayed twice changes nothing, keeps the trims and marks in a trim list and the state of every superblock in a RAM. The sequence asks mm_gtd and mm_blk for a format when the replay has no root and holds the command port while it runs. `mm_rebuild_token` decides the token rule. They pass their unit benches (`dv/rebuild`, `dv/rebuild_apply`, `dv/rebuild_seq`, `dv/rebuild_token`) and are not instantiated in `mm_top`.
+- The first steps of the rebuild after a power cut, in `mm_rebuild`. Its journal side (`mm_rebuild_journal`) reads the journal through DRAM client 6, finds the head and the latest complete root, replays the records from its start record and lists the superblocks to scan. Its replay applier (`mm_rebuild_apply`) writes the values of the replayed directory records, remaps and erases into DRAM, so a record replayed twice changes nothing, keeps the trims and marks in a trim list and the state of every superblock in a RAM. The sequence asks mm_gtd and mm_blk for a format when the replay has no root and holds the command port while it runs. `mm_rebuild_token` decides the token rule. They pass their unit benches (`dv/rebuild`, `dv/rebuild_apply`, `dv/rebuild_seq`, `dv/rebuild_token`). `mm_top` instantiates the unit and lends it DRAM client 6 and the GC read and lookup paths while it runs, and mm_csr decodes `REBUILD`, `REBUILD_RESULT`, `REBUILD_BASE` and the rebuild bits of `STATUS`. After a clean stop in which every map page was written back, the replay alone brings the map back (`top_gc/rebuild_clean_stop`).
 
-Not built yet: checkpoint images, the keeping of grown bad blocks across a format, and the rest of the rebuild (its registers and top-level paths, the image load, token scan, token and trim swaps, the version counter taken from the journal, and recount). The map therefore does not yet survive a power cut. `doc/known_issues.rst` lists them with every failing test and missed target.
+Not built yet: checkpoint images, the keeping of grown bad blocks across a format, and the rest of the rebuild (the image load, token scan, token and trim swaps, the pulses that set the version counter and the journal head, the recount, and the load of mm_blk's superblock table). The map therefore does not yet survive a power cut. `doc/known_issues.rst` lists them with every failing test and missed target.
 
 ## Documents
 
