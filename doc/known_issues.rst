@@ -10,7 +10,12 @@ reports them as known failures and does not fail on them.
 Failing tests
 =============
 
-No test of ``make test`` fails in this landing. ``top_gc/erase_fence_parked_miss``
+``top_gc/rebuild_flush_readback`` fails. After a cut that follows a flush it
+reads every LPN back, and the map entries still dirty in the cache at the cut
+come back only through the token scan, which is not built (see the rebuild row
+below).
+
+No other test of ``make test`` fails in this landing. ``top_gc/erase_fence_parked_miss``
 and ``top_gc/gc_map_superblock_load_race`` meet their race once each with the
 journal connected, so each depends on the timing of one event and is the first
 place to look when a change of the map stream or of the flash model makes it
@@ -56,34 +61,24 @@ Not built
      - A refused remap writes the retired bit into its entry with a
        ``JR_REMAP`` before the mark is set, and the erase step retires a
        superblock whose entries hold the bit. mm_rebuild_apply replays that
-       record by value, but the rebuild is not connected, so no test cuts the
-       power between a refusal and the erase.
-   * - Full images in checkpoint superblocks (R2-2), the rebuild, the map-copy
-       stamp of DR-15, the map-token check of DR-13 and the recount of DR-14
-     - Third release. The map does not survive a power cut or a reset. After a
-       reset the writer starts again at slot 0 with sequence 0, because taking
-       up the old head belongs to the rebuild.
+       record by value, but no test cuts the power between a refusal and the
+       erase.
+   * - Full images in checkpoint superblocks (R2-2), the token and trim swaps
+       of the rebuild, the map-copy stamp of DR-15 and the recount of DR-14
+     - Third release. The map does not survive a power cut or a reset.
    * - The rebuild unit mm_rebuild
-     - Built but not yet connected. ``mm_rebuild`` runs the journal side
-       (``mm_rebuild_journal``), the image load, the replay applier
-       (``mm_rebuild_apply``), the token scan and the map-page step, asks for
-       the formats of a replay without an image, and ends with the load of
-       mm_blk and the head and version hand-over. Its benches pass
-       (``dv/rebuild_seq``, ``dv/rebuild_apply``), and it is not instantiated
-       in ``mm_top``. Still missing for a complete rebuild:
+     - Connected in ``mm_top``, with the registers decoded, the lent paths
+       switched and the format requests of mm_gtd and mm_blk built. It runs
+       the journal side, the image load, the replay applier, the token scan
+       and the map-page step. Still missing for a complete rebuild:
 
-       - in ``mm_top``, the switch of DRAM client 6 and of the GC read and
-         lookup paths to the unit, and the read budget of 16 for client 6
-       - in mm_csr, the ``REBUILD``, ``REBUILD_RESULT`` and ``REBUILD_BASE``
-         registers and ``STATUS`` bits 4 and 5, with a start ignored during a
-         format
-       - in mm_gtd and mm_blk, a format request from the rebuild that leaves
-         the journal alone, and in mm_blk the load of its superblock table
-         from the applier's read port (``rebuild_blk_sb_state``) and the
-         recounted block table
+       - in mm_blk, the load of the superblock table from the replayed states
+         (``rebuild_blk_sb_state``) and of the recounted block table
        - the token swaps of step 5 (``mm_rebuild_token`` is built but not yet
          instantiated in ``mm_rebuild``) and the trim swaps of step 6
        - the recount of the valid counts (step 7)
+       - the checkpoint number, which ``rebuild_head_t`` does not carry, so
+         the number in the start records restarts at 0 after a rebuild
 
        The sequence goes from the map-page step straight to the load of
        mm_blk, and the lookup port is tied off.
@@ -318,6 +313,15 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Journal slots past the head after a rebuild
+     - The writer takes up the head that the rebuild found without clearing
+       the slots after it. A record written before the cut and never
+       acknowledged can lie there behind a hole, with the sequence number
+       that the writer will give the record of its slot. Once the writer has
+       filled the hole, a second cut before it reaches that slot makes the old
+       record part of the run, and it is replayed after newer records. The
+       rebuild should clear the 32 slots after the head before it sends the
+       head to mm_ckpt.
    * - Size of the replay queues of mm_alloc
      - Each stream has a replay queue as deep as the slots of the program
        table, so that no queue can fill while its stream waits for the next
