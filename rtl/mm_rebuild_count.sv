@@ -1,0 +1,553 @@
+// Recount of the block valid counts from the rebuilt map, one window of blocks per pass.
+module mm_rebuild_count
+  import mm_pkg::*;
+#(
+    parameter int unsigned CHANNELS = MM_CHANNELS,
+    parameter int unsigned WAYS = MM_WAYS,
+    parameter int unsigned PLANES = MM_PLANES,
+    parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
+    parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS,
+    parameter int unsigned LOGICAL_PAGES = MM_LOGICAL_PAGES,
+    parameter int unsigned WINDOW = 65536,  // block counters held on chip
+    parameter int unsigned LOOKUPS = MM_XLT_CREDITS_GC,  // lookups in flight
+    parameter int unsigned READ_ID = 65
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [MM_DRAM_ADDR_W-1:0] dir_base,
+    input logic [MM_DRAM_ADDR_W-1:0] blk_base,
+
+    input  logic start,
+    output logic busy,
+    output logic done,
+
+    output logic     rebuild_xlt_req_valid,
+    input  logic     rebuild_xlt_req_ready,
+    output xlt_req_t rebuild_xlt_req,
+    input  logic     xlt_rebuild_rsp_valid,
+    // Only the entry of a lookup answer, the data of a read beat and the valid of a write answer
+    // are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  xlt_rsp_t xlt_rebuild_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic    rebuild_dram_ar_valid,
+    input  logic    rebuild_dram_ar_ready,
+    output dram_a_t rebuild_dram_ar,
+    input  logic    dram_rebuild_r_valid,   // beats of this unit only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dram_r_t dram_rebuild_r,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic    rebuild_dram_aw_valid,
+    input  logic    rebuild_dram_aw_ready,
+    output dram_a_t rebuild_dram_aw,
+    output logic    rebuild_dram_w_valid,
+    input  logic    rebuild_dram_w_ready,
+    output dram_w_t rebuild_dram_w,
+    input  logic    dram_rebuild_b_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dram_b_t dram_rebuild_b
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // GEOMETRY
+  localparam int unsigned DIES = CHANNELS * WAYS;
+  localparam int unsigned PLANE_W = mm_log2(PLANES);
+  localparam int unsigned DIE_W = mm_log2(DIES);
+  localparam int unsigned PAGE_W = mm_log2(PAGES_PER_BLOCK);
+  localparam int unsigned BLOCKS = SUPERBLOCKS * DIES * PLANES;
+  localparam int unsigned WINDOW_BLOCKS = (WINDOW < BLOCKS) ? WINDOW : BLOCKS;
+  localparam int unsigned WINDOW_W = mm_log2(WINDOW_BLOCKS);
+  localparam int unsigned PASSES = BLOCKS / WINDOW_BLOCKS;
+  localparam int unsigned PASS_W = (PASSES > 1) ? $clog2(PASSES) : 1;
+  localparam int unsigned LINE_ENTRIES = MM_DRAM_DATA_W / 64;
+  localparam int unsigned WORDS = WINDOW_BLOCKS / LINE_ENTRIES;
+  localparam int unsigned WORD_W = (WORDS > 1) ? $clog2(WORDS) : 1;
+  localparam int unsigned LANE_W = $clog2(LINE_ENTRIES);
+  localparam int unsigned COUNT_W = 11;  // valid field, bits 63:53 of an entry
+  localparam int unsigned COUNT_LSB = 53;
+  localparam int unsigned MAP_PAGES = (LOGICAL_PAGES + MM_ENTRIES_PER_MAP_PAGE - 1) /
+      MM_ENTRIES_PER_MAP_PAGE;
+  localparam int unsigned DIR_PER_BEAT = MM_DRAM_DATA_W / MM_ENTRY_W;
+  localparam int unsigned DIR_BEATS = (MAP_PAGES + DIR_PER_BEAT - 1) / DIR_PER_BEAT;
+  localparam int unsigned BURST = 16;  // beats, one 512-byte block
+  localparam int unsigned BUFFER = 16;  // beats read ahead
+  localparam int unsigned BUFFER_W = $clog2(BUFFER + 1);
+  localparam int unsigned LOOKUP_W = $clog2(LOOKUPS + 1);
+  localparam int unsigned WRITES_MAX = 64;  // block-table writes in flight
+  localparam int unsigned WRITES_W = $clog2(WRITES_MAX + 2);
+  localparam int unsigned CLEAR_W = WORD_W + 1;
+
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef count_t [LINE_ENTRIES-1:0] counter_word_t;
+
+  typedef enum logic [2:0] {
+    COUNT_IDLE      = 3'd0,
+    COUNT_CLEAR     = 3'd1,
+    COUNT_DIRECTORY = 3'd2,
+    COUNT_LOOKUP    = 3'd3,
+    COUNT_DRAIN     = 3'd4,
+    COUNT_WRITE     = 3'd5,
+    COUNT_DONE      = 3'd6
+  } count_state_e;
+
+  typedef struct packed {
+    logic [WORD_W-1:0] word;
+    logic [LANE_W-1:0] lane;
+    logic [2:0] amount;
+  } increment_t;
+
+  // Open outputs of the buffers, whose room is reserved before each read
+  // verilator lint_off UNUSEDSIGNAL
+  logic dir_fifo_in_ready;  // watched by the checker
+  logic [BUFFER_W-1:0] dir_fifo_count;
+  logic dir_fifo_almost_full;
+  logic line_fifo_in_ready;  // watched by the checker
+  logic [BUFFER_W-1:0] line_fifo_count;
+  logic line_fifo_almost_full;
+  // verilator lint_on UNUSEDSIGNAL
+
+  count_state_e state_q;
+  logic [PASS_W-1:0] pass_q;
+  logic [CLEAR_W-1:0] clear_q;
+  logic state_clear;
+  logic state_directory;
+  logic state_lookup;
+  logic state_write;
+
+  assign state_clear = state_q == COUNT_CLEAR;
+  assign state_directory = state_q == COUNT_DIRECTORY;
+  assign state_lookup = state_q == COUNT_LOOKUP;
+  assign state_write = state_q == COUNT_WRITE;
+
+  // DIRECTORY READS
+  logic [$clog2(DIR_BEATS+1)-1:0] dir_requested_q;
+  logic [$clog2(DIR_BEATS+1)-1:0] dir_taken_q;
+  logic [BUFFER_W-1:0] dir_reserved_q;  // beats requested and not yet unpacked
+  logic [7:0] dir_burst;
+  logic dir_ar_valid;
+  logic dir_ar_take;
+  logic dir_fifo_valid;
+  logic dir_fifo_ready;
+  logic [MM_DRAM_DATA_W-1:0] dir_fifo_data;
+  logic [$clog2(DIR_PER_BEAT)-1:0] dir_index_q;
+  logic [$clog2(MAP_PAGES+1)-1:0] dir_page_q;
+  logic dir_entry_valid;
+  entry_t dir_entry;
+  logic dir_beat_done;
+
+  always_comb begin
+    logic [31:0] left;
+    logic [31:0] to_block;
+    left = 32'(DIR_BEATS) - 32'(dir_requested_q);
+    to_block = 32'(BURST) - (32'(dir_requested_q) % 32'(BURST));
+    dir_burst = 8'((left < to_block) ? left : to_block);
+  end
+
+  assign dir_ar_valid = state_directory && 32'(dir_requested_q) < 32'(DIR_BEATS) &&
+      32'(dir_reserved_q) + 32'(dir_burst) <= 32'(BUFFER);
+
+  mm_fifo #(
+      .WIDTH(MM_DRAM_DATA_W),
+      .DEPTH(BUFFER)
+  ) u_dir_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (dram_rebuild_r_valid && state_directory),
+      .in_ready   (dir_fifo_in_ready),
+      .in_data    (dram_rebuild_r.data),
+      .out_valid  (dir_fifo_valid),
+      .out_ready  (dir_fifo_ready),
+      .out_data   (dir_fifo_data),
+      .count      (dir_fifo_count),
+      .almost_full(dir_fifo_almost_full)
+  );
+
+  assign dir_entry = dir_fifo_data[dir_index_q*MM_ENTRY_W+:MM_ENTRY_W];
+  assign dir_entry_valid = dir_fifo_valid && 32'(dir_page_q) < 32'(MAP_PAGES);
+  assign dir_beat_done = dir_fifo_valid && 32'(dir_index_q) == DIR_PER_BEAT - 1;
+  assign dir_fifo_ready = dir_beat_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dir_requested_q <= '0;
+      dir_taken_q <= '0;
+      dir_reserved_q <= '0;
+      dir_index_q <= '0;
+      dir_page_q <= '0;
+    end else if (!state_directory) begin
+      dir_requested_q <= '0;
+      dir_taken_q <= '0;
+      dir_reserved_q <= '0;
+      dir_index_q <= '0;
+      dir_page_q <= '0;
+    end else begin
+      if (dir_ar_take) begin
+        dir_requested_q <= dir_requested_q + ($bits(dir_requested_q))'(dir_burst);
+      end
+      dir_reserved_q <= dir_reserved_q + (dir_ar_take ? BUFFER_W'(dir_burst) : '0) -
+          BUFFER_W'(dir_beat_done);
+      if (dir_fifo_valid) begin
+        dir_index_q <= dir_index_q + 1'b1;
+        dir_page_q  <= dir_page_q + ($bits(dir_page_q))'(32'(dir_page_q) < 32'(MAP_PAGES));
+      end
+      if (dir_beat_done) begin
+        dir_taken_q <= dir_taken_q + 1'b1;
+      end
+    end
+  end
+
+  // LOOKUPS
+  logic [MM_LPN_W:0] lookup_lpn_q;
+  logic [LOOKUP_W-1:0] lookup_flight_q;
+  logic lookup_take;
+  logic lookup_back;
+  logic lookup_all_sent;
+
+  assign lookup_all_sent = 32'(lookup_lpn_q) >= LOGICAL_PAGES;
+  assign rebuild_xlt_req_valid = state_lookup && !lookup_all_sent && 32'(lookup_flight_q) < LOOKUPS;
+  assign lookup_take = rebuild_xlt_req_valid && rebuild_xlt_req_ready;
+  assign lookup_back = xlt_rebuild_rsp_valid && xlt_rebuild_rsp.op == XOP_LOOKUP;
+
+  always_comb begin
+    rebuild_xlt_req = '0;
+    rebuild_xlt_req.op = XOP_LOOKUP;
+    rebuild_xlt_req.src = REQ_GC;
+    rebuild_xlt_req.lpn = lpn_t'(lookup_lpn_q);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_lpn_q <= '0;
+      lookup_flight_q <= '0;
+    end else begin
+      if (!state_lookup) begin
+        lookup_lpn_q <= '0;
+      end else if (lookup_take) begin
+        lookup_lpn_q <= lookup_lpn_q + 1'b1;
+      end
+      lookup_flight_q <= lookup_flight_q + LOOKUP_W'(lookup_take) - LOOKUP_W'(lookup_back);
+    end
+  end
+
+  // INCREMENTS
+  // A response is registered before its window check. The counter word is read in the next
+  // stage and written back one cycle later, so the one write still in flight is forwarded.
+  logic source_valid_q;
+  ppa_t source_ppa_q;
+  logic [2:0] source_amount_q;
+  logic read_valid_q;
+  increment_t read_q;
+  increment_t source_increment;
+  logic source_counts;
+  logic last_write_valid_q;
+  logic [WORD_W-1:0] last_write_word_q;
+  counter_word_t last_write_data_q;
+  counter_word_t counter_read_data;
+  counter_word_t counter_base;
+  counter_word_t counter_sum;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      source_valid_q <= 1'b0;
+    end else begin
+      source_valid_q <= (lookup_back && mm_entry_is_ppa(xlt_rebuild_rsp.entry)) ||
+          (state_directory && dir_entry_valid && mm_entry_is_ppa(dir_entry));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_back) begin
+      source_ppa_q <= xlt_rebuild_rsp.entry.value;
+      source_amount_q <= 3'd1;
+    end else begin
+      source_ppa_q <= dir_entry.value;
+      source_amount_q <= 3'd4;
+    end
+  end
+
+  // A PPA counts in the pass whose window holds its block, and a superblock past the table counts
+  // nowhere.
+  always_comb begin
+    logic [31:0] superblock;
+    logic [31:0] block;
+    superblock = 32'(source_ppa_q) >> (MM_SLOT_W + PLANE_W + DIE_W + PAGE_W);
+    block = (superblock << (DIE_W + PLANE_W)) |
+        ((32'(source_ppa_q) >> MM_SLOT_W) & ((32'd1 << (DIE_W + PLANE_W)) - 1));
+    source_increment.word = WORD_W'(block >> LANE_W);
+    source_increment.lane = LANE_W'(block);
+    source_increment.amount = source_amount_q;
+    source_counts = source_valid_q && superblock < SUPERBLOCKS &&
+        (PASSES == 1 || PASS_W'(block >> WINDOW_W) == pass_q);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+      last_write_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= source_counts;
+      last_write_valid_q <= read_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (source_counts) begin
+      read_q <= source_increment;
+    end
+    if (read_valid_q) begin
+      last_write_word_q <= read_q.word;
+      last_write_data_q <= counter_sum;
+    end
+  end
+
+  always_comb begin
+    counter_base = (last_write_valid_q && last_write_word_q == read_q.word) ? last_write_data_q :
+        counter_read_data;
+    counter_sum = counter_base;
+    counter_sum[read_q.lane] = counter_base[read_q.lane] + COUNT_W'(read_q.amount);
+  end
+
+  // BLOCK-TABLE LINES
+  // Each line of the window is read, takes the counts of its four blocks and is written back.
+  // The counter word is read when the line leaves the buffer and cleared one cycle later, when
+  // its counts are merged, ready for the next pass.
+  logic [WORD_W:0] line_requested_q;
+  logic [BUFFER_W-1:0] line_reserved_q;
+  logic line_ar_valid;
+  logic line_ar_take;
+  logic line_fifo_valid;
+  logic line_fifo_ready;
+  logic line_pop;
+  logic [MM_DRAM_DATA_W-1:0] line_fifo_data;
+  logic [WORD_W:0] line_popped_q;
+  logic merge_valid_q;
+  logic merge_fresh_q;  // counts arrive from the counter RAM in this cycle
+  logic [WORD_W-1:0] merge_word_q;
+  logic [MM_DRAM_DATA_W-1:0] merge_line_q;
+  logic aw_pending_q;
+  logic w_pending_q;
+  logic [MM_DRAM_ADDR_W-1:0] write_address_q;
+  logic [MM_DRAM_DATA_W-1:0] write_line_q;
+  logic [WRITES_W-1:0] writes_open_q;
+  logic write_free;
+  logic merge_leave;
+
+  assign line_ar_valid = state_write && 32'(line_requested_q) < WORDS &&
+      32'(line_reserved_q) < BUFFER && 32'(writes_open_q) < WRITES_MAX;
+
+  mm_fifo #(
+      .WIDTH(MM_DRAM_DATA_W),
+      .DEPTH(BUFFER)
+  ) u_line_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (dram_rebuild_r_valid && state_write),
+      .in_ready   (line_fifo_in_ready),
+      .in_data    (dram_rebuild_r.data),
+      .out_valid  (line_fifo_valid),
+      .out_ready  (line_fifo_ready),
+      .out_data   (line_fifo_data),
+      .count      (line_fifo_count),
+      .almost_full(line_fifo_almost_full)
+  );
+
+  assign write_free = !aw_pending_q && !w_pending_q;
+  assign merge_leave = merge_valid_q && !merge_fresh_q && write_free;
+  assign line_fifo_ready = !merge_valid_q || merge_leave;
+  assign line_pop = line_fifo_valid && line_fifo_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_requested_q <= '0;
+      line_reserved_q <= '0;
+      line_popped_q <= '0;
+      merge_valid_q <= 1'b0;
+      merge_fresh_q <= 1'b0;
+      aw_pending_q <= 1'b0;
+      w_pending_q <= 1'b0;
+      writes_open_q <= '0;
+    end else begin
+      if (!state_write) begin
+        line_requested_q <= '0;
+        line_popped_q <= '0;
+      end else begin
+        if (line_ar_take) begin
+          line_requested_q <= line_requested_q + 1'b1;
+        end
+        if (line_pop) begin
+          line_popped_q <= line_popped_q + 1'b1;
+        end
+      end
+      line_reserved_q <= line_reserved_q + BUFFER_W'(line_ar_take) - BUFFER_W'(line_pop);
+      if (line_pop) begin
+        merge_valid_q <= 1'b1;
+      end else if (merge_leave) begin
+        merge_valid_q <= 1'b0;
+      end
+      merge_fresh_q <= line_pop;
+      if (merge_leave) begin
+        aw_pending_q <= 1'b1;
+        w_pending_q  <= 1'b1;
+      end else begin
+        if (rebuild_dram_aw_ready) aw_pending_q <= 1'b0;
+        if (rebuild_dram_w_ready) w_pending_q <= 1'b0;
+      end
+      writes_open_q <= writes_open_q + WRITES_W'(rebuild_dram_aw_valid && rebuild_dram_aw_ready) -
+          WRITES_W'(dram_rebuild_b_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line_pop) begin
+      merge_word_q <= WORD_W'(line_popped_q);
+      merge_line_q <= line_fifo_data;
+    end else if (merge_fresh_q) begin
+      for (int lane = 0; lane < LINE_ENTRIES; lane++) begin
+        merge_line_q[lane*64+COUNT_LSB+:COUNT_W] <= counter_read_data[lane];
+      end
+    end
+    if (merge_leave) begin
+      write_address_q <= blk_base + MM_DRAM_ADDR_W'({pass_q, merge_word_q, 5'd0});
+      write_line_q <= merge_line_q;
+    end
+  end
+
+  assign rebuild_dram_aw_valid = aw_pending_q;
+  assign rebuild_dram_aw = '{id: '0, addr: write_address_q, len: 8'd0};
+  assign rebuild_dram_w_valid = w_pending_q;
+  assign rebuild_dram_w = '{data: write_line_q, strb: '1, last: 1'b1};
+
+  // COUNTER RAM
+  // Read by the increments and by the line merge, written by the clear, the increments and the
+  // merge. The phases never overlap.
+  logic counter_rd_en;
+  logic [WORD_W-1:0] counter_rd_addr;
+  logic counter_wr_en;
+  logic [WORD_W-1:0] counter_wr_addr;
+  counter_word_t counter_wr_data;
+
+  always_comb begin
+    if (state_write) begin
+      counter_rd_en   = line_pop;
+      counter_rd_addr = WORD_W'(line_popped_q);
+    end else begin
+      counter_rd_en   = source_counts;
+      counter_rd_addr = source_increment.word;
+    end
+    if (state_clear) begin
+      counter_wr_en   = 1'b1;
+      counter_wr_addr = WORD_W'(clear_q);
+      counter_wr_data = '0;
+    end else if (state_write) begin
+      counter_wr_en   = merge_fresh_q;
+      counter_wr_addr = merge_word_q;
+      counter_wr_data = '0;
+    end else begin
+      counter_wr_en   = read_valid_q;
+      counter_wr_addr = read_q.word;
+      counter_wr_data = counter_sum;
+    end
+  end
+
+  mm_ram_1r1w #(
+      .DEPTH(WORDS),
+      .WIDTH(LINE_ENTRIES * COUNT_W)
+  ) u_counters (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (counter_rd_en),
+      .rd_addr(counter_rd_addr),
+      .rd_data(counter_read_data),
+      .wr_en  (counter_wr_en),
+      .wr_addr(counter_wr_addr),
+      .wr_data(counter_wr_data)
+  );
+
+  // READ PORT
+  // Directory bursts and line reads belong to different phases and share the one id.
+  assign rebuild_dram_ar_valid = dir_ar_valid || line_ar_valid;
+  assign dir_ar_take = dir_ar_valid && rebuild_dram_ar_ready;
+  assign line_ar_take = line_ar_valid && rebuild_dram_ar_ready;
+
+  always_comb begin
+    rebuild_dram_ar = '0;
+    rebuild_dram_ar.id = MM_DRAM_LID_W'(READ_ID);
+    if (state_directory) begin
+      rebuild_dram_ar.addr = dir_base + MM_DRAM_ADDR_W'(32'(dir_requested_q) * 32);
+      rebuild_dram_ar.len  = dir_burst - 8'd1;
+    end else begin
+      rebuild_dram_ar.addr = blk_base + MM_DRAM_ADDR_W'({pass_q, WORD_W'(line_requested_q), 5'd0});
+    end
+  end
+
+  // SEQUENCE
+  logic write_finished;
+
+  assign write_finished = 32'(line_popped_q) == WORDS && !merge_valid_q && write_free &&
+      writes_open_q == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= COUNT_IDLE;
+      pass_q  <= '0;
+      clear_q <= '0;
+    end else begin
+      unique case (state_q)
+        COUNT_IDLE, COUNT_DONE: begin
+          if (start) begin
+            state_q <= COUNT_CLEAR;
+            pass_q  <= '0;
+            clear_q <= '0;
+          end
+        end
+        COUNT_CLEAR: begin
+          clear_q <= clear_q + 1'b1;
+          if (32'(clear_q) == WORDS - 1) begin
+            state_q <= COUNT_DIRECTORY;
+          end
+        end
+        COUNT_DIRECTORY: begin
+          if (32'(dir_taken_q) == DIR_BEATS) begin
+            state_q <= COUNT_LOOKUP;
+          end
+        end
+        COUNT_LOOKUP: begin
+          if (lookup_all_sent && lookup_flight_q == '0 && !lookup_back) begin
+            state_q <= COUNT_DRAIN;
+          end
+        end
+        COUNT_DRAIN: begin
+          if (!source_valid_q && !read_valid_q) begin
+            state_q <= COUNT_WRITE;
+          end
+        end
+        COUNT_WRITE: begin
+          if (write_finished) begin
+            if (32'(pass_q) == PASSES - 1) begin
+              state_q <= COUNT_DONE;
+            end else begin
+              state_q <= COUNT_DIRECTORY;
+              pass_q  <= pass_q + 1'b1;
+            end
+          end
+        end
+        default: begin
+          state_q <= COUNT_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign busy = state_q != COUNT_IDLE && state_q != COUNT_DONE;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done <= 1'b0;
+    end else begin
+      done <= state_write && write_finished && 32'(pass_q) == PASSES - 1;
+    end
+  end
+
+endmodule
