@@ -702,6 +702,21 @@ package mm_pkg;
     rebuild_verdict_e verdict;
   } rebuild_verdict_t;
 
+  // One swap of the rebuild, a scanned data token or a kept trim or data mark
+  typedef struct packed {
+    logic trim;
+    logic mark;  // the trim is an uncorrectable mark
+    lpn_t lpn;
+    version_t version;
+    ppa_t slot;  // of a token
+  } rebuild_swap_item_t;
+
+  typedef struct packed {
+    logic scanned;
+    logic erased;  // erased in the replay and not opened again
+    sb_t index;  // scan index, which places its slots in the token table
+  } rebuild_sb_facts_t;
+
   localparam int unsigned MM_REBUILD_READ_ID = 64;  // line reads of the replay applier
 
   // State of a superblock after the replay

@@ -3,4 +3,6 @@ rtl/mm_rebuild_journal.sv
 rtl/mm_rebuild_token.sv
 rtl/mm_rebuild_apply.sv
 rtl/mm_rebuild_count.sv
+rtl/mm_rebuild_feed.sv
+rtl/mm_rebuild_swap.sv
 rtl/mm_rebuild.sv

@@ -1,4 +1,4 @@
-// Attaches the checks of the token swaps and the recount of the rebuild.
+// Attaches the checks of the swaps and the recount of the rebuild.
 bind mm_rebuild_count mm_rebuild_count_chk #(
     .LOOKUPS(LOOKUPS)
 ) u_chk (
@@ -25,4 +25,29 @@ bind mm_rebuild_count mm_rebuild_count_chk #(
     .dir_fifo_in_ready    (dir_fifo_in_ready),
     .line_push            (dram_rebuild_r_valid && state_write),
     .line_fifo_in_ready   (line_fifo_in_ready)
+);
+
+bind mm_rebuild_swap mm_rebuild_swap_chk u_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .busy                    (busy),
+    .done                    (done),
+    .all_free                (all_free),
+    .rebuild_xlt_req_valid   (rebuild_xlt_req_valid),
+    .rebuild_xlt_req_ready   (rebuild_xlt_req_ready),
+    .rebuild_xlt_req         (rebuild_xlt_req),
+    .rebuild_sched_read_valid(rebuild_sched_read_valid),
+    .rebuild_sched_read_ready(rebuild_sched_read_ready),
+    .rebuild_sched_read      (rebuild_sched_read),
+    .rebuild_dram_ar_valid   (rebuild_dram_ar_valid),
+    .rebuild_dram_ar_ready   (rebuild_dram_ar_ready),
+    .rebuild_dram_ar         (rebuild_dram_ar),
+    .fetch_take              (fetch_take),
+    .tag_in_ready            (tag_in_ready),
+    .fetch_back              (fetch_back),
+    .tag_valid               (tag_valid),
+    .judge_valid             (judge_valid_q),
+    .judge_ready             (judge_ready),
+    .feed_beat_push          (u_feed.dram_rebuild_r_valid),
+    .feed_beat_in_ready      (u_feed.beat_in_ready)
 );

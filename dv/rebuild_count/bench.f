@@ -9,6 +9,7 @@ dv/checkers/mm_prio_enc_chk.sv
 dv/checkers/mm_ram_1p_chk.sv
 dv/checkers/mm_ram_1r1w_chk.sv
 dv/checkers/mm_rebuild_count_chk.sv
+dv/checkers/mm_rebuild_swap_chk.sv
 dv/checkers/mm_rebuild_steps_bind.sv
 dv/rebuild_apply/tb_rebuild_dram.sv
 dv/rebuild_count/tb_rebuild_xlt.sv

@@ -1,0 +1,662 @@
+// Swap bench: random scans, maps and trim lists, with the final map checked against a model of the rule.
+module tb_rebuild_swap;
+  import mm_pkg::*;
+
+  localparam int unsigned CHANNELS = 4;
+  localparam int unsigned WAYS = 1;
+  localparam int unsigned PLANES = 1;
+  localparam int unsigned PAGES_PER_BLOCK = 16;
+  localparam int unsigned SUPERBLOCKS = 16;
+  localparam int unsigned CONTEXTS = 4;
+  localparam int unsigned SLOT_BITS = 8;  // slot, die and page bits at this geometry
+  localparam int unsigned SLOTS_PER_SB = 1 << SLOT_BITS;
+  localparam longint unsigned DIR_BASE = 64'h01_0000_0000;
+  localparam longint unsigned REBUILD_BASE = 64'h03_0000_0000;
+  localparam int unsigned JOURNAL_SIZE = 8192;
+  localparam longint unsigned TABLE_BASE = REBUILD_BASE + JOURNAL_SIZE + (1 << 20);
+  localparam int unsigned MAP_PAGES = 8;
+  localparam int unsigned LPNS_PER_PAGE = 24;
+
+  // Superblocks 0 to 5 are live and not scanned, 6 and 7 erased in the replay, 8 to 13 scanned,
+  // 14 scanned and erased later in the replay, and 15 retired.
+  function automatic bit sb_scanned(int unsigned sb);
+    return sb >= 8 && sb <= 14;
+  endfunction
+
+  function automatic bit sb_erased(int unsigned sb);
+    return sb == 6 || sb == 7 || sb == 14 || sb == 15;
+  endfunction
+
+  function automatic int unsigned scan_index(int unsigned sb);
+    return sb - 8;
+  endfunction
+
+  typedef struct {
+    fs_status_e status;
+    token_t token;
+  } slot_t;
+
+  typedef struct {
+    bit mark;
+    version_t version;
+  } trim_t;
+
+  logic clk;
+  logic rst_n;
+  logic start;
+  logic busy;
+  logic done;
+  logic sb_read_valid;
+  sb_t sb_read;
+  rebuild_sb_t sb_state;
+  logic xlt_req_valid;
+  logic xlt_req_ready;
+  xlt_req_t xlt_req;
+  logic xlt_rsp_valid;
+  xlt_rsp_t xlt_rsp;
+  logic flash_valid;
+  logic flash_ready;
+  flash_read_t flash_read;
+  logic flash_done_valid;
+  flash_read_done_t flash_done;
+  logic ar_valid;
+  logic ar_ready;
+  dram_a_t ar;
+  logic r_valid;
+  dram_r_t r;
+  logic aw_valid;
+  logic aw_ready;
+  dram_a_t aw;
+  logic w_valid;
+  logic w_ready;
+  dram_w_t w;
+  logic b_valid;
+  dram_b_t b;
+  journal_seq_t trim_count;
+
+  // SETTINGS
+  string test;
+  int unsigned seed;
+  int unsigned rounds;
+  int unsigned interfere_percent;
+  int unsigned relocate_weight;
+  int unsigned trim_weight;
+  int unsigned flash_ready_percent;
+  int unsigned flash_latency;
+
+  // SCENARIO
+  slot_t flash[ppa_t];  // slots that hold something, the rest read erased
+  lpn_t lpns[$];
+  entry_t start_entry[lpn_t];
+  entry_t expected[lpn_t];
+  version_t page_stamp[int unsigned];
+  int unsigned page_copy[int unsigned];
+  token_t scanned_tokens[lpn_t][$];
+  ppa_t scanned_slots[lpn_t][$];
+  logic [127:0] trim_list[$];
+  bit used_version[version_t];
+  bit used_slot[ppa_t];
+  version_t version_base;
+
+  // STATISTICS
+  int unsigned errors = 0;
+  int unsigned flash_reads = 0;
+  int unsigned foreign_reads = 0;
+  int unsigned case_seen[string];
+
+  mm_rebuild_swap #(
+      .CHANNELS       (CHANNELS),
+      .WAYS           (WAYS),
+      .PLANES         (PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
+      .SUPERBLOCKS    (SUPERBLOCKS),
+      .CONTEXTS       (CONTEXTS)
+  ) u_dut (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .dir_base                     (MM_DRAM_ADDR_W'(DIR_BASE)),
+      .rebuild_base                 (MM_DRAM_ADDR_W'(REBUILD_BASE)),
+      .journal_size                 (MM_JOURNAL_SIZE_W'(JOURNAL_SIZE)),
+      .trim_count                   (trim_count),
+      .start                        (start),
+      .busy                         (busy),
+      .done                         (done),
+      .sb_read_valid                (sb_read_valid),
+      .sb_read                      (sb_read),
+      .sb_state                     (sb_state),
+      .rebuild_xlt_req_valid        (xlt_req_valid),
+      .rebuild_xlt_req_ready        (xlt_req_ready),
+      .rebuild_xlt_req              (xlt_req),
+      .xlt_rebuild_rsp_valid        (xlt_rsp_valid),
+      .xlt_rebuild_rsp              (xlt_rsp),
+      .rebuild_sched_read_valid     (flash_valid),
+      .rebuild_sched_read_ready     (flash_ready),
+      .rebuild_sched_read           (flash_read),
+      .sched_rebuild_read_done_valid(flash_done_valid),
+      .sched_rebuild_read_done      (flash_done),
+      .rebuild_dram_ar_valid        (ar_valid),
+      .rebuild_dram_ar_ready        (ar_ready),
+      .rebuild_dram_ar              (ar),
+      .dram_rebuild_r_valid         (r_valid),
+      .dram_rebuild_r               (r)
+  );
+
+  tb_rebuild_xlt #(
+      .CREDITS(CONTEXTS)
+  ) u_xlt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(xlt_req_valid),
+      .req_ready(xlt_req_ready),
+      .req      (xlt_req),
+      .rsp_valid(xlt_rsp_valid),
+      .rsp      (xlt_rsp)
+  );
+
+  assign aw_valid = 1'b0;
+  assign aw = '0;
+  assign w_valid = 1'b0;
+  assign w = '0;
+
+  tb_rebuild_dram u_dram (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .ar_valid(ar_valid),
+      .ar_ready(ar_ready),
+      .ar      (ar),
+      .r_valid (r_valid),
+      .r       (r),
+      .aw_valid(aw_valid),
+      .aw_ready(aw_ready),
+      .aw      (aw),
+      .w_valid (w_valid),
+      .w_ready (w_ready),
+      .w       (w),
+      .b_valid (b_valid),
+      .b       (b)
+  );
+
+  // CLOCK
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  function automatic void fail(string message);
+    $error("%s", message);
+    errors++;
+  endfunction
+
+  function automatic void seen(string name);
+    case_seen[name] = case_seen.exists(name) ? case_seen[name] + 1 : 1;
+  endfunction
+
+  // APPLIER MODEL
+  // Answers the superblock state one cycle after the read.
+  always @(posedge clk) begin
+    sb_state <= '0;
+    if (sb_read_valid) begin
+      rebuild_sb_t state;
+      int unsigned sb;
+      sb = int'(sb_read);
+      state = '0;
+      state.scan = sb_scanned(sb);
+      if (sb == 15) state.state = RB_SB_RETIRED;
+      else if (sb_erased(sb)) state.state = RB_SB_FREE;
+      else if (sb_scanned(sb)) state.state = RB_SB_OPEN;
+      else state.state = RB_SB_CLOSED;
+      sb_state <= state;
+    end
+  end
+
+  // FLASH MODEL
+  // One-slot token reads answered out of order after a random latency. Only slots outside the
+  // scanned set should ever be read.
+  flash_read_t flash_pending[$];
+  longint unsigned flash_due[$];
+  longint unsigned now = 0;
+
+  always @(posedge clk) begin
+    flash_ready <= ($urandom % 100) < flash_ready_percent;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flash_done_valid <= 1'b0;
+      flash_done <= '0;
+    end else begin
+      int chosen;
+      now++;
+      if (flash_valid && flash_ready) begin
+        int unsigned sb;
+        sb = int'(flash_read.ppa) >> SLOT_BITS;
+        flash_pending.push_back(flash_read);
+        flash_due.push_back(now + 2 + $urandom % (flash_latency + 1));
+        flash_reads++;
+        if (sb_scanned(sb) || sb_erased(sb)) begin
+          foreign_reads++;
+          fail($sformatf("flash read of slot %h, whose superblock %0d is scanned or erased",
+                         flash_read.ppa, sb));
+        end
+        if (flash_read.whole_page || flash_read.dest != frame_t'((REBUILD_BASE + JOURNAL_SIZE) >> 12))
+        begin
+          fail($sformatf("token read of %h into frame %h", flash_read.ppa, flash_read.dest));
+        end
+      end
+      flash_done_valid <= 1'b0;
+      chosen = -1;
+      foreach (flash_pending[index]) begin
+        if (flash_due[index] <= now) begin
+          chosen = index;
+          break;
+        end
+      end
+      if (chosen >= 0) begin
+        ppa_t ppa;
+        ppa = flash_pending[chosen].ppa;
+        flash_done_valid <= 1'b1;
+        flash_done.ctx <= flash_pending[chosen].ctx;
+        if (flash.exists(ppa)) begin
+          flash_done.status <= flash[ppa].status;
+          flash_done.token <= flash[ppa].status == FS_OK ? flash[ppa].token : '0;
+        end else begin
+          flash_done.status <= FS_ERASED;
+          flash_done.token <= '0;
+        end
+        flash_pending.delete(chosen);
+        flash_due.delete(chosen);
+      end
+    end
+  end
+
+  // SCENARIO HELPERS
+  function automatic version_t new_version(version_t centre, int unsigned spread);
+    version_t version;
+    do begin
+      version = centre - version_t'(spread) + version_t'($urandom % (2 * spread + 1));
+    end while (used_version.exists(version));
+    used_version[version] = 1;
+    return version;
+  endfunction
+
+  function automatic ppa_t free_slot(int unsigned sb, bit plane_page);
+    ppa_t ppa;
+    do begin
+      int unsigned slot = $urandom % SLOTS_PER_SB;
+      if (plane_page) slot &= ~32'd3;
+      ppa = ppa_t'((sb << SLOT_BITS) | slot);
+    end while (used_slot.exists(ppa) || (plane_page && (used_slot.exists(ppa + 1) ||
+               used_slot.exists(ppa + 2) || used_slot.exists(ppa + 3))));
+    used_slot[ppa] = 1;
+    if (plane_page) begin
+      used_slot[ppa+1] = 1;
+      used_slot[ppa+2] = 1;
+      used_slot[ppa+3] = 1;
+    end
+    return ppa;
+  endfunction
+
+  function automatic int unsigned random_sb(bit scanned);
+    return scanned ? 8 + $urandom % 6 : $urandom % 6;
+  endfunction
+
+  function automatic void put_slot(ppa_t ppa, fs_status_e status, token_t token);
+    flash[ppa] = '{status: status, token: token};
+  endfunction
+
+  function automatic void poke_word(longint unsigned address, logic [31:0] value);
+    logic [255:0] line = u_dram.peek(address & ~64'd31);
+    line[(address%32)*8+:32] = value;
+    u_dram.poke(address & ~64'd31, line);
+  endfunction
+
+  function automatic void poke_entry(longint unsigned address, logic [127:0] value);
+    logic [255:0] line = u_dram.peek(address & ~64'd31);
+    line[(address%32)*8+:128] = value;
+    u_dram.poke(address & ~64'd31, line);
+  endfunction
+
+  // RULE MODEL
+  // Written from the token rule and the trim step of the architecture. The token of a slot comes
+  // from the scan when its superblock was scanned and from flash otherwise, and a slot of a
+  // superblock erased in the replay counts as a slot of another LPN.
+  typedef enum {
+    TARGET_SAME,
+    TARGET_OTHER,
+    TARGET_UNREAD
+  } target_kind_e;
+
+  function automatic target_kind_e target_of(ppa_t ppa, lpn_t lpn, output version_t version);
+    int unsigned sb = int'(ppa) >> SLOT_BITS;
+    version = '0;
+    if (sb_erased(sb)) return TARGET_OTHER;
+    if (!flash.exists(ppa) || flash[ppa].status == FS_ERASED) return TARGET_OTHER;
+    if (flash[ppa].status != FS_OK) return TARGET_UNREAD;
+    if (flash[ppa].token.kind != TOKEN_DATA || flash[ppa].token.id != lpn) return TARGET_OTHER;
+    version = flash[ppa].token.version;
+    return TARGET_SAME;
+  endfunction
+
+  function automatic entry_t model_final(lpn_t lpn);
+    entry_t entry = start_entry[lpn];
+    version_t stamp = page_stamp[mm_lpn_mpn(lpn)];
+    version_t threshold = stamp;
+    bit every = 0;  // every token may win
+    bit none = 0;  // no token may win
+    int best = -1;
+    // Step 5: the newest token that the first entry lets in wins, since each applied token only
+    // lets newer ones in after it
+    if (mm_entry_is_ppa(entry)) begin
+      target_kind_e kind = target_of(entry.value, lpn, threshold);
+      every = kind == TARGET_OTHER;
+      none = kind == TARGET_UNREAD;
+    end
+    foreach (scanned_tokens[lpn][index]) begin
+      version_t version = scanned_tokens[lpn][index].version;
+      if (!none && (every || version > threshold) &&
+          (best < 0 || version > scanned_tokens[lpn][best].version)) begin
+        best = index;
+      end
+    end
+    if (best >= 0) entry = '{wb: 1'b0, value: scanned_slots[lpn][best]};
+    // Step 6: kept trims and data marks newer than the stamp, in journal order. Each wins unless
+    // the entry's slot holds a newer write of the LPN.
+    foreach (trim_list[index]) begin
+      logic [127:0] record = trim_list[index];
+      journal_kind_e kind = journal_kind_e'(record[119:116]);
+      journal_trim_t trim = record[$bits(journal_trim_t)-1:0];
+      journal_unc_t unc = record[$bits(journal_unc_t)-1:0];
+      lpn_t subject = kind == JR_TRIM ? trim.lpn : lpn_t'(unc.id);
+      version_t version = kind == JR_TRIM ? trim.version : unc.version;
+      version_t target_version;
+      if (kind == JR_UNC && unc.map) continue;
+      if (subject != lpn || version <= stamp) continue;
+      if (mm_entry_is_ppa(entry) && target_of(entry.value, lpn, target_version) == TARGET_SAME &&
+          target_version > version) begin
+        continue;
+      end
+      entry = kind == JR_UNC ? MM_ENTRY_UNC : MM_ENTRY_UNMAPPED;
+    end
+    return entry;
+  endfunction
+
+  // ROUND SETUP
+  task automatic setup_round();
+    flash.delete();
+    lpns.delete();
+    start_entry.delete();
+    expected.delete();
+    page_stamp.delete();
+    page_copy.delete();
+    scanned_tokens.delete();
+    scanned_slots.delete();
+    trim_list.delete();
+    used_version.delete();
+    used_slot.delete();
+    u_xlt.map.delete();
+    u_xlt.interfere_entry.delete();
+    version_base += 100000;
+
+    // Directory copies and their stamps
+    for (int unsigned page = 0; page < MAP_PAGES; page++) begin
+      int unsigned pick = $urandom % 10;
+      version_t stamp = new_version(version_base + page * 1000, 5);
+      logic [31:0] word;
+      page_copy[page] = pick;
+      if (pick < 7) begin
+        // A copy in a scanned superblock, or in an older one read from flash
+        ppa_t copy = free_slot(random_sb(pick < 4), 1);
+        put_slot(copy, FS_OK, '{kind: TOKEN_MAP, id: lpn_t'(page), version: stamp});
+        word = 32'(copy);
+        page_stamp[page] = stamp;
+        seen(pick < 4 ? "copy scanned" : "copy in flash");
+      end else if (pick == 7) begin
+        ppa_t copy = free_slot(random_sb(0), 1);
+        put_slot(copy, FS_UNCORRECTABLE, '0);
+        word = 32'(copy);
+        page_stamp[page] = '0;
+        seen("copy unreadable");
+      end else begin
+        word = pick == 8 ? 32'h7FFF_FFFF : 32'h7FFF_FFFE;
+        page_stamp[page] = '0;
+        seen("no copy");
+      end
+      poke_word(DIR_BASE + page * 4, word);
+    end
+
+    // LPNs, each with its first entry, scanned tokens and trims
+    for (int unsigned page = 0; page < MAP_PAGES; page++) begin
+      for (int unsigned index = 0; index < LPNS_PER_PAGE; index++) begin
+        lpn_t lpn = lpn_t'(page * 4096 + index * 7);
+        version_t stamp = version_base + page * 1000;
+        int unsigned tokens = $urandom % 4;
+        int unsigned pick = $urandom % (12 + relocate_weight);
+        // A page without a readable copy loads as unmapped if never written, and uncorrectable
+        // otherwise
+        if (page_stamp[page] == '0) pick = page_copy[page] == 8 ? 0 : 1;
+        lpns.push_back(lpn);
+        scanned_tokens[lpn] = {};
+        scanned_slots[lpn] = {};
+        case (pick)
+          0: start_entry[lpn] = MM_ENTRY_UNMAPPED;
+          1: start_entry[lpn] = MM_ENTRY_UNC;
+          2: start_entry[lpn] = '{wb: 1'b1, value: ppa_t'($urandom % 1024)};
+          3, 4: begin
+            // An older write of the LPN outside the scanned set
+            ppa_t old = free_slot(random_sb(0), 0);
+            put_slot(old, FS_OK, '{kind: TOKEN_DATA, id: lpn, version: new_version(stamp - 50, 40)});
+            start_entry[lpn] = '{wb: 1'b0, value: old};
+          end
+          5: begin
+            // A slot that now holds another LPN
+            ppa_t old = free_slot(random_sb(0), 0);
+            put_slot(old, FS_OK, '{kind: TOKEN_DATA, id: lpn + 1, version: new_version(stamp, 40)});
+            start_entry[lpn] = '{wb: 1'b0, value: old};
+          end
+          6: begin
+            ppa_t old = free_slot(random_sb(0), 0);
+            put_slot(old, FS_ERASED, '0);
+            start_entry[lpn] = '{wb: 1'b0, value: old};
+          end
+          7: begin
+            ppa_t old = free_slot(random_sb(0), 0);
+            put_slot(old, FS_UNCORRECTABLE, '0);
+            start_entry[lpn] = '{wb: 1'b0, value: old};
+          end
+          8: begin
+            // A write of the LPN in a scanned superblock, which the scan reports as a token too
+            ppa_t old = free_slot(random_sb(1), 0);
+            token_t token = '{kind: TOKEN_DATA, id: lpn, version: new_version(stamp - 20, 15)};
+            put_slot(old, FS_OK, token);
+            scanned_tokens[lpn].push_back(token);
+            scanned_slots[lpn].push_back(old);
+            start_entry[lpn] = '{wb: 1'b0, value: old};
+          end
+          9: begin
+            ppa_t old = free_slot(random_sb(1), 0);
+            put_slot(old, ($urandom % 2) ? FS_ERASED : FS_UNCORRECTABLE, '0);
+            start_entry[lpn] = '{wb: 1'b0, value: old};
+          end
+          default: begin
+            // Relocated by GC after the checkpoint with its version, and the victim erased in
+            // the replay while its data is still in flash (DR-20)
+            ppa_t old = free_slot(($urandom % 3 == 0) ? 15 : 6 + $urandom % 2, 0);
+            ppa_t moved = free_slot(random_sb(1), 0);
+            token_t token = '{kind: TOKEN_DATA, id: lpn, version: new_version(stamp - 30, 20)};
+            put_slot(old, FS_OK, token);
+            put_slot(moved, FS_OK, token);
+            scanned_tokens[lpn].push_back(token);
+            scanned_slots[lpn].push_back(moved);
+            start_entry[lpn] = '{wb: 1'b0, value: old};
+            seen("relocated");
+          end
+        endcase
+        for (int unsigned count = 0; count < tokens; count++) begin
+          ppa_t slot = free_slot(random_sb(1), 0);
+          token_t token = '{kind: TOKEN_DATA, id: lpn, version: new_version(stamp, 60)};
+          put_slot(slot, FS_OK, token);
+          scanned_tokens[lpn].push_back(token);
+          scanned_slots[lpn].push_back(slot);
+        end
+        u_xlt.map[lpn] = start_entry[lpn];
+      end
+    end
+
+    // Trim list in journal order, with map-page marks mixed in
+    for (int unsigned count = 0; count < lpns.size() * trim_weight / 4; count++) begin
+      lpn_t lpn = lpns[$urandom%lpns.size()];
+      version_t version = new_version(version_base + mm_lpn_mpn(lpn) * 1000, 60);
+      logic [127:0] record = '0;
+      int unsigned pick = $urandom % 8;
+      if (pick < 5) begin
+        record[119:116] = JR_TRIM;
+        record[$bits(journal_trim_t)-1:0] = journal_trim_t'{lpn: lpn, version: version};
+      end else begin
+        record[119:116] = JR_UNC;
+        record[$bits(journal_unc_t)-1:0] = journal_unc_t'{
+            map: pick == 7, id: pick == 7 ? 31'(mm_lpn_mpn(lpn)) : 31'(lpn), version: version};
+      end
+      trim_list.push_back(record);
+    end
+    // Records lie in the journal in the order of their versions
+    trim_list.sort() with (item[47:0]);
+    foreach (trim_list[index]) begin
+      trim_list[index][115:96] = journal_seq_t'(index);
+      poke_entry(REBUILD_BASE + index * 16, trim_list[index]);
+    end
+    trim_count = journal_seq_t'(trim_list.size());
+
+    // Token table of the scanned superblocks. Slots with nothing read erased.
+    for (int unsigned sb = 8; sb <= 14; sb++) begin
+      for (int unsigned slot = 0; slot < SLOTS_PER_SB; slot++) begin
+        ppa_t ppa = ppa_t'((sb << SLOT_BITS) | slot);
+        logic [127:0] entry = '0;
+        if (flash.exists(ppa)) begin
+          entry[$bits(token_t)+:3] = flash[ppa].status;
+          if (flash[ppa].status == FS_OK) entry[$bits(token_t)-1:0] = flash[ppa].token;
+        end else if ($urandom % 4 == 0) begin
+          // A pad or summary slot of an open superblock
+          entry[$bits(token_t)-1:0] = token_t'{kind: ($urandom % 2) ? TOKEN_PAD : TOKEN_SUMMARY,
+                                               id: lpn_t'($urandom), version: '0};
+          put_slot(ppa, FS_OK, entry[$bits(token_t)-1:0]);
+        end else begin
+          entry[$bits(token_t)+:3] = FS_ERASED;
+        end
+        poke_entry(TABLE_BASE + ((longint'(scan_index(sb)) << SLOT_BITS) | slot) * 16, entry);
+      end
+    end
+
+    // Expected map, and the interfering swaps that stand for another token winning first
+    foreach (lpns[index]) begin
+      lpn_t lpn = lpns[index];
+      expected[lpn] = model_final(lpn);
+      if (scanned_tokens[lpn].size() > 0 && ($urandom % 100) < interfere_percent) begin
+        int unsigned pick = $urandom % scanned_tokens[lpn].size();
+        entry_t entry = '{wb: 1'b0, value: scanned_slots[lpn][pick]};
+        // Only a token that the rule would apply at some point may get there first
+        if (interference_allowed(lpn, pick)) u_xlt.interfere_entry[lpn] = entry;
+      end
+    end
+  endtask
+
+  // An interfering swap installs a token that the model would also install on the way to its
+  // result, so the expected map does not change.
+  function automatic bit interference_allowed(lpn_t lpn, int unsigned pick);
+    entry_t entry = start_entry[lpn];
+    version_t version = scanned_tokens[lpn][pick].version;
+    version_t target;
+    if (!mm_entry_is_ppa(entry)) return version > page_stamp[mm_lpn_mpn(lpn)];
+    case (target_of(entry.value, lpn, target))
+      TARGET_OTHER: return 1;
+      TARGET_SAME: return version > target;
+      default: return 0;
+    endcase
+  endfunction
+
+  task automatic check_round(int unsigned round);
+    foreach (lpns[index]) begin
+      lpn_t lpn = lpns[index];
+      entry_t final_entry = u_xlt.entry_of(lpn);
+      if (final_entry != expected[lpn]) begin
+        fail($sformatf("round %0d: LPN %0d ends at %h, expected %h (started at %h, %0d tokens)",
+                       round, lpn, final_entry, expected[lpn], start_entry[lpn],
+                       scanned_tokens[lpn].size()));
+      end
+      if (final_entry != start_entry[lpn]) seen("entry changed");
+      if (final_entry == MM_ENTRY_UNMAPPED && start_entry[lpn] != MM_ENTRY_UNMAPPED) seen("trimmed");
+      if (final_entry == MM_ENTRY_UNC && start_entry[lpn] != MM_ENTRY_UNC) seen("marked");
+    end
+    foreach (u_xlt.map[lpn]) begin
+      if (!expected.exists(lpn)) fail($sformatf("round %0d: LPN %0d was touched", round, lpn));
+    end
+  endtask
+
+  // TEST
+  initial begin
+    longint unsigned limit;
+    int unsigned done_pulses;
+    if (!$value$plusargs("test=%s", test)) test = "unnamed";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 4;
+    if (!$value$plusargs("interfere=%d", interfere_percent)) interfere_percent = 0;
+    if (!$value$plusargs("relocate=%d", relocate_weight)) relocate_weight = 2;
+    if (!$value$plusargs("trims=%d", trim_weight)) trim_weight = 2;
+    if (!$value$plusargs("flash_ready=%d", flash_ready_percent)) flash_ready_percent = 100;
+    if (!$value$plusargs("flash_latency=%d", flash_latency)) flash_latency = 80;
+    if (!$value$plusargs("xlt_ready=%d", u_xlt.ready_percent)) u_xlt.ready_percent = 100;
+    if (!$value$plusargs("xlt_latency=%d", u_xlt.latency_max)) u_xlt.latency_max = 40;
+    if (!$value$plusargs("ar_ready=%d", u_dram.ar_ready_percent)) u_dram.ar_ready_percent = 100;
+    if (!$value$plusargs("r_gap=%d", u_dram.r_gap_percent)) u_dram.r_gap_percent = 0;
+    if (!$value$plusargs("read_latency=%d", u_dram.read_latency)) u_dram.read_latency = 40;
+    process::self().srandom(seed);
+    version_base = 48'h1000_0000;
+    start = 1'b0;
+    trim_count = '0;
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    for (int unsigned round = 0; round < rounds; round++) begin
+      setup_round();
+      @(posedge clk);
+      start <= 1'b1;
+      @(posedge clk);
+      start <= 1'b0;
+      done_pulses = 0;
+      limit = 2000000;
+      for (longint unsigned cycle = 0; cycle < limit; cycle++) begin
+        @(posedge clk);
+        if (done) done_pulses++;
+        if (done_pulses > 0 && !busy) break;
+      end
+      repeat (5) @(posedge clk);
+      if (done_pulses != 1) fail($sformatf("round %0d: %0d done pulses", round, done_pulses));
+      if (!u_xlt.quiet() || flash_pending.size() > 0 || !u_dram.quiet()) begin
+        fail($sformatf("round %0d: traffic left after done", round));
+      end
+      check_round(round);
+    end
+
+    $display("%s: %0d lookups, %0d swaps, %0d won, %0d lost, %0d flash reads", test,
+             u_xlt.lookups, u_xlt.swaps, u_xlt.swaps_won, u_xlt.swaps - u_xlt.swaps_won,
+             flash_reads);
+    foreach (case_seen[name]) $display("  %s: %0d", name, case_seen[name]);
+    if (interfere_percent > 0 && u_xlt.swaps == u_xlt.swaps_won) fail("no swap was lost");
+    if (flash_reads == 0) fail("no slot was read from flash");
+    if (!case_seen.exists("entry changed")) fail("no entry changed");
+    if (trim_weight > 0 && (!case_seen.exists("trimmed") || !case_seen.exists("marked"))) begin
+      fail("no trim or no mark took effect");
+    end
+    errors += u_xlt.errors + u_dram.errors + u_dut.u_chk.failures;
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

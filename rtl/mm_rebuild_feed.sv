@@ -1,0 +1,390 @@
+// Feeds the swaps of the rebuild with the scanned data tokens and then the kept trims.
+module mm_rebuild_feed
+  import mm_pkg::*;
+#(
+    parameter int unsigned CHANNELS = MM_CHANNELS,
+    parameter int unsigned WAYS = MM_WAYS,
+    parameter int unsigned PLANES = MM_PLANES,
+    parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
+    parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS,
+    parameter int unsigned READ_ID = 66,
+    localparam int unsigned SB_INDEX_W = (SUPERBLOCKS > 1) ? $clog2(SUPERBLOCKS) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [MM_DRAM_ADDR_W-1:0] rebuild_base,
+    input logic [MM_DRAM_ADDR_W-1:0] table_base,  // first token-table entry
+    input journal_seq_t trim_count,
+
+    input  logic start,        // superblock table, then the token stream
+    output logic tokens_done,
+    input  logic trims_start,
+    output logic trims_done,
+
+    // State of every superblock after the replay, one cycle after the read. The stream of the
+    // state is not used.
+    output logic        sb_read_valid,
+    output sb_t         sb_read,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  rebuild_sb_t sb_state,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic               item_valid,
+    input  logic               item_ready,
+    output rebuild_swap_item_t item,
+
+    // Scan facts of one superblock, one cycle after the query
+    input  logic              query_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sb_t               query_sb,     // upper bits past the superblock count are zero
+    /* verilator lint_on UNUSEDSIGNAL */
+    output rebuild_sb_facts_t query_facts,
+
+    output logic    rebuild_dram_ar_valid,
+    input  logic    rebuild_dram_ar_ready,
+    output dram_a_t rebuild_dram_ar,
+    input  logic    dram_rebuild_r_valid,   // beats of this reader only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dram_r_t dram_rebuild_r
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned DIES = CHANNELS * WAYS;
+  localparam int unsigned SLOT_BITS = MM_SLOT_W + mm_log2(
+      PLANES
+  ) + mm_log2(
+      DIES
+  ) + mm_log2(
+      PAGES_PER_BLOCK
+  );
+  localparam int unsigned BURST = 16;  // beats, one 512-byte block
+  localparam int unsigned BUFFER = 16;  // beats read ahead
+  localparam int unsigned BUFFER_W = $clog2(BUFFER + 1);
+  localparam int unsigned TOKEN_ENTRY_W = SB_INDEX_W + SLOT_BITS + 1;
+  localparam int unsigned BEAT_W = (TOKEN_ENTRY_W > MM_JOURNAL_SEQ_W + 1) ? TOKEN_ENTRY_W :
+      MM_JOURNAL_SEQ_W + 1;
+
+  typedef enum logic [2:0] {
+    FEED_IDLE   = 3'd0,
+    FEED_TABLE  = 3'd1,
+    FEED_TOKENS = 3'd2,
+    FEED_WAIT   = 3'd3,
+    FEED_TRIMS  = 3'd4,
+    FEED_DONE   = 3'd5
+  } feed_state_e;
+
+  feed_state_e state_q;
+  logic streaming;
+
+  // SUPERBLOCK TABLE
+  // Every superblock is read once from the applier. A scanned one takes the next scan index, and
+  // the order RAM maps each index back to its superblock.
+  logic [SB_INDEX_W:0] table_sb_q;
+  logic table_answer_q;
+  sb_t table_answer_sb_q;
+  logic [SB_INDEX_W:0] scanned_q;
+  logic table_finished;
+  rebuild_sb_facts_t table_facts;
+
+  assign sb_read_valid = state_q == FEED_TABLE && 32'(table_sb_q) < SUPERBLOCKS;
+  assign sb_read = sb_t'(table_sb_q);
+  assign table_finished = 32'(table_sb_q) == SUPERBLOCKS && !table_answer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_sb_q <= '0;
+      table_answer_q <= 1'b0;
+      scanned_q <= '0;
+    end else begin
+      table_answer_q <= sb_read_valid;
+      if (start) begin
+        table_sb_q <= '0;
+        scanned_q  <= '0;
+      end else begin
+        if (sb_read_valid) begin
+          table_sb_q <= table_sb_q + 1'b1;
+        end
+        if (table_answer_q && sb_state.scan) begin
+          scanned_q <= scanned_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    table_answer_sb_q <= sb_read;
+  end
+
+  // A superblock erased in the replay and not opened again holds no live slot (DR-20)
+  always_comb begin
+    table_facts = '0;
+    table_facts.scanned = sb_state.scan;
+    table_facts.erased = sb_state.state == RB_SB_FREE || sb_state.state == RB_SB_RETIRED;
+    table_facts.index = sb_t'(scanned_q);
+  end
+
+  mm_ram_1r1w #(
+      .DEPTH(SUPERBLOCKS),
+      .WIDTH($bits(rebuild_sb_facts_t))
+  ) u_facts (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (query_valid),
+      .rd_addr(SB_INDEX_W'(query_sb)),
+      .rd_data(query_facts),
+      .wr_en  (table_answer_q),
+      .wr_addr(SB_INDEX_W'(table_answer_sb_q)),
+      .wr_data(table_facts)
+  );
+
+  logic order_rd_en;
+  logic [SB_INDEX_W-1:0] order_rd_addr;
+  sb_t order_rd_data;
+
+  mm_ram_1r1w #(
+      .DEPTH(SUPERBLOCKS),
+      .WIDTH(MM_SB_W)
+  ) u_order (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (order_rd_en),
+      .rd_addr(order_rd_addr),
+      .rd_data(order_rd_data),
+      .wr_en  (table_answer_q && sb_state.scan),
+      .wr_addr(SB_INDEX_W'(scanned_q)),
+      .wr_data(table_answer_sb_q)
+  );
+
+  // STREAM READS
+  // The token table and the trim list are both read front to back in bursts that stay inside a
+  // 512-byte block, and only as far ahead as the beat buffer has room.
+  logic [BEAT_W-1:0] beats_total_q;
+  logic [BEAT_W-1:0] beats_requested_q;
+  logic [MM_DRAM_ADDR_W-1:0] stream_base_q;
+  logic [BUFFER_W-1:0] reserved_q;
+  logic [7:0] burst;
+  logic ar_take;
+  logic beat_valid;
+  logic beat_pop;
+  logic [MM_DRAM_DATA_W-1:0] beat_data;
+  // verilator lint_off UNUSEDSIGNAL
+  logic beat_in_ready;  // watched by the checker
+  logic [BUFFER_W-1:0] beat_count;
+  logic beat_almost_full;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign streaming = state_q == FEED_TOKENS || state_q == FEED_TRIMS;
+
+  always_comb begin
+    logic [31:0] left;
+    logic [31:0] to_block;
+    left = 32'(beats_total_q) - 32'(beats_requested_q);
+    to_block = 32'(BURST) - (32'(beats_requested_q) % 32'(BURST));
+    burst = 8'((left < to_block) ? left : to_block);
+  end
+
+  assign rebuild_dram_ar_valid = streaming && beats_requested_q < beats_total_q &&
+      32'(reserved_q) + 32'(burst) <= BUFFER;
+  assign ar_take = rebuild_dram_ar_valid && rebuild_dram_ar_ready;
+
+  always_comb begin
+    rebuild_dram_ar = '0;
+    rebuild_dram_ar.id = MM_DRAM_LID_W'(READ_ID);
+    rebuild_dram_ar.addr = stream_base_q + MM_DRAM_ADDR_W'({beats_requested_q, 5'd0});
+    rebuild_dram_ar.len = burst - 8'd1;
+  end
+
+  mm_fifo #(
+      .WIDTH(MM_DRAM_DATA_W),
+      .DEPTH(BUFFER)
+  ) u_beats (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (dram_rebuild_r_valid),
+      .in_ready   (beat_in_ready),
+      .in_data    (dram_rebuild_r.data),
+      .out_valid  (beat_valid),
+      .out_ready  (beat_pop),
+      .out_data   (beat_data),
+      .count      (beat_count),
+      .almost_full(beat_almost_full)
+  );
+
+  // UNPACK
+  // Two 16-byte entries per beat, one per cycle. A token entry names its slot by its place in the
+  // table, and its superblock comes from the order RAM once per scan index.
+  logic [BEAT_W:0] entry_q;  // entry of the stream at the head of the buffer
+  logic [BEAT_W:0] entries_total_q;
+  logic entry_half;
+  // Only the kind and payload of a trim entry and the status and token of a token entry are used
+  // verilator lint_off UNUSEDSIGNAL
+  logic [127:0] entry_bits;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [SB_INDEX_W-1:0] entry_scan_index;
+  logic [SB_INDEX_W-1:0] current_index_q;
+  logic current_known_q;
+  logic order_pending_q;
+  sb_t current_sb_q;
+  logic entry_ready_to_emit;
+  logic entry_take;
+  logic emit_valid;
+  rebuild_swap_item_t emit_item;
+  logic out_in_ready;
+  journal_trim_t trim_payload;
+  journal_unc_t unc_payload;
+  token_t entry_token;
+  fs_status_e entry_status;
+  logic [SLOT_BITS-1:0] entry_slot;
+
+  assign entry_half = entry_q[0];
+  assign entry_bits = entry_half ? beat_data[255:128] : beat_data[127:0];
+  assign entry_scan_index = SB_INDEX_W'(entry_q >> SLOT_BITS);
+  assign entry_slot = SLOT_BITS'(entry_q);
+  assign entry_token = entry_bits[$bits(token_t)-1:0];
+  assign entry_status = fs_status_e'(entry_bits[$bits(token_t)+:3]);
+  assign trim_payload = entry_bits[$bits(journal_trim_t)-1:0];
+  assign unc_payload = entry_bits[$bits(journal_unc_t)-1:0];
+
+  // The order RAM answers one cycle after the read, so each new scan index costs two cycles.
+  assign order_rd_en = state_q == FEED_TOKENS && beat_valid && !order_pending_q &&
+      (!current_known_q || current_index_q != entry_scan_index);
+  assign order_rd_addr = entry_scan_index;
+
+  assign entry_ready_to_emit = beat_valid && entries_total_q > entry_q && (state_q == FEED_TRIMS ||
+      (current_known_q && !order_pending_q && current_index_q == entry_scan_index));
+
+  always_comb begin
+    emit_item  = '0;
+    emit_valid = 1'b0;
+    if (state_q == FEED_TRIMS) begin
+      unique case (journal_kind_e'(entry_bits[119:116]))
+        JR_TRIM: begin
+          emit_valid = 1'b1;
+          emit_item.trim = 1'b1;
+          emit_item.lpn = trim_payload.lpn;
+          emit_item.version = trim_payload.version;
+        end
+        JR_UNC: begin
+          // A map-page mark is left out, because a load of that page reads it uncorrectable again
+          emit_valid = !unc_payload.map;
+          emit_item.trim = 1'b1;
+          emit_item.mark = 1'b1;
+          emit_item.lpn = lpn_t'(unc_payload.id);
+          emit_item.version = unc_payload.version;
+        end
+        default: begin
+          emit_valid = 1'b0;
+        end
+      endcase
+    end else begin
+      emit_valid = entry_status == FS_OK && entry_token.kind == TOKEN_DATA;
+      emit_item.lpn = lpn_t'(entry_token.id);
+      emit_item.version = entry_token.version;
+      emit_item.slot = ppa_t'((32'(current_sb_q) << SLOT_BITS) | 32'(entry_slot));
+    end
+  end
+
+  assign entry_take = entry_ready_to_emit && (!emit_valid || out_in_ready);
+  assign beat_pop   = entry_take && (entry_half || entry_q + 1'b1 == entries_total_q);
+
+  mm_skid #(
+      .WIDTH($bits(rebuild_swap_item_t))
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (entry_ready_to_emit && emit_valid),
+      .in_ready (out_in_ready),
+      .in_data  (emit_item),
+      .out_valid(item_valid),
+      .out_ready(item_ready),
+      .out_data (item)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_q <= '0;
+      current_known_q <= 1'b0;
+      order_pending_q <= 1'b0;
+      reserved_q <= '0;
+      beats_requested_q <= '0;
+    end else begin
+      order_pending_q <= order_rd_en;
+      if (!streaming) begin
+        entry_q <= '0;
+        current_known_q <= 1'b0;
+        beats_requested_q <= '0;
+      end else begin
+        if (entry_take) begin
+          entry_q <= entry_q + 1'b1;
+        end
+        if (order_pending_q) begin
+          current_known_q <= 1'b1;
+        end
+        if (ar_take) begin
+          beats_requested_q <= beats_requested_q + BEAT_W'(burst);
+        end
+      end
+      reserved_q <= reserved_q + (ar_take ? BUFFER_W'(burst) : '0) - BUFFER_W'(beat_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (order_pending_q) begin
+      current_sb_q <= order_rd_data;
+    end
+    if (order_rd_en) begin
+      current_index_q <= entry_scan_index;
+    end
+  end
+
+  // SEQUENCE
+  logic stream_finished;
+
+  assign stream_finished = entry_q >= entries_total_q && beats_requested_q == beats_total_q &&
+      reserved_q == '0 && !item_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= FEED_IDLE;
+    end else begin
+      unique case (state_q)
+        FEED_IDLE, FEED_DONE: begin
+          if (start) state_q <= FEED_TABLE;
+        end
+        FEED_TABLE: begin
+          if (table_finished) state_q <= FEED_TOKENS;
+        end
+        FEED_TOKENS: begin
+          if (stream_finished) state_q <= FEED_WAIT;
+        end
+        FEED_WAIT: begin
+          if (trims_start) state_q <= FEED_TRIMS;
+        end
+        FEED_TRIMS: begin
+          if (stream_finished) state_q <= FEED_DONE;
+        end
+        default: begin
+          state_q <= FEED_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Stream bounds, set as each stream starts
+  always_ff @(posedge clk) begin
+    if (state_q == FEED_TABLE && table_finished) begin
+      stream_base_q   <= table_base;
+      entries_total_q <= (BEAT_W + 1)'(32'(scanned_q) << SLOT_BITS);
+      beats_total_q   <= BEAT_W'(32'(scanned_q) << (SLOT_BITS - 1));
+    end else if (state_q == FEED_WAIT && trims_start) begin
+      stream_base_q   <= rebuild_base;
+      entries_total_q <= (BEAT_W + 1)'(trim_count);
+      beats_total_q   <= BEAT_W'((32'(trim_count) + 1) >> 1);
+    end
+  end
+
+  assign tokens_done = state_q == FEED_WAIT || state_q == FEED_TRIMS || state_q == FEED_DONE;
+  assign trims_done  = state_q == FEED_DONE;
+
+endmodule

@@ -1,0 +1,837 @@
+// Token and trim swaps of the rebuild, judged against the map and applied through mm_xlt.
+module mm_rebuild_swap
+  import mm_pkg::*;
+#(
+    parameter int unsigned CHANNELS = MM_CHANNELS,
+    parameter int unsigned WAYS = MM_WAYS,
+    parameter int unsigned PLANES = MM_PLANES,
+    parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
+    parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS,
+    parameter int unsigned CONTEXTS = 32,  // swaps in progress at once
+    parameter int unsigned STREAM_ID = 66,
+    parameter int unsigned FETCH_ID = 67,
+    localparam int unsigned CONTEXT_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [MM_DRAM_ADDR_W-1:0] dir_base,
+    input logic [MM_DRAM_ADDR_W-1:0] rebuild_base,
+    input logic [MM_JOURNAL_SIZE_W-1:0] journal_size,
+    input journal_seq_t trim_count,
+
+    input  logic start,
+    output logic busy,
+    output logic done,
+
+    output logic        sb_read_valid,
+    output sb_t         sb_read,
+    input  rebuild_sb_t sb_state,
+
+    output logic     rebuild_xlt_req_valid,
+    input  logic     rebuild_xlt_req_ready,
+    output xlt_req_t rebuild_xlt_req,
+    input  logic     xlt_rebuild_rsp_valid,
+    // The operation, requester, LPN, version, epoch and fence of an answer are not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  xlt_rsp_t xlt_rebuild_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic             rebuild_sched_read_valid,
+    input  logic             rebuild_sched_read_ready,
+    output flash_read_t      rebuild_sched_read,
+    input  logic             sched_rebuild_read_done_valid,
+    input  flash_read_done_t sched_rebuild_read_done,
+
+    output logic    rebuild_dram_ar_valid,
+    input  logic    rebuild_dram_ar_ready,
+    output dram_a_t rebuild_dram_ar,
+    input  logic    dram_rebuild_r_valid,
+    input  dram_r_t dram_rebuild_r
+);
+
+  localparam int unsigned DIES = CHANNELS * WAYS;
+  localparam int unsigned SLOT_BITS = MM_SLOT_W + mm_log2(
+      PLANES
+  ) + mm_log2(
+      DIES
+  ) + mm_log2(
+      PAGES_PER_BLOCK
+  );
+  localparam int unsigned FETCHES = 16;  // random reads in flight
+  localparam int unsigned FETCH_COUNT_W = $clog2(FETCHES + 1);
+  localparam logic [MM_DRAM_ADDR_W-1:0] TABLE_OFFSET = MM_DRAM_ADDR_W'(1 << 20);
+
+  typedef enum logic [3:0] {
+    SWAP_FREE        = 4'd0,
+    SWAP_LOOKUP      = 4'd1,
+    SWAP_LOOKUP_WAIT = 4'd2,
+    SWAP_DIR         = 4'd3,
+    SWAP_FACTS       = 4'd4,
+    SWAP_FACTS_WAIT  = 4'd5,
+    SWAP_TABLE       = 4'd6,
+    SWAP_FLASH       = 4'd7,
+    SWAP_FETCH_WAIT  = 4'd8,
+    SWAP_JUDGE       = 4'd9,
+    SWAP_JUDGE_WAIT  = 4'd10,
+    SWAP_TRIM_JUDGE  = 4'd11,
+    SWAP_CAS         = 4'd12,
+    SWAP_CAS_WAIT    = 4'd13
+  } swap_state_e;
+
+  typedef struct packed {
+    logic [CONTEXT_W-1:0] ctx;
+    logic directory;  // a directory word, otherwise a token-table entry
+    logic [2:0] lane;  // word of a directory beat, or half of a token-table beat
+  } fetch_tag_t;
+
+  typedef enum logic [1:0] {
+    FOUND_TOKEN  = 2'd0,
+    FOUND_UNREAD = 2'd1,  // uncorrectable
+    FOUND_ERASED = 2'd2
+  } found_e;
+
+  // SEQUENCE
+  typedef enum logic [2:0] {
+    STEP_IDLE   = 3'd0,
+    STEP_TOKENS = 3'd1,
+    STEP_TRIMS  = 3'd2,
+    STEP_DONE   = 3'd3
+  } step_e;
+
+  step_e step_q;
+  logic all_free;
+  logic tokens_done;
+  logic trims_done;
+  logic trims_start;
+  logic [MM_DRAM_ADDR_W-1:0] table_base_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q <= STEP_IDLE;
+    end else begin
+      unique case (step_q)
+        STEP_IDLE, STEP_DONE: begin
+          if (start) step_q <= STEP_TOKENS;
+        end
+        STEP_TOKENS: begin
+          if (trims_start) step_q <= STEP_TRIMS;
+        end
+        STEP_TRIMS: begin
+          if (trims_done && all_free) step_q <= STEP_DONE;
+        end
+        default: begin
+          step_q <= STEP_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Step 6 starts once every token swap has finished, so a trim is judged after every token.
+  assign trims_start = step_q == STEP_TOKENS && tokens_done && all_free;
+  assign busy = step_q == STEP_TOKENS || step_q == STEP_TRIMS;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done <= 1'b0;
+    end else begin
+      done <= step_q == STEP_TRIMS && trims_done && all_free;
+    end
+  end
+
+  // The token table starts 1 MiB into the part of the region after the trim list
+  always_ff @(posedge clk) begin
+    if (start) begin
+      table_base_q <= rebuild_base + ((MM_DRAM_ADDR_W'(journal_size) + MM_DRAM_ADDR_W'(4095)) &
+                                      ~MM_DRAM_ADDR_W'(4095)) + TABLE_OFFSET;
+    end
+  end
+
+  // FEED
+  logic item_valid;
+  logic item_ready;
+  rebuild_swap_item_t item;
+  logic facts_query_valid;
+  sb_t facts_query_sb;
+  rebuild_sb_facts_t facts_answer;
+  logic stream_ar_valid;
+  logic stream_ar_ready;
+  dram_a_t stream_ar;
+
+  mm_rebuild_feed #(
+      .CHANNELS       (CHANNELS),
+      .WAYS           (WAYS),
+      .PLANES         (PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
+      .SUPERBLOCKS    (SUPERBLOCKS),
+      .READ_ID        (STREAM_ID)
+  ) u_feed (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rebuild_base(rebuild_base),
+      .table_base(table_base_q),
+      .trim_count(trim_count),
+      .start(start && !busy),
+      .tokens_done(tokens_done),
+      .trims_start(trims_start),
+      .trims_done(trims_done),
+      .sb_read_valid(sb_read_valid),
+      .sb_read(sb_read),
+      .sb_state(sb_state),
+      .item_valid(item_valid),
+      .item_ready(item_ready),
+      .item(item),
+      .query_valid(facts_query_valid),
+      .query_sb(facts_query_sb),
+      .query_facts(facts_answer),
+      .rebuild_dram_ar_valid(stream_ar_valid),
+      .rebuild_dram_ar_ready(stream_ar_ready),
+      .rebuild_dram_ar(stream_ar),
+      .dram_rebuild_r_valid(dram_rebuild_r_valid && dram_rebuild_r.id == MM_DRAM_LID_W'(STREAM_ID)),
+      .dram_rebuild_r(dram_rebuild_r)
+  );
+
+  // CONTEXTS
+  swap_state_e state_q[CONTEXTS];
+  rebuild_swap_item_t item_q[CONTEXTS];
+  entry_t entry_q[CONTEXTS];
+  version_t stamp_q[CONTEXTS];
+  logic stamp_known_q[CONTEXTS];
+  logic for_stamp_q[CONTEXTS];  // the fetch in progress reads the directory copy's token
+  ppa_t fetch_ppa_q[CONTEXTS];
+  logic target_ok_q[CONTEXTS];
+  token_t target_q[CONTEXTS];
+  sb_t facts_index_q[CONTEXTS];
+
+  logic [CONTEXTS-1:0] wants_xlt;
+  logic [CONTEXTS-1:0] wants_fetch;
+  logic [CONTEXTS-1:0] wants_facts;
+  logic [CONTEXTS-1:0] wants_flash;
+  logic [CONTEXTS-1:0] wants_judge;
+  logic [CONTEXTS-1:0] is_free;
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      wants_xlt[c] = state_q[c] == SWAP_LOOKUP || state_q[c] == SWAP_CAS;
+      wants_fetch[c] = state_q[c] == SWAP_DIR || state_q[c] == SWAP_TABLE;
+      wants_facts[c] = state_q[c] == SWAP_FACTS;
+      wants_flash[c] = state_q[c] == SWAP_FLASH;
+      wants_judge[c] = state_q[c] == SWAP_JUDGE;
+      is_free[c] = state_q[c] == SWAP_FREE;
+    end
+  end
+
+  assign all_free = &is_free;
+
+  // LOAD
+  // Tokens go to any free context. Trims go one at a time, so that they apply in journal order.
+  logic load_any;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [CONTEXT_W-1:0] load_index;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [CONTEXTS-1:0] load_onehot;
+  logic load;
+
+  mm_prio_enc #(
+      .WIDTH(CONTEXTS)
+  ) u_load_pick (
+      .request(is_free),
+      .valid  (load_any),
+      .index  (load_index),
+      .onehot (load_onehot)
+  );
+
+  assign item_ready = (step_q == STEP_TOKENS && load_any) || (step_q == STEP_TRIMS && all_free);
+  assign load = item_valid && item_ready;
+
+  // TRANSLATION REQUESTS
+  logic xlt_grant_valid;
+  logic [CONTEXT_W-1:0] xlt_grant_index;
+  logic [CONTEXTS-1:0] xlt_grant;
+  logic xlt_free;
+  logic xlt_take;
+  logic xlt_valid_q;
+  xlt_req_t xlt_req_q;
+
+  assign xlt_free = !xlt_valid_q || rebuild_xlt_req_ready;
+  assign xlt_take = xlt_grant_valid && xlt_free;
+
+  mm_rr_arb #(
+      .REQUESTERS(CONTEXTS)
+  ) u_xlt_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (wants_xlt),
+      .accept     (xlt_take),
+      .grant_valid(xlt_grant_valid),
+      .grant      (xlt_grant),
+      .grant_index(xlt_grant_index)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xlt_valid_q <= 1'b0;
+    end else if (xlt_free) begin
+      xlt_valid_q <= xlt_grant_valid;
+    end
+  end
+
+  // A trim writes unmapped and a mark the uncorrectable value. A token writes its own slot.
+  always_ff @(posedge clk) begin
+    if (xlt_take) begin
+      xlt_req_q.op <= state_q[xlt_grant_index] == SWAP_CAS ? XOP_CAS : XOP_LOOKUP;
+      xlt_req_q.src <= REQ_GC;
+      xlt_req_q.ctx <= ctx_t'(xlt_grant_index);
+      xlt_req_q.lpn <= item_q[xlt_grant_index].lpn;
+      xlt_req_q.expected <= entry_q[xlt_grant_index];
+      if (!item_q[xlt_grant_index].trim) begin
+        xlt_req_q.value <= '{wb: 1'b0, value: item_q[xlt_grant_index].slot};
+      end else if (item_q[xlt_grant_index].mark) begin
+        xlt_req_q.value <= MM_ENTRY_UNC;
+      end else begin
+        xlt_req_q.value <= MM_ENTRY_UNMAPPED;
+      end
+    end
+  end
+
+  assign rebuild_xlt_req_valid = xlt_valid_q;
+  assign rebuild_xlt_req = xlt_req_q;
+
+  // RANDOM READS
+  // Directory words and token-table entries share one id, so answers return in order and a tag
+  // queue names the context of each.
+  logic fetch_grant_valid;
+  logic [CONTEXT_W-1:0] fetch_grant_index;
+  logic [CONTEXTS-1:0] fetch_grant;
+  logic fetch_take;
+  logic fetch_valid_q;
+  dram_a_t fetch_ar_q;
+  logic fetch_ar_ready;
+  logic fetch_free;
+  logic [FETCH_COUNT_W-1:0] fetch_open_q;
+  // verilator lint_off UNUSEDSIGNAL
+  logic tag_valid;  // watched by the checker
+  // verilator lint_on UNUSEDSIGNAL
+  fetch_tag_t tag_in;
+  fetch_tag_t tag_out;
+  logic fetch_back;
+  // verilator lint_off UNUSEDSIGNAL
+  logic tag_in_ready;  // watched by the checker
+  logic [FETCH_COUNT_W-1:0] tag_count;
+  logic tag_almost_full;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign fetch_free = !fetch_valid_q || fetch_ar_ready;
+  assign fetch_take = fetch_grant_valid && fetch_free && 32'(fetch_open_q) < FETCHES;
+  assign fetch_back = dram_rebuild_r_valid && dram_rebuild_r.id == MM_DRAM_LID_W'(FETCH_ID);
+
+  mm_rr_arb #(
+      .REQUESTERS(CONTEXTS)
+  ) u_fetch_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (wants_fetch),
+      .accept     (fetch_take),
+      .grant_valid(fetch_grant_valid),
+      .grant      (fetch_grant),
+      .grant_index(fetch_grant_index)
+  );
+
+  always_comb begin
+    tag_in = '0;
+    tag_in.ctx = fetch_grant_index;
+    tag_in.directory = state_q[fetch_grant_index] == SWAP_DIR;
+    tag_in.lane = tag_in.directory ?
+        3'(mm_lpn_mpn(item_q[fetch_grant_index].lpn)) : {2'b00, fetch_ppa_q[fetch_grant_index][0]};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_valid_q <= 1'b0;
+      fetch_open_q  <= '0;
+    end else begin
+      if (fetch_free) begin
+        fetch_valid_q <= fetch_take;
+      end
+      fetch_open_q <= fetch_open_q + FETCH_COUNT_W'(fetch_take) - FETCH_COUNT_W'(fetch_back);
+    end
+  end
+
+  // The facts of the slot's superblock give its scan index, and the index places the slot's entry
+  always_ff @(posedge clk) begin
+    if (fetch_take) begin
+      logic [31:0] slot;
+      slot = 32'(fetch_ppa_q[fetch_grant_index]) & ((32'd1 << SLOT_BITS) - 1);
+      fetch_ar_q.id  <= MM_DRAM_LID_W'(FETCH_ID);
+      fetch_ar_q.len <= 8'd0;
+      if (state_q[fetch_grant_index] == SWAP_DIR) begin
+        fetch_ar_q.addr <= dir_base +
+            MM_DRAM_ADDR_W'({mm_lpn_mpn(item_q[fetch_grant_index].lpn) >> 3, 5'd0});
+      end else begin
+        fetch_ar_q.addr <= table_base_q + MM_DRAM_ADDR_W'(
+            ((64'(facts_index_q[fetch_grant_index]) << SLOT_BITS) | 64'(slot)) << 4) &
+            ~MM_DRAM_ADDR_W'(31);
+      end
+    end
+  end
+
+  mm_fifo #(
+      .WIDTH($bits(fetch_tag_t)),
+      .DEPTH(FETCHES)
+  ) u_tags (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (fetch_take),
+      .in_ready   (tag_in_ready),
+      .in_data    (tag_in),
+      .out_valid  (tag_valid),
+      .out_ready  (fetch_back),
+      .out_data   (tag_out),
+      .count      (tag_count),
+      .almost_full(tag_almost_full)
+  );
+
+  logic [31:0] fetch_word;
+  // Bits 127:84 of a token-table entry are zero
+  // verilator lint_off UNUSEDSIGNAL
+  logic [127:0] fetch_entry;
+  // verilator lint_on UNUSEDSIGNAL
+  found_e fetch_found;
+  token_t fetch_token;
+
+  assign fetch_word  = dram_rebuild_r.data[tag_out.lane*32+:32];
+  assign fetch_entry = tag_out.lane[0] ? dram_rebuild_r.data[255:128] : dram_rebuild_r.data[127:0];
+  assign fetch_token = fetch_entry[$bits(token_t)-1:0];
+
+  always_comb begin
+    unique case (fs_status_e'(fetch_entry[$bits(
+        token_t
+    )+:3]))
+      FS_OK:     fetch_found = FOUND_TOKEN;
+      FS_ERASED: fetch_found = FOUND_ERASED;
+      default:   fetch_found = FOUND_UNREAD;
+    endcase
+  end
+
+  // READ PORT
+  // The stream and the random reads alternate, and a read offered and not taken keeps the port.
+  logic ar_fetch_q;  // the last read offered was a random read
+  logic ar_locked_q;
+  logic ar_pick_fetch;
+
+  always_comb begin
+    if (ar_locked_q) begin
+      ar_pick_fetch = ar_fetch_q;
+    end else if (fetch_valid_q && stream_ar_valid) begin
+      ar_pick_fetch = !ar_fetch_q;
+    end else begin
+      ar_pick_fetch = fetch_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_fetch_q  <= 1'b0;
+      ar_locked_q <= 1'b0;
+    end else begin
+      ar_locked_q <= rebuild_dram_ar_valid && !rebuild_dram_ar_ready;
+      if (rebuild_dram_ar_valid) begin
+        ar_fetch_q <= ar_pick_fetch;
+      end
+    end
+  end
+
+  assign rebuild_dram_ar_valid = ar_pick_fetch ? fetch_valid_q : stream_ar_valid;
+  assign rebuild_dram_ar = ar_pick_fetch ? fetch_ar_q : stream_ar;
+  assign fetch_ar_ready = ar_pick_fetch && rebuild_dram_ar_ready;
+  assign stream_ar_ready = !ar_pick_fetch && rebuild_dram_ar_ready;
+
+  // FACTS
+  // The query is registered, the feed's RAM answers one cycle later.
+  logic facts_grant_valid;
+  logic [CONTEXT_W-1:0] facts_grant_index;
+  logic [CONTEXTS-1:0] facts_grant;
+  logic facts_answer_q;
+  logic [CONTEXT_W-1:0] facts_ctx_q;
+  logic [CONTEXT_W-1:0] facts_answer_ctx_q;
+  sb_t facts_sb_q;
+
+  mm_rr_arb #(
+      .REQUESTERS(CONTEXTS)
+  ) u_facts_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (wants_facts),
+      .accept     (facts_grant_valid),
+      .grant_valid(facts_grant_valid),
+      .grant      (facts_grant),
+      .grant_index(facts_grant_index)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      facts_query_valid <= 1'b0;
+      facts_answer_q <= 1'b0;
+    end else begin
+      facts_query_valid <= facts_grant_valid;
+      facts_answer_q <= facts_query_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (facts_grant_valid) begin
+      facts_ctx_q <= facts_grant_index;
+      facts_sb_q  <= sb_t'(32'(fetch_ppa_q[facts_grant_index]) >> SLOT_BITS);
+    end
+    facts_answer_ctx_q <= facts_ctx_q;
+  end
+
+  assign facts_query_sb = facts_sb_q;
+
+  // FLASH READS
+  // One slot is read into the first read frame, whose data is never used. The token comes back
+  // in the status.
+  logic flash_grant_valid;
+  logic [CONTEXT_W-1:0] flash_grant_index;
+  logic [CONTEXTS-1:0] flash_grant;
+  logic flash_free;
+  logic flash_take;
+  logic flash_valid_q;
+  flash_read_t flash_read_q;
+  found_e flash_found;
+
+  assign flash_free = !flash_valid_q || rebuild_sched_read_ready;
+  assign flash_take = flash_grant_valid && flash_free;
+
+  mm_rr_arb #(
+      .REQUESTERS(CONTEXTS)
+  ) u_flash_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (wants_flash),
+      .accept     (flash_take),
+      .grant_valid(flash_grant_valid),
+      .grant      (flash_grant),
+      .grant_index(flash_grant_index)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flash_valid_q <= 1'b0;
+    end else if (flash_free) begin
+      flash_valid_q <= flash_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flash_take) begin
+      flash_read_q <= '0;
+      flash_read_q.ctx <= ctx_t'(flash_grant_index);
+      flash_read_q.ppa <= fetch_ppa_q[flash_grant_index];
+      flash_read_q.dest <= frame_t'((table_base_q - TABLE_OFFSET) >> 12);
+    end
+  end
+
+  assign rebuild_sched_read_valid = flash_valid_q;
+  assign rebuild_sched_read = flash_read_q;
+
+  always_comb begin
+    unique case (sched_rebuild_read_done.status)
+      FS_OK:     flash_found = FOUND_TOKEN;
+      FS_ERASED: flash_found = FOUND_ERASED;
+      default:   flash_found = FOUND_UNREAD;
+    endcase
+  end
+
+  // JUDGE
+  logic judge_grant_valid;
+  logic [CONTEXT_W-1:0] judge_grant_index;
+  logic [CONTEXTS-1:0] judge_grant;
+  logic judge_free;
+  logic judge_take;
+  logic judge_valid_q;
+  rebuild_judge_t judge_q;
+  logic judge_ready;
+  logic verdict_valid;
+  // Only the context and the verdict are used, since the context keeps the entry and the slot
+  // verilator lint_off UNUSEDSIGNAL
+  rebuild_verdict_t verdict;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign judge_free = !judge_valid_q || judge_ready;
+  assign judge_take = judge_grant_valid && judge_free;
+
+  mm_rr_arb #(
+      .REQUESTERS(CONTEXTS)
+  ) u_judge_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (wants_judge),
+      .accept     (judge_take),
+      .grant_valid(judge_grant_valid),
+      .grant      (judge_grant),
+      .grant_index(judge_grant_index)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      judge_valid_q <= 1'b0;
+    end else if (judge_free) begin
+      judge_valid_q <= judge_take;
+    end
+  end
+
+  // The trim input stays unused, since the trims are applied after every token.
+  always_ff @(posedge clk) begin
+    if (judge_take) begin
+      judge_q <= '0;
+      judge_q.ctx <= ctx_t'(judge_grant_index);
+      judge_q.slot <= item_q[judge_grant_index].slot;
+      judge_q.token <= '{
+          kind: TOKEN_DATA,
+          id: item_q[judge_grant_index].lpn,
+          version: item_q[judge_grant_index].version
+      };
+      judge_q.entry <= entry_q[judge_grant_index];
+      judge_q.target_ok <= target_ok_q[judge_grant_index];
+      judge_q.target <= target_q[judge_grant_index];
+      judge_q.stamp <= stamp_q[judge_grant_index];
+    end
+  end
+
+  mm_rebuild_token u_token (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .judge_valid  (judge_valid_q),
+      .judge_ready  (judge_ready),
+      .judge        (judge_q),
+      .verdict_valid(verdict_valid),
+      .verdict_ready(1'b1),
+      .verdict      (verdict)
+  );
+
+  // CONTEXT STATE
+  logic [CONTEXT_W-1:0] xlt_answer_ctx;
+  logic [CONTEXT_W-1:0] flash_answer_ctx;
+  logic [CONTEXT_W-1:0] verdict_ctx;
+  token_t erased_target;
+
+  assign xlt_answer_ctx = CONTEXT_W'(xlt_rebuild_rsp.ctx);
+  assign flash_answer_ctx = CONTEXT_W'(sched_rebuild_read_done.ctx);
+  assign verdict_ctx = CONTEXT_W'(verdict.ctx);
+
+  // An erased slot, or one in a superblock erased in the replay, is taken as a slot of another
+  // LPN, which a pad token stands for (DR-20).
+  assign erased_target = '{kind: TOKEN_PAD, id: '0, version: '0};
+
+  swap_state_e state_d[CONTEXTS];
+  rebuild_swap_item_t item_d[CONTEXTS];
+  entry_t entry_d[CONTEXTS];
+  version_t stamp_d[CONTEXTS];
+  logic stamp_known_d[CONTEXTS];
+  logic for_stamp_d[CONTEXTS];
+  ppa_t fetch_ppa_d[CONTEXTS];
+  logic target_ok_d[CONTEXTS];
+  token_t target_d[CONTEXTS];
+  sb_t facts_index_d[CONTEXTS];
+
+  // A trim or mark wins over an entry without a PPA, and over a slot whose token is not a newer
+  // write of its LPN. A slot outside the scanned set or unreadable can only hold a write from the
+  // map-page copy, which is older than the stamp and so older than the trim.
+  function automatic logic trim_wins(lpn_t lpn, version_t version, entry_t entry, logic target_ok,
+                                     token_t target);
+    return !mm_entry_is_ppa(entry) || !target_ok || target.kind != TOKEN_DATA || target.id != lpn ||
+        target.version < version;
+  endfunction
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      logic   entry_known;  // the entry has just arrived and picks the next step
+      logic   stamp_found;  // the stamp has just been found and picks the next step
+      logic   target_found;  // the token of the entry's slot has just been found
+      entry_t arrived_entry;
+      logic   directory_back;
+      logic   token_back;
+      found_e found;
+      token_t found_token;
+
+      state_d[c] = state_q[c];
+      item_d[c] = item_q[c];
+      entry_d[c] = entry_q[c];
+      stamp_d[c] = stamp_q[c];
+      stamp_known_d[c] = stamp_known_q[c];
+      for_stamp_d[c] = for_stamp_q[c];
+      fetch_ppa_d[c] = fetch_ppa_q[c];
+      target_ok_d[c] = target_ok_q[c];
+      target_d[c] = target_q[c];
+      facts_index_d[c] = facts_index_q[c];
+      entry_known = 1'b0;
+      stamp_found = 1'b0;
+      target_found = 1'b0;
+      arrived_entry = xlt_rebuild_rsp.entry;
+
+      directory_back = state_q[c] == SWAP_FETCH_WAIT && fetch_back && tag_out.ctx == CONTEXT_W'(c)
+          && tag_out.directory;
+      token_back = state_q[c] == SWAP_FETCH_WAIT && ((fetch_back && tag_out.ctx == CONTEXT_W'(c) &&
+          !tag_out.directory) || (sched_rebuild_read_done_valid &&
+          flash_answer_ctx == CONTEXT_W'(c)));
+      found = (fetch_back && tag_out.ctx == CONTEXT_W'(c)) ? fetch_found : flash_found;
+      found_token = (fetch_back && tag_out.ctx == CONTEXT_W'(c)) ? fetch_token :
+          sched_rebuild_read_done.token;
+
+      unique case (state_q[c])
+        SWAP_FREE: begin
+          if (load && (step_q == STEP_TRIMS ? c == 0 : load_onehot[c])) begin
+            item_d[c] = item;
+            stamp_known_d[c] = 1'b0;
+            for_stamp_d[c] = 1'b0;
+            // A trim needs the stamp first, since only a trim newer than it is applied
+            state_d[c] = item.trim ? SWAP_DIR : SWAP_LOOKUP;
+          end
+        end
+        SWAP_LOOKUP: begin
+          if (xlt_take && xlt_grant[c]) state_d[c] = SWAP_LOOKUP_WAIT;
+        end
+        SWAP_LOOKUP_WAIT, SWAP_CAS_WAIT: begin
+          if (xlt_rebuild_rsp_valid && xlt_answer_ctx == CONTEXT_W'(c)) begin
+            if (state_q[c] == SWAP_CAS_WAIT && xlt_rebuild_rsp.cas_ok) begin
+              state_d[c] = SWAP_FREE;
+            end else begin
+              // A lost swap is judged again against the entry that beat it
+              entry_d[c]  = arrived_entry;
+              entry_known = 1'b1;
+            end
+          end
+        end
+        SWAP_DIR, SWAP_TABLE: begin
+          if (fetch_take && fetch_grant[c]) state_d[c] = SWAP_FETCH_WAIT;
+        end
+        SWAP_FACTS: begin
+          if (facts_grant_valid && facts_grant[c]) state_d[c] = SWAP_FACTS_WAIT;
+        end
+        SWAP_FACTS_WAIT: begin
+          if (facts_answer_q && facts_answer_ctx_q == CONTEXT_W'(c)) begin
+            facts_index_d[c] = facts_answer.index;
+            if (facts_answer.erased) begin
+              if (for_stamp_q[c]) begin
+                stamp_d[c]  = '0;
+                stamp_found = 1'b1;
+              end else begin
+                target_ok_d[c] = 1'b1;
+                target_d[c] = erased_target;
+                target_found = 1'b1;
+              end
+            end else if (facts_answer.scanned) begin
+              state_d[c] = SWAP_TABLE;
+            end else if (item_q[c].trim && !for_stamp_q[c]) begin
+              target_ok_d[c] = 1'b0;
+              target_found   = 1'b1;
+            end else begin
+              state_d[c] = SWAP_FLASH;
+            end
+          end
+        end
+        SWAP_FLASH: begin
+          if (flash_take && flash_grant[c]) state_d[c] = SWAP_FETCH_WAIT;
+        end
+        SWAP_FETCH_WAIT: begin
+          if (directory_back) begin
+            // A page never written, or lost, has no copy and takes stamp 0
+            if (fetch_word[31] == 1'b0 && mm_entry_is_ppa(entry_t'(fetch_word))) begin
+              fetch_ppa_d[c] = ppa_t'(fetch_word);
+              for_stamp_d[c] = 1'b1;
+              state_d[c] = SWAP_FACTS;
+            end else begin
+              stamp_d[c]  = '0;
+              stamp_found = 1'b1;
+            end
+          end else if (token_back) begin
+            if (for_stamp_q[c]) begin
+              stamp_d[c] = (found == FOUND_TOKEN && found_token.kind == TOKEN_MAP) ?
+                  found_token.version : '0;
+              stamp_found = 1'b1;
+            end else begin
+              target_ok_d[c] = found != FOUND_UNREAD;
+              target_d[c] = found == FOUND_TOKEN ? found_token : erased_target;
+              target_found = 1'b1;
+            end
+          end
+        end
+        SWAP_JUDGE: begin
+          if (judge_take && judge_grant[c]) state_d[c] = SWAP_JUDGE_WAIT;
+        end
+        SWAP_JUDGE_WAIT: begin
+          if (verdict_valid && verdict_ctx == CONTEXT_W'(c)) begin
+            state_d[c] = verdict.verdict == VERDICT_KEEP ? SWAP_FREE : SWAP_CAS;
+          end
+        end
+        SWAP_TRIM_JUDGE: begin
+          state_d[c] = trim_wins(item_q[c].lpn, item_q[c].version, entry_q[c], target_ok_q[c],
+                                 target_q[c]) ? SWAP_CAS : SWAP_FREE;
+        end
+        SWAP_CAS: begin
+          if (xlt_take && xlt_grant[c]) state_d[c] = SWAP_CAS_WAIT;
+        end
+        default: begin
+          state_d[c] = SWAP_FREE;
+        end
+      endcase
+
+      // NEXT STEP
+      // An entry with a PPA needs the token of its slot, and one without needs the stamp of the
+      // map-page copy. A trim goes on only while it is newer than that stamp.
+      if (entry_known) begin
+        if (mm_entry_is_ppa(arrived_entry)) begin
+          fetch_ppa_d[c] = arrived_entry.value;
+          for_stamp_d[c] = 1'b0;
+          state_d[c] = SWAP_FACTS;
+        end else if (!stamp_known_q[c]) begin
+          state_d[c] = SWAP_DIR;
+        end else begin
+          state_d[c] = item_q[c].trim ? SWAP_TRIM_JUDGE : SWAP_JUDGE;
+        end
+      end
+      if (stamp_found) begin
+        stamp_known_d[c] = 1'b1;
+        for_stamp_d[c]   = 1'b0;
+        if (item_q[c].trim) begin
+          state_d[c] = item_q[c].version > stamp_d[c] ? SWAP_LOOKUP : SWAP_FREE;
+        end else begin
+          state_d[c] = SWAP_JUDGE;
+        end
+      end
+      if (target_found) begin
+        state_d[c] = item_q[c].trim ? SWAP_TRIM_JUDGE : SWAP_JUDGE;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        state_q[c] <= SWAP_FREE;
+        stamp_known_q[c] <= 1'b0;
+        for_stamp_q[c] <= 1'b0;
+      end
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        state_q[c] <= state_d[c];
+        stamp_known_q[c] <= stamp_known_d[c];
+        for_stamp_q[c] <= for_stamp_d[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      item_q[c] <= item_d[c];
+      entry_q[c] <= entry_d[c];
+      stamp_q[c] <= stamp_d[c];
+      fetch_ppa_q[c] <= fetch_ppa_d[c];
+      target_ok_q[c] <= target_ok_d[c];
+      target_q[c] <= target_d[c];
+      facts_index_q[c] <= facts_index_d[c];
+    end
+  end
+
+endmodule
