@@ -10,7 +10,8 @@ module mm_rebuild_count
     parameter int unsigned LOGICAL_PAGES = MM_LOGICAL_PAGES,
     parameter int unsigned WINDOW = 65536,  // block counters held on chip
     parameter int unsigned LOOKUPS = MM_XLT_CREDITS_GC,  // lookups in flight
-    parameter int unsigned READ_ID = 65
+    parameter int unsigned READ_ID = 68,
+    parameter int unsigned WRITE_ID = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,8 +27,8 @@ module mm_rebuild_count
     input  logic     rebuild_xlt_req_ready,
     output xlt_req_t rebuild_xlt_req,
     input  logic     xlt_rebuild_rsp_valid,
-    // Only the entry of a lookup answer, the data of a read beat and the valid of a write answer
-    // are used
+    // Only the entry of a lookup answer, the id and data of a read beat and the id of a write
+    // answer are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  xlt_rsp_t xlt_rebuild_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -35,7 +36,7 @@ module mm_rebuild_count
     output logic    rebuild_dram_ar_valid,
     input  logic    rebuild_dram_ar_ready,
     output dram_a_t rebuild_dram_ar,
-    input  logic    dram_rebuild_r_valid,   // beats of this unit only
+    input  logic    dram_rebuild_r_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input  dram_r_t dram_rebuild_r,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -109,6 +110,13 @@ module mm_rebuild_count
   // verilator lint_on UNUSEDSIGNAL
 
   count_state_e state_q;
+  logic beat_back;
+  logic write_back;
+
+  // Other steps share the port, so only answers with this unit's ids count
+  assign beat_back  = dram_rebuild_r_valid && dram_rebuild_r.id == MM_DRAM_LID_W'(READ_ID);
+  assign write_back = dram_rebuild_b_valid && dram_rebuild_b.id == MM_DRAM_LID_W'(WRITE_ID);
+
   logic [PASS_W-1:0] pass_q;
   logic [CLEAR_W-1:0] clear_q;
   logic state_clear;
@@ -154,7 +162,7 @@ module mm_rebuild_count
   ) u_dir_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (dram_rebuild_r_valid && state_directory),
+      .in_valid   (beat_back && state_directory),
       .in_ready   (dir_fifo_in_ready),
       .in_data    (dram_rebuild_r.data),
       .out_valid  (dir_fifo_valid),
@@ -343,7 +351,7 @@ module mm_rebuild_count
   ) u_line_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (dram_rebuild_r_valid && state_write),
+      .in_valid   (beat_back && state_write),
       .in_ready   (line_fifo_in_ready),
       .in_data    (dram_rebuild_r.data),
       .out_valid  (line_fifo_valid),
@@ -395,7 +403,7 @@ module mm_rebuild_count
         if (rebuild_dram_w_ready) w_pending_q <= 1'b0;
       end
       writes_open_q <= writes_open_q + WRITES_W'(rebuild_dram_aw_valid && rebuild_dram_aw_ready) -
-          WRITES_W'(dram_rebuild_b_valid);
+          WRITES_W'(write_back);
     end
   end
 
@@ -415,7 +423,7 @@ module mm_rebuild_count
   end
 
   assign rebuild_dram_aw_valid = aw_pending_q;
-  assign rebuild_dram_aw = '{id: '0, addr: write_address_q, len: 8'd0};
+  assign rebuild_dram_aw = '{id: MM_DRAM_LID_W'(WRITE_ID), addr: write_address_q, len: 8'd0};
   assign rebuild_dram_w_valid = w_pending_q;
   assign rebuild_dram_w = '{data: write_line_q, strb: '1, last: 1'b1};
 

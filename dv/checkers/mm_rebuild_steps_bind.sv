@@ -21,9 +21,9 @@ bind mm_rebuild_count mm_rebuild_count_chk #(
     .rebuild_dram_w_valid (rebuild_dram_w_valid),
     .rebuild_dram_w_ready (rebuild_dram_w_ready),
     .rebuild_dram_w       (rebuild_dram_w),
-    .dir_push             (dram_rebuild_r_valid && state_directory),
+    .dir_push             (beat_back && state_directory),
     .dir_fifo_in_ready    (dir_fifo_in_ready),
-    .line_push            (dram_rebuild_r_valid && state_write),
+    .line_push            (beat_back && state_write),
     .line_fifo_in_ready   (line_fifo_in_ready)
 );
 
