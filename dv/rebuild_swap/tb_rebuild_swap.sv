@@ -438,30 +438,43 @@ module tb_rebuild_swap;
         scanned_tokens[lpn] = {};
         scanned_slots[lpn] = {};
         case (pick)
-          0: start_entry[lpn] = MM_ENTRY_UNMAPPED;
-          1: start_entry[lpn] = MM_ENTRY_UNC;
-          2: start_entry[lpn] = '{wb: 1'b1, value: ppa_t'($urandom % 1024)};
+          0: begin
+            start_entry[lpn] = MM_ENTRY_UNMAPPED;
+            seen("first entry unmapped");
+          end
+          1: begin
+            start_entry[lpn] = MM_ENTRY_UNC;
+            seen("first entry uncorrectable");
+          end
+          2: begin
+            start_entry[lpn] = '{wb: 1'b1, value: ppa_t'($urandom % 1024)};
+            seen("first entry in the write buffer");
+          end
           3, 4: begin
             // An older write of the LPN outside the scanned set
             ppa_t old = free_slot(random_sb(0), 0);
             put_slot(old, FS_OK, '{kind: TOKEN_DATA, id: lpn, version: new_version(stamp - 50, 40)});
             start_entry[lpn] = '{wb: 1'b0, value: old};
+            seen("older write in flash");
           end
           5: begin
             // A slot that now holds another LPN
             ppa_t old = free_slot(random_sb(0), 0);
             put_slot(old, FS_OK, '{kind: TOKEN_DATA, id: lpn + 1, version: new_version(stamp, 40)});
             start_entry[lpn] = '{wb: 1'b0, value: old};
+            seen("slot of another LPN");
           end
           6: begin
             ppa_t old = free_slot(random_sb(0), 0);
             put_slot(old, FS_ERASED, '0);
             start_entry[lpn] = '{wb: 1'b0, value: old};
+            seen("slot reads erased");
           end
           7: begin
             ppa_t old = free_slot(random_sb(0), 0);
             put_slot(old, FS_UNCORRECTABLE, '0);
             start_entry[lpn] = '{wb: 1'b0, value: old};
+            seen("slot reads uncorrectable");
           end
           8: begin
             // A write of the LPN in a scanned superblock, which the scan reports as a token too
@@ -471,11 +484,13 @@ module tb_rebuild_swap;
             scanned_tokens[lpn].push_back(token);
             scanned_slots[lpn].push_back(old);
             start_entry[lpn] = '{wb: 1'b0, value: old};
+            seen("scanned write");
           end
           9: begin
             ppa_t old = free_slot(random_sb(1), 0);
             put_slot(old, ($urandom % 2) ? FS_ERASED : FS_UNCORRECTABLE, '0);
             start_entry[lpn] = '{wb: 1'b0, value: old};
+            seen("scanned slot unreadable or erased");
           end
           default: begin
             // Relocated by GC after the checkpoint with its version, and the victim erased in
@@ -646,6 +661,16 @@ module tb_rebuild_swap;
     if (interfere_percent > 0 && u_xlt.swaps == u_xlt.swaps_won) fail("no swap was lost");
     if (flash_reads == 0) fail("no slot was read from flash");
     if (!case_seen.exists("entry changed")) fail("no entry changed");
+    if ($test$plusargs("every_case")) begin
+      string cases[$] = '{"first entry unmapped", "first entry uncorrectable",
+                          "first entry in the write buffer", "older write in flash",
+                          "slot of another LPN", "slot reads erased", "slot reads uncorrectable",
+                          "scanned write", "scanned slot unreadable or erased", "relocated",
+                          "copy scanned", "copy in flash", "copy unreadable", "no copy"};
+      foreach (cases[index]) begin
+        if (!case_seen.exists(cases[index])) fail($sformatf("case never drawn: %s", cases[index]));
+      end
+    end
     if (trim_weight > 0 && (!case_seen.exists("trimmed") || !case_seen.exists("marked"))) begin
       fail("no trim or no mark took effect");
     end
