@@ -1779,7 +1779,8 @@ opened after it. With C = ``CKPT_CLOSES`` that is at most C + 69 superblocks:
 - 16 opened by the next checkpoint before the cut.
 
 At the default geometry and C = 16 that is 85 superblocks, about 17 s of token
-reads at the full channel rate, and the recount adds about one second.
+reads at the full channel rate. The recount adds at least 141 s (see
+`Rebuild time`_).
 ``CKPT_CLOSES`` of 0 would leave the scan unbounded, so it is taken as 1.
 
 Checkpoint superblocks
@@ -2071,10 +2072,10 @@ Rebuild
    wins a tie against the copy the directory names.
 5. Each data token is checked against the map by the token rule below.
 6. The valid counts of every superblock and block are recomputed from the
-   rebuilt map (DR-14). Every map page is read once, each entry that holds a
-   PPA counts one slot of its block, and each directory entry counts four. At
-   the default geometry this reads 7.5 GB from flash and takes about a second
-   at the channel rate.
+   rebuilt map (DR-14). Each entry that holds a PPA counts one slot of its
+   block, and each directory entry counts four. The counts of one window of
+   blocks are kept on chip, so the map is read once per window (see
+   `Recount`_).
 7. The version counter is set one above the highest of the start record's
    value, every replayed version and every token and stamp scanned (DR-22).
 8. The front end replays the trims and ring slots it kept, in order (see
@@ -2214,9 +2215,10 @@ inconsistent journal sends no pulse.
 The unit contains the sequence itself, the journal side
 (``mm_rebuild_journal``), the image load (``mm_rebuild_image``), the replay
 applier (``mm_rebuild_apply``), the token scan (``mm_rebuild_scan``) and the
-map-page step (``mm_rebuild_maps``). The token rule (``mm_rebuild_token``) is
-built but not yet instantiated in it, and the token and trim swaps and the
-recount are not built. The steps run in this order.
+map-page step (``mm_rebuild_maps``). The token and trim swaps
+(``mm_rebuild_swap``, which holds the token rule ``mm_rebuild_token``) and the
+recount (``mm_rebuild_count``) are built with unit benches of their own, but
+the sequence does not run them yet. The steps run in this order.
 
 1. The journal side reads the journal and finds the head and the latest
    complete root (see below). It replays the records from the start record of
@@ -2274,8 +2276,8 @@ journal side with no other step. The replay ends when the journal side is done
 and the applier has every write response.
 
 The token scan and the map-page step follow the replay. Steps 5 to 7 are to
-run between the map-page step and the load of mm_blk, and until they exist the
-sequence goes straight on to the load. ``rebuild_blk_load`` is then pulsed and
+run between the map-page step and the load of mm_blk, and until the sequence
+starts them it goes straight on to the load. ``rebuild_blk_load`` is then pulsed and
 answered by ``blk_rebuild_load_done``, after which ``rebuild_ckpt_head_set``
 and ``rebuild_xlt_version_set`` are pulsed together and done is set. The lookup
 port is tied off. A start while ``CTRL.enable`` is set or a rebuild runs is
@@ -2339,9 +2341,10 @@ could be read), the stamp of the map-page copy and the newest trim or mark of
 the LPN. The verdict is keep, apply to an empty entry (case one) or apply over
 an older slot (case two), and it returns the entry it was judged against as the
 expected value of the swap. A token of another kind, and an entry whose slot
-is uncorrectable, are kept. The unit does not yet take the DR-20 input (slot
-read erased, or superblock erased in the replay), which must make an entry
-count as pointing to a different LPN.
+is uncorrectable, are kept. The unit has no input of its own for DR-20. The
+swap step hands it a pad token as the target when the slot reads erased or its
+superblock was erased in the replay, and a pad token is never a write of the
+LPN, so the entry counts as pointing to a different LPN.
 
 Image load
 ~~~~~~~~~~
@@ -2405,6 +2408,85 @@ Copies are taken one at a time, so a later copy of a page always sees the
 entry that an earlier one wrote. The cost is about four DRAM round trips per
 copy, and about one flash read more when the named copy lies outside the scan.
 
+Token and trim swaps
+~~~~~~~~~~~~~~~~~~~~
+
+``mm_rebuild_swap`` runs steps 5 and 6. It first reads the state of every
+superblock from the applier and writes a RAM of ``SUPERBLOCKS`` entries with
+the scan mark, the scan index and an erased bit, which is set for a superblock
+whose last event in the replay left it free or retired. A second RAM maps each
+scan index back to its superblock. ``mm_rebuild_feed`` then streams the token
+table front to back in bursts and hands on every entry of status 0 whose token
+is a data token, with its PPA. Once every token has been applied it streams
+the trim list in the same way, and hands on each ``JR_TRIM`` and each
+``JR_UNC`` of a data slot.
+
+Each swap runs in one of 32 contexts, which keep the item, the entry, the
+stamp and the target token. A context moves through these steps:
+
+1. The entry of the LPN is looked up through mm_xlt (``XOP_LOOKUP``,
+   requester ``REQ_GC``, the context number as ``ctx``).
+2. An entry that holds a PPA needs the token of that slot. The slot's
+   superblock is looked up in the RAM above. An erased superblock gives a pad
+   token at once (DR-20), a scanned one a read of its token-table entry, and
+   any other a one-slot flash read into read frame 0. A read of status 4 also
+   gives a pad token, and status 3 leaves the target unreadable.
+3. An entry without a PPA needs the stamp instead. The directory word of the
+   map page is read, and the token of the copy it names is found as in step 2.
+   A directory entry that is unmapped or lost, and a copy that cannot be read
+   as a map token, give stamp 0.
+4. The judge is ``mm_rebuild_token`` with the trim input unused.
+5. A verdict other than keep is applied as an ``XOP_CAS`` from the entry the
+   token was judged against to its slot. A lost swap takes the entry that beat
+   it and goes back to step 2.
+
+Any number of contexts can work on one LPN. The compare-and-swap makes their
+order irrelevant, because every applied token only lets newer tokens of the
+LPN in after it, so the newest token that the first entry lets in always ends
+in the map. The lookup and swap requests, the DRAM reads, the flash reads and
+the judge each have a round-robin arbiter over the contexts and a registered
+output. The DRAM reads of the contexts use id 67 and the streams id 66, and
+the answers of id 67 return in order and are matched with a tag queue of 16.
+
+Trims and marks run one at a time in context 0, in journal order. A trim first
+gets its stamp and is dropped unless it is newer. It is then looked up and
+wins unless the entry's slot holds a newer write of the LPN, in which case it
+is dropped. A trim writes 0x7FFF_FFFF and a data mark 0x7FFF_FFFE, with the
+same compare-and-swap and retry as a token. The token of the entry's slot is
+read only from the token table. A slot outside the scanned set, or one that
+cannot be read, can only hold the entry of the map-page copy, whose writes are
+all older than the stamp and so older than the trim. A ``JR_UNC`` with the map
+flag is skipped, because the next load of that map page reads it
+uncorrectable again.
+
+Recount
+~~~~~~~
+
+``mm_rebuild_count`` runs step 7. It holds the valid counts of a window of
+65,536 blocks in a counter RAM, four 11-bit counts per word, so one word
+matches one 32-byte line of the block table. Each pass covers the next window
+and works in three phases:
+
+1. The directory is read in bursts, and every entry that holds a PPA adds four
+   to its block.
+2. Every LPN from 0 to ``LOGICAL_PAGES`` - 1 is looked up through mm_xlt with
+   up to 64 lookups in flight, and every entry that holds a PPA adds one to
+   its block. Entries of other windows are ignored.
+3. Every block-table line of the window is read, takes the four counts in bits
+   63:53 of its entries and is written back whole. The counter word is cleared
+   as it is read out.
+
+An increment reads its counter word, adds, and writes it back in the next
+cycle, so the one write still in flight is forwarded to a read of the same
+word. The counter RAM is cleared once at the start. Reads use id 68 and writes
+id 3.
+
+We look the entries up through mm_xlt, rather than read the map pages, because
+the swaps of steps 5 and 6 leave their changes in the map cache, whose slots
+are internal to mm_xlt. A window of 65,536 blocks takes a counter RAM of
+720 Kbit. The default geometry has 2,097,152 blocks, so the recount takes 32
+passes, and every map page is read once per pass.
+
 Rebuild time
 ~~~~~~~~~~~~
 
@@ -2431,13 +2513,21 @@ read and 667 MB/s per channel. They have not been measured.
    * - map-page tokens
      - 1 us to 40 us per copy
      - DRAM latency, or a flash read when the named copy is not scanned
-   * - recount (not built)
-     - about 1 s
-     - channel rate (7.5 GB)
+   * - token swaps, 44.6 million tokens
+     - 1.4 s to 49 s
+     - four DRAM round trips of 250 ns per token over 32 contexts, or a flash
+       read when the entry's slot lies outside the scan
+   * - trim swaps
+     - up to 40 us per trim
+     - one trim at a time, with a flash read for a stamp outside the scan
+   * - recount, 32 passes
+     - at least 141 s
+     - one lookup per cycle, 1.875 billion per pass
 
 A scanned map superblock holds up to 131,072 copies, so the map-page step
 adds between 0.13 s and 5 s for each one (see ``known_issues.rst``). The
-rebuild therefore takes about 18 s plus that share.
+recount dominates. With it the rebuild takes at least 160 s, plus the share of
+the map-page step and of the swaps.
 
 Replay applier
 ~~~~~~~~~~~~~~

@@ -88,9 +88,12 @@ Not built
          the journal alone, and in mm_blk the load of its superblock table
          from the applier's read port (``rebuild_blk_sb_state``) and the
          recounted block table
-       - the token swaps of step 5 (``mm_rebuild_token`` is built but not yet
-         instantiated in ``mm_rebuild``) and the trim swaps of step 6
-       - the recount of the valid counts (step 7)
+       - the token and trim swaps of steps 5 and 6 and the recount of step 7
+         in the sequence. ``mm_rebuild_swap`` and ``mm_rebuild_count`` are
+         built and pass their benches (``dv/rebuild_swap``,
+         ``dv/rebuild_count``), but ``mm_rebuild`` does not start them, because
+         ``dv/rebuild_seq`` has no model of mm_xlt and checks the valid counts
+         that the replay leaves
 
        The sequence goes from the map-page step straight to the load of
        mm_blk, and the lookup port is tied off.
@@ -101,6 +104,43 @@ Not built
        the default geometry a scanned map superblock can add up to 5 s to the
        rebuild. Keeping several copies in flight, with later copies of the
        same map page held back, would remove most of it.
+   * - Recount of the rebuild, one pass per window
+     - ``mm_rebuild_count`` keeps the counts of 65,536 blocks on chip, so at
+       the default geometry it looks up all 1.875 billion LPNs in each of 32
+       passes and takes at least 141 s. One pass would need a counter for each
+       of the 2,097,152 blocks (23 Mbit), or counts kept in DRAM. The lookups
+       also make the step too slow for a bench at a large ``LOGICAL_PAGES``.
+   * - Stamp of a map page without a readable copy
+     - The swap step takes stamp 0 when the directory entry is unmapped or
+       lost, or names a copy that reads uncorrectable or lies in a superblock
+       erased in the replay, so any scanned token of that page can take an
+       entry without a PPA. For a lost page this can bring back a write from
+       before the loss, where the interface promises the uncorrectable value.
+       The ``JR_MAP_LOST`` record carries no version to decide it.
+   * - Map-page marks in the trim step
+     - A ``JR_UNC`` with the map flag is skipped, on the ground that the next
+       load of the page reads the same copy uncorrectable again. A copy whose
+       read succeeds on that load would bring its entries back.
+   * - Trims against slots outside the scan
+     - The trim step does not read the token of an entry's slot outside the
+       scanned set, or of a scanned slot that could not be read, and lets the
+       trim win. This holds only while every such entry comes from the
+       map-page copy, whose writes are older than the stamp.
+   * - Scan index kept twice
+     - ``mm_rebuild_swap`` builds its own RAM of scan index and erased bit per
+       superblock, although ``mm_rebuild_scan`` already keeps a scan index
+       RAM with a read port. Taking the index from there and the erased bit
+       from the applier would save one RAM of ``SUPERBLOCKS`` entries.
+   * - Size of ``mm_rebuild_swap``
+     - About 700 lines without blank and comment lines, above the split at
+       about 600 lines. The context state and the resource arbiters are kept
+       together because every step of a context reads the grants.
+   * - Swaps and recount at the top level
+     - Neither has run with mm_xlt, mm_mshr and mm_sched. A map page that
+       reads uncorrectable during a lookup of the rebuild makes mm_mshr send a
+       ``JR_UNC`` record to mm_ckpt, whose DRAM client the rebuild holds.
+       Whether the fill, and the lookup with it, then waits until the rebuild
+       ends has not been checked.
    * - Block lookup of the rebuild reads
      - Image and token reads pass through the block lookup of mm_sched, which
        uses the remap state of mm_blk. Until mm_blk loads from the rebuilt
