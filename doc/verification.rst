@@ -107,6 +107,15 @@ Benches
      - mm_rebuild: random journals and flash contents through the image load,
        the journal side, the applier, the token scan and the map-page step
        (see `Rebuild unit benches`_).
+   * - ``rebuild_swap``
+     - mm_rebuild_swap with mm_rebuild_feed and mm_rebuild_token: scanned
+       tokens and trim lists applied through a model of mm_xlt, with the final
+       map checked against a model of steps 5 and 6 (see `Rebuild unit
+       benches`_).
+   * - ``rebuild_count``
+     - mm_rebuild_count in four passes and in one: random maps and
+       directories, with the block-table counts checked against a tally of
+       the map (see `Rebuild unit benches`_).
    * - ``common_blocks``
      - FIFO, skid buffer, arbiter, credit counter, priority encoder, the two
        RAM wrappers and the burst-fill writer (jobs of 1 to 7 and 1 to 40
@@ -1500,6 +1509,90 @@ Every verdict must be seen in at least 2% of the answers.
    * - ``rebuild_token/histories_no_trim_input``
      - 5,000 histories with the trim input of the rule left unused, so that
        only the trim step holds the trims.
+
+The ``rebuild_swap`` bench drives ``mm_rebuild_swap`` with four contexts at 4
+channels, 1 way, 1 plane, 16 pages per block and 16 superblocks. Superblocks
+0 to 5 are live and not scanned, 6 and 7 were erased in the replay, 8 to 13
+are scanned, 14 is scanned and was erased later in the replay, and 15 is
+retired. A model of the applier answers the superblock states, a flash model
+answers one-slot reads out of order from a table of slot contents, and
+``tb_rebuild_xlt`` keeps the map, answering lookups and compare-and-swaps out
+of order. Each round draws eight map pages whose directory copy is scanned,
+lies in flash, cannot be read or is missing, and 24 LPNs per page. The first
+entry of an LPN is unmapped, uncorrectable, a write-buffer slot, an older
+write in flash, a slot of another LPN, a slot that reads erased or
+uncorrectable, a scanned write, or a slot in an erased superblock whose write
+was relocated into the scan with its version (DR-20). Up to three newer or
+older tokens of the LPN are placed in scanned slots, and trims and data and
+map-page marks go into the trim list in version order.
+
+The model is written from the token rule and the trim step of the
+architecture. The newest token that the first entry lets in wins, which is
+every token when the first slot holds another LPN, reads erased or lies in an
+erased superblock, none when it cannot be read, and otherwise every token
+newer than the slot's write or than the stamp. Each kept trim or data mark
+newer than the stamp then applies in journal order unless the entry's slot
+holds a newer write of the LPN. To force lost swaps, the map model can change
+an entry right after answering its lookup, to a scanned token that the model
+would install on the way to its result. At the end every LPN must hold its
+expected entry, no other LPN may have been touched, and no slot of a scanned
+or erased superblock may have been read from flash.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Test
+     - What it checks
+   * - ``rebuild_swap/rule_cases``
+     - 40 rounds with every kind of first entry and directory copy drawn at
+       least once.
+   * - ``rebuild_swap/relocated``
+     - 20 rounds, mostly relocated writes, without trims.
+   * - ``rebuild_swap/trims_and_marks``
+     - 20 rounds with four times as many trims and marks. At least one trim
+       and one mark must take effect.
+   * - ``rebuild_swap/lost_swaps``
+     - 20 rounds with the map changed after 60% of the lookups. At least one
+       swap must be lost.
+   * - ``rebuild_swap/backpressure``
+     - 10 rounds with lookups taken at 30%, flash reads at 30%, DRAM reads at
+       40% with gaps, and long latencies.
+
+The ``rebuild_count`` bench runs two recount units side by side, one whose
+window holds a quarter of the 128 blocks (four passes) and one that holds all
+of them, at 4 channels, 1 way, 2 planes, 64 pages per block, 16 superblocks
+and 24,000 LPNs. Each round deals out distinct slots to map entries and
+four-slot plane pages to directory copies, mixes in unmapped, uncorrectable
+and write-buffer entries and unmapped and lost directory entries, and fills
+the block table with random entries. Every block must then hold the count of
+the bench's own tally, the other 53 bits of each entry must be unchanged, the
+counts must sum to the mapped entries plus four per directory copy, and every
+LPN must have been looked up once per pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Test
+     - What it checks
+   * - ``rebuild_count/random_map``
+     - Two rounds with 60% of the LPNs mapped.
+   * - ``rebuild_count/full_blocks``
+     - Six blocks filled to all 256 slots, so that increments of one counter
+       word follow each other.
+   * - ``rebuild_count/empty_map``
+     - No mapped entry, so every old count must become zero.
+   * - ``rebuild_count/backpressure``
+     - Lookups taken at 30% with latencies up to 200 cycles, and DRAM reads
+       and writes stalled.
+
+With the erased bit of the swap step held at zero (no DR-20), every
+``rebuild_swap`` test fails. With the trim condition always true, all but
+``relocated`` fail, and with the retry of a lost swap removed, all fail. With
+the forwarding of the counter write removed, every ``rebuild_count`` test but
+``empty_map`` fails. These faults were planted by hand and are not rows of
+``dv/mutants.tsv``.
 
 The ``rebuild`` bench also checks, with every event, that the journal side
 reports whether the replay starts from a root.
