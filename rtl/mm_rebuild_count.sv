@@ -269,7 +269,7 @@ module mm_rebuild_count
     if (lookup_back) begin
       source_ppa_q <= xlt_rebuild_rsp.entry.value;
       source_amount_q <= 3'd1;
-    end else begin
+    end else if (state_directory && dir_entry_valid) begin
       source_ppa_q <= dir_entry.value;
       source_amount_q <= 3'd4;
     end

@@ -113,7 +113,9 @@ module mm_rebuild_feed
   end
 
   always_ff @(posedge clk) begin
-    table_answer_sb_q <= sb_read;
+    if (sb_read_valid) begin
+      table_answer_sb_q <= sb_read;
+    end
   end
 
   // A superblock erased in the replay and not opened again holds no live slot (DR-20)

@@ -483,7 +483,9 @@ module mm_rebuild_swap
       facts_ctx_q <= facts_grant_index;
       facts_sb_q  <= sb_t'(32'(fetch_ppa_q[facts_grant_index]) >> SLOT_BITS);
     end
-    facts_answer_ctx_q <= facts_ctx_q;
+    if (facts_query_valid) begin
+      facts_answer_ctx_q <= facts_ctx_q;
+    end
   end
 
   assign facts_query_sb = facts_sb_q;
@@ -634,6 +636,12 @@ module mm_rebuild_swap
   logic target_ok_d[CONTEXTS];
   token_t target_d[CONTEXTS];
   sb_t facts_index_d[CONTEXTS];
+  logic item_en[CONTEXTS];
+  logic entry_en[CONTEXTS];
+  logic stamp_en[CONTEXTS];
+  logic fetch_ppa_en[CONTEXTS];
+  logic target_en[CONTEXTS];
+  logic facts_index_en[CONTEXTS];
 
   // A trim or mark wins over an entry without a PPA, and over a slot whose token is not a newer
   // write of its LPN. A slot outside the scanned set or unreadable can only hold a write from the
@@ -665,6 +673,12 @@ module mm_rebuild_swap
       target_ok_d[c] = target_ok_q[c];
       target_d[c] = target_q[c];
       facts_index_d[c] = facts_index_q[c];
+      item_en[c] = 1'b0;
+      entry_en[c] = 1'b0;
+      stamp_en[c] = 1'b0;
+      fetch_ppa_en[c] = 1'b0;
+      target_en[c] = 1'b0;
+      facts_index_en[c] = 1'b0;
       entry_known = 1'b0;
       stamp_found = 1'b0;
       target_found = 1'b0;
@@ -683,6 +697,7 @@ module mm_rebuild_swap
         SWAP_FREE: begin
           if (load && (step_q == STEP_TRIMS ? c == 0 : load_onehot[c])) begin
             item_d[c] = item;
+            item_en[c] = 1'b1;
             stamp_known_d[c] = 1'b0;
             for_stamp_d[c] = 1'b0;
             // A trim needs the stamp first, since only a trim newer than it is applied
@@ -699,6 +714,7 @@ module mm_rebuild_swap
             end else begin
               // A lost swap is judged again against the entry that beat it
               entry_d[c]  = arrived_entry;
+              entry_en[c] = 1'b1;
               entry_known = 1'b1;
             end
           end
@@ -711,13 +727,16 @@ module mm_rebuild_swap
         end
         SWAP_FACTS_WAIT: begin
           if (facts_answer_q && facts_answer_ctx_q == CONTEXT_W'(c)) begin
-            facts_index_d[c] = facts_answer.index;
+            facts_index_d[c]  = facts_answer.index;
+            facts_index_en[c] = 1'b1;
             if (facts_answer.erased) begin
               if (for_stamp_q[c]) begin
                 stamp_d[c]  = '0;
+                stamp_en[c] = 1'b1;
                 stamp_found = 1'b1;
               end else begin
                 target_ok_d[c] = 1'b1;
+                target_en[c] = 1'b1;
                 target_d[c] = erased_target;
                 target_found = 1'b1;
               end
@@ -725,6 +744,7 @@ module mm_rebuild_swap
               state_d[c] = SWAP_TABLE;
             end else if (item_q[c].trim && !for_stamp_q[c]) begin
               target_ok_d[c] = 1'b0;
+              target_en[c]   = 1'b1;
               target_found   = 1'b1;
             end else begin
               state_d[c] = SWAP_FLASH;
@@ -739,19 +759,23 @@ module mm_rebuild_swap
             // A page never written, or lost, has no copy and takes stamp 0
             if (fetch_word[31] == 1'b0 && mm_entry_is_ppa(entry_t'(fetch_word))) begin
               fetch_ppa_d[c] = ppa_t'(fetch_word);
+              fetch_ppa_en[c] = 1'b1;
               for_stamp_d[c] = 1'b1;
               state_d[c] = SWAP_FACTS;
             end else begin
               stamp_d[c]  = '0;
+              stamp_en[c] = 1'b1;
               stamp_found = 1'b1;
             end
           end else if (token_back) begin
             if (for_stamp_q[c]) begin
               stamp_d[c] = (found == FOUND_TOKEN && found_token.kind == TOKEN_MAP) ?
                   found_token.version : '0;
+              stamp_en[c] = 1'b1;
               stamp_found = 1'b1;
             end else begin
               target_ok_d[c] = found != FOUND_UNREAD;
+              target_en[c] = 1'b1;
               target_d[c] = found == FOUND_TOKEN ? found_token : erased_target;
               target_found = 1'b1;
             end
@@ -783,6 +807,7 @@ module mm_rebuild_swap
       if (entry_known) begin
         if (mm_entry_is_ppa(arrived_entry)) begin
           fetch_ppa_d[c] = arrived_entry.value;
+          fetch_ppa_en[c] = 1'b1;
           for_stamp_d[c] = 1'b0;
           state_d[c] = SWAP_FACTS;
         end else if (!stamp_known_q[c]) begin
@@ -824,13 +849,15 @@ module mm_rebuild_swap
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      item_q[c] <= item_d[c];
-      entry_q[c] <= entry_d[c];
-      stamp_q[c] <= stamp_d[c];
-      fetch_ppa_q[c] <= fetch_ppa_d[c];
-      target_ok_q[c] <= target_ok_d[c];
-      target_q[c] <= target_d[c];
-      facts_index_q[c] <= facts_index_d[c];
+      if (item_en[c]) item_q[c] <= item_d[c];
+      if (entry_en[c]) entry_q[c] <= entry_d[c];
+      if (stamp_en[c]) stamp_q[c] <= stamp_d[c];
+      if (fetch_ppa_en[c]) fetch_ppa_q[c] <= fetch_ppa_d[c];
+      if (target_en[c]) begin
+        target_ok_q[c] <= target_ok_d[c];
+        target_q[c] <= target_d[c];
+      end
+      if (facts_index_en[c]) facts_index_q[c] <= facts_index_d[c];
     end
   end
 
