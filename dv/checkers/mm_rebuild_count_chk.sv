@@ -2,7 +2,8 @@
 module mm_rebuild_count_chk
   import mm_pkg::*;
 #(
-    parameter int unsigned LOOKUPS = MM_XLT_CREDITS_GC
+    parameter int unsigned LOOKUPS = MM_XLT_CREDITS_GC,
+    parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,7 +28,9 @@ module mm_rebuild_count_chk
     input logic dir_push,
     input logic dir_fifo_in_ready,
     input logic line_push,
-    input logic line_fifo_in_ready
+    input logic line_fifo_in_ready,
+    input logic increment_valid,
+    input int unsigned increment_result
 );
 
   // The bench reads this count, so a failed property also fails the test
@@ -82,6 +85,13 @@ module mm_rebuild_count_chk
   line_room :
   assert property (@(posedge clk) disable iff (!rst_n) line_push |-> line_fifo_in_ready)
   else report("block-table line arrived at a full buffer");
+
+  // A larger count would wrap in the 11-bit field, which only a map that names one slot twice
+  // can cause
+  count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      increment_valid |-> increment_result <= PAGES_PER_BLOCK * MM_SLOTS_PER_PAGE)
+  else report("block count past the slots of a block");
 
   idle_when_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,6 +1,7 @@
 // Attaches the checks of the swaps and the recount of the rebuild.
 bind mm_rebuild_count mm_rebuild_count_chk #(
-    .LOOKUPS(LOOKUPS)
+    .LOOKUPS        (LOOKUPS),
+    .PAGES_PER_BLOCK(PAGES_PER_BLOCK)
 ) u_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
@@ -24,7 +25,9 @@ bind mm_rebuild_count mm_rebuild_count_chk #(
     .dir_push             (beat_back && state_directory),
     .dir_fifo_in_ready    (dir_fifo_in_ready),
     .line_push            (beat_back && state_write),
-    .line_fifo_in_ready   (line_fifo_in_ready)
+    .line_fifo_in_ready   (line_fifo_in_ready),
+    .increment_valid      (read_valid_q),
+    .increment_result     (32'(counter_base[read_q.lane]) + 32'(read_q.amount))
 );
 
 bind mm_rebuild_swap mm_rebuild_swap_chk u_chk (
