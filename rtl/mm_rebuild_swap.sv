@@ -139,11 +139,19 @@ module mm_rebuild_swap
     end
   end
 
-  // The token table starts 1 MiB into the part of the region after the trim list
+  // The read frames follow the trim list at the next 4 KiB boundary, and the token table starts
+  // 1 MiB after them
+  logic [MM_DRAM_ADDR_W-1:0] frames_base_q;
+  frame_t frame_q;
+
   always_ff @(posedge clk) begin
     if (start) begin
-      table_base_q <= rebuild_base + ((MM_DRAM_ADDR_W'(journal_size) + MM_DRAM_ADDR_W'(4095)) &
-                                      ~MM_DRAM_ADDR_W'(4095)) + TABLE_OFFSET;
+      frames_base_q <= rebuild_base + ((MM_DRAM_ADDR_W'(journal_size) + MM_DRAM_ADDR_W'(4095)) &
+                                       ~MM_DRAM_ADDR_W'(4095));
+    end
+    if (step_q == STEP_TOKENS) begin
+      table_base_q <= frames_base_q + TABLE_OFFSET;
+      frame_q <= frame_t'(frames_base_q >> 12);
     end
   end
 
@@ -304,6 +312,11 @@ module mm_rebuild_swap
   logic [CONTEXT_W-1:0] fetch_grant_index;
   logic [CONTEXTS-1:0] fetch_grant;
   logic fetch_take;
+  logic offset_valid_q;
+  logic offset_directory_q;
+  logic [MM_DRAM_ADDR_W-1:0] offset_q;
+  logic offset_free;
+  logic offset_move;
   logic fetch_valid_q;
   dram_a_t fetch_ar_q;
   logic fetch_ar_ready;
@@ -321,9 +334,11 @@ module mm_rebuild_swap
   logic tag_almost_full;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign fetch_free = !fetch_valid_q || fetch_ar_ready;
-  assign fetch_take = fetch_grant_valid && fetch_free && 32'(fetch_open_q) < FETCHES;
-  assign fetch_back = dram_rebuild_r_valid && dram_rebuild_r.id == MM_DRAM_LID_W'(FETCH_ID);
+  assign fetch_free  = !fetch_valid_q || fetch_ar_ready;
+  assign offset_move = offset_valid_q && fetch_free;
+  assign offset_free = !offset_valid_q || offset_move;
+  assign fetch_take  = fetch_grant_valid && offset_free && 32'(fetch_open_q) < FETCHES;
+  assign fetch_back  = dram_rebuild_r_valid && dram_rebuild_r.id == MM_DRAM_LID_W'(FETCH_ID);
 
   mm_rr_arb #(
       .REQUESTERS(CONTEXTS)
@@ -347,31 +362,38 @@ module mm_rebuild_swap
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fetch_valid_q <= 1'b0;
-      fetch_open_q  <= '0;
+      offset_valid_q <= 1'b0;
+      fetch_valid_q  <= 1'b0;
+      fetch_open_q   <= '0;
     end else begin
+      if (offset_free) begin
+        offset_valid_q <= fetch_take;
+      end
       if (fetch_free) begin
-        fetch_valid_q <= fetch_take;
+        fetch_valid_q <= offset_valid_q;
       end
       fetch_open_q <= fetch_open_q + FETCH_COUNT_W'(fetch_take) - FETCH_COUNT_W'(fetch_back);
     end
   end
 
-  // The facts of the slot's superblock give its scan index, and the index places the slot's entry
+  // The offset is picked in the cycle of the grant and added to its base in the next one, to
+  // keep the arbiter and the add in separate cycles. A token-table entry lies at its scan index
+  // and slot.
   always_ff @(posedge clk) begin
     if (fetch_take) begin
-      logic [31:0] slot;
-      slot = 32'(fetch_ppa_q[fetch_grant_index]) & ((32'd1 << SLOT_BITS) - 1);
-      fetch_ar_q.id  <= MM_DRAM_LID_W'(FETCH_ID);
-      fetch_ar_q.len <= 8'd0;
+      offset_directory_q <= state_q[fetch_grant_index] == SWAP_DIR;
       if (state_q[fetch_grant_index] == SWAP_DIR) begin
-        fetch_ar_q.addr <= dir_base +
-            MM_DRAM_ADDR_W'({mm_lpn_mpn(item_q[fetch_grant_index].lpn) >> 3, 5'd0});
+        offset_q <= MM_DRAM_ADDR_W'({mm_lpn_mpn(item_q[fetch_grant_index].lpn) >> 3, 5'd0});
       end else begin
-        fetch_ar_q.addr <= table_base_q + MM_DRAM_ADDR_W'(
-            ((64'(facts_index_q[fetch_grant_index]) << SLOT_BITS) | 64'(slot)) << 4) &
-            ~MM_DRAM_ADDR_W'(31);
+        offset_q <= MM_DRAM_ADDR_W'({
+          facts_index_q[fetch_grant_index], fetch_ppa_q[fetch_grant_index][SLOT_BITS-1:1], 5'd0
+        });
       end
+    end
+    if (offset_move) begin
+      fetch_ar_q.id   <= MM_DRAM_LID_W'(FETCH_ID);
+      fetch_ar_q.len  <= 8'd0;
+      fetch_ar_q.addr <= (offset_directory_q ? dir_base : table_base_q) + offset_q;
     end
   end
 
@@ -530,7 +552,7 @@ module mm_rebuild_swap
       flash_read_q <= '0;
       flash_read_q.ctx <= ctx_t'(flash_grant_index);
       flash_read_q.ppa <= fetch_ppa_q[flash_grant_index];
-      flash_read_q.dest <= frame_t'((table_base_q - TABLE_OFFSET) >> 12);
+      flash_read_q.dest <= frame_q;
     end
   end
 
