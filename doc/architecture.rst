@@ -2445,8 +2445,10 @@ order irrelevant, because every applied token only lets newer tokens of the
 LPN in after it, so the newest token that the first entry lets in always ends
 in the map. The lookup and swap requests, the DRAM reads, the flash reads and
 the judge each have a round-robin arbiter over the contexts and a registered
-output. The DRAM reads of the contexts use id 67 and the streams id 66, and
-the answers of id 67 return in order and are matched with a tag queue of 16.
+output. The DRAM and flash reads sit in ``mm_rebuild_fetch``. The DRAM reads
+of the contexts use id 67 and the streams id 66, and the answers of id 67
+return in order and are matched with a tag queue of 16. The base of a read is
+added in the cycle after its grant.
 
 Trims and marks run one at a time in context 0, in journal order. A trim first
 gets its stamp and is dropped unless it is newer. It is then looked up and

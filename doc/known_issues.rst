@@ -131,10 +131,6 @@ Not built
        superblock, although ``mm_rebuild_scan`` already keeps a scan index
        RAM with a read port. Taking the index from there and the erased bit
        from the applier would save one RAM of ``SUPERBLOCKS`` entries.
-   * - Size of ``mm_rebuild_swap``
-     - About 700 lines without blank and comment lines, above the split at
-       about 600 lines. The context state and the resource arbiters are kept
-       together because every step of a context reads the grants.
    * - Swaps and recount at the top level
      - Neither has run with mm_xlt, mm_mshr and mm_sched. A map page that
        reads uncorrectable during a lookup of the rebuild makes mm_mshr send a

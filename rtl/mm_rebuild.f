@@ -7,5 +7,6 @@ rtl/mm_rebuild_scan.sv
 rtl/mm_rebuild_maps.sv
 rtl/mm_rebuild_count.sv
 rtl/mm_rebuild_feed.sv
+rtl/mm_rebuild_fetch.sv
 rtl/mm_rebuild_swap.sv
 rtl/mm_rebuild.sv

@@ -58,8 +58,6 @@ module mm_rebuild_swap
   ) + mm_log2(
       PAGES_PER_BLOCK
   );
-  localparam int unsigned FETCHES = 16;  // random reads in flight
-  localparam int unsigned FETCH_COUNT_W = $clog2(FETCHES + 1);
   localparam logic [MM_DRAM_ADDR_W-1:0] TABLE_OFFSET = MM_DRAM_ADDR_W'(1 << 20);
 
   typedef enum logic [3:0] {
@@ -78,12 +76,6 @@ module mm_rebuild_swap
     SWAP_CAS         = 4'd12,
     SWAP_CAS_WAIT    = 4'd13
   } swap_state_e;
-
-  typedef struct packed {
-    logic [CONTEXT_W-1:0] ctx;
-    logic directory;  // a directory word, otherwise a token-table entry
-    logic [2:0] lane;  // word of a directory beat, or half of a token-table beat
-  } fetch_tag_t;
 
   typedef enum logic [1:0] {
     FOUND_TOKEN  = 2'd0,
@@ -305,168 +297,88 @@ module mm_rebuild_swap
   assign rebuild_xlt_req_valid = xlt_valid_q;
   assign rebuild_xlt_req = xlt_req_q;
 
-  // RANDOM READS
-  // Directory words and token-table entries share one id, so answers return in order and a tag
-  // queue names the context of each.
-  logic fetch_grant_valid;
-  logic [CONTEXT_W-1:0] fetch_grant_index;
+  // READS
+  // Per context, the offset and word of its random read, and the slot of its flash read
+  logic fetch_directory[CONTEXTS];
+  logic [MM_DRAM_ADDR_W-1:0] fetch_offset[CONTEXTS];
+  logic [2:0] fetch_lane[CONTEXTS];
   logic [CONTEXTS-1:0] fetch_grant;
   logic fetch_take;
-  logic offset_valid_q;
-  logic offset_directory_q;
-  logic [MM_DRAM_ADDR_W-1:0] offset_q;
-  logic offset_free;
-  logic offset_move;
-  logic fetch_valid_q;
-  dram_a_t fetch_ar_q;
-  logic fetch_ar_ready;
-  logic fetch_free;
-  logic [FETCH_COUNT_W-1:0] fetch_open_q;
-  // verilator lint_off UNUSEDSIGNAL
-  logic tag_valid;  // watched by the checker
-  // verilator lint_on UNUSEDSIGNAL
-  fetch_tag_t tag_in;
-  fetch_tag_t tag_out;
   logic fetch_back;
-  // verilator lint_off UNUSEDSIGNAL
-  logic tag_in_ready;  // watched by the checker
-  logic [FETCH_COUNT_W-1:0] tag_count;
-  logic tag_almost_full;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign fetch_free  = !fetch_valid_q || fetch_ar_ready;
-  assign offset_move = offset_valid_q && fetch_free;
-  assign offset_free = !offset_valid_q || offset_move;
-  assign fetch_take  = fetch_grant_valid && offset_free && 32'(fetch_open_q) < FETCHES;
-  assign fetch_back  = dram_rebuild_r_valid && dram_rebuild_r.id == MM_DRAM_LID_W'(FETCH_ID);
-
-  mm_rr_arb #(
-      .REQUESTERS(CONTEXTS)
-  ) u_fetch_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (wants_fetch),
-      .accept     (fetch_take),
-      .grant_valid(fetch_grant_valid),
-      .grant      (fetch_grant),
-      .grant_index(fetch_grant_index)
-  );
-
-  always_comb begin
-    tag_in = '0;
-    tag_in.ctx = fetch_grant_index;
-    tag_in.directory = state_q[fetch_grant_index] == SWAP_DIR;
-    tag_in.lane = tag_in.directory ?
-        3'(mm_lpn_mpn(item_q[fetch_grant_index].lpn)) : {2'b00, fetch_ppa_q[fetch_grant_index][0]};
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      offset_valid_q <= 1'b0;
-      fetch_valid_q  <= 1'b0;
-      fetch_open_q   <= '0;
-    end else begin
-      if (offset_free) begin
-        offset_valid_q <= fetch_take;
-      end
-      if (fetch_free) begin
-        fetch_valid_q <= offset_valid_q;
-      end
-      fetch_open_q <= fetch_open_q + FETCH_COUNT_W'(fetch_take) - FETCH_COUNT_W'(fetch_back);
-    end
-  end
-
-  // The offset is picked in the cycle of the grant and added to its base in the next one, to
-  // keep the arbiter and the add in separate cycles. A token-table entry lies at its scan index
-  // and slot.
-  always_ff @(posedge clk) begin
-    if (fetch_take) begin
-      offset_directory_q <= state_q[fetch_grant_index] == SWAP_DIR;
-      if (state_q[fetch_grant_index] == SWAP_DIR) begin
-        offset_q <= MM_DRAM_ADDR_W'({mm_lpn_mpn(item_q[fetch_grant_index].lpn) >> 3, 5'd0});
-      end else begin
-        offset_q <= MM_DRAM_ADDR_W'({
-          facts_index_q[fetch_grant_index], fetch_ppa_q[fetch_grant_index][SLOT_BITS-1:1], 5'd0
-        });
-      end
-    end
-    if (offset_move) begin
-      fetch_ar_q.id   <= MM_DRAM_LID_W'(FETCH_ID);
-      fetch_ar_q.len  <= 8'd0;
-      fetch_ar_q.addr <= (offset_directory_q ? dir_base : table_base_q) + offset_q;
-    end
-  end
-
-  mm_fifo #(
-      .WIDTH($bits(fetch_tag_t)),
-      .DEPTH(FETCHES)
-  ) u_tags (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (fetch_take),
-      .in_ready   (tag_in_ready),
-      .in_data    (tag_in),
-      .out_valid  (tag_valid),
-      .out_ready  (fetch_back),
-      .out_data   (tag_out),
-      .count      (tag_count),
-      .almost_full(tag_almost_full)
-  );
-
+  logic [CONTEXT_W-1:0] fetch_ctx;
+  logic fetch_directory_back;
   logic [31:0] fetch_word;
-  // Bits 127:84 of a token-table entry are zero
-  // verilator lint_off UNUSEDSIGNAL
-  logic [127:0] fetch_entry;
-  // verilator lint_on UNUSEDSIGNAL
-  found_e fetch_found;
+  fs_status_e fetch_status;
   token_t fetch_token;
+  logic [CONTEXTS-1:0] flash_grant;
+  logic flash_take;
+  found_e fetch_found;
+  found_e flash_found;
 
-  assign fetch_word  = dram_rebuild_r.data[tag_out.lane*32+:32];
-  assign fetch_entry = tag_out.lane[0] ? dram_rebuild_r.data[255:128] : dram_rebuild_r.data[127:0];
-  assign fetch_token = fetch_entry[$bits(token_t)-1:0];
-
+  // A token-table entry lies at its scan index and slot, and a directory word in the beat of
+  // its eight
   always_comb begin
-    unique case (fs_status_e'(fetch_entry[$bits(
-        token_t
-    )+:3]))
-      FS_OK:     fetch_found = FOUND_TOKEN;
-      FS_ERASED: fetch_found = FOUND_ERASED;
-      default:   fetch_found = FOUND_UNREAD;
-    endcase
-  end
-
-  // READ PORT
-  // The stream and the random reads alternate, and a read offered and not taken keeps the port.
-  logic ar_fetch_q;  // the last read offered was a random read
-  logic ar_locked_q;
-  logic ar_pick_fetch;
-
-  always_comb begin
-    if (ar_locked_q) begin
-      ar_pick_fetch = ar_fetch_q;
-    end else if (fetch_valid_q && stream_ar_valid) begin
-      ar_pick_fetch = !ar_fetch_q;
-    end else begin
-      ar_pick_fetch = fetch_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ar_fetch_q  <= 1'b0;
-      ar_locked_q <= 1'b0;
-    end else begin
-      ar_locked_q <= rebuild_dram_ar_valid && !rebuild_dram_ar_ready;
-      if (rebuild_dram_ar_valid) begin
-        ar_fetch_q <= ar_pick_fetch;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      fetch_directory[c] = state_q[c] == SWAP_DIR;
+      if (fetch_directory[c]) begin
+        fetch_offset[c] = MM_DRAM_ADDR_W'({mm_lpn_mpn(item_q[c].lpn) >> 3, 5'd0});
+        fetch_lane[c]   = 3'(mm_lpn_mpn(item_q[c].lpn));
+      end else begin
+        fetch_offset[c] = MM_DRAM_ADDR_W'({facts_index_q[c], fetch_ppa_q[c][SLOT_BITS-1:1], 5'd0});
+        fetch_lane[c]   = {2'b00, fetch_ppa_q[c][0]};
       end
     end
   end
 
-  assign rebuild_dram_ar_valid = ar_pick_fetch ? fetch_valid_q : stream_ar_valid;
-  assign rebuild_dram_ar = ar_pick_fetch ? fetch_ar_q : stream_ar;
-  assign fetch_ar_ready = ar_pick_fetch && rebuild_dram_ar_ready;
-  assign stream_ar_ready = !ar_pick_fetch && rebuild_dram_ar_ready;
+  mm_rebuild_fetch #(
+      .CONTEXTS(CONTEXTS),
+      .FETCH_ID(FETCH_ID)
+  ) u_fetch (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .dir_base                (dir_base),
+      .table_base              (table_base_q),
+      .frame                   (frame_q),
+      .wants_fetch             (wants_fetch),
+      .fetch_directory         (fetch_directory),
+      .fetch_offset            (fetch_offset),
+      .fetch_lane              (fetch_lane),
+      .fetch_take              (fetch_take),
+      .fetch_grant             (fetch_grant),
+      .fetch_back              (fetch_back),
+      .fetch_ctx               (fetch_ctx),
+      .fetch_directory_back    (fetch_directory_back),
+      .fetch_word              (fetch_word),
+      .fetch_status            (fetch_status),
+      .fetch_token             (fetch_token),
+      .wants_flash             (wants_flash),
+      .flash_ppa               (fetch_ppa_q),
+      .flash_take              (flash_take),
+      .flash_grant             (flash_grant),
+      .rebuild_sched_read_valid(rebuild_sched_read_valid),
+      .rebuild_sched_read_ready(rebuild_sched_read_ready),
+      .rebuild_sched_read      (rebuild_sched_read),
+      .stream_ar_valid         (stream_ar_valid),
+      .stream_ar_ready         (stream_ar_ready),
+      .stream_ar               (stream_ar),
+      .rebuild_dram_ar_valid   (rebuild_dram_ar_valid),
+      .rebuild_dram_ar_ready   (rebuild_dram_ar_ready),
+      .rebuild_dram_ar         (rebuild_dram_ar),
+      .dram_rebuild_r_valid    (dram_rebuild_r_valid),
+      .dram_rebuild_r          (dram_rebuild_r)
+  );
+
+  // An erased page gives status 4, and any other failed read leaves the slot unreadable
+  function automatic found_e found_of(fs_status_e status);
+    unique case (status)
+      FS_OK: return FOUND_TOKEN;
+      FS_ERASED: return FOUND_ERASED;
+      default: return FOUND_UNREAD;
+    endcase
+  endfunction
+
+  assign fetch_found = found_of(fetch_status);
+  assign flash_found = found_of(sched_rebuild_read_done.status);
 
   // FACTS
   // The query is registered, the feed's RAM answers one cycle later.
@@ -511,61 +423,6 @@ module mm_rebuild_swap
   end
 
   assign facts_query_sb = facts_sb_q;
-
-  // FLASH READS
-  // One slot is read into the first read frame, whose data is never used. The token comes back
-  // in the status.
-  logic flash_grant_valid;
-  logic [CONTEXT_W-1:0] flash_grant_index;
-  logic [CONTEXTS-1:0] flash_grant;
-  logic flash_free;
-  logic flash_take;
-  logic flash_valid_q;
-  flash_read_t flash_read_q;
-  found_e flash_found;
-
-  assign flash_free = !flash_valid_q || rebuild_sched_read_ready;
-  assign flash_take = flash_grant_valid && flash_free;
-
-  mm_rr_arb #(
-      .REQUESTERS(CONTEXTS)
-  ) u_flash_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (wants_flash),
-      .accept     (flash_take),
-      .grant_valid(flash_grant_valid),
-      .grant      (flash_grant),
-      .grant_index(flash_grant_index)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flash_valid_q <= 1'b0;
-    end else if (flash_free) begin
-      flash_valid_q <= flash_take;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (flash_take) begin
-      flash_read_q <= '0;
-      flash_read_q.ctx <= ctx_t'(flash_grant_index);
-      flash_read_q.ppa <= fetch_ppa_q[flash_grant_index];
-      flash_read_q.dest <= frame_q;
-    end
-  end
-
-  assign rebuild_sched_read_valid = flash_valid_q;
-  assign rebuild_sched_read = flash_read_q;
-
-  always_comb begin
-    unique case (sched_rebuild_read_done.status)
-      FS_OK:     flash_found = FOUND_TOKEN;
-      FS_ERASED: flash_found = FOUND_ERASED;
-      default:   flash_found = FOUND_UNREAD;
-    endcase
-  end
 
   // JUDGE
   logic judge_grant_valid;
@@ -706,13 +563,13 @@ module mm_rebuild_swap
       target_found = 1'b0;
       arrived_entry = xlt_rebuild_rsp.entry;
 
-      directory_back = state_q[c] == SWAP_FETCH_WAIT && fetch_back && tag_out.ctx == CONTEXT_W'(c)
-          && tag_out.directory;
-      token_back = state_q[c] == SWAP_FETCH_WAIT && ((fetch_back && tag_out.ctx == CONTEXT_W'(c) &&
-          !tag_out.directory) || (sched_rebuild_read_done_valid &&
+      directory_back = state_q[c] == SWAP_FETCH_WAIT && fetch_back && fetch_ctx == CONTEXT_W'(c)
+          && fetch_directory_back;
+      token_back = state_q[c] == SWAP_FETCH_WAIT && ((fetch_back && fetch_ctx == CONTEXT_W'(c) &&
+          !fetch_directory_back) || (sched_rebuild_read_done_valid &&
           flash_answer_ctx == CONTEXT_W'(c)));
-      found = (fetch_back && tag_out.ctx == CONTEXT_W'(c)) ? fetch_found : flash_found;
-      found_token = (fetch_back && tag_out.ctx == CONTEXT_W'(c)) ? fetch_token :
+      found = (fetch_back && fetch_ctx == CONTEXT_W'(c)) ? fetch_found : flash_found;
+      found_token = (fetch_back && fetch_ctx == CONTEXT_W'(c)) ? fetch_token :
           sched_rebuild_read_done.token;
 
       unique case (state_q[c])
