@@ -1,0 +1,56 @@
+// Attaches the checks of the swaps and the recount of the rebuild.
+bind mm_rebuild_count mm_rebuild_count_chk #(
+    .LOOKUPS        (LOOKUPS),
+    .PAGES_PER_BLOCK(PAGES_PER_BLOCK)
+) u_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .busy                 (busy),
+    .done                 (done),
+    .start                (start),
+    .rebuild_xlt_req_valid(rebuild_xlt_req_valid),
+    .rebuild_xlt_req_ready(rebuild_xlt_req_ready),
+    .rebuild_xlt_req      (rebuild_xlt_req),
+    .xlt_rebuild_rsp_valid(xlt_rebuild_rsp_valid),
+    .lookup_flight        (32'(lookup_flight_q)),
+    .rebuild_dram_ar_valid(rebuild_dram_ar_valid),
+    .rebuild_dram_ar_ready(rebuild_dram_ar_ready),
+    .rebuild_dram_ar      (rebuild_dram_ar),
+    .rebuild_dram_aw_valid(rebuild_dram_aw_valid),
+    .rebuild_dram_aw_ready(rebuild_dram_aw_ready),
+    .rebuild_dram_aw      (rebuild_dram_aw),
+    .rebuild_dram_w_valid (rebuild_dram_w_valid),
+    .rebuild_dram_w_ready (rebuild_dram_w_ready),
+    .rebuild_dram_w       (rebuild_dram_w),
+    .dir_push             (beat_back && state_directory),
+    .dir_fifo_in_ready    (dir_fifo_in_ready),
+    .line_push            (beat_back && state_write),
+    .line_fifo_in_ready   (line_fifo_in_ready),
+    .increment_valid      (read_valid_q),
+    .increment_result     (32'(counter_base[read_q.lane]) + 32'(read_q.amount))
+);
+
+bind mm_rebuild_swap mm_rebuild_swap_chk u_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .busy                    (busy),
+    .done                    (done),
+    .all_free                (all_free),
+    .rebuild_xlt_req_valid   (rebuild_xlt_req_valid),
+    .rebuild_xlt_req_ready   (rebuild_xlt_req_ready),
+    .rebuild_xlt_req         (rebuild_xlt_req),
+    .rebuild_sched_read_valid(rebuild_sched_read_valid),
+    .rebuild_sched_read_ready(rebuild_sched_read_ready),
+    .rebuild_sched_read      (rebuild_sched_read),
+    .rebuild_dram_ar_valid   (rebuild_dram_ar_valid),
+    .rebuild_dram_ar_ready   (rebuild_dram_ar_ready),
+    .rebuild_dram_ar         (rebuild_dram_ar),
+    .fetch_take              (fetch_take),
+    .tag_in_ready            (u_fetch.tag_in_ready),
+    .fetch_back              (fetch_back),
+    .tag_valid               (u_fetch.tag_valid),
+    .judge_valid             (judge_valid_q),
+    .judge_ready             (judge_ready),
+    .feed_beat_push          (u_feed.dram_rebuild_r_valid),
+    .feed_beat_in_ready      (u_feed.beat_in_ready)
+);
