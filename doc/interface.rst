@@ -1074,9 +1074,17 @@ Registers
 =========
 
 The APB slave has a 12-bit address and 32-bit registers. Each access completes
-without wait states (``pready`` high) once ``rst_n`` is high. A read of an
-unmapped address returns 0 with ``pslverr`` high, and a write to it is ignored
-with ``pslverr`` high. A write to a read-only register is ignored.
+without wait states (``pready`` high) once ``rst_n`` is high, and a read has no
+side effect. The slave answers with ``pslverr`` high, and the access changes
+nothing, in two cases:
+
+- a read or write of an offset that no register occupies (the read returns 0),
+- a write to a register of access RO.
+
+The access types are RO (read only), RW, W1C (write 1 to clear a bit), RC (a
+write of any value clears the counter, and is not an error) and WO (reads 0).
+Bits outside the fields given below read 0 and ignore writes, and
+``include/mm_regs.h`` gives each field mask.
 
 .. list-table::
    :header-rows: 1
@@ -1111,14 +1119,12 @@ with ``pslverr`` high. A write to a read-only register is ignored.
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - bit 0 pool empty, bit 1 uncorrectable read, bit 2 map page
-       uncorrectable, bit 3 program fail, bit 4 erase fail, bit 5 a plane out
-       of spares or a superblock retired, bit 6 journal full past its reserve
+     - bits 8:0, one per event (see `Interrupts`_)
    * - 0x010
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - same bits as ``IRQ_STATUS``
+     - bits 8:0, same bits as ``IRQ_STATUS``
    * - 0x014
      - ``UNC_LPN``
      - RO
@@ -1275,114 +1281,296 @@ with ``pslverr`` high. A write to a read-only register is ignored.
      - RW
      - 0
      - rebuild region base (proposed, see `Rebuild region`_)
-   * - 0x100 to 0x158
+   * - 0x0F0
+     - ``STAT_SNAPSHOT``
+     - WO
+     - 0
+     - bit 0 copies every statistic to ``SNAP_*`` in one cycle. Bit 1 clears
+       every counter in the same cycle (see `Statistics`_)
+   * - 0x100 to 0x190
      - ``STAT_*``
-     - RO, write clears
+     - RC
      - 0
-     - 32-bit wrapping counters (below)
-   * - 0x160 to 0x168
-     - ``CHECKPOINTS``, ``JOURNAL_RECORDS``, ``JOURNAL_FILL``
-     - RO, write clears the counters
+     - 32-bit counters (see `Statistics`_). 0x15C is unmapped
+   * - 0x168
+     - ``JOURNAL_FILL``
+     - RO
      - 0
-     - journal counters and fill (below)
+     - records from the tail to the newest record accepted
+   * - 0x194
+     - ``SPARES_LEFT``
+     - RO
+     - see below
+     - bits 12:0, fewest spares left in any plane
+   * - 0x200 to 0x294
+     - ``SNAP_*``
+     - RO
+     - 0
+     - copy of the statistic at the offset minus 0x100, taken by the latest
+       ``STAT_SNAPSHOT`` write with bit 0 set. 0x25C is unmapped
+
+Statistics
+----------
+
+Every counter is 32 bits wide and wraps from 0xFFFF_FFFF to 0, and none
+saturates. The unit named in the table below sends each event through a flop,
+and the counts are exact once the block is idle. A counter can take more than
+one in a cycle (``STAT_SLOTS_*`` up to 16, ``STAT_UNC_READS`` up to 2).
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 22 66
+   :widths: 10 26 12 52
 
    * - Offset
-     - Counter
+     - Name
+     - Unit
      - Counts
    * - 0x100
-     - ``COMMANDS``
-     - commands accepted
+     - ``STAT_COMMANDS``
+     - mm_cmd
+     - commands accepted, including those completed at once with an error
+       status (range, opcode, count or busy tag)
    * - 0x104
-     - ``PAGE_OPS``
-     - page operations issued to the map
+     - ``STAT_PAGE_OPS``
+     - mm_cmd
+     - page operations issued to the map (read, write and trim pages)
    * - 0x108
-     - ``MAP_HITS``
+     - ``STAT_MAP_HITS``
+     - mm_xlt
      - tag hits (replays not counted)
    * - 0x10C
-     - ``MAP_MISSES``
-     - tag misses (replays not counted)
+     - ``STAT_MAP_MISSES``
+     - mm_xlt
+     - tag misses, coalesced and parked ones included (replays not counted)
    * - 0x110
-     - ``WRITEBACKS``
+     - ``STAT_WRITEBACKS``
+     - mm_mshr
      - map-page write-backs started
    * - 0x114
-     - ``PROGRAMS``
+     - ``STAT_PROGRAMS``
+     - mm_alloc
      - programs issued
    * - 0x118
-     - ``FLASH_READS``
+     - ``STAT_FLASH_READS``
+     - mm_sched
      - read descriptors issued
    * - 0x11C
-     - ``SLOTS_HOT``
+     - ``STAT_SLOTS_HOT``
+     - mm_alloc
      - host-hot data slots programmed, pads excluded
    * - 0x120
-     - ``SLOTS_COLD``
-     - host-cold data slots programmed
+     - ``STAT_SLOTS_COLD``
+     - mm_alloc
+     - host-cold data slots programmed, pads excluded
    * - 0x124
-     - ``SLOTS_GC``
-     - GC slots programmed
+     - ``STAT_SLOTS_GC``
+     - mm_alloc
+     - GC slots programmed, pads excluded
    * - 0x128
-     - ``SLOTS_MAP``
-     - map-stream slots programmed
+     - ``STAT_SLOTS_MAP``
+     - mm_alloc
+     - map-stream slots programmed, pads excluded
    * - 0x12C
-     - ``ERASES``
+     - ``STAT_ERASES``
+     - mm_gc
      - superblock erases finished
    * - 0x130
-     - ``GC_VICTIMS``
+     - ``STAT_GC_VICTIMS``
+     - mm_gc
      - victims taken by GC, wear-leveling victims included
    * - 0x134
-     - ``MAP_VICTIMS``
+     - ``STAT_MAP_VICTIMS``
+     - mm_gc
      - map superblocks taken as victims
    * - 0x138
-     - ``WEAR_SWAPS``
+     - ``STAT_WEAR_SWAPS``
+     - mm_gc
      - wear-leveling victims taken
    * - 0x13C
-     - ``RELOCATED``
+     - ``STAT_RELOCATED``
+     - mm_gc
      - slots and map pages whose relocation swap won
    * - 0x140
-     - ``LOST_SWAPS``
+     - ``STAT_LOST_SWAPS``
+     - mm_gc
      - relocation swaps that lost to a newer write or trim
    * - 0x144
-     - ``MAP_RESERVE_OPENS``
+     - ``STAT_MAP_RESERVE_OPENS``
+     - mm_gc
      - times the map stream opened its reserve
-   * - 0x160
-     - ``CHECKPOINTS``
-     - checkpoints whose root was acknowledged
-   * - 0x164
-     - ``JOURNAL_RECORDS``
-     - journal records acknowledged
-   * - 0x168
-     - ``JOURNAL_FILL``
-     - records from the tail to the newest record accepted (a level, not a
-       counter, and a write is ignored)
    * - 0x148
-     - ``PROG_FAILS``
+     - ``STAT_PROG_FAILS``
+     - mm_fail
      - program statuses with status 1 (program fail)
    * - 0x14C
-     - ``ERASE_FAILS``
+     - ``STAT_ERASE_FAILS``
+     - mm_fail
      - erase statuses with status 2 (erase fail)
    * - 0x150
-     - ``RETIRED``
+     - ``STAT_RETIRED``
+     - mm_fail
      - superblocks retired at their erase
    * - 0x154
-     - ``REMAPS``
-     - block-table remaps written for program and erase fails
+     - ``STAT_REMAPS``
+     - mm_fail
+     - block-table remaps written for program and erase fails (factory remaps
+       not counted)
    * - 0x158
-     - ``MAP_LOST``
+     - ``STAT_MAP_LOST``
+     - mm_gc
      - map pages lost to an uncorrectable read during map-superblock
        relocation, whose directory entry took the lost-page marker
+   * - 0x160
+     - ``STAT_CHECKPOINTS``
+     - mm_ckpt
+     - checkpoints whose root was acknowledged
+   * - 0x164
+     - ``STAT_JOURNAL_RECORDS``
+     - mm_ckpt
+     - journal records acknowledged
+   * - 0x16C
+     - ``STAT_READ_COMMANDS``
+     - mm_cmd
+     - read commands accepted and not completed at once with an error status
+   * - 0x170
+     - ``STAT_WRITE_COMMANDS``
+     - mm_cmd
+     - write commands, as for reads
+   * - 0x174
+     - ``STAT_TRIM_COMMANDS``
+     - mm_cmd
+     - trim commands, as for reads
+   * - 0x178
+     - ``STAT_FLUSH_COMMANDS``
+     - mm_cmd
+     - flush commands, as for reads
+   * - 0x17C
+     - ``STAT_READ_PAGES``
+     - mm_cmd
+     - read pages issued to the map
+   * - 0x180
+     - ``STAT_WRITE_PAGES``
+     - mm_cmd
+     - write pages issued to the map
+   * - 0x184
+     - ``STAT_TRIM_PAGES``
+     - mm_cmd
+     - trim pages issued to the map
+   * - 0x188
+     - ``STAT_COALESCED``
+     - mm_xlt
+     - tag misses that found their map page loading and joined its miss entry
+       (replays not counted), a part of ``STAT_MAP_MISSES``
+   * - 0x18C
+     - ``STAT_UNC_READS``
+     - mm_cmd, mm_gc
+     - host read pages that completed uncorrectable (a failed flash read or an
+       entry holding the uncorrectable value), and GC reads of a data slot
+       whose swap to the uncorrectable value won. Each raises ``IRQ_STATUS``
+       bit 1
+   * - 0x190
+     - ``STAT_MAP_UNC_FILLS``
+     - mm_mshr
+     - map-page fills with the uncorrectable value, after a failed flash read
+       or from a directory entry that holds the lost-page marker
 
-A write of any value to a counter clears it. ``irq`` is high while any bit of
-``IRQ_STATUS`` AND ``IRQ_ENABLE`` is set. An event sets its ``IRQ_STATUS`` bit,
-and software clears the bit by writing 1 to it. Pool empty is raised once each
-time a host stream is refused a superblock. Bit 1 is raised with every update of
-``UNC_LPN``. Bit 2 is raised by each uncorrectable map-page fill and by each map
-page lost during map-superblock relocation. Bit 5 is raised each time a failed
-plane finds no spare and each time a superblock is retired. Journal full is
-raised in each cycle in which a record other than a trim or mark waits because
-the room is down to the limit of its class (`Room`_).
+The page counters add up to ``STAT_PAGE_OPS``, and the four command counters
+add up to ``STAT_COMMANDS`` less the commands completed at once with an error
+status. Two statistics are levels rather than counters. They are not cleared,
+and a write to them is an RO write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 26 12 52
+
+   * - Offset
+     - Name
+     - Unit
+     - Level
+   * - 0x168
+     - ``JOURNAL_FILL``
+     - mm_ckpt
+     - records from the tail to the newest record accepted, bits 19:0
+   * - 0x194
+     - ``SPARES_LEFT``
+     - mm_fail
+     - min(``SPARE_LIMIT``, 8,191 - ``SUPERBLOCKS``) less the most spares
+       used by one plane since the last format (factory and run-time spares
+       together), or 0 when that is negative. It follows a spare taken or a
+       ``SPARE_LIMIT`` write within three cycles
+
+A write of any value to a counter clears it, and an event of the counter in
+that cycle is lost. Software that needs a consistent set uses
+``STAT_SNAPSHOT`` instead:
+
+- A write with bit 0 set copies every counter and both levels into
+  ``SNAP_*`` in one cycle. Each copy holds the value that a read of the live
+  register would have returned in the cycle of the write. The copies keep it
+  until the next such write.
+- A write with bit 1 set clears every counter in the same cycle. An event of
+  that cycle is not lost, because the cleared counter starts from it. With
+  both bits set, the copies and the cleared counters split the events exactly,
+  so successive snapshots add up to the totals.
+- A write with neither bit set does nothing. The copies read 0 after reset.
+
+Interrupts
+----------
+
+Each event sets its bit in ``IRQ_STATUS`` whatever ``IRQ_ENABLE`` holds, and
+software clears a bit by writing 1 to it. An event in the cycle of the write
+keeps its bit set. ``irq`` is a flop and is high in the cycle after any bit of
+``IRQ_STATUS`` AND ``IRQ_ENABLE`` is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 20 16 58
+
+   * - Bit
+     - Name
+     - Unit
+     - Raised
+   * - 0
+     - ``POOL_EMPTY``
+     - mm_blk
+     - once each time a host stream is refused a superblock
+   * - 1
+     - ``READ_UNC``
+     - mm_cmd, mm_gc
+     - with every update of ``UNC_LPN``, one for each event counted in
+       ``STAT_UNC_READS``
+   * - 2
+     - ``MAP_UNC``
+     - mm_mshr, mm_gc
+     - by each fill counted in ``STAT_MAP_UNC_FILLS`` and by each map page
+       counted in ``STAT_MAP_LOST``
+   * - 3
+     - ``PROGRAM_FAIL``
+     - mm_sched
+     - by every program status with status 1
+   * - 4
+     - ``ERASE_FAIL``
+     - mm_sched
+     - by every erase status with status 2
+   * - 5
+     - ``SPARES``
+     - mm_fail
+     - each time a failed plane finds no spare, and each time a superblock is
+       retired (``STAT_RETIRED``)
+   * - 6
+     - ``JOURNAL_FULL``
+     - mm_ckpt
+     - in each cycle in which a record other than a trim or mark waits because
+       the room is down to the limit of its class (`Room`_)
+   * - 7
+     - ``REBUILD_DONE``
+     - mm_rebuild
+     - when a rebuild ends (``STATUS`` bit 4 falls), with ``REBUILD_RESULT``
+       valid in the same cycle
+   * - 8
+     - ``REBUILD_ERROR``
+     - mm_rebuild
+     - together with bit 7 when the rebuild ends with ``REBUILD_RESULT`` bit 2
+       (inconsistent journal) or bit 3 (bad image slot) set
 
 Reset and initialization
 ========================
