@@ -43,8 +43,10 @@
 #define MM_REG_REBUILD_RESULT     0x0A0u      /* read only, valid once rebuild done is set */
 #define MM_REG_REBUILD_BASE_LO    0x0A4u
 #define MM_REG_REBUILD_BASE_HI    0x0A8u
+#define MM_REG_STAT_SNAPSHOT      0x0F0u      /* write only, reads 0 */
 
-/* Statistics counters, 32-bit wrapping, any write clears */
+/* Statistics counters, 32-bit wrapping, any write clears. JOURNAL_FILL and SPARES_LEFT are
+   read-only levels. */
 #define MM_REG_STAT_COMMANDS      0x100u
 #define MM_REG_STAT_PAGE_OPS      0x104u
 #define MM_REG_STAT_MAP_HITS      0x108u
@@ -71,6 +73,25 @@
 #define MM_REG_STAT_RETIRED       0x150u
 #define MM_REG_STAT_REMAPS        0x154u
 #define MM_REG_STAT_MAP_LOST      0x158u
+#define MM_REG_STAT_READ_COMMANDS 0x16Cu
+#define MM_REG_STAT_WRITE_COMMANDS 0x170u
+#define MM_REG_STAT_TRIM_COMMANDS 0x174u
+#define MM_REG_STAT_FLUSH_COMMANDS 0x178u
+#define MM_REG_STAT_READ_PAGES    0x17Cu
+#define MM_REG_STAT_WRITE_PAGES   0x180u
+#define MM_REG_STAT_TRIM_PAGES    0x184u
+#define MM_REG_STAT_COALESCED     0x188u
+#define MM_REG_STAT_UNC_READS     0x18Cu
+#define MM_REG_STAT_MAP_UNC_FILLS 0x190u
+#define MM_REG_SPARES_LEFT        0x194u      /* read only, spares */
+
+/* Snapshot copies, read only, each at its statistic plus 0x100 */
+#define MM_REG_SNAP_OFFSET        0x100u
+#define MM_REG_SNAP(reg)          ((reg) + MM_REG_SNAP_OFFSET)
+
+/* STAT_SNAPSHOT */
+#define MM_STAT_SNAPSHOT_COPY     (1u << 0) /* copy every statistic to its snapshot */
+#define MM_STAT_SNAPSHOT_CLEAR    (1u << 1) /* clear every counter in the same cycle */
 
 /* ID */
 #define MM_ID_VALUE               0x4D4D0001u
@@ -94,6 +115,7 @@
 #define MM_REBUILD_RESULT_ROOT    (1u << 0) /* the replay started from a complete root */
 #define MM_REBUILD_RESULT_EMPTY   (1u << 1) /* no record was acknowledged */
 #define MM_REBUILD_RESULT_ERROR   (1u << 2) /* inconsistent journal, nothing replayed */
+#define MM_REBUILD_RESULT_IMAGE   (1u << 3) /* a slot of the root's image was unreadable */
 #define MM_REBUILD_RESULT_HEAD_SHIFT 12     /* sequence number of the head in 31:12 */
 #define MM_REBUILD_RESULT_HEAD_MASK  0xFFFFFu
 
@@ -105,7 +127,9 @@
 #define MM_IRQ_ERASE_FAIL         (1u << 4)
 #define MM_IRQ_JOURNAL_FULL       (1u << 6)
 #define MM_IRQ_SPARES             (1u << 5) /* a plane out of spares or a superblock retired */
-#define MM_IRQ_ALL                0x7Fu
+#define MM_IRQ_REBUILD_DONE       (1u << 7)
+#define MM_IRQ_REBUILD_ERROR      (1u << 8) /* REBUILD_RESULT bit 2 or 3 at the end of a rebuild */
+#define MM_IRQ_ALL                0x1FFu
 
 /* Factory bad-block table entry, one 32-bit word per block */
 #define MM_BAD_BLOCK_SB_SHIFT     10
@@ -134,6 +158,8 @@
 #define MM_JOURNAL_SIZE_MASK      0xFFFFE0u    /* reads back the size in use */
 #define MM_JOURNAL_HIGH_MASK      0xFFFFFu     /* reads back the value in use */
 #define MM_CKPT_CLOSES_MASK       0xFFFFu      /* 0 is stored as 1 */
+#define MM_JOURNAL_FILL_MASK      0xFFFFFu
+#define MM_SPARES_LEFT_MASK       0x1FFFu
 
 /* Reset values */
 #define MM_COLD_PAGES_RESET       32u

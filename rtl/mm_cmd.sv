@@ -115,6 +115,7 @@ module mm_cmd
   logic op_free_valid;
   cmd_op_t op_free_id;
   logic page_issued;
+  cmd_page_kind_e page_issued_kind;
 
   logic rsp_event_valid;
   logic rsp_event_ready;
@@ -350,7 +351,8 @@ module mm_cmd
       .op_write_owner   (op_write_owner),
       .op_free_valid    (op_free_valid),
       .op_free_id       (op_free_id),
-      .page_issued      (page_issued)
+      .page_issued      (page_issued),
+      .page_issued_kind (page_issued_kind)
   );
 
   // PAGE RESULTS
@@ -479,6 +481,13 @@ module mm_cmd
       cmd_csr_stat <= '0;
       cmd_csr_stat.command <= a2_fire;
       cmd_csr_stat.page_op <= page_issued;
+      cmd_csr_stat.read_command <= new_valid && a1_q.kind == CMD_PAGE_READ;
+      cmd_csr_stat.write_command <= new_valid && a1_q.kind == CMD_PAGE_WRITE;
+      cmd_csr_stat.trim_command <= new_valid && a1_q.kind == CMD_PAGE_TRIM;
+      cmd_csr_stat.flush_command <= flush_valid && flush_ready;
+      cmd_csr_stat.read_page <= page_issued && page_issued_kind == CMD_PAGE_READ;
+      cmd_csr_stat.write_page <= page_issued && page_issued_kind == CMD_PAGE_WRITE;
+      cmd_csr_stat.trim_page <= page_issued && page_issued_kind == CMD_PAGE_TRIM;
     end
   end
 

@@ -23,7 +23,8 @@ module mm_cmd_issue
     input logic    op_free_valid,
     input cmd_op_t op_free_id,
 
-    output logic page_issued
+    output logic           page_issued,
+    output cmd_page_kind_e page_issued_kind
 );
 
   localparam int unsigned OPS = MM_XLT_CREDITS_CMD;
@@ -239,8 +240,10 @@ module mm_cmd_issue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       page_issued <= 1'b0;
+      page_issued_kind <= CMD_PAGE_READ;
     end else begin
       page_issued <= issue;
+      page_issued_kind <= current_q.kind;
     end
   end
 

@@ -89,38 +89,11 @@ module mm_csr_regs
   localparam logic [11:0] ADDR_REBUILD_BASE_LO = 12'h0A4;
   localparam logic [11:0] ADDR_REBUILD_BASE_HI = 12'h0A8;
   localparam logic [11:0] ADDR_SPARE_LIMIT = 12'h088;
-  localparam logic [11:0] ADDR_STAT = 12'h100;
-  localparam logic [11:0] ADDR_CHECKPOINTS = 12'h160;
-  localparam logic [11:0] ADDR_JOURNAL_RECORDS = 12'h164;
-  localparam logic [11:0] ADDR_JOURNAL_FILL = 12'h168;
 
   localparam logic [31:0] BLOCK_ID = 32'h4D4D_0001;
   localparam int unsigned BASES = 7;
-  localparam int unsigned STATS = 23;
-  localparam int unsigned IRQS = 7;
-  localparam logic [IRQS-1:0] IRQ_USED = 7'h7F;
-
-  // Statistics counter order, matching their addresses
-  localparam int unsigned STAT_COMMANDS = 0;
-  localparam int unsigned STAT_PAGE_OPS = 1;
-  localparam int unsigned STAT_MAP_HITS = 2;
-  localparam int unsigned STAT_MAP_MISSES = 3;
-  localparam int unsigned STAT_WRITEBACKS = 4;
-  localparam int unsigned STAT_PROGRAMS = 5;
-  localparam int unsigned STAT_FLASH_READS = 6;
-  localparam int unsigned STAT_SLOTS_HOT = 7;
-  localparam int unsigned STAT_ERASES = 11;
-  localparam int unsigned STAT_GC_VICTIMS = 12;
-  localparam int unsigned STAT_MAP_VICTIMS = 13;
-  localparam int unsigned STAT_WEAR_SWAPS = 14;
-  localparam int unsigned STAT_RELOCATED = 15;
-  localparam int unsigned STAT_LOST_SWAPS = 16;
-  localparam int unsigned STAT_MAP_RESERVE_OPENS = 17;
-  localparam int unsigned STAT_PROG_FAILS = 18;
-  localparam int unsigned STAT_ERASE_FAILS = 19;
-  localparam int unsigned STAT_RETIRED = 20;
-  localparam int unsigned STAT_REMAPS = 21;
-  localparam int unsigned STAT_MAP_LOST = 22;
+  localparam int unsigned IRQS = 9;
+  localparam logic [IRQS-1:0] IRQ_USED = 9'h1FF;
 
   // Interrupt bits
   localparam int unsigned IRQ_POOL_EMPTY = 0;
@@ -130,14 +103,21 @@ module mm_csr_regs
   localparam int unsigned IRQ_ERASE_FAIL = 4;
   localparam int unsigned IRQ_JOURNAL_FULL = 6;
   localparam int unsigned IRQ_SPARES = 5;
+  localparam int unsigned IRQ_REBUILD_DONE = 7;
+  localparam int unsigned IRQ_REBUILD_ERROR = 8;
 
   logic awake_q;
   logic setup;
   logic write;
   logic [31:0] read_value;
   logic read_hit;
+  logic read_only;
   logic [11:0] offset;
-  logic [11:0] stat_offset;
+  logic stats_read_hit;
+  logic stats_read_only;
+  logic [31:0] stats_read_value;
+  logic access_hit;
+  logic access_error;
 
   logic enable_q;
   logic format_busy_q;
@@ -152,6 +132,8 @@ module mm_csr_regs
   logic [IRQS-1:0] irq_enable_q;
   logic [IRQS-1:0] irq_events;
   logic [31:0] unc_lpn_q;
+  logic rebuild_busy_q;
+  logic rebuild_finished;
 
   logic [MM_DRAM_ADDR_W-1:0] base_q[BASES];
   logic [MM_WB_SLOT_W-1:0] wb_slots_q;
@@ -167,8 +149,6 @@ module mm_csr_regs
   logic [MM_JOURNAL_SIZE_W-1:0] journal_size_q;
   journal_seq_t journal_high_q;
   logic [15:0] ckpt_closes_q;
-  logic [31:0] checkpoints_q;
-  logic [31:0] journal_records_q;
   logic [MM_PBLOCK_W-1:0] spare_limit_q;
 
   logic [MM_DRAM_ADDR_W-1:0] bad_table_base_q;
@@ -188,13 +168,9 @@ module mm_csr_regs
   journal_seq_t high_ceiling;
 
 
-  logic [31:0] stat_q[STATS];
-  logic [31:0] stat_add[STATS];
-
-  assign setup = s_apb_psel && !s_apb_penable;
-  assign write = s_apb_psel && s_apb_penable && s_apb_pwrite;
+  assign setup  = s_apb_psel && !s_apb_penable;
+  assign write  = s_apb_psel && s_apb_penable && s_apb_pwrite;
   assign offset = s_apb_paddr;
-  assign stat_offset = offset - ADDR_STAT;
 
   // READ DECODE
   always_comb begin
@@ -230,9 +206,6 @@ module mm_csr_regs
       ADDR_REBUILD_RESULT: read_value = 32'(rebuild_csr_result);
       ADDR_REBUILD_BASE_LO: read_value = rebuild_base_q[31:0];
       ADDR_REBUILD_BASE_HI: read_value = 32'(rebuild_base_q[MM_DRAM_ADDR_W-1:32]);
-      ADDR_CHECKPOINTS: read_value = checkpoints_q;
-      ADDR_JOURNAL_RECORDS: read_value = journal_records_q;
-      ADDR_JOURNAL_FILL: read_value = 32'(ckpt_csr_fill);
       ADDR_SPARE_LIMIT: read_value = 32'(spare_limit_q);
       default: begin
         read_hit = 1'b0;
@@ -246,25 +219,26 @@ module mm_csr_regs
             read_value = 32'(base_q[base][MM_DRAM_ADDR_W-1:32]);
           end
         end
-        for (int stat = 0; stat < STATS; stat++) begin
-          if (stat_offset == 12'(stat * 4)) begin
-            read_hit   = 1'b1;
-            read_value = stat_q[stat];
-          end
-        end
       end
     endcase
   end
 
+  assign read_only = offset == ADDR_ID || offset == ADDR_STATUS || offset == ADDR_UNC_LPN ||
+      offset == ADDR_FREE_COUNT || offset == ADDR_REBUILD_RESULT;
+
+  // RESPONSE
   // The response is prepared in the setup phase, because pready is high out of reset and the access
   // phase has to complete in one cycle.
+  assign access_hit = read_hit || stats_read_hit;
+  assign access_error = !access_hit || (s_apb_pwrite && (read_only || stats_read_only));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s_apb_prdata  <= '0;
       s_apb_pslverr <= 1'b0;
     end else if (setup) begin
-      s_apb_prdata  <= read_hit ? read_value : '0;
-      s_apb_pslverr <= !read_hit;
+      s_apb_prdata  <= read_hit ? read_value : stats_read_value;
+      s_apb_pslverr <= access_error;
     end
   end
 
@@ -377,14 +351,22 @@ module mm_csr_regs
   assign irq_events[IRQ_ERASE_FAIL] = sched_csr_irq.erase_fail;
   assign irq_events[IRQ_JOURNAL_FULL] = ckpt_csr_stat.full;
   assign irq_events[IRQ_SPARES] = fail_csr_irq;
+  assign irq_events[IRQ_REBUILD_DONE] = rebuild_finished;
+  assign irq_events[IRQ_REBUILD_ERROR] = rebuild_finished &&
+      (rebuild_csr_result.error || rebuild_csr_result.image_error);
+
+  // The result is written in the cycle that busy falls
+  assign rebuild_finished = rebuild_busy_q && !rebuild_csr_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_status_q <= '0;
       irq_enable_q <= '0;
       unc_lpn_q <= '0;
+      rebuild_busy_q <= 1'b0;
       irq <= 1'b0;
     end else begin
+      rebuild_busy_q <= rebuild_csr_busy;
       if (write && offset == ADDR_IRQ_STATUS) begin
         irq_status_q <= (irq_status_q & ~s_apb_pwdata[IRQS-1:0]) | irq_events;
       end else begin
@@ -526,69 +508,27 @@ module mm_csr_regs
   end
 
   // STATISTICS
-  always_comb begin
-    for (int stat = 0; stat < STATS; stat++) begin
-      stat_add[stat] = '0;
-    end
-    stat_add[STAT_COMMANDS] = 32'(cmd_csr_stat.command);
-    stat_add[STAT_PAGE_OPS] = 32'(cmd_csr_stat.page_op);
-    stat_add[STAT_MAP_HITS] = 32'(xlt_csr_stat.map_hit);
-    stat_add[STAT_MAP_MISSES] = 32'(xlt_csr_stat.map_miss);
-    stat_add[STAT_WRITEBACKS] = 32'(mshr_csr_stat.writeback);
-    stat_add[STAT_PROGRAMS] = 32'(alloc_csr_stat.programmed);
-    stat_add[STAT_FLASH_READS] = 32'(sched_csr_stat.flash_read);
-    stat_add[STAT_ERASES] = 32'(gc_csr_stat.erase);
-    stat_add[STAT_GC_VICTIMS] = 32'(gc_csr_stat.victim);
-    stat_add[STAT_MAP_VICTIMS] = 32'(gc_csr_stat.map_victim);
-    stat_add[STAT_WEAR_SWAPS] = 32'(gc_csr_stat.wear_swap);
-    stat_add[STAT_RELOCATED] = 32'(gc_csr_stat.relocated);
-    stat_add[STAT_LOST_SWAPS] = 32'(gc_csr_stat.lost_swap);
-    stat_add[STAT_MAP_RESERVE_OPENS] = 32'(gc_csr_stat.map_reserve_open);
-    stat_add[STAT_PROG_FAILS] = 32'(fail_csr_stat.prog_fail);
-    stat_add[STAT_ERASE_FAILS] = 32'(fail_csr_stat.erase_fail);
-    stat_add[STAT_RETIRED] = 32'(fail_csr_stat.retired);
-    stat_add[STAT_REMAPS] = 32'(fail_csr_stat.remap);
-    stat_add[STAT_MAP_LOST] = 32'(gc_csr_stat.map_lost);
-    if (alloc_csr_stat.programmed) begin
-      stat_add[STAT_SLOTS_HOT+32'(alloc_csr_stat.slots_stream)] = 32'(alloc_csr_stat.slots);
-    end
-  end
-
-  // A write clears the counter, and an event in the same cycle is dropped.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int stat = 0; stat < STATS; stat++) begin
-        stat_q[stat] <= '0;
-      end
-    end else begin
-      for (int stat = 0; stat < STATS; stat++) begin
-        if (write && stat_offset == 12'(stat * 4)) begin
-          stat_q[stat] <= '0;
-        end else if (stat_add[stat] != '0) begin
-          stat_q[stat] <= stat_q[stat] + stat_add[stat];
-        end
-      end
-    end
-  end
-
-  // JOURNAL COUNTERS
-  // A write clears the counter, and an event in the same cycle is dropped.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      checkpoints_q <= '0;
-      journal_records_q <= '0;
-    end else begin
-      if (write && offset == ADDR_CHECKPOINTS) begin
-        checkpoints_q <= '0;
-      end else if (ckpt_csr_stat.checkpoint) begin
-        checkpoints_q <= checkpoints_q + 32'd1;
-      end
-      if (write && offset == ADDR_JOURNAL_RECORDS) begin
-        journal_records_q <= '0;
-      end else if (ckpt_csr_stat.record) begin
-        journal_records_q <= journal_records_q + 32'd1;
-      end
-    end
-  end
+  mm_csr_stats u_stats (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .write         (write),
+      .offset        (offset),
+      .write_data    (s_apb_pwdata[1:0]),
+      .read_hit      (stats_read_hit),
+      .read_only     (stats_read_only),
+      .read_value    (stats_read_value),
+      .cmd_csr_stat  (cmd_csr_stat),
+      .xlt_csr_stat  (xlt_csr_stat),
+      .mshr_csr_stat (mshr_csr_stat),
+      .alloc_csr_stat(alloc_csr_stat),
+      .sched_csr_stat(sched_csr_stat),
+      .gc_csr_stat   (gc_csr_stat),
+      .ckpt_csr_stat (ckpt_csr_stat),
+      .fail_csr_stat (fail_csr_stat),
+      .cmd_csr_irq   (cmd_csr_irq),
+      .mshr_csr_irq  (mshr_csr_irq),
+      .gc_csr_irq    (gc_csr_irq),
+      .ckpt_csr_fill (ckpt_csr_fill)
+  );
 
 endmodule

@@ -527,6 +527,26 @@ module mm_fail
     end
   end
 
+  // SPARES LEFT
+  localparam pblock_t SPARE_NUMBERS = MM_NO_SPARE - pblock_t'(SUPERBLOCKS);
+
+  pblock_t most_used_q;
+  pblock_t spare_room_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      most_used_q  <= '0;
+      spare_room_q <= SPARE_NUMBERS;
+    end else begin
+      if (sweep_start) begin
+        most_used_q <= '0;
+      end else if (count_write && state_q != FAIL_SWEEP && count_write_data > most_used_q) begin
+        most_used_q <= count_write_data;
+      end
+      spare_room_q <= cfg.spare_limit < SPARE_NUMBERS ? cfg.spare_limit : SPARE_NUMBERS;
+    end
+  end
+
   // REQUESTS
   assign fail_blk_remap_valid = state_q == FAIL_REMAP;
   assign fail_blk_remap = remap_q;
@@ -585,12 +605,14 @@ module mm_fail
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fail_csr_stat <= '0;
-      fail_csr_irq  <= 1'b0;
+      fail_csr_stat.spares_left <= SPARE_NUMBERS;
+      fail_csr_irq <= 1'b0;
     end else begin
       fail_csr_stat.prog_fail <= prog_in_q;
       fail_csr_stat.erase_fail <= erase_in_q;
       fail_csr_stat.retired <= retire_push;
       fail_csr_stat.remap <= state_q == FAIL_RESULT && result_written;
+      fail_csr_stat.spares_left <= spare_room_q > most_used_q ? spare_room_q - most_used_q : '0;
       fail_csr_irq <= retire_push || (state_q == FAIL_RESULT && result_refused);
     end
   end

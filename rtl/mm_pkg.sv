@@ -672,7 +672,7 @@ package mm_pkg;
   // Where mm_ckpt resumes the journal after a rebuild
   typedef struct packed {
     journal_seq_t slot;  // slot of the next record
-    journal_seq_t seq;  // sequence number of the next record
+    journal_seq_t seq;   // sequence number of the next record
     journal_seq_t tail;  // sequence number of the start record the replay began at
   } rebuild_head_t;
 
@@ -757,6 +757,14 @@ package mm_pkg;
     logic flash_read;
     logic [MM_BEAT_W:0] slots;  // slots programmed by this program
     stream_e slots_stream;
+    logic read_command;  // accepted without an error status
+    logic write_command;
+    logic trim_command;
+    logic flush_command;
+    logic read_page;
+    logic write_page;
+    logic trim_page;
+    logic coalesced;
   } stat_t;
 
   // INTERRUPT EVENTS
@@ -819,6 +827,7 @@ package mm_pkg;
     logic erase_fail;
     logic retired;
     logic remap;
+    pblock_t spares_left;  // a level, fewest spares left in any plane
   } fail_stat_t;
 
   // MM_SCHED LOCAL TYPES

@@ -745,6 +745,8 @@ module mm_xlt
       xlt_csr_stat <= '0;
       xlt_csr_stat.map_hit <= s3_valid_q && s3_q.kind == XLT_REQUEST && s3_decision_q.map_hit;
       xlt_csr_stat.map_miss <= s3_valid_q && s3_q.kind == XLT_REQUEST && s3_decision_q.map_miss;
+      xlt_csr_stat.coalesced <= s3_valid_q && s3_q.kind == XLT_REQUEST &&
+          s3_decision_q.map_miss && s3_decision_q.outcome == XLT_COALESCE;
     end
   end
 

@@ -5,6 +5,7 @@ module tb_csr;
   localparam int CLIENTS = 7;
   localparam int STATS = 23;
   localparam int JOURNAL_STATS = 2;
+  localparam int KIND_STATS = 10;  // counters from 0x16C
 
   import "DPI-C" function longint mm_header_value(input string name);
 
@@ -90,6 +91,9 @@ module tb_csr;
   irq_event_t blk_csr_irq;
   irq_event_t sched_csr_irq;
   fail_stat_t fail_csr_stat;
+  logic rebuild_csr_busy;
+  logic rebuild_csr_done;
+  rebuild_result_t rebuild_csr_result;
   logic fail_csr_irq;
   logic [7:0] init_done;
   logic [MM_SB_W:0] blk_csr_free_count;
@@ -236,9 +240,9 @@ module tb_csr;
       .csr_blk_bad_table_count(csr_blk_bad_table_count),
       .csr_rebuild_start  (),
       .csr_rebuild_base   (),
-      .rebuild_csr_busy   (1'b0),
-      .rebuild_csr_done   (1'b0),
-      .rebuild_csr_result ('0),
+      .rebuild_csr_busy   (rebuild_csr_busy),
+      .rebuild_csr_done   (rebuild_csr_done),
+      .rebuild_csr_result (rebuild_csr_result),
       .cmd_csr_stat       (cmd_csr_stat),
       .xlt_csr_stat       (xlt_csr_stat),
       .mshr_csr_stat      (mshr_csr_stat),
@@ -679,8 +683,22 @@ module tb_csr;
   } register_t;
 
   register_t registers[$];
-  logic [11:0] unmapped[8] = '{
-      12'h01C, 12'h07C, 12'h0EC, 12'h0FC, 12'h15C, 12'hFFC, 12'h002, 12'h021
+  logic [11:0] unmapped[15] = '{
+      12'h01C,
+      12'h07C,
+      12'h0EC,
+      12'h0FC,
+      12'h15C,
+      12'hFFC,
+      12'h002,
+      12'h021,
+      12'h0F4,
+      12'h101,
+      12'h198,
+      12'h25C,
+      12'h298,
+      12'h2FC,
+      12'h300
   };
   longint stat_expect[int];
   int format_pulses_gtd;
@@ -719,10 +737,22 @@ module tb_csr;
         "REMAPS",
         "MAP_LOST"
     };
+    string kind_stats[KIND_STATS] = '{
+        "READ_COMMANDS",
+        "WRITE_COMMANDS",
+        "TRIM_COMMANDS",
+        "FLUSH_COMMANDS",
+        "READ_PAGES",
+        "WRITE_PAGES",
+        "TRIM_PAGES",
+        "COALESCED",
+        "UNC_READS",
+        "MAP_UNC_FILLS"
+    };
     add_register("ID", 'h000, ACCESS_RO, 'h4D4D_0001, 0);
     add_register("STATUS", 'h008, ACCESS_RO, 0, 0);
-    add_register("IRQ_STATUS", 'h00C, ACCESS_W1C, 0, 'h7F);
-    add_register("IRQ_ENABLE", 'h010, ACCESS_RW, 0, 'h7F);
+    add_register("IRQ_STATUS", 'h00C, ACCESS_W1C, 0, 'h1FF);
+    add_register("IRQ_ENABLE", 'h010, ACCESS_RW, 0, 'h1FF);
     add_register("UNC_LPN", 'h014, ACCESS_RO, 0, 0);
     add_register("FREE_COUNT", 'h018, ACCESS_RO, 0, 0);
     for (int base = 0; base < 7; base++) begin
@@ -754,6 +784,11 @@ module tb_csr;
     end
     add_register("STAT_CHECKPOINTS", 'h160, ACCESS_CLEAR, 0, 0);
     add_register("STAT_JOURNAL_RECORDS", 'h164, ACCESS_CLEAR, 0, 0);
+    for (int stat = 0; stat < KIND_STATS; stat++) begin
+      add_register({"STAT_", kind_stats[stat]}, 'h16C + stat * 4, ACCESS_CLEAR, 0, 0);
+    end
+    add_register("SPARES_LEFT", 'h194, ACCESS_RO, 0, 0);
+    add_register("STAT_SNAPSHOT", 'h0F0, ACCESS_WO, 0, 0);
   endfunction
 
   function automatic int header_offset(string name);
@@ -949,7 +984,7 @@ module tb_csr;
         ACCESS_RO: begin
           apb_read(12'(offset), data, error);
           apb_write(12'(offset), ~data, error);
-          if (error) fail($sformatf("pslverr on write of %s", registers[index].name));
+          if (!error) fail($sformatf("write to read-only %s without pslverr", registers[index].name));
           expect_read(12'(offset), data, {"read-only ", registers[index].name});
         end
         default: ;
@@ -991,7 +1026,7 @@ module tb_csr;
 
     // Interrupts
     apb_write(12'(header_offset("IRQ_ENABLE")), 32'h0, error);
-    apb_write(12'(header_offset("IRQ_STATUS")), 32'h3F, error);
+    apb_write(12'(header_offset("IRQ_STATUS")), 32'h1FF, error);
     expect_read(12'(header_offset("IRQ_STATUS")), 0, "irq cleared");
     @(negedge clk);
     blk_csr_irq.pool_empty = 1'b1;
@@ -1165,7 +1200,9 @@ module tb_csr;
     foreach (registers[index]) begin
       if (registers[index].access == ACCESS_CLEAR && first < 0) first = index;
     end
-    for (int index = 0; index < STATS + JOURNAL_STATS; index++) stat_expect[first+index] = 0;
+    for (int index = 0; index < STATS + JOURNAL_STATS + KIND_STATS; index++) begin
+      stat_expect[first+index] = 0;
+    end
     for (int round = 0; round < rounds; round++) begin
       stream_e stream = stream_e'($urandom_range(3, 0));
       int slots = $urandom_range(16, 0);
@@ -1223,6 +1260,30 @@ module tb_csr;
       stat_expect[first+20] += fail_csr_stat.retired;
       stat_expect[first+21] += fail_csr_stat.remap;
       stat_expect[first+22] += gc_csr_stat.map_lost;
+      cmd_csr_stat.read_command = chance(50);
+      cmd_csr_stat.write_command = chance(50);
+      cmd_csr_stat.trim_command = chance(50);
+      cmd_csr_stat.flush_command = chance(50);
+      cmd_csr_stat.read_page = chance(50);
+      cmd_csr_stat.write_page = chance(50);
+      cmd_csr_stat.trim_page = chance(50);
+      xlt_csr_stat.coalesced = chance(50);
+      cmd_csr_irq = '0;
+      gc_csr_irq = '0;
+      mshr_csr_irq = '0;
+      cmd_csr_irq.read_unc = chance(50);
+      gc_csr_irq.read_unc = chance(50);
+      mshr_csr_irq.map_unc = chance(50);
+      stat_expect[first+25] += cmd_csr_stat.read_command;
+      stat_expect[first+26] += cmd_csr_stat.write_command;
+      stat_expect[first+27] += cmd_csr_stat.trim_command;
+      stat_expect[first+28] += cmd_csr_stat.flush_command;
+      stat_expect[first+29] += cmd_csr_stat.read_page;
+      stat_expect[first+30] += cmd_csr_stat.write_page;
+      stat_expect[first+31] += cmd_csr_stat.trim_page;
+      stat_expect[first+32] += xlt_csr_stat.coalesced;
+      stat_expect[first+33] += cmd_csr_irq.read_unc + gc_csr_irq.read_unc;
+      stat_expect[first+34] += mshr_csr_irq.map_unc;
     end
     @(negedge clk);
     cmd_csr_stat   = '0;
@@ -1233,6 +1294,277 @@ module tb_csr;
     gc_csr_stat    = '0;
     ckpt_csr_stat  = '0;
     fail_csr_stat  = '0;
+    cmd_csr_irq    = '0;
+    gc_csr_irq     = '0;
+    mshr_csr_irq   = '0;
+  endtask
+
+  // STATISTICS AND SNAPSHOT
+  function automatic logic [11:0] snap(string name);
+    return 12'(header_offset(name) + int'(mm_header_value("SNAP_OFFSET")));
+  endfunction
+
+  task automatic settle();
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic write_snapshot(logic [31:0] value);
+    logic error;
+    apb_write(12'(header_offset("STAT_SNAPSHOT")), value, error);
+    if (error) fail("pslverr on a write of STAT_SNAPSHOT");
+  endtask
+
+  task automatic pulse_commands(int count);
+    repeat (count) begin
+      @(negedge clk);
+      cmd_csr_stat.command = 1'b1;
+    end
+    @(negedge clk);
+    cmd_csr_stat.command = 1'b0;
+  endtask
+
+  task automatic test_stats();
+    logic [31:0] data;
+    logic error;
+    longint total;
+    longint counted;
+    bit pulsing;
+
+    if (header_offset("STAT_SNAPSHOT") != 'h0F0 || mm_header_value("SNAP_OFFSET") != 'h100 ||
+        mm_header_value("STAT_SNAPSHOT_COPY") != 1 || mm_header_value("STAT_SNAPSHOT_CLEAR") != 2)
+      fail("header snapshot values wrong");
+    expect_read(12'(header_offset("STAT_SNAPSHOT")), 0, "STAT_SNAPSHOT reads 0");
+
+    // Copies read 0 after reset and follow a snapshot
+    expect_read(snap("STAT_COMMANDS"), 0, "snapshot after reset");
+    pulse_commands(5);
+    @(negedge clk);
+    alloc_csr_stat.programmed = 1'b1;
+    alloc_csr_stat.slots = 5'd16;
+    alloc_csr_stat.slots_stream = STREAM_GC;
+    cmd_csr_irq.read_unc = 1'b1;
+    gc_csr_irq.read_unc = 1'b1;
+    @(negedge clk);
+    alloc_csr_stat = '0;
+    cmd_csr_irq = '0;
+    gc_csr_irq = '0;
+    ckpt_csr_fill = journal_seq_t'(20'h1_2345);
+    fail_csr_stat.spares_left = 13'd77;
+    settle();
+    write_snapshot(32'h1);
+    ckpt_csr_fill = journal_seq_t'(20'h0_0042);
+    fail_csr_stat.spares_left = 13'd76;
+    pulse_commands(2);
+    settle();
+    expect_read(snap("STAT_COMMANDS"), 5, "snapshot of COMMANDS");
+    expect_read(12'(header_offset("STAT_COMMANDS")), 7, "live COMMANDS after the snapshot");
+    expect_read(snap("STAT_SLOTS_GC"), 16, "snapshot of 16 GC slots in one cycle");
+    expect_read(snap("STAT_PROGRAMS"), 1, "snapshot of PROGRAMS");
+    expect_read(snap("STAT_UNC_READS"), 2, "snapshot of two uncorrectable reads in one cycle");
+    expect_read(snap("JOURNAL_FILL"), 32'h1_2345, "snapshot of JOURNAL_FILL");
+    expect_read(snap("SPARES_LEFT"), 77, "snapshot of SPARES_LEFT");
+    expect_read(12'(header_offset("JOURNAL_FILL")), 32'h42, "live JOURNAL_FILL");
+    expect_read(12'(header_offset("SPARES_LEFT")), 76, "live SPARES_LEFT");
+
+    // A copy is read-only and a write of neither bit does nothing
+    apb_write(snap("STAT_COMMANDS"), 32'h0, error);
+    if (!error) fail("write to a snapshot copy without pslverr");
+    expect_read(snap("STAT_COMMANDS"), 5, "snapshot copy after a write");
+    write_snapshot(32'hFFFF_FFFC);
+    expect_read(snap("STAT_COMMANDS"), 5, "snapshot after a write of neither bit");
+    expect_read(12'(header_offset("STAT_COMMANDS")), 7, "live COMMANDS after a write of neither bit");
+
+    // Clear alone leaves the copies and the levels
+    write_snapshot(32'h2);
+    expect_read(12'(header_offset("STAT_COMMANDS")), 0, "COMMANDS after a clear");
+    expect_read(12'(header_offset("STAT_SLOTS_GC")), 0, "SLOTS_GC after a clear");
+    expect_read(snap("STAT_COMMANDS"), 5, "snapshot kept by a clear");
+    expect_read(12'(header_offset("JOURNAL_FILL")), 32'h42, "JOURNAL_FILL kept by a clear");
+    expect_read(12'(header_offset("SPARES_LEFT")), 76, "SPARES_LEFT kept by a clear");
+
+    // Snapshots with clear under an event in every cycle add up to the total
+    total = 0;
+    counted = 0;
+    pulsing = 1'b1;
+    fork
+      begin
+        while (pulsing) begin
+          @(negedge clk);
+          cmd_csr_stat.command = chance(70);
+          xlt_csr_stat.coalesced = cmd_csr_stat.command;
+          total += cmd_csr_stat.command;
+        end
+        @(negedge clk);
+        cmd_csr_stat = '0;
+        xlt_csr_stat = '0;
+      end
+      begin
+        repeat (12) begin
+          repeat ($urandom_range(1, 20)) @(negedge clk);
+          write_snapshot(32'h3);
+          apb_read(snap("STAT_COMMANDS"), data, error);
+          counted += data;
+          expect_read(snap("STAT_COALESCED"), data, "counters copied in the same cycle");
+        end
+        pulsing = 1'b0;
+      end
+    join
+    settle();
+    write_snapshot(32'h3);
+    apb_read(snap("STAT_COMMANDS"), data, error);
+    counted += data;
+    if (counted != total) begin
+      fail($sformatf("snapshots with clear add up to %0d commands, %0d were counted", counted,
+                     total));
+    end
+    expect_read(snap("STAT_COALESCED"), data, "counters copied in the same cycle");
+    expect_read(12'(header_offset("STAT_COMMANDS")), 0, "COMMANDS after the last clear");
+
+    // Wrap from 0xFFFF_FFFF to 0, by a single event and by a multi-slot add
+    @(negedge clk);
+    u_dut.u_regs.u_stats.count_q[0] = 32'hFFFF_FFFE;
+    u_dut.u_regs.u_stats.count_q[9] = 32'hFFFF_FFF8;
+    pulse_commands(3);
+    @(negedge clk);
+    alloc_csr_stat.programmed = 1'b1;
+    alloc_csr_stat.slots = 5'd16;
+    alloc_csr_stat.slots_stream = STREAM_GC;
+    @(negedge clk);
+    alloc_csr_stat = '0;
+    settle();
+    expect_read(12'(header_offset("STAT_COMMANDS")), 1, "COMMANDS wrapped");
+    expect_read(12'(header_offset("STAT_SLOTS_GC")), 8, "SLOTS_GC wrapped");
+
+    // A write to one counter clears only that counter
+    pulse_commands(4);
+    xlt_csr_stat.map_hit = 1'b1;
+    @(negedge clk);
+    xlt_csr_stat = '0;
+    settle();
+    apb_write(12'(header_offset("STAT_COMMANDS")), 32'hFFFF_FFFF, error);
+    if (error) fail("pslverr on a counter clear");
+    expect_read(12'(header_offset("STAT_COMMANDS")), 0, "COMMANDS cleared alone");
+    expect_read(12'(header_offset("STAT_MAP_HITS")), 1, "MAP_HITS kept");
+    ckpt_csr_fill = '0;
+    fail_csr_stat = '0;
+  endtask
+
+  // INTERRUPTS
+  // Raises one interrupt source for one cycle. Source 7 is the end of a clean rebuild, 8 the end of
+  // one with an inconsistent journal and 9 the end of one with a bad image slot.
+  task automatic raise_irq(int source);
+    if (source >= 7) begin
+      @(negedge clk);
+      rebuild_csr_busy = 1'b1;
+      repeat (3) @(negedge clk);
+      rebuild_csr_result = '0;
+      rebuild_csr_result.error = source == 8;
+      rebuild_csr_result.image_error = source == 9;
+      rebuild_csr_done = 1'b1;
+      rebuild_csr_busy = 1'b0;
+      @(negedge clk);
+      return;
+    end
+    @(negedge clk);
+    case (source)
+      0: blk_csr_irq.pool_empty = 1'b1;
+      1: begin
+        cmd_csr_irq.read_unc = 1'b1;
+        cmd_csr_irq.read_unc_lpn = 31'h0BAD_0001;
+      end
+      2: mshr_csr_irq.map_unc = 1'b1;
+      3: sched_csr_irq.program_fail = 1'b1;
+      4: sched_csr_irq.erase_fail = 1'b1;
+      5: fail_csr_irq = 1'b1;
+      default: ckpt_csr_stat.full = 1'b1;
+    endcase
+    @(negedge clk);
+    blk_csr_irq = '0;
+    cmd_csr_irq = '0;
+    mshr_csr_irq = '0;
+    sched_csr_irq = '0;
+    fail_csr_irq = 1'b0;
+    ckpt_csr_stat = '0;
+  endtask
+
+  task automatic expect_irq(logic level, string what);
+    repeat (2) @(negedge clk);
+    if (irq !== level) fail($sformatf("%s: irq %b, expected %b", what, irq, level));
+  endtask
+
+  task automatic test_interrupts();
+    logic error;
+    logic [11:0] status_offset = 12'(header_offset("IRQ_STATUS"));
+    logic [11:0] enable_offset = 12'(header_offset("IRQ_ENABLE"));
+    string names[9] = '{
+        "POOL_EMPTY",
+        "READ_UNC",
+        "MAP_UNC",
+        "PROGRAM_FAIL",
+        "ERASE_FAIL",
+        "SPARES",
+        "JOURNAL_FULL",
+        "REBUILD_DONE",
+        "REBUILD_ERROR"
+    };
+    for (int bit_index = 0; bit_index < 9; bit_index++) begin
+      if (mm_header_value({"IRQ_", names[bit_index]}) != (longint'(1) << bit_index)) begin
+        fail($sformatf("header bit of IRQ_%s wrong", names[bit_index]));
+      end
+    end
+    if (mm_header_value("IRQ_ALL") != 'h1FF) fail("header IRQ_ALL wrong");
+
+    for (int source = 0; source < 10; source++) begin
+      logic [31:0] bits = source == 9 ? 32'h180 : source == 8 ? 32'h180 : 32'h1 << source;
+      string what = $sformatf("source %0d", source);
+      apb_write(enable_offset, 32'h0, error);
+      raise_irq(source);
+      expect_read(status_offset, bits, {what, " raised while masked"});
+      expect_irq(1'b0, {what, " masked"});
+      apb_write(enable_offset, ~bits, error);
+      expect_irq(1'b0, {what, " with the other bits enabled"});
+      apb_write(enable_offset, bits, error);
+      expect_irq(1'b1, {what, " enabled"});
+      apb_write(status_offset, ~bits, error);
+      expect_read(status_offset, bits, {what, " kept by a clear of the other bits"});
+      expect_irq(1'b1, {what, " still pending"});
+      apb_write(status_offset, bits, error);
+      if (error) fail("pslverr on an IRQ_STATUS write");
+      expect_read(status_offset, 0, {what, " cleared"});
+      expect_irq(1'b0, {what, " after its clear"});
+      rebuild_csr_done = 1'b0;
+    end
+    expect_read(12'(header_offset("UNC_LPN")), 32'h0BAD_0001, "UNC_LPN of the raised read");
+
+    // A rebuild that starts, or stays idle, raises nothing
+    apb_write(enable_offset, 32'h1FF, error);
+    @(negedge clk);
+    rebuild_csr_busy = 1'b1;
+    repeat (4) @(negedge clk);
+    expect_read(status_offset, 0, "rebuild still busy");
+    rebuild_csr_result.error = 1'b1;
+    repeat (4) @(negedge clk);
+    expect_read(status_offset, 0, "result change while busy");
+
+    // An event in the cycle of its own clear keeps the bit set
+    fork
+      apb_write(status_offset, 32'h20, error);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        fail_csr_irq = 1'b1;
+        @(negedge clk);
+        fail_csr_irq = 1'b0;
+      end
+    join
+    expect_read(status_offset, 32'h20, "event in the cycle of its clear");
+    apb_write(status_offset, 32'h20, error);
+    expect_read(status_offset, 0, "cleared after the event");
+    rebuild_csr_busy = 1'b0;
+    rebuild_csr_result = '0;
+    @(negedge clk);
+    apb_write(status_offset, 32'h1FF, error);
+    apb_write(enable_offset, 32'h0, error);
   endtask
 
   // DRAM TRAFFIC
@@ -1547,6 +1879,9 @@ module tb_csr;
     sched_csr_irq = '0;
     fail_csr_stat = '0;
     fail_csr_irq = 1'b0;
+    rebuild_csr_busy = 1'b0;
+    rebuild_csr_done = 1'b0;
+    rebuild_csr_result = '0;
     init_done = '0;
     blk_csr_free_count = '0;
     format_pulses_gtd = 0;
@@ -1584,6 +1919,8 @@ module tb_csr;
       "bursts": test_bursts();
       "reset": test_reset_in_burst();
       "gc_client": test_gc_client();
+      "stats": test_stats();
+      "irq": test_interrupts();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
