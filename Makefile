@@ -16,6 +16,7 @@ all: lint test elab
 
 # LINT
 lint:
+	@python3 scripts/check_regs.py
 	@mkdir -p $(BUILD)/lint
 	@grep -v -e '^\s*#' -e '^\s*$$' $(BUILDS) | while read -r name filelist top params; do \
 	  echo "lint $$name"; \
