@@ -1669,7 +1669,60 @@ Counters and interrupt
      - a plane ran out of spares or a superblock was retired
 
 Bits 3 and 4 of ``IRQ_STATUS`` stay with mm_sched, which raises them for every
-failed program or erase status.
+failed program or erase status. mm_fail also reports ``SPARES_LEFT``. It keeps
+the highest spare count written to any plane since the last format, next to
+the per-plane counts, so no search of the count RAM is needed. The level is
+the spare room in use (``SPARE_LIMIT`` or the spare numbers of a plane,
+whichever is smaller) less that count.
+
+Statistics and interrupts
+=========================
+
+Each unit raises its statistics events from a flop, as fields of its own
+``stat_t`` or of a struct of its kind (``gc_stat_t``, ``ckpt_stat_t``,
+``fail_stat_t``), and mm_csr sums them. The counters are kept in
+mm_csr_stats. We register the events once more on arrival, so the 32-bit adds
+see only short paths, and each counter adds at most 16 in a cycle. A counter
+takes several cycles from the event in its unit, which software never sees
+because the counts are exact once the block is idle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Events
+   * - mm_cmd
+     - commands accepted, and by kind those without an error status. Pages
+       issued to the map, in total and by kind. Uncorrectable host pages
+   * - mm_xlt
+     - tag hits, tag misses and coalesced misses
+   * - mm_mshr
+     - write-backs started and uncorrectable map-page fills
+   * - mm_alloc
+     - programs and slots by stream
+   * - mm_sched
+     - read descriptors, and the program and erase fail interrupts
+   * - mm_gc
+     - victims, erases, swaps, lost map pages and uncorrectable GC reads
+   * - mm_fail
+     - program and erase fails, remaps, retires and the spares left
+   * - mm_ckpt
+     - checkpoints, journal records, the journal fill and journal full
+   * - mm_rebuild
+     - busy, done and the result, from which mm_csr takes the rebuild
+       interrupts at the fall of busy
+
+The snapshot copies sit next to the counters, one 32-bit register each. A
+snapshot write loads every copy from the counters in the access cycle. When
+the write also clears, each counter is loaded with its incoming add instead
+of 0, so an event in that cycle is counted after the snapshot and none is
+lost. A write to a single counter keeps the simpler rule of a clear to 0.
+
+The read decode of the statistics is a mux on offset bits 7:2 for the live
+page (0x100) and the copy page (0x200). Unmapped slots and writes to read-only
+registers are flagged in the setup phase, together with unmapped offsets, and
+answered with ``pslverr``.
 
 Reset and initialization
 ========================
