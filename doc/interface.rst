@@ -1503,9 +1503,8 @@ that cycle is lost. Software that needs a consistent set uses
 ``STAT_SNAPSHOT`` instead:
 
 - A write with bit 0 set copies every counter and both levels into
-  ``SNAP_*`` in one cycle. Each copy holds the value that a read of the live
-  register would have returned in the cycle of the write. The copies keep it
-  until the next such write.
+  ``SNAP_*`` in one cycle. Each copy holds the value of its statistic in the
+  access cycle of the write and keeps it until the next such write.
 - A write with bit 1 set clears every counter in the same cycle. An event of
   that cycle is not lost, because the cleared counter starts from it. With
   both bits set, the copies and the cleared counters split the events exactly,
