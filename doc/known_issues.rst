@@ -448,6 +448,20 @@ Weaknesses
        offers when the flush is taken. If that record is an open or erase held
        back for the running checkpoint, or a mark waiting at the reserve, the
        flush completes only after that checkpoint's root.
+   * - Interrupt bit 5
+     - One bit covers a plane out of spares and a retired superblock, so
+       software tells them apart by ``STAT_RETIRED``. A split would change the
+       bit that the top-level fail tests clear.
+   * - Statistics flops
+     - The snapshot copies add 36 registers of 32 bits and 2 levels next to
+       the counters in mm_csr_stats, about 1,200 flops with their event
+       registers. They have not been through ``make synth_blocks``.
+   * - Counter events at the top level
+     - The csr bench drives the event fields of every unit directly. The new
+       events of mm_cmd (commands and pages by kind), mm_xlt (coalesced
+       misses) and mm_fail (spares left) are checked only by lint and by
+       ``top/smoke`` and ``top/mixed_random`` running without a failure, not
+       against the counts of the bench models.
    * - Clamp path of the journal registers
      - mm_csr computes the journal size and ``JOURNAL_HIGH`` in use from the
        registers in one cycle, through a compare, a subtract and a second
