@@ -3017,6 +3017,32 @@ files that its line changes. The seven rows of cmd, xlt and mshr took 165 CPU
 seconds together after ``make test`` of their benches, 6 to 52 CPU seconds of
 build each, and the cache served 72 of their 127 compiles.
 
+Verilator concatenates the small generated files into as many files as
+``--output-groups`` gives, which follows ``-j`` (two) unless it is set. With
+two groups a one-line fault made the whole fast group of ``gtd_blk`` (43 files,
+17 MB of C++) miss the cache, so every mutant of that bench recompiled most of
+the bench. ``run_tests.py`` therefore asks for eight groups. We measured it
+pinned to two cores with an empty cache, on the ``gtd_blk`` build and on two of
+its mutant rows. Without groups at all the bench build took 244 CPU seconds
+against 154, because every small file loads the precompiled header on its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - ``--output-groups``
+     - ``gtd_blk`` build
+     - ``M06`` build
+     - ``M07`` build
+   * - 2 (from ``-j 2``)
+     - 194
+     - 63.3
+     - 59.3
+   * - 8
+     - 203
+     - 36.9
+     - 42.3
+
 Measured run
 ------------
 

@@ -21,7 +21,7 @@ DEFAULT_TIMEOUT = 600
 BUILD_TIMEOUT = 1800
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
-    "--x-assign", "unique", "--x-initial", "unique", "-j", "2",
+    "--x-assign", "unique", "--x-initial", "unique", "-j", "2", "--output-groups", "8",
 ]
 BUILD_JOBS = 2
 # A fast file made mostly of coroutines this long holds a test program, which gcc takes minutes to
