@@ -3132,8 +3132,10 @@ two groups a one-line fault made the whole fast group of ``gtd_blk`` (43 files,
 17 MB of C++) miss the cache, so every mutant of that bench recompiled most of
 the bench. ``run_tests.py`` therefore asks for eight groups. We measured it
 pinned to two cores with an empty cache, on the ``gtd_blk`` build and on two of
-its mutant rows. Without groups at all the bench build took 244 CPU seconds
-against 154, because every small file loads the precompiled header on its own.
+its mutant rows. Two builds with two groups took 154 and 194 CPU seconds, so
+a difference of a tenth is within the noise of this machine. Without groups at
+all (``--output-groups 0``) the build took 244 CPU seconds, because every small
+file then loads the precompiled header on its own.
 
 .. list-table::
    :header-rows: 1
