@@ -1353,6 +1353,7 @@ module tb_top
   `include "tb_top_journal_tests.svh"
   `include "tb_top_badblock_tests.svh"
   `include "tb_top_flush_tests.svh"
+  `include "tb_top_power_cut_tests.svh"
 
   // WATCHDOG AND RESULT
   longint unsigned max_cycles;
@@ -1501,6 +1502,18 @@ module tb_top
       "gc_read_uncorrectable": test_gc_read_uncorrectable();
       "power_cut_journal": test_power_cut_journal();
       "power_cut_flush": test_power_cut_flush();
+      "power_cut_random": test_power_cut_random();
+      "power_cut_soak": test_power_cut_soak();
+      "power_cut_r2_1_stale_token": test_power_cut_r2_1_stale_token();
+      "power_cut_r2_2_image_superblocks": test_power_cut_r2_2_image_superblocks();
+      "power_cut_r2_3_checkpoint_opens": test_power_cut_r2_3_checkpoint_opens();
+      "power_cut_r2_6_trim_after_buffered_write": test_power_cut_r2_6_trim_after_buffered_write();
+      "power_cut_dr13_map_writeback_gc": test_power_cut_dr13_map_writeback_gc();
+      "power_cut_dr14_checkpoint_overwrite": test_power_cut_dr14_checkpoint_overwrite();
+      "power_cut_dr15_trim_storm": test_power_cut_dr15_trim_storm();
+      "power_cut_dr20_relocated_victim_erased": test_power_cut_dr20_relocated_victim_erased();
+      "power_cut_dr21_remap_on_spare": test_power_cut_dr21_remap_on_spare();
+      "power_cut_dr22_twice": test_power_cut_dr22_twice();
       "program_fail_same_block": test_program_fail_same_block();
       "program_fail_two_planes": test_program_fail_two_planes();
       "gc_program_fail_last_page": test_gc_program_fail_last_page();

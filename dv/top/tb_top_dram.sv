@@ -114,6 +114,13 @@ module tb_top_dram
         if (byte_addr >= ack_watch_base && byte_addr < ack_watch_limit) begin
           if (wbeat_strb[0][15:0] != 0) records.push_back(byte_addr >> 4);
           if (wbeat_strb[0][31:16] != 0) records.push_back((byte_addr >> 4) + 1);
+          for (int h = 0; h < 2; h++) begin
+            if (wbeat_strb[0][h*16+:16] != 0 && wbeat_data[0][h*128+124+:4] inside {4'd10, 4'd11})
+            begin
+              watched_records.push_back('{kind: wbeat_data[0][h*128+124+:4],
+                                          payload: wbeat_data[0][h*128+8+:96], cycle: cycle});
+            end
+          end
         end
         if (wbeat_last[0] != (i == burst.beats - 1)) begin
           fail($sformatf(

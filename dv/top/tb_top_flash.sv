@@ -352,6 +352,7 @@ module tb_top_flash
     longint unsigned bkey;
     bkey = block_key((key >> 4) & 255, (key >> 2) & 3, key >> 20);
     if (!slot_token.exists(key) || failed_slot.exists(key) || unc_slot.exists(key)) return 0;
+    if (cut_slot.exists(key)) return 0;
     if (replaced_block.exists(bkey)) return 0;
     if (bad_block_fault.exists(bkey) && fault_log[bad_block_fault[bkey]].erase) return 0;
     return 1;
@@ -424,6 +425,8 @@ module tb_top_flash
     fault_log.delete();
     faults_of_op.delete();
     cut_programs = 0;
+    cut_erases = 0;
+    cut_slot.delete();
     sb_events.delete();
     sb_open_seen.delete();
     sb_episodes.delete();
@@ -499,29 +502,129 @@ module tb_top_flash
 
   // POWER CUT
   // The flash keeps what it holds. A program that has arrived and not finished leaves its pages
-  // unreadable, work not yet finished is dropped, and no status is sent. The reset that follows
-  // keeps the contents.
+  // unreadable, and an erase leaves each of its blocks either erased or unreadable, at random.
+  // Work not yet finished is dropped, and no status is sent. The reset that follows keeps the
+  // contents.
   bit keep_contents;
   longint unsigned cut_programs;
+  longint unsigned cut_erases;
+  longint unsigned cut_blocks_unreadable;
+  bit cut_slot[longint unsigned];  // slots left unreadable by a cut, until their block is erased
+
+  // Reads of the token scan may find erased, cut and failed slots, which other reads never may
+  bit rebuild_reads;
+  longint unsigned rebuild_token_reads;
+  longint unsigned erased_answers;
+
+  longint unsigned image_arrivals[$];  // cycles image programs arrived
+
+  // Erased status of the flash status port
+  localparam fs_status_e FS_ERASED_CODE = fs_status_e'(3'd4);
+
+  // Programs of checkpoint images carry pads with this id in every slot
+  localparam logic [30:0] IMAGE_ID = 31'h7FFF_FFFF;
+
+  function automatic bit image_program(flash_op_t op);
+    if (op.hdr.op != FW_PROGRAM || op.slots.size() == 0) return 0;
+    return op.slots[0].token.kind == TOKEN_PAD && op.slots[0].token.id == IMAGE_ID;
+  endfunction
 
   function automatic void cut_program(flash_op_t op);
     for (int p = 0; p < PLANES; p++) begin
       if (!op.hdr.plane_mask[p]) continue;
       for (int s = 0; s < 4; s++) begin
-        failed_slot[slot_key(op.hdr.die, p, op.hdr.block[p], op.hdr.page, s)] = 1;
+        cut_slot[slot_key(op.hdr.die, p, op.hdr.block[p], op.hdr.page, s)] = 1;
       end
       next_page[block_key(op.hdr.die, p, op.hdr.block[p])] = op.hdr.page + 1;
     end
     cut_programs++;
   endfunction
 
-  function automatic void power_cut();
-    foreach (die_queue[d]) begin
-      foreach (die_queue[d][i]) if (die_queue[d][i].hdr.op == FW_PROGRAM) cut_program(die_queue[d][i]);
+  // The erase runs to its end in the model, and a block chosen unreadable then reads
+  // uncorrectable on every page until it is erased again
+  function automatic void cut_erase(flash_op_t op);
+    finish_erase(op);
+    for (int p = 0; p < PLANES; p++) begin
+      if (!op.hdr.plane_mask[p] || chance(50)) continue;
+      for (int page = 0; page < PAGES_PER_BLOCK; page++) begin
+        for (int s = 0; s < 4; s++) cut_slot[slot_key(op.hdr.die, p, op.hdr.block[p], page, s)] = 1;
+      end
+      cut_blocks_unreadable++;
     end
-    foreach (fast_programs[i]) cut_program(fast_programs[i]);
+    cut_erases++;
+  endfunction
+
+  function automatic void cut_op(flash_op_t op);
+    if (op.hdr.op == FW_PROGRAM) cut_program(op);
+    else if (op.hdr.op == FW_ERASE) cut_erase(op);
+  endfunction
+
+  // A fail whose status was never reported is unknown to the block, so its slots count as cut
+  // and its block is not bad
+  function automatic void forget_unreported_faults(longint unsigned cut);
+    longint unsigned bkey;
+    longint unsigned position;
+    foreach (fault_log[i]) begin
+      if (fault_log[i].reported != 0) continue;
+      fault_log[i].reported = cut;
+      bkey = block_key(fault_log[i].die, fault_log[i].plane, fault_log[i].block);
+      if (!fault_log[i].erase) begin
+        for (int s = 0; s < 4; s++) begin
+          failed_slot.delete(slot_key(fault_log[i].die, fault_log[i].plane, fault_log[i].block,
+                                      fault_log[i].page, s));
+          cut_slot[slot_key(fault_log[i].die, fault_log[i].plane, fault_log[i].block,
+                            fault_log[i].page, s)] = 1;
+        end
+      end
+      if (!bad_block_fault.exists(bkey) || bad_block_fault[bkey] != i) continue;
+      bad_block_fault.delete(bkey);
+      position = block_key(fault_log[i].die, fault_log[i].plane, fault_log[i].sb);
+      foreach (bad_of_position[position][k]) begin
+        if (bad_of_position[position][k] == bkey) begin
+          bad_of_position[position].delete(k);
+          break;
+        end
+      end
+      if (bad_of_position[position].size() == 0) bad_of_position.delete(position);
+    end
+  endfunction
+
+  function automatic void power_cut();
+    foreach (die_queue[d]) foreach (die_queue[d][i]) cut_op(die_queue[d][i]);
+    foreach (fast_programs[i]) cut_op(fast_programs[i]);
+    foreach (fast_map_programs[i]) cut_op(fast_map_programs[i]);
+    foreach (fast_others[i]) cut_op(fast_others[i]);
     if (receiving_busy) cut_program(receiving);
+    fast_map_programs.delete();
+    forget_unreported_faults(cycle);
     keep_contents = 1;
+  endfunction
+
+  // Operations in flight at the flash, for the classes of a cut
+  function automatic void activity(output int unsigned programs_by_stream[6],
+                                   output int unsigned images, output int unsigned erases_now,
+                                   output int unsigned gc_reads_now);
+    flash_op_t ops[$];
+    foreach (die_queue[d]) foreach (die_queue[d][i]) ops.push_back(die_queue[d][i]);
+    foreach (fast_reads[i]) ops.push_back(fast_reads[i]);
+    foreach (fast_programs[i]) ops.push_back(fast_programs[i]);
+    foreach (fast_map_programs[i]) ops.push_back(fast_map_programs[i]);
+    foreach (fast_others[i]) ops.push_back(fast_others[i]);
+    if (receiving_busy && receiving.slots.size() > 0) ops.push_back(receiving);
+    programs_by_stream = '{0, 0, 0, 0, 0, 0};
+    images = 0;
+    erases_now = 0;
+    gc_reads_now = 0;
+    foreach (ops[i]) begin
+      case (ops[i].hdr.op)
+        FW_PROGRAM: begin
+          if (image_program(ops[i])) images++;
+          else if (ops[i].stream >= 0 && ops[i].stream < 6) programs_by_stream[ops[i].stream]++;
+        end
+        FW_ERASE: erases_now++;
+        default: if (in_gc_buffer(ops[i].hdr.dest)) gc_reads_now++;
+      endcase
+    end
   endfunction
 
   // Erase count of a superblock, taken as the erases of its least-erased block
@@ -608,6 +711,35 @@ module tb_top_flash
     token_read = !hdr.whole_page && in_gc_buffer(hdr.dest) && summary_lost.exists(sb);
     if (token_read) token_reads++;
 
+    // TOKEN SCAN
+    // During a rebuild a one-slot read outside the GC buffer is a token read. An erased slot
+    // answers the erased status, and a slot of a failed or cut program reads uncorrectable.
+    if (rebuild_reads && !hdr.whole_page && !in_gc_buffer(hdr.dest)) begin
+      rebuild_token_reads++;
+      if (failed_slot.exists(key) || cut_slot.exists(key) || unc_slot.exists(key)) begin
+        status.status = FS_UNCORRECTABLE;
+      end else if (!slot_token.exists(key)) begin
+        status.status = FS_ERASED_CODE;
+        erased_answers++;
+      end else if (slot_image.exists(key)) begin
+        foreach (slot_image[key][i]) frame_write(hdr.dest, slot_image[key][i], i);
+      end else if (slot_line.exists(key)) begin
+        frame_write(hdr.dest, data_line(MARK_FLASH, slot_line[key][223:192], slot_line[key][191:128],
+                                        token));
+      end
+      status_queue.push_back(status);
+      return;
+    end
+
+    // A page whose program was cut reads uncorrectable, and only the token scan may read it
+    if (cut_slot.exists(key)) begin
+      status.status = FS_UNCORRECTABLE;
+      fail($sformatf("flash: read of die %0d plane %0d block %0d page %0d slot %0d, left unreadable by a power cut",
+                     hdr.die, hdr.plane, block, hdr.page, hdr.slot));
+      status_queue.push_back(status);
+      return;
+    end
+
     // A page whose program failed or was cut holds no good data, so its read is uncorrectable
     if (failed_slot.exists(key)) begin
       status.status = FS_UNCORRECTABLE;
@@ -622,6 +754,8 @@ module tb_top_flash
     end else if (!slot_token.exists(key) && token_read) begin
       status.status = FS_UNCORRECTABLE;
     end else if (!slot_token.exists(key)) begin
+      status.status = FS_ERASED_CODE;
+      erased_answers++;
       fail($sformatf(
            "flash: read of erased slot die %0d plane %0d block %0d page %0d slot %0d",
            hdr.die,
@@ -817,7 +951,13 @@ module tb_top_flash
             slot_image[key] = {};
             for (int i = 0; i < 128; i++) slot_image[key].push_back(frame_read(beat.source, i));
           end
-          default: ;
+          default: begin
+            // An image slot is read back whole by the rebuild
+            if (beat.token.id == IMAGE_ID) begin
+              slot_image[key] = {};
+              for (int i = 0; i < 128; i++) slot_image[key].push_back(frame_read(beat.source, i));
+            end
+          end
         endcase
       end
     end
@@ -996,6 +1136,7 @@ module tb_top_flash
           image_of_slot.delete(key);
           // The read error belonged to the data erased here, not to the slot
           unc_slot.delete(key);
+          cut_slot.delete(key);
         end
       end
     end
@@ -1315,6 +1456,7 @@ module tb_top_flash
       die_queue.delete();
       fast_reads.delete();
       fast_programs.delete();
+      fast_map_programs.delete();
       fast_others.delete();
       directory_checks.delete();
       channel_free_at.delete();
@@ -1376,6 +1518,7 @@ module tb_top_flash
           if (receiving.hdr.op == FW_PROGRAM) begin
             check_program_arrival(receiving.hdr);
             note_sb_event(op_superblock(receiving.hdr), JR_SB_OPEN, receiving.stream);
+            if (image_program(receiving)) image_arrivals.push_back(cycle);
             note_episode(op_superblock(receiving.hdr), 0);
           end
           if (flash_fast) begin

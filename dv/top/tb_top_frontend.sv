@@ -42,6 +42,7 @@ module tb_top_frontend
     bit is_error;
     status_e expected;
     bit probe;  // sent with a tag that is in flight
+    bit replay;  // replay of a ring slot or a kept trim after a power cut
     longint unsigned ring_mark;  // ring slots allocated before the command
     longint unsigned accepted;
     longint unsigned values[$];  // write: data id of each page, read: result
@@ -125,6 +126,87 @@ module tb_top_frontend
   longint unsigned cpl_offered;  // cycle the completion on the port was first offered
   bit cpl_waiting;
   bit keep_on_reset;
+  bit power_off;  // from the cut to the end of the reset, a blocked submit gives up
+
+  // REPLAY AFTER A POWER CUT
+  // Each unfreed ring slot is sent again as a one-page write from the same slot, and each kept
+  // trim as a one-page trim, in ring order. A command waits while an earlier replay of its LPN is
+  // in flight, since commands in flight together may complete in any order. The slot takes a new
+  // data id so that the model can tell the replayed copy from one programmed before the cut.
+  int unsigned replay_open[longint unsigned];  // LPN -> replay commands in flight
+  longint unsigned replayed_slots;
+  longint unsigned replayed_trims;
+
+  task automatic replay_one(input logic [3:0] opcode, input longint unsigned lpn,
+                            input int unsigned slot, input longint unsigned ring_mark);
+    command_t command;
+    int unsigned pick;
+    line_t line;
+    while (replay_open.exists(lpn) || send_queue.size() >= 4 || tag_taken.num() >= TAGS - 1)
+      @(posedge clk);
+    command.opcode = opcode;
+    command.lpn = lpn;
+    command.count = 1;
+    command.probe = 0;
+    command.replay = 1;
+    command.is_error = 0;
+    command.expected = ST_OK;
+    command.values = {};
+    command.resolved = {};
+    command.ring_mark = ring_mark;
+    command.buffer = 0;
+    command.hint_cold = 0;
+    do pick = $urandom % TAGS; while (tag_taken.exists(pick));
+    command.tag = cmd_tag_t'(pick);
+    tag_taken[pick] = 1;
+    if (opcode == OP_WRITE) begin
+      line = frame_read(WB_FRAME + slot);
+      command.hint_cold = cold_data.exists(line[191:128]);
+      if (command.hint_cold) cold_data[next_data_id] = 1;
+      frame_write(WB_FRAME + slot, data_line(MARK_DATA, lpn, next_data_id, '0));
+      if (keep_history) wb_slot_of_data[next_data_id] = slot;
+      command.values.push_back(next_data_id);
+      next_data_id++;
+      command.buffer = slot;
+      slot_state[slot] = SLOT_USED;
+      replayed_slots++;
+    end else begin
+      command.values.push_back(VALUE_ZERO);
+      replayed_trims++;
+    end
+    replay_open[lpn] = replay_open.exists(lpn) ? replay_open[lpn] + 1 : 1;
+    send_queue.push_back(command);
+  endtask
+
+  task automatic replay();
+    int unsigned unfreed;
+    int unsigned slot;
+    int unsigned next_trim;
+    longint unsigned allocation;
+    line_t line;
+    trim_page_t trims[$];
+    trims = kept_trims;
+    unfreed = wb_slots - ring_free;
+    next_trim = 0;
+    for (int unsigned k = 0; k < unfreed; k++) begin
+      allocation = slots_freed + k;
+      while (next_trim < trims.size() && trims[next_trim].ring_mark <= allocation) begin
+        replay_one(OP_TRIM, trims[next_trim].lpn, 0, trims[next_trim].ring_mark);
+        next_trim++;
+      end
+      slot = (ring_tail + k) % wb_slots;
+      line = frame_read(WB_FRAME + slot);
+      if (line[255:224] != MARK_DATA) begin
+        fail($sformatf("front end: unfreed ring slot %0d holds no write data after the cut", slot));
+        continue;
+      end
+      replay_one(OP_WRITE, line[223:192], slot, allocation);
+    end
+    while (next_trim < trims.size()) begin
+      replay_one(OP_TRIM, trims[next_trim].lpn, 0, trims[next_trim].ring_mark);
+      next_trim++;
+    end
+  endtask
 
   initial begin
     slot_state = new[wb_slots];
@@ -161,6 +243,7 @@ module tb_top_frontend
     end
     open_read.delete();
     open_update.delete();
+    replay_open.delete();
     sending_valid = 0;
     oldest_read_accept = NEVER;
     flush_pending = 0;
@@ -234,7 +317,9 @@ module tb_top_frontend
     int unsigned pick;
     int unsigned slot;
     bit pages_ok;
-    while (send_queue.size() >= 4 || (tag < 0 && tag_taken.num() >= TAGS - 1)) @(posedge clk);
+    while ((send_queue.size() >= 4 || (tag < 0 && tag_taken.num() >= TAGS - 1)) && !power_off)
+      @(posedge clk);
+    if (power_off) return;
     command.opcode = opcode;
     command.lpn = lpn;
     command.count = count;
@@ -244,6 +329,7 @@ module tb_top_frontend
     command.resolved = {};
     command.buffer = 0;
     command.ring_mark = slots_allocated;
+    command.replay = 0;
 
     // EXPECTED STATUS
     command.is_error = 1;
@@ -273,7 +359,8 @@ module tb_top_frontend
     // PAGES
     pages_ok = !command.is_error && opcode != OP_FLUSH;
     if (pages_ok && opcode == OP_WRITE) begin
-      while (ring_free < count) @(posedge clk);
+      while (ring_free < count && !power_off) @(posedge clk);
+      if (power_off) return;
       command.buffer = ring_head;
       for (int i = 0; i < count; i++) begin
         slot = (ring_head + i) % wb_slots;
@@ -573,7 +660,13 @@ module tb_top_frontend
             open_update.delete(command.accepted);
             if (command.opcode == OP_WRITE) pages_written += command.count;
             else pages_trimmed += command.count;
-            if (command.opcode == OP_TRIM) begin
+            if (command.replay) begin
+              if (replay_open[command.lpn] > 1) replay_open[command.lpn]--;
+              else replay_open.delete(command.lpn);
+            end
+            if (command.opcode == OP_TRIM && command.replay) begin
+              trim_pages_open -= command.count;
+            end else if (command.opcode == OP_TRIM) begin
               trim_pages_open -= command.count;
               for (int i = 0; i < command.count; i++) begin
                 trim_page = '{lpn: command.lpn + i, accepted: command.accepted,

@@ -107,6 +107,15 @@ package tb_top_pkg;
   longint unsigned ack_watch_limit;
   longint unsigned record_acked_at[longint unsigned];  // byte address / 16 -> cycle
 
+  // Start and root records as they are written into the watched range, for the classes of a cut
+  typedef struct {
+    logic [3:0] kind;
+    logic [95:0] payload;
+    longint unsigned cycle;
+  } watched_record_t;
+
+  watched_record_t watched_records[$];
+
   // Software places tables in DRAM before start-up, so they go in through the back door
   function automatic void dram_put_words(longint unsigned byte_addr, logic [31:0] words[$]);
     line_t data;
@@ -347,6 +356,22 @@ package tb_top_pkg;
   function automatic void model_slot_unc(longint unsigned lpn);
     model_touch(lpn);
     lpn_ops[lpn].push_back('{value: VALUE_UNC, accepted: cycle, done: cycle});
+  endfunction
+
+  // POWER CUT
+  // Once a flush has completed, every write and trim accepted before it must survive a cut, and
+  // nothing more is promised. An update accepted after the last flush completed may therefore be
+  // lost, so it keeps its value among those a read may return but no longer hides an older one.
+  // Its accept cycle is set to 0 for that, as for the initial value, and an update in flight at
+  // the cut is done at the cut.
+  function automatic void model_power_cut(longint unsigned cut, longint unsigned flushed_before);
+    foreach (lpn_ops[lpn]) begin
+      foreach (lpn_ops[lpn][i]) begin
+        if (lpn_ops[lpn][i].accepted == 0 || lpn_ops[lpn][i].value == VALUE_UNC) continue;
+        if (lpn_ops[lpn][i].done == NEVER) lpn_ops[lpn][i].done = cut;
+        if (lpn_ops[lpn][i].accepted >= flushed_before) lpn_ops[lpn][i].accepted = 0;
+      end
+    end
   endfunction
 
   // HISTORY FOR THE CHECKPOINT TESTS
