@@ -238,7 +238,7 @@ module mm_top_chk
         MM_READS_BLK,
         MM_READS_ALLOC,
         MM_READS_GC,
-        0
+        MM_READS_CKPT
     };
   end
 
