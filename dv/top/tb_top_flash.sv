@@ -518,9 +518,6 @@ module tb_top_flash
 
   longint unsigned image_arrivals[$];  // cycles image programs arrived
 
-  // Erased status of the flash status port
-  localparam fs_status_e FS_ERASED_CODE = fs_status_e'(3'd4);
-
   // Programs of checkpoint images carry pads with this id in every slot
   localparam logic [30:0] IMAGE_ID = 31'h7FFF_FFFF;
 
@@ -719,7 +716,7 @@ module tb_top_flash
       if (failed_slot.exists(key) || cut_slot.exists(key) || unc_slot.exists(key)) begin
         status.status = FS_UNCORRECTABLE;
       end else if (!slot_token.exists(key)) begin
-        status.status = FS_ERASED_CODE;
+        status.status = FS_ERASED;
         erased_answers++;
       end else if (slot_image.exists(key)) begin
         foreach (slot_image[key][i]) frame_write(hdr.dest, slot_image[key][i], i);
@@ -754,7 +751,7 @@ module tb_top_flash
     end else if (!slot_token.exists(key) && token_read) begin
       status.status = FS_UNCORRECTABLE;
     end else if (!slot_token.exists(key)) begin
-      status.status = FS_ERASED_CODE;
+      status.status = FS_ERASED;
       erased_answers++;
       fail($sformatf(
            "flash: read of erased slot die %0d plane %0d block %0d page %0d slot %0d",

@@ -467,7 +467,7 @@ task automatic test_power_cut_random();
   for (int unsigned round = 0; round < cuts; round++) begin
     traffic_stop = 0;
     fork
-      random_traffic(1000000, 0, span, 8, 48, 20, 65, 15);
+      random_traffic(1000000, 0, span, 8, 48, 20, 60, 15);
     join_none
     repeat (20000 + $urandom % 150000) @(posedge clk);
     cut_and_recover(0, recovered);
@@ -554,7 +554,7 @@ task automatic test_power_cut_soak();
     aim = round % 2 == 0 ? AIM_RANDOM : aim_e'(1 + (round / 2) % 8);
     traffic_stop = 0;
     fork
-      random_traffic(1000000, 0, span, 8, 48, 20, 65, 15);
+      random_traffic(1000000, 0, span, 8, 48, 20, 60, 15);
     join_none
     if (aim == AIM_REBUILD) begin
       // The first rebuild is cut part way through, and the second one must still recover
@@ -696,7 +696,7 @@ task automatic test_power_cut_r2_2_image_superblocks();
   fill_sequential(0, span, 16);
   traffic_stop = 0;
   fork
-    random_traffic(1000000, 0, span, 8, 48, 20, 65, 15);
+    random_traffic(1000000, 0, span, 8, 48, 20, 60, 15);
   join_none
   start = cycle;
   while (latest_root() < 1 && cycle - start < 2000000) @(posedge clk);
