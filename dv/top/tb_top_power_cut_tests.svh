@@ -471,7 +471,7 @@ task automatic test_power_cut_random();
     join_none
     repeat (20000 + $urandom % 150000) @(posedge clk);
     cut_and_recover(0, recovered);
-    if (!recovered) return;
+    if (!recovered || error_count + checker_errors() > 0) return;
   end
   $display("COVER %0d cuts recovered", cuts);
 endtask
@@ -581,6 +581,7 @@ task automatic test_power_cut_soak();
     if (!rebuild_ok) return;
     settle();
     audit(0);
+    if (error_count + checker_errors() > 0) return;
   end
 
   // CLASSES
