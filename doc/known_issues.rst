@@ -16,6 +16,64 @@ journal connected, so each depends on the timing of one event and is the first
 place to look when a change of the map stream or of the flash model makes it
 fail.
 
+Power-cut tests
+---------------
+
+The power-cut tests of ``top_gc`` (see "Power-cut recovery tests" in
+``verification.rst``) fail, as the rebuild in ``mm_top`` replays the journal
+but does not yet scan tokens, apply the token rule or the trims, recount the
+valid counts, load the tables of mm_blk or set the version counter. Each test
+reaches its cut and the rebuild sequence, and ``STATUS.rebuild_done`` is set,
+but the read-back after it fails. They are listed in ``dv/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - First failure seen
+   * - ``power_cut_random``
+     - The rebuild ends with no token read. The valid counts of mm_blk go
+       below zero, the first program after it goes to page 0 of a programmed
+       block, and versions start again at 1 (DR-22).
+   * - ``power_cut_r2_1_stale_token``
+     - The directory after the rebuild names a data slot, which a miss loads
+       as a map page (DR-13), and reads then return write-buffer slots outside
+       the ring and erased slots.
+   * - ``power_cut_r2_6_trim_after_buffered_write``
+     - Written LPNs read zeros after the rebuild, since no token is applied,
+       and the replayed write is programmed over page 0 of a programmed block.
+   * - ``power_cut_dr22_twice``
+     - Written LPNs read zeros after the first rebuild, which had no root to
+       start from and scanned nothing.
+   * - ``power_cut_r2_2_image_superblocks``
+     - No image program reaches the flash, and the latest root names no
+       image, as images are not built.
+   * - ``power_cut_r2_3_checkpoint_opens``
+     - The case is reached (a superblock opens and closes between a start
+       record and its root). After the rebuild a map miss reads an erased page
+       on a block outside the geometry, and written LPNs read uncorrectable.
+   * - ``power_cut_dr13_map_writeback_gc``
+     - The case is reached. After the rebuild the valid counts of mm_blk go
+       below zero and a program goes to page 0 of a programmed block.
+   * - ``power_cut_dr15_trim_storm``
+     - Two checkpoints run in the storm. After the rebuild map misses read
+       erased pages of blocks outside the geometry.
+   * - ``power_cut_dr20_relocated_victim_erased``
+     - The case is reached. After the rebuild the valid counts of mm_blk go
+       below zero.
+   * - ``power_cut_dr21_remap_on_spare``
+     - The case is reached (page 2 of block 9 fails onto spare 128, and page 5
+       of spare 128 fails after the erase). After the rebuild the valid counts
+       of mm_blk go below zero.
+   * - ``power_cut_dr14_checkpoint_overwrite``
+     - The cut lands in the write-back step of a checkpoint. Once traffic
+       starts after the rebuild the valid counts of mm_blk go below zero.
+   * - ``power_cut_soak``
+     - ``suite=long``, not run in this landing. It needs a rebuild that
+       recovers, and with images not built its classes ``CUT_CKPT_IMAGE`` and
+       ``CUT_IMAGE_PROGRAM`` can get no cut.
+
 Not built
 =========
 
@@ -317,6 +375,16 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Reads after a cut
+     - The model holds the block only to updates accepted before a completed
+       flush, as the interface promises. An update after the last flush may
+       read as lost, so the random cuts check most updates loosely, and the
+       directed tests complete a flush just before their cut.
+   * - Cut classes of the soak
+     - The wear-leveling class rests on the victim counters, polled every
+       2,000 cycles, and the checkpoint steps on the journal region and the
+       image programs at the flash port. A cut next to the edge of a step can
+       be counted in the step before or after it.
    * - Size of the replay queues of mm_alloc
      - Each stream has a replay queue as deep as the slots of the program
        table, so that no queue can fill while its stream waits for the next

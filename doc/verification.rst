@@ -2188,6 +2188,222 @@ the repeated program (see `Program fails in the unit bench`_), and the
 every injected erase fail is reported on ``gc_fail_erase`` with its superblock,
 die and mask.
 
+Power-cut recovery tests
+========================
+
+These tests act out a power cut at the top level and then run the software
+sequence of a rebuild. They are written from the specification and were
+written while the rebuild was being connected in ``mm_top``. Their state in
+this landing is in ``known_issues.rst``.
+
+The cut
+-------
+
+A cut lands at a chosen cycle, between two clock edges. The models act it out
+as follows, and then ``rst_n`` is held low for 20 to 80 cycles.
+
+- **Flash.** The contents are kept. A program that has arrived and not
+  finished leaves its pages unreadable, and so does a program that failed but
+  whose status the block never accepted. An erase in flight leaves each of its
+  blocks either erased or unreadable, chosen at random per block. Unreadable
+  pages read uncorrectable until their block is erased again. Work not
+  finished is dropped and no status is sent.
+- **DRAM.** The write buffer (``WB_SLOTS`` slots at ``WB_BASE``) and the
+  journal (the size in use at ``JOURNAL_BASE``) are power-protected and keep
+  their lines. Every other line reads as a pseudo-random pattern until it is
+  written again.
+- **Front end.** The ring and the kept trims (R2-6) survive. Commands in
+  flight are dropped, and a submit that waits for a tag or ring room gives up.
+  A write whose slots were allocated before the cut is replayed later even if
+  the block never accepted it.
+
+During a rebuild, a one-slot read outside the GC buffer is taken as a token
+read. An erased slot answers status 4 (``FS_ERASED``), and a failed, cut or
+uncorrectable slot answers status 3. Any other read of an erased or cut slot
+answers the same status and is flagged, as before.
+
+The rebuild sequence
+--------------------
+
+After the reset the bench writes the region bases and settings it wrote at the
+start-up, puts the factory bad-block table back into DRAM, and writes
+``REBUILD_BASE`` (0xE000_0000). It then writes ``REBUILD.start``, polls
+``STATUS`` until bit 5 is set (at most 6,000,000 cycles), and checks that bit 3
+is never set together with bit 4. ``REBUILD_RESULT`` must then read as the
+journal region gives it before the rebuild, read by the bench with the head
+walk of ``interface.rst``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits
+     - Expected
+   * - 0
+     - 1 when a complete root lies in the run that ends at the head
+   * - 1
+     - 1 when no record was acknowledged
+   * - 2
+     - 0
+   * - 31:12
+     - sequence number of the head (not compared when bit 1 is set)
+
+The bench then sets ``CTRL.enable``, waits for ``STATUS.ready``, and the front
+end replays the unfreed ring slots and the kept trims in ring order as
+one-page commands. A replay waits while an earlier replay of the same LPN is in
+flight. Each replayed slot takes a new data id, so that the model can tell it
+from a copy programmed before the cut. After the replay the drive settles and
+the audit runs: a read-back of every touched LPN (of the whole drive in the
+directed tests) against the model, no two LPNs on one slot, no LPN on a failed
+or cut slot, the directory naming the newest flash copy of each map page, and
+the valid counts of the block table summing to the LPNs and map copies found.
+The first cut of a test also runs the journal check of ``power_cut_journal``.
+
+What a read may return after a cut
+----------------------------------
+
+The model follows the flush guarantee of ``interface.rst``. A write or trim
+accepted before a flush whose completion the front end accepted before the cut
+must read as itself or a later update. Every other update before the cut,
+completed or in flight, may read as its value or may be lost, so it stays
+among the values a read may return but hides no older value. Replays and
+commands after the rebuild are ordinary updates. A data id programmed after the
+cut must carry a version above every version of its LPN that completed before
+it (DR-22).
+
+Cut classes
+-----------
+
+``power_cut_soak`` sorts each cut by what was in progress, as the bench sees
+it at the cut cycle. A cut can fall in several classes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Class
+     - Condition at the cut
+   * - ``CUT_GC``
+     - a read into the GC buffer or a GC-stream program in flight
+   * - ``CUT_CKPT_START``
+     - the newest start record is written and not acknowledged
+   * - ``CUT_CKPT_WRITEBACK``
+     - the start record is acknowledged, with no image program and no root
+       part since
+   * - ``CUT_CKPT_IMAGE``
+     - the start record is acknowledged and an image program arrived since it,
+       with no root part yet
+   * - ``CUT_CKPT_ROOT``
+     - a root part is written and the last part is not acknowledged
+   * - ``CUT_IMAGE_PROGRAM``
+     - an image program (pads with id 0x7FFF_FFFF) in flight
+   * - ``CUT_WEAR_SWAP``
+     - ``CUT_GC`` while the latest victim that the counters showed raised
+       ``WEAR_SWAPS``
+   * - ``CUT_FAIL_REPLAY``
+     - a program fail not yet reported, or reported less than 20,000 cycles
+       before
+   * - ``CUT_REBUILD``
+     - the rebuild is busy
+   * - ``CUT_HOST_PROGRAM``, ``CUT_ERASE``, ``CUT_QUIET``
+     - host programs in flight, an erase in flight, none of the above
+
+The soak fails when any of the first nine classes gets no cut. Half of its
+cuts land at a random cycle. The others wait for an event of one class (a GC
+read, a start record, a start record and 100 to 2,100 cycles, an image
+program, a root part, a wear-leveling victim, a reported program fail, or a
+running rebuild) and land up to 16 cycles after it, or after 400,000 cycles
+without it. A rebuild cut lands 2,000 to 62,000 cycles after the start, and
+the rebuild after it must recover.
+
+Tests
+-----
+
+All tests run on ``top_gc`` with a 1 MiB journal, raised ``FREE_LOW`` (so GC
+runs), fast flash and the journal monitor up to the first cut. Every directed
+test completes a flush before its cut, so that the model holds the block to
+every update before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Sequence and checks
+   * - ``power_cut_random``
+     - 3,024 LPNs written, then mixed reads, writes, trims and flushes with
+       ``CKPT_CLOSES`` = 4, and three cuts 20,000 to 170,000 cycles apart.
+       Each cut is followed by the rebuild, the replay and the audit, and the
+       traffic starts again after it.
+   * - ``power_cut_soak``
+     - ``suite=long``. The same traffic with ``CKPT_CLOSES`` = 3 and
+       ``WEAR_THRESHOLD`` = 4, 120 cuts placed as in `Cut classes`_, each
+       followed by the rebuild and the audit, and the count of cuts per class.
+   * - ``power_cut_r2_1_stale_token``
+     - R2-1. LPN A and B are written cold, so their copies lie in a cold
+       superblock that stays open. A is written again hot and B is trimmed,
+       and hot writes close superblocks with ``CKPT_CLOSES`` = 1. The latest
+       root must list the cold superblock and not the hot one. After the cut A
+       must read its hot copy and B zeros.
+   * - ``power_cut_r2_2_image_superblocks``
+     - R2-2. Mixed traffic with ``CKPT_CLOSES`` = 2 until two roots are
+       acknowledged, a flush, and a cut once the next image program arrives.
+       The latest complete root must name an image whose superblock was not
+       erased after that root.
+   * - ``power_cut_r2_3_checkpoint_opens``
+     - R2-3. ``CKPT_CLOSES`` = 8 and map programs slowed by 20,000 cycles. Once
+       a checkpoint starts, 284 hot pages open and close a superblock. The
+       test needs a superblock whose open and close records lie between a
+       start record and its root (up to six tries), then a flush and the cut.
+   * - ``power_cut_r2_6_trim_after_buffered_write``
+     - R2-6. Programs held back by 400,000 cycles, one write of LPN 777, then
+       a trim of it, both complete, and a flush. The front end must hold the
+       trim as kept and an unfreed slot. After the replay LPN 777 must read
+       zeros.
+   * - ``power_cut_dr13_map_writeback_gc``
+     - DR-13. ``DIRTY_WAYS`` = 0 and writes spread over all seven map pages.
+       The directory is noted at each acknowledged root, and the cut follows a
+       flush once a superblock that the noted directory names has been erased
+       with no later start record.
+   * - ``power_cut_dr14_checkpoint_overwrite``
+     - DR-14. Overwrite traffic, a flush, and a cut in the write-back step of
+       a checkpoint (start acknowledged, no root part). After the rebuild the
+       traffic goes on until every superblock closed at the cut has been
+       erased (at most 6,000,000 cycles), and the whole drive is read back.
+   * - ``power_cut_dr15_trim_storm``
+     - DR-15. ``JOURNAL_HIGH`` = 512, 2,520 LPNs written and half of them
+       written again so that GC leaves its superblock part full, then every
+       LPN trimmed. At least two checkpoints must run during the storm. After
+       the cut every LPN must read zeros.
+   * - ``power_cut_dr20_relocated_victim_erased``
+     - DR-20. Overwrite traffic with ``CKPT_CLOSES`` = 16. The cut follows a
+       flush once GC has moved slots and erased a data victim after the latest
+       root, with no later start record.
+   * - ``power_cut_dr21_remap_on_spare``
+     - DR-21. ``CKPT_CLOSES`` = 1, so checkpoints run back to back. A program
+       on page 2 of die 0 fails and its block takes spare s1. Once its
+       superblock has been erased, page 5 of it fails on s1. The second fail
+       must land on s1. The cut follows the next complete checkpoint and a
+       flush, and the pages below the switch page must read from s1.
+   * - ``power_cut_dr22_twice``
+     - DR-22. No checkpoint runs (``CKPT_CLOSES`` and ``JOURNAL_HIGH`` at
+       their largest). LPN 300 is written 300 times, a flush and a cut follow,
+       then one more write of it, a flush and a second cut. It must read the
+       write between the cuts, whose version must be above the older ones.
+
+Results
+-------
+
+We ran the CI tests on ``top_gc`` with the rebuild connected in ``mm_top`` as
+it stands in this landing, where the journal replay runs and the token scan,
+the token rule, the recount and the version set are not built. Every test
+reached its cut and saw ``STATUS.rebuild_done`` about 315,000 cycles after
+the start, with no token read. Every directed test that waits for a case
+(R2-1, R2-3, DR-13, DR-15, DR-20 and DR-21) reached it. All of them then fail
+in the read-back or in the checkers of mm_blk, and R2-2 fails before its cut,
+because no image is programmed. The first failure of each is in
+``known_issues.rst``. ``power_cut_soak`` was not run.
+
 Design-review findings
 ======================
 
@@ -2221,8 +2437,8 @@ Design-review findings
      - ``top_gc/gc_read_uncorrectable``
      - third
    * - DR-08
-     - ``top/power_cut_random``, ``top/power_cut_open_superblock``,
-       ``top/power_cut_gc_reused_superblock`` (planned)
+     - ``top_gc/power_cut_random``, ``top_gc/power_cut_r2_1_stale_token``
+       (see `Power-cut recovery tests`_)
      - third
    * - DR-09
      - ``top/checkpoint_map_superblock_gc`` (planned)
@@ -2237,14 +2453,15 @@ Design-review findings
      - ``top/translation_throughput``
      - first
    * - R2-1
-     - ``top/power_cut_stale_token``, ``top/power_cut_trim_record`` (planned)
+     - ``top_gc/power_cut_r2_1_stale_token``
      - third
    * - R2-2
-     - ``top_gc/checkpoint_flush_storm`` (waits for the producers)
+     - ``top_gc/checkpoint_flush_storm`` (waits for the producers),
+       ``top_gc/power_cut_r2_2_image_superblocks``
      - third
    * - R2-3
      - ``top_gc/checkpoint_root_open_superblocks`` (waits for the producers),
-       ``top/power_cut_during_checkpoint`` (planned)
+       ``top_gc/power_cut_r2_3_checkpoint_opens``
      - third
    * - R2-4
      - ``top_gc/erase_fence_parked_miss``
@@ -2254,7 +2471,25 @@ Design-review findings
        for the GC part
      - first, GC part second
    * - R2-6
-     - ``top/power_cut_trim_after_buffered_write`` (planned)
+     - ``top_gc/power_cut_r2_6_trim_after_buffered_write``
+     - third
+   * - DR-13
+     - ``top_gc/power_cut_dr13_map_writeback_gc``
+     - third
+   * - DR-14
+     - ``top_gc/power_cut_dr14_checkpoint_overwrite``
+     - third
+   * - DR-15
+     - ``top_gc/power_cut_dr15_trim_storm``
+     - third
+   * - DR-20
+     - ``top_gc/power_cut_dr20_relocated_victim_erased``
+     - third
+   * - DR-21
+     - ``top_gc/power_cut_dr21_remap_on_spare``
+     - third
+   * - DR-22
+     - ``top_gc/power_cut_dr22_twice``
      - third
 
 The second-release tests are written and wait for the GC RTL. DR-16 (a
