@@ -118,7 +118,7 @@ module tb_top_dram
             if (wbeat_strb[0][h*16+:16] != 0 && wbeat_data[0][h*128+124+:4] inside {4'd10, 4'd11})
             begin
               watched_records.push_back('{kind: wbeat_data[0][h*128+124+:4],
-                                          payload: wbeat_data[0][h*128+8+:96], cycle: cycle});
+                                        payload: wbeat_data[0][h*128+8+:96], cycle: cycle});
             end
           end
         end

@@ -167,7 +167,7 @@ module tb_top_frontend
       if (keep_history) wb_slot_of_data[next_data_id] = slot;
       command.values.push_back(next_data_id);
       next_data_id++;
-      command.buffer = slot;
+      command.buffer   = slot;
       slot_state[slot] = SLOT_USED;
       replayed_slots++;
     end else begin

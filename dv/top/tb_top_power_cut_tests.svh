@@ -216,7 +216,7 @@ function automatic void classify_cut(input longint unsigned cut, ref bit classes
       classes[CUT_FAIL_REPLAY] = 1;
   end
   classes[CUT_REBUILD] = rebuild_running;
-  classes[CUT_QUIET] = 1;
+  classes[CUT_QUIET]   = 1;
   for (int i = 0; i < CUT_QUIET; i++) if (classes[i]) classes[CUT_QUIET] = 0;
 endfunction
 
@@ -252,7 +252,7 @@ task automatic power_cut(output longint unsigned cut);
   u_front.keep_on_reset = 1;
   classify_cut(cut, classes);
   u_flash.power_cut();
-  keep_base = {WB_BASE, JOURNAL_BASE};
+  keep_base  = {WB_BASE, JOURNAL_BASE};
   keep_limit = {WB_BASE + longint'(wb_slots_setting) * 4096, JOURNAL_BASE + jw_slots * 16};
   dram_power_cut(keep_base, keep_limit);
   rst_n = 1'b0;
@@ -272,9 +272,10 @@ task automatic power_cut(output longint unsigned cut);
     names = {names, " ", class_name(i)};
   end
   cuts_done++;
-  $display("COVER power cut %0d at cycle %0d,%0s, %0d programs and %0d erases cut, %0d ring slots unfreed, %0d trims kept, last flush accepted at %0d",
-           cuts_done, cut, names, u_flash.cut_programs, u_flash.cut_erases,
-           u_front.wb_slots - u_front.ring_free, u_front.kept_trims.size(), flushed_before);
+  $display(
+      "COVER power cut %0d at cycle %0d,%0s, %0d programs and %0d erases cut, %0d ring slots unfreed, %0d trims kept, last flush accepted at %0d",
+      cuts_done, cut, names, u_flash.cut_programs, u_flash.cut_erases,
+      u_front.wb_slots - u_front.ring_free, u_front.kept_trims.size(), flushed_before);
   repeat (20 + $urandom % 60) @(posedge clk);
   while (traffic_running || u_front.submitting) @(posedge clk);
 
@@ -367,8 +368,8 @@ task automatic rebuild_body();
   end while (!status[STATUS_REBUILD_DONE]);
   u_flash.rebuild_reads = 0;
   rebuild_running = 0;
-  $display("COVER rebuild done in %0d cycles, %0d token reads, %0d slots answered erased", cycle - start,
-           u_flash.rebuild_token_reads, u_flash.erased_answers);
+  $display("COVER rebuild done in %0d cycles, %0d token reads, %0d slots answered erased",
+           cycle - start, u_flash.rebuild_token_reads, u_flash.erased_answers);
   if (!busy_seen && cycle - start > 200) fail("STATUS never showed the rebuild busy");
 
   // RESULT
@@ -523,14 +524,14 @@ task automatic wait_for_aim(input aim_e aim, input longint unsigned limit);
         records = watched_records.size();
       end
       AIM_IMAGE: if (u_flash.image_arrivals.size() > images) break;
-      AIM_WEAR: if (wear_swaps_seen > wear) break;
+      AIM_WEAR:  if (wear_swaps_seen > wear) break;
       AIM_FAIL: begin
         if (u_flash.fault_log.size() > faults && u_flash.fault_log[$].reported != 0) begin
           repeat ($urandom % 3000) @(posedge clk);
           break;
         end
       end
-      default: if (cycle - start >= limit / 4) break;
+      default:   if (cycle - start >= limit / 4) break;
     endcase
   end
   repeat ($urandom % 16) @(posedge clk);
@@ -651,7 +652,7 @@ task automatic test_power_cut_r2_1_stale_token();
   bit recovered;
   power_cut_settings();
   ckpt_closes_setting = 1;
-  dirty_ways_setting = 0;
+  dirty_ways_setting  = 0;
   start_up();
   lpn_a = 5000;
   lpn_b = 5001;
@@ -673,8 +674,10 @@ task automatic test_power_cut_r2_1_stale_token();
   end else begin
     $display("COVER cold superblock %0d listed by the latest root: %0d, hot copy in superblock %0d",
              cold_sb, jw_listed(jw_ckpts[k].listed, cold_sb), hot_sb);
-    if (!jw_listed(jw_ckpts[k].listed, cold_sb)) fail("the cold superblock was not open across the checkpoint");
-    if (jw_listed(jw_ckpts[k].listed, hot_sb)) fail("the hot superblock is listed by the latest root, so it is scanned");
+    if (!jw_listed(jw_ckpts[k].listed, cold_sb))
+      fail("the cold superblock was not open across the checkpoint");
+    if (jw_listed(jw_ckpts[k].listed, hot_sb))
+      fail("the hot superblock is listed by the latest root, so it is scanned");
   end
   flush_and_wait();
   cut_and_recover(1, recovered);
@@ -703,14 +706,16 @@ task automatic test_power_cut_r2_2_image_superblocks();
   while (latest_root() < 1 && cycle - start < 2000000) @(posedge clk);
   flush_and_wait();
   images = u_flash.image_arrivals.size();
-  start = cycle;
+  start  = cycle;
   while (u_flash.image_arrivals.size() == images && cycle - start < 1000000) @(posedge clk);
-  if (u_flash.image_arrivals.size() == images) fail("no image program reached the flash after the flush");
+  if (u_flash.image_arrivals.size() == images)
+    fail("no image program reached the flash after the flush");
   k = latest_root();
   if (k >= 0 && jw_ckpts[k].image != JW_NO_IMAGE) begin
     image_sb = ppa_superblock(jw_ckpts[k].image);
     if (erased_between(image_sb, jw_ckpts[k].root_done, cycle)) begin
-      fail($sformatf("superblock %0d of the latest complete image was erased before the cut", image_sb));
+      fail($sformatf(
+           "superblock %0d of the latest complete image was erased before the cut", image_sb));
     end
   end else begin
     fail("the latest complete root names no image");
@@ -731,7 +736,7 @@ task automatic test_power_cut_r2_3_checkpoint_opens();
   bit recovered;
   power_cut_settings();
   ckpt_closes_setting = 8;
-  dirty_ways_setting = 0;
+  dirty_ways_setting  = 0;
   start_up();
   fill_sequential(0, DATA_SLOTS * 4, 16);
   settle();
@@ -808,7 +813,7 @@ task automatic test_power_cut_dr13_map_writeback_gc();
   bit recovered;
   power_cut_settings();
   ckpt_closes_setting = 12;
-  dirty_ways_setting = 0;
+  dirty_ways_setting  = 0;
   start_up();
   fill_sequential(0, DATA_SLOTS * 4, 16);
   traffic_stop = 0;
@@ -915,7 +920,8 @@ task automatic test_power_cut_dr15_trim_storm();
   end
   settle();
   $display("COVER %0d checkpoints during the trim storm", jw_ckpts.size() - checkpoints);
-  if (jw_ckpts.size() - checkpoints < 2) fail("fewer than two checkpoints ran during the trim storm");
+  if (jw_ckpts.size() - checkpoints < 2)
+    fail("fewer than two checkpoints ran during the trim storm");
   flush_and_wait();
   cut_and_recover(1, recovered);
 endtask
@@ -995,8 +1001,9 @@ task automatic test_power_cut_dr21_remap_on_spare();
   end
   sb = u_flash.fault_log[0].sb;
   erases = u_flash.sb_block_erases.exists(sb) ? u_flash.sb_block_erases[sb] : 0;
-  while ((u_flash.sb_block_erases.exists(sb) ? u_flash.sb_block_erases[sb] : 0) == erases &&
-         cycle - start < 5000000)
+  while ((u_flash.sb_block_erases.exists(
+      sb
+  ) ? u_flash.sb_block_erases[sb] : 0) == erases && cycle - start < 5000000)
     @(posedge clk);
   u_flash.add_fault(0, -1, sb, 0, 5, 4'h0, 1);
   while (!(u_flash.fault_log.size() > 1 && u_flash.fault_log[1].reported != 0) &&
@@ -1009,9 +1016,10 @@ task automatic test_power_cut_dr21_remap_on_spare();
   $display("COVER superblock %0d failed on block %0d at page 2 and on block %0d at page 5", sb,
            u_flash.fault_log[0].block, u_flash.fault_log[1].block);
   first_key = u_flash.block_key(u_flash.fault_log[0].die, u_flash.fault_log[0].plane,
-                               u_flash.fault_log[0].block);
-  if (!u_flash.spare_of_grown.exists(first_key) ||
-      u_flash.spare_of_grown[first_key] != u_flash.fault_log[1].block)
+                                u_flash.fault_log[0].block);
+  if (!u_flash.spare_of_grown.exists(
+          first_key
+      ) || u_flash.spare_of_grown[first_key] != u_flash.fault_log[1].block)
     fail("the second fail did not land on the spare of the first");
   start = cycle;
   k = jw_ckpts.size() - 1;
@@ -1028,7 +1036,7 @@ task automatic test_power_cut_dr22_twice();
   longint unsigned lpn;
   bit recovered;
   power_cut_settings();
-  ckpt_closes_setting = 16'hFFFF;
+  ckpt_closes_setting  = 16'hFFFF;
   journal_high_setting = 32'hF_FFFF;
   start_up();
   fill_sequential(0, DATA_SLOTS * 2, 16);
