@@ -1,11 +1,5 @@
-// REBUILD REGISTERS
-localparam logic [11:0] REG_REBUILD = 12'h09C;
-localparam logic [11:0] REG_REBUILD_RESULT = 12'h0A0;
-localparam logic [11:0] REG_REBUILD_BASE = 12'h0A4;
-localparam int unsigned STATUS_READY = 3;
-localparam int unsigned STATUS_REBUILD_BUSY = 4;
-localparam int unsigned STATUS_REBUILD_DONE = 5;
-localparam longint unsigned REBUILD_BASE = 64'h00_E000_0000;
+// REBUILD REGION OF THE CUT TESTS
+localparam longint unsigned CUT_REBUILD_BASE = 64'h00_E000_0000;
 localparam longint unsigned REBUILD_LIMIT = 6000000;
 
 // CUT CLASSES
@@ -333,9 +327,9 @@ task automatic rebuild_body();
   dram_put_words(BAD_TABLE_BASE, words);
   apb_write_base(REG_BAD_TABLE_BASE, BAD_TABLE_BASE);
   apb_write(REG_BAD_TABLE_COUNT, words.size());
-  apb_write_base(REG_REBUILD_BASE, REBUILD_BASE);
+  apb_write_base(REG_REBUILD_BASE, CUT_REBUILD_BASE);
   if (apb_error) begin
-    fail("REBUILD_BASE is not decoded, so no rebuild can run");
+    fail("CUT_REBUILD_BASE is not decoded, so no rebuild can run");
     return;
   end
   poll_status(0, 2000000);
