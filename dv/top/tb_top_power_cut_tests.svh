@@ -329,7 +329,7 @@ task automatic rebuild_body();
   apb_write(REG_BAD_TABLE_COUNT, words.size());
   apb_write_base(REG_REBUILD_BASE, CUT_REBUILD_BASE);
   if (apb_error) begin
-    fail("CUT_REBUILD_BASE is not decoded, so no rebuild can run");
+    fail("REBUILD_BASE is not decoded, so no rebuild can run");
     return;
   end
   poll_status(0, 2000000);
