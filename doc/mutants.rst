@@ -208,6 +208,22 @@ checkpoint, so a flush completes as soon as it has asked for one.
 ``cmd/cmd_random_1`` kills it, because its model of mm_ckpt fails a flush that
 completes before the done of its checkpoint.
 
+Grown bad block rows
+====================
+
+M50 to M54 were placed by hand on the logic that keeps grown bad blocks across
+a format, each with one operator of the list above, and all name
+``fail/keep_format``. M50 drops every kept spare of the keep walk, M51 clears
+the lane of a kept entry before its count and bitmap bit are taken, M52 reads
+the retired bits of the pool sweep in a format that does not keep them, M53
+writes no retired bit for a refused remap, and M54 counts the spares of a
+format report one short.
+
+M52 first put ``||`` into the link write of the pool sweep. It survived and is
+equivalent, because a link to a retired superblock is overwritten by the next
+free one or follows the tail of the list, which is never read. The row was
+moved to the read of the retired bits.
+
 Running
 =======
 
