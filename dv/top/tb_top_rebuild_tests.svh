@@ -81,6 +81,7 @@ task automatic rebuild_start_up(output logic [31:0] result);
   poll_status(0, 2000000);
 
   runs_before = rebuild_runs;
+  u_flash.rebuild_reads = 1;
   apb_write(REG_REBUILD, 32'h1);
   started = cycle;
   do begin
@@ -89,10 +90,12 @@ task automatic rebuild_start_up(output logic [31:0] result);
       fail("STATUS.ready set while the rebuild is busy");
     end
     if (cycle - started > 4000000) begin
+      u_flash.rebuild_reads = 0;
       fail("rebuild done not set after 4,000,000 cycles");
       return;
     end
   end while (!value[STATUS_REBUILD_DONE]);
+  u_flash.rebuild_reads = 0;
   if (value[STATUS_REBUILD_BUSY]) fail("STATUS shows rebuild busy and done together");
   if (rebuild_runs != runs_before + 1) fail("REBUILD.start did not run exactly one rebuild");
   apb_read(REG_REBUILD_RESULT, result);
