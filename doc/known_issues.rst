@@ -35,7 +35,8 @@ but the read-back after it fails. They are listed in ``dv/known_failures.txt``.
    * - ``power_cut_random``
      - The rebuild ends with no token read. The valid counts of mm_blk go
        below zero, the first program after it goes to page 0 of a programmed
-       block, and versions start again at 1 (DR-22).
+       block, versions start again at 1 (DR-22), and 62 replayed ring slots
+       are never released, so the test ends on its watchdog.
    * - ``power_cut_r2_1_stale_token``
      - The directory after the rebuild names a data slot, which a miss loads
        as a map page (DR-13), and reads then return write-buffer slots outside

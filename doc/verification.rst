@@ -2331,8 +2331,9 @@ every update before it.
    * - Test
      - Sequence and checks
    * - ``power_cut_random``
-     - 3,024 LPNs written, then mixed reads, writes, trims and flushes with
-       ``CKPT_CLOSES`` = 4, and three cuts 20,000 to 170,000 cycles apart.
+     - 3,024 LPNs written, then mixed reads, writes, trims and flushes (5%)
+       with ``CKPT_CLOSES`` = 4, and two cuts (``+cuts``) 20,000 to 170,000
+       cycles apart.
        Each cut is followed by the rebuild, the replay and the audit, and the
        traffic starts again after it.
    * - ``power_cut_soak``
@@ -2403,6 +2404,13 @@ the start, with no token read. Every directed test that waits for a case
 in the read-back or in the checkers of mm_blk, and R2-2 fails before its cut,
 because no image is programmed. The first failure of each is in
 ``known_issues.rst``. ``power_cut_soak`` was not run.
+
+In this state ``power_cut_random`` runs into its watchdog, because 62 ring
+slots are never released after the replay, and costs about 280 CPU seconds.
+The other tests stop on their error limit within 35 to 80 CPU seconds. With a
+rebuild that works, each cut costs about 700,000 cycles (about 50 CPU seconds
+on a loaded machine), so ``power_cut_random`` will be above the 60-second aim
+of a CI test.
 
 Design-review findings
 ======================
