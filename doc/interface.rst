@@ -1429,10 +1429,10 @@ of a format:
 A start is ignored before init done, during a format and while ``CTRL.enable``
 is set, and a format is ignored while a rebuild runs. A rebuild must follow a
 reset, because GC and the journal writer can still be busy for a while after
-``CTRL.enable`` is cleared, and the rebuild takes over their paths. The command port stays
-not ready from the start until ``CTRL.enable`` is written after rebuild done,
-so a command sent during a rebuild waits on the port and is accepted as usual
-once the block is enabled. The token scan, the swaps and the recount are not
+``CTRL.enable`` is cleared, and the rebuild takes over their paths. The command
+port stays not ready from the start until ``CTRL.enable`` is written after
+rebuild done, so a command sent during a rebuild waits on the port and is
+accepted as usual once the block is enabled. The token scan, the swaps and the recount are not
 built yet, and mm_blk does not load its superblock table from the rebuilt
 block table (see ``known_issues.rst``).
 

@@ -1,11 +1,11 @@
 // REBUILD TESTS
-localparam logic [11:0] REG_REBUILD = 12'h09C;
-localparam logic [11:0] REG_REBUILD_RESULT = 12'h0A0;
-localparam logic [11:0] REG_REBUILD_BASE = 12'h0A4;
-localparam longint unsigned REBUILD_BASE = 64'h00_B900_0000;
-localparam int unsigned STATUS_READY = 3;
-localparam int unsigned STATUS_REBUILD_BUSY = 4;
-localparam int unsigned STATUS_REBUILD_DONE = 5;
+localparam logic [11:0] REBUILD_REGISTER = 12'h09C;
+localparam logic [11:0] REBUILD_RESULT_REGISTER = 12'h0A0;
+localparam logic [11:0] REBUILD_BASE_REGISTER = 12'h0A4;
+localparam longint unsigned REBUILD_REGION = 64'h00_B900_0000;
+localparam int unsigned STATUS_BIT_READY = 3;
+localparam int unsigned STATUS_BIT_REBUILD_BUSY = 4;
+localparam int unsigned STATUS_BIT_REBUILD_DONE = 5;
 localparam logic [31:0] DIR_FORMATTED = 32'h7FFF_FFFF;
 
 // Rebuild runs and busy cycles seen at the unit
@@ -62,7 +62,7 @@ task automatic rebuild_start_up(output logic [31:0] result);
   apb_write_base(REG_GC_BASE, GC_BASE);
   apb_write_base(REG_JOURNAL_BASE, JOURNAL_BASE);
   apb_write_base(REG_WB_BASE, WB_BASE);
-  apb_write_base(REG_REBUILD_BASE, REBUILD_BASE);
+  apb_write_base(REBUILD_BASE_REGISTER, REBUILD_REGION);
   apb_write(REG_WB_SLOTS, wb_slots_setting);
   apb_write(REG_COLD_PAGES, cold_pages_setting);
   apb_write(REG_PAD_TIMEOUT, pad_timeout_setting);
@@ -81,27 +81,27 @@ task automatic rebuild_start_up(output logic [31:0] result);
   poll_status(0, 2000000);
 
   runs_before = rebuild_runs;
-  apb_write(REG_REBUILD, 32'h1);
+  apb_write(REBUILD_REGISTER, 32'h1);
   started = cycle;
   do begin
     apb_read(REG_STATUS, value);
-    if (value[STATUS_REBUILD_BUSY] && value[STATUS_READY]) begin
+    if (value[STATUS_BIT_REBUILD_BUSY] && value[STATUS_BIT_READY]) begin
       fail("STATUS.ready set while the rebuild is busy");
     end
     if (cycle - started > 4000000) begin
       fail("rebuild done not set after 4,000,000 cycles");
       return;
     end
-  end while (!value[STATUS_REBUILD_DONE]);
-  if (value[STATUS_REBUILD_BUSY]) fail("STATUS shows rebuild busy and done together");
+  end while (!value[STATUS_BIT_REBUILD_DONE]);
+  if (value[STATUS_BIT_REBUILD_BUSY]) fail("STATUS shows rebuild busy and done together");
   if (rebuild_runs != runs_before + 1) fail("REBUILD.start did not run exactly one rebuild");
-  apb_read(REG_REBUILD_RESULT, result);
+  apb_read(REBUILD_RESULT_REGISTER, result);
   $display("COVER rebuild took %0d cycles, REBUILD_RESULT %08h", cycle - started, result);
 endtask
 
 task automatic enable_after_rebuild();
   apb_write(REG_CTRL, 32'h1);
-  poll_status(STATUS_READY, 100000);
+  poll_status(STATUS_BIT_READY, 100000);
 endtask
 
 // The journal region at the cut. A region without an acknowledged record is a case of its own,
@@ -190,22 +190,22 @@ task automatic test_rebuild_registers();
   longint unsigned accepted_before;
   start_up();
 
-  apb_read(REG_REBUILD, value);
+  apb_read(REBUILD_REGISTER, value);
   if (value != 0) fail($sformatf("REBUILD reads %08h", value));
-  apb_read(REG_REBUILD_RESULT, value);
+  apb_read(REBUILD_RESULT_REGISTER, value);
   if (value != 0) fail($sformatf("REBUILD_RESULT reads %08h before any rebuild", value));
-  apb_write_base(REG_REBUILD_BASE, 64'hAB_CDEF_1000);
-  apb_read(REG_REBUILD_BASE, value);
+  apb_write_base(REBUILD_BASE_REGISTER, 64'hAB_CDEF_1000);
+  apb_read(REBUILD_BASE_REGISTER, value);
   if (value != 32'hCDEF_1000) fail($sformatf("REBUILD_BASE_LO reads %08h", value));
-  apb_read(REG_REBUILD_BASE + 12'h4, value);
+  apb_read(REBUILD_BASE_REGISTER + 12'h4, value);
   if (value != 32'hAB) fail($sformatf("REBUILD_BASE_HI reads %08h", value));
   if (u_dut.csr_rebuild_base != 40'hAB_CDEF_1000) fail("rebuild base does not follow the register");
 
   // Start while enabled
-  apb_write(REG_REBUILD, 32'h1);
+  apb_write(REBUILD_REGISTER, 32'h1);
   repeat (200) @(posedge clk);
   apb_read(REG_STATUS, value);
-  if (value[STATUS_REBUILD_BUSY] || value[STATUS_REBUILD_DONE] || !value[STATUS_READY]) begin
+  if (value[STATUS_BIT_REBUILD_BUSY] || value[STATUS_BIT_REBUILD_DONE] || !value[STATUS_BIT_READY]) begin
     fail($sformatf("STATUS reads %08h after a start with CTRL.enable set", value));
   end
   if (rebuild_runs != 0) fail("a start with CTRL.enable set ran a rebuild");
@@ -213,13 +213,13 @@ task automatic test_rebuild_registers();
   // Start during a format
   apb_write(REG_CTRL, 32'h0);
   apb_write(REG_CTRL, 32'h2);
-  apb_write(REG_REBUILD, 32'h1);
+  apb_write(REBUILD_REGISTER, 32'h1);
   apb_read(REG_STATUS, value);
   if (!value[1])
     fail("format no longer busy when the start was written, so the case is not covered");
   while (value[1] && cycle < 4000000) apb_read(REG_STATUS, value);
   apb_read(REG_STATUS, value);
-  if (value[STATUS_REBUILD_BUSY] || value[STATUS_REBUILD_DONE]) begin
+  if (value[STATUS_BIT_REBUILD_BUSY] || value[STATUS_BIT_REBUILD_DONE]) begin
     fail($sformatf("STATUS reads %08h after a start during a format", value));
   end
   if (rebuild_runs != 0) fail("a start during a format ran a rebuild");
@@ -227,19 +227,19 @@ task automatic test_rebuild_registers();
   // A command sent during the rebuild
   accepted_before = u_front.accepted_count;
   read(12345, 4);
-  apb_write_base(REG_REBUILD_BASE, REBUILD_BASE);
-  apb_write(REG_REBUILD, 32'h1);
+  apb_write_base(REBUILD_BASE_REGISTER, REBUILD_REGION);
+  apb_write(REBUILD_REGISTER, 32'h1);
   while (!u_dut.rebuild_busy && rebuild_runs == 0) @(posedge clk);
   apb_read(REG_STATUS, value);
-  if (!value[STATUS_REBUILD_BUSY] && !value[STATUS_REBUILD_DONE]) begin
+  if (!value[STATUS_BIT_REBUILD_BUSY] && !value[STATUS_BIT_REBUILD_DONE]) begin
     fail($sformatf("STATUS reads %08h while the rebuild runs", value));
   end
-  poll_status(STATUS_REBUILD_DONE, 4000000);
+  poll_status(STATUS_BIT_REBUILD_DONE, 4000000);
   apb_read(REG_STATUS, value);
-  if (value[STATUS_REBUILD_BUSY] || value[STATUS_READY]) begin
+  if (value[STATUS_BIT_REBUILD_BUSY] || value[STATUS_BIT_READY]) begin
     fail($sformatf("STATUS reads %08h once the rebuild is done, before CTRL.enable", value));
   end
-  apb_read(REG_REBUILD_RESULT, result);
+  apb_read(REBUILD_RESULT_REGISTER, result);
   if (result[2:0] != 3'b010) begin
     fail($sformatf("REBUILD_RESULT reads %08h after a format, expected the empty bit alone", result
          ));
@@ -253,7 +253,7 @@ task automatic test_rebuild_registers();
   enable_after_rebuild();
   u_front.wait_quiet(200000);
   apb_read(REG_STATUS, value);
-  if (!value[STATUS_REBUILD_DONE]) fail("rebuild done cleared by CTRL.enable");
+  if (!value[STATUS_BIT_REBUILD_DONE]) fail("rebuild done cleared by CTRL.enable");
   if (u_front.accepted_count != accepted_before + 1) fail("the waiting command was not accepted");
   $display("COVER rebuild registers: %0d busy cycles", rebuild_busy_cycles);
 endtask
