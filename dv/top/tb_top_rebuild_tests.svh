@@ -141,42 +141,57 @@ endfunction
 
 // Directory entries in DRAM after the replay. A map page with a directory record from the replay
 // start to the head holds the entry of its last such record. Without a root every other page
-// holds the formatted value.
+// holds the formatted value. An entry that names a flash copy of its page with a stamp no older
+// than that of the expected copy is also taken, because the map-page step of the rebuild applies
+// the newest copy it scans (DR-13).
 function automatic int unsigned check_rebuilt_directory();
   logic [31:0] expected[longint unsigned];
   logic [31:0] entry;
+  logic [31:0] want;
+  logic [47:0] stamp_found;
+  logic [47:0] stamp_wanted;
   longint unsigned first;
   int unsigned shown;
   int unsigned checked;
+  int unsigned scanned;
   first = cut_checkpoint >= 0 ? cut_tail : 0;
   for (longint unsigned n = first; cut_head != NEVER && n <= cut_head; n++) begin
-    if (jw_log[n].kind == JW_DIR_DELTA)
+    if (jw_log[n].kind == JW_DIR_DELTA) begin
       expected[jw_log[n].payload[49:31]] = {1'b0, jw_log[n].payload[30:0]};
+    end
     if (jw_log[n].kind == JW_MAP_LOST) expected[jw_log[n].payload[49:31]] = ENTRY_UNC;
   end
   shown   = 0;
   checked = 0;
+  scanned = 0;
   for (longint unsigned page = 0; page < MAP_PAGES; page++) begin
     if (!expected.exists(page) && cut_checkpoint >= 0) continue;
     entry = dram_word(DIR_BASE + page * 4);
+    want  = expected.exists(page) ? expected[page] : DIR_FORMATTED;
     checked++;
-    if (entry != (expected.exists(page) ? expected[page] : DIR_FORMATTED)) begin
-      if (shown++ < 5) begin
-        fail($sformatf(
-             "directory entry of map page %0d reads %08h after the rebuild, expected %08h",
-             page,
-             entry,
-             expected.exists(
-                 page
-             ) ? expected[page] : DIR_FORMATTED
-             ));
-      end else begin
-        error_count++;
-      end
+    if (entry == want) continue;
+    if (map_token_at(
+            entry, page, stamp_found
+        ) && (!map_token_at(
+            want, page, stamp_wanted
+        ) || stamp_found >= stamp_wanted)) begin
+      scanned++;
+      continue;
+    end
+    if (shown++ < 5) begin
+      fail($sformatf(
+           "directory entry of map page %0d reads %08h after the rebuild, expected %08h",
+           page,
+           entry,
+           want
+           ));
+    end else begin
+      error_count++;
     end
   end
-  $display("COVER rebuilt directory: %0d map pages checked, %0d of them named by records", checked,
-           expected.num());
+  $display(
+      "COVER rebuilt directory: %0d map pages checked, %0d of them named by records, %0d newer scanned copies",
+      checked, expected.num(), scanned);
   return expected.num();
 endfunction
 
