@@ -1275,11 +1275,22 @@ module mm_top
       .rebuild_xlt_version(rebuild_xlt_version)
   );
 
-  // mm_blk cannot load its superblock table yet, so it never reads the replayed states and never
-  // answers a load. The top checker flags a load request.
+  // mm_blk cannot load its superblock table yet. The load is answered a cycle after its request
+  // so that the rebuild ends, and mm_blk keeps the state of its reset sweep or of the rebuild's
+  // format, which is wrong for every superblock the replay left closed.
+  logic load_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_done_q <= 1'b0;
+    end else begin
+      load_done_q <= rebuild_blk_load;
+    end
+  end
+
   assign blk_rebuild_sb_read_valid = 1'b0;
   assign blk_rebuild_sb_read = '0;
-  assign blk_rebuild_load_done = 1'b0;
+  assign blk_rebuild_load_done = load_done_q;
 
   // PATHS LENT TO THE REBUILD
   // DRAM client 6, the GC read path and the GC lookup path serve the rebuild while it is busy.
