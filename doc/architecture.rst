@@ -1203,6 +1203,11 @@ and a write-back needs space in the map stream. We break it with reserves:
   The erase refills the map reserve.
 - The map stream may take from the free pool below the critical watermark until
   it owns four closed superblocks.
+- A checkpoint takes its superblock from the pool at any level above zero,
+  after the GC and map streams, and never from a reserve. Checkpoints hold
+  two superblocks, and up to five after image fails, and return each closed one
+  after the next root, so they consume none over time. A checkpoint that finds the pool empty waits
+  for the next erase, which GC makes without it.
 
 The argument that this breaks the cycle, with the default numbers:
 
@@ -1785,28 +1790,89 @@ reads at the full channel rate, and the recount adds about one second.
 Checkpoint superblocks
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A checkpoint superblock is taken from the free pool by the wear-leveled choice
-of the host streams, and its open and close are journaled with the checkpoint
-flag set. Images are appended from page 0 up in whole program units, and the
-superblock carries no summary. An image takes consecutive PPAs, the directory
-first and then the block table (4,544 slots at the default geometry, so one
-superblock holds 115 images). An image that does not fit in the units left
-starts a new checkpoint superblock, and the old one is closed.
+A checkpoint superblock holds images and nothing else. Images are appended
+from page 0 up in whole program units, and the superblock carries no summary.
+An image takes consecutive PPAs, the directory first and then the block table
+(4,544 slots at the default geometry, so one superblock holds 115 images).
+``mm_ckpt_image`` writes the image of each checkpoint after its write-back step
+as follows.
 
-- The superblock of the previous image is erased and returned to the pool once
-  the root of the newer image is acknowledged and it holds no live image.
-- A checkpoint superblock never enters the closed buckets of mm_blk, so it is
-  never a GC victim, in particular while it holds the live image or the one
-  before it.
-- A program fail of an image and an erase fail of a checkpoint superblock go
-  through mm_fail, as for any stream. After a program fail the image is
-  written again from its first slot at the next program unit, or in a new
-  checkpoint superblock when the plane had no spare, and the root names the
-  copy that completed.
+1. When no checkpoint superblock is open, or the units left in the open one
+   cannot hold the whole image, the open one is closed with a ``JR_SB_CLOSE``
+   record and a new one is taken from mm_blk. The take is served like a host
+   take (the free superblock with the lowest erase count), after the reserve
+   refills and the GC and map takes and ahead of host takes. It is served at
+   any pool level above zero, since the root that frees the journal waits for
+   it, and never from the reserves.
+2. The new superblock is opened with a ``JR_SB_OPEN`` record, and no unit is
+   sent to it before that record is acknowledged.
+3. The units of the image go to mm_alloc one at a time, each with its
+   superblock, page, die and the image slot of its first beat. mm_alloc takes
+   a program entry of kind image for each (leaving the map stream its reserved
+   entries), places the unit ahead of every stream placement and issues it
+   through the program queue like any unit. ``mm_alloc_image`` answers the
+   slot beats of image programs in step with the other beats, from the DRAM
+   frame of each slot. Image programs retire at the completion engine without a
+   slot pass and count as no stream's programs in flight.
+4. Once every unit has answered, the PPA of image slot 0 goes to the root.
 
-Images are not built yet. Until they are, the root names no image (see
-``interface.rst``), and a root moves the tail past records that a rebuild
-would still need.
+The open and close records carry the checkpoint flag and stream 0. They belong
+to the checkpoint's own records: they are accepted down to the last slot, they
+are not held by the open limit of a running checkpoint, and they do not enter
+the open set or the root list. A checkpoint superblock holds no token that a
+rebuild scans, and part 0 of the root already names the image in it. Its close
+counts toward ``CKPT_CLOSES`` like any close.
+
+A checkpoint superblock stays open in mm_blk from its take until it is
+released. It therefore never enters the closed buckets and is never picked as
+a GC victim, in particular while it holds the live image or the one before it.
+A closed checkpoint superblock is released once the next root is acknowledged,
+because that root names an image in the open one. mm_blk then marks it as a
+victim and offers it to mm_gc with no valid slot. mm_gc takes it on its data
+lane ahead of any victim pick and erases it like an empty victim (erase fence,
+erase, ``JR_SB_ERASE``, erased report), which returns it to the pool or
+retires it. Up to four released superblocks wait in ``mm_ckpt_image``.
+
+Without program fails, checkpoints hold at most two superblocks, the open one
+and a closed one that still holds the live image, and a closed one is erased
+after the next root. Image fails that find no spare can close more within one
+checkpoint, up to the four that ``mm_ckpt_image`` queues.
+
+A program fail of an image unit goes through mm_fail like that of any stream.
+mm_alloc reports the failed program with the position of the image for the
+switch page, and does not hold a stream for it. ``mm_ckpt_image`` waits until
+every unit of the image has answered and mm_fail has answered every failed
+one, so that the remap is written before a later program reaches the die. It
+then writes the whole image again from its first slot, at the next program
+unit, or in a new checkpoint superblock when the units left cannot hold it or
+mm_fail found no spare for the failed plane. The root names the copy that
+completed. A fail in the last unit of a superblock has no switch page left and
+is reported as outside the superblock, which leaves the plane without a spare.
+An erase fail of a released checkpoint superblock is handled by the erase path
+of mm_gc and mm_fail, as for a victim.
+
+We chose to let these changes reach DRAM before the image is read, rather than
+read through the on-chip copies. The copies hold the following changes that
+may not yet be in DRAM:
+
+- mm_gtd holds the entry writes of ``JR_MAP_LOST`` records and of relocation
+  swaps in its write queue, each behind its acknowledge. A write-back is
+  finished only after its entry write has been answered, so the write-back
+  step itself leaves none behind.
+- mm_blk holds the entry writes of an erase step, behind the acknowledge of
+  ``JR_SB_ERASE``, and of a remap, behind the acknowledge of ``JR_REMAP``.
+- Valid counts wait in the delta queues of mm_blk, but an image carries no
+  valid count that a rebuild uses.
+
+After the write-back step the image therefore waits until mm_gtd has no entry
+write queued or unanswered (``gtd_ckpt_settled``), the erase step of mm_blk is
+idle and mm_fail is not busy (``blk_ckpt_settled``), and mm_gc offers no
+erased report, all in four cycles in a row. A record acknowledged before the
+start record has its entry write queued by then, so each of those changes has
+landed once the three are quiet. The four cycles cover the acknowledge of an
+erase record on its way through mm_gc to the erase step. The image then reads
+DRAM while the drive runs, so it can also hold changes made after the start
+record, whose records the replay applies again.
 
 Journal room
 ~~~~~~~~~~~~
@@ -1849,9 +1915,11 @@ fills are installed dirty. The 256 cover the rest:
    * - ``JR_REMAP``, ``JR_MAP_LOST``
      - 64
      - allowance for program fails, erase fails and lost map pages
-   * - ``JR_CKPT_START``, ``JR_CKPT_ROOT``
+   * - ``JR_CKPT_START``, ``JR_CKPT_ROOT``, and ``JR_SB_OPEN`` and
+       ``JR_SB_CLOSE`` of checkpoint superblocks
      - 16
-     - one start record and up to eight root parts, rounded up
+     - one start record, up to eight root parts, and an open and a close for
+       each of up to two changes of checkpoint superblock
 
 At the default geometry W is 65,536 and R is 65,792 records (1,052,672 bytes),
 which is why ``JOURNAL_SIZE`` resets to 2 MiB. The register rules that keep the
@@ -1864,7 +1932,8 @@ checkpoint needs:
   trim or mark that waits there starts a checkpoint.
 - ``JR_DIR_DELTA``, ``JR_MAP_LOST`` and the superblock and remap records never
   wait at the reserve. They are accepted while the room is above 16.
-- The start and root records are accepted down to the last slot.
+- The start and root records, and the open and close records of checkpoint
+  superblocks, are accepted down to the last slot.
 
 While the room is at or below R, mm_mshr starts only the write-backs that a way
 owes the running checkpoint. An eviction or threshold write-back waits at its
@@ -1957,12 +2026,12 @@ holds while one runs starts the next one after its root.
    that moment. It pulses ``mshr_ckpt_writeback_done`` when they are all
    written and their ``JR_DIR_DELTA`` records acknowledged and their directory
    entries updated.
-3. The image is written (not built yet).
+3. The image is written (see `Checkpoint superblocks`_).
 4. The root parts are written, the image part first and then five superblocks
    in each part.
 
 mm_ckpt keeps the open superblocks itself, from the open, close and retire
-records it accepts. It holds up to 16, and up to 16 more that open while a
+records it accepts, leaving out those of checkpoint superblocks. It holds up to 16, and up to 16 more that open while a
 checkpoint runs. The start record copies the open set into the root list, and
 each open accepted after the start is appended. An open record is held back
 while either list could be full, and a root part is held back for one cycle
@@ -2051,10 +2120,8 @@ bits of mm_mshr. Such a write-back still counts in the reserve, since every
 way is counted there once, but a way dirtied again after its visit can be
 written back a second time in the same checkpoint.
 
-Full images in checkpoint superblocks are not built, and the rebuild only in
-part (see `Rebuild unit structure`_). Until images exist, a root moves the tail
-past every record before its start, so this journal alone cannot rebuild the
-directory and the block table.
+The rebuild is built only in part (see `Rebuild unit structure`_), and nothing
+loads an image yet.
 
 Rebuild
 -------

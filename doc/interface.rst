@@ -826,9 +826,8 @@ are zero.
      - part 0: zero. Later parts: count of superblocks in this part (1 to 5)
    * -
      - 59:0
-     - part 0: PPA of the first slot of the image in bits 30:0, 0x7FFF_FFFF
-       while images are not built. Later parts: up to five 12-bit superblocks
-       from bit 0, zero past the count
+     - part 0: PPA of the first slot of the image in bits 30:0. Later parts:
+       up to five 12-bit superblocks from bit 0, zero past the count
    * - ``JR_MAP_LOST`` (12)
      - 49:31
      - map page number
@@ -838,7 +837,8 @@ are zero.
 
 A root names the image of its checkpoint in part 0 and lists every superblock
 that was open when its checkpoint started or was opened since in parts 1 to 7,
-in the order the writer holds them. A root with no superblock to list is part 0
+in the order the writer holds them. Checkpoint superblocks (open and close
+records with bit 15 set) are never listed. A root with no superblock to list is part 0
 alone with the last-part bit set. A root is complete only when all its parts
 are valid and consecutive.
 
@@ -858,7 +858,17 @@ kind 3 with id 0x7FFF_FFFF and the image slot index as version in every slot
 beat, and the slots past the end of the image in its last unit are pads (kind
 3 with id 0). A checkpoint superblock has no summary, and its erase is an
 ordinary erase descriptor. An image is programmed between its start record and
-its root, and a flush never causes one. Images are not built yet.
+its root, and a flush never causes one.
+
+Images are appended in whole program units, from the first unit of a
+checkpoint superblock that no earlier image has used. Program unit u of a
+superblock holds page u / DIES of die u mod DIES, so the slots of an image are
+consecutive PPAs. An image that does not fit in the units left goes into a new
+checkpoint superblock, which is opened only after a ``JR_SB_CLOSE`` of the old
+one. When a program of an image fails, the whole image is written again from
+its first slot at the next unused unit, and the root names the copy whose
+programs all succeeded. A closed checkpoint superblock is erased only after a
+root whose image lies in another superblock has been acknowledged.
 
 Rebuild region
 ~~~~~~~~~~~~~~
@@ -925,14 +935,16 @@ times the number of sets in use. At the reset values W is 65,536 and R is
    * - ``JR_DIR_DELTA``, ``JR_MAP_LOST``, ``JR_SB_OPEN``, ``JR_SB_CLOSE``,
        ``JR_SB_ERASE``, ``JR_SB_RETIRE``, ``JR_REMAP``
      - above 16
-   * - ``JR_CKPT_START``, ``JR_CKPT_ROOT``
+   * - ``JR_CKPT_START``, ``JR_CKPT_ROOT``, and ``JR_SB_OPEN`` and
+       ``JR_SB_CLOSE`` of checkpoint superblocks
      - above 0
 
 While the room is at or below R, mm_mshr starts only the write-backs that a way
 owes the running checkpoint, so evictions and threshold write-backs wait.
 mm_ckpt also holds back a ``JR_SB_OPEN`` once 16 opens, and a ``JR_SB_ERASE``
 once 32 erases, have been accepted since the running checkpoint's start record,
-until its root is acknowledged. Opens of streams other than the map stream
+until its root is acknowledged. Opens of checkpoint superblocks are neither
+counted nor held. Opens of streams other than the map stream
 already wait in mm_alloc once 10 have been accepted, so that the map stream
 keeps at least 4.
 
@@ -955,7 +967,8 @@ larger than the value written.
 Checkpoint triggers
 ~~~~~~~~~~~~~~~~~~~
 
-A checkpoint starts when none is running and any of these holds:
+A checkpoint starts when ``CTRL.enable`` is set, none is running and any of
+these holds:
 
 - The fill has reached the ``JOURNAL_HIGH`` in use. A value of 0 therefore
   starts a checkpoint whenever none runs.

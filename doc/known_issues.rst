@@ -66,8 +66,8 @@ Not built
        retires the superblock. After a cut between the two, nothing tells
        the rebuild that a plane of the superblock has no spare, and the
        superblock goes back to the pool at its next erase.
-   * - Full images in checkpoint superblocks (R2-2), the rebuild, the map-copy
-       stamp of DR-15, the map-token check of DR-13 and the recount of DR-14
+   * - The rebuild, the map-copy stamp of DR-15, the map-token check of DR-13
+       and the recount of DR-14
      - Third release. The map does not survive a power cut or a reset. After a
        reset the writer starts again at slot 0 with sequence 0, because taking
        up the old head belongs to the rebuild.
@@ -88,7 +88,8 @@ Not built
          the journal alone, and in mm_blk the load of its superblock table
          from the applier's read port (``rebuild_blk_sb_state``) and the
          recounted block table
-       - the load of the full image named by the root (images are not built)
+       - the load of the image named by the root (images are written, and
+         nothing reads them yet)
        - the token scan (step 3) and the layout of its part of the rebuild
          region, for which the flash status also needs a way to report an
          erased page
@@ -317,6 +318,23 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Write fence of the checkpoint image
+     - The image waits until mm_gtd has no entry write queued or unanswered,
+       the erase step of mm_blk is idle and mm_fail is not busy, for four
+       cycles in a row. Under steady write-back or erase traffic this can take
+       long, and the checkpoint keeps running meanwhile. No test measures the
+       wait. The four cycles cover the path of an erase acknowledge through
+       mm_gc to the erase step, which is a timing argument and not a
+       handshake.
+   * - Image contents against DRAM
+     - The top-level tests check the source frame and token of every image
+       slot and the place of the image, not the bytes the flash model would
+       have read, because the flash model keeps no data of a kind-3 slot.
+   * - Checkpoint superblock at the end of its units
+     - A program fail in the last unit of a checkpoint superblock has no
+       switch page left. It is reported as outside the superblock, so the
+       plane is left without a spare and the superblock is retired at its
+       erase, although a spare may have been free.
    * - Size of the replay queues of mm_alloc
      - Each stream has a replay queue as deep as the slots of the program
        table, so that no queue can fill while its stream waits for the next

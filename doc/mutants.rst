@@ -208,6 +208,17 @@ checkpoint, so a flush completes as soon as it has asked for one.
 ``cmd/cmd_random_1`` kills it, because its model of mm_ckpt fails a flush that
 completes before the done of its checkpoint.
 
+Checkpoint image rows
+=====================
+
+M50 and M51 were placed by hand in ``mm_ckpt_image``, which was written after
+the last draw. M50 applies ``!=`` to the end of the write fence, so the image
+starts before the entry writes are quiet, and ``ckpt/image_superblocks`` kills
+it because its model of the quiet inputs fails a take or unit that comes too
+early. M51 applies ``||`` to the restart of a failed image, so a complete image
+is written again and a failed one does not wait for mm_fail, and
+``ckpt/image_program_fail`` kills it.
+
 Running
 =======
 

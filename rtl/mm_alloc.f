@@ -9,4 +9,5 @@ rtl/mm_alloc_pad.sv
 rtl/mm_alloc_close.sv
 rtl/mm_alloc_slot.sv
 rtl/mm_alloc_issue.sv
+rtl/mm_alloc_image.sv
 rtl/mm_alloc.sv

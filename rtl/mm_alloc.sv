@@ -6,7 +6,8 @@ module mm_alloc
     parameter int unsigned WAYS = MM_WAYS,
     parameter int unsigned PLANES = MM_PLANES,
     parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
-    parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS
+    parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS,
+    parameter int unsigned LOGICAL_PAGES = MM_LOGICAL_PAGES
 ) (
     input logic clk,
     input logic rst_n,
@@ -83,6 +84,15 @@ module mm_alloc
     output journal_event_t alloc_ckpt_event,
     input  logic           ckpt_alloc_event_ack,
     input  logic           ckpt_alloc_open_hold,
+
+    // CHECKPOINT IMAGE
+    input  logic        ckpt_alloc_image_valid,
+    output logic        ckpt_alloc_image_ready,
+    input  image_unit_t ckpt_alloc_image,
+    output logic        alloc_ckpt_image_done_valid,
+    output logic        alloc_ckpt_image_failed,
+    output logic        alloc_ckpt_image_fail_busy,
+    output logic        alloc_ckpt_image_no_spare,
 
     // DRAM
     output logic    alloc_dram_ar_valid,
@@ -294,6 +304,19 @@ module mm_alloc
     end
   end
 
+  // CHECKPOINT IMAGE UNITS
+  logic          [        2:0]             retire_image;
+  sb_t                                     image_sb;
+  logic                                    image_open;
+  logic          [ UNIT_W-1:0]             image_next_unit;
+  logic                                    image_beat_valid;
+  prog_beat_t                              image_beat;
+  logic                                    stream_beat_valid;
+  prog_beat_t                              stream_beat;
+  logic                                    fail_report_image;
+  logic                                    image_answer_valid;
+  logic                                    image_answer_skipped;
+
   // FAILED SLOTS AND HOLDS
   logic                                    replay_valid;
   alloc_replay_t                           replay_head;
@@ -350,6 +373,7 @@ module mm_alloc
   logic                  replay_completes;
   logic                  replay_can;
   logic                  act_replay;
+  logic                  act_image;
 
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
@@ -421,12 +445,19 @@ module mm_alloc
       (spare_valid && ((replay_head.stream == STREAM_MAP) || host_may_take))) &&
       (!replay_completes || queues_room);
 
-  assign act_replay = !act_pad && !act_summary && replay_can;
-  assign act_map = !act_pad && !act_summary && !act_replay &&
+  // An image unit goes ahead of every placement. The image holds about 300 units at most, so the
+  // streams lose little, and the map stream keeps its reserved program entries.
+  assign act_image = !act_pad && !act_summary && ckpt_alloc_image_valid && issue_room &&
+      spare_valid && host_may_take;
+  assign ckpt_alloc_image_ready = act_image;
+
+  assign act_replay = !act_pad && !act_summary && !act_image && replay_can;
+  assign act_map = !act_pad && !act_summary && !act_image && !act_replay &&
       (map_relocate_valid || map_writeback_valid) && map_can;
   assign act_relocate = act_map && map_relocate_valid;
-  assign act_gc = !act_pad && !act_summary && !act_replay && !act_map && gc_data_valid && gc_can;
-  assign act_host = !act_pad && !act_summary && !act_replay && !act_map && !act_gc &&
+  assign act_gc = !act_pad && !act_summary && !act_image && !act_replay && !act_map &&
+      gc_data_valid && gc_can;
+  assign act_host = !act_pad && !act_summary && !act_image && !act_replay && !act_map && !act_gc &&
       input_valid && host_can;
 
   assign mshr_alloc_wb_ready = act_map && !map_relocate_valid;
@@ -482,6 +513,7 @@ module mm_alloc
   stream_e                     final_stream;
   logic           [FILL_W-1:0] final_fill;
   logic                        unit_write;
+  logic                        table_write;  // a stream unit or an image unit
   stream_e                     unit_stream;
   logic                        summary_push;
   alloc_summary_t              summary_job;
@@ -492,6 +524,7 @@ module mm_alloc
 
   assign unit_stream = finalize ? final_stream : stream_e'(act_stream);
   assign unit_write = finalize || act_summary;
+  assign table_write = unit_write || act_image;
 
   // UNIT WRITE CANDIDATES
   // The unit that a placement completes is formed for every stream from flops alone, and the late
@@ -532,9 +565,21 @@ module mm_alloc
           planes: stream_planes[act_stream]
       };
 
+  // An image unit is full, and mm_alloc_image turns its beats past the image end into pads
   always_comb begin
     unit_write_addr = '0;
     unit_write_data = '0;
+    if (act_image) begin
+      unit_write_addr = spare;
+      unit_write_data = '{
+          stream: STREAM_HOT,
+          sb: ckpt_alloc_image.sb,
+          page: ckpt_alloc_image.page,
+          die: ckpt_alloc_image.die,
+          fill: FULL,
+          planes: 4'((1 << PLANES) - 1)
+      };
+    end
     if (act_pad || act_summary) begin
       unit_write_addr = own_write_addr;
       unit_write_data = own_write_data;
@@ -548,9 +593,9 @@ module mm_alloc
   end
 
   // PROGRAM ENTRY ALLOCATION
-  assign spare_take = (place && place_new_unit) || act_summary;
-  assign spare_kind = act_summary ? ALLOC_KIND_SUMMARY :
-      ((place_stream == STREAM_MAP) ? ALLOC_KIND_MAP : ALLOC_KIND_DATA);
+  assign spare_take = (place && place_new_unit) || act_summary || act_image;
+  assign spare_kind = act_image ? ALLOC_KIND_IMAGE : (act_summary ? ALLOC_KIND_SUMMARY :
+      ((place_stream == STREAM_MAP) ? ALLOC_KIND_MAP : ALLOC_KIND_DATA));
 
   // SUPERBLOCK TAKE AND CLOSE
   logic      [STREAMS-1:0] demand;
@@ -606,11 +651,11 @@ module mm_alloc
       .alloc_gtd_update_valid     (alloc_gtd_update_valid),
       .alloc_gtd_update_ready     (alloc_gtd_update_ready),
       .gtd_alloc_update_done_valid(gtd_alloc_update_done_valid),
-      .spare_take                 (spare_take),
+      .spare_take                 (spare_take && !act_image),
       .act_summary                (act_summary),
       .act_stream                 (act_stream),
       .place_stream               (place_stream),
-      .retire_valid               (retire_valid),
+      .retire_valid               (retire_valid & ~retire_image),
       .retire_stream              (retire_stream)
   );
 
@@ -858,7 +903,7 @@ module mm_alloc
   ) u_issue (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .unit_write            (unit_write),
+      .unit_write            (table_write),
       .unit_skip             (act_skip),
       .unit_write_addr       (unit_write_addr),
       .unit_write_data       (unit_write_data),
@@ -926,9 +971,52 @@ module mm_alloc
       .prog_kind        (prog_kind_q),
       .beat_request     (sched_alloc_beat_req_valid && init_done_q),
       .beat_request_data(sched_alloc_beat_req),
-      .beat_valid       (alloc_sched_beat_valid),
-      .beat_data        (alloc_sched_beat)
+      .beat_valid       (stream_beat_valid),
+      .beat_data        (stream_beat)
   );
+
+  // CHECKPOINT IMAGE
+  // Image programs retire through the summary port of the completion engine, and they are no
+  // stream's programs in flight.
+
+  mm_alloc_image #(
+      .CHANNELS(CHANNELS),
+      .WAYS(WAYS),
+      .PLANES(PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
+      .SUPERBLOCKS(SUPERBLOCKS),
+      .LOGICAL_PAGES(LOGICAL_PAGES)
+  ) u_image (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .dir_base                   (cfg.dir_base),
+      .blk_base                   (cfg.blk_base),
+      .take                       (act_image),
+      .take_prog                  (spare),
+      .take_unit                  (ckpt_alloc_image),
+      .prog_kind                  (prog_kind_q),
+      .retire_prog                (retire_prog),
+      .retire_image               (retire_image),
+      .image_open                 (image_open),
+      .image_sb                   (image_sb),
+      .image_next_unit            (image_next_unit),
+      .beat_request               (sched_alloc_beat_req_valid && init_done_q),
+      .beat_request_data          (sched_alloc_beat_req),
+      .beat_valid                 (image_beat_valid),
+      .beat_data                  (image_beat),
+      .sched_alloc_prog_done_valid(sched_alloc_prog_done_valid),
+      .sched_alloc_prog_done      (sched_alloc_prog_done),
+      .report_valid               (alloc_fail_prog_valid && fail_report_image),
+      .answer_valid               (image_answer_valid),
+      .answer_skipped             (image_answer_skipped),
+      .alloc_ckpt_image_done_valid(alloc_ckpt_image_done_valid),
+      .alloc_ckpt_image_failed    (alloc_ckpt_image_failed),
+      .alloc_ckpt_image_fail_busy (alloc_ckpt_image_fail_busy),
+      .alloc_ckpt_image_no_spare  (alloc_ckpt_image_no_spare)
+  );
+
+  assign alloc_sched_beat_valid = stream_beat_valid;
+  assign alloc_sched_beat = image_beat_valid ? image_beat : stream_beat;
 
   // COMPLETION
   mm_alloc_done #(
@@ -984,7 +1072,11 @@ module mm_alloc
   ) u_fail (
       .clk                        (clk),
       .rst_n                      (rst_n),
-      .unit_write                 (unit_write && !act_skip),
+      .unit_write                 (table_write && !act_skip),
+      .unit_write_image           (act_image),
+      .image_sb                   (image_sb),
+      .image_unit                 (image_next_unit),
+      .image_open                 (image_open),
       .unit_write_addr            (unit_write_addr),
       .unit_write_data            (unit_write_data),
       .stream_open                (stream_open),
@@ -997,6 +1089,7 @@ module mm_alloc
       .alloc_fail_prog            (alloc_fail_prog),
       .alloc_fail_stream          (fail_report_stream),
       .alloc_fail_held            (fail_report_held),
+      .alloc_fail_image           (fail_report_image),
       .report_stall               (fail_report_stall)
   );
 
@@ -1021,6 +1114,9 @@ module mm_alloc
       .report                 (alloc_fail_prog),
       .report_stream          (fail_report_stream),
       .report_held            (fail_report_held),
+      .report_image           (fail_report_image),
+      .image_answer_valid     (image_answer_valid),
+      .image_answer_skipped   (image_answer_skipped),
       .fail_alloc_answer_valid(fail_alloc_answer_valid),
       .fail_alloc_answer      (fail_alloc_answer),
       .stream_open            (stream_open),
@@ -1043,7 +1139,7 @@ module mm_alloc
   logic unused_inputs;
   assign unused_inputs = ^{alloc_dram_ar_ready, dram_alloc_r_valid, dram_alloc_r, input_ready,
       input_almost_full, 32'(SUPERBLOCKS), cfg.enable,
-      cfg.dir_base, cfg.blk_base, cfg.gc_base, cfg.journal_base, cfg.wb_slots, cfg.cold_pages,
+      cfg.gc_base, cfg.journal_base, cfg.wb_slots, cfg.cold_pages,
       cfg.dirty_ways, cfg.free_low, cfg.free_critical, cfg.die_cap, cfg.wear_threshold,
       cfg.cache_ways, cfg.cache_set_bits, cfg.journal_size, cfg.journal_high, cfg.ckpt_closes,
       cfg.spare_limit};

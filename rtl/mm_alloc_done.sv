@@ -276,7 +276,9 @@ module mm_alloc_done
       (32'(cas_count) + 32'(read_valid_s1) < OUT_DEPTH);
   assign slot_read = (engine_state_q == ENGINE_SLOTS) && engine_room;
   assign slot_read_addr = {engine_prog_q, engine_index_q[SLOT_INDEX_W-1:0]};
-  assign summary_retire = (engine_state_q == ENGINE_HEADER) && (engine_kind_q == ALLOC_KIND_SUMMARY);
+  // Summary and image units carry no slot that needs an answer
+  assign summary_retire = (engine_state_q == ENGINE_HEADER) &&
+      (engine_kind_q == ALLOC_KIND_SUMMARY || engine_kind_q == ALLOC_KIND_IMAGE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -289,7 +291,7 @@ module mm_alloc_done
           end
         end
         ENGINE_HEADER: begin
-          engine_state_q <= (engine_kind_q == ALLOC_KIND_SUMMARY) ? ENGINE_IDLE : ENGINE_SLOTS;
+          engine_state_q <= summary_retire ? ENGINE_IDLE : ENGINE_SLOTS;
         end
         ENGINE_SLOTS: begin
           if (unit_read) begin

@@ -19,6 +19,12 @@ module mm_alloc_fail
     /* verilator lint_off UNUSEDSIGNAL */
     input alloc_unit_t unit_write_data,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic        unit_write_image,
+
+    // Position of the checkpoint image
+    input sb_t               image_sb,
+    input logic [UNIT_W-1:0] image_unit,
+    input logic              image_open,
 
     // Position of each stream
     input logic [STREAMS-1:0]             stream_open,
@@ -33,6 +39,7 @@ module mm_alloc_fail
     output fail_prog_t alloc_fail_prog,
     output stream_e    alloc_fail_stream,
     output logic       alloc_fail_held,
+    output logic       alloc_fail_image,
     output logic       report_stall
 );
 
@@ -42,6 +49,7 @@ module mm_alloc_fail
   localparam logic [3:0] PLANE_MASK = 4'((1 << PLANES) - 1);
 
   typedef struct packed {
+    logic image;
     stream_e stream;
     sb_t sb;
     page_t page;
@@ -54,6 +62,7 @@ module mm_alloc_fail
   fail_unit_t unit_in;
 
   assign unit_in = '{
+          image: unit_write_image,
           stream: unit_write_data.stream,
           sb: unit_write_data.sb,
           page: unit_write_data.page,
@@ -109,12 +118,15 @@ module mm_alloc_fail
   logic in_superblock;
   logic [PAGE_W:0] switch_page;
 
-  assign position = stream_unit[unit_read.stream];
+  // An image issues its units in order and waits for all of them before it goes on, so a failed
+  // image program is never held and counts no open unit as issued.
+  assign position = unit_read.image ? image_unit : stream_unit[unit_read.stream];
   assign open_page = PAGE_W'(32'(position) >> DIE_W);
   assign open_die = die_t'(32'(position) & (DIES - 1));
-  assign in_superblock = stream_open[unit_read.stream] && stream_sb[unit_read.stream] == unit_read.sb;
+  assign in_superblock = unit_read.image ? image_open && image_sb == unit_read.sb :
+      stream_open[unit_read.stream] && stream_sb[unit_read.stream] == unit_read.sb;
   assign switch_page = (PAGE_W + 1)'(open_page) + (PAGE_W + 1)'((unit_read.die < open_die) ||
-      ((unit_read.die == open_die) && stream_started[unit_read.stream]));
+      ((unit_read.die == open_die) && stream_started[unit_read.stream] && !unit_read.image));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,7 +141,8 @@ module mm_alloc_fail
   always_ff @(posedge clk) begin
     if (read_q) begin
       alloc_fail_stream <= unit_read.stream;
-      alloc_fail_held <= in_superblock;
+      alloc_fail_held <= in_superblock && !unit_read.image;
+      alloc_fail_image <= unit_read.image;
       alloc_fail_prog <= '{
           prog: done_q.prog,
           sb: unit_read.sb,

@@ -23,13 +23,16 @@ module mm_alloc_replay
     output logic          [STREAMS-1:0] replay_offer,
 
     // FAIL REPORTS AND ANSWERS
-    input logic         report_stall,
-    input logic         report_valid,
-    input fail_prog_t   report,
-    input stream_e      report_stream,
-    input logic         report_held,
-    input logic         fail_alloc_answer_valid,
-    input fail_answer_t fail_alloc_answer,
+    input  logic         report_stall,
+    input  logic         report_valid,
+    input  fail_prog_t   report,
+    input  stream_e      report_stream,
+    input  logic         report_held,
+    input  logic         report_image,
+    output logic         image_answer_valid,
+    output logic         image_answer_skipped,
+    input  logic         fail_alloc_answer_valid,
+    input  fail_answer_t fail_alloc_answer,
 
     // STREAM POSITIONS
     input logic    [STREAMS-1:0]             stream_open,
@@ -62,6 +65,7 @@ module mm_alloc_replay
     sb_t     sb;
     die_t    die;
     logic    held;
+    logic    image;
   } pending_t;
 
   // Next slot index at or after index that lies in a present plane, or FULL
@@ -100,7 +104,8 @@ module mm_alloc_replay
           stream: report_stream,
           sb: report.sb,
           die: report.die,
-          held: report_held
+          held: report_held,
+          image: report_image
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -152,6 +157,10 @@ module mm_alloc_replay
       pending_skip_q <= skipped_q;
     end
   end
+
+  // Answers to failed image programs go to the image writer, which holds no stream
+  assign image_answer_valid   = pending_valid_q && pending_q.image;
+  assign image_answer_skipped = pending_skip_q != '0;
 
   // HOLDS
   // A held stream finalizes no unit of its superblock until the answer, so no program at or above

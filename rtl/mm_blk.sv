@@ -27,6 +27,13 @@ module mm_blk
     output sb_grant_t                  blk_alloc_grant,
     input  logic                       alloc_blk_close_valid,
     input  sb_t                        alloc_blk_close,
+    input  logic                       ckpt_blk_take_valid,
+    output logic                       ckpt_blk_take_ready,
+    output logic                       blk_ckpt_grant_valid,
+    output sb_t                        blk_ckpt_grant,
+    input  logic                       ckpt_blk_release_valid,
+    output logic                       ckpt_blk_release_ready,
+    input  sb_t                        ckpt_blk_release,
     input  logic                       sched_blk_pblock_req_valid,
     output logic                       sched_blk_pblock_req_ready,
     input  pblock_req_t                sched_blk_pblock_req,
@@ -60,6 +67,10 @@ module mm_blk
     output gc_victim_t                 blk_gc_victim,
     output logic                       blk_gc_zero_valid,
     output sb_t                        blk_gc_zero,
+    output logic                       blk_ckpt_settled,
+    output logic                       blk_gc_release_valid,
+    input  logic                       gc_blk_release_ready,
+    output gc_victim_t                 blk_gc_release,
     input  logic                       gc_blk_clear_valid,
     output logic                       gc_blk_clear_ready,
     input  sb_t                        gc_blk_clear,
@@ -401,6 +412,11 @@ module mm_blk
       .map_closed             (blk_gc_status.map_closed)
   );
 
+  // CHECKPOINT SUPERBLOCKS
+  logic [SB_W-1:0] ckpt_grant_sb;
+  logic [SB_W-1:0] ckpt_victim_sb;
+  logic [MM_ERASE_W-1:0] ckpt_victim_erase;
+
   mm_blk_pool #(
       .SUPERBLOCKS(SUPERBLOCKS)
   ) u_pool (
@@ -429,12 +445,36 @@ module mm_blk
       .free_any             (blk_gc_status.free_any),
       .free_max             (blk_gc_status.free_max),
       .map_reserve_open     (blk_gc_status.map_reserve_open),
+      .ckpt_take_valid      (ckpt_blk_take_valid),
+      .ckpt_take_ready      (ckpt_blk_take_ready),
+      .ckpt_grant_valid     (blk_ckpt_grant_valid),
+      .ckpt_grant_sb        (ckpt_grant_sb),
+      .ckpt_release_valid   (ckpt_blk_release_valid),
+      .ckpt_release_ready   (ckpt_blk_release_ready),
+      .ckpt_release_sb      (ckpt_blk_release),
+      .ckpt_victim_valid    (blk_gc_release_valid),
+      .ckpt_victim_ready    (gc_blk_release_ready),
+      .ckpt_victim_sb       (ckpt_victim_sb),
+      .ckpt_victim_erase    (ckpt_victim_erase),
       .pool_empty           (pool_empty),
       .hold                 (hold),
       .sweep_start          (sweep_start),
       .sweep_done           (pool_sweep_done),
       .quiet                (pool_quiet)
   );
+
+  // Released checkpoint superblocks go to mm_gc as victims with no valid slot
+
+  assign blk_ckpt_grant = sb_t'(ckpt_grant_sb);
+  assign blk_gc_release = '{
+          found: 1'b1,
+          kind: VICTIM_DATA,
+          sb: sb_t'(ckpt_victim_sb),
+          stream: STREAM_HOT,
+          valid: '0,
+          erase: ckpt_victim_erase,
+          summary_lost: 1'b0
+      };
 
   mm_blk_erase #(
       .CHANNELS   (CHANNELS),
@@ -633,6 +673,9 @@ module mm_blk
   dram_a_t format_address;
   logic format_w_valid;
   dram_w_t format_write;
+
+  // Entry writes of an erase step or a remap whose record may be acknowledged are all answered
+  assign blk_ckpt_settled = erase_quiet && !fail_blk_busy && !fail_blk_remap_valid;
 
   assign all_quiet = delta_quiet && pool_quiet && pblock_quiet && bucket_quiet && erase_quiet &&
       count_idle;

@@ -342,7 +342,9 @@ module mm_blk_count
       (COUNT_W + 1)'(word_s2.count) + (COUNT_W + 1)'(op_s2.amount) > (COUNT_W + 1)'(SB_SLOTS);
   assign close_not_free = valid_s2 && op_s2.kind == OP_CLOSE && word_s2.track != TRACK_NONE;
   assign victim_not_closed = valid_s2 && op_s2.kind == OP_VICTIM && word_s2.track != TRACK_CLOSED;
-  assign erase_not_victim = valid_s2 && op_s2.kind == OP_ERASE && !victim_s2;
+  // A released checkpoint superblock is erased without a close, so only a closed superblock that
+  // is no victim is flagged here. The superblock checker at the top level covers the rest.
+  assign erase_not_victim = valid_s2 && op_s2.kind == OP_ERASE && word_s2.track == TRACK_CLOSED;
 
   // OUTPUTS
   assign event_valid = valid_s2 && (op_s2.kind == OP_CLOSE || moved_s2);

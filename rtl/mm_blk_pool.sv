@@ -30,6 +30,17 @@ module mm_blk_pool
     output logic                       free_any,
     output logic      [MM_ERASE_W-1:0] free_max,
     output logic                       map_reserve_open,
+    input  logic                       ckpt_take_valid,
+    output logic                       ckpt_take_ready,
+    output logic                       ckpt_grant_valid,
+    output logic      [      SB_W-1:0] ckpt_grant_sb,
+    input  logic                       ckpt_release_valid,
+    output logic                       ckpt_release_ready,
+    input  sb_t                        ckpt_release_sb,
+    output logic                       ckpt_victim_valid,
+    input  logic                       ckpt_victim_ready,
+    output logic      [      SB_W-1:0] ckpt_victim_sb,
+    output logic      [MM_ERASE_W-1:0] ckpt_victim_erase,
     output logic                       pool_empty,
     input  logic                       hold,
     input  logic                       sweep_start,
@@ -68,7 +79,8 @@ module mm_blk_pool
   typedef enum logic [1:0] {
     POP_GC_RESERVE,
     POP_MAP_RESERVE,
-    POP_GRANT
+    POP_GRANT,
+    POP_CKPT
   } pop_reason_e;
 
   pool_state_e state_q;
@@ -93,6 +105,12 @@ module mm_blk_pool
 
   logic mark_pending_q;
   index_t mark_sb_q;
+  logic ckpt_pending_q;
+  logic ckpt_mark_pending_q;
+  logic mark_ckpt_q;  // the mark in progress is a released checkpoint superblock
+  index_t ckpt_mark_sb_q;
+  logic ckpt_victim_valid_q;
+  index_t mark_addr;
   logic release_pending_q;
   index_t release_sb_q;
   logic [MM_ERASE_W-1:0] release_erase_q;
@@ -108,6 +126,7 @@ module mm_blk_pool
   logic close_out_of_range;
   logic mark_not_closed;
   logic release_not_victim;
+  logic ckpt_out_of_range;
   // verilator lint_on UNUSEDSIGNAL
 
   // CLOSE QUEUE
@@ -196,6 +215,7 @@ module mm_blk_pool
   logic serve_gc;
   logic serve_map;
   logic serve_host;
+  logic serve_ckpt;
   stream_e host_stream;
   logic refill_gc;
   logic refill_map;
@@ -226,10 +246,11 @@ module mm_blk_pool
     serve_gc = 1'b0;
     serve_map = 1'b0;
     serve_host = 1'b0;
+    serve_ckpt = 1'b0;
     if (state_q == POOL_IDLE) begin
       if (close_valid) begin
         start_close = 1'b1;
-      end else if (mark_pending_q) begin
+      end else if (mark_pending_q || ckpt_mark_pending_q) begin
         start_mark = 1'b1;
       end else if (release_pending_q) begin
         start_release = 1'b1;
@@ -241,6 +262,10 @@ module mm_blk_pool
         serve_gc = 1'b1;
       end else if (take_pending_q[STREAM_MAP] && (reserve_valid_q[1] || pool_available)) begin
         serve_map = 1'b1;
+      end else if (ckpt_pending_q && pool_available) begin
+        // A checkpoint superblock bypasses the critical watermark, since the root that frees the
+        // journal waits for its image
+        serve_ckpt = 1'b1;
       end else if ((take_pending_q[STREAM_HOT] || take_pending_q[STREAM_COLD]) && host_allowed)
       begin
         serve_host = 1'b1;
@@ -251,7 +276,7 @@ module mm_blk_pool
   assign reserve_slot = serve_map;
   assign grant_reserve = (serve_gc && reserve_valid_q[0]) || (serve_map && reserve_valid_q[1]);
   assign start_pop = refill_gc || refill_map || ((serve_gc || serve_map) && !grant_reserve) ||
-      serve_host;
+      serve_host || serve_ckpt;
 
   // STATE WORDS AND NEXT POINTERS
   logic info_en;
@@ -337,7 +362,7 @@ module mm_blk_pool
         info_we = 1'b1;
         info_addr = pop_sb_q;
         info_wr_data = '{
-            state: (pop_reason_q == POP_GRANT) ? SB_OPEN : SB_RESERVED,
+            state: (pop_reason_q == POP_GRANT || pop_reason_q == POP_CKPT) ? SB_OPEN : SB_RESERVED,
             stream: pop_stream_q,
             erase: info_rd_data.erase
         };
@@ -358,12 +383,12 @@ module mm_blk_pool
       end
       POOL_MARK_READ: begin
         info_en   = 1'b1;
-        info_addr = mark_sb_q;
+        info_addr = mark_addr;
       end
       POOL_MARK_WRITE: begin
         info_en = 1'b1;
         info_we = 1'b1;
-        info_addr = mark_sb_q;
+        info_addr = mark_addr;
         info_wr_data = '{
             state: SB_VICTIM,
             stream: info_rd_data.stream,
@@ -391,7 +416,8 @@ module mm_blk_pool
   assign close_pop = state_q == POOL_CLOSE_WRITE;
   assign close_out_of_range = close_valid && 32'(close_sb) >= SUPERBLOCKS;
   assign close_not_open = state_q == POOL_CLOSE_WRITE && info_rd_data.state != SB_OPEN;
-  assign mark_not_closed = state_q == POOL_MARK_WRITE && info_rd_data.state != SB_CLOSED;
+  assign mark_not_closed = state_q == POOL_MARK_WRITE && !mark_ckpt_q &&
+      info_rd_data.state != SB_CLOSED;
   assign release_not_victim = state_q == POOL_FREE_ADD && info_rd_data.state != SB_VICTIM;
 
   // CONTROL
@@ -430,6 +456,9 @@ module mm_blk_pool
             end else if (refill_map) begin
               pop_reason_q <= POP_MAP_RESERVE;
               pop_stream_q <= STREAM_MAP;
+            end else if (serve_ckpt) begin
+              pop_reason_q <= POP_CKPT;
+              pop_stream_q <= STREAM_HOT;
             end else begin
               pop_reason_q <= POP_GRANT;
               pop_stream_q <= serve_gc ? STREAM_GC : serve_map ? STREAM_MAP : host_stream;
@@ -500,7 +529,7 @@ module mm_blk_pool
     end else begin
       if (mark_valid) begin
         mark_pending_q <= 1'b1;
-      end else if (state_q == POOL_MARK_WRITE) begin
+      end else if (state_q == POOL_MARK_WRITE && !mark_ckpt_q) begin
         mark_pending_q <= 1'b0;
       end
       if (release_valid && release_ready) begin
@@ -600,7 +629,8 @@ module mm_blk_pool
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == POOL_WRITE && pop_reason_q != POP_GRANT) begin
+    if (state_q == POOL_WRITE &&
+        (pop_reason_q == POP_GC_RESERVE || pop_reason_q == POP_MAP_RESERVE)) begin
       reserve_sb_q[pop_reason_q==POP_MAP_RESERVE] <= pop_sb_q;
       reserve_erase_q[pop_reason_q==POP_MAP_RESERVE] <= info_rd_data.erase;
     end
@@ -650,6 +680,65 @@ module mm_blk_pool
     end
   end
 
+  // CHECKPOINT SUPERBLOCKS
+  // A checkpoint superblock is taken like a host superblock and stays open, so it never enters the
+  // buckets. Once released it becomes a victim with no valid slot, and mm_gc erases it.
+  assign ckpt_take_ready = !ckpt_pending_q && !ckpt_grant_valid && state_q != POOL_SWEEP;
+  assign ckpt_release_ready = !ckpt_mark_pending_q && !ckpt_victim_valid_q && state_q != POOL_SWEEP;
+  assign mark_addr = mark_ckpt_q ? ckpt_mark_sb_q : mark_sb_q;
+  assign ckpt_out_of_range = ckpt_release_valid && 32'(ckpt_release_sb) >= SUPERBLOCKS;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ckpt_pending_q <= 1'b0;
+      ckpt_grant_valid <= 1'b0;
+      ckpt_mark_pending_q <= 1'b0;
+      mark_ckpt_q <= 1'b0;
+      ckpt_victim_valid_q <= 1'b0;
+    end else if (sweep_start) begin
+      ckpt_pending_q <= 1'b0;
+      ckpt_grant_valid <= 1'b0;
+      ckpt_mark_pending_q <= 1'b0;
+      mark_ckpt_q <= 1'b0;
+      ckpt_victim_valid_q <= 1'b0;
+    end else begin
+      ckpt_grant_valid <= state_q == POOL_WRITE && pop_reason_q == POP_CKPT;
+      if (ckpt_take_valid && ckpt_take_ready) begin
+        ckpt_pending_q <= 1'b1;
+      end else if (state_q == POOL_WRITE && pop_reason_q == POP_CKPT) begin
+        ckpt_pending_q <= 1'b0;
+      end
+      if (state_q == POOL_IDLE && !start_close) begin
+        mark_ckpt_q <= !mark_pending_q && ckpt_mark_pending_q;
+      end
+      if (ckpt_release_valid && ckpt_release_ready) begin
+        ckpt_mark_pending_q <= 1'b1;
+      end else if (state_q == POOL_MARK_WRITE && mark_ckpt_q) begin
+        ckpt_mark_pending_q <= 1'b0;
+      end
+      if (state_q == POOL_MARK_WRITE && mark_ckpt_q) begin
+        ckpt_victim_valid_q <= 1'b1;
+      end else if (ckpt_victim_ready) begin
+        ckpt_victim_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == POOL_WRITE && pop_reason_q == POP_CKPT) begin
+      ckpt_grant_sb <= pop_sb_q;
+    end
+    if (ckpt_release_valid && ckpt_release_ready) begin
+      ckpt_mark_sb_q <= index_t'(ckpt_release_sb);
+    end
+    if (state_q == POOL_MARK_WRITE && mark_ckpt_q) begin
+      ckpt_victim_erase <= info_rd_data.erase;
+    end
+  end
+
+  assign ckpt_victim_valid = ckpt_victim_valid_q;
+  assign ckpt_victim_sb = ckpt_mark_sb_q;
+
   // POOL EMPTY
   // One pulse per host stream each time it starts waiting at or below the critical watermark
   logic [1:0] host_refused;
@@ -680,6 +769,7 @@ module mm_blk_pool
   assign free_any = bucket_any;
   assign map_reserve_open = map_reserve_open_q;
   assign sweep_done = state_q != POOL_SWEEP && reserve_valid_q[0] && reserve_valid_q[1];
-  assign quiet = state_q == POOL_IDLE && !close_valid && !mark_pending_q && !release_pending_q;
+  assign quiet = state_q == POOL_IDLE && !close_valid && !mark_pending_q && !release_pending_q &&
+      !ckpt_mark_pending_q;
 
 endmodule

@@ -2,6 +2,12 @@
 module mm_ckpt
   import mm_pkg::*;
 #(
+    parameter int unsigned CHANNELS = MM_CHANNELS,
+    parameter int unsigned WAYS = MM_WAYS,
+    parameter int unsigned PLANES = MM_PLANES,
+    parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
+    parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS,
+    parameter int unsigned LOGICAL_PAGES = MM_LOGICAL_PAGES,
     parameter int unsigned INFLIGHT = 16,  // journal beats written and not yet answered
     parameter int unsigned ACKS = 64  // records accepted and not yet acknowledged
 ) (
@@ -57,6 +63,25 @@ module mm_ckpt
     output logic ckpt_mshr_reserve,
     output logic ckpt_alloc_open_hold,
 
+    input  logic gtd_ckpt_settled,
+    input  logic blk_ckpt_settled,
+    input  logic gc_ckpt_erased_pending,
+    output logic ckpt_blk_take_valid,
+    input  logic ckpt_blk_take_ready,
+    input  logic blk_ckpt_grant_valid,
+    input  sb_t  blk_ckpt_grant,
+    output logic ckpt_blk_release_valid,
+    input  logic ckpt_blk_release_ready,
+    output sb_t  ckpt_blk_release,
+
+    output logic        ckpt_alloc_image_valid,
+    input  logic        ckpt_alloc_image_ready,
+    output image_unit_t ckpt_alloc_image,
+    input  logic        alloc_ckpt_image_done_valid,
+    input  logic        alloc_ckpt_image_failed,
+    input  logic        alloc_ckpt_image_fail_busy,
+    input  logic        alloc_ckpt_image_no_spare,
+
     output logic    ckpt_dram_aw_valid,
     input  logic    ckpt_dram_aw_ready,
     output dram_a_t ckpt_dram_aw,
@@ -92,6 +117,7 @@ module mm_ckpt
   typedef struct packed {
     logic [SOURCE_W-1:0] source;
     logic root_last;
+    logic image;  // open or close of a checkpoint superblock
   } ack_entry_t;
 
   typedef enum logic [1:0] {
@@ -111,6 +137,11 @@ module mm_ckpt
 
   logic seq_event_valid;
   journal_event_t seq_event;
+  logic image_event_valid;
+  journal_event_t image_event;
+  logic image_start;
+  logic image_done;
+  ppa_t image_ppa;
   journal_seq_t start_seq;
   logic root_acked;
   logic open_hold;
@@ -170,8 +201,9 @@ module mm_ckpt
   logic [ACK_COUNT_W-1:0] answered_q;
 
   // SOURCES
-  assign event_valid[SRC_CKPT] = seq_event_valid;
-  assign event_data[SRC_CKPT] = seq_event;
+  // The image records its superblocks only between the start record and the root
+  assign event_valid[SRC_CKPT] = seq_event_valid || image_event_valid;
+  assign event_data[SRC_CKPT] = image_event_valid ? image_event : seq_event;
   assign event_valid[SRC_FAIL] = fail_ckpt_event_valid;
   assign event_data[SRC_FAIL] = fail_ckpt_event;
   assign event_valid[SRC_GC] = gc_ckpt_event_valid;
@@ -219,7 +251,7 @@ module mm_ckpt
       room_for[source] = waits_on_reserve[source] ? room_open :
           (source == SRC_CKPT ? room_any : room_reserved);
       eligible[source] = event_valid[source] && running && space && room_for[source] &&
-          !(event_data[source].kind == JR_SB_OPEN && open_hold) &&
+          !(event_data[source].kind == JR_SB_OPEN && open_hold && source != SRC_CKPT) &&
           !(event_data[source].kind == JR_SB_ERASE && erase_hold);
     end
   end
@@ -369,6 +401,8 @@ module mm_ckpt
   assign ack_in.source = grant_index;
   assign ack_in.root_last = grant_index == SOURCE_W'(SRC_CKPT) && accepted.kind == JR_CKPT_ROOT &&
       accepted_root.last;
+  assign ack_in.image = grant_index == SOURCE_W'(SRC_CKPT) &&
+      (accepted.kind == JR_SB_OPEN || accepted.kind == JR_SB_CLOSE);
 
   // Records are acknowledged in journal order, one per cycle, once the write of their beat is
   // answered.
@@ -410,6 +444,7 @@ module mm_ckpt
       .clk                     (clk),
       .rst_n                   (rst_n),
       .running                 (running),
+      .enable                  (cfg.enable),
       .format                  (csr_ckpt_format),
       .fill                    (fill_q),
       .reserve_reached         (!room_open && |(event_valid & waits_on_reserve)),
@@ -427,11 +462,54 @@ module mm_ckpt
       .root_acked              (root_acked),
       .ckpt_mshr_writeback     (ckpt_mshr_writeback),
       .mshr_ckpt_writeback_done(mshr_ckpt_writeback_done),
+      .image_start             (image_start),
+      .image_done              (image_done),
+      .image_ppa               (image_ppa),
       .open_hold               (open_hold),
       .erase_hold              (erase_hold),
       .stream_open_hold        (ckpt_alloc_open_hold),
       .busy                    (ckpt_csr_busy),
       .open_overflow           (open_overflow)
+  );
+
+  // IMAGE
+  mm_ckpt_image #(
+      .CHANNELS(CHANNELS),
+      .WAYS(WAYS),
+      .PLANES(PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
+      .SUPERBLOCKS(SUPERBLOCKS),
+      .LOGICAL_PAGES(LOGICAL_PAGES)
+  ) u_image (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .format                     (csr_ckpt_format),
+      .enable                     (cfg.enable),
+      .image_start                (image_start),
+      .image_done                 (image_done),
+      .image_ppa                  (image_ppa),
+      .root_acked                 (root_acked),
+      .gtd_ckpt_settled           (gtd_ckpt_settled),
+      .blk_ckpt_settled           (blk_ckpt_settled),
+      .gc_ckpt_erased_pending     (gc_ckpt_erased_pending),
+      .event_valid                (image_event_valid),
+      .event_ready                (event_ready[SRC_CKPT]),
+      .event_data                 (image_event),
+      .event_ack                  (ack_pop && ack_head.image),
+      .ckpt_blk_take_valid        (ckpt_blk_take_valid),
+      .ckpt_blk_take_ready        (ckpt_blk_take_ready),
+      .blk_ckpt_grant_valid       (blk_ckpt_grant_valid),
+      .blk_ckpt_grant             (blk_ckpt_grant),
+      .ckpt_alloc_image_valid     (ckpt_alloc_image_valid),
+      .ckpt_alloc_image_ready     (ckpt_alloc_image_ready),
+      .ckpt_alloc_image           (ckpt_alloc_image),
+      .alloc_ckpt_image_done_valid(alloc_ckpt_image_done_valid),
+      .alloc_ckpt_image_failed    (alloc_ckpt_image_failed),
+      .alloc_ckpt_image_fail_busy (alloc_ckpt_image_fail_busy),
+      .alloc_ckpt_image_no_spare  (alloc_ckpt_image_no_spare),
+      .ckpt_release_valid         (ckpt_blk_release_valid),
+      .ckpt_release_ready         (ckpt_blk_release_ready),
+      .ckpt_release               (ckpt_blk_release)
   );
 
   // FLUSHES

@@ -16,6 +16,7 @@ module mm_ckpt_seq
     input logic rst_n,
 
     input logic running,
+    input logic enable,
     input logic format,
     input journal_seq_t fill,
     input logic reserve_reached,
@@ -39,6 +40,10 @@ module mm_ckpt_seq
     output logic ckpt_mshr_writeback,
     input  logic mshr_ckpt_writeback_done,
 
+    output logic image_start,
+    input  logic image_done,
+    input  ppa_t image_ppa,
+
     output logic open_hold,
     output logic erase_hold,
     output logic stream_open_hold,
@@ -51,14 +56,14 @@ module mm_ckpt_seq
     SEQ_START     = 3'd1,
     SEQ_WRITEBACK = 3'd2,
     SEQ_ROOT      = 3'd3,
-    SEQ_WAIT      = 3'd4
+    SEQ_WAIT      = 3'd4,
+    SEQ_IMAGE     = 3'd5
   } seq_state_e;
 
   localparam logic [2:0] CAUSE_RESERVE = 3'b001;
   localparam logic [2:0] CAUSE_HIGH = 3'b010;
   localparam logic [2:0] CAUSE_CLOSES = 3'b100;
   localparam logic [3:0] PART_FULL = 4'(MM_JOURNAL_ROOT_SBS);
-  localparam logic [MM_PPA_W-1:0] NO_IMAGE = '1;
 
   seq_state_e state_q;
   logic [2:0] cause;
@@ -93,6 +98,7 @@ module mm_ckpt_seq
   logic [ROOT_INDEX_W-1:0] root_pick_index;
   logic root_pick;
 
+  ppa_t image_ppa_q;
   logic [2:0] part_number_q;
   logic [3:0] part_count_q;
   sb_t [MM_JOURNAL_ROOT_SBS-1:0] part_sbs_q;
@@ -101,8 +107,9 @@ module mm_ckpt_seq
   journal_start_t start_payload;
 
   // ACCEPTED RECORDS
-  assign accepted_open = accepted_valid && accepted_kind == JR_SB_OPEN;
-  assign accepted_gone = accepted_valid &&
+  // Checkpoint superblocks hold no tokens for a rebuild to scan, so roots do not list them
+  assign accepted_open = accepted_valid && accepted_kind == JR_SB_OPEN && !accepted_sb.ckpt;
+  assign accepted_gone = accepted_valid && !accepted_sb.ckpt &&
       (accepted_kind == JR_SB_CLOSE || accepted_kind == JR_SB_RETIRE);
   assign accepted_erase = accepted_valid && accepted_kind == JR_SB_ERASE;
 
@@ -175,9 +182,11 @@ module mm_ckpt_seq
       number_q <= '0;
       closes_q <= '0;
       ckpt_mshr_writeback <= 1'b0;
+      image_start <= 1'b0;
       start_seq <= '0;
     end else begin
       ckpt_mshr_writeback <= 1'b0;
+      image_start <= 1'b0;
       if (start_take) begin
         closes_q <= '0;
       end else if (accepted_valid && accepted_kind == JR_SB_CLOSE && closes_q != '1) begin
@@ -185,7 +194,7 @@ module mm_ckpt_seq
       end
       case (state_q)
         SEQ_IDLE: begin
-          if (running && cause != '0) begin
+          if (running && enable && cause != '0) begin
             state_q <= SEQ_START;
             cause_q <= cause;
           end
@@ -200,6 +209,12 @@ module mm_ckpt_seq
         end
         SEQ_WRITEBACK: begin
           if (mshr_ckpt_writeback_done) begin
+            state_q <= SEQ_IMAGE;
+            image_start <= 1'b1;
+          end
+        end
+        SEQ_IMAGE: begin
+          if (image_done) begin
             state_q <= SEQ_ROOT;
           end
         end
@@ -225,7 +240,8 @@ module mm_ckpt_seq
   // records, have been taken since the start record, further ones wait for the root, so the
   // records of one checkpoint stay within the journal reserve. The count includes the record in
   // the accepted stage.
-  assign started = state_q == SEQ_WRITEBACK || state_q == SEQ_ROOT || state_q == SEQ_WAIT;
+  assign started = state_q == SEQ_WRITEBACK || state_q == SEQ_IMAGE || state_q == SEQ_ROOT ||
+      state_q == SEQ_WAIT;
   assign open_hold = 32'($countones(
       open_valid_q
   )) + 32'(accepted_open) >= OPEN_SBS ||
@@ -249,7 +265,7 @@ module mm_ckpt_seq
   // Entries 0 to OPEN_SBS-1 take the open set when the start record is accepted, and the rest take
   // the superblocks opened after it. A part waits while an open record sits in the accepted stage,
   // because that record is already ahead of the part in the journal.
-  assign listing = state_q == SEQ_WRITEBACK || state_q == SEQ_ROOT;
+  assign listing = state_q == SEQ_WRITEBACK || state_q == SEQ_IMAGE || state_q == SEQ_ROOT;
   assign extra_take = accepted_open && started;
 
   mm_prio_enc #(
@@ -306,6 +322,12 @@ module mm_ckpt_seq
   end
 
   always_ff @(posedge clk) begin
+    if (state_q == SEQ_IMAGE && image_done) begin
+      image_ppa_q <= image_ppa;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (start_take) begin
       for (int entry = 0; entry < OPEN_SBS; entry++) begin
         root_sb_q[entry] <= open_sb_q[entry];
@@ -329,7 +351,7 @@ module mm_ckpt_seq
     };
     if (part_number_q == '0) begin
       root_payload.count = '0;
-      root_payload.sbs   = ($bits(root_payload.sbs))'(NO_IMAGE);
+      root_payload.sbs   = ($bits(root_payload.sbs))'(image_ppa_q);
     end
   end
 
@@ -351,6 +373,6 @@ module mm_ckpt_seq
 
   // UNUSED
   logic unused_inputs;
-  assign unused_inputs = ^{accepted_sb.erase, accepted_sb.ckpt, accepted_sb.fail, accepted_sb.stream};
+  assign unused_inputs = ^{accepted_sb.erase, accepted_sb.fail, accepted_sb.stream};
 
 endmodule

@@ -23,6 +23,9 @@ module mm_gc
     input  gc_victim_t                 blk_gc_victim,
     input  logic                       blk_gc_zero_valid,
     input  sb_t                        blk_gc_zero,
+    input  logic                       blk_gc_release_valid,
+    output logic                       gc_blk_release_ready,
+    input  gc_victim_t                 blk_gc_release,
     output logic                       gc_blk_clear_valid,
     input  logic                       gc_blk_clear_ready,
     output sb_t                        gc_blk_clear,
@@ -221,6 +224,7 @@ module mm_gc
   logic                               start_empty;
   logic                               start_lost;
   sb_t                                start_sb;
+  logic           [   MM_ERASE_W-1:0] start_erase;
   logic           [              1:0] lane_active;
   logic           [              1:0] lane_scanning;
   logic           [              1:0] lane_ahead;
@@ -271,7 +275,7 @@ module mm_gc
         .start_sb          (start_sb),
         .start_empty       (start_empty),
         .start_lost        (start_lost),
-        .start_erase       (blk_gc_victim.erase),
+        .start_erase       (start_erase),
         .active            (lane_active[lane]),
         .scanning          (lane_scanning[lane]),
         .ahead_of_drain    (lane_ahead[lane]),
@@ -345,6 +349,7 @@ module mm_gc
   logic                        data_due;
   logic                        cold_due;
   logic                        pick_start;
+  logic                        release_take;
   logic         [MM_ERASE_W:0] wear_floor;
 
   assign pool_low = blk_gc_free_count < cfg.free_low;
@@ -380,8 +385,14 @@ module mm_gc
   assign data_slot_offered = gc_alloc_page_valid && !gc_alloc_page.map;
   assign map_ready = map_due && map_room && context_room && !data_slot_offered;
 
+  // A released checkpoint superblock takes the data lane ahead of any pick, and its erase needs
+  // no scan because it has no valid slot
+  assign release_take = (pick_state_q == PICK_IDLE) && init_done_q && !lane_active[LANE_DATA] &&
+      blk_gc_release_valid;
+  assign gc_blk_release_ready = release_take;
+
   assign pick_start = (pick_state_q == PICK_IDLE) && init_done_q && cfg.enable &&
-      (retry_q == '0) && (map_ready || data_due || cold_due);
+      (retry_q == '0) && (map_ready || data_due || cold_due) && !release_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -435,10 +446,11 @@ module mm_gc
   assign victim_taken = (pick_state_q == PICK_WAIT) && blk_gc_victim_valid && blk_gc_victim.found;
   assign victim_map = pick_kind_q == VICTIM_MAP;
   assign lane_start[LANE_MAP] = victim_taken && victim_map;
-  assign lane_start[LANE_DATA] = victim_taken && !victim_map;
-  assign start_sb = blk_gc_victim.sb;
-  assign start_empty = blk_gc_victim.valid == '0;
-  assign start_lost = blk_gc_victim.summary_lost;
+  assign lane_start[LANE_DATA] = (victim_taken && !victim_map) || release_take;
+  assign start_sb = release_take ? blk_gc_release.sb : blk_gc_victim.sb;
+  assign start_empty = release_take || blk_gc_victim.valid == '0;
+  assign start_lost = !release_take && blk_gc_victim.summary_lost;
+  assign start_erase = release_take ? blk_gc_release.erase : blk_gc_victim.erase;
 
   // SCAN AND RELOCATION
   // A map victim holds the scan from its pick until all its slots are looked up, and the data
@@ -882,7 +894,9 @@ module mm_gc
   // UNUSED
   logic unused_inputs;
   assign unused_inputs = ^{dram_gc_b,
-      blk_gc_victim.kind, blk_gc_victim.stream, 32'(SUPERBLOCKS), erase_done_data_q.ctx,
+      blk_gc_victim.kind, blk_gc_victim.stream, blk_gc_release.found, blk_gc_release.kind,
+      blk_gc_release.stream, blk_gc_release.valid, blk_gc_release.summary_lost, 32'(SUPERBLOCKS),
+      erase_done_data_q.ctx,
       read_done_data_q.ctx, cfg, record_ack_valid, record_ack_in_ready, record_ack_count,
       record_ack_almost_full, cas_done_frame};
 

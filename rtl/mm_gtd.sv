@@ -58,7 +58,8 @@ module mm_gtd
     output logic           gtd_ckpt_event_valid,
     input  logic           gtd_ckpt_event_ready,
     output journal_event_t gtd_ckpt_event,
-    input  logic           ckpt_gtd_event_ack
+    input  logic           ckpt_gtd_event_ack,
+    output logic           gtd_ckpt_settled
 );
 
   // GEOMETRY
@@ -599,6 +600,7 @@ module mm_gtd
       .push_record         (record_s2),
       .push_event          (record_s2_event),
       .count               (write_queue_count),
+      .settled             (gtd_ckpt_settled),
       .init_done           (init_done_q),
       .csr_gtd_format      (csr_gtd_format),
       .pipeline_drained    (pipeline_drained),

@@ -24,6 +24,7 @@ module mm_gtd_write
     input logic push_record,  // the write waits for the acknowledge of event
     input journal_event_t push_event,
     output logic [COUNT_W-1:0] count,
+    output logic settled,  // no entry write queued or unanswered
 
     // FORMAT
     input logic init_done,
@@ -281,6 +282,23 @@ module mm_gtd_write
       gtd_dram_w.last = 1'b1;
     end
   end
+
+  // WRITES IN FLIGHT
+  localparam int unsigned FLIGHT_W = 8;
+  logic [FLIGHT_W-1:0] flight_q;
+  logic aw_fire;
+
+  assign aw_fire = gtd_dram_aw_valid && gtd_dram_aw_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q <= '0;
+    end else if (aw_fire != dram_gtd_b_valid) begin
+      flight_q <= aw_fire ? flight_q + FLIGHT_W'(1) : flight_q - FLIGHT_W'(1);
+    end
+  end
+
+  assign settled = !head_valid && flight_q == '0;
 
   // UNUSED
   logic unused_b;

@@ -635,6 +635,18 @@ package mm_pkg;
     sb_t [MM_JOURNAL_ROOT_SBS-1:0] sbs;  // entry 0 in the low bits
   } journal_root_t;
 
+  // CHECKPOINT IMAGE
+  localparam int unsigned MM_IMAGE_INDEX_W = 16;  // slot within one image
+
+  // One program unit of an image. Beat b holds image slot index + b, and beats from the image end
+  // on are pads.
+  typedef struct packed {
+    sb_t sb;
+    page_t page;
+    die_t die;
+    logic [MM_IMAGE_INDEX_W-1:0] index;
+  } image_unit_t;
+
   // JOURNAL STATISTICS EVENTS (pulses)
   typedef struct packed {
     logic checkpoint;  // root acknowledged
@@ -899,7 +911,8 @@ package mm_pkg;
   typedef enum logic [1:0] {
     ALLOC_KIND_DATA    = 2'd0,
     ALLOC_KIND_MAP     = 2'd1,
-    ALLOC_KIND_SUMMARY = 2'd2
+    ALLOC_KIND_SUMMARY = 2'd2,
+    ALLOC_KIND_IMAGE   = 2'd3
   } alloc_kind_e;
 
   // fill counts the data or map slots of the unit, so beats at or above it are pads. A plane

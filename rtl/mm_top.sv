@@ -425,6 +425,25 @@ module mm_top
   journal_event_t                 alloc_ckpt_event;
   logic                           ckpt_alloc_event_ack;
   logic                           ckpt_alloc_open_hold;
+  logic                           gtd_ckpt_settled;
+  logic                           blk_ckpt_settled;
+  logic                           ckpt_blk_take_valid;
+  logic                           ckpt_blk_take_ready;
+  logic                           blk_ckpt_grant_valid;
+  sb_t                            blk_ckpt_grant;
+  logic                           ckpt_blk_release_valid;
+  logic                           ckpt_blk_release_ready;
+  sb_t                            ckpt_blk_release;
+  logic                           blk_gc_release_valid;
+  logic                           gc_blk_release_ready;
+  gc_victim_t                     blk_gc_release;
+  logic                           ckpt_alloc_image_valid;
+  logic                           ckpt_alloc_image_ready;
+  image_unit_t                    ckpt_alloc_image;
+  logic                           alloc_ckpt_image_done_valid;
+  logic                           alloc_ckpt_image_failed;
+  logic                           alloc_ckpt_image_fail_busy;
+  logic                           alloc_ckpt_image_no_spare;
   logic                           cmd_ckpt_flush_valid;
   logic                           cmd_ckpt_flush_ready;
   logic                           ckpt_cmd_flush_done;
@@ -703,7 +722,8 @@ module mm_top
       .gtd_ckpt_event_valid(gtd_ckpt_event_valid),
       .gtd_ckpt_event_ready(gtd_ckpt_event_ready),
       .gtd_ckpt_event(gtd_ckpt_event),
-      .ckpt_gtd_event_ack(ckpt_gtd_event_ack)
+      .ckpt_gtd_event_ack(ckpt_gtd_event_ack),
+      .gtd_ckpt_settled(gtd_ckpt_settled)
   );
 
   mm_alloc #(
@@ -711,7 +731,8 @@ module mm_top
       .WAYS(WAYS),
       .PLANES(PLANES),
       .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
-      .SUPERBLOCKS(SUPERBLOCKS)
+      .SUPERBLOCKS(SUPERBLOCKS),
+      .LOGICAL_PAGES(LOGICAL_PAGES)
   ) u_alloc (
       .clk(clk),
       .rst_n(rst_n),
@@ -770,6 +791,13 @@ module mm_top
       .alloc_ckpt_event(alloc_ckpt_event),
       .ckpt_alloc_event_ack(ckpt_alloc_event_ack),
       .ckpt_alloc_open_hold(ckpt_alloc_open_hold),
+      .ckpt_alloc_image_valid(ckpt_alloc_image_valid),
+      .ckpt_alloc_image_ready(ckpt_alloc_image_ready),
+      .ckpt_alloc_image(ckpt_alloc_image),
+      .alloc_ckpt_image_done_valid(alloc_ckpt_image_done_valid),
+      .alloc_ckpt_image_failed(alloc_ckpt_image_failed),
+      .alloc_ckpt_image_fail_busy(alloc_ckpt_image_fail_busy),
+      .alloc_ckpt_image_no_spare(alloc_ckpt_image_no_spare),
       .alloc_dram_ar_valid(alloc_dram_ar_valid),
       .alloc_dram_ar_ready(alloc_dram_ar_ready),
       .alloc_dram_ar(alloc_dram_ar),
@@ -810,6 +838,13 @@ module mm_top
       .blk_alloc_grant(blk_alloc_grant),
       .alloc_blk_close_valid(alloc_blk_close_valid),
       .alloc_blk_close(alloc_blk_close),
+      .ckpt_blk_take_valid(ckpt_blk_take_valid),
+      .ckpt_blk_take_ready(ckpt_blk_take_ready),
+      .blk_ckpt_grant_valid(blk_ckpt_grant_valid),
+      .blk_ckpt_grant(blk_ckpt_grant),
+      .ckpt_blk_release_valid(ckpt_blk_release_valid),
+      .ckpt_blk_release_ready(ckpt_blk_release_ready),
+      .ckpt_blk_release(ckpt_blk_release),
       .sched_blk_pblock_req_valid(sched_blk_pblock_req_valid),
       .sched_blk_pblock_req_ready(sched_blk_pblock_req_ready),
       .sched_blk_pblock_req(sched_blk_pblock_req),
@@ -824,6 +859,10 @@ module mm_top
       .blk_gc_victim(blk_gc_victim),
       .blk_gc_zero_valid(blk_gc_zero_valid),
       .blk_gc_zero(blk_gc_zero),
+      .blk_ckpt_settled(blk_ckpt_settled),
+      .blk_gc_release_valid(blk_gc_release_valid),
+      .gc_blk_release_ready(gc_blk_release_ready),
+      .blk_gc_release(blk_gc_release),
       .gc_blk_clear_valid(gc_blk_clear_valid),
       .gc_blk_clear_ready(gc_blk_clear_ready),
       .gc_blk_clear(gc_blk_clear),
@@ -958,6 +997,9 @@ module mm_top
       .blk_gc_victim(blk_gc_victim),
       .blk_gc_zero_valid(blk_gc_zero_valid),
       .blk_gc_zero(blk_gc_zero),
+      .blk_gc_release_valid(blk_gc_release_valid),
+      .gc_blk_release_ready(gc_blk_release_ready),
+      .blk_gc_release(blk_gc_release),
       .gc_blk_clear_valid(gc_blk_clear_valid),
       .gc_blk_clear_ready(gc_blk_clear_ready),
       .gc_blk_clear(gc_blk_clear),
@@ -1085,7 +1127,14 @@ module mm_top
       .mshr_ckpt_flush_done_valid(mshr_ckpt_flush_done_valid)
   );
 
-  mm_ckpt u_ckpt (
+  mm_ckpt #(
+      .CHANNELS(CHANNELS),
+      .WAYS(WAYS),
+      .PLANES(PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
+      .SUPERBLOCKS(SUPERBLOCKS),
+      .LOGICAL_PAGES(LOGICAL_PAGES)
+  ) u_ckpt (
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg),
@@ -1116,6 +1165,9 @@ module mm_top
       .gtd_ckpt_event_ready(gtd_ckpt_event_ready),
       .gtd_ckpt_event(gtd_ckpt_event),
       .ckpt_gtd_event_ack(ckpt_gtd_event_ack),
+      .gtd_ckpt_settled(gtd_ckpt_settled),
+      .blk_ckpt_settled(blk_ckpt_settled),
+      .gc_ckpt_erased_pending(gc_blk_erased_valid),
       .fail_ckpt_event_valid(fail_ckpt_event_valid),
       .fail_ckpt_event_ready(fail_ckpt_event_ready),
       .fail_ckpt_event(fail_ckpt_event),
@@ -1127,6 +1179,20 @@ module mm_top
       .mshr_ckpt_writeback_done(mshr_ckpt_writeback_done),
       .ckpt_mshr_reserve(ckpt_mshr_reserve),
       .ckpt_alloc_open_hold(ckpt_alloc_open_hold),
+      .ckpt_blk_take_valid(ckpt_blk_take_valid),
+      .ckpt_blk_take_ready(ckpt_blk_take_ready),
+      .blk_ckpt_grant_valid(blk_ckpt_grant_valid),
+      .blk_ckpt_grant(blk_ckpt_grant),
+      .ckpt_blk_release_valid(ckpt_blk_release_valid),
+      .ckpt_blk_release_ready(ckpt_blk_release_ready),
+      .ckpt_blk_release(ckpt_blk_release),
+      .ckpt_alloc_image_valid(ckpt_alloc_image_valid),
+      .ckpt_alloc_image_ready(ckpt_alloc_image_ready),
+      .ckpt_alloc_image(ckpt_alloc_image),
+      .alloc_ckpt_image_done_valid(alloc_ckpt_image_done_valid),
+      .alloc_ckpt_image_failed(alloc_ckpt_image_failed),
+      .alloc_ckpt_image_fail_busy(alloc_ckpt_image_fail_busy),
+      .alloc_ckpt_image_no_spare(alloc_ckpt_image_no_spare),
       .ckpt_dram_aw_valid(ckpt_dram_aw_valid),
       .ckpt_dram_aw_ready(ckpt_dram_aw_ready),
       .ckpt_dram_aw(ckpt_dram_aw),

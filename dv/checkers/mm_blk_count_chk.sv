@@ -24,7 +24,7 @@ module mm_blk_count_chk (
   else $error("victim mark of a superblock that is not closed");
 
   assert property (@(posedge clk) disable iff (!rst_n) !erase_not_victim)
-  else $error("erase of a superblock that is not a victim");
+  else $error("erase of a closed superblock that is not a victim");
 
   assert property (@(posedge clk) disable iff (!rst_n) !clear_out_of_range)
   else $error("clear of a superblock beyond the table");

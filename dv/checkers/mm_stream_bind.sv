@@ -11,6 +11,11 @@ bind mm_top mm_stream_chk #(
     .alloc_sched_prog_valid(alloc_sched_prog_valid),
     .alloc_sched_prog_ready(alloc_sched_prog_ready),
     .alloc_sched_prog      (alloc_sched_prog),
+    .blk_ckpt_grant_valid  (blk_ckpt_grant_valid),
+    .blk_ckpt_grant        (blk_ckpt_grant),
+    .ckpt_blk_release_valid(ckpt_blk_release_valid),
+    .ckpt_blk_release_ready(ckpt_blk_release_ready),
+    .ckpt_blk_release      (ckpt_blk_release),
     .gc_blk_erased_valid   (gc_blk_erased_valid),
     .gc_blk_erased_ready   (gc_blk_erased_ready),
     .gc_blk_erased         (gc_blk_erased)

@@ -17,6 +17,22 @@ module tb_ckpt;
   localparam int unsigned ERASES = 32;  // erases taken between a start record and its root
   localparam int unsigned EVENT_ROOM = 16;  // slots that only start and root records take
 
+  // A small geometry, so that images fill checkpoint superblocks within one test
+  localparam int unsigned CHANNELS = 4;
+  localparam int unsigned WAYS = 2;
+  localparam int unsigned PLANES = 4;
+  localparam int unsigned PAGES_PER_BLOCK = 4;
+  localparam int unsigned SUPERBLOCKS = 256;
+  localparam int unsigned LOGICAL_PAGES = 1000000;
+  localparam int unsigned DIES = CHANNELS * WAYS;
+  localparam int unsigned UNIT_SLOTS = PLANES * 4;
+  localparam int unsigned SB_UNITS = DIES * PAGES_PER_BLOCK;
+  localparam int unsigned MAP_PAGES = (LOGICAL_PAGES + 4095) / 4096;
+  localparam int unsigned IMAGE_SLOTS = (MAP_PAGES * 4 + 4095) / 4096 +
+      (SUPERBLOCKS * DIES * PLANES * 8 + 4095) / 4096;
+  localparam int unsigned IMAGE_UNITS = (IMAGE_SLOTS + UNIT_SLOTS - 1) / UNIT_SLOTS;
+  localparam int unsigned FIRST_CKPT_SB = 200;  // checkpoint superblocks the bench grants
+
   typedef struct {
     journal_event_t event_data;
     longint unsigned presented;
@@ -57,6 +73,22 @@ module tb_ckpt;
   ckpt_stat_t ckpt_csr_stat;
   journal_seq_t ckpt_csr_fill;
   logic ckpt_csr_busy;
+
+  logic ckpt_blk_take_valid;
+  logic ckpt_blk_take_ready;
+  logic blk_ckpt_grant_valid;
+  sb_t blk_ckpt_grant;
+  logic ckpt_blk_release_valid;
+  logic ckpt_blk_release_ready;
+  sb_t ckpt_blk_release;
+  logic ckpt_alloc_image_valid;
+  logic ckpt_alloc_image_ready;
+  image_unit_t ckpt_alloc_image;
+  logic alloc_ckpt_image_done_valid;
+  logic alloc_ckpt_image_failed;
+  logic alloc_ckpt_image_fail_busy;
+  logic alloc_ckpt_image_no_spare;
+  logic [2:0] entries_settled;  // DRAM writes behind records: mm_gtd, mm_blk, mm_gc pending
 
   // SETTINGS
   string test;
@@ -143,8 +175,51 @@ module tb_ckpt;
   int unsigned reserve_waits = 0;
   int unsigned min_reserve_waits;
 
+  // Image model
+  int unsigned image_fail_rate;  // chance in 1,000 that an image program fails
+  int unsigned image_latency;  // longest program time of an image unit
+  int unsigned unsettled_percent;  // cycles in which a unit still has an entry write out
+  int unsigned no_spare_rate;  // chance in 1,000 that mm_fail finds no spare for a failed image unit
+  longint unsigned answer_due[$];  // answers of mm_fail to failed image units
+  bit answer_skip[$];
+  bit attempt_no_spare = 0;
+  int unsigned failed_attempt_sb;
+  int unsigned no_spare_moves = 0;
+  int unsigned min_no_spare_moves;
+  int unsigned settled_run = 0;
+  bit fence_seen = 0;
+  int unsigned image_sb = 0;  // open checkpoint superblock
+  bit image_sb_valid = 0;
+  bit image_sb_opened = 0;  // its open record is in the journal
+  bit image_take_pending = 0;
+  longint unsigned grant_due = 0;
+  int unsigned next_ckpt_sb = FIRST_CKPT_SB;
+  int unsigned image_next_unit = 0;  // next unit of the open superblock
+  int unsigned attempt_first = 0;  // unit of image slot 0 in the running attempt
+  int unsigned attempt_units = 0;
+  int unsigned attempt_answers = 0;
+  bit attempt_failed = 0;
+  bit image_complete = 0;
+  logic [30:0] image_expected;
+  bit writeback_finished = 0;
+  longint unsigned unit_due[$];
+  int unsigned closed_ckpt_sbs[int unsigned];  // value 1 once a root followed the close
+  int unsigned images_written = 0;
+  int unsigned image_attempts_failed = 0;
+  int unsigned ckpt_sbs_taken = 0;
+  int unsigned ckpt_sbs_released = 0;
+  int unsigned min_ckpt_sbs;
+  int unsigned min_image_fails;
+
   // DUT
-  mm_ckpt u_dut (
+  mm_ckpt #(
+      .CHANNELS(CHANNELS),
+      .WAYS(WAYS),
+      .PLANES(PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
+      .SUPERBLOCKS(SUPERBLOCKS),
+      .LOGICAL_PAGES(LOGICAL_PAGES)
+  ) u_dut (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .cfg                     (cfg),
@@ -186,6 +261,23 @@ module tb_ckpt;
       .mshr_ckpt_writeback_done(mshr_ckpt_writeback_done),
       .ckpt_mshr_reserve       (ckpt_mshr_reserve),
       .ckpt_alloc_open_hold    (ckpt_alloc_open_hold),
+      .gtd_ckpt_settled        (entries_settled[0]),
+      .blk_ckpt_settled        (entries_settled[1]),
+      .gc_ckpt_erased_pending  (entries_settled[2]),
+      .ckpt_blk_take_valid     (ckpt_blk_take_valid),
+      .ckpt_blk_take_ready     (ckpt_blk_take_ready),
+      .blk_ckpt_grant_valid    (blk_ckpt_grant_valid),
+      .blk_ckpt_grant          (blk_ckpt_grant),
+      .ckpt_blk_release_valid  (ckpt_blk_release_valid),
+      .ckpt_blk_release_ready  (ckpt_blk_release_ready),
+      .ckpt_blk_release        (ckpt_blk_release),
+      .ckpt_alloc_image_valid  (ckpt_alloc_image_valid),
+      .ckpt_alloc_image_ready  (ckpt_alloc_image_ready),
+      .ckpt_alloc_image        (ckpt_alloc_image),
+      .alloc_ckpt_image_done_valid(alloc_ckpt_image_done_valid),
+      .alloc_ckpt_image_failed (alloc_ckpt_image_failed),
+      .alloc_ckpt_image_fail_busy(alloc_ckpt_image_fail_busy),
+      .alloc_ckpt_image_no_spare(alloc_ckpt_image_no_spare),
       .ckpt_dram_aw_valid      (ckpt_dram_aw_valid),
       .ckpt_dram_aw_ready      (ckpt_dram_aw_ready),
       .ckpt_dram_aw            (ckpt_dram_aw),
@@ -461,8 +553,12 @@ module tb_ckpt;
       if (root.part != 3'(ckpt_next_part)) fail("root parts out of order");
       if (root.part == 0) begin
         // Part 0 names the image, and no image is built
-        if (root.count != 0 || root.sbs != 60'h7FFF_FFFF)
-          fail("root part 0 does not name the image");
+        if (!image_complete) fail("root written before every unit of its image was programmed");
+        if (root.count != 0 || root.sbs != 60'(image_expected)) begin
+          fail($sformatf("root part 0 names %08h, the image starts at %08h", root.sbs,
+                         image_expected));
+        end
+        images_written++;
       end else begin
         if (root.count == 0 || root.count > MM_JOURNAL_ROOT_SBS) begin
           fail("root part lists no superblock or too many");
@@ -505,6 +601,161 @@ module tb_ckpt;
     end
   endfunction
 
+  // IMAGE MODEL
+  // Opens and closes with the checkpoint flag come from the image step and follow the superblocks
+  // that the bench grants.
+  function automatic bit image_record(journal_kind_e kind, journal_sb_t sb_record);
+    return (kind == JR_SB_OPEN || kind == JR_SB_CLOSE) && sb_record.ckpt;
+  endfunction
+
+  function automatic void image_sb_record(journal_kind_e kind, journal_sb_t sb_record);
+    if (!writeback_finished) fail("checkpoint superblock record outside the image step");
+    if (sb_record.stream != STREAM_HOT || sb_record.erase != '0 || sb_record.fail) begin
+      fail("checkpoint superblock record with stream, erase count or fail bit set");
+    end
+    if (kind == JR_SB_CLOSE) begin
+      if (!image_sb_valid || int'(sb_record.sb) != image_sb || !image_sb_opened) begin
+        fail($sformatf("close of checkpoint superblock %0d, the open one is %0d", sb_record.sb,
+                       image_sb));
+      end
+      closed_ckpt_sbs[int'(sb_record.sb)] = 0;
+      image_sb_valid = 0;
+      image_sb_opened = 0;
+    end else begin
+      if (!image_sb_valid || int'(sb_record.sb) != image_sb || image_sb_opened) begin
+        fail($sformatf("open of checkpoint superblock %0d, which was not granted", sb_record.sb));
+      end
+      image_sb_opened = 1;
+      image_next_unit = 0;
+    end
+  endfunction
+
+  // Expected position of image slot 0 from the units the bench accepted
+  function automatic logic [30:0] image_ppa(int unsigned sb, int unsigned unit);
+    return 31'((longint'(sb) * SB_UNITS + unit) * UNIT_SLOTS);
+  endfunction
+
+  task automatic drive_image();
+    // Superblock take and grant
+    blk_ckpt_grant_valid = 1'b0;
+    if (image_take_pending && now >= grant_due) begin
+      blk_ckpt_grant_valid = 1'b1;
+      blk_ckpt_grant = sb_t'(next_ckpt_sb);
+      image_sb = next_ckpt_sb;
+      image_sb_valid = 1;
+      image_sb_opened = 0;
+      next_ckpt_sb++;
+      ckpt_sbs_taken++;
+      image_take_pending = 0;
+    end
+    ckpt_blk_take_ready = !image_take_pending && $urandom_range(0, 99) < ready_percent;
+    entries_settled[0] = $urandom_range(0, 99) >= unsettled_percent;
+    entries_settled[1] = $urandom_range(0, 99) >= unsettled_percent;
+    entries_settled[2] = $urandom_range(0, 99) < unsettled_percent;
+    // The image may start once all three have been quiet for four cycles after the write-back
+    settled_run = (writeback_finished && entries_settled == 3'b011) ? settled_run + 1 : 0;
+    if (settled_run >= 4) fence_seen = 1;
+    ckpt_alloc_image_ready = $urandom_range(0, 99) < ready_percent;
+    ckpt_blk_release_ready = $urandom_range(0, 99) < ready_percent;
+
+    // mm_fail answers the failed units in order, and the image may not go on before
+    alloc_ckpt_image_no_spare = 1'b0;
+    if (answer_due.size() > 0 && answer_due[0] <= now) begin
+      void'(answer_due.pop_front());
+      alloc_ckpt_image_no_spare = answer_skip.pop_front();
+      if (alloc_ckpt_image_no_spare) attempt_no_spare = 1;
+    end
+    alloc_ckpt_image_fail_busy = answer_due.size() > 0;
+
+    // Program answers in order of their program time
+    alloc_ckpt_image_done_valid = 1'b0;
+    alloc_ckpt_image_failed = 1'b0;
+    if (unit_due.size() > 0 && unit_due[0] <= now) begin
+      void'(unit_due.pop_front());
+      alloc_ckpt_image_done_valid = 1'b1;
+      alloc_ckpt_image_failed = $urandom_range(0, 999) < image_fail_rate;
+      attempt_answers++;
+      if (alloc_ckpt_image_failed) begin
+        attempt_failed = 1;
+        failed_attempt_sb = image_sb;
+        answer_due.push_back(now + $urandom_range(0, 60));
+        answer_skip.push_back($urandom_range(0, 999) < no_spare_rate);
+        alloc_ckpt_image_fail_busy = 1'b1;
+      end
+      if (attempt_answers == IMAGE_UNITS) begin
+        if (attempt_failed) begin
+          image_attempts_failed++;
+        end else begin
+          image_complete = 1;
+          image_expected = image_ppa(image_sb, attempt_first);
+        end
+      end
+    end
+  endtask
+
+  task automatic sample_image();
+    if (ckpt_blk_take_valid && ckpt_blk_take_ready) begin
+      if (!writeback_finished || image_complete) fail("checkpoint superblock taken outside the image step");
+      if (image_sb_valid) fail("checkpoint superblock taken while one is open");
+      if (!fence_seen) fail("checkpoint superblock taken before the entry writes were quiet");
+      image_take_pending = 1;
+      grant_due = now + $urandom_range(1, 40);
+    end
+    if (ckpt_alloc_image_valid && ckpt_alloc_image_ready) begin
+      image_unit_t unit = ckpt_alloc_image;
+      int unsigned number = int'(unit.page) * DIES + int'(unit.die);
+      if (!writeback_finished || image_complete) fail("image unit outside the image step");
+      if (!image_sb_opened) fail("image unit before the open record of its superblock was written");
+      if (!fence_seen) fail("image unit before the entry writes were quiet");
+      if (attempt_units == IMAGE_UNITS) begin
+        // A new attempt starts once every unit of the last one has answered
+        if (attempt_answers != attempt_units) fail("image restarted before every unit answered");
+        attempt_units = 0;
+        attempt_answers = 0;
+        attempt_failed = 0;
+      end
+      if (attempt_units == 0) begin
+        attempt_first = image_next_unit;
+        if (answer_due.size() > 0) fail("image written again before mm_fail answered its fails");
+        if (attempt_no_spare) begin
+          if (int'(unit.sb) == failed_attempt_sb) begin
+            fail("image written again in a superblock whose failed plane has no spare");
+          end
+          no_spare_moves++;
+        end
+        attempt_no_spare = 0;
+      end
+      if (int'(unit.sb) != image_sb || number != image_next_unit ||
+          int'(unit.die) >= DIES || int'(unit.page) >= PAGES_PER_BLOCK) begin
+        fail($sformatf("image unit sb %0d page %0d die %0d, expected sb %0d unit %0d", unit.sb,
+                       unit.page, unit.die, image_sb, image_next_unit));
+      end
+      if (int'(unit.index) != attempt_units * UNIT_SLOTS) begin
+        fail($sformatf("image unit %0d of its attempt starts at slot %0d", attempt_units,
+                       unit.index));
+      end
+      if (attempt_units == 0 && image_next_unit + IMAGE_UNITS > SB_UNITS) begin
+        fail("image started in a superblock without room for it");
+      end
+      image_next_unit++;
+      attempt_units++;
+      unit_due.push_back(now + $urandom_range(1, image_latency));
+    end
+    // The statistics pulse follows the root acknowledge by one cycle, as the release does at the
+    // earliest
+    if (ckpt_csr_stat.checkpoint) begin
+      foreach (closed_ckpt_sbs[sb]) closed_ckpt_sbs[sb] = 1;
+    end
+    if (ckpt_blk_release_valid && ckpt_blk_release_ready) begin
+      int unsigned sb = int'(ckpt_blk_release);
+      if (!closed_ckpt_sbs.exists(sb) || closed_ckpt_sbs[sb] == 0) begin
+        fail($sformatf("checkpoint superblock %0d released before a root followed its close", sb));
+      end
+      closed_ckpt_sbs.delete(sb);
+      ckpt_sbs_released++;
+    end
+  endtask
+
   function automatic void commit_record(logic [127:0] record, int unsigned slot);
     journal_kind_e kind = journal_kind_e'(record[127:124]);
     journal_sb_t   sb_record = journal_sb_t'(record[8+:$bits(journal_sb_t)]);
@@ -519,7 +770,7 @@ module tb_ckpt;
     if ((kind == JR_TRIM || kind == JR_UNC) && expect_seq - model_tail >= records - reserve) begin
       fail("trim or mark written into the reserve");
     end
-    if (kind != JR_CKPT_START && kind != JR_CKPT_ROOT &&
+    if (kind != JR_CKPT_START && kind != JR_CKPT_ROOT && !image_record(kind, sb_record) &&
         expect_seq - model_tail >= records - EVENT_ROOM) begin
       fail($sformatf("record of kind %0d written into the last %0d slots", kind, EVENT_ROOM));
     end
@@ -528,17 +779,21 @@ module tb_ckpt;
     kinds_seen[int'(kind)]++;
     if (kind == JR_CKPT_START || kind == JR_CKPT_ROOT) begin
       checkpoint_record(record, expect_seq);
+    end else if (image_record(kind, sb_record)) begin
+      image_sb_record(kind, sb_record);
     end else begin
       match_record(record, expect_seq);
     end
-    if (kind == JR_SB_OPEN) begin
+    if (kind == JR_SB_OPEN && !sb_record.ckpt) begin
       open_set[int'(sb_record.sb)] = 1;
       if (root_listing) begin
         ckpt_expect_sbs[int'(sb_record.sb)] = 1;
         root_opens++;
       end
     end
-    if (kind == JR_SB_CLOSE || kind == JR_SB_RETIRE) open_set.delete(int'(sb_record.sb));
+    if ((kind == JR_SB_CLOSE && !sb_record.ckpt) || kind == JR_SB_RETIRE) begin
+      open_set.delete(int'(sb_record.sb));
+    end
     expect_seq++;
     expect_slot = (expect_slot + 1) % records;
   endfunction
@@ -725,7 +980,10 @@ module tb_ckpt;
       mshr_ckpt_writeback_done = 1'b1;
       writeback_waiting = 0;
       writeback_dones++;
+      writeback_finished = 1;
     end
+
+    drive_image();
 
     // Flushes
     if (flush_fire) begin
@@ -813,8 +1071,15 @@ module tb_ckpt;
       flush_needs.push_back(needs);
       flush_holds += held;
     end
+    sample_image();
     if (ckpt_mshr_reserve) reserve_flag_cycles++;
     if (ckpt_mshr_writeback) begin
+      attempt_units = 0;
+      attempt_answers = 0;
+      attempt_failed = 0;
+      image_complete = 0;
+      writeback_finished = 0;
+      fence_seen = 0;
       if (writeback_waiting) fail("second write-back request before the first finished");
       writebacks++;
       writeback_waiting = 1;
@@ -865,8 +1130,9 @@ module tb_ckpt;
       if (event_valid[producer] || to_send[producer].size() > 0) return 0;
       if (acked[producer] != sent[producer].size()) return 0;
     end
+    foreach (closed_ckpt_sbs[sb]) if (closed_ckpt_sbs[sb] != 0) return 0;
     return !cmd_ckpt_flush_valid && flush_done_count == flush_needs.size() && !ckpt_csr_busy &&
-        b_time_queue.size() == 0 && !clearing;
+        b_time_queue.size() == 0 && !clearing && unit_due.size() == 0 && answer_due.size() == 0;
   endfunction
 
   // SETTINGS
@@ -888,6 +1154,13 @@ module tb_ckpt;
     if (!$value$plusargs("min_wraps=%d", min_wraps)) min_wraps = 0;
     if (!$value$plusargs("min_checkpoints=%d", min_checkpoints)) min_checkpoints = 0;
     if (!$value$plusargs("min_reserve_waits=%d", min_reserve_waits)) min_reserve_waits = 0;
+    if (!$value$plusargs("image_fail=%d", image_fail_rate)) image_fail_rate = 0;
+    if (!$value$plusargs("image_latency=%d", image_latency)) image_latency = 30;
+    if (!$value$plusargs("unsettled=%d", unsettled_percent)) unsettled_percent = 5;
+    if (!$value$plusargs("no_spare=%d", no_spare_rate)) no_spare_rate = 0;
+    if (!$value$plusargs("min_no_spare_moves=%d", min_no_spare_moves)) min_no_spare_moves = 0;
+    if (!$value$plusargs("min_ckpt_sbs=%d", min_ckpt_sbs)) min_ckpt_sbs = 0;
+    if (!$value$plusargs("min_image_fails=%d", min_image_fails)) min_image_fails = 0;
     format_first = $test$plusargs("format");
     all_kinds = $test$plusargs("all_kinds");
     begin
@@ -914,6 +1187,16 @@ module tb_ckpt;
     for (int producer = 0; producer < PRODUCERS; producer++) event_data[producer] = '0;
     cmd_ckpt_flush_valid = 1'b0;
     mshr_ckpt_writeback_done = 1'b0;
+    ckpt_blk_take_ready = 1'b0;
+    entries_settled = 3'b011;
+    blk_ckpt_grant_valid = 1'b0;
+    blk_ckpt_grant = '0;
+    ckpt_blk_release_ready = 1'b0;
+    ckpt_alloc_image_ready = 1'b0;
+    alloc_ckpt_image_done_valid = 1'b0;
+    alloc_ckpt_image_failed = 1'b0;
+    alloc_ckpt_image_fail_busy = 1'b0;
+    alloc_ckpt_image_no_spare = 1'b0;
     ckpt_dram_aw_ready = 1'b0;
     ckpt_dram_w_ready = 1'b0;
     dram_ckpt_b_valid = 1'b0;
@@ -925,6 +1208,7 @@ module tb_ckpt;
     #1;
     if (!$value$plusargs("high=%d", high)) high = records * 3 / 4;
     if (!$value$plusargs("closes=%d", closes)) closes = 16'hFFFF;
+    cfg.enable = 1'b1;
     cfg.journal_base = MM_DRAM_ADDR_W'(JOURNAL_BASE);
     cfg.journal_size = MM_JOURNAL_SIZE_W'(journal_bytes);
     cfg.journal_high = journal_seq_t'(high);
@@ -971,6 +1255,7 @@ module tb_ckpt;
       begin
         repeat (cycles) @(posedge clk);
         fail($sformatf("watchdog: test still running after %0d cycles", cycles));
+        $display("image state %0d done %0d failed %0d busy %0d answers %0d", u_dut.u_image.state_q, u_dut.u_image.done_q, u_dut.u_image.failed_q, alloc_ckpt_image_fail_busy, answer_due.size());
         $display("stopped %0d, flush %0d of %0d done, busy %0d, responses due %0d", stop_producers,
                  flush_done_count, flush_needs.size(), ckpt_csr_busy, b_time_queue.size());
       end
@@ -1042,12 +1327,30 @@ module tb_ckpt;
         end
       end
     end
+    if (images_written != roots) fail($sformatf("%0d images for %0d roots", images_written, roots));
+    if (ckpt_sbs_taken < min_ckpt_sbs) begin
+      fail($sformatf("%0d checkpoint superblocks taken, %0d wanted", ckpt_sbs_taken, min_ckpt_sbs));
+    end
+    if (no_spare_moves < min_no_spare_moves) begin
+      fail($sformatf("%0d images moved for want of a spare, %0d wanted", no_spare_moves,
+                     min_no_spare_moves));
+    end
+    if (image_attempts_failed < min_image_fails) begin
+      fail($sformatf("%0d image attempts failed, %0d wanted", image_attempts_failed,
+                     min_image_fails));
+    end
+    foreach (closed_ckpt_sbs[sb]) begin
+      if (closed_ckpt_sbs[sb] != 0) fail($sformatf("checkpoint superblock %0d never released", sb));
+    end
     check_rebuild_view();
     $display("records %0d (%0d acknowledged to producers), wraps %0d, checkpoints %0d", expect_seq,
              total_acked, wraps, roots);
     $display("causes: high watermark %0d, closes %0d, flushes %0d, cycles with a full journal %0d",
              high_cause, closes_cause, flush_done_count, full_cycles);
     $display("superblock records that passed a trim held at the reserve: %0d", reserve_waits);
+    $display("images %0d of %0d units, failed attempts %0d (%0d moved for want of a spare), checkpoint superblocks taken %0d, released %0d",
+             images_written, IMAGE_UNITS, image_attempts_failed, no_spare_moves, ckpt_sbs_taken,
+             ckpt_sbs_released);
     $display("flushes that waited for an offered record %0d, cycles with only the reserve left %0d",
              flush_holds, reserve_flag_cycles);
     $display(

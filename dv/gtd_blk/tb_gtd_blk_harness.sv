@@ -264,7 +264,8 @@ module tb_gtd_blk_harness
       .gtd_ckpt_event_valid       (gtd_ckpt_event_valid),
       .gtd_ckpt_event_ready       (gtd_ckpt_event_ready),
       .gtd_ckpt_event             (gtd_ckpt_event),
-      .ckpt_gtd_event_ack         (ckpt_gtd_event_ack)
+      .ckpt_gtd_event_ack         (ckpt_gtd_event_ack),
+      .gtd_ckpt_settled           ()
   );
 
   mm_blk #(
@@ -290,6 +291,13 @@ module tb_gtd_blk_harness
       .blk_alloc_grant           (blk_alloc_grant),
       .alloc_blk_close_valid     (alloc_blk_close_valid),
       .alloc_blk_close           (alloc_blk_close),
+      .ckpt_blk_take_valid       (1'b0),
+      .ckpt_blk_take_ready       (),
+      .blk_ckpt_grant_valid      (),
+      .blk_ckpt_grant            (),
+      .ckpt_blk_release_valid    (1'b0),
+      .ckpt_blk_release_ready    (),
+      .ckpt_blk_release          ('0),
       .sched_blk_pblock_req_valid(sched_blk_pblock_req_valid),
       .sched_blk_pblock_req_ready(sched_blk_pblock_req_ready),
       .sched_blk_pblock_req      (sched_blk_pblock_req),
@@ -323,6 +331,10 @@ module tb_gtd_blk_harness
       .blk_gc_victim             (blk_gc_victim),
       .blk_gc_zero_valid         (blk_gc_zero_valid),
       .blk_gc_zero               (blk_gc_zero),
+      .blk_ckpt_settled          (),
+      .blk_gc_release_valid      (),
+      .gc_blk_release_ready      (1'b0),
+      .blk_gc_release            (),
       .gc_blk_clear_valid        (gc_blk_clear_valid),
       .gc_blk_clear_ready        (gc_blk_clear_ready),
       .gc_blk_clear              (gc_blk_clear),

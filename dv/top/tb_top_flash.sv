@@ -60,6 +60,7 @@ module tb_top_flash
 
   // CONTENTS
   token_t slot_token[longint unsigned];
+  frame_t slot_source[longint unsigned];  // DRAM frame each programmed slot was read from
   line_t slot_line[longint unsigned];
   line_t slot_image[longint unsigned][$];
   int unsigned next_page[longint unsigned];
@@ -390,6 +391,7 @@ module tb_top_flash
 
   function automatic void clear_contents();
     slot_token.delete();
+    slot_source.delete();
     slot_line.delete();
     slot_image.delete();
     next_page.delete();
@@ -773,6 +775,7 @@ module tb_top_flash
                ));
         end
         slot_token[key] = beat.token;
+        slot_source[key] = beat.source;
         case (beat.token.kind)
           TOKEN_DATA: begin
             line = frame_read(beat.source);
@@ -991,6 +994,7 @@ module tb_top_flash
           check_erased_slot(hdr.die, p, hdr.block[p], page, s);
           key = slot_key(hdr.die, p, hdr.block[p], page, s);
           slot_token.delete(key);
+          slot_source.delete(key);
           slot_line.delete(key);
           slot_image.delete(key);
           image_of_slot.delete(key);

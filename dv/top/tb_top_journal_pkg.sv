@@ -115,6 +115,7 @@ package tb_top_journal_pkg;
   longint unsigned jw_erase_records[int unsigned][$];  // superblock -> record numbers
   int unsigned jw_erase_count[int unsigned];  // superblock -> count after its last erase record
   bit jw_ckpt_superblock[int unsigned];  // opened with the checkpoint flag
+  longint unsigned jw_ckpt_opens[int unsigned][$];  // cycles of the checkpoint-flag opens
   longint unsigned jw_remap_records[longint unsigned][$];  // block index -> record numbers
   longint unsigned jw_dir_records[longint unsigned][$];  // map page -> record numbers
   longint unsigned jw_lost_records[longint unsigned][$];
@@ -262,6 +263,7 @@ package tb_top_journal_pkg;
     jw_erase_records.delete();
     jw_erase_count.delete();
     jw_ckpt_superblock.delete();
+    jw_ckpt_opens.delete();
     jw_remap_records.delete();
     jw_dir_records.delete();
     jw_lost_records.delete();
@@ -476,7 +478,7 @@ package tb_top_journal_pkg;
     ckpt.opens = 0;
     ckpt.erases = 0;
     ckpt.fill_max = fill;
-    foreach (jw_open[sb]) ckpt.expected.push_back(sb);
+    foreach (jw_open[sb]) if (!jw_ckpt_superblock.exists(sb)) ckpt.expected.push_back(sb);
     jw_ckpts.push_back(ckpt);
     jw_running = 1;
     jw_in_root = 0;
@@ -586,13 +588,17 @@ package tb_top_journal_pkg;
                             number));
         end
         jw_open[sb] = number;
-        if (payload[15]) jw_ckpt_superblock[sb] = 1;
+        if (payload[15]) begin
+          jw_ckpt_superblock[sb] = 1;
+          jw_ckpt_opens[sb].push_back(cycle);
+        end
         jw_open_records[sb].push_back('{number: number, written: cycle});
-        if (jw_running && jw_ckpts[$].root_done == NEVER) begin
+        // Roots list no checkpoint superblock, and the open limit leaves them out
+        if (jw_running && jw_ckpts[$].root_done == NEVER && !payload[15]) begin
           if (jw_in_root) jw_ckpts[$].allowed.push_back(sb);
           else jw_ckpts[$].expected.push_back(sb);
         end
-        if (jw_running) begin
+        if (jw_running && !payload[15]) begin
           jw_ckpts[$].opens++;
           if (jw_ckpts[$].opens > JW_OPENS_PER_CKPT) begin
             jw_fail($sformatf("open record %0d is open %0d since start record %0d", number,

@@ -264,6 +264,17 @@ function automatic longint unsigned close_written(int unsigned sb, longint unsig
   return NEVER;
 endfunction
 
+// An episode of a superblock that a checkpoint-flag open record started holds images, which no
+// root lists
+function automatic bit image_episode(int unsigned sb, longint unsigned first,
+                                     longint unsigned erased);
+  if (!jw_ckpt_opens.exists(sb)) return 0;
+  foreach (jw_ckpt_opens[sb][i]) begin
+    if (jw_ckpt_opens[sb][i] <= first && jw_ckpt_opens[sb][i] < erased) return 1;
+  end
+  return 0;
+endfunction
+
 function automatic void check_root_opens(input bit report);
   longint unsigned started;
   longint unsigned rooted;
@@ -281,6 +292,10 @@ function automatic void check_root_opens(input bit report);
     foreach (u_flash.sb_episodes[sb][e]) begin
       closed = close_written(sb, u_flash.sb_episodes[sb][e].first,
                              u_flash.sb_episodes[sb][e].erased);
+      if (image_episode(sb, u_flash.sb_episodes[sb][e].first, u_flash.sb_episodes[sb][e].erased))
+      begin
+        closed = NEVER;
+      end
       if (closed != NEVER && u_flash.sb_episodes[sb][e].full == NEVER) closed_short++;
       if (report && closed != NEVER && closed < u_flash.sb_episodes[sb][e].last) begin
         if (early_close_failures++ < 5) begin
@@ -302,6 +317,10 @@ function automatic void check_root_opens(input bit report);
     foreach (u_flash.sb_episodes[sb]) begin
       foreach (u_flash.sb_episodes[sb][e]) begin
         if (u_flash.sb_episodes[sb][e].first >= rooted) continue;
+        if (image_episode(sb, u_flash.sb_episodes[sb][e].first,
+                          u_flash.sb_episodes[sb][e].erased)) begin
+          continue;
+        end
         if (ended[sb][e] < started) continue;
         if (u_flash.sb_episodes[sb][e].first >= started) begin
           opened_during_checkpoint++;
@@ -387,12 +406,19 @@ function automatic void check_trim_records();
 endfunction
 
 // IMAGES
-// Root part 0 names no image until images are built. A named image must start at a slot that
-// the flash holds as image slot 0 (token kind 3, id all ones, version 0).
+// The image that the latest root names must start at a slot that the flash holds as image slot 0
+// (token kind 3, id all ones, version 0). Older images may lie in superblocks erased since.
 function automatic void check_root_images();
   longint unsigned key;
+  int last;
+  last = -1;
+  foreach (jw_ckpts[k]) if (jw_ckpts[k].root_done != NEVER) last = k;
   foreach (jw_ckpts[k]) begin
-    if (jw_ckpts[k].root_done == NEVER || jw_ckpts[k].image == JW_NO_IMAGE) continue;
+    if (k != last) continue;
+    if (jw_ckpts[k].image == JW_NO_IMAGE) begin
+      fail($sformatf("journal: root of checkpoint %0d names no image", k));
+      continue;
+    end
     key = u_flash.ppa_key(jw_ckpts[k].image);
     if (!u_flash.slot_token.exists(key) || u_flash.slot_token[key].kind != 2'd3 ||
         u_flash.slot_token[key].id != 31'h7FFF_FFFF || u_flash.slot_token[key].version != 0) begin

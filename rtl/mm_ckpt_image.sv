@@ -1,0 +1,326 @@
+// Appends the directory and block-table image of a checkpoint into its checkpoint superblock.
+module mm_ckpt_image
+  import mm_pkg::*;
+#(
+    parameter int unsigned CHANNELS = MM_CHANNELS,
+    parameter int unsigned WAYS = MM_WAYS,
+    parameter int unsigned PLANES = MM_PLANES,
+    parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
+    parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS,
+    parameter int unsigned LOGICAL_PAGES = MM_LOGICAL_PAGES,
+    parameter int unsigned RELEASES = 4  // closed checkpoint superblocks waiting for a root
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic format,
+    input logic enable,
+
+    // Sequence
+    input  logic image_start,
+    output logic image_done,
+    output ppa_t image_ppa,
+    input  logic root_acked,
+
+    // Entry writes behind acknowledged records
+    input logic gtd_ckpt_settled,
+    input logic blk_ckpt_settled,
+    input logic gc_ckpt_erased_pending,
+
+    // Open and close records
+    output logic           event_valid,
+    input  logic           event_ready,
+    output journal_event_t event_data,
+    input  logic           event_ack,
+
+    // Superblock take
+    output logic ckpt_blk_take_valid,
+    input  logic ckpt_blk_take_ready,
+    input  logic blk_ckpt_grant_valid,
+    input  sb_t  blk_ckpt_grant,
+
+    // Program units
+    output logic        ckpt_alloc_image_valid,
+    input  logic        ckpt_alloc_image_ready,
+    output image_unit_t ckpt_alloc_image,
+    input  logic        alloc_ckpt_image_done_valid,
+    input  logic        alloc_ckpt_image_failed,
+    input  logic        alloc_ckpt_image_fail_busy,
+    input  logic        alloc_ckpt_image_no_spare,
+
+    // Superblocks that hold no live image
+    output logic ckpt_release_valid,
+    input  logic ckpt_release_ready,
+    output sb_t  ckpt_release
+);
+
+  localparam int unsigned DIES = CHANNELS * WAYS;
+  localparam int unsigned DIE_W = mm_log2(DIES);
+  localparam int unsigned PAGE_W = mm_log2(PAGES_PER_BLOCK);
+  localparam int unsigned UNIT_W = PAGE_W + DIE_W;
+  localparam int unsigned UNIT_SLOTS = PLANES * MM_SLOTS_PER_PAGE;
+  localparam int unsigned UNIT_SLOT_W = mm_log2(UNIT_SLOTS);
+  localparam int unsigned UNITS = DIES * PAGES_PER_BLOCK;
+  localparam int unsigned MAP_PAGES = (LOGICAL_PAGES + MM_ENTRIES_PER_MAP_PAGE - 1) /
+      MM_ENTRIES_PER_MAP_PAGE;
+  localparam int unsigned DIR_SLOTS = (MAP_PAGES * 4 + 4095) / 4096;
+  localparam int unsigned BLK_SLOTS = (SUPERBLOCKS * DIES * PLANES * 8 + 4095) / 4096;
+  localparam int unsigned IMAGE_SLOTS = DIR_SLOTS + BLK_SLOTS;
+  localparam int unsigned IMAGE_UNITS = (IMAGE_SLOTS + UNIT_SLOTS - 1) / UNIT_SLOTS;
+  localparam int unsigned RELEASE_W = $clog2(RELEASES + 1);
+  localparam int unsigned FENCE_CYCLES = 4;
+
+  typedef enum logic [3:0] {
+    IMAGE_IDLE       = 4'd0,
+    IMAGE_CLOSE      = 4'd1,
+    IMAGE_CLOSE_WAIT = 4'd2,
+    IMAGE_TAKE       = 4'd3,
+    IMAGE_GRANT_WAIT = 4'd4,
+    IMAGE_OPEN       = 4'd5,
+    IMAGE_OPEN_WAIT  = 4'd6,
+    IMAGE_ISSUE      = 4'd7,
+    IMAGE_WAIT       = 4'd8,
+    IMAGE_FENCE      = 4'd9
+  } image_state_e;
+
+  image_state_e state_q;
+  logic current_valid_q;
+  sb_t current_sb_q;
+  logic [UNIT_W:0] next_unit_q;  // first unit of the open superblock not yet programmed
+  logic [UNIT_W-1:0] first_unit_q;  // unit of image slot 0
+  logic [UNIT_W:0] issued_q;
+  logic [UNIT_W:0] done_q;
+  logic failed_q;
+  logic no_spare_q;  // a failed image program left its plane without a block
+  logic no_spare;
+  logic restart;
+  logic fits;
+  logic issue_take;
+  logic [UNIT_W:0] issue_unit;
+  logic all_done;
+  logic close_taken;
+  logic release_room;
+
+  // WRITE FENCE
+  // Every change journaled before the start record must be in DRAM before the image reads it.
+  // mm_gtd and mm_blk write their entries only after the acknowledge, so once both have had no
+  // entry write queued or unanswered, every such change has landed. The acknowledge of an erase
+  // record reaches the erase step through mm_gc a cycle or two later, so the quiet must last
+  // FENCE_CYCLES in a row.
+  logic settled;
+  logic [$clog2(FENCE_CYCLES+1)-1:0] settled_count_q;
+  logic fence_done;
+
+  assign settled = gtd_ckpt_settled && blk_ckpt_settled && !gc_ckpt_erased_pending;
+  assign fence_done = 32'(settled_count_q) == FENCE_CYCLES;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_count_q <= '0;
+    end else if (state_q != IMAGE_FENCE || !settled) begin
+      settled_count_q <= '0;
+    end else if (!fence_done) begin
+      settled_count_q <= settled_count_q + 1'b1;
+    end
+  end
+
+  // ROOM CHECK
+  assign fits = 32'(next_unit_q) + IMAGE_UNITS <= UNITS;
+
+  // SEQUENCE
+  assign issue_take = ckpt_alloc_image_valid && ckpt_alloc_image_ready;
+  assign all_done = state_q == IMAGE_WAIT && 32'(done_q) == IMAGE_UNITS;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= IMAGE_IDLE;
+      current_valid_q <= 1'b0;
+      current_sb_q <= '0;
+      next_unit_q <= '0;
+      first_unit_q <= '0;
+      issued_q <= '0;
+      failed_q <= 1'b0;
+    end else if (format) begin
+      // A format frees every superblock, so an image in progress starts again in a new one
+      state_q <= state_q == IMAGE_IDLE ? IMAGE_IDLE : IMAGE_FENCE;
+      current_valid_q <= 1'b0;
+      next_unit_q <= '0;
+      issued_q <= '0;
+      failed_q <= 1'b0;
+    end else begin
+      case (state_q)
+        IMAGE_IDLE: begin
+          if (image_start) begin
+            state_q  <= IMAGE_FENCE;
+            issued_q <= '0;
+            failed_q <= 1'b0;
+          end
+        end
+        // A checkpoint may start before the format, and its image waits for the enable so that
+        // it never programs a superblock that the format then hands out again
+        IMAGE_FENCE: begin
+          if (fence_done && enable) begin
+            state_q <= !current_valid_q ? IMAGE_TAKE : (fits ? IMAGE_ISSUE : IMAGE_CLOSE);
+            first_unit_q <= UNIT_W'(next_unit_q);
+          end
+        end
+        IMAGE_CLOSE: begin
+          if (close_taken) begin
+            state_q <= IMAGE_CLOSE_WAIT;
+          end
+        end
+        IMAGE_CLOSE_WAIT: begin
+          if (event_ack) begin
+            state_q <= IMAGE_TAKE;
+            current_valid_q <= 1'b0;
+          end
+        end
+        IMAGE_TAKE: begin
+          if (ckpt_blk_take_ready) begin
+            state_q <= IMAGE_GRANT_WAIT;
+          end
+        end
+        IMAGE_GRANT_WAIT: begin
+          if (blk_ckpt_grant_valid) begin
+            state_q <= IMAGE_OPEN;
+            current_sb_q <= blk_ckpt_grant;
+          end
+        end
+        IMAGE_OPEN: begin
+          if (event_ready) begin
+            state_q <= IMAGE_OPEN_WAIT;
+          end
+        end
+        IMAGE_OPEN_WAIT: begin
+          if (event_ack) begin
+            state_q <= IMAGE_ISSUE;
+            current_valid_q <= 1'b1;
+            next_unit_q <= '0;
+            first_unit_q <= '0;
+          end
+        end
+        IMAGE_ISSUE: begin
+          if (issue_take) begin
+            issued_q <= issued_q + 1'b1;
+            next_unit_q <= next_unit_q + 1'b1;
+            if (32'(issued_q) + 1 == IMAGE_UNITS) begin
+              state_q <= IMAGE_WAIT;
+            end
+          end
+        end
+        IMAGE_WAIT: begin
+          // A failed unit restarts the image from its first slot once every unit has answered and
+          // mm_fail has answered every failed one
+          if (restart) begin
+            state_q <= fits && !no_spare ? IMAGE_ISSUE : IMAGE_CLOSE;
+            first_unit_q <= UNIT_W'(next_unit_q);
+            issued_q <= '0;
+            failed_q <= 1'b0;
+          end else if (all_done && !failed_q) begin
+            state_q <= IMAGE_IDLE;
+          end else if (alloc_ckpt_image_done_valid && alloc_ckpt_image_failed) begin
+            failed_q <= 1'b1;
+          end
+        end
+        default: state_q <= IMAGE_IDLE;
+      endcase
+    end
+  end
+
+  // Answers may arrive while later units are still issued
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q <= '0;
+    end else if (format || (state_q == IMAGE_IDLE && image_start) || restart) begin
+      done_q <= '0;
+    end else if (alloc_ckpt_image_done_valid) begin
+      done_q <= done_q + 1'b1;
+    end
+  end
+
+  assign image_done = all_done && !failed_q;
+  assign restart = all_done && failed_q && !alloc_ckpt_image_fail_busy;
+  assign no_spare = no_spare_q || alloc_ckpt_image_no_spare;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      no_spare_q <= 1'b0;
+    end else if (format || restart) begin
+      no_spare_q <= 1'b0;
+    end else if (alloc_ckpt_image_no_spare) begin
+      no_spare_q <= 1'b1;
+    end
+  end
+  assign image_ppa = ppa_t'({current_sb_q, first_unit_q}) << UNIT_SLOT_W;
+
+  // PROGRAM UNITS
+  assign issue_unit = next_unit_q;
+  assign ckpt_alloc_image_valid = state_q == IMAGE_ISSUE;
+  assign ckpt_alloc_image = '{
+          sb: current_sb_q,
+          page: page_t'(32'(issue_unit) >> DIE_W),
+          die: die_t'(32'(issue_unit) & (DIES - 1)),
+          index: MM_IMAGE_INDEX_W'(32'(issued_q) << UNIT_SLOT_W)
+      };
+
+  // SUPERBLOCK TAKE
+  assign ckpt_blk_take_valid = state_q == IMAGE_TAKE;
+
+  // OWN RECORDS
+  journal_sb_t record_sb;
+
+  assign record_sb   = '{erase: '0, ckpt: 1'b1, fail: 1'b0, stream: STREAM_HOT, sb: current_sb_q};
+  assign event_valid = (state_q == IMAGE_CLOSE && release_room) || state_q == IMAGE_OPEN;
+  assign close_taken = state_q == IMAGE_CLOSE && release_room && event_ready;
+
+  always_comb begin
+    event_data = '0;
+    event_data.kind = state_q == IMAGE_CLOSE ? JR_SB_CLOSE : JR_SB_OPEN;
+    event_data.payload = MM_JOURNAL_PAYLOAD_W'(record_sb);
+  end
+
+  // RELEASES
+  // A closed checkpoint superblock may still hold the image that the last root names. It is
+  // released for its erase only at the next root, whose image always lies in the open one. A format
+  // returns every superblock to the pool, so it drops the queue.
+  sb_t release_sb_q[RELEASES];
+  logic [RELEASE_W-1:0] release_count_q;
+  logic [RELEASE_W-1:0] ready_count_q;
+  logic release_pop;
+  logic [$clog2(RELEASES)-1:0] push_index;
+
+  assign release_room = 32'(release_count_q) < RELEASES;
+  assign release_pop  = ckpt_release_valid && ckpt_release_ready;
+  assign push_index   = $clog2(RELEASES)'(release_count_q - RELEASE_W'(release_pop));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_count_q <= '0;
+      ready_count_q   <= '0;
+    end else if (format) begin
+      release_count_q <= '0;
+      ready_count_q   <= '0;
+    end else begin
+      release_count_q <= release_count_q + RELEASE_W'(close_taken) - RELEASE_W'(release_pop);
+      if (root_acked) begin
+        ready_count_q <= release_count_q - RELEASE_W'(release_pop);
+      end else if (release_pop) begin
+        ready_count_q <= ready_count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (release_pop) begin
+      for (int entry = 0; entry < RELEASES - 1; entry++) begin
+        release_sb_q[entry] <= release_sb_q[entry+1];
+      end
+    end
+    if (close_taken) begin
+      release_sb_q[push_index] <= current_sb_q;
+    end
+  end
+
+  assign ckpt_release_valid = ready_count_q != '0;
+  assign ckpt_release = release_sb_q[0];
+
+endmodule

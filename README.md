@@ -50,13 +50,13 @@ Mudminnow-FTL is a hardware flash translation layer for a 16-channel, 8-way NVMe
 - Padding of the program unit that holds the oldest unreleased write-buffer slot.
 - One AXI4 DRAM master, AXI4-Stream command, completion, flash work and flash status ports, APB registers (`include/mm_regs.h`) and one interrupt.
 
-The journal writer and the checkpoint sequence (`mm_ckpt`) are in `mm_top`, and every producer writes to it: the trims of mm_cmd, the uncorrectable map pages of mm_mshr, the superblock opens and closes of mm_alloc, the directory changes and lost map pages of mm_gtd, the erases and uncorrectable GC reads of mm_gc, and the remaps and retires of mm_fail. Each record carries the new values of what it changes, and the change is written to its DRAM table or acted on only after the record is acknowledged. A checkpoint starts at `JOURNAL_HIGH`, after `CKPT_CLOSES` closes or when a trim or mark waits at the journal reserve, and writes back every dirty map page before its root. A flush completes once the journal records of the commands before it are acknowledged, and programs and erases nothing.
+The journal writer and the checkpoint sequence (`mm_ckpt`) are in `mm_top`, and every producer writes to it: the trims of mm_cmd, the uncorrectable map pages of mm_mshr, the superblock opens and closes of mm_alloc, the directory changes and lost map pages of mm_gtd, the erases and uncorrectable GC reads of mm_gc, and the remaps and retires of mm_fail. Each record carries the new values of what it changes, and the change is written to its DRAM table or acted on only after the record is acknowledged. A checkpoint starts at `JOURNAL_HIGH`, after `CKPT_CLOSES` closes or when a trim or mark waits at the journal reserve, writes back every dirty map page, and then appends an image of the directory and the block table into a checkpoint superblock, which its root names. A flush completes once the journal records of the commands before it are acknowledged, and programs and erases nothing.
 
 Built but not yet connected at the top level:
 
 - The first steps of the rebuild after a power cut, in `mm_rebuild`. Its journal side (`mm_rebuild_journal`) reads the journal through DRAM client 6, finds the head and the latest complete root, replays the records from its start record and lists the superblocks to scan. Its replay applier (`mm_rebuild_apply`) writes the values of the replayed directory records, remaps and erases into DRAM, so a record replayed twice changes nothing, keeps the trims and marks in a trim list and the state of every superblock in a RAM. The sequence asks mm_gtd and mm_blk for a format when the replay has no root and holds the command port while it runs. `mm_rebuild_token` decides the token rule. They pass their unit benches (`dv/rebuild`, `dv/rebuild_apply`, `dv/rebuild_seq`, `dv/rebuild_token`) and are not instantiated in `mm_top`.
 
-Not built yet: checkpoint images, the keeping of grown bad blocks across a format, and the rest of the rebuild (its registers and top-level paths, the image load, token scan, token and trim swaps, the version counter taken from the journal, and recount). The map therefore does not yet survive a power cut. `doc/known_issues.rst` lists them with every failing test and missed target.
+Not built yet: the keeping of grown bad blocks across a format, and the rest of the rebuild (its registers and top-level paths, the image load, token scan, token and trim swaps, the version counter taken from the journal, and recount). The map therefore does not yet survive a power cut. `doc/known_issues.rst` lists them with every failing test and missed target.
 
 ## Documents
 
