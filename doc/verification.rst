@@ -407,8 +407,7 @@ least R + 256 records, ``JOURNAL_HIGH`` at most N - R, ``CKPT_CLOSES`` of 0 as
   record above N.
 - One checkpoint runs at a time, from its start record to the response of its
   last root part. Checkpoint numbers count from 0. Root part 0 lists no
-  superblock and names an image (0x7FFF_FFFF while images are not built), and
-  later parts list five superblocks in every part but the last, with zeros past
+  superblock and names an image, and later parts list five superblocks in every part but the last, with zeros past
   the count, at most eight parts in all.
 - A root lists exactly the superblocks that the open, close and retire records
   show open at its start, plus those opened before its part 0. An open between
@@ -1201,6 +1200,37 @@ the set-up says otherwise.
        hold moved to mm_alloc (17 opens in one checkpoint, no hang), so it does
        not reproduce the hang of ``power_cut_flush`` there.
      - opens held during a write-back, count printed as ``COVER``
+   * - ``top_gc/image_checkpoints``
+     - J4 step 3. ``JOURNAL_HIGH`` = 0, so checkpoints run back to back,
+       under light traffic (70% reads, 25% writes, 5% trims over four
+       superblocks of LPNs) until one superblock that held an image has been
+       erased. At the acknowledge of every root its image is checked against
+       the flash model: it lies in a superblock opened with the checkpoint
+       flag, starts at a program unit, and image slot i holds token kind 3,
+       id 0x7FFF_FFFF and version i, read from ``DIR_BASE`` + i x 4,096 below D
+       and from the block table after it, with pads (kind 3, id 0, version 0,
+       no source) to the end of the unit. No superblock that the last root
+       names may be erased, and at the end every other superblock that held
+       an image must have been erased. At least one superblock of images
+       (64 at this geometry) must be written.
+     - image layout, tokens and sources, root naming the image, previous
+       superblock erased
+   * - ``top_gc/image_gc_pressure``
+     - R2-2 under GC. Raised ``FREE_LOW`` and back-to-back checkpoints while
+       churn keeps GC picking victims. Every image is checked as above, and no
+       GC victim may be a superblock opened with the checkpoint flag and not
+       yet erased. At least 30 images and 4 GC victims.
+     - checkpoint superblock never a GC victim
+   * - ``top_gc/image_program_fail``
+     - The first two programs whose slots are all kind 3 fail in every plane.
+       At least one failed program must lie in a checkpoint superblock, and
+       every root must name an image whose slots all read back as above.
+     - image written again after a program fail, root names the copy
+   * - ``top_gc/image_erase_fail``
+     - Once the first image is acknowledged, one plane of the erase of its
+       superblock is set to fail. Traffic runs until that superblock is
+       erased, which must happen, and the journal and audit checks hold.
+     - erase fail of a checkpoint superblock through mm_fail
    * - ``top_mid/smoke``
      - Smoke at 8 channels, 4 ways, 2 planes, 4K cache slots.
      -
@@ -1310,13 +1340,26 @@ against an independent model:
   producer's records are in its own order. Start and root records are checked
   against the model's checkpoint: one checkpoint at a time, no flush cause, a
   version between the counter at the trigger and one above the counter at the
-  write, part 0 naming no image, root parts in order, and a root that lists
-  exactly the superblocks open at its start or opened since, after the
-  write-back done. At most 16 opens and 32 erases may lie between a start
-  record and its root.
+  write, part 0 naming the image the bench saw completed, root parts in order,
+  and a root that lists exactly the superblocks open at its start or opened
+  since, after the write-back done. At most 16 opens and 32 erases may lie
+  between a start record and its root. Opens and closes of checkpoint
+  superblocks are left out of these counts and lists.
+- The bench plays mm_blk and mm_alloc for the image at a small geometry (two
+  units per image, 16 images per superblock). It grants checkpoint
+  superblocks, answers image units after a random program time and fails them
+  at ``+image_fail`` in 1,000, and drives the three entry-write quiet inputs
+  at random (``+unsettled``). An image unit or a take must follow four quiet
+  cycles after the write-back done, a unit must follow the acknowledged open
+  of its superblock, and units must run in unit order from the first unused
+  one with image slots 16 apart. A superblock too full for the image must be
+  closed and a new one opened first. A failed attempt is repeated only once
+  all its units have answered, and a closed superblock may be released only
+  after the next root.
 - No record may overwrite a slot at or after the model's tail, a trim or mark
   may not be written into the reserve (``+reserve``), and no record other than
-  a start or root may be written into the last 16 slots.
+  a start or root or an open or close of a checkpoint superblock may be
+  written into the last 16 slots.
 - Every acknowledge must name a record whose beat has already been answered.
   A flush done must come after the acknowledge of every record accepted up to
   the cycle the flush was taken, and of the record each producer other than

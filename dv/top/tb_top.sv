@@ -1353,6 +1353,7 @@ module tb_top
   `include "tb_top_journal_tests.svh"
   `include "tb_top_badblock_tests.svh"
   `include "tb_top_flush_tests.svh"
+  `include "tb_top_image_tests.svh"
 
   // WATCHDOG AND RESULT
   longint unsigned max_cycles;
@@ -1522,6 +1523,10 @@ module tb_top
       "journal_register_clamps": test_journal_register_clamps();
       "checkpoint_opens_during_writeback": test_checkpoint_opens_during_writeback();
       "writeback_pass_reads": test_writeback_pass_reads();
+      "image_checkpoints": test_image_checkpoints();
+      "image_gc_pressure": test_image_gc_pressure();
+      "image_program_fail": test_image_program_fail();
+      "image_erase_fail": test_image_erase_fail();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
