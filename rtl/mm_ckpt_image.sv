@@ -250,6 +250,7 @@ module mm_ckpt_image
       no_spare_q <= 1'b1;
     end
   end
+
   assign image_ppa = ppa_t'({current_sb_q, first_unit_q}) << UNIT_SLOT_W;
 
   // PROGRAM UNITS
