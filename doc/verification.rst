@@ -1212,7 +1212,9 @@ the set-up says otherwise.
        no source) to the end of the unit. No superblock that the last root
        names may be erased, and at the end every other superblock that held
        an image must have been erased. At least one superblock of images
-       (64 at this geometry) must be written.
+       (64 at this geometry) must be written. ``top/image_checkpoints`` runs the
+       same test at the ``top`` geometry, whose nine-unit image has the end of
+       the directory inside its first unit and pads in its last.
      - image layout, tokens and sources, root naming the image, previous
        superblock erased
    * - ``top_gc/image_gc_pressure``
