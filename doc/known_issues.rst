@@ -16,6 +16,17 @@ come back only through the token scan, which is not built (see the rebuild row
 below).
 
 No other test of ``make test`` fails in this landing. ``top_gc/erase_fence_parked_miss``
+``top_gc/checkpoint_reserve_trim_storm`` fails since checkpoints write images.
+Its seed no longer takes a map victim while a checkpoint runs at the reserve
+(5 map victims in all, 25 checkpoints, trims waiting for 21,825 cycles), which
+the test requires so that DR-19 is exercised. Every other check of the test
+passes. The cause is not found yet. The image step adds a take, a write fence
+and one program to each checkpoint, and the checkpoint superblock leaves the
+free pool at the raised watermarks of this test, which likely moves the
+map-reserve openings. The other journal and checkpoint tests of ``top_gc`` and
+the ``top_small`` tests pass with images, and the rest of ``make test`` has
+not been run on them yet.
+``top_gc/erase_fence_parked_miss``
 and ``top_gc/gc_map_superblock_load_race`` meet their race once each with the
 journal connected, so each depends on the timing of one event and is the first
 place to look when a change of the map stream or of the flash model makes it
@@ -125,6 +136,16 @@ Not built
    * - Full images in checkpoint superblocks (R2-2), the token and trim swaps
        of the rebuild, the map-copy stamp of DR-15 and the recount of DR-14
      - Third release. The map does not survive a power cut or a reset.
+     - A refused remap sets a retire mark in a RAM of mm_blk and writes no
+       record. ``JR_SB_RETIRE`` is written only at the erase step that
+       retires the superblock. After a cut between the two, nothing tells
+       the rebuild that a plane of the superblock has no spare, and the
+       superblock goes back to the pool at its next erase.
+   * - The rebuild, the map-copy stamp of DR-15, the map-token check of DR-13
+       and the recount of DR-14
+     - Third release. The map does not survive a power cut or a reset. After a
+       reset the writer starts again at slot 0 with sequence 0, because taking
+       up the old head belongs to the rebuild.
    * - The rebuild unit mm_rebuild
      - Connected in ``mm_top``, with the registers decoded, the lent paths
        switched and the format requests of mm_gtd and mm_blk built. It runs
@@ -141,6 +162,24 @@ Not built
          that the replay leaves
        - the checkpoint number, which ``rebuild_head_t`` does not carry, so
          the number in the start records restarts at 0 after a rebuild
+       - in ``mm_top``, the switch of DRAM client 6 and of the GC read and
+         lookup paths to the unit, and the read budget of 16 for client 6
+       - in mm_csr, the ``REBUILD``, ``REBUILD_RESULT`` and ``REBUILD_BASE``
+         registers and ``STATUS`` bits 4 and 5, with a start ignored during a
+         format
+       - in mm_gtd and mm_blk, a format request from the rebuild that leaves
+         the journal alone, and in mm_blk the load of its superblock table
+         from the applier's read port (``rebuild_blk_sb_state``) and the
+         recounted block table
+       - the load of the image named by the root (images are written, and
+         nothing reads them yet)
+       - the token scan (step 3) and the layout of its part of the rebuild
+         region, for which the flash status also needs a way to report an
+         erased page
+       - the map-page tokens into the directory (step 4), the token swaps of
+         step 5 (``mm_rebuild_token`` is built but not yet instantiated in
+         ``mm_rebuild``) and the trim swaps of step 6
+       - the recount of the valid counts (step 7)
 
        The sequence goes from the map-page step straight to the load of
        mm_blk, and the lookup port is tied off.
@@ -427,6 +466,23 @@ Weaknesses
        2,000 cycles, and the checkpoint steps on the journal region and the
        image programs at the flash port. A cut next to the edge of a step can
        be counted in the step before or after it.
+   * - Write fence of the checkpoint image
+     - The image waits until mm_gtd has no entry write queued or unanswered,
+       the erase step of mm_blk is idle and mm_fail is not busy, for four
+       cycles in a row. Under steady write-back or erase traffic this can take
+       long, and the checkpoint keeps running meanwhile. No test measures the
+       wait. The four cycles cover the path of an erase acknowledge through
+       mm_gc to the erase step, which is a timing argument and not a
+       handshake.
+   * - Image contents against DRAM
+     - The top-level tests check the source frame and token of every image
+       slot and the place of the image, not the bytes the flash model would
+       have read, because the flash model keeps no data of a kind-3 slot.
+   * - Checkpoint superblock at the end of its units
+     - A program fail in the last unit of a checkpoint superblock has no
+       switch page left. It is reported as outside the superblock, so the
+       plane is left without a spare and the superblock is retired at its
+       erase, although a spare may have been free.
    * - Size of the replay queues of mm_alloc
      - Each stream has a replay queue as deep as the slots of the program
        table, so that no queue can fill while its stream waits for the next

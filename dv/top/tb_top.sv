@@ -1356,6 +1356,7 @@ module tb_top
   `include "tb_top_keepbad_tests.svh"
   `include "tb_top_rebuild_tests.svh"
   `include "tb_top_power_cut_tests.svh"
+  `include "tb_top_image_tests.svh"
 
   // WATCHDOG AND RESULT
   longint unsigned max_cycles;
@@ -1543,6 +1544,10 @@ module tb_top
       "rebuild_after_flush": test_rebuild_after_flush();
       "rebuild_clean_stop": test_rebuild_clean_stop();
       "rebuild_flush_readback": test_rebuild_flush_readback();
+      "image_checkpoints": test_image_checkpoints();
+      "image_gc_pressure": test_image_gc_pressure();
+      "image_program_fail": test_image_program_fail();
+      "image_erase_fail": test_image_erase_fail();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
