@@ -52,6 +52,7 @@ dv/top/tb_top_gc_model.sv
 dv/top/tb_top_dram.sv
 dv/top/tb_top_flash.sv
 dv/top/tb_top_frontend.sv
+dv/top/tb_top_image_monitor.sv
 dv/top/tb_top.sv
 dv/checkers/mm_gc_chk.sv
 dv/checkers/mm_gc_move_chk.sv

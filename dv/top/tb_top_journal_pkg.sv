@@ -137,6 +137,17 @@ package tb_top_journal_pkg;
   longint unsigned jw_blocks;
   logic [63:0] jw_entry_now[longint unsigned];  // key: map page, or map pages + block index
   jw_dir_change_t jw_dir_changes[$];
+
+  // Every entry change, for the image monitor, kept while jw_keep_changes is set
+  typedef struct {
+    longint unsigned key;
+    logic [63:0] old_value;
+    logic [63:0] new_value;
+    longint unsigned cycle;
+  } jw_entry_change_t;
+
+  bit jw_keep_changes;
+  jw_entry_change_t jw_entry_changes[$];
   longint unsigned jw_blk_checked;
   longint unsigned jw_blk_by_erase;
   longint unsigned jw_blk_by_remap;
@@ -289,6 +300,7 @@ package tb_top_journal_pkg;
     jw_blocks = blocks;
     jw_entry_now.delete();
     jw_dir_changes.delete();
+    jw_entry_changes.delete();
     jw_blk_checked = 0;
     jw_blk_by_erase = 0;
     jw_blk_by_remap = 0;
@@ -382,6 +394,9 @@ package tb_top_journal_pkg;
     old_value = jw_entry_now[key];
     if (old_value == value) return;
     jw_entry_now[key] = value;
+    if (jw_keep_changes) begin
+      jw_entry_changes.push_back('{key: key, old_value: old_value, new_value: value, cycle: cycle});
+    end
     if (key < jw_map_pages) begin
       jw_dir_changes.push_back('{map_page: key, old_entry: old_value[31:0], new_entry: value[31:0],
                                  cycle: cycle});
