@@ -275,6 +275,26 @@ module tb_top
       .s_fs_tdata (s_fs_tdata)
   );
 
+  tb_top_image_monitor #(
+      .CHANNELS       (CHANNELS),
+      .WAYS           (WAYS),
+      .PLANES         (PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
+      .SUPERBLOCKS    (SUPERBLOCKS),
+      .MAP_PAGES      (MAP_PAGES),
+      .DIR_BASE       (DIR_BASE),
+      .BLK_BASE       (BLK_BASE)
+  ) u_image (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .m_fw_tvalid(m_fw_tvalid),
+      .m_fw_tready(m_fw_tready),
+      .m_fw_tdata (m_fw_tdata),
+      .s_fs_tvalid(s_fs_tvalid),
+      .s_fs_tready(s_fs_tready),
+      .s_fs_tdata (s_fs_tdata)
+  );
+
   // SETTINGS OF THE START-UP
   int unsigned wb_slots_setting = 4096;
   int unsigned cold_pages_setting = 32;
@@ -290,6 +310,7 @@ module tb_top
   int journal_high_setting = -1;
   int ckpt_closes_setting = -1;
   bit format_by_backdoor;
+  bit format_keep_bad;  // the format sets CTRL bit 2 too
   bit journal_watch;  // the journal monitor follows the format and every record after it
   blk_remap_t bad_blocks[$];  // factory bad-block table, placed in DRAM before the format
 
@@ -407,7 +428,7 @@ module tb_top
                  journal_high_setting >= 0 ? journal_high_setting : JW_RESET_HIGH,
                  ckpt_closes_setting >= 0 ? ckpt_closes_setting : JW_RESET_CLOSES, SUPERBLOCKS);
       end
-      apb_write(REG_CTRL, 32'h2);
+      apb_write(REG_CTRL, format_keep_bad ? 32'h6 : 32'h2);
       poll_status(2, 4000000);
       if (journal_watch) jw_begin_entries(DIR_BASE, MAP_PAGES, BLK_BASE, BLOCKS);
     end
@@ -1353,6 +1374,7 @@ module tb_top
   `include "tb_top_journal_tests.svh"
   `include "tb_top_badblock_tests.svh"
   `include "tb_top_flush_tests.svh"
+  `include "tb_top_image_check_tests.svh"
 
   // WATCHDOG AND RESULT
   longint unsigned max_cycles;
@@ -1522,6 +1544,14 @@ module tb_top
       "journal_register_clamps": test_journal_register_clamps();
       "checkpoint_opens_during_writeback": test_checkpoint_opens_during_writeback();
       "writeback_pass_reads": test_writeback_pass_reads();
+      "image_mixed_traffic": test_image_mixed_traffic();
+      "image_rollover": test_image_rollover();
+      "image_program_fail": test_image_program_fail(0);
+      "image_program_fail_no_spare": test_image_program_fail(1);
+      "image_erase_fail": test_image_erase_fail();
+      "image_gc_pressure": test_image_gc_pressure();
+      "keep_bad_format": test_keep_bad_format(0);
+      "keep_bad_then_plain_format": test_keep_bad_format(1);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
