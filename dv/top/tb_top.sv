@@ -1375,6 +1375,7 @@ module tb_top
   `include "tb_top_badblock_tests.svh"
   `include "tb_top_flush_tests.svh"
   `include "tb_top_image_check_tests.svh"
+  `include "tb_top_keepbad_tests.svh"
 
   // WATCHDOG AND RESULT
   longint unsigned max_cycles;
@@ -1552,6 +1553,7 @@ module tb_top
       "image_gc_pressure": test_image_gc_pressure();
       "keep_bad_format": test_keep_bad_format(0);
       "keep_bad_then_plain_format": test_keep_bad_format(1);
+      "keep_bad_blocks": test_keep_bad_blocks();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
