@@ -188,6 +188,7 @@ logic [31:0] fresh_free_count;  // FREE_COUNT after the first format
 bit remap_watch;
 longint unsigned remap_cursor;
 int unsigned remaps_in_order;
+int unsigned retire_records;  // remap records that carry the retired bit
 
 // The spare of every JR_REMAP must be the one the flash model handed out for that position,
 // which it takes in the order of the fail statuses and counts across a kept format
@@ -208,6 +209,17 @@ function automatic void check_remap_spare(longint unsigned number);
   bit found;
   payload = jw_log[number].payload;
   position = u_flash.block_key(payload[46:39], payload[38:37], payload[58:47]);
+
+  // A remap that found no spare carries the retired bit instead
+  if (payload[36]) begin
+    if (u_flash.retire_mark.exists(payload[58:47]) || u_flash.retired_sb.exists(payload[58:47])) begin
+      retire_records++;
+    end else begin
+      fail($sformatf("remap record %0d sets the retired bit of superblock %0d, which the flash model holds no fail without a spare for",
+                     number, payload[58:47]));
+    end
+    return;
+  end
   found = 0;
   if (u_flash.bad_of_position.exists(position)) begin
     foreach (u_flash.bad_of_position[position][i]) begin
@@ -297,7 +309,7 @@ endfunction
 // its contents over the reset, and forget_flash then takes them as erased.
 task automatic reformat(input bit keep);
   logic [31:0] value;
-  int unsigned spares_kept[int unsigned];
+  blk_remap_t factory_kept[$];
   settle();
   journal_quiet();
   u_flash.keep_contents = 1;
@@ -311,13 +323,14 @@ task automatic reformat(input bit keep);
   u_image.bad_block.delete();
   u_image.retired_sb.delete();
 
-  // The start-up lists the factory table with the flash model again, which must not count the
-  // factory spares twice when the format keeps the old table
-  spares_kept = u_flash.spares_used;
+  // Software lists no factory block for a format that keeps the old table, whose entries
+  // already hold them. A listed block would take a new spare.
+  factory_kept = bad_blocks;
+  if (keep) bad_blocks.delete();
   format_keep_bad = keep;
   start_up();
   format_keep_bad = 0;
-  if (keep) u_flash.spares_used = spares_kept;
+  bad_blocks = factory_kept;
 
   check_formatted_table(keep);
   apb_read(REG_FREE_COUNT, value);
@@ -330,18 +343,21 @@ task automatic reformat(input bit keep);
 endtask
 
 // The block table the format leaves. An entry whose block the bench knows to be served by a spare
-// is remapped with that spare at switch page 0, and every other entry is fresh. Entries of a
-// retired superblock are left out.
+// is remapped with that spare at switch page 0, and every other entry is fresh. A kept format
+// keeps the retired bit, which at least one entry of each retired superblock holds.
 function automatic void check_formatted_table(input bit keep);
   logic [63:0] entry;
   logic [63:0] want;
+  logic [63:0] mask;
   int unsigned block;
   int unsigned shown_entries;
   int unsigned remapped;
+  bit retired_bit;
   shown_entries = 0;
   remapped = 0;
   for (int unsigned sb = 0; sb < SUPERBLOCKS; sb++) begin
-    if (keep && u_flash.retired_sb.exists(sb)) continue;
+    mask = keep && u_flash.retired_sb.exists(sb) ? ~(64'd1 << 36) : '1;
+    retired_bit = 0;
     for (int unsigned die = 0; die < DIES; die++) begin
       for (int unsigned plane = 0; plane < PLANES; plane++) begin
         block = serving_block(die, plane, sb);
@@ -353,11 +369,15 @@ function automatic void check_formatted_table(input bit keep);
           remapped++;
         end
         entry = jw_entry_now[MAP_PAGES+(longint'(sb)*DIES+die)*PLANES+plane];
-        if (entry != want && shown_entries++ < 8) begin
+        if (entry[36]) retired_bit = 1;
+        if (((entry ^ want) & mask) != 0 && shown_entries++ < 8) begin
           fail($sformatf("block-table entry of superblock %0d die %0d plane %0d reads %016h after the %0s format, expected %016h",
                          sb, die, plane, entry, keep ? "kept" : "plain", want));
         end
       end
+    end
+    if (keep && u_flash.retired_sb.exists(sb) && !retired_bit) begin
+      fail($sformatf("no entry of retired superblock %0d holds the retired bit after the kept format", sb));
     end
   end
   $display("COVER %0s format: %0d remapped entries expected, %0d retired superblocks",
@@ -430,6 +450,7 @@ task automatic test_keep_bad_format(input bit plain);
   churn(3000, span, 48);
   settle();
   check_journal_end();
-  $display("COVER %0d remaps in order over the test", remaps_in_order);
+  $display("COVER %0d remaps in order and %0d with the retired bit over the test", remaps_in_order,
+           retire_records);
   audit(1);
 endtask
