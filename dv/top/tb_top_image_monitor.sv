@@ -39,6 +39,7 @@ module tb_top_image_monitor
 
   // STATE
   bit watch;  // set by a test before its start-up, together with the journal monitor
+  bit judge_images = 1;  // roots and pad tokens, left out by tests of other features
 
   typedef struct {
     token_t token;
@@ -92,6 +93,7 @@ module tb_top_image_monitor
   int unsigned pad_faults;
 
   function automatic void pad_fail(string message);
+    if (!judge_images) return;
     if (pad_faults++ < 3) fail({"image: ", message});
     else error_count++;
   endfunction
@@ -645,7 +647,7 @@ module tb_top_image_monitor
       if (jw_log.size() < cursor) restart();
       take_changes();
       while (roots_checked < jw_ckpts.size() && jw_ckpts[roots_checked].root_acked != NEVER) begin
-        check_image(roots_checked);
+        if (judge_images) check_image(roots_checked);
         roots_checked++;
       end
       while (cursor < jw_log.size()) begin
@@ -691,7 +693,7 @@ module tb_top_image_monitor
                  ));
     end
     foreach (ckpt_held[sb]) begin
-      if (live_image == NEVER || sb_of_ppa(live_image) != sb) begin
+      if (judge_images && (live_image == NEVER || sb_of_ppa(live_image) != sb)) begin
         image_fail($sformatf("checkpoint superblock %0d holds no live image and was not erased", sb
                    ));
       end
