@@ -16,6 +16,27 @@ journal connected, so each depends on the timing of one event and is the first
 place to look when a change of the map stream or of the flash model makes it
 fail.
 
+The image tests of ``top_gc`` fail until checkpoint images are built. They were
+run against the RTL with the kept bad blocks merged and without images.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Reason
+   * - ``top_gc/image_mixed_traffic``, ``image_rollover``,
+       ``image_gc_pressure``
+     - Every root names no image (part 0 holds 0x7FFF_FFFF). Pads are
+       programmed with token id 0x7FFF_FFFF, where the interface gives a pad
+       id 0, version 0 and source 0, so every padded unit of a host, GC or map
+       stream carries the token of image slot 0.
+   * - ``top_gc/image_program_fail``, ``image_program_fail_no_spare``,
+       ``image_erase_fail``
+     - No checkpoint superblock is opened within 500,000 cycles, so no fault
+       can be placed on an image program or on the erase of a checkpoint
+       superblock. The roots name no image.
+
 Not built
 =========
 
@@ -309,6 +330,29 @@ Weaknesses
 
    * - Item
      - Reason
+   * - An image that does not fit in the units left
+     - At ``top_gc`` an image takes exactly one program unit, so the image
+       that does not fit meets a full checkpoint superblock with no unit left.
+       The case of a few units left (8 after 56 images at ``top``) is not run.
+   * - Image content against the tables
+     - The image monitor copies each image frame when its program arrives and
+       accepts any value that the entry held from the last change journaled
+       before the start record up to that arrival. An image read through the
+       on-chip copies of mm_gtd and mm_blk, from frames other than
+       ``DIR_BASE`` and ``BLK_BASE``, is flagged by the source check, even
+       though J4 allows it.
+   * - Later formats in the keep_bad tests
+     - The bench takes the flash as erased by software before the second and
+       third format, and a reset comes before each. A format that starts
+       without a reset after traffic is not tested, and neither is a
+       superblock retired at its erase before a kept format (the tests retire
+       one by a refused remap, which only marks it).
+   * - Retired bit at the erase step
+     - The journal monitor accepts a block-table change at an erase only when
+       the erase count changes and bits 36:0 at most lose a switch page. The
+       retired bit that the erase step of a retirement writes into every entry
+       would be flagged as a change without a ``JR_REMAP``. The keep_bad tests
+       retire no superblock at its erase, so this has not been run.
    * - Size of the replay queues of mm_alloc
      - Each stream has a replay queue as deep as the slots of the program
        table, so that no queue can fill while its stream waits for the next

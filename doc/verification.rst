@@ -487,6 +487,140 @@ directory records of mm_gtd), ``checkpoint_flush_storm`` and
 most also on the position of the erase count in ``JR_SB_ERASE``. Each ran
 under 30 CPU-seconds.
 
+Image monitor
+-------------
+
+``dv/top/tb_top_image_monitor.sv`` follows the checkpoint images. It watches
+the flash work and status ports and takes the records of the journal monitor,
+so a test turns it on together with ``journal_watch``. The journal monitor
+also hands it every change of a directory or block-table entry in DRAM, with
+its cycle, and the monitor keeps that history from the format on.
+
+A checkpoint superblock is one whose latest ``JR_SB_OPEN`` carries the
+checkpoint flag, until its ``JR_SB_ERASE``. At the flash ports the monitor
+checks the following:
+
+- Every slot programmed into a checkpoint superblock carries token kind 3,
+  with id 0x7FFF_FFFF (image slot) or 0 (pad). A token of kind 3 outside a
+  checkpoint superblock must be a pad, and every pad, wherever it lies, must
+  carry id 0, version 0 and source frame 0.
+- The monitor copies the 4 KiB source frame of each image slot when the
+  program arrives, which is the earliest moment a channel controller may read
+  it.
+- No read reaches a checkpoint superblock, so it is never read as a GC
+  victim, neither for its summary nor for a relocation.
+- No erase reaches a checkpoint superblock that holds the live image (named
+  by the latest acknowledged root) or an image slot programmed since the
+  start record of the running checkpoint. The image before the live one is
+  therefore kept until the root of the newer image is acknowledged.
+
+In the journal, a close record of a checkpoint superblock must carry the
+checkpoint flag, and no other close record may carry it. At the acknowledge of
+every root the monitor checks the image that part 0 names:
+
+- Part 0 names an image (0x7FFF_FFFF fails), at the first slot of a program
+  unit, and all D + B slots of the image lie in one checkpoint superblock that
+  has not been erased since.
+- Image slot i lies at the named PPA plus i, carries version i and was
+  sourced from ``DIR_BASE`` + i x 4,096 for i below D and from ``BLK_BASE`` +
+  (i - D) x 4,096 after that. It arrived after the start record was written,
+  and its program status was accepted without a fail before root part 0 was
+  written. The slots after the image in its last unit are pads.
+- Each directory entry and each block-table entry (bits 52:0, since valid
+  counts are never taken from an image) in the copied frame is judged against
+  the history. The last record written before the start record that sets the
+  entry (``JR_DIR_DELTA``, ``JR_MAP_LOST``, ``JR_SB_ERASE`` or ``JR_REMAP``)
+  must have reached DRAM before the slot arrived. From the later of that cycle
+  and the start record, any value the entry held up to the arrival is
+  accepted, because J4 lets a change journaled after the start be in the
+  image. A map-page relocation by GC, which has no record, is accepted the
+  same way.
+
+At the end of a test, once the journal is quiet, every acknowledged root must
+have been judged, the test must have seen its least number of good images, and
+every checkpoint superblock other than the one that holds the live image must
+have been erased (R2-2).
+
+For the tests of grown bad blocks, a test hands the monitor the blocks and
+superblocks that the specification calls bad after a format that keeps them.
+Any program or erase of one of them is then flagged.
+
+Image and kept-bad-block tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests run on ``top_gc`` in fast flash mode with the journal monitor and the
+image monitor on. At this geometry an image is one directory slot and one
+block-table slot, and a program unit holds four slots, so a checkpoint
+superblock takes 64 images. A ``JOURNAL_HIGH`` of 8 lets a few trims start the
+next checkpoint, and the checkpoints stop when the traffic does. Fault rules on
+the pads stream of the flash model, limited to the checkpoint superblock,
+reach the image programs only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``image_mixed_traffic``
+     - Random reads, writes, trims and flushes over ten superblocks of LPNs
+       with the raised GC watermarks and ``CKPT_CLOSES`` = 2. At least four
+       good images, then the journal end checks and the audit.
+   * - ``image_rollover``
+     - Trims and writes until 68 roots are acknowledged, so the images fill a
+       checkpoint superblock. The image that finds no unit left starts a new
+       superblock, and the old one must be erased. ``image_rollover_twice``
+       in ``suite=long`` fills two (``+rollovers=2``). At ``top_gc`` an image
+       fills one unit exactly, so the image that does not fit finds no unit
+       left at all.
+   * - ``image_program_fail``
+     - One plane of an image program fails once the first checkpoint
+       superblock is open. The image must be written again and a later root
+       must name the copy that completed. The fail outcome is compared with
+       the counters.
+   * - ``image_program_fail_no_spare``
+     - The same with ``SPARE_LIMIT`` = 0, so the image goes to a new
+       checkpoint superblock and the old one must be marked for retirement.
+   * - ``image_erase_fail``
+     - One plane of the first checkpoint superblock fails its erase, which
+       comes after 64 images. The fail outcome is compared with the counters.
+   * - ``image_gc_pressure``
+     - Writes, trims and checkpoints at the raised GC watermarks. A checkpoint
+       superblock holds no valid slot, so it would be the first victim of a
+       greedy choice. At least 20 victims and one closed checkpoint superblock
+       are needed.
+   * - ``keep_bad_format``
+     - Eight factory bad blocks, then a program fail with a spare, an erase
+       fail with a spare and a program fail on the last page (a refused remap
+       that marks the superblock) under traffic. A reset follows, and a
+       start-up whose format sets ``CTRL`` bits 1 and 2 with
+       ``BAD_TABLE_COUNT`` = 0. The block table must hold every block the
+       bench knows to be served by a spare as remapped with that spare at
+       switch page 0, every other entry fresh, and the retired bit in at least
+       one entry of each retired superblock. ``FREE_COUNT`` must be its value
+       after the first format less the retired superblocks. After it, a
+       program fail must take the next spare above the kept ones, no program
+       or erase may reach a failed block or a retired superblock, no retired
+       superblock may be opened, and a full read-back ends the test.
+   * - ``keep_bad_then_plain_format``
+     - As ``keep_bad_format``, then a reset and a format with ``CTRL`` bit 2
+       clear and the factory table listed again. The grown bad blocks are
+       forgotten, so the table must hold the factory spares only and
+       ``FREE_COUNT`` must be back at its first value. A new program fail must
+       take the first spare after the factory ones, which an earlier fail may
+       have used. A full read-back ends the test.
+
+The last two tests turn off the judging of roots and pad tokens, so that they
+fail on the keeping of bad blocks only. Every ``JR_REMAP`` of them must name
+the spare that the flash model handed out for that position, which it takes in
+the order of the fail statuses and keeps counting across a kept format. A
+``JR_REMAP`` with the retired bit names no new spare and is accepted for a
+superblock that the flash model holds marked or retired. The reset before each
+later format clears the retire marks of mm_blk and the spare counts of mm_fail,
+so the format must find both in the old table. The bench takes the flash as
+erased by software before each format and keeps what it knows of bad blocks
+only across a kept format.
+
 Geometries
 ----------
 

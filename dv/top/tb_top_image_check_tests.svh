@@ -108,6 +108,7 @@ task automatic test_image_program_fail(input bit no_spare);
   sb = newest_ckpt_superblock();
   if (sb < 0) begin
     fail("no checkpoint superblock was opened");
+    settle();
     return;
   end
   u_flash.add_fault(0, PADS_STREAM, sb, -1, -1, ONE_PLANE, 1);
@@ -138,6 +139,7 @@ task automatic test_image_erase_fail();
   sb = newest_ckpt_superblock();
   if (sb < 0) begin
     fail("no checkpoint superblock was opened");
+    settle();
     return;
   end
   u_flash.add_fault(1, STREAM_ANY_CODE, sb, 1 % DIES, -1, ONE_PLANE, 1);
