@@ -26,13 +26,13 @@ run against the RTL with the kept bad blocks merged and without images.
    * - Test
      - Reason
    * - ``top_gc/image_mixed_traffic``, ``image_rollover``,
-       ``image_gc_pressure``
+       ``image_check_gc_pressure``
      - Every root names no image (part 0 holds 0x7FFF_FFFF). Pads are
        programmed with token id 0x7FFF_FFFF, where the interface gives a pad
        id 0, version 0 and source 0, so every padded unit of a host, GC or map
        stream carries the token of image slot 0.
-   * - ``top_gc/image_program_fail``, ``image_program_fail_no_spare``,
-       ``image_erase_fail``
+   * - ``top_gc/image_check_program_fail``,
+       ``image_check_program_fail_no_spare``, ``image_check_erase_fail``
      - No checkpoint superblock is opened within 500,000 cycles, so no fault
        can be placed on an image program or on the erase of a checkpoint
        superblock. The roots name no image.
@@ -80,8 +80,8 @@ Not built
        superblock whose entries hold the bit. mm_rebuild_apply replays that
        record by value, but the rebuild is not connected, so no test cuts the
        power between a refusal and the erase.
-   * - Full images in checkpoint superblocks (R2-2), the rebuild, the map-copy
-       stamp of DR-15, the map-token check of DR-13 and the recount of DR-14
+   * - The rebuild, the map-copy stamp of DR-15, the map-token check of DR-13
+       and the recount of DR-14
      - Third release. The map does not survive a power cut or a reset. After a
        reset the writer starts again at slot 0 with sequence 0, because taking
        up the old head belongs to the rebuild.
@@ -102,7 +102,8 @@ Not built
          the journal alone, and in mm_blk the load of its superblock table
          from the applier's read port (``rebuild_blk_sb_state``) and the
          recounted block table
-       - the load of the full image named by the root (images are not built)
+       - the load of the image named by the root (images are written, and
+         nothing reads them yet)
        - the token scan (step 3) and the layout of its part of the rebuild
          region, for which the flash status also needs a way to report an
          erased page
@@ -353,6 +354,23 @@ Weaknesses
        retired bit that the erase step of a retirement writes into every entry
        would be flagged as a change without a ``JR_REMAP``. The keep_bad tests
        retire no superblock at its erase, so this has not been run.
+   * - Write fence of the checkpoint image
+     - The image waits until mm_gtd has no entry write queued or unanswered,
+       the erase step of mm_blk is idle and mm_fail is not busy, for four
+       cycles in a row. Under steady write-back or erase traffic this can take
+       long, and the checkpoint keeps running meanwhile. No test measures the
+       wait. The four cycles cover the path of an erase acknowledge through
+       mm_gc to the erase step, which is a timing argument and not a
+       handshake.
+   * - Image contents against DRAM
+     - The top-level tests check the source frame and token of every image
+       slot and the place of the image, not the bytes the flash model would
+       have read, because the flash model keeps no data of a kind-3 slot.
+   * - Checkpoint superblock at the end of its units
+     - A program fail in the last unit of a checkpoint superblock has no
+       switch page left. It is reported as outside the superblock, so the
+       plane is left without a spare and the superblock is retired at its
+       erase, although a spare may have been free.
    * - Size of the replay queues of mm_alloc
      - Each stream has a replay queue as deep as the slots of the program
        table, so that no queue can fill while its stream waits for the next

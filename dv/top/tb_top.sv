@@ -1376,6 +1376,7 @@ module tb_top
   `include "tb_top_flush_tests.svh"
   `include "tb_top_image_check_tests.svh"
   `include "tb_top_keepbad_tests.svh"
+  `include "tb_top_image_tests.svh"
 
   // WATCHDOG AND RESULT
   longint unsigned max_cycles;
@@ -1547,13 +1548,17 @@ module tb_top
       "writeback_pass_reads": test_writeback_pass_reads();
       "image_mixed_traffic": test_image_mixed_traffic();
       "image_rollover": test_image_rollover();
-      "image_program_fail": test_image_program_fail(0);
-      "image_program_fail_no_spare": test_image_program_fail(1);
-      "image_erase_fail": test_image_erase_fail();
-      "image_gc_pressure": test_image_gc_pressure();
+      "image_check_program_fail": test_image_check_program_fail(0);
+      "image_check_program_fail_no_spare": test_image_check_program_fail(1);
+      "image_check_erase_fail": test_image_check_erase_fail();
+      "image_check_gc_pressure": test_image_check_gc_pressure();
       "keep_bad_format": test_keep_bad_format(0);
       "keep_bad_then_plain_format": test_keep_bad_format(1);
       "keep_bad_blocks": test_keep_bad_blocks();
+      "image_checkpoints": test_image_checkpoints();
+      "image_gc_pressure": test_image_gc_pressure();
+      "image_program_fail": test_image_program_fail();
+      "image_erase_fail": test_image_erase_fail();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

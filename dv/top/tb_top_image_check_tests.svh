@@ -2,23 +2,23 @@
 // Stream code that the flash model gives a program holding pads only, which is what an image
 // program looks like at the port
 localparam int PADS_STREAM = 5;
-localparam longint unsigned IMAGE_DIR_SLOTS = (MAP_PAGES * 4 + 4095) / 4096;
-localparam longint unsigned IMAGE_BLK_SLOTS = (BLOCKS * 8 + 4095) / 4096;
-localparam longint unsigned IMAGE_UNITS =
-    (IMAGE_DIR_SLOTS + IMAGE_BLK_SLOTS + UNIT_SLOTS - 1) / UNIT_SLOTS;
-localparam longint unsigned IMAGES_PER_SB = SLOTS_PER_SB / UNIT_SLOTS / IMAGE_UNITS;
+localparam longint unsigned MONITOR_DIR_SLOTS = (MAP_PAGES * 4 + 4095) / 4096;
+localparam longint unsigned MONITOR_BLK_SLOTS = (BLOCKS * 8 + 4095) / 4096;
+localparam longint unsigned MONITOR_IMAGE_UNITS =
+    (MONITOR_DIR_SLOTS + MONITOR_BLK_SLOTS + UNIT_SLOTS - 1) / UNIT_SLOTS;
+localparam longint unsigned IMAGES_PER_SB = SLOTS_PER_SB / UNIT_SLOTS / MONITOR_IMAGE_UNITS;
 
 // A small JOURNAL_HIGH, so that a few trim records start the next checkpoint and the stream of
 // checkpoints stops when the traffic does
 localparam int unsigned IMAGE_JOURNAL_HIGH = 8;
 
-task automatic image_start();
+task automatic monitor_start();
   journal_start();
   jw_keep_changes = 1;
   u_image.watch = 1;
 endtask
 
-task automatic image_finish(input int unsigned least_images);
+task automatic monitor_finish(input int unsigned least_images);
   check_journal_end();
   u_image.finish(least_images);
 endtask
@@ -60,13 +60,13 @@ task automatic test_image_mixed_traffic();
   gc_settings(RAISED_LOW, CRITICAL_MIN);
   ckpt_closes_setting = 2;
   flash_fast = 1;
-  image_start();
+  monitor_start();
   start_up();
   span = DATA_SLOTS * 10;
   fill_sequential(0, span, 16);
   random_traffic(3000, 0, span, 16, 48, 30, 55, 10);
   settle();
-  image_finish(4);
+  monitor_finish(4);
   audit(0);
 endtask
 
@@ -80,12 +80,12 @@ task automatic test_image_rollover();
   images = rollovers * IMAGES_PER_SB + 4;
   journal_high_setting = IMAGE_JOURNAL_HIGH;
   flash_fast = 1;
-  image_start();
+  monitor_start();
   start_up();
-  $display("COVER %0d images of %0d units in a checkpoint superblock", IMAGES_PER_SB, IMAGE_UNITS);
+  $display("COVER %0d images of %0d units in a checkpoint superblock", IMAGES_PER_SB, MONITOR_IMAGE_UNITS);
   run_checkpoints(images, DATA_SLOTS * 4, 3000000);
   settle();
-  image_finish(images);
+  monitor_finish(images);
   if (u_image.ckpt_erases < rollovers) begin
     fail($sformatf("%0d checkpoint superblocks erased after %0d checkpoints", u_image.ckpt_erases,
                    jw_acked_checkpoints));
@@ -95,13 +95,13 @@ endtask
 
 // A failed program of an image. With a spare the image is written again at the next unit, and
 // without one in a new checkpoint superblock, and the root names the copy that completed.
-task automatic test_image_program_fail(input bit no_spare);
+task automatic test_image_check_program_fail(input bit no_spare);
   int sb;
   longint unsigned start;
   journal_high_setting = IMAGE_JOURNAL_HIGH;
   if (no_spare) spare_limit_setting = 0;
   flash_fast = 1;
-  image_start();
+  monitor_start();
   start_up();
   start = cycle;
   do trim_and_write(10, DATA_SLOTS * 4); while (newest_ckpt_superblock() < 0 && cycle - start < 500000);
@@ -117,7 +117,7 @@ task automatic test_image_program_fail(input bit no_spare);
   check_rules_used();
   run_checkpoints(jw_acked_checkpoints + 6, DATA_SLOTS * 4, 1000000);
   settle();
-  image_finish(4);
+  monitor_finish(4);
   if (no_spare && !u_flash.retired_sb.exists(sb) && !u_flash.retire_mark.exists(sb)) begin
     fail($sformatf("checkpoint superblock %0d lost a plane and is not marked for retirement", sb));
   end
@@ -126,13 +126,13 @@ task automatic test_image_program_fail(input bit no_spare);
 endtask
 
 // A failed erase of a checkpoint superblock once its images are no longer live
-task automatic test_image_erase_fail();
+task automatic test_image_check_erase_fail();
   int sb;
   longint unsigned start;
   longint unsigned bad_key;
   journal_high_setting = IMAGE_JOURNAL_HIGH;
   flash_fast = 1;
-  image_start();
+  monitor_start();
   start_up();
   start = cycle;
   do trim_and_write(10, DATA_SLOTS * 4); while (newest_ckpt_superblock() < 0 && cycle - start < 500000);
@@ -148,7 +148,7 @@ task automatic test_image_erase_fail();
   check_rules_used();
   run_checkpoints(jw_acked_checkpoints + 6, DATA_SLOTS * 4, 1000000);
   settle();
-  image_finish(IMAGES_PER_SB);
+  monitor_finish(IMAGES_PER_SB);
   if (u_flash.fault_log.size() > 0) begin
     bad_key = u_flash.block_key(u_flash.fault_log[0].die, u_flash.fault_log[0].plane,
                                 u_flash.fault_log[0].block);
@@ -162,13 +162,13 @@ endtask
 
 // GC at the critical watermark while checkpoint superblocks open, fill and close. A checkpoint
 // superblock holds no valid slot, so to a greedy choice it would be the best victim of all.
-task automatic test_image_gc_pressure();
+task automatic test_image_check_gc_pressure();
   longint unsigned span;
   gc_stats_t stats;
   gc_settings(RAISED_LOW, CRITICAL_MIN);
   journal_high_setting = IMAGE_JOURNAL_HIGH;
   flash_fast = 1;
-  image_start();
+  monitor_start();
   start_up();
   span = DATA_SLOTS * 10;
   fill_sequential(0, span, 16);
@@ -178,7 +178,7 @@ task automatic test_image_gc_pressure();
   join
   run_checkpoints(IMAGES_PER_SB + 4, span, 3000000);
   settle();
-  image_finish(IMAGES_PER_SB + 4);
+  monitor_finish(IMAGES_PER_SB + 4);
   read_gc_stats(stats);
   if (stats.victims < 20) fail($sformatf("only %0d GC victims", stats.victims));
   if (u_image.ckpt_closes == 0) fail("no checkpoint superblock was closed");
@@ -395,7 +395,7 @@ task automatic test_keep_bad_format(input bit plain);
   gc_settings(RAISED_LOW, CRITICAL_MIN);
   flash_fast = 1;
   choose_bad_blocks(1);
-  image_start();
+  monitor_start();
   u_image.judge_images = 0;
   remap_watch = 1;
   start_up();
