@@ -16,26 +16,13 @@ journal connected, so each depends on the timing of one event and is the first
 place to look when a change of the map stream or of the flash model makes it
 fail.
 
-The image tests of ``top_gc`` fail until checkpoint images are built. They were
-run against the RTL with the kept bad blocks merged and without images.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - Test
-     - Reason
-   * - ``top_gc/image_mixed_traffic``, ``image_rollover``,
-       ``image_check_gc_pressure``
-     - Every root names no image (part 0 holds 0x7FFF_FFFF). Pads are
-       programmed with token id 0x7FFF_FFFF, where the interface gives a pad
-       id 0, version 0 and source 0, so every padded unit of a host, GC or map
-       stream carries the token of image slot 0.
-   * - ``top_gc/image_check_program_fail``,
-       ``image_check_program_fail_no_spare``, ``image_check_erase_fail``
-     - No checkpoint superblock is opened within 500,000 cycles, so no fault
-       can be placed on an image program or on the erase of a checkpoint
-       superblock. The roots name no image.
+The image tests of this branch fail on one check only. Pads are programmed
+with token id 0x7FFF_FFFF, where the interface gives a pad id 0, version 0 and
+source 0, so every padded unit of a host, GC or map stream carries the token of
+image slot 0 (kind 3, id 0x7FFF_FFFF, version 0). Every image they judged was
+good. The tests are ``top_gc/image_mixed_traffic``, ``image_rollover``,
+``image_check_program_fail``, ``image_check_program_fail_no_spare``,
+``image_check_erase_fail`` and ``image_check_gc_pressure``.
 
 Not built
 =========
@@ -348,12 +335,6 @@ Weaknesses
        without a reset after traffic is not tested, and neither is a
        superblock retired at its erase before a kept format (the tests retire
        one by a refused remap, which only marks it).
-   * - Retired bit at the erase step
-     - The journal monitor accepts a block-table change at an erase only when
-       the erase count changes and bits 36:0 at most lose a switch page. The
-       retired bit that the erase step of a retirement writes into every entry
-       would be flagged as a change without a ``JR_REMAP``. The keep_bad tests
-       retire no superblock at its erase, so this has not been run.
    * - Write fence of the checkpoint image
      - The image waits until mm_gtd has no entry write queued or unanswered,
        the erase step of mm_blk is idle and mm_fail is not busy, for four

@@ -620,6 +620,55 @@ so the format must find both in the old table. The bench takes the flash as
 erased by software before each format and keeps what it knows of bad blocks
 only across a kept format.
 
+Results of the image and kept-bad-block tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran the tests with ``scripts/run_tests.py`` on the ``top_gc`` build of this
+branch, with the images and the kept bad blocks of the designers merged. The
+CPU seconds are those of the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 50 16
+
+   * - Test
+     - Result
+     - CPU s
+   * - ``image_mixed_traffic``
+     - 12 good images, 6,228 entries judged, fails on pad tokens
+     - 21
+   * - ``image_rollover``
+     - 70 good images, one checkpoint superblock closed and erased, fails on
+       pad tokens
+     - 13
+   * - ``image_check_program_fail``
+     - one failed image unit, the image written again in the same superblock
+       on the spare, 9 good images, fails on pad tokens
+     - 3.0
+   * - ``image_check_program_fail_no_spare``
+     - the image moved to a new checkpoint superblock, the old one erased and
+       retired, 9 good images, fails on pad tokens
+     - 3.2
+   * - ``image_check_erase_fail``
+     - the erase of checkpoint superblock 4 failed on die 1 and took spare
+       128, 73 good images, fails on pad tokens
+     - 15
+   * - ``image_check_gc_pressure``
+     - 26 GC victims, none of them a checkpoint superblock, 70 good images,
+       fails on pad tokens
+     - 20
+   * - ``keep_bad_format``
+     - passed, 9 remapped entries and one retired superblock kept
+     - 24
+   * - ``keep_bad_then_plain_format``
+     - passed, 8 factory entries after the plain format, 4 remaps in order and
+       one retired bit
+     - 44
+
+Against the RTL without images, every root named no image and the three fault
+tests found no checkpoint superblock, as expected. The ``top`` geometry was not
+run.
+
 Geometries
 ----------
 
