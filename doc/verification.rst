@@ -669,6 +669,12 @@ Against the RTL without images, every root named no image and the three fault
 tests found no checkpoint superblock, as expected. The ``top`` geometry was not
 run.
 
+To see that the content check can fail, we ran ``image_rollover`` once on a
+copy of the bench whose monitor flipped the lowest erase-count bit of block 0
+in the copied frame of checkpoint 5 and bit 3 of the directory entry of map
+page 0 in that of checkpoint 9. The monitor flagged both images and judged the
+other 68 good.
+
 Geometries
 ----------
 
