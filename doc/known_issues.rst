@@ -90,6 +90,13 @@ but the read-back after it fails. They are listed in ``dv/known_failures.txt``.
      - ``suite=long``, not run in this landing. It needs a rebuild that
        recovers, and with images not built its classes ``CUT_CKPT_IMAGE`` and
        ``CUT_IMAGE_PROGRAM`` can get no cut.
+The image tests of this branch fail on one check only. Pads are programmed
+with token id 0x7FFF_FFFF, where the interface gives a pad id 0, version 0 and
+source 0, so every padded unit of a host, GC or map stream carries the token of
+image slot 0 (kind 3, id 0x7FFF_FFFF, version 0). Every image they judged was
+good. The tests are ``top_gc/image_mixed_traffic``, ``image_rollover``,
+``image_check_program_fail``, ``image_check_program_fail_no_spare``,
+``image_check_erase_fail`` and ``image_check_gc_pressure``.
 
 Not built
 =========
@@ -141,6 +148,8 @@ Not built
        retires the superblock. After a cut between the two, nothing tells
        the rebuild that a plane of the superblock has no spare, and the
        superblock goes back to the pool at its next erase.
+       record by value, but the rebuild is not connected, so no test cuts the
+       power between a refusal and the erase.
    * - The rebuild, the map-copy stamp of DR-15, the map-token check of DR-13
        and the recount of DR-14
      - Third release. The map does not survive a power cut or a reset. After a
@@ -466,6 +475,23 @@ Weaknesses
        2,000 cycles, and the checkpoint steps on the journal region and the
        image programs at the flash port. A cut next to the edge of a step can
        be counted in the step before or after it.
+   * - An image that does not fit in the units left
+     - At ``top_gc`` an image takes exactly one program unit, so the image
+       that does not fit meets a full checkpoint superblock with no unit left.
+       The case of a few units left (8 after 56 images at ``top``) is not run.
+   * - Image content against the tables
+     - The image monitor copies each image frame when its program arrives and
+       accepts any value that the entry held from the last change journaled
+       before the start record up to that arrival. An image read through the
+       on-chip copies of mm_gtd and mm_blk, from frames other than
+       ``DIR_BASE`` and ``BLK_BASE``, is flagged by the source check, even
+       though J4 allows it.
+   * - Later formats in the keep_bad tests
+     - The bench takes the flash as erased by software before the second and
+       third format, and a reset comes before each. A format that starts
+       without a reset after traffic is not tested, and neither is a
+       superblock retired at its erase before a kept format (the tests retire
+       one by a refused remap, which only marks it).
    * - Write fence of the checkpoint image
      - The image waits until mm_gtd has no entry write queued or unanswered,
        the erase step of mm_blk is idle and mm_fail is not busy, for four
