@@ -1,4 +1,4 @@
-// Swap bench: random scans, maps and trim lists, with the final map checked against a model of the rule.
+// Swap bench: random scans, maps and trim lists, with the final map checked against a rule model.
 module tb_rebuild_swap;
   import mm_pkg::*;
 
@@ -14,6 +14,7 @@ module tb_rebuild_swap;
   localparam longint unsigned REBUILD_BASE = 64'h03_0000_0000;
   localparam int unsigned JOURNAL_SIZE = 8192;
   localparam longint unsigned TABLE_BASE = REBUILD_BASE + JOURNAL_SIZE + (1 << 20);
+  localparam frame_t READ_FRAME = frame_t'((REBUILD_BASE + JOURNAL_SIZE) >> 12);
   localparam int unsigned MAP_PAGES = 8;
   localparam int unsigned LPNS_PER_PAGE = 24;
 
@@ -235,11 +236,12 @@ module tb_rebuild_swap;
         flash_reads++;
         if (sb_scanned(sb) || sb_erased(sb)) begin
           foreign_reads++;
-          fail($sformatf("flash read of slot %h, whose superblock %0d is scanned or erased",
-                         flash_read.ppa, sb));
+          fail(
+              $sformatf(
+              "flash read of slot %h, whose superblock %0d is scanned or erased", flash_read.ppa, sb
+              ));
         end
-        if (flash_read.whole_page || flash_read.dest != frame_t'((REBUILD_BASE + JOURNAL_SIZE) >> 12))
-        begin
+        if (flash_read.whole_page || flash_read.dest != READ_FRAME) begin
           fail($sformatf("token read of %h into frame %h", flash_read.ppa, flash_read.dest));
         end
       end
@@ -255,13 +257,13 @@ module tb_rebuild_swap;
         ppa_t ppa;
         ppa = flash_pending[chosen].ppa;
         flash_done_valid <= 1'b1;
-        flash_done.ctx <= flash_pending[chosen].ctx;
+        flash_done.ctx   <= flash_pending[chosen].ctx;
         if (flash.exists(ppa)) begin
           flash_done.status <= flash[ppa].status;
-          flash_done.token <= flash[ppa].status == FS_OK ? flash[ppa].token : '0;
+          flash_done.token  <= flash[ppa].status == FS_OK ? flash[ppa].token : '0;
         end else begin
           flash_done.status <= FS_ERASED;
-          flash_done.token <= '0;
+          flash_done.token  <= '0;
         end
         flash_pending.delete(chosen);
         flash_due.delete(chosen);
@@ -274,7 +276,9 @@ module tb_rebuild_swap;
     version_t version;
     do begin
       version = centre - version_t'(spread) + version_t'($urandom % (2 * spread + 1));
-    end while (used_version.exists(version));
+    end while (used_version.exists(
+        version
+    ));
     used_version[version] = 1;
     return version;
   endfunction
@@ -285,8 +289,15 @@ module tb_rebuild_swap;
       int unsigned slot = $urandom % SLOTS_PER_SB;
       if (plane_page) slot &= ~32'd3;
       ppa = ppa_t'((sb << SLOT_BITS) | slot);
-    end while (used_slot.exists(ppa) || (plane_page && (used_slot.exists(ppa + 1) ||
-               used_slot.exists(ppa + 2) || used_slot.exists(ppa + 3))));
+    end while (used_slot.exists(
+        ppa
+    ) || (plane_page && (used_slot.exists(
+        ppa + 1
+    ) || used_slot.exists(
+        ppa + 2
+    ) || used_slot.exists(
+        ppa + 3
+    ))));
     used_slot[ppa] = 1;
     if (plane_page) begin
       used_slot[ppa+1] = 1;
@@ -349,7 +360,7 @@ module tb_rebuild_swap;
     if (mm_entry_is_ppa(entry)) begin
       target_kind_e kind = target_of(entry.value, lpn, threshold);
       every = kind == TARGET_OTHER;
-      none = kind == TARGET_UNREAD;
+      none  = kind == TARGET_UNREAD;
     end
     foreach (scanned_tokens[lpn][index]) begin
       version_t version = scanned_tokens[lpn][index].version;
@@ -371,8 +382,11 @@ module tb_rebuild_swap;
       version_t target_version;
       if (kind == JR_UNC && unc.map) continue;
       if (subject != lpn || version <= stamp) continue;
-      if (mm_entry_is_ppa(entry) && target_of(entry.value, lpn, target_version) == TARGET_SAME &&
-          target_version > version) begin
+      if (mm_entry_is_ppa(
+              entry
+          ) && target_of(
+              entry.value, lpn, target_version
+          ) == TARGET_SAME && target_version > version) begin
         continue;
       end
       entry = kind == JR_UNC ? MM_ENTRY_UNC : MM_ENTRY_UNMAPPED;
@@ -436,7 +450,7 @@ module tb_rebuild_swap;
         if (page_stamp[page] == '0) pick = page_copy[page] == 8 ? 0 : 1;
         lpns.push_back(lpn);
         scanned_tokens[lpn] = {};
-        scanned_slots[lpn] = {};
+        scanned_slots[lpn]  = {};
         case (pick)
           0: begin
             start_entry[lpn] = MM_ENTRY_UNMAPPED;
@@ -453,14 +467,16 @@ module tb_rebuild_swap;
           3, 4: begin
             // An older write of the LPN outside the scanned set
             ppa_t old = free_slot(random_sb(0), 0);
-            put_slot(old, FS_OK, '{kind: TOKEN_DATA, id: lpn, version: new_version(stamp - 50, 40)});
+            put_slot(old, FS_OK,
+                     '{kind: TOKEN_DATA, id: lpn, version: new_version(stamp - 50, 40)});
             start_entry[lpn] = '{wb: 1'b0, value: old};
             seen("older write in flash");
           end
           5: begin
             // A slot that now holds another LPN
             ppa_t old = free_slot(random_sb(0), 0);
-            put_slot(old, FS_OK, '{kind: TOKEN_DATA, id: lpn + 1, version: new_version(stamp, 40)});
+            put_slot(old, FS_OK,
+                     '{kind: TOKEN_DATA, id: lpn + 1, version: new_version(stamp, 40)});
             start_entry[lpn] = '{wb: 1'b0, value: old};
             seen("slot of another LPN");
           end
@@ -478,7 +494,7 @@ module tb_rebuild_swap;
           end
           8: begin
             // A write of the LPN in a scanned superblock, which the scan reports as a token too
-            ppa_t old = free_slot(random_sb(1), 0);
+            ppa_t   old = free_slot(random_sb(1), 0);
             token_t token = '{kind: TOKEN_DATA, id: lpn, version: new_version(stamp - 20, 15)};
             put_slot(old, FS_OK, token);
             scanned_tokens[lpn].push_back(token);
@@ -495,8 +511,8 @@ module tb_rebuild_swap;
           default: begin
             // Relocated by GC after the checkpoint with its version, and the victim erased in
             // the replay while its data is still in flash (DR-20)
-            ppa_t old = free_slot(($urandom % 3 == 0) ? 15 : 6 + $urandom % 2, 0);
-            ppa_t moved = free_slot(random_sb(1), 0);
+            ppa_t   old = free_slot(($urandom % 3 == 0) ? 15 : 6 + $urandom % 2, 0);
+            ppa_t   moved = free_slot(random_sb(1), 0);
             token_t token = '{kind: TOKEN_DATA, id: lpn, version: new_version(stamp - 30, 20)};
             put_slot(old, FS_OK, token);
             put_slot(moved, FS_OK, token);
@@ -507,7 +523,7 @@ module tb_rebuild_swap;
           end
         endcase
         for (int unsigned count = 0; count < tokens; count++) begin
-          ppa_t slot = free_slot(random_sb(1), 0);
+          ppa_t   slot = free_slot(random_sb(1), 0);
           token_t token = '{kind: TOKEN_DATA, id: lpn, version: new_version(stamp, 60)};
           put_slot(slot, FS_OK, token);
           scanned_tokens[lpn].push_back(token);
@@ -577,11 +593,13 @@ module tb_rebuild_swap;
   // An interfering swap installs a token that the model would also install on the way to its
   // result, so the expected map does not change.
   function automatic bit interference_allowed(lpn_t lpn, int unsigned pick);
-    entry_t entry = start_entry[lpn];
+    entry_t   entry = start_entry[lpn];
     version_t version = scanned_tokens[lpn][pick].version;
     version_t target;
     if (!mm_entry_is_ppa(entry)) return version > page_stamp[mm_lpn_mpn(lpn)];
-    case (target_of(entry.value, lpn, target))
+    case (target_of(
+        entry.value, lpn, target
+    ))
       TARGET_OTHER: return 1;
       TARGET_SAME: return version > target;
       default: return 0;
@@ -590,15 +608,22 @@ module tb_rebuild_swap;
 
   task automatic check_round(int unsigned round);
     foreach (lpns[index]) begin
-      lpn_t lpn = lpns[index];
+      lpn_t   lpn = lpns[index];
       entry_t final_entry = u_xlt.entry_of(lpn);
       if (final_entry != expected[lpn]) begin
-        fail($sformatf("round %0d: LPN %0d ends at %h, expected %h (started at %h, %0d tokens)",
-                       round, lpn, final_entry, expected[lpn], start_entry[lpn],
-                       scanned_tokens[lpn].size()));
+        fail($sformatf(
+             "round %0d: LPN %0d ends at %h, expected %h (started at %h, %0d tokens)",
+             round,
+             lpn,
+             final_entry,
+             expected[lpn],
+             start_entry[lpn],
+             scanned_tokens[lpn].size()
+             ));
       end
       if (final_entry != start_entry[lpn]) seen("entry changed");
-      if (final_entry == MM_ENTRY_UNMAPPED && start_entry[lpn] != MM_ENTRY_UNMAPPED) seen("trimmed");
+      if (final_entry == MM_ENTRY_UNMAPPED && start_entry[lpn] != MM_ENTRY_UNMAPPED)
+        seen("trimmed");
       if (final_entry == MM_ENTRY_UNC && start_entry[lpn] != MM_ENTRY_UNC) seen("marked");
     end
     foreach (u_xlt.map[lpn]) begin
@@ -654,19 +679,29 @@ module tb_rebuild_swap;
       check_round(round);
     end
 
-    $display("%s: %0d lookups, %0d swaps, %0d won, %0d lost, %0d flash reads", test,
-             u_xlt.lookups, u_xlt.swaps, u_xlt.swaps_won, u_xlt.swaps - u_xlt.swaps_won,
-             flash_reads);
+    $display("%s: %0d lookups, %0d swaps, %0d won, %0d lost, %0d flash reads", test, u_xlt.lookups,
+             u_xlt.swaps, u_xlt.swaps_won, u_xlt.swaps - u_xlt.swaps_won, flash_reads);
     foreach (case_seen[name]) $display("  %s: %0d", name, case_seen[name]);
     if (interfere_percent > 0 && u_xlt.swaps == u_xlt.swaps_won) fail("no swap was lost");
     if (flash_reads == 0) fail("no slot was read from flash");
     if (!case_seen.exists("entry changed")) fail("no entry changed");
     if ($test$plusargs("every_case")) begin
-      string cases[$] = '{"first entry unmapped", "first entry uncorrectable",
-                          "first entry in the write buffer", "older write in flash",
-                          "slot of another LPN", "slot reads erased", "slot reads uncorrectable",
-                          "scanned write", "scanned slot unreadable or erased", "relocated",
-                          "copy scanned", "copy in flash", "copy unreadable", "no copy"};
+      string cases[$] = '{
+          "first entry unmapped",
+          "first entry uncorrectable",
+          "first entry in the write buffer",
+          "older write in flash",
+          "slot of another LPN",
+          "slot reads erased",
+          "slot reads uncorrectable",
+          "scanned write",
+          "scanned slot unreadable or erased",
+          "relocated",
+          "copy scanned",
+          "copy in flash",
+          "copy unreadable",
+          "no copy"
+      };
       foreach (cases[index]) begin
         if (!case_seen.exists(cases[index])) fail($sformatf("case never drawn: %s", cases[index]));
       end
