@@ -1536,7 +1536,10 @@ holds a newer write of the LPN. To force lost swaps, the map model can change
 an entry right after answering its lookup, to a scanned token that the model
 would install on the way to its result. At the end every LPN must hold its
 expected entry, no other LPN may have been touched, and no slot of a scanned
-or erased superblock may have been read from flash.
+or erased superblock may have been read from flash. With ``+recount`` a
+``mm_rebuild_count`` then runs on the same map and DRAM model, as step 7
+follows step 6, and every block count must match a tally of the final map and
+the directory.
 
 .. list-table::
    :header-rows: 1
@@ -1546,15 +1549,15 @@ or erased superblock may have been read from flash.
      - What it checks
    * - ``rebuild_swap/rule_cases``
      - 40 rounds with every kind of first entry and directory copy drawn at
-       least once.
+       least once, each followed by a recount.
    * - ``rebuild_swap/relocated``
      - 20 rounds, mostly relocated writes, without trims.
    * - ``rebuild_swap/trims_and_marks``
      - 20 rounds with four times as many trims and marks. At least one trim
        and one mark must take effect.
    * - ``rebuild_swap/lost_swaps``
-     - 20 rounds with the map changed after 60% of the lookups. At least one
-       swap must be lost.
+     - 20 rounds with the map changed after 60% of the lookups, each followed
+       by a recount. At least one swap must be lost.
    * - ``rebuild_swap/backpressure``
      - 10 rounds with lookups taken at 30%, flash reads at 30%, DRAM reads at
        40% with gaps, and long latencies.

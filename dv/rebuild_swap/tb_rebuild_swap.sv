@@ -11,6 +11,8 @@ module tb_rebuild_swap;
   localparam int unsigned SLOT_BITS = 8;  // slot, die and page bits at this geometry
   localparam int unsigned SLOTS_PER_SB = 1 << SLOT_BITS;
   localparam longint unsigned DIR_BASE = 64'h01_0000_0000;
+  localparam longint unsigned BLK_BASE = 64'h02_0000_0000;
+  localparam int unsigned BLOCKS = SUPERBLOCKS * CHANNELS * WAYS * PLANES;
   localparam longint unsigned REBUILD_BASE = 64'h03_0000_0000;
   localparam int unsigned JOURNAL_SIZE = 8192;
   localparam longint unsigned TABLE_BASE = REBUILD_BASE + JOURNAL_SIZE + (1 << 20);
@@ -74,6 +76,21 @@ module tb_rebuild_swap;
   logic b_valid;
   dram_b_t b;
   journal_seq_t trim_count;
+  logic count_start;
+  logic count_busy;
+  logic count_done;
+  logic count_xlt_valid;
+  xlt_req_t count_xlt;
+  logic swap_xlt_ready;
+  logic count_xlt_ready;
+  logic model_xlt_valid;
+  xlt_req_t model_xlt;
+  logic swap_ar_valid;
+  logic swap_ar_ready;
+  dram_a_t swap_ar;
+  logic count_ar_valid;
+  logic count_ar_ready;
+  dram_a_t count_ar;
 
   // SETTINGS
   string test;
@@ -92,6 +109,8 @@ module tb_rebuild_swap;
   entry_t expected[lpn_t];
   version_t page_stamp[int unsigned];
   int unsigned page_copy[int unsigned];
+  logic [31:0] directory_word[int unsigned];
+  bit recount;
   token_t scanned_tokens[lpn_t][$];
   ppa_t scanned_slots[lpn_t][$];
   logic [127:0] trim_list[$];
@@ -126,7 +145,7 @@ module tb_rebuild_swap;
       .sb_read                      (sb_read),
       .sb_state                     (sb_state),
       .rebuild_xlt_req_valid        (xlt_req_valid),
-      .rebuild_xlt_req_ready        (xlt_req_ready),
+      .rebuild_xlt_req_ready        (swap_xlt_ready),
       .rebuild_xlt_req              (xlt_req),
       .xlt_rebuild_rsp_valid        (xlt_rsp_valid),
       .xlt_rebuild_rsp              (xlt_rsp),
@@ -135,29 +154,68 @@ module tb_rebuild_swap;
       .rebuild_sched_read           (flash_read),
       .sched_rebuild_read_done_valid(flash_done_valid),
       .sched_rebuild_read_done      (flash_done),
-      .rebuild_dram_ar_valid        (ar_valid),
-      .rebuild_dram_ar_ready        (ar_ready),
-      .rebuild_dram_ar              (ar),
+      .rebuild_dram_ar_valid        (swap_ar_valid),
+      .rebuild_dram_ar_ready        (swap_ar_ready),
+      .rebuild_dram_ar              (swap_ar),
       .dram_rebuild_r_valid         (r_valid),
       .dram_rebuild_r               (r)
   );
 
-  tb_rebuild_xlt #(
-      .CREDITS(CONTEXTS)
-  ) u_xlt (
+  // The recount runs after the swaps on the same map and DRAM, as step 7 follows step 6
+  mm_rebuild_count #(
+      .CHANNELS       (CHANNELS),
+      .WAYS           (WAYS),
+      .PLANES         (PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
+      .SUPERBLOCKS    (SUPERBLOCKS),
+      .LOGICAL_PAGES  (MAP_PAGES * MM_ENTRIES_PER_MAP_PAGE),
+      .LOOKUPS        (16)
+  ) u_count (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .dir_base             (MM_DRAM_ADDR_W'(DIR_BASE)),
+      .blk_base             (MM_DRAM_ADDR_W'(BLK_BASE)),
+      .start                (count_start),
+      .busy                 (count_busy),
+      .done                 (count_done),
+      .rebuild_xlt_req_valid(count_xlt_valid),
+      .rebuild_xlt_req_ready(count_xlt_ready),
+      .rebuild_xlt_req      (count_xlt),
+      .xlt_rebuild_rsp_valid(xlt_rsp_valid),
+      .xlt_rebuild_rsp      (xlt_rsp),
+      .rebuild_dram_ar_valid(count_ar_valid),
+      .rebuild_dram_ar_ready(count_ar_ready),
+      .rebuild_dram_ar      (count_ar),
+      .dram_rebuild_r_valid (r_valid),
+      .dram_rebuild_r       (r),
+      .rebuild_dram_aw_valid(aw_valid),
+      .rebuild_dram_aw_ready(aw_ready),
+      .rebuild_dram_aw      (aw),
+      .rebuild_dram_w_valid (w_valid),
+      .rebuild_dram_w_ready (w_ready),
+      .rebuild_dram_w       (w),
+      .dram_rebuild_b_valid (b_valid),
+      .dram_rebuild_b       (b)
+  );
+
+  assign model_xlt_valid = count_busy ? count_xlt_valid : xlt_req_valid;
+  assign model_xlt = count_busy ? count_xlt : xlt_req;
+  assign swap_xlt_ready = xlt_req_ready && !count_busy;
+  assign count_xlt_ready = xlt_req_ready && count_busy;
+  assign ar_valid = count_busy ? count_ar_valid : swap_ar_valid;
+  assign ar = count_busy ? count_ar : swap_ar;
+  assign swap_ar_ready = ar_ready && !count_busy;
+  assign count_ar_ready = ar_ready && count_busy;
+
+  tb_rebuild_xlt u_xlt (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req_valid(xlt_req_valid),
+      .req_valid(model_xlt_valid),
       .req_ready(xlt_req_ready),
-      .req      (xlt_req),
+      .req      (model_xlt),
       .rsp_valid(xlt_rsp_valid),
       .rsp      (xlt_rsp)
   );
-
-  assign aw_valid = 1'b0;
-  assign aw = '0;
-  assign w_valid = 1'b0;
-  assign w = '0;
 
   tb_rebuild_dram u_dram (
       .clk     (clk),
@@ -402,6 +460,7 @@ module tb_rebuild_swap;
     expected.delete();
     page_stamp.delete();
     page_copy.delete();
+    directory_word.delete();
     scanned_tokens.delete();
     scanned_slots.delete();
     trim_list.delete();
@@ -436,6 +495,7 @@ module tb_rebuild_swap;
         seen("no copy");
       end
       poke_word(DIR_BASE + page * 4, word);
+      directory_word[page] = word;
     end
 
     // LPNs, each with its first entry, scanned tokens and trims
@@ -631,6 +691,70 @@ module tb_rebuild_swap;
     end
   endtask
 
+  // RECOUNT
+  // Block b is superblock b / 4 and die b mod 4 at this geometry, taken from the PPA fields of the
+  // interface document. Every entry with a PPA counts one and every directory copy four.
+  function automatic int unsigned block_of(ppa_t ppa);
+    return (int'(ppa) >> SLOT_BITS) * CHANNELS * WAYS * PLANES + ((int'(ppa) >> 2) % (CHANNELS * WAYS));
+  endfunction
+
+  task automatic run_recount(int unsigned round);
+    int unsigned tally[BLOCKS];
+    logic [52:0] kept[BLOCKS];
+    longint unsigned total = 0;
+    longint unsigned expected_total = 0;
+    int unsigned done_pulses = 0;
+    foreach (tally[block]) tally[block] = 0;
+    foreach (u_xlt.map[lpn]) begin
+      if (mm_entry_is_ppa(u_xlt.map[lpn])) tally[block_of(u_xlt.map[lpn].value)]++;
+    end
+    foreach (directory_word[page]) begin
+      if (mm_entry_is_ppa(entry_t'(directory_word[page]))) begin
+        tally[block_of(ppa_t'(directory_word[page]))] += 4;
+      end
+    end
+    for (int unsigned block = 0; block < BLOCKS; block++) begin
+      logic [255:0] line = u_dram.peek(BLK_BASE + (block / 4) * 32);
+      logic [ 63:0] entry = {$urandom, $urandom};
+      line[(block%4)*64+:64] = entry;
+      kept[block] = entry[52:0];
+      u_dram.poke(BLK_BASE + (block / 4) * 32, line);
+      expected_total += tally[block];
+    end
+    @(posedge clk);
+    count_start <= 1'b1;
+    @(posedge clk);
+    count_start <= 1'b0;
+    for (int unsigned cycle = 0; cycle < 2000000; cycle++) begin
+      @(posedge clk);
+      if (count_done) done_pulses++;
+      if (done_pulses > 0 && !count_busy) break;
+    end
+    repeat (5) @(posedge clk);
+    if (done_pulses != 1) fail($sformatf("round %0d: %0d recount done pulses", round, done_pulses));
+    if (!u_xlt.quiet() || !u_dram.quiet())
+      fail($sformatf("round %0d: recount traffic left", round));
+    for (int unsigned block = 0; block < BLOCKS; block++) begin
+      logic [255:0] line = u_dram.peek(BLK_BASE + (block / 4) * 32);
+      logic [ 63:0] entry = line[(block%4)*64+:64];
+      total += entry[63:53];
+      if (entry[63:53] != tally[block] || entry[52:0] != kept[block]) begin
+        fail($sformatf(
+             "round %0d: block %0d entry %h, expected count %0d over %h",
+             round,
+             block,
+             entry,
+             tally[block],
+             kept[block]
+             ));
+      end
+    end
+    if (total != expected_total) begin
+      fail($sformatf("round %0d: counts sum to %0d, expected %0d", round, total, expected_total));
+    end
+    seen("recounted");
+  endtask
+
   // TEST
   initial begin
     longint unsigned limit;
@@ -651,7 +775,9 @@ module tb_rebuild_swap;
     process::self().srandom(seed);
     version_base = 48'h1000_0000;
     start = 1'b0;
+    count_start = 1'b0;
     trim_count = '0;
+    recount = $test$plusargs("recount");
 
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -677,6 +803,7 @@ module tb_rebuild_swap;
         fail($sformatf("round %0d: traffic left after done", round));
       end
       check_round(round);
+      if (recount) run_recount(round);
     end
 
     $display("%s: %0d lookups, %0d swaps, %0d won, %0d lost, %0d flash reads", test, u_xlt.lookups,
