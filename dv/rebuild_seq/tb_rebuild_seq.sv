@@ -1,6 +1,7 @@
 // Rebuild-sequence bench: random journals and flash contents rebuilt and checked against a model.
 module tb_rebuild_seq;
   import mm_pkg::*;
+  import tb_rebuild_ref_pkg::*;
 
   localparam int unsigned CHANNELS = 4;
   localparam int unsigned WAYS = 2;
@@ -12,21 +13,12 @@ module tb_rebuild_seq;
   localparam int unsigned PAGES_PER_BLOCK = 4;
   localparam int unsigned LOGICAL_PAGES = MAP_PAGES * MM_ENTRIES_PER_MAP_PAGE;
   localparam int unsigned SLOTS_PER_SB = PAGES_PER_BLOCK * DIES * PLANES * 4;
-  localparam int unsigned SLOT_BITS = $clog2(SLOTS_PER_SB);
   localparam int unsigned DIR_SLOTS = (MAP_PAGES * 4 + 4095) / 4096;
   localparam int unsigned BLK_SLOTS = (SUPERBLOCKS * ENTRIES_PER_SB * 8 + 4095) / 4096;
   localparam int unsigned IMAGE_SLOTS = DIR_SLOTS + BLK_SLOTS;
   localparam longint unsigned FRAMES_SIZE = 64'd1 << 20;
   localparam int unsigned NO_IMAGE = 32'h7FFF_FFFF;
   localparam int unsigned LOST = 32'h7FFF_FFFE;
-  localparam longint unsigned JOURNAL_BASE = 64'h00_B800_0000;
-  localparam longint unsigned DIR_BASE = 64'h01_0000_0000;
-  localparam longint unsigned BLK_BASE = 64'h02_0000_0000;
-  localparam longint unsigned REBUILD_BASE = 64'h03_0000_0000;
-  localparam longint unsigned SEQ_RANGE = 64'd1 << MM_JOURNAL_SEQ_W;
-  localparam int unsigned IN_FLIGHT = 32;  // records the writer can have in flight
-  localparam int unsigned OPEN_LIMIT = 8;
-  localparam int unsigned NO_SPARE = 13'h1FFF;
 
   logic clk;
   logic rst_n;
@@ -54,7 +46,12 @@ module tb_rebuild_seq;
   flash_read_t sched_read;
   logic read_done_valid;
   flash_read_done_t read_done;
+  logic blk_load;
   logic blk_load_done;
+  logic ckpt_head_set;
+  rebuild_head_t ckpt_head;
+  logic version_set;
+  version_t version;
   logic xlt_req_valid;
   xlt_req_t xlt_req;
   logic gtd_format;
@@ -73,17 +70,12 @@ module tb_rebuild_seq;
   bit size_random;
   longint unsigned records_min;
   longint unsigned records_max;
-  int unsigned land_percent;
-  int unsigned torn_percent;
   int unsigned format_latency;
-  bit no_root;
-  bit broken_run;
   int unsigned min_roots;
   int unsigned min_formats;
   int unsigned min_errors;
-  int unsigned image_percent;
+  int unsigned min_damaged;
   int unsigned bad_image_percent;
-  int unsigned reopen_percent;
   int unsigned erased_percent;
   int unsigned map_percent;
   int unsigned unc_percent;
@@ -94,19 +86,11 @@ module tb_rebuild_seq;
   int unsigned min_duplicates;
   int unsigned min_map_changes;
 
-  // JOURNAL MODEL
+  // MODELS
+  journal_writer writer;
+  apply_model reference;
   int unsigned slots;
-  logic [127:0] truth[];
-  logic [127:0] image[];
-  longint unsigned written;
-  longint unsigned ckpt_start[$];
-  longint unsigned ckpt_last[$];
-  int unsigned ckpt_image[$];
-  int unsigned listed_sbs[$];
-  int unsigned open_set[$];
-  int unsigned next_sb;
-  logic [127:0] old_content[longint unsigned];
-  bit landed[longint unsigned];
+  bit expect_format;
 
   // FLASH MODEL
   // Slots that were never programmed read erased.
@@ -115,12 +99,7 @@ module tb_rebuild_seq;
   logic [MM_DRAM_DATA_W-1:0] flash_frame[int unsigned][];
   int unsigned flash_reads[int unsigned];  // token reads of each PPA into the scratch frame
 
-  // EXPECTED
-  rebuild_event_t expect_events[$];
-  int unsigned expect_scans[$];
-  rebuild_result_t expect_result;
-  bit expect_format;
-  int unsigned expect_image;
+  // EXPECTED SCAN
   bit scanned[SUPERBLOCKS];
   int unsigned scan_index[SUPERBLOCKS];
   int unsigned scan_count;
@@ -128,10 +107,6 @@ module tb_rebuild_seq;
   longint unsigned token_base;
   logic [111:0] expect_list[$];
   version_t expect_version;
-  rebuild_head_t expect_head;
-  logic [MM_DRAM_DATA_W-1:0] model[longint unsigned];
-  rebuild_sb_t model_state[SUPERBLOCKS];
-  int unsigned model_trims;
 
   // COUNTS
   int unsigned errors = 0;
@@ -153,12 +128,6 @@ module tb_rebuild_seq;
   int unsigned version_sets = 0;
   rebuild_head_t head_seen;
   version_t version_seen;
-
-  logic blk_load;
-  logic ckpt_head_set;
-  rebuild_head_t ckpt_head;
-  logic version_set;
-  version_t version;
 
   mm_rebuild #(
       .CHANNELS       (CHANNELS),
@@ -243,311 +212,9 @@ module tb_rebuild_seq;
     errors++;
   endfunction
 
-  // RECORD FORMAT
-  function automatic byte unsigned record_crc(logic [127:0] record);
-    byte unsigned crc = 8'hFF;
-    for (int index = 127; index >= 8; index--) begin
-      crc = (crc[7] ^ record[index]) ? byte'((crc << 1) ^ 8'h07) : byte'(crc << 1);
-    end
-    return crc;
-  endfunction
-
-  function automatic logic [127:0] make_record(int unsigned kind, longint unsigned seq,
-                                               logic [95:0] payload);
-    logic [127:0] record;
-    record = {4'(kind), 20'(seq % SEQ_RANGE), payload, 8'h00};
-    record[7:0] = record_crc(record);
-    return record;
-  endfunction
-
-  function automatic logic [127:0] torn_record();
-    logic [127:0] record;
-    record = {$urandom, $urandom, $urandom, $urandom};
-    if (record[127:124] >= 1 && record[127:124] <= 12 && record_crc(record) == record[7:0]) begin
-      record[7:0] = ~record[7:0];
-    end
-    return record;
-  endfunction
-
-  // WRITER MODEL
-  // Payloads stay inside the bench geometry, as the producers of a real drive keep them.
-  function automatic void write_record(logic [127:0] record);
-    int unsigned slot = int'(written % slots);
-    old_content[written] = truth[slot];
-    if (old_content.exists(written - IN_FLIGHT - 1)) old_content.delete(written - IN_FLIGHT - 1);
-    truth[slot] = record;
-    written++;
-  endfunction
-
-  function automatic logic [95:0] other_payload(output int unsigned kind, input bit in_ckpt,
-                                                ref int unsigned root_list[$]);
-    int unsigned choice = $urandom % 12;
-    logic [95:0] payload = '0;
-    case (choice)
-      0: begin
-        kind = JR_TRIM;
-        payload[78:0] = {$urandom, $urandom, $urandom};
-      end
-      1: begin
-        kind = JR_UNC;
-        payload[79:0] = {$urandom, $urandom, $urandom};
-      end
-      2, 3: begin
-        if (open_set.size() >= OPEN_LIMIT || (open_set.size() > 0 && $urandom % 2)) begin
-          int unsigned index = $urandom % open_set.size();
-          kind = JR_SB_CLOSE;
-          payload[13:12] = 2'($urandom % 4);
-          payload[11:0] = 12'(open_set[index]);
-          open_set.delete(index);
-        end else begin
-          int unsigned sb = next_sb;
-          if (listed_sbs.size() > 0 && $urandom % 100 < reopen_percent) begin
-            sb = listed_sbs[$urandom%listed_sbs.size()];
-          end else begin
-            next_sb = (next_sb + 1 + $urandom % 7) % SUPERBLOCKS;
-          end
-          kind = JR_SB_OPEN;
-          payload[13:12] = 2'($urandom % 4);
-          payload[11:0] = 12'(sb);
-          open_set.push_back(sb);
-          listed_sbs.push_back(sb);
-          if (listed_sbs.size() > 16) void'(listed_sbs.pop_front());
-          if (in_ckpt) root_list.push_back(sb);
-        end
-      end
-      4: begin
-        kind = JR_SB_ERASE;
-        payload[31:16] = 16'($urandom);
-        payload[14] = 1'($urandom % 2);
-        payload[11:0] = 12'($urandom % SUPERBLOCKS);
-      end
-      5: begin
-        kind = JR_SB_RETIRE;
-        payload[11:0] = 12'($urandom % SUPERBLOCKS);
-      end
-      6: begin
-        kind = JR_REMAP;
-        payload[58:47] = 12'($urandom % SUPERBLOCKS);
-        payload[46:39] = 8'($urandom % DIES);
-        payload[38:37] = 2'($urandom % PLANES);
-        payload[36:34] = 3'd1;
-        payload[33:26] = ($urandom % 3 == 0) ? 8'd0 : 8'(1 + $urandom % 255);
-        payload[25:13] = 13'(SUPERBLOCKS + $urandom % 3000);
-        payload[12:0] = 13'($urandom % (SUPERBLOCKS + 3000));
-      end
-      7, 8, 9, 10: begin
-        kind = JR_DIR_DELTA;
-        payload[49:31] = 19'($urandom % MAP_PAGES);
-        payload[30:0] = 31'(random_page_ppa());
-      end
-      default: begin
-        kind = JR_MAP_LOST;
-        payload[49:31] = 19'($urandom % MAP_PAGES);
-        payload[30:0] = 31'($urandom);
-      end
-    endcase
-    return payload;
-  endfunction
-
   // Slot 0 of a random plane page
   function automatic int unsigned random_page_ppa();
     return ($urandom % (SUPERBLOCKS * SLOTS_PER_SB / 4)) * 4;
-  endfunction
-
-  // A root moves the tail only once it is past the records that can still be in flight.
-  function automatic void write_journal(longint unsigned total);
-    longint unsigned tail = 0;
-    longint unsigned pending_start[$];
-    longint unsigned pending_last[$];
-    longint unsigned start_seq = 0;
-    int unsigned high;
-    bit in_ckpt = 0;
-    bit started = 0;
-    int unsigned before_root = 0;
-    int unsigned part = 0;
-    int unsigned number = 0;
-    int unsigned root_list[$];
-    int unsigned image = NO_IMAGE;
-    high = slots / 8 + $urandom % (slots / 2 - slots / 8 - 8);
-    while (written < total) begin
-      int unsigned kind;
-      logic [95:0] payload;
-      while (pending_last.size() > 0 && pending_last[0] + IN_FLIGHT < written) begin
-        tail = pending_start.pop_front();
-        void'(pending_last.pop_front());
-      end
-      if (written - tail >= slots)
-        $fatal(1, "writer model overran its tail at record %0d", written);
-      if (!in_ckpt && written - tail >= high && !(no_root && started)) begin
-        journal_start_t start_payload;
-        start_payload.cause = 3'(1 << ($urandom % 3));
-        start_payload.number = number++;
-        start_payload.version = version_t'(written) * 3;
-        start_seq = written;
-        in_ckpt = 1;
-        started = 1;
-        part = 0;
-        before_root = $urandom % 12;
-        root_list = open_set;
-        write_record(make_record(JR_CKPT_START, written, 96'(start_payload)));
-      end else if (in_ckpt && before_root == 0 && $urandom % 3 != 0 &&
-                   !(no_root && root_list.size() <= MM_JOURNAL_ROOT_SBS)) begin
-        journal_root_t root_payload;
-        root_payload = '0;
-        root_payload.start = journal_seq_t'(start_seq % SEQ_RANGE);
-        root_payload.part = 3'(part);
-        if (part == 0) begin
-          image = ($urandom % 100 < image_percent) ?
-              ($urandom % SUPERBLOCKS) * SLOTS_PER_SB + ($urandom % 4) * 4 : NO_IMAGE;
-          root_payload.sbs = $bits(root_payload.sbs)'(image);
-        end else begin
-          while (root_payload.count < 4'(MM_JOURNAL_ROOT_SBS) && root_list.size() > 0) begin
-            root_payload.sbs[root_payload.count] = sb_t'(root_list.pop_front());
-            root_payload.count++;
-          end
-        end
-        root_payload.last = root_list.size() == 0;
-        if (root_payload.last) begin
-          in_ckpt = 0;
-          ckpt_start.push_back(start_seq);
-          ckpt_last.push_back(written);
-          ckpt_image.push_back(image);
-          pending_start.push_back(start_seq);
-          pending_last.push_back(written);
-        end
-        part++;
-        write_record(make_record(JR_CKPT_ROOT, written, 96'(root_payload)));
-      end else begin
-        payload = other_payload(kind, in_ckpt, root_list);
-        if (in_ckpt && before_root > 0) before_root--;
-        write_record(make_record(kind, written, payload));
-      end
-    end
-  endfunction
-
-  // POWER CUT AND THE EXPECTED REPLAY
-  function automatic void cut_and_predict();
-    longint signed acked;
-    longint signed head;
-    longint signed root_index;
-    int unsigned   inflight;
-    image = truth;
-    landed.delete();
-    inflight = int'((written < IN_FLIGHT) ? written : IN_FLIGHT);
-    inflight = (inflight == 0) ? 0 : $urandom % (inflight + 1);
-    acked = longint'(written) - 1 - longint'(inflight);
-    for (longint unsigned seq = longint'(acked + 1); seq < written; seq++) begin
-      landed[seq] = ($urandom % 100) < land_percent;
-      if (!landed[seq]) begin
-        image[seq%slots] = (($urandom % 100) < torn_percent) ? torn_record() : old_content[seq];
-      end
-    end
-    head = acked;
-    while (head + 1 < longint'(written) && landed[head+1]) head++;
-
-    expect_events.delete();
-    expect_scans.delete();
-    expect_result = '0;
-    expect_format = 0;
-    expect_image  = NO_IMAGE;
-    expect_head   = '0;
-    if (head < 0) begin
-      expect_result.empty = 1'b1;
-      expect_format = 1;
-      return;
-    end
-    expect_result.head = journal_seq_t'(longint'(head) % SEQ_RANGE);
-    expect_head.slot = journal_seq_t'((longint'(head) + 1) % slots);
-    expect_head.seq = journal_seq_t'((longint'(head) + 1) % SEQ_RANGE);
-    root_index = -1;
-    for (int index = ckpt_last.size() - 1; index >= 0; index--) begin
-      if (longint'(ckpt_last[index]) <= head) begin
-        root_index = index;
-        break;
-      end
-    end
-
-    // A record broken inside the replay, older than the records that can be in flight, makes
-    // the journal inconsistent, and then nothing is replayed.
-    if (broken_run) begin
-      longint signed first = (root_index >= 0) ? longint'(ckpt_start[root_index]) : 0;
-      longint signed last = head - IN_FLIGHT - 1;
-      if (last >= first) begin
-        longint unsigned victim = longint'(first) + $urandom % longint'(last - first + 1);
-        image[victim%slots][7:0] = ~image[victim%slots][7:0];
-        expect_result.error = 1'b1;
-        return;
-      end
-    end
-
-    if (root_index >= 0) begin
-      longint unsigned first = ckpt_start[root_index];
-      longint unsigned last = ckpt_last[root_index];
-      expect_result.root = 1'b1;
-      expect_image = ckpt_image[root_index];
-      expect_format = expect_image == NO_IMAGE;
-      expect_head.tail = journal_seq_t'(first % SEQ_RANGE);
-      for (longint unsigned seq = first; seq <= longint'(head); seq++) begin
-        logic [127:0] record = truth[seq%slots];
-        journal_root_t root_payload = journal_root_t'(record[8+:$bits(journal_root_t)]);
-        expect_events.push_back('{kind: journal_kind_e'(record[127:124]), seq: record[123:104],
-                                payload: record[103:8]});
-        if (record[127:124] == JR_CKPT_ROOT && seq <= last &&
-            longint'(root_payload.start) == longint'(first % SEQ_RANGE)) begin
-          for (int index = 0; index < int'(root_payload.count); index++) begin
-            expect_scans.push_back(root_payload.sbs[index]);
-          end
-        end else if (record[127:124] == JR_SB_OPEN && seq > last) begin
-          expect_scans.push_back(int'(record[8+:MM_SB_W]));
-        end
-      end
-    end else begin
-      expect_format = 1;
-      for (longint unsigned seq = 0; seq <= longint'(head); seq++) begin
-        logic [127:0] record = truth[seq%slots];
-        expect_events.push_back('{kind: journal_kind_e'(record[127:124]), seq: record[123:104],
-                                payload: record[103:8]});
-        if (record[127:124] == JR_SB_OPEN) expect_scans.push_back(int'(record[8+:MM_SB_W]));
-      end
-    end
-  endfunction
-
-  // MODEL OF THE DIRECTORY, BLOCK TABLE AND STATES
-  function automatic logic [63:0] model_read(longint unsigned address, int unsigned bytes);
-    logic [MM_DRAM_DATA_W-1:0] line;
-    longint unsigned base = address - address % 32;
-    line = model.exists(base) ? model[base] : '0;
-    return 64'(line >> ((address % 32) * 8)) & ((bytes >= 8) ? '1 : (64'd1 << (bytes * 8)) - 1);
-  endfunction
-
-  function automatic void model_write(longint unsigned address, int unsigned bytes,
-                                      logic [127:0] value);
-    logic [MM_DRAM_DATA_W-1:0] line;
-    longint unsigned base = address - address % 32;
-    line = model.exists(base) ? model[base] : '0;
-    for (int index = 0; index < int'(bytes); index++) begin
-      line[((address%32)+index)*8+:8] = value[index*8+:8];
-    end
-    model[base] = line;
-  endfunction
-
-  function automatic logic [63:0] make_entry(int unsigned physical, int unsigned spare,
-                                             int unsigned switch_page, int unsigned state,
-                                             int unsigned erases, int unsigned valid);
-    return {11'(valid), 16'(erases), 3'(state), 8'(switch_page), 13'(spare), 13'(physical)};
-  endfunction
-
-  // The directory and the block table as a format leaves them
-  function automatic void model_format();
-    for (int unsigned page = 0; page < MAP_PAGES; page++) begin
-      model_write(DIR_BASE + page * 4, 4, 128'(32'h7FFF_FFFF));
-    end
-    for (int unsigned sb = 0; sb < SUPERBLOCKS; sb++) begin
-      for (int unsigned entry = 0; entry < ENTRIES_PER_SB; entry++) begin
-        model_write(BLK_BASE + (sb * ENTRIES_PER_SB + entry) * 8, 8, 128'(make_entry(
-                    sb, NO_SPARE, 0, 0, 0, 0)));
-      end
-    end
   endfunction
 
   // Tables as an image holds them: directory entries that are unmapped, lost or name a plane
@@ -564,70 +231,11 @@ module tb_rebuild_seq;
     return random_page_ppa();
   endfunction
 
-  function automatic void model_image();
+  function automatic void fill_image();
     for (int unsigned page = 0; page < MAP_PAGES; page++) begin
-      model_write(DIR_BASE + page * 4, 4, 128'(random_directory_entry(page)));
+      reference.write(DIR_BASE + page * 4, 4, 128'(random_directory_entry(page)));
     end
-    for (int unsigned sb = 0; sb < SUPERBLOCKS; sb++) begin
-      int unsigned erases = $urandom % 65536;
-      for (int unsigned entry = 0; entry < ENTRIES_PER_SB; entry++) begin
-        int unsigned spare = ($urandom % 5 < 3) ? NO_SPARE : SUPERBLOCKS + $urandom % 64;
-        model_write(BLK_BASE + (sb * ENTRIES_PER_SB + entry) * 8, 8, 128'(make_entry(
-                    sb,
-                    spare,
-                    (spare == NO_SPARE) ? 0 : $urandom % 256,
-                    (spare == NO_SPARE) ? 0 : 1,
-                    erases,
-                    $urandom % 2048
-                    )));
-      end
-    end
-  endfunction
-
-  function automatic void model_apply(rebuild_event_t event_item);
-    logic [95:0] payload = event_item.payload;
-    unique case (event_item.kind)
-      JR_DIR_DELTA: model_write(DIR_BASE + payload[49:31] * 4, 4, 128'({1'b0, payload[30:0]}));
-      JR_MAP_LOST:  model_write(DIR_BASE + payload[49:31] * 4, 4, 128'(32'h7FFF_FFFE));
-      JR_REMAP: begin
-        longint unsigned address;
-        logic [63:0] entry;
-        address = BLK_BASE +
-            ((longint'(payload[58:47]) * DIES + payload[46:39]) * PLANES + payload[38:37]) * 8;
-        entry = model_read(address, 8);
-        entry[36:0] = payload[36:0];
-        model_write(address, 8, 128'(entry));
-      end
-      JR_SB_ERASE: begin
-        int unsigned sb = payload[11:0];
-        for (int unsigned entry_index = 0; entry_index < ENTRIES_PER_SB; entry_index++) begin
-          longint unsigned address = BLK_BASE + (sb * ENTRIES_PER_SB + entry_index) * 8;
-          logic [63:0] entry = model_read(address, 8);
-          entry[52:37] = payload[31:16];
-          entry[63:53] = '0;
-          if (entry[25:13] != NO_SPARE) entry[33:26] = '0;
-          model_write(address, 8, 128'(entry));
-        end
-        model_state[sb].state  = RB_SB_FREE;
-        model_state[sb].stream = STREAM_HOT;
-      end
-      JR_SB_OPEN, JR_SB_CLOSE: begin
-        model_state[payload[11:0]].state =
-            (event_item.kind == JR_SB_OPEN) ? RB_SB_OPEN : RB_SB_CLOSED;
-        model_state[payload[11:0]].stream = stream_e'(payload[13:12]);
-      end
-      JR_SB_RETIRE: begin
-        model_state[payload[11:0]].state  = RB_SB_RETIRED;
-        model_state[payload[11:0]].stream = STREAM_HOT;
-      end
-      JR_TRIM, JR_UNC: begin
-        model_write(REBUILD_BASE + model_trims * 16, 16, {
-                    8'd0, event_item.kind, event_item.seq, event_item.payload});
-        model_trims++;
-      end
-      default: begin
-      end
-    endcase
+    reference.fill_block_table(SUPERBLOCKS);
   endfunction
 
   // FLASH CONTENTS
@@ -678,23 +286,24 @@ module tb_rebuild_seq;
       image_token.kind = TOKEN_PAD;
       image_token.id = '1;
       image_token.version = version_t'(index);
-      flash_token[expect_image+index] = image_token;
-      if (flash_unc.exists(expect_image + index)) flash_unc.delete(expect_image + index);
-      flash_frame[expect_image+index] = new[128];
+      flash_token[writer.expect_image+index] = image_token;
+      if (flash_unc.exists(writer.expect_image + index))
+        flash_unc.delete(writer.expect_image + index);
+      flash_frame[writer.expect_image+index] = new[128];
       for (int unsigned line = 0; line < 128; line++) begin
-        if (!model.exists(base + line * 32)) model[base+line*32] = '0;
-        flash_frame[expect_image+index][line] = model[base+line*32];
+        if (!reference.lines.exists(base + line * 32)) reference.lines[base+line*32] = '0;
+        flash_frame[writer.expect_image+index][line] = reference.lines[base+line*32];
       end
     end
     if ($urandom % 100 < bad_image_percent) begin
-      int unsigned bad = expect_image + $urandom % IMAGE_SLOTS;
+      int unsigned bad = writer.expect_image + $urandom % IMAGE_SLOTS;
       int unsigned how = $urandom % 3;
       unique case (how)
         0: flash_unc[bad] = 1'b1;
         1: flash_token[bad].version = flash_token[bad].version + 1;
         default: flash_token[bad].kind = TOKEN_DATA;
       endcase
-      expect_result.image_error = 1'b1;
+      writer.expect_result.image_error = 1'b1;
     end
   endfunction
 
@@ -722,16 +331,16 @@ module tb_rebuild_seq;
     version_t highest = '0;
     scan_count = 0;
     foreach (scanned[sb]) scanned[sb] = 1'b0;
-    foreach (expect_scans[index]) begin
-      if (scanned[expect_scans[index]]) duplicates_seen++;
-      scanned[expect_scans[index]] = 1'b1;
+    foreach (writer.expect_scans[index]) begin
+      if (scanned[writer.expect_scans[index]]) duplicates_seen++;
+      scanned[writer.expect_scans[index]] = 1'b1;
     end
     expect_list.delete();
-    foreach (expect_events[index]) begin
-      if (expect_events[index].kind inside {JR_TRIM, JR_UNC}) begin
-        highest = version_above(highest, expect_events[index].payload[47:0]);
-      end else if (expect_events[index].kind == JR_CKPT_START) begin
-        highest = version_above(highest, expect_events[index].payload[82:35]);
+    foreach (writer.expect_events[index]) begin
+      if (writer.expect_events[index].kind inside {JR_TRIM, JR_UNC}) begin
+        highest = version_above(highest, writer.expect_events[index].payload[47:0]);
+      end else if (writer.expect_events[index].kind == JR_CKPT_START) begin
+        highest = version_above(highest, writer.expect_events[index].payload[82:35]);
       end
     end
     for (int unsigned sb = 0; sb < SUPERBLOCKS; sb++) begin
@@ -742,8 +351,8 @@ module tb_rebuild_seq;
         fs_status_e status;
         token_t token;
         flash_answer(ppa, status, token);
-        model_write(token_base + (longint'(scan_index[sb]) * SLOTS_PER_SB + slot) * 16, 16, 128'({
-                    status, token}));
+        reference.write(token_base + (longint'(scan_index[sb]) * SLOTS_PER_SB + slot) * 16, 16,
+                        128'({status, token}));
         if (status == FS_OK && token.kind inside {TOKEN_DATA, TOKEN_MAP}) begin
           highest = version_above(highest, token.version);
         end
@@ -773,7 +382,7 @@ module tb_rebuild_seq;
     end
     map_copies_seen += expect_list.size();
     foreach (best[page]) begin
-      int unsigned named = 32'(model_read(DIR_BASE + page * 4, 4));
+      int unsigned named = 32'(reference.read(DIR_BASE + page * 4, 4));
       int unsigned got = 32'(u_dram.peek(
           DIR_BASE + page * 4 - (DIR_BASE + page * 4) % 32
       ) >> (((DIR_BASE + page * 4) % 32) * 8));
@@ -799,7 +408,7 @@ module tb_rebuild_seq;
             ));
       end else begin
         if (got != named) map_changes++;
-        model_write(DIR_BASE + page * 4, 4, 128'(got));
+        reference.write(DIR_BASE + page * 4, 4, 128'(got));
       end
     end
   endfunction
@@ -817,7 +426,8 @@ module tb_rebuild_seq;
       if (entry[127:112] != '0)
         fail($sformatf("journal %0d: list entry %0d high bits set", journal, index));
       got.push_back(entry[111:0]);
-      if (!model.exists(address - address % 32)) model[address-address%32] = line;
+      if (!reference.lines.exists(address - address % 32))
+        reference.lines[address-address%32] = line;
     end
     got.sort();
     want.sort();
@@ -975,21 +585,14 @@ module tb_rebuild_seq;
     longint unsigned limit;
     slots = size_random ? (2048 + 32 * ($urandom % 193)) / 16 : size_fixed / 16;
     cfg.journal_size = MM_JOURNAL_SIZE_W'(slots * 16);
-    truth = new[slots];
-    foreach (truth[slot]) truth[slot] = '0;
-    written = 0;
-    ckpt_start.delete();
-    ckpt_last.delete();
-    ckpt_image.delete();
-    listed_sbs.delete();
-    open_set.delete();
-    old_content.delete();
-    next_sb = $urandom % SUPERBLOCKS;
+    writer.reset(slots);
     total = records_min + ((records_max > records_min) ?
         (longint'($urandom) % (records_max - records_min + 1)) : 0);
-    if (no_root && total > slots - IN_FLIGHT - 2) total = slots - IN_FLIGHT - 2;
-    write_journal(total);
-    cut_and_predict();
+    if (writer.no_root && total > slots - IN_FLIGHT - 2) total = slots - IN_FLIGHT - 2;
+    writer.write_journal(total);
+    writer.cut_and_predict();
+    expect_format = !writer.expect_result.error &&
+        (!writer.expect_result.root || writer.expect_image == NO_IMAGE);
     make_flash();
     tables_base = REBUILD_BASE + (longint'(slots) * 16 + 4095) / 4096 * 4096;
     token_base  = tables_base + FRAMES_SIZE;
@@ -997,28 +600,26 @@ module tb_rebuild_seq;
     // Memory before the rebuild: the journal after the cut, and stale tables that the image load
     // or the formats must replace
     u_dram.memory.delete();
-    model.delete();
-    model_image();
-    foreach (model[address]) u_dram.poke(address, model[address]);
-    for (int unsigned beat = 0; beat < slots / 2; beat++) begin
-      u_dram.poke(JOURNAL_BASE + beat * 32, {image[2*beat+1], image[2*beat]});
+    reference.clear();
+    fill_image();
+    foreach (reference.lines[address]) u_dram.poke(address, reference.lines[address]);
+    for (int unsigned index = 0; index < slots / 2; index++) begin
+      u_dram.poke(JOURNAL_BASE + index * 32, writer.beat(index));
     end
-    if (expect_image != NO_IMAGE) begin
-      model.delete();
-      model_image();
+    if (writer.expect_image != NO_IMAGE) begin
+      reference.clear();
+      fill_image();
       program_image();
       images_seen++;
-      if (expect_result.image_error) bad_images_seen++;
+      if (writer.expect_result.image_error) bad_images_seen++;
     end
-    if (expect_format) model_format();
-    foreach (model_state[sb]) model_state[sb] = '0;
-    model_trims = 0;
-    foreach (expect_events[event_index]) model_apply(expect_events[event_index]);
-    foreach (expect_scans[scan_index]) model_state[expect_scans[scan_index]].scan = 1'b1;
+    if (expect_format) reference.format(MAP_PAGES);
+    foreach (writer.expect_events[index]) reference.apply(writer.expect_events[index]);
+    foreach (writer.expect_scans[index]) reference.states[writer.expect_scans[index]].scan = 1'b1;
     foreach (scanned[sb]) scanned[sb] = 1'b0;
     scan_count = 0;
     expect_list.delete();
-    if (!expect_result.error) predict_scan();
+    if (!writer.expect_result.error) predict_scan();
     gtd_formats = 0;
     blk_formats = 0;
     loads = 0;
@@ -1031,7 +632,7 @@ module tb_rebuild_seq;
     start <= 1'b0;
     @(posedge clk);
     if (!busy || !rebuild_busy) fail($sformatf("journal %0d: start not taken", index));
-    limit = u_dram.now + 40 * longint'(slots) + 40 * expect_events.size() + 40000 +
+    limit = u_dram.now + 40 * longint'(slots) + 40 * writer.expect_events.size() + 40000 +
         longint'(scan_count) * SLOTS_PER_SB * 8 + longint'(expect_list.size()) * 4000 +
         IMAGE_SLOTS * flash_latency * 4;
     while (busy && u_dram.now < limit) begin
@@ -1043,7 +644,7 @@ module tb_rebuild_seq;
     if (!u_dram.quiet()) fail($sformatf("journal %0d: DRAM traffic after done", index));
     repeat (2) @(posedge clk);
 
-    if (result !== expect_result) begin
+    if (result !== writer.expect_result) begin
       fail($sformatf(
            "journal %0d: result root %0d empty %0d error %0d image %0d head %0d, expected %0d %0d %0d %0d %0d",
            index,
@@ -1052,20 +653,21 @@ module tb_rebuild_seq;
            result.error,
            result.image_error,
            result.head,
-           expect_result.root,
-           expect_result.empty,
-           expect_result.error,
-           expect_result.image_error,
-           expect_result.head
+           writer.expect_result.root,
+           writer.expect_result.empty,
+           writer.expect_result.error,
+           writer.expect_result.image_error,
+           writer.expect_result.head
            ));
     end
-    if (!expect_result.error) begin
+    if (!writer.expect_result.error) begin
       check_map_tokens(index);
       check_map_list(index);
       check_scan_reads(index);
     end
-    if (loads != 32'(!expect_result.error) || head_sets != 32'(!expect_result.error) ||
-        version_sets != 32'(!expect_result.error)) begin
+    if (loads != 32'(!writer.expect_result.error) ||
+        head_sets != 32'(!writer.expect_result.error) ||
+        version_sets != 32'(!writer.expect_result.error)) begin
       fail($sformatf(
            "journal %0d: %0d loads, %0d head and %0d version pulses",
            index,
@@ -1073,17 +675,17 @@ module tb_rebuild_seq;
            head_sets,
            version_sets
            ));
-    end else if (!expect_result.error) begin
-      if (head_seen !== expect_head) begin
+    end else if (!writer.expect_result.error) begin
+      if (head_seen !== writer.expect_head) begin
         fail($sformatf(
              "journal %0d: head slot %0d seq %0d tail %0d, expected %0d %0d %0d",
              index,
              head_seen.slot,
              head_seen.seq,
              head_seen.tail,
-             expect_head.slot,
-             expect_head.seq,
-             expect_head.tail
+             writer.expect_head.slot,
+             writer.expect_head.seq,
+             writer.expect_head.tail
              ));
       end
       if (version_seen !== expect_version) begin
@@ -1101,8 +703,8 @@ module tb_rebuild_seq;
            ));
     end
 
-    foreach (model[address]) begin
-      if (u_dram.peek(address) !== model[address]) begin
+    foreach (reference.lines[address]) begin
+      if (u_dram.peek(address) !== reference.lines[address]) begin
         fail($sformatf(
              "journal %0d: line 0x%0h is %h, expected %h",
              index,
@@ -1110,13 +712,13 @@ module tb_rebuild_seq;
              u_dram.peek(
                  address
              ),
-             model[address]
+             reference.lines[address]
              ));
       end
       lines_checked++;
     end
     foreach (u_dram.memory[address]) begin
-      if (!model.exists(
+      if (!reference.lines.exists(
               address
           ) && (address < JOURNAL_BASE || address >= JOURNAL_BASE + slots * 16) &&
               (address < tables_base || address >= token_base)) begin
@@ -1129,7 +731,7 @@ module tb_rebuild_seq;
       sb_read <= sb_t'(sb);
       @(posedge clk);
       #1;
-      if (sb_state !== model_state[sb]) begin
+      if (sb_state !== reference.states[sb]) begin
         fail($sformatf(
              "journal %0d: superblock %0d state %0d stream %0d scan %0d, expected %0d %0d %0d",
              index,
@@ -1137,27 +739,38 @@ module tb_rebuild_seq;
              sb_state.state,
              sb_state.stream,
              sb_state.scan,
-             model_state[sb].state,
-             model_state[sb].stream,
-             model_state[sb].scan
+             reference.states[sb].state,
+             reference.states[sb].stream,
+             reference.states[sb].scan
              ));
       end
     end
     sb_read_valid <= 1'b0;
 
-    events_applied += expect_events.size();
+    events_applied += writer.expect_events.size();
     tokens_checked += longint'(scan_count) * SLOTS_PER_SB;
-    if (expect_result.root) roots_seen++;
+    if (writer.expect_result.root) roots_seen++;
     if (expect_format) formats_seen++;
-    if (expect_result.error) errors_seen++;
+    if (writer.expect_result.error) errors_seen++;
     $display(
         "journal %0d: %0d slots, %0d written, %0d replayed, %0d trims, %0d scanned, %0d copies, flags %0d%0d%0d%0d",
-        index, slots, written, expect_events.size(), model_trims, scan_count, expect_list.size(),
-        expect_result.root, expect_result.empty, expect_result.error, expect_result.image_error);
+        index, slots, writer.written, writer.expect_events.size(), reference.trims.size(),
+        scan_count, expect_list.size(), writer.expect_result.root, writer.expect_result.empty,
+        writer.expect_result.error, writer.expect_result.image_error);
   endtask
 
   // TEST
   initial begin
+    writer = new();
+    writer.superblocks = SUPERBLOCKS;
+    writer.bounded = 1'b1;
+    writer.dies = DIES;
+    writer.planes = PLANES;
+    writer.map_pages = MAP_PAGES;
+    writer.broken_before_head = 1'b1;
+    writer.part0_image = 1'b1;
+    writer.slots_per_sb = SLOTS_PER_SB;
+    reference = new(DIES, PLANES, SUPERBLOCKS);
     if (!$value$plusargs("test=%s", test)) test = "unnamed";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("journals=%d", journals)) journals = 10;
@@ -1165,21 +778,22 @@ module tb_rebuild_seq;
     size_random = $test$plusargs("random_size");
     if (!$value$plusargs("records_min=%d", records_min)) records_min = 0;
     if (!$value$plusargs("records_max=%d", records_max)) records_max = 2000;
-    if (!$value$plusargs("land=%d", land_percent)) land_percent = 70;
-    if (!$value$plusargs("torn=%d", torn_percent)) torn_percent = 30;
+    if (!$value$plusargs("land=%d", writer.land_percent)) writer.land_percent = 70;
+    if (!$value$plusargs("torn=%d", writer.torn_percent)) writer.torn_percent = 30;
     if (!$value$plusargs("format_latency=%d", format_latency)) format_latency = 200;
     if (!$value$plusargs("min_roots=%d", min_roots)) min_roots = 0;
     if (!$value$plusargs("min_formats=%d", min_formats)) min_formats = 0;
     if (!$value$plusargs("min_errors=%d", min_errors)) min_errors = 0;
+    if (!$value$plusargs("min_damaged=%d", min_damaged)) min_damaged = 0;
     if (!$value$plusargs("ar_ready=%d", u_dram.ar_ready_percent)) u_dram.ar_ready_percent = 100;
     if (!$value$plusargs("aw_ready=%d", u_dram.aw_ready_percent)) u_dram.aw_ready_percent = 100;
     if (!$value$plusargs("w_ready=%d", u_dram.w_ready_percent)) u_dram.w_ready_percent = 100;
     if (!$value$plusargs("r_gap=%d", u_dram.r_gap_percent)) u_dram.r_gap_percent = 0;
     if (!$value$plusargs("read_latency=%d", u_dram.read_latency)) u_dram.read_latency = 40;
     if (!$value$plusargs("write_latency=%d", u_dram.write_latency)) u_dram.write_latency = 40;
-    if (!$value$plusargs("image=%d", image_percent)) image_percent = 70;
+    if (!$value$plusargs("image=%d", writer.image_percent)) writer.image_percent = 70;
+    if (!$value$plusargs("reopen=%d", writer.reopen_percent)) writer.reopen_percent = 10;
     if (!$value$plusargs("bad_image=%d", bad_image_percent)) bad_image_percent = 0;
-    if (!$value$plusargs("reopen=%d", reopen_percent)) reopen_percent = 10;
     if (!$value$plusargs("erased=%d", erased_percent)) erased_percent = 30;
     if (!$value$plusargs("maps=%d", map_percent)) map_percent = 10;
     if (!$value$plusargs("unc=%d", unc_percent)) unc_percent = 2;
@@ -1189,8 +803,19 @@ module tb_rebuild_seq;
     if (!$value$plusargs("min_bad_images=%d", min_bad_images)) min_bad_images = 0;
     if (!$value$plusargs("min_duplicates=%d", min_duplicates)) min_duplicates = 0;
     if (!$value$plusargs("min_map_changes=%d", min_map_changes)) min_map_changes = 0;
-    no_root = $test$plusargs("no_root");
-    broken_run = $test$plusargs("broken_run");
+    writer.no_root = $test$plusargs("no_root");
+    writer.broken_run = $test$plusargs("broken_run");
+
+    // Damaged roots
+    if (!$value$plusargs("root_fault=%d", writer.root_fault_percent)) writer.root_fault_percent = 0;
+    if (!$value$plusargs("root_part_max=%d", writer.root_part_max)) begin
+      writer.root_part_max = MM_JOURNAL_ROOT_SBS;
+    end
+    if ($test$plusargs("fault_gap")) writer.root_faults.push_back(ROOT_GAP);
+    if ($test$plusargs("fault_mixed_start")) writer.root_faults.push_back(ROOT_MIXED_START);
+    if ($test$plusargs("fault_repeat")) writer.root_faults.push_back(ROOT_REPEAT);
+    if ($test$plusargs("fault_no_start")) writer.root_faults.push_back(ROOT_NO_START);
+    writer.damage_first = $test$plusargs("damage_first");
     process::self().srandom(seed);
     void'($urandom(seed));
 
@@ -1228,13 +853,17 @@ module tb_rebuild_seq;
     if (formats_seen < min_formats)
       fail($sformatf("%0d journals needed the formats", formats_seen));
     if (errors_seen < min_errors) fail($sformatf("%0d broken journals", errors_seen));
+    if (writer.damaged_passed + writer.no_start_seen < min_damaged) begin
+      fail($sformatf(
+           "%0d journals passed a damaged root", writer.damaged_passed + writer.no_start_seen));
+    end
+    if (events_applied == 0 && !writer.broken_run) fail("no event was replayed");
     if (images_seen < min_images) fail($sformatf("%0d images loaded", images_seen));
     if (bad_images_seen < min_bad_images) fail($sformatf("%0d bad images", bad_images_seen));
     if (duplicates_seen < min_duplicates)
       fail($sformatf("%0d superblocks listed twice", duplicates_seen));
     if (map_changes < min_map_changes)
       fail($sformatf("%0d directory entries moved to a scanned copy", map_changes));
-    if (events_applied == 0 && !broken_run) fail("no event was replayed");
     $display("%s: %0d events replayed, %0d lines checked, %0d roots, %0d formats, %0d broken",
              test, events_applied, lines_checked, roots_seen, formats_seen, errors_seen);
     $display(
