@@ -185,8 +185,8 @@ module tb_rebuild_count_harness
   endfunction
 
   // PPA FIELDS
-  // Slot, plane, die, page and superblock from the least significant bit up, as in the interface
-  // document. Block b is superblock b / 8, die (b / 2) mod 4 and plane b mod 2.
+  // Slot, plane, die, page and superblock from the least significant bit up. Block b is
+  // superblock b / 8, die (b / 2) mod 4 and plane b mod 2.
   function automatic ppa_t slot_ppa(int unsigned slot);
     int unsigned block = slot / SLOTS_PER_BLOCK;
     int unsigned offset = slot % SLOTS_PER_BLOCK;

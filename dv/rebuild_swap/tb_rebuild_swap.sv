@@ -386,9 +386,8 @@ module tb_rebuild_swap;
   endfunction
 
   // RULE MODEL
-  // Written from the token rule and the trim step of the architecture. The token of a slot comes
-  // from the scan when its superblock was scanned and from flash otherwise, and a slot of a
-  // superblock erased in the replay counts as a slot of another LPN.
+  // The token of a slot comes from the scan when its superblock was scanned and from flash
+  // otherwise, and a slot of a superblock erased in the replay counts as a slot of another LPN.
   typedef enum {
     TARGET_SAME,
     TARGET_OTHER,
@@ -692,8 +691,8 @@ module tb_rebuild_swap;
   endtask
 
   // RECOUNT
-  // Block b is superblock b / 4 and die b mod 4 at this geometry, taken from the PPA fields of the
-  // interface document. Every entry with a PPA counts one and every directory copy four.
+  // Block b is superblock b / 4 and die b mod 4 at this geometry. Every entry with a PPA counts one
+  // and every directory copy four.
   function automatic int unsigned block_of(ppa_t ppa);
     return (int'(ppa) >> SLOT_BITS) * CHANNELS * WAYS * PLANES + ((int'(ppa) >> 2) % (CHANNELS * WAYS));
   endfunction
