@@ -108,8 +108,11 @@ Not built
      - ``mm_rebuild_count`` keeps the counts of 65,536 blocks on chip, so at
        the default geometry it looks up all 1.875 billion LPNs in each of 32
        passes and takes at least 141 s. One pass would need a counter for each
-       of the 2,097,152 blocks (23 Mbit), or counts kept in DRAM. The lookups
-       also make the step too slow for a bench at a large ``LOGICAL_PAGES``.
+       of the 2,097,152 blocks (23 Mbit), or counts kept in DRAM. The counter
+       RAM of 16,384 words of 44 bits sits behind ``mm_ram_1r1w``, which tiles
+       it from register-file macros (128 of them if it picks the 128x64 kind),
+       and it has not been through ``make synth``. The lookups also make the
+       step too slow for a bench at a large ``LOGICAL_PAGES``.
    * - Stamp of a map page without a readable copy
      - The swap step takes stamp 0 when the directory entry is unmapped or
        lost, or names a copy that reads uncorrectable or lies in a superblock
