@@ -12,8 +12,8 @@ Failing tests
 
 ``top_gc/rebuild_flush_readback`` fails. After a cut that follows a flush it
 reads every LPN back, and the map entries still dirty in the cache at the cut
-come back only through the token scan, which is not built (see the rebuild row
-below).
+come back only through the token swaps of the rebuild. The swaps now run in
+the sequence, but this test has not been run since.
 
 No other test of ``make test`` fails in this landing. ``top_gc/erase_fence_parked_miss``
 and ``top_gc/gc_map_superblock_load_race`` meet their race once each with the
@@ -69,22 +69,13 @@ Not built
    * - The rebuild unit mm_rebuild
      - Connected in ``mm_top``, with the registers decoded, the lent paths
        switched and the format requests of mm_gtd and mm_blk built. It runs
-       the journal side, the image load, the replay applier, the token scan
-       and the map-page step. Still missing for a complete rebuild:
+       every step from the journal side to the recount. Still missing for a
+       complete rebuild:
 
        - in mm_blk, the load of the superblock table from the replayed states
          (``rebuild_blk_sb_state``) and of the recounted block table
-       - the token and trim swaps of steps 5 and 6 and the recount of step 7
-         in the sequence. ``mm_rebuild_swap`` and ``mm_rebuild_count`` are
-         built and pass their benches (``dv/rebuild_swap``,
-         ``dv/rebuild_count``), but ``mm_rebuild`` does not start them, because
-         ``dv/rebuild_seq`` has no model of mm_xlt and checks the valid counts
-         that the replay leaves
        - the checkpoint number, which ``rebuild_head_t`` does not carry, so
          the number in the start records restarts at 0 after a rebuild
-
-       The sequence goes from the map-page step straight to the load of
-       mm_blk, and the lookup port is tied off.
    * - Map-page step of the rebuild, one copy at a time
      - ``mm_rebuild_maps`` finishes each map-page copy before it takes the
        next, so a copy costs about four DRAM round trips, and a flash read
@@ -101,6 +92,22 @@ Not built
        it from register-file macros (128 of them if it picks the 128x64 kind),
        and it has not been through ``make synth``. The lookups also make the
        step too slow for a bench at a large ``LOGICAL_PAGES``.
+   * - Rebuild sequence bench
+     - The map model of ``dv/rebuild_seq`` starts every rebuild empty, so the
+       first entries that hold a slot, a write-buffer index or the
+       uncorrectable value are covered only by ``dv/rebuild_swap``. The
+       recount looks up all 262,144 LPNs of the bench in every rebuild, so a
+       test now takes from 19 to 126 CPU seconds instead of under one, and
+       the bench about 880 in all (``python3 scripts/run_tests.py --bench
+       rebuild_seq`` on a loaded machine).
+   * - Token ids past the map
+     - ``mm_rebuild_maps`` and ``mm_rebuild_swap`` take no ``LOGICAL_PAGES``
+       and do not check the id of a token against the map size. A map-page
+       token with a damaged id would write a directory word past the
+       directory, and a data token with one sends a lookup and a swap of an
+       LPN past the map to mm_xlt. ``rebuild_seq/image_bad`` produces the
+       second case when a bad image slot carries a data token of LPN
+       0x7FFF_FFFF in a scanned superblock, and the bench model accepts it.
    * - Stamp of a map page without a readable copy
      - The swap step takes stamp 0 when the directory entry is unmapped or
        lost, or names a copy that reads uncorrectable or lies in a superblock
