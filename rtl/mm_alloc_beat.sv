@@ -184,7 +184,7 @@ module mm_alloc_beat
   assign summary_unit_s1 = unit_s1.die - die_t'(FIRST_SUMMARY_DIE);
 
   always_comb begin
-    token_s1  = '{kind: TOKEN_PAD, id: '1, version: '0};
+    token_s1  = '{kind: TOKEN_PAD, id: '0, version: '0};
     base_s1   = '0;
     offset_s1 = '0;
     if (!pad_s1) begin
