@@ -131,13 +131,11 @@ Missed targets and unmeasured figures
    * - Item
      - Reason
    * - CI budget (150 CPU-minutes, 100 minutes on two cores)
-     - The final ``.ci/run`` of this landing used 199.5 CPU-minutes with
-       eight jobs on eight cores, 31.4 minutes of wall time. ``make test``
-       took 144.6 and ``make mutants`` 48.6 of them. The two-core figures
-       were not measured. Scaled by the CPU time the same builds took when
-       pinned to two cores, the run comes to about 150 CPU-minutes and 75
-       minutes on two cores, which is an estimate (see ``verification.rst``,
-       "CI run time").
+     - ``.ci/run`` pinned to two cores used 203.4 CPU-minutes and 104.7
+       minutes of wall time on commit ``df976dc``, so both figures were
+       measured and both were missed. ``make test`` took 157.0 of those
+       CPU-minutes and ``make mutants`` 40.6 (see ``verification.rst``, "CI
+       run time").
    * - Timing at 425 MHz (``make synth``)
      - ``make synth`` now runs ``repair_design`` on the mapped netlist (no
        setup repair, wire-load models) before it times it, so that a driver

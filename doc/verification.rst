@@ -2906,18 +2906,94 @@ Almost all of that time is spent in Verilator builds and in the top-level tests.
 ``.ci/run`` prints the wall and CPU time of each of the four targets, and the
 CPU time of the whole script at the end.
 
-Measured on the final run
--------------------------
+Two-core run
+------------
 
-The final ``.ci/run`` of this landing (eight jobs on eight cores, see `Results
-of the current landing`_) used 199.5 CPU-minutes, above the budget of 150.
-Its builds took 3,574 CPU-seconds, where the same builds took 2,734 in the
-earlier run pinned to two cores, so the CPU time of a job grows by about a
-third when eight run at once on this machine. ``make mutants`` took 2,914
-CPU-seconds, against an estimate of about 1,060 scaled from seven rows. The
-run was not repeated on two cores, so the two-core figures are not measured.
-Scaled by the build ratio above, the whole run would take about 150
-CPU-minutes and 75 minutes of wall time on two cores, an estimate only.
+We ran ``.ci/run`` exactly as CI does, on a fresh clone of commit ``df976dc``
+(this branch merged with main) with an empty ``HOME``, pinned to two cores
+with ``taskset -c 0,1``. No other job ran on those two cores, but the other six
+cores of the machine carried a load of 15 to 30 throughout. The figures below
+are the lines that ``.ci/run`` printed (``make`` targets) and its closing
+``times`` line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Part
+     - Wall, s
+     - CPU, s
+     - CPU, minutes
+   * - ``make lint``
+     - 58
+     - 59
+     - 1.0
+   * - ``make test`` (23 builds, 346 tests)
+     - 4,731
+     - 9,420
+     - 157.0
+   * - ``make elab``
+     - 267
+     - 284
+     - 4.7
+   * - ``make mutants`` (48 rows)
+     - 1,224
+     - 2,436
+     - 40.6
+   * - Whole script
+     - 6,284
+     - 12,202
+     - 203.4
+
+All 346 tests of ``make test`` passed, with no known failure among them. Its
+builds took 3,743 CPU seconds and its tests 5,674. The mutant run killed 46
+of its 48 rows, and the two that survived are the waived ones. The whole run took 203.4 CPU-minutes and
+104.7 minutes of wall time, so it missed both the budget of 150 CPU-minutes
+and the limit of 100 minutes.
+
+In the mutant run, rows ``M10`` and ``M24`` cost most. The fault of ``M10``
+made ``gtd_blk/random_small_1`` spend 249 CPU seconds before its checks failed
+at 6 us of simulated time, and the fault of ``M24`` changed enough generated
+code that its build took 193 CPU seconds. The ``gtd_blk`` rows built in 34 to
+41 CPU seconds otherwise. The eight-job run, before the change of output
+groups, took 2,914 CPU seconds for 44 rows.
+
+The jobs did not run cheaper on two cores of their own than in the eight-job
+run of this landing. The six top-level builds took 2,322 CPU seconds against 2,200,
+``top/hit_latency`` 228 against 225 and ``top_gc/gc_write_amplification`` 522
+against 433. The earlier estimate of 150 CPU-minutes, which assumed a third
+less CPU time per job on two cores, was therefore wrong. The targets measured
+in the run were met: ``top/hit_latency`` gave a median of 95 cycles with
+misses against 102 without (ratio 0.931) with 242 misses in flight, and
+``top_gc/gc_write_amplification`` gave 1.1954 against the model's 1.1884
+(ratio 1.0059).
+
+Where the time goes
+-------------------
+
+- The ``top`` build took 971 CPU seconds, three times ``top_gc``. Most of it is
+  one generated file, ``Vtb_top_tb_top__4.cpp``, which holds a single function
+  of 165,036 lines. It is the clocked logic of ``tb_top`` together with the
+  ``always`` block of the flash model, where ``dram_read`` and ``garbage_line``
+  are inlined at every call. gcc compiled that file in 31 CPU seconds at
+  ``-O0``, and at ``-O1`` it had not finished after 5 CPU-minutes on a loaded
+  core, when we stopped it. The function grows with the geometry, and it has
+  61,074 lines in ``top_small`` and ``top_gc``. For ``top_small``, on the
+  shared cores, ``-O1`` took 82 CPU seconds against 15 at ``-O0``, and gcc's
+  ``-ftime-report`` gave 21% to "tree SSA incremental" and 11% to "alias stmt
+  walking".
+- The five ``gtd_blk`` tests on the default geometry took 507 CPU seconds at
+  ``-O0`` (``format_bad_blocks_default`` alone 172).
+- ``journal_monitor`` takes 188 CPU seconds to build for a test of under a
+  second. Almost all of it is 73 MB of cold ``initial`` code, because the
+  journal monitor functions are inlined at every call of the stream tasks.
+  Verilator refuses ``no_inline_task`` on those tasks (``IMPURE``, they write
+  module and package variables), and ``OPT_FAST=-O0`` leaves the build at 172
+  CPU seconds against 183, because that code is compiled as slow code anyway.
+- Setting ``OPT_FAST=-O0`` on the small unit benches saved little. ``cmd``
+  built in 40.5 CPU seconds against 45.4, ``csr`` in 41.3 against 45.0 and
+  ``rebuild_seq`` in 60.3 against 68.8, measured side by side on the shared
+  cores. We left them at ``-Os``.
 
 Builds
 ------
