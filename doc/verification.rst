@@ -3230,10 +3230,10 @@ file then loads the precompiled header on its own.
      - 36.9
      - 42.3
 
-Measured run
-------------
+Earlier stopped run
+-------------------
 
-We ran ``.ci/run`` on a fresh clone of this branch with an empty ``HOME``,
+Before the two-core run above, we ran ``.ci/run`` on a fresh clone with an empty ``HOME``,
 pinned to two cores with ``taskset -c 0,1``. The machine was shared with other
 work at a load of 17 to 33 on its eight cores throughout, so the CPU figures
 are somewhat inflated and the two cores were far from free. The run had not
