@@ -3437,3 +3437,47 @@ with a clear after 55 of 220 lookups and an LPN left in an erased superblock.
 ``blk_small`` and ``top_small`` builds, and ``make elab`` on ``gc_small`` and
 ``blk_small``, all clean. ``make mutants`` was not run. The rows of
 ``dv/mutants.tsv`` whose lines moved were given their new line numbers.
+
+Register map, statistics and interrupts
+=======================================
+
+The register map gained the counters of commands and pages by kind, coalesced
+misses, uncorrectable reads and map-page fills, ``SPARES_LEFT``, the snapshot
+register with its copies, and interrupt bits 7 and 8 for the end of a rebuild.
+Writes to read-only registers now answer ``pslverr``. The ``csr`` bench checks
+them against the tables of ``interface.rst``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Checks
+   * - ``csr/csr_regs``
+     - offsets against the header, reset values, access types with
+       ``pslverr`` on every read-only write and 15 unmapped offsets, and 37
+       rounds of random events into every counter, each read and cleared
+   * - ``csr/csr_stats``
+     - snapshot copies and levels, a write of neither bit, a clear alone,
+       12 snapshots with clear under an event in 70% of the cycles adding up
+       to the total, two counters copied in one cycle, wrap of a single event
+       and of a 16-slot add, and the clear of a single counter
+   * - ``csr/csr_irq``
+     - every bit raised while masked, kept by a clear of the other bits,
+       driving ``irq`` only when enabled and cleared by its own write, both
+       rebuild error causes, no event while a rebuild starts or runs, and an
+       event in the cycle of its own clear
+
+The three tests above and ``csr/csr_reset`` passed, each under a second of
+simulation. Three faults planted by hand in a copy of the RTL were each caught
+by the test named: a clear from the snapshot register that dropped the events
+of its cycle (``csr_stats``), a rebuild error bit that ignored a bad image slot
+(``csr_irq``) and no ``pslverr`` on writes to the read-only registers of
+mm_csr_regs (``csr_regs``). ``scripts/check_regs.py``, now the first step of
+``make lint``, was checked the same way with a wrong offset, reset value and
+interrupt bit and an extra register in a copy of the header. ``make lint`` was
+run by hand on the ``csr``, ``cmd``, ``fail``, ``xlt``, ``mshr``, ``top``,
+``top_small``, ``top_wide`` and ``top_mid`` builds, and ``make elab`` on
+``csr``, ``cmd``, ``fail``, ``fail_small``, ``xlt``, ``xlt_small``,
+``top_small`` and ``top_mid``, all clean. The new events are not yet compared
+with the bench models at the top level (see ``known_issues.rst``).
