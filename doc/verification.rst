@@ -3479,5 +3479,9 @@ interrupt bit and an extra register in a copy of the header. ``make lint`` was
 run by hand on the ``csr``, ``cmd``, ``fail``, ``xlt``, ``mshr``, ``top``,
 ``top_small``, ``top_wide`` and ``top_mid`` builds, and ``make elab`` on
 ``csr``, ``cmd``, ``fail``, ``fail_small``, ``xlt``, ``xlt_small``,
-``top_small`` and ``top_mid``, all clean. The new events are not yet compared
-with the bench models at the top level (see ``known_issues.rst``).
+``top_small`` and ``top_mid``, all clean. ``top/smoke`` (4.9 CPU seconds) and
+``top/mixed_random`` (67.4 CPU seconds) passed on this RTL, run from the
+bench binary by hand because the build under a loaded machine ran past the
+time-out of ``scripts/run_tests.py``. No other top-level test was run. The new
+events are not yet compared with the bench models at the top level (see
+``known_issues.rst``).
