@@ -290,21 +290,20 @@ Missed targets and unmeasured figures
        CPU-minutes and ``make mutants`` 40.6 (see ``verification.rst``, "CI
        run time").
    * - Timing at 425 MHz (``make synth``)
-     - ``make synth`` now runs ``repair_design`` on the mapped netlist (no
-       setup repair, wire-load models) before it times it, so that a driver
-       with many loads is sized for them. Two full-size runs were made in this
-       landing, neither on its final RTL. The RTL at the start of the landing
-       mapped 776,614 cells and 819 macros (412,298 um2 before the repair,
-       which resized 1,128 instances and inserted no buffer) with a worst
-       setup slack of +326.4 ps at the slow corner, in the completion engine
-       of mm_alloc. The RTL with the timing fixes of ``mm_alloc_done`` and
-       ``mm_mshr_flush`` mapped 779,340 cells and 819 macros (412,557 um2)
-       with +527.6 ps, in mm_cmd_done. Both runs show a hold slack of -2.0 ps
-       at the fast corner into a data pin of the retry-queue macro of mm_gtd,
-       on the netlist before clock-tree synthesis and hold repair. The merges
-       of the journal, the bad-block table, the per-stream replay queues (32
-       more macros of 2048x39 at full size) and the lost-summary token engine
-       came after these runs and have not been through ``make synth``.
+     - ``make synth`` runs ``repair_design`` on the mapped netlist (no setup
+       repair, wire-load models) before it times it. One full-size run was
+       made in this landing, on the RTL at its start (the journal connected,
+       the bad-block table, the per-stream replay queues and the lost-summary
+       token engine, but no checkpoint image, no rebuild in ``mm_top`` and no
+       new statistics). It mapped 830,856 cells and 867 macros (530,543 um2
+       before the repair, which resized 1,246 instances and inserted no
+       buffer), with a worst setup slack of +426.9 ps at the slow corner, from
+       the store read register of the replay queues of mm_alloc to the address
+       of their macro. The hold slack is -2.0 ps at the fast corner into a data
+       pin of the retry-queue macro of mm_gtd, on the netlist before clock-tree
+       synthesis and hold repair. The checkpoint image, the rebuild unit with
+       its swap and recount steps, the keeping format and the statistics
+       snapshot came after this run and have not been through ``make synth``.
    * - ``make pnr``
      - Runs unit by unit at the reduced sizes of ``syn/orfs/pnr_blocks.txt``,
        because the reduced top has more than 40,000 cells. Only mm_csr has
