@@ -225,11 +225,11 @@ the take-up compares its target with a count from before the cut.
 before the records it waits for are acknowledged.
 
 Grown bad block rows
-=============
+====================
 
-M57 to M55 were placed by hand on the logic that keeps grown bad blocks across
+M51 to M55 were placed by hand on the logic that keeps grown bad blocks across
 a format, each with one operator of the list above, and all name
-``fail/keep_format``. M57 drops every kept spare of the keep walk, M52 clears
+``fail/keep_format``. M51 drops every kept spare of the keep walk, M52 clears
 the lane of a kept entry before its count and bitmap bit are taken, M53 reads
 the retired bits of the pool sweep in a format that does not keep them, M54
 writes no retired bit for a refused remap, and M55 counts the spares of a
@@ -239,7 +239,7 @@ M53 first put ``||`` into the link write of the pool sweep. It survived and is
 equivalent, because a link to a retired superblock is overwritten by the next
 free one or follows the tail of the list, which is never read. The row was
 moved to the read of the retired bits.
-=======
+
 Checkpoint image rows
 =====================
 

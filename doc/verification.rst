@@ -4252,7 +4252,7 @@ entry, so that the RAM enable no longer waits for the compare. The five
 were run again on it and passed with the same figures (59.0 CPU seconds for
 the throughput test on a loaded machine). The other runs above are from the
 RTL before that change.
-=======
+
 Lost summaries
 ==============
 
