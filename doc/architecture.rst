@@ -2370,9 +2370,10 @@ inconsistent journal sends no pulse.
 The unit contains the sequence itself, the journal side
 (``mm_rebuild_journal``), the image load (``mm_rebuild_image``), the replay
 applier (``mm_rebuild_apply``), the token scan (``mm_rebuild_scan``) and the
-map-page step (``mm_rebuild_maps``), the token and trim swaps
+map-page step (``mm_rebuild_maps``). The token and trim swaps
 (``mm_rebuild_swap``, which holds the token rule ``mm_rebuild_token``) and the
-recount (``mm_rebuild_count``). The steps run in this order.
+recount (``mm_rebuild_count``) are built with unit benches of their own, but
+the sequence does not run them yet. The steps run in this order.
 
 1. The journal side reads the journal and finds the head and the latest
    complete root (see below). It replays the records from the start record of
@@ -2429,47 +2430,20 @@ scan and the hand-over, and an inconsistent journal ends the rebuild after the
 journal side with no other step. The replay ends when the journal side is done
 and the applier has every write response.
 
-The token scan, the map-page step, the swaps and the recount follow the
-replay in that order, each started by a one-cycle pulse when the one before
-it is no longer busy. The swap step reads the superblock states through the
-applier's read port and takes the applier's trim count as the length of the
-trim list. After the recount ``rebuild_blk_load`` is pulsed and answered by
-``blk_rebuild_load_done``, after which ``rebuild_ckpt_head_set`` and
-``rebuild_xlt_version_set`` are pulsed together and done is set. A start
-while ``CTRL.enable`` is set or a rebuild runs is ignored. mm_csr ignores a
-start during a format, because the unit does not see the format.
+The token scan and the map-page step follow the replay. Steps 5 to 7 are to
+run between the map-page step and the load of mm_blk, and until the sequence
+starts them it goes straight on to the load. ``rebuild_blk_load`` is then pulsed and
+answered by ``blk_rebuild_load_done``, after which ``rebuild_ckpt_head_set``
+and ``rebuild_xlt_version_set`` are pulsed together and done is set. The lookup
+port is tied off. A start while ``CTRL.enable`` is set or a rebuild runs is
+ignored. mm_csr ignores a start during a format, because the unit does not see the
+format.
 
-Each step owns the GC read path, the lookup port and the DRAM read address
-and write channels alone, and has every answer before the next step starts,
-so no read context is shared between them. The port multiplexers follow the
-sequence state. Responses are routed by id, and every step has ids of its
-own:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Step
-     - DRAM read id
-     - DRAM write id
-   * - Journal side
-     - 0
-     - none
-   * - Replay applier
-     - 64
-     - 0
-   * - Token scan
-     - none
-     - 1
-   * - Map-page step
-     - 65
-     - 2
-   * - Swaps (trim and token stream, slot facts)
-     - 66, 67
-     - none
-   * - Recount
-     - 68
-     - 3
+Each step owns the GC read path alone and has every answer before the next
+step starts, so no read context is shared between them. DRAM writes carry AXI
+id 0 from the applier, 1 from the token scan and 2 from the map-page step,
+and reads carry id 0 from the journal side, 64 from the applier and 65 from
+the map-page step. Responses are routed by id.
 
 Rebuild in mm_top
 ~~~~~~~~~~~~~~~~~

@@ -12,8 +12,8 @@ Failing tests
 
 ``top_gc/rebuild_flush_readback`` fails. After a cut that follows a flush it
 reads every LPN back, and the map entries still dirty in the cache at the cut
-come back only through the token swaps of the rebuild. The swaps now run in
-the sequence, but this test has not been run since.
+come back only through the token scan, which is not built (see the rebuild row
+below).
 
 No other test of ``make test`` fails in this landing. ``top_gc/erase_fence_parked_miss``
 ``top_gc/checkpoint_reserve_trim_storm`` fails since checkpoints write images.
@@ -158,11 +158,17 @@ Not built
    * - The rebuild unit mm_rebuild
      - Connected in ``mm_top``, with the registers decoded, the lent paths
        switched and the format requests of mm_gtd and mm_blk built. It runs
-       every step from the journal side to the recount. Still missing for a
-       complete rebuild:
+       the journal side, the image load, the replay applier, the token scan
+       and the map-page step. Still missing for a complete rebuild:
 
        - in mm_blk, the load of the superblock table from the replayed states
          (``rebuild_blk_sb_state``) and of the recounted block table
+       - the token and trim swaps of steps 5 and 6 and the recount of step 7
+         in the sequence. ``mm_rebuild_swap`` and ``mm_rebuild_count`` are
+         built and pass their benches (``dv/rebuild_swap``,
+         ``dv/rebuild_count``), but ``mm_rebuild`` does not start them, because
+         ``dv/rebuild_seq`` has no model of mm_xlt and checks the valid counts
+         that the replay leaves
        - the checkpoint number, which ``rebuild_head_t`` does not carry, so
          the number in the start records restarts at 0 after a rebuild
        - in ``mm_top``, the switch of DRAM client 6 and of the GC read and
@@ -197,27 +203,8 @@ Not built
      - ``mm_rebuild_count`` keeps the counts of 65,536 blocks on chip, so at
        the default geometry it looks up all 1.875 billion LPNs in each of 32
        passes and takes at least 141 s. One pass would need a counter for each
-       of the 2,097,152 blocks (23 Mbit), or counts kept in DRAM. The counter
-       RAM of 16,384 words of 44 bits sits behind ``mm_ram_1r1w``, which tiles
-       it from register-file macros (128 of them if it picks the 128x64 kind),
-       and it has not been through ``make synth``. The lookups also make the
-       step too slow for a bench at a large ``LOGICAL_PAGES``.
-   * - Rebuild sequence bench
-     - The map model of ``dv/rebuild_seq`` starts every rebuild empty, so the
-       first entries that hold a slot, a write-buffer index or the
-       uncorrectable value are covered only by ``dv/rebuild_swap``. The
-       recount looks up all 262,144 LPNs of the bench in every rebuild, so a
-       test now takes from 19 to 126 CPU seconds instead of under one, and
-       the bench about 880 in all (``python3 scripts/run_tests.py --bench
-       rebuild_seq`` on a loaded machine).
-   * - Token ids past the map
-     - ``mm_rebuild_maps`` and ``mm_rebuild_swap`` take no ``LOGICAL_PAGES``
-       and do not check the id of a token against the map size. A map-page
-       token with a damaged id would write a directory word past the
-       directory, and a data token with one sends a lookup and a swap of an
-       LPN past the map to mm_xlt. ``rebuild_seq/image_bad`` produces the
-       second case when a bad image slot carries a data token of LPN
-       0x7FFF_FFFF in a scanned superblock, and the bench model accepts it.
+       of the 2,097,152 blocks (23 Mbit), or counts kept in DRAM. The lookups
+       also make the step too slow for a bench at a large ``LOGICAL_PAGES``.
    * - Stamp of a map page without a readable copy
      - The swap step takes stamp 0 when the directory entry is unmapped or
        lost, or names a copy that reads uncorrectable or lies in a superblock

@@ -39,6 +39,8 @@ module mm_rebuild
     input  logic    dram_rebuild_b_valid,
     input  dram_b_t dram_rebuild_b,
 
+    // The swaps are not built, so the lookup path stays idle
+    /* verilator lint_off UNUSEDSIGNAL */
     output logic             rebuild_sched_read_valid,
     input  logic             rebuild_sched_read_ready,
     output flash_read_t      rebuild_sched_read,
@@ -49,6 +51,7 @@ module mm_rebuild
     output xlt_req_t         rebuild_xlt_req,
     input  logic             xlt_rebuild_rsp_valid,
     input  xlt_rsp_t         xlt_rebuild_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic rebuild_gtd_format,
     input  logic gtd_rebuild_format_done,
@@ -81,38 +84,15 @@ module mm_rebuild
   localparam int unsigned FRAMES_SIZE = 1 << 20;  // read frames ahead of the token table
   localparam int unsigned ROUNDED_W = MM_JOURNAL_SIZE_W - 12 + 1;
 
-  // DRAM ids of the steps
-  localparam int unsigned APPLY_READ_ID = MM_REBUILD_READ_ID;
-  localparam int unsigned MAPS_READ_ID = MM_REBUILD_READ_ID + 1;
-  localparam int unsigned STREAM_READ_ID = MM_REBUILD_READ_ID + 2;
-  localparam int unsigned FETCH_READ_ID = MM_REBUILD_READ_ID + 3;
-  localparam int unsigned COUNT_READ_ID = MM_REBUILD_READ_ID + 4;
-  localparam int unsigned APPLY_WRITE_ID = 0;
-  localparam int unsigned SCAN_WRITE_ID = 1;
-  localparam int unsigned MAPS_WRITE_ID = 2;
-  localparam int unsigned COUNT_WRITE_ID = 3;
-
-  // The journal side reads with id 0, and every other reader must be told apart from it and from
-  // the rest by its answer id alone
-  if (APPLY_READ_ID == 0 || COUNT_READ_ID >= (1 << MM_DRAM_LID_W)) begin : g_read_ids
-    $error(
-        "rebuild read ids %0d to %0d do not fit beside the journal id 0",
-        APPLY_READ_ID,
-        COUNT_READ_ID
-    );
-  end
-
-  typedef enum logic [3:0] {
-    REBUILD_IDLE   = 4'd0,
-    REBUILD_START  = 4'd1,
-    REBUILD_REPLAY = 4'd2,  // image load and journal replay
-    REBUILD_SCAN   = 4'd3,  // token scan
-    REBUILD_MAPS   = 4'd4,  // map-page tokens into the directory
-    REBUILD_SWAP   = 4'd5,  // token and trim swaps
-    REBUILD_COUNT  = 4'd6,  // recount of the valid counts
-    REBUILD_LOAD   = 4'd7,  // load of mm_blk
-    REBUILD_FINISH = 4'd8,
-    REBUILD_DONE   = 4'd9
+  typedef enum logic [2:0] {
+    REBUILD_IDLE   = 3'd0,
+    REBUILD_START  = 3'd1,
+    REBUILD_REPLAY = 3'd2,  // image load and journal replay
+    REBUILD_SCAN   = 3'd3,  // token scan
+    REBUILD_MAPS   = 3'd4,  // map-page tokens into the directory
+    REBUILD_LOAD   = 3'd5,  // load of mm_blk
+    REBUILD_FINISH = 3'd6,
+    REBUILD_DONE   = 3'd7
   } rebuild_state_e;
 
   rebuild_state_e state_q;
@@ -140,10 +120,11 @@ module mm_rebuild
   logic journal_r_valid;
 
   // Applier
+  // The clear is watched inside the applier, and the trim count waits for the trim step
   // verilator lint_off UNUSEDSIGNAL
-  logic apply_cleared;  // watched inside the applier
-  // verilator lint_on UNUSEDSIGNAL
+  logic apply_cleared;
   journal_seq_t trim_count;
+  // verilator lint_on UNUSEDSIGNAL
   logic apply_idle;
   logic apply_event_valid;
   logic apply_event_ready;
@@ -179,8 +160,9 @@ module mm_rebuild
   // Token scan
   logic scan_start_q;
   logic scan_busy;
+  // The count of scanned superblocks waits for the swap step
   // verilator lint_off UNUSEDSIGNAL
-  logic [COUNT_W-1:0] scan_count;  // the swaps count the scanned superblocks again
+  logic [COUNT_W-1:0] scan_count;
   // verilator lint_on UNUSEDSIGNAL
   logic [MM_DRAM_ADDR_W-1:0] map_base;
   logic [MAP_COUNT_W-1:0] map_count;
@@ -212,36 +194,6 @@ module mm_rebuild
   logic maps_w_valid;
   dram_w_t maps_w;
   logic maps_b_valid;
-
-  // Swaps
-  logic swap_start_q;
-  logic swap_busy;
-  // verilator lint_off UNUSEDSIGNAL
-  logic swap_done;  // the sequence follows the busy output
-  // verilator lint_on UNUSEDSIGNAL
-  logic swap_sb_read_valid;
-  sb_t swap_sb_read;
-  logic swap_xlt_req_valid;
-  xlt_req_t swap_xlt_req;
-  logic swap_read_valid;
-  flash_read_t swap_read;
-  logic swap_ar_valid;
-  dram_a_t swap_ar;
-
-  // Recount
-  logic count_start_q;
-  logic count_busy;
-  // verilator lint_off UNUSEDSIGNAL
-  logic count_done;  // the sequence follows the busy output
-  // verilator lint_on UNUSEDSIGNAL
-  logic count_xlt_req_valid;
-  xlt_req_t count_xlt_req;
-  logic count_ar_valid;
-  dram_a_t count_ar;
-  logic count_aw_valid;
-  dram_a_t count_aw;
-  logic count_w_valid;
-  dram_w_t count_w;
 
   // Region
   logic [ROUNDED_W-1:0] journal_frames_q;
@@ -293,16 +245,6 @@ module mm_rebuild
         end
         REBUILD_MAPS: begin
           if (!maps_start_q && !maps_busy) begin
-            state_q <= REBUILD_SWAP;
-          end
-        end
-        REBUILD_SWAP: begin
-          if (!swap_start_q && !swap_busy) begin
-            state_q <= REBUILD_COUNT;
-          end
-        end
-        REBUILD_COUNT: begin
-          if (!count_start_q && !count_busy) begin
             state_q <= REBUILD_LOAD;
           end
         end
@@ -326,17 +268,13 @@ module mm_rebuild
   // Each step is started by a pulse in its first cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_start_q  <= 1'b0;
-      maps_start_q  <= 1'b0;
-      swap_start_q  <= 1'b0;
-      count_start_q <= 1'b0;
-      load_start_q  <= 1'b0;
+      scan_start_q <= 1'b0;
+      maps_start_q <= 1'b0;
+      load_start_q <= 1'b0;
     end else begin
-      scan_start_q  <= state_q == REBUILD_REPLAY && replay_finished && !journal_result.error;
-      maps_start_q  <= state_q == REBUILD_SCAN && !scan_start_q && !scan_busy;
-      swap_start_q  <= state_q == REBUILD_MAPS && !maps_start_q && !maps_busy;
-      count_start_q <= state_q == REBUILD_SWAP && !swap_start_q && !swap_busy;
-      load_start_q  <= state_q == REBUILD_COUNT && !count_start_q && !count_busy;
+      scan_start_q <= state_q == REBUILD_REPLAY && replay_finished && !journal_result.error;
+      maps_start_q <= state_q == REBUILD_SCAN && !scan_start_q && !scan_busy;
+      load_start_q <= state_q == REBUILD_MAPS && !maps_start_q && !maps_busy;
     end
   end
 
@@ -495,23 +433,10 @@ module mm_rebuild
       .dram_rebuild_b       (dram_rebuild_b)
   );
 
-  // The token scan and the swaps read the states in their own steps, and mm_blk at the load
-  always_comb begin
-    unique case (state_q)
-      REBUILD_SCAN: begin
-        apply_sb_read_valid = scan_state_read_valid;
-        apply_sb_read = scan_state_read;
-      end
-      REBUILD_SWAP: begin
-        apply_sb_read_valid = swap_sb_read_valid;
-        apply_sb_read = swap_sb_read;
-      end
-      default: begin
-        apply_sb_read_valid = blk_rebuild_sb_read_valid;
-        apply_sb_read = blk_rebuild_sb_read;
-      end
-    endcase
-  end
+  // The token scan reads the scan marks, and mm_blk the states once the scan is done
+  assign apply_sb_read_valid = (state_q == REBUILD_SCAN) ? scan_state_read_valid :
+      blk_rebuild_sb_read_valid;
+  assign apply_sb_read = (state_q == REBUILD_SCAN) ? scan_state_read : blk_rebuild_sb_read;
 
   // REBUILD REGION
   // The read frames follow the trim list at the next 4 KiB boundary, and the token table
@@ -610,100 +535,10 @@ module mm_rebuild
       .dram_rebuild_b_valid (maps_b_valid)
   );
 
-  // TOKEN AND TRIM SWAPS
-  mm_rebuild_swap #(
-      .CHANNELS       (CHANNELS),
-      .WAYS           (WAYS),
-      .PLANES         (PLANES),
-      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
-      .SUPERBLOCKS    (SUPERBLOCKS),
-      .STREAM_ID      (STREAM_READ_ID),
-      .FETCH_ID       (FETCH_READ_ID)
-  ) u_swap (
-      .clk                          (clk),
-      .rst_n                        (rst_n),
-      .dir_base                     (cfg.dir_base),
-      .rebuild_base                 (rebuild_base),
-      .journal_size                 (cfg.journal_size),
-      .trim_count                   (trim_count),
-      .start                        (swap_start_q),
-      .busy                         (swap_busy),
-      .done                         (swap_done),
-      .sb_read_valid                (swap_sb_read_valid),
-      .sb_read                      (swap_sb_read),
-      .sb_state                     (rebuild_blk_sb_state),
-      .rebuild_xlt_req_valid        (swap_xlt_req_valid),
-      .rebuild_xlt_req_ready        (rebuild_xlt_req_ready && state_q == REBUILD_SWAP),
-      .rebuild_xlt_req              (swap_xlt_req),
-      .xlt_rebuild_rsp_valid        (xlt_rebuild_rsp_valid && state_q == REBUILD_SWAP),
-      .xlt_rebuild_rsp              (xlt_rebuild_rsp),
-      .rebuild_sched_read_valid     (swap_read_valid),
-      .rebuild_sched_read_ready     (rebuild_sched_read_ready && state_q == REBUILD_SWAP),
-      .rebuild_sched_read           (swap_read),
-      .sched_rebuild_read_done_valid(sched_rebuild_read_done_valid && state_q == REBUILD_SWAP),
-      .sched_rebuild_read_done      (sched_rebuild_read_done),
-      .rebuild_dram_ar_valid        (swap_ar_valid),
-      .rebuild_dram_ar_ready        (rebuild_dram_ar_ready && state_q == REBUILD_SWAP),
-      .rebuild_dram_ar              (swap_ar),
-      .dram_rebuild_r_valid         (dram_rebuild_r_valid && state_q == REBUILD_SWAP),
-      .dram_rebuild_r               (dram_rebuild_r)
-  );
-
-  // RECOUNT
-  mm_rebuild_count #(
-      .CHANNELS       (CHANNELS),
-      .WAYS           (WAYS),
-      .PLANES         (PLANES),
-      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
-      .SUPERBLOCKS    (SUPERBLOCKS),
-      .LOGICAL_PAGES  (LOGICAL_PAGES),
-      .READ_ID        (COUNT_READ_ID),
-      .WRITE_ID       (COUNT_WRITE_ID)
-  ) u_count (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .dir_base             (cfg.dir_base),
-      .blk_base             (cfg.blk_base),
-      .start                (count_start_q),
-      .busy                 (count_busy),
-      .done                 (count_done),
-      .rebuild_xlt_req_valid(count_xlt_req_valid),
-      .rebuild_xlt_req_ready(rebuild_xlt_req_ready && state_q == REBUILD_COUNT),
-      .rebuild_xlt_req      (count_xlt_req),
-      .xlt_rebuild_rsp_valid(xlt_rebuild_rsp_valid && state_q == REBUILD_COUNT),
-      .xlt_rebuild_rsp      (xlt_rebuild_rsp),
-      .rebuild_dram_ar_valid(count_ar_valid),
-      .rebuild_dram_ar_ready(rebuild_dram_ar_ready && state_q == REBUILD_COUNT),
-      .rebuild_dram_ar      (count_ar),
-      .dram_rebuild_r_valid (dram_rebuild_r_valid && state_q == REBUILD_COUNT),
-      .dram_rebuild_r       (dram_rebuild_r),
-      .rebuild_dram_aw_valid(count_aw_valid),
-      .rebuild_dram_aw_ready(rebuild_dram_aw_ready && state_q == REBUILD_COUNT),
-      .rebuild_dram_aw      (count_aw),
-      .rebuild_dram_w_valid (count_w_valid),
-      .rebuild_dram_w_ready (rebuild_dram_w_ready && state_q == REBUILD_COUNT),
-      .rebuild_dram_w       (count_w),
-      .dram_rebuild_b_valid (dram_rebuild_b_valid && state_q == REBUILD_COUNT),
-      .dram_rebuild_b       (dram_rebuild_b)
-  );
-
-  // LOOKUP PORT
-  always_comb begin
-    unique case (state_q)
-      REBUILD_SWAP: begin
-        rebuild_xlt_req_valid = swap_xlt_req_valid;
-        rebuild_xlt_req = swap_xlt_req;
-      end
-      REBUILD_COUNT: begin
-        rebuild_xlt_req_valid = count_xlt_req_valid;
-        rebuild_xlt_req = count_xlt_req;
-      end
-      default: begin
-        rebuild_xlt_req_valid = 1'b0;
-        rebuild_xlt_req = count_xlt_req;
-      end
-    endcase
-  end
+  // The swaps, the trims and the recount (steps 5 to 7) are to run between the map-page tokens
+  // and the load of mm_blk. They are not built, so the lookup path stays idle.
+  assign rebuild_xlt_req_valid = 1'b0;
+  assign rebuild_xlt_req = '0;
 
   // FLASH READS
   // Only one step reads at a time, and each has every answer before the next one starts.
@@ -721,10 +556,6 @@ module mm_rebuild
         rebuild_sched_read_valid = maps_read_valid;
         rebuild_sched_read = maps_read;
       end
-      REBUILD_SWAP: begin
-        rebuild_sched_read_valid = swap_read_valid;
-        rebuild_sched_read = swap_read;
-      end
       default: begin
         rebuild_sched_read_valid = 1'b0;
         rebuild_sched_read = image_read;
@@ -734,33 +565,13 @@ module mm_rebuild
 
   // READ ADDRESS ARBITER
   // The journal side and the applier alternate during the replay. A request offered and not yet
-  // taken keeps the port. The later steps read alone.
+  // taken keeps the port. The map-page step reads alone.
   logic ar_owner_q;  // 1: applier
   logic ar_locked_q;
   logic ar_pick;
-  logic step_reading;
-  logic step_ar_valid;
-  dram_a_t step_ar;
+  logic maps_reading;
 
-  assign step_reading = state_q == REBUILD_MAPS || state_q == REBUILD_SWAP ||
-      state_q == REBUILD_COUNT;
-
-  always_comb begin
-    unique case (state_q)
-      REBUILD_SWAP: begin
-        step_ar_valid = swap_ar_valid;
-        step_ar = swap_ar;
-      end
-      REBUILD_COUNT: begin
-        step_ar_valid = count_ar_valid;
-        step_ar = count_ar;
-      end
-      default: begin
-        step_ar_valid = maps_ar_valid;
-        step_ar = maps_ar;
-      end
-    endcase
-  end
+  assign maps_reading = state_q == REBUILD_MAPS;
 
   always_comb begin
     if (ar_locked_q) begin
@@ -777,25 +588,29 @@ module mm_rebuild
       ar_owner_q  <= 1'b0;
       ar_locked_q <= 1'b0;
     end else begin
-      ar_locked_q <= rebuild_dram_ar_valid && !rebuild_dram_ar_ready && !step_reading;
-      if (rebuild_dram_ar_valid && !step_reading) begin
+      ar_locked_q <= rebuild_dram_ar_valid && !rebuild_dram_ar_ready && !maps_reading;
+      if (rebuild_dram_ar_valid && !maps_reading) begin
         ar_owner_q <= ar_pick;
       end
     end
   end
 
-  assign rebuild_dram_ar_valid = step_reading ? step_ar_valid :
+  assign rebuild_dram_ar_valid = maps_reading ? maps_ar_valid :
       (ar_pick ? apply_ar_valid : journal_ar_valid);
-  assign rebuild_dram_ar = step_reading ? step_ar : (ar_pick ? apply_ar : journal_ar);
-  assign apply_ar_ready = !step_reading && ar_pick && rebuild_dram_ar_ready;
-  assign journal_ar_ready = !step_reading && !ar_pick && rebuild_dram_ar_ready;
+  assign rebuild_dram_ar = maps_reading ? maps_ar : (ar_pick ? apply_ar : journal_ar);
+  assign apply_ar_ready = !maps_reading && ar_pick && rebuild_dram_ar_ready;
+  assign journal_ar_ready = !maps_reading && !ar_pick && rebuild_dram_ar_ready;
 
-  // The swaps and the recount pick their own answers by id
-  assign apply_r_valid = dram_rebuild_r_valid && dram_rebuild_r.id == MM_DRAM_LID_W'(APPLY_READ_ID);
-  assign maps_r_valid = dram_rebuild_r_valid && dram_rebuild_r.id == MM_DRAM_LID_W'(MAPS_READ_ID);
+  // The journal side reads with id 0, the applier with its own id and the map-page step with
+  // the id after it.
+  assign apply_r_valid = dram_rebuild_r_valid &&
+      dram_rebuild_r.id == MM_DRAM_LID_W'(MM_REBUILD_READ_ID);
+  assign maps_r_valid = dram_rebuild_r_valid &&
+      dram_rebuild_r.id == MM_DRAM_LID_W'(MM_REBUILD_READ_ID + 1);
   assign journal_r_valid = dram_rebuild_r_valid && dram_rebuild_r.id == '0;
 
   // WRITES
+  // The applier writes with id 0, the token scan with id 1 and the map-page step with id 2.
   always_comb begin
     unique case (state_q)
       REBUILD_SCAN: begin
@@ -810,12 +625,6 @@ module mm_rebuild
         rebuild_dram_w_valid = maps_w_valid;
         rebuild_dram_w = maps_w;
       end
-      REBUILD_COUNT: begin
-        rebuild_dram_aw_valid = count_aw_valid;
-        rebuild_dram_aw = count_aw;
-        rebuild_dram_w_valid = count_w_valid;
-        rebuild_dram_w = count_w;
-      end
       default: begin
         rebuild_dram_aw_valid = apply_aw_valid;
         rebuild_dram_aw = apply_aw;
@@ -825,9 +634,9 @@ module mm_rebuild
     endcase
   end
 
-  assign apply_b_valid = dram_rebuild_b_valid && dram_rebuild_b.id == MM_DRAM_LID_W'(APPLY_WRITE_ID);
-  assign scan_b_valid = dram_rebuild_b_valid && dram_rebuild_b.id == MM_DRAM_LID_W'(SCAN_WRITE_ID);
-  assign maps_b_valid = dram_rebuild_b_valid && dram_rebuild_b.id == MM_DRAM_LID_W'(MAPS_WRITE_ID);
+  assign apply_b_valid = dram_rebuild_b_valid && dram_rebuild_b.id == '0;
+  assign scan_b_valid  = dram_rebuild_b_valid && dram_rebuild_b.id == MM_DRAM_LID_W'(1);
+  assign maps_b_valid  = dram_rebuild_b_valid && dram_rebuild_b.id == MM_DRAM_LID_W'(2);
 
   // HIGHEST VERSION
   // The start record carries the version counter, and trims and marks the version the map gave

@@ -51,10 +51,13 @@ module mm_rebuild_swap
 );
 
   localparam int unsigned DIES = CHANNELS * WAYS;
-  localparam int unsigned PLANE_W = mm_log2(PLANES);
-  localparam int unsigned DIE_W = mm_log2(DIES);
-  localparam int unsigned PAGE_W = mm_log2(PAGES_PER_BLOCK);
-  localparam int unsigned SLOT_BITS = MM_SLOT_W + PLANE_W + DIE_W + PAGE_W;  // slot in superblock
+  localparam int unsigned SLOT_BITS = MM_SLOT_W + mm_log2(
+      PLANES
+  ) + mm_log2(
+      DIES
+  ) + mm_log2(
+      PAGES_PER_BLOCK
+  );
   localparam logic [MM_DRAM_ADDR_W-1:0] TABLE_OFFSET = MM_DRAM_ADDR_W'(1 << 20);
 
   typedef enum logic [3:0] {

@@ -9,8 +9,7 @@ module tb_rebuild_seq;
   localparam int unsigned SUPERBLOCKS = 64;
   localparam int unsigned DIES = CHANNELS * WAYS;
   localparam int unsigned ENTRIES_PER_SB = DIES * PLANES;
-  localparam int unsigned BLOCKS = SUPERBLOCKS * ENTRIES_PER_SB;
-  localparam int unsigned MAP_PAGES = 64;  // the map-page copies name pages below 64
+  localparam int unsigned MAP_PAGES = 512;
   localparam int unsigned PAGES_PER_BLOCK = 4;
   localparam int unsigned LOGICAL_PAGES = MAP_PAGES * MM_ENTRIES_PER_MAP_PAGE;
   localparam int unsigned SLOTS_PER_SB = PAGES_PER_BLOCK * DIES * PLANES * 4;
@@ -20,7 +19,6 @@ module tb_rebuild_seq;
   localparam longint unsigned FRAMES_SIZE = 64'd1 << 20;
   localparam int unsigned NO_IMAGE = 32'h7FFF_FFFF;
   localparam int unsigned LOST = 32'h7FFF_FFFE;
-  localparam int unsigned HOT_LPNS = 512;  // LPNs that many scanned tokens share
 
   logic clk;
   logic rst_n;
@@ -55,10 +53,7 @@ module tb_rebuild_seq;
   logic version_set;
   version_t version;
   logic xlt_req_valid;
-  logic xlt_req_ready;
   xlt_req_t xlt_req;
-  logic xlt_rsp_valid;
-  xlt_rsp_t xlt_rsp;
   logic gtd_format;
   logic gtd_format_done;
   logic blk_format;
@@ -94,7 +89,6 @@ module tb_rebuild_seq;
   // MODELS
   journal_writer writer;
   apply_model reference;
-  swap_model rule;
   int unsigned slots;
   bit expect_format;
 
@@ -132,10 +126,6 @@ module tb_rebuild_seq;
   int unsigned loads = 0;
   int unsigned head_sets = 0;
   int unsigned version_sets = 0;
-  longint unsigned lpns_checked = 0;
-  longint unsigned entries_swapped = 0;
-  longint unsigned entries_trimmed = 0;
-  longint unsigned counts_checked = 0;
   rebuild_head_t head_seen;
   version_t version_seen;
 
@@ -175,10 +165,10 @@ module tb_rebuild_seq;
       .sched_rebuild_read_done_valid(read_done_valid),
       .sched_rebuild_read_done      (read_done),
       .rebuild_xlt_req_valid        (xlt_req_valid),
-      .rebuild_xlt_req_ready        (xlt_req_ready),
+      .rebuild_xlt_req_ready        (1'b1),
       .rebuild_xlt_req              (xlt_req),
-      .xlt_rebuild_rsp_valid        (xlt_rsp_valid),
-      .xlt_rebuild_rsp              (xlt_rsp),
+      .xlt_rebuild_rsp_valid        (1'b0),
+      .xlt_rebuild_rsp              ('0),
       .rebuild_gtd_format           (gtd_format),
       .gtd_rebuild_format_done      (gtd_format_done),
       .rebuild_blk_format           (blk_format),
@@ -210,16 +200,6 @@ module tb_rebuild_seq;
       .w       (w),
       .b_valid (b_valid),
       .b       (b)
-  );
-
-  tb_rebuild_xlt u_xlt (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_valid(xlt_req_valid),
-      .req_ready(xlt_req_ready),
-      .req      (xlt_req),
-      .rsp_valid(xlt_rsp_valid),
-      .rsp      (xlt_rsp)
   );
 
   initial begin
@@ -285,8 +265,7 @@ module tb_rebuild_seq;
         for (int unsigned slot = 0; slot < 4; slot++) begin
           token_t data;
           data.kind = ($urandom % 20 == 0) ? TOKEN_PAD : TOKEN_DATA;
-          data.id = (data.kind == TOKEN_PAD) ? '0 : MM_LPN_W'($urandom % (($urandom % 2) ?
-              HOT_LPNS : LOGICAL_PAGES));
+          data.id = (data.kind == TOKEN_PAD) ? '0 : MM_LPN_W'($urandom);
           data.version = (data.kind == TOKEN_PAD) ? '0 : random_version();
           flash_token[ppa+slot] = data;
         end
@@ -475,101 +454,6 @@ module tb_rebuild_seq;
     end
   endfunction
 
-  // The flash must agree with the replayed state. A listed superblock that the replay leaves free
-  // or retired holds no data token, because the same version would otherwise sit in two live
-  // slots, and a block that a directory word names holds no data, so no block counts more slots
-  // than it has.
-  function automatic void clean_flash();
-    bit listed[int unsigned];
-    foreach (writer.expect_scans[index]) listed[writer.expect_scans[index]] = 1'b1;
-    for (int unsigned sb = 0; sb < SUPERBLOCKS; sb++) begin
-      if (!listed.exists(sb) || !(reference.states[sb].state inside {RB_SB_FREE, RB_SB_RETIRED}))
-        continue;
-      for (int unsigned ppa = sb * SLOTS_PER_SB; ppa < (sb + 1) * SLOTS_PER_SB; ppa++) begin
-        if (flash_token.exists(ppa) && flash_token[ppa].kind == TOKEN_DATA) flash_token.delete(ppa);
-      end
-    end
-    for (int unsigned page = 0; page < MAP_PAGES; page++) begin
-      int unsigned word = 32'(reference.read(DIR_BASE + page * 4, 4));
-      int unsigned sb = word / SLOTS_PER_SB;
-      if (word[31] || !mm_entry_is_ppa(entry_t'(word)) || sb >= SUPERBLOCKS) continue;
-      for (int unsigned ppa = sb * SLOTS_PER_SB; ppa < (sb + 1) * SLOTS_PER_SB; ppa++) begin
-        if ((ppa / 4) % ENTRIES_PER_SB == (word / 4) % ENTRIES_PER_SB && flash_token.exists(
-                ppa
-            ) && flash_token[ppa].kind == TOKEN_DATA) begin
-          flash_token.delete(ppa);
-        end
-      end
-    end
-  endfunction
-
-  // SWAPS AND RECOUNT
-  // The rule model reads the slots as the flash model holds them, the superblock states after
-  // the replay and the directory the map-page step left.
-  function automatic void predict_swaps();
-    rule.clear();
-    foreach (reference.states[sb]) begin
-      if (reference.states[sb].state inside {RB_SB_FREE, RB_SB_RETIRED}) rule.erased_sb[sb] = 1'b1;
-    end
-    foreach (flash_token[ppa]) begin
-      fs_status_e status;
-      token_t token;
-      flash_answer(ppa, status, token);
-      rule.slot_status[ppa_t'(ppa)] = status;
-      rule.slot_token[ppa_t'(ppa)]  = token;
-    end
-    for (int unsigned sb = 0; sb < SUPERBLOCKS; sb++) begin
-      if (!scanned[sb]) continue;
-      for (int unsigned slot = 0; slot < SLOTS_PER_SB; slot++) begin
-        rule.add_scanned(ppa_t'(sb * SLOTS_PER_SB + slot));
-      end
-    end
-    for (int unsigned page = 0; page < MAP_PAGES; page++) begin
-      rule.set_stamp(page, 32'(reference.read(DIR_BASE + page * 4, 4)));
-    end
-    rule.trims = reference.trims;
-  endfunction
-
-  // The map starts empty, so an LPN outside the tokens and trims must stay unmapped
-  function automatic void check_map(int unsigned journal);
-    bit lpns[lpn_t];
-    rule.touched(lpns);
-    foreach (u_xlt.map[lpn]) begin
-      if (!lpns.exists(lpn) && u_xlt.map[lpn] != MM_ENTRY_UNMAPPED) begin
-        fail($sformatf(
-             "journal %0d: LPN %0d set to %h with no token or trim", journal, lpn, u_xlt.map[lpn]));
-      end
-    end
-    foreach (lpns[lpn]) begin
-      entry_t want = rule.final_entry(lpn, MM_ENTRY_UNMAPPED);
-      entry_t got = u_xlt.entry_of(lpn);
-      if (got != want) begin
-        fail($sformatf("journal %0d: LPN %0d ends at %h, expected %h", journal, lpn, got, want));
-      end else if (mm_entry_is_ppa(got)) begin
-        entries_swapped++;
-      end else if (got != MM_ENTRY_UNMAPPED) begin
-        entries_trimmed++;
-      end
-      lpns_checked++;
-    end
-  endfunction
-
-  // The recount rewrites the count field of every block-table entry and keeps the rest
-  function automatic void predict_counts();
-    logic [31:0] directory[$];
-    int unsigned counts[] = new[BLOCKS];
-    for (int unsigned page = 0; page < MAP_PAGES; page++) begin
-      directory.push_back(32'(reference.read(DIR_BASE + page * 4, 4)));
-    end
-    rule.recount(u_xlt.map, directory, counts);
-    foreach (counts[block]) begin
-      logic [63:0] entry = reference.read(reference.block_address(block), 8);
-      entry[63:53] = 11'(counts[block]);
-      reference.write(reference.block_address(block), 8, 128'(entry));
-      counts_checked++;
-    end
-  endfunction
-
   // FLASH READ MODEL
   // Reads answer out of order after a random latency. An image slot moves its data into the
   // frame the read names before its status is sent. An uncorrectable read returns a random
@@ -692,6 +576,7 @@ module tb_rebuild_seq;
         answer_format(0);
       join_none
     end
+    if (rst_n && xlt_req_valid) fail("swap from a step not built");
   end
 
   // ONE JOURNAL
@@ -731,9 +616,6 @@ module tb_rebuild_seq;
     if (expect_format) reference.format(MAP_PAGES);
     foreach (writer.expect_events[index]) reference.apply(writer.expect_events[index]);
     foreach (writer.expect_scans[index]) reference.states[writer.expect_scans[index]].scan = 1'b1;
-    u_xlt.map.delete();
-    u_xlt.lookups_of.delete();
-    clean_flash();
     foreach (scanned[sb]) scanned[sb] = 1'b0;
     scan_count = 0;
     expect_list.delete();
@@ -751,8 +633,8 @@ module tb_rebuild_seq;
     @(posedge clk);
     if (!busy || !rebuild_busy) fail($sformatf("journal %0d: start not taken", index));
     limit = u_dram.now + 40 * longint'(slots) + 40 * writer.expect_events.size() + 40000 +
-        longint'(scan_count) * SLOTS_PER_SB * 40 + longint'(expect_list.size()) * 4000 +
-        IMAGE_SLOTS * flash_latency * 4 + 200 * reference.trims.size() + 4 * LOGICAL_PAGES;
+        longint'(scan_count) * SLOTS_PER_SB * 8 + longint'(expect_list.size()) * 4000 +
+        IMAGE_SLOTS * flash_latency * 4;
     while (busy && u_dram.now < limit) begin
       @(posedge clk);
       if (busy != rebuild_busy) fail("the two busy outputs differ");
@@ -760,7 +642,6 @@ module tb_rebuild_seq;
     if (busy) fail($sformatf("journal %0d: still busy after %0d cycles", index, limit));
     if (!done) fail($sformatf("journal %0d: not done", index));
     if (!u_dram.quiet()) fail($sformatf("journal %0d: DRAM traffic after done", index));
-    if (!u_xlt.quiet()) fail($sformatf("journal %0d: lookups after done", index));
     repeat (2) @(posedge clk);
 
     if (result !== writer.expect_result) begin
@@ -783,9 +664,6 @@ module tb_rebuild_seq;
       check_map_tokens(index);
       check_map_list(index);
       check_scan_reads(index);
-      predict_swaps();
-      check_map(index);
-      predict_counts();
     end
     if (loads != 32'(!writer.expect_result.error) ||
         head_sets != 32'(!writer.expect_result.error) ||
@@ -893,7 +771,6 @@ module tb_rebuild_seq;
     writer.part0_image = 1'b1;
     writer.slots_per_sb = SLOTS_PER_SB;
     reference = new(DIES, PLANES, SUPERBLOCKS);
-    rule = new($clog2(SLOTS_PER_SB), ENTRIES_PER_SB, SUPERBLOCKS, LOGICAL_PAGES);
     if (!$value$plusargs("test=%s", test)) test = "unnamed";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("journals=%d", journals)) journals = 10;
@@ -922,8 +799,6 @@ module tb_rebuild_seq;
     if (!$value$plusargs("unc=%d", unc_percent)) unc_percent = 2;
     if (!$value$plusargs("flash_latency=%d", flash_latency)) flash_latency = 100;
     if (!$value$plusargs("read_ready=%d", read_ready_percent)) read_ready_percent = 80;
-    if (!$value$plusargs("xlt_ready=%d", u_xlt.ready_percent)) u_xlt.ready_percent = 100;
-    if (!$value$plusargs("xlt_latency=%d", u_xlt.latency_max)) u_xlt.latency_max = 60;
     if (!$value$plusargs("min_images=%d", min_images)) min_images = 0;
     if (!$value$plusargs("min_bad_images=%d", min_bad_images)) min_bad_images = 0;
     if (!$value$plusargs("min_duplicates=%d", min_duplicates)) min_duplicates = 0;
@@ -991,20 +866,17 @@ module tb_rebuild_seq;
       fail($sformatf("%0d directory entries moved to a scanned copy", map_changes));
     $display("%s: %0d events replayed, %0d lines checked, %0d roots, %0d formats, %0d broken",
              test, events_applied, lines_checked, roots_seen, formats_seen, errors_seen);
-    $display("%s: %0d LPNs checked after the swaps, %0d hold a slot, %0d marked, %0d counts", test,
-             lpns_checked, entries_swapped, entries_trimmed, counts_checked);
     $display(
         "%s: %0d images (%0d bad), %0d tokens scanned, %0d listed twice, %0d map copies, %0d entries moved",
         test, images_seen, bad_images_seen, tokens_checked, duplicates_seen, map_copies_seen,
         map_changes);
     if (errors == 0 && u_dram.errors == 0 && u_dut.u_journal.u_chk.failures == 0 &&
         u_dut.u_journal.u_read.u_chk.failures == 0 && u_dut.u_apply.u_chk.failures == 0 &&
-        u_dut.u_chk.failures == 0 && u_dut.u_swap.u_chk.failures == 0 &&
-        u_dut.u_count.u_chk.failures == 0 && u_xlt.errors == 0) begin
+        u_dut.u_chk.failures == 0) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");
-      $fatal(1, "%0d errors", errors + u_dram.errors + u_dut.u_apply.u_chk.failures + u_xlt.errors);
+      $fatal(1, "%0d errors", errors + u_dram.errors + u_dut.u_apply.u_chk.failures);
     end
     $finish;
   end
