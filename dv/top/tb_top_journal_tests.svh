@@ -811,19 +811,40 @@ task automatic test_checkpoint_full_cache_small_journal();
 endtask
 
 // DR-19: trims hold the journal at its reserve while checkpoints run, map write-backs fill map
-// superblocks and GC relocates them. The cache holds all seven map pages and writes back only
-// past four dirty ways, because write-backs other than the checkpoint's own wait at the reserve.
-// With fewer ways the map stream hardly moves while a checkpoint runs there, and no map victim
-// is ever taken in that window.
+// superblocks and GC relocates them. The cache holds all seven map pages and DIRTY_WAYS is 7, so
+// no threshold write-back starts and the map stream moves only in checkpoint write-backs. Every
+// map superblock then fills inside a checkpoint, and its map victim is taken while that
+// checkpoint runs at the reserve. With four dirty ways most map superblocks fill between
+// checkpoints, and about half the seeds never take a map victim in the window.
 task automatic test_checkpoint_reserve_trim_storm();
   longint unsigned stride;
-  gc_settings(RAISED_LOW, RAISED_CRITICAL);
+  int unsigned batches;
+  int unsigned batch_commands;
+  int unsigned batch_trims;
+  int unsigned read_percent;
+  int unsigned in_flight;
+  int unsigned critical;
+  int unsigned dirty_ways;
+  int unsigned journal_size;
+  int unsigned ckpt_closes;
+  int unsigned batches_run;
+  if (!$value$plusargs("batches=%d", batches)) batches = 12;
+  if (!$value$plusargs("batch_commands=%d", batch_commands)) batch_commands = 400;
+  if (!$value$plusargs("batch_trims=%d", batch_trims)) batch_trims = 400;
+  if (!$value$plusargs("read_percent=%d", read_percent)) read_percent = 10;
+  if (!$value$plusargs("in_flight=%d", in_flight)) in_flight = 48;
+  if (!$value$plusargs("critical=%d", critical)) critical = RAISED_CRITICAL;
+  if (!$value$plusargs("dirty_ways=%d", dirty_ways)) dirty_ways = 7;
+  if (!$value$plusargs("journal_size=%d", journal_size)) journal_size = 32;
+  if (!$value$plusargs("ckpt_closes=%d", ckpt_closes)) ckpt_closes = 16'hFFFF;
+  void'($value$plusargs("dram_latency=%d", dram_latency_mean));
+  gc_settings(critical + 1, critical);
   cache_limit_setting = 32'h0007;
-  dirty_ways_setting = 4;
-  journal_size_setting = 32;
+  dirty_ways_setting = dirty_ways;
+  journal_size_setting = journal_size;
   journal_high_setting = 32'hF_FFFF;
-  ckpt_closes_setting = 16'hFFFF;
-  flash_fast = 1;
+  ckpt_closes_setting = ckpt_closes;
+  flash_fast = !$test$plusargs("slow_flash");
   journal_start();
   ckpt_watchdog = 1;
   ckpt_watchdog_limit = 200000;
@@ -832,21 +853,23 @@ task automatic test_checkpoint_reserve_trim_storm();
   overwrite(DATA_SLOTS * 12, DATA_SLOTS * 12, 1, 0, 0, 0, 64, stride);
   hold_since = NEVER;
   trim_storm_watch = 1;
-  for (int unsigned batch = 0; batch < 12 && hold_map_victims == 0; batch++) begin
+  batches_run = 0;
+  for (int unsigned batch = 0; batch < batches && hold_map_victims == 0; batch++) begin
     fork
-      overwrite(400, DATA_SLOTS * 12, 1, 10, 0, 0, 48, stride);
-      for (int unsigned i = 0; i < 400; i++) begin
+      overwrite(batch_commands, DATA_SLOTS * 12, 1, read_percent, 0, 0, in_flight, stride);
+      for (int unsigned i = 0; i < batch_trims; i++) begin
         while (u_front.in_flight_count() >= 56) @(posedge clk);
         trim(LOGICAL_PAGES - 1 - $urandom % 2000, 1);
       end
     join
+    batches_run++;
   end
   settle();
   trim_storm_watch = 0;
   ckpt_watchdog = 0;
   check_journal_end();
-  $display("COVER reserve storm: trims waited %0d cycles, %0d map victims taken while a checkpoint ran at the reserve and %0d in all, %0d checkpoints, longest %0d cycles",
-           hold_cycles, hold_map_victims, map_victims_seen, jw_ckpts.size(), ckpt_longest);
+  $display("COVER reserve storm: %0d batches, trims waited %0d cycles, %0d map victims taken while a checkpoint ran at the reserve and %0d in all, %0d checkpoints, longest %0d cycles",
+           batches_run, hold_cycles, hold_map_victims, map_victims_seen, jw_ckpts.size(), ckpt_longest);
   if (hold_cycles == 0) fail("no trim ever waited at the journal reserve");
   if (hold_map_victims == 0) fail("no map superblock was taken by GC while a checkpoint ran at the reserve");
   audit(0);
