@@ -16,21 +16,16 @@ come back only through the token swaps of the rebuild. The swaps now run in
 the sequence, but this test has not been run since.
 
 No other test of ``make test`` fails in this landing. ``top_gc/erase_fence_parked_miss``
-``top_gc/checkpoint_reserve_trim_storm`` fails since checkpoints write images.
-Its seed no longer takes a map victim while a checkpoint runs at the reserve
-(5 map victims in all, 25 checkpoints, trims waiting for 21,825 cycles), which
-the test requires so that DR-19 is exercised. Every other check of the test
-passes. The cause is not found yet. The image step adds a take, a write fence
-and one program to each checkpoint, and the checkpoint superblock leaves the
-free pool at the raised watermarks of this test, which likely moves the
-map-reserve openings. The other journal and checkpoint tests of ``top_gc`` and
-the ``top_small`` tests pass with images, and the rest of ``make test`` has
-not been run on them yet.
-``top_gc/erase_fence_parked_miss``
 and ``top_gc/gc_map_superblock_load_race`` meet their race once each with the
 journal connected, so each depends on the timing of one event and is the first
 place to look when a change of the map stream or of the flash model makes it
 fail.
+
+``top_gc/checkpoint_reserve_trim_storm`` also takes a single map victim while a
+checkpoint runs at the reserve, after about seven batches. It relies on
+``DIRTY_WAYS`` = 7, which keeps the map stream out of every window but the
+checkpoint write-backs. With the earlier four dirty ways, four of eight seeds
+(1, 5, 6 and 7) took no map victim in that window.
 
 Power-cut tests
 ---------------

@@ -1431,11 +1431,14 @@ the set-up says otherwise.
        all seven pages.
      - every way dirty at the smallest journal, under a cycle watchdog
    * - ``top_gc/checkpoint_reserve_trim_storm``
-     - DR-19. The traffic of ``checkpoint_deltas`` at the smallest legal
-       journal for a two-slot cache, with 400 one-page trims beside each batch
-       of 400 commands, until GC takes a map superblock while a checkpoint runs
-       with trims waiting at the reserve (at most 12 batches). The checkpoint
-       watchdog of 200,000 cycles runs throughout.
+     - DR-19. ``CACHE_LIMIT`` holds all seven map pages, ``DIRTY_WAYS`` = 7
+       and ``JOURNAL_SIZE`` = 32 (520 records, reserve 263) at the raised
+       watermarks. After 3,024 LPNs spread over every map page are written,
+       batches of 400 one-page writes and reads (a tenth reads) run beside 400
+       one-page trims until GC takes a map superblock while a checkpoint runs
+       with trims waiting at the reserve (at most 12 batches). No threshold
+       write-back starts, so map superblocks fill only in checkpoint
+       write-backs. The checkpoint watchdog of 200,000 cycles runs throughout.
      - map relocation during a checkpoint at the reserve, under a cycle
        watchdog
    * - ``top_gc/journal_register_clamps``
