@@ -22,10 +22,11 @@ place to look when a change of the map stream or of the flash model makes it
 fail.
 
 ``top_gc/checkpoint_reserve_trim_storm`` also takes a single map victim while a
-checkpoint runs at the reserve, after about seven batches. It relies on
+checkpoint runs at the reserve, after six or seven batches. It relies on
 ``DIRTY_WAYS`` = 7, which keeps the map stream out of every window but the
 checkpoint write-backs. With the earlier four dirty ways, four of eight seeds
-(1, 5, 6 and 7) took no map victim in that window.
+(1, 5, 6 and 7) took no map victim in that window. At seven ways, seeds 1 to 7
+and 76 each take it.
 
 Power-cut tests
 ---------------
