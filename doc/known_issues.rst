@@ -28,6 +28,10 @@ checkpoint write-backs. With the earlier four dirty ways, four of eight seeds
 (1, 5, 6 and 7) took no map victim in that window. At seven ways, seeds 1 to 7
 and 76 each take it.
 
+The journal and checkpoint tests of ``top_gc`` and the ``top_small`` tests
+have been run with checkpoint images. The rest of ``make test`` has not been
+run on them yet.
+
 Power-cut tests
 ---------------
 
