@@ -27,10 +27,6 @@ BUILD_JOBS = 2
 # A fast file made mostly of coroutines this long holds a test program, which gcc takes minutes to
 # optimise and which runs only between clock edges. It is compiled with the slow files instead.
 TEST_PROGRAM_LINES = 20000
-# A single function this long is the clocked logic of a top-level testbench with the flash model
-# inlined into it. gcc takes minutes on it at -O1 and seconds at -O0, so it is compiled like the
-# slow files too. The rest of the clocked logic keeps OPT_FAST.
-LARGE_FUNCTION_LINES = 40000
 # Lets a bench go on after a failed check, so that it reaches its own TEST FAILED line.
 RUN_FLAGS = ["+verilator+rand+reset+2", "+verilator+error+limit+1000"]
 # The PCH sloppiness lets ccache serve the generated C++, which Verilator compiles with a
@@ -169,8 +165,7 @@ def make_flags(bench):
     return [words[index + 1] for index, word in enumerate(words[:-1]) if word == "-MAKEFLAGS"]
 
 
-def unoptimised_objects(object_dir, prefix):
-    """Fast files that hold a test program or one very large function."""
+def test_program_objects(object_dir, prefix):
     classes = (object_dir / f"{prefix}_classes.mk").read_text()
     fast = re.search(r"^VM_CLASSES_FAST \+= \\\n((?:  \S+ \\\n)*)", classes, re.M)
     objects = []
@@ -179,21 +174,15 @@ def unoptimised_objects(object_dir, prefix):
         if not name.strip() or not source.exists():
             continue
         lines = source.read_text(errors="replace").splitlines()
-        coroutine_lines = 0
-        longest = 0
+        inside = 0
         start = None
-        coroutine = False
         for number, line in enumerate(lines):
-            if start is None and re.match(r"(VlCoroutine|void) \S+\(.*\{$", line):
+            if start is None and line.startswith("VlCoroutine ") and line.endswith("{"):
                 start = number
-                coroutine = line.startswith("VlCoroutine ")
             elif start is not None and line == "}":
-                length = number - start + 1
-                longest = max(longest, length)
-                coroutine_lines += length if coroutine else 0
+                inside += number - start + 1
                 start = None
-        program = coroutine_lines >= TEST_PROGRAM_LINES and coroutine_lines * 10 >= len(lines) * 9
-        if program or longest >= LARGE_FUNCTION_LINES:
+        if inside >= TEST_PROGRAM_LINES and inside * 10 >= len(lines) * 9:
             objects.append(f"{name.strip()}.o")
     return objects
 
@@ -218,7 +207,7 @@ def build(bench, build_dir):
                    *make_flags(bench)]
         if "OBJCACHE" in environment:
             command.append(f"OBJCACHE={environment['OBJCACHE']}")
-        program = " ".join(unoptimised_objects(object_dir, f"V{top}"))
+        program = " ".join(test_program_objects(object_dir, f"V{top}"))
         if program:
             command += [f"--eval={program}: override OPT_FAST = $(OPT_SLOW)",
                         f"--eval={program}: override VK_PCH_I_FAST = $(VK_PCH_I_SLOW)",
