@@ -288,7 +288,12 @@ Missed targets and unmeasured figures
        minutes of wall time on commit ``df976dc``, so both figures were
        measured and both were missed. ``make test`` took 157.0 of those
        CPU-minutes and ``make mutants`` 40.6 (see ``verification.rst``, "CI
-       run time").
+       run time"). With the tests added since, ``run_tests.py --plan -j 2``
+       estimates ``make test`` at 10,773 CPU seconds. Compiling the clocked
+       logic of ``tb_top`` at ``-O0`` was measured and not kept, because the
+       tests slowed by about a third. The test program file of the ``top``
+       build (over 4 GB of compiler memory) was killed for lack of memory
+       twice on the shared machine.
    * - Timing at 425 MHz (``make synth``)
      - ``make synth`` now runs ``repair_design`` on the mapped netlist (no
        setup repair, wire-load models) before it times it, so that a driver

@@ -3883,6 +3883,65 @@ full. ``top/factory_bad_blocks`` keeps its 2,000 commands because, by an
 estimate from its command mix that we did not measure, they write about
 15,700 pages, close to the eight superblocks that hold its bad blocks.
 
+Clocked logic at -O0
+--------------------
+
+We tried compiling the one very large function of the ``tb_top`` builds (the
+clocked logic with the flash model inlined) without optimisation, as the test
+program already is. ``run_tests.py`` picked it out as a fast file whose
+longest function had at least 40,000 lines. On the ``top`` geometry that file
+(``Vtb_top_tb_top__9.cpp`` in this verilation, 179,041 lines) compiled in 26.3
+CPU seconds at ``-O0``. At ``-O1`` it had not finished after 387.7 CPU seconds
+and was stopped. Both were pinned to one core.
+
+The function also runs part of the design every clock, so the tests slowed
+down. We built ``top_small`` both ways side by side on the shared cores and ran
+two of its three CI tests on each build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - ``top_small``, CPU s
+     - ``-O1`` (kept)
+     - ``-O0``
+   * - Build
+     - 500.9
+     - 443.5
+   * - ``fill_drive``
+     - 103.8
+     - 139.7
+   * - ``mixed_random``
+     - 25.3
+     - 34.1
+   * - Total
+     - 630.0
+     - 617.3
+
+The tests took about a third longer. The CI tests of ``top`` and ``top_gc`` come
+to about 1,950 and 2,360 CPU seconds in ``dv/costs.txt``, so a third more test
+time there costs more than the 360 CPU seconds or so saved in the ``top``
+build. We therefore kept ``-O1`` for that function. Splitting it
+(``--output-split-cfuncs``) so that ``-O1`` finishes sooner was not tried.
+
+The ``gtd_blk`` bench has no timescale, so its clock period is 2 ps, and the
+6 us at which the fault of ``M10`` failed is its fixed watchdog of 3,000,000
+cycles. The row therefore hangs rather than fails early. ``random_small_1``
+takes 3.1 CPU seconds on the unmutated design, so a watchdog plusarg set to
+twice its cycles would stop the row within seconds. That change was not made,
+because its baseline could not be measured in time.
+
+The ``top`` build with that function at ``-O0`` did not finish. Both attempts
+lost the compile of the test program file, which took over 4 GB and about
+eight CPU-minutes at ``-O0``, to the kernel's out-of-memory killer while other
+builds ran on the machine. The figures above are therefore the only ones
+measured for this change.
+
+With the tests added since the two-core run, ``run_tests.py --plan -j 2``
+estimates ``make test`` at 10,773 CPU seconds (25 builds, 397 tests) and about
+5,386 seconds on two jobs. These are the plan's estimates from
+``dv/costs.txt``, not a measured run.
+
 Job pool
 --------
 
