@@ -3931,6 +3931,14 @@ takes 3.1 CPU seconds on the unmutated design, so a watchdog plusarg set to
 twice its cycles would stop the row within seconds. That change was not made,
 because its baseline could not be measured in time.
 
+The two race tests of ``top_gc`` could not be shortened by stopping at the
+first race. With a plusarg that let them stop after one batch of slow programs
+instead of four, ``erase_fence_parked_miss`` still ran 8 batches and met its
+race once by cycle 1,018,603 (171.4 CPU seconds, pinned, passed), and
+``gc_map_superblock_load_race`` ran 12 batches and met its race once by cycle
+2,857,367. Both already stop at the first race after the fourth batch, so the
+plusarg changed no cycle and was dropped. Their cost is in reaching the race.
+
 The ``top`` build with that function at ``-O0`` did not finish. Both attempts
 lost the compile of the test program file, which took over 4 GB and about
 eight CPU-minutes at ``-O0``, to the kernel's out-of-memory killer while other
