@@ -3936,7 +3936,7 @@ first race. With a plusarg that let them stop after one batch of slow programs
 instead of four, ``erase_fence_parked_miss`` still ran 8 batches and met its
 race once by cycle 1,018,603 (171.4 CPU seconds, pinned, passed), and
 ``gc_map_superblock_load_race`` ran 12 batches and met its race once by cycle
-2,857,367. Both already stop at the first race after the fourth batch, so the
+2,857,367 (351.1 CPU seconds, pinned from the middle of its build, passed). Both already stop at the first race after the fourth batch, so the
 plusarg changed no cycle and was dropped. Their cost is in reaching the race.
 
 The ``top`` build with that function at ``-O0`` did not finish. Both attempts
