@@ -10,37 +10,21 @@ reports them as known failures and does not fail on them.
 Failing tests
 =============
 
-``top_gc/rebuild_flush_readback`` fails. After a cut that follows a flush it
-reads every LPN back, and the map entries still dirty in the cache at the cut
-come back only through the token scan, which is not built (see the rebuild row
-below).
+The tests below fail in this landing and are listed in
+``dv/known_failures.txt``. Every other test of ``make test`` passes.
 
-No other test of ``make test`` fails in this landing. ``top_gc/erase_fence_parked_miss``
-and ``top_gc/gc_map_superblock_load_race`` meet their race once each with the
-journal connected, so each depends on the timing of one event and is the first
-place to look when a change of the map stream or of the flash model makes it
-fail.
-
-``top_gc/checkpoint_reserve_trim_storm`` also takes a single map victim while a
-checkpoint runs at the reserve, after six or seven batches. It relies on
-``DIRTY_WAYS`` = 7, which keeps the map stream out of every window but the
-checkpoint write-backs. With the earlier four dirty ways, four of eight seeds
-(1, 5, 6 and 7) took no map victim in that window. At seven ways, seeds 1 to 7
-and 76 each take it.
-
-The journal and checkpoint tests of ``top_gc`` and the ``top_small`` tests
-have been run with checkpoint images. The rest of ``make test`` has not been
-run on them yet.
-
-Power-cut tests
----------------
-
-The power-cut tests of ``top_gc`` (see "Power-cut recovery tests" in
-``verification.rst``) fail, as the rebuild in ``mm_top`` replays the journal
-but does not yet scan tokens, apply the token rule or the trims, recount the
-valid counts, load the tables of mm_blk or set the version counter. Each test
-reaches its cut and the rebuild sequence, and ``STATUS.rebuild_done`` is set,
-but the read-back after it fails. They are listed in ``dv/known_failures.txt``.
+- ``top_gc/rebuild_flush_readback`` reads every LPN back after a cut that
+  follows a flush. The map entries still dirty in the cache at the cut come
+  back only through the token swaps of the rebuild, which are not in its
+  sequence (see "Not built").
+- The power-cut tests of ``top_gc`` (see "Power-cut recovery tests" in
+  ``verification.rst``). The rebuild replays the journal, loads the image,
+  scans the tokens and points the directory at the newest map-page copies,
+  but it applies no token or trim swap, recounts no valid count and leaves
+  mm_blk with the superblock table of its reset sweep. Each test reaches its
+  cut and the end of the rebuild, and fails in the read-back or in the
+  checkers of mm_blk once traffic starts again. The first failure of each is
+  given in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -49,54 +33,28 @@ but the read-back after it fails. They are listed in ``dv/known_failures.txt``.
    * - Test
      - First failure seen
    * - ``power_cut_random``
-     - The rebuild ends with no token read. The valid counts of mm_blk go
-       below zero, the first program after it goes to page 0 of a programmed
-       block, versions start again at 1 (DR-22), and 62 replayed ring slots
-       are never released, so the test ends on its watchdog.
-   * - ``power_cut_r2_1_stale_token``
-     - The directory after the rebuild names a data slot, which a miss loads
-       as a map page (DR-13), and reads then return write-buffer slots outside
-       the ring and erased slots.
-   * - ``power_cut_r2_6_trim_after_buffered_write``
-     - Written LPNs read zeros after the rebuild, since no token is applied,
-       and the replayed write is programmed over page 0 of a programmed block.
-   * - ``power_cut_dr22_twice``
-     - Written LPNs read zeros after the first rebuild, which had no root to
-       start from and scanned nothing.
-   * - ``power_cut_r2_2_image_superblocks``
-     - No image program reaches the flash, and the latest root names no
-       image, as images are not built.
-   * - ``power_cut_r2_3_checkpoint_opens``
-     - The case is reached (a superblock opens and closes between a start
-       record and its root). After the rebuild a map miss reads an erased page
-       on a block outside the geometry, and written LPNs read uncorrectable.
-   * - ``power_cut_dr13_map_writeback_gc``
-     - The case is reached. After the rebuild the valid counts of mm_blk go
-       below zero and a program goes to page 0 of a programmed block.
-   * - ``power_cut_dr15_trim_storm``
-     - Two checkpoints run in the storm. After the rebuild map misses read
-       erased pages of blocks outside the geometry.
-   * - ``power_cut_dr20_relocated_victim_erased``
-     - The case is reached. After the rebuild the valid counts of mm_blk go
-       below zero.
-   * - ``power_cut_dr21_remap_on_spare``
-     - The case is reached (page 2 of block 9 fails onto spare 128, and page 5
-       of spare 128 fails after the erase). After the rebuild the valid counts
-       of mm_blk go below zero.
-   * - ``power_cut_dr14_checkpoint_overwrite``
-     - The cut lands in the write-back step of a checkpoint. Once traffic
-       starts after the rebuild the valid counts of mm_blk go below zero.
+     - The valid counts of mm_blk go below zero after the first rebuild, and
+       programs reuse pages of programmed blocks, since mm_blk keeps its reset
+       state.
+   * - ``power_cut_r2_3_checkpoint_opens``, ``power_cut_r2_6_trim_after_buffered_write``,
+       ``power_cut_dr13_map_writeback_gc``, ``power_cut_dr14_checkpoint_overwrite``,
+       ``power_cut_dr15_trim_storm``, ``power_cut_dr20_relocated_victim_erased``,
+       ``power_cut_dr21_remap_on_spare``, ``power_cut_dr22_twice``,
+       ``power_cut_r2_2_image_superblocks``
+     - The case of the test is reached before the cut. After the rebuild the
+       read-back or the checkers of mm_blk fail, for the reasons above.
    * - ``power_cut_soak``
-     - ``suite=long``, not run in this landing. It needs a rebuild that
-       recovers, and with images not built its classes ``CUT_CKPT_IMAGE`` and
-       ``CUT_IMAGE_PROGRAM`` can get no cut.
-The image tests of this branch fail on one check only. Pads are programmed
-with token id 0x7FFF_FFFF, where the interface gives a pad id 0, version 0 and
-source 0, so every padded unit of a host, GC or map stream carries the token of
-image slot 0 (kind 3, id 0x7FFF_FFFF, version 0). Every image they judged was
-good. The tests are ``top_gc/image_mixed_traffic``, ``image_rollover``,
-``image_check_program_fail``, ``image_check_program_fail_no_spare``,
-``image_check_erase_fail`` and ``image_check_gc_pressure``.
+     - ``suite=long``, not run in this landing, because it needs a rebuild
+       that recovers.
+
+``top_gc/erase_fence_parked_miss`` and ``top_gc/gc_map_superblock_load_race``
+meet their race once or twice each with the journal connected, and
+``top_gc/checkpoint_reserve_trim_storm`` takes a single map victim while a
+checkpoint runs at the reserve. It relies on ``DIRTY_WAYS`` = 7, which keeps
+the map stream out of every window but the checkpoint write-backs (with four
+dirty ways, four of eight seeds took no map victim there). Each of the three
+depends on the timing of one event and is the first place to look when a
+change of the map stream or of the flash model makes it fail.
 
 Not built
 =========
@@ -107,6 +65,25 @@ Not built
 
    * - Item
      - Reason
+   * - Steps 5 to 7 of the rebuild in its sequence, and the load of mm_blk
+     - ``mm_rebuild_swap`` (token and trim swaps) and ``mm_rebuild_count``
+       (recount of the valid counts) are built and pass their benches
+       (``dv/rebuild_swap``, ``dv/rebuild_count``), and the sequence of
+       ``mm_rebuild`` does not start them. With both in the sequence at the
+       top level, the swaps went through mm_xlt and dirtied map pages, and
+       mm_ckpt then wrote journal records while the rebuild held DRAM client
+       6 (``top_gc/rebuild_after_flush`` stopped on the top checker). A
+       write-back during the rebuild would also need a map program before
+       mm_blk has loaded its superblock table. The order of the swaps, the
+       recount, the load of mm_blk and the write-backs of the pages the
+       swaps dirty has to be settled in the specification first. mm_blk
+       cannot load its superblock table from the replayed states yet, so
+       ``mm_top`` answers the load request of the rebuild a cycle later and
+       mm_blk keeps the state of its reset sweep or of the rebuild's format.
+       The map therefore does not survive a power cut in this landing.
+   * - Checkpoint number after a rebuild
+     - ``rebuild_head_t`` does not carry it, so the number in the start
+       records restarts at 0 after a rebuild.
    * - Factory table entries past the spares of a plane
      - The format passes over an entry of a plane whose 8,191 - ``SUPERBLOCKS``
        spare numbers are used up, and the block stays in use. No register
@@ -140,126 +117,17 @@ Not built
        superblock whose entries hold the bit. mm_rebuild_apply replays that
        record by value, but no test cuts the power between a refusal and the
        erase.
-   * - Full images in checkpoint superblocks (R2-2), the token and trim swaps
-       of the rebuild, the map-copy stamp of DR-15 and the recount of DR-14
-     - Third release. The map does not survive a power cut or a reset.
-     - A refused remap sets a retire mark in a RAM of mm_blk and writes no
-       record. ``JR_SB_RETIRE`` is written only at the erase step that
-       retires the superblock. After a cut between the two, nothing tells
-       the rebuild that a plane of the superblock has no spare, and the
-       superblock goes back to the pool at its next erase.
-       record by value, but the rebuild is not connected, so no test cuts the
-       power between a refusal and the erase.
-   * - The rebuild, the map-copy stamp of DR-15, the map-token check of DR-13
-       and the recount of DR-14
-     - Third release. The map does not survive a power cut or a reset. After a
-       reset the writer starts again at slot 0 with sequence 0, because taking
-       up the old head belongs to the rebuild.
-   * - The rebuild unit mm_rebuild
-     - Connected in ``mm_top``, with the registers decoded, the lent paths
-       switched and the format requests of mm_gtd and mm_blk built. It runs
-       the journal side, the image load, the replay applier, the token scan
-       and the map-page step. Still missing for a complete rebuild:
-
-       - in mm_blk, the load of the superblock table from the replayed states
-         (``rebuild_blk_sb_state``) and of the recounted block table
-       - the token and trim swaps of steps 5 and 6 and the recount of step 7
-         in the sequence. ``mm_rebuild_swap`` and ``mm_rebuild_count`` are
-         built and pass their benches (``dv/rebuild_swap``,
-         ``dv/rebuild_count``), but ``mm_rebuild`` does not start them, because
-         ``dv/rebuild_seq`` has no model of mm_xlt and checks the valid counts
-         that the replay leaves
-       - the checkpoint number, which ``rebuild_head_t`` does not carry, so
-         the number in the start records restarts at 0 after a rebuild
-       - in ``mm_top``, the switch of DRAM client 6 and of the GC read and
-         lookup paths to the unit, and the read budget of 16 for client 6
-       - in mm_csr, the ``REBUILD``, ``REBUILD_RESULT`` and ``REBUILD_BASE``
-         registers and ``STATUS`` bits 4 and 5, with a start ignored during a
-         format
-       - in mm_gtd and mm_blk, a format request from the rebuild that leaves
-         the journal alone, and in mm_blk the load of its superblock table
-         from the applier's read port (``rebuild_blk_sb_state``) and the
-         recounted block table
-       - the load of the image named by the root (images are written, and
-         nothing reads them yet)
-       - the token scan (step 3) and the layout of its part of the rebuild
-         region, for which the flash status also needs a way to report an
-         erased page
-       - the map-page tokens into the directory (step 4), the token swaps of
-         step 5 (``mm_rebuild_token`` is built but not yet instantiated in
-         ``mm_rebuild``) and the trim swaps of step 6
-       - the recount of the valid counts (step 7)
-
-       The sequence goes from the map-page step straight to the load of
-       mm_blk, and the lookup port is tied off.
-   * - Map-page step of the rebuild, one copy at a time
-     - ``mm_rebuild_maps`` finishes each map-page copy before it takes the
-       next, so a copy costs about four DRAM round trips, and a flash read
-       more when the copy that the directory names lies outside the scan. At
-       the default geometry a scanned map superblock can add up to 5 s to the
-       rebuild. Keeping several copies in flight, with later copies of the
-       same map page held back, would remove most of it.
-   * - Recount of the rebuild, one pass per window
-     - ``mm_rebuild_count`` keeps the counts of 65,536 blocks on chip, so at
-       the default geometry it looks up all 1.875 billion LPNs in each of 32
-       passes and takes at least 141 s. One pass would need a counter for each
-       of the 2,097,152 blocks (23 Mbit), or counts kept in DRAM. The lookups
-       also make the step too slow for a bench at a large ``LOGICAL_PAGES``.
-   * - Stamp of a map page without a readable copy
-     - The swap step takes stamp 0 when the directory entry is unmapped or
-       lost, or names a copy that reads uncorrectable or lies in a superblock
-       erased in the replay, so any scanned token of that page can take an
-       entry without a PPA. For a lost page this can bring back a write from
-       before the loss, where the interface promises the uncorrectable value.
-       The ``JR_MAP_LOST`` record carries no version to decide it.
-   * - Map-page marks in the trim step
-     - A ``JR_UNC`` with the map flag is skipped, on the ground that the next
-       load of the page reads the same copy uncorrectable again. A copy whose
-       read succeeds on that load would bring its entries back.
-   * - Trims against slots outside the scan
-     - The trim step does not read the token of an entry's slot outside the
-       scanned set, or of a scanned slot that could not be read, and lets the
-       trim win. This holds only while every such entry comes from the
-       map-page copy, whose writes are older than the stamp.
-   * - Scan index kept twice
-     - ``mm_rebuild_swap`` builds its own RAM of scan index and erased bit per
-       superblock, although ``mm_rebuild_scan`` already keeps a scan index
-       RAM with a read port. Taking the index from there and the erased bit
-       from the applier would save one RAM of ``SUPERBLOCKS`` entries.
-   * - Swaps and recount at the top level
-     - Neither has run with mm_xlt, mm_mshr and mm_sched. A map page that
-       reads uncorrectable during a lookup of the rebuild makes mm_mshr send a
-       ``JR_UNC`` record to mm_ckpt, whose DRAM client the rebuild holds.
-       Whether the fill, and the lookup with it, then waits until the rebuild
-       ends has not been checked.
-   * - Block lookup of the rebuild reads
-     - Image and token reads pass through the block lookup of mm_sched, which
-       uses the remap state of mm_blk. Until mm_blk loads from the rebuilt
-       block table, that state holds only what mm_blk had when the rebuild
-       started, so a slot in a block remapped since then would be read from
-       the wrong physical block. ``dv/rebuild_seq`` has no mm_sched and does
-       not cover this.
-   * - Journal side of the rebuild on an inconsistent journal
-     - With no complete root the run that ends at the head must start at
-       slot 0 with sequence 0, otherwise the error bit is set and nothing is
-       replayed. A record broken by DRAM between the replay start and the walk
-       therefore stops the rebuild rather than replaying what is left. The
-       damaged roots of the ``rebuild/root_*`` tests reach the checks of part
-       numbers, of one start sequence number and of the start record. The
-       writer damages part 1 or the last part of a root only, it never
-       repeats part 0 (the spec does not say whether a second part 0 starts
-       the root again).
-   * - Root part 0 in the rebuild benches
-     - The writer model puts up to five superblocks with their count into
-       part 0 as into every later part, and expects them on the scan list.
-       The interface gives part 0 a count of zero and the image PPA instead,
-       so the benches never write a part 0 of that layout.
-   * - Complete register map, statistics and interrupt coverage
-     - Done last, once the register set is final. The GC counters at 0x12C to
-       0x144 exist, the rest of the statistics of the requirements do not.
+   * - Statistics and interrupts at the top level
+     - The counters, the snapshot and the interrupt bits are tested in the
+       csr bench only. No top-level test compares every statistic with the
+       counts of the bench models after a mixed run with GC and injected
+       fails, or raises, masks and clears every interrupt source, and the
+       resets with commands still arriving during GC, a checkpoint and a
+       rebuild are not tested yet.
    * - Coverage and formal CI targets, and the SymbiYosys proofs of the mshr
        waiter lists and of the compare-and-swap arbitration
      - CI adds them once every unit runs at the top level.
+
 
 Missed targets and unmeasured figures
 =====================================
@@ -458,6 +326,72 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Map-page step of the rebuild, one copy at a time
+     - ``mm_rebuild_maps`` finishes each map-page copy before it takes the
+       next, so a copy costs about four DRAM round trips, and a flash read
+       more when the copy that the directory names lies outside the scan. At
+       the default geometry a scanned map superblock can add up to 5 s to the
+       rebuild. Keeping several copies in flight, with later copies of the
+       same map page held back, would remove most of it.
+   * - Recount of the rebuild, one pass per window
+     - ``mm_rebuild_count`` keeps the counts of 65,536 blocks on chip, so at
+       the default geometry it looks up all 1.875 billion LPNs in each of 32
+       passes and takes at least 141 s. One pass would need a counter for each
+       of the 2,097,152 blocks (23 Mbit), or counts kept in DRAM. The lookups
+       also make the step too slow for a bench at a large ``LOGICAL_PAGES``.
+   * - Stamp of a map page without a readable copy
+     - The swap step takes stamp 0 when the directory entry is unmapped or
+       lost, or names a copy that reads uncorrectable or lies in a superblock
+       erased in the replay, so any scanned token of that page can take an
+       entry without a PPA. For a lost page this can bring back a write from
+       before the loss, where the interface promises the uncorrectable value.
+       The ``JR_MAP_LOST`` record carries no version to decide it.
+   * - Map-page marks in the trim step
+     - A ``JR_UNC`` with the map flag is skipped, on the ground that the next
+       load of the page reads the same copy uncorrectable again. A copy whose
+       read succeeds on that load would bring its entries back.
+   * - Trims against slots outside the scan
+     - The trim step does not read the token of an entry's slot outside the
+       scanned set, or of a scanned slot that could not be read, and lets the
+       trim win. This holds only while every such entry comes from the
+       map-page copy, whose writes are older than the stamp.
+   * - Scan index kept twice
+     - ``mm_rebuild_swap`` builds its own RAM of scan index and erased bit per
+       superblock, although ``mm_rebuild_scan`` already keeps a scan index
+       RAM with a read port. Taking the index from there and the erased bit
+       from the applier would save one RAM of ``SUPERBLOCKS`` entries.
+   * - Block lookup of the rebuild reads
+     - Image and token reads pass through the block lookup of mm_sched, which
+       uses the remap state of mm_blk. Until mm_blk loads from the rebuilt
+       block table, that state holds only what mm_blk had when the rebuild
+       started, so a slot in a block remapped since then would be read from
+       the wrong physical block. ``dv/rebuild_seq`` has no mm_sched and does
+       not cover this.
+   * - Journal side of the rebuild on an inconsistent journal
+     - With no complete root the run that ends at the head must start at
+       slot 0 with sequence 0, otherwise the error bit is set and nothing is
+       replayed. A record broken by DRAM between the replay start and the walk
+       therefore stops the rebuild rather than replaying what is left. The
+       damaged roots of the ``rebuild/root_*`` tests reach the checks of part
+       numbers, of one start sequence number and of the start record. The
+       writer damages part 1 or the last part of a root only, it never
+       repeats part 0 (the spec does not say whether a second part 0 starts
+       the root again).
+   * - Root part 0 in the rebuild benches
+     - The writer model puts up to five superblocks with their count into
+       part 0 as into every later part, and expects them on the scan list.
+       The interface gives part 0 a count of zero and the image PPA instead,
+       so the benches never write a part 0 of that layout.
+   * - Second format without a reset
+     - A format written after traffic without a reset (``CTRL`` = 0 and then
+       ``CTRL`` = 2) left mm_alloc programming on in its open superblock, and
+       the valid-count checkers of mm_blk fired. The keep tests reset before
+       each later format, and no test covers a format without a reset.
+   * - Factory table in a keeping format
+     - A format with ``CTRL`` bit 2 maps the factory table again on top of
+       the kept entries, so a factory entry that a kept remap already covers
+       takes a second spare. The keep tests write ``BAD_TABLE_COUNT`` = 0
+       for a keeping format.
    * - Journal slots past the head after a rebuild
      - The writer takes up the head that the rebuild found without clearing
        the slots after it. A record written before the cut and never
