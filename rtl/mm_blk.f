@@ -7,4 +7,5 @@ rtl/mm_blk_erase.sv
 rtl/mm_blk_epoch.sv
 rtl/mm_blk_pblock.sv
 rtl/mm_blk_format.sv
+rtl/mm_blk_load.sv
 rtl/mm_blk.sv

@@ -46,6 +46,11 @@ module mm_blk
     output logic                       blk_csr_format_done,
     input  logic                       rebuild_blk_format,
     output logic                       blk_rebuild_format_done,
+    input  logic                       rebuild_blk_load,
+    output logic                       blk_rebuild_load_done,
+    output logic                       blk_rebuild_sb_read_valid,
+    output sb_t                        blk_rebuild_sb_read,
+    input  rebuild_sb_t                rebuild_blk_sb_state,
     output logic                       blk_dram_ar_valid,
     input  logic                       blk_dram_ar_ready,
     output dram_a_t                    blk_dram_ar,
@@ -116,15 +121,35 @@ module mm_blk
   localparam int unsigned FORMAT_ID = 16;  // write id of format bursts
   localparam int unsigned ERASE_IDS = 24;  // ids 24 to 31 belong to the erase step
   localparam int unsigned TABLE_ID = 32;  // read id of the bad-block table
+  localparam int unsigned LOAD_ID = 33;  // read id of the load after a rebuild
 
   logic hold;
   logic sweep_start;
   logic pool_sweep_start;
+  logic load_sweep_start;
+  logic load_sweep;
+  logic count_sweep_start;
+  logic pool_start;
   logic format_keep;
   logic retired_write;
   logic [SB_W-1:0] retired_write_sb;
   logic retired_write_bit;
   logic init_done_q;
+  logic load_busy;
+  logic load_ar_valid;
+  logic load_ar_ready;
+  dram_a_t load_ar;
+  logic pool_load_valid;
+  logic pool_load_ready;
+  logic [SB_W-1:0] pool_load_sb;
+  sb_info_t pool_load_info;
+  logic count_load_valid;
+  logic count_load_ready;
+  logic [SB_W-1:0] count_load_sb;
+  logic count_load_closed;
+  stream_e count_load_stream;
+  logic [MM_ERASE_W-1:0] count_load_erase;
+  logic [MM_SBCOUNT_W-1:0] count_load_count;
 
   // SUBUNITS
   localparam int unsigned QUEUE_COUNT_W = $clog2(2 * MM_DELTA_MARGIN + 1);
@@ -300,7 +325,7 @@ module mm_blk
       .clk               (clk),
       .rst_n             (rst_n),
       .hold              (hold),
-      .sweep_start       (sweep_start),
+      .sweep_start       (count_sweep_start),
       .sweep_done        (count_sweep_done),
       .idle              (count_idle),
       .delta_allow       (count_allow),
@@ -319,6 +344,13 @@ module mm_blk
       .close_sb          (close_op_sb),
       .close_stream      (close_op_stream),
       .close_erase       (close_op_erase),
+      .load_valid        (count_load_valid),
+      .load_ready        (count_load_ready),
+      .load_sb           (count_load_sb),
+      .load_closed       (count_load_closed),
+      .load_stream       (count_load_stream),
+      .load_erase        (count_load_erase),
+      .load_count        (count_load_count),
       .pick_hold         (pick_hold),
       .victim_valid      (victim_op_valid),
       .victim_ready      (victim_op_ready),
@@ -384,7 +416,7 @@ module mm_blk
       .rst_n                  (rst_n),
       .hold                   (hold),
       .swept                  (init_done_q),
-      .sweep_start            (sweep_start),
+      .sweep_start            (count_sweep_start),
       .quiet                  (bucket_quiet),
       .event_valid            (event_valid),
       .event_link             (event_link),
@@ -469,8 +501,13 @@ module mm_blk
       .retired_write        (retired_write),
       .retired_write_sb     (retired_write_sb),
       .retired_write_bit    (retired_write_bit),
-      .sweep_start          (pool_sweep_start),
+      .sweep_start          (pool_start),
       .sweep_done           (pool_sweep_done),
+      .sweep_load           (load_sweep),
+      .load_valid           (pool_load_valid),
+      .load_ready           (pool_load_ready),
+      .load_sb              (pool_load_sb),
+      .load_info            (pool_load_info),
       .quiet                (pool_quiet)
   );
 
@@ -611,13 +648,19 @@ module mm_blk
   );
 
   // READ ADDRESS
-  // Round robin over block lookups, delta lines, the erase step and the format. The winner stays
+  // Round robin over block lookups, delta lines, the erase step and the table walks. The format
+  // and the load never run together, so they share one source. The winner stays
   // selected until its request is taken, so the channel holds steady.
   localparam int unsigned AR_SOURCES = 4;
 
   logic format_ar_valid;
   logic format_ar_ready;
   dram_a_t format_ar;
+  logic table_ar_valid;
+  dram_a_t table_ar;
+
+  assign table_ar_valid = load_busy ? load_ar_valid : format_ar_valid;
+  assign table_ar = load_busy ? load_ar : format_ar;
 
   logic [AR_SOURCES-1:0] ar_request;
   logic ar_grant_valid;
@@ -631,7 +674,7 @@ module mm_blk
   logic [AR_SOURCES-1:0] ar_grant_onehot;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign ar_request = {format_ar_valid, erase_ar_valid, delta_ar_valid, pblock_ar_valid};
+  assign ar_request = {table_ar_valid, erase_ar_valid, delta_ar_valid, pblock_ar_valid};
   assign ar_fire = blk_dram_ar_valid && blk_dram_ar_ready;
 
   mm_rr_arb #(
@@ -656,14 +699,15 @@ module mm_blk
       2'd0: blk_dram_ar = pblock_ar;
       2'd1: blk_dram_ar = delta_ar;
       2'd2: blk_dram_ar = erase_ar;
-      default: blk_dram_ar = format_ar;
+      default: blk_dram_ar = table_ar;
     endcase
   end
 
   assign pblock_ar_ready = ar_grant[0] && blk_dram_ar_ready;
   assign delta_ar_ready  = ar_grant[1] && blk_dram_ar_ready;
   assign erase_ar_ready  = ar_grant[2] && blk_dram_ar_ready;
-  assign format_ar_ready = ar_grant[3] && blk_dram_ar_ready;
+  assign format_ar_ready = ar_grant[3] && blk_dram_ar_ready && !load_busy;
+  assign load_ar_ready   = ar_grant[3] && blk_dram_ar_ready && load_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -817,6 +861,52 @@ module mm_blk
   assign erase_aw_ready = !format_owns_write && write_erase && blk_dram_aw_ready &&
       !write_aw_sent_q;
   assign erase_w_ready = !format_owns_write && write_erase && blk_dram_w_ready && !write_w_sent_q;
+
+  // LOAD AFTER A REBUILD
+  mm_blk_load #(
+      .CHANNELS   (CHANNELS),
+      .WAYS       (WAYS),
+      .PLANES     (PLANES),
+      .SUPERBLOCKS(SUPERBLOCKS),
+      .LOAD_ID    (LOAD_ID)
+  ) u_load (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .blk_base                 (cfg.blk_base),
+      .rebuild_blk_load         (rebuild_blk_load),
+      .blk_rebuild_load_done    (blk_rebuild_load_done),
+      .blk_rebuild_sb_read_valid(blk_rebuild_sb_read_valid),
+      .blk_rebuild_sb_read      (blk_rebuild_sb_read),
+      .rebuild_blk_sb_state     (rebuild_blk_sb_state),
+      .all_quiet                (all_quiet && !format_busy),
+      .load_quiet               (pool_quiet && count_idle && bucket_quiet),
+      .count_swept              (count_sweep_done),
+      .pool_swept               (pool_sweep_done),
+      .busy                     (load_busy),
+      .sweep_start              (load_sweep_start),
+      .sweep_load               (load_sweep),
+      .pool_load_valid          (pool_load_valid),
+      .pool_load_ready          (pool_load_ready),
+      .pool_load_sb             (pool_load_sb),
+      .pool_load_info           (pool_load_info),
+      .count_load_valid         (count_load_valid),
+      .count_load_ready         (count_load_ready),
+      .count_load_sb            (count_load_sb),
+      .count_load_closed        (count_load_closed),
+      .count_load_stream        (count_load_stream),
+      .count_load_erase         (count_load_erase),
+      .count_load_count         (count_load_count),
+      .ar_valid                 (load_ar_valid),
+      .ar_ready                 (load_ar_ready),
+      .ar                       (load_ar),
+      .r_valid                  (dram_blk_r_valid),
+      .r                        (dram_blk_r)
+  );
+
+  // Only the count pipeline, the bucket lists and the pool are swept for a load. The spares, the
+  // bitmap and the erase step keep their state.
+  assign count_sweep_start = sweep_start || load_sweep_start;
+  assign pool_start = pool_sweep_start || load_sweep_start;
 
   // INITIALIZATION
   always_ff @(posedge clk or negedge rst_n) begin

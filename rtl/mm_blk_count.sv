@@ -34,6 +34,14 @@ module mm_blk_count
     input  logic    [         SB_W-1:0] close_sb,
     input  stream_e                     close_stream,
     input  logic    [   MM_ERASE_W-1:0] close_erase,
+    // Superblocks set by the load after a rebuild
+    input  logic                        load_valid,
+    output logic                        load_ready,
+    input  logic    [         SB_W-1:0] load_sb,
+    input  logic                        load_closed,
+    input  stream_e                     load_stream,
+    input  logic    [   MM_ERASE_W-1:0] load_erase,
+    input  logic    [ MM_SBCOUNT_W-1:0] load_count,
     // Victim marking
     input  logic                        pick_hold,
     input  logic                        victim_valid,
@@ -93,7 +101,8 @@ module mm_blk_count
     OP_CLOSE,
     OP_VICTIM,
     OP_CLEAR,
-    OP_ERASE
+    OP_ERASE,
+    OP_LOAD
   } op_kind_e;
 
   typedef struct packed {
@@ -102,6 +111,8 @@ module mm_blk_count
     logic [2:0] amount;
     stream_e stream;
     logic [MM_ERASE_W-1:0] erase;
+    logic closed;  // load only
+    logic [COUNT_W-1:0] count;  // load only
   } op_t;
 
   function automatic logic [7:0] count_bucket(logic [COUNT_W-1:0] count);
@@ -199,8 +210,10 @@ module mm_blk_count
   assign erase_ready = open_slot && !pick_hold && !victim_valid && !clear_go;
   assign close_ready = open_slot && !pick_hold && !victim_valid && !clear_go && !erase_valid &&
       !event_afull;
-  assign delta_allow = open_slot && !pick_hold && !victim_valid && !clear_go && !erase_valid &&
+  assign load_ready = open_slot && !pick_hold && !victim_valid && !clear_go && !erase_valid &&
       !close_valid && !event_afull;
+  assign delta_allow = open_slot && !pick_hold && !victim_valid && !clear_go && !erase_valid &&
+      !close_valid && !load_valid && !event_afull;
 
   always_comb begin
     op = '0;
@@ -219,6 +232,13 @@ module mm_blk_count
       op.sb = SB_W'(close_sb);
       op.stream = close_stream;
       op.erase = close_erase;
+    end else if (load_valid && load_ready) begin
+      op.kind = OP_LOAD;
+      op.sb = load_sb;
+      op.stream = load_stream;
+      op.erase = load_erase;
+      op.closed = load_closed;
+      op.count = load_count;
     end else if (delta_issue) begin
       op.kind = delta_dec ? OP_DEC : OP_INC;
       op.sb = SB_W'(delta_sb);
@@ -326,6 +346,12 @@ module mm_blk_count
         new_word_s2.erase = word_s2.erase + 1'b1;
         new_word_s2.count = '0;
       end
+      OP_LOAD: begin
+        new_word_s2.track  = op_s2.closed ? TRACK_CLOSED : TRACK_NONE;
+        new_word_s2.stream = op_s2.stream;
+        new_word_s2.erase  = op_s2.erase;
+        new_word_s2.count  = op_s2.count;
+      end
       default: ;
     endcase
   end
@@ -340,15 +366,17 @@ module mm_blk_count
   assign count_underflow = valid_s2 && op_s2.kind == OP_DEC && word_s2.count < COUNT_W'(op_s2.amount);
   assign count_overflow = valid_s2 && op_s2.kind == OP_INC &&
       (COUNT_W + 1)'(word_s2.count) + (COUNT_W + 1)'(op_s2.amount) > (COUNT_W + 1)'(SB_SLOTS);
-  assign close_not_free = valid_s2 && op_s2.kind == OP_CLOSE && word_s2.track != TRACK_NONE;
+  assign close_not_free = valid_s2 && (op_s2.kind == OP_CLOSE || op_s2.kind == OP_LOAD) &&
+      word_s2.track != TRACK_NONE;
   assign victim_not_closed = valid_s2 && op_s2.kind == OP_VICTIM && word_s2.track != TRACK_CLOSED;
   // A released checkpoint superblock is erased without a close, so only a closed superblock that
   // is no victim is flagged here. The superblock checker at the top level covers the rest.
   assign erase_not_victim = valid_s2 && op_s2.kind == OP_ERASE && word_s2.track == TRACK_CLOSED;
 
   // OUTPUTS
-  assign event_valid = valid_s2 && (op_s2.kind == OP_CLOSE || moved_s2);
-  assign event_link = op_s2.kind == OP_CLOSE;
+  assign event_valid = valid_s2 && (op_s2.kind == OP_CLOSE || moved_s2 ||
+      (op_s2.kind == OP_LOAD && op_s2.closed));
+  assign event_link = op_s2.kind == OP_CLOSE || op_s2.kind == OP_LOAD;
   assign event_sb = op_s2.sb;
   assign event_map = new_word_s2.stream == STREAM_MAP;
   assign event_from = count_bucket(word_s2.count);

@@ -49,6 +49,11 @@ module mm_blk_pool
     input  logic                       retired_write_bit,
     input  logic                       sweep_start,
     output logic                       sweep_done,
+    input  logic                       sweep_load,
+    input  logic                       load_valid,
+    output logic                       load_ready,
+    input  logic      [      SB_W-1:0] load_sb,
+    input  sb_info_t                   load_info,
     output logic                       quiet
 );
 
@@ -60,7 +65,7 @@ module mm_blk_pool
 
   typedef logic [SB_W-1:0] index_t;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     POOL_SWEEP,
     POOL_IDLE,
     POOL_FIND,
@@ -76,7 +81,8 @@ module mm_blk_pool
     POOL_FREE_ADD,
     POOL_FREE_PLACE,
     POOL_FREE_ENDS,
-    POOL_FREE_WRITE
+    POOL_FREE_WRITE,
+    POOL_LOAD_WRITE
   } pool_state_e;
 
   // Why the current pop was started
@@ -120,6 +126,9 @@ module mm_blk_pool
   logic [MM_ERASE_W-1:0] release_erase_q;
   logic [BUCKET_W-1:0] release_bucket_q;
   logic release_base_q;
+  logic load_free_q;  // the free-list steps place a loaded superblock
+  index_t load_sb_q;
+  sb_info_t load_info_q;
 
   // Open primitive outputs and checker flags, watched by the bound checker
   // verilator lint_off UNUSEDSIGNAL
@@ -148,7 +157,7 @@ module mm_blk_pool
 
   assign retired_read = sweep_start || state_q == POOL_SWEEP;
   assign retired_read_sb = sweep_start ? '0 : sweep_index_q + 1'b1;
-  assign sweep_retired = sweep_keep && retired_bit;
+  assign sweep_retired = (sweep_keep && retired_bit) || sweep_load;
 
   mm_ram_1r1w #(
       .DEPTH(SUPERBLOCKS),
@@ -279,6 +288,7 @@ module mm_blk_pool
   logic start_close;
   logic start_mark;
   logic start_release;
+  logic start_load;
   logic start_pop;
   logic grant_reserve;
   logic reserve_slot;
@@ -292,12 +302,13 @@ module mm_blk_pool
   assign host_stream = (take_pending_q[STREAM_COLD] &&
       (host_turn_cold_q || !take_pending_q[STREAM_HOT])) ? STREAM_COLD : STREAM_HOT;
 
-  // Priority: closes, victim marks, erased superblocks, reserve refills (GC first), GC and map
-  // takes, then host takes
+  // Priority: closes, victim marks, erased superblocks, loads, reserve refills (GC first), GC and
+  // map takes, then host takes
   always_comb begin
     start_close = 1'b0;
     start_mark = 1'b0;
     start_release = 1'b0;
+    start_load = 1'b0;
     refill_gc = 1'b0;
     refill_map = 1'b0;
     serve_gc = 1'b0;
@@ -311,6 +322,8 @@ module mm_blk_pool
         start_mark = 1'b1;
       end else if (release_pending_q) begin
         start_release = 1'b1;
+      end else if (load_valid) begin
+        start_load = 1'b1;
       end else if (!reserve_valid_q[0] && pool_available) begin
         refill_gc = 1'b1;
       end else if (!reserve_valid_q[1] && pool_available) begin
@@ -457,6 +470,12 @@ module mm_blk_pool
             erase: info_rd_data.erase
         };
       end
+      POOL_LOAD_WRITE: begin
+        info_en = 1'b1;
+        info_we = 1'b1;
+        info_addr = load_sb_q;
+        info_wr_data = load_info_q;
+      end
       POOL_FREE_READ: begin
         info_en   = 1'b1;
         info_addr = release_sb_q;
@@ -510,6 +529,8 @@ module mm_blk_pool
             state_q <= POOL_MARK_READ;
           end else if (start_release) begin
             state_q <= POOL_FREE_READ;
+          end else if (start_load) begin
+            state_q <= (load_info.state == SB_FREE) ? POOL_FREE_READ : POOL_LOAD_WRITE;
           end else if (start_pop) begin
             state_q <= POOL_FIND;
             if (refill_gc) begin
@@ -545,6 +566,7 @@ module mm_blk_pool
         POOL_FREE_PLACE: state_q <= POOL_FREE_ENDS;
         POOL_FREE_ENDS: state_q <= POOL_FREE_WRITE;
         POOL_FREE_WRITE: state_q <= POOL_IDLE;
+        POOL_LOAD_WRITE: state_q <= POOL_IDLE;
         default: state_q <= POOL_IDLE;
       endcase
     end
@@ -579,16 +601,24 @@ module mm_blk_pool
 
   // Victim marks and erased superblocks, one of each held until the state machine takes it
   assign mark_busy       = mark_pending_q;
-  assign release_ready   = !release_pending_q && state_q != POOL_SWEEP;
+  assign release_ready   = !release_pending_q && !load_free_q && state_q != POOL_SWEEP;
+  assign load_ready      = start_load;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mark_pending_q <= 1'b0;
       release_pending_q <= 1'b0;
+      load_free_q <= 1'b0;
     end else if (sweep_start) begin
       mark_pending_q <= 1'b0;
       release_pending_q <= 1'b0;
+      load_free_q <= 1'b0;
     end else begin
+      if (start_load && load_info.state == SB_FREE) begin
+        load_free_q <= 1'b1;
+      end else if (state_q == POOL_FREE_WRITE) begin
+        load_free_q <= 1'b0;
+      end
       if (mark_valid) begin
         mark_pending_q <= 1'b1;
       end else if (state_q == POOL_MARK_WRITE && !mark_ckpt_q) begin
@@ -609,8 +639,15 @@ module mm_blk_pool
     if (release_valid && release_ready) begin
       release_sb_q <= index_t'(release_sb);
     end
+    if (start_load) begin
+      load_sb_q   <= load_sb;
+      load_info_q <= load_info;
+    end
+    if (start_load && load_info.state == SB_FREE) begin
+      release_sb_q <= load_sb;
+    end
     if (state_q == POOL_FREE_ADD) begin
-      release_erase_q <= info_rd_data.erase + 1'b1;
+      release_erase_q <= load_free_q ? load_info_q.erase : info_rd_data.erase + 1'b1;
     end
     if (state_q == POOL_FREE_PLACE) begin
       release_bucket_q <= place_bucket;
@@ -832,7 +869,9 @@ module mm_blk_pool
   assign free_count = free_count_q;
   assign free_any = bucket_any;
   assign map_reserve_open = map_reserve_open_q;
-  assign sweep_done = state_q != POOL_SWEEP && reserve_valid_q[0] && reserve_valid_q[1];
+  // A load sweep leaves the pool empty, so its reserves are filled only by the loaded superblocks
+  assign sweep_done = state_q != POOL_SWEEP && ((reserve_valid_q[0] && reserve_valid_q[1]) ||
+      sweep_load);
   assign quiet = state_q == POOL_IDLE && !close_valid && !mark_pending_q && !release_pending_q &&
       !ckpt_mark_pending_q;
 

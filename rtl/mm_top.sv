@@ -130,11 +130,8 @@ module mm_top
   version_t                       rebuild_xlt_version;
   logic                           blk_rebuild_sb_read_valid;
   sb_t                            blk_rebuild_sb_read;
-  // Read by mm_blk once it loads its superblock table
-  /* verilator lint_off UNUSEDSIGNAL */
   rebuild_sb_t                    rebuild_blk_sb_state;
   logic                           rebuild_blk_load;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                           rebuild_dram_ar_valid;
   logic                           rebuild_dram_ar_ready;
   dram_a_t                        rebuild_dram_ar;
@@ -976,6 +973,11 @@ module mm_top
       .blk_csr_format_done(blk_csr_format_done),
       .rebuild_blk_format(rebuild_blk_format),
       .blk_rebuild_format_done(blk_rebuild_format_done),
+      .rebuild_blk_load(rebuild_blk_load),
+      .blk_rebuild_load_done(blk_rebuild_load_done),
+      .blk_rebuild_sb_read_valid(blk_rebuild_sb_read_valid),
+      .blk_rebuild_sb_read(blk_rebuild_sb_read),
+      .rebuild_blk_sb_state(rebuild_blk_sb_state),
       .csr_blk_bad_table_base(csr_blk_bad_table_base),
       .csr_blk_bad_table_count(csr_blk_bad_table_count),
       .blk_dram_ar_valid(blk_dram_ar_valid),
@@ -1340,23 +1342,6 @@ module mm_top
       .rebuild_xlt_version_set(rebuild_xlt_version_set),
       .rebuild_xlt_version(rebuild_xlt_version)
   );
-
-  // mm_blk cannot load its superblock table yet. The load is answered a cycle after its request
-  // so that the rebuild ends, and mm_blk keeps the state of its reset sweep or of the rebuild's
-  // format, which is wrong for every superblock the replay left closed.
-  logic load_done_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      load_done_q <= 1'b0;
-    end else begin
-      load_done_q <= rebuild_blk_load;
-    end
-  end
-
-  assign blk_rebuild_sb_read_valid = 1'b0;
-  assign blk_rebuild_sb_read = '0;
-  assign blk_rebuild_load_done = load_done_q;
 
   // PATHS LENT TO THE REBUILD
   // DRAM client 6, the GC read path and the GC lookup path serve the rebuild while it is busy.

@@ -62,7 +62,8 @@ module mm_top_chk
     input logic gc_xlt_req_valid,
     input logic ckpt_dram_aw_valid,
     input logic ckpt_dram_w_valid,
-    input logic rebuild_blk_load
+    input logic rebuild_blk_load,
+    input logic blk_rebuild_load_done
 );
 
   localparam int unsigned PROGRAM_BEATS = PLANES * 4;
@@ -361,18 +362,33 @@ module mm_top_chk
     $error("rebuild: the command port is ready while the rebuild runs");
   end
 
-  // mm_blk has no load of its superblock table yet, so every load is counted and reported
-  int unsigned blk_loads_answered = 0;
+  // LOAD OF MM_BLK
+  // Every load request is answered by exactly one done, after the request and before the next one
+  logic blk_load_pending_q;
 
-  always_ff @(posedge clk) begin
-    if (rst_n && rebuild_blk_load) blk_loads_answered <= blk_loads_answered + 1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blk_load_pending_q <= 1'b0;
+    end else if (rebuild_blk_load) begin
+      blk_load_pending_q <= 1'b1;
+    end else if (blk_rebuild_load_done) begin
+      blk_load_pending_q <= 1'b0;
+    end
   end
 
-  final begin
-    if (blk_loads_answered != 0) begin
-      $display("NOTE mm_blk was asked %0d times to load its superblock table, which it cannot do yet",
-               blk_loads_answered);
-    end
+  a_blk_load_once :
+  assert property (@(posedge clk) disable iff (!rst_n) rebuild_blk_load |-> !blk_load_pending_q)
+  else begin
+    errors++;
+    $error("rebuild: mm_blk asked to load again before its last load was done");
+  end
+
+  a_blk_load_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_rebuild_load_done |-> blk_load_pending_q && !rebuild_blk_load)
+  else begin
+    errors++;
+    $error("rebuild: mm_blk reported a load done that was not asked for");
   end
 
   // Commands still waiting for their command done, for the end-of-test check

@@ -114,6 +114,11 @@ module tb_gtd_blk_harness
   bad_count_t csr_blk_bad_table_count;
   logic csr_blk_format;
   logic blk_csr_format_done;
+  logic rebuild_blk_load;
+  logic blk_rebuild_load_done;
+  logic blk_rebuild_sb_read_valid;
+  sb_t blk_rebuild_sb_read;
+  rebuild_sb_t rebuild_blk_sb_state;
   irq_event_t blk_csr_irq;
   logic blk_csr_init_done;
   blk_gc_status_t blk_gc_status;
@@ -314,6 +319,11 @@ module tb_gtd_blk_harness
       .blk_csr_format_done       (blk_csr_format_done),
       .rebuild_blk_format        (1'b0),
       .blk_rebuild_format_done   (),
+      .rebuild_blk_load          (rebuild_blk_load),
+      .blk_rebuild_load_done     (blk_rebuild_load_done),
+      .blk_rebuild_sb_read_valid (blk_rebuild_sb_read_valid),
+      .blk_rebuild_sb_read       (blk_rebuild_sb_read),
+      .rebuild_blk_sb_state      (rebuild_blk_sb_state),
       .blk_dram_ar_valid         (blk_dram_ar_valid),
       .blk_dram_ar_ready         (blk_dram_ar_ready),
       .blk_dram_ar               (blk_dram_ar),
@@ -940,6 +950,7 @@ module tb_gtd_blk_harness
   `include "tb_gtd_blk_journal.svh"
   `include "tb_gtd_blk_gc.svh"
   `include "tb_gtd_blk_fail.svh"
+  `include "tb_gtd_blk_load.svh"
 
   // SEQUENCES
   task automatic wait_cycles(int unsigned count);
@@ -950,6 +961,7 @@ module tb_gtd_blk_harness
     rst_n = 1'b0;
     csr_gtd_format = 1'b0;
     csr_blk_format = 1'b0;
+    rebuild_blk_load = 1'b0;
     lookup_enable = 0;
     update_enable = 0;
     xlt_enable = 0;
@@ -2123,6 +2135,7 @@ module tb_gtd_blk_harness
         format_table_full();
         check_state();
       end
+      "load": load_test();
       "reset": begin
         // Reset lands at a random point of random traffic, then everything starts again
         random_traffic(cycles / 2 + $urandom_range(cycles / 4));

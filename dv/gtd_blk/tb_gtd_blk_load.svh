@@ -1,0 +1,148 @@
+// LOAD AFTER A REBUILD
+rebuild_sb_t load_replayed[SUPERBLOCKS];
+int unsigned load_reads[SUPERBLOCKS];
+
+// The replayed state returns one cycle after its read, and holds noise in every other cycle
+always @(posedge clk) begin
+  if (blk_rebuild_sb_read_valid) begin
+    rebuild_blk_sb_state <= load_replayed[int'(blk_rebuild_sb_read)];
+    if (int'(blk_rebuild_sb_read) < SUPERBLOCKS) load_reads[int'(blk_rebuild_sb_read)]++;
+  end else begin
+    rebuild_blk_sb_state <= rebuild_sb_t'($urandom);
+  end
+end
+
+function automatic int unsigned load_bucket(int unsigned count);
+  int unsigned shift = ($clog2(SB_SLOTS) > 8) ? $clog2(SB_SLOTS) - 8 : 0;
+  return ((count >> shift) > 255) ? 255 : count >> shift;
+endfunction
+
+task automatic load_test();
+  int unsigned load_sum[SUPERBLOCKS];
+  int unsigned load_erase[SUPERBLOCKS];
+  bit load_free[SUPERBLOCKS];
+  bit load_closed[SUPERBLOCKS];
+  stream_e load_stream[SUPERBLOCKS];
+  bit [1:0][255:0] bucket_expected;
+  int unsigned free_total = 0;
+  int unsigned reserved = 0;
+  int unsigned map_closed = 0;
+  int closed_min = -1;
+  int unsigned done_pulses = 0;
+  int unsigned wait_limit = 40 * BLOCKS + 200_000;
+  bucket_expected = '0;
+
+  // Replayed states and table contents
+  for (int s = 0; s < SUPERBLOCKS; s++) begin
+    int unsigned pick = $urandom_range(99);
+    rebuild_sb_state_e state;
+    stream_e stream = stream_e'($urandom_range(3));
+    if (pick < 20) state = RB_SB_NONE;
+    else if (pick < 45) state = RB_SB_FREE;
+    else if (pick < 80) state = RB_SB_CLOSED;
+    else if (pick < 92) state = RB_SB_OPEN;
+    else state = RB_SB_RETIRED;
+    if (state == RB_SB_FREE || state == RB_SB_RETIRED) stream = STREAM_HOT;
+    load_replayed[s] = '{scan: 1'($urandom_range(1)), state: state, stream: stream};
+    load_erase[s] = $urandom_range(40);
+    load_sum[s] = 0;
+    load_reads[s] = 0;
+    for (int b = 0; b < DIES * PLANES; b++) begin
+      int unsigned block = s * DIES * PLANES + b;
+      longint unsigned line = (BLK_BASE >> 5) + block / 4;
+      logic [255:0] data = u_blk_dram.read_line(line);
+      int unsigned valid = 0;
+      if (state == RB_SB_CLOSED || state == RB_SB_OPEN ||
+          (state == RB_SB_NONE && s % 2 == 1)) begin
+        valid = $urandom_range((BLOCK_SLOTS > 2047) ? 2047 : BLOCK_SLOTS);
+      end
+      data[(block%4)*64+37+:16] = 16'(load_erase[s]);
+      data[(block%4)*64+53+:11] = 11'(valid);
+      u_blk_dram.memory[line] = data;
+      load_sum[s] += valid;
+    end
+    load_closed[s] = state == RB_SB_CLOSED || state == RB_SB_OPEN ||
+        (state == RB_SB_NONE && load_sum[s] != 0);
+    load_free[s] = state == RB_SB_FREE || (state == RB_SB_NONE && load_sum[s] == 0);
+    load_stream[s] = (state == RB_SB_NONE || !load_closed[s]) ? STREAM_HOT : stream;
+    if (load_free[s]) free_total++;
+    if (load_closed[s]) begin
+      bucket_expected[load_stream[s] == STREAM_MAP][load_bucket(load_sum[s])] = 1'b1;
+      if (load_stream[s] == STREAM_MAP) begin
+        map_closed++;
+      end else if (closed_min < 0 || int'(load_erase[s]) < closed_min) begin
+        closed_min = load_erase[s];
+      end
+    end
+  end
+
+  // Request and answer
+  @(negedge clk);
+  rebuild_blk_load = 1'b1;
+  @(negedge clk);
+  rebuild_blk_load = 1'b0;
+  for (int unsigned c = 0; c < wait_limit && done_pulses == 0; c++) begin
+    @(posedge clk);
+    if (blk_rebuild_load_done) done_pulses++;
+  end
+  `CHECK(done_pulses == 1, ("no load done within %0d cycles", wait_limit))
+  for (int c = 0; c < 200; c++) begin
+    @(posedge clk);
+    if (blk_rebuild_load_done) done_pulses++;
+  end
+  `CHECK(done_pulses == 1, ("%0d load done pulses", done_pulses))
+
+  // Superblock state against the model
+  for (int s = 0; s < SUPERBLOCKS; s++) begin
+    logic [39:0] word = 40'(u_blk.u_count.u_count_ram.g_array.memory_q[s]);
+    sb_info_t info = sb_info_t'(u_blk.u_pool.u_info_ram.g_array.memory_q[s]);
+    `CHECK(load_reads[s] == 1, ("replayed state of superblock %0d read %0d times", s,
+                                load_reads[s]))
+    `CHECK(int'(word[19:0]) == load_sum[s],
+           ("superblock %0d valid count %0d, expected %0d", s, word[19:0], load_sum[s]))
+    `CHECK(int'(word[35:20]) == load_erase[s],
+           ("superblock %0d erase count %0d in the count RAM, expected %0d", s, word[35:20],
+            load_erase[s]))
+    `CHECK(word[39:38] == (load_closed[s] ? 2'd1 : 2'd0),
+           ("superblock %0d tracking %0d, expected closed %0d", s, word[39:38], load_closed[s]))
+    `CHECK(int'(info.erase) == load_erase[s],
+           ("superblock %0d erase count %0d in the pool, expected %0d", s, info.erase,
+            load_erase[s]))
+    if (load_closed[s]) begin
+      `CHECK(info.state == SB_CLOSED && info.stream == load_stream[s] &&
+             word[37:36] == 2'(load_stream[s]),
+             ("closed superblock %0d has state %s stream %s", s, info.state.name(),
+              info.stream.name()))
+    end else if (load_free[s]) begin
+      `CHECK(info.state == SB_FREE || info.state == SB_RESERVED,
+             ("free superblock %0d has state %s", s, info.state.name()))
+      if (info.state == SB_RESERVED) reserved++;
+    end else begin
+      `CHECK(info.state == SB_VICTIM, ("retired superblock %0d has state %s", s, info.state.name()))
+    end
+  end
+
+  // Pool, reserves and buckets
+  `CHECK(reserved == ((free_total < 2) ? free_total : 2),
+         ("%0d reserves filled from %0d free superblocks", reserved, free_total))
+  `CHECK(int'(blk_sched_free_count) == free_total - reserved,
+         ("free count %0d, expected %0d", blk_sched_free_count, free_total - reserved))
+  `CHECK(int'(blk_gc_status.map_closed) == map_closed,
+         ("%0d closed map superblocks reported, expected %0d", blk_gc_status.map_closed, map_closed))
+  `CHECK(blk_gc_status.closed_any == (closed_min >= 0), ("closed data flag wrong"))
+  if (closed_min >= 0) begin
+    `CHECK(int'(blk_gc_status.closed_min) == closed_min,
+           ("lowest erase count of closed data %0d, expected %0d", blk_gc_status.closed_min,
+            closed_min))
+  end
+  for (int m = 0; m < 2; m++) begin
+    for (int b = 0; b < 256; b++) begin
+      `CHECK(u_blk.u_bucket.valid_nonempty_q[m][b] == bucket_expected[m][b],
+             ("valid-count bucket %0d of %s superblocks nonempty %0d, expected %0d", b,
+              (m != 0) ? "map" : "data", u_blk.u_bucket.valid_nonempty_q[m][b],
+              bucket_expected[m][b]))
+    end
+  end
+  $display("load: %0d free, %0d reserved, %0d closed map, %0d cycles", free_total, reserved,
+           map_closed, cycle);
+endtask
