@@ -2501,16 +2501,77 @@ The pulses at the end of a rebuild are taken as follows.
   none.
 - ``rebuild_xlt_version_set`` loads the version counter of mm_xlt so that the
   next stamp it hands out is ``rebuild_xlt_version``.
-- ``rebuild_blk_load`` is not taken. mm_blk cannot yet load its superblock
-  table, so the top checker fails a test that asks for a load.
+- ``rebuild_blk_load`` starts the load of mm_blk described below, which
+  answers with ``blk_rebuild_load_done``. The top checker fails a test in
+  which a load is asked for while one runs, or a done comes without a request.
 
-The load of mm_blk will set each superblock from its replayed state. A free
+Load of mm_blk
+~~~~~~~~~~~~~~
+
+``mm_blk_load`` sets each superblock from its replayed state. A free
 superblock enters the pool with the erase count of its block-table entries, a
 closed one enters the buckets with its recounted valid count, and a retired one
 stays out of both. A superblock that the replay leaves open was being filled at
 the cut. Its write point is lost and a program in flight at the cut left its
 unit unreadable, so it is loaded as closed, with the stream of its open record,
-and GC later moves its live pages and erases it. The load is not built yet.
+and GC later moves its live pages and erases it.
+
+The load runs in three steps.
+
+1. Once mm_blk is quiet, the count pipeline, the bucket lists and the pool are
+   swept as after reset. In this sweep the pool links no superblock and leaves
+   each in state victim. The spare counts, the remap bitmap and the erase step
+   keep their state.
+2. The block table is read in order with bursts of 8 lines (read id 33)
+   through a buffer of 32 beats. Each line adds the valid counts (bits 63:53)
+   of its four entries in one cycle, and the sum of the superblock is
+   accumulated in the next. The erase count (bits 52:37) is taken from the
+   first entry of the superblock, and its replayed state is read from
+   mm_rebuild with its first line.
+3. With its last line each superblock becomes a record in a queue of 4. The
+   record is sent to the pool and, as a load operation, through the count
+   pipeline, which writes the count word and links a closed superblock into
+   its valid-count bucket and, for data, its erase-count bucket. A free
+   superblock goes through the same steps as an erased one returning to the
+   pool, with the erase count of its entries.
+
+Done is pulsed when the last record has been taken and the pool, the count
+pipeline and the bucket sequencer are idle. The pool then refills its reserves
+from the loaded superblocks.
+
+The states map as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Replayed state
+     - Pool
+     - Count pipeline
+   * - Free
+     - free, in its erase-count bucket
+     - not tracked
+   * - Closed or open
+     - closed, with the stream of its record
+     - closed, with the recounted valid count
+   * - Retired
+     - victim, never returned
+     - not tracked
+   * - None, valid count 0
+     - free, in its erase-count bucket
+     - not tracked
+   * - None, valid count above 0
+     - closed, hot stream
+     - closed, with the recounted valid count
+
+A superblock with no event in the replay was last changed before the root. Its
+state is not kept in the image, so the load takes it as free when none of its
+slots is valid and as a closed hot superblock otherwise (see
+``known_issues.rst``). The replayed state does not tell a checkpoint superblock
+from a stream superblock either, so the load treats both alike.
+
+At the default geometry the walk reads 524,288 lines (128 per superblock), at
+up to one line per cycle once the DRAM latency is covered.
 
 Journal side
 ~~~~~~~~~~~~

@@ -161,8 +161,6 @@ Not built
        every step from the journal side to the recount. Still missing for a
        complete rebuild:
 
-       - in mm_blk, the load of the superblock table from the replayed states
-         (``rebuild_blk_sb_state``) and of the recounted block table
        - the checkpoint number, which ``rebuild_head_t`` does not carry, so
          the number in the start records restarts at 0 after a rebuild
        - in ``mm_top``, the switch of DRAM client 6 and of the GC read and
@@ -171,9 +169,7 @@ Not built
          registers and ``STATUS`` bits 4 and 5, with a start ignored during a
          format
        - in mm_gtd and mm_blk, a format request from the rebuild that leaves
-         the journal alone, and in mm_blk the load of its superblock table
-         from the applier's read port (``rebuild_blk_sb_state``) and the
-         recounted block table
+         the journal alone
        - the load of the image named by the root (images are written, and
          nothing reads them yet)
        - the token scan (step 3) and the layout of its part of the rebuild
@@ -469,6 +465,19 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Superblocks with no replayed event
+     - The load of mm_blk takes a superblock that the replay never names as
+       free when its recounted valid count is 0, and as a closed hot
+       superblock otherwise, because the image holds no superblock state. A
+       superblock closed before the root whose slots are all dead enters the
+       pool without an erase, and a closed map or cold superblock is tracked
+       as hot. The replay should carry the superblock states of the root.
+   * - Checkpoint superblocks at a load
+     - The replayed state drops the checkpoint flag of open and close records,
+       so the load of mm_blk takes a checkpoint superblock as a closed stream
+       superblock with a valid count of 0. GC can then pick it and erase the
+       image the next rebuild needs. The applier should keep the flag, and the
+       load should leave such a superblock out of the pool and the buckets.
    * - Journal slots past the head after a rebuild
      - The writer takes up the head that the rebuild found without clearing
        the slots after it. A record written before the cut and never
