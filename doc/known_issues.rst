@@ -10,11 +10,6 @@ reports them as known failures and does not fail on them.
 Failing tests
 =============
 
-``top_gc/rebuild_flush_readback`` fails. After a cut that follows a flush it
-reads every LPN back, and the map entries still dirty in the cache at the cut
-come back only through the token swaps of the rebuild. The swaps now run in
-the sequence, but this test has not been run since.
-
 No other test of ``make test`` fails in this landing. ``top_gc/erase_fence_parked_miss``
 ``top_gc/checkpoint_reserve_trim_storm`` fails since checkpoints write images.
 Its seed no longer takes a map victim while a checkpoint runs at the reserve
@@ -60,9 +55,6 @@ but the read-back after it fails. They are listed in ``dv/known_failures.txt``.
    * - ``power_cut_r2_6_trim_after_buffered_write``
      - Written LPNs read zeros after the rebuild, since no token is applied,
        and the replayed write is programmed over page 0 of a programmed block.
-   * - ``power_cut_dr22_twice``
-     - Written LPNs read zeros after the first rebuild, which had no root to
-       start from and scanned nothing.
    * - ``power_cut_r2_2_image_superblocks``
      - No image program reaches the flash, and the latest root names no
        image, as images are not built.
@@ -80,9 +72,11 @@ but the read-back after it fails. They are listed in ``dv/known_failures.txt``.
      - The case is reached. After the rebuild the valid counts of mm_blk go
        below zero.
    * - ``power_cut_dr21_remap_on_spare``
-     - The case is reached (page 2 of block 9 fails onto spare 128, and page 5
-       of spare 128 fails after the erase). After the rebuild the valid counts
-       of mm_blk go below zero.
+     - The case is reached (the blocks of superblock 11 fail at page 2 and on
+       spare 128 at page 5). After the rebuild and the load of mm_blk, reads
+       go to block 11, which was replaced since its program fail, and a valid
+       count of mm_blk goes below zero. The load does not set the remap bitmap
+       of mm_blk_pblock from the block table.
    * - ``power_cut_dr14_checkpoint_overwrite``
      - The cut lands in the write-back step of a checkpoint. Once traffic
        starts after the rebuild the valid counts of mm_blk go below zero.
