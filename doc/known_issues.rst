@@ -27,6 +27,11 @@ journal connected, so each depends on the timing of one event and is the first
 place to look when a change of the map stream or of the flash model makes it
 fail.
 
+``top_gc/rebuild_after_flush`` and ``top_gc/rebuild_clean_stop`` fail on the
+top checker. mm_alloc sends a journal record while the rebuild runs, before
+mm_blk is asked to load, and mm_ckpt then writes on DRAM client 6 while the
+rebuild holds it. The cause in mm_alloc is not found yet.
+
 Power-cut tests
 ---------------
 
@@ -69,8 +74,8 @@ but the read-back after it fails. They are listed in ``dv/known_failures.txt``.
      - Two checkpoints run in the storm. After the rebuild map misses read
        erased pages of blocks outside the geometry.
    * - ``power_cut_dr20_relocated_victim_erased``
-     - The case is reached. After the rebuild the valid counts of mm_blk go
-       below zero.
+     - The case is reached. After the rebuild and the load of mm_blk a valid
+       count goes below zero. The cause is not found yet.
    * - ``power_cut_dr21_remap_on_spare``
      - The case is reached (the blocks of superblock 11 fail at page 2 and on
        spare 128 at page 5). After the rebuild and the load of mm_blk, reads
