@@ -30,7 +30,8 @@ fail.
 ``top_gc/rebuild_after_flush`` and ``top_gc/rebuild_clean_stop`` fail on the
 top checker. mm_alloc sends a journal record while the rebuild runs, before
 mm_blk is asked to load, and mm_ckpt then writes on DRAM client 6 while the
-rebuild holds it. The cause in mm_alloc is not found yet.
+rebuild holds it. Both fail in the same way without the load, so the cause
+lies before it and is not found yet.
 
 Power-cut tests
 ---------------
@@ -70,9 +71,6 @@ but the read-back after it fails. They are listed in ``dv/known_failures.txt``.
    * - ``power_cut_dr13_map_writeback_gc``
      - The case is reached. After the rebuild the valid counts of mm_blk go
        below zero and a program goes to page 0 of a programmed block.
-   * - ``power_cut_dr15_trim_storm``
-     - Two checkpoints run in the storm. After the rebuild map misses read
-       erased pages of blocks outside the geometry.
    * - ``power_cut_dr20_relocated_victim_erased``
      - The case is reached. After the rebuild and the load of mm_blk a valid
        count goes below zero. The cause is not found yet.
@@ -83,8 +81,8 @@ but the read-back after it fails. They are listed in ``dv/known_failures.txt``.
        count of mm_blk goes below zero. The load does not set the remap bitmap
        of mm_blk_pblock from the block table.
    * - ``power_cut_dr14_checkpoint_overwrite``
-     - The cut lands in the write-back step of a checkpoint. Once traffic
-       starts after the rebuild the valid counts of mm_blk go below zero.
+     - The cut lands in the write-back step of a checkpoint. After the
+       rebuild and the load of mm_blk a valid count goes below zero.
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing. It needs a rebuild that
        recovers, and with images not built its classes ``CUT_CKPT_IMAGE`` and
