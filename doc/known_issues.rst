@@ -69,8 +69,10 @@ but the read-back after it fails. They are listed in ``dv/known_failures.txt``.
        record and its root). After the rebuild a map miss reads an erased page
        on a block outside the geometry, and written LPNs read uncorrectable.
    * - ``power_cut_dr13_map_writeback_gc``
-     - The case is reached. After the rebuild the valid counts of mm_blk go
-       below zero and a program goes to page 0 of a programmed block.
+     - The case is reached. With the load of mm_blk connected, the top checker
+       stops the test because mm_ckpt writes on DRAM client 6 while the
+       rebuild runs. Whether the record comes before or after the load is not
+       known yet.
    * - ``power_cut_dr20_relocated_victim_erased``
      - The case is reached. After the rebuild and the load of mm_blk a valid
        count goes below zero. The cause is not found yet.
