@@ -50,13 +50,12 @@ Mudminnow-FTL is a hardware flash translation layer for a 16-channel, 8-way NVMe
 - Padding of the program unit that holds the oldest unreleased write-buffer slot.
 - One AXI4 DRAM master, AXI4-Stream command, completion, flash work and flash status ports, APB registers (`include/mm_regs.h`) and one interrupt.
 
-The journal writer and the checkpoint sequence (`mm_ckpt`) are in `mm_top`, and every producer writes to it: the trims of mm_cmd, the uncorrectable map pages of mm_mshr, the superblock opens and closes of mm_alloc, the directory changes and lost map pages of mm_gtd, the erases and uncorrectable GC reads of mm_gc, and the remaps and retires of mm_fail. Each record carries the new values of what it changes, and the change is written to its DRAM table or acted on only after the record is acknowledged. A checkpoint starts at `JOURNAL_HIGH`, after `CKPT_CLOSES` closes or when a trim or mark waits at the journal reserve, and writes back every dirty map page before its root. A flush completes once the journal records of the commands before it are acknowledged, and programs and erases nothing.
+The journal writer and the checkpoint sequence (`mm_ckpt`) are in `mm_top`, and every producer writes to it: the trims of mm_cmd, the uncorrectable map pages of mm_mshr, the superblock opens and closes of mm_alloc, the directory changes and lost map pages of mm_gtd, the erases and uncorrectable GC reads of mm_gc, and the remaps and retires of mm_fail. Each record carries the new values of what it changes, and the change is written to its DRAM table or acted on only after the record is acknowledged. A checkpoint starts at `JOURNAL_HIGH`, after `CKPT_CLOSES` closes or when a trim or mark waits at the journal reserve, writes back every dirty map page, appends an image of the directory and the block table into a checkpoint superblock taken from the free pool, and writes a root that names the image. The superblock of the previous image is erased once it holds no live image, and a checkpoint superblock is never a GC victim. A flush completes once the journal records of the commands before it are acknowledged, and programs and erases nothing.
 
-Built but not yet connected at the top level:
+- A format with `CTRL` bit 2 keeps the grown bad blocks and retired superblocks of the block table, and a refused remap writes the retired bit behind its own journal record.
+- Registers: the complete statistics set with a snapshot register that copies every counter in one cycle, interrupt status, enable and clear for every error and exhaustion event, and `pslverr` on unmapped addresses and on writes to read-only registers. `make lint` checks `include/mm_regs.h` against the register tables of `doc/interface.rst`.
 
-- The first steps of the rebuild after a power cut, in `mm_rebuild`. Its journal side (`mm_rebuild_journal`) reads the journal through DRAM client 6, finds the head and the latest complete root, replays the records from its start record and lists the superblocks to scan. Its replay applier (`mm_rebuild_apply`) writes the values of the replayed directory records, remaps and erases into DRAM, so a record replayed twice changes nothing, keeps the trims and marks in a trim list and the state of every superblock in a RAM. Before the replay, `mm_rebuild_image` loads the image that the root names into the directory and the block table. After it, `mm_rebuild_scan` reads the token of every slot of the listed superblocks into a token table, and `mm_rebuild_maps` points the directory at the newest map-page copies it found. The sequence asks mm_gtd and mm_blk for a format when the replay starts from no image, holds the command port while it runs, and hands the journal head and the next version to mm_ckpt and mm_xlt at the end. `mm_rebuild_token` decides the token rule. They pass their unit benches (`dv/rebuild`, `dv/rebuild_apply`, `dv/rebuild_seq`, `dv/rebuild_token`) and are not instantiated in `mm_top`.
-
-Not built yet: checkpoint images, the keeping of grown bad blocks across a format, and the rest of the rebuild (its registers and top-level paths, the token and trim swaps, and the recount). The map therefore does not yet survive a power cut. `doc/known_issues.rst` lists them with every failing test and missed target.
+The rebuild after a power cut (`mm_rebuild`) is connected in `mm_top`, started by `REBUILD.start` and lent DRAM client 6 and the GC read and lookup paths while it runs. It finds the latest complete root in the journal, loads the image that the root names, replays the journal from its start record by value, reads the spare-area tokens of every superblock the root lists or that opened after it, points the directory at the newest map-page copies, and hands the journal head and the version counter to mm_ckpt and mm_xlt. The token and trim swaps and the recount of the valid counts are built as units with their own benches but are not yet in the rebuild sequence, and mm_blk does not yet load its superblock table after a rebuild. The map therefore does not yet survive a power cut, and the power-cut tests fail. `doc/known_issues.rst` lists them with every other failing test and missed target.
 
 ## Documents
 
