@@ -286,13 +286,23 @@ inputs of that instance).
        tag-bank fix holds (the earlier netlist gave -6,184 ps for the write
        address without banks).
    * - mm_ckpt, default
-     - new
      - +472.2 ps
-     - From the record input of mm_fail through the arbiter and the ready of
-       the journal writer to the enable of the checkpoint number register in
-       the sequencer (``u_seq``). The worst path between flops has
-       +591.9 ps, from the open-superblock set to the same register. The
-       netlist has 17,144 cells and no macros.
+     - +519.3 ps
+     - Before, from the record input of mm_fail through the arbiter and the
+       ready of the journal writer to the enable of the checkpoint number
+       register in the sequencer (``u_seq``), 17,144 cells. After, with the
+       image writer (``mm_ckpt_image``), from the record input of mm_mshr to
+       the record ready of mm_fail, port to port, in a netlist of 19,272 cells
+       and no macros. The hold slack is +79.0 ps at the slow corner.
+   * - mm_rebuild, default
+     - new
+     - +487.1 ps
+     - From a configuration input to the read address register of the replay
+       applier, port to flop, in a netlist of 143,994 cells and 70 macros.
+       The unit holds the journal side, the image load, the applier, the
+       token scan and the map-page step. The swap and recount modules are not
+       instantiated in it yet and were not timed. The hold slack is +1.9 ps
+       at the fast corner, into a data pin of the results RAM of the scan.
    * - mm_rebuild_journal, default (16 beats read ahead)
      - new
      - +679.8 ps
