@@ -20,11 +20,10 @@ The tests below fail in this landing and are listed in
 - The power-cut tests of ``top_gc`` (see "Power-cut recovery tests" in
   ``verification.rst``). The rebuild replays the journal, loads the image,
   scans the tokens and points the directory at the newest map-page copies,
-  but it applies no token or trim swap, recounts no valid count and leaves
-  mm_blk with the superblock table of its reset sweep. Each test reaches its
-  cut and the end of the rebuild, and fails in the read-back or in the
-  checkers of mm_blk once traffic starts again. The first failure of each is
-  given in the table below.
+  and mm_blk loads its superblock table from the replayed states, but the
+  rebuild applies no token or trim swap and recounts no valid count. Each
+  test reaches its cut and the end of the rebuild. The ones that fail do so
+  in the read-back or in the checkers once traffic starts again.
 
 .. list-table::
    :header-rows: 1
@@ -33,9 +32,8 @@ The tests below fail in this landing and are listed in
    * - Test
      - First failure seen
    * - ``power_cut_random``
-     - The valid counts of mm_blk go below zero after the first rebuild, and
-       programs reuse pages of programmed blocks, since mm_blk keeps its reset
-       state.
+     - An erase after the rebuild takes the only copy of an LPN, because the
+       valid counts loaded into mm_blk are not recounted.
    * - ``power_cut_r2_3_checkpoint_opens``, ``power_cut_r2_6_trim_after_buffered_write``,
        ``power_cut_dr13_map_writeback_gc``, ``power_cut_dr14_checkpoint_overwrite``,
        ``power_cut_dr15_trim_storm``, ``power_cut_dr20_relocated_victim_erased``,
@@ -65,7 +63,7 @@ Not built
 
    * - Item
      - Reason
-   * - Steps 5 to 7 of the rebuild in its sequence, and the load of mm_blk
+   * - Steps 5 to 7 of the rebuild in its sequence
      - ``mm_rebuild_swap`` (token and trim swaps) and ``mm_rebuild_count``
        (recount of the valid counts) are built and pass their benches
        (``dv/rebuild_swap``, ``dv/rebuild_count``), and the sequence of
@@ -76,11 +74,11 @@ Not built
        write-back during the rebuild would also need a map program before
        mm_blk has loaded its superblock table. The order of the swaps, the
        recount, the load of mm_blk and the write-backs of the pages the
-       swaps dirty has to be settled in the specification first. mm_blk
-       cannot load its superblock table from the replayed states yet, so
-       ``mm_top`` answers the load request of the rebuild a cycle later and
-       mm_blk keeps the state of its reset sweep or of the rebuild's format.
-       The map therefore does not survive a power cut in this landing.
+       swaps dirty has to be settled in the specification first. Without
+       the recount, mm_blk loads the valid counts that the image and the
+       replay left in the block table, and without the swaps the map entries
+       written after the last write-back of their page are lost. The map
+       therefore does not survive every power cut in this landing.
    * - Checkpoint number after a rebuild
      - ``rebuild_head_t`` does not carry it, so the number in the start
        records restarts at 0 after a rebuild.
@@ -336,6 +334,24 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Superblocks with no replayed event
+     - The load of mm_blk takes a superblock that the replay never names as
+       free when its recounted valid count is 0, and as a closed hot
+       superblock otherwise, because the image holds no superblock state. A
+       superblock closed before the root whose slots are all dead enters the
+       pool without an erase, and a closed map or cold superblock is tracked
+       as hot. The replay should carry the superblock states of the root.
+   * - Checkpoint superblocks at a load
+     - The replayed state drops the checkpoint flag of open and close records,
+       so the load of mm_blk takes a checkpoint superblock as a closed stream
+       superblock with a valid count of 0. GC can then pick it and erase the
+       image the next rebuild needs. The applier should keep the flag, and the
+       load should leave such a superblock out of the pool and the buckets.
+   * - Remap bitmap after a load
+     - The load of mm_blk does not rebuild the remap bitmap of
+       ``mm_blk_pblock``, so after a rebuild reads of a block that a program
+       fail replaced can go to the replaced block
+       (``top_gc/power_cut_dr21_remap_on_spare``).
    * - Map-page step of the rebuild, one copy at a time
      - ``mm_rebuild_maps`` finishes each map-page copy before it takes the
        next, so a copy costs about four DRAM round trips, and a flash read
