@@ -120,7 +120,9 @@ yet names the test planned for it.
      - Images go to checkpoint superblocks outside the streams, which are not GC
        victims while they hold the live image or the one before it (as revised
        in R2-2).
-     - not built yet, planned test: ``top/checkpoint_map_superblock_gc``
+     - built. ``top_gc/image_gc_pressure`` and ``image_check_gc_pressure``
+       run GC under pressure and check that no checkpoint superblock is read
+       as a victim, and ``image_rollover`` that the old one is erased
        (map-superblock GC across several checkpoints, then a cut and read-back)
    * - DR-10
      - The plan gave 1,875 x 2^20 logical pages, which is 9.2% over-provisioning
