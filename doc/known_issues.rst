@@ -22,8 +22,10 @@ The tests below fail in this landing and are listed in
   scans the tokens and points the directory at the newest map-page copies,
   and mm_blk loads its superblock table from the replayed states, but the
   rebuild applies no token or trim swap and recounts no valid count. Each
-  test reaches its cut and the end of the rebuild. The ones that fail do so
-  in the read-back or in the checkers once traffic starts again.
+  test reaches its cut and the end of the rebuild. ``power_cut_r2_1_stale_token``,
+  ``power_cut_r2_3_checkpoint_opens`` and ``power_cut_dr15_trim_storm`` pass.
+  The others fail in the read-back or in the checkers once traffic starts
+  again, as the table gives.
 
 .. list-table::
    :header-rows: 1
@@ -31,16 +33,19 @@ The tests below fail in this landing and are listed in
 
    * - Test
      - First failure seen
-   * - ``power_cut_random``
+   * - ``power_cut_random``, ``power_cut_r2_2_image_superblocks``,
+       ``power_cut_dr14_checkpoint_overwrite``,
+       ``power_cut_dr20_relocated_victim_erased``
      - An erase after the rebuild takes the only copy of an LPN, because the
        valid counts loaded into mm_blk are not recounted.
-   * - ``power_cut_r2_3_checkpoint_opens``, ``power_cut_r2_6_trim_after_buffered_write``,
-       ``power_cut_dr13_map_writeback_gc``, ``power_cut_dr14_checkpoint_overwrite``,
-       ``power_cut_dr15_trim_storm``, ``power_cut_dr20_relocated_victim_erased``,
-       ``power_cut_dr21_remap_on_spare``, ``power_cut_dr22_twice``,
-       ``power_cut_r2_2_image_superblocks``
-     - The case of the test is reached before the cut. After the rebuild the
-       read-back or the checkers of mm_blk fail, for the reasons above.
+   * - ``power_cut_r2_6_trim_after_buffered_write``, ``power_cut_dr22_twice``,
+       ``power_cut_dr13_map_writeback_gc``
+     - A written LPN reads zeros, or a read reaches an erased slot, after the
+       rebuild, because the entries written after the last write-back of their
+       page come back only through the token swaps.
+   * - ``power_cut_dr21_remap_on_spare``
+     - Reads after the rebuild reach an erased slot of a replaced block,
+       because the load of mm_blk does not rebuild the remap bitmap.
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing, because it needs a rebuild
        that recovers.

@@ -3240,32 +3240,32 @@ tests), elab 5.3 and ``make mutants`` 48.6. The figures below come from that
      - Target
      - Test
    * - Translation throughput
-     - 0.9345 per cycle (100,000 results in 107,010 cycles)
+     - 0.9340 per cycle (100,000 results in 107,072 cycles)
      - at least 0.85
      - ``top/translation_throughput``
    * - Translation throughput, one bad block in each data superblock
-     - 0.9001 per cycle (100,000 results in 111,098 cycles, 3,851 read from spares)
+     - 0.9012 per cycle (100,000 results in 110,959 cycles, 3,814 read from spares)
      - at least 0.85
      - ``top/translation_throughput_badblocks``
    * - Translation throughput, 2,048 of 65,536 blocks listed bad in a DRAM table
-     - 0.9021 per cycle (100,000 results in 110,852 cycles, 3,590 read from spares)
+     - 0.9008 per cycle (100,000 results in 111,010 cycles, 3,889 read from spares)
      - at least 0.85
      - ``top/translation_throughput_badblocks_2pct``
    * - Write-back on request under reads, 900 pages
-     - 19,947 cycles, 0.3572 translations per cycle against 0.4179 for the
+     - 16,641 cycles, 0.3520 translations per cycle against 0.4147 for the
        same reads alone
      - none stated
      - ``top/writeback_pass_reads``
    * - Median hit latency, no misses and half misses
-     - 102 and 95 cycles (0.931 times)
+     - 102 and 90 cycles (0.882 times)
      - at most 1.2 times
      - ``top/hit_latency``
    * - Peak misses in flight
-     - 242
+     - 240
      - at least 200
      - ``top/hit_latency``
    * - Write amplification, RTL against the greedy model, 12,096 host slots
-     - 1.1954 against 1.1884 (ratio 1.0059)
+     - 1.2017 against 1.1884 (ratio 1.0112)
      - within 3%
      - ``top_gc/gc_write_amplification``
    * - Write amplification, RTL against the greedy model, 24,192 host slots
@@ -3279,7 +3279,7 @@ tests), elab 5.3 and ``make mutants`` 48.6. The figures below come from that
      - ``top_gc/wear_leveling``
    * - Release of a lone slot on an idle drive and among cold writes, cycles
        from the write
-     - 3,180 and 8,713
+     - 3,171 and 10,367
      - 16,384
      - ``top/oldest_slot_pad``
 
