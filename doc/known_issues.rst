@@ -142,16 +142,19 @@ Missed targets and unmeasured figures
    * - Item
      - Reason
    * - CI budget (150 CPU-minutes, 100 minutes on two cores)
-     - ``.ci/run`` pinned to two cores used 203.4 CPU-minutes and 104.7
-       minutes of wall time on commit ``df976dc``, so both figures were
-       measured and both were missed. ``make test`` took 157.0 of those
-       CPU-minutes and ``make mutants`` 40.6 (see ``verification.rst``, "CI
-       run time"). With the tests added since, ``run_tests.py --plan -j 2``
-       estimates ``make test`` at 10,773 CPU seconds. Compiling the clocked
-       logic of ``tb_top`` at ``-O0`` was measured and not kept, because the
-       tests slowed by about a third. The test program file of the ``top``
-       build (over 4 GB of compiler memory) was killed for lack of memory
-       twice on the shared machine.
+     - Missed after two attempts. ``.ci/run`` pinned to two cores used 203.4
+       CPU-minutes and 104.7 minutes of wall time on a commit from the middle
+       of this landing (see ``verification.rst``, "CI run time"). The final
+       parts of this landing, run with eight jobs on eight cores, took about
+       287 CPU-minutes (``make test`` 228.5, ``make mutants`` 54.0), with the
+       power-cut, image, keep and rebuild tests added and every job slowed by
+       the seven others. Compiling the clocked logic of ``tb_top`` at ``-O0``
+       saves about 360 CPU seconds of the ``top`` build but slows its tests
+       by about a third, and was not kept. The leads left are splitting that
+       function so that ``-O1`` finishes sooner, a cycle limit for mutant
+       runs of ``gtd_blk`` (M10 runs 249 CPU seconds into the watchdog), and
+       the race tests, whose cost lies in reaching the race. The test program
+       file of the ``top`` build needs over 4 GB of compiler memory.
    * - Timing at 425 MHz (``make synth``)
      - ``make synth`` runs ``repair_design`` on the mapped netlist (no setup
        repair, wire-load models) before it times it. One full-size run was

@@ -3222,14 +3222,21 @@ counter, interrupt output and clear checks passed. The other existing tests of
 Results of the current landing
 ==============================
 
-The final ``.ci/run`` of this landing ran on a fresh clone of the landed RTL
-with an empty ``HOME``, eight jobs on an eight-core machine. Lint was clean,
-``make test`` passed all 340 tests with no known failure, and elab was clean.
-``make mutants`` killed 42 of its 44 rows, with M18 and M31 waived as before.
-The whole script took 31.4 minutes of wall time and 199.5 CPU-minutes, of
-which lint took 0.9, ``make test`` 144.6 (59.6 in 23 builds and 85.0 in 340
-tests), elab 5.3 and ``make mutants`` 48.6. The figures below come from that
-``make test`` run.
+The final run of this landing took ``.ci/run`` on a fresh clone of the landed
+RTL with an empty ``HOME``, eight jobs on an eight-core machine. Lint was clean
+(58.9 CPU seconds). ``make test`` passed 381 tests and gave 9 known failures in
+30.9 minutes and 13,707 CPU seconds (5,817 in 25 builds and 7,883 in the
+tests). The 9 tests of ``rebuild_swap`` and ``rebuild_count`` failed to build
+there, because their bench lists still named the DRAM model at its old place.
+The lists were fixed after the run, and the two benches then passed all 9
+tests in a run of their own (73 CPU seconds). ``make test`` stopped the script,
+so elab and the mutants were run next on the same clone. Elab was clean (231
+CPU seconds). ``make mutants`` killed 53 of its 56 rows in 3,242 CPU seconds,
+with M18 and M31 waived as before. The third, M24, had been moved by a merge
+onto the first of several lines of the same text. Put back on its own line, it
+was killed by its test in a run of its own. All parts together took about 42
+minutes and 287 CPU-minutes. The figures below come from that ``make test``
+run.
 
 .. list-table::
    :header-rows: 1
