@@ -1703,10 +1703,13 @@ Counters and interrupt
    * - ``STAT_RETIRED``
      - superblocks retired
    * - ``IRQ_STATUS`` bit 5
-     - a plane ran out of spares or a superblock was retired
+     - a failed plane got no spare
+   * - ``IRQ_STATUS`` bit 9
+     - a superblock was retired
 
 Bits 3 and 4 of ``IRQ_STATUS`` stay with mm_sched, which raises them for every
-failed program or erase status. mm_fail also reports ``SPARES_LEFT``. It keeps
+failed program or erase status. Bit 9 is taken from the retired event of the
+statistics, so mm_fail drives its interrupt output for refusals only. mm_fail also reports ``SPARES_LEFT``. It keeps
 the highest spare count written to any plane since the last format, next to
 the per-plane counts, so no search of the count RAM is needed. The level is
 the spare room in use (``SPARE_LIMIT`` or the spare numbers of a plane,
@@ -1749,6 +1752,9 @@ because the counts are exact once the block is idle.
    * - mm_rebuild
      - busy, done and the result, from which mm_csr takes the rebuild
        interrupts at the fall of busy
+   * - mm_csr
+     - error responses (SLVERR or DECERR) on the DRAM read data and write
+       response channels, registered in the arbiter
 
 The snapshot copies sit next to the counters, one 32-bit register each. A
 snapshot write loads every copy from the counters in the access cycle. When

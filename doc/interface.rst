@@ -517,7 +517,9 @@ and writes or between different IDs.
      - read data (``rready`` out, high once out of reset)
 
 All signal names carry the prefix ``m_axi_``. The DRAM is expected to answer
-OKAY, and the behaviour on an error response is not specified.
+OKAY. A read beat or write response with SLVERR or DECERR is taken and used as
+if it were OKAY, and it raises ``IRQ_STATUS`` bit 11. The block does not retry,
+so after such an error software must not trust the map or the tables in DRAM.
 
 .. list-table::
    :header-rows: 1
@@ -664,7 +666,7 @@ A superblock with a lost summary page is marked in the block unit, not in its
 entries. A summary page is lost when its program fails, or when its plane has no
 spare left after a fail of that superblock. Such a superblock is always marked
 for retirement too, so software sees it in ``STAT_RETIRED`` and through
-``IRQ_STATUS`` bit 5. GC rebuilds its summary from the tokens of its slots and
+``IRQ_STATUS`` bit 9. GC rebuilds its summary from the tokens of its slots and
 moves its live data as usual.
 
 Summaries
@@ -1137,12 +1139,12 @@ Bits outside the fields given below read 0 and ignore writes, and
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - bits 8:0, one per event (see `Interrupts`_)
+     - bits 11:0, one per event (see `Interrupts`_)
    * - 0x010
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - bits 8:0, same bits as ``IRQ_STATUS``
+     - bits 11:0, same bits as ``IRQ_STATUS``
    * - 0x014
      - ``UNC_LPN``
      - RO
@@ -1556,9 +1558,8 @@ keeps its bit set. ``irq`` is a flop and is high in the cycle after any bit of
        ``STAT_UNC_READS``
    * - 2
      - ``MAP_UNC``
-     - mm_mshr, mm_gc
-     - by each fill counted in ``STAT_MAP_UNC_FILLS`` and by each map page
-       counted in ``STAT_MAP_LOST``
+     - mm_mshr
+     - by each fill counted in ``STAT_MAP_UNC_FILLS``
    * - 3
      - ``PROGRAM_FAIL``
      - mm_sched
@@ -1568,10 +1569,10 @@ keeps its bit set. ``irq`` is a flop and is high in the cycle after any bit of
      - mm_sched
      - by every erase status with status 2
    * - 5
-     - ``SPARES``
+     - ``SPARES_OUT``
      - mm_fail
-     - each time a failed plane finds no spare, and each time a superblock is
-       retired (``STAT_RETIRED``)
+     - each time a failed plane gets no spare and its superblock is marked for
+       retirement
    * - 6
      - ``JOURNAL_FULL``
      - mm_ckpt
@@ -1587,6 +1588,21 @@ keeps its bit set. ``irq`` is a flop and is high in the cycle after any bit of
      - mm_rebuild
      - together with bit 7 when the rebuild ends with ``REBUILD_RESULT`` bit 2
        (inconsistent journal) or bit 3 (bad image slot) set
+   * - 9
+     - ``RETIRED``
+     - mm_fail
+     - by each superblock counted in ``STAT_RETIRED``
+   * - 10
+     - ``MAP_LOST``
+     - mm_gc
+     - by each map page counted in ``STAT_MAP_LOST``
+   * - 11
+     - ``DRAM_ERROR``
+     - mm_csr
+     - by each read beat or write response that arrives with SLVERR or DECERR
+
+A superblock marked for retirement is retired at its next erase, so bit 5 is
+raised first and bit 9 later.
 
 Reset and initialization
 ========================

@@ -601,10 +601,6 @@ Weaknesses
        offers when the flush is taken. If that record is an open or erase held
        back for the running checkpoint, or a mark waiting at the reserve, the
        flush completes only after that checkpoint's root.
-   * - Interrupt bit 5
-     - One bit covers a plane out of spares and a retired superblock, so
-       software tells them apart by ``STAT_RETIRED``. A split would change the
-       bit that the top-level fail tests clear.
    * - Statistics flops
      - The snapshot copies add 36 registers of 32 bits and 2 levels next to
        the counters in mm_csr_stats, about 1,200 flops with their event

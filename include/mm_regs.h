@@ -123,14 +123,17 @@
 /* IRQ_STATUS (write 1 to clear) and IRQ_ENABLE */
 #define MM_IRQ_POOL_EMPTY         (1u << 0)
 #define MM_IRQ_READ_UNC           (1u << 1)
-#define MM_IRQ_MAP_UNC            (1u << 2)
+#define MM_IRQ_MAP_UNC            (1u << 2)  /* a map-page fill came back uncorrectable */
 #define MM_IRQ_PROGRAM_FAIL       (1u << 3)
 #define MM_IRQ_ERASE_FAIL         (1u << 4)
+#define MM_IRQ_SPARES_OUT         (1u << 5)  /* a failed plane found no spare */
 #define MM_IRQ_JOURNAL_FULL       (1u << 6)
-#define MM_IRQ_SPARES             (1u << 5) /* a plane out of spares or a superblock retired */
 #define MM_IRQ_REBUILD_DONE       (1u << 7)
-#define MM_IRQ_REBUILD_ERROR      (1u << 8) /* REBUILD_RESULT bit 2 or 3 at the end of a rebuild */
-#define MM_IRQ_ALL                0x1FFu
+#define MM_IRQ_REBUILD_ERROR      (1u << 8)  /* REBUILD_RESULT bit 2 or 3 at the end of a rebuild */
+#define MM_IRQ_RETIRED            (1u << 9)  /* a superblock was retired */
+#define MM_IRQ_MAP_LOST           (1u << 10) /* GC lost a map page to an uncorrectable read */
+#define MM_IRQ_DRAM_ERROR         (1u << 11) /* SLVERR or DECERR on a DRAM response */
+#define MM_IRQ_ALL                0xFFFu
 
 /* Factory bad-block table entry, one 32-bit word per block */
 #define MM_BAD_BLOCK_SB_SHIFT     10

@@ -208,6 +208,7 @@ module mm_csr
   dram_w_t [CLIENTS-1:0] w;
   logic    [CLIENTS-1:0] b_valid;
   dram_b_t               b;
+  logic                  dram_response_error;
 
   // CLIENT PORTS
   assign ar_valid[MM_CLIENT_XLT] = xlt_dram_ar_valid;
@@ -355,7 +356,8 @@ module mm_csr
       .m_axi_rid(m_axi_rid),
       .m_axi_rdata(m_axi_rdata),
       .m_axi_rresp(m_axi_rresp),
-      .m_axi_rlast(m_axi_rlast)
+      .m_axi_rlast(m_axi_rlast),
+      .response_error(dram_response_error)
   );
 
   // REGISTERS
@@ -403,6 +405,7 @@ module mm_csr
       .gc_csr_irq(gc_csr_irq),
       .fail_csr_stat(fail_csr_stat),
       .fail_csr_irq(fail_csr_irq),
+      .dram_csr_error(dram_response_error),
       .init_done({
         gc_csr_init_done,
         sched_csr_init_done,

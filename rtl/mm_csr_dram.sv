@@ -50,7 +50,9 @@ module mm_csr_dram
     input  logic [  MM_DRAM_ID_W-1:0] m_axi_rid,
     input  logic [MM_DRAM_DATA_W-1:0] m_axi_rdata,
     input  logic [               1:0] m_axi_rresp,
-    input  logic                      m_axi_rlast
+    input  logic                      m_axi_rlast,
+
+    output logic response_error  // SLVERR or DECERR on R or B
 );
 
   localparam int unsigned READS_W = $clog2(MM_DRAM_READS + 1);
@@ -320,6 +322,16 @@ module mm_csr_dram
   always_ff @(posedge clk) begin
     if (m_axi_bvalid && m_axi_bready) begin
       b <= '{id: m_axi_bid[MM_DRAM_LID_W-1:0], resp: m_axi_bresp};
+    end
+  end
+
+  // ERROR RESPONSES
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_error <= 1'b0;
+    end else begin
+      response_error <= (m_axi_rvalid && m_axi_rready && m_axi_rresp[1]) ||
+          (m_axi_bvalid && m_axi_bready && m_axi_bresp[1]);
     end
   end
 

@@ -52,6 +52,7 @@ module mm_csr_regs
     /* verilator lint_on UNUSEDSIGNAL */
     input fail_stat_t fail_csr_stat,
     input logic fail_csr_irq,
+    input logic dram_csr_error,
 
     input logic [7:0] init_done,
     input logic [MM_SB_W:0] blk_csr_free_count,
@@ -92,8 +93,7 @@ module mm_csr_regs
 
   localparam logic [31:0] BLOCK_ID = 32'h4D4D_0001;
   localparam int unsigned BASES = 7;
-  localparam int unsigned IRQS = 9;
-  localparam logic [IRQS-1:0] IRQ_USED = 9'h1FF;
+  localparam int unsigned IRQS = 12;
 
   // Interrupt bits
   localparam int unsigned IRQ_POOL_EMPTY = 0;
@@ -101,10 +101,13 @@ module mm_csr_regs
   localparam int unsigned IRQ_MAP_UNC = 2;
   localparam int unsigned IRQ_PROGRAM_FAIL = 3;
   localparam int unsigned IRQ_ERASE_FAIL = 4;
+  localparam int unsigned IRQ_SPARES_OUT = 5;
   localparam int unsigned IRQ_JOURNAL_FULL = 6;
-  localparam int unsigned IRQ_SPARES = 5;
   localparam int unsigned IRQ_REBUILD_DONE = 7;
   localparam int unsigned IRQ_REBUILD_ERROR = 8;
+  localparam int unsigned IRQ_RETIRED = 9;
+  localparam int unsigned IRQ_MAP_LOST = 10;
+  localparam int unsigned IRQ_DRAM_ERROR = 11;
 
   logic awake_q;
   logic setup;
@@ -349,14 +352,17 @@ module mm_csr_regs
   // An event in the cycle of a write-one-to-clear keeps its bit set.
   assign irq_events[IRQ_POOL_EMPTY] = blk_csr_irq.pool_empty;
   assign irq_events[IRQ_READ_UNC] = cmd_csr_irq.read_unc || gc_csr_irq.read_unc;
-  assign irq_events[IRQ_MAP_UNC] = mshr_csr_irq.map_unc || gc_csr_irq.map_unc;
+  assign irq_events[IRQ_MAP_UNC] = mshr_csr_irq.map_unc;
   assign irq_events[IRQ_PROGRAM_FAIL] = sched_csr_irq.program_fail;
   assign irq_events[IRQ_ERASE_FAIL] = sched_csr_irq.erase_fail;
+  assign irq_events[IRQ_SPARES_OUT] = fail_csr_irq;
   assign irq_events[IRQ_JOURNAL_FULL] = ckpt_csr_stat.full;
-  assign irq_events[IRQ_SPARES] = fail_csr_irq;
   assign irq_events[IRQ_REBUILD_DONE] = rebuild_finished;
   assign irq_events[IRQ_REBUILD_ERROR] = rebuild_finished &&
       (rebuild_csr_result.error || rebuild_csr_result.image_error);
+  assign irq_events[IRQ_RETIRED] = fail_csr_stat.retired;
+  assign irq_events[IRQ_MAP_LOST] = gc_csr_irq.map_unc;
+  assign irq_events[IRQ_DRAM_ERROR] = dram_csr_error;
 
   // The result is written in the cycle that busy falls
   assign rebuild_finished = rebuild_busy_q && !rebuild_csr_busy;
@@ -376,7 +382,7 @@ module mm_csr_regs
         irq_status_q <= irq_status_q | irq_events;
       end
       if (write && offset == ADDR_IRQ_ENABLE) begin
-        irq_enable_q <= s_apb_pwdata[IRQS-1:0] & IRQ_USED;
+        irq_enable_q <= s_apb_pwdata[IRQS-1:0];
       end
       // A host read wins a tie with a GC read
       if (cmd_csr_irq.read_unc) begin

@@ -613,7 +613,7 @@ module mm_fail
       fail_csr_stat.retired <= retire_push;
       fail_csr_stat.remap <= state_q == FAIL_RESULT && result_written;
       fail_csr_stat.spares_left <= spare_room_q > most_used_q ? spare_room_q - most_used_q : '0;
-      fail_csr_irq <= retire_push || (state_q == FAIL_RESULT && result_refused);
+      fail_csr_irq <= state_q == FAIL_RESULT && result_refused;
     end
   end
 

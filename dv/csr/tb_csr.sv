@@ -320,6 +320,7 @@ module tb_csr;
   int slave_w_pct;
   int slave_latency_min;
   int slave_latency_max;
+  int slave_error_pct;  // R beats and B responses answered SLVERR or DECERR
 
   // CLIENT MODELS
   typedef struct {
@@ -489,6 +490,11 @@ module tb_csr;
   longint slave_ar_count;
   longint slave_ar_first;
   longint slave_ar_last;
+  longint slave_errors_taken;
+
+  function automatic logic [1:0] slave_response();
+    return chance(slave_error_pct) ? ($urandom_range(1, 0) != 0 ? 2'b10 : 2'b11) : 2'b00;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -503,6 +509,11 @@ module tb_csr;
   end
 
   function automatic void slave_step();
+    if ((m_axi_rvalid && m_axi_rready && m_axi_rresp[1]) ||
+        (m_axi_bvalid && m_axi_bready && m_axi_bresp[1])) begin
+      slave_errors_taken++;
+    end
+
     // Read address
     if (m_axi_arvalid && m_axi_arready) begin
       int client = int'(m_axi_arid) >> MM_DRAM_LID_W;
@@ -557,7 +568,7 @@ module tb_csr;
       m_axi_rvalid <= 1'b1;
       m_axi_rid <= MM_DRAM_ID_W'(item.id);
       m_axi_rdata <= read_data(item.addr, slave_read_beat);
-      m_axi_rresp <= 2'b00;
+      m_axi_rresp <= slave_response();
       m_axi_rlast <= slave_read_beat == item.len;
     end else begin
       m_axi_rvalid <= 1'b0;
@@ -582,7 +593,7 @@ module tb_csr;
       if (slave_b[index].due <= cycle) begin
         m_axi_bvalid <= 1'b1;
         m_axi_bid <= MM_DRAM_ID_W'(slave_b[index].id);
-        m_axi_bresp <= 2'b00;
+        m_axi_bresp <= slave_response();
         slave_b.delete(index);
         break;
       end
@@ -751,8 +762,8 @@ module tb_csr;
     };
     add_register("ID", 'h000, ACCESS_RO, 'h4D4D_0001, 0);
     add_register("STATUS", 'h008, ACCESS_RO, 0, 0);
-    add_register("IRQ_STATUS", 'h00C, ACCESS_W1C, 0, 'h1FF);
-    add_register("IRQ_ENABLE", 'h010, ACCESS_RW, 0, 'h1FF);
+    add_register("IRQ_STATUS", 'h00C, ACCESS_W1C, 0, 'hFFF);
+    add_register("IRQ_ENABLE", 'h010, ACCESS_RW, 0, 'hFFF);
     add_register("UNC_LPN", 'h014, ACCESS_RO, 0, 0);
     add_register("FREE_COUNT", 'h018, ACCESS_RO, 0, 0);
     for (int base = 0; base < 7; base++) begin
@@ -947,7 +958,7 @@ module tb_csr;
         ) != 8 || mm_header_value(
             "IRQ_ERASE_FAIL"
         ) != 16 || mm_header_value(
-            "IRQ_SPARES"
+            "IRQ_SPARES_OUT"
         ) != 32) begin
       fail("header IRQ bits wrong");
     end
@@ -1026,7 +1037,7 @@ module tb_csr;
 
     // Interrupts
     apb_write(12'(header_offset("IRQ_ENABLE")), 32'h0, error);
-    apb_write(12'(header_offset("IRQ_STATUS")), 32'h1FF, error);
+    apb_write(12'(header_offset("IRQ_STATUS")), 32'hFFF, error);
     expect_read(12'(header_offset("IRQ_STATUS")), 0, "irq cleared");
     @(negedge clk);
     blk_csr_irq.pool_empty = 1'b1;
@@ -1063,7 +1074,7 @@ module tb_csr;
     if (mm_header_value("IRQ_JOURNAL_FULL") != 'h40) fail("header journal IRQ bit wrong");
 
     // A GC read logs its LPN and raises bit 1 alone, a host read in the same cycle wins, and a lost
-    // map page raises bit 2
+    // map page raises bit 10 alone
     apb_write(12'(header_offset("IRQ_STATUS")), 32'h7F, error);
     @(negedge clk);
     gc_csr_irq.read_unc = 1'b1;
@@ -1086,17 +1097,20 @@ module tb_csr;
     gc_csr_irq.map_unc = 1'b1;
     @(negedge clk);
     gc_csr_irq = '0;
-    expect_read(12'(header_offset("IRQ_STATUS")), 32'h04, "irq after a lost map page");
+    expect_read(12'(header_offset("IRQ_STATUS")), 32'h400, "irq after a lost map page");
     expect_read(12'(header_offset("UNC_LPN")), 32'h0000_0777, "unc lpn kept by a lost map page");
+    apb_write(12'(header_offset("IRQ_STATUS")), 32'h400, error);
     // Back to the four low bits that the checks below start from
     @(negedge clk);
     blk_csr_irq.pool_empty = 1'b1;
     gc_csr_irq.read_unc = 1'b1;
     gc_csr_irq.read_unc_lpn = 31'h0000_0777;
+    mshr_csr_irq.map_unc = 1'b1;
     sched_csr_irq.program_fail = 1'b1;
     @(negedge clk);
     blk_csr_irq   = '0;
     gc_csr_irq    = '0;
+    mshr_csr_irq  = '0;
     sched_csr_irq = '0;
     expect_read(12'(header_offset("IRQ_STATUS")), 32'h0F, "irq restored");
 
@@ -1110,6 +1124,12 @@ module tb_csr;
     expect_read(12'(header_offset("IRQ_STATUS")), 32'h2F, "irq spares");
     apb_write(12'(header_offset("IRQ_STATUS")), 32'h20, error);
     expect_read(12'(header_offset("IRQ_STATUS")), 32'h0F, "irq after the spares clear");
+    fail_csr_stat.retired = 1'b1;
+    @(negedge clk);
+    fail_csr_stat.retired = 1'b0;
+    expect_read(12'(header_offset("IRQ_STATUS")), 32'h20F, "irq retired");
+    apb_write(12'(header_offset("IRQ_STATUS")), 32'h200, error);
+    expect_read(12'(header_offset("IRQ_STATUS")), 32'h0F, "irq after the retired clear");
 
     // Free count
     blk_csr_free_count = 13'h1ABC;
@@ -1467,10 +1487,47 @@ module tb_csr;
   endtask
 
   // INTERRUPTS
-  // Raises one interrupt source for one cycle. Source 7 is the end of a clean rebuild, 8 the end of
-  // one with an inconsistent journal and 9 the end of one with a bad image slot.
+  localparam int IRQ_SOURCES = 14;
+
+  // Bits that one raise of each source must set
+  function automatic logic [31:0] source_bits(int source);
+    case (source)
+      8, 9: return 32'h180;
+      10: return 32'h200;
+      11: return 32'h400;
+      12, 13: return 32'h800;
+      default: return 32'h1 << source;
+    endcase
+  endfunction
+
+  // One read or one write through the arbiter, answered with SLVERR or DECERR
+  task automatic dram_error(bit write);
+    longint taken = slave_errors_taken;
+    slave_ar_pct = 100;
+    slave_aw_pct = 100;
+    slave_w_pct = 100;
+    slave_r_pct = 100;
+    slave_latency_min = 1;
+    slave_latency_max = 10;
+    slave_error_pct = 100;
+    client_read_len_max = 0;
+    client_burst_max[MM_CLIENT_GC] = 0;
+    @(negedge clk);
+    if (write) client_write_pct[MM_CLIENT_GC] = 100;
+    else client_read_pct[MM_CLIENT_XLT] = 100;
+    @(negedge clk);
+    client_write_pct[MM_CLIENT_GC] = 0;
+    client_read_pct[MM_CLIENT_XLT] = 0;
+    drain_dram(write ? "write error" : "read error");
+    slave_error_pct = 0;
+    if (slave_errors_taken == taken) fail("no error response was taken from the port");
+  endtask
+
+  // Raises one interrupt source once. Source 7 is the end of a clean rebuild, 8 the end of one with
+  // an inconsistent journal and 9 the end of one with a bad image slot. Sources 12 and 13 are a DRAM
+  // read and a DRAM write with an error response.
   task automatic raise_irq(int source);
-    if (source >= 7) begin
+    if (source >= 7 && source <= 9) begin
       @(negedge clk);
       rebuild_csr_busy = 1'b1;
       repeat (3) @(negedge clk);
@@ -1480,6 +1537,10 @@ module tb_csr;
       rebuild_csr_done = 1'b1;
       rebuild_csr_busy = 1'b0;
       @(negedge clk);
+      return;
+    end
+    if (source >= 12) begin
+      dram_error(source == 13);
       return;
     end
     @(negedge clk);
@@ -1493,14 +1554,18 @@ module tb_csr;
       3: sched_csr_irq.program_fail = 1'b1;
       4: sched_csr_irq.erase_fail = 1'b1;
       5: fail_csr_irq = 1'b1;
+      10: fail_csr_stat.retired = 1'b1;
+      11: gc_csr_irq.map_unc = 1'b1;
       default: ckpt_csr_stat.full = 1'b1;
     endcase
     @(negedge clk);
     blk_csr_irq = '0;
     cmd_csr_irq = '0;
     mshr_csr_irq = '0;
+    gc_csr_irq = '0;
     sched_csr_irq = '0;
     fail_csr_irq = 1'b0;
+    fail_csr_stat = '0;
     ckpt_csr_stat = '0;
   endtask
 
@@ -1513,26 +1578,29 @@ module tb_csr;
     logic error;
     logic [11:0] status_offset = 12'(header_offset("IRQ_STATUS"));
     logic [11:0] enable_offset = 12'(header_offset("IRQ_ENABLE"));
-    string names[9] = '{
+    string names[12] = '{
         "POOL_EMPTY",
         "READ_UNC",
         "MAP_UNC",
         "PROGRAM_FAIL",
         "ERASE_FAIL",
-        "SPARES",
+        "SPARES_OUT",
         "JOURNAL_FULL",
         "REBUILD_DONE",
-        "REBUILD_ERROR"
+        "REBUILD_ERROR",
+        "RETIRED",
+        "MAP_LOST",
+        "DRAM_ERROR"
     };
-    for (int bit_index = 0; bit_index < 9; bit_index++) begin
+    for (int bit_index = 0; bit_index < 12; bit_index++) begin
       if (mm_header_value({"IRQ_", names[bit_index]}) != (longint'(1) << bit_index)) begin
         fail($sformatf("header bit of IRQ_%s wrong", names[bit_index]));
       end
     end
-    if (mm_header_value("IRQ_ALL") != 'h1FF) fail("header IRQ_ALL wrong");
+    if (mm_header_value("IRQ_ALL") != 'hFFF) fail("header IRQ_ALL wrong");
 
-    for (int source = 0; source < 10; source++) begin
-      logic [31:0] bits = source == 9 ? 32'h180 : source == 8 ? 32'h180 : 32'h1 << source;
+    for (int source = 0; source < IRQ_SOURCES; source++) begin
+      logic [31:0] bits = source_bits(source);
       string what = $sformatf("source %0d", source);
       apb_write(enable_offset, 32'h0, error);
       raise_irq(source);
@@ -1554,7 +1622,7 @@ module tb_csr;
     expect_read(12'(header_offset("UNC_LPN")), 32'h0BAD_0001, "UNC_LPN of the raised read");
 
     // A rebuild that starts, or stays idle, raises nothing
-    apb_write(enable_offset, 32'h1FF, error);
+    apb_write(enable_offset, 32'hFFF, error);
     @(negedge clk);
     rebuild_csr_busy = 1'b1;
     repeat (4) @(negedge clk);
@@ -1580,7 +1648,7 @@ module tb_csr;
     rebuild_csr_busy = 1'b0;
     rebuild_csr_result = '0;
     @(negedge clk);
-    apb_write(status_offset, 32'h1FF, error);
+    apb_write(status_offset, 32'hFFF, error);
     apb_write(enable_offset, 32'h0, error);
   endtask
 
@@ -1916,6 +1984,8 @@ module tb_csr;
     client_read_len_max = 3;
     slave_r_pct = 80;
     slave_latency_min = 1;
+    slave_error_pct = 0;
+    slave_errors_taken = 0;
     clear_dram_models();
 
     fork

@@ -379,7 +379,6 @@ always @(posedge clk) begin
       retire_mark[int'(blk_fail_retired)] = 0;
       journal_retire_expect.push_back(blk_fail_retired);
       retired_expected++;
-      irqs_expected++;
       `CHECK(!retire_waiting, ("superblock %0d retired while %0d waits for its record",
                                blk_fail_retired, retire_waiting_sb))
       retire_waiting = 1;
