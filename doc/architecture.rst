@@ -1789,6 +1789,16 @@ shorter. Its address and data channels run independently, and it reports done
 once every burst has its write response. The user supplies the data of each
 beat from the line number the writer offers.
 
+No port takes a transfer at the first edge after reset. In mm_csr the APB
+``pready`` and the DRAM ``rready`` and ``bready`` come from flops that are set
+one cycle after ``rst_n`` rises. The APB slave gates its register writes with
+the same flop and also prepares its response in that cycle, so an access phase
+held across a reset completes once, one cycle later, with the value after
+reset. The command and flash status readies wait for the sweeps, and every
+valid that the block drives comes from a queue or flop that is empty or clear
+after reset. The top checker asserts all of this during reset and at the
+first edge after it.
+
 A reset in mid-traffic drops all commands in flight. The front end, the DRAM
 interconnect and the channel controllers are reset with the block. Dirty
 map-cache pages are lost, so the map in DRAM and flash is trusted again only

@@ -127,7 +127,8 @@ The stream ports follow AXI4-Stream. A transfer takes place in a cycle where
 valid and ready are both high. Once valid is high it stays high, with a stable
 payload, until the transfer. The flash status port is always ready once the block
 is out of reset and swept, and the AXI read data and write response channels are
-always ready once out of reset. The other ports may apply backpressure.
+always ready from the second edge after reset. The other ports may apply
+backpressure.
 
 Command port
 ============
@@ -506,7 +507,7 @@ and writes or between different IDs.
      - write data in AW order (``wready`` in)
    * - ``bvalid``, ``bready``, ``bid[9:0]``, ``bresp[1:0]``
      - in
-     - write response (``bready`` out, high once out of reset)
+     - write response (``bready`` out, high from the second edge after reset)
    * - ``arvalid``, ``arready``, ``arid[9:0]``, ``araddr[39:0]``, ``arlen[7:0]``,
        ``arsize[2:0]``, ``arburst[1:0]``
      - out
@@ -514,7 +515,7 @@ and writes or between different IDs.
    * - ``rvalid``, ``rready``, ``rid[9:0]``, ``rdata[255:0]``, ``rresp[1:0]``,
        ``rlast``
      - in
-     - read data (``rready`` out, high once out of reset)
+     - read data (``rready`` out, high from the second edge after reset)
 
 All signal names carry the prefix ``m_axi_``. The DRAM is expected to answer
 OKAY. A read beat or write response with SLVERR or DECERR is taken and used as
@@ -1094,7 +1095,8 @@ Registers
 =========
 
 The APB slave has a 12-bit address and 32-bit registers. Each access completes
-without wait states (``pready`` high) once ``rst_n`` is high, and a read has no
+without wait states (``pready`` high), except one whose access phase falls on
+the first edge after reset (see `Reset and initialization`_), and a read has no
 side effect. The slave answers with ``pslverr`` high, and the access changes
 nothing, in two cases:
 
@@ -1608,16 +1610,50 @@ Reset and initialization
 ========================
 
 ``rst_n`` is asserted asynchronously and must be released synchronously to
-``clk``. It resets all control state of the block, and there is no other reset
-domain. While ``rst_n`` is low the block accepts no transfer on any port. All its
-valid outputs, ``s_cmd_tready``, ``s_fs_tready``, ``m_axi_rready``,
-``m_axi_bready``, ``s_apb_pready`` and ``irq`` are low.
+``clk``. The block has one clock and one reset domain, so a reset always covers
+all of it. A reset returns every control flop and every register to its reset
+value, the statistics and their snapshot copies included. It leaves the
+on-chip RAMs, which the sweeps overwrite before use, the DRAM regions and the
+flash as they are.
 
-After reset each unit sweeps its tables. The registers can be accessed from the
-first cycle after ``rst_n`` rises, and ``STATUS.init_done`` is set once all
-sweeps are done. ``s_fs_tready`` rises when the scheduler sweep is done. The
-command port stays not ready until all sweeps are done, ``CTRL.enable`` is set
-and no format is running, which ``STATUS.ready`` shows.
+No port accepts a transfer while ``rst_n`` is low or at the first rising edge of
+``clk`` after ``rst_n`` rises (edge 1 below). Until then every valid and every
+ready that the block drives is low, and so is ``irq``. The first edge at which
+each port can take a transfer is as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 26 48
+
+   * - Port
+     - Signal
+     - First transfer
+   * - command
+     - ``s_cmd_tready``
+     - once all sweeps are done, ``CTRL.enable`` is set and no format or
+       rebuild runs (``STATUS.ready``)
+   * - flash status
+     - ``s_fs_tready``
+     - once the scheduler sweep is done
+   * - DRAM read data and write response
+     - ``m_axi_rready``, ``m_axi_bready``
+     - edge 2
+   * - APB
+     - ``s_apb_pready``
+     - edge 2
+   * - completion, flash work, DRAM AR, AW and W
+     - ``m_cpl_tvalid``, ``m_fw_tvalid``, ``m_axi_arvalid``, ``m_axi_awvalid``,
+       ``m_axi_wvalid``
+     - edge 2 at the earliest
+
+The registers can be accessed from the first cycle after ``rst_n`` rises, since
+a setup phase in that cycle has its access phase at edge 2. An APB access phase
+that is under way when ``rst_n`` falls, or that falls on edge 1, waits with
+``pready`` low and completes at edge 2. It then returns the value of the
+register after reset, and a write takes effect exactly once.
+
+After reset each unit sweeps its tables, and ``STATUS.init_done`` is set once
+all sweeps are done.
 
 Software starts the block as follows:
 

@@ -110,7 +110,7 @@ module mm_csr_regs
   localparam int unsigned IRQ_DRAM_ERROR = 11;
 
   logic awake_q;
-  logic setup;
+  logic prepare;
   logic write;
   logic [31:0] read_value;
   logic read_hit;
@@ -172,9 +172,11 @@ module mm_csr_regs
   journal_seq_t high_ceiling;
 
 
-  assign setup  = s_apb_psel && !s_apb_penable;
-  assign write  = s_apb_psel && s_apb_penable && s_apb_pwrite;
-  assign offset = s_apb_paddr;
+  // An access phase held across a reset waits out the first cycle after it, so the response is
+  // also prepared in that wait cycle, and a write takes effect only in the cycle that completes.
+  assign prepare = s_apb_psel && (!s_apb_penable || !awake_q);
+  assign write   = s_apb_psel && s_apb_penable && s_apb_pwrite && awake_q;
+  assign offset  = s_apb_paddr;
 
   // READ DECODE
   always_comb begin
@@ -231,8 +233,7 @@ module mm_csr_regs
       offset == ADDR_FREE_COUNT || offset == ADDR_REBUILD_RESULT;
 
   // RESPONSE
-  // The response is prepared in the setup phase, because pready is high out of reset and the access
-  // phase has to complete in one cycle.
+  // Prepared a cycle ahead, so that the access phase completes without a wait state
   assign access_hit = read_hit || stats_read_hit;
   assign access_error = !access_hit || (s_apb_pwrite && (read_only || stats_read_only));
 
@@ -240,13 +241,13 @@ module mm_csr_regs
     if (!rst_n) begin
       s_apb_prdata  <= '0;
       s_apb_pslverr <= 1'b0;
-    end else if (setup) begin
+    end else if (prepare) begin
       s_apb_prdata  <= read_hit ? read_value : stats_read_value;
       s_apb_pslverr <= access_error;
     end
   end
 
-  // No transfer completes while the block is in reset.
+  // No transfer completes while the block is in reset or in the first cycle after it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       awake_q <= 1'b0;

@@ -188,8 +188,19 @@ module mm_csr_chk
   end
 
   // REGISTERS
+  // An access phase held across a reset waits in the first cycle after it
   apb_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_psel && s_apb_penable |-> s_apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_psel && s_apb_penable && $past(
+      rst_n
+  ) |-> s_apb_pready);
+
+  apb_closed_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(rst_n) |-> !s_apb_pready);
+
+  dram_closed_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      rst_n
+  ) |-> !m_axi_rready && !m_axi_bready && !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid);
 
   ready_needs_sweeps :
   assert property (@(posedge clk) disable iff (!rst_n) csr_all_ready |-> $past(

@@ -164,23 +164,49 @@ module mm_top_chk
   end
 
   a_apb_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_psel && s_apb_penable |-> s_apb_pready)
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_psel && s_apb_penable && $past(
+      rst_n
+  ) |-> s_apb_pready)
   else begin
     errors++;
     $error("APB: access phase without pready");
   end
 
-  // QUIET IN RESET
-  always @(posedge clk) begin
-    if (!rst_n && (m_cpl_tvalid || m_fw_tvalid || m_axi_awvalid || m_axi_wvalid ||
-                   m_axi_arvalid || s_cmd_tready || s_fs_tready || m_axi_rready ||
-                   m_axi_bready || s_apb_pready || irq)) begin
-      errors++;
-      $error(
-          "output high during reset: cpl %0d fw %0d aw %0d w %0d ar %0d cmd_ready %0d fs_ready %0d rready %0d bready %0d pready %0d irq %0d",
-          m_cpl_tvalid, m_fw_tvalid, m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, s_cmd_tready,
-          s_fs_tready, m_axi_rready, m_axi_bready, s_apb_pready, irq);
-    end
+  // CLOSED IN RESET
+  // No port may take a transfer while rst_n is low or at the first edge after it rises. The block
+  // then drives no valid and no ready, and irq is low.
+  logic port_open;
+  assign port_open = m_cpl_tvalid || m_fw_tvalid || m_axi_awvalid || m_axi_wvalid ||
+      m_axi_arvalid || s_cmd_tready || s_fs_tready || m_axi_rready || m_axi_bready ||
+      s_apb_pready || irq;
+
+  a_closed_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !port_open)
+  else begin
+    errors++;
+    $error(
+        "output high during reset: cpl %0d fw %0d aw %0d w %0d ar %0d cmd_ready %0d fs_ready %0d rready %0d bready %0d pready %0d irq %0d",
+        m_cpl_tvalid, m_fw_tvalid, m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, s_cmd_tready,
+        s_fs_tready, m_axi_rready, m_axi_bready, s_apb_pready, irq);
+  end
+
+  a_closed_after_reset :
+  assert property (@(posedge clk) rst_n && !$past(rst_n) |-> !port_open)
+  else begin
+    errors++;
+    $error(
+        "output high in the first cycle after reset: cpl %0d fw %0d aw %0d w %0d ar %0d cmd_ready %0d fs_ready %0d rready %0d bready %0d pready %0d irq %0d",
+        m_cpl_tvalid, m_fw_tvalid, m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, s_cmd_tready,
+        s_fs_tready, m_axi_rready, m_axi_bready, s_apb_pready, irq);
+  end
+
+  // The command port also stays closed until software has set enable. Ready follows enable through
+  // one flop.
+  a_cmd_needs_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) s_cmd_tready |-> $past(enable))
+  else begin
+    errors++;
+    $error("command port: ready with CTRL.enable clear");
   end
 
   // FLASH WORK FRAMING

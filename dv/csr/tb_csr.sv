@@ -91,6 +91,7 @@ module tb_csr;
   irq_event_t blk_csr_irq;
   irq_event_t sched_csr_irq;
   fail_stat_t fail_csr_stat;
+  logic csr_rebuild_start;
   logic rebuild_csr_busy;
   logic rebuild_csr_done;
   rebuild_result_t rebuild_csr_result;
@@ -238,7 +239,7 @@ module tb_csr;
       .blk_csr_format_done(blk_csr_format_done),
       .csr_blk_bad_table_base(csr_blk_bad_table_base),
       .csr_blk_bad_table_count(csr_blk_bad_table_count),
-      .csr_rebuild_start  (),
+      .csr_rebuild_start  (csr_rebuild_start),
       .csr_rebuild_base   (),
       .rebuild_csr_busy   (rebuild_csr_busy),
       .rebuild_csr_done   (rebuild_csr_done),
@@ -714,6 +715,7 @@ module tb_csr;
   longint stat_expect[int];
   int format_pulses_gtd;
   int format_pulses_blk;
+  int rebuild_pulses;
 
   function automatic void add_register(string name, int offset, access_e access, longint reset,
                                        longint mask);
@@ -1229,6 +1231,7 @@ module tb_csr;
   always @(posedge clk) begin
     if (rst_n && csr_gtd_format) format_pulses_gtd++;
     if (rst_n && csr_blk_format) format_pulses_blk++;
+    if (rst_n && csr_rebuild_start) rebuild_pulses++;
   end
 
   // Pulses every statistics source and keeps the expected count per register row.
@@ -1884,6 +1887,49 @@ module tb_csr;
     end
   endtask
 
+  // An access phase that is under way when reset falls waits through the reset and the first cycle
+  // after it, then completes once. A read returns the register, and a write of REBUILD.start pulses
+  // the start once.
+  task automatic held_access_across_reset(bit write);
+    int pulses_before = rebuild_pulses;
+    @(negedge clk);
+    s_apb_psel = 1'b1;
+    s_apb_penable = 1'b0;
+    s_apb_pwrite = write;
+    s_apb_paddr = 12'(mm_header_value(write ? "REBUILD" : "ID"));
+    s_apb_pwdata = 32'h1;
+    @(negedge clk);
+    s_apb_penable = 1'b1;
+    rst_n = 1'b0;
+    clear_dram_models();
+    #1;
+    if (s_apb_pready) fail("pready high in reset");
+    repeat (2) @(negedge clk);
+    if (s_apb_pready) fail("pready high in reset");
+    rst_n = 1'b1;
+    set_traffic(60, 60);
+    for (int client = 0; client < CLIENTS; client++) client_burst_max[client] = 15;
+    #1;
+    if (s_apb_pready || m_axi_rready || m_axi_bready) begin
+      fail("a ready is high in the first cycle after reset");
+    end
+    @(negedge clk);
+    if (!s_apb_pready) fail("pready low in the second cycle after reset");
+    if (!write && (s_apb_prdata != 32'(mm_header_value("ID_VALUE")) || s_apb_pslverr)) begin
+      fail($sformatf("ID read held across reset returned %08h, pslverr %0d", s_apb_prdata,
+                     s_apb_pslverr));
+    end
+    @(negedge clk);
+    s_apb_psel = 1'b0;
+    s_apb_penable = 1'b0;
+    repeat (3) @(negedge clk);
+    if (write && rebuild_pulses != pulses_before + 1) begin
+      fail($sformatf("REBUILD write held across reset pulsed the start %0d times",
+                     rebuild_pulses - pulses_before));
+    end
+    if (!write && rebuild_pulses != pulses_before) fail("ID read pulsed the rebuild start");
+  endtask
+
   task automatic test_reset_in_burst();
     $display("[%0d] reset in mid-burst", cycle);
     slave_ar_pct = 60;
@@ -1925,6 +1971,13 @@ module tb_csr;
       s_apb_penable = 1'b0;
       expect_read(12'(mm_header_value("IRQ_STATUS")), 0, "irq status after reset");
       expect_read(12'(mm_header_value("COLD_PAGES")), 32, "cold pages after reset");
+    end
+
+    // Accesses held across a reset in mid-traffic, the write with every sweep done
+    init_done = '1;
+    for (int round = 0; round < 4; round++) begin
+      repeat ($urandom_range(900, 300)) @(negedge clk);
+      held_access_across_reset(round % 2 == 1);
     end
     repeat (1000) @(negedge clk);
     drain_dram("reset in burst");
@@ -1971,6 +2024,7 @@ module tb_csr;
     blk_csr_free_count = '0;
     format_pulses_gtd = 0;
     format_pulses_blk = 0;
+    rebuild_pulses = 0;
     for (int client = 0; client < CLIENTS; client++) begin
       client_read_next[client] = 0;
       client_reads_done[client] = 0;
