@@ -555,7 +555,40 @@ DRAM layouts
 ============
 
 Region bases are 4 KiB aligned and set by registers. All values are little
-endian.
+endian. Software places the regions so that they do not overlap, with the sizes
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 24 56
+
+   * - Region
+     - Base register
+     - Size (at the default geometry)
+   * - map cache
+     - ``CACHE_BASE``
+     - ``CACHE_SLOTS`` x 16 KiB (1 GiB)
+   * - directory
+     - ``DIR_BASE``
+     - MAP_PAGES x 4 bytes, rounded up to 4 KiB (1.75 MiB)
+   * - block table
+     - ``BLK_BASE``
+     - ``SUPERBLOCKS`` x DIES x ``PLANES`` x 8 bytes (16 MiB)
+   * - summary buffers
+     - ``SUMMARY_BASE``
+     - 4 x S, with S as in `Summaries`_ (8 MiB)
+   * - GC buffer
+     - ``GC_BASE``
+     - 2 x G + 260 KiB, with G as in `GC buffer`_ (4 MiB + 260 KiB)
+   * - journal
+     - ``JOURNAL_BASE``
+     - ``JOURNAL_SIZE`` in use (2 MiB at reset)
+   * - write buffer
+     - ``WB_BASE``
+     - ``WB_SLOTS`` x 4 KiB
+   * - rebuild region
+     - ``REBUILD_BASE``
+     - as in `Rebuild region`_, used during a rebuild only
 
 Map cache
 ---------
@@ -1151,7 +1184,8 @@ Bits outside the fields given below read 0 and ignore writes, and
      - ``UNC_LPN``
      - RO
      - 0
-     - LPN of the latest uncorrectable read of a data page. Host reads set it,
+     - bits 30:0, LPN of the latest uncorrectable read of a data page. Host
+       reads set it,
        and so do GC reads of a data slot whose swap to the uncorrectable value
        won. A GC read whose swap lost, and an uncorrectable map-page read, leave
        it unchanged. When a host read and a GC read report in the same cycle,
@@ -1160,12 +1194,13 @@ Bits outside the fields given below read 0 and ignore writes, and
      - ``FREE_COUNT``
      - RO
      - 0
-     - free superblocks, reserves not counted
+     - bits 12:0, free superblocks, reserves not counted
    * - 0x020, 0x024
      - ``CACHE_BASE_LO``, ``_HI``
      - RW
      - 0
-     - map-cache base, bits 31:0 and 39:32
+     - map-cache base, address bits 31:0 in ``_LO`` and 39:32 in bits 7:0 of
+       ``_HI``, as for every base below. Each base must be 4 KiB aligned
    * - 0x028, 0x02C
      - ``DIR_BASE_LO``, ``_HI``
      - RW
@@ -1200,43 +1235,49 @@ Bits outside the fields given below read 0 and ignore writes, and
      - ``WB_SLOTS``
      - RW
      - 0
-     - write-buffer ring size in slots
+     - bits 30:0, write-buffer ring size in slots
    * - 0x05C
      - ``COLD_PAGES``
      - RW
      - 32
-     - writes of at least this many pages go to the host-cold stream
+     - bits 15:0, writes of at least this many pages go to the host-cold
+       stream
    * - 0x060
      - ``PAD_TIMEOUT``
      - RW
      - 4096
-     - cycles before a partly filled program unit is padded
+     - bits 15:0, cycles before a partly filled program unit is padded. At 0
+       a partly filled unit is padded at once
    * - 0x064
      - ``DIRTY_WAYS``
      - RW
      - 8
-     - dirty ways in a set above which a write-back starts
+     - bits 4:0, dirty ways in a set above which a write-back starts. At 16
+       and above no write-back starts on this count
    * - 0x068
      - ``FREE_LOW``
      - RW
      - 8
-     - low watermark in superblocks
+     - bits 12:0, low watermark in superblocks
    * - 0x06C
      - ``FREE_CRITICAL``
      - RW
      - 6
-     - critical watermark in superblocks, at least 6 at the default geometry
-       (see the reserve argument in the architecture)
+     - bits 12:0, critical watermark in superblocks, at least 6 at the
+       default geometry (see the reserve argument in the architecture)
    * - 0x070
      - ``DIE_CAP``
      - RW
      - 2
-     - operations outstanding per die at the controller
+     - bits 3:0, operations outstanding per die at the controller. At 0 no
+       flash operation is sent
    * - 0x074
      - ``WEAR_THRESHOLD``
      - RW
      - 64
-     - erase-count gap that starts a wear-leveling swap
+     - bits 15:0, erase-count gap that starts a wear-leveling swap. A swap
+       starts when the highest erase count of a free superblock exceeds the
+       lowest of a closed one by more than this
    * - 0x078
      - ``CACHE_LIMIT``
      - RW
@@ -1268,14 +1309,14 @@ Bits outside the fields given below read 0 and ignore writes, and
      - ``JOURNAL_SIZE``
      - RW
      - 0x20_0000
-     - journal size in bytes (see `Journal`_), written only before a format.
-       Reads back the size in use, clamped as in `Room`_
+     - bits 23:5, journal size in bytes (see `Journal`_), written only before
+       a format. Reads back the size in use, clamped as in `Room`_
    * - 0x094
      - ``JOURNAL_HIGH``
      - RW
      - 65,280
-     - fill in records that starts a checkpoint. Reads back the value in use,
-       at most the record count minus the reserve (`Room`_)
+     - bits 19:0, fill in records that starts a checkpoint. Reads back the
+       value in use, at most the record count minus the reserve (`Room`_)
    * - 0x098
      - ``CKPT_CLOSES``
      - RW

@@ -601,6 +601,11 @@ Weaknesses
        offers when the flush is taken. If that record is an open or erase held
        back for the running checkpoint, or a mark waiting at the reserve, the
        flush completes only after that checkpoint's root.
+   * - DRAM error responses
+     - A read beat or write response with SLVERR or DECERR raises
+       ``IRQ_STATUS`` bit 11 and is otherwise used as if it were OKAY. The
+       block neither retries nor stops, so the map and tables in DRAM may be
+       wrong from then on. The error bit is tested in the csr bench only.
    * - Statistics flops
      - The snapshot copies add 36 registers of 32 bits and 2 levels next to
        the counters in mm_csr_stats, about 1,200 flops with their event
