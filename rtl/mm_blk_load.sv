@@ -63,7 +63,7 @@ module mm_blk_load
   // Bursts of 8 lines never cross a 4 KiB boundary, since the base is 4 KiB aligned. Each burst
   // reserves its beats in the buffer when it is issued.
   localparam int unsigned BURST_BEATS = 8;
-  localparam int unsigned BUFFER_BEATS = 32;
+  localparam int unsigned BUFFER_BEATS = 16;
   localparam int unsigned BUFFER_COUNT_W = $clog2(BUFFER_BEATS + 1);
   localparam int unsigned RECORD_DEPTH = 4;
   localparam int unsigned RECORD_COUNT_W = $clog2(RECORD_DEPTH + 1);
