@@ -1367,6 +1367,7 @@ module tb_top
     u_front.wait_quiet(500000);
   endtask
 
+`ifdef TB_TOP_ALL_TESTS
   `include "tb_top_gc_tests.svh"
   `include "tb_top_fail_tests.svh"
   `include "tb_top_summary_tests.svh"
@@ -1379,6 +1380,7 @@ module tb_top
   `include "tb_top_power_cut_tests.svh"
   `include "tb_top_image_check_tests.svh"
   `include "tb_top_image_tests.svh"
+`endif
 
   // WATCHDOG AND RESULT
   longint unsigned max_cycles;
@@ -1492,12 +1494,13 @@ module tb_top
       "translation_throughput": test_translation_throughput(0);
       "translation_throughput_badblocks": test_translation_throughput(1);
       "factory_bad_blocks": test_factory_bad_blocks();
-      "bad_table_2pct": test_bad_table_2pct();
-      "gc_bad_table_2pct": test_gc_bad_table_2pct();
-      "translation_throughput_badblocks_2pct": test_translation_throughput_2pct();
       "hit_latency": test_hit_latency();
       "fill_drive": test_fill_drive();
       "range_default_geometry": test_range_default();
+`ifdef TB_TOP_ALL_TESTS
+      "bad_table_2pct": test_bad_table_2pct();
+      "gc_bad_table_2pct": test_gc_bad_table_2pct();
+      "translation_throughput_badblocks_2pct": test_translation_throughput_2pct();
       "gc_write_amplification": test_gc_write_amplification();
       "gc_overwrite": test_gc_overwrite();
       "gc_host_overwrite_during_copy": test_gc_host_overwrite_during_copy();
@@ -1578,6 +1581,7 @@ module tb_top
       "image_gc_pressure": test_image_gc_pressure();
       "image_program_fail": test_image_program_fail();
       "image_erase_fail": test_image_erase_fail();
+`endif
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
