@@ -1367,7 +1367,7 @@ module tb_top
     u_front.wait_quiet(500000);
   endtask
 
-`ifdef TB_TOP_ALL_TESTS
+`ifdef TB_TOP_TEST_FILES
   `include "tb_top_gc_tests.svh"
   `include "tb_top_fail_tests.svh"
   `include "tb_top_summary_tests.svh"
@@ -1473,13 +1473,18 @@ module tb_top
     repeat (10) @(posedge clk);
     @(negedge clk) rst_n = 1'b1;
 
+    // A bench file defines only the groups of the tests it runs, because every test compiled in
+    // adds to one huge test function. A test outside its bench's groups fails as unknown.
     case (test_name)
       "smoke": test_smoke();
-      "errors": test_errors();
       "mixed_random": test_mixed_random(4000, 200000, 256, 64, 0);
       "mixed_small": test_mixed_random(800, LOGICAL_PAGES, 16, 32, 1);
-      "mixed_200k": test_mixed_random(200000, 2000000, 256, 256, 0);
       "mixed_evictions": test_mixed_evictions();
+      "fill_drive": test_fill_drive();
+      "range_default_geometry": test_range_default();
+`ifdef TB_TOP_HOST_TESTS
+      "errors": test_errors();
+      "mixed_200k": test_mixed_random(200000, 2000000, 256, 256, 0);
       "fresh_drive_misses": test_fresh_drive_misses();
       "cache_churn": test_cache_churn();
       "coalescing": test_coalescing(0);
@@ -1495,12 +1500,24 @@ module tb_top
       "translation_throughput_badblocks": test_translation_throughput(1);
       "factory_bad_blocks": test_factory_bad_blocks();
       "hit_latency": test_hit_latency();
-      "fill_drive": test_fill_drive();
-      "range_default_geometry": test_range_default();
-`ifdef TB_TOP_ALL_TESTS
       "bad_table_2pct": test_bad_table_2pct();
-      "gc_bad_table_2pct": test_gc_bad_table_2pct();
       "translation_throughput_badblocks_2pct": test_translation_throughput_2pct();
+      "program_fail_hot": test_program_fail_stream(STREAM_HOT, 0);
+      "program_fail_cold": test_program_fail_stream(STREAM_COLD, 0);
+      "program_fail_map": test_program_fail_stream(STREAM_MAP, 0);
+      "program_fail_hot_no_spare": test_program_fail_stream(STREAM_HOT, 1);
+      "program_fail_cold_no_spare": test_program_fail_stream(STREAM_COLD, 1);
+      "program_fail_map_no_spare": test_program_fail_stream(STREAM_MAP, 1);
+      "program_fail_spare_fails": test_program_fail_spare_fails();
+      "program_fail_in_flight": test_program_fail_in_flight();
+      "program_fail_random": test_program_fail_random();
+      "program_fail_buffered_reads": test_program_fail_buffered_reads();
+      "program_fail_same_block": test_program_fail_same_block();
+      "program_fail_two_planes": test_program_fail_two_planes();
+      "writeback_pass_reads": test_writeback_pass_reads();
+`endif
+`ifdef TB_TOP_GC_TESTS
+      "gc_bad_table_2pct": test_gc_bad_table_2pct();
       "gc_write_amplification": test_gc_write_amplification();
       "gc_overwrite": test_gc_overwrite();
       "gc_host_overwrite_during_copy": test_gc_host_overwrite_during_copy();
@@ -1513,16 +1530,6 @@ module tb_top
       "reserve_full_drive_overwrite": test_reserve_full_drive_overwrite();
       "wear_leveling": test_wear_leveling();
       "gc_week": test_gc_week();
-      "program_fail_hot": test_program_fail_stream(STREAM_HOT, 0);
-      "program_fail_cold": test_program_fail_stream(STREAM_COLD, 0);
-      "program_fail_map": test_program_fail_stream(STREAM_MAP, 0);
-      "program_fail_hot_no_spare": test_program_fail_stream(STREAM_HOT, 1);
-      "program_fail_cold_no_spare": test_program_fail_stream(STREAM_COLD, 1);
-      "program_fail_map_no_spare": test_program_fail_stream(STREAM_MAP, 1);
-      "program_fail_spare_fails": test_program_fail_spare_fails();
-      "program_fail_in_flight": test_program_fail_in_flight();
-      "program_fail_random": test_program_fail_random();
-      "program_fail_buffered_reads": test_program_fail_buffered_reads();
       "gc_program_fail": test_gc_program_fail(0);
       "gc_program_fail_no_spare": test_gc_program_fail(1);
       "gc_erase_fail": test_gc_erase_fail(0);
@@ -1542,8 +1549,6 @@ module tb_top
       "power_cut_dr20_relocated_victim_erased": test_power_cut_dr20_relocated_victim_erased();
       "power_cut_dr21_remap_on_spare": test_power_cut_dr21_remap_on_spare();
       "power_cut_dr22_twice": test_power_cut_dr22_twice();
-      "program_fail_same_block": test_program_fail_same_block();
-      "program_fail_two_planes": test_program_fail_two_planes();
       "gc_program_fail_last_page": test_gc_program_fail_last_page();
       "gc_summary_program_fail": test_gc_summary_program_fail();
       "gc_erase_fail_spare_fails": test_gc_erase_fail_spare_fails();
@@ -1562,7 +1567,6 @@ module tb_top
       "checkpoint_reserve_trim_storm": test_checkpoint_reserve_trim_storm();
       "journal_register_clamps": test_journal_register_clamps();
       "checkpoint_opens_during_writeback": test_checkpoint_opens_during_writeback();
-      "writeback_pass_reads": test_writeback_pass_reads();
       "keep_bad_blocks": test_keep_bad_blocks();
       "rebuild_registers": test_rebuild_registers();
       "rebuild_fresh_drive": test_rebuild_fresh_drive();
@@ -1577,10 +1581,12 @@ module tb_top
       "image_check_gc_pressure": test_image_check_gc_pressure();
       "keep_bad_format": test_keep_bad_format(0);
       "keep_bad_then_plain_format": test_keep_bad_format(1);
-      "image_checkpoints": test_image_checkpoints();
       "image_gc_pressure": test_image_gc_pressure();
       "image_program_fail": test_image_program_fail();
       "image_erase_fail": test_image_erase_fail();
+`endif
+`ifdef TB_TOP_TEST_FILES
+      "image_checkpoints": test_image_checkpoints();
 `endif
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -1,5 +1,6 @@
 -MAKEFLAGS OPT_FAST=-O1
-+define+TB_TOP_ALL_TESTS
++define+TB_TOP_TEST_FILES
++define+TB_TOP_GC_TESTS
 -f dv/top/sources.f
 -GCHANNELS=4
 -GWAYS=1
