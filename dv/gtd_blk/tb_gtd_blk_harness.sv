@@ -43,9 +43,14 @@ module tb_gtd_blk_harness
     forever #1 clk = !clk;
   end
 
+  // Cycle limit, lowered per test with +watchdog
+  longint unsigned watchdog_cycles = WATCHDOG;
+
+  initial void'($value$plusargs("watchdog=%d", watchdog_cycles));
+
   always @(posedge clk) begin
     cycle++;
-    if (cycle > WATCHDOG) begin
+    if (cycle > watchdog_cycles) begin
       $error("watchdog expired at cycle %0d", cycle);
       $display("TEST FAILED");
       $finish;
