@@ -4420,3 +4420,62 @@ bench binary by hand because the build under a loaded machine ran past the
 time-out of ``scripts/run_tests.py``. No other top-level test was run. The new
 events are not yet compared with the bench models at the top level (see
 ``known_issues.rst``).
+
+Interrupt bits and reset of the ports
+=====================================
+
+Bit 5 of ``IRQ_STATUS`` now covers a failed plane without a spare only. A
+retired superblock raises bit 9, a map page lost during relocation raises bit 10
+instead of bit 2, and a DRAM response with SLVERR or DECERR raises bit 11. The
+APB slave no longer writes a register at the first edge after reset, where
+``pready`` is still low, and it prepares the response of an access phase held
+across a reset in that cycle. The checks are as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test or checker
+     - Checks
+   * - ``csr/csr_irq``
+     - each of the 12 bits raised while masked, kept by a clear of the other
+       bits, driving ``irq`` only when enabled and cleared by its own write.
+       Bit 11 is raised once by a read and once by a write that the slave
+       model answers with SLVERR or DECERR
+   * - ``csr/csr_regs``
+     - the header bits and the 12-bit masks of ``IRQ_STATUS`` and
+       ``IRQ_ENABLE``, a lost map page on bit 10 alone and a retired
+       superblock on bit 9 alone
+   * - ``csr/csr_reset``
+     - after the three resets in mid-burst, four more with an APB access
+       phase held across each. ``pready``, ``rready`` and ``bready`` must be
+       low during reset and at the first edge after it, a held read of ``ID``
+       must return the identifier at the second edge, and a held write of
+       ``REBUILD.start`` must pulse the start exactly once
+   * - ``mm_top_chk``
+     - no valid or ready driven by the block and ``irq`` low during reset
+       (``a_closed_in_reset``) and at the first edge after it
+       (``a_closed_after_reset``), in every top-level test
+   * - ``mm_csr_chk``
+     - the same for ``pready`` and the DRAM port at the first edge after
+       reset, and no wait state on any later access phase
+
+All eight tests of the ``csr`` bench passed (1 CPU second of simulation). With
+the old write and response terms of mm_csr_regs planted in a copy of the RTL,
+``csr_reset`` failed on both checks: the held read returned 0 and the held
+write pulsed the start twice. The 26 ``gtd_blk`` tests outside the default
+geometry passed after the retirement was dropped from the interrupt count of
+that bench, since mm_fail now raises its interrupt output for refused remaps
+only. ``scripts/check_regs.py`` and ``make lint`` on the ``csr``, ``fail``,
+``fail_small``, ``top``, ``top_small``, ``top_wide`` and ``top_mid`` builds,
+and ``make elab`` on ``csr``, ``fail_small`` and ``top_small``, were run by hand
+and are clean.
+
+On the merged RTL, ``top/smoke`` (5.3 CPU seconds), ``top/reset_midtraffic``
+(33.6), ``top/program_fail`` (4.3), ``top/program_fail_hot_no_spare`` (5.4),
+``top/program_fail_spare_fails`` (8.6), ``top/map_read_uncorrectable`` (26.2)
+and ``top/host_read_uncorrectable`` (3.5) passed with the new assertions of
+``mm_top_chk``. The fail tests check bit 5 against the failed blocks left
+without a spare, which now holds with the retirements on bit 9. No test of
+``top_gc`` or of the other top-level benches was run, and bits 9 to 11 are not
+checked at the top level.
