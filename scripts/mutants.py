@@ -6,9 +6,11 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
+import time
 
 import run_tests
 
@@ -21,6 +23,9 @@ COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "note"]
 COPIED = ["rtl", "dv", "scripts", "syn", "include"]
 MAX_WAIVED = 2
 RUN_TIMEOUT = 3600
+PROOF_TIMEOUT = 900
+# A test entry <tool>:<script> names a proof that the mutated copy equals the original
+PROOF_TOOLS = ("yosys", "sby")
 
 # FAULT OPERATORS
 ONE = r"\s*(?:1(?![\w'.:]|\)')|\d*'[sS]?[bdhBDH]0*1(?!\w)|(\w+|\([^()]*\))'\(1\))"
@@ -270,7 +275,58 @@ def call_run_tests(folder, tests, build, jobs):
         return None
 
 
+def proof_of(test):
+    tool, separator, script = test.partition(":")
+    return (tool, script) if separator and tool in PROOF_TOOLS else None
+
+
+def run_proof(folder, tool, script):
+    """Run a proof in folder/proof, where gold is the working tree and gate the mutated copy."""
+    work = folder / "proof"
+    work.mkdir()
+    (work / "gold").symlink_to(ROOT)
+    (work / "gate").symlink_to(folder)
+    script = f"gold/{script}"
+    deadline = time.monotonic() + PROOF_TIMEOUT
+    try:
+        if tool == "yosys":
+            commands = [["yosys", "-q", "-l", "proof.log", "-c", script]]
+        else:
+            # Each task gets its own sby call, because SBY 0.68 hangs in the task after a
+            # failed one when they share a call.
+            tasks = subprocess.run(["sby", "--dumptasks", script], cwd=work, capture_output=True,
+                                   text=True, check=True).stdout.split()
+            commands = [["sby", "-f", "-j", "1", "-d", f"task_{task}", script, task]
+                        for task in tasks] or [["sby", "-f", "-j", "1", "-d", "task", script]]
+        with open(work / "tool.log", "w") as log:
+            for command in commands:
+                log.write(" ".join(command) + "\n")
+                log.flush()
+                process = subprocess.Popen(command, cwd=work, stdout=log,
+                                           stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                           start_new_session=True)
+                try:
+                    process.wait(timeout=max(1, deadline - time.monotonic()))
+                except subprocess.TimeoutExpired:
+                    # The solvers run in the session of the tool, so they stop with it
+                    os.killpg(process.pid, signal.SIGTERM)
+                    process.wait()
+                    return "time-out"
+
+                # Anything but a clean exit, an unknown or undecided result included, fails
+                if process.returncode != 0:
+                    return "not proved"
+    except FileNotFoundError:
+        return "no tool"
+    except subprocess.CalledProcessError:
+        return "not proved"
+    return "proved"
+
+
 def run_test(folder, test):
+    proof = proof_of(test)
+    if proof:
+        return run_proof(folder, *proof)
     if "/" not in test:
         return "no test"
     output = call_run_tests(folder, [test], folder / "build", 1)
@@ -299,7 +355,8 @@ def run_row(row):
     lines[number - 1] = line[:len(line) - len(line.lstrip())] + row["new"] + "\n"
     path.write_text("".join(lines))
     verdict = run_test(folder, row["test"])
-    prune(folder, row["test"])
+    if not proof_of(row["test"]):
+        prune(folder, row["test"])
     return row, verdict
 
 
@@ -309,11 +366,11 @@ def run_baselines(tests, build, jobs):
     Verilator skips a bench that make test has already built from the same sources, so the
     baselines build nothing after make test and only run their tests.
     """
-    named = [test for test in tests if "/" in test]
+    named = [test for test in tests if "/" in test and not proof_of(test)]
     output = call_run_tests(ROOT, named, build, jobs) if named else ""
     if output is None:
-        return {test: "time-out" for test in tests}
-    return {test: verdict_in(output, test) if "/" in test else "no test" for test in tests}
+        return {test: "time-out" for test in named}
+    return {test: verdict_in(output, test) for test in named}
 
 
 def cost_of(row, costs):
@@ -337,6 +394,7 @@ def run(units, mutant_id, jobs, build):
     os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
 
     # UNMUTATED TREE
+    # A proof has no baseline, since it compares the mutated copy with the working tree itself.
     baseline = run_baselines(sorted({row["test"] for row in selected}), build, jobs)
     for test, verdict in sorted(baseline.items()):
         print(f"baseline  {test}  {'passed' if verdict == 'survived' else verdict}", flush=True)
@@ -344,25 +402,31 @@ def run(units, mutant_id, jobs, build):
     # MUTATED COPIES
     # The longest rows start first, and the lines are still printed in table order.
     costs = run_tests.read_costs()
-    passed = failed = 0
+    counts = dict.fromkeys(["killed", "proved", "waived", "survived", "other"], 0)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = {row["id"]: pool.submit(run_row, row)
                    for row in sorted(selected, key=lambda row: -cost_of(row, costs))}
         for row, verdict in (futures[row["id"]].result() for row in selected):
-            if baseline[row["test"]] != "survived" and verdict in ("killed", "survived"):
+            if baseline.get(row["test"], "survived") != "survived" and \
+                    verdict in ("killed", "survived"):
                 verdict = "baseline fails"
             note = "  [" + row["note"] + "]" if row in waived else ""
             print(f"{row['id']}  {verdict:<14} {row['test']}  {row['file']}:{row['line']}{note}",
                   flush=True)
-            if verdict == "killed":
-                passed += 1
-            elif row not in waived:
-                failed += 1
+            if verdict in ("killed", "proved"):
+                counts[verdict] += 1
+            elif row in waived:
+                counts["waived"] += 1
+            elif verdict == "survived":
+                counts["survived"] += 1
+            else:
+                counts["other"] += 1
     too_many = len(waived) > MAX_WAIVED
     if too_many:
         print(f"error: {len(waived)} waived rows, at most {MAX_WAIVED} are allowed")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed or too_many else 0
+    print(", ".join(f"{count} {name}" for name, count in counts.items()) +
+          f" of {len(selected)} rows")
+    return 1 if counts["survived"] or counts["other"] or too_many else 0
 
 
 def main():
