@@ -3,21 +3,28 @@ Mutants
 =======
 
 We measure the strength of the unit tests by planting one-line faults in the
-RTL and checking that a named test catches each of them. A mutant is a
-deliberate bug in a test copy of the tree. It is never a switch or option of
-the product, and the working tree is never edited.
+RTL and checking that a named test catches each of them, or that a formal
+proof shows the fault cannot be seen. A mutant is a deliberate bug in a test
+copy of the tree. It is never a switch or option of the product, and the
+working tree is never edited.
 
 The mutants are kept in ``dv/mutants.tsv``. The rows are drawn once, with
 ``shuf``, from the lines of the unit RTL files (``rtl/mm_<unit>*.sv`` for cmd,
-xlt, mshr, gtd, alloc, blk, sched, csr, gc and ckpt) on which one of the fault
-operators applies. A draw may be limited to some units with ``--units``. Half of each draw comes from control lines (an ``if`` or ``case``
+xlt, mshr, gtd, alloc, blk, sched, csr, gc, ckpt, fail and rebuild) on which
+one of the fault operators applies. A draw may be limited to some units with
+``--units``. Half of each draw comes from control lines (an ``if`` or ``case``
 condition, a ``?:`` select, a logical expression or a state, valid, ready or
 enable signal) and half from data lines. Declarations, comments, loop headers,
 lines on parameters only and lines that name ``rst_n`` are not drawn, because
 a fault there changes the elaborated structure or the reset template rather
-than the logic. The table is committed before any run. Later
-draws only append rows, and a row is removed only when it does not build or
-its line is gone.
+than the logic. Some rows were placed by hand on logic written after the last
+draw, and their notes say so.
+
+The table is committed before any run. Later draws only append rows. When the
+line of a row is moved or rewritten, the row follows the line that now does
+the same job and keeps its operator. A row is removed only when its logic has
+left the design, and a row that survived is never moved to another job to
+lose it.
 
 Fault operators
 ===============
@@ -83,11 +90,12 @@ Table columns
    * - ``new``
      - Whole mutated line, without indentation
    * - ``test``
-     - ``<bench>/<test>`` that must catch the fault. The draw names the first
-       test of the unit's own bench, and the entry can be changed by hand to a
-       stronger test.
+     - ``<bench>/<test>`` that must catch the fault, or ``<tool>:<script>``
+       for a proof that the fault changes no output (see "Proved rows"). The
+       draw names the first test of the unit's own bench, and the entry can
+       be changed by hand to a stronger test.
    * - ``note``
-     - The draw seed, or ``waived: <reason>``
+     - The draw seed, how the row was placed by hand, or ``waived: <reason>``
 
 Verdicts
 ========
@@ -96,7 +104,8 @@ Verdicts
 tree, so that a test which already fails cannot count as a kill. Then it copies
 ``rtl/``, ``dv/``, ``scripts/``, ``syn/`` and ``include/`` into
 ``build/mutants/<id>/``, checks that the line still reads as ``old``, writes
-``new`` in its place and runs the test there through ``scripts/run_tests.py``.
+``new`` in its place and runs the test there through ``scripts/run_tests.py``,
+or runs the proof of the row on that copy.
 
 .. list-table::
    :header-rows: 1
@@ -106,33 +115,92 @@ tree, so that a test which already fails cannot count as a kill. Then it copies
      - Counts as
      - Meaning
    * - killed
-     - passed
+     - killed
      - The test failed by its own checks, an assertion or its cycle watchdog
        before the wall-clock limit.
+   * - proved
+     - proved
+     - The proof tool exited cleanly on the mutated copy.
    * - survived
-     - failed
+     - survived
      - The test passed with the fault in place.
+   * - not proved
+     - other
+     - The proof found a difference, failed or ended undecided.
    * - no build
-     - failed
-     - The mutated copy did not build. The row is removed from the table.
+     - other
+     - The mutated copy did not build.
    * - line gone
-     - failed
-     - The line no longer reads as ``old``. The row is removed from the table.
+     - other
+     - The line no longer reads as ``old``. The row is moved to the line that
+       now does the same job, with the same operator.
    * - time-out
-     - failed
-     - The test reached the wall-clock limit of ``scripts/run_tests.py``.
+     - other
+     - The test reached the wall-clock limit of ``scripts/run_tests.py``, or
+       the proof ran for 15 minutes.
+   * - no tool
+     - other
+     - The proof tool is not on the path.
    * - baseline fails
-     - failed
+     - other
      - The test does not pass on the unmutated copy.
    * - known failure
-     - failed
+     - other
      - The test is listed in ``dv/known_failures.txt``.
 
-A survivor gets a new or stronger test, or is shown equivalent to the original
-with eqy or mcy. At most two rows may be waived, each with a reason in the
-note column. A waived row is run and printed but is not counted as failed, and
-a third waiver fails the run. The run ends with a line ``N passed, N failed``
-and exits with status 1 if any row that is not waived was not killed.
+A survivor gets a new or stronger test, or a proof in ``dv/equiv/``. At most
+two rows of the whole table may be waived, each with a reason in the note
+column, and a third waiver fails the run. A waived row is still run and
+printed. It counts as waived unless it is killed or proved. The run ends with
+the line ``N killed, N proved, N waived, N survived, N other of N rows`` and
+exits with status 1 if any row counts as survived or other.
+
+Proved rows
+===========
+
+A row whose fault cannot change an output at the parameters we build gets a
+proof instead of a test. The proof runs in ``build/mutants/<id>/proof/``, where
+``gold`` links to the working tree and ``gate`` to the mutated copy, so the
+tool sees the real fault. The row counts as proved only when the tool exits
+with status 0. A failed, unknown or undecided result and a run past 15 minutes
+are not proofs. ``sby`` is called once per task, because SBY 0.68 hangs in the
+task after a failed one when the tasks share a call.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 46 20
+
+   * - Row
+     - Test entry
+     - Method
+     - Parameter sets
+   * - M18
+     - ``yosys:dv/equiv/m18.tcl``
+     - ``equiv_make``, ``equiv_struct``, ``equiv_simple``, ``equiv_induct``
+       and ``equiv_status -assert`` on ``mm_sched_route`` alone. The route RAM
+       is a black box on both sides, and the script checks that its instance
+       parameters match.
+     - DIES of 4, 8, 32, 128 and 256 with CONTEXTS of 1024, and DIES of 8
+       with CONTEXTS of 32
+   * - M31
+     - ``sby:dv/equiv/m31.sby``
+     - A miter of the two versions of ``mm_gc_lane``
+       (``dv/equiv/m31_miter.sv``) with reset assumed in the first cycle and
+       every input free afterwards, reset included. It asserts equal outputs,
+       equal registers besides ``zero_seen_q``, and an equal ``zero_seen_q``
+       outside ``LANE_IDLE``.
+       ``smtbmc yices`` proves all of them by k-induction at depth 2.
+     - Lanes 0 and 1 at the geometries 4x1x1x16, 4x2x4x64, 8x1x2x256,
+       8x4x2x64, 16x8x4x256 and 32x8x4x16 (channels, ways, planes, pages per
+       block)
+
+The parameter sets are those of every build in ``syn/builds.txt`` and every
+bench that contains the module. M18 sits on a ``localparam`` of the parameter
+list, which the draw is meant to skip, and it stays in the table as drawn. The
+helper assertions of M31 are proved like the outputs and restrict no input.
+Both proofs were checked against faults that do change an output. The ``||``
+of M33 on ``mm_gc_lane`` fails the M31 proof in its base case, and the reset
+value of ``erase_fail_q`` of M13 leaves the M18 proof unproved.
 
 GC rows
 =======
@@ -144,23 +212,65 @@ the scan from a data victim and when a map-page read is uncorrectable. The line
 drawn for M34, which freed the frames of an uncorrectable map page at once, was
 removed when DR-17 was built, so M34 now clears the release of those frames
 after the record of the lost page is acknowledged, on the same test. M31 sets
-the reset value of a flag that every victim overwrites at its start, and is
-waived as equivalent with the reason in the table.
+the reset value of a flag that every victim overwrites at its start. It was
+waived as equivalent until ``dv/equiv/m31.sby`` proved it (see "Proved rows").
 
-Redrawn rows
-============
+Moved and rewritten rows
+========================
 
-M01 (directory format done) and M20 (last beat of the block-table format) named
-lines of the two format writers, which are now one shared block,
-``rtl/mm_burst_fill.sv``. Both rows were moved by hand onto that file: M01 ends a
-fill before its write responses, and M20 moves the last beat of a short final
-burst. They keep their units and ``gtd_blk/directed_small``, which runs both
-formats and a directory of two lines at the small geometry.
+We read the whole history of ``dv/mutants.tsv`` and compared every row with
+the line it was drawn on. Most rows only follow their lines to new numbers.
+The rows below changed more than that. Every row of the table reads as its
+``old`` text on its line, and the rows whose text occurs more than once in
+their file (M02, M22, M24, M29 and M36) sit on the line that does the job they
+were drawn on.
 
-M10 (the pop of the directory write queue) moved with its line into
-``rtl/mm_gtd_write.sv`` when mm_gtd was split along its stages. The line now
-reads ``assign pop = write_valid && address_done && data_done;``, and the fault
-is the same ``||`` in place of the first ``&&``.
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Row
+     - Change
+   * - M01
+     - Rewritten. It was drawn on the format done of mm_gtd with ``!=`` in
+       place of ``==`` (``format_state_q != FORMAT_WAIT``). That line went
+       away when the two format writers became ``rtl/mm_burst_fill.sv``, and
+       the row was placed by hand on the finish of a fill with ``||`` in place
+       of the first ``&&``, so a fill ends before its write responses.
+   * - M10
+     - Moved with its line into ``rtl/mm_gtd_write.sv`` when mm_gtd was split.
+       The line now reads ``assign pop = write_valid && address_done &&
+       data_done;``, and the fault is the same ``||``.
+   * - M12
+     - Rewritten. It was drawn on ``if (act_map) begin``, the entry write of
+       the map stream in mm_alloc. Each stream now decodes its own entry
+       writes, and the row negates the per-stream enable ``if
+       (stream_place[stream] && stream_entry[stream][entry]) begin`` in
+       ``rtl/mm_alloc_slot.sv``, the same operator on the line that took over
+       the job.
+   * - M20
+     - Moved from the last beat of the block-table format to the last beat of
+       ``rtl/mm_burst_fill.sv``, with the same ``+ 1`` in place of ``- 1``.
+   * - M24
+     - A merge moved it onto another ``info_we = 1'b1;`` line, in the sweep,
+       and it was put back on the reserve grant of the pool.
+   * - M34
+     - Redrawn by hand after its line was removed (see "GC rows").
+   * - M38
+     - Removed with the delta step of mm_ckpt, whose logic left the design.
+       ``ckpt/delta_order`` killed it before that.
+   * - M49
+     - Moved with the done of mm_rebuild, which is now set in the last state
+       of the sequence. The fault is the same ``1'b0``.
+   * - M53
+     - First placed on the link write of the pool sweep, where it survived,
+       and then moved to the read of the retired bits before it reached the
+       table. The first placing is back as M58 (see "Grown bad block rows").
+
+M01 and M20 keep their units and ``gtd_blk/directed_small``, which runs both
+formats and a directory of two lines at the small geometry. The rows M51 to
+M55 and M56 to M57 were numbered M50 upwards on their own branches and took
+their present numbers when they were merged.
 
 Journal rows
 ============
@@ -235,10 +345,19 @@ the retired bits of the pool sweep in a format that does not keep them, M54
 writes no retired bit for a refused remap, and M55 counts the spares of a
 format report one short.
 
-M53 first put ``||`` into the link write of the pool sweep. It survived and is
-equivalent, because a link to a retired superblock is overwritten by the next
-free one or follows the tail of the list, which is never read. The row was
-moved to the read of the retired bits.
+M53 was first placed with ``||`` on the link write of the pool sweep. It
+survived ``fail/keep_format`` and was moved to the read of the retired bits
+before the rows were committed. M58 puts that fault back on the same line
+(``next_en = sweep_free_seen_q || !sweep_retired;``), and it still survives
+``fail/keep_format``. It is waived as equivalent, with the reason in the
+table. The extra writes land on the link of a retired superblock, on a link
+that the next free superblock of the sweep writes again, or on the link of the
+tail. A tail link is read only by the pop that empties its bucket, and that
+pop drops the value read. Note that the first write of a sweep goes to
+``sweep_last_free_q`` from the sweep before, or to an unreset value after
+reset, and the same three cases cover any index. By this argument no test can
+see the fault. No tool proof was made, because it would need an invariant over
+the free lists of the whole pool.
 
 Checkpoint image rows
 =====================
@@ -255,13 +374,14 @@ Running
 =======
 
 The Makefile variable ``MUTANT_UNITS`` lists the units whose rows run in CI,
-comma separated. A unit is added in the landing where its own tests first
-pass, and while the list is empty ``make mutants`` runs nothing and exits with
-status 0. Typical commands::
+comma separated. It names every unit, so CI runs the whole table. While the
+list is empty ``make mutants`` runs nothing and exits with status 0. Typical
+commands::
 
    make mutants MUTANT_UNITS=sched,csr
    python3 scripts/mutants.py run --units sched -j 2
    python3 scripts/mutants.py run --id M07
+   python3 scripts/mutants.py run --id M31 -j 1
    python3 scripts/mutants.py draw --count 30 --seed 1
    python3 scripts/mutants.py draw --count 4 --seed 20261221 --units gc
 
@@ -277,6 +397,11 @@ of the tree they were copied from (``build/ccache``), so a mutant recompiles
 only the generated files that its line changes. The rows start in the order of
 their cost in ``dv/costs.txt``, the longest first, and are printed in table
 order.
+
+A proof can also be run by hand from a folder that holds the links ``gold``
+(the working tree) and ``gate`` (a mutated copy), for example ``yosys -c
+gold/dv/equiv/m18.tcl`` or ``sby -f gold/dv/equiv/m31.sby
+geometry_4x1x1x16_lane0``.
 
 A mutant counts as killed only when its test fails by its own checks, an
 assertion or its cycle watchdog. A build that fails is no build, and a test
