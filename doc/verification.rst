@@ -2472,8 +2472,8 @@ after the uncorrectable GC reads were built. Before that, all 16 tests passed wi
 (``full_size``, 498,012 cycles) in about 10 seconds. In ``full_size`` the whole
 victim (523,776 data slots, 1% of them valid) took 498,012 cycles from reset to
 its erased report, so the scan ran at close to one summary word per cycle. The four gc mutant rows were
-run with ``scripts/mutants.py run --units gc``: three were killed and M31 is
-waived as equivalent.
+run with ``scripts/mutants.py run --units gc``: three were killed and M31
+survived as a waived row. It is proved equivalent now (see "Mutant table").
 
 Map-cache tests for garbage collection
 ======================================
@@ -3289,6 +3289,54 @@ run.
      - 3,171 and 10,367
      - 16,384
      - ``top/oldest_slot_pad``
+
+Mutant table
+------------
+
+The history of ``dv/mutants.tsv`` was read row by row against the RTL, and
+the rows that moved, were rewritten or left the table are listed in
+``mutants.rst`` under "Moved and rewritten rows". Every row reads as its
+``old`` text on its line. M53 had left its first line as a survivor before the
+table was committed, and that fault is back as M58. M18 and M31 are proved
+equivalent by a tool and are no longer waived, and M58 is the one waived row.
+
+The rows below were run with ``scripts/mutants.py run`` on this branch. The
+CPU seconds are user and system time of the whole command, baselines and
+builds included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 22 30
+
+   * - Rows
+     - Test or proof
+     - Result
+     - CPU seconds
+   * - M18 (``--id M18 -j 1``)
+     - ``yosys:dv/equiv/m18.tcl``
+     - proved
+     - 35
+   * - M31 (``--id M31 -j 1``)
+     - ``sby:dv/equiv/m31.sby``
+     - proved
+     - 12
+   * - M48 (``--id M48 -j 1``)
+     - ``rebuild/root_gap``
+     - killed
+     - 26
+   * - M58 (``--id M58 -j 1``)
+     - ``fail/keep_format``
+     - survived, waived
+     - 525, the first build of the ``fail`` bench included
+   * - gc and sched (``--units gc,sched -j 2``)
+     - the ten rows of the two units
+     - 8 killed, 2 proved
+     - 467
+
+The other rows were not run on this branch, and ``make mutants`` was not run
+as a whole. A negative check of each proof was run as well. The fault of M33
+on the M31 proof ended ``not proved`` at its first task, and the fault of M13
+on the M18 proof ended ``not proved``.
 
 Release proofs
 --------------

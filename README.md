@@ -81,7 +81,7 @@ make lint test elab mutants
 | `lint` | Verilator `-Wall` and slang on every build in `syn/builds.txt` |
 | `test` | every testbench under `dv/` through `scripts/run_tests.py` |
 | `elab` | Yosys `read_slang` on every build, failing on latches, loops, undriven or multiply driven nets |
-| `mutants` | the rows of `dv/mutants.tsv`, each applied to a copy and run against its test |
+| `mutants` | the rows of `dv/mutants.tsv`, each applied to a copy and run against its test or proof |
 | `proof` | the long release-proof runs, outside CI |
 | `model` | the Murphi models in `dv/murphi/` (needs the Debian package `rumur`), outside CI |
 | `synth`, `pnr` | the OpenROAD flow on ASAP7, outside CI. `synth` takes the full-size design, and `pnr` takes each unit at the reduced sizes of `syn/orfs/pnr_blocks.txt`, because the reduced top is past 40,000 cells |
