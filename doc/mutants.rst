@@ -194,8 +194,8 @@ task after a failed one when the tasks share a call.
        8x4x2x64, 16x8x4x256 and 32x8x4x16 (channels, ways, planes, pages per
        block)
 
-The parameter sets are those of every build in ``syn/builds.txt`` and every
-bench that contains the module. M18 sits on a ``localparam`` of the parameter
+The parameter sets are those of every build in ``syn/builds.txt`` and
+``syn/orfs/`` and of every bench that contains the module. M18 sits on a ``localparam`` of the parameter
 list, which the draw is meant to skip, and it stays in the table as drawn. The
 helper assertions of M31 are proved like the outputs and restrict no input.
 Both proofs were checked against faults that do change an output. The ``||``

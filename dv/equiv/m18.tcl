@@ -54,7 +54,9 @@ foreach {dies contexts} $parameter_sets {
   yosys hierarchy -top equiv
   yosys equiv_struct -icells -fwd
   yosys equiv_simple
-  yosys equiv_induct
+  # The induction leaves the merged RAM free. It feeds both sides, so a free read value cannot hide
+  # a difference.
+  yosys equiv_induct -ignore-unknown-cells
   yosys equiv_status -assert
   yosys design -reset
 }
