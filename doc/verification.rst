@@ -3336,7 +3336,9 @@ builds included.
 The other rows were not run on this branch, and ``make mutants`` was not run
 as a whole. A negative check of each proof was run as well. The fault of M33
 on the M31 proof ended ``not proved`` at its first task, and the fault of M13
-on the M18 proof ended ``not proved``.
+on the M18 proof ended ``not proved``. The M31 miter without its helper
+assertions passed the base case and failed the induction, and sby ended
+``UNKNOWN`` with exit status 4, which the runner counts as not proved.
 
 Release proofs
 --------------
