@@ -87,7 +87,7 @@ make lint test elab mutants
 | `synth`, `pnr` | the OpenROAD flow on ASAP7, outside CI. `synth` takes the full-size design, and `pnr` takes each unit at the reduced sizes of `syn/orfs/pnr_blocks.txt`, because the reduced top is past 40,000 cells |
 | `synth_blocks` | synthesis of single units to the mapped netlist and their worst paths, outside CI. It takes the units and sizes of `syn/orfs/timing_blocks.txt`, or another list given as `SYNTH_BLOCKS` |
 
-Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3, a C++ compiler and ccache. `.ci/run` checks for them and installs `g++` and `ccache`.
+Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with `yosys-smtbmc` and Yices (for the mutant proofs), Python 3, a C++ compiler and ccache. `.ci/run` checks for them and installs `g++` and `ccache`.
 
 `scripts/run_tests.py` compiles the C++ that Verilator generates through ccache whenever `ccache` is on the path, with the cache in `build/ccache`. The mutant copies use the same cache, and the unmutated baselines run in the build folder of `make test`, so they build nothing new. Builds and tests share one pool of `-j` slots, a bench's tests start as soon as its build is done, and the jobs with the most CPU time behind them in `dv/costs.txt` start first. `OBJCACHE=` in the environment turns the cache off. Tests listed in `dv/known_failures.txt` are reported as known failures and do not fail `make test`.
 
