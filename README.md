@@ -81,13 +81,13 @@ make lint test elab mutants
 | `lint` | Verilator `-Wall` and slang on every build in `syn/builds.txt` |
 | `test` | every testbench under `dv/` through `scripts/run_tests.py` |
 | `elab` | Yosys `read_slang` on every build, failing on latches, loops, undriven or multiply driven nets |
-| `mutants` | the rows of `dv/mutants.tsv`, each applied to a copy and run against its test |
+| `mutants` | the rows of `dv/mutants.tsv`, each applied to a copy and run against its test or proof |
 | `proof` | the long release-proof runs, outside CI |
 | `model` | the Murphi models in `dv/murphi/` (needs the Debian package `rumur`), outside CI |
 | `synth`, `pnr` | the OpenROAD flow on ASAP7, outside CI. `synth` takes the full-size design, and `pnr` takes each unit at the reduced sizes of `syn/orfs/pnr_blocks.txt`, because the reduced top is past 40,000 cells |
 | `synth_blocks` | synthesis of single units to the mapped netlist and their worst paths, outside CI. It takes the units and sizes of `syn/orfs/timing_blocks.txt`, or another list given as `SYNTH_BLOCKS` |
 
-Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3, a C++ compiler and ccache. `.ci/run` checks for them and installs `g++` and `ccache`.
+Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with `yosys-smtbmc` and Yices (for the mutant proofs), Python 3, a C++ compiler and ccache. `.ci/run` checks for them and installs `g++` and `ccache`.
 
 `scripts/run_tests.py` compiles the C++ that Verilator generates through ccache whenever `ccache` is on the path, with the cache in `build/ccache`. The mutant copies use the same cache, and the unmutated baselines run in the build folder of `make test`, so they build nothing new. Builds and tests share one pool of `-j` slots, a bench's tests start as soon as its build is done, and the jobs with the most CPU time behind them in `dv/costs.txt` start first. `OBJCACHE=` in the environment turns the cache off. Tests listed in `dv/known_failures.txt` are reported as known failures and do not fail `make test`.
 
