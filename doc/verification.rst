@@ -3332,13 +3332,21 @@ builds included.
      - the ten rows of the two units
      - 8 killed, 2 proved
      - 467
+   * - All 57 rows (the units of ``MUTANT_UNITS``, ``-j 2``)
+     - the whole table
+     - 54 killed, 2 proved, 1 waived, 0 survived, 0 other
+     - 4,361, the first builds of eleven benches included
 
-The other rows were not run on this branch, and ``make mutants`` was not run
-as a whole. A negative check of each proof was run as well. The fault of M33
-on the M31 proof ended ``not proved`` at its first task, and the fault of M13
-on the M18 proof ended ``not proved``. The M31 miter without its helper
-assertions passed the base case and failed the induction, and sby ended
-``UNKNOWN`` with exit status 4, which the runner counts as not proved.
+The whole-table run is the command of ``make mutants JOBS=2``, called
+directly. It took 40 minutes of wall time on the shared machine. ``make
+test``, ``make lint`` and ``make elab`` were not run on this branch, which
+changes no RTL and no bench.
+
+A negative check of each proof was run as well. The fault of M33 on the M31
+proof ended ``not proved`` at its first task, and the fault of M13 on the M18
+proof ended ``not proved``. The M31 miter without its helper assertions passed
+the base case and failed the induction, and sby ended ``UNKNOWN`` with exit
+status 4, which the runner counts as not proved.
 
 Release proofs
 --------------
