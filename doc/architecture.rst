@@ -2367,7 +2367,8 @@ after the recount and the other two in the cycle before ``rebuild_busy``
 falls, with their values held until the next start. A rebuild that ends on an
 inconsistent journal sends no pulse.
 
-The unit contains the sequence itself, the journal side
+The unit contains the sequence itself, the muxing of its shared ports by step
+(``mm_rebuild_ports``), the journal side
 (``mm_rebuild_journal``), the image load (``mm_rebuild_image``), the replay
 applier (``mm_rebuild_apply``), the token scan (``mm_rebuild_scan``) and the
 map-page step (``mm_rebuild_maps``). The token and trim swaps
@@ -2388,8 +2389,9 @@ the sequence does not run them yet. The steps run in this order.
    the rebuild region in PPA order, the superblocks in ascending number. A
    superblock that appears twice in the list is read once.
 4. The map-page tokens are applied to the directory, the highest stamp winning
-   (DR-13).
+   (DR-13). A token whose page number lies past the directory is dropped.
 5. The data tokens are judged by the token rule (R2-1) and applied as swaps.
+   A token whose LPN lies past the map is dropped without a lookup.
    The rule takes the stamp of the map-page copy that the directory names, and
    the token of the slot the entry points to, from the rebuild region or from a
    flash read when that slot lies outside the scanned set.

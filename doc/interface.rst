@@ -891,6 +891,13 @@ whose part 0 holds 0x7FFF_FFFF names no image. The rebuild then formats the
 directory and the block table, as it does when no root is found, and replays
 the journal from the start record of that root.
 
+A scanned data token whose LPN is not below ``LOGICAL_PAGES``, or a map-page
+token whose page number is not below the number of map pages, can only come
+from a damaged slot. The rebuild drops such a token before it reaches the
+directory or mm_xlt and sets bit 4 of ``REBUILD_RESULT``. The rest of the
+rebuild runs as usual. The slot is never applied, so a write whose token was
+damaged is not brought back.
+
 Rebuild region
 ~~~~~~~~~~~~~~
 
@@ -1291,8 +1298,9 @@ Bits outside the fields given below read 0 and ignore writes, and
      - bit 0 the replay started from a complete root, bit 1 no record was
        acknowledged, bit 2 the journal is inconsistent and nothing was
        replayed, bit 3 a slot of the image named by the root read
-       uncorrectable, erased or with a wrong token, bits 31:12 sequence number
-       of the head. Valid once rebuild done is set
+       uncorrectable, erased or with a wrong token, bit 4 a scanned token
+       named an LPN or map page past the map and was dropped, bits 31:12
+       sequence number of the head. Valid once rebuild done is set
    * - 0x0A4, 0x0A8
      - ``REBUILD_BASE_LO``, ``_HI``
      - RW

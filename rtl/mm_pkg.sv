@@ -674,7 +674,8 @@ package mm_pkg;
   // Laid out as the REBUILD_RESULT register
   typedef struct packed {
     journal_seq_t head;
-    logic [7:0] reserved;
+    logic [6:0] reserved;
+    logic token_dropped;  // a scanned token named an LPN or map page past the map
     logic image_error;  // a slot of the root's image was unreadable or carried a wrong token
     logic error;  // the journal is inconsistent and nothing was replayed
     logic empty;  // no record was acknowledged

@@ -24,6 +24,8 @@ module mm_rebuild
     output logic            rebuild_csr_done,
     output rebuild_result_t rebuild_csr_result,
     output logic            rebuild_busy,
+    output logic            rebuild_ckpt_lent,   // client 6 writes belong to the rebuild
+    output logic            rebuild_mshr_hold,   // no write-back may start
 
     output logic    rebuild_dram_ar_valid,
     input  logic    rebuild_dram_ar_ready,
@@ -39,8 +41,6 @@ module mm_rebuild
     input  logic    dram_rebuild_b_valid,
     input  dram_b_t dram_rebuild_b,
 
-    // The swaps are not built, so the lookup path stays idle
-    /* verilator lint_off UNUSEDSIGNAL */
     output logic             rebuild_sched_read_valid,
     input  logic             rebuild_sched_read_ready,
     output flash_read_t      rebuild_sched_read,
@@ -51,7 +51,6 @@ module mm_rebuild
     output xlt_req_t         rebuild_xlt_req,
     input  logic             xlt_rebuild_rsp_valid,
     input  xlt_rsp_t         xlt_rebuild_rsp,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic rebuild_gtd_format,
     input  logic gtd_rebuild_format_done,
@@ -84,15 +83,41 @@ module mm_rebuild
   localparam int unsigned FRAMES_SIZE = 1 << 20;  // read frames ahead of the token table
   localparam int unsigned ROUNDED_W = MM_JOURNAL_SIZE_W - 12 + 1;
 
-  typedef enum logic [2:0] {
-    REBUILD_IDLE   = 3'd0,
-    REBUILD_START  = 3'd1,
-    REBUILD_REPLAY = 3'd2,  // image load and journal replay
-    REBUILD_SCAN   = 3'd3,  // token scan
-    REBUILD_MAPS   = 3'd4,  // map-page tokens into the directory
-    REBUILD_LOAD   = 3'd5,  // load of mm_blk
-    REBUILD_FINISH = 3'd6,
-    REBUILD_DONE   = 3'd7
+  // DRAM ids of the steps
+  localparam int unsigned APPLY_READ_ID = MM_REBUILD_READ_ID;
+  localparam int unsigned MAPS_READ_ID = MM_REBUILD_READ_ID + 1;
+  localparam int unsigned STREAM_READ_ID = MM_REBUILD_READ_ID + 2;
+  localparam int unsigned FETCH_READ_ID = MM_REBUILD_READ_ID + 3;
+  localparam int unsigned COUNT_READ_ID = MM_REBUILD_READ_ID + 4;
+  localparam int unsigned COPY_READ_ID = MM_REBUILD_READ_ID + 5;
+  localparam int unsigned APPLY_WRITE_ID = 0;
+  localparam int unsigned SCAN_WRITE_ID = 1;
+  localparam int unsigned MAPS_WRITE_ID = 2;
+  localparam int unsigned COUNT_WRITE_ID = 3;
+  localparam int unsigned COPY_WRITE_ID = 4;
+
+  // The journal side reads with id 0, and every other reader must be told apart from it and from
+  // the rest by its answer id alone
+  if (APPLY_READ_ID == 0 || COPY_READ_ID >= (1 << MM_DRAM_LID_W)) begin : g_read_ids
+    $error(
+        "rebuild read ids %0d to %0d do not fit beside the journal id 0",
+        APPLY_READ_ID,
+        COPY_READ_ID
+    );
+  end
+
+  typedef enum logic [3:0] {
+    REBUILD_IDLE     = 4'd0,
+    REBUILD_START    = 4'd1,
+    REBUILD_REPLAY   = 4'd2,  // image load and journal replay
+    REBUILD_SCAN     = 4'd3,  // token scan
+    REBUILD_MAPS     = 4'd4,  // map-page tokens into the directory
+    REBUILD_COPY     = 4'd5,  // directory copy for the swaps
+    REBUILD_HANDOVER = 4'd6,  // journal head and version counter
+    REBUILD_COUNT    = 4'd7,  // recount of the valid counts
+    REBUILD_LOAD     = 4'd8,  // load of mm_blk
+    REBUILD_SWAP     = 4'd9,  // token and trim swaps
+    REBUILD_DONE     = 4'd10
   } rebuild_state_e;
 
   rebuild_state_e state_q;
@@ -120,11 +145,10 @@ module mm_rebuild
   logic journal_r_valid;
 
   // Applier
-  // The clear is watched inside the applier, and the trim count waits for the trim step
   // verilator lint_off UNUSEDSIGNAL
-  logic apply_cleared;
-  journal_seq_t trim_count;
+  logic apply_cleared;  // watched inside the applier
   // verilator lint_on UNUSEDSIGNAL
+  journal_seq_t trim_count;
   logic apply_idle;
   logic apply_event_valid;
   logic apply_event_ready;
@@ -160,9 +184,8 @@ module mm_rebuild
   // Token scan
   logic scan_start_q;
   logic scan_busy;
-  // The count of scanned superblocks waits for the swap step
   // verilator lint_off UNUSEDSIGNAL
-  logic [COUNT_W-1:0] scan_count;
+  logic [COUNT_W-1:0] scan_count;  // the swaps count the scanned superblocks again
   // verilator lint_on UNUSEDSIGNAL
   logic [MM_DRAM_ADDR_W-1:0] map_base;
   logic [MAP_COUNT_W-1:0] map_count;
@@ -184,6 +207,7 @@ module mm_rebuild
   // Map-page tokens
   logic maps_start_q;
   logic maps_busy;
+  logic maps_dropped;
   logic maps_read_valid;
   flash_read_t maps_read;
   logic maps_ar_valid;
@@ -194,6 +218,48 @@ module mm_rebuild
   logic maps_w_valid;
   dram_w_t maps_w;
   logic maps_b_valid;
+
+  // Directory copy
+  logic copy_start_q;
+  logic copy_busy;
+  logic [MM_DRAM_ADDR_W-1:0] copy_base_q;
+  logic copy_ar_valid;
+  dram_a_t copy_ar;
+  logic copy_aw_valid;
+  dram_a_t copy_aw;
+  logic copy_w_valid;
+  dram_w_t copy_w;
+
+  // Swaps
+  logic swap_start_q;
+  logic swap_busy;
+  logic swap_dropped;
+  // verilator lint_off UNUSEDSIGNAL
+  logic swap_done;  // the sequence follows the busy output
+  // verilator lint_on UNUSEDSIGNAL
+  logic swap_sb_read_valid;
+  sb_t swap_sb_read;
+  logic swap_xlt_req_valid;
+  xlt_req_t swap_xlt_req;
+  logic swap_read_valid;
+  flash_read_t swap_read;
+  logic swap_ar_valid;
+  dram_a_t swap_ar;
+
+  // Recount
+  logic count_start_q;
+  logic count_busy;
+  // verilator lint_off UNUSEDSIGNAL
+  logic count_done;  // the sequence follows the busy output
+  // verilator lint_on UNUSEDSIGNAL
+  logic count_xlt_req_valid;
+  xlt_req_t count_xlt_req;
+  logic count_ar_valid;
+  dram_a_t count_ar;
+  logic count_aw_valid;
+  dram_a_t count_aw;
+  logic count_w_valid;
+  dram_w_t count_w;
 
   // Region
   logic [ROUNDED_W-1:0] journal_frames_q;
@@ -245,16 +311,31 @@ module mm_rebuild
         end
         REBUILD_MAPS: begin
           if (!maps_start_q && !maps_busy) begin
+            state_q <= REBUILD_COPY;
+          end
+        end
+        REBUILD_COPY: begin
+          if (!copy_start_q && !copy_busy) begin
+            state_q <= REBUILD_HANDOVER;
+          end
+        end
+        REBUILD_HANDOVER: begin
+          state_q <= REBUILD_COUNT;
+        end
+        REBUILD_COUNT: begin
+          if (!count_start_q && !count_busy) begin
             state_q <= REBUILD_LOAD;
           end
         end
         REBUILD_LOAD: begin
           if (blk_rebuild_load_done) begin
-            state_q <= REBUILD_FINISH;
+            state_q <= REBUILD_SWAP;
           end
         end
-        REBUILD_FINISH: begin
-          state_q <= REBUILD_DONE;
+        REBUILD_SWAP: begin
+          if (!swap_start_q && !swap_busy) begin
+            state_q <= REBUILD_DONE;
+          end
         end
         default: begin
           state_q <= REBUILD_IDLE;
@@ -268,13 +349,19 @@ module mm_rebuild
   // Each step is started by a pulse in its first cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_start_q <= 1'b0;
-      maps_start_q <= 1'b0;
-      load_start_q <= 1'b0;
+      scan_start_q  <= 1'b0;
+      maps_start_q  <= 1'b0;
+      copy_start_q  <= 1'b0;
+      swap_start_q  <= 1'b0;
+      count_start_q <= 1'b0;
+      load_start_q  <= 1'b0;
     end else begin
-      scan_start_q <= state_q == REBUILD_REPLAY && replay_finished && !journal_result.error;
-      maps_start_q <= state_q == REBUILD_SCAN && !scan_start_q && !scan_busy;
-      load_start_q <= state_q == REBUILD_MAPS && !maps_start_q && !maps_busy;
+      scan_start_q  <= state_q == REBUILD_REPLAY && replay_finished && !journal_result.error;
+      maps_start_q  <= state_q == REBUILD_SCAN && !scan_start_q && !scan_busy;
+      copy_start_q  <= state_q == REBUILD_MAPS && !maps_start_q && !maps_busy;
+      count_start_q <= state_q == REBUILD_HANDOVER;
+      load_start_q  <= state_q == REBUILD_COUNT && !count_start_q && !count_busy;
+      swap_start_q  <= state_q == REBUILD_LOAD && blk_rebuild_load_done;
     end
   end
 
@@ -433,11 +520,6 @@ module mm_rebuild
       .dram_rebuild_b       (dram_rebuild_b)
   );
 
-  // The token scan reads the scan marks, and mm_blk the states once the scan is done
-  assign apply_sb_read_valid = (state_q == REBUILD_SCAN) ? scan_state_read_valid :
-      blk_rebuild_sb_read_valid;
-  assign apply_sb_read = (state_q == REBUILD_SCAN) ? scan_state_read : blk_rebuild_sb_read;
-
   // REBUILD REGION
   // The read frames follow the trim list at the next 4 KiB boundary, and the token table
   // follows them. The settings do not change while a rebuild runs.
@@ -455,6 +537,22 @@ module mm_rebuild
   end
 
   assign scratch = frames_base_q[MM_DRAM_ADDR_W-1:12];
+
+  // The directory copy follows the map-token list at the next 4 KiB boundary. The list is
+  // complete when the scan ends, long before the copy starts.
+  logic [MM_DRAM_ADDR_W-1:0] list_end_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_end_q  <= '0;
+      copy_base_q <= '0;
+    end else begin
+      list_end_q <= map_base + (MM_DRAM_ADDR_W'(map_count) << 4);
+      copy_base_q <= {
+        list_end_q[MM_DRAM_ADDR_W-1:12] + (MM_DRAM_ADDR_W - 12)'(list_end_q[11:0] != '0), 12'h000
+      };
+    end
+  end
 
   // TOKEN SCAN
   mm_rebuild_scan #(
@@ -501,7 +599,8 @@ module mm_rebuild
       .WAYS           (WAYS),
       .PLANES         (PLANES),
       .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
-      .SUPERBLOCKS    (SUPERBLOCKS)
+      .SUPERBLOCKS    (SUPERBLOCKS),
+      .LOGICAL_PAGES  (LOGICAL_PAGES)
   ) u_maps (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -512,6 +611,7 @@ module mm_rebuild
       .scratch              (scratch),
       .start                (maps_start_q),
       .busy                 (maps_busy),
+      .dropped              (maps_dropped),
       .index_read_valid     (index_read_valid),
       .index_read           (index_read),
       .index_scanned        (index_scanned),
@@ -535,108 +635,207 @@ module mm_rebuild
       .dram_rebuild_b_valid (maps_b_valid)
   );
 
-  // The swaps, the trims and the recount (steps 5 to 7) are to run between the map-page tokens
-  // and the load of mm_blk. They are not built, so the lookup path stays idle.
-  assign rebuild_xlt_req_valid = 1'b0;
-  assign rebuild_xlt_req = '0;
+  // TOKEN AND TRIM SWAPS
+  // DIRECTORY COPY
+  // The swaps take each stamp from the copy that the directory names after the map-page step.
+  // Write-backs during the swaps move the live directory to copies with newer stamps, so the
+  // swaps read this copy instead.
+  mm_rebuild_copy #(
+      .MAP_PAGES(MAP_PAGES),
+      .READ_ID  (COPY_READ_ID),
+      .WRITE_ID (COPY_WRITE_ID)
+  ) u_copy (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .source_base          (cfg.dir_base),
+      .copy_base            (copy_base_q),
+      .start                (copy_start_q),
+      .busy                 (copy_busy),
+      .rebuild_dram_ar_valid(copy_ar_valid),
+      .rebuild_dram_ar_ready(rebuild_dram_ar_ready && state_q == REBUILD_COPY),
+      .rebuild_dram_ar      (copy_ar),
+      .dram_rebuild_r_valid (dram_rebuild_r_valid),
+      .dram_rebuild_r       (dram_rebuild_r),
+      .rebuild_dram_aw_valid(copy_aw_valid),
+      .rebuild_dram_aw_ready(rebuild_dram_aw_ready && state_q == REBUILD_COPY),
+      .rebuild_dram_aw      (copy_aw),
+      .rebuild_dram_w_valid (copy_w_valid),
+      .rebuild_dram_w_ready (rebuild_dram_w_ready && state_q == REBUILD_COPY),
+      .rebuild_dram_w       (copy_w),
+      .dram_rebuild_b_valid (dram_rebuild_b_valid),
+      .dram_rebuild_b       (dram_rebuild_b)
+  );
 
-  // FLASH READS
-  // Only one step reads at a time, and each has every answer before the next one starts.
-  always_comb begin
-    unique case (state_q)
-      REBUILD_REPLAY: begin
-        rebuild_sched_read_valid = image_read_valid;
-        rebuild_sched_read = image_read;
-      end
-      REBUILD_SCAN: begin
-        rebuild_sched_read_valid = scan_read_valid;
-        rebuild_sched_read = scan_read;
-      end
-      REBUILD_MAPS: begin
-        rebuild_sched_read_valid = maps_read_valid;
-        rebuild_sched_read = maps_read;
-      end
-      default: begin
-        rebuild_sched_read_valid = 1'b0;
-        rebuild_sched_read = image_read;
-      end
-    endcase
-  end
+  mm_rebuild_swap #(
+      .CHANNELS       (CHANNELS),
+      .WAYS           (WAYS),
+      .PLANES         (PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
+      .SUPERBLOCKS    (SUPERBLOCKS),
+      .LOGICAL_PAGES  (LOGICAL_PAGES),
+      .STREAM_ID      (STREAM_READ_ID),
+      .FETCH_ID       (FETCH_READ_ID)
+  ) u_swap (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .dir_base                     (copy_base_q),
+      .rebuild_base                 (rebuild_base),
+      .journal_size                 (cfg.journal_size),
+      .trim_count                   (trim_count),
+      .start                        (swap_start_q),
+      .busy                         (swap_busy),
+      .done                         (swap_done),
+      .dropped                      (swap_dropped),
+      .sb_read_valid                (swap_sb_read_valid),
+      .sb_read                      (swap_sb_read),
+      .sb_state                     (rebuild_blk_sb_state),
+      .rebuild_xlt_req_valid        (swap_xlt_req_valid),
+      .rebuild_xlt_req_ready        (rebuild_xlt_req_ready && state_q == REBUILD_SWAP),
+      .rebuild_xlt_req              (swap_xlt_req),
+      .xlt_rebuild_rsp_valid        (xlt_rebuild_rsp_valid && state_q == REBUILD_SWAP),
+      .xlt_rebuild_rsp              (xlt_rebuild_rsp),
+      .rebuild_sched_read_valid     (swap_read_valid),
+      .rebuild_sched_read_ready     (rebuild_sched_read_ready && state_q == REBUILD_SWAP),
+      .rebuild_sched_read           (swap_read),
+      .sched_rebuild_read_done_valid(sched_rebuild_read_done_valid && state_q == REBUILD_SWAP),
+      .sched_rebuild_read_done      (sched_rebuild_read_done),
+      .rebuild_dram_ar_valid        (swap_ar_valid),
+      .rebuild_dram_ar_ready        (rebuild_dram_ar_ready && state_q == REBUILD_SWAP),
+      .rebuild_dram_ar              (swap_ar),
+      .dram_rebuild_r_valid         (dram_rebuild_r_valid && state_q == REBUILD_SWAP),
+      .dram_rebuild_r               (dram_rebuild_r)
+  );
 
-  // READ ADDRESS ARBITER
-  // The journal side and the applier alternate during the replay. A request offered and not yet
-  // taken keeps the port. The map-page step reads alone.
-  logic ar_owner_q;  // 1: applier
-  logic ar_locked_q;
-  logic ar_pick;
-  logic maps_reading;
+  // RECOUNT
+  mm_rebuild_count #(
+      .CHANNELS       (CHANNELS),
+      .WAYS           (WAYS),
+      .PLANES         (PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
+      .SUPERBLOCKS    (SUPERBLOCKS),
+      .LOGICAL_PAGES  (LOGICAL_PAGES),
+      .READ_ID        (COUNT_READ_ID),
+      .WRITE_ID       (COUNT_WRITE_ID)
+  ) u_count (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .dir_base             (cfg.dir_base),
+      .blk_base             (cfg.blk_base),
+      .start                (count_start_q),
+      .busy                 (count_busy),
+      .done                 (count_done),
+      .rebuild_xlt_req_valid(count_xlt_req_valid),
+      .rebuild_xlt_req_ready(rebuild_xlt_req_ready && state_q == REBUILD_COUNT),
+      .rebuild_xlt_req      (count_xlt_req),
+      .xlt_rebuild_rsp_valid(xlt_rebuild_rsp_valid && state_q == REBUILD_COUNT),
+      .xlt_rebuild_rsp      (xlt_rebuild_rsp),
+      .rebuild_dram_ar_valid(count_ar_valid),
+      .rebuild_dram_ar_ready(rebuild_dram_ar_ready && state_q == REBUILD_COUNT),
+      .rebuild_dram_ar      (count_ar),
+      .dram_rebuild_r_valid (dram_rebuild_r_valid && state_q == REBUILD_COUNT),
+      .dram_rebuild_r       (dram_rebuild_r),
+      .rebuild_dram_aw_valid(count_aw_valid),
+      .rebuild_dram_aw_ready(rebuild_dram_aw_ready && state_q == REBUILD_COUNT),
+      .rebuild_dram_aw      (count_aw),
+      .rebuild_dram_w_valid (count_w_valid),
+      .rebuild_dram_w_ready (rebuild_dram_w_ready && state_q == REBUILD_COUNT),
+      .rebuild_dram_w       (count_w),
+      .dram_rebuild_b_valid (dram_rebuild_b_valid && state_q == REBUILD_COUNT),
+      .dram_rebuild_b       (dram_rebuild_b)
+  );
 
-  assign maps_reading = state_q == REBUILD_MAPS;
-
-  always_comb begin
-    if (ar_locked_q) begin
-      ar_pick = ar_owner_q;
-    end else if (apply_ar_valid && journal_ar_valid) begin
-      ar_pick = !ar_owner_q;
-    end else begin
-      ar_pick = apply_ar_valid;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ar_owner_q  <= 1'b0;
-      ar_locked_q <= 1'b0;
-    end else begin
-      ar_locked_q <= rebuild_dram_ar_valid && !rebuild_dram_ar_ready && !maps_reading;
-      if (rebuild_dram_ar_valid && !maps_reading) begin
-        ar_owner_q <= ar_pick;
-      end
-    end
-  end
-
-  assign rebuild_dram_ar_valid = maps_reading ? maps_ar_valid :
-      (ar_pick ? apply_ar_valid : journal_ar_valid);
-  assign rebuild_dram_ar = maps_reading ? maps_ar : (ar_pick ? apply_ar : journal_ar);
-  assign apply_ar_ready = !maps_reading && ar_pick && rebuild_dram_ar_ready;
-  assign journal_ar_ready = !maps_reading && !ar_pick && rebuild_dram_ar_ready;
-
-  // The journal side reads with id 0, the applier with its own id and the map-page step with
-  // the id after it.
-  assign apply_r_valid = dram_rebuild_r_valid &&
-      dram_rebuild_r.id == MM_DRAM_LID_W'(MM_REBUILD_READ_ID);
-  assign maps_r_valid = dram_rebuild_r_valid &&
-      dram_rebuild_r.id == MM_DRAM_LID_W'(MM_REBUILD_READ_ID + 1);
-  assign journal_r_valid = dram_rebuild_r_valid && dram_rebuild_r.id == '0;
-
-  // WRITES
-  // The applier writes with id 0, the token scan with id 1 and the map-page step with id 2.
-  always_comb begin
-    unique case (state_q)
-      REBUILD_SCAN: begin
-        rebuild_dram_aw_valid = scan_aw_valid;
-        rebuild_dram_aw = scan_aw;
-        rebuild_dram_w_valid = scan_w_valid;
-        rebuild_dram_w = scan_w;
-      end
-      REBUILD_MAPS: begin
-        rebuild_dram_aw_valid = maps_aw_valid;
-        rebuild_dram_aw = maps_aw;
-        rebuild_dram_w_valid = maps_w_valid;
-        rebuild_dram_w = maps_w;
-      end
-      default: begin
-        rebuild_dram_aw_valid = apply_aw_valid;
-        rebuild_dram_aw = apply_aw;
-        rebuild_dram_w_valid = apply_w_valid;
-        rebuild_dram_w = apply_w;
-      end
-    endcase
-  end
-
-  assign apply_b_valid = dram_rebuild_b_valid && dram_rebuild_b.id == '0;
-  assign scan_b_valid  = dram_rebuild_b_valid && dram_rebuild_b.id == MM_DRAM_LID_W'(1);
-  assign maps_b_valid  = dram_rebuild_b_valid && dram_rebuild_b.id == MM_DRAM_LID_W'(2);
+  // SHARED PORTS
+  mm_rebuild_ports #(
+      .APPLY_READ_ID (APPLY_READ_ID),
+      .MAPS_READ_ID  (MAPS_READ_ID),
+      .APPLY_WRITE_ID(APPLY_WRITE_ID),
+      .SCAN_WRITE_ID (SCAN_WRITE_ID),
+      .MAPS_WRITE_ID (MAPS_WRITE_ID)
+  ) u_ports (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .step_replay              (state_q == REBUILD_REPLAY),
+      .step_scan                (state_q == REBUILD_SCAN),
+      .step_maps                (state_q == REBUILD_MAPS),
+      .step_copy                (state_q == REBUILD_COPY),
+      .step_swap                (state_q == REBUILD_SWAP),
+      .step_count               (state_q == REBUILD_COUNT),
+      .swap_xlt_req_valid       (swap_xlt_req_valid),
+      .swap_xlt_req             (swap_xlt_req),
+      .count_xlt_req_valid      (count_xlt_req_valid),
+      .count_xlt_req            (count_xlt_req),
+      .rebuild_xlt_req_valid    (rebuild_xlt_req_valid),
+      .rebuild_xlt_req          (rebuild_xlt_req),
+      .image_read_valid         (image_read_valid),
+      .image_read               (image_read),
+      .scan_read_valid          (scan_read_valid),
+      .scan_read                (scan_read),
+      .maps_read_valid          (maps_read_valid),
+      .maps_read                (maps_read),
+      .swap_read_valid          (swap_read_valid),
+      .swap_read                (swap_read),
+      .rebuild_sched_read_valid (rebuild_sched_read_valid),
+      .rebuild_sched_read       (rebuild_sched_read),
+      .journal_ar_valid         (journal_ar_valid),
+      .journal_ar_ready         (journal_ar_ready),
+      .journal_ar               (journal_ar),
+      .apply_ar_valid           (apply_ar_valid),
+      .apply_ar_ready           (apply_ar_ready),
+      .apply_ar                 (apply_ar),
+      .maps_ar_valid            (maps_ar_valid),
+      .maps_ar                  (maps_ar),
+      .copy_ar_valid            (copy_ar_valid),
+      .copy_ar                  (copy_ar),
+      .swap_ar_valid            (swap_ar_valid),
+      .swap_ar                  (swap_ar),
+      .count_ar_valid           (count_ar_valid),
+      .count_ar                 (count_ar),
+      .rebuild_dram_ar_valid    (rebuild_dram_ar_valid),
+      .rebuild_dram_ar_ready    (rebuild_dram_ar_ready),
+      .rebuild_dram_ar          (rebuild_dram_ar),
+      .dram_rebuild_r_valid     (dram_rebuild_r_valid),
+      .dram_rebuild_r_id        (dram_rebuild_r.id),
+      .journal_r_valid          (journal_r_valid),
+      .apply_r_valid            (apply_r_valid),
+      .maps_r_valid             (maps_r_valid),
+      .scan_aw_valid            (scan_aw_valid),
+      .scan_aw                  (scan_aw),
+      .scan_w_valid             (scan_w_valid),
+      .scan_w                   (scan_w),
+      .maps_aw_valid            (maps_aw_valid),
+      .maps_aw                  (maps_aw),
+      .maps_w_valid             (maps_w_valid),
+      .maps_w                   (maps_w),
+      .copy_aw_valid            (copy_aw_valid),
+      .copy_aw                  (copy_aw),
+      .copy_w_valid             (copy_w_valid),
+      .copy_w                   (copy_w),
+      .count_aw_valid           (count_aw_valid),
+      .count_aw                 (count_aw),
+      .count_w_valid            (count_w_valid),
+      .count_w                  (count_w),
+      .apply_aw_valid           (apply_aw_valid),
+      .apply_aw                 (apply_aw),
+      .apply_w_valid            (apply_w_valid),
+      .apply_w                  (apply_w),
+      .rebuild_dram_aw_valid    (rebuild_dram_aw_valid),
+      .rebuild_dram_aw          (rebuild_dram_aw),
+      .rebuild_dram_w_valid     (rebuild_dram_w_valid),
+      .rebuild_dram_w           (rebuild_dram_w),
+      .dram_rebuild_b_valid     (dram_rebuild_b_valid),
+      .dram_rebuild_b_id        (dram_rebuild_b.id),
+      .apply_b_valid            (apply_b_valid),
+      .scan_b_valid             (scan_b_valid),
+      .maps_b_valid             (maps_b_valid),
+      .scan_state_read_valid    (scan_state_read_valid),
+      .scan_state_read          (scan_state_read),
+      .swap_sb_read_valid       (swap_sb_read_valid),
+      .swap_sb_read             (swap_sb_read),
+      .blk_rebuild_sb_read_valid(blk_rebuild_sb_read_valid),
+      .blk_rebuild_sb_read      (blk_rebuild_sb_read),
+      .apply_sb_read_valid      (apply_sb_read_valid),
+      .apply_sb_read            (apply_sb_read)
+  );
 
   // HIGHEST VERSION
   // The start record carries the version counter, and trims and marks the version the map gave
@@ -667,9 +866,9 @@ module mm_rebuild
 
   // LOAD AND HAND-OVER
   assign rebuild_blk_load = load_start_q;
-  assign rebuild_ckpt_head_set = state_q == REBUILD_FINISH;
+  assign rebuild_ckpt_head_set = state_q == REBUILD_HANDOVER;
   assign rebuild_ckpt_head = journal_head;
-  assign rebuild_xlt_version_set = state_q == REBUILD_FINISH;
+  assign rebuild_xlt_version_set = state_q == REBUILD_HANDOVER;
   assign rebuild_xlt_version = next_version_q;
 
   // STATUS
@@ -683,12 +882,23 @@ module mm_rebuild
       result_q <= journal_result;
       result_q.image_error <= image_started_q && image_error;
       done_q <= journal_result.error;
-    end else if (state_q == REBUILD_FINISH) begin
+    end else if (state_q == REBUILD_SWAP && !swap_start_q && !swap_busy) begin
       done_q <= 1'b1;
+    end else if (maps_dropped || swap_dropped) begin
+      result_q.token_dropped <= 1'b1;
     end
   end
 
   assign rebuild_busy = state_q != REBUILD_IDLE && state_q != REBUILD_DONE;
+
+  // LENT PATHS
+  // mm_ckpt takes its DRAM writes back at the hand-over, so that the records of the map fills and
+  // write-backs after it reach the journal. Write-backs wait for the load of mm_blk, because a map
+  // program takes its superblock from the pool, and the recount must see a directory that no
+  // write-back changes.
+  assign rebuild_ckpt_lent = state_q == REBUILD_START || state_q == REBUILD_REPLAY ||
+      state_q == REBUILD_SCAN || state_q == REBUILD_MAPS || state_q == REBUILD_COPY;
+  assign rebuild_mshr_hold = rebuild_busy && state_q != REBUILD_SWAP;
   assign rebuild_csr_busy = rebuild_busy;
   assign rebuild_csr_done = done_q;
   assign rebuild_csr_result = result_q;

@@ -216,7 +216,7 @@ module mm_rebuild_count
   assign lookup_all_sent = 32'(lookup_lpn_q) >= LOGICAL_PAGES;
   assign rebuild_xlt_req_valid = state_lookup && !lookup_all_sent && 32'(lookup_flight_q) < LOOKUPS;
   assign lookup_take = rebuild_xlt_req_valid && rebuild_xlt_req_ready;
-  assign lookup_back = xlt_rebuild_rsp_valid && xlt_rebuild_rsp.op == XOP_LOOKUP;
+  assign lookup_back = state_lookup && xlt_rebuild_rsp_valid && xlt_rebuild_rsp.op == XOP_LOOKUP;
 
   always_comb begin
     rebuild_xlt_req = '0;

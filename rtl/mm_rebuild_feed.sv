@@ -51,13 +51,10 @@ module mm_rebuild_feed
 );
 
   localparam int unsigned DIES = CHANNELS * WAYS;
-  localparam int unsigned SLOT_BITS = MM_SLOT_W + mm_log2(
-      PLANES
-  ) + mm_log2(
-      DIES
-  ) + mm_log2(
-      PAGES_PER_BLOCK
-  );
+  localparam int unsigned PLANE_W = mm_log2(PLANES);
+  localparam int unsigned DIE_W = mm_log2(DIES);
+  localparam int unsigned PAGE_W = mm_log2(PAGES_PER_BLOCK);
+  localparam int unsigned SLOT_BITS = MM_SLOT_W + PLANE_W + DIE_W + PAGE_W;  // slot in superblock
   localparam int unsigned BURST = 16;  // beats, one 512-byte block
   localparam int unsigned BUFFER = 16;  // beats read ahead
   localparam int unsigned BUFFER_W = $clog2(BUFFER + 1);

@@ -7,6 +7,7 @@ module mm_rebuild_maps
     parameter int unsigned PLANES = MM_PLANES,
     parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
     parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS,
+    parameter int unsigned LOGICAL_PAGES = MM_LOGICAL_PAGES,
     localparam int unsigned SLOT_BITS = $clog2(PAGES_PER_BLOCK * CHANNELS * WAYS * PLANES * 4),
     localparam int unsigned SB_ADDR_W = (SUPERBLOCKS > 1) ? $clog2(SUPERBLOCKS) : 1,
     localparam int unsigned MAP_COUNT_W = SB_ADDR_W + SLOT_BITS
@@ -22,6 +23,7 @@ module mm_rebuild_maps
 
     input  logic start,
     output logic busy,
+    output logic dropped, // a map-page token named a page past the directory
 
     output logic                 index_read_valid,
     output sb_t                  index_read,
@@ -58,6 +60,8 @@ module mm_rebuild_maps
 
   localparam logic [MM_DRAM_LID_W-1:0] READ_ID = MM_DRAM_LID_W'(MM_REBUILD_READ_ID + 1);
   localparam logic [MM_DRAM_LID_W-1:0] WRITE_ID = MM_DRAM_LID_W'(2);
+  localparam int unsigned MAP_PAGES = (LOGICAL_PAGES + MM_ENTRIES_PER_MAP_PAGE - 1) /
+      MM_ENTRIES_PER_MAP_PAGE;
 
   typedef enum logic [3:0] {
     MAPS_IDLE       = 4'd0,
@@ -108,13 +112,21 @@ module mm_rebuild_maps
   logic aw_pending_q;
   logic w_pending_q;
   logic answered_q;
+  lpn_t list_id;
+  logic list_past_map;
 
   assign copy_entry = '{wb: 1'b0, value: copy_q.ppa};
 
   // SEQUENCE
   // Copies are taken one at a time, so a later copy of the same map page always sees the
   // directory entry that an earlier one wrote.
-  assign read_sent  = rebuild_dram_ar_valid && rebuild_dram_ar_ready;
+  assign read_sent = rebuild_dram_ar_valid && rebuild_dram_ar_ready;
+
+  // A copy whose page number lies past the directory is dropped before its directory read,
+  // because its write would land past the directory. Only a damaged token can carry such an id.
+  assign list_id = line_half[$bits(version_t)+:MM_LPN_W];
+  assign list_past_map = list_id >= MM_LPN_W'(MAP_PAGES);
+  assign dropped = state_q == MAPS_LIST_WAIT && dram_rebuild_r_valid && list_past_map;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,7 +148,7 @@ module mm_rebuild_maps
         end
         MAPS_LIST_WAIT: begin
           if (dram_rebuild_r_valid) begin
-            state_q <= MAPS_DIR;
+            state_q <= list_past_map ? MAPS_NEXT : MAPS_DIR;
           end
         end
         MAPS_DIR: begin

@@ -7,6 +7,7 @@ module mm_rebuild_swap
     parameter int unsigned PLANES = MM_PLANES,
     parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
     parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS,
+    parameter int unsigned LOGICAL_PAGES = MM_LOGICAL_PAGES,
     parameter int unsigned CONTEXTS = 32,  // swaps in progress at once
     parameter int unsigned STREAM_ID = 66,
     parameter int unsigned FETCH_ID = 67,
@@ -23,6 +24,7 @@ module mm_rebuild_swap
     input  logic start,
     output logic busy,
     output logic done,
+    output logic dropped, // a token named an LPN past the map
 
     output logic        sb_read_valid,
     output sb_t         sb_read,
@@ -51,13 +53,10 @@ module mm_rebuild_swap
 );
 
   localparam int unsigned DIES = CHANNELS * WAYS;
-  localparam int unsigned SLOT_BITS = MM_SLOT_W + mm_log2(
-      PLANES
-  ) + mm_log2(
-      DIES
-  ) + mm_log2(
-      PAGES_PER_BLOCK
-  );
+  localparam int unsigned PLANE_W = mm_log2(PLANES);
+  localparam int unsigned DIE_W = mm_log2(DIES);
+  localparam int unsigned PAGE_W = mm_log2(PAGES_PER_BLOCK);
+  localparam int unsigned SLOT_BITS = MM_SLOT_W + PLANE_W + DIE_W + PAGE_W;  // slot in superblock
   localparam logic [MM_DRAM_ADDR_W-1:0] TABLE_OFFSET = MM_DRAM_ADDR_W'(1 << 20);
 
   typedef enum logic [3:0] {
@@ -241,8 +240,15 @@ module mm_rebuild_swap
       .onehot (load_onehot)
   );
 
-  assign item_ready = (step_q == STEP_TOKENS && load_any) || (step_q == STEP_TRIMS && all_free);
-  assign load = item_valid && item_ready;
+  // A token whose LPN lies past the map is taken and dropped, since a lookup of it would
+  // reach past the map in mm_xlt. Only a damaged token can carry such an id.
+  logic item_past_map;
+
+  assign item_past_map = !item.trim && item.lpn >= lpn_t'(LOGICAL_PAGES);
+  assign item_ready = (busy && item_past_map) || (step_q == STEP_TOKENS && load_any) ||
+      (step_q == STEP_TRIMS && all_free);
+  assign load = item_valid && item_ready && !item_past_map;
+  assign dropped = item_valid && item_ready && item_past_map;
 
   // TRANSLATION REQUESTS
   logic xlt_grant_valid;
@@ -524,12 +530,21 @@ module mm_rebuild_swap
 
   // A trim or mark wins over an entry without a PPA, and over a slot whose token is not a newer
   // write of its LPN. A slot outside the scanned set or unreadable can only hold a write from the
-  // map-page copy, which is older than the stamp and so older than the trim.
-  function automatic logic trim_wins(lpn_t lpn, version_t version, entry_t entry, logic target_ok,
+  // map-page copy, which is older than the stamp and so older than the trim. An entry that
+  // already holds the value of the trim or mark is left alone, because a swap would dirty its map
+  // page for nothing.
+  // The slot and the trim flag of the item are not needed here
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic trim_wins(rebuild_swap_item_t trim, entry_t entry, logic target_ok,
                                      token_t target);
-    return !mm_entry_is_ppa(entry) || !target_ok || target.kind != TOKEN_DATA || target.id != lpn ||
-        target.version < version;
+    logic moot;
+    logic newer_write;
+    moot = entry == (trim.mark ? MM_ENTRY_UNC : MM_ENTRY_UNMAPPED);
+    newer_write = mm_entry_is_ppa(entry) && target_ok && target.kind == TOKEN_DATA &&
+        target.id == trim.lpn && target.version >= trim.version;
+    return !moot && !newer_write;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
@@ -669,8 +684,8 @@ module mm_rebuild_swap
           end
         end
         SWAP_TRIM_JUDGE: begin
-          state_d[c] = trim_wins(item_q[c].lpn, item_q[c].version, entry_q[c], target_ok_q[c],
-                                 target_q[c]) ? SWAP_CAS : SWAP_FREE;
+          state_d[c] = trim_wins(item_q[c], entry_q[c], target_ok_q[c], target_q[c]) ? SWAP_CAS :
+              SWAP_FREE;
         end
         SWAP_CAS: begin
           if (xlt_take && xlt_grant[c]) state_d[c] = SWAP_CAS_WAIT;

@@ -152,6 +152,11 @@ module mm_top
   logic                           rebuild_xlt_req_ready;
   xlt_req_t                       rebuild_xlt_req;
   logic                           xlt_rebuild_rsp_valid;
+  logic                           rebuild_ckpt_lent;
+  logic                           rebuild_mshr_hold;
+  logic                           rebuild_gc_lent;
+  dram_b_t                        rebuild_b;
+  logic                           mshr_reserve_hold;
 
   // Shared paths after the rebuild switch
   logic                           client6_ar_valid;
@@ -167,6 +172,14 @@ module mm_top
   dram_w_t                        client6_w;
   logic                           client6_b_valid;
   dram_b_t                        client6_b;
+  logic                           client5_aw_valid;
+  logic                           client5_aw_ready;
+  dram_a_t                        client5_aw;
+  logic                           client5_w_valid;
+  logic                           client5_w_ready;
+  dram_w_t                        client5_w;
+  logic                           client5_b_valid;
+  dram_b_t                        client5_b;
   logic                           shared_sched_read_valid;
   logic                           shared_sched_read_ready;
   flash_read_t                    shared_sched_read;
@@ -721,7 +734,7 @@ module mm_top
       .ckpt_mshr_flush_valid(ckpt_mshr_flush_valid),
       .ckpt_mshr_flush_ready(ckpt_mshr_flush_ready),
       .mshr_ckpt_flush_done_valid(mshr_ckpt_flush_done_valid),
-      .ckpt_mshr_reserve(ckpt_mshr_reserve),
+      .ckpt_mshr_reserve(mshr_reserve_hold),
       .mshr_blk_epoch_dec(mshr_blk_epoch_dec),
       .mshr_dram_ar_valid(mshr_dram_ar_valid),
       .mshr_dram_ar_ready(mshr_dram_ar_ready),
@@ -1305,6 +1318,8 @@ module mm_top
       .rebuild_csr_done(rebuild_csr_done),
       .rebuild_csr_result(rebuild_csr_result),
       .rebuild_busy(rebuild_busy),
+      .rebuild_ckpt_lent(rebuild_ckpt_lent),
+      .rebuild_mshr_hold(rebuild_mshr_hold),
       .rebuild_dram_ar_valid(rebuild_dram_ar_valid),
       .rebuild_dram_ar_ready(rebuild_dram_ar_ready),
       .rebuild_dram_ar(rebuild_dram_ar),
@@ -1317,7 +1332,7 @@ module mm_top
       .rebuild_dram_w_ready(rebuild_dram_w_ready),
       .rebuild_dram_w(rebuild_dram_w),
       .dram_rebuild_b_valid(dram_rebuild_b_valid),
-      .dram_rebuild_b(client6_b),
+      .dram_rebuild_b(rebuild_b),
       .rebuild_sched_read_valid(rebuild_sched_read_valid),
       .rebuild_sched_read_ready(rebuild_sched_read_ready),
       .rebuild_sched_read(rebuild_sched_read),
@@ -1344,25 +1359,45 @@ module mm_top
   );
 
   // PATHS LENT TO THE REBUILD
-  // DRAM client 6, the GC read path and the GC lookup path serve the rebuild while it is busy.
-  // mm_ckpt writes nothing and mm_gc asks for nothing then, because CTRL.enable is clear.
+  // The reads of DRAM client 6, the GC read path and the GC lookup path serve the rebuild while
+  // it is busy. The writes of client 6 serve it until the hand-over, and those of the GC client
+  // after it. mm_ckpt never reads, and mm_gc asks for nothing while CTRL.enable is clear.
+  assign rebuild_gc_lent = rebuild_busy && !rebuild_ckpt_lent;
+
   assign client6_ar_valid = rebuild_busy ? rebuild_dram_ar_valid : ckpt_dram_ar_valid;
   assign client6_ar = rebuild_busy ? rebuild_dram_ar : ckpt_dram_ar;
   assign rebuild_dram_ar_ready = rebuild_busy && client6_ar_ready;
   assign dram_rebuild_r_valid = client6_r_valid;
   assign dram_rebuild_r = client6_r;
 
-  assign client6_aw_valid = rebuild_busy ? rebuild_dram_aw_valid : ckpt_dram_aw_valid;
-  assign client6_aw = rebuild_busy ? rebuild_dram_aw : ckpt_dram_aw;
-  assign client6_w_valid = rebuild_busy ? rebuild_dram_w_valid : ckpt_dram_w_valid;
-  assign client6_w = rebuild_busy ? rebuild_dram_w : ckpt_dram_w;
-  assign rebuild_dram_aw_ready = rebuild_busy && client6_aw_ready;
-  assign rebuild_dram_w_ready = rebuild_busy && client6_w_ready;
-  assign ckpt_dram_aw_ready = !rebuild_busy && client6_aw_ready;
-  assign ckpt_dram_w_ready = !rebuild_busy && client6_w_ready;
-  assign dram_rebuild_b_valid = rebuild_busy && client6_b_valid;
-  assign dram_ckpt_b_valid = !rebuild_busy && client6_b_valid;
+  assign client6_aw_valid = rebuild_ckpt_lent ? rebuild_dram_aw_valid : ckpt_dram_aw_valid;
+  assign client6_aw = rebuild_ckpt_lent ? rebuild_dram_aw : ckpt_dram_aw;
+  assign client6_w_valid = rebuild_ckpt_lent ? rebuild_dram_w_valid : ckpt_dram_w_valid;
+  assign client6_w = rebuild_ckpt_lent ? rebuild_dram_w : ckpt_dram_w;
+  assign ckpt_dram_aw_ready = !rebuild_ckpt_lent && client6_aw_ready;
+  assign ckpt_dram_w_ready = !rebuild_ckpt_lent && client6_w_ready;
+  assign dram_ckpt_b_valid = !rebuild_ckpt_lent && client6_b_valid;
   assign dram_ckpt_b = client6_b;
+
+  assign client5_aw_valid = rebuild_gc_lent ? rebuild_dram_aw_valid : gc_dram_aw_valid;
+  assign client5_aw = rebuild_gc_lent ? rebuild_dram_aw : gc_dram_aw;
+  assign client5_w_valid = rebuild_gc_lent ? rebuild_dram_w_valid : gc_dram_w_valid;
+  assign client5_w = rebuild_gc_lent ? rebuild_dram_w : gc_dram_w;
+  assign gc_dram_aw_ready = !rebuild_gc_lent && client5_aw_ready;
+  assign gc_dram_w_ready = !rebuild_gc_lent && client5_w_ready;
+  assign dram_gc_b_valid = !rebuild_gc_lent && client5_b_valid;
+  assign dram_gc_b = client5_b;
+
+  assign rebuild_dram_aw_ready = rebuild_ckpt_lent ? client6_aw_ready :
+      (rebuild_gc_lent && client5_aw_ready);
+  assign rebuild_dram_w_ready = rebuild_ckpt_lent ? client6_w_ready :
+      (rebuild_gc_lent && client5_w_ready);
+  assign dram_rebuild_b_valid = rebuild_ckpt_lent ? client6_b_valid :
+      (rebuild_gc_lent && client5_b_valid);
+  assign rebuild_b = rebuild_ckpt_lent ? client6_b : client5_b;
+
+  // Write-backs are held from the start of a rebuild until mm_blk has loaded
+  assign mshr_reserve_hold = ckpt_mshr_reserve || rebuild_mshr_hold;
 
   assign shared_sched_read_valid = rebuild_busy ? rebuild_sched_read_valid : gc_sched_read_valid;
   assign shared_sched_read = rebuild_busy ? rebuild_sched_read : gc_sched_read;
@@ -1493,14 +1528,14 @@ module mm_top
       .gc_dram_ar(gc_dram_ar),
       .dram_gc_r_valid(dram_gc_r_valid),
       .dram_gc_r(dram_gc_r),
-      .gc_dram_aw_valid(gc_dram_aw_valid),
-      .gc_dram_aw_ready(gc_dram_aw_ready),
-      .gc_dram_aw(gc_dram_aw),
-      .gc_dram_w_valid(gc_dram_w_valid),
-      .gc_dram_w_ready(gc_dram_w_ready),
-      .gc_dram_w(gc_dram_w),
-      .dram_gc_b_valid(dram_gc_b_valid),
-      .dram_gc_b(dram_gc_b),
+      .gc_dram_aw_valid(client5_aw_valid),
+      .gc_dram_aw_ready(client5_aw_ready),
+      .gc_dram_aw(client5_aw),
+      .gc_dram_w_valid(client5_w_valid),
+      .gc_dram_w_ready(client5_w_ready),
+      .gc_dram_w(client5_w),
+      .dram_gc_b_valid(client5_b_valid),
+      .dram_gc_b(client5_b),
       .ckpt_dram_ar_valid(client6_ar_valid),
       .ckpt_dram_ar_ready(client6_ar_ready),
       .ckpt_dram_ar(client6_ar),

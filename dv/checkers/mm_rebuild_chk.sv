@@ -18,6 +18,10 @@ module mm_rebuild_chk
     input logic        scan_busy,
     input logic        maps_start_q,
     input logic        maps_busy,
+    input logic        swap_start_q,
+    input logic        swap_busy,
+    input logic        count_start_q,
+    input logic        count_busy,
     input logic        sched_rebuild_read_done_valid,
     input logic        dram_rebuild_b_valid,
     input dram_b_t     dram_rebuild_b,
@@ -97,11 +101,22 @@ module mm_rebuild_chk
 
   write_ids :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dram_rebuild_b_valid |-> dram_rebuild_b.id <= MM_DRAM_LID_W'(2))
+      dram_rebuild_b_valid |-> dram_rebuild_b.id <= MM_DRAM_LID_W'(4))
   else report("write response with an id the unit never sends");
 
-  swaps_not_built :
-  assert property (@(posedge clk) disable iff (!rst_n) !rebuild_xlt_req_valid)
-  else report("swap from a step that is not built");
+  swap_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      swap_start_q |-> !swap_busy ##1 !swap_start_q)
+  else report("swap step started twice or while it ran");
+
+  count_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_start_q |-> !count_busy ##1 !count_start_q)
+  else report("recount started twice or while it ran");
+
+  lookups_in_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rebuild_xlt_req_valid |-> swap_busy || count_busy)
+  else report("lookup outside the swap and recount steps");
 
 endmodule

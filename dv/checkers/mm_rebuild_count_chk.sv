@@ -74,8 +74,7 @@ module mm_rebuild_count_chk
   else report("more lookups in flight than credits");
 
   no_answer_unasked :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      xlt_rebuild_rsp_valid |-> lookup_flight > 0)
+  assert property (@(posedge clk) disable iff (!rst_n) xlt_rebuild_rsp_valid |-> lookup_flight > 0)
   else report("lookup answer with none in flight");
 
   directory_room :

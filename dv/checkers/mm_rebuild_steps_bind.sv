@@ -11,7 +11,7 @@ bind mm_rebuild_count mm_rebuild_count_chk #(
     .rebuild_xlt_req_valid(rebuild_xlt_req_valid),
     .rebuild_xlt_req_ready(rebuild_xlt_req_ready),
     .rebuild_xlt_req      (rebuild_xlt_req),
-    .xlt_rebuild_rsp_valid(xlt_rebuild_rsp_valid),
+    .xlt_rebuild_rsp_valid(lookup_back),
     .lookup_flight        (32'(lookup_flight_q)),
     .rebuild_dram_ar_valid(rebuild_dram_ar_valid),
     .rebuild_dram_ar_ready(rebuild_dram_ar_ready),

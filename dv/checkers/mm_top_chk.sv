@@ -57,9 +57,12 @@ module mm_top_chk
 
     // Internal nets around the rebuild
     input logic rebuild_busy,
+    input logic rebuild_ckpt_lent,
     input logic enable,
     input logic gc_sched_read_valid,
     input logic gc_xlt_req_valid,
+    input logic gc_dram_aw_valid,
+    input logic gc_dram_w_valid,
     input logic ckpt_dram_aw_valid,
     input logic ckpt_dram_w_valid,
     input logic rebuild_blk_load,
@@ -330,8 +333,9 @@ module mm_top_chk
   end
 
   // LENT PATHS
-  // The rebuild borrows the GC read and lookup paths and DRAM client 6, so their owners must be
-  // silent while it runs.
+  // The rebuild borrows the GC read and lookup paths, the reads of DRAM client 6, and the writes
+  // of client 6 up to its hand-over and of the GC client after it, so their owners must be silent
+  // while it holds them.
   a_rebuild_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) rebuild_busy |-> !enable)
   else begin
@@ -341,15 +345,16 @@ module mm_top_chk
 
   a_rebuild_gc_silent :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rebuild_busy |-> !gc_sched_read_valid && !gc_xlt_req_valid)
+      rebuild_busy |-> !gc_sched_read_valid && !gc_xlt_req_valid && !gc_dram_aw_valid &&
+      !gc_dram_w_valid)
   else begin
     errors++;
-    $error("rebuild: mm_gc asks for a read or a lookup while the rebuild holds its paths");
+    $error("rebuild: mm_gc asks for a read, a lookup or a write while the rebuild holds its paths");
   end
 
   a_rebuild_ckpt_silent :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rebuild_busy |-> !ckpt_dram_aw_valid && !ckpt_dram_w_valid)
+      rebuild_ckpt_lent |-> !ckpt_dram_aw_valid && !ckpt_dram_w_valid)
   else begin
     errors++;
     $error("rebuild: mm_ckpt writes while the rebuild holds DRAM client 6");

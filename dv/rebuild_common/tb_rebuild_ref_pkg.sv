@@ -709,4 +709,160 @@ package tb_rebuild_ref_pkg;
     endfunction
   endclass
 
+  // TOKEN RULE AND RECOUNT
+  // The map the swaps must leave, from the slots as the scan and flash read them, and the valid
+  // counts the recount must write from that map and the directory.
+  typedef enum {
+    TARGET_SAME,
+    TARGET_OTHER,
+    TARGET_UNREAD
+  } target_kind_e;
+
+  class swap_model;
+    int unsigned slot_bits;  // slot number bits inside a superblock
+    int unsigned blocks_per_sb;
+    int unsigned superblocks;
+    longint unsigned logical_pages;
+    bit erased_sb[int unsigned];  // free or retired after the replay
+    fs_status_e slot_status[ppa_t];  // a slot not listed reads erased
+    token_t slot_token[ppa_t];
+    version_t page_stamp[int unsigned];
+    version_t scanned_version[lpn_t][$];
+    ppa_t scanned_slot[lpn_t][$];
+    logic [127:0] trims[$];
+
+    function new(int unsigned slot_width, int unsigned blocks, int unsigned superblock_count,
+                 longint unsigned lpns);
+      slot_bits = slot_width;
+      blocks_per_sb = blocks;
+      superblocks = superblock_count;
+      logical_pages = lpns;
+    endfunction
+
+    function void clear();
+      erased_sb.delete();
+      slot_status.delete();
+      slot_token.delete();
+      page_stamp.delete();
+      scanned_version.delete();
+      scanned_slot.delete();
+      trims.delete();
+    endfunction
+
+    function void add_scanned(ppa_t ppa);
+      if (slot_status.exists(
+              ppa
+          ) && slot_status[ppa] == FS_OK && slot_token[ppa].kind == TOKEN_DATA) begin
+        scanned_version[slot_token[ppa].id].push_back(slot_token[ppa].version);
+        scanned_slot[slot_token[ppa].id].push_back(ppa);
+      end
+    endfunction
+
+    // The stamp of a page is the version of the map-page copy its directory word names, and 0
+    // when the word names no readable copy
+    function void set_stamp(int unsigned page, logic [31:0] word);
+      ppa_t ppa = ppa_t'(word);
+      page_stamp[page] = '0;
+      if (word[31] || !mm_entry_is_ppa('{wb: 1'b0, value: ppa})) return;
+      if (erased_sb.exists(int'(ppa) >> slot_bits)) return;
+      if (slot_status.exists(
+              ppa
+          ) && slot_status[ppa] == FS_OK && slot_token[ppa].kind == TOKEN_MAP) begin
+        page_stamp[page] = slot_token[ppa].version;
+      end
+    endfunction
+
+    function target_kind_e target_of(ppa_t ppa, lpn_t lpn, output version_t version);
+      version = '0;
+      if (erased_sb.exists(int'(ppa) >> slot_bits)) return TARGET_OTHER;
+      if (!slot_status.exists(ppa) || slot_status[ppa] == FS_ERASED) return TARGET_OTHER;
+      if (slot_status[ppa] != FS_OK) return TARGET_UNREAD;
+      if (slot_token[ppa].kind != TOKEN_DATA || slot_token[ppa].id != lpn) return TARGET_OTHER;
+      version = slot_token[ppa].version;
+      return TARGET_SAME;
+    endfunction
+
+    // Step 5 lets in the newest token that the first entry admits, since every token applied
+    // admits only newer ones after it. Step 6 then applies the kept trims and data marks newer
+    // than the stamp in journal order, each unless the slot holds a newer write of the LPN.
+    function entry_t final_entry(lpn_t lpn, entry_t first);
+      entry_t entry = first;
+      version_t stamp = page_stamp.exists(mm_lpn_mpn(lpn)) ? page_stamp[mm_lpn_mpn(lpn)] : '0;
+      version_t threshold = stamp;
+      bit every = 0;
+      bit none = 0;
+      int best = -1;
+      if (mm_entry_is_ppa(entry)) begin
+        target_kind_e kind = target_of(entry.value, lpn, threshold);
+        every = kind == TARGET_OTHER;
+        none  = kind == TARGET_UNREAD;
+      end
+      if (scanned_version.exists(lpn)) begin
+        foreach (scanned_version[lpn][index]) begin
+          version_t version = scanned_version[lpn][index];
+          if (!none && (every || version > threshold) &&
+              (best < 0 || version > scanned_version[lpn][best])) begin
+            best = index;
+          end
+        end
+      end
+      if (best >= 0) entry = '{wb: 1'b0, value: scanned_slot[lpn][best]};
+      foreach (trims[index]) begin
+        journal_kind_e kind = journal_kind_e'(trims[index][119:116]);
+        journal_trim_t trim = trims[index][$bits(journal_trim_t)-1:0];
+        journal_unc_t unc = trims[index][$bits(journal_unc_t)-1:0];
+        lpn_t subject = (kind == JR_TRIM) ? trim.lpn : lpn_t'(unc.id);
+        version_t version = (kind == JR_TRIM) ? trim.version : unc.version;
+        version_t target_version;
+        if (kind == JR_UNC && unc.map) continue;
+        if (subject != lpn || version <= stamp) continue;
+        if (mm_entry_is_ppa(
+                entry
+            ) && target_of(
+                entry.value, lpn, target_version
+            ) == TARGET_SAME && target_version > version) begin
+          continue;
+        end
+        entry = (kind == JR_UNC) ? MM_ENTRY_UNC : MM_ENTRY_UNMAPPED;
+      end
+      return entry;
+    endfunction
+
+    // LPNs whose final entry can differ from the first one
+    function void touched(ref bit lpns[lpn_t]);
+      foreach (scanned_version[lpn]) lpns[lpn] = 1'b1;
+      foreach (trims[index]) begin
+        journal_kind_e kind = journal_kind_e'(trims[index][119:116]);
+        journal_trim_t trim = trims[index][$bits(journal_trim_t)-1:0];
+        journal_unc_t  unc = trims[index][$bits(journal_unc_t)-1:0];
+        if (kind == JR_TRIM) lpns[trim.lpn] = 1'b1;
+        else if (!unc.map) lpns[lpn_t'(unc.id)] = 1'b1;
+      end
+    endfunction
+
+    // Block number of a slot, or -1 past the table
+    function int block_of(ppa_t ppa);
+      int unsigned sb = int'(ppa) >> slot_bits;
+      if (sb >= superblocks) return -1;
+      return int'(sb * blocks_per_sb + ((int'(ppa) >> MM_SLOT_W) % blocks_per_sb));
+    endfunction
+
+    // Every map entry with a PPA counts one in its block and every directory copy four. An LPN
+    // past the map, which only a damaged token can name, is never looked up.
+    function void recount(entry_t map[lpn_t], logic [31:0] directory[$], ref int unsigned counts[]);
+      foreach (counts[block]) counts[block] = 0;
+      foreach (map[lpn]) begin
+        if (lpn < logical_pages && mm_entry_is_ppa(map[lpn]) && block_of(map[lpn].value) >= 0) begin
+          counts[block_of(map[lpn].value)]++;
+        end
+      end
+      foreach (directory[page]) begin
+        entry_t entry = entry_t'(directory[page]);
+        if (mm_entry_is_ppa(entry) && block_of(entry.value) >= 0) begin
+          counts[block_of(entry.value)] += 4;
+        end
+      end
+    endfunction
+  endclass
+
 endpackage

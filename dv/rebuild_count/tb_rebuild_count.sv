@@ -185,8 +185,8 @@ module tb_rebuild_count_harness
   endfunction
 
   // PPA FIELDS
-  // Slot, plane, die, page and superblock from the least significant bit up, as in the interface
-  // document. Block b is superblock b / 8, die (b / 2) mod 4 and plane b mod 2.
+  // Slot, plane, die, page and superblock from the least significant bit up. Block b is
+  // superblock b / 8, die (b / 2) mod 4 and plane b mod 2.
   function automatic ppa_t slot_ppa(int unsigned slot);
     int unsigned block = slot / SLOTS_PER_BLOCK;
     int unsigned offset = slot % SLOTS_PER_BLOCK;
@@ -247,8 +247,9 @@ module tb_rebuild_count_harness
     // Full blocks first, then a random fill
     for (int unsigned count = 0; count < full_blocks; count++) begin
       int unsigned block = $urandom % BLOCKS;
-      for (int unsigned slot = block * SLOTS_PER_BLOCK; slot < (block + 1) * SLOTS_PER_BLOCK;
-           slot++) begin
+      for (
+          int unsigned slot = block * SLOTS_PER_BLOCK; slot < (block + 1) * SLOTS_PER_BLOCK; slot++
+      ) begin
         if (!used.exists(slot)) begin
           lpn_t lpn;
           used[slot] = 1;
@@ -282,7 +283,7 @@ module tb_rebuild_count_harness
     // Old block-table contents, counts included
     for (int unsigned block = 0; block < BLOCKS; block++) begin
       logic [255:0] line = u_dram.peek(line_address(block));
-      logic [63:0] entry = {$urandom, $urandom};
+      logic [ 63:0] entry = {$urandom, $urandom};
       line[(block%4)*64+:64] = entry;
       kept_fields[block] = entry[52:0];
       u_dram.poke(line_address(block), line);
@@ -295,23 +296,38 @@ module tb_rebuild_count_harness
       logic [63:0] entry = table_entry(block);
       total += entry[63:53];
       if (entry[63:53] != expected_count[block]) begin
-        fail($sformatf("round %0d: block %0d counts %0d, expected %0d", round, block, entry[63:53],
-                       expected_count[block]));
+        fail($sformatf(
+             "round %0d: block %0d counts %0d, expected %0d",
+             round,
+             block,
+             entry[63:53],
+             expected_count[block]
+             ));
       end
       if (entry[52:0] != kept_fields[block]) begin
-        fail($sformatf("round %0d: block %0d fields %h changed to %h", round, block,
-                       kept_fields[block], entry[52:0]));
+        fail($sformatf(
+             "round %0d: block %0d fields %h changed to %h",
+             round,
+             block,
+             kept_fields[block],
+             entry[52:0]
+             ));
       end
     end
     if (total != mapped + 4 * directory_copies) begin
-      fail($sformatf("round %0d: counts sum to %0d, expected %0d mapped slots and %0d copies",
-                     round, total, mapped, directory_copies));
+      fail($sformatf(
+           "round %0d: counts sum to %0d, expected %0d mapped slots and %0d copies",
+           round,
+           total,
+           mapped,
+           directory_copies
+           ));
     end
     for (int unsigned lpn = 0; lpn < LOGICAL_PAGES; lpn++) begin
       int unsigned seen = u_xlt.lookups_of.exists(lpn_t'(lpn)) ? u_xlt.lookups_of[lpn_t'(lpn)] : 0;
       if (seen != PASSES) begin
-        fail($sformatf("round %0d: LPN %0d looked up %0d times in %0d passes", round, lpn, seen,
-                       PASSES));
+        fail($sformatf(
+             "round %0d: LPN %0d looked up %0d times in %0d passes", round, lpn, seen, PASSES));
         break;
       end
     end

@@ -12,7 +12,11 @@ dv/checkers/mm_rebuild_jread_chk.sv
 dv/checkers/mm_rebuild_journal_chk.sv
 dv/checkers/mm_rebuild_token_chk.sv
 dv/checkers/mm_rebuild_apply_chk.sv
+dv/checkers/mm_rebuild_count_chk.sv
+dv/checkers/mm_rebuild_swap_chk.sv
 dv/checkers/mm_rebuild_chk.sv
 dv/checkers/mm_rebuild_bind.sv
+dv/checkers/mm_rebuild_steps_bind.sv
 -f dv/rebuild_common/tb_rebuild_ref.f
+dv/rebuild_common/tb_rebuild_xlt.sv
 dv/rebuild_seq/tb_rebuild_seq.sv

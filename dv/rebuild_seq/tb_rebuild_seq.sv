@@ -9,7 +9,8 @@ module tb_rebuild_seq;
   localparam int unsigned SUPERBLOCKS = 64;
   localparam int unsigned DIES = CHANNELS * WAYS;
   localparam int unsigned ENTRIES_PER_SB = DIES * PLANES;
-  localparam int unsigned MAP_PAGES = 512;
+  localparam int unsigned BLOCKS = SUPERBLOCKS * ENTRIES_PER_SB;
+  localparam int unsigned MAP_PAGES = 64;  // the map-page copies name pages below 64
   localparam int unsigned PAGES_PER_BLOCK = 4;
   localparam int unsigned LOGICAL_PAGES = MAP_PAGES * MM_ENTRIES_PER_MAP_PAGE;
   localparam int unsigned SLOTS_PER_SB = PAGES_PER_BLOCK * DIES * PLANES * 4;
@@ -19,6 +20,7 @@ module tb_rebuild_seq;
   localparam longint unsigned FRAMES_SIZE = 64'd1 << 20;
   localparam int unsigned NO_IMAGE = 32'h7FFF_FFFF;
   localparam int unsigned LOST = 32'h7FFF_FFFE;
+  localparam int unsigned HOT_LPNS = 512;  // LPNs that many scanned tokens share
 
   logic clk;
   logic rst_n;
@@ -27,6 +29,8 @@ module tb_rebuild_seq;
   logic busy;
   logic done;
   logic rebuild_busy;
+  logic ckpt_lent;
+  logic mshr_hold;
   rebuild_result_t result;
   logic ar_valid;
   logic ar_ready;
@@ -53,7 +57,10 @@ module tb_rebuild_seq;
   logic version_set;
   version_t version;
   logic xlt_req_valid;
+  logic xlt_req_ready;
   xlt_req_t xlt_req;
+  logic xlt_rsp_valid;
+  xlt_rsp_t xlt_rsp;
   logic gtd_format;
   logic gtd_format_done;
   logic blk_format;
@@ -89,6 +96,7 @@ module tb_rebuild_seq;
   // MODELS
   journal_writer writer;
   apply_model reference;
+  swap_model rule;
   int unsigned slots;
   bit expect_format;
 
@@ -122,11 +130,21 @@ module tb_rebuild_seq;
   int unsigned duplicates_seen = 0;
   int unsigned map_changes = 0;
   int unsigned map_copies_seen = 0;
+  int unsigned tokens_dropped = 0;
   longint unsigned tokens_checked = 0;
   int unsigned loads = 0;
   int unsigned head_sets = 0;
   int unsigned version_sets = 0;
+  longint unsigned lpns_checked = 0;
+  longint unsigned entries_swapped = 0;
+  longint unsigned entries_trimmed = 0;
+  longint unsigned counts_checked = 0;
   rebuild_head_t head_seen;
+  entry_t map_at_load[lpn_t];  // the map the recount saw
+  bit handed_over = 0;
+  longint unsigned lookups_before = 0;
+  longint unsigned swaps_before = 0;
+  bit loaded = 0;
   version_t version_seen;
 
   mm_rebuild #(
@@ -146,6 +164,8 @@ module tb_rebuild_seq;
       .rebuild_csr_done             (done),
       .rebuild_csr_result           (result),
       .rebuild_busy                 (rebuild_busy),
+      .rebuild_ckpt_lent            (ckpt_lent),
+      .rebuild_mshr_hold            (mshr_hold),
       .rebuild_dram_ar_valid        (ar_valid),
       .rebuild_dram_ar_ready        (ar_ready),
       .rebuild_dram_ar              (ar),
@@ -165,10 +185,10 @@ module tb_rebuild_seq;
       .sched_rebuild_read_done_valid(read_done_valid),
       .sched_rebuild_read_done      (read_done),
       .rebuild_xlt_req_valid        (xlt_req_valid),
-      .rebuild_xlt_req_ready        (1'b1),
+      .rebuild_xlt_req_ready        (xlt_req_ready),
       .rebuild_xlt_req              (xlt_req),
-      .xlt_rebuild_rsp_valid        (1'b0),
-      .xlt_rebuild_rsp              ('0),
+      .xlt_rebuild_rsp_valid        (xlt_rsp_valid),
+      .xlt_rebuild_rsp              (xlt_rsp),
       .rebuild_gtd_format           (gtd_format),
       .gtd_rebuild_format_done      (gtd_format_done),
       .rebuild_blk_format           (blk_format),
@@ -200,6 +220,16 @@ module tb_rebuild_seq;
       .w       (w),
       .b_valid (b_valid),
       .b       (b)
+  );
+
+  tb_rebuild_xlt u_xlt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(xlt_req_valid),
+      .req_ready(xlt_req_ready),
+      .req      (xlt_req),
+      .rsp_valid(xlt_rsp_valid),
+      .rsp      (xlt_rsp)
   );
 
   initial begin
@@ -265,7 +295,8 @@ module tb_rebuild_seq;
         for (int unsigned slot = 0; slot < 4; slot++) begin
           token_t data;
           data.kind = ($urandom % 20 == 0) ? TOKEN_PAD : TOKEN_DATA;
-          data.id = (data.kind == TOKEN_PAD) ? '0 : MM_LPN_W'($urandom);
+          data.id = (data.kind == TOKEN_PAD) ? '0 : MM_LPN_W'($urandom % (($urandom % 2) ?
+              HOT_LPNS : LOGICAL_PAGES));
           data.version = (data.kind == TOKEN_PAD) ? '0 : random_version();
           flash_token[ppa+slot] = data;
         end
@@ -364,6 +395,29 @@ module tb_rebuild_seq;
     expect_version = highest + 1;
   endfunction
 
+  // TOKENS PAST THE MAP
+  // A scanned data token of an LPN past the map and a listed copy of a page past the directory
+  // are dropped, and either sets the result bit.
+  function automatic bit past_map(token_t token);
+    return token.kind == TOKEN_DATA ? token.id >= LOGICAL_PAGES : token.id >= MAP_PAGES;
+  endfunction
+
+  function automatic bit predict_dropped();
+    foreach (expect_list[index]) begin
+      if (past_map(token_t'(expect_list[index][80:0]))) return 1'b1;
+    end
+    for (int unsigned sb = 0; sb < SUPERBLOCKS; sb++) begin
+      if (!scanned[sb]) continue;
+      for (int unsigned slot = 0; slot < SLOTS_PER_SB; slot++) begin
+        fs_status_e status;
+        token_t token;
+        flash_answer(sb * SLOTS_PER_SB + slot, status, token);
+        if (status == FS_OK && token.kind == TOKEN_DATA && past_map(token)) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // MAP-PAGE TOKENS
   // The newest copy wins, and a scanned copy wins a tie against the copy the directory names,
   // which counts only when it reads as a copy of its own page. A lost page keeps its marker.
@@ -374,6 +428,10 @@ module tb_rebuild_seq;
     foreach (expect_list[index]) begin
       token_t token = expect_list[index][80:0];
       int unsigned page = token.id;
+      if (past_map(token)) begin
+        tokens_dropped++;
+        continue;
+      end
       if (!best.exists(page) || token.version > best[page]) begin
         best[page] = token.version;
         winners[page].delete();
@@ -438,6 +496,31 @@ module tb_rebuild_seq;
     end
   endfunction
 
+  // The directory copy follows the map-token list at the next 4 KiB boundary and holds the
+  // directory that the map-page step left
+  function automatic void check_directory_copy(int unsigned journal);
+    longint unsigned list_end = token_base + longint'(scan_count) * SLOTS_PER_SB * 16 +
+        longint'(expect_list.size()) * 16;
+    longint unsigned base = (list_end + 4095) / 4096 * 4096;
+    for (int unsigned line = 0; line < (MAP_PAGES * 4 + 31) / 32; line++) begin
+      longint unsigned source = DIR_BASE + line * 32;
+      // A line past the last map page that no step wrote keeps what the bench put there
+      if (!reference.lines.exists(source)) reference.lines[source] = u_dram.peek(source);
+      if (u_dram.peek(base + line * 32) !== reference.lines[source]) begin
+        fail($sformatf(
+             "journal %0d: directory copy line %0d is %h, expected %h",
+             journal,
+             line,
+             u_dram.peek(
+                 base + line * 32
+             ),
+             reference.lines[source]
+             ));
+      end
+      reference.lines[base+line*32] = reference.lines[source];
+    end
+  endfunction
+
   // Each scanned slot is read once into the scratch frame, and no other slot of a scanned
   // superblock is read there.
   function automatic void check_scan_reads(int unsigned journal);
@@ -451,6 +534,118 @@ module tb_rebuild_seq;
           return;
         end
       end
+    end
+  endfunction
+
+  // The flash must agree with the replayed state. A listed superblock that the replay leaves free
+  // or retired holds no data token, because the same version would otherwise sit in two live
+  // slots, and a block that a directory word names holds no data, so no block counts more slots
+  // than it has.
+  function automatic void clean_flash();
+    bit listed[int unsigned];
+    foreach (writer.expect_scans[index]) listed[writer.expect_scans[index]] = 1'b1;
+    for (int unsigned sb = 0; sb < SUPERBLOCKS; sb++) begin
+      if (!listed.exists(sb) || !(reference.states[sb].state inside {RB_SB_FREE, RB_SB_RETIRED}))
+        continue;
+      for (int unsigned ppa = sb * SLOTS_PER_SB; ppa < (sb + 1) * SLOTS_PER_SB; ppa++) begin
+        if (flash_token.exists(ppa) && flash_token[ppa].kind == TOKEN_DATA) flash_token.delete(ppa);
+      end
+    end
+    for (int unsigned page = 0; page < MAP_PAGES; page++) begin
+      int unsigned word = 32'(reference.read(DIR_BASE + page * 4, 4));
+      int unsigned sb = word / SLOTS_PER_SB;
+      if (word[31] || !mm_entry_is_ppa(entry_t'(word)) || sb >= SUPERBLOCKS) continue;
+      for (int unsigned ppa = sb * SLOTS_PER_SB; ppa < (sb + 1) * SLOTS_PER_SB; ppa++) begin
+        if ((ppa / 4) % ENTRIES_PER_SB == (word / 4) % ENTRIES_PER_SB && flash_token.exists(
+                ppa
+            ) && flash_token[ppa].kind == TOKEN_DATA) begin
+          flash_token.delete(ppa);
+        end
+      end
+    end
+  endfunction
+
+  // SWAPS AND RECOUNT
+  // The rule model reads the slots as the flash model holds them, the superblock states after
+  // the replay and the directory the map-page step left.
+  function automatic void predict_swaps();
+    rule.clear();
+    foreach (reference.states[sb]) begin
+      if (reference.states[sb].state inside {RB_SB_FREE, RB_SB_RETIRED}) rule.erased_sb[sb] = 1'b1;
+    end
+    foreach (flash_token[ppa]) begin
+      fs_status_e status;
+      token_t token;
+      flash_answer(ppa, status, token);
+      rule.slot_status[ppa_t'(ppa)] = status;
+      rule.slot_token[ppa_t'(ppa)]  = token;
+    end
+    for (int unsigned sb = 0; sb < SUPERBLOCKS; sb++) begin
+      if (!scanned[sb]) continue;
+      for (int unsigned slot = 0; slot < SLOTS_PER_SB; slot++) begin
+        int unsigned ppa = sb * SLOTS_PER_SB + slot;
+        fs_status_e status;
+        token_t token;
+        flash_answer(ppa, status, token);
+        if (status == FS_OK && token.kind == TOKEN_DATA && past_map(token)) begin
+          tokens_dropped++;
+          continue;
+        end
+        rule.add_scanned(ppa_t'(ppa));
+      end
+    end
+    for (int unsigned page = 0; page < MAP_PAGES; page++) begin
+      rule.set_stamp(page, 32'(reference.read(DIR_BASE + page * 4, 4)));
+    end
+    rule.trims = reference.trims;
+  endfunction
+
+  // The map starts empty, so an LPN outside the tokens and trims must stay unmapped
+  function automatic void check_map(int unsigned journal);
+    bit lpns[lpn_t];
+    rule.touched(lpns);
+    // The writer draws trim payloads at random, so only a lookup past the map that no trim names
+    // comes from a token
+    foreach (u_xlt.lookups_of[lpn]) begin
+      if (lpn >= LOGICAL_PAGES && !lpns.exists(lpn)) begin
+        fail($sformatf("journal %0d: lookup of LPN 0x%0h", journal, lpn));
+      end
+    end
+    foreach (u_xlt.map[lpn]) begin
+      if (!lpns.exists(lpn) && u_xlt.map[lpn] != MM_ENTRY_UNMAPPED) begin
+        fail($sformatf(
+             "journal %0d: LPN %0d set to %h with no token or trim", journal, lpn, u_xlt.map[lpn]));
+      end
+    end
+    foreach (lpns[lpn]) begin
+      entry_t want = rule.final_entry(lpn, MM_ENTRY_UNMAPPED);
+      entry_t got = u_xlt.entry_of(lpn);
+      if (got != want) begin
+        fail($sformatf("journal %0d: LPN %0d ends at %h, expected %h", journal, lpn, got, want));
+      end else if (mm_entry_is_ppa(got)) begin
+        entries_swapped++;
+      end else if (got != MM_ENTRY_UNMAPPED) begin
+        entries_trimmed++;
+      end
+      lpns_checked++;
+    end
+  endfunction
+
+  // The recount rewrites the count field of every block-table entry and keeps the rest. It runs
+  // before the swaps, so it counts the map as the load of mm_blk found it, and mm_blk follows the
+  // swaps with the deltas of mm_xlt.
+  function automatic void predict_counts();
+    logic [31:0] directory[$];
+    int unsigned counts[] = new[BLOCKS];
+    for (int unsigned page = 0; page < MAP_PAGES; page++) begin
+      directory.push_back(32'(reference.read(DIR_BASE + page * 4, 4)));
+    end
+    rule.recount(map_at_load, directory, counts);
+    foreach (counts[block]) begin
+      logic [63:0] entry = reference.read(reference.block_address(block), 8);
+      entry[63:53] = 11'(counts[block]);
+      reference.write(reference.block_address(block), 8, 128'(entry));
+      counts_checked++;
     end
   endfunction
 
@@ -514,6 +709,21 @@ module tb_rebuild_seq;
     end
   end
 
+  // LENT PATHS
+  // Client 6 writes are lent from the start to the hand-over, and write-backs are held until
+  // mm_blk has loaded.
+  always @(posedge clk) begin
+    if (rst_n && busy && !start) begin
+      if (ckpt_lent != !(handed_over || ckpt_head_set)) begin
+        fail($sformatf("client 6 lent %0d after hand-over %0d", ckpt_lent, handed_over));
+      end
+      if (mshr_hold != !loaded)
+        fail($sformatf("write-backs held %0d after load %0d", mshr_hold, loaded));
+    end
+    if (rst_n && !rebuild_busy && (ckpt_lent || mshr_hold)) fail("paths lent while idle");
+    if (rst_n && blk_load_done) loaded = 1;
+  end
+
   // HAND-OVER PULSES
   task automatic answer_load();
     repeat (1 + $urandom % 50) @(posedge clk);
@@ -525,12 +735,20 @@ module tb_rebuild_seq;
   always @(posedge clk) begin
     if (rst_n && blk_load) begin
       loads++;
+      map_at_load = u_xlt.map;
+      if (!handed_over) fail("mm_blk asked to load before the hand-over");
+      if (u_xlt.swaps != swaps_before) begin
+        fail($sformatf("%0d swaps before the load of mm_blk", u_xlt.swaps - swaps_before));
+      end
       fork
         answer_load();
       join_none
     end
     if (rst_n && ckpt_head_set) begin
       head_sets++;
+      handed_over = 1;
+      if (u_xlt.lookups != lookups_before || xlt_req_valid) fail("lookup before the hand-over");
+      if (!version_set) fail("head and version pulses apart");
       head_seen = ckpt_head;
     end
     if (rst_n && version_set) begin
@@ -576,7 +794,6 @@ module tb_rebuild_seq;
         answer_format(0);
       join_none
     end
-    if (rst_n && xlt_req_valid) fail("swap from a step not built");
   end
 
   // ONE JOURNAL
@@ -616,15 +833,26 @@ module tb_rebuild_seq;
     if (expect_format) reference.format(MAP_PAGES);
     foreach (writer.expect_events[index]) reference.apply(writer.expect_events[index]);
     foreach (writer.expect_scans[index]) reference.states[writer.expect_scans[index]].scan = 1'b1;
+    u_xlt.map.delete();
+    u_xlt.lookups_of.delete();
+    clean_flash();
     foreach (scanned[sb]) scanned[sb] = 1'b0;
     scan_count = 0;
     expect_list.delete();
-    if (!writer.expect_result.error) predict_scan();
+    if (!writer.expect_result.error) begin
+      predict_scan();
+      writer.expect_result.token_dropped = predict_dropped();
+    end
     gtd_formats = 0;
     blk_formats = 0;
     loads = 0;
     head_sets = 0;
     version_sets = 0;
+    handed_over = 0;
+    loaded = 0;
+    lookups_before = u_xlt.lookups;
+    swaps_before = u_xlt.swaps;
+    map_at_load.delete();
 
     @(posedge clk);
     start <= 1'b1;
@@ -633,8 +861,8 @@ module tb_rebuild_seq;
     @(posedge clk);
     if (!busy || !rebuild_busy) fail($sformatf("journal %0d: start not taken", index));
     limit = u_dram.now + 40 * longint'(slots) + 40 * writer.expect_events.size() + 40000 +
-        longint'(scan_count) * SLOTS_PER_SB * 8 + longint'(expect_list.size()) * 4000 +
-        IMAGE_SLOTS * flash_latency * 4;
+        longint'(scan_count) * SLOTS_PER_SB * 40 + longint'(expect_list.size()) * 4000 +
+        IMAGE_SLOTS * flash_latency * 4 + 200 * reference.trims.size() + 4 * LOGICAL_PAGES;
     while (busy && u_dram.now < limit) begin
       @(posedge clk);
       if (busy != rebuild_busy) fail("the two busy outputs differ");
@@ -642,28 +870,35 @@ module tb_rebuild_seq;
     if (busy) fail($sformatf("journal %0d: still busy after %0d cycles", index, limit));
     if (!done) fail($sformatf("journal %0d: not done", index));
     if (!u_dram.quiet()) fail($sformatf("journal %0d: DRAM traffic after done", index));
+    if (!u_xlt.quiet()) fail($sformatf("journal %0d: lookups after done", index));
     repeat (2) @(posedge clk);
 
     if (result !== writer.expect_result) begin
       fail($sformatf(
-           "journal %0d: result root %0d empty %0d error %0d image %0d head %0d, expected %0d %0d %0d %0d %0d",
+           "journal %0d: result root %0d empty %0d error %0d image %0d dropped %0d head %0d, expected %0d %0d %0d %0d %0d %0d",
            index,
            result.root,
            result.empty,
            result.error,
            result.image_error,
+           result.token_dropped,
            result.head,
            writer.expect_result.root,
            writer.expect_result.empty,
            writer.expect_result.error,
            writer.expect_result.image_error,
+           writer.expect_result.token_dropped,
            writer.expect_result.head
            ));
     end
     if (!writer.expect_result.error) begin
       check_map_tokens(index);
       check_map_list(index);
+      check_directory_copy(index);
       check_scan_reads(index);
+      predict_swaps();
+      check_map(index);
+      predict_counts();
     end
     if (loads != 32'(!writer.expect_result.error) ||
         head_sets != 32'(!writer.expect_result.error) ||
@@ -771,6 +1006,7 @@ module tb_rebuild_seq;
     writer.part0_image = 1'b1;
     writer.slots_per_sb = SLOTS_PER_SB;
     reference = new(DIES, PLANES, SUPERBLOCKS);
+    rule = new($clog2(SLOTS_PER_SB), ENTRIES_PER_SB, SUPERBLOCKS, LOGICAL_PAGES);
     if (!$value$plusargs("test=%s", test)) test = "unnamed";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("journals=%d", journals)) journals = 10;
@@ -799,6 +1035,8 @@ module tb_rebuild_seq;
     if (!$value$plusargs("unc=%d", unc_percent)) unc_percent = 2;
     if (!$value$plusargs("flash_latency=%d", flash_latency)) flash_latency = 100;
     if (!$value$plusargs("read_ready=%d", read_ready_percent)) read_ready_percent = 80;
+    if (!$value$plusargs("xlt_ready=%d", u_xlt.ready_percent)) u_xlt.ready_percent = 100;
+    if (!$value$plusargs("xlt_latency=%d", u_xlt.latency_max)) u_xlt.latency_max = 60;
     if (!$value$plusargs("min_images=%d", min_images)) min_images = 0;
     if (!$value$plusargs("min_bad_images=%d", min_bad_images)) min_bad_images = 0;
     if (!$value$plusargs("min_duplicates=%d", min_duplicates)) min_duplicates = 0;
@@ -866,17 +1104,20 @@ module tb_rebuild_seq;
       fail($sformatf("%0d directory entries moved to a scanned copy", map_changes));
     $display("%s: %0d events replayed, %0d lines checked, %0d roots, %0d formats, %0d broken",
              test, events_applied, lines_checked, roots_seen, formats_seen, errors_seen);
+    $display("%s: %0d LPNs checked after the swaps, %0d hold a slot, %0d marked, %0d counts", test,
+             lpns_checked, entries_swapped, entries_trimmed, counts_checked);
     $display(
-        "%s: %0d images (%0d bad), %0d tokens scanned, %0d listed twice, %0d map copies, %0d entries moved",
+        "%s: %0d images (%0d bad), %0d tokens scanned, %0d listed twice, %0d map copies, %0d entries moved, %0d tokens past the map",
         test, images_seen, bad_images_seen, tokens_checked, duplicates_seen, map_copies_seen,
-        map_changes);
+        map_changes, tokens_dropped);
     if (errors == 0 && u_dram.errors == 0 && u_dut.u_journal.u_chk.failures == 0 &&
         u_dut.u_journal.u_read.u_chk.failures == 0 && u_dut.u_apply.u_chk.failures == 0 &&
-        u_dut.u_chk.failures == 0) begin
+        u_dut.u_chk.failures == 0 && u_dut.u_swap.u_chk.failures == 0 &&
+        u_dut.u_count.u_chk.failures == 0 && u_xlt.errors == 0) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");
-      $fatal(1, "%0d errors", errors + u_dram.errors + u_dut.u_apply.u_chk.failures);
+      $fatal(1, "%0d errors", errors + u_dram.errors + u_dut.u_apply.u_chk.failures + u_xlt.errors);
     end
     $finish;
   end

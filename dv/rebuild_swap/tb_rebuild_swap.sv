@@ -1,4 +1,4 @@
-// Swap bench: random scans, maps and trim lists, with the final map checked against a model of the rule.
+// Swap bench: random scans, maps and trim lists, with the final map checked against a rule model.
 module tb_rebuild_swap;
   import mm_pkg::*;
 
@@ -11,11 +11,15 @@ module tb_rebuild_swap;
   localparam int unsigned SLOT_BITS = 8;  // slot, die and page bits at this geometry
   localparam int unsigned SLOTS_PER_SB = 1 << SLOT_BITS;
   localparam longint unsigned DIR_BASE = 64'h01_0000_0000;
+  localparam longint unsigned BLK_BASE = 64'h02_0000_0000;
+  localparam int unsigned BLOCKS = SUPERBLOCKS * CHANNELS * WAYS * PLANES;
   localparam longint unsigned REBUILD_BASE = 64'h03_0000_0000;
   localparam int unsigned JOURNAL_SIZE = 8192;
   localparam longint unsigned TABLE_BASE = REBUILD_BASE + JOURNAL_SIZE + (1 << 20);
+  localparam frame_t READ_FRAME = frame_t'((REBUILD_BASE + JOURNAL_SIZE) >> 12);
   localparam int unsigned MAP_PAGES = 8;
   localparam int unsigned LPNS_PER_PAGE = 24;
+  localparam int unsigned LOGICAL_PAGES = MAP_PAGES * MM_ENTRIES_PER_MAP_PAGE;
 
   // Superblocks 0 to 5 are live and not scanned, 6 and 7 erased in the replay, 8 to 13 scanned,
   // 14 scanned and erased later in the replay, and 15 retired.
@@ -46,6 +50,7 @@ module tb_rebuild_swap;
   logic start;
   logic busy;
   logic done;
+  logic dropped;
   logic sb_read_valid;
   sb_t sb_read;
   rebuild_sb_t sb_state;
@@ -73,6 +78,21 @@ module tb_rebuild_swap;
   logic b_valid;
   dram_b_t b;
   journal_seq_t trim_count;
+  logic count_start;
+  logic count_busy;
+  logic count_done;
+  logic count_xlt_valid;
+  xlt_req_t count_xlt;
+  logic swap_xlt_ready;
+  logic count_xlt_ready;
+  logic model_xlt_valid;
+  xlt_req_t model_xlt;
+  logic swap_ar_valid;
+  logic swap_ar_ready;
+  dram_a_t swap_ar;
+  logic count_ar_valid;
+  logic count_ar_ready;
+  dram_a_t count_ar;
 
   // SETTINGS
   string test;
@@ -81,6 +101,9 @@ module tb_rebuild_swap;
   int unsigned interfere_percent;
   int unsigned relocate_weight;
   int unsigned trim_weight;
+  int unsigned past_map_count;  // damaged tokens per round
+  int unsigned past_map_planted;
+  int unsigned drop_pulses;
   int unsigned flash_ready_percent;
   int unsigned flash_latency;
 
@@ -91,6 +114,8 @@ module tb_rebuild_swap;
   entry_t expected[lpn_t];
   version_t page_stamp[int unsigned];
   int unsigned page_copy[int unsigned];
+  logic [31:0] directory_word[int unsigned];
+  bit recount;
   token_t scanned_tokens[lpn_t][$];
   ppa_t scanned_slots[lpn_t][$];
   logic [127:0] trim_list[$];
@@ -110,6 +135,7 @@ module tb_rebuild_swap;
       .PLANES         (PLANES),
       .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
       .SUPERBLOCKS    (SUPERBLOCKS),
+      .LOGICAL_PAGES  (LOGICAL_PAGES),
       .CONTEXTS       (CONTEXTS)
   ) u_dut (
       .clk                          (clk),
@@ -121,11 +147,12 @@ module tb_rebuild_swap;
       .start                        (start),
       .busy                         (busy),
       .done                         (done),
+      .dropped                      (dropped),
       .sb_read_valid                (sb_read_valid),
       .sb_read                      (sb_read),
       .sb_state                     (sb_state),
       .rebuild_xlt_req_valid        (xlt_req_valid),
-      .rebuild_xlt_req_ready        (xlt_req_ready),
+      .rebuild_xlt_req_ready        (swap_xlt_ready),
       .rebuild_xlt_req              (xlt_req),
       .xlt_rebuild_rsp_valid        (xlt_rsp_valid),
       .xlt_rebuild_rsp              (xlt_rsp),
@@ -134,29 +161,68 @@ module tb_rebuild_swap;
       .rebuild_sched_read           (flash_read),
       .sched_rebuild_read_done_valid(flash_done_valid),
       .sched_rebuild_read_done      (flash_done),
-      .rebuild_dram_ar_valid        (ar_valid),
-      .rebuild_dram_ar_ready        (ar_ready),
-      .rebuild_dram_ar              (ar),
+      .rebuild_dram_ar_valid        (swap_ar_valid),
+      .rebuild_dram_ar_ready        (swap_ar_ready),
+      .rebuild_dram_ar              (swap_ar),
       .dram_rebuild_r_valid         (r_valid),
       .dram_rebuild_r               (r)
   );
 
-  tb_rebuild_xlt #(
-      .CREDITS(CONTEXTS)
-  ) u_xlt (
+  // The recount runs after the swaps on the same map and DRAM, as step 7 follows step 6
+  mm_rebuild_count #(
+      .CHANNELS       (CHANNELS),
+      .WAYS           (WAYS),
+      .PLANES         (PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
+      .SUPERBLOCKS    (SUPERBLOCKS),
+      .LOGICAL_PAGES  (LOGICAL_PAGES),
+      .LOOKUPS        (16)
+  ) u_count (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .dir_base             (MM_DRAM_ADDR_W'(DIR_BASE)),
+      .blk_base             (MM_DRAM_ADDR_W'(BLK_BASE)),
+      .start                (count_start),
+      .busy                 (count_busy),
+      .done                 (count_done),
+      .rebuild_xlt_req_valid(count_xlt_valid),
+      .rebuild_xlt_req_ready(count_xlt_ready),
+      .rebuild_xlt_req      (count_xlt),
+      .xlt_rebuild_rsp_valid(xlt_rsp_valid),
+      .xlt_rebuild_rsp      (xlt_rsp),
+      .rebuild_dram_ar_valid(count_ar_valid),
+      .rebuild_dram_ar_ready(count_ar_ready),
+      .rebuild_dram_ar      (count_ar),
+      .dram_rebuild_r_valid (r_valid),
+      .dram_rebuild_r       (r),
+      .rebuild_dram_aw_valid(aw_valid),
+      .rebuild_dram_aw_ready(aw_ready),
+      .rebuild_dram_aw      (aw),
+      .rebuild_dram_w_valid (w_valid),
+      .rebuild_dram_w_ready (w_ready),
+      .rebuild_dram_w       (w),
+      .dram_rebuild_b_valid (b_valid),
+      .dram_rebuild_b       (b)
+  );
+
+  assign model_xlt_valid = count_busy ? count_xlt_valid : xlt_req_valid;
+  assign model_xlt = count_busy ? count_xlt : xlt_req;
+  assign swap_xlt_ready = xlt_req_ready && !count_busy;
+  assign count_xlt_ready = xlt_req_ready && count_busy;
+  assign ar_valid = count_busy ? count_ar_valid : swap_ar_valid;
+  assign ar = count_busy ? count_ar : swap_ar;
+  assign swap_ar_ready = ar_ready && !count_busy;
+  assign count_ar_ready = ar_ready && count_busy;
+
+  tb_rebuild_xlt u_xlt (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req_valid(xlt_req_valid),
+      .req_valid(model_xlt_valid),
       .req_ready(xlt_req_ready),
-      .req      (xlt_req),
+      .req      (model_xlt),
       .rsp_valid(xlt_rsp_valid),
       .rsp      (xlt_rsp)
   );
-
-  assign aw_valid = 1'b0;
-  assign aw = '0;
-  assign w_valid = 1'b0;
-  assign w = '0;
 
   tb_rebuild_dram u_dram (
       .clk     (clk),
@@ -190,6 +256,10 @@ module tb_rebuild_swap;
   function automatic void seen(string name);
     case_seen[name] = case_seen.exists(name) ? case_seen[name] + 1 : 1;
   endfunction
+
+  always @(posedge clk) begin
+    if (dropped) drop_pulses++;
+  end
 
   // APPLIER MODEL
   // Answers the superblock state one cycle after the read.
@@ -235,11 +305,12 @@ module tb_rebuild_swap;
         flash_reads++;
         if (sb_scanned(sb) || sb_erased(sb)) begin
           foreign_reads++;
-          fail($sformatf("flash read of slot %h, whose superblock %0d is scanned or erased",
-                         flash_read.ppa, sb));
+          fail(
+              $sformatf(
+              "flash read of slot %h, whose superblock %0d is scanned or erased", flash_read.ppa, sb
+              ));
         end
-        if (flash_read.whole_page || flash_read.dest != frame_t'((REBUILD_BASE + JOURNAL_SIZE) >> 12))
-        begin
+        if (flash_read.whole_page || flash_read.dest != READ_FRAME) begin
           fail($sformatf("token read of %h into frame %h", flash_read.ppa, flash_read.dest));
         end
       end
@@ -255,13 +326,13 @@ module tb_rebuild_swap;
         ppa_t ppa;
         ppa = flash_pending[chosen].ppa;
         flash_done_valid <= 1'b1;
-        flash_done.ctx <= flash_pending[chosen].ctx;
+        flash_done.ctx   <= flash_pending[chosen].ctx;
         if (flash.exists(ppa)) begin
           flash_done.status <= flash[ppa].status;
-          flash_done.token <= flash[ppa].status == FS_OK ? flash[ppa].token : '0;
+          flash_done.token  <= flash[ppa].status == FS_OK ? flash[ppa].token : '0;
         end else begin
           flash_done.status <= FS_ERASED;
-          flash_done.token <= '0;
+          flash_done.token  <= '0;
         end
         flash_pending.delete(chosen);
         flash_due.delete(chosen);
@@ -274,7 +345,9 @@ module tb_rebuild_swap;
     version_t version;
     do begin
       version = centre - version_t'(spread) + version_t'($urandom % (2 * spread + 1));
-    end while (used_version.exists(version));
+    end while (used_version.exists(
+        version
+    ));
     used_version[version] = 1;
     return version;
   endfunction
@@ -285,8 +358,15 @@ module tb_rebuild_swap;
       int unsigned slot = $urandom % SLOTS_PER_SB;
       if (plane_page) slot &= ~32'd3;
       ppa = ppa_t'((sb << SLOT_BITS) | slot);
-    end while (used_slot.exists(ppa) || (plane_page && (used_slot.exists(ppa + 1) ||
-               used_slot.exists(ppa + 2) || used_slot.exists(ppa + 3))));
+    end while (used_slot.exists(
+        ppa
+    ) || (plane_page && (used_slot.exists(
+        ppa + 1
+    ) || used_slot.exists(
+        ppa + 2
+    ) || used_slot.exists(
+        ppa + 3
+    ))));
     used_slot[ppa] = 1;
     if (plane_page) begin
       used_slot[ppa+1] = 1;
@@ -317,9 +397,8 @@ module tb_rebuild_swap;
   endfunction
 
   // RULE MODEL
-  // Written from the token rule and the trim step of the architecture. The token of a slot comes
-  // from the scan when its superblock was scanned and from flash otherwise, and a slot of a
-  // superblock erased in the replay counts as a slot of another LPN.
+  // The token of a slot comes from the scan when its superblock was scanned and from flash
+  // otherwise, and a slot of a superblock erased in the replay counts as a slot of another LPN.
   typedef enum {
     TARGET_SAME,
     TARGET_OTHER,
@@ -349,7 +428,7 @@ module tb_rebuild_swap;
     if (mm_entry_is_ppa(entry)) begin
       target_kind_e kind = target_of(entry.value, lpn, threshold);
       every = kind == TARGET_OTHER;
-      none = kind == TARGET_UNREAD;
+      none  = kind == TARGET_UNREAD;
     end
     foreach (scanned_tokens[lpn][index]) begin
       version_t version = scanned_tokens[lpn][index].version;
@@ -371,8 +450,11 @@ module tb_rebuild_swap;
       version_t target_version;
       if (kind == JR_UNC && unc.map) continue;
       if (subject != lpn || version <= stamp) continue;
-      if (mm_entry_is_ppa(entry) && target_of(entry.value, lpn, target_version) == TARGET_SAME &&
-          target_version > version) begin
+      if (mm_entry_is_ppa(
+              entry
+          ) && target_of(
+              entry.value, lpn, target_version
+          ) == TARGET_SAME && target_version > version) begin
         continue;
       end
       entry = kind == JR_UNC ? MM_ENTRY_UNC : MM_ENTRY_UNMAPPED;
@@ -388,6 +470,7 @@ module tb_rebuild_swap;
     expected.delete();
     page_stamp.delete();
     page_copy.delete();
+    directory_word.delete();
     scanned_tokens.delete();
     scanned_slots.delete();
     trim_list.delete();
@@ -422,6 +505,7 @@ module tb_rebuild_swap;
         seen("no copy");
       end
       poke_word(DIR_BASE + page * 4, word);
+      directory_word[page] = word;
     end
 
     // LPNs, each with its first entry, scanned tokens and trims
@@ -436,7 +520,7 @@ module tb_rebuild_swap;
         if (page_stamp[page] == '0) pick = page_copy[page] == 8 ? 0 : 1;
         lpns.push_back(lpn);
         scanned_tokens[lpn] = {};
-        scanned_slots[lpn] = {};
+        scanned_slots[lpn]  = {};
         case (pick)
           0: begin
             start_entry[lpn] = MM_ENTRY_UNMAPPED;
@@ -453,14 +537,16 @@ module tb_rebuild_swap;
           3, 4: begin
             // An older write of the LPN outside the scanned set
             ppa_t old = free_slot(random_sb(0), 0);
-            put_slot(old, FS_OK, '{kind: TOKEN_DATA, id: lpn, version: new_version(stamp - 50, 40)});
+            put_slot(old, FS_OK,
+                     '{kind: TOKEN_DATA, id: lpn, version: new_version(stamp - 50, 40)});
             start_entry[lpn] = '{wb: 1'b0, value: old};
             seen("older write in flash");
           end
           5: begin
             // A slot that now holds another LPN
             ppa_t old = free_slot(random_sb(0), 0);
-            put_slot(old, FS_OK, '{kind: TOKEN_DATA, id: lpn + 1, version: new_version(stamp, 40)});
+            put_slot(old, FS_OK,
+                     '{kind: TOKEN_DATA, id: lpn + 1, version: new_version(stamp, 40)});
             start_entry[lpn] = '{wb: 1'b0, value: old};
             seen("slot of another LPN");
           end
@@ -478,7 +564,7 @@ module tb_rebuild_swap;
           end
           8: begin
             // A write of the LPN in a scanned superblock, which the scan reports as a token too
-            ppa_t old = free_slot(random_sb(1), 0);
+            ppa_t   old = free_slot(random_sb(1), 0);
             token_t token = '{kind: TOKEN_DATA, id: lpn, version: new_version(stamp - 20, 15)};
             put_slot(old, FS_OK, token);
             scanned_tokens[lpn].push_back(token);
@@ -495,8 +581,8 @@ module tb_rebuild_swap;
           default: begin
             // Relocated by GC after the checkpoint with its version, and the victim erased in
             // the replay while its data is still in flash (DR-20)
-            ppa_t old = free_slot(($urandom % 3 == 0) ? 15 : 6 + $urandom % 2, 0);
-            ppa_t moved = free_slot(random_sb(1), 0);
+            ppa_t   old = free_slot(($urandom % 3 == 0) ? 15 : 6 + $urandom % 2, 0);
+            ppa_t   moved = free_slot(random_sb(1), 0);
             token_t token = '{kind: TOKEN_DATA, id: lpn, version: new_version(stamp - 30, 20)};
             put_slot(old, FS_OK, token);
             put_slot(moved, FS_OK, token);
@@ -507,7 +593,7 @@ module tb_rebuild_swap;
           end
         endcase
         for (int unsigned count = 0; count < tokens; count++) begin
-          ppa_t slot = free_slot(random_sb(1), 0);
+          ppa_t   slot = free_slot(random_sb(1), 0);
           token_t token = '{kind: TOKEN_DATA, id: lpn, version: new_version(stamp, 60)};
           put_slot(slot, FS_OK, token);
           scanned_tokens[lpn].push_back(token);
@@ -540,6 +626,15 @@ module tb_rebuild_swap;
       poke_entry(REBUILD_BASE + index * 16, trim_list[index]);
     end
     trim_count = journal_seq_t'(trim_list.size());
+
+    // Damaged tokens whose LPN lies past the map, the last one at the highest LPN
+    for (int unsigned count = 0; count < past_map_count; count++) begin
+      lpn_t lpn = (count == past_map_count - 1) ? lpn_t'(32'h7FFF_FFFF) :
+          lpn_t'(LOGICAL_PAGES + $urandom % (32'h7FFF_FFFF - LOGICAL_PAGES));
+      put_slot(free_slot(random_sb(1), 0), FS_OK,
+               '{kind: TOKEN_DATA, id: lpn, version: new_version(version_base, 60)});
+      past_map_planted++;
+    end
 
     // Token table of the scanned superblocks. Slots with nothing read erased.
     for (int unsigned sb = 8; sb <= 14; sb++) begin
@@ -577,11 +672,13 @@ module tb_rebuild_swap;
   // An interfering swap installs a token that the model would also install on the way to its
   // result, so the expected map does not change.
   function automatic bit interference_allowed(lpn_t lpn, int unsigned pick);
-    entry_t entry = start_entry[lpn];
+    entry_t   entry = start_entry[lpn];
     version_t version = scanned_tokens[lpn][pick].version;
     version_t target;
     if (!mm_entry_is_ppa(entry)) return version > page_stamp[mm_lpn_mpn(lpn)];
-    case (target_of(entry.value, lpn, target))
+    case (target_of(
+        entry.value, lpn, target
+    ))
       TARGET_OTHER: return 1;
       TARGET_SAME: return version > target;
       default: return 0;
@@ -590,20 +687,94 @@ module tb_rebuild_swap;
 
   task automatic check_round(int unsigned round);
     foreach (lpns[index]) begin
-      lpn_t lpn = lpns[index];
+      lpn_t   lpn = lpns[index];
       entry_t final_entry = u_xlt.entry_of(lpn);
       if (final_entry != expected[lpn]) begin
-        fail($sformatf("round %0d: LPN %0d ends at %h, expected %h (started at %h, %0d tokens)",
-                       round, lpn, final_entry, expected[lpn], start_entry[lpn],
-                       scanned_tokens[lpn].size()));
+        fail($sformatf(
+             "round %0d: LPN %0d ends at %h, expected %h (started at %h, %0d tokens)",
+             round,
+             lpn,
+             final_entry,
+             expected[lpn],
+             start_entry[lpn],
+             scanned_tokens[lpn].size()
+             ));
       end
       if (final_entry != start_entry[lpn]) seen("entry changed");
-      if (final_entry == MM_ENTRY_UNMAPPED && start_entry[lpn] != MM_ENTRY_UNMAPPED) seen("trimmed");
+      if (final_entry == MM_ENTRY_UNMAPPED && start_entry[lpn] != MM_ENTRY_UNMAPPED)
+        seen("trimmed");
       if (final_entry == MM_ENTRY_UNC && start_entry[lpn] != MM_ENTRY_UNC) seen("marked");
     end
     foreach (u_xlt.map[lpn]) begin
       if (!expected.exists(lpn)) fail($sformatf("round %0d: LPN %0d was touched", round, lpn));
     end
+    foreach (u_xlt.lookups_of[lpn]) begin
+      if (lpn >= LOGICAL_PAGES) fail($sformatf("round %0d: lookup of LPN 0x%0h", round, lpn));
+    end
+  endtask
+
+  // RECOUNT
+  // Block b is superblock b / 4 and die b mod 4 at this geometry. Every entry with a PPA counts one
+  // and every directory copy four.
+  function automatic int unsigned block_of(ppa_t ppa);
+    return (int'(ppa) >> SLOT_BITS) * CHANNELS * WAYS * PLANES + ((int'(ppa) >> 2) % (CHANNELS * WAYS));
+  endfunction
+
+  task automatic run_recount(int unsigned round);
+    int unsigned tally[BLOCKS];
+    logic [52:0] kept[BLOCKS];
+    longint unsigned total = 0;
+    longint unsigned expected_total = 0;
+    int unsigned done_pulses = 0;
+    foreach (tally[block]) tally[block] = 0;
+    foreach (u_xlt.map[lpn]) begin
+      if (mm_entry_is_ppa(u_xlt.map[lpn])) tally[block_of(u_xlt.map[lpn].value)]++;
+    end
+    foreach (directory_word[page]) begin
+      if (mm_entry_is_ppa(entry_t'(directory_word[page]))) begin
+        tally[block_of(ppa_t'(directory_word[page]))] += 4;
+      end
+    end
+    for (int unsigned block = 0; block < BLOCKS; block++) begin
+      logic [255:0] line = u_dram.peek(BLK_BASE + (block / 4) * 32);
+      logic [ 63:0] entry = {$urandom, $urandom};
+      line[(block%4)*64+:64] = entry;
+      kept[block] = entry[52:0];
+      u_dram.poke(BLK_BASE + (block / 4) * 32, line);
+      expected_total += tally[block];
+    end
+    @(posedge clk);
+    count_start <= 1'b1;
+    @(posedge clk);
+    count_start <= 1'b0;
+    for (int unsigned cycle = 0; cycle < 2000000; cycle++) begin
+      @(posedge clk);
+      if (count_done) done_pulses++;
+      if (done_pulses > 0 && !count_busy) break;
+    end
+    repeat (5) @(posedge clk);
+    if (done_pulses != 1) fail($sformatf("round %0d: %0d recount done pulses", round, done_pulses));
+    if (!u_xlt.quiet() || !u_dram.quiet())
+      fail($sformatf("round %0d: recount traffic left", round));
+    for (int unsigned block = 0; block < BLOCKS; block++) begin
+      logic [255:0] line = u_dram.peek(BLK_BASE + (block / 4) * 32);
+      logic [ 63:0] entry = line[(block%4)*64+:64];
+      total += entry[63:53];
+      if (entry[63:53] != tally[block] || entry[52:0] != kept[block]) begin
+        fail($sformatf(
+             "round %0d: block %0d entry %h, expected count %0d over %h",
+             round,
+             block,
+             entry,
+             tally[block],
+             kept[block]
+             ));
+      end
+    end
+    if (total != expected_total) begin
+      fail($sformatf("round %0d: counts sum to %0d, expected %0d", round, total, expected_total));
+    end
+    seen("recounted");
   endtask
 
   // TEST
@@ -616,6 +787,7 @@ module tb_rebuild_swap;
     if (!$value$plusargs("interfere=%d", interfere_percent)) interfere_percent = 0;
     if (!$value$plusargs("relocate=%d", relocate_weight)) relocate_weight = 2;
     if (!$value$plusargs("trims=%d", trim_weight)) trim_weight = 2;
+    if (!$value$plusargs("past_map=%d", past_map_count)) past_map_count = 0;
     if (!$value$plusargs("flash_ready=%d", flash_ready_percent)) flash_ready_percent = 100;
     if (!$value$plusargs("flash_latency=%d", flash_latency)) flash_latency = 80;
     if (!$value$plusargs("xlt_ready=%d", u_xlt.ready_percent)) u_xlt.ready_percent = 100;
@@ -625,8 +797,12 @@ module tb_rebuild_swap;
     if (!$value$plusargs("read_latency=%d", u_dram.read_latency)) u_dram.read_latency = 40;
     process::self().srandom(seed);
     version_base = 48'h1000_0000;
+    past_map_planted = 0;
+    drop_pulses = 0;
     start = 1'b0;
+    count_start = 1'b0;
     trim_count = '0;
+    recount = $test$plusargs("recount");
 
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -652,21 +828,35 @@ module tb_rebuild_swap;
         fail($sformatf("round %0d: traffic left after done", round));
       end
       check_round(round);
+      if (recount) run_recount(round);
     end
 
-    $display("%s: %0d lookups, %0d swaps, %0d won, %0d lost, %0d flash reads", test,
-             u_xlt.lookups, u_xlt.swaps, u_xlt.swaps_won, u_xlt.swaps - u_xlt.swaps_won,
-             flash_reads);
+    $display("%s: %0d lookups, %0d swaps, %0d won, %0d lost, %0d flash reads", test, u_xlt.lookups,
+             u_xlt.swaps, u_xlt.swaps_won, u_xlt.swaps - u_xlt.swaps_won, flash_reads);
     foreach (case_seen[name]) $display("  %s: %0d", name, case_seen[name]);
+    $display("%s: %0d tokens past the map planted, %0d dropped", test, past_map_planted,
+             drop_pulses);
+    if (drop_pulses != past_map_planted) fail("dropped tokens differ from those planted");
     if (interfere_percent > 0 && u_xlt.swaps == u_xlt.swaps_won) fail("no swap was lost");
     if (flash_reads == 0) fail("no slot was read from flash");
     if (!case_seen.exists("entry changed")) fail("no entry changed");
     if ($test$plusargs("every_case")) begin
-      string cases[$] = '{"first entry unmapped", "first entry uncorrectable",
-                          "first entry in the write buffer", "older write in flash",
-                          "slot of another LPN", "slot reads erased", "slot reads uncorrectable",
-                          "scanned write", "scanned slot unreadable or erased", "relocated",
-                          "copy scanned", "copy in flash", "copy unreadable", "no copy"};
+      string cases[$] = '{
+          "first entry unmapped",
+          "first entry uncorrectable",
+          "first entry in the write buffer",
+          "older write in flash",
+          "slot of another LPN",
+          "slot reads erased",
+          "slot reads uncorrectable",
+          "scanned write",
+          "scanned slot unreadable or erased",
+          "relocated",
+          "copy scanned",
+          "copy in flash",
+          "copy unreadable",
+          "no copy"
+      };
       foreach (cases[index]) begin
         if (!case_seen.exists(cases[index])) fail($sformatf("case never drawn: %s", cases[index]));
       end

@@ -103,7 +103,7 @@ module tb_rebuild_xlt
             swaps++;
             if (answer.entry == taken.expected) begin
               map[taken.lpn] = taken.value;
-              answer.cas_ok = 1'b1;
+              answer.cas_ok  = 1'b1;
               swaps_won++;
             end
           end
