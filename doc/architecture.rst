@@ -2209,9 +2209,6 @@ bits of mm_mshr. Such a write-back still counts in the reserve, since every
 way is counted there once, but a way dirtied again after its visit can be
 written back a second time in the same checkpoint.
 
-The rebuild is built only in part (see `Rebuild unit structure`_), and nothing
-loads an image yet.
-
 Rebuild
 -------
 
@@ -2225,14 +2222,17 @@ Rebuild
 4. The map-page tokens among them are applied to the directory first (DR-13).
    For each map page the copy with the highest stamp wins, and a scanned copy
    wins a tie against the copy the directory names.
-5. Each data token is checked against the map by the token rule below.
-6. The valid counts of every superblock and block are recomputed from the
-   rebuilt map (DR-14). Each entry that holds a PPA counts one slot of its
-   block, and each directory entry counts four. The counts of one window of
-   blocks are kept on chip, so the map is read once per window (see
-   `Recount`_).
-7. The version counter is set one above the highest of the start record's
+5. The version counter is set one above the highest of the start record's
    value, every replayed version and every token and stamp scanned (DR-22).
+6. The valid counts of every superblock and block are recomputed from the map
+   that steps 1 to 4 left (DR-14). Each entry that holds a PPA counts one slot
+   of its block, and each directory entry counts four. The counts of one
+   window of blocks are kept on chip, so the map is read once per window (see
+   `Recount`_).
+7. Each data token is checked against the map by the token rule below. A
+   token that wins is applied as a compare-and-swap, which moves the valid
+   counts from the old slot to the new one like any other, so the counts stay
+   those of the rebuilt map.
 8. The front end replays the trims and ring slots it kept, in order (see
    `Trims and the write buffer`_).
 
@@ -2265,15 +2265,16 @@ freed is replayed by the front end.
 Rebuild unit structure
 ----------------------
 
-The rebuild is its own unit, mm_rebuild. It runs only while the rest of the
-block is idle, so it borrows three paths that already exist instead of adding
-its own.
+The rebuild is its own unit, mm_rebuild. It runs while no command, GC or
+checkpoint runs, so it borrows paths that already exist instead of adding its
+own.
 
-- Journal reads and the writes of the rebuild region use DRAM client 6, the
-  client of mm_ckpt. mm_ckpt writes nothing during a rebuild, so the client's
-  ports are switched to mm_rebuild while it is busy. Client 6 then needs a
-  read budget of 16, which the journal reads and the line reads of the
-  applier share.
+- Every DRAM read of the rebuild uses DRAM client 6, the client of mm_ckpt,
+  which never reads. Client 6 has a read budget of 16, which the steps share.
+- The DRAM writes of steps 1 to 4 also use client 6, because mm_ckpt writes
+  nothing until the journal head is handed over. After the hand-over the
+  recount writes through the write channel of the GC client (client 5), which
+  mm_gc leaves idle while ``CTRL.enable`` is clear.
 - Image and token reads go out on the GC read path of mm_sched
   (``gc_sched_read``) as one-slot reads. The token comes back in the flash
   status. mm_gc asks for no victim while ``CTRL.enable`` is clear, so the path
@@ -2340,6 +2341,15 @@ its own.
      - out
      - 1
      - selects the shared paths and holds the command port
+   * - ``rebuild_ckpt_lent``
+     - out
+     - 1
+     - the write channel of client 6 serves the rebuild, from the start to the
+       hand-over
+   * - ``rebuild_mshr_hold``
+     - out
+     - 1
+     - no write-back may start, from the start until mm_blk has loaded
    * - ``blk_rebuild_sb_read_valid``, ``blk_rebuild_sb_read``,
        ``rebuild_blk_sb_state``
      - in, in, out
@@ -2362,19 +2372,18 @@ its own.
 
 mm_rebuild takes the geometry parameters of mm_top (``CHANNELS``, ``WAYS``,
 ``PLANES``, ``PAGES_PER_BLOCK``, ``SUPERBLOCKS`` and ``LOGICAL_PAGES``). The
-three pulses toward mm_blk, mm_ckpt and mm_xlt come once per rebuild, the load
-after the recount and the other two in the cycle before ``rebuild_busy``
-falls, with their values held until the next start. A rebuild that ends on an
-inconsistent journal sends no pulse.
+three pulses toward mm_blk, mm_ckpt and mm_xlt come once per rebuild. The head
+and version pulses come together at the hand-over after the map-page step, and
+the load after the recount. Their values are held until the next start. A
+rebuild that ends on an inconsistent journal sends no pulse.
 
 The unit contains the sequence itself, the muxing of its shared ports by step
-(``mm_rebuild_ports``), the journal side
-(``mm_rebuild_journal``), the image load (``mm_rebuild_image``), the replay
-applier (``mm_rebuild_apply``), the token scan (``mm_rebuild_scan``) and the
-map-page step (``mm_rebuild_maps``). The token and trim swaps
-(``mm_rebuild_swap``, which holds the token rule ``mm_rebuild_token``) and the
-recount (``mm_rebuild_count``) are built with unit benches of their own, but
-the sequence does not run them yet. The steps run in this order.
+(``mm_rebuild_ports``), the journal side (``mm_rebuild_journal``), the image
+load (``mm_rebuild_image``), the replay applier (``mm_rebuild_apply``), the
+token scan (``mm_rebuild_scan``), the map-page step (``mm_rebuild_maps``), the
+directory copy (``mm_rebuild_copy``), the recount (``mm_rebuild_count``) and
+the token and trim swaps (``mm_rebuild_swap``, which holds the token rule
+``mm_rebuild_token``). The steps run in this order.
 
 1. The journal side reads the journal and finds the head and the latest
    complete root (see below). It replays the records from the start record of
@@ -2390,22 +2399,47 @@ the sequence does not run them yet. The steps run in this order.
    superblock that appears twice in the list is read once.
 4. The map-page tokens are applied to the directory, the highest stamp winning
    (DR-13). A token whose page number lies past the directory is dropped.
-5. The data tokens are judged by the token rule (R2-1) and applied as swaps.
+5. The directory is copied into the rebuild region (see `Directory copy`_).
+6. At the hand-over ``rebuild_ckpt_head_set`` and ``rebuild_xlt_version_set``
+   are pulsed together, and the write channel of client 6 goes back to
+   mm_ckpt. The journal writer then goes on after the head, and every stamp
+   that mm_xlt hands out from here lies above the versions the rebuild saw
+   (DR-22).
+7. The valid counts are recomputed from the map that steps 1 to 4 left (DR-14)
+   and written into the block table, and mm_blk loads its superblock table
+   from it. Write-backs are held until the load is done, so the recount sees a
+   directory that nothing changes, and no map program asks mm_blk for a
+   superblock before its pool is loaded.
+8. The data tokens are judged by the token rule (R2-1) and applied as swaps.
    A token whose LPN lies past the map is dropped without a lookup.
-   The rule takes the stamp of the map-page copy that the directory names, and
-   the token of the slot the entry points to, from the rebuild region or from a
-   flash read when that slot lies outside the scanned set.
-6. The kept trims and marks that are newer than the stamp of their map-page
+   The rule takes the stamp of the map-page copy that the directory copy
+   names, and the token of the slot the entry points to, from the rebuild
+   region or from a flash read when that slot lies outside the scanned set.
+9. The kept trims and marks that are newer than the stamp of their map-page
    copy are applied in journal order. Each is a swap that wins when the entry
    holds no PPA or points to a slot whose token is older than the trim. This
    has the same effect as the trim condition of the token rule, because a
-   token never overrides a trim that is applied after it, so step 5 can leave
-   the trim input of the rule unused.
-7. The valid counts are recomputed from the map (DR-14) and written into the
-   block table, and mm_blk loads its superblock table from it. The version
-   counter of mm_xlt is set above every version the rebuild saw (DR-22).
-8. ``STATUS.rebuild_done`` is set. Software then sets ``CTRL.enable`` and the
-   front end replays its kept trims and ring slots (R2-6) as ordinary commands.
+   token never overrides a trim that is applied after it, so step 8 can leave
+   the trim input of the rule unused. A trim or mark whose entry already
+   holds its value is dropped, so that it dirties no map page.
+10. ``STATUS.rebuild_done`` is set. Software then sets ``CTRL.enable`` and the
+    front end replays its kept trims and ring slots (R2-6) as ordinary
+    commands.
+
+During steps 8 and 9 the block runs as it does for host traffic, except that
+GC and checkpoints stay off because ``CTRL.enable`` is clear. Each swap dirties
+its map page, mm_mshr writes dirty pages back when a set needs a clean way or
+passes ``DIRTY_WAYS``, and mm_gtd, mm_alloc and mm_blk journal each write-back
+with its ``JR_DIR_DELTA`` and the opens and closes of the map stream. mm_blk
+moves the valid counts for every swap and every write-back through its usual
+deltas. The counts it loaded in step 7 were exact for the map at that point,
+so they stay exact, and no count can fall below zero.
+
+We recount before the swaps rather than after them. A recount after the swaps
+would need every dirty page written back first, so that no write-back changes
+the map under it, and a second load of the counts into an mm_blk that already
+serves map programs and holds an open map superblock. The order above needs
+neither, and mm_blk loads once, as after a rebuild without swaps.
 
 ``rebuild_busy`` is high from the start pulse until done. ``STATUS.ready``, and
 with it the command port, stays low while it is high, in the same way as during
@@ -2432,44 +2466,102 @@ scan and the hand-over, and an inconsistent journal ends the rebuild after the
 journal side with no other step. The replay ends when the journal side is done
 and the applier has every write response.
 
-The token scan and the map-page step follow the replay. Steps 5 to 7 are to
-run between the map-page step and the load of mm_blk, and until the sequence
-starts them it goes straight on to the load. ``rebuild_blk_load`` is then pulsed and
-answered by ``blk_rebuild_load_done``, after which ``rebuild_ckpt_head_set``
-and ``rebuild_xlt_version_set`` are pulsed together and done is set. The lookup
-port is tied off. A start while ``CTRL.enable`` is set or a rebuild runs is
-ignored. mm_csr ignores a start during a format, because the unit does not see the
-format.
+The token scan, the map-page step and the directory copy follow the replay.
+The hand-over takes one cycle, and the recount starts in the next. Once the
+recount has every write response ``rebuild_blk_load`` is pulsed, and
+``blk_rebuild_load_done`` starts the swaps. Done is set when the swap step is
+no longer busy. Each step after the hand-over is started by a one-cycle pulse.
+The swap step reads the superblock states through the applier's read port and
+takes the applier's trim count as the length of the trim list. A start while
+``CTRL.enable`` is set or a rebuild runs is ignored. mm_csr ignores a start
+during a format, because the unit does not see the format.
 
-Each step owns the GC read path alone and has every answer before the next
-step starts, so no read context is shared between them. DRAM writes carry AXI
-id 0 from the applier, 1 from the token scan and 2 from the map-page step,
-and reads carry id 0 from the journal side, 64 from the applier and 65 from
-the map-page step. Responses are routed by id.
+Each step owns the GC read path, the lookup port and the DRAM read address
+and write channels alone, and has every answer before the next step starts,
+so no read context is shared between them. Responses are routed by id, and
+every step has ids of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step
+     - DRAM read id
+     - DRAM write id
+   * - Journal side
+     - 0
+     - none
+   * - Replay applier
+     - 64
+     - 0
+   * - Token scan
+     - none
+     - 1
+   * - Map-page step
+     - 65
+     - 2
+   * - Directory copy
+     - 69
+     - 4
+   * - Recount
+     - 68
+     - 3, on client 5
+   * - Swaps (trim and token stream, slot facts)
+     - 66, 67
+     - none
 
 Rebuild in mm_top
 ~~~~~~~~~~~~~~~~~
 
-mm_top selects the three lent paths with ``rebuild_busy``. While it is high,
-the address and data channels of DRAM client 6 come from mm_rebuild and its
-read data and write responses go to it. The GC read path to mm_sched and the
-GC lookup path to mm_xlt are switched in the same way, requests and answers
-alike. Steering the answers by the same signal is safe because the rebuild
-holds every answer it waits for before ``rebuild_busy`` falls, and the owners
-of the paths ask for nothing while it is high. mm_gc picks no victim while
-``CTRL.enable`` is clear, and mm_ckpt accepts no record because no producer
-runs. The top checker asserts both, together with a closed command port.
+mm_top steers the lent paths as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Path
+     - Lent while
+     - Owner otherwise
+   * - DRAM client 6, read address and data
+     - ``rebuild_busy``
+     - mm_ckpt (never reads)
+   * - DRAM client 6, write address, data and response
+     - ``rebuild_ckpt_lent``
+     - mm_ckpt
+   * - DRAM client 5, write address, data and response
+     - ``rebuild_busy`` and not ``rebuild_ckpt_lent``
+     - mm_gc
+   * - GC read path to mm_sched, requests and answers
+     - ``rebuild_busy``
+     - mm_gc
+   * - GC lookup path to mm_xlt, requests and answers
+     - ``rebuild_busy``
+     - mm_gc
+
+Steering the answers by the same signal as the requests is safe because the
+rebuild holds every answer it waits for before the signal falls, and the
+owners of the paths ask for nothing while it is high. mm_gc picks no victim
+while ``CTRL.enable`` is clear, and before the hand-over mm_ckpt accepts no
+record because no producer runs. The top checker asserts both, together with
+a closed command port.
+
+mm_top also ORs ``rebuild_mshr_hold`` into the reserve input of mm_mshr
+(``ckpt_mshr_reserve``). With no write-back on request running, that starts
+no write-back at all. A miss that finds no clean way then waits like a miss at
+the journal reserve, which during the recount can only happen in a set whose
+every way holds an uncorrectable page.
 
 Client 6 has a read budget of 16. It lies outside the total of 128 that the
-other budgets share, because client 6 reads only during a rebuild, when no
-other client reads.
+other budgets share, because the other clients read little during a rebuild.
+The port still takes at most 128 reads, so during the swaps the reads of the
+rebuild can only delay the fills and write-backs of the other clients.
 
 mm_gtd and mm_blk run the same format for ``rebuild_gtd_format`` and
 ``rebuild_blk_format`` as for the register, and answer each requester with a
 done pulse of its own. The journal clear of mm_ckpt follows the register
 request only.
 
-The pulses at the end of a rebuild are taken as follows.
+The pulses of the hand-over and the load are taken as follows.
 
 - ``rebuild_ckpt_head_set`` loads the head sequence number, the head slot and
   the tail of the journal writer in mm_ckpt, and the fill becomes their
@@ -2667,10 +2759,26 @@ Copies are taken one at a time, so a later copy of a page always sees the
 entry that an earlier one wrote. The cost is about four DRAM round trips per
 copy, and about one flash read more when the named copy lies outside the scan.
 
+Directory copy
+~~~~~~~~~~~~~~
+
+``mm_rebuild_copy`` copies the directory into the rebuild region, after the
+map-token list (see "Rebuild region" in ``interface.rst``). It reads one burst
+of up to 16 beats into a buffer, writes it out and waits for the response
+before the next. At the default geometry that is 3,577 bursts of two DRAM
+round trips each, about 2 ms.
+
+The swaps need the stamp of the copy that the directory named after the
+map-page step. Once the swaps run, a write-back points the live directory at a
+copy written during the rebuild. Its stamp does not separate the tokens that
+the swaps still have to apply from the older ones, and its superblock is one
+that the replay left free, which the swap step takes as erased. The swap step
+therefore reads its directory words from the copy.
+
 Token and trim swaps
 ~~~~~~~~~~~~~~~~~~~~
 
-``mm_rebuild_swap`` runs steps 5 and 6. It first reads the state of every
+``mm_rebuild_swap`` runs steps 8 and 9 above. It first reads the state of every
 superblock from the applier and writes a RAM of ``SUPERBLOCKS`` entries with
 the scan mark, the scan index and an erased bit, which is set for a superblock
 whose last event in the replay left it free or retired. A second RAM maps each
@@ -2690,10 +2798,10 @@ stamp and the target token. A context moves through these steps:
    token at once (DR-20), a scanned one a read of its token-table entry, and
    any other a one-slot flash read into read frame 0. A read of status 4 also
    gives a pad token, and status 3 leaves the target unreadable.
-3. An entry without a PPA needs the stamp instead. The directory word of the
-   map page is read, and the token of the copy it names is found as in step 2.
-   A directory entry that is unmapped or lost, and a copy that cannot be read
-   as a map token, give stamp 0.
+3. An entry without a PPA needs the stamp instead. The word of the map page in
+   the directory copy is read, and the token of the copy it names is found as
+   in step 2. A directory entry that is unmapped or lost, and a copy that
+   cannot be read as a map token, give stamp 0.
 4. The judge is ``mm_rebuild_token`` with the trim input unused.
 5. A verdict other than keep is applied as an ``XOP_CAS`` from the entry the
    token was judged against to its slot. A lost swap takes the entry that beat
@@ -2710,23 +2818,23 @@ return in order and are matched with a tag queue of 16. The base of a read is
 added in the cycle after its grant.
 
 Trims and marks run one at a time in context 0, in journal order. A trim first
-gets its stamp and is dropped unless it is newer. It is then looked up and
-wins unless the entry's slot holds a newer write of the LPN, in which case it
-is dropped. A trim writes 0x7FFF_FFFF and a data mark 0x7FFF_FFFE, with the
-same compare-and-swap and retry as a token. The token of the entry's slot is
-read only from the token table. A slot outside the scanned set, or one that
-cannot be read, can only hold the entry of the map-page copy, whose writes are
-all older than the stamp and so older than the trim. A ``JR_UNC`` with the map
-flag is skipped, because the next load of that map page reads it
-uncorrectable again.
+gets its stamp and is dropped unless it is newer. It is then looked up and wins
+unless the entry already holds its value or the entry's slot holds a newer
+write of the LPN, in which case it is dropped. A trim writes 0x7FFF_FFFF and a
+data mark 0x7FFF_FFFE, with the same compare-and-swap and retry as a token. The
+token of the entry's slot is read only from the token table. A slot outside the
+scanned set, or one that cannot be read, can only hold the entry of the
+map-page copy, whose writes are all older than the stamp and so older than the
+trim. A ``JR_UNC`` with the map flag is skipped, because the next load of that
+map page reads it uncorrectable again.
 
 Recount
 ~~~~~~~
 
-``mm_rebuild_count`` runs step 7. It holds the valid counts of a window of
-65,536 blocks in a counter RAM, four 11-bit counts per word, so one word
-matches one 32-byte line of the block table. Each pass covers the next window
-and works in three phases:
+``mm_rebuild_count`` runs the recount (step 7 above). It holds the valid counts
+of a window of 65,536 blocks in a counter RAM, four 11-bit counts per word, so
+one word matches one 32-byte line of the block table. Each pass covers the next
+window and works in three phases:
 
 1. The directory is read in bursts, and every entry that holds a PPA adds four
    to its block.
@@ -2743,10 +2851,11 @@ word. The counter RAM is cleared once at the start. Reads use id 68 and writes
 id 3.
 
 We look the entries up through mm_xlt, rather than read the map pages, because
-the swaps of steps 5 and 6 leave their changes in the map cache, whose slots
-are internal to mm_xlt. A window of 65,536 blocks takes a counter RAM of
-720 Kbit. The default geometry has 2,097,152 blocks, so the recount takes 32
-passes, and every map page is read once per pass.
+mm_xlt already checks every page it loads against its map-page token and takes
+a page that fails as uncorrectable. The recount runs before the swaps, so it
+counts the map that steps 1 to 4 left. A window of 65,536 blocks takes a
+counter RAM of 720 Kbit. The default geometry has 2,097,152 blocks, so the
+recount takes 32 passes, and every map page is read once per pass.
 
 Rebuild time
 ~~~~~~~~~~~~
@@ -2778,17 +2887,25 @@ read and 667 MB/s per channel. They have not been measured.
      - 1.4 s to 49 s
      - four DRAM round trips of 250 ns per token over 32 contexts, or a flash
        read when the entry's slot lies outside the scan
-   * - trim swaps
-     - up to 40 us per trim
-     - one trim at a time, with a flash read for a stamp outside the scan
+   * - directory copy, 57,221 beats
+     - about 2 ms
+     - one burst of 16 beats at a time, two DRAM round trips per burst
    * - recount, 32 passes
      - at least 141 s
      - one lookup per cycle, 1.875 billion per pass
+   * - trim swaps
+     - up to 40 us per trim
+     - one trim at a time, with a flash read for a stamp outside the scan
+   * - write-backs of the swaps, up to 65,536 map pages
+     - up to 0.4 s
+     - 64 write-backs in flight and a 390 us program
 
 A scanned map superblock holds up to 131,072 copies, so the map-page step
 adds between 0.13 s and 5 s for each one (see ``known_issues.rst``). The
 recount dominates. With it the rebuild takes at least 160 s, plus the share of
-the map-page step and of the swaps.
+the map-page step and of the swaps. The write-backs overlap the swaps, and
+their bound assumes that only the pages dirty at the cut (at most the 65,536
+ways within ``CACHE_LIMIT``) change.
 
 Replay applier
 ~~~~~~~~~~~~~~

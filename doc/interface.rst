@@ -195,9 +195,7 @@ accepted before the flush:
 After a rebuild, each such LPN reads as its write or trim, or as a later one.
 Map entries newer than the last full checkpoint come back through the token
 scan, trims through the journal, and unreleased write-buffer slots through the
-replay of the front end. The rebuild runs only its replay so far (see
-``known_issues.rst``), so in this landing a flush guarantees the journal and
-write-buffer contents above and not yet a readable map.
+replay of the front end.
 
 A write goes to the host-cold stream when ``hint_cold`` is set or ``count`` is
 at least ``COLD_PAGES``, and to the host-hot stream otherwise. The stream changes
@@ -930,8 +928,13 @@ The rest of the region starts at T, which is ``REBUILD_BASE`` +
    * - map-token list
      - 1 MiB + K x S x 16
      - one 16-byte entry per map-page copy found by the scan
+   * - directory copy
+     - 1 MiB + K x S x 16 + L x 16, rounded up to 4 KiB
+     - the directory as the map-page step left it, one 4-byte entry per map
+       page
 
-S is SLOTS_PER_SB and K the number of scanned superblocks. The scanned
+S is SLOTS_PER_SB, K the number of scanned superblocks and L the number of
+map-token list entries. The scanned
 superblocks are those of the scan list in ascending superblock number, and a
 superblock listed more than once is scanned once. Its scan index k is its
 position in that order, from 0 to K - 1. The entry of slot s (the PPA without
@@ -972,8 +975,9 @@ complete, so their order is not defined. Entry j lies at T + 1 MiB + K x S x 16
 K is at most ``CKPT_CLOSES`` + 69 (see "Checkpoints" in ``architecture.rst``),
 and the map-token list holds at most one entry per four slots, so software
 reserves T - ``REBUILD_BASE`` + 1 MiB + (``CKPT_CLOSES`` + 69) x S x 20 bytes
-for the region. At the default geometry and ``CKPT_CLOSES`` of 16 the table and
-the list take 850 MiB.
++ 4 KiB + 4 x the number of map pages for the region. At the default geometry
+and ``CKPT_CLOSES`` of 16 the table and the list take 850 MiB and the
+directory copy 1.75 MiB.
 
 Head and tail
 ~~~~~~~~~~~~~
@@ -1645,9 +1649,15 @@ reset, because GC and the journal writer can still be busy for a while after
 ``CTRL.enable`` is cleared, and the rebuild takes over their paths. The command
 port stays not ready from the start until ``CTRL.enable`` is written after
 rebuild done, so a command sent during a rebuild waits on the port and is
-accepted as usual once the block is enabled. The token scan, the swaps and the recount are not
-built yet, and mm_blk does not load its superblock table from the rebuilt
-block table (see ``known_issues.rst``).
+accepted as usual once the block is enabled.
+
+From the hand-over after the map-page step to rebuild done, the rebuild works
+through the translation pipeline, and the block writes map pages back and
+journals them as it does for host traffic. The journal must therefore have
+room above its last 16 slots for one ``JR_DIR_DELTA`` per write-back, and the
+open and close records of the map superblocks the write-backs fill, because no
+checkpoint runs before ``CTRL.enable`` is set. A rebuild that runs out of room
+does not finish (see ``known_issues.rst``).
 
 Factory bad blocks
 ------------------

@@ -68,22 +68,6 @@ Not built
 
    * - Item
      - Reason
-   * - Steps 5 to 7 of the rebuild in its sequence
-     - ``mm_rebuild_swap`` (token and trim swaps) and ``mm_rebuild_count``
-       (recount of the valid counts) are built and pass their benches
-       (``dv/rebuild_swap``, ``dv/rebuild_count``), and the sequence of
-       ``mm_rebuild`` does not start them. With both in the sequence at the
-       top level, the swaps went through mm_xlt and dirtied map pages, and
-       mm_ckpt then wrote journal records while the rebuild held DRAM client
-       6 (``top_gc/rebuild_after_flush`` stopped on the top checker). A
-       write-back during the rebuild would also need a map program before
-       mm_blk has loaded its superblock table. The order of the swaps, the
-       recount, the load of mm_blk and the write-backs of the pages the
-       swaps dirty has to be settled in the specification first. Without
-       the recount, mm_blk loads the valid counts that the image and the
-       replay left in the block table, and without the swaps the map entries
-       written after the last write-back of their page are lost. The map
-       therefore does not survive every power cut in this landing.
    * - Checkpoint number after a rebuild
      - ``rebuild_head_t`` does not carry it, so the number in the start
        records restarts at 0 after a rebuild.
@@ -395,12 +379,56 @@ Weaknesses
        RAM with a read port. Taking the index from there and the erased bit
        from the applier would save one RAM of ``SUPERBLOCKS`` entries.
    * - Block lookup of the rebuild reads
-     - Image and token reads pass through the block lookup of mm_sched, which
-       uses the remap state of mm_blk. Until mm_blk loads from the rebuilt
-       block table, that state holds only what mm_blk had when the rebuild
-       started, so a slot in a block remapped since then would be read from
-       the wrong physical block. ``dv/rebuild_seq`` has no mm_sched and does
+     - Image, token and map-page reads pass through the block lookup of
+       mm_sched, which uses the remap state of mm_blk. Until mm_blk loads from
+       the rebuilt block table, that state holds only what mm_blk had when the
+       rebuild started, so a slot in a block remapped since then would be read
+       from the wrong physical block. ``dv/rebuild_seq`` has no mm_sched and does
        not cover this.
+   * - Trims past the map
+     - The swap step drops tokens of LPNs past the map, but not trims or data
+       marks. A journal record that passes its check with an LPN past the map
+       still sends a lookup and a swap of that LPN to mm_xlt.
+       The writer of ``rebuild_seq`` fills trim payloads at random, so nearly
+       every trim it draws names an LPN past the map.
+   * - Map-page tokens past the directory
+     - ``mm_rebuild_maps`` drops a listed copy whose page number lies past the
+       directory and sets bit 4 of ``REBUILD_RESULT``, but no bench draws such
+       a copy. ``rebuild_swap/past_map`` covers only the data side, and the
+       model of ``dv/rebuild_seq`` predicts both sides but meets only data
+       tokens past the map (from the bad image slots of ``image_bad``).
+   * - Map-page stamps across a reset
+     - mm_alloc stamps a map-page copy with a map-stream sequence that
+       restarts at 0 after every reset, while "Spare-area token" in
+       ``architecture.rst`` gives the version counter for the third release
+       (``interface.rst`` still names the sequence). A copy written after a
+       rebuild can then carry a lower stamp than an older copy of its page,
+       and the token rule compares data versions with map-stream stamps. The
+       map-page step of a later rebuild prefers the older copy when both are
+       scanned.
+   * - Power cut during the swaps of a rebuild
+     - A map page written back during the swaps can lack tokens that the swaps
+       have not applied yet, and its stamp is not the stamp of the copy the
+       swaps judged against. If the power fails before the rebuild ends, the
+       next rebuild replays the ``JR_DIR_DELTA`` of that write-back and judges
+       the tokens of the page against the new stamp. A stamp above the older
+       tokens keeps them out of entries the copy holds unmapped, and a stamp
+       below an older trim lets a stale token back in. The write-backs of a
+       rebuild should keep the stamp of the copy they replace. No test cuts
+       the power during the swaps.
+   * - Journal room during the swaps of a rebuild
+     - No checkpoint runs before ``CTRL.enable`` is set, so every write-back
+       of the swaps adds a ``JR_DIR_DELTA`` that stays in the journal. A
+       rebuild that starts with the journal close to full, for example after
+       a cut during a checkpoint at the reserve, can run out of room and stop
+       with write-backs waiting. A ``JR_UNC`` of an uncorrectable map fill
+       waits at the reserve in the same way. No test fills the journal before
+       a rebuild.
+   * - Write-backs held during the recount
+     - The recount runs with every write-back held, so a miss that finds no
+       clean way waits until the load of mm_blk. It waits for good only in a
+       set whose ways all hold dirty pages, which before the swaps only an
+       uncorrectable map fill can leave. The recount then does not finish.
    * - Journal side of the rebuild on an inconsistent journal
      - With no complete root the run that ends at the head must start at
        slot 0 with sequence 0, otherwise the error bit is set and nothing is

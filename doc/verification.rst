@@ -104,14 +104,14 @@ Benches
        block table, the trim list and the superblock states (see `Rebuild
        unit benches`_).
    * - ``rebuild_seq``
-     - mm_rebuild: random journals and flash contents through the image load,
-       the journal side, the applier, the token scan and the map-page step
-       (see `Rebuild unit benches`_).
+     - mm_rebuild: random journals and flash contents through every step
+       from the image load to the recount, with a model of mm_xlt (see
+       `Rebuild unit benches`_).
    * - ``rebuild_swap``
      - mm_rebuild_swap with mm_rebuild_feed and mm_rebuild_token: scanned
        tokens and trim lists applied through a model of mm_xlt, with the final
-       map checked against a model of steps 5 and 6 (see `Rebuild unit
-       benches`_).
+       map checked against a model of the token and trim swaps (see `Rebuild
+       unit benches`_).
    * - ``rebuild_count``
      - mm_rebuild_count in four passes and in one: random maps and
        directories, with the block-table counts checked against a tally of
@@ -1811,7 +1811,7 @@ marks of one LPN, a map-page copy written back at a random point and the tokens
 a scan finds (every write after the copy and some before it). Eight histories
 run at once. The tokens of each are judged one at a time in random order, each
 against the entry left by the ones before, and the trims and marks after the
-copy are then applied as step 6 of the rebuild does. The entry must end on the
+copy are then applied as the trim step of the rebuild does. The entry must end on the
 newest write, or be unmapped or uncorrectable when a trim or mark is newer.
 Every verdict must be seen in at least 2% of the answers.
 
@@ -1859,7 +1859,11 @@ holds a newer write of the LPN. To force lost swaps, the map model can change
 an entry right after answering its lookup, to a scanned token that the model
 would install on the way to its result. At the end every LPN must hold its
 expected entry, no other LPN may have been touched, and no slot of a scanned
-or erased superblock may have been read from flash.
+or erased superblock may have been read from flash. With ``+recount`` a
+``mm_rebuild_count`` then runs on the same map and DRAM model, and every block
+count must match a tally of the final map and the directory. In the sequence
+the recount runs before the swaps, but the unit counts whatever map it finds,
+so this order tests it on maps that the swaps have changed.
 
 .. list-table::
    :header-rows: 1
@@ -1869,18 +1873,22 @@ or erased superblock may have been read from flash.
      - What it checks
    * - ``rebuild_swap/rule_cases``
      - 40 rounds with every kind of first entry and directory copy drawn at
-       least once.
+       least once, each followed by a recount.
    * - ``rebuild_swap/relocated``
      - 20 rounds, mostly relocated writes, without trims.
    * - ``rebuild_swap/trims_and_marks``
      - 20 rounds with four times as many trims and marks. At least one trim
        and one mark must take effect.
    * - ``rebuild_swap/lost_swaps``
-     - 20 rounds with the map changed after 60% of the lookups. At least one
-       swap must be lost.
+     - 20 rounds with the map changed after 60% of the lookups, each followed
+       by a recount. At least one swap must be lost.
    * - ``rebuild_swap/backpressure``
      - 10 rounds with lookups taken at 30%, flash reads at 30%, DRAM reads at
        40% with gaps, and long latencies.
+   * - ``rebuild_swap/past_map``
+     - 10 rounds, each with 6 scanned data tokens of LPNs past the map, the
+       last at 0x7FFF_FFFF, followed by a recount. Every one must be dropped
+       (one ``dropped`` pulse each) and no lookup may name an LPN past the map.
 
 The ``rebuild_count`` bench runs two recount units side by side, one whose
 window holds a quarter of the 128 blocks (four passes) and one that holds all
@@ -1985,7 +1993,8 @@ frequent).
 
 The ``rebuild_seq`` bench drives ``mm_rebuild`` with the DRAM model and a
 flash-read model, at 4 channels, 2 ways, 2 planes, 4 pages per block (256 slots
-per superblock), 64 superblocks and 512 map pages. Each journal comes from the
+per superblock), 64 superblocks and 64 map pages (262,144 LPNs, so that the
+recount stays short). Each journal comes from the
 writer model of the ``rebuild`` bench, with payloads that stay inside that
 geometry, and is cut in the same way. Part 0 of a root names an image in 70%
 of the roots by default and no image otherwise. Before each rebuild the bench
@@ -1997,7 +2006,17 @@ out of order, and moves the data of an image slot into the frame the read
 names before it answers. DRAM holds the journal and stale tables. When the
 expected root names an image, the model tables are drawn again and programmed
 into the image slots with their tokens, and a bad image has one slot that
-reads uncorrectable or carries a wrong token.
+reads uncorrectable or carries a wrong token. Half of the data tokens name one
+of the first 512 LPNs, so that many LPNs have several tokens, and the rest any
+LPN. Two changes keep the flash in line with the replay. A listed superblock
+that the replay leaves free or retired holds no data token, and a block that
+the replayed directory names holds no data, so that no block counts more slots
+than it has.
+
+``tb_rebuild_xlt`` (in ``dv/rebuild_common``) stands in for mm_xlt. It holds
+the map, which starts empty before each rebuild, and answers the lookups and
+compare-and-swaps of the swap step and the recount out of order after 4 to 60
+cycles.
 
 The expected replay comes from the writer model as in the ``rebuild`` bench.
 With no root, a root that names no image, or no record acknowledged, the model
@@ -2014,8 +2033,24 @@ format requests, every line of the tables, the trim list and the token table,
 the map-token list as a set, every superblock state, the count of reads of
 each scanned slot (exactly one), the single load, head and version pulses and
 their values. The version must be one above the highest replayed version,
-start-record counter, data version and map stamp. A start while
-``CTRL.enable`` is set must be ignored. With the format wait removed from the
+start-record counter, data version and map stamp. After the map-page checks
+the bench predicts the swaps with ``swap_model``. It takes the stamp of
+every page from the copy that the final directory names, the data tokens of
+the scanned slots, the superblock states and the trim list. Every LPN that a
+token or a trim names must then hold the entry the model gives, and no other
+LPN may hold anything but the unmapped value. A scanned data token of an LPN
+past the map and a listed copy of a page past the directory are left out of
+the model and predict bit 4 of the result, and no lookup may name an LPN past
+the map. The recount runs before the swaps, so the expected block table is
+the model table with the count field of every entry set to the recount of the
+lookup model's map at the load pulse and of the final directory. The lookup
+model starts every journal with an empty map, so in this bench the recount
+sees directory entries only, and its lookup counting is checked in
+``rebuild_count``. The bench also checks the order of the steps: no lookup
+before the head and version pulses, which must come together, no swap before
+the load, ``rebuild_ckpt_lent`` high from the start to the hand-over and
+``rebuild_mshr_hold`` high from the start until the load is answered. A start
+while ``CTRL.enable`` is set must be ignored. With the format wait removed from the
 sequence, four of the first eight tests failed. That was measured before the
 models moved into the shared package and before the image load and the scan
 were added, and it has not been repeated since.
@@ -2058,8 +2093,8 @@ were added, and it has not been repeated since.
        a listed superblock, so that at least 10 superblocks are listed twice
        and read once.
    * - ``rebuild_seq/map_tokens``
-     - 40% of the plane pages are map-page copies, at least 800 directory
-       entries moved to a scanned copy.
+     - 25 journals in which 40% of the plane pages are map-page copies, at
+       least 800 directory entries moved to a scanned copy.
    * - ``rebuild_seq/flash_backpressure``
      - Flash reads taken at 30% and answered after 300 to 900 cycles, with
        DRAM backpressure.
@@ -2085,7 +2120,12 @@ with ``-f dv/rebuild_common/tb_rebuild_ref.f``, which also holds the DRAM model
   layouts of ``interface.rst``,
 - the class ``journal_writer``, the writer model and the expected replay
   described above,
-- the class ``apply_model``, the applier model of the ``rebuild_apply`` bench.
+- the class ``apply_model``, the applier model of the ``rebuild_apply`` bench,
+- the class ``swap_model``, the token rule, the trim step and the recount as
+  the ``rebuild_seq`` bench uses them.
+
+The folder also holds ``tb_rebuild_xlt``, the map model that the
+``rebuild_swap``, ``rebuild_count`` and ``rebuild_seq`` benches share.
 
 A bench makes one ``journal_writer``, sets its fields, and then for each
 journal calls ``reset`` with the slot count, ``write_journal`` with the number

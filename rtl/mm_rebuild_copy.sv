@@ -81,8 +81,8 @@ module mm_rebuild_copy
 
   // SEQUENCE
   // One burst at a time is read into the buffer and written out again as single-beat writes, like
-  // every other write of the rebuild. At the default geometry the directory takes about 3,600
-  // bursts, so this costs well under a millisecond.
+  // every other write of the rebuild. At the default geometry the directory takes 3,577 bursts of
+  // two DRAM round trips, about 2 ms.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= COPY_IDLE;
