@@ -157,6 +157,7 @@ module mm_top
   logic                           rebuild_gc_lent;
   dram_b_t                        rebuild_b;
   logic                           mshr_reserve_hold;
+  cfg_t                           xlt_cfg;
 
   // Shared paths after the rebuild switch
   logic                           client6_ar_valid;
@@ -614,7 +615,7 @@ module mm_top
   ) u_xlt (
       .clk(clk),
       .rst_n(rst_n),
-      .cfg(cfg),
+      .cfg(xlt_cfg),
       .cmd_xlt_req_valid(cmd_xlt_req_valid),
       .cmd_xlt_req_ready(cmd_xlt_req_ready),
       .cmd_xlt_req(cmd_xlt_req),
@@ -1398,6 +1399,16 @@ module mm_top
 
   // Write-backs are held from the start of a rebuild until mm_blk has loaded
   assign mshr_reserve_hold = ckpt_mshr_reserve || rebuild_mshr_hold;
+
+  // During a rebuild only a miss that finds no clean way starts a write-back. No checkpoint can
+  // free the journal before CTRL.enable is set, so the dirty-way threshold is raised out of reach
+  // to keep the write-backs and their records to what the cache size forces.
+  always_comb begin
+    xlt_cfg = cfg;
+    if (rebuild_busy) begin
+      xlt_cfg.dirty_ways = '1;
+    end
+  end
 
   assign shared_sched_read_valid = rebuild_busy ? rebuild_sched_read_valid : gc_sched_read_valid;
   assign shared_sched_read = rebuild_busy ? rebuild_sched_read : gc_sched_read;

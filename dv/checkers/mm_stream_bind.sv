@@ -16,6 +16,9 @@ bind mm_top mm_stream_chk #(
     .ckpt_blk_release_valid(ckpt_blk_release_valid),
     .ckpt_blk_release_ready(ckpt_blk_release_ready),
     .ckpt_blk_release      (ckpt_blk_release),
+    .blk_load_valid        (u_blk.pool_load_valid && u_blk.pool_load_ready),
+    .blk_load_sb           (sb_t'(u_blk.pool_load_sb)),
+    .blk_load_closed       (u_blk.pool_load_info.state == SB_CLOSED),
     .gc_blk_erased_valid   (gc_blk_erased_valid),
     .gc_blk_erased_ready   (gc_blk_erased_ready),
     .gc_blk_erased         (gc_blk_erased)

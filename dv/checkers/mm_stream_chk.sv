@@ -19,6 +19,10 @@ module mm_stream_chk
     input logic       ckpt_blk_release_valid,
     input logic       ckpt_blk_release_ready,
     input sb_t        ckpt_blk_release,
+    // Superblocks that the load after a rebuild sets closed, and that GC may later erase
+    input logic       blk_load_valid,
+    input sb_t        blk_load_sb,
+    input logic       blk_load_closed,
     input logic       gc_blk_erased_valid,
     input logic       gc_blk_erased_ready,
     input gc_erased_t gc_blk_erased
@@ -53,6 +57,10 @@ module mm_stream_chk
         owner_q[blk_alloc_grant.sb] <= blk_alloc_grant.stream;
       end
       if (alloc_blk_close_valid) open_q[alloc_blk_close] <= 1'b0;
+      if (blk_load_valid && blk_load_closed) begin
+        granted_q[blk_load_sb] <= 1'b1;
+        open_q[blk_load_sb] <= 1'b0;
+      end
       if (gc_blk_erased_valid && gc_blk_erased_ready) begin
         granted_q[gc_blk_erased.sb] <= 1'b0;
         ckpt_q[gc_blk_erased.sb] <= 1'b0;
