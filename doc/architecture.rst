@@ -2428,9 +2428,12 @@ the token and trim swaps (``mm_rebuild_swap``, which holds the token rule
 
 During steps 8 and 9 the block runs as it does for host traffic, except that
 GC and checkpoints stay off because ``CTRL.enable`` is clear. Each swap dirties
-its map page, mm_mshr writes dirty pages back when a set needs a clean way or
-passes ``DIRTY_WAYS``, and mm_gtd, mm_alloc and mm_blk journal each write-back
-with its ``JR_DIR_DELTA`` and the opens and closes of the map stream. mm_blk
+its map page, and mm_mshr writes a dirty page back when a miss finds no clean
+way in its set. mm_gtd, mm_alloc and mm_blk journal each write-back with its
+``JR_DIR_DELTA`` and the opens and closes of the map stream. No checkpoint can
+free the journal before ``CTRL.enable`` is set, so mm_top hands mm_xlt a
+``DIRTY_WAYS`` of 31 while ``rebuild_busy`` is high, above the ways of any
+set, and the threshold starts no write-back. mm_blk
 moves the valid counts for every swap and every write-back through its usual
 deltas. The counts it loaded in step 7 were exact for the map at that point,
 so they stay exact, and no count can fall below zero.
@@ -2545,11 +2548,12 @@ while ``CTRL.enable`` is clear, and before the hand-over mm_ckpt accepts no
 record because no producer runs. The top checker asserts both, together with
 a closed command port.
 
-mm_top also ORs ``rebuild_mshr_hold`` into the reserve input of mm_mshr
-(``ckpt_mshr_reserve``). With no write-back on request running, that starts
-no write-back at all. A miss that finds no clean way then waits like a miss at
-the journal reserve, which during the recount can only happen in a set whose
-every way holds an uncorrectable page.
+mm_top raises the ``DIRTY_WAYS`` of mm_xlt to 31 while the rebuild is busy
+(see the order above), and it ORs ``rebuild_mshr_hold`` into the reserve input
+of mm_mshr (``ckpt_mshr_reserve``). With no write-back on request running,
+that starts no write-back at all. A miss that finds no clean way then waits
+like a miss at the journal reserve, which during the recount can only last in
+a set whose every way holds an uncorrectable page.
 
 Client 6 has a read budget of 16. It lies outside the total of 128 that the
 other budgets share, because the other clients read little during a rebuild.
