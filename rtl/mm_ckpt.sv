@@ -116,6 +116,7 @@ module mm_ckpt
   localparam int unsigned BEATS = 4;
   localparam int unsigned BEAT_COUNT_W = $clog2(BEATS + 1);
   localparam int unsigned ACK_COUNT_W = $clog2(ACKS + 1);
+  localparam int unsigned CLEAR_LEFT_W = $clog2(MM_REBUILD_WALK + 1);
 
   typedef struct packed {
     logic [SOURCE_W-1:0] source;
@@ -123,11 +124,14 @@ module mm_ckpt
     logic image;  // open or close of a checkpoint superblock
   } ack_entry_t;
 
-  typedef enum logic [1:0] {
-    CLEAR_OFF   = 2'd0,
-    CLEAR_DRAIN = 2'd1,
-    CLEAR_WRITE = 2'd2,
-    CLEAR_WAIT  = 2'd3
+  typedef enum logic [2:0] {
+    CLEAR_OFF        = 3'd0,
+    CLEAR_DRAIN      = 3'd1,
+    CLEAR_WRITE      = 3'd2,
+    CLEAR_WAIT       = 3'd3,
+    CLEAR_AFTER_SIZE = 3'd4,  // slots after a rebuilt head
+    CLEAR_AFTER      = 3'd5,
+    CLEAR_AFTER_WAIT = 3'd6
   } clear_state_e;
 
   logic [SOURCES-1:0] event_valid;
@@ -183,7 +187,13 @@ module mm_ckpt
 
   clear_state_e clear_state_q;
   journal_seq_t clear_beat_q;
+  journal_seq_t clear_slot_q;
+  logic [CLEAR_LEFT_W-1:0] clear_left_q;
+  journal_seq_t clear_free;
   logic clear_push;
+  logic clear_after;
+  logic [1:0] clear_halves;
+  journal_seq_t clear_beat;
   logic running;
 
   logic [BEAT_COUNT_W-1:0] beat_count;
@@ -342,18 +352,63 @@ module mm_ckpt
   // A format writes zeros over the whole journal once earlier records have drained, and no record
   // is taken until the last zero beat is answered.
   assign running = clear_state_q == CLEAR_OFF;
-  assign ckpt_csr_clearing = !running;
-  assign clear_push = clear_state_q == CLEAR_WRITE && beat_count < BEAT_COUNT_W'(BEATS - 1);
+  assign ckpt_csr_clearing = clear_state_q == CLEAR_DRAIN || clear_state_q == CLEAR_WRITE ||
+      clear_state_q == CLEAR_WAIT;
+  assign clear_after = clear_state_q == CLEAR_AFTER && clear_left_q != '0;
+  assign clear_push = (clear_state_q == CLEAR_WRITE || clear_after) &&
+      beat_count < BEAT_COUNT_W'(BEATS - 1);
+  assign clear_beat = clear_after ? clear_slot_q >> 1 : clear_beat_q;
+  assign clear_halves = clear_after ? {clear_slot_q[0], !clear_slot_q[0]} : 2'b11;
+
+  // CLEAR AFTER A REBUILT HEAD
+  // Records in flight at the cut can lie up to MM_REBUILD_WALK slots past the head with the
+  // sequence numbers that the writer is about to give those slots. They are zeroed, one slot at a
+  // time, and answered before the first new record, so a later rebuild never takes them into the
+  // run. Slots of live records are left alone, so at most the free slots but one are cleared.
+  assign clear_free = records_q - fill_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_slot_q <= '0;
+      clear_left_q <= '0;
+    end else if (rebuild_ckpt_head_set) begin
+      clear_slot_q <= (rebuild_ckpt_head.slot == records_q - journal_seq_t'(1)) ? '0 :
+          rebuild_ckpt_head.slot + journal_seq_t'(1);
+    end else if (clear_state_q == CLEAR_AFTER_SIZE) begin
+      clear_left_q <= (clear_free > journal_seq_t'(MM_REBUILD_WALK)) ?
+          CLEAR_LEFT_W'(MM_REBUILD_WALK) :
+          (clear_free == '0 ? '0 : CLEAR_LEFT_W'(clear_free - journal_seq_t'(1)));
+    end else if (clear_after && clear_push) begin
+      clear_slot_q <= (clear_slot_q == records_q - journal_seq_t'(1)) ? '0 :
+          clear_slot_q + journal_seq_t'(1);
+      clear_left_q <= clear_left_q - 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clear_state_q <= CLEAR_OFF;
       clear_beat_q  <= '0;
+    end else if (rebuild_ckpt_head_set) begin
+      clear_state_q <= CLEAR_AFTER_SIZE;
     end else begin
       case (clear_state_q)
         CLEAR_OFF: begin
           if (csr_ckpt_format) begin
             clear_state_q <= CLEAR_DRAIN;
+          end
+        end
+        CLEAR_AFTER_SIZE: begin
+          clear_state_q <= CLEAR_AFTER;
+        end
+        CLEAR_AFTER: begin
+          if (!clear_after) begin
+            clear_state_q <= CLEAR_AFTER_WAIT;
+          end
+        end
+        CLEAR_AFTER_WAIT: begin
+          if (beat_idle) begin
+            clear_state_q <= CLEAR_OFF;
           end
         end
         CLEAR_DRAIN: begin
@@ -391,7 +446,8 @@ module mm_ckpt
       .record            (a1_record_q),
       .record_slot       (a1_slot_q),
       .clear_valid       (clear_push),
-      .clear_beat        (clear_beat_q),
+      .clear_beat        (clear_beat),
+      .clear_halves      (clear_halves),
       .beat_count        (beat_count),
       .hold_valid        (hold_valid),
       .idle              (beat_idle),
@@ -456,6 +512,8 @@ module mm_ckpt
       .running                 (running),
       .enable                  (cfg.enable),
       .format                  (csr_ckpt_format),
+      .restart                 (rebuild_ckpt_head_set),
+      .restart_number          (rebuild_ckpt_head.number),
       .fill                    (fill_q),
       .reserve_reached         (!room_open && |(event_valid & waits_on_reserve)),
       .journal_high            (cfg.journal_high),
@@ -495,6 +553,9 @@ module mm_ckpt
       .rst_n                      (rst_n),
       .format                     (csr_ckpt_format),
       .enable                     (cfg.enable),
+      .handover                   (rebuild_ckpt_head_set),
+      .handover_image_valid       (rebuild_ckpt_head.image_valid),
+      .handover_image_sb          (rebuild_ckpt_head.image_sb),
       .image_start                (image_start),
       .image_done                 (image_done),
       .image_ppa                  (image_ppa),

@@ -16,9 +16,10 @@ module mm_ckpt_beat
     input journal_record_t record,
     input journal_seq_t record_slot,
 
-    // Zero beat of the format clear
+    // Zero beat of a clear, with the record halves it writes
     input logic clear_valid,
     input journal_seq_t clear_beat,
+    input logic [1:0] clear_halves,
 
     output logic [BEAT_COUNT_W-1:0] beat_count,
     output logic hold_valid,
@@ -113,7 +114,7 @@ module mm_ckpt_beat
     if (clear_valid) begin
       push = 1'b1;
       push_beat.addr = clear_addr;
-      push_beat.strb = '1;
+      push_beat.strb = {{HALF_STRB_W{clear_halves[1]}}, {HALF_STRB_W{clear_halves[0]}}};
     end else if (hold_valid_q && record_valid) begin
       push = 1'b1;
       push_beat.addr = hold_addr_q;

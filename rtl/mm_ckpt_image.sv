@@ -14,6 +14,9 @@ module mm_ckpt_image
     input logic rst_n,
     input logic format,
     input logic enable,
+    input logic handover,  // a rebuild hands over the image that its root names
+    input logic handover_image_valid,
+    input sb_t handover_image_sb,
 
     // Sequence
     input  logic image_start,
@@ -139,8 +142,9 @@ module mm_ckpt_image
       first_unit_q <= '0;
       issued_q <= '0;
       failed_q <= 1'b0;
-    end else if (format) begin
-      // A format frees every superblock, so an image in progress starts again in a new one
+    end else if (format || handover) begin
+      // A format frees every superblock, so an image in progress starts again in a new one. After a
+      // rebuild the next image also takes a new superblock.
       state_q <= state_q == IMAGE_IDLE ? IMAGE_IDLE : IMAGE_FENCE;
       current_valid_q <= 1'b0;
       next_unit_q <= '0;
@@ -282,7 +286,8 @@ module mm_ckpt_image
   // RELEASES
   // A closed checkpoint superblock may still hold the image that the last root names. It is
   // released for its erase only at the next root, whose image always lies in the open one. A format
-  // returns every superblock to the pool, so it drops the queue.
+  // returns every superblock to the pool, so it drops the queue. A rebuild leaves the superblock of
+  // the root's image as the only entry, since mm_blk keeps it out of the pool until its release.
   sb_t release_sb_q[RELEASES];
   logic [RELEASE_W-1:0] release_count_q;
   logic [RELEASE_W-1:0] ready_count_q;
@@ -299,6 +304,9 @@ module mm_ckpt_image
       ready_count_q   <= '0;
     end else if (format) begin
       release_count_q <= '0;
+      ready_count_q   <= '0;
+    end else if (handover) begin
+      release_count_q <= RELEASE_W'(handover_image_valid);
       ready_count_q   <= '0;
     end else begin
       release_count_q <= release_count_q + RELEASE_W'(close_taken) - RELEASE_W'(release_pop);
@@ -318,6 +326,9 @@ module mm_ckpt_image
     end
     if (close_taken) begin
       release_sb_q[push_index] <= current_sb_q;
+    end
+    if (handover) begin
+      release_sb_q[0] <= handover_image_sb;
     end
   end
 

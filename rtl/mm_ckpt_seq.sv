@@ -18,6 +18,8 @@ module mm_ckpt_seq
     input logic running,
     input logic enable,
     input logic format,
+    input logic restart,  // a rebuild hands over the journal
+    input logic [31:0] restart_number,
     input journal_seq_t fill,
     input logic reserve_reached,
     input journal_seq_t journal_high,
@@ -230,6 +232,10 @@ module mm_ckpt_seq
         end
         default: state_q <= SEQ_IDLE;
       endcase
+      // Numbers go on from the journal that a rebuild found, while no checkpoint runs
+      if (restart) begin
+        number_q <= restart_number;
+      end
     end
   end
 

@@ -686,6 +686,9 @@ package mm_pkg;
     journal_seq_t slot;  // slot of the next record
     journal_seq_t seq;   // sequence number of the next record
     journal_seq_t tail;  // sequence number of the start record the replay began at
+    logic [31:0] number;  // checkpoint number of the next start record
+    logic image_valid;  // the root names an image
+    sb_t image_sb;  // superblock of that image, released at the next root
   } rebuild_head_t;
 
   // A data token found at slot, judged by the token rule against the entry of its LPN

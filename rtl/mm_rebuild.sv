@@ -156,6 +156,8 @@ module mm_rebuild
   logic replay_finished;
   logic image_read_valid;
   flash_read_t image_read;
+  logic image_kept;
+  sb_t image_sb;
 
   // Token scan
   logic scan_start_q;
@@ -359,6 +361,10 @@ module mm_rebuild
       .done_valid(sched_rebuild_read_done_valid && state_q == REBUILD_REPLAY),
       .done      (sched_rebuild_read_done)
   );
+
+  // The superblock of the image stays out of the pool until the next root names another image
+  assign image_kept = replay_root && image_named;
+  assign image_sb = sb_t'(replay_image >> SLOT_BITS);
 
   assign events_allowed = state_q == REBUILD_REPLAY &&
       ((replay_root && image_named) ? image_loaded : formatted);
@@ -668,7 +674,11 @@ module mm_rebuild
   // LOAD AND HAND-OVER
   assign rebuild_blk_load = load_start_q;
   assign rebuild_ckpt_head_set = state_q == REBUILD_FINISH;
-  assign rebuild_ckpt_head = journal_head;
+  always_comb begin
+    rebuild_ckpt_head = journal_head;
+    rebuild_ckpt_head.image_valid = image_kept;
+    rebuild_ckpt_head.image_sb = image_kept ? image_sb : '0;
+  end
   assign rebuild_xlt_version_set = state_q == REBUILD_FINISH;
   assign rebuild_xlt_version = next_version_q;
 

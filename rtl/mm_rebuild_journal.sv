@@ -586,8 +586,17 @@ module mm_rebuild_journal
   end
 
   // HEAD FOR THE WRITER
-  // With no acknowledged record the writer starts over at slot 0 with sequence 0.
+  // With no acknowledged record the writer starts over at slot 0 with sequence 0. Checkpoint numbers
+  // go on from the newest replayed start record. The image fields are filled in by mm_rebuild,
+  // which knows the geometry of a PPA.
   rebuild_head_t head_q;
+  journal_start_t slot_start;
+
+  assign slot_start = journal_start_t'(slot_record.payload[$bits(journal_start_t)-1:0]);
+
+  // The version of the start record is taken by mm_rebuild from the event
+  logic unused_start;
+  assign unused_start = ^{slot_start.version, slot_start.cause};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -598,6 +607,9 @@ module mm_rebuild_journal
       head_q.slot <= (head_slot_q == slots_q - ONE) ? '0 : head_slot_q + ONE;
       head_q.seq  <= head_seq_q + ONE;
       head_q.tail <= root_found_q ? root_start_q : '0;
+    end else if (state_q == JOURNAL_REPLAY && slot_take && !drain_q && !start_fails &&
+                 slot_record.kind == JR_CKPT_START) begin
+      head_q.number <= slot_start.number + 32'd1;
     end
   end
 

@@ -139,6 +139,11 @@ module tb_ckpt;
   longint unsigned model_tail = 0;
   longint unsigned takeup_base = 0;  // records the journal held before the head was taken up
   logic rebuild_head_set = 1'b0;
+  int unsigned after_clear_left = 0;  // slots after a taken-up head still to be cleared
+  int unsigned after_clear_slot = 0;
+  int unsigned after_cleared = 0;
+  int unsigned expect_number = 0;  // checkpoint number of the next start record
+  int unsigned numbers_checked = 0;
   rebuild_head_t rebuild_head = '0;
   int unsigned kinds_seen[16];
 
@@ -524,6 +529,11 @@ module tb_ckpt;
         fail("start record has bits set above its payload");
       end
       if (start.cause == '0) fail("start record without a cause");
+      if (start.number != expect_number) begin
+        fail($sformatf("start record number %0d, expected %0d", start.number, expect_number));
+      end
+      expect_number++;
+      numbers_checked++;
       if (start.cause[1]) high_cause++;
       if (start.cause[2]) closes_cause++;
       // Closes name the cause only once CKPT_CLOSES of them lie between two start records
@@ -817,6 +827,23 @@ module tb_ckpt;
     end
     memory[address] = old_data;
     if (!beat.last) fail("beat without last");
+    // Slots after a taken-up head are zeroed one at a time, in order, before any record
+    if (after_clear_left > 0) begin
+      int unsigned half;
+      half = (beat.strb == {{16{1'b0}}, {16{1'b1}}}) ? 0 : 1;
+      if ((beat.strb != {{16{1'b0}}, {16{1'b1}}} && beat.strb != {{16{1'b1}}, {16{1'b0}}}) ||
+          beat.data[half*128+:128] != '0) begin
+        fail($sformatf("write to slot %0d before the slots after the head were cleared",
+                       offset / 16));
+      end else if (int'(offset / 16) + half != after_clear_slot) begin
+        fail($sformatf("slot %0d cleared, expected slot %0d", offset / 16 + half,
+                       after_clear_slot));
+      end
+      after_clear_slot = (after_clear_slot + 1) % records;
+      after_clear_left--;
+      after_cleared++;
+      return;
+    end
     if (clearing) begin
       if (beat.strb != '1 || beat.data != '0) fail("a format clear beat is not all zero");
       if (offset / 32 != cleared_beats) fail("format clear out of order");
@@ -855,16 +882,39 @@ module tb_ckpt;
       if (!memory.exists(address)) memory[address] = '0;
       memory[address][(n%2)*128+:128] = record;
     end
+    // Records that were in flight at the cut, past a hole at the head, carry the sequence numbers
+    // the writer gives those slots next
+    if ($test$plusargs("stale")) begin
+      for (longint unsigned n = takeup_base + 1; n <= takeup_base + MM_REBUILD_WALK; n++) begin
+        record = '0;
+        record[127:124] = JR_TRIM;
+        record[123:104] = 20'(n % SEQ_RANGE);
+        record[103:8] = {$urandom, $urandom, $urandom};
+        record[7:0] = record_crc(record);
+        address = JOURNAL_BASE + (n % records) / 2 * 32;
+        if (!memory.exists(address)) memory[address] = '0;
+        memory[address][(n%2)*128+:128] = record;
+      end
+    end
     @(negedge clk);
     rebuild_head_set = 1'b1;
     rebuild_head.slot = journal_seq_t'(takeup_base % records);
     rebuild_head.seq = journal_seq_t'(takeup_base % SEQ_RANGE);
     rebuild_head.tail = journal_seq_t'(tail % SEQ_RANGE);
+    rebuild_head.number = $urandom;
+    rebuild_head.image_valid = 1'b1;
+    rebuild_head.image_sb = sb_t'(FIRST_CKPT_SB - 1);
     @(negedge clk);
     rebuild_head_set = 1'b0;
     expect_seq = takeup_base;
     expect_slot = int'(takeup_base % records);
     model_tail = tail;
+    expect_number = rebuild_head.number;
+    after_clear_slot = int'((takeup_base + 1) % records);
+    after_clear_left = (records - (takeup_base - tail) > MM_REBUILD_WALK) ? MM_REBUILD_WALK :
+        int'(records - (takeup_base - tail)) - 1;
+    // The superblock of the root's image waits for the next root like a closed one
+    closed_ckpt_sbs[FIRST_CKPT_SB-1] = 0;
     $display("head taken up at sequence %0d, slot %0d, tail %0d", rebuild_head.seq,
              rebuild_head.slot, rebuild_head.tail);
   endtask
@@ -1383,7 +1433,11 @@ module tb_ckpt;
     foreach (closed_ckpt_sbs[sb]) begin
       if (closed_ckpt_sbs[sb] != 0) fail($sformatf("checkpoint superblock %0d never released", sb));
     end
+    if (after_clear_left != 0) fail($sformatf("%0d slots after the head not cleared", after_clear_left));
+    if (takeup_base != 0 && roots > 0 && numbers_checked == 0) fail("no start record after the head");
     check_rebuild_view();
+    $display("slots cleared after the head %0d, start record numbers checked %0d", after_cleared,
+             numbers_checked);
     $display("records %0d (%0d acknowledged to producers), wraps %0d, checkpoints %0d", expect_seq,
              total_acked, wraps, roots);
     $display("causes: high watermark %0d, closes %0d, flushes %0d, cycles with a full journal %0d",

@@ -18,6 +18,8 @@ module tb_rebuild;
   logic replay_ready;
   rebuild_event_t replay_event;
   logic replay_root;
+  ppa_t replay_image;
+  rebuild_head_t head;
   logic scan_valid;
   logic scan_ready;
   sb_t scan_sb;
@@ -57,6 +59,7 @@ module tb_rebuild;
   int unsigned errors = 0;
   int unsigned events_checked = 0;
   int unsigned scans_checked = 0;
+  int unsigned numbers_checked = 0;  // heads that carried a checkpoint number above 0
   longint unsigned now = 0;
 
   // DRAM MODEL
@@ -78,6 +81,8 @@ module tb_rebuild;
       .replay_ready         (replay_ready),
       .replay_event         (replay_event),
       .replay_root          (replay_root),
+      .replay_image         (replay_image),
+      .head                 (head),
       .scan_valid           (scan_valid),
       .scan_ready           (scan_ready),
       .scan_sb              (scan_sb),
@@ -259,6 +264,24 @@ module tb_rebuild;
            writer.expect_result.head
            ));
     end
+    // The journal side leaves the image fields of the head to mm_rebuild
+    if (!writer.expect_result.error && (head.slot !== writer.expect_head.slot ||
+        head.seq !== writer.expect_head.seq || head.tail !== writer.expect_head.tail ||
+        head.number !== writer.expect_head.number || head.image_valid !== 1'b0)) begin
+      fail($sformatf(
+           "journal %0d: head slot %0d seq %0d tail %0d number %0d, expected %0d %0d %0d %0d",
+           index,
+           head.slot,
+           head.seq,
+           head.tail,
+           head.number,
+           writer.expect_head.slot,
+           writer.expect_head.seq,
+           writer.expect_head.tail,
+           writer.expect_head.number
+           ));
+    end
+    if (!writer.expect_result.error && writer.expect_head.number != 0) numbers_checked++;
     if (writer.expect_events.size() != 0) begin
       fail($sformatf("journal %0d: %0d events never sent", index, writer.expect_events.size()));
     end
@@ -373,9 +396,11 @@ module tb_rebuild;
            ));
     end
     if (events_checked == 0 && !writer.no_root && records_max > 0) fail("no event was checked");
+    if (writer.roots_seen > 0 && numbers_checked == 0) fail("no head carried a checkpoint number");
     $display("%s: %0d events and %0d superblocks checked, %0d roots, %0d wrapped, %0d torn slots,",
              test, events_checked, scans_checked, writer.roots_seen, writer.wrapped_seen,
              writer.torn_seen);
+    $display("%0d heads with a checkpoint number", numbers_checked);
     $display("%0d empty journals, %0d broken in the replay and %0d before it", writer.empty_seen,
              writer.errors_seen, writer.old_broken_seen);
     if (writer.root_fault_percent > 0) begin

@@ -553,11 +553,16 @@ package tb_rebuild_ref_pkg;
         expect_result.root = 1'b1;
         roots_seen++;
         if (part0_image) expect_image = ckpt_image[root_index];
+        if (part0_image && slots_per_sb > 0 && expect_image != 32'h7FFF_FFFF) begin
+          expect_head.image_valid = 1'b1;
+          expect_head.image_sb = sb_t'(expect_image / slots_per_sb);
+        end
         expect_head.tail = journal_seq_t'(first % SEQ_RANGE);
         for (longint unsigned seq = first; seq <= longint'(head); seq++) begin
           logic [127:0] record = truth[seq%slots];
           journal_root_t root_payload = journal_root_t'(record[8+:$bits(journal_root_t)]);
           expect_events.push_back(record_event(record));
+          if (record[127:124] == JR_CKPT_START) expect_head.number = record[8+:32] + 32'd1;
           if (record[127:124] == JR_CKPT_ROOT && seq <= last &&
               longint'(root_payload.start) == longint'(first % SEQ_RANGE)) begin
             for (int index = 0; index < int'(root_payload.count); index++) begin
@@ -572,6 +577,7 @@ package tb_rebuild_ref_pkg;
           logic [127:0] record = truth[seq%slots];
           expect_events.push_back(record_event(record));
           if (record[127:124] == JR_SB_OPEN) expect_scans.push_back(int'(record[8+:MM_SB_W]));
+          if (record[127:124] == JR_CKPT_START) expect_head.number = record[8+:32] + 32'd1;
         end
       end
     endfunction

@@ -678,14 +678,20 @@ module tb_rebuild_seq;
     end else if (!writer.expect_result.error) begin
       if (head_seen !== writer.expect_head) begin
         fail($sformatf(
-             "journal %0d: head slot %0d seq %0d tail %0d, expected %0d %0d %0d",
+             "journal %0d: head slot %0d seq %0d tail %0d number %0d image %0d %0d, expected %0d %0d %0d %0d %0d %0d",
              index,
              head_seen.slot,
              head_seen.seq,
              head_seen.tail,
+             head_seen.number,
+             head_seen.image_valid,
+             head_seen.image_sb,
              writer.expect_head.slot,
              writer.expect_head.seq,
-             writer.expect_head.tail
+             writer.expect_head.tail,
+             writer.expect_head.number,
+             writer.expect_head.image_valid,
+             writer.expect_head.image_sb
              ));
       end
       if (version_seen !== expect_version) begin
