@@ -181,6 +181,13 @@ module mm_blk
   logic pblock_remap_valid;
   logic pblock_remap_ready;
   blk_remap_t pblock_remap;
+  logic load_remap_valid;
+  logic load_remap_ready;
+  blk_remap_t load_remap;
+  logic format_factory_valid;
+  blk_spare_t format_factory;
+  logic load_factory_valid;
+  blk_spare_t load_factory;
   logic pblock_quiet;
   logic pblock_ar_valid;
   logic pblock_ar_ready;
@@ -611,11 +618,18 @@ module mm_blk
   assign blk_fail_format_start = sweep_start;
 
   // BITMAP SETS
-  // A format runs only while the erase step is quiet, so its remaps never meet a run-time one.
-  assign pblock_remap_valid = format_remap_valid || bitmap_valid;
-  assign pblock_remap = format_remap_valid ? format_remap : bitmap;
+  // A format and a load run only while the erase step is quiet, and never together, so their
+  // remaps never meet a run-time one or each other.
+  assign pblock_remap_valid = format_remap_valid || load_remap_valid || bitmap_valid;
+  assign pblock_remap = format_remap_valid ? format_remap :
+      (load_remap_valid ? load_remap : bitmap);
   assign format_remap_ready = pblock_remap_ready;
-  assign bitmap_ready = pblock_remap_ready && !format_remap_valid;
+  assign load_remap_ready = pblock_remap_ready && !format_remap_valid;
+  assign bitmap_ready = pblock_remap_ready && !format_remap_valid && !load_remap_valid;
+
+  // Spares named by the format and by the load, counted by mm_fail
+  assign blk_fail_factory_valid = format_factory_valid || load_factory_valid;
+  assign blk_fail_factory = format_factory_valid ? format_factory : load_factory;
 
   mm_blk_pblock #(
       .CHANNELS   (CHANNELS),
@@ -772,8 +786,8 @@ module mm_blk
       .remap_ready        (format_remap_ready),
       .remap              (format_remap),
       .remap_idle         (format_remap_idle),
-      .factory_valid      (blk_fail_factory_valid),
-      .factory            (blk_fail_factory),
+      .factory_valid      (format_factory_valid),
+      .factory            (format_factory),
       .keep_q             (format_keep),
       .pool_sweep_start   (pool_sweep_start),
       .retired_write      (retired_write),
@@ -896,6 +910,12 @@ module mm_blk
       .count_load_stream        (count_load_stream),
       .count_load_erase         (count_load_erase),
       .count_load_count         (count_load_count),
+      .remap_valid              (load_remap_valid),
+      .remap_ready              (load_remap_ready),
+      .remap                    (load_remap),
+      .remap_idle               (format_remap_idle),
+      .factory_valid            (load_factory_valid),
+      .factory                  (load_factory),
       .ar_valid                 (load_ar_valid),
       .ar_ready                 (load_ar_ready),
       .ar                       (load_ar),
@@ -903,8 +923,9 @@ module mm_blk
       .r                        (dram_blk_r)
   );
 
-  // Only the count pipeline, the bucket lists and the pool are swept for a load. The spares, the
-  // bitmap and the erase step keep their state.
+  // Only the count pipeline, the bucket lists and the pool are swept for a load. The bitmap and the
+  // spare counts of mm_fail keep their state, and the load sets the bits and reports the spares of
+  // the remapped entries it reads.
   assign count_sweep_start = sweep_start || load_sweep_start;
   assign pool_start = pool_sweep_start || load_sweep_start;
 

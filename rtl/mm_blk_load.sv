@@ -35,6 +35,12 @@ module mm_blk_load
     output stream_e                          count_load_stream,
     output logic        [    MM_ERASE_W-1:0] count_load_erase,
     output logic        [  MM_SBCOUNT_W-1:0] count_load_count,
+    output logic                             remap_valid,
+    input  logic                             remap_ready,
+    output blk_remap_t                       remap,
+    input  logic                             remap_idle,
+    output logic                             factory_valid,
+    output blk_spare_t                       factory,
     output logic                             ar_valid,
     input  logic                             ar_ready,
     output dram_a_t                          ar,
@@ -53,6 +59,11 @@ module mm_blk_load
   localparam int unsigned BEATS = SUPERBLOCKS * SB_BEATS;
   localparam int unsigned BEAT_COUNT_W = $clog2(BEATS + 1);
   localparam int unsigned LINE_BYTES_W = 5;
+  localparam int unsigned PLANE_BITS = mm_log2(PLANES);
+  localparam int unsigned DIE_BITS = mm_log2(DIES);
+  localparam int unsigned SPARE_LSB = 13;
+  localparam int unsigned REMAPPED_BIT = 34;
+  localparam int unsigned RETIRED_BIT = 36;
   localparam int unsigned ERASE_LSB = 37;
   localparam int unsigned VALID_LSB = 53;
   localparam int unsigned VALID_W = 11;
@@ -67,6 +78,8 @@ module mm_blk_load
   localparam int unsigned BUFFER_COUNT_W = $clog2(BUFFER_BEATS + 1);
   localparam int unsigned RECORD_DEPTH = 4;
   localparam int unsigned RECORD_COUNT_W = $clog2(RECORD_DEPTH + 1);
+  localparam int unsigned ENTRY_GAP = 3;  // cycles between spare reports, for the queue of mm_fail
+  localparam pblock_t NO_SPARE = '1;
 
   typedef enum logic [2:0] {
     LOAD_IDLE,
@@ -81,6 +94,7 @@ module mm_blk_load
     rebuild_sb_t replayed;
     logic [MM_ERASE_W-1:0] erase;
     logic [COUNT_W-1:0] count;
+    logic retired;  // some entry holds the retired bit
   } record_t;
 
   load_state_e load_state_q;
@@ -151,9 +165,11 @@ module mm_blk_load
   logic [LINE_SUM_W-1:0] line_sum;
   logic walk_end;
 
+  logic [ENTRIES_PER_BEAT-1:0] entry_mask_q;
+
   assign walk_end = walk_beat_q == BEAT_COUNT_W'(BEATS);
   assign buffer_pop = load_state_q == LOAD_WALK && buffer_valid &&
-      32'(record_count) + 2 < RECORD_DEPTH;
+      32'(record_count) + 2 < RECORD_DEPTH && entry_mask_q == '0;
   assign line_in_sb = SB_BEAT_W'(32'(walk_beat_q) & (SB_BEATS - 1));
   assign walk_first = line_in_sb == '0;
   assign walk_last = line_in_sb == SB_BEAT_W'(SB_BEATS - 1);
@@ -175,6 +191,71 @@ module mm_blk_load
     end
   end
 
+  // REMAPPED ENTRIES
+  // Every remapped entry sets its bit in the remap bitmap and reports its spare to mm_fail, so
+  // that run-time fails go on after the highest spare in the table. The walk waits while the
+  // entries of a line are sent.
+  logic [MM_DRAM_DATA_W-1:0] entry_line_q;
+  logic [BEAT_COUNT_W-1:0] entry_beat_q;
+  logic [$clog2(ENTRY_GAP+1)-1:0] entry_gap_q;
+  logic [1:0] entry_lane;
+  logic entry_send;
+  logic [SB_W+DIE_BITS+PLANE_BITS-1:0] entry_block;
+  pblock_t entry_spare;
+
+  always_comb begin
+    entry_lane = '0;
+    for (int lane = ENTRIES_PER_BEAT - 1; lane >= 0; lane--) begin
+      if (entry_mask_q[lane]) begin
+        entry_lane = 2'(lane);
+      end
+    end
+  end
+
+  assign entry_block = $bits(entry_block)'({entry_beat_q, entry_lane});
+  assign entry_spare = entry_line_q[32'(entry_lane)*64+SPARE_LSB+:MM_PBLOCK_W];
+  assign remap_valid = entry_mask_q != '0 && entry_gap_q == '0;
+  assign entry_send = remap_valid && remap_ready;
+
+  always_comb begin
+    remap = '0;
+    remap.sb = sb_t'(32'(entry_block) >> (DIE_BITS + PLANE_BITS));
+    remap.die = die_t'((32'(entry_block) >> PLANE_BITS) & (DIES - 1));
+    remap.plane = MM_PLANE_W'(32'(entry_block) & (PLANES - 1));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_mask_q <= '0;
+      entry_gap_q  <= '0;
+      factory_valid <= 1'b0;
+    end else begin
+      factory_valid <= entry_send && entry_spare != NO_SPARE;
+      if (buffer_pop) begin
+        for (int lane = 0; lane < ENTRIES_PER_BEAT; lane++) begin
+          entry_mask_q[lane] <= buffer_head[lane*64+REMAPPED_BIT];
+        end
+      end else if (entry_send) begin
+        entry_mask_q[entry_lane] <= 1'b0;
+      end
+      if (entry_send) begin
+        entry_gap_q <= $bits(entry_gap_q)'(ENTRY_GAP - 1);
+      end else if (entry_gap_q != '0) begin
+        entry_gap_q <= entry_gap_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (buffer_pop) begin
+      entry_line_q <= buffer_head;
+      entry_beat_q <= walk_beat_q;
+    end
+    if (entry_send) begin
+      factory <= '{die: remap.die, plane: remap.plane, spare: entry_spare};
+    end
+  end
+
   // The replayed state is read with the first line of a superblock and returns one cycle later
   assign blk_rebuild_sb_read_valid = buffer_pop && walk_first;
   assign blk_rebuild_sb_read = sb_t'(32'(walk_beat_q) >> $clog2(SB_BEATS));
@@ -186,6 +267,7 @@ module mm_blk_load
   logic [LINE_SUM_W-1:0] line_sum_q;
   logic [SB_W-1:0] line_sb_q;
   logic [MM_ERASE_W-1:0] line_erase_q;
+  logic line_retired_q;
   logic record_valid_q;
   record_t record_q;
 
@@ -206,9 +288,16 @@ module mm_blk_load
       line_sum_q <= line_sum;
       line_sb_q <= SB_W'(blk_rebuild_sb_read);
       line_erase_q <= buffer_head[ERASE_LSB+:MM_ERASE_W];
+      line_retired_q <= 1'b0;
+      for (int lane = 0; lane < ENTRIES_PER_BEAT; lane++) begin
+        if (buffer_head[lane*64+RETIRED_BIT]) begin
+          line_retired_q <= 1'b1;
+        end
+      end
     end
     if (line_valid_q) begin
       record_q.count <= (line_first_q ? '0 : record_q.count) + COUNT_W'(line_sum_q);
+      record_q.retired <= (!line_first_q && record_q.retired) || line_retired_q;
       if (line_first_q) begin
         record_q.sb <= line_sb_q;
         record_q.replayed <= rebuild_blk_sb_state;
@@ -223,9 +312,9 @@ module mm_blk_load
   record_t record_out;
   logic pool_sent_q;
   logic count_sent_q;
-  logic load_free;
   logic load_closed;
   logic load_retired;
+  logic load_image;
   stream_e load_stream;
   // verilator lint_off UNUSEDSIGNAL
   logic record_ready;
@@ -248,23 +337,32 @@ module mm_blk_load
       .almost_full(record_almost_full)
   );
 
-  // A superblock with no event in the replay is free when none of its slots is valid. An open one
-  // is loaded as closed, because its write point was lost at the cut.
+  // STATE RULES
+  // Only a superblock erased in the replay is known to be erased. One that the replay does not
+  // name may hold pages even with no valid slot, so it is loaded as closed and GC erases it before
+  // it is used again. An open one is loaded as closed, because its write point was lost at the cut.
+  // The superblock of the root's image is held open until mm_ckpt releases it.
   always_comb begin
-    load_free = 1'b0;
     load_closed = 1'b0;
     load_retired = 1'b0;
-    load_stream = record_out.replayed.stream;
-    unique case (record_out.replayed.state)
-      RB_SB_FREE: load_free = 1'b1;
-      RB_SB_OPEN, RB_SB_CLOSED: load_closed = 1'b1;
-      RB_SB_RETIRED: load_retired = 1'b1;
-      default: begin
-        load_free   = record_out.count == '0;
-        load_closed = record_out.count != '0;
-        load_stream = STREAM_HOT;
-      end
-    endcase
+    load_image = 1'b0;
+    load_stream = STREAM_HOT;
+    if (record_out.replayed.image) begin
+      load_image = 1'b1;
+    end else begin
+      unique case (record_out.replayed.state)
+        RB_SB_FREE: load_retired = record_out.retired;
+        RB_SB_OPEN, RB_SB_CLOSED: begin
+          load_closed = 1'b1;
+          load_stream = record_out.replayed.ckpt ? STREAM_HOT : record_out.replayed.stream;
+        end
+        RB_SB_RETIRED: load_retired = 1'b1;
+        default: begin
+          load_retired = !record_out.replayed.scan && record_out.retired && record_out.count == '0;
+          load_closed = !load_retired;
+        end
+      endcase
+    end
   end
 
   assign pool_load_valid = record_out_valid && !pool_sent_q;
@@ -275,15 +373,17 @@ module mm_blk_load
       pool_load_info.state = SB_CLOSED;
     end else if (load_retired) begin
       pool_load_info.state = SB_VICTIM;
+    end else if (load_image) begin
+      pool_load_info.state = SB_OPEN;
     end
-    pool_load_info.stream = load_free ? STREAM_HOT : load_stream;
+    pool_load_info.stream = load_stream;
     pool_load_info.erase  = record_out.erase;
   end
 
   assign count_load_valid = record_out_valid && !count_sent_q;
   assign count_load_sb = record_out.sb;
   assign count_load_closed = load_closed;
-  assign count_load_stream = load_free ? STREAM_HOT : load_stream;
+  assign count_load_stream = load_stream;
   assign count_load_erase = record_out.erase;
   assign count_load_count = record_out.count;
 
@@ -307,7 +407,7 @@ module mm_blk_load
   logic finished;
 
   assign finished = load_state_q == LOAD_FINISH && !record_out_valid && !record_valid_q &&
-      !line_valid_q && load_quiet;
+      !line_valid_q && load_quiet && entry_mask_q == '0 && !factory_valid && remap_idle;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

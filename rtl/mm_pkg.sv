@@ -748,6 +748,8 @@ package mm_pkg;
     logic scan;  // on the scan list
     rebuild_sb_state_e state;
     stream_e stream;  // of an open or close, 0 after an erase or retire
+    logic ckpt;  // the last open or close carried the checkpoint flag
+    logic image;  // holds the image that the root names
   } rebuild_sb_t;
 
   // CONFIGURATION FROM THE REGISTERS

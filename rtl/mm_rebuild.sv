@@ -413,6 +413,8 @@ module mm_rebuild
       .rebuild_base         (rebuild_base),
       .clear                (journal_start),
       .cleared              (apply_cleared),
+      .image_valid          (image_kept),
+      .image_sb             (image_sb),
       .idle                 (apply_idle),
       .trim_count           (trim_count),
       .event_valid          (apply_event_valid),

@@ -28,6 +28,9 @@ module mm_rebuild_apply
 
     // Superblock numbers are as wide as at the largest geometry
     /* verilator lint_off UNUSEDSIGNAL */
+    input  logic image_valid,  // held from before the first event to the next clear
+    input  sb_t  image_sb,
+
     input  logic scan_valid,
     output logic scan_ready,
     input  sb_t  scan_sb,
@@ -437,7 +440,7 @@ module mm_rebuild_apply
 
   // The record carries the whole entry, so the old low bits are never read
   logic unused_fields;
-  assign unused_fields = ^{remap_old[MAP_W-1:0], event_sb.ckpt};
+  assign unused_fields = ^remap_old[MAP_W-1:0];
 
   always_comb begin
     erase_data = line_data;
@@ -515,18 +518,32 @@ module mm_rebuild_apply
   );
 
   // SUPERBLOCK STATES
+  // The RAM keeps the state, the stream and the checkpoint flag. The scan mark has a RAM of its own
+  // and the image mark is a compare at the read.
+  typedef struct packed {
+    rebuild_sb_state_e state;
+    stream_e stream;
+    logic ckpt;
+  } state_entry_t;
+
   logic state_write;
   logic [SB_ADDR_W-1:0] state_address;
-  logic [$bits(rebuild_sb_t)-2:0] state_data;
+  state_entry_t state_data;
   logic scan_write;
   logic [SB_ADDR_W-1:0] scan_address;
   logic [SB_ADDR_W-1:0] read_address;
-  logic [$bits(rebuild_sb_t)-2:0] state_read_data;
+  state_entry_t state_read_data;
   logic scan_read_data;
+  logic image_read_q;
 
+  // An erase or retire record carries no checkpoint flag, so it clears the flag
   assign state_write = clearing_q || (stage_load && decode_state_write);
   assign state_address = clearing_q ? clear_index_q : SB_ADDR_W'(event_sb.sb);
-  assign state_data = clearing_q ? '0 : {decode_state, event_sb.stream};
+  assign state_data = clearing_q ? '0 : '{
+          state: decode_state,
+          stream: event_sb.stream,
+          ckpt: event_sb.ckpt && (event_out.kind == JR_SB_OPEN || event_out.kind == JR_SB_CLOSE)
+      };
   assign scan_ready = cleared_q;
   assign scan_write = clearing_q || (scan_valid && cleared_q);
   assign scan_address = clearing_q ? clear_index_q : SB_ADDR_W'(scan_sb);
@@ -534,7 +551,7 @@ module mm_rebuild_apply
 
   mm_ram_1r1w #(
       .DEPTH(SUPERBLOCKS),
-      .WIDTH($bits(rebuild_sb_t) - 1)
+      .WIDTH($bits(state_entry_t))
   ) u_states (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -560,7 +577,21 @@ module mm_rebuild_apply
       .wr_data(!clearing_q)
   );
 
-  assign sb_state = rebuild_sb_t'({scan_read_data, state_read_data});
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      image_read_q <= 1'b0;
+    end else if (sb_read_valid) begin
+      image_read_q <= image_valid && read_address == SB_ADDR_W'(image_sb);
+    end
+  end
+
+  assign sb_state = '{
+          scan: scan_read_data,
+          state: state_read_data.state,
+          stream: state_read_data.stream,
+          ckpt: state_read_data.ckpt,
+          image: image_read_q
+      };
 
   // STATUS
   assign idle = !stage_valid_q && !event_out_valid && track_count_q == '0;

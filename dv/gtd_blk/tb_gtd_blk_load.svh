@@ -22,7 +22,14 @@ task automatic load_test();
   int unsigned load_erase[SUPERBLOCKS];
   bit load_free[SUPERBLOCKS];
   bit load_closed[SUPERBLOCKS];
+  bit load_held[SUPERBLOCKS];
+  bit load_retired_bit[SUPERBLOCKS];
   stream_e load_stream[SUPERBLOCKS];
+  bit load_remapped[SUPERBLOCKS*DIES*PLANES];
+  int unsigned spares_used[DIES*PLANES];
+  int unsigned image_sb = $urandom_range(SUPERBLOCKS - 1);
+  int unsigned remapped_total = 0;
+  int unsigned ckpt_total = 0;
   bit [1:0][255:0] bucket_expected;
   int unsigned free_total = 0;
   int unsigned reserved = 0;
@@ -37,34 +44,64 @@ task automatic load_test();
     int unsigned pick = $urandom_range(99);
     rebuild_sb_state_e state;
     stream_e stream = stream_e'($urandom_range(3));
+    int unsigned retired_block;
     if (pick < 20) state = RB_SB_NONE;
     else if (pick < 45) state = RB_SB_FREE;
     else if (pick < 80) state = RB_SB_CLOSED;
     else if (pick < 92) state = RB_SB_OPEN;
     else state = RB_SB_RETIRED;
     if (state == RB_SB_FREE || state == RB_SB_RETIRED) stream = STREAM_HOT;
-    load_replayed[s] = '{scan: 1'($urandom_range(1)), state: state, stream: stream};
+    load_replayed[s] = '{
+        scan: 1'($urandom_range(1)),
+        state: state,
+        stream: stream,
+        ckpt: (state == RB_SB_OPEN || state == RB_SB_CLOSED) && $urandom_range(9) == 0,
+        image: s == int'(image_sb)
+    };
+    if (load_replayed[s].ckpt) ckpt_total++;
     load_erase[s] = $urandom_range(40);
     load_sum[s] = 0;
     load_reads[s] = 0;
+    load_retired_bit[s] = $urandom_range(4) == 0;
+    retired_block = $urandom_range(DIES * PLANES - 1);
     for (int b = 0; b < DIES * PLANES; b++) begin
       int unsigned block = s * DIES * PLANES + b;
       longint unsigned line = (BLK_BASE >> 5) + block / 4;
       logic [255:0] data = u_blk_dram.read_line(line);
       int unsigned valid = 0;
+      int unsigned spare = 13'h1FFF;
       if (state == RB_SB_CLOSED || state == RB_SB_OPEN ||
           (state == RB_SB_NONE && s % 2 == 1)) begin
         valid = $urandom_range((BLOCK_SLOTS > 2047) ? 2047 : BLOCK_SLOTS);
+      end
+      // Remapped entries, a few without a spare, and retired bits
+      load_remapped[block] = $urandom_range(15) == 0;
+      if (load_remapped[block]) begin
+        remapped_total++;
+        if ($urandom_range(7) != 0) spare = SUPERBLOCKS + $urandom_range(200);
+      end
+      data[(block%4)*64+:37] = '0;
+      data[(block%4)*64+:13] = 13'(s);
+      data[(block%4)*64+13+:13] = 13'(spare);
+      data[(block%4)*64+34] = load_remapped[block];
+      data[(block%4)*64+36] = load_retired_bit[s] && b == int'(retired_block);
+      if (spare != 13'h1FFF && spare - SUPERBLOCKS + 1 > spares_used[b]) begin
+        spares_used[b] = spare - SUPERBLOCKS + 1;
       end
       data[(block%4)*64+37+:16] = 16'(load_erase[s]);
       data[(block%4)*64+53+:11] = 11'(valid);
       u_blk_dram.memory[line] = data;
       load_sum[s] += valid;
     end
-    load_closed[s] = state == RB_SB_CLOSED || state == RB_SB_OPEN ||
-        (state == RB_SB_NONE && load_sum[s] != 0);
-    load_free[s] = state == RB_SB_FREE || (state == RB_SB_NONE && load_sum[s] == 0);
-    load_stream[s] = (state == RB_SB_NONE || !load_closed[s]) ? STREAM_HOT : stream;
+
+    // State rules of the load
+    load_held[s] = load_replayed[s].image;
+    load_free[s] = !load_held[s] && state == RB_SB_FREE && !load_retired_bit[s];
+    load_closed[s] = !load_held[s] && (state == RB_SB_CLOSED || state == RB_SB_OPEN ||
+        (state == RB_SB_NONE && (load_replayed[s].scan || !load_retired_bit[s] ||
+                                 load_sum[s] != 0)));
+    load_stream[s] = (state == RB_SB_NONE || !load_closed[s] || load_replayed[s].ckpt) ?
+        STREAM_HOT : stream;
     if (load_free[s]) free_total++;
     if (load_closed[s]) begin
       bucket_expected[load_stream[s] == STREAM_MAP][load_bucket(load_sum[s])] = 1'b1;
@@ -108,7 +145,9 @@ task automatic load_test();
     `CHECK(int'(info.erase) == load_erase[s],
            ("superblock %0d erase count %0d in the pool, expected %0d", s, info.erase,
             load_erase[s]))
-    if (load_closed[s]) begin
+    if (load_held[s]) begin
+      `CHECK(info.state == SB_OPEN, ("image superblock %0d has state %s", s, info.state.name()))
+    end else if (load_closed[s]) begin
       `CHECK(info.state == SB_CLOSED && info.stream == load_stream[s] &&
              word[37:36] == 2'(load_stream[s]),
              ("closed superblock %0d has state %s stream %s", s, info.state.name(),
@@ -120,6 +159,22 @@ task automatic load_test();
     end else begin
       `CHECK(info.state == SB_VICTIM, ("retired superblock %0d has state %s", s, info.state.name()))
     end
+  end
+
+  // Remap bitmap and the spares counted by mm_fail
+  for (int block = 0; block < SUPERBLOCKS * DIES * PLANES; block++) begin
+    int unsigned groups = SUPERBLOCKS * DIES;
+    int unsigned word_groups = (groups < 256 / PLANES) ? groups : 256 / PLANES;
+    int unsigned group = block / PLANES;
+    logic bit_set = u_blk.u_pblock.u_bitmap_ram.g_array.memory_q[group/word_groups][
+        (group%word_groups)*PLANES+block%PLANES];
+    `CHECK(bit_set == load_remapped[block],
+           ("block %0d bitmap bit %0d, remapped %0d", block, bit_set, load_remapped[block]))
+  end
+  for (int p = 0; p < DIES * PLANES; p++) begin
+    int unsigned used = int'(u_fail.u_spares.g_array.memory_q[p]);
+    `CHECK(used == spares_used[p], ("plane %0d counts %0d spares used, expected %0d", p, used,
+                                   spares_used[p]))
   end
 
   // Pool, reserves and buckets
@@ -143,6 +198,6 @@ task automatic load_test();
               bucket_expected[m][b]))
     end
   end
-  $display("load: %0d free, %0d reserved, %0d closed map, %0d cycles", free_total, reserved,
-           map_closed, cycle);
+  $display("load: %0d free, %0d reserved, %0d closed map, %0d remapped, %0d checkpoint, %0d cycles",
+           free_total, reserved, map_closed, remapped_total, ckpt_total, cycle);
 endtask

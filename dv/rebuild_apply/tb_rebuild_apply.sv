@@ -16,6 +16,8 @@ module tb_rebuild_apply
   logic rst_n;
   logic clear;
   logic cleared;
+  logic image_valid;
+  sb_t image_sb;
   logic idle;
   journal_seq_t trim_count;
   logic event_valid;
@@ -82,6 +84,8 @@ module tb_rebuild_apply
       .rebuild_base         (MM_DRAM_ADDR_W'(REBUILD_BASE)),
       .clear                (clear),
       .cleared              (cleared),
+      .image_valid          (image_valid),
+      .image_sb             (image_sb),
       .idle                 (idle),
       .trim_count           (trim_count),
       .event_valid          (event_valid),
@@ -194,6 +198,11 @@ module tb_rebuild_apply
         if (item.kind == JR_SB_ERASE) payload[13:12] = 2'd0;
         if (item.kind == JR_SB_ERASE) payload[14] = 1'($urandom % 2);
         if (item.kind == JR_SB_ERASE) payload[31:16] = 16'($urandom);
+        // A checkpoint superblock carries the flag and stream 0
+        if ((item.kind == JR_SB_OPEN || item.kind == JR_SB_CLOSE) && $urandom % 4 == 0) begin
+          payload[15] = 1'b1;
+          payload[13:12] = 2'd0;
+        end
       end
       default: begin
       end
@@ -337,6 +346,8 @@ module tb_rebuild_apply
     int unsigned count = round_events.size();
     @(posedge clk);
     clear <= 1'b1;
+    image_valid <= $urandom % 4 != 0;
+    image_sb <= sb_t'($urandom % SUPERBLOCKS);
     @(posedge clk);
     clear <= 1'b0;
     events = round_events;
@@ -381,21 +392,28 @@ module tb_rebuild_apply
 
     // Superblock states through the read port
     for (int unsigned sb = 0; sb < SUPERBLOCKS; sb++) begin
+      rebuild_sb_t expected;
+      expected = reference.states[sb];
+      expected.image = image_valid && sb == int'(image_sb);
       sb_read_valid <= 1'b1;
       sb_read <= sb_t'(sb);
       @(posedge clk);
       #1;
-      if (sb_state !== reference.states[sb]) begin
+      if (sb_state !== expected) begin
         fail($sformatf(
-             "round %0d: superblock %0d state %0d stream %0d scan %0d, expected %0d %0d %0d",
+             "round %0d: superblock %0d state %0d stream %0d scan %0d ckpt %0d image %0d, expected %0d %0d %0d %0d %0d",
              round,
              sb,
              sb_state.state,
              sb_state.stream,
              sb_state.scan,
-             reference.states[sb].state,
-             reference.states[sb].stream,
-             reference.states[sb].scan
+             sb_state.ckpt,
+             sb_state.image,
+             expected.state,
+             expected.stream,
+             expected.scan,
+             expected.ckpt,
+             expected.image
              ));
       end
     end
@@ -462,6 +480,8 @@ module tb_rebuild_apply
     void'($urandom(seed));
 
     clear = 1'b0;
+    image_valid = 1'b0;
+    image_sb = '0;
     event_valid = 1'b0;
     event_in = '0;
     scan_valid = 1'b0;

@@ -695,14 +695,17 @@ package tb_rebuild_ref_pkg;
           end
           states[sb].state  = RB_SB_FREE;
           states[sb].stream = STREAM_HOT;
+          states[sb].ckpt   = 1'b0;
         end
         JR_SB_OPEN, JR_SB_CLOSE: begin
           states[payload[11:0]].state = (event_item.kind == JR_SB_OPEN) ? RB_SB_OPEN : RB_SB_CLOSED;
           states[payload[11:0]].stream = stream_e'(payload[13:12]);
+          states[payload[11:0]].ckpt = payload[15];
         end
         JR_SB_RETIRE: begin
           states[payload[11:0]].state  = RB_SB_RETIRED;
           states[payload[11:0]].stream = STREAM_HOT;
+          states[payload[11:0]].ckpt   = 1'b0;
         end
         JR_TRIM, JR_UNC: begin
           write(REBUILD_BASE + trims.size() * 16, 16, {
