@@ -2344,8 +2344,9 @@ its own.
        ``rebuild_blk_sb_state``
      - in, in, out
      - 1, ``sb_t``, ``rebuild_sb_t``
-     - state of a superblock after the replay, one cycle after the read, for
-       the load of mm_blk's superblock table
+     - state of a superblock after the replay, with its scan mark, its
+       checkpoint flag and its image mark, one cycle after the read, for the
+       load of mm_blk's superblock table
    * - ``rebuild_blk_load``, ``blk_rebuild_load_done``
      - out, in
      - pulse, pulse
@@ -2353,7 +2354,8 @@ its own.
    * - ``rebuild_ckpt_head_set``, ``rebuild_ckpt_head``
      - out
      - pulse, ``rebuild_head_t``
-     - slot and sequence number of the next record and the tail, from which
+     - slot and sequence number of the next record, the tail, the next
+       checkpoint number and the superblock of the root's image, from which
        mm_ckpt resumes the journal
    * - ``rebuild_xlt_version_set``, ``rebuild_xlt_version``
      - out
@@ -2471,8 +2473,11 @@ The pulses at the end of a rebuild are taken as follows.
 
 - ``rebuild_ckpt_head_set`` loads the head sequence number, the head slot and
   the tail of the journal writer in mm_ckpt, and the fill becomes their
-  distance. The checkpoint number still restarts at 0, since the head carries
-  none.
+  distance. The next start record takes the number of the newest replayed
+  start record plus one, or 0 when none was replayed. The superblock of the
+  root's image goes into the release queue of ``mm_ckpt_image`` (see `Load of
+  mm_blk`_). Before it takes its first record, the writer clears the slots
+  after the head as described in `Journal side`_.
 - ``rebuild_xlt_version_set`` loads the version counter of mm_xlt so that the
   next stamp it hands out is ``rebuild_xlt_version``.
 - ``rebuild_blk_load`` starts the load of mm_blk described below, which
@@ -2482,26 +2487,76 @@ The pulses at the end of a rebuild are taken as follows.
 Load of mm_blk
 ~~~~~~~~~~~~~~
 
-``mm_blk_load`` sets each superblock from its replayed state. A free
-superblock enters the pool with the erase count of its block-table entries, a
-closed one enters the buckets with its recounted valid count, and a retired one
-stays out of both. A superblock that the replay leaves open was being filled at
-the cut. Its write point is lost and a program in flight at the cut left its
-unit unreadable, so it is loaded as closed, with the stream of its open record,
-and GC later moves its live pages and erases it.
+``mm_blk_load`` sets each superblock from its replayed state, the scan list,
+the image that the root names and the entries of the rebuilt block table. The
+state of every superblock after a rebuild comes from the first row of the
+table below that applies to it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 22 42
+
+   * - Superblock
+     - State in mm_blk
+     - Source
+   * - Holds the image that the root names
+     - checkpoint image, held open
+     - root part 0
+   * - Erased last in the replay, no entry retired
+     - free
+     - ``JR_SB_ERASE``
+   * - Erased last in the replay, some entry retired
+     - retired
+     - ``JR_SB_ERASE`` and bit 36 of the entries
+   * - Retired in the replay
+     - retired
+     - ``JR_SB_RETIRE``
+   * - Opened or closed last in the replay, stream superblock
+     - closed, stream of the record
+     - ``JR_SB_OPEN``, ``JR_SB_CLOSE``
+   * - Opened or closed last in the replay, checkpoint superblock
+     - closed, hot stream
+     - the checkpoint flag of the record
+   * - Not in the replay, off the scan list, no valid slot, some entry retired
+     - retired
+     - bit 36 and the valid counts of the entries
+   * - Not in the replay, otherwise
+     - closed, hot stream
+     - the scan list and the valid counts of the entries
+
+A superblock is free only when the replay saw it erased. One that the replay
+does not name was last changed before the start record, and neither the image
+nor the journal tells a free superblock from one that holds pages whose slots
+are all dead, or from a checkpoint superblock waiting for its erase. Such a
+superblock is therefore loaded as closed, and GC takes it as an empty victim
+(no summary read, erase, ``JR_SB_ERASE``) before it is used again. A superblock
+open at the cut lost its write point, and a program in flight at the cut left
+its unit unreadable, so it is loaded as closed too and GC later moves its live
+pages and erases it. A checkpoint superblock holds no valid slot, so it is also
+erased as an empty victim. A superblock with the retired bit and no valid slot
+that the replay does not name is already retired, or is due to be retired at
+its next erase, so it stays out of the pool at once.
+
+The superblock of the root's image must survive until another root names an
+image elsewhere, because a second cut before that root uses the same image.
+It is loaded as open, which keeps it out of the pool and the buckets, and
+mm_rebuild hands its number to mm_ckpt with the head. ``mm_ckpt_image`` keeps
+it as the only superblock waiting for release, so the next acknowledged root
+releases it and mm_gc erases it like any released checkpoint superblock. The
+next image goes into a new checkpoint superblock.
 
 The load runs in three steps.
 
 1. Once mm_blk is quiet, the count pipeline, the bucket lists and the pool are
    swept as after reset. In this sweep the pool links no superblock and leaves
-   each in state victim. The spare counts, the remap bitmap and the erase step
-   keep their state.
+   each in state victim. The remap bitmap, the spare counts of mm_fail and the
+   erase step keep their state.
 2. The block table is read in order with bursts of 8 lines (read id 33)
-   through a buffer of 32 beats. Each line adds the valid counts (bits 63:53)
+   through a buffer of 16 beats. Each line adds the valid counts (bits 63:53)
    of its four entries in one cycle, and the sum of the superblock is
-   accumulated in the next. The erase count (bits 52:37) is taken from the
-   first entry of the superblock, and its replayed state is read from
-   mm_rebuild with its first line.
+   accumulated in the next, together with the retired bits (bit 36). The erase
+   count (bits 52:37) is taken from the first entry of the superblock, and its
+   replayed state is read from mm_rebuild with its first line.
 3. With its last line each superblock becomes a record in a queue of 4. The
    record is sent to the pool and, as a load operation, through the count
    pipeline, which writes the count word and links a closed superblock into
@@ -2509,43 +2564,23 @@ The load runs in three steps.
    superblock goes through the same steps as an erased one returning to the
    pool, with the erase count of its entries.
 
-Done is pulsed when the last record has been taken and the pool, the count
-pipeline and the bucket sequencer are idle. The pool then refills its reserves
-from the loaded superblocks.
+Each entry with the remapped bit (bit 34) sets its bit in the remap bitmap of
+``mm_blk_pblock`` and, when it names a spare, reports that spare to mm_fail
+on the port of the format. mm_fail raises the count of the plane past it, so a
+fail after the rebuild takes a spare above every spare in the table. The
+entries of a line are sent one every three cycles, which the report queue of
+mm_fail needs, and the walk waits meanwhile. A bitmap bit is only ever set,
+which is safe because a set bit with an entry that is not remapped still
+answers with the physical block of the entry.
 
-The states map as follows.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 35 35
-
-   * - Replayed state
-     - Pool
-     - Count pipeline
-   * - Free
-     - free, in its erase-count bucket
-     - not tracked
-   * - Closed or open
-     - closed, with the stream of its record
-     - closed, with the recounted valid count
-   * - Retired
-     - victim, never returned
-     - not tracked
-   * - None, valid count 0
-     - free, in its erase-count bucket
-     - not tracked
-   * - None, valid count above 0
-     - closed, hot stream
-     - closed, with the recounted valid count
-
-A superblock with no event in the replay was last changed before the root. Its
-state is not kept in the image, so the load takes it as free when none of its
-slots is valid and as a closed hot superblock otherwise (see
-``known_issues.rst``). The replayed state does not tell a checkpoint superblock
-from a stream superblock either, so the load treats both alike.
+Done is pulsed when the last record has been taken, every bitmap set has been
+written and the pool, the count pipeline and the bucket sequencer are idle.
+The pool then refills its reserves from the loaded superblocks, and GC refills
+the pool from the empty closed superblocks as it does for any empty victim.
 
 At the default geometry the walk reads 524,288 lines (128 per superblock), at
-up to one line per cycle once the DRAM latency is covered.
+up to one line per cycle once the DRAM latency is covered, plus three cycles
+for each remapped entry.
 
 Journal side
 ~~~~~~~~~~~~
@@ -2590,6 +2625,19 @@ With no root, the run must begin at slot 0 with sequence 0, since the writer
 cannot have wrapped past a tail that never left slot 0. Otherwise the error bit
 is set and nothing is replayed. A ``JOURNAL_SIZE`` below 16 bytes sets the
 error bit at once, with no read.
+
+Records that were in flight at the cut can lie past the hole that ends the
+run, up to 32 slots after the head, and each carries the sequence number that
+the writer gives its slot next. Once the writer has filled the hole, a second
+cut would make them part of the run, and they would be replayed after newer
+records. mm_ckpt therefore writes zeros into the 32 slots after the head slot,
+one slot at a time with the strobes of its half of the beat, and takes no
+record until every one of those writes is answered. Slots of live records are
+never cleared, so when fewer than 33 slots are free it clears all free slots
+but the head slot, which the first record overwrites. Every stale record lies
+in a free slot, since it was accepted with room for it. The head also carries
+the number of the newest replayed start record plus one, from which mm_ckpt
+numbers its next start record.
 
 ``mm_rebuild_token`` decides the token rule in two pipeline stages, the version
 compares and then the verdict. Its inputs are the found token and its slot,
@@ -2821,8 +2869,8 @@ follows.
        erase count of the record, a valid count of 0, and switch page 0 where
        a spare is named. The superblock becomes free.
    * - ``JR_SB_OPEN``, ``JR_SB_CLOSE``
-     - The superblock becomes open or closed, with the stream of the record
-       or as a checkpoint superblock.
+     - The superblock becomes open or closed, with the stream and the
+       checkpoint flag of the record.
    * - ``JR_SB_RETIRE``
      - The superblock becomes retired.
    * - ``JR_TRIM``, ``JR_UNC``
@@ -2856,11 +2904,14 @@ leave switch page 0.
 
 The state of each superblock sits in a RAM of ``SUPERBLOCKS`` entries behind
 ``mm_ram_1r1w``, with the values none (no event in the replay), open, closed,
-free and retired, and the stream of the latest record of the superblock (0
-after an erase or a retire). A second RAM of one bit per superblock marks the
-superblocks of the scan list, so a superblock listed twice is marked once. Both RAMs are cleared at the start of the rebuild,
-one entry per cycle, while the journal side makes its first pass, and they are
-read by the later steps through a read port of the applier.
+free and retired, and the stream and checkpoint flag of the latest record of
+the superblock (0 after an erase or a retire). A second RAM of one bit per
+superblock marks the superblocks of the scan list, so a superblock listed
+twice is marked once. Both RAMs are cleared at the start of the rebuild, one
+entry per cycle, while the journal side makes its first pass, and they are
+read by the later steps through a read port of the applier. The read also
+returns an image mark, set for the superblock of the image that the root
+names, which the applier compares at the read rather than stores.
 
 DRAM writes are single beats with AXI id 0 on client 6, each with the strobes
 of the words it changes only, so two writes to different words of one line

@@ -823,8 +823,9 @@ are zero.
        ``JOURNAL_HIGH``, bit 2 ``CKPT_CLOSES`` closes
    * -
      - 31:0
-     - checkpoint number, 0 for the first checkpoint after a reset and one more
-       for each start
+     - checkpoint number, 0 for the first checkpoint after a reset and one
+       more for each start. After a rebuild the numbers go on from the newest
+       start record that the rebuild replayed.
    * - ``JR_CKPT_ROOT`` (11)
      - 87:68
      - sequence number of the start record
@@ -1637,9 +1638,14 @@ reset, because GC and the journal writer can still be busy for a while after
 ``CTRL.enable`` is cleared, and the rebuild takes over their paths. The command
 port stays not ready from the start until ``CTRL.enable`` is written after
 rebuild done, so a command sent during a rebuild waits on the port and is
-accepted as usual once the block is enabled. The token scan, the swaps and the recount are not
-built yet, and mm_blk does not load its superblock table from the rebuilt
-block table (see ``known_issues.rst``).
+accepted as usual once the block is enabled. The swaps and the recount are
+not in the rebuild sequence yet (see ``known_issues.rst``).
+
+After a rebuild the journal writer clears up to 32 slots after the head
+before its first record, so software must not expect the old contents of
+those slots to survive. Superblocks that the replay does not show erased are
+loaded as closed and erased by GC before they are written again, so the free
+pool starts small and fills as GC runs.
 
 Factory bad blocks
 ------------------

@@ -84,9 +84,6 @@ Not built
        replay left in the block table, and without the swaps the map entries
        written after the last write-back of their page are lost. The map
        therefore does not survive every power cut in this landing.
-   * - Checkpoint number after a rebuild
-     - ``rebuild_head_t`` does not carry it, so the number in the start
-       records restarts at 0 after a rebuild.
    * - Factory table entries past the spares of a plane
      - The format passes over an entry of a plane whose 8,191 - ``SUPERBLOCKS``
        spare numbers are used up, and the block stays in use. No register
@@ -342,24 +339,24 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Superblocks with no replayed event
-     - The load of mm_blk takes a superblock that the replay never names as
-       free when its recounted valid count is 0, and as a closed hot
-       superblock otherwise, because the image holds no superblock state. A
-       superblock closed before the root whose slots are all dead enters the
-       pool without an erase, and a closed map or cold superblock is tracked
-       as hot. The replay should carry the superblock states of the root.
-   * - Checkpoint superblocks at a load
-     - The replayed state drops the checkpoint flag of open and close records,
-       so the load of mm_blk takes a checkpoint superblock as a closed stream
-       superblock with a valid count of 0. GC can then pick it and erase the
-       image the next rebuild needs. The applier should keep the flag, and the
-       load should leave such a superblock out of the pool and the buckets.
-   * - Remap bitmap after a load
-     - The load of mm_blk does not rebuild the remap bitmap of
-       ``mm_blk_pblock``, so after a rebuild reads of a block that a program
-       fail replaced can go to the replaced block
-       (``top_gc/power_cut_dr21_remap_on_spare``).
+   * - Stream of a superblock that the replay does not name
+     - The load of mm_blk takes such a superblock as a closed hot superblock,
+       because neither the image nor the replay holds its stream. A map
+       superblock that was open at the root's start, or closed before it, is
+       then a data victim for GC, whose data lane finds no LPN that names its
+       map pages and erases them while the directory still names them. A
+       closed cold or GC superblock is only placed wrongly for wear leveling.
+       The load could mark every superblock that a directory entry names, with
+       a walk over the directory before the walk over the block table (about
+       57,000 lines at the default geometry). No test picks such a map
+       superblock as a victim after a rebuild.
+   * - Free superblocks after a rebuild
+     - Only a superblock that the replay saw erased is loaded as free. Every
+       other one is loaded as closed and erased by GC as an empty victim before
+       it is written again, which costs one erase per such superblock and
+       starts the pool small after a rebuild. The image and the replay do not
+       tell a free superblock from a dead closed one or from a checkpoint
+       superblock waiting for its erase.
    * - Map-page step of the rebuild, one copy at a time
      - ``mm_rebuild_maps`` finishes each map-page copy before it takes the
        next, so a copy costs about four DRAM round trips, and a flash read
@@ -426,15 +423,6 @@ Weaknesses
        the kept entries, so a factory entry that a kept remap already covers
        takes a second spare. The keep tests write ``BAD_TABLE_COUNT`` = 0
        for a keeping format.
-   * - Journal slots past the head after a rebuild
-     - The writer takes up the head that the rebuild found without clearing
-       the slots after it. A record written before the cut and never
-       acknowledged can lie there behind a hole, with the sequence number
-       that the writer will give the record of its slot. Once the writer has
-       filled the hole, a second cut before it reaches that slot makes the old
-       record part of the run, and it is replayed after newer records. The
-       rebuild should clear the 32 slots after the head before it sends the
-       head to mm_ckpt.
    * - Reads after a cut
      - The model holds the block only to updates accepted before a completed
        flush, as the interface promises. An update after the last flush may

@@ -1675,6 +1675,16 @@ counters must match the model, and the fill output must equal the model's fill.
    * - ``ckpt/reserve_flag``
      - A 256-record journal with a reserve of 120, so that
        ``ckpt_mshr_reserve`` is up for long stretches while trims wait.
+   * - ``ckpt/head_takeup``
+     - The writer takes up a head near the wrap of the sequence numbers, with
+       a tail a quarter of the journal back, a random checkpoint number and an
+       image superblock. The 32 slots after the head must be zeroed in order,
+       one half beat each, before any record. Start records must carry the
+       handed-over number and count up from it, and the image superblock must
+       be released after the first root.
+   * - ``ckpt/head_takeup_stale``
+     - As ``head_takeup``, with valid records in the 32 slots after the head
+       that carry the sequence numbers the writer gives those slots.
 
 With the producers connected at the top level, the ten ``ckpt`` tests, the six
 ``csr`` tests, the five ``cmd`` tests, the ``alloc`` tests and the 30
@@ -1800,6 +1810,12 @@ ask for must lie after the kept root in at least 5 journals.
      - Every other checkpoint gets a root whose parts all name the record after
        the start record. At least 5 journals end on such a root, which must
        give the error bit and no event.
+
+Every test also compares the head for the writer with the model, except on a
+journal that gives the error bit. The slot, the sequence number and the tail
+follow from the head and the root above, and the checkpoint number is one above
+the number of the newest start record the model expects in the replay. A test
+with roots fails if no head carried a number.
 
 The ``rebuild_token`` bench drives ``mm_rebuild_token``. Each verdict is
 compared with a model written from the two cases of the token rule. The random
@@ -2623,6 +2639,15 @@ was not run, and the mutant rows M01 and M20 were moved but not run.
 
 Block unit GC tests
 ===================
+
+The load tests of ``dv/gtd_blk`` (``load_small``, ``load_two_planes``) write a
+block table with random valid counts, erase counts, remapped entries (some
+without a spare) and retired bits, and answer the replayed-state reads from a
+random state per superblock, with random scan marks, checkpoint flags and one
+image superblock. After the load, the state, stream, count and erase count of
+every superblock are compared with the rules of the architecture, every bit of
+the remap bitmap with the remapped bit of its entry, and the spare count of
+every plane in mm_fail with one above the highest spare named in it.
 
 The GC tests of ``dv/gtd_blk`` drive the GC, fence and epoch ports of mm_blk
 from the harness. The harness keeps its own model of every superblock (stream,
