@@ -2488,7 +2488,8 @@ Load of mm_blk
 ~~~~~~~~~~~~~~
 
 ``mm_blk_load`` sets each superblock from its replayed state, the scan list,
-the image that the root names and the entries of the rebuilt block table. The
+the image that the root names, the rebuilt directory and the entries of the
+rebuilt block table. The
 state of every superblock after a rebuild comes from the first row of the
 table below that applies to it.
 
@@ -2521,8 +2522,9 @@ table below that applies to it.
      - retired
      - bit 36 and the valid counts of the entries
    * - Not in the replay, otherwise
-     - closed, hot stream
-     - the scan list and the valid counts of the entries
+     - closed, map stream when a directory entry names one of its slots, hot
+       stream otherwise
+     - the directory, the scan list and the valid counts of the entries
 
 A superblock is free only when the replay saw it erased. One that the replay
 does not name was last changed before the start record, and neither the image
@@ -2537,6 +2539,13 @@ erased as an empty victim. A superblock with the retired bit and no valid slot
 that the replay does not name is already retired, or is due to be retired at
 its next erase, so it stays out of the pool at once.
 
+The stream of a superblock that the replay does not name is not kept anywhere.
+It matters for a map superblock, whose pages only the map lane of GC can move,
+so the load marks every superblock that holds a map-page copy named by the
+rebuilt directory and loads it with the map stream. Other such superblocks are
+loaded with the hot stream, which only affects where wear leveling places
+them.
+
 The superblock of the root's image must survive until another root names an
 image elsewhere, because a second cut before that root uses the same image.
 It is loaded as open, which keeps it out of the pool and the buckets, and
@@ -2545,19 +2554,22 @@ it as the only superblock waiting for release, so the next acknowledged root
 releases it and mm_gc erases it like any released checkpoint superblock. The
 next image goes into a new checkpoint superblock.
 
-The load runs in three steps.
+The load runs in four steps.
 
 1. Once mm_blk is quiet, the count pipeline, the bucket lists and the pool are
    swept as after reset. In this sweep the pool links no superblock and leaves
    each in state victim. The remap bitmap, the spare counts of mm_fail and the
-   erase step keep their state.
-2. The block table is read in order with bursts of 8 lines (read id 33)
+   erase step keep their state. A RAM of one map mark per superblock is
+   cleared at the same time.
+2. The directory is read with the same bursts and buffer, and each entry that
+   holds a PPA marks the superblock of that PPA, one entry per cycle.
+3. The block table is read in order with bursts of 8 lines (read id 33)
    through a buffer of 16 beats. Each line adds the valid counts (bits 63:53)
    of its four entries in one cycle, and the sum of the superblock is
    accumulated in the next, together with the retired bits (bit 36). The erase
    count (bits 52:37) is taken from the first entry of the superblock, and its
-   replayed state is read from mm_rebuild with its first line.
-3. With its last line each superblock becomes a record in a queue of 4. The
+   replayed state and its map mark are read with its first line.
+4. With its last line each superblock becomes a record in a queue of 4. The
    record is sent to the pool and, as a load operation, through the count
    pipeline, which writes the count word and links a closed superblock into
    its valid-count bucket and, for data, its erase-count bucket. A free

@@ -340,16 +340,11 @@ Weaknesses
    * - Item
      - Reason
    * - Stream of a superblock that the replay does not name
-     - The load of mm_blk takes such a superblock as a closed hot superblock,
-       because neither the image nor the replay holds its stream. A map
-       superblock that was open at the root's start, or closed before it, is
-       then a data victim for GC, whose data lane finds no LPN that names its
-       map pages and erases them while the directory still names them. A
-       closed cold or GC superblock is only placed wrongly for wear leveling.
-       The load could mark every superblock that a directory entry names, with
-       a walk over the directory before the walk over the block table (about
-       57,000 lines at the default geometry). No test picks such a map
-       superblock as a victim after a rebuild.
+     - The load of mm_blk marks a map superblock from the rebuilt directory,
+       and loads every other such superblock with the hot stream, so a closed
+       cold or GC superblock is placed as hot for wear leveling. The
+       directory walk takes one cycle per map page, which adds about 1 ms to
+       the load at the default geometry.
    * - Free superblocks after a rebuild
      - Only a superblock that the replay saw erased is loaded as free. Every
        other one is loaded as closed and erased by GC as an empty victim before

@@ -6,7 +6,8 @@ module mm_blk
     parameter int unsigned WAYS = MM_WAYS,
     parameter int unsigned PLANES = MM_PLANES,
     parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
-    parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS
+    parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS,
+    parameter int unsigned LOGICAL_PAGES = MM_LOGICAL_PAGES  // sizes the directory walk of a load
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -878,14 +879,17 @@ module mm_blk
 
   // LOAD AFTER A REBUILD
   mm_blk_load #(
-      .CHANNELS   (CHANNELS),
-      .WAYS       (WAYS),
-      .PLANES     (PLANES),
-      .SUPERBLOCKS(SUPERBLOCKS),
-      .LOAD_ID    (LOAD_ID)
+      .CHANNELS       (CHANNELS),
+      .WAYS           (WAYS),
+      .PLANES         (PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
+      .SUPERBLOCKS    (SUPERBLOCKS),
+      .LOGICAL_PAGES  (LOGICAL_PAGES),
+      .LOAD_ID        (LOAD_ID)
   ) u_load (
       .clk                      (clk),
       .rst_n                    (rst_n),
+      .dir_base                 (cfg.dir_base),
       .blk_base                 (cfg.blk_base),
       .rebuild_blk_load         (rebuild_blk_load),
       .blk_rebuild_load_done    (blk_rebuild_load_done),

@@ -5,12 +5,15 @@ module mm_blk_load
     parameter int unsigned CHANNELS = MM_CHANNELS,
     parameter int unsigned WAYS = MM_WAYS,
     parameter int unsigned PLANES = MM_PLANES,
+    parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
     parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS,
+    parameter int unsigned LOGICAL_PAGES = MM_LOGICAL_PAGES,
     parameter int unsigned LOAD_ID = 33,
     localparam int unsigned SB_W = (SUPERBLOCKS > 1) ? $clog2(SUPERBLOCKS) : 1
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
+    input  logic        [MM_DRAM_ADDR_W-1:0] dir_base,
     input  logic        [MM_DRAM_ADDR_W-1:0] blk_base,
     input  logic                             rebuild_blk_load,
     output logic                             blk_rebuild_load_done,
@@ -57,7 +60,14 @@ module mm_blk_load
   localparam int unsigned SB_BEATS = DIES * PLANES / ENTRIES_PER_BEAT;  // lines per superblock
   localparam int unsigned SB_BEAT_W = (SB_BEATS > 1) ? $clog2(SB_BEATS) : 1;
   localparam int unsigned BEATS = SUPERBLOCKS * SB_BEATS;
-  localparam int unsigned BEAT_COUNT_W = $clog2(BEATS + 1);
+  localparam int unsigned MAP_PAGES = (LOGICAL_PAGES + MM_ENTRIES_PER_MAP_PAGE - 1) /
+      MM_ENTRIES_PER_MAP_PAGE;
+  localparam int unsigned DIR_ENTRIES_PER_BEAT = MM_DRAM_DATA_W / 32;
+  localparam int unsigned DIR_LINES = (MAP_PAGES + DIR_ENTRIES_PER_BEAT - 1) / DIR_ENTRIES_PER_BEAT;
+  localparam int unsigned LINES_MAX = (DIR_LINES > BEATS) ? DIR_LINES : BEATS;
+  localparam int unsigned BEAT_COUNT_W = $clog2(LINES_MAX + 1);
+  localparam int unsigned SLOT_BITS = MM_SLOT_W + mm_log2(PLANES) + mm_log2(DIES) +
+      mm_log2(PAGES_PER_BLOCK);
   localparam int unsigned LINE_BYTES_W = 5;
   localparam int unsigned PLANE_BITS = mm_log2(PLANES);
   localparam int unsigned DIE_BITS = mm_log2(DIES);
@@ -85,6 +95,7 @@ module mm_blk_load
     LOAD_IDLE,
     LOAD_DRAIN,
     LOAD_SWEEP,
+    LOAD_DIR,
     LOAD_WALK,
     LOAD_FINISH
   } load_state_e;
@@ -95,6 +106,7 @@ module mm_blk_load
     logic [MM_ERASE_W-1:0] erase;
     logic [COUNT_W-1:0] count;
     logic retired;  // some entry holds the retired bit
+    logic map;  // a directory entry names a slot of the superblock
   } record_t;
 
   load_state_e load_state_q;
@@ -113,14 +125,24 @@ module mm_blk_load
   logic buffer_almost_full;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign beats_left = BEAT_COUNT_W'(BEATS) - read_beat_q;
+  logic reading;
+  logic dir_reading;
+  logic dir_pop;
+  logic dir_done;
+  logic [BEAT_COUNT_W-1:0] lines_total;
+
+  assign dir_reading = load_state_q == LOAD_DIR;
+  assign reading = dir_reading || load_state_q == LOAD_WALK;
+  assign lines_total = dir_reading ? BEAT_COUNT_W'(DIR_LINES) : BEAT_COUNT_W'(BEATS);
+  assign beats_left = lines_total - read_beat_q;
   assign burst_beats = (beats_left >= BEAT_COUNT_W'(BURST_BEATS)) ? 4'(BURST_BEATS) :
       4'(beats_left);
-  assign ar_valid = load_state_q == LOAD_WALK && beats_left != '0 &&
+  assign ar_valid = reading && beats_left != '0 &&
       32'(reserved_q) + BURST_BEATS <= BUFFER_BEATS;
   assign ar_fire = ar_valid && ar_ready;
   assign ar.id = MM_DRAM_LID_W'(LOAD_ID);
-  assign ar.addr = blk_base + (MM_DRAM_ADDR_W'(read_beat_q) << LINE_BYTES_W);
+  assign ar.addr = (dir_reading ? dir_base : blk_base) +
+      (MM_DRAM_ADDR_W'(read_beat_q) << LINE_BYTES_W);
   assign ar.len = 8'(burst_beats - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -128,14 +150,14 @@ module mm_blk_load
       read_beat_q <= '0;
       reserved_q  <= '0;
     end else begin
-      if (load_state_q == LOAD_SWEEP) begin
+      if (load_state_q == LOAD_SWEEP || dir_done) begin
         read_beat_q <= '0;
       end else if (ar_fire) begin
         read_beat_q <= read_beat_q + BEAT_COUNT_W'(burst_beats);
       end
-      if (ar_fire || buffer_pop) begin
+      if (ar_fire || buffer_pop || dir_pop) begin
         reserved_q <= reserved_q + (ar_fire ? BUFFER_COUNT_W'(burst_beats) : '0) -
-            BUFFER_COUNT_W'(buffer_pop);
+            BUFFER_COUNT_W'(buffer_pop || dir_pop);
       end
     end
   end
@@ -150,10 +172,99 @@ module mm_blk_load
       .in_ready   (buffer_ready),
       .in_data    (r.data),
       .out_valid  (buffer_valid),
-      .out_ready  (buffer_pop),
+      .out_ready  (buffer_pop || dir_pop),
       .out_data   (buffer_head),
       .count      (buffer_count),
       .almost_full(buffer_almost_full)
+  );
+
+  // DIRECTORY WALK
+  // The directory is read before the block table, and every superblock that an entry names is
+  // marked as a map superblock. Each line takes one cycle per entry.
+  logic dir_line_valid_q;
+  logic [MM_DRAM_DATA_W-1:0] dir_line_q;
+  logic [$clog2(DIR_ENTRIES_PER_BEAT)-1:0] dir_entry_q;
+  logic [BEAT_COUNT_W-1:0] dir_popped_q;
+  logic [BEAT_COUNT_W+2:0] dir_page;
+  ppa_t dir_ppa;
+  logic [SB_W-1:0] dir_sb;
+  logic dir_named;
+  logic dir_line_last;
+  logic map_clearing_q;
+  logic [SB_W-1:0] map_clear_q;
+  logic map_write;
+  logic [SB_W-1:0] map_write_sb;
+  logic map_read_data;
+
+  assign dir_line_last = dir_entry_q == $bits(dir_entry_q)'(DIR_ENTRIES_PER_BEAT - 1);
+  assign dir_pop = dir_reading && buffer_valid && (!dir_line_valid_q || dir_line_last);
+  assign dir_done = dir_reading && !dir_line_valid_q && dir_popped_q == BEAT_COUNT_W'(DIR_LINES);
+  assign dir_page = ($bits(dir_page)'(dir_popped_q - 1'b1) << $clog2(DIR_ENTRIES_PER_BEAT)) |
+      $bits(dir_page)'(dir_entry_q);
+  assign dir_ppa = ppa_t'(dir_line_q[32'(dir_entry_q)*32+:MM_PPA_W]);
+  assign dir_sb = SB_W'(32'(dir_ppa) >> SLOT_BITS);
+  assign dir_named = dir_line_valid_q && 32'(dir_page) < MAP_PAGES &&
+      dir_ppa != MM_PPA_UNMAPPED && dir_ppa != MM_PPA_UNC && (32'(dir_ppa) >> SLOT_BITS) < SUPERBLOCKS;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dir_line_valid_q <= 1'b0;
+      dir_entry_q <= '0;
+      dir_popped_q <= '0;
+    end else if (load_state_q == LOAD_SWEEP) begin
+      dir_line_valid_q <= 1'b0;
+      dir_entry_q <= '0;
+      dir_popped_q <= '0;
+    end else begin
+      if (dir_pop) begin
+        dir_line_valid_q <= 1'b1;
+        dir_popped_q <= dir_popped_q + 1'b1;
+      end else if (dir_line_last) begin
+        dir_line_valid_q <= 1'b0;
+      end
+      if (dir_line_valid_q) begin
+        dir_entry_q <= dir_entry_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dir_pop) begin
+      dir_line_q <= buffer_head;
+    end
+  end
+
+  // The marks are cleared during the sweep, one superblock per cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_clearing_q <= 1'b0;
+      map_clear_q <= '0;
+    end else if (sweep_start) begin
+      map_clearing_q <= 1'b1;
+      map_clear_q <= '0;
+    end else if (map_clearing_q) begin
+      map_clear_q <= map_clear_q + 1'b1;
+      if (map_clear_q == SB_W'(SUPERBLOCKS - 1)) begin
+        map_clearing_q <= 1'b0;
+      end
+    end
+  end
+
+  assign map_write = map_clearing_q || dir_named;
+  assign map_write_sb = map_clearing_q ? map_clear_q : dir_sb;
+
+  mm_ram_1r1w #(
+      .DEPTH(SUPERBLOCKS),
+      .WIDTH(1)
+  ) u_maps (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (blk_rebuild_sb_read_valid),
+      .rd_addr(SB_W'(blk_rebuild_sb_read)),
+      .rd_data(map_read_data),
+      .wr_en  (map_write),
+      .wr_addr(map_write_sb),
+      .wr_data(!map_clearing_q)
   );
 
   // LINE SUMS
@@ -301,6 +412,7 @@ module mm_blk_load
       if (line_first_q) begin
         record_q.sb <= line_sb_q;
         record_q.replayed <= rebuild_blk_sb_state;
+        record_q.map <= map_read_data;
         record_q.erase <= line_erase_q;
       end
     end
@@ -360,6 +472,7 @@ module mm_blk_load
         default: begin
           load_retired = !record_out.replayed.scan && record_out.retired && record_out.count == '0;
           load_closed = !load_retired;
+          load_stream = record_out.map ? STREAM_MAP : STREAM_HOT;
         end
       endcase
     end
@@ -425,7 +538,12 @@ module mm_blk_load
           end
         end
         LOAD_SWEEP: begin
-          if (!sweep_start && count_swept && pool_swept && load_quiet) begin
+          if (!sweep_start && count_swept && pool_swept && load_quiet && !map_clearing_q) begin
+            load_state_q <= LOAD_DIR;
+          end
+        end
+        LOAD_DIR: begin
+          if (dir_done) begin
             load_state_q <= LOAD_WALK;
           end
         end

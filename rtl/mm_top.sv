@@ -891,7 +891,8 @@ module mm_top
       .WAYS(WAYS),
       .PLANES(PLANES),
       .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
-      .SUPERBLOCKS(SUPERBLOCKS)
+      .SUPERBLOCKS(SUPERBLOCKS),
+      .LOGICAL_PAGES(LOGICAL_PAGES)
   ) u_blk (
       .clk(clk),
       .rst_n(rst_n),

@@ -30,6 +30,9 @@ task automatic load_test();
   int unsigned image_sb = $urandom_range(SUPERBLOCKS - 1);
   int unsigned remapped_total = 0;
   int unsigned ckpt_total = 0;
+  bit load_named[SUPERBLOCKS];
+  logic [31:0] directory[];
+  int unsigned named_total = 0;
   bit [1:0][255:0] bucket_expected;
   int unsigned free_total = 0;
   int unsigned reserved = 0;
@@ -38,6 +41,25 @@ task automatic load_test();
   int unsigned done_pulses = 0;
   int unsigned wait_limit = 40 * BLOCKS + 200_000;
   bucket_expected = '0;
+
+  // Directory: mostly unmapped, some lost pages, and entries that name a slot of a random
+  // superblock. Entries past the last map page in its line name a superblock too and must be
+  // passed over.
+  directory = new[(MAP_PAGES + 7) / 8 * 8];
+  foreach (directory[m]) directory[m] = 32'h7FFF_FFFF;
+  for (int n = 0; n < SUPERBLOCKS; n++) begin
+    int unsigned m = $urandom_range(MAP_PAGES - 1);
+    directory[m] = ($urandom_range(7) == 0) ? 32'h7FFF_FFFE :
+        32'($urandom_range(SUPERBLOCKS - 1) * SB_SLOTS + $urandom_range(SB_SLOTS - 1) / 4 * 4);
+  end
+  for (int m = MAP_PAGES; m < directory.size(); m++) begin
+    directory[m] = 32'($urandom_range(SUPERBLOCKS - 1) * SB_SLOTS);
+  end
+  for (int line = 0; line < directory.size() / 8; line++) begin
+    logic [255:0] data;
+    for (int e = 0; e < 8; e++) data[e*32+:32] = directory[line*8+e];
+    u_blk_dram.memory[(DIR_BASE>>5)+line] = data;
+  end
 
   // Replayed states and table contents
   for (int s = 0; s < SUPERBLOCKS; s++) begin
@@ -94,14 +116,20 @@ task automatic load_test();
       load_sum[s] += valid;
     end
 
+    load_named[s] = 0;
+    for (int m = 0; m < MAP_PAGES; m++) begin
+      if (directory[m] < 32'h7FFF_FFFE && directory[m] / SB_SLOTS == s) load_named[s] = 1;
+    end
+
     // State rules of the load
     load_held[s] = load_replayed[s].image;
     load_free[s] = !load_held[s] && state == RB_SB_FREE && !load_retired_bit[s];
     load_closed[s] = !load_held[s] && (state == RB_SB_CLOSED || state == RB_SB_OPEN ||
         (state == RB_SB_NONE && (load_replayed[s].scan || !load_retired_bit[s] ||
                                  load_sum[s] != 0)));
-    load_stream[s] = (state == RB_SB_NONE || !load_closed[s] || load_replayed[s].ckpt) ?
-        STREAM_HOT : stream;
+    load_stream[s] = (!load_closed[s] || load_replayed[s].ckpt) ? STREAM_HOT :
+        (state != RB_SB_NONE) ? stream : (load_named[s] ? STREAM_MAP : STREAM_HOT);
+    if (load_closed[s] && state == RB_SB_NONE && load_named[s]) named_total++;
     if (load_free[s]) free_total++;
     if (load_closed[s]) begin
       bucket_expected[load_stream[s] == STREAM_MAP][load_bucket(load_sum[s])] = 1'b1;
@@ -198,6 +226,7 @@ task automatic load_test();
               bucket_expected[m][b]))
     end
   end
-  $display("load: %0d free, %0d reserved, %0d closed map, %0d remapped, %0d checkpoint, %0d cycles",
-           free_total, reserved, map_closed, remapped_total, ckpt_total, cycle);
+  $display("load: %0d free, %0d reserved, %0d closed map (%0d from the directory), %0d remapped, %0d checkpoint, %0d cycles",
+           free_total, reserved, map_closed, named_total, remapped_total, ckpt_total, cycle);
+  `CHECK(named_total > 0, ("no unnamed superblock was found in the directory"))
 endtask
