@@ -21,7 +21,12 @@ module mm_stream_chk
     input sb_t        ckpt_blk_release,
     input logic       gc_blk_erased_valid,
     input logic       gc_blk_erased_ready,
-    input gc_erased_t gc_blk_erased
+    input gc_erased_t gc_blk_erased,
+    // Load of mm_blk after a rebuild: the sweep, then one state per superblock
+    input logic       load_sweep,
+    input logic       load_valid,
+    input sb_t        load_sb,
+    input sb_info_t   load_info
 );
 
   // OWNERSHIP SHADOW
@@ -41,7 +46,20 @@ module mm_stream_chk
       open_q <= '0;
       ckpt_q <= '0;
       released_q <= '0;
+    end else if (load_sweep) begin
+      granted_q <= '0;
+      open_q <= '0;
+      ckpt_q <= '0;
+      released_q <= '0;
     end else begin
+      // A closed superblock has an owner until its erase, and the image superblock is held by
+      // the checkpoint until its release
+      if (load_valid) begin
+        granted_q[load_sb] <= load_info.state == SB_CLOSED || load_info.state == SB_OPEN;
+        open_q[load_sb] <= 1'b0;
+        ckpt_q[load_sb] <= load_info.state == SB_OPEN;
+        released_q[load_sb] <= 1'b0;
+      end
       if (blk_ckpt_grant_valid) begin
         granted_q[blk_ckpt_grant] <= 1'b1;
         ckpt_q[blk_ckpt_grant] <= 1'b1;
