@@ -158,6 +158,7 @@ module mm_rebuild
   flash_read_t image_read;
   logic image_kept;
   sb_t image_sb;
+  rebuild_head_t journal_found_head;  // the journal side leaves the image fields at 0
 
   // Token scan
   logic scan_start_q;
@@ -366,6 +367,12 @@ module mm_rebuild
   assign image_kept = replay_root && image_named;
   assign image_sb = sb_t'(replay_image >> SLOT_BITS);
 
+  always_comb begin
+    journal_head = journal_found_head;
+    journal_head.image_valid = image_kept;
+    journal_head.image_sb = image_kept ? image_sb : '0;
+  end
+
   assign events_allowed = state_q == REBUILD_REPLAY &&
       ((replay_root && image_named) ? image_loaded : formatted);
   assign apply_event_valid = replay_valid && events_allowed;
@@ -388,7 +395,7 @@ module mm_rebuild
       .replay_event         (replay_event),
       .replay_root          (replay_root),
       .replay_image         (replay_image),
-      .head                 (journal_head),
+      .head                 (journal_found_head),
       .scan_valid           (scan_valid),
       .scan_ready           (scan_ready),
       .scan_sb              (scan_sb),
@@ -676,11 +683,7 @@ module mm_rebuild
   // LOAD AND HAND-OVER
   assign rebuild_blk_load = load_start_q;
   assign rebuild_ckpt_head_set = state_q == REBUILD_FINISH;
-  always_comb begin
-    rebuild_ckpt_head = journal_head;
-    rebuild_ckpt_head.image_valid = image_kept;
-    rebuild_ckpt_head.image_sb = image_kept ? image_sb : '0;
-  end
+  assign rebuild_ckpt_head = journal_head;
   assign rebuild_xlt_version_set = state_q == REBUILD_FINISH;
   assign rebuild_xlt_version = next_version_q;
 
