@@ -44,8 +44,10 @@ The tests below fail in this landing and are listed in
        rebuild, because the entries written after the last write-back of their
        page come back only through the token swaps.
    * - ``power_cut_dr21_remap_on_spare``
-     - Reads after the rebuild reach an erased slot of a replaced block,
-       because the load of mm_blk does not rebuild the remap bitmap.
+     - Once GC runs after the rebuild, it reads the erased summary pages of a
+       superblock loaded as closed with valid slots, and one-slot reads reach
+       map-page and image slots. The load now sets the remap bitmap, and the
+       valid counts it loads are not recounted, which is the likely cause.
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing, because it needs a rebuild
        that recovers.
