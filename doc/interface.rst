@@ -821,8 +821,9 @@ are zero.
        ``JOURNAL_HIGH``, bit 2 ``CKPT_CLOSES`` closes
    * -
      - 31:0
-     - checkpoint number, 0 for the first checkpoint after a reset and one more
-       for each start
+     - checkpoint number, 0 for the first checkpoint after a reset and one
+       more for each start. After a rebuild the numbers go on from the newest
+       start record that the rebuild replayed.
    * - ``JR_CKPT_ROOT`` (11)
      - 87:68
      - sequence number of the start record
@@ -1658,6 +1659,12 @@ room above its last 16 slots for one ``JR_DIR_DELTA`` per write-back, and the
 open and close records of the map superblocks the write-backs fill, because no
 checkpoint runs before ``CTRL.enable`` is set. A rebuild that runs out of room
 does not finish (see ``known_issues.rst``).
+
+After a rebuild the journal writer clears up to 32 slots after the head
+before its first record, so software must not expect the old contents of
+those slots to survive. Superblocks that the replay does not show erased are
+loaded as closed and erased by GC before they are written again, so the free
+pool starts small and fills as GC runs.
 
 Factory bad blocks
 ------------------

@@ -180,6 +180,9 @@ module mm_rebuild
   logic replay_finished;
   logic image_read_valid;
   flash_read_t image_read;
+  logic image_kept;
+  sb_t image_sb;
+  rebuild_head_t journal_found_head;  // the journal side leaves the image fields at 0
 
   // Token scan
   logic scan_start_q;
@@ -447,6 +450,16 @@ module mm_rebuild
       .done      (sched_rebuild_read_done)
   );
 
+  // The superblock of the image stays out of the pool until the next root names another image
+  assign image_kept = replay_root && image_named;
+  assign image_sb = sb_t'(replay_image >> SLOT_BITS);
+
+  always_comb begin
+    journal_head = journal_found_head;
+    journal_head.image_valid = image_kept;
+    journal_head.image_sb = image_kept ? image_sb : '0;
+  end
+
   assign events_allowed = state_q == REBUILD_REPLAY &&
       ((replay_root && image_named) ? image_loaded : formatted);
   assign apply_event_valid = replay_valid && events_allowed;
@@ -469,7 +482,7 @@ module mm_rebuild
       .replay_event         (replay_event),
       .replay_root          (replay_root),
       .replay_image         (replay_image),
-      .head                 (journal_head),
+      .head                 (journal_found_head),
       .scan_valid           (scan_valid),
       .scan_ready           (scan_ready),
       .scan_sb              (scan_sb),
@@ -494,6 +507,8 @@ module mm_rebuild
       .rebuild_base         (rebuild_base),
       .clear                (journal_start),
       .cleared              (apply_cleared),
+      .image_valid          (image_kept),
+      .image_sb             (image_sb),
       .idle                 (apply_idle),
       .trim_count           (trim_count),
       .event_valid          (apply_event_valid),

@@ -553,11 +553,16 @@ package tb_rebuild_ref_pkg;
         expect_result.root = 1'b1;
         roots_seen++;
         if (part0_image) expect_image = ckpt_image[root_index];
+        if (part0_image && slots_per_sb > 0 && expect_image != 32'h7FFF_FFFF) begin
+          expect_head.image_valid = 1'b1;
+          expect_head.image_sb = sb_t'(expect_image / slots_per_sb);
+        end
         expect_head.tail = journal_seq_t'(first % SEQ_RANGE);
         for (longint unsigned seq = first; seq <= longint'(head); seq++) begin
           logic [127:0] record = truth[seq%slots];
           journal_root_t root_payload = journal_root_t'(record[8+:$bits(journal_root_t)]);
           expect_events.push_back(record_event(record));
+          if (record[127:124] == JR_CKPT_START) expect_head.number = record[8+:32] + 32'd1;
           if (record[127:124] == JR_CKPT_ROOT && seq <= last &&
               longint'(root_payload.start) == longint'(first % SEQ_RANGE)) begin
             for (int index = 0; index < int'(root_payload.count); index++) begin
@@ -572,6 +577,7 @@ package tb_rebuild_ref_pkg;
           logic [127:0] record = truth[seq%slots];
           expect_events.push_back(record_event(record));
           if (record[127:124] == JR_SB_OPEN) expect_scans.push_back(int'(record[8+:MM_SB_W]));
+          if (record[127:124] == JR_CKPT_START) expect_head.number = record[8+:32] + 32'd1;
         end
       end
     endfunction
@@ -689,14 +695,17 @@ package tb_rebuild_ref_pkg;
           end
           states[sb].state  = RB_SB_FREE;
           states[sb].stream = STREAM_HOT;
+          states[sb].ckpt   = 1'b0;
         end
         JR_SB_OPEN, JR_SB_CLOSE: begin
           states[payload[11:0]].state = (event_item.kind == JR_SB_OPEN) ? RB_SB_OPEN : RB_SB_CLOSED;
           states[payload[11:0]].stream = stream_e'(payload[13:12]);
+          states[payload[11:0]].ckpt = payload[15];
         end
         JR_SB_RETIRE: begin
           states[payload[11:0]].state  = RB_SB_RETIRED;
           states[payload[11:0]].stream = STREAM_HOT;
+          states[payload[11:0]].ckpt   = 1'b0;
         end
         JR_TRIM, JR_UNC: begin
           write(REBUILD_BASE + trims.size() * 16, 16, {

@@ -913,14 +913,20 @@ module tb_rebuild_seq;
     end else if (!writer.expect_result.error) begin
       if (head_seen !== writer.expect_head) begin
         fail($sformatf(
-             "journal %0d: head slot %0d seq %0d tail %0d, expected %0d %0d %0d",
+             "journal %0d: head slot %0d seq %0d tail %0d number %0d image %0d %0d, expected %0d %0d %0d %0d %0d %0d",
              index,
              head_seen.slot,
              head_seen.seq,
              head_seen.tail,
+             head_seen.number,
+             head_seen.image_valid,
+             head_seen.image_sb,
              writer.expect_head.slot,
              writer.expect_head.seq,
-             writer.expect_head.tail
+             writer.expect_head.tail,
+             writer.expect_head.number,
+             writer.expect_head.image_valid,
+             writer.expect_head.image_sb
              ));
       end
       if (version_seen !== expect_version) begin
@@ -961,22 +967,31 @@ module tb_rebuild_seq;
       end
     end
 
+    // The image mark names the superblock of the root's image, and only a replay that ran has one
     for (int unsigned sb = 0; sb < SUPERBLOCKS; sb++) begin
+      rebuild_sb_t expected;
       sb_read_valid <= 1'b1;
       sb_read <= sb_t'(sb);
       @(posedge clk);
       #1;
-      if (sb_state !== reference.states[sb]) begin
+      expected = reference.states[sb];
+      expected.image = writer.expect_result.error ? sb_state.image :
+          writer.expect_head.image_valid && sb == int'(writer.expect_head.image_sb);
+      if (sb_state !== expected) begin
         fail($sformatf(
-             "journal %0d: superblock %0d state %0d stream %0d scan %0d, expected %0d %0d %0d",
+             "journal %0d: superblock %0d state %0d stream %0d scan %0d ckpt %0d image %0d, expected %0d %0d %0d %0d %0d",
              index,
              sb,
              sb_state.state,
              sb_state.stream,
              sb_state.scan,
-             reference.states[sb].state,
-             reference.states[sb].stream,
-             reference.states[sb].scan
+             sb_state.ckpt,
+             sb_state.image,
+             expected.state,
+             expected.stream,
+             expected.scan,
+             expected.ckpt,
+             expected.image
              ));
       end
     end
