@@ -11,21 +11,15 @@ Failing tests
 =============
 
 The tests below fail in this landing and are listed in
-``dv/known_failures.txt``. Every other test of ``make test`` passes.
+``dv/known_failures.txt``. With the rebuild sequence of this landing only the
+rebuild unit benches and the rebuild and power-cut tests of ``top_gc`` were
+run, not the whole of ``make test``.
 
-- ``top_gc/rebuild_flush_readback`` reads every LPN back after a cut that
-  follows a flush. The map entries still dirty in the cache at the cut come
-  back only through the token swaps of the rebuild, which are not in its
-  sequence (see "Not built").
-- The power-cut tests of ``top_gc`` (see "Power-cut recovery tests" in
-  ``verification.rst``). The rebuild replays the journal, loads the image,
-  scans the tokens and points the directory at the newest map-page copies,
-  and mm_blk loads its superblock table from the replayed states, but the
-  rebuild applies no token or trim swap and recounts no valid count. Each
-  test reaches its cut and the end of the rebuild. ``power_cut_r2_1_stale_token``,
-  ``power_cut_r2_3_checkpoint_opens`` and ``power_cut_dr15_trim_storm`` pass.
-  The others fail in the read-back or in the checkers once traffic starts
-  again, as the table gives.
+The rebuild now runs every step, and ``top_gc/rebuild_flush_readback``,
+``power_cut_r2_6_trim_after_buffered_write`` and ``power_cut_dr22_twice`` pass
+with it. The power-cut tests below (see "Power-cut recovery tests" in
+``verification.rst``) still fail. Each reaches its cut and the end of the
+rebuild, and fails once traffic and GC start again.
 
 .. list-table::
    :header-rows: 1
@@ -34,23 +28,20 @@ The tests below fail in this landing and are listed in
    * - Test
      - First failure seen
    * - ``power_cut_random``, ``power_cut_r2_2_image_superblocks``,
-       ``power_cut_dr14_checkpoint_overwrite``,
-       ``power_cut_dr20_relocated_victim_erased``
-     - An erase after the rebuild takes the only copy of an LPN, because the
-       valid counts loaded into mm_blk are not recounted.
-   * - ``power_cut_r2_6_trim_after_buffered_write``, ``power_cut_dr22_twice``,
-       ``power_cut_dr13_map_writeback_gc``
-     - A written LPN reads zeros, or a read reaches an erased slot, after the
-       rebuild, because the entries written after the last write-back of their
-       page come back only through the token swaps.
-   * - ``power_cut_dr21_remap_on_spare``
-     - Once GC runs after the rebuild, it reads the erased summary pages of a
-       superblock loaded as closed with valid slots, and one-slot reads reach
-       map-page and image slots. The load now sets the remap bitmap, and the
-       valid counts it loads are not recounted, which is the likely cause.
+       ``power_cut_dr13_map_writeback_gc``,
+       ``power_cut_dr20_relocated_victim_erased``,
+       ``power_cut_dr21_remap_on_spare``
+     - GC reads the summary page of a superblock that the load set closed from
+       its open state, which was never programmed and reads erased, and then
+       sends one-slot reads to map-page, summary or image slots. The load
+       should mark the summary of such a superblock as lost, so that GC
+       rebuilds it from the tokens (see "Lost summaries" in
+       ``architecture.rst``).
+   * - ``power_cut_dr14_checkpoint_overwrite``
+     - The front-end model finds a ring slot allocated twice after the
+       rebuild. Not analysed yet.
    * - ``power_cut_soak``
-     - ``suite=long``, not run in this landing, because it needs a rebuild
-       that recovers.
+     - ``suite=long``, not run in this landing.
 
 ``top_gc/erase_fence_parked_miss`` and ``top_gc/gc_map_superblock_load_race``
 meet their race once or twice each with the journal connected, and
@@ -418,6 +409,13 @@ Weaknesses
        with write-backs waiting. A ``JR_UNC`` of an uncorrectable map fill
        waits at the reserve in the same way. No test fills the journal before
        a rebuild.
+   * - Free superblocks during the swaps
+     - A write-back during the swaps takes its map superblock from the pool,
+       and GC runs only once ``CTRL.enable`` is set. The load puts only the
+       superblocks that the replay shows erased into the pool, so a rebuild
+       after a replay with few erases can find no free superblock, and a
+       write-back that a miss needs then waits for good. No test checks the
+       pool level during the swaps.
    * - Write-backs held during the recount
      - The recount runs with every write-back held, so a miss that finds no
        clean way waits until the load of mm_blk. It waits for good only in a

@@ -1355,9 +1355,8 @@ the set-up says otherwise.
    * - ``top_gc/rebuild_flush_readback``
      - The traffic of ``rebuild_after_flush`` at the reset ``DIRTY_WAYS``,
        stopped and drained after the flush, then a cut and a rebuild. Every LPN of the span is read back and
-       must return its last write or trim. Listed in ``known_failures.txt``,
-       because the token scan, the swaps and the replay of the front end are
-       not built.
+       must return its last write or trim. The entries still dirty in the
+       cache at the cut come back through the token swaps.
      - read-back promised for a flush, which needs the whole rebuild
    * - ``top_gc/checkpoint_flush_storm``
      - J5 and R2-2. Start-up watermarks, so GC stays idle, ``CKPT_CLOSES`` and
