@@ -2225,9 +2225,6 @@ bits of mm_mshr. Such a write-back still counts in the reserve, since every
 way is counted there once, but a way dirtied again after its visit can be
 written back a second time in the same checkpoint.
 
-The rebuild is built only in part (see `Rebuild unit structure`_), and nothing
-loads an image yet.
-
 Rebuild
 -------
 
@@ -2241,14 +2238,17 @@ Rebuild
 4. The map-page tokens among them are applied to the directory first (DR-13).
    For each map page the copy with the highest stamp wins, and a scanned copy
    wins a tie against the copy the directory names.
-5. Each data token is checked against the map by the token rule below.
-6. The valid counts of every superblock and block are recomputed from the
-   rebuilt map (DR-14). Each entry that holds a PPA counts one slot of its
-   block, and each directory entry counts four. The counts of one window of
-   blocks are kept on chip, so the map is read once per window (see
-   `Recount`_).
-7. The version counter is set one above the highest of the start record's
+5. The version counter is set one above the highest of the start record's
    value, every replayed version and every token and stamp scanned (DR-22).
+6. The valid counts of every superblock and block are recomputed from the map
+   that steps 1 to 4 left (DR-14). Each entry that holds a PPA counts one slot
+   of its block, and each directory entry counts four. The counts of one
+   window of blocks are kept on chip, so the map is read once per window (see
+   `Recount`_).
+7. Each data token is checked against the map by the token rule below. A
+   token that wins is applied as a compare-and-swap, which moves the valid
+   counts from the old slot to the new one like any other, so the counts stay
+   those of the rebuilt map.
 8. The front end replays the trims and ring slots it kept, in order (see
    `Trims and the write buffer`_).
 
@@ -2281,15 +2281,16 @@ freed is replayed by the front end.
 Rebuild unit structure
 ----------------------
 
-The rebuild is its own unit, mm_rebuild. It runs only while the rest of the
-block is idle, so it borrows three paths that already exist instead of adding
-its own.
+The rebuild is its own unit, mm_rebuild. It runs while no command, GC or
+checkpoint runs, so it borrows paths that already exist instead of adding its
+own.
 
-- Journal reads and the writes of the rebuild region use DRAM client 6, the
-  client of mm_ckpt. mm_ckpt writes nothing during a rebuild, so the client's
-  ports are switched to mm_rebuild while it is busy. Client 6 then needs a
-  read budget of 16, which the journal reads and the line reads of the
-  applier share.
+- Every DRAM read of the rebuild uses DRAM client 6, the client of mm_ckpt,
+  which never reads. Client 6 has a read budget of 16, which the steps share.
+- The DRAM writes of steps 1 to 4 also use client 6, because mm_ckpt writes
+  nothing until the journal head is handed over. After the hand-over the
+  recount writes through the write channel of the GC client (client 5), which
+  mm_gc leaves idle while ``CTRL.enable`` is clear.
 - Image and token reads go out on the GC read path of mm_sched
   (``gc_sched_read``) as one-slot reads. The token comes back in the flash
   status. mm_gc asks for no victim while ``CTRL.enable`` is clear, so the path
@@ -2356,12 +2357,22 @@ its own.
      - out
      - 1
      - selects the shared paths and holds the command port
+   * - ``rebuild_ckpt_lent``
+     - out
+     - 1
+     - the write channel of client 6 serves the rebuild, from the start to the
+       hand-over
+   * - ``rebuild_mshr_hold``
+     - out
+     - 1
+     - no write-back may start, from the start until mm_blk has loaded
    * - ``blk_rebuild_sb_read_valid``, ``blk_rebuild_sb_read``,
        ``rebuild_blk_sb_state``
      - in, in, out
      - 1, ``sb_t``, ``rebuild_sb_t``
-     - state of a superblock after the replay, one cycle after the read, for
-       the load of mm_blk's superblock table
+     - state of a superblock after the replay, with its scan mark, its
+       checkpoint flag and its image mark, one cycle after the read, for the
+       load of mm_blk's superblock table
    * - ``rebuild_blk_load``, ``blk_rebuild_load_done``
      - out, in
      - pulse, pulse
@@ -2369,7 +2380,8 @@ its own.
    * - ``rebuild_ckpt_head_set``, ``rebuild_ckpt_head``
      - out
      - pulse, ``rebuild_head_t``
-     - slot and sequence number of the next record and the tail, from which
+     - slot and sequence number of the next record, the tail, the next
+       checkpoint number and the superblock of the root's image, from which
        mm_ckpt resumes the journal
    * - ``rebuild_xlt_version_set``, ``rebuild_xlt_version``
      - out
@@ -2378,18 +2390,18 @@ its own.
 
 mm_rebuild takes the geometry parameters of mm_top (``CHANNELS``, ``WAYS``,
 ``PLANES``, ``PAGES_PER_BLOCK``, ``SUPERBLOCKS`` and ``LOGICAL_PAGES``). The
-three pulses toward mm_blk, mm_ckpt and mm_xlt come once per rebuild, the load
-after the recount and the other two in the cycle before ``rebuild_busy``
-falls, with their values held until the next start. A rebuild that ends on an
-inconsistent journal sends no pulse.
+three pulses toward mm_blk, mm_ckpt and mm_xlt come once per rebuild. The head
+and version pulses come together at the hand-over after the map-page step, and
+the load after the recount. Their values are held until the next start. A
+rebuild that ends on an inconsistent journal sends no pulse.
 
-The unit contains the sequence itself, the journal side
-(``mm_rebuild_journal``), the image load (``mm_rebuild_image``), the replay
-applier (``mm_rebuild_apply``), the token scan (``mm_rebuild_scan``) and the
-map-page step (``mm_rebuild_maps``). The token and trim swaps
-(``mm_rebuild_swap``, which holds the token rule ``mm_rebuild_token``) and the
-recount (``mm_rebuild_count``) are built with unit benches of their own, but
-the sequence does not run them yet. The steps run in this order.
+The unit contains the sequence itself, the muxing of its shared ports by step
+(``mm_rebuild_ports``), the journal side (``mm_rebuild_journal``), the image
+load (``mm_rebuild_image``), the replay applier (``mm_rebuild_apply``), the
+token scan (``mm_rebuild_scan``), the map-page step (``mm_rebuild_maps``), the
+directory copy (``mm_rebuild_copy``), the recount (``mm_rebuild_count``) and
+the token and trim swaps (``mm_rebuild_swap``, which holds the token rule
+``mm_rebuild_token``). The steps run in this order.
 
 1. The journal side reads the journal and finds the head and the latest
    complete root (see below). It replays the records from the start record of
@@ -2404,22 +2416,51 @@ the sequence does not run them yet. The steps run in this order.
    the rebuild region in PPA order, the superblocks in ascending number. A
    superblock that appears twice in the list is read once.
 4. The map-page tokens are applied to the directory, the highest stamp winning
-   (DR-13).
-5. The data tokens are judged by the token rule (R2-1) and applied as swaps.
-   The rule takes the stamp of the map-page copy that the directory names, and
-   the token of the slot the entry points to, from the rebuild region or from a
-   flash read when that slot lies outside the scanned set.
-6. The kept trims and marks that are newer than the stamp of their map-page
+   (DR-13). A token whose page number lies past the directory is dropped.
+5. The directory is copied into the rebuild region (see `Directory copy`_).
+6. At the hand-over ``rebuild_ckpt_head_set`` and ``rebuild_xlt_version_set``
+   are pulsed together, and the write channel of client 6 goes back to
+   mm_ckpt. The journal writer then goes on after the head, and every stamp
+   that mm_xlt hands out from here lies above the versions the rebuild saw
+   (DR-22).
+7. The valid counts are recomputed from the map that steps 1 to 4 left (DR-14)
+   and written into the block table, and mm_blk loads its superblock table
+   from it. Write-backs are held until the load is done, so the recount sees a
+   directory that nothing changes, and no map program asks mm_blk for a
+   superblock before its pool is loaded.
+8. The data tokens are judged by the token rule (R2-1) and applied as swaps.
+   A token whose LPN lies past the map is dropped without a lookup.
+   The rule takes the stamp of the map-page copy that the directory copy
+   names, and the token of the slot the entry points to, from the rebuild
+   region or from a flash read when that slot lies outside the scanned set.
+9. The kept trims and marks that are newer than the stamp of their map-page
    copy are applied in journal order. Each is a swap that wins when the entry
    holds no PPA or points to a slot whose token is older than the trim. This
    has the same effect as the trim condition of the token rule, because a
-   token never overrides a trim that is applied after it, so step 5 can leave
-   the trim input of the rule unused.
-7. The valid counts are recomputed from the map (DR-14) and written into the
-   block table, and mm_blk loads its superblock table from it. The version
-   counter of mm_xlt is set above every version the rebuild saw (DR-22).
-8. ``STATUS.rebuild_done`` is set. Software then sets ``CTRL.enable`` and the
-   front end replays its kept trims and ring slots (R2-6) as ordinary commands.
+   token never overrides a trim that is applied after it, so step 8 can leave
+   the trim input of the rule unused. A trim or mark whose entry already
+   holds its value is dropped, so that it dirties no map page.
+10. ``STATUS.rebuild_done`` is set. Software then sets ``CTRL.enable`` and the
+    front end replays its kept trims and ring slots (R2-6) as ordinary
+    commands.
+
+During steps 8 and 9 the block runs as it does for host traffic, except that
+GC and checkpoints stay off because ``CTRL.enable`` is clear. Each swap dirties
+its map page, and mm_mshr writes a dirty page back when a miss finds no clean
+way in its set. mm_gtd, mm_alloc and mm_blk journal each write-back with its
+``JR_DIR_DELTA`` and the opens and closes of the map stream. No checkpoint can
+free the journal before ``CTRL.enable`` is set, so mm_top hands mm_xlt a
+``DIRTY_WAYS`` of 31 while ``rebuild_busy`` is high, above the ways of any
+set, and the threshold starts no write-back. mm_blk
+moves the valid counts for every swap and every write-back through its usual
+deltas. The counts it loaded in step 7 were exact for the map at that point,
+so they stay exact, and no count can fall below zero.
+
+We recount before the swaps rather than after them. A recount after the swaps
+would need every dirty page written back first, so that no write-back changes
+the map under it, and a second load of the counts into an mm_blk that already
+serves map programs and holds an open map superblock. The order above needs
+neither, and mm_blk loads once, as after a rebuild without swaps.
 
 ``rebuild_busy`` is high from the start pulse until done. ``STATUS.ready``, and
 with it the command port, stays low while it is high, in the same way as during
@@ -2446,49 +2487,111 @@ scan and the hand-over, and an inconsistent journal ends the rebuild after the
 journal side with no other step. The replay ends when the journal side is done
 and the applier has every write response.
 
-The token scan and the map-page step follow the replay. Steps 5 to 7 are to
-run between the map-page step and the load of mm_blk, and until the sequence
-starts them it goes straight on to the load. ``rebuild_blk_load`` is then pulsed and
-answered by ``blk_rebuild_load_done``, after which ``rebuild_ckpt_head_set``
-and ``rebuild_xlt_version_set`` are pulsed together and done is set. The lookup
-port is tied off. A start while ``CTRL.enable`` is set or a rebuild runs is
-ignored. mm_csr ignores a start during a format, because the unit does not see the
-format.
+The token scan, the map-page step and the directory copy follow the replay.
+The hand-over takes one cycle, and the recount starts in the next. Once the
+recount has every write response ``rebuild_blk_load`` is pulsed, and
+``blk_rebuild_load_done`` starts the swaps. Done is set when the swap step is
+no longer busy. Each step after the hand-over is started by a one-cycle pulse.
+The swap step reads the superblock states through the applier's read port and
+takes the applier's trim count as the length of the trim list. A start while
+``CTRL.enable`` is set or a rebuild runs is ignored. mm_csr ignores a start
+during a format, because the unit does not see the format.
 
-Each step owns the GC read path alone and has every answer before the next
-step starts, so no read context is shared between them. DRAM writes carry AXI
-id 0 from the applier, 1 from the token scan and 2 from the map-page step,
-and reads carry id 0 from the journal side, 64 from the applier and 65 from
-the map-page step. Responses are routed by id.
+Each step owns the GC read path, the lookup port and the DRAM read address
+and write channels alone, and has every answer before the next step starts,
+so no read context is shared between them. Responses are routed by id, and
+every step has ids of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step
+     - DRAM read id
+     - DRAM write id
+   * - Journal side
+     - 0
+     - none
+   * - Replay applier
+     - 64
+     - 0
+   * - Token scan
+     - none
+     - 1
+   * - Map-page step
+     - 65
+     - 2
+   * - Directory copy
+     - 69
+     - 4
+   * - Recount
+     - 68
+     - 3, on client 5
+   * - Swaps (trim and token stream, slot facts)
+     - 66, 67
+     - none
 
 Rebuild in mm_top
 ~~~~~~~~~~~~~~~~~
 
-mm_top selects the three lent paths with ``rebuild_busy``. While it is high,
-the address and data channels of DRAM client 6 come from mm_rebuild and its
-read data and write responses go to it. The GC read path to mm_sched and the
-GC lookup path to mm_xlt are switched in the same way, requests and answers
-alike. Steering the answers by the same signal is safe because the rebuild
-holds every answer it waits for before ``rebuild_busy`` falls, and the owners
-of the paths ask for nothing while it is high. mm_gc picks no victim while
-``CTRL.enable`` is clear, and mm_ckpt accepts no record because no producer
-runs. The top checker asserts both, together with a closed command port.
+mm_top steers the lent paths as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Path
+     - Lent while
+     - Owner otherwise
+   * - DRAM client 6, read address and data
+     - ``rebuild_busy``
+     - mm_ckpt (never reads)
+   * - DRAM client 6, write address, data and response
+     - ``rebuild_ckpt_lent``
+     - mm_ckpt
+   * - DRAM client 5, write address, data and response
+     - ``rebuild_busy`` and not ``rebuild_ckpt_lent``
+     - mm_gc
+   * - GC read path to mm_sched, requests and answers
+     - ``rebuild_busy``
+     - mm_gc
+   * - GC lookup path to mm_xlt, requests and answers
+     - ``rebuild_busy``
+     - mm_gc
+
+Steering the answers by the same signal as the requests is safe because the
+rebuild holds every answer it waits for before the signal falls, and the
+owners of the paths ask for nothing while it is high. mm_gc picks no victim
+while ``CTRL.enable`` is clear, and before the hand-over mm_ckpt accepts no
+record because no producer runs. The top checker asserts both, together with
+a closed command port.
+
+mm_top raises the ``DIRTY_WAYS`` of mm_xlt to 31 while the rebuild is busy
+(see the order above), and it ORs ``rebuild_mshr_hold`` into the reserve input
+of mm_mshr (``ckpt_mshr_reserve``). With no write-back on request running,
+that starts no write-back at all. A miss that finds no clean way then waits
+like a miss at the journal reserve, which during the recount can only last in
+a set whose every way holds an uncorrectable page.
 
 Client 6 has a read budget of 16. It lies outside the total of 128 that the
-other budgets share, because client 6 reads only during a rebuild, when no
-other client reads.
+other budgets share, because the other clients read little during a rebuild.
+The port still takes at most 128 reads, so during the swaps the reads of the
+rebuild can only delay the fills and write-backs of the other clients.
 
 mm_gtd and mm_blk run the same format for ``rebuild_gtd_format`` and
 ``rebuild_blk_format`` as for the register, and answer each requester with a
 done pulse of its own. The journal clear of mm_ckpt follows the register
 request only.
 
-The pulses at the end of a rebuild are taken as follows.
+The pulses of the hand-over and the load are taken as follows.
 
 - ``rebuild_ckpt_head_set`` loads the head sequence number, the head slot and
   the tail of the journal writer in mm_ckpt, and the fill becomes their
-  distance. The checkpoint number still restarts at 0, since the head carries
-  none.
+  distance. The next start record takes the number of the newest replayed
+  start record plus one, or 0 when none was replayed. The superblock of the
+  root's image goes into the release queue of ``mm_ckpt_image`` (see `Load of
+  mm_blk`_). Before it takes its first record, the writer clears the slots
+  after the head as described in `Journal side`_.
 - ``rebuild_xlt_version_set`` loads the version counter of mm_xlt so that the
   next stamp it hands out is ``rebuild_xlt_version``.
 - ``rebuild_blk_load`` starts the load of mm_blk described below, which
@@ -2498,70 +2601,112 @@ The pulses at the end of a rebuild are taken as follows.
 Load of mm_blk
 ~~~~~~~~~~~~~~
 
-``mm_blk_load`` sets each superblock from its replayed state. A free
-superblock enters the pool with the erase count of its block-table entries, a
-closed one enters the buckets with its recounted valid count, and a retired one
-stays out of both. A superblock that the replay leaves open was being filled at
-the cut. Its write point is lost and a program in flight at the cut left its
-unit unreadable, so it is loaded as closed, with the stream of its open record,
-and GC later moves its live pages and erases it.
+``mm_blk_load`` sets each superblock from its replayed state, the scan list,
+the image that the root names, the rebuilt directory and the entries of the
+rebuilt block table. The
+state of every superblock after a rebuild comes from the first row of the
+table below that applies to it.
 
-The load runs in three steps.
+.. list-table::
+   :header-rows: 1
+   :widths: 36 22 42
+
+   * - Superblock
+     - State in mm_blk
+     - Source
+   * - Holds the image that the root names
+     - checkpoint image, held open
+     - root part 0
+   * - Erased last in the replay, no entry retired
+     - free
+     - ``JR_SB_ERASE``
+   * - Erased last in the replay, some entry retired
+     - retired
+     - ``JR_SB_ERASE`` and bit 36 of the entries
+   * - Retired in the replay
+     - retired
+     - ``JR_SB_RETIRE``
+   * - Opened or closed last in the replay, stream superblock
+     - closed, stream of the record
+     - ``JR_SB_OPEN``, ``JR_SB_CLOSE``
+   * - Opened or closed last in the replay, checkpoint superblock
+     - closed, hot stream
+     - the checkpoint flag of the record
+   * - Not in the replay, off the scan list, no valid slot, some entry retired
+     - retired
+     - bit 36 and the valid counts of the entries
+   * - Not in the replay, otherwise
+     - closed, map stream when a directory entry names one of its slots, hot
+       stream otherwise
+     - the directory, the scan list and the valid counts of the entries
+
+A superblock is free only when the replay saw it erased. One that the replay
+does not name was last changed before the start record, and neither the image
+nor the journal tells a free superblock from one that holds pages whose slots
+are all dead, or from a checkpoint superblock waiting for its erase. Such a
+superblock is therefore loaded as closed, and GC takes it as an empty victim
+(no summary read, erase, ``JR_SB_ERASE``) before it is used again. A superblock
+open at the cut lost its write point, and a program in flight at the cut left
+its unit unreadable, so it is loaded as closed too and GC later moves its live
+pages and erases it. A checkpoint superblock holds no valid slot, so it is also
+erased as an empty victim. A superblock with the retired bit and no valid slot
+that the replay does not name is already retired, or is due to be retired at
+its next erase, so it stays out of the pool at once.
+
+The stream of a superblock that the replay does not name is not kept anywhere.
+It matters for a map superblock, whose pages only the map lane of GC can move,
+so the load marks every superblock that holds a map-page copy named by the
+rebuilt directory and loads it with the map stream. Other such superblocks are
+loaded with the hot stream, which only affects where wear leveling places
+them.
+
+The superblock of the root's image must survive until another root names an
+image elsewhere, because a second cut before that root uses the same image.
+It is loaded as open, which keeps it out of the pool and the buckets, and
+mm_rebuild hands its number to mm_ckpt with the head. ``mm_ckpt_image`` keeps
+it as the only superblock waiting for release, so the next acknowledged root
+releases it and mm_gc erases it like any released checkpoint superblock. The
+next image goes into a new checkpoint superblock.
+
+The load runs in four steps.
 
 1. Once mm_blk is quiet, the count pipeline, the bucket lists and the pool are
    swept as after reset. In this sweep the pool links no superblock and leaves
-   each in state victim. The spare counts, the remap bitmap and the erase step
-   keep their state.
-2. The block table is read in order with bursts of 8 lines (read id 33)
-   through a buffer of 32 beats. Each line adds the valid counts (bits 63:53)
+   each in state victim. The remap bitmap, the spare counts of mm_fail and the
+   erase step keep their state. A RAM of one map mark per superblock is
+   cleared at the same time.
+2. The directory is read with the same bursts and buffer, and each entry that
+   holds a PPA marks the superblock of that PPA, one entry per cycle.
+3. The block table is read in order with bursts of 8 lines (read id 33)
+   through a buffer of 16 beats. Each line adds the valid counts (bits 63:53)
    of its four entries in one cycle, and the sum of the superblock is
-   accumulated in the next. The erase count (bits 52:37) is taken from the
-   first entry of the superblock, and its replayed state is read from
-   mm_rebuild with its first line.
-3. With its last line each superblock becomes a record in a queue of 4. The
+   accumulated in the next, together with the retired bits (bit 36). The erase
+   count (bits 52:37) is taken from the first entry of the superblock, and its
+   replayed state and its map mark are read with its first line.
+4. With its last line each superblock becomes a record in a queue of 4. The
    record is sent to the pool and, as a load operation, through the count
    pipeline, which writes the count word and links a closed superblock into
    its valid-count bucket and, for data, its erase-count bucket. A free
    superblock goes through the same steps as an erased one returning to the
    pool, with the erase count of its entries.
 
-Done is pulsed when the last record has been taken and the pool, the count
-pipeline and the bucket sequencer are idle. The pool then refills its reserves
-from the loaded superblocks.
+Each entry with the remapped bit (bit 34) sets its bit in the remap bitmap of
+``mm_blk_pblock`` and, when it names a spare, reports that spare to mm_fail
+on the port of the format. mm_fail raises the count of the plane past it, so a
+fail after the rebuild takes a spare above every spare in the table. The
+entries of a line are sent one every three cycles, which the report queue of
+mm_fail needs, and the walk waits meanwhile. A bitmap bit is only ever set,
+which is safe because a set bit with an entry that is not remapped still
+answers with the physical block of the entry.
 
-The states map as follows.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 35 35
-
-   * - Replayed state
-     - Pool
-     - Count pipeline
-   * - Free
-     - free, in its erase-count bucket
-     - not tracked
-   * - Closed or open
-     - closed, with the stream of its record
-     - closed, with the recounted valid count
-   * - Retired
-     - victim, never returned
-     - not tracked
-   * - None, valid count 0
-     - free, in its erase-count bucket
-     - not tracked
-   * - None, valid count above 0
-     - closed, hot stream
-     - closed, with the recounted valid count
-
-A superblock with no event in the replay was last changed before the root. Its
-state is not kept in the image, so the load takes it as free when none of its
-slots is valid and as a closed hot superblock otherwise (see
-``known_issues.rst``). The replayed state does not tell a checkpoint superblock
-from a stream superblock either, so the load treats both alike.
+Done is pulsed when the last record has been taken, every bitmap set has been
+written and the pool, the count pipeline and the bucket sequencer are idle.
+The pool then refills its reserves from the loaded superblocks, and GC refills
+the pool from the empty closed superblocks as it does for any empty victim.
 
 At the default geometry the walk reads 524,288 lines (128 per superblock), at
-up to one line per cycle once the DRAM latency is covered.
+up to one line per cycle once the DRAM latency is covered, plus three cycles
+for each remapped entry.
 
 Journal side
 ~~~~~~~~~~~~
@@ -2606,6 +2751,19 @@ With no root, the run must begin at slot 0 with sequence 0, since the writer
 cannot have wrapped past a tail that never left slot 0. Otherwise the error bit
 is set and nothing is replayed. A ``JOURNAL_SIZE`` below 16 bytes sets the
 error bit at once, with no read.
+
+Records that were in flight at the cut can lie past the hole that ends the
+run, up to 32 slots after the head, and each carries the sequence number that
+the writer gives its slot next. Once the writer has filled the hole, a second
+cut would make them part of the run, and they would be replayed after newer
+records. mm_ckpt therefore writes zeros into the 32 slots after the head slot,
+one slot at a time with the strobes of its half of the beat, and takes no
+record until every one of those writes is answered. Slots of live records are
+never cleared, so when fewer than 33 slots are free it clears all free slots
+but the head slot, which the first record overwrites. Every stale record lies
+in a free slot, since it was accepted with room for it. The head also carries
+the number of the newest replayed start record plus one, from which mm_ckpt
+numbers its next start record.
 
 ``mm_rebuild_token`` decides the token rule in two pipeline stages, the version
 compares and then the verdict. Its inputs are the found token and its slot,
@@ -2681,10 +2839,26 @@ Copies are taken one at a time, so a later copy of a page always sees the
 entry that an earlier one wrote. The cost is about four DRAM round trips per
 copy, and about one flash read more when the named copy lies outside the scan.
 
+Directory copy
+~~~~~~~~~~~~~~
+
+``mm_rebuild_copy`` copies the directory into the rebuild region, after the
+map-token list (see "Rebuild region" in ``interface.rst``). It reads one burst
+of up to 16 beats into a buffer, writes it out and waits for the response
+before the next. At the default geometry that is 3,577 bursts of two DRAM
+round trips each, about 2 ms.
+
+The swaps need the stamp of the copy that the directory named after the
+map-page step. Once the swaps run, a write-back points the live directory at a
+copy written during the rebuild. Its stamp does not separate the tokens that
+the swaps still have to apply from the older ones, and its superblock is one
+that the replay left free, which the swap step takes as erased. The swap step
+therefore reads its directory words from the copy.
+
 Token and trim swaps
 ~~~~~~~~~~~~~~~~~~~~
 
-``mm_rebuild_swap`` runs steps 5 and 6. It first reads the state of every
+``mm_rebuild_swap`` runs steps 8 and 9 above. It first reads the state of every
 superblock from the applier and writes a RAM of ``SUPERBLOCKS`` entries with
 the scan mark, the scan index and an erased bit, which is set for a superblock
 whose last event in the replay left it free or retired. A second RAM maps each
@@ -2704,10 +2878,10 @@ stamp and the target token. A context moves through these steps:
    token at once (DR-20), a scanned one a read of its token-table entry, and
    any other a one-slot flash read into read frame 0. A read of status 4 also
    gives a pad token, and status 3 leaves the target unreadable.
-3. An entry without a PPA needs the stamp instead. The directory word of the
-   map page is read, and the token of the copy it names is found as in step 2.
-   A directory entry that is unmapped or lost, and a copy that cannot be read
-   as a map token, give stamp 0.
+3. An entry without a PPA needs the stamp instead. The word of the map page in
+   the directory copy is read, and the token of the copy it names is found as
+   in step 2. A directory entry that is unmapped or lost, and a copy that
+   cannot be read as a map token, give stamp 0.
 4. The judge is ``mm_rebuild_token`` with the trim input unused.
 5. A verdict other than keep is applied as an ``XOP_CAS`` from the entry the
    token was judged against to its slot. A lost swap takes the entry that beat
@@ -2724,23 +2898,23 @@ return in order and are matched with a tag queue of 16. The base of a read is
 added in the cycle after its grant.
 
 Trims and marks run one at a time in context 0, in journal order. A trim first
-gets its stamp and is dropped unless it is newer. It is then looked up and
-wins unless the entry's slot holds a newer write of the LPN, in which case it
-is dropped. A trim writes 0x7FFF_FFFF and a data mark 0x7FFF_FFFE, with the
-same compare-and-swap and retry as a token. The token of the entry's slot is
-read only from the token table. A slot outside the scanned set, or one that
-cannot be read, can only hold the entry of the map-page copy, whose writes are
-all older than the stamp and so older than the trim. A ``JR_UNC`` with the map
-flag is skipped, because the next load of that map page reads it
-uncorrectable again.
+gets its stamp and is dropped unless it is newer. It is then looked up and wins
+unless the entry already holds its value or the entry's slot holds a newer
+write of the LPN, in which case it is dropped. A trim writes 0x7FFF_FFFF and a
+data mark 0x7FFF_FFFE, with the same compare-and-swap and retry as a token. The
+token of the entry's slot is read only from the token table. A slot outside the
+scanned set, or one that cannot be read, can only hold the entry of the
+map-page copy, whose writes are all older than the stamp and so older than the
+trim. A ``JR_UNC`` with the map flag is skipped, because the next load of that
+map page reads it uncorrectable again.
 
 Recount
 ~~~~~~~
 
-``mm_rebuild_count`` runs step 7. It holds the valid counts of a window of
-65,536 blocks in a counter RAM, four 11-bit counts per word, so one word
-matches one 32-byte line of the block table. Each pass covers the next window
-and works in three phases:
+``mm_rebuild_count`` runs the recount (step 7 above). It holds the valid counts
+of a window of 65,536 blocks in a counter RAM, four 11-bit counts per word, so
+one word matches one 32-byte line of the block table. Each pass covers the next
+window and works in three phases:
 
 1. The directory is read in bursts, and every entry that holds a PPA adds four
    to its block.
@@ -2757,10 +2931,11 @@ word. The counter RAM is cleared once at the start. Reads use id 68 and writes
 id 3.
 
 We look the entries up through mm_xlt, rather than read the map pages, because
-the swaps of steps 5 and 6 leave their changes in the map cache, whose slots
-are internal to mm_xlt. A window of 65,536 blocks takes a counter RAM of
-720 Kbit. The default geometry has 2,097,152 blocks, so the recount takes 32
-passes, and every map page is read once per pass.
+mm_xlt already checks every page it loads against its map-page token and takes
+a page that fails as uncorrectable. The recount runs before the swaps, so it
+counts the map that steps 1 to 4 left. A window of 65,536 blocks takes a
+counter RAM of 720 Kbit. The default geometry has 2,097,152 blocks, so the
+recount takes 32 passes, and every map page is read once per pass.
 
 Rebuild time
 ~~~~~~~~~~~~
@@ -2792,17 +2967,25 @@ read and 667 MB/s per channel. They have not been measured.
      - 1.4 s to 49 s
      - four DRAM round trips of 250 ns per token over 32 contexts, or a flash
        read when the entry's slot lies outside the scan
-   * - trim swaps
-     - up to 40 us per trim
-     - one trim at a time, with a flash read for a stamp outside the scan
+   * - directory copy, 57,221 beats
+     - about 2 ms
+     - one burst of 16 beats at a time, two DRAM round trips per burst
    * - recount, 32 passes
      - at least 141 s
      - one lookup per cycle, 1.875 billion per pass
+   * - trim swaps
+     - up to 40 us per trim
+     - one trim at a time, with a flash read for a stamp outside the scan
+   * - write-backs of the swaps, up to 65,536 map pages
+     - up to 0.4 s
+     - 64 write-backs in flight and a 390 us program
 
 A scanned map superblock holds up to 131,072 copies, so the map-page step
 adds between 0.13 s and 5 s for each one (see ``known_issues.rst``). The
 recount dominates. With it the rebuild takes at least 160 s, plus the share of
-the map-page step and of the swaps.
+the map-page step and of the swaps. The write-backs overlap the swaps, and
+their bound assumes that only the pages dirty at the cut (at most the 65,536
+ways within ``CACHE_LIMIT``) change.
 
 Replay applier
 ~~~~~~~~~~~~~~
@@ -2837,8 +3020,8 @@ follows.
        erase count of the record, a valid count of 0, and switch page 0 where
        a spare is named. The superblock becomes free.
    * - ``JR_SB_OPEN``, ``JR_SB_CLOSE``
-     - The superblock becomes open or closed, with the stream of the record
-       or as a checkpoint superblock.
+     - The superblock becomes open or closed, with the stream and the
+       checkpoint flag of the record.
    * - ``JR_SB_RETIRE``
      - The superblock becomes retired.
    * - ``JR_TRIM``, ``JR_UNC``
@@ -2872,11 +3055,14 @@ leave switch page 0.
 
 The state of each superblock sits in a RAM of ``SUPERBLOCKS`` entries behind
 ``mm_ram_1r1w``, with the values none (no event in the replay), open, closed,
-free and retired, and the stream of the latest record of the superblock (0
-after an erase or a retire). A second RAM of one bit per superblock marks the
-superblocks of the scan list, so a superblock listed twice is marked once. Both RAMs are cleared at the start of the rebuild,
-one entry per cycle, while the journal side makes its first pass, and they are
-read by the later steps through a read port of the applier.
+free and retired, and the stream and checkpoint flag of the latest record of
+the superblock (0 after an erase or a retire). A second RAM of one bit per
+superblock marks the superblocks of the scan list, so a superblock listed
+twice is marked once. Both RAMs are cleared at the start of the rebuild, one
+entry per cycle, while the journal side makes its first pass, and they are
+read by the later steps through a read port of the applier. The read also
+returns an image mark, set for the superblock of the image that the root
+names, which the applier compares at the read rather than stores.
 
 DRAM writes are single beats with AXI id 0 on client 6, each with the strobes
 of the words it changes only, so two writes to different words of one line

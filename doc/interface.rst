@@ -196,9 +196,7 @@ accepted before the flush:
 After a rebuild, each such LPN reads as its write or trim, or as a later one.
 Map entries newer than the last full checkpoint come back through the token
 scan, trims through the journal, and unreleased write-buffer slots through the
-replay of the front end. The rebuild runs only its replay so far (see
-``known_issues.rst``), so in this landing a flush guarantees the journal and
-write-buffer contents above and not yet a readable map.
+replay of the front end.
 
 A write goes to the host-cold stream when ``hint_cold`` is set or ``count`` is
 at least ``COLD_PAGES``, and to the host-hot stream otherwise. The stream changes
@@ -859,8 +857,9 @@ are zero.
        ``JOURNAL_HIGH``, bit 2 ``CKPT_CLOSES`` closes
    * -
      - 31:0
-     - checkpoint number, 0 for the first checkpoint after a reset and one more
-       for each start
+     - checkpoint number, 0 for the first checkpoint after a reset and one
+       more for each start. After a rebuild the numbers go on from the newest
+       start record that the rebuild replayed.
    * - ``JR_CKPT_ROOT`` (11)
      - 87:68
      - sequence number of the start record
@@ -927,6 +926,13 @@ whose part 0 holds 0x7FFF_FFFF names no image. The rebuild then formats the
 directory and the block table, as it does when no root is found, and replays
 the journal from the start record of that root.
 
+A scanned data token whose LPN is not below ``LOGICAL_PAGES``, or a map-page
+token whose page number is not below the number of map pages, can only come
+from a damaged slot. The rebuild drops such a token before it reaches the
+directory or mm_xlt and sets bit 4 of ``REBUILD_RESULT``. The rest of the
+rebuild runs as usual. The slot is never applied, so a write whose token was
+damaged is not brought back.
+
 Rebuild region
 ~~~~~~~~~~~~~~
 
@@ -959,8 +965,13 @@ The rest of the region starts at T, which is ``REBUILD_BASE`` +
    * - map-token list
      - 1 MiB + K x S x 16
      - one 16-byte entry per map-page copy found by the scan
+   * - directory copy
+     - 1 MiB + K x S x 16 + L x 16, rounded up to 4 KiB
+     - the directory as the map-page step left it, one 4-byte entry per map
+       page
 
-S is SLOTS_PER_SB and K the number of scanned superblocks. The scanned
+S is SLOTS_PER_SB, K the number of scanned superblocks and L the number of
+map-token list entries. The scanned
 superblocks are those of the scan list in ascending superblock number, and a
 superblock listed more than once is scanned once. Its scan index k is its
 position in that order, from 0 to K - 1. The entry of slot s (the PPA without
@@ -1001,8 +1012,9 @@ complete, so their order is not defined. Entry j lies at T + 1 MiB + K x S x 16
 K is at most ``CKPT_CLOSES`` + 69 (see "Checkpoints" in ``architecture.rst``),
 and the map-token list holds at most one entry per four slots, so software
 reserves T - ``REBUILD_BASE`` + 1 MiB + (``CKPT_CLOSES`` + 69) x S x 20 bytes
-for the region. At the default geometry and ``CKPT_CLOSES`` of 16 the table and
-the list take 850 MiB.
++ 4 KiB + 4 x the number of map pages for the region. At the default geometry
+and ``CKPT_CLOSES`` of 16 the table and the list take 850 MiB and the
+directory copy 1.75 MiB.
 
 Head and tail
 ~~~~~~~~~~~~~
@@ -1336,8 +1348,9 @@ Bits outside the fields given below read 0 and ignore writes, and
      - bit 0 the replay started from a complete root, bit 1 no record was
        acknowledged, bit 2 the journal is inconsistent and nothing was
        replayed, bit 3 a slot of the image named by the root read
-       uncorrectable, erased or with a wrong token, bits 31:12 sequence number
-       of the head. Valid once rebuild done is set
+       uncorrectable, erased or with a wrong token, bit 4 a scanned token
+       named an LPN or map page past the map and was dropped, bits 31:12
+       sequence number of the head. Valid once rebuild done is set
    * - 0x0A4, 0x0A8
      - ``REBUILD_BASE_LO``, ``_HI``
      - RW
@@ -1730,9 +1743,21 @@ reset, because GC and the journal writer can still be busy for a while after
 ``CTRL.enable`` is cleared, and the rebuild takes over their paths. The command
 port stays not ready from the start until ``CTRL.enable`` is written after
 rebuild done, so a command sent during a rebuild waits on the port and is
-accepted as usual once the block is enabled. The token scan, the swaps and the recount are not
-built yet, and mm_blk does not load its superblock table from the rebuilt
-block table (see ``known_issues.rst``).
+accepted as usual once the block is enabled.
+
+From the hand-over after the map-page step to rebuild done, the rebuild works
+through the translation pipeline, and the block writes map pages back and
+journals them as it does for host traffic. The journal must therefore have
+room above its last 16 slots for one ``JR_DIR_DELTA`` per write-back, and the
+open and close records of the map superblocks the write-backs fill, because no
+checkpoint runs before ``CTRL.enable`` is set. A rebuild that runs out of room
+does not finish (see ``known_issues.rst``).
+
+After a rebuild the journal writer clears up to 32 slots after the head
+before its first record, so software must not expect the old contents of
+those slots to survive. Superblocks that the replay does not show erased are
+loaded as closed and erased by GC before they are written again, so the free
+pool starts small and fills as GC runs.
 
 Factory bad blocks
 ------------------

@@ -11,21 +11,15 @@ Failing tests
 =============
 
 The tests below fail in this landing and are listed in
-``dv/known_failures.txt``. Every other test of ``make test`` passes.
+``dv/known_failures.txt``. With the rebuild sequence of this landing only the
+rebuild unit benches and the rebuild and power-cut tests of ``top_gc`` were
+run, not the whole of ``make test``.
 
-- ``top_gc/rebuild_flush_readback`` reads every LPN back after a cut that
-  follows a flush. The map entries still dirty in the cache at the cut come
-  back only through the token swaps of the rebuild, which are not in its
-  sequence (see "Not built").
-- The power-cut tests of ``top_gc`` (see "Power-cut recovery tests" in
-  ``verification.rst``). The rebuild replays the journal, loads the image,
-  scans the tokens and points the directory at the newest map-page copies,
-  and mm_blk loads its superblock table from the replayed states, but the
-  rebuild applies no token or trim swap and recounts no valid count. Each
-  test reaches its cut and the end of the rebuild. ``power_cut_r2_1_stale_token``,
-  ``power_cut_r2_3_checkpoint_opens`` and ``power_cut_dr15_trim_storm`` pass.
-  The others fail in the read-back or in the checkers once traffic starts
-  again, as the table gives.
+The rebuild now runs every step, and ``top_gc/rebuild_flush_readback``,
+``power_cut_r2_6_trim_after_buffered_write`` and ``power_cut_dr22_twice`` pass
+with it. The power-cut tests below (see "Power-cut recovery tests" in
+``verification.rst``) still fail. Each reaches its cut and the end of the
+rebuild, and fails once traffic and GC start again.
 
 .. list-table::
    :header-rows: 1
@@ -34,21 +28,20 @@ The tests below fail in this landing and are listed in
    * - Test
      - First failure seen
    * - ``power_cut_random``, ``power_cut_r2_2_image_superblocks``,
-       ``power_cut_dr14_checkpoint_overwrite``,
-       ``power_cut_dr20_relocated_victim_erased``
-     - An erase after the rebuild takes the only copy of an LPN, because the
-       valid counts loaded into mm_blk are not recounted.
-   * - ``power_cut_r2_6_trim_after_buffered_write``, ``power_cut_dr22_twice``,
-       ``power_cut_dr13_map_writeback_gc``
-     - A written LPN reads zeros, or a read reaches an erased slot, after the
-       rebuild, because the entries written after the last write-back of their
-       page come back only through the token swaps.
-   * - ``power_cut_dr21_remap_on_spare``
-     - Reads after the rebuild reach an erased slot of a replaced block,
-       because the load of mm_blk does not rebuild the remap bitmap.
+       ``power_cut_dr13_map_writeback_gc``,
+       ``power_cut_dr20_relocated_victim_erased``,
+       ``power_cut_dr21_remap_on_spare``
+     - GC reads the summary page of a superblock that the load set closed from
+       its open state, which was never programmed and reads erased, and then
+       sends one-slot reads to map-page, summary or image slots. The load
+       should mark the summary of such a superblock as lost, so that GC
+       rebuilds it from the tokens (see "Lost summaries" in
+       ``architecture.rst``).
+   * - ``power_cut_dr14_checkpoint_overwrite``
+     - The front-end model finds a ring slot allocated twice after the
+       rebuild. Not analysed yet.
    * - ``power_cut_soak``
-     - ``suite=long``, not run in this landing, because it needs a rebuild
-       that recovers.
+     - ``suite=long``, not run in this landing.
 
 ``top_gc/erase_fence_parked_miss`` and ``top_gc/gc_map_superblock_load_race``
 meet their race once or twice each with the journal connected, and
@@ -68,25 +61,6 @@ Not built
 
    * - Item
      - Reason
-   * - Steps 5 to 7 of the rebuild in its sequence
-     - ``mm_rebuild_swap`` (token and trim swaps) and ``mm_rebuild_count``
-       (recount of the valid counts) are built and pass their benches
-       (``dv/rebuild_swap``, ``dv/rebuild_count``), and the sequence of
-       ``mm_rebuild`` does not start them. With both in the sequence at the
-       top level, the swaps went through mm_xlt and dirtied map pages, and
-       mm_ckpt then wrote journal records while the rebuild held DRAM client
-       6 (``top_gc/rebuild_after_flush`` stopped on the top checker). A
-       write-back during the rebuild would also need a map program before
-       mm_blk has loaded its superblock table. The order of the swaps, the
-       recount, the load of mm_blk and the write-backs of the pages the
-       swaps dirty has to be settled in the specification first. Without
-       the recount, mm_blk loads the valid counts that the image and the
-       replay left in the block table, and without the swaps the map entries
-       written after the last write-back of their page are lost. The map
-       therefore does not survive every power cut in this landing.
-   * - Checkpoint number after a rebuild
-     - ``rebuild_head_t`` does not carry it, so the number in the start
-       records restarts at 0 after a rebuild.
    * - Factory table entries past the spares of a plane
      - The format passes over an entry of a plane whose 8,191 - ``SUPERBLOCKS``
        spare numbers are used up, and the block stays in use. No register
@@ -342,24 +316,19 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Superblocks with no replayed event
-     - The load of mm_blk takes a superblock that the replay never names as
-       free when its recounted valid count is 0, and as a closed hot
-       superblock otherwise, because the image holds no superblock state. A
-       superblock closed before the root whose slots are all dead enters the
-       pool without an erase, and a closed map or cold superblock is tracked
-       as hot. The replay should carry the superblock states of the root.
-   * - Checkpoint superblocks at a load
-     - The replayed state drops the checkpoint flag of open and close records,
-       so the load of mm_blk takes a checkpoint superblock as a closed stream
-       superblock with a valid count of 0. GC can then pick it and erase the
-       image the next rebuild needs. The applier should keep the flag, and the
-       load should leave such a superblock out of the pool and the buckets.
-   * - Remap bitmap after a load
-     - The load of mm_blk does not rebuild the remap bitmap of
-       ``mm_blk_pblock``, so after a rebuild reads of a block that a program
-       fail replaced can go to the replaced block
-       (``top_gc/power_cut_dr21_remap_on_spare``).
+   * - Stream of a superblock that the replay does not name
+     - The load of mm_blk marks a map superblock from the rebuilt directory,
+       and loads every other such superblock with the hot stream, so a closed
+       cold or GC superblock is placed as hot for wear leveling. The
+       directory walk takes one cycle per map page, which adds about 1 ms to
+       the load at the default geometry.
+   * - Free superblocks after a rebuild
+     - Only a superblock that the replay saw erased is loaded as free. Every
+       other one is loaded as closed and erased by GC as an empty victim before
+       it is written again, which costs one erase per such superblock and
+       starts the pool small after a rebuild. The image and the replay do not
+       tell a free superblock from a dead closed one or from a checkpoint
+       superblock waiting for its erase.
    * - Map-page step of the rebuild, one copy at a time
      - ``mm_rebuild_maps`` finishes each map-page copy before it takes the
        next, so a copy costs about four DRAM round trips, and a flash read
@@ -395,12 +364,63 @@ Weaknesses
        RAM with a read port. Taking the index from there and the erased bit
        from the applier would save one RAM of ``SUPERBLOCKS`` entries.
    * - Block lookup of the rebuild reads
-     - Image and token reads pass through the block lookup of mm_sched, which
-       uses the remap state of mm_blk. Until mm_blk loads from the rebuilt
-       block table, that state holds only what mm_blk had when the rebuild
-       started, so a slot in a block remapped since then would be read from
-       the wrong physical block. ``dv/rebuild_seq`` has no mm_sched and does
+     - Image, token and map-page reads pass through the block lookup of
+       mm_sched, which uses the remap state of mm_blk. Until mm_blk loads from
+       the rebuilt block table, that state holds only what mm_blk had when the
+       rebuild started, so a slot in a block remapped since then would be read
+       from the wrong physical block. ``dv/rebuild_seq`` has no mm_sched and does
        not cover this.
+   * - Trims past the map
+     - The swap step drops tokens of LPNs past the map, but not trims or data
+       marks. A journal record that passes its check with an LPN past the map
+       still sends a lookup and a swap of that LPN to mm_xlt.
+       The writer of ``rebuild_seq`` fills trim payloads at random, so nearly
+       every trim it draws names an LPN past the map.
+   * - Map-page tokens past the directory
+     - ``mm_rebuild_maps`` drops a listed copy whose page number lies past the
+       directory and sets bit 4 of ``REBUILD_RESULT``, but no bench draws such
+       a copy. ``rebuild_swap/past_map`` covers only the data side, and the
+       model of ``dv/rebuild_seq`` predicts both sides but meets only data
+       tokens past the map (from the bad image slots of ``image_bad``).
+   * - Map-page stamps across a reset
+     - mm_alloc stamps a map-page copy with a map-stream sequence that
+       restarts at 0 after every reset, while "Spare-area token" in
+       ``architecture.rst`` gives the version counter for the third release
+       (``interface.rst`` still names the sequence). A copy written after a
+       rebuild can then carry a lower stamp than an older copy of its page,
+       and the token rule compares data versions with map-stream stamps. The
+       map-page step of a later rebuild prefers the older copy when both are
+       scanned.
+   * - Power cut during the swaps of a rebuild
+     - A map page written back during the swaps can lack tokens that the swaps
+       have not applied yet, and its stamp is not the stamp of the copy the
+       swaps judged against. If the power fails before the rebuild ends, the
+       next rebuild replays the ``JR_DIR_DELTA`` of that write-back and judges
+       the tokens of the page against the new stamp. A stamp above the older
+       tokens keeps them out of entries the copy holds unmapped, and a stamp
+       below an older trim lets a stale token back in. The write-backs of a
+       rebuild should keep the stamp of the copy they replace. No test cuts
+       the power during the swaps.
+   * - Journal room during the swaps of a rebuild
+     - No checkpoint runs before ``CTRL.enable`` is set, so every write-back
+       of the swaps adds a ``JR_DIR_DELTA`` that stays in the journal. A
+       rebuild that starts with the journal close to full, for example after
+       a cut during a checkpoint at the reserve, can run out of room and stop
+       with write-backs waiting. A ``JR_UNC`` of an uncorrectable map fill
+       waits at the reserve in the same way. No test fills the journal before
+       a rebuild.
+   * - Free superblocks during the swaps
+     - A write-back during the swaps takes its map superblock from the pool,
+       and GC runs only once ``CTRL.enable`` is set. The load puts only the
+       superblocks that the replay shows erased into the pool, so a rebuild
+       after a replay with few erases can find no free superblock, and a
+       write-back that a miss needs then waits for good. No test checks the
+       pool level during the swaps.
+   * - Write-backs held during the recount
+     - The recount runs with every write-back held, so a miss that finds no
+       clean way waits until the load of mm_blk. It waits for good only in a
+       set whose ways all hold dirty pages, which before the swaps only an
+       uncorrectable map fill can leave. The recount then does not finish.
    * - Journal side of the rebuild on an inconsistent journal
      - With no complete root the run that ends at the head must start at
        slot 0 with sequence 0, otherwise the error bit is set and nothing is
@@ -426,15 +446,6 @@ Weaknesses
        the kept entries, so a factory entry that a kept remap already covers
        takes a second spare. The keep tests write ``BAD_TABLE_COUNT`` = 0
        for a keeping format.
-   * - Journal slots past the head after a rebuild
-     - The writer takes up the head that the rebuild found without clearing
-       the slots after it. A record written before the cut and never
-       acknowledged can lie there behind a hole, with the sequence number
-       that the writer will give the record of its slot. Once the writer has
-       filled the hole, a second cut before it reaches that slot makes the old
-       record part of the run, and it is replayed after newer records. The
-       rebuild should clear the 32 slots after the head before it sends the
-       head to mm_ckpt.
    * - Reads after a cut
      - The model holds the block only to updates accepted before a completed
        flush, as the interface promises. An update after the last flush may

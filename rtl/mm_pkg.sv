@@ -674,7 +674,8 @@ package mm_pkg;
   // Laid out as the REBUILD_RESULT register
   typedef struct packed {
     journal_seq_t head;
-    logic [7:0] reserved;
+    logic [6:0] reserved;
+    logic token_dropped;  // a scanned token named an LPN or map page past the map
     logic image_error;  // a slot of the root's image was unreadable or carried a wrong token
     logic error;  // the journal is inconsistent and nothing was replayed
     logic empty;  // no record was acknowledged
@@ -686,6 +687,9 @@ package mm_pkg;
     journal_seq_t slot;  // slot of the next record
     journal_seq_t seq;   // sequence number of the next record
     journal_seq_t tail;  // sequence number of the start record the replay began at
+    logic [31:0] number;  // checkpoint number of the next start record
+    logic image_valid;  // the root names an image
+    sb_t image_sb;  // superblock of that image, released at the next root
   } rebuild_head_t;
 
   // A data token found at slot, judged by the token rule against the entry of its LPN
@@ -745,6 +749,8 @@ package mm_pkg;
     logic scan;  // on the scan list
     rebuild_sb_state_e state;
     stream_e stream;  // of an open or close, 0 after an erase or retire
+    logic ckpt;  // the last open or close carried the checkpoint flag
+    logic image;  // holds the image that the root names
   } rebuild_sb_t;
 
   // CONFIGURATION FROM THE REGISTERS
