@@ -142,19 +142,23 @@ Missed targets and unmeasured figures
    * - Item
      - Reason
    * - CI budget (150 CPU-minutes, 100 minutes on two cores)
-     - Missed after two attempts. ``.ci/run`` pinned to two cores used 203.4
-       CPU-minutes and 104.7 minutes of wall time on a commit from the middle
-       of this landing (see ``verification.rst``, "CI run time"). The final
-       parts of this landing, run with eight jobs on eight cores, took about
-       287 CPU-minutes (``make test`` 228.5, ``make mutants`` 54.0), with the
-       power-cut, image, keep and rebuild tests added and every job slowed by
-       the seven others. Compiling the clocked logic of ``tb_top`` at ``-O0``
-       saves about 360 CPU seconds of the ``top`` build but slows its tests
-       by about a third, and was not kept. The leads left are splitting that
-       function so that ``-O1`` finishes sooner, a cycle limit for mutant
-       runs of ``gtd_blk`` (M10 runs 249 CPU seconds into the watchdog), and
-       the race tests, whose cost lies in reaching the race. The test program
-       file of the ``top`` build needs over 4 GB of compiler memory.
+     - Missed. The last whole run, with eight jobs on eight cores, took about
+       287 CPU-minutes (``make test`` 228.5, ``make mutants`` 54.0), and
+       ``.ci/run`` pinned to two cores used 203.4 CPU-minutes and 104.7
+       minutes on an earlier commit. Since then each top-level bench compiles
+       only the tests it runs, four default-geometry ``gtd_blk`` tests moved
+       to ``suite=long`` and the ``gtd_blk`` mutant tests stop at a lower
+       watchdog. From measurements of the changed jobs we estimate about 230
+       CPU-minutes, and about 115 minutes on two cores, which is still above
+       both limits (see ``verification.rst``, "Estimate for the test
+       groups"). The largest costs left are the top-level tests (about 7,900
+       CPU seconds in the last run), the verilation of each mutant copy
+       (three quarters of a ``gtd_blk`` row), and the clocked logic of
+       ``tb_top``, one function of about 180,000 lines that takes about 880
+       CPU seconds at ``-O1`` in the ``top`` build. Verilator left that
+       function whole with ``--output-split-cfuncs 10000``.
+       ``journal_monitor`` still takes about 188 CPU seconds to build for a
+       test of under a second, because its tasks are inlined at every call.
    * - Timing at 425 MHz (``make synth``)
      - ``make synth`` runs ``repair_design`` on the mapped netlist (no setup
        repair, wire-load models) before it times it. One full-size run was

@@ -3607,6 +3607,50 @@ Almost all of that time is spent in Verilator builds and in the top-level tests.
 ``.ci/run`` prints the wall and CPU time of each of the four targets, and the
 CPU time of the whole script at the end.
 
+Estimate for the test groups
+----------------------------
+
+The changes below have not been measured as a whole CI run. We measured the
+jobs they touch with ``run_tests.py`` on the shared machine (load 10 to 19,
+empty cache for each build) and subtract the savings from the last measured
+run, in which eight jobs on eight cores took about 287 CPU-minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 42
+
+   * - Change
+     - CPU s saved
+     - Source
+   * - Test groups of ``tb_top``, ``top_default`` build
+     - 450
+     - measured, 615 before and 165 after
+   * - The same for ``top_mid``, ``top_small`` and ``top_wide``
+     - about 1,350
+     - assumed equal to ``top_default``, since each drops the same tests
+   * - The same for ``top``
+     - about 580
+     - verilation measured (134 to 24), test coroutine compile taken from
+       the earlier figure of eight CPU-minutes, now 42,729 lines
+   * - The same for ``top_gc``
+     - about 350
+     - estimate from the coroutine size (628,234 lines against 3,243,767)
+   * - Four ``gtd_blk`` tests to ``suite=long``
+     - 464
+     - measured (`Test lengths`_)
+   * - ``+watchdog`` for the ``gtd_blk`` mutant tests
+     - about 240
+     - ``M10`` ran 249 CPU seconds into the old watchdog
+
+That is about 3,430 CPU seconds, so the whole CI comes to about 13,800 CPU
+seconds (230 CPU-minutes), still above the budget of 150. On two cores that
+is about 115 minutes of wall time at best, above the limit of 100. The
+``top`` build took 1,091 CPU seconds after the change, of which about 880
+went to the clocked logic of ``tb_top`` at ``-O1`` (see `Where the time
+goes`_). Verilating with ``--output-split-cfuncs 10000`` left that function
+whole (179,843 lines). At ``-Og`` the file compiled in 482 CPU seconds, on a
+copy of the same C++, but the effect on the test run time was not measured.
+
 Two-core run
 ------------
 
@@ -3702,7 +3746,7 @@ Builds
 ``scripts/run_tests.py`` verilates a bench and compiles it in two steps, so
 that it can choose the flags of each generated file. The test program of a
 bench (the ``initial`` block that runs the tests, with every task inlined)
-becomes one C++ coroutine of 20,000 to 130,000 lines. gcc takes minutes to
+becomes one C++ coroutine of up to 630,000 lines. gcc takes minutes to
 optimise it, and it runs only between clock edges. A fast file that is at least
 nine tenths coroutine and holds at least 20,000 lines of coroutines is
 therefore compiled with the flags and the precompiled header of the slow files
@@ -3770,6 +3814,50 @@ Through ``run_tests.py``, ``xlt_mshr_ref`` built in 115 CPU seconds against 652
 before, ``xlt_mshr`` in 58 against 113 and ``cmd`` in 29 against 110, and the
 tests of the three benches took 201 CPU seconds against 250 before.
 
+Test groups of tb_top
+---------------------
+
+Verilator inlines every task at each of its calls, so the ``case`` of
+``tb_top`` that dispatches the tests became one coroutine holding every test
+program, and every top-level bench compiled all of them. On the ``top``
+geometry it had 3,243,767 lines (293 MB of C++ for the whole bench), although
+``top_default`` runs one test. The dispatch is now split into groups, and each
+bench file defines only the groups of the tests its ``tests.txt`` runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Define
+     - Tests
+     - Set by
+   * - none
+     - ``smoke``, ``mixed_random``, ``mixed_small``, ``mixed_evictions``,
+       ``fill_drive``, ``range_default_geometry``
+     - every top-level bench
+   * - ``TB_TOP_HOST_TESTS``
+     - the other tests of ``top/tests.txt``
+     - ``top``
+   * - ``TB_TOP_GC_TESTS``
+     - the other tests of ``top_gc/tests.txt``
+     - ``top_gc``
+   * - ``TB_TOP_TEST_FILES``
+     - the included ``tb_top_*_tests.svh`` files, and ``image_checkpoints``,
+       which both benches run
+     - ``top``, ``top_gc``
+
+A test must sit in a group that its bench defines. Otherwise it ends on the
+unknown-test failure, so a test placed in the wrong group cannot pass
+unnoticed. The included test files call each other's tasks, so they are
+compiled as one set.
+
+After the change the test coroutine has 42,729 lines in ``top`` (35 MB of C++
+for the bench) and 628,234 lines in ``top_gc`` (73 MB). Verilating ``top``
+took 24 CPU seconds and 311 MB against 134 and 3.2 GB before. The small
+geometries compile only the first group. ``top_default`` built in 165 CPU
+seconds against 615 before, measured through ``run_tests.py`` side by side
+with an empty cache each.
+
 Test lengths
 ------------
 
@@ -3799,6 +3887,13 @@ the length defaults to the old length, and the old length is kept in
 
 The full lengths are ``cache_churn_full``, ``map_read_uncorrectable_full``,
 ``reset_midtraffic_full`` and ``fresh_drive_misses_full``.
+
+Four ``gtd_blk`` tests on the default geometry moved to ``suite=long``:
+``directed_default``, ``format_bad_blocks_default``, ``relocate_default`` and
+``slow_writes_default``. The same tests run in CI on the small and two-plane
+geometries, where each takes under 4 CPU seconds, while the default-geometry
+runs took 139, 195, 64 and 67 CPU seconds. ``random_default`` keeps the default
+geometry of the bench in CI.
 
 We measured each test before and after on this branch with ``run_tests.py``,
 at a machine load of 7 to 17, so the figures are above those of a quiet
@@ -3909,11 +4004,13 @@ build. We therefore kept ``-O1`` for that function. Splitting it
 (``--output-split-cfuncs``) so that ``-O1`` finishes sooner was not tried.
 
 The ``gtd_blk`` bench has no timescale, so its clock period is 2 ps, and the
-6 us at which the fault of ``M10`` failed is its fixed watchdog of 3,000,000
-cycles. The row therefore hangs rather than fails early. ``random_small_1``
-takes 3.1 CPU seconds on the unmutated design, so a watchdog plusarg set to
-twice its cycles would stop the row within seconds. That change was not made,
-because its baseline could not be measured in time.
+6 us at which the fault of ``M10`` failed was its fixed watchdog of 3,000,000
+cycles. The harness now takes ``+watchdog`` (cycles, 3,000,000 by default).
+``random_small_1`` ends at about 31,500 cycles and sets 100,000, and
+``directed_small`` ends at about 9,000 and sets 50,000. Both passed with those
+limits on two seeds. ``M10`` is still killed by the watchdog, and
+``mutants.py run --id M10 -j 1`` took 58 CPU seconds after the change, with
+the baseline already built.
 
 The two race tests of ``top_gc`` could not be shortened by stopping at the
 first race. With a plusarg that let them stop after one batch of slow programs

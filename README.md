@@ -91,7 +91,7 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3, a C++ compiler
 
 `scripts/run_tests.py` compiles the C++ that Verilator generates through ccache whenever `ccache` is on the path, with the cache in `build/ccache`. The mutant copies use the same cache, and the unmutated baselines run in the build folder of `make test`, so they build nothing new. Builds and tests share one pool of `-j` slots, a bench's tests start as soon as its build is done, and the jobs with the most CPU time behind them in `dv/costs.txt` start first. `OBJCACHE=` in the environment turns the cache off. Tests listed in `dv/known_failures.txt` are reported as known failures and do not fail `make test`.
 
-`make proof` runs `top/mixed_200k`, `top_large_map/mixed_evictions`, `top_gc/reserve_full_drive_overwrite` and `top_gc/gc_week`, each for hours. The mixed-traffic tests of the top-level bench take `+commands=N` for a shorter run.
+`make proof` runs the tests marked `suite=long` in the `tests.txt` files. They are the release proofs `top/mixed_200k`, `top_large_map/mixed_evictions`, `top_gc/reserve_full_drive_overwrite`, `top_gc/gc_week` and `top_gc/power_cut_soak`, each of which runs for hours, and the full-length or full-size versions of CI tests, which `doc/verification.rst` lists. The mixed-traffic tests of the top-level bench take `+commands=N` for a shorter run.
 
 ## Measured results
 
