@@ -148,8 +148,8 @@ Missed targets and unmeasured figures
        minutes on an earlier commit. Since then each top-level bench compiles
        only the tests it runs, four default-geometry ``gtd_blk`` tests moved
        to ``suite=long`` and the ``gtd_blk`` mutant tests stop at a lower
-       watchdog. From measurements of the changed jobs we estimate about 230
-       CPU-minutes, and about 115 minutes on two cores, which is still above
+       watchdog. From measurements of the changed jobs we estimate about 250
+       CPU-minutes, and about 125 minutes on two cores, which is still above
        both limits (see ``verification.rst``, "Estimate for the test
        groups"). The largest costs left are the top-level tests (about 7,900
        CPU seconds in the last run), the verilation of each mutant copy

@@ -3610,46 +3610,61 @@ CPU time of the whole script at the end.
 Estimate for the test groups
 ----------------------------
 
-The changes below have not been measured as a whole CI run. We measured the
-jobs they touch with ``run_tests.py`` on the shared machine (load 10 to 19,
-empty cache for each build) and subtract the savings from the last measured
-run, in which eight jobs on eight cores took about 287 CPU-minutes.
+The changes of this landing have not been measured as a whole CI run. We
+measured the jobs they touch with ``run_tests.py`` on the shared machine, at a
+load of 10 to 19 and with an empty cache for each build, and wrote the figures
+into ``dv/costs.txt``. The estimate below takes the builds from that table and
+the tests and mutant rows from the last whole run, less what was measured as
+saved. In that run eight jobs on eight cores took about 287 CPU-minutes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 44 14 42
+   :widths: 30 16 16 38
 
-   * - Change
-     - CPU s saved
-     - Source
-   * - Test groups of ``tb_top``, ``top_default`` build
-     - 450
-     - measured, 615 before and 165 after
-   * - The same for ``top_mid``, ``top_small`` and ``top_wide``
-     - about 1,350
-     - assumed equal to ``top_default``, since each drops the same tests
-   * - The same for ``top``
-     - about 580
-     - verilation measured (134 to 24), test coroutine compile taken from
-       the earlier figure of eight CPU-minutes, now 42,729 lines
-   * - The same for ``top_gc``
-     - about 350
-     - estimate from the coroutine size (628,234 lines against 3,243,767)
-   * - Four ``gtd_blk`` tests to ``suite=long``
-     - 464
-     - measured (`Test lengths`_)
-   * - ``+watchdog`` for the ``gtd_blk`` mutant tests
-     - about 240
-     - ``M10`` ran 249 CPU seconds into the old watchdog
+   * - Part, CPU s
+     - Last run
+     - Estimate
+     - Source of the estimate
+   * - ``make lint``
+     - 59
+     - 59
+     - unchanged
+   * - Builds of ``make test``
+     - 5,817
+     - 4,216
+     - ``dv/costs.txt``, measured again for ``top`` (1,091), ``top_gc``
+       (439), ``top_default`` (165), ``gtd_blk`` and six unit benches. The
+       figures of ``top_mid``, ``top_small`` and ``top_wide`` (414, 250 and
+       198) are older than the test groups and were not measured again.
+   * - Tests of ``make test``
+     - 7,883
+     - about 7,420
+     - last run, less the four ``gtd_blk`` tests moved to ``suite=long``
+       (464)
+   * - ``make elab``
+     - 231
+     - 231
+     - unchanged
+   * - ``make mutants``
+     - 3,242
+     - about 3,000
+     - last run, less about 240 for ``M10``
+   * - Total
+     - 17,232 (287 minutes)
+     - about 14,900 (250 minutes)
+     -
 
-That is about 3,430 CPU seconds, so the whole CI comes to about 13,800 CPU
-seconds (230 CPU-minutes), still above the budget of 150. On two cores that
-is about 115 minutes of wall time at best, above the limit of 100. The
-``top`` build took 1,091 CPU seconds after the change, of which about 880
-went to the clocked logic of ``tb_top`` at ``-O1`` (see `Where the time
-goes`_). Verilating with ``--output-split-cfuncs 10000`` left that function
-whole (179,843 lines). At ``-Og`` the file compiled in 482 CPU seconds, on a
-copy of the same C++, but the effect on the test run time was not measured.
+This is still far above the budget of 150 CPU-minutes, and on two cores it
+would take about 125 minutes of wall time, above the limit of 100. The
+``top_default`` build fell from 615 to 165 CPU seconds, measured side by side.
+We did not measure ``top`` before the change. Its test coroutine lost
+3,200,000 lines, and of its 1,091 CPU seconds after the change about 880 went
+to the clocked logic of ``tb_top`` at ``-O1`` (see `Where the time goes`_).
+Verilating with ``--output-split-cfuncs 10000`` left that function whole
+(179,843 lines). At ``-Og`` the file compiled in 482 CPU seconds, on a copy of
+the same C++, but the effect on the test run time was not measured. The
+``top_gc`` coroutine had 665,121 lines before the change and 628,234 after,
+since that bench runs nearly every test of the included files.
 
 Two-core run
 ------------
