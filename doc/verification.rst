@@ -3871,7 +3871,8 @@ for the bench) and 628,234 lines in ``top_gc`` (73 MB). Verilating ``top``
 took 24 CPU seconds and 311 MB against 134 and 3.2 GB before. The small
 geometries compile only the first group. ``top_default`` built in 165 CPU
 seconds against 615 before, measured through ``run_tests.py`` side by side
-with an empty cache each.
+with an empty cache each, at a step where it still compiled every test
+written in ``tb_top.sv``.
 
 Test lengths
 ------------
