@@ -4111,6 +4111,12 @@ file then loads the precompiled header on its own.
      - 36.9
      - 42.3
 
+Verilator itself now runs on one thread (``-j 1``). Verilating ``gtd_blk``
+took 26.7 CPU seconds on one thread against 30.1 on two, and ``top_gc`` 36.5
+against 41.9, with no gain in wall time from the second thread, and the
+generated C++ was the same. Every mutant row verilates its bench again, so the
+saving counts once per row as well as once per build of ``make test``.
+
 Earlier stopped run
 -------------------
 

@@ -19,9 +19,11 @@ KNOWN_FAILURES = DV / "known_failures.txt"
 COSTS = DV / "costs.txt"
 DEFAULT_TIMEOUT = 600
 BUILD_TIMEOUT = 1800
+# Verilator runs on one thread, because a second one cost about a tenth more CPU time and saved
+# no wall time. The generated C++ is the same either way.
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
-    "--x-assign", "unique", "--x-initial", "unique", "-j", "2", "--output-groups", "8",
+    "--x-assign", "unique", "--x-initial", "unique", "-j", "1", "--output-groups", "8",
 ]
 BUILD_JOBS = 2
 # A fast file made mostly of coroutines this long holds a test program, which gcc takes minutes to
