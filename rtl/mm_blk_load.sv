@@ -66,11 +66,13 @@ module mm_blk_load
   localparam int unsigned DIR_LINES = (MAP_PAGES + DIR_ENTRIES_PER_BEAT - 1) / DIR_ENTRIES_PER_BEAT;
   localparam int unsigned LINES_MAX = (DIR_LINES > BEATS) ? DIR_LINES : BEATS;
   localparam int unsigned BEAT_COUNT_W = $clog2(LINES_MAX + 1);
-  localparam int unsigned SLOT_BITS = MM_SLOT_W + mm_log2(PLANES) + mm_log2(DIES) +
-      mm_log2(PAGES_PER_BLOCK);
   localparam int unsigned LINE_BYTES_W = 5;
   localparam int unsigned PLANE_BITS = mm_log2(PLANES);
   localparam int unsigned DIE_BITS = mm_log2(DIES);
+  localparam int unsigned PAGE_BITS = mm_log2(PAGES_PER_BLOCK);
+  localparam int unsigned SLOT_BITS = MM_SLOT_W + PLANE_BITS + DIE_BITS + PAGE_BITS;
+  localparam int unsigned DIR_ENTRY_W = $clog2(DIR_ENTRIES_PER_BEAT);
+  localparam int unsigned DIR_PAGE_W = BEAT_COUNT_W + DIR_ENTRY_W;
   localparam int unsigned SPARE_LSB = 13;
   localparam int unsigned REMAPPED_BIT = 34;
   localparam int unsigned RETIRED_BIT = 36;
@@ -137,8 +139,7 @@ module mm_blk_load
   assign beats_left = lines_total - read_beat_q;
   assign burst_beats = (beats_left >= BEAT_COUNT_W'(BURST_BEATS)) ? 4'(BURST_BEATS) :
       4'(beats_left);
-  assign ar_valid = reading && beats_left != '0 &&
-      32'(reserved_q) + BURST_BEATS <= BUFFER_BEATS;
+  assign ar_valid = reading && beats_left != '0 && 32'(reserved_q) + BURST_BEATS <= BUFFER_BEATS;
   assign ar_fire = ar_valid && ar_ready;
   assign ar.id = MM_DRAM_LID_W'(LOAD_ID);
   assign ar.addr = (dir_reading ? dir_base : blk_base) +
@@ -183,9 +184,9 @@ module mm_blk_load
   // marked as a map superblock. Each line takes one cycle per entry.
   logic dir_line_valid_q;
   logic [MM_DRAM_DATA_W-1:0] dir_line_q;
-  logic [$clog2(DIR_ENTRIES_PER_BEAT)-1:0] dir_entry_q;
+  logic [DIR_ENTRY_W-1:0] dir_entry_q;
   logic [BEAT_COUNT_W-1:0] dir_popped_q;
-  logic [BEAT_COUNT_W+2:0] dir_page;
+  logic [DIR_PAGE_W-1:0] dir_page;
   ppa_t dir_ppa;
   logic [SB_W-1:0] dir_sb;
   logic dir_named;
@@ -196,11 +197,10 @@ module mm_blk_load
   logic [SB_W-1:0] map_write_sb;
   logic map_read_data;
 
-  assign dir_line_last = dir_entry_q == $bits(dir_entry_q)'(DIR_ENTRIES_PER_BEAT - 1);
+  assign dir_line_last = dir_entry_q == DIR_ENTRY_W'(DIR_ENTRIES_PER_BEAT - 1);
   assign dir_pop = dir_reading && buffer_valid && (!dir_line_valid_q || dir_line_last);
   assign dir_done = dir_reading && !dir_line_valid_q && dir_popped_q == BEAT_COUNT_W'(DIR_LINES);
-  assign dir_page = ($bits(dir_page)'(dir_popped_q - 1'b1) << $clog2(DIR_ENTRIES_PER_BEAT)) |
-      $bits(dir_page)'(dir_entry_q);
+  assign dir_page = {dir_popped_q - 1'b1, dir_entry_q};
   assign dir_ppa = ppa_t'(dir_line_q[32'(dir_entry_q)*32+:MM_PPA_W]);
   assign dir_sb = SB_W'(32'(dir_ppa) >> SLOT_BITS);
   assign dir_named = dir_line_valid_q && 32'(dir_page) < MAP_PAGES &&
@@ -326,7 +326,7 @@ module mm_blk_load
   assign entry_block = $bits(entry_block)'({entry_beat_q, entry_lane});
   assign entry_spare = entry_line_q[32'(entry_lane)*64+SPARE_LSB+:MM_PBLOCK_W];
   assign remap_valid = entry_mask_q != '0 && entry_gap_q == '0;
-  assign entry_send = remap_valid && remap_ready;
+  assign entry_send  = remap_valid && remap_ready;
 
   always_comb begin
     remap = '0;
@@ -337,8 +337,8 @@ module mm_blk_load
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      entry_mask_q <= '0;
-      entry_gap_q  <= '0;
+      entry_mask_q  <= '0;
+      entry_gap_q   <= '0;
       factory_valid <= 1'b0;
     end else begin
       factory_valid <= entry_send && entry_spare != NO_SPARE;
@@ -407,7 +407,7 @@ module mm_blk_load
       end
     end
     if (line_valid_q) begin
-      record_q.count <= (line_first_q ? '0 : record_q.count) + COUNT_W'(line_sum_q);
+      record_q.count   <= (line_first_q ? '0 : record_q.count) + COUNT_W'(line_sum_q);
       record_q.retired <= (!line_first_q && record_q.retired) || line_retired_q;
       if (line_first_q) begin
         record_q.sb <= line_sb_q;
@@ -455,10 +455,10 @@ module mm_blk_load
   // it is used again. An open one is loaded as closed, because its write point was lost at the cut.
   // The superblock of the root's image is held open until mm_ckpt releases it.
   always_comb begin
-    load_closed = 1'b0;
+    load_closed  = 1'b0;
     load_retired = 1'b0;
-    load_image = 1'b0;
-    load_stream = STREAM_HOT;
+    load_image   = 1'b0;
+    load_stream  = STREAM_HOT;
     if (record_out.replayed.image) begin
       load_image = 1'b1;
     end else begin
@@ -471,8 +471,8 @@ module mm_blk_load
         RB_SB_RETIRED: load_retired = 1'b1;
         default: begin
           load_retired = !record_out.replayed.scan && record_out.retired && record_out.count == '0;
-          load_closed = !load_retired;
-          load_stream = record_out.map ? STREAM_MAP : STREAM_HOT;
+          load_closed  = !load_retired;
+          load_stream  = record_out.map ? STREAM_MAP : STREAM_HOT;
         end
       endcase
     end

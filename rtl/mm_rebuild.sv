@@ -365,7 +365,7 @@ module mm_rebuild
 
   // The superblock of the image stays out of the pool until the next root names another image
   assign image_kept = replay_root && image_named;
-  assign image_sb = sb_t'(replay_image >> SLOT_BITS);
+  assign image_sb   = sb_t'(replay_image >> SLOT_BITS);
 
   always_comb begin
     journal_head = journal_found_head;

@@ -28,8 +28,8 @@ module mm_rebuild_apply
 
     // Superblock numbers are as wide as at the largest geometry
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic image_valid,  // held from before the first event to the next clear
-    input  sb_t  image_sb,
+    input logic image_valid,  // held from before the first event to the next clear
+    input sb_t  image_sb,
 
     input  logic scan_valid,
     output logic scan_ready,

@@ -589,7 +589,7 @@ module mm_rebuild_journal
   // With no acknowledged record the writer starts over at slot 0 with sequence 0. Checkpoint numbers
   // go on from the newest replayed start record. The image fields are filled in by mm_rebuild,
   // which knows the geometry of a PPA.
-  rebuild_head_t head_q;
+  rebuild_head_t  head_q;
   journal_start_t slot_start;
 
   assign slot_start = journal_start_t'(slot_record.payload[$bits(journal_start_t)-1:0]);
