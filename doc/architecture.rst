@@ -901,8 +901,10 @@ holds a summary page, which is on the last page of every plane from die
 answered so, because no switch page is left after it. The mark is also set when
 the skip comes after the summary was programmed, which costs only a needless
 rebuild. The erase step clears the mark while it rewrites the block table, and a
-format clears all marks. Every marked superblock also carries a retire mark, so
-it is retired at the erase that follows its collection.
+format clears all marks. Every superblock that mm_fail marks also carries a
+retire mark, so it is retired at the erase that follows its collection. The
+load after a rebuild marks the superblocks open at the cut, whose summary was
+never programmed, and sets no retire mark for them (see `Load of mm_blk`_).
 
 mm_blk answers a victim request one cycle later than the bucket sequencer, with
 the mark of the victim in ``gc_victim_t.summary_lost``. A lane then proceeds as
@@ -2534,7 +2536,11 @@ superblock is therefore loaded as closed, and GC takes it as an empty victim
 (no summary read, erase, ``JR_SB_ERASE``) before it is used again. A superblock
 open at the cut lost its write point, and a program in flight at the cut left
 its unit unreadable, so it is loaded as closed too and GC later moves its live
-pages and erases it. A checkpoint superblock holds no valid slot, so it is also
+pages and erases it. Its summary was never programmed, so the load sets its
+summary mark, and GC rebuilds the summary from tokens without reading it (see
+`Lost summaries`_). A superblock counts as open at the cut when its last
+replayed record is a stream open, or when it is on the scan list with no
+record in the replay. A checkpoint superblock holds no valid slot, so it is also
 erased as an empty victim. A superblock with the retired bit and no valid slot
 that the replay does not name is already retired, or is due to be retired at
 its next erase, so it stays out of the pool at once.

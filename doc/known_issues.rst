@@ -48,8 +48,9 @@ The tests below fail in this landing and are listed in
        superblock loaded as closed with valid slots (block 70), and one-slot
        relocation reads then reach map-page slots. The same first failure was
        seen with the recount and the swaps in the sequence. The likely cause is
-       a superblock open at the cut, whose summary was never written (see
-       "Summary of a superblock open at the cut").
+       a superblock open at the cut, whose summary was never written. The load
+       now sets the summary mark of such a superblock, and the test was not
+       run again after that change.
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing, because it needs a rebuild
        that recovers.
@@ -349,13 +350,6 @@ Weaknesses
        cold or GC superblock is placed as hot for wear leveling. The
        directory walk takes one cycle per map page, which adds about 1 ms to
        the load at the default geometry.
-   * - Summary of a superblock open at the cut
-     - The load takes a superblock that was open at the cut as closed, but sets
-       no summary mark for it, so GC first reads its summary pages, which were
-       never programmed, and only then rebuilds them from tokens. The flash
-       model of the top-level bench fails every read of an erased slot. The
-       load could set the summary mark of every superblock it takes from an
-       open record or from the scan list without a close record.
    * - Free superblocks after a rebuild
      - Only a superblock that the replay saw erased is loaded as free. Every
        other one is loaded as closed and erased by GC as an empty victim before

@@ -189,6 +189,8 @@ module mm_blk
   blk_spare_t format_factory;
   logic load_factory_valid;
   blk_spare_t load_factory;
+  logic load_summary_valid;
+  logic [SB_W-1:0] load_summary_sb;
   logic pblock_quiet;
   logic pblock_ar_valid;
   logic pblock_ar_ready;
@@ -567,8 +569,8 @@ module mm_blk
       .retired_valid      (blk_fail_retired_valid),
       .retired_sb         (blk_fail_retired),
       .retired_ack        (fail_blk_retired_ack),
-      .summary_valid      (fail_blk_summary_valid),
-      .summary_sb         (fail_blk_summary),
+      .summary_valid      (fail_blk_summary_valid || load_summary_valid),
+      .summary_sb         (load_summary_valid ? sb_t'(load_summary_sb) : fail_blk_summary),
       .summary_read       (bucket_victim_valid),
       .summary_read_sb    (bucket_victim.sb),
       .summary_bit        (summary_lost),
@@ -920,6 +922,8 @@ module mm_blk
       .remap_idle               (format_remap_idle),
       .factory_valid            (load_factory_valid),
       .factory                  (load_factory),
+      .summary_valid            (load_summary_valid),
+      .summary_sb               (load_summary_sb),
       .ar_valid                 (load_ar_valid),
       .ar_ready                 (load_ar_ready),
       .ar                       (load_ar),

@@ -44,6 +44,8 @@ module mm_blk_load
     input  logic                             remap_idle,
     output logic                             factory_valid,
     output blk_spare_t                       factory,
+    output logic                             summary_valid,
+    output logic        [          SB_W-1:0] summary_sb,
     output logic                             ar_valid,
     input  logic                             ar_ready,
     output dram_a_t                          ar,
@@ -477,6 +479,12 @@ module mm_blk_load
       endcase
     end
   end
+
+  // A superblock open at the cut never had its summary programmed, so GC takes it from tokens
+  assign summary_valid = record_pop && !record_out.replayed.image &&
+      ((record_out.replayed.state == RB_SB_OPEN && !record_out.replayed.ckpt) ||
+       (record_out.replayed.state == RB_SB_NONE && record_out.replayed.scan));
+  assign summary_sb = record_out.sb;
 
   assign pool_load_valid = record_out_valid && !pool_sent_q;
   assign pool_load_sb = record_out.sb;

@@ -33,6 +33,7 @@ task automatic load_test();
   bit load_named[SUPERBLOCKS];
   logic [31:0] directory[];
   int unsigned named_total = 0;
+  int unsigned summary_marks = 0;
   bit [1:0][255:0] bucket_expected;
   int unsigned free_total = 0;
   int unsigned reserved = 0;
@@ -189,6 +190,17 @@ task automatic load_test();
     end
   end
 
+  // Summary marks of the superblocks open at the cut
+  for (int s = 0; s < SUPERBLOCKS; s++) begin
+    bit expected = !load_replayed[s].image &&
+        ((load_replayed[s].state == RB_SB_OPEN && !load_replayed[s].ckpt) ||
+         (load_replayed[s].state == RB_SB_NONE && load_replayed[s].scan));
+    logic mark = u_blk.u_erase.u_summary.g_array.memory_q[s];
+    `CHECK(mark == expected, ("superblock %0d summary mark %0d, expected %0d", s, mark, expected))
+    if (expected) summary_marks++;
+  end
+  `CHECK(summary_marks > 0, ("no superblock open at the cut was loaded"))
+
   // Remap bitmap and the spares counted by mm_fail
   for (int block = 0; block < SUPERBLOCKS * DIES * PLANES; block++) begin
     int unsigned groups = SUPERBLOCKS * DIES;
@@ -226,7 +238,8 @@ task automatic load_test();
               bucket_expected[m][b]))
     end
   end
-  $display("load: %0d free, %0d reserved, %0d closed map (%0d from the directory), %0d remapped, %0d checkpoint, %0d cycles",
-           free_total, reserved, map_closed, named_total, remapped_total, ckpt_total, cycle);
+  $display("load: %0d free, %0d reserved, %0d closed map (%0d from the directory), %0d remapped, %0d checkpoint, %0d summary marks, %0d cycles",
+           free_total, reserved, map_closed, named_total, remapped_total, ckpt_total,
+           summary_marks, cycle);
   `CHECK(named_total > 0, ("no unnamed superblock was found in the directory"))
 endtask
