@@ -44,13 +44,12 @@ The tests below fail in this landing and are listed in
        rebuild, because the entries written after the last write-back of their
        page come back only through the token swaps.
    * - ``power_cut_dr21_remap_on_spare``
-     - Once GC runs after the rebuild, it reads an erased summary page of a
-       superblock loaded as closed with valid slots (block 70), and one-slot
-       relocation reads then reach map-page slots. The same first failure was
-       seen with the recount and the swaps in the sequence. The likely cause is
-       a superblock open at the cut, whose summary was never written. The load
-       now sets the summary mark of such a superblock, and the test was not
-       run again after that change.
+     - Once GC runs after the rebuild, a one-slot relocation read reaches a
+       map-page slot, and later reads reach erased slots, valid counts go
+       below zero and an erase takes the only copy of an LPN. With the load
+       setting the remap bitmap and the summary marks, the read of an erased
+       summary page that came first before is gone. The valid counts are not
+       recounted in this landing.
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing, because it needs a rebuild
        that recovers.
