@@ -1379,6 +1379,8 @@ module tb_top
   `include "tb_top_power_cut_tests.svh"
   `include "tb_top_image_check_tests.svh"
   `include "tb_top_image_tests.svh"
+  `include "tb_top_register_tests.svh"
+  `include "tb_top_reset_tests.svh"
 
   // WATCHDOG AND RESULT
   longint unsigned max_cycles;
@@ -1578,6 +1580,11 @@ module tb_top
       "image_gc_pressure": test_image_gc_pressure();
       "image_program_fail": test_image_program_fail();
       "image_erase_fail": test_image_erase_fail();
+      "register_statistics": test_register_statistics();
+      "register_interrupts": test_register_interrupts();
+      "reset_during_gc": test_reset_during_gc();
+      "reset_during_checkpoint": test_reset_during_checkpoint();
+      "reset_during_rebuild": test_reset_during_rebuild();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -77,6 +77,9 @@ module tb_top_frontend
   longint unsigned actions_seen;
   longint unsigned releases_seen;
   longint unsigned flushes_done;
+  longint unsigned failed_commands;  // completed at once with an error status
+  longint unsigned commands_by_opcode[4];  // accepted without an error status
+  longint unsigned pages_by_opcode[3];
   longint unsigned first_accept_cycle;
 
   // Command done log for directed tests
@@ -413,6 +416,12 @@ module tb_top_frontend
     command.accepted = cycle;
     accepted_count++;
     if (first_accept_cycle == 0) first_accept_cycle = cycle;
+    if (command.is_error) begin
+      failed_commands++;
+    end else begin
+      commands_by_opcode[command.opcode[1:0]]++;
+      if (command.opcode != OP_FLUSH) pages_by_opcode[command.opcode[1:0]] += command.count;
+    end
     if (command.probe) begin
       if (!probes.exists(command.tag)) probes[command.tag] = 0;
       probes[command.tag]++;
