@@ -120,13 +120,21 @@ Not built
        superblock whose entries hold the bit. mm_rebuild_apply replays that
        record by value, but no test cuts the power between a refusal and the
        erase.
-   * - Statistics and interrupts at the top level
-     - The counters, the snapshot and the interrupt bits are tested in the
-       csr bench only. No top-level test compares every statistic with the
-       counts of the bench models after a mixed run with GC and injected
-       fails, or raises, masks and clears every interrupt source, and the
-       resets with commands still arriving during GC, a checkpoint and a
-       rebuild are not tested yet.
+   * - Statistics, interrupts and resets at the top level
+     - ``top_gc/register_statistics``, ``register_interrupts``,
+       ``reset_during_gc``, ``reset_during_checkpoint`` and
+       ``reset_during_rebuild`` are written and pass the Verilator lint of the
+       ``top_gc`` bench, but none of them has been built and run in this
+       landing, so their result is unknown.
+   * - Statistics held to bounds
+     - ``STAT_MAP_HITS``, ``STAT_MAP_MISSES``, ``STAT_COALESCED``,
+       ``STAT_WEAR_SWAPS``, ``STAT_MAP_RESERVE_OPENS``, the split of
+       ``STAT_RELOCATED`` and ``STAT_LOST_SWAPS``, and the GC part of
+       ``STAT_UNC_READS`` depend on timing that the ports do not show, so the
+       top-level tests check them against bounds only.
+   * - Counter wrap and ``JOURNAL_FULL`` at the top level
+     - No top-level test wraps a counter (268 million cycles at the fastest)
+       or raises ``IRQ_STATUS`` bit 6. Both are checked in the csr bench only.
    * - Coverage and formal CI targets, and the SymbiYosys proofs of the mshr
        waiter lists and of the compare-and-swap arbitration
      - CI adds them once every unit runs at the top level.

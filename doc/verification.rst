@@ -4420,3 +4420,146 @@ bench binary by hand because the build under a loaded machine ran past the
 time-out of ``scripts/run_tests.py``. No other top-level test was run. The new
 events are not yet compared with the bench models at the top level (see
 ``known_issues.rst``).
+
+Statistics and interrupts at the top level
+------------------------------------------
+
+Two ``top_gc`` tests compare the register map with what the bench sees at the
+ports of ``mm_top``. A port monitor in ``tb_top_register_tests.svh`` counts the
+flash work and status ports, and the front end counts its accepted commands by
+kind and the pages they name. Failures come from the fault rules of the flash
+model, and the journal monitor gives the checkpoints, records and fill.
+
+``register_statistics`` runs GC at raised watermarks with a two-way map cache
+(``CACHE_LIMIT`` = 2, ``DIRTY_WAYS`` = 0), ``SPARE_LIMIT`` = 2 and a
+checkpoint every four closes. Its traffic touches a window of LPNs in every map
+page and mixes reads, hot and cold writes, trims, flushes and commands with a
+bad opcode, a zero count or a range error. Six program fails and two erase
+fails are injected at random, and so are uncorrectable host reads and one
+uncorrectable map load. The first phase is read through a snapshot (bit 0)
+once the drive is quiet, and then through the live counters. A snapshot with
+clear follows, after which every counter must read 0. In the second phase a
+snapshot with clear is taken every 3,000 cycles under traffic, and the copies
+must add up to the counts of the phase. A write to a counter clears it, and
+``UNC_LPN`` must name the last failed host read.
+
+Each statistic is compared as follows. An exact count is shown as its source.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Statistic
+     - Expected
+   * - ``STAT_COMMANDS``, the four command counters and the three page
+       counters, ``STAT_PAGE_OPS``
+     - Exact, from the front end. A command with an error status counts in
+       ``STAT_COMMANDS`` only.
+   * - ``STAT_MAP_HITS`` + ``STAT_MAP_MISSES``
+     - At least ``STAT_PAGE_OPS``, and at most that plus two lookups for each
+       slot of every victim, because GC lookups and swaps also pass the tags
+       and their number depends on timing.
+   * - ``STAT_COALESCED``
+     - At most ``STAT_MAP_MISSES`` less the map loads seen at the flash port,
+       because only a miss that did not coalesce starts a load.
+   * - ``STAT_WRITEBACKS``
+     - Exact, the map-stream sequences of map pages programmed from outside
+       the GC buffer.
+   * - ``STAT_PROGRAMS``, ``STAT_FLASH_READS``
+     - Exact, the program and read descriptors at the flash work port.
+   * - ``STAT_SLOTS_HOT``, ``_COLD``, ``_GC``, ``_MAP``
+     - Exact, the slot beats in the planes of each program mask. A data slot
+       sourced from the GC buffer is a GC slot, and the others are cold when
+       their write was cold.
+   * - ``STAT_ERASES``, ``STAT_GC_VICTIMS``
+     - Exact, the erase descriptors divided by the dies. Every erase is that
+       of a victim, released checkpoint superblocks included.
+   * - ``STAT_MAP_VICTIMS``
+     - Exact, erases of superblocks whose first program since their erase
+       held map pages.
+   * - ``STAT_WEAR_SWAPS``
+     - 0 while the erase counts of the flash model never spread beyond
+       ``WEAR_THRESHOLD``, and otherwise at most the data victims.
+   * - ``STAT_RELOCATED`` + ``STAT_LOST_SWAPS``
+     - Exact, GC copies and moved map pages whose program status came back
+       without a fail in their plane. Which swaps lose depends on timing.
+   * - ``STAT_MAP_RESERVE_OPENS``
+     - At most the superblocks opened by the map stream.
+   * - ``STAT_PROG_FAILS``, ``STAT_ERASE_FAILS``
+     - Exact, program and erase statuses with status 1 and 2.
+   * - ``STAT_RETIRED``, ``STAT_REMAPS``, ``STAT_MAP_LOST``
+     - Exact, from the flash model.
+   * - ``STAT_CHECKPOINTS``, ``STAT_JOURNAL_RECORDS``, ``JOURNAL_FILL``
+     - Exact, from the journal monitor.
+   * - ``STAT_UNC_READS``
+     - At least the pages the front end saw uncorrectable, and at most that
+       plus the failed GC reads, whose swap to the uncorrectable value may
+       lose.
+   * - ``STAT_MAP_UNC_FILLS``
+     - Exact, failed map loads seen by the flash model.
+   * - ``SPARES_LEFT``
+     - Exact, from the spares the flash model handed out per plane.
+
+The wrap of a counter is not driven at the top level. The fastest counter,
+``STAT_SLOTS_*`` at 16 a cycle, needs 268 million cycles to wrap, far beyond
+the CI budget, so the wrap is left to ``csr/csr_stats``.
+
+``register_interrupts`` raises each interrupt source with a real event while
+every source is masked, and the bench flags ``irq`` if it rises while
+``IRQ_ENABLE`` is 0. The events are a refused host take (rewrites at
+``FREE_CRITICAL`` = ``SUPERBLOCKS`` - 24), an uncorrectable host read, an
+uncorrectable map load, a program fail with ``SPARE_LIMIT`` = 0 (which also
+raises ``SPARES``), an erase fail, and two rebuilds after a cut. The first
+rebuild runs with every image slot in flash unreadable and must raise bits 7
+and 8 with bit 3 of ``REBUILD_RESULT``, and the second, on a fresh drive, bit 7
+alone. For each bit the test enables it alone and expects ``irq`` two cycles
+later, enables every other bit, disables all, clears the bit with a write of 1
+and checks that the other bits keep their value, and enables it again with no
+effect. Finally ``READ_UNC`` is enabled before its event and ``irq`` must rise.
+``JOURNAL_FULL`` is not raised. A record other than a trim or a mark waits only
+when the room is down to the limit of its class, and at this geometry the
+reserve of 256 records outlasts any checkpoint, so no cheap stimulus reaches
+it. The bit is left to ``csr/csr_irq``.
+
+Resets under traffic
+--------------------
+
+Three ``top_gc`` tests reset the block while the command generator keeps
+running, in addition to ``top/reset_midtraffic``, which stops its traffic
+first. A submit that waits for a tag or ring room while ``rst_n`` is low gives
+up, as after a power cut, and the commands that arrive after the reset wait on
+the command port until the new start-up enables it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Reset
+   * - ``reset_during_gc``
+     - After 20 to 220 GC reads of a victim, with programs, erases and swaps
+       in flight.
+   * - ``reset_during_checkpoint``
+     - Within 16 cycles of the arrival of an image program, while the
+       checkpoint has not acknowledged its root.
+   * - ``reset_during_rebuild``
+     - A first reset keeps the flash and DRAM, and ``REBUILD.start`` follows
+       with the generator still sending. A second reset comes up to 3,000
+       cycles after ``STATUS`` shows the rebuild busy.
+
+Each reset lasts 20 to 60 cycles. The bench checks at every edge in reset that
+``s_cmd_tready``, ``s_fs_tready``, ``m_axi_rready``, ``m_axi_bready`` and
+``s_apb_pready`` are low, and after it that the command port is not ready
+before ``CTRL.enable`` is written. A read command and an APB read of ``ID`` are
+driven at the first rising edge after ``rst_n`` rises, so the block sees both
+in the first cycle out of reset. The flash status and AXI response ports carry
+only answers to requests of the block, and the models are reset with it, so
+they have no legal transfer in that cycle. Every register then reads its reset
+value, the copies included. The drive is formatted and enabled, the waiting
+commands and 800 more are run, and the audit reads every touched LPN back
+against the reference model. Every statistic counted since the reset is
+compared as in ``register_statistics``.
+
+The five tests pass the Verilator lint of the ``top_gc`` bench. They have not
+been built and run in this landing, so no result or run time is given for them
+yet (see ``known_issues.rst``).
