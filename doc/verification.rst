@@ -4512,8 +4512,8 @@ uncorrectable map load, a program fail with ``SPARE_LIMIT`` = 0 (which also
 raises ``SPARES``), an erase fail, and two rebuilds after a cut. The first
 rebuild runs with every image slot in flash unreadable and must raise bits 7
 and 8 with bit 3 of ``REBUILD_RESULT``, and the second, on a fresh drive, bit 7
-alone. For each bit the test enables it alone and expects ``irq`` two cycles
-later, enables every other bit, disables all, clears the bit with a write of 1
+alone. For each bit the test enables it alone and expects ``irq`` within three
+cycles, enables every other bit, disables all, clears the bit with a write of 1
 and checks that the other bits keep their value, and enables it again with no
 effect. Finally ``READ_UNC`` is enabled before its event and ``irq`` must rise.
 ``JOURNAL_FULL`` is not raised. A record other than a trim or a mark waits only

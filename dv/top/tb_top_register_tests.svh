@@ -642,8 +642,7 @@ task automatic test_register_statistics();
 endtask
 
 // INTERRUPT OUTPUT
-// The bench keeps its own copy of IRQ_ENABLE. With every source masked irq must stay low, and
-// each check below reads IRQ_STATUS and samples irq two cycles after the access.
+// The bench keeps its own copy of IRQ_ENABLE, and with every source masked irq must stay low
 logic [31:0] irq_enable_copy;
 longint unsigned irq_enable_written;
 bit irq_masked_watch;
@@ -662,8 +661,10 @@ task automatic set_irq_enable(input logic [31:0] value);
   irq_enable_written = cycle;
 endtask
 
+// The enable takes effect at the edge that ends the write and irq one edge later, and a process
+// woken by an edge still sees the values from before it, so the check waits three edges
 task automatic expect_irq(input bit level, input string what);
-  repeat (2) @(posedge clk);
+  repeat (3) @(posedge clk);
   if (irq != level) fail($sformatf("irq is %0d %s", irq, what));
 endtask
 
