@@ -1952,15 +1952,42 @@ may not yet be in DRAM:
 - Valid counts wait in the delta queues of mm_blk, but an image carries no
   valid count that a rebuild uses.
 
-After the write-back step the image therefore waits until mm_gtd has no entry
-write queued or unanswered (``gtd_ckpt_settled``), the erase step of mm_blk is
-idle and mm_fail is not busy (``blk_ckpt_settled``), and mm_gc offers no
-erased report, all in four cycles in a row. A record acknowledged before the
-start record has its entry write queued by then, so each of those changes has
-landed once the three are quiet. The four cycles cover the acknowledge of an
-erase record on its way through mm_gc to the erase step. The image then reads
-DRAM while the drive runs, so it can also hold changes made after the start
-record, whose records the replay applies again.
+After the write-back step the image waits at a write fence. Every record
+journaled before the start record is acknowledged before it, so the fence opens
+at the acknowledge of the start record and closes once the following three
+conditions have each been met. Each is latched on its own, so they need not
+hold in the same cycle, and none rests on a count of cycles.
+
+- One cycle after that acknowledge, mm_ckpt pulses ``ckpt_gtd_fence``. mm_gtd
+  answers with a pulse on ``gtd_ckpt_fenced`` once every entry write of a
+  record acknowledged to it before the fence has been answered. The
+  acknowledged records still queued are the first record writes to leave the
+  write queue, and the answers of one AXI id return in order. mm_gtd therefore
+  keeps, for each id, the number of writes issued up to the last of those
+  records or already out at the fence, and answers when every such number has
+  counted down to zero. Writes issued later do not hold the answer back.
+- mm_ckpt counts each ``JR_SB_ERASE`` of mm_gc from its acknowledge until
+  mm_blk takes its erased report (``gc_blk_erased_valid`` and
+  ``gc_blk_erased_ready``). mm_gc hands a report over only after the
+  acknowledge, and its two lanes and report register hold at most four. The
+  count must reach zero after the fence opens.
+- In a cycle in which that count is zero, ``blk_ckpt_settled`` must be seen,
+  that is the erase step of mm_blk idle and mm_fail holding no fail. The step
+  takes one erased report or remap at a time and answers all its line writes
+  before it goes idle, and a remap holds it from before its ``JR_REMAP`` is
+  offered until its line write is answered. An idle step has therefore written
+  every erase and remap whose record was acknowledged earlier.
+
+The next checkpoint waits for the acknowledge of its own start record, which
+also keeps an image from starting before its start record is in the journal
+when the write-back step is short. The image then reads DRAM while the drive
+runs, so it can also hold changes made after the start record, whose records
+the replay applies again.
+
+The third condition needs an idle erase step, which a remap occupies until its
+record is acknowledged. A remap record that waits in the last 16 slots of the
+journal (see `Journal room`_) therefore also stops the image, and with it the
+root that would free the journal.
 
 Journal room
 ~~~~~~~~~~~~
@@ -2036,7 +2063,8 @@ which needs 4 x (min(W, MAP_PAGES) + 64) slots to fit in eight map superblocks.
 At the default geometry they fill about half of one. More than 64 fails and
 lost map pages within one checkpoint can use up the reserve. The superblock and
 remap records then wait in the last 16 slots with the journal-full interrupt
-raised, and if the map stream is among them the checkpoint does not finish. We
+raised. If the map stream is among them, or a waiting ``JR_REMAP`` holds the
+erase step that the image fence needs idle, the checkpoint does not finish. We
 take that as the end of the drive's life.
 
 Journal unit structure

@@ -871,7 +871,9 @@ kind 3 with id 0x7FFF_FFFF and the image slot index as version in every slot
 beat, and the slots past the end of the image in its last unit are pads (kind
 3 with id 0). A checkpoint superblock has no summary, and its erase is an
 ordinary erase descriptor. An image is programmed between its start record and
-its root, and a flush never causes one.
+its root, and a flush never causes one. It holds every directory and
+block-table change whose record lies before its start record. A change made
+later can be in it too, and the replay writes the same value again.
 
 Images are appended in whole program units, from the first unit of a
 checkpoint superblock that no earlier image has used. Program unit u of a

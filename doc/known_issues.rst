@@ -463,13 +463,14 @@ Weaknesses
        superblock retired at its erase before a kept format (the tests retire
        one by a refused remap, which only marks it).
    * - Write fence of the checkpoint image
-     - The image waits until mm_gtd has no entry write queued or unanswered,
-       the erase step of mm_blk is idle and mm_fail is not busy, for four
-       cycles in a row. Under steady write-back or erase traffic this can take
-       long, and the checkpoint keeps running meanwhile. No test measures the
-       wait. The four cycles cover the path of an erase acknowledge through
-       mm_gc to the erase step, which is a timing argument and not a
-       handshake.
+     - The fence waits for a cycle, after the start acknowledge, in which no
+       erase record is between its acknowledge and its erased report, the
+       erase step of mm_blk is idle and mm_fail holds no fail. Erases and
+       fails are rare against the length of a step, so such a cycle comes
+       soon, but a steady run of fails can delay the image, and a remap whose
+       record waits in the last 16 slots stops it. The wait is measured only
+       as the total of the image tests (``image_fence_cycles`` in their
+       summary line).
    * - Image contents against DRAM
      - The top-level tests check the source frame and token of every image
        slot and the place of the image, not the bytes the flash model would
@@ -579,7 +580,8 @@ Weaknesses
    * - Fails during one checkpoint
      - The reserve allows 64 ``JR_REMAP`` and ``JR_MAP_LOST`` records while a
        checkpoint runs. More fails than that can use it up, and if the map
-       stream is then held the checkpoint does not finish.
+       stream is then held, or a ``JR_REMAP`` waits in the last 16 slots while
+       the image waits at its write fence, the checkpoint does not finish.
    * - Map-stream opens during one checkpoint
      - The map stream keeps 4 of the 16 opens a checkpoint takes between its
        start record and its root, because the opens of the other streams wait

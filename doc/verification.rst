@@ -1611,11 +1611,24 @@ against an independent model:
 - The bench plays mm_blk and mm_alloc for the image at a small geometry (two
   units per image, 16 images per superblock). It grants checkpoint
   superblocks, answers image units after a random program time and fails them
-  at ``+image_fail`` in 1,000, and drives the three entry-write quiet inputs
-  at random (``+unsettled``). An image unit or a take must follow four quiet
-  cycles after the write-back done, a unit must follow the acknowledged open
-  of its superblock, and units must run in unit order from the first unused
-  one with image slots 16 apart. A superblock too full for the image must be
+  at ``+image_fail`` in 1,000. It also plays the entry writes behind the
+  records. Each record of the gtd producer has a directory write answered up
+  to ``+entry_stall`` cycles after its acknowledge, and the bench answers the
+  fence of mm_gtd once the writes of the records acknowledged before it are
+  answered. Each ``JR_SB_ERASE`` of the gc producer becomes an erased report
+  up to ``+report_delay`` cycles after its acknowledge, handed over only while
+  the erase step is idle, and the step then runs up to ``+entry_stall``
+  cycles with ``blk_ckpt_settled`` low. At most two erases are held between
+  their offer and their report, as in the two lanes of mm_gc. Each
+  ``JR_REMAP`` of the fail producer holds the erase step from the acceptance
+  of its record until its write, up to ``+entry_stall`` cycles after the
+  acknowledge. mm_blk holds the step from before the offer, but a record
+  kept out of the last 16 slots would then stop the checkpoint, which these
+  small journals do not avoid. An image unit or a take must come after the
+  start record is written and after every entry write of a record ahead of
+  it is answered. A unit must follow the acknowledged open of its
+  superblock, and units must run in unit order from the first unused one
+  with image slots 16 apart. A superblock too full for the image must be
   closed and a new one opened first. A failed attempt is repeated only once
   all its units have answered, and a closed superblock may be released only
   after the next root.
@@ -1675,6 +1688,14 @@ counters must match the model, and the fill output must equal the model's fill.
    * - ``ckpt/reserve_flag``
      - A 256-record journal with a reserve of 120, so that
        ``ckpt_mshr_reserve`` is up for long stretches while trims wait.
+   * - ``ckpt/image_fence_stall``
+     - Entry writes answered up to 400 cycles after their acknowledge, erased
+       reports up to 40 cycles late and write-back passes of at most 20
+       cycles. At least 20 images must wait more than four cycles after the
+       write-back done for an entry write (180 of 203 at seed 14). With the
+       earlier four-cycle quiet window put back in a copy of the RTL, the test
+       fails: 69 image units came before the start record was written and 2
+       before the erase write of an earlier record.
 
 With the producers connected at the top level, the ten ``ckpt`` tests, the six
 ``csr`` tests, the five ``cmd`` tests, the ``alloc`` tests and the 30
@@ -1696,8 +1717,9 @@ The checker ``mm_ckpt_chk`` asserts that the DRAM handshakes hold, that every
 write is one aligned beat, that no response arrives with nothing in flight, that
 at most one record is accepted and one acknowledged per cycle, that no record is
 taken during the clear, into a full journal or (for trims and marks) into the
-reserve, that the open set never overflows, and that no acknowledge precedes a
-write response.
+reserve, that the open set never overflows, that no acknowledge precedes a
+write response, and that mm_blk takes no erased report whose record is not
+acknowledged, with at most four such records outstanding.
 
 Rebuild unit benches
 --------------------

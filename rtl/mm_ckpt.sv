@@ -65,9 +65,11 @@ module mm_ckpt
     output logic ckpt_mshr_reserve,
     output logic ckpt_alloc_open_hold,
 
-    input  logic gtd_ckpt_settled,
+    output logic ckpt_gtd_fence,
+    input  logic gtd_ckpt_fenced,
     input  logic blk_ckpt_settled,
-    input  logic gc_ckpt_erased_pending,
+    input  logic gc_ckpt_erased_valid,
+    input  logic blk_ckpt_erased_ready,
     output logic ckpt_blk_take_valid,
     input  logic ckpt_blk_take_ready,
     input  logic blk_ckpt_grant_valid,
@@ -121,6 +123,8 @@ module mm_ckpt
     logic [SOURCE_W-1:0] source;
     logic root_last;
     logic image;  // open or close of a checkpoint superblock
+    logic start;
+    logic erase;  // erase record of mm_gc
   } ack_entry_t;
 
   typedef enum logic [1:0] {
@@ -413,6 +417,8 @@ module mm_ckpt
       accepted_root.last;
   assign ack_in.image = grant_index == SOURCE_W'(SRC_CKPT) &&
       (accepted.kind == JR_SB_OPEN || accepted.kind == JR_SB_CLOSE);
+  assign ack_in.start = grant_index == SOURCE_W'(SRC_CKPT) && accepted.kind == JR_CKPT_START;
+  assign ack_in.erase = grant_index == SOURCE_W'(SRC_GC) && accepted.kind == JR_SB_ERASE;
 
   // Records are acknowledged in journal order, one per cycle, once the write of their beat is
   // answered.
@@ -448,6 +454,19 @@ module mm_ckpt
     event_ack = '0;
     event_ack[ack_head.source] = ack_pop;
   end
+
+  // WRITE FENCE
+  logic fence_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_q <= 1'b0;
+    end else begin
+      fence_q <= ack_pop && ack_head.start;
+    end
+  end
+
+  assign ckpt_gtd_fence = fence_q;
 
   // CHECKPOINTS
   mm_ckpt_seq u_seq (
@@ -499,9 +518,11 @@ module mm_ckpt
       .image_done                 (image_done),
       .image_ppa                  (image_ppa),
       .root_acked                 (root_acked),
-      .gtd_ckpt_settled           (gtd_ckpt_settled),
+      .fence                      (fence_q),
+      .gtd_ckpt_fenced            (gtd_ckpt_fenced),
       .blk_ckpt_settled           (blk_ckpt_settled),
-      .gc_ckpt_erased_pending     (gc_ckpt_erased_pending),
+      .erase_acked                (ack_pop && ack_head.erase),
+      .erase_taken                (gc_ckpt_erased_valid && blk_ckpt_erased_ready),
       .event_valid                (image_event_valid),
       .event_ready                (event_ready[SRC_CKPT]),
       .event_data                 (image_event),

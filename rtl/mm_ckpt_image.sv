@@ -21,10 +21,12 @@ module mm_ckpt_image
     output ppa_t image_ppa,
     input  logic root_acked,
 
-    // Entry writes behind acknowledged records
-    input logic gtd_ckpt_settled,
+    // Write fence
+    input logic fence,  // the start record is acknowledged
+    input logic gtd_ckpt_fenced,
     input logic blk_ckpt_settled,
-    input logic gc_ckpt_erased_pending,
+    input logic erase_acked,
+    input logic erase_taken,  // mm_blk takes an erased report
 
     // Open and close records
     output logic           event_valid,
@@ -67,7 +69,8 @@ module mm_ckpt_image
   localparam int unsigned IMAGE_SLOTS = DIR_SLOTS + BLK_SLOTS;
   localparam int unsigned IMAGE_UNITS = (IMAGE_SLOTS + UNIT_SLOTS - 1) / UNIT_SLOTS;
   localparam int unsigned RELEASE_W = $clog2(RELEASES + 1);
-  localparam int unsigned FENCE_CYCLES = 4;
+  localparam int unsigned ERASES_OUT = 4;  // two lanes of mm_gc and its report register
+  localparam int unsigned ERASES_OUT_W = $clog2(ERASES_OUT + 1);
 
   typedef enum logic [3:0] {
     IMAGE_IDLE       = 4'd0,
@@ -101,27 +104,51 @@ module mm_ckpt_image
   logic release_room;
 
   // WRITE FENCE
-  // Every change journaled before the start record must be in DRAM before the image reads it.
-  // mm_gtd and mm_blk write their entries only after the acknowledge, so once both have had no
-  // entry write queued or unanswered, every such change has landed. The acknowledge of an erase
-  // record reaches the erase step through mm_gc a cycle or two later, so the quiet must last
-  // FENCE_CYCLES in a row.
-  logic settled;
-  logic [$clog2(FENCE_CYCLES+1)-1:0] settled_count_q;
+  // Every change journaled before the start record must be in DRAM before the image reads it, and
+  // every such record is acknowledged before the start record. The start acknowledge sends a fence
+  // to mm_gtd, which answers once the entry writes of the records acknowledged to it so far are
+  // answered. An erase record is counted from its acknowledge until mm_blk takes its erased report.
+  // With none left, the erase step of mm_blk seen idle afterwards has written the lines of every
+  // earlier erase, and of every earlier remap, which holds the step from before its record.
+  logic start_acked_q;
+  logic gtd_fenced_q;
+  logic erases_fenced_q;
+  logic [ERASES_OUT_W-1:0] erases_out_q;  // acknowledged and not yet taken by mm_blk
   logic fence_done;
-
-  assign settled = gtd_ckpt_settled && blk_ckpt_settled && !gc_ckpt_erased_pending;
-  assign fence_done = 32'(settled_count_q) == FENCE_CYCLES;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      settled_count_q <= '0;
-    end else if (state_q != IMAGE_FENCE || !settled) begin
-      settled_count_q <= '0;
-    end else if (!fence_done) begin
-      settled_count_q <= settled_count_q + 1'b1;
+      erases_out_q <= '0;
+    end else if (erase_acked != erase_taken) begin
+      erases_out_q <= erase_acked ? erases_out_q + 1'b1 : erases_out_q - 1'b1;
     end
   end
+
+  // The next checkpoint waits for its own start acknowledge
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_acked_q   <= 1'b0;
+      gtd_fenced_q    <= 1'b0;
+      erases_fenced_q <= 1'b0;
+    end else if (fence) begin
+      start_acked_q   <= 1'b1;
+      gtd_fenced_q    <= 1'b0;
+      erases_fenced_q <= 1'b0;
+    end else if (image_done) begin
+      start_acked_q   <= 1'b0;
+      gtd_fenced_q    <= 1'b0;
+      erases_fenced_q <= 1'b0;
+    end else if (start_acked_q) begin
+      if (gtd_ckpt_fenced) begin
+        gtd_fenced_q <= 1'b1;
+      end
+      if (erases_out_q == '0 && blk_ckpt_settled) begin
+        erases_fenced_q <= 1'b1;
+      end
+    end
+  end
+
+  assign fence_done = start_acked_q && gtd_fenced_q && erases_fenced_q;
 
   // ROOM CHECK
   assign fits = 32'(next_unit_q) + IMAGE_UNITS <= UNITS;

@@ -61,7 +61,8 @@ module mm_gtd
     input  logic           gtd_ckpt_event_ready,
     output journal_event_t gtd_ckpt_event,
     input  logic           ckpt_gtd_event_ack,
-    output logic           gtd_ckpt_settled
+    input  logic           ckpt_gtd_fence,
+    output logic           gtd_ckpt_fenced
 );
 
   // GEOMETRY
@@ -591,7 +592,8 @@ module mm_gtd
       .DIR_LINES        (DIR_LINES),
       .LAST_LINE_ENTRIES(LAST_LINE_ENTRIES),
       .WRITE_QUEUE      (WRITE_QUEUE),
-      .FORMAT_ID        (FORMAT_ID)
+      .FORMAT_ID        (FORMAT_ID),
+      .WRITE_IDS        (PENDING)
   ) u_write (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -605,7 +607,8 @@ module mm_gtd
       .push_record         (record_s2),
       .push_event          (record_s2_event),
       .count               (write_queue_count),
-      .settled             (gtd_ckpt_settled),
+      .fence               (ckpt_gtd_fence),
+      .fenced              (gtd_ckpt_fenced),
       .init_done           (init_done_q),
       .csr_gtd_format      (format_request),
       .pipeline_drained    (pipeline_drained),

@@ -6,6 +6,7 @@ module mm_gtd_write
     parameter int unsigned LAST_LINE_ENTRIES = 8,
     parameter int unsigned WRITE_QUEUE = 16,
     parameter logic [MM_DRAM_LID_W-1:0] FORMAT_ID = '0,
+    parameter int unsigned WRITE_IDS = 1,  // entry writes take ids below this, the format none
     localparam int unsigned LINE_ENTRIES = MM_DRAM_DATA_W / MM_ENTRY_W,
     localparam int unsigned WORD_W = $clog2(LINE_ENTRIES),
     localparam int unsigned COUNT_W = $clog2(WRITE_QUEUE + 1)
@@ -24,7 +25,10 @@ module mm_gtd_write
     input logic push_record,  // the write waits for the acknowledge of event
     input journal_event_t push_event,
     output logic [COUNT_W-1:0] count,
-    output logic settled,  // no entry write queued or unanswered
+
+    // WRITE FENCE
+    input  logic fence,
+    output logic fenced, // the writes of every record acknowledged before the fence are answered
 
     // FORMAT
     input logic init_done,
@@ -283,22 +287,78 @@ module mm_gtd_write
     end
   end
 
-  // WRITES IN FLIGHT
+  // WRITE FENCE
+  // The acknowledged records still queued at a fence are the first record writes to leave, and the
+  // answers of one id come back in order. So each of those writes, and each write already out at
+  // the fence, is answered once its id has answered every write issued up to it.
   localparam int unsigned FLIGHT_W = 8;
-  logic [FLIGHT_W-1:0] flight_q;
-  logic aw_fire;
 
-  assign aw_fire = gtd_dram_aw_valid && gtd_dram_aw_ready;
+  logic fence_q;
+  logic [COUNT_W-1:0] fence_records_q;  // acknowledged record writes still queued
+  logic [FLIGHT_W-1:0] id_flight_q[WRITE_IDS];
+  logic [FLIGHT_W-1:0] id_flight_next[WRITE_IDS];
+  logic [FLIGHT_W-1:0] id_owed_q[WRITE_IDS];  // answers of the id that the fence waits for
+  logic [COUNT_W-1:0] acked_queued;
+  logic fence_pop;
+  logic owed_any;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flight_q <= '0;
-    end else if (aw_fire != dram_gtd_b_valid) begin
-      flight_q <= aw_fire ? flight_q + FLIGHT_W'(1) : flight_q - FLIGHT_W'(1);
+  assign acked_queued = acks_q + COUNT_W'(ack_q);
+  assign fence_pop = pop && head.record && (fence ? acked_queued != '0 : fence_records_q != '0);
+
+  always_comb begin
+    for (int id = 0; id < WRITE_IDS; id++) begin
+      id_flight_next[id] = id_flight_q[id] +
+          FLIGHT_W'(gtd_dram_aw_valid && gtd_dram_aw_ready &&
+                    gtd_dram_aw.id == MM_DRAM_LID_W'(id)) -
+          FLIGHT_W'(dram_gtd_b_valid && dram_gtd_b.id == MM_DRAM_LID_W'(id));
     end
   end
 
-  assign settled = !head_valid && flight_q == '0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int id = 0; id < WRITE_IDS; id++) begin
+        id_flight_q[id] <= '0;
+        id_owed_q[id]   <= '0;
+      end
+    end else begin
+      for (int id = 0; id < WRITE_IDS; id++) begin
+        id_flight_q[id] <= id_flight_next[id];
+        if (fence || (fence_pop && 32'(head.id) == id)) begin
+          id_owed_q[id] <= id_flight_next[id];
+        end else if (dram_gtd_b_valid && dram_gtd_b.id == MM_DRAM_LID_W'(id) &&
+                     id_owed_q[id] != '0) begin
+          id_owed_q[id] <= id_owed_q[id] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_q <= 1'b0;
+      fence_records_q <= '0;
+    end else begin
+      if (fence) begin
+        fence_records_q <= acked_queued - COUNT_W'(fence_pop);
+      end else if (fence_pop) begin
+        fence_records_q <= fence_records_q - 1'b1;
+      end
+      if (fence) begin
+        fence_q <= 1'b1;
+      end else if (fenced) begin
+        fence_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    owed_any = fence_records_q != '0;
+    for (int id = 0; id < WRITE_IDS; id++) begin
+      owed_any = owed_any || id_owed_q[id] != '0;
+    end
+  end
+
+  assign fenced = fence_q && !owed_any;
 
   // UNUSED
   logic unused_b;

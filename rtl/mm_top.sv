@@ -491,7 +491,8 @@ module mm_top
   journal_event_t                 alloc_ckpt_event;
   logic                           ckpt_alloc_event_ack;
   logic                           ckpt_alloc_open_hold;
-  logic                           gtd_ckpt_settled;
+  logic                           ckpt_gtd_fence;
+  logic                           gtd_ckpt_fenced;
   logic                           blk_ckpt_settled;
   logic                           ckpt_blk_take_valid;
   logic                           ckpt_blk_take_ready;
@@ -794,7 +795,8 @@ module mm_top
       .gtd_ckpt_event_ready(gtd_ckpt_event_ready),
       .gtd_ckpt_event(gtd_ckpt_event),
       .ckpt_gtd_event_ack(ckpt_gtd_event_ack),
-      .gtd_ckpt_settled(gtd_ckpt_settled)
+      .ckpt_gtd_fence(ckpt_gtd_fence),
+      .gtd_ckpt_fenced(gtd_ckpt_fenced)
   );
 
   mm_alloc #(
@@ -1245,9 +1247,11 @@ module mm_top
       .gtd_ckpt_event_ready(gtd_ckpt_event_ready),
       .gtd_ckpt_event(gtd_ckpt_event),
       .ckpt_gtd_event_ack(ckpt_gtd_event_ack),
-      .gtd_ckpt_settled(gtd_ckpt_settled),
+      .ckpt_gtd_fence(ckpt_gtd_fence),
+      .gtd_ckpt_fenced(gtd_ckpt_fenced),
       .blk_ckpt_settled(blk_ckpt_settled),
-      .gc_ckpt_erased_pending(gc_blk_erased_valid),
+      .gc_ckpt_erased_valid(gc_blk_erased_valid),
+      .blk_ckpt_erased_ready(gc_blk_erased_ready),
       .fail_ckpt_event_valid(fail_ckpt_event_valid),
       .fail_ckpt_event_ready(fail_ckpt_event_ready),
       .fail_ckpt_event(fail_ckpt_event),

@@ -23,5 +23,8 @@ bind mm_ckpt mm_ckpt_chk u_chk (
     .open_overflow     (open_overflow),
     .ack_pop           (ack_pop),
     .answered_q        (7'(answered_q)),
-    .ack_count         (7'(ack_count))
+    .ack_count         (7'(ack_count)),
+    .erase_acked       (ack_pop && ack_head.erase),
+    .erase_taken       (gc_ckpt_erased_valid && blk_ckpt_erased_ready),
+    .erases_out        (3'(u_image.erases_out_q))
 );

@@ -27,7 +27,10 @@ module mm_ckpt_chk
     input logic open_overflow,
     input logic ack_pop,
     input logic [6:0] answered_q,
-    input logic [6:0] ack_count
+    input logic [6:0] ack_count,
+    input logic erase_acked,
+    input logic erase_taken,
+    input logic [2:0] erases_out
 );
 
   // The bench reads this count, so a failed property also fails the test
@@ -105,5 +108,16 @@ module mm_ckpt_chk
   answered_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) answered_q <= ack_count)
   else report("more records answered than accepted");
+
+  // WRITE FENCE
+  // mm_gc hands an erased report to mm_blk only after the acknowledge of its record, and its two
+  // lanes and report register hold at most four
+  erased_after_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) erase_taken |-> erases_out != '0)
+  else report("erased report taken without an acknowledged erase record");
+
+  erases_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) erases_out <= 3'd4)
+  else report("more erase records acknowledged and not taken than mm_gc holds");
 
 endmodule

@@ -32,12 +32,16 @@ module tb_ckpt;
       (SUPERBLOCKS * DIES * PLANES * 8 + 4095) / 4096;
   localparam int unsigned IMAGE_UNITS = (IMAGE_SLOTS + UNIT_SLOTS - 1) / UNIT_SLOTS;
   localparam int unsigned FIRST_CKPT_SB = 200;  // checkpoint superblocks the bench grants
+  localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
   typedef struct {
     journal_event_t event_data;
     longint unsigned presented;
     longint unsigned accepted;
     bit committed;
+    longint unsigned seq;
+    bit entry;  // the record changes a DRAM table entry
+    longint unsigned landed;  // cycle from which that entry write is answered
   } sent_t;
 
   logic clk;
@@ -88,7 +92,11 @@ module tb_ckpt;
   logic alloc_ckpt_image_failed;
   logic alloc_ckpt_image_fail_busy;
   logic alloc_ckpt_image_no_spare;
-  logic [2:0] entries_settled;  // DRAM writes behind records: mm_gtd, mm_blk, mm_gc pending
+  logic ckpt_gtd_fence;
+  logic gtd_ckpt_fenced;
+  logic blk_ckpt_settled;
+  logic gc_blk_erased_valid;
+  logic gc_blk_erased_ready;
 
   // SETTINGS
   string test;
@@ -181,7 +189,9 @@ module tb_ckpt;
   // Image model
   int unsigned image_fail_rate;  // chance in 1,000 that an image program fails
   int unsigned image_latency;  // longest program time of an image unit
-  int unsigned unsettled_percent;  // cycles in which a unit still has an entry write out
+  int unsigned entry_stall;  // longest time from the acknowledge to the answer of an entry write
+  int unsigned report_delay;  // longest path of an erase acknowledge through mm_gc
+  int unsigned min_late_fences;
   int unsigned no_spare_rate;  // chance in 1,000 that mm_fail finds no spare for a failed image unit
   longint unsigned answer_due[$];  // answers of mm_fail to failed image units
   bit answer_skip[$];
@@ -189,8 +199,15 @@ module tb_ckpt;
   int unsigned failed_attempt_sb;
   int unsigned no_spare_moves = 0;
   int unsigned min_no_spare_moves;
-  int unsigned settled_run = 0;
-  bit fence_seen = 0;
+  longint unsigned gtd_fence_due = NEVER;  // cycle of the fence answer of mm_gtd
+  int unsigned erase_reports[$];  // index of the erase record of mm_gc behind each report
+  longint unsigned report_due[$];
+  longint unsigned blk_step_end = 0;  // the erase step of mm_blk runs until this cycle
+  int unsigned remaps_open = 0;  // remaps that hold the erase step until their write is answered
+  int unsigned erases_in_gc = 0;  // erase records offered and not yet handed to mm_blk
+  bit fence_checked = 0;
+  longint unsigned writeback_done_time = 0;
+  int unsigned late_fences = 0;  // images whose fence waited more than four cycles for an entry
   int unsigned image_sb = 0;  // open checkpoint superblock
   bit image_sb_valid = 0;
   bit image_sb_opened = 0;  // its open record is in the journal
@@ -266,9 +283,11 @@ module tb_ckpt;
       .mshr_ckpt_writeback_done(mshr_ckpt_writeback_done),
       .ckpt_mshr_reserve       (ckpt_mshr_reserve),
       .ckpt_alloc_open_hold    (ckpt_alloc_open_hold),
-      .gtd_ckpt_settled        (entries_settled[0]),
-      .blk_ckpt_settled        (entries_settled[1]),
-      .gc_ckpt_erased_pending  (entries_settled[2]),
+      .ckpt_gtd_fence          (ckpt_gtd_fence),
+      .gtd_ckpt_fenced         (gtd_ckpt_fenced),
+      .blk_ckpt_settled        (blk_ckpt_settled),
+      .gc_ckpt_erased_valid    (gc_blk_erased_valid),
+      .blk_ckpt_erased_ready   (gc_blk_erased_ready),
       .ckpt_blk_take_valid     (ckpt_blk_take_valid),
       .ckpt_blk_take_ready     (ckpt_blk_take_ready),
       .blk_ckpt_grant_valid    (blk_ckpt_grant_valid),
@@ -485,6 +504,7 @@ module tb_ckpt;
           if (sent[producer][index].event_data.kind == kind &&
               sent[producer][index].event_data.payload == payload) begin
             sent[producer][index].committed = 1;
+            sent[producer][index].seq = seq;
             found = 1;
           end
           break;
@@ -640,6 +660,102 @@ module tb_ckpt;
     return 31'((longint'(sb) * SB_UNITS + unit) * UNIT_SLOTS);
   endfunction
 
+  // ENTRY WRITES
+  // mm_gtd writes a directory entry behind each of its records. mm_blk rewrites the block-table
+  // lines of an erase once mm_gc hands over the erased report, and a remap holds the erase step
+  // until its line write is answered. Each write is answered up to entry_stall cycles after it may
+  // start. The remap holds the step only from the acceptance of its record, because in the design
+  // it holds it from before its offer, and a record then kept out of the last slots of the
+  // journal stops the checkpoint, which the reserve rules out and these tests do not respect.
+  longint unsigned remap_landing[$];
+
+  function automatic bit needs_entry(int unsigned producer, journal_event_t value);
+    return producer == P_GTD || (producer == P_GC && value.kind == JR_SB_ERASE) ||
+        (producer == P_FAIL && value.kind == JR_REMAP);
+  endfunction
+
+  function automatic int first_due_report();
+    foreach (report_due[index]) if (report_due[index] <= now) return index;
+    return -1;
+  endfunction
+
+  task automatic drive_entries();
+    gtd_ckpt_fenced = gtd_fence_due != NEVER && now >= gtd_fence_due;
+    if (gtd_ckpt_fenced) gtd_fence_due = NEVER;
+    for (int index = remap_landing.size() - 1; index >= 0; index--) begin
+      if (remap_landing[index] <= now) begin
+        remap_landing.delete(index);
+        remaps_open--;
+      end
+    end
+    blk_ckpt_settled = now >= blk_step_end && remaps_open == 0;
+    gc_blk_erased_valid = first_due_report() >= 0;
+    gc_blk_erased_ready = blk_ckpt_settled && $urandom_range(0, 99) < ready_percent;
+  endtask
+
+  // The fence of mm_gtd covers the records acknowledged before it, so it is taken ahead of the
+  // acknowledges of the same cycle
+  task automatic sample_fence();
+    if (ckpt_gtd_fence) begin
+      gtd_fence_due = now + 1;
+      for (int index = 0; index < int'(acked[P_GTD]); index++) begin
+        if (sent[P_GTD][index].landed > gtd_fence_due) gtd_fence_due = sent[P_GTD][index].landed;
+      end
+    end
+  endtask
+
+  task automatic sample_entries(int unsigned producer, int unsigned index);
+    longint unsigned landing = now + $urandom_range(1, entry_stall);
+    if (index >= sent[producer].size() || !sent[producer][index].entry) return;
+    if (producer == P_GC) begin
+      erase_reports.push_back(index);
+      report_due.push_back(now + $urandom_range(1, report_delay));
+      return;
+    end
+    sent[producer][index].landed = landing;
+    if (producer == P_FAIL) remap_landing.push_back(landing);
+  endtask
+
+  task automatic sample_report();
+    int pick;
+    if (gc_blk_erased_valid && gc_blk_erased_ready) begin
+      pick = first_due_report();
+      // The step is busy from the next cycle, and its lines are answered when it ends
+      blk_step_end = now + $urandom_range(2, entry_stall + 1);
+      sent[P_GC][erase_reports[pick]].landed = blk_step_end;
+      erase_reports.delete(pick);
+      report_due.delete(pick);
+      erases_in_gc--;
+    end
+  endtask
+
+  // Every entry write of a record ahead of the start record must be answered before the image
+  // step takes a superblock or a unit
+  function automatic void check_fence(string what);
+    longint unsigned latest = 0;
+    longint unsigned start = ckpt_open ? ckpt_start_seq : NEVER;
+    int unsigned writers[3] = '{P_GTD, P_GC, P_FAIL};
+    if (!ckpt_open) fail($sformatf("%s before the start record was written", what));
+    foreach (writers[writer]) begin
+      int unsigned producer = writers[writer];
+      foreach (sent[producer][index]) begin
+        if (!sent[producer][index].committed || sent[producer][index].seq >= start) break;
+        if (sent[producer][index].entry) begin
+          if (sent[producer][index].landed > now) begin
+            fail($sformatf("%s before the entry write of record %0d of producer %0d", what,
+                           sent[producer][index].seq, producer));
+            return;
+          end
+          if (sent[producer][index].landed > latest) latest = sent[producer][index].landed;
+        end
+      end
+    end
+    if (!fence_checked) begin
+      fence_checked = 1;
+      if (latest > writeback_done_time + 4) late_fences++;
+    end
+  endfunction
+
   task automatic drive_image();
     // Superblock take and grant
     blk_ckpt_grant_valid = 1'b0;
@@ -654,12 +770,7 @@ module tb_ckpt;
       image_take_pending = 0;
     end
     ckpt_blk_take_ready = !image_take_pending && $urandom_range(0, 99) < ready_percent;
-    entries_settled[0] = $urandom_range(0, 99) >= unsettled_percent;
-    entries_settled[1] = $urandom_range(0, 99) >= unsettled_percent;
-    entries_settled[2] = $urandom_range(0, 99) < unsettled_percent;
-    // The image may start once all three have been quiet for four cycles after the write-back
-    settled_run = (writeback_finished && entries_settled == 3'b011) ? settled_run + 1 : 0;
-    if (settled_run >= 4) fence_seen = 1;
+    drive_entries();
     ckpt_alloc_image_ready = $urandom_range(0, 99) < ready_percent;
     ckpt_blk_release_ready = $urandom_range(0, 99) < ready_percent;
 
@@ -702,7 +813,7 @@ module tb_ckpt;
     if (ckpt_blk_take_valid && ckpt_blk_take_ready) begin
       if (!writeback_finished || image_complete) fail("checkpoint superblock taken outside the image step");
       if (image_sb_valid) fail("checkpoint superblock taken while one is open");
-      if (!fence_seen) fail("checkpoint superblock taken before the entry writes were quiet");
+      check_fence("checkpoint superblock taken");
       image_take_pending = 1;
       grant_due = now + $urandom_range(1, 40);
     end
@@ -711,7 +822,7 @@ module tb_ckpt;
       int unsigned number = int'(unit.page) * DIES + int'(unit.die);
       if (!writeback_finished || image_complete) fail("image unit outside the image step");
       if (!image_sb_opened) fail("image unit before the open record of its superblock was written");
-      if (!fence_seen) fail("image unit before the entry writes were quiet");
+      check_fence("image unit");
       if (attempt_units == IMAGE_UNITS) begin
         // A new attempt starts once every unit of the last one has answered
         if (attempt_answers != attempt_units) fail("image restarted before every unit answered");
@@ -980,6 +1091,10 @@ module tb_ckpt;
         entry.presented  = waiting_since[producer];
         entry.accepted   = now;
         entry.committed  = 0;
+        entry.seq        = 0;
+        entry.entry      = needs_entry(producer, event_data[producer]);
+        entry.landed     = NEVER;
+        if (producer == P_FAIL && entry.event_data.kind == JR_REMAP) remaps_open++;
         sent[producer].push_back(entry);
         event_valid[producer] = 1'b0;
         event_data[producer]  = '0;
@@ -990,14 +1105,17 @@ module tb_ckpt;
         to_send[producer].push_back(make_event(producer, $urandom_range(0, 999)));
         generated[producer]++;
       end
-      // mm_alloc offers no new open of a stream other than map while the hold is up
+      // mm_alloc offers no new open of a stream other than map while the hold is up, and each of
+      // the two lanes of mm_gc holds one erase from its record to its erased report
       if (!event_valid[producer] && to_send[producer].size() > 0 &&
           !(producer == P_ALLOC && ckpt_alloc_open_hold && stream_open(
               to_send[producer][0]
-          ))) begin
+          )) && !(producer == P_GC && to_send[producer][0].kind == JR_SB_ERASE &&
+                  erases_in_gc >= 2)) begin
         event_valid[producer] = 1'b1;
         event_data[producer] = to_send[producer].pop_front();
         waiting_since[producer] = now;
+        if (producer == P_GC && event_data[producer].kind == JR_SB_ERASE) erases_in_gc++;
       end
       if (event_valid[producer]) begin
         journal_kind_e kind = event_data[producer].kind;
@@ -1020,6 +1138,7 @@ module tb_ckpt;
       writeback_waiting = 0;
       writeback_dones++;
       writeback_finished = 1;
+      writeback_done_time = now;
     end
 
     drive_image();
@@ -1048,10 +1167,13 @@ module tb_ckpt;
   endtask
 
   task automatic sample ();
+    sample_fence();
+    sample_report();
     for (int producer = 0; producer < PRODUCERS; producer++) begin
       fire[producer] = event_valid[producer] && event_ready[producer];
       if (event_ack[producer]) begin
         int unsigned index = acked[producer];
+        sample_entries(producer, index);
         acked[producer]++;
         if (index >= sent[producer].size() && !fire[producer]) begin
           fail($sformatf("producer %0d acknowledged a record it never sent", producer));
@@ -1118,7 +1240,7 @@ module tb_ckpt;
       attempt_failed = 0;
       image_complete = 0;
       writeback_finished = 0;
-      fence_seen = 0;
+      fence_checked = 0;
       if (writeback_waiting) fail("second write-back request before the first finished");
       writebacks++;
       writeback_waiting = 1;
@@ -1171,7 +1293,8 @@ module tb_ckpt;
     end
     foreach (closed_ckpt_sbs[sb]) if (closed_ckpt_sbs[sb] != 0) return 0;
     return !cmd_ckpt_flush_valid && flush_done_count == flush_needs.size() && !ckpt_csr_busy &&
-        b_time_queue.size() == 0 && !clearing && unit_due.size() == 0 && answer_due.size() == 0;
+        b_time_queue.size() == 0 && !clearing && unit_due.size() == 0 && answer_due.size() == 0 &&
+        report_due.size() == 0 && remap_landing.size() == 0;
   endfunction
 
   // SETTINGS
@@ -1195,7 +1318,9 @@ module tb_ckpt;
     if (!$value$plusargs("min_reserve_waits=%d", min_reserve_waits)) min_reserve_waits = 0;
     if (!$value$plusargs("image_fail=%d", image_fail_rate)) image_fail_rate = 0;
     if (!$value$plusargs("image_latency=%d", image_latency)) image_latency = 30;
-    if (!$value$plusargs("unsettled=%d", unsettled_percent)) unsettled_percent = 5;
+    if (!$value$plusargs("entry_stall=%d", entry_stall)) entry_stall = 4;
+    if (!$value$plusargs("report_delay=%d", report_delay)) report_delay = 2;
+    if (!$value$plusargs("min_late_fences=%d", min_late_fences)) min_late_fences = 0;
     if (!$value$plusargs("no_spare=%d", no_spare_rate)) no_spare_rate = 0;
     if (!$value$plusargs("min_no_spare_moves=%d", min_no_spare_moves)) min_no_spare_moves = 0;
     if (!$value$plusargs("min_ckpt_sbs=%d", min_ckpt_sbs)) min_ckpt_sbs = 0;
@@ -1227,7 +1352,10 @@ module tb_ckpt;
     cmd_ckpt_flush_valid = 1'b0;
     mshr_ckpt_writeback_done = 1'b0;
     ckpt_blk_take_ready = 1'b0;
-    entries_settled = 3'b011;
+    gtd_ckpt_fenced = 1'b0;
+    blk_ckpt_settled = 1'b1;
+    gc_blk_erased_valid = 1'b0;
+    gc_blk_erased_ready = 1'b0;
     blk_ckpt_grant_valid = 1'b0;
     blk_ckpt_grant = '0;
     ckpt_blk_release_ready = 1'b0;
@@ -1376,6 +1504,10 @@ module tb_ckpt;
       fail($sformatf("%0d images moved for want of a spare, %0d wanted", no_spare_moves,
                      min_no_spare_moves));
     end
+    if (late_fences < min_late_fences) begin
+      fail($sformatf("%0d images waited for a late entry write, %0d wanted", late_fences,
+                     min_late_fences));
+    end
     if (image_attempts_failed < min_image_fails) begin
       fail($sformatf("%0d image attempts failed, %0d wanted", image_attempts_failed,
                      min_image_fails));
@@ -1392,6 +1524,7 @@ module tb_ckpt;
     $display("images %0d of %0d units, failed attempts %0d (%0d moved for want of a spare), checkpoint superblocks taken %0d, released %0d",
              images_written, IMAGE_UNITS, image_attempts_failed, no_spare_moves, ckpt_sbs_taken,
              ckpt_sbs_released);
+    $display("images that waited more than four cycles for an entry write %0d", late_fences);
     $display("flushes that waited for an offered record %0d, cycles with only the reserve left %0d",
              flush_holds, reserve_flag_cycles);
     $display(

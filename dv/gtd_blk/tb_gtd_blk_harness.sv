@@ -274,7 +274,8 @@ module tb_gtd_blk_harness
       .gtd_ckpt_event_ready       (gtd_ckpt_event_ready),
       .gtd_ckpt_event             (gtd_ckpt_event),
       .ckpt_gtd_event_ack         (ckpt_gtd_event_ack),
-      .gtd_ckpt_settled           ()
+      .ckpt_gtd_fence             (1'b0),
+      .gtd_ckpt_fenced            ()
   );
 
   mm_blk #(
