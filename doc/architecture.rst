@@ -2058,8 +2058,10 @@ the checkpoint needs (DR-19). mm_gc keeps one record register for each of its
 record classes (erase, lost map page, data mark), so a mark that waits at the
 reserve never holds back an erase record.
 
-The bounds hold only if the checkpoint's own write-back fits into the 16 opens,
-which needs 4 x (min(W, MAP_PAGES) + 64) slots to fit in eight map superblocks.
+The bounds hold only if the checkpoint's own write-back fits into the opens
+that the map stream is sure to get. The other streams stop offering opens from
+the 10th on, so 4 x (min(W, MAP_PAGES) + 64) slots must fit in four map
+superblocks.
 At the default geometry they fill about half of one. More than 64 fails and
 lost map pages within one checkpoint can use up the reserve. The superblock and
 remap records then wait in the last 16 slots with the journal-full interrupt

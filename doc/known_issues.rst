@@ -587,10 +587,16 @@ Weaknesses
        start record and its root, because the opens of the other streams wait
        in mm_alloc from the 10th on. A write-back that needs a fifth map
        superblock waits for a root that needs that write-back, and the drive
-       stops. At the default geometry one write-back of every way fills about
-       half a map superblock. ``top_gc/checkpoint_opens_during_writeback``
-       reaches the hold of the other streams at a small geometry, but no test
-       makes the map stream itself run out.
+       stops. The checkpoint's write-back takes at most
+       4 x (min(W, MAP_PAGES) + 64) slots, which is 0.50 of a superblock at the
+       default geometry, 0.53 at ``top`` and ``top_large_map``, 0.23 at
+       ``top_mid``, 0.02 at ``top_wide``, 1.04 at ``top_small`` and 1.11 at
+       ``top_gc``, so no built geometry comes near four. A way written back
+       twice in one checkpoint (see "Write-backs at the reserve") adds to this,
+       and nothing checks the bound at elaboration.
+       ``top_gc/checkpoint_opens_during_writeback`` reaches the hold of the
+       other streams at a small geometry, but no test makes the map stream
+       itself run out.
    * - Write-backs at the reserve
      - While only the reserve is left, a visit of the write-back on request
        starts a write-back of any dirty way of its set that is free of pins,
