@@ -590,7 +590,7 @@ Weaknesses
        stops. The checkpoint's write-back takes at most
        4 x (min(W, MAP_PAGES) + 64) slots, which is 0.50 of a superblock at the
        default geometry, 0.53 at ``top`` and ``top_large_map``, 0.23 at
-       ``top_mid``, 0.02 at ``top_wide``, 1.04 at ``top_small`` and 1.11 at
+       ``top_mid``, 0.02 at ``top_wide``, 1.05 at ``top_small`` and 1.13 at
        ``top_gc``, so no built geometry comes near four. A way written back
        twice in one checkpoint (see "Write-backs at the reserve") adds to this,
        and nothing checks the bound at elaboration.
