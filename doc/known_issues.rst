@@ -468,9 +468,11 @@ Weaknesses
        erase step of mm_blk is idle and mm_fail holds no fail. Erases and
        fails are rare against the length of a step, so such a cycle comes
        soon, but a steady run of fails can delay the image, and a remap whose
-       record waits in the last 16 slots stops it. The wait is measured only
-       as the total of the image tests (``image_fence_cycles`` in their
-       summary line).
+       record waits in the last 16 slots stops it. In ``top_gc/image_checkpoints``,
+       ``image_erase_fail``, ``image_gc_pressure`` and ``image_program_fail``
+       every image left the fence in the cycle after it entered it (66, 66,
+       31 and 8 cycles for as many images, ``image_fence_cycles``). No test
+       measures the wait under steady fails.
    * - Image contents against DRAM
      - The top-level tests check the source frame and token of every image
        slot and the place of the image, not the bytes the flash model would
