@@ -473,6 +473,24 @@ Weaknesses
        every image left the fence in the cycle after it entered it (66, 66,
        31 and 8 cycles for as many images, ``image_fence_cycles``). No test
        measures the wait under steady fails.
+   * - Commands never completed with the journal producers connected
+     - ``top_gc/power_cut_flush`` and ``top_gc/journal_trim_storm`` once ended
+       with commands that never completed, and no directed test reproduced
+       it. On the current RTL neither test hangs at its CI seed or at seeds
+       1 to 20 (``+seed``), 42 runs and 11.8 million cycles that all passed.
+       On commit f0f1fba, the last one on which the records of mm_cmd,
+       mm_mshr, mm_alloc and mm_gc went to the journal writer before the top
+       level acknowledged them itself, the same tests at their CI seeds and
+       seeds 1 to 6 hung in 11 of 14 runs: every trim storm, and the flush
+       test at seeds 2, 3, 6 and 69 (seed 4 failed a journal check instead).
+       In every run that hung no map page was programmed, so the checkpoint
+       never got past its write-back, while the passing runs programmed one
+       map page. That RTL still had the 64 KiB journal of DR-18, a checkpoint
+       on every flush and opens held inside the journal writer, where they
+       held up the map stream's open behind them. All three have been
+       replaced since, but which of them caused the hang was not isolated.
+       No seed hangs on the current RTL, so no directed test was added, and
+       the CI seeds of both tests hung on the old RTL.
    * - Image contents against DRAM
      - The top-level tests check the source frame and token of every image
        slot and the place of the image, not the bytes the flash model would

@@ -59,3 +59,18 @@ bind mm_gtd mm_gtd_chk #(
     .gtd_ckpt_event_ready       (gtd_ckpt_event_ready),
     .gtd_ckpt_event             (gtd_ckpt_event)
 );
+
+bind mm_gtd_write mm_gtd_fence_chk #(
+    .WRITE_IDS(WRITE_IDS)
+) u_fence_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .record_ack(ckpt_gtd_event_ack),
+    .aw_fire   (gtd_dram_aw_valid && gtd_dram_aw_ready && !format_sending),
+    .aw_id     (gtd_dram_aw.id),
+    .aw_record (head.record),
+    .b_valid   (dram_gtd_b_valid),
+    .b_id      (dram_gtd_b.id),
+    .fence     (fence),
+    .fenced    (fenced)
+);

@@ -15,6 +15,7 @@ dv/checkers/mm_burst_fill_chk.sv
 dv/checkers/mm_mshr_queue_chk.sv
 dv/checkers/mm_common_bind.sv
 dv/checkers/mm_gtd_chk.sv
+dv/checkers/mm_gtd_fence_chk.sv
 dv/checkers/mm_gtd_bind.sv
 dv/checkers/mm_blk_chk.sv
 dv/checkers/mm_blk_delta_chk.sv

@@ -94,6 +94,8 @@ module tb_gtd_blk_harness
   logic gtd_ckpt_event_ready;
   journal_event_t gtd_ckpt_event;
   logic ckpt_gtd_event_ack;
+  logic ckpt_gtd_fence;
+  logic gtd_ckpt_fenced;
   logic xlt_blk_delta_valid;
   blk_delta_t xlt_blk_delta;
   logic blk_xlt_delta_afull;
@@ -274,8 +276,8 @@ module tb_gtd_blk_harness
       .gtd_ckpt_event_ready       (gtd_ckpt_event_ready),
       .gtd_ckpt_event             (gtd_ckpt_event),
       .ckpt_gtd_event_ack         (ckpt_gtd_event_ack),
-      .ckpt_gtd_fence             (1'b0),
-      .gtd_ckpt_fenced            ()
+      .ckpt_gtd_fence             (ckpt_gtd_fence),
+      .gtd_ckpt_fenced            (gtd_ckpt_fenced)
   );
 
   mm_blk #(
@@ -2246,6 +2248,9 @@ module tb_gtd_blk_harness
              dir_records_seen, dir_writes_checked);
     `CHECK(dir_records_seen == 0 || dir_writes_checked != 0,
            ("%0d directory records and no entry write checked", dir_records_seen))
+    $display("%0d write fences asked, %0d answered", fences_asked, fences_answered);
+    `CHECK(fences_answered == fences_asked,
+           ("%0d write fences asked and %0d answered", fences_asked, fences_answered))
     if (errors != 0) begin
       $display("%0d checks failed", errors);
       $display("TEST FAILED");

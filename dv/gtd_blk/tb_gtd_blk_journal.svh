@@ -14,6 +14,9 @@ longint unsigned dir_write_line;
 bit dir_write_checked;
 int unsigned dir_records_seen;
 int unsigned dir_writes_checked;
+bit fence_waiting;
+int unsigned fences_asked;
+int unsigned fences_answered;
 
 function automatic void journal_model_reset();
   dir_records_expect.delete();
@@ -37,8 +40,29 @@ function automatic void expect_dir_record(journal_kind_e kind, int unsigned mpn,
 endfunction
 
 function automatic bit journal_busy();
-  return gtd_ack_queue.size() != 0 || gtd_ckpt_event_valid;
+  return gtd_ack_queue.size() != 0 || gtd_ckpt_event_valid || fence_waiting;
 endfunction
+
+// WRITE FENCE
+// A fence now and then, as the start acknowledge of a checkpoint sends it. The fence checker bound
+// to the writer checks each answer against the record writes answered so far.
+always @(posedge clk) begin
+  ckpt_gtd_fence <= 1'b0;
+  if (!rst_n) begin
+    fence_waiting = 0;
+  end else begin
+    if (gtd_ckpt_fenced) begin
+      `CHECK(fence_waiting, ("fence answered that was not asked for"))
+      fence_waiting = 0;
+      fences_answered++;
+    end
+    if (!fence_waiting && $urandom_range(499) == 0) begin
+      ckpt_gtd_fence <= 1'b1;
+      fence_waiting = 1;
+      fences_asked++;
+    end
+  end
+end
 
 always @(posedge clk) begin
   ckpt_gtd_event_ack <= 1'b0;

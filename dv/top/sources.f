@@ -36,6 +36,7 @@ dv/checkers/mm_blk_bind.sv
 dv/checkers/mm_cmd_bind.sv
 dv/checkers/mm_common_bind.sv
 dv/checkers/mm_csr_bind.sv
+dv/checkers/mm_gtd_fence_chk.sv
 dv/checkers/mm_gtd_bind.sv
 dv/checkers/mm_mshr_bind.sv
 dv/checkers/mm_sched_bind.sv
