@@ -2235,6 +2235,14 @@ acknowledges them in order after a random delay.
   sent when the bench drains. With the acknowledge gate of ``mm_gtd_write``
   removed in a copy of the tree, ``gtd_blk/random_small_1`` fails at its first
   entry write.
+  The bench also sends a write fence to mm_gtd about every 500 cycles, as the
+  start acknowledge of a checkpoint does, and every fence must be answered
+  before the bench drains. ``mm_gtd_fence_chk`` pairs the n-th acknowledge
+  with the n-th record write, follows the answers of each DRAM id in order,
+  and fails an answer that comes while the write of a record acknowledged
+  before its fence is unanswered. With the answer cut down to the queued
+  records alone in a copy of the tree, ``gtd_blk/directed_small`` and
+  ``gtd_blk/random_small_1`` fail on it.
 - ``gc`` takes erase records and ``JR_UNC`` marks on their two ports, each
   with its own ready and acknowledge order, and checks the erase count after
   the erase against the count its victim answer gave plus one. A lost map
