@@ -2248,8 +2248,9 @@ module tb_gtd_blk_harness
              dir_records_seen, dir_writes_checked);
     `CHECK(dir_records_seen == 0 || dir_writes_checked != 0,
            ("%0d directory records and no entry write checked", dir_records_seen))
-    $display("%0d write fences asked, %0d answered", fences_asked, fences_answered);
-    `CHECK(fences_answered == fences_asked,
+    $display("%0d write fences asked, %0d answered, %0d dropped by a reset", fences_asked,
+             fences_answered, fences_dropped);
+    `CHECK(fences_answered + fences_dropped == fences_asked,
            ("%0d write fences asked and %0d answered", fences_asked, fences_answered))
     if (errors != 0) begin
       $display("%0d checks failed", errors);

@@ -17,6 +17,7 @@ int unsigned dir_writes_checked;
 bit fence_waiting;
 int unsigned fences_asked;
 int unsigned fences_answered;
+int unsigned fences_dropped;  // by a reset before their answer
 
 function automatic void journal_model_reset();
   dir_records_expect.delete();
@@ -49,6 +50,7 @@ endfunction
 always @(posedge clk) begin
   ckpt_gtd_fence <= 1'b0;
   if (!rst_n) begin
+    if (fence_waiting) fences_dropped++;
     fence_waiting = 0;
   end else begin
     if (gtd_ckpt_fenced) begin
