@@ -1969,7 +1969,7 @@ hold in the same cycle, and none rests on a count of cycles.
 - mm_ckpt counts each ``JR_SB_ERASE`` of mm_gc from its acknowledge until
   mm_blk takes its erased report (``gc_blk_erased_valid`` and
   ``gc_blk_erased_ready``). mm_gc hands a report over only after the
-  acknowledge, and its two lanes and report register hold at most four. The
+  acknowledge, and its two lanes and report register hold at most three. The
   count must reach zero after the fence opens.
 - In a cycle in which that count is zero, ``blk_ckpt_settled`` must be seen,
   that is the erase step of mm_blk idle and mm_fail holding no fail. The step

@@ -1719,7 +1719,7 @@ at most one record is accepted and one acknowledged per cycle, that no record is
 taken during the clear, into a full journal or (for trims and marks) into the
 reserve, that the open set never overflows, that no acknowledge precedes a
 write response, and that mm_blk takes no erased report whose record is not
-acknowledged, with at most four such records outstanding.
+acknowledged, with at most three such records outstanding.
 
 Rebuild unit benches
 --------------------

@@ -69,7 +69,7 @@ module mm_ckpt_image
   localparam int unsigned IMAGE_SLOTS = DIR_SLOTS + BLK_SLOTS;
   localparam int unsigned IMAGE_UNITS = (IMAGE_SLOTS + UNIT_SLOTS - 1) / UNIT_SLOTS;
   localparam int unsigned RELEASE_W = $clog2(RELEASES + 1);
-  localparam int unsigned ERASES_OUT = 4;  // two lanes of mm_gc and its report register
+  localparam int unsigned ERASES_OUT = 4;  // two lanes of mm_gc and its report register, and a spare
   localparam int unsigned ERASES_OUT_W = $clog2(ERASES_OUT + 1);
 
   typedef enum logic [3:0] {

@@ -111,13 +111,13 @@ module mm_ckpt_chk
 
   // WRITE FENCE
   // mm_gc hands an erased report to mm_blk only after the acknowledge of its record, and its two
-  // lanes and report register hold at most four
+  // lanes and report register hold at most three
   erased_after_ack :
   assert property (@(posedge clk) disable iff (!rst_n) erase_taken |-> erases_out != '0)
   else report("erased report taken without an acknowledged erase record");
 
   erases_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) erases_out <= 3'd4)
+  assert property (@(posedge clk) disable iff (!rst_n) erases_out <= 3'd3)
   else report("more erase records acknowledged and not taken than mm_gc holds");
 
 endmodule
