@@ -486,13 +486,34 @@ Weaknesses
        superblock retired at its erase before a kept format (the tests retire
        one by a refused remap, which only marks it).
    * - Write fence of the checkpoint image
-     - The image waits until mm_gtd has no entry write queued or unanswered,
-       the erase step of mm_blk is idle and mm_fail is not busy, for four
-       cycles in a row. Under steady write-back or erase traffic this can take
-       long, and the checkpoint keeps running meanwhile. No test measures the
-       wait. The four cycles cover the path of an erase acknowledge through
-       mm_gc to the erase step, which is a timing argument and not a
-       handshake.
+     - The fence waits for a cycle, after the start acknowledge, in which no
+       erase record is between its acknowledge and its erased report, the
+       erase step of mm_blk is idle and mm_fail holds no fail. Erases and
+       fails are rare against the length of a step, so such a cycle comes
+       soon, but a steady run of fails can delay the image, and a remap whose
+       record waits in the last 16 slots stops it. In ``top_gc/image_checkpoints``,
+       ``image_erase_fail``, ``image_gc_pressure`` and ``image_program_fail``
+       every image left the fence in the cycle after it entered it (66, 66,
+       31 and 8 cycles for as many images, ``image_fence_cycles``). No test
+       measures the wait under steady fails.
+   * - Commands never completed with the journal producers connected
+     - ``top_gc/power_cut_flush`` and ``top_gc/journal_trim_storm`` once ended
+       with commands that never completed, and no directed test reproduced
+       it. On the current RTL neither test hangs at its CI seed or at seeds
+       1 to 20 (``+seed``), 42 runs and 11.8 million cycles that all passed.
+       On commit f0f1fba, the last one on which the records of mm_cmd,
+       mm_mshr, mm_alloc and mm_gc went to the journal writer before the top
+       level acknowledged them itself, the same tests at their CI seeds and
+       seeds 1 to 6 hung in 11 of 14 runs: every trim storm, and the flush
+       test at seeds 2, 3, 6 and 69 (seed 4 failed a journal check instead).
+       In every run that hung no map page was programmed, so the checkpoint
+       never got past its write-back, while the passing runs programmed one
+       map page. That RTL still had the 64 KiB journal of DR-18, a checkpoint
+       on every flush and opens held inside the journal writer, where they
+       held up the map stream's open behind them. All three have been
+       replaced since, but which of them caused the hang was not isolated.
+       No seed hangs on the current RTL, so no directed test was added, and
+       the CI seeds of both tests hung on the old RTL.
    * - Image contents against DRAM
      - The top-level tests check the source frame and token of every image
        slot and the place of the image, not the bytes the flash model would
@@ -604,16 +625,23 @@ Weaknesses
    * - Fails during one checkpoint
      - The reserve allows 64 ``JR_REMAP`` and ``JR_MAP_LOST`` records while a
        checkpoint runs. More fails than that can use it up, and if the map
-       stream is then held the checkpoint does not finish.
+       stream is then held, or a ``JR_REMAP`` waits in the last 16 slots while
+       the image waits at its write fence, the checkpoint does not finish.
    * - Map-stream opens during one checkpoint
      - The map stream keeps 4 of the 16 opens a checkpoint takes between its
        start record and its root, because the opens of the other streams wait
        in mm_alloc from the 10th on. A write-back that needs a fifth map
        superblock waits for a root that needs that write-back, and the drive
-       stops. At the default geometry one write-back of every way fills about
-       half a map superblock. ``top_gc/checkpoint_opens_during_writeback``
-       reaches the hold of the other streams at a small geometry, but no test
-       makes the map stream itself run out.
+       stops. The checkpoint's write-back takes at most
+       4 x (min(W, MAP_PAGES) + 64) slots, which is 0.50 of a superblock at the
+       default geometry, 0.53 at ``top`` and ``top_large_map``, 0.23 at
+       ``top_mid``, 0.02 at ``top_wide``, 1.05 at ``top_small`` and 1.13 at
+       ``top_gc``, so no built geometry comes near four. A way written back
+       twice in one checkpoint (see "Write-backs at the reserve") adds to this,
+       and nothing checks the bound at elaboration.
+       ``top_gc/checkpoint_opens_during_writeback`` reaches the hold of the
+       other streams at a small geometry, but no test makes the map stream
+       itself run out.
    * - Write-backs at the reserve
      - While only the reserve is left, a visit of the write-back on request
        starts a write-back of any dirty way of its set that is free of pins,

@@ -1610,11 +1610,24 @@ against an independent model:
 - The bench plays mm_blk and mm_alloc for the image at a small geometry (two
   units per image, 16 images per superblock). It grants checkpoint
   superblocks, answers image units after a random program time and fails them
-  at ``+image_fail`` in 1,000, and drives the three entry-write quiet inputs
-  at random (``+unsettled``). An image unit or a take must follow four quiet
-  cycles after the write-back done, a unit must follow the acknowledged open
-  of its superblock, and units must run in unit order from the first unused
-  one with image slots 16 apart. A superblock too full for the image must be
+  at ``+image_fail`` in 1,000. It also plays the entry writes behind the
+  records. Each record of the gtd producer has a directory write answered up
+  to ``+entry_stall`` cycles after its acknowledge, and the bench answers the
+  fence of mm_gtd once the writes of the records acknowledged before it are
+  answered. Each ``JR_SB_ERASE`` of the gc producer becomes an erased report
+  up to ``+report_delay`` cycles after its acknowledge, handed over only while
+  the erase step is idle, and the step then runs up to ``+entry_stall``
+  cycles with ``blk_ckpt_settled`` low. At most two erases are held between
+  their offer and their report, as in the two lanes of mm_gc. Each
+  ``JR_REMAP`` of the fail producer holds the erase step from the acceptance
+  of its record until its write, up to ``+entry_stall`` cycles after the
+  acknowledge. mm_blk holds the step from before the offer, but a record
+  kept out of the last 16 slots would then stop the checkpoint, which these
+  small journals do not avoid. An image unit or a take must come after the
+  start record is written and after every entry write of a record ahead of
+  it is answered. A unit must follow the acknowledged open of its
+  superblock, and units must run in unit order from the first unused one
+  with image slots 16 apart. A superblock too full for the image must be
   closed and a new one opened first. A failed attempt is repeated only once
   all its units have answered, and a closed superblock may be released only
   after the next root.
@@ -1684,6 +1697,14 @@ counters must match the model, and the fill output must equal the model's fill.
    * - ``ckpt/head_takeup_stale``
      - As ``head_takeup``, with valid records in the 32 slots after the head
        that carry the sequence numbers the writer gives those slots.
+   * - ``ckpt/image_fence_stall``
+     - Entry writes answered up to 400 cycles after their acknowledge, erased
+       reports up to 40 cycles late and write-back passes of at most 20
+       cycles. At least 20 images must wait more than four cycles after the
+       write-back done for an entry write (180 of 203 at seed 14). With the
+       earlier four-cycle quiet window put back in a copy of the RTL, the test
+       fails: 69 image units came before the start record was written and 2
+       before the erase write of an earlier record.
 
 With the producers connected at the top level, the ten ``ckpt`` tests, the six
 ``csr`` tests, the five ``cmd`` tests, the ``alloc`` tests and the 30
@@ -1705,8 +1726,9 @@ The checker ``mm_ckpt_chk`` asserts that the DRAM handshakes hold, that every
 write is one aligned beat, that no response arrives with nothing in flight, that
 at most one record is accepted and one acknowledged per cycle, that no record is
 taken during the clear, into a full journal or (for trims and marks) into the
-reserve, that the open set never overflows, and that no acknowledge precedes a
-write response.
+reserve, that the open set never overflows, that no acknowledge precedes a
+write response, and that mm_blk takes no erased report whose record is not
+acknowledged, with at most three such records outstanding.
 
 Rebuild unit benches
 --------------------
@@ -2268,6 +2290,14 @@ acknowledges them in order after a random delay.
   sent when the bench drains. With the acknowledge gate of ``mm_gtd_write``
   removed in a copy of the tree, ``gtd_blk/random_small_1`` fails at its first
   entry write.
+  The bench also sends a write fence to mm_gtd about every 500 cycles, as the
+  start acknowledge of a checkpoint does, and every fence must be answered
+  before the bench drains. ``mm_gtd_fence_chk`` pairs the n-th acknowledge
+  with the n-th record write, follows the answers of each DRAM id in order,
+  and fails an answer that comes while the write of a record acknowledged
+  before its fence is unanswered. With the answer cut down to the queued
+  records alone in a copy of the tree, ``gtd_blk/directed_small`` and
+  ``gtd_blk/random_small_1`` fail on it.
 - ``gc`` takes erase records and ``JR_UNC`` marks on their two ports, each
   with its own ready and acknowledge order, and checks the erase count after
   the erase against the count its victim answer gave plus one. A lost map
