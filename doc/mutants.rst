@@ -363,11 +363,14 @@ Checkpoint image rows
 =====================
 
 M56 and M57 were placed by hand in ``mm_ckpt_image``, which was written after
-the last draw. M56 applies ``!=`` to the end of the write fence, so the image
-starts before the entry writes are quiet, and ``ckpt/image_superblocks`` kills
-it because its model of the quiet inputs fails a take or unit that comes too
-early. M57 applies ``||`` to the restart of a failed image, so a complete image
-is written again and a failed one does not wait for mm_fail, and
+the last draw. M56 applied ``!=`` to the end of a fence that waited four quiet
+cycles, and ``ckpt/image_superblocks`` killed it. That fence was replaced by a
+handshake with mm_gtd and the erase step, so the line of M56 is gone and the
+row has left the table. M59 is placed by hand on the line that now ends the
+fence and applies ``||`` to it, so an image can start once the start record
+is acknowledged, before the entry writes are answered. ``ckpt/image_fence_stall``
+kills it. M57 applies ``||`` to the restart of a failed image, so a complete
+image is written again and a failed one does not wait for mm_fail, and
 ``ckpt/image_program_fail`` kills it.
 
 Running
