@@ -175,8 +175,10 @@ Page i of a command (0 to count - 1) is logical page lpn + i.
 - A trim unmaps its pages and completes once they are applied to the map and
   their journal records are written. A later read of them returns zeros.
 - A flush completes once every write and trim accepted before it has completed
-  and a checkpoint that started after them has written its root. Its ``count``,
-  ``lpn``, ``buffer`` and ``hint_cold`` are ignored.
+  and every journal record made for them, and for the directory and
+  block-table changes they caused, is acknowledged. It programs no map page and
+  no image, and erases nothing. Its ``count``, ``lpn``, ``buffer`` and
+  ``hint_cold`` are ignored.
 
 A power cut keeps the flash, the write buffer and the journal region. Once a
 flush has completed, the following hold after a cut for every write and trim
@@ -198,6 +200,31 @@ scan, trims through the journal, and unreleased write-buffer slots through the
 replay of the front end. The rebuild runs only its replay so far (see
 ``known_issues.rst``), so in this landing a flush guarantees the journal and
 write-buffer contents above and not yet a readable map.
+
+The outcome for the other commands is given below for reads sent after the
+rebuild and after the front end has replayed its kept trims and unfreed ring
+slots.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Command at the cut
+     - A later read of each of its pages returns
+   * - Write in flight
+     - its data or a later update. A write completes before its slots are
+       released, so every slot of it is still unfreed at the cut and is
+       replayed.
+   * - Trim in flight
+     - zeros or the value before the trim, page by page. Only completed trims
+       are kept, so software sends the trim again to be sure of zeros.
+   * - Flush in flight
+     - nothing more than the last completed flush gives. The writes and trims
+       before it fall in the row below.
+   * - Write or trim completed after the last completed flush
+     - its own value, a later update or the value before it. A write whose
+       slot is still unfreed and a trim that the front end still keeps are
+       replayed, so they read as their own value or a later update.
 
 A write goes to the host-cold stream when ``hint_cold`` is set or ``count`` is
 at least ``COLD_PAGES``, and to the host-hot stream otherwise. The stream changes
