@@ -46,6 +46,10 @@ The tests below fail in this landing and are listed in
    * - ``power_cut_dr21_remap_on_spare``
      - Reads after the rebuild reach an erased slot of a replaced block,
        because the load of mm_blk does not rebuild the remap bitmap.
+   * - ``power_cut_during_rebuild``
+     - The valid counts of mm_blk go below zero during the replay after the
+       first rebuild, before the cut that lands in a rebuild, because the
+       valid counts are not recounted.
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing, because it needs a rebuild
        that recovers.
@@ -437,9 +441,14 @@ Weaknesses
        head to mm_ckpt.
    * - Reads after a cut
      - The model holds the block only to updates accepted before a completed
-       flush, as the interface promises. An update after the last flush may
-       read as lost, so the random cuts check most updates loosely, and the
-       directed tests complete a flush just before their cut.
+       flush and to the replay of unfreed slots and kept trims, as the
+       interface promises. A completed update after the last flush whose slot
+       was freed, or whose trim is no longer kept, may read as lost, so the
+       random cuts check those loosely, and the directed tests complete a
+       flush just before their cut.
+   * - Power-cut and rebuild tests outside these files
+     - ``power_cut_journal`` and ``power_cut_flush`` check the journal region
+       at the cut and run no rebuild, so they read nothing back.
    * - Cut classes of the soak
      - The wear-leveling class rests on the victim counters, polled every
        2,000 cycles, and the checkpoint steps on the journal region and the

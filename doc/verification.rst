@@ -2813,21 +2813,24 @@ end replays the unfreed ring slots and the kept trims in ring order as
 one-page commands. A replay waits while an earlier replay of the same LPN is in
 flight. Each replayed slot takes a new data id, so that the model can tell it
 from a copy programmed before the cut. After the replay the drive settles and
-the audit runs: a read-back of every touched LPN (of the whole drive in the
-directed tests) against the model, no two LPNs on one slot, no LPN on a failed
-or cut slot, the directory naming the newest flash copy of each map page, and
-the valid counts of the block table summing to the LPNs and map copies found.
+the audit runs: a read-back of every LPN of the drive against the model, no two
+LPNs on one slot, no LPN on a failed or cut slot, the directory naming the
+newest flash copy of each map page, and the valid counts of the block table
+summing to the LPNs and map copies found.
 The first cut of a test also runs the journal check of ``power_cut_journal``.
 
 What a read may return after a cut
 ----------------------------------
 
-The model follows the flush guarantee of ``interface.rst``. A write or trim
-accepted before a flush whose completion the front end accepted before the cut
-must read as itself or a later update. Every other update before the cut,
-completed or in flight, may read as its value or may be lost, so it stays
-among the values a read may return but hides no older value. Replays and
-commands after the rebuild are ordinary updates. A data id programmed after the
+The model follows the flush guarantee of ``interface.rst`` and its table of
+commands at the cut. A write or trim accepted before a flush whose completion
+the front end accepted before the cut must read as itself or a later update.
+Every other update before the cut, completed or in flight, may read as its
+value or may be lost, so it stays among the values a read may return but hides
+no older value. A write in flight and a completed write whose slot is unfreed
+are then sent again by the replay, and a kept trim too. Replays and commands
+after the rebuild are ordinary updates, so each of these must read as its
+replay or a later update. A data id programmed after the
 cut must carry a version above every version of its LPN that completed before
 it (DR-22).
 
@@ -2873,8 +2876,10 @@ cuts land at a random cycle. The others wait for an event of one class (a GC
 read, a start record, a start record and 100 to 2,100 cycles, an image
 program, a root part, a wear-leveling victim, a reported program fail, or a
 running rebuild) and land up to 16 cycles after it, or after 400,000 cycles
-without it. A rebuild cut lands 2,000 to 62,000 cycles after the start, and
-the rebuild after it must recover.
+without it. A rebuild cut lands at a random cycle from 1,000 cycles after
+``REBUILD.start`` up to 90% of the length of the last rebuild that finished,
+and the rebuild after it must recover. Every cut is followed by the read-back
+of the whole drive. The soak also fails when it ends with fewer than 100 cuts.
 
 Tests
 -----
@@ -2894,12 +2899,21 @@ every update before it.
      - 3,024 LPNs written, then mixed reads, writes, trims and flushes (5%)
        with ``CKPT_CLOSES`` = 4, and two cuts (``+cuts``) 20,000 to 170,000
        cycles apart.
-       Each cut is followed by the rebuild, the replay and the audit, and the
-       traffic starts again after it.
+       Each cut is followed by the rebuild, the replay and the audit of the
+       whole drive, and the traffic starts again after it.
    * - ``power_cut_soak``
      - ``suite=long``. The same traffic with ``CKPT_CLOSES`` = 3 and
        ``WEAR_THRESHOLD`` = 4, 120 cuts placed as in `Cut classes`_, each
        followed by the rebuild and the audit, and the count of cuts per class.
+   * - ``power_cut_during_rebuild``
+     - 2,016 LPNs written, mixed traffic as in ``power_cut_random`` and a cut
+       20,000 to 120,000 cycles into it. The rebuild, the replay and the audit
+       give the first map (the slot of every LPN in flash). After a flush and
+       a quiet cut, the next rebuild is cut at a random cycle within 60% of
+       the length of the first, and a further rebuild runs to its end. The
+       audit must pass again and every LPN must read the same slot as in the
+       first map. The watermarks are lowered before the first rebuild, so GC
+       stays idle between the two maps.
    * - ``power_cut_r2_1_stale_token``
      - R2-1. LPN A and B are written cold, so their copies lie in a cold
        superblock that stays open. A is written again hot and B is trimmed,
@@ -2928,9 +2942,10 @@ every update before it.
        with no later start record.
    * - ``power_cut_dr14_checkpoint_overwrite``
      - DR-14. Overwrite traffic, a flush, and a cut in the write-back step of
-       a checkpoint (start acknowledged, no root part). After the rebuild the
-       traffic goes on until every superblock closed at the cut has been
-       erased (at most 6,000,000 cycles), and the whole drive is read back.
+       a checkpoint (start acknowledged, no root part). The whole drive is
+       read back after the rebuild. The traffic then goes on until every
+       superblock closed at the cut has been erased (at most 6,000,000
+       cycles), and the whole drive is read back again.
    * - ``power_cut_dr15_trim_storm``
      - DR-15. ``JOURNAL_HIGH`` = 512, 2,520 LPNs written and half of them
        written again so that GC leaves its superblock part full, then every

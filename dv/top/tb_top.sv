@@ -1539,6 +1539,7 @@ module tb_top
       "power_cut_dr20_relocated_victim_erased": test_power_cut_dr20_relocated_victim_erased();
       "power_cut_dr21_remap_on_spare": test_power_cut_dr21_remap_on_spare();
       "power_cut_dr22_twice": test_power_cut_dr22_twice();
+      "power_cut_during_rebuild": test_power_cut_during_rebuild();
       "program_fail_same_block": test_program_fail_same_block();
       "program_fail_two_planes": test_program_fail_two_planes();
       "gc_program_fail_last_page": test_gc_program_fail_last_page();

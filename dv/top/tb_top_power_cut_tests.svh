@@ -29,12 +29,16 @@ typedef enum int {
 localparam int CUT_CLASSES = 12;
 localparam int CUT_REQUIRED = 9;
 localparam longint unsigned FAIL_REPLAY_WINDOW = 20000;
+localparam int unsigned SOAK_MIN_CUTS = 100;
 
 int unsigned cut_class_count[CUT_CLASSES];
 longint unsigned cuts_done;
 bit rebuild_running;
 bit rebuild_ok;
-longint unsigned rebuild_interrupt_at;  // cycle at which a rebuild gives way to a cut
+longint unsigned rebuild_interrupt_after;  // cycles after REBUILD.start at which a cut lands
+longint unsigned last_rebuild_cycles;  // start to done of the last rebuild that finished
+int unsigned rebuild_posted;
+int unsigned rebuild_served;
 
 // JOURNAL AT A CUT
 // The region is read as a rebuild reads it. Record acknowledges come from the DRAM model.
@@ -151,7 +155,10 @@ endfunction
 // WEAR AND VICTIM POLLER
 // Reads the victim counters every 2,000 cycles while on, and notes whether the latest victim was
 // a wear-leveling one. The counters restart at 0 after every cut.
+// The poll holds off while another process owns the APB, because two callers of apb_read in the
+// same window take each other's data.
 bit victim_poll;
+bit victim_poll_busy;
 bit last_victim_wear;
 longint unsigned last_victim_seen;
 longint unsigned wear_swaps_seen;
@@ -165,9 +172,12 @@ initial begin
   wear_before = 0;
   forever begin
     repeat (2000) @(posedge clk);
-    if (!victim_poll || !rst_n) continue;
+    if (!victim_poll || !rst_n || rebuild_served != rebuild_posted) continue;
+    if (service_served != service_posted || apb_served != apb_posted) continue;
+    victim_poll_busy = 1;
     apb_read(REG_STAT_GC_VICTIMS, victims);
     apb_read(REG_STAT_WEAR_SWAPS, wear);
+    victim_poll_busy = 0;
     if (victims < victims_before || wear < wear_before) begin
       victims_before = 0;
       wear_before = 0;
@@ -236,6 +246,17 @@ function automatic string class_name(int index);
   return value.name();
 endfunction
 
+// Accept cycle of the last flush whose completion the front end took before the cut
+function automatic longint unsigned last_flush_accepted(longint unsigned cut);
+  longint unsigned accepted;
+  accepted = 0;
+  foreach (u_front.flush_log[i]) begin
+    if (u_front.flush_log[i].done < cut && u_front.flush_log[i].accepted > accepted)
+      accepted = u_front.flush_log[i].accepted;
+  end
+  return accepted;
+endfunction
+
 // THE CUT
 // Acts out a power cut at the current cycle: the flash keeps its contents, DRAM keeps the write
 // buffer and the journal, the front end keeps its ring and kept trims, and the block is reset.
@@ -258,11 +279,7 @@ task automatic power_cut(output longint unsigned cut);
   rst_n = 1'b0;
 
   // MODEL
-  flushed_before = 0;
-  foreach (u_front.flush_log[i]) begin
-    if (u_front.flush_log[i].done < cut && u_front.flush_log[i].accepted > flushed_before)
-      flushed_before = u_front.flush_log[i].accepted;
-  end
+  flushed_before = last_flush_accepted(cut);
   model_power_cut(cut, flushed_before);
 
   names = "";
@@ -302,6 +319,7 @@ task automatic rebuild_body();
   longint unsigned start;
   bit busy_seen;
   rebuild_ok = 0;
+  while (victim_poll_busy) @(posedge clk);
   read_journal_view(cycle, view);
   apb_read(REG_ID, value);
   if (value != BLOCK_ID) fail($sformatf("ID reads %08h after the cut", value));
@@ -358,7 +376,7 @@ task automatic rebuild_body();
     if (status[STATUS_REBUILD_BUSY] && status[STATUS_READY]) begin
       fail("STATUS shows ready while the rebuild is busy");
     end
-    if (rebuild_interrupt_at != NEVER && cycle >= rebuild_interrupt_at) return;
+    if (rebuild_interrupt_after != NEVER && cycle - start >= rebuild_interrupt_after) return;
     if (cycle - start > REBUILD_LIMIT) begin
       u_flash.rebuild_reads = 0;
       rebuild_running = 0;
@@ -368,6 +386,7 @@ task automatic rebuild_body();
   end while (!status[STATUS_REBUILD_DONE]);
   u_flash.rebuild_reads = 0;
   rebuild_running = 0;
+  last_rebuild_cycles = cycle - start;
   $display("COVER rebuild done in %0d cycles, %0d token reads, %0d slots answered erased",
            cycle - start, u_flash.rebuild_token_reads, u_flash.erased_answers);
   if (!busy_seen && cycle - start > 200) fail("STATUS never showed the rebuild busy");
@@ -390,11 +409,8 @@ task automatic rebuild_body();
 endtask
 
 // One process runs the sequence, so its body is compiled once
-int unsigned rebuild_posted;
-int unsigned rebuild_served;
-
 initial begin
-  rebuild_interrupt_at = NEVER;
+  rebuild_interrupt_after = NEVER;
   forever begin
     @(posedge clk);
     if (rebuild_served != rebuild_posted) begin
@@ -407,6 +423,24 @@ end
 task automatic rebuild();
   rebuild_posted++;
   while (rebuild_served != rebuild_posted) @(posedge clk);
+endtask
+
+// Starts a rebuild and cuts it at a random point within the given share of the length of the last
+// one. Returns 0 when the rebuild finished first, which leaves the block enabled and replayed.
+task automatic cut_during_rebuild(input int unsigned percent, output bit interrupted,
+                                  output longint unsigned offset);
+  longint unsigned cut;
+  longint unsigned length;
+  length = last_rebuild_cycles > 20000 ? last_rebuild_cycles : 400000;
+  offset = 1000 + {$urandom, $urandom} % (length * percent / 100);
+  rebuild_interrupt_after = offset;
+  rebuild();
+  rebuild_interrupt_after = NEVER;
+  interrupted = rebuild_running;
+  if (!interrupted) return;
+  power_cut(cut);
+  u_flash.rebuild_reads = 0;
+  rebuild_running = 0;
 endtask
 
 // A cut, the rebuild and the replay, then the read-back of every LPN the test touched (or of the
@@ -471,7 +505,7 @@ task automatic test_power_cut_random();
       random_traffic(1000000, 0, span, 8, 48, 20, 60, 15);
     join_none
     repeat (20000 + $urandom % 150000) @(posedge clk);
-    cut_and_recover(0, recovered);
+    cut_and_recover(1, recovered);
     if (!recovered || error_count + checker_errors() > 0) return;
   end
   $display("COVER %0d cuts recovered", cuts);
@@ -543,6 +577,8 @@ task automatic test_power_cut_soak();
   longint unsigned cut;
   aim_e aim;
   int unsigned missing;
+  bit interrupted;
+  longint unsigned offset;
   if (!$value$plusargs("cuts=%d", cuts)) cuts = 120;
   power_cut_settings();
   ckpt_closes_setting = 3;
@@ -561,28 +597,24 @@ task automatic test_power_cut_soak();
       // The first rebuild is cut part way through, and the second one must still recover
       repeat (10000 + $urandom % 40000) @(posedge clk);
       power_cut(cut);
-      rebuild_interrupt_at = cycle + 2000 + $urandom % 60000;
-      rebuild();
-      rebuild_interrupt_at = NEVER;
-      if (!rebuild_running) begin
-        if (!rebuild_ok) return;
+      cut_during_rebuild(90, interrupted, offset);
+      if (!interrupted) begin
+        if (!rebuild_ok) break;
         $display("COVER rebuild finished before the cut meant for it");
         settle();
-        audit(0);
+        audit(1);
+        if (error_count + checker_errors() > 0) break;
         continue;
       end
-      power_cut(cut);
-      u_flash.rebuild_reads = 0;
-      rebuild_running = 0;
     end else begin
       wait_for_aim(aim, 400000);
       power_cut(cut);
     end
     rebuild();
-    if (!rebuild_ok) return;
+    if (!rebuild_ok) break;
     settle();
-    audit(0);
-    if (error_count + checker_errors() > 0) return;
+    audit(1);
+    if (error_count + checker_errors() > 0) break;
   end
 
   // CLASSES
@@ -595,6 +627,9 @@ task automatic test_power_cut_soak();
     end
   end
   $display("COVER %0d cuts, %0d classes without a cut", cuts_done, missing);
+  if (cuts_done < cuts) fail($sformatf("the soak stopped after %0d of %0d cuts", cuts_done, cuts));
+  else if (cuts_done < SOAK_MIN_CUTS)
+    fail($sformatf("%0d cuts, the proof needs %0d", cuts_done, SOAK_MIN_CUTS));
 endtask
 
 // DIRECTED CUTS
@@ -848,9 +883,9 @@ task automatic test_power_cut_dr13_map_writeback_gc();
   cut_and_recover(1, recovered);
 endtask
 
-// DR-14. A cut during the write-back step of a checkpoint under overwrite traffic. After the
-// rebuild the traffic goes on until GC has erased every superblock that was closed at the cut,
-// and the drive is read back.
+// DR-14. A cut during the write-back step of a checkpoint under overwrite traffic. The drive is
+// read back after the rebuild, then the traffic goes on until GC has erased every superblock that
+// was closed at the cut, and the drive is read back again.
 task automatic test_power_cut_dr14_checkpoint_overwrite();
   bit closed[int unsigned];
   longint unsigned start;
@@ -879,6 +914,8 @@ task automatic test_power_cut_dr14_checkpoint_overwrite();
   power_cut(start);
   rebuild();
   if (!rebuild_ok) return;
+  settle();
+  audit(1);
   rebuilt = cycle;
 
   // GC OF EVERY CLOSED SUPERBLOCK
@@ -1055,4 +1092,67 @@ task automatic test_power_cut_dr22_twice();
   wait_quiet_commands();
   flush_and_wait();
   cut_and_recover(1, recovered);
+endtask
+
+// CUT DURING A REBUILD
+// A cut under traffic and one full rebuild give the first map. After a flush and a quiet cut, the
+// next rebuild is cut part way through and a further one runs to its end. Its map must equal the
+// first one slot for slot, and both must match the model.
+task automatic test_power_cut_during_rebuild();
+  longint unsigned span;
+  longint unsigned cut;
+  longint unsigned moved;
+  longint unsigned first_keys[longint unsigned];
+  longint unsigned offset;
+  int unsigned differ;
+  bit interrupted;
+  bit recovered;
+  power_cut_settings();
+  ckpt_closes_setting = 4;
+  start_up();
+  span = DATA_SLOTS * 8;
+  fill_sequential(0, span, 16);
+  traffic_stop = 0;
+  fork
+    random_traffic(1000000, 0, span, 8, 48, 20, 60, 15);
+  join_none
+  repeat (20000 + $urandom % 100000) @(posedge clk);
+
+  // FIRST MAP
+  // GC is left idle after the rebuilds, since a relocation between the two read-backs would move
+  // slots and leave nothing to compare
+  gc_settings(FREE_LOW_GC, CRITICAL_MIN);
+  cut_and_recover(1, recovered);
+  if (!recovered || error_count + checker_errors() > 0) return;
+  flush_and_wait();
+  settle();
+  first_keys = u_front.key_of_lpn;
+  moved = u_flash.slots_moved;
+
+  // CUT REBUILD, THEN A FULL ONE
+  power_cut(cut);
+  cut_during_rebuild(60, interrupted, offset);
+  if (!interrupted) begin
+    fail("the rebuild finished before its cut, so the case is not covered");
+    return;
+  end
+  rebuild();
+  if (!rebuild_ok) return;
+  settle();
+  audit(1);
+  if (u_flash.slots_moved != moved) fail("GC moved slots between the two maps");
+
+  // SAME MAP
+  differ = 0;
+  foreach (first_keys[lpn]) begin
+    if (u_front.key_of_lpn.exists(lpn) && u_front.key_of_lpn[lpn] == first_keys[lpn]) continue;
+    if (differ++ < 5) $display("LPN %0d reads another slot after the cut rebuild", lpn);
+  end
+  foreach (u_front.key_of_lpn[lpn]) begin
+    if (first_keys.exists(lpn)) continue;
+    if (differ++ < 5) $display("LPN %0d reads flash only after the cut rebuild", lpn);
+  end
+  $display("COVER cut %0d cycles into a rebuild, the full one took %0d, %0d LPNs in flash", offset,
+           last_rebuild_cycles, first_keys.num());
+  if (differ > 0) fail($sformatf("%0d LPNs read other slots than after the first rebuild", differ));
 endtask
