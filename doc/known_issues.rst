@@ -17,6 +17,12 @@ The tests below fail in this landing and are listed in
   follows a flush. The map entries still dirty in the cache at the cut come
   back only through the token swaps of the rebuild, which are not in its
   sequence (see "Not built").
+- ``top_gc/rebuild_after_flush`` and ``top_gc/rebuild_clean_stop`` end with
+  the audit of the whole drive after the rebuild. In ``rebuild_clean_stop``
+  no root exists, so the block table is formatted and its valid counts read
+  0 where the flash holds 4,088 live slots. In ``rebuild_after_flush`` the
+  counts of mm_blk go below zero once traffic follows the replay. Both need
+  the recount.
 - The power-cut tests of ``top_gc`` (see "Power-cut recovery tests" in
   ``verification.rst``). The rebuild replays the journal, loads the image,
   scans the tokens and points the directory at the newest map-page copies,

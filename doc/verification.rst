@@ -1330,8 +1330,8 @@ the set-up says otherwise.
        head sequence number), and every directory entry must read as the
        format left it or as the last directory record of the replay. After
        the enable, 64 reads of 8 pages must return zeros with no flash read,
-       and 400 random commands over 4 superblocks of LPNs must pass the usual
-       audit.
+       the audit of the whole drive must pass, and 400 random commands over 4
+       superblocks of LPNs must pass the usual audit.
      - rebuild of a formatted drive, and the drive after it
    * - ``top_gc/rebuild_after_flush``
      - A 1 MiB journal with checkpoints only at the reserve and ``DIRTY_WAYS``
@@ -1342,22 +1342,23 @@ the set-up says otherwise.
        check found, and the directory in DRAM must match the last directory
        record of each map page from the replay start to the head (and the
        format elsewhere when there is no root). At least one directory record
-       must lie in the replay. Reads are not checked.
-     - replay of the directory after a cut that follows a flush
+       must lie in the replay. The enable, the replay of the front end and
+       the audit of the whole drive follow, with the model of a cut.
+     - replay of the directory after a cut that follows a flush, and the
+       read-back
    * - ``top_gc/rebuild_clean_stop``
      - The settings of ``rebuild_after_flush`` and 1,500 random commands over
        every LPN, a flush, a settle, and three rounds of one-page reads of
        every map page, each round followed by a settle, so that the reads
        write back the dirty pages. The cut comes with the block quiet. After
-       the rebuild and the enable every LPN is read back and must return its
-       last write or trim, and at least one page must come from flash.
+       the rebuild, the enable and the replay the audit of the whole drive
+       must pass, and at least one page must come from flash.
      - map rebuilt by the replay alone after a clean stop
    * - ``top_gc/rebuild_flush_readback``
      - The traffic of ``rebuild_after_flush`` at the reset ``DIRTY_WAYS``,
-       stopped and drained after the flush, then a cut and a rebuild. Every LPN of the span is read back and
-       must return its last write or trim. Listed in ``known_failures.txt``,
-       because the token scan, the swaps and the replay of the front end are
-       not built.
+       stopped and drained after the flush, then a cut and a rebuild. The
+       enable, the replay and the audit of the whole drive follow, with the
+       model of a cut.
      - read-back promised for a flush, which needs the whole rebuild
    * - ``top_gc/checkpoint_flush_storm``
      - J5 and R2-2. Start-up watermarks, so GC stays idle, ``CKPT_CLOSES`` and

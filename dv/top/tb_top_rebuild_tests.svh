@@ -107,6 +107,16 @@ task automatic enable_after_rebuild();
   poll_status(STATUS_BIT_READY, 100000);
 endtask
 
+// Enable, replay of the front end, then the read-back of the whole drive with the slot, directory
+// and valid-count checks. The model keeps only what the last flush before the cut promises.
+task automatic recover_and_audit(input longint unsigned cut);
+  model_power_cut(cut, last_flush_accepted(cut));
+  enable_after_rebuild();
+  u_front.replay();
+  settle();
+  audit(1);
+endtask
+
 // The journal region at the cut. A region without an acknowledged record is a case of its own,
 // which check_journal_region does not take.
 function automatic bit journal_at_cut(input longint unsigned cut);
@@ -304,6 +314,7 @@ task automatic test_rebuild_fresh_drive();
   if (u_front.pages_read_flash != 0) begin
     fail($sformatf("%0d pages of an empty map read from flash", u_front.pages_read_flash));
   end
+  audit(1);
 
   // The drive takes writes after the rebuild
   traffic_stop = 0;
@@ -313,9 +324,8 @@ task automatic test_rebuild_fresh_drive();
 endtask
 
 // AFTER A FLUSH
-// Writes and trims, one flush, and a cut after it. The replay is judged in DRAM against the
-// records the monitor saw acknowledged. Reads are not checked here, since map entries written
-// after the last checkpoint come back only through the token scan.
+// Writes and trims, one flush, and a cut after it under traffic. The replay is judged in DRAM
+// against the records the monitor saw acknowledged, and then the whole drive is read back.
 task automatic test_rebuild_after_flush();
   longint unsigned cut;
   longint unsigned done_before;
@@ -350,6 +360,7 @@ task automatic test_rebuild_after_flush();
     fail("no directory record lay in the replay, so the case is not covered");
   $display("COVER rebuild after a flush: head record %0d, tail record %0d, checkpoint %0d",
            cut_head, cut_tail, cut_checkpoint);
+  recover_and_audit(cut);
 endtask
 
 // CLEAN STOP
@@ -391,12 +402,7 @@ task automatic test_rebuild_clean_stop();
   rebuild_start_up(result);
   check_rebuild_result(result);
   void'(check_rebuilt_directory());
-  enable_after_rebuild();
-  for (longint unsigned lpn = 0; lpn < span; lpn += 8) begin
-    while (u_front.in_flight_count() >= 32) @(posedge clk);
-    read(lpn, lpn + 8 > span ? span - lpn : 8);
-  end
-  settle();
+  recover_and_audit(cut);
   $display("COVER clean stop: %0d pages read from flash, %0d zero after the rebuild",
            u_front.pages_read_flash, u_front.pages_read_zero);
   if (u_front.pages_read_flash == 0) fail("no page read from flash, so the case is not covered");
@@ -434,10 +440,5 @@ task automatic test_rebuild_flush_readback();
 
   rebuild_start_up(result);
   check_rebuild_result(result);
-  enable_after_rebuild();
-  for (longint unsigned lpn = 0; lpn < span; lpn += 8) begin
-    while (u_front.in_flight_count() >= 32) @(posedge clk);
-    read(lpn, lpn + 8 > span ? span - lpn : 8);
-  end
-  settle();
+  recover_and_audit(cut);
 endtask
