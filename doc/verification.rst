@@ -2971,22 +2971,43 @@ every update before it.
 Results
 -------
 
-We ran the CI tests on ``top_gc`` with the rebuild connected in ``mm_top`` as
-it stands in this landing, where the journal replay runs and the token scan,
-the token rule, the recount and the version set are not built. Every test
-reached its cut and saw ``STATUS.rebuild_done`` about 315,000 cycles after
-the start, with no token read. Every directed test that waits for a case
-(R2-1, R2-3, DR-13, DR-15, DR-20 and DR-21) reached it. All of them then fail
-in the read-back or in the checkers of mm_blk, and R2-2 fails before its cut,
-because no image is programmed. The first failure of each is in
-``known_issues.rst``. ``power_cut_soak`` was not run.
+We ran ``rebuild_fresh_drive``, ``rebuild_clean_stop``, ``rebuild_after_flush``,
+``power_cut_r2_1_stale_token``, ``power_cut_random`` and
+``power_cut_during_rebuild`` on ``top_gc`` with the rebuild of this landing,
+which has no recount and no swaps in its sequence.
 
-In this state ``power_cut_random`` runs into its watchdog, because 62 ring
-slots are never released after the replay, and costs about 280 CPU seconds.
-The other tests stop on their error limit within 35 to 80 CPU seconds. With a
-rebuild that works, each cut costs about 700,000 cycles (about 50 CPU seconds
-on a loaded machine), so ``power_cut_random`` will be above the 60-second aim
-of a CI test.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Test
+     - CPU s
+     - Result
+   * - ``rebuild_fresh_drive``
+     - 41
+     - passes, with the audit of the whole drive after the rebuild
+   * - ``power_cut_r2_1_stale_token``
+     - 51
+     - passes
+   * - ``rebuild_clean_stop``
+     - 65
+     - fails in the audit, since the valid counts read 0 after the rebuild
+   * - ``rebuild_after_flush``
+     - 60
+     - fails in the checkers of mm_blk once traffic follows the rebuild
+   * - ``power_cut_random``
+     - 261
+     - fails on an erase of the only copy of an LPN and ends on its watchdog
+   * - ``power_cut_during_rebuild``
+     - 525
+     - fails after the first rebuild as above, so its cut during a rebuild
+       is not reached, and ends on its watchdog
+
+A rebuild takes about 320,000 cycles at ``top_gc``, and the bench runs about
+11,000 cycles per CPU second, so each cut with its rebuild and whole-drive
+audit costs about 45 CPU seconds. ``power_cut_random`` (two cuts) and
+``power_cut_during_rebuild`` (three rebuilds) will therefore stay above the
+60-second aim of a CI test once they pass. ``power_cut_soak`` was not run.
 
 Design-review findings
 ======================
