@@ -460,9 +460,14 @@ Weaknesses
        for a keeping format.
    * - Reads after a cut
      - The model holds the block only to updates accepted before a completed
-       flush, as the interface promises. An update after the last flush may
-       read as lost, so the random cuts check most updates loosely, and the
-       directed tests complete a flush just before their cut.
+       flush and to the replay of unfreed slots and kept trims, as the
+       interface promises. A completed update after the last flush whose slot
+       was freed, or whose trim is no longer kept, may read as lost, so the
+       random cuts check those loosely, and the directed tests complete a
+       flush just before their cut.
+   * - Power-cut and rebuild tests outside these files
+     - ``power_cut_journal`` and ``power_cut_flush`` check the journal region
+       at the cut and run no rebuild, so they read nothing back.
    * - Cut classes of the soak
      - The wear-leveling class rests on the victim counters, polled every
        2,000 cycles, and the checkpoint steps on the journal region and the

@@ -1330,8 +1330,8 @@ the set-up says otherwise.
        head sequence number), and every directory entry must read as the
        format left it or as the last directory record of the replay. After
        the enable, 64 reads of 8 pages must return zeros with no flash read,
-       and 400 random commands over 4 superblocks of LPNs must pass the usual
-       audit.
+       the audit of the whole drive must pass, and 400 random commands over 4
+       superblocks of LPNs must pass the usual audit.
      - rebuild of a formatted drive, and the drive after it
    * - ``top_gc/rebuild_after_flush``
      - A 1 MiB journal with checkpoints only at the reserve and ``DIRTY_WAYS``
@@ -1342,21 +1342,26 @@ the set-up says otherwise.
        check found, and the directory in DRAM must match the last directory
        record of each map page from the replay start to the head (and the
        format elsewhere when there is no root). At least one directory record
-       must lie in the replay. Reads are not checked.
-     - replay of the directory after a cut that follows a flush
+       must lie in the replay. The enable, the replay of the front end and
+       the audit of the whole drive follow, with the model of a cut.
+     - replay of the directory after a cut that follows a flush, and the
+       read-back
    * - ``top_gc/rebuild_clean_stop``
      - The settings of ``rebuild_after_flush`` and 1,500 random commands over
        every LPN, a flush, a settle, and three rounds of one-page reads of
        every map page, each round followed by a settle, so that the reads
        write back the dirty pages. The cut comes with the block quiet. After
-       the rebuild and the enable every LPN is read back and must return its
-       last write or trim, and at least one page must come from flash.
+       the rebuild, the enable and the replay the audit of the whole drive
+       must pass, and at least one page must come from flash.
      - map rebuilt by the replay alone after a clean stop
    * - ``top_gc/rebuild_flush_readback``
      - The traffic of ``rebuild_after_flush`` at the reset ``DIRTY_WAYS``,
        stopped and drained after the flush, then a cut and a rebuild. Every LPN of the span is read back and
        must return its last write or trim. The entries still dirty in the
        cache at the cut come back through the token swaps.
+       stopped and drained after the flush, then a cut and a rebuild. The
+       enable, the replay and the audit of the whole drive follow, with the
+       model of a cut.
      - read-back promised for a flush, which needs the whole rebuild
    * - ``top_gc/checkpoint_flush_storm``
      - J5 and R2-2. Start-up watermarks, so GC stays idle, ``CKPT_CLOSES`` and
@@ -2907,21 +2912,24 @@ end replays the unfreed ring slots and the kept trims in ring order as
 one-page commands. A replay waits while an earlier replay of the same LPN is in
 flight. Each replayed slot takes a new data id, so that the model can tell it
 from a copy programmed before the cut. After the replay the drive settles and
-the audit runs: a read-back of every touched LPN (of the whole drive in the
-directed tests) against the model, no two LPNs on one slot, no LPN on a failed
-or cut slot, the directory naming the newest flash copy of each map page, and
-the valid counts of the block table summing to the LPNs and map copies found.
+the audit runs: a read-back of every LPN of the drive against the model, no two
+LPNs on one slot, no LPN on a failed or cut slot, the directory naming the
+newest flash copy of each map page, and the valid counts of the block table
+summing to the LPNs and map copies found.
 The first cut of a test also runs the journal check of ``power_cut_journal``.
 
 What a read may return after a cut
 ----------------------------------
 
-The model follows the flush guarantee of ``interface.rst``. A write or trim
-accepted before a flush whose completion the front end accepted before the cut
-must read as itself or a later update. Every other update before the cut,
-completed or in flight, may read as its value or may be lost, so it stays
-among the values a read may return but hides no older value. Replays and
-commands after the rebuild are ordinary updates. A data id programmed after the
+The model follows the flush guarantee of ``interface.rst`` and its table of
+commands at the cut. A write or trim accepted before a flush whose completion
+the front end accepted before the cut must read as itself or a later update.
+Every other update before the cut, completed or in flight, may read as its
+value or may be lost, so it stays among the values a read may return but hides
+no older value. A write in flight and a completed write whose slot is unfreed
+are then sent again by the replay, and a kept trim too. Replays and commands
+after the rebuild are ordinary updates, so each of these must read as its
+replay or a later update. A data id programmed after the
 cut must carry a version above every version of its LPN that completed before
 it (DR-22).
 
@@ -2967,8 +2975,10 @@ cuts land at a random cycle. The others wait for an event of one class (a GC
 read, a start record, a start record and 100 to 2,100 cycles, an image
 program, a root part, a wear-leveling victim, a reported program fail, or a
 running rebuild) and land up to 16 cycles after it, or after 400,000 cycles
-without it. A rebuild cut lands 2,000 to 62,000 cycles after the start, and
-the rebuild after it must recover.
+without it. A rebuild cut lands at a random cycle from 1,000 cycles after
+``REBUILD.start`` up to 90% of the length of the last rebuild that finished,
+and the rebuild after it must recover. Every cut is followed by the read-back
+of the whole drive. The soak also fails when it ends with fewer than 100 cuts.
 
 Tests
 -----
@@ -2988,12 +2998,21 @@ every update before it.
      - 3,024 LPNs written, then mixed reads, writes, trims and flushes (5%)
        with ``CKPT_CLOSES`` = 4, and two cuts (``+cuts``) 20,000 to 170,000
        cycles apart.
-       Each cut is followed by the rebuild, the replay and the audit, and the
-       traffic starts again after it.
+       Each cut is followed by the rebuild, the replay and the audit of the
+       whole drive, and the traffic starts again after it.
    * - ``power_cut_soak``
      - ``suite=long``. The same traffic with ``CKPT_CLOSES`` = 3 and
        ``WEAR_THRESHOLD`` = 4, 120 cuts placed as in `Cut classes`_, each
        followed by the rebuild and the audit, and the count of cuts per class.
+   * - ``power_cut_during_rebuild``
+     - 2,016 LPNs written, mixed traffic as in ``power_cut_random`` and a cut
+       20,000 to 120,000 cycles into it. The rebuild, the replay and the audit
+       give the first map (the slot of every LPN in flash). After a flush and
+       a quiet cut, the next rebuild is cut at a random cycle within 60% of
+       the length of the first, and a further rebuild runs to its end. The
+       audit must pass again and every LPN must read the same slot as in the
+       first map. The watermarks are lowered before the first rebuild, so GC
+       stays idle between the two maps.
    * - ``power_cut_r2_1_stale_token``
      - R2-1. LPN A and B are written cold, so their copies lie in a cold
        superblock that stays open. A is written again hot and B is trimmed,
@@ -3022,9 +3041,10 @@ every update before it.
        with no later start record.
    * - ``power_cut_dr14_checkpoint_overwrite``
      - DR-14. Overwrite traffic, a flush, and a cut in the write-back step of
-       a checkpoint (start acknowledged, no root part). After the rebuild the
-       traffic goes on until every superblock closed at the cut has been
-       erased (at most 6,000,000 cycles), and the whole drive is read back.
+       a checkpoint (start acknowledged, no root part). The whole drive is
+       read back after the rebuild. The traffic then goes on until every
+       superblock closed at the cut has been erased (at most 6,000,000
+       cycles), and the whole drive is read back again.
    * - ``power_cut_dr15_trim_storm``
      - DR-15. ``JOURNAL_HIGH`` = 512, 2,520 LPNs written and half of them
        written again so that GC leaves its superblock part full, then every
@@ -3049,22 +3069,43 @@ every update before it.
 Results
 -------
 
-We ran the CI tests on ``top_gc`` with the rebuild connected in ``mm_top`` as
-it stands in this landing, where the journal replay runs and the token scan,
-the token rule, the recount and the version set are not built. Every test
-reached its cut and saw ``STATUS.rebuild_done`` about 315,000 cycles after
-the start, with no token read. Every directed test that waits for a case
-(R2-1, R2-3, DR-13, DR-15, DR-20 and DR-21) reached it. All of them then fail
-in the read-back or in the checkers of mm_blk, and R2-2 fails before its cut,
-because no image is programmed. The first failure of each is in
-``known_issues.rst``. ``power_cut_soak`` was not run.
+We ran ``rebuild_fresh_drive``, ``rebuild_clean_stop``, ``rebuild_after_flush``,
+``power_cut_r2_1_stale_token``, ``power_cut_random`` and
+``power_cut_during_rebuild`` on ``top_gc`` with the rebuild of this landing,
+which has no recount and no swaps in its sequence.
 
-In this state ``power_cut_random`` runs into its watchdog, because 62 ring
-slots are never released after the replay, and costs about 280 CPU seconds.
-The other tests stop on their error limit within 35 to 80 CPU seconds. With a
-rebuild that works, each cut costs about 700,000 cycles (about 50 CPU seconds
-on a loaded machine), so ``power_cut_random`` will be above the 60-second aim
-of a CI test.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Test
+     - CPU s
+     - Result
+   * - ``rebuild_fresh_drive``
+     - 41
+     - passes, with the audit of the whole drive after the rebuild
+   * - ``power_cut_r2_1_stale_token``
+     - 51
+     - passes
+   * - ``rebuild_clean_stop``
+     - 65
+     - fails in the audit, since the valid counts read 0 after the rebuild
+   * - ``rebuild_after_flush``
+     - 60
+     - fails in the checkers of mm_blk once traffic follows the rebuild
+   * - ``power_cut_random``
+     - 261
+     - fails on an erase of the only copy of an LPN and ends on its watchdog
+   * - ``power_cut_during_rebuild``
+     - 525
+     - fails after the first rebuild as above, so its cut during a rebuild
+       is not reached, and ends on its watchdog
+
+A rebuild takes about 320,000 cycles at ``top_gc``, and the bench runs about
+11,000 cycles per CPU second, so each cut with its rebuild and whole-drive
+audit costs about 45 CPU seconds. ``power_cut_random`` (two cuts) and
+``power_cut_during_rebuild`` (three rebuilds) will therefore stay above the
+60-second aim of a CI test once they pass. ``power_cut_soak`` was not run.
 
 Design-review findings
 ======================

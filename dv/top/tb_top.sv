@@ -1551,6 +1551,7 @@ module tb_top
       "power_cut_dr20_relocated_victim_erased": test_power_cut_dr20_relocated_victim_erased();
       "power_cut_dr21_remap_on_spare": test_power_cut_dr21_remap_on_spare();
       "power_cut_dr22_twice": test_power_cut_dr22_twice();
+      "power_cut_during_rebuild": test_power_cut_during_rebuild();
       "gc_program_fail_last_page": test_gc_program_fail_last_page();
       "gc_summary_program_fail": test_gc_summary_program_fail();
       "gc_erase_fail_spare_fails": test_gc_erase_fail_spare_fails();
