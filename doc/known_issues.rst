@@ -144,18 +144,20 @@ Missed targets and unmeasured figures
    * - Timing at 425 MHz (``make synth``)
      - ``make synth`` runs ``repair_design`` on the mapped netlist (no setup
        repair, wire-load models) before it times it. One full-size run was
-       made in this landing, on the RTL at its start (the journal connected,
-       the bad-block table, the per-stream replay queues and the lost-summary
-       token engine, but no checkpoint image, no rebuild in ``mm_top`` and no
-       new statistics). It mapped 830,856 cells and 867 macros (530,543 um2
-       before the repair, which resized 1,246 instances and inserted no
-       buffer), with a worst setup slack of +426.9 ps at the slow corner, from
-       the store read register of the replay queues of mm_alloc to the address
-       of their macro. The hold slack is -2.0 ps at the fast corner into a data
-       pin of the retry-queue macro of mm_gtd, on the netlist before clock-tree
-       synthesis and hold repair. The checkpoint image, the rebuild unit with
-       its swap and recount steps, the keeping format and the statistics
-       snapshot came after this run and have not been through ``make synth``.
+       made in this landing, on the RTL at its start (the checkpoint images,
+       the rebuild in ``mm_top`` up to the load of mm_blk, the keeping format
+       and the statistics snapshot, but not the swap and recount steps, the
+       directory copy, the image fence handshake or the split interrupt bits
+       of this landing). It mapped 1,042,402 cells and 937 macros (578,321 um2
+       before the repair), with a worst setup slack of +307.7 ps at the slow
+       corner, from the completion engine of mm_alloc to the outstanding count
+       of its close stage. The hold slack is -2.0 ps at the fast corner into a
+       data pin of the retry-queue macro of mm_gtd, on the netlist before
+       clock-tree synthesis and hold repair. The first attempt of that run
+       stopped in Yosys, because the read buffer of the mm_blk load held 32
+       beats in flops (8,192 bits, above the flow's limit of 4,096 for an
+       inferred memory). The buffer now holds 16 beats. The RTL of the rest of
+       this landing has been timed unit by unit only (see below).
    * - ``make pnr``
      - Runs unit by unit at the reduced sizes of ``syn/orfs/pnr_blocks.txt``,
        because the reduced top has more than 40,000 cells. Only mm_csr has

@@ -110,6 +110,6 @@ Figures from the RTL of this landing unless the row says otherwise. Each names t
 | map-stream growth on a full drive with a one-slot map cache (DR-06, RTL of the map-victim fix) | passed in 2,963,589 cycles, 601 victims of which 136 map victims, 137 map-reserve openings | passes | `make proof`, `top_gc/reserve_full_drive_overwrite` |
 | first release proof, mixed commands checked against the reference model (first-release RTL) | 281,738 commands (640,541 pages written, 226,590 trimmed), all read back, passed | 200,000 | `make proof`, `top/mixed_200k` |
 | release proof with evictions, mixed commands with the map pages touched at 6.8 times the map-cache slots | 200,000 commands, all read back, passed, with 544,812 map misses, 226,284 write-backs and 166,293 whole-page map loads | 200,000 commands, at least four times the slots | `make proof`, `top_large_map/mixed_evictions` |
-| full-size synthesis at 425 MHz, worst setup slack of the mapped netlist after `repair_design` (RTL at the start of this landing, before the checkpoint images, the rebuild in `mm_top` and the new statistics) | 830,856 cells (867 macros), 530,543 um2 before the repair, +426.9 ps at the slow corner, in the replay queues of mm_alloc | 425 MHz, slack at least 0 | `make synth` |
+| full-size synthesis at 425 MHz, worst setup slack of the mapped netlist after `repair_design` (RTL at the start of this landing, before the swap and recount steps of the rebuild, the directory copy, the image fence handshake and the split interrupt bits) | 1,042,402 cells (937 macros), 578,321 um2 before the repair, +307.7 ps at the slow corner, in the completion engine of mm_alloc | 425 MHz, slack at least 0 | `make synth` |
 
 The figures of tests and mutants of this landing are in `doc/verification.rst` under "Results of the current landing".
