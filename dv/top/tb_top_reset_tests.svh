@@ -64,12 +64,13 @@ task automatic reset_under_traffic(input int unsigned cycles);
   check_reset_values();
 endtask
 
+typedef struct {
+  logic [11:0] offset;
+  logic [31:0] value;
+} reset_value_t;
+
 // Every register at its reset value, before the start-up writes any
 task automatic check_reset_values();
-  typedef struct {
-    logic [11:0] offset;
-    logic [31:0] value;
-  } reset_value_t;
   reset_value_t table_values[$];
   logic [31:0] value;
   table_values = '{
