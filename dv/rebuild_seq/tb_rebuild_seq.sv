@@ -1,7 +1,10 @@
 // Rebuild-sequence bench: random journals and flash contents rebuilt and checked against a model.
-module tb_rebuild_seq;
+module tb_rebuild_seq
   import mm_pkg::*;
   import tb_rebuild_ref_pkg::*;
+#(
+    parameter int unsigned MAP_PAGES = 64
+);
 
   localparam int unsigned CHANNELS = 4;
   localparam int unsigned WAYS = 2;
@@ -10,7 +13,6 @@ module tb_rebuild_seq;
   localparam int unsigned DIES = CHANNELS * WAYS;
   localparam int unsigned ENTRIES_PER_SB = DIES * PLANES;
   localparam int unsigned BLOCKS = SUPERBLOCKS * ENTRIES_PER_SB;
-  localparam int unsigned MAP_PAGES = 64;  // the map-page copies name pages below 64
   localparam int unsigned PAGES_PER_BLOCK = 4;
   localparam int unsigned LOGICAL_PAGES = MAP_PAGES * MM_ENTRIES_PER_MAP_PAGE;
   localparam int unsigned SLOTS_PER_SB = PAGES_PER_BLOCK * DIES * PLANES * 4;
@@ -21,6 +23,7 @@ module tb_rebuild_seq;
   localparam int unsigned NO_IMAGE = 32'h7FFF_FFFF;
   localparam int unsigned LOST = 32'h7FFF_FFFE;
   localparam int unsigned HOT_LPNS = 512;  // LPNs that many scanned tokens share
+  localparam int unsigned COPY_PAGES = (MAP_PAGES < 64) ? MAP_PAGES : 64;  // pages with copies
 
   logic clk;
   logic rst_n;
@@ -269,8 +272,8 @@ module tb_rebuild_seq;
   endfunction
 
   // FLASH CONTENTS
-  // Map-page copies use the first 64 map pages and small stamps, so that pages have several
-  // copies and stamps tie.
+  // Map-page copies use at most the first 64 map pages and small stamps, so that pages have
+  // several copies and stamps tie.
   function automatic version_t random_version();
     return version_t'({$urandom % 256, $urandom});
   endfunction
@@ -287,7 +290,7 @@ module tb_rebuild_seq;
       if (choice < erased_percent + map_percent) begin
         token_t copy;
         copy.kind = TOKEN_MAP;
-        copy.id = MM_LPN_W'($urandom % 64);
+        copy.id = MM_LPN_W'($urandom % COPY_PAGES);
         copy.version = version_t'(1 + $urandom % 8);
         for (int unsigned slot = 0; slot < 4; slot++) flash_token[ppa+slot] = copy;
         map_copies[int'(copy.id)].push_back(ppa);
@@ -763,8 +766,13 @@ module tb_rebuild_seq;
   task automatic answer_format(bit gtd);
     repeat (format_latency + $urandom % (format_latency + 1)) @(posedge clk);
     if (gtd) begin
+      // A map smaller than one line leaves the rest of the line as it was
       for (int unsigned page = 0; page < MAP_PAGES; page += 8) begin
-        u_dram.poke(DIR_BASE + page * 4, {8{32'h7FFF_FFFF}});
+        logic [MM_DRAM_DATA_W-1:0] line = u_dram.peek(DIR_BASE + page * 4);
+        for (int unsigned word = 0; word < 8 && page + word < MAP_PAGES; word++) begin
+          line[word*32+:32] = 32'h7FFF_FFFF;
+        end
+        u_dram.poke(DIR_BASE + page * 4, line);
       end
       gtd_format_done <= 1'b1;
     end else begin
