@@ -20,4 +20,4 @@ dv/checkers/mm_rebuild_steps_bind.sv
 -f dv/rebuild_common/tb_rebuild_ref.f
 dv/rebuild_common/tb_rebuild_xlt.sv
 dv/rebuild_seq/tb_rebuild_seq.sv
--GMAP_PAGES=4
+-GMAP_PAGES=9
