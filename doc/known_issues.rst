@@ -382,6 +382,12 @@ Weaknesses
        a copy. ``rebuild_swap/past_map`` covers only the data side, and the
        model of ``dv/rebuild_seq`` predicts both sides but meets only data
        tokens past the map (from the bad image slots of ``image_bad``).
+   * - Rebuild sequence at full map size
+     - The CI build of ``dv/rebuild_seq`` has 9 map pages (two DRAM lines of
+       directory), and its tests run about half the journals of the full
+       runs with their floors scaled down to match. A directory of eight
+       lines and a recount of 262,144 LPNs, with the full journal counts and
+       floors, are covered only by ``rebuild_seq_full`` in ``make proof``.
    * - Map-page stamps across a reset
      - mm_alloc stamps a map-page copy with a map-stream sequence that
        restarts at 0 after every reset, while "Spare-area token" in

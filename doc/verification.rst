@@ -103,10 +103,10 @@ Benches
        replayed events against a model of their effect on the directory, the
        block table, the trim list and the superblock states (see `Rebuild
        unit benches`_).
-   * - ``rebuild_seq``
-     - mm_rebuild: random journals and flash contents through every step
-       from the image load to the recount, with a model of mm_xlt (see
-       `Rebuild unit benches`_).
+   * - ``rebuild_seq``, ``rebuild_seq_full``
+     - mm_rebuild at 9 and at 64 map pages: random journals and flash
+       contents through every step from the image load to the recount, with a
+       model of mm_xlt (see `Rebuild unit benches`_).
    * - ``rebuild_swap``
      - mm_rebuild_swap with mm_rebuild_feed and mm_rebuild_token: scanned
        tokens and trim lists applied through a model of mm_xlt, with the final
@@ -2008,14 +2008,18 @@ frequent).
 
 The ``rebuild_seq`` bench drives ``mm_rebuild`` with the DRAM model and a
 flash-read model, at 4 channels, 2 ways, 2 planes, 4 pages per block (256 slots
-per superblock), 64 superblocks and 64 map pages (262,144 LPNs, so that the
-recount stays short). Each journal comes from the
+per superblock) and 64 superblocks. The map size is the bench parameter
+``MAP_PAGES``. The CI build sets 9 map pages (36,864 LPNs), so that the
+directory fills one DRAM line and the first word of a second, and the map-page
+step, the directory copy and the format answer meet both a whole and a partial
+line. ``rebuild_seq_full`` builds the same file at 64 map pages (262,144 LPNs,
+eight whole lines) for ``make proof``. Each journal comes from the
 writer model of the ``rebuild`` bench, with payloads that stay inside that
 geometry, and is cut in the same way. Part 0 of a root names an image in 70%
 of the roots by default and no image otherwise. Before each rebuild the bench
 draws the flash contents of every superblock plane page by plane page: erased
-pages, map-page copies of the first 64 map pages with stamps 1 to 8 (so that
-stamps tie), data slots and pads, and a share of uncorrectable slots. The
+pages, map-page copies of the first 64 map pages (of all nine in the CI
+build) with stamps 1 to 8 (so that stamps tie), data slots and pads, and a share of uncorrectable slots. The
 flash model answers one-slot reads from that table after a random latency and
 out of order, and moves the data of an image slot into the frame the read
 names before it answers. DRAM holds the journal and stale tables. When the
@@ -2077,20 +2081,20 @@ were added, and it has not been repeated since.
    * - Test
      - What it checks
    * - ``rebuild_seq/random_small``
-     - 20 journals of 128 slots with up to 3,000 records, at least 12 with a
+     - 10 journals of 128 slots with up to 3,000 records, at least 6 with a
        root.
    * - ``rebuild_seq/random_sizes``
-     - 20 journals of random sizes from 2 KiB to 8 KiB.
+     - 10 journals of random sizes from 2 KiB to 8 KiB.
    * - ``rebuild_seq/random_seed_3``
-     - 20 journals of 256 slots with up to 5,000 records.
+     - 10 journals of 256 slots with up to 5,000 records.
    * - ``rebuild_seq/no_root``
-     - 20 journals whose only checkpoint never writes its last part, so every
+     - 10 journals whose only checkpoint never writes its last part, so every
        rebuild formats first and replays from sequence 0.
    * - ``rebuild_seq/first_lap``
-     - 40 journals of at most 60 records, 40% of those in flight landing, so
+     - 20 journals of at most 60 records, 40% of those in flight landing, so
        that some have no record acknowledged and only format.
    * - ``rebuild_seq/broken_run``
-     - 40 journals, at least 10 with a broken record in the replay, which must
+     - 20 journals, at least 5 with a broken record in the replay, which must
        end with the error bit, no format and no write.
    * - ``rebuild_seq/backpressure``
      - Random sizes with the read address, write address and write data ready
@@ -2099,25 +2103,37 @@ were added, and it has not been repeated since.
    * - ``rebuild_seq/large_journal``
      - Three journals of 256 KiB (16,384 slots) with 20,000 to 60,000 records.
    * - ``rebuild_seq/image_load``
-     - Every root names an image, at least 12 images loaded.
+     - Every root names an image, at least 6 images loaded.
    * - ``rebuild_seq/image_bad``
-     - Every root names an image and half of them are bad, at least 4 ending
+     - Every root names an image and half of them are bad, at least 2 ending
        with bit 3 of the result.
    * - ``rebuild_seq/scan_erased``
      - 70% erased pages, 10% uncorrectable slots, and half of the opens reuse
-       a listed superblock, so that at least 10 superblocks are listed twice
+       a listed superblock, so that at least 5 superblocks are listed twice
        and read once.
    * - ``rebuild_seq/map_tokens``
-     - 25 journals in which 40% of the plane pages are map-page copies, at
-       least 800 directory entries moved to a scanned copy.
+     - 13 journals in which 40% of the plane pages are map-page copies, at
+       least 59 directory entries moved to a scanned copy.
    * - ``rebuild_seq/flash_backpressure``
      - Flash reads taken at 30% and answered after 300 to 900 cycles, with
        DRAM backpressure.
    * - ``rebuild_seq/damaged_roots``
-     - 30 journals in which every other checkpoint gets a damaged root of any
-       kind. At least 12 end with one after the kept root, and at least 3 on
+     - 16 journals in which every other checkpoint gets a damaged root of any
+       kind. At least 6 end with one after the kept root, and at least 2 on
        a root without its start record, which must give the error bit, no
        format and no write.
+
+The CI lines run half the journals of the full runs, rounded up, and every
+floor is scaled by the same ratio and rounded up. ``damaged_roots`` runs one
+journal more than half, because at 15 journals only one of them ended with the
+error bit on its seed. Each test also runs at 64 map pages as
+``rebuild_seq_full/<test>_full`` in ``suite=long``, with the full number of
+journals and the full floors. There ``first_lap`` and ``broken_run`` run 40
+journals, ``damaged_roots`` 30, ``map_tokens`` 25, ``backpressure`` 15,
+``flash_backpressure`` 12 and the others 20, and ``map_tokens`` needs 800
+moved entries. Its CI floor also scales with the map (800 times 9/64 times
+13/25), because at most one entry per map page can move in a rebuild.
+``large_journal`` runs its three journals in both.
 
 Shared reference models
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -3930,6 +3946,95 @@ seen the event they test. ``top_small/fill_drive`` runs until the drive is
 full. ``top/factory_bad_blocks`` keeps its 2,000 commands because, by an
 estimate from its command mix that we did not measure, they write about
 15,700 pages, close to the eight superblocks that hold its bad blocks.
+
+Rebuild sequence bench
+----------------------
+
+The recount of ``mm_rebuild`` looks up every LPN of the map once in each
+rebuild. At 64 map pages (262,144 LPNs) the 14 tests of ``rebuild_seq`` took
+950 CPU seconds. CI now builds the bench at 9 map pages
+(``-GMAP_PAGES=9`` in ``dv/rebuild_seq/bench.f``) and runs about half of the
+journals, with the floors scaled as described in `Rebuild unit benches`_. The
+old lines run unchanged at 64 map pages in ``rebuild_seq_full`` for ``make
+proof``.
+
+The "before" column is what ``dv/costs.txt`` held for the tests at 64 map
+pages. The other two columns were measured on this branch with
+``python3 scripts/run_tests.py --bench rebuild_seq`` (``--update-costs``) and
+``--suite long --bench rebuild_seq_full``, both at two jobs on the shared
+machine under a varying load. All 28 tests passed.
+The ``rebuild_seq`` build took 93 CPU seconds at 4 map pages, the size we
+tried first, and 6 at 9 map pages with the compiler cache warm, so
+``dv/costs.txt`` keeps 95 for it. The ``rebuild_seq_full`` build took 83.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Test
+     - Before, CPU s
+     - CI at 9 map pages, CPU s
+     - ``_full`` at 64 map pages, CPU s
+   * - ``random_small``
+     - 56
+     - 4.3
+     - 39
+   * - ``random_sizes``
+     - 53
+     - 4.6
+     - 41
+   * - ``random_seed_3``
+     - 70
+     - 4.5
+     - 42
+   * - ``no_root``
+     - 74
+     - 4.4
+     - 42
+   * - ``first_lap``
+     - 121
+     - 8.1
+     - 79
+   * - ``broken_run``
+     - 85
+     - 5.6
+     - 64
+   * - ``backpressure``
+     - 57
+     - 4.8
+     - 35
+   * - ``large_journal``
+     - 19
+     - 6.1
+     - 13
+   * - ``image_load``
+     - 57
+     - 4.4
+     - 50
+   * - ``image_bad``
+     - 56
+     - 4.6
+     - 52
+   * - ``scan_erased``
+     - 70
+     - 5.0
+     - 44
+   * - ``map_tokens``
+     - 92
+     - 7.3
+     - 56
+   * - ``flash_backpressure``
+     - 46
+     - 3.0
+     - 30
+   * - ``damaged_roots``
+     - 94
+     - 6.9
+     - 52
+   * - All 14
+     - 950
+     - 73.6
+     - 639
 
 Clocked logic at -O0
 --------------------
