@@ -2249,7 +2249,8 @@ the lookup path stays idle.
 On this branch all 19 ``rebuild`` tests, all five ``rebuild_token`` tests, all
 eight ``rebuild_apply`` tests, all three ``rebuild_apply_full`` tests and all
 14 ``rebuild_seq`` tests pass, run together with ``scripts/run_tests.py`` and
-one ``--bench`` per bench. Verilator lint, slang and the Yosys elaboration of
+one ``--bench`` per bench. The 14 ``rebuild_seq_full`` tests of the long suite
+pass as well. Verilator lint, slang and the Yosys elaboration of
 the Makefile are clean on the rebuild builds (``rebuild_journal``,
 ``rebuild_journal_small``, ``rebuild_token``, ``rebuild_apply``,
 ``rebuild_apply_small``, ``rebuild`` and ``rebuild_small``) and on ``cmd`` and
