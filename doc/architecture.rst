@@ -2961,10 +2961,23 @@ window and works in three phases:
    63:53 of its entries and is written back whole. The counter word is cleared
    as it is read out.
 
-An increment reads its counter word, adds, and writes it back in the next
-cycle, so the one write still in flight is forwarded to a read of the same
-word. The counter RAM is cleared once at the start. Reads use id 68 and writes
-id 3.
+An increment takes five cycles in the counter pipeline:
+
+1. The word address is registered.
+2. The counter word is read.
+3. The word is registered as it leaves the RAM.
+4. The count is added and the sum is registered.
+5. The registered sum is written.
+
+Every input of the counter RAM comes straight from a register, because its
+address and data nets fan out across the whole macro array, and the read data
+is registered before the add. The macro output, the add and such a net do not
+fit in one cycle at 425 MHz. A read of the word being written returns the old
+word, so an increment does not see the writes made in the cycle of its read
+and the two cycles after. Those three writes are forwarded to an increment of
+the same word, the newest first. The clear and the line merge go through the
+same registers. The counter RAM is cleared once at the start. Reads use id 68
+and writes id 3.
 
 We look the entries up through mm_xlt, rather than read the map pages, because
 mm_xlt already checks every page it loads against its map-page token and takes

@@ -240,21 +240,32 @@ module mm_rebuild_count
   end
 
   // INCREMENTS
-  // A response is registered before its window check. The counter word is read in the next
-  // stage and written back one cycle later, so the one write still in flight is forwarded.
+  // A response is registered before its window check. Every RAM input is driven straight from a
+  // register, because the address and data nets fan out to all the macros, and the word read is
+  // registered before the add. A read of the word being written returns the old word, so the three
+  // writes that the read missed are forwarded, the newest first.
   logic source_valid_q;
   ppa_t source_ppa_q;
   logic [2:0] source_amount_q;
   logic read_valid_q;
   increment_t read_q;
+  logic fetch_valid_q;
+  increment_t fetch_q;
+  logic add_valid_q;
+  increment_t add_q;
+  counter_word_t add_read_data_q;  // counter word as read from the RAM
   increment_t source_increment;
   logic source_counts;
-  logic last_write_valid_q;
-  logic [WORD_W-1:0] last_write_word_q;
-  counter_word_t last_write_data_q;
+  logic write_valid_q;  // counter RAM write port
+  logic [WORD_W-1:0] write_word_q;
+  counter_word_t write_data_q;
+  logic [1:0] past_valid_q;  // writes of the two cycles before
+  logic [1:0][WORD_W-1:0] past_word_q;
+  counter_word_t [1:0] past_data_q;
   counter_word_t counter_read_data;
   counter_word_t counter_base;
   counter_word_t counter_sum;
+  logic increments_empty;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -292,11 +303,15 @@ module mm_rebuild_count
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_valid_q <= 1'b0;
-      last_write_valid_q <= 1'b0;
+      read_valid_q  <= 1'b0;
+      fetch_valid_q <= 1'b0;
+      add_valid_q   <= 1'b0;
+      past_valid_q  <= '0;
     end else begin
-      read_valid_q <= source_counts;
-      last_write_valid_q <= read_valid_q;
+      read_valid_q  <= source_counts;
+      fetch_valid_q <= read_valid_q;
+      add_valid_q   <= fetch_valid_q;
+      past_valid_q  <= {past_valid_q[0], write_valid_q};
     end
   end
 
@@ -305,22 +320,43 @@ module mm_rebuild_count
       read_q <= source_increment;
     end
     if (read_valid_q) begin
-      last_write_word_q <= read_q.word;
-      last_write_data_q <= counter_sum;
+      fetch_q <= read_q;
+    end
+    if (fetch_valid_q) begin
+      add_q <= fetch_q;
+      add_read_data_q <= counter_read_data;
+    end
+    if (write_valid_q) begin
+      past_word_q[0] <= write_word_q;
+      past_data_q[0] <= write_data_q;
+    end
+    if (past_valid_q[0]) begin
+      past_word_q[1] <= past_word_q[0];
+      past_data_q[1] <= past_data_q[0];
     end
   end
 
   always_comb begin
-    counter_base = (last_write_valid_q && last_write_word_q == read_q.word) ? last_write_data_q :
-        counter_read_data;
+    if (write_valid_q && write_word_q == add_q.word) begin
+      counter_base = write_data_q;
+    end else if (past_valid_q[0] && past_word_q[0] == add_q.word) begin
+      counter_base = past_data_q[0];
+    end else if (past_valid_q[1] && past_word_q[1] == add_q.word) begin
+      counter_base = past_data_q[1];
+    end else begin
+      counter_base = add_read_data_q;
+    end
     counter_sum = counter_base;
-    counter_sum[read_q.lane] = counter_base[read_q.lane] + COUNT_W'(read_q.amount);
+    counter_sum[add_q.lane] = counter_base[add_q.lane] + COUNT_W'(add_q.amount);
   end
+
+  assign increments_empty = !source_valid_q && !read_valid_q && !fetch_valid_q && !add_valid_q &&
+      !write_valid_q;
 
   // BLOCK-TABLE LINES
   // Each line of the window is read, takes the counts of its four blocks and is written back.
-  // The counter word is read when the line leaves the buffer and cleared one cycle later, when
-  // its counts are merged, ready for the next pass.
+  // The counter word is read the cycle after the line leaves the buffer and cleared when its counts
+  // are merged, ready for the next pass.
   logic [WORD_W:0] line_requested_q;
   logic [BUFFER_W-1:0] line_reserved_q;
   logic line_ar_valid;
@@ -331,6 +367,7 @@ module mm_rebuild_count
   logic [MM_DRAM_DATA_W-1:0] line_fifo_data;
   logic [WORD_W:0] line_popped_q;
   logic merge_valid_q;
+  logic merge_read_q;  // counter word read in this cycle
   logic merge_fresh_q;  // counts arrive from the counter RAM in this cycle
   logic [WORD_W-1:0] merge_word_q;
   logic [MM_DRAM_DATA_W-1:0] merge_line_q;
@@ -362,7 +399,7 @@ module mm_rebuild_count
   );
 
   assign write_free = !aw_pending_q && !w_pending_q;
-  assign merge_leave = merge_valid_q && !merge_fresh_q && write_free;
+  assign merge_leave = merge_valid_q && !merge_read_q && !merge_fresh_q && write_free;
   assign line_fifo_ready = !merge_valid_q || merge_leave;
   assign line_pop = line_fifo_valid && line_fifo_ready;
 
@@ -372,6 +409,7 @@ module mm_rebuild_count
       line_reserved_q <= '0;
       line_popped_q <= '0;
       merge_valid_q <= 1'b0;
+      merge_read_q <= 1'b0;
       merge_fresh_q <= 1'b0;
       aw_pending_q <= 1'b0;
       w_pending_q <= 1'b0;
@@ -394,7 +432,8 @@ module mm_rebuild_count
       end else if (merge_leave) begin
         merge_valid_q <= 1'b0;
       end
-      merge_fresh_q <= line_pop;
+      merge_read_q  <= line_pop;
+      merge_fresh_q <= merge_read_q;
       if (merge_leave) begin
         aw_pending_q <= 1'b1;
         w_pending_q  <= 1'b1;
@@ -429,33 +468,49 @@ module mm_rebuild_count
 
   // COUNTER RAM
   // Read by the increments and by the line merge, written by the clear, the increments and the
-  // merge. The phases never overlap.
-  logic counter_rd_en;
-  logic [WORD_W-1:0] counter_rd_addr;
-  logic counter_wr_en;
-  logic [WORD_W-1:0] counter_wr_addr;
-  counter_word_t counter_wr_data;
+  // merge. The phases never overlap. Every write goes through the write port registers, so the
+  // clear and the merge writes land one cycle after their step.
+  logic counter_rd_en_q;
+  logic [WORD_W-1:0] counter_rd_addr_q;
 
-  always_comb begin
-    if (state_write) begin
-      counter_rd_en   = line_pop;
-      counter_rd_addr = WORD_W'(line_popped_q);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_rd_en_q <= 1'b0;
     end else begin
-      counter_rd_en   = source_counts;
-      counter_rd_addr = source_increment.word;
+      counter_rd_en_q <= state_write ? line_pop : source_counts;
     end
-    if (state_clear) begin
-      counter_wr_en   = 1'b1;
-      counter_wr_addr = WORD_W'(clear_q);
-      counter_wr_data = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_write && line_pop) begin
+      counter_rd_addr_q <= WORD_W'(line_popped_q);
+    end else if (!state_write && source_counts) begin
+      counter_rd_addr_q <= source_increment.word;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+    end else if (state_clear) begin
+      write_valid_q <= 1'b1;
     end else if (state_write) begin
-      counter_wr_en   = merge_fresh_q;
-      counter_wr_addr = merge_word_q;
-      counter_wr_data = '0;
+      write_valid_q <= merge_fresh_q;
     end else begin
-      counter_wr_en   = read_valid_q;
-      counter_wr_addr = read_q.word;
-      counter_wr_data = counter_sum;
+      write_valid_q <= add_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_clear) begin
+      write_word_q <= WORD_W'(clear_q);
+      write_data_q <= '0;
+    end else if (state_write && merge_fresh_q) begin
+      write_word_q <= merge_word_q;
+      write_data_q <= '0;
+    end else if (add_valid_q) begin
+      write_word_q <= add_q.word;
+      write_data_q <= counter_sum;
     end
   end
 
@@ -465,12 +520,12 @@ module mm_rebuild_count
   ) u_counters (
       .clk    (clk),
       .rst_n  (rst_n),
-      .rd_en  (counter_rd_en),
-      .rd_addr(counter_rd_addr),
+      .rd_en  (counter_rd_en_q),
+      .rd_addr(counter_rd_addr_q),
       .rd_data(counter_read_data),
-      .wr_en  (counter_wr_en),
-      .wr_addr(counter_wr_addr),
-      .wr_data(counter_wr_data)
+      .wr_en  (write_valid_q),
+      .wr_addr(write_word_q),
+      .wr_data(write_data_q)
   );
 
   // READ PORT
@@ -527,7 +582,7 @@ module mm_rebuild_count
           end
         end
         COUNT_DRAIN: begin
-          if (!source_valid_q && !read_valid_q) begin
+          if (increments_empty) begin
             state_q <= COUNT_WRITE;
           end
         end

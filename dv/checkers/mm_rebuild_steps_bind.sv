@@ -26,8 +26,8 @@ bind mm_rebuild_count mm_rebuild_count_chk #(
     .dir_fifo_in_ready    (dir_fifo_in_ready),
     .line_push            (beat_back && state_write),
     .line_fifo_in_ready   (line_fifo_in_ready),
-    .increment_valid      (read_valid_q),
-    .increment_result     (32'(counter_base[read_q.lane]) + 32'(read_q.amount))
+    .increment_valid      (add_valid_q),
+    .increment_result     (32'(counter_base[add_q.lane]) + 32'(add_q.amount))
 );
 
 bind mm_rebuild_swap mm_rebuild_swap_chk u_chk (
