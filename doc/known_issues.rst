@@ -318,6 +318,19 @@ inputs of that instance).
      - From the block-table base input through the line-address add of the
        applier to its read-address register, port to flop. The netlist has
        105,534 cells and 32 macros.
+   * - mm_rebuild_count, default
+     - not run
+     - +286.7 ps
+     - From the write-word register of the counter RAM through the forward
+       compare and the add to the write-data register, flop to flop. In the
+       mm_rebuild netlist (``make synth_blocks PNR_ONLY=mm_rebuild``) the
+       count update had -839.0 ps, from the read-row register of the RAM
+       wrapper through the tile mux and the add to the macro write data. The
+       address, enable and data inputs of the counter RAM now come from
+       registers, and the word read is registered before the add. The
+       write-word register drives the 128 macros and the compare, which costs
+       1.1 ns. The netlist has 59,044 cells and 128 macros. The hold slack is
+       +31.4 ps at the fast corner, into a macro read enable.
 
 Weaknesses
 ==========

@@ -1958,8 +1958,8 @@ LPN must have been looked up once per pass.
 With the erased bit of the swap step held at zero (no DR-20), every
 ``rebuild_swap`` test fails. With the trim condition always true, all but
 ``relocated`` fail, and with the retry of a lost swap removed, all fail. With
-the forwarding of the counter write removed, every ``rebuild_count`` test but
-``empty_map`` fails. These faults are not rows of ``dv/mutants.tsv``, so
+any one of the three forwarded counter writes removed, every
+``rebuild_count`` test but ``empty_map`` fails. These faults are not rows of ``dv/mutants.tsv``, so
 ``make mutants`` does not run them.
 
 The ``rebuild`` bench also checks, with every event, that the journal side
