@@ -280,23 +280,26 @@ inputs of that instance).
        tag-bank fix holds (the earlier netlist gave -6,184 ps for the write
        address without banks).
    * - mm_ckpt, default
-     - +472.2 ps
      - +519.3 ps
-     - Before, from the record input of mm_fail through the arbiter and the
-       ready of the journal writer to the enable of the checkpoint number
-       register in the sequencer (``u_seq``), 17,144 cells. After, with the
-       image writer (``mm_ckpt_image``), from the record input of mm_mshr to
-       the record ready of mm_fail, port to port, in a netlist of 19,272 cells
-       and no macros. The hold slack is +79.0 ps at the slow corner.
+     - +509.8 ps
+     - Before, with the image writer (``mm_ckpt_image``) of the previous
+       landing, from the record input of mm_mshr to the record ready of
+       mm_fail, port to port, 19,272 cells. After, with the fence handshake,
+       the checkpoint number of a rebuild and the clear of the journal slots
+       after the head, from the version input to the record register of the
+       first writer stage, port to flop, in a netlist of 20,457 cells and no
+       macros. The hold slack is +38.2 ps at the fast corner.
    * - mm_rebuild, default
-     - new
      - +487.1 ps
-     - From a configuration input to the read address register of the replay
-       applier, port to flop, in a netlist of 143,994 cells and 70 macros.
-       The unit holds the journal side, the image load, the applier, the
-       token scan and the map-page step. The swap and recount modules are not
-       instantiated in it yet and were not timed. The hold slack is +1.9 ps
-       at the fast corner, into a data pin of the results RAM of the scan.
+     - -839.0 ps
+     - Before, without the swap and recount steps, 143,994 cells and 70
+       macros. After, with the directory copy, the recount and the swaps in
+       the unit (335,411 cells and 262 macros), the worst path was the count
+       update of the recount, from the read-row register of the counter RAM
+       wrapper through the tile mux and the add to the macro write data. That
+       path is fixed in ``mm_rebuild_count`` (next rows), and the whole unit
+       has not been mapped again since. The hold slack was +1.9 ps at the fast
+       corner, into a data pin of the results RAM of the scan.
    * - mm_rebuild_journal, default (16 beats read ahead)
      - new
      - +679.8 ps
