@@ -59,6 +59,24 @@ dirty ways, four of eight seeds took no map victim there). Each of the three
 depends on the timing of one event and is the first place to look when a
 change of the map stream or of the flash model makes it fail.
 
+``top_gc/journal_trim_storm`` and ``top_gc/power_cut_flush`` hung on commit
+f0f1fba, the last with the journal producers connected before the top level
+acknowledged their records itself. At its CI seed there, ``journal_trim_storm``
+reached its cycle watchdog with 40 writes open and no map page programmed.
+mm_ckpt sat in a checkpoint write-back with 121 of 128 records in use, because
+that build took the test's ``JOURNAL_SIZE`` of 2,048 bytes as written. Trims
+stopped at the fixed reserve of 64 records, but opens, closes and erases had no
+limit during a checkpoint and filled the journal up to the 8 records kept for
+the start and root. The map stream then could not journal an open, so the
+write-back that would have freed the journal never programmed a page. The open
+hold of mm_ckpt was never raised, and a journal of 512 records did not hang.
+The hang ended with the next commit, 0a38760, which took the producers off the
+writer. It did not come back when 4182ae2 (merged in 8028bab) connected them
+again with the room rules now in the RTL (reserve per map-cache way plus 256,
+journal floor, at most 16 opens and 32 erases per checkpoint, own queue for map
+opens). Which rule alone ends it was not tested, and ``power_cut_flush`` was not
+rerun.
+
 Not built
 =========
 
