@@ -2087,6 +2087,16 @@ raised. If the map stream is among them, or a waiting ``JR_REMAP`` holds the
 erase step that the image fence needs idle, the checkpoint does not finish. We
 take that as the end of the drive's life.
 
+An earlier writer without these bounds deadlocked. With a journal of 128
+records, trims stopped at a fixed reserve, but opens, closes and erases had no
+limit while a checkpoint ran and filled the journal up to the slots kept for
+the start and root. The map stream then could not journal the open of the
+superblock its write-back needed, so the write-back that would have freed the
+journal never programmed a page, and commands stopped completing.
+``top_gc/journal_trim_storm`` hung at its CI seed on that writer and passes
+with the rules above. A journal of 512 records did not hang at that seed, and
+which of the rules alone would end it was not tested.
+
 Journal unit structure
 ----------------------
 

@@ -52,24 +52,6 @@ dirty ways, four of eight seeds took no map victim there). Each of the three
 depends on the timing of one event and is the first place to look when a
 change of the map stream or of the flash model makes it fail.
 
-``top_gc/journal_trim_storm`` and ``top_gc/power_cut_flush`` hung on commit
-f0f1fba, the last with the journal producers connected before the top level
-acknowledged their records itself. At its CI seed there, ``journal_trim_storm``
-reached its cycle watchdog with 40 writes open and no map page programmed.
-mm_ckpt sat in a checkpoint write-back with 121 of 128 records in use, because
-that build took the test's ``JOURNAL_SIZE`` of 2,048 bytes as written. Trims
-stopped at the fixed reserve of 64 records, but opens, closes and erases had no
-limit during a checkpoint and filled the journal up to the 8 records kept for
-the start and root. The map stream then could not journal an open, so the
-write-back that would have freed the journal never programmed a page. The open
-hold of mm_ckpt was never raised, and a journal of 512 records did not hang.
-The hang ended with the next commit, 0a38760, which took the producers off the
-writer. It did not come back when 4182ae2 (merged in 8028bab) connected them
-again with the room rules now in the RTL (reserve per map-cache way plus 256,
-journal floor, at most 16 opens and 32 erases per checkpoint, own queue for map
-opens). Which rule alone ends it was not tested, and ``power_cut_flush`` was not
-rerun.
-
 Not built
 =========
 
@@ -543,24 +525,6 @@ Weaknesses
        every image left the fence in the cycle after it entered it (66, 66,
        31 and 8 cycles for as many images, ``image_fence_cycles``). No test
        measures the wait under steady fails.
-   * - Commands never completed with the journal producers connected
-     - ``top_gc/power_cut_flush`` and ``top_gc/journal_trim_storm`` once ended
-       with commands that never completed, and no directed test reproduced
-       it. On the current RTL neither test hangs at its CI seed or at seeds
-       1 to 20 (``+seed``), 42 runs and 11.8 million cycles that all passed.
-       On commit f0f1fba, the last one on which the records of mm_cmd,
-       mm_mshr, mm_alloc and mm_gc went to the journal writer before the top
-       level acknowledged them itself, the same tests at their CI seeds and
-       seeds 1 to 6 hung in 11 of 14 runs: every trim storm, and the flush
-       test at seeds 2, 3, 6 and 69 (seed 4 failed a journal check instead).
-       In every run that hung no map page was programmed, so the checkpoint
-       never got past its write-back, while the passing runs programmed one
-       map page. That RTL still had the 64 KiB journal of DR-18, a checkpoint
-       on every flush and opens held inside the journal writer, where they
-       held up the map stream's open behind them. All three have been
-       replaced since, but which of them caused the hang was not isolated.
-       No seed hangs on the current RTL, so no directed test was added, and
-       the CI seeds of both tests hung on the old RTL.
    * - Image contents against DRAM
      - The top-level tests check the source frame and token of every image
        slot and the place of the image, not the bytes the flash model would
