@@ -11,15 +11,15 @@ Failing tests
 =============
 
 The tests below fail in this landing and are listed in
-``dv/known_failures.txt``. With the rebuild sequence of this landing only the
-rebuild unit benches and the rebuild and power-cut tests of ``top_gc`` were
-run, not the whole of ``make test``.
+``dv/known_failures.txt``. Every other test of ``make test`` passes.
 
-The rebuild now runs every step, and ``top_gc/rebuild_flush_readback``,
-``power_cut_r2_6_trim_after_buffered_write`` and ``power_cut_dr22_twice`` pass
-with it. The power-cut tests below (see "Power-cut recovery tests" in
-``verification.rst``) still fail. Each reaches its cut and the end of the
-rebuild, and fails once traffic and GC start again.
+The rebuild runs every step, and ``top_gc/rebuild_flush_readback``,
+``rebuild_fresh_drive``, ``power_cut_r2_1_stale_token``,
+``power_cut_r2_3_checkpoint_opens``, ``power_cut_r2_6_trim_after_buffered_write``,
+``power_cut_dr15_trim_storm`` and ``power_cut_dr22_twice`` pass with it. The
+power-cut tests below (see "Power-cut recovery tests" in ``verification.rst``)
+still fail. Each reaches its cut and the end of the rebuild, and fails once
+traffic and GC start again.
 
 .. list-table::
    :header-rows: 1
@@ -29,19 +29,62 @@ rebuild, and fails once traffic and GC start again.
      - First failure seen
    * - ``power_cut_random``, ``power_cut_r2_2_image_superblocks``,
        ``power_cut_dr13_map_writeback_gc``,
-       ``power_cut_dr20_relocated_victim_erased``,
-       ``power_cut_dr21_remap_on_spare``
-     - GC reads the summary page of a superblock that the load set closed from
-       its open state, which was never programmed and reads erased, and then
-       sends one-slot reads to map-page, summary or image slots. The load
-       should mark the summary of such a superblock as lost, so that GC
-       rebuilds it from the tokens (see "Lost summaries" in
-       ``architecture.rst``).
-   * - ``power_cut_dr14_checkpoint_overwrite``
-     - The front-end model finds a ring slot allocated twice after the
-       rebuild. Not analysed yet.
+       ``power_cut_dr14_checkpoint_overwrite``, ``rebuild_after_flush``
+     - GC sends a one-slot relocation read to a slot that holds a map page
+       (token kind 1) or an image unit (kind 3), so a superblock is loaded with
+       the wrong stream or its summary is rebuilt over slots of another kind.
+       The first failure before the summary marks of the load was a read of
+       an unprogrammed summary page. Not analysed further.
+   * - ``power_cut_dr20_relocated_victim_erased``
+     - A read after the rebuild reaches an erased slot.
+   * - ``power_cut_dr21_remap_on_spare``
+     - A read after the rebuild reaches a block replaced since its program
+       fail, although the load now sets the remap bitmap. Image and token
+       reads of the rebuild still see the remap state from before the load
+       (see "Block lookup of the rebuild reads").
+   * - ``rebuild_clean_stop``
+     - The audit after the rebuild finds the directory naming an older copy of
+       map page 0 than the newest one written (see "Map-page stamps across a
+       reset").
+   * - ``power_cut_during_rebuild``
+     - After the first rebuild the replay of the front end leaves 167 ring
+       slots busy, so the test never reaches its cut of a rebuild.
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing.
+
+The register and reset tests below are new in this landing. Every statistic
+but one, and every interrupt bit before bit 0, matched the spec in the first
+run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - First failure seen
+   * - ``register_statistics``
+     - ``STAT_SLOTS_HOT`` reads 8,805 where the bench counted 8,657 (and 4,733
+       against 4,637 over the snapshot sums). The table gives "host-hot data
+       slots programmed, pads excluded" and does not say whether a slot that
+       is programmed again after a program fail counts twice. The interface
+       must settle it.
+   * - ``register_interrupts``
+     - ``IRQ_STATUS`` bit 0 (pool empty) is clear after the bench's pool-empty
+       event, and a later read reaches a block that is no assigned spare. Not
+       analysed.
+   * - ``reset_during_gc``, ``reset_during_checkpoint``,
+       ``reset_during_rebuild``
+     - ``FREE_COUNT`` reads 16 right after reset, where the register table
+       gives a reset value of 0. The readies of every input port were low in
+       reset and the first-cycle accesses were taken. Either the table or the
+       register must change.
+
+``top_gc/gc_map_superblock_load_race`` no longer meets its race at its CI seed
+(56): no map load reached a map victim before the watchdog at 6,000,000 cycles.
+It met it at seeds 1, 3 and 4 on the same RTL. The image fence handshake of
+this landing changed the timing of the checkpoint write-backs, which is the
+first place to look, and the test keeps its seed until the race is steered
+again from the bench.
 
 ``top_gc/erase_fence_parked_miss`` and ``top_gc/gc_map_superblock_load_race``
 meet their race once or twice each with the journal connected, and
