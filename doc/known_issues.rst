@@ -52,9 +52,8 @@ traffic and GC start again.
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing.
 
-The register and reset tests below are new in this landing. Every statistic
-but one, and every interrupt bit before bit 0, matched the spec in the first
-run.
+The register and reset tests below are new in this landing. In their first
+run every statistic but one matched the counts of the bench models.
 
 .. list-table::
    :header-rows: 1
