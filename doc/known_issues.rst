@@ -333,15 +333,21 @@ inputs of that instance).
        macros. The hold slack is +38.2 ps at the fast corner.
    * - mm_rebuild, default
      - +487.1 ps
-     - -839.0 ps
+     - -16.5 ps
      - Before, without the swap and recount steps, 143,994 cells and 70
-       macros. After, with the directory copy, the recount and the swaps in
-       the unit (335,411 cells and 262 macros), the worst path was the count
-       update of the recount, from the read-row register of the counter RAM
-       wrapper through the tile mux and the add to the macro write data. That
-       path is fixed in ``mm_rebuild_count`` (next rows), and the whole unit
-       has not been mapped again since. The hold slack was +1.9 ps at the fast
-       corner, into a data pin of the results RAM of the scan.
+       macros. With the directory copy, the recount and the swaps in the unit
+       (335,411 cells and 262 macros) the worst path was -839.0 ps, the count
+       update of the recount from the read-row register of the counter RAM
+       wrapper through the tile mux and the add to the macro write data. With
+       the registered counter RAM of ``mm_rebuild_count`` (next rows) the unit
+       maps to 336,189 cells and 262 macros, and the worst path is -16.5 ps,
+       from the write-word register of the counter RAM through the forward
+       compare and the add to the write-data register. That register also
+       drives the address pins of the 128 counter macros, so a separate copy
+       for the compare is the next fix. This is the second attempt on the
+       unit, and the miss is listed here with its best figure. The hold slack
+       is +1.9 ps at the fast corner, into a data pin of the results RAM of
+       the scan.
    * - mm_rebuild_journal, default (16 beats read ahead)
      - new
      - +679.8 ps
