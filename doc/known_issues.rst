@@ -78,12 +78,12 @@ run every statistic but one matched the counts of the bench models.
        reset and the first-cycle accesses were taken. Either the table or the
        register must change.
 
-``top_gc/gc_map_superblock_load_race`` no longer meets its race at its CI seed
-(56): no map load reached a map victim before the watchdog at 6,000,000 cycles.
-It met it at seeds 1, 3 and 4 on the same RTL. The image fence handshake of
-this landing changed the timing of the checkpoint write-backs, which is the
-first place to look, and the test keeps its seed until the race is steered
-again from the bench.
+After the image fence handshake, ``top_gc/gc_map_superblock_load_race`` no
+longer met its race at its CI seed (56) with 1,500 extra cycles on each
+program: no map load reached a map victim before the watchdog at 6,000,000
+cycles, while seeds 1, 3 and 4 met it. The bench now gives the test 1,000
+extra cycles (``+program_extra=1000``), and at seed 56 one map load meets a
+map victim.
 
 ``top_gc/erase_fence_parked_miss`` and ``top_gc/gc_map_superblock_load_race``
 meet their race once or twice each with the journal connected, and

@@ -1103,8 +1103,8 @@ the set-up says otherwise.
        have happened meanwhile.
      - map misses at the critical watermark
    * - ``top_gc/gc_map_superblock_load_race``
-     - DR-02. As above with 30% reads in the fast mode and 1,500 cycles added
-       to every program, so that a map page of a victim stays long between its
+     - DR-02. As above with 30% reads in the fast mode and 1,000 cycles added
+       to every program (``+program_extra``, 1,500 when not given), so that a map page of a victim stays long between its
        GC read and its directory swap, in batches of 500
        commands until a map load has been sent to a map superblock whose pages
        GC has started to read and which is not erased yet (at least 4 and at

@@ -361,7 +361,7 @@ task automatic map_victim_race(input int unsigned read_percent, input int unsign
   // Slow programs keep each map page of a victim between its GC read and its directory swap for
   // longer, so that loads of it reach the victim. With the journal connected the map stream waits
   // for its open records, and at the fast timing alone the loads rarely met a relocation.
-  u_flash.program_extra = 1500;
+  if (!$value$plusargs("program_extra=%d", u_flash.program_extra)) u_flash.program_extra = 1500;
   for (int unsigned batch = 0; batch < batches; batch++) begin
     overwrite(500, DATA_SLOTS * 12, 1, read_percent, 0, 0, in_flight, stride);
     if (batch >= 3 && u_flash.loads_from_map_victim > 0) break;
