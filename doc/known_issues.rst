@@ -166,23 +166,22 @@ Missed targets and unmeasured figures
    * - Item
      - Reason
    * - CI budget (150 CPU-minutes, 100 minutes on two cores)
-     - Missed. The last whole run, with eight jobs on eight cores, took about
-       287 CPU-minutes (``make test`` 228.5, ``make mutants`` 54.0), and
-       ``.ci/run`` pinned to two cores used 203.4 CPU-minutes and 104.7
-       minutes on an earlier commit. Since then each top-level bench compiles
-       only the tests it runs, four default-geometry ``gtd_blk`` tests moved
-       to ``suite=long`` and the ``gtd_blk`` mutant tests stop at a lower
-       watchdog. From measurements of the changed jobs we estimate about 250
-       CPU-minutes, and about 125 minutes on two cores, which is still above
-       both limits (see ``verification.rst``, "Estimate for the test
-       groups"). The largest costs left are the top-level tests (about 7,900
-       CPU seconds in the last run), the verilation of each mutant copy
-       (three quarters of a ``gtd_blk`` row), and the clocked logic of
-       ``tb_top``, one function of about 180,000 lines that takes about 880
-       CPU seconds at ``-O1`` in the ``top`` build. Verilator left that
-       function whole with ``--output-split-cfuncs 10000``.
-       ``journal_monitor`` still takes about 188 CPU seconds to build for a
-       test of under a second, because its tasks are inlined at every call.
+     - Missed. The final run of this landing, with eight jobs on eight cores,
+       took 231.7 CPU-minutes and 43.7 minutes (``make test`` 192.1,
+       ``make mutants`` 34.6, elab 4.1, lint 0.8), against 287 CPU-minutes in
+       the landing before. The bench builds fell from 5,817 to 2,941 CPU
+       seconds, because each top-level bench now compiles only the tests it
+       runs, Verilator runs with ``-j 1`` and the ``rebuild_seq`` bench builds
+       a small map. The tests rose from 7,883 to 8,581 CPU seconds with the
+       new register, reset, rebuild and power-cut tests, and 14 known failures
+       run until their checks or watchdogs stop them. On two cores the
+       landing before used 71% of its eight-job CPU time, which puts this one
+       near 165 CPU-minutes and 90 minutes of wall time. That is an estimate,
+       because no two-core run was made. The largest costs left are the
+       top-level tests, the clocked logic of ``tb_top`` (one function of about
+       180,000 lines, about 880 CPU seconds at ``-O1`` in the ``top`` build,
+       which Verilator does not split) and the verilation of each mutant
+       copy.
    * - Timing at 425 MHz (``make synth``)
      - ``make synth`` runs ``repair_design`` on the mapped netlist (no setup
        repair, wire-load models) before it times it. One full-size run was

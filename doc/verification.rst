@@ -3375,20 +3375,16 @@ Results of the current landing
 ==============================
 
 The final run of this landing took ``.ci/run`` on a fresh clone of the landed
-RTL with an empty ``HOME``, eight jobs on an eight-core machine. Lint was clean
-(58.9 CPU seconds). ``make test`` passed 381 tests and gave 9 known failures in
-30.9 minutes and 13,707 CPU seconds (5,817 in 25 builds and 7,883 in the
-tests). The 9 tests of ``rebuild_swap`` and ``rebuild_count`` failed to build
-there, because their bench lists still named the DRAM model at its old place.
-The lists were fixed after the run, and the two benches then passed all 9
-tests in a run of their own (73 CPU seconds). ``make test`` stopped the script,
-so elab and the mutants were run next on the same clone. Elab was clean (231
-CPU seconds). ``make mutants`` killed 53 of its 56 rows in 3,242 CPU seconds,
-with M18 and M31 waived as before. The third, M24, had been moved by a merge
-onto the first of several lines of the same text. Put back on its own line, it
-was killed by its test in a run of its own. All parts together took about 42
-minutes and 287 CPU-minutes. The figures below come from that ``make test``
-run.
+RTL with an empty ``HOME``, eight jobs on an eight-core machine, and passed in
+43.7 minutes and 231.7 CPU-minutes. Lint was clean (48.5 CPU seconds).
+``make test`` passed 389 tests and gave 15 known failures in 34.7 minutes and
+11,524 CPU seconds (2,941 in the bench builds and 8,581 in the tests). Elab was
+clean (248 CPU seconds). ``make mutants`` ran the whole table of 57 rows in
+2,078 CPU seconds: 54 killed, 2 proved (M18 and M31), 1 waived (M58), none
+survived. That run was made before ``top_gc/gc_map_superblock_load_race`` got
+its ``+program_extra=1000``, so it counts that test among the known failures.
+With the new setting the test met its race and passed in a run of its own on
+the same RTL. The figures below come from that ``make test`` run.
 
 .. list-table::
    :header-rows: 1
@@ -3424,7 +3420,7 @@ run.
      - at least 200
      - ``top/hit_latency``
    * - Write amplification, RTL against the greedy model, 12,096 host slots
-     - 1.2017 against 1.1884 (ratio 1.0112)
+     - 1.2006 against 1.1884 (ratio 1.0103)
      - within 3%
      - ``top_gc/gc_write_amplification``
    * - Write amplification, RTL against the greedy model, 24,192 host slots
