@@ -105,7 +105,7 @@ Figures from the RTL of this landing unless the row says otherwise. Each names t
 | median hit latency with half of the requests missing, against none missing | 90 against 102 cycles (0.882 times) | at most 1.2 times | `make test`, `top/hit_latency` |
 | peak map misses in flight in that run | 240 | at least 200 | `make test`, `top/hit_latency` |
 | write amplification, steady random 4 KiB writes on the `top_gc` geometry over 12,096 host slots, against the greedy reference model | 1.2006 against 1.1884 (1.03% above) | within 3% | `make test`, `top_gc/gc_write_amplification` |
-| tests | 389 passed and 15 known failures (power-cut and rebuild tests, and the new register and reset tests, listed in `dv/known_failures.txt`) | | `make test` |
+| tests | 389 passed and 15 known failures (power-cut and rebuild tests, and the new register and reset tests, listed in `dv/known_failures.txt`). One of the 15, `top_gc/gc_map_superblock_load_race`, passed afterwards in a run of its own with its new `+program_extra=1000` | | `make test` |
 | second release proof, a simulated week of random overwrite on the `top_gc` geometry (RTL of an earlier landing) | 7 drive writes, 229,647 pages, passed; write amplification 4.2842 against the model's 4.5541; erase-count spread at most 6 | passes | `make proof`, `top_gc/gc_week` |
 | map-stream growth on a full drive with a one-slot map cache (DR-06, RTL of the map-victim fix) | passed in 2,963,589 cycles, 601 victims of which 136 map victims, 137 map-reserve openings | passes | `make proof`, `top_gc/reserve_full_drive_overwrite` |
 | first release proof, mixed commands checked against the reference model (first-release RTL) | 281,738 commands (640,541 pages written, 226,590 trimmed), all read back, passed | 200,000 | `make proof`, `top/mixed_200k` |
