@@ -1440,10 +1440,25 @@ module tb_top
     end
   end
 
+  // A failed check ends the run a few thousand cycles later, so that a failing test costs no
+  // more than the cycles to its first error and the drain keeps the context of that error.
+  localparam int unsigned FAIL_DRAIN_CYCLES = 2000;
+  longint unsigned fail_stop_cycle;
+
   initial begin
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 3000000;
+    fail_stop_cycle = 0;
     forever begin
       @(posedge clk);
+      if (fail_stop_cycle == 0 && (error_count + checker_errors()) != 0) begin
+        fail_stop_cycle = cycle + FAIL_DRAIN_CYCLES;
+      end
+      if (fail_stop_cycle != 0 && cycle >= fail_stop_cycle) begin
+        $display("STOP at cycle %0d, %0d cycles after the first failed check", cycle,
+                 FAIL_DRAIN_CYCLES);
+        u_front.show_in_flight(8);
+        finish_test();
+      end
       if (cycle >= max_cycles) begin
         fail($sformatf("watchdog: test %s still running at cycle %0d", test_name, cycle));
         u_front.show_in_flight(8);
