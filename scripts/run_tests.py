@@ -39,6 +39,8 @@ CCACHE_SETTINGS = {
     "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
 }
 # Costs of benches and tests missing from dv/costs.txt, in CPU seconds
+# Share of the CI budget that the ci suite of make test may use, in CPU seconds
+TEST_BUDGET = 6000
 UNKNOWN_BUILD_COST = 300
 UNKNOWN_TEST_COST = 60
 # Verilator reports this when --skip-identical found the bench up to date
@@ -442,6 +444,8 @@ def main():
     print(f"{passed} passed, {failed} failed")
     print(f"CPU {pool.cpu['build']:.0f} s in builds, {pool.cpu['test']:.0f} s in tests, "
           f"wall {time.monotonic() - started:.0f} s")
+    print(f"CPU {pool.cpu['build'] + pool.cpu['test']:.0f} s in all, against a share of "
+          f"{TEST_BUDGET} s for the whole ci suite")
     build_failed = len(pool.binaries) < len(needed)
     if failed or build_failed or stale or failed_setup or missing or not tests:
         return 1
