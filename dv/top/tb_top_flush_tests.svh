@@ -70,7 +70,9 @@ task automatic test_checkpoint_opens_during_writeback();
           while (u_front.in_flight_count() >= 48) @(posedge clk);
           write(lpn, 16);
           if (lpn % (16 * 32) == 0) write(($urandom % MAP_PAGES) * 4096 + $urandom % 4096, 1);
+          if (event_stop() && ckpt_opens_max >= 10) break;
         end
+        if (event_stop() && ckpt_opens_max >= 10) break;
       end
     end
   join
@@ -79,10 +81,7 @@ task automatic test_checkpoint_opens_during_writeback();
   $display("COVER %0d checkpoints, at most %0d opens taken during one of them", ckpt_count,
            ckpt_opens_max);
   if (ckpt_count == 0) fail("no checkpoint ran");
-  if (ckpt_opens_max < 10) begin
-    fail($sformatf("at most %0d opens during one checkpoint, so the hold was never reached",
-                   ckpt_opens_max));
-  end
+  check_event("opens_during_checkpoint", ckpt_opens_max, 10);
   audit(0);
 endtask
 

@@ -72,6 +72,21 @@ task automatic check_erase_count();
   end
 endtask
 
+// EVENT COUNTS
+// With +event_stop a test ends its traffic once its event count has been met, and then drains and
+// audits as usual.
+function automatic bit event_stop();
+  return $test$plusargs("event_stop");
+endfunction
+
+task automatic check_event(input string name, input longint unsigned count,
+                           input longint unsigned need);
+  $display("EVENT %s %0d need %0d", name, count, need);
+  if (count < need) begin
+    fail($sformatf("event %s counted %0d, below its minimum %0d", name, count, need));
+  end
+endtask
+
 // TRAFFIC
 task automatic fill_sequential(input longint unsigned first, input longint unsigned count,
                                input int unsigned chunk, input bit cold = 0);
@@ -175,7 +190,9 @@ task automatic test_gc_write_amplification();
 
   // Half of the data slots are written, then random 4 KiB writes run with 80% on a hot fifth
   span = SUPERBLOCKS * DATA_SLOTS / 2;
-  warm_up = SUPERBLOCKS * DATA_SLOTS * 11 / 8 - span;
+  if (!$value$plusargs("warm_up_slots=%d", warm_up)) begin
+    warm_up = SUPERBLOCKS * DATA_SLOTS * 11 / 8 - span;
+  end
   wa_mark = '{span + warm_up, span + warm_up + measured};
   gm_mark = wa_mark;
   wa_on = 1;
@@ -198,7 +215,7 @@ task automatic test_gc_write_amplification();
            u_flash.slots_map, u_flash.slots_pad, u_flash.slots_summary);
   model_report();
   if (!gm_marked[1]) fail("the model did not reach the end of the window");
-  if (rtl_moved == 0) fail("no slot was relocated in the window");
+  check_event("window_relocations", rtl_moved, 1);
   if (ratio > 1.03 || ratio < 0.97) begin
     fail($sformatf("write amplification %0.4f is %0.1f%% off the greedy model's %0.4f", rtl,
                    (ratio - 1.0) * 100.0, model));
@@ -209,15 +226,18 @@ endtask
 task automatic test_gc_overwrite();
   int unsigned rounds;
   int unsigned erase_rounds;
+  int unsigned erase_target;
   gc_stats_t stats;
   if (!$value$plusargs("erase_rounds=%d", erase_rounds)) erase_rounds = 2;
+  if (!$value$plusargs("superblock_erases=%d", erase_target)) erase_target = 0;
   gc_settings(FREE_LOW_GC, CRITICAL_MIN);
   flash_fast = 1;
   start_up();
   fill_sequential(0, LOGICAL_PAGES, 16);
   rounds = 0;
-  while (least_erased() < erase_rounds) begin
-    overwrite(1000, LOGICAL_PAGES, 8, 30, 0, 0, 64);
+  while (erase_target != 0 ? superblock_erases() < erase_target :
+         least_erased() < erase_rounds) begin
+    overwrite(erase_target != 0 ? 100 : 1000, LOGICAL_PAGES, 8, 30, 0, 0, 64);
     rounds++;
     if (rounds % 10 == 0) begin
       $display("PROGRESS superblock erases %0d, least erased %0d", superblock_erases(),
@@ -227,7 +247,10 @@ task automatic test_gc_overwrite();
   settle();
   read_gc_stats(stats);
   check_erase_count();
-  if (stats.victims == 0 || stats.relocated == 0) fail("no victim or relocation counted");
+  if (erase_target != 0) check_event("superblock_erases", superblock_erases(), erase_target);
+  else check_event("least_erased", least_erased(), erase_rounds);
+  check_event("victims", stats.victims, 1);
+  check_event("relocated", stats.relocated, 1);
   audit(1);
 endtask
 
@@ -329,7 +352,10 @@ task automatic test_gc_critical_watermark_misses();
   // GC holds the pool at FREE_LOW and dips to the critical watermark only now and then, so the
   // window runs in batches until a poll has seen it there
   for (int unsigned batch = 0; batch < 6; batch++) begin
-    overwrite(500, DATA_SLOTS * 12, 1, 40, 0, 0, 128, stride);
+    for (int unsigned part = 0; part < 10; part++) begin
+      overwrite(50, DATA_SLOTS * 12, 1, 40, 0, 0, 128, stride);
+      if (event_stop() && pool_critical_polls > 0) break;
+    end
     if (pool_critical_polls > 0) break;
   end
   pool_watch = 0;
@@ -337,9 +363,9 @@ task automatic test_gc_critical_watermark_misses();
   read_gc_stats(at_end);
   $display("COVER pool lowest %0d, %0d of %0d polls at or below the critical watermark",
            pool_lowest, pool_critical_polls, pool_polls);
-  if (pool_critical_polls == 0) fail("the pool never reached the critical watermark");
-  if (at_end.misses == at_start.misses) fail("no map miss while the pool was at the critical watermark");
-  if (at_end.erases == at_start.erases) fail("no erase while the pool was at the critical watermark");
+  check_event("critical_polls", pool_critical_polls, 1);
+  check_event("misses", at_end.misses - at_start.misses, 1);
+  check_event("erases", at_end.erases - at_start.erases, 1);
   audit(0);
 endtask
 
@@ -362,11 +388,16 @@ task automatic map_victim_race(input int unsigned read_percent, input int unsign
   // longer, so that loads of it reach the victim. With the journal connected the map stream waits
   // for its open records, and at the fast timing alone the loads rarely met a relocation.
   if (!$value$plusargs("program_extra=%d", u_flash.program_extra)) u_flash.program_extra = 1500;
+  // With +event_stop the batch is sent in parts, so the traffic ends within 50 commands of the race
   for (int unsigned batch = 0; batch < batches; batch++) begin
-    overwrite(500, DATA_SLOTS * 12, 1, read_percent, 0, 0, in_flight, stride);
-    if (batch >= 3 && u_flash.loads_from_map_victim > 0) break;
+    for (int unsigned part = 0; part < 10; part++) begin
+      overwrite(50, DATA_SLOTS * 12, 1, read_percent, 0, 0, in_flight, stride);
+      if (event_stop() && u_flash.loads_from_map_victim > 0) break;
+    end
+    if ((event_stop() || batch >= 3) && u_flash.loads_from_map_victim > 0) break;
   end
   u_flash.program_extra = 0;
+  $display("COVER race traffic ended at cycle %0d", cycle);
 
   // A tail at scaled NAND timing, where loads wait behind erases on their die
   flash_fast = 0;
@@ -375,8 +406,8 @@ task automatic map_victim_race(input int unsigned read_percent, input int unsign
   read_gc_stats(stats);
   $display("COVER map loads from a superblock under relocation: %0d, map relocations %0d",
            u_flash.loads_from_map_victim, u_flash.map_relocations);
-  if (stats.map_victims == 0) fail("no map superblock was taken as a victim");
-  if (u_flash.loads_from_map_victim == 0) fail("no map load went to a map victim");
+  check_event("map_victims", stats.map_victims, 1);
+  check_event("loads_from_map_victim", u_flash.loads_from_map_victim, 1);
   check_erase_count();
   audit(0);
 endtask
