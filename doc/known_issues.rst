@@ -393,6 +393,22 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Watchdogs of the known failures of ``top_gc``
+     - Each ``+max_cycles`` is an estimate of the passing length, taken from
+       the cycle of the first failure and the steps left after it (a rebuild
+       takes 370,000 to 580,000 cycles at ``top_gc``). A fix that makes a run
+       longer than its estimate ends on the watchdog, and the bound must then
+       be set from the measured length. ``power_cut_dr14_checkpoint_overwrite``
+       lets its traffic after the rebuild run up to 6,000,000 cycles, far past
+       its watchdog of 1,500,000.
+   * - Shortened races of ``top_gc``
+     - The CI runs of ``gc_map_superblock_load_race`` and
+       ``erase_fence_parked_miss`` stop at their first map load from a map
+       victim, and ``checkpoint_opens_during_writeback`` at its tenth open,
+       so each meets its minimum with little or no margin. The run seed comes
+       from the test name, and the cycle of the race moves with it. Under
+       another name ``erase_fence_parked_miss`` met its race only at cycle
+       2,275,852 and took 287 CPU s, against 127 under its own.
    * - Stream of a superblock that the replay does not name
      - The load of mm_blk marks a map superblock from the rebuilt directory,
        and loads every other such superblock with the hot stream, so a closed

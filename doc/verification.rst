@@ -843,10 +843,13 @@ mark, the same two marks for the RTL and for the model.
 order, then random one-page writes, 80% of them to the first fifth of those
 LPNs, with at most 64 commands in flight. ``PAD_TIMEOUT`` is 65,535 and
 ``WEAR_THRESHOLD`` 65,535, so no pads and no wear-leveling swaps enter the
-window. The window opens at host slot 44,352, about 14,000 host slots after GC
-first runs. In CI it closes at host slot 56,448 (12,096 host slots,
-``+window_slots=12096``). ``gc_write_amplification_full`` in ``suite=long``
-runs the window of 24,192 host slots to host slot 68,544. The test
+window. With the whole warm-up the window opens at host slot 44,352, about
+14,000 host slots after GC first runs. In CI the warm-up is 22,176 host slots
+(``+warm_up_slots=22176``), so the window opens at host slot 38,304, about
+8,000 host slots after GC first runs, and closes 12,096 host slots later
+(``+window_slots=12096``). ``gc_write_amplification_full`` in ``suite=long``
+runs the whole warm-up and a window of 24,192 host slots to host slot 68,544.
+The test
 prints ``MEASURE write_amplification_rtl``, ``MEASURE
 write_amplification_model`` and their ratio, and fails when the ratio is
 outside 0.97 to 1.03.
@@ -892,6 +895,17 @@ CPU-minutes, and their watchdogs allow about twice that.
 traffic on top, and ``gc_week`` about 1.5 million programmed slots, so both are
 in ``suite=long`` and run by ``make proof``. These figures are estimates until
 the tests run on the GC RTL.
+
+Several tests of ``top_gc`` run shortened in CI and keep their full run in
+``suite=long`` as ``<name>_full``. The CI line keeps the test's name, and with
+it the run seed that ``scripts/run_tests.py`` derives from the name, so up to
+its stop the short run repeats the run that passed before the cut. A
+``_full`` line runs on another seed. A shortened test prints a line ``EVENT
+<name> <count> need <minimum>`` for each event it must meet, and fails when a
+count is below its minimum. With ``+event_stop`` a test ends its traffic once
+its event has been met, and then drains and audits as usual. The Tests table
+gives the length and event of each shortened run, measured with
+``scripts/run_tests.py --name`` on the RTL of this landing.
 
 Tests
 =====
@@ -1058,22 +1072,32 @@ the set-up says otherwise.
      -
    * - ``top_gc/gc_write_amplification``
      - The write-amplification target (see `Write amplification`_) over a
-       window of 12,096 host slots.
-     - relocations in the window
+       window of 12,096 host slots, after a warm-up shortened to 22,176 host
+       slots (``+warm_up_slots=22176``). The window with the whole warm-up
+       runs as ``gc_write_amplification_full_warm_up`` in ``suite=long``.
+       It ran 5,434,000 cycles (402 CPU s) against 7,129,000 (512 CPU s)
+       and gave 1.1954 against the model's 1.1802 (ratio 1.0128), where the
+       whole warm-up gave 1.2006 against 1.1884 (1.0103).
+     - relocations in the window, printed as ``EVENT window_relocations``
+       (need 1)
    * - ``top_gc/gc_write_amplification_full``
-     - ``gc_write_amplification`` over the window of 24,192 host slots, in
-       ``suite=long``.
+     - ``gc_write_amplification`` over the window of 24,192 host slots after
+       the whole warm-up, in ``suite=long``.
      - as ``gc_write_amplification``
    * - ``top_gc/gc_overwrite``
      - The drive is written in full, then random writes of 1 to 8 pages over
-       the whole drive, with 30% reads, until every superblock has been erased
-       at least once (``+erase_rounds=1``). ``STAT_ERASES`` must match the
+       the whole drive, with 30% reads, until 64 superblock erases have been
+       counted (``+superblock_erases=64``). ``STAT_ERASES`` must match the
        erases the flash model saw, and the audit reads back the whole drive.
-     - victim, relocation, erase, superblock reuse
-   * - ``top_gc/gc_overwrite_twice``
-     - ``gc_overwrite`` until every superblock has been erased at least twice
-       (``+erase_rounds=2``), in ``suite=long``.
-     - as ``gc_overwrite``
+       It ran 879,000 cycles (73 CPU s) and counted 89 superblock erases,
+       where erasing every superblock once took 3,745,000 cycles (285 CPU s).
+     - victim, relocation, erase, superblock reuse, printed as ``EVENT
+       superblock_erases`` (need 64), ``victims`` and ``relocated`` (need 1)
+   * - ``top_gc/gc_overwrite_full``, ``top_gc/gc_overwrite_twice``
+     - ``gc_overwrite`` until every superblock has been erased at least once
+       (``+erase_rounds=1``) or twice (``+erase_rounds=2``), in
+       ``suite=long``.
+     - as ``gc_overwrite``, with ``EVENT least_erased``
    * - ``top_gc/gc_host_overwrite_during_copy``
      - ``FREE_LOW`` raised, 3,024 LPNs. Each one-slot GC read seen on the flash
        work port is answered at once by a host write of its LPN, 600 times. The
@@ -1100,8 +1124,12 @@ the set-up says otherwise.
        pool is low, the flash changes to scaled NAND timing and 500 more
        commands run with 40% reads and up to 128 in flight. ``FREE_COUNT`` must
        be read at or below the critical watermark, and misses and erases must
-       have happened meanwhile.
-     - map misses at the critical watermark
+       have happened meanwhile. In CI the commands stop within 50 of the first
+       such read (``+event_stop``), and the batches of 500 run as
+       ``gc_critical_watermark_misses_full`` in ``suite=long``. The CI run
+       ended at 874,000 cycles (70 CPU s), against 1,048,000 (76 CPU s).
+     - map misses at the critical watermark, printed as ``EVENT
+       critical_polls``, ``misses`` and ``erases`` (need 1 each)
    * - ``top_gc/gc_map_superblock_load_race``
      - DR-02. As above with 30% reads in the fast mode and 1,000 cycles added
        to every program (``+program_extra``, 1,500 when not given), so that a map page of a victim stays long between its
@@ -1110,13 +1138,23 @@ the set-up says otherwise.
        GC has started to read and which is not erased yet (at least 4 and at
        most 12 batches), then 300 commands at scaled NAND timing, where loads
        wait behind erases on their die. ``STAT_MAP_VICTIMS`` and that count must
-       not be zero, and every page must read back correctly.
-     - map load from a map victim
+       not be zero, and every page must read back correctly. In CI
+       (``+event_stop``) the batches end within 50 commands of the first such
+       load, with no least number of batches, and the full run is
+       ``gc_map_superblock_load_race_full`` in ``suite=long``. The CI run met
+       its race at cycle 1,190,875 and ended at 2,021,000 cycles (154 CPU s),
+       against 1,910,000 (132 CPU s) for the full run, because the drain
+       after the tail at scaled timing took about 200,000 cycles longer.
+     - map load from a map victim, printed as ``EVENT loads_from_map_victim``
+       and ``map_victims`` (need 1 each)
    * - ``top_gc/erase_fence_parked_miss``
      - R2-4. The same set-up with 70% reads and up to 256 commands in flight, so
        that misses on the one-slot cache are parked while map superblocks are
-       relocated and erased.
-     - parked misses during a map victim
+       relocated and erased. It stops as above in CI, and the full run is
+       ``erase_fence_parked_miss_full``. The CI run met its race at cycle
+       938,722 and ended at 1,582,000 cycles (127 CPU s), against 1,734,000
+       (127 CPU s) for the full run.
+     - parked misses during a map victim, with the events above
    * - ``top_gc/gc_victim_after_map_unc``
      - R2-5, GC part. Raised watermarks, a two-slot map cache
        (``CACHE_LIMIT``) and ``DIRTY_WAYS`` = 0. One LPN in three of 3,024
@@ -1463,8 +1501,13 @@ the set-up says otherwise.
        streams wait in mm_alloc for its root, every command must complete,
        and every page must read back. It also passed on the RTL before the
        hold moved to mm_alloc (17 opens in one checkpoint, no hang), so it does
-       not reproduce the hang of ``power_cut_flush`` there.
-     - opens held during a write-back, count printed as ``COVER``
+       not reproduce the hang of ``power_cut_flush`` there. In CI the writes
+       stop at the tenth open (``+event_stop``), and the six rounds run as
+       ``checkpoint_opens_during_writeback_full`` in ``suite=long``. The CI
+       run took 11 opens in 141,000 cycles (10 CPU s), against 1,145,000
+       cycles (81 CPU s).
+     - opens held during a write-back, printed as ``EVENT
+       opens_during_checkpoint`` (need 10)
    * - ``top_gc/image_checkpoints``
      - J4 step 3. ``JOURNAL_HIGH`` = 0, so checkpoints run back to back,
        under light traffic (70% reads, 25% writes, 5% trims over four
