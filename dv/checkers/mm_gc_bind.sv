@@ -20,6 +20,7 @@ bind mm_gc mm_gc_chk u_mm_gc_chk (
     .gc_xlt_req_ready       (gc_xlt_req_ready),
     .gc_xlt_req             (gc_xlt_req),
     .xlt_gc_rsp_valid       (xlt_gc_rsp_valid),
+    .xlt_gc_rsp             (xlt_gc_rsp),
     .gc_gtd_lookup_valid    (gc_gtd_lookup_valid),
     .gc_gtd_lookup_ready    (gc_gtd_lookup_ready),
     .gc_gtd_lookup          (gc_gtd_lookup),

@@ -24,6 +24,7 @@ module mm_gc_chk
     input logic           gc_xlt_req_ready,
     input xlt_req_t       gc_xlt_req,
     input logic           xlt_gc_rsp_valid,
+    input xlt_rsp_t       xlt_gc_rsp,
     input logic           gc_gtd_lookup_valid,
     input logic           gc_gtd_lookup_ready,
     input gc_gtd_lookup_t gc_gtd_lookup,
@@ -295,6 +296,36 @@ module mm_gc_chk
       gc_xlt_req_valid |-> gc_xlt_req.src == REQ_GC &&
       (gc_xlt_req.op == XOP_LOOKUP || (gc_xlt_req.op == XOP_CAS && gc_xlt_req.value == MM_ENTRY_UNC)))
   else report("translation request is neither a GC lookup nor an uncorrectable mark");
+
+  // An uncorrectable mark lands exactly when the entry still held the PPA that GC expected
+  entry_t mark_expected_q[ctx_t][$];
+  bit     mark_outcome_error_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_expected_q.delete();
+      mark_outcome_error_q <= 1'b0;
+    end else begin
+      mark_outcome_error_q <= 1'b0;
+      if (xlt_gc_rsp_valid && xlt_gc_rsp.op == XOP_CAS) begin
+        if (!mark_expected_q.exists(xlt_gc_rsp.ctx) || mark_expected_q[xlt_gc_rsp.ctx].size() == 0) begin
+          mark_outcome_error_q <= 1'b1;
+        end else begin
+          if (xlt_gc_rsp.cas_ok != (xlt_gc_rsp.entry == mark_expected_q[xlt_gc_rsp.ctx][0])) begin
+            mark_outcome_error_q <= 1'b1;
+          end
+          void'(mark_expected_q[xlt_gc_rsp.ctx].pop_front());
+        end
+      end
+      if (xlt_sent && gc_xlt_req.op == XOP_CAS) begin
+        mark_expected_q[gc_xlt_req.ctx].push_back(gc_xlt_req.expected);
+      end
+    end
+  end
+
+  mark_lands_on_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) !mark_outcome_error_q)
+  else report("uncorrectable mark outcome does not match the entry found and the entry expected");
 
   // DRAM READ BUDGET
   logic [COUNT_W-1:0] dram_count_q;

@@ -47,7 +47,8 @@ bind mm_mshr mm_mshr_chk #(
     .unc_wait_valid            (unc_wait_valid),
     .walk_start_miss           (u_waiters.start_miss),
     .stage_insert_miss         (u_waiters.stage_valid_q && !u_waiters.stage_q.park),
-    .stage_miss                (u_waiters.stage_q.miss)
+    .stage_miss                (u_waiters.stage_q.miss),
+    .waiter_replay_req         (u_waiters.replay_req)
 );
 
 bind mm_mshr_flush mm_mshr_flush_chk #(

@@ -54,7 +54,8 @@ module mm_mshr_chk
     input logic           mshr_ckpt_event_ready,
     input journal_event_t mshr_ckpt_event,
     input logic           ckpt_mshr_event_ack,
-    input logic           unc_wait_valid
+    input logic           unc_wait_valid,
+    input xlt_req_t       waiter_replay_req
 );
 
   localparam int unsigned SLOT_W = $clog2(CACHE_SLOTS);
@@ -242,5 +243,41 @@ module mm_mshr_chk
   mark_ack_of_accepted :
   assert property (@(posedge clk) disable iff (!rst_n) ckpt_mshr_event_ack |-> marks_accepted_q > 0 && unc_wait_valid)
   else $error("mark acknowledge with no accepted mark or no waiting fill");
+
+  // WAITER CONTENTS
+  // Each replayed request was inserted and not yet replayed, so no waiter comes back twice or
+  // altered. The count of a request held by no list must be zero.
+  int unsigned waiting_q[xlt_req_t];
+  bit          replay_unknown_q;
+
+  // The table is updated in place, because one request can leave and enter in the same cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q.delete();
+      replay_unknown_q <= 1'b0;
+    end else begin
+      replay_unknown_q <= 1'b0;
+      if (replay_accept) begin
+        if (!waiting_q.exists(waiter_replay_req)) begin
+          replay_unknown_q <= 1'b1;
+        end else if (waiting_q[waiter_replay_req] == 1) begin
+          waiting_q.delete(waiter_replay_req);
+        end else begin
+          waiting_q[waiter_replay_req] = waiting_q[waiter_replay_req] - 1;
+        end
+      end
+      if (xlt_mshr_miss_valid) begin
+        if (waiting_q.exists(xlt_mshr_miss.req)) begin
+          waiting_q[xlt_mshr_miss.req] = waiting_q[xlt_mshr_miss.req] + 1;
+        end else begin
+          waiting_q[xlt_mshr_miss.req] = 1;
+        end
+      end
+    end
+  end
+
+  replay_of_waiting_request :
+  assert property (@(posedge clk) disable iff (!rst_n) !replay_unknown_q)
+  else $error("replayed request was never inserted or was replayed twice");
 
 endmodule

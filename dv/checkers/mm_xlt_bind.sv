@@ -61,5 +61,18 @@ bind mm_xlt mm_xlt_chk #(
     .take_way               (s3_decision_q.modify_way),
     .take_set               (s3_q.set),
     .way_mask               (way_mask_q),
-    .set_mask               (set_mask_q)
+    .set_mask               (set_mask_q),
+    .update_alloc_valid     (s4_update),
+    .update_alloc_chained   (!update_alloc_read),
+    .update_alloc_slot      (update_alloc_slot),
+    .update_tail_slot       (u_update.tail_slot),
+    .update_apply_fire      (u_update.apply_fire),
+    .update_apply_slot      (u_update.apply_slot),
+    .update_apply_req       (u_update.apply_req),
+    .update_apply_old       (u_update.apply_old),
+    .update_apply_new       (u_update.apply_new),
+    .update_apply_cas_ok    (u_update.apply_cas_ok),
+    .update_apply_writes    (u_update.apply_writes),
+    .update_retire_valid    (s4_valid_q && s4_q.kind == XLT_UNPIN_UPDATE),
+    .update_retire_slot     (s4_q.slot)
 );

@@ -67,7 +67,22 @@ module mm_xlt_chk
     input logic      [    MM_CWAY_W-1:0] take_way,
     input logic      [        SET_W-1:0] take_set,
     input logic      [MM_CACHE_WAYS-1:0] way_mask,
-    input logic      [        SET_W-1:0] set_mask
+    input logic      [        SET_W-1:0] set_mask,
+
+    // UPDATE TABLE
+    input logic                         update_alloc_valid,
+    input logic                         update_alloc_chained,  // joins an update of the same entry
+    input logic [MM_XLT_UPDATE_W-1:0]   update_alloc_slot,
+    input logic [MM_XLT_UPDATE_W-1:0]   update_tail_slot,
+    input logic                         update_apply_fire,
+    input logic [MM_XLT_UPDATE_W-1:0]   update_apply_slot,
+    input xlt_req_t                     update_apply_req,
+    input entry_t                       update_apply_old,
+    input entry_t                       update_apply_new,
+    input logic                         update_apply_cas_ok,
+    input logic                         update_apply_writes,
+    input logic                         update_retire_valid,
+    input logic [MM_XLT_UPDATE_W-1:0]   update_retire_slot
 );
 
   default clocking @(posedge clk);
@@ -239,5 +254,85 @@ module mm_xlt_chk
   assert property (xlt_mshr_free_pop && limit_age_q >= 8 |-> way_mask[take_way] &&
                    (take_set & ~set_mask) == '0)
   else $error("miss took way %0d of set %0d outside the cache limit", take_way, take_set);
+
+  // COMPARE-AND-SWAP ARBITRATION
+  // A swap lands only on the value it expects, and a failed swap leaves the entry as it was
+  cas_lands_on_expected :
+  assert property (update_apply_fire && update_apply_req.op == XOP_CAS |->
+                   update_apply_cas_ok == (update_apply_old == update_apply_req.expected))
+  else $error("compare-and-swap outcome does not match the entry it found");
+
+  cas_result :
+  assert property (update_apply_fire && update_apply_req.op == XOP_CAS |->
+                   update_apply_new == (update_apply_cas_ok ? update_apply_req.value :
+                                                              update_apply_old))
+  else $error("compare-and-swap wrote the wrong entry");
+
+  failed_cas_writes_nothing :
+  assert property (update_apply_fire && update_apply_req.op == XOP_CAS && !update_apply_cas_ok |->
+                   !update_apply_writes)
+  else $error("failed compare-and-swap issued a map write");
+
+  host_update_applied :
+  assert property (update_apply_fire && update_apply_req.op != XOP_CAS |->
+                   update_apply_writes && update_apply_new ==
+                   (update_apply_req.op == XOP_TRIM ? MM_ENTRY_UNMAPPED : update_apply_req.value))
+  else $error("write or trim not applied as sent");
+
+  // An update that joins another of the same entry applies after it, on the entry it left, so a
+  // swap sent after a newer write or trim sees that write or trim
+  logic   [MM_XLT_UPDATES-1:0] chained_q;
+  logic   [MM_XLT_UPDATES-1:0] pred_done_q;
+  logic   [MM_XLT_UPDATE_W-1:0] pred_slot_q [MM_XLT_UPDATES];
+  entry_t                      pred_new_q  [MM_XLT_UPDATES];
+  logic   [MM_XLT_UPDATES-1:0] applied_q;
+  entry_t                      applied_new_q [MM_XLT_UPDATES];
+  logic                        chain_error_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chained_q     <= '0;
+      pred_done_q   <= '0;
+      applied_q     <= '0;
+      chain_error_q <= 1'b0;
+    end else begin
+      chain_error_q <= 1'b0;
+      if (update_apply_fire) begin
+        applied_q[update_apply_slot]     <= 1'b1;
+        applied_new_q[update_apply_slot] <= update_apply_new;
+        if (chained_q[update_apply_slot] &&
+            (!pred_done_q[update_apply_slot] || update_apply_old != pred_new_q[update_apply_slot])) begin
+          chain_error_q <= 1'b1;
+        end
+        for (int slot = 0; slot < MM_XLT_UPDATES; slot++) begin
+          if (chained_q[slot] && !pred_done_q[slot] && pred_slot_q[slot] == update_apply_slot) begin
+            pred_done_q[slot] <= 1'b1;
+            pred_new_q[slot]  <= update_apply_new;
+          end
+        end
+      end
+      if (update_retire_valid) begin
+        applied_q[update_retire_slot] <= 1'b0;
+        chained_q[update_retire_slot] <= 1'b0;
+      end
+      if (update_alloc_valid) begin
+        chained_q[update_alloc_slot]   <= update_alloc_chained;
+        applied_q[update_alloc_slot]   <= 1'b0;
+        pred_slot_q[update_alloc_slot] <= update_tail_slot;
+        // The update it joins may already have applied, and possibly in this same cycle
+        if (update_apply_fire && update_apply_slot == update_tail_slot) begin
+          pred_done_q[update_alloc_slot] <= 1'b1;
+          pred_new_q[update_alloc_slot]  <= update_apply_new;
+        end else begin
+          pred_done_q[update_alloc_slot] <= applied_q[update_tail_slot];
+          pred_new_q[update_alloc_slot]  <= applied_new_q[update_tail_slot];
+        end
+      end
+    end
+  end
+
+  update_order_per_entry :
+  assert property (!chain_error_q)
+  else $error("update did not apply on the entry left by the earlier update of the same entry");
 
 endmodule
