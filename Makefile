@@ -10,7 +10,7 @@ JOBS ?= $(shell nproc)
 # Units whose mutant rows run, comma separated
 MUTANT_UNITS := cmd,xlt,mshr,gtd,alloc,blk,sched,csr,gc,ckpt,fail,rebuild
 
-.PHONY: all lint test proof elab model mutants clean
+.PHONY: all lint test proof elab model formal mutants clean
 
 all: lint test elab
 
@@ -63,6 +63,34 @@ model:
 	    || { tail -40 $(BUILD)/model/$$name.log; echo "model $$name failed or timed out"; exit 1; }; \
 	  tail -3 $(BUILD)/model/$$name.log; \
 	done
+
+# FORMAL
+# Each proof passes only if SymbiYosys writes PASS to its status file. A failed, undecided or
+# timed-out proof, or one that leaves no status, fails the target. Every process of a proof is
+# held to FORMAL_CPU_LIMIT CPU seconds.
+FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_CPU_LIMIT := 300
+
+formal:
+	@if [ -z "$(strip $(FORMAL_PROOFS))" ]; then echo "no proofs in dv/formal"; exit 1; fi
+	@mkdir -p $(BUILD)/formal
+	@failed=""; \
+	for proof in $(FORMAL_PROOFS); do \
+	  rm -rf $(BUILD)/formal/$$proof $(BUILD)/formal/$$proof.status; \
+	  ( ulimit -t $(FORMAL_CPU_LIMIT); /usr/bin/time -f '%U %S' -o $(BUILD)/formal/$$proof.cpu \
+	    sby -f -d $(BUILD)/formal/$$proof dv/formal/$$proof.sby ) > $(BUILD)/formal/$$proof.log 2>&1 \
+	    || true; \
+	  status=$$(cut -d' ' -f1 $(BUILD)/formal/$$proof/status 2>/dev/null || true); \
+	  cpu=$$(awk 'END { if (NF == 2) printf "%.0f", $$1 + $$2; else print "unknown" }' \
+	    $(BUILD)/formal/$$proof.cpu 2>/dev/null || echo unknown); \
+	  echo "formal $$proof $${status:-NONE} $$cpu CPU-s"; \
+	  if [ "$$status" != PASS ]; then \
+	    grep -h -e 'summary' -e 'failed' $(BUILD)/formal/$$proof.log | tail -8; \
+	    failed="$$failed $$proof"; \
+	  fi; \
+	done; \
+	if [ -n "$$failed" ]; then echo "formal failed:$$failed"; exit 1; fi
+	@echo "formal clean"
 
 # MUTANTS
 mutants:
