@@ -70,22 +70,24 @@ model:
 # held to FORMAL_CPU_LIMIT CPU seconds.
 FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 FORMAL_CPU_LIMIT := 300
+FORMAL_WORK = $(abspath $(BUILD))/formal
 
 formal:
 	@if [ -z "$(strip $(FORMAL_PROOFS))" ]; then echo "no proofs in dv/formal"; exit 1; fi
-	@mkdir -p $(BUILD)/formal
+	@mkdir -p $(FORMAL_WORK)
 	@failed=""; \
 	for proof in $(FORMAL_PROOFS); do \
-	  rm -rf $(BUILD)/formal/$$proof $(BUILD)/formal/$$proof.status; \
-	  ( ulimit -t $(FORMAL_CPU_LIMIT); /usr/bin/time -f '%U %S' -o $(BUILD)/formal/$$proof.cpu \
-	    sby -f -d $(BUILD)/formal/$$proof dv/formal/$$proof.sby ) > $(BUILD)/formal/$$proof.log 2>&1 \
-	    || true; \
-	  status=$$(cut -d' ' -f1 $(BUILD)/formal/$$proof/status 2>/dev/null || true); \
-	  cpu=$$(awk 'END { if (NF == 2) printf "%.0f", $$1 + $$2; else print "unknown" }' \
-	    $(BUILD)/formal/$$proof.cpu 2>/dev/null || echo unknown); \
+	  rm -rf $(FORMAL_WORK)/$$proof; \
+	  ( cd dv/formal && ulimit -t $(FORMAL_CPU_LIMIT) && \
+	    /usr/bin/time -f '%U %S' -o $(FORMAL_WORK)/$$proof.cpu \
+	    sby -f -d $(FORMAL_WORK)/$$proof $$proof.sby ) > $(FORMAL_WORK)/$$proof.log 2>&1 || true; \
+	  status=$$(cut -d' ' -f1 $(FORMAL_WORK)/$$proof/status 2>/dev/null || true); \
+	  cpu=$$(awk '$$1 ~ /^[0-9.]+$$/ && NF == 2 { total = $$1 + $$2 } \
+	    END { if (total != "") printf "%.0f", total; else print "unknown" }' \
+	    $(FORMAL_WORK)/$$proof.cpu 2>/dev/null || echo unknown); \
 	  echo "formal $$proof $${status:-NONE} $$cpu CPU-s"; \
 	  if [ "$$status" != PASS ]; then \
-	    grep -h -e 'summary' -e 'failed' $(BUILD)/formal/$$proof.log | tail -8; \
+	    grep -h -e 'summary' -e 'rror' $(FORMAL_WORK)/$$proof.log | tail -8 || true; \
 	    failed="$$failed $$proof"; \
 	  fi; \
 	done; \
