@@ -13,7 +13,7 @@ module mm_mshr_waiters_formal
     input logic [ ID_W-1:0] insert_id_in,
     input logic [SET_W-1:0] insert_set_in,
     input logic             insert_any_set_in,
-    input logic             insert_mark_in,   // the tracked request
+    input logic             insert_mark_in,        // the tracked request
     input logic [      3:0] insert_tag_in,
     input logic             unpark_valid_in,
     input logic [SET_W-1:0] unpark_set_in,
@@ -34,35 +34,35 @@ module mm_mshr_waiters_formal
   end
 
   // DUT
-  logic     init_done;
-  logic     insert_fire;
-  xlt_req_t insert_req;
-  logic     miss_replay_valid_q;
-  miss_id_t miss_replay_id_q;
-  logic     miss_replay_ready;
-  logic     miss_replay_done;
-  logic     replay_valid;
-  xlt_req_t replay_req;
-  logic     unpark_fire;
-  logic     kick_fire;
+  logic                 init_done;
+  logic                 insert_fire;
+  xlt_req_t             insert_req;
+  logic                 miss_replay_valid_q;
+  miss_id_t             miss_replay_id_q;
+  logic                 miss_replay_ready;
+  logic                 miss_replay_done;
+  logic                 replay_valid;
+  xlt_req_t             replay_req;
+  logic                 unpark_fire;
+  logic                 kick_fire;
 
   // INPUTS AFTER THE SWEEP
   // Every input is held at zero until the node sweep is done, as mm_xlt waits for init_done. The
   // proof starts from a simulated state, which must not pick up unknown values on the way.
-  logic             live;
-  logic             insert_valid;
-  logic             insert_park;
-  logic [ ID_W-1:0] insert_id;
-  logic [SET_W-1:0] insert_set;
-  logic             insert_any_set;
-  logic             insert_mark;
-  logic [      3:0] insert_tag;
-  logic             unpark_valid;
-  logic [SET_W-1:0] unpark_set;
-  logic             kick_any_set;
-  logic             replay_request;
-  logic [ ID_W-1:0] replay_request_id;
-  logic             replay_ready;
+  logic                 live;
+  logic                 insert_valid;
+  logic                 insert_park;
+  logic     [ ID_W-1:0] insert_id;
+  logic     [SET_W-1:0] insert_set;
+  logic                 insert_any_set;
+  logic                 insert_mark;
+  logic     [      3:0] insert_tag;
+  logic                 unpark_valid;
+  logic     [SET_W-1:0] unpark_set;
+  logic                 kick_any_set;
+  logic                 replay_request;
+  logic     [ ID_W-1:0] replay_request_id;
+  logic                 replay_ready;
 
   assign live              = rst_n && init_done;
   assign insert_valid      = live & insert_valid_in;
@@ -116,7 +116,7 @@ module mm_mshr_waiters_formal
   // A miss is replayed once at a time, GAP cycles or more after its last insertion, and takes no
   // new waiter from its replay request until its replay is done.
   logic [IDS-1:0] closed_q;
-  logic [    1:0] quiet_q       [IDS];
+  logic [    1:0] quiet_q                                              [IDS];
   logic           walking_q;  // miss replay started, done not yet seen
   logic           request_fire;
 
@@ -151,7 +151,7 @@ module mm_mshr_waiters_formal
         walking_q           <= 1'b1;
       end
       if (miss_replay_done) begin
-        walking_q                                <= 1'b0;
+        walking_q                         <= 1'b0;
         closed_q[ID_W'(miss_replay_id_q)] <= 1'b0;
       end
     end

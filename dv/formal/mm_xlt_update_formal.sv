@@ -5,30 +5,30 @@ module mm_xlt_update_formal
     localparam int unsigned CODE_W = 2,
     localparam int unsigned LINE_W = 1,
     localparam int unsigned LANE_W = 3,
+    localparam logic [LANE_W-1:0] TRACK_LANE = 3'd5,  // lane of the tracked entry in its line
     localparam int unsigned OCCUPANCY = 3  // updates held in the table at once
 ) (
     input logic clk,
 
     // FREE INPUTS
-    input logic                       alloc_valid,
-    input xlt_op_e                    alloc_op,
-    input logic     [  CODE_W-1:0]    alloc_value_code,
-    input logic     [  CODE_W-1:0]    alloc_expected_code,
-    input logic     [   LINE_W-1:0]   alloc_line,
-    input logic     [   LANE_W-1:0]   alloc_lane,
-    input logic                       ring_update_valid,
-    input logic     [MM_XLT_UPDATE_W-1:0] ring_update_slot,
-    input logic     [  CODE_W-1:0]    ring_update_code,
-    input logic                       unpin_accept,
-    input logic                       retire_valid,
-    input logic     [MM_XLT_UPDATE_W-1:0] retire_slot,
-    input logic                       blk_xlt_delta_afull,
-    input logic                       xlt_dram_aw_ready,
-    input logic                       xlt_dram_w_ready,
-    input logic                       dram_xlt_b_valid,
-    input logic     [MM_XLT_UPDATE_W-1:0] dram_xlt_b_id,
-    input logic     [   LANE_W-1:0]   track_lane,
-    input logic     [  CODE_W-1:0]    dram_init_code
+    input logic                          alloc_valid,
+    input xlt_op_e                       alloc_op,
+    input logic    [         CODE_W-1:0] alloc_value_code,
+    input logic    [         CODE_W-1:0] alloc_expected_code,
+    input logic    [         LINE_W-1:0] alloc_line,
+    input logic    [         LANE_W-1:0] alloc_lane,
+    input logic                          ring_update_valid,
+    input logic    [MM_XLT_UPDATE_W-1:0] ring_update_slot,
+    input logic    [         CODE_W-1:0] ring_update_code,
+    input logic                          unpin_accept,
+    input logic                          retire_valid,
+    input logic    [MM_XLT_UPDATE_W-1:0] retire_slot,
+    input logic                          blk_xlt_delta_afull,
+    input logic                          xlt_dram_aw_ready,
+    input logic                          xlt_dram_w_ready,
+    input logic                          dram_xlt_b_valid,
+    input logic    [MM_XLT_UPDATE_W-1:0] dram_xlt_b_id,
+    input logic    [         CODE_W-1:0] dram_init_code
 );
 
   localparam int unsigned SLOTS = MM_XLT_UPDATES;
@@ -47,11 +47,11 @@ module mm_xlt_update_formal
     endcase
   endfunction
 
-  xlt_req_t                       alloc_req;
-  logic     [KEY_W-1:0]           alloc_key;
-  entry_t                         ring_update_entry;
-  entry_t                         dram_init;
-  logic     [KEY_W-1:0]           track_key;
+  xlt_req_t             alloc_req;
+  logic     [KEY_W-1:0] alloc_key;
+  entry_t               ring_update_entry;
+  entry_t               dram_init;
+  logic     [KEY_W-1:0] track_key;
 
   always_comb begin
     alloc_req          = '0;
@@ -62,7 +62,7 @@ module mm_xlt_update_formal
   end
 
   assign alloc_key         = KEY_W'({alloc_line, alloc_lane});
-  assign track_key         = KEY_W'({LINE_W'(0), track_lane});
+  assign track_key         = KEY_W'({LINE_W'(0), TRACK_LANE});
   assign ring_update_entry = code_entry(ring_update_code);
   assign dram_init         = code_entry(dram_init_code);
 
@@ -74,24 +74,24 @@ module mm_xlt_update_formal
   end
 
   // DUT
-  logic     [MM_DRAM_ADDR_W-1:0] alloc_addr;
-  logic     [        SLOT_W-1:0] alloc_slot;
-  logic                          alloc_read;
-  logic     [          SLOT_W:0] free_count;
-  logic                          probe_hit;
-  entry_t                        probe_entry;
-  logic                          unpin_valid;
-  logic     [        SLOT_W-1:0] unpin_slot;
-  cslot_t                        unpin_cslot;
-  xlt_rsp_t                      retire_rsp;
-  logic                          xlt_blk_delta_valid;
-  blk_delta_t                    xlt_blk_delta;
-  logic                          xlt_dram_aw_valid;
-  dram_a_t                       xlt_dram_aw;
-  logic                          xlt_dram_w_valid;
-  dram_w_t                       xlt_dram_w;
-  dram_b_t                       dram_xlt_b;
-  version_t                      version_counter;
+  logic       [MM_DRAM_ADDR_W-1:0] alloc_addr;
+  logic       [        SLOT_W-1:0] alloc_slot;
+  logic                            alloc_read;
+  logic       [          SLOT_W:0] free_count;
+  logic                            probe_hit;
+  entry_t                          probe_entry;
+  logic                            unpin_valid;
+  logic       [        SLOT_W-1:0] unpin_slot;
+  cslot_t                          unpin_cslot;
+  xlt_rsp_t                        retire_rsp;
+  logic                            xlt_blk_delta_valid;
+  blk_delta_t                      xlt_blk_delta;
+  logic                            xlt_dram_aw_valid;
+  dram_a_t                         xlt_dram_aw;
+  logic                            xlt_dram_w_valid;
+  dram_w_t                         xlt_dram_w;
+  dram_b_t                         dram_xlt_b;
+  version_t                        version_counter;
 
   // One DRAM line holds eight entries, as in mm_xlt
   assign alloc_addr = MM_DRAM_ADDR_W'(alloc_key >> LANE_W) << 5;
@@ -142,9 +142,9 @@ module mm_xlt_update_formal
   );
 
   // TRACKED ENTRY
-  logic [KEY_W-1:0] key_q;
-  logic [ LANE_W-1:0] lane;
-  logic             alloc_tracked;
+  logic [ KEY_W-1:0] key_q;
+  logic [LANE_W-1:0] lane;
+  logic              alloc_tracked;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -156,25 +156,25 @@ module mm_xlt_update_formal
   assign alloc_tracked = alloc_valid && alloc_key == key_q;
 
   // SLOT BOOKKEEPING OF THE ENVIRONMENT
-  logic [SLOTS-1:0] read_pending_q;
-  logic [SLOTS-1:0] retire_pending_q;
-  logic [SLOTS-1:0] busy_q;
-  logic [SLOTS-1:0] tracked_slot_q;  // slot holds an update of the tracked entry
-  logic [SLOTS-1:0] ack_pending_q;
-  logic [SLOTS-1:0] ack_tracked_q;  // write landed on the tracked entry
+  logic    [SLOTS-1:0] read_pending_q;
+  logic    [SLOTS-1:0] retire_pending_q;
+  logic    [SLOTS-1:0] busy_q;
+  logic    [SLOTS-1:0] tracked_slot_q;  // slot holds an update of the tracked entry
+  logic    [SLOTS-1:0] ack_pending_q;
+  logic    [SLOTS-1:0] ack_tracked_q;  // write landed on the tracked entry
 
   // DRAM WRITE SLAVE
-  logic             aw_held_q;
-  logic             w_held_q;
-  dram_a_t          aw_held;
-  dram_w_t          w_held;
-  logic             aw_seen;
-  logic             w_seen;
-  dram_a_t          aw_now;
-  dram_w_t          w_now;
-  logic             write_lands;
-  logic             write_hits;
-  entry_t           dram_q;
+  logic                aw_held_q;
+  logic                w_held_q;
+  dram_a_t             aw_held;
+  dram_w_t             w_held;
+  logic                aw_seen;
+  logic                w_seen;
+  dram_a_t             aw_now;
+  dram_w_t             w_now;
+  logic                write_lands;
+  logic                write_hits;
+  entry_t              dram_q;
 
   always_ff @(posedge clk) begin
     if (xlt_dram_aw_valid && xlt_dram_aw_ready) begin
@@ -185,10 +185,10 @@ module mm_xlt_update_formal
     end
   end
 
-  assign aw_seen     = aw_held_q || (xlt_dram_aw_valid && xlt_dram_aw_ready);
-  assign w_seen      = w_held_q || (xlt_dram_w_valid && xlt_dram_w_ready);
-  assign aw_now      = aw_held_q ? aw_held : xlt_dram_aw;
-  assign w_now       = w_held_q ? w_held : xlt_dram_w;
+  assign aw_seen = aw_held_q || (xlt_dram_aw_valid && xlt_dram_aw_ready);
+  assign w_seen = w_held_q || (xlt_dram_w_valid && xlt_dram_w_ready);
+  assign aw_now = aw_held_q ? aw_held : xlt_dram_aw;
+  assign w_now = w_held_q ? w_held : xlt_dram_w;
   assign write_lands = aw_seen && w_seen;
   assign write_hits  = write_lands && aw_now.addr == (MM_DRAM_ADDR_W'(key_q >> LANE_W) << 5) &&
       w_now.strb[lane*4+:4] == 4'hF;
@@ -223,12 +223,12 @@ module mm_xlt_update_formal
   end
 
   // Expected outcome of each update of the tracked entry, from the reference
-  entry_t           expected_old_q   [SLOTS];
-  entry_t           expected_new_q   [SLOTS];
-  logic [SLOTS-1:0] expected_cas_q;
-  logic [SLOTS-1:0] expected_ok_q;
-  logic [SLOTS-1:0] expected_write_q;
-  logic [SLOTS-1:0] landed_q;  // its map write reached DRAM
+  entry_t             expected_old_q                          [SLOTS];
+  entry_t             expected_new_q                          [SLOTS];
+  logic   [SLOTS-1:0] expected_cas_q;
+  logic   [SLOTS-1:0] expected_ok_q;
+  logic   [SLOTS-1:0] expected_write_q;
+  logic   [SLOTS-1:0] landed_q;  // its map write reached DRAM
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
