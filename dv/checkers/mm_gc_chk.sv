@@ -298,7 +298,7 @@ module mm_gc_chk
   else report("translation request is neither a GC lookup nor an uncorrectable mark");
 
   // An uncorrectable mark lands exactly when the entry still held the PPA that GC expected
-  entry_t mark_expected_q[ctx_t][$];
+  entry_t mark_expected_q      [ctx_t][$];
   bit     mark_outcome_error_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -308,7 +308,9 @@ module mm_gc_chk
     end else begin
       mark_outcome_error_q <= 1'b0;
       if (xlt_gc_rsp_valid && xlt_gc_rsp.op == XOP_CAS) begin
-        if (!mark_expected_q.exists(xlt_gc_rsp.ctx) || mark_expected_q[xlt_gc_rsp.ctx].size() == 0) begin
+        if (!mark_expected_q.exists(xlt_gc_rsp.ctx)) begin
+          mark_outcome_error_q <= 1'b1;
+        end else if (mark_expected_q[xlt_gc_rsp.ctx].size() == 0) begin
           mark_outcome_error_q <= 1'b1;
         end else begin
           if (xlt_gc_rsp.cas_ok != (xlt_gc_rsp.entry == mark_expected_q[xlt_gc_rsp.ctx][0])) begin

@@ -247,7 +247,7 @@ module mm_mshr_chk
   // WAITER CONTENTS
   // Each replayed request was inserted and not yet replayed, so no waiter comes back twice or
   // altered. The count of a request held by no list must be zero.
-  int unsigned waiting_q[xlt_req_t];
+  int unsigned waiting_q        [xlt_req_t];
   bit          replay_unknown_q;
 
   // The table is updated in place, because one request can leave and enter in the same cycle

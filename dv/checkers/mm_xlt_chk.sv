@@ -70,19 +70,19 @@ module mm_xlt_chk
     input logic      [        SET_W-1:0] set_mask,
 
     // UPDATE TABLE
-    input logic                         update_alloc_valid,
-    input logic                         update_alloc_chained,  // joins an update of the same entry
-    input logic [MM_XLT_UPDATE_W-1:0]   update_alloc_slot,
-    input logic [MM_XLT_UPDATE_W-1:0]   update_tail_slot,
-    input logic                         update_apply_fire,
-    input logic [MM_XLT_UPDATE_W-1:0]   update_apply_slot,
-    input xlt_req_t                     update_apply_req,
-    input entry_t                       update_apply_old,
-    input entry_t                       update_apply_new,
-    input logic                         update_apply_cas_ok,
-    input logic                         update_apply_writes,
-    input logic                         update_retire_valid,
-    input logic [MM_XLT_UPDATE_W-1:0]   update_retire_slot
+    input logic update_alloc_valid,
+    input logic update_alloc_chained,  // joins an update of the same entry
+    input logic [MM_XLT_UPDATE_W-1:0] update_alloc_slot,
+    input logic [MM_XLT_UPDATE_W-1:0] update_tail_slot,
+    input logic update_apply_fire,
+    input logic [MM_XLT_UPDATE_W-1:0] update_apply_slot,
+    input xlt_req_t update_apply_req,
+    input entry_t update_apply_old,
+    input entry_t update_apply_new,
+    input logic update_apply_cas_ok,
+    input logic update_apply_writes,
+    input logic update_retire_valid,
+    input logic [MM_XLT_UPDATE_W-1:0] update_retire_slot
 );
 
   default clocking @(posedge clk);
@@ -281,13 +281,13 @@ module mm_xlt_chk
 
   // An update that joins another of the same entry applies after it, on the entry it left, so a
   // swap sent after a newer write or trim sees that write or trim
-  logic   [MM_XLT_UPDATES-1:0] chained_q;
-  logic   [MM_XLT_UPDATES-1:0] pred_done_q;
-  logic   [MM_XLT_UPDATE_W-1:0] pred_slot_q [MM_XLT_UPDATES];
-  entry_t                      pred_new_q  [MM_XLT_UPDATES];
-  logic   [MM_XLT_UPDATES-1:0] applied_q;
-  entry_t                      applied_new_q [MM_XLT_UPDATES];
-  logic                        chain_error_q;
+  logic   [ MM_XLT_UPDATES-1:0] chained_q;
+  logic   [ MM_XLT_UPDATES-1:0] pred_done_q;
+  logic   [MM_XLT_UPDATE_W-1:0] pred_slot_q   [MM_XLT_UPDATES];
+  entry_t                       pred_new_q    [MM_XLT_UPDATES];
+  logic   [ MM_XLT_UPDATES-1:0] applied_q;
+  entry_t                       applied_new_q [MM_XLT_UPDATES];
+  logic                         chain_error_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
