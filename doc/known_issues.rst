@@ -782,3 +782,22 @@ Weaknesses
        on-chip summary marks. A superblock whose summary page was lost is
        always marked for retirement too, so it stays out of the pool and its
        summary is never needed.
+   * - Depth of the formal proofs
+     - Both proofs of ``make formal`` are bounded (see "Formal proofs" in
+       ``verification.rst``). The update-table proof holds at most three
+       updates in the table at once, and the waiter-list proof uses two miss
+       ids and two sets. Neither k-induction nor ``abc pdr`` closed within the
+       CPU budget, so a fault that needs more cycles or more updates in flight
+       is not covered by them.
+   * - Retry lists in the waiter proof
+     - The waiter-list proof checks that a request on a retry list is not
+       replayed twice, but not that it is replayed, because that depends on
+       later retry events. The tag-state races of mm_xlt that lead to these
+       inserts are covered only by the Verilator tests.
+   * - Swap answers in the allocator bench
+     - The mm_xlt model of the ``alloc`` bench answers a compare-and-swap with
+       a random outcome and always returns the write-buffer value as the entry
+       found, so an answer there can report a failed swap on the expected
+       entry. An assertion in ``mm_alloc_chk`` that the outcome matches the
+       entry found failed 17 of the 45 ``alloc`` tests for this reason and was
+       not kept. The rule is asserted at the apply step in ``mm_xlt_chk``.

@@ -2338,6 +2338,167 @@ no page waiting for it. ``mm_ckpt_writeback_chk`` asserts that a write-back
 request is held until mm_mshr takes it, that no second request comes while one
 runs, and that each done of mm_mshr is passed on in the next cycle.
 
+Formal proofs
+=============
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal``. Each harness
+instantiates one unit of ``rtl/`` unchanged, at the sizes of the package, and
+drives its inputs with free values inside the rules that the specification
+gives for those ports. The properties are immediate assertions on shadow state
+kept by the harness, because Yosys takes no sequences. A proof passes only when
+sby writes ``PASS`` to its status file. A failed, undecided or timed-out proof
+fails the target, and every process of a proof is held to 300 CPU seconds.
+
+Both proofs are bounded, and the depth is set in the sby file and repeated
+below. ``abc pdr`` on the update table had not converged when it was stopped
+after about 80 CPU seconds, and k-induction was not tried. The waiter lists
+hold about 70,000 bits of RAM, too many to bit-blast for ``abc pdr``. Data
+flops that no reset reaches start free.
+
+Update table and compare-and-swap
+---------------------------------
+
+The conditional update is decided in ``mm_xlt_update``, at its apply step,
+from the entry that the line read returned or that the earlier update of the
+same entry left. ``mm_xlt_update_formal`` follows one tracked entry and keeps
+a reference entry that takes each update in the order the updates enter the
+table (rule 5 of the ordering rules). At each admission it records the entry
+the update must find, the entry it must leave, and whether it must write.
+
+The assertions are:
+
+- A map write that lands on the tracked entry comes from an update of that
+  entry that must write, and carries the entry the reference gives it.
+- Each update of the entry answers with the entry the reference found and, for
+  a compare-and-swap, the reference outcome.
+- When an update answers, its write has landed if it must write, and no
+  write of it has landed otherwise.
+- Once no update of the entry is in the table, DRAM holds the reference entry.
+
+A host write or trim admitted before a compare-and-swap therefore makes the
+swap fail, and a swap that fails leaves DRAM unchanged. The swap of mm_alloc
+(write-buffer value to PPA) and the relocation swap (old PPA to new PPA) take
+this path, as do the uncorrectable marks of mm_gc.
+
+The harness constraints are:
+
+- An update enters only while the table has a free slot, as mm_xlt admits it.
+  The harness also holds at most three updates in the table at once.
+- The pipeline accepts only the pin release offered, and retires a slot only
+  after accepting its release.
+- The ring returns each line read once. A read of the tracked entry returns
+  the DRAM word unless a write to it has landed and is not answered yet.
+- DRAM answers each write once, after it has taken both address and data.
+  Write readiness, answers and the valid-count stall are free.
+- Entries take four values, one of them a write-buffer slot with the same
+  value field as a PPA. Keys take 16 values over two DRAM lines, and the
+  tracked entry is the sixth entry of the first line, so that updates of other
+  entries of its line are interleaved with its own.
+
+Waiter lists
+------------
+
+``mm_mshr_waiters_formal`` drives ``mm_mshr_waiters`` with free inserts on miss
+entries and retry lists, retry events and replay back-pressure, and tags one
+inserted request. The proof starts from the state just after the node sweep,
+which ``sim`` reaches in 529 cycles and writes back as the initial state.
+
+The assertions are:
+
+- The tagged request is replayed at most once, only after it was inserted, and
+  unchanged.
+- When a replay of its miss that started after the insertion is done, the
+  tagged request has been replayed.
+
+The harness constraints are:
+
+- Nothing enters before ``init_done``.
+- A miss is replayed once at a time, at least two cycles after its last
+  insertion, and takes no waiter from its replay request until its replay is
+  done. This is the hand-over of mm_xlt and the done sequence of mm_mshr.
+- Inserts use two miss ids and two sets, and any insert can go to the shared
+  retry list.
+
+The tag-state races of mm_xlt (a miss to a page under write-back, an eviction
+that races a new miss) reach these lists as inserts on a miss entry or a retry
+list, which the harness lets arrive in any order. The races themselves are in
+mm_xlt and are not part of the proof. A request on a retry list is checked
+only for duplication, because its replay depends on later retry events.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 28 16 32
+
+   * - Proof
+     - Engine
+     - Depth
+     - CPU seconds (``make formal``)
+   * - ``xlt_update``
+     - smtbmc boolector
+     - 11
+     - 137
+   * - ``mshr_waiters``
+     - smtbmc boolector
+     - 12
+     - 76
+
+Each proof was also run once with a fault planted in a scratch copy of the RTL,
+with the same harness and depth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 38 44
+
+   * - Proof
+     - Planted fault
+     - Result
+   * - ``xlt_update``
+     - An update that joins a finished update of the same entry takes the
+       entry from before it (``tail_final`` from ``old_q``).
+     - Failed at step 10. The entry holds PPA 1 and a trim of it retires. A
+       swap that expects PPA 1 joins the trim in that cycle and lands, and its
+       write reaches DRAM.
+   * - ``xlt_update``
+     - The compare ignores the write-buffer flag.
+     - Failed at step 6. The entry holds write-buffer slot 1, and a swap that
+       expects PPA 1 lands.
+   * - ``mshr_waiters``
+     - A second waiter of a miss drops the list behind it (``next_valid`` of
+       a miss insert tied to 0).
+     - Failed at step 10. Two waiters are inserted on miss 0, and its replay
+       returns one of them and ends, so the tagged request is lost.
+
+Checker assertions
+------------------
+
+The same properties run in Verilator through the bound checkers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Checker
+     - Assertions
+   * - ``mm_xlt_chk``
+     - ``cas_lands_on_expected``, ``cas_result``, ``failed_cas_writes_nothing``,
+       ``host_update_applied`` at the apply step, and
+       ``update_order_per_entry``: an update that joins an earlier update of
+       the same entry applies after it, on the entry it left.
+   * - ``mm_mshr_chk``
+     - ``replay_of_waiting_request``: every replayed request is one that was
+       inserted and not yet replayed.
+   * - ``mm_gc_chk``
+     - ``mark_lands_on_expected``: an uncorrectable mark reports success
+       exactly when the entry found equals the PPA it expected.
+
+We ran the benches that bind these checkers with ``scripts/run_tests.py -j
+1``. The ``xlt_mshr`` and ``xlt_mshr_ref`` benches passed all 66 tests, the
+``gc`` bench its 20 tests, and the ``alloc`` and ``gtd_blk`` benches 72 of 72.
+The ``top`` benches were not run with these checkers.
+
 Targets
 =======
 
