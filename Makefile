@@ -77,10 +77,10 @@ formal:
 	@mkdir -p $(FORMAL_WORK)
 	@failed=""; \
 	for proof in $(FORMAL_PROOFS); do \
-	  rm -rf $(FORMAL_WORK)/$$proof; \
-	  ( cd dv/formal && ulimit -t $(FORMAL_CPU_LIMIT) && \
-	    /usr/bin/time -f '%U %S' -o $(FORMAL_WORK)/$$proof.cpu \
-	    sby -f -d $(FORMAL_WORK)/$$proof $$proof.sby ) > $(FORMAL_WORK)/$$proof.log 2>&1 || true; \
+	  rm -rf $(FORMAL_WORK)/$$proof $(FORMAL_WORK)/$$proof.cpu; \
+	  ( cd dv/formal && ulimit -t $(FORMAL_CPU_LIMIT) && TIMEFORMAT='%3U %3S' && \
+	    { time sby -f -d $(FORMAL_WORK)/$$proof $$proof.sby > $(FORMAL_WORK)/$$proof.log 2>&1 \
+	      || true; } 2> $(FORMAL_WORK)/$$proof.cpu ) || true; \
 	  status=$$(cut -d' ' -f1 $(FORMAL_WORK)/$$proof/status 2>/dev/null || true); \
 	  cpu=$$(awk '$$1 ~ /^[0-9.]+$$/ && NF == 2 { total = $$1 + $$2 } \
 	    END { if (total != "") printf "%.0f", total; else print "unknown" }' \
