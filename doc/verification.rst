@@ -2350,8 +2350,9 @@ sby writes ``PASS`` to its status file. A failed, undecided or timed-out proof
 fails the target, and every process of a proof is held to 300 CPU seconds.
 
 Both proofs are bounded, and the depth is set in the sby file and repeated
-below. ``abc pdr`` on the update table had not converged when it was stopped
-after about 80 CPU seconds, and k-induction was not tried. The waiter lists
+below. On an earlier version of the update-table harness, ``abc pdr`` had not
+converged when it was stopped after about 80 CPU seconds, and k-induction was
+not tried. The waiter lists
 hold about 70,000 bits of RAM, too many to bit-blast for ``abc pdr``. Data
 flops that no reset reaches start free.
 
@@ -2439,11 +2440,11 @@ Results
    * - ``xlt_update``
      - smtbmc boolector
      - 11
-     - 137
+     - 142
    * - ``mshr_waiters``
      - smtbmc boolector
      - 12
-     - 76
+     - 72
 
 Each proof was also run once with a fault planted in a scratch copy of the RTL,
 with the same harness and depth.
