@@ -10,7 +10,7 @@ JOBS ?= $(shell nproc)
 # Units whose mutant rows run, comma separated
 MUTANT_UNITS := cmd,xlt,mshr,gtd,alloc,blk,sched,csr,gc,ckpt,fail,rebuild
 
-.PHONY: all lint test proof elab model mutants clean
+.PHONY: all lint test proof elab model formal mutants clean
 
 all: lint test elab
 
@@ -63,6 +63,36 @@ model:
 	    || { tail -40 $(BUILD)/model/$$name.log; echo "model $$name failed or timed out"; exit 1; }; \
 	  tail -3 $(BUILD)/model/$$name.log; \
 	done
+
+# FORMAL
+# Each proof passes only if SymbiYosys writes PASS to its status file. A failed, undecided or
+# timed-out proof, or one that leaves no status, fails the target. Every process of a proof is
+# held to FORMAL_CPU_LIMIT CPU seconds.
+FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_CPU_LIMIT := 300
+FORMAL_WORK = $(abspath $(BUILD))/formal
+
+formal:
+	@if [ -z "$(strip $(FORMAL_PROOFS))" ]; then echo "no proofs in dv/formal"; exit 1; fi
+	@mkdir -p $(FORMAL_WORK)
+	@failed=""; \
+	for proof in $(FORMAL_PROOFS); do \
+	  rm -rf $(FORMAL_WORK)/$$proof $(FORMAL_WORK)/$$proof.cpu; \
+	  ( cd dv/formal && ulimit -t $(FORMAL_CPU_LIMIT) && TIMEFORMAT='%3U %3S' && \
+	    { time sby -f -d $(FORMAL_WORK)/$$proof $$proof.sby > $(FORMAL_WORK)/$$proof.log 2>&1 \
+	      || true; } 2> $(FORMAL_WORK)/$$proof.cpu ) || true; \
+	  status=$$(cut -d' ' -f1 $(FORMAL_WORK)/$$proof/status 2>/dev/null || true); \
+	  cpu=$$(awk '$$1 ~ /^[0-9.]+$$/ && NF == 2 { total = $$1 + $$2 } \
+	    END { if (total != "") printf "%.0f", total; else print "unknown" }' \
+	    $(FORMAL_WORK)/$$proof.cpu 2>/dev/null || echo unknown); \
+	  echo "formal $$proof $${status:-NONE} $$cpu CPU-s"; \
+	  if [ "$$status" != PASS ]; then \
+	    grep -h -e 'summary' -e 'rror' $(FORMAL_WORK)/$$proof.log | tail -8 || true; \
+	    failed="$$failed $$proof"; \
+	  fi; \
+	done; \
+	if [ -n "$$failed" ]; then echo "formal failed:$$failed"; exit 1; fi
+	@echo "formal clean"
 
 # MUTANTS
 mutants:
