@@ -588,6 +588,32 @@ module tb_top
     settle();
   endtask
 
+  // EVENT COUNTS
+  // A shortened test prints the count of the event it exists for, and fails below the minimum.
+  function automatic void check_event(string name, longint unsigned count,
+                                      longint unsigned minimum);
+    $display("EVENT %s %0d need %0d", name, count, minimum);
+    if (count < minimum) fail($sformatf("%s seen %0d times, fewer than %0d", name, count, minimum));
+  endfunction
+
+  // With +small_cache the map cache is one set of 16 ways, so that +evict_pages=200 pushes every
+  // page out. The full cache hashes pages over 64 sets and needs about 1,500 eviction reads.
+  function automatic int unsigned eviction_reads(int unsigned full_count);
+    int unsigned count;
+    if ($test$plusargs("small_cache")) cache_limit_setting = 32'h0010;
+    if (!$value$plusargs("evict_pages=%d", count)) count = full_count;
+    return count;
+  endfunction
+
+  // Whole-page map loads caused by one read of each listed map page
+  task automatic reload_map_pages(input longint unsigned pages[$], output longint unsigned loads);
+    longint unsigned loads_before;
+    loads_before = u_flash.map_reads;
+    foreach (pages[i]) read(pages[i] * 4096 + 7, 1);
+    settle();
+    loads = u_flash.map_reads - loads_before;
+  endtask
+
   // END-OF-TEST AUDIT
   task automatic audit_body(input bit whole_drive);
     longint unsigned lpns[$];
@@ -914,6 +940,7 @@ module tb_top
   task automatic test_fresh_drive_misses();
     longint unsigned mpn;
     int unsigned rounds;
+    logic [31:0] misses;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 1500;
     start_up();
     for (int unsigned i = 0; i < rounds; i++) begin
@@ -929,25 +956,34 @@ module tb_top
       read(mpn * 4096 + (i % 4000), 1 + i % 8);
     end
     settle();
+    apb_read(REG_STAT_MAP_MISSES, misses);
+    check_event("map_misses", misses, rounds);
+    check_event("written_back_page_loads", u_flash.map_reads, 50);
     audit(0);
   endtask
 
   task automatic test_cache_churn();
     longint unsigned commands;
+    logic [31:0] writebacks;
     if (!$value$plusargs("commands=%d", commands)) commands = 3000;
     dirty_ways_setting = 2;
     start_up();
     random_traffic(commands, 0, LOGICAL_PAGES, 4, 96, 50, 40, 10);
     settle();
+    apb_read(REG_STAT_WRITEBACKS, writebacks);
+    check_event("writebacks", writebacks, 200);
+    check_event("written_back_page_loads", u_flash.map_reads, 10);
     audit(0);
   endtask
 
   task automatic test_coalescing(input bit with_trims);
     longint unsigned loads_before;
     longint unsigned base;
+    int unsigned evict_pages;
     dirty_ways_setting = 0;
+    evict_pages = eviction_reads(1500);
     start_up();
-    push_to_flash(100, 16, 1000, 1500);
+    push_to_flash(100, 16, 1000, evict_pages);
     loads_before = u_flash.map_reads;
     for (int unsigned page = 0; page < 16; page++) begin
       base = (100 + page) * 4096;
@@ -965,7 +1001,7 @@ module tb_top
            u_flash.map_reads - loads_before
            ));
     end
-    if (u_flash.map_reads == loads_before) fail("no map page was loaded from flash");
+    check_event("shared_page_loads", u_flash.map_reads - loads_before, 12);
     audit(0);
   endtask
 
@@ -1106,7 +1142,11 @@ module tb_top
 
   task automatic test_writeback_redirty();
     logic [31:0] writebacks;
+    longint unsigned pages[$];
+    longint unsigned reloads;
+    int unsigned evict_pages;
     dirty_ways_setting = 0;
+    evict_pages = eviction_reads(1500);
     start_up();
     for (int unsigned round = 0; round < 400; round++) begin
       while (u_front.in_flight_count() >= 32) @(posedge clk);
@@ -1115,9 +1155,11 @@ module tb_top
     end
     settle();
     apb_read(REG_STAT_WRITEBACKS, writebacks);
-    $display("COVER write-backs started: %0d", writebacks);
-    if (writebacks == 0) fail("no write-back started");
-    push_to_flash(2000, 0, 1000, 1500);
+    check_event("writebacks", writebacks, 8);
+    push_to_flash(2000, 0, 1000, evict_pages);
+    pages = '{0, 1, 2, 3};
+    reload_map_pages(pages, reloads);
+    check_event("updated_page_reloads", reloads, 1);
     audit(0);
   endtask
 
@@ -1214,6 +1256,7 @@ module tb_top
       $display("MEASURE translation_throughput %0.4f", throughput);
     end
     $display("MEASURE translation_window_cycles %0d", count_last - count_first + 1);
+    check_event("measured_hits", count_seen, 100000);
     if (count_seen != 100000) fail($sformatf("%0d responses counted", count_seen));
     if (throughput < 0.85) fail($sformatf("translation throughput %0.4f below 0.85", throughput));
     audit(0);
@@ -1222,13 +1265,14 @@ module tb_top
   // Mixed traffic over a drive with factory bad blocks: the flash model fails any access to a bad
   // block, so every read, program and erase of them has to reach the spare
   task automatic test_factory_bad_blocks();
+    longint unsigned commands;
+    if (!$value$plusargs("commands=%d", commands)) commands = 2000;
     choose_bad_blocks(4);
     start_up();
-    random_traffic(2000, 0, 200000, 256, 64, 45, 35, 12);
+    random_traffic(commands, 0, 200000, 256, 64, 45, 35, 12);
     settle();
     audit(0);
-    $display("spare block accesses %0d", u_flash.spare_accesses);
-    if (u_flash.spare_accesses == 0) fail("no flash operation reached a spare block");
+    check_event("spare_accesses", u_flash.spare_accesses, 32);
   endtask
 
   // Returns the median hit latency and the peak number of slow misses in flight
@@ -1307,7 +1351,7 @@ module tb_top
       fail($sformatf("median hit latency %0d with misses is above 1.2 x %0d", with_misses, miss_free
            ));
     end
-    if (peak < 200) fail($sformatf("only %0d misses in flight at the peak", peak));
+    check_event("misses_in_flight_peak", peak, 200);
     audit(0);
   endtask
 
@@ -1316,6 +1360,9 @@ module tb_top
     longint unsigned lpn;
     longint unsigned start;
     int unsigned reads_before;
+    // Raised watermarks let a large drive reach the critical one after a few superblocks
+    void'($value$plusargs("free_low=%d", free_low_setting));
+    void'($value$plusargs("free_critical=%d", free_critical_setting));
     start_up();
     lpn   = 0;
     start = cycle;

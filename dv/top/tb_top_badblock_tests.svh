@@ -144,6 +144,7 @@ task automatic test_translation_throughput_2pct();
   $display("MEASURE translation_throughput_badblocks_2pct %0.4f", throughput);
   $display("MEASURE translation_badblock_reads %0d", spare_reads);
   $display("MEASURE translation_window_cycles %0d", count_last - count_first + 1);
+  check_event("measured_hits", count_seen, 100000);
   if (count_seen != 100000) fail($sformatf("%0d responses counted", count_seen));
   if (spare_reads * 50 < 100000) begin
     fail($sformatf("%0d of 100,000 measured reads reached a spare, below 2%%", spare_reads));

@@ -251,8 +251,14 @@ endtask
 task automatic test_program_fail_stream(input int stream, input bit no_spare);
   longint unsigned base;
   longint unsigned index;
+  longint unsigned failed_pages[$];
+  longint unsigned reloads;
+  int unsigned evict_pages;
   if (no_spare) spare_limit_setting = 0;
-  if (stream == STREAM_MAP) dirty_ways_setting = 0;
+  if (stream == STREAM_MAP) begin
+    dirty_ways_setting = 0;
+    evict_pages = eviction_reads(1500);
+  end
   start_up();
   u_flash.add_fault(0, stream, -1, 2 % DIES, 1, ONE_PLANE, 1);
   base = 20000;
@@ -268,7 +274,12 @@ task automatic test_program_fail_stream(input int stream, input bit no_spare);
   end
   if (!no_spare && u_flash.spare_programmed.num() == 0) fail("the failed block never used a spare");
   if (no_spare && u_flash.spare_programmed.num() != 0) fail("a spare was used beyond SPARE_LIMIT 0");
-  if (stream == STREAM_MAP) push_to_flash(2000, 0, 1000, 1500);
+  if (stream == STREAM_MAP) begin
+    push_to_flash(2000, 0, 1000, evict_pages);
+    foreach (u_flash.fault_log[i]) failed_pages = {failed_pages, u_flash.fault_log[i].map_pages};
+    reload_map_pages(failed_pages, reloads);
+    check_event("failed_map_page_reloads", reloads, 1);
+  end
   check_fail_outcome();
   audit(0);
 endtask
@@ -326,12 +337,13 @@ endtask
 
 // Fails at a random rate under mixed traffic
 task automatic test_program_fail_random();
+  longint unsigned commands;
+  if (!$value$plusargs("commands=%d", commands)) commands = 2000;
   start_up();
   u_flash.add_fault(0, STREAM_ANY_CODE, -1, -1, -1, 4'b0000, 12, 30);
-  random_traffic(2000, 0, 200000, 64, 64, 45, 40, 10);
+  random_traffic(commands, 0, 200000, 64, 64, 45, 40, 10);
   settle();
-  $display("COVER %0d random program fails", u_flash.program_fails);
-  if (u_flash.program_fails == 0) fail("no program failed at random");
+  check_event("random_program_fails", u_flash.program_fails, 6);
   check_fail_outcome();
   audit(0);
 endtask
