@@ -782,3 +782,13 @@ Weaknesses
        on-chip summary marks. A superblock whose summary page was lost is
        always marked for retirement too, so it stays out of the pool and its
        summary is never needed.
+   * - Eviction by reads with the whole map cache
+     - ``push_to_flash`` loads other map pages until a page under test leaves
+       the cache. With the whole cache of 1,024 slots the 1,500 loads of
+       ``top/coalescing_full`` and the other ``_full`` lines spread over 64
+       sets of 16 ways, about 23 a set, so by our estimate a page stays cached
+       in about one set in twenty if the replacement is least recently used.
+       ``top/hit_latency`` relies on 1,600 such loads for its misses. The CI
+       lines of the other tests use one set of 16 ways (``+small_cache``)
+       instead, and each test now fails when too few of its pages are loaded
+       again.

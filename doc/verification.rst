@@ -31,11 +31,12 @@ Benches
        tests and the two measured targets.
    * - ``top_small``
      - Same sources at the smallest geometry, where the drive can be filled and
-       read back in full.
+       read back in full. Built by ``make proof`` only.
    * - ``top_wide``
      - Same sources at the largest channel, way, plane and map-cache counts.
    * - ``top_mid``
-     - Same sources in the middle of the parameter ranges.
+     - Same sources in the middle of the parameter ranges. Built by ``make
+       proof`` only.
    * - ``top_default``
      - Same sources at the default parameters, range checks only.
    * - ``top_gc``
@@ -763,6 +764,36 @@ slots. The ``top`` map of 3,475 pages is more than three times the map cache, so
 random traffic evicts and writes back all the time. The ``top_large_map`` map of
 6,950 pages is 6.8 times the map cache.
 
+CI builds four of these geometries: ``top``, ``top_gc``, ``top_wide`` and
+``top_default``. ``scripts/run_tests.py`` builds only the benches that the
+selected suite runs, so ``top_small``, ``top_mid`` and ``top_large_map``, whose
+tests are all in ``suite=long``, are built by ``make proof`` alone. The four
+builds cover the range as follows:
+
+- Channels 4 (``top``, ``top_gc``), 16 (``top_default``) and 32 (``top_wide``).
+- Ways 1 (``top_gc``), 2 (``top``) and 8 (``top_wide``, ``top_default``).
+- Planes 1 (``top_gc``) and 4 (``top``, ``top_wide``, ``top_default``).
+- Map-cache slots 1,024 (``top``, ``top_gc``) and 65,536 (``top_wide``,
+  ``top_default``).
+
+Every parameter is thus simulated at both ends of its range, and the field
+widths that follow from it take their smallest and largest values. The middle
+values of ``top_mid`` (8 channels, 4 ways, 2 planes, 4,096 slots) are not
+simulated at the top level in CI. ``make lint`` and ``make elab`` still process
+the ``top_mid`` and ``top_small`` parameter sets of ``syn/builds.txt``, and the
+``gtd_blk`` tests at ``+geometry=two_planes`` run the block table with two
+planes in CI.
+
+``top_small`` was the bench where the whole drive is filled and read back. Its
+geometry differs from ``top_gc`` only in the superblock count (32 against
+128), so its two tests with a whole-drive check run in ``top_gc`` instead:
+``top_gc/mixed_small`` is the same test, and ``top_gc/fill_drive`` raises
+``FREE_LOW`` to 105 and ``FREE_CRITICAL`` to 104 (``+free_low``,
+``+free_critical``), so that the pool reaches the critical watermark after
+5,040 pages (20 superblocks) rather than after the whole drive. The two took
+84.6 and 25.0 CPU seconds in ``top_gc``, measured with ``run_tests.py``.
+``top_small/smoke`` adds no check that ``top_gc`` lacks.
+
 Flash timing
 ------------
 
@@ -923,21 +954,29 @@ the set-up says otherwise.
    * - ``fresh_drive_misses``
      - Reads and writes spread so that every first access of a map page misses,
        over 1,200 map pages (``+rounds=1200``), then reads of the same pages.
+       ``STAT_MAP_MISSES`` must reach the round count, and at least 50 map
+       loads of written-back pages must come before the audit.
        ``fresh_drive_misses_full`` in ``suite=long`` uses 1,500.
      - miss on a never-written page, miss on a written-back page
    * - ``cache_churn``
-     - 2,000 random writes and reads (``+commands=2000``) over the whole map
+     - 1,600 random writes and reads (``+commands=1600``) over the whole map
        with ``DIRTY_WAYS`` = 2, so write-backs and evictions run all the time.
-       ``cache_churn_full`` in ``suite=long`` runs 3,000.
+       At least 200 write-backs and 10 map loads of written-back pages must
+       come before the audit. ``cache_churn_full`` in ``suite=long`` runs 3,000.
      - write-back started, eviction, miss on an evicted page
    * - ``coalescing``
      - Sixteen map pages get a written LPN and are pushed out of the cache
-       (``DIRTY_WAYS`` = 0, then 1,500 other pages are loaded). Then 24 reads go
-       to each of them back to back. There may be at most one flash load per
-       page.
+       (``DIRTY_WAYS`` = 0, then other pages are loaded). Then 24 reads go to
+       each of them back to back. There may be at most one flash load per
+       page, and at least 12 of the 16 must be loaded. In CI the cache is one
+       set of 16 ways (``+small_cache``) and 200 other pages are loaded
+       (``+evict_pages=200``). ``coalescing_full`` in ``suite=long`` keeps the
+       whole cache and loads 1,500.
      - several waiters on one miss, loads seen
    * - ``trim_loading_page``
-     - Trims and reads across a map page that is still loading.
+     - Trims and reads across a map page that is still loading, with the
+       set-up and the load count of ``coalescing``, and ``trim_loading_page_full``
+       in ``suite=long`` in the same way.
      - trim waiting on a miss
    * - ``reset_midtraffic``
      - Reset during mixed traffic, then a command in the first cycle that the
@@ -972,7 +1011,10 @@ the set-up says otherwise.
      - release held by the fence
    * - ``writeback_redirty``
      - DR-04. Updates to a page during its write-back, more write-backs forced
-       by ``DIRTY_WAYS`` = 0, then eviction and read-back.
+       by ``DIRTY_WAYS`` = 0 (at least 8), then eviction, and a read of each
+       of the four pages, of which at least one must load from flash. CI uses
+       ``+small_cache`` and 200 eviction reads as ``coalescing`` does, and
+       ``writeback_redirty_full`` in ``suite=long`` the whole cache and 1,500.
      - update during write-back
    * - ``oldest_slot_pad``
      - ``PAD_TIMEOUT`` is 65,535. A one-page hot write is sent into an idle
@@ -994,11 +1036,12 @@ the set-up says otherwise.
    * - ``factory_bad_blocks``
      - 32 bad blocks, four in each of superblocks 0 to 7 over different dies
        and planes with up to four in one plane, placed in the bad-block table
-       before the format. Then
-       2,000 mixed commands of 1 to 256 pages over
-       the first 200,000 LPNs and an audit. The flash model fails any read,
-       program or erase of a listed bad block, and of a block past the
-       superblocks that is not the spare the bench expects for it.
+       before the format. Then 1,000 mixed commands of 1 to 256 pages over the
+       first 200,000 LPNs (``+commands=1000``) and an audit. The flash model
+       fails any read, program or erase of a listed bad block, and of a block
+       past the superblocks that is not the spare the bench expects for it. At
+       least 32 flash operations must reach a spare. ``factory_bad_blocks_full``
+       in ``suite=long`` runs 2,000 commands.
      - spare accesses, audit with remapped PPAs
    * - ``bad_table_2pct``
      - A bad-block table of 2% of the blocks (1,311 of 65,536), drawn at random
@@ -1043,15 +1086,18 @@ the set-up says otherwise.
        audit runs. ``+commands`` sets a shorter run.
      - miss, eviction, write-back and reload under mixed traffic
    * - ``top_small/smoke``
-     - Smoke at the smallest geometry.
+     - Smoke at the smallest geometry, in ``suite=long``.
      -
-   * - ``top_small/fill_drive``
+   * - ``top_small/fill_drive``, ``top_gc/fill_drive``
      - Writes until the pool reaches the critical watermark. Later writes wait,
-       pool empty is raised, reads still complete, and the full read-back passes.
+       pool empty is raised, reads still complete, and the full read-back
+       passes. The ``top_small`` line is in ``suite=long``, and the ``top_gc``
+       line raises the watermarks to 105 and 104.
      - pool empty interrupt, write waiting for a superblock
-   * - ``top_small/mixed_random``
+   * - ``top_small/mixed_random``, ``top_gc/mixed_small``
      - 800 mixed commands of 1 to 16 pages, few enough that the drive does not
-       fill, then the full read-back of the drive.
+       fill, then the full read-back of the drive. The ``top_small`` line is in
+       ``suite=long``.
      -
    * - ``top_wide/smoke``
      - Smoke at 32 channels, 8 ways, 4 planes, 64K cache slots.
@@ -1157,7 +1203,11 @@ the set-up says otherwise.
        slots must be programmed again, the block must take the next spare of
        its plane, and ``STAT_PROG_FAILS``, ``STAT_REMAPS``, ``STAT_RETIRED``
        and ``IRQ_STATUS`` bits 3 to 5 must match the model. The map test sets
-       ``DIRTY_WAYS`` to 0 and evicts the pages before the audit.
+       ``DIRTY_WAYS`` to 0 and evicts the pages before the audit, and a read of
+       each map page of the failed plane must then load at least one of them
+       from flash. In CI the map tests use ``+small_cache`` and 200 eviction
+       reads as ``coalescing`` does, and the ``_full`` lines in ``suite=long``
+       keep the whole cache and 1,500.
      - program fail with a spare in each stream
    * - ``program_fail_hot_no_spare``, ``program_fail_cold_no_spare``,
        ``program_fail_map_no_spare``
@@ -1175,8 +1225,10 @@ the set-up says otherwise.
        host-cold stream are outstanding together while reads run.
      - several fails in flight, two planes of one program
    * - ``program_fail_random``
-     - 2,000 mixed commands with 12 program fails injected at a rate of 3% of
-       programs of any stream.
+     - 1,000 mixed commands (``+commands=1000``) with up to 12 program fails
+       injected at a rate of 3% of programs of any stream, of which at least 6
+       must occur. ``program_fail_random_full`` in ``suite=long`` runs 2,000
+       commands.
      - random fails, summary and pad programs
    * - ``program_fail_buffered_reads``
      - Programs take 6,000 cycles more. The first host program (all planes of
@@ -1499,11 +1551,12 @@ the set-up says otherwise.
        erased, which must happen, and the journal and audit checks hold.
      - erase fail of a checkpoint superblock through mm_fail
    * - ``top_mid/smoke``
-     - Smoke at 8 channels, 4 ways, 2 planes, 4K cache slots.
+     - Smoke at 8 channels, 4 ways, 2 planes, 4K cache slots, in
+       ``suite=long``.
      -
    * - ``top_mid/mixed_random``
      - ``mixed_random`` at the middle geometry, shortened to 2,000 commands
-       with ``+commands``.
+       with ``+commands``, in ``suite=long``.
      -
    * - ``top_default/range_default_geometry``
      - DR-10. At the default parameters, a read of LPN 1,874,999,999 completes
@@ -4169,20 +4222,140 @@ was not run again. The other target tests (``top/translation_throughput``, ``top
 test`` at 7,250 CPU seconds and about 3,625 seconds of wall time, against 7,548
 and 3,774 before. That is well above the 6,000 CPU seconds we aimed for.
 
-We left ``top/coalescing``, ``top/trim_loading_page``,
-``top/writeback_redirty``, ``top/program_fail_map`` and
-``top/program_fail_map_no_spare`` at their length, although most of their
-cycles go into 1,500 eviction reads. Those reads must push dirty pages out of
-the whole cache of 1,024 slots in hashed sets of 16 ways, and fewer would leave
-some sets untouched. ``writeback_redirty`` took 121.3 CPU seconds on this
-branch, and its 400 update rounds end before cycle 200,000 of 1,521,064.
 Of the other large tests, ``top_gc/erase_fence_parked_miss``,
 ``top_gc/gc_critical_watermark_misses`` and
 ``top_gc/gc_map_read_uncorrectable`` already stop their traffic once they have
-seen the event they test. ``top_small/fill_drive`` runs until the drive is
-full. ``top/factory_bad_blocks`` keeps its 2,000 commands because, by an
-estimate from its command mix that we did not measure, they write about
-15,700 pages, close to the eight superblocks that hold its bad blocks.
+seen the event they test.
+
+Event counts of the host tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each shortened host test now prints the count of the event it exists for, as
+``EVENT <name> <count> need <minimum>``, and fails when the count is below the
+minimum, so a line cut too short fails instead of passing without its event.
+The minimum lies below the count of the CI run, by about half where the count
+allows, or is the figure the test must reach. Every cut test keeps its old length in ``suite=long`` as
+``<name>_full``.
+
+Five tests spent most of their cycles in 1,500 eviction reads, which must push
+a few pages out of the whole cache of 1,024 slots in 64 hashed sets. Their CI
+lines set ``CACHE_LIMIT`` to one set of 16 ways at the start-up
+(``+small_cache``), where 200 reads (``+evict_pages=200``) push every page out.
+The miss, coalescing, write-back and fail paths under test do not depend on the
+number of sets. ``top/map_read_uncorrectable`` already ran that way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 22 8 9 9
+
+   * - Test
+     - CI length
+     - Event, minimum
+     - Count
+     - Before, CPU s
+     - After, CPU s
+   * - ``coalescing``
+     - ``+small_cache +evict_pages=200``
+     - ``shared_page_loads``, 12
+     - 16
+     - 117.7
+     - 20.5
+   * - ``trim_loading_page``
+     - ``+small_cache +evict_pages=200``
+     - ``shared_page_loads``, 12
+     - 16
+     - 117.6
+     - 23.9
+   * - ``writeback_redirty``
+     - ``+small_cache +evict_pages=200``
+     - ``writebacks``, 8, and ``updated_page_reloads``, 1
+     - 18 and 4
+     - 117.3
+     - 24.1
+   * - ``program_fail_map``
+     - ``+small_cache +evict_pages=200``
+     - ``failed_map_page_reloads``, 1
+     - 1
+     - 109.1
+     - 23.1
+   * - ``program_fail_map_no_spare``
+     - ``+small_cache +evict_pages=200``
+     - ``failed_map_page_reloads``, 1
+     - 1
+     - 116.4
+     - 21.7
+   * - ``cache_churn``
+     - 1,600 commands (was 2,000)
+     - ``writebacks``, 200, and ``written_back_page_loads``, 10
+     - 1,610 and 21
+     - 100.1
+     - 78.4
+   * - ``factory_bad_blocks``
+     - 1,000 commands (was 2,000)
+     - ``spare_accesses``, 32
+     - 1,210
+     - 52.1
+     - 33.8
+   * - ``program_fail_random``
+     - 1,000 commands (was 2,000)
+     - ``random_program_fails``, 6
+     - 12
+     - 46.8
+     - 24.1
+   * - ``fresh_drive_misses``
+     - 1,200 rounds, unchanged
+     - ``map_misses``, 1,200, and ``written_back_page_loads``, 50
+     - 6,684 and 90
+     - 96.9
+     - 93.6
+   * - ``hit_latency``
+     - unchanged
+     - ``misses_in_flight_peak``, 200
+     - 240
+     - 176.7
+     - 169.7
+   * - ``translation_throughput``, ``_badblocks``, ``_badblocks_2pct``
+     - unchanged
+     - ``measured_hits``, 100,000
+     - 100,000
+     - 45.3, 49.4, 46.3
+     - 43.8, 45.5, 50.1
+
+``factory_bad_blocks`` wrote 7,008 pages in CI against 13,653 for the full
+line, so fewer of the eight superblocks that hold bad blocks are programmed,
+while every access of a bad block still fails in the flash model. The counts
+of ``cache_churn`` and ``fresh_drive_misses`` are taken before the audit, whose read-back loads most written-back pages again. The measured
+targets keep the set-up of the requirements. ``translation_throughput`` and
+its two variants spend about 480,000 cycles, almost all in the 100,000
+measured hits, and ``hit_latency`` needs its 1,600 eviction reads for the
+misses of the measured run (see ``known_issues.rst``), so neither was cut.
+``top/mixed_random``, ``reset_midtraffic`` and the short tests keep their
+length.
+
+The "before" figures are those of the run before this change, and the "after"
+figures come from ``run_tests.py -j 1`` on this branch, at a machine load of
+about 20. With them the ``top`` tests of CI take about 970 CPU seconds against
+1,511. The builds and CI tests of ``top``, ``top_wide`` and ``top_default``
+then come to about 2,200 CPU seconds (``top`` built in 775 in the run before and
+in 915 on this branch), against about 3,600 with ``top_mid`` and ``top_small``
+before. That is above the 2,000 we aimed for, and most of what is left is the
+``top`` build and the measured targets.
+
+Clocked logic of tb_top at -Og
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The clocked function of ``tb_top`` (``Vtb_top_tb_top__8.cpp``, 179,126 lines
+in ``top``) comes from the tasks and functions of the flash model inlined at
+every call, not from unrolled loops. Verilating with ``--unroll-count 4`` left
+it at 178,577 lines, and ``no_inline_task`` on ``dram_read``, ``frame_read``
+and ``garbage_line`` is refused (``IMPURE``), because they read package
+variables. Compiled at ``-Og`` instead of ``-O1`` the file took 424 CPU
+seconds, and the bench linked with it ran ``top/translation_throughput`` in
+51.9 CPU seconds against 43.8, which is 18% slower. The file was not timed
+alone at ``-O1`` in this build. With the other files of the bench at about 210
+CPU seconds, as before, it takes 560 to 700 of the 775 to 915, so ``-Og`` would
+save 140 to 280 CPU seconds in the build and cost about 175 in the 970 CPU
+seconds of ``top`` tests. The bench stays at ``-O1``.
 
 Rebuild sequence bench
 ----------------------
