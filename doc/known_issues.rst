@@ -52,6 +52,25 @@ traffic and GC start again.
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing.
 
+The ``_full`` lines below keep the old set-up of four host tests with the whole
+map cache, in ``suite=long``, and fail on the event count that the tests now
+check. The CI lines of the same tests (``+small_cache``) meet it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - First failure seen
+   * - ``coalescing_full``, ``trim_loading_page_full``
+     - ``EVENT shared_page_loads 8 need 12``. After 1,500 eviction reads only
+       8 of the 16 map pages under test had left the cache, so the others
+       were hits and no read waited on their load.
+   * - ``program_fail_map_full``, ``program_fail_map_no_spare_full``
+     - ``EVENT failed_map_page_reloads 0 need 1``. The map page of the failed
+       plane was still cached after 1,500 eviction reads, so the audit did not
+       read its programmed-again copy from flash.
+
 The register and reset tests below are new in this landing. In their first
 run every statistic but one matched the counts of the bench models.
 
@@ -784,11 +803,11 @@ Weaknesses
        summary is never needed.
    * - Eviction by reads with the whole map cache
      - ``push_to_flash`` loads other map pages until a page under test leaves
-       the cache. With the whole cache of 1,024 slots the 1,500 loads of
-       ``top/coalescing_full`` and the other ``_full`` lines spread over 64
-       sets of 16 ways, about 23 a set, so by our estimate a page stays cached
-       in about one set in twenty if the replacement is least recently used.
-       ``top/hit_latency`` relies on 1,600 such loads for its misses. The CI
-       lines of the other tests use one set of 16 ways (``+small_cache``)
-       instead, and each test now fails when too few of its pages are loaded
-       again.
+       the cache. With the whole cache of 1,024 slots in 64 hashed sets, 1,500
+       such loads pushed out only 8 of 16 pages in ``coalescing_full``, 2 of 4
+       in ``writeback_redirty_full`` and not the failed map page of
+       ``program_fail_map_full``. Before the event counts were checked, those
+       tests passed with half or none of their pages loaded again. ``top/hit_latency``
+       relies on 1,600 such loads for its misses and still reached 240 misses
+       in flight. The CI lines of the other tests use one set of 16 ways
+       (``+small_cache``) instead, where 200 loads pushed out every page.

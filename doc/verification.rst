@@ -4242,7 +4242,13 @@ a few pages out of the whole cache of 1,024 slots in 64 hashed sets. Their CI
 lines set ``CACHE_LIMIT`` to one set of 16 ways at the start-up
 (``+small_cache``), where 200 reads (``+evict_pages=200``) push every page out.
 The miss, coalescing, write-back and fail paths under test do not depend on the
-number of sets. ``top/map_read_uncorrectable`` already ran that way.
+number of sets. ``top/map_read_uncorrectable`` already ran that way. With the
+whole cache the 1,500 reads did not push every page out, so the ``_full``
+lines of ``coalescing``, ``trim_loading_page``, ``program_fail_map`` and
+``program_fail_map_no_spare`` fail on their event count (8 of 16 pages loaded
+again, and 0 failed map pages). They are listed in ``known_issues.rst``.
+``writeback_redirty_full`` passed with 14 write-backs and 2 of its 4 pages
+loaded again, in 109.5 CPU seconds.
 
 .. list-table::
    :header-rows: 1
