@@ -79,14 +79,6 @@ function automatic bit event_stop();
   return $test$plusargs("event_stop");
 endfunction
 
-task automatic check_event(input string name, input longint unsigned count,
-                           input longint unsigned need);
-  $display("EVENT %s %0d need %0d", name, count, need);
-  if (count < need) begin
-    fail($sformatf("event %s counted %0d, below its minimum %0d", name, count, need));
-  end
-endtask
-
 // TRAFFIC
 task automatic fill_sequential(input longint unsigned first, input longint unsigned count,
                                input int unsigned chunk, input bit cold = 0);
