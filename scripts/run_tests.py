@@ -25,6 +25,10 @@ VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
     "--x-assign", "unique", "--x-initial", "unique", "-j", "1", "--output-groups", "8",
 ]
+# Lines, branches and cover properties of every test go to its own data file. Toggle coverage is
+# left out, and dv/coverage.vlt turns the line points of the bench sources off.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
+COVERAGE_RUNS = "coverage_runs.txt"
 BUILD_JOBS = 2
 # A fast file made mostly of coroutines this long holds a test program, which gcc takes minutes to
 # optimise and which runs only between clock edges. It is compiled with the slow files instead.
@@ -189,12 +193,12 @@ def test_program_objects(object_dir, prefix):
     return objects
 
 
-def build(bench, build_dir):
+def build(bench, build_dir, coverage=True):
     top = (DV / bench / "top.txt").read_text().strip()
     object_dir = build_dir / bench
     object_dir.mkdir(parents=True, exist_ok=True)
-    command = ["verilator", *VERILATOR_FLAGS, "-f", f"dv/{bench}/bench.f",
-               "--top-module", top, "-Mdir", str(object_dir)]
+    command = ["verilator", *VERILATOR_FLAGS, *(COVERAGE_FLAGS if coverage else []),
+               "-f", f"dv/{bench}/bench.f", "--top-module", top, "-Mdir", str(object_dir)]
     log = build_dir / f"{bench}.build.log"
     log.write_text("")
     environment = dict(os.environ)
@@ -222,10 +226,17 @@ def build(bench, build_dir):
     return ok, object_dir / f"V{top}", log, seconds, skipped
 
 
+def coverage_file(build_dir, name):
+    return build_dir / f"{name}.dat"
+
+
 def run(test, binary, build_dir):
     name = f"{test['bench']}/{test['name']}"
     seed = zlib.crc32(name.encode()) % 1000000 + 1
-    command = [str(binary), *test["plusargs"], *RUN_FLAGS, f"+verilator+seed+{seed}"]
+    data = coverage_file(build_dir, name)
+    data.unlink(missing_ok=True)
+    command = [str(binary), *test["plusargs"], *RUN_FLAGS, f"+verilator+seed+{seed}",
+               f"+verilator+coverage+file+{data}"]
     log = build_dir / test["bench"] / f"{test['name']}.log"
     log.write_text(" ".join(command) + "\n")
     status, expired, seconds = execute(command, log, test["timeout"])
@@ -275,8 +286,9 @@ class Pool:
     the tail of the run.
     """
 
-    def __init__(self, slots, build_dir, tests, build_cost, test_cost):
+    def __init__(self, slots, build_dir, tests, build_cost, test_cost, coverage=True):
         self.slots = slots
+        self.coverage = coverage
         self.cost_log = build_dir / "costs.txt"
         self.logged = read_costs(self.cost_log)
         self.build_dir = build_dir
@@ -322,7 +334,7 @@ class Pool:
 
     def finish(self, kind, item):
         if kind == "build":
-            ok, binary, log, seconds, skipped = build(item, self.build_dir)
+            ok, binary, log, seconds, skipped = build(item, self.build_dir, self.coverage)
             with self.condition:
                 self.cpu["build"] += seconds
                 if not skipped:
@@ -372,6 +384,8 @@ def main():
                         help="suite to run: ci (default), long (release proofs) or all")
     parser.add_argument("--update-costs", action="store_true",
                         help="write the measured CPU seconds into dv/costs.txt")
+    parser.add_argument("--no-coverage", action="store_true",
+                        help="build without coverage instrumentation, to measure its cost")
     parser.add_argument("--plan", action="store_true",
                         help="print the CPU seconds and wall time that dv/costs.txt predicts, "
                         "and run nothing")
@@ -413,13 +427,24 @@ def main():
               f"{plan(max(1, args.jobs), tests, build_cost, test_cost):.0f} s on "
               f"{max(1, args.jobs)} jobs")
         return 0
-    pool = Pool(max(1, args.jobs), build_dir, tests, build_cost, test_cost)
+    # A run that is stopped leaves no list, so that make coverage does not merge older data.
+    (build_dir / COVERAGE_RUNS).unlink(missing_ok=True)
+    pool = Pool(max(1, args.jobs), build_dir, tests, build_cost, test_cost,
+                not args.no_coverage)
     signal.signal(signal.SIGTERM, stop_jobs)
     signal.signal(signal.SIGINT, stop_jobs)
     pool.run()
     results = pool.results
     if args.update_costs:
         write_costs(pool.measured)
+
+    # COVERAGE RUN LIST
+    # make coverage merges the data files of the tests listed here, which ran in this call.
+    ran = sorted(name for name, _, _, log in results if log is not None)
+    (build_dir / COVERAGE_RUNS).write_text(
+        f"coverage {'off' if args.no_coverage else 'on'}\n" +
+        "".join(f"{name} {coverage_file(build_dir, name).relative_to(build_dir)}\n"
+                for name in ran))
 
     # SUMMARY
     passed = failed = known_failed = 0
