@@ -10,7 +10,7 @@ JOBS ?= $(shell nproc)
 # Units whose mutant rows run, comma separated
 MUTANT_UNITS := cmd,xlt,mshr,gtd,alloc,blk,sched,csr,gc,ckpt,fail,rebuild
 
-.PHONY: all lint test proof elab model mutants clean
+.PHONY: all lint test proof elab model coverage mutants clean
 
 all: lint test elab
 
@@ -32,6 +32,11 @@ lint:
 # TEST
 test:
 	python3 scripts/run_tests.py --build $(BUILD)/test -j $(JOBS) $(TESTARGS)
+
+# COVERAGE
+# Merges the data files that the tests of the last make test wrote, and builds nothing.
+coverage:
+	python3 scripts/coverage.py --build $(BUILD)/test
 
 # Release proofs run for hours and stay out of CI.
 proof:
