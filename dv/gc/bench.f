@@ -16,5 +16,7 @@ dv/checkers/mm_gc_move_chk.sv
 dv/checkers/mm_gc_lane_chk.sv
 dv/checkers/mm_gc_scan_chk.sv
 dv/checkers/mm_gc_bind.sv
+dv/checkers/mm_gc_cover.sv
+dv/checkers/mm_gc_cover_bind.sv
 dv/gc/tb_gc_harness.sv
 dv/gc/tb_gc.sv

@@ -30,6 +30,8 @@ dv/checkers/mm_blk_erase_chk.sv
 dv/checkers/mm_blk_bind.sv
 dv/checkers/mm_fail_chk.sv
 dv/checkers/mm_fail_bind.sv
+dv/checkers/mm_fail_cover.sv
+dv/checkers/mm_fail_cover_bind.sv
 +incdir+dv/gtd_blk
 dv/gtd_blk/tb_gtd_blk_dram.sv
 dv/gtd_blk/tb_gtd_blk_harness.sv

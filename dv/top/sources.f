@@ -39,12 +39,20 @@ dv/checkers/mm_csr_bind.sv
 dv/checkers/mm_gtd_fence_chk.sv
 dv/checkers/mm_gtd_bind.sv
 dv/checkers/mm_mshr_bind.sv
+dv/checkers/mm_mshr_cover.sv
+dv/checkers/mm_mshr_cover_bind.sv
 dv/checkers/mm_sched_bind.sv
 dv/checkers/mm_xlt_bind.sv
+dv/checkers/mm_xlt_cover.sv
+dv/checkers/mm_xlt_cover_bind.sv
 dv/checkers/mm_fail_bind.sv
+dv/checkers/mm_fail_cover.sv
+dv/checkers/mm_fail_cover_bind.sv
 dv/checkers/mm_ckpt_bind.sv
 dv/checkers/mm_top_chk.sv
 dv/checkers/mm_top_bind.sv
+dv/checkers/mm_top_cover.sv
+dv/checkers/mm_top_cover_bind.sv
 dv/checkers/mm_stream_chk.sv
 dv/checkers/mm_stream_bind.sv
 dv/top/tb_top_pkg.sv
@@ -60,6 +68,8 @@ dv/checkers/mm_gc_move_chk.sv
 dv/checkers/mm_gc_lane_chk.sv
 dv/checkers/mm_gc_scan_chk.sv
 dv/checkers/mm_gc_bind.sv
+dv/checkers/mm_gc_cover.sv
+dv/checkers/mm_gc_cover_bind.sv
 dv/checkers/mm_rebuild_jread_chk.sv
 dv/checkers/mm_rebuild_journal_chk.sv
 dv/checkers/mm_rebuild_token_chk.sv

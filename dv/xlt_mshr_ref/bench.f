@@ -13,10 +13,14 @@ dv/checkers/mm_burst_fill_chk.sv
 dv/checkers/mm_common_bind.sv
 dv/checkers/mm_xlt_chk.sv
 dv/checkers/mm_xlt_bind.sv
+dv/checkers/mm_xlt_cover.sv
+dv/checkers/mm_xlt_cover_bind.sv
 dv/checkers/mm_mshr_chk.sv
 dv/checkers/mm_mshr_flush_chk.sv
 dv/checkers/mm_mshr_queue_chk.sv
 dv/checkers/mm_mshr_bind.sv
+dv/checkers/mm_mshr_cover.sv
+dv/checkers/mm_mshr_cover_bind.sv
 +incdir+dv/xlt_mshr_ref
 dv/xlt_mshr_ref/xref_dram.sv
 dv/xlt_mshr_ref/xref_harness.sv

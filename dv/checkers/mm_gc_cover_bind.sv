@@ -1,0 +1,28 @@
+// Attaches the cover points of mm_gc.
+bind mm_gc mm_gc_cover u_mm_gc_cover (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .cfg                      (cfg),
+    .blk_gc_free_count        (blk_gc_free_count),
+    .blk_gc_victim_valid      (blk_gc_victim_valid),
+    .blk_gc_victim            (blk_gc_victim),
+    .blk_gc_zero_valid        (blk_gc_zero_valid),
+    .blk_gc_release_valid     (blk_gc_release_valid),
+    .gc_blk_release_ready     (gc_blk_release_ready),
+    .gc_sched_read_valid      (gc_sched_read_valid),
+    .gc_sched_read_ready      (gc_sched_read_ready),
+    .gc_sched_read            (gc_sched_read),
+    .sched_gc_read_done_valid (sched_gc_read_done_valid),
+    .sched_gc_read_done       (sched_gc_read_done),
+    .gc_sched_erase_valid     (gc_sched_erase_valid),
+    .gc_sched_erase_ready     (gc_sched_erase_ready),
+    .sched_gc_erase_done_valid(sched_gc_erase_done_valid),
+    .sched_gc_erase_done      (sched_gc_erase_done),
+    .gc_alloc_page_valid      (gc_alloc_page_valid),
+    .gc_alloc_page_ready      (gc_alloc_page_ready),
+    .gc_alloc_page            (gc_alloc_page),
+    .gc_alloc_map_hold        (gc_alloc_map_hold),
+    .gc_gtd_lost_valid        (gc_gtd_lost_valid),
+    .gc_gtd_lost_ready        (gc_gtd_lost_ready),
+    .gc_csr_stat              (gc_csr_stat)
+);

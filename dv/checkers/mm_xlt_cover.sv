@@ -1,0 +1,56 @@
+// Cover points of the translation pipeline.
+module mm_xlt_cover
+  import mm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                 cmd_xlt_req_valid,
+    input logic                 xlt_cmd_rsp_valid,
+    input xlt_rsp_t             xlt_cmd_rsp,
+    input logic                 xlt_gc_rsp_valid,
+    input xlt_rsp_t             xlt_gc_rsp,
+    input logic                 xlt_mshr_miss_valid,
+    input xlt_miss_t            xlt_mshr_miss,
+    input logic                 xlt_mshr_wb_valid,
+    input logic                 xlt_mshr_unpark_valid,
+    input logic [MM_MISS_W:0]   mshr_xlt_free_count,
+    input logic                 alloc_xlt_release_valid,
+    input logic                 alloc_xlt_release_ready
+);
+
+  // MISSES
+  c_miss_take: cover property (@(posedge clk) disable iff (!rst_n)
+    xlt_mshr_miss_valid && xlt_mshr_miss.kind == MISS_TAKE);
+  c_miss_coalesce: cover property (@(posedge clk) disable iff (!rst_n)
+    xlt_mshr_miss_valid && xlt_mshr_miss.kind == MISS_COALESCE);
+  c_miss_park: cover property (@(posedge clk) disable iff (!rst_n)
+    xlt_mshr_miss_valid && xlt_mshr_miss.kind == MISS_PARK);
+  c_miss_trim: cover property (@(posedge clk) disable iff (!rst_n)
+    xlt_mshr_miss_valid && xlt_mshr_miss.kind != MISS_PARK && xlt_mshr_miss.req.op == XOP_TRIM);
+  c_unpark: cover property (@(posedge clk) disable iff (!rst_n) xlt_mshr_unpark_valid);
+  c_miss_ids_used_up: cover property (@(posedge clk) disable iff (!rst_n)
+    cmd_xlt_req_valid && mshr_xlt_free_count == '0);
+
+  // WRITE-BACK AND RELEASE
+  c_writeback_start: cover property (@(posedge clk) disable iff (!rst_n) xlt_mshr_wb_valid);
+  c_release_held: cover property (@(posedge clk) disable iff (!rst_n)
+    alloc_xlt_release_valid && !alloc_xlt_release_ready);
+
+  // HOST LOOKUPS
+  c_lookup_unmapped: cover property (@(posedge clk) disable iff (!rst_n)
+    xlt_cmd_rsp_valid && xlt_cmd_rsp.op == XOP_LOOKUP && xlt_cmd_rsp.entry == MM_ENTRY_UNMAPPED);
+  c_lookup_buffered: cover property (@(posedge clk) disable iff (!rst_n)
+    xlt_cmd_rsp_valid && xlt_cmd_rsp.op == XOP_LOOKUP && xlt_cmd_rsp.entry.wb);
+  c_lookup_flash: cover property (@(posedge clk) disable iff (!rst_n)
+    xlt_cmd_rsp_valid && xlt_cmd_rsp.op == XOP_LOOKUP && mm_entry_is_ppa(xlt_cmd_rsp.entry));
+  c_lookup_uncorrectable: cover property (@(posedge clk) disable iff (!rst_n)
+    xlt_cmd_rsp_valid && xlt_cmd_rsp.op == XOP_LOOKUP && xlt_cmd_rsp.entry == MM_ENTRY_UNC);
+
+  // RELOCATION SWAPS
+  c_gc_swap_done: cover property (@(posedge clk) disable iff (!rst_n)
+    xlt_gc_rsp_valid && xlt_gc_rsp.op == XOP_CAS && xlt_gc_rsp.cas_ok);
+  c_gc_swap_lost: cover property (@(posedge clk) disable iff (!rst_n)
+    xlt_gc_rsp_valid && xlt_gc_rsp.op == XOP_CAS && !xlt_gc_rsp.cas_ok);
+
+endmodule
