@@ -38,18 +38,28 @@ def unit_of_files():
 
 # EXCLUSIONS
 def read_exclusions():
-    """Lines of file, line range and reason. A range is N, N-M or * for the whole file."""
+    """Lines of file | place | reason. The place is N, N-M, * for the whole file, or a text that
+    exactly one line of the file contains."""
     rules = []
     for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
-        fields = line.split(maxsplit=2)
-        if not fields or fields[0].startswith("#"):
+        if not line.strip() or line.startswith("#"):
             continue
-        match = re.fullmatch(r"(\d+)(?:-(\d+))?|\*", fields[1]) if len(fields) == 3 else None
-        if not match:
-            raise ValueError(f"{EXCLUSIONS.name} line {number} needs a file, a line range and a reason")
-        first = int(match.group(1)) if match.group(1) else 0
-        last = int(match.group(2) or match.group(1) or 10 ** 9)
-        rules.append({"file": fields[0], "first": first, "last": last, "reason": fields[2],
+        fields = [field.strip() for field in line.split("|")]
+        if len(fields) != 3 or not all(fields):
+            raise ValueError(f"{EXCLUSIONS.name} line {number} needs a file, a place and a reason")
+        file, place, reason = fields
+        match = re.fullmatch(r"(\d+)(?:-(\d+))?|\*", place)
+        if match:
+            first = int(match.group(1)) if match.group(1) else 0
+            last = int(match.group(2) or match.group(1) or 10 ** 9)
+        else:
+            source = (ROOT / file).read_text().splitlines() if (ROOT / file).exists() else []
+            found = [index for index, text in enumerate(source, 1) if place in text]
+            if len(found) != 1:
+                raise ValueError(f"{EXCLUSIONS.name} line {number}: the text is on {len(found)} "
+                                 f"lines of {file}, where it must be on one")
+            first = last = found[0]
+        rules.append({"file": file, "first": first, "last": last, "reason": reason,
                       "used": False, "line": number})
     return rules
 
