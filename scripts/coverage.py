@@ -163,7 +163,9 @@ def main():
         kind, file, arm = point.get("t"), point.get("f", ""), point.get("o", "")
         if kind in ("user", "covergroup"):
             if file.startswith("dv/"):
-                name = point.get("page", "").split("/", 1)[-1] + "." + (arm or point.get("bin", ""))
+                # Verilator names a parameterised copy of a module <module>__<parameters>
+                module = point.get("page", "").split("/", 1)[-1].split("__", 1)[0]
+                name = f"{module}.{arm or point.get('bin', '')}"
                 covers[name] += point["count"]
             continue
         if not file.startswith("rtl/"):

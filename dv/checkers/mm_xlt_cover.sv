@@ -8,6 +8,8 @@ module mm_xlt_cover
     input logic                 cmd_xlt_req_valid,
     input logic                 xlt_cmd_rsp_valid,
     input xlt_rsp_t             xlt_cmd_rsp,
+    input logic                 xlt_alloc_rsp_valid,
+    input xlt_rsp_t             xlt_alloc_rsp,
     input logic                 xlt_gc_rsp_valid,
     input xlt_rsp_t             xlt_gc_rsp,
     input logic                 xlt_mshr_miss_valid,
@@ -47,10 +49,14 @@ module mm_xlt_cover
   c_lookup_uncorrectable: cover property (@(posedge clk) disable iff (!rst_n)
     xlt_cmd_rsp_valid && xlt_cmd_rsp.op == XOP_LOOKUP && xlt_cmd_rsp.entry == MM_ENTRY_UNC);
 
-  // RELOCATION SWAPS
-  c_gc_swap_done: cover property (@(posedge clk) disable iff (!rst_n)
+  // SWAPS
+  // At mm_top the swaps of relocated slots come through the mm_alloc port, and the GC port only
+  // carries the uncorrectable mark of a failed GC read.
+  c_alloc_swap_lost: cover property (@(posedge clk) disable iff (!rst_n)
+    xlt_alloc_rsp_valid && xlt_alloc_rsp.op == XOP_CAS && !xlt_alloc_rsp.cas_ok);
+  c_gc_port_swap_done: cover property (@(posedge clk) disable iff (!rst_n)
     xlt_gc_rsp_valid && xlt_gc_rsp.op == XOP_CAS && xlt_gc_rsp.cas_ok);
-  c_gc_swap_lost: cover property (@(posedge clk) disable iff (!rst_n)
+  c_gc_port_swap_lost: cover property (@(posedge clk) disable iff (!rst_n)
     xlt_gc_rsp_valid && xlt_gc_rsp.op == XOP_CAS && !xlt_gc_rsp.cas_ok);
 
 endmodule

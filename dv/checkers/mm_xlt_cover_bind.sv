@@ -5,6 +5,8 @@ bind mm_xlt mm_xlt_cover u_mm_xlt_cover (
     .cmd_xlt_req_valid      (cmd_xlt_req_valid),
     .xlt_cmd_rsp_valid      (xlt_cmd_rsp_valid),
     .xlt_cmd_rsp            (xlt_cmd_rsp),
+    .xlt_alloc_rsp_valid    (xlt_alloc_rsp_valid),
+    .xlt_alloc_rsp          (xlt_alloc_rsp),
     .xlt_gc_rsp_valid       (xlt_gc_rsp_valid),
     .xlt_gc_rsp             (xlt_gc_rsp),
     .xlt_mshr_miss_valid    (xlt_mshr_miss_valid),
