@@ -182,6 +182,17 @@ Missed targets and unmeasured figures
        180,000 lines, about 880 CPU seconds at ``-O1`` in the ``top`` build,
        which Verilator does not split) and the verilation of each mutant
        copy.
+   * - Coverage of a whole ``make test`` (``make coverage``)
+     - Not measured. ``make coverage`` was run on the 52 tests of ``xlt_mshr``
+       and ``gc`` and, in a build folder of its own, on four ``top_gc`` tests
+       (see "Coverage" in ``verification.rst``). Whether the whole run reaches
+       90% of the lines and branches is not known, and neither is which cover
+       points it leaves unhit.
+   * - CI cost of the coverage build
+     - Estimated, not measured as a whole run. The ratios measured on three
+       benches put the instrumented builds and tests about 70 CPU-minutes
+       above the same run without coverage, most of it in the top-level
+       tests, which run about 56% longer.
    * - Timing at 425 MHz (``make synth``)
      - ``make synth`` runs ``repair_design`` on the mapped netlist (no setup
        repair, wire-load models) before it times it. One full-size run was
@@ -782,3 +793,28 @@ Weaknesses
        on-chip summary marks. A superblock whose summary page was lost is
        always marked for retirement too, so it stays out of the pool and its
        summary is never needed.
+   * - Code without coverage points
+     - Verilator places no point in a package function or on a continuous
+       assignment without ``?:``, so the functions of ``mm_pkg`` and the
+       plain assignments of every unit are in neither coverage figure.
+   * - Tests that leave no coverage data
+     - A test stopped by ``$fatal``, by the error limit, by a crash or by a
+       time-out writes no data file, and ``make coverage`` then fails for the
+       whole run, also when the test is a known failure. The known failures
+       of ``top_gc`` end with ``TEST FAILED`` and ``$finish`` and do write
+       their data.
+   * - Run list of ``make coverage``
+     - Every call of ``run_tests.py`` rewrites ``coverage_runs.txt`` in its
+       build folder, and ``make proof`` and the baselines of ``make mutants``
+       use the folder of ``make test``. ``make coverage`` must therefore run
+       after ``make test`` and before those targets, as the CI order does.
+   * - Counts of cover properties
+     - A cover property counts every cycle its condition holds, so a level
+       condition (``c_map_hold``, ``c_read_at_critical``, ``c_take_waiting``,
+       ``c_release_held``, ``c_miss_ids_used_up``) counts cycles and not
+       events. ``c_release_held`` is hit by any release that mm_xlt does not
+       take at once, not only by one that waits for its fence. The points of
+       the test plan about the bench, and those not visible at the ports of
+       the units (an update during a write-back, several program fails in
+       flight, a superblock opened and filled while a checkpoint runs), are
+       not cover properties and stay as counts that the tests print.

@@ -2338,6 +2338,194 @@ no page waiting for it. ``mm_ckpt_writeback_chk`` asserts that a write-back
 request is held until mm_mshr takes it, that no second request comes while one
 runs, and that each done of mm_mshr is passed on in the next cycle.
 
+Coverage
+========
+
+Code coverage and the cover points are taken from the tests of ``make test``,
+with no second build or run. ``scripts/run_tests.py`` builds every bench with
+``--coverage-line`` and ``--coverage-user``, and toggle coverage is left out.
+``dv/coverage.vlt`` turns off the line points of the bench sources, so only
+the RTL and the cover properties of the checkers are instrumented. Every test
+writes its own data file, ``<bench>/<test>.dat`` in the build folder, and
+``run_tests.py`` lists the tests of its last call in ``coverage_runs.txt``
+there. ``make coverage`` merges the data files of that list with
+``verilator_coverage``, keeps the points that lie in ``rtl/``, applies the
+exclusions and prints the figures. It builds and runs nothing.
+
+Counting
+--------
+
+A point is counted once for its place in the source (file, line, column, type
+and arm), so every instance of a module and every bench that builds it adds to
+the same point. Verilator only instruments the code that a bench elaborates, so
+a generate branch that no bench geometry builds has no point and needs no
+exclusion. The two figures are defined as follows:
+
+- A line is a source line named in the line set of a line or branch point. It
+  is hit when some point that names it was hit in some test.
+- A branch is one arm of a decision. These are the ``if`` and ``else`` points
+  of a one-line ``if`` and the ``cond_then`` and ``cond_else`` points of a
+  ``?:`` (type branch), and the ``if``, ``elsif``, ``else`` and ``case`` points
+  of a decision whose arms span several lines (type line). An ``if`` without an
+  ``else`` still has an ``else`` point, and it counts. Block points, which
+  stand for straight-line statements, count for lines only.
+
+Verilator places no point in a package function, so the functions of
+``mm_pkg`` are counted in neither figure.
+
+``make coverage`` fails in any of these cases:
+
+- below 90% of the lines or 90% of the branches of the RTL, overall
+- no ``coverage_runs.txt``, a last run built with ``--no-coverage``, or a run
+  with no test
+- a test of the list without its data file. A test stopped by ``$fatal``, a
+  crash or a time-out writes none.
+- a line of a data file or of the merged file that cannot be parsed, a point
+  of an unknown type, or no point at all
+- an exclusion whose line range matches no point of a file that was built
+- in a run of every CI test, an RTL file with no point and no exclusion
+
+Exclusions
+----------
+
+``dv/coverage_exclusions.txt`` holds every exclusion, one a line, as three
+fields separated by ``|``: the file, the place and the reason. The place is a
+line range (``N``, ``N-M`` or ``*`` for the whole file) or a text that exactly
+one line of the file must contain, which keeps the entry in place when lines
+move. The points whose first line lies in the place are left out of both
+figures, and so are its lines. Honest reasons are code that only feeds
+assertions, a default arm that cannot be reached by construction, and a file
+without points. Code that no test reaches is a coverage hole and stays in the
+figure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Exclusion
+     - Reason
+   * - ``mm_pkg.sv``
+     - Types, constants and functions, where Verilator places no point.
+   * - ``mm_csr.sv``
+     - Instances and plain continuous assignments, where Verilator places no
+       point.
+   * - Default arms of the state machines of ``mm_gc`` (pick), ``mm_gc_mark``
+       and ``mm_gc_token``
+     - Each state is reset and every arm assigns a state of its enum. The
+       enums of the first two leave encodings unused, and the four states of
+       ``mm_gc_token`` use every encoding of its two bits.
+
+Reading the report
+------------------
+
+The first line names the benches whose tests were merged and says when they
+are only part of the CI tests, as after ``run_tests.py --bench``. The figures
+are then taken over the RTL that those benches build, and the units that none
+of them builds read ``not built``. A table follows with the lines and branches
+hit per unit (the files of ``rtl/mm_<unit>.f``, the common blocks of
+``rtl/mm_common.f`` and ``mm_top.sv``) and overall. Then every cover property
+of ``dv/checkers`` is listed with its hits, summed over instances and tests, or
+as ``not built`` when no bench of the run binds its checker, and the points
+never hit are named. The merged data is kept in ``coverage.dat`` of the build
+folder, and ``verilator_coverage --annotate <folder> build/test/coverage.dat``
+writes the sources with the count of every point.
+
+Cover points
+------------
+
+The cover points of the test plan (the last column of the first table under
+Tests) that can be seen at the ports of ``mm_top``, at the ports of its units
+or between them are cover properties in their own checkers. Each is bound like
+the unit checkers and listed in the same bench files. The points about the bench itself, such as
+overlapping commands on one LPN, figures printed as ``MEASURE`` or checks of
+the audit, stay as counts that the tests print.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Checker
+     - Cover properties
+   * - ``mm_top_cover``
+     - Read from the write buffer, read of zeros, release, a command done with
+       each of the six statuses, flush done, flush at the critical watermark,
+       each failed flash status (program, erase, uncorrectable, erased), a
+       rise of ``irq``, pool empty, uncorrectable host and map reads, a DRAM
+       error response, a superblock take that waits or is held by a
+       checkpoint, a checkpoint superblock granted, a checkpoint done, a
+       record waiting on a full journal, a failed image unit, a reset with
+       commands open, and the start and end of a rebuild.
+   * - ``mm_xlt_cover``
+     - Miss taken, coalesced, parked and unparked, a trim that waits on a
+       miss, no miss entry left, write-back started, a release held, host
+       lookups of unmapped, buffered, flash and uncorrectable entries, a swap
+       of mm_alloc lost, and swaps on the GC port done and lost. At ``mm_top``
+       the relocation swaps come through the mm_alloc port, and the GC port
+       carries only the uncorrectable mark of a failed GC read.
+   * - ``mm_mshr_cover``
+     - Directory answers of a page never written, lost and in flash, map load
+       sent and failed, an uncorrectable fill, replay, write-back sent and
+       done, a write-back at the journal reserve, and the start and end of a
+       checkpoint flush.
+   * - ``mm_gc_cover``
+     - Data, map and wear-leveling victims, a victim without summary, an
+       empty victim, a released checkpoint superblock, one-slot and
+       whole-page reads, a failed read, a read at the critical watermark,
+       relocated data slots and map pages, the map hold, a lost swap, a lost
+       map page, erase, erase fail, wear swap and the map reserve taken.
+   * - ``mm_fail_cover``
+     - Program fail, on two planes and with no switch page left, answers with
+       a spare and with a plane skipped, erase fail, remaps written, covered
+       and refused, retire, a lost summary, a remap while some plane has no
+       spare left, and the factory spares and retired superblocks that a
+       format hands over.
+
+Cost
+----
+
+We measured the cost with ``run_tests.py -j 1`` on the shared machine, with
+the compiler cache turned off (``CCACHE_DISABLE=1``) so that every build was
+cold. The same benches were built and run once with ``--no-coverage`` and once
+with the instrumentation, each in its own build folder, at a load of 10 to 21.
+The four ``top_gc`` tests (``checkpoint_flush_storm``, ``gc_erase_fail``,
+``gc_host_overwrite_during_copy`` and ``journal_register_clamps``) were then
+run again from both binaries by hand, in turn at a load of 10 to 12, and those
+runs give their test figures. The figures are CPU seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Bench
+     - Build without
+     - Build with
+     - Tests without
+     - Tests with
+   * - ``xlt_mshr`` (32 tests)
+     - 47.4
+     - 64.7
+     - 87.3
+     - 95.8
+   * - ``gc`` (20 tests)
+     - 92.4
+     - 109.5
+     - 56.4
+     - 66.8
+   * - ``top_gc`` (4 tests)
+     - 393.7
+     - 484.5
+     - 51.1
+     - 79.8
+
+A build costs 19% to 37% more. The unit tests run 10% to 18% longer, and the
+``top_gc`` tests 56% longer. A unit bench spends most of its time in its
+models, while a top-level test spends it in the RTL, where every block and arm
+now increments its counter. Taken over the estimates of ``dv/costs.txt`` for a
+whole ``make test`` (5,401 CPU seconds of top-level tests, 734 of unit tests
+and 4,241 of builds), these ratios add about 4,200 CPU seconds, or 70
+CPU-minutes, to CI. That figure is an estimate from three benches and has not
+been measured as a whole run.
+
 Targets
 =======
 
