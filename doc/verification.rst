@@ -2430,6 +2430,111 @@ never hit are named. The merged data is kept in ``coverage.dat`` of the build
 folder, and ``verilator_coverage --annotate <folder> build/test/coverage.dat``
 writes the sources with the count of every point.
 
+Measured figures
+----------------
+
+No whole ``make test`` has been run with coverage. We ran the 52 tests of
+``xlt_mshr`` and ``gc`` with ``run_tests.py --bench xlt_mshr --bench gc`` and
+then ``make coverage``. We also ran four ``top_gc`` tests
+(``checkpoint_flush_storm``, ``gc_erase_fail``,
+``gc_host_overwrite_during_copy`` and ``journal_register_clamps``) in a build
+folder of their own and merged them with ``scripts/coverage.py --build
+<folder>``. Every test passed. The figures are lines and branches hit, in
+percent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Unit
+     - ``xlt_mshr`` and ``gc``, lines
+     - branches
+     - four ``top_gc`` tests, lines
+     - branches
+   * - mm_cmd
+     - not built
+     -
+     - 97.2
+     - 96.5
+   * - mm_xlt
+     - 98.9
+     - 97.7
+     - 96.6
+     - 96.2
+   * - mm_mshr
+     - 99.5
+     - 99.5
+     - 88.4
+     - 88.8
+   * - mm_gtd
+     - not built
+     -
+     - 93.3
+     - 93.5
+   * - mm_alloc
+     - not built
+     -
+     - 93.4
+     - 91.2
+   * - mm_blk
+     - not built
+     -
+     - 85.8
+     - 80.1
+   * - mm_gc
+     - 98.8
+     - 96.9
+     - 81.9
+     - 75.2
+   * - mm_sched
+     - not built
+     -
+     - 98.6
+     - 98.0
+   * - mm_fail
+     - not built
+     -
+     - 89.0
+     - 86.7
+   * - mm_ckpt
+     - not built
+     -
+     - 85.7
+     - 77.3
+   * - mm_rebuild
+     - not built
+     -
+     - 44.3
+     - 36.8
+   * - mm_csr
+     - not built
+     -
+     - 90.7
+     - 85.3
+   * - common blocks
+     - 100.0
+     - 100.0
+     - 100.0
+     - 99.0
+   * - mm_top
+     - not built
+     -
+     - 100.0
+     - 100.0
+   * - Overall
+     - 99.0 (1,653 of 1,669)
+     - 97.9 (855 of 873)
+     - 80.7 (6,881 of 8,527)
+     - 75.5 (3,230 of 4,278)
+
+The first run passes the gate over the RTL it builds. The four ``top_gc``
+tests alone fail it, as expected for so few tests, and mm_rebuild is low
+because none of them runs a rebuild. Of the cover properties, the unit benches
+left ``mm_gc_cover.c_checkpoint_release`` and ``mm_mshr_cover.c_page_lost``
+unhit, because neither bench models a checkpoint release or a lost map page.
+The four ``top_gc`` tests left 53 of their 92 cover points unhit, mostly the
+fault, error-status and rebuild points that other tests of the plan drive.
+
 Cover points
 ------------
 
@@ -2525,6 +2630,24 @@ whole ``make test`` (5,401 CPU seconds of top-level tests, 734 of unit tests
 and 4,241 of builds), these ratios add about 4,200 CPU seconds, or 70
 CPU-minutes, to CI. That figure is an estimate from three benches and has not
 been measured as a whole run.
+
+Almost all of the cost of the top-level tests comes from the line and branch
+counters. A ``top_gc`` build with ``--coverage-user`` alone took 408 CPU
+seconds (with the compiler cache on), and the four tests ran 50.2 CPU seconds
+from it against 47.5 from the build without coverage, run in turn at a load of
+8 to 10. The cost could be cut in these ways:
+
+- Build the top-level benches with ``--coverage-user`` only, and take the line
+  and branch figures from the unit benches, which build every unit. From the
+  ratios above this would add about 950 CPU seconds (16 CPU-minutes) in place
+  of 4,200. ``mm_top.sv`` itself and the end-to-end paths between units would
+  then have no line or branch figure.
+- Keep the line points in ``top_gc`` alone, which holds the GC, fault and
+  journal tests, and build the other top-level benches with cover properties
+  only.
+- Leave the geometry benches (``top_small``, ``top_wide``, ``top_mid`` and
+  ``top_default``), whose RTL the ``top`` and ``top_gc`` builds also reach,
+  out of the line points.
 
 Targets
 =======
