@@ -2533,7 +2533,7 @@ because none of them runs a rebuild. Of the cover properties, the unit benches
 left ``mm_gc_cover.c_checkpoint_release`` and ``mm_mshr_cover.c_page_lost``
 unhit, because neither bench models a checkpoint release or a lost map page.
 The four ``top_gc`` tests left 53 of their 92 cover points unhit, mostly the
-fault, error-status and rebuild points that other tests of the plan drive.
+fault, error-status and rebuild points, which these four tests do not aim at.
 
 Cover points
 ------------
