@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import filecmp
 import hashlib
+import importlib.util
 import os
 import pathlib
 import re
@@ -10,6 +12,7 @@ import signal
 import subprocess
 import sys
 import tempfile
+import threading
 import time
 
 import run_tests
@@ -24,6 +27,8 @@ COPIED = ["rtl", "dv", "scripts", "syn", "include"]
 MAX_WAIVED = 2
 RUN_TIMEOUT = 3600
 PROOF_TIMEOUT = 900
+# A mutant run ends at the first $error, which already decides the verdict
+MUTANT_ERROR_LIMIT = "+verilator+error+limit+1"
 # A test entry <tool>:<script> names a proof that the mutated copy equals the original
 PROOF_TOOLS = ("yosys", "sby")
 
@@ -323,14 +328,116 @@ def run_proof(folder, tool, script):
     return "proved"
 
 
-def run_test(folder, test):
+# MUTANT BUILDS
+# Benches with a copy built without DFG, and the lock that the first such build holds
+NO_DFG_BUILT = set()
+NO_DFG_LOCKS = {}
+LOCK = threading.Lock()
+# run_tests modules of the copies, whose jobs are stopped with the run
+RUNNERS = []
+
+
+def load_runner(folder):
+    """The run_tests module of a copy, so that its paths lead into the copy."""
+    spec = importlib.util.spec_from_file_location(f"run_tests_{folder.name}",
+                                                  folder / "scripts" / "run_tests.py")
+    runner = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(runner)
+    with LOCK:
+        RUNNERS.append(runner)
+    return runner
+
+
+def same_headers(object_dir, reference_dir):
+    headers = sorted(object_dir.glob("*.h"))
+    return bool(headers) and all((reference_dir / header.name).is_file() and
+                                 filecmp.cmp(header, reference_dir / header.name, shallow=False)
+                                 for header in headers)
+
+
+def build_mutant(runner, bench, build_dir, reference_dir):
+    """Build a copy through run_tests.build, and return whether it was built without DFG.
+
+    Every object file of a bench depends on its precompiled header, which declares the DFG
+    temporaries. A fault that changes their number would recompile the whole bench, so such a
+    copy is verilated again with -fno-dfg and compiled without optimisation. The first copy of
+    a bench built that way fills the cache for the others.
+    """
+    execute = runner.execute
+    held = []
+    rebuilt = []
+
+    def front_end(command, log, timeout, environment=None):
+        if command[0] == "make" and rebuilt:
+            # Such a copy compiles most of its bench, and its test runs only until the first error
+            command = command[:-1] + ["OPT_FAST=-O0"] + command[-1:]
+        status, expired, seconds = execute(command, log, timeout, environment)
+        if command[0] != "verilator" or status or expired:
+            return status, expired, seconds
+        if same_headers(pathlib.Path(command[command.index("-Mdir") + 1]), reference_dir):
+            return status, expired, seconds
+        with LOCK:
+            lock = NO_DFG_LOCKS.setdefault(bench, threading.Lock())
+        lock.acquire()
+        if bench in NO_DFG_BUILT:
+            lock.release()
+        else:
+            held.append(lock)
+        # Coverage counters are dropped as well, since no mutant reads them
+        command = [word for word in command if not word.startswith("--coverage")] + ["-fno-dfg"]
+        rebuilt.append(command)
+        status, expired, more = execute(command, log, timeout, environment)
+        return status, expired, seconds + more
+
+    runner.execute = front_end
+    ok = False
+    try:
+        ok, binary, _, seconds, _ = runner.build(bench, build_dir)
+    finally:
+        runner.execute = execute
+        if held:
+            if ok:
+                NO_DFG_BUILT.add(bench)
+            held[0].release()
+    return ok, binary, seconds, bool(rebuilt)
+
+
+def run_mutant(folder, test, build):
+    """Build the bench of a copy and run its test, giving the verdict and the CPU seconds."""
+    bench, name = test.split("/", 1)
+    runner = load_runner(folder)
+    if not (runner.DV / bench / "tests.txt").is_file():
+        return "no test", 0.0, False
+    entries = [entry for entry in runner.parse_tests(bench)
+               if entry["name"] == name and entry["suite"] == "ci"]
+    if not entries:
+        return "no test", 0.0, False
+    build_dir = folder / "build"
+    build_dir.mkdir(parents=True, exist_ok=True)
+    try:
+        ok, binary, seconds, no_dfg = build_mutant(runner, bench, build_dir, build / bench)
+    except OSError:
+        ok, seconds, no_dfg = False, 0.0, False
+    if not ok:
+        return "no build", seconds, no_dfg
+    runner.RUN_FLAGS = [flag for flag in runner.RUN_FLAGS
+                        if not flag.startswith("+verilator+error+limit+")] + [MUTANT_ERROR_LIMIT]
+    passed, reason, _, test_seconds = runner.run(entries[0], binary, build_dir)
+    seconds += test_seconds
+    if passed:
+        return "survived", seconds, no_dfg
+    if test in runner.parse_known_failures():
+        return "known failure", seconds, no_dfg
+    return ("time-out" if reason.startswith("timeout") else "killed"), seconds, no_dfg
+
+
+def run_test(folder, test, build):
     proof = proof_of(test)
     if proof:
-        return run_proof(folder, *proof)
+        return run_proof(folder, *proof), None, False
     if "/" not in test:
-        return "no test"
-    output = call_run_tests(folder, [test], folder / "build", 1)
-    return "time-out" if output is None else verdict_in(output, test)
+        return "no test", None, False
+    return run_mutant(folder, test, build)
 
 
 def prune(folder, test):
@@ -343,21 +450,21 @@ def prune(folder, test):
             path.unlink()
 
 
-def run_row(row):
+def run_row(row, build):
     folder = WORK / row["id"]
     make_copy(folder)
     path = folder / row["file"]
     lines = path.read_text().splitlines(keepends=True) if path.exists() else []
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return row, "line gone"
+        return row, "line gone", None, False
     line = lines[number - 1]
     lines[number - 1] = line[:len(line) - len(line.lstrip())] + row["new"] + "\n"
     path.write_text("".join(lines))
-    verdict = run_test(folder, row["test"])
+    verdict, seconds, no_dfg = run_test(folder, row["test"], build)
     if not proof_of(row["test"]):
         prune(folder, row["test"])
-    return row, verdict
+    return row, verdict, seconds, no_dfg
 
 
 def run_baselines(tests, build, jobs):
@@ -376,6 +483,18 @@ def run_baselines(tests, build, jobs):
 def cost_of(row, costs):
     bench = row["test"].split("/", 1)[0]
     return costs.get(bench, 0) + costs.get(row["test"], 0)
+
+
+def stop_runs(signal_number, frame):
+    """Stop the builds and tests of every copy, which run in process groups of their own."""
+    with LOCK:
+        groups = [group for runner in RUNNERS for group in list(runner.ACTIVE)]
+    for group in groups:
+        try:
+            os.killpg(group, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + signal_number)
 
 
 def run(units, mutant_id, jobs, build):
@@ -403,16 +522,22 @@ def run(units, mutant_id, jobs, build):
     # The longest rows start first, and the lines are still printed in table order.
     costs = run_tests.read_costs()
     counts = dict.fromkeys(["killed", "proved", "waived", "survived", "other"], 0)
+    signal.signal(signal.SIGTERM, stop_runs)
+    signal.signal(signal.SIGINT, stop_runs)
+    total = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {row["id"]: pool.submit(run_row, row)
+        futures = {row["id"]: pool.submit(run_row, row, build)
                    for row in sorted(selected, key=lambda row: -cost_of(row, costs))}
-        for row, verdict in (futures[row["id"]].result() for row in selected):
+        for row, verdict, seconds, no_dfg in (futures[row["id"]].result() for row in selected):
             if baseline.get(row["test"], "survived") != "survived" and \
                     verdict in ("killed", "survived"):
                 verdict = "baseline fails"
             note = "  [" + row["note"] + "]" if row in waived else ""
-            print(f"{row['id']}  {verdict:<14} {row['test']}  {row['file']}:{row['line']}{note}",
-                  flush=True)
+            cost = "" if seconds is None else f"  {seconds:.0f} s"
+            cost += " without DFG" if no_dfg else ""
+            total += seconds or 0.0
+            print(f"{row['id']}  {verdict:<14} {row['test']}  {row['file']}:{row['line']}"
+                  f"{cost}{note}", flush=True)
             if verdict in ("killed", "proved"):
                 counts[verdict] += 1
             elif row in waived:
@@ -426,6 +551,7 @@ def run(units, mutant_id, jobs, build):
         print(f"error: {len(waived)} waived rows, at most {MAX_WAIVED} are allowed")
     print(", ".join(f"{count} {name}" for name, count in counts.items()) +
           f" of {len(selected)} rows")
+    print(f"CPU {total:.0f} s in the builds and tests of the mutated copies")
     return 1 if counts["survived"] or counts["other"] or too_many else 0
 
 
