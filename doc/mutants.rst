@@ -93,7 +93,8 @@ Table columns
      - ``<bench>/<test>`` that must catch the fault, or ``<tool>:<script>``
        for a proof that the fault changes no output (see "Proved rows"). The
        draw names the first test of the unit's own bench, and the entry can
-       be changed by hand to a stronger test.
+       be changed by hand to a stronger test, or to a cheaper CI test that
+       also kills the row. Such a change is given in the note.
    * - ``note``
      - The draw seed, how the row was placed by hand, or ``waived: <reason>``
 
@@ -104,8 +105,11 @@ Verdicts
 tree, so that a test which already fails cannot count as a kill. Then it copies
 ``rtl/``, ``dv/``, ``scripts/``, ``syn/`` and ``include/`` into
 ``build/mutants/<id>/``, checks that the line still reads as ``old``, writes
-``new`` in its place and runs the test there through ``scripts/run_tests.py``,
-or runs the proof of the row on that copy.
+``new`` in its place, builds the bench there with the ``scripts/run_tests.py``
+of the copy and runs the test, or runs the proof of the row on that copy. The
+test of a mutant runs with ``+verilator+error+limit+1``, so it stops at the
+first ``$error`` of the bench or of a checker. Any ``$error`` already fails a
+test, so the limit changes no verdict.
 
 .. list-table::
    :header-rows: 1
@@ -267,8 +271,13 @@ were drawn on.
        and then moved to the read of the retired bits before it reached the
        table. The first placing is back as M58 (see "Grown bad block rows").
 
-M01 and M20 keep their units and ``gtd_blk/directed_small``, which runs both
-formats and a directory of two lines at the small geometry. The rows M51 to
+M01 and M20 keep their units. Both were killed by ``gtd_blk/directed_small``,
+which runs both formats and a directory of two lines at the small geometry,
+and both now name ``common_blocks/blocks_default``, whose burst fill harnesses
+drive mm_burst_fill alone against a model. That bench builds from a small
+fraction of the sources of gtd_blk. The bound checker kills both there. M01
+fails ``done_after_all_responses`` and M20 fails ``last_closes_each_burst`` of
+``mm_burst_fill_chk``. The rows M51 to
 M55 and M56 to M57 were numbered M50 upwards on their own branches and took
 their present numbers when they were merged.
 
@@ -395,11 +404,32 @@ folder of ``make test`` (``--build``, ``build/test`` by default), where Verilato
 finds each bench already built from the same sources and skips it, so after
 ``make test`` they only run their tests. Every mutated copy builds its bench in
 its own folder, and the object files are deleted after the run while the logs
-stay under ``build/mutants/<id>/build/``. The copies compile through the ccache
-of the tree they were copied from (``build/ccache``), so a mutant recompiles
-only the generated files that its line changes. The rows start in the order of
-their cost in ``dv/costs.txt``, the longest first, and are printed in table
-order.
+stay under ``build/mutants/<id>/build/``. The rows start in the order of their
+cost in ``dv/costs.txt``, the longest first, and are printed in table order.
+Each line ends with the CPU seconds of the build and test of its copy, and the
+run ends with their total.
+
+Mutant builds
+=============
+
+A copy is verilated with the flags of ``make test`` and compiles through the
+ccache of the tree it was copied from (``build/ccache``). Verilator flattens a
+bench into one root class, and every generated file includes the precompiled
+header of the bench. Most faults leave every header as ``make test``
+generated it, so only the files that hold the changed logic and the output
+groups that include them are compiled again. The rest comes from the cache of
+``make test``.
+
+A fault that adds or removes a DFG temporary changes the root header, and with
+it every object file of the bench. When a generated header differs from the
+one in the build folder of ``make test``, the copy is verilated again with
+``-fno-dfg`` and without coverage counters, and its fast files are compiled at
+``-O0``. DFG only rewrites the generated code, so the copy holds the same
+logic. The first copy of a bench built this way compiles the whole bench, and
+later copies of that bench wait for it and take their unchanged files from the
+cache. These rows are marked ``without DFG`` in the output. In the present
+table they are M12, M16, M24, M26, M28, M40, M45 and M58, and only gtd_blk has
+two of them.
 
 A proof can also be run by hand from a folder that holds the links ``gold``
 (the working tree) and ``gate`` (a mutated copy), for example ``yosys -c
