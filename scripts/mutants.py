@@ -29,6 +29,9 @@ RUN_TIMEOUT = 3600
 PROOF_TIMEOUT = 900
 # A mutant run ends at the first $error, which already decides the verdict
 MUTANT_ERROR_LIMIT = "+verilator+error+limit+1"
+# Cycle limits of mutant runs, about eight times the passing length of the test. The bench
+# default of fail/keep_format is 3,000,000 cycles, and the test passes in under 13,000.
+MUTANT_WATCHDOGS = {"fail/keep_format": 100000}
 # A test entry <tool>:<script> names a proof that the mutated copy equals the original
 PROOF_TOOLS = ("yosys", "sby")
 
@@ -422,7 +425,11 @@ def run_mutant(folder, test, build):
         return "no build", seconds, no_dfg
     runner.RUN_FLAGS = [flag for flag in runner.RUN_FLAGS
                         if not flag.startswith("+verilator+error+limit+")] + [MUTANT_ERROR_LIMIT]
-    passed, reason, _, test_seconds = runner.run(entries[0], binary, build_dir)
+    entry = dict(entries[0])
+    if test in MUTANT_WATCHDOGS:
+        plusargs = [word for word in entry["plusargs"] if not word.startswith("+watchdog=")]
+        entry["plusargs"] = plusargs + [f"+watchdog={MUTANT_WATCHDOGS[test]}"]
+    passed, reason, _, test_seconds = runner.run(entry, binary, build_dir)
     seconds += test_seconds
     if passed:
         return "survived", seconds, no_dfg
