@@ -358,6 +358,23 @@ def same_headers(object_dir, reference_dir):
                                  for header in headers)
 
 
+def changed_objects(object_dir, reference_dir):
+    """Fast objects whose source or included files differ from those of make test."""
+    classes = next(object_dir.glob("*_classes.mk")).read_text()
+    fast = re.search(r"^VM_CLASSES_FAST \+= \\\n((?:  \S+ \\\n)*)", classes, re.M)
+    objects = []
+    for name in (part.strip() for part in fast.group(1).split("\\")) if fast else []:
+        source = object_dir / f"{name}.cpp"
+        if not name or not source.is_file():
+            continue
+        parts = [source] + [object_dir / include for include in re.findall(
+            r'^#include "(\S+\.cpp)"', source.read_text(errors="replace"), re.M)]
+        if not all((reference_dir / part.name).is_file() and
+                   filecmp.cmp(part, reference_dir / part.name, shallow=False) for part in parts):
+            objects.append(f"{name}.o")
+    return objects
+
+
 def build_mutant(runner, bench, build_dir, reference_dir):
     """Build a copy through run_tests.build, and return whether it was built without DFG.
 
@@ -374,6 +391,16 @@ def build_mutant(runner, bench, build_dir, reference_dir):
         if command[0] == "make" and rebuilt:
             # Such a copy compiles most of its bench, and its test runs only until the first error
             command = command[:-1] + ["OPT_FAST=-O0"] + command[-1:]
+        elif command[0] == "make":
+            # The changed objects miss the cache anyway, so they are compiled like the slow ones
+            object_dir = pathlib.Path(command[command.index("-C") + 1])
+            prefix = command[command.index("-f") + 1].removesuffix(".mk")
+            objects = " ".join(changed_objects(object_dir, reference_dir))
+            if objects:
+                command = command[:-1] + [
+                    f"--eval={objects}: override OPT_FAST = $(OPT_SLOW)",
+                    f"--eval={objects}: override VK_PCH_I_FAST = $(VK_PCH_I_SLOW)",
+                    f"--eval={objects}: {prefix}__pch.h.slow.gch"] + command[-1:]
         status, expired, seconds = execute(command, log, timeout, environment)
         if command[0] != "verilator" or status or expired:
             return status, expired, seconds
