@@ -418,7 +418,9 @@ bench into one root class, and every generated file includes the precompiled
 header of the bench. Most faults leave every header as ``make test``
 generated it, so only the files that hold the changed logic and the output
 groups that include them are compiled again. The rest comes from the cache of
-``make test``.
+``make test``. The objects that miss the cache are compiled like the slow
+files, without optimisation and with the slow precompiled header, because at
+``-Os`` they cost more CPU time than the short test run saves.
 
 A fault that adds or removes a DFG temporary changes the root header, and with
 it every object file of the bench. When a generated header differs from the
@@ -430,6 +432,55 @@ later copies of that bench wait for it and take their unchanged files from the
 cache. These rows are marked ``without DFG`` in the output. In the present
 table they are M12, M16, M24, M26, M28, M40, M45 and M58, and only gtd_blk has
 two of them.
+
+The mutant run of ``fail/keep_format`` sets ``+watchdog=100000`` in place of
+the bench default of 3,000,000 cycles. The test passes in under 13,000 cycles.
+M52 and M53 hang in it and are killed by the watchdog at cycle 100,001.
+
+Build cost
+==========
+
+We measured the whole table with the command of ``make mutants JOBS=2`` on a
+ccache that held the objects of ``make test`` and none of the mutant copies.
+The run gave the same verdicts as before (54 killed, 2 proved, 1 waived).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Rows
+     - Count
+     - CPU s
+     - Per row
+   * - gtd_blk, headers kept
+     - 8
+     - 261
+     - 33
+   * - fail, headers kept
+     - 9
+     - 243
+     - 27
+   * - Other benches, headers kept
+     - 30
+     - 304
+     - 10
+   * - Proofs (M18, M31)
+     - 2
+     - about 40
+     -
+   * - Without DFG (M12, M16, M24, M26, M28, M40, M45, M58)
+     - 8
+     - 640
+     - 80
+   * - Whole run, baselines and proofs included
+     - 57
+     - 1525
+     -
+
+The rows without DFG cost most. M24 (210 s) and M58 (177 s) compile the whole
+of gtd_blk and fail, whose test programs alone take about 120 s. M28 is the
+second such row of gtd_blk and costs 51 s. In the other rows of gtd_blk and
+fail the Verilator front end takes 17 to 28 s of each row.
 
 A proof can also be run by hand from a folder that holds the links ``gold``
 (the working tree) and ``gate`` (a mutated copy), for example ``yosys -c
