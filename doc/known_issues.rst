@@ -782,3 +782,15 @@ Weaknesses
        on-chip summary marks. A superblock whose summary page was lost is
        always marked for retirement too, so it stays out of the pool and its
        summary is never needed.
+   * - Watchdog of the mutant runs of ``fail/keep_format``
+     - ``scripts/mutants.py`` runs this test at ``+watchdog=100000`` in the
+       mutant copies only, while its baseline runs at the bench default of
+       3,000,000 cycles. The test passes in under 13,000 cycles. If it grows
+       past 100,000 cycles, the watchdog would kill every mutant on it while
+       the baseline still passes. The limit would be safer in
+       ``dv/fail/tests.txt``, where the baseline uses it too.
+   * - CPU cost of ``make mutants``
+     - The table took 1,525 CPU seconds (see "Build cost" in
+       ``mutants.rst``), above its share of 1,000 CPU seconds of the CI budget.
+       The eight rows built without DFG cost 640 of them, and the front end of
+       gtd_blk and fail costs 17 to 28 s in each of their rows.
