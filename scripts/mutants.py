@@ -387,7 +387,7 @@ def build_mutant(runner, bench, build_dir, reference_dir):
     held = []
     rebuilt = []
 
-    def front_end(command, log, timeout, environment=None):
+    def steered(command, log, timeout, environment=None):
         if command[0] == "make" and rebuilt:
             # Such a copy compiles most of its bench, and its test runs only until the first error
             command = command[:-1] + ["OPT_FAST=-O0"] + command[-1:]
@@ -419,7 +419,7 @@ def build_mutant(runner, bench, build_dir, reference_dir):
         status, expired, more = execute(command, log, timeout, environment)
         return status, expired, seconds + more
 
-    runner.execute = front_end
+    runner.execute = steered
     ok = False
     try:
         ok, binary, _, seconds, _ = runner.build(bench, build_dir)
