@@ -2845,18 +2845,20 @@ the audit, stay as counts that the tests print.
 Cost
 ----
 
-We measured the cost with ``run_tests.py -j 1`` on the shared machine, with
-the compiler cache turned off (``CCACHE_DISABLE=1``) so that every build was
-cold. The same benches were built and run once with ``--no-coverage`` and once
-with the instrumentation, each in its own build folder, at a load of 10 to 21.
-The four ``top_gc`` tests (``checkpoint_flush_storm``, ``gc_erase_fail``,
-``gc_host_overwrite_during_copy`` and ``journal_register_clamps``) were then
-run again from both binaries by hand, in turn at a load of 10 to 12, and those
-runs give their test figures. The figures are CPU seconds.
+Line and branch counters make a top-level test run about 1.5 times as long,
+because a top-level test spends its time in the RTL, where every block and arm
+then increments a counter. Every unit below ``mm_top`` is built by a unit bench,
+so the top-level benches count lines and branches in ``rtl/mm_top.sv`` only
+(``dv/top/coverage_top.vlt``) and keep every cover property. The figure of
+each unit comes from its unit benches, and ``mm_top.sv`` is the one RTL file
+that no unit bench builds.
+
+We measured the cost with ``run_tests.py`` on the shared machine at a load of
+10 to 21, with cold builds. The figures are CPU seconds.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 40 15 15 15 15
 
    * - Bench
      - Build without
@@ -2873,38 +2875,22 @@ runs give their test figures. The figures are CPU seconds.
      - 109.5
      - 56.4
      - 66.8
-   * - ``top_gc`` (4 tests)
+   * - ``top_gc`` (4 tests), every RTL file counted
      - 393.7
      - 484.5
      - 51.1
      - 79.8
+   * - ``top_gc`` (the same 4 tests), ``mm_top.sv`` counted
+     - 393.7
+     - 375.9
+     - 51.1
+     - 49.6
 
-A build costs 19% to 37% more. The unit tests run 10% to 18% longer, and the
-``top_gc`` tests 56% longer. A unit bench spends most of its time in its
-models, while a top-level test spends it in the RTL, where every block and arm
-now increments its counter. Taken over the estimates of ``dv/costs.txt`` for a
-whole ``make test`` (5,401 CPU seconds of top-level tests, 734 of unit tests
-and 4,241 of builds), these ratios add about 4,200 CPU seconds, or 70
-CPU-minutes, to CI. That figure is an estimate from three benches and has not
-been measured as a whole run.
-
-Almost all of the cost of the top-level tests comes from the line and branch
-counters. A ``top_gc`` build with ``--coverage-user`` alone took 408 CPU
-seconds (with the compiler cache on), and the four tests ran 50.2 CPU seconds
-from it against 47.5 from the build without coverage, run in turn at a load of
-8 to 10. The cost could be cut in these ways:
-
-- Build the top-level benches with ``--coverage-user`` only, and take the line
-  and branch figures from the unit benches, which build every unit. From the
-  ratios above this would add about 950 CPU seconds (16 CPU-minutes) in place
-  of 4,200. ``mm_top.sv`` itself and the end-to-end paths between units would
-  then have no line or branch figure.
-- Keep the line points in ``top_gc`` alone, which holds the GC, fault and
-  journal tests, and build the other top-level benches with cover properties
-  only.
-- Leave the geometry benches (``top_small``, ``top_wide``, ``top_mid`` and
-  ``top_default``), whose RTL the ``top`` and ``top_gc`` builds also reach,
-  out of the line points.
+The four ``top_gc`` tests are ``checkpoint_flush_storm``, ``gc_erase_fail``,
+``gc_host_overwrite_during_copy`` and ``journal_register_clamps``. All unit
+benches together, with coverage, took 1,362 CPU seconds of builds and 648 of
+tests (292 tests), and gave 98.8% of the lines and 97.7% of the branches of
+every unit but ``mm_top`` (``scripts/coverage.py`` on that run).
 
 Targets
 =======

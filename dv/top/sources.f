@@ -1,4 +1,5 @@
 +incdir+dv/top
+dv/top/coverage_top.vlt
 -f rtl/mm_top.f
 dv/checkers/mm_alloc_chk.sv
 dv/checkers/mm_blk_chk.sv
