@@ -73,7 +73,7 @@ The rebuild after a power cut (`mm_rebuild`) is connected in `mm_top`, started b
 The test command is:
 
 ```
-make lint test elab mutants
+make lint test elab coverage formal mutants
 ```
 
 | target | what it runs |
@@ -81,6 +81,8 @@ make lint test elab mutants
 | `lint` | Verilator `-Wall` and slang on every build in `syn/builds.txt` |
 | `test` | every testbench under `dv/` through `scripts/run_tests.py` |
 | `elab` | Yosys `read_slang` on every build, failing on latches, loops, undriven or multiply driven nets |
+| `coverage` | merges the coverage data of the last `make test` and fails below 90% of the RTL's lines or branches. It prints the figures per unit and the hit count of every cover point |
+| `formal` | the SymbiYosys proofs of `dv/formal`, each bounded at the depth its file states |
 | `mutants` | the rows of `dv/mutants.tsv`, each applied to a copy and run against its test or proof |
 | `proof` | the long release-proof runs, outside CI |
 | `model` | the Murphi models in `dv/murphi/` (needs the Debian package `rumur`), outside CI |
