@@ -117,6 +117,7 @@
 #define MM_REBUILD_RESULT_EMPTY   (1u << 1) /* no record was acknowledged */
 #define MM_REBUILD_RESULT_ERROR   (1u << 2) /* inconsistent journal, nothing replayed */
 #define MM_REBUILD_RESULT_IMAGE   (1u << 3) /* a slot of the root's image was unreadable */
+#define MM_REBUILD_RESULT_TOKEN   (1u << 4) /* a scanned token past the map was dropped */
 #define MM_REBUILD_RESULT_HEAD_SHIFT 12     /* sequence number of the head in 31:12 */
 #define MM_REBUILD_RESULT_HEAD_MASK  0xFFFFFu
 
@@ -164,6 +165,7 @@
 #define MM_CKPT_CLOSES_MASK       0xFFFFu      /* 0 is stored as 1 */
 #define MM_JOURNAL_FILL_MASK      0xFFFFFu
 #define MM_SPARES_LEFT_MASK       0x1FFFu
+#define MM_SPARE_LIMIT_MASK       0x1FFFu
 
 /* Reset values */
 #define MM_COLD_PAGES_RESET       32u

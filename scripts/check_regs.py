@@ -43,6 +43,68 @@ def doc_tables():
     return tables
 
 
+def field_mask(high, low):
+    return ((1 << (int(high) - int(low) + 1)) - 1) << int(low)
+
+
+# Field masks and single-bit fields of each register against the header. A register of single
+# bits has one header constant per bit, and its one wider field a shift and a mask.
+def check_fields(registers, header, expect, errors):
+    names = sorted((names[0] for names, _, _ in registers), key=len, reverse=True)
+
+    def owner(constant):
+        for name in names:
+            if constant.startswith(name + "_"):
+                return name
+        return None
+
+    for row_names, access, content in registers:
+        name = row_names[0]
+        ranges = re.findall(r"\bbits (\d+):(\d+)", content)
+        bits = {int(bit) for bit in re.findall(r"\b[Bb]it (\d+)\b", content)}
+        if len(row_names) == 2:
+            high = re.search(r"in bits (\d+):(\d+) of ``_HI``", content)
+            if high:
+                expect("BASE_HI_MASK", field_mask(*high.groups()), name)
+            continue
+        if name.startswith("IRQ_"):
+            mask = 0
+            for high, low in ranges:
+                mask |= field_mask(high, low)
+            expect("IRQ_ALL", mask, name)
+            continue
+        if access in ("Counts", "RC"):
+            continue
+        if not bits or access == "Level":
+            if ranges:
+                mask = 0
+                for high, low in ranges:
+                    mask |= field_mask(high, low)
+                expect(name + "_MASK", mask, name)
+            continue
+        single = {}
+        for constant, value in header.items():
+            if owner(constant) != name or re.search(r"_(MASK|SHIFT|RESET)$", constant):
+                continue
+            if value and value & (value - 1) == 0:
+                single[constant] = value.bit_length() - 1
+        missing = bits - set(single.values())
+        for bit in sorted(missing):
+            expect(f"{name}_BIT{bit}", 1 << bit, f"{name} bit {bit}")
+        for constant, bit in single.items():
+            if bit not in bits:
+                errors.append(f"{name}: MM_{constant} names bit {bit}, which the map does not give")
+        for high, low in ranges:
+            shifts = [constant for constant in header
+                      if owner(constant) == name and constant.endswith("_SHIFT")
+                      and header[constant] == int(low)]
+            if not shifts:
+                expect(f"{name}_FIELD{low}_SHIFT", int(low), f"{name} bits {high}:{low}")
+                continue
+            expect(shifts[0], int(low), name)
+            expect(shifts[0][:-6] + "_MASK", field_mask(high, low) >> int(low), name)
+
+
 def main():
     header = header_values()
     errors = []
@@ -55,6 +117,7 @@ def main():
         elif header[name] != value:
             errors.append(f"{what}: MM_{name} is {header[name]:#x}, the map says {value:#x}")
 
+    registers = []
     for rows in doc_tables():
         if not rows:
             continue
@@ -73,6 +136,8 @@ def main():
                     reset = number(row[3])
                     if reset:
                         expect(re.sub(r"_LO$", "", names[0]) + "_RESET", reset, names[0])
+                registers.append((names, row[2].strip() if heading[2] == "Access" else heading[-1],
+                                  row[-1]))
         elif heading[:2] == ["Bit", "Name"]:
             mask = 0
             for row in rows[1:]:
@@ -81,8 +146,13 @@ def main():
                 expect("IRQ_" + re.findall(r"``(\w+)``", row[1])[0], 1 << bit, "interrupt")
             expect("IRQ_ALL", mask, "interrupt")
 
+    check_fields(registers, header, expect, errors)
+
     extra = sorted(name for name in header if name.startswith("REG_") and name not in seen
                    and not name.startswith("REG_SNAP"))
+    register_names = {names[0] for names, _, _ in registers}
+    extra += sorted(name for name in header if name.endswith("_MASK") and name not in seen
+                    and name[:-5] in register_names)
     for name in extra:
         errors.append(f"MM_{name} is in the header but not in the register map")
     for error in errors:
