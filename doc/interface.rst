@@ -1578,6 +1578,12 @@ one in a cycle (``STAT_SLOTS_*`` up to 16, ``STAT_UNC_READS`` up to 2).
      - map-page fills with the uncorrectable value, after a failed flash read
        or from a directory entry that holds the lost-page marker
 
+The slot counters count the slots of each program that mm_alloc issues, in the
+planes of its mask. Data that is programmed again after a program fail counts
+again, just as the new program counts in ``STAT_PROGRAMS``, so the four
+counters give the slots written to flash. Pads, summary slots and the slots of
+checkpoint images count in none of them.
+
 The page counters add up to ``STAT_PAGE_OPS``, and the four command counters
 add up to ``STAT_COMMANDS`` less the commands completed at once with an error
 status. Two statistics are levels rather than counters. They are not cleared,

@@ -61,12 +61,6 @@ run every statistic but one matched the counts of the bench models.
 
    * - Test
      - First failure seen
-   * - ``register_statistics``
-     - ``STAT_SLOTS_HOT`` reads 8,805 where the bench counted 8,657 (and 4,733
-       against 4,637 over the snapshot sums). The table gives "host-hot data
-       slots programmed, pads excluded" and does not say whether a slot that
-       is programmed again after a program fail counts twice. The interface
-       must settle it.
    * - ``register_interrupts``
      - ``IRQ_STATUS`` bit 0 (pool empty) is clear after the bench's pool-empty
        event, and a later read reaches a block that is no assigned spare. Not

@@ -908,6 +908,7 @@ module mm_alloc
       .rst_n                 (rst_n),
       .unit_write            (table_write),
       .unit_skip             (act_skip),
+      .unit_image            (act_image),
       .unit_write_addr       (unit_write_addr),
       .unit_write_data       (unit_write_data),
       .unit_issue_q          (unit_issue_q),

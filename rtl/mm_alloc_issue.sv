@@ -11,6 +11,7 @@ module mm_alloc_issue
     // Finished units
     input logic        unit_write,
     input logic        unit_skip,
+    input logic        unit_image,
     input prog_id_t    unit_write_addr,
     input alloc_unit_t unit_write_data,
 
@@ -47,6 +48,7 @@ module mm_alloc_issue
   // queue keeps a place for the registered unit.
   logic                             unit_write_q;
   logic                             unit_skip_q;
+  logic                             unit_image_q;
   issue_entry_t                     issue_entry;
   issue_entry_t                     issue_head;
   logic         [ISSUE_COUNT_W-1:0] issue_count;
@@ -58,9 +60,11 @@ module mm_alloc_issue
     if (!rst_n) begin
       unit_write_q <= 1'b0;
       unit_skip_q  <= 1'b0;
+      unit_image_q <= 1'b0;
     end else begin
       unit_write_q <= unit_write;
       unit_skip_q  <= unit_skip;
+      unit_image_q <= unit_image;
     end
   end
 
@@ -75,13 +79,14 @@ module mm_alloc_issue
   assign issue_room = issue_count + ISSUE_COUNT_W'(unit_write_q) < ISSUE_COUNT_W'(ISSUE_DEPTH);
 
   // PROGRAM ISSUE
-  // The slot statistic leaves out the slots of planes that are absent
+  // The slot statistic leaves out the slots of absent planes, and every slot of an image unit,
+  // which is full and carries the hot stream although it holds no host data
   logic [FILL_W-1:0] issue_slots;
 
   always_comb begin
     issue_slots = '0;
     for (int entry = 0; entry < UNIT_SLOTS; entry++) begin
-      if ((FILL_W'(entry) < unit_write_data_q.fill) &&
+      if (!unit_image_q && (FILL_W'(entry) < unit_write_data_q.fill) &&
           unit_write_data_q.planes[entry/MM_SLOTS_PER_PAGE]) begin
         issue_slots = issue_slots + FILL_W'(1);
       end
