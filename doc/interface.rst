@@ -1235,7 +1235,8 @@ Bits outside the fields given below read 0 and ignore writes, and
      - ``FREE_COUNT``
      - RO
      - 0
-     - bits 12:0, free superblocks, reserves not counted
+     - bits 12:0, free superblocks, reserves not counted. The pool sweeps
+       change it after reset (see `Reset and initialization`_)
    * - 0x020, 0x024
      - ``CACHE_BASE_LO``, ``_HI``
      - RW
@@ -1441,11 +1442,14 @@ one in a cycle (``STAT_SLOTS_*`` up to 16, ``STAT_UNC_READS`` up to 2).
    * - 0x108
      - ``STAT_MAP_HITS``
      - mm_xlt
-     - tag hits (replays not counted)
+     - tag hits of every lookup and update that reaches the tags (the page
+       operations, the write-buffer swaps of mm_alloc, GC and the rebuild),
+       replays not counted
    * - 0x10C
      - ``STAT_MAP_MISSES``
      - mm_xlt
-     - tag misses, coalesced and parked ones included (replays not counted)
+     - tag misses of the same requests, coalesced and parked ones included
+       (replays not counted)
    * - 0x110
      - ``STAT_WRITEBACKS``
      - mm_mshr
@@ -1742,7 +1746,11 @@ that is under way when ``rst_n`` falls, or that falls on edge 1, waits with
 register after reset, and a write takes effect exactly once.
 
 After reset each unit sweeps its tables, and ``STATUS.init_done`` is set once
-all sweeps are done.
+all sweeps are done. The pool sweep links every superblock into the free pool
+and then takes the two reserves from it, so ``FREE_COUNT`` rises from 0 while
+the sweep runs and reads ``SUPERBLOCKS`` - 2 from init done until the first
+superblock is taken. A format sweeps the pool in the same way and leaves out
+the retired superblocks it keeps.
 
 Software starts the block as follows:
 

@@ -65,12 +65,6 @@ run every statistic but one matched the counts of the bench models.
      - ``IRQ_STATUS`` bit 0 (pool empty) is clear after the bench's pool-empty
        event, and a later read reaches a block that is no assigned spare. Not
        analysed.
-   * - ``reset_during_gc``, ``reset_during_checkpoint``,
-       ``reset_during_rebuild``
-     - ``FREE_COUNT`` reads 16 right after reset, where the register table
-       gives a reset value of 0. The readies of every input port were low in
-       reset and the first-cycle accesses were taken. Either the table or the
-       register must change.
 
 After the image fence handshake, ``top_gc/gc_map_superblock_load_race`` no
 longer met its race at its CI seed (56) with 1,500 extra cycles on each

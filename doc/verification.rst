@@ -4928,9 +4928,10 @@ Each statistic is compared as follows. An exact count is shown as its source.
      - Exact, from the front end. A command with an error status counts in
        ``STAT_COMMANDS`` only.
    * - ``STAT_MAP_HITS`` + ``STAT_MAP_MISSES``
-     - At least ``STAT_PAGE_OPS``, and at most that plus two lookups for each
-       slot of every victim, because GC lookups and swaps also pass the tags
-       and their number depends on timing.
+     - At least ``STAT_PAGE_OPS``, and at most that plus one swap for each
+       host data slot programmed and two lookups for each slot of every
+       victim, because the swaps of mm_alloc and GC also pass the tags and the
+       number of GC lookups depends on timing.
    * - ``STAT_COALESCED``
      - At most ``STAT_MAP_MISSES`` less the map loads seen at the flash port,
        because only a miss that did not coalesce starts a load.
@@ -5019,15 +5020,20 @@ the command port until the new start-up enables it.
        with the generator still sending. A second reset comes up to 3,000
        cycles after ``STATUS`` shows the rebuild busy.
 
-Each reset lasts 20 to 60 cycles. The bench checks at every edge in reset that
-``s_cmd_tready``, ``s_fs_tready``, ``m_axi_rready``, ``m_axi_bready`` and
-``s_apb_pready`` are low, and after it that the command port is not ready
+Each reset lasts 20 to 60 cycles. At every edge in reset and at the first edge
+after it, the bench checks that ``s_cmd_tready``, ``s_fs_tready``,
+``m_axi_rready``, ``m_axi_bready`` and ``s_apb_pready`` are low, and so are
+``m_cpl_tvalid``, ``m_fw_tvalid``, ``m_axi_arvalid``, ``m_axi_awvalid``,
+``m_axi_wvalid`` and ``irq``. This check runs for every reset of the ``top_gc``
+bench, in all its tests. After the reset the command port must not be ready
 before ``CTRL.enable`` is written. A read command and an APB read of ``ID`` are
 driven at the first rising edge after ``rst_n`` rises, so the block sees both
 in the first cycle out of reset. The flash status and AXI response ports carry
 only answers to requests of the block, and the models are reset with it, so
 they have no legal transfer in that cycle. Every register then reads its reset
-value, the copies included. The drive is formatted and enabled, the waiting
+value, the copies included, except ``FREE_COUNT``, which must not exceed
+``SUPERBLOCKS`` while the pool sweep runs and must read ``SUPERBLOCKS`` - 2
+once init done is set. The drive is formatted and enabled, the waiting
 commands and 800 more are run, and the audit reads every touched LPN back
 against the reference model. Every statistic counted since the reset is
 compared as in ``register_statistics``.

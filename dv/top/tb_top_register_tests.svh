@@ -359,15 +359,17 @@ function automatic void check_statistics(string when, bench_counts_t counts,
   stat_expect(when, 12'h184, counts.pages_by_opcode[OP_TRIM]);
 
   // MAP CACHE
-  // Every page operation takes at least one tag lookup, and GC adds at most a lookup and a swap
-  // per slot of each victim. A coalesced miss is a miss, and a map load from flash follows only
-  // a miss that did not coalesce, so the loads seen at the flash port bound the misses from below.
+  // Every page operation takes at least one tag lookup. The swap of mm_alloc after each program
+  // of a host data slot adds at most one, and GC at most a lookup and a swap per slot of each
+  // victim. A coalesced miss is a miss, and a map load from flash follows only a miss that did not
+  // coalesce, so the loads seen at the flash port bound the misses from below.
   lookups = stat(12'h108) + stat(12'h10C);
   stat_bound(when, lookups >= page_ops,
              $sformatf("%0d hits and misses for %0d page operations", lookups, page_ops));
-  stat_bound(when, lookups <= page_ops + 2 * victims * SLOTS_PER_SB,
-             $sformatf("%0d hits and misses, above %0d page operations and two per slot of %0d victims",
-                       lookups, page_ops, victims));
+  stat_bound(when, lookups <= page_ops + counts.slots_hot + counts.slots_cold +
+             2 * victims * SLOTS_PER_SB,
+             $sformatf("%0d hits and misses, above %0d page operations, %0d host slots programmed and two per slot of %0d victims",
+                       lookups, page_ops, counts.slots_hot + counts.slots_cold, victims));
   stat_bound(when, stat(12'h188) <= stat(12'h10C),
              $sformatf("%0d coalesced misses of %0d misses", stat(12'h188), stat(12'h10C)));
   stat_bound(when, counts.map_loads + stat(12'h188) <= stat(12'h10C),

@@ -8,16 +8,26 @@ bit first_cycle_command;
 bit first_cycle_apb;
 longint unsigned commands_waiting_cycles;
 
+function automatic void check_ports_quiet(string when);
+  if (s_cmd_tready || s_fs_tready || m_axi_rready || m_axi_bready || s_apb_pready) begin
+    fail($sformatf("a ready is high %s: command %0d flash status %0d AXI R %0d AXI B %0d APB %0d",
+                   when, s_cmd_tready, s_fs_tready, m_axi_rready, m_axi_bready, s_apb_pready));
+  end
+  if (m_cpl_tvalid || m_fw_tvalid || m_axi_arvalid || m_axi_awvalid || m_axi_wvalid || irq) begin
+    fail($sformatf("a valid or irq is high %s: completion %0d flash work %0d AR %0d AW %0d W %0d irq %0d",
+                   when, m_cpl_tvalid, m_fw_tvalid, m_axi_arvalid, m_axi_awvalid, m_axi_wvalid,
+                   irq));
+  end
+endfunction
+
 always @(posedge clk) begin
   if (!rst_n) begin
     reset_edges++;
     edges_since_release = 0;
     enable_written = 0;
-    if (s_cmd_tready || s_fs_tready || m_axi_rready || m_axi_bready || s_apb_pready) begin
-      fail($sformatf("a ready is high in reset: command %0d flash status %0d AXI R %0d AXI B %0d APB %0d",
-                     s_cmd_tready, s_fs_tready, m_axi_rready, m_axi_bready, s_apb_pready));
-    end
+    check_ports_quiet("in reset");
   end else begin
+    if (edges_since_release == 0 && reset_edges != 0) check_ports_quiet("at the first edge after reset");
     if (edges_since_release == 1) begin
       first_cycle_command = s_cmd_tvalid;
       first_cycle_apb = s_apb_psel;
@@ -75,7 +85,7 @@ task automatic check_reset_values();
   logic [31:0] value;
   table_values = '{
       '{12'h004, 32'h0}, '{12'h00C, 32'h0}, '{12'h010, 32'h0}, '{12'h014, 32'h0},
-      '{12'h018, 32'h0}, '{12'h020, 32'h0}, '{12'h024, 32'h0}, '{12'h028, 32'h0},
+      '{12'h020, 32'h0}, '{12'h024, 32'h0}, '{12'h028, 32'h0},
       '{12'h02C, 32'h0}, '{12'h030, 32'h0}, '{12'h034, 32'h0}, '{12'h038, 32'h0},
       '{12'h03C, 32'h0}, '{12'h040, 32'h0}, '{12'h044, 32'h0}, '{12'h048, 32'h0},
       '{12'h04C, 32'h0}, '{12'h050, 32'h0}, '{12'h054, 32'h0}, '{12'h058, 32'h0},
@@ -94,6 +104,11 @@ task automatic check_reset_values();
   end
   apb_read(REG_STATUS, value);
   if (value[5:1] != 0) fail($sformatf("STATUS reads %08h after reset", value));
+
+  // FREE_COUNT follows the pool sweep, which links every superblock and takes both reserves
+  // before init done
+  apb_read(REG_FREE_COUNT, value);
+  if (value > SUPERBLOCKS) fail($sformatf("FREE_COUNT reads %0d during the pool sweep", value));
   list_statistics();
   foreach (statistics[i]) begin
     apb_read(statistics[i].offset, value);
@@ -102,6 +117,12 @@ task automatic check_reset_values();
     end
     apb_read(statistics[i].offset + SNAP_OFFSET, value);
     if (value != 0) fail($sformatf("SNAP of %s reads %0d after reset", statistics[i].name, value));
+  end
+  poll_status(0, 2000000);
+  apb_read(REG_FREE_COUNT, value);
+  if (value != SUPERBLOCKS - 2) begin
+    fail($sformatf("FREE_COUNT reads %0d at init done, where the pool holds %0d", value,
+                   SUPERBLOCKS - 2));
   end
 endtask
 
