@@ -914,6 +914,58 @@ module tb_csr;
     apb_read(12'(header_offset("CACHE_LIMIT")), data, error);
   endtask
 
+  // EVERY WORD OFFSET
+  // Each of the 1,024 word offsets is read, and an unmapped one is also written with all ones. A
+  // mapped offset answers without pslverr, an unmapped one with pslverr and 0, and afterwards every
+  // writable register must still hold its value.
+  function automatic bit offset_mapped(int offset);
+    foreach (registers[index]) begin
+      if (registers[index].offset == offset) return 1;
+      if (registers[index].access == ACCESS_CLEAR || registers[index].name == "JOURNAL_FILL" ||
+          registers[index].name == "SPARES_LEFT") begin
+        if (registers[index].offset + 'h100 == offset) return 1;
+      end
+    end
+    return offset == 'h004 || offset == 'h09C;
+  endfunction
+
+  task automatic sweep_offsets();
+    logic [31:0] held[int];
+    logic [31:0] data;
+    logic error;
+    int mapped;
+    mapped = 0;
+    foreach (registers[index]) begin
+      if (registers[index].access inside {ACCESS_RW, ACCESS_JOURNAL}) begin
+        apb_read(12'(registers[index].offset), data, error);
+        held[index] = data;
+      end
+    end
+    for (int offset = 0; offset < 'h1000; offset += 4) begin
+      apb_read(12'(offset), data, error);
+      if (offset_mapped(offset)) begin
+        mapped++;
+        if (error) fail($sformatf("pslverr on a read of mapped offset %03h", offset));
+      end else begin
+        if (!error || data != 0) begin
+          fail($sformatf("unmapped %03h reads %08h with pslverr %0d", offset, data, error));
+        end
+        apb_write(12'(offset), 32'hFFFF_FFFF, error);
+        if (!error) fail($sformatf("write to unmapped %03h without pslverr", offset));
+      end
+    end
+    foreach (held[index]) begin
+      apb_read(12'(registers[index].offset), data, error);
+      if (data != held[index]) begin
+        fail($sformatf("%s changed from %08h to %08h across writes to unmapped offsets",
+                       registers[index].name, held[index], data));
+      end
+    end
+    $display("COVER %0d word offsets swept, %0d of them mapped", 'h1000 / 4, mapped);
+    // 42 registers below 0x100, 37 statistics and their copies
+    if (mapped != 42 + 2 * 37) fail($sformatf("%0d mapped offsets in the sweep", mapped));
+  endtask
+
   task automatic test_registers();
     logic [31:0] data;
     logic error;
@@ -1024,6 +1076,8 @@ module tb_csr;
       apb_write(unmapped[index], 32'hFFFF_FFFF, error);
       if (!error) fail($sformatf("write to unmapped %03h without pslverr", unmapped[index]));
     end
+
+    sweep_offsets();
 
     // Statistics counters
     pulse_stats(37);
