@@ -4804,8 +4804,10 @@ them against the tables of ``interface.rst``:
      - Checks
    * - ``csr/csr_regs``
      - offsets against the header, reset values, access types with
-       ``pslverr`` on every read-only write and 15 unmapped offsets, and 37
-       rounds of random events into every counter, each read and cleared
+       ``pslverr`` on every read-only write and 15 unmapped offsets, a sweep
+       of all 1,024 word offsets (116 mapped) in which exactly the unmapped
+       ones answer ``pslverr`` and 0 and their writes change no register, and
+       37 rounds of random events into every counter, each read and cleared
    * - ``csr/csr_stats``
      - snapshot copies and levels, a write of neither bit, a clear alone,
        12 snapshots with clear under an event in 70% of the cycles adding up
@@ -4824,7 +4826,11 @@ of its cycle (``csr_stats``), a rebuild error bit that ignored a bad image slot
 (``csr_irq``) and no ``pslverr`` on writes to the read-only registers of
 mm_csr_regs (``csr_regs``). ``scripts/check_regs.py``, now the first step of
 ``make lint``, was checked the same way with a wrong offset, reset value and
-interrupt bit and an extra register in a copy of the header. ``make lint`` was
+interrupt bit and an extra register in a copy of the header. It also
+compares the field masks and single-bit constants of the header with the bit
+ranges and bit numbers of the register table, which found
+``MM_SPARE_LIMIT_MASK`` and ``REBUILD_RESULT`` bit 4 missing from the header,
+and it caught a wrong mask, a moved bit and a missing bit planted in a copy. ``make lint`` was
 run by hand on the ``csr``, ``cmd``, ``fail``, ``xlt``, ``mshr``, ``top``,
 ``top_small``, ``top_wide`` and ``top_mid`` builds, and ``make elab`` on
 ``csr``, ``cmd``, ``fail``, ``fail_small``, ``xlt``, ``xlt_small``,
