@@ -4985,12 +4985,17 @@ the CI budget, so the wrap is left to ``csr/csr_stats``.
 
 ``register_interrupts`` raises each interrupt source with a real event while
 every source is masked, and the bench flags ``irq`` if it rises while
-``IRQ_ENABLE`` is 0. The events are a refused host take (rewrites at
-``FREE_CRITICAL`` = ``SUPERBLOCKS`` - 24), an uncorrectable host read, an
-uncorrectable map load, a program fail with ``SPARE_LIMIT`` = 0 (which also
-raises ``SPARES``), an erase fail, and two rebuilds after a cut. The first
-rebuild runs with every image slot in flash unreadable and must raise bits 7
-and 8 with bit 3 of ``REBUILD_RESULT``, and the second, on a fresh drive, bit 7
+``IRQ_ENABLE`` is 0. The events are a refused host take, an uncorrectable
+host read, an uncorrectable map load, a program fail with ``SPARE_LIMIT`` = 0
+(which also raises ``SPARES_OUT``, and ``RETIRED`` once GC erases the marked
+superblock), an erase fail, and two rebuilds after a cut. The refused take
+comes from random writes over 12 superblocks of LPNs at ``FREE_CRITICAL`` =
+``SUPERBLOCKS`` - 24, run until bit 0 is set. Sequential rewrites do not reach
+it, because every victim is then empty and GC erases as fast as the host
+fills. Before the
+first rebuild, slot 0 of the image named by the newest root gets a wrong
+version in its token, and the rebuild must raise bits 7 and 8 with bit 3 of
+``REBUILD_RESULT``. The second rebuild, on a fresh drive, must raise bit 7
 alone. For each bit the test enables it alone and expects ``irq`` within three
 cycles, enables every other bit, disables all, clears the bit with a write of 1
 and checks that the other bits keep their value, and enables it again with no
@@ -4998,7 +5003,11 @@ effect. Finally ``READ_UNC`` is enabled before its event and ``irq`` must rise.
 ``JOURNAL_FULL`` is not raised. A record other than a trim or a mark waits only
 when the room is down to the limit of its class, and at this geometry the
 reserve of 256 records outlasts any checkpoint, so no cheap stimulus reaches
-it. The bit is left to ``csr/csr_irq``.
+it. The bit is left to ``csr/csr_irq``. ``MAP_LOST`` and ``DRAM_ERROR`` are not
+raised either. The first needs an uncorrectable read while a map superblock is
+relocated, which takes ``top_gc/gc_map_read_uncorrectable`` about 90 CPU
+seconds, and the DRAM model of the bench answers every access with OKAY. Both
+are left to ``csr/csr_irq``.
 
 Resets under traffic
 --------------------
@@ -5044,6 +5053,9 @@ commands and 800 more are run, and the audit reads every touched LPN back
 against the reference model. Every statistic counted since the reset is
 compared as in ``register_statistics``.
 
-The five tests pass the Verilator lint of the ``top_gc`` bench. They have not
-been built and run in this landing, so no result or run time is given for them
-yet (see ``known_issues.rst``).
+The five tests pass. In one run through ``scripts/run_tests.py`` they took
+136.7 (``register_statistics``), 103.3 (``register_interrupts``), 31.3
+(``reset_during_gc``), 24.3 (``reset_during_checkpoint``) and 31.2
+(``reset_during_rebuild``) CPU seconds. ``register_statistics`` needs
+1.5 million cycles for its two phases, and a run with shorter phases is listed
+in ``known_issues.rst``.

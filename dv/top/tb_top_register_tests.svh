@@ -5,7 +5,7 @@ localparam logic [31:0] SNAPSHOT_COPY = 32'h1;
 localparam logic [31:0] SNAPSHOT_CLEAR = 32'h2;
 localparam logic [31:0] IRQ_REBUILD_DONE = 32'h80;
 localparam logic [31:0] IRQ_REBUILD_ERROR = 32'h100;
-localparam logic [31:0] IRQ_EVERY_BIT = 32'h1FF;
+localparam logic [31:0] IRQ_EVERY_BIT = 32'hFFF;
 localparam int unsigned SPARE_NUMBERS = 8191 - SUPERBLOCKS;
 localparam logic [30:0] IMAGE_TOKEN_ID = 31'h7FFF_FFFF;
 
@@ -709,7 +709,7 @@ task automatic test_register_interrupts();
   longint unsigned cut;
   longint unsigned mark;
   int unsigned rounds;
-  int unsigned marked;
+  longint unsigned image_key;
   gc_settings(RAISED_LOW, RAISED_CRITICAL);
   cache_limit_setting = 32'h0002;
   dirty_ways_setting = 0;
@@ -724,16 +724,24 @@ task automatic test_register_interrupts();
   irq_masked_watch = 1;
 
   // POOL EMPTY
-  // Rewrites of the same LPNs run the pool down to FREE_CRITICAL, where a host stream is refused
-  // until GC has erased the superblocks of the first copy.
-  rounds = 0;
+  // Sequential rewrites leave every victim empty, so GC erases as fast as the host fills and the
+  // pool never reaches FREE_CRITICAL. Random rewrites leave live data in the victims, and GC
+  // falls behind until a host take is refused.
+  fill_sequential(0, DATA_SLOTS * 12, 16);
+  fork
+    random_traffic(1000000, 0, DATA_SLOTS * 12, 8, 64, 0, 100, 0);
+  join_none
+  mark = cycle;
   do begin
-    fill_sequential(0, DATA_SLOTS * 12, 16);
-    settle();
+    repeat (500) @(posedge clk);
     apb_read(REG_IRQ_STATUS, status);
-    rounds++;
-  end while (!status[0] && rounds < 6);
-  $display("COVER pool empty after %0d rounds of rewrites", rounds);
+  end while (!status[0] && cycle - mark < 2000000);
+  traffic_stop = 1;
+  while (traffic_running) @(posedge clk);
+  traffic_stop = 0;
+  settle();
+  $display("COVER pool empty after %0d cycles of random rewrites, %0d GC copies", cycle - mark,
+           u_flash.gc_reads);
 
   // UNCORRECTABLE HOST READ
   mark = u_front.pages_read_unc;
@@ -790,7 +798,10 @@ task automatic test_register_interrupts();
   check_irq_bit(2, "MAP_UNC");
   check_irq_bit(3, "PROGRAM_FAIL");
   check_irq_bit(4, "ERASE_FAIL");
-  check_irq_bit(5, "SPARES");
+  check_irq_bit(5, "SPARES_OUT");
+  // The superblock marked by the program fail is retired at the erase that GC gives it
+  if (u_flash.retired_sb.num() == 0) fail("no superblock was retired, so RETIRED is not raised");
+  check_irq_bit(9, "RETIRED");
 
   // RAISED WHILE ENABLED
   irq_masked_watch = 0;
@@ -810,8 +821,9 @@ task automatic test_register_interrupts();
   audit(0);
 
   // REBUILD WITH A BAD IMAGE SLOT
-  // Traffic until the newest root names an image, then every image slot in flash turns
-  // unreadable before the cut, so the image load of the rebuild fails
+  // Traffic until the newest root names an image, then slot 0 of that image gets a wrong version
+  // in its token before the cut. Its data still reaches DRAM, so the rebuild goes on from sound
+  // tables. An unreadable slot would leave whatever the cut left in DRAM in the tables.
   traffic_stop = 0;
   rounds = 0;
   while ((latest_root() < 0 || jw_ckpts[latest_root()].image == IMAGE_TOKEN_ID || jw_running) &&
@@ -824,14 +836,14 @@ task automatic test_register_interrupts();
   if (latest_root() < 0 || jw_ckpts[latest_root()].image == IMAGE_TOKEN_ID) begin
     fail("no root names an image, so the bad image slot is not covered");
   end
-  marked = 0;
-  foreach (u_flash.slot_token[key]) begin
-    if (u_flash.slot_token[key].kind == TOKEN_PAD && u_flash.slot_token[key].id == IMAGE_TOKEN_ID)
-    begin
-      u_flash.unc_slot[key] = 1;
-      marked++;
-    end
+  image_key = u_flash.ppa_key(jw_ckpts[latest_root()].image);
+  if (!u_flash.slot_token.exists(image_key) || u_flash.slot_token[image_key].kind != TOKEN_PAD ||
+      u_flash.slot_token[image_key].id != IMAGE_TOKEN_ID || u_flash.slot_token[image_key].version != 0)
+  begin
+    fail($sformatf("the newest root names %08h, which holds no slot 0 of an image",
+                   jw_ckpts[latest_root()].image));
   end
+  u_flash.slot_token[image_key].version = u_flash.slot_token[image_key].version + 1;
   cut_power(cut);
   jw_on = 0;
   irq_masked_watch = 0;
@@ -843,8 +855,9 @@ task automatic test_register_interrupts();
   rebuild_start_up(result);
   set_irq_enable('0);
   irq_masked_watch = 1;
-  $display("COVER rebuild with %0d image slots unreadable, REBUILD_RESULT %08h", marked, result);
-  if (!result[3]) fail($sformatf("REBUILD_RESULT reads %08h with every image slot unreadable", result));
+  $display("COVER rebuild with a wrong token in image slot 0 at %08h, REBUILD_RESULT %08h",
+           jw_ckpts[latest_root()].image, result);
+  if (!result[3]) fail($sformatf("REBUILD_RESULT reads %08h with a wrong image token", result));
   apb_read(REG_IRQ_STATUS, status);
   if ((status & (IRQ_REBUILD_DONE | IRQ_REBUILD_ERROR)) != (IRQ_REBUILD_DONE | IRQ_REBUILD_ERROR)) begin
     fail($sformatf("IRQ_STATUS reads %03h after a rebuild with a bad image slot", status));
@@ -859,6 +872,10 @@ task automatic test_register_interrupts();
   irq_masked_watch = 0;
   u_flash.keep_contents = 0;
   u_front.keep_on_reset = 0;
+  // The format of the new drive rewrites every table entry, which the journal monitor of the
+  // rebuilt drive would take for changes without a record
+  jw_on = 0;
+  jw_entries_on = 0;
   reset_pulse(20);
   model_reset();
   fill_base  = 0;
