@@ -767,7 +767,10 @@ Weaknesses
        no fail had assigned (blocks 931, 1275 and 1310 at the ``top_gc``
        geometry), and in one run the rebuild was still busy 4,000,000 cycles
        after its start. The specification asks that the rebuild still runs
-       to its end. Why it did not was not analysed, and no test covers this
+       to its end. The bench fills DRAM outside the kept regions with random
+       data at a cut. A likely cause, not checked, is that such entries set
+       the retired bit in nearly every superblock, so the load leaves no
+       superblock for the map write-backs of the rebuild. No test covers this
        case now. ``register_interrupts`` raises bit 3 with a wrong token in
        image slot 0 instead, whose data still reaches DRAM.
    * - Valid counts of a lost map page in the audit
