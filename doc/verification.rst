@@ -5484,8 +5484,10 @@ them against the tables of ``interface.rst``:
      - Checks
    * - ``csr/csr_regs``
      - offsets against the header, reset values, access types with
-       ``pslverr`` on every read-only write and 15 unmapped offsets, and 37
-       rounds of random events into every counter, each read and cleared
+       ``pslverr`` on every read-only write and 15 unmapped offsets, a sweep
+       of all 1,024 word offsets (116 mapped) in which exactly the unmapped
+       ones answer ``pslverr`` and 0 and their writes change no register, and
+       37 rounds of random events into every counter, each read and cleared
    * - ``csr/csr_stats``
      - snapshot copies and levels, a write of neither bit, a clear alone,
        12 snapshots with clear under an event in 70% of the cycles adding up
@@ -5504,7 +5506,11 @@ of its cycle (``csr_stats``), a rebuild error bit that ignored a bad image slot
 (``csr_irq``) and no ``pslverr`` on writes to the read-only registers of
 mm_csr_regs (``csr_regs``). ``scripts/check_regs.py``, now the first step of
 ``make lint``, was checked the same way with a wrong offset, reset value and
-interrupt bit and an extra register in a copy of the header. ``make lint`` was
+interrupt bit and an extra register in a copy of the header. It also
+compares the field masks and single-bit constants of the header with the bit
+ranges and bit numbers of the register table, which found
+``MM_SPARE_LIMIT_MASK`` and ``REBUILD_RESULT`` bit 4 missing from the header,
+and it caught a wrong mask, a moved bit and a missing bit planted in a copy. ``make lint`` was
 run by hand on the ``csr``, ``cmd``, ``fail``, ``xlt``, ``mshr``, ``top``,
 ``top_small``, ``top_wide`` and ``top_mid`` builds, and ``make elab`` on
 ``csr``, ``cmd``, ``fail``, ``fail_small``, ``xlt``, ``xlt_small``,
@@ -5608,9 +5614,10 @@ Each statistic is compared as follows. An exact count is shown as its source.
      - Exact, from the front end. A command with an error status counts in
        ``STAT_COMMANDS`` only.
    * - ``STAT_MAP_HITS`` + ``STAT_MAP_MISSES``
-     - At least ``STAT_PAGE_OPS``, and at most that plus two lookups for each
-       slot of every victim, because GC lookups and swaps also pass the tags
-       and their number depends on timing.
+     - At least ``STAT_PAGE_OPS``, and at most that plus one swap for each
+       host data slot programmed and two lookups for each slot of every
+       victim, because the swaps of mm_alloc and GC also pass the tags and the
+       number of GC lookups depends on timing.
    * - ``STAT_COALESCED``
      - At most ``STAT_MAP_MISSES`` less the map loads seen at the flash port,
        because only a miss that did not coalesce starts a load.
@@ -5658,12 +5665,17 @@ the CI budget, so the wrap is left to ``csr/csr_stats``.
 
 ``register_interrupts`` raises each interrupt source with a real event while
 every source is masked, and the bench flags ``irq`` if it rises while
-``IRQ_ENABLE`` is 0. The events are a refused host take (rewrites at
-``FREE_CRITICAL`` = ``SUPERBLOCKS`` - 24), an uncorrectable host read, an
-uncorrectable map load, a program fail with ``SPARE_LIMIT`` = 0 (which also
-raises ``SPARES``), an erase fail, and two rebuilds after a cut. The first
-rebuild runs with every image slot in flash unreadable and must raise bits 7
-and 8 with bit 3 of ``REBUILD_RESULT``, and the second, on a fresh drive, bit 7
+``IRQ_ENABLE`` is 0. The events are a refused host take, an uncorrectable
+host read, an uncorrectable map load, a program fail with ``SPARE_LIMIT`` = 0
+(which also raises ``SPARES_OUT``, and ``RETIRED`` once GC erases the marked
+superblock), an erase fail, and two rebuilds after a cut. The refused take
+comes from random writes over 12 superblocks of LPNs at ``FREE_CRITICAL`` =
+``SUPERBLOCKS`` - 24, run until bit 0 is set. Sequential rewrites do not reach
+it, because every victim is then empty and GC erases as fast as the host
+fills. Before the
+first rebuild, slot 0 of the image named by the newest root gets a wrong
+version in its token, and the rebuild must raise bits 7 and 8 with bit 3 of
+``REBUILD_RESULT``. The second rebuild, on a fresh drive, must raise bit 7
 alone. For each bit the test enables it alone and expects ``irq`` within three
 cycles, enables every other bit, disables all, clears the bit with a write of 1
 and checks that the other bits keep their value, and enables it again with no
@@ -5671,7 +5683,11 @@ effect. Finally ``READ_UNC`` is enabled before its event and ``irq`` must rise.
 ``JOURNAL_FULL`` is not raised. A record other than a trim or a mark waits only
 when the room is down to the limit of its class, and at this geometry the
 reserve of 256 records outlasts any checkpoint, so no cheap stimulus reaches
-it. The bit is left to ``csr/csr_irq``.
+it. The bit is left to ``csr/csr_irq``. ``MAP_LOST`` and ``DRAM_ERROR`` are not
+raised either. The first needs an uncorrectable read while a map superblock is
+relocated, which takes ``top_gc/gc_map_read_uncorrectable`` about 90 CPU
+seconds, and the DRAM model of the bench answers every access with OKAY. Both
+are left to ``csr/csr_irq``.
 
 Resets under traffic
 --------------------
@@ -5699,19 +5715,27 @@ the command port until the new start-up enables it.
        with the generator still sending. A second reset comes up to 3,000
        cycles after ``STATUS`` shows the rebuild busy.
 
-Each reset lasts 20 to 60 cycles. The bench checks at every edge in reset that
-``s_cmd_tready``, ``s_fs_tready``, ``m_axi_rready``, ``m_axi_bready`` and
-``s_apb_pready`` are low, and after it that the command port is not ready
+Each reset lasts 20 to 60 cycles. At every edge in reset and at the first edge
+after it, the bench checks that ``s_cmd_tready``, ``s_fs_tready``,
+``m_axi_rready``, ``m_axi_bready`` and ``s_apb_pready`` are low, and so are
+``m_cpl_tvalid``, ``m_fw_tvalid``, ``m_axi_arvalid``, ``m_axi_awvalid``,
+``m_axi_wvalid`` and ``irq``. This check runs for every reset of the ``top_gc``
+bench, in all its tests. After the reset the command port must not be ready
 before ``CTRL.enable`` is written. A read command and an APB read of ``ID`` are
 driven at the first rising edge after ``rst_n`` rises, so the block sees both
 in the first cycle out of reset. The flash status and AXI response ports carry
 only answers to requests of the block, and the models are reset with it, so
 they have no legal transfer in that cycle. Every register then reads its reset
-value, the copies included. The drive is formatted and enabled, the waiting
+value, the copies included, except ``FREE_COUNT``, which must not exceed
+``SUPERBLOCKS`` while the pool sweep runs and must read ``SUPERBLOCKS`` - 2
+once init done is set. The drive is formatted and enabled, the waiting
 commands and 800 more are run, and the audit reads every touched LPN back
 against the reference model. Every statistic counted since the reset is
 compared as in ``register_statistics``.
 
-The five tests pass the Verilator lint of the ``top_gc`` bench. They have not
-been built and run in this landing, so no result or run time is given for them
-yet (see ``known_issues.rst``).
+The five tests pass. In one run through ``scripts/run_tests.py`` they took
+136.7 (``register_statistics``), 103.3 (``register_interrupts``), 31.3
+(``reset_during_gc``), 24.3 (``reset_during_checkpoint``) and 31.2
+(``reset_during_rebuild``) CPU seconds. ``register_statistics`` needs
+1.5 million cycles for its two phases, and a run with shorter phases is listed
+in ``known_issues.rst``.
