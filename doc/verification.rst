@@ -2883,7 +2883,10 @@ as follows, and then ``rst_n`` is held low for 20 to 80 cycles.
   whose status the block never accepted. An erase in flight leaves each of its
   blocks either erased or unreadable, chosen at random per block. Unreadable
   pages read uncorrectable until their block is erased again. Work not
-  finished is dropped and no status is sent.
+  finished is dropped and no status is sent. A superblock that holds programs
+  and no readable summary page was open at the cut, and the model takes its
+  summary as lost, as the load of mm_blk does, so GC may read the tokens of
+  its slots.
 - **DRAM.** The write buffer (``WB_SLOTS`` slots at ``WB_BASE``) and the
   journal (the size in use at ``JOURNAL_BASE``) are power-protected and keep
   their lines. Every other line reads as a pseudo-random pattern until it is

@@ -596,7 +596,29 @@ module tb_top_flash
     if (receiving_busy) cut_program(receiving);
     fast_map_programs.delete();
     forget_unreported_faults(cycle);
+    mark_unsummarized();
     keep_contents = 1;
+  endfunction
+
+  // A superblock that holds programs and no readable summary page was open at the cut. The load
+  // of mm_blk marks its summary as lost, so GC reads the tokens of its slots.
+  function automatic void mark_unsummarized();
+    bit summarized[int unsigned];
+    int unsigned die;
+    int unsigned plane;
+    int unsigned block;
+    foreach (slot_token[key]) begin
+      if (slot_token[key].kind != TOKEN_SUMMARY || cut_slot.exists(key) || failed_slot.exists(key))
+        continue;
+      block = key >> 20;
+      die   = (key >> 4) & 255;
+      plane = (key >> 2) & 3;
+      summarized[superblock_of(die, plane, block)] = 1;
+    end
+    foreach (sb_episodes[sb]) begin
+      if (sb_episodes[sb].size() == 0 || sb_episodes[sb][$].erased != NEVER) continue;
+      if (!summarized.exists(sb)) summary_lost[sb] = 1;
+    end
   endfunction
 
   // Operations in flight at the flash, for the classes of a cut
@@ -756,7 +778,8 @@ module tb_top_flash
       status.status = FS_ERASED;
       erased_answers++;
       fail($sformatf(
-           "flash: read of erased slot die %0d plane %0d block %0d page %0d slot %0d",
+           "flash: %0s read of erased slot die %0d plane %0d block %0d page %0d slot %0d",
+           in_gc_buffer(hdr.dest) ? "GC" : "host",
            hdr.die,
            hdr.plane,
            block,
@@ -821,7 +844,8 @@ module tb_top_flash
       // A relocation read copies the slot as it was programmed
       gc_reads++;
       if (slot_token.exists(key) && token.kind != TOKEN_DATA && !token_read) begin
-        fail($sformatf("flash: one-slot GC read of a slot holding token kind %0d", token.kind));
+        fail($sformatf("flash: one-slot GC read of a slot holding token kind %0d (id %0d, superblock %0d)",
+                       token.kind, token.id, sb));
       end
       if (slot_token.exists(key) && token.kind == TOKEN_DATA && unc_gc_lpn.exists(token.id)) begin
         unc_gc_lpn.delete();

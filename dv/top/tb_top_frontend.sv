@@ -200,7 +200,8 @@ module tb_top_frontend
       slot = (ring_tail + k) % wb_slots;
       line = frame_read(WB_FRAME + slot);
       if (line[255:224] != MARK_DATA) begin
-        fail($sformatf("front end: unfreed ring slot %0d holds no write data after the cut", slot));
+        fail($sformatf("front end: unfreed ring slot %0d holds no write data after the cut (%064h)",
+                       slot, line));
         continue;
       end
       replay_one(OP_WRITE, line[223:192], slot, allocation);
@@ -705,6 +706,7 @@ module tb_top_frontend
 
   // Lists the oldest commands in flight, for a watchdog report
   function automatic void show_in_flight(int unsigned limit);
+    line_t line;
     int unsigned shown;
     int unsigned resolved;
     shown = 0;
@@ -719,6 +721,11 @@ module tb_top_frontend
     end
     $display("IN FLIGHT %0d commands, %0d ring slots busy, %0d queued", in_flight.num(),
              wb_slots - ring_free, send_queue.size() + requests.size());
+    if (ring_free < wb_slots) begin
+      line = frame_read(WB_FRAME + ring_tail);
+      $display("IN FLIGHT oldest ring slot %0d in state %0d, LPN %0d data id %0h", ring_tail,
+               slot_state[ring_tail], line[223:192], line[191:128]);
+    end
   endfunction
 
   // PORT PROCESSES
