@@ -181,23 +181,29 @@ module tb_top_frontend
     send_queue.push_back(command);
   endtask
 
+  // The ring position is taken once, because the releases of the first replays free slots and
+  // move the tail while later ones are still being sent.
   task automatic replay();
     int unsigned unfreed;
     int unsigned slot;
     int unsigned next_trim;
+    int unsigned tail;
+    longint unsigned freed;
     longint unsigned allocation;
     line_t line;
     trim_page_t trims[$];
     trims = kept_trims;
     unfreed = wb_slots - ring_free;
+    tail = ring_tail;
+    freed = slots_freed;
     next_trim = 0;
     for (int unsigned k = 0; k < unfreed; k++) begin
-      allocation = slots_freed + k;
+      allocation = freed + k;
       while (next_trim < trims.size() && trims[next_trim].ring_mark <= allocation) begin
         replay_one(OP_TRIM, trims[next_trim].lpn, 0, trims[next_trim].ring_mark);
         next_trim++;
       end
-      slot = (ring_tail + k) % wb_slots;
+      slot = (tail + k) % wb_slots;
       line = frame_read(WB_FRAME + slot);
       if (line[255:224] != MARK_DATA) begin
         fail($sformatf("front end: unfreed ring slot %0d holds no write data after the cut (%064h)",
