@@ -20,6 +20,7 @@ module mm_ckpt
     input version_t xlt_ckpt_version,
     input logic rebuild_ckpt_head_set,
     input rebuild_head_t rebuild_ckpt_head,
+    input logic rebuild_ckpt_busy,
 
     input  logic           cmd_ckpt_event_valid,
     output logic           cmd_ckpt_event_ready,
@@ -126,6 +127,7 @@ module mm_ckpt
     logic image;  // open or close of a checkpoint superblock
     logic start;
     logic erase;  // erase record of mm_gc
+    logic exempt;  // taken during a rebuild and never written
   } ack_entry_t;
 
   typedef enum logic [2:0] {
@@ -145,6 +147,7 @@ module mm_ckpt
   logic [SOURCES-1:0] eligible;
   logic [SOURCES-1:0] waits_on_reserve;
   logic [SOURCES-1:0] room_for;
+  logic [SOURCES-1:0] exempt;
 
   logic seq_event_valid;
   journal_event_t seq_event;
@@ -168,6 +171,7 @@ module mm_ckpt
   /* verilator lint_on UNUSEDSIGNAL */
   logic [SOURCE_W-1:0] grant_index;
   logic accept;
+  logic written;
   journal_event_t accepted;
   journal_root_t accepted_root;
 
@@ -261,11 +265,17 @@ module mm_ckpt
   assign room_reserved = fill_q < reserved_limit_q;
   assign space = ack_in_ready && (32'(beat_count) + 32'(a1_valid_q) + 32'(hold_valid) + 1 <= BEATS);
 
+  // Write-backs and uncorrectable map fills of a rebuild are acknowledged without a slot. No
+  // checkpoint can free the journal before CTRL.enable, and the next rebuild finds the map pages
+  // they wrote through the map superblocks opened after the head.
   always_comb begin
     for (int source = 0; source < SOURCES; source++) begin
       waits_on_reserve[source] = event_data[source].kind == JR_TRIM ||
           event_data[source].kind == JR_UNC;
-      room_for[source] = waits_on_reserve[source] ? room_open :
+      exempt[source] = rebuild_ckpt_busy &&
+          ((source == SRC_GTD && event_data[source].kind == JR_DIR_DELTA) ||
+           (source == SRC_MSHR && event_data[source].kind == JR_UNC));
+      room_for[source] = exempt[source] ? 1'b1 : waits_on_reserve[source] ? room_open :
           (source == SRC_CKPT ? room_any : room_reserved);
       eligible[source] = event_valid[source] && running && space && room_for[source] &&
           !(event_data[source].kind == JR_SB_OPEN && open_hold && source != SRC_CKPT) &&
@@ -287,6 +297,7 @@ module mm_ckpt
   );
 
   assign accept = grant_valid;
+  assign written = accept && !exempt[grant_index];
   assign accepted = event_data[grant_index];
   assign accepted_root = journal_root_t'(accepted.payload[$bits(journal_root_t)-1:0]);
 
@@ -296,7 +307,7 @@ module mm_ckpt
   end
 
   // SEQUENCE NUMBERS AND FILL
-  assign head_seq_next = head_seq_q + journal_seq_t'(accept);
+  assign head_seq_next = head_seq_q + journal_seq_t'(written);
   assign tail_seq_next = root_acked ? start_seq : tail_seq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -328,7 +339,7 @@ module mm_ckpt
         head_seq_q <= head_seq_next;
         tail_seq_q <= tail_seq_next;
         fill_q <= head_seq_next - tail_seq_next;
-        if (accept) begin
+        if (written) begin
           head_slot_q <= (head_slot_q == records_q - journal_seq_t'(1)) ? '0 :
               head_slot_q + journal_seq_t'(1);
         end
@@ -341,12 +352,12 @@ module mm_ckpt
     if (!rst_n) begin
       a1_valid_q <= 1'b0;
     end else begin
-      a1_valid_q <= accept;
+      a1_valid_q <= written;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (written) begin
       a1_record_q <= '{kind: accepted.kind, seq: head_seq_q, payload: accepted.payload, check: '0};
       a1_slot_q   <= head_slot_q;
     end
@@ -475,6 +486,7 @@ module mm_ckpt
       (accepted.kind == JR_SB_OPEN || accepted.kind == JR_SB_CLOSE);
   assign ack_in.start = grant_index == SOURCE_W'(SRC_CKPT) && accepted.kind == JR_CKPT_START;
   assign ack_in.erase = grant_index == SOURCE_W'(SRC_GC) && accepted.kind == JR_SB_ERASE;
+  assign ack_in.exempt = !written;
 
   // Records are acknowledged in journal order, one per cycle, once the write of their beat is
   // answered.
@@ -494,7 +506,7 @@ module mm_ckpt
       .almost_full(ack_almost_full)
   );
 
-  assign ack_pop = ack_out_valid && answered_q != '0;
+  assign ack_pop = ack_out_valid && (ack_head.exempt || answered_q != '0);
   assign root_acked = ack_pop && ack_head.root_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -502,7 +514,7 @@ module mm_ckpt
       answered_q <= '0;
     end else begin
       answered_q <= answered_q + (done_valid ? ACK_COUNT_W'(done_records) : '0) -
-          ACK_COUNT_W'(ack_pop);
+          ACK_COUNT_W'(ack_pop && !ack_head.exempt);
     end
   end
 
@@ -629,7 +641,7 @@ module mm_ckpt
     if (!rst_n) begin
       ckpt_mshr_reserve <= 1'b0;
     end else begin
-      ckpt_mshr_reserve <= !room_open;
+      ckpt_mshr_reserve <= !room_open && !rebuild_ckpt_busy;
     end
   end
 

@@ -1238,6 +1238,7 @@ module mm_top
       .xlt_ckpt_version(xlt_ckpt_version),
       .rebuild_ckpt_head_set(rebuild_ckpt_head_set),
       .rebuild_ckpt_head(rebuild_ckpt_head),
+      .rebuild_ckpt_busy(rebuild_busy),
       .cmd_ckpt_event_valid(cmd_ckpt_event_valid),
       .cmd_ckpt_event_ready(cmd_ckpt_event_ready),
       .cmd_ckpt_event(cmd_ckpt_event),

@@ -253,6 +253,7 @@ module tb_ckpt;
       .xlt_ckpt_version        (xlt_ckpt_version),
       .rebuild_ckpt_head_set   (rebuild_head_set),
       .rebuild_ckpt_head       (rebuild_head),
+      .rebuild_ckpt_busy       (1'b0),
       .cmd_ckpt_event_valid    (event_valid[P_CMD]),
       .cmd_ckpt_event_ready    (event_ready[P_CMD]),
       .cmd_ckpt_event          (event_data[P_CMD]),

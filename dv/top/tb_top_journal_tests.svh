@@ -23,7 +23,19 @@ endtask
 longint unsigned dir_by_record;
 longint unsigned dir_by_relocation;
 longint unsigned dir_by_lost;
+longint unsigned dir_by_rebuild;
 int unsigned dir_failures;
+
+// A write-back of a rebuild is exempt too, so the cycles of the latest rebuild are kept
+longint unsigned rebuild_busy_first = NEVER;
+longint unsigned rebuild_busy_last = NEVER;
+
+always @(posedge clk) begin
+  if (rst_n && u_dut.rebuild_busy) begin
+    if (rebuild_busy_last == NEVER || rebuild_busy_last + 1 != cycle) rebuild_busy_first = cycle;
+    rebuild_busy_last = cycle;
+  end
+end
 
 always @(posedge clk) begin
   if (journal_watch) begin
@@ -66,6 +78,11 @@ function automatic void judge_dir_change(jw_dir_change_t change);
         return;
       end
     end
+  end
+  if (change.new_entry != ENTRY_UNC && rebuild_busy_first != NEVER &&
+      change.cycle >= rebuild_busy_first && change.cycle <= rebuild_busy_last + 1) begin
+    dir_by_rebuild++;
+    return;
   end
   if (change.new_entry != ENTRY_UNC && map_token_at(change.old_entry, page, stamp_before) &&
       map_token_at(change.new_entry, page, stamp_after) && stamp_before == stamp_after) begin
