@@ -20,6 +20,7 @@ module mm_blk_load
     output logic                             blk_rebuild_sb_read_valid,
     output sb_t                              blk_rebuild_sb_read,
     input  rebuild_sb_t                      rebuild_blk_sb_state,
+    input  logic                             rebuild_blk_sb_erased,
     input  logic                             all_quiet,
     input  logic                             load_quiet,
     input  logic                             count_swept,
@@ -111,6 +112,7 @@ module mm_blk_load
     logic [COUNT_W-1:0] count;
     logic retired;  // some entry holds the retired bit
     logic map;  // a directory entry names a slot of the superblock
+    logic erased;  // every block read erased, and neither the replay nor the scan names it
   } record_t;
 
   load_state_e load_state_q;
@@ -414,6 +416,7 @@ module mm_blk_load
       if (line_first_q) begin
         record_q.sb <= line_sb_q;
         record_q.replayed <= rebuild_blk_sb_state;
+        record_q.erased <= rebuild_blk_sb_erased;
         record_q.map <= map_read_data;
         record_q.erase <= line_erase_q;
       end
@@ -452,10 +455,11 @@ module mm_blk_load
   );
 
   // STATE RULES
-  // Only a superblock erased in the replay is known to be erased. One that the replay does not
-  // name may hold pages even with no valid slot, so it is loaded as closed and GC erases it before
-  // it is used again. An open one is loaded as closed, because its write point was lost at the cut.
-  // The superblock of the root's image is held open until mm_ckpt releases it.
+  // A superblock that the replay does not name is free only when every one of its blocks read
+  // erased at page 0 and no entry counts a valid slot in it. Otherwise it may hold pages even with
+  // no valid slot, so it is loaded as closed and GC erases it before it is used again. An open one
+  // is loaded as closed, because its write point was lost at the cut. The superblock of the root's
+  // image is held open until mm_ckpt releases it.
   always_comb begin
     load_closed  = 1'b0;
     load_retired = 1'b0;
@@ -473,7 +477,7 @@ module mm_blk_load
         RB_SB_RETIRED: load_retired = 1'b1;
         default: begin
           load_retired = !record_out.replayed.scan && record_out.retired && record_out.count == '0;
-          load_closed  = !load_retired;
+          load_closed  = !load_retired && !(record_out.erased && record_out.count == '0);
           load_stream  = record_out.map ? STREAM_MAP : STREAM_HOT;
         end
       endcase

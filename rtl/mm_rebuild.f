@@ -7,6 +7,7 @@ rtl/mm_rebuild_scan.sv
 rtl/mm_rebuild_maps.sv
 rtl/mm_rebuild_copy.sv
 rtl/mm_rebuild_count.sv
+rtl/mm_rebuild_probe.sv
 rtl/mm_rebuild_feed.sv
 rtl/mm_rebuild_fetch.sv
 rtl/mm_rebuild_swap.sv

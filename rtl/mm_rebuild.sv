@@ -60,6 +60,7 @@ module mm_rebuild
     input  logic        blk_rebuild_sb_read_valid,
     input  sb_t         blk_rebuild_sb_read,
     output rebuild_sb_t rebuild_blk_sb_state,
+    output logic        rebuild_blk_sb_erased,      // every block read erased, with the state
 
     output logic rebuild_blk_load,
     input  logic blk_rebuild_load_done,
@@ -249,6 +250,13 @@ module mm_rebuild
   logic swap_ar_valid;
   dram_a_t swap_ar;
 
+  // Probe of the superblocks that nothing names
+  logic probe_busy;
+  logic probe_state_read_valid;
+  sb_t probe_state_read;
+  logic probe_read_valid;
+  flash_read_t probe_read;
+
   // Recount
   logic count_start_q;
   logic count_busy;
@@ -326,7 +334,7 @@ module mm_rebuild
           state_q <= REBUILD_COUNT;
         end
         REBUILD_COUNT: begin
-          if (!count_start_q && !count_busy) begin
+          if (!count_start_q && !count_busy && !probe_busy) begin
             state_q <= REBUILD_LOAD;
           end
         end
@@ -363,7 +371,7 @@ module mm_rebuild
       maps_start_q  <= state_q == REBUILD_SCAN && !scan_start_q && !scan_busy;
       copy_start_q  <= state_q == REBUILD_MAPS && !maps_start_q && !maps_busy;
       count_start_q <= state_q == REBUILD_HANDOVER;
-      load_start_q  <= state_q == REBUILD_COUNT && !count_start_q && !count_busy;
+      load_start_q  <= state_q == REBUILD_COUNT && !count_start_q && !count_busy && !probe_busy;
       swap_start_q  <= state_q == REBUILD_LOAD && blk_rebuild_load_done;
     end
   end
@@ -759,6 +767,32 @@ module mm_rebuild
       .dram_rebuild_b       (dram_rebuild_b)
   );
 
+  // The probe reads flash while the recount works through the lookups and DRAM
+  mm_rebuild_probe #(
+      .CHANNELS       (CHANNELS),
+      .WAYS           (WAYS),
+      .PLANES         (PLANES),
+      .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
+      .SUPERBLOCKS    (SUPERBLOCKS)
+  ) u_probe (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .scratch          (scratch),
+      .start            (count_start_q),
+      .busy             (probe_busy),
+      .state_read_valid (probe_state_read_valid),
+      .state_read       (probe_state_read),
+      .state            (rebuild_blk_sb_state),
+      .read_valid       (probe_read_valid),
+      .read_ready       (rebuild_sched_read_ready && state_q == REBUILD_COUNT),
+      .read             (probe_read),
+      .done_valid       (sched_rebuild_read_done_valid && state_q == REBUILD_COUNT),
+      .done             (sched_rebuild_read_done),
+      .erased_read_valid(blk_rebuild_sb_read_valid),
+      .erased_read      (blk_rebuild_sb_read),
+      .erased           (rebuild_blk_sb_erased)
+  );
+
   // SHARED PORTS
   mm_rebuild_ports #(
       .APPLY_READ_ID (APPLY_READ_ID),
@@ -789,6 +823,8 @@ module mm_rebuild
       .maps_read                (maps_read),
       .swap_read_valid          (swap_read_valid),
       .swap_read                (swap_read),
+      .probe_read_valid         (probe_read_valid),
+      .probe_read               (probe_read),
       .rebuild_sched_read_valid (rebuild_sched_read_valid),
       .rebuild_sched_read       (rebuild_sched_read),
       .journal_ar_valid         (journal_ar_valid),
@@ -846,6 +882,8 @@ module mm_rebuild
       .scan_state_read          (scan_state_read),
       .swap_sb_read_valid       (swap_sb_read_valid),
       .swap_sb_read             (swap_sb_read),
+      .probe_state_read_valid   (probe_state_read_valid),
+      .probe_state_read         (probe_state_read),
       .blk_rebuild_sb_read_valid(blk_rebuild_sb_read_valid),
       .blk_rebuild_sb_read      (blk_rebuild_sb_read),
       .apply_sb_read_valid      (apply_sb_read_valid),

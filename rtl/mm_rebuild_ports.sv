@@ -36,6 +36,8 @@ module mm_rebuild_ports
     input  flash_read_t maps_read,
     input  logic        swap_read_valid,
     input  flash_read_t swap_read,
+    input  logic        probe_read_valid,
+    input  flash_read_t probe_read,
     output logic        rebuild_sched_read_valid,
     output flash_read_t rebuild_sched_read,
 
@@ -103,6 +105,8 @@ module mm_rebuild_ports
     input  sb_t  scan_state_read,
     input  logic swap_sb_read_valid,
     input  sb_t  swap_sb_read,
+    input  logic probe_state_read_valid,
+    input  sb_t  probe_state_read,
     input  logic blk_rebuild_sb_read_valid,
     input  sb_t  blk_rebuild_sb_read,
     output logic apply_sb_read_valid,
@@ -138,6 +142,9 @@ module mm_rebuild_ports
     end else if (step_swap) begin
       rebuild_sched_read_valid = swap_read_valid;
       rebuild_sched_read = swap_read;
+    end else if (step_count) begin
+      rebuild_sched_read_valid = probe_read_valid;
+      rebuild_sched_read = probe_read;
     end else begin
       rebuild_sched_read_valid = 1'b0;
       rebuild_sched_read = image_read;
@@ -240,7 +247,8 @@ module mm_rebuild_ports
   assign maps_b_valid = dram_rebuild_b_valid && dram_rebuild_b_id == MM_DRAM_LID_W'(MAPS_WRITE_ID);
 
   // SUPERBLOCK STATES
-  // The token scan and the swaps read the states in their own steps, and mm_blk at the load
+  // The token scan, the probe and the swaps read the states in their own steps, and mm_blk at the
+  // load
   always_comb begin
     if (step_scan) begin
       apply_sb_read_valid = scan_state_read_valid;
@@ -248,6 +256,9 @@ module mm_rebuild_ports
     end else if (step_swap) begin
       apply_sb_read_valid = swap_sb_read_valid;
       apply_sb_read = swap_sb_read;
+    end else if (step_count) begin
+      apply_sb_read_valid = probe_state_read_valid;
+      apply_sb_read = probe_state_read;
     end else begin
       apply_sb_read_valid = blk_rebuild_sb_read_valid;
       apply_sb_read = blk_rebuild_sb_read;

@@ -131,6 +131,7 @@ module mm_top
   logic                           blk_rebuild_sb_read_valid;
   sb_t                            blk_rebuild_sb_read;
   rebuild_sb_t                    rebuild_blk_sb_state;
+  logic                           rebuild_blk_sb_erased;
   logic                           rebuild_blk_load;
   logic                           rebuild_dram_ar_valid;
   logic                           rebuild_dram_ar_ready;
@@ -995,6 +996,7 @@ module mm_top
       .blk_rebuild_sb_read_valid(blk_rebuild_sb_read_valid),
       .blk_rebuild_sb_read(blk_rebuild_sb_read),
       .rebuild_blk_sb_state(rebuild_blk_sb_state),
+      .rebuild_blk_sb_erased(rebuild_blk_sb_erased),
       .csr_blk_bad_table_base(csr_blk_bad_table_base),
       .csr_blk_bad_table_count(csr_blk_bad_table_count),
       .blk_dram_ar_valid(blk_dram_ar_valid),
@@ -1357,6 +1359,7 @@ module mm_top
       .blk_rebuild_sb_read_valid(blk_rebuild_sb_read_valid),
       .blk_rebuild_sb_read(blk_rebuild_sb_read),
       .rebuild_blk_sb_state(rebuild_blk_sb_state),
+      .rebuild_blk_sb_erased(rebuild_blk_sb_erased),
       .rebuild_blk_load(rebuild_blk_load),
       .blk_rebuild_load_done(blk_rebuild_load_done),
       .rebuild_ckpt_head_set(rebuild_ckpt_head_set),

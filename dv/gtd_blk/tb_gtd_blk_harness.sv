@@ -126,6 +126,7 @@ module tb_gtd_blk_harness
   logic blk_rebuild_sb_read_valid;
   sb_t blk_rebuild_sb_read;
   rebuild_sb_t rebuild_blk_sb_state;
+  logic rebuild_blk_sb_erased;
   irq_event_t blk_csr_irq;
   logic blk_csr_init_done;
   blk_gc_status_t blk_gc_status;
@@ -333,6 +334,7 @@ module tb_gtd_blk_harness
       .blk_rebuild_sb_read_valid (blk_rebuild_sb_read_valid),
       .blk_rebuild_sb_read       (blk_rebuild_sb_read),
       .rebuild_blk_sb_state      (rebuild_blk_sb_state),
+      .rebuild_blk_sb_erased     (rebuild_blk_sb_erased),
       .blk_dram_ar_valid         (blk_dram_ar_valid),
       .blk_dram_ar_ready         (blk_dram_ar_ready),
       .blk_dram_ar               (blk_dram_ar),

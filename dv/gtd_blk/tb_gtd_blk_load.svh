@@ -1,14 +1,17 @@
 // LOAD AFTER A REBUILD
 rebuild_sb_t load_replayed[SUPERBLOCKS];
+bit load_probed[SUPERBLOCKS];  // every block read erased by the probe of the rebuild
 int unsigned load_reads[SUPERBLOCKS];
 
 // The replayed state returns one cycle after its read, and holds noise in every other cycle
 always @(posedge clk) begin
   if (blk_rebuild_sb_read_valid) begin
     rebuild_blk_sb_state <= load_replayed[int'(blk_rebuild_sb_read)];
+    rebuild_blk_sb_erased <= load_probed[int'(blk_rebuild_sb_read)];
     if (int'(blk_rebuild_sb_read) < SUPERBLOCKS) load_reads[int'(blk_rebuild_sb_read)]++;
   end else begin
     rebuild_blk_sb_state <= rebuild_sb_t'($urandom);
+    rebuild_blk_sb_erased <= 1'($urandom);
   end
 end
 
@@ -36,6 +39,7 @@ task automatic load_test();
   int unsigned summary_marks = 0;
   bit [1:0][255:0] bucket_expected;
   int unsigned free_total = 0;
+  int unsigned probed_free = 0;
   int unsigned reserved = 0;
   int unsigned map_closed = 0;
   int closed_min = -1;
@@ -82,6 +86,9 @@ task automatic load_test();
         image: s == int'(image_sb)
     };
     if (load_replayed[s].ckpt) ckpt_total++;
+    // The probe marks only a superblock that neither the replay nor the scan names
+    load_probed[s] = state == RB_SB_NONE && !load_replayed[s].scan && !load_replayed[s].image &&
+        $urandom_range(1) == 0;
     load_erase[s] = $urandom_range(40);
     load_sum[s] = 0;
     load_reads[s] = 0;
@@ -124,14 +131,16 @@ task automatic load_test();
 
     // State rules of the load
     load_held[s] = load_replayed[s].image;
-    load_free[s] = !load_held[s] && state == RB_SB_FREE && !load_retired_bit[s];
+    load_free[s] = !load_held[s] && !load_retired_bit[s] &&
+        (state == RB_SB_FREE || (load_probed[s] && load_sum[s] == 0));
     load_closed[s] = !load_held[s] && (state == RB_SB_CLOSED || state == RB_SB_OPEN ||
         (state == RB_SB_NONE && (load_replayed[s].scan || !load_retired_bit[s] ||
-                                 load_sum[s] != 0)));
+                                 load_sum[s] != 0) && !(load_probed[s] && load_sum[s] == 0)));
     load_stream[s] = (!load_closed[s] || load_replayed[s].ckpt) ? STREAM_HOT :
         (state != RB_SB_NONE) ? stream : (load_named[s] ? STREAM_MAP : STREAM_HOT);
     if (load_closed[s] && state == RB_SB_NONE && load_named[s]) named_total++;
     if (load_free[s]) free_total++;
+    if (load_free[s] && state == RB_SB_NONE) probed_free++;
     if (load_closed[s]) begin
       bucket_expected[load_stream[s] == STREAM_MAP][load_bucket(load_sum[s])] = 1'b1;
       if (load_stream[s] == STREAM_MAP) begin
@@ -238,8 +247,8 @@ task automatic load_test();
               bucket_expected[m][b]))
     end
   end
-  $display("load: %0d free, %0d reserved, %0d closed map (%0d from the directory), %0d remapped, %0d checkpoint, %0d summary marks, %0d cycles",
-           free_total, reserved, map_closed, named_total, remapped_total, ckpt_total,
+  $display("load: %0d free (%0d found by the probe), %0d reserved, %0d closed map (%0d from the directory), %0d remapped, %0d checkpoint, %0d summary marks, %0d cycles",
+           free_total, probed_free, reserved, map_closed, named_total, remapped_total, ckpt_total,
            summary_marks, cycle);
   `CHECK(named_total > 0, ("no unnamed superblock was found in the directory"))
 endtask

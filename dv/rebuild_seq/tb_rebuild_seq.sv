@@ -71,6 +71,7 @@ module tb_rebuild_seq
   logic sb_read_valid;
   sb_t sb_read;
   rebuild_sb_t sb_state;
+  logic sb_erased;
 
   // SETTINGS
   string test;
@@ -122,6 +123,7 @@ module tb_rebuild_seq
   // COUNTS
   int unsigned errors = 0;
   int unsigned roots_seen = 0;
+  int unsigned probe_marks = 0;  // superblocks that the probe found erased
   int unsigned formats_seen = 0;
   int unsigned errors_seen = 0;
   longint unsigned events_applied = 0;
@@ -199,6 +201,7 @@ module tb_rebuild_seq
       .blk_rebuild_sb_read_valid    (sb_read_valid),
       .blk_rebuild_sb_read          (sb_read),
       .rebuild_blk_sb_state         (sb_state),
+      .rebuild_blk_sb_erased        (sb_erased),
       .rebuild_blk_load             (blk_load),
       .blk_rebuild_load_done        (blk_load_done),
       .rebuild_ckpt_head_set        (ckpt_head_set),
@@ -975,9 +978,12 @@ module tb_rebuild_seq
       end
     end
 
-    // The image mark names the superblock of the root's image, and only a replay that ran has one
+    // The image mark names the superblock of the root's image, and only a replay that ran has one.
+  // The probe marks a superblock that nothing names when slot 0 of page 0 of every block is
+  // erased.
     for (int unsigned sb = 0; sb < SUPERBLOCKS; sb++) begin
       rebuild_sb_t expected;
+      bit erased_expected;
       sb_read_valid <= 1'b1;
       sb_read <= sb_t'(sb);
       @(posedge clk);
@@ -985,6 +991,15 @@ module tb_rebuild_seq
       expected = reference.states[sb];
       expected.image = writer.expect_result.error ? sb_state.image :
           writer.expect_head.image_valid && sb == int'(writer.expect_head.image_sb);
+      erased_expected = expected.state == RB_SB_NONE && !expected.scan && !expected.image;
+      for (int unsigned block = 0; block < ENTRIES_PER_SB; block++) begin
+        if (flash_token.exists(sb * SLOTS_PER_SB + block * 4)) erased_expected = 0;
+      end
+      if (!writer.expect_result.error && sb_erased !== erased_expected) begin
+        fail($sformatf("journal %0d: superblock %0d probe mark %0d, expected %0d", index, sb,
+                       sb_erased, erased_expected));
+      end
+      if (erased_expected) probe_marks++;
       if (sb_state !== expected) begin
         fail($sformatf(
              "journal %0d: superblock %0d state %0d stream %0d scan %0d ckpt %0d image %0d, expected %0d %0d %0d %0d %0d",
@@ -1125,8 +1140,9 @@ module tb_rebuild_seq
       fail($sformatf("%0d superblocks listed twice", duplicates_seen));
     if (map_changes < min_map_changes)
       fail($sformatf("%0d directory entries moved to a scanned copy", map_changes));
-    $display("%s: %0d events replayed, %0d lines checked, %0d roots, %0d formats, %0d broken",
-             test, events_applied, lines_checked, roots_seen, formats_seen, errors_seen);
+    $display("%s: %0d events replayed, %0d lines checked, %0d roots, %0d formats, %0d broken, %0d probe marks",
+             test, events_applied, lines_checked, roots_seen, formats_seen, errors_seen,
+             probe_marks);
     $display("%s: %0d LPNs checked after the swaps, %0d hold a slot, %0d marked, %0d counts", test,
              lpns_checked, entries_swapped, entries_trimmed, counts_checked);
     $display(
