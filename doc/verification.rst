@@ -2076,7 +2076,9 @@ judged by the rules of "Map-page tokens" in ``architecture.rst``. Where
 scanned copies tie, the bench accepts any of them and takes the one chosen
 into its model. After done, the bench compares the result, the number of
 format requests, every line of the tables, the trim list and the token table,
-the map-token list as a set, every superblock state, the count of reads of
+the map-token list as a set, every superblock state with its probe mark
+(set exactly for a superblock that nothing names and whose blocks hold no
+token at slot 0 of page 0), the count of reads of
 each scanned slot (exactly one), the single load, head and version pulses and
 their values. The version must be one above the highest replayed version,
 start-record counter, data version and map stamp. After the map-page checks
@@ -2735,7 +2737,8 @@ The load tests of ``dv/gtd_blk`` (``load_small``, ``load_two_planes``) write a
 block table with random valid counts, erase counts, remapped entries (some
 without a spare) and retired bits, and answer the replayed-state reads from a
 random state per superblock, with random scan marks, checkpoint flags and one
-image superblock. After the load, the state, stream, count and erase count of
+image superblock. Half of the superblocks that neither the replay nor the scan
+names get the probe mark. After the load, the state, stream, count and erase count of
 every superblock are compared with the rules of the architecture, every bit of
 the remap bitmap with the remapped bit of its entry, and the spare count of
 every plane in mm_fail with one above the highest spare named in it.
@@ -3085,6 +3088,46 @@ every update before it.
        their largest). LPN 300 is written 300 times, a flush and a cut follow,
        then one more write of it, a flush and a second cut. It must read the
        write between the cuts, whose version must be above the older ones.
+
+Rebuilds from a tight start
+---------------------------
+
+Each test below starts the rebuild from a state in which one of its steps can
+wait for good, and fails when the rebuild is not done 2,000,000 cycles after
+``REBUILD.start``. A rebuild of these tests takes 75,000 to 550,000 cycles
+when it finishes. Each then audits the whole drive.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Sequence and checks
+   * - ``rebuild_journal_at_reserve``
+     - RB-1. ``CACHE_LIMIT`` = 8 (a journal of 520 records, 264 of them the
+       reserve) and no trigger but the reserve. 504 LPNs and 504 pairs that
+       alternate between two map pages are written, then trims run until one
+       waits at the reserve and the checkpoint it starts has its start record
+       acknowledged, and the power is cut there. The room at the cut must be
+       at or below the reserve. The rebuild runs with ``CACHE_LIMIT`` = 1, so
+       nearly every token swap writes a map page back.
+   * - ``rebuild_journal_at_reserve_unc``
+     - RB-1. As above without the alternating writes, with ``CACHE_LIMIT``
+       = 8 kept, and with the cut in the second checkpoint at the reserve, so
+       that the directory names copies of the map pages. The first load of
+       map page 0 during the rebuild reads uncorrectable, which must happen.
+   * - ``rebuild_few_erases``
+     - RB-2. ``FREE_LOW`` lowered so that GC stays idle, 504 pairs of
+       alternating writes, a checkpoint that starts after 252 more pairs,
+       then 126 pairs, a flush and the cut. At least half of the superblocks
+       must be free at the cut. The rebuild runs with ``CACHE_LIMIT`` = 1.
+       After it and a settle, no superblock free at the cut may have been
+       erased again.
+   * - ``rebuild_dirty_set_recount``
+     - RB-3. ``CACHE_LIMIT`` = 1, ``CKPT_CLOSES`` = 1 and ``DIRTY_WAYS`` = 0,
+       504 LPNs and 16 of map page 1 written, and the cut after a root and a
+       flush once the directory names a copy of map page 0. The first load of
+       map page 0 during the rebuild reads uncorrectable, which must happen.
 
 Results
 -------

@@ -1378,6 +1378,7 @@ module tb_top
   `include "tb_top_keepbad_tests.svh"
   `include "tb_top_rebuild_tests.svh"
   `include "tb_top_power_cut_tests.svh"
+  `include "tb_top_rebuild_room_tests.svh"
   `include "tb_top_image_check_tests.svh"
   `include "tb_top_image_tests.svh"
   `include "tb_top_register_tests.svh"
@@ -1457,6 +1458,7 @@ module tb_top
         $display("STOP at cycle %0d, %0d cycles after the first failed check", cycle,
                  FAIL_DRAIN_CYCLES);
         u_front.show_in_flight(8);
+        $display("POOL %0d free superblocks", u_dut.blk_sched_free_count);
         finish_test();
       end
       if (cycle >= max_cycles) begin
@@ -1464,6 +1466,7 @@ module tb_top
         u_front.show_in_flight(8);
         $display("FLASH %0d operations in flight, idle %0d", u_flash.op_in_flight.num(),
                  flash_idle());
+        $display("POOL %0d free superblocks", u_dut.blk_sched_free_count);
         finish_test();
       end
     end
@@ -1607,6 +1610,10 @@ module tb_top
       "reset_during_gc": test_reset_during_gc();
       "reset_during_checkpoint": test_reset_during_checkpoint();
       "reset_during_rebuild": test_reset_during_rebuild();
+      "rebuild_journal_at_reserve": test_rebuild_journal_at_reserve(0);
+      "rebuild_journal_at_reserve_unc": test_rebuild_journal_at_reserve(1);
+      "rebuild_few_erases": test_rebuild_few_erases();
+      "rebuild_dirty_set_recount": test_rebuild_dirty_set_recount();
 `endif
 `ifdef TB_TOP_TEST_FILES
       "image_checkpoints": test_image_checkpoints();

@@ -752,11 +752,14 @@ module tb_top_flash
       return;
     end
 
-    // A page whose program was cut reads uncorrectable, and only the token scan may read it
+    // A page whose program was cut reads uncorrectable, and only the token scan and the token reads
+    // of a lost summary may read it
     if (cut_slot.exists(key)) begin
       status.status = FS_UNCORRECTABLE;
-      fail($sformatf("flash: read of die %0d plane %0d block %0d page %0d slot %0d, left unreadable by a power cut",
-                     hdr.die, hdr.plane, block, hdr.page, hdr.slot));
+      if (!token_read) begin
+        fail($sformatf("flash: read of die %0d plane %0d block %0d page %0d slot %0d, left unreadable by a power cut",
+                       hdr.die, hdr.plane, block, hdr.page, hdr.slot));
+      end
       status_queue.push_back(status);
       return;
     end

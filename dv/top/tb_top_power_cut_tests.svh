@@ -39,6 +39,7 @@ longint unsigned rebuild_interrupt_after;  // cycles after REBUILD.start at whic
 longint unsigned last_rebuild_cycles;  // start to done of the last rebuild that finished
 int unsigned rebuild_posted;
 int unsigned rebuild_served;
+longint unsigned rebuild_limit = REBUILD_LIMIT;  // cycles from REBUILD.start to a failed check
 
 // JOURNAL AT A CUT
 // The region is read as a rebuild reads it. Record acknowledges come from the DRAM model.
@@ -377,10 +378,10 @@ task automatic rebuild_body();
       fail("STATUS shows ready while the rebuild is busy");
     end
     if (rebuild_interrupt_after != NEVER && cycle - start >= rebuild_interrupt_after) return;
-    if (cycle - start > REBUILD_LIMIT) begin
+    if (cycle - start > rebuild_limit) begin
       u_flash.rebuild_reads = 0;
       rebuild_running = 0;
-      fail($sformatf("rebuild not done %0d cycles after its start", REBUILD_LIMIT));
+      fail($sformatf("rebuild not done %0d cycles after its start", rebuild_limit));
       return;
     end
   end while (!status[STATUS_REBUILD_DONE]);
@@ -407,6 +408,12 @@ task automatic rebuild_body();
   u_front.replay();
   rebuild_ok = 1;
 endtask
+
+// The recount of a rebuild counts only entries that hold a PPA, so the slots of a map page lost
+// before the load of mm_blk no longer count as valid after it
+always @(posedge clk) begin
+  if (rst_n && u_dut.rebuild_blk_load) orphan_data.delete();
+end
 
 // One process runs the sequence, so its body is compiled once
 initial begin

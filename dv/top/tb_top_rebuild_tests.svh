@@ -256,6 +256,7 @@ task automatic test_rebuild_registers();
   accepted_before = u_front.accepted_count;
   read(12345, 4);
   apb_write_base(REBUILD_BASE_REGISTER, REBUILD_REGION);
+  u_flash.rebuild_reads = 1;
   apb_write(REBUILD_REGISTER, 32'h1);
   while (!u_dut.rebuild_busy && rebuild_runs == 0) @(posedge clk);
   apb_read(REG_STATUS, value);
@@ -263,6 +264,7 @@ task automatic test_rebuild_registers();
     fail($sformatf("STATUS reads %08h while the rebuild runs", value));
   end
   poll_status(STATUS_BIT_REBUILD_DONE, 4000000);
+  u_flash.rebuild_reads = 0;
   apb_read(REG_STATUS, value);
   if (value[STATUS_BIT_REBUILD_BUSY] || value[STATUS_BIT_READY]) begin
     fail($sformatf("STATUS reads %08h once the rebuild is done, before CTRL.enable", value));
