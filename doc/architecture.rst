@@ -1829,6 +1829,13 @@ or event that needs it completes. Every record carries a sequence number.
   in a map superblock that the root lists or that opened after it, so the
   rebuild finds it by its map-page token (DR-13), and a scanned copy wins a tie
   on stamp against the copy that the directory names.
+- The write-backs of a rebuild are not journaled either, and neither is the
+  ``JR_UNC`` of a map fill during a rebuild. While ``rebuild_busy`` is high,
+  mm_ckpt acknowledges these records in order with the others but gives them
+  no slot. A copy written back during a rebuild lies in a map superblock opened
+  after the head, whose ``JR_SB_OPEN`` is journaled, so the next rebuild scans
+  it as it scans a relocated copy. No step of a rebuild reads a ``JR_UNC``
+  with the map flag (see `Token and trim swaps`_).
 - Block-table changes travel in the records of the events that cause them
   (``JR_SB_OPEN``, ``JR_SB_CLOSE``, ``JR_SB_ERASE``, ``JR_REMAP`` and
   ``JR_SB_RETIRE``). No unit tracks changed entries, and no block-table delta
@@ -2409,12 +2416,12 @@ own.
      - 1
      - no write-back may start, from the start until mm_blk has loaded
    * - ``blk_rebuild_sb_read_valid``, ``blk_rebuild_sb_read``,
-       ``rebuild_blk_sb_state``
-     - in, in, out
-     - 1, ``sb_t``, ``rebuild_sb_t``
+       ``rebuild_blk_sb_state``, ``rebuild_blk_sb_erased``
+     - in, in, out, out
+     - 1, ``sb_t``, ``rebuild_sb_t``, 1
      - state of a superblock after the replay, with its scan mark, its
-       checkpoint flag and its image mark, one cycle after the read, for the
-       load of mm_blk's superblock table
+       checkpoint flag and its image mark, and the probe mark, one cycle
+       after the read, for the load of mm_blk's superblock table
    * - ``rebuild_blk_load``, ``blk_rebuild_load_done``
      - out, in
      - pulse, pulse
@@ -2441,8 +2448,9 @@ The unit contains the sequence itself, the muxing of its shared ports by step
 (``mm_rebuild_ports``), the journal side (``mm_rebuild_journal``), the image
 load (``mm_rebuild_image``), the replay applier (``mm_rebuild_apply``), the
 token scan (``mm_rebuild_scan``), the map-page step (``mm_rebuild_maps``), the
-directory copy (``mm_rebuild_copy``), the recount (``mm_rebuild_count``) and
-the token and trim swaps (``mm_rebuild_swap``, which holds the token rule
+directory copy (``mm_rebuild_copy``), the recount (``mm_rebuild_count``), the
+probe of the superblocks that nothing names (``mm_rebuild_probe``) and the
+token and trim swaps (``mm_rebuild_swap``, which holds the token rule
 ``mm_rebuild_token``). The steps run in this order.
 
 1. The journal side reads the journal and finds the head and the latest
@@ -2469,7 +2477,9 @@ the token and trim swaps (``mm_rebuild_swap``, which holds the token rule
    and written into the block table, and mm_blk loads its superblock table
    from it. Write-backs are held until the load is done, so the recount sees a
    directory that nothing changes, and no map program asks mm_blk for a
-   superblock before its pool is loaded.
+   superblock before its pool is loaded. While the recount runs, the probe
+   reads the first page of every block of the superblocks that neither the
+   replay nor the scan names (see `Load of mm_blk`_).
 8. The data tokens are judged by the token rule (R2-1) and applied as swaps.
    A token whose LPN lies past the map is dropped without a lookup.
    The rule takes the stamp of the map-page copy that the directory copy
@@ -2489,11 +2499,15 @@ the token and trim swaps (``mm_rebuild_swap``, which holds the token rule
 During steps 8 and 9 the block runs as it does for host traffic, except that
 GC and checkpoints stay off because ``CTRL.enable`` is clear. Each swap dirties
 its map page, and mm_mshr writes a dirty page back when a miss finds no clean
-way in its set. mm_gtd, mm_alloc and mm_blk journal each write-back with its
-``JR_DIR_DELTA`` and the opens and closes of the map stream. No checkpoint can
-free the journal before ``CTRL.enable`` is set, so mm_top hands mm_xlt a
-``DIRTY_WAYS`` of 31 while ``rebuild_busy`` is high, above the ways of any
-set, and the threshold starts no write-back. mm_blk
+way in its set. mm_alloc and mm_blk journal the opens and closes of the map
+stream, and mm_ckpt takes the ``JR_DIR_DELTA`` of each write-back without a
+slot (see `Journal`_). No checkpoint can free the journal before
+``CTRL.enable`` is set, so a rebuild that started with the journal at its
+reserve would otherwise stop at the first write-back or uncorrectable map
+fill. For the same reason mm_ckpt does not raise its reserve toward mm_mshr
+while ``rebuild_busy`` is high. mm_top hands mm_xlt a ``DIRTY_WAYS`` of 31
+while ``rebuild_busy`` is high, above the ways of any set, and the threshold
+starts no write-back. mm_blk
 moves the valid counts for every swap and every write-back through its usual
 deltas. The counts it loaded in step 7 were exact for the map at that point,
 so they stay exact, and no count can fall below zero.
@@ -2677,17 +2691,35 @@ table below that applies to it.
    * - Not in the replay, off the scan list, no valid slot, some entry retired
      - retired
      - bit 36 and the valid counts of the entries
+   * - Not in the replay, off the scan list, no valid slot, page 0 of every
+       block reads erased
+     - free
+     - the probe and the valid counts of the entries
    * - Not in the replay, otherwise
      - closed, map stream when a directory entry names one of its slots, hot
        stream otherwise
      - the directory, the scan list and the valid counts of the entries
 
-A superblock is free only when the replay saw it erased. One that the replay
-does not name was last changed before the start record, and neither the image
-nor the journal tells a free superblock from one that holds pages whose slots
-are all dead, or from a checkpoint superblock waiting for its erase. Such a
-superblock is therefore loaded as closed, and GC takes it as an empty victim
-(no summary read, erase, ``JR_SB_ERASE``) before it is used again. A superblock
+A superblock that the replay does not name was last changed before the start
+record, and neither the image nor the journal tells a free superblock from one
+that holds pages whose slots are all dead, or from a checkpoint superblock
+waiting for its erase. The flash tells them apart, because every superblock
+that holds a page has page 0 of one of its blocks programmed, since units are
+placed from page 0 up and images too. While the recount runs,
+``mm_rebuild_probe`` therefore walks the superblocks that the replay does not
+name and the scan did not read, and reads slot 0 of page 0 of every block of
+each, one read per block, through the block lookup of mm_sched. A superblock
+whose reads all answer erased (status 4) is marked, and the load takes it as
+free when its entries also count no valid slot. A superblock whose erase the
+cut stopped between two dies still has a programmed block, so it is not
+marked. The probe relies on a block whose own erase the cut stopped reading
+uncorrectable rather than erased at page 0, as a page whose program the cut
+stopped does.
+Every other such superblock is loaded as closed, and GC takes it as an empty
+victim (no summary read, erase, ``JR_SB_ERASE``) before it is used again. The
+pool after a rebuild therefore holds every superblock that was free at the cut,
+and the write-backs of the swaps can take map superblocks from it before GC
+runs. A superblock
 open at the cut lost its write point, and a program in flight at the cut left
 its unit unreadable, so it is loaded as closed too and GC later moves its live
 pages and erases it. Its summary was never programmed, so the load sets its
@@ -2713,6 +2745,12 @@ mm_rebuild hands its number to mm_ckpt with the head. ``mm_ckpt_image`` keeps
 it as the only superblock waiting for release, so the next acknowledged root
 releases it and mm_gc erases it like any released checkpoint superblock. The
 next image goes into a new checkpoint superblock.
+
+The probe marks sit in a RAM of one bit per superblock, which the walk writes
+once for every superblock and a non-erased answer clears. The load reads a mark
+with the replayed state of the superblock. At the default geometry the probe
+reads at most 4,096 x 512 slots, 16,384 on each die, about 0.6 s at a 35 us
+read, and the recount takes longer.
 
 The load runs in four steps.
 
@@ -3032,6 +3070,9 @@ read and 667 MB/s per channel. They have not been measured.
    * - recount, 32 passes
      - at least 141 s
      - one lookup per cycle, 1.875 billion per pass
+   * - probe, at most 2.1 million one-slot reads
+     - about 0.6 s, during the recount
+     - 16,384 reads on each die
    * - trim swaps
      - up to 40 us per trim
      - one trim at a time, with a flash read for a stamp outside the scan

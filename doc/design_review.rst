@@ -384,3 +384,55 @@ yet names the test planned for it.
        the journal, in each journal test. The rebuild part is
        not built yet, planned test: ``top_gc/power_cut_twice`` (two cuts in a
        row with writes between them, then full read-back)
+
+Cases from the rebuild tests
+============================
+
+The directed rebuild tests below start a rebuild from a state in which one of
+its steps can wait for good. Each case failed at the rebuild watchdog of its
+test before the fix given here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 11 26 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RB-1
+     - The power is cut while a checkpoint started at the journal reserve
+       writes back. The rebuild finds the room at or below the reserve, and
+       no checkpoint can run before ``CTRL.enable``. A ``JR_UNC`` of an
+       uncorrectable map fill in the recount waits at the reserve, and the
+       write-backs of the swaps use up the room above the last 16 slots, so
+       the rebuild never finishes.
+     - hang
+     - While ``rebuild_busy`` is high, mm_ckpt acknowledges the
+       ``JR_DIR_DELTA`` of a write-back and the ``JR_UNC`` of a map fill
+       without a slot, and does not raise its reserve toward mm_mshr. The
+       next rebuild finds the copies by the scan of the map superblocks
+       opened after the head.
+     - ``top_gc/rebuild_journal_at_reserve``,
+       ``top_gc/rebuild_journal_at_reserve_unc``
+   * - RB-2
+     - A checkpoint completes after the data is written, so the replay shows
+       no erase and most superblocks are free at the cut. The load puts only
+       replayed erases into the pool, so the first write-back of the swaps
+       finds no map superblock and waits, because GC runs only after
+       ``CTRL.enable``.
+     - hang
+     - The probe reads page 0 of every block of each superblock that neither
+       the replay nor the scan names, and the load takes one whose blocks all
+       read erased, and whose entries count no valid slot, as free.
+     - ``top_gc/rebuild_few_erases``, ``gtd_blk/load_small``,
+       ``gtd_blk/load_two_planes``
+   * - RB-3
+     - With one map-cache way in use, the first map load of the recount reads
+       uncorrectable, so the page is installed dirty. Write-backs are held
+       until mm_blk has loaded, and the load waits for the recount, whose next
+       lookup misses in the same set.
+     - hang
+     - Not fixed (see ``known_issues.rst``).
+     - ``top_gc/rebuild_dirty_set_recount``

@@ -653,7 +653,8 @@ either the marker or a later copy of the page whose untouched entries hold
 0x7FFF_FFFE. Which of the two it holds is internal to the block.
 
 Every write-back writes its ``JR_DIR_DELTA`` record before the entry. A
-relocation of a map page by GC writes none.
+relocation of a map page by GC writes none, and neither does a write-back
+during a rebuild (see `Reset and initialization`_).
 
 The block reports a write-back or a map-page relocation as done only once the
 DRAM has acknowledged the write of its entry. Once a write-back on request has
@@ -1775,18 +1776,21 @@ rebuild done, so a command sent during a rebuild waits on the port and is
 accepted as usual once the block is enabled.
 
 From the hand-over after the map-page step to rebuild done, the rebuild works
-through the translation pipeline, and the block writes map pages back and
-journals them as it does for host traffic. The journal must therefore have
-room above its last 16 slots for one ``JR_DIR_DELTA`` per write-back, and the
-open and close records of the map superblocks the write-backs fill, because no
-checkpoint runs before ``CTRL.enable`` is set. A rebuild that runs out of room
-does not finish (see ``known_issues.rst``).
+through the translation pipeline, and the block writes map pages back as it
+does for host traffic. No checkpoint runs before ``CTRL.enable`` is set, so
+the write-backs and the ``JR_UNC`` of uncorrectable map fills of a rebuild are
+acknowledged without a journal slot, and the journal reserve holds back no
+write-back. A later rebuild finds the copies they wrote by the scan of the map
+superblocks opened after the head. The journal must have room above its last 16
+slots for the open and close records of those map superblocks.
 
 After a rebuild the journal writer clears up to 32 slots after the head
 before its first record, so software must not expect the old contents of
-those slots to survive. Superblocks that the replay does not show erased are
-loaded as closed and erased by GC before they are written again, so the free
-pool starts small and fills as GC runs.
+those slots to survive. A superblock that the replay does not name and the
+scan did not read is loaded as free when page 0 of each of its blocks reads
+erased and the block table counts no valid slot in it. Every other superblock
+that the replay does not show erased is loaded as closed and erased by GC
+before it is written again.
 
 Factory bad blocks
 ------------------

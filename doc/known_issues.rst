@@ -16,10 +16,19 @@ The tests below fail in this landing and are listed in
 The rebuild runs every step, and ``top_gc/rebuild_flush_readback``,
 ``rebuild_fresh_drive``, ``power_cut_r2_1_stale_token``,
 ``power_cut_r2_3_checkpoint_opens``, ``power_cut_r2_6_trim_after_buffered_write``,
-``power_cut_dr15_trim_storm`` and ``power_cut_dr22_twice`` pass with it. The
-power-cut tests below (see "Power-cut recovery tests" in ``verification.rst``)
-still fail. Each reaches its cut and the end of the rebuild, and fails once
-traffic and GC start again.
+``power_cut_dr15_trim_storm``, ``power_cut_dr20_relocated_victim_erased``,
+``power_cut_dr22_twice``, ``rebuild_journal_at_reserve``,
+``rebuild_journal_at_reserve_unc`` and ``rebuild_few_erases`` pass with it. The
+tests below (see "Power-cut recovery tests" in ``verification.rst``) still
+fail.
+
+Three faults of the bench hid the failures that are left. The flash model did
+not take a superblock open at the cut as summary-lost, although the load marks
+it, so the token reads of GC over its map pages, image units and erased slots
+were flagged. The replay of the front end worked out each slot from a ring
+tail that moved as the first replays were released, so it skipped unfreed
+slots and left them busy for good. The token reads of a lost summary were not
+allowed to reach a page that the cut left unreadable.
 
 .. list-table::
    :header-rows: 1
@@ -28,15 +37,14 @@ traffic and GC start again.
    * - Test
      - First failure seen
    * - ``power_cut_random``, ``power_cut_r2_2_image_superblocks``,
-       ``power_cut_dr13_map_writeback_gc``,
-       ``power_cut_dr14_checkpoint_overwrite``, ``rebuild_after_flush``
-     - GC sends a one-slot relocation read to a slot that holds a map page
-       (token kind 1) or an image unit (kind 3), so a superblock is loaded with
-       the wrong stream or its summary is rebuilt over slots of another kind.
-       The first failure before the summary marks of the load was a read of
-       an unprogrammed summary page. Not analysed further.
-   * - ``power_cut_dr20_relocated_victim_erased``
-     - A read after the rebuild reaches an erased slot.
+       ``power_cut_dr13_map_writeback_gc``, ``rebuild_after_flush``
+     - The read-back of the whole drive passes, and the audit then finds the
+       directory naming an older copy of a map page than the newest one
+       written (map page 0 in the first two, all seven in the others), as in
+       ``rebuild_clean_stop``. Not analysed further.
+   * - ``power_cut_dr14_checkpoint_overwrite``
+     - Before the replay fix of the bench, 146 ring slots stayed busy after
+       the rebuild. Not run again since.
    * - ``power_cut_dr21_remap_on_spare``
      - A read after the rebuild reaches a block replaced since its program
        fail, although the load now sets the remap bitmap. Image and token
@@ -47,8 +55,12 @@ traffic and GC start again.
        map page 0 than the newest one written (see "Map-page stamps across a
        reset").
    * - ``power_cut_during_rebuild``
-     - After the first rebuild the replay of the front end leaves 167 ring
-       slots busy, so the test never reaches its cut of a rebuild.
+     - Before the replay fix of the bench, 140 ring slots stayed busy after
+       the first rebuild. Not run again since.
+   * - ``rebuild_dirty_set_recount``
+     - The rebuild is not done 2,000,000 cycles after its start. The recount
+       waits for a clean way in the one way that the uncorrectable fill of map
+       page 0 holds dirty (see "Write-backs held during the recount").
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing.
 
@@ -400,12 +412,15 @@ Weaknesses
        directory walk takes one cycle per map page, which adds about 1 ms to
        the load at the default geometry.
    * - Free superblocks after a rebuild
-     - Only a superblock that the replay saw erased is loaded as free. Every
-       other one is loaded as closed and erased by GC as an empty victim before
-       it is written again, which costs one erase per such superblock and
-       starts the pool small after a rebuild. The image and the replay do not
-       tell a free superblock from a dead closed one or from a checkpoint
-       superblock waiting for its erase.
+     - A superblock that the replay does not name is free only when the probe
+       reads page 0 of every block erased. A superblock whose erase finished
+       on every die before the cut and whose ``JR_SB_ERASE`` was not yet
+       written is found free with the erase count of its entries, one below
+       its true count. The probe reads only page 0, so it relies on units
+       being placed from page 0 up in every superblock, images included, and
+       on a block whose erase the cut stopped not reading erased there. The
+       flash model of the bench leaves such a block erased or uncorrectable
+       on every page.
    * - Map-page step of the rebuild, one copy at a time
      - ``mm_rebuild_maps`` finishes each map-page copy before it takes the
        next, so a copy costs about four DRAM round trips, and a flash read
@@ -441,7 +456,7 @@ Weaknesses
        RAM with a read port. Taking the index from there and the erased bit
        from the applier would save one RAM of ``SUPERBLOCKS`` entries.
    * - Block lookup of the rebuild reads
-     - Image, token and map-page reads pass through the block lookup of
+     - Image, token, probe and map-page reads pass through the block lookup of
        mm_sched, which uses the remap state of mm_blk. Until mm_blk loads from
        the rebuilt block table, that state holds only what mm_blk had when the
        rebuild started, so a slot in a block remapped since then would be read
@@ -478,32 +493,34 @@ Weaknesses
      - A map page written back during the swaps can lack tokens that the swaps
        have not applied yet, and its stamp is not the stamp of the copy the
        swaps judged against. If the power fails before the rebuild ends, the
-       next rebuild replays the ``JR_DIR_DELTA`` of that write-back and judges
-       the tokens of the page against the new stamp. A stamp above the older
-       tokens keeps them out of entries the copy holds unmapped, and a stamp
+       next rebuild finds that copy by the scan of its map superblock and
+       judges the tokens of the page against the new stamp. A stamp above the
+       older tokens keeps them out of entries the copy holds unmapped, and a stamp
        below an older trim lets a stale token back in. The write-backs of a
        rebuild should keep the stamp of the copy they replace. No test cuts
        the power during the swaps.
-   * - Journal room during the swaps of a rebuild
-     - No checkpoint runs before ``CTRL.enable`` is set, so every write-back
-       of the swaps adds a ``JR_DIR_DELTA`` that stays in the journal. A
-       rebuild that starts with the journal close to full, for example after
-       a cut during a checkpoint at the reserve, can run out of room and stop
-       with write-backs waiting. A ``JR_UNC`` of an uncorrectable map fill
-       waits at the reserve in the same way. No test fills the journal before
-       a rebuild.
+   * - Journal room after a rebuild
+     - The write-backs of a rebuild take no journal slot, but the opens and
+       closes of the map superblocks they fill do, and they stay in the
+       journal until the first checkpoint after ``CTRL.enable``. They use room
+       that the reserve of that checkpoint counts on. A rebuild that starts
+       with the room at 16 slots or less stops at the first map-stream open.
    * - Free superblocks during the swaps
      - A write-back during the swaps takes its map superblock from the pool,
-       and GC runs only once ``CTRL.enable`` is set. The load puts only the
-       superblocks that the replay shows erased into the pool, so a rebuild
-       after a replay with few erases can find no free superblock, and a
-       write-back that a miss needs then waits for good. No test checks the
-       pool level during the swaps.
+       and GC runs only once ``CTRL.enable`` is set. With the probe the pool
+       holds every superblock that was free at the cut, but a drive whose
+       free superblocks are all used up before the cut can still leave no map
+       superblock for the swaps.
    * - Write-backs held during the recount
      - The recount runs with every write-back held, so a miss that finds no
-       clean way waits until the load of mm_blk. It waits for good only in a
-       set whose ways all hold dirty pages, which before the swaps only an
-       uncorrectable map fill can leave. The recount then does not finish.
+       clean way waits until the load of mm_blk. It waits for good in a set
+       whose ways all hold dirty pages, which before the swaps only an
+       uncorrectable map fill can leave, and the recount then does not finish
+       (``top_gc/rebuild_dirty_set_recount``, RB-3 in ``design_review.rst``).
+       A fix must either let such a page leave its way without a write-back,
+       which needs a lost-page marker in the directory and so mm_mshr and
+       mm_gtd, or load mm_blk before the recount, which the order of the
+       steps rules out today.
    * - Journal side of the rebuild on an inconsistent journal
      - With no complete root the run that ends at the head must start at
        slot 0 with sequence 0, otherwise the error bit is set and nothing is
