@@ -487,7 +487,10 @@ numbered 1, a root part 0 with a count, 17 opens in one checkpoint, no start
 52 records after a close trigger, a trim past N - R, a ``JR_BLK_DELTA`` and a
 wrong check. The register rules are compared with the figures of
 ``interface.rst``. The directory judge and the flush check sit in the
-top-level bench and are not covered by it.
+top-level bench and are not covered by it. The self-test runs in
+``make proof`` and not in CI, because its bench takes about 150 CPU seconds to
+build for a run of under a second, and the monitor changes only with the
+journal format.
 
 With the journal wiring and the value-carrying records merged (before the
 directory records of mm_gtd), ``checkpoint_flush_storm`` and
