@@ -433,6 +433,8 @@ task automatic test_gc_program_fail(input bit no_spare);
              sb, u_flash.fault_log[0].data_ids.size(), u_flash.sb_erase_count(sb));
     if (no_spare && !u_flash.retired_sb.exists(sb)) fail("the superblock of the fail was never retired");
   end
+  check_event("program_fails", u_flash.program_fails, 1);
+  if (no_spare) check_event("retired_superblocks", u_flash.retired_sb.num(), 1);
   check_erase_count();
   check_fail_outcome();
   audit(0);

@@ -472,6 +472,8 @@ endtask
 // still in flight
 task automatic test_gc_closed_superblock_programs_queued();
   longint unsigned span;
+  int unsigned erase_target;
+  if (!$value$plusargs("superblock_erases=%d", erase_target)) erase_target = 60;
   gc_settings(RAISED_LOW, CRITICAL_MIN);
   die_cap_setting = 8;
   flash_fast = 1;
@@ -479,9 +481,10 @@ task automatic test_gc_closed_superblock_programs_queued();
   start_up();
   span = DATA_SLOTS * 10;
   fill_sequential(0, span, 16);
-  while (superblock_erases() < 60) overwrite(500, span, 4, 20, 0, 0, 64);
+  while (superblock_erases() < erase_target) overwrite(500, span, 4, 20, 0, 0, 64);
   settle();
   check_erase_count();
+  check_event("superblock_erases", superblock_erases(), erase_target);
   audit(0);
 endtask
 
@@ -533,7 +536,10 @@ task automatic test_wear_leveling();
   int unsigned all_highest;
   int unsigned all_peak;
   logic [31:0] checkpoints;
+  logic [31:0] swaps;
+  int unsigned swaps_needed;
   gc_stats_t stats;
+  if (!$value$plusargs("wear_swaps=%d", swaps_needed)) swaps_needed = 1;
   gc_settings(FREE_LOW_GC, CRITICAL_MIN);
   wear_threshold_setting = 1;
   flash_fast = 1;
@@ -550,6 +556,10 @@ task automatic test_wear_leveling();
     if (all_highest - all_lowest > all_peak) all_peak = all_highest - all_lowest;
     $display("PROGRESS erase counts %0d to %0d over free and closed data superblocks, lowest open %0d",
              lowest, highest, open_lowest);
+    if (event_stop()) begin
+      apb_read(REG_STAT_WEAR_SWAPS, swaps);
+      if (swaps >= swaps_needed) break;
+    end
   end while (lowest < 1);
   settle();
   u_flash.wear_spread(lowest, highest, open_lowest);
@@ -563,7 +573,7 @@ task automatic test_wear_leveling();
   $display("MEASURE erase_spread_peak %0d", peak);
   $display("MEASURE erase_spread_all_programmed_peak %0d", all_peak);
   $display("MEASURE erase_spread_model_peak %0d", gm_spread_peak);
-  if (stats.wear_swaps == 0) fail("STAT_WEAR_SWAPS is zero");
+  check_event("wear_swaps", stats.wear_swaps, swaps_needed);
   if (peak > 1 + WEAR_MARGIN) begin
     fail($sformatf("erase counts of free and closed data superblocks spread by %0d, more than the threshold 1 plus %0d",
                    peak, WEAR_MARGIN));

@@ -57,6 +57,8 @@ endtask
 // Several images under mixed traffic with GC
 task automatic test_image_mixed_traffic();
   longint unsigned span;
+  int unsigned commands;
+  if (!$value$plusargs("commands=%d", commands)) commands = 3000;
   gc_settings(RAISED_LOW, CRITICAL_MIN);
   ckpt_closes_setting = 2;
   flash_fast = 1;
@@ -64,8 +66,9 @@ task automatic test_image_mixed_traffic();
   start_up();
   span = DATA_SLOTS * 10;
   fill_sequential(0, span, 16);
-  random_traffic(3000, 0, span, 16, 48, 30, 55, 10);
+  random_traffic(commands, 0, span, 16, 48, 30, 55, 10);
   settle();
+  check_event("checkpoints", jw_ckpts.size(), 4);
   monitor_finish(4);
   audit(0);
 endtask

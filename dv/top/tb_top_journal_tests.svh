@@ -722,13 +722,16 @@ task automatic test_checkpoint_deltas();
     overwrite(500, DATA_SLOTS * 12, 1, 20, 0, 0, 64, stride);
     trim(($urandom % (DATA_SLOTS * 12)) * stride, 1);
     flush();
+    if (event_stop() && jw_ckpts.size() >= 10 && map_victims_seen > 0 && dir_by_record > 0 &&
+        jw_blk_by_erase > 0)
+      break;
   end
   settle();
   check_journal_end();
-  if (jw_ckpts.size() < 10) fail($sformatf("only %0d checkpoints ran", jw_ckpts.size()));
+  check_event("checkpoints", jw_ckpts.size(), 10);
+  check_event("map_victims", map_victims_seen, 1);
   if (dir_by_record == 0) fail("no directory change followed a JR_DIR_DELTA");
   if (jw_blk_by_erase == 0) fail("no block-table change followed a JR_SB_ERASE");
-  if (map_victims_seen == 0) fail("no map superblock was relocated");
   audit(0);
 endtask
 
@@ -738,6 +741,8 @@ endtask
 task automatic test_journal_write_ahead();
   longint unsigned span;
   int unsigned rounds;
+  int unsigned tail_commands;
+  if (!$value$plusargs("tail_commands=%d", tail_commands)) tail_commands = 1000;
   gc_settings(RAISED_LOW, CRITICAL_MIN);
   cache_limit_setting = 32'h0002;
   ckpt_closes_setting = 2;
@@ -754,12 +759,12 @@ task automatic test_journal_write_ahead();
     random_traffic(500, 0, span, 4, 48, 10, 80, 10);
     rounds++;
   end
-  random_traffic(1000, 0, span, 4, 48, 10, 80, 10);
+  random_traffic(tail_commands, 0, span, 4, 48, 10, 80, 10);
   settle();
   check_journal_end();
   $display("COVER %0d program fails, %0d erase fails", u_flash.program_fails, u_flash.erase_fails);
-  if (u_flash.program_fails == 0) fail("no program failed");
-  if (u_flash.erase_fails == 0) fail("no erase failed");
+  check_event("program_fails", u_flash.program_fails, 1);
+  check_event("erase_fails", u_flash.erase_fails, 1);
   if (jw_blk_by_remap == 0) fail("no block-table change followed a JR_REMAP");
   if (jw_blk_by_erase == 0) fail("no block-table change followed a JR_SB_ERASE");
   if (jw_version_checks == 0) fail("no start record followed a trim");

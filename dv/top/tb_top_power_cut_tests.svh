@@ -956,9 +956,7 @@ task automatic test_power_cut_dr15_trim_storm();
     trim(lpn, 1);
   end
   settle();
-  $display("COVER %0d checkpoints during the trim storm", jw_ckpts.size() - checkpoints);
-  if (jw_ckpts.size() - checkpoints < 2)
-    fail("fewer than two checkpoints ran during the trim storm");
+  check_event("checkpoints_during_trims", jw_ckpts.size() - checkpoints, 2);
   flush_and_wait();
   cut_and_recover(1, recovered);
 endtask
@@ -1092,6 +1090,7 @@ task automatic test_power_cut_dr22_twice();
   wait_quiet_commands();
   flush_and_wait();
   cut_and_recover(1, recovered);
+  check_event("power_cuts", cuts_done, 2);
 endtask
 
 // CUT DURING A REBUILD

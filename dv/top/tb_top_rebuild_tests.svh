@@ -320,6 +320,7 @@ task automatic test_rebuild_fresh_drive();
   traffic_stop = 0;
   random_traffic(400, 0, DATA_SLOTS * 4, 8, 32, 40, 50, 10);
   settle();
+  check_event("pages_written_after_rebuild", u_front.pages_written, 1);
   audit(0);
 endtask
 
@@ -416,6 +417,9 @@ task automatic test_rebuild_flush_readback();
   longint unsigned done_before;
   longint unsigned span;
   logic [31:0] result;
+  int unsigned traffic_cycles;
+  longint unsigned written;
+  if (!$value$plusargs("traffic_cycles=%d", traffic_cycles)) traffic_cycles = 60000;
   journal_size_setting = JOURNAL_BYTES;
   journal_high_setting = 32'hF_FFFF;
   ckpt_closes_setting = 16'hFFFF;
@@ -426,10 +430,11 @@ task automatic test_rebuild_flush_readback();
   fork
     random_traffic(100000, 0, span, 8, 32, 20, 65, 15);
   join_none
-  repeat (60000) @(posedge clk);
+  repeat (traffic_cycles) @(posedge clk);
   done_before = u_front.flushes_done;
   flush();
   while (u_front.flushes_done == done_before && cycle < 3000000) @(posedge clk);
+  written = u_front.pages_written;
   traffic_stop = 1;
   while (traffic_running) @(posedge clk);
   u_front.wait_quiet(1000000);
@@ -441,4 +446,5 @@ task automatic test_rebuild_flush_readback();
   rebuild_start_up(result);
   check_rebuild_result(result);
   recover_and_audit(cut);
+  check_event("pages_written_before_flush", written, 1);
 endtask
