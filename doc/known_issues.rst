@@ -409,6 +409,15 @@ Weaknesses
        from the test name, and the cycle of the race moves with it. Under
        another name ``erase_fence_parked_miss`` met its race only at cycle
        2,275,852 and took 287 CPU s, against 127 under its own.
+   * - Shortened GC and journal runs of ``top_gc``
+     - The CI run of ``wear_leveling`` stops at 16 swaps, soon after the
+       spread first reaches 2, so it samples the spread after 36 batches of
+       1,000 writes, 9 of them with swaps running. Before the cut it took 59
+       batches, 32 of them with swaps running. ``gc_closed_superblock_programs_queued``
+       counts 20 superblock erases instead of 60, and ``checkpoint_deltas``
+       stops with 12 checkpoints against its minimum of 10. The full runs are
+       in ``suite=long`` and were not run on this landing. Under their own
+       names they run on other seeds.
    * - Stream of a superblock that the replay does not name
      - The load of mm_blk marks a map superblock from the rebuilt directory,
        and loads every other such superblock with the hot stream, so a closed

@@ -573,7 +573,11 @@ reach the image programs only.
    * - ``image_mixed_traffic``
      - Random reads, writes, trims and flushes over ten superblocks of LPNs
        with the raised GC watermarks and ``CKPT_CLOSES`` = 2. At least four
-       good images, then the journal end checks and the audit.
+       good images, then the journal end checks and the audit. In CI the
+       traffic is 1,500 commands (``+commands=1500``), and the 3,000 of the
+       full run are ``image_mixed_traffic_full`` in ``suite=long``. The CI run
+       took 10 checkpoints, printed as ``EVENT checkpoints`` (need 4), in
+       164,000 cycles (12 CPU s), against 243,000 cycles (21 CPU s).
    * - ``image_rollover``
      - Trims and writes until 68 roots are acknowledged, so the images fill a
        checkpoint superblock. The image that finds no unit left starts a new
@@ -905,7 +909,9 @@ its stop the short run repeats the run that passed before the cut. A
 count is below its minimum. With ``+event_stop`` a test ends its traffic once
 its event has been met, and then drains and audits as usual. The Tests table
 gives the length and event of each shortened run, measured with
-``scripts/run_tests.py --name`` on the RTL of this landing.
+``scripts/run_tests.py --name`` on the RTL of this landing. The CPU seconds of
+one run varied by about a tenth with the load of the machine, so the cycles
+are the figure to compare.
 
 Tests
 =====
@@ -1167,16 +1173,28 @@ the set-up says otherwise.
      - DR-16. ``FREE_LOW`` raised, 2,520 LPNs. Every program takes 3,000
        cycles more and ``DIE_CAP`` is 8, so
        superblocks close with programs and swaps still queued. Random writes run
-       until 60 superblocks have been erased.
-     - erase of a superblock closed with programs queued
+       until 60 superblocks have been erased. In CI they stop at 20
+       (``+superblock_erases=20``), and the run to 60 is
+       ``gc_closed_superblock_programs_queued_full`` in ``suite=long``. The CI
+       run counted 26 superblock erases in 368,000 cycles (33 CPU s), against
+       669,000 cycles (51 CPU s).
+     - erase of a superblock closed with programs queued, printed as ``EVENT
+       superblock_erases``
    * - ``top_gc/wear_leveling``
      - ``WEAR_THRESHOLD`` = 1 and the default ``CKPT_CLOSES``. Half of the
        data slots are written once, then one-page writes go to 1,024 hot LPNs
        until every free and closed data superblock has been erased. The
        wear-leveling spread must stay within 1 plus the margin of 2 at every
        sample, and ``STAT_WEAR_SWAPS`` must not be zero. The spread over all
-       programmed superblocks is printed and not checked.
-     - wear-leveling swap
+       programmed superblocks is printed and not checked. In CI
+       (``+event_stop``) the writes stop at the first sample with at least 16
+       swaps (``+wear_swaps=16``), and the run until every superblock has
+       been erased is ``wear_leveling_full`` in ``suite=long``. The spread
+       first reached 2 between cycles 600,000 and 800,000. The CI run counted
+       21 swaps and a peak spread of 2 in 932,000 cycles (84 CPU s), against
+       1,358,000 cycles (107 CPU s).
+     - wear-leveling swap, printed as ``EVENT wear_swaps`` (need 16 in CI and
+       1 in the full run)
    * - ``top_gc/reserve_full_drive_overwrite``
      - DR-06, ``suite=long``. The drive is written in full with a map cache of
        two slots (``CACHE_LIMIT``), then random writes of 1 to 4 pages over the
@@ -1227,7 +1245,8 @@ the set-up says otherwise.
        first GC-stream program on page 1 of die 1 fails, with a spare, or with
        ``SPARE_LIMIT`` = 0, when the superblock must be retired at its next
        erase and never be programmed again. Writes continue after it.
-     - GC-stream program fail, retire at erase
+     - GC-stream program fail, retire at erase, printed as ``EVENT
+       program_fails`` and ``retired_superblocks`` (need 1 each)
    * - ``top_gc/gc_erase_fail``, ``top_gc/gc_erase_fail_no_spare``
      - The same traffic. The first erase of die 1 fails. With a spare, the
        superblock must come back and program page 0 of the spare. With
@@ -1370,7 +1389,8 @@ the set-up says otherwise.
        the enable, 64 reads of 8 pages must return zeros with no flash read,
        the audit of the whole drive must pass, and 400 random commands over 4
        superblocks of LPNs must pass the usual audit.
-     - rebuild of a formatted drive, and the drive after it
+     - rebuild of a formatted drive, and the drive after it, with ``EVENT
+       pages_written_after_rebuild``
    * - ``top_gc/rebuild_after_flush``
      - A 1 MiB journal with checkpoints only at the reserve and ``DIRTY_WAYS``
        = 0, random writes, trims and reads over every LPN, one flush after
@@ -1399,8 +1419,14 @@ the set-up says otherwise.
        cache at the cut come back through the token swaps.
        stopped and drained after the flush, then a cut and a rebuild. The
        enable, the replay and the audit of the whole drive follow, with the
-       model of a cut.
-     - read-back promised for a flush, which needs the whole rebuild
+       model of a cut. In CI the flush is sent after 30,000 cycles of traffic
+       (``+traffic_cycles=30000``), and ``rebuild_flush_readback_full`` in
+       ``suite=long`` keeps the 60,000. The CI run wrote 1,699 pages before
+       the flush and left 445 records to replay, and its rebuild took 427,000
+       cycles against 490,000 with 822 records. It ran 638,000 cycles (49 CPU
+       s), against 732,000 cycles (54 CPU s).
+     - read-back promised for a flush, which needs the whole rebuild, with
+       ``EVENT pages_written_before_flush``
    * - ``top_gc/checkpoint_flush_storm``
      - J5 and R2-2. Start-up watermarks, so GC stays idle, ``CKPT_CLOSES`` and
        ``JOURNAL_HIGH`` at their largest, 3,024 LPNs written, then 2,500
@@ -1451,8 +1477,13 @@ the set-up says otherwise.
        flush. At least 10 checkpoints must run, and a directory change after a
        ``JR_DIR_DELTA``, a block-table change after a ``JR_SB_ERASE`` and a map
        relocation must all be seen. The name is kept from the delta records it
-       checked before.
-     - write-ahead of write-backs, relocation exemption
+       checked before. In CI (``+event_stop``) the batches end once all four
+       have been seen, and the eight batches run as
+       ``checkpoint_deltas_full`` in ``suite=long``. The CI run took 12
+       checkpoints and 11 map victims in 182,000 cycles (16 CPU s), against
+       332,000 cycles (24 CPU s).
+     - write-ahead of write-backs, relocation exemption, printed as ``EVENT
+       checkpoints`` (need 10) and ``map_victims`` (need 1)
    * - ``top_gc/journal_write_ahead``
      - J1 and J3 with fails. Raised ``FREE_LOW``, a two-slot map cache,
        ``CKPT_CLOSES`` = 2 and ``SPARE_LIMIT`` = 4. Up to four program fails
@@ -1460,8 +1491,13 @@ the set-up says otherwise.
        injected under random writes, reads and trims. At least one of each
        must occur, a block-table change must follow a ``JR_REMAP`` and one a
        ``JR_SB_ERASE``, and a start record must follow a trim, so that its
-       version counter is checked.
-     - remap and erase records before the block table, start version
+       version counter is checked. Once every fail has been injected, 1,000
+       more commands run, 300 in CI (``+tail_commands=300``), and the full
+       run is ``journal_write_ahead_full`` in ``suite=long``. The CI run took
+       4 program fails and 2 erase fails in 216,000 cycles (22 CPU s),
+       against 242,000 cycles (27 CPU s).
+     - remap and erase records before the block table, start version, printed
+       as ``EVENT program_fails`` and ``erase_fails`` (need 1 each)
    * - ``top_gc/checkpoint_full_cache_small_journal``
      - DR-18. ``CACHE_LIMIT`` of seven ways in one set, which holds all seven
        map pages, ``DIRTY_WAYS`` = 16, and ``JOURNAL_SIZE`` = 32, clamped to
@@ -3270,8 +3306,9 @@ every update before it.
    * - ``power_cut_dr15_trim_storm``
      - DR-15. ``JOURNAL_HIGH`` = 512, 2,520 LPNs written and half of them
        written again so that GC leaves its superblock part full, then every
-       LPN trimmed. At least two checkpoints must run during the storm. After
-       the cut every LPN must read zeros.
+       LPN trimmed. At least two checkpoints must run during the storm
+       (``EVENT checkpoints_during_trims``). After the cut every LPN must read
+       zeros.
    * - ``power_cut_dr20_relocated_victim_erased``
      - DR-20. Overwrite traffic with ``CKPT_CLOSES`` = 16. The cut follows a
        flush once GC has moved slots and erased a data victim after the latest
@@ -3287,6 +3324,7 @@ every update before it.
        their largest). LPN 300 is written 300 times, a flush and a cut follow,
        then one more write of it, a flush and a second cut. It must read the
        write between the cuts, whose version must be above the older ones.
+       Both cuts are printed as ``EVENT power_cuts`` (need 2).
 
 Results
 -------
