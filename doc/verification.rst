@@ -1246,7 +1246,8 @@ the set-up says otherwise.
        ``SPARE_LIMIT`` = 0, when the superblock must be retired at its next
        erase and never be programmed again. Writes continue after it.
      - GC-stream program fail, retire at erase, printed as ``EVENT
-       program_fails`` and ``retired_superblocks`` (need 1 each)
+       program_fails`` and, without a spare, ``retired_superblocks`` (need 1
+       each)
    * - ``top_gc/gc_erase_fail``, ``top_gc/gc_erase_fail_no_spare``
      - The same traffic. The first erase of die 1 fails. With a spare, the
        superblock must come back and program page 0 of the spare. With
