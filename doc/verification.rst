@@ -1359,8 +1359,13 @@ the set-up says otherwise.
        start record, and the journal is checked (see `Journal check`_). The
        test needs a trim record in the surviving region, a directory change
        made after its record and a completed checkpoint. The map is not read
-       back, because rebuild is not built.
-     - cut with programs, trims, checkpoints and GC in flight
+       back, because rebuild is not built. In CI the cut follows 6 superblock
+       erases (``+superblock_erases=6``), and the run after 12 is
+       ``power_cut_journal_full`` in ``suite=long``. The CI run cut after 7
+       erases and 5 checkpoints at cycle 250,746 and ran 251,000 cycles (19
+       CPU s), against 282,000 cycles (22 CPU s).
+     - cut with programs, trims, checkpoints and GC in flight, printed as
+       ``EVENT superblock_erases``
    * - ``top_gc/power_cut_flush``
      - The same traffic with ``CKPT_CLOSES`` and ``JOURNAL_HIGH`` at their
        largest, so checkpoints start only at the reserve, and one flush sent

@@ -1169,6 +1169,8 @@ task automatic test_power_cut_journal();
   int unsigned trims_behind_tail;
   int unsigned checked_events;
   int unsigned directory_records;
+  int unsigned erase_target;
+  if (!$value$plusargs("superblock_erases=%d", erase_target)) erase_target = 12;
   gc_settings(RAISED_LOW, CRITICAL_MIN);
   dirty_ways_setting = 0;
   journal_size_setting = JOURNAL_BYTES;
@@ -1182,7 +1184,7 @@ task automatic test_power_cut_journal();
   fork
     random_traffic(1000000, 0, span, 8, 48, 20, 65, 15);
   join_none
-  while (superblock_erases() < 12 && cycle < 6000000) @(posedge clk);
+  while (superblock_erases() < erase_target && cycle < 6000000) @(posedge clk);
   repeat ($urandom % 20000) @(posedge clk);
   while (!trim_past_start() && cycle < 6500000) @(posedge clk);
 
@@ -1257,6 +1259,7 @@ task automatic test_power_cut_journal();
   $display("COVER journal %0d checkpoints, %0d trim pages with their record in the journal and %0d behind the tail, %0d superblock events, %0d directory records from the tail, %0d directory changes by record, %0d trims kept by the front end",
            jw_ckpts.size(), trims_in_journal, trims_behind_tail, checked_events,
            directory_records, dir_by_record, u_front.kept_trims.size());
+  check_event("superblock_erases", superblock_erases(), erase_target);
   if (trims_in_journal == 0) fail("journal: no trim record of a completed trim lies in the journal at the cut");
   if (checked_events == 0) fail("journal: no superblock event seen before the cut");
   if (dir_by_record == 0) fail("journal: no directory change before the cut followed its record");
