@@ -415,9 +415,10 @@ Weaknesses
        1,000 writes, 9 of them with swaps running. Before the cut it took 59
        batches, 32 of them with swaps running. ``gc_closed_superblock_programs_queued``
        counts 20 superblock erases instead of 60, and ``checkpoint_deltas``
-       stops with 12 checkpoints against its minimum of 10. The full runs are
-       in ``suite=long`` and were not run on this landing. Under their own
-       names they run on other seeds.
+       stops with 12 checkpoints against its minimum of 10. The ``_full``
+       runs in ``suite=long`` were not run on this landing, and because the
+       seed comes from the test name they do not repeat the runs measured
+       before the cut.
    * - Stream of a superblock that the replay does not name
      - The load of mm_blk marks a map superblock from the rebuilt directory,
        and loads every other such superblock with the hot stream, so a closed
