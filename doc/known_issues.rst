@@ -760,19 +760,20 @@ Weaknesses
    * - Rebuild from an unreadable image
      - mm_rebuild_image reads each image slot straight into its 4 KiB of the
        directory or block table, so a slot that reads uncorrectable leaves
-       there whatever DRAM held after the cut. The rebuild sets bit 3 of
-       ``REBUILD_RESULT`` and goes on, and mm_blk loads those entries. With
-       every image slot unreadable in an earlier form of
-       ``top_gc/register_interrupts``, reads then went to spare blocks that
-       no fail had assigned (blocks 931, 1275 and 1310 at the ``top_gc``
-       geometry), and in one run the rebuild was still busy 4,000,000 cycles
-       after its start. The specification asks that the rebuild still runs
-       to its end. The bench fills DRAM outside the kept regions with random
-       data at a cut. A likely cause, not checked, is that such entries set
-       the retired bit in nearly every superblock, so the load leaves no
-       superblock for the map write-backs of the rebuild. No test covers this
-       case now. ``register_interrupts`` raises bit 3 with a wrong token in
-       image slot 0 instead, whose data still reaches DRAM.
+       there whatever DRAM held after the cut, which the bench fills with
+       random data. The rebuild sets bit 3 of ``REBUILD_RESULT`` and goes on
+       with those entries as PPAs, although their bits above the PPA fields
+       are not zero. With every image slot unreadable in an earlier form of
+       ``top_gc/register_interrupts``, map-page loads then read spare blocks
+       that no fail had assigned (blocks 931, 1275, 1310, 2094 and 2790 at
+       the ``top_gc`` geometry), and the rebuild never ended. In a run of that
+       form with the first failed check left to run on, the recount stayed in
+       its lookup step from cycle 723,399 to the end at 830,000, with 64
+       lookups of map page 3 outstanding and no flash operation in flight.
+       The directory entry of that page held 0xC34E_B3CA. The specification
+       asks that the rebuild still runs to its end. No test covers this case
+       now. ``register_interrupts`` raises bit 3 with a wrong token in image
+       slot 0 instead, whose data still reaches DRAM.
    * - Valid counts of a lost map page in the audit
      - With its three traffic phases cut to 1,800, 800 and 1,200 commands,
        ``top_gc/register_statistics`` matched every statistic, but the audit
