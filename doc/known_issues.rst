@@ -768,7 +768,7 @@ Weaknesses
        that no fail had assigned (blocks 931, 1275, 1310, 2094 and 2790 at
        the ``top_gc`` geometry), and the rebuild never ended. In a run of that
        form with the first failed check left to run on, the recount stayed in
-       its lookup step from cycle 723,399 to the end at 830,000, with 64
+       its lookup step from cycle 723,399 to the end at 1,100,000, with 64
        lookups of map page 3 outstanding and no flash operation in flight.
        The directory entry of that page held 0xC34E_B3CA. The specification
        asks that the rebuild still runs to its end. No test covers this case
