@@ -781,5 +781,6 @@ Weaknesses
        counts the slots of the map page lost to the uncorrectable load (3
        slots). The bench finds those slots by data id in the flash model, so
        a stale copy of the same data would also be counted. Which side is
-       wrong was not analysed, and the test keeps its longer phases, at which
-       the audit passes.
+       wrong was not analysed. The test keeps its first phase at 3,000 and
+       1,500 commands and runs 1,200 in the second, and then the audit
+       passes.

@@ -5054,8 +5054,9 @@ against the reference model. Every statistic counted since the reset is
 compared as in ``register_statistics``.
 
 The five tests pass. In one run through ``scripts/run_tests.py`` they took
-136.7 (``register_statistics``), 103.3 (``register_interrupts``), 31.3
+107.9 (``register_statistics``), 103.3 (``register_interrupts``), 31.3
 (``reset_during_gc``), 24.3 (``reset_during_checkpoint``) and 31.2
 (``reset_during_rebuild``) CPU seconds. ``register_statistics`` needs
-1.5 million cycles for its two phases, and a run with shorter phases is listed
-in ``known_issues.rst``.
+1.2 million cycles for its two phases (3,000 and 1,500 commands in the first,
+1,200 in the second), and a run with a shorter first phase is listed in
+``known_issues.rst``.

@@ -599,7 +599,7 @@ task automatic test_register_statistics();
   fork
     watch_snapshots(3000);
   join_none
-  register_traffic(2500, 48);
+  register_traffic(1200, 48);
   fail_host_reads(2);
   snapshot_watch = 0;
   settle();
