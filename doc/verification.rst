@@ -5039,8 +5039,8 @@ Each reset lasts 20 to 60 cycles. At every edge in reset and at the first edge
 after it, the bench checks that ``s_cmd_tready``, ``s_fs_tready``,
 ``m_axi_rready``, ``m_axi_bready`` and ``s_apb_pready`` are low, and so are
 ``m_cpl_tvalid``, ``m_fw_tvalid``, ``m_axi_arvalid``, ``m_axi_awvalid``,
-``m_axi_wvalid`` and ``irq``. This check runs for every reset of the ``top_gc``
-bench, in all its tests. After the reset the command port must not be ready
+``m_axi_wvalid`` and ``irq``. This check runs for every reset in every test of
+the ``top`` and ``top_gc`` benches. After the reset the command port must not be ready
 before ``CTRL.enable`` is written. A read command and an APB read of ``ID`` are
 driven at the first rising edge after ``rst_n`` rises, so the block sees both
 in the first cycle out of reset. The flash status and AXI response ports carry
