@@ -5812,8 +5812,8 @@ Each reset lasts 20 to 60 cycles. At every edge in reset and at the first edge
 after it, the bench checks that ``s_cmd_tready``, ``s_fs_tready``,
 ``m_axi_rready``, ``m_axi_bready`` and ``s_apb_pready`` are low, and so are
 ``m_cpl_tvalid``, ``m_fw_tvalid``, ``m_axi_arvalid``, ``m_axi_awvalid``,
-``m_axi_wvalid`` and ``irq``. This check runs for every reset of the ``top_gc``
-bench, in all its tests. After the reset the command port must not be ready
+``m_axi_wvalid`` and ``irq``. This check runs for every reset in every test of
+the ``top`` and ``top_gc`` benches. After the reset the command port must not be ready
 before ``CTRL.enable`` is written. A read command and an APB read of ``ID`` are
 driven at the first rising edge after ``rst_n`` rises, so the block sees both
 in the first cycle out of reset. The flash status and AXI response ports carry
@@ -5827,8 +5827,9 @@ against the reference model. Every statistic counted since the reset is
 compared as in ``register_statistics``.
 
 The five tests pass. In one run through ``scripts/run_tests.py`` they took
-136.7 (``register_statistics``), 103.3 (``register_interrupts``), 31.3
+107.9 (``register_statistics``), 103.3 (``register_interrupts``), 31.3
 (``reset_during_gc``), 24.3 (``reset_during_checkpoint``) and 31.2
 (``reset_during_rebuild``) CPU seconds. ``register_statistics`` needs
-1.5 million cycles for its two phases, and a run with shorter phases is listed
-in ``known_issues.rst``.
+1.2 million cycles for its two phases (3,000 and 1,500 commands in the first,
+1,200 in the second), and a run with a shorter first phase is listed in
+``known_issues.rst``.
