@@ -52,6 +52,8 @@ bind mm_xlt mm_xlt_chk #(
     .s1_set                 (s1_q.set),
     .tag_wr_en              (tag_wr_en),
     .tag_wr_set             (init_done_q ? s3_q.set : sweep_set_q),
+    .tag_wr_data            (tag_wr_data),
+    .s2_set                 (s2_q.set),
     .ring_count             (ring_count),
     .read_count             (read_count),
     .ring_alloc             (ring_alloc),

@@ -58,6 +58,8 @@ module mm_xlt_chk
     input logic      [        SET_W-1:0] s1_set,
     input logic                          tag_wr_en,
     input logic      [        SET_W-1:0] tag_wr_set,
+    input tag_row_t                      tag_wr_data,
+    input logic      [        SET_W-1:0] s2_set,
     input logic      [              7:0] ring_count,
     input logic      [              7:0] read_count,
     input logic                          ring_alloc,
@@ -176,6 +178,68 @@ module mm_xlt_chk
                    row[s2_wb_way].dirty && (row[s2_wb_way].pin == '0 ||
                    ((s2_kind == XLT_UNPIN_UPDATE || s2_kind == XLT_UNPIN) &&
                     s2_wb_way == s2_way && row[s2_wb_way].pin == MM_PIN_W'(1))));
+
+  // TAG RAM CONTENTS
+  // The shadow copy takes every tag write, the sweep included, so it holds the RAM once
+  // init_done is set.
+  localparam int unsigned SETS = 2 ** SET_W;
+
+  tag_row_t shadow_q[SETS];
+  tag_row_t shadow_old;
+  tag_row_t shadow_current;  // row of the stage 2 set once this cycle's write is in
+
+  always_ff @(posedge clk) begin
+    if (tag_wr_en) begin
+      shadow_q[tag_wr_set] <= tag_wr_data;
+    end
+  end
+
+  assign shadow_old     = shadow_q[tag_wr_set];
+  assign shadow_current = (tag_wr_en && tag_wr_set == s2_set) ? tag_wr_data : shadow_q[s2_set];
+
+  function automatic logic row_unique(tag_row_t tags);
+    for (int first = 0; first < MM_CACHE_WAYS; first++) begin
+      for (int second = first + 1; second < MM_CACHE_WAYS; second++) begin
+        if (tags[first].state != TAG_INVALID && tags[second].state != TAG_INVALID &&
+            tags[first].mpn == tags[second].mpn) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // A way changes its page only when a take lands on an invalid way or a clean, unpinned
+  // RESIDENT one, and a valid way stays valid
+  function automatic logic owner_change_ok(tag_row_t old_tags, tag_row_t new_tags);
+    for (int way = 0; way < MM_CACHE_WAYS; way++) begin
+      if (new_tags[way].state != TAG_INVALID && (old_tags[way].state == TAG_INVALID ||
+                                                 old_tags[way].mpn != new_tags[way].mpn)) begin
+        if (new_tags[way].state != TAG_LOADING) return 1'b0;
+        if (old_tags[way].state != TAG_INVALID && !(old_tags[way].state == TAG_RESIDENT &&
+                                                    !old_tags[way].dirty &&
+                                                    old_tags[way].pin == '0)) begin
+          return 1'b0;
+        end
+      end
+      if (old_tags[way].state != TAG_INVALID && new_tags[way].state == TAG_INVALID) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  tag_write_unique :
+  assert property (tag_wr_en |-> row_unique(tag_wr_data))
+  else $error("tag write of set %0d puts one map page in two ways", tag_wr_set);
+
+  tag_write_one_owner :
+  assert property (tag_wr_en && xlt_csr_init_done |-> owner_change_ok(shadow_old, tag_wr_data))
+  else $error("tag write of set %0d moves a way to another page outside a take", tag_wr_set);
+
+  tag_row_forwarded :
+  assert property (s2_valid_q |-> row == shadow_current)
+  else $error("tag compare of set %0d did not see the latest row", s2_set);
 
   // TAG ADDRESSES GIVEN A CYCLE EARLY
   tag_read_address :
