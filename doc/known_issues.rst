@@ -799,12 +799,21 @@ Weaknesses
        always marked for retirement too, so it stays out of the pool and its
        summary is never needed.
    * - Depth of the formal proofs
-     - Both proofs of ``make formal`` are bounded (see "Formal proofs" in
+     - All three proofs of ``make formal`` are bounded (see "Formal proofs" in
        ``verification.rst``). The update-table proof holds at most three
        updates in the table at once, and the waiter-list proof uses two miss
        ids and two sets. Neither k-induction nor ``abc pdr`` closed within the
        CPU budget, so a fault that needs more cycles or more updates in flight
        is not covered by them.
+   * - Reach of the tag proof
+     - The tag proof runs nine cycles from reset at two sets and eight map
+       pages, so at most three ops reach the tag write. A race that needs a
+       fill to finish (take, fill done, unpin, write-back start, then a new
+       miss on the page) takes about 13 cycles by our count and is covered
+       only by the Verilator tests. A planted fault that lets a miss take a
+       second way while the page is WRITING was not caught at depth 8.
+       k-induction with the helper assertions did not close (see "Formal
+       proofs" in ``verification.rst``).
    * - Retry lists in the waiter proof
      - The waiter-list proof checks that a request on a retry list is not
        replayed twice, but not that it is replayed, because that depends on

@@ -2385,19 +2385,26 @@ Formal proofs
 =============
 
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal``. Each harness
-instantiates one unit of ``rtl/`` unchanged, at the sizes of the package, and
-drives its inputs with free values inside the rules that the specification
-gives for those ports. The properties are immediate assertions on shadow state
-kept by the harness, because Yosys takes no sequences. A proof passes only when
+instantiates one unit of ``rtl/`` unchanged and drives its inputs with free
+values inside the rules that the specification gives for those ports. The
+update-table and waiter harnesses use the sizes of the package, and the tag
+harness sets the size parameters of mm_xlt. The properties are immediate
+assertions on shadow state kept by the harness and, in the tag harness, on
+state of the unit read by hierarchical reference, because Yosys takes no
+sequences. A proof passes only when
 sby writes ``PASS`` to its status file. A failed, undecided or timed-out proof
 fails the target, and every process of a proof is held to 300 CPU seconds.
 
-Both proofs are bounded, and the depth is set in the sby file and repeated
-below. On an earlier version of the update-table harness, ``abc pdr`` had not
-converged when it was stopped after about 80 CPU seconds, and k-induction was
-not tried. The waiter lists
+All three proofs are bounded, and the depth is set in the sby file and
+repeated below. On an earlier version of the update-table harness, ``abc pdr``
+had not converged when it was stopped after about 80 CPU seconds. A
+k-induction run of the update-table harness at depth 6, with no helper
+assertions, failed its step at once from a state in which the expected
+entries of the harness do not match the slots of the table, and no helpers
+have been written for it. k-induction was not tried on the waiter lists, which
 hold about 70,000 bits of RAM, too many to bit-blast for ``abc pdr``. Data
-flops that no reset reaches start free.
+flops that no reset reaches start free. The attempts at an unbounded tag proof
+are described with that proof.
 
 Update table and compare-and-swap
 ---------------------------------
@@ -2469,6 +2476,61 @@ list, which the harness lets arrive in any order. The races themselves are in
 mm_xlt and are not part of the proof. A request on a retry list is checked
 only for duplication, because its replay depends on later retry events.
 
+Map-cache tag ownership
+-----------------------
+
+``mm_xlt_tags_formal`` instantiates the whole of ``mm_xlt`` at 32 cache slots
+(two sets of 16 ways) and eight map pages, so that four pages share each set.
+Its assertions read the tag RAM inside ``mm_xlt_tags`` by hierarchical
+reference and check ordering rule 1 of the architecture.
+
+The assertions are:
+
+- No two valid ways of one set hold the same map page. This is checked on the
+  RAM contents in every cycle once the set has been swept.
+- A tag write gives a way a new page only as a LOADING take of a way that was
+  invalid, or RESIDENT, clean and unpinned. It never does so while a fill or a
+  write-back of that way is pending in the harness, and a valid way never
+  becomes invalid.
+
+The helper assertions below were written for k-induction and are checked in
+the bounded run as well:
+
+- The compare in stage 2 sees the row that the RAM holds once the write of the
+  same cycle is in, and stage 3 holds the row that it writes over.
+- The addresses registered inside the tag banks are those of the stages that
+  use them, and nothing is in the pipeline during the sweep.
+- A take or a write-back start is in the RAM (LOADING or WRITING) before its
+  report reaches mm_mshr. A pending fill or write-back names a way in that
+  state, and a fill-done or write-back-done op in the pipeline finds its way
+  still LOADING or WRITING.
+
+The harness constraints are:
+
+- mm_mshr sends a fill done only for a way whose take it was told of and has
+  not filled, and a write-back done only for a way whose write-back start it
+  was told of and has not answered. Unpins, flush visits, replays, the miss
+  ids, the free count and the sweep-only input are free.
+- The ring, the update table and the response queue reach the tags only
+  through their counts and the pin releases of the update table. These nets
+  are cut (``cutpoint``) and take any value in any cycle, so a pin release
+  can name any way.
+- The three requesters and the replays send any operation on any of the eight
+  pages. ``CACHE_LIMIT``, ``DIRTY_WAYS`` and the valid-count stall are free in
+  every cycle.
+
+The property is per set, because a page can sit in two sets after a change of
+``CACHE_LIMIT``, which the architecture allows.
+
+We tried k-induction (smtbmc yices) with the helper assertions. At k = 3 the
+step failed from a state that reset never reaches, in which stage 3 holds a
+decision that is a take and a write-back start at once. At k = 5 the step was
+still undecided when it was stopped after about 450 CPU seconds. ``abc pdr``
+reached frame 13 without a result and was stopped at a 400 CPU-second limit.
+The proof is
+therefore bounded. The first request after the sweep takes its way in step 6,
+so depth 9 covers two takes of one set in flight together.
+
 Results
 -------
 
@@ -2483,11 +2545,18 @@ Results
    * - ``xlt_update``
      - smtbmc boolector
      - 11
-     - 142
+     - 128
    * - ``mshr_waiters``
      - smtbmc boolector
      - 12
-     - 72
+     - 57
+   * - ``xlt_tags``
+     - smtbmc yices
+     - 9
+     - 34
+
+The figures are from one ``make formal`` run, which took 219 CPU seconds in
+all against its limit of 300.
 
 Each proof was also run once with a fault planted in a scratch copy of the RTL,
 with the same harness and depth.
@@ -2514,6 +2583,18 @@ with the same harness and depth.
        a miss insert tied to 0).
      - Failed at step 10. Two waiters are inserted on miss 0, and its replay
        returns one of them and ends, so the tagged request is lost.
+   * - ``xlt_tags``
+     - A LOADING way does not count as a match in the compare.
+     - Failed at step 8 on the main property. Two misses on page 7 enter
+       back to back. The second sees the take of the first as LOADING, takes
+       another way of set 1, and both ways hold page 7.
+   * - ``xlt_tags``
+     - The compare in stage 2 misses the write of stage 3 (its forward
+       removed).
+     - Failed at step 6 on the forwarding helper. With the helper assertions
+       removed, the harness failed at step 7 because the op right behind a
+       take in the same set wrote back the row from before the take, so the
+       taken way became invalid again.
 
 Checker assertions
 ------------------
@@ -2530,7 +2611,10 @@ The same properties run in Verilator through the bound checkers:
      - ``cas_lands_on_expected``, ``cas_result``, ``failed_cas_writes_nothing``,
        ``host_update_applied`` at the apply step, and
        ``update_order_per_entry``: an update that joins an earlier update of
-       the same entry applies after it, on the entry it left.
+       the same entry applies after it, on the entry it left. A shadow copy of
+       the tag rows takes every tag write, and ``tag_write_unique``,
+       ``tag_write_one_owner`` and ``tag_row_forwarded`` check each written
+       row and each compared row against it, as in the tag proof.
    * - ``mm_mshr_chk``
      - ``replay_of_waiting_request``: every replayed request is one that was
        inserted and not yet replayed.
@@ -2541,7 +2625,10 @@ The same properties run in Verilator through the bound checkers:
 We ran the benches that bind these checkers with ``scripts/run_tests.py -j
 1``. The ``xlt_mshr`` and ``xlt_mshr_ref`` benches passed all 66 tests, the
 ``gc`` bench its 20 tests, and the ``alloc`` and ``gtd_blk`` benches 72 of 72.
-The ``top`` benches were not run with these checkers.
+The ``top`` benches were not run with these checkers. After the three tag-row
+assertions were added, the ``xlt_mshr`` and ``xlt_mshr_ref`` benches were run
+again and passed all 66 tests. No other bench was run with them, and no fault
+was planted to show that these three fail in Verilator.
 
 Targets
 =======

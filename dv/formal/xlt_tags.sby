@@ -18,7 +18,6 @@ opt_clean
 async2sync
 memory_map
 opt -full
-stat
 
 [files]
 ../../rtl/mm_pkg.sv
