@@ -2627,8 +2627,11 @@ We ran the benches that bind these checkers with ``scripts/run_tests.py -j
 ``gc`` bench its 20 tests, and the ``alloc`` and ``gtd_blk`` benches 72 of 72.
 The ``top`` benches were not run with these checkers. After the three tag-row
 assertions were added, the ``xlt_mshr`` and ``xlt_mshr_ref`` benches were run
-again and passed all 66 tests. No other bench was run with them, and no fault
-was planted to show that these three fail in Verilator.
+again and passed all 66 tests. No other bench was run with them. In a scratch
+copy with the LOADING-match fault of the tag proof, ``tag_write_unique`` failed
+in ``xlt_mshr/smoke`` and ``xlt_mshr/coalesce_and_trim_while_loading``, and
+with the stage 3 forward removed, ``tag_row_forwarded`` failed in
+``xlt_mshr/smoke``. ``tag_write_one_owner`` has not been seen to fail.
 
 Targets
 =======
