@@ -9,23 +9,23 @@ module mm_xlt_tags_formal
     input logic clk,
 
     // FREE INPUTS
-    input logic [             2:0] req_valid_in,
-    input xlt_op_e                 req_op_in        [3],
-    input logic    [   PAGE_W-1:0] req_page_in      [3],
-    input logic                    mshr_op_valid_in,
-    input mshr_op_e                mshr_op_kind_in,
-    input logic    [          4:0] mshr_op_slot_in,
-    input logic                    mshr_op_unc_in,
-    input xlt_op_e                 mshr_op_req_op_in,
-    input logic    [   PAGE_W-1:0] mshr_op_page_in,
-    input logic    [MM_MISS_W:0]   free_count_in,
-    input miss_id_t                free_id_in,
-    input logic                    mshr_init_done_in,
-    input logic                    sweep_only_in,
-    input logic    [          4:0] cache_ways_in,
-    input logic    [          4:0] cache_set_bits_in,
-    input logic    [          4:0] dirty_ways_in,
-    input logic                    delta_afull_in
+    input logic     [        2:0] req_valid_in,
+    input xlt_op_e                req_op_in        [3],
+    input logic     [ PAGE_W-1:0] req_page_in      [3],
+    input logic                   mshr_op_valid_in,
+    input mshr_op_e               mshr_op_kind_in,
+    input logic     [        4:0] mshr_op_slot_in,
+    input logic                   mshr_op_unc_in,
+    input xlt_op_e                mshr_op_req_op_in,
+    input logic     [ PAGE_W-1:0] mshr_op_page_in,
+    input logic     [MM_MISS_W:0] free_count_in,
+    input miss_id_t               free_id_in,
+    input logic                   mshr_init_done_in,
+    input logic                   sweep_only_in,
+    input logic     [        4:0] cache_ways_in,
+    input logic     [        4:0] cache_set_bits_in,
+    input logic     [        4:0] dirty_ways_in,
+    input logic                   delta_afull_in
 );
 
   localparam int unsigned SETS = CACHE_SLOTS / MM_CACHE_WAYS;
@@ -45,7 +45,7 @@ module mm_xlt_tags_formal
     return MM_LPN_W'(page) << MM_MAP_INDEX_W;
   endfunction
 
-  xlt_req_t req[3];
+  xlt_req_t req           [3];
   cfg_t     cfg;
   mshr_op_t mshr_op;
   logic     mshr_op_valid;
@@ -70,44 +70,44 @@ module mm_xlt_tags_formal
   end
 
   // DUT
-  logic       cmd_ready;
-  logic       alloc_ready;
-  logic       gc_ready;
-  logic       mshr_op_ready;
-  logic       free_pop;
-  logic       miss_valid;
-  xlt_miss_t  miss;
-  logic       wb_valid;
-  map_wb_t    wb;
-  logic       init_done;
+  logic         cmd_ready;
+  logic         alloc_ready;
+  logic         gc_ready;
+  logic         mshr_op_ready;
+  logic         free_pop;
+  logic         miss_valid;
+  xlt_miss_t    miss;
+  logic         wb_valid;
+  map_wb_t      wb;
+  logic         init_done;
 
-  logic       unused_cmd_rsp_valid;
-  xlt_rsp_t   unused_cmd_rsp;
-  logic       unused_alloc_rsp_valid;
-  xlt_rsp_t   unused_alloc_rsp;
-  logic       unused_gc_rsp_valid;
-  xlt_rsp_t   unused_gc_rsp;
-  logic       unused_release_ready;
-  logic       unused_cmd_release_valid;
-  wb_slot_t   unused_cmd_release_slot;
-  logic       unused_delta_valid;
-  blk_delta_t unused_delta;
+  logic         unused_cmd_rsp_valid;
+  xlt_rsp_t     unused_cmd_rsp;
+  logic         unused_alloc_rsp_valid;
+  xlt_rsp_t     unused_alloc_rsp;
+  logic         unused_gc_rsp_valid;
+  xlt_rsp_t     unused_gc_rsp;
+  logic         unused_release_ready;
+  logic         unused_cmd_release_valid;
+  wb_slot_t     unused_cmd_release_slot;
+  logic         unused_delta_valid;
+  blk_delta_t   unused_delta;
   epoch_event_t unused_epoch_inc;
-  logic       unused_ar_valid;
-  dram_a_t    unused_ar;
-  logic       unused_aw_valid;
-  dram_a_t    unused_aw;
-  logic       unused_w_valid;
-  dram_w_t    unused_w;
-  logic       unused_unpark_valid;
-  cslot_t     unused_unpark;
-  logic       unused_fill_ack;
-  logic       unused_sweep_valid;
-  map_sweep_t unused_sweep;
-  fence_t     unused_ring_head;
-  fence_t     unused_ring_tail;
-  stat_t      unused_stat;
-  version_t   unused_version;
+  logic         unused_ar_valid;
+  dram_a_t      unused_ar;
+  logic         unused_aw_valid;
+  dram_a_t      unused_aw;
+  logic         unused_w_valid;
+  dram_w_t      unused_w;
+  logic         unused_unpark_valid;
+  cslot_t       unused_unpark;
+  logic         unused_fill_ack;
+  logic         unused_sweep_valid;
+  map_sweep_t   unused_sweep;
+  fence_t       unused_ring_head;
+  fence_t       unused_ring_tail;
+  stat_t        unused_stat;
+  version_t     unused_version;
 
   mm_xlt #(
       .CACHE_SLOTS  (CACHE_SLOTS),
@@ -186,12 +186,12 @@ module mm_xlt_tags_formal
   // MISS HANDLER MODEL
   // A fill done names a way whose take was reported and not yet filled, and a write-back done a
   // way whose write-back start was reported and not yet done. Unpins, visits and replays are free.
-  logic [SLOTS-1:0] fill_pending_q;
-  logic [SLOTS-1:0] wb_pending_q;
+  logic [      SLOTS-1:0] fill_pending_q;
+  logic [      SLOTS-1:0] wb_pending_q;
   logic [SET_W+WAY_W-1:0] op_slot;
   logic [SET_W+WAY_W-1:0] miss_slot;
   logic [SET_W+WAY_W-1:0] wb_slot;
-  logic             mshr_op_fire;
+  logic                   mshr_op_fire;
 
   assign op_slot   = mshr_op_slot_in;
   assign miss_slot = miss.cslot[SET_W+WAY_W-1:0];
@@ -233,7 +233,7 @@ module mm_xlt_tags_formal
   end
 
   // TAG STATE OF THE DUT
-  tag_row_t             memory     [SETS];
+  tag_row_t             memory                                                  [SETS];
   tag_row_t             row;
   tag_row_t             s3_row;
   tag_row_t             write_data;
@@ -270,29 +270,29 @@ module mm_xlt_tags_formal
   assign write_set    = swept ? s3_set : sweep_set;
 
   // Ops and reports in flight that name a way
-  logic                   s4_valid;
-  logic                   s4_take;
-  logic                   s4_wb_start;
-  logic [SET_W+WAY_W-1:0] s4_take_slot;
-  logic [SET_W+WAY_W-1:0] s4_wb_slot;
-  xlt_kind_e              stage_kind  [3];
-  logic [SET_W+WAY_W-1:0] stage_slot  [3];
-  logic [2:0]             stage_valid;
+  logic                        s4_valid;
+  logic                        s4_take;
+  logic                        s4_wb_start;
+  logic      [SET_W+WAY_W-1:0] s4_take_slot;
+  logic      [SET_W+WAY_W-1:0] s4_wb_slot;
+  xlt_kind_e                   stage_kind   [3];
+  logic      [SET_W+WAY_W-1:0] stage_slot   [3];
+  logic      [            2:0] stage_valid;
 
-  assign s4_valid     = u_xlt.s4_valid_q;
+  assign s4_valid = u_xlt.s4_valid_q;
   assign s4_take      = s4_valid && u_xlt.s4_q.kind == XLT_REQUEST &&
       u_xlt.s4_decision_q.outcome == XLT_TAKE;
-  assign s4_wb_start  = s4_valid && u_xlt.s4_decision_q.wb_start;
+  assign s4_wb_start = s4_valid && u_xlt.s4_decision_q.wb_start;
   assign s4_take_slot = u_xlt.s4_cslot_q[SET_W+WAY_W-1:0];
-  assign s4_wb_slot   = {u_xlt.s4_q.set, u_xlt.s4_decision_q.wb_way};
-  assign stage_valid  = {s3_valid, s2_valid, s1_valid};
+  assign s4_wb_slot = {u_xlt.s4_q.set, u_xlt.s4_decision_q.wb_way};
+  assign stage_valid = {s3_valid, s2_valid, s1_valid};
   assign stage_kind[0] = u_xlt.s1_q.kind;
   assign stage_kind[1] = u_xlt.s2_q.kind;
   assign stage_kind[2] = u_xlt.s3_q.kind;
   assign stage_slot[0] = {u_xlt.s1_q.set, u_xlt.s1_q.way};
   assign stage_slot[1] = {u_xlt.s2_q.set, u_xlt.s2_q.way};
   assign stage_slot[2] = {u_xlt.s3_q.set, u_xlt.s3_q.way};
-  assign current_row  = (write_enable && write_set == s2_set) ? write_data : memory[s2_set];
+  assign current_row = (write_enable && write_set == s2_set) ? write_data : memory[s2_set];
 
   function automatic logic row_unique(tag_row_t tags);
     for (int first = 0; first < MM_CACHE_WAYS; first++) begin
@@ -307,8 +307,7 @@ module mm_xlt_tags_formal
   endfunction
 
   function automatic logic evictable(tag_way_t way);
-    return way.state == TAG_INVALID ||
-        (way.state == TAG_RESIDENT && !way.dirty && way.pin == '0);
+    return way.state == TAG_INVALID || (way.state == TAG_RESIDENT && !way.dirty && way.pin == '0);
   endfunction
 
   function automatic tag_state_e slot_state(logic [SET_W+WAY_W-1:0] slot);
