@@ -2525,7 +2525,11 @@ The property is per set, because a page can sit in two sets after a change of
 We tried k-induction (smtbmc yices) with the helper assertions. At k = 3 the
 step failed from a state that reset never reaches, in which stage 3 holds a
 decision that is a take and a write-back start at once. At k = 5 the step was
-still undecided when it was stopped after about 450 CPU seconds. ``abc pdr``
+still undecided when it was stopped after about 450 CPU seconds. A scratch
+version with more helpers (the decisions of stages 3 and 4, and at most one
+report, pending bit or done op per fill or write-back of a way) was undecided
+at k = 2 after 400 CPU seconds, and those helpers are not in the harness.
+``abc pdr``
 reached frame 13 without a result and was stopped at a 400 CPU-second limit.
 The proof is
 therefore bounded. The first request after the sweep takes its way in step 6,
