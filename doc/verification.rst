@@ -2529,11 +2529,10 @@ still undecided when it was stopped after about 450 CPU seconds. A scratch
 version with more helpers (the decisions of stages 3 and 4, and at most one
 report, pending bit or done op per fill or write-back of a way) was undecided
 at k = 2 after 400 CPU seconds, and those helpers are not in the harness.
-``abc pdr``
-reached frame 13 without a result and was stopped at a 400 CPU-second limit.
-The proof is
-therefore bounded. The first request after the sweep takes its way in step 6,
-so depth 9 covers two takes of one set in flight together.
+``abc pdr`` reached frame 13 without a result and was stopped at a 400
+CPU-second limit. The proof is therefore bounded. The first request after the
+sweep takes its way in step 6, so depth 9 covers two takes of one set in
+flight together.
 
 Results
 -------
