@@ -16,13 +16,14 @@ The tests below fail in this landing and are listed in
 The rebuild runs every step, and ``top_gc/rebuild_flush_readback``,
 ``rebuild_fresh_drive``, ``power_cut_r2_1_stale_token``,
 ``power_cut_r2_3_checkpoint_opens``, ``power_cut_r2_6_trim_after_buffered_write``,
-``power_cut_dr15_trim_storm``, ``power_cut_dr20_relocated_victim_erased``,
+``power_cut_dr14_checkpoint_overwrite``, ``power_cut_dr15_trim_storm``,
+``power_cut_dr20_relocated_victim_erased``,
 ``power_cut_dr22_twice``, ``rebuild_journal_at_reserve``,
 ``rebuild_journal_at_reserve_unc`` and ``rebuild_few_erases`` pass with it. The
 tests below (see "Power-cut recovery tests" in ``verification.rst``) still
 fail.
 
-Three faults of the bench hid the failures that are left. The flash model did
+Three faults of the bench caused most of the earlier failures. The flash model did
 not take a superblock open at the cut as summary-lost, although the load marks
 it, so the token reads of GC over its map pages, image units and erased slots
 were flagged. The replay of the front end worked out each slot from a ring
@@ -42,9 +43,6 @@ allowed to reach a page that the cut left unreadable.
        directory naming an older copy of a map page than the newest one
        written (map page 0 in the first two, all seven in the others), as in
        ``rebuild_clean_stop``. Not analysed further.
-   * - ``power_cut_dr14_checkpoint_overwrite``
-     - Before the replay fix of the bench, 146 ring slots stayed busy after
-       the rebuild. Not run again since.
    * - ``power_cut_dr21_remap_on_spare``
      - A read after the rebuild reaches a block replaced since its program
        fail, although the load now sets the remap bitmap. Image and token
@@ -211,6 +209,10 @@ Missed targets and unmeasured figures
        beats in flops (8,192 bits, above the flow's limit of 4,096 for an
        inferred memory). The buffer now holds 16 beats. The RTL of the rest of
        this landing has been timed unit by unit only (see below).
+   * - Timing of the probe and of the unjournaled rebuild records
+     - ``mm_rebuild_probe``, the probe mark of the load of mm_blk and the
+       exempt path of the journal writer in mm_ckpt have been linted and
+       simulated but not timed with ``make synth_blocks``.
    * - ``make pnr``
      - Runs unit by unit at the reduced sizes of ``syn/orfs/pnr_blocks.txt``,
        because the reduced top has more than 40,000 cells. Only mm_csr has
