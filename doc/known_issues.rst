@@ -53,8 +53,10 @@ allowed to reach a page that the cut left unreadable.
        map page 0 than the newest one written (see "Map-page stamps across a
        reset").
    * - ``power_cut_during_rebuild``
-     - Before the replay fix of the bench, 140 ring slots stayed busy after
-       the first rebuild. Not run again since.
+     - The ring slots are now all released after the first rebuild. The audit
+       after it then reads data of LPN 687, and of three more LPNs, where the
+       model allows only the zeros of a trim completed before the last flush,
+       so the test does not reach its cut of a rebuild. Not analysed further.
    * - ``rebuild_dirty_set_recount``
      - The rebuild is not done 2,000,000 cycles after its start. The recount
        waits for a clean way in the one way that the uncorrectable fill of map
