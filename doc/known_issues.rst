@@ -40,9 +40,13 @@ allowed to reach a page that the cut left unreadable.
    * - ``power_cut_random``, ``power_cut_r2_2_image_superblocks``,
        ``power_cut_dr13_map_writeback_gc``, ``rebuild_after_flush``
      - The read-back of the whole drive passes, and the audit then finds the
-       directory naming an older copy of a map page than the newest one
-       written (map page 0 in the first two, all seven in the others), as in
-       ``rebuild_clean_stop``. Not analysed further.
+       directory naming another copy of a map page than the one with the
+       highest stamp (map page 0 in the first two, all seven in the others),
+       as in ``rebuild_clean_stop``. The audit takes the highest stamp as the
+       newest copy, while the copies written after the rebuild carry a
+       map-stream stamp that started again at 0 (see "Map-page stamps across
+       a reset"). The first two fail the same way with the write-backs of the
+       rebuild journaled as before.
    * - ``power_cut_dr21_remap_on_spare``
      - A read after the rebuild reaches a block replaced since its program
        fail, although the load now sets the remap bitmap. Image and token
