@@ -43,10 +43,11 @@ allowed to reach a page that the cut left unreadable.
        directory naming another copy of a map page than the one with the
        highest stamp (map page 0 in the first two, all seven in the others),
        as in ``rebuild_clean_stop``. The audit takes the highest stamp as the
-       newest copy, while the copies written after the rebuild carry a
-       map-stream stamp that started again at 0 (see "Map-page stamps across
-       a reset"). The first two fail the same way with the write-backs of the
-       rebuild journaled as before.
+       newest copy, and a copy written after a rebuild carries a map-stream
+       stamp that starts again at 0 (see "Map-page stamps across a reset"),
+       which would give this failure. The stamps were not read out.
+       ``power_cut_random`` and ``rebuild_after_flush`` fail the same way
+       with the write-backs of the rebuild journaled as before.
    * - ``power_cut_dr21_remap_on_spare``
      - A read after the rebuild reaches a block replaced since its program
        fail, although the load now sets the remap bitmap. Image and token
