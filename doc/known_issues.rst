@@ -16,13 +16,14 @@ The tests below fail in this landing and are listed in
 The rebuild runs every step, and ``top_gc/rebuild_flush_readback``,
 ``rebuild_fresh_drive``, ``power_cut_r2_1_stale_token``,
 ``power_cut_r2_3_checkpoint_opens``, ``power_cut_r2_6_trim_after_buffered_write``,
-``power_cut_dr15_trim_storm``, ``power_cut_dr20_relocated_victim_erased``,
+``power_cut_dr14_checkpoint_overwrite``, ``power_cut_dr15_trim_storm``,
+``power_cut_dr20_relocated_victim_erased``,
 ``power_cut_dr22_twice``, ``rebuild_journal_at_reserve``,
 ``rebuild_journal_at_reserve_unc`` and ``rebuild_few_erases`` pass with it. The
 tests below (see "Power-cut recovery tests" in ``verification.rst``) still
 fail.
 
-Three faults of the bench hid the failures that are left. The flash model did
+Three faults of the bench caused most of the earlier failures. The flash model did
 not take a superblock open at the cut as summary-lost, although the load marks
 it, so the token reads of GC over its map pages, image units and erased slots
 were flagged. The replay of the front end worked out each slot from a ring
@@ -39,12 +40,14 @@ allowed to reach a page that the cut left unreadable.
    * - ``power_cut_random``, ``power_cut_r2_2_image_superblocks``,
        ``power_cut_dr13_map_writeback_gc``, ``rebuild_after_flush``
      - The read-back of the whole drive passes, and the audit then finds the
-       directory naming an older copy of a map page than the newest one
-       written (map page 0 in the first two, all seven in the others), as in
-       ``rebuild_clean_stop``. Not analysed further.
-   * - ``power_cut_dr14_checkpoint_overwrite``
-     - Before the replay fix of the bench, 146 ring slots stayed busy after
-       the rebuild. Not run again since.
+       directory naming another copy of a map page than the one with the
+       highest stamp (map page 0 in the first two, all seven in the others),
+       as in ``rebuild_clean_stop``. The audit takes the highest stamp as the
+       newest copy, and a copy written after a rebuild carries a map-stream
+       stamp that starts again at 0 (see "Map-page stamps across a reset"),
+       which would give this failure. The stamps were not read out.
+       ``power_cut_random`` and ``rebuild_after_flush`` fail the same way
+       with the write-backs of the rebuild journaled as before.
    * - ``power_cut_dr21_remap_on_spare``
      - A read after the rebuild reaches a block replaced since its program
        fail, although the load now sets the remap bitmap. Image and token
@@ -55,8 +58,10 @@ allowed to reach a page that the cut left unreadable.
        map page 0 than the newest one written (see "Map-page stamps across a
        reset").
    * - ``power_cut_during_rebuild``
-     - Before the replay fix of the bench, 140 ring slots stayed busy after
-       the first rebuild. Not run again since.
+     - The ring slots are now all released after the first rebuild. The audit
+       after it then reads data of LPN 687, and of three more LPNs, where the
+       model allows only the zeros of a trim completed before the last flush,
+       so the test does not reach its cut of a rebuild. Not analysed further.
    * - ``rebuild_dirty_set_recount``
      - The rebuild is not done 2,000,000 cycles after its start. The recount
        waits for a clean way in the one way that the uncorrectable fill of map
@@ -216,6 +221,10 @@ Missed targets and unmeasured figures
        beats in flops (8,192 bits, above the flow's limit of 4,096 for an
        inferred memory). The buffer now holds 16 beats. The RTL of the rest of
        this landing has been timed unit by unit only (see below).
+   * - Timing of the probe and of the unjournaled rebuild records
+     - ``mm_rebuild_probe``, the probe mark of the load of mm_blk and the
+       exempt path of the journal writer in mm_ckpt have been linted and
+       simulated but not timed with ``make synth_blocks``.
    * - ``make pnr``
      - Runs unit by unit at the reduced sizes of ``syn/orfs/pnr_blocks.txt``,
        because the reduced top has more than 40,000 cells. Only mm_csr has
