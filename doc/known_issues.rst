@@ -66,6 +66,15 @@ allowed to reach a page that the cut left unreadable.
      - The rebuild is not done 2,000,000 cycles after its start. The recount
        waits for a clean way in the one way that the uncorrectable fill of map
        page 0 holds dirty (see "Write-backs held during the recount").
+   * - ``register_interrupts``
+     - Passed on the branch of the register fixes, and fails since that branch
+       met the probe of the free superblocks in the rebuild. During its first
+       rebuild a flash read reaches die 0, plane 0, block 0, whose erase had
+       failed and which had been replaced. The probe reads page 0 of every
+       block through the block lookup of mm_sched, which still holds the remap
+       state from before the load (see "Block lookup of the rebuild reads"),
+       which would give this failure. The reader of that read was not
+       confirmed.
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing.
 
