@@ -212,7 +212,6 @@ module mm_alloc
   logic          [STREAMS-1:0]             pad_request;
   logic          [STREAMS-1:0]             timed_out;
   logic          [STREAMS-1:0]             ring_due;
-  version_t                                map_sequence_q;
 
   // STREAM VIEWS
   logic          [STREAMS-1:0]             stream_open;
@@ -502,7 +501,7 @@ module mm_alloc
     end else if (act_map) begin
       place_record = '{
           id: MM_LPN_W'(mshr_alloc_wb.mpn),
-          version: map_sequence_q,
+          version: mshr_alloc_wb.stamp,
           aux: MM_WB_SLOT_W'(mshr_alloc_wb.cslot)
       };
     end else begin
@@ -883,14 +882,6 @@ module mm_alloc
       .release_valid         (release_valid),
       .release_count         (release_count)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      map_sequence_q <= '0;
-    end else if (act_map && !act_relocate) begin
-      map_sequence_q <= map_sequence_q + version_t'(1);
-    end
-  end
 
   // PROGRAM ISSUE
   logic        unit_issue_q;

@@ -246,6 +246,7 @@ module mm_blk_pblock
 
   // STAGE 1
   logic [PLANES-1:0] bits_s1;
+  logic [PLANES-1:0] lookup_bits_s1;
   logic fast_s1;
   logic remapped_s1;
   pblock_t [3:0] block_s1;
@@ -253,8 +254,9 @@ module mm_blk_pblock
   assign bits_s1 = bitmap_rd_data[group_bit(request_group(request_s1.sb, request_s1.die))+:PLANES];
   // Only the planes that the operation addresses decide, so a read of a good plane next to a
   // remapped one stays on the fast path. Its other planes are answered with their own blocks.
-  assign fast_s1 = valid_s1 && (bits_s1 & request_s1.planes[PLANES-1:0]) == '0;
-  assign remapped_s1 = valid_s1 && (bits_s1 & request_s1.planes[PLANES-1:0]) != '0;
+  assign lookup_bits_s1 = request_s1.from_table ? '1 : bits_s1;
+  assign fast_s1 = valid_s1 && (lookup_bits_s1 & request_s1.planes[PLANES-1:0]) == '0;
+  assign remapped_s1 = valid_s1 && (lookup_bits_s1 & request_s1.planes[PLANES-1:0]) != '0;
 
   always_comb begin
     for (int p = 0; p < 4; p++) begin
@@ -355,7 +357,7 @@ module mm_blk_pblock
     for (int c = 0; c < CONTEXTS; c++) begin
       if (remapped_s1 && ctx_free_index == CONTEXT_W'(c)) begin
         ctx_request_q[c] <= request_s1;
-        ctx_bits_q[c] <= bits_s1;
+        ctx_bits_q[c] <= lookup_bits_s1;
       end
       if (r_here && r_context == CONTEXT_W'(c)) begin
         ctx_block_q[c] <= r_block;

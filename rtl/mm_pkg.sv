@@ -412,6 +412,7 @@ package mm_pkg;
     die_t die;
     page_t page;
     logic [3:0] planes;  // planes the operation addresses
+    logic from_table;  // every plane from the block table in DRAM, bitmap or not
   } pblock_req_t;
 
   typedef struct packed {
@@ -433,9 +434,12 @@ package mm_pkg;
   } gtd_loc_t;
 
   // WRITE-BACK
+  // stamp is the version counter when the write-back starts, or the stamp of the loaded copy
+  // while a rebuild runs
   typedef struct packed {
-    mpn_t   mpn;
-    cslot_t cslot;
+    mpn_t     mpn;
+    cslot_t   cslot;
+    version_t stamp;
   } map_wb_t;
 
   typedef struct packed {
@@ -723,6 +727,7 @@ package mm_pkg;
   typedef struct packed {
     logic trim;
     logic mark;  // the trim is an uncorrectable mark
+    logic page;  // the mark is one LPN of a map-page mark
     lpn_t lpn;
     version_t version;
     ppa_t slot;  // of a token

@@ -68,7 +68,10 @@ module mm_rebuild
     output rebuild_head_t rebuild_ckpt_head,
 
     output logic     rebuild_xlt_version_set,
-    output version_t rebuild_xlt_version
+    output version_t rebuild_xlt_version,
+
+    output logic rebuild_mshr_keep_stamp,
+    output logic rebuild_sched_table
 );
 
   localparam int unsigned DIES = CHANNELS * WAYS;
@@ -236,6 +239,7 @@ module mm_rebuild
   // Swaps
   logic swap_start_q;
   logic swap_busy;
+  logic swap_tokens_busy;
   logic swap_dropped;
   // verilator lint_off UNUSEDSIGNAL
   logic swap_done;  // the sequence follows the busy output
@@ -699,6 +703,7 @@ module mm_rebuild
       .trim_count                   (trim_count),
       .start                        (swap_start_q),
       .busy                         (swap_busy),
+      .tokens_busy                  (swap_tokens_busy),
       .done                         (swap_done),
       .dropped                      (swap_dropped),
       .sb_read_valid                (swap_sb_read_valid),
@@ -914,6 +919,13 @@ module mm_rebuild
   assign rebuild_ckpt_lent = state_q == REBUILD_START || state_q == REBUILD_REPLAY ||
       state_q == REBUILD_SCAN || state_q == REBUILD_MAPS || state_q == REBUILD_COPY;
   assign rebuild_mshr_hold = rebuild_busy && state_q != REBUILD_SWAP;
+  // The remap bitmap of mm_blk is stale until its load, so from the end of the replay every
+  // block lookup reads the rebuilt block table. Image reads come earlier and cannot use it.
+  assign rebuild_sched_table = state_q == REBUILD_SCAN || state_q == REBUILD_MAPS ||
+      state_q == REBUILD_COPY || state_q == REBUILD_HANDOVER || state_q == REBUILD_COUNT ||
+      state_q == REBUILD_LOAD;
+  assign rebuild_mshr_keep_stamp = rebuild_busy &&
+      (state_q != REBUILD_SWAP || swap_start_q || swap_tokens_busy);
   assign rebuild_csr_busy = rebuild_busy;
   assign rebuild_csr_done = done_q;
   assign rebuild_csr_result = result_q;

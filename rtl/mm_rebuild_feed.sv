@@ -7,6 +7,7 @@ module mm_rebuild_feed
     parameter int unsigned PLANES = MM_PLANES,
     parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
     parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS,
+    parameter int unsigned LOGICAL_PAGES = MM_LOGICAL_PAGES,
     parameter int unsigned READ_ID = 66,
     localparam int unsigned SB_INDEX_W = (SUPERBLOCKS > 1) ? $clog2(SUPERBLOCKS) : 1
 ) (
@@ -56,6 +57,8 @@ module mm_rebuild_feed
   localparam int unsigned PAGE_W = mm_log2(PAGES_PER_BLOCK);
   localparam int unsigned SLOT_BITS = MM_SLOT_W + PLANE_W + DIE_W + PAGE_W;  // slot in superblock
   localparam int unsigned BURST = 16;  // beats, one 512-byte block
+  localparam int unsigned MAP_PAGES =
+      (LOGICAL_PAGES + MM_ENTRIES_PER_MAP_PAGE - 1) / MM_ENTRIES_PER_MAP_PAGE;
   localparam int unsigned BUFFER = 16;  // beats read ahead
   localparam int unsigned BUFFER_W = $clog2(BUFFER + 1);
   localparam int unsigned TOKEN_ENTRY_W = SB_INDEX_W + SLOT_BITS + 1;
@@ -253,6 +256,32 @@ module mm_rebuild_feed
   assign entry_ready_to_emit = beat_valid && entries_total_q > entry_q && (state_q == FEED_TRIMS ||
       (current_known_q && !order_pending_q && current_index_q == entry_scan_index));
 
+  // MAP-PAGE MARKS
+  // A map-page mark is handed on as a mark of each LPN of its page in turn, and its entry stays
+  // at the head of the buffer until the last one.
+  logic [MM_MAP_INDEX_W-1:0] page_index_q;
+  logic page_mark;
+  logic page_last;
+  logic page_in_map;
+  lpn_t page_lpn;
+
+  assign page_mark = state_q == FEED_TRIMS && journal_kind_e'(entry_bits[119:116]) == JR_UNC &&
+      unc_payload.map;
+  assign page_in_map = 32'(unc_payload.id) < 32'(MAP_PAGES);
+  assign page_lpn = lpn_t'({unc_payload.id[MM_MPN_W-1:0], page_index_q});
+  assign page_last = !page_in_map || page_index_q == '1 ||
+      32'(page_lpn) + 32'd1 >= 32'(LOGICAL_PAGES);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_index_q <= '0;
+    end else if (entry_take) begin
+      page_index_q <= '0;
+    end else if (entry_ready_to_emit && page_mark && (!emit_valid || out_in_ready)) begin
+      page_index_q <= page_index_q + 1'b1;
+    end
+  end
+
   always_comb begin
     emit_item  = '0;
     emit_valid = 1'b0;
@@ -265,11 +294,11 @@ module mm_rebuild_feed
           emit_item.version = trim_payload.version;
         end
         JR_UNC: begin
-          // A map-page mark is left out, because a load of that page reads it uncorrectable again
-          emit_valid = !unc_payload.map;
+          emit_valid = !unc_payload.map || (page_in_map && 32'(page_lpn) < 32'(LOGICAL_PAGES));
           emit_item.trim = 1'b1;
           emit_item.mark = 1'b1;
-          emit_item.lpn = lpn_t'(unc_payload.id);
+          emit_item.page = unc_payload.map;
+          emit_item.lpn = unc_payload.map ? page_lpn : lpn_t'(unc_payload.id);
           emit_item.version = unc_payload.version;
         end
         default: begin
@@ -284,8 +313,9 @@ module mm_rebuild_feed
     end
   end
 
-  assign entry_take = entry_ready_to_emit && (!emit_valid || out_in_ready);
-  assign beat_pop   = entry_take && (entry_half || entry_q + 1'b1 == entries_total_q);
+  assign entry_take = entry_ready_to_emit && (!emit_valid || out_in_ready) &&
+      (!page_mark || page_last);
+  assign beat_pop = entry_take && (entry_half || entry_q + 1'b1 == entries_total_q);
 
   mm_skid #(
       .WIDTH($bits(rebuild_swap_item_t))

@@ -291,10 +291,11 @@ module mm_rebuild_maps
   assign read = '{ctx: '0, ppa: named_q.value, dest: scratch, epoch: '0, whole_page: 1'b0};
 
   // VERDICT
-  // The named copy keeps the entry only with a higher stamp, so a scanned copy wins a tie. A
-  // named copy that reads badly, erased or as anything but this map page loses.
+  // The named copy keeps the entry with a stamp at least as high, because two write-backs of a
+  // page carry the same stamp when only swaps changed it in between. A named copy that reads
+  // badly, erased or as anything but this map page loses.
   assign named_newer = named_status_q == FS_OK && named_token_q.kind == TOKEN_MAP &&
-      named_token_q.id == copy_q.token.id && named_token_q.version > copy_q.token.version;
+      named_token_q.id == copy_q.token.id && named_token_q.version >= copy_q.token.version;
 
   // DIRECTORY WRITE
   // The response can come in the cycle after both halves were taken.

@@ -21,10 +21,11 @@ module mm_rebuild_swap
     input logic [MM_JOURNAL_SIZE_W-1:0] journal_size,
     input journal_seq_t trim_count,
 
-    input  logic start,
+    input logic start,
     output logic busy,
+    output logic tokens_busy,  // the token swaps have not all finished
     output logic done,
-    output logic dropped, // a token named an LPN past the map
+    output logic dropped,  // a token named an LPN past the map
 
     output logic        sb_read_valid,
     output sb_t         sb_read,
@@ -121,6 +122,7 @@ module mm_rebuild_swap
   // Step 6 starts once every token swap has finished, so a trim is judged after every token.
   assign trims_start = step_q == STEP_TOKENS && tokens_done && all_free;
   assign busy = step_q == STEP_TOKENS || step_q == STEP_TRIMS;
+  assign tokens_busy = step_q == STEP_TOKENS;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,6 +165,7 @@ module mm_rebuild_swap
       .PLANES         (PLANES),
       .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
       .SUPERBLOCKS    (SUPERBLOCKS),
+      .LOGICAL_PAGES  (LOGICAL_PAGES),
       .READ_ID        (STREAM_ID)
   ) u_feed (
       .clk(clk),
@@ -468,7 +471,9 @@ module mm_rebuild_swap
     end
   end
 
-  // The trim input stays unused, since the trims are applied after every token.
+  // The trim input stays unused, since the trims are applied after every token. An entry that
+  // holds a write-buffer index lets every token of its LPN in, because the copy can hold the
+  // index of a write at or below its stamp whose slot was freed after the copy was taken.
   always_ff @(posedge clk) begin
     if (judge_take) begin
       judge_q <= '0;
@@ -482,7 +487,7 @@ module mm_rebuild_swap
       judge_q.entry <= entry_q[judge_grant_index];
       judge_q.target_ok <= target_ok_q[judge_grant_index];
       judge_q.target <= target_q[judge_grant_index];
-      judge_q.stamp <= stamp_q[judge_grant_index];
+      judge_q.stamp <= entry_q[judge_grant_index].wb ? '0 : stamp_q[judge_grant_index];
     end
   end
 
@@ -529,10 +534,9 @@ module mm_rebuild_swap
   logic facts_index_en[CONTEXTS];
 
   // A trim or mark wins over an entry without a PPA, and over a slot whose token is not a newer
-  // write of its LPN. A slot outside the scanned set or unreadable can only hold a write from the
-  // map-page copy, which is older than the stamp and so older than the trim. An entry that
-  // already holds the value of the trim or mark is left alone, because a swap would dirty its map
-  // page for nothing.
+  // write of its LPN. The token of a slot outside the scanned set is read from flash. An entry
+  // that already holds the value of the trim or mark is left alone, because a swap would dirty
+  // its map page for nothing.
   // The slot and the trim flag of the item are not needed here
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic trim_wins(rebuild_swap_item_t trim, entry_t entry, logic target_ok,
@@ -540,8 +544,13 @@ module mm_rebuild_swap
     logic moot;
     logic newer_write;
     moot = entry == (trim.mark ? MM_ENTRY_UNC : MM_ENTRY_UNMAPPED);
-    newer_write = mm_entry_is_ppa(entry) && target_ok && target.kind == TOKEN_DATA &&
-        target.id == trim.lpn && target.version >= trim.version;
+    // A slot whose token cannot be read may hold a write newer than the trim, so it keeps the
+    // entry and a read of the LPN reports the slot uncorrectable. A map-page mark carries the
+    // last version stamped before it, so a write of that version came first and loses.
+    newer_write = mm_entry_is_ppa(entry) &&
+        (!target_ok ||
+         (target.kind == TOKEN_DATA && target.id == trim.lpn &&
+          (trim.page ? target.version > trim.version : target.version >= trim.version)));
     return !moot && !newer_write;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
@@ -636,10 +645,6 @@ module mm_rebuild_swap
               end
             end else if (facts_answer.scanned) begin
               state_d[c] = SWAP_TABLE;
-            end else if (item_q[c].trim && !for_stamp_q[c]) begin
-              target_ok_d[c] = 1'b0;
-              target_en[c]   = 1'b1;
-              target_found   = 1'b1;
             end else begin
               state_d[c] = SWAP_FLASH;
             end
@@ -697,14 +702,15 @@ module mm_rebuild_swap
 
       // NEXT STEP
       // An entry with a PPA needs the token of its slot, and one without needs the stamp of the
-      // map-page copy. A trim goes on only while it is newer than that stamp.
+      // map-page copy. A trim goes on only while it is newer than that stamp, and a map-page mark
+      // also when it equals it.
       if (entry_known) begin
         if (mm_entry_is_ppa(arrived_entry)) begin
           fetch_ppa_d[c] = arrived_entry.value;
           fetch_ppa_en[c] = 1'b1;
           for_stamp_d[c] = 1'b0;
           state_d[c] = SWAP_FACTS;
-        end else if (!stamp_known_q[c]) begin
+        end else if (!stamp_known_q[c] && !arrived_entry.wb) begin
           state_d[c] = SWAP_DIR;
         end else begin
           state_d[c] = item_q[c].trim ? SWAP_TRIM_JUDGE : SWAP_JUDGE;
@@ -714,7 +720,9 @@ module mm_rebuild_swap
         stamp_known_d[c] = 1'b1;
         for_stamp_d[c]   = 1'b0;
         if (item_q[c].trim) begin
-          state_d[c] = item_q[c].version > stamp_d[c] ? SWAP_LOOKUP : SWAP_FREE;
+          state_d[c] = (item_q[c].version > stamp_d[c] ||
+                        (item_q[c].page && item_q[c].version == stamp_d[c])) ? SWAP_LOOKUP :
+              SWAP_FREE;
         end else begin
           state_d[c] = SWAP_JUDGE;
         end

@@ -70,6 +70,7 @@ module mm_sched
     input  pblock_rsp_t blk_sched_pblock_rsp,
 
     input logic [MM_SB_W:0] blk_sched_free_count,
+    input logic             rebuild_sched_table,   // the rebuilt block table serves every lookup
 
     output stat_t      sched_csr_stat,
     output irq_event_t sched_csr_irq,
@@ -627,6 +628,7 @@ module mm_sched
       .build_valid               (dequeue2_valid_q),
       .build_context             (dequeue2_context_q),
       .build_op                  (dequeue2_op),
+      .table_lookup              (rebuild_sched_table),
       .sched_blk_pblock_req_valid(sched_blk_pblock_req_valid),
       .sched_blk_pblock_req_ready(sched_blk_pblock_req_ready),
       .sched_blk_pblock_req      (sched_blk_pblock_req),

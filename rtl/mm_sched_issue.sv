@@ -16,6 +16,7 @@ module mm_sched_issue
     input logic                         build_valid,
     input logic         [CONTEXT_W-1:0] build_context,
     input sched_build_t                 build_op,
+    input logic                         table_lookup,
 
     // Physical blocks
     output logic        sched_blk_pblock_req_valid,
@@ -89,6 +90,7 @@ module mm_sched_issue
   assign block_req.page = (build_op.entry.op_class == SCHED_ERASE) ? '1 : build_op.entry.page;
   assign block_req.planes = (build_op.entry.op_class inside {SCHED_MAP_READ, SCHED_HOST_READ,
       SCHED_GC_READ}) ? 4'(1) << build_op.entry.plane : build_op.entry.plane_mask;
+  assign block_req.from_table = table_lookup;
 
   // verilator lint_off UNUSEDSIGNAL
   logic block_fifo_in_ready;  // watched by the bound checker

@@ -128,6 +128,8 @@ module mm_top
   rebuild_head_t                  rebuild_ckpt_head;
   logic                           rebuild_xlt_version_set;
   version_t                       rebuild_xlt_version;
+  logic                           rebuild_mshr_keep_stamp;
+  logic                           rebuild_sched_table;
   logic                           blk_rebuild_sb_read_valid;
   sb_t                            blk_rebuild_sb_read;
   rebuild_sb_t                    rebuild_blk_sb_state;
@@ -737,6 +739,8 @@ module mm_top
       .ckpt_mshr_flush_ready(ckpt_mshr_flush_ready),
       .mshr_ckpt_flush_done_valid(mshr_ckpt_flush_done_valid),
       .ckpt_mshr_reserve(mshr_reserve_hold),
+      .rebuild_mshr_keep_stamp(rebuild_mshr_keep_stamp),
+      .xlt_mshr_version(xlt_ckpt_version),
       .mshr_blk_epoch_dec(mshr_blk_epoch_dec),
       .mshr_dram_ar_valid(mshr_dram_ar_valid),
       .mshr_dram_ar_ready(mshr_dram_ar_ready),
@@ -1067,6 +1071,7 @@ module mm_top
       .blk_sched_pblock_rsp_valid(blk_sched_pblock_rsp_valid),
       .blk_sched_pblock_rsp(blk_sched_pblock_rsp),
       .blk_sched_free_count(blk_sched_free_count),
+      .rebuild_sched_table(rebuild_sched_table),
       .sched_csr_stat(sched_csr_stat),
       .sched_csr_irq(sched_csr_irq),
       .sched_csr_init_done(sched_csr_init_done)
@@ -1361,7 +1366,9 @@ module mm_top
       .rebuild_ckpt_head_set(rebuild_ckpt_head_set),
       .rebuild_ckpt_head(rebuild_ckpt_head),
       .rebuild_xlt_version_set(rebuild_xlt_version_set),
-      .rebuild_xlt_version(rebuild_xlt_version)
+      .rebuild_xlt_version(rebuild_xlt_version),
+      .rebuild_mshr_keep_stamp(rebuild_mshr_keep_stamp),
+      .rebuild_sched_table(rebuild_sched_table)
   );
 
   // PATHS LENT TO THE REBUILD

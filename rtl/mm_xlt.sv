@@ -633,6 +633,7 @@ module mm_xlt
       xlt_mshr_miss.req <= s4_q.req;
       xlt_mshr_wb.mpn <= s4_decision_q.wb_mpn;
       xlt_mshr_wb.cslot <= MM_CSLOT_W'({s4_q.set, s4_decision_q.wb_way});
+      xlt_mshr_wb.stamp <= xlt_ckpt_version;
       xlt_mshr_unpark <= MM_CSLOT_W'({s4_q.set, WAY_W'(0)});
       xlt_mshr_sweep.done <= s4_q.kind == XLT_WB_DONE;
       xlt_mshr_sweep.cslot <= MM_CSLOT_W'({s4_q.set, s4_q.way});

@@ -352,8 +352,6 @@ module tb_alloc_harness
   int unsigned stream_granted[4];
   int unsigned summary_ids[4][];
   int unsigned summary_snapshot[4][];
-  bit map_version_known;
-  longint unsigned map_version_next;
   program_c programs[int unsigned];  // by prog id, issued and not retired
   program_c fetch_queue[$];
   timed_program_t done_list[$];
@@ -491,7 +489,6 @@ module tb_alloc_harness
       stream_live[stream]  = 0;
       take_waiting[stream] = 1'b0;
     end
-    map_version_known = 1'b0;
     programs.delete();
     fetch_queue.delete();
     done_list.delete();
@@ -703,7 +700,7 @@ module tb_alloc_harness
         item = '{
             is_map: 1'b1,
             id: 32'(mshr_alloc_wb.mpn),
-            version: 0,
+            version: mshr_alloc_wb.stamp,
             aux: 32'(mshr_alloc_wb.cslot),
             handed: cycle,
             relocate: 1'b0,
@@ -719,6 +716,7 @@ module tb_alloc_harness
         mshr_alloc_wb_valid <= 1'b1;
         mshr_alloc_wb.mpn   <= MM_MPN_W'(next_mpn);
         mshr_alloc_wb.cslot <= MM_CSLOT_W'($urandom);
+        mshr_alloc_wb.stamp <= version_t'({$urandom, $urandom});
         next_mpn = next_mpn + 1;
         map_offered++;
       end
@@ -1073,19 +1071,9 @@ module tb_alloc_harness
           item = expected[stream].pop_front();
         end
         if (beat == 0) job.first_handed = item.handed;
-        // A relocated or repeated map page keeps its version, and write-backs are numbered in
-        // sequence
-        if (item.relocate || replayed) begin
-          if (slot.token.version != item.version) begin
-            fail($sformatf(
-                 "relocated map page version %0d, expected %0d", slot.token.version, item.version));
-          end
-        end else begin
-          if (map_version_known && slot.token.version != map_version_next) begin
-            fail($sformatf("map version %0d, expected %0d", slot.token.version, map_version_next));
-          end
-          map_version_known = 1'b1;
-          map_version_next  = slot.token.version + 1;
+        // A relocated or repeated map page keeps its version, and a write-back carries its stamp
+        if (slot.token.version != item.version) begin
+          fail($sformatf("map page version %0d, expected %0d", slot.token.version, item.version));
         end
         job.current_mpn = item.id;
         job.current_version = slot.token.version;

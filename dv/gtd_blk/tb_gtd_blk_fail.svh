@@ -502,8 +502,9 @@ endtask
 // Lookups of every page of the blocks of one die, checked against the model by the monitor
 task automatic fail_lookups(int unsigned sb, int unsigned die);
   for (int page = 0; page < int'(PAGES_PER_BLOCK); page++) begin
+    // Half of them read the block table even where the bitmap bit is clear, as a rebuild does
     pblock_queue.push_back('{tag: '0, sb: sb_t'(sb), die: die_t'(die), page: page_t'(page),
-                           planes: '1});
+                           planes: '1, from_table: 1'($urandom_range(1))});
   end
   while (pblock_queue.size() != 0 || pblock_expect.size() != 0) @(posedge clk);
 endtask

@@ -950,6 +950,7 @@ module tb_gtd_blk_harness
           request.page = page_t'($urandom_range(PAGES_PER_BLOCK - 1));
         end
         request.tag = op_id_t'(pblock_tag_next++);
+        request.from_table = 1'b0;
         sched_blk_pblock_req_valid <= 1'b1;
         sched_blk_pblock_req <= request;
       end
@@ -1299,7 +1300,7 @@ module tb_gtd_blk_harness
     end
     // Before the bits are set the bitmap says the blocks are their own
     for (int page = 0; page < 16; page += 5) begin
-      pblock_queue.push_back('{tag: '0, sb: 5, die: 2, page: page, planes: '1});
+      pblock_queue.push_back('{tag: '0, sb: 5, die: 2, page: page, planes: '1, from_table: 1'b0});
     end
     wait_cycles(100);
     foreach (blocks[i]) begin
@@ -1310,9 +1311,9 @@ module tb_gtd_blk_harness
     wait_cycles(20);
     foreach (blocks[i]) remapped[blocks[i]] = 1;
     for (int page = 0; page < 16; page++) begin
-      pblock_queue.push_back('{tag: '0, sb: 5, die: 2, page: page, planes: '1});
-      pblock_queue.push_back('{tag: '0, sb: 9, die: die_t'(DIES - 1), page: page, planes: '1});
-      pblock_queue.push_back('{tag: '0, sb: 5, die: 3, page: page, planes: '1});
+      pblock_queue.push_back('{tag: '0, sb: 5, die: 2, page: page, planes: '1, from_table: 1'b0});
+      pblock_queue.push_back('{tag: '0, sb: 9, die: die_t'(DIES - 1), page: page, planes: '1, from_table: 1'b0});
+      pblock_queue.push_back('{tag: '0, sb: 5, die: 3, page: page, planes: '1, from_table: 1'b0});
     end
     wait_cycles(500);
   endtask
@@ -1357,13 +1358,13 @@ module tb_gtd_blk_harness
     foreach (listed[i]) begin
       for (int page = 0; page < PAGES_PER_BLOCK; page += 7) begin
         pblock_queue.push_back('{tag: '0, sb: sb_t'(listed[i] / (DIES * PLANES)),
-                               die: die_t'((listed[i] / PLANES) % DIES), page: page, planes: '1});
+                               die: die_t'((listed[i] / PLANES) % DIES), page: page, planes: '1, from_table: 1'b0});
         pblock_queue.push_back('{tag: '0, sb: sb_t'(listed[i] / (DIES * PLANES)),
                                die: die_t'((listed[i] / PLANES) % DIES), page: page,
-                               planes: 4'(1) << (listed[i] % PLANES)});
+                               planes: 4'(1) << (listed[i] % PLANES), from_table: 1'b0});
         pblock_queue.push_back('{tag: '0, sb: sb_t'(listed[i] / (DIES * PLANES)),
                                die: die_t'((listed[i] / PLANES) % DIES), page: page,
-                               planes: 4'(1) << ((listed[i] + 1) % PLANES)});
+                               planes: 4'(1) << ((listed[i] + 1) % PLANES), from_table: 1'b0});
       end
     end
     wait_cycles(2000);
@@ -1411,7 +1412,7 @@ module tb_gtd_blk_harness
     pblock_enable = 1;
     foreach (spare_of[block]) begin
       pblock_queue.push_back('{tag: '0, sb: sb_t'(block / (DIES * PLANES)),
-                             die: die_t'((block / PLANES) % DIES), page: 3, planes: '1});
+                             die: die_t'((block / PLANES) % DIES), page: 3, planes: '1, from_table: 1'b0});
     end
     wait_cycles(2000);
   endtask
@@ -2120,7 +2121,7 @@ module tb_gtd_blk_harness
           pblock_enable   = 1;
           for (int page = 0; page < 16; page++) begin
             pblock_queue.push_back('{tag: '0, sb: sb_t'(block / (DIES * PLANES)),
-                                   die: die_t'((block / PLANES) % DIES), page: page, planes: '1});
+                                   die: die_t'((block / PLANES) % DIES), page: page, planes: '1, from_table: 1'b0});
           end
           wait_cycles(cycles / 4);
         end
@@ -2153,7 +2154,7 @@ module tb_gtd_blk_harness
                ("ports ready in the first cycle after reset"))
         // A block lookup presented from the first cycle waits for the sweep
         lookups_before_init = pblocks_done;
-        pblock_queue.push_back('{tag: '0, sb: 3, die: 1, page: 2, planes: '1});
+        pblock_queue.push_back('{tag: '0, sb: 3, die: 1, page: 2, planes: '1, from_table: 1'b0});
         wait_init();
         wait_cycles(10);
         `CHECK(pblock_expect.size() == 0 && pblocks_done == lookups_before_init + 1,

@@ -806,6 +806,7 @@ package tb_rebuild_ref_pkg;
         every = kind == TARGET_OTHER;
         none  = kind == TARGET_UNREAD;
       end
+      if (entry.wb) every = 1;
       if (scanned_version.exists(lpn)) begin
         foreach (scanned_version[lpn][index]) begin
           version_t version = scanned_version[lpn][index];
@@ -823,8 +824,12 @@ package tb_rebuild_ref_pkg;
         lpn_t subject = (kind == JR_TRIM) ? trim.lpn : lpn_t'(unc.id);
         version_t version = (kind == JR_TRIM) ? trim.version : unc.version;
         version_t target_version;
-        if (kind == JR_UNC && unc.map) continue;
-        if (subject != lpn || version <= stamp) continue;
+        // A map-page mark covers every LPN of its page, and one that equals the stamp still counts
+        if (kind == JR_UNC && unc.map) begin
+          if (longint'(mm_lpn_mpn(lpn)) != longint'(unc.id) || version < stamp) continue;
+        end else if (subject != lpn || version <= stamp) begin
+          continue;
+        end
         if (mm_entry_is_ppa(
                 entry
             ) && target_of(
@@ -844,8 +849,15 @@ package tb_rebuild_ref_pkg;
         journal_kind_e kind = journal_kind_e'(trims[index][119:116]);
         journal_trim_t trim = trims[index][$bits(journal_trim_t)-1:0];
         journal_unc_t  unc = trims[index][$bits(journal_unc_t)-1:0];
-        if (kind == JR_TRIM) lpns[trim.lpn] = 1'b1;
-        else if (!unc.map) lpns[lpn_t'(unc.id)] = 1'b1;
+        if (kind == JR_TRIM) begin
+          lpns[trim.lpn] = 1'b1;
+        end else if (!unc.map) begin
+          lpns[lpn_t'(unc.id)] = 1'b1;
+        end else begin
+          for (longint unsigned lpn = longint'(unc.id) * 4096;
+               lpn < (longint'(unc.id) + 1) * 4096 && lpn < logical_pages; lpn++)
+            lpns[lpn_t'(lpn)] = 1'b1;
+        end
       end
     endfunction
 

@@ -204,7 +204,9 @@ module tb_rebuild_seq
       .rebuild_ckpt_head_set        (ckpt_head_set),
       .rebuild_ckpt_head            (ckpt_head),
       .rebuild_xlt_version_set      (version_set),
-      .rebuild_xlt_version          (version)
+      .rebuild_xlt_version          (version),
+      .rebuild_mshr_keep_stamp      (),
+      .rebuild_sched_table          ()
   );
 
   tb_rebuild_dram u_dram (
@@ -422,9 +424,9 @@ module tb_rebuild_seq
   endfunction
 
   // MAP-PAGE TOKENS
-  // The newest copy wins, and a scanned copy wins a tie against the copy the directory names,
-  // which counts only when it reads as a copy of its own page. A lost page keeps its marker.
-  // Among scanned copies of one stamp any may win.
+  // The newest copy wins, and the copy the directory names wins a tie, but counts only when it
+  // reads as a copy of its own page. A lost page keeps its marker. Among scanned copies of one
+  // stamp any may win.
   function automatic void check_map_tokens(int unsigned journal);
     version_t best[int unsigned];
     int unsigned winners[int unsigned][$];
@@ -457,7 +459,7 @@ module tb_rebuild_seq
         if (named != NO_IMAGE && named[31] == 1'b0) begin
           flash_answer(named, status, token);
           named_counts = status == FS_OK && token.kind == TOKEN_MAP && token.id == page &&
-              token.version > best[page];
+              token.version >= best[page];
         end
         if (named_counts) allowed.push_back(named);
         else allowed = winners[page];

@@ -146,6 +146,7 @@ module tb_rebuild_swap;
       .trim_count                   (trim_count),
       .start                        (start),
       .busy                         (busy),
+      .tokens_busy                  (),
       .done                         (done),
       .dropped                      (dropped),
       .sb_read_valid                (sb_read_valid),
@@ -416,6 +417,18 @@ module tb_rebuild_swap;
     return TARGET_SAME;
   endfunction
 
+  // A map page with a mark at or above its stamp, which turns every untouched LPN of it
+  // uncorrectable
+  function automatic bit page_marked(mpn_t page);
+    foreach (trim_list[index]) begin
+      journal_unc_t unc = trim_list[index][$bits(journal_unc_t)-1:0];
+      if (journal_kind_e'(trim_list[index][119:116]) == JR_UNC && unc.map &&
+          mpn_t'(unc.id) == page && unc.version >= page_stamp[page])
+        return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic entry_t model_final(lpn_t lpn);
     entry_t entry = start_entry[lpn];
     version_t stamp = page_stamp[mm_lpn_mpn(lpn)];
@@ -430,6 +443,8 @@ module tb_rebuild_swap;
       every = kind == TARGET_OTHER;
       none  = kind == TARGET_UNREAD;
     end
+    // A write-buffer index lets every token in
+    if (entry.wb) every = 1;
     foreach (scanned_tokens[lpn][index]) begin
       version_t version = scanned_tokens[lpn][index].version;
       if (!none && (every || version > threshold) &&
@@ -439,7 +454,7 @@ module tb_rebuild_swap;
     end
     if (best >= 0) entry = '{wb: 1'b0, value: scanned_slots[lpn][best]};
     // Step 6: kept trims and data marks newer than the stamp, in journal order. Each wins unless
-    // the entry's slot holds a newer write of the LPN.
+    // the entry's slot holds a newer write of the LPN or cannot be read.
     foreach (trim_list[index]) begin
       logic [127:0] record = trim_list[index];
       journal_kind_e kind = journal_kind_e'(record[119:116]);
@@ -448,14 +463,16 @@ module tb_rebuild_swap;
       lpn_t subject = kind == JR_TRIM ? trim.lpn : lpn_t'(unc.id);
       version_t version = kind == JR_TRIM ? trim.version : unc.version;
       version_t target_version;
-      if (kind == JR_UNC && unc.map) continue;
-      if (subject != lpn || version <= stamp) continue;
-      if (mm_entry_is_ppa(
-              entry
-          ) && target_of(
-              entry.value, lpn, target_version
-          ) == TARGET_SAME && target_version > version) begin
+      // A map-page mark is a mark of every LPN of its page, and one that equals the stamp is
+      // still applied
+      if (kind == JR_UNC && unc.map) begin
+        if (mm_lpn_mpn(lpn) != mpn_t'(unc.id) || version < stamp) continue;
+      end else if (subject != lpn || version <= stamp) begin
         continue;
+      end
+      if (mm_entry_is_ppa(entry)) begin
+        target_kind_e target = target_of(entry.value, lpn, target_version);
+        if (target == TARGET_UNREAD || (target == TARGET_SAME && target_version > version)) continue;
       end
       entry = kind == JR_UNC ? MM_ENTRY_UNC : MM_ENTRY_UNMAPPED;
     end
@@ -706,7 +723,15 @@ module tb_rebuild_swap;
       if (final_entry == MM_ENTRY_UNC && start_entry[lpn] != MM_ENTRY_UNC) seen("marked");
     end
     foreach (u_xlt.map[lpn]) begin
-      if (!expected.exists(lpn)) fail($sformatf("round %0d: LPN %0d was touched", round, lpn));
+      if (expected.exists(lpn)) continue;
+      if (!page_marked(mm_lpn_mpn(lpn))) begin
+        fail($sformatf("round %0d: LPN %0d was touched", round, lpn));
+      end else if (u_xlt.map[lpn] != MM_ENTRY_UNC) begin
+        fail($sformatf("round %0d: LPN %0d of a marked map page ends at %h", round, lpn,
+                       u_xlt.map[lpn]));
+      end else begin
+        seen("map page marked");
+      end
     end
     foreach (u_xlt.lookups_of[lpn]) begin
       if (lpn >= LOGICAL_PAGES) fail($sformatf("round %0d: lookup of LPN 0x%0h", round, lpn));

@@ -154,6 +154,7 @@ module sched_harness
       .blk_sched_pblock_rsp_valid (blk_sched_pblock_rsp_valid),
       .blk_sched_pblock_rsp       (blk_sched_pblock_rsp),
       .blk_sched_free_count       (blk_sched_free_count),
+      .rebuild_sched_table        (1'b0),
       .sched_csr_stat             (sched_csr_stat),
       .sched_csr_irq              (sched_csr_irq),
       .sched_csr_init_done        (sched_csr_init_done)

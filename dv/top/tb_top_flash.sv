@@ -64,12 +64,14 @@ module tb_top_flash
   line_t slot_line[longint unsigned];
   line_t slot_image[longint unsigned][$];
   int unsigned next_page[longint unsigned];
-  longint unsigned map_newest_version[longint unsigned];
+  longint unsigned map_newest_image[longint unsigned];
   longint unsigned map_newest_ppa[longint unsigned];
   longint unsigned copies_of_data[longint unsigned];  // data id -> programmed slots holding it
 
-  // A map image is named by the sequence of the write-back that made it. A relocated copy keeps
-  // the name of the image it was read from, which the GC buffer frames remember.
+  // A map image is named by the count of write-backs programmed up to its own, because stamps of
+  // two write-backs can be equal. A relocated copy keeps the name of the image it was read from,
+  // which the GC buffer frames remember.
+  longint unsigned map_images = 0;
   longint unsigned image_of_slot[longint unsigned];
   longint unsigned image_of_frame[longint unsigned];
 
@@ -396,7 +398,7 @@ module tb_top_flash
     slot_line.delete();
     slot_image.delete();
     next_page.delete();
-    map_newest_version.delete();
+    map_newest_image.delete();
     map_newest_ppa.delete();
     copies_of_data.delete();
     image_of_slot.delete();
@@ -938,13 +940,10 @@ module tb_top_flash
                                beat.token.id));
               end
             end else if (s == 0) begin
-              image_of_slot[key] = beat.token.version;
-              if (!map_newest_version.exists(
-                      beat.token.id
-                  ) || map_newest_version[beat.token.id] < beat.token.version) begin
-                map_newest_version[beat.token.id] = beat.token.version;
-                map_newest_ppa[beat.token.id] = make_ppa(hdr.die, p, block, hdr.page, 0);
-              end
+              map_images++;
+              image_of_slot[key] = map_images;
+              map_newest_image[beat.token.id] = map_images;
+              map_newest_ppa[beat.token.id] = make_ppa(hdr.die, p, block, hdr.page, 0);
             end
           end
           TOKEN_SUMMARY: begin

@@ -280,7 +280,7 @@ function automatic void forget_flash(input bit keep);
   u_flash.slot_line.delete();
   u_flash.slot_image.delete();
   u_flash.next_page.delete();
-  u_flash.map_newest_version.delete();
+  u_flash.map_newest_image.delete();
   u_flash.map_newest_ppa.delete();
   u_flash.copies_of_data.delete();
   u_flash.image_of_slot.delete();

@@ -110,7 +110,7 @@ bench_counts_t no_counts;  // never written, so every field reads 0
 program_note_t no_note;
 program_note_t program_notes[int unsigned];  // op id -> copies waiting for their status
 opened_e opened_as[int unsigned];  // superblock -> kind of its first program since its erase
-bit writeback_seen[longint unsigned];  // map-stream sequences of written-back pages
+bit writeback_seen[string];  // map page and stamp of each written-back copy
 fw_hdr_t port_header;
 int unsigned port_beat;
 bit port_in_program;
@@ -152,8 +152,9 @@ function automatic void count_program_beat(fw_slot_t beat, int unsigned plane, i
       port_counts.slots_map++;
       if (slot == 0 && u_flash.in_gc_buffer(beat.source)) begin
         program_notes[port_header.op_id].moved_maps[plane]++;
-      end else if (slot == 0 && !writeback_seen.exists(beat.token.version)) begin
-        writeback_seen[beat.token.version] = 1;
+      end else if (slot == 0 &&
+                   !writeback_seen.exists($sformatf("%0d/%0d", beat.token.id, beat.token.version))) begin
+        writeback_seen[$sformatf("%0d/%0d", beat.token.id, beat.token.version)] = 1;
         port_counts.writebacks++;
       end
     end

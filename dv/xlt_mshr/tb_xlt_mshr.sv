@@ -107,6 +107,8 @@ module tb_xlt_mshr
   map_sweep_t xlt_mshr_sweep;
   logic ckpt_mshr_flush_valid, ckpt_mshr_flush_ready, mshr_ckpt_flush_done_valid;
   logic ckpt_mshr_reserve;
+  version_t xlt_version;
+  version_t unc_floor[$];  // version counter when each failed read was answered, in order
   logic mshr_ckpt_event_valid, mshr_ckpt_event_ready, ckpt_mshr_event_ack;
   journal_event_t mshr_ckpt_event;
   fence_t xlt_mshr_ring_head, xlt_mshr_ring_tail;
@@ -196,7 +198,8 @@ module tb_xlt_mshr
       .xlt_csr_stat           (xlt_csr_stat),
       .xlt_csr_init_done      (xlt_csr_init_done),
       .rebuild_xlt_version_set(1'b0),
-      .rebuild_xlt_version    ('0)
+      .rebuild_xlt_version    ('0),
+      .xlt_ckpt_version       (xlt_version)
   );
 
   mm_mshr #(
@@ -226,6 +229,8 @@ module tb_xlt_mshr
       .ckpt_mshr_flush_ready     (ckpt_mshr_flush_ready),
       .mshr_ckpt_flush_done_valid(mshr_ckpt_flush_done_valid),
       .ckpt_mshr_reserve         (ckpt_mshr_reserve),
+      .rebuild_mshr_keep_stamp   (1'b0),
+      .xlt_mshr_version          (xlt_version),
       .mshr_ckpt_event_valid     (mshr_ckpt_event_valid),
       .mshr_ckpt_event_ready     (mshr_ckpt_event_ready),
       .mshr_ckpt_event           (mshr_ckpt_event),
@@ -598,6 +603,7 @@ module tb_xlt_mshr
             end
           end else begin
             map_unc_events++;
+            unc_floor.push_back(xlt_version);
           end
           load_due.push_back('{epoch: load_epoch[job.ctx], due: cycle + EPOCH_DELAY + 1});
           sched_mshr_read_done_valid  <= 1'b1;
@@ -1118,15 +1124,20 @@ module tb_xlt_mshr
     mshr_ckpt_event_ready <= ($urandom % 4) != 0;
     if (!rst_n) begin
       unc_mark_due.delete();
+      unc_floor.delete();
     end else begin
       if (mshr_ckpt_event_valid && mshr_ckpt_event_ready) begin
         journal_unc_t mark;
         int unsigned due;
+        version_t floor;
         mark = journal_unc_t'(mshr_ckpt_event.payload[$bits(journal_unc_t)-1:0]);
         unc_marks++;
-        if (mshr_ckpt_event.kind != JR_UNC || !mark.map || mark.version != '0) begin
-          $error("journal: event of kind %0d map %0d version %0d is not a map-page mark",
-                 mshr_ckpt_event.kind, mark.map, mark.version);
+        floor = unc_floor.size() != 0 ? unc_floor.pop_front() : '1;
+        // The mark carries the last version stamped when the failed read came back
+        if (mshr_ckpt_event.kind != JR_UNC || !mark.map || mark.version < floor ||
+            mark.version > xlt_version) begin
+          $error("journal: event of kind %0d map %0d version %0d is not a map-page mark of versions %0d to %0d",
+                 mshr_ckpt_event.kind, mark.map, mark.version, floor, xlt_version);
           errors++;
         end
         due = cycle + 1 + ($urandom % 60);

@@ -74,6 +74,8 @@ module xref_harness
   logic mshr_xlt_init_done;
   logic mshr_xlt_sweep_only;
   version_t xlt_ckpt_version;  // read by mm_ckpt at the top level
+  version_t xlt_mshr_version;
+  assign xlt_mshr_version = xlt_ckpt_version;
   logic rebuild_xlt_version_set = 1'b0;
   version_t rebuild_xlt_version = '0;
   logic xlt_mshr_free_pop;
@@ -140,6 +142,8 @@ module xref_harness
   // No flush requests in this bench
   assign ckpt_mshr_flush_valid = 1'b0;
   assign ckpt_mshr_reserve = 1'b0;
+  logic rebuild_mshr_keep_stamp;
+  assign rebuild_mshr_keep_stamp = 1'b0;
 
   // UNITS UNDER TEST
   mm_xlt #(
@@ -535,6 +539,7 @@ module xref_harness
   // A mark must name a map page whose read came back uncorrectable, and marks are acknowledged
   // in order after a short delay.
   int unsigned unc_marks_owed[int unsigned];
+  version_t unc_floor[$];  // version counter when each failed read was answered, in order
   longint unc_mark_due[$];
 
   always @(posedge clk) begin
@@ -543,14 +548,19 @@ module xref_harness
     if (!rst_n) begin
       unc_mark_due.delete();
       unc_marks_owed.delete();
+      unc_floor.delete();
     end else begin
       if (mshr_ckpt_event_valid && mshr_ckpt_event_ready) begin
         journal_unc_t mark;
         longint due;
+        version_t floor;
         mark = journal_unc_t'(mshr_ckpt_event.payload[$bits(journal_unc_t)-1:0]);
-        if (mshr_ckpt_event.kind != JR_UNC || !mark.map || mark.version != '0) begin
-          $error("journal: event of kind %0d map %0d version %0d is not a map-page mark",
-                 mshr_ckpt_event.kind, mark.map, mark.version);
+        floor = unc_floor.size() != 0 ? unc_floor.pop_front() : '1;
+        // The mark carries the last version stamped when the failed read came back
+        if (mshr_ckpt_event.kind != JR_UNC || !mark.map || mark.version < floor ||
+            mark.version > xlt_ckpt_version) begin
+          $error("journal: event of kind %0d map %0d version %0d is not a map-page mark of versions %0d to %0d",
+                 mshr_ckpt_event.kind, mark.map, mark.version, floor, xlt_ckpt_version);
           errors++;
         end else if (!unc_marks_owed.exists(int'(mark.id))) begin
           $error("journal: mark of map page %0d that had no uncorrectable read", mark.id);
@@ -971,6 +981,7 @@ module xref_harness
               done.status = FS_UNCORRECTABLE;
               unc_events.push_back('{phase: phase, mpn: job.mpn, at: cycle});
               unc_marks_owed[int'(job.mpn)]++;
+              unc_floor.push_back(xlt_ckpt_version);
               unc_pages.delete(int'(job.mpn));
               unc_reads++;
             end else begin
