@@ -641,7 +641,7 @@ module tb_top
     for (longint unsigned mpn = 0; mpn < MAP_PAGES; mpn++) begin
       entry = dram_word(DIR_BASE + mpn * 4);
       if (entry == 32'h7FFF_FFFF) begin
-        if (u_flash.map_newest_version.exists(mpn)) begin
+        if (u_flash.map_newest_image.exists(mpn)) begin
           fail($sformatf("audit: map page %0d was written back, the directory says never", mpn));
         end
         continue;
@@ -664,7 +664,7 @@ module tb_top
              token.id
              ));
       end else if (!u_flash.image_of_slot.exists(key) ||
-                   u_flash.image_of_slot[key] != u_flash.map_newest_version[mpn]) begin
+                   u_flash.image_of_slot[key] != u_flash.map_newest_image[mpn]) begin
         fail($sformatf(
              "audit: directory of map page %0d names %08h, which does not hold the newest image (written at %08h)",
              mpn,
@@ -1378,6 +1378,7 @@ module tb_top
   `include "tb_top_keepbad_tests.svh"
   `include "tb_top_rebuild_tests.svh"
   `include "tb_top_power_cut_tests.svh"
+  `include "tb_top_stamp_tests.svh"
   `include "tb_top_image_check_tests.svh"
   `include "tb_top_image_tests.svh"
   `include "tb_top_register_tests.svh"
@@ -1591,6 +1592,8 @@ module tb_top
       "rebuild_after_flush": test_rebuild_after_flush();
       "rebuild_clean_stop": test_rebuild_clean_stop();
       "rebuild_flush_readback": test_rebuild_flush_readback();
+      "rebuild_map_stamp_after_reset": test_rebuild_map_stamp_after_reset();
+      "rebuild_cut_during_swaps": test_rebuild_cut_during_swaps();
       "image_mixed_traffic": test_image_mixed_traffic();
       "image_rollover": test_image_rollover();
       "image_check_program_fail": test_image_check_program_fail(0);
