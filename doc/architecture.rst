@@ -121,11 +121,18 @@ map page, summary or pad), an identifier (the LPN, or the map page number) and a
 48-bit version. mm_xlt takes the version from a counter when it applies a host
 write or trim to the map, so version order is the order in which the map saw
 them. The counter starts at 1 after reset and advances by one for each applied
-write, trim and swap to the uncorrectable value. A relocated slot keeps the version of the data it carries. A map
-page copy carries in the same field the value of the counter when its write-back
-started, and a relocated copy keeps it (third release; until then the field holds
-a sequence number of the map stream). Since a page has at most one write-back in
-flight, a newer copy of a page always carries a higher stamp (DR-15).
+write, trim and swap to the uncorrectable value. A relocated slot keeps the
+version of the data it carries. A map page copy carries in the same field its
+stamp, the last version stamped when its write-back started (mm_xlt hands it on
+with the write-back), and a relocated copy keeps it. Since a page has at most
+one write-back in flight, a newer copy of a page never carries a lower stamp
+(DR-15). Two copies can carry the same stamp when only swaps, which take no
+version (a program completion or a relocation), changed the page between them. The stamp survives a cut,
+because the counter does (DR-22).
+
+A write-back that starts before the token swaps of a rebuild have finished
+carries the stamp of the copy its way was filled from instead (see `Token and
+trim swaps`_).
 
 Units
 =====
@@ -1827,8 +1834,9 @@ or event that needs it completes. Every record carries a sequence number.
   marker.
 - The relocation swap of a map page by GC is not journaled. The new copy lies
   in a map superblock that the root lists or that opened after it, so the
-  rebuild finds it by its map-page token (DR-13), and a scanned copy wins a tie
-  on stamp against the copy that the directory names.
+  rebuild finds it by its map-page token (DR-13). It holds the same entries
+  and stamp as the copy that the directory names, which keeps the entry on
+  the tie while it still reads as a copy of its page.
 - Block-table changes travel in the records of the events that cause them
   (``JR_SB_OPEN``, ``JR_SB_CLOSE``, ``JR_SB_ERASE``, ``JR_REMAP`` and
   ``JR_SB_RETIRE``). No unit tracks changed entries, and no block-table delta
@@ -2221,9 +2229,10 @@ acknowledge. The producers behave as follows once connected to mm_ckpt.
   finished only at the acknowledge of its record, so a trim command completes
   after all its records are in the journal.
 - mm_mshr queues a ``JR_UNC`` record with the map flag set for each map-page
-  read that returns uncorrectable. The uncorrectable fill of the slot starts
-  only at the acknowledge, so no request sees the marked entries before the
-  mark is safe.
+  read that returns uncorrectable, with the last version stamped at that
+  point. The uncorrectable fill of the slot starts only at the acknowledge, so
+  no request sees the marked entries before the mark is safe, and every write
+  of the page that follows the mark carries a higher version.
 - mm_gtd sends a ``JR_DIR_DELTA`` for each write-back once the new location is
   known and writes the directory entry only after its acknowledge. A
   relocation swap of mm_gc writes no record.
@@ -2278,8 +2287,8 @@ Rebuild
    and of each superblock whose open record follows the root in the journal,
    are read into a rebuild region in DRAM.
 4. The map-page tokens among them are applied to the directory first (DR-13).
-   For each map page the copy with the highest stamp wins, and a scanned copy
-   wins a tie against the copy the directory names.
+   For each map page the copy with the highest stamp wins, and the copy the
+   directory names wins a tie.
 5. The version counter is set one above the highest of the start record's
    value, every replayed version and every token and stamp scanned (DR-22).
 6. The valid counts of every superblock and block are recomputed from the map
@@ -2317,8 +2326,10 @@ slot is uncorrectable is kept.
 
 An entry that holds the uncorrectable value is handled as unmapped, with
 uncorrectable marks taking the part of trim records. An entry that holds a
-write-buffer index is also handled as unmapped, because a slot that was not
-freed is replayed by the front end.
+write-buffer index lets every token of its LPN in. A copy can hold the index
+of a write at or below its stamp whose slot was programmed and freed after the
+copy was taken, and a slot that was not freed is replayed by the front end
+after the rebuild.
 
 Rebuild unit structure
 ----------------------
@@ -2429,6 +2440,16 @@ own.
      - out
      - pulse, ``version_t``
      - next version that mm_xlt hands out (DR-22)
+   * - ``rebuild_mshr_keep_stamp``
+     - out
+     - 1
+     - write-backs carry the stamp of their fill, from the start until the
+       token swaps have finished
+   * - ``rebuild_sched_table``
+     - out
+     - 1
+     - block lookups read the rebuilt block table, from the end of the replay
+       until mm_blk has loaded
 
 mm_rebuild takes the geometry parameters of mm_top (``CHANNELS``, ``WAYS``,
 ``PLANES``, ``PAGES_PER_BLOCK``, ``SUPERBLOCKS`` and ``LOGICAL_PAGES``). The
@@ -2878,8 +2899,10 @@ stamp. The following rules apply.
 - An unmapped entry takes the copy.
 - A named copy that reads uncorrectable, erased or as anything other than
   this map page loses to the scanned copy.
-- A tie goes to the scanned copy. Between scanned copies of one stamp, the
-  later list entry wins.
+- A tie goes to the named copy. Two write-backs of a page carry the same
+  stamp when only swaps, which take no version, changed it in between, and
+  the later one is the one the directory names. Between scanned copies of one
+  stamp, the first in list order is kept.
 
 Copies are taken one at a time, so a later copy of a page always sees the
 entry that an earlier one wrote. The cost is about four DRAM round trips per
@@ -2911,8 +2934,9 @@ whose last event in the replay left it free or retired. A second RAM maps each
 scan index back to its superblock. ``mm_rebuild_feed`` then streams the token
 table front to back in bursts and hands on every entry of status 0 whose token
 is a data token, with its PPA. Once every token has been applied it streams
-the trim list in the same way, and hands on each ``JR_TRIM`` and each
-``JR_UNC`` of a data slot.
+the trim list in the same way, and hands on each ``JR_TRIM``, each ``JR_UNC``
+of a data slot, and for a ``JR_UNC`` with the map flag a mark of every LPN of
+that map page in turn.
 
 Each swap runs in one of 32 contexts, which keep the item, the entry, the
 stamp and the target token. A context moves through these steps:
@@ -2947,12 +2971,61 @@ Trims and marks run one at a time in context 0, in journal order. A trim first
 gets its stamp and is dropped unless it is newer. It is then looked up and wins
 unless the entry already holds its value or the entry's slot holds a newer
 write of the LPN, in which case it is dropped. A trim writes 0x7FFF_FFFF and a
-data mark 0x7FFF_FFFE, with the same compare-and-swap and retry as a token. The
-token of the entry's slot is read only from the token table. A slot outside the
-scanned set, or one that cannot be read, can only hold the entry of the
-map-page copy, whose writes are all older than the stamp and so older than the
-trim. A ``JR_UNC`` with the map flag is skipped, because the next load of that
-map page reads it uncorrectable again.
+mark 0x7FFF_FFFE, with the same compare-and-swap and retry as a token. The
+token of the entry's slot is found as for a token swap, from the token table
+for a scanned slot and by a one-slot flash read otherwise. A slot whose token
+cannot be read keeps the entry, because it may hold a write newer than the
+trim, and a read of the LPN then reports the slot uncorrectable.
+
+A mark of a map page carries the last version stamped before it, so it is
+applied also when it equals the stamp, and a write of the same version came
+before it and loses. The mark is applied even when the copy it was made for
+reads without error on a later load. At 4,096 swaps a map-page mark takes
+about as long as 4,096 trims, and such marks are rare.
+
+Write-backs during the swaps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A map page written back while tokens are still to be applied holds only part
+of what the swaps will write into it. If the power fails before the rebuild
+ends, the next rebuild replays the ``JR_DIR_DELTA`` of that write-back and
+judges the tokens of the page against the stamp of the new copy. A counter
+stamp would lie above every scanned token and keep the missing ones out of the
+entries the copy holds unmapped. Such a copy therefore carries the stamp that
+the swaps judge its page against, which is the stamp of the copy its way was
+filled from:
+
+- mm_mshr keeps the stamp of every fill in a RAM of one word per map-cache
+  slot. A flash fill writes the version of the token it read, and a blank,
+  lost or uncorrectable fill writes 0, which is also the stamp the swaps take
+  for such a page.
+- mm_rebuild raises ``rebuild_mshr_keep_stamp`` from its start until the last
+  token swap has finished, and while it is high mm_mshr replaces the stamp of
+  each write-back with the stamp of its way.
+- Write-backs during the trims and after the rebuild carry the counter. No
+  token is left to judge by then, and a copy may hold a trim newer than the
+  stamp of its fill. Such a copy with the old stamp would let a stale token
+  back in once a later checkpoint has dropped the trim record.
+
+Every page is filled during the rebuild before it can be dirtied, because the
+cache starts empty after a cut, so the RAM never hands on a stamp from before
+the rebuild. The next rebuild can meet several copies of a page with the stamp
+of one fill, or an older copy with a higher stamp than a newer one. Each of
+them holds the copy that the swaps judged against plus swaps that the next
+rebuild makes again, so the map-page step may take any of them.
+
+Block lookups during the rebuild
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The remap bitmap of mm_blk holds what mm_blk had at the start of the rebuild
+until its load. From the end of the replay until the load is done, mm_rebuild
+raises ``rebuild_sched_table`` and mm_sched sets ``from_table`` in every block
+lookup, so mm_blk_pblock reads the entry of every addressed plane from the
+rebuilt block table in DRAM, whatever the bitmap holds. The token scan, the
+map-page step and the map loads of the recount therefore read the block that
+the replay left, and after the load the bitmap serves again. Every lookup in
+that window costs a block-table read within the read budget of mm_blk. The
+image reads come before the table exists and use the bitmap.
 
 Recount
 ~~~~~~~

@@ -9,7 +9,9 @@ budgets. Each fault below was shown with its failing case, and the fix is part
 of the architecture. Rows DR-01 to DR-12 come from the first review, rows R2-1
 to R2-6 from a second review of the fixed plan, rows DR-13 to DR-17 from a
 review of the garbage-collection, failure and checkpoint architecture, and rows
-DR-18 to DR-22 from a review of the journal and checkpoint design.
+DR-18 to DR-22 from a review of the journal and checkpoint design. Rows RB-1 to
+RB-6 are cases of the built rebuild, found from its listed weaknesses and its
+tests, each with the fix made for it.
 
 Tests are named ``<bench>/<test>`` as in the test plan. A part that is not built
 yet names the test planned for it.
@@ -384,3 +386,71 @@ yet names the test planned for it.
        the journal, in each journal test. The rebuild part is
        not built yet, planned test: ``top_gc/power_cut_twice`` (two cuts in a
        row with writes between them, then full read-back)
+   * - RB-1
+     - The map stream numbered its copies with a sequence that starts again
+       at 0 after a reset. A map page written back many times, cut, rebuilt
+       and written back once more then has an older copy with the higher
+       stamp, and the map-page step of the next rebuild takes the older copy.
+       The token rule also compared data versions with these stamps.
+     - data corruption
+     - A write-back carries the last version stamped by mm_xlt when it
+       starts, and the counter survives a cut (DR-22).
+     - ``top_gc/rebuild_map_stamp_after_reset`` (both cuts without a root,
+       so the second rebuild scans the copies from before the first cut) and
+       ``top_gc/rebuild_clean_stop``
+   * - RB-2
+     - A map page is written back during the token swaps of a rebuild with a
+       counter stamp above every scanned token, and the power fails before
+       the rebuild ends. The next rebuild replays the directory record of
+       that copy and keeps every token the swaps had not yet applied out of
+       the entries it holds unmapped.
+     - data corruption
+     - A write-back that starts before the last token swap has finished
+       carries the stamp of the copy its way was filled from. Later
+       write-backs carry the counter, because a copy that holds a trim must
+       not carry a stamp below it.
+     - ``top_gc/rebuild_cut_during_swaps`` (one map-cache way during the
+       rebuild, a cut after 8 write-backs of the token swaps, then a full
+       rebuild and read-back)
+   * - RB-3
+     - Token, map-page and recount reads of the rebuild looked up the
+       physical block in the remap bitmap of mm_blk, which is empty until the
+       load, so a slot of a block remapped since the format was read from the
+       original block.
+     - data corruption
+     - From the end of the replay until the load, every block lookup reads
+       the rebuilt block table in DRAM.
+     - ``top_gc/power_cut_dr21_remap_on_spare``, and the lookups of the fail
+       tests of ``dv/fail``, half of which read the table
+   * - RB-4
+     - A map page whose load read uncorrectable is journaled with a map-page
+       mark. The trim step of a rebuild skipped that mark, so a later load of
+       the same copy without an error brought back entries the drive had
+       reported lost.
+     - data corruption
+     - The mark carries the last version stamped, and the trim step applies
+       it to every LPN of the page whose slot holds no later write.
+     - ``rebuild_swap/trims_and_marks`` and ``rebuild_swap/rule_cases``
+       (map-page marks mixed into the trim list)
+   * - RB-5
+     - The trim step let a kept trim win over an entry whose slot lay outside
+       the scan or had a token that could not be read, without the version of
+       the write in that slot. A write made after the trim, whose slot then
+       reads uncorrectable, was replaced by the trim and read as zeros.
+     - data corruption
+     - The token of a slot outside the scan is read from flash, and a slot
+       whose token cannot be read keeps the entry, so the LPN reads
+       uncorrectable.
+     - ``rebuild_swap/trims_and_marks``, ``rebuild_swap/rule_cases``
+   * - RB-6
+     - With counter stamps, a write-back W1 holds the write-buffer index of a
+       write X, the program of X completes, and its swap dirties the page
+       again without a version, so the next write-back W2 carries the same
+       stamp. A tie rule that let a scanned copy win took W1 after a cut, and
+       the token of X was not newer than the stamp, so the entry kept the
+       index of a write-buffer slot that had been freed.
+     - data corruption
+     - The copy the directory names wins a tie, and an entry that holds a
+       write-buffer index lets every token of its LPN in.
+     - ``top_gc/rebuild_clean_stop``, ``rebuild_seq`` (the model of the
+       map-page step) and ``rebuild_swap`` (write-buffer start entries)

@@ -441,9 +441,10 @@ The token is stored with the slot and returned by a later read of it.
        Image: 0x7FFF_FFFF. Zero for a pad
    * - 47:0
      - ``version``
-     - data: version of the write. Map page: map-stream sequence of the
-       write-back. A relocated slot or map page keeps the version of its old
-       copy. Summary: index of the slot within the summary. Image: index of the
+     - data: version of the write. Map page: the version counter when the
+       write-back started (the last version stamped), or during a rebuild the
+       stamp of the copy it replaces. A relocated slot or map page keeps the
+       version of its old copy. Summary: index of the slot within the summary. Image: index of the
        slot within the image. Zero for a pad
 
 A host slot is sourced from its write-buffer slot and a GC slot from its
@@ -838,7 +839,9 @@ are zero.
    * -
      - 47:0
      - version that the map applied. Flag 1 marks every entry of the map page
-       and carries version 0, because no map operation stamps a fill.
+       and carries the last version stamped when the read failed. A rebuild
+       applies it to every LPN of the page whose slot holds no write of a
+       higher version.
    * - ``JR_SB_OPEN`` (3), ``JR_SB_CLOSE`` (4), ``JR_SB_ERASE`` (5),
        ``JR_SB_RETIRE`` (6)
      - 31:16

@@ -14,7 +14,8 @@ The tests below fail in this landing and are listed in
 ``dv/known_failures.txt``. Every other test of ``make test`` passes.
 
 The rebuild runs every step, and ``top_gc/rebuild_flush_readback``,
-``rebuild_fresh_drive``, ``power_cut_r2_1_stale_token``,
+``rebuild_fresh_drive``, ``rebuild_clean_stop``,
+``rebuild_map_stamp_after_reset``, ``power_cut_r2_1_stale_token``,
 ``power_cut_r2_3_checkpoint_opens``, ``power_cut_r2_6_trim_after_buffered_write``,
 ``power_cut_dr15_trim_storm`` and ``power_cut_dr22_twice`` pass with it. The
 power-cut tests below (see "Power-cut recovery tests" in ``verification.rst``)
@@ -29,7 +30,8 @@ traffic and GC start again.
      - First failure seen
    * - ``power_cut_random``, ``power_cut_r2_2_image_superblocks``,
        ``power_cut_dr13_map_writeback_gc``,
-       ``power_cut_dr14_checkpoint_overwrite``, ``rebuild_after_flush``
+       ``power_cut_dr14_checkpoint_overwrite``,
+       ``power_cut_dr21_remap_on_spare``, ``rebuild_after_flush``
      - GC sends a one-slot relocation read to a slot that holds a map page
        (token kind 1) or an image unit (kind 3), so a superblock is loaded with
        the wrong stream or its summary is rebuilt over slots of another kind.
@@ -37,20 +39,17 @@ traffic and GC start again.
        an unprogrammed summary page. Not analysed further.
    * - ``power_cut_dr20_relocated_victim_erased``
      - A read after the rebuild reaches an erased slot.
-   * - ``power_cut_dr21_remap_on_spare``
-     - A read after the rebuild reaches a block replaced since its program
-       fail, although the load now sets the remap bitmap. Image and token
-       reads of the rebuild still see the remap state from before the load
-       (see "Block lookup of the rebuild reads").
-   * - ``rebuild_clean_stop``
-     - The audit after the rebuild finds the directory naming an older copy of
-       map page 0 than the newest one written (see "Map-page stamps across a
-       reset").
    * - ``power_cut_during_rebuild``
      - After the first rebuild the replay of the front end leaves 167 ring
        slots busy, so the test never reaches its cut of a rebuild.
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing.
+
+In ``power_cut_dr21_remap_on_spare`` the rebuild now reads tokens and map
+pages through the rebuilt block table, and its earlier first failure, a read
+after the rebuild from a block replaced since its program fail, no longer
+comes before the GC failure above. Whether it is gone can only be seen once GC
+after a rebuild works.
 
 The register and reset tests below are new in this landing. In their first
 run every statistic but one matched the counts of the bench models.
@@ -419,34 +418,47 @@ Weaknesses
        passes and takes at least 141 s. One pass would need a counter for each
        of the 2,097,152 blocks (23 Mbit), or counts kept in DRAM. The lookups
        also make the step too slow for a bench at a large ``LOGICAL_PAGES``.
-   * - Stamp of a map page without a readable copy
-     - The swap step takes stamp 0 when the directory entry is unmapped or
-       lost, or names a copy that reads uncorrectable or lies in a superblock
-       erased in the replay, so any scanned token of that page can take an
-       entry without a PPA. For a lost page this can bring back a write from
-       before the loss, where the interface promises the uncorrectable value.
-       The ``JR_MAP_LOST`` record carries no version to decide it.
+   * - Stamp of a lost map page
+     - The swap step takes stamp 0 when the directory entry holds the lost
+       marker, so any scanned token of that page can take an entry without a
+       PPA. A page that was lost and not loaded again before the cut can so
+       bring back a write from before the loss, where the interface promises
+       the uncorrectable value. ``JR_MAP_LOST`` carries no version, and the
+       applier does not put it into the trim list, so no map-page mark stands
+       for the loss. A page loaded again after its loss and not written back
+       has the same gap, because the fill of a lost page journals no mark.
    * - Map-page marks in the trim step
-     - A ``JR_UNC`` with the map flag is skipped, on the ground that the next
-       load of the page reads the same copy uncorrectable again. A copy whose
-       read succeeds on that load would bring its entries back.
-   * - Trims against slots outside the scan
-     - The trim step does not read the token of an entry's slot outside the
-       scanned set, or of a scanned slot that could not be read, and lets the
-       trim win. This holds only while every such entry comes from the
-       map-page copy, whose writes are older than the stamp.
+     - Each ``JR_UNC`` with the map flag is applied as a mark of all 4,096
+       LPNs of its page, one at a time in context 0 with a directory read for
+       the stamp of each, so a mark costs about as much as 4,096 trims. The
+       time was not measured at the top level.
+   * - Trim over a slot that cannot be read
+     - A kept trim or mark whose entry names a slot with an unreadable token is
+       dropped, because the slot may hold a newer write. The LPN then reads as
+       uncorrectable instead of zeros when the trim was in fact the newer
+       change.
    * - Scan index kept twice
      - ``mm_rebuild_swap`` builds its own RAM of scan index and erased bit per
        superblock, although ``mm_rebuild_scan`` already keeps a scan index
        RAM with a read port. Taking the index from there and the erased bit
        from the applier would save one RAM of ``SUPERBLOCKS`` entries.
-   * - Block lookup of the rebuild reads
-     - Image, token and map-page reads pass through the block lookup of
-       mm_sched, which uses the remap state of mm_blk. Until mm_blk loads from
-       the rebuilt block table, that state holds only what mm_blk had when the
-       rebuild started, so a slot in a block remapped since then would be read
-       from the wrong physical block. ``dv/rebuild_seq`` has no mm_sched and does
-       not cover this.
+   * - Image reads of the rebuild
+     - The image is read before a block table exists in DRAM, so its reads use
+       the remap bitmap of mm_blk, which is empty after the reset of a cut. An
+       image unit in a block of the checkpoint superblock that serves from a
+       spare is read from the original block. Token, map-page and recount
+       reads use the rebuilt block table. ``dv/rebuild_seq`` has no mm_sched
+       and covers neither.
+   * - Stamp RAM of mm_mshr
+     - The stamp of every fill is kept in a RAM of ``CACHE_SLOTS`` words of 48
+       bits, 3 Mbit at the default geometry, which the RAM wrapper tiles into
+       512 macros of 128 x 64. It has not been through ``make synth`` or
+       ``make synth_blocks``.
+   * - Token check of map loads
+     - ``architecture.rst`` checks every loaded map page against its token,
+       but mm_mshr does not look at the token of a map-page read. A stale
+       directory entry that names a slot of other data would be installed as
+       map entries. No test names such a slot.
    * - Trims past the map
      - The swap step drops tokens of LPNs past the map, but not trims or data
        marks. A journal record that passes its check with an LPN past the map
@@ -465,15 +477,6 @@ Weaknesses
        runs with their floors scaled down to match. A directory of eight
        lines and a recount of 262,144 LPNs, with the full journal counts and
        floors, are covered only by ``rebuild_seq_full`` in ``make proof``.
-   * - Map-page stamps across a reset
-     - mm_alloc stamps a map-page copy with a map-stream sequence that
-       restarts at 0 after every reset, while "Spare-area token" in
-       ``architecture.rst`` gives the version counter for the third release
-       (``interface.rst`` still names the sequence). A copy written after a
-       rebuild can then carry a lower stamp than an older copy of its page,
-       and the token rule compares data versions with map-stream stamps. The
-       map-page step of a later rebuild prefers the older copy when both are
-       scanned.
    * - Power cut during the swaps of a rebuild
      - A map page written back during the swaps can lack tokens that the swaps
        have not applied yet, and its stamp is not the stamp of the copy the

@@ -187,7 +187,8 @@ Models
   as well as a map page, because the model keeps the image of every summary
   slot it programs. A map page programmed from a GC buffer frame is a
   relocated copy and keeps the name of the image it was read from, while a
-  write-back names a new image by its map-stream sequence.
+  write-back names a new image by the count of write-backs programmed so far,
+  because two write-backs can carry the same stamp.
 - **Faults in the flash model.** A fault rule fails the chosen planes of a
   program or erase that matches its stream, superblock, die and page, or of
   any match at a rate given in thousandths, for a set number of operations.
@@ -1363,6 +1364,32 @@ the set-up says otherwise.
        enable, the replay and the audit of the whole drive follow, with the
        model of a cut.
      - read-back promised for a flush, which needs the whole rebuild
+   * - ``top_gc/rebuild_map_stamp_after_reset``
+     - The power-cut watermarks, so GC erases before the first cut,
+       ``CKPT_CLOSES`` and ``JOURNAL_HIGH`` at their largest and
+       ``DIRTY_WAYS`` = 0. 3,000 one-page commands (one in ten a read) over
+       six superblocks of LPNs spread over every map page, a trim in each
+       page, three
+       rounds of one-page reads of every map page so that every dirty page is
+       written back, a flush and a cut, then a rebuild with GC idle and the
+       audit of the whole drive. Then two writes and a trim in every map page,
+       the same rounds of reads, a flush, a second cut, a rebuild and the
+       audit again. With no root the second rebuild scans the copies from
+       before the first cut next to the newer ones, and the directory must
+       name the newest copy of every page.
+     - map-page stamps across a reset (RB-1)
+   * - ``top_gc/rebuild_cut_during_swaps``
+     - The settings and traffic of ``rebuild_map_stamp_after_reset`` with
+       9,000 commands, so that GC erases superblocks for the pool that the
+       rebuild loads, at the reset ``DIRTY_WAYS``, so no map page is written
+       back before the cut
+       and the token swaps carry the whole map. The block settles before the
+       cut, so no ring slot is left to replay. The rebuild runs with GC idle
+       and ``CACHE_LIMIT`` = 1 (one way) and is cut once 8 write-backs of the
+       token swaps have reached the directory. It fails unless token swaps
+       are still left at the cut. A rebuild with the whole cache, the enable,
+       the replay and the audit of the whole drive follow.
+     - power cut during the swaps (RB-2)
    * - ``top_gc/checkpoint_flush_storm``
      - J5 and R2-2. Start-up watermarks, so GC stays idle, ``CKPT_CLOSES`` and
        ``JOURNAL_HIGH`` at their largest, 3,024 LPNs written, then 2,500
@@ -4935,8 +4962,8 @@ Each statistic is compared as follows. An exact count is shown as its source.
      - At most ``STAT_MAP_MISSES`` less the map loads seen at the flash port,
        because only a miss that did not coalesce starts a load.
    * - ``STAT_WRITEBACKS``
-     - Exact, the map-stream sequences of map pages programmed from outside
-       the GC buffer.
+     - Exact, the distinct map page and stamp pairs of map pages programmed
+       from outside the GC buffer.
    * - ``STAT_PROGRAMS``, ``STAT_FLASH_READS``
      - Exact, the program and read descriptors at the flash work port.
    * - ``STAT_SLOTS_HOT``, ``_COLD``, ``_GC``, ``_MAP``
