@@ -188,7 +188,8 @@ Models
   as well as a map page, because the model keeps the image of every summary
   slot it programs. A map page programmed from a GC buffer frame is a
   relocated copy and keeps the name of the image it was read from, while a
-  write-back names a new image by its map-stream sequence.
+  write-back names a new image by the count of write-backs programmed so far,
+  because two write-backs can carry the same stamp.
 - **Faults in the flash model.** A fault rule fails the chosen planes of a
   program or erase that matches its stream, superblock, die and page, or of
   any match at a rate given in thousandths, for a set number of operations.
@@ -1488,6 +1489,32 @@ the set-up says otherwise.
        s), against 732,000 cycles (54 CPU s).
      - read-back promised for a flush, which needs the whole rebuild, with
        ``EVENT pages_written_before_flush``
+   * - ``top_gc/rebuild_map_stamp_after_reset``
+     - The power-cut watermarks, so GC erases before the first cut,
+       ``CKPT_CLOSES`` and ``JOURNAL_HIGH`` at their largest and
+       ``DIRTY_WAYS`` = 0. 3,000 one-page commands (one in ten a read) over
+       six superblocks of LPNs spread over every map page, a trim in each
+       page, three
+       rounds of one-page reads of every map page so that every dirty page is
+       written back, a flush and a cut, then a rebuild with GC idle and the
+       audit of the whole drive. Then two writes and a trim in every map page,
+       the same rounds of reads, a flush, a second cut, a rebuild and the
+       audit again. With no root the second rebuild scans the copies from
+       before the first cut next to the newer ones, and the directory must
+       name the newest copy of every page.
+     - map-page stamps across a reset (RB-1)
+   * - ``top_gc/rebuild_cut_during_swaps``
+     - The settings and traffic of ``rebuild_map_stamp_after_reset`` with
+       9,000 commands, so that GC erases superblocks for the pool that the
+       rebuild loads, at the reset ``DIRTY_WAYS``, so no map page is written
+       back before the cut
+       and the token swaps carry the whole map. The block settles before the
+       cut, so no ring slot is left to replay. The rebuild runs with GC idle
+       and ``CACHE_LIMIT`` = 1 (one way) and is cut once 8 write-backs of the
+       token swaps have reached the directory. It fails unless token swaps
+       are still left at the cut. A rebuild with the whole cache, the enable,
+       the replay and the audit of the whole drive follow.
+     - power cut during the swaps (RB-2)
    * - ``top_gc/checkpoint_flush_storm``
      - J5 and R2-2. Start-up watermarks, so GC stays idle, ``CKPT_CLOSES`` and
        ``JOURNAL_HIGH`` at their largest, 3,024 LPNs written, then 2,500
@@ -3799,7 +3826,7 @@ wait for good, and fails when the rebuild is not done 2,000,000 cycles after
    * - Test
      - Sequence and checks
    * - ``rebuild_journal_at_reserve``
-     - RB-1. ``CACHE_LIMIT`` = 8 (a journal of 520 records, 264 of them the
+     - RB-7. ``CACHE_LIMIT`` = 8 (a journal of 520 records, 264 of them the
        reserve) and no trigger but the reserve. 504 LPNs and 504 pairs that
        alternate between two map pages are written, then trims run until one
        waits at the reserve and the checkpoint it starts has its start record
@@ -3807,19 +3834,19 @@ wait for good, and fails when the rebuild is not done 2,000,000 cycles after
        at or below the reserve. The rebuild runs with ``CACHE_LIMIT`` = 1, so
        nearly every token swap writes a map page back.
    * - ``rebuild_journal_at_reserve_unc``
-     - RB-1. As above without the alternating writes, with ``CACHE_LIMIT``
+     - RB-7. As above without the alternating writes, with ``CACHE_LIMIT``
        = 8 kept, and with the cut in the second checkpoint at the reserve, so
        that the directory names copies of the map pages. The first load of
        map page 0 during the rebuild reads uncorrectable, which must happen.
    * - ``rebuild_few_erases``
-     - RB-2. ``FREE_LOW`` lowered so that GC stays idle, 504 pairs of
+     - RB-8. ``FREE_LOW`` lowered so that GC stays idle, 504 pairs of
        alternating writes, a checkpoint that starts after 252 more pairs,
        then 126 pairs, a flush and the cut. At least half of the superblocks
        must be free at the cut. The rebuild runs with ``CACHE_LIMIT`` = 1.
        After it and a settle, no superblock free at the cut may have been
        erased again.
    * - ``rebuild_dirty_set_recount``
-     - RB-3. ``CACHE_LIMIT`` = 1, ``CKPT_CLOSES`` = 1 and ``DIRTY_WAYS`` = 0,
+     - RB-9. ``CACHE_LIMIT`` = 1, ``CKPT_CLOSES`` = 1 and ``DIRTY_WAYS`` = 0,
        504 LPNs and 16 of map page 1 written, and the cut after a root and a
        flush once the directory names a copy of map page 0. The first load of
        map page 0 during the rebuild reads uncorrectable, which must happen.
@@ -3864,6 +3891,45 @@ A rebuild takes about 320,000 cycles at ``top_gc``, and the bench runs about
 audit costs about 45 CPU seconds. ``power_cut_random`` (two cuts) and
 ``power_cut_during_rebuild`` (three rebuilds) will therefore stay above the
 60-second aim of a CI test once they pass. ``power_cut_soak`` was not run.
+
+With the counter stamps, the stamp of the fill during the token swaps, the
+block lookups through the rebuilt table and the map-page marks of the trim
+step, we ran these tests of ``top_gc`` one at a time
+(``scripts/run_tests.py --name``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 12 44
+
+   * - Test
+     - CPU s
+     - Result
+   * - ``rebuild_map_stamp_after_reset``
+     - 96
+     - passes
+   * - ``rebuild_cut_during_swaps``
+     - 110
+     - passes, cut after 8 write-backs of the token swaps
+   * - ``rebuild_clean_stop``
+     - 65
+     - passes
+   * - ``rebuild_fresh_drive``, ``rebuild_flush_readback``,
+       ``rebuild_registers``
+     - 34, 61, 6
+     - pass
+   * - ``power_cut_r2_1_stale_token``, ``power_cut_r2_3_checkpoint_opens``,
+       ``power_cut_r2_6_trim_after_buffered_write``
+     - 46, 52, 46
+     - pass
+   * - ``power_cut_dr15_trim_storm``, ``power_cut_dr22_twice``
+     - 54, 96
+     - pass
+   * - ``power_cut_journal``, ``power_cut_flush``
+     - 21, 19
+     - pass
+   * - ``power_cut_dr21_remap_on_spare``
+     - 67
+     - fails after the rebuild, when GC reads a map-page slot as data
 
 Design-review findings
 ======================
@@ -5809,8 +5875,8 @@ Each statistic is compared as follows. An exact count is shown as its source.
      - At most ``STAT_MAP_MISSES`` less the map loads seen at the flash port,
        because only a miss that did not coalesce starts a load.
    * - ``STAT_WRITEBACKS``
-     - Exact, the map-stream sequences of map pages programmed from outside
-       the GC buffer.
+     - Exact, the distinct map page and stamp pairs of map pages programmed
+       from outside the GC buffer.
    * - ``STAT_PROGRAMS``, ``STAT_FLASH_READS``
      - Exact, the program and read descriptors at the flash work port.
    * - ``STAT_SLOTS_HOT``, ``_COLD``, ``_GC``, ``_MAP``
