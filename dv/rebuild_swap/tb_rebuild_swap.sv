@@ -480,6 +480,8 @@ module tb_rebuild_swap;
   endfunction
 
   // ROUND SETUP
+  bit map_marked;  // the trim list of the round holds a map-page mark
+
   task automatic setup_round();
     flash.delete();
     lpns.delete();
@@ -620,12 +622,16 @@ module tb_rebuild_swap;
       end
     end
 
-    // Trim list in journal order, with map-page marks mixed in
+    // Trim list in journal order, with at most one map-page mark in a round, because a mark
+    // turns into one swap for each of the 4,096 LPNs of its page
+    map_marked = 0;
     for (int unsigned count = 0; count < lpns.size() * trim_weight / 4; count++) begin
       lpn_t lpn = lpns[$urandom%lpns.size()];
       version_t version = new_version(version_base + mm_lpn_mpn(lpn) * 1000, 60);
       logic [127:0] record = '0;
       int unsigned pick = $urandom % 8;
+      if (pick == 7 && (map_marked || $urandom % 64 != 0)) pick = 6;
+      if (pick == 7) map_marked = 1;
       if (pick < 5) begin
         record[119:116] = JR_TRIM;
         record[$bits(journal_trim_t)-1:0] = journal_trim_t'{lpn: lpn, version: version};
