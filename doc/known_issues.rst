@@ -15,7 +15,8 @@ The tests below fail in this landing and are listed in
 
 The rebuild runs every step, and ``top_gc/rebuild_flush_readback``,
 ``rebuild_fresh_drive``, ``rebuild_clean_stop``,
-``rebuild_map_stamp_after_reset``, ``power_cut_r2_1_stale_token``,
+``rebuild_map_stamp_after_reset``, ``rebuild_cut_during_swaps``,
+``power_cut_r2_1_stale_token``,
 ``power_cut_r2_3_checkpoint_opens``, ``power_cut_r2_6_trim_after_buffered_write``,
 ``power_cut_dr15_trim_storm`` and ``power_cut_dr22_twice`` pass with it. The
 power-cut tests below (see "Power-cut recovery tests" in ``verification.rst``)
@@ -477,16 +478,10 @@ Weaknesses
        runs with their floors scaled down to match. A directory of eight
        lines and a recount of 262,144 LPNs, with the full journal counts and
        floors, are covered only by ``rebuild_seq_full`` in ``make proof``.
-   * - Power cut during the swaps of a rebuild
-     - A map page written back during the swaps can lack tokens that the swaps
-       have not applied yet, and its stamp is not the stamp of the copy the
-       swaps judged against. If the power fails before the rebuild ends, the
-       next rebuild replays the ``JR_DIR_DELTA`` of that write-back and judges
-       the tokens of the page against the new stamp. A stamp above the older
-       tokens keeps them out of entries the copy holds unmapped, and a stamp
-       below an older trim lets a stale token back in. The write-backs of a
-       rebuild should keep the stamp of the copy they replace. No test cuts
-       the power during the swaps.
+   * - Power cut during the trims of a rebuild
+     - ``top_gc/rebuild_cut_during_swaps`` cuts the power during the token
+       swaps. No test cuts it during the trim step, where write-backs carry
+       the counter again.
    * - Journal room during the swaps of a rebuild
      - No checkpoint runs before ``CTRL.enable`` is set, so every write-back
        of the swaps adds a ``JR_DIR_DELTA`` that stays in the journal. A

@@ -3151,6 +3151,45 @@ audit costs about 45 CPU seconds. ``power_cut_random`` (two cuts) and
 ``power_cut_during_rebuild`` (three rebuilds) will therefore stay above the
 60-second aim of a CI test once they pass. ``power_cut_soak`` was not run.
 
+With the counter stamps, the stamp of the fill during the token swaps, the
+block lookups through the rebuilt table and the map-page marks of the trim
+step, we ran these tests of ``top_gc`` one at a time
+(``scripts/run_tests.py --name``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 12 44
+
+   * - Test
+     - CPU s
+     - Result
+   * - ``rebuild_map_stamp_after_reset``
+     - 96
+     - passes
+   * - ``rebuild_cut_during_swaps``
+     - 110
+     - passes, cut after 8 write-backs of the token swaps
+   * - ``rebuild_clean_stop``
+     - 65
+     - passes
+   * - ``rebuild_fresh_drive``, ``rebuild_flush_readback``,
+       ``rebuild_registers``
+     - 34, 61, 6
+     - pass
+   * - ``power_cut_r2_1_stale_token``, ``power_cut_r2_3_checkpoint_opens``,
+       ``power_cut_r2_6_trim_after_buffered_write``
+     - 46, 52, 46
+     - pass
+   * - ``power_cut_dr15_trim_storm``, ``power_cut_dr22_twice``
+     - 54, 96
+     - pass
+   * - ``power_cut_journal``, ``power_cut_flush``
+     - 21, 19
+     - pass
+   * - ``power_cut_dr21_remap_on_spare``
+     - 67
+     - fails after the rebuild, when GC reads a map-page slot as data
+
 Design-review findings
 ======================
 
