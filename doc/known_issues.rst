@@ -478,10 +478,12 @@ Weaknesses
        runs with their floors scaled down to match. A directory of eight
        lines and a recount of 262,144 LPNs, with the full journal counts and
        floors, are covered only by ``rebuild_seq_full`` in ``make proof``.
-   * - Power cut during the trims of a rebuild
+   * - Power cut during the swaps of a rebuild
      - ``top_gc/rebuild_cut_during_swaps`` cuts the power during the token
-       swaps. No test cuts it during the trim step, where write-backs carry
-       the counter again.
+       swaps and passes, but it also passes on the RTL with map-stream stamps,
+       and it was not run on counter stamps without the stamp of the fill, so
+       it has not been seen to catch the case. No test cuts the power during
+       the trim step, where write-backs carry the counter again.
    * - Journal room during the swaps of a rebuild
      - No checkpoint runs before ``CTRL.enable`` is set, so every write-back
        of the swaps adds a ``JR_DIR_DELTA`` that stays in the journal. A

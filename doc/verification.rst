@@ -3190,6 +3190,17 @@ step, we ran these tests of ``top_gc`` one at a time
      - 67
      - fails after the rebuild, when GC reads a map-page slot as data
 
+On the RTL before these changes, with the same bench, ``rebuild_clean_stop``
+passes, because its failure came from the flash model naming map images by
+their stamp. ``rebuild_map_stamp_after_reset`` fails there, but first with a GC
+read of a map-page slot after the first rebuild, before its second cut.
+``rebuild_cut_during_swaps`` passes there (96 CPU s), because the map-stream
+stamps of that RTL lie below every data version, so it does not show the case
+it was written for. It was not run on a variant with counter stamps and
+without the stamp of the fill. The swap-bench tests fail on that RTL with the
+new model (map-page marks, trims over unreadable slots and write-buffer
+entries).
+
 Design-review findings
 ======================
 
