@@ -1428,6 +1428,7 @@ module tb_top
   `include "tb_top_rebuild_room_tests.svh"
   `include "tb_top_image_check_tests.svh"
   `include "tb_top_image_tests.svh"
+  `include "tb_top_image_loss_tests.svh"
   `include "tb_top_register_tests.svh"
   `include "tb_top_reset_tests.svh"
 `endif
@@ -1661,6 +1662,7 @@ module tb_top
       "rebuild_journal_at_reserve_unc": test_rebuild_journal_at_reserve(1);
       "rebuild_few_erases": test_rebuild_few_erases();
       "rebuild_dirty_set_recount": test_rebuild_dirty_set_recount();
+      "rebuild_image_loss": test_rebuild_image_loss();
 `endif
 `ifdef TB_TOP_TEST_FILES
       "image_checkpoints": test_image_checkpoints();
