@@ -96,6 +96,7 @@ module mm_rebuild
   localparam int unsigned MAPS_WRITE_ID = 2;
   localparam int unsigned COUNT_WRITE_ID = 3;
   localparam int unsigned COPY_WRITE_ID = 4;
+  localparam int unsigned IMAGE_WRITE_ID = 5;
 
   // The journal side reads with id 0, and every other reader must be told apart from it and from
   // the rest by its answer id alone
@@ -181,6 +182,14 @@ module mm_rebuild
   logic replay_finished;
   logic image_read_valid;
   flash_read_t image_read;
+  logic image_aw_valid;
+  dram_a_t image_aw;
+  logic image_w_valid;
+  dram_w_t image_w;
+  logic replay_aw_valid;
+  dram_a_t replay_aw;
+  logic replay_w_valid;
+  dram_w_t replay_w;
   logic image_kept;
   sb_t image_sb;
   rebuild_head_t journal_found_head;  // the journal side leaves the image fields at 0
@@ -440,27 +449,43 @@ module mm_rebuild
   end
 
   mm_rebuild_image #(
-      .DIR_SLOTS(DIR_SLOTS),
-      .BLK_SLOTS(BLK_SLOTS)
+      .DIR_SLOTS    (DIR_SLOTS),
+      .BLK_SLOTS    (BLK_SLOTS),
+      .BLOCKS_PER_SB(DIES * PLANES),
+      .WRITE_ID     (IMAGE_WRITE_ID)
   ) u_image (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .dir_base  (cfg.dir_base),
-      .blk_base  (cfg.blk_base),
-      .start     (image_start_q),
-      .image     (replay_image),
-      .busy      (image_busy),
-      .error     (image_error),
-      .read_valid(image_read_valid),
-      .read_ready(rebuild_sched_read_ready && state_q == REBUILD_REPLAY),
-      .read      (image_read),
-      .done_valid(sched_rebuild_read_done_valid && state_q == REBUILD_REPLAY),
-      .done      (sched_rebuild_read_done)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .dir_base             (cfg.dir_base),
+      .blk_base             (cfg.blk_base),
+      .start                (image_start_q),
+      .image                (replay_image),
+      .busy                 (image_busy),
+      .error                (image_error),
+      .read_valid           (image_read_valid),
+      .read_ready           (rebuild_sched_read_ready && state_q == REBUILD_REPLAY),
+      .read                 (image_read),
+      .done_valid           (sched_rebuild_read_done_valid && state_q == REBUILD_REPLAY),
+      .done                 (sched_rebuild_read_done),
+      .rebuild_dram_aw_valid(image_aw_valid),
+      .rebuild_dram_aw_ready(rebuild_dram_aw_ready && state_q == REBUILD_REPLAY),
+      .rebuild_dram_aw      (image_aw),
+      .rebuild_dram_w_valid (image_w_valid),
+      .rebuild_dram_w_ready (rebuild_dram_w_ready && state_q == REBUILD_REPLAY),
+      .rebuild_dram_w       (image_w),
+      .dram_rebuild_b_valid (dram_rebuild_b_valid),
+      .dram_rebuild_b       (dram_rebuild_b)
   );
+
+  // The fills of lost image slots are written before the applier takes its first event
+  assign replay_aw_valid = image_busy ? image_aw_valid : apply_aw_valid;
+  assign replay_aw = image_busy ? image_aw : apply_aw;
+  assign replay_w_valid = image_busy ? image_w_valid : apply_w_valid;
+  assign replay_w = image_busy ? image_w : apply_w;
 
   // The superblock of the image stays out of the pool until the next root names another image
   assign image_kept = replay_root && image_named;
-  assign image_sb   = sb_t'(replay_image >> SLOT_BITS);
+  assign image_sb = sb_t'(replay_image >> SLOT_BITS);
 
   always_comb begin
     journal_head = journal_found_head;
@@ -534,10 +559,10 @@ module mm_rebuild
       .dram_rebuild_r_valid (apply_r_valid),
       .dram_rebuild_r       (dram_rebuild_r),
       .rebuild_dram_aw_valid(apply_aw_valid),
-      .rebuild_dram_aw_ready(rebuild_dram_aw_ready && state_q == REBUILD_REPLAY),
+      .rebuild_dram_aw_ready(rebuild_dram_aw_ready && state_q == REBUILD_REPLAY && !image_busy),
       .rebuild_dram_aw      (apply_aw),
       .rebuild_dram_w_valid (apply_w_valid),
-      .rebuild_dram_w_ready (rebuild_dram_w_ready && state_q == REBUILD_REPLAY),
+      .rebuild_dram_w_ready (rebuild_dram_w_ready && state_q == REBUILD_REPLAY && !image_busy),
       .rebuild_dram_w       (apply_w),
       .dram_rebuild_b_valid (apply_b_valid),
       .dram_rebuild_b       (dram_rebuild_b)
@@ -865,10 +890,10 @@ module mm_rebuild
       .count_aw                 (count_aw),
       .count_w_valid            (count_w_valid),
       .count_w                  (count_w),
-      .apply_aw_valid           (apply_aw_valid),
-      .apply_aw                 (apply_aw),
-      .apply_w_valid            (apply_w_valid),
-      .apply_w                  (apply_w),
+      .apply_aw_valid           (replay_aw_valid),
+      .apply_aw                 (replay_aw),
+      .apply_w_valid            (replay_w_valid),
+      .apply_w                  (replay_w),
       .rebuild_dram_aw_valid    (rebuild_dram_aw_valid),
       .rebuild_dram_aw          (rebuild_dram_aw),
       .rebuild_dram_w_valid     (rebuild_dram_w_valid),

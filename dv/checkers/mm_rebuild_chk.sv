@@ -101,7 +101,7 @@ module mm_rebuild_chk
 
   write_ids :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dram_rebuild_b_valid |-> dram_rebuild_b.id <= MM_DRAM_LID_W'(4))
+      dram_rebuild_b_valid |-> dram_rebuild_b.id <= MM_DRAM_LID_W'(5))
   else report("write response with an id the unit never sends");
 
   swap_start :

@@ -341,6 +341,27 @@ module tb_rebuild_seq
         default: flash_token[bad].kind = TOKEN_DATA;
       endcase
       writer.expect_result.image_error = 1'b1;
+      lose_image_slot(bad - writer.expect_image);
+    end
+  endfunction
+
+  // The loader overwrites a bad directory slot with the lost-page marker, and a bad block-table
+  // slot with the entries of a format without the bad-block table
+  function automatic void lose_image_slot(int unsigned index);
+    logic [MM_DRAM_DATA_W-1:0] line;
+    longint unsigned entry;
+    for (int unsigned beat = 0; beat < 128; beat++) begin
+      if (index < DIR_SLOTS) begin
+        line = {(MM_DRAM_DATA_W / 32) {LOST}};
+        reference.lines[DIR_BASE+index*4096+beat*32] = line;
+      end else begin
+        line = '0;
+        for (int unsigned word = 0; word < 4; word++) begin
+          entry = longint'(index - DIR_SLOTS) * 512 + beat * 4 + word;
+          line[word*64+:64] = {27'd0, 3'd0, 8'd0, 13'h1FFF, 13'(entry / ENTRIES_PER_SB)};
+        end
+        reference.lines[BLK_BASE+(index-DIR_SLOTS)*4096+beat*32] = line;
+      end
     end
   endfunction
 
