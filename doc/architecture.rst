@@ -2568,6 +2568,9 @@ every step has ids of its own.
    * - Journal side
      - 0
      - none
+   * - Image load
+     - none
+     - 5
    * - Replay applier
      - 64
      - 0
@@ -2868,12 +2871,31 @@ Image load
 straight into its 4 KiB of the directory or the block table (see "Checkpoint
 image" in ``interface.rst``). It keeps up to 64 reads in flight and uses the
 image slot index as read context. Every answer is checked for status 0 and for
-the image token of its slot. A failed check sets bit 3 of the result and the
-load goes on, so the rebuild still ends with done. The load is started by the
-first event of a replay from a root that names an image, and events are held
-until the last slot has been answered. Since a controller makes its DMA
-visible before it sends the status, the applier's read-modify-writes see the
-image.
+the image token of its slot. The load is started by the first event of a
+replay from a root that names an image, and events are held until the last
+slot has been answered and every lost slot has been filled. Since a controller
+makes its DMA visible before it sends the status, the applier's
+read-modify-writes see the image.
+
+A slot that fails the check is lost. Its 4 KiB may hold whatever DRAM held
+after the cut, or data that is not this image, so none of it is used. The
+check sets bit 3 of the result, and the slot index goes into a lost queue of
+64 entries. A read is only sent while the reads in flight and the queue
+together hold fewer than 64 slots, so every answer finds room. The filler
+takes one lost slot at a time and writes its 128 lines with single-beat
+writes of id 5 on client 6, at most 32 without a response, as follows.
+
+- Every entry of a directory slot takes the lost-page marker 0x7FFF_FFFE.
+- Every entry of a block-table slot takes the value a format gives it without
+  the bad-block table. That is physical block = superblock, no spare, switch
+  page 0, state 0, erase count 0 and valid count 0.
+
+The replay then runs over the filled tables as over any image, so a
+``JR_DIR_DELTA``, ``JR_REMAP`` or ``JR_SB_ERASE`` after the start record sets
+its fields again. The filler owns the write channel of client 6 while the
+load is busy, and the applier writes nothing before its first event. A lost
+slot costs 128 writes and delays the reads of the load by as many answers as
+wait in the queue.
 
 Token scan
 ~~~~~~~~~~

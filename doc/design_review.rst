@@ -436,3 +436,15 @@ test before the fix given here.
      - hang
      - Not fixed (see ``known_issues.rst``).
      - ``top_gc/rebuild_dirty_set_recount``
+   * - RB-4
+     - The image slots of the directory and the block table read
+       uncorrectable. The load left in DRAM what the cut left there, and the
+       rebuild took those words as PPAs. A map-page load of the recount then
+       read a spare block that no fail had assigned, and the recount waited
+       for good with 64 lookups of one map page outstanding.
+     - hang
+     - A lost slot is written before the replay, with the lost-page marker
+       in every directory entry and the format value without the bad-block
+       table in every block-table entry (see "Checkpoint image" in
+       ``interface.rst``).
+     - ``top_gc/rebuild_image_loss``, ``rebuild_seq/image_bad``

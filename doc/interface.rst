@@ -949,12 +949,52 @@ programs all succeeded. A closed checkpoint superblock is erased only after a
 root whose image lies in another superblock has been acknowledged.
 
 A rebuild reads each image slot with a one-slot read straight into its place in
-the directory or the block table. A slot whose read returns a status other than
-0, or a token other than the one above, sets bit 3 of ``REBUILD_RESULT``. The
-rebuild still runs to its end, but the map it leaves must not be used. A root
-whose part 0 holds 0x7FFF_FFFF names no image. The rebuild then formats the
-directory and the block table, as it does when no root is found, and replays
-the journal from the start record of that root.
+the directory or the block table. A root whose part 0 holds 0x7FFF_FFFF names
+no image. The rebuild then formats the directory and the block table, as it
+does when no root is found, and replays the journal from the start record of
+that root.
+
+A slot whose read returns a status other than 0, or a token other than the one
+above, is lost and sets bit 3 of ``REBUILD_RESULT``. Its content is never used.
+Before the replay, the rebuild writes every entry of a lost slot as follows,
+and then runs to its end as usual.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 40
+
+   * - Lost slot
+     - Entries written
+     - Effect after the rebuild
+   * - directory
+     - 0x7FFF_FFFE (lost map page)
+     - as for any lost map page (see `Directory`_)
+   * - block table
+     - physical block = superblock, no spare, switch page 0, state 0, erase
+       count 0, valid count 0
+     - valid counts recounted, the other fields as after a format without
+       the bad-block table
+
+The journal replay then sets every entry that a record after the start record
+names, so a ``JR_DIR_DELTA`` of a map page of a lost directory slot brings that
+page back. Otherwise every LPN of a lost map page reads the newest write that
+the token scan finds for it, zeros when a trim in the replay is newer than that
+write, and uncorrectable when neither exists. A map-page copy found by the scan
+does not replace the marker.
+
+A lost block-table slot costs the following for the blocks it covers, unless
+the replay sets the entry again.
+
+- A block that served from a spare is read from its own block again, so the
+  pages on the spare are no longer reached.
+- A spare named only by a lost entry is not counted as used, so a later fail
+  can take it again.
+- A retired bit and the spare of a factory bad block are lost, so such a block
+  is used again until it fails.
+- Erase counts restart at 0, so wear leveling takes these superblocks as the
+  least worn.
+
+Software that cannot accept these costs formats the drive when bit 3 is set.
 
 A scanned data token whose LPN is not below ``LOGICAL_PAGES``, or a map-page
 token whose page number is not below the number of map pages, can only come
@@ -1379,7 +1419,8 @@ Bits outside the fields given below read 0 and ignore writes, and
      - bit 0 the replay started from a complete root, bit 1 no record was
        acknowledged, bit 2 the journal is inconsistent and nothing was
        replayed, bit 3 a slot of the image named by the root read
-       uncorrectable, erased or with a wrong token, bit 4 a scanned token
+       uncorrectable, erased or with a wrong token and was replaced (see
+       `Checkpoint image`_), bit 4 a scanned token
        named an LPN or map page past the map and was dropped, bits 31:12
        sequence number of the head. Valid once rebuild done is set
    * - 0x0A4, 0x0A8
@@ -1776,7 +1817,8 @@ of a format:
 4. Poll ``STATUS`` until init done is set.
 5. Write 1 to ``REBUILD.start`` while ``CTRL.enable`` is 0.
 6. Poll ``STATUS`` until rebuild done is set, and read ``REBUILD_RESULT``. With
-   bit 2 or bit 3 set the map must not be used, and software formats the drive.
+   bit 2 set the map must not be used, and software formats the drive. With
+   bit 3 set the map can be used with the losses given in `Checkpoint image`_.
 7. Write 1 to ``CTRL.enable``.
 8. The front end replays its kept trims and unfreed ring slots as ordinary
    commands (see `Front-end duties after a power cut (third release)`_).

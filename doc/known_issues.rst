@@ -896,23 +896,23 @@ Weaknesses
        ``mutants.rst``), above its share of 1,000 CPU seconds of the CI budget.
        The eight rows built without DFG cost 640 of them, and the front end of
        gtd_blk and fail costs 17 to 28 s in each of their rows.
-   * - Rebuild from an unreadable image
-     - mm_rebuild_image reads each image slot straight into its 4 KiB of the
-       directory or block table, so a slot that reads uncorrectable leaves
-       there whatever DRAM held after the cut, which the bench fills with
-       random data. The rebuild sets bit 3 of ``REBUILD_RESULT`` and goes on
-       with those entries as PPAs, although their bits above the PPA fields
-       are not zero. With every image slot unreadable in an earlier form of
-       ``top_gc/register_interrupts``, map-page loads then read spare blocks
-       that no fail had assigned (blocks 931, 1275, 1310, 2094 and 2790 at
-       the ``top_gc`` geometry), and the rebuild never ended. In a run of that
-       form with the first failed check left to run on, the recount stayed in
-       its lookup step from cycle 723,399 to the end at 1,100,000, with 64
-       lookups of map page 3 outstanding and no flash operation in flight.
-       The directory entry of that page held 0xC34E_B3CA. The specification
-       asks that the rebuild still runs to its end. No test covers this case
-       now. ``register_interrupts`` raises bit 3 with a wrong token in image
-       slot 0 instead, whose data still reaches DRAM.
+   * - Block table after a lost image slot
+     - A lost block-table slot of the image is written with the format value
+       of every entry, and nothing restores what the image held before the
+       start record. A block that served from a spare is then read from its
+       own block, which after an erase fail can still hold old pages with a
+       good ECC, so a read of such an LPN can return data of another write.
+       A spare named only by the lost entries can be given out again, and
+       retired bits, the spares of factory bad blocks and erase counts are
+       lost. ``top_gc/rebuild_image_loss`` has no remapped or retired block,
+       so none of this is covered.
+   * - Older scanned write of a lost map page
+     - An LPN of a lost map page takes the newest token that the scan finds
+       for it, because the entry counts as unmapped with stamp 0. When a
+       newer write of the LPN lies in a closed superblock that the scan does
+       not read, the older data is brought back instead of an uncorrectable
+       read. This holds for pages lost to a relocation read (DR-17) as well
+       as for a lost directory slot of the image. No test writes such an LPN.
    * - Valid counts of a lost map page in the audit
      - With its three traffic phases cut to 1,800, 800 and 1,200 commands,
        ``top_gc/register_statistics`` matched every statistic, but the audit

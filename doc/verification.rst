@@ -2193,7 +2193,9 @@ out of order, and moves the data of an image slot into the frame the read
 names before it answers. DRAM holds the journal and stale tables. When the
 expected root names an image, the model tables are drawn again and programmed
 into the image slots with their tokens, and a bad image has one slot that
-reads uncorrectable or carries a wrong token. Half of the data tokens name one
+reads uncorrectable or carries a wrong token. The model then writes that slot
+of its tables with the values a lost slot takes (see "Checkpoint image" in
+``interface.rst``), so the DRAM check covers the fill. Half of the data tokens name one
 of the first 512 LPNs, so that many LPNs have several tokens, and the rest any
 LPN. Two changes keep the flash in line with the replay. A listed superblock
 that the replay leaves free or retired holds no data token, and a block that
@@ -2276,7 +2278,7 @@ were added, and it has not been repeated since.
      - Every root names an image, at least 6 images loaded.
    * - ``rebuild_seq/image_bad``
      - Every root names an image and half of them are bad, at least 2 ending
-       with bit 3 of the result.
+       with bit 3 of the result. The lost slot must hold the fill values.
    * - ``rebuild_seq/scan_erased``
      - 70% erased pages, 10% uncorrectable slots, and half of the opens reuse
        a listed superblock, so that at least 5 superblocks are listed twice
