@@ -822,8 +822,8 @@ task automatic test_register_interrupts();
 
   // REBUILD WITH A BAD IMAGE SLOT
   // Traffic until the newest root names an image, then slot 0 of that image gets a wrong version
-  // in its token before the cut. Its data still reaches DRAM, so the rebuild goes on from sound
-  // tables. An unreadable slot would leave whatever the cut left in DRAM in the tables.
+  // in its token before the cut. The rebuild takes the slot as lost and writes its entries with
+  // the lost-page marker.
   traffic_stop = 0;
   rounds = 0;
   while ((latest_root() < 0 || jw_ckpts[latest_root()].image == IMAGE_TOKEN_ID || jw_running) &&
