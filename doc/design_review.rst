@@ -390,7 +390,8 @@ Cases from the rebuild tests
 
 The directed rebuild tests below start a rebuild from a state in which one of
 its steps can wait for good. Each case failed at the rebuild watchdog of its
-test before the fix given here.
+test before the fix given here, except RB-4, whose test stopped first at a
+check of the flash model.
 
 .. list-table::
    :header-rows: 1
@@ -439,9 +440,10 @@ test before the fix given here.
    * - RB-4
      - The image slots of the directory and the block table read
        uncorrectable. The load left in DRAM what the cut left there, and the
-       rebuild took those words as PPAs. A map-page load of the recount then
-       read a spare block that no fail had assigned, and the recount waited
-       for good with 64 lookups of one map page outstanding.
+       rebuild took those words as PPAs and block-table entries. Map-page
+       loads then read spare blocks that no fail had assigned, and in an
+       earlier run that went on past this check the recount waited for good
+       with 64 lookups of one map page outstanding.
      - hang
      - A lost slot is written before the replay, with the lost-page marker
        in every directory entry and the format value without the bad-block
