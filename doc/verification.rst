@@ -3731,6 +3731,22 @@ when it finishes. Each then audits the whole drive.
        504 LPNs and 16 of map page 1 written, and the cut after a root and a
        flush once the directory names a copy of map page 0. The first load of
        map page 0 during the rebuild reads uncorrectable, which must happen.
+   * - ``rebuild_image_loss``
+     - RB-4. ``CACHE_LIMIT`` = 2, ``CKPT_CLOSES`` = 1 and ``DIRTY_WAYS`` = 0.
+       128 LPNs of each upper map page are written once, then 128 new LPNs
+       of each lower page per round, for at least three rounds and until a
+       root names an image. ``CKPT_CLOSES`` and ``DIRTY_WAYS`` are then
+       raised so that no checkpoint and no write-back follows, 64 LPNs spread
+       over all map pages are written again, and a flush precedes the cut.
+       Image slot 0 and the first block-table slot read uncorrectable. The
+       result must have bit 3 set and match the journal otherwise, and the
+       loader must meet both slots (``EVENT unreadable_image_slots``). A map
+       page of slot 0 with no directory record in the replay is lost, and
+       there must be one (``EVENT lost_map_pages``). In the read-back of the
+       whole drive an LPN of a lost page reads its last write or
+       uncorrectable, and one never written reads uncorrectable. Every LPN
+       written after the root must read from flash. The rebuild is awaited
+       for 4,000,000 cycles, and the watchdog stops the test first.
 
 Results
 -------
