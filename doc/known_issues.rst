@@ -61,6 +61,11 @@ allowed to reach a page that the cut left unreadable.
      - The rebuild is not done 2,000,000 cycles after its start. The recount
        waits for a clean way in the one way that the uncorrectable fill of map
        page 0 holds dirty (see "Write-backs held during the recount").
+   * - ``rebuild_image_loss``
+     - The rebuild ends with bit 3 set, the read-back of the whole drive
+       passes with two lost map pages, and the audit then finds the directory
+       of map pages 0 to 5 naming an older copy than the newest one written,
+       as in ``rebuild_clean_stop`` (see "Map-page stamps across a reset").
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing.
 

@@ -3733,11 +3733,12 @@ when it finishes. Each then audits the whole drive.
        map page 0 during the rebuild reads uncorrectable, which must happen.
    * - ``rebuild_image_loss``
      - RB-4. ``CACHE_LIMIT`` = 2, ``CKPT_CLOSES`` = 1 and ``DIRTY_WAYS`` = 0.
-       128 LPNs of each upper map page are written once, then 128 new LPNs
-       of each lower page per round, for at least three rounds and until a
-       root names an image. ``CKPT_CLOSES`` and ``DIRTY_WAYS`` are then
-       raised so that no checkpoint and no write-back follows, 64 LPNs spread
-       over all map pages are written again, and a flush precedes the cut.
+       128 LPNs of each upper map page but the last are written once, then
+       128 new LPNs of each lower page per round, for at least three rounds
+       and until a root names an image. The last map page is never written.
+       ``CKPT_CLOSES`` and ``DIRTY_WAYS`` are then raised so that no
+       checkpoint and no write-back follows, 64 LPNs spread over the other
+       map pages are written again, and a flush precedes the cut.
        Image slot 0 and the first block-table slot read uncorrectable. The
        result must have bit 3 set and match the journal otherwise, and the
        loader must meet both slots (``EVENT unreadable_image_slots``). A map

@@ -1,8 +1,8 @@
 // IMAGE LOSS
 // The rebuild meets one directory slot and one block-table slot of the image that read
-// uncorrectable. The map pages of the directory slot are lost, so an LPN of theirs reads its data
-// only when the token scan finds it, and uncorrectable otherwise. The block-table entries take the
-// values of a format. Nothing else of the map may change.
+// uncorrectable. A map page of the directory slot without a directory record in the replay is
+// lost, so an LPN of it reads its data only when the token scan finds it, and uncorrectable
+// otherwise. The block-table entries take the values of a format.
 localparam int unsigned LOSS_LPNS_PER_PAGE = 128;
 localparam int unsigned LOSS_REWRITES = 64;
 
@@ -21,7 +21,8 @@ task automatic test_rebuild_image_loss();
   longint unsigned image;
   longint unsigned key;
   longint unsigned dir_slots;
-  longint unsigned lost_pages;
+  longint unsigned slot_pages;
+  bit lost_page[longint unsigned];
   longint unsigned rewritten[$];
   longint unsigned unreadable;
   longint unsigned lost_unc;
@@ -38,13 +39,19 @@ task automatic test_rebuild_image_loss();
   start_up();
 
   // ROOT WITH AN IMAGE
-  // Every superblock close starts a checkpoint, so a few rounds over all map pages give a root that
-  // names an image
+  // The upper map pages but the last are written once and written back, and the last map page is
+  // never written. Every superblock close starts a checkpoint, so the rounds over the lower pages
+  // give a root that names an image and that the upper pages reach only through its image.
+  for (longint unsigned page = MAP_PAGES / 2; page < MAP_PAGES - 1; page++) begin
+    fill_sequential(page * 4096, LOSS_LPNS_PER_PAGE, 16);
+  end
+  settle();
+  journal_quiet();
   rounds = 0;
-  while ((latest_root() < 0 || jw_ckpts[latest_root()].image == IMAGE_TOKEN_ID || jw_running) &&
-         rounds < 20) begin
-    for (longint unsigned page = 0; page < MAP_PAGES; page++) begin
-      fill_sequential(page * 4096, LOSS_LPNS_PER_PAGE, 16);
+  while ((rounds < 3 || latest_root() < 0 || jw_ckpts[latest_root()].image == IMAGE_TOKEN_ID ||
+          jw_running) && rounds < 20) begin
+    for (longint unsigned page = 0; page < MAP_PAGES / 2; page++) begin
+      fill_sequential(page * 4096 + rounds * LOSS_LPNS_PER_PAGE, LOSS_LPNS_PER_PAGE, 16);
     end
     settle();
     journal_quiet();
@@ -58,9 +65,14 @@ task automatic test_rebuild_image_loss();
   image = jw_ckpts[root].image;
 
   // REWRITES AFTER THE ROOT
-  // No checkpoint may follow, so these writes lie only in superblocks that the rebuild scans
+  // No checkpoint and no write-back may follow, so these writes lie only in superblocks that the
+  // rebuild scans, and no directory record brings an upper page back
   apb_write(REG_CKPT_CLOSES, 32'hFFFF);
-  for (longint unsigned i = 0; i < LOSS_REWRITES; i++) rewritten.push_back((i % MAP_PAGES) * 4096 + i);
+  apb_write(REG_DIRTY_WAYS, 16);
+  $display("COVER rewrites start at cycle %0d, after the root of checkpoint %0d", cycle, root);
+  for (longint unsigned i = 0; i < LOSS_REWRITES; i++) begin
+    rewritten.push_back((i % (MAP_PAGES - 1)) * 4096 + i);
+  end
   foreach (rewritten[i]) write(rewritten[i], 1);
   wait_quiet_commands();
   flush_and_wait();
@@ -99,14 +111,25 @@ task automatic test_rebuild_image_loss();
 
   // MODEL
   // An LPN of a lost map page may read uncorrectable, and one that was never written must
-  lost_pages = MAP_PAGES < 1024 ? MAP_PAGES : 1024;
-  for (longint unsigned page = 0; page < lost_pages; page++) begin
+  slot_pages = MAP_PAGES < 1024 ? MAP_PAGES : 1024;
+  for (longint unsigned page = 0; page < slot_pages; page++) lost_page[page] = 1;
+  for (longint unsigned n = cut_tail; n <= cut_head; n++) begin
+    if (jw_log[n].kind == JW_DIR_DELTA || jw_log[n].kind == JW_MAP_LOST) begin
+      $display("COVER replayed directory record %0d of map page %0d, written at cycle %0d", n,
+               jw_log[n].payload[49:31], jw_log[n].written);
+      lost_page.delete(jw_log[n].payload[49:31]);
+    end
+  end
+  foreach (lost_page[page]) begin
     unc_since[page] = cut;
     u_flash.lost_map_page[page] = 1;
   end
   foreach (lpn_ops[lpn]) begin
-    if ((lpn >> 12) < lost_pages) lpn_ops[lpn].push_back('{value: VALUE_UNC, accepted: 0, done: cut});
+    if (lost_page.exists(lpn >> 12)) begin
+      lpn_ops[lpn].push_back('{value: VALUE_UNC, accepted: 0, done: cut});
+    end
   end
+  check_event("lost_map_pages", lost_page.num(), 1);
   recover_and_audit(cut);
 
   // OUTCOME
@@ -118,11 +141,13 @@ task automatic test_rebuild_image_loss();
   end
   lost_unc  = 0;
   lost_data = 0;
-  for (longint unsigned lpn = 0; lpn < lost_pages * 4096 && lpn < LOGICAL_PAGES; lpn++) begin
-    if (u_front.key_of_lpn.exists(lpn)) lost_data++;
-    else lost_unc++;
+  foreach (lost_page[page]) begin
+    for (longint unsigned lpn = page * 4096; lpn < (page + 1) * 4096 && lpn < LOGICAL_PAGES; lpn++) begin
+      if (u_front.key_of_lpn.exists(lpn)) lost_data++;
+      else lost_unc++;
+    end
   end
-  $display("COVER lost map pages %0d: %0d LPNs read from flash, %0d did not", lost_pages,
+  $display("COVER %0d lost map pages: %0d LPNs read from flash, %0d did not", lost_page.num(),
            lost_data, lost_unc);
   check_event("lost_lpns_not_from_flash", lost_unc, 1);
 endtask
