@@ -449,4 +449,6 @@ check of the flash model.
        in every directory entry and the format value without the bad-block
        table in every block-table entry (see "Checkpoint image" in
        ``interface.rst``).
-     - ``top_gc/rebuild_image_loss``, ``rebuild_seq/image_bad``
+     - ``rebuild_seq/image_bad`` passes. In ``top_gc/rebuild_image_loss`` the
+       rebuild ends and the read-back passes, and the audit after it fails
+       (see ``known_issues.rst``).
