@@ -460,7 +460,8 @@ Cases from the rebuild tests
 
 The directed rebuild tests below start a rebuild from a state in which one of
 its steps can wait for good. Each case failed at the rebuild watchdog of its
-test before the fix given here.
+test before the fix given here, except RB-4, whose test stopped first at a
+check of the flash model.
 
 .. list-table::
    :header-rows: 1
@@ -506,3 +507,18 @@ test before the fix given here.
      - hang
      - Not fixed (see ``known_issues.rst``).
      - ``top_gc/rebuild_dirty_set_recount``
+   * - RB-4
+     - The image slots of the directory and the block table read
+       uncorrectable. The load left in DRAM what the cut left there, and the
+       rebuild took those words as PPAs and block-table entries. Map-page
+       loads then read spare blocks that no fail had assigned, and in an
+       earlier run that went on past this check the recount waited for good
+       with 64 lookups of one map page outstanding.
+     - hang
+     - A lost slot is written before the replay, with the lost-page marker
+       in every directory entry and the format value without the bad-block
+       table in every block-table entry (see "Checkpoint image" in
+       ``interface.rst``).
+     - ``rebuild_seq/image_bad`` passes. In ``top_gc/rebuild_image_loss`` the
+       rebuild ends and the read-back passes, and the audit after it fails
+       (see ``known_issues.rst``).

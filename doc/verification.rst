@@ -2220,7 +2220,9 @@ out of order, and moves the data of an image slot into the frame the read
 names before it answers. DRAM holds the journal and stale tables. When the
 expected root names an image, the model tables are drawn again and programmed
 into the image slots with their tokens, and a bad image has one slot that
-reads uncorrectable or carries a wrong token. Half of the data tokens name one
+reads uncorrectable or carries a wrong token. The model then writes that slot
+of its tables with the values a lost slot takes (see "Checkpoint image" in
+``interface.rst``), so the DRAM check covers the fill. Half of the data tokens name one
 of the first 512 LPNs, so that many LPNs have several tokens, and the rest any
 LPN. Two changes keep the flash in line with the replay. A listed superblock
 that the replay leaves free or retired holds no data token, and a block that
@@ -2303,7 +2305,7 @@ were added, and it has not been repeated since.
      - Every root names an image, at least 6 images loaded.
    * - ``rebuild_seq/image_bad``
      - Every root names an image and half of them are bad, at least 2 ending
-       with bit 3 of the result.
+       with bit 3 of the result. The lost slot must hold the fill values.
    * - ``rebuild_seq/scan_erased``
      - 70% erased pages, 10% uncorrectable slots, and half of the opens reuse
        a listed superblock, so that at least 5 superblocks are listed twice
@@ -3850,6 +3852,23 @@ wait for good, and fails when the rebuild is not done 2,000,000 cycles after
        504 LPNs and 16 of map page 1 written, and the cut after a root and a
        flush once the directory names a copy of map page 0. The first load of
        map page 0 during the rebuild reads uncorrectable, which must happen.
+   * - ``rebuild_image_loss``
+     - RB-4. ``CACHE_LIMIT`` = 2, ``CKPT_CLOSES`` = 1 and ``DIRTY_WAYS`` = 0.
+       128 LPNs of each upper map page but the last are written once, then
+       128 new LPNs of each lower page per round, for at least three rounds
+       and until a root names an image. The last map page is never written.
+       ``CKPT_CLOSES`` and ``DIRTY_WAYS`` are then raised so that no
+       checkpoint and no write-back follows, 64 LPNs spread over the other
+       map pages are written again, and a flush precedes the cut.
+       Image slot 0 and the first block-table slot read uncorrectable. The
+       result must have bit 3 set and match the journal otherwise, and the
+       loader must meet both slots (``EVENT unreadable_image_slots``). A map
+       page of slot 0 with no directory record in the replay is lost, and
+       there must be one (``EVENT lost_map_pages``). In the read-back of the
+       whole drive an LPN of a lost page reads its last write or
+       uncorrectable, and one never written reads uncorrectable. Every LPN
+       written after the root must read from flash. The rebuild is awaited
+       for 4,000,000 cycles, and the watchdog stops the test first.
 
 Results
 -------
