@@ -507,7 +507,7 @@ check of the flash model.
      - hang
      - Not fixed (see ``known_issues.rst``).
      - ``top_gc/rebuild_dirty_set_recount``
-   * - RB-4
+   * - RB-10
      - The image slots of the directory and the block table read
        uncorrectable. The load left in DRAM what the cut left there, and the
        rebuild took those words as PPAs and block-table entries. Map-page

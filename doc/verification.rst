@@ -3853,7 +3853,7 @@ wait for good, and fails when the rebuild is not done 2,000,000 cycles after
        flush once the directory names a copy of map page 0. The first load of
        map page 0 during the rebuild reads uncorrectable, which must happen.
    * - ``rebuild_image_loss``
-     - RB-4. ``CACHE_LIMIT`` = 2, ``CKPT_CLOSES`` = 1 and ``DIRTY_WAYS`` = 0.
+     - RB-10. ``CACHE_LIMIT`` = 2, ``CKPT_CLOSES`` = 1 and ``DIRTY_WAYS`` = 0.
        128 LPNs of each upper map page but the last are written once, then
        128 new LPNs of each lower page per round, for at least three rounds
        and until a root names an image. The last map page is never written.
