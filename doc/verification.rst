@@ -5886,8 +5886,10 @@ Each statistic is compared as follows. An exact count is shown as its source.
      - At most ``STAT_MAP_MISSES`` less the map loads seen at the flash port,
        because only a miss that did not coalesce starts a load.
    * - ``STAT_WRITEBACKS``
-     - Exact, the distinct map page and stamp pairs of map pages programmed
-       from outside the GC buffer.
+     - Exact, the map pages programmed from outside the GC buffer, less the
+       copies that program a failed plane again with the same map page and
+       stamp. Two write-backs can carry the same stamp, so a repeated pair
+       alone does not mark a copy as programmed again.
    * - ``STAT_PROGRAMS``, ``STAT_FLASH_READS``
      - Exact, the program and read descriptors at the flash work port.
    * - ``STAT_SLOTS_HOT``, ``_COLD``, ``_GC``, ``_MAP``

@@ -110,7 +110,12 @@ bench_counts_t no_counts;  // never written, so every field reads 0
 program_note_t no_note;
 program_note_t program_notes[int unsigned];  // op id -> copies waiting for their status
 opened_e opened_as[int unsigned];  // superblock -> kind of its first program since its erase
-bit writeback_seen[string];  // map page and stamp of each written-back copy
+// A failed plane of a write-back is programmed again with the same page and stamp, which is no
+// new write-back. A repeated pair alone proves nothing, because two write-backs can carry the
+// same stamp.
+int unsigned replays_owed[string];  // map page and stamp -> failed copies still to be programmed
+int unsigned writeback_planes[int unsigned][$];  // op id -> plane of each write-back copy
+string writeback_keys[int unsigned][$];  // op id -> map page and stamp of each write-back copy
 fw_hdr_t port_header;
 int unsigned port_beat;
 bit port_in_program;
@@ -119,13 +124,16 @@ function automatic void clear_port_counts();
   port_counts = no_counts;
   program_notes.delete();
   opened_as.delete();
-  writeback_seen.delete();
+  replays_owed.delete();
+  writeback_planes.delete();
+  writeback_keys.delete();
   port_in_program = 0;
 endfunction
 
 function automatic void count_program_beat(fw_slot_t beat, int unsigned plane, int unsigned slot);
   int unsigned sb;
   line_t line;
+  string key;
   sb = u_flash.superblock_of(port_header.die, plane, port_header.block[plane]);
   if (!opened_as.exists(sb)) begin
     if (beat.token.kind == TOKEN_MAP) begin
@@ -152,10 +160,16 @@ function automatic void count_program_beat(fw_slot_t beat, int unsigned plane, i
       port_counts.slots_map++;
       if (slot == 0 && u_flash.in_gc_buffer(beat.source)) begin
         program_notes[port_header.op_id].moved_maps[plane]++;
-      end else if (slot == 0 &&
-                   !writeback_seen.exists($sformatf("%0d/%0d", beat.token.id, beat.token.version))) begin
-        writeback_seen[$sformatf("%0d/%0d", beat.token.id, beat.token.version)] = 1;
-        port_counts.writebacks++;
+      end else if (slot == 0) begin
+        key = $sformatf("%0d/%0d", beat.token.id, beat.token.version);
+        if (replays_owed.exists(key)) begin
+          replays_owed[key]--;
+          if (replays_owed[key] == 0) replays_owed.delete(key);
+        end else begin
+          port_counts.writebacks++;
+        end
+        writeback_planes[port_header.op_id].push_back(plane);
+        writeback_keys[port_header.op_id].push_back(key);
       end
     end
     default: ;
@@ -178,6 +192,19 @@ endfunction
 function automatic void count_status(fs_desc_t status);
   if (status.status == FS_PROGRAM_FAIL) port_counts.program_fails++;
   if (status.status == FS_ERASE_FAIL) port_counts.erase_fails++;
+
+  // Failed write-back copies
+  if (writeback_keys.exists(status.op_id)) begin
+    foreach (writeback_keys[status.op_id][index]) begin
+      if (status.status == FS_PROGRAM_FAIL &&
+          status.fail_mask[writeback_planes[status.op_id][index]]) begin
+        replays_owed[writeback_keys[status.op_id][index]]++;
+      end
+    end
+    writeback_planes.delete(status.op_id);
+    writeback_keys.delete(status.op_id);
+  end
+
   if (!program_notes.exists(status.op_id)) return;
   for (int p = 0; p < 4; p++) begin
     if (status.status == FS_PROGRAM_FAIL && status.fail_mask[p]) continue;
@@ -192,6 +219,9 @@ always @(posedge clk or negedge rst_n) begin
   if (!rst_n) begin
     port_in_program = 0;
     program_notes.delete();
+    replays_owed.delete();
+    writeback_planes.delete();
+    writeback_keys.delete();
   end else begin
     if (m_fw_tvalid && m_fw_tready) begin
       if (!port_in_program) begin
@@ -202,6 +232,8 @@ always @(posedge clk or negedge rst_n) begin
             port_in_program = 1;
             port_beat = 0;
             program_notes[port_header.op_id] = no_note;
+            writeback_planes.delete(port_header.op_id);
+            writeback_keys.delete(port_header.op_id);
           end
           FW_READ: begin
             port_counts.flash_reads++;
