@@ -18,7 +18,7 @@ The rebuild runs every step, and ``top_gc/rebuild_flush_readback``,
 ``rebuild_map_stamp_after_reset``, ``rebuild_cut_during_swaps``,
 ``power_cut_r2_1_stale_token``,
 ``power_cut_r2_3_checkpoint_opens``, ``power_cut_r2_6_trim_after_buffered_write``,
-``power_cut_dr14_checkpoint_overwrite``, ``power_cut_dr15_trim_storm``,
+``power_cut_dr15_trim_storm``,
 ``power_cut_dr20_relocated_victim_erased``,
 ``power_cut_dr22_twice``, ``rebuild_journal_at_reserve``,
 ``rebuild_journal_at_reserve_unc`` and ``rebuild_few_erases`` pass with it. The
@@ -73,6 +73,28 @@ allowed to reach a page that the cut left unreadable.
        state from before the load (see "Block lookup of the rebuild reads"),
        which would give this failure. The reader of that read was not
        confirmed.
+   * - ``power_cut_dr14_checkpoint_overwrite``
+     - Passed before the stamp changes were merged. The cut at cycle 214,427
+       stops the erase of data victim 2 on all four dies, and die 2 is left
+       unreadable. After the rebuild GC reads the summary of superblock 2,
+       which is erased, and then the token of every slot, so the rebuilt
+       counts still hold live slots there. An entry whose slot is
+       uncorrectable is kept by the token rule, so a stale entry into the
+       unreadable die would give this failure, because the replay has no
+       ``JR_SB_ERASE`` of that victim. The entries were not read out.
+   * - ``register_statistics``
+     - ``STAT_WRITEBACKS`` now matches. The audit then finds the block-table
+       valid counts one below the model (2,667 against 2,668, with one slot
+       of a map page whose load read uncorrectable). Not analysed further.
+   * - ``top/coalescing``
+     - ``19 map loads for 16 map pages``. Three map-page copies are loaded
+       twice, 800 to 1,700 cycles apart, with no program or write-back in
+       between, so the second load follows an eviction and not a missed
+       coalesce. At seeds 1 to 4 the test loads 17, 16, 18 and 19 pages. The
+       clean victim rotates with a free-running counter, which lets a page
+       that has been filled be evicted before the last of its 24 reads
+       reaches the tag pipeline. Why the stamp changes raised the count was
+       not found.
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing.
 
