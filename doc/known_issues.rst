@@ -13,17 +13,12 @@ Failing tests
 The tests below fail in this landing and are listed in
 ``dv/known_failures.txt``. Every other test of ``make test`` passes.
 
-The rebuild runs every step, and ``top_gc/rebuild_flush_readback``,
-``rebuild_fresh_drive``, ``rebuild_clean_stop``,
-``rebuild_map_stamp_after_reset``, ``rebuild_cut_during_swaps``,
-``power_cut_r2_1_stale_token``,
-``power_cut_r2_3_checkpoint_opens``, ``power_cut_r2_6_trim_after_buffered_write``,
-``power_cut_dr15_trim_storm``,
-``power_cut_dr20_relocated_victim_erased``,
-``power_cut_dr22_twice``, ``rebuild_journal_at_reserve``,
-``rebuild_journal_at_reserve_unc`` and ``rebuild_few_erases`` pass with it. The
-tests below (see "Power-cut recovery tests" in ``verification.rst``) still
-fail.
+The rebuild runs every step, and the power-cut and rebuild tests of
+``top_gc`` pass with it except those below (see "Power-cut recovery tests" in
+``verification.rst``). ``power_cut_random``, ``power_cut_r2_2_image_superblocks``,
+``power_cut_dr13_map_writeback_gc``, ``power_cut_dr21_remap_on_spare``,
+``rebuild_after_flush``, ``rebuild_clean_stop`` and
+``power_cut_during_rebuild`` failed in the landing before and pass now.
 
 Three faults of the bench caused most of the earlier failures. The flash model did
 not take a superblock open at the cut as summary-lost, although the load marks
@@ -31,7 +26,18 @@ it, so the token reads of GC over its map pages, image units and erased slots
 were flagged. The replay of the front end worked out each slot from a ring
 tail that moved as the first replays were released, so it skipped unfreed
 slots and left them busy for good. The token reads of a lost summary were not
-allowed to reach a page that the cut left unreadable.
+allowed to reach a page that the cut left unreadable. The map-page stamps,
+which restarted at 0 after every reset, and the block lookup of the rebuild
+reads, which used the remap state from before the load, were faults of the
+RTL.
+
+Three tests that passed before now fail: ``top/coalescing``,
+``top_gc/power_cut_dr14_checkpoint_overwrite`` and
+``top_gc/register_statistics``. Each passed on its own branch and fails since
+the stamp changes of the rebuild were merged with the other rebuild changes.
+They are listed with what was found. The same holds for
+``register_interrupts`` and the probe, and for the new test
+``rebuild_cut_during_swaps``, which passed on the branch of the stamp changes.
 
 .. list-table::
    :header-rows: 1
@@ -39,27 +45,11 @@ allowed to reach a page that the cut left unreadable.
 
    * - Test
      - First failure seen
-   * - ``power_cut_random``, ``power_cut_r2_2_image_superblocks``,
-       ``power_cut_dr13_map_writeback_gc``, ``rebuild_after_flush``
-     - The read-back of the whole drive passes, and the audit then finds the
-       directory naming another copy of a map page than the one with the
-       highest stamp (map page 0 in the first two, all seven in the others),
-       as in ``rebuild_clean_stop``. The audit takes the highest stamp as the
-       newest copy, and a copy written after a rebuild carries a map-stream
-       stamp that starts again at 0 (see "Map-page stamps across a reset"),
-       which would give this failure. The stamps were not read out.
-       ``power_cut_random`` and ``rebuild_after_flush`` fail the same way
-       with the write-backs of the rebuild journaled as before.
-   * - ``power_cut_dr21_remap_on_spare``
-     - A read after the rebuild reaches a block replaced since its program
-       fail, although the load now sets the remap bitmap. Image and token
-       reads of the rebuild still see the remap state from before the load
-       (see "Block lookup of the rebuild reads").
-   * - ``power_cut_during_rebuild``
-     - The ring slots are now all released after the first rebuild. The audit
-       after it then reads data of LPN 687, and of three more LPNs, where the
-       model allows only the zeros of a trim completed before the last flush,
-       so the test does not reach its cut of a rebuild. Not analysed further.
+   * - ``rebuild_cut_during_swaps``
+     - Passed on the branch of the stamp changes. Since the merge with the
+       rebuild write-backs that take no journal slot, the audit after the
+       second rebuild finds the directory of map pages 0 and 3 naming a copy
+       older than the newest one written. Not analysed.
    * - ``rebuild_dirty_set_recount``
      - The rebuild is not done 2,000,000 cycles after its start. The recount
        waits for a clean way in the one way that the uncorrectable fill of map
@@ -68,16 +58,16 @@ allowed to reach a page that the cut left unreadable.
      - Passed on the branch of the register fixes, and fails since that branch
        met the probe of the free superblocks in the rebuild. During its first
        rebuild a flash read reaches die 0, plane 0, block 0, whose erase had
-       failed and which had been replaced. The probe reads page 0 of every
-       block through the block lookup of mm_sched, which still holds the remap
-       state from before the load (see "Block lookup of the rebuild reads"),
-       which would give this failure. The reader of that read was not
-       confirmed.
+       failed and which had been replaced, and then block 26, replaced after
+       its program fail. It still fails with the stamp changes, in which every
+       lookup from the end of the replay reads the rebuilt block table, so the
+       read that reaches the old block was not found.
    * - ``rebuild_image_loss``
-     - The rebuild ends with bit 3 set, the read-back of the whole drive
-       passes with two lost map pages, and the audit then finds the directory
-       of map pages 0 to 5 naming an older copy than the newest one written,
-       as in ``rebuild_clean_stop`` (see "Map-page stamps across a reset").
+     - On its own branch, before the stamp changes, the rebuild ends with bit
+       3 set, the read-back of the whole drive passes with two lost map pages,
+       and the audit then finds the directory of map pages 0 to 5 naming an
+       older copy than the newest one written, as ``rebuild_clean_stop`` did
+       then. Its result with the stamp changes is that of the final run.
    * - ``power_cut_dr14_checkpoint_overwrite``
      - Passed before the stamp changes were merged. The cut at cycle 214,427
        stops the erase of data victim 2 on all four dies, and die 2 is left
