@@ -235,16 +235,14 @@ module mm_rebuild_image
 
   always_comb begin
     logic [ENTRY_W-1:0] entry;
-    logic [ENTRY_W-1:0] superblock;
     fill_data = '0;
     for (int unsigned word = 0; word < 4; word++) begin
       entry = {fill_slot_q, fill_beats_q[6:0], 2'(word)};
-      superblock = entry >> SB_SHIFT;
       fill_data[word*64+:37] = blk_map_t'{
           state: '0,
           switch_page: '0,
           spare: MM_NO_SPARE,
-          pblock: pblock_t'(superblock)
+          pblock: pblock_t'($bits(pblock_t)'(entry >> SB_SHIFT))
       };
     end
     if (fill_directory_q) begin
