@@ -449,6 +449,15 @@ def run_mutant(folder, test, build):
     except OSError:
         ok, seconds, no_dfg = False, 0.0, False
     if not ok:
+        # The second verilation of a copy without DFG leaves the precompiled headers of the first
+        # in place, and the parallel compile can take one of them while it is being rewritten.
+        # A failed build is therefore tried once more before the row counts as not built.
+        try:
+            ok, binary, more, no_dfg = build_mutant(runner, bench, build_dir, build / bench)
+        except OSError:
+            ok, more = False, 0.0
+        seconds += more
+    if not ok:
         return "no build", seconds, no_dfg
     runner.RUN_FLAGS = [flag for flag in runner.RUN_FLAGS
                         if not flag.startswith("+verilator+error+limit+")] + [MUTANT_ERROR_LIMIT]
