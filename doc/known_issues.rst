@@ -201,33 +201,20 @@ Missed targets and unmeasured figures
    * - Item
      - Reason
    * - CI budget (150 CPU-minutes, 100 minutes on two cores)
-     - Missed. The final run of this landing, with eight jobs on eight cores,
-       took 231.7 CPU-minutes and 43.7 minutes (``make test`` 192.1,
-       ``make mutants`` 34.6, elab 4.1, lint 0.8), against 287 CPU-minutes in
-       the landing before. The bench builds fell from 5,817 to 2,941 CPU
-       seconds, because each top-level bench now compiles only the tests it
-       runs, Verilator runs with ``-j 1`` and the ``rebuild_seq`` bench builds
-       a small map. The tests rose from 7,883 to 8,581 CPU seconds with the
-       new register, reset, rebuild and power-cut tests, and 14 known failures
-       run until their checks or watchdogs stop them. On two cores the
-       landing before used 71% of its eight-job CPU time, which puts this one
-       near 165 CPU-minutes and 90 minutes of wall time. That is an estimate,
-       because no two-core run was made. The largest costs left are the
-       top-level tests, the clocked logic of ``tb_top`` (one function of about
-       180,000 lines, about 880 CPU seconds at ``-O1`` in the ``top`` build,
-       which Verilator does not split) and the verilation of each mutant
-       copy.
-   * - Coverage of a whole ``make test`` (``make coverage``)
-     - Not measured. ``make coverage`` was run on the 52 tests of ``xlt_mshr``
-       and ``gc`` and, in a build folder of its own, on four ``top_gc`` tests
-       (see "Coverage" in ``verification.rst``). Whether the whole run reaches
-       90% of the lines and branches is not known, and neither is which cover
-       points it leaves unhit.
-   * - CI cost of the coverage build
-     - Estimated, not measured as a whole run. The ratios measured on three
-       benches put the instrumented builds and tests about 70 CPU-minutes
-       above the same run without coverage, most of it in the top-level
-       tests, which run about 56% longer.
+     - Missed on CPU, met on wall time. The two-core run of this landing
+       (see "CI budget" in ``verification.rst``) took about 177 CPU-minutes
+       and 93 minutes of wall time with coverage and formal in it, against 404
+       CPU-minutes on eight cores at the start of the landing. ``make test``
+       took 8,937 CPU seconds of it, above its share of 6,000, with 2,917 in
+       the bench builds. The largest costs left are the cold builds of the
+       ``top`` bench (924 CPU seconds, most of it the clocked logic of
+       ``tb_top``) and of the unit benches, the rebuild of 360,000 to 580,000
+       cycles in each of about 20 power-cut and rebuild tests, the measured
+       targets, and the mutant copies that change a generated header. That
+       run failed ``top_gc/register_interrupts`` (listed after it) and
+       ``make coverage`` on ``mm_ckpt_writeback.sv`` (fixed after it), so
+       ``make elab``, ``coverage``, ``formal`` and ``mutants`` were run by hand
+       after it in the same clone and CPU set.
    * - Timing at 425 MHz (``make synth``)
      - ``make synth`` runs ``repair_design`` on the mapped netlist (no setup
        repair, wire-load models) before it times it. One full-size run was
