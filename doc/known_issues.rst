@@ -186,9 +186,6 @@ Not built
      - ``pslverr`` on unmapped offsets and on writes to read-only registers
        is checked at every word offset in ``csr/csr_regs`` only. The APB
        driver of the top-level bench fails on any ``pslverr``.
-   * - Coverage and formal CI targets, and the SymbiYosys proofs of the mshr
-       waiter lists and of the compare-and-swap arbitration
-     - CI adds them once every unit runs at the top level.
 
 
 Missed targets and unmeasured figures
