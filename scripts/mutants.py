@@ -449,6 +449,15 @@ def run_mutant(folder, test, build):
     except OSError:
         ok, seconds, no_dfg = False, 0.0, False
     if not ok:
+        # gcc refused a precompiled header in some builds without DFG (M12), so a failed build is
+        # made once more from a clean folder exactly as make test builds the bench.
+        shutil.rmtree(build_dir / bench, ignore_errors=True)
+        try:
+            ok, binary, _, more, _ = runner.build(bench, build_dir)
+        except OSError:
+            ok, more = False, 0.0
+        seconds += more
+    if not ok:
         # The second verilation of a copy without DFG leaves the precompiled headers of the first
         # in place, and the parallel compile can take one of them while it is being rewritten.
         # A failed build is therefore tried once more before the row counts as not built.
