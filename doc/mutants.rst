@@ -433,8 +433,14 @@ cache. These rows are marked ``without DFG`` in the output. In the present
 table they are M12, M16, M24, M26, M28, M40, M45 and M58, and only gtd_blk has
 two of them.
 
-The mutant run of ``fail/keep_format`` sets ``+watchdog=100000`` in place of
-the bench default of 3,000,000 cycles. The test passes in under 13,000 cycles.
+With the coverage counters of ``make test``, gcc refused the fast precompiled
+header of the M12 copy built this way, in every run, so the row counted as not
+built. A copy whose build fails is now built once more from a clean folder
+exactly as ``make test`` builds its bench, and M12 is killed from that build.
+A fault that really does not build fails both builds.
+
+The CI line and the mutant run of ``fail/keep_format`` set ``+watchdog=100000``
+in place of the bench default of 3,000,000 cycles. The test passes in under 13,000 cycles.
 M52 and M53 hang in it and are killed by the watchdog at cycle 100,001.
 
 Build cost
