@@ -18,7 +18,9 @@ The rebuild runs every step, and the power-cut and rebuild tests of
 ``verification.rst``). ``power_cut_random``, ``power_cut_r2_2_image_superblocks``,
 ``power_cut_dr13_map_writeback_gc``, ``power_cut_dr21_remap_on_spare``,
 ``rebuild_after_flush``, ``rebuild_clean_stop`` and
-``power_cut_during_rebuild`` failed in the landing before and pass now.
+``power_cut_during_rebuild`` failed in the landing before and pass now, and so
+does the new ``rebuild_image_loss``, which failed on its own branch before
+the stamp changes.
 
 Three faults of the bench caused most of the earlier failures. The flash model did
 not take a superblock open at the cut as summary-lost, although the load marks
@@ -62,12 +64,6 @@ They are listed with what was found. The same holds for
        its program fail. It still fails with the stamp changes, in which every
        lookup from the end of the replay reads the rebuilt block table, so the
        read that reaches the old block was not found.
-   * - ``rebuild_image_loss``
-     - On its own branch, before the stamp changes, the rebuild ends with bit
-       3 set, the read-back of the whole drive passes with two lost map pages,
-       and the audit then finds the directory of map pages 0 to 5 naming an
-       older copy than the newest one written, as ``rebuild_clean_stop`` did
-       then. Its result with the stamp changes is that of the final run.
    * - ``power_cut_dr14_checkpoint_overwrite``
      - Passed before the stamp changes were merged. The cut at cycle 214,427
        stops the erase of data victim 2 on all four dies, and die 2 is left
