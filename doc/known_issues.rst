@@ -208,6 +208,13 @@ Missed targets and unmeasured figures
        ``make coverage`` on ``mm_ckpt_writeback.sv`` (fixed after it), so
        ``make elab``, ``coverage``, ``formal`` and ``mutants`` were run by hand
        after it in the same clone and CPU set.
+   * - Cover points never hit
+     - ``make coverage`` of the final run of this landing reports three of the
+       92 cover points never hit: ``mm_top_cover.c_dram_error`` (the DRAM model
+       of the top-level bench never answers with an error),
+       ``mm_top_cover.c_journal_full`` (no top-level test fills the journal)
+       and ``mm_top_cover.c_take_waiting``. Lines and branches stay at 98.8%
+       and 97.7%.
    * - Timing at 425 MHz (``make synth``)
      - ``make synth`` runs ``repair_design`` on the mapped netlist (no setup
        repair, wire-load models) before it times it. One full-size run was
