@@ -2860,107 +2860,8 @@ writes the sources with the count of every point.
 Measured figures
 ----------------
 
-No whole ``make test`` has been run with coverage. We ran the 52 tests of
-``xlt_mshr`` and ``gc`` with ``run_tests.py --bench xlt_mshr --bench gc`` and
-then ``make coverage``. We also ran four ``top_gc`` tests
-(``checkpoint_flush_storm``, ``gc_erase_fail``,
-``gc_host_overwrite_during_copy`` and ``journal_register_clamps``) in a build
-folder of their own and merged them with ``scripts/coverage.py --build
-<folder>``. Every test passed. The figures are lines and branches hit, in
-percent.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 18 18 18 18
-
-   * - Unit
-     - ``xlt_mshr`` and ``gc``, lines
-     - branches
-     - four ``top_gc`` tests, lines
-     - branches
-   * - mm_cmd
-     - not built
-     -
-     - 97.2
-     - 96.5
-   * - mm_xlt
-     - 98.9
-     - 97.7
-     - 96.6
-     - 96.2
-   * - mm_mshr
-     - 99.5
-     - 99.5
-     - 88.4
-     - 88.8
-   * - mm_gtd
-     - not built
-     -
-     - 93.3
-     - 93.5
-   * - mm_alloc
-     - not built
-     -
-     - 93.4
-     - 91.2
-   * - mm_blk
-     - not built
-     -
-     - 85.8
-     - 80.1
-   * - mm_gc
-     - 98.8
-     - 96.9
-     - 81.9
-     - 75.2
-   * - mm_sched
-     - not built
-     -
-     - 98.6
-     - 98.0
-   * - mm_fail
-     - not built
-     -
-     - 89.0
-     - 86.7
-   * - mm_ckpt
-     - not built
-     -
-     - 85.7
-     - 77.3
-   * - mm_rebuild
-     - not built
-     -
-     - 44.3
-     - 36.8
-   * - mm_csr
-     - not built
-     -
-     - 90.7
-     - 85.3
-   * - common blocks
-     - 100.0
-     - 100.0
-     - 100.0
-     - 99.0
-   * - mm_top
-     - not built
-     -
-     - 100.0
-     - 100.0
-   * - Overall
-     - 99.0 (1,653 of 1,669)
-     - 97.9 (855 of 873)
-     - 80.7 (6,881 of 8,527)
-     - 75.5 (3,230 of 4,278)
-
-The first run passes the gate over the RTL it builds. The four ``top_gc``
-tests alone fail it, as expected for so few tests, and mm_rebuild is low
-because none of them runs a rebuild. Of the cover properties, the unit benches
-left ``mm_gc_cover.c_checkpoint_release`` and ``mm_mshr_cover.c_page_lost``
-unhit, because neither bench models a checkpoint release or a lost map page.
-The four ``top_gc`` tests left 53 of their 92 cover points unhit, mostly the
-fault, error-status and rebuild points, which these four tests do not aim at.
+The figures of the final run of this landing are in `Results of the final
+run`_. Its ``make coverage`` took 4 CPU seconds.
 
 Cover points
 ------------
@@ -3018,10 +2919,10 @@ Cost
 Line and branch counters make a top-level test run about 1.5 times as long,
 because a top-level test spends its time in the RTL, where every block and arm
 then increments a counter. Every unit below ``mm_top`` is built by a unit bench,
-so the top-level benches count lines and branches in ``rtl/mm_top.sv`` only
-(``dv/top/coverage_top.vlt``) and keep every cover property. The figure of
-each unit comes from its unit benches, and ``mm_top.sv`` is the one RTL file
-that no unit bench builds.
+so the top-level benches count lines and branches only in ``rtl/mm_top.sv``
+and ``rtl/mm_ckpt_writeback.sv`` (``dv/top/coverage_top.vlt``) and keep every
+cover property. The figure of each other file comes from its unit benches.
+These two files are the ones that no unit bench instantiates.
 
 We measured the cost with ``run_tests.py`` on the shared machine at a load of
 10 to 21, with cold builds. The figures are CPU seconds.
@@ -4208,24 +4109,24 @@ from the bench binaries with their seeds, failed as listed before, and their
 counter, interrupt output and clear checks passed. The other existing tests of
 ``top`` and ``top_gc`` were not run on the changed bench.
 
-Results of the current landing
-==============================
+Results of the final run
+========================
 
-The final run of this landing took ``.ci/run`` on a fresh clone of the landed
-RTL with an empty ``HOME``, eight jobs on an eight-core machine, and passed in
-43.7 minutes and 231.7 CPU-minutes. Lint was clean (48.5 CPU seconds).
-``make test`` passed 389 tests and gave 15 known failures in 34.7 minutes and
-11,524 CPU seconds (2,941 in the bench builds and 8,581 in the tests). Elab was
-clean (248 CPU seconds). ``make mutants`` ran the whole table of 57 rows in
-2,078 CPU seconds: 54 killed, 2 proved (M18 and M31), 1 waived (M58), none
-survived. That run was made before ``top_gc/gc_map_superblock_load_race`` got
-its ``+program_extra=1000``, so it counts that test among the known failures.
-With the new setting the test met its race and passed in a run of its own on
-the same RTL. The figures below come from that ``make test`` run.
+The figures below come from ``make test``, ``make coverage``, ``make formal``
+and ``make mutants`` of the final ``.ci/run`` of this landing, on six cores of
+the shared machine and the RTL of this landing.
+
+- ``make test``: 401 tests passed and 6 known failures
+  (``dv/known_failures.txt``), no other failure.
+- ``make coverage``: 98.8% (8,551 of 8,653) of the lines and 97.7% (4,252 of 4,352) of the branches
+  of the RTL, against at least 90% each. Three of the 92 cover points were never hit (``mm_top_cover.c_dram_error``, ``c_journal_full`` and ``c_take_waiting``), which ``known_issues.rst`` lists.
+- ``make formal``: the three proofs of `Formal proofs`_ passed at their stated
+  depths.
+- ``make mutants``: @MUT@.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 18 22 20
+   :widths: 40 24 16 20
 
    * - Figure
      - Measured
@@ -4236,152 +4137,35 @@ the same RTL. The figures below come from that ``make test`` run.
      - at least 0.85
      - ``top/translation_throughput``
    * - Translation throughput, one bad block in each data superblock
-     - 0.9012 per cycle (100,000 results in 110,959 cycles, 3,814 read from spares)
+     - 0.9012 per cycle (3,814 reads from spares)
      - at least 0.85
      - ``top/translation_throughput_badblocks``
    * - Translation throughput, 2,048 of 65,536 blocks listed bad in a DRAM table
-     - 0.9008 per cycle (100,000 results in 111,010 cycles, 3,889 read from spares)
+     - 0.9008 per cycle (3,889 reads from spares)
      - at least 0.85
      - ``top/translation_throughput_badblocks_2pct``
-   * - Write-back on request under reads, 900 pages
-     - 16,641 cycles, 0.3520 translations per cycle against 0.4147 for the
-       same reads alone
-     - none stated
-     - ``top/writeback_pass_reads``
    * - Median hit latency, no misses and half misses
-     - 102 and 90 cycles (0.882 times)
+     - 102 and 95 cycles (0.931 times)
      - at most 1.2 times
      - ``top/hit_latency``
    * - Peak misses in flight
-     - 240
+     - 241
      - at least 200
      - ``top/hit_latency``
    * - Write amplification, RTL against the greedy model, 12,096 host slots
-     - 1.2006 against 1.1884 (ratio 1.0103)
+     - 1.1936 against 1.1802 (ratio 1.0113)
      - within 3%
      - ``top_gc/gc_write_amplification``
-   * - Write amplification, RTL against the greedy model, 24,192 host slots
-     - 1.2112 against 1.2031 (ratio 1.0068)
-     - within 3%
-     - ``top_gc/gc_write_amplification_full``, run under the name
-       ``gc_write_amplification`` before the window was split
    * - Erase-count spread, RTL and model peaks
-     - 3 and 2
+     - 2 and 2
      - threshold 2 plus a margin of 2
      - ``top_gc/wear_leveling``
-   * - Release of a lone slot on an idle drive and among cold writes, cycles
-       from the write
-     - 3,171 and 10,367
-     - 16,384
-     - ``top/oldest_slot_pad``
-
-Mutant table
-------------
-
-The history of ``dv/mutants.tsv`` was read row by row against the RTL, and
-the rows that moved, were rewritten or left the table are listed in
-``mutants.rst`` under "Moved and rewritten rows". Every row reads as its
-``old`` text on its line. M53 had left its first line as a survivor before the
-table was committed, and that fault is back as M58. M18 and M31 are proved
-equivalent by a tool and are no longer waived, and M58 is the one waived row.
-
-The rows below were run with ``scripts/mutants.py run`` on this branch. The
-CPU seconds are user and system time of the whole command, baselines and
-builds included.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 30 22 30
-
-   * - Rows
-     - Test or proof
-     - Result
-     - CPU seconds
-   * - M18 (``--id M18 -j 1``)
-     - ``yosys:dv/equiv/m18.tcl``
-     - proved
-     - 35
-   * - M31 (``--id M31 -j 1``)
-     - ``sby:dv/equiv/m31.sby``
-     - proved
-     - 12
-   * - M48 (``--id M48 -j 1``)
-     - ``rebuild/root_gap``
-     - killed
-     - 26
-   * - M58 (``--id M58 -j 1``)
-     - ``fail/keep_format``
-     - survived, waived
-     - 525, the first build of the ``fail`` bench included
-   * - gc and sched (``--units gc,sched -j 2``)
-     - the ten rows of the two units
-     - 8 killed, 2 proved
-     - 467
-   * - All 57 rows (the units of ``MUTANT_UNITS``, ``-j 2``)
-     - the whole table
-     - 54 killed, 2 proved, 1 waived, 0 survived, 0 other
-     - 4,361, the first builds of eleven benches included
-
-The whole-table run is the command of ``make mutants JOBS=2``, called
-directly. It took 40 minutes of wall time on the shared machine. ``make
-test``, ``make lint`` and ``make elab`` were not run on this branch, which
-changes no RTL and no bench.
-
-A negative check of each proof was run as well. The fault of M33 on the M31
-proof ended ``not proved`` at its first task, and the fault of M13 on the M18
-proof ended ``not proved``. The M31 miter without its helper assertions passed
-the base case and failed the induction, and sby ended ``UNKNOWN`` with exit
-status 4, which the runner counts as not proved.
 
 Release proofs
---------------
+==============
 
 ``top_gc/gc_week`` (``make proof``) passed on the RTL of an earlier landing,
-after the GC merge and before the map-victim fix. It was not run on the RTL of
-this landing. Each simulated day is
-one overwrite of the logical capacity of the ``top_gc`` geometry.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 18 18 12 12 30
-
-   * - Day
-     - Cycle
-     - Pages written
-     - Erases
-     - Spread
-     - Write amplification, RTL and model
-   * - 1
-     - 2,145,129
-     - 55,933
-     - 491
-     - 3
-     - 2.7388 and 2.8331
-   * - 3
-     - 5,903,946
-     - 113,810
-     - 1,597
-     - 5
-     - 3.7801 and 3.9825
-   * - 5
-     - 9,664,988
-     - 171,931
-     - 2,706
-     - 6
-     - 4.1179 and 4.3608
-   * - 7
-     - 13,395,424
-     - 229,647
-     - 3,807
-     - 6
-     - 4.2842 and 4.5541
-
-Release proofs
---------------
-
-``top_gc/gc_week`` (``make proof``) passed on the RTL of an earlier landing,
-after the GC merge and before the map-victim fix. It was not run on the RTL of
-this landing. Each simulated day is
+after the GC merge and before the map-victim fix. Each simulated day is
 one overwrite of the logical capacity of the ``top_gc`` geometry.
 
 .. list-table::
@@ -4431,26 +4215,12 @@ watermark or below. All 27,417 LPNs were read back and every superblock was
 erased at least three times.
 
 ``top/mixed_200k`` passed on the first-release RTL in 12,778,166 cycles with
-281,738 commands and was not repeated. ``top_large_map/mixed_evictions`` ran
-only shortened to 10,000 commands on the RTL before the GC merge, where it
-passed with 5,089 map pages touched against 1,024 map-cache slots, 36,617 map
-misses, 22,812 write-backs and 2,170 whole-page map loads.
 281,738 commands and was not repeated. ``top_large_map/mixed_evictions``
-(``make proof``) passed on the RTL of this landing in 26,256,122 cycles (2,408
-CPU seconds). Its 200,000 mixed commands touched 6,950 map pages against 1,024
+passed on the RTL of an earlier landing in 26,256,122 cycles (2,408 CPU
+seconds). Its 200,000 mixed commands touched 6,950 map pages against 1,024
 map-cache slots, with 544,812 map misses, 226,284 write-backs and 166,293
-whole-page map loads, and the audit then read back all 1,639,865 LPNs.
-
-Final run
----------
-
-The final ``.ci/run`` took 45 minutes of wall time on the shared 8-core machine,
-with one long proof running beside it. ``make lint`` and ``make elab`` were
-clean on every build. ``make test`` passed 233 tests with none failed and no
-known failure, in 3,616 CPU seconds of builds and 3,277 of tests (1,068 s of
-wall time). ``make mutants`` ran the 40 rows of cmd, xlt, mshr, gtd, alloc,
-blk, sched, csr, gc and ckpt: 38 were killed, and M18 and M31 survived as
-waived (``38 passed, 0 failed``).
+whole-page map loads, and the audit then read back all 1,639,865 LPNs. None of
+the release proofs was run on the RTL of this landing.
 
 Waiter heads and erase-count buckets in SRAM
 ============================================
@@ -4477,542 +4247,96 @@ inserted on a miss against the replays of that miss. A new assertion
 (``miss_start_after_head_write``) checks that the walker never starts a miss
 while an insertion on it is still being written.
 
-Two faults were planted by hand in copies of the tree, to see whether the
-``xlt_mshr`` tests reach the forwarding of the heads. Without the forward from
-one insertion to a second insertion of the same miss right behind it, 19 of the
-31 tests failed, most on ``no_waiter_lost_or_duplicated``. An earlier version
-of the change also forwarded the head from the write stage to the walker.
-Removing that forward failed no test, because mm_xlt sends the fill
-acknowledge and the misses from one stage, so it was replaced by the assertion
-above. No fault was planted in mm_blk_wear.
+CI budget
+=========
 
-The tests below were run with ``scripts/run_tests.py -j 2``, and all passed.
-``top_gc/gc_write_amplification`` ran on the RTL before the head forward of the
-walker was replaced by an assertion (see above). The other rows ran on the
-final RTL, or on one that differs from it only in files outside their bench.
+``.ci/run`` runs ``make lint test elab coverage formal mutants`` on a fresh
+clone with a cold build cache, and the whole run must use at most 150
+CPU-minutes (9,000 CPU seconds) and at most 100 minutes of wall time on two
+cores. Each part prints its CPU seconds, ``.ci/run`` prints the total against
+the budget, and ``make test`` prints its own total against its share of 6,000
+CPU seconds. The other parts have no share of their own.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Command
-     - Result
-   * - ``--bench xlt_mshr --bench xlt_mshr_ref``
-     - 65 passed, 0 failed
-   * - ``--bench gtd_blk --bench gc``
-     - 42 passed, 0 failed
-   * - ``--bench fail``
-     - 10 passed, 0 failed
-   * - ``--name top/smoke --name top/hit_latency``
-     - 2 passed, 0 failed
-   * - ``--name top_gc/gc_write_amplification``
-     - 1 passed, 0 failed
-
-The ``gc`` bench contains neither changed unit and was run for completeness.
-``make lint`` and ``make elab`` were clean on every build. The rest of ``make
-test``, the ``fail`` bench included, and ``make mutants`` were not run on this
-RTL.
-
+We measured the budget once, with ``.ci/run`` on a fresh clone of
+the main branch after the first merges of this landing (the CI cuts, coverage, the first formal proofs, the register fixes and the GC-after-rebuild fixes), pinned to two cores (``taskset -c 0,1``) in a CPU set that
+no other process shared, with an empty ``HOME``. The other six cores of the
+machine ran other work at the same time.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Figure
-     - Before
-     - After
-     - Test
-   * - Median hit latency, no misses and half misses
-     - 102 and 93 cycles (0.912 times)
-     - 101 and 94 cycles (0.931 times)
-     - ``top/hit_latency``
-   * - Peak misses in flight
-     - 241
-     - 242
-     - ``top/hit_latency``
-   * - Write amplification, RTL against the greedy model
-     - 1.2124 against 1.2031
-     - 1.2122 against 1.2031 (0.76% above)
-     - ``top_gc/gc_write_amplification``
-
-All three stay within their targets (at most 1.2 times, at least 200, within
-3%).
-The "before" figures are those of the current landing above.
-
-The synthesis figures of mm_mshr and of mm_blk at four planes, before and after,
-are in ``known_issues.rst`` under "Timing of single units". They were measured
-with ``make synth_blocks`` at the sizes of ``syn/orfs/timing_blocks.txt``
-(``PNR_ONLY=mm_mshr`` and ``PNR_ONLY=mm_blk``), each on an export of the RTL
-before and after the change, given a block list that held those two lines.
-
-Results of the journal producers
-================================
-
-These runs were made on the branch that connects the journal producers, with
-``scripts/run_tests.py`` at two jobs or fewer on a shared machine, so the CPU
-seconds below carry the noise of that load.
-
-- ``cmd`` (5 tests), ``ckpt`` (9), ``xlt_mshr`` (31), ``xlt_mshr_ref`` (34)
-  and ``alloc`` (37) pass. ``gtd_blk`` passes 25 of 26. ``gtd_blk/gc_small``
-  fails at cycle 33,695 because a cold victim has erase count 1 while the
-  lowest is 0, and it fails in the same way on the RTL before this branch.
-- ``top_gc/power_cut_flush`` passes. Its flush took 10,416 cycles among the
-  traffic, 743 trim pages were checked before it, and its root listed 6
-  superblocks in 2 parts.
-- ``top_gc/power_cut_journal`` finds all 1,311 trim pages and every open and
-  close record, and fails only on the erase records of reused superblocks,
-  which mm_gc does not write on this branch.
-- The mutant row M45 is killed by ``cmd/cmd_random_1``.
-
-On the branch with the journal producers connected, flushes waited for a
-checkpoint. The CI tests that flush were run there and on the RTL before it, on
-the same machine within the same hour. In this landing ``mm_top`` completes a
-flush without a checkpoint again.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Test
-     - CPU s before
-     - CPU s after
-     - Result after
-   * - ``top/smoke``
-     - 5.2
-     - 5.6
-     - passed
-   * - ``top/mixed_random``
-     - 156.2
-     - 139.2
-     - passed
-   * - ``top/cache_churn``
-     - 203.0
-     - 167.3
-     - passed
-   * - ``top/fresh_drive_misses``
-     - 204.6
-     - 210.6
-     - passed
-   * - ``top/reset_midtraffic``
-     - 55.9
-     - 65.7
-     - passed
-   * - ``top_gc/gc_flush_critical``
-     - 17.8
-     - 19.4
-     - passed
-   * - ``top/coalescing``
-     - 138.7
-     - 151.0
-     - passed
-   * - ``top/trim_loading_page``
-     - 148.8
-     - 153.6
-     - passed
-   * - ``top/writeback_redirty``
-     - 138.7
-     - 150.5
-     - passed
-   * - ``top/map_read_uncorrectable``
-     - 175.7
-     - 201.5
-     - passed
-
-No test grew by more than a quarter. The largest growth was 17% for
-``top/reset_midtraffic``.
-
-All other CI tests of ``top`` and ``top_gc`` were run once on this branch.
-``top_gc/gc_map_superblock_load_race`` and ``top_gc/erase_fence_parked_miss``
-fail on their cover point (see ``known_issues.rst``). ``top_gc/wear_leveling``
-failed with checkpoints on closes and passes with ``CKPT_CLOSES`` = 0, which
-it now sets. ``top_gc/gc_erase_fail`` and ``top/program_fail_map``, listed as
-known failures, passed once. The other program-fail tests and
-``top_gc/gc_read_uncorrectable`` fail as listed, and
-``top/program_fail_map_no_spare`` reached the wall-clock limit of 600 s. The
-other tests pass. ``make lint`` and ``make elab`` are clean on every build. Of the figures in ``README.md``, the
-write amplification of ``top_gc/gc_write_amplification`` moved from 1.2124 to
-1.2271 against the model's 1.2031 (ratio 1.0200, within the 3%), the hit
-latencies of ``top/hit_latency`` were 103 and 93 cycles (ratio 0.903) with a
-peak of 241 misses in flight, and ``top/translation_throughput_badblocks``
-measured 0.9001 per cycle.
-with ``make synth_blocks PNR_ONLY=mm_mshr`` and ``make synth_blocks
-PNR_ONLY=mm_blk`` on exports of the RTL before and after the change. The
-"before" runs and the mm_blk "after" run took the two lines of
-``syn/orfs/timing_blocks.txt`` from a separate block list given as
-``SYNTH_BLOCKS``, because mm_mshr was not yet in that file.
-
-CI run time
-===========
-
-CI runs ``make lint test elab mutants`` from a fresh clone, and the whole run
-must stay under 150 CPU-minutes and under 100 minutes of wall time on two cores.
-Almost all of that time is spent in Verilator builds and in the top-level tests.
-``.ci/run`` prints the wall and CPU time of each of the four targets, and the
-CPU time of the whole script at the end.
-
-Estimate for the test groups
-----------------------------
-
-The changes of this landing have not been measured as a whole CI run. We
-measured the jobs they touch with ``run_tests.py`` on the shared machine, at a
-load of 10 to 19 and with an empty cache for each build, and wrote the figures
-into ``dv/costs.txt``. The estimate below takes the builds from that table and
-the tests and mutant rows from the last whole run, less what was measured as
-saved. In that run eight jobs on eight cores took about 287 CPU-minutes.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 16 16 38
-
-   * - Part, CPU s
-     - Last run
-     - Estimate
-     - Source of the estimate
-   * - ``make lint``
-     - 59
-     - 59
-     - unchanged
-   * - Builds of ``make test``
-     - 5,817
-     - 4,216
-     - ``dv/costs.txt``, measured again for ``top`` (1,091), ``top_gc``
-       (439), ``top_default`` (165), ``gtd_blk`` and six unit benches. The
-       figures of ``top_mid``, ``top_small`` and ``top_wide`` (414, 250 and
-       198) are older than the test groups and were not measured again.
-   * - Tests of ``make test``
-     - 7,883
-     - about 7,420
-     - last run, less the four ``gtd_blk`` tests moved to ``suite=long``
-       (464)
-   * - ``make elab``
-     - 231
-     - 231
-     - unchanged
-   * - ``make mutants``
-     - 3,242
-     - about 3,000
-     - last run, less about 240 for ``M10``
-   * - Total
-     - 17,232 (287 minutes)
-     - about 14,900 (250 minutes)
-     -
-
-This is still far above the budget of 150 CPU-minutes, and on two cores it
-would take about 125 minutes of wall time, above the limit of 100. The
-``top_default`` build fell from 615 to 165 CPU seconds, measured side by side.
-We did not measure ``top`` before the change. Its test coroutine lost
-3,200,000 lines, and of its 1,091 CPU seconds after the change about 880 went
-to the clocked logic of ``tb_top`` at ``-O1`` (see `Where the time goes`_).
-Verilating with ``--output-split-cfuncs 10000`` left that function whole
-(179,843 lines). At ``-Og`` the file compiled in 482 CPU seconds, on a copy of
-the same C++, but the effect on the test run time was not measured. The
-``top_gc`` coroutine had 665,121 lines before the change and 628,234 after,
-since that bench runs nearly every test of the included files.
-
-Two-core run
-------------
-
-We ran ``.ci/run`` exactly as CI does, on a fresh clone of commit ``df976dc``
-(this branch merged with main) with an empty ``HOME``, pinned to two cores
-with ``taskset -c 0,1``. No other job ran on those two cores, but the other six
-cores of the machine carried a load of 15 to 30 throughout. The figures below
-are the lines that ``.ci/run`` printed (``make`` targets) and its closing
-``times`` line.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 30 20 20 30
 
    * - Part
-     - Wall, s
-     - CPU, s
-     - CPU, minutes
+     - CPU seconds
+     - Wall seconds
+     - Result
    * - ``make lint``
-     - 58
-     - 59
-     - 1.0
-   * - ``make test`` (23 builds, 346 tests)
-     - 4,731
-     - 9,420
-     - 157.0
+     - 49
+     - 48
+     - clean
+   * - ``make test``
+     - 8,937 (2,917 in builds, 6,019 in tests)
+     - 4,477
+     - 395 passed, 8 known failures, 1 failed (``top_gc/register_interrupts``,
+       listed after this run)
    * - ``make elab``
-     - 267
-     - 284
-     - 4.7
-   * - ``make mutants`` (48 rows)
-     - 1,224
-     - 2,436
-     - 40.6
-   * - Whole script
-     - 6,284
-     - 12,202
-     - 203.4
+     - 273
+     - 254
+     - clean
+   * - ``make coverage``
+     - not timed, a few seconds
+     - a few seconds
+     - 98.8% of the lines and 97.7% of the branches, failed because
+       ``mm_ckpt_writeback.sv`` had no point (counted at the top level since)
+   * - ``make formal``
+     - 227
+     - 226
+     - the two proofs of that commit passed
+   * - ``make mutants``
+     - 1,154
+     - 586
+     - 52 killed, 2 proved, 1 waived, M49 with a stale line number (corrected
+       since) and M12 not built (gcc refused a precompiled header, now built again as
+       ``make test`` builds it)
+   * - Whole run
+     - about 10,650
+     - about 5,600
+     - failed on one test, coverage and two mutant rows, each fixed or listed after it
 
-All 346 tests of ``make test`` passed, with no known failure among them. Its
-builds took 3,743 CPU seconds and its tests 5,674. The mutant run killed 46
-of its 48 rows, and the two that survived are the waived ones. The whole run took 203.4 CPU-minutes and
-104.7 minutes of wall time, so it missed both the budget of 150 CPU-minutes
-and the limit of 100 minutes.
+The run stopped after ``make test``, because one test failed that was not yet
+listed, so ``make elab``, ``coverage``, ``formal`` and ``mutants`` were run
+after it by hand, each as ``.ci/run`` calls it, in the same clone and CPU set.
+The whole run took about 10,650 CPU seconds (177 CPU-minutes) and 5,600
+seconds (93 minutes) of wall time. It meets the wall-time limit and misses the
+CPU budget by about a fifth, which ``known_issues.rst`` lists. The commits
+merged after it change the tests of the rebuild and add the third formal
+proof, and were measured only by the final run on six cores (see
+`Results of the final run`_).
 
-In the mutant run, rows ``M10`` and ``M24`` cost most. The fault of ``M10``
-made ``gtd_blk/random_small_1`` spend 249 CPU seconds before its checks failed
-at 6 us of simulated time, and the fault of ``M24`` changed enough generated
-code that its build took 193 CPU seconds. The ``gtd_blk`` rows built in 34 to
-41 CPU seconds otherwise. The eight-job run, before the change of output
-groups, took 2,914 CPU seconds for 44 rows.
+The cost came down from about 404 CPU-minutes on eight cores in these steps:
 
-The jobs did not run cheaper on two cores of their own than in the eight-job
-run of this landing. The six top-level builds took 2,322 CPU seconds against 2,200,
-``top/hit_latency`` 228 against 225 and ``top_gc/gc_write_amplification`` 522
-against 433. The earlier estimate of 150 CPU-minutes, which assumed a third
-less CPU time per job on two cores, was therefore wrong. The targets measured
-in the run were met: ``top/hit_latency`` gave a median of 95 cycles with
-misses against 102 without (ratio 0.931) with 242 misses in flight, and
-``top_gc/gc_write_amplification`` gave 1.1954 against the model's 1.1884
-(ratio 1.0059).
-
-Where the time goes
--------------------
-
-- The ``top`` build took 971 CPU seconds, three times ``top_gc``. Most of it is
-  one generated file, ``Vtb_top_tb_top__4.cpp``, which holds a single function
-  of 165,036 lines. It is the clocked logic of ``tb_top`` together with the
-  ``always`` block of the flash model, where ``dram_read`` and ``garbage_line``
-  are inlined at every call. gcc compiled that file in 31 CPU seconds at
-  ``-O0``, and at ``-O1`` it had not finished after 5 CPU-minutes on a loaded
-  core, when we stopped it. The function grows with the geometry, and it has
-  61,074 lines in ``top_small`` and ``top_gc``. For ``top_small``, on the
-  shared cores, ``-O1`` took 82 CPU seconds against 15 at ``-O0``, and gcc's
-  ``-ftime-report`` gave 21% to "tree SSA incremental" and 11% to "alias stmt
-  walking".
-- The five ``gtd_blk`` tests on the default geometry took 507 CPU seconds at
-  ``-O0`` (``format_bad_blocks_default`` alone 172).
-- ``journal_monitor`` takes 188 CPU seconds to build for a test of under a
-  second. Almost all of it is 73 MB of cold ``initial`` code, because the
-  journal monitor functions are inlined at every call of the stream tasks.
-  Verilator refuses ``no_inline_task`` on those tasks (``IMPURE``, they write
-  module and package variables), and ``OPT_FAST=-O0`` leaves the build at 172
-  CPU seconds against 183, because that code is compiled as slow code anyway.
-- Setting ``OPT_FAST=-O0`` on the small unit benches saved little. ``cmd``
-  built in 40.5 CPU seconds against 45.4, ``csr`` in 41.3 against 45.0 and
-  ``rebuild_seq`` in 60.3 against 68.8, measured side by side on the shared
-  cores. We left them at ``-Os``.
-
-Builds
-------
-
-``scripts/run_tests.py`` verilates a bench and compiles it in two steps, so
-that it can choose the flags of each generated file. The test program of a
-bench (the ``initial`` block that runs the tests, with every task inlined)
-becomes one C++ coroutine of up to 630,000 lines. gcc takes minutes to
-optimise it, and it runs only between clock edges. A fast file that is at least
-nine tenths coroutine and holds at least 20,000 lines of coroutines is
-therefore compiled with the flags and the precompiled header of the slow files
-(no optimisation). Every other fast file keeps the ``OPT_FAST`` of the bench,
-given by ``-MAKEFLAGS`` in its ``bench.f``. That option is read by
-``run_tests.py`` from the bench file itself, so it must not sit in a nested
-``-f`` file.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 36 14 50
-
-   * - Benches
-     - ``OPT_FAST``
-     - Reason
-   * - ``top``, ``top_gc``, ``top_mid``, ``top_small``, ``top_large_map``,
-       ``xlt_mshr_ref``
-     - ``-O1``
-     - builds much faster than ``-Os`` and simulates faster too
-   * - ``top_default``, ``top_wide``, ``gtd_blk``, ``fail``
-     - ``-O0``
-     - the build costs more than the slower tests lose
-   * - the other unit benches
-     - ``-Os`` (default)
-     - small builds
-
-We measured the choice on the ``top_small`` geometry, with the generated
-makefile run by hand on two jobs. The figures are CPU seconds (user plus
-system) on the shared machine at a load of 8 to 20. The compile column leaves
-out the verilation, which took 15 CPU seconds.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 15 15 15 15
-
-   * - ``top_small`` build
-     - Compile
-     - Test program file
-     - ``smoke``
-     - ``mixed_random``
-   * - ``-O0``
-     - 80
-     - in the compile
-     - 8.2
-     - 89.3
-   * - ``-O1``
-     - 291
-     - 149
-     - 1.9
-     - 19.4
-   * - ``-O1``, test program unoptimised
-     - about 160 (from the file times)
-     - 18
-     - 1.4
-     - 15.0
-
-Before the change, ``dv/costs.txt`` gave 572 CPU seconds for the ``-Os`` build
-with its verilation, and 4.0 and 32.4 for the two tests. To compare simulation
-speed on equal terms, ``mixed_random`` was run side by side on two builds with
-the test program unoptimised. It took 13.5 CPU seconds with the rest at
-``-O1`` and 18.3 with the rest at ``-Os``. The flags do not change the cycles
-that a test runs, so the measured targets are the same on every build.
-
-Through ``run_tests.py``, ``xlt_mshr_ref`` built in 115 CPU seconds against 652
-before, ``xlt_mshr`` in 58 against 113 and ``cmd`` in 29 against 110, and the
-tests of the three benches took 201 CPU seconds against 250 before.
-
-Test groups of tb_top
----------------------
-
-Verilator inlines every task at each of its calls, so the ``case`` of
-``tb_top`` that dispatches the tests became one coroutine holding every test
-program, and every top-level bench compiled all of them. On the ``top``
-geometry it had 3,243,767 lines (293 MB of C++ for the whole bench), although
-``top_default`` runs one test. The dispatch is now split into groups, and each
-bench file defines only the groups of the tests its ``tests.txt`` runs.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 40 30
-
-   * - Define
-     - Tests
-     - Set by
-   * - none
-     - ``smoke``, ``mixed_random``, ``mixed_small``, ``mixed_evictions``,
-       ``fill_drive``, ``range_default_geometry``
-     - every top-level bench
-   * - ``TB_TOP_HOST_TESTS``
-     - the other tests of ``top/tests.txt``
-     - ``top``
-   * - ``TB_TOP_GC_TESTS``
-     - the other tests of ``top_gc/tests.txt``
-     - ``top_gc``
-   * - ``TB_TOP_TEST_FILES``
-     - the included ``tb_top_*_tests.svh`` files, and ``image_checkpoints``,
-       which both benches run
-     - ``top``, ``top_gc``
-
-A test must sit in a group that its bench defines. Otherwise it ends on the
-unknown-test failure, so a test placed in the wrong group cannot pass
-unnoticed. The included test files call each other's tasks, so they are
-compiled as one set.
-
-After the change the test coroutine has 42,729 lines in ``top`` (35 MB of C++
-for the bench) and 628,234 lines in ``top_gc`` (73 MB). Verilating ``top``
-took 24 CPU seconds and 311 MB against 134 and 3.2 GB before. The small
-geometries compile only the first group. ``top_default`` built in 165 CPU
-seconds against 615 before, measured through ``run_tests.py`` side by side
-with an empty cache each, at a step where it still compiled every test
-written in ``tb_top.sv``.
-
-Test lengths
-------------
-
-CI tests were shortened where most of their cycles repeated what the test or
-other tests already cover. Every check stays in place, the plusarg that sets
-the length defaults to the old length, and the old length is kept in
-``suite=long``:
-
-- ``top/mixed_random`` runs 2,000 commands (``+commands=2000``) instead of
-  4,000. ``top/mixed_200k`` (``make proof``) runs the long version.
-- ``top_gc/gc_overwrite`` stops once every superblock has been erased once
-  (``+erase_rounds=1``). The run to two erases is kept as
-  ``top_gc/gc_overwrite_twice``.
-- ``top/cache_churn`` runs 2,000 commands instead of 3,000. The shortened
-  run still made 426 map loads and left 868 map pages in flash, against 956
-  and 1,190 in the full run.
-- ``top/map_read_uncorrectable`` makes 200 eviction reads instead of 1,500.
-  ``CACHE_LIMIT`` leaves 16 slots, so 200 reads push the page out many times
-  over, and the test fails if the page is not loaded again.
-- ``top/reset_midtraffic`` runs 1,000 mixed commands after the reset instead
-  of 2,000. The reset in mid-traffic and the first command after it are
-  unchanged, and the traffic after it is ordinary mixed traffic, which
-  ``top/mixed_random`` also covers.
-- ``top/fresh_drive_misses`` spreads its traffic over 1,200 map pages instead
-  of 1,500, still more than the 1,024 slots of the map cache. The shortened
-  run made 205 map loads of written-back pages, against 316 in the full run.
-
-The full lengths are ``cache_churn_full``, ``map_read_uncorrectable_full``,
-``reset_midtraffic_full`` and ``fresh_drive_misses_full``.
-
-Four ``gtd_blk`` tests on the default geometry moved to ``suite=long``:
-``directed_default``, ``format_bad_blocks_default``, ``relocate_default`` and
-``slow_writes_default``. The same tests run in CI on the small and two-plane
-geometries, where each takes under 4 CPU seconds, while the default-geometry
-runs took 139, 195, 64 and 67 CPU seconds. ``random_default`` keeps the default
-geometry of the bench in CI.
-
-We measured each test before and after on this branch with ``run_tests.py``,
-at a machine load of 7 to 17, so the figures are above those of a quiet
-machine. An earlier run of the three shortened ``top`` tests gave 119.6, 106.0
-and 20.7 CPU seconds for the same cycle counts, so a figure can move by a third
-between runs. The "before" figure of ``reset_midtraffic`` comes from
-``reset_midtraffic_full``, run next to it on the same build.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 46 18 18 18
-
-   * - Test
-     - Before, CPU s
-     - After, CPU s
-     - Cycles after
-   * - ``top/cache_churn``
-     - 159.3
-     - 114.9
-     - 1,219,570
-   * - ``top/map_read_uncorrectable``
-     - 163.2
-     - 30.0
-     - 318,461
-   * - ``top/fresh_drive_misses``
-     - 161.3
-     - 114.1
-     - 1,238,800
-   * - ``top/reset_midtraffic``
-     - 62.9
-     - 39.7
-     - 356,727
-   * - ``top_gc/gc_write_amplification``
-     - 566 (``dv/costs.txt``)
-     - 470.1
-     - 6,623,531
-
-``top_gc/gc_write_amplification`` measures over a window of 12,096 host slots
-(``+window_slots=12096``) instead of 24,192. The fill and the warm-up before
-the window are unchanged, so the window still opens at host slot 44,352, about
-14,000 host slots after GC first runs, and the traffic up to its close is the
-same as in the full run. The shortened test gave 1.1954 against the model's
-1.1884 (ratio 1.0059), within the 3%. ``top_gc/gc_write_amplification_full``
-keeps the window of 24,192 host slots. Its "before" figure is the one that
-``dv/costs.txt`` held from the earlier two-core run, because the full window
-was not run again. The other target tests (``top/translation_throughput``, ``top/hit_latency`` and
-``top_gc/wear_leveling``) keep their length.
-
-``dv/costs.txt`` holds the "after" figures, and the ``_full`` lines take the
-"before" figures. With them, ``run_tests.py --plan -j 2`` estimates ``make
-test`` at 7,250 CPU seconds and about 3,625 seconds of wall time, against 7,548
-and 3,774 before. That is well above the 6,000 CPU seconds we aimed for.
-
-Of the other large tests, ``top_gc/erase_fence_parked_miss``,
-``top_gc/gc_critical_watermark_misses`` and
-``top_gc/gc_map_read_uncorrectable`` already stop their traffic once they have
-seen the event they test.
+- A top-level test ends 2,000 cycles after its first failed check, and every
+  known failure has a cycle watchdog near its passing length, so a failing test
+  costs only the cycles to its first error.
+- CI builds four top-level benches: ``top`` (4 channels, 2 ways, 4 planes,
+  1K slots), ``top_gc`` (4, 1, 1, 1K), ``top_wide`` (32, 8, 4, 64K) and
+  ``top_default`` (the default geometry). They hold both ends of every range
+  and the default. ``top_mid`` and ``top_small`` run in ``make proof``, and the
+  ``top_small`` runs of ``fill_drive`` and ``mixed_small`` moved into
+  ``top_gc``. The journal monitor self-test runs in ``make proof`` too.
+- Every CI test that was longer than its event needs was cut to that event,
+  prints its count as ``EVENT <name> <count> need <minimum>`` and fails below
+  the minimum. The full run of each cut test stays in ``make proof`` as
+  ``<name>_full`` (see the test tables and `Event counts of the host tests`_).
+- The top-level benches count lines and branches only in ``mm_top.sv`` and
+  ``mm_ckpt_writeback.sv``, which no unit bench builds (see `Coverage`_). That
+  keeps their runs at the speed of an uninstrumented build.
+- A mutant copy stops at its first error, recompiles only the output groups
+  that its fault changes, and builds without DFG when its fault changes a
+  generated header (see ``mutants.rst``).
 
 Event counts of the host tests
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+------------------------------
 
 Each shortened host test now prints the count of the event it exists for, as
 ``EVENT <name> <count> need <minimum>``, and fails when the count is below the
@@ -5121,338 +4445,6 @@ measured hits, and ``hit_latency`` needs its 1,600 eviction reads for the
 misses of the measured run (see ``known_issues.rst``), so neither was cut.
 ``top/mixed_random``, ``reset_midtraffic`` and the short tests keep their
 length.
-
-The "before" figures are those of the run before this change, and the "after"
-figures come from ``run_tests.py -j 1`` on this branch, at a machine load of
-about 20. With them the ``top`` tests of CI take about 970 CPU seconds against
-1,511. The builds and CI tests of ``top``, ``top_wide`` and ``top_default``
-then come to about 2,200 CPU seconds (``top`` built in 775 in the run before and
-in 915 on this branch), against about 3,600 with ``top_mid`` and ``top_small``
-before. That is above the 2,000 we aimed for, and most of what is left is the
-``top`` build and the measured targets.
-
-Clocked logic of tb_top at -Og
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The clocked function of ``tb_top`` (``Vtb_top_tb_top__8.cpp``, 179,126 lines
-in ``top``) comes from the tasks and functions of the flash model inlined at
-every call, not from unrolled loops. Verilating with ``--unroll-count 4`` left
-it at 178,577 lines, and ``no_inline_task`` on ``dram_read``, ``frame_read``
-and ``garbage_line`` is refused (``IMPURE``), because they read package
-variables. Compiled at ``-Og`` instead of ``-O1`` the file took 424 CPU
-seconds, and the bench linked with it ran ``top/translation_throughput`` in
-51.9 CPU seconds against 43.8, which is 18% slower. The file was not timed
-alone at ``-O1`` in this build. With the other files of the bench at about 210
-CPU seconds, as before, it takes 560 to 700 of the 775 to 915, so ``-Og`` would
-save 140 to 280 CPU seconds in the build and cost about 175 in the 970 CPU
-seconds of ``top`` tests. The bench stays at ``-O1``.
-
-Rebuild sequence bench
-----------------------
-
-The recount of ``mm_rebuild`` looks up every LPN of the map once in each
-rebuild. At 64 map pages (262,144 LPNs) the 14 tests of ``rebuild_seq`` took
-950 CPU seconds. CI now builds the bench at 9 map pages
-(``-GMAP_PAGES=9`` in ``dv/rebuild_seq/bench.f``) and runs about half of the
-journals, with the floors scaled as described in `Rebuild unit benches`_. The
-old lines run unchanged at 64 map pages in ``rebuild_seq_full`` for ``make
-proof``.
-
-The "before" column is what ``dv/costs.txt`` held for the tests at 64 map
-pages. The other two columns were measured on this branch with
-``python3 scripts/run_tests.py --bench rebuild_seq`` (``--update-costs``) and
-``--suite long --bench rebuild_seq_full``, both at two jobs on the shared
-machine under a varying load. All 28 tests passed.
-The ``rebuild_seq`` build took 93 CPU seconds at 4 map pages, the size we
-tried first, and 6 at 9 map pages with the compiler cache warm, so
-``dv/costs.txt`` keeps 95 for it. The ``rebuild_seq_full`` build took 83.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Test
-     - Before, CPU s
-     - CI at 9 map pages, CPU s
-     - ``_full`` at 64 map pages, CPU s
-   * - ``random_small``
-     - 56
-     - 4.3
-     - 39
-   * - ``random_sizes``
-     - 53
-     - 4.6
-     - 41
-   * - ``random_seed_3``
-     - 70
-     - 4.5
-     - 42
-   * - ``no_root``
-     - 74
-     - 4.4
-     - 42
-   * - ``first_lap``
-     - 121
-     - 8.1
-     - 79
-   * - ``broken_run``
-     - 85
-     - 5.6
-     - 64
-   * - ``backpressure``
-     - 57
-     - 4.8
-     - 35
-   * - ``large_journal``
-     - 19
-     - 6.1
-     - 13
-   * - ``image_load``
-     - 57
-     - 4.4
-     - 50
-   * - ``image_bad``
-     - 56
-     - 4.6
-     - 52
-   * - ``scan_erased``
-     - 70
-     - 5.0
-     - 44
-   * - ``map_tokens``
-     - 92
-     - 7.3
-     - 56
-   * - ``flash_backpressure``
-     - 46
-     - 3.0
-     - 30
-   * - ``damaged_roots``
-     - 94
-     - 6.9
-     - 52
-   * - All 14
-     - 950
-     - 73.6
-     - 639
-
-Clocked logic at -O0
---------------------
-
-We tried compiling the one very large function of the ``tb_top`` builds (the
-clocked logic with the flash model inlined) without optimisation, as the test
-program already is. ``run_tests.py`` picked it out as a fast file whose
-longest function had at least 40,000 lines. On the ``top`` geometry that file
-(``Vtb_top_tb_top__9.cpp`` in this verilation, 179,041 lines) compiled in 26.3
-CPU seconds at ``-O0``. At ``-O1`` it had not finished after 387.7 CPU seconds
-and was stopped. Both were pinned to one core.
-
-The function also runs part of the design every clock, so the tests slowed
-down. We built ``top_small`` both ways side by side on the shared cores and ran
-two of its three CI tests on each build.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20
-
-   * - ``top_small``, CPU s
-     - ``-O1`` (kept)
-     - ``-O0``
-   * - Build
-     - 500.9
-     - 443.5
-   * - ``fill_drive``
-     - 103.8
-     - 139.7
-   * - ``mixed_random``
-     - 25.3
-     - 34.1
-   * - Total
-     - 630.0
-     - 617.3
-
-The tests took about a third longer. The CI tests of ``top`` and ``top_gc`` come
-to about 1,950 and 2,360 CPU seconds in ``dv/costs.txt``, so a third more test
-time there costs more than the 360 CPU seconds or so saved in the ``top``
-build. We therefore kept ``-O1`` for that function. Splitting it
-(``--output-split-cfuncs``) so that ``-O1`` finishes sooner was not tried.
-
-The ``gtd_blk`` bench has no timescale, so its clock period is 2 ps, and the
-6 us at which the fault of ``M10`` failed was its fixed watchdog of 3,000,000
-cycles. The harness now takes ``+watchdog`` (cycles, 3,000,000 by default).
-``random_small_1`` ends at about 31,500 cycles and sets 100,000, and
-``directed_small`` ends at about 9,000 and sets 50,000. Both passed with those
-limits on two seeds. ``M10`` is still killed by the watchdog, and
-``mutants.py run --id M10 -j 1`` took 58 CPU seconds after the change, with
-the baseline already built.
-
-The two race tests of ``top_gc`` could not be shortened by stopping at the
-first race. With a plusarg that let them stop after one batch of slow programs
-instead of four, ``erase_fence_parked_miss`` still ran 8 batches and met its
-race once by cycle 1,018,603 (171.4 CPU seconds, pinned, passed), and
-``gc_map_superblock_load_race`` ran 12 batches and met its race once by cycle
-2,857,367 (351.1 CPU seconds, pinned from the middle of its build, passed). Both already stop at the first race after the fourth batch, so the
-plusarg changed no cycle and was dropped. Their cost is in reaching the race.
-
-The ``top`` build with that function at ``-O0`` did not finish. Both attempts
-lost the compile of the test program file, which took over 4 GB and about
-eight CPU-minutes at ``-O0``, to the kernel's out-of-memory killer while other
-builds ran on the machine. The figures above are therefore the only ones
-measured for this change.
-
-With the tests added since the two-core run, ``run_tests.py --plan -j 2``
-estimates ``make test`` at 10,773 CPU seconds (25 builds, 397 tests) and about
-5,386 seconds on two jobs. These are the plan's estimates from
-``dv/costs.txt``, not a measured run.
-
-Job pool
---------
-
-``scripts/run_tests.py`` runs builds and tests from one pool of ``-j`` slots.
-The tests of a bench become ready as soon as its build is done, and whenever a
-slot is free, the ready job with the most CPU time behind it starts. For a
-build that is its own cost plus the cost of the longest test of its bench, and
-for a test its own cost.
-
-The costs are CPU seconds in ``dv/costs.txt``, one line per bench (its build)
-or per ``bench/test``. A line ``bench/*`` gives the cost of a test of that bench
-that has no line of its own. A bench missing from the table is given the median
-of the builds, and a test without a line the median of the other tests of its
-bench. Every run writes the CPU seconds of each job (user plus system, of the
-job and of every process below it) to ``costs.txt`` in its build folder, and
-prints the totals and the wall time as its last line. ``--update-costs`` merges
-the figures of the run into ``dv/costs.txt``, and should be used on a run with
-an empty cache. ``--plan`` prints the CPU seconds and the wall time that the
-table predicts for the selection and ``-j``, and runs nothing.
-
-Build cache and mutant run
---------------------------
-
-The generated makefile runs with ``OBJCACHE=ccache`` when ccache is installed,
-with ``CCACHE_DIR`` in ``build/ccache`` and the sloppiness that ccache needs
-for the precompiled header. It compiles inside the ``-Mdir`` folder with
-relative file names, so the folder of a copy does not enter the hash.
-
-``make mutants`` passes the build folder of ``make test`` to
-``scripts/mutants.py``. The unmutated baselines run there, where Verilator
-finds each bench up to date and only the tests run. Each mutated copy of the
-tree builds its bench into the cache of ``make test`` and recompiles only the
-files that its line changes. The seven rows of cmd, xlt and mshr took 165 CPU
-seconds together after ``make test`` of their benches, 6 to 52 CPU seconds of
-build each, and the cache served 72 of their 127 compiles.
-
-Verilator concatenates the small generated files into as many files as
-``--output-groups`` gives, which follows ``-j`` (two) unless it is set. With
-two groups a one-line fault made the whole fast group of ``gtd_blk`` (43 files,
-17 MB of C++) miss the cache, so every mutant of that bench recompiled most of
-the bench. ``run_tests.py`` therefore asks for eight groups. We measured it
-pinned to two cores with an empty cache, on the ``gtd_blk`` build and on two of
-its mutant rows. Two builds with two groups took 154 and 194 CPU seconds, so
-a difference of a tenth is within the noise of this machine. Without groups at
-all (``--output-groups 0``) the build took 244 CPU seconds, because every small
-file then loads the precompiled header on its own.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - ``--output-groups``
-     - ``gtd_blk`` build
-     - ``M06`` build
-     - ``M07`` build
-   * - 2 (from ``-j 2``)
-     - 194
-     - 63.3
-     - 59.3
-   * - 8
-     - 203
-     - 36.9
-     - 42.3
-
-Verilator itself now runs on one thread (``-j 1``). Verilating ``gtd_blk``
-took 26.7 CPU seconds on one thread against 30.1 on two, and ``top_gc`` 36.5
-against 41.9, with no gain in wall time from the second thread, and the
-generated C++ was the same. Every mutant row verilates its bench again, so the
-saving counts once per row as well as once per build of ``make test``.
-
-Earlier stopped run
--------------------
-
-Before the two-core run above, we ran ``.ci/run`` on a fresh clone with an empty ``HOME``,
-pinned to two cores with ``taskset -c 0,1``. The machine was shared with other
-work at a load of 17 to 33 on its eight cores throughout, so the CPU figures
-are somewhat inflated and the two cores were far from free. The run had not
-finished when these notes were written. It had passed ``make lint`` and, after
-about 70 minutes in ``make test``, had built 14 of the 22 benches (all six
-top-level benches among them) and run 20 tests, with no failure other than
-known failures. It was then stopped, after 4,475 seconds of wall time and 4,999
-CPU seconds, so the two cores gave it on average 1.1 cores' worth of time. The CPU seconds of those
-jobs are in ``dv/costs.txt``, merged from the ``costs.txt`` of the run, with
-the ``cmd``, ``xlt_mshr`` and ``xlt_mshr_ref`` tests from the earlier run on
-this branch described under `Builds`_.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 16 16 34
-
-   * - Part, CPU seconds
-     - Before
-     - After
-     - Source of the after figure
-   * - ``make lint``
-     - 64
-     - 60 (119 s wall)
-     - measured in the pinned run
-   * - Builds of ``make test`` (22)
-     - 6,627
-     - 2,734
-     - measured for 14 builds, ``dv/costs.txt`` for the rest
-   * - The six top-level builds
-     - 4,772
-     - 1,631
-     - measured in the pinned run
-   * - Tests of ``make test`` (318)
-     - 6,494
-     - 4,292
-     - measured for 90 tests, ``dv/costs.txt`` at ``-Os`` for the rest
-   * - ``make elab``
-     - 232
-     - not run again
-     - unchanged by this work
-   * - ``make mutants`` (45 rows)
-     - not measured as a whole
-     - about 1,060
-     - 165 for seven rows, scaled
-   * - Total
-     - about 15,600 (260 minutes)
-     - about 8,400 (140 minutes)
-     -
-
-The "before" figures of ``make test`` are ``dv/costs.txt`` as it stood, and the
-total before adds the earlier estimate of about 2,200 CPU seconds for the
-mutant rows. The 46 top-level tests that the run had not reached still carry
-their ``-Os`` figures, although the 15 passing top-level tests that it did
-reach, other than the two shortened ones, ran in 41% less CPU time at
-``-O1``. The real total should
-therefore be below 140 CPU-minutes, but it was not measured.
-``scripts/run_tests.py --plan -j 2`` schedules ``make test`` in about 3,500
-seconds of wall time on two jobs, and with lint, elab and the mutant rows the
-whole run comes to about 72 minutes on two free cores. This is an estimate
-from the table, not a measurement.
-
-The targets measured in the run were unchanged: ``top/hit_latency`` gave a
-median of 94 cycles with misses against 102 without (ratio 0.922) with 243
-misses in flight, and ``top_gc/gc_write_amplification`` gave 1.2112 against the
-model's 1.2031 (ratio 1.0068).
-
-The throughput was 0.8712 per cycle while the admission limit of mm_xlt counted
-every ring entry against its 96 DRAM reads, including returned entries that
-wait for in-order retirement at the head. Admission now counts only the reads
-still at DRAM against the 96 and lets the 128-entry ring hold the rest. The
-throughput and latency figures above were measured after that change with
-``top/translation_throughput`` and ``top/hit_latency`` only, and the miss-free
-median moved from 95 to 103 cycles with it. The other figures and the test count
-are from the full run described above, which was not repeated.
 
 Map victims with a one-slot map cache
 -------------------------------------
