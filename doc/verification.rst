@@ -4122,7 +4122,10 @@ the shared machine and the RTL of this landing.
   of the RTL, against at least 90% each. Three of the 92 cover points were never hit (``mm_top_cover.c_dram_error``, ``c_journal_full`` and ``c_take_waiting``), which ``known_issues.rst`` lists.
 - ``make formal``: the three proofs of `Formal proofs`_ passed at their stated
   depths.
-- ``make mutants``: @MUT@.
+- ``make mutants``: 54 killed, 2 proved, 1 waived, 0 survived of 57 rows. The
+  first mutant step of that run found M12 not built and M49 on a line that had
+  moved. Both were fixed, and ``make mutants`` was run again in the same clone
+  (985 CPU seconds, with the compiler cache of the first attempt warm).
 
 .. list-table::
    :header-rows: 1

@@ -110,7 +110,7 @@ Figures from the final run of this landing unless the row says otherwise. Each n
 | tests | 401 passed and 6 known failures (listed with their first failures in `doc/known_issues.rst` and `dv/known_failures.txt`) | | `make test` |
 | line and branch coverage of the RTL | 98.8% and 97.7%, 3 of 92 cover points never hit | at least 90% each | `make coverage` |
 | formal proofs: compare-and-swap arbitration, mshr waiter lists, map-cache way ownership | passed, bounded at depths 11, 12 and 9 | | `make formal` |
-| mutants | @MUTROW@ | | `make mutants` |
+| mutants, the whole table of 57 deliberate one-line test faults | 54 killed, 2 proved equivalent, 1 waived, 0 survived | at most 2 waived | `make mutants` |
 | CI on two cores, fresh clone, cold cache (RTL before the last merges of this landing) | about 177 CPU-minutes and 93 minutes of wall time | at most 150 CPU-minutes and 100 minutes | `.ci/run` |
 | second release proof, a simulated week of random overwrite on the `top_gc` geometry (RTL of an earlier landing) | 7 drive writes, 229,647 pages, passed; write amplification 4.2842 against the model's 4.5541; erase-count spread at most 6 | passes | `make proof`, `top_gc/gc_week` |
 | map-stream growth on a full drive with a one-slot map cache (DR-06, RTL of the map-victim fix) | passed in 2,963,589 cycles, 601 victims of which 136 map victims, 137 map-reserve openings | passes | `make proof`, `top_gc/reserve_full_drive_overwrite` |
