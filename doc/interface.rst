@@ -211,9 +211,9 @@ slots.
    * - Command at the cut
      - A later read of each of its pages returns
    * - Write in flight
-     - its data or a later update. A write completes before its slots are
-       released, so every slot of it is still unfreed at the cut and is
-       replayed.
+     - its data or a later update. A slot of it already released holds
+       programmed data, which the token scan finds, and every other slot is
+       still unfreed at the cut and is replayed.
    * - Trim in flight
      - zeros or the value before the trim, page by page. Only completed trims
        are kept, so software sends the trim again to be sure of zeros.
@@ -232,8 +232,9 @@ placement only and does not change the result of a later read.
 A command is in flight from the cycle it is accepted until its command
 completion is accepted on the completion port. Up to 1,024 commands can be in
 flight. A command is checked for opcode, count, range and tag, in that order.
-One that fails a check completes at once with that status and touches no page. A
-flush is checked for opcode and tag only.
+One that fails a check completes at once with that status and touches no page.
+A refused write releases none of its write-buffer slots, so the front end frees
+them itself at its error completion. A flush is checked for opcode and tag only.
 
 .. list-table::
    :header-rows: 1
@@ -658,7 +659,9 @@ relocation of a map page by GC writes none, and neither does a write-back
 during a rebuild (see `Reset and initialization`_).
 
 The block reports a write-back or a map-page relocation as done only once the
-DRAM has acknowledged the write of its entry. Once a write-back on request has
+DRAM has acknowledged the write of its entry. Until then the entry in DRAM
+names the old copy, which may already be erased, and the page stays resident,
+so no load reads the old entry. Once a write-back on request has
 finished, the entries in DRAM therefore name a flash copy of every map page that
 was dirty when the request was taken, with no write of them still in flight.
 
@@ -1120,9 +1123,10 @@ Room
 ~~~~
 
 The fill is the number of records from the tail to the newest record accepted,
-and the room is N minus the fill. The reserve R keeps room for everything that
-one checkpoint can cause while it runs (see "Journal room" in
-``architecture.rst``):
+the tail record included, and the room is N minus the fill. Until the first
+root after a format is acknowledged, the tail is the slot of sequence 0. The
+reserve R keeps room for everything that one checkpoint can cause while it runs
+(see "Journal room" in ``architecture.rst``):
 
     R = W + 256
 
@@ -1181,7 +1185,8 @@ these holds:
 - ``CKPT_CLOSES`` or more ``JR_SB_CLOSE`` records have been accepted since the
   last start record was accepted. Closes of checkpoint superblocks count, and
   so do closes accepted while a checkpoint runs. The count is cleared when a
-  start record is accepted.
+  start record is accepted, and it starts at 0 after a reset, so closes
+  accepted before a reset or a power cut do not count.
 - A ``JR_TRIM`` or ``JR_UNC`` record waits at the reserve.
 
 A flush never starts a checkpoint. The start record sets every cause bit whose
@@ -1251,7 +1256,8 @@ Bits outside the fields given below read 0 and ignore writes, and
      - ``STATUS``
      - RO
      - 0
-     - bit 0 init done (all sweeps finished), bit 1 format busy, bit 2 format
+     - bit 0 init done (all sweeps finished), bit 1 format busy (from the
+       write that starts a format until it ends), bit 2 format
        done (directory, block table and journal written, held until reset),
        bit 3 ready (commands accepted), bit 4
        rebuild busy, bit 5 rebuild done (held until reset)
@@ -1566,8 +1572,8 @@ one in a cycle (``STAT_SLOTS_*`` up to 16, ``STAT_UNC_READS`` up to 2).
    * - 0x154
      - ``STAT_REMAPS``
      - mm_fail
-     - block-table remaps written for program and erase fails (factory remaps
-       not counted)
+     - block-table remaps written for program and erase fails. Factory remaps
+       and refused remaps, which write only the retired bit, are not counted
    * - 0x158
      - ``STAT_MAP_LOST``
      - mm_gc
@@ -1580,7 +1586,8 @@ one in a cycle (``STAT_SLOTS_*`` up to 16, ``STAT_UNC_READS`` up to 2).
    * - 0x164
      - ``STAT_JOURNAL_RECORDS``
      - mm_ckpt
-     - journal records acknowledged
+     - journal records acknowledged. The write-backs and uncorrectable map
+       fills of a rebuild count too, although they take no journal slot
    * - 0x16C
      - ``STAT_READ_COMMANDS``
      - mm_cmd
@@ -1655,8 +1662,10 @@ and a write to them is an RO write.
      - mm_fail
      - min(``SPARE_LIMIT``, 8,191 - ``SUPERBLOCKS``) less the most spares
        used by one plane since the last format (factory and run-time spares
-       together), or 0 when that is negative. It follows a spare taken or a
-       ``SPARE_LIMIT`` write within three cycles
+       together), or 0 when that is negative. After a reset it reads
+       min(``SPARE_LIMIT``, 8,191 - ``SUPERBLOCKS``) until the first format or
+       rebuild. It follows a spare taken or a ``SPARE_LIMIT`` write within
+       three cycles
 
 A write of any value to a counter clears it, and an event of the counter in
 that cycle is lost. Software that needs a consistent set uses
@@ -1803,8 +1812,14 @@ Software starts the block as follows:
 2. Place the factory bad-block table in DRAM and write its base and entry
    count to ``BAD_TABLE_BASE`` and ``BAD_TABLE_COUNT``.
 3. Write 1 to ``CTRL.format`` while ``CTRL.enable`` is 0.
-4. Poll ``STATUS`` until format done is set.
+4. Poll ``STATUS`` until format busy is clear. Format done is held from the
+   first format until reset, so only format busy shows the end of a later one.
 5. Write 1 to ``CTRL.enable``. Commands are accepted from then on.
+
+The pool sweep of a format takes every superblock as erased and erases
+nothing, so the flash of a drive that was written must be erased before it is
+formatted, for example when a rebuild ends with ``REBUILD_RESULT`` bit 2, or
+with bit 3 and software chooses to format.
 
 After a power cut (third release) the block is started with a rebuild instead
 of a format:
