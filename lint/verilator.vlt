@@ -3,9 +3,9 @@
 // The package holds constants for every unit and geometry, and each build uses only some of them
 lint_off -rule UNUSEDPARAM -file "*rtl/mm_pkg.sv"
 
-// The garbage-collection and checkpoint requesters of mm_xlt belong to later units, so the top
-// leaves their response and ready outputs open
-lint_off -rule PINCONNECTEMPTY -file "*rtl/mm_top.sv"
+// The busy flag of mm_ckpt serves its unit bench, and no register shows a running checkpoint,
+// so the top leaves that one output open
+lint_off -rule PINCONNECTEMPTY -file "*rtl/mm_top.sv" -match "*'ckpt_csr_busy'*"
 
 // MACRO only steers the synthesis build of the wrapper onto a macro, and simulation and lint
 // always build the flop array

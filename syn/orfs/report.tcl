@@ -51,7 +51,8 @@ foreach corner $::env(CORNERS) {
     set from [get_full_name [get_property $path startpoint]]
     set to [get_full_name [get_property $path endpoint]]
     puts [format "%s %s slack %.1f ps from %s to %s" $corner $check $slack $from $to]
-    if {$stage != "synth" && $slack < 0} {
+    # The synth stage has no clock tree, so only its setup slack at the slow corner counts.
+    if {$slack < 0 && ($stage != "synth" || ($check == "setup" && $corner == "WC"))} {
       incr failures
     }
   }
@@ -64,6 +65,11 @@ if {$stage == "synth"} {
   }
   report_checks -path_delay max -scenes [get_scenes WC] -fields {fanout} \
     > $::env(REPORTS_DIR)/mm_synth_worst.rpt
+  if {$failures > 0} {
+    puts "SYNTH TIMING FAILED"
+    exit 1
+  }
+  puts "SYNTH TIMING PASSED"
   exit 0
 }
 
