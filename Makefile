@@ -157,6 +157,13 @@ synth_blocks:
 
 pnr:
 	@test -d "$${FLOW_HOME:-}" || { echo "FLOW_HOME does not name the OpenROAD flow"; exit 1; }
+	@missing=""; \
+	for list in rtl/mm_*.f; do \
+	  unit=$$(basename $$list .f); \
+	  case $$unit in mm_common|mm_top) continue ;; esac; \
+	  grep -q "^$$unit " $(PNR_BLOCKS) || missing="$$missing $$unit"; \
+	done; \
+	if [ -n "$$missing" ]; then echo "units missing from $(PNR_BLOCKS):$$missing"; exit 1; fi
 	@mkdir -p $(FLOW_WORK)/pnr
 	@failed=""; \
 	while read -r top lists settings; do \
