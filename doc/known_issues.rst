@@ -238,10 +238,28 @@ Missed targets and unmeasured figures
        simulated but not timed with ``make synth_blocks``.
    * - ``make pnr``
      - Runs unit by unit at the reduced sizes of ``syn/orfs/pnr_blocks.txt``,
-       because the reduced top has more than 40,000 cells. Only mm_csr has
-       passed every check (first-release RTL: 17,417 cells, no unrouted net,
-       no router DRC, setup +652.0 ps and hold +74.9 ps at the slow corner,
-       +929.5 ps and +37.3 ps at the fast one). It was not run in this landing.
+       which lists all twelve units, because the reduced top has more than
+       40,000 cells. It fails when a unit file list of ``rtl/`` has no line
+       there. Only mm_csr has passed every check (first-release RTL and the
+       old port budgets: 17,417 cells, no unrouted net, no router DRC, setup
+       +652.0 ps and hold +74.9 ps at the slow corner, +929.5 ps and +37.3 ps
+       at the fast one). No unit has been laid out with the port budgets of
+       ``constraint.sdc`` as they are now, and mm_gc, mm_fail, mm_ckpt and
+       mm_rebuild have never been laid out.
+   * - Port budgets of the unit runs
+     - Each port signal has one arrival time that the sending and receiving
+       unit runs share, and the sender holds the hold margin. This relies on
+       a signal having the same name on both sides. The glue of ``mm_top``
+       (its assignments, ``mm_ckpt_writeback`` and the muxes that lend the
+       rebuild its paths) lies outside every unit run, and the assembled
+       design is not timed after layout. The lists of signals that pass
+       through a unit without a flop were taken from the RTL of this landing
+       and are not checked by any target, so a new such path gets the default
+       budget. With these budgets ``make synth_blocks
+       SYNTH_BLOCKS=syn/orfs/pnr_blocks.txt`` gave +279.7 ps for mm_gtd and
+       +365.1 ps for mm_fail (worst setup at the slow corner). Before clock
+       tree synthesis the fast-corner hold at outputs driven straight from a
+       flop is -8.6 ps in both, which hold repair in layout must fix.
 
 Timing of single units
 ======================
