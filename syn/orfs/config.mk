@@ -45,3 +45,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# TIMING REPAIR
+# The sender owns the hold margin of every port, and the report checks port hold again against the
+# fastest and slowest clock pins, so hold is repaired with margin to spare.
+export HOLD_SLACK_MARGIN ?= 50
