@@ -214,6 +214,7 @@ module tb_top_flash
   flash_op_t fast_programs[$];
   flash_op_t fast_map_programs[$];  // held longer by map_program_extra
   flash_op_t fast_others[$];
+  flash_op_t due_ops[$];  // operations finishing in this cycle
   longint unsigned channel_free_at[int unsigned];
   fs_desc_t status_queue[$];
   bit op_in_flight[int unsigned];
@@ -1464,7 +1465,7 @@ module tb_top_flash
       end
       default: begin
         if (op.due <= cycle) begin
-          finish(op);
+          due_ops.push_back(op);
           void'(die_queue[die].pop_front());
           return;
         end
@@ -1565,20 +1566,27 @@ module tb_top_flash
       end
 
       // OPERATIONS
+      // The due operations are gathered in their old order and finished at one call site,
+      // because Verilator inlines the finish functions at every call and five copies made this
+      // block the slowest C++ of the bench to compile.
       recheck_directory();
-      while (fast_reads.size() > 0 && fast_reads[0].due <= cycle) finish(fast_reads.pop_front());
+      due_ops.delete();
+      while (fast_reads.size() > 0 && fast_reads[0].due <= cycle) begin
+        due_ops.push_back(fast_reads.pop_front());
+      end
       while (fast_programs.size() > 0 && fast_programs[0].due <= cycle) begin
-        finish(fast_programs.pop_front());
+        due_ops.push_back(fast_programs.pop_front());
       end
       while (fast_map_programs.size() > 0 && fast_map_programs[0].due <= cycle) begin
-        finish(fast_map_programs.pop_front());
+        due_ops.push_back(fast_map_programs.pop_front());
       end
       while (fast_others.size() > 0 && fast_others[0].due <= cycle) begin
-        finish(fast_others.pop_front());
+        due_ops.push_back(fast_others.pop_front());
       end
       foreach (die_queue[d]) begin
         if (die_queue[d].size() > 0) advance_die(d);
       end
+      foreach (due_ops[i]) finish(due_ops[i]);
 
       // STATUS OUT
       if (s_fs_tvalid && s_fs_tready) begin
