@@ -591,11 +591,12 @@ module tb_top_flash
     end
   endfunction
 
+  // The operations are cut in one loop, so that the cut functions are inlined once per call
   function automatic void power_cut();
-    foreach (die_queue[d]) foreach (die_queue[d][i]) cut_op(die_queue[d][i]);
-    foreach (fast_programs[i]) cut_op(fast_programs[i]);
-    foreach (fast_map_programs[i]) cut_op(fast_map_programs[i]);
-    foreach (fast_others[i]) cut_op(fast_others[i]);
+    flash_op_t cut_ops[$];
+    foreach (die_queue[d]) cut_ops = {cut_ops, die_queue[d]};
+    cut_ops = {cut_ops, fast_programs, fast_map_programs, fast_others};
+    foreach (cut_ops[i]) cut_op(cut_ops[i]);
     if (receiving_busy) cut_program(receiving);
     fast_map_programs.delete();
     forget_unreported_faults(cycle);
