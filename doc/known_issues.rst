@@ -200,8 +200,7 @@ Missed targets and unmeasured figures
        CPU-minutes on eight cores at the start of the landing. ``make test``
        took 8,937 CPU seconds of it, above its share of 6,000, with 2,917 in
        the bench builds. The largest costs left are the cold builds of the
-       ``top`` bench (924 CPU seconds, most of it the clocked logic of
-       ``tb_top``) and of the unit benches, the rebuild of 360,000 to 580,000
+       unit benches and of the test program of ``top_gc``, the rebuild of 360,000 to 580,000
        cycles in each of about 20 power-cut and rebuild tests, the measured
        targets, and the mutant copies that change a generated header. That
        run failed ``top_gc/register_interrupts`` (listed after it) and

@@ -486,7 +486,10 @@ The run gave the same verdicts as before (54 killed, 2 proved, 1 waived).
 The rows without DFG cost most. M24 (210 s) and M58 (177 s) compile the whole
 of gtd_blk and fail, whose test programs alone take about 120 s. M28 is the
 second such row of gtd_blk and costs 51 s. In the other rows of gtd_blk and
-fail the Verilator front end takes 17 to 28 s of each row.
+fail the Verilator front end took 17 to 28 s of each row. Both benches are now
+verilated with ``--unroll-count 8``, which halves the generated C++ of their test
+programs, and in a build by ``scripts/run_tests.py`` their front ends took 11 s
+(gtd_blk) and 7 s (fail). The table has not been measured again since.
 
 A proof can also be run by hand from a folder that holds the links ``gold``
 (the working tree) and ``gate`` (a mutated copy), for example ``yosys -c

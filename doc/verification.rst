@@ -4337,6 +4337,55 @@ The cost came down from about 404 CPU-minutes on eight cores in these steps:
 - A mutant copy stops at its first error, recompiles only the output groups
   that its fault changes, and builds without DFG when its fault changes a
   generated header (see ``mutants.rst``).
+- Verilator inlines a task or function at every call, and gcc takes far more
+  than linear time on a long function. The flash model of the top-level bench
+  therefore finishes the operations that fall due in a cycle in one loop and
+  cuts the operations in flight at a power cut in another, so that each of
+  these bodies is inlined once per call of the clocked process or of the cut.
+  The ``gtd_blk`` and ``fail`` benches are verilated with ``--unroll-count
+  8``, because their harness checks are inlined at every call and each loop
+  over the superblocks was unrolled into them. The logs of the tests run on
+  both sides of each change (``top/mixed_random``,
+  ``top_gc/power_cut_dr13_map_writeback_gc``,
+  ``top_gc/power_cut_dr14_checkpoint_overwrite`` and the 39 CI tests of
+  ``gtd_blk`` and ``fail``) are the same.
+
+The cold builds were measured one bench at a time by ``scripts/run_tests.py
+--name`` or ``--bench`` with ``OBJCACHE=``, on the shared eight-core machine.
+The machine was oversubscribed during all but the ``top`` pair, which
+inflates both sides of a pair alike, mostly as system time, but makes the
+pairs hard to compare with each other. The whole ``top_gc`` build took 385 CPU
+seconds before, and its test program is the only large file that the change
+touches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Bench
+     - Before, CPU s
+     - After, CPU s
+     - gcc user time, before and after
+   * - ``top``
+     - 754
+     - 147
+     - 723 and 124
+   * - ``top_gc``, its test program alone, both compiled side by side
+     - 413
+     - 272
+     - 289 and 141
+   * - ``gtd_blk`` and ``fail``
+     - 861
+     - 660
+     - 338 and 165
+   * - ``top_wide`` and ``top_default``
+     - 293
+     - 263
+     - 196 and 171
+
+A ``top_gc`` build at ``-O2`` took 429 CPU seconds against 185 at ``-O1`` on
+the same sources and ran ``power_cut_dr13_map_writeback_gc`` in 46.0 CPU
+seconds against 45.5, so the top-level benches stay at ``-O1``.
 
 Event counts of the host tests
 ------------------------------
