@@ -458,8 +458,9 @@ module mm_blk_load
   // A superblock that the replay does not name is free only when every one of its blocks read
   // erased at page 0 and no entry counts a valid slot in it. Otherwise it may hold pages even with
   // no valid slot, so it is loaded as closed and GC erases it before it is used again. An open one
-  // is loaded as closed, because its write point was lost at the cut. The superblock of the root's
-  // image is held open until mm_ckpt releases it.
+  // is loaded as closed, because its write point was lost at the cut. So is one whose erase had
+  // started, since the erase may not have finished. The superblock of the root's image is held
+  // open until mm_ckpt releases it.
   always_comb begin
     load_closed  = 1'b0;
     load_retired = 1'b0;
@@ -470,7 +471,7 @@ module mm_blk_load
     end else begin
       unique case (record_out.replayed.state)
         RB_SB_FREE: load_retired = record_out.retired;
-        RB_SB_OPEN, RB_SB_CLOSED: begin
+        RB_SB_OPEN, RB_SB_CLOSED, RB_SB_ERASING: begin
           load_closed = 1'b1;
           load_stream = record_out.replayed.ckpt ? STREAM_HOT : record_out.replayed.stream;
         end

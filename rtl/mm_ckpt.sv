@@ -279,7 +279,8 @@ module mm_ckpt
           (source == SRC_CKPT ? room_any : room_reserved);
       eligible[source] = event_valid[source] && running && space && room_for[source] &&
           !(event_data[source].kind == JR_SB_OPEN && open_hold && source != SRC_CKPT) &&
-          !(event_data[source].kind == JR_SB_ERASE && erase_hold);
+          !((event_data[source].kind == JR_SB_ERASE_START ||
+             event_data[source].kind == JR_SB_ERASE) && erase_hold);
     end
   end
 

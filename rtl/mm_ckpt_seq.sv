@@ -4,7 +4,7 @@ module mm_ckpt_seq
 #(
     parameter int unsigned OPEN_SBS = 16,  // superblocks open at once
     parameter int unsigned EXTRA_SBS = 16,  // superblocks opened while a checkpoint runs
-    parameter int unsigned ERASES = 32,  // erase records taken while a checkpoint runs
+    parameter int unsigned ERASES = 32,  // erase and erase-start records while a checkpoint runs
     parameter int unsigned MAP_OPENS = 4,  // of the EXTRA_SBS, kept for the map stream
     localparam int unsigned ROOT_SBS = OPEN_SBS + EXTRA_SBS,
     localparam int unsigned ROOT_INDEX_W = $clog2(ROOT_SBS),
@@ -113,7 +113,8 @@ module mm_ckpt_seq
   assign accepted_open = accepted_valid && accepted_kind == JR_SB_OPEN && !accepted_sb.ckpt;
   assign accepted_gone = accepted_valid && !accepted_sb.ckpt &&
       (accepted_kind == JR_SB_CLOSE || accepted_kind == JR_SB_RETIRE);
-  assign accepted_erase = accepted_valid && accepted_kind == JR_SB_ERASE;
+  assign accepted_erase = accepted_valid &&
+      (accepted_kind == JR_SB_ERASE_START || accepted_kind == JR_SB_ERASE);
 
   // OPEN SUPERBLOCKS
   mm_prio_enc #(
@@ -243,9 +244,9 @@ module mm_ckpt_seq
 
   // HOLDS
   // An open record waits while the open set could be full. Once EXTRA_SBS opens, or ERASES erase
-  // records, have been taken since the start record, further ones wait for the root, so the
-  // records of one checkpoint stay within the journal reserve. The count includes the record in
-  // the accepted stage.
+  // and erase-start records together, have been taken since the start record, further ones wait
+  // for the root, so the records of one checkpoint stay within the journal reserve. The count
+  // includes the record in the accepted stage.
   assign started = state_q == SEQ_WRITEBACK || state_q == SEQ_IMAGE || state_q == SEQ_ROOT ||
       state_q == SEQ_WAIT;
   assign open_hold = 32'($countones(

@@ -64,6 +64,7 @@ module mm_gc_lane
 );
 
   localparam int unsigned DIES = CHANNELS * WAYS;
+  localparam int unsigned MAP_LANE = 1;  // LANE_MAP of mm_gc
   localparam int unsigned PLANE_W = mm_log2(PLANES);
   localparam int unsigned DIE_W = mm_log2(DIES);
   localparam int unsigned PAGE_W = mm_log2(PAGES_PER_BLOCK);
@@ -99,7 +100,9 @@ module mm_gc_lane
     LANE_ERASED     = 4'd10,
     LANE_RECORD     = 4'd11,
     LANE_RECORD_ACK = 4'd12,
-    LANE_TOKEN      = 4'd13
+    LANE_TOKEN      = 4'd13,
+    LANE_START      = 4'd14,
+    LANE_START_ACK  = 4'd15
   } lane_state_e;
 
   lane_state_e                     state_q;
@@ -176,6 +179,16 @@ module mm_gc_lane
       end
       LANE_FENCE_WAIT: begin
         if (fence_done) begin
+          state_next = LANE_START;
+        end
+      end
+      LANE_START: begin
+        if (record_ready) begin
+          state_next = LANE_START_ACK;
+        end
+      end
+      LANE_START_ACK: begin
+        if (record_ack) begin
           state_next = LANE_ERASE;
         end
       end
@@ -345,12 +358,22 @@ module mm_gc_lane
           plane_mask: PLANE_MASK
       };
 
-  // ERASE RECORD
-  // The erased report waits for the acknowledge, so the record lies before any open record of the
-  // superblock in the journal. The record carries the count mm_blk will write, one above the count
-  // at the pick, since a closed superblock is not erased in between.
+  // ERASE RECORDS
+  // The start record is acknowledged before the first erase descriptor, so a rebuild after a cut
+  // in the erase knows that the slots of the victim may be gone. The erased report waits for the
+  // acknowledge of the erase record, so that record lies before any open record of the superblock
+  // in the journal. It carries the count mm_blk will write, one above the count at the pick, since
+  // a closed superblock is not erased in between.
+  journal_sb_t start_payload;
   journal_sb_t record_payload;
 
+  assign start_payload = '{
+          erase: '0,
+          ckpt: 1'b0,
+          fail: 1'b0,
+          stream: (LANE == MAP_LANE) ? STREAM_MAP : STREAM_HOT,
+          sb: sb_q
+      };
   assign record_payload = '{
           erase: erase_count_q,
           ckpt: 1'b0,
@@ -358,8 +381,10 @@ module mm_gc_lane
           stream: stream_e'(0),
           sb: sb_q
       };
-  assign record_valid = state_q == LANE_RECORD;
-  assign record = '{kind: JR_SB_ERASE, payload: MM_JOURNAL_PAYLOAD_W'(record_payload)};
+  assign record_valid = (state_q == LANE_START) || (state_q == LANE_RECORD);
+  assign record = (state_q == LANE_START) ?
+      '{kind: JR_SB_ERASE_START, payload: MM_JOURNAL_PAYLOAD_W'(start_payload)} :
+      '{kind: JR_SB_ERASE, payload: MM_JOURNAL_PAYLOAD_W'(record_payload)};
 
   // OUTPUTS
   assign clear_valid = state_q == LANE_CLEAR;

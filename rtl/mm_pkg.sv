@@ -555,19 +555,20 @@ package mm_pkg;
   localparam int unsigned MM_JOURNAL_PAYLOAD_W = 96;
 
   typedef enum logic [3:0] {
-    JR_NONE       = 4'd0,
-    JR_TRIM       = 4'd1,
-    JR_UNC        = 4'd2,
-    JR_SB_OPEN    = 4'd3,
-    JR_SB_CLOSE   = 4'd4,
-    JR_SB_ERASE   = 4'd5,
-    JR_SB_RETIRE  = 4'd6,
-    JR_REMAP      = 4'd7,
-    JR_DIR_DELTA  = 4'd8,
-    JR_BLK_DELTA  = 4'd9,   // reserved, never written
-    JR_CKPT_START = 4'd10,
-    JR_CKPT_ROOT  = 4'd11,
-    JR_MAP_LOST   = 4'd12
+    JR_NONE           = 4'd0,
+    JR_TRIM           = 4'd1,
+    JR_UNC            = 4'd2,
+    JR_SB_OPEN        = 4'd3,
+    JR_SB_CLOSE       = 4'd4,
+    JR_SB_ERASE       = 4'd5,
+    JR_SB_RETIRE      = 4'd6,
+    JR_REMAP          = 4'd7,
+    JR_DIR_DELTA      = 4'd8,
+    JR_BLK_DELTA      = 4'd9,   // reserved, never written
+    JR_CKPT_START     = 4'd10,
+    JR_CKPT_ROOT      = 4'd11,
+    JR_MAP_LOST       = 4'd12,
+    JR_SB_ERASE_START = 4'd13
   } journal_kind_e;
 
   // Bits 36:0 of a block-table entry, the fields a remap sets
@@ -623,7 +624,7 @@ package mm_pkg;
     logic [MM_ERASE_W-1:0] erase;  // erase: count after the erase
     logic ckpt;  // open and close: a checkpoint superblock
     logic fail;  // erase: some block failed
-    stream_e stream;  // open and close
+    stream_e stream;  // open, close and erase start
     sb_t sb;
   } journal_sb_t;
 
@@ -747,7 +748,8 @@ package mm_pkg;
     RB_SB_OPEN    = 3'd1,
     RB_SB_CLOSED  = 3'd2,
     RB_SB_FREE    = 3'd3,
-    RB_SB_RETIRED = 3'd4
+    RB_SB_RETIRED = 3'd4,
+    RB_SB_ERASING = 3'd5   // erase started, not known to have finished
   } rebuild_sb_state_e;
 
   typedef struct packed {

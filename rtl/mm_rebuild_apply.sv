@@ -240,6 +240,10 @@ module mm_rebuild_apply
         decode_state_write = 1'b1;
         decode_state = RB_SB_RETIRED;
       end
+      JR_SB_ERASE_START: begin
+        decode_state_write = 1'b1;
+        decode_state = RB_SB_ERASING;
+      end
       default: begin
       end
     endcase

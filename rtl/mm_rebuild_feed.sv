@@ -23,8 +23,8 @@ module mm_rebuild_feed
     input  logic trims_start,
     output logic trims_done,
 
-    // State of every superblock after the replay, one cycle after the read. The stream of the
-    // state is not used.
+    // State of every superblock after the replay, one cycle after the read. The checkpoint flag
+    // and the image mark are not used.
     output logic        sb_read_valid,
     output sb_t         sb_read,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -118,11 +118,14 @@ module mm_rebuild_feed
     end
   end
 
-  // A superblock erased in the replay and not opened again holds no live slot (DR-20)
+  // A superblock erased in the replay and not opened again holds no live slot (DR-20), and neither
+  // does a data victim whose erase started. A map victim is left to the map-page step, which
+  // already drops a named copy that no longer reads, and a copy that still reads gives its stamp.
   always_comb begin
     table_facts = '0;
     table_facts.scanned = sb_state.scan;
-    table_facts.erased = sb_state.state == RB_SB_FREE || sb_state.state == RB_SB_RETIRED;
+    table_facts.erased = sb_state.state == RB_SB_FREE || sb_state.state == RB_SB_RETIRED ||
+        (sb_state.state == RB_SB_ERASING && sb_state.stream != STREAM_MAP);
     table_facts.index = sb_t'(scanned_q);
   end
 

@@ -38,7 +38,7 @@ module mm_rebuild_jread
   localparam int unsigned LEN_W = $clog2(BURST_BEATS + 1);
   localparam int unsigned BEAT_ADDR_SHIFT = 5;
   localparam logic [7:0] CRC_POLY = 8'h07;
-  localparam journal_kind_e LAST_KIND = JR_MAP_LOST;
+  localparam journal_kind_e LAST_KIND = JR_SB_ERASE_START;
 
   typedef struct packed {
     journal_record_t record;

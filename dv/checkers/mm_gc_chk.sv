@@ -162,7 +162,7 @@ module mm_gc_chk
 
   record_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gc_ckpt_event_valid |-> gc_ckpt_event.kind == JR_SB_ERASE)
+      gc_ckpt_event_valid |-> gc_ckpt_event.kind inside {JR_SB_ERASE_START, JR_SB_ERASE})
   else report("erase port carries a record of another kind");
 
   mark_kind :

@@ -14,7 +14,7 @@ module tb_ckpt;
   localparam int unsigned SEQ_RANGE = 1 << MM_JOURNAL_SEQ_W;
   localparam int unsigned IN_FLIGHT_RECORDS = 32;
   localparam int unsigned EXTRA_SBS = 16;  // opens taken between a start record and its root
-  localparam int unsigned ERASES = 32;  // erases taken between a start record and its root
+  localparam int unsigned ERASES = 32;  // erase and erase-start records from a start to its root
   localparam int unsigned EVENT_ROOM = 16;  // slots that only start and root records take
 
   // A small geometry, so that images fill checkpoint superblocks within one test
@@ -356,7 +356,7 @@ module tb_ckpt;
 
   function automatic bit record_valid(logic [127:0] record);
     int unsigned kind = record[127:124];
-    return kind >= 1 && kind <= 12 && record_crc(record) == record[7:0];
+    return kind >= 1 && kind <= 13 && record_crc(record) == record[7:0];
   endfunction
 
   function automatic int unsigned serial_newer(int unsigned a, int unsigned b);
@@ -405,6 +405,12 @@ module tb_ckpt;
               sb: sb_t'(1000 + tag % 1000)
           };
           value = '{kind: JR_SB_ERASE, payload: MM_JOURNAL_PAYLOAD_W'(sb_record)};
+          if ((choice / 3) % 2 == 1) begin
+            sb_record.erase = '0;
+            sb_record.fail = 1'b0;
+            sb_record.stream = ((choice / 6) % 2 == 1) ? STREAM_MAP : STREAM_HOT;
+            value = '{kind: JR_SB_ERASE_START, payload: MM_JOURNAL_PAYLOAD_W'(sb_record)};
+          end
         end else begin
           dir   = '{mpn: mpn_t'(tag), ppa: ppa_t'($urandom)};
           value = '{kind: JR_MAP_LOST, payload: MM_JOURNAL_PAYLOAD_W'(dir)};
@@ -887,7 +893,7 @@ module tb_ckpt;
     journal_kind_e kind = journal_kind_e'(record[127:124]);
     journal_sb_t   sb_record = journal_sb_t'(record[8+:$bits(journal_sb_t)]);
     if (record_crc(record) != record[7:0]) fail($sformatf("slot %0d: check mismatch", slot));
-    if (record[127:124] == 0 || record[127:124] > 12) fail($sformatf("slot %0d: bad kind", slot));
+    if (record[127:124] == 0 || record[127:124] > 13) fail($sformatf("slot %0d: bad kind", slot));
     if (int'(record[123:104]) != int'(expect_seq % SEQ_RANGE)) begin
       fail($sformatf(
            "slot %0d: sequence %0d, expected %0d", slot, record[123:104], expect_seq % SEQ_RANGE));
@@ -901,7 +907,7 @@ module tb_ckpt;
         expect_seq - model_tail >= records - EVENT_ROOM) begin
       fail($sformatf("record of kind %0d written into the last %0d slots", kind, EVENT_ROOM));
     end
-    if (kind == JR_SB_ERASE && root_listing) root_erases++;
+    if ((kind == JR_SB_ERASE || kind == JR_SB_ERASE_START) && root_listing) root_erases++;
     if (kind == JR_SB_CLOSE) closes_since_start++;
     kinds_seen[int'(kind)]++;
     if (kind == JR_CKPT_START || kind == JR_CKPT_ROOT) begin
@@ -1322,8 +1328,9 @@ module tb_ckpt;
           ))) begin
         open_holds++;
       end
-      if (event_valid[P_GC] && event_data[P_GC].kind == JR_SB_ERASE && !event_ready[P_GC] &&
-          u_dut.erase_hold) begin
+      if (event_valid[P_GC] &&
+          (event_data[P_GC].kind == JR_SB_ERASE || event_data[P_GC].kind == JR_SB_ERASE_START) &&
+          !event_ready[P_GC] && u_dut.erase_hold) begin
         erase_holds++;
       end
       stat_records += ckpt_csr_stat.record;
@@ -1541,7 +1548,7 @@ module tb_ckpt;
            "%0d cycles with an erase held for the root, %0d wanted", erase_holds, min_erase_holds));
     end
     if (all_kinds) begin
-      for (int kind = 1; kind <= 12; kind++) begin
+      for (int kind = 1; kind <= 13; kind++) begin
         if (kind != JR_BLK_DELTA && kinds_seen[kind] == 0) begin
           fail($sformatf("no record of kind %0d", kind));
         end

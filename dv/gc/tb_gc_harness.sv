@@ -370,6 +370,7 @@ module tb_gc_harness
   timed_record_t ack_queue[$];
   timed_record_t mark_ack_queue[$];
   bit erase_recorded[int unsigned];
+  bit erase_started[int unsigned];  // erase-start record answered
   int unsigned unc_lpns[$];  // LPNs of won data marks, in order
   int unsigned unc_irqs;
   int unsigned map_irqs;
@@ -380,6 +381,7 @@ module tb_gc_harness
   int unsigned records_taken;
   int unsigned unc_records;
   int unsigned erase_records;
+  int unsigned erase_start_records;
   int unsigned xlt_outstanding;
   int unsigned dram_outstanding;
   int unsigned victims_found;
@@ -597,6 +599,7 @@ module tb_gc_harness
     ack_queue.delete();
     mark_ack_queue.delete();
     erase_recorded.delete();
+    erase_started.delete();
     unc_lpns.delete();
     unc_irqs = 0;
     map_irqs = 0;
@@ -607,6 +610,7 @@ module tb_gc_harness
     records_taken = 0;
     unc_records = 0;
     erase_records = 0;
+    erase_start_records = 0;
     next_lpn = TRAP_LPNS;
     next_version = 1;
     next_dest = 0;
@@ -922,9 +926,23 @@ module tb_gc_harness
         end
       end
       if (fence_queue.size() != 0 && fence_queue[0].due <= cycle) begin
+        journal_sb_t payload;
         blk_gc_fence_done_valid <= 1'b1;
         blk_gc_fence_done <= sb_t'(fence_queue[0].value);
         sb_state[fence_queue[0].value] = ST_FENCED;
+        payload = '{
+            erase: '0,
+            ckpt: 1'b0,
+            fail: 1'b0,
+            stream: sb_map[fence_queue[0].value] ? STREAM_MAP : STREAM_HOT,
+            sb: sb_t'(fence_queue[0].value)
+        };
+        expected_records.push_back('{
+            content: '{kind: JR_SB_ERASE_START, payload: MM_JOURNAL_PAYLOAD_W'(payload)},
+            first_frame: 0,
+            frames: 0,
+            sb: int'(fence_queue[0].value)
+        });
         void'(fence_queue.pop_front());
       end
       if (gc_blk_erased_valid && gc_blk_erased_ready) begin
@@ -1204,6 +1222,8 @@ module tb_gc_harness
         sb = int'(gc_sched_erase.sb);
         if (!tracked(sb) || sb_state[sb] != ST_FENCED) begin
           fail($sformatf("erase of superblock %0d before its fence was met", sb));
+        end else if (!erase_started.exists(sb)) begin
+          fail($sformatf("erase of superblock %0d before its erase-start record was answered", sb));
         end else begin
           if (gc_sched_erase.plane_mask != 4'((1 << PLANES) - 1)) fail("erase plane mask");
           if (int'(gc_sched_erase.die) >= DIES) fail("erase of a die past the last");
@@ -1482,7 +1502,9 @@ module tb_gc_harness
       if (!frame_busy.exists(record.first_frame + slot)) fail("record held a free frame");
       frame_busy.delete(record.first_frame + slot);
     end
-    if (record.content.kind == JR_SB_ERASE) begin
+    if (record.content.kind == JR_SB_ERASE_START) begin
+      erase_started[record.sb] = 1'b1;
+    end else if (record.content.kind == JR_SB_ERASE) begin
       erase_recorded[record.sb] = 1'b1;
     end else if (record.sb >= 0 && tracked(record.sb)) begin
       sb_moves[record.sb]--;
@@ -1498,13 +1520,15 @@ module tb_gc_harness
       if (found < 0 && expected_records[position].content == content) found = position;
     end
     records_taken++;
-    if (content.kind != port_kind) begin
+    if (content.kind != port_kind &&
+        !(port_kind == JR_SB_ERASE && content.kind == JR_SB_ERASE_START)) begin
       fail($sformatf("journal record of kind %0d on the port of kind %0d", content.kind,
                      port_kind));
     end
     case (content.kind)
       JR_UNC: unc_records++;
       JR_SB_ERASE: erase_records++;
+      JR_SB_ERASE_START: erase_start_records++;
       default: ;
     endcase
     if (found < 0) begin
@@ -1664,6 +1688,10 @@ module tb_gc_harness
     end
     if (erase_records != erased_count) begin
       fail($sformatf("%0d erase records for %0d erased victims", erase_records, erased_count));
+    end
+    if (erase_start_records != erase_records) begin
+      fail($sformatf("%0d erase-start records for %0d erase records", erase_start_records,
+                     erase_records));
     end
     foreach (lost_mpns[mpn]) begin
       if (dir_entry[mpn] != ENTRY_UNC) fail($sformatf("lost map page %0d not marked", mpn));

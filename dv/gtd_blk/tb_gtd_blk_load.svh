@@ -75,7 +75,8 @@ task automatic load_test();
     if (pick < 20) state = RB_SB_NONE;
     else if (pick < 45) state = RB_SB_FREE;
     else if (pick < 80) state = RB_SB_CLOSED;
-    else if (pick < 92) state = RB_SB_OPEN;
+    else if (pick < 88) state = RB_SB_OPEN;
+    else if (pick < 94) state = RB_SB_ERASING;
     else state = RB_SB_RETIRED;
     if (state == RB_SB_FREE || state == RB_SB_RETIRED) stream = STREAM_HOT;
     load_replayed[s] = '{
@@ -100,7 +101,7 @@ task automatic load_test();
       logic [255:0] data = u_blk_dram.read_line(line);
       int unsigned valid = 0;
       int unsigned spare = 13'h1FFF;
-      if (state == RB_SB_CLOSED || state == RB_SB_OPEN ||
+      if (state == RB_SB_CLOSED || state == RB_SB_OPEN || state == RB_SB_ERASING ||
           (state == RB_SB_NONE && s % 2 == 1)) begin
         valid = $urandom_range((BLOCK_SLOTS > 2047) ? 2047 : BLOCK_SLOTS);
       end
@@ -134,6 +135,7 @@ task automatic load_test();
     load_free[s] = !load_held[s] && !load_retired_bit[s] &&
         (state == RB_SB_FREE || (load_probed[s] && load_sum[s] == 0));
     load_closed[s] = !load_held[s] && (state == RB_SB_CLOSED || state == RB_SB_OPEN ||
+        state == RB_SB_ERASING ||
         (state == RB_SB_NONE && (load_replayed[s].scan || !load_retired_bit[s] ||
                                  load_sum[s] != 0) && !(load_probed[s] && load_sum[s] == 0)));
     load_stream[s] = (!load_closed[s] || load_replayed[s].ckpt) ? STREAM_HOT :

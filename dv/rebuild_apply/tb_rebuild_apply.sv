@@ -51,7 +51,7 @@ module tb_rebuild_apply
   int unsigned valid_percent;
   int unsigned map_pages;  // directory entries the deltas touch
   int unsigned superblocks_used;  // superblocks the block events touch
-  int unsigned weight[13];
+  int unsigned weight[14];
   real min_rate;
 
   // MODEL
@@ -66,7 +66,7 @@ module tb_rebuild_apply
   int unsigned errors = 0;
   longint unsigned checked_lines = 0;
   longint unsigned checked_events = 0;
-  int unsigned kind_seen[13];
+  int unsigned kind_seen[14];
   longint unsigned first_take;
   longint unsigned last_take;
   longint unsigned taken;
@@ -191,7 +191,7 @@ module tb_rebuild_apply
         payload[25:13] = 13'(SUPERBLOCKS + $urandom % 2000);
         payload[12:0] = ($urandom % 2 == 0) ? 13'(sb) : 13'(SUPERBLOCKS + $urandom % 2000);
       end
-      JR_SB_OPEN, JR_SB_CLOSE, JR_SB_ERASE, JR_SB_RETIRE: begin
+      JR_SB_OPEN, JR_SB_CLOSE, JR_SB_ERASE, JR_SB_RETIRE, JR_SB_ERASE_START: begin
         payload = '0;
         payload[11:0] = 12'(sb);
         if (item.kind != JR_SB_RETIRE) payload[13:12] = 2'($urandom % 4);
@@ -464,6 +464,7 @@ module tb_rebuild_apply
       weight[JR_SB_OPEN] = 2;
       weight[JR_SB_CLOSE] = 2;
       weight[JR_SB_ERASE] = 1;
+      weight[JR_SB_ERASE_START] = 1;
       weight[JR_SB_RETIRE] = 1;
       weight[JR_REMAP] = 3;
       weight[JR_DIR_DELTA] = 6;

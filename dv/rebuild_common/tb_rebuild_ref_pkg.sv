@@ -60,7 +60,7 @@ package tb_rebuild_ref_pkg;
   function automatic logic [127:0] torn_record();
     logic [127:0] record;
     record = {$urandom, $urandom, $urandom, $urandom};
-    if (record[127:124] >= 1 && record[127:124] <= 12 && record_crc(record) == record[7:0]) begin
+    if (record[127:124] >= 1 && record[127:124] <= 13 && record_crc(record) == record[7:0]) begin
       record[7:0] = ~record[7:0];
     end
     return record;
@@ -224,8 +224,12 @@ package tb_rebuild_ref_pkg;
           return random_bits(31);
         end
         5: begin
-          kind = ($urandom % 2) ? JR_SB_ERASE : JR_SB_RETIRE;
-          return random_bits(kind == JR_SB_ERASE ? 31 : 12);
+          case ($urandom % 3)
+            0: kind = JR_SB_ERASE;
+            1: kind = JR_SB_RETIRE;
+            default: kind = JR_SB_ERASE_START;
+          endcase
+          return random_bits(kind == JR_SB_ERASE ? 31 : kind == JR_SB_ERASE_START ? 14 : 12);
         end
         6: begin
           kind = JR_REMAP;
@@ -286,6 +290,13 @@ package tb_rebuild_ref_pkg;
           payload[31:16] = 16'($urandom);
           payload[14] = 1'($urandom % 2);
           payload[11:0] = 12'($urandom % superblocks);
+          // A third of them become erase starts, drawn from the count so that the random
+          // sequence of the other records stays as it was
+          if (payload[31:16] % 3 == 0) begin
+            kind = JR_SB_ERASE_START;
+            payload[13:12] = payload[14] ? STREAM_MAP : STREAM_HOT;
+            payload[31:14] = '0;
+          end
         end
         5: begin
           kind = JR_SB_RETIRE;
@@ -707,6 +718,11 @@ package tb_rebuild_ref_pkg;
           states[payload[11:0]].stream = STREAM_HOT;
           states[payload[11:0]].ckpt   = 1'b0;
         end
+        JR_SB_ERASE_START: begin
+          states[payload[11:0]].state  = RB_SB_ERASING;
+          states[payload[11:0]].stream = stream_e'(payload[13:12]);
+          states[payload[11:0]].ckpt   = 1'b0;
+        end
         JR_TRIM, JR_UNC: begin
           write(REBUILD_BASE + trims.size() * 16, 16, {
                 8'd0, event_item.kind, event_item.seq, event_item.payload});
@@ -732,7 +748,7 @@ package tb_rebuild_ref_pkg;
     int unsigned blocks_per_sb;
     int unsigned superblocks;
     longint unsigned logical_pages;
-    bit erased_sb[int unsigned];  // free or retired after the replay
+    bit erased_sb[int unsigned];  // free, retired or a data victim in its erase after the replay
     fs_status_e slot_status[ppa_t];  // a slot not listed reads erased
     token_t slot_token[ppa_t];
     version_t page_stamp[int unsigned];

@@ -566,16 +566,21 @@ module tb_rebuild_seq
     end
   endfunction
 
-  // The flash must agree with the replayed state. A listed superblock that the replay leaves free
-  // or retired holds no data token, because the same version would otherwise sit in two live
-  // slots, and a block that a directory word names holds no data, so no block counts more slots
-  // than it has.
+  // Free, retired, or a data victim whose erase started
+  function automatic bit replay_erased(int unsigned sb);
+    return reference.states[sb].state inside {RB_SB_FREE, RB_SB_RETIRED} ||
+        (reference.states[sb].state == RB_SB_ERASING && reference.states[sb].stream != STREAM_MAP);
+  endfunction
+
+  // The flash must agree with the replayed state. A listed superblock that the replay leaves free,
+  // retired or erasing holds no data token, because the same version would otherwise sit in two
+  // live slots, and a block that a directory word names holds no data, so no block counts more
+  // slots than it has.
   function automatic void clean_flash();
     bit listed[int unsigned];
     foreach (writer.expect_scans[index]) listed[writer.expect_scans[index]] = 1'b1;
     for (int unsigned sb = 0; sb < SUPERBLOCKS; sb++) begin
-      if (!listed.exists(sb) || !(reference.states[sb].state inside {RB_SB_FREE, RB_SB_RETIRED}))
-        continue;
+      if (!listed.exists(sb) || !replay_erased(sb)) continue;
       for (int unsigned ppa = sb * SLOTS_PER_SB; ppa < (sb + 1) * SLOTS_PER_SB; ppa++) begin
         if (flash_token.exists(ppa) && flash_token[ppa].kind == TOKEN_DATA) flash_token.delete(ppa);
       end
@@ -600,7 +605,7 @@ module tb_rebuild_seq
   function automatic void predict_swaps();
     rule.clear();
     foreach (reference.states[sb]) begin
-      if (reference.states[sb].state inside {RB_SB_FREE, RB_SB_RETIRED}) rule.erased_sb[sb] = 1'b1;
+      if (replay_erased(sb)) rule.erased_sb[sb] = 1'b1;
     end
     foreach (flash_token[ppa]) begin
       fs_status_e status;

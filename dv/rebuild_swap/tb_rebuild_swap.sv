@@ -22,7 +22,8 @@ module tb_rebuild_swap;
   localparam int unsigned LOGICAL_PAGES = MAP_PAGES * MM_ENTRIES_PER_MAP_PAGE;
 
   // Superblocks 0 to 5 are live and not scanned, 6 and 7 erased in the replay, 8 to 13 scanned,
-  // 14 scanned and erased later in the replay, and 15 retired.
+  // 14 scanned and erased later in the replay, and 15 retired. The erase of 7 has only started,
+  // and so has the erase of 5, which is a map victim and still counts as live.
   function automatic bit sb_scanned(int unsigned sb);
     return sb >= 8 && sb <= 14;
   endfunction
@@ -273,8 +274,10 @@ module tb_rebuild_swap;
       state = '0;
       state.scan = sb_scanned(sb);
       if (sb == 15) state.state = RB_SB_RETIRED;
+      else if (sb == 7) state.state = RB_SB_ERASING;
       else if (sb_erased(sb)) state.state = RB_SB_FREE;
       else if (sb_scanned(sb)) state.state = RB_SB_OPEN;
+      else if (sb == 5) state = '{scan: 1'b0, state: RB_SB_ERASING, stream: STREAM_MAP, default: '0};
       else state.state = RB_SB_CLOSED;
       sb_state <= state;
     end
