@@ -1416,6 +1416,7 @@ module tb_top
 
 `ifdef TB_TOP_TEST_FILES
   `include "tb_top_gc_tests.svh"
+  `include "tb_top_erase_cut_tests.svh"
   `include "tb_top_fail_tests.svh"
   `include "tb_top_summary_tests.svh"
   `include "tb_top_fail_directed_tests.svh"
@@ -1618,6 +1619,7 @@ module tb_top
       "power_cut_dr20_relocated_victim_erased": test_power_cut_dr20_relocated_victim_erased();
       "power_cut_dr21_remap_on_spare": test_power_cut_dr21_remap_on_spare();
       "power_cut_dr22_twice": test_power_cut_dr22_twice();
+      "power_cut_victim_erase": test_power_cut_victim_erase();
       "power_cut_during_rebuild": test_power_cut_during_rebuild();
       "gc_program_fail_last_page": test_gc_program_fail_last_page();
       "gc_summary_program_fail": test_gc_summary_program_fail();

@@ -947,7 +947,7 @@ function automatic record_t journal_record(int unsigned index);
   record.kind = journal_kind_e'(bits[127:124]);
   record.serial = bits[123:104];
   record.payload = bits[103:8];
-  record.valid = bits[127:124] >= 1 && bits[127:124] <= 12 && journal_crc(bits[127:8]) == bits[7:0];
+  record.valid = bits[127:124] >= 1 && bits[127:124] <= 13 && journal_crc(bits[127:8]) == bits[7:0];
   return record;
 endfunction
 

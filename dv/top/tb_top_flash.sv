@@ -201,6 +201,7 @@ module tb_top_flash
   // Extra array-program time, for a slow flash
   int unsigned program_extra;
   int unsigned map_program_extra;  // added to programs of the map stream only
+  int unsigned erase_extra;  // added to erases in the fast mode
 
   // RELOCATION SEEN AT THE PORT
   bit collect_relocating;
@@ -1551,6 +1552,7 @@ module tb_top_flash
           if (flash_fast) begin
             receiving.due = cycle + (receiving.hdr.op == FW_READ ? T_FAST_READ : T_FAST_OTHER);
             if (receiving.hdr.op == FW_PROGRAM) receiving.due += program_extra;
+            if (receiving.hdr.op == FW_ERASE) receiving.due += erase_extra;
             if (receiving.hdr.op == FW_PROGRAM && receiving.stream == STREAM_MAP &&
                 map_program_extra != 0) begin
               receiving.due += map_program_extra;

@@ -461,6 +461,16 @@ module tb_top_image_monitor
                      ));
         end
       end
+      JW_SB_ERASE_START: begin
+        if (ckpt_held.exists(sb) && live_image != NEVER && sb_of_ppa(live_image) == sb) begin
+          image_fail($sformatf(
+                     "erase-start record %0d of checkpoint superblock %0d, which holds the live image at %08h",
+                     number,
+                     sb,
+                     live_image
+                     ));
+        end
+      end
       // A retire record can come at a refused remap, before the erase, so only the erase record
       // ends a checkpoint superblock
       JW_SB_ERASE: begin

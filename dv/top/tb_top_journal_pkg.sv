@@ -18,6 +18,7 @@ package tb_top_journal_pkg;
   localparam logic [3:0] JW_CKPT_START = 4'd10;
   localparam logic [3:0] JW_CKPT_ROOT = 4'd11;
   localparam logic [3:0] JW_MAP_LOST = 4'd12;
+  localparam logic [3:0] JW_SB_ERASE_START = 4'd13;
 
   // ROOM AND REGISTER RULES
   localparam longint unsigned JW_FIXED_RESERVE = 256;
@@ -27,7 +28,7 @@ package tb_top_journal_pkg;
   localparam longint unsigned JW_RESET_CLOSES = 16;
   localparam logic [31:0] JW_RESET_CACHE_LIMIT = 32'h1F10;
   localparam int unsigned JW_OPENS_PER_CKPT = 16;
-  localparam int unsigned JW_ERASES_PER_CKPT = 32;
+  localparam int unsigned JW_ERASES_PER_CKPT = 32;  // erase and erase-start records together
   localparam int unsigned JW_ROOT_PARTS = 8;
   localparam int unsigned JW_ROOT_SBS = 5;
   localparam logic [30:0] JW_NO_IMAGE = 31'h7FFF_FFFF;
@@ -113,6 +114,7 @@ package tb_top_journal_pkg;
 
   jw_open_record_t jw_open_records[int unsigned][$];
   longint unsigned jw_erase_records[int unsigned][$];  // superblock -> record numbers
+  longint unsigned jw_erase_starts[int unsigned][$];  // superblock -> record numbers
   int unsigned jw_erase_count[int unsigned];  // superblock -> count after its last erase record
   bit jw_ckpt_superblock[int unsigned];  // opened with the checkpoint flag
   longint unsigned jw_ckpt_opens[int unsigned][$];  // cycles of the checkpoint-flag opens
@@ -180,6 +182,7 @@ package tb_top_journal_pkg;
       JW_CKPT_START: return "JR_CKPT_START";
       JW_CKPT_ROOT: return "JR_CKPT_ROOT";
       JW_MAP_LOST: return "JR_MAP_LOST";
+      JW_SB_ERASE_START: return "JR_SB_ERASE_START";
       default: return $sformatf("kind %0d", kind);
     endcase
   endfunction
@@ -204,6 +207,7 @@ package tb_top_journal_pkg;
       JW_UNC: return 80;
       JW_SB_OPEN, JW_SB_CLOSE: return 16;
       JW_SB_ERASE: return 32;
+      JW_SB_ERASE_START: return 14;
       JW_SB_RETIRE: return 12;
       JW_REMAP: return 59;
       JW_DIR_DELTA, JW_MAP_LOST: return 50;
@@ -272,6 +276,7 @@ package tb_top_journal_pkg;
     jw_open.delete();
     jw_open_records.delete();
     jw_erase_records.delete();
+    jw_erase_starts.delete();
     jw_erase_count.delete();
     jw_ckpt_superblock.delete();
     jw_ckpt_opens.delete();
@@ -646,6 +651,19 @@ package tb_top_journal_pkg;
           end
         end
       end
+      JW_SB_ERASE_START: begin
+        if (jw_open.exists(sb)) begin
+          jw_fail($sformatf("erase-start record %0d of superblock %0d, which is open", number, sb));
+        end
+        jw_erase_starts[sb].push_back(number);
+        if (jw_running) begin
+          jw_ckpts[$].erases++;
+          if (jw_ckpts[$].erases > JW_ERASES_PER_CKPT) begin
+            jw_fail($sformatf("erase-start record %0d is erase %0d since start record %0d",
+                              number, jw_ckpts[$].erases, jw_ckpts[$].start));
+          end
+        end
+      end
       JW_SB_RETIRE: jw_open.delete(sb);
       default: ;
     endcase
@@ -702,7 +720,7 @@ package tb_top_journal_pkg;
     record.written = cycle;
     record.acked = NEVER;
     record.fill = number + 1 - jw_tail;
-    if (record.kind < 1 || record.kind > 12 || record.kind == JW_BLK_DELTA) begin
+    if (record.kind < 1 || record.kind > JW_SB_ERASE_START || record.kind == JW_BLK_DELTA) begin
       jw_fail($sformatf("record %0d in slot %0d has kind %0d", number, slot, record.kind));
     end else if (jw_crc(bits[127:8]) != bits[7:0]) begin
       jw_fail($sformatf("record %0d (%0s) in slot %0d has check %02h, expected %02h", number,
@@ -739,7 +757,7 @@ package tb_top_journal_pkg;
       end
       JW_CKPT_START: jw_start(number, record.payload, record.fill);
       JW_CKPT_ROOT: jw_root(number, record.payload);
-      JW_SB_OPEN, JW_SB_CLOSE, JW_SB_ERASE, JW_SB_RETIRE:
+      JW_SB_OPEN, JW_SB_CLOSE, JW_SB_ERASE, JW_SB_RETIRE, JW_SB_ERASE_START:
       jw_superblock_record(number, record.kind, record.payload);
       JW_DIR_DELTA, JW_MAP_LOST: jw_map_record(number, record.kind, record.payload);
       JW_REMAP: jw_remap_record(number, record.payload);

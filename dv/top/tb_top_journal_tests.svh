@@ -784,6 +784,8 @@ task automatic test_journal_write_ahead();
   check_event("erase_fails", u_flash.erase_fails, 1);
   if (jw_blk_by_remap == 0) fail("no block-table change followed a JR_REMAP");
   if (jw_blk_by_erase == 0) fail("no block-table change followed a JR_SB_ERASE");
+  $display("COVER %0d erase descriptors checked for their JR_SB_ERASE_START", erases_checked);
+  if (erases_checked == 0) fail("no erase descriptor was checked for its JR_SB_ERASE_START");
   if (jw_version_checks == 0) fail("no start record followed a trim");
   audit(0);
 endtask
