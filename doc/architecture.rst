@@ -881,6 +881,11 @@ scan engine, one pool of 64 lookup contexts and the 64 relocation frames.
   each kind (see `Uncorrectable GC reads`_). The frames of a mark stay taken until its swap
   has lost or its journal record has been acknowledged, so the lane cannot
   reach its erase before that.
+- Once the fence is met, the lane hands ``JR_SB_ERASE_START`` to the journal
+  and sends the first erase descriptor only after its acknowledge. A cut
+  during the erase then leaves a record that the victim's slots may be gone
+  (RB-11). The record carries the stream of the lane, map for the map lane
+  and hot for the data lane.
 - When every erase of a lane has returned, the lane hands ``JR_SB_ERASE`` to
   the journal and sends the erased report to mm_blk once the record is
   acknowledged, so the erase record comes before any open record of the
@@ -1847,6 +1852,12 @@ or event that needs it completes. Every record carries a sequence number.
   (``JR_SB_OPEN``, ``JR_SB_CLOSE``, ``JR_SB_ERASE``, ``JR_REMAP`` and
   ``JR_SB_RETIRE``). No unit tracks changed entries, and no block-table delta
   is written.
+- An erase is journaled twice. ``JR_SB_ERASE_START`` is acknowledged before
+  the first erase descriptor of the superblock is sent, and changes no table
+  entry. ``JR_SB_ERASE`` follows once every block has answered and carries
+  the block-table change. A superblock whose last record is the start may
+  hold blocks that are erased, unreadable or still programmed, so the rebuild
+  never takes it as free.
 - Valid counts are never journaled and never taken from an image. The rebuild
   recounts them from the rebuilt map (DR-14).
 
@@ -1950,8 +1961,9 @@ A closed checkpoint superblock is released once the next root is acknowledged,
 because that root names an image in the open one. mm_blk then marks it as a
 victim and offers it to mm_gc with no valid slot. mm_gc takes it on its data
 lane ahead of any victim pick and erases it like an empty victim (erase fence,
-erase, ``JR_SB_ERASE``, erased report), which returns it to the pool or
-retires it. Up to four released superblocks wait in ``mm_ckpt_image``.
+``JR_SB_ERASE_START``, erase, ``JR_SB_ERASE``, erased report), which returns
+it to the pool or retires it. Up to four released superblocks wait in
+``mm_ckpt_image``.
 
 Without program fails, checkpoints hold at most two superblocks, the open one
 and a closed one that still holds the live image, and a closed one is erased
@@ -2052,10 +2064,10 @@ fills are installed dirty. The 256 cover the rest:
    * - ``JR_SB_CLOSE``
      - 32
      - only a superblock open at the start or opened since can close
-   * - ``JR_SB_ERASE``
+   * - ``JR_SB_ERASE_START``, ``JR_SB_ERASE``
      - 32
-     - an erase record waits for the root once 32 have been accepted since the
-       start
+     - an erase record of either kind waits for the root once 32 of them have
+       been accepted since the start
    * - ``JR_SB_RETIRE``
      - 32
      - one at most per erase
@@ -2072,6 +2084,11 @@ fills are installed dirty. The 256 cover the rest:
 At the default geometry W is 65,536 and R is 65,792 records (1,052,672 bytes),
 which is why ``JOURNAL_SIZE`` resets to 2 MiB. The register rules that keep the
 journal larger than the reserve are in ``interface.rst``.
+
+An erase takes two records, so about 16 erases finish while one checkpoint
+runs before GC waits for its root. We kept the bound of 32 for both kinds
+together rather than add 32 records to R, which would move the register
+clamps and every journal size derived from them.
 
 The writer accepts records by class, so the reserve is used only by what a
 checkpoint needs:
@@ -2134,7 +2151,8 @@ the head and tail rule and the room rules are in ``interface.rst`` under
      - ``JR_UNC`` for an uncorrectable map-page fill
    * - mm_gc
      - ``gc_ckpt_event``
-     - ``JR_SB_ERASE`` with the erase count after the erase
+     - ``JR_SB_ERASE_START`` before the first erase descriptor, and
+       ``JR_SB_ERASE`` with the erase count after the erase
    * - mm_gc
      - ``gc_ckpt_mark``
      - ``JR_UNC`` for the DR-07 swap
@@ -2197,9 +2215,9 @@ checkpoint runs. The start record copies the open set into the root list, and
 each open accepted after the start is appended. An open record is held back
 while either list could be full, and a root part is held back for one cycle
 while an open record sits in the accepted stage, so an open that precedes the
-root in the journal is always listed in it. mm_ckpt also counts the erase
-records accepted since the start and holds an erase record back once 32 have
-been accepted, until the root is acknowledged.
+root in the journal is always listed in it. mm_ckpt also counts the erase and
+erase-start records accepted since the start and holds back a record of either
+kind once 32 have been accepted, until the root is acknowledged.
 
 An open held back in the writer would stall every record of mm_alloc behind
 it, the map stream's open included, and the write-back that the checkpoint
@@ -2266,7 +2284,8 @@ acknowledge. The producers behave as follows once connected to mm_ckpt.
 - mm_gtd sends ``JR_DIR_DELTA`` and ``JR_MAP_LOST`` and holds each entry
   write until its acknowledge. Neither mm_gtd nor mm_blk tracks changed
   entries, and the checkpoint has no delta step.
-- mm_gc sends ``JR_SB_ERASE`` for each erased victim before its erased
+- mm_gc sends ``JR_SB_ERASE_START`` for each victim before its first erase
+  descriptor and ``JR_SB_ERASE`` for each erased victim before its erased
   report on ``gc_ckpt_event``, and ``JR_UNC`` for the DR-07 mark of a data
   slot on ``gc_ckpt_mark``, and waits for each acknowledge.
 
@@ -2327,8 +2346,13 @@ An entry whose slot reads erased, or lies in a superblock that the replay saw
 erased after the start record, counts as pointing to a slot of a different LPN
 (DR-20). Without this, a slot that GC relocated after the last checkpoint, and
 whose victim was then erased, would be lost: the stale map page still names
-the old slot, and the relocated token carries the same version. An entry whose
-slot is uncorrectable is kept.
+the old slot, and the relocated token carries the same version. A data
+superblock whose last replayed record is ``JR_SB_ERASE_START`` counts as
+erased in the same way, whatever its slots read, because a cut during the erase
+leaves them erased, unreadable or still programmed (RB-11). GC moved every live
+slot before that record, so the relocated copy, a newer write or a trim of
+each LPN lies in the scanned set or the replay. Any other entry whose slot is
+uncorrectable is kept.
 
 An entry that holds the uncorrectable value is handled as unmapped, with
 uncorrectable marks taking the part of trim records. An entry that holds a
@@ -2705,6 +2729,9 @@ table below that applies to it.
    * - Retired in the replay
      - retired
      - ``JR_SB_RETIRE``
+   * - Erase started last in the replay
+     - closed, stream of the record
+     - ``JR_SB_ERASE_START``
    * - Opened or closed last in the replay, stream superblock
      - closed, stream of the record
      - ``JR_SB_OPEN``, ``JR_SB_CLOSE``
@@ -2739,8 +2766,8 @@ marked. The probe relies on a block whose own erase the cut stopped reading
 uncorrectable rather than erased at page 0, as a page whose program the cut
 stopped does.
 Every other such superblock is loaded as closed, and GC takes it as an empty
-victim (no summary read, erase, ``JR_SB_ERASE``) before it is used again. The
-pool after a rebuild therefore holds every superblock that was free at the cut,
+victim (no summary read, ``JR_SB_ERASE_START``, erase, ``JR_SB_ERASE``) before
+it is used again. The pool after a rebuild therefore holds every superblock that was free at the cut,
 and the write-backs of the swaps can take map superblocks from it before GC
 runs. A superblock
 open at the cut lost its write point, and a program in flight at the cut left
@@ -2753,6 +2780,14 @@ record in the replay. A checkpoint superblock holds no valid slot, so it is also
 erased as an empty victim. A superblock with the retired bit and no valid slot
 that the replay does not name is already retired, or is due to be retired at
 its next erase, so it stays out of the pool at once.
+
+A superblock whose last replayed record is ``JR_SB_ERASE_START`` was cut
+during its erase, or its erase record was not acknowledged. It is loaded as
+closed with the stream of the record and is never probed, because page 0 of a
+block whose erase the cut stopped may read erased. The recount can still find
+entries that stale map-page copies hold into it, and the token swaps move
+each of them to the scanned copy (see `Rebuild`_), so its count reaches zero
+and GC erases it again as an empty victim.
 
 The stream of a superblock that the replay does not name is not kept anywhere.
 It matters for a map superblock, whose pages only the map lane of GC can move,
@@ -2822,7 +2857,7 @@ Journal side
 of slots in journal order with bursts of up to 16 beats that never cross a
 512-byte boundary or the end of the journal, and it keeps at most 16 beats
 between the read request and its use, so ``m_axi_rready`` can stay high. Slots
-are checked one per cycle (kind 1 to 12 and the CRC-8 of ``interface.rst``),
+are checked one per cycle (kind 1 to 13 and the CRC-8 of ``interface.rst``),
 which takes two cycles per beat. The reserved kind 9 passes the check and is
 replayed as an event that the applier ignores. The journal side reads no
 payload other than those of the root parts and the open records, so the
@@ -2880,9 +2915,10 @@ the LPN. The verdict is keep, apply to an empty entry (case one) or apply over
 an older slot (case two), and it returns the entry it was judged against as the
 expected value of the swap. A token of another kind, and an entry whose slot
 is uncorrectable, are kept. The unit has no input of its own for DR-20. The
-swap step hands it a pad token as the target when the slot reads erased or its
-superblock was erased in the replay, and a pad token is never a write of the
-LPN, so the entry counts as pointing to a different LPN.
+swap step hands it a pad token as the target when the slot reads erased, or
+when its superblock was erased in the replay or is a data superblock whose
+erase started. A pad token is never a write of the LPN, so the entry counts
+as pointing to a different LPN.
 
 Image load
 ~~~~~~~~~~
@@ -2989,10 +3025,14 @@ Token and trim swaps
 ``mm_rebuild_swap`` runs steps 8 and 9 above. It first reads the state of every
 superblock from the applier and writes a RAM of ``SUPERBLOCKS`` entries with
 the scan mark, the scan index and an erased bit, which is set for a superblock
-whose last event in the replay left it free or retired. A second RAM maps each
-scan index back to its superblock. ``mm_rebuild_feed`` then streams the token
-table front to back in bursts and hands on every entry of status 0 whose token
-is a data token, with its PPA. Once every token has been applied it streams
+whose last event in the replay left it free or retired, or started the erase
+of a data superblock. A map superblock whose erase started keeps the bit
+clear, because its copies only matter as stamps, and the map-page step has
+already replaced a named copy that no longer reads as its page. A copy that
+still reads gives its own stamp. A second RAM maps each scan index back to
+its superblock. ``mm_rebuild_feed`` then streams the token table front to back
+in bursts and hands on every entry of status 0 whose token is a data token,
+with its PPA. Once every token has been applied it streams
 the trim list in the same way, and hands on each ``JR_TRIM``, each ``JR_UNC``
 of a data slot, and for a ``JR_UNC`` with the map flag a mark of every LPN of
 that map page in turn.
@@ -3218,6 +3258,9 @@ follows.
        checkpoint flag of the record.
    * - ``JR_SB_RETIRE``
      - The superblock becomes retired.
+   * - ``JR_SB_ERASE_START``
+     - The superblock becomes erasing, with the stream of the record. No
+       table entry changes.
    * - ``JR_TRIM``, ``JR_UNC``
      - The record is appended to the trim list.
    * - ``JR_CKPT_START``, ``JR_CKPT_ROOT``, ``JR_BLK_DELTA``
@@ -3240,18 +3283,19 @@ Replaying in journal order is exact only if every record lies in the journal
 in the order its change was made to the directory, the block table or the
 state of the superblock. mm_gtd sends its records in the order it serves the
 updates, and each entry write follows the acknowledge of its own record. The
-erase record is acknowledged before mm_blk rewrites the entries of the
-superblock, and a retire follows the erase of its step. A remap record is
-acknowledged before its entry is written. The remaps of a failed erase are
+erase-start record is acknowledged before the first erase descriptor, and the
+erase record before mm_blk rewrites the entries of the superblock. A retire
+follows the erase of its step. A remap record is acknowledged before its entry
+is written. The remaps of a failed erase are
 written before the erase step of the superblock, but their records can lie on
 either side of its erase record. Both orders give the same entry, because both
 leave switch page 0.
 
 The state of each superblock sits in a RAM of ``SUPERBLOCKS`` entries behind
 ``mm_ram_1r1w``, with the values none (no event in the replay), open, closed,
-free and retired, and the stream and checkpoint flag of the latest record of
-the superblock (0 after an erase or a retire). A second RAM of one bit per
-superblock marks the superblocks of the scan list, so a superblock listed
+free, retired and erasing, and the stream and checkpoint flag of the latest
+record of the superblock (0 after an erase or a retire). A second RAM of one
+bit per superblock marks the superblocks of the scan list, so a superblock listed
 twice is marked once. Both RAMs are cleared at the start of the rebuild, one
 entry per cycle, while the journal side makes its first pass, and they are
 read by the later steps through a read port of the applier. The read also

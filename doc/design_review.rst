@@ -10,8 +10,8 @@ of the architecture. Rows DR-01 to DR-12 come from the first review, rows R2-1
 to R2-6 from a second review of the fixed plan, rows DR-13 to DR-17 from a
 review of the garbage-collection, failure and checkpoint architecture, and rows
 DR-18 to DR-22 from a review of the journal and checkpoint design. Rows RB-1 to
-RB-6 are cases of the built rebuild, found from its listed weaknesses and its
-tests, each with the fix made for it.
+RB-6 and RB-11 are cases of the built rebuild, found from its listed
+weaknesses and its tests, each with the fix made for it.
 
 Tests are named ``<bench>/<test>`` as in the test plan. A part that is not built
 yet names the test planned for it.
@@ -454,6 +454,27 @@ yet names the test planned for it.
        write-buffer index lets every token of its LPN in.
      - ``top_gc/rebuild_clean_stop``, ``rebuild_seq`` (the model of the
        map-page step) and ``rebuild_swap`` (write-buffer start entries)
+   * - RB-11
+     - GC relocates the live slots of a data victim after the latest start
+       record and starts its erase, and the power is cut before every block
+       has answered. ``JR_SB_ERASE`` was written only after the erase, so the
+       replay held nothing of it. The stale map-page copies still named the
+       victim's slots, which read uncorrectable, and the token rule kept such
+       an entry, so the relocated copy of the same version was never applied.
+       GC later took the victim again, read its tokens as dead and erased it
+       under the map.
+     - data corruption
+     - GC journals ``JR_SB_ERASE_START`` and waits for its acknowledge before
+       the first erase descriptor. The rebuild takes every slot of a data
+       superblock whose last replayed record is that start as a slot of
+       another LPN, and loads the superblock as closed, so GC erases it again
+       once the swaps have moved its entries.
+     - ``top_gc/power_cut_victim_erase``,
+       ``top_gc/power_cut_dr14_checkpoint_overwrite``,
+       ``top_gc/journal_write_ahead`` (every erase descriptor after its
+       acknowledged start record), ``gc`` (the erase-start model of the
+       harness), ``rebuild_swap/rule_cases``, ``rebuild_apply``,
+       ``gtd_blk/load_small``
 
 Cases from the rebuild tests
 ============================

@@ -721,7 +721,8 @@ again, and GC never erases a victim whose live slots were not all moved.
 
 Each change other than a valid count is journaled before it is written:
 a remap or a retired bit in ``JR_REMAP`` with the whole resulting entry and an
-erase in ``JR_SB_ERASE`` with the new erase count.
+erase in ``JR_SB_ERASE`` with the new erase count. The erase itself starts
+only after a ``JR_SB_ERASE_START`` of its superblock.
 
 A superblock with a lost summary page is marked in the block unit, not in its
 entries. A summary page is lost when its program fails, or when its plane has no
@@ -783,7 +784,7 @@ and the slot after N - 1 is slot 0.
    * - 127:124
      - kind
      - ``journal_kind_e`` of ``mm_pkg``. Kind 0 (``JR_NONE``), kind 9
-       (``JR_BLK_DELTA``, kept as a code only) and kinds above 12 are never
+       (``JR_BLK_DELTA``, kept as a code only) and kinds above 13 are never
        written.
    * - 123:104
      - sequence
@@ -796,7 +797,7 @@ and the slot after N - 1 is slot 0.
      - CRC-8 of bits 127:8, polynomial x^8 + x^2 + x + 1 (0x07), initial value
        0xFF, taken from bit 127 down, no reflection and no final XOR
 
-A slot holds a valid record when its kind is 1 to 12 and its check matches. An
+A slot holds a valid record when its kind is 1 to 13 and its check matches. An
 all-zero slot fails the check because of the initial value. A format writes
 zeros over the whole journal before the first record, and the writer then starts
 at slot 0 with sequence 0.
@@ -806,11 +807,14 @@ its record acknowledged before the change is written to DRAM or acted on. A
 record carries the new value of each field it changes. The open record of a
 superblock is acknowledged before the first program descriptor of that
 superblock is sent, and its close record before the superblock can become a GC
-victim. The remap record of a failed program or erase is acknowledged before
-the block-table entry is written, and so before any program reaches the
-spare. A fail without a spare writes its ``JR_REMAP`` with the retired bit set
-before the superblock is marked for retirement. The retire record is
-acknowledged before the erased superblock is kept out of the free pool.
+victim. The erase-start record of a superblock is acknowledged before its
+first erase descriptor is sent, and its erase record before the erased
+superblock returns to the free pool. The remap record of a failed program or
+erase is acknowledged before the block-table entry is written, and so before
+any program reaches the spare. A fail without a spare writes its ``JR_REMAP``
+with the retired bit set before the superblock is marked for retirement. The
+retire record is acknowledged before the erased superblock is kept out of the
+free pool.
 
 Payloads
 ~~~~~~~~
@@ -844,7 +848,7 @@ are zero.
        applies it to every LPN of the page whose slot holds no write of a
        higher version.
    * - ``JR_SB_OPEN`` (3), ``JR_SB_CLOSE`` (4), ``JR_SB_ERASE`` (5),
-       ``JR_SB_RETIRE`` (6)
+       ``JR_SB_RETIRE`` (6), ``JR_SB_ERASE_START`` (13)
      - 31:16
      - erase count after the erase (erase only)
    * -
@@ -855,7 +859,8 @@ are zero.
      - some block of the erase failed (erase only)
    * -
      - 13:12
-     - stream (open and close of a stream superblock only)
+     - stream (open and close of a stream superblock, and erase start, which
+       carries 3 for a map victim and 0 otherwise)
    * -
      - 11:0
      - superblock
@@ -923,6 +928,11 @@ are valid and consecutive.
 
 The mark in ``JR_SB_ERASE`` of a failed erase is informational. The spares of
 the failed blocks come as ``JR_REMAP`` records with switch page 0.
+
+``JR_SB_ERASE_START`` changes no table entry. A rebuild whose replay ends a
+superblock on it takes the slots of a data superblock as erased, whatever
+they read, and loads the superblock as closed, so GC erases it again before
+it is used (see "Rebuild" in ``architecture.rst``).
 
 Checkpoint image
 ~~~~~~~~~~~~~~~~
@@ -1139,7 +1149,7 @@ times the number of sets in use. At the reset values W is 65,536 and R is
    * - ``JR_TRIM``, ``JR_UNC``
      - above R
    * - ``JR_DIR_DELTA``, ``JR_MAP_LOST``, ``JR_SB_OPEN``, ``JR_SB_CLOSE``,
-       ``JR_SB_ERASE``, ``JR_SB_RETIRE``, ``JR_REMAP``
+       ``JR_SB_ERASE_START``, ``JR_SB_ERASE``, ``JR_SB_RETIRE``, ``JR_REMAP``
      - above 16
    * - ``JR_CKPT_START``, ``JR_CKPT_ROOT``, and ``JR_SB_OPEN`` and
        ``JR_SB_CLOSE`` of checkpoint superblocks
@@ -1147,9 +1157,10 @@ times the number of sets in use. At the reset values W is 65,536 and R is
 
 While the room is at or below R, mm_mshr starts only the write-backs that a way
 owes the running checkpoint, so evictions and threshold write-backs wait.
-mm_ckpt also holds back a ``JR_SB_OPEN`` once 16 opens, and a ``JR_SB_ERASE``
-once 32 erases, have been accepted since the running checkpoint's start record,
-until its root is acknowledged. Opens of checkpoint superblocks are neither
+mm_ckpt also holds back a ``JR_SB_OPEN`` once 16 opens, and a
+``JR_SB_ERASE_START`` or ``JR_SB_ERASE`` once 32 records of the two erase
+kinds, have been accepted since the running checkpoint's start record, until its root
+is acknowledged. Opens of checkpoint superblocks are neither
 counted nor held. Opens of streams other than the map stream
 already wait in mm_alloc once 10 have been accepted, so that the map stream
 keeps at least 4.

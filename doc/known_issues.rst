@@ -33,8 +33,7 @@ which restarted at 0 after every reset, and the block lookup of the rebuild
 reads, which used the remap state from before the load, were faults of the
 RTL.
 
-Three tests that passed before now fail: ``top/coalescing``,
-``top_gc/power_cut_dr14_checkpoint_overwrite`` and
+Two tests that passed before now fail: ``top/coalescing`` and
 ``top_gc/register_statistics``. Each passed on its own branch and fails since
 the stamp changes of the rebuild were merged with the other rebuild changes.
 They are listed with what was found. The same holds for
@@ -64,15 +63,6 @@ They are listed with what was found. The same holds for
        its program fail. It still fails with the stamp changes, in which every
        lookup from the end of the replay reads the rebuilt block table, so the
        read that reaches the old block was not found.
-   * - ``power_cut_dr14_checkpoint_overwrite``
-     - Passed before the stamp changes were merged. The cut at cycle 214,427
-       stops the erase of data victim 2 on all four dies, and die 2 is left
-       unreadable. After the rebuild GC reads the summary of superblock 2,
-       which is erased, and then the token of every slot, so the rebuilt
-       counts still hold live slots there. An entry whose slot is
-       uncorrectable is kept by the token rule, so a stale entry into the
-       unreadable die would give this failure, because the replay has no
-       ``JR_SB_ERASE`` of that victim. The entries were not read out.
    * - ``register_statistics``
      - ``STAT_WRITEBACKS`` now matches. The audit then finds the block-table
        valid counts one below the model (2,667 against 2,668, with one slot
@@ -430,14 +420,22 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Erases while a checkpoint runs
+     - ``JR_SB_ERASE_START`` and ``JR_SB_ERASE`` share the bound of 32 records
+       between a start record and its root, so about 16 erases finish per
+       checkpoint before GC waits for the root, half as many as with one
+       record per erase. No test measures whether a long write-back step now
+       lets the pool fall further.
+   * - Data victims cut during their erase
+     - ``top_gc/power_cut_victim_erase`` cuts one data victim at one seed. A
+       map victim cut during its erase relies on the map-page step dropping a
+       named copy that no longer reads, and no test cuts one.
    * - Watchdogs of the known failures of ``top_gc``
      - Each ``+max_cycles`` is an estimate of the passing length, taken from
        the cycle of the first failure and the steps left after it (a rebuild
        takes 370,000 to 580,000 cycles at ``top_gc``). A fix that makes a run
        longer than its estimate ends on the watchdog, and the bound must then
-       be set from the measured length. ``power_cut_dr14_checkpoint_overwrite``
-       lets its traffic after the rebuild run up to 6,000,000 cycles, far past
-       its watchdog of 1,500,000.
+       be set from the measured length.
    * - Shortened races of ``top_gc``
      - The CI runs of ``gc_map_superblock_load_race`` and
        ``erase_fence_parked_miss`` stop at their first map load from a map

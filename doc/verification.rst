@@ -369,7 +369,7 @@ Journal check
 
 After a power cut the test reads every record slot of the journal and sets it
 against the journal monitor (see `Journal monitor`_), which saw every record
-written since the format. A slot is valid when its kind is 1 to 12 and its
+written since the format. A slot is valid when its kind is 1 to 13 and its
 CRC-8 matches. The head is found as the interface specification describes,
 including the first-lap rule. The tail is the start record of the latest
 checkpoint whose last root part lies at or before the head. Then:
@@ -409,7 +409,7 @@ least R + 256 records, ``JOURNAL_HIGH`` at most N - R, ``CKPT_CLOSES`` of 0 as
 
 - The format zeroes every slot of the journal in use before the first record,
   and no zero slot is written after it.
-- A written record half has all 16 strobes set, a kind from 1 to 12 other than
+- A written record half has all 16 strobes set, a kind from 1 to 13 other than
   9, the CRC-8 of the interface, and no payload bit set above the fields of
   its kind.
 - The fill counts from the tail, which is the start record of the latest
@@ -422,8 +422,9 @@ least R + 256 records, ``JOURNAL_HIGH`` at most N - R, ``CKPT_CLOSES`` of 0 as
   the count, at most eight parts in all.
 - A root lists exactly the superblocks that the open, close and retire records
   show open at its start, plus those opened before its part 0. An open between
-  two root parts may be listed or not. At most 16 opens and 32 erase records
-  lie between a start record and the response of its root.
+  two root parts may be listed or not. At most 16 opens, and 32 erase and
+  erase-start records together, lie between a start record and the response
+  of its root.
 - A start names at least one cause, and each cause must hold: bit 0 a fill
   past N - R before it, bit 1 a fill at ``JOURNAL_HIGH``, bit 2 at least
   ``CKPT_CLOSES`` closes since the previous start record. Its version counter
@@ -448,6 +449,10 @@ change when the DRAM model applies it:
   superblock with that count, and its bits 36:0 may then only lose the switch
   page of a named spare. Any other change of bits 52:0 needs a ``JR_REMAP`` of
   the block with the new bits 36:0. Valid counts are not checked.
+- An erase descriptor that mm_gc sends to mm_sched needs a
+  ``JR_SB_ERASE_START`` of its superblock acknowledged at or before that
+  cycle and written after the last ``JR_SB_ERASE`` of it.
+  ``top_gc/journal_write_ahead`` fails when it checks no descriptor.
 
 Each flush is checked when its command done arrives: every record written
 before the flush was accepted must have been acknowledged by the cycle the
@@ -1578,8 +1583,9 @@ the set-up says otherwise.
        (2% of programs, below half the block) and two erase fails (6%) are
        injected under random writes, reads and trims. At least one of each
        must occur, a block-table change must follow a ``JR_REMAP`` and one a
-       ``JR_SB_ERASE``, and a start record must follow a trim, so that its
-       version counter is checked. Once every fail has been injected, 1,000
+       ``JR_SB_ERASE``, an erase descriptor must be checked against its
+       ``JR_SB_ERASE_START``, and a start record must follow a trim, so that
+       its version counter is checked. Once every fail has been injected, 1,000
        more commands run, 300 in CI (``+tail_commands=300``), and the full
        run is ``journal_write_ahead_full`` in ``suite=long``. The CI run took
        4 program fails and 2 erase fails in 216,000 cycles (22 CPU s),
@@ -1777,8 +1783,10 @@ against an independent model:
   version between the counter at the trigger and one above the counter at the
   write, part 0 naming the image the bench saw completed, root parts in order,
   and a root that lists exactly the superblocks open at its start or opened
-  since, after the write-back done. At most 16 opens and 32 erases may lie
-  between a start record and its root. Opens and closes of checkpoint
+  since, after the write-back done. At most 16 opens, and 32 erase and
+  erase-start records together, may lie between a start record and its root.
+  The gc producer mixes ``JR_SB_ERASE_START`` records of the data and map
+  streams among its erase records. Opens and closes of checkpoint
   superblocks are left out of these counts and lists.
 - The bench plays mm_blk and mm_alloc for the image at a small geometry (two
   units per image, 16 images per superblock). It grants checkpoint
@@ -2047,7 +2055,8 @@ The ``rebuild_swap`` bench drives ``mm_rebuild_swap`` with four contexts at 4
 channels, 1 way, 1 plane, 16 pages per block and 16 superblocks. Superblocks
 0 to 5 are live and not scanned, 6 and 7 were erased in the replay, 8 to 13
 are scanned, 14 is scanned and was erased later in the replay, and 15 is
-retired. A model of the applier answers the superblock states, a flash model
+retired. The erase of 7 has only started, and so has that of 5, whose map
+stream keeps it live. A model of the applier answers the superblock states, a flash model
 answers one-slot reads out of order from a table of slot contents, and
 ``tb_rebuild_xlt`` keeps the map, answering lookups and compare-and-swaps out
 of order. Each round draws eight map pages whose directory copy is scanned,
@@ -3117,7 +3126,9 @@ architecture:
   them with ``+ack_now=1``. Each record must be one the other models expect: a
   ``JR_UNC`` for each won data mark with its LPN and version, a
   ``JR_MAP_LOST`` for each won lost-page swap with its map page and old PPA,
-  and a ``JR_SB_ERASE`` for each victim once all its dies have returned. The
+  a ``JR_SB_ERASE_START`` for each victim once its fence is met, with the
+  stream of its lane, and a ``JR_SB_ERASE`` for each victim once all its dies
+  have returned. The
   frames of a mark count as in use until its record is acknowledged.
 - **mm_sched.** The token of every slot, and the summary words, which a summary
   read copies into the DRAM model. A slot read writes a marker word per slot
@@ -3135,9 +3146,10 @@ flag a read, lookup or relocation that is not for a victim before its fence, a
 lookup of a summary slot, a second lookup of a slot, a read of a slot that was
 never valid, a frame used twice, a relocation whose LPN, version, frame content
 or old PPA differs from the slot, a clear or fence while work of the victim is
-in flight, a fence before the zero report, an erase before the fence is met, an
-erased report before every die has returned or before its erase record is
-acknowledged, and any output active in reset.
+in flight, a fence before the zero report, an erase before the fence is met or
+before its erase-start record is acknowledged, an erased report before every
+die has returned or before its erase record is acknowledged, and any output
+active in reset.
 At the end every entry must be off the erased superblocks, every slot that was
 valid and not overwritten must have been relocated exactly once, every lost
 map page must hold the lost-page marker, the statistic pulses, the
@@ -3713,6 +3725,14 @@ every update before it.
        then one more write of it, a flush and a second cut. It must read the
        write between the cuts, whose version must be above the older ones.
        Both cuts are printed as ``EVENT power_cuts`` (need 2).
+   * - ``power_cut_victim_erase``
+     - RB-11. 3,024 LPNs written, then mixed traffic (25% reads, 60% writes,
+       10% trims, 5% flushes, 1 to 6 pages) with ``CKPT_CLOSES`` = 2 and
+       erases held 2,000 cycles longer (``erase_extra``). The test waits for
+       the first erase descriptor of a data victim that moved slots, was
+       picked after the newest root and met no start record before that
+       descriptor. The cut comes 50 to 400 cycles after mm_sched accepts it,
+       and the rebuild, the replay and the audit of the whole drive follow.
 
 Rebuilds from a tight start
 ---------------------------
