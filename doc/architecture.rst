@@ -1837,12 +1837,14 @@ or event that needs it completes. Every record carries a sequence number.
   rebuild finds it by its map-page token (DR-13). It holds the same entries
   and stamp as the copy that the directory names, which keeps the entry on
   the tie while it still reads as a copy of its page.
-- The write-backs of a rebuild are not journaled either, and neither is the
-  ``JR_UNC`` of a map fill during a rebuild. While ``rebuild_busy`` is high,
-  mm_ckpt acknowledges these records in order with the others but gives them
-  no slot. A copy written back during a rebuild lies in a map superblock opened
-  after the head, whose ``JR_SB_OPEN`` is journaled, so the next rebuild scans
-  it as it scans a relocated copy.
+- The write-backs of a rebuild are not journaled either, and neither are the
+  ``JR_UNC`` and ``JR_MAP_LOST`` of a map fill during a rebuild. While
+  ``rebuild_busy`` is high, mm_ckpt acknowledges these records in order with
+  the others but gives them no slot. A copy written back during a rebuild lies
+  in a map superblock opened after the head, whose ``JR_SB_OPEN`` is
+  journaled, so the next rebuild scans it as it scans a relocated copy. A copy
+  that a rebuild marked lost is read again by the next rebuild, which loses
+  the page the same way if the read fails again.
 - Block-table changes travel in the records of the events that cause them
   (``JR_SB_OPEN``, ``JR_SB_CLOSE``, ``JR_SB_ERASE``, ``JR_REMAP`` and
   ``JR_SB_RETIRE``). No unit tracks changed entries, and no block-table delta
@@ -2495,9 +2497,11 @@ token and trim swaps (``mm_rebuild_swap``, which holds the token rule
    (DR-22).
 7. The valid counts are recomputed from the map that steps 1 to 4 left (DR-14)
    and written into the block table, and mm_blk loads its superblock table
-   from it. Write-backs are held until the load is done, so the recount sees a
-   directory that nothing changes, and no map program asks mm_blk for a
-   superblock before its pool is loaded. While the recount runs, the probe
+   from it. Write-backs are held until the load is done, so no map program
+   asks mm_blk for a superblock before its pool is loaded. The only directory
+   change in that time is the lost-page marker of a map fill that reads
+   uncorrectable (see `Lost map pages during the recount`_), and the recount
+   reads the directory after its lookups. While the recount runs, the probe
    reads the first page of every block of the superblocks that neither the
    replay nor the scan names (see `Load of mm_blk`_).
 8. The data tokens are judged by the token rule (R2-1) and applied as swaps.
@@ -2649,8 +2653,41 @@ mm_top raises the ``DIRTY_WAYS`` of mm_xlt to 31 while the rebuild is busy
 (see the order above), and it ORs ``rebuild_mshr_hold`` into the reserve input
 of mm_mshr (``ckpt_mshr_reserve``). With no write-back on request running,
 that starts no write-back at all. A miss that finds no clean way then waits
-like a miss at the journal reserve, which during the recount can only last in
-a set whose every way holds an uncorrectable page.
+like a miss at the journal reserve, until a way of its set is unpinned. Every
+page is installed clean until the load, so such a wait always ends.
+
+While ``rebuild_busy`` is high, mm_top also gives the lost-page port of mm_gtd
+(``gc_gtd_lost``, answered on ``gtd_gc_done``) to mm_mshr, and it drops the
+valid-count change that mm_gtd sends for a swap made before the load of
+mm_blk. The top checker asserts that mm_gc asks for no swap while the rebuild
+runs.
+
+Lost map pages during the recount
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An uncorrectable map fill is normally installed dirty, so that its write-back
+replaces the copy that cannot be read. Before the load of mm_blk no write-back
+can start, and a set whose ways all held such pages would stop every later
+miss of the recount in that set. While ``rebuild_mshr_hold`` is high, mm_mshr
+therefore handles the fill as follows:
+
+1. The ``JR_UNC`` of the page is offered and acknowledged as usual (without a
+   slot during a rebuild).
+2. mm_mshr swaps the directory entry from the PPA it read to the lost-page
+   marker through the lost-page port of mm_gtd, one swap at a time. mm_gtd
+   writes the ``JR_MAP_LOST`` (without a slot) and answers once the DRAM has
+   acknowledged the entry.
+3. The page is filled with the uncorrectable value in every entry and
+   installed clean.
+
+A later miss of the page finds the marker and fills it uncorrectable without a
+flash read, clean while the hold lasts and dirty after it. Nothing else
+changes the directory during the hold, so the swap always finds the PPA it
+expects, which the top checker asserts. The recount looks up every LPN before
+it reads the directory, and a lookup of the page is answered only after the
+swap, so the recount counts neither the entries nor the lost copy. For that
+reason the valid-count change of the swap is dropped. The mm_mshr checker
+asserts that no swap is pending once the hold falls.
 
 Client 6 has a read budget of 16. It lies outside the total of 128 that the
 other budgets share, because the other clients read little during a rebuild.
@@ -3094,11 +3131,11 @@ of a window of 65,536 blocks in a counter RAM, four 11-bit counts per word, so
 one word matches one 32-byte line of the block table. Each pass covers the next
 window and works in three phases:
 
-1. The directory is read in bursts, and every entry that holds a PPA adds four
-   to its block.
-2. Every LPN from 0 to ``LOGICAL_PAGES`` - 1 is looked up through mm_xlt with
+1. Every LPN from 0 to ``LOGICAL_PAGES`` - 1 is looked up through mm_xlt with
    up to 64 lookups in flight, and every entry that holds a PPA adds one to
    its block. Entries of other windows are ignored.
+2. Once every lookup is answered, the directory is read in bursts, and every
+   entry that holds a PPA adds four to its block.
 3. Every block-table line of the window is read, takes the four counts in bits
    63:53 of its entries and is written back whole. The counter word is cleared
    as it is read out.

@@ -505,7 +505,9 @@ check of the flash model.
        until mm_blk has loaded, and the load waits for the recount, whose next
        lookup misses in the same set.
      - hang
-     - Not fixed (see ``known_issues.rst``).
+     - While write-backs are held, an uncorrectable map fill swaps its
+       directory entry to the lost-page marker and installs the page clean,
+       and the recount reads the directory after its lookups.
      - ``top_gc/rebuild_dirty_set_recount``
    * - RB-10
      - The image slots of the directory and the block table read

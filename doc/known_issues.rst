@@ -52,10 +52,6 @@ They are listed with what was found. The same holds for
        rebuild write-backs that take no journal slot, the audit after the
        second rebuild finds the directory of map pages 0 and 3 naming a copy
        older than the newest one written. Not analysed.
-   * - ``rebuild_dirty_set_recount``
-     - The rebuild is not done 2,000,000 cycles after its start. The recount
-       waits for a clean way in the one way that the uncorrectable fill of map
-       page 0 holds dirty (see "Write-backs held during the recount").
    * - ``register_interrupts``
      - Passed on the branch of the register fixes, and fails since that branch
        met the probe of the free superblocks in the rebuild. During its first
@@ -562,16 +558,11 @@ Weaknesses
        holds every superblock that was free at the cut, but a drive whose
        free superblocks are all used up before the cut can still leave no map
        superblock for the swaps.
-   * - Write-backs held during the recount
-     - The recount runs with every write-back held, so a miss that finds no
-       clean way waits until the load of mm_blk. It waits for good in a set
-       whose ways all hold dirty pages, which before the swaps only an
-       uncorrectable map fill can leave, and the recount then does not finish
-       (``top_gc/rebuild_dirty_set_recount``, RB-9 in ``design_review.rst``).
-       A fix must either let such a page leave its way without a write-back,
-       which needs a lost-page marker in the directory and so mm_mshr and
-       mm_gtd, or load mm_blk before the recount, which the order of the
-       steps rules out today.
+   * - Map page lost in a later pass of the recount
+     - At the default geometry the recount takes 32 passes. A map page that
+       reads well in one pass and uncorrectable in a later one has had its
+       entries and its copy counted in the earlier windows, so those counts
+       stay too high. Every bench recounts in one pass, so no test covers it.
    * - Journal side of the rebuild on an inconsistent journal
      - With no complete root the run that ends at the head must start at
        slot 0 with sequence 0, otherwise the error bit is set and nothing is

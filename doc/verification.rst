@@ -3719,7 +3719,7 @@ Rebuilds from a tight start
 
 Each test below starts the rebuild from a state in which one of its steps can
 wait for good, and fails when the rebuild is not done 2,000,000 cycles after
-``REBUILD.start``. The rebuilds of the three tests that finish took 79,851 to
+``REBUILD.start``. The rebuilds of the tests that finish took 79,851 to
 366,120 cycles. Each test then audits the whole drive.
 
 .. list-table::

@@ -67,7 +67,12 @@ module mm_mshr
     input logic ckpt_mshr_reserve,  // only the journal reserve is left
 
     // REBUILD
-    input logic rebuild_mshr_keep_stamp,  // token swaps of a rebuild still to come
+    input  logic         rebuild_mshr_keep_stamp,  // token swaps of a rebuild still to come
+    input  logic         rebuild_mshr_hold,        // write-backs held until mm_blk has loaded
+    output logic         mshr_gtd_lost_valid,
+    input  logic         mshr_gtd_lost_ready,
+    output gc_map_lost_t mshr_gtd_lost,
+    input  logic         gtd_mshr_lost_done_valid,
 
     // LOCATION EPOCHS
     output epoch_event_t [1:0] mshr_blk_epoch_dec,
@@ -118,6 +123,12 @@ module mm_mshr
     cslot_t cslot;
     logic unc;
   } filled_t;
+
+  typedef struct packed {
+    filled_t filled;
+    mpn_t mpn;
+    ppa_t ppa;
+  } unc_wait_t;
 
   typedef enum logic [2:0] {
     DONE_IDLE   = 3'd0,
@@ -205,11 +216,21 @@ module mm_mshr
   logic                                           unused_fields;
 
   mpn_t                                           read_mpn;
+  ppa_t                                           read_ppa;
   logic                                           read_unc;
   journal_unc_t                                   unc_record;
   journal_unc_t                                   unc_head;
   logic                                           unc_release;
-  filled_t                                        unc_waiting;
+  unc_wait_t                                      unc_waiting;
+  logic                                           unc_blank;
+  logic                                           lost_push;
+  logic                                           lost_valid;
+  unc_wait_t                                      lost_front;
+  logic                                           lost_pop;
+  logic                                           lost_release;
+  logic                                           lost_sent_q;  // swap out, fill not yet queued
+  logic                                           lost_done_q;
+  logic                                           unused_lost_ready;
   logic                                           unused_unc_ready;
   logic                                           unused_unc_wait_ready;
   logic                                           unc_wait_valid;  // read by the bound checker
@@ -309,6 +330,20 @@ module mm_mshr
       .wr_data(xlt_mshr_miss.mpn)
   );
 
+  mm_ram_1r1w #(
+      .DEPTH(MISSES),
+      .WIDTH(MM_PPA_W)
+  ) u_ppa_read (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (sched_mshr_read_done_valid),
+      .rd_addr(miss_id_t'(sched_mshr_read_done.ctx)),
+      .rd_data(read_ppa),
+      .wr_en  (loc_valid_q),
+      .wr_addr(loc_q.miss),
+      .wr_data(loc_q.ppa)
+  );
+
   // DIRECTORY LOOKUPS
   mm_mshr_queue #(
       .WIDTH($bits(locate_t)),
@@ -398,9 +433,9 @@ module mm_mshr
   assign fill_lost = fill_front.ppa == MM_PPA_MAP_LOST;
   assign fill_blank = fill_front.ppa == MM_PPA_UNMAPPED || fill_lost;
 
-  // The blank-fill queue is shared with uncorrectable reads, which win a tie
+  // The blank-fill queue is shared with uncorrectable reads and lost pages, which win a tie
   assign fill_pop = fill_valid && fence_passed &&
-      (fill_blank ? !unc_release :
+      (fill_blank ? !(unc_blank || lost_release) :
                        (!read_out_valid_q || mshr_sched_read_ready));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -449,28 +484,79 @@ module mm_mshr
   assign mshr_ckpt_event = '{kind: JR_UNC, payload: MM_JOURNAL_PAYLOAD_W'(unc_head)};
 
   mm_mshr_queue #(
-      .WIDTH($bits(filled_t)),
+      .WIDTH($bits(unc_wait_t)),
       .DEPTH(MISSES)
   ) u_unc_waits (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (read_unc),
       .in_ready (unused_unc_wait_ready),
-      .in_data  ({miss_id_t'(read_done_q.ctx), read_info.cslot, 1'b1}),
+      .in_data  ({miss_id_t'(read_done_q.ctx), read_info.cslot, 1'b1, read_mpn, read_ppa}),
       .out_valid(unc_wait_valid),
       .out_ready(ckpt_mshr_event_ack),
       .out_data (unc_waiting)
   );
 
   assign unc_release = ckpt_mshr_event_ack;
+  assign unc_blank   = unc_release && !rebuild_mshr_hold;
+  assign lost_push   = unc_release && rebuild_mshr_hold;
+
+  // LOST PAGES DURING A REBUILD
+  // While write-backs are held, an uncorrectable page installed dirty could never leave a set
+  // whose ways are all dirty. The directory entry is swapped to the lost-page marker before the
+  // fill instead, and the page is installed clean. A later load finds the marker and fills the
+  // page uncorrectable without a flash read. One swap is out at a time.
+  mm_mshr_queue #(
+      .WIDTH($bits(unc_wait_t)),
+      .DEPTH(MISSES)
+  ) u_lost_waits (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (lost_push),
+      .in_ready (unused_lost_ready),
+      .in_data  (unc_waiting),
+      .out_valid(lost_valid),
+      .out_ready(lost_pop),
+      .out_data (lost_front)
+  );
+
+  assign mshr_gtd_lost_valid = lost_valid && !lost_sent_q;
+  assign mshr_gtd_lost = '{
+          mpn: lost_front.mpn,
+          expected: lost_front.ppa,
+          frame: frame_t'(lost_front.filled.miss)
+      };
+  assign lost_release = lost_done_q && !unc_blank;
+  assign lost_pop = lost_release;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_sent_q <= 1'b0;
+      lost_done_q <= 1'b0;
+    end else begin
+      if (mshr_gtd_lost_valid && mshr_gtd_lost_ready) begin
+        lost_sent_q <= 1'b1;
+      end else if (lost_release) begin
+        lost_sent_q <= 1'b0;
+      end
+      if (gtd_mshr_lost_done_valid) begin
+        lost_done_q <= 1'b1;
+      end else if (lost_release) begin
+        lost_done_q <= 1'b0;
+      end
+    end
+  end
 
   // BLANK AND UNCORRECTABLE FILLS
   always_comb begin
     blank_push = 1'b0;
     blank_in   = '{miss: fill_front.miss, cslot: fill_front.cslot, unc: 1'b0};
-    if (unc_release) begin
+    if (unc_blank) begin
       blank_push = 1'b1;
-      blank_in   = unc_waiting;
+      blank_in   = unc_waiting.filled;
+    end else if (lost_release) begin
+      blank_push = 1'b1;
+      blank_in   = lost_front.filled;
     end else if (fill_pop && fill_blank) begin
       blank_push   = 1'b1;
       blank_in.unc = fill_lost;
@@ -521,7 +607,8 @@ module mm_mshr
   assign unused_fields = ^{cfg, xlt_mshr_unpark, mshr_dram_ar_ready, dram_mshr_r_valid, dram_mshr_r,
                            dram_mshr_b, read_info.take, read_done_q.token, locate_ready,
                            fill_push_ready, wb_done_front.mpn, wb_done_front.ppa,
-                           unused_unc_ready, unused_unc_wait_ready, unc_wait_valid};
+                           unused_unc_ready, unused_unc_wait_ready, unc_wait_valid,
+                           unused_lost_ready};
 
   // FILLED PAGES
   // A completed flash read wins a tie with the blank-fill writer, which holds its result
@@ -777,7 +864,8 @@ module mm_mshr
   always_ff @(posedge clk) begin
     if (op_free) begin
       mshr_xlt_op.req <= replay_req;
-      mshr_xlt_op.unc <= done_q.unc;
+      // A page filled uncorrectable while write-backs are held is lost in the directory already
+      mshr_xlt_op.unc <= done_q.unc && !rebuild_mshr_hold;
       if (op_from_done) begin
         mshr_xlt_op.kind  <= done_state_q == DONE_FILLED ? MSHR_OP_FILL_DONE : MSHR_OP_UNPIN;
         mshr_xlt_op.cslot <= done_q.cslot;

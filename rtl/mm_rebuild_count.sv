@@ -568,16 +568,18 @@ module mm_rebuild_count
         COUNT_CLEAR: begin
           clear_q <= clear_q + 1'b1;
           if (32'(clear_q) == WORDS - 1) begin
+            state_q <= COUNT_LOOKUP;
+          end
+        end
+        // The directory is read after the lookups, because a map fill that reads uncorrectable
+        // during them swaps its entry to the lost-page marker
+        COUNT_LOOKUP: begin
+          if (lookup_all_sent && lookup_flight_q == '0 && !lookup_back) begin
             state_q <= COUNT_DIRECTORY;
           end
         end
         COUNT_DIRECTORY: begin
           if (32'(dir_taken_q) == DIR_BEATS) begin
-            state_q <= COUNT_LOOKUP;
-          end
-        end
-        COUNT_LOOKUP: begin
-          if (lookup_all_sent && lookup_flight_q == '0 && !lookup_back) begin
             state_q <= COUNT_DRAIN;
           end
         end
@@ -591,7 +593,7 @@ module mm_rebuild_count
             if (32'(pass_q) == PASSES - 1) begin
               state_q <= COUNT_DONE;
             end else begin
-              state_q <= COUNT_DIRECTORY;
+              state_q <= COUNT_LOOKUP;
               pass_q  <= pass_q + 1'b1;
             end
           end

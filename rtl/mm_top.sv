@@ -224,6 +224,7 @@ module mm_top
   logic                           gtd_blk_delta_valid;
   blk_delta_t                     gtd_blk_delta;
   logic                           blk_gtd_delta_afull;
+  logic                           gtd_blk_delta_kept;
 
   // HOST PAGES TO THE ALLOCATOR
   logic                           cmd_alloc_page_valid;
@@ -376,6 +377,14 @@ module mm_top
   gc_map_lost_t                   gc_gtd_lost;
   logic                           gtd_gc_done_valid;
   gc_page_done_t                  gtd_gc_done;
+  logic                           mshr_gtd_lost_valid;
+  logic                           mshr_gtd_lost_ready;
+  gc_map_lost_t                   mshr_gtd_lost;
+  logic                           gtd_mshr_lost_done_valid;
+  logic                           lost_gtd_valid;  // from mm_gc, or mm_mshr in a rebuild
+  logic                           lost_gtd_ready;
+  gc_map_lost_t                   lost_gtd;
+  logic                           gtd_lost_done_valid;
   logic                           gc_alloc_page_valid;
   logic                           gc_alloc_page_ready;
   gc_page_t                       gc_alloc_page;
@@ -741,6 +750,11 @@ module mm_top
       .mshr_ckpt_flush_done_valid(mshr_ckpt_flush_done_valid),
       .ckpt_mshr_reserve(mshr_reserve_hold),
       .rebuild_mshr_keep_stamp(rebuild_mshr_keep_stamp),
+      .rebuild_mshr_hold(rebuild_mshr_hold),
+      .mshr_gtd_lost_valid(mshr_gtd_lost_valid),
+      .mshr_gtd_lost_ready(mshr_gtd_lost_ready),
+      .mshr_gtd_lost(mshr_gtd_lost),
+      .gtd_mshr_lost_done_valid(gtd_mshr_lost_done_valid),
       .xlt_mshr_version(xlt_ckpt_version),
       .mshr_blk_epoch_dec(mshr_blk_epoch_dec),
       .mshr_dram_ar_valid(mshr_dram_ar_valid),
@@ -782,10 +796,10 @@ module mm_top
       .gc_gtd_lookup(gc_gtd_lookup),
       .gtd_gc_loc_valid(gtd_gc_loc_valid),
       .gtd_gc_loc(gtd_gc_loc),
-      .gc_gtd_lost_valid(gc_gtd_lost_valid),
-      .gc_gtd_lost_ready(gc_gtd_lost_ready),
-      .gc_gtd_lost(gc_gtd_lost),
-      .gtd_gc_done_valid(gtd_gc_done_valid),
+      .gc_gtd_lost_valid(lost_gtd_valid),
+      .gc_gtd_lost_ready(lost_gtd_ready),
+      .gc_gtd_lost(lost_gtd),
+      .gtd_gc_done_valid(gtd_lost_done_valid),
       .gtd_gc_done(gtd_gc_done),
       .blk_epoch(blk_epoch),
       .gtd_blk_epoch_inc(gtd_blk_epoch_inc),
@@ -921,7 +935,7 @@ module mm_top
       .xlt_blk_delta_valid(xlt_blk_delta_valid),
       .xlt_blk_delta(xlt_blk_delta),
       .blk_xlt_delta_afull(blk_xlt_delta_afull),
-      .gtd_blk_delta_valid(gtd_blk_delta_valid),
+      .gtd_blk_delta_valid(gtd_blk_delta_kept),
       .gtd_blk_delta(gtd_blk_delta),
       .blk_gtd_delta_afull(blk_gtd_delta_afull),
       .alloc_blk_take_valid(alloc_blk_take_valid),
@@ -1415,6 +1429,18 @@ module mm_top
 
   // Write-backs are held from the start of a rebuild until mm_blk has loaded
   assign mshr_reserve_hold = ckpt_mshr_reserve || rebuild_mshr_hold;
+
+  // LOST MAP PAGES OF A REBUILD
+  // mm_gc swaps no directory entry while the rebuild is busy, so mm_mshr takes its port then. The
+  // valid-count change of a swap made before the load of mm_blk is dropped, because the recount
+  // reads the directory after its lookups and already leaves the lost copy out.
+  assign lost_gtd_valid = rebuild_busy ? mshr_gtd_lost_valid : gc_gtd_lost_valid;
+  assign lost_gtd = rebuild_busy ? mshr_gtd_lost : gc_gtd_lost;
+  assign gc_gtd_lost_ready = !rebuild_busy && lost_gtd_ready;
+  assign mshr_gtd_lost_ready = rebuild_busy && lost_gtd_ready;
+  assign gtd_gc_done_valid = !rebuild_busy && gtd_lost_done_valid;
+  assign gtd_mshr_lost_done_valid = rebuild_busy && gtd_lost_done_valid;
+  assign gtd_blk_delta_kept = gtd_blk_delta_valid && !rebuild_mshr_hold;
 
   // During a rebuild only a miss that finds no clean way starts a write-back. No checkpoint can
   // free the journal before CTRL.enable is set, so the dirty-way threshold is raised out of reach

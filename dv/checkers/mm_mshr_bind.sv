@@ -48,7 +48,15 @@ bind mm_mshr mm_mshr_chk #(
     .walk_start_miss           (u_waiters.start_miss),
     .stage_insert_miss         (u_waiters.stage_valid_q && !u_waiters.stage_q.park),
     .stage_miss                (u_waiters.stage_q.miss),
-    .waiter_replay_req         (u_waiters.replay_req)
+    .waiter_replay_req         (u_waiters.replay_req),
+    .rebuild_mshr_hold         (rebuild_mshr_hold),
+    .mshr_gtd_lost_valid       (mshr_gtd_lost_valid),
+    .mshr_gtd_lost_ready       (mshr_gtd_lost_ready),
+    .mshr_gtd_lost             (mshr_gtd_lost),
+    .gtd_mshr_lost_done_valid  (gtd_mshr_lost_done_valid),
+    .lost_valid                (lost_valid),
+    .lost_sent_q               (lost_sent_q),
+    .lost_done_q               (lost_done_q)
 );
 
 bind mm_mshr_flush mm_mshr_flush_chk #(

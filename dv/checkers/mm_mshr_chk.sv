@@ -55,7 +55,17 @@ module mm_mshr_chk
     input journal_event_t mshr_ckpt_event,
     input logic           ckpt_mshr_event_ack,
     input logic           unc_wait_valid,
-    input xlt_req_t       waiter_replay_req
+    input xlt_req_t       waiter_replay_req,
+
+    // LOST PAGES OF A REBUILD
+    input logic         rebuild_mshr_hold,
+    input logic         mshr_gtd_lost_valid,
+    input logic         mshr_gtd_lost_ready,
+    input gc_map_lost_t mshr_gtd_lost,
+    input logic         gtd_mshr_lost_done_valid,
+    input logic         lost_valid,
+    input logic         lost_sent_q,
+    input logic         lost_done_q
 );
 
   localparam int unsigned SLOT_W = $clog2(CACHE_SLOTS);
@@ -243,6 +253,23 @@ module mm_mshr_chk
   mark_ack_of_accepted :
   assert property (@(posedge clk) disable iff (!rst_n) ckpt_mshr_event_ack |-> marks_accepted_q > 0 && unc_wait_valid)
   else $error("mark acknowledge with no accepted mark or no waiting fill");
+
+  // LOST PAGES OF A REBUILD
+  // Every lost-page swap and its fill finish while write-backs are held. The recount waits for
+  // every lookup it sends, and the hold falls only after the recount, so an uncorrectable fill
+  // left over would be installed dirty with its entry already swapped.
+  lost_only_in_hold :
+  assert property (lost_valid || lost_sent_q |-> rebuild_mshr_hold)
+  else $error("a lost-page swap is pending after the write-back hold of the rebuild");
+
+  lost_request_held :
+  assert property (mshr_gtd_lost_valid && !mshr_gtd_lost_ready |=> mshr_gtd_lost_valid && $stable(
+      mshr_gtd_lost
+  ));
+
+  lost_done_of_sent :
+  assert property (gtd_mshr_lost_done_valid |-> lost_sent_q && !lost_done_q)
+  else $error("lost-page answer with no swap out");
 
   // WAITER CONTENTS
   // Each replayed request was inserted and not yet replayed, so no waiter comes back twice or

@@ -58,7 +58,10 @@ bind mm_top mm_top_chk #(
     .ckpt_dram_aw_valid   (ckpt_dram_aw_valid),
     .ckpt_dram_w_valid    (ckpt_dram_w_valid),
     .rebuild_blk_load     (rebuild_blk_load),
-    .blk_rebuild_load_done(blk_rebuild_load_done)
+    .blk_rebuild_load_done(blk_rebuild_load_done),
+    .gc_gtd_lost_valid    (gc_gtd_lost_valid),
+    .gtd_mshr_lost_done_valid(gtd_mshr_lost_done_valid),
+    .lost_cas_ok          (gtd_gc_done.cas_ok)
 );
 
 bind mm_ckpt_writeback mm_ckpt_writeback_chk u_writeback_chk (

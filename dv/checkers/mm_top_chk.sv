@@ -66,7 +66,10 @@ module mm_top_chk
     input logic ckpt_dram_aw_valid,
     input logic ckpt_dram_w_valid,
     input logic rebuild_blk_load,
-    input logic blk_rebuild_load_done
+    input logic blk_rebuild_load_done,
+    input logic gc_gtd_lost_valid,
+    input logic gtd_mshr_lost_done_valid,
+    input logic lost_cas_ok
 );
 
   localparam int unsigned PROGRAM_BEATS = PLANES * 4;
@@ -376,6 +379,22 @@ module mm_top_chk
   else begin
     errors++;
     $error("rebuild: mm_gc asks for a read, a lookup or a write while the rebuild holds its paths");
+  end
+
+  a_rebuild_gc_no_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) rebuild_busy |-> !gc_gtd_lost_valid)
+  else begin
+    errors++;
+    $error("rebuild: mm_gc asks for a lost-page swap while mm_mshr holds the port");
+  end
+
+  // Nothing else changes the directory while write-backs are held, so the swap of a page that
+  // read uncorrectable always finds the copy it was loaded from
+  a_rebuild_lost_swap_won :
+  assert property (@(posedge clk) disable iff (!rst_n) gtd_mshr_lost_done_valid |-> lost_cas_ok)
+  else begin
+    errors++;
+    $error("rebuild: the lost-page swap of a map fill found another directory entry");
   end
 
   a_rebuild_ckpt_silent :

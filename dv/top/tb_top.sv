@@ -674,6 +674,10 @@ module tb_top
       end
       // The lost marker stands for a map page whose relocation read failed (DR-17)
       if (entry == 32'h7FFF_FFFE && u_flash.lost_map_page.exists(mpn)) continue;
+      // It also stands for a page whose newest copy read uncorrectable during a rebuild
+      if (entry == 32'h7FFF_FFFE && u_flash.map_newest_ppa.exists(mpn) &&
+          u_flash.unc_map_copy.exists(u_flash.map_newest_ppa[mpn]))
+        continue;
       map_copies++;
       key = u_flash.ppa_key(entry[30:0]);
       if (entry[31] || !u_flash.slot_usable(key)) begin

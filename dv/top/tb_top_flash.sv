@@ -82,6 +82,7 @@ module tb_top_flash
 
   // FAILURE HOOKS
   bit unc_map_page[longint unsigned];  // map pages whose next load fails
+  bit unc_map_copy[longint unsigned];  // PPAs of the map-page copies whose load failed
   bit unc_lpn[longint unsigned];  // LPNs whose next host read fails
   bit unc_gc_lpn[longint unsigned];  // the next one-slot GC read of any of these LPNs fails
   bit unc_gc_map_page[longint unsigned];  // the next whole-page GC read of any of these fails
@@ -416,6 +417,7 @@ module tb_top_flash
     failed_slot.delete();
     unc_slot.delete();
     lost_map_page.delete();
+    unc_map_copy.delete();
     bad_block_fault.delete();
     bad_of_position.delete();
     switch_point.delete();
@@ -807,6 +809,7 @@ module tb_top_flash
         unc_map_page.delete(token.id);
         status.status = FS_UNCORRECTABLE;
         map_unc_events++;
+        unc_map_copy[make_ppa(hdr.die, hdr.plane, block, hdr.page, 0)] = 1;
         model_map_unc(token.id);
       end else if (unc_gc_map_page.exists(token.id) && token.kind == TOKEN_MAP &&
                    in_gc_buffer(hdr.dest)) begin
@@ -971,6 +974,7 @@ module tb_top_flash
               image_of_slot[key] = map_images;
               map_newest_image[beat.token.id] = map_images;
               map_newest_ppa[beat.token.id] = make_ppa(hdr.die, p, block, hdr.page, 0);
+              unc_map_copy.delete(map_newest_ppa[beat.token.id]);
             end
           end
           TOKEN_SUMMARY: begin

@@ -84,6 +84,14 @@ function automatic void judge_dir_change(jw_dir_change_t change);
     dir_by_rebuild++;
     return;
   end
+
+  // A map fill of a rebuild that reads uncorrectable swaps in the marker without a record
+  if (change.new_entry == ENTRY_UNC && rebuild_busy_first != NEVER &&
+      change.cycle >= rebuild_busy_first && change.cycle <= rebuild_busy_last + 1 &&
+      u_flash.unc_map_copy.exists(64'(change.old_entry[30:0]))) begin
+    dir_by_rebuild++;
+    return;
+  end
   if (change.new_entry != ENTRY_UNC && map_token_at(change.old_entry, page, stamp_before) &&
       map_token_at(change.new_entry, page, stamp_after) && stamp_before == stamp_after) begin
     dir_by_relocation++;

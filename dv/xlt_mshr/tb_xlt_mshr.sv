@@ -107,6 +107,8 @@ module tb_xlt_mshr
   map_sweep_t xlt_mshr_sweep;
   logic ckpt_mshr_flush_valid, ckpt_mshr_flush_ready, mshr_ckpt_flush_done_valid;
   logic ckpt_mshr_reserve;
+  logic unused_mshr_gtd_lost_valid;  // no rebuild in this bench
+  gc_map_lost_t unused_mshr_gtd_lost;
   version_t xlt_version;
   version_t unc_floor[$];  // version counter when each failed read was answered, in order
   logic mshr_ckpt_event_valid, mshr_ckpt_event_ready, ckpt_mshr_event_ack;
@@ -230,6 +232,11 @@ module tb_xlt_mshr
       .mshr_ckpt_flush_done_valid(mshr_ckpt_flush_done_valid),
       .ckpt_mshr_reserve         (ckpt_mshr_reserve),
       .rebuild_mshr_keep_stamp   (1'b0),
+      .rebuild_mshr_hold         (1'b0),
+      .mshr_gtd_lost_valid       (unused_mshr_gtd_lost_valid),
+      .mshr_gtd_lost_ready       (1'b0),
+      .mshr_gtd_lost             (unused_mshr_gtd_lost),
+      .gtd_mshr_lost_done_valid  (1'b0),
       .xlt_mshr_version          (xlt_version),
       .mshr_ckpt_event_valid     (mshr_ckpt_event_valid),
       .mshr_ckpt_event_ready     (mshr_ckpt_event_ready),

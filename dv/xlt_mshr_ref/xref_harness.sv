@@ -145,6 +145,16 @@ module xref_harness
   logic rebuild_mshr_keep_stamp;
   assign rebuild_mshr_keep_stamp = 1'b0;
 
+  // No rebuild, so no lost-page swaps
+  logic rebuild_mshr_hold;
+  logic mshr_gtd_lost_valid;
+  logic mshr_gtd_lost_ready;
+  gc_map_lost_t mshr_gtd_lost;
+  logic gtd_mshr_lost_done_valid;
+  assign rebuild_mshr_hold = 1'b0;
+  assign mshr_gtd_lost_ready = 1'b0;
+  assign gtd_mshr_lost_done_valid = 1'b0;
+
   // UNITS UNDER TEST
   mm_xlt #(
       .CACHE_SLOTS  (CACHE_SLOTS),
