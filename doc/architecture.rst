@@ -2580,7 +2580,9 @@ during a format, because the unit does not see the format.
 Each step owns the GC read path, the lookup port and the DRAM read address
 and write channels alone, and has every answer before the next step starts,
 so no read context is shared between them. Responses are routed by id, and
-every step has ids of its own.
+every step has ids of its own. The probe is the exception, since it runs
+during the recount and shares the read address channel with it. An address
+offered and not yet taken keeps the channel, and the recount wins a tie.
 
 .. list-table::
    :header-rows: 1
@@ -2610,6 +2612,9 @@ every step has ids of its own.
    * - Recount
      - 68
      - 3, on client 5
+   * - Probe, during the recount
+     - 70
+     - none
    * - Swaps (trim and token stream, slot facts)
      - 66, 67
      - none
@@ -2767,8 +2772,12 @@ waiting for its erase. The flash tells them apart, because every superblock
 that holds a page has page 0 of one of its blocks programmed, since units are
 placed from page 0 up and images too. While the recount runs,
 ``mm_rebuild_probe`` therefore walks the superblocks that the replay does not
-name and the scan did not read, and reads slot 0 of page 0 of every block of
-each, one read per block, through the block lookup of mm_sched. A superblock
+name and the scan did not read. It first reads the block-table lines of such a
+superblock from DRAM (read id 70, up to four lines in flight) and passes over a
+superblock with the retired bit in any entry, because the load takes it as
+retired or closed whatever its pages hold, and a block whose fail found no
+spare must not be read again. Otherwise it reads slot 0 of page 0 of every
+block, one read per block, through the block lookup of mm_sched. A superblock
 whose reads all answer erased (status 4) is marked, and the load takes it as
 free when its entries also count no valid slot. A superblock whose erase the
 cut stopped between two dies still has a programmed block, so it is not

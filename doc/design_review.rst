@@ -10,8 +10,8 @@ of the architecture. Rows DR-01 to DR-12 come from the first review, rows R2-1
 to R2-6 from a second review of the fixed plan, rows DR-13 to DR-17 from a
 review of the garbage-collection, failure and checkpoint architecture, and rows
 DR-18 to DR-22 from a review of the journal and checkpoint design. Rows RB-1 to
-RB-6 are cases of the built rebuild, found from its listed weaknesses and its
-tests, each with the fix made for it.
+RB-6 and RB-11 are cases of the built rebuild, found from its listed
+weaknesses and its tests, each with the fix made for it.
 
 Tests are named ``<bench>/<test>`` as in the test plan. A part that is not built
 yet names the test planned for it.
@@ -454,6 +454,17 @@ yet names the test planned for it.
        write-buffer index lets every token of its LPN in.
      - ``top_gc/rebuild_clean_stop``, ``rebuild_seq`` (the model of the
        map-page step) and ``rebuild_swap`` (write-buffer start entries)
+   * - RB-11
+     - The probe read page 0 of every block of each superblock that neither
+       the replay nor the scan names, also when its entries held the retired
+       bit. A block whose erase or program had failed with no spare left was
+       read again, which the flash interface does not allow.
+     - bad-block read
+     - The probe reads the block-table lines of a superblock first and passes
+       over it when any entry holds the retired bit. The load takes such a
+       superblock as retired or closed from its entries alone.
+     - ``top_gc/register_interrupts`` (an erase fail and a program fail with
+       ``SPARE_LIMIT`` = 0 before a rebuild)
 
 Cases from the rebuild tests
 ============================

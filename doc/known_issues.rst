@@ -37,8 +37,7 @@ Three tests that passed before now fail: ``top/coalescing``,
 ``top_gc/power_cut_dr14_checkpoint_overwrite`` and
 ``top_gc/register_statistics``. Each passed on its own branch and fails since
 the stamp changes of the rebuild were merged with the other rebuild changes.
-They are listed with what was found. The same holds for
-``register_interrupts`` and the probe, and for the new test
+They are listed with what was found. The same holds for the new test
 ``rebuild_cut_during_swaps``, which passed on the branch of the stamp changes.
 
 .. list-table::
@@ -52,14 +51,6 @@ They are listed with what was found. The same holds for
        rebuild write-backs that take no journal slot, the audit after the
        second rebuild finds the directory of map pages 0 and 3 naming a copy
        older than the newest one written. Not analysed.
-   * - ``register_interrupts``
-     - Passed on the branch of the register fixes, and fails since that branch
-       met the probe of the free superblocks in the rebuild. During its first
-       rebuild a flash read reaches die 0, plane 0, block 0, whose erase had
-       failed and which had been replaced, and then block 26, replaced after
-       its program fail. It still fails with the stamp changes, in which every
-       lookup from the end of the replay reads the rebuilt block table, so the
-       read that reaches the old block was not found.
    * - ``power_cut_dr14_checkpoint_overwrite``
      - Passed before the stamp changes were merged. The cut at cycle 214,427
        stops the erase of data victim 2 on all four dies, and die 2 is left
@@ -200,7 +191,7 @@ Missed targets and unmeasured figures
        ``tb_top``) and of the unit benches, the rebuild of 360,000 to 580,000
        cycles in each of about 20 power-cut and rebuild tests, the measured
        targets, and the mutant copies that change a generated header. That
-       run failed ``top_gc/register_interrupts`` (listed after it) and
+       run failed ``top_gc/register_interrupts`` (fixed after it) and
        ``make coverage`` on ``mm_ckpt_writeback.sv`` (fixed after it), so
        ``make elab``, ``coverage``, ``formal`` and ``mutants`` were run by hand
        after it in the same clone and CPU set.

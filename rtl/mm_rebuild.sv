@@ -94,6 +94,7 @@ module mm_rebuild
   localparam int unsigned FETCH_READ_ID = MM_REBUILD_READ_ID + 3;
   localparam int unsigned COUNT_READ_ID = MM_REBUILD_READ_ID + 4;
   localparam int unsigned COPY_READ_ID = MM_REBUILD_READ_ID + 5;
+  localparam int unsigned PROBE_READ_ID = MM_REBUILD_READ_ID + 6;
   localparam int unsigned APPLY_WRITE_ID = 0;
   localparam int unsigned SCAN_WRITE_ID = 1;
   localparam int unsigned MAPS_WRITE_ID = 2;
@@ -103,11 +104,11 @@ module mm_rebuild
 
   // The journal side reads with id 0, and every other reader must be told apart from it and from
   // the rest by its answer id alone
-  if (APPLY_READ_ID == 0 || COPY_READ_ID >= (1 << MM_DRAM_LID_W)) begin : g_read_ids
+  if (APPLY_READ_ID == 0 || PROBE_READ_ID >= (1 << MM_DRAM_LID_W)) begin : g_read_ids
     $error(
         "rebuild read ids %0d to %0d do not fit beside the journal id 0",
         APPLY_READ_ID,
-        COPY_READ_ID
+        PROBE_READ_ID
     );
   end
 
@@ -279,7 +280,11 @@ module mm_rebuild
   logic count_xlt_req_valid;
   xlt_req_t count_xlt_req;
   logic count_ar_valid;
+  logic count_ar_ready;
   dram_a_t count_ar;
+  logic probe_ar_valid;
+  logic probe_ar_ready;
+  dram_a_t probe_ar;
   logic count_aw_valid;
   dram_a_t count_aw;
   logic count_w_valid;
@@ -783,7 +788,7 @@ module mm_rebuild
       .xlt_rebuild_rsp_valid(xlt_rebuild_rsp_valid && state_q == REBUILD_COUNT),
       .xlt_rebuild_rsp      (xlt_rebuild_rsp),
       .rebuild_dram_ar_valid(count_ar_valid),
-      .rebuild_dram_ar_ready(rebuild_dram_ar_ready && state_q == REBUILD_COUNT),
+      .rebuild_dram_ar_ready(count_ar_ready),
       .rebuild_dram_ar      (count_ar),
       .dram_rebuild_r_valid (dram_rebuild_r_valid && state_q == REBUILD_COUNT),
       .dram_rebuild_r       (dram_rebuild_r),
@@ -803,24 +808,31 @@ module mm_rebuild
       .WAYS           (WAYS),
       .PLANES         (PLANES),
       .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
-      .SUPERBLOCKS    (SUPERBLOCKS)
+      .SUPERBLOCKS    (SUPERBLOCKS),
+      .READ_ID        (PROBE_READ_ID)
   ) u_probe (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .scratch          (scratch),
-      .start            (count_start_q),
-      .busy             (probe_busy),
-      .state_read_valid (probe_state_read_valid),
-      .state_read       (probe_state_read),
-      .state            (rebuild_blk_sb_state),
-      .read_valid       (probe_read_valid),
-      .read_ready       (rebuild_sched_read_ready && state_q == REBUILD_COUNT),
-      .read             (probe_read),
-      .done_valid       (sched_rebuild_read_done_valid && state_q == REBUILD_COUNT),
-      .done             (sched_rebuild_read_done),
-      .erased_read_valid(blk_rebuild_sb_read_valid),
-      .erased_read      (blk_rebuild_sb_read),
-      .erased           (rebuild_blk_sb_erased)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .scratch              (scratch),
+      .blk_base             (cfg.blk_base),
+      .start                (count_start_q),
+      .busy                 (probe_busy),
+      .state_read_valid     (probe_state_read_valid),
+      .state_read           (probe_state_read),
+      .state                (rebuild_blk_sb_state),
+      .read_valid           (probe_read_valid),
+      .read_ready           (rebuild_sched_read_ready && state_q == REBUILD_COUNT),
+      .read                 (probe_read),
+      .done_valid           (sched_rebuild_read_done_valid && state_q == REBUILD_COUNT),
+      .done                 (sched_rebuild_read_done),
+      .erased_read_valid    (blk_rebuild_sb_read_valid),
+      .erased_read          (blk_rebuild_sb_read),
+      .erased               (rebuild_blk_sb_erased),
+      .rebuild_dram_ar_valid(probe_ar_valid),
+      .rebuild_dram_ar_ready(probe_ar_ready),
+      .rebuild_dram_ar      (probe_ar),
+      .dram_rebuild_r_valid (dram_rebuild_r_valid && state_q == REBUILD_COUNT),
+      .dram_rebuild_r       (dram_rebuild_r)
   );
 
   // SHARED PORTS
@@ -870,7 +882,11 @@ module mm_rebuild
       .swap_ar_valid            (swap_ar_valid),
       .swap_ar                  (swap_ar),
       .count_ar_valid           (count_ar_valid),
+      .count_ar_ready           (count_ar_ready),
       .count_ar                 (count_ar),
+      .probe_ar_valid           (probe_ar_valid),
+      .probe_ar_ready           (probe_ar_ready),
+      .probe_ar                 (probe_ar),
       .rebuild_dram_ar_valid    (rebuild_dram_ar_valid),
       .rebuild_dram_ar_ready    (rebuild_dram_ar_ready),
       .rebuild_dram_ar          (rebuild_dram_ar),

@@ -55,7 +55,11 @@ module mm_rebuild_ports
     input  logic    swap_ar_valid,
     input  dram_a_t swap_ar,
     input  logic    count_ar_valid,
+    output logic    count_ar_ready,
     input  dram_a_t count_ar,
+    input  logic    probe_ar_valid,
+    output logic    probe_ar_ready,
+    input  dram_a_t probe_ar,
     output logic    rebuild_dram_ar_valid,
     input  logic    rebuild_dram_ar_ready,
     output dram_a_t rebuild_dram_ar,
@@ -152,16 +156,41 @@ module mm_rebuild_ports
   end
 
   // READ ADDRESS ARBITER
-  // The journal side and the applier alternate during the replay. A request offered and not yet
-  // taken keeps the port. The later steps read alone.
+  // The journal side and the applier alternate during the replay, and the recount and the probe
+  // during the recount. A request offered and not yet taken keeps the port. The other steps read
+  // alone.
   logic ar_owner_q;  // 1: applier
   logic ar_locked_q;
   logic ar_pick;
   logic step_reading;
   logic step_ar_valid;
   dram_a_t step_ar;
+  logic count_owner_q;
+  logic count_locked_q;
+  logic count_pick;
 
-  assign step_reading = step_maps || step_copy || step_swap || step_count;
+  always_comb begin
+    if (count_locked_q) begin
+      count_pick = count_owner_q;
+    end else begin
+      count_pick = count_ar_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_owner_q  <= 1'b0;
+      count_locked_q <= 1'b0;
+    end else begin
+      count_locked_q <= step_count && rebuild_dram_ar_valid && !rebuild_dram_ar_ready;
+      count_owner_q  <= count_pick;
+    end
+  end
+
+  assign count_ar_ready = step_count && count_pick && rebuild_dram_ar_ready;
+  assign probe_ar_ready = step_count && !count_pick && rebuild_dram_ar_ready;
+
+  assign step_reading   = step_maps || step_copy || step_swap || step_count;
 
   always_comb begin
     if (step_copy) begin
@@ -171,8 +200,8 @@ module mm_rebuild_ports
       step_ar_valid = swap_ar_valid;
       step_ar = swap_ar;
     end else if (step_count) begin
-      step_ar_valid = count_ar_valid;
-      step_ar = count_ar;
+      step_ar_valid = count_pick ? count_ar_valid : probe_ar_valid;
+      step_ar = count_pick ? count_ar : probe_ar;
     end else begin
       step_ar_valid = maps_ar_valid;
       step_ar = maps_ar;
