@@ -541,8 +541,16 @@ Weaknesses
      - The write-backs of a rebuild take no journal slot, but the opens and
        closes of the map superblocks they fill do, and they stay in the
        journal until the first checkpoint after ``CTRL.enable``. They use room
-       that the reserve of that checkpoint counts on. A rebuild that starts
-       with the room at 16 slots or less stops at the first map-stream open.
+       that the reserve of that checkpoint counts on. A rebuild whose swaps
+       need more opens and closes than the room above the last 16 slots
+       stops at the next map-stream open, and ``mm_ckpt_chk`` then fails on
+       the record held for room. No test reaches it.
+       ``rebuild_journal_at_reserve`` and ``rebuild_journal_at_reserve_unc``
+       cut at 257 or 258 of 520 records with a reserve of 264, so their
+       rebuilds start with more than 250 free slots, and their swaps would
+       have to open over 115 map superblocks of the 128 at ``top_gc``. Less
+       room at a cut needs a checkpoint that used up its reserve before it,
+       which the architecture takes as the end of the drive's life.
    * - Free superblocks during the swaps
      - A write-back during the swaps takes its map superblock from the pool,
        and GC runs only once ``CTRL.enable`` is set. With the probe the pool

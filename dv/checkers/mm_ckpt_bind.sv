@@ -26,5 +26,7 @@ bind mm_ckpt mm_ckpt_chk u_chk (
     .ack_count         (7'(ack_count)),
     .erase_acked       (ack_pop && ack_head.erase),
     .erase_taken       (gc_ckpt_erased_valid && blk_ckpt_erased_ready),
-    .erases_out        (3'(u_image.erases_out_q))
+    .erases_out        (3'(u_image.erases_out_q)),
+    .rebuild_ckpt_busy (rebuild_ckpt_busy),
+    .room_for          (8'(room_for))
 );

@@ -30,7 +30,9 @@ module mm_ckpt_chk
     input logic [6:0] ack_count,
     input logic erase_acked,
     input logic erase_taken,
-    input logic [2:0] erases_out
+    input logic [2:0] erases_out,
+    input logic rebuild_ckpt_busy,
+    input logic [7:0] room_for
 );
 
   // The bench reads this count, so a failed property also fails the test
@@ -64,6 +66,15 @@ module mm_ckpt_chk
   response_expected :
   assert property (@(posedge clk) disable iff (!rst_n) dram_ckpt_b_valid |-> done_valid)
   else report("write response with no journal beat in flight");
+
+  // ROOM DURING A REBUILD
+  // No checkpoint can free the journal before CTRL.enable, so a record of the rebuild held for room
+  // waits for good. The write-backs and map fills of a rebuild take no slot, and the opens and
+  // closes of its map superblocks must fit above the last 16 slots.
+  rebuild_record_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rebuild_ckpt_busy && running |-> (event_valid & ~room_for) == '0)
+  else report("a record of the rebuild waits for journal room");
 
   // ARBITER
   ready_only_when_valid :
