@@ -75,6 +75,11 @@ They are listed with what was found. The same holds for the new test
        not found.
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing.
+   * - ``rebuild_swaps_full_drive``
+     - ``suite=long``. Its first run stopped at a fault of the test itself,
+       which waited for a root after the fill with no traffic left to start
+       one (the fill of 27,417 LPNs took about 600,000 cycles). The corrected
+       test has not been run (see "Free superblocks during the swaps").
 
 The ``_full`` lines below keep the old set-up of four host tests with the whole
 map cache, in ``suite=long``, and fail on the event count that the tests now
@@ -556,7 +561,13 @@ Weaknesses
        and GC runs only once ``CTRL.enable`` is set. With the probe the pool
        holds every superblock that was free at the cut, but a drive whose
        free superblocks are all used up before the cut can still leave no map
-       superblock for the swaps.
+       superblock for the swaps. ``rebuild_few_erases`` has 119 free
+       superblocks at its cut and does not reach the case.
+       ``rebuild_swaps_full_drive`` fills the drive so that GC holds the pool
+       near ``FREE_LOW``. Its 2,016 swaps would need about 30 map
+       superblocks if each wrote a page back, against at most 10 free at the
+       cut. It costs more than a CI test may, because the event needs every
+       LPN written, and it is in ``suite=long``.
    * - Map page lost in a later pass of the recount
      - At the default geometry the recount takes 32 passes. A map page that
        reads well in one pass and uncorrectable in a later one has had its

@@ -443,7 +443,9 @@ change when the DRAM model applies it:
   page with that PPA, and one that changes to the lost marker a
   ``JR_MAP_LOST`` with the old entry, acknowledged at or before that cycle.
   The bench exempts a relocation by GC: the flash slots of the old and the new
-  entry both hold map tokens of the page with the same stamp.
+  entry both hold map tokens of the page with the same stamp. While a rebuild
+  runs it also exempts a change to a PPA, and a change to the lost marker
+  from a copy whose load the flash model answered uncorrectable.
 - A block-table entry whose erase count changes needs a ``JR_SB_ERASE`` of its
   superblock with that count, and its bits 36:0 may then only lose the switch
   page of a named spare. Any other change of bits 52:0 needs a ``JR_REMAP`` of
@@ -3770,6 +3772,15 @@ wait for good, and fails when the rebuild is not done 2,000,000 cycles after
        uncorrectable, and one never written reads uncorrectable. Every LPN
        written after the root must read from flash. The rebuild is awaited
        for 4,000,000 cycles, and the watchdog stops the test first.
+   * - ``rebuild_swaps_full_drive``
+     - ``suite=long``. ``FREE_LOW`` = 5 and ``FREE_CRITICAL`` = 3,
+       ``CKPT_CLOSES`` = 4 and fast flash. Every LPN is written once, and
+       after the next root ``CKPT_CLOSES`` and ``DIRTY_WAYS`` are raised so
+       that no checkpoint and no write-back follows. 1,008 pairs that
+       alternate between two map pages are written, and a flush precedes the
+       cut, at which at most 10 superblocks may be free. The rebuild runs
+       with ``CACHE_LIMIT`` = 1, so nearly every token swap writes a map page
+       back, and it is awaited for 1,500,000 cycles.
 
 Results
 -------

@@ -1434,6 +1434,7 @@ module tb_top
   `include "tb_top_image_check_tests.svh"
   `include "tb_top_image_tests.svh"
   `include "tb_top_image_loss_tests.svh"
+  `include "tb_top_rebuild_hang_tests.svh"
   `include "tb_top_register_tests.svh"
   `include "tb_top_reset_tests.svh"
 `endif
@@ -1670,6 +1671,7 @@ module tb_top
       "rebuild_few_erases": test_rebuild_few_erases();
       "rebuild_dirty_set_recount": test_rebuild_dirty_set_recount();
       "rebuild_image_loss": test_rebuild_image_loss();
+      "rebuild_swaps_full_drive": test_rebuild_swaps_full_drive();
 `endif
 `ifdef TB_TOP_TEST_FILES
       "image_checkpoints": test_image_checkpoints();
