@@ -10,7 +10,7 @@ of the architecture. Rows DR-01 to DR-12 come from the first review, rows R2-1
 to R2-6 from a second review of the fixed plan, rows DR-13 to DR-17 from a
 review of the garbage-collection, failure and checkpoint architecture, and rows
 DR-18 to DR-22 from a review of the journal and checkpoint design. Rows RB-1 to
-RB-6 and RB-11 are cases of the built rebuild, found from its listed
+RB-6, RB-11 and RB-12 are cases of the built rebuild, found from its listed
 weaknesses and its tests, each with the fix made for it.
 
 Tests are named ``<bench>/<test>`` as in the test plan. A part that is not built
@@ -475,6 +475,17 @@ yet names the test planned for it.
        acknowledged start record), ``gc`` (the erase-start model of the
        harness), ``rebuild_swap/rule_cases``, ``rebuild_apply``,
        ``gtd_blk/load_small``
+   * - RB-12
+     - The probe read page 0 of every block of each superblock that neither
+       the replay nor the scan names, also when its entries held the retired
+       bit. A block whose erase or program had failed with no spare left was
+       read again, which the flash interface does not allow.
+     - bad-block read
+     - The probe reads the block-table lines of a superblock first and passes
+       over it when any entry holds the retired bit. The load takes such a
+       superblock as retired or closed from its entries alone.
+     - ``top_gc/register_interrupts`` (an erase fail and a program fail with
+       ``SPARE_LIMIT`` = 0 before a rebuild)
 
 Cases from the rebuild tests
 ============================
@@ -526,7 +537,9 @@ check of the flash model.
        until mm_blk has loaded, and the load waits for the recount, whose next
        lookup misses in the same set.
      - hang
-     - Not fixed (see ``known_issues.rst``).
+     - While write-backs are held, an uncorrectable map fill swaps its
+       directory entry to the lost-page marker and installs the page clean,
+       and the recount reads the directory after its lookups.
      - ``top_gc/rebuild_dirty_set_recount``
    * - RB-10
      - The image slots of the directory and the block table read

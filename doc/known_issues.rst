@@ -36,8 +36,7 @@ RTL.
 Two tests that passed before now fail: ``top/coalescing`` and
 ``top_gc/register_statistics``. Each passed on its own branch and fails since
 the stamp changes of the rebuild were merged with the other rebuild changes.
-They are listed with what was found. The same holds for
-``register_interrupts`` and the probe, and for the new test
+They are listed with what was found. The same holds for the new test
 ``rebuild_cut_during_swaps``, which passed on the branch of the stamp changes.
 
 .. list-table::
@@ -51,18 +50,6 @@ They are listed with what was found. The same holds for
        rebuild write-backs that take no journal slot, the audit after the
        second rebuild finds the directory of map pages 0 and 3 naming a copy
        older than the newest one written. Not analysed.
-   * - ``rebuild_dirty_set_recount``
-     - The rebuild is not done 2,000,000 cycles after its start. The recount
-       waits for a clean way in the one way that the uncorrectable fill of map
-       page 0 holds dirty (see "Write-backs held during the recount").
-   * - ``register_interrupts``
-     - Passed on the branch of the register fixes, and fails since that branch
-       met the probe of the free superblocks in the rebuild. During its first
-       rebuild a flash read reaches die 0, plane 0, block 0, whose erase had
-       failed and which had been replaced, and then block 26, replaced after
-       its program fail. It still fails with the stamp changes, in which every
-       lookup from the end of the replay reads the rebuilt block table, so the
-       read that reaches the old block was not found.
    * - ``register_statistics``
      - ``STAT_WRITEBACKS`` now matches. The audit then finds the block-table
        valid counts one below the model (2,667 against 2,668, with one slot
@@ -78,6 +65,11 @@ They are listed with what was found. The same holds for
        not found.
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing.
+   * - ``rebuild_swaps_full_drive``
+     - ``suite=long``. Its first run stopped at a fault of the test itself,
+       which waited for a root after the fill with no traffic left to start
+       one (the fill of 27,417 LPNs took about 600,000 cycles). The corrected
+       test has not been run (see "Free superblocks during the swaps").
 
 The ``_full`` lines below keep the old set-up of four host tests with the whole
 map cache, in ``suite=long``, and fail on the event count that the tests now
@@ -193,7 +185,7 @@ Missed targets and unmeasured figures
        unit benches and of the test program of ``top_gc``, the rebuild of 360,000 to 580,000
        cycles in each of about 20 power-cut and rebuild tests, the measured
        targets, and the mutant copies that change a generated header. That
-       run failed ``top_gc/register_interrupts`` (listed after it) and
+       run failed ``top_gc/register_interrupts`` (fixed after it) and
        ``make coverage`` on ``mm_ckpt_writeback.sv`` (fixed after it), so
        ``make elab``, ``coverage``, ``formal`` and ``mutants`` were run by hand
        after it in the same clone and CPU set.
@@ -569,24 +561,33 @@ Weaknesses
      - The write-backs of a rebuild take no journal slot, but the opens and
        closes of the map superblocks they fill do, and they stay in the
        journal until the first checkpoint after ``CTRL.enable``. They use room
-       that the reserve of that checkpoint counts on. A rebuild that starts
-       with the room at 16 slots or less stops at the first map-stream open.
+       that the reserve of that checkpoint counts on. A rebuild whose swaps
+       need more opens and closes than the room above the last 16 slots
+       stops at the next map-stream open, and ``mm_ckpt_chk`` then fails on
+       the record held for room. No test reaches it.
+       ``rebuild_journal_at_reserve`` and ``rebuild_journal_at_reserve_unc``
+       cut at 257 or 258 of 520 records with a reserve of 264, so their
+       rebuilds start with more than 250 free slots, and their swaps would
+       have to open over 115 map superblocks of the 128 at ``top_gc``. Less
+       room at a cut needs a checkpoint that used up its reserve before it,
+       which the architecture takes as the end of the drive's life.
    * - Free superblocks during the swaps
      - A write-back during the swaps takes its map superblock from the pool,
        and GC runs only once ``CTRL.enable`` is set. With the probe the pool
        holds every superblock that was free at the cut, but a drive whose
        free superblocks are all used up before the cut can still leave no map
-       superblock for the swaps.
-   * - Write-backs held during the recount
-     - The recount runs with every write-back held, so a miss that finds no
-       clean way waits until the load of mm_blk. It waits for good in a set
-       whose ways all hold dirty pages, which before the swaps only an
-       uncorrectable map fill can leave, and the recount then does not finish
-       (``top_gc/rebuild_dirty_set_recount``, RB-9 in ``design_review.rst``).
-       A fix must either let such a page leave its way without a write-back,
-       which needs a lost-page marker in the directory and so mm_mshr and
-       mm_gtd, or load mm_blk before the recount, which the order of the
-       steps rules out today.
+       superblock for the swaps. ``rebuild_few_erases`` has 119 free
+       superblocks at its cut and does not reach the case.
+       ``rebuild_swaps_full_drive`` fills the drive so that GC holds the pool
+       near ``FREE_LOW``. Its 2,016 swaps would need about 30 map
+       superblocks if each wrote a page back, against at most 10 free at the
+       cut. It costs more than a CI test may, because the event needs every
+       LPN written, and it is in ``suite=long``.
+   * - Map page lost in a later pass of the recount
+     - At the default geometry the recount takes 32 passes. A map page that
+       reads well in one pass and uncorrectable in a later one has had its
+       entries and its copy counted in the earlier windows, so those counts
+       stay too high. Every bench recounts in one pass, so no test covers it.
    * - Journal side of the rebuild on an inconsistent journal
      - With no complete root the run that ends at the head must start at
        slot 0 with sequence 0, otherwise the error bit is set and nothing is

@@ -674,6 +674,10 @@ module tb_top
       end
       // The lost marker stands for a map page whose relocation read failed (DR-17)
       if (entry == 32'h7FFF_FFFE && u_flash.lost_map_page.exists(mpn)) continue;
+      // It also stands for a page whose newest copy read uncorrectable during a rebuild
+      if (entry == 32'h7FFF_FFFE && u_flash.map_newest_ppa.exists(mpn) &&
+          u_flash.unc_map_copy.exists(u_flash.map_newest_ppa[mpn]))
+        continue;
       map_copies++;
       key = u_flash.ppa_key(entry[30:0]);
       if (entry[31] || !u_flash.slot_usable(key)) begin
@@ -1431,6 +1435,7 @@ module tb_top
   `include "tb_top_image_check_tests.svh"
   `include "tb_top_image_tests.svh"
   `include "tb_top_image_loss_tests.svh"
+  `include "tb_top_rebuild_hang_tests.svh"
   `include "tb_top_register_tests.svh"
   `include "tb_top_reset_tests.svh"
 `endif
@@ -1668,6 +1673,7 @@ module tb_top
       "rebuild_few_erases": test_rebuild_few_erases();
       "rebuild_dirty_set_recount": test_rebuild_dirty_set_recount();
       "rebuild_image_loss": test_rebuild_image_loss();
+      "rebuild_swaps_full_drive": test_rebuild_swaps_full_drive();
 `endif
 `ifdef TB_TOP_TEST_FILES
       "image_checkpoints": test_image_checkpoints();
