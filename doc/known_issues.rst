@@ -88,6 +88,21 @@ They are listed with what was found. The same holds for
        not found.
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing.
+   * - ``port_duplicate_tag``
+     - ``tag 103: a command sent while the command accepted at cycle 20770
+       was in flight completed with status 0 at cycle 20783, expected
+       ST_TAG_BUSY``. The flush with tag 103 follows a flush with the same tag
+       two cycles after its accept and runs, because the tag is freed before
+       the command done of the first reaches the completion port.
+   * - ``port_flushes_in_flight``
+     - ``command port stopped after 346 of 1024 commands (34 flushes sent)
+       with the completion port held low for 200000 cycles``. The flush
+       epochs of mm_cmd run out (see "mm_cmd limits").
+   * - ``port_summary_sources``
+     - ``summary program of superblock 2 (stream 0): slot 1 with summary
+       index 1 is sourced from frame a0001, outside the buffer at frames
+       a0000 to a0000``. Slots 1 to 3 of the summary unit carry summary
+       tokens sourced from the buffers of the next streams.
 
 The ``_full`` lines below keep the old set-up of four host tests with the whole
 map cache, in ``suite=long``, and fail on the event count that the tests now

@@ -1680,6 +1680,46 @@ the set-up says otherwise.
        of a format to keep the run short.
      - last LPN, first beyond
 
+Port rules and formats without a reset
+---------------------------------------
+
+These tests hold the block to rules of ``interface.rst`` at the ports. The
+tests of the ``top_small`` cases run at the ``top_gc`` geometry, whose
+superblocks have the same size, and a test that needs planes runs at the
+``top`` geometry. Each test has a watchdog near its passing length.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Sequence and checks
+   * - ``top_gc/port_duplicate_tag``
+     - With the completion port always ready, a flush, a one-page read or a
+       one-page trim with tag T is followed by a flush with tag T, back to back
+       and then at gaps of 0 to 39 cycles after the first is accepted. A
+       monitor of the two ports holds a tag in flight from the cycle its
+       command is accepted to the cycle its command done is accepted, both
+       included. A command accepted while its tag is in flight must complete
+       with ``ST_TAG_BUSY``, so a tag with more command dones of another status
+       than commands accepted with the tag free fails. At least 30 duplicates
+       must meet their tag in flight. A later duplicate finds the tag free and
+       runs as a plain flush.
+   * - ``top_gc/port_flushes_in_flight``
+     - The completion port is held low while 1,024 commands with tags 0 to
+       1,023 are sent, 8 per cent flushes and the rest reads, writes and trims
+       of 1 to 8 pages. All 1,024 must be accepted within 200,000 cycles, and
+       no completion may be accepted meanwhile.
+   * - ``top_gc/port_summary_sources``
+     - Sequential host-hot writes close two superblocks, and with one
+       map-cache way writes that alternate over the map pages close a map
+       superblock. In a program that holds a summary token, each slot must be
+       either a summary token sourced from a frame inside the buffer of its
+       superblock's stream (``SUMMARY_BASE`` + k x S, S bytes) or a pad
+       (kind 3, id 0, version 0) with source 0. The stream of a superblock is
+       taken from the data and map slots programmed into it since its erase.
+       At least one host-hot and one map summary.
+
 Oldest-slot pad in the unit benches
 -----------------------------------
 

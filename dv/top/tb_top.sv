@@ -1432,6 +1432,7 @@ module tb_top
   `include "tb_top_image_loss_tests.svh"
   `include "tb_top_register_tests.svh"
   `include "tb_top_reset_tests.svh"
+  `include "tb_top_port_fault_tests.svh"
 `endif
 
   // WATCHDOG AND RESULT
@@ -1584,6 +1585,7 @@ module tb_top
       "program_fail_same_block": test_program_fail_same_block();
       "program_fail_two_planes": test_program_fail_two_planes();
       "writeback_pass_reads": test_writeback_pass_reads();
+      "port_block_fields": test_port_block_fields();
 `endif
 `ifdef TB_TOP_GC_TESTS
       "gc_bad_table_2pct": test_gc_bad_table_2pct();
@@ -1666,6 +1668,12 @@ module tb_top
       "rebuild_few_erases": test_rebuild_few_erases();
       "rebuild_dirty_set_recount": test_rebuild_dirty_set_recount();
       "rebuild_image_loss": test_rebuild_image_loss();
+      "port_duplicate_tag": test_port_duplicate_tag();
+      "port_parked_miss_reserve": test_port_parked_miss_reserve();
+      "port_flushes_in_flight": test_port_flushes_in_flight();
+      "port_summary_sources": test_port_summary_sources();
+      "format_without_reset": test_format_without_reset();
+      "format_after_image_loss": test_format_after_image_loss();
 `endif
 `ifdef TB_TOP_TEST_FILES
       "image_checkpoints": test_image_checkpoints();

@@ -421,6 +421,14 @@ module tb_top_frontend
   // COMMAND ACCEPTED
   function automatic void accept(command_t command);
     command.accepted = cycle;
+    // A flush sent with a taken tag whose command done was accepted before this beat is an
+    // ordinary flush, since the tag is no longer in flight on the port.
+    if (command.probe && command.opcode == OP_FLUSH && !tag_taken.exists(command.tag)) begin
+      command.probe = 0;
+      command.is_error = 0;
+      command.expected = ST_OK;
+      tag_taken[command.tag] = 1;
+    end
     accepted_count++;
     if (first_accept_cycle == 0) first_accept_cycle = cycle;
     if (command.is_error) begin
@@ -607,6 +615,11 @@ module tb_top_frontend
           probes[cpl.tag]--;
           if (probes[cpl.tag] == 0) probes.delete(cpl.tag);
           completed_count++;
+          return;
+        end
+        if (!in_flight.exists(cpl.tag) && probes.exists(cpl.tag)) begin
+          fail($sformatf("tag %0d: a command sent while the tag was in flight completed with status %0d, expected ST_TAG_BUSY",
+                         cpl.tag, cpl.status));
           return;
         end
         if (!in_flight.exists(cpl.tag)) begin
