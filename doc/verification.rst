@@ -1705,6 +1705,16 @@ superblocks have the same size, and a test that needs planes runs at the
        than commands accepted with the tag free fails. At least 30 duplicates
        must meet their tag in flight. A later duplicate finds the tag free and
        runs as a plain flush.
+   * - ``top_gc/port_parked_miss_reserve``
+     - ``CACHE_LIMIT`` = 1 (one way in one set), ``JOURNAL_SIZE`` = 0 (the
+       smallest journal in use), and after each map load the next load of one
+       of map pages 0 and 1 reads uncorrectable with a chance of 10 per cent.
+       Each round sends 1 to 64 commands at once (40 per cent reads, 30 writes,
+       20 trims of 1 to 8 pages over both map pages, 10 flushes) and nothing
+       more, for 40 rounds (``+rounds=40``) at the normal flash timing. Every
+       command of the round must complete within 200,000 cycles of the last
+       accept. The LPNs of both map pages are read back at the end in place of
+       the audit.
    * - ``top_gc/port_flushes_in_flight``
      - The completion port is held low while 1,024 commands with tags 0 to
        1,023 are sent, 8 per cent flushes and the rest reads, writes and trims
@@ -1719,6 +1729,22 @@ superblocks have the same size, and a test that needs planes runs at the
        (kind 3, id 0, version 0) with source 0. The stream of a superblock is
        taken from the data and map slots programmed into it since its erase.
        At least one host-hot and one map summary.
+   * - ``top_gc/format_without_reset``
+     - ``FREE_LOW`` and ``FREE_CRITICAL`` 6 and 10 below the pool, 1,500
+       random commands of 1 to 6 pages over LPNs 0 to 699, with at least one
+       GC victim. Once the front end is quiet and no flash, DRAM or completion
+       transfer has happened for 4,000 cycles, ``CTRL`` = 0, every block of
+       the flash model is erased, ``CTRL`` = 2 until format busy falls, and
+       ``CTRL`` = 1. The model starts from an empty drive, 800 more commands
+       run, and every LPN of the span is read back before the audit.
+   * - ``top_gc/format_after_image_loss``
+     - Power-cut set-up with the watermarks of ``format_without_reset`` and
+       ``CKPT_CLOSES`` = 1, 900 random commands and a flush, then rounds of
+       100 commands and a flush until a root names an image. The first slot
+       of the image that the latest root names reads uncorrectable, the power
+       is cut, and the rebuild must end with ``REBUILD_RESULT`` bit 3. The front end drops its ring, and with no
+       reset the drive is formatted as in ``format_without_reset``, 800
+       commands run and the span is read back before the audit.
 
 Oldest-slot pad in the unit benches
 -----------------------------------

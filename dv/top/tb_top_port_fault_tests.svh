@@ -236,6 +236,9 @@ longint unsigned summary_slot_errors;
 
 function automatic void check_block_fields(fw_hdr_t header);
   logic [3:0] taking_part;
+  string what;
+  what = header.op == FW_READ ? "read" : "erase";
+  if (header.op == FW_PROGRAM) what = "program";
   if (header.op == FW_READ) begin
     taking_part = 4'b0001 << header.plane;
     block_field_reads++;
@@ -251,8 +254,7 @@ function automatic void check_block_fields(fw_hdr_t header);
       block_field_errors++;
       fail($sformatf(
            "flash work: %s of die %0d page %0d (plane %0d, plane mask %b) carries block %0d in the field of plane %0d",
-           header.op == FW_READ ? "read" : header.op == FW_PROGRAM ? "program" : "erase",
-           header.die, header.page, header.plane, header.plane_mask, header.block[p], p));
+           what, header.die, header.page, header.plane, header.plane_mask, header.block[p], p));
     end
   end
 endfunction
@@ -405,10 +407,9 @@ task automatic test_port_summary_sources();
 endtask
 
 // FORMAT WITHOUT A RESET
-// The superblocks match those of a 32-superblock drive, so the watermarks keep the same distance
-// below the pool and GC starts after about the same number of closes.
-localparam int unsigned REFORMAT_LOW = SUPERBLOCKS - 13;
-localparam int unsigned REFORMAT_CRITICAL = SUPERBLOCKS - 17;
+// The watermarks sit just below the pool, so that GC takes victims within the first traffic.
+localparam int unsigned REFORMAT_LOW = SUPERBLOCKS - 6;
+localparam int unsigned REFORMAT_CRITICAL = SUPERBLOCKS - 10;
 localparam longint unsigned REFORMAT_SPAN = 700;
 localparam int unsigned REFORMAT_QUIET = 4000;
 
@@ -473,11 +474,14 @@ endtask
 
 task automatic test_format_without_reset();
   logic [31:0] victims;
+  logic [31:0] free;
   gc_settings(REFORMAT_LOW, REFORMAT_CRITICAL);
   start_up();
   random_traffic(1500, 0, REFORMAT_SPAN, 6, 32, 40, 40, 12);
   u_front.wait_quiet();
   apb_read(REG_STAT_GC_VICTIMS, victims);
+  apb_read(REG_FREE_COUNT, free);
+  $display("COVER before the format: %0d GC victims, %0d free superblocks", victims, free);
   check_event("gc_victims_before_format", victims, 1);
   wait_ports_quiet(REFORMAT_QUIET);
 
@@ -495,13 +499,26 @@ task automatic test_format_after_image_loss();
   longint unsigned image;
   longint unsigned key;
   logic [31:0] result;
+  int unsigned rounds;
   int root;
   power_cut_settings();
+  gc_settings(REFORMAT_LOW, REFORMAT_CRITICAL);
   ckpt_closes_setting = 1;
   start_up();
   random_traffic(900, 0, REFORMAT_SPAN, 6, 32, 40, 40, 12);
   flush_and_wait();
   u_front.wait_quiet();
+
+  // More traffic until a root names an image
+  rounds = 0;
+  while ((latest_root() < 0 || jw_ckpts[latest_root()].image == IMAGE_TOKEN_ID || jw_running) &&
+         rounds < 20) begin
+    random_traffic(100, 0, REFORMAT_SPAN, 6, 32, 40, 40, 12);
+    flush_and_wait();
+    u_front.wait_quiet();
+    rounds++;
+  end
+  $display("COVER %0d checkpoints after %0d extra rounds", jw_ckpts.size(), rounds);
   root = latest_root();
   if (root < 0 || jw_ckpts[root].image == IMAGE_TOKEN_ID) begin
     fail("no root names an image, so no image slot can be made unreadable");
