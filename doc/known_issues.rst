@@ -114,6 +114,10 @@ They are listed with what was found. The same holds for
        the traffic after the format then fires ``superblock valid count below
        zero`` at cycle 673,904, followed by ``superblock 2 granted twice``
        (``mm_stream_chk``).
+   * - ``top/port_block_fields``
+     - ``flash work: read of die 3 page 0 (plane 0, plane mask 0000) carries
+       block 2 in the field of plane 1``, and the same for planes 2 and 3, at
+       cycle 55,981 on the first read from flash.
    * - ``port_summary_sources``
      - ``summary program of superblock 2 (stream 0): slot 1 with summary
        index 1 is sourced from frame a0001, outside the buffer at frames

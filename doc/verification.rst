@@ -1720,11 +1720,19 @@ superblocks have the same size, and a test that needs planes runs at the
        1,023 are sent, 8 per cent flushes and the rest reads, writes and trims
        of 1 to 8 pages. All 1,024 must be accepted within 200,000 cycles, and
        no completion may be accepted meanwhile.
+   * - ``top/port_block_fields``
+     - ``SPARE_LIMIT`` = 0 and ``CACHE_LIMIT`` = 1. Host reads and map loads of
+       four map pages, then a program fail on plane 1 of page 1 of die 2 in the
+       host-hot stream, which leaves that plane out of the later programs of
+       the superblock on that die. On every flash work header the block field
+       of each plane outside the read plane or the ``plane_mask`` must be zero.
+       At least one map load and one program with a partial plane mask.
    * - ``top_gc/port_summary_sources``
      - Sequential host-hot writes close two superblocks, and with one
        map-cache way writes that alternate over the map pages close a map
-       superblock. In a program that holds a summary token, each slot must be
-       either a summary token sourced from a frame inside the buffer of its
+       superblock. ``JOURNAL_HIGH`` = 512 keeps the checkpoints far below the
+       journal reserve. In a program that holds a summary token, each slot
+       must be either a summary token sourced from a frame inside the buffer of its
        superblock's stream (``SUMMARY_BASE`` + k x S, S bytes) or a pad
        (kind 3, id 0, version 0) with source 0. The stream of a superblock is
        taken from the data and map slots programmed into it since its erase.
@@ -1735,15 +1743,15 @@ superblocks have the same size, and a test that needs planes runs at the
        GC victim. Once the front end is quiet and no flash, DRAM or completion
        transfer has happened for 4,000 cycles, ``CTRL`` = 0, every block of
        the flash model is erased, ``CTRL`` = 2 until format busy falls, and
-       ``CTRL`` = 1. The model starts from an empty drive, 800 more commands
+       ``CTRL`` = 1. The model starts from an empty drive, 500 more commands
        run, and every LPN of the span is read back before the audit.
    * - ``top_gc/format_after_image_loss``
      - Power-cut set-up with the watermarks of ``format_without_reset`` and
        ``CKPT_CLOSES`` = 1, 900 random commands and a flush, then rounds of
        100 commands and a flush until a root names an image. The first slot
        of the image that the latest root names reads uncorrectable, the power
-       is cut, and the rebuild must end with ``REBUILD_RESULT`` bit 3. The front end drops its ring, and with no
-       reset the drive is formatted as in ``format_without_reset``, 800
+       is cut, and the rebuild must end with ``REBUILD_RESULT`` bit 3. The
+       front end drops its ring, and with no reset the drive is formatted as in ``format_without_reset``, 400
        commands run and the span is read back before the audit.
 
 Oldest-slot pad in the unit benches

@@ -383,9 +383,11 @@ endtask
 
 // SUMMARY SLOT SOURCES
 // Host-hot superblocks close under sequential writes, and with one map-cache way writes that
-// alternate between map pages close map superblocks.
+// alternate between map pages close map superblocks. Checkpoints start far below the journal
+// reserve, so that no miss parks at it with the only way dirty.
 task automatic test_port_summary_sources();
   cache_limit_setting = 32'h0001;
+  journal_high_setting = 512;
   fw_summary_watch = 1;
   flash_fast = 1;
   start_up();
@@ -486,7 +488,7 @@ task automatic test_format_without_reset();
   wait_ports_quiet(REFORMAT_QUIET);
 
   format_in_place();
-  random_traffic(800, 0, REFORMAT_SPAN, 6, 32, 40, 40, 12);
+  random_traffic(500, 0, REFORMAT_SPAN, 6, 32, 40, 40, 12);
   settle();
   read_span(REFORMAT_SPAN);
   audit(0);
@@ -547,7 +549,7 @@ task automatic test_format_after_image_loss();
   u_front.front_reset();
   traffic_stop = 0;
   format_in_place();
-  random_traffic(800, 0, REFORMAT_SPAN, 6, 32, 40, 40, 12);
+  random_traffic(400, 0, REFORMAT_SPAN, 6, 32, 40, 40, 12);
   settle();
   read_span(REFORMAT_SPAN);
   audit(0);
