@@ -1751,8 +1751,9 @@ superblocks have the same size, and a test that needs planes runs at the
        100 commands and a flush until a root names an image. The first slot
        of the image that the latest root names reads uncorrectable, the power
        is cut, and the rebuild must end with ``REBUILD_RESULT`` bit 3. The
-       front end drops its ring, and with no reset the drive is formatted as in ``format_without_reset``, 400
-       commands run and the span is read back before the audit.
+       front end drops its ring, and with no reset the drive is formatted as
+       in ``format_without_reset``, 400 commands run and the span is read
+       back before the audit.
 
 Oldest-slot pad in the unit benches
 -----------------------------------
