@@ -70,6 +70,41 @@ They are listed with what was found. The same holds for the new test
        which waited for a root after the fill with no traffic left to start
        one (the fill of 27,417 LPNs took about 600,000 cycles). The corrected
        test has not been run (see "Free superblocks during the swaps").
+   * - ``port_duplicate_tag``
+     - ``tag 103: a command sent while the command accepted at cycle 20770
+       was in flight completed with status 0 at cycle 20783, expected
+       ST_TAG_BUSY``. The flush with tag 103 follows a flush with the same tag
+       two cycles after its accept and runs, because the tag is freed before
+       the command done of the first reaches the completion port.
+   * - ``port_flushes_in_flight``
+     - ``command port stopped after 346 of 1024 commands (34 flushes sent)
+       with the completion port held low for 200000 cycles``. The flush
+       epochs of mm_cmd run out (see "mm_cmd limits").
+   * - ``port_parked_miss_reserve``
+     - ``round 7: 14 of 33 commands still in flight 200000 cycles after the
+       last was accepted, flash idle 1, JOURNAL_FILL 10``. All 14 are reads,
+       writes and trims of map page 1 and a flush. The misses parked while the
+       journal room was at its reserve, and nothing replayed them when it
+       rose.
+   * - ``format_without_reset``
+     - ``superblock valid count below zero`` (``mm_blk_count_chk``) at cycle
+       586,398, soon after the traffic that follows the format. The format
+       without a reset leaves the streams, map cache and GC of the old drive
+       in place (see "Second format without a reset").
+   * - ``format_after_image_loss``
+     - The rebuild ends with ``REBUILD_RESULT`` 0x00216009 (bit 3 set), and
+       the traffic after the format then fires ``superblock valid count below
+       zero`` at cycle 673,904, followed by ``superblock 2 granted twice``
+       (``mm_stream_chk``).
+   * - ``top/port_block_fields``
+     - ``flash work: read of die 3 page 0 (plane 0, plane mask 0000) carries
+       block 2 in the field of plane 1``, and the same for planes 2 and 3, at
+       cycle 55,981 on the first read from flash.
+   * - ``port_summary_sources``
+     - ``summary program of superblock 2 (stream 0): slot 1 with summary
+       index 1 is sourced from frame a0001, outside the buffer at frames
+       a0000 to a0000``. Slots 1 to 3 of the summary unit carry summary
+       tokens sourced from the buffers of the next streams.
 
 The ``_full`` lines below keep the old set-up of four host tests with the whole
 map cache, in ``suite=long``, and fail on the event count that the tests now
@@ -445,6 +480,15 @@ Weaknesses
        takes 370,000 to 580,000 cycles at ``top_gc``). A fix that makes a run
        longer than its estimate ends on the watchdog, and the bound must then
        be set from the measured length.
+   * - Valid counts after lost map pages with one map-cache way
+     - With ``CACHE_LIMIT`` = 1, the smallest journal and one map load in ten
+       read uncorrectable, the audit after the traffic of
+       ``top_gc/port_parked_miss_reserve`` finds the block-table valid counts
+       below the model at every seed tried (2,363 against 2,386 after 60
+       rounds, with 1,753 slots of lost map pages counted as valid by the
+       model). Whether the model or the block counts the slots of a page lost
+       twice wrongly was not found, so that test reads its LPNs back in place
+       of the audit.
    * - Shortened races of ``top_gc``
      - The CI runs of ``gc_map_superblock_load_race`` and
        ``erase_fence_parked_miss`` stop at their first map load from a map
@@ -605,9 +649,10 @@ Weaknesses
        so the benches never write a part 0 of that layout.
    * - Second format without a reset
      - A format written after traffic without a reset (``CTRL`` = 0 and then
-       ``CTRL`` = 2) left mm_alloc programming on in its open superblock, and
-       the valid-count checkers of mm_blk fired. The keep tests reset before
-       each later format, and no test covers a format without a reset.
+       ``CTRL`` = 2) leaves mm_alloc programming on in its open superblock, and
+       the valid-count checkers of mm_blk fire. The keep tests reset before
+       each later format. ``top_gc/format_without_reset`` and
+       ``top_gc/format_after_image_loss`` format without a reset and fail.
    * - Factory table in a keeping format
      - A format with ``CTRL`` bit 2 maps the factory table again on top of
        the kept entries, so a factory entry that a kept remap already covers
