@@ -630,8 +630,10 @@ Garbage collection
 ------------------
 
 mm_gc works on one victim at a time. It takes a victim while the free pool is
-below ``FREE_LOW``, and a wear-leveling victim when the pool is not low and the
-wear-leveling condition below holds.
+below ``FREE_LOW`` and also while it is at or below ``FREE_CRITICAL``, where
+host streams are held, so GC runs whatever the order of the two watermarks. It
+takes a wear-leveling victim when the pool is not low and the wear-leveling
+condition below holds.
 
 mm_blk keeps every closed superblock in one of 256 valid-count buckets, with
 separate buckets for data and map superblocks. The bucket is the valid count
@@ -794,7 +796,7 @@ the map stream.
 
 Wear leveling swaps cold data onto worn blocks. When the lowest erase count
 among closed data superblocks trails the highest among free superblocks by more
-than ``WEAR_THRESHOLD``, and the pool is not below ``FREE_LOW``, mm_gc takes the
+than ``WEAR_THRESHOLD``, and the pool is not low, mm_gc takes the
 closed data superblock with the lowest erase count as a victim. The GC stream
 and its reserve take the free superblock with the highest erase count, so the
 cold data is moved into the most-worn free blocks, while the host and map

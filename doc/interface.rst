@@ -1344,7 +1344,9 @@ Bits outside the fields given below read 0 and ignore writes, and
      - ``FREE_LOW``
      - RW
      - 8
-     - bits 12:0, low watermark in superblocks
+     - bits 12:0, low watermark in superblocks. GC takes data victims while
+       the pool is below it, and also while the pool is at or below
+       ``FREE_CRITICAL``, so either order of the two watermarks is legal
    * - 0x06C
      - ``FREE_CRITICAL``
      - RW

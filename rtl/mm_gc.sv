@@ -325,6 +325,8 @@ module mm_gc
 
   // VICTIM REQUESTS
   // A map victim goes first, then a data victim while the pool is low, then a wear-leveling one.
+  // The pool also counts as low at or below the critical watermark, where host streams are held,
+  // so a FREE_LOW set at or below FREE_CRITICAL cannot leave both GC and the host idle.
   typedef enum logic [1:0] {
     PICK_IDLE = 2'd0,
     PICK_SEND = 2'd1,
@@ -352,7 +354,7 @@ module mm_gc
   logic                        release_take;
   logic         [MM_ERASE_W:0] wear_floor;
 
-  assign pool_low = blk_gc_free_count < cfg.free_low;
+  assign pool_low = (blk_gc_free_count < cfg.free_low) || (blk_gc_free_count <= cfg.free_critical);
   assign wear_floor = (MM_ERASE_W + 1)'(blk_gc_status.closed_min) +
       (MM_ERASE_W + 1)'(cfg.wear_threshold);
   assign wear_due = blk_gc_status.closed_any && blk_gc_status.free_any &&

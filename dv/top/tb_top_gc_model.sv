@@ -252,11 +252,12 @@ package tb_top_gc_model_pkg;
     gm_note_spread();
   endfunction
 
-  // Runs GC until the pool is at FREE_LOW and no wear-leveling swap is due
+  // Runs GC until the pool is at FREE_LOW and above FREE_CRITICAL, and no wear-leveling swap is
+  // due
   function automatic void gm_run_gc();
     int victim;
     for (int unsigned round = 0; round < 4 * gm_superblocks; round++) begin
-      if (gm_free_count() < gm_free_low) begin
+      if (gm_free_count() < gm_free_low || gm_free_count() <= gm_free_critical) begin
         victim = gm_greedy_victim();
         if (victim == NONE) return;
       end else begin
