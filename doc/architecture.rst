@@ -429,8 +429,17 @@ mm_alloc fills the open program unit of each stream and hands it to mm_sched
 when all its slots are present. A partly filled unit is padded and programmed
 when ``PAD_TIMEOUT`` expires, on a flush, and when the oldest unreleased slot of
 the write buffer is in it, so the ring of the front end keeps draining. A flush
-does not pad the GC stream, because its slots hold no write-buffer slot. A
-partial GC unit waits for more relocations or for ``PAD_TIMEOUT``.
+does not pad the GC stream, because its slots hold no write-buffer slot.
+
+A partial GC unit is padded on ``PAD_TIMEOUT`` only while no relocation of the
+data victim is on its way to mm_alloc, and the same holds for the map stream,
+for its timeout and its flush pad, while a map victim is relocated. mm_gc
+reports a relocation as on its way from the summary read of the victim until
+its slot has been handed to mm_alloc. The scan and the lookups count only while
+a relocation frame is free for them, because frames held in the partial unit
+are freed by its program alone. A victim therefore ends with at most one padded
+unit at any ``PAD_TIMEOUT``, and GC writes for it at most its valid slots and
+the pads of one program unit less one slot (15 at the default geometry).
 
 The front end frees slots in ring order, so one slot left in a partial unit
 holds back every later release. mm_alloc finds the oldest unreleased slot with

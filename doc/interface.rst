@@ -1333,7 +1333,10 @@ Bits outside the fields given below read 0 and ignore writes, and
      - RW
      - 4096
      - bits 15:0, cycles before a partly filled program unit is padded. At 0
-       a partly filled unit is padded at once
+       a partly filled unit is padded at once. A GC unit, and a map unit
+       while a map superblock is relocated, is padded only once no relocation
+       of the victim is on its way, so each victim ends with at most one
+       padded unit at any setting
    * - 0x064
      - ``DIRTY_WAYS``
      - RW

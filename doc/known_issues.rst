@@ -456,6 +456,15 @@ Weaknesses
        runs in ``suite=long`` were not run on this landing, and because the
        seed comes from the test name they do not repeat the runs measured
        before the cut.
+   * - Map victim with one free frame group
+     - A map unit is held for the relocations of its victim only while a group
+       of four relocation frames is free. Data frames whose swaps wait for a
+       write-back that the map victim holds stay taken until it is erased, so
+       a map victim can run with a single free group. At four planes each map
+       page is then padded into a unit of its own (12 pads), and the map
+       stream writes up to four times the live slots of the victim, which
+       step 6 of the reserve argument does not cover. No test reaches this
+       case.
    * - Stream of a superblock that the replay does not name
      - The load of mm_blk marks a map superblock from the rebuilt directory,
        and loads every other such superblock with the hot stream, so a closed

@@ -47,12 +47,13 @@ module mm_alloc
     input  logic        gtd_alloc_update_done_valid,
 
     // RELOCATION
-    input  logic          gc_alloc_page_valid,
-    output logic          gc_alloc_page_ready,
-    input  gc_page_t      gc_alloc_page,
-    output logic          alloc_gc_done_valid,
-    output gc_page_done_t alloc_gc_done,
-    input  logic          gc_alloc_map_hold,
+    input  logic                gc_alloc_page_valid,
+    output logic                gc_alloc_page_ready,
+    input  gc_page_t            gc_alloc_page,
+    output logic                alloc_gc_done_valid,
+    output gc_page_done_t       alloc_gc_done,
+    input  logic                gc_alloc_map_hold,
+    input  logic          [1:0] gc_alloc_moving,
 
     // SCHEDULER
     output logic           alloc_sched_prog_valid,
@@ -855,6 +856,7 @@ module mm_alloc
       .clk                   (clk),
       .rst_n                 (rst_n),
       .pad_timeout           (cfg.pad_timeout),
+      .gc_alloc_moving       (gc_alloc_moving),
       .cmd_alloc_flush       (cmd_alloc_flush),
       .input_push            (cmd_alloc_page_valid && input_ready),
       .input_pop             (input_pop),

@@ -10,6 +10,7 @@ module mm_alloc_pad
     input logic        clk,
     input logic        rst_n,
     input logic [15:0] pad_timeout,
+    input logic [ 1:0] gc_alloc_moving, // relocations on their way to the GC and map streams
 
     // Host page queue
     input logic                     cmd_alloc_flush,
@@ -76,6 +77,18 @@ module mm_alloc_pad
     end
   end
 
+  // RELOCATING STREAMS
+  // A GC or map unit is not padded while relocations of its victim are on their way, because
+  // those would fill it. Otherwise a short PAD_TIMEOUT pads nearly every relocated slot into a
+  // unit of its own, and GC then writes more than a victim frees.
+  logic [STREAMS-1:0] relocating;
+
+  always_comb begin
+    relocating = '0;
+    relocating[STREAM_GC] = gc_alloc_moving[0];
+    relocating[STREAM_MAP] = gc_alloc_moving[1];
+  end
+
   // PAD TIMEOUT
   // The timeout compare is registered to keep it off the action choice path, so a pad can come
   // one cycle late. It is cleared with the timer because it still shows the previous unit.
@@ -97,7 +110,8 @@ module mm_alloc_pad
           if ((stream_fill[stream] != '0) && (timer_q[stream] != '1)) begin
             timer_q[stream] <= timer_q[stream] + TIMER_W'(1);
           end
-          timed_out_q[stream] <= (stream_fill[stream] != '0) && (timer_q[stream] >= pad_timeout);
+          timed_out_q[stream] <= (stream_fill[stream] != '0) && (timer_q[stream] >= pad_timeout) &&
+              !relocating[stream];
         end
       end
     end
@@ -136,7 +150,8 @@ module mm_alloc_pad
     end
   end
 
-  assign pad_request = pad_request_q;
+  // A flush pad of the map stream waits for the relocations too
+  assign pad_request = pad_request_q & ~relocating;
 
   // OLDEST UNRELEASED SLOT
   // Each write command is counted in the ring epoch that was current when mm_cmd accepted it, until

@@ -68,14 +68,15 @@ module mm_gc
     input  erase_done_t      sched_gc_erase_done,
 
     // ALLOCATOR
-    output logic          gc_alloc_page_valid,
-    input  logic          gc_alloc_page_ready,
-    output gc_page_t      gc_alloc_page,
-    input  logic          alloc_gc_done_valid,
-    input  gc_page_done_t alloc_gc_done,
-    input  logic          gtd_gc_done_valid,
-    input  gc_page_done_t gtd_gc_done,
-    output logic          gc_alloc_map_hold,
+    output logic                gc_alloc_page_valid,
+    input  logic                gc_alloc_page_ready,
+    output gc_page_t            gc_alloc_page,
+    input  logic                alloc_gc_done_valid,
+    input  gc_page_done_t       alloc_gc_done,
+    input  logic                gtd_gc_done_valid,
+    input  gc_page_done_t       gtd_gc_done,
+    output logic                gc_alloc_map_hold,
+    output logic          [1:0] gc_alloc_moving,
 
     // DRAM
     output logic    gc_dram_ar_valid,
@@ -486,6 +487,8 @@ module mm_gc
   logic                 stat_relocated;
   logic                 stat_lost_swap;
   logic                 data_hold;
+  logic           [1:0] frames_in_transit;
+  logic           [1:0] frames_room;
 
   assign target_lane  = lane_ahead[LANE_MAP];
   assign target_valid = lane_ahead[LANE_MAP] ? lane_scanning[LANE_MAP] : lane_scanning[LANE_DATA];
@@ -582,6 +585,8 @@ module mm_gc
       .mark_unc_lpn       (mark_unc_lpn),
       .mark_lost_valid    (mark_lost_valid),
       .frames_busy        (frames_busy),
+      .frames_in_transit  (frames_in_transit),
+      .frames_room        (frames_room),
       .stat_relocated     (stat_relocated),
       .stat_lost_swap     (stat_lost_swap)
   );
@@ -867,6 +872,25 @@ module mm_gc
 
   // MAP WRITE-BACK HOLD
   assign gc_alloc_map_hold = lane_active[LANE_MAP];
+
+  // RELOCATIONS ON THEIR WAY
+  // mm_alloc pads a partial GC or map unit only while this is clear, so a victim ends with at most
+  // one padded unit. The scan and its lookups count only while a frame is free for them, because
+  // frames held in the partial unit are released by the pad alone.
+  logic [1:0] moving_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      moving_q <= '0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        moving_q[lane] <= frames_in_transit[lane] ||
+            ((lane_ahead[lane] || lookups_busy[lane]) && frames_room[lane]);
+      end
+    end
+  end
+
+  assign gc_alloc_moving = moving_q;
   assign data_hold = map_picking || lane_active[LANE_MAP] ||
       (map_due && retry_q == '0 && map_room && context_room);
 

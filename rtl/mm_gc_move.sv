@@ -55,6 +55,8 @@ module mm_gc_move
     output logic mark_lost_valid,  // a map page was marked lost
 
     output logic [1:0] frames_busy,
+    output logic [1:0] frames_in_transit,  // read or waiting for hand-over (0 data, 1 map)
+    output logic [1:0] frames_room,
     output logic       stat_relocated,
     output logic       stat_lost_swap
 );
@@ -165,6 +167,8 @@ module mm_gc_move
 
   assign frames_busy[0] = |(used_q & ~map_q);
   assign frames_busy[1] = |(used_q & map_q);
+  assign frames_room[0] = single_any && (!map_pending || single_keeps_group);
+  assign frames_room[1] = group_any;
 
   // READ RESULTS
   logic         [FRAME_INDEX_W-1:0] done_frame;
@@ -351,6 +355,29 @@ module mm_gc_move
 
   assign gc_alloc_page_valid = page_valid_q;
   assign gc_alloc_page = page_q;
+
+  // FRAMES IN TRANSIT
+  // A frame counts from its take until its page is handed over or its read fails. A map page is
+  // tracked on the first frame of its group.
+  logic [FRAMES-1:0] transit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      transit_q <= '0;
+    end else begin
+      for (int frame = 0; frame < FRAMES; frame++) begin
+        if (accept && (chosen == FRAME_INDEX_W'(frame))) begin
+          transit_q[frame] <= 1'b1;
+        end else if ((|ready_pop && (ready_pick.frame == FRAME_INDEX_W'(frame))) ||
+                     (failed_push && (done_frame == FRAME_INDEX_W'(frame)))) begin
+          transit_q[frame] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign frames_in_transit[0] = |(transit_q & ~map_q) || (page_valid_q && !page_q.map);
+  assign frames_in_transit[1] = |(transit_q & map_q) || (page_valid_q && page_q.map);
 
   // FINISHED RELOCATIONS
 

@@ -382,6 +382,7 @@ module mm_top
   logic                           alloc_gc_done_valid;
   gc_page_done_t                  alloc_gc_done;
   logic                           gc_alloc_map_hold;
+  logic             [        1:0] gc_alloc_moving;
   logic                           gc_sched_read_valid;
   logic                           gc_sched_read_ready;
   flash_read_t                    gc_sched_read;
@@ -857,6 +858,7 @@ module mm_top
       .alloc_gc_done_valid(alloc_gc_done_valid),
       .alloc_gc_done(alloc_gc_done),
       .gc_alloc_map_hold(gc_alloc_map_hold),
+      .gc_alloc_moving(gc_alloc_moving),
       .alloc_sched_prog_valid(alloc_sched_prog_valid),
       .alloc_sched_prog_ready(alloc_sched_prog_ready),
       .alloc_sched_prog(alloc_sched_prog),
@@ -1146,6 +1148,7 @@ module mm_top
       .gtd_gc_done_valid(gtd_gc_done_valid),
       .gtd_gc_done(gtd_gc_done),
       .gc_alloc_map_hold(gc_alloc_map_hold),
+      .gc_alloc_moving(gc_alloc_moving),
       .gc_dram_ar_valid(gc_dram_ar_valid),
       .gc_dram_ar_ready(gc_dram_ar_ready),
       .gc_dram_ar(gc_dram_ar),

@@ -100,6 +100,7 @@ module tb_alloc_harness
   logic           alloc_gc_done_valid;
   gc_page_done_t  alloc_gc_done;
   logic           gc_alloc_map_hold;
+  logic [    1:0] gc_alloc_moving = '0;  // no victim, so units pad on the timeout alone
   logic           alloc_sched_prog_valid;
   logic           alloc_sched_prog_ready;
   prog_req_t      alloc_sched_prog;
@@ -177,6 +178,7 @@ module tb_alloc_harness
       .alloc_gc_done_valid        (alloc_gc_done_valid),
       .alloc_gc_done              (alloc_gc_done),
       .gc_alloc_map_hold          (gc_alloc_map_hold),
+      .gc_alloc_moving            (gc_alloc_moving),
       .alloc_sched_prog_valid     (alloc_sched_prog_valid),
       .alloc_sched_prog_ready     (alloc_sched_prog_ready),
       .alloc_sched_prog           (alloc_sched_prog),

@@ -139,6 +139,7 @@ module tb_gc_harness
   logic gtd_gc_done_valid;
   gc_page_done_t gtd_gc_done;
   logic gc_alloc_map_hold;
+  logic [1:0] gc_alloc_moving;
   logic gc_dram_ar_valid;
   logic gc_dram_ar_ready;
   dram_a_t gc_dram_ar;
@@ -235,6 +236,7 @@ module tb_gc_harness
       .gtd_gc_done_valid        (gtd_gc_done_valid),
       .gtd_gc_done              (gtd_gc_done),
       .gc_alloc_map_hold        (gc_alloc_map_hold),
+      .gc_alloc_moving          (gc_alloc_moving),
       .gc_dram_ar_valid         (gc_dram_ar_valid),
       .gc_dram_ar_ready         (gc_dram_ar_ready),
       .gc_dram_ar               (gc_dram_ar),
