@@ -56,7 +56,7 @@ block, superblocks and map-cache slots must be powers of two.
      - up to 4,096
    * - Logical pages
      - 1,875,000,000 (14.5% over-provisioning)
-     - below the slot count minus 2
+     - see below
    * - Map page
      - 16 KiB holding 4,096 entries, 457,764 map pages
      -
@@ -69,6 +69,21 @@ block, superblocks and map-cache slots must be powers of two.
    * - Host commands in flight
      - 1,024
      -
+
+The logical pages must fit the reserve argument (see `Free-pool reserves`_).
+With host streams held at the lowest critical watermark, 10 + 2 x
+``MAP_VICTIM_MIN`` superblocks hold no closed data: the critical watermark
+itself (``MAP_VICTIM_MIN`` + 2), the GC and map reserves, two checkpoint
+superblocks, ``MAP_VICTIM_MIN`` closed map superblocks and the four open
+superblocks of the streams. Every logical page must fit in the remaining
+superblocks with one program unit of each left for the pads of a victim, so
+
+  ``LOGICAL_PAGES`` <= (``SUPERBLOCKS`` - 2 x ``MAP_VICTIM_MIN`` - 10) x
+  (data slots - program-unit slots)
+
+which is 2,135,893,280 at the default geometry. Each superblock by which
+``FREE_CRITICAL`` is raised above its lowest value lowers the bound by one
+superblock of data slots less a program unit.
 
 Physical address
 ----------------
@@ -1233,11 +1248,14 @@ The argument that this breaks the cycle, with the default numbers:
 
 1. With host streams stopped, only GC and map streams consume superblocks, so
    it is enough to show that each of them gains space over its work.
-2. A greedy data victim holds fewer valid slots than the 523,776 data slots of a
-   superblock, because the logical pages are fewer than the data slots of the
-   closed data superblocks, so the emptiest of them is not full. Its
-   relocation fits in the open GC superblock and the GC reserve, and its erase
-   refills the GC reserve. The GC stream gains space with each data victim.
+2. A greedy data victim holds at most 523,760 valid slots, the 523,776 data
+   slots of a superblock less one program unit, because the logical pages
+   are within the bound of `Geometry and formats`_ and so fill no more than
+   that share of the closed data superblocks. Its relocation, with at most 15
+   pads in its last unit (see `Program`_), writes fewer slots than the
+   victim frees. It fits in the open GC superblock and the GC reserve, and
+   its erase refills the GC reserve. The GC stream gains space with each data
+   victim.
 3. The map stream is not bounded per data victim. Each relocation's
    compare-and-swap can dirty a different map page, and each write-back takes
    four slots, so one victim can cause up to four times its valid count in
@@ -1267,11 +1285,13 @@ The argument that this breaks the cycle, with the default numbers:
 
 The figures for the geometries that are built and tested follow. A map page
 takes four slots, and the data slots of a superblock are its slots less the
-whole program units that its summary of four bytes per slot fills.
+whole program units that its summary of four bytes per slot fills. The last
+column is the bound of `Geometry and formats`_ at the lowest critical
+watermark.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 16 16 16 14 16
+   :widths: 16 14 12 14 12 14 18
 
    * - Geometry
      - Data slots per superblock
@@ -1279,30 +1299,42 @@ whole program units that its summary of four bytes per slot fills.
      - Live map slots in superblocks
      - ``MAP_VICTIM_MIN``
      - Lowest ``FREE_CRITICAL``
+     - Largest ``LOGICAL_PAGES``
    * - default
      - 523,776
      - 457,764
      - 3.50
      - 4
      - 6
+     - 2,135,893,280
    * - ``top``
      - 8,176
      - 3,475
      - 1.70
      - 2
      - 4
+     - 16,597,440
+   * - ``top_gc``
+     - 252
+     - 7
+     - 0.11
+     - 1
+     - 3
+     - 28,768
    * - ``top_small``
      - 252
      - 2
      - 0.03
      - 1
      - 3
+     - 4,960
    * - ``top_wide``
      - 65,472
-     - 218
-     - 0.01
+     - 64
+     - 0.00
      - 1
      - 3
+     - 261,824
 
 A top-level test at a small geometry, with a map cache much smaller than the
 map, runs random overwrite on a full drive until all superblocks have been

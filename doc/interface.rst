@@ -42,11 +42,19 @@ Parameters
      - power of two, 1,024 to 65,536
    * - ``LOGICAL_PAGES``
      - 1,875,000,000
-     - at least 1, and below the number of physical slots minus 2
+     - at least 1, and at most (SUPERBLOCKS - 2 x MAP_VICTIM_MIN - 10) x
+       (DATA_SLOTS - UNIT_SLOTS)
 
 The derived sizes used below are DIES = CHANNELS x WAYS, SLOTS_PER_SB = DIES x
 PLANES x 4 x PAGES_PER_BLOCK, and MAP_PAGES = LOGICAL_PAGES / 4,096 rounded up
-(457,764 at the default). A PPA has the fields superblock, page, die, plane and
+(457,764 at the default). A program unit holds UNIT_SLOTS = PLANES x 4 slots.
+DATA_SLOTS is SLOTS_PER_SB less the whole program units that the summary of
+four bytes per slot fills (523,776 at the default), and MAP_VICTIM_MIN = 1 + 4 x
+MAP_PAGES / DATA_SLOTS rounded down (4 at the default). The bound on
+``LOGICAL_PAGES`` holds at the lowest ``FREE_CRITICAL`` of MAP_VICTIM_MIN + 2,
+and each superblock by which ``FREE_CRITICAL`` is set higher lowers it by
+DATA_SLOTS - UNIT_SLOTS. The architecture derives it in the reserve argument.
+A PPA has the fields superblock, page, die, plane and
 slot from the most significant down, each as wide as the base-2 logarithm of its
 count, and the bits above them are zero. The die number is way x CHANNELS +
 channel.

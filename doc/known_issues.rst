@@ -255,6 +255,9 @@ figure is the worst setup slack at the slow corner. The sizes are those of
 ``make synth_blocks PNR_ONLY=<unit>``, unless the row names
 ``pnr_blocks.txt``, which was measured with
 ``make synth_blocks SYNTH_BLOCKS=syn/orfs/pnr_blocks.txt PNR_ONLY=<unit>``.
+The rows of mm_gtd, mm_xlt and mm_cmd were measured with ``LOGICAL_PAGES`` at
+6,854, which the lists now give as 4,960. Both values are 13 bits wide and give
+two map pages.
 
 The rows of mm_alloc at four planes, mm_mshr and mm_ckpt were measured with the
 buffering. The other rows come from netlists without it, in which a net with a
@@ -770,7 +773,7 @@ Weaknesses
        stops. The checkpoint's write-back takes at most
        4 x (min(W, MAP_PAGES) + 64) slots, which is 0.50 of a superblock at the
        default geometry, 0.53 at ``top`` and ``top_large_map``, 0.23 at
-       ``top_mid``, 0.02 at ``top_wide``, 1.05 at ``top_small`` and 1.13 at
+       ``top_mid``, 0.01 at ``top_wide``, 1.05 at ``top_small`` and 1.13 at
        ``top_gc``, so no built geometry comes near four. A way written back
        twice in one checkpoint (see "Write-backs at the reserve") adds to this,
        and nothing checks the bound at elaboration.

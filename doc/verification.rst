@@ -723,7 +723,7 @@ Geometries
      - 16
      - 32
      - 1,024
-     - 6,854 (2 map pages)
+     - 4,960 (2 map pages)
    * - ``top_wide``
      - 32
      - 8
@@ -731,7 +731,7 @@ Geometries
      - 16
      - 16
      - 65,536
-     - 890,419 (218 map pages)
+     - 261,824 (64 map pages)
    * - ``top_mid``
      - 8
      - 4
@@ -2103,7 +2103,7 @@ so this order tests it on maps that the swaps have changed.
 The ``rebuild_count`` bench runs two recount units side by side, one whose
 window holds a quarter of the 128 blocks (four passes) and one that holds all
 of them, at 4 channels, 1 way, 2 planes, 64 pages per block, 16 superblocks
-and 24,000 LPNs. Each round deals out distinct slots to map entries and
+and 8,128 LPNs. Each round deals out distinct slots to map entries and
 four-slot plane pages to directory copies, mixes in unmapped, uncorrectable
 and write-buffer entries and unmapped and lost directory entries, and fills
 the block table with random entries. Every block must then hold the count of
@@ -3093,7 +3093,7 @@ GC unit bench
 =============
 
 ``dv/gc/tb_gc.sv`` builds mm_gc at three geometries and runs one per test
-(``+geometry=``). Geometry 0 (4 channels, 1 way, 1 plane, 16 pages, 6,854
+(``+geometry=``). Geometry 0 (4 channels, 1 way, 1 plane, 16 pages, 4,960
 logical pages) has a summary of under one slot, read slot by slot. Geometry 1
 (8 channels, 1 way, 2 planes, 256 pages, 800,000 logical pages) has a summary of
 two units, read as four whole plane pages. Geometry 2 is the default build.

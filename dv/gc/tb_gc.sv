@@ -26,7 +26,7 @@ module tb_gc;
       .PLANES(1),
       .PAGES_PER_BLOCK(16),
       .SUPERBLOCKS(32),
-      .LOGICAL_PAGES(6854)
+      .LOGICAL_PAGES(4960)
   ) u_small (
       .clk     (clk),
       .run     (run[0]),

@@ -7,7 +7,7 @@ module tb_gc_harness
     parameter int unsigned PLANES = 1,
     parameter int unsigned PAGES_PER_BLOCK = 16,
     parameter int unsigned SUPERBLOCKS = 32,
-    parameter int unsigned LOGICAL_PAGES = 6854
+    parameter int unsigned LOGICAL_PAGES = 4960
 ) (
     input  logic        clk,
     input  logic        run,

@@ -68,7 +68,7 @@ module tb_rebuild_count_harness
   localparam int unsigned PLANES = 2;
   localparam int unsigned PAGES_PER_BLOCK = 64;
   localparam int unsigned SUPERBLOCKS = 16;
-  localparam int unsigned LOGICAL_PAGES = 24000;
+  localparam int unsigned LOGICAL_PAGES = 8128;
   localparam int unsigned DIES = CHANNELS * WAYS;
   localparam int unsigned BLOCKS = SUPERBLOCKS * DIES * PLANES;
   localparam int unsigned SLOTS_PER_BLOCK = PAGES_PER_BLOCK * 4;
