@@ -1172,6 +1172,25 @@ the set-up says otherwise.
        ``FREE_COUNT`` reads at or below ``FREE_CRITICAL``, a flush is sent and
        must complete.
      - flush with writes waiting for a superblock
+   * - ``top_gc/gc_equal_watermarks``
+     - ``FREE_LOW`` and ``FREE_CRITICAL`` both 104. Writes of 8 pages at
+       random LPNs below 1,512, at most 32 in flight, until 7,560 pages (30
+       superblocks) have been written. No command may wait 200,000 cycles
+       without a completion, ``STAT_GC_VICTIMS`` must not be zero, and every
+       LPN must read back.
+     - GC while host streams are held with equal watermarks, printed as
+       ``EVENT gc_victims`` (need 1)
+   * - ``top_gc/gc_pad_timeout_zero``
+     - ``PAD_TIMEOUT`` = 0, raised watermarks, writes of 1 to 8 pages over
+       3,528 LPNs until GC has taken 24 victims. Once every written page has
+       been programmed, 150,000 cycles follow without a host command. In that
+       window GC must write fewer slots (moved and pads) than the data slots
+       of its victims, with at most three pads for each victim and one more
+       victim (image slots, which carry a pad token, are not counted),
+       ``FREE_COUNT`` must end at or above ``FREE_LOW``, and no victim may be
+       taken in the last third.
+     - relocation with the shortest pad timeout, printed as ``EVENT
+       idle_victims`` (need 1)
    * - ``top_gc/gc_critical_watermark_misses``
      - DR-03. Raised watermarks, a one-slot map cache (``CACHE_LIMIT``),
        ``DIRTY_WAYS`` = 0 and a working set of 3,024 LPNs spread over all map

@@ -1432,6 +1432,7 @@ module tb_top
   `include "tb_top_image_loss_tests.svh"
   `include "tb_top_register_tests.svh"
   `include "tb_top_reset_tests.svh"
+  `include "tb_top_pool_tests.svh"
 `endif
 
   // WATCHDOG AND RESULT
@@ -1666,6 +1667,8 @@ module tb_top
       "rebuild_few_erases": test_rebuild_few_erases();
       "rebuild_dirty_set_recount": test_rebuild_dirty_set_recount();
       "rebuild_image_loss": test_rebuild_image_loss();
+      "gc_equal_watermarks": test_gc_equal_watermarks();
+      "gc_pad_timeout_zero": test_gc_pad_timeout_zero();
 `endif
 `ifdef TB_TOP_TEST_FILES
       "image_checkpoints": test_image_checkpoints();

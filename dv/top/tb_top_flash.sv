@@ -195,6 +195,7 @@ module tb_top_flash
   longint unsigned slots_map;
   longint unsigned slots_summary;
   longint unsigned slots_pad;
+  longint unsigned slots_image;  // checkpoint image slots, which carry a pad token and count as pads
   bit seen_version[longint unsigned];
   bit version_written[longint unsigned];  // data versions with a successful program
 
@@ -1377,7 +1378,10 @@ module tb_top_flash
       end
       TOKEN_MAP: slots_map++;
       TOKEN_SUMMARY: slots_summary++;
-      default: slots_pad++;
+      default: begin
+        slots_pad++;
+        if (beat.token.id == '1) slots_image++;
+      end
     endcase
   endfunction
 
