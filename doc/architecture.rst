@@ -56,7 +56,7 @@ block, superblocks and map-cache slots must be powers of two.
      - up to 4,096
    * - Logical pages
      - 1,875,000,000 (14.5% over-provisioning)
-     - below the slot count minus 2
+     - see below
    * - Map page
      - 16 KiB holding 4,096 entries, 457,764 map pages
      -
@@ -69,6 +69,21 @@ block, superblocks and map-cache slots must be powers of two.
    * - Host commands in flight
      - 1,024
      -
+
+The logical pages must fit the reserve argument (see `Free-pool reserves`_).
+With host streams held at the lowest critical watermark, 10 + 2 x
+``MAP_VICTIM_MIN`` superblocks hold no closed data: the critical watermark
+itself (``MAP_VICTIM_MIN`` + 2), the GC and map reserves, two checkpoint
+superblocks, ``MAP_VICTIM_MIN`` closed map superblocks and the four open
+superblocks of the streams. Every logical page must fit in the remaining
+superblocks with one program unit of each left for the pads of a victim, so
+
+  ``LOGICAL_PAGES`` <= (``SUPERBLOCKS`` - 2 x ``MAP_VICTIM_MIN`` - 10) x
+  (data slots - program-unit slots)
+
+which is 2,135,893,280 at the default geometry. Each superblock by which
+``FREE_CRITICAL`` is raised above its lowest value lowers the bound by one
+superblock of data slots less a program unit.
 
 Physical address
 ----------------
@@ -429,8 +444,17 @@ mm_alloc fills the open program unit of each stream and hands it to mm_sched
 when all its slots are present. A partly filled unit is padded and programmed
 when ``PAD_TIMEOUT`` expires, on a flush, and when the oldest unreleased slot of
 the write buffer is in it, so the ring of the front end keeps draining. A flush
-does not pad the GC stream, because its slots hold no write-buffer slot. A
-partial GC unit waits for more relocations or for ``PAD_TIMEOUT``.
+does not pad the GC stream, because its slots hold no write-buffer slot.
+
+A partial GC unit is padded on ``PAD_TIMEOUT`` only while no relocation of the
+data victim is on its way to mm_alloc, and the same holds for the map stream,
+for its timeout and its flush pad, while a map victim is relocated. mm_gc
+reports a relocation as on its way from the summary read of the victim until
+its slot has been handed to mm_alloc. The scan and the lookups count only while
+a relocation frame is free for them, because frames held in the partial unit
+are freed by its program alone. A victim therefore ends with at most one padded
+unit at any ``PAD_TIMEOUT``, and GC writes for it at most its valid slots and
+the pads of one program unit less one slot (15 at the default geometry).
 
 The front end frees slots in ring order, so one slot left in a partial unit
 holds back every later release. mm_alloc finds the oldest unreleased slot with
@@ -630,8 +654,10 @@ Garbage collection
 ------------------
 
 mm_gc works on one victim at a time. It takes a victim while the free pool is
-below ``FREE_LOW``, and a wear-leveling victim when the pool is not low and the
-wear-leveling condition below holds.
+below ``FREE_LOW`` and also while it is at or below ``FREE_CRITICAL``, where
+host streams are held, so GC runs whatever the order of the two watermarks. It
+takes a wear-leveling victim when the pool is not low and the wear-leveling
+condition below holds.
 
 mm_blk keeps every closed superblock in one of 256 valid-count buckets, with
 separate buckets for data and map superblocks. The bucket is the valid count
@@ -794,7 +820,7 @@ the map stream.
 
 Wear leveling swaps cold data onto worn blocks. When the lowest erase count
 among closed data superblocks trails the highest among free superblocks by more
-than ``WEAR_THRESHOLD``, and the pool is not below ``FREE_LOW``, mm_gc takes the
+than ``WEAR_THRESHOLD``, and the pool is not low, mm_gc takes the
 closed data superblock with the lowest erase count as a victim. The GC stream
 and its reserve take the free superblock with the highest erase count, so the
 cold data is moved into the most-worn free blocks, while the host and map
@@ -1227,11 +1253,14 @@ The argument that this breaks the cycle, with the default numbers:
 
 1. With host streams stopped, only GC and map streams consume superblocks, so
    it is enough to show that each of them gains space over its work.
-2. A greedy data victim holds fewer valid slots than the 523,776 data slots of a
-   superblock, because the logical pages are fewer than the data slots of the
-   closed data superblocks, so the emptiest of them is not full. Its
-   relocation fits in the open GC superblock and the GC reserve, and its erase
-   refills the GC reserve. The GC stream gains space with each data victim.
+2. A greedy data victim holds at most 523,760 valid slots, the 523,776 data
+   slots of a superblock less one program unit, because the logical pages
+   are within the bound of `Geometry and formats`_ and so fill no more than
+   that share of the closed data superblocks. Its relocation, with at most 15
+   pads in its last unit (see `Program`_), writes fewer slots than the
+   victim frees. It fits in the open GC superblock and the GC reserve, and
+   its erase refills the GC reserve. The GC stream gains space with each data
+   victim.
 3. The map stream is not bounded per data victim. Each relocation's
    compare-and-swap can dirty a different map page, and each write-back takes
    four slots, so one victim can cause up to four times its valid count in
@@ -1261,11 +1290,13 @@ The argument that this breaks the cycle, with the default numbers:
 
 The figures for the geometries that are built and tested follow. A map page
 takes four slots, and the data slots of a superblock are its slots less the
-whole program units that its summary of four bytes per slot fills.
+whole program units that its summary of four bytes per slot fills. The last
+column is the bound of `Geometry and formats`_ at the lowest critical
+watermark.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 16 16 16 14 16
+   :widths: 16 14 12 14 12 14 18
 
    * - Geometry
      - Data slots per superblock
@@ -1273,30 +1304,42 @@ whole program units that its summary of four bytes per slot fills.
      - Live map slots in superblocks
      - ``MAP_VICTIM_MIN``
      - Lowest ``FREE_CRITICAL``
+     - Largest ``LOGICAL_PAGES``
    * - default
      - 523,776
      - 457,764
      - 3.50
      - 4
      - 6
+     - 2,135,893,280
    * - ``top``
      - 8,176
      - 3,475
      - 1.70
      - 2
      - 4
+     - 16,597,440
+   * - ``top_gc``
+     - 252
+     - 7
+     - 0.11
+     - 1
+     - 3
+     - 28,768
    * - ``top_small``
      - 252
      - 2
      - 0.03
      - 1
      - 3
+     - 4,960
    * - ``top_wide``
      - 65,472
-     - 218
-     - 0.01
+     - 64
+     - 0.00
      - 1
      - 3
+     - 261,824
 
 A top-level test at a small geometry, with a map cache much smaller than the
 map, runs random overwrite on a full drive until all superblocks have been

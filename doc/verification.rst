@@ -730,7 +730,7 @@ Geometries
      - 16
      - 32
      - 1,024
-     - 6,854 (2 map pages)
+     - 4,960 (2 map pages)
    * - ``top_wide``
      - 32
      - 8
@@ -738,7 +738,7 @@ Geometries
      - 16
      - 16
      - 65,536
-     - 890,419 (218 map pages)
+     - 261,824 (64 map pages)
    * - ``top_mid``
      - 8
      - 4
@@ -1179,6 +1179,25 @@ the set-up says otherwise.
        ``FREE_COUNT`` reads at or below ``FREE_CRITICAL``, a flush is sent and
        must complete.
      - flush with writes waiting for a superblock
+   * - ``top_gc/gc_equal_watermarks``
+     - ``FREE_LOW`` and ``FREE_CRITICAL`` both 104. Writes of 8 pages at
+       random LPNs below 1,512, at most 32 in flight, until 7,560 pages (30
+       superblocks) have been written. No command may wait 200,000 cycles
+       without a completion, ``STAT_GC_VICTIMS`` must not be zero, and every
+       LPN must read back.
+     - GC while host streams are held with equal watermarks, printed as
+       ``EVENT gc_victims`` (need 1)
+   * - ``top_gc/gc_pad_timeout_zero``
+     - ``PAD_TIMEOUT`` = 0, raised watermarks, writes of 1 to 8 pages over
+       3,528 LPNs until GC has taken 24 victims. Once every written page has
+       been programmed, 150,000 cycles follow without a host command. In that
+       window GC must write fewer slots (moved and pads) than the data slots
+       of its victims, with at most three pads for each victim and one more
+       victim (image slots, which carry a pad token, are not counted),
+       ``FREE_COUNT`` must end at or above ``FREE_LOW``, and no victim may be
+       taken in the last third.
+     - relocation with the shortest pad timeout, printed as ``EVENT
+       idle_victims`` (need 1)
    * - ``top_gc/gc_critical_watermark_misses``
      - DR-03. Raised watermarks, a one-slot map cache (``CACHE_LIMIT``),
        ``DIRTY_WAYS`` = 0 and a working set of 3,024 LPNs spread over all map
@@ -2189,7 +2208,7 @@ so this order tests it on maps that the swaps have changed.
 The ``rebuild_count`` bench runs two recount units side by side, one whose
 window holds a quarter of the 128 blocks (four passes) and one that holds all
 of them, at 4 channels, 1 way, 2 planes, 64 pages per block, 16 superblocks
-and 24,000 LPNs. Each round deals out distinct slots to map entries and
+and 8,128 LPNs. Each round deals out distinct slots to map entries and
 four-slot plane pages to directory copies, mixes in unmapped, uncorrectable
 and write-buffer entries and unmapped and lost directory entries, and fills
 the block table with random entries. Every block must then hold the count of
@@ -3179,7 +3198,7 @@ GC unit bench
 =============
 
 ``dv/gc/tb_gc.sv`` builds mm_gc at three geometries and runs one per test
-(``+geometry=``). Geometry 0 (4 channels, 1 way, 1 plane, 16 pages, 6,854
+(``+geometry=``). Geometry 0 (4 channels, 1 way, 1 plane, 16 pages, 4,960
 logical pages) has a summary of under one slot, read slot by slot. Geometry 1
 (8 channels, 1 way, 2 planes, 256 pages, 800,000 logical pages) has a summary of
 two units, read as four whole plane pages. Geometry 2 is the default build.

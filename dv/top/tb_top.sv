@@ -1439,6 +1439,7 @@ module tb_top
   `include "tb_top_register_tests.svh"
   `include "tb_top_reset_tests.svh"
   `include "tb_top_port_fault_tests.svh"
+  `include "tb_top_pool_tests.svh"
 `endif
 
   // WATCHDOG AND RESULT
@@ -1682,6 +1683,8 @@ module tb_top
       "port_summary_sources": test_port_summary_sources();
       "format_without_reset": test_format_without_reset();
       "format_after_image_loss": test_format_after_image_loss();
+      "gc_equal_watermarks": test_gc_equal_watermarks();
+      "gc_pad_timeout_zero": test_gc_pad_timeout_zero();
 `endif
 `ifdef TB_TOP_TEST_FILES
       "image_checkpoints": test_image_checkpoints();
