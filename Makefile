@@ -17,6 +17,7 @@ all: lint test elab
 # LINT
 lint:
 	@python3 scripts/check_regs.py
+	@python3 scripts/mutants.py check
 	@mkdir -p $(BUILD)/lint
 	@grep -v -e '^\s*#' -e '^\s*$$' $(BUILDS) | while read -r name filelist top params; do \
 	  echo "lint $$name"; \

@@ -24,7 +24,9 @@ The table is committed before any run. Later draws only append rows. When the
 line of a row is moved or rewritten, the row follows the line that now does
 the same job and keeps its operator. A row is removed only when its logic has
 left the design, and a row that survived is never moved to another job to
-lose it.
+lose it. ``make lint`` runs ``scripts/mutants.py check``, which fails when the
+line of a row no longer holds its old text, so a moved line shows up before
+``make mutants`` runs.
 
 Fault operators
 ===============

@@ -519,6 +519,19 @@ def run_row(row, build):
     return row, verdict, seconds, no_dfg
 
 
+def check():
+    stale = 0
+    for row in read_table():
+        path = ROOT / row["file"]
+        lines = path.read_text().splitlines() if path.exists() else []
+        number = int(row["line"])
+        if number > len(lines) or lines[number - 1].strip() != row["old"]:
+            print(f"{row['id']} {row['file']}:{number} no longer holds its old text")
+            stale += 1
+    print(f"mutant table: {stale} stale rows")
+    return 1 if stale else 0
+
+
 def run_baselines(tests, build, jobs):
     """Run the named tests on the working tree, in the build folder of make test.
 
@@ -614,6 +627,7 @@ def main():
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--seed", type=int, required=True)
     draw_parser.add_argument("--units", default="", help="comma-separated units, all when empty")
+    commands.add_parser("check", help="fail when a row's line no longer holds its old text")
     run_parser = commands.add_parser("run", help="run the rows of the table")
     run_parser.add_argument("--units", default="", help="comma-separated units")
     run_parser.add_argument("--id", dest="mutant_id")
@@ -621,6 +635,8 @@ def main():
     run_parser.add_argument("--build", default="build/test",
                             help="build folder of make test, where the baselines run")
     args = parser.parse_args()
+    if args.command == "check":
+        return check()
     units = [unit for unit in args.units.replace(",", " ").split() if unit]
     if args.command == "draw":
         return draw(args.count, args.seed, units)
