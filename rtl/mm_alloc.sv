@@ -113,7 +113,8 @@ module mm_alloc
     input  dram_b_t dram_alloc_b,
 
     output stat_t alloc_csr_stat,
-    output logic  alloc_csr_init_done
+    output logic  alloc_csr_init_done,
+    input  logic  csr_alloc_format
 );
 
   localparam int unsigned DIES = CHANNELS * WAYS;
@@ -257,6 +258,8 @@ module mm_alloc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_q <= '1;
+    end else if (csr_alloc_format) begin
+      free_q <= '1;
     end else begin
       if (spare_take) begin
         free_q[spare] <= 1'b0;
@@ -290,6 +293,8 @@ module mm_alloc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      free_count_q <= (MM_PROG_W + 1)'(MM_PROGRAMS);
+    end else if (csr_alloc_format) begin
       free_count_q <= (MM_PROG_W + 1)'(MM_PROGRAMS);
     end else begin
       free_count_q <= free_count_next;
@@ -684,8 +689,14 @@ module mm_alloc
   );
 
   // PER-STREAM REGISTERS
+  // A format drops the open superblocks of the old pool, and each stream takes a new one at its
+  // next demand. Software formats only a quiet block, so no stream holds a placed slot by then.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        state_q[stream] <= STATE_NONE;
+      end
+    end else if (csr_alloc_format) begin
       for (int stream = 0; stream < STREAMS; stream++) begin
         state_q[stream] <= STATE_NONE;
       end
@@ -748,6 +759,11 @@ module mm_alloc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        unit_q[stream] <= '0;
+        fill_q[stream] <= '0;
+      end
+    end else if (csr_alloc_format) begin
       for (int stream = 0; stream < STREAMS; stream++) begin
         unit_q[stream] <= '0;
         fill_q[stream] <= '0;

@@ -171,6 +171,7 @@ module mm_csr
     input ckpt_stat_t ckpt_csr_stat,
     input journal_seq_t ckpt_csr_fill,
     input logic ckpt_csr_clearing,
+    input logic xlt_csr_clearing,
     output journal_seq_t csr_ckpt_reserve,
 
     input irq_event_t cmd_csr_irq,
@@ -397,6 +398,7 @@ module mm_csr
       .ckpt_csr_stat(ckpt_csr_stat),
       .ckpt_csr_fill(ckpt_csr_fill),
       .ckpt_csr_clearing(ckpt_csr_clearing),
+      .xlt_csr_clearing(xlt_csr_clearing),
       .csr_ckpt_reserve(csr_ckpt_reserve),
       .cmd_csr_irq(cmd_csr_irq),
       .mshr_csr_irq(mshr_csr_irq),

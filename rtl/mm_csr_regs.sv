@@ -58,6 +58,7 @@ module mm_csr_regs
     input logic [MM_SB_W:0] blk_csr_free_count,
     input journal_seq_t ckpt_csr_fill,
     input logic ckpt_csr_clearing,
+    input logic xlt_csr_clearing,
     output journal_seq_t csr_ckpt_reserve
 );
 
@@ -261,11 +262,12 @@ module mm_csr_regs
   // CONTROL AND FORMAT
   assign format_start = write && offset == ADDR_CTRL && s_apb_pwdata[1] && !format_busy_q &&
       !rebuild_csr_busy;
-  // The journal clear of mm_ckpt starts two cycles after the request, long before either table is
-  // written, so format done also waits for it. A rebuild started at format done then never reads a
-  // journal that is still being cleared.
+  // The journal clear of mm_ckpt and the tag sweep of mm_xlt start two cycles after the request,
+  // long before either table is written, so format done also waits for them. A rebuild started at
+  // format done then never reads a journal that is still being cleared. mm_alloc and mm_gc clear
+  // in a single cycle and need no wait.
   assign format_finish = format_busy_q && (gtd_formatted_q || gtd_csr_format_done) &&
-      (blk_formatted_q || blk_csr_format_done) && !ckpt_csr_clearing;
+      (blk_formatted_q || blk_csr_format_done) && !ckpt_csr_clearing && !xlt_csr_clearing;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

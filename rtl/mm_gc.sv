@@ -104,7 +104,8 @@ module mm_gc
 
     output gc_stat_t   gc_csr_stat,
     output irq_event_t gc_csr_irq,
-    output logic       gc_csr_init_done
+    output logic       gc_csr_init_done,
+    input  logic       csr_gc_format
 );
 
   localparam int unsigned DIES = CHANNELS * WAYS;
@@ -364,11 +365,12 @@ module mm_gc
   assign map_due = map_wanted_q && !lane_active[LANE_MAP];
 
   // mm_blk refills the map reserve from the pool within a few cycles, so the opening is kept until
-  // a map victim is picked. Frames and contexts are kept back for it meanwhile.
+  // a map victim is picked. Frames and contexts are kept back for it meanwhile. A format drops it
+  // with the map superblocks it was meant for.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       map_wanted_q <= 1'b0;
-    end else if (map_answer) begin
+    end else if (map_answer || csr_gc_format) begin
       map_wanted_q <= 1'b0;
     end else if (map_opened) begin
       map_wanted_q <= 1'b1;

@@ -542,6 +542,7 @@ module mm_top
   ckpt_stat_t                     ckpt_csr_stat;
   journal_seq_t                   ckpt_csr_fill;
   logic                           ckpt_csr_clearing;
+  logic                           xlt_csr_clearing;
 
   // MAP CACHE INTERNAL
   logic                           mshr_xlt_op_valid;
@@ -683,6 +684,8 @@ module mm_top
       .xlt_mshr_ring_tail(xlt_mshr_ring_tail),
       // END MAP CACHE INTERNAL PORTS
       .xlt_csr_init_done(xlt_csr_init_done),
+      .csr_xlt_format(csr_blk_format),
+      .xlt_csr_clearing(xlt_csr_clearing),
       .xlt_csr_stat(xlt_csr_stat),
       .xlt_ckpt_version(xlt_ckpt_version),
       .rebuild_xlt_version_set(rebuild_xlt_version_set),
@@ -904,7 +907,8 @@ module mm_top
       .dram_alloc_b_valid(dram_alloc_b_valid),
       .dram_alloc_b(dram_alloc_b),
       .alloc_csr_stat(alloc_csr_stat),
-      .alloc_csr_init_done(alloc_csr_init_done)
+      .alloc_csr_init_done(alloc_csr_init_done),
+      .csr_alloc_format(csr_blk_format)
   );
 
   mm_blk #(
@@ -1169,7 +1173,8 @@ module mm_top
       .ckpt_gc_mark_ack(ckpt_gc_mark_ack),
       .gc_csr_stat(gc_csr_stat),
       .gc_csr_irq(gc_csr_irq),
-      .gc_csr_init_done(gc_csr_init_done)
+      .gc_csr_init_done(gc_csr_init_done),
+      .csr_gc_format(csr_blk_format)
   );
 
   mm_fail #(
@@ -1598,6 +1603,7 @@ module mm_top
       .ckpt_csr_stat(ckpt_csr_stat),
       .ckpt_csr_fill(ckpt_csr_fill),
       .ckpt_csr_clearing(ckpt_csr_clearing),
+      .xlt_csr_clearing(xlt_csr_clearing),
       .csr_ckpt_reserve(csr_ckpt_reserve),
       .cmd_csr_irq(cmd_csr_irq),
       .mshr_csr_irq(mshr_csr_irq),

@@ -88,6 +88,8 @@ module mm_xlt
 
     output stat_t    xlt_csr_stat,
     output logic     xlt_csr_init_done,
+    input  logic     csr_xlt_format,
+    output logic     xlt_csr_clearing,         // tag sweep of a format
     output version_t xlt_ckpt_version,         // for the checkpoint start record
     input  logic     rebuild_xlt_version_set,
     input  version_t rebuild_xlt_version
@@ -114,6 +116,7 @@ module mm_xlt
 
   // SIGNALS
   logic                                      init_done_q;
+  logic                                      swept_q;
   logic            [              SET_W-1:0] sweep_set_q;
   logic                                      sweep_last;
 
@@ -247,10 +250,15 @@ module mm_xlt
   endfunction
 
   // TAG SWEEP
+  // A format runs the sweep of reset again, so that no page of the old map stays resident. The
+  // block is quiet by then, so the pipeline holds nothing that the sweep could overwrite.
   assign sweep_last = sweep_set_q == SET_W'(SETS - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      init_done_q <= 1'b0;
+      sweep_set_q <= '0;
+    end else if (csr_xlt_format) begin
       init_done_q <= 1'b0;
       sweep_set_q <= '0;
     end else if (!init_done_q) begin
@@ -261,7 +269,16 @@ module mm_xlt
     end
   end
 
-  assign xlt_csr_init_done = init_done_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swept_q <= 1'b0;
+    end else if (init_done_q) begin
+      swept_q <= 1'b1;
+    end
+  end
+
+  assign xlt_csr_init_done = init_done_q || swept_q;
+  assign xlt_csr_clearing = !init_done_q;
 
   // ADMISSION
   assign req_valid = {gc_xlt_req_valid, alloc_xlt_req_valid, cmd_xlt_req_valid};
@@ -493,6 +510,9 @@ module mm_xlt
     tag_wr_addr_early = s2_valid_q ? s2_q.set : s3_q.set;
     if (!init_done_q && !sweep_last) begin
       tag_wr_addr_early = sweep_set_q + SET_W'(1);
+    end
+    if (csr_xlt_format) begin
+      tag_wr_addr_early = '0;
     end
   end
 

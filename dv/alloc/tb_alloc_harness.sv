@@ -222,7 +222,8 @@ module tb_alloc_harness
       .dram_alloc_b_valid         (dram_alloc_b_valid),
       .dram_alloc_b               (dram_alloc_b),
       .alloc_csr_stat             (alloc_csr_stat),
-      .alloc_csr_init_done        (alloc_csr_init_done)
+      .alloc_csr_init_done        (alloc_csr_init_done),
+      .csr_alloc_format           (1'b0)
   );
 
   // REFERENCE RECORDS

@@ -57,6 +57,7 @@ bind mm_alloc mm_alloc_chk #(
     .alloc_dram_w               (alloc_dram_w),
     .alloc_csr_stat             (alloc_csr_stat),
     .alloc_csr_init_done        (alloc_csr_init_done),
+    .csr_alloc_format           (csr_alloc_format),
     .input_ready                (input_ready),
     .free_q                     (free_q),
     .spare_take                 (spare_take),

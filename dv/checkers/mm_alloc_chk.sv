@@ -67,6 +67,7 @@ module mm_alloc_chk
 
     input stat_t alloc_csr_stat,
     input logic  alloc_csr_init_done,
+    input logic  csr_alloc_format,
 
     // internal state
     input logic                           input_ready,
@@ -306,12 +307,15 @@ module mm_alloc_chk
       blk_alloc_grant_valid |-> take_waiting_q[blk_alloc_grant.stream])
   else report("grant for a stream that did not ask");
 
-  // The map superblock granted last must reach mm_blk as a close before the next map take
+  // The map superblock granted last must reach mm_blk as a close before the next map take, unless
+  // a format has dropped it
   logic map_granted_q;
   sb_t  map_granted_sb_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      map_granted_q <= 1'b0;
+    end else if (csr_alloc_format) begin
       map_granted_q <= 1'b0;
     end else if (blk_alloc_grant_valid && (blk_alloc_grant.stream == STREAM_MAP)) begin
       map_granted_q <= 1'b1;

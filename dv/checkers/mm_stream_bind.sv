@@ -20,6 +20,7 @@ bind mm_top mm_stream_chk #(
     .gc_blk_erased_ready   (gc_blk_erased_ready),
     .gc_blk_erased         (gc_blk_erased),
     .load_sweep            (u_blk.load_sweep_start),
+    .format_sweep          (u_blk.pool_sweep_start),
     .load_valid            (u_blk.pool_load_valid && u_blk.pool_load_ready),
     .load_sb               (sb_t'(u_blk.pool_load_sb)),
     .load_info             (u_blk.pool_load_info)

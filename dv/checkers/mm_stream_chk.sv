@@ -24,6 +24,7 @@ module mm_stream_chk
     input gc_erased_t gc_blk_erased,
     // Load of mm_blk after a rebuild: the sweep, then one state per superblock
     input logic       load_sweep,
+    input logic       format_sweep,
     input logic       load_valid,
     input sb_t        load_sb,
     input sb_info_t   load_info
@@ -46,7 +47,7 @@ module mm_stream_chk
       open_q <= '0;
       ckpt_q <= '0;
       released_q <= '0;
-    end else if (load_sweep) begin
+    end else if (load_sweep || format_sweep) begin
       granted_q <= '0;
       open_q <= '0;
       ckpt_q <= '0;

@@ -36,7 +36,7 @@ bind mm_xlt mm_xlt_chk #(
     .blk_xlt_delta_afull    (blk_xlt_delta_afull),
     .mshr_xlt_free_count    (mshr_xlt_free_count),
     .xlt_mshr_free_pop      (xlt_mshr_free_pop),
-    .xlt_csr_init_done      (xlt_csr_init_done),
+    .tags_swept             (init_done_q),
     .xlt_cmd_rsp_valid      (xlt_cmd_rsp_valid),
     .xlt_cmd_rsp            (xlt_cmd_rsp),
     .xlt_blk_epoch_inc      (xlt_blk_epoch_inc),

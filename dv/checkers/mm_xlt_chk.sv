@@ -40,7 +40,7 @@ module mm_xlt_chk
     input logic                       blk_xlt_delta_afull,
     input logic         [MM_MISS_W:0] mshr_xlt_free_count,
     input logic                       xlt_mshr_free_pop,
-    input logic                       xlt_csr_init_done,
+    input logic                       tags_swept,
     input logic                       xlt_cmd_rsp_valid,
     input xlt_rsp_t                   xlt_cmd_rsp,
     input epoch_event_t               xlt_blk_epoch_inc,
@@ -123,11 +123,11 @@ module mm_xlt_chk
       gc_xlt_req
   ));
   no_request_before_init :
-  assert property (!xlt_csr_init_done |-> !(cmd_xlt_req_ready || alloc_xlt_req_ready ||
+  assert property (!tags_swept |-> !(cmd_xlt_req_ready || alloc_xlt_req_ready ||
                                             gc_xlt_req_ready));
 
   no_release_before_init :
-  assert property (!xlt_csr_init_done |-> !alloc_xlt_release_ready);
+  assert property (!tags_swept |-> !alloc_xlt_release_ready);
 
   // RELEASES AND INTERNAL OPS
   release_in_held :
@@ -180,8 +180,8 @@ module mm_xlt_chk
                     s2_wb_way == s2_way && row[s2_wb_way].pin == MM_PIN_W'(1))));
 
   // TAG RAM CONTENTS
-  // The shadow copy takes every tag write, the sweep included, so it holds the RAM once
-  // init_done is set.
+  // The shadow copy takes every tag write, the sweeps included, so it holds the RAM once a sweep
+  // is done.
   localparam int unsigned SETS = 2 ** SET_W;
 
   tag_row_t shadow_q[SETS];
@@ -234,7 +234,7 @@ module mm_xlt_chk
   else $error("tag write of set %0d puts one map page in two ways", tag_wr_set);
 
   tag_write_one_owner :
-  assert property (tag_wr_en && xlt_csr_init_done |-> owner_change_ok(shadow_old, tag_wr_data))
+  assert property (tag_wr_en && tags_swept |-> owner_change_ok(shadow_old, tag_wr_data))
   else $error("tag write of set %0d moves a way to another page outside a take", tag_wr_set);
 
   tag_row_forwarded :

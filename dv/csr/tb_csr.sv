@@ -253,6 +253,7 @@ module tb_csr;
       .ckpt_csr_stat      (ckpt_csr_stat),
       .ckpt_csr_fill      (ckpt_csr_fill),
       .ckpt_csr_clearing  (1'b0),
+      .xlt_csr_clearing   (1'b0),
       .csr_ckpt_reserve   (csr_ckpt_reserve),
       .cmd_csr_irq        (cmd_csr_irq),
       .mshr_csr_irq       (mshr_csr_irq),

@@ -178,6 +178,8 @@ module mm_xlt_tags_formal
       .xlt_mshr_ring_tail     (unused_ring_tail),
       .xlt_csr_stat           (unused_stat),
       .xlt_csr_init_done      (init_done),
+      .csr_xlt_format         (1'b0),
+      .xlt_csr_clearing       (),
       .xlt_ckpt_version       (unused_version),
       .rebuild_xlt_version_set(1'b0),
       .rebuild_xlt_version    ('0)

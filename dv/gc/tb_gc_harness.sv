@@ -258,7 +258,8 @@ module tb_gc_harness
       .ckpt_gc_mark_ack         (ckpt_gc_mark_ack),
       .gc_csr_stat              (gc_csr_stat),
       .gc_csr_irq               (gc_csr_irq),
-      .gc_csr_init_done         (gc_csr_init_done)
+      .gc_csr_init_done         (gc_csr_init_done),
+      .csr_gc_format            (1'b0)
   );
 
   assign ckpt_gc_event_ack = ack_now ? gc_ckpt_event_valid && gc_ckpt_event_ready : model_ack;

@@ -197,6 +197,8 @@ module tb_xlt_mshr
       .xlt_mshr_ring_tail     (xlt_mshr_ring_tail),
       .xlt_csr_stat           (xlt_csr_stat),
       .xlt_csr_init_done      (xlt_csr_init_done),
+      .csr_xlt_format         (1'b0),
+      .xlt_csr_clearing       (),
       .rebuild_xlt_version_set(1'b0),
       .rebuild_xlt_version    ('0),
       .xlt_ckpt_version       (xlt_version)

@@ -145,6 +145,11 @@ module xref_harness
   logic rebuild_mshr_keep_stamp;
   assign rebuild_mshr_keep_stamp = 1'b0;
 
+  // No format in this bench
+  logic csr_xlt_format;
+  logic xlt_csr_clearing;
+  assign csr_xlt_format = 1'b0;
+
   // UNITS UNDER TEST
   mm_xlt #(
       .CACHE_SLOTS  (CACHE_SLOTS),
