@@ -1786,9 +1786,12 @@ sweeps are done, no format is running and software has set ``enable``. A format
 (started by a register write) writes the directory and the block table in DRAM,
 and maps the factory bad blocks, which software lists in a table in DRAM, onto
 spares of their planes. With ``CTRL`` bit 2 set it also keeps the grown bad
-blocks and retired superblocks of the old table. A rebuild (third release)
-recovers the map after a
-power cut.
+blocks and retired superblocks of the old table. The same request makes
+mm_xlt run its tag sweep again, mm_alloc drop the open superblocks and write
+pointers of its streams, and mm_gc drop a pending map victim, so a format
+after traffic needs no reset. Format done waits for the tag sweep as it does
+for the journal clear of mm_ckpt. A rebuild (third release) recovers the map
+after a power cut.
 
 The directory format of mm_gtd, the block-table format of mm_blk and the fill
 of a never-written map page in mm_mshr share one writer, ``mm_burst_fill``. It

@@ -1797,6 +1797,14 @@ the sweep runs and reads ``SUPERBLOCKS`` - 2 from init done until the first
 superblock is taken. A format sweeps the pool in the same way and leaves out
 the retired superblocks it keeps.
 
+A format also returns the parts of the block that hold the old map, pool or
+streams to their state after reset. The map-cache tags are swept again, so no
+map page stays cached, every stream takes a new superblock from the new pool
+at its next write, and GC keeps no pending victim. Format done waits for the
+tag sweep. A format written without a reset therefore leaves the block as a
+reset and a format would, except that the registers, the statistics and the
+interrupt status keep their values.
+
 Software starts the block as follows:
 
 1. Write the region bases, ``WB_SLOTS`` and any other settings.

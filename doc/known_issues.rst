@@ -666,10 +666,17 @@ Weaknesses
        though J4 allows it.
    * - Later formats in the keep_bad tests
      - The bench takes the flash as erased by software before the second and
-       third format, and a reset comes before each. A format that starts
-       without a reset after traffic is not tested, and neither is a
-       superblock retired at its erase before a kept format (the tests retire
-       one by a refused remap, which only marks it).
+       third format, and a reset comes before each. A keeping format that
+       starts without a reset after traffic is not tested
+       (``format_without_reset`` and ``format_after_image_loss`` run plain
+       ones), and neither is a superblock retired at its erase before a kept
+       format (the tests retire one by a refused remap, which only marks it).
+   * - Format while GC is busy
+     - A format does not wait for a GC victim in progress. GC finishes its
+       victim after ``CTRL.enable`` is cleared, and a format written before
+       that can see the victim erased and put into the new pool a second
+       time. The format tests wait until the block has been idle for 4,000
+       cycles, and no status bit tells software that GC is done.
    * - Write fence of the checkpoint image
      - The fence waits for a cycle, after the start acknowledge, in which no
        erase record is between its acknowledge and its erased report, the
