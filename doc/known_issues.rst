@@ -105,15 +105,15 @@ They are listed with what was found. The same holds for
        journal room was at its reserve, and nothing replayed them when it
        rose.
    * - ``format_without_reset``
-     - ``superblock valid count below zero`` (``mm_blk_count_chk``) at cycle
-       586,398, soon after the traffic that follows the format. The format
-       without a reset leaves the streams, map cache and GC of the old drive
-       in place (see "Second format without a reset").
-   * - ``format_after_image_loss``
-     - The rebuild ends with ``REBUILD_RESULT`` 0x00216009 (bit 3 set), and
-       the traffic after the format then fires ``superblock valid count below
-       zero`` at cycle 673,904, followed by ``superblock 2 granted twice``
-       (``mm_stream_chk``).
+     - ``erase of superblock 7 that is open or was never granted``
+       (``mm_stream_chk``) at cycle 564,317, during the traffic after the
+       format, then ``erased superblock returned to the pool while not a
+       victim`` (``mm_blk_pool_chk``). The format clears the streams, the map
+       cache and the pending map victim, and the traffic reads back, but an
+       erase of a superblock that no stream holds since the format reaches
+       mm_blk. The pool was one below ``FREE_LOW`` when the block went idle,
+       so GC most likely had a victim of the old pool in progress (see
+       "Format while GC is busy"). Not traced further.
    * - ``port_summary_sources``
      - ``summary program of superblock 2 (stream 0): slot 1 with summary
        index 1 is sourced from frame a0001, outside the buffer at frames
@@ -629,10 +629,10 @@ Weaknesses
        so the benches never write a part 0 of that layout.
    * - Second format without a reset
      - A format written after traffic without a reset (``CTRL`` = 0 and then
-       ``CTRL`` = 2) leaves mm_alloc programming on in its open superblock, and
-       the valid-count checkers of mm_blk fire. The keep tests reset before
-       each later format. ``top_gc/format_without_reset`` and
-       ``top_gc/format_after_image_loss`` format without a reset and fail.
+       ``CTRL`` = 2) sweeps the map-cache tags and drops the open superblocks
+       and the pending map victim, so ``top_gc/format_after_image_loss``
+       passes. ``top_gc/format_without_reset`` still fails on a GC erase
+       after the format (see "Failing tests").
    * - Factory table in a keeping format
      - A format with ``CTRL`` bit 2 maps the factory table again on top of
        the kept entries, so a factory entry that a kept remap already covers
