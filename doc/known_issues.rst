@@ -87,15 +87,15 @@ They are listed with what was found. The same holds for the new test
        journal room was at its reserve, and nothing replayed them when it
        rose.
    * - ``format_without_reset``
-     - ``superblock valid count below zero`` (``mm_blk_count_chk``) at cycle
-       586,398, soon after the traffic that follows the format. The format
-       without a reset leaves the streams, map cache and GC of the old drive
-       in place (see "Second format without a reset").
-   * - ``format_after_image_loss``
-     - The rebuild ends with ``REBUILD_RESULT`` 0x00216009 (bit 3 set), and
-       the traffic after the format then fires ``superblock valid count below
-       zero`` at cycle 673,904, followed by ``superblock 2 granted twice``
-       (``mm_stream_chk``).
+     - ``erase of superblock 7 that is open or was never granted``
+       (``mm_stream_chk``) at cycle 564,317, during the traffic after the
+       format, then ``erased superblock returned to the pool while not a
+       victim`` (``mm_blk_pool_chk``). The format clears the streams, the map
+       cache and the pending map victim, and the traffic reads back, but an
+       erase of a superblock that no stream holds since the format reaches
+       mm_blk. The pool was one below ``FREE_LOW`` when the block went idle,
+       so GC most likely had a victim of the old pool in progress (see
+       "Format while GC is busy"). Not traced further.
    * - ``top/port_block_fields``
      - ``flash work: read of die 3 page 0 (plane 0, plane mask 0000) carries
        block 2 in the field of plane 1``, and the same for planes 2 and 3, at
@@ -661,10 +661,10 @@ Weaknesses
        so the benches never write a part 0 of that layout.
    * - Second format without a reset
      - A format written after traffic without a reset (``CTRL`` = 0 and then
-       ``CTRL`` = 2) leaves mm_alloc programming on in its open superblock, and
-       the valid-count checkers of mm_blk fire. The keep tests reset before
-       each later format. ``top_gc/format_without_reset`` and
-       ``top_gc/format_after_image_loss`` format without a reset and fail.
+       ``CTRL`` = 2) sweeps the map-cache tags and drops the open superblocks
+       and the pending map victim, so ``top_gc/format_after_image_loss``
+       passes. ``top_gc/format_without_reset`` still fails on a GC erase
+       after the format (see "Failing tests").
    * - Factory table in a keeping format
      - A format with ``CTRL`` bit 2 maps the factory table again on top of
        the kept entries, so a factory entry that a kept remap already covers
@@ -698,10 +698,17 @@ Weaknesses
        though J4 allows it.
    * - Later formats in the keep_bad tests
      - The bench takes the flash as erased by software before the second and
-       third format, and a reset comes before each. A format that starts
-       without a reset after traffic is not tested, and neither is a
-       superblock retired at its erase before a kept format (the tests retire
-       one by a refused remap, which only marks it).
+       third format, and a reset comes before each. A keeping format that
+       starts without a reset after traffic is not tested
+       (``format_without_reset`` and ``format_after_image_loss`` run plain
+       ones), and neither is a superblock retired at its erase before a kept
+       format (the tests retire one by a refused remap, which only marks it).
+   * - Format while GC is busy
+     - A format does not wait for a GC victim in progress. GC finishes its
+       victim after ``CTRL.enable`` is cleared, and a format written before
+       that can see the victim erased and put into the new pool a second
+       time. The format tests wait until the block has been idle for 4,000
+       cycles, and no status bit tells software that GC is done.
    * - Write fence of the checkpoint image
      - The fence waits for a cycle, after the start acknowledge, in which no
        erase record is between its acknowledge and its erased report, the

@@ -155,6 +155,11 @@ module xref_harness
   assign mshr_gtd_lost_ready = 1'b0;
   assign gtd_mshr_lost_done_valid = 1'b0;
 
+  // No format in this bench
+  logic csr_xlt_format;
+  logic xlt_csr_clearing;
+  assign csr_xlt_format = 1'b0;
+
   // UNITS UNDER TEST
   mm_xlt #(
       .CACHE_SLOTS  (CACHE_SLOTS),
