@@ -199,6 +199,9 @@ module mm_mshr
   logic                                           op_from_replay;
   logic                                           op_from_visit;
   logic             [             KICK_DELAY-1:0] kick_q;
+  logic                                           kick_id;
+  logic                                           kick_credit;
+  logic                                           kick_reserve;
   logic                                           unused_free_valid;
   logic             [$clog2(MM_WB_CREDITS+1)-1:0] unused_wb_count;
   logic                                           unused_wb_full;
@@ -600,13 +603,20 @@ module mm_mshr
     end
   end
 
-  // Freed miss ids retry the shared list a few cycles later, after any park that saw no free id
-  // while the id was on its way back has been inserted.
+  // RETRY KICKS
+  // A park on the shared list waits for a free miss id, a write-back credit or the end of the
+  // journal reserve, and none of these is a tag change of its set. Each of them retries the shared
+  // list a few cycles later, after any park that saw the old state has been inserted.
+  assign kick_id = done_state_q == DONE_UNPIN && op_free;
+  assign kick_credit = mshr_xlt_op_valid && mshr_xlt_op_ready &&
+      mshr_xlt_op.kind == MSHR_OP_WB_DONE;
+  assign kick_reserve = mshr_xlt_sweep_only && !ckpt_mshr_reserve;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kick_q <= '0;
     end else begin
-      kick_q <= {kick_q[KICK_DELAY-2:0], done_state_q == DONE_UNPIN && op_free};
+      kick_q <= {kick_q[KICK_DELAY-2:0], kick_id || kick_credit || kick_reserve};
     end
   end
 
