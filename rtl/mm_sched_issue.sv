@@ -153,14 +153,17 @@ module mm_sched_issue
     end else if (build_rd_data.entry.op_class == SCHED_ERASE) begin
       built_header.op         = FW_ERASE;
       built_header.plane_mask = build_rd_data.entry.plane_mask;
-      for (int plane = 0; plane < 4; plane++) begin
-        if (!build_rd_data.entry.plane_mask[plane]) begin
-          built_header.block[plane] = '0;
-        end
-      end
     end else begin
       built_header.op         = FW_PROGRAM;
       built_header.plane_mask = build_rd_data.entry.plane_mask;
+    end
+
+    // Planes outside the operation
+    for (int plane = 0; plane < 4; plane++) begin
+      if (built_header.op == FW_READ ? 32'(built_header.plane) != plane :
+          !built_header.plane_mask[plane]) begin
+        built_header.block[plane] = '0;
+      end
     end
   end
 

@@ -875,9 +875,12 @@ module sched_harness
     if (header.page != page_t'(requests[seq].page)) fail("header page");
     if (m_fw_tdest != MM_CHANNEL_W'(requests[seq].die % CHANNELS)) fail("tdest");
     for (int plane = 0; plane < 4; plane++) begin
-      if (header.block[plane] != expected_block(
+      bit taking;
+      // Programs of this bench take every plane
+      taking = is_read(requests[seq].kind) ? plane == requests[seq].plane : plane < PLANES;
+      if (header.block[plane] != (taking ? expected_block(
               requests[seq].sb, requests[seq].die, plane, requests[seq].page
-          )) begin
+          ) : pblock_t'(0))) begin
         fail($sformatf("header block of plane %0d", plane));
       end
     end
