@@ -451,7 +451,8 @@ A host slot is sourced from its write-buffer slot and a GC slot from its
 relocation frame in the GC buffer. A map page that is written back is sourced
 from the four frames of its map-cache slot, and a relocated map page from its
 four consecutive relocation frames. A summary slot is sourced from the summary
-buffer of its superblock.
+buffer of its superblock. A slot of a summary unit that lies past the end of
+that buffer is a pad, with source 0.
 
 The block keeps at most ``DIE_CAP`` operations outstanding per die, and reads to
 a die are sent ahead of waiting programs and erases to it. An ``op_id`` is not
@@ -739,6 +740,11 @@ up to a whole 4 KiB frame. It holds 4 bytes per slot in PPA order within the
 superblock: the LPN of a data slot, the map page number of a map page, or
 0xFFFF_FFFF for a pad. The words for the summary's own slots are not written. The buffer is programmed into the
 last program units of the superblock (32 units at the default geometry).
+
+When S is not a whole number of program units, the last summary unit has slots
+past the end of the buffer. These slots are pads with a pad token and source 0
+(slots 1 to 3 of the single summary unit at one plane and 256 slots per
+superblock).
 
 Write buffer and read buffers
 -----------------------------

@@ -38,6 +38,7 @@ module mm_alloc_beat
   localparam int unsigned UNITS = DIES * PAGES_PER_BLOCK;
   localparam int unsigned SUMMARY_BYTES = UNITS * UNIT_SLOTS * 4;
   localparam int unsigned SUMMARY_STRIDE = (SUMMARY_BYTES + 4095) / 4096 * 4096;  // whole frames per stream
+  localparam int unsigned SUMMARY_FRAMES = SUMMARY_STRIDE / 4096;
   localparam int unsigned UNIT_FLASH_BYTES = UNIT_SLOTS * 4096;
   localparam int unsigned SUMMARY_UNITS_CEIL = (SUMMARY_BYTES + UNIT_FLASH_BYTES - 1) / UNIT_FLASH_BYTES;
   localparam int unsigned SUMMARY_UNITS = (SUMMARY_UNITS_CEIL > 0) ? SUMMARY_UNITS_CEIL : 1;
@@ -176,12 +177,18 @@ module mm_alloc_beat
   logic   [SLOT_INDEX_W-1:0] beat_index_s1;
   logic   [  MM_PLANE_W-1:0] beat_plane_s1;
   die_t                      summary_unit_s1;
+  frame_t                    summary_offset_s1;
+  logic                      summary_past_s1;  // slot beyond the summary buffer
 
   assign beat_index_s1 = request_s1.beat[SLOT_INDEX_W-1:0];
   assign beat_plane_s1 = MM_PLANE_W'(request_s1.beat >> MM_SLOT_W);
-  assign pad_s1 = !unit_s1.planes[beat_plane_s1] ||
-      ((kind_s1 != ALLOC_KIND_SUMMARY) && ((MM_BEAT_W + 1)'(beat_index_s1) >= unit_s1.fill));
   assign summary_unit_s1 = unit_s1.die - die_t'(FIRST_SUMMARY_DIE);
+  assign summary_offset_s1 = (frame_t'(summary_unit_s1) << SLOT_INDEX_W) | frame_t'(beat_index_s1);
+  assign summary_past_s1 = 32'(summary_offset_s1) >= SUMMARY_FRAMES;
+
+  // The last summary unit can reach past the buffer of S bytes, and those slots are pads
+  assign pad_s1 = !unit_s1.planes[beat_plane_s1] || ((kind_s1 == ALLOC_KIND_SUMMARY) ?
+      summary_past_s1 : ((MM_BEAT_W + 1)'(beat_index_s1) >= unit_s1.fill));
 
   always_comb begin
     token_s1  = '{kind: TOKEN_PAD, id: '0, version: '0};
@@ -207,7 +214,7 @@ module mm_alloc_beat
               version: (version_t'(summary_unit_s1) << SLOT_INDEX_W) | version_t'(beat_index_s1)
           };
           base_s1 = summary_frame_q[unit_s1.stream];
-          offset_s1 = (frame_t'(summary_unit_s1) << SLOT_INDEX_W) | frame_t'(beat_index_s1);
+          offset_s1 = summary_offset_s1;
         end
         default: begin
           token_s1  = '{kind: TOKEN_DATA, id: slot_s1.slot.id, version: slot_s1.slot.version};

@@ -979,6 +979,12 @@ module tb_alloc_harness
         if (slot.token.kind != TOKEN_PAD) fail("summary beat of a plane left out is not a pad");
         return;
       end
+      if (longint'(index) * 4096 >= SUMMARY_STRIDE) begin
+        if (slot.token != '{kind: TOKEN_PAD, id: '0, version: '0} || source != 0) begin
+          fail($sformatf("summary beat %0d past the summary buffer is not a pad with source 0", beat));
+        end
+        return;
+      end
       if (slot.token.kind != TOKEN_SUMMARY) fail("summary unit beat without a summary token");
       if (source != summary_frame(stream, index)) begin
         fail($sformatf(
