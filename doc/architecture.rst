@@ -510,9 +510,18 @@ A flush completes once every write and trim accepted before it has completed
 and every journal record made for them, and for the directory and block-table
 changes they caused, is acknowledged. The write-ahead rule puts those changes
 in the journal before they are made, so the flush waits only for the journal
-writer. mm_cmd asks mm_ckpt when the flush epoch has drained and completes the
-flush on ``ckpt_cmd_flush_done``. A flush programs no map page and no image and
-erases nothing. Commands that arrive after a flush are not held back by it.
+writer. mm_cmd gives every accepted write and trim the next sequence number,
+and a head moves past each number once its command has completed. A flush notes
+the next number when it is accepted, asks mm_ckpt once the head has reached that
+number, and completes on ``ckpt_cmd_flush_done``. A flush programs no map page
+and no image and erases nothing. Commands that arrive after a flush are not
+held back by it.
+
+The flush queue holds one entry per tag in a RAM, so every command in flight can
+be a flush. The sequence numbers wrap at 1,024 with one extra bit, and the head
+stops one number short of a full lap past the oldest waiting flush, so that the
+wrap bit still tells a reached flush from one that is not. A write or trim waits
+at the tag check while all 1,024 numbers are between the head and the tail.
 
 Map miss
 --------
@@ -2214,7 +2223,8 @@ their own in mm_alloc and pass the held ones, so the map stream has at least
 16th.
 
 A flush does not go through the checkpoint sequence. mm_cmd raises
-``cmd_ckpt_flush_valid`` once the flush epoch has drained, mm_ckpt notes the
+``cmd_ckpt_flush_valid`` once the writes and trims before the flush have
+completed, mm_ckpt notes the
 sequence number of the newest record accepted up to that cycle, and it pulses
 ``ckpt_cmd_flush_done`` once that record has been acknowledged (at once when
 every accepted record is). A record that a producer other than mm_cmd is

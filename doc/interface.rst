@@ -230,10 +230,10 @@ at least ``COLD_PAGES``, and to the host-hot stream otherwise. The stream change
 placement only and does not change the result of a later read.
 
 A command is in flight from the cycle it is accepted until its command
-completion is accepted on the completion port. Up to 1,024 commands can be in
-flight. A command is checked for opcode, count, range and tag, in that order.
-One that fails a check completes at once with that status and touches no page. A
-flush is checked for opcode and tag only.
+completion is accepted on the completion port, that cycle included. Up to 1,024
+commands of any kind can be in flight. A command is checked for opcode, count,
+range and tag, in that order. One that fails a check completes at once with
+that status and touches no page. A flush is checked for opcode and tag only.
 
 .. list-table::
    :header-rows: 1

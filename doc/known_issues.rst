@@ -714,9 +714,12 @@ Weaknesses
    * - Map-cache audit
      - The placement of a map page in the cache is internal, so the end-of-test
        audit reads entries back through the command port.
-   * - mm_cmd limits
-     - At most 31 flush epochs are open at once. The first write-buffer slot of
-       a write must be below twice ``WB_SLOTS``.
+   * - First write-buffer slot of a write
+     - mm_cmd brings ``buffer`` into the ring with one subtraction of
+       ``WB_SLOTS`` from its bits 30:0, because a modulo of a register value
+       would need a divider. A write whose ``buffer`` is not below twice
+       ``WB_SLOTS``, or not below 2^31, therefore takes its pages from the wrong
+       slots.
    * - mm_alloc streams
      - Host-hot and host-cold pages share one input queue, and GC slots and map
        relocations share the relocation port. A stream waits for every program

@@ -77,6 +77,10 @@ module mm_cmd
   cmd_desc_t a0_command_q;  // reserved bits ignored
   /* verilator lint_on UNUSEDSIGNAL */
   logic a0_advance;
+  logic a0_freed_q;  // tag freed at the port since the command was accepted
+  /* verilator lint_off UNUSEDSIGNAL */
+  cmd_desc_t s_cmd_desc;  // tag only
+  /* verilator lint_on UNUSEDSIGNAL */
 
   typedef struct packed {
     cmd_tag_t tag;
@@ -94,6 +98,7 @@ module mm_cmd
   checked_t a1_q;
   checked_t a1_next;
   logic a1_advance;
+  logic a1_freed_q;
   logic [32:0] a0_end;
   logic [MM_WB_SLOT_W-1:0] a0_slot;
 
@@ -101,6 +106,7 @@ module mm_cmd
   logic a2_reject;
   logic a2_fire;
   logic a2_is_page;
+  logic a2_room;
   logic [MM_COMMANDS-1:0] busy_q;
 
   logic [MM_WB_SLOT_W-1:0] wb_last_slot_q;
@@ -126,6 +132,7 @@ module mm_cmd
 
   logic flush_valid;
   logic flush_ready;
+  logic update_ready;
   logic tag_free_valid;
   cmd_tag_t tag_free;
   logic done_cpl_valid;
@@ -148,6 +155,11 @@ module mm_cmd
   /* verilator lint_on UNUSEDSIGNAL */
 
   // COMPLETION PORT
+  typedef struct packed {
+    logic frees_tag;  // command done of a command that holds its tag
+    cpl_desc_t cpl;
+  } port_entry_t;
+
   logic [2:0] port_request;
   logic port_grant_valid;
   logic [2:0] port_grant;
@@ -155,8 +167,8 @@ module mm_cmd
   logic port_room;
   logic port_push;
   cpl_desc_t release_cpl;
-  cpl_desc_t port_entry;
-  cpl_desc_t port_out;
+  port_entry_t port_entry;
+  port_entry_t port_out;
   logic port_wb_action;
 
   // RESET SEQUENCE
@@ -192,9 +204,21 @@ module mm_cmd
     end
   end
 
+  assign s_cmd_desc = cmd_desc_t'(s_cmd_tdata);
+
   always_ff @(posedge clk) begin
     if (s_cmd_tvalid && s_cmd_tready) begin
-      a0_command_q <= cmd_desc_t'(s_cmd_tdata);
+      a0_command_q <= s_cmd_desc;
+    end
+  end
+
+  // The busy bits are read two stages after acceptance. A tag freed at the port from the cycle of
+  // acceptance on is noted with the command, so the check still sees the tag in flight.
+  always_ff @(posedge clk) begin
+    if (s_cmd_tvalid && s_cmd_tready) begin
+      a0_freed_q <= tag_free_valid && tag_free == s_cmd_desc.tag;
+    end else if (tag_free_valid && tag_free == a0_command_q.tag) begin
+      a0_freed_q <= 1'b1;
     end
   end
 
@@ -254,15 +278,25 @@ module mm_cmd
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (a0_advance) begin
+      a1_freed_q <= a0_freed_q || (tag_free_valid && tag_free == a0_command_q.tag);
+    end else if (tag_free_valid && tag_free == a1_q.tag) begin
+      a1_freed_q <= 1'b1;
+    end
+  end
+
   // STAGE 2: TAG CHECK AND DISPATCH
-  assign a2_busy = busy_q[a1_q.tag];
+  assign a2_busy = busy_q[a1_q.tag] || a1_freed_q;
   assign a2_reject = a1_q.error || a2_busy;
   assign a2_is_page = !a2_reject && !a1_q.flush;
-  assign a2_fire = a1_valid_q && (a2_reject ? error_in_ready : (a1_q.flush ? flush_ready : 1'b1));
+  assign a2_room = a1_q.kind == CMD_PAGE_READ || update_ready;
+  assign a2_fire = a1_valid_q &&
+      (a2_reject ? error_in_ready : (a1_q.flush ? flush_ready : a2_room));
 
   assign error_push = a1_valid_q && a2_reject && error_in_ready;
   assign flush_valid = a1_valid_q && !a2_reject && a1_q.flush;
-  assign new_valid = a1_valid_q && a2_is_page;
+  assign new_valid = a1_valid_q && a2_is_page && a2_room;
   assign new_command = '{
           tag: a1_q.tag,
           kind: a1_q.kind,
@@ -392,6 +426,7 @@ module mm_cmd
       .accept_tag          (a1_q.tag),
       .accept_count        (a1_q.count),
       .accept_update       (a1_q.kind != CMD_PAGE_READ),
+      .accept_update_ready (update_ready),
       .flush_valid         (flush_valid),
       .flush_tag           (a1_q.tag),
       .flush_ready         (flush_ready),
@@ -406,8 +441,6 @@ module mm_cmd
       .flash_event         (flash_event),
       .op_free_valid       (op_free_valid),
       .op_free_id          (op_free_id),
-      .tag_free_valid      (tag_free_valid),
-      .tag_free            (tag_free),
       .cpl_valid           (done_cpl_valid),
       .cpl_ready           (done_cpl_ready),
       .cpl                 (done_cpl),
@@ -445,15 +478,19 @@ module mm_cmd
   assign xlt_cmd_release_ready = port_push && port_grant[2];
 
   always_comb begin
+    port_entry.frees_tag = 1'b0;
     case (port_grant_index)
-      2'd0: port_entry = done_cpl;
-      2'd1: port_entry = error_cpl;
-      default: port_entry = release_cpl;
+      2'd0: begin
+        port_entry.cpl = done_cpl;
+        port_entry.frees_tag = done_cpl.kind == CPL_CMD_DONE;
+      end
+      2'd1: port_entry.cpl = error_cpl;
+      default: port_entry.cpl = release_cpl;
     endcase
   end
 
   mm_skid #(
-      .WIDTH($bits(cpl_desc_t))
+      .WIDTH($bits(port_entry_t))
   ) u_port (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -465,13 +502,18 @@ module mm_cmd
       .out_data (port_out)
   );
 
-  assign m_cpl_tdata = port_out;
+  assign m_cpl_tdata = port_out.cpl;
+
+  // TAG RELEASE
+  // A tag stays busy until the completion of its command has been accepted at the port.
+  assign tag_free_valid = m_cpl_tvalid && m_cpl_tready && port_out.frees_tag;
+  assign tag_free = port_out.cpl.tag;
 
   // WRITE-BUFFER READ DONE
-  assign port_wb_action = port_out.kind == CPL_READ_WB ||
-      (port_out.kind == CPL_CMD_DONE && port_out.action == ACT_WB);
+  assign port_wb_action = port_out.cpl.kind == CPL_READ_WB ||
+      (port_out.cpl.kind == CPL_CMD_DONE && port_out.cpl.action == ACT_WB);
   assign cmd_xlt_wbdone_valid = m_cpl_tvalid && m_cpl_tready && port_wb_action;
-  assign cmd_xlt_wbdone_slot = port_out.wb_slot;
+  assign cmd_xlt_wbdone_slot = port_out.cpl.wb_slot;
 
   // STATISTICS AND INTERRUPTS
   always_ff @(posedge clk or negedge rst_n) begin

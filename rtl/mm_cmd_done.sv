@@ -5,10 +5,11 @@ module mm_cmd_done
     input logic clk,
     input logic rst_n,
 
-    input logic                           accept_valid,
-    input cmd_tag_t                       accept_tag,
-    input logic     [MM_PAGE_COUNT_W-1:0] accept_count,
-    input logic                           accept_update,
+    input  logic                           accept_valid,
+    input  cmd_tag_t                       accept_tag,
+    input  logic     [MM_PAGE_COUNT_W-1:0] accept_count,
+    input  logic                           accept_update,
+    output logic                           accept_update_ready,
 
     input  logic     flush_valid,
     input  cmd_tag_t flush_tag,
@@ -28,9 +29,6 @@ module mm_cmd_done
     output logic    op_free_valid,
     output cmd_op_t op_free_id,
 
-    output logic     tag_free_valid,
-    output cmd_tag_t tag_free,
-
     output logic      cpl_valid,
     input  logic      cpl_ready,
     output cpl_desc_t cpl,
@@ -43,20 +41,19 @@ module mm_cmd_done
     input  logic ckpt_cmd_flush_done
 );
 
-  localparam int unsigned EPOCHS = 32;
-  localparam int unsigned EPOCH_W = $clog2(EPOCHS);
-  localparam int unsigned FLUSHES = 32;
-  localparam int unsigned PENDING_W = $clog2(MM_COMMANDS + 1);
+  localparam int unsigned SEQS = MM_COMMANDS;
+  localparam int unsigned SEQ_W = $clog2(SEQS) + 1;  // one wrap bit
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned CHECKPOINT_W = $clog2(FLUSHES + 1);
+  localparam int unsigned CHECKPOINTS = 4;
+  localparam int unsigned CHECKPOINT_W = $clog2(CHECKPOINTS + 1);
 
-  typedef logic [EPOCH_W-1:0] epoch_t;
+  typedef logic [SEQ_W-1:0] seq_t;
 
   typedef struct packed {
     logic [MM_PAGE_COUNT_W-1:0] count;
     logic update;
-    epoch_t epoch;
+    seq_t seq;
   } context_t;
 
   typedef struct packed {
@@ -66,29 +63,29 @@ module mm_cmd_done
 
   typedef struct packed {
     cmd_tag_t tag;
-    epoch_t   epoch;
+    seq_t     seq;  // updates accepted before the flush
   } flush_entry_t;
 
   // Room is reserved before anything is pushed, which leaves these outputs unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(FLUSHES+1)-1:0] flush_count;
-  logic flush_almost_full;
   logic out_in_ready;
   logic out_almost_full;
   logic [CHECKPOINT_W-1:0] checkpoint_count;
   logic checkpoint_almost_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // EPOCH STATE
-  epoch_t current_epoch_q;
-  logic [PENDING_W-1:0] pending_q[EPOCHS];
-  logic flush_merge;
+  // UPDATE ORDER
+  seq_t seq_tail_q;
+  seq_t seq_head_q;
+  logic [SEQS-1:0] seq_done_q;
+  logic seq_accept;
+  logic seq_finish;
+  logic seq_retire;
+  seq_t head_behind;
   logic flush_push;
-  logic flush_in_ready;
   logic flush_out_valid;
   logic flush_pop;
   flush_entry_t flush_head;
-  logic epoch_room;
   logic flush_due;
   logic flush_finish;
   logic checkpoint_in_ready;
@@ -200,7 +197,7 @@ module mm_cmd_done
       .rd_data(d2_context_bits),
       .wr_en  (accept_valid),
       .wr_addr(accept_tag),
-      .wr_data({accept_count, accept_update, current_epoch_q})
+      .wr_data({accept_count, accept_update, seq_tail_q})
   );
 
   mm_ram_1r1w #(
@@ -280,69 +277,66 @@ module mm_cmd_done
     end
   end
 
-  // FLUSH ORDERING
-  // Writes and trims count into the open epoch, and a flush closes it. A flush completes when its
-  // epoch has drained, since the flush ahead of it already waited for every older epoch. A flush
-  // that finds the open epoch empty shares the epoch of the flush before it.
-  assign flush_merge = pending_q[current_epoch_q] == '0;
-  assign epoch_room  = !flush_out_valid || (current_epoch_q + EPOCH_W'(1) != flush_head.epoch);
-  assign flush_ready = flush_in_ready && (flush_merge || epoch_room);
-  assign flush_push  = flush_valid && flush_ready;
+  // UPDATE ORDER
+  // Every write and trim takes the next sequence number when it is accepted, and the head moves
+  // past each number once its command is done. A flush notes the tail when it is accepted and is
+  // due once the head has reached that number. The head stops one short of a lap past the oldest
+  // waiting flush, so that the wrap bit still tells reached from not reached.
+  assign seq_accept = accept_valid && accept_update;
+  assign seq_finish = d2_valid_q && d2_last && d2_context.update;
+  assign accept_update_ready = seq_tail_q - seq_head_q != SEQ_W'(SEQS);
+  assign head_behind = seq_head_q - flush_head.seq;
+  assign seq_retire = seq_head_q != seq_tail_q && seq_done_q[seq_head_q[SEQ_W-2:0]] &&
+      !(flush_out_valid && head_behind == SEQ_W'(SEQS - 1));
 
-  mm_fifo #(
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_tail_q <= '0;
+      seq_head_q <= '0;
+      seq_done_q <= '0;
+    end else begin
+      if (seq_accept) begin
+        seq_tail_q <= seq_tail_q + SEQ_W'(1);
+      end
+      if (seq_retire) begin
+        seq_head_q <= seq_head_q + SEQ_W'(1);
+        seq_done_q[seq_head_q[SEQ_W-2:0]] <= 1'b0;
+      end
+      if (seq_finish) begin
+        seq_done_q[d2_context.seq[SEQ_W-2:0]] <= 1'b1;
+      end
+    end
+  end
+
+  // FLUSH QUEUE
+  // Every command in flight can be a flush, so the queue holds one entry per tag.
+  assign flush_push = flush_valid && flush_ready;
+
+  mm_mshr_queue #(
       .WIDTH($bits(flush_entry_t)),
-      .DEPTH(FLUSHES)
+      .DEPTH(MM_COMMANDS),
+      .MACRO(1'b1)
   ) u_flushes (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (flush_push),
-      .in_ready   (flush_in_ready),
-      .in_data    ({flush_tag, flush_merge ? current_epoch_q - EPOCH_W'(1) : current_epoch_q}),
-      .out_valid  (flush_out_valid),
-      .out_ready  (flush_pop),
-      .out_data   (flush_head),
-      .count      (flush_count),
-      .almost_full(flush_almost_full)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (flush_push),
+      .in_ready (flush_ready),
+      .in_data  ({flush_tag, seq_tail_q}),
+      .out_valid(flush_out_valid),
+      .out_ready(flush_pop),
+      .out_data (flush_head)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      current_epoch_q <= '0;
-    end else if (flush_push && !flush_merge) begin
-      current_epoch_q <= current_epoch_q + EPOCH_W'(1);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int epoch = 0; epoch < EPOCHS; epoch++) begin
-        pending_q[epoch] <= '0;
-      end
-    end else begin
-      for (int epoch = 0; epoch < EPOCHS; epoch++) begin
-        if ((accept_valid && accept_update && current_epoch_q == EPOCH_W'(epoch)) !=
-            (d2_valid_q && d2_last && d2_context.update && d2_context.epoch == EPOCH_W'(epoch)))
-        begin
-          if (accept_valid && accept_update && current_epoch_q == EPOCH_W'(epoch)) begin
-            pending_q[epoch] <= pending_q[epoch] + PENDING_W'(1);
-          end else begin
-            pending_q[epoch] <= pending_q[epoch] - PENDING_W'(1);
-          end
-        end
-      end
-    end
-  end
-
   // JOURNAL WAIT OF A FLUSH
-  // A flush whose epoch has drained asks mm_ckpt for the journal and waits for its done pulse. The
-  // pulses come in request order, one for each request.
-  assign flush_due = flush_out_valid && pending_q[flush_head.epoch] == '0;
+  // A due flush asks mm_ckpt for the journal and waits for its done pulse. The pulses come in
+  // request order, one for each request.
+  assign flush_due = flush_out_valid && !head_behind[SEQ_W-1];
   assign cmd_ckpt_flush_valid = flush_due && checkpoint_in_ready;
   assign flush_pop = cmd_ckpt_flush_valid && cmd_ckpt_flush_ready;
 
   mm_fifo #(
       .WIDTH($bits(cmd_tag_t)),
-      .DEPTH(FLUSHES)
+      .DEPTH(CHECKPOINTS)
   ) u_checkpoints (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -422,9 +416,6 @@ module mm_cmd_done
       .count      (out_count),
       .almost_full(out_almost_full)
   );
-
-  assign tag_free_valid = (d2_valid_q && d2_last) || flush_finish;
-  assign tag_free = d2_valid_q ? d2_owner_q.tag : checkpoint_tag;
 
   // UNCORRECTABLE READ REPORT
   always_ff @(posedge clk or negedge rst_n) begin
