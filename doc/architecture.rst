@@ -541,6 +541,19 @@ last waiter has been replayed, and the waiters re-enter the pipeline ahead of
 new requests. If no way of the set can be taken, the request is parked on a
 retry list of that set and a write-back of a dirty way is started.
 
+A parked request is replayed by the event it waits for:
+
+- a busy way of its set leaving LOADING, WRITING or its pins, which retries
+  the list of that set,
+- a free miss id, when the set had a way but no id was left,
+- a write-back credit coming free, or the fall of ``ckpt_mshr_reserve``, when
+  no way of the set is busy and no write-back could start.
+
+The last two kinds wait on a shared list that every unpark, every freed miss
+id, every write-back done and the end of the reserve retry. These retries are
+delayed by four cycles, so that a request that saw the old state has been
+inserted before its list is taken.
+
 Waiters are pushed at the head of their list, one per cycle, so they replay
 newest first. The heads of the 256 miss lists are in an SRAM macro and their
 valid bits in flops. An insertion reads the head in its first cycle and writes
