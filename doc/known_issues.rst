@@ -85,25 +85,12 @@ They are listed with what was found. The same holds for
        clean victim rotates with a free-running counter, which lets a page
        that has been filled be evicted before the last of its 24 reads
        reaches the tag pipeline. Why the stamp changes raised the count was
-       not found.
+       not found. With the search started after the clean way last taken, the
+       test loaded 16 pages at seeds 1 to 4 and 6, but ``top/cache_churn`` saw
+       9 map loads of written-back pages against its minimum of 10 (21
+       before), so that change was not kept.
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing.
-   * - ``port_duplicate_tag``
-     - ``tag 103: a command sent while the command accepted at cycle 20770
-       was in flight completed with status 0 at cycle 20783, expected
-       ST_TAG_BUSY``. The flush with tag 103 follows a flush with the same tag
-       two cycles after its accept and runs, because the tag is freed before
-       the command done of the first reaches the completion port.
-   * - ``port_flushes_in_flight``
-     - ``command port stopped after 346 of 1024 commands (34 flushes sent)
-       with the completion port held low for 200000 cycles``. The flush
-       epochs of mm_cmd run out (see "mm_cmd limits").
-   * - ``port_parked_miss_reserve``
-     - ``round 7: 14 of 33 commands still in flight 200000 cycles after the
-       last was accepted, flash idle 1, JOURNAL_FILL 10``. All 14 are reads,
-       writes and trims of map page 1 and a flush. The misses parked while the
-       journal room was at its reserve, and nothing replayed them when it
-       rose.
    * - ``format_without_reset``
      - ``superblock valid count below zero`` (``mm_blk_count_chk``) at cycle
        586,398, soon after the traffic that follows the format. The format
@@ -114,11 +101,6 @@ They are listed with what was found. The same holds for
        the traffic after the format then fires ``superblock valid count below
        zero`` at cycle 673,904, followed by ``superblock 2 granted twice``
        (``mm_stream_chk``).
-   * - ``port_summary_sources``
-     - ``summary program of superblock 2 (stream 0): slot 1 with summary
-       index 1 is sourced from frame a0001, outside the buffer at frames
-       a0000 to a0000``. Slots 1 to 3 of the summary unit carry summary
-       tokens sourced from the buffers of the next streams.
 
 The ``_full`` lines below keep the old set-up of four host tests with the whole
 map cache, in ``suite=long``, and fail on the event count that the tests now
