@@ -534,9 +534,18 @@ A flush completes once every write and trim accepted before it has completed
 and every journal record made for them, and for the directory and block-table
 changes they caused, is acknowledged. The write-ahead rule puts those changes
 in the journal before they are made, so the flush waits only for the journal
-writer. mm_cmd asks mm_ckpt when the flush epoch has drained and completes the
-flush on ``ckpt_cmd_flush_done``. A flush programs no map page and no image and
-erases nothing. Commands that arrive after a flush are not held back by it.
+writer. mm_cmd gives every accepted write and trim the next sequence number,
+and a head moves past each number once its command has completed. A flush notes
+the next number when it is accepted, asks mm_ckpt once the head has reached that
+number, and completes on ``ckpt_cmd_flush_done``. A flush programs no map page
+and no image and erases nothing. Commands that arrive after a flush are not
+held back by it.
+
+The flush queue holds one entry per tag in a RAM, so every command in flight can
+be a flush. The sequence numbers wrap at 1,024 with one extra bit, and the head
+stops one number short of a full lap past the oldest waiting flush, so that the
+wrap bit still tells a reached flush from one that is not. A write or trim waits
+at the tag check while all 1,024 numbers are between the head and the tail.
 
 Map miss
 --------
@@ -555,6 +564,19 @@ into the slot. When the fill is done the tag becomes RESIDENT, pinned until the
 last waiter has been replayed, and the waiters re-enter the pipeline ahead of
 new requests. If no way of the set can be taken, the request is parked on a
 retry list of that set and a write-back of a dirty way is started.
+
+A parked request is replayed by the event it waits for:
+
+- a busy way of its set leaving LOADING, WRITING or its pins, which retries
+  the list of that set,
+- a free miss id, when the set had a way but no id was left,
+- a write-back credit coming free, or the fall of ``ckpt_mshr_reserve``, when
+  no way of the set is busy and no write-back could start.
+
+The last two kinds wait on a shared list that every unpark, every freed miss
+id, every write-back done and the end of the reserve retry. These retries are
+delayed by four cycles, so that a request that saw the old state has been
+inserted before its list is taken.
 
 Waiters are pushed at the head of their list, one per cycle, so they replay
 newest first. The heads of the 256 miss lists are in an SRAM macro and their
@@ -2280,7 +2302,8 @@ their own in mm_alloc and pass the held ones, so the map stream has at least
 16th.
 
 A flush does not go through the checkpoint sequence. mm_cmd raises
-``cmd_ckpt_flush_valid`` once the flush epoch has drained, mm_ckpt notes the
+``cmd_ckpt_flush_valid`` once the writes and trims before the flush have
+completed, mm_ckpt notes the
 sequence number of the newest record accepted up to that cycle, and it pulses
 ``ckpt_cmd_flush_done`` once that record has been acknowledged (at once when
 every accepted record is). A record that a producer other than mm_cmd is

@@ -62,7 +62,10 @@ They are listed with what was found. The same holds for the new test
        clean victim rotates with a free-running counter, which lets a page
        that has been filled be evicted before the last of its 24 reads
        reaches the tag pipeline. Why the stamp changes raised the count was
-       not found.
+       not found. With the search started after the clean way last taken, the
+       test loaded 16 pages at seeds 1 to 4 and 6, but ``top/cache_churn`` saw
+       9 map loads of written-back pages against its minimum of 10 (21
+       before), so that change was not kept.
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing.
    * - ``rebuild_swaps_full_drive``
@@ -70,22 +73,6 @@ They are listed with what was found. The same holds for the new test
        which waited for a root after the fill with no traffic left to start
        one (the fill of 27,417 LPNs took about 600,000 cycles). The corrected
        test has not been run (see "Free superblocks during the swaps").
-   * - ``port_duplicate_tag``
-     - ``tag 103: a command sent while the command accepted at cycle 20770
-       was in flight completed with status 0 at cycle 20783, expected
-       ST_TAG_BUSY``. The flush with tag 103 follows a flush with the same tag
-       two cycles after its accept and runs, because the tag is freed before
-       the command done of the first reaches the completion port.
-   * - ``port_flushes_in_flight``
-     - ``command port stopped after 346 of 1024 commands (34 flushes sent)
-       with the completion port held low for 200000 cycles``. The flush
-       epochs of mm_cmd run out (see "mm_cmd limits").
-   * - ``port_parked_miss_reserve``
-     - ``round 7: 14 of 33 commands still in flight 200000 cycles after the
-       last was accepted, flash idle 1, JOURNAL_FILL 10``. All 14 are reads,
-       writes and trims of map page 1 and a flush. The misses parked while the
-       journal room was at its reserve, and nothing replayed them when it
-       rose.
    * - ``format_without_reset``
      - ``erase of superblock 7 that is open or was never granted``
        (``mm_stream_chk``) at cycle 564,317, during the traffic after the
@@ -96,15 +83,6 @@ They are listed with what was found. The same holds for the new test
        mm_blk. The pool was one below ``FREE_LOW`` when the block went idle,
        so GC most likely had a victim of the old pool in progress (see
        "Format while GC is busy"). Not traced further.
-   * - ``top/port_block_fields``
-     - ``flash work: read of die 3 page 0 (plane 0, plane mask 0000) carries
-       block 2 in the field of plane 1``, and the same for planes 2 and 3, at
-       cycle 55,981 on the first read from flash.
-   * - ``port_summary_sources``
-     - ``summary program of superblock 2 (stream 0): slot 1 with summary
-       index 1 is sourced from frame a0001, outside the buffer at frames
-       a0000 to a0000``. Slots 1 to 3 of the summary unit carry summary
-       tokens sourced from the buffers of the next streams.
 
 The ``_full`` lines below keep the old set-up of four host tests with the whole
 map cache, in ``suite=long``, and fail on the event count that the tests now
@@ -794,9 +772,12 @@ Weaknesses
    * - Map-cache audit
      - The placement of a map page in the cache is internal, so the end-of-test
        audit reads entries back through the command port.
-   * - mm_cmd limits
-     - At most 31 flush epochs are open at once. The first write-buffer slot of
-       a write must be below twice ``WB_SLOTS``.
+   * - First write-buffer slot of a write
+     - mm_cmd brings ``buffer`` into the ring with one subtraction of
+       ``WB_SLOTS`` from its bits 30:0, because a modulo of a register value
+       would need a divider. A write whose ``buffer`` is not below twice
+       ``WB_SLOTS``, or not below 2^31, therefore takes its pages from the wrong
+       slots.
    * - mm_alloc streams
      - Host-hot and host-cold pages share one input queue, and GC slots and map
        relocations share the relocation port. A stream waits for every program
