@@ -128,7 +128,7 @@ module mm_top
   rebuild_head_t                  rebuild_ckpt_head;
   logic                           rebuild_xlt_version_set;
   version_t                       rebuild_xlt_version;
-  logic                           rebuild_mshr_keep_stamp;
+  logic                           rebuild_xlt_wb_versions;
   logic                           rebuild_sched_table;
   logic                           blk_rebuild_sb_read_valid;
   sb_t                            blk_rebuild_sb_read;
@@ -686,7 +686,8 @@ module mm_top
       .xlt_csr_stat(xlt_csr_stat),
       .xlt_ckpt_version(xlt_ckpt_version),
       .rebuild_xlt_version_set(rebuild_xlt_version_set),
-      .rebuild_xlt_version(rebuild_xlt_version)
+      .rebuild_xlt_version(rebuild_xlt_version),
+      .rebuild_xlt_wb_versions(rebuild_xlt_wb_versions)
   );
 
   mm_mshr #(
@@ -740,7 +741,6 @@ module mm_top
       .ckpt_mshr_flush_ready(ckpt_mshr_flush_ready),
       .mshr_ckpt_flush_done_valid(mshr_ckpt_flush_done_valid),
       .ckpt_mshr_reserve(mshr_reserve_hold),
-      .rebuild_mshr_keep_stamp(rebuild_mshr_keep_stamp),
       .xlt_mshr_version(xlt_ckpt_version),
       .mshr_blk_epoch_dec(mshr_blk_epoch_dec),
       .mshr_dram_ar_valid(mshr_dram_ar_valid),
@@ -1371,7 +1371,7 @@ module mm_top
       .rebuild_ckpt_head(rebuild_ckpt_head),
       .rebuild_xlt_version_set(rebuild_xlt_version_set),
       .rebuild_xlt_version(rebuild_xlt_version),
-      .rebuild_mshr_keep_stamp(rebuild_mshr_keep_stamp),
+      .rebuild_xlt_wb_versions(rebuild_xlt_wb_versions),
       .rebuild_sched_table(rebuild_sched_table)
   );
 

@@ -736,6 +736,7 @@ package tb_rebuild_ref_pkg;
     fs_status_e slot_status[ppa_t];  // a slot not listed reads erased
     token_t slot_token[ppa_t];
     version_t page_stamp[int unsigned];
+    version_t start_stamp;  // last version stamped before the start record of the root
     version_t scanned_version[lpn_t][$];
     ppa_t scanned_slot[lpn_t][$];
     logic [127:0] trims[$];
@@ -753,6 +754,7 @@ package tb_rebuild_ref_pkg;
       slot_status.delete();
       slot_token.delete();
       page_stamp.delete();
+      start_stamp = '0;
       scanned_version.delete();
       scanned_slot.delete();
       trims.delete();
@@ -767,11 +769,13 @@ package tb_rebuild_ref_pkg;
       end
     endfunction
 
-    // The stamp of a page is the version of the map-page copy its directory word names, and 0
-    // when the word names no readable copy
+    // The stamp of a page is the version of the map-page copy that the replayed directory word
+    // names. An unmapped word gives 0, and a lost page or a word that names no readable copy
+    // gives the stamp of the start record.
     function void set_stamp(int unsigned page, logic [31:0] word);
       ppa_t ppa = ppa_t'(word);
-      page_stamp[page] = '0;
+      page_stamp[page] = start_stamp;
+      if (word == 32'(MM_ENTRY_UNMAPPED)) page_stamp[page] = '0;
       if (word[31] || !mm_entry_is_ppa('{wb: 1'b0, value: ppa})) return;
       if (erased_sb.exists(int'(ppa) >> slot_bits)) return;
       if (slot_status.exists(

@@ -119,6 +119,7 @@ module tb_rebuild_seq
   longint unsigned token_base;
   logic [111:0] expect_list[$];
   version_t expect_version;
+  longint unsigned copy_base;  // of the directory copy in the rebuild region
 
   // COUNTS
   int unsigned errors = 0;
@@ -208,7 +209,7 @@ module tb_rebuild_seq
       .rebuild_ckpt_head            (ckpt_head),
       .rebuild_xlt_version_set      (version_set),
       .rebuild_xlt_version          (version),
-      .rebuild_mshr_keep_stamp      (),
+      .rebuild_xlt_wb_versions      (),
       .rebuild_sched_table          ()
   );
 
@@ -526,11 +527,12 @@ module tb_rebuild_seq
   endfunction
 
   // The directory copy follows the map-token list at the next 4 KiB boundary and holds the
-  // directory that the map-page step left
+  // directory that the replay left
   function automatic void check_directory_copy(int unsigned journal);
     longint unsigned list_end = token_base + longint'(scan_count) * SLOTS_PER_SB * 16 +
         longint'(expect_list.size()) * 16;
     longint unsigned base = (list_end + 4095) / 4096 * 4096;
+    copy_base = base;
     for (int unsigned line = 0; line < (MAP_PAGES * 4 + 31) / 32; line++) begin
       longint unsigned source = DIR_BASE + line * 32;
       // A line past the last map page that no step wrote keeps what the bench put there
@@ -596,9 +598,13 @@ module tb_rebuild_seq
 
   // SWAPS AND RECOUNT
   // The rule model reads the slots as the flash model holds them, the superblock states after
-  // the replay and the directory the map-page step left.
+  // the replay and the directory copy.
   function automatic void predict_swaps();
     rule.clear();
+    if (writer.expect_result.root && writer.expect_events.size() > 0 &&
+        writer.expect_events[0].kind == JR_CKPT_START) begin
+      rule.start_stamp = writer.expect_events[0].payload[82:35] - version_t'(1);
+    end
     foreach (reference.states[sb]) begin
       if (reference.states[sb].state inside {RB_SB_FREE, RB_SB_RETIRED}) rule.erased_sb[sb] = 1'b1;
     end
@@ -624,7 +630,7 @@ module tb_rebuild_seq
       end
     end
     for (int unsigned page = 0; page < MAP_PAGES; page++) begin
-      rule.set_stamp(page, 32'(reference.read(DIR_BASE + page * 4, 4)));
+      rule.set_stamp(page, 32'(reference.read(copy_base + page * 4, 4)));
     end
     rule.trims = reference.trims;
   endfunction
@@ -926,9 +932,9 @@ module tb_rebuild_seq
            ));
     end
     if (!writer.expect_result.error) begin
-      check_map_tokens(index);
       check_map_list(index);
       check_directory_copy(index);
+      check_map_tokens(index);
       check_scan_reads(index);
       predict_swaps();
       check_map(index);

@@ -78,6 +78,7 @@ module tb_rebuild_swap;
   logic b_valid;
   dram_b_t b;
   journal_seq_t trim_count;
+  version_t start_stamp;
   logic count_start;
   logic count_busy;
   logic count_done;
@@ -144,9 +145,9 @@ module tb_rebuild_swap;
       .rebuild_base                 (MM_DRAM_ADDR_W'(REBUILD_BASE)),
       .journal_size                 (MM_JOURNAL_SIZE_W'(JOURNAL_SIZE)),
       .trim_count                   (trim_count),
+      .start_stamp                  (start_stamp),
       .start                        (start),
       .busy                         (busy),
-      .tokens_busy                  (),
       .done                         (done),
       .dropped                      (dropped),
       .sb_read_valid                (sb_read_valid),
@@ -499,7 +500,9 @@ module tb_rebuild_swap;
     u_xlt.interfere_entry.delete();
     version_base += 100000;
 
-    // Directory copies and their stamps
+    // Directory copies and their stamps. A page without a readable copy, and a lost page, take
+    // the stamp of the start record, which falls among the token versions of the pages.
+    start_stamp = version_base + $urandom % (MAP_PAGES * 1000);
     for (int unsigned page = 0; page < MAP_PAGES; page++) begin
       int unsigned pick = $urandom % 10;
       version_t stamp = new_version(version_base + page * 1000, 5);
@@ -516,12 +519,16 @@ module tb_rebuild_swap;
         ppa_t copy = free_slot(random_sb(0), 1);
         put_slot(copy, FS_UNCORRECTABLE, '0);
         word = 32'(copy);
-        page_stamp[page] = '0;
+        page_stamp[page] = start_stamp;
         seen("copy unreadable");
-      end else begin
-        word = pick == 8 ? 32'h7FFF_FFFF : 32'h7FFF_FFFE;
+      end else if (pick == 8) begin
+        word = 32'h7FFF_FFFF;
         page_stamp[page] = '0;
         seen("no copy");
+      end else begin
+        word = 32'h7FFF_FFFE;
+        page_stamp[page] = start_stamp;
+        seen("lost page");
       end
       poke_word(DIR_BASE + page * 4, word);
       directory_word[page] = word;
@@ -536,7 +543,7 @@ module tb_rebuild_swap;
         int unsigned pick = $urandom % (12 + relocate_weight);
         // A page without a readable copy loads as unmapped if never written, and uncorrectable
         // otherwise
-        if (page_stamp[page] == '0) pick = page_copy[page] == 8 ? 0 : 1;
+        if (page_copy[page] >= 7) pick = page_copy[page] == 8 ? 0 : 1;
         lpns.push_back(lpn);
         scanned_tokens[lpn] = {};
         scanned_slots[lpn]  = {};
@@ -886,7 +893,8 @@ module tb_rebuild_swap;
           "copy scanned",
           "copy in flash",
           "copy unreadable",
-          "no copy"
+          "no copy",
+          "lost page"
       };
       foreach (cases[index]) begin
         if (!case_seen.exists(cases[index])) fail($sformatf("case never drawn: %s", cases[index]));

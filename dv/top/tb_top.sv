@@ -1432,6 +1432,7 @@ module tb_top
   `include "tb_top_image_loss_tests.svh"
   `include "tb_top_register_tests.svh"
   `include "tb_top_reset_tests.svh"
+  `include "tb_top_rebuild_loss_tests.svh"
 `endif
 
   // WATCHDOG AND RESULT
@@ -1666,6 +1667,7 @@ module tb_top
       "rebuild_few_erases": test_rebuild_few_erases();
       "rebuild_dirty_set_recount": test_rebuild_dirty_set_recount();
       "rebuild_image_loss": test_rebuild_image_loss();
+      "rebuild_cut_during_trims": test_rebuild_cut_during_trims();
 `endif
 `ifdef TB_TOP_TEST_FILES
       "image_checkpoints": test_image_checkpoints();

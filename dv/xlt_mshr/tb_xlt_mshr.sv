@@ -199,6 +199,7 @@ module tb_xlt_mshr
       .xlt_csr_init_done      (xlt_csr_init_done),
       .rebuild_xlt_version_set(1'b0),
       .rebuild_xlt_version    ('0),
+      .rebuild_xlt_wb_versions(1'b0),
       .xlt_ckpt_version       (xlt_version)
   );
 
@@ -229,7 +230,6 @@ module tb_xlt_mshr
       .ckpt_mshr_flush_ready     (ckpt_mshr_flush_ready),
       .mshr_ckpt_flush_done_valid(mshr_ckpt_flush_done_valid),
       .ckpt_mshr_reserve         (ckpt_mshr_reserve),
-      .rebuild_mshr_keep_stamp   (1'b0),
       .xlt_mshr_version          (xlt_version),
       .mshr_ckpt_event_valid     (mshr_ckpt_event_valid),
       .mshr_ckpt_event_ready     (mshr_ckpt_event_ready),
