@@ -922,8 +922,8 @@ module mm_rebuild
   );
 
   // HIGHEST VERSION
-  // The start record carries the version counter, and trims and marks the version the map gave
-  // them. The counter is set one above these and every token and stamp the scan read.
+  // The start record carries the version counter, trims and marks the version the map gave them,
+  // and a lost map page the last version stamped. The counter is set one above these and every token and stamp the scan read.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       replay_version_valid_q <= 1'b0;
@@ -937,7 +937,7 @@ module mm_rebuild
     end else begin
       replay_version_valid_q <= apply_event_valid && apply_event_ready &&
           (replay_event.kind == JR_TRIM || replay_event.kind == JR_UNC ||
-           replay_event.kind == JR_CKPT_START);
+           replay_event.kind == JR_MAP_LOST || replay_event.kind == JR_CKPT_START);
       replay_version_q <= (replay_event.kind == JR_CKPT_START) ?
           replay_event.payload[35+:MM_VERSION_W] : replay_event.payload[MM_VERSION_W-1:0];
       if (replay_version_valid_q && replay_version_q > replay_max_q) begin

@@ -815,7 +815,8 @@ module mm_top
       .gtd_ckpt_event(gtd_ckpt_event),
       .ckpt_gtd_event_ack(ckpt_gtd_event_ack),
       .ckpt_gtd_fence(ckpt_gtd_fence),
-      .gtd_ckpt_fenced(gtd_ckpt_fenced)
+      .gtd_ckpt_fenced(gtd_ckpt_fenced),
+      .xlt_gtd_version(xlt_ckpt_version)
   );
 
   mm_alloc #(

@@ -398,7 +398,7 @@ module tb_rebuild_seq
     end
     expect_list.delete();
     foreach (writer.expect_events[index]) begin
-      if (writer.expect_events[index].kind inside {JR_TRIM, JR_UNC}) begin
+      if (writer.expect_events[index].kind inside {JR_TRIM, JR_UNC, JR_MAP_LOST}) begin
         highest = version_above(highest, writer.expect_events[index].payload[47:0]);
       end else if (writer.expect_events[index].kind == JR_CKPT_START) begin
         highest = version_above(highest, writer.expect_events[index].payload[82:35]);
@@ -617,6 +617,7 @@ module tb_rebuild_seq
     end
     for (int unsigned sb = 0; sb < SUPERBLOCKS; sb++) begin
       if (!scanned[sb]) continue;
+      rule.scanned_sb[sb] = 1'b1;
       for (int unsigned slot = 0; slot < SLOTS_PER_SB; slot++) begin
         int unsigned ppa = sb * SLOTS_PER_SB + slot;
         fs_status_e status;

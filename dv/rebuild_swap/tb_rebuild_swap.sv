@@ -102,6 +102,7 @@ module tb_rebuild_swap;
   int unsigned interfere_percent;
   int unsigned relocate_weight;
   int unsigned trim_weight;
+  int unsigned lost_percent;  // share of rounds with a lost map page in the trim list
   int unsigned past_map_count;  // damaged tokens per round
   int unsigned past_map_planted;
   int unsigned drop_pulses;
@@ -423,7 +424,7 @@ module tb_rebuild_swap;
   function automatic bit page_marked(mpn_t page);
     foreach (trim_list[index]) begin
       journal_unc_t unc = trim_list[index][$bits(journal_unc_t)-1:0];
-      if (journal_kind_e'(trim_list[index][119:116]) == JR_UNC && unc.map &&
+      if (journal_kind_e'(trim_list[index][119:116]) inside {JR_UNC, JR_MAP_LOST} && unc.map &&
           mpn_t'(unc.id) == page && unc.version >= page_stamp[page])
         return 1;
     end
@@ -454,8 +455,9 @@ module tb_rebuild_swap;
       end
     end
     if (best >= 0) entry = '{wb: 1'b0, value: scanned_slots[lpn][best]};
-    // Step 6: kept trims and data marks newer than the stamp, in journal order. Each wins unless
-    // the entry's slot holds a newer write of the LPN or cannot be read.
+    // Step 6: kept trims and marks newer than the stamp, in journal order. Each wins unless the
+    // entry's slot is scanned and holds a newer write of the LPN or cannot be read. A lost map
+    // page marks every LPN of its page.
     foreach (trim_list[index]) begin
       logic [127:0] record = trim_list[index];
       journal_kind_e kind = journal_kind_e'(record[119:116]);
@@ -466,16 +468,16 @@ module tb_rebuild_swap;
       version_t target_version;
       // A map-page mark is a mark of every LPN of its page, and one that equals the stamp is
       // still applied
-      if (kind == JR_UNC && unc.map) begin
+      if (kind inside {JR_UNC, JR_MAP_LOST} && unc.map) begin
         if (mm_lpn_mpn(lpn) != mpn_t'(unc.id) || version < stamp) continue;
       end else if (subject != lpn || version <= stamp) begin
         continue;
       end
-      if (mm_entry_is_ppa(entry)) begin
+      if (mm_entry_is_ppa(entry) && sb_scanned(int'(entry.value) >> SLOT_BITS)) begin
         target_kind_e target = target_of(entry.value, lpn, target_version);
         if (target == TARGET_UNREAD || (target == TARGET_SAME && target_version > version)) continue;
       end
-      entry = kind == JR_UNC ? MM_ENTRY_UNC : MM_ENTRY_UNMAPPED;
+      entry = kind == JR_TRIM ? MM_ENTRY_UNMAPPED : MM_ENTRY_UNC;
     end
     return entry;
   endfunction
@@ -648,6 +650,20 @@ module tb_rebuild_swap;
             map: pick == 7, id: pick == 7 ? 31'(mm_lpn_mpn(lpn)) : 31'(lpn), version: version};
       end
       trim_list.push_back(record);
+    end
+    // A lost page with its version among the token versions of the page, so that older tokens
+    // must turn uncorrectable and newer ones stay
+    if (!map_marked && $urandom % 100 < lost_percent) begin
+      for (int unsigned page = 0; page < MAP_PAGES && !map_marked; page++) begin
+        logic [127:0] record = '0;
+        if (page_copy[page] != 9) continue;
+        record[119:116] = JR_MAP_LOST;
+        record[$bits(journal_unc_t)-1:0] = journal_unc_t'{
+            map: 1'b1, id: 31'(page), version: new_version(version_base + page * 1000, 60)};
+        trim_list.push_back(record);
+        map_marked = 1;
+        seen("lost page marked");
+      end
     end
     // Records lie in the journal in the order of their versions
     trim_list.sort() with (item[47:0]);
@@ -825,6 +841,7 @@ module tb_rebuild_swap;
     if (!$value$plusargs("interfere=%d", interfere_percent)) interfere_percent = 0;
     if (!$value$plusargs("relocate=%d", relocate_weight)) relocate_weight = 2;
     if (!$value$plusargs("trims=%d", trim_weight)) trim_weight = 2;
+    if (!$value$plusargs("lost=%d", lost_percent)) lost_percent = 0;
     if (!$value$plusargs("past_map=%d", past_map_count)) past_map_count = 0;
     if (!$value$plusargs("flash_ready=%d", flash_ready_percent)) flash_ready_percent = 100;
     if (!$value$plusargs("flash_latency=%d", flash_latency)) flash_latency = 80;
@@ -903,6 +920,7 @@ module tb_rebuild_swap;
     if (trim_weight > 0 && (!case_seen.exists("trimmed") || !case_seen.exists("marked"))) begin
       fail("no trim or no mark took effect");
     end
+    if (lost_percent > 0 && !case_seen.exists("lost page marked")) fail("no lost page was marked");
     errors += u_xlt.errors + u_dram.errors + u_dut.u_chk.failures;
     if (errors == 0) begin
       $display("TEST PASSED");

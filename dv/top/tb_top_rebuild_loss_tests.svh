@@ -72,3 +72,65 @@ task automatic test_rebuild_cut_during_trims();
   settle();
   audit(1);
 endtask
+
+// TRIM OVER AN UNREADABLE SLOT
+// Writes in four map pages, then enough data that their superblock closes, with a checkpoint after
+// every close, so that the slots of the writes lie outside the scan of the last root and the image
+// names copies whose entries point at them. The slots then turn unreadable and every LPN is
+// trimmed with no write-back after it. Each trim is newer than the image, so the rebuild must
+// apply it although the token of the slot cannot be read.
+localparam int unsigned LOSS_UNREADABLE_LPNS = 16;
+
+task automatic test_rebuild_trim_unreadable_slot();
+  longint unsigned lpns[$];
+  longint unsigned cut;
+  int root;
+  power_cut_settings();
+  ckpt_closes_setting = 1;
+  journal_start();
+  start_up();
+  for (longint unsigned i = 0; i < LOSS_UNREADABLE_LPNS; i++) begin
+    lpns.push_back((i % LOSS_PAGES) * 4096 + 100 + i);
+  end
+  foreach (lpns[i]) write(lpns[i], 1);
+  wait_quiet_commands();
+  fill_sequential(LOSS_PAGES * 4096, DATA_SLOTS * 2, 16);
+  settle();
+  journal_quiet();
+  root = latest_root();
+  if (root < 0 || jw_ckpts[root].image == IMAGE_TOKEN_ID) begin
+    fail("no root names an image, so the trims meet no slot outside the scan");
+    return;
+  end
+  apb_write(REG_CKPT_CLOSES, 32'hFFFF);
+  apb_write(REG_DIRTY_WAYS, 16);
+
+  // SLOTS OF THE WRITES
+  u_front.collect_keys = 1;
+  u_front.key_of_lpn.delete();
+  foreach (lpns[i]) read(lpns[i], 1);
+  settle();
+  u_front.collect_keys = 0;
+  foreach (lpns[i]) begin
+    if (!u_front.key_of_lpn.exists(lpns[i])) begin
+      fail($sformatf("LPN %0d did not read from flash, so its slot is not known", lpns[i]));
+      return;
+    end
+    u_flash.unc_slot[u_front.key_of_lpn[lpns[i]]] = 1;
+  end
+
+  foreach (lpns[i]) trim(lpns[i], 1);
+  wait_quiet_commands();
+  flush_and_wait();
+  if (latest_root() != root || jw_running) begin
+    fail("a checkpoint ran after the trims, so the rebuild need not apply them");
+    return;
+  end
+  $display("COVER %0d trims over unreadable slots outside the scan of the root of checkpoint %0d",
+           lpns.size(), root);
+  power_cut(cut);
+  rebuild();
+  if (!rebuild_ok) return;
+  settle();
+  audit(0);
+endtask
