@@ -533,8 +533,9 @@ module mm_rebuild_swap
   logic facts_index_en[CONTEXTS];
 
   // A trim or mark wins over an entry without a PPA, and over a slot whose token is not a newer
-  // write of its LPN. An entry that already holds the value of the trim or mark is left alone,
-  // because a swap would dirty its map page for nothing.
+  // write of its LPN. The token of a slot outside the scanned set is read from flash. An entry
+  // that already holds the value of the trim or mark is left alone, because a swap would dirty
+  // its map page for nothing.
   // The slot and the trim flag of the item are not needed here
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic trim_wins(rebuild_swap_item_t trim, entry_t entry, logic target_ok,
@@ -542,8 +543,8 @@ module mm_rebuild_swap
     logic moot;
     logic newer_write;
     moot = entry == (trim.mark ? MM_ENTRY_UNC : MM_ENTRY_UNMAPPED);
-    // A scanned slot whose token cannot be read may hold a write newer than the trim, so it keeps
-    // the entry and a read of the LPN reports the slot uncorrectable. A map-page mark carries the
+    // A slot whose token cannot be read may hold a write newer than the trim, so it keeps the
+    // entry and a read of the LPN reports the slot uncorrectable. A map-page mark carries the
     // last version stamped before it, so a write of that version came first and loses.
     newer_write = mm_entry_is_ppa(entry) &&
         (!target_ok ||
@@ -643,13 +644,6 @@ module mm_rebuild_swap
               end
             end else if (facts_answer.scanned) begin
               state_d[c] = SWAP_TABLE;
-            end else if (item_q[c].trim && !for_stamp_q[c]) begin
-              // A slot outside the scan was programmed before the start record, so its write is
-              // older than every trim newer than the stamp, and its token is not read
-              target_ok_d[c] = 1'b1;
-              target_en[c] = 1'b1;
-              target_d[c] = erased_target;
-              target_found = 1'b1;
             end else begin
               state_d[c] = SWAP_FLASH;
             end

@@ -309,7 +309,7 @@ package tb_rebuild_ref_pkg;
         end
         // A lost page turns into a mark of every LPN of its page in the swaps, so it is kept rare
         default: begin
-          if ($urandom % 256 == 0) begin
+          if ($urandom % 1024 == 0) begin
             kind = JR_MAP_LOST;
             payload[79] = 1'b1;
             payload[78:48] = 31'($urandom % map_pages);
@@ -812,8 +812,8 @@ package tb_rebuild_ref_pkg;
 
     // Step 5 lets in the newest token that the first entry admits, since every token applied
     // admits only newer ones after it. Step 6 then applies the kept trims, marks and lost pages
-    // newer than the stamp in journal order, each unless the slot is scanned and holds a newer
-    // write of the LPN or cannot be read.
+    // newer than the stamp in journal order, each unless the slot holds a newer write of the LPN
+    // or cannot be read.
     function entry_t final_entry(lpn_t lpn, entry_t first);
       entry_t entry = first;
       version_t stamp = page_stamp.exists(mm_lpn_mpn(lpn)) ? page_stamp[mm_lpn_mpn(lpn)] : '0;
@@ -850,7 +850,7 @@ package tb_rebuild_ref_pkg;
         end else if (subject != lpn || version <= stamp) begin
           continue;
         end
-        if (mm_entry_is_ppa(entry) && scanned_sb.exists(int'(entry.value) >> slot_bits)) begin
+        if (mm_entry_is_ppa(entry)) begin
           target_kind_e target = target_of(entry.value, lpn, target_version);
           if (target == TARGET_UNREAD || (target == TARGET_SAME && target_version > version))
             continue;

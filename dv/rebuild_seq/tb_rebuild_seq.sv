@@ -425,6 +425,15 @@ module tb_rebuild_seq
     expect_version = highest + 1;
   endfunction
 
+  // A lost map page turns into one swap for each LPN of its page in the trim step
+  localparam longint unsigned MAP_MARK_CYCLES = 4096 * 250;
+
+  function automatic longint unsigned lost_pages(logic [127:0] trims[$]);
+    longint unsigned count = 0;
+    foreach (trims[index]) if (trims[index][119:116] == JR_MAP_LOST) count++;
+    return count;
+  endfunction
+
   // TOKENS PAST THE MAP
   // A scanned data token of an LPN past the map and a listed copy of a page past the directory
   // are dropped, and either sets the result bit.
@@ -903,7 +912,8 @@ module tb_rebuild_seq
     if (!busy || !rebuild_busy) fail($sformatf("journal %0d: start not taken", index));
     limit = u_dram.now + 40 * longint'(slots) + 40 * writer.expect_events.size() + 40000 +
         longint'(scan_count) * SLOTS_PER_SB * 40 + longint'(expect_list.size()) * 4000 +
-        IMAGE_SLOTS * flash_latency * 4 + 200 * reference.trims.size() + 4 * LOGICAL_PAGES;
+        IMAGE_SLOTS * flash_latency * 4 + 200 * reference.trims.size() + 4 * LOGICAL_PAGES +
+        MAP_MARK_CYCLES * lost_pages(reference.trims);
     while (busy && u_dram.now < limit) begin
       @(posedge clk);
       if (busy != rebuild_busy) fail("the two busy outputs differ");

@@ -456,8 +456,8 @@ module tb_rebuild_swap;
     end
     if (best >= 0) entry = '{wb: 1'b0, value: scanned_slots[lpn][best]};
     // Step 6: kept trims and marks newer than the stamp, in journal order. Each wins unless the
-    // entry's slot is scanned and holds a newer write of the LPN or cannot be read. A lost map
-    // page marks every LPN of its page.
+    // entry's slot holds a newer write of the LPN or cannot be read. A lost map page marks every
+    // LPN of its page.
     foreach (trim_list[index]) begin
       logic [127:0] record = trim_list[index];
       journal_kind_e kind = journal_kind_e'(record[119:116]);
@@ -473,7 +473,7 @@ module tb_rebuild_swap;
       end else if (subject != lpn || version <= stamp) begin
         continue;
       end
-      if (mm_entry_is_ppa(entry) && sb_scanned(int'(entry.value) >> SLOT_BITS)) begin
+      if (mm_entry_is_ppa(entry)) begin
         target_kind_e target = target_of(entry.value, lpn, target_version);
         if (target == TARGET_UNREAD || (target == TARGET_SAME && target_version > version)) continue;
       end
