@@ -46,6 +46,12 @@ They are listed with what was found. The same holds for
 
    * - Test
      - First failure seen
+   * - ``rebuild_swap/trims_and_marks``
+     - Passed with the write-back versions of the rebuild. Since the
+       ``JR_MAP_LOST`` marks were added, the run of 20 rounds does not finish
+       within its timeout, while runs of 1 to 10 rounds pass, so one of
+       rounds 11 to 14 does not end. The other ``rebuild_swap`` tests,
+       ``lost_pages`` among them, pass. Not analysed.
    * - ``rebuild_trim_unreadable_slot``
      - The trims of the rebuild meet slots outside the scan whose tokens read
        uncorrectable and keep the entries, so the trimmed LPNs read
@@ -491,10 +497,9 @@ Weaknesses
        change (``top_gc/rebuild_trim_unreadable_slot``). A slot outside the
        scan lies in a superblock that closed before the start record, so its
        write is older than every trim that passes the stamp filter, and the
-       trim could win over it without a read. That change made
-       ``rebuild_swap/trims_and_marks`` run past its timeout and was taken
-       out again. A scanned slot needs to know whether the entry came from
-       the copy that the replay names.
+       trim could win over it without a read. That rule is not built. A
+       scanned slot would also need to know whether the entry came from the
+       copy that the replay names.
    * - Uncorrectable map fill during a rebuild
      - The ``JR_UNC`` of a map fill during a rebuild takes no journal slot. If
        the power fails before that page is written back with its

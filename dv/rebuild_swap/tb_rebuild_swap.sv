@@ -653,7 +653,7 @@ module tb_rebuild_swap;
     end
     // A lost page with its version among the token versions of the page, so that older tokens
     // must turn uncorrectable and newer ones stay
-    if (!map_marked && $urandom % 100 < lost_percent) begin
+    if (lost_percent > 0 && !map_marked && $urandom % 100 < lost_percent) begin
       for (int unsigned page = 0; page < MAP_PAGES && !map_marked; page++) begin
         logic [127:0] record = '0;
         if (page_copy[page] != 9) continue;
