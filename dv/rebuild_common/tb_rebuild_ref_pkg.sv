@@ -307,17 +307,20 @@ package tb_rebuild_ref_pkg;
           payload[30:0] = (slots_per_sb > 0) ?
               31'(($urandom % (superblocks * slots_per_sb / 4)) * 4) : 31'($urandom);
         end
-        // A lost page turns into a mark of every LPN of its page in the swaps, so it is kept rare
+        // A lost page turns into a mark of every LPN of its page in the swaps, so it is kept rare.
+        // Both kinds take two draws, which keeps the draws of the records after them.
         default: begin
-          if ($urandom % 1024 == 0) begin
+          int unsigned page = $urandom % map_pages;
+          int unsigned bits = $urandom;
+          if (bits % 1024 == 0) begin
             kind = JR_MAP_LOST;
             payload[79] = 1'b1;
-            payload[78:48] = 31'($urandom % map_pages);
-            payload[47:0] = {$urandom, $urandom};
+            payload[78:48] = 31'(page);
+            payload[47:0] = {16'(page), bits};
           end else begin
             kind = JR_DIR_DELTA;
-            payload[49:31] = 19'($urandom % map_pages);
-            payload[30:0] = 31'($urandom);
+            payload[49:31] = 19'(page);
+            payload[30:0] = 31'(bits);
           end
         end
       endcase
