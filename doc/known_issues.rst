@@ -211,9 +211,16 @@ Missed targets and unmeasured figures
        there. Only mm_csr has passed every check (first-release RTL and the
        old port budgets: 17,417 cells, no unrouted net, no router DRC, setup
        +652.0 ps and hold +74.9 ps at the slow corner, +929.5 ps and +37.3 ps
-       at the fast one). No unit has been laid out with the port budgets of
-       ``constraint.sdc`` as they are now, and mm_gc, mm_fail, mm_ckpt and
-       mm_rebuild have never been laid out.
+       at the fast one). With the shared port budgets of ``constraint.sdc``
+       only mm_fail has been laid out (``make pnr PNR_ONLY=mm_fail``): 5,748
+       cells, no unrouted net and no router DRC, setup +294.0 ps at the slow
+       corner and +382.4 ps at the fast one, but hold -23.1 ps at the fast
+       corner into an output and port hold -26.1 ps (slow corner, inputs) and
+       -32.9 ps (fast corner, outputs), so it fails. A second run with hold
+       repaired to a margin of 50 ps (``HOLD_SLACK_MARGIN`` in
+       ``config.mk``) was stopped before it finished, so that setting has not
+       been seen to close hold. mm_gc, mm_ckpt and mm_rebuild have never been
+       laid out, and no other unit has been laid out with these budgets.
    * - Port budgets of the unit runs
      - Each port signal has one arrival time that the sending and receiving
        unit runs share, and the sender holds the hold margin. This relies on
@@ -836,6 +843,18 @@ Weaknesses
        registers in one cycle, through a compare, a subtract and a second
        compare. The path changes only after a register write, and it has not
        been timed.
+   * - Journal read of a rebuild
+     - The journal side keeps one burst of 16 beats in flight, so the
+       rebuild reads its journal at about one beat every eight cycles. At
+       ``top_gc`` with a journal of 1 MiB this takes about 262,000 of the
+       390,000 cycles of a rebuild, and it dominates the cost of the
+       power-cut tests in ``make test``. More bursts in flight need the read
+       buffer in a RAM.
+   * - Bound of ``LOGICAL_PAGES``
+     - The bound in ``interface.rst`` counts two checkpoint superblocks,
+       while up to five can be held after image program fails, and it assumes
+       that the map stream owns no more than ``MAP_VICTIM_MIN`` closed
+       superblocks, which was not checked.
    * - Token scan time of a rebuild
      - A rebuild scans at most ``CKPT_CLOSES`` + 69 superblocks, about 17 s of
        token reads at the default geometry. This is a bound from the channel
