@@ -39,20 +39,20 @@ Mudminnow-FTL is a hardware flash translation layer for a 16-channel, 8-way NVMe
 ## Features
 
 - Full default geometry: 16 channels x 8 ways, 4 planes, 256 pages per block, 4,096 superblocks (2^31 slots), 1,875,000,000 logical pages, a 64K-slot 16-way map cache and 256 map misses in flight. Channels (4 to 32), ways (1 to 8), planes (1 to 4) and map-cache slots (1K to 64K) are parameters of `mm_top`.
-- Reads, writes, trims and flushes end to end, with non-blocking map misses, coalescing of requests to a loading map page, and write-back of dirty map pages while they stay resident.
+- Reads, writes, trims and flushes end to end, 1,024 commands of any kind in flight, a tag busy until its completion is accepted, non-blocking map misses, coalescing of requests to a loading map page, and write-back of dirty map pages while they stay resident.
 - Garbage collection: valid-count buckets of closed superblocks in SRAM, greedy victim choice, validity check of each slot through the translation pipeline, relocation through the GC buffer with a compare-and-swap that loses to any newer write or trim, relocation of map superblocks with a directory swap, marks of slots and map pages whose GC read is uncorrectable, the erase fence of location epochs, erase and return to the pool, and the GC and map reserves.
 - Wear leveling: host and map streams take the least-worn free superblock, the GC stream the most-worn, and the lowest-erase-count closed superblock is relocated when it trails the most-worn free one by more than `WEAR_THRESHOLD`.
-- GC throttling of each die's program and erase slots by the free-pool watermarks. Reads, map loads and map programs are never throttled.
+- GC throttling of each die's program and erase slots by the free-pool watermarks. Reads, map loads and map programs are never throttled. GC takes victims below `FREE_LOW` and also at or below `FREE_CRITICAL`, so the two watermarks can be written in either order, and a GC or map unit is padded only once no relocation of its victim is on its way.
 - Factory bad blocks read at format from a table in DRAM of any length and mapped onto spares.
 - Spares for program and erase fails: each failed plane takes the next spare of its plane from a switch page (or from page 0 after an erase fail), bounded by `SPARE_LIMIT`, and a superblock with a plane out of spares is retired at its next erase. mm_alloc programs the slots of a failed plane again from their own buffers, holds the stream until the remap is written, and leaves a plane without a spare out for the rest of the superblock.
 - Lost summary pages: a superblock whose summary program failed, or whose summary unit was passed over with no plane left, is marked in the block table, and GC rebuilds the summary from the spare-area tokens of the slots it covers, as it does after an uncorrectable summary read. A victim is never erased while a live slot is unmoved.
 - Repeated programs of failed slots from per-stream replay queues, deep enough that they never fill.
-- Padding of the program unit that holds the oldest unreleased write-buffer slot.
+- Padding of the program unit that holds the oldest unreleased write-buffer slot. Summary slots past the summary buffer are pads, and block fields of planes outside a flash work descriptor are zero.
 - One AXI4 DRAM master, AXI4-Stream command, completion, flash work and flash status ports, APB registers (`include/mm_regs.h`) and one interrupt.
 
-The journal writer and the checkpoint sequence (`mm_ckpt`) are in `mm_top`, and every producer writes to it: the trims of mm_cmd, the uncorrectable map pages of mm_mshr, the superblock opens and closes of mm_alloc, the directory changes and lost map pages of mm_gtd, the erases and uncorrectable GC reads of mm_gc, and the remaps and retires of mm_fail. Each record carries the new values of what it changes, and the change is written to its DRAM table or acted on only after the record is acknowledged. A checkpoint starts at `JOURNAL_HIGH`, after `CKPT_CLOSES` closes or when a trim or mark waits at the journal reserve, writes back every dirty map page, appends an image of the directory and the block table into a checkpoint superblock taken from the free pool, and writes a root that names the image. The superblock of the previous image is erased once it holds no live image, and a checkpoint superblock is never a GC victim. A flush completes once the journal records of the commands before it are acknowledged, and programs and erases nothing.
+The journal writer and the checkpoint sequence (`mm_ckpt`) are in `mm_top`, and every producer writes to it: the trims of mm_cmd, the uncorrectable map pages of mm_mshr, the superblock opens and closes of mm_alloc, the directory changes and lost map pages of mm_gtd, the erase starts, erases and uncorrectable GC reads of mm_gc, and the remaps and retires of mm_fail. Each record carries the new values of what it changes, and the change is written to its DRAM table or acted on only after the record is acknowledged. A checkpoint starts at `JOURNAL_HIGH`, after `CKPT_CLOSES` closes or when a trim or mark waits at the journal reserve, writes back every dirty map page, appends an image of the directory and the block table into a checkpoint superblock taken from the free pool, and writes a root that names the image. The superblock of the previous image is erased once it holds no live image, and a checkpoint superblock is never a GC victim. A flush completes once the journal records of the commands before it are acknowledged, and programs and erases nothing.
 
-- A format with `CTRL` bit 2 keeps the grown bad blocks and retired superblocks of the block table, and a refused remap writes the retired bit behind its own journal record.
+- A format also clears the map-cache tags, the open streams and a pending map victim, so it can follow traffic without a reset. A format with `CTRL` bit 2 keeps the grown bad blocks and retired superblocks of the block table, and a refused remap writes the retired bit behind its own journal record.
 - Registers: the complete statistics set with a snapshot register that copies every counter in one cycle, interrupt status, enable and clear for every error and exhaustion event, and `pslverr` on unmapped addresses and on writes to read-only registers. `make lint` checks `include/mm_regs.h` against the register tables of `doc/interface.rst`.
 
 The rebuild after a power cut (`mm_rebuild`) is connected in `mm_top`, started by `REBUILD.start` and lent DRAM client 6 and the GC read and lookup paths while it runs. It finds the latest complete root in the journal, loads the image that the root names, replays the journal from its start record by value, reads the spare-area tokens of every superblock the root lists or that opened after it, points the directory at the newest map-page copies, copies the directory into its region, and hands the journal head and the version counter to mm_ckpt and mm_xlt. mm_ckpt goes on with the next checkpoint number and clears the journal slots after the head. The rebuild then recounts the valid counts from that map while it reads page 0 of every block of the superblocks that nothing names, mm_blk loads its superblock table from the replayed states, those reads, the rebuilt directory and the recounted block table, with the remap bitmap and the spare counts of mm_fail, and the token and trim swaps run last through the translation pipeline while map pages are written back as usual, with no journal record until `CTRL.enable`. `doc/known_issues.rst` lists the power-cut tests that still fail with every other failing test and missed target.
