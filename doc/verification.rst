@@ -2421,7 +2421,7 @@ were added, and it has not been repeated since.
      - 20 journals of at most 60 records, 40% of those in flight landing, so
        that some have no record acknowledged and only format.
    * - ``rebuild_seq/broken_run``
-     - 20 journals, at least 5 with a broken record in the replay, which must
+     - 30 journals, at least 5 with a broken record in the replay, which must
        end with the error bit, no format and no write.
    * - ``rebuild_seq/backpressure``
      - Random sizes with the read address, write address and write data ready
@@ -2453,7 +2453,8 @@ were added, and it has not been repeated since.
 The CI lines run half the journals of the full runs, rounded up, and every
 floor is scaled by the same ratio and rounded up. ``damaged_roots`` runs one
 journal more than half, because at 15 journals only one of them ended with the
-error bit on its seed. Each test also runs at 64 map pages as
+error bit on its seed, and ``broken_run`` runs 30, because at 20 only 3 of its
+journals broke on its seed. Each test also runs at 64 map pages as
 ``rebuild_seq_full/<test>_full`` in ``suite=long``, with the full number of
 journals and the full floors. There ``first_lap`` and ``broken_run`` run 40
 journals, ``damaged_roots`` 30, ``map_tokens`` 25, ``backpressure`` 15,
