@@ -28,6 +28,16 @@ of the rebuild, and its cause is given below.
      - The trims of the rebuild meet slots outside the scan whose tokens read
        uncorrectable and keep the entries, so the trimmed LPNs read
        uncorrectable (see "Trim over a slot that cannot be read").
+   * - ``format_after_image_loss``
+     - ``watchdog: test format_after_image_loss still running at cycle
+       1100000``. The run before the cut needed 10 extra rounds for a root
+       that names an image, and after the format and its traffic GC went on
+       programming with no host command, about 4,000 slots every 200,000
+       cycles, with ``FREE_COUNT`` at ``FREE_LOW`` (120), so a run with a
+       watchdog of 3,000,000 cycles failed on ``flash still busy long after
+       the front end went quiet``. The test passed on the branch of the
+       format fix and fails since the merge with the pool, pad and rebuild
+       changes. The cause was not found.
    * - ``top/coalescing``
      - ``19 map loads for 16 map pages``. Three map-page copies are loaded
        twice, 800 to 1,700 cycles apart, with no program or write-back in
