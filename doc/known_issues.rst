@@ -97,7 +97,9 @@ longer met its race at its CI seed (56) with 1,500 extra cycles on each
 program: no map load reached a map victim before the watchdog at 6,000,000
 cycles, while seeds 1, 3 and 4 met it. The bench now gives the test 1,000
 extra cycles (``+program_extra=1000``), and at seed 56 one map load meets a
-map victim.
+map victim. After the erase-start record, ``top_gc/erase_fence_parked_miss``
+met no map load from a map victim in 3,684,683 cycles at its CI seed (57), and
+its CI line takes the same 1,000 extra cycles now, with which it passes.
 
 ``top_gc/erase_fence_parked_miss`` and ``top_gc/gc_map_superblock_load_race``
 meet their race once or twice each with the journal connected, and

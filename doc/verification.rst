@@ -1233,9 +1233,9 @@ the set-up says otherwise.
      - R2-4. The same set-up with 70% reads and up to 256 commands in flight, so
        that misses on the one-slot cache are parked while map superblocks are
        relocated and erased. It stops as above in CI, and the full run is
-       ``erase_fence_parked_miss_full``. The CI run met its race at cycle
-       938,722 and ended at 1,582,000 cycles (127 CPU s), against 1,734,000
-       (127 CPU s) for the full run.
+       ``erase_fence_parked_miss_full``. The CI run adds 1,000 cycles to
+       each program (``+program_extra=1000``), as the test above does, and
+       ended at 1,353,675 cycles (98 CPU s).
      - parked misses during a map victim, with the events above
    * - ``top_gc/gc_victim_after_map_unc``
      - R2-5, GC part. Raised watermarks, a two-slot map cache
