@@ -15,8 +15,8 @@ The tests below fail in this landing and are listed in
 
 The rebuild runs every step, and every power-cut and rebuild test of
 ``top_gc`` passes except those below (see "Power-cut recovery tests" in
-``verification.rst``). ``rebuild_cut_during_swaps``, ``register_statistics``
-and ``top/coalescing`` have failed since the stamp changes of the rebuild.
+``verification.rst``). ``rebuild_cut_during_swaps`` and ``top/coalescing``
+have failed since the stamp changes of the rebuild.
 
 .. list-table::
    :header-rows: 1
@@ -24,25 +24,11 @@ and ``top/coalescing`` have failed since the stamp changes of the rebuild.
 
    * - Test
      - First failure seen
-   * - ``format_after_image_loss``
-     - ``watchdog: test format_after_image_loss still running at cycle
-       1100000``. The run before the cut needed 10 extra rounds for a root
-       that names an image, and after the format and its traffic GC went on
-       programming with no host command, about 4,000 slots every 200,000
-       cycles, with ``FREE_COUNT`` at ``FREE_LOW`` (120), so a run with a
-       watchdog of 3,000,000 cycles failed on ``flash still busy long after
-       the front end went quiet``. The test passed on the branch of the
-       format fix and fails since the merge with the pool, pad and rebuild
-       changes. The cause was not found.
    * - ``rebuild_cut_during_swaps``
      - Passed on the branch of the stamp changes. Since the merge with the
        rebuild write-backs that take no journal slot, the audit after the
        second rebuild finds the directory of map pages 0 and 3 naming a copy
        older than the newest one written. Not analysed.
-   * - ``register_statistics``
-     - ``STAT_WRITEBACKS`` now matches. The audit then finds the block-table
-       valid counts one below the model (2,667 against 2,668, with one slot
-       of a map page whose load read uncorrectable). Not analysed further.
    * - ``top/coalescing``
      - ``19 map loads for 16 map pages``. Three map-page copies are loaded
        twice, 800 to 1,700 cycles apart, with no program or write-back in
