@@ -166,26 +166,25 @@ Missed targets and unmeasured figures
    * - Item
      - Reason
    * - CI budget (150 CPU-minutes, 100 minutes on two cores)
-     - Missed on CPU, met on wall time. The two-core run of this landing
-       (see "CI budget" in ``verification.rst``) took about 177 CPU-minutes
-       and 93 minutes of wall time with coverage and formal in it, against 404
-       CPU-minutes on eight cores at the start of the landing. ``make test``
-       took 8,937 CPU seconds of it, above its share of 6,000, with 2,917 in
-       the bench builds. The largest costs left are the cold builds of the
-       unit benches and of the test program of ``top_gc``, the rebuild of 360,000 to 580,000
-       cycles in each of about 20 power-cut and rebuild tests, the measured
-       targets, and the mutant copies that change a generated header. That
-       run failed ``top_gc/register_interrupts`` (fixed after it) and
-       ``make coverage`` on ``mm_ckpt_writeback.sv`` (fixed after it), so
-       ``make elab``, ``coverage``, ``formal`` and ``mutants`` were run by hand
-       after it in the same clone and CPU set.
+     - Missed on CPU, and not measured on two cores in this landing. The
+       fresh-clone ``.ci/run`` of this landing on eight cores (see "Results
+       of the final run" in ``verification.rst``) took about 13,380 CPU
+       seconds (223 CPU-minutes): lint 47, test 9,654 (1,778 in the bench
+       builds, and 600 in a bench that spun until its time-out, fixed since),
+       elab 232, formal 225 and mutants 3,220. The mutant step ran while
+       other builds loaded the machine, and it took about three times its
+       cost of the landing before, which was not explained. The last
+       two-core run (landing before) took about 177 CPU-minutes and 93
+       minutes. The largest costs left are the journal read of each rebuild
+       in about 20 power-cut and rebuild tests, the measured targets and the
+       mutant copies.
    * - Cover points never hit
      - ``make coverage`` of the final run of this landing reports three of the
        92 cover points never hit: ``mm_top_cover.c_dram_error`` (the DRAM model
        of the top-level bench never answers with an error),
        ``mm_top_cover.c_journal_full`` (no top-level test fills the journal)
-       and ``mm_top_cover.c_take_waiting``. Lines and branches stay at 98.8%
-       and 97.7%.
+       and ``mm_top_cover.c_take_waiting``. Lines and branches are at 98.5%
+       and 97.5%.
    * - Timing at 425 MHz (``make synth``)
      - ``make synth`` runs ``repair_design`` on the mapped netlist (no setup
        repair, wire-load models) before it times it. One full-size run was

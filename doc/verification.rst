@@ -4238,20 +4238,29 @@ counter, interrupt output and clear checks passed. The other existing tests of
 Results of the final run
 ========================
 
-The figures below come from ``make test``, ``make coverage``, ``make formal``
-and ``make mutants`` of the final ``.ci/run`` of this landing, on six cores of
-the shared machine and the RTL of this landing.
+The figures below come from two runs of this landing on eight cores of the
+shared machine. A fresh-clone ``.ci/run`` with a cold cache ran on the tree
+before the rebuild write-back versions and lost-page marks were taken out
+again. Its ``make test`` failed four tests that the later commits fixed or
+took out, so ``make elab``, ``formal`` and ``mutants`` were run by hand after it
+in the same clone. ``make test`` and ``make coverage`` then ran again on a
+fresh clone of the final tree, with the compiler cache of the first run.
 
-- ``make test``: 401 tests passed and 6 known failures
-  (``dv/known_failures.txt``), no other failure.
-- ``make coverage``: 98.8% (8,551 of 8,653) of the lines and 97.7% (4,252 of 4,352) of the branches
-  of the RTL, against at least 90% each. Three of the 92 cover points were never hit (``mm_top_cover.c_dram_error``, ``c_journal_full`` and ``c_take_waiting``), which ``known_issues.rst`` lists.
-- ``make formal``: the three proofs of `Formal proofs`_ passed at their stated
-  depths.
-- ``make mutants``: 54 killed, 2 proved, 1 waived, 0 survived of 57 rows. The
-  first mutant step of that run found M12 not built and M49 on a line that had
-  moved. Both were fixed, and ``make mutants`` was run again in the same clone
-  (985 CPU seconds, with the compiler cache of the first attempt warm).
+- ``make test`` (final tree): 413 passed, 3 known failures
+  (``dv/known_failures.txt``) and ``top_gc/erase_fence_parked_miss``, which met
+  no map load from a map victim at its seed. Its CI line now takes 1,000 extra
+  cycles on each program, and it passed alone with them (98 CPU seconds).
+- ``make coverage`` (final tree): 98.5% (8,647 of 8,777) of the lines and 97.5%
+  (4,299 of 4,411) of the branches of the RTL, against at least 90% each. Three
+  of the 92 cover points were never hit (``mm_top_cover.c_dram_error``,
+  ``c_journal_full`` and ``c_take_waiting``), which ``known_issues.rst`` lists.
+- ``make elab`` (first tree): clean.
+- ``make formal`` (first tree): the three proofs of `Formal proofs`_ passed at
+  their stated depths.
+- ``make mutants`` (first tree): 54 killed, 2 proved, 1 waived, 0 survived of
+  57 rows. The rows of the rebuild that sat on lines the removed changes moved
+  were run at those lines, and ``scripts/mutants.py check`` finds every row of
+  the final table on its old text.
 
 .. list-table::
    :header-rows: 1
@@ -4282,7 +4291,7 @@ the shared machine and the RTL of this landing.
      - at least 200
      - ``top/hit_latency``
    * - Write amplification, RTL against the greedy model, 12,096 host slots
-     - 1.1936 against 1.1802 (ratio 1.0113)
+     - 1.1940 against 1.1802 (ratio 1.0117)
      - within 3%
      - ``top_gc/gc_write_amplification``
    * - Erase-count spread, RTL and model peaks

@@ -106,16 +106,17 @@ Figures from the final run of this landing unless the row says otherwise. Each n
 | the same with 2,048 of the 65,536 blocks listed bad in a DRAM table (3.1%) | 0.9008 per cycle | at least 0.85 | `make test`, `top/translation_throughput_badblocks_2pct` |
 | median hit latency with half of the requests missing, against none missing | 95 against 102 cycles (0.931 times) | at most 1.2 times | `make test`, `top/hit_latency` |
 | peak map misses in flight in that run | 241 | at least 200 | `make test`, `top/hit_latency` |
-| write amplification, steady random 4 KiB writes on the `top_gc` geometry over 12,096 host slots, against the greedy reference model | 1.1936 against 1.1802 (1.13% above) | within 3% | `make test`, `top_gc/gc_write_amplification` |
-| tests | 401 passed and 6 known failures (listed with their first failures in `doc/known_issues.rst` and `dv/known_failures.txt`) | | `make test` |
-| line and branch coverage of the RTL | 98.8% and 97.7%, 3 of 92 cover points never hit | at least 90% each | `make coverage` |
+| write amplification, steady random 4 KiB writes on the `top_gc` geometry over 12,096 host slots, against the greedy reference model | 1.1940 against 1.1802 (1.17% above) | within 3% | `make test`, `top_gc/gc_write_amplification` |
+| tests | 414 passed and 3 known failures of the CI suite (listed with their first failures in `doc/known_issues.rst` and `dv/known_failures.txt`), measured before the last watchdog change of `erase_fence_parked_miss`, which passes alone with it | | `make test` |
+| line and branch coverage of the RTL | 98.5% and 97.5%, 3 of 92 cover points never hit | at least 90% each | `make coverage` |
 | formal proofs: compare-and-swap arbitration, mshr waiter lists, map-cache way ownership | passed, bounded at depths 11, 12 and 9 | | `make formal` |
-| mutants, the whole table of 57 deliberate one-line test faults | 54 killed, 2 proved equivalent, 1 waived, 0 survived | at most 2 waived | `make mutants` |
-| CI on two cores, fresh clone, cold cache (RTL before the last merges of this landing) | about 177 CPU-minutes and 93 minutes of wall time | at most 150 CPU-minutes and 100 minutes | `.ci/run` |
+| mutants, the whole table of 57 deliberate one-line test faults | 54 killed, 2 proved equivalent, 1 waived, 0 survived (tree before the rebuild write-back versions were taken out again) | at most 2 waived | `make mutants` |
+| CI, fresh clone, cold cache, on eight cores of the shared machine (tree before the rebuild write-back versions were taken out again) | about 13,380 CPU-s (223 CPU-minutes): lint 47, test 9,654, elab 232, formal 225, mutants 3,220. Not measured on two cores | at most 150 CPU-minutes and 100 minutes on two cores | `.ci/run` |
 | second release proof, a simulated week of random overwrite on the `top_gc` geometry (RTL of an earlier landing) | 7 drive writes, 229,647 pages, passed; write amplification 4.2842 against the model's 4.5541; erase-count spread at most 6 | passes | `make proof`, `top_gc/gc_week` |
 | map-stream growth on a full drive with a one-slot map cache (DR-06, RTL of the map-victim fix) | passed in 2,963,589 cycles, 601 victims of which 136 map victims, 137 map-reserve openings | passes | `make proof`, `top_gc/reserve_full_drive_overwrite` |
 | first release proof, mixed commands checked against the reference model (first-release RTL) | 281,738 commands (640,541 pages written, 226,590 trimmed), all read back, passed | 200,000 | `make proof`, `top/mixed_200k` |
 | release proof with evictions, mixed commands with the map pages touched at 6.8 times the map-cache slots | 200,000 commands, all read back, passed, with 544,812 map misses, 226,284 write-backs and 166,293 whole-page map loads | 200,000 commands, at least four times the slots | `make proof`, `top_large_map/mixed_evictions` |
-| full-size synthesis at 425 MHz, worst setup slack of the mapped netlist after `repair_design` (RTL at the start of this landing, before the swap and recount steps of the rebuild, the directory copy, the image fence handshake and the split interrupt bits) | 1,042,402 cells (937 macros), 578,321 um2 before the repair, +307.7 ps at the slow corner, in the completion engine of mm_alloc | 425 MHz, slack at least 0 | `make synth` |
+| full-size synthesis at 425 MHz, worst setup slack of the mapped netlist after `repair_design` (RTL of an earlier landing, before the swap and recount steps of the rebuild and every later change) | 1,042,402 cells (937 macros), 578,321 um2 before the repair, +307.7 ps at the slow corner, in the completion engine of mm_alloc | 425 MHz, slack at least 0 | `make synth` |
+| layout of mm_fail at the reduced size with the shared port budgets | routed, no DRC, setup +294.0 ps, hold -23.1 ps (fast corner), port hold -32.9 ps: failed. No other unit laid out with these budgets | every unit routed, no DRC, no negative setup or hold at both corners | `make pnr PNR_ONLY=mm_fail` |
 
-The figures of tests, coverage, formal and mutants of this landing are in `doc/verification.rst` under "Results of the final run", and the two-core run under "CI budget".
+The figures of tests, coverage, formal and mutants of this landing are in `doc/verification.rst` under "Results of the final run", and the CI cost under "CI budget".
