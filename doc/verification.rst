@@ -4395,8 +4395,8 @@ cores. Each part prints its CPU seconds, ``.ci/run`` prints the total against
 the budget, and ``make test`` prints its own total against its share of 6,000
 CPU seconds. The other parts have no share of their own.
 
-We measured the budget once, with ``.ci/run`` on a fresh clone of
-the main branch after the first merges of this landing (the CI cuts, coverage, the first formal proofs, the register fixes and the GC-after-rebuild fixes), pinned to two cores (``taskset -c 0,1``) in a CPU set that
+The last two-core measurement was made in the landing before this one, with
+``.ci/run`` on a fresh clone of the main branch of that time, pinned to two cores (``taskset -c 0,1``) in a CPU set that
 no other process shared, with an empty ``HOME``. The other six cores of the
 machine ran other work at the same time.
 
