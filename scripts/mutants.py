@@ -114,10 +114,8 @@ def code_part(line, in_comment):
     return "".join(text), in_comment
 
 
-def scan(path):
-    """Candidate lines of one RTL file as (line number, kind, code, raw)."""
-    lines = path.read_text().splitlines()
-    candidates = []
+def statements(lines):
+    """Groups of lines that end a statement or header, as lists of (line number, code, raw)."""
     group = []
     depth = 0
     in_comment = False
@@ -129,6 +127,15 @@ def scan(path):
         depth += sum(code.count(c) for c in "([{") - sum(code.count(c) for c in ")]}")
         if depth > 0 or not GROUP_END.search(code.rstrip()):
             continue
+        yield group
+        group = []
+        depth = 0
+
+
+def scan(path):
+    """Candidate lines of one RTL file as (line number, kind, code, raw)."""
+    candidates = []
+    for group in statements(path.read_text().splitlines()):
         first = group[0][1].strip()
         whole = CONTROL.search(" ".join(part[1] for part in group))
         for line_number, line_code, line_raw in group:
@@ -141,8 +148,6 @@ def scan(path):
                 continue
             control = CONTROL.search(line_code) or (whole and not INSTANCE.match(first))
             candidates.append((line_number, "control" if control else "data", line_code, line_raw))
-        group = []
-        depth = 0
     return candidates
 
 
@@ -331,6 +336,171 @@ def run_proof(folder, tool, script):
     return "proved"
 
 
+# MUTANT SCHEMATA
+# A bench with at least this many rows builds one copy that holds all their faults, each behind
+# a plusarg of its own, since one whole build costs less than this many front ends and changed
+# objects of copies of their own.
+SHARED_ROWS = 4
+
+
+def assignment_before(code, position):
+    """Whether the <= at position is a nonblocking assignment, which starts on its own line."""
+    prefix = code[code.rfind("\n", 0, position) + 1:position]
+    removed = 1
+    while removed:
+        prefix, removed = re.subn(r"\[[^\[\]]*\]", "", prefix)
+    return LVALUE.match(prefix) is not None
+
+
+def expression_span(code, start, end):
+    """The smallest span around code[start:end] that holds a whole expression, or None.
+
+    The span reaches out to the nearest open bracket, comma, semicolon, ternary or pattern
+    colon, or assignment on either side. Every operator binds tighter than these.
+    """
+    left = None
+    depth = 0
+    position = start - 1
+    while position >= 0 and left is None:
+        char = code[position]
+        before = code[position - 1] if position else ""
+        after = code[position + 1] if position + 1 < len(code) else ""
+        if char in ")]}":
+            depth += 1
+        elif char in "([{":
+            if depth == 0:
+                left = position + 1
+            depth -= 1
+        elif depth == 0 and (char in ",;?" or (char == ":" and ":" not in (before, after))):
+            left = position + 1
+        elif depth == 0 and char == "=" and after != "=" and before not in ("=", "!", ">"):
+            if before != "<" or assignment_before(code, position - 1):
+                left = position + 1
+        position -= 1
+    depth = 0
+    for position in range(end, len(code)):
+        char = code[position]
+        before = code[position - 1]
+        after = code[position + 1] if position + 1 < len(code) else ""
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            if depth == 0:
+                return (left, position) if left is not None else None
+            depth -= 1
+        elif depth == 0 and (char in ",;?" or (char == ":" and ":" not in (before, after))):
+            return (left, position) if left is not None else None
+    return None
+
+
+def depths(text):
+    """Bracket depth after each character of text."""
+    depth = 0
+    running = [0]
+    for char in text:
+        depth += (char in "([{") - (char in ")]}")
+        running.append(depth)
+    return running
+
+
+def balanced(text):
+    running = depths(text)
+    return min(running) == 0 and running[-1] == 0
+
+
+def blanked(text):
+    lines = []
+    in_comment = False
+    for line in text.split("\n"):
+        code, in_comment = code_part(line, in_comment)
+        lines.append(code)
+    return "\n".join(lines)
+
+
+def switch_of(row):
+    return f"mutant_{row['id']}_on"
+
+
+def plant_schema(text, rows):
+    """Put the fault of every row into text behind its own switch.
+
+    Returns the new text and the rows that could not be planted. A fault replaces the smallest
+    expression around it by a select between the mutated and the original expression, and each
+    switch is a bit of the module set from a plusarg of the same name.
+    """
+    lines = text.split("\n")
+    code = blanked(text)
+    spans = []
+    left_out = []
+    for row in rows:
+        number = int(row["line"])
+        line = lines[number - 1]
+        new_lines = list(lines)
+        new_lines[number - 1] = line[:len(line) - len(line.lstrip())] + row["new"]
+        new_code = blanked("\n".join(new_lines))
+        line_start = sum(len(part) + 1 for part in lines[:number - 1])
+        old_end = line_start + len(code.split("\n")[number - 1])
+        new_end = line_start + len(new_code.split("\n")[number - 1])
+        old_line_end = old_end
+        start = line_start
+        while start < old_end and start < new_end and code[start] == new_code[start]:
+            start += 1
+        while old_end > start and new_end > start and code[old_end - 1] == new_code[new_end - 1]:
+            old_end -= 1
+            new_end -= 1
+
+        # The common ends can split a bracket pair, as in if (!(X)), so they are given back
+        while not (balanced(code[start:old_end]) and balanced(new_code[start:new_end])):
+            if min(depths(code[start:old_end]) + depths(new_code[start:new_end])) < 0 and \
+                    start > line_start:
+                start -= 1
+            elif old_end < old_line_end:
+                old_end += 1
+                new_end += 1
+            else:
+                break
+        span = expression_span(code, start, old_end) if code != new_code else None
+        if span is None:
+            left_out.append(row)
+            continue
+        left, right = span
+        shift = new_end - old_end
+        before = code[left:right]
+        after = new_code[left:right + shift]
+        if not (balanced(before) and balanced(after)):
+            left_out.append(row)
+            continue
+        leading = before[:len(before) - len(before.lstrip())]
+        trailing = before[len(before.rstrip()):]
+        spans.append((left, right, f"{leading}({switch_of(row)} ? ({after.strip()}) : "
+                      f"({before.strip()})){trailing}", row))
+    spans.sort(key=lambda span: span[0])
+    for first, second in zip(spans, spans[1:]):
+        if first[1] > second[0]:
+            left_out.append(second[3])
+    spans = [span for span in spans if span[3] not in left_out]
+
+    # SWITCHES
+    header = re.search(r"\bmodule\b", code)
+    end = None
+    depth = 0
+    for position in range(header.end() if header else len(code), len(code)):
+        if code[position] == "(":
+            depth += 1
+        elif code[position] == ")":
+            depth -= 1
+        elif code[position] == ";" and depth == 0 and "(" in code[header.end():position]:
+            end = position + 1
+            break
+    if end is None or (spans and spans[0][0] < end):
+        return text, rows
+    for left, right, replacement, _ in reversed(spans):
+        text = text[:left] + replacement + text[right:]
+    switches = "".join(f"\n  bit {switch_of(row)} = $test$plusargs(\"{switch_of(row)}\");"
+                       for row in sorted((span[3] for span in spans), key=lambda row: row["id"]))
+    return text[:end] + switches + text[end:], left_out
+
+
 # MUTANT BUILDS
 # Benches with a copy built without DFG, and the lock that the first such build holds
 NO_DFG_BUILT = set()
@@ -434,13 +604,9 @@ def build_mutant(runner, bench, build_dir, reference_dir):
 
 def run_mutant(folder, test, build):
     """Build the bench of a copy and run its test, giving the verdict and the CPU seconds."""
-    bench, name = test.split("/", 1)
+    bench = test.split("/", 1)[0]
     runner = load_runner(folder)
-    if not (runner.DV / bench / "tests.txt").is_file():
-        return "no test", 0.0, False
-    entries = [entry for entry in runner.parse_tests(bench)
-               if entry["name"] == name and entry["suite"] == "ci"]
-    if not entries:
+    if test_entry(runner, test) is None:
         return "no test", 0.0, False
     build_dir = folder / "build"
     build_dir.mkdir(parents=True, exist_ok=True)
@@ -468,19 +634,35 @@ def run_mutant(folder, test, build):
         seconds += more
     if not ok:
         return "no build", seconds, no_dfg
+    verdict, test_seconds = run_entry(runner, test, binary, build_dir)
+    return verdict, seconds + test_seconds, no_dfg
+
+
+def test_entry(runner, test):
+    """The ci line of a test in the tests.txt of a copy, or None."""
+    bench, name = test.split("/", 1)
+    if not (runner.DV / bench / "tests.txt").is_file():
+        return None
+    entries = [entry for entry in runner.parse_tests(bench)
+               if entry["name"] == name and entry["suite"] == "ci"]
+    return dict(entries[0]) if entries else None
+
+
+def run_entry(runner, test, binary, build_dir, switches=()):
+    """Run the test of a mutant on a built copy, giving the verdict and the CPU seconds."""
     runner.RUN_FLAGS = [flag for flag in runner.RUN_FLAGS
                         if not flag.startswith("+verilator+error+limit+")] + [MUTANT_ERROR_LIMIT]
-    entry = dict(entries[0])
+    entry = test_entry(runner, test)
     if test in MUTANT_WATCHDOGS:
         plusargs = [word for word in entry["plusargs"] if not word.startswith("+watchdog=")]
         entry["plusargs"] = plusargs + [f"+watchdog={MUTANT_WATCHDOGS[test]}"]
-    passed, reason, _, test_seconds = runner.run(entry, binary, build_dir)
-    seconds += test_seconds
+    entry["plusargs"] = entry["plusargs"] + [f"+{switch}" for switch in switches]
+    passed, reason, _, seconds = runner.run(entry, binary, build_dir)
     if passed:
-        return "survived", seconds, no_dfg
+        return "survived", seconds
     if test in runner.parse_known_failures():
-        return "known failure", seconds, no_dfg
-    return ("time-out" if reason.startswith("timeout") else "killed"), seconds, no_dfg
+        return "known failure", seconds
+    return ("time-out" if reason.startswith("timeout") else "killed"), seconds
 
 
 def run_test(folder, test, build):
@@ -502,21 +684,89 @@ def prune(folder, test):
             path.unlink()
 
 
+def holds_old(folder, row):
+    path = folder / row["file"]
+    lines = path.read_text().splitlines() if path.exists() else []
+    number = int(row["line"])
+    return number <= len(lines) and lines[number - 1].strip() == row["old"]
+
+
 def run_row(row, build):
     folder = WORK / row["id"]
     make_copy(folder)
+    if not holds_old(folder, row):
+        return row, "line gone", None, ""
     path = folder / row["file"]
-    lines = path.read_text().splitlines(keepends=True) if path.exists() else []
+    lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return row, "line gone", None, False
     line = lines[number - 1]
     lines[number - 1] = line[:len(line) - len(line.lstrip())] + row["new"] + "\n"
     path.write_text("".join(lines))
     verdict, seconds, no_dfg = run_test(folder, row["test"], build)
     if not proof_of(row["test"]):
         prune(folder, row["test"])
-    return row, verdict, seconds, no_dfg
+    return row, verdict, seconds, "without DFG" if no_dfg else ""
+
+
+def run_shared(bench, rows, build):
+    """Run the rows of one bench on a single copy that holds all their faults behind switches.
+
+    Returns the result of every row and the CPU seconds of the shared build and of the runs of
+    its tests with every switch off. A row whose fault cannot be planted, whose copy does not
+    build or whose test fails with every switch off gets a copy of its own.
+    """
+    folder = WORK / bench
+    make_copy(folder)
+    results = {}
+    by_file = {}
+    for row in rows:
+        if holds_old(folder, row):
+            by_file.setdefault(row["file"], []).append(row)
+        else:
+            results[row["id"]] = (row, "line gone", None, "")
+    alone = []
+    planted = []
+    for file, file_rows in by_file.items():
+        path = folder / file
+        text, left_out = plant_schema(path.read_text(), file_rows)
+        path.write_text(text)
+        alone += left_out
+        planted += [row for row in file_rows if row not in left_out]
+    runner = load_runner(folder)
+    build_dir = folder / "build"
+    seconds = 0.0
+    if planted:
+        try:
+            ok, binary, _, seconds, _ = runner.build(bench, build_dir, coverage=False)
+        except OSError:
+            ok = False
+        if not ok:
+            alone += planted
+            planted = []
+
+    # SWITCHES OFF
+    for test in sorted({row["test"] for row in planted}):
+        if test_entry(runner, test) is None:
+            verdict = "no test"
+        else:
+            verdict, more = run_entry(runner, test, binary, build_dir)
+            seconds += more
+        if verdict != "survived":
+            alone += [row for row in planted if row["test"] == test]
+            planted = [row for row in planted if row["test"] != test]
+
+    # ONE SWITCH ON
+    # Each row keeps its logs in its own folder, as a row with a copy of its own does.
+    for row in planted:
+        run_dir = WORK / row["id"] / "build"
+        shutil.rmtree(WORK / row["id"], ignore_errors=True)
+        (run_dir / bench).mkdir(parents=True)
+        verdict, more = run_entry(runner, row["test"], binary, run_dir, [switch_of(row)])
+        results[row["id"]] = (row, verdict, more, "shared build")
+    prune(folder, bench)
+    for row in alone:
+        results[row["id"]] = run_row(row, build)
+    return results, seconds
 
 
 def check():
@@ -584,22 +834,37 @@ def run(units, mutant_id, jobs, build):
         print(f"baseline  {test}  {'passed' if verdict == 'survived' else verdict}", flush=True)
 
     # MUTATED COPIES
-    # The longest rows start first, and the lines are still printed in table order.
+    # The rows of a bench with many rows share one copy. The longest jobs start first, and the
+    # lines are still printed in table order.
     costs = run_tests.read_costs()
+    shared = {}
+    for row in selected:
+        if "/" in row["test"] and not proof_of(row["test"]):
+            shared.setdefault(row["test"].split("/", 1)[0], []).append(row)
+    shared = {bench: rows for bench, rows in shared.items() if len(rows) >= SHARED_ROWS}
+    alone = [row for row in selected if not any(row in rows for rows in shared.values())]
+    jobs_by_cost = [(costs.get(bench, 0) + sum(costs.get(row["test"], 0) for row in rows), bench,
+                     run_shared, (bench, rows, build)) for bench, rows in shared.items()]
+    jobs_by_cost += [(cost_of(row, costs), row["id"], run_row, (row, build)) for row in alone]
     counts = dict.fromkeys(["killed", "proved", "waived", "survived", "other"], 0)
     signal.signal(signal.SIGTERM, stop_runs)
     signal.signal(signal.SIGINT, stop_runs)
     total = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {row["id"]: pool.submit(run_row, row, build)
-                   for row in sorted(selected, key=lambda row: -cost_of(row, costs))}
-        for row, verdict, seconds, no_dfg in (futures[row["id"]].result() for row in selected):
+        futures = {key: pool.submit(job, *arguments)
+                   for _, key, job, arguments in sorted(jobs_by_cost, key=lambda job: -job[0])}
+        for row in selected:
+            bench = row["test"].split("/", 1)[0]
+            if row in shared.get(bench, []):
+                _, verdict, seconds, label = futures[bench].result()[0][row["id"]]
+            else:
+                _, verdict, seconds, label = futures[row["id"]].result()
             if baseline.get(row["test"], "survived") != "survived" and \
                     verdict in ("killed", "survived"):
                 verdict = "baseline fails"
             note = "  [" + row["note"] + "]" if row in waived else ""
             cost = "" if seconds is None else f"  {seconds:.0f} s"
-            cost += " without DFG" if no_dfg else ""
+            cost += f" {label}" if label else ""
             total += seconds or 0.0
             print(f"{row['id']}  {verdict:<14} {row['test']}  {row['file']}:{row['line']}"
                   f"{cost}{note}", flush=True)
@@ -611,6 +876,11 @@ def run(units, mutant_id, jobs, build):
                 counts["survived"] += 1
             else:
                 counts["other"] += 1
+    for bench in sorted(shared):
+        seconds = futures[bench].result()[1]
+        total += seconds
+        print(f"shared copy  {bench}  {len(shared[bench])} rows  {seconds:.0f} s in its build and "
+              f"in the runs with every switch off", flush=True)
     too_many = len(waived) > MAX_WAIVED
     if too_many:
         print(f"error: {len(waived)} waived rows, at most {MAX_WAIVED} are allowed")
