@@ -708,6 +708,10 @@ def run_row(row, build):
     return row, verdict, seconds, "without DFG" if no_dfg else ""
 
 
+def run_rows(rows, build):
+    return {row["id"]: run_row(row, build) for row in rows}, 0.0
+
+
 def run_shared(bench, rows, build):
     """Run the rows of one bench on a single copy that holds all their faults behind switches.
 
@@ -842,10 +846,17 @@ def run(units, mutant_id, jobs, build):
         if "/" in row["test"] and not proof_of(row["test"]):
             shared.setdefault(row["test"].split("/", 1)[0], []).append(row)
     shared = {bench: rows for bench, rows in shared.items() if len(rows) >= SHARED_ROWS}
-    alone = [row for row in selected if not any(row in rows for rows in shared.values())]
+    # The other rows of a bench run one after another, so that with a cold cache only the first
+    # of them compiles the whole bench.
+    alone = {}
+    for row in selected:
+        key = row["id"] if proof_of(row["test"]) else row["test"].split("/", 1)[0]
+        if key not in shared:
+            alone.setdefault(key, []).append(row)
     jobs_by_cost = [(costs.get(bench, 0) + sum(costs.get(row["test"], 0) for row in rows), bench,
                      run_shared, (bench, rows, build)) for bench, rows in shared.items()]
-    jobs_by_cost += [(cost_of(row, costs), row["id"], run_row, (row, build)) for row in alone]
+    jobs_by_cost += [(sum(cost_of(row, costs) for row in rows), key, run_rows, (rows, build))
+                     for key, rows in alone.items()]
     counts = dict.fromkeys(["killed", "proved", "waived", "survived", "other"], 0)
     signal.signal(signal.SIGTERM, stop_runs)
     signal.signal(signal.SIGINT, stop_runs)
@@ -854,11 +865,8 @@ def run(units, mutant_id, jobs, build):
         futures = {key: pool.submit(job, *arguments)
                    for _, key, job, arguments in sorted(jobs_by_cost, key=lambda job: -job[0])}
         for row in selected:
-            bench = row["test"].split("/", 1)[0]
-            if row in shared.get(bench, []):
-                _, verdict, seconds, label = futures[bench].result()[0][row["id"]]
-            else:
-                _, verdict, seconds, label = futures[row["id"]].result()
+            key = row["id"] if proof_of(row["test"]) else row["test"].split("/", 1)[0]
+            _, verdict, seconds, label = futures[key].result()[0][row["id"]]
             if baseline.get(row["test"], "survived") != "survived" and \
                     verdict in ("killed", "survived"):
                 verdict = "baseline fails"
