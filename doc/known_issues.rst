@@ -977,10 +977,18 @@ Weaknesses
        the baseline still passes. The limit would be safer in
        ``dv/fail/tests.txt``, where the baseline uses it too.
    * - CPU cost of ``make mutants``
-     - The table took 1,525 CPU seconds (see "Build cost" in
-       ``mutants.rst``), above its share of 1,000 CPU seconds of the CI budget.
-       The eight rows built without DFG cost 640 of them, and the front end of
-       gtd_blk and fail costs 17 to 28 s in each of their rows.
+     - In the order of CI on a fresh clone, ``make mutants JOBS=3`` took 551
+       CPU seconds (486 printed by the run, see "Build cost" in
+       ``mutants.rst``), and 878 with an empty compiler cache. Both were
+       measured on eight shared cores, not on two. The twelve rows with
+       copies of their own still depend on the cache of ``make test``, and a
+       new bench with three rows or fewer adds such copies.
+   * - Random stimulus of the shared mutant copies
+     - A shared copy is built without coverage counters, so its tests draw
+       their random numbers in another order than in ``make test`` and meet a
+       fault at other cycles than a copy of its own does. A fault that only
+       some draws expose can be killed in one kind of copy and survive in the
+       other. In the measured runs every row failed at the same check in both.
    * - Block table after a lost image slot
      - A lost block-table slot of the image is written with the format value
        of every entry, and nothing restores what the image held before the

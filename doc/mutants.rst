@@ -109,9 +109,10 @@ tree, so that a test which already fails cannot count as a kill. Then it copies
 ``build/mutants/<id>/``, checks that the line still reads as ``old``, writes
 ``new`` in its place, builds the bench there with the ``scripts/run_tests.py``
 of the copy and runs the test, or runs the proof of the row on that copy. The
-test of a mutant runs with ``+verilator+error+limit+1``, so it stops at the
-first ``$error`` of the bench or of a checker. Any ``$error`` already fails a
-test, so the limit changes no verdict.
+rows of a bench named by four or more rows share one copy instead (see
+"Shared copies"). The test of a mutant runs with ``+verilator+error+limit+1``,
+so it stops at the first ``$error`` of the bench or of a checker. Any
+``$error`` already fails a test, so the limit changes no verdict.
 
 .. list-table::
    :header-rows: 1
@@ -406,23 +407,67 @@ folder of ``make test`` (``--build``, ``build/test`` by default), where Verilato
 finds each bench already built from the same sources and skips it, so after
 ``make test`` they only run their tests. Every mutated copy builds its bench in
 its own folder, and the object files are deleted after the run while the logs
-stay under ``build/mutants/<id>/build/``. The rows start in the order of their
-cost in ``dv/costs.txt``, the longest first, and are printed in table order.
-Each line ends with the CPU seconds of the build and test of its copy, and the
-run ends with their total.
+stay under ``build/mutants/<id>/build/``, also for a row of a shared copy. The
+shared copies and the other rows, grouped by bench, start in the order of their
+cost in ``dv/costs.txt``, the longest first, and the rows are printed in table
+order. Each line ends with the CPU seconds of the build and test of its copy,
+or of the test alone on a shared copy. A line for each shared copy gives the CPU
+seconds of its build and of its runs with every switch off, and the run ends
+with the total of all of them.
+
+Shared copies
+=============
+
+A bench named by four or more rows is copied once into
+``build/mutants/<bench>/``, and the fault of each of its rows is planted there
+behind a switch of its own. The smallest expression around the changed
+operator becomes a select between the mutated and the original expression,
+and the switch is a bit of the module, set from a plusarg of the same name and
+off by default. M10, for example, reads as follows in the shared copy of
+``gtd_blk``::
+
+   bit mutant_M10_on = $test$plusargs("mutant_M10_on");
+   ...
+   assign pop = (mutant_M10_on ? (write_valid || address_done && data_done) : (write_valid && address_done && data_done));
+
+The smallest expression ends at the nearest open bracket, comma, semicolon,
+assignment, ternary or pattern colon on either side, since every fault operator
+binds tighter than these. The working tree never holds a switch, and the
+baselines still run on the build of ``make test``.
+
+The shared copy is built once without coverage counters. Every test that its
+rows name first runs on it with every switch off and must pass. Then each row
+runs its own test with only its own switch on, and its verdict comes from that
+run as it would from a copy of its own. A row gets a copy of its own after all
+when its fault cannot be planted as such a select, when the shared copy does
+not build, or when its test fails with every switch off. A fault that does not
+build therefore still counts as no build.
+
+Without coverage counters the processes of a testbench draw their random
+numbers in another order than in the build of ``make test``, so a test can meet
+its fault at another cycle than in a copy of its own. The unmutated tree built
+without coverage runs ``gtd_blk/random_small_1`` exactly as the shared copy
+does with every switch off. We ran the whole table both ways, and each of the
+55 rows with a test failed at the same check in both.
 
 Mutant builds
 =============
 
-A copy is verilated with the flags of ``make test`` and compiles through the
-ccache of the tree it was copied from (``build/ccache``). Verilator flattens a
-bench into one root class, and every generated file includes the precompiled
-header of the bench. Most faults leave every header as ``make test``
-generated it, so only the files that hold the changed logic and the output
-groups that include them are compiled again. The rest comes from the cache of
-``make test``. The objects that miss the cache are compiled like the slow
-files, without optimisation and with the slow precompiled header, because at
-``-Os`` they cost more CPU time than the short test run saves.
+A copy of its own is verilated with the flags of ``make test`` and compiles
+through the ccache of the tree it was copied from (``build/ccache``). Verilator
+flattens a bench into one root class, and every generated file includes the
+precompiled header of the bench. Most faults leave every header as ``make
+test`` generated it, so only the files that hold the changed logic and the
+output groups that include them are compiled again. The rest comes from the
+cache of ``make test``. The objects that miss the cache are compiled like the
+slow files, without optimisation and with the slow precompiled header, because
+at ``-Os`` they cost more CPU time than the short test run saves.
+
+Note that this works only when the cache holds the objects of ``make test``
+for the same sources. With an empty cache or another ``CCACHE_DIR``, a copy
+compiles the whole bench. The rows of a bench that have copies of their own
+therefore run one after another, so that only the first of them pays for the
+whole bench and the others take its objects from the cache.
 
 A fault that adds or removes a DFG temporary changes the root header, and with
 it every object file of the bench. When a generated header differs from the
@@ -431,15 +476,13 @@ one in the build folder of ``make test``, the copy is verilated again with
 ``-O0``. DFG only rewrites the generated code, so the copy holds the same
 logic. The first copy of a bench built this way compiles the whole bench, and
 later copies of that bench wait for it and take their unchanged files from the
-cache. These rows are marked ``without DFG`` in the output. In the present
-table they are M12, M16, M24, M26, M28, M40, M45 and M58, and only gtd_blk has
-two of them.
+cache. These rows are marked ``without DFG`` in the output. Of the rows with a
+copy of their own, only M03 is built this way at present.
 
-With the coverage counters of ``make test``, gcc refused the fast precompiled
-header of the M12 copy built this way, in every run, so the row counted as not
-built. A copy whose build fails is now built once more from a clean folder
-exactly as ``make test`` builds its bench, and M12 is killed from that build.
-A fault that really does not build fails both builds.
+A copy whose build fails is built once more from a clean folder exactly as
+``make test`` builds its bench, because gcc has refused the fast precompiled
+header of a copy built without DFG. A fault that really does not build fails
+both builds.
 
 The CI line and the mutant run of ``fail/keep_format`` set ``+watchdog=100000``
 in place of the bench default of 3,000,000 cycles. The test passes in under 13,000 cycles.
@@ -448,50 +491,48 @@ M52 and M53 hang in it and are killed by the watchdog at cycle 100,001.
 Build cost
 ==========
 
-We measured the whole table with the command of ``make mutants JOBS=2`` on a
-ccache that held the objects of ``make test`` and none of the mutant copies.
-The run gave the same verdicts as before (54 killed, 2 proved, 1 waived).
+We measured ``make mutants JOBS=3`` in the order of CI, on a fresh clone whose
+``build/ccache`` held only what ``scripts/run_tests.py --build build/test -j 3``
+had compiled just before for the twelve benches that the rows name. The run
+gave 54 killed, 2 proved and 1 waived. Other builds loaded the shared
+eight-core machine at the same time.
 
 .. list-table::
    :header-rows: 1
    :widths: 52 16 16 16
 
-   * - Rows
-     - Count
+   * - Part
+     - Rows
      - CPU s
-     - Per row
-   * - gtd_blk, headers kept
-     - 8
-     - 261
+     - Wall s
+   * - Shared copies of gtd_blk (86), alloc (84), fail (74), sched (45), cmd (25)
+       and ckpt (19), builds and runs with every switch off
+     - 43
+     - 333
+     -
+   * - Runs of the rows on shared copies
+     - 43
      - 33
-   * - fail, headers kept
-     - 9
-     - 243
-     - 27
-   * - Other benches, headers kept
-     - 30
-     - 304
-     - 10
-   * - Proofs (M18, M31)
-     - 2
-     - about 40
      -
-   * - Without DFG (M12, M16, M24, M26, M28, M40, M45, M58)
-     - 8
-     - 640
-     - 80
-   * - Whole run, baselines and proofs included
+   * - Copies of their own (xlt_mshr 54 with M03 37 without DFG, gc 30,
+       rebuild 15, common_blocks 8, rebuild_seq 7, rebuild_apply 6)
+     - 12
+     - 120
+     -
+   * - Total printed by the run
+     - 55
+     - 486
+     -
+   * - Whole ``make mutants``, with the baselines, the proofs (M18, M31) and
+       the copying
      - 57
-     - 1525
-     -
+     - 551
+     - 307
 
-The rows without DFG cost most. M24 (210 s) and M58 (177 s) compile the whole
-of gtd_blk and fail, whose test programs alone take about 120 s. M28 is the
-second such row of gtd_blk and costs 51 s. In the other rows of gtd_blk and
-fail the Verilator front end took 17 to 28 s of each row. Both benches are now
-verilated with ``--unroll-count 8``, which halves the generated C++ of their test
-programs, and in a build by ``scripts/run_tests.py`` their front ends took 11 s
-(gtd_blk) and 7 s (fail). The table has not been measured again since.
+The same run with ``CCACHE_DIR`` set to an empty folder, so that no object
+of ``make test`` could be reused, printed 808 CPU seconds and cost 878 in all.
+There the first copy of each bench with copies of their own compiled the
+whole bench. Neither run was made on two cores.
 
 A proof can also be run by hand from a folder that holds the links ``gold``
 (the working tree) and ``gate`` (a mutated copy), for example ``yosys -c

@@ -4469,9 +4469,11 @@ The cost came down from about 404 CPU-minutes on eight cores in these steps:
 - The top-level benches count lines and branches only in ``mm_top.sv`` and
   ``mm_ckpt_writeback.sv``, which no unit bench builds (see `Coverage`_). That
   keeps their runs at the speed of an uninstrumented build.
-- A mutant copy stops at its first error, recompiles only the output groups
-  that its fault changes, and builds without DFG when its fault changes a
-  generated header (see ``mutants.rst``).
+- A mutant run stops at its first error. The rows of a bench that four or
+  more rows name share one build, with each fault behind a switch of its own,
+  and any other copy recompiles only the output groups that its fault changes
+  and builds without DFG when its fault changes a generated header (see
+  ``mutants.rst``).
 - Verilator inlines a task or function at every call, and gcc takes far more
   than linear time on a long function. The flash model of the top-level bench
   therefore finishes the operations that fall due in a cycle in one loop and

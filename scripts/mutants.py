@@ -337,9 +337,9 @@ def run_proof(folder, tool, script):
 
 
 # MUTANT SCHEMATA
-# A bench with at least this many rows builds one copy that holds all their faults, each behind
-# a plusarg of its own, since one whole build costs less than this many front ends and changed
-# objects of copies of their own.
+# A bench named by at least this many rows gets one copy that holds all their faults, each behind
+# a plusarg of its own. Its one build costs about as much as the front ends and changed objects
+# of that many copies of their own.
 SHARED_ROWS = 4
 
 

@@ -83,7 +83,7 @@ make lint test elab coverage formal mutants
 | `elab` | Yosys `read_slang` on every build, failing on latches, loops, undriven or multiply driven nets |
 | `coverage` | merges the coverage data of the last `make test` and fails below 90% of the RTL's lines or branches. It prints the figures per unit and the hit count of every cover point |
 | `formal` | the SymbiYosys proofs of `dv/formal`, each bounded at the depth its file states |
-| `mutants` | the rows of `dv/mutants.tsv`, each applied to a copy and run against its test or proof |
+| `mutants` | the rows of `dv/mutants.tsv`, each planted in a test copy of the tree and run against its test or proof |
 | `proof` | the long release-proof runs, outside CI |
 | `model` | the Murphi models in `dv/murphi/` (needs the Debian package `rumur`), outside CI |
 | `synth`, `pnr` | the OpenROAD flow on ASAP7, outside CI. `synth` takes the full-size design, and `pnr` takes each unit at the reduced sizes of `syn/orfs/pnr_blocks.txt`, because the reduced top is past 40,000 cells |
