@@ -58,6 +58,31 @@ have failed since the stamp changes of the rebuild.
        mm_blk. The pool was one below ``FREE_LOW`` when the block went idle,
        so GC most likely had a victim of the old pool in progress (see
        "Format while GC is busy"). Not traced further.
+   * - ``gc_summary_token_unc``
+     - ``read of LPN 2600 returned slot with token kind 0 LPN 2541`` at cycle
+       110,293. The summary read of victim 13 was uncorrectable, and then the
+       token read of the live slot of LPN 2600. GC erased the victim while the
+       map still named that slot, which held LPN 2541 by the time of the read
+       (see "Uncorrectable token read of a live slot").
+   * - ``rebuild_lost_page_old_writes``
+     - ``flash read: LPN 5899 read value 7, expected one of { ffffffffffffffff }``
+       at cycle 166,672, and the same for the other seven LPNs written before
+       the loss. Map page 1 was lost in map victim 1 at cycle 47,099, no root
+       was ever written, and the swap step applied the scanned token of each
+       LPN (see "Stamp of a lost map page").
+   * - ``rebuild_image_on_spare``
+     - ``REBUILD_RESULT reads 00019009, the journal region gives 00019001`` at
+       cycle 83,339, and no read of the rebuild reached a spare. The root
+       names the image on page 1 of die 2, whose block serves from spare 128
+       since the image program on page 0 failed (see "Image reads of the
+       rebuild").
+   * - ``rebuild_trims_outside_scan``
+     - ``LPN 8232 completed with status 1, expected its last write or zeros``
+       at cycle 96,050, and the same for LPN 8212. The old slots of both lie
+       outside the scan and read uncorrectable. The trim of LPN 8212 is newer
+       than the stamp of the copy the root names and was dropped, and the
+       newer scanned write of LPN 8232 was not applied (see "Trim over a slot
+       that cannot be read").
 
 The ``_full`` lines below keep the old set-up of four host tests with the whole
 map cache, in ``suite=long``, and fail on the event count that the tests now
@@ -118,14 +143,19 @@ Not built
        gets a pad word, because its LPN is unknown. If that slot was live, it
        is neither moved nor marked uncorrectable, the victim is cleared and
        erased, and the map still names the erased slot. It takes a second
-       fault in the same superblock, and no test injects one.
+       fault in the same superblock, which ``top_gc/gc_summary_token_unc``
+       injects.
    * - Summary mark and the summary program in flight
      - A superblock is closed after its last swap and not after its summary
        program (DR-16), so it can be picked as a victim before mm_fail has
        marked a failed summary page. GC then reads the failed page, gets an
        uncorrectable status and rebuilds the page anyway. A summary read that
        reaches the die ahead of the summary program itself would see an erased
-       page and take it as valid. No test picks a victim that early.
+       page and take it as valid. ``top_gc/gc_summary_fail_at_close`` holds a
+       failed summary program at the flash for 40,000 cycles after the close
+       of a superblock with 4 live slots. GC picked two other victims in that
+       time and read the superblock only after the fail was reported, so the
+       test passes. Other timings were not tried.
    * - Summary marks across a power cut
      - The marks sit in a RAM of mm_blk and are neither journaled nor written
        into the block table in DRAM. A summary page whose GC read is
@@ -518,6 +548,7 @@ Weaknesses
        applier does not put it into the trim list, so no map-page mark stands
        for the loss. A page loaded again after its loss and not written back
        has the same gap, because the fill of a lost page journals no mark.
+       ``top_gc/rebuild_lost_page_old_writes`` fails on the first case.
    * - Map-page marks in the trim step
      - Each ``JR_UNC`` with the map flag is applied as a mark of all 4,096
        LPNs of its page, one at a time in context 0 with a directory read for
@@ -527,7 +558,13 @@ Weaknesses
      - A kept trim or mark whose entry names a slot with an unreadable token is
        dropped, because the slot may hold a newer write. The LPN then reads as
        uncorrectable instead of zeros when the trim was in fact the newer
-       change.
+       change. The token rule keeps such an entry as well, so a newer write of
+       the LPN that the scan finds is not applied, and the LPN reads
+       uncorrectable instead of that write. When the slot lies outside the
+       scan, the entry comes from the copy the directory names, so its write
+       is no newer than that copy's stamp, and a trim or token above the stamp
+       is the newer change. ``top_gc/rebuild_trims_outside_scan`` fails on
+       both.
    * - Scan index kept twice
      - ``mm_rebuild_swap`` builds its own RAM of scan index and erased bit per
        superblock, although ``mm_rebuild_scan`` already keeps a scan index
@@ -538,8 +575,8 @@ Weaknesses
        the remap bitmap of mm_blk, which is empty after the reset of a cut. An
        image unit in a block of the checkpoint superblock that serves from a
        spare is read from the original block. Token, map-page and recount
-       reads use the rebuilt block table. ``dv/rebuild_seq`` has no mm_sched
-       and covers neither.
+       reads use the rebuilt block table. ``top_gc/rebuild_image_on_spare``
+       fails on it.
    * - Stamp RAM of mm_mshr
      - The stamp of every fill is kept in a RAM of ``CACHE_SLOTS`` words of 48
        bits, 3 Mbit at the default geometry, which the RAM wrapper tiles into

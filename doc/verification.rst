@@ -3897,6 +3897,96 @@ wait for good, and fails when the rebuild is not done 2,000,000 cycles after
        with ``CACHE_LIMIT`` = 1, so nearly every token swap writes a map page
        back, and it is awaited for 1,500,000 cycles.
 
+Rebuild and lost-summary cases
+------------------------------
+
+Each test below builds one case that the specification decides for the
+rebuild or for a lost summary page, on ``top_gc`` with fast flash. The rebuild
+tests use a journal of 64 KiB (128 KiB in ``rebuild_lost_page_old_writes``),
+so a rebuild takes about 70,000 cycles, and they read the whole drive back
+after it. The flash model can hold summary programs for
+``summary_program_extra`` cycles and notes the first GC read of each
+superblock since its erase and every slot whose token a rebuild reads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Sequence and checks
+   * - ``gc_summary_token_unc``
+     - 3,024 LPNs written, churn that leaves every eighth LPN cold, and the
+       next summary read of a data victim uncorrectable. Once that read has
+       failed, every cold LPN whose only copy lies in the victim is armed, so
+       the first token read of one of them fails as well. The victim must be
+       erased, the LPN must read uncorrectable until it is written, and the
+       audit follows.
+   * - ``gc_summary_fail_at_close``
+     - 3,024 LPNs written and churned until GC erases. 248 cold LPNs fill a
+       new cold superblock and are overwritten hot, summary programs are held
+       40,000 cycles, and the summary program of that superblock fails. Four
+       more cold pages close it with 4 live slots. GC must pick at least one
+       victim while the summary is held (``EVENT victims_during_summary_hold``),
+       and its first read of the superblock must come after the fail was
+       reported. The superblock must be erased with live slots left at its
+       first GC read, and the audit follows.
+   * - ``rebuild_stamp_trim_after_reset``
+     - 1,008 LPNs written with no checkpoint, a flush, a cut and a rebuild.
+       LPN 5,330 is then written cold and trimmed, ``CKPT_CLOSES`` = 1 until a
+       root is acknowledged, a flush and a second cut. The trim record is out
+       of the second replay, the second rebuild must read the token of the
+       write, and the LPN must read zeros.
+   * - ``rebuild_lost_page_old_writes``
+     - ``CACHE_LIMIT`` = 1, ``DIRTY_WAYS`` = 0 and no checkpoint. 8 LPNs of
+       map page 1 are written, then other pages only, until the copy of page 1
+       lies in a closed map superblock. ``FREE_LOW`` is raised to two above
+       the pool, and the relocation read of page 1 fails (DR-17). After a
+       flush, the cut and the rebuild, all 8 LPNs must read uncorrectable.
+   * - ``rebuild_image_on_spare``
+     - ``JOURNAL_HIGH`` = 0, so checkpoints run back to back. 504 LPNs
+       written and a flush, then the next image program in the checkpoint
+       superblock fails and its block takes a spare. The cut comes as soon as
+       a root names an image on that die above the failed page. The result
+       must match the journal (no lost image slot), and the rebuild must read
+       a spare (``EVENT spare_reads_of_the_rebuild``).
+   * - ``rebuild_trims_outside_scan``
+     - ``CKPT_CLOSES`` = 1 and ``DIRTY_WAYS`` = 0. Four LPNs of map page 2
+       are written, and 756 more close superblocks until a root leaves out the
+       superblock of the four. ``CKPT_CLOSES`` and ``DIRTY_WAYS`` are then
+       raised, all four LPNs are trimmed and the last two written again. The
+       old slots of the second and the fourth read uncorrectable after the
+       cut. All four must complete without error, the first two as zeros and
+       the last two with their new data, before the audit.
+
+We ran the six tests one at a time (``scripts/run_tests.py --name``) on the RTL
+of this landing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - Test
+     - CPU s
+     - Result
+   * - ``gc_summary_token_unc``
+     - 8.5
+     - fails, see ``known_issues.rst``
+   * - ``gc_summary_fail_at_close``
+     - 30
+     - passes, 2 victims picked while the summary was held
+   * - ``rebuild_stamp_trim_after_reset``
+     - 21
+     - passes
+   * - ``rebuild_lost_page_old_writes``
+     - 13
+     - fails, see ``known_issues.rst``
+   * - ``rebuild_image_on_spare``
+     - 6.0
+     - fails, see ``known_issues.rst``
+   * - ``rebuild_trims_outside_scan``
+     - 7.2
+     - fails, see ``known_issues.rst``
+
 Results
 -------
 

@@ -1440,6 +1440,7 @@ module tb_top
   `include "tb_top_reset_tests.svh"
   `include "tb_top_port_fault_tests.svh"
   `include "tb_top_pool_tests.svh"
+  `include "tb_top_rebuild_spec_tests.svh"
 `endif
 
   // WATCHDOG AND RESULT
@@ -1685,6 +1686,12 @@ module tb_top
       "format_after_image_loss": test_format_after_image_loss();
       "gc_equal_watermarks": test_gc_equal_watermarks();
       "gc_pad_timeout_zero": test_gc_pad_timeout_zero();
+      "gc_summary_token_unc": test_gc_summary_token_unc();
+      "gc_summary_fail_at_close": test_gc_summary_fail_at_close();
+      "rebuild_stamp_trim_after_reset": test_rebuild_stamp_trim_after_reset();
+      "rebuild_lost_page_old_writes": test_rebuild_lost_page_old_writes();
+      "rebuild_image_on_spare": test_rebuild_image_on_spare();
+      "rebuild_trims_outside_scan": test_rebuild_trims_outside_scan();
 `endif
 `ifdef TB_TOP_TEST_FILES
       "image_checkpoints": test_image_checkpoints();

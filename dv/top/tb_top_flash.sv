@@ -189,6 +189,8 @@ module tb_top_flash
   longint unsigned summary_reads;
   longint unsigned map_relocations;
   longint unsigned live_data_erased;
+  longint unsigned summary_arrived[int unsigned];  // superblock -> arrival of its summary program
+  longint unsigned gc_read_first[int unsigned];  // superblock -> first GC read since its erase
 
   // PROGRAMMED SLOTS BY TOKEN, counted as the beats cross the flash work port
   longint unsigned slots_host;  // data slots of a version not seen before
@@ -203,6 +205,7 @@ module tb_top_flash
   // Extra array-program time, for a slow flash
   int unsigned program_extra;
   int unsigned map_program_extra;  // added to programs of the map stream only
+  int unsigned summary_program_extra;  // added to summary programs only
   int unsigned erase_extra;  // added to erases in the fast mode
 
   // RELOCATION SEEN AT THE PORT
@@ -216,6 +219,7 @@ module tb_top_flash
   flash_op_t fast_reads[$];
   flash_op_t fast_programs[$];
   flash_op_t fast_map_programs[$];  // held longer by map_program_extra
+  flash_op_t fast_summary_programs[$];  // held longer by summary_program_extra
   flash_op_t fast_others[$];
   flash_op_t due_ops[$];  // operations finishing in this cycle
   longint unsigned channel_free_at[int unsigned];
@@ -416,6 +420,8 @@ module tb_top_flash
     flash_read_key.delete();
     flash_unc_frame.delete();
     live_at_gc_start.delete();
+    summary_arrived.delete();
+    gc_read_first.delete();
     version_written.delete();
     failed_slot.delete();
     unc_slot.delete();
@@ -523,6 +529,7 @@ module tb_top_flash
   // Reads of the token scan may find erased, cut and failed slots, which other reads never may
   bit rebuild_reads;
   longint unsigned rebuild_token_reads;
+  bit rebuild_read_keys[longint unsigned];  // slots whose token a rebuild has read
   longint unsigned erased_answers;
 
   longint unsigned image_arrivals[$];  // cycles image programs arrived
@@ -599,10 +606,11 @@ module tb_top_flash
   function automatic void power_cut();
     flash_op_t cut_ops[$];
     foreach (die_queue[d]) cut_ops = {cut_ops, die_queue[d]};
-    cut_ops = {cut_ops, fast_programs, fast_map_programs, fast_others};
+    cut_ops = {cut_ops, fast_programs, fast_map_programs, fast_summary_programs, fast_others};
     foreach (cut_ops[i]) cut_op(cut_ops[i]);
     if (receiving_busy) cut_program(receiving);
     fast_map_programs.delete();
+    fast_summary_programs.delete();
     forget_unreported_faults(cycle);
     mark_unsummarized();
     keep_contents = 1;
@@ -638,6 +646,7 @@ module tb_top_flash
     foreach (fast_reads[i]) ops.push_back(fast_reads[i]);
     foreach (fast_programs[i]) ops.push_back(fast_programs[i]);
     foreach (fast_map_programs[i]) ops.push_back(fast_map_programs[i]);
+    foreach (fast_summary_programs[i]) ops.push_back(fast_summary_programs[i]);
     foreach (fast_others[i]) ops.push_back(fast_others[i]);
     if (receiving_busy && receiving.slots.size() > 0) ops.push_back(receiving);
     programs_by_stream = '{0, 0, 0, 0, 0, 0};
@@ -745,6 +754,7 @@ module tb_top_flash
     // answers the erased status, and a slot of a failed or cut program reads uncorrectable.
     if (rebuild_reads && !hdr.whole_page && !in_gc_buffer(hdr.dest)) begin
       rebuild_token_reads++;
+      rebuild_read_keys[key] = 1;
       if (failed_slot.exists(key) || cut_slot.exists(key) || unc_slot.exists(key)) begin
         status.status = FS_UNCORRECTABLE;
       end else if (!slot_token.exists(key)) begin
@@ -1149,6 +1159,7 @@ module tb_top_flash
       note_sb_event(sb, JR_SB_ERASE, STREAM_ANY);
       leave_bad_blocks(sb);
       summary_lost.delete(sb);
+      gc_read_first.delete(sb);
       if (retire_mark.exists(sb)) begin
         retire_mark.delete(sb);
         retired_sb[sb] = 1;
@@ -1417,6 +1428,7 @@ module tb_top_flash
     if (in_gc_buffer(hdr.dest) && summary_lost.exists(sb) && !live_at_gc_start.exists(sb)) begin
       live_at_gc_start[sb] = live_slots(sb);
     end
+    if (in_gc_buffer(hdr.dest) && !gc_read_first.exists(sb)) gc_read_first[sb] = cycle;
     key = slot_key(hdr.die, hdr.plane, block, hdr.page, hdr.whole_page ? 0 : hdr.slot);
     if (!slot_token.exists(key)) return;
     token = slot_token[key];
@@ -1468,7 +1480,8 @@ module tb_top_flash
             end
           end else begin
             op.due = cycle + T_PROGRAM + program_extra +
-                (op.stream == STREAM_MAP ? map_program_extra : 0);
+                (op.stream == STREAM_MAP ? map_program_extra : 0) +
+                (op.stream == STREAM_SUMMARY ? summary_program_extra : 0);
             op.stage = 2;
           end
         end
@@ -1495,6 +1508,7 @@ module tb_top_flash
       fast_reads.delete();
       fast_programs.delete();
       fast_map_programs.delete();
+      fast_summary_programs.delete();
       fast_others.delete();
       directory_checks.delete();
       channel_free_at.delete();
@@ -1557,6 +1571,9 @@ module tb_top_flash
             check_program_arrival(receiving.hdr);
             note_sb_event(op_superblock(receiving.hdr), JR_SB_OPEN, receiving.stream);
             if (image_program(receiving)) image_arrivals.push_back(cycle);
+            if (receiving.stream == STREAM_SUMMARY) begin
+              summary_arrived[op_superblock(receiving.hdr)] = cycle;
+            end
             note_episode(op_superblock(receiving.hdr), 0);
           end
           if (flash_fast) begin
@@ -1567,6 +1584,10 @@ module tb_top_flash
                 map_program_extra != 0) begin
               receiving.due += map_program_extra;
               fast_map_programs.push_back(receiving);
+            end else if (receiving.hdr.op == FW_PROGRAM && receiving.stream == STREAM_SUMMARY &&
+                         summary_program_extra != 0) begin
+              receiving.due += summary_program_extra;
+              fast_summary_programs.push_back(receiving);
             end else if (receiving.hdr.op == FW_READ) fast_reads.push_back(receiving);
             else if (receiving.hdr.op == FW_PROGRAM) fast_programs.push_back(receiving);
             else fast_others.push_back(receiving);
@@ -1590,6 +1611,9 @@ module tb_top_flash
       end
       while (fast_map_programs.size() > 0 && fast_map_programs[0].due <= cycle) begin
         due_ops.push_back(fast_map_programs.pop_front());
+      end
+      while (fast_summary_programs.size() > 0 && fast_summary_programs[0].due <= cycle) begin
+        due_ops.push_back(fast_summary_programs.pop_front());
       end
       while (fast_others.size() > 0 && fast_others[0].due <= cycle) begin
         due_ops.push_back(fast_others.pop_front());
