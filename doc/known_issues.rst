@@ -77,8 +77,8 @@ have failed since the stamp changes of the rebuild.
        since the image program on page 0 failed (see "Image reads of the
        rebuild").
    * - ``rebuild_trims_outside_scan``
-     - ``LPN 8232 completed with status 1, expected its last write or zeros``
-       at cycle 96,050, and the same for LPN 8212. The old slots of both lie
+     - ``LPN 8232 completed with status 1, expected 0`` at cycle 96,050, and
+       the same for LPN 8212 (status 1 is uncorrectable). The old slots of both lie
        outside the scan and read uncorrectable. The trim of LPN 8212 is newer
        than the stamp of the copy the root names and was dropped, and the
        newer scanned write of LPN 8232 was not applied (see "Trim over a slot
@@ -154,8 +154,10 @@ Not built
        page and take it as valid. ``top_gc/gc_summary_fail_at_close`` holds a
        failed summary program at the flash for 40,000 cycles after the close
        of a superblock with 4 live slots. GC picked two other victims in that
-       time and read the superblock only after the fail was reported, so the
-       test passes. Other timings were not tried.
+       time. The close record of the superblock was acknowledged 70 cycles
+       after the fail was reported and 18 cycles before the ``JR_REMAP`` of
+       the fail, and GC first read the superblock about 5,000 cycles later, so
+       the test passes. A pick inside those 18 cycles was not tried.
    * - Summary marks across a power cut
      - The marks sit in a RAM of mm_blk and are neither journaled nor written
        into the block table in DRAM. A summary page whose GC read is
@@ -576,7 +578,10 @@ Weaknesses
        image unit in a block of the checkpoint superblock that serves from a
        spare is read from the original block. Token, map-page and recount
        reads use the rebuilt block table. ``top_gc/rebuild_image_on_spare``
-       fails on it.
+       fails on it. In that test the ``JR_REMAP`` of the image fail lies
+       before the start record of the root that names the image on the
+       spare, so the replay does not carry the remap, and only the image
+       itself holds it.
    * - Stamp RAM of mm_mshr
      - The stamp of every fill is kept in a RAM of ``CACHE_SLOTS`` words of 48
        bits, 3 Mbit at the default geometry, which the RAM wrapper tiles into
@@ -675,6 +680,13 @@ Weaknesses
        was freed, or whose trim is no longer kept, may read as lost, so the
        random cuts check those loosely, and the directed tests complete a
        flush just before their cut.
+   * - Uncorrectable reads in the read-back
+     - The front end accepts a read that completes uncorrectable whenever the
+       flash model made its slot unreadable, without asking the reference
+       model, so that injected media errors pass. A read whose entry still
+       names an old unreadable slot, where the model expects zeros or a newer
+       write, passes the audit as well. ``top_gc/rebuild_trims_outside_scan``
+       therefore checks the status of its LPNs itself.
    * - Power-cut and rebuild tests outside these files
      - ``power_cut_journal`` and ``power_cut_flush`` check the journal region
        at the cut and run no rebuild, so they read nothing back.

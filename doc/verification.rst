@@ -3926,9 +3926,10 @@ superblock since its erase and every slot whose token a rebuild reads.
        new cold superblock and are overwritten hot, summary programs are held
        40,000 cycles, and the summary program of that superblock fails. Four
        more cold pages close it with 4 live slots. GC must pick at least one
-       victim while the summary is held (``EVENT victims_during_summary_hold``),
-       and its first read of the superblock must come after the fail was
-       reported. The superblock must be erased with live slots left at its
+       other victim while the summary is held
+       (``EVENT victims_during_summary_hold``), and its first read of the
+       superblock must come after the ``JR_REMAP`` of the fail has been
+       acknowledged. The superblock must be erased with live slots left at its
        first GC read, and the audit follows.
    * - ``rebuild_stamp_trim_after_reset``
      - 1,008 LPNs written with no checkpoint, a flush, a cut and a rebuild.
@@ -3969,22 +3970,23 @@ of this landing.
      - CPU s
      - Result
    * - ``gc_summary_token_unc``
-     - 8.5
+     - 9.6
      - fails, see ``known_issues.rst``
    * - ``gc_summary_fail_at_close``
-     - 30
-     - passes, 2 victims picked while the summary was held
+     - 35
+     - passes, 2 victims picked while the summary was held, close record
+       acknowledged 70 cycles after the fail was reported
    * - ``rebuild_stamp_trim_after_reset``
-     - 21
+     - 23
      - passes
    * - ``rebuild_lost_page_old_writes``
      - 13
      - fails, see ``known_issues.rst``
    * - ``rebuild_image_on_spare``
-     - 6.0
+     - 7.1
      - fails, see ``known_issues.rst``
    * - ``rebuild_trims_outside_scan``
-     - 7.2
+     - 7.9
      - fails, see ``known_issues.rst``
 
 Results

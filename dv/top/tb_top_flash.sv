@@ -529,7 +529,8 @@ module tb_top_flash
   // Reads of the token scan may find erased, cut and failed slots, which other reads never may
   bit rebuild_reads;
   longint unsigned rebuild_token_reads;
-  bit rebuild_read_keys[longint unsigned];  // slots whose token a rebuild has read
+  bit note_rebuild_reads;
+  bit rebuild_read_keys[longint unsigned];  // with note_rebuild_reads, slots a rebuild has read
   longint unsigned erased_answers;
 
   longint unsigned image_arrivals[$];  // cycles image programs arrived
@@ -754,7 +755,7 @@ module tb_top_flash
     // answers the erased status, and a slot of a failed or cut program reads uncorrectable.
     if (rebuild_reads && !hdr.whole_page && !in_gc_buffer(hdr.dest)) begin
       rebuild_token_reads++;
-      rebuild_read_keys[key] = 1;
+      if (note_rebuild_reads) rebuild_read_keys[key] = 1;
       if (failed_slot.exists(key) || cut_slot.exists(key) || unc_slot.exists(key)) begin
         status.status = FS_UNCORRECTABLE;
       end else if (!slot_token.exists(key)) begin

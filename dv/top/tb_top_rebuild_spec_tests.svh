@@ -28,35 +28,18 @@ task automatic wait_programmed(input longint unsigned lpn, output int sb);
   if (sb < 0) fail($sformatf("the write of LPN %0d never reached flash", lpn));
 endtask
 
-// Every listed LPN must read back uncorrectable
-task automatic expect_uncorrectable(input longint unsigned lpns[$]);
+// One-page reads of the listed LPNs, each of which must complete with the given status. The front
+// end checks the value of every read that completes without an error.
+task automatic expect_status(input longint unsigned lpns[$], input int status);
   u_front.done_log.delete();
   u_front.log_done = 1;
   foreach (lpns[i]) read(lpns[i], 1);
   settle();
   u_front.log_done = 0;
   foreach (u_front.done_log[i]) begin
-    if (u_front.done_log[i].status != ST_UNCORRECTABLE) begin
-      fail($sformatf("LPN %0d completed with status %0d, expected uncorrectable",
-                     u_front.done_log[i].lpn, u_front.done_log[i].status));
-    end
-  end
-  if (u_front.done_log.size() != lpns.size()) begin
-    fail($sformatf("%0d of %0d reads completed", u_front.done_log.size(), lpns.size()));
-  end
-endtask
-
-// Every listed LPN must read back without an error, and the front end checks its value
-task automatic expect_readable(input longint unsigned lpns[$]);
-  u_front.done_log.delete();
-  u_front.log_done = 1;
-  foreach (lpns[i]) read(lpns[i], 1);
-  settle();
-  u_front.log_done = 0;
-  foreach (u_front.done_log[i]) begin
-    if (u_front.done_log[i].status != ST_OK) begin
-      fail($sformatf("LPN %0d completed with status %0d, expected its last write or zeros",
-                     u_front.done_log[i].lpn, u_front.done_log[i].status));
+    if (int'(u_front.done_log[i].status) != status) begin
+      fail($sformatf("LPN %0d completed with status %0d, expected %0d", u_front.done_log[i].lpn,
+                     u_front.done_log[i].status, status));
     end
   end
   if (u_front.done_log.size() != lpns.size()) begin
@@ -150,7 +133,7 @@ task automatic test_gc_summary_token_unc();
     fail($sformatf("victim %0d with the failed token read was never erased", token_fault_sb));
   end
   lpns = '{lpn};
-  expect_uncorrectable(lpns);
+  expect_status(lpns, int'(ST_UNCORRECTABLE));
   write(lpn, 1);
   settle();
   audit(0);
@@ -182,6 +165,16 @@ always @(posedge clk) begin
   end
 end
 
+// Acknowledge of the close record of the target, or NEVER
+function automatic longint unsigned summary_close_acked();
+  for (int n = int'(jw_log.size()) - 1; n >= 0; n--) begin
+    if (jw_log[n].kind == JW_SB_CLOSE && int'(jw_log[n].payload[11:0]) == summary_target) begin
+      return jw_log[n].acked;
+    end
+  end
+  return NEVER;
+endfunction
+
 function automatic bit summary_fail_reported();
   foreach (u_flash.fault_log[i]) begin
     if (u_flash.fault_log[i].sb == summary_target && u_flash.fault_log[i].reported != 0) return 1;
@@ -193,12 +186,15 @@ task automatic test_gc_summary_fail_at_close();
   longint unsigned span;
   longint unsigned base;
   longint unsigned start;
+  longint unsigned block;
+  longint unsigned marked;
   int unsigned rounds;
   int unsigned erased_before;
   int fault;
   int target;
   gc_settings(RAISED_LOW, CRITICAL_MIN);
   flash_fast = 1;
+  journal_start();
   start_up();
   span = DATA_SLOTS * 12;
   fill_sequential(0, span, 16);
@@ -240,13 +236,21 @@ task automatic test_gc_summary_fail_at_close();
     return;
   end
   start = u_flash.summary_arrived.exists(target) ? u_flash.summary_arrived[target] : 0;
-  $display("COVER summary of superblock %0d arrived at %0d, fail reported at %0d, first GC read at %0d",
-           target, start, u_flash.fault_log[fault].reported, summary_target_read);
+  block = (longint'(target) * DIES + u_flash.fault_log[fault].die) * PLANES +
+      u_flash.fault_log[fault].plane;
+  marked = NEVER;
+  if (jw_remap_records.exists(block)) marked = jw_log[jw_remap_records[block][$]].acked;
+  $display("COVER summary of superblock %0d arrived at %0d, fail reported at %0d, remap acknowledged at %0d, close acknowledged at %0d, first GC read at %0d",
+           target, start, u_flash.fault_log[fault].reported, marked, summary_close_acked(),
+           summary_target_read);
+  if (marked == NEVER) fail($sformatf("no acknowledged remap record of the summary fail of %0d",
+                                      target));
   if (summary_target_read == NEVER) begin
     fail($sformatf("GC never read superblock %0d", target));
   end else if (u_flash.fault_log[fault].reported == 0 ||
-               summary_target_read < u_flash.fault_log[fault].reported) begin
-    fail($sformatf("GC read superblock %0d at cycle %0d, before its summary fail was reported",
+               summary_target_read < u_flash.fault_log[fault].reported ||
+               summary_target_read < marked) begin
+    fail($sformatf("GC read superblock %0d at cycle %0d, before its summary fail was marked",
                    target, summary_target_read));
   end
   if (u_flash.sb_erase_count(target) == erased_before) begin
@@ -317,7 +321,9 @@ task automatic test_rebuild_stamp_trim_after_reset();
            lpn, sb, roots);
   power_cut(cut);
   u_flash.rebuild_read_keys.delete();
+  u_flash.note_rebuild_reads = 1;
   rebuild();
+  u_flash.note_rebuild_reads = 0;
   if (!rebuild_ok) return;
   if (!u_flash.rebuild_read_keys.exists(key)) begin
     fail($sformatf("the second rebuild never read the token of LPN %0d", lpn));
@@ -404,7 +410,7 @@ task automatic test_rebuild_lost_page_old_writes();
   flush_and_wait();
   cut_and_recover(1, recovered);
   if (!recovered) return;
-  expect_uncorrectable(lpns);
+  expect_status(lpns, int'(ST_UNCORRECTABLE));
 endtask
 
 // IMAGE ON A SPARE
@@ -476,6 +482,12 @@ task automatic test_rebuild_image_on_spare();
            k, image, die, page, u_flash.fault_log[0].page,
            u_flash.spare_of_grown[u_flash.block_key(die, u_flash.fault_log[0].plane,
                                                     u_flash.fault_log[0].block)]);
+  foreach (jw_log[n]) begin
+    if (jw_log[n].kind == JW_REMAP) begin
+      $display("COVER remap record %0d, start record of checkpoint %0d is record %0d", n, k,
+               jw_ckpts[k].start);
+    end
+  end
   image_watch = 0;
   journal_high_setting = 32'hF_FFFF;
   power_cut(cut);
@@ -563,6 +575,6 @@ task automatic test_rebuild_trims_outside_scan();
   power_cut(cut);
   rebuild();
   if (!rebuild_ok) return;
-  expect_readable(lpns);
+  expect_status(lpns, int'(ST_OK));
   audit(1);
 endtask
