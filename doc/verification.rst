@@ -3905,8 +3905,9 @@ rebuild or for a lost summary page, on ``top_gc`` with fast flash. The rebuild
 tests use a journal of 64 KiB (128 KiB in ``rebuild_lost_page_old_writes``),
 so a rebuild takes about 70,000 cycles, and they read the whole drive back
 after it. The flash model can hold summary programs for
-``summary_program_extra`` cycles and notes the first GC read of each
-superblock since its erase and every slot whose token a rebuild reads.
+``summary_program_extra`` cycles, notes the first GC read of each
+superblock since its erase and, with ``note_rebuild_reads``, every slot whose
+token a rebuild reads.
 
 .. list-table::
    :header-rows: 1
