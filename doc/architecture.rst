@@ -2970,11 +2970,16 @@ Journal side
 
 ``mm_rebuild_journal`` reads the journal in four passes. Each pass reads a run
 of slots in journal order with bursts of up to 16 beats that never cross a
-512-byte boundary or the end of the journal, and it keeps at most 16 beats
-between the read request and its use, so ``m_axi_rready`` can stay high. Slots
-are checked one per cycle (kind 1 to 13 and the CRC-8 of ``interface.rst``),
-which takes two cycles per beat. The reserved kind 9 passes the check and is
-replayed as an event that the applier ignores. The journal side reads no
+512-byte boundary or the end of the journal. The reader (``mm_rebuild_jread``)
+takes room for a whole burst in a buffer RAM of 128 beats before it asks for
+the burst, so up to eight bursts are in flight and ``m_axi_rready`` can stay
+high. Both records of a beat are checked in the same cycle (kind 1 to 13 and
+the CRC-8 of ``interface.rst``), and a queue of four checked beats after the
+buffer covers the loop from a buffer read to its credit. Passes 1 and 3 take
+both slots of a beat per cycle, so they read one beat per cycle while the DRAM
+keeps up. Pass 3 takes a root part in the odd slot of a beat on its own in the
+next cycle, and passes 2 and 4 take one slot per cycle. The reserved kind 9
+passes the check and is replayed as an event that the applier ignores. The journal side reads no
 payload other than those of the root parts and the open records, so the
 payload layouts of the other kinds do not concern it.
 
@@ -3298,8 +3303,9 @@ read and 667 MB/s per channel. They have not been measured.
      - Time
      - Bound by
    * - journal side, four passes
-     - 1.3 ms
-     - two cycles per 32-byte beat
+     - about 0.6 ms
+     - one beat per cycle in passes 1 and 3, one record per cycle in the
+       replay
    * - image load, 4,544 slots
      - 3 ms
      - 64 reads in flight

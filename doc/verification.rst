@@ -2078,6 +2078,13 @@ ask for must lie after the kept root in at least 5 journals.
      - One record between the replay start and the walk gets a wrong check.
        The result must have the error bit and nothing may be replayed (at
        least 15 journals).
+   * - ``rebuild/seq_broken_run``
+     - As ``crc_broken_run``, but the record keeps a good check and takes the
+       sequence number of the previous lap, so the run breaks between two
+       valid records, often inside one beat.
+   * - ``rebuild/head_at_slot_zero``
+     - 20 wrapped journals with nothing in flight at the cut and the head in
+       slot 0, so the first beat holds the newest record and the oldest one.
    * - ``rebuild/backpressure``
      - Replay and scan ready at 30%, read address ready at 40%, half of the
        read beats delayed, and a DRAM latency of 100 cycles.

@@ -8,7 +8,7 @@ module mm_rebuild
     parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
     parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS,
     parameter int unsigned LOGICAL_PAGES = MM_LOGICAL_PAGES,
-    parameter int unsigned BEATS = 16  // journal beats read ahead
+    parameter int unsigned BEATS = 128  // journal beats read ahead
 ) (
     input logic clk,
     input logic rst_n,

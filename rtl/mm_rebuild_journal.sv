@@ -2,7 +2,7 @@
 module mm_rebuild_journal
   import mm_pkg::*;
 #(
-    parameter int unsigned BEATS = 16  // journal beats read ahead
+    parameter int unsigned BEATS = 128  // journal beats read ahead
 ) (
     input logic clk,
     input logic rst_n,
@@ -68,12 +68,21 @@ module mm_rebuild_journal
   // The reader has already compared the check
   /* verilator lint_off UNUSEDSIGNAL */
   journal_record_t slot_record;
+  journal_record_t pair_record;
   /* verilator lint_on UNUSEDSIGNAL */
   journal_seq_t slot_index;
   logic slot_ok;
   logic slot_last;
   logic slot_take;
   journal_seq_t slot_seq;
+  logic pair_valid;
+  logic pair_ready;
+  journal_seq_t pair_index;
+  logic pair_ok;
+  logic pair_last;
+  logic pair_take;
+  journal_seq_t pair_seq;
+  logic run_end;
 
   // Pass 1
   logic newest_valid_q;
@@ -82,6 +91,14 @@ module mm_rebuild_journal
   logic newest_later_q;  // a valid record lies after the newest one in slot order
   journal_seq_t newest_difference;
   logic newer;
+  journal_seq_t pair_difference;
+  journal_seq_t pair_step;
+  logic pair_newer;
+  logic pair_over_slot;
+  logic pick_valid;
+  journal_seq_t pick_seq;
+  journal_seq_t pick_slot;
+  logic pick_later;
 
   // Pass 2
   journal_seq_t walk_q;
@@ -99,6 +116,8 @@ module mm_rebuild_journal
   journal_seq_t chain_first_seq_q;
   journal_seq_t chain_first_slot_q;
   logic chain_continues;
+  logic pair_continues;
+  logic pair_roots;
   journal_root_t slot_root;
   logic part_fits;
   logic part_follows;
@@ -153,6 +172,9 @@ module mm_rebuild_journal
   assign slot_root = journal_root_t'(slot_record.payload[$bits(journal_root_t)-1:0]);
   assign slot_open_sb = slot_record.payload[MM_SB_W-1:0];
   assign slot_take = slot_valid && slot_ready;
+  assign pair_seq = pair_record.seq;
+  assign pair_take = slot_take && pair_valid && pair_ready;
+  assign run_end = (slot_take && slot_last) || (pair_take && pair_last);
 
   // JOURNAL READER
   assign run_start = run_pending_q && run_idle;
@@ -174,6 +196,12 @@ module mm_rebuild_journal
       .slot_index           (slot_index),
       .slot_ok              (slot_ok),
       .slot_last            (slot_last),
+      .pair_valid           (pair_valid),
+      .pair_ready           (pair_ready),
+      .pair_record          (pair_record),
+      .pair_index           (pair_index),
+      .pair_ok              (pair_ok),
+      .pair_last            (pair_last),
       .rebuild_dram_ar_valid(rebuild_dram_ar_valid),
       .rebuild_dram_ar_ready(rebuild_dram_ar_ready),
       .rebuild_dram_ar      (rebuild_dram_ar),
@@ -181,7 +209,10 @@ module mm_rebuild_journal
       .dram_rebuild_r       (dram_rebuild_r)
   );
 
+  // The two passes over the whole ring take both slots of a beat, except that a root record in the
+  // odd half waits a cycle in the chain pass. The walk and the replay take one slot per cycle.
   assign slot_ready = state_q != JOURNAL_REPLAY || record_free;
+  assign pair_ready = state_q == JOURNAL_NEWEST || (state_q == JOURNAL_CHAIN && !pair_roots);
 
   // PASS CONTROL
   always_ff @(posedge clk or negedge rst_n) begin
@@ -195,7 +226,7 @@ module mm_rebuild_journal
           end
         end
         JOURNAL_NEWEST: begin
-          if (slot_take && slot_last) begin
+          if (run_end) begin
             state_q <= JOURNAL_WALK_SIZE;
           end
         end
@@ -212,7 +243,7 @@ module mm_rebuild_journal
           end
         end
         JOURNAL_WALK: begin
-          if (slot_take && slot_last) begin
+          if (run_end) begin
             state_q <= JOURNAL_HEAD_SETUP;
           end
         end
@@ -227,7 +258,7 @@ module mm_rebuild_journal
           state_q <= JOURNAL_CHAIN;
         end
         JOURNAL_CHAIN: begin
-          if (slot_take && slot_last) begin
+          if (run_end) begin
             state_q <= JOURNAL_SPAN;
           end
         end
@@ -238,8 +269,7 @@ module mm_rebuild_journal
           state_q <= replay_bad ? JOURNAL_DONE : JOURNAL_REPLAY;
         end
         JOURNAL_REPLAY: begin
-          if ((record_retire && record_last_q) ||
-              ((drain_q || start_fails) && slot_take && slot_last)) begin
+          if ((record_retire && record_last_q) || ((drain_q || start_fails) && run_end)) begin
             state_q <= JOURNAL_DONE;
           end
         end
@@ -312,6 +342,40 @@ module mm_rebuild_journal
   assign newest_difference = slot_seq - newest_seq_q;
   assign newer = !newest_valid_q || (newest_difference != '0 &&
       !newest_difference[MM_JOURNAL_SEQ_W-1]);
+  assign pair_difference = pair_seq - newest_seq_q;
+  assign pair_newer = !newest_valid_q || (pair_difference != '0 &&
+      !pair_difference[MM_JOURNAL_SEQ_W-1]);
+  assign pair_step = pair_seq - slot_seq;
+  assign pair_over_slot = pair_step != '0 && !pair_step[MM_JOURNAL_SEQ_W-1];
+
+  // The second slot is compared with the first and with the newest record at once, which gives
+  // the same result as taking the two slots one after the other.
+  always_comb begin
+    pick_valid = newest_valid_q;
+    pick_seq   = newest_seq_q;
+    pick_slot  = newest_slot_q;
+    pick_later = newest_later_q;
+    if (slot_ok) begin
+      if (newer) begin
+        pick_valid = 1'b1;
+        pick_seq   = slot_seq;
+        pick_slot  = slot_index;
+        pick_later = 1'b0;
+      end else begin
+        pick_later = 1'b1;
+      end
+    end
+    if (pair_take && pair_ok) begin
+      if ((slot_ok && newer) ? pair_over_slot : pair_newer) begin
+        pick_valid = 1'b1;
+        pick_seq   = pair_seq;
+        pick_slot  = pair_index;
+        pick_later = 1'b0;
+      end else begin
+        pick_later = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -322,15 +386,11 @@ module mm_rebuild_journal
     end else if (state_q == JOURNAL_IDLE && start) begin
       newest_valid_q <= 1'b0;
       newest_later_q <= 1'b0;
-    end else if (state_q == JOURNAL_NEWEST && slot_take && slot_ok) begin
-      if (newer) begin
-        newest_valid_q <= 1'b1;
-        newest_seq_q   <= slot_seq;
-        newest_slot_q  <= slot_index;
-        newest_later_q <= 1'b0;
-      end else begin
-        newest_later_q <= 1'b1;
-      end
+    end else if (state_q == JOURNAL_NEWEST && slot_take) begin
+      newest_valid_q <= pick_valid;
+      newest_seq_q   <= pick_seq;
+      newest_slot_q  <= pick_slot;
+      newest_later_q <= pick_later;
     end
   end
 
@@ -382,6 +442,8 @@ module mm_rebuild_journal
   // A root counts once its parts 0 to last carry one start sequence number, other records
   // between them allowed. A break in the run drops it.
   assign chain_continues = slot_ok && chain_valid_q && slot_seq == chain_prev_q + ONE;
+  assign pair_continues = pair_ok && slot_ok && pair_seq == slot_seq + ONE;
+  assign pair_roots = pair_ok && pair_record.kind == JR_CKPT_ROOT;
   assign slot_image = ppa_t'(slot_root.sbs);
   assign part_fits = slot_root.count <= 4'(MM_JOURNAL_ROOT_SBS);
   assign part_follows = chain_continues && part_valid_q && slot_root.part == part_next_q &&
@@ -398,8 +460,12 @@ module mm_rebuild_journal
     end else if (state_q == JOURNAL_CHAIN_SETUP) begin
       chain_valid_q <= 1'b0;
     end else if (state_q == JOURNAL_CHAIN && slot_take) begin
-      chain_prev_q <= slot_seq;
-      if (!chain_continues) begin
+      chain_prev_q <= pair_take ? pair_seq : slot_seq;
+      if (pair_take && !pair_continues) begin
+        chain_valid_q <= pair_ok;
+        chain_first_seq_q <= pair_seq;
+        chain_first_slot_q <= pair_index;
+      end else if (!chain_continues) begin
         chain_valid_q <= slot_ok;
         chain_first_seq_q <= slot_seq;
         chain_first_slot_q <= slot_index;
@@ -438,6 +504,10 @@ module mm_rebuild_journal
         root_start_q <= slot_root.start;
         root_last_seq_q <= slot_seq;
         root_image_q <= (slot_root.part == '0) ? slot_image : part_image_q;
+      end
+      if (pair_take && !pair_continues) begin
+        part_valid_q <= 1'b0;
+        root_found_q <= 1'b0;
       end
     end
   end

@@ -8,14 +8,20 @@ bind mm_rebuild_jread mm_rebuild_jread_chk #(
     .rebuild_dram_ar_ready(rebuild_dram_ar_ready),
     .rebuild_dram_ar      (rebuild_dram_ar),
     .dram_rebuild_r_valid (dram_rebuild_r_valid),
-    .buffer_in_ready      (buffer_in_ready),
     .free_q               (free_q),
+    .stored_q             (stored_q),
+    .beat_valid_q         (beat_valid_q),
+    .checked_in_ready     (checked_in_ready),
     .run_start            (run_start),
     .run_idle             (run_idle),
     .slot_valid           (slot_valid),
     .slot_ready           (slot_ready),
     .slot_record          (slot_record),
     .slot_index           (slot_index),
+    .pair_valid           (pair_valid),
+    .pair_ready           (pair_ready),
+    .pair_record          (pair_record),
+    .pair_index           (pair_index),
     .journal_slots        (journal_slots)
 );
 
@@ -32,6 +38,8 @@ bind mm_rebuild_journal mm_rebuild_journal_chk u_chk (
     .scan_sb      (scan_sb),
     .slot_valid   (slot_valid),
     .slot_last    (slot_last),
+    .pair_valid   (pair_valid),
+    .pair_last    (pair_last),
     .run_pending_q(run_pending_q),
     .run_count_q  (run_count_q),
     .slots_q      (slots_q)

@@ -15,6 +15,8 @@ module mm_rebuild_journal_chk
     input sb_t scan_sb,
     input logic slot_valid,
     input logic slot_last,
+    input logic pair_valid,
+    input logic pair_last,
     input logic run_pending_q,
     input journal_seq_t run_count_q,
     input journal_seq_t slots_q
@@ -66,7 +68,8 @@ module mm_rebuild_journal_chk
   else report("run of no slots or more slots than the journal");
 
   last_closes_run :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_valid && slot_last |-> !run_pending_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (slot_valid && slot_last) || (pair_valid && pair_last) |-> !run_pending_q)
   else report("a run is pending before the previous one ended");
 
 endmodule

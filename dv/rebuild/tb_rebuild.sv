@@ -42,6 +42,7 @@ module tb_rebuild;
   int unsigned r_gap_percent;
   int unsigned r_latency;
   bit head_near_zero;
+  int head_slot;  // slot of the last record written, or -1
   int unsigned min_roots;
   int unsigned min_wrapped;
   int unsigned min_errors;
@@ -227,6 +228,7 @@ module tb_rebuild;
         (longint'($urandom) % (records_max - records_min + 1)) : 0);
     if (writer.no_root && total > slots - IN_FLIGHT - 2) total = slots - IN_FLIGHT - 2;
     if (head_near_zero && total >= slots) total = total - total % slots + $urandom % IN_FLIGHT;
+    if (head_slot >= 0) total = (total / slots + 1) * slots + longint'(head_slot) + 1;
     writer.write_journal(total);
     writer.cut_and_predict();
     load_memory();
@@ -322,8 +324,10 @@ module tb_rebuild;
     if (!$value$plusargs("min_kind=%d", min_kind)) min_kind = 0;
     writer.no_root = $test$plusargs("no_root");
     head_near_zero = $test$plusargs("head_near_zero");
+    if (!$value$plusargs("head_slot=%d", head_slot)) head_slot = -1;
     writer.broken_old = $test$plusargs("broken_old");
     writer.broken_run = $test$plusargs("broken_run");
+    writer.broken_seq = $test$plusargs("broken_seq");
     if (writer.inflight_max > IN_FLIGHT) writer.inflight_max = IN_FLIGHT;
 
     // Damaged roots

@@ -102,6 +102,7 @@ package tb_rebuild_ref_pkg;
     bit broken_old = 1'b0;
     bit broken_run = 1'b0;
     bit broken_before_head = 1'b0;  // broken_run picks its victim behind the head, not the newest
+    bit broken_seq = 1'b0;  // broken_run keeps the check and gives its victim an older number
     int unsigned root_part_max = MM_JOURNAL_ROOT_SBS;  // superblocks in one root part
     int unsigned root_fault_percent = 0;
     root_fault_e root_faults[$];  // damage to choose from
@@ -551,7 +552,12 @@ package tb_rebuild_ref_pkg;
         longint signed last = (broken_before_head ? head : newest) - IN_FLIGHT - 1;
         if (last >= first) begin
           longint unsigned victim = longint'(first) + $urandom % longint'(last - first + 1);
-          image[victim%slots][7:0] = ~image[victim%slots][7:0];
+          if (broken_seq) begin
+            image[victim%slots][123:104] = 20'((victim + SEQ_RANGE - slots) % SEQ_RANGE);
+            image[victim%slots][7:0] = record_crc(image[victim%slots]);
+          end else begin
+            image[victim%slots][7:0] = ~image[victim%slots][7:0];
+          end
           expect_result.error = 1'b1;
           errors_seen++;
           return;
