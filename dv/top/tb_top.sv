@@ -1440,6 +1440,7 @@ module tb_top
   `include "tb_top_reset_tests.svh"
   `include "tb_top_port_fault_tests.svh"
   `include "tb_top_pool_tests.svh"
+  `include "tb_top_rebuild_steps.svh"
 `endif
 
   // WATCHDOG AND RESULT
