@@ -111,6 +111,10 @@ module mm_rebuild_journal
   journal_seq_t head_slot_q;
 
   // Pass 3
+  logic head_empty;
+  logic chain_reads;
+  logic chain_take;
+  logic chain_clear;
   logic chain_valid_q;
   journal_seq_t chain_prev_q;
   journal_seq_t chain_first_seq_q;
@@ -209,10 +213,10 @@ module mm_rebuild_journal
       .dram_rebuild_r       (dram_rebuild_r)
   );
 
-  // The two passes over the whole ring take both slots of a beat, except that a root record in the
-  // odd half waits a cycle in the chain pass. The walk and the replay take one slot per cycle.
+  // The newest and chain passes take both slots of a beat, except that a root record in the odd
+  // half waits a cycle. The walk and the replay take one slot per cycle.
   assign slot_ready = state_q != JOURNAL_REPLAY || record_free;
-  assign pair_ready = state_q == JOURNAL_NEWEST || (state_q == JOURNAL_CHAIN && !pair_roots);
+  assign pair_ready = (state_q == JOURNAL_NEWEST || state_q == JOURNAL_CHAIN) && !pair_roots;
 
   // PASS CONTROL
   always_ff @(posedge clk or negedge rst_n) begin
@@ -251,11 +255,10 @@ module mm_rebuild_journal
           state_q <= JOURNAL_HEAD;
         end
         JOURNAL_HEAD: begin
-          state_q <= (!newest_later_q && head_distance_q > newest_slot_q) ? JOURNAL_DONE :
-              JOURNAL_CHAIN_SETUP;
+          state_q <= head_empty ? JOURNAL_DONE : JOURNAL_CHAIN_SETUP;
         end
         JOURNAL_CHAIN_SETUP: begin
-          state_q <= JOURNAL_CHAIN;
+          state_q <= chain_reads ? JOURNAL_CHAIN : JOURNAL_SPAN;
         end
         JOURNAL_CHAIN: begin
           if (run_end) begin
@@ -318,9 +321,9 @@ module mm_rebuild_journal
           end
         end
         JOURNAL_CHAIN_SETUP: begin
-          run_pending_q <= 1'b1;
-          run_first_q   <= (head_slot_q == slots_q - ONE) ? '0 : head_slot_q + ONE;
-          run_count_q   <= slots_q;
+          run_pending_q <= chain_reads;
+          run_first_q   <= '0;
+          run_count_q   <= head_slot_q + ONE;
         end
         JOURNAL_REPLAY_SETUP: begin
           run_pending_q <= !replay_bad;
@@ -396,7 +399,9 @@ module mm_rebuild_journal
 
   // PASS 2: HEAD
   // A slot matches when it holds the sequence number the newest record implies at its distance.
-  // In the first lap after a format the walk ends at slot 0.
+  // In the first lap after a format the walk ends at slot 0, and a hole there means that no record
+  // was acknowledged.
+  assign head_empty = !newest_later_q && head_distance_q > newest_slot_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_q <= '0;
@@ -441,6 +446,14 @@ module mm_rebuild_journal
   // PASS 3: RUN AND ROOTS
   // A root counts once its parts 0 to last carry one start sequence number, other records
   // between them allowed. A break in the run drops it.
+  //
+  // The run is followed from slot 0 during pass 1 already, and pass 3 carries it on over slots 0
+  // to the head. This gives the state that a pass from the slot after the head around to the head
+  // would reach, because a run of consecutive numbers cannot hold one slot twice, so its last
+  // break lies after the head slot of the first lap. A head in the last slot needs no second read.
+  assign chain_reads = head_slot_q != slots_q - ONE;
+  assign chain_take = (state_q == JOURNAL_NEWEST || state_q == JOURNAL_CHAIN) && slot_take;
+  assign chain_clear = state_q == JOURNAL_IDLE && start;
   assign chain_continues = slot_ok && chain_valid_q && slot_seq == chain_prev_q + ONE;
   assign pair_continues = pair_ok && slot_ok && pair_seq == slot_seq + ONE;
   assign pair_roots = pair_ok && pair_record.kind == JR_CKPT_ROOT;
@@ -457,9 +470,9 @@ module mm_rebuild_journal
       chain_prev_q <= '0;
       chain_first_seq_q <= '0;
       chain_first_slot_q <= '0;
-    end else if (state_q == JOURNAL_CHAIN_SETUP) begin
+    end else if (chain_clear) begin
       chain_valid_q <= 1'b0;
-    end else if (state_q == JOURNAL_CHAIN && slot_take) begin
+    end else if (chain_take) begin
       chain_prev_q <= pair_take ? pair_seq : slot_seq;
       if (pair_take && !pair_continues) begin
         chain_valid_q <= pair_ok;
@@ -483,10 +496,10 @@ module mm_rebuild_journal
       root_last_seq_q <= '0;
       part_image_q <= '0;
       root_image_q <= '0;
-    end else if (state_q == JOURNAL_CHAIN_SETUP) begin
+    end else if (chain_clear) begin
       part_valid_q <= 1'b0;
       root_found_q <= 1'b0;
-    end else if (state_q == JOURNAL_CHAIN && slot_take) begin
+    end else if (chain_take) begin
       if (!chain_continues) begin
         part_valid_q <= 1'b0;
         root_found_q <= 1'b0;
@@ -637,7 +650,7 @@ module mm_rebuild_journal
       end
       if (state_q == JOURNAL_HEAD) begin
         result_q.head <= head_seq_q;
-        if (!newest_later_q && head_distance_q > newest_slot_q) begin
+        if (head_empty) begin
           result_q.empty <= 1'b1;
           result_q.head  <= '0;
         end
