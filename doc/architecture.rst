@@ -2977,23 +2977,25 @@ high. Both records of a beat are checked in the same cycle (kind 1 to 13 and
 the CRC-8 of ``interface.rst``), and a queue of four checked beats after the
 buffer covers the loop from a buffer read to its credit. Passes 1 and 3 take
 both slots of a beat per cycle, so they read one beat per cycle while the DRAM
-keeps up. Pass 3 takes a root part in the odd slot of a beat on its own in the
-next cycle, and passes 2 and 4 take one slot per cycle. The reserved kind 9
-passes the check and is replayed as an event that the applier ignores. The journal side reads no
-payload other than those of the root parts and the open records, so the
+keeps up. A root part in the odd slot of a beat waits for the next cycle, and
+passes 2 and 4 take one slot per cycle. The reserved kind 9 passes the check
+and is replayed as an event that the applier ignores. The journal side reads
+no payload other than those of the root parts and the open records, so the
 payload layouts of the other kinds do not concern it.
 
 1. All N slots are read and the newest valid record is found by serial
    comparison of the sequence numbers. The pass also notes whether any valid
-   record lies after the newest one in slot order.
+   record lies after the newest one in slot order, and it follows the run and
+   the root parts of pass 3 from slot 0.
 2. The 32 slots before the newest record are read. Each must hold a valid
    record whose sequence number is the newest one minus its distance. The head
    is the record just older than the oldest slot that fails, or the newest
    record if none fails. When no valid record lies after the newest one, the journal is in its
    first lap since a format, and the slots before slot 0 are not part of the
    walk. If even slot 0 fails there, no record was acknowledged.
-3. All N slots are read again, from the slot after the head to the head. The
-   pass follows the run of consecutive sequence numbers that ends at the head
+3. Slots 0 to the head are read again, and the run and root parts that pass 1
+   left are carried on to the head. A head in slot N - 1 needs no read. The
+   pass finds the run of consecutive sequence numbers that ends at the head
    and the root parts in it. A root is complete when its parts are numbered
    from 0 without a gap, carry one start sequence number and end with the last
    bit, other records between parts being allowed. The latest complete root
@@ -3003,6 +3005,12 @@ payload layouts of the other kinds do not concern it.
    the run) to the head are read again, and each record goes out as one event.
    The superblocks of the root parts, and of each open record after the last
    part, go out on the scan list.
+
+The result of pass 3 is the one that a read from the slot after the head around
+to the head would give. A run of consecutive sequence numbers cannot hold one
+slot twice, so the last break before the head in the order of passes 1 and 3
+lies after the head slot of the first lap, and what comes before that break
+does not count.
 
 The comparison with the sequence that the newest record implies, rather than
 with the neighbouring slot, keeps a stale record of the previous lap in a hole
@@ -3334,6 +3342,42 @@ read and 667 MB/s per channel. They have not been measured.
    * - write-backs of the swaps, up to 65,536 map pages
      - up to 0.4 s
      - 64 write-backs in flight and a 390 us program
+
+At the ``top_gc`` geometry with a journal of 1 MiB (65,536 slots), the
+rebuild of ``top_gc/power_cut_r2_1_stale_token`` takes 84,912 cycles in
+``make test``, against 364,905 cycles at the same seed with the earlier reader,
+which kept one burst of 16 beats in flight and took one slot per cycle. The
+top-level bench prints the length of each step and pass as ``COVER rebuild
+step`` and ``COVER rebuild journal pass`` lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Step of ``top_gc/power_cut_r2_1_stale_token``
+     - Cycles
+     - Share
+   * - journal side (pass 1 alone 36,429)
+     - 36,794
+     - 43%
+   * - recount
+     - 36,119
+     - 43%
+   * - token scan
+     - 7,922
+     - 9%
+   * - swaps
+     - 2,063
+     - 2%
+   * - map-page step, directory copy and load of mm_blk
+     - 2,005
+     - 2%
+
+Pass 1 reads 32,768 beats in about 1.1 cycles each, the bench DRAM holding
+back 6% of the read beats. The recount makes one lookup per cycle for the
+27,417 LPNs. In ``top_gc/rebuild_after_flush`` (264,813 cycles, 544,836 with
+the earlier reader) the swaps (107,885) and the token scan (73,652) lead
+instead.
 
 A scanned map superblock holds up to 131,072 copies, so the map-page step
 adds between 0.13 s and 5 s for each one (see ``known_issues.rst``). The

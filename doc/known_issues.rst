@@ -27,8 +27,9 @@ have failed since the stamp changes of the rebuild.
    * - ``rebuild_cut_during_swaps``
      - Passed on the branch of the stamp changes. Since the merge with the
        rebuild write-backs that take no journal slot, the audit after the
-       second rebuild finds the directory of map pages 0 and 3 naming a copy
-       older than the newest one written. Not analysed.
+       second rebuild finds the directory of two map pages (0 and 2 at the
+       CI seed) naming a copy older than the newest one written. The pages
+       depend on where the cut falls in the swaps. Not analysed.
    * - ``top/coalescing``
      - ``19 map loads for 16 map pages``. Three map-page copies are loaded
        twice, 800 to 1,700 cycles apart, with no program or write-back in
@@ -382,7 +383,7 @@ inputs of that instance).
        unit, and the miss is listed here with its best figure. The hold slack
        is +1.9 ps at the fast corner, into a data pin of the results RAM of
        the scan.
-   * - mm_rebuild_journal, default (16 beats read ahead)
+   * - mm_rebuild_journal, default (16 beats read ahead, earlier reader)
      - new
      - +679.8 ps
      - From the journal base input through the address add to the read
@@ -845,12 +846,19 @@ Weaknesses
        compare. The path changes only after a register write, and it has not
        been timed.
    * - Journal read of a rebuild
-     - The journal side keeps one burst of 16 beats in flight, so the
-       rebuild reads its journal at about one beat every eight cycles. At
-       ``top_gc`` with a journal of 1 MiB this takes about 262,000 of the
-       390,000 cycles of a rebuild, and it dominates the cost of the
-       power-cut tests in ``make test``. More bursts in flight need the read
-       buffer in a RAM.
+     - Pass 1 of the journal side reads every slot of the ring to find the
+       newest record, although the replay needs only the run from the start
+       record of the latest root to the head. At ``top_gc`` with a journal of
+       1 MiB it takes about 36,500 cycles (``make test``,
+       ``top_gc/power_cut_r2_1_stale_token``), as long as the recount and
+       43% of that rebuild. The walk and the replay take one slot per cycle.
+   * - Timing of the journal reader
+     - ``mm_rebuild_jread`` now holds its beats in a RAM of 128 x 256 bits
+       and hands two slots per cycle to ``mm_rebuild_journal``, whose newest
+       and chain passes compare both in one cycle. This RTL has been linted
+       and simulated but not timed with ``make synth_blocks``. The row of
+       mm_rebuild_journal under "Timing of single units" is from the reader
+       with 16 beats in flops.
    * - Bound of ``LOGICAL_PAGES``
      - The bound in ``interface.rst`` counts two checkpoint superblocks,
        while up to five can be held after image program fails, and it assumes

@@ -2085,6 +2085,9 @@ ask for must lie after the kept root in at least 5 journals.
    * - ``rebuild/head_at_slot_zero``
      - 20 wrapped journals with nothing in flight at the cut and the head in
        slot 0, so the first beat holds the newest record and the oldest one.
+   * - ``rebuild/head_at_last_slot``
+     - As ``head_at_slot_zero`` with the head in the last slot, so pass 3
+       reads nothing and the run and roots come from pass 1 alone.
    * - ``rebuild/backpressure``
      - Replay and scan ready at 30%, read address ready at 40%, half of the
        read beats delayed, and a DRAM latency of 100 cycles.
