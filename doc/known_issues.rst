@@ -383,12 +383,16 @@ inputs of that instance).
        unit, and the miss is listed here with its best figure. The hold slack
        is +1.9 ps at the fast corner, into a data pin of the results RAM of
        the scan.
-   * - mm_rebuild_journal, default (16 beats read ahead, earlier reader)
-     - new
+   * - mm_rebuild_journal, default (128 beats read ahead)
      - +679.8 ps
+     - +172.3 ps
      - From the journal base input through the address add to the read
-       address register, port to flop. The netlist has 29,730 cells, most of
-       them the 16-beat read buffer in flops.
+       address register, port to flop, in both netlists. "Before" is the
+       reader with 16 beats in flops and one slot per cycle (29,730 cells).
+       The reader with its beats in a RAM and two slots per cycle maps to
+       14,673 cells and 4 macros of 128 x 64 bits. After the read address the
+       worst endpoint is the head register for the writer (+579.0 ps). Its hold
+       slack is -7.6 ps at the fast corner, before hold repair.
    * - mm_rebuild_token
      - new
      - +1,020.9 ps
@@ -852,13 +856,6 @@ Weaknesses
        1 MiB it takes about 36,500 cycles (``make test``,
        ``top_gc/power_cut_r2_1_stale_token``), as long as the recount and
        43% of that rebuild. The walk and the replay take one slot per cycle.
-   * - Timing of the journal reader
-     - ``mm_rebuild_jread`` now holds its beats in a RAM of 128 x 256 bits
-       and hands two slots per cycle to ``mm_rebuild_journal``, whose newest
-       and chain passes compare both in one cycle. This RTL has been linted
-       and simulated but not timed with ``make synth_blocks``. The row of
-       mm_rebuild_journal under "Timing of single units" is from the reader
-       with 16 beats in flops.
    * - Bound of ``LOGICAL_PAGES``
      - The bound in ``interface.rst`` counts two checkpoint superblocks,
        while up to five can be held after image program fails, and it assumes
