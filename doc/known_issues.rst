@@ -27,8 +27,9 @@ have failed since the stamp changes of the rebuild.
    * - ``rebuild_cut_during_swaps``
      - Passed on the branch of the stamp changes. Since the merge with the
        rebuild write-backs that take no journal slot, the audit after the
-       second rebuild finds the directory of map pages 0 and 3 naming a copy
-       older than the newest one written. Not analysed.
+       second rebuild finds the directory of two map pages (0 and 2 at the
+       CI seed) naming a copy older than the newest one written. The pages
+       depend on where the cut falls in the swaps. Not analysed.
    * - ``top/coalescing``
      - ``19 map loads for 16 map pages``. Three map-page copies are loaded
        twice, 800 to 1,700 cycles apart, with no program or write-back in
@@ -414,12 +415,16 @@ inputs of that instance).
        unit, and the miss is listed here with its best figure. The hold slack
        is +1.9 ps at the fast corner, into a data pin of the results RAM of
        the scan.
-   * - mm_rebuild_journal, default (16 beats read ahead)
-     - new
+   * - mm_rebuild_journal, default (128 beats read ahead)
      - +679.8 ps
+     - +172.3 ps
      - From the journal base input through the address add to the read
-       address register, port to flop. The netlist has 29,730 cells, most of
-       them the 16-beat read buffer in flops.
+       address register, port to flop, in both netlists. "Before" is the
+       reader with 16 beats in flops and one slot per cycle (29,730 cells).
+       The reader with its beats in a RAM and two slots per cycle maps to
+       14,673 cells and 4 macros of 128 x 64 bits. After the read address the
+       worst endpoint is the head register for the writer (+579.0 ps). Its hold
+       slack is -7.6 ps at the fast corner, before hold repair.
    * - mm_rebuild_token
      - new
      - +1,020.9 ps
@@ -894,12 +899,12 @@ Weaknesses
        compare. The path changes only after a register write, and it has not
        been timed.
    * - Journal read of a rebuild
-     - The journal side keeps one burst of 16 beats in flight, so the
-       rebuild reads its journal at about one beat every eight cycles. At
-       ``top_gc`` with a journal of 1 MiB this takes about 262,000 of the
-       390,000 cycles of a rebuild, and it dominates the cost of the
-       power-cut tests in ``make test``. More bursts in flight need the read
-       buffer in a RAM.
+     - Pass 1 of the journal side reads every slot of the ring to find the
+       newest record, although the replay needs only the run from the start
+       record of the latest root to the head. At ``top_gc`` with a journal of
+       1 MiB it takes about 36,500 cycles (``make test``,
+       ``top_gc/power_cut_r2_1_stale_token``), as long as the recount and
+       43% of that rebuild. The walk and the replay take one slot per cycle.
    * - Bound of ``LOGICAL_PAGES``
      - The bound in ``interface.rst`` counts two checkpoint superblocks,
        while up to five can be held after image program fails, and it assumes

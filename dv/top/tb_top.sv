@@ -1441,6 +1441,7 @@ module tb_top
   `include "tb_top_port_fault_tests.svh"
   `include "tb_top_pool_tests.svh"
   `include "tb_top_rebuild_spec_tests.svh"
+  `include "tb_top_rebuild_steps.svh"
 `endif
 
   // WATCHDOG AND RESULT
