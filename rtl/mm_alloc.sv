@@ -337,6 +337,7 @@ module mm_alloc
   logic          [STREAMS-1:0]             replay_owns;  // failed slots go ahead of new ones
   logic          [STREAMS-1:0]             replay_offer;  // stream of the offered head
   logic          [STREAMS-1:0]             stream_hold;
+  logic          [STREAMS-1:0]             stream_owed;
   logic          [STREAMS-1:0][       3:0] stream_planes;
   logic          [STREAMS-1:0][FILL_W-1:0] slot_position;
   logic          [STREAMS-1:0][FILL_W-1:0] fill_after;
@@ -642,6 +643,7 @@ module mm_alloc
       .rst_n                      (rst_n),
       .stream_take                (stream_take),
       .stream_drain               (stream_drain),
+      .stream_owed                (stream_owed),
       .stream_sb                  (stream_sb),
       .take_load                  (take_load),
       .take_pick                  (take_pick),
@@ -1142,6 +1144,7 @@ module mm_alloc
       .grant_valid            (blk_alloc_grant_valid),
       .grant_stream           (blk_alloc_grant.stream),
       .stream_hold            (stream_hold),
+      .stream_owed            (stream_owed),
       .stream_planes          (stream_planes),
       .stream_slot            (slot_position),
       .stream_fill_next       (fill_after),

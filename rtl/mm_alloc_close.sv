@@ -10,6 +10,7 @@ module mm_alloc_close
     // Stream states
     input logic [STREAMS-1:0] stream_take,
     input logic [STREAMS-1:0] stream_drain,
+    input logic [STREAMS-1:0] stream_owed,   // fail reports not yet answered
     input sb_t  [STREAMS-1:0] stream_sb,
 
     // Take
@@ -119,7 +120,9 @@ module mm_alloc_close
   // A data program retires only after the answers to all its compare-and-swaps, and a map program
   // once its directory updates are accepted. The map stream therefore also waits until mm_gtd
   // has finished every update it accepted, because the superblock must not become a GC candidate
-  // while a directory entry can still move into it (DR-16).
+  // while a directory entry can still move into it (DR-16). A failed summary program retires at
+  // its status, before mm_fail has marked the page, so the close also waits for every answer the
+  // stream is owed.
   logic    [UPDATES_W-1:0] updates_pending_q;
   logic                    update_sent;
   logic                    close_valid_q;
@@ -142,7 +145,7 @@ module mm_alloc_close
     close_go   = 1'b0;
     close_pick = '0;
     for (int stream = STREAMS - 1; stream >= 0; stream--) begin
-      if (stream_drain[stream] && (outstanding_q[stream] == '0) &&
+      if (stream_drain[stream] && (outstanding_q[stream] == '0) && !stream_owed[stream] &&
           ((stream != int'(STREAM_MAP)) || (updates_pending_q == '0))) begin
         close_go   = 1'b1;
         close_pick = 2'(stream);

@@ -47,6 +47,7 @@ module mm_alloc_replay
 
     // PLACEMENT TERMS
     output logic [STREAMS-1:0]             stream_hold,
+    output logic [STREAMS-1:0]             stream_owed,
     output logic [STREAMS-1:0][       3:0] stream_planes,
     output logic [STREAMS-1:0][FILL_W-1:0] stream_slot,
     output logic [STREAMS-1:0][FILL_W-1:0] stream_fill_next,
@@ -193,6 +194,37 @@ module mm_alloc_replay
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
       stream_hold[stream] = report_stall || (hold_count_q[stream] != '0);
+    end
+  end
+
+  // ANSWERS OWED
+  // A stream closes its superblock only once every fail it reported has been answered. mm_fail
+  // sets the summary mark of a failed summary page before its answer, so the superblock cannot
+  // become a victim without it.
+  logic [HOLD_W-1:0] owed_count_q[STREAMS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        owed_count_q[stream] <= '0;
+      end
+    end else begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        logic add;
+        logic remove;
+        add = report_valid && !report_image && (report_stream == stream_e'(stream));
+        remove = pending_valid_q && !pending_q.image && (pending_q.stream == stream_e'(stream));
+        if (add != remove) begin
+          owed_count_q[stream] <= add ? owed_count_q[stream] + HOLD_W'(1) :
+              owed_count_q[stream] - HOLD_W'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      stream_owed[stream] = report_stall || (owed_count_q[stream] != '0);
     end
   end
 

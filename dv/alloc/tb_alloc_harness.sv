@@ -66,6 +66,7 @@ module tb_alloc_harness
   int unsigned    max_command;
   int unsigned    shuffle;
   int unsigned    prog_fail;  // per thousand data and map programs, one plane fails
+  int unsigned    summary_fail;  // per thousand summary programs, one plane fails
   int unsigned    skip_percent;  // failed planes that mm_fail answers as out of spares
   int unsigned    answer_delay;
 
@@ -480,6 +481,7 @@ module tb_alloc_harness
   fail_pending_t fail_pending[$];
   int unsigned absent_page[4][int unsigned];  // die x 4 + plane -> first page left out
   int unsigned fails_injected;
+  int unsigned summary_fails;
   int unsigned slots_replayed;
   int unsigned planes_skipped;
   int unsigned units_skipped;
@@ -869,6 +871,19 @@ module tb_alloc_harness
       fail($sformatf("close of superblock %0d before %0d of its swaps finished", sb,
                      sb_swaps[sb]));
     end
+    // mm_fail marks a lost summary page before its answer, so no answer may still be owed
+    foreach (fail_reports[index]) begin
+      if (fail_reports[index].job.sb == sb) begin
+        fail($sformatf("close of superblock %0d before its failed program %0d was reported", sb,
+                       fail_reports[index].job.prog));
+      end
+    end
+    foreach (fail_pending[index]) begin
+      if (fail_pending[index].sb == sb) begin
+        fail($sformatf("close of superblock %0d before mm_fail answered the fail of program %0d",
+                       sb, fail_pending[index].prog));
+      end
+    end
     sb_swaps.delete(sb);
     stream_open[stream] = 1'b0;
     stream_closes[stream]++;
@@ -1252,6 +1267,15 @@ module tb_alloc_harness
             fails_injected++;
             drop_failed_slots(job, plane);
           end
+          if (job.kind == KIND_SUMMARY && ($urandom % 1000) < summary_fail) begin
+            int unsigned plane;
+            plane = $urandom % PLANES;
+            while (!job.plane_mask[plane]) plane = (plane + 1) % PLANES;
+            sched_alloc_prog_done.status <= FS_PROGRAM_FAIL;
+            sched_alloc_prog_done.fail_mask <= 4'(1 << plane);
+            fail_reports.push_back('{job: job, mask: 4'(1 << plane)});
+            summary_fails++;
+          end
           if (job.kind == KIND_DATA) begin
             job.open_work = job.cas_lpn.size();
             foreach (job.cas_lpn[index]) begin
@@ -1362,7 +1386,8 @@ module tb_alloc_harness
             due: cycle + 4 + ($urandom % (answer_delay + 1)),
             prog: report.job.prog,
             mask: report.mask,
-            skipped: (!alloc_fail_prog.switch_ok || chance(skip_percent)) ? report.mask : 4'b0000,
+            skipped: (!alloc_fail_prog.switch_ok || report.job.kind == KIND_SUMMARY ||
+                      chance(skip_percent)) ? report.mask : 4'b0000,
             stream: report.job.stream,
             sb: report.job.sb,
             die: report.job.die,
@@ -1801,6 +1826,7 @@ module tb_alloc_harness
     next_gc_lpn = 32'h1000_0000;
     next_gc_mpn = 200000;
     fails_injected = 0;
+    summary_fails = 0;
     slots_replayed = 0;
     planes_skipped = 0;
     units_skipped = 0;
@@ -1844,6 +1870,7 @@ module tb_alloc_harness
     if (!$value$plusargs("max_command=%d", max_command)) max_command = 1;
     if (!$value$plusargs("shuffle=%d", shuffle)) shuffle = 0;
     if (!$value$plusargs("prog_fail=%d", prog_fail)) prog_fail = 0;
+    if (!$value$plusargs("summary_fail=%d", summary_fail)) summary_fail = 0;
     if (!$value$plusargs("skip=%d", skip_percent)) skip_percent = 0;
     if (!$value$plusargs("answer_delay=%d", answer_delay)) answer_delay = 300;
     void'($urandom(seed * 7 + PLANES));
@@ -1946,6 +1973,9 @@ module tb_alloc_harness
                      slots_replayed));
     end
     if (skip_percent != 0 && planes_skipped == 0) fail("no plane was left out");
+    if (summary_fail != 0 && summary_fails < min_closes) begin
+      fail($sformatf("%0d summary programs failed, the test needs %0d", summary_fails, min_closes));
+    end
     for (int stream = 0; stream < 4; stream++) begin
       foreach (replay_items[stream][index]) begin
         fail($sformatf("slot %0d of a failed plane of stream %0d was never programmed again",
@@ -1964,8 +1994,8 @@ module tb_alloc_harness
         "[planes %0d] %0d GC slots answered (%0d lost), %0d map pages relocated (%0d under the hold), closes per stream %0d/%0d/%0d/%0d",
         PLANES, gc_answered, gc_lost, relocations, relocations_held, stream_closes[0],
         stream_closes[1], stream_closes[2], stream_closes[3]);
-    $display("[planes %0d] %0d programs failed, %0d slots programmed again, %0d planes left out, %0d units passed over",
-             PLANES, fails_injected, slots_replayed, planes_skipped, units_skipped);
+    $display("[planes %0d] %0d programs failed, %0d slots programmed again, %0d planes left out, %0d units passed over, %0d summary programs failed",
+             PLANES, fails_injected, slots_replayed, planes_skipped, units_skipped, summary_fails);
     finished = 1'b1;
   end
 
