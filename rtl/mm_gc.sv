@@ -254,6 +254,7 @@ module mm_gc
   logic           [              1:0] token_request;
   logic           [SUMMARY_READS-1:0] token_lost         [2];
   logic           [              1:0] token_done;
+  logic           [              1:0] token_unreadable;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     logic zero_match;
@@ -291,6 +292,7 @@ module mm_gc
         .token_request     (token_request[lane]),
         .token_lost        (token_lost[lane]),
         .token_done        (token_done[lane]),
+        .token_unreadable  (token_unreadable[lane]),
         .zero              (zero_match),
         .scan_done         (scan_done[lane]),
         .lookups_busy      (lookups_busy[lane]),
@@ -613,6 +615,7 @@ module mm_gc
       .lane_sb         (lane_sb),
       .lost            (token_lost),
       .done            (token_done),
+      .unreadable      (token_unreadable),
       .read_valid      (token_read_valid),
       .read_ready      (token_read_ready),
       .read            (token_read),

@@ -36,6 +36,7 @@ module mm_gc_lane
     output logic                     token_request,
     output logic [SUMMARY_READS-1:0] token_lost,
     input  logic                     token_done,
+    input  logic                     token_unreadable,
 
     // PROGRESS OF THE SLOTS
     input logic zero,
@@ -86,23 +87,24 @@ module mm_gc_lane
   localparam int unsigned GRACE_CYCLES = 64;
   localparam int unsigned GRACE_W = $clog2(GRACE_CYCLES + 1);
 
-  typedef enum logic [3:0] {
-    LANE_IDLE       = 4'd0,
-    LANE_SUMMARY    = 4'd1,
-    LANE_SCAN       = 4'd2,
-    LANE_DRAIN      = 4'd3,
-    LANE_CLEAR      = 4'd4,
-    LANE_CLEAR_WAIT = 4'd5,
-    LANE_FENCE      = 4'd6,
-    LANE_FENCE_WAIT = 4'd7,
-    LANE_ERASE      = 4'd8,
-    LANE_ERASE_WAIT = 4'd9,
-    LANE_ERASED     = 4'd10,
-    LANE_RECORD     = 4'd11,
-    LANE_RECORD_ACK = 4'd12,
-    LANE_TOKEN      = 4'd13,
-    LANE_START      = 4'd14,
-    LANE_START_ACK  = 4'd15
+  typedef enum logic [4:0] {
+    LANE_IDLE       = 5'd0,
+    LANE_SUMMARY    = 5'd1,
+    LANE_SCAN       = 5'd2,
+    LANE_DRAIN      = 5'd3,
+    LANE_CLEAR      = 5'd4,
+    LANE_CLEAR_WAIT = 5'd5,
+    LANE_FENCE      = 5'd6,
+    LANE_FENCE_WAIT = 5'd7,
+    LANE_ERASE      = 5'd8,
+    LANE_ERASE_WAIT = 5'd9,
+    LANE_ERASED     = 5'd10,
+    LANE_RECORD     = 5'd11,
+    LANE_RECORD_ACK = 5'd12,
+    LANE_TOKEN      = 5'd13,
+    LANE_START      = 5'd14,
+    LANE_START_ACK  = 5'd15,
+    LANE_PARK       = 5'd16
   } lane_state_e;
 
   lane_state_e                     state_q;
@@ -121,6 +123,7 @@ module mm_gc_lane
   logic                            erase_last;
   logic        [      GRACE_W-1:0] grace_q;
   logic        [SUMMARY_READS-1:0] lost_q;
+  logic                            unreadable_q;
 
   assign summary_sent = summary_read_valid && summary_read_ready;
   assign summary_all_issued = issued_q == READ_COUNT_W'(SUMMARY_READS);
@@ -159,8 +162,11 @@ module mm_gc_lane
         if (zero_seen_q && !lookups_busy && !frames_busy) begin
           state_next = LANE_FENCE;
         end else if (grace_q == GRACE_W'(GRACE_CYCLES)) begin
-          state_next = LANE_CLEAR;
+          state_next = unreadable_q ? LANE_PARK : LANE_CLEAR;
         end
+      end
+      LANE_PARK: begin
+        state_next = LANE_IDLE;
       end
       LANE_CLEAR: begin
         if (clear_ready) begin
@@ -274,6 +280,20 @@ module mm_gc_lane
           lost_q[page] <= 1'b1;
         end
       end
+    end
+  end
+
+  // UNREADABLE TOKENS
+  // A slot whose token read failed may still be named by the map under an LPN nobody knows. A
+  // victim whose count stays above zero after such a read is parked instead of cleared. It keeps
+  // its VICTIM state and is never erased, so the map cannot name an erased or reused slot.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unreadable_q <= 1'b0;
+    end else if (start && state_q == LANE_IDLE) begin
+      unreadable_q <= 1'b0;
+    end else if (token_unreadable) begin
+      unreadable_q <= 1'b1;
     end
   end
 

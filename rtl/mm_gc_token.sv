@@ -15,9 +15,10 @@ module mm_gc_token
 
     // LANES (0 data, 1 map)
     input  logic [              1:0] request,
-    input  sb_t                      lane_sb[2],
-    input  logic [SUMMARY_READS-1:0] lost   [2],  // summary pages to rebuild
+    input  sb_t                      lane_sb   [2],
+    input  logic [SUMMARY_READS-1:0] lost      [2],  // summary pages to rebuild
     output logic [              1:0] done,
+    output logic [              1:0] unreadable,     // a token read failed
 
     // TOKEN READS
     output logic             read_valid,
@@ -143,6 +144,14 @@ module mm_gc_token
 
   assign done[0] = state_q == TOKEN_DRAIN && pass_quiet && !lane_q;
   assign done[1] = state_q == TOKEN_DRAIN && pass_quiet && lane_q;
+
+  // An erased slot holds nothing, but any other failed status may hide a live slot
+  logic read_failed;
+
+  assign read_failed = read_done_valid && read_done.status != FS_OK &&
+      read_done.status != FS_ERASED;
+  assign unreadable[0] = read_failed && !lane_q;
+  assign unreadable[1] = read_failed && lane_q;
 
   // TAGS
   // Each read in flight holds a tag with its position, and the tag is freed when its word goes to

@@ -100,6 +100,7 @@ bind mm_gc_lane mm_gc_lane_chk u_mm_gc_lane_chk (
     .summary_done_ok(summary_done_ok),
     .token_request  (token_request),
     .token_done     (token_done),
+    .token_failed   (token_unreadable),
     .zero_seen      (zero_seen_q),
     .scan_done      (scan_done),
     .scanning       (scanning),

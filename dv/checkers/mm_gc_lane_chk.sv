@@ -11,6 +11,7 @@ module mm_gc_lane_chk
     input logic summary_done_ok,
     input logic token_request,
     input logic token_done,
+    input logic token_failed,
     input logic zero_seen,
     input logic scan_done,
     input logic scanning,
@@ -33,15 +34,21 @@ module mm_gc_lane_chk
   // from tokens after the last bad read.
   logic summary_bad_q;
   logic scanned_q;
+  logic token_failed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       summary_bad_q <= 1'b0;
       scanned_q <= 1'b0;
+      token_failed_q <= 1'b0;
     end else if (start) begin
       summary_bad_q <= start_lost && !start_empty;
       scanned_q <= 1'b0;
+      token_failed_q <= 1'b0;
     end else begin
+      if (token_failed) begin
+        token_failed_q <= 1'b1;
+      end
       if (summary_done && !summary_done_ok) begin
         summary_bad_q <= 1'b1;
       end else if (token_done) begin
@@ -62,6 +69,12 @@ module mm_gc_lane_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       clear_valid |-> scanned_q && !summary_bad_q && !lookups_busy && !frames_busy)
   else report("clear before every slot of the victim was checked and moved");
+
+  // The slots a clear gives up on may include one whose token read failed, and the map may still
+  // name it, so such a victim is erased only after its count reached zero
+  no_clear_after_failed_token :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_valid |-> !token_failed_q)
+  else report("clear of a victim with a failed token read");
 
   // A count that reached zero needs no summary
   fence_with_good_summary :

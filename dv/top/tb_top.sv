@@ -1440,6 +1440,7 @@ module tb_top
   `include "tb_top_reset_tests.svh"
   `include "tb_top_port_fault_tests.svh"
   `include "tb_top_pool_tests.svh"
+  `include "tb_top_rbfault_tests.svh"
 `endif
 
   // WATCHDOG AND RESULT
@@ -1685,6 +1686,7 @@ module tb_top
       "format_after_image_loss": test_format_after_image_loss();
       "gc_equal_watermarks": test_gc_equal_watermarks();
       "gc_pad_timeout_zero": test_gc_pad_timeout_zero();
+      "gc_token_unc_live_slot": test_gc_token_unc_live_slot();
 `endif
 `ifdef TB_TOP_TEST_FILES
       "image_checkpoints": test_image_checkpoints();
