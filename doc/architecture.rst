@@ -760,14 +760,17 @@ superblock goes into the free pool with its new erase count, and a reserve that
 is empty is refilled from the pool before any take, GC first.
 
 A superblock is closed, and so becomes a candidate, only after every slot
-allocated into it has finished its compare-and-swap. mm_alloc sends the close
-after the last swap of the superblock has returned, not when its summary is
-programmed (DR-16). In mm_alloc a data program retires once the answers to all
-its compare-and-swaps have returned, and a map program once mm_gtd has accepted
-its directory updates. mm_gtd pulses ``gtd_alloc_update_done_valid`` for each
-accepted update when it has finished it, in order, and mm_alloc counts the
-updates still open. A superblock is closed when all its programs have retired
-and, for the map stream, no update is open.
+allocated into it has finished its compare-and-swap (DR-16) and its summary
+programs have completed. In mm_alloc a data program retires once the answers to
+all its compare-and-swaps have returned, a map program once mm_gtd has accepted
+its directory updates, and a summary program at its status. mm_gtd pulses
+``gtd_alloc_update_done_valid`` for each accepted update when it has finished
+it, in order, and mm_alloc counts the updates still open. A superblock is
+closed when all its programs have retired, every program fail that its stream
+reported has been answered by mm_fail, and, for the map stream, no update is
+open. mm_fail sets the summary mark of a failed summary page before it answers,
+so a superblock whose summary program failed is marked before it can be picked
+(GC-2).
 
 A stream takes its next superblock only after the close. The summary buffer of
 a stream is reused by its next superblock, so the stream must wait in any case
@@ -924,7 +927,9 @@ scan engine, one pool of 64 lookup contexts and the 64 relocation frames.
   lane when every slot of the map victim has been looked up.
 - A drained lane waits 64 cycles for its zero report before it sends a clear,
   because the report of the last relocation trails its done by the valid-count
-  queue of mm_blk. A clear is therefore sent only for a stale count.
+  queue of mm_blk. A clear is therefore sent only for a stale count. A victim
+  with a failed token read is parked at that point instead (see
+  `Lost summaries`_).
 - Uncorrectable slot reads and map-page reads are marked one at a time of
   each kind (see `Uncorrectable GC reads`_). The frames of a mark stay taken until its swap
   has lost or its journal record has been acknowledged, so the lane cannot
@@ -992,7 +997,18 @@ follows:
 A slot is live only when the map names its own PPA for the identifier in its
 token, so a stale token, or the token of an erased slot read with status ok,
 cannot make a dead slot look live. A live slot is missed only when its token
-read is uncorrectable, and its LPN is then unknown (see ``known_issues.rst``).
+read fails, because its LPN is then unknown.
+
+The lane therefore notes every token read whose status is neither ok nor
+erased. If such a victim still has a count above zero once it has drained and
+waited its 64 cycles of grace, the lane parks it instead of sending a clear
+(GC-1). A parked victim keeps its VICTIM state and its count, and it is never
+erased or returned to a bucket or the pool. An LPN whose entry names the
+unreadable slot reads that slot, uncorrectable while the fault persists, until
+it is written or trimmed. A rebuild loads the superblock as closed, and GC
+takes it again from there. Otherwise a parked superblock returns only through
+a format, so each such double fault costs one superblock.
+
 The rebuild costs one flash read per covered slot, which is 523,776 reads for a
 data victim at the default geometry, against 128 summary reads. Lost summaries
 are expected only on superblocks that are retired afterwards, so the cost is

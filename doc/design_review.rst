@@ -11,7 +11,8 @@ to R2-6 from a second review of the fixed plan, rows DR-13 to DR-17 from a
 review of the garbage-collection, failure and checkpoint architecture, and rows
 DR-18 to DR-22 from a review of the journal and checkpoint design. Rows RB-1 to
 RB-6, RB-11 and RB-12 are cases of the built rebuild, found from its listed
-weaknesses and its tests, each with the fix made for it.
+weaknesses and its tests, each with the fix made for it. Rows GC-1 and GC-2 are
+cases of the built garbage collection, found the same way.
 
 Tests are named ``<bench>/<test>`` as in the test plan. A part that is not built
 yet names the test planned for it.
@@ -556,3 +557,25 @@ check of the flash model.
      - ``rebuild_seq/image_bad`` passes. In ``top_gc/rebuild_image_loss`` the
        rebuild ends and the read-back passes, and the audit after it fails
        (see ``known_issues.rst``).
+   * - GC-1
+     - The summary page of victim S reads uncorrectable, and the token read
+       of live slot P of LPN X fails too. The rebuilt summary holds a pad for
+       P, the count of S stays at one after the drain, GC clears it and
+       erases S, and the map still names P. A read of X then returns an
+       erased page or the data of a later write into S.
+     - data corruption
+     - The lane notes every token read with a status other than ok or erased
+       and, when the count is still above zero after the drain, parks S
+       instead of clearing it. S keeps its VICTIM state and is never erased
+       until a format or a rebuild, so X reads P.
+     - ``top_gc/gc_token_unc_live_slot``
+   * - GC-2
+     - The summary program of superblock S fails after its stream has
+       issued every unit. The failed program retires at its status, S closes
+       and GC picks it before mm_fail has set the summary mark. GC reads the
+       failed page as its summary, and a read that passes its ECC check hands
+       it LPNs that were never programmed there.
+     - data corruption
+     - mm_alloc closes S only once mm_fail has answered every program fail
+       its stream reported. mm_fail sets the mark before the answer.
+     - ``alloc/summary_fail_close``, ``alloc/summary_fail_close_one_plane``

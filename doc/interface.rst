@@ -730,7 +730,10 @@ failed, as part of the remap of that fail, and cleared by the erase. GC and the
 rebuild do not read the summary page of such a block, or a summary page whose
 read is uncorrectable. They read the token of every slot that the page covers
 instead and check each against the map as usual. A summary is never programmed
-again, and GC never erases a victim whose live slots were not all moved.
+again, and GC never erases a victim whose live slots were not all moved. A
+victim whose valid count stays above zero after a token read with a status
+other than ok or erased is kept out of the pool without an erase until the
+next format or rebuild.
 
 Each change other than a valid count is journaled before it is written:
 a remap or a retired bit in ``JR_REMAP`` with the whole resulting entry and an

@@ -113,19 +113,6 @@ Not built
    * - Run-time spares
      - A spare is assumed erased when it is first taken, because spares come
        from the factory unused.
-   * - Uncorrectable token read of a live slot
-     - When a summary is rebuilt from tokens, a slot whose token read fails
-       gets a pad word, because its LPN is unknown. If that slot was live, it
-       is neither moved nor marked uncorrectable, the victim is cleared and
-       erased, and the map still names the erased slot. It takes a second
-       fault in the same superblock, and no test injects one.
-   * - Summary mark and the summary program in flight
-     - A superblock is closed after its last swap and not after its summary
-       program (DR-16), so it can be picked as a victim before mm_fail has
-       marked a failed summary page. GC then reads the failed page, gets an
-       uncorrectable status and rebuilds the page anyway. A summary read that
-       reaches the die ahead of the summary program itself would see an erased
-       page and take it as valid. No test picks a victim that early.
    * - Summary marks across a power cut
      - The marks sit in a RAM of mm_blk and are neither journaled nor written
        into the block table in DRAM. A summary page whose GC read is
@@ -539,7 +526,24 @@ Weaknesses
        image unit in a block of the checkpoint superblock that serves from a
        spare is read from the original block. Token, map-page and recount
        reads use the rebuilt block table. ``dv/rebuild_seq`` has no mm_sched
-       and covers neither.
+       and covers neither. The remap of such a block is held only in the
+       block-table part of the images, and in a ``JR_REMAP`` while the
+       checkpoint of the fail is the latest. That part can lie on the same
+       spare (at ``top_gc`` an image is one program unit), so the rebuild
+       cannot look it up first. A fix must carry the remaps of the checkpoint
+       superblock outside the image, in the root or in records after the
+       start record that the rebuild reads before the image, and has not
+       been made.
+   * - Stale image slots on an original block
+     - The original block of a failed erase is never erased again and keeps
+       its old pages. When its superblock was a checkpoint superblock before,
+       the first image of each use starts at unit 0 with the same tokens, so
+       a rebuild that reads the new image from the original block gets a slot
+       of the old image with status ok and the expected token. The slot is
+       loaded as if it were current and bit 3 of ``REBUILD_RESULT`` stays
+       clear. The token carries no checkpoint number that would tell the two
+       apart. No test erases a checkpoint superblock with a fail and then
+       reuses it for an image.
    * - Stamp RAM of mm_mshr
      - The stamp of every fill is kept in a RAM of ``CACHE_SLOTS`` words of 48
        bits, 3 Mbit at the default geometry, which the RAM wrapper tiles into
@@ -906,6 +910,16 @@ Weaknesses
        on-chip summary marks. A superblock whose summary page was lost is
        always marked for retirement too, so it stays out of the pool and its
        summary is never needed.
+   * - Parked victims
+     - A victim whose count stays above zero after a failed token read is
+       parked and not erased (see "Lost summaries" in ``architecture.rst``).
+       It stays out of service until the next format or rebuild, even once
+       the LPN is written again, because mm_gc keeps no list of parked
+       superblocks and ignores their zero reports. A stale count left by an
+       uncorrectable map page parks the victim in the same way when one of
+       its token reads fails, since the two cannot be told apart. Each case
+       costs one superblock of over-provisioning, and no register counts
+       them.
    * - Depth of the formal proofs
      - All three proofs of ``make formal`` are bounded (see "Formal proofs" in
        ``verification.rst``). The update-table proof holds at most three

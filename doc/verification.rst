@@ -1382,6 +1382,13 @@ the set-up says otherwise.
        superblock must hold live slots when GC first reads it, none of them
        may be erased before it is moved, and it must be retired at its erase.
      - summary unit on a die with no plane left
+   * - ``top_gc/gc_token_unc_live_slot``
+     - The traffic of ``gc_summary_read_uncorrectable``, and the token read of
+       the first live cold LPN of the same victim fails too (GC-1). The
+       victim must not be erased while four more superblocks are, the LPN
+       must read uncorrectable, and a new write of it must read back before
+       the audit.
+     - two faults in one superblock
    * - ``top_gc/gc_erase_fail_spare_fails``
      - The same traffic with ``SPARE_LIMIT`` = 1. The first erase of die 1
        fails and the superblock comes back on the spare. Random overwrites of
@@ -1859,6 +1866,11 @@ another open stream that is not held has failed slots of its own
    * - ``replay_queue_full``
      - 50% of programs fail and completions come 2,000 cycles late, so
        hundreds of failed slots wait while their streams close
+   * - ``summary_fail_close``, ``summary_fail_close_one_plane``
+     - every summary program fails on one plane and the fail model answers
+       up to 600 cycles late. No close may come before the answers to the
+       fails of its superblock, and at least four summary programs must fail
+       (GC-2)
 
 Journal unit bench
 ------------------
