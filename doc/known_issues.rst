@@ -58,6 +58,31 @@ have failed since the stamp changes of the rebuild.
        mm_blk. The pool was one below ``FREE_LOW`` when the block went idle,
        so GC most likely had a victim of the old pool in progress (see
        "Format while GC is busy"). Not traced further.
+   * - ``gc_summary_token_unc``
+     - ``read of LPN 2600 returned slot with token kind 0 LPN 2541`` at cycle
+       110,293. The summary read of victim 13 was uncorrectable, and then the
+       token read of the live slot of LPN 2600. GC erased the victim while the
+       map still named that slot, which held LPN 2541 by the time of the read
+       (see "Uncorrectable token read of a live slot").
+   * - ``rebuild_lost_page_old_writes``
+     - ``flash read: LPN 5899 read value 7, expected one of { ffffffffffffffff }``
+       at cycle 166,672, and the same for the other seven LPNs written before
+       the loss. Map page 1 was lost in map victim 1 at cycle 47,099, no root
+       was ever written, and the swap step applied the scanned token of each
+       LPN (see "Stamp of a lost map page").
+   * - ``rebuild_image_on_spare``
+     - ``REBUILD_RESULT reads 00019009, the journal region gives 00019001`` at
+       cycle 83,339, and no read of the rebuild reached a spare. The root
+       names the image on page 1 of die 2, whose block serves from spare 128
+       since the image program on page 0 failed (see "Image reads of the
+       rebuild").
+   * - ``rebuild_trims_outside_scan``
+     - ``LPN 8232 completed with status 1, expected its last write or zeros``
+       at cycle 96,050, and the same for LPN 8212. The old slots of both lie
+       outside the scan and read uncorrectable. The trim of LPN 8212 is newer
+       than the stamp of the copy the root names and was dropped, and the
+       newer scanned write of LPN 8232 was not applied (see "Trim over a slot
+       that cannot be read").
 
 The ``_full`` lines below keep the old set-up of four host tests with the whole
 map cache, in ``suite=long``, and fail on the event count that the tests now
@@ -505,6 +530,7 @@ Weaknesses
        applier does not put it into the trim list, so no map-page mark stands
        for the loss. A page loaded again after its loss and not written back
        has the same gap, because the fill of a lost page journals no mark.
+       ``top_gc/rebuild_lost_page_old_writes`` fails on the first case.
    * - Map-page marks in the trim step
      - Each ``JR_UNC`` with the map flag is applied as a mark of all 4,096
        LPNs of its page, one at a time in context 0 with a directory read for
@@ -514,7 +540,13 @@ Weaknesses
      - A kept trim or mark whose entry names a slot with an unreadable token is
        dropped, because the slot may hold a newer write. The LPN then reads as
        uncorrectable instead of zeros when the trim was in fact the newer
-       change.
+       change. The token rule keeps such an entry as well, so a newer write of
+       the LPN that the scan finds is not applied, and the LPN reads
+       uncorrectable instead of that write. When the slot lies outside the
+       scan, the entry comes from the copy the directory names, so its write
+       is no newer than that copy's stamp, and a trim or token above the stamp
+       is the newer change. ``top_gc/rebuild_trims_outside_scan`` fails on
+       both.
    * - Scan index kept twice
      - ``mm_rebuild_swap`` builds its own RAM of scan index and erased bit per
        superblock, although ``mm_rebuild_scan`` already keeps a scan index
@@ -525,8 +557,8 @@ Weaknesses
        the remap bitmap of mm_blk, which is empty after the reset of a cut. An
        image unit in a block of the checkpoint superblock that serves from a
        spare is read from the original block. Token, map-page and recount
-       reads use the rebuilt block table. ``dv/rebuild_seq`` has no mm_sched
-       and covers neither. The remap of such a block is held only in the
+       reads use the rebuilt block table, and ``top_gc/rebuild_image_on_spare``
+       fails on it. ``dv/rebuild_seq`` has no mm_sched and covers neither. The remap of such a block is held only in the
        block-table part of the images, and in a ``JR_REMAP`` while the
        checkpoint of the fail is the latest. That part can lie on the same
        spare (at ``top_gc`` an image is one program unit), so the rebuild
