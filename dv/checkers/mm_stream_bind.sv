@@ -19,6 +19,8 @@ bind mm_top mm_stream_chk #(
     .gc_blk_erased_valid   (gc_blk_erased_valid),
     .gc_blk_erased_ready   (gc_blk_erased_ready),
     .gc_blk_erased         (gc_blk_erased),
+    .fail_blk_summary_valid(fail_blk_summary_valid),
+    .fail_blk_summary      (fail_blk_summary),
     .load_sweep            (u_blk.load_sweep_start),
     .format_sweep          (u_blk.pool_sweep_start),
     .load_valid            (u_blk.pool_load_valid && u_blk.pool_load_ready),

@@ -22,6 +22,8 @@ module mm_stream_chk
     input logic       gc_blk_erased_valid,
     input logic       gc_blk_erased_ready,
     input gc_erased_t gc_blk_erased,
+    input logic       fail_blk_summary_valid,
+    input sb_t        fail_blk_summary,
     // Load of mm_blk after a rebuild: the sweep, then one state per superblock
     input logic       load_sweep,
     input logic       format_sweep,
@@ -108,6 +110,12 @@ module mm_stream_chk
       granted_q[gc_blk_erased.sb] && !open_q[gc_blk_erased.sb] &&
       (!ckpt_q[gc_blk_erased.sb] || released_q[gc_blk_erased.sb]))
   else $error("erase of superblock %0d that is open or was never granted", gc_blk_erased.sb);
+
+  // A superblock may become a victim from its close on, so its summary mark must be set by then
+  summary_mark_before_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fail_blk_summary_valid |-> open_q[fail_blk_summary] || ckpt_q[fail_blk_summary])
+  else $error("summary mark of superblock %0d after its close", fail_blk_summary);
 
   program_inside_open_superblock :
   assert property (@(posedge clk) disable iff (!rst_n)
