@@ -1002,12 +1002,15 @@ read fails, because its LPN is then unknown.
 The lane therefore notes every token read whose status is neither ok nor
 erased. If such a victim still has a count above zero once it has drained and
 waited its 64 cycles of grace, the lane parks it instead of sending a clear
-(GC-1). A parked victim keeps its VICTIM state and its count, and it is never
-erased or returned to a bucket or the pool. An LPN whose entry names the
-unreadable slot reads that slot, uncorrectable while the fault persists, until
-it is written or trimmed. A rebuild loads the superblock as closed, and GC
-takes it again from there. Otherwise a parked superblock returns only through
-a format, so each such double fault costs one superblock.
+(GC-1). No unit can learn the LPN, so the slot is resolved only when the host
+writes or trims that LPN. A parked victim keeps its VICTIM state and its count,
+and an LPN whose entry names the unreadable slot reads that slot, uncorrectable
+while the fault persists. mm_gc notes up to four parked victims. When mm_blk
+reports the count of one at zero, it takes the data lane like a released
+checkpoint superblock and goes straight to its fence and erase. A victim parked
+while the four places are taken, or one whose LPN is never written again,
+stays out of service until a format or a rebuild. A rebuild loads it as
+closed, and GC takes it again from there.
 
 The rebuild costs one flash read per covered slot, which is 523,776 reads for a
 data victim at the default geometry, against 128 summary reads. Lost summaries

@@ -566,9 +566,9 @@ check of the flash model.
      - data corruption
      - The lane notes every token read with a status other than ok or erased
        and, when the count is still above zero after the drain, parks S
-       instead of clearing it. S keeps its VICTIM state and is never erased
-       until a format or a rebuild, so X reads P.
-     - ``top_gc/gc_token_unc_live_slot``
+       instead of clearing it. S keeps its VICTIM state, X reads P, and S is
+       erased only once a write or trim of X has taken its count to zero.
+     - ``top_gc/gc_summary_token_unc``
    * - GC-2
      - The summary program of superblock S fails after its stream has
        issued every unit. The failed program retires at its status, S closes
@@ -578,4 +578,6 @@ check of the flash model.
      - data corruption
      - mm_alloc closes S only once mm_fail has answered every program fail
        its stream reported. mm_fail sets the mark before the answer.
-     - ``alloc/summary_fail_close``, ``alloc/summary_fail_close_one_plane``
+     - ``alloc/summary_fail_close``, ``alloc/summary_fail_close_one_plane``,
+       ``top_gc/gc_summary_fail_at_close``, and ``mm_stream_chk`` in every
+       top-level test

@@ -732,8 +732,8 @@ read is uncorrectable. They read the token of every slot that the page covers
 instead and check each against the map as usual. A summary is never programmed
 again, and GC never erases a victim whose live slots were not all moved. A
 victim whose valid count stays above zero after a token read with a status
-other than ok or erased is kept out of the pool without an erase until the
-next format or rebuild.
+other than ok or erased is kept out of the pool without an erase until writes
+or trims take its count to zero, or until the next format or rebuild.
 
 Each change other than a valid count is journaled before it is written:
 a remap or a retired bit in ``JR_REMAP`` with the whole resulting entry and an

@@ -58,12 +58,6 @@ have failed since the stamp changes of the rebuild.
        mm_blk. The pool was one below ``FREE_LOW`` when the block went idle,
        so GC most likely had a victim of the old pool in progress (see
        "Format while GC is busy"). Not traced further.
-   * - ``gc_summary_token_unc``
-     - ``read of LPN 2600 returned slot with token kind 0 LPN 2541`` at cycle
-       110,293. The summary read of victim 13 was uncorrectable, and then the
-       token read of the live slot of LPN 2600. GC erased the victim while the
-       map still named that slot, which held LPN 2541 by the time of the read
-       (see "Uncorrectable token read of a live slot").
    * - ``rebuild_lost_page_old_writes``
      - ``flash read: LPN 5899 read value 7, expected one of { ffffffffffffffff }``
        at cycle 166,672, and the same for the other seven LPNs written before
@@ -944,14 +938,13 @@ Weaknesses
        summary is never needed.
    * - Parked victims
      - A victim whose count stays above zero after a failed token read is
-       parked and not erased (see "Lost summaries" in ``architecture.rst``).
-       It stays out of service until the next format or rebuild, even once
-       the LPN is written again, because mm_gc keeps no list of parked
-       superblocks and ignores their zero reports. A stale count left by an
-       uncorrectable map page parks the victim in the same way when one of
-       its token reads fails, since the two cannot be told apart. Each case
-       costs one superblock of over-provisioning, and no register counts
-       them.
+       parked and erased only once its count reaches zero (see "Lost
+       summaries" in ``architecture.rst``). An LPN that is never written or
+       trimmed again, a stale count left by an uncorrectable map page (the
+       two cannot be told apart) and a fifth parked victim keep a superblock
+       out of service until the next format or rebuild. Each costs one
+       superblock of over-provisioning, and no register counts them. Only
+       one parked victim at a time has been simulated.
    * - Depth of the formal proofs
      - All three proofs of ``make formal`` are bounded (see "Formal proofs" in
        ``verification.rst``). The update-table proof holds at most three

@@ -1382,13 +1382,6 @@ the set-up says otherwise.
        superblock must hold live slots when GC first reads it, none of them
        may be erased before it is moved, and it must be retired at its erase.
      - summary unit on a die with no plane left
-   * - ``top_gc/gc_token_unc_live_slot``
-     - The traffic of ``gc_summary_read_uncorrectable``, and the token read of
-       the first live cold LPN of the same victim fails too (GC-1). The
-       victim must not be erased while four more superblocks are, the LPN
-       must read uncorrectable, and a new write of it must read back before
-       the audit.
-     - two faults in one superblock
    * - ``top_gc/gc_erase_fail_spare_fails``
      - The same traffic with ``SPARE_LIMIT`` = 1. The first erase of die 1
        fails and the superblock comes back on the spare. Random overwrites of
@@ -3930,9 +3923,10 @@ superblock since its erase and every slot whose token a rebuild reads.
      - 3,024 LPNs written, churn that leaves every eighth LPN cold, and the
        next summary read of a data victim uncorrectable. Once that read has
        failed, every cold LPN whose only copy lies in the victim is armed, so
-       the first token read of one of them fails as well. The victim must be
-       erased, the LPN must read uncorrectable until it is written, and the
-       audit follows.
+       the first token read of one of them fails as well. The victim must
+       stay unerased while four later superblocks are erased, the LPN must
+       read uncorrectable, and once it is written again the victim must be
+       erased (GC-1). The audit follows.
    * - ``gc_summary_fail_at_close``
      - 3,024 LPNs written and churned until GC erases. 248 cold LPNs fill a
        new cold superblock and are overwritten hot, summary programs are held
@@ -3981,8 +3975,8 @@ of this landing.
      - CPU s
      - Result
    * - ``gc_summary_token_unc``
-     - 8.5
-     - fails, see ``known_issues.rst``
+     - 13
+     - passes
    * - ``gc_summary_fail_at_close``
      - 30
      - passes, 2 victims picked while the summary was held

@@ -127,6 +127,8 @@ module mm_gc
   localparam int unsigned RETRY_W = 8;  // 255 cycles of wait after a request that found nothing
   localparam int unsigned LANE_DATA = 0;
   localparam int unsigned LANE_MAP = 1;
+  localparam int unsigned PARKED = 4;  // parked victims that can still be erased
+  localparam int unsigned PARKED_W = 2;
 
   // INITIALIZATION
   // Nothing needs a sweep, because every table entry is written before it is read.
@@ -228,6 +230,8 @@ module mm_gc
   sb_t                                start_sb;
   logic           [   MM_ERASE_W-1:0] start_erase;
   logic           [              1:0] lane_active;
+  logic           [              1:0] lane_parked;
+  logic           [              1:0] park_ready;
   logic           [              1:0] lane_scanning;
   logic           [              1:0] lane_ahead;
   sb_t                                lane_sb            [2];
@@ -280,6 +284,8 @@ module mm_gc
         .start_lost        (start_lost),
         .start_erase       (start_erase),
         .active            (lane_active[lane]),
+        .parked            (lane_parked[lane]),
+        .park_ready        (park_ready[lane]),
         .scanning          (lane_scanning[lane]),
         .ahead_of_drain    (lane_ahead[lane]),
         .sb                (lane_sb[lane]),
@@ -398,8 +404,93 @@ module mm_gc
       blk_gc_release_valid;
   assign gc_blk_release_ready = release_take;
 
+  // PARKED VICTIMS
+  // A victim parked after a failed token read stays a VICTIM in mm_blk. Once writes or trims have
+  // taken its count to zero, mm_blk reports it, and it takes the data lane like a released
+  // checkpoint superblock, straight to its fence and erase. A park that finds the table full
+  // keeps its superblock out of the pool until the next format or rebuild.
+  logic [    PARKED-1:0] parked_valid_q;
+  logic [    PARKED-1:0] parked_zero_q;
+  sb_t                   parked_sb_q      [PARKED];
+  logic [MM_ERASE_W-1:0] parked_erase_q   [PARKED];
+  logic [MM_ERASE_W-1:0] lane_erase_q     [     2];
+  logic                  park_any;
+  logic                  park_lane;
+  logic [    PARKED-1:0] park_free_onehot;
+  logic                  park_free_any;
+  logic [    PARKED-1:0] resume_onehot;
+  logic                  resume_any;
+  logic [  PARKED_W-1:0] resume_index;
+  logic [  PARKED_W-1:0] park_free_index;
+  logic                  resume_take;
+
+  // The map lane parks first, and the data lane waits a cycle behind it
+  assign park_ready[LANE_MAP] = 1'b1;
+  assign park_ready[LANE_DATA] = !lane_parked[LANE_MAP];
+  assign park_any = |lane_parked;
+  assign park_lane = lane_parked[LANE_MAP];
+
+  mm_prio_enc #(
+      .WIDTH(PARKED)
+  ) u_park_free (
+      .request(~parked_valid_q),
+      .valid  (park_free_any),
+      .index  (park_free_index),
+      .onehot (park_free_onehot)
+  );
+
+  mm_prio_enc #(
+      .WIDTH(PARKED)
+  ) u_resume_pick (
+      .request(parked_valid_q & parked_zero_q),
+      .valid  (resume_any),
+      .index  (resume_index),
+      .onehot (resume_onehot)
+  );
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      if (lane_start[lane]) begin
+        lane_erase_q[lane] <= start_erase;
+      end
+    end
+  end
+
+  // A zero report in the cycle of the park is caught by the entry it fills
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parked_valid_q <= '0;
+      parked_zero_q  <= '0;
+    end else if (csr_gc_format) begin
+      parked_valid_q <= '0;
+      parked_zero_q  <= '0;
+    end else begin
+      for (int entry = 0; entry < PARKED; entry++) begin
+        if (resume_take && resume_onehot[entry]) begin
+          parked_valid_q[entry] <= 1'b0;
+          parked_zero_q[entry]  <= 1'b0;
+        end else if (park_any && park_free_any && park_free_onehot[entry]) begin
+          parked_valid_q[entry] <= 1'b1;
+          parked_zero_q[entry]  <= zero_q && (zero_sb_q == lane_sb[park_lane]);
+        end else if (parked_valid_q[entry] && zero_q && (zero_sb_q == parked_sb_q[entry])) begin
+          parked_zero_q[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (park_any && park_free_any) begin
+      parked_sb_q[park_free_index]    <= lane_sb[park_lane];
+      parked_erase_q[park_free_index] <= lane_erase_q[park_lane];
+    end
+  end
+
+  assign resume_take = (pick_state_q == PICK_IDLE) && init_done_q && !lane_active[LANE_DATA] &&
+      !blk_gc_release_valid && resume_any;
+
   assign pick_start = (pick_state_q == PICK_IDLE) && init_done_q && cfg.enable &&
-      (retry_q == '0) && (map_ready || data_due || cold_due) && !release_take;
+      (retry_q == '0) && (map_ready || data_due || cold_due) && !release_take && !resume_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -453,11 +544,13 @@ module mm_gc
   assign victim_taken = (pick_state_q == PICK_WAIT) && blk_gc_victim_valid && blk_gc_victim.found;
   assign victim_map = pick_kind_q == VICTIM_MAP;
   assign lane_start[LANE_MAP] = victim_taken && victim_map;
-  assign lane_start[LANE_DATA] = (victim_taken && !victim_map) || release_take;
-  assign start_sb = release_take ? blk_gc_release.sb : blk_gc_victim.sb;
-  assign start_empty = release_take || blk_gc_victim.valid == '0;
-  assign start_lost = !release_take && blk_gc_victim.summary_lost;
-  assign start_erase = release_take ? blk_gc_release.erase : blk_gc_victim.erase;
+  assign lane_start[LANE_DATA] = (victim_taken && !victim_map) || release_take || resume_take;
+  assign start_sb = release_take ? blk_gc_release.sb :
+      (resume_take ? parked_sb_q[resume_index] : blk_gc_victim.sb);
+  assign start_empty = release_take || resume_take || blk_gc_victim.valid == '0;
+  assign start_lost = !release_take && !resume_take && blk_gc_victim.summary_lost;
+  assign start_erase = release_take ? blk_gc_release.erase :
+      (resume_take ? parked_erase_q[resume_index] : blk_gc_victim.erase);
 
   // SCAN AND RELOCATION
   // A map victim holds the scan from its pick until all its slots are looked up, and the data

@@ -20,6 +20,8 @@ module mm_gc_lane
     input logic start_lost,  // the block table marks the summary as lost
     input logic [MM_ERASE_W-1:0] start_erase,  // erase count at the pick
     output logic active,
+    output logic parked,  // victim left unerased with its count above zero
+    input logic park_ready,
     output logic scanning,
     output logic ahead_of_drain,
     output sb_t sb,
@@ -165,8 +167,13 @@ module mm_gc_lane
           state_next = unreadable_q ? LANE_PARK : LANE_CLEAR;
         end
       end
+      // A zero report that came with the end of the grace still lets the victim be erased
       LANE_PARK: begin
-        state_next = LANE_IDLE;
+        if (zero_seen_q) begin
+          state_next = LANE_FENCE;
+        end else if (park_ready) begin
+          state_next = LANE_IDLE;
+        end
       end
       LANE_CLEAR: begin
         if (clear_ready) begin
@@ -412,6 +419,7 @@ module mm_gc_lane
   assign erased_valid = state_q == LANE_ERASED;
   assign erased = '{sb: sb_q, fail: erase_fail_q};
   assign active = state_q != LANE_IDLE;
+  assign parked = (state_q == LANE_PARK) && !zero_seen_q;
   assign scanning = state_q == LANE_SCAN;
   assign ahead_of_drain = (state_q == LANE_SUMMARY) || (state_q == LANE_TOKEN) ||
       (state_q == LANE_SCAN);

@@ -35,11 +35,13 @@ module m31_miter
     input logic erase_failed,
     input logic record_ready,
     input logic record_ack,
-    input logic erased_ready
+    input logic erased_ready,
+    input logic park_ready
 );
 
   typedef struct packed {
     logic active;
+    logic parked;
     logic scanning;
     logic ahead_of_drain;
     sb_t sb;
@@ -78,6 +80,8 @@ module m31_miter
       .start_lost        (start_lost),
       .start_erase       (start_erase),
       .active            (gold.active),
+      .parked            (gold.parked),
+      .park_ready        (park_ready),
       .scanning          (gold.scanning),
       .ahead_of_drain    (gold.ahead_of_drain),
       .sb                (gold.sb),
@@ -131,6 +135,8 @@ module m31_miter
       .start_lost        (start_lost),
       .start_erase       (start_erase),
       .active            (gate.active),
+      .parked            (gate.parked),
+      .park_ready        (park_ready),
       .scanning          (gate.scanning),
       .ahead_of_drain    (gate.ahead_of_drain),
       .sb                (gate.sb),

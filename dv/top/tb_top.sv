@@ -1440,7 +1440,6 @@ module tb_top
   `include "tb_top_reset_tests.svh"
   `include "tb_top_port_fault_tests.svh"
   `include "tb_top_pool_tests.svh"
-  `include "tb_top_rbfault_tests.svh"
   `include "tb_top_rebuild_spec_tests.svh"
 `endif
 
@@ -1687,7 +1686,6 @@ module tb_top
       "format_after_image_loss": test_format_after_image_loss();
       "gc_equal_watermarks": test_gc_equal_watermarks();
       "gc_pad_timeout_zero": test_gc_pad_timeout_zero();
-      "gc_token_unc_live_slot": test_gc_token_unc_live_slot();
       "gc_summary_token_unc": test_gc_summary_token_unc();
       "gc_summary_fail_at_close": test_gc_summary_fail_at_close();
       "rebuild_stamp_trim_after_reset": test_rebuild_stamp_trim_after_reset();

@@ -183,9 +183,6 @@ module tb_top_flash
   longint unsigned lost_page_loads;  // map loads of a slot whose GC read failed
   longint unsigned gc_summary_unc_events;
   int unsigned gc_summary_unc_sb;
-  bit unc_token_cold;  // with the summary fault, also fail the token read of a live cold LPN
-  longint unsigned unc_token_lpn;
-  bit unc_token_armed;
   longint unsigned token_reads;  // one-slot GC reads in superblocks without a summary
   int unsigned live_at_gc_start[int unsigned];  // live slots of such a superblock at its first GC read
   longint unsigned gc_reads;
@@ -850,7 +847,6 @@ module tb_top_flash
         gc_summary_unc_sb = sb;
         summary_lost[sb] = 1;
         live_at_gc_start[sb] = live_slots(sb);
-        if (unc_token_cold) arm_cold_token(sb);
       end else if (unc_slot.exists(key)) begin
         // A load that took the old location before the directory swap reads the failed page
         status.status = FS_UNCORRECTABLE;
@@ -1408,25 +1404,6 @@ module tb_top_flash
   endfunction
 
   // Data slots of a superblock that hold the only value a read of their LPN may return
-  // The first live slot of the superblock whose LPN the churn never writes has its token read
-  // fail, so the map still names that slot when GC gives up on it
-  function automatic void arm_cold_token(int unsigned sb);
-    longint unsigned ppa;
-    longint unsigned key;
-    unc_token_cold = 0;
-    for (longint unsigned slot = 0; slot < SLOTS_PER_SB; slot++) begin
-      ppa = (longint'(sb) << (PAGE_W + DIE_W + PLANE_W + 2)) | slot;
-      key = ppa_key(ppa);
-      if (!slot_line.exists(key) || !slot_usable(key) || slot_token[key].kind != TOKEN_DATA) continue;
-      if (slot_token[key].id % 8 != 0) continue;
-      if (!model_only_value(slot_token[key].id, slot_line[key][191:128])) continue;
-      unc_gc_lpn[slot_token[key].id] = 1;
-      unc_token_lpn = slot_token[key].id;
-      unc_token_armed = 1;
-      return;
-    end
-  endfunction
-
   function automatic int unsigned live_slots(int unsigned sb);
     longint unsigned ppa;
     longint unsigned key;

@@ -99,6 +99,7 @@ endfunction
 task automatic test_gc_summary_token_unc();
   longint unsigned span;
   longint unsigned lpn;
+  longint unsigned erases_after;
   longint unsigned lpns[$];
   int unsigned rounds;
   int unsigned sb;
@@ -137,22 +138,34 @@ task automatic test_gc_summary_token_unc();
                    token_fault_sb));
   end
 
-  // VICTIM ERASE
+  // PARKED VICTIM
+  // The victim must outlast four later victims unerased while the map names the slot, and it is
+  // erased once the new write of the LPN has taken its count to zero
+  erases_after = u_flash.erases + 4 * DIES;
   rounds = 0;
-  while (u_flash.sb_erase_count(token_fault_sb) == token_fault_erases && rounds < 60) begin
+  while (u_flash.erases < erases_after && rounds < 60) begin
     churn(500, span, 48);
     rounds++;
   end
   settle();
   show_summary_victim(token_fault_sb);
   check_victim_had_live_slots(token_fault_sb);
-  if (u_flash.sb_erase_count(token_fault_sb) == token_fault_erases) begin
-    fail($sformatf("victim %0d with the failed token read was never erased", token_fault_sb));
+  if (u_flash.erases < erases_after) fail("GC erased no later victim");
+  if (u_flash.sb_erase_count(token_fault_sb) != token_fault_erases) begin
+    fail($sformatf("victim %0d was erased while the map named its slot of LPN %0d",
+                   token_fault_sb, lpn));
   end
   lpns = '{lpn};
   expect_uncorrectable(lpns);
   write(lpn, 1);
-  settle();
+  rounds = 0;
+  while (u_flash.sb_erase_count(token_fault_sb) == token_fault_erases && rounds < 20) begin
+    settle();
+    rounds++;
+  end
+  if (u_flash.sb_erase_count(token_fault_sb) == token_fault_erases) begin
+    fail($sformatf("victim %0d with the failed token read was never erased", token_fault_sb));
+  end
   audit(0);
 endtask
 
