@@ -205,7 +205,8 @@ module m31_miter
     assert (u_gold.erase_fail_q == u_gate.erase_fail_q);
     assert (u_gold.grace_q == u_gate.grace_q);
     assert (u_gold.lost_q == u_gate.lost_q);
-    assert (u_gold.state_q == 4'd0 || u_gold.zero_seen_q == u_gate.zero_seen_q);  // LANE_IDLE
+    assert (u_gold.unreadable_q == u_gate.unreadable_q);
+    assert (u_gold.state_q == 5'd0 || u_gold.zero_seen_q == u_gate.zero_seen_q);  // LANE_IDLE
   end
 
 endmodule
