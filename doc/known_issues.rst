@@ -71,8 +71,8 @@ have failed since the stamp changes of the rebuild.
        since the image program on page 0 failed (see "Image reads of the
        rebuild").
    * - ``rebuild_trims_outside_scan``
-     - ``LPN 8232 completed with status 1, expected its last write or zeros``
-       at cycle 96,050, and the same for LPN 8212. The old slots of both lie
+     - ``LPN 8232 completed with status 1, expected 0`` at cycle 96,050, and
+       the same for LPN 8212 (status 1 is uncorrectable). The old slots of both lie
        outside the scan and read uncorrectable. The trim of LPN 8212 is newer
        than the stamp of the copy the root names and was dropped, and the
        newer scanned write of LPN 8232 was not applied (see "Trim over a slot
@@ -551,10 +551,13 @@ Weaknesses
        the remap bitmap of mm_blk, which is empty after the reset of a cut. An
        image unit in a block of the checkpoint superblock that serves from a
        spare is read from the original block. Token, map-page and recount
-       reads use the rebuilt block table, and ``top_gc/rebuild_image_on_spare``
-       fails on it. ``dv/rebuild_seq`` has no mm_sched and covers neither. The remap of such a block is held only in the
-       block-table part of the images, and in a ``JR_REMAP`` while the
-       checkpoint of the fail is the latest. That part can lie on the same
+       reads use the rebuilt block table. ``dv/rebuild_seq`` has no mm_sched
+       and covers neither, and ``top_gc/rebuild_image_on_spare`` fails on it.
+       The remap of such a block is held only in the block-table part of the
+       images, and in a ``JR_REMAP`` while the checkpoint of the fail is the
+       latest. In that test the ``JR_REMAP`` lies before the start record of
+       the root that names the image on the spare, so only the image itself
+       holds the remap. That part can lie on the same
        spare (at ``top_gc`` an image is one program unit), so the rebuild
        cannot look it up first. A fix must carry the remaps of the checkpoint
        superblock outside the image, in the root or in records after the
@@ -668,6 +671,13 @@ Weaknesses
        was freed, or whose trim is no longer kept, may read as lost, so the
        random cuts check those loosely, and the directed tests complete a
        flush just before their cut.
+   * - Uncorrectable reads in the read-back
+     - The front end accepts a read that completes uncorrectable whenever the
+       flash model made its slot unreadable, without asking the reference
+       model, so that injected media errors pass. A read whose entry still
+       names an old unreadable slot, where the model expects zeros or a newer
+       write, passes the audit as well. ``top_gc/rebuild_trims_outside_scan``
+       therefore checks the status of its LPNs itself.
    * - Power-cut and rebuild tests outside these files
      - ``power_cut_journal`` and ``power_cut_flush`` check the journal region
        at the cut and run no rebuild, so they read nothing back.
