@@ -557,9 +557,9 @@ Weaknesses
        images, and in a ``JR_REMAP`` while the checkpoint of the fail is the
        latest. In that test the ``JR_REMAP`` lies before the start record of
        the root that names the image on the spare, so only the image itself
-       holds the remap. That part can lie on the same
-       spare (at ``top_gc`` an image is one program unit), so the rebuild
-       cannot look it up first. A fix must carry the remaps of the checkpoint
+       holds the remap. The block-table part can lie on the same spare (at
+       ``top_gc`` an image is one program unit), so the rebuild cannot look
+       it up first. A fix must carry the remaps of the checkpoint
        superblock outside the image, in the root or in records after the
        start record that the rebuild reads before the image, and has not
        been made.
