@@ -59,12 +59,6 @@ have failed since the stamp changes of the rebuild.
        mm_blk. The pool was one below ``FREE_LOW`` when the block went idle,
        so GC most likely had a victim of the old pool in progress (see
        "Format while GC is busy"). Not traced further.
-   * - ``gc_summary_token_unc``
-     - ``read of LPN 2600 returned slot with token kind 0 LPN 2541`` at cycle
-       110,293. The summary read of victim 13 was uncorrectable, and then the
-       token read of the live slot of LPN 2600. GC erased the victim while the
-       map still named that slot, which held LPN 2541 by the time of the read
-       (see "Uncorrectable token read of a live slot").
    * - ``rebuild_lost_page_old_writes``
      - ``flash read: LPN 5899 read value 7, expected one of { ffffffffffffffff }``
        at cycle 166,672, and the same for the other seven LPNs written before
@@ -139,26 +133,6 @@ Not built
    * - Run-time spares
      - A spare is assumed erased when it is first taken, because spares come
        from the factory unused.
-   * - Uncorrectable token read of a live slot
-     - When a summary is rebuilt from tokens, a slot whose token read fails
-       gets a pad word, because its LPN is unknown. If that slot was live, it
-       is neither moved nor marked uncorrectable, the victim is cleared and
-       erased, and the map still names the erased slot. It takes a second
-       fault in the same superblock, which ``top_gc/gc_summary_token_unc``
-       injects.
-   * - Summary mark and the summary program in flight
-     - A superblock is closed after its last swap and not after its summary
-       program (DR-16), so it can be picked as a victim before mm_fail has
-       marked a failed summary page. GC then reads the failed page, gets an
-       uncorrectable status and rebuilds the page anyway. A summary read that
-       reaches the die ahead of the summary program itself would see an erased
-       page and take it as valid. ``top_gc/gc_summary_fail_at_close`` holds a
-       failed summary program at the flash for 40,000 cycles after the close
-       of a superblock with 4 live slots. GC picked two other victims in that
-       time. The close record of the superblock was acknowledged 70 cycles
-       after the fail was reported and 18 cycles before the ``JR_REMAP`` of
-       the fail, and GC first read the superblock about 5,000 cycles later, so
-       the test passes. A pick inside those 18 cycles was not tried.
    * - Summary marks across a power cut
      - The marks sit in a RAM of mm_blk and are neither journaled nor written
        into the block table in DRAM. A summary page whose GC read is
@@ -582,11 +556,28 @@ Weaknesses
        the remap bitmap of mm_blk, which is empty after the reset of a cut. An
        image unit in a block of the checkpoint superblock that serves from a
        spare is read from the original block. Token, map-page and recount
-       reads use the rebuilt block table. ``top_gc/rebuild_image_on_spare``
-       fails on it. In that test the ``JR_REMAP`` of the image fail lies
-       before the start record of the root that names the image on the
-       spare, so the replay does not carry the remap, and only the image
-       itself holds it.
+       reads use the rebuilt block table. ``dv/rebuild_seq`` has no mm_sched
+       and covers neither, and ``top_gc/rebuild_image_on_spare`` fails on it.
+       The remap of such a block is held only in the block-table part of the
+       images, and in a ``JR_REMAP`` while the checkpoint of the fail is the
+       latest. In that test the ``JR_REMAP`` lies before the start record of
+       the root that names the image on the spare, so only the image itself
+       holds the remap. The block-table part can lie on the same spare (at
+       ``top_gc`` an image is one program unit), so the rebuild cannot look
+       it up first. A fix must carry the remaps of the checkpoint
+       superblock outside the image, in the root or in records after the
+       start record that the rebuild reads before the image, and has not
+       been made.
+   * - Stale image slots on an original block
+     - The original block of a failed erase is never erased again and keeps
+       its old pages. When its superblock was a checkpoint superblock before,
+       the first image of each use starts at unit 0 with the same tokens, so
+       a rebuild that reads the new image from the original block gets a slot
+       of the old image with status ok and the expected token. The slot is
+       loaded as if it were current and bit 3 of ``REBUILD_RESULT`` stays
+       clear. The token carries no checkpoint number that would tell the two
+       apart. No test erases a checkpoint superblock with a fail and then
+       reuses it for an image.
    * - Stamp RAM of mm_mshr
      - The stamp of every fill is kept in a RAM of ``CACHE_SLOTS`` words of 48
        bits, 3 Mbit at the default geometry, which the RAM wrapper tiles into
@@ -960,6 +951,15 @@ Weaknesses
        on-chip summary marks. A superblock whose summary page was lost is
        always marked for retirement too, so it stays out of the pool and its
        summary is never needed.
+   * - Parked victims
+     - A victim whose count stays above zero after a failed token read is
+       parked and erased only once its count reaches zero (see "Lost
+       summaries" in ``architecture.rst``). An LPN that is never written or
+       trimmed again, a stale count left by an uncorrectable map page (the
+       two cannot be told apart) and a fifth parked victim keep a superblock
+       out of service until the next format or rebuild. Each costs one
+       superblock of over-provisioning, and no register counts them. Only
+       one parked victim at a time has been simulated.
    * - Depth of the formal proofs
      - All three proofs of ``make formal`` are bounded (see "Formal proofs" in
        ``verification.rst``). The update-table proof holds at most three

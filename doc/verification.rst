@@ -1859,6 +1859,11 @@ another open stream that is not held has failed slots of its own
    * - ``replay_queue_full``
      - 50% of programs fail and completions come 2,000 cycles late, so
        hundreds of failed slots wait while their streams close
+   * - ``summary_fail_close``, ``summary_fail_close_one_plane``
+     - every summary program fails on one plane and the fail model answers
+       up to 600 cycles late. No close may come before the answers to the
+       fails of its superblock, and at least four summary programs must fail
+       (GC-2)
 
 Journal unit bench
 ------------------
@@ -3929,9 +3934,10 @@ token a rebuild reads.
      - 3,024 LPNs written, churn that leaves every eighth LPN cold, and the
        next summary read of a data victim uncorrectable. Once that read has
        failed, every cold LPN whose only copy lies in the victim is armed, so
-       the first token read of one of them fails as well. The victim must be
-       erased, the LPN must read uncorrectable until it is written, and the
-       audit follows.
+       the first token read of one of them fails as well. The victim must
+       stay unerased while four later superblocks are erased, the LPN must
+       read uncorrectable, and once it is written again the victim must be
+       erased (GC-1). The audit follows.
    * - ``gc_summary_fail_at_close``
      - 3,024 LPNs written and churned until GC erases. 248 cold LPNs fill a
        new cold superblock and are overwritten hot, summary programs are held
@@ -3981,8 +3987,8 @@ of this landing.
      - CPU s
      - Result
    * - ``gc_summary_token_unc``
-     - 9.6
-     - fails, see ``known_issues.rst``
+     - 13
+     - passes
    * - ``gc_summary_fail_at_close``
      - 35
      - passes, 2 victims picked while the summary was held, close record

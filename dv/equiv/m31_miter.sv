@@ -22,6 +22,7 @@ module m31_miter
     input logic summary_done_ok,
     input logic [MM_CTX_W-4:0] summary_done_index,
     input logic token_done,
+    input logic token_unreadable,
     input logic zero,
     input logic scan_done,
     input logic lookups_busy,
@@ -34,11 +35,13 @@ module m31_miter
     input logic erase_failed,
     input logic record_ready,
     input logic record_ack,
-    input logic erased_ready
+    input logic erased_ready,
+    input logic park_ready
 );
 
   typedef struct packed {
     logic active;
+    logic parked;
     logic scanning;
     logic ahead_of_drain;
     sb_t sb;
@@ -77,6 +80,8 @@ module m31_miter
       .start_lost        (start_lost),
       .start_erase       (start_erase),
       .active            (gold.active),
+      .parked            (gold.parked),
+      .park_ready        (park_ready),
       .scanning          (gold.scanning),
       .ahead_of_drain    (gold.ahead_of_drain),
       .sb                (gold.sb),
@@ -89,6 +94,7 @@ module m31_miter
       .token_request     (gold.token_request),
       .token_lost        (gold.token_lost),
       .token_done        (token_done),
+      .token_unreadable  (token_unreadable),
       .zero              (zero),
       .scan_done         (scan_done),
       .lookups_busy      (lookups_busy),
@@ -129,6 +135,8 @@ module m31_miter
       .start_lost        (start_lost),
       .start_erase       (start_erase),
       .active            (gate.active),
+      .parked            (gate.parked),
+      .park_ready        (park_ready),
       .scanning          (gate.scanning),
       .ahead_of_drain    (gate.ahead_of_drain),
       .sb                (gate.sb),
@@ -141,6 +149,7 @@ module m31_miter
       .token_request     (gate.token_request),
       .token_lost        (gate.token_lost),
       .token_done        (token_done),
+      .token_unreadable  (token_unreadable),
       .zero              (zero),
       .scan_done         (scan_done),
       .lookups_busy      (lookups_busy),
@@ -196,7 +205,8 @@ module m31_miter
     assert (u_gold.erase_fail_q == u_gate.erase_fail_q);
     assert (u_gold.grace_q == u_gate.grace_q);
     assert (u_gold.lost_q == u_gate.lost_q);
-    assert (u_gold.state_q == 4'd0 || u_gold.zero_seen_q == u_gate.zero_seen_q);  // LANE_IDLE
+    assert (u_gold.unreadable_q == u_gate.unreadable_q);
+    assert (u_gold.state_q == 5'd0 || u_gold.zero_seen_q == u_gate.zero_seen_q);  // LANE_IDLE
   end
 
 endmodule
