@@ -8,12 +8,14 @@ module mm_rebuild
     parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
     parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS,
     parameter int unsigned LOGICAL_PAGES = MM_LOGICAL_PAGES,
+    parameter int unsigned CACHE_SLOTS = MM_CACHE_SLOTS,
     parameter int unsigned BEATS = 16  // journal beats read ahead
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Only the enable, the journal and the directory and block-table bases are used here
+    // Only the enable, the journal, the set bits of the map cache and the directory and
+    // block-table bases are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -86,6 +88,7 @@ module mm_rebuild
   localparam int unsigned MAP_COUNT_W = SB_ADDR_W + SLOT_BITS;
   localparam int unsigned FRAMES_SIZE = 1 << 20;  // read frames ahead of the token table
   localparam int unsigned ROUNDED_W = MM_JOURNAL_SIZE_W - 12 + 1;
+  localparam int unsigned SET_W = mm_log2(CACHE_SLOTS / MM_CACHE_WAYS);
 
   // DRAM ids of the steps
   localparam int unsigned APPLY_READ_ID = MM_REBUILD_READ_ID;
@@ -723,6 +726,11 @@ module mm_rebuild
       .dram_rebuild_b       (dram_rebuild_b)
   );
 
+  // One map page of each set in use per pass
+  logic [4:0] swap_window_bits;
+
+  assign swap_window_bits = 32'(cfg.cache_set_bits) < SET_W ? cfg.cache_set_bits : 5'(SET_W);
+
   mm_rebuild_swap #(
       .CHANNELS       (CHANNELS),
       .WAYS           (WAYS),
@@ -739,6 +747,7 @@ module mm_rebuild
       .rebuild_base                 (rebuild_base),
       .journal_size                 (cfg.journal_size),
       .trim_count                   (trim_count),
+      .window_bits                  (swap_window_bits),
       .start                        (swap_start_q),
       .busy                         (swap_busy),
       .tokens_busy                  (swap_tokens_busy),

@@ -17,6 +17,8 @@ module mm_rebuild_feed
     input logic [MM_DRAM_ADDR_W-1:0] rebuild_base,
     input logic [MM_DRAM_ADDR_W-1:0] table_base,  // first token-table entry
     input journal_seq_t trim_count,
+    input logic [4:0] window_bits,  // map pages of one pass, as a power of two
+    input logic contexts_idle,  // every item handed on has finished
 
     input  logic start,        // superblock table, then the token stream
     output logic tokens_done,
@@ -66,12 +68,14 @@ module mm_rebuild_feed
       MM_JOURNAL_SEQ_W + 1;
 
   typedef enum logic [2:0] {
-    FEED_IDLE   = 3'd0,
-    FEED_TABLE  = 3'd1,
-    FEED_TOKENS = 3'd2,
-    FEED_WAIT   = 3'd3,
-    FEED_TRIMS  = 3'd4,
-    FEED_DONE   = 3'd5
+    FEED_IDLE        = 3'd0,
+    FEED_TABLE       = 3'd1,
+    FEED_TOKENS      = 3'd2,
+    FEED_TOKENS_NEXT = 3'd3,
+    FEED_WAIT        = 3'd4,
+    FEED_TRIMS       = 3'd5,
+    FEED_TRIMS_NEXT  = 3'd6,
+    FEED_DONE        = 3'd7
   } feed_state_e;
 
   feed_state_e state_q;
@@ -216,6 +220,40 @@ module mm_rebuild_feed
       .almost_full(beat_almost_full)
   );
 
+  // PASSES
+  // Each stream is read once for every window of map pages, and a pass hands on only the items of
+  // its own window. A window holds one map page for each set in use, so a miss of one pass never
+  // evicts a page that the same pass has dirtied, and each page is written back at most once for
+  // the tokens and once for the trims. Items past the last window go with the last pass.
+  mpn_t window_mask_q;  // low bits of a map page within its window
+  mpn_t window_base_q;
+  logic window_last;
+  mpn_t item_mpn;
+  mpn_t item_base;
+  logic item_in_pass;
+  logic window_step;
+
+  assign window_step = (state_q == FEED_TOKENS_NEXT || state_q == FEED_TRIMS_NEXT) && contexts_idle;
+  assign window_last = 32'(window_base_q | window_mask_q) >= MAP_PAGES - 1;
+  assign item_base = item_mpn & ~window_mask_q;
+  assign item_in_pass = item_base == window_base_q || (window_last && item_base > window_base_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_mask_q <= '0;
+      window_base_q <= '0;
+    end else begin
+      if (start) begin
+        window_mask_q <= mpn_t'((64'd1 << window_bits) - 64'd1);
+      end
+      if (start || (state_q == FEED_WAIT && trims_start)) begin
+        window_base_q <= '0;
+      end else if (window_step) begin
+        window_base_q <= (window_base_q | window_mask_q) + 1'b1;
+      end
+    end
+  end
+
   // UNPACK
   // Two 16-byte entries per beat, one per cycle. A token entry names its slot by its place in the
   // table, and its superblock comes from the order RAM once per scan index.
@@ -272,7 +310,7 @@ module mm_rebuild_feed
       unc_payload.map;
   assign page_in_map = 32'(unc_payload.id) < 32'(MAP_PAGES);
   assign page_lpn = lpn_t'({unc_payload.id[MM_MPN_W-1:0], page_index_q});
-  assign page_last = !page_in_map || page_index_q == '1 ||
+  assign page_last = !page_in_map || !item_in_pass || page_index_q == '1 ||
       32'(page_lpn) + 32'd1 >= 32'(LOGICAL_PAGES);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -282,6 +320,19 @@ module mm_rebuild_feed
       page_index_q <= '0;
     end else if (entry_ready_to_emit && page_mark && (!emit_valid || out_in_ready)) begin
       page_index_q <= page_index_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    item_mpn = mm_lpn_mpn(lpn_t'(entry_token.id));
+    if (state_q == FEED_TRIMS) begin
+      if (journal_kind_e'(entry_bits[119:116]) == JR_TRIM) begin
+        item_mpn = mm_lpn_mpn(trim_payload.lpn);
+      end else if (unc_payload.map) begin
+        item_mpn = mpn_t'(unc_payload.id);
+      end else begin
+        item_mpn = mm_lpn_mpn(lpn_t'(unc_payload.id));
+      end
     end
   end
 
@@ -314,6 +365,7 @@ module mm_rebuild_feed
       emit_item.version = entry_token.version;
       emit_item.slot = ppa_t'((32'(current_sb_q) << SLOT_BITS) | 32'(entry_slot));
     end
+    emit_valid = emit_valid && item_in_pass;
   end
 
   assign entry_take = entry_ready_to_emit && (!emit_valid || out_in_ready) &&
@@ -388,13 +440,19 @@ module mm_rebuild_feed
           if (table_finished) state_q <= FEED_TOKENS;
         end
         FEED_TOKENS: begin
-          if (stream_finished) state_q <= FEED_WAIT;
+          if (stream_finished) state_q <= window_last ? FEED_WAIT : FEED_TOKENS_NEXT;
+        end
+        FEED_TOKENS_NEXT: begin
+          if (contexts_idle) state_q <= FEED_TOKENS;
         end
         FEED_WAIT: begin
           if (trims_start) state_q <= FEED_TRIMS;
         end
         FEED_TRIMS: begin
-          if (stream_finished) state_q <= FEED_DONE;
+          if (stream_finished) state_q <= window_last ? FEED_DONE : FEED_TRIMS_NEXT;
+        end
+        FEED_TRIMS_NEXT: begin
+          if (contexts_idle) state_q <= FEED_TRIMS;
         end
         default: begin
           state_q <= FEED_IDLE;
@@ -416,7 +474,8 @@ module mm_rebuild_feed
     end
   end
 
-  assign tokens_done = state_q == FEED_WAIT || state_q == FEED_TRIMS || state_q == FEED_DONE;
-  assign trims_done  = state_q == FEED_DONE;
+  assign tokens_done = state_q == FEED_WAIT || state_q == FEED_TRIMS ||
+      state_q == FEED_TRIMS_NEXT || state_q == FEED_DONE;
+  assign trims_done = state_q == FEED_DONE;
 
 endmodule

@@ -20,6 +20,7 @@ module mm_rebuild_swap
     input logic [MM_DRAM_ADDR_W-1:0] rebuild_base,
     input logic [MM_JOURNAL_SIZE_W-1:0] journal_size,
     input journal_seq_t trim_count,
+    input logic [4:0] window_bits,  // map pages of one pass, as a power of two
 
     input logic start,
     output logic busy,
@@ -173,6 +174,8 @@ module mm_rebuild_swap
       .rebuild_base(rebuild_base),
       .table_base(table_base_q),
       .trim_count(trim_count),
+      .window_bits(window_bits),
+      .contexts_idle(all_free),
       .start(start && !busy),
       .tokens_done(tokens_done),
       .trims_start(trims_start),

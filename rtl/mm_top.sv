@@ -1343,7 +1343,8 @@ module mm_top
       .PLANES         (PLANES),
       .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
       .SUPERBLOCKS    (SUPERBLOCKS),
-      .LOGICAL_PAGES  (LOGICAL_PAGES)
+      .LOGICAL_PAGES  (LOGICAL_PAGES),
+      .CACHE_SLOTS    (CACHE_SLOTS)
   ) u_rebuild (
       .clk(clk),
       .rst_n(rst_n),

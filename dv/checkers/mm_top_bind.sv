@@ -61,7 +61,9 @@ bind mm_top mm_top_chk #(
     .blk_rebuild_load_done(blk_rebuild_load_done),
     .gc_gtd_lost_valid    (gc_gtd_lost_valid),
     .gtd_mshr_lost_done_valid(gtd_mshr_lost_done_valid),
-    .lost_cas_ok          (gtd_gc_done.cas_ok)
+    .lost_cas_ok          (gtd_gc_done.cas_ok),
+    .wb_valid             (xlt_mshr_wb_valid),
+    .wb_mpn               (xlt_mshr_wb.mpn)
 );
 
 bind mm_ckpt_writeback mm_ckpt_writeback_chk u_writeback_chk (

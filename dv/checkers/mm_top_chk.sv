@@ -69,7 +69,9 @@ module mm_top_chk
     input logic blk_rebuild_load_done,
     input logic gc_gtd_lost_valid,
     input logic gtd_mshr_lost_done_valid,
-    input logic lost_cas_ok
+    input logic lost_cas_ok,
+    input logic wb_valid,
+    input mpn_t wb_mpn
 );
 
   localparam int unsigned PROGRAM_BEATS = PLANES * 4;
@@ -439,6 +441,26 @@ module mm_top_chk
   else begin
     errors++;
     $error("rebuild: mm_blk reported a load done that was not asked for");
+  end
+
+  // WRITE-BACKS OF THE SWAPS
+  // The swaps run in passes of one map page for each set in use, so a map page is written back at
+  // most once for the token swaps and once for the trims. This bounds the map superblocks and the
+  // journal records that a rebuild needs.
+  int unsigned rebuild_writebacks[mpn_t];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || !rebuild_busy) begin
+      rebuild_writebacks.delete();
+    end else if (wb_valid) begin
+      if (!rebuild_writebacks.exists(wb_mpn)) rebuild_writebacks[wb_mpn] = 0;
+      if (rebuild_writebacks[wb_mpn] >= 2) begin
+        errors++;
+        $error("rebuild: map page %0d written back %0d times", wb_mpn,
+               rebuild_writebacks[wb_mpn] + 1);
+      end
+      rebuild_writebacks[wb_mpn]++;
+    end
   end
 
   // Commands still waiting for their command done, for the end-of-test check

@@ -107,6 +107,7 @@ module tb_rebuild_swap;
   int unsigned drop_pulses;
   int unsigned flash_ready_percent;
   int unsigned flash_latency;
+  logic [4:0] window_bits;  // map pages of a pass, as a power of two
 
   // SCENARIO
   slot_t flash[ppa_t];  // slots that hold something, the rest read erased
@@ -145,6 +146,7 @@ module tb_rebuild_swap;
       .rebuild_base                 (MM_DRAM_ADDR_W'(REBUILD_BASE)),
       .journal_size                 (MM_JOURNAL_SIZE_W'(JOURNAL_SIZE)),
       .trim_count                   (trim_count),
+      .window_bits                  (window_bits),
       .start                        (start),
       .busy                         (busy),
       .tokens_busy                  (),
@@ -258,6 +260,31 @@ module tb_rebuild_swap;
   function automatic void seen(string name);
     case_seen[name] = case_seen.exists(name) ? case_seen[name] + 1 : 1;
   endfunction
+
+  // PASSES
+  // Within the token step and within the trim step, lookups and swaps visit the windows of map
+  // pages in rising order, because a pass starts only once every swap of the pass before is done.
+  // LPNs past the map go with the last window.
+  int unsigned window_high;
+  int unsigned window_changes;
+  bit tokens_step_q;
+
+  always @(posedge clk) begin
+    int unsigned window;
+    if (!rst_n || start || u_dut.tokens_busy != tokens_step_q) window_high = 0;
+    tokens_step_q <= u_dut.tokens_busy;
+    if (rst_n && xlt_req_valid && swap_xlt_ready) begin
+      window = 32'(mm_lpn_mpn(xlt_req.lpn)) >> window_bits;
+      if (window > (MAP_PAGES - 1) >> window_bits) window = (MAP_PAGES - 1) >> window_bits;
+      if (window < window_high) begin
+        fail($sformatf("LPN %0d of window %0d looked up after window %0d", xlt_req.lpn, window,
+                       window_high));
+      end else if (window > window_high) begin
+        window_high = window;
+        window_changes++;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (dropped) drop_pulses++;
@@ -824,6 +851,7 @@ module tb_rebuild_swap;
     if (!$value$plusargs("past_map=%d", past_map_count)) past_map_count = 0;
     if (!$value$plusargs("flash_ready=%d", flash_ready_percent)) flash_ready_percent = 100;
     if (!$value$plusargs("flash_latency=%d", flash_latency)) flash_latency = 80;
+    if (!$value$plusargs("window_bits=%d", window_bits)) window_bits = 31;
     if (!$value$plusargs("xlt_ready=%d", u_xlt.ready_percent)) u_xlt.ready_percent = 100;
     if (!$value$plusargs("xlt_latency=%d", u_xlt.latency_max)) u_xlt.latency_max = 40;
     if (!$value$plusargs("ar_ready=%d", u_dram.ar_ready_percent)) u_dram.ar_ready_percent = 100;
@@ -871,6 +899,10 @@ module tb_rebuild_swap;
     $display("%s: %0d tokens past the map planted, %0d dropped", test, past_map_planted,
              drop_pulses);
     if (drop_pulses != past_map_planted) fail("dropped tokens differ from those planted");
+    $display("%s: %0d changes of window in the lookups", test, window_changes);
+    if (32'(window_bits) < $clog2(MAP_PAGES) && window_changes == 0) begin
+      fail("every lookup fell in the first window");
+    end
     if (interfere_percent > 0 && u_xlt.swaps == u_xlt.swaps_won) fail("no swap was lost");
     if (flash_reads == 0) fail("no slot was read from flash");
     if (!case_seen.exists("entry changed")) fail("no entry changed");

@@ -1436,6 +1436,7 @@ module tb_top
   `include "tb_top_image_tests.svh"
   `include "tb_top_image_loss_tests.svh"
   `include "tb_top_rebuild_hang_tests.svh"
+  `include "tb_top_rebuild_pool_tests.svh"
   `include "tb_top_register_tests.svh"
   `include "tb_top_reset_tests.svh"
   `include "tb_top_port_fault_tests.svh"
@@ -1677,6 +1678,7 @@ module tb_top
       "rebuild_dirty_set_recount": test_rebuild_dirty_set_recount();
       "rebuild_image_loss": test_rebuild_image_loss();
       "rebuild_swaps_full_drive": test_rebuild_swaps_full_drive();
+      "rebuild_swaps_few_free": test_rebuild_swaps_few_free();
       "port_duplicate_tag": test_port_duplicate_tag();
       "port_parked_miss_reserve": test_port_parked_miss_reserve();
       "port_flushes_in_flight": test_port_flushes_in_flight();
