@@ -2624,7 +2624,9 @@ reserve would otherwise stop at the first write-back or uncorrectable map
 fill. For the same reason mm_ckpt does not raise its reserve toward mm_mshr
 while ``rebuild_busy`` is high. mm_top hands mm_xlt a ``DIRTY_WAYS`` of 31
 while ``rebuild_busy`` is high, above the ways of any set, and the threshold
-starts no write-back. mm_blk
+starts no write-back. The swaps run in passes that bound their write-backs, and
+with them the map superblocks and the open and close records they need (see
+`Room for the swaps`_). mm_blk
 moves the valid counts for every swap and every write-back through its usual
 deltas. The counts it loaded in step 7 were exact for the map at that point,
 so they stay exact, and no count can fall below zero.
@@ -2883,8 +2885,8 @@ stopped does.
 Every other such superblock is loaded as closed, and GC takes it as an empty
 victim (no summary read, ``JR_SB_ERASE_START``, erase, ``JR_SB_ERASE``) before
 it is used again. The pool after a rebuild therefore holds every superblock that was free at the cut,
-and the write-backs of the swaps can take map superblocks from it before GC
-runs. A superblock
+and the write-backs of the swaps take their map superblocks from it before GC
+runs (see `Room for the swaps`_). A superblock
 open at the cut lost its write point, and a program in flight at the cut left
 its unit unreadable, so it is loaded as closed too and GC later moves its live
 pages and erases it. Its summary was never programmed, so the load sets its
@@ -3152,6 +3154,19 @@ the trim list in the same way, and hands on each ``JR_TRIM``, each ``JR_UNC``
 of a data slot, and for a ``JR_UNC`` with the map flag a mark of every LPN of
 that map page in turn.
 
+The feed hands on each stream in passes over windows of map pages. With b
+the set-index bits of the map cache in use (``CACHE_LIMIT`` bits 12:8, at
+most the set-index width of the build), a window is an aligned run of 2^b map
+pages. The set of a map page is the XOR of the fields of its number, masked
+to b bits, so the pages of one window fall into different sets. A pass hands
+on only the items whose map page lies in its window (a map-page mark by the
+page it names), and an item past the last window goes with the last pass. The
+next pass starts once every context is free. A miss of a pass therefore never
+evicts a page that the same pass dirtied, and each map page is written back at
+most once for the token swaps and at most once for the trims. Items keep their
+order within a step, so the trims of one LPN are still applied in journal
+order, after its tokens.
+
 Each swap runs in one of 32 contexts, which keep the item, the entry, the
 stamp and the target token. A context moves through these steps:
 
@@ -3227,6 +3242,70 @@ the rebuild. The next rebuild can meet several copies of a page with the stamp
 of one fill, or an older copy with a higher stamp than a newer one. Each of
 them holds the copy that the swaps judged against plus swaps that the next
 rebuild makes again, so the map-page step may take any of them.
+
+Room for the swaps
+~~~~~~~~~~~~~~~~~~
+
+Neither GC nor a checkpoint runs before ``CTRL.enable``, so every map
+superblock that the write-backs of the swaps fill comes from the pool, and its
+``JR_SB_OPEN`` and ``JR_SB_CLOSE`` take journal slots that stay in use until
+the first root after the rebuild. The passes bound both. With P map pages and
+T entries in the trim list, a page is written back at most once for the
+tokens, and once more only when a kept trim or mark names it, so the swaps
+write at most 4 x (P + min(P, T)) map slots. A unit that waits
+``PAD_TIMEOUT`` for its next write-back is padded, so the slots can grow by up
+to ``PLANES`` times when every unit is padded. A page that the swaps leave
+dirty is written back after ``CTRL.enable``.
+
+The table gives the map superblocks that the swaps can need, with T at most
+the records of a journal of the reset ``JOURNAL_SIZE``. The map stream starts
+the swaps with no open superblock, because a superblock open at the cut is
+loaded as closed. The records are one open and one close for each superblock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 20 20 20
+
+   * - Geometry
+     - Map pages
+     - Passes
+     - Superblocks, units full
+     - Superblocks, every unit padded
+     - Records
+   * - default
+     - 457,764
+     - 112
+     - 5
+     - 18
+     - 10 to 36
+   * - ``top``
+     - 3,475
+     - 55
+     - 4
+     - 14
+     - 8 to 28
+   * - ``top_gc``
+     - 7
+     - 1
+     - 1
+     - 1
+     - 2
+   * - ``top_wide``
+     - 64
+     - 1
+     - 1
+     - 1
+     - 2
+
+The pool must hold these superblocks at the cut, and the journal must have
+that many records of room above its last 16 slots when the rebuild starts.
+GC holds the pool near ``FREE_LOW`` (8 at reset). The room at a cut is at
+least R - 16, less the records accepted since the start record of a
+checkpoint that was running, so it falls short only when that checkpoint had
+taken nearly all of its reserve. Neither bound follows from the reserve rules
+(see ``known_issues.rst``). The top checker asserts that no
+map page is written back more than twice while ``rebuild_busy`` is high, and
+``mm_ckpt_chk`` that no record of a rebuild waits for room.
 
 Block lookups during the rebuild
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3313,6 +3392,9 @@ read and 667 MB/s per channel. They have not been measured.
      - 1.4 s to 49 s
      - four DRAM round trips of 250 ns per token over 32 contexts, or a flash
        read when the entry's slot lies outside the scan
+   * - passes of the token table, 112 of 44.6 million entries
+     - 12 s to 39 s
+     - one entry per cycle, or 16 beats per DRAM round trip
    * - directory copy, 57,221 beats
      - about 2 ms
      - one burst of 16 beats at a time, two DRAM round trips per burst
@@ -3325,16 +3407,15 @@ read and 667 MB/s per channel. They have not been measured.
    * - trim swaps
      - up to 40 us per trim
      - one trim at a time, with a flash read for a stamp outside the scan
-   * - write-backs of the swaps, up to 65,536 map pages
-     - up to 0.4 s
+   * - write-backs of the swaps, up to 588,836 map pages
+     - up to 3.6 s
      - 64 write-backs in flight and a 390 us program
 
 A scanned map superblock holds up to 131,072 copies, so the map-page step
 adds between 0.13 s and 5 s for each one (see ``known_issues.rst``). The
-recount dominates. With it the rebuild takes at least 160 s, plus the share of
-the map-page step and of the swaps. The write-backs overlap the swaps, and
-their bound assumes that only the pages dirty at the cut (at most the 65,536
-ways within ``CACHE_LIMIT``) change.
+recount dominates. With it and the passes the rebuild takes at least 170 s,
+plus the share of the map-page step and of the swaps. The write-backs overlap
+the swaps, and their bound is that of `Room for the swaps`_.
 
 Replay applier
 ~~~~~~~~~~~~~~

@@ -10,8 +10,8 @@ of the architecture. Rows DR-01 to DR-12 come from the first review, rows R2-1
 to R2-6 from a second review of the fixed plan, rows DR-13 to DR-17 from a
 review of the garbage-collection, failure and checkpoint architecture, and rows
 DR-18 to DR-22 from a review of the journal and checkpoint design. Rows RB-1 to
-RB-6, RB-11 and RB-12 are cases of the built rebuild, found from its listed
-weaknesses and its tests, each with the fix made for it.
+RB-6, RB-11, RB-12 and RB-15 are cases of the built rebuild, found from its
+listed weaknesses and its tests, each with the fix made for it.
 
 Tests are named ``<bench>/<test>`` as in the test plan. A part that is not built
 yet names the test planned for it.
@@ -504,6 +504,25 @@ check of the flash model.
      - Severity
      - Fix
      - Covered by
+   * - RB-15
+     - The pool is at ``FREE_LOW`` at the cut, and the 2,500 writes after the
+       last root rotate over seven map pages. The rebuild runs with one
+       map-cache way, and the swaps take the tokens in PPA order, so nearly
+       every group of swaps in flight misses a page that the group before it
+       dirtied. The write-backs use up the pool before the swaps end, and GC
+       runs only after ``CTRL.enable``, so the next map-stream take waits for
+       good. With a larger pool the opens and closes of the map superblocks
+       would use up the journal room above the last 16 slots in the same way.
+     - hang
+     - The swaps run in passes over aligned windows of map pages, one page for
+       each set of the map cache in use, and a pass starts once every swap of
+       the pass before has finished. A map page is then written back at most
+       once for the tokens and once for the trims, which bounds the map
+       superblocks and records of the swaps (see "Room for the swaps" in
+       ``architecture.rst``).
+     - ``top_gc/rebuild_swaps_few_free``, ``rebuild_swap/one_page_passes``,
+       ``rebuild_swap/two_page_passes``, and the write-back count of
+       ``mm_top_chk`` in every rebuild
    * - RB-7
      - The power is cut while a checkpoint started at the journal reserve
        writes back. The rebuild finds the room at or below the reserve, and

@@ -1409,7 +1409,8 @@ Bits outside the fields given below read 0 and ignore writes, and
        number of low set-index bits in use (values from the set-index width up
        mean all sets). A test and diagnostic setting that shrinks the map cache
        without a new build. Software leaves it at its reset value. It sets the
-       journal reserve (`Room`_).
+       journal reserve (`Room`_) and the map pages in each pass of the swaps
+       of a rebuild.
    * - 0x080, 0x084
      - ``BAD_TABLE_BASE_LO``, ``_HI``
      - RW

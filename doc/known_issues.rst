@@ -575,31 +575,41 @@ Weaknesses
        it has not been seen to catch the case. No test cuts the power during
        the trim step, where write-backs carry the counter again.
    * - Journal room after a rebuild
-     - The write-backs of a rebuild take no journal slot, but the opens and
-       closes of the map superblocks they fill do, and they stay in the
-       journal until the first checkpoint after ``CTRL.enable``. They use room
-       that the reserve of that checkpoint counts on. A rebuild whose swaps
-       need more opens and closes than the room above the last 16 slots
-       stops at the next map-stream open, and ``mm_ckpt_chk`` then fails on
-       the record held for room. No test reaches it.
-       ``rebuild_journal_at_reserve`` and ``rebuild_journal_at_reserve_unc``
-       cut at 257 or 258 of 520 records with a reserve of 264, so their
-       rebuilds start with more than 250 free slots, and their swaps would
-       have to open over 115 map superblocks of the 128 at ``top_gc``. Less
-       room at a cut needs a checkpoint that used up its reserve before it,
-       which the architecture takes as the end of the drive's life.
+     - The swaps open at most the map superblocks given in "Room for the
+       swaps" in ``architecture.rst`` (5 at the default geometry with full
+       units, 1 at ``top_gc``), each with an open and a close record above the
+       last 16 slots. The reserve rules do not bound the room at a cut from
+       below, so a cut in a checkpoint that had taken nearly all of its
+       reserve can leave less, and the rebuild then stops at a map-stream
+       open, where ``mm_ckpt_chk`` fails. The records of the rebuild and of
+       the cut checkpoint also stay in the journal until the first root after
+       ``CTRL.enable``. When the room they leave is smaller than the
+       write-back of the pages the swaps left dirty (up to min(W, map pages)
+       records), that first checkpoint stops at the last 16 slots. No test
+       reaches either case, because at ``top_gc`` a checkpoint can take only
+       a few of the W records of its reserve that stand for dirty ways.
    * - Free superblocks during the swaps
-     - A write-back during the swaps takes its map superblock from the pool,
-       and GC runs only once ``CTRL.enable`` is set. With the probe the pool
-       holds every superblock that was free at the cut, but a drive whose
-       free superblocks are all used up before the cut can still leave no map
-       superblock for the swaps. ``rebuild_few_erases`` has 119 free
-       superblocks at its cut and does not reach the case.
-       ``rebuild_swaps_full_drive`` fills the drive so that GC holds the pool
-       near ``FREE_LOW``. Its 2,016 swaps would need about 30 map
-       superblocks if each wrote a page back, against at most 10 free at the
-       cut. It costs more than a CI test may, because the event needs every
-       LPN written, and it is in ``suite=long``.
+     - The write-backs of the swaps take their map superblocks from the pool,
+       because GC runs only once ``CTRL.enable`` is set. The passes of the
+       swaps bound them to 5 superblocks at the default geometry with full
+       units, 18 with every unit padded, and 1 at ``top_gc``. The reserve
+       rules let GC and the map stream draw the pool below
+       ``FREE_CRITICAL``, so the pool at a cut can hold fewer, and the
+       rebuild then waits at its next map-stream take.
+       ``top_gc/rebuild_swaps_few_free`` cuts with 4 free superblocks.
+   * - Passes of the swaps at the default geometry
+     - The swaps read the token table once for each window of 4,096 map
+       pages, 112 times at the default geometry, which adds 12 s to 39 s to
+       the rebuild (computed, not measured). A window of one page for each
+       way of a set would take 16 times fewer passes, but then a miss can
+       evict a page dirtied in the same pass, because mm_xlt writes back the
+       first dirty way of a full set.
+   * - Valid counts while the pool is empty during a rebuild
+     - With the map stream waiting for a superblock during the swaps,
+       ``mm_blk_delta_chk`` and ``mm_blk_count_chk`` have reported block and
+       superblock valid counts out of range. It was seen in a rebuild whose
+       swaps wrote a map page back for every few tokens, which the passes now
+       prevent, and it was not analysed.
    * - Map page lost in a later pass of the recount
      - At the default geometry the recount takes 32 passes. A map page that
        reads well in one pass and uncorrectable in a later one has had its

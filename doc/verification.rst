@@ -250,7 +250,8 @@ Models
   descriptor. AXI: size 5, INCR bursts, ``wlast`` on the last beat of the burst
   in AW order, at most 128 reads outstanding and at most the read budget of each
   client. Completion port: no descriptor for a tag that is not in flight, and
-  exactly one command done per accepted command.
+  exactly one command done per accepted command. While ``rebuild_busy`` is
+  high, no map page may be written back more than twice.
 
 The front end flags a release of a write-buffer slot whose data has not been
 programmed successfully (rule 4).
@@ -1536,8 +1537,8 @@ the set-up says otherwise.
        back before the cut
        and the token swaps carry the whole map. The block settles before the
        cut, so no ring slot is left to replay. The rebuild runs with GC idle
-       and ``CACHE_LIMIT`` = 1 (one way) and is cut once 8 write-backs of the
-       token swaps have reached the directory. It fails unless token swaps
+       and ``CACHE_LIMIT`` = 1 (one way, so one map page per pass) and is cut
+       once 3 write-backs of the token swaps have reached the directory. It fails unless token swaps
        are still left at the cut. A rebuild with the whole cache, the enable,
        the replay and the audit of the whole drive follow.
      - power cut during the swaps (RB-2)
@@ -2178,7 +2179,11 @@ or erased superblock may have been read from flash. With ``+recount`` a
 ``mm_rebuild_count`` then runs on the same map and DRAM model, and every block
 count must match a tally of the final map and the directory. In the sequence
 the recount runs before the swaps, but the unit counts whatever map it finds,
-so this order tests it on maps that the swaps have changed.
+so this order tests it on maps that the swaps have changed. With
+``+window_bits=b`` the swaps run in passes of 2^b map pages (31, a single
+pass, by default), and the bench fails when a lookup or swap of the token step
+or of the trim step names a window below one it has already seen. An LPN past
+the map counts as the last window.
 
 .. list-table::
    :header-rows: 1
@@ -2204,6 +2209,12 @@ so this order tests it on maps that the swaps have changed.
      - 10 rounds, each with 6 scanned data tokens of LPNs past the map, the
        last at 0x7FFF_FFFF, followed by a recount. Every one must be dropped
        (one ``dropped`` pulse each) and no lookup may name an LPN past the map.
+   * - ``rebuild_swap/one_page_passes``
+     - 10 rounds in passes of one map page, with four times as many trims and
+       marks and the map changed after 30% of the lookups. The lookups must
+       change window at least once.
+   * - ``rebuild_swap/two_page_passes``
+     - 10 rounds in passes of two map pages, each followed by a recount.
 
 The ``rebuild_count`` bench runs two recount units side by side, one whose
 window holds a quarter of the 128 blocks (four passes) and one that holds all
@@ -3887,6 +3898,18 @@ wait for good, and fails when the rebuild is not done 2,000,000 cycles after
        uncorrectable, and one never written reads uncorrectable. Every LPN
        written after the root must read from flash. The rebuild is awaited
        for 4,000,000 cycles, and the watchdog stops the test first.
+   * - ``rebuild_swaps_few_free``
+     - RB-15. ``FREE_LOW`` = 4 and ``FREE_CRITICAL`` = 3, a journal of 1,024
+       records, ``PAD_TIMEOUT`` = 0 and ``DIE_CAP`` = 4, so that single-page
+       writes of new LPNs, at most eight in flight, take most of a unit each
+       and the pool falls to ``FREE_LOW`` after about 10,000 writes. After the
+       next root ``CKPT_CLOSES`` and ``DIRTY_WAYS`` are raised, the other two
+       settings go back to 512 and 2, and 2,500 writes rotate over the seven
+       map pages, followed by a flush and the cut, at which at most 5
+       superblocks may be free. The rebuild runs with ``CACHE_LIMIT`` = 1, so
+       each of its seven passes covers one map page, and it is awaited for
+       600,000 cycles. At least six map pages must be written back during it.
+       The audit reads back the LPNs written, not the whole drive.
    * - ``rebuild_swaps_full_drive``
      - ``suite=long``. ``FREE_LOW`` = 5 and ``FREE_CRITICAL`` = 3,
        ``CKPT_CLOSES`` = 4 and fast flash. Every LPN is written once, and
