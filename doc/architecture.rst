@@ -3303,8 +3303,9 @@ GC holds the pool near ``FREE_LOW`` (8 at reset). The room at a cut is at
 least R - 16, less the records accepted since the start record of a
 checkpoint that was running, so it falls short only when that checkpoint had
 taken nearly all of its reserve. Neither bound follows from the reserve rules
-(see ``known_issues.rst``). The top checker asserts that no
-map page is written back more than twice while ``rebuild_busy`` is high, and
+(see ``known_issues.rst``). While ``rebuild_busy`` is high the top checker
+asserts that no map page is written back more than twice and that no
+map-stream take waits with the map reserve and the pool empty, and
 ``mm_ckpt_chk`` that no record of a rebuild waits for room.
 
 Block lookups during the rebuild

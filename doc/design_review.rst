@@ -410,7 +410,7 @@ yet names the test planned for it.
        write-backs carry the counter, because a copy that holds a trim must
        not carry a stamp below it.
      - ``top_gc/rebuild_cut_during_swaps`` (one map-cache way during the
-       rebuild, a cut after 8 write-backs of the token swaps, then a full
+       rebuild, a cut after 3 write-backs of the token swaps, then a full
        rebuild and read-back)
    * - RB-3
      - Token, map-page and recount reads of the rebuild looked up the

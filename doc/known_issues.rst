@@ -15,8 +15,8 @@ The tests below fail in this landing and are listed in
 
 The rebuild runs every step, and every power-cut and rebuild test of
 ``top_gc`` passes except those below (see "Power-cut recovery tests" in
-``verification.rst``). ``rebuild_cut_during_swaps`` and ``top/coalescing``
-have failed since the stamp changes of the rebuild.
+``verification.rst``). ``top/coalescing`` has failed since the stamp changes
+of the rebuild.
 
 .. list-table::
    :header-rows: 1
@@ -24,11 +24,6 @@ have failed since the stamp changes of the rebuild.
 
    * - Test
      - First failure seen
-   * - ``rebuild_cut_during_swaps``
-     - Passed on the branch of the stamp changes. Since the merge with the
-       rebuild write-backs that take no journal slot, the audit after the
-       second rebuild finds the directory of map pages 0 and 3 naming a copy
-       older than the newest one written. Not analysed.
    * - ``top/coalescing``
      - ``19 map loads for 16 map pages``. Three map-page copies are loaded
        twice, 800 to 1,700 cycles apart, with no program or write-back in
@@ -43,11 +38,6 @@ have failed since the stamp changes of the rebuild.
        before), so that change was not kept.
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing.
-   * - ``rebuild_swaps_full_drive``
-     - ``suite=long``. Its first run stopped at a fault of the test itself,
-       which waited for a root after the fill with no traffic left to start
-       one (the fill of 27,417 LPNs took about 600,000 cycles). The corrected
-       test has not been run (see "Free superblocks during the swaps").
    * - ``format_without_reset``
      - ``erase of superblock 7 that is open or was never granted``
        (``mm_stream_chk``) at cycle 564,317, during the traffic after the
@@ -572,8 +562,13 @@ Weaknesses
      - ``top_gc/rebuild_cut_during_swaps`` cuts the power during the token
        swaps and passes, but it also passes on the RTL with map-stream stamps,
        and it was not run on counter stamps without the stamp of the fill, so
-       it has not been seen to catch the case. No test cuts the power during
-       the trim step, where write-backs carry the counter again.
+       it has not been seen to catch the case. With the swaps in passes its
+       cut comes after 3 write-backs of the token swaps, of at most 6 at
+       ``top_gc``. A cut after 8 write-backs, as it was placed before the
+       passes, found the directory of map pages 0 and 3 naming a copy older
+       than the newest one written, and that failure was not analysed. No
+       test cuts the power during the trim step, where write-backs carry the
+       counter again.
    * - Journal room after a rebuild
      - The swaps open at most the map superblocks given in "Room for the
        swaps" in ``architecture.rst`` (5 at the default geometry with full
@@ -596,7 +591,9 @@ Weaknesses
        rules let GC and the map stream draw the pool below
        ``FREE_CRITICAL``, so the pool at a cut can hold fewer, and the
        rebuild then waits at its next map-stream take.
-       ``top_gc/rebuild_swaps_few_free`` cuts with 4 free superblocks.
+       ``top_gc/rebuild_swaps_few_free`` cuts with 4 free superblocks and
+       ``rebuild_swaps_full_drive`` (``suite=long``) with 6 after a fill of
+       the drive, and both pass.
    * - Passes of the swaps at the default geometry
      - The swaps read the token table once for each window of 4,096 map
        pages, 112 times at the default geometry, which adds 12 s to 39 s to

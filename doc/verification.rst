@@ -251,7 +251,8 @@ Models
   in AW order, at most 128 reads outstanding and at most the read budget of each
   client. Completion port: no descriptor for a tag that is not in flight, and
   exactly one command done per accepted command. While ``rebuild_busy`` is
-  high, no map page may be written back more than twice.
+  high, no map page may be written back more than twice, and no map-stream take
+  may wait 64 cycles with the map reserve and the free pool empty.
 
 The front end flags a release of a write-buffer slot whose data has not been
 programmed successfully (rule 4).
@@ -3863,7 +3864,8 @@ wait for good, and fails when the rebuild is not done 2,000,000 cycles after
        waits at the reserve and the checkpoint it starts has its start record
        acknowledged, and the power is cut there. The room at the cut must be
        at or below the reserve. The rebuild runs with ``CACHE_LIMIT`` = 1, so
-       nearly every token swap writes a map page back.
+       its swaps run in passes of one map page and each pass writes the page
+       of the pass before back.
    * - ``rebuild_journal_at_reserve_unc``
      - RB-7. As above without the alternating writes, with ``CACHE_LIMIT``
        = 8 kept, and with the cut in the second checkpoint at the reserve, so
@@ -3917,8 +3919,8 @@ wait for good, and fails when the rebuild is not done 2,000,000 cycles after
        that no checkpoint and no write-back follows. 1,008 pairs that
        alternate between two map pages are written, and a flush precedes the
        cut, at which at most 10 superblocks may be free. The rebuild runs
-       with ``CACHE_LIMIT`` = 1, so nearly every token swap writes a map page
-       back, and it is awaited for 1,500,000 cycles.
+       with ``CACHE_LIMIT`` = 1, so its swaps run in passes of one map page,
+       and it is awaited for 1,500,000 cycles.
 
 Results
 -------

@@ -5,8 +5,8 @@ localparam longint unsigned HANG_PAIRS = DATA_SLOTS * 4;
 // FULL DRIVE AT THE CUT
 // The drive is filled once, so that GC holds the pool near FREE_LOW, and after a root the rewrites
 // alternate between two map pages with no checkpoint and no write-back. The rebuild then runs with
-// one map-cache way, and nearly every token swap writes a map page back into a map superblock
-// taken from the pool. GC runs only after CTRL.enable, so the pool at the cut must last.
+// one map-cache way, and its write-backs take map superblocks from the pool. GC runs only after
+// CTRL.enable, so the pool at the cut must last.
 task automatic test_rebuild_swaps_full_drive();
   longint unsigned cut;
   longint unsigned start;

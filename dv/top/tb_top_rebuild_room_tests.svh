@@ -18,7 +18,7 @@ endtask
 // Trims fill a small journal until one waits at the reserve and a checkpoint starts, and the power
 // is cut once its start record is acknowledged. The rebuild then finds the room at or below the
 // reserve. With unc set the first map load of the recount reads uncorrectable. Otherwise the
-// rebuild runs with one map-cache way, so that nearly every token swap writes a map page back.
+// rebuild runs with one map-cache way, so that its swaps write map pages back.
 bit trimming;
 
 task automatic test_rebuild_journal_at_reserve(input bit unc);

@@ -56,8 +56,9 @@ endtask
 // CUT DURING THE SWAPS
 // No checkpoint runs and no map page is written back before the cut, so the token swaps of the
 // rebuild carry the whole map, and GC erases enough superblocks for the pool that the rebuild
-// loads. The rebuild runs with one map-cache way and evicts a dirty page at almost every swap.
-// It is cut once 8 of those write-backs have reached the directory while tokens are still left.
+// loads. The rebuild runs with one map-cache way, so its swaps take one map page per pass and each
+// pass evicts the page of the pass before. It is cut once 3 of those write-backs have reached the
+// directory while tokens are still left.
 // A rebuild with the whole cache follows and must bring back every write and trim.
 task automatic test_rebuild_cut_during_swaps();
   longint unsigned cut;
@@ -79,7 +80,7 @@ task automatic test_rebuild_cut_during_swaps();
   rebuild_interrupt_after = NEVER;
   rebuild_posted++;
   start = cycle;
-  while (rebuild_served != rebuild_posted && written_back < 8 && cycle - start < 6000000) begin
+  while (rebuild_served != rebuild_posted && written_back < 3 && cycle - start < 6000000) begin
     @(posedge clk);
     if (u_dut.u_rebuild.state_q == 4'd9 && u_dut.u_rebuild.u_swap.step_q == 3'd1 &&
         u_dut.gtd_mshr_wb_done_valid)
@@ -88,7 +89,7 @@ task automatic test_rebuild_cut_during_swaps();
   rebuild_interrupt_after = 0;
   while (rebuild_served != rebuild_posted) @(posedge clk);
   rebuild_interrupt_after = NEVER;
-  if (!rebuild_running || u_dut.u_rebuild.u_swap.step_q != 3'd1 || written_back < 8) begin
+  if (!rebuild_running || u_dut.u_rebuild.u_swap.step_q != 3'd1 || written_back < 3) begin
     fail($sformatf("%0d write-backs in the token swaps before the cut, so the case is not covered",
                    written_back));
     return;
