@@ -601,12 +601,12 @@ Weaknesses
        way of a set would take 16 times fewer passes, but then a miss can
        evict a page dirtied in the same pass, because mm_xlt writes back the
        first dirty way of a full set.
-   * - Valid counts while the pool is empty during a rebuild
-     - With the map stream waiting for a superblock during the swaps,
-       ``mm_blk_delta_chk`` and ``mm_blk_count_chk`` have reported block and
-       superblock valid counts out of range. It was seen in a rebuild whose
-       swaps wrote a map page back for every few tokens, which the passes now
-       prevent, and it was not analysed.
+   * - Valid counts under many write-backs of a rebuild
+     - In a rebuild whose swaps wrote a map page back for every few tokens
+       until the pool ran out, ``mm_blk_delta_chk`` and ``mm_blk_count_chk``
+       reported block and superblock valid counts out of range, starting
+       before the pool was empty. The passes now keep a rebuild from writing
+       back that often, and the cause was not analysed.
    * - Map page lost in a later pass of the recount
      - At the default geometry the recount takes 32 passes. A map page that
        reads well in one pass and uncorrectable in a later one has had its

@@ -63,7 +63,9 @@ bind mm_top mm_top_chk #(
     .gtd_mshr_lost_done_valid(gtd_mshr_lost_done_valid),
     .lost_cas_ok          (gtd_gc_done.cas_ok),
     .wb_valid             (xlt_mshr_wb_valid),
-    .wb_mpn               (xlt_mshr_wb.mpn)
+    .wb_mpn               (xlt_mshr_wb.mpn),
+    .map_take_stuck       (u_blk.u_pool.take_pending_q[STREAM_MAP] &&
+                           !u_blk.u_pool.reserve_valid_q[1] && !u_blk.u_pool.pool_available)
 );
 
 bind mm_ckpt_writeback mm_ckpt_writeback_chk u_writeback_chk (

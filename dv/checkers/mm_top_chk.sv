@@ -71,7 +71,8 @@ module mm_top_chk
     input logic gtd_mshr_lost_done_valid,
     input logic lost_cas_ok,
     input logic wb_valid,
-    input mpn_t wb_mpn
+    input mpn_t wb_mpn,
+    input logic map_take_stuck  // a map-stream take finds no reserve and an empty pool
 );
 
   localparam int unsigned PROGRAM_BEATS = PLANES * 4;
@@ -461,6 +462,26 @@ module mm_top_chk
       end
       rebuild_writebacks[wb_mpn]++;
     end
+  end
+
+  // No erase refills the pool before CTRL.enable, so a map-stream take of the swaps that finds
+  // the reserve and the pool empty waits for good. A refill of the reserve from the last free
+  // superblock shows the same flags for a few cycles, so only a wait of 64 cycles counts.
+  int unsigned map_take_stuck_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_take_stuck_cycles <= 0;
+    end else begin
+      map_take_stuck_cycles <= rebuild_busy && map_take_stuck ? map_take_stuck_cycles + 1 : 0;
+    end
+  end
+
+  a_rebuild_map_take :
+  assert property (@(posedge clk) disable iff (!rst_n) map_take_stuck_cycles < 64)
+  else begin
+    errors++;
+    $error("rebuild: a map-stream take finds the map reserve and the free pool empty");
   end
 
   // Commands still waiting for their command done, for the end-of-test check
