@@ -1863,6 +1863,15 @@ after traffic needs no reset. Format done waits for the tag sweep as it does
 for the journal clear of mm_ckpt. A rebuild (third release) recovers the map
 after a power cut.
 
+GC can still hold a victim when software clears ``enable``, and its erase
+shows nothing at the ports while the dies are busy. mm_csr therefore sets
+format busy at the write but holds the request back until mm_gc reports that
+it has no victim, pick or unaccepted output left. While format busy is set,
+mm_gc starts no victim and takes no released checkpoint superblock, so the
+report stays true until the request arrives. A victim erased after the pool
+sweep would otherwise go back into the new pool, which already holds it as
+free.
+
 The directory format of mm_gtd, the block-table format of mm_blk and the fill
 of a never-written map page in mm_mshr share one writer, ``mm_burst_fill``. It
 writes a run of consecutive DRAM lines in bursts of 16 beats, starting at a

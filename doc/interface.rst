@@ -1837,6 +1837,11 @@ the sweep runs and reads ``SUPERBLOCKS`` - 2 from init done until the first
 superblock is taken. A format sweeps the pool in the same way and leaves out
 the retired superblocks it keeps.
 
+GC finishes the victim it holds after ``CTRL.enable`` is cleared, which can
+take longer than an erase. A format waits for it with format busy set, so that
+no erase of the old pool ends inside the new one, and GC takes no new victim
+while format busy is set.
+
 A format also returns the parts of the block that hold the old map, pool or
 streams to their state after reset. The map-cache tags are swept again, so no
 map page stays cached, every stream takes a new superblock from the new pool
@@ -1985,7 +1990,9 @@ A format with bit 2 clear forgets the grown bad blocks and retired
 superblocks and starts from the factory table alone.
 
 Settings must not change while ``CTRL.enable`` is set, and a format must not be
-started while a command is in flight.
+started while a command is in flight. The block does not check the second
+rule, and a format that meets commands in flight leaves the map and the pool
+inconsistent.
 
 A reset in mid-traffic drops all commands in flight, and none of them completes.
 A descriptor that was partly sent on the flash work port is abandoned. The front

@@ -48,16 +48,6 @@ have failed since the stamp changes of the rebuild.
        which waited for a root after the fill with no traffic left to start
        one (the fill of 27,417 LPNs took about 600,000 cycles). The corrected
        test has not been run (see "Free superblocks during the swaps").
-   * - ``format_without_reset``
-     - ``erase of superblock 7 that is open or was never granted``
-       (``mm_stream_chk``) at cycle 564,317, during the traffic after the
-       format, then ``erased superblock returned to the pool while not a
-       victim`` (``mm_blk_pool_chk``). The format clears the streams, the map
-       cache and the pending map victim, and the traffic reads back, but an
-       erase of a superblock that no stream holds since the format reaches
-       mm_blk. The pool was one below ``FREE_LOW`` when the block went idle,
-       so GC most likely had a victim of the old pool in progress (see
-       "Format while GC is busy"). Not traced further.
 
 The ``_full`` lines below keep the old set-up of four host tests with the whole
 map cache, in ``suite=long``, and fail on the event count that the tests now
@@ -620,12 +610,6 @@ Weaknesses
        part 0 as into every later part, and expects them on the scan list.
        The interface gives part 0 a count of zero and the image PPA instead,
        so the benches never write a part 0 of that layout.
-   * - Second format without a reset
-     - A format written after traffic without a reset (``CTRL`` = 0 and then
-       ``CTRL`` = 2) sweeps the map-cache tags and drops the open superblocks
-       and the pending map victim, so ``top_gc/format_after_image_loss``
-       passes. ``top_gc/format_without_reset`` still fails on a GC erase
-       after the format (see "Failing tests").
    * - Factory table in a keeping format
      - A format with ``CTRL`` bit 2 maps the factory table again on top of
        the kept entries, so a factory entry that a kept remap already covers
@@ -664,12 +648,23 @@ Weaknesses
        (``format_without_reset`` and ``format_after_image_loss`` run plain
        ones), and neither is a superblock retired at its erase before a kept
        format (the tests retire one by a refused remap, which only marks it).
-   * - Format while GC is busy
-     - A format does not wait for a GC victim in progress. GC finishes its
-       victim after ``CTRL.enable`` is cleared, and a format written before
-       that can see the victim erased and put into the new pool a second
-       time. The format tests wait until the block has been idle for 4,000
-       cycles, and no status bit tells software that GC is done.
+   * - Format behind a GC victim that waits for the journal
+     - A format waits until GC has finished its victim, and no checkpoint
+       starts while ``CTRL.enable`` is clear. A victim whose data mark waits
+       at the journal reserve, or whose erase record waits in the last 16
+       slots, therefore keeps format busy set until a reset. No format test
+       brings the journal that close to full.
+   * - Format with commands in flight
+     - The interface forbids a format while commands are in flight, and the
+       block neither refuses nor delays such a format. We probed it at the
+       ``top_gc`` geometry with ``CTRL`` = 0 and ``CTRL`` = 2 written right
+       after a burst of random commands that left 32 in flight. The tag sweep
+       released pinned map-cache ways (``pin_release_on_pinned_way`` in
+       ``mm_xlt_chk``), the free count of the mm_alloc program table no longer
+       matched its free vector, valid counts went below zero in mm_blk, a
+       written LPN read zero, and 27 commands had not completed when the bench
+       stopped about 3,000 cycles after the format write. The probe is not a
+       test of the suite.
    * - Write fence of the checkpoint image
      - The fence waits for a cycle, after the start acknowledge, in which no
        erase record is between its acknowledge and its erased report, the

@@ -1771,7 +1771,10 @@ superblocks have the same size, and a test that needs planes runs at the
        transfer has happened for 4,000 cycles, ``CTRL`` = 0, every block of
        the flash model is erased, ``CTRL`` = 2 until format busy falls, and
        ``CTRL`` = 1. The model starts from an empty drive, 500 more commands
-       run, and every LPN of the span is read back before the audit.
+       run, and every LPN of the span is read back before the audit. At its
+       seed a GC erase is still on the flash when ``CTRL`` = 2 is written, and
+       ``mm_gc_chk`` asserts that the format request reaches mm_gc with no
+       victim, victim request, erase or erase record in progress.
    * - ``top_gc/format_after_image_loss``
      - Power-cut set-up with the watermarks of ``format_without_reset`` and
        ``CKPT_CLOSES`` = 1, 900 random commands and a flush, then rounds of
@@ -4948,8 +4951,10 @@ them against the tables of ``interface.rst``:
      - offsets against the header, reset values, access types with
        ``pslverr`` on every read-only write and 15 unmapped offsets, a sweep
        of all 1,024 word offsets (116 mapped) in which exactly the unmapped
-       ones answer ``pslverr`` and 0 and their writes change no register, and
-       37 rounds of random events into every counter, each read and cleared
+       ones answer ``pslverr`` and 0 and their writes change no register,
+       37 rounds of random events into every counter, each read and cleared,
+       and a format written while mm_gc is not idle, which must set format
+       busy and hold GC but reach no unit until mm_gc reports idle
    * - ``csr/csr_stats``
      - snapshot copies and levels, a write of neither bit, a clear alone,
        12 snapshots with clear under an event in 70% of the cycles adding up

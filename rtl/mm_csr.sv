@@ -153,6 +153,8 @@ module mm_csr
     input logic gtd_csr_format_done,
     output logic csr_blk_format,
     input logic blk_csr_format_done,
+    output logic csr_gc_format_busy,
+    input logic gc_csr_idle,
     output dram_addr_t csr_blk_bad_table_base,
     output bad_count_t csr_blk_bad_table_count,
 
@@ -382,6 +384,8 @@ module mm_csr
       .gtd_csr_format_done(gtd_csr_format_done),
       .csr_blk_format(csr_blk_format),
       .blk_csr_format_done(blk_csr_format_done),
+      .csr_gc_format_busy(csr_gc_format_busy),
+      .gc_csr_idle(gc_csr_idle),
       .csr_blk_bad_table_base(csr_blk_bad_table_base),
       .csr_blk_bad_table_count(csr_blk_bad_table_count),
       .csr_rebuild_start(csr_rebuild_start),

@@ -25,6 +25,8 @@ module mm_csr_regs
     input logic gtd_csr_format_done,
     output logic csr_blk_format,
     input logic blk_csr_format_done,
+    output logic csr_gc_format_busy,
+    input logic gc_csr_idle,
     output dram_addr_t csr_blk_bad_table_base,
     output bad_count_t csr_blk_bad_table_count,
 
@@ -129,7 +131,9 @@ module mm_csr_regs
   logic format_done_q;
   logic gtd_formatted_q;
   logic blk_formatted_q;
+  logic format_wait_q;
   logic format_start;
+  logic format_release;
   logic format_finish;
   logic [MM_DRAM_ADDR_W-1:0] rebuild_base_q;
 
@@ -262,6 +266,9 @@ module mm_csr_regs
   // CONTROL AND FORMAT
   assign format_start = write && offset == ADDR_CTRL && s_apb_pwdata[1] && !format_busy_q &&
       !rebuild_csr_busy;
+  // The request reaches the units only once GC has finished the victim it holds, which can take an
+  // erase time after CTRL.enable is cleared. Format busy is set from the write.
+  assign format_release = format_wait_q && gc_csr_idle;
   // The journal clear of mm_ckpt and the tag sweep of mm_xlt start two cycles after the request,
   // long before either table is written, so format done also waits for them. A rebuild started at
   // format done then never reads a journal that is still being cleared. mm_alloc and mm_gc clear
@@ -274,6 +281,7 @@ module mm_csr_regs
       enable_q <= 1'b0;
       format_keep_q <= 1'b0;
       format_busy_q <= 1'b0;
+      format_wait_q <= 1'b0;
       format_done_q <= 1'b0;
       gtd_formatted_q <= 1'b0;
       blk_formatted_q <= 1'b0;
@@ -283,13 +291,16 @@ module mm_csr_regs
       if (write && offset == ADDR_CTRL) begin
         enable_q <= s_apb_pwdata[0];
       end
-      csr_gtd_format <= format_start;
-      csr_blk_format <= format_start;
+      csr_gtd_format <= format_release;
+      csr_blk_format <= format_release;
       if (format_start) begin
         format_keep_q   <= s_apb_pwdata[2];
         format_busy_q   <= 1'b1;
+        format_wait_q   <= 1'b1;
         gtd_formatted_q <= 1'b0;
         blk_formatted_q <= 1'b0;
+      end else if (format_release) begin
+        format_wait_q <= 1'b0;
       end else if (format_finish) begin
         format_busy_q <= 1'b0;
         format_done_q <= 1'b1;
@@ -299,6 +310,8 @@ module mm_csr_regs
       end
     end
   end
+
+  assign csr_gc_format_busy = format_busy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -106,7 +106,9 @@ module mm_gc
     output gc_stat_t   gc_csr_stat,
     output irq_event_t gc_csr_irq,
     output logic       gc_csr_init_done,
-    input  logic       csr_gc_format
+    input  logic       csr_gc_format,
+    input  logic       csr_gc_format_busy,  // from the format write to format done
+    output logic       gc_csr_idle
 );
 
   localparam int unsigned DIES = CHANNELS * WAYS;
@@ -393,11 +395,11 @@ module mm_gc
   // A released checkpoint superblock takes the data lane ahead of any pick, and its erase needs
   // no scan because it has no valid slot
   assign release_take = (pick_state_q == PICK_IDLE) && init_done_q && !lane_active[LANE_DATA] &&
-      blk_gc_release_valid;
+      !csr_gc_format_busy && blk_gc_release_valid;
   assign gc_blk_release_ready = release_take;
 
   assign pick_start = (pick_state_q == PICK_IDLE) && init_done_q && cfg.enable &&
-      (retry_q == '0) && (map_ready || data_due || cold_due) && !release_take;
+      !csr_gc_format_busy && (retry_q == '0) && (map_ready || data_due || cold_due) && !release_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -896,6 +898,24 @@ module mm_gc
   assign data_hold = map_picking || lane_active[LANE_MAP] ||
       (map_due && retry_q == '0 && map_room && context_room);
 
+  // IDLE FOR A FORMAT
+  // A format request is held until GC has no victim left, because its erased report would put an
+  // old superblock into the new pool a second time. Nothing starts while a format is busy, so the
+  // idle flag holds once it is set.
+  logic idle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= 1'b0;
+    end else begin
+      idle_q <= lane_active == '0 && pick_state_q == PICK_IDLE && !pick_start && !release_take &&
+          !read_valid_q && !clear_valid_q && !fence_valid_q && !erase_valid_q && !erased_valid_q &&
+          !record_valid_q && !record_ack_valid && !mark_valid_q;
+    end
+  end
+
+  assign gc_csr_idle = idle_q;
+
   // STATISTICS
   logic     reserve_open_q;
   gc_stat_t stat_q;
@@ -925,7 +945,7 @@ module mm_gc
       blk_gc_victim.kind, blk_gc_victim.stream, blk_gc_release.found, blk_gc_release.kind,
       blk_gc_release.stream, blk_gc_release.valid, blk_gc_release.summary_lost, 32'(SUPERBLOCKS),
       erase_done_data_q.ctx,
-      read_done_data_q.ctx, cfg, record_ack_valid, record_ack_in_ready, record_ack_count,
+      read_done_data_q.ctx, cfg, record_ack_in_ready, record_ack_count,
       record_ack_almost_full, cas_done_frame};
 
 endmodule

@@ -424,6 +424,8 @@ module mm_top
   gc_stat_t                       gc_csr_stat;
   irq_event_t                     gc_csr_irq;
   logic                           gc_csr_init_done;
+  logic                           csr_gc_format_busy;
+  logic                           gc_csr_idle;
   // Read by the journal writer once it is connected
   /* verilator lint_off UNUSEDSIGNAL */
   journal_event_t                 gc_ckpt_event;
@@ -1191,7 +1193,9 @@ module mm_top
       .gc_csr_stat(gc_csr_stat),
       .gc_csr_irq(gc_csr_irq),
       .gc_csr_init_done(gc_csr_init_done),
-      .csr_gc_format(csr_blk_format)
+      .csr_gc_format(csr_blk_format),
+      .csr_gc_format_busy(csr_gc_format_busy),
+      .gc_csr_idle(gc_csr_idle)
   );
 
   mm_fail #(
@@ -1616,6 +1620,8 @@ module mm_top
       .gtd_csr_format_done(gtd_csr_format_done),
       .csr_blk_format(csr_blk_format),
       .blk_csr_format_done(blk_csr_format_done),
+      .csr_gc_format_busy(csr_gc_format_busy),
+      .gc_csr_idle(gc_csr_idle),
       .csr_blk_bad_table_base(csr_blk_bad_table_base),
       .csr_blk_bad_table_count(csr_blk_bad_table_count),
       .csr_rebuild_start(csr_rebuild_start),

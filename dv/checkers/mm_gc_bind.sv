@@ -58,7 +58,9 @@ bind mm_gc mm_gc_chk u_mm_gc_chk (
     .summary_first          (area_address_q[0]),
     .summary_end            (frame_base_q),
     .gc_csr_stat            (gc_csr_stat),
-    .gc_csr_init_done       (gc_csr_init_done)
+    .gc_csr_init_done       (gc_csr_init_done),
+    .csr_gc_format          (csr_gc_format),
+    .lane_active            (lane_active)
 );
 
 bind mm_gc_move mm_gc_move_chk u_mm_gc_move_chk (

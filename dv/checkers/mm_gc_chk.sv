@@ -67,7 +67,10 @@ module mm_gc_chk
     input frame_t  summary_end,  // first frame past them
 
     input gc_stat_t gc_csr_stat,
-    input logic     gc_csr_init_done
+    input logic     gc_csr_init_done,
+
+    input logic       csr_gc_format,
+    input logic [1:0] lane_active
 );
 
   localparam int unsigned COUNT_W = 8;
@@ -79,6 +82,13 @@ module mm_gc_chk
     $error("mm_gc: %s", message);
     failures++;
   endfunction
+
+  // FORMAT
+  format_with_gc_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_gc_format |-> lane_active == '0 && !gc_blk_victim_req_valid && !gc_blk_erased_valid &&
+      !gc_sched_erase_valid && !gc_ckpt_event_valid)
+  else report("format request while a victim is in progress");
 
   // HANDSHAKES HELD
   victim_req_held :

@@ -74,6 +74,8 @@ module tb_csr;
   logic gtd_csr_format_done;
   logic csr_blk_format;
   logic blk_csr_format_done;
+  logic csr_gc_format_busy;
+  logic gc_csr_idle;
   dram_addr_t csr_blk_bad_table_base;
   bad_count_t csr_blk_bad_table_count;
   stat_t cmd_csr_stat;
@@ -237,6 +239,8 @@ module tb_csr;
       .gtd_csr_format_done(gtd_csr_format_done),
       .csr_blk_format     (csr_blk_format),
       .blk_csr_format_done(blk_csr_format_done),
+      .csr_gc_format_busy (csr_gc_format_busy),
+      .gc_csr_idle        (gc_csr_idle),
       .csr_blk_bad_table_base(csr_blk_bad_table_base),
       .csr_blk_bad_table_count(csr_blk_bad_table_count),
       .csr_rebuild_start  (csr_rebuild_start),
@@ -1202,7 +1206,15 @@ module tb_csr;
     expect_read(12'(header_offset("STATUS")), 0, "status with the GC sweep only");
     init_done = '1;
     expect_read(12'(header_offset("STATUS")), 32'h1, "status after init");
+
+    // The request waits while GC is busy, with format busy set
+    gc_csr_idle = 1'b0;
     apb_write(12'(header_offset("CTRL")), 32'h2, error);
+    repeat (20) @(negedge clk);
+    if (format_pulses_gtd != 0 || format_pulses_blk != 0) fail("format pulsed while GC is busy");
+    if (!csr_gc_format_busy) fail("GC not held while the format waits");
+    expect_read(12'(header_offset("STATUS")), 32'h3, "format busy while GC is busy");
+    gc_csr_idle = 1'b1;
     repeat (2) @(negedge clk);
     if (format_pulses_gtd != 1 || format_pulses_blk != 1) fail("format start not pulsed once");
     expect_read(12'(header_offset("CTRL")), 0, "CTRL.format reads 0");
@@ -1222,6 +1234,7 @@ module tb_csr;
     blk_csr_format_done = 1'b0;
     expect_read(12'(header_offset("STATUS")), 32'hD, "format done and ready");
     if (!csr_all_ready) fail("not ready after format with enable set");
+    if (csr_gc_format_busy) fail("GC still held after format done");
     apb_write(12'(header_offset("CTRL")), 32'h0, error);
     expect_read(12'(header_offset("STATUS")), 32'h5, "disabled, done stays");
     if (csr_all_ready) fail("ready with enable clear");
@@ -2077,6 +2090,7 @@ module tb_csr;
     rebuild_csr_result = '0;
     init_done = '0;
     blk_csr_free_count = '0;
+    gc_csr_idle = 1'b1;
     format_pulses_gtd = 0;
     format_pulses_blk = 0;
     rebuild_pulses = 0;

@@ -261,7 +261,9 @@ module tb_gc_harness
       .gc_csr_stat              (gc_csr_stat),
       .gc_csr_irq               (gc_csr_irq),
       .gc_csr_init_done         (gc_csr_init_done),
-      .csr_gc_format            (1'b0)
+      .csr_gc_format            (1'b0),
+      .csr_gc_format_busy       (1'b0),
+      .gc_csr_idle              ()
   );
 
   assign ckpt_gc_event_ack = ack_now ? gc_ckpt_event_valid && gc_ckpt_event_ready : model_ack;
