@@ -654,6 +654,15 @@ Weaknesses
        at the journal reserve, or whose erase record waits in the last 16
        slots, therefore keeps format busy set until a reset. No format test
        brings the journal that close to full.
+   * - Programs in flight at a format
+     - The format waits for GC but not for the programs of mm_alloc. A summary,
+       pad or map write-back program that is still on the flash when the
+       request arrives is dropped from the program table, and its completion is
+       later applied to the tables of the new drive. Software that sees no
+       transfer at the ports for longer than a program does not meet it
+       (``format_without_reset`` waits 4,000 cycles, against 1,660 for a
+       program in the flash model), but the interface asks only that no command
+       be in flight. No test checks this case.
    * - Format with commands in flight
      - The interface forbids a format while commands are in flight, and the
        block neither refuses nor delays such a format. We probed it at the
