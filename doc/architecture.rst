@@ -1903,8 +1903,10 @@ before its change reaches the DRAM table or is acted on, and before the command
 or event that needs it completes. Every record carries a sequence number.
 
 - mm_gtd sends a ``JR_DIR_DELTA`` (map page, new directory entry) for the
-  directory update of every write-back, and a ``JR_MAP_LOST`` for the lost-page
-  marker.
+  directory update of every write-back, and a ``JR_MAP_LOST`` (map page, last
+  version stamped) for the lost-page marker. Every write of the lost copy is at
+  or below that version and every later write above it, so a rebuild can mark
+  the page without the copy.
 - The relocation swap of a map page by GC is not journaled. The new copy lies
   in a map superblock that the root lists or that opened after it, so the
   rebuild finds it by its map-page token (DR-13). It holds the same entries
@@ -1943,7 +1945,8 @@ The version counter survives a cut. ``JR_CKPT_START`` carries its value, and
 before the command port opens the rebuild sets the counter one above the
 highest of that value, every replayed version and every token and map-page
 stamp it scanned (DR-22). The token rule, DR-13 and DR-15 all rely on versions
-that keep rising across cuts.
+that keep rising across cuts. During a rebuild each write-back takes a version
+of its own (see `Write-backs during the swaps`_).
 
 Checkpoints
 -----------
@@ -2407,9 +2410,9 @@ page as map entries.
 A token (LPN, version) found at slot P of the scanned set is applied, so that the
 entry points at P, in two cases:
 
-- The entry is unmapped, the token is newer than the stamp of the map page copy
-  that holds the entry, and the journal holds no trim record of that LPN newer
-  than the token.
+- The entry is unmapped, the token is newer than the stamp of the map-page copy
+  that the replay names for its page, and the journal holds no trim record of
+  that LPN newer than the token.
 - The entry points to a slot of a different LPN or a lower version, judged by
   the token read from that slot inside or outside the scanned set.
 
@@ -2424,6 +2427,15 @@ leaves them erased, unreadable or still programmed (RB-11). GC moved every live
 slot before that record, so the relocated copy, a newer write or a trim of
 each LPN lies in the scanned set or the replay. Any other entry whose slot is
 uncorrectable is kept.
+
+We judge against the copy that the replay names, not the newest copy, because
+a copy written without a directory record can hold only part of what the swaps
+of an earlier rebuild applied. Every trim newer than the replayed copy is still
+in the journal, so a lower stamp only lets in tokens that the trims then remove
+again. A page that the replay leaves unmapped takes stamp 0. A lost page, and a
+copy that cannot be read as a copy of its page, take the last version stamped
+before the start record of the root, because the image and the replay hold
+every write stamped before that record.
 
 An entry that holds the uncorrectable value is handled as unmapped, with
 uncorrectable marks taking the part of trim records. An entry that holds a
@@ -2541,11 +2553,10 @@ own.
      - out
      - pulse, ``version_t``
      - next version that mm_xlt hands out (DR-22)
-   * - ``rebuild_mshr_keep_stamp``
+   * - ``rebuild_xlt_wb_versions``
      - out
      - 1
-     - write-backs carry the stamp of their fill, from the start until the
-       token swaps have finished
+     - each write-back takes a version of its own, from the start until done
    * - ``rebuild_sched_table``
      - out
      - 1
@@ -2574,15 +2585,17 @@ token and trim swaps (``mm_rebuild_swap``, which holds the token rule
    sends the list of superblocks to scan.
 2. The image named by the root is loaded before the first event is applied,
    and the replay applier writes the directory, block-table, remap and erase events of
-   the replay into DRAM. The trims and uncorrectable marks of the replay are
-   kept in a trim list in the rebuild region, and the open, close, erase and
-   retire events give the state of every superblock (see `Replay applier`_).
+   the replay into DRAM. The trims, uncorrectable marks and lost map pages of
+   the replay are kept in a trim list in the rebuild region, and the open,
+   close, erase and retire events give the state of every superblock (see
+   `Replay applier`_).
 3. Every slot of each listed superblock is read, and its token is written into
    the rebuild region in PPA order, the superblocks in ascending number. A
    superblock that appears twice in the list is read once.
-4. The map-page tokens are applied to the directory, the highest stamp winning
+4. The directory that the replay left is copied into the rebuild region (see
+   `Directory copy`_).
+5. The map-page tokens are applied to the directory, the highest stamp winning
    (DR-13). A token whose page number lies past the directory is dropped.
-5. The directory is copied into the rebuild region (see `Directory copy`_).
 6. At the hand-over ``rebuild_ckpt_head_set`` and ``rebuild_xlt_version_set``
    are pulsed together, and the write channel of client 6 goes back to
    mm_ckpt. The journal writer then goes on after the head, and every stamp
@@ -2602,9 +2615,10 @@ token and trim swaps (``mm_rebuild_swap``, which holds the token rule
    The rule takes the stamp of the map-page copy that the directory copy
    names, and the token of the slot the entry points to, from the rebuild
    region or from a flash read when that slot lies outside the scanned set.
-9. The kept trims and marks that are newer than the stamp of their map-page
-   copy are applied in journal order. Each is a swap that wins when the entry
-   holds no PPA or points to a slot whose token is older than the trim. This
+9. The kept trims, marks and lost map pages that are newer than the stamp of
+   their map-page copy are applied in journal order. Each is a swap that wins
+   when the entry holds no PPA or points to a slot whose token is older than
+   the trim. This
    has the same effect as the trim condition of the token rule, because a
    token never overrides a trim that is applied after it, so step 8 can leave
    the trim input of the rule unused. A trim or mark whose entry already
@@ -2660,7 +2674,7 @@ scan and the hand-over, and an inconsistent journal ends the rebuild after the
 journal side with no other step. The replay ends when the journal side is done
 and the applier has every write response.
 
-The token scan, the map-page step and the directory copy follow the replay.
+The token scan, the directory copy and the map-page step follow the replay.
 The hand-over takes one cycle, and the recount starts in the next. Once the
 recount has every write response ``rebuild_blk_load`` is pulsed, and
 ``blk_rebuild_load_done`` starts the swaps. Done is set when the swap step is
@@ -3121,18 +3135,18 @@ copy, and about one flash read more when the named copy lies outside the scan.
 Directory copy
 ~~~~~~~~~~~~~~
 
-``mm_rebuild_copy`` copies the directory into the rebuild region, after the
-map-token list (see "Rebuild region" in ``interface.rst``). It reads one burst
+``mm_rebuild_copy`` copies the directory that the replay left into the rebuild
+region, after the map-token list (see "Rebuild region" in ``interface.rst``).
+It runs between the token scan and the map-page step. It reads one burst
 of up to 16 beats into a buffer, writes it out and waits for the response
 before the next. At the default geometry that is 3,577 bursts of two DRAM
 round trips each, about 2 ms.
 
-The swaps need the stamp of the copy that the directory named after the
-map-page step. Once the swaps run, a write-back points the live directory at a
-copy written during the rebuild. Its stamp does not separate the tokens that
-the swaps still have to apply from the older ones, and its superblock is one
-that the replay left free, which the swap step takes as erased. The swap step
-therefore reads its directory words from the copy.
+The swaps judge each page against the copy that the replay names (see the token
+rule above). The map-page step can point the live directory at a newer copy
+written without a directory record, and once the swaps run, their write-backs
+point it at copies written during the rebuild. The swap step therefore reads
+its directory words from the copy.
 
 Token and trim swaps
 ~~~~~~~~~~~~~~~~~~~~
@@ -3149,8 +3163,8 @@ its superblock. ``mm_rebuild_feed`` then streams the token table front to back
 in bursts and hands on every entry of status 0 whose token is a data token,
 with its PPA. Once every token has been applied it streams
 the trim list in the same way, and hands on each ``JR_TRIM``, each ``JR_UNC``
-of a data slot, and for a ``JR_UNC`` with the map flag a mark of every LPN of
-that map page in turn.
+of a data slot, and for a ``JR_UNC`` with the map flag or a ``JR_MAP_LOST`` a
+mark of every LPN of that map page in turn.
 
 Each swap runs in one of 32 contexts, which keep the item, the entry, the
 stamp and the target token. A context moves through these steps:
@@ -3194,39 +3208,37 @@ trim, and a read of the LPN then reports the slot uncorrectable.
 A mark of a map page carries the last version stamped before it, so it is
 applied also when it equals the stamp, and a write of the same version came
 before it and loses. The mark is applied even when the copy it was made for
-reads without error on a later load. At 4,096 swaps a map-page mark takes
-about as long as 4,096 trims, and such marks are rare.
+reads without error on a later load. A ``JR_MAP_LOST`` is applied as a mark of
+its map page with the version it carries, so that every LPN of a lost page
+that was not written afterwards reads uncorrectable, whichever copy of the page
+the directory names. At 4,096 swaps a map-page mark takes about as long as
+4,096 trims, and such marks are rare.
 
 Write-backs during the swaps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A map page written back while tokens are still to be applied holds only part
-of what the swaps will write into it. If the power fails before the rebuild
-ends, the next rebuild replays the ``JR_DIR_DELTA`` of that write-back and
-judges the tokens of the page against the stamp of the new copy. A counter
-stamp would lie above every scanned token and keep the missing ones out of the
-entries the copy holds unmapped. Such a copy therefore carries the stamp that
-the swaps judge its page against, which is the stamp of the copy its way was
-filled from:
+A map page written back before the rebuild ends holds only part of what the
+swaps will write into it, and its ``JR_DIR_DELTA`` takes no journal slot. If
+the power fails before the rebuild ends, the next rebuild finds the copy only
+by the scan of the map superblock it lies in, and the replayed directory still
+names the copy that the page was judged against. Two rules make such copies
+safe:
 
-- mm_mshr keeps the stamp of every fill in a RAM of one word per map-cache
-  slot. A flash fill writes the version of the token it read, and a blank,
-  lost or uncorrectable fill writes 0, which is also the stamp the swaps take
-  for such a page.
-- mm_rebuild raises ``rebuild_mshr_keep_stamp`` from its start until the last
-  token swap has finished, and while it is high mm_mshr replaces the stamp of
-  each write-back with the stamp of its way.
-- Write-backs during the trims and after the rebuild carry the counter. No
-  token is left to judge by then, and a copy may hold a trim newer than the
-  stamp of its fill. Such a copy with the old stamp would let a stale token
-  back in once a later checkpoint has dropped the trim record.
+- While ``rebuild_xlt_wb_versions`` is high, from the start of a rebuild until
+  done, mm_xlt gives each write-back a version of its own and stamps the copy
+  with it. Every copy written during a rebuild then carries a stamp above
+  every version the rebuild saw and above every earlier copy of the rebuild,
+  so the map-page step of the next rebuild takes the newest one without a
+  directory record. A write-back that starts in the cycle of a stamping update
+  takes the version after it.
+- The swaps judge a page against the copy that the replay names, which the
+  directory copy holds (see `Directory copy`_), so the newer stamp of a
+  partial copy keeps no token or trim out. Tokens and trims newer than the
+  replayed copy are applied again over the newest copy, and the swaps give the
+  same map as the rebuild that was cut.
 
-Every page is filled during the rebuild before it can be dirtied, because the
-cache starts empty after a cut, so the RAM never hands on a stamp from before
-the rebuild. The next rebuild can meet several copies of a page with the stamp
-of one fill, or an older copy with a higher stamp than a newer one. Each of
-them holds the copy that the swaps judged against plus swaps that the next
-rebuild makes again, so the map-page step may take any of them.
+Write-backs during the trims are covered the same way, because the trims they
+do not hold are still in the journal and newer than the replayed copy.
 
 Block lookups during the rebuild
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3357,9 +3369,9 @@ follows.
      - The directory entry of the map page is written with the PPA of the
        record.
    * - ``JR_MAP_LOST``
-     - The directory entry of the map page is written with 0x7FFF_FFFE. The
-       record is written only for a swap that won (DR-17), so the entry is not
-       compared first.
+     - The directory entry of the map page is written with 0x7FFF_FFFE, and
+       the record is then appended to the trim list. The record is written
+       only for a swap that won (DR-17), so the entry is not compared first.
    * - ``JR_REMAP``
      - Read-modify-write of the block-table entry. Bits 36:0 (physical block,
        spare, switch page and state) take the entry of the record, and the

@@ -666,7 +666,9 @@ either the marker or a later copy of the page whose untouched entries hold
 
 Every write-back writes its ``JR_DIR_DELTA`` record before the entry. A
 relocation of a map page by GC writes none, and neither does a write-back
-during a rebuild (see `Reset and initialization`_).
+during a rebuild (see `Reset and initialization`_). A copy written back during
+a rebuild carries a version of its own as its stamp, above every version and
+every other copy that the rebuild saw.
 
 The block reports a write-back or a map-page relocation as done only once the
 DRAM has acknowledged the write of its entry. Until then the entry in DRAM
@@ -931,11 +933,15 @@ are zero.
      - part 0: PPA of the first slot of the image in bits 30:0. Later parts:
        up to five 12-bit superblocks from bit 0, zero past the count
    * - ``JR_MAP_LOST`` (12)
-     - 49:31
+     - 79
+     - 1
+   * -
+     - 78:48
      - map page number
    * -
-     - 30:0
-     - directory entry that was lost
+     - 47:0
+     - last version stamped when the page was lost. A rebuild applies it as a
+       ``JR_UNC`` with the map flag.
 
 A root names the image of its checkpoint in part 0 and lists every superblock
 that was open when its checkpoint started or was opened since in parts 1 to 7,
@@ -1009,9 +1015,10 @@ and then runs to its end as usual.
 The journal replay then sets every entry that a record after the start record
 names, so a ``JR_DIR_DELTA`` of a map page of a lost directory slot brings that
 page back. Otherwise every LPN of a lost map page reads the newest write that
-the token scan finds for it, zeros when a trim in the replay is newer than that
-write, and uncorrectable when neither exists. A map-page copy found by the scan
-does not replace the marker.
+the token scan finds for it and that was stamped after the start record of the
+root, zeros when a trim in the replay is newer than that write, and
+uncorrectable when neither exists. A map-page copy found by the scan does not
+replace the marker.
 
 A lost block-table slot costs the following for the blocks it covers, unless
 the replay sets the entry again.
@@ -1038,10 +1045,10 @@ Rebuild region
 ~~~~~~~~~~~~~~
 
 The rebuild region is used only while a rebuild runs. Its base comes from
-``REBUILD_BASE``, and it starts with the
-trim list. Entry i of the trim list is the 16 bytes at ``REBUILD_BASE`` + i x
-16 and holds the i-th ``JR_TRIM`` or ``JR_UNC`` record of the replay in journal
-order, without its check: kind in bits 119:116, sequence number in bits
+``REBUILD_BASE``, and it starts with the trim list. Entry i of the trim list is
+the 16 bytes at ``REBUILD_BASE`` + i x 16 and holds the i-th ``JR_TRIM``,
+``JR_UNC`` or ``JR_MAP_LOST`` record of the replay in journal order, without its
+check: kind in bits 119:116, sequence number in bits
 115:96, payload in bits 95:0 and zero in bits 127:120. The list holds at most
 one entry per journal slot, so it takes at most ``JOURNAL_SIZE`` bytes.
 
@@ -1068,7 +1075,7 @@ The rest of the region starts at T, which is ``REBUILD_BASE`` +
      - one 16-byte entry per map-page copy found by the scan
    * - directory copy
      - 1 MiB + K x S x 16 + L x 16, rounded up to 4 KiB
-     - the directory as the map-page step left it, one 4-byte entry per map
+     - the directory as the replay left it, one 4-byte entry per map
        page
 
 S is SLOTS_PER_SB, K the number of scanned superblocks and L the number of

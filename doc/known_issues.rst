@@ -15,8 +15,9 @@ The tests below fail in this landing and are listed in
 
 The rebuild runs every step, and every power-cut and rebuild test of
 ``top_gc`` passes except those below (see "Power-cut recovery tests" in
-``verification.rst``). ``rebuild_cut_during_swaps`` and ``top/coalescing``
-have failed since the stamp changes of the rebuild.
+``verification.rst``). ``rebuild_swap/trims_and_marks`` passed in the landing
+before and fails now. ``top/coalescing`` has failed since the stamp changes of
+the rebuild, and its cause is given below.
 
 .. list-table::
    :header-rows: 1
@@ -24,11 +25,16 @@ have failed since the stamp changes of the rebuild.
 
    * - Test
      - First failure seen
-   * - ``rebuild_cut_during_swaps``
-     - Passed on the branch of the stamp changes. Since the merge with the
-       rebuild write-backs that take no journal slot, the audit after the
-       second rebuild finds the directory of map pages 0 and 3 naming a copy
-       older than the newest one written. Not analysed.
+   * - ``rebuild_swap/trims_and_marks``
+     - Passed with the write-back versions of the rebuild. Since the
+       ``JR_MAP_LOST`` marks were added, the run of 20 rounds does not finish
+       within its timeout, while runs of 1 to 10 rounds pass, so one of
+       rounds 11 to 14 does not end. The other ``rebuild_swap`` tests,
+       ``lost_pages`` among them, pass. Not analysed.
+   * - ``rebuild_trim_unreadable_slot``
+     - The trims of the rebuild meet slots outside the scan whose tokens read
+       uncorrectable and keep the entries, so the trimmed LPNs read
+       uncorrectable (see "Trim over a slot that cannot be read").
    * - ``top/coalescing``
      - ``19 map loads for 16 map pages``. Three map-page copies are loaded
        twice, 800 to 1,700 cycles apart, with no program or write-back in
@@ -509,15 +515,6 @@ Weaknesses
        passes and takes at least 141 s. One pass would need a counter for each
        of the 2,097,152 blocks (23 Mbit), or counts kept in DRAM. The lookups
        also make the step too slow for a bench at a large ``LOGICAL_PAGES``.
-   * - Stamp of a lost map page
-     - The swap step takes stamp 0 when the directory entry holds the lost
-       marker, so any scanned token of that page can take an entry without a
-       PPA. A page that was lost and not loaded again before the cut can so
-       bring back a write from before the loss, where the interface promises
-       the uncorrectable value. ``JR_MAP_LOST`` carries no version, and the
-       applier does not put it into the trim list, so no map-page mark stands
-       for the loss. A page loaded again after its loss and not written back
-       has the same gap, because the fill of a lost page journals no mark.
    * - Map-page marks in the trim step
      - Each ``JR_UNC`` with the map flag is applied as a mark of all 4,096
        LPNs of its page, one at a time in context 0 with a directory read for
@@ -527,7 +524,28 @@ Weaknesses
      - A kept trim or mark whose entry names a slot with an unreadable token is
        dropped, because the slot may hold a newer write. The LPN then reads as
        uncorrectable instead of zeros when the trim was in fact the newer
-       change.
+       change (``top_gc/rebuild_trim_unreadable_slot``). A slot outside the
+       scan lies in a superblock that closed before the start record, so its
+       write is older than every trim that passes the stamp filter, and the
+       trim could win over it without a read. That rule is not built. A
+       scanned slot would also need to know whether the entry came from the
+       copy that the replay names.
+   * - Uncorrectable map fill during a rebuild
+     - The ``JR_UNC`` of a map fill during a rebuild takes no journal slot. If
+       the power fails before that page is written back with its
+       uncorrectable entries, the next rebuild loads the copy again, and when
+       it now reads without error the LPNs that read uncorrectable before the
+       cut read their old data. Once written back, the copy takes its own
+       version and wins the map-page step, but the swaps judge the page
+       against the older copy that the replay names and let tokens newer than
+       that copy into its uncorrectable entries. No test makes a map fill of a
+       rebuild fail.
+   * - Lost map page at the top level
+     - A ``JR_MAP_LOST`` followed by a cut and a rebuild is covered by
+       ``rebuild_swap/lost_pages`` and by the lost records of ``rebuild_apply``
+       and ``rebuild_seq``. No top-level test cuts the power after a page lost
+       to a relocation read while older writes of it lie in scanned
+       superblocks.
    * - Scan index kept twice
      - ``mm_rebuild_swap`` builds its own RAM of scan index and erased bit per
        superblock, although ``mm_rebuild_scan`` already keeps a scan index
@@ -540,11 +558,6 @@ Weaknesses
        spare is read from the original block. Token, map-page and recount
        reads use the rebuilt block table. ``dv/rebuild_seq`` has no mm_sched
        and covers neither.
-   * - Stamp RAM of mm_mshr
-     - The stamp of every fill is kept in a RAM of ``CACHE_SLOTS`` words of 48
-       bits, 3 Mbit at the default geometry, which the RAM wrapper tiles into
-       512 macros of 128 x 64. It has not been through ``make synth`` or
-       ``make synth_blocks``.
    * - Token check of map loads
      - ``architecture.rst`` checks every loaded map page against its token,
        but mm_mshr does not look at the token of a map-page read. A stale
@@ -568,12 +581,6 @@ Weaknesses
        runs with their floors scaled down to match. A directory of eight
        lines and a recount of 262,144 LPNs, with the full journal counts and
        floors, are covered only by ``rebuild_seq_full`` in ``make proof``.
-   * - Power cut during the swaps of a rebuild
-     - ``top_gc/rebuild_cut_during_swaps`` cuts the power during the token
-       swaps and passes, but it also passes on the RTL with map-stream stamps,
-       and it was not run on counter stamps without the stamp of the fill, so
-       it has not been seen to catch the case. No test cuts the power during
-       the trim step, where write-backs carry the counter again.
    * - Journal room after a rebuild
      - The write-backs of a rebuild take no journal slot, but the opens and
        closes of the map superblocks they fill do, and they stay in the
@@ -991,20 +998,3 @@ Weaknesses
        retired bits, the spares of factory bad blocks and erase counts are
        lost. ``top_gc/rebuild_image_loss`` has no remapped or retired block,
        so none of this is covered.
-   * - Older scanned write of a lost map page
-     - An LPN of a lost map page takes the newest token that the scan finds
-       for it, because the entry counts as unmapped with stamp 0. When a
-       newer write of the LPN lies in a closed superblock that the scan does
-       not read, the older data is brought back instead of an uncorrectable
-       read. This holds for pages lost to a relocation read (DR-17) as well
-       as for a lost directory slot of the image. No test writes such an LPN.
-   * - Valid counts of a lost map page in the audit
-     - With its three traffic phases cut to 1,800, 800 and 1,200 commands,
-       ``top_gc/register_statistics`` matched every statistic, but the audit
-       found the block-table valid counts 3 below the bench total, which
-       counts the slots of the map page lost to the uncorrectable load (3
-       slots). The bench finds those slots by data id in the flash model, so
-       a stale copy of the same data would also be counted. Which side is
-       wrong was not analysed. The test keeps its first phase at 3,000 and
-       1,500 commands and runs 1,200 in the second, and then the audit
-       passes.

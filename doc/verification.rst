@@ -1540,7 +1540,25 @@ the set-up says otherwise.
        token swaps have reached the directory. It fails unless token swaps
        are still left at the cut. A rebuild with the whole cache, the enable,
        the replay and the audit of the whole drive follow.
-     - power cut during the swaps (RB-2)
+     - power cut during the swaps (RB-2, RB-13)
+   * - ``top_gc/rebuild_cut_during_trims``
+     - Power-cut settings with ``CKPT_CLOSES`` and ``JOURNAL_HIGH`` at their
+       largest. 40 one-page writes in each of map pages 0 to 3, then a trim of
+       each, the pages alternating, so that with one map-cache way every trim
+       of the rebuild loads another page and writes the last one back. The
+       rebuild runs with ``CACHE_LIMIT`` = 1 and is cut once 8 write-backs of
+       the trim step have reached the directory. A rebuild with the whole
+       cache and the audit of the whole drive follow.
+     - power cut during the trims (RB-13)
+   * - ``top_gc/rebuild_trim_unreadable_slot``
+     - Power-cut settings with ``CKPT_CLOSES`` = 1. 16 writes in map pages 0
+       to 3, then two superblocks of sequential writes, so that their
+       superblock closes before the last checkpoint and the image names
+       copies that point at them. ``CKPT_CLOSES`` then goes to its largest and
+       ``DIRTY_WAYS`` to 16, the 16 slots turn unreadable in the flash model,
+       and every LPN is trimmed. A flush, a cut, a rebuild and the audit
+       follow, and each LPN must read as trimmed.
+     - trims over slots outside the scan (known failure)
    * - ``top_gc/checkpoint_flush_storm``
      - J5 and R2-2. Start-up watermarks, so GC stays idle, ``CKPT_CLOSES`` and
        ``JOURNAL_HIGH`` at their largest, 3,024 LPNs written, then 2,500
@@ -2204,6 +2222,11 @@ so this order tests it on maps that the swaps have changed.
      - 10 rounds, each with 6 scanned data tokens of LPNs past the map, the
        last at 0x7FFF_FFFF, followed by a recount. Every one must be dropped
        (one ``dropped`` pulse each) and no lookup may name an LPN past the map.
+   * - ``rebuild_swap/lost_pages``
+     - 12 rounds, each with a ``JR_MAP_LOST`` in the trim list for a page
+       whose directory word is the lost-page marker, its version among the
+       token versions of the page. Tokens at or below it must end
+       uncorrectable and newer ones must stay.
 
 The ``rebuild_count`` bench runs two recount units side by side, one whose
 window holds a quarter of the 128 blocks (four passes) and one that holds all
@@ -3987,6 +4010,35 @@ it was written for. It was not run on a variant with counter stamps and
 without the stamp of the fill. The swap-bench tests fail on that RTL with the
 new model (map-page marks, trims over unreadable slots and write-buffer
 entries).
+
+With a version of its own for each write-back of a rebuild, the swaps judged
+against the replayed directory and the lost-page marks, we ran the tests below
+one at a time on a loaded machine, so their CPU times are not given. The RTL
+before these changes was run with the same bench for the new tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Test
+     - Result
+   * - ``rebuild_cut_during_swaps``
+     - passes. Before, the audit found the directory of map pages 0 and 3
+       naming 0x108 and 0x118 where the newest copies were at 0x10C and
+       0x11C.
+   * - ``rebuild_cut_during_trims``
+     - fails before, when LPN 2 reads data id 9 where the trim is expected
+   * - ``rebuild_trim_unreadable_slot``
+     - fails before, with the block-table valid counts 16 above the model
+       (540 against 524). It is a known failure (see ``known_issues.rst``).
+   * - ``register_statistics``
+     - passes with the orphan slots of the audit counted by slot
+   * - ``rebuild_map_stamp_after_reset``, ``rebuild_clean_stop``,
+       ``rebuild_after_flush``, ``rebuild_image_loss``, ``power_cut_random``,
+       ``power_cut_dr15_trim_storm``,
+       ``power_cut_r2_6_trim_after_buffered_write``,
+       ``power_cut_during_rebuild``, ``gc_map_read_uncorrectable``
+     - pass
 
 Design-review findings
 ======================

@@ -62,7 +62,8 @@ module mm_gtd
     output journal_event_t gtd_ckpt_event,
     input  logic           ckpt_gtd_event_ack,
     input  logic           ckpt_gtd_fence,
-    output logic           gtd_ckpt_fenced
+    output logic           gtd_ckpt_fenced,
+    input  version_t       xlt_gtd_version               // last version stamped
 );
 
   // GEOMETRY
@@ -573,19 +574,23 @@ module mm_gtd
 
   // ENTRY WRITES
   // A write-back update and a lost-page swap that won are journaled, and their entry goes to DRAM
-  // after the record is acknowledged. A relocation swap of GC writes no record.
+  // after the record is acknowledged. A relocation swap of GC writes no record. The lost record
+  // carries the last version stamped, above every write the lost copy held and below every write
+  // after it, which the rebuild needs to mark the page.
   logic record_s2;
   journal_dir_t record_payload_s2;
+  journal_unc_t lost_payload_s2;
+  logic [MM_JOURNAL_PAYLOAD_W-1:0] record_bits_s2;
   journal_event_t record_s2_event;
 
   assign record_s2 = !request_s2.relocate || request_s2.lost;
-  assign record_payload_s2 = '{
-          mpn: request_s2.mpn,
-          ppa: request_s2.lost ? request_s2.expected : request_s2.ppa
-      };
+  assign record_payload_s2 = '{mpn: request_s2.mpn, ppa: request_s2.ppa};
+  assign lost_payload_s2 = '{map: 1'b1, id: MM_LPN_W'(request_s2.mpn), version: xlt_gtd_version};
+  assign record_bits_s2 = request_s2.lost ? MM_JOURNAL_PAYLOAD_W'(lost_payload_s2) :
+      MM_JOURNAL_PAYLOAD_W'(record_payload_s2);
   assign record_s2_event = '{
           kind: request_s2.lost ? JR_MAP_LOST : JR_DIR_DELTA,
-          payload: MM_JOURNAL_PAYLOAD_W'(record_payload_s2)
+          payload: record_bits_s2
       };
 
   mm_gtd_write #(

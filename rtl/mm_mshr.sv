@@ -4,8 +4,7 @@ module mm_mshr
 #(
     parameter int unsigned CACHE_SLOTS = MM_CACHE_SLOTS,
     localparam int unsigned SETS = CACHE_SLOTS / MM_CACHE_WAYS,
-    localparam int unsigned SET_W = mm_log2(SETS),
-    localparam int unsigned SLOT_W = mm_log2(CACHE_SLOTS)
+    localparam int unsigned SET_W = mm_log2(SETS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -67,7 +66,6 @@ module mm_mshr
     input logic ckpt_mshr_reserve,  // only the journal reserve is left
 
     // REBUILD
-    input  logic         rebuild_mshr_keep_stamp,  // token swaps of a rebuild still to come
     input  logic         rebuild_mshr_hold,        // write-backs held until mm_blk has loaded
     output logic         mshr_gtd_lost_valid,
     input  logic         mshr_gtd_lost_ready,
@@ -731,67 +729,6 @@ module mm_mshr
       .replay_req       (replay_req)
   );
 
-  // LOADED STAMPS
-  // Each way keeps the stamp of the copy it was filled from. A write-back made before the token
-  // swaps of a rebuild have finished carries that stamp instead of the counter, because the next
-  // rebuild must judge the tokens the swaps have not applied yet against the same stamp. Blank and
-  // uncorrectable fills keep 0, which is also the stamp the swaps take for them.
-  logic                  stamp_write;
-  logic     [SLOT_W-1:0] stamp_write_slot;
-  version_t              stamp_write_value;
-  version_t              stamp_loaded;
-  logic                  wb_valid_q;
-  map_wb_t               wb_q;
-  map_wb_t               wb_stamped;
-
-  always_comb begin
-    stamp_write       = 1'b0;
-    stamp_write_slot  = SLOT_W'(writer_done.cslot);
-    stamp_write_value = '0;
-    if (read_valid_q && !mm_read_failed(read_done_q.status)) begin
-      stamp_write       = 1'b1;
-      stamp_write_slot  = SLOT_W'(read_info.cslot);
-      stamp_write_value = read_done_q.token.version;
-    end else if (writer_done_valid) begin
-      stamp_write = 1'b1;
-    end
-  end
-
-  mm_ram_1r1w #(
-      .DEPTH(CACHE_SLOTS),
-      .WIDTH(MM_VERSION_W)
-  ) u_stamps (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .rd_en  (xlt_mshr_wb_valid),
-      .rd_addr(xlt_mshr_wb.cslot[SLOT_W-1:0]),
-      .rd_data(stamp_loaded),
-      .wr_en  (stamp_write),
-      .wr_addr(stamp_write_slot),
-      .wr_data(stamp_write_value)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_valid_q <= 1'b0;
-    end else begin
-      wb_valid_q <= xlt_mshr_wb_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (xlt_mshr_wb_valid) begin
-      wb_q <= xlt_mshr_wb;
-    end
-  end
-
-  always_comb begin
-    wb_stamped = wb_q;
-    if (rebuild_mshr_keep_stamp) begin
-      wb_stamped.stamp = stamp_loaded;
-    end
-  end
-
   // WRITE-BACKS
   mm_fifo #(
       .WIDTH($bits(map_wb_t)),
@@ -799,9 +736,9 @@ module mm_mshr
   ) u_wb_queue (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (wb_valid_q),
+      .in_valid   (xlt_mshr_wb_valid),
       .in_ready   (unused_wb_ready),
-      .in_data    (wb_stamped),
+      .in_data    (xlt_mshr_wb),
       .out_valid  (mshr_alloc_wb_valid),
       .out_ready  (mshr_alloc_wb_ready),
       .out_data   (mshr_alloc_wb),

@@ -71,7 +71,7 @@ module mm_rebuild
     output logic     rebuild_xlt_version_set,
     output version_t rebuild_xlt_version,
 
-    output logic rebuild_mshr_keep_stamp,
+    output logic rebuild_xlt_wb_versions,
     output logic rebuild_sched_table
 );
 
@@ -250,7 +250,6 @@ module mm_rebuild
   // Swaps
   logic swap_start_q;
   logic swap_busy;
-  logic swap_tokens_busy;
   logic swap_dropped;
   // verilator lint_off UNUSEDSIGNAL
   logic swap_done;  // the sequence follows the busy output
@@ -303,6 +302,8 @@ module mm_rebuild
   version_t replay_max_q;
   version_t seen_max_q;
   version_t next_version_q;
+  version_t start_stamp_q;  // last version stamped before the start record
+  logic start_seen_q;
 
   // SEQUENCE
   // A start is ignored while a rebuild runs or commands are enabled. An inconsistent journal
@@ -335,16 +336,16 @@ module mm_rebuild
         end
         REBUILD_SCAN: begin
           if (!scan_start_q && !scan_busy) begin
-            state_q <= REBUILD_MAPS;
-          end
-        end
-        REBUILD_MAPS: begin
-          if (!maps_start_q && !maps_busy) begin
             state_q <= REBUILD_COPY;
           end
         end
         REBUILD_COPY: begin
           if (!copy_start_q && !copy_busy) begin
+            state_q <= REBUILD_MAPS;
+          end
+        end
+        REBUILD_MAPS: begin
+          if (!maps_start_q && !maps_busy) begin
             state_q <= REBUILD_HANDOVER;
           end
         end
@@ -386,8 +387,8 @@ module mm_rebuild
       load_start_q  <= 1'b0;
     end else begin
       scan_start_q  <= state_q == REBUILD_REPLAY && replay_finished && !journal_result.error;
-      maps_start_q  <= state_q == REBUILD_SCAN && !scan_start_q && !scan_busy;
-      copy_start_q  <= state_q == REBUILD_MAPS && !maps_start_q && !maps_busy;
+      copy_start_q  <= state_q == REBUILD_SCAN && !scan_start_q && !scan_busy;
+      maps_start_q  <= state_q == REBUILD_COPY && !copy_start_q && !copy_busy;
       count_start_q <= state_q == REBUILD_HANDOVER;
       load_start_q  <= state_q == REBUILD_COUNT && !count_start_q && !count_busy && !probe_busy;
       swap_start_q  <= state_q == REBUILD_LOAD && blk_rebuild_load_done;
@@ -596,7 +597,7 @@ module mm_rebuild
   assign scratch = frames_base_q[MM_DRAM_ADDR_W-1:12];
 
   // The directory copy follows the map-token list at the next 4 KiB boundary. The list is
-  // complete when the scan ends, long before the copy starts.
+  // complete when the scan ends, and the copy writes nothing before its first read returns.
   logic [MM_DRAM_ADDR_W-1:0] list_end_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -694,9 +695,9 @@ module mm_rebuild
 
   // TOKEN AND TRIM SWAPS
   // DIRECTORY COPY
-  // The swaps take each stamp from the copy that the directory names after the map-page step.
-  // Write-backs during the swaps move the live directory to copies with newer stamps, so the
-  // swaps read this copy instead.
+  // The swaps judge each page against the copy that the replay names. A copy written after it
+  // without a directory record, by a rebuild or by a write-back that the cut left unrecorded, can
+  // hold only part of the swaps, so the copy of the directory is taken before the map-page step.
   mm_rebuild_copy #(
       .MAP_PAGES(MAP_PAGES),
       .READ_ID  (COPY_READ_ID),
@@ -739,9 +740,9 @@ module mm_rebuild
       .rebuild_base                 (rebuild_base),
       .journal_size                 (cfg.journal_size),
       .trim_count                   (trim_count),
+      .start_stamp                  (start_stamp_q),
       .start                        (swap_start_q),
       .busy                         (swap_busy),
-      .tokens_busy                  (swap_tokens_busy),
       .done                         (swap_done),
       .dropped                      (swap_dropped),
       .sb_read_valid                (swap_sb_read_valid),
@@ -937,8 +938,8 @@ module mm_rebuild
   );
 
   // HIGHEST VERSION
-  // The start record carries the version counter, and trims and marks the version the map gave
-  // them. The counter is set one above these and every token and stamp the scan read.
+  // The start record carries the version counter, trims and marks the version the map gave them,
+  // and a lost map page the last version stamped. The counter is set one above these and every token and stamp the scan read.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       replay_version_valid_q <= 1'b0;
@@ -952,7 +953,7 @@ module mm_rebuild
     end else begin
       replay_version_valid_q <= apply_event_valid && apply_event_ready &&
           (replay_event.kind == JR_TRIM || replay_event.kind == JR_UNC ||
-           replay_event.kind == JR_CKPT_START);
+           replay_event.kind == JR_MAP_LOST || replay_event.kind == JR_CKPT_START);
       replay_version_q <= (replay_event.kind == JR_CKPT_START) ?
           replay_event.payload[35+:MM_VERSION_W] : replay_event.payload[MM_VERSION_W-1:0];
       if (replay_version_valid_q && replay_version_q > replay_max_q) begin
@@ -960,6 +961,24 @@ module mm_rebuild
       end
       seen_max_q <= (replay_max_q > scan_version_max) ? replay_max_q : scan_version_max;
       next_version_q <= seen_max_q + version_t'(1);
+    end
+  end
+
+  // STAMP OF THE START RECORD
+  // The map that the image and the replay give holds every write stamped before the start record
+  // of the root, so the swaps judge a page without a readable copy against that point.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_stamp_q <= '0;
+      start_seen_q  <= 1'b0;
+    end else if (start_taken) begin
+      start_stamp_q <= '0;
+      start_seen_q  <= 1'b0;
+    end else if (apply_event_valid && apply_event_ready && !start_seen_q) begin
+      start_seen_q <= 1'b1;
+      if (replay_root && replay_event.kind == JR_CKPT_START) begin
+        start_stamp_q <= replay_event.payload[35+:MM_VERSION_W] - version_t'(1);
+      end
     end
   end
 
@@ -1003,8 +1022,7 @@ module mm_rebuild
   assign rebuild_sched_table = state_q == REBUILD_SCAN || state_q == REBUILD_MAPS ||
       state_q == REBUILD_COPY || state_q == REBUILD_HANDOVER || state_q == REBUILD_COUNT ||
       state_q == REBUILD_LOAD;
-  assign rebuild_mshr_keep_stamp = rebuild_busy &&
-      (state_q != REBUILD_SWAP || swap_start_q || swap_tokens_busy);
+  assign rebuild_xlt_wb_versions = rebuild_busy;
   assign rebuild_csr_busy = rebuild_busy;
   assign rebuild_csr_done = done_q;
   assign rebuild_csr_result = result_q;

@@ -164,6 +164,11 @@ module mm_rebuild_apply
   journal_sb_t event_sb;
   journal_remap_t event_remap;
   journal_dir_t event_dir;
+  // The version of a lost page goes into the trim list with the whole payload
+  // verilator lint_off UNUSEDSIGNAL
+  journal_unc_t event_lost;
+  // verilator lint_on UNUSEDSIGNAL
+  mpn_t event_mpn;
   logic [LINE_W-1:0] dir_line_base;
   logic [LINE_W-1:0] blk_line_base;
   logic [LINE_W-1:0] rebuild_line_base;
@@ -171,6 +176,8 @@ module mm_rebuild_apply
   logic [BLOCK_W-1:0] erase_first_block;
   logic decode_has_op;
   op_t decode_op;
+  logic decode_has_mark;  // a lost page also goes into the trim list
+  op_t decode_mark;
   logic decode_state_write;
   rebuild_sb_state_e decode_state;
   journal_seq_t trim_count_q;
@@ -178,6 +185,8 @@ module mm_rebuild_apply
   assign event_sb = journal_sb_t'(event_out.payload[$bits(journal_sb_t)-1:0]);
   assign event_remap = journal_remap_t'(event_out.payload[$bits(journal_remap_t)-1:0]);
   assign event_dir = journal_dir_t'(event_out.payload[$bits(journal_dir_t)-1:0]);
+  assign event_lost = journal_unc_t'(event_out.payload[$bits(journal_unc_t)-1:0]);
+  assign event_mpn = (event_out.kind == JR_MAP_LOST) ? event_lost.id[MM_MPN_W-1:0] : event_dir.mpn;
   assign dir_line_base = dir_base[MM_DRAM_ADDR_W-1:5];
   assign blk_line_base = blk_base[MM_DRAM_ADDR_W-1:5];
   assign rebuild_line_base = rebuild_base[MM_DRAM_ADDR_W-1:5];
@@ -190,17 +199,30 @@ module mm_rebuild_apply
       BLOCK_W'(event_remap.plane & MM_PLANE_W'(PLANES - 1));
   assign erase_first_block = BLOCK_W'(event_sb.sb) << (DIE_BITS + PLANE_BITS);
 
+  // TRIM LIST
+  // Trims, marks and lost map pages go into the trim list in journal order
+  always_comb begin
+    decode_mark = '0;
+    decode_mark.kind = LINE_WRITE;
+    decode_mark.line = rebuild_line_base + LINE_W'(trim_count_q >> 1);
+    decode_mark.offset = {trim_count_q[0], 4'b0000};
+    decode_mark.size = SIZE_RECORD;
+    decode_mark.value = 128'({event_out.kind, event_out.seq, event_out.payload});
+  end
+
   always_comb begin
     decode_has_op = 1'b0;
     decode_op = '0;
+    decode_has_mark = 1'b0;
     decode_state_write = 1'b0;
     decode_state = RB_SB_NONE;
     unique case (event_out.kind)
       JR_DIR_DELTA, JR_MAP_LOST: begin
         decode_has_op = 1'b1;
+        decode_has_mark = event_out.kind == JR_MAP_LOST;
         decode_op.kind = LINE_WRITE;
-        decode_op.line = dir_line_base + LINE_W'(event_dir.mpn >> 3);
-        decode_op.offset = {event_dir.mpn[2:0], 2'b00};
+        decode_op.line = dir_line_base + LINE_W'(event_mpn >> 3);
+        decode_op.offset = {event_mpn[2:0], 2'b00};
         decode_op.size = SIZE_WORD;
         decode_op.value = (event_out.kind == JR_MAP_LOST) ? 128'(MM_PPA_UNC) : 128'(event_dir.ppa);
       end
@@ -222,11 +244,7 @@ module mm_rebuild_apply
       end
       JR_TRIM, JR_UNC: begin
         decode_has_op = 1'b1;
-        decode_op.kind = LINE_WRITE;
-        decode_op.line = rebuild_line_base + LINE_W'(trim_count_q >> 1);
-        decode_op.offset = {trim_count_q[0], 4'b0000};
-        decode_op.size = SIZE_RECORD;
-        decode_op.value = 128'({event_out.kind, event_out.seq, event_out.payload});
+        decode_op = decode_mark;
       end
       JR_SB_OPEN: begin
         decode_state_write = 1'b1;
@@ -250,10 +268,13 @@ module mm_rebuild_apply
   end
 
   // OPERATION STAGE
-  // One event at a time; an erase stays here for one operation per line of its superblock.
+  // One event at a time; an erase stays here for one operation per line of its superblock, and a
+  // lost map page for its directory write and then its trim-list entry.
   logic stage_valid_q;
   logic stage_has_op_q;
   op_t stage_op_q;
+  logic stage_has_mark_q;
+  op_t stage_mark_q;
   logic [ERASE_LEFT_W-1:0] erase_left_q;
   logic stage_load;
   logic stage_free;
@@ -264,7 +285,7 @@ module mm_rebuild_apply
   logic track_room;
   logic ar_in_ready;
 
-  assign stage_last = stage_op_q.kind != LINE_ERASE || erase_left_q == '0;
+  assign stage_last = (stage_op_q.kind != LINE_ERASE || erase_left_q == '0) && !stage_has_mark_q;
   assign stage_free = !stage_valid_q || !stage_has_op_q || (op_take && stage_last);
   assign stage_load = event_out_valid && cleared_q && stage_free;
   assign event_out_ready = cleared_q && stage_free;
@@ -281,10 +302,23 @@ module mm_rebuild_apply
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_has_mark_q <= 1'b0;
+    end else if (stage_load) begin
+      stage_has_mark_q <= decode_has_mark;
+    end else if (op_take) begin
+      stage_has_mark_q <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (stage_load) begin
       stage_op_q   <= decode_op;
+      stage_mark_q <= decode_mark;
       erase_left_q <= ERASE_LEFT_W'(ERASE_LINES - 1);
+    end else if (op_take && stage_has_mark_q) begin
+      stage_op_q <= stage_mark_q;
     end else if (op_take) begin
       stage_op_q.line <= stage_op_q.line + LINE_W'(1);
       erase_left_q <= erase_left_q - ERASE_LEFT_W'(1);
@@ -296,7 +330,9 @@ module mm_rebuild_apply
       trim_count_q <= '0;
     end else if (clear) begin
       trim_count_q <= '0;
-    end else if (stage_load && (event_out.kind == JR_TRIM || event_out.kind == JR_UNC)) begin
+    end else if (stage_load &&
+                 (event_out.kind == JR_TRIM || event_out.kind == JR_UNC ||
+                  event_out.kind == JR_MAP_LOST)) begin
       trim_count_q <= trim_count_q + journal_seq_t'(1);
     end
   end

@@ -268,8 +268,8 @@ module mm_rebuild_feed
   logic page_in_map;
   lpn_t page_lpn;
 
-  assign page_mark = state_q == FEED_TRIMS && journal_kind_e'(entry_bits[119:116]) == JR_UNC &&
-      unc_payload.map;
+  assign page_mark = state_q == FEED_TRIMS && unc_payload.map &&
+      journal_kind_e'(entry_bits[119:116]) inside {JR_UNC, JR_MAP_LOST};
   assign page_in_map = 32'(unc_payload.id) < 32'(MAP_PAGES);
   assign page_lpn = lpn_t'({unc_payload.id[MM_MPN_W-1:0], page_index_q});
   assign page_last = !page_in_map || page_index_q == '1 ||
@@ -296,7 +296,8 @@ module mm_rebuild_feed
           emit_item.lpn = trim_payload.lpn;
           emit_item.version = trim_payload.version;
         end
-        JR_UNC: begin
+        // A lost map page is a mark of every LPN of its page, as an uncorrectable map fill is
+        JR_UNC, JR_MAP_LOST: begin
           emit_valid = !unc_payload.map || (page_in_map && 32'(page_lpn) < 32'(LOGICAL_PAGES));
           emit_item.trim = 1'b1;
           emit_item.mark = 1'b1;

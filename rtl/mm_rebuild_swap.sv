@@ -20,12 +20,12 @@ module mm_rebuild_swap
     input logic [MM_DRAM_ADDR_W-1:0] rebuild_base,
     input logic [MM_JOURNAL_SIZE_W-1:0] journal_size,
     input journal_seq_t trim_count,
+    input version_t start_stamp,  // last version stamped before the start record
 
-    input logic start,
+    input  logic start,
     output logic busy,
-    output logic tokens_busy,  // the token swaps have not all finished
     output logic done,
-    output logic dropped,  // a token named an LPN past the map
+    output logic dropped, // a token named an LPN past the map
 
     output logic        sb_read_valid,
     output sb_t         sb_read,
@@ -122,7 +122,6 @@ module mm_rebuild_swap
   // Step 6 starts once every token swap has finished, so a trim is judged after every token.
   assign trims_start = step_q == STEP_TOKENS && tokens_done && all_free;
   assign busy = step_q == STEP_TOKENS || step_q == STEP_TRIMS;
-  assign tokens_busy = step_q == STEP_TOKENS;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -634,7 +633,7 @@ module mm_rebuild_swap
             facts_index_en[c] = 1'b1;
             if (facts_answer.erased) begin
               if (for_stamp_q[c]) begin
-                stamp_d[c]  = '0;
+                stamp_d[c]  = start_stamp;
                 stamp_en[c] = 1'b1;
                 stamp_found = 1'b1;
               end else begin
@@ -655,21 +654,23 @@ module mm_rebuild_swap
         end
         SWAP_FETCH_WAIT: begin
           if (directory_back) begin
-            // A page never written, or lost, has no copy and takes stamp 0
+            // A page that the replay leaves unmapped changed only after the start record, so it
+            // takes stamp 0. A lost page, and a copy that cannot be read as a map-page copy, take
+            // the stamp of the start record.
             if (fetch_word[31] == 1'b0 && mm_entry_is_ppa(entry_t'(fetch_word))) begin
               fetch_ppa_d[c] = ppa_t'(fetch_word);
               fetch_ppa_en[c] = 1'b1;
               for_stamp_d[c] = 1'b1;
               state_d[c] = SWAP_FACTS;
             end else begin
-              stamp_d[c]  = '0;
+              stamp_d[c]  = entry_t'(fetch_word) == MM_ENTRY_UNC ? start_stamp : '0;
               stamp_en[c] = 1'b1;
               stamp_found = 1'b1;
             end
           end else if (token_back) begin
             if (for_stamp_q[c]) begin
               stamp_d[c] = (found == FOUND_TOKEN && found_token.kind == TOKEN_MAP) ?
-                  found_token.version : '0;
+                  found_token.version : start_stamp;
               stamp_en[c] = 1'b1;
               stamp_found = 1'b1;
             end else begin

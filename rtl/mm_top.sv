@@ -128,7 +128,7 @@ module mm_top
   rebuild_head_t                  rebuild_ckpt_head;
   logic                           rebuild_xlt_version_set;
   version_t                       rebuild_xlt_version;
-  logic                           rebuild_mshr_keep_stamp;
+  logic                           rebuild_xlt_wb_versions;
   logic                           rebuild_sched_table;
   logic                           blk_rebuild_sb_read_valid;
   sb_t                            blk_rebuild_sb_read;
@@ -699,7 +699,8 @@ module mm_top
       .xlt_csr_stat(xlt_csr_stat),
       .xlt_ckpt_version(xlt_ckpt_version),
       .rebuild_xlt_version_set(rebuild_xlt_version_set),
-      .rebuild_xlt_version(rebuild_xlt_version)
+      .rebuild_xlt_version(rebuild_xlt_version),
+      .rebuild_xlt_wb_versions(rebuild_xlt_wb_versions)
   );
 
   mm_mshr #(
@@ -753,7 +754,6 @@ module mm_top
       .ckpt_mshr_flush_ready(ckpt_mshr_flush_ready),
       .mshr_ckpt_flush_done_valid(mshr_ckpt_flush_done_valid),
       .ckpt_mshr_reserve(mshr_reserve_hold),
-      .rebuild_mshr_keep_stamp(rebuild_mshr_keep_stamp),
       .rebuild_mshr_hold(rebuild_mshr_hold),
       .mshr_gtd_lost_valid(mshr_gtd_lost_valid),
       .mshr_gtd_lost_ready(mshr_gtd_lost_ready),
@@ -833,7 +833,8 @@ module mm_top
       .gtd_ckpt_event(gtd_ckpt_event),
       .ckpt_gtd_event_ack(ckpt_gtd_event_ack),
       .ckpt_gtd_fence(ckpt_gtd_fence),
-      .gtd_ckpt_fenced(gtd_ckpt_fenced)
+      .gtd_ckpt_fenced(gtd_ckpt_fenced),
+      .xlt_gtd_version(xlt_ckpt_version)
   );
 
   mm_alloc #(
@@ -1393,7 +1394,7 @@ module mm_top
       .rebuild_ckpt_head(rebuild_ckpt_head),
       .rebuild_xlt_version_set(rebuild_xlt_version_set),
       .rebuild_xlt_version(rebuild_xlt_version),
-      .rebuild_mshr_keep_stamp(rebuild_mshr_keep_stamp),
+      .rebuild_xlt_wb_versions(rebuild_xlt_wb_versions),
       .rebuild_sched_table(rebuild_sched_table)
   );
 

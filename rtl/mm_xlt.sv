@@ -92,7 +92,8 @@ module mm_xlt
     output logic     xlt_csr_clearing,         // tag sweep of a format
     output version_t xlt_ckpt_version,         // for the checkpoint start record
     input  logic     rebuild_xlt_version_set,
-    input  version_t rebuild_xlt_version
+    input  version_t rebuild_xlt_version,
+    input  logic     rebuild_xlt_wb_versions   // each write-back takes a version
 );
 
   localparam int unsigned WAY_W = MM_CWAY_W;
@@ -584,6 +585,13 @@ module mm_xlt
       .ring_update_entry(ring_update_entry)
   );
 
+  // Write-backs of a rebuild are not journaled, so each takes a version of its own. The next
+  // rebuild then tells the copies of a page apart by stamp alone.
+  logic     wb_version_take;
+  version_t wb_version;
+
+  assign wb_version_take = rebuild_xlt_wb_versions && s4_valid_q && s4_decision_q.wb_start;
+
   mm_xlt_update u_update (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -621,6 +629,8 @@ module mm_xlt
       .dram_xlt_b         (dram_xlt_b),
       .version_set        (rebuild_xlt_version_set),
       .version_next       (rebuild_xlt_version),
+      .version_take       (wb_version_take),
+      .version_taken      (wb_version),
       .version_counter    (xlt_ckpt_version)
   );
 
@@ -653,7 +663,7 @@ module mm_xlt
       xlt_mshr_miss.req <= s4_q.req;
       xlt_mshr_wb.mpn <= s4_decision_q.wb_mpn;
       xlt_mshr_wb.cslot <= MM_CSLOT_W'({s4_q.set, s4_decision_q.wb_way});
-      xlt_mshr_wb.stamp <= xlt_ckpt_version;
+      xlt_mshr_wb.stamp <= rebuild_xlt_wb_versions ? wb_version : xlt_ckpt_version;
       xlt_mshr_unpark <= MM_CSLOT_W'({s4_q.set, WAY_W'(0)});
       xlt_mshr_sweep.done <= s4_q.kind == XLT_WB_DONE;
       xlt_mshr_sweep.cslot <= MM_CSLOT_W'({s4_q.set, s4_q.way});

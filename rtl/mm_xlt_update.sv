@@ -55,6 +55,8 @@ module mm_xlt_update
 
     input  logic     version_set,     // from the rebuild, before any stamp
     input  version_t version_next,
+    input  logic     version_take,    // a write-back takes a version of its own
+    output version_t version_taken,   // the version it takes in this cycle
     output version_t version_counter  // last version stamped
 );
 
@@ -245,13 +247,26 @@ module mm_xlt_update
   assign apply_writes = apply_stamps || apply_cas_ok;
   assign version_counter = version_counter_q;
 
+  // VERSION COUNTER
+  // A write-back that takes a version in the cycle of a stamping update gets the one after it
+  logic     stamp_now;
+  version_t version_plus_one;
+  version_t version_plus_two;
+
+  assign stamp_now = apply_fire && apply_stamps;
+  assign version_plus_one = version_counter_q + version_t'(1);
+  assign version_plus_two = version_counter_q + version_t'(2);
+  assign version_taken = stamp_now ? version_plus_two : version_plus_one;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       version_counter_q <= '0;
     end else if (version_set) begin
       version_counter_q <= version_next - version_t'(1);
-    end else if (apply_fire && apply_stamps) begin
-      version_counter_q <= version_counter_q + version_t'(1);
+    end else if (stamp_now && version_take) begin
+      version_counter_q <= version_plus_two;
+    end else if (stamp_now || version_take) begin
+      version_counter_q <= version_plus_one;
     end
   end
 
@@ -396,7 +411,7 @@ module mm_xlt_update
     if (apply_fire) begin
       new_q[apply_slot]     <= apply_new;
       cas_ok_q[apply_slot]  <= apply_cas_ok;
-      version_q[apply_slot] <= apply_stamps ? version_counter_q + version_t'(1) : '0;
+      version_q[apply_slot] <= apply_stamps ? version_plus_one : '0;
       if (!apply_writes) begin
         fence_q[apply_slot] <= ring_tail;
         if (next_valid_q[apply_slot]) begin

@@ -182,7 +182,8 @@ module mm_xlt_tags_formal
       .xlt_csr_clearing       (),
       .xlt_ckpt_version       (unused_version),
       .rebuild_xlt_version_set(1'b0),
-      .rebuild_xlt_version    ('0)
+      .rebuild_xlt_version    ('0),
+      .rebuild_xlt_wb_versions(1'b0)
   );
 
   // MISS HANDLER MODEL

@@ -138,6 +138,8 @@ module mm_xlt_update_formal
       .dram_xlt_b         (dram_xlt_b),
       .version_set        (1'b0),
       .version_next       ('0),
+      .version_take       (1'b0),
+      .version_taken      (),
       .version_counter    (version_counter)
   );
 

@@ -22,6 +22,7 @@ module tb_gtd_blk_harness
   localparam int unsigned MAP_PAGES = (LOGICAL_PAGES + 4095) / 4096;
   localparam int unsigned PLANE_PAGES_PER_SB = PAGES_PER_BLOCK * DIES * PLANES;
   localparam int unsigned MAP_SB_FIRST = SUPERBLOCKS - 4;  // superblocks for map-page locations
+  localparam version_t MODEL_VERSION = version_t'(48'h0123_4567_89AB);  // counter seen by mm_gtd
   localparam int unsigned DATA_SBS = 8;  // superblocks used for data-slot deltas
   localparam int unsigned FREE_CRITICAL = 6;
   localparam logic [MM_DRAM_ADDR_W-1:0] DIR_BASE = 40'h01_0000_0000;
@@ -283,7 +284,8 @@ module tb_gtd_blk_harness
       .gtd_ckpt_event             (gtd_ckpt_event),
       .ckpt_gtd_event_ack         (ckpt_gtd_event_ack),
       .ckpt_gtd_fence             (ckpt_gtd_fence),
-      .gtd_ckpt_fenced            (gtd_ckpt_fenced)
+      .gtd_ckpt_fenced            (gtd_ckpt_fenced),
+      .xlt_gtd_version            (MODEL_VERSION)
   );
 
   mm_blk #(

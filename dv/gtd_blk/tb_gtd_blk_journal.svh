@@ -28,9 +28,12 @@ function automatic void journal_model_reset();
   dir_write_checked = 0;
 endfunction
 
+// A lost record carries the map page and the version counter instead of the lost entry
 function automatic journal_event_t dir_record(journal_kind_e kind, int unsigned mpn,
                                               int unsigned ppa);
   journal_dir_t payload = '{mpn: mpn_t'(mpn), ppa: ppa_t'(ppa)};
+  journal_unc_t lost = '{map: 1'b1, id: MM_LPN_W'(mpn), version: MODEL_VERSION};
+  if (kind == JR_MAP_LOST) return '{kind: kind, payload: MM_JOURNAL_PAYLOAD_W'(lost)};
   return '{kind: kind, payload: MM_JOURNAL_PAYLOAD_W'(payload)};
 endfunction
 
@@ -111,7 +114,7 @@ always @(posedge clk) begin
         if (value == int'(MM_PPA_MAP_LOST)) begin
           // The lost record names the entry it replaced, so any acknowledged one of the page fits
           foreach (dir_records_acked[candidate]) begin
-            if (candidate.kind == JR_MAP_LOST && int'(candidate.payload[49:31]) == mpn &&
+            if (candidate.kind == JR_MAP_LOST && int'(candidate.payload[78:48]) == mpn &&
                 dir_records_acked[candidate] != 0) begin
               key = candidate;
             end

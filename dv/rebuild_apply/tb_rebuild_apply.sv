@@ -176,10 +176,16 @@ module tb_rebuild_apply
     item.kind = journal_kind_e'(pick_kind());
     item.seq  = journal_seq_t'(seq);
     unique case (item.kind)
-      JR_DIR_DELTA, JR_MAP_LOST: begin
+      JR_DIR_DELTA: begin
         payload = '0;
         payload[49:31] = 19'($urandom % map_pages);
         payload[30:0] = 31'($urandom);
+      end
+      JR_MAP_LOST: begin
+        payload = '0;
+        payload[79] = 1'b1;
+        payload[78:48] = 31'($urandom % map_pages);
+        payload[47:0] = {$urandom, $urandom};
       end
       JR_REMAP: begin
         payload = '0;
@@ -262,7 +268,7 @@ module tb_rebuild_apply
     if (twice) begin
       reference.trims.delete();
       foreach (round_events[index]) begin
-        if (round_events[index].kind inside {JR_TRIM, JR_UNC}) begin
+        if (round_events[index].kind inside {JR_TRIM, JR_UNC, JR_MAP_LOST}) begin
           reference.trims.push_back(
               {8'd0, round_events[index].kind, round_events[index].seq, round_events[index].payload
               });

@@ -318,10 +318,21 @@ package tb_rebuild_ref_pkg;
           payload[30:0] = (slots_per_sb > 0) ?
               31'(($urandom % (superblocks * slots_per_sb / 4)) * 4) : 31'($urandom);
         end
+        // A lost page turns into a mark of every LPN of its page in the swaps, so it is kept rare.
+        // Both kinds take two draws, which keeps the draws of the records after them.
         default: begin
-          kind = JR_MAP_LOST;
-          payload[49:31] = 19'($urandom % map_pages);
-          payload[30:0] = 31'($urandom);
+          int unsigned page = $urandom % map_pages;
+          int unsigned bits = $urandom;
+          if (bits % 1024 == 0) begin
+            kind = JR_MAP_LOST;
+            payload[79] = 1'b1;
+            payload[78:48] = 31'(page);
+            payload[47:0] = {16'(page), bits};
+          end else begin
+            kind = JR_DIR_DELTA;
+            payload[49:31] = 19'(page);
+            payload[30:0] = 31'(bits);
+          end
         end
       endcase
       return payload;
@@ -686,7 +697,12 @@ package tb_rebuild_ref_pkg;
       logic [95:0] payload = event_item.payload;
       unique case (event_item.kind)
         JR_DIR_DELTA: write(DIR_BASE + payload[49:31] * 4, 4, 128'({1'b0, payload[30:0]}));
-        JR_MAP_LOST:  write(DIR_BASE + payload[49:31] * 4, 4, 128'(32'h7FFF_FFFE));
+        JR_MAP_LOST: begin
+          write(DIR_BASE + payload[78:48] * 4, 4, 128'(32'h7FFF_FFFE));
+          write(REBUILD_BASE + trims.size() * 16, 16, {
+                8'd0, event_item.kind, event_item.seq, event_item.payload});
+          trims.push_back({8'd0, event_item.kind, event_item.seq, event_item.payload});
+        end
         JR_REMAP: begin
           longint unsigned block = remap_block(payload);
           logic [63:0] entry = read(block_address(block), 8);
@@ -749,9 +765,11 @@ package tb_rebuild_ref_pkg;
     int unsigned superblocks;
     longint unsigned logical_pages;
     bit erased_sb[int unsigned];  // free, retired or a data victim in its erase after the replay
+    bit scanned_sb[int unsigned];
     fs_status_e slot_status[ppa_t];  // a slot not listed reads erased
     token_t slot_token[ppa_t];
     version_t page_stamp[int unsigned];
+    version_t start_stamp;  // last version stamped before the start record of the root
     version_t scanned_version[lpn_t][$];
     ppa_t scanned_slot[lpn_t][$];
     logic [127:0] trims[$];
@@ -766,9 +784,11 @@ package tb_rebuild_ref_pkg;
 
     function void clear();
       erased_sb.delete();
+      scanned_sb.delete();
       slot_status.delete();
       slot_token.delete();
       page_stamp.delete();
+      start_stamp = '0;
       scanned_version.delete();
       scanned_slot.delete();
       trims.delete();
@@ -783,11 +803,13 @@ package tb_rebuild_ref_pkg;
       end
     endfunction
 
-    // The stamp of a page is the version of the map-page copy its directory word names, and 0
-    // when the word names no readable copy
+    // The stamp of a page is the version of the map-page copy that the replayed directory word
+    // names. An unmapped word gives 0, and a lost page or a word that names no readable copy
+    // gives the stamp of the start record.
     function void set_stamp(int unsigned page, logic [31:0] word);
       ppa_t ppa = ppa_t'(word);
-      page_stamp[page] = '0;
+      page_stamp[page] = start_stamp;
+      if (word == 32'(MM_ENTRY_UNMAPPED)) page_stamp[page] = '0;
       if (word[31] || !mm_entry_is_ppa('{wb: 1'b0, value: ppa})) return;
       if (erased_sb.exists(int'(ppa) >> slot_bits)) return;
       if (slot_status.exists(
@@ -808,8 +830,9 @@ package tb_rebuild_ref_pkg;
     endfunction
 
     // Step 5 lets in the newest token that the first entry admits, since every token applied
-    // admits only newer ones after it. Step 6 then applies the kept trims and data marks newer
-    // than the stamp in journal order, each unless the slot holds a newer write of the LPN.
+    // admits only newer ones after it. Step 6 then applies the kept trims, marks and lost pages
+    // newer than the stamp in journal order, each unless the slot holds a newer write of the LPN
+    // or cannot be read.
     function entry_t final_entry(lpn_t lpn, entry_t first);
       entry_t entry = first;
       version_t stamp = page_stamp.exists(mm_lpn_mpn(lpn)) ? page_stamp[mm_lpn_mpn(lpn)] : '0;
@@ -841,19 +864,17 @@ package tb_rebuild_ref_pkg;
         version_t version = (kind == JR_TRIM) ? trim.version : unc.version;
         version_t target_version;
         // A map-page mark covers every LPN of its page, and one that equals the stamp still counts
-        if (kind == JR_UNC && unc.map) begin
+        if (kind inside {JR_UNC, JR_MAP_LOST} && unc.map) begin
           if (longint'(mm_lpn_mpn(lpn)) != longint'(unc.id) || version < stamp) continue;
         end else if (subject != lpn || version <= stamp) begin
           continue;
         end
-        if (mm_entry_is_ppa(
-                entry
-            ) && target_of(
-                entry.value, lpn, target_version
-            ) == TARGET_SAME && target_version > version) begin
-          continue;
+        if (mm_entry_is_ppa(entry)) begin
+          target_kind_e target = target_of(entry.value, lpn, target_version);
+          if (target == TARGET_UNREAD || (target == TARGET_SAME && target_version > version))
+            continue;
         end
-        entry = (kind == JR_UNC) ? MM_ENTRY_UNC : MM_ENTRY_UNMAPPED;
+        entry = (kind == JR_TRIM) ? MM_ENTRY_UNMAPPED : MM_ENTRY_UNC;
       end
       return entry;
     endfunction
@@ -867,7 +888,7 @@ package tb_rebuild_ref_pkg;
         journal_unc_t  unc = trims[index][$bits(journal_unc_t)-1:0];
         if (kind == JR_TRIM) begin
           lpns[trim.lpn] = 1'b1;
-        end else if (!unc.map) begin
+        end else if (kind == JR_UNC && !unc.map) begin
           lpns[lpn_t'(unc.id)] = 1'b1;
         end else begin
           for (longint unsigned lpn = longint'(unc.id) * 4096;

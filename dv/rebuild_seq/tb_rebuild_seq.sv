@@ -119,6 +119,7 @@ module tb_rebuild_seq
   longint unsigned token_base;
   logic [111:0] expect_list[$];
   version_t expect_version;
+  longint unsigned copy_base;  // of the directory copy in the rebuild region
 
   // COUNTS
   int unsigned errors = 0;
@@ -208,7 +209,7 @@ module tb_rebuild_seq
       .rebuild_ckpt_head            (ckpt_head),
       .rebuild_xlt_version_set      (version_set),
       .rebuild_xlt_version          (version),
-      .rebuild_mshr_keep_stamp      (),
+      .rebuild_xlt_wb_versions      (),
       .rebuild_sched_table          ()
   );
 
@@ -397,7 +398,7 @@ module tb_rebuild_seq
     end
     expect_list.delete();
     foreach (writer.expect_events[index]) begin
-      if (writer.expect_events[index].kind inside {JR_TRIM, JR_UNC}) begin
+      if (writer.expect_events[index].kind inside {JR_TRIM, JR_UNC, JR_MAP_LOST}) begin
         highest = version_above(highest, writer.expect_events[index].payload[47:0]);
       end else if (writer.expect_events[index].kind == JR_CKPT_START) begin
         highest = version_above(highest, writer.expect_events[index].payload[82:35]);
@@ -422,6 +423,15 @@ module tb_rebuild_seq
       end
     end
     expect_version = highest + 1;
+  endfunction
+
+  // A lost map page turns into one swap for each LPN of its page in the trim step
+  localparam longint unsigned MAP_MARK_CYCLES = 4096 * 250;
+
+  function automatic longint unsigned lost_pages(logic [127:0] trims[$]);
+    longint unsigned count = 0;
+    foreach (trims[index]) if (trims[index][119:116] == JR_MAP_LOST) count++;
+    return count;
   endfunction
 
   // TOKENS PAST THE MAP
@@ -526,11 +536,12 @@ module tb_rebuild_seq
   endfunction
 
   // The directory copy follows the map-token list at the next 4 KiB boundary and holds the
-  // directory that the map-page step left
+  // directory that the replay left
   function automatic void check_directory_copy(int unsigned journal);
     longint unsigned list_end = token_base + longint'(scan_count) * SLOTS_PER_SB * 16 +
         longint'(expect_list.size()) * 16;
     longint unsigned base = (list_end + 4095) / 4096 * 4096;
+    copy_base = base;
     for (int unsigned line = 0; line < (MAP_PAGES * 4 + 31) / 32; line++) begin
       longint unsigned source = DIR_BASE + line * 32;
       // A line past the last map page that no step wrote keeps what the bench put there
@@ -601,9 +612,13 @@ module tb_rebuild_seq
 
   // SWAPS AND RECOUNT
   // The rule model reads the slots as the flash model holds them, the superblock states after
-  // the replay and the directory the map-page step left.
+  // the replay and the directory copy.
   function automatic void predict_swaps();
     rule.clear();
+    if (writer.expect_result.root && writer.expect_events.size() > 0 &&
+        writer.expect_events[0].kind == JR_CKPT_START) begin
+      rule.start_stamp = writer.expect_events[0].payload[82:35] - version_t'(1);
+    end
     foreach (reference.states[sb]) begin
       if (replay_erased(sb)) rule.erased_sb[sb] = 1'b1;
     end
@@ -616,6 +631,7 @@ module tb_rebuild_seq
     end
     for (int unsigned sb = 0; sb < SUPERBLOCKS; sb++) begin
       if (!scanned[sb]) continue;
+      rule.scanned_sb[sb] = 1'b1;
       for (int unsigned slot = 0; slot < SLOTS_PER_SB; slot++) begin
         int unsigned ppa = sb * SLOTS_PER_SB + slot;
         fs_status_e status;
@@ -629,7 +645,7 @@ module tb_rebuild_seq
       end
     end
     for (int unsigned page = 0; page < MAP_PAGES; page++) begin
-      rule.set_stamp(page, 32'(reference.read(DIR_BASE + page * 4, 4)));
+      rule.set_stamp(page, 32'(reference.read(copy_base + page * 4, 4)));
     end
     rule.trims = reference.trims;
   endfunction
@@ -901,7 +917,8 @@ module tb_rebuild_seq
     if (!busy || !rebuild_busy) fail($sformatf("journal %0d: start not taken", index));
     limit = u_dram.now + 40 * longint'(slots) + 40 * writer.expect_events.size() + 40000 +
         longint'(scan_count) * SLOTS_PER_SB * 40 + longint'(expect_list.size()) * 4000 +
-        IMAGE_SLOTS * flash_latency * 4 + 200 * reference.trims.size() + 4 * LOGICAL_PAGES;
+        IMAGE_SLOTS * flash_latency * 4 + 200 * reference.trims.size() + 4 * LOGICAL_PAGES +
+        MAP_MARK_CYCLES * lost_pages(reference.trims);
     while (busy && u_dram.now < limit) begin
       @(posedge clk);
       if (busy != rebuild_busy) fail("the two busy outputs differ");
@@ -931,9 +948,9 @@ module tb_rebuild_seq
            ));
     end
     if (!writer.expect_result.error) begin
-      check_map_tokens(index);
       check_map_list(index);
       check_directory_copy(index);
+      check_map_tokens(index);
       check_scan_reads(index);
       predict_swaps();
       check_map(index);

@@ -79,6 +79,7 @@ module tb_rebuild_swap;
   logic b_valid;
   dram_b_t b;
   journal_seq_t trim_count;
+  version_t start_stamp;
   logic count_start;
   logic count_busy;
   logic count_done;
@@ -102,6 +103,7 @@ module tb_rebuild_swap;
   int unsigned interfere_percent;
   int unsigned relocate_weight;
   int unsigned trim_weight;
+  int unsigned lost_percent;  // share of rounds with a lost map page in the trim list
   int unsigned past_map_count;  // damaged tokens per round
   int unsigned past_map_planted;
   int unsigned drop_pulses;
@@ -145,9 +147,9 @@ module tb_rebuild_swap;
       .rebuild_base                 (MM_DRAM_ADDR_W'(REBUILD_BASE)),
       .journal_size                 (MM_JOURNAL_SIZE_W'(JOURNAL_SIZE)),
       .trim_count                   (trim_count),
+      .start_stamp                  (start_stamp),
       .start                        (start),
       .busy                         (busy),
-      .tokens_busy                  (),
       .done                         (done),
       .dropped                      (dropped),
       .sb_read_valid                (sb_read_valid),
@@ -425,7 +427,7 @@ module tb_rebuild_swap;
   function automatic bit page_marked(mpn_t page);
     foreach (trim_list[index]) begin
       journal_unc_t unc = trim_list[index][$bits(journal_unc_t)-1:0];
-      if (journal_kind_e'(trim_list[index][119:116]) == JR_UNC && unc.map &&
+      if (journal_kind_e'(trim_list[index][119:116]) inside {JR_UNC, JR_MAP_LOST} && unc.map &&
           mpn_t'(unc.id) == page && unc.version >= page_stamp[page])
         return 1;
     end
@@ -456,8 +458,9 @@ module tb_rebuild_swap;
       end
     end
     if (best >= 0) entry = '{wb: 1'b0, value: scanned_slots[lpn][best]};
-    // Step 6: kept trims and data marks newer than the stamp, in journal order. Each wins unless
-    // the entry's slot holds a newer write of the LPN or cannot be read.
+    // Step 6: kept trims and marks newer than the stamp, in journal order. Each wins unless the
+    // entry's slot holds a newer write of the LPN or cannot be read. A lost map page marks every
+    // LPN of its page.
     foreach (trim_list[index]) begin
       logic [127:0] record = trim_list[index];
       journal_kind_e kind = journal_kind_e'(record[119:116]);
@@ -468,7 +471,7 @@ module tb_rebuild_swap;
       version_t target_version;
       // A map-page mark is a mark of every LPN of its page, and one that equals the stamp is
       // still applied
-      if (kind == JR_UNC && unc.map) begin
+      if (kind inside {JR_UNC, JR_MAP_LOST} && unc.map) begin
         if (mm_lpn_mpn(lpn) != mpn_t'(unc.id) || version < stamp) continue;
       end else if (subject != lpn || version <= stamp) begin
         continue;
@@ -477,7 +480,7 @@ module tb_rebuild_swap;
         target_kind_e target = target_of(entry.value, lpn, target_version);
         if (target == TARGET_UNREAD || (target == TARGET_SAME && target_version > version)) continue;
       end
-      entry = kind == JR_UNC ? MM_ENTRY_UNC : MM_ENTRY_UNMAPPED;
+      entry = kind == JR_TRIM ? MM_ENTRY_UNMAPPED : MM_ENTRY_UNC;
     end
     return entry;
   endfunction
@@ -502,7 +505,9 @@ module tb_rebuild_swap;
     u_xlt.interfere_entry.delete();
     version_base += 100000;
 
-    // Directory copies and their stamps
+    // Directory copies and their stamps. A page without a readable copy, and a lost page, take
+    // the stamp of the start record, which falls among the token versions of the pages.
+    start_stamp = version_base + $urandom % (MAP_PAGES * 1000);
     for (int unsigned page = 0; page < MAP_PAGES; page++) begin
       int unsigned pick = $urandom % 10;
       version_t stamp = new_version(version_base + page * 1000, 5);
@@ -519,12 +524,16 @@ module tb_rebuild_swap;
         ppa_t copy = free_slot(random_sb(0), 1);
         put_slot(copy, FS_UNCORRECTABLE, '0);
         word = 32'(copy);
-        page_stamp[page] = '0;
+        page_stamp[page] = start_stamp;
         seen("copy unreadable");
-      end else begin
-        word = pick == 8 ? 32'h7FFF_FFFF : 32'h7FFF_FFFE;
+      end else if (pick == 8) begin
+        word = 32'h7FFF_FFFF;
         page_stamp[page] = '0;
         seen("no copy");
+      end else begin
+        word = 32'h7FFF_FFFE;
+        page_stamp[page] = start_stamp;
+        seen("lost page");
       end
       poke_word(DIR_BASE + page * 4, word);
       directory_word[page] = word;
@@ -539,7 +548,7 @@ module tb_rebuild_swap;
         int unsigned pick = $urandom % (12 + relocate_weight);
         // A page without a readable copy loads as unmapped if never written, and uncorrectable
         // otherwise
-        if (page_stamp[page] == '0) pick = page_copy[page] == 8 ? 0 : 1;
+        if (page_copy[page] >= 7) pick = page_copy[page] == 8 ? 0 : 1;
         lpns.push_back(lpn);
         scanned_tokens[lpn] = {};
         scanned_slots[lpn]  = {};
@@ -644,6 +653,20 @@ module tb_rebuild_swap;
             map: pick == 7, id: pick == 7 ? 31'(mm_lpn_mpn(lpn)) : 31'(lpn), version: version};
       end
       trim_list.push_back(record);
+    end
+    // A lost page with its version among the token versions of the page, so that older tokens
+    // must turn uncorrectable and newer ones stay
+    if (lost_percent > 0 && !map_marked && $urandom % 100 < lost_percent) begin
+      for (int unsigned page = 0; page < MAP_PAGES && !map_marked; page++) begin
+        logic [127:0] record = '0;
+        if (page_copy[page] != 9) continue;
+        record[119:116] = JR_MAP_LOST;
+        record[$bits(journal_unc_t)-1:0] = journal_unc_t'{
+            map: 1'b1, id: 31'(page), version: new_version(version_base + page * 1000, 60)};
+        trim_list.push_back(record);
+        map_marked = 1;
+        seen("lost page marked");
+      end
     end
     // Records lie in the journal in the order of their versions
     trim_list.sort() with (item[47:0]);
@@ -821,6 +844,7 @@ module tb_rebuild_swap;
     if (!$value$plusargs("interfere=%d", interfere_percent)) interfere_percent = 0;
     if (!$value$plusargs("relocate=%d", relocate_weight)) relocate_weight = 2;
     if (!$value$plusargs("trims=%d", trim_weight)) trim_weight = 2;
+    if (!$value$plusargs("lost=%d", lost_percent)) lost_percent = 0;
     if (!$value$plusargs("past_map=%d", past_map_count)) past_map_count = 0;
     if (!$value$plusargs("flash_ready=%d", flash_ready_percent)) flash_ready_percent = 100;
     if (!$value$plusargs("flash_latency=%d", flash_latency)) flash_latency = 80;
@@ -889,7 +913,8 @@ module tb_rebuild_swap;
           "copy scanned",
           "copy in flash",
           "copy unreadable",
-          "no copy"
+          "no copy",
+          "lost page"
       };
       foreach (cases[index]) begin
         if (!case_seen.exists(cases[index])) fail($sformatf("case never drawn: %s", cases[index]));
@@ -898,6 +923,7 @@ module tb_rebuild_swap;
     if (trim_weight > 0 && (!case_seen.exists("trimmed") || !case_seen.exists("marked"))) begin
       fail("no trim or no mark took effect");
     end
+    if (lost_percent > 0 && !case_seen.exists("lost page marked")) fail("no lost page was marked");
     errors += u_xlt.errors + u_dram.errors + u_dut.u_chk.failures;
     if (errors == 0) begin
       $display("TEST PASSED");

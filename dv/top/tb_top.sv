@@ -628,6 +628,7 @@ module tb_top
     longint unsigned key;
     longint unsigned address;
     token_t token;
+    bit orphan_id[longint unsigned];
 
     settle_body(3000);
 
@@ -711,9 +712,16 @@ module tb_top
       block_entry = {dram_word(address + 4), dram_word(address)};
       valid_sum += block_entry[63:53];
     end
-    // Slots of a lost map page count as valid until GC clears and erases their superblock
+    // Slots of a lost map page count as valid until GC clears and erases their superblock. They
+    // are found by slot, because a failed program leaves a copy of the same data behind that
+    // counts nowhere.
     orphan_slots = 0;
-    foreach (orphan_data[i]) if (u_flash.copies_of_data.exists(orphan_data[i])) orphan_slots++;
+    orphan_id.delete();
+    foreach (orphan_data[i]) orphan_id[orphan_data[i]] = 1;
+    foreach (u_flash.slot_line[key]) begin
+      if (orphan_id.exists(u_flash.slot_line[key][191:128]) && u_flash.slot_usable(key))
+        orphan_slots++;
+    end
     expected_sum = u_front.key_of_lpn.num() + 4 * map_copies + orphan_slots;
     if (valid_sum != expected_sum) begin
       audit_valid_by_superblock(map_copies);
@@ -1440,6 +1448,7 @@ module tb_top
   `include "tb_top_reset_tests.svh"
   `include "tb_top_port_fault_tests.svh"
   `include "tb_top_pool_tests.svh"
+  `include "tb_top_rebuild_loss_tests.svh"
 `endif
 
   // WATCHDOG AND RESULT
@@ -1685,6 +1694,8 @@ module tb_top
       "format_after_image_loss": test_format_after_image_loss();
       "gc_equal_watermarks": test_gc_equal_watermarks();
       "gc_pad_timeout_zero": test_gc_pad_timeout_zero();
+      "rebuild_cut_during_trims": test_rebuild_cut_during_trims();
+      "rebuild_trim_unreadable_slot": test_rebuild_trim_unreadable_slot();
 `endif
 `ifdef TB_TOP_TEST_FILES
       "image_checkpoints": test_image_checkpoints();

@@ -965,7 +965,8 @@ function automatic int unsigned journal_kind_count(journal_kind_e kind, bit map_
     if (!record.valid || record.kind != kind) continue;
     if (kind == JR_UNC && (record.payload[79] != map_flag || 64'(record.payload[78:48]) != id))
       continue;
-    if (kind == JR_MAP_LOST && 64'(record.payload[49:31]) != id) continue;
+    if (kind == JR_MAP_LOST && (record.payload[79] != 1'b1 || 64'(record.payload[78:48]) != id))
+      continue;
     count++;
   end
   return count;

@@ -115,9 +115,11 @@ task automatic test_rebuild_image_loss();
   for (longint unsigned page = 0; page < slot_pages; page++) lost_page[page] = 1;
   for (longint unsigned n = cut_tail; n <= cut_head; n++) begin
     if (jw_log[n].kind == JW_DIR_DELTA || jw_log[n].kind == JW_MAP_LOST) begin
+      longint unsigned page = jw_log[n].kind == JW_MAP_LOST ? jw_log[n].payload[78:48] :
+          jw_log[n].payload[49:31];
       $display("COVER replayed directory record %0d of map page %0d, written at cycle %0d", n,
-               jw_log[n].payload[49:31], jw_log[n].written);
-      lost_page.delete(jw_log[n].payload[49:31]);
+               page, jw_log[n].written);
+      lost_page.delete(page);
     end
   end
   foreach (lost_page[page]) begin

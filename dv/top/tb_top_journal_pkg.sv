@@ -210,7 +210,8 @@ package tb_top_journal_pkg;
       JW_SB_ERASE_START: return 14;
       JW_SB_RETIRE: return 12;
       JW_REMAP: return 59;
-      JW_DIR_DELTA, JW_MAP_LOST: return 50;
+      JW_DIR_DELTA: return 50;
+      JW_MAP_LOST: return 80;
       JW_CKPT_START: return 83;
       JW_CKPT_ROOT: return 88;
       default: return 96;
@@ -672,7 +673,7 @@ package tb_top_journal_pkg;
   function automatic void jw_map_record(longint unsigned number, logic [3:0] kind,
                                         logic [95:0] payload);
     longint unsigned map_page;
-    map_page = payload[49:31];
+    map_page = kind == JW_MAP_LOST ? payload[78:48] : payload[49:31];
     if (map_page >= jw_map_pages) begin
       jw_fail($sformatf("%0s record %0d names map page %0d", jw_kind_name(kind), number, map_page));
       return;

@@ -172,7 +172,7 @@ function automatic int unsigned check_rebuilt_directory();
     if (jw_log[n].kind == JW_DIR_DELTA) begin
       expected[jw_log[n].payload[49:31]] = {1'b0, jw_log[n].payload[30:0]};
     end
-    if (jw_log[n].kind == JW_MAP_LOST) expected[jw_log[n].payload[49:31]] = ENTRY_UNC;
+    if (jw_log[n].kind == JW_MAP_LOST) expected[jw_log[n].payload[78:48]] = ENTRY_UNC;
   end
   shown   = 0;
   checked = 0;

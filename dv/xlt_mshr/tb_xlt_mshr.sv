@@ -203,6 +203,7 @@ module tb_xlt_mshr
       .xlt_csr_clearing       (),
       .rebuild_xlt_version_set(1'b0),
       .rebuild_xlt_version    ('0),
+      .rebuild_xlt_wb_versions(1'b0),
       .xlt_ckpt_version       (xlt_version)
   );
 
@@ -233,7 +234,6 @@ module tb_xlt_mshr
       .ckpt_mshr_flush_ready     (ckpt_mshr_flush_ready),
       .mshr_ckpt_flush_done_valid(mshr_ckpt_flush_done_valid),
       .ckpt_mshr_reserve         (ckpt_mshr_reserve),
-      .rebuild_mshr_keep_stamp   (1'b0),
       .rebuild_mshr_hold         (1'b0),
       .mshr_gtd_lost_valid       (unused_mshr_gtd_lost_valid),
       .mshr_gtd_lost_ready       (1'b0),

@@ -78,6 +78,7 @@ module xref_harness
   assign xlt_mshr_version = xlt_ckpt_version;
   logic rebuild_xlt_version_set = 1'b0;
   version_t rebuild_xlt_version = '0;
+  logic rebuild_xlt_wb_versions = 1'b0;
   logic xlt_mshr_free_pop;
   logic xlt_mshr_miss_valid;
   xlt_miss_t xlt_mshr_miss;
@@ -142,8 +143,6 @@ module xref_harness
   // No flush requests in this bench
   assign ckpt_mshr_flush_valid = 1'b0;
   assign ckpt_mshr_reserve = 1'b0;
-  logic rebuild_mshr_keep_stamp;
-  assign rebuild_mshr_keep_stamp = 1'b0;
 
   // No rebuild, so no lost-page swaps
   logic rebuild_mshr_hold;
