@@ -15,9 +15,8 @@ The tests below fail in this landing and are listed in
 
 The rebuild runs every step, and every power-cut and rebuild test of
 ``top_gc`` passes except those below (see "Power-cut recovery tests" in
-``verification.rst``). ``rebuild_swap/trims_and_marks`` passed in the landing
-before and fails now. ``top/coalescing`` has failed since the stamp changes of
-the rebuild, and its cause is given below.
+``verification.rst``). ``top/coalescing`` has failed since the stamp changes
+of the rebuild, and its cause is given below.
 
 .. list-table::
    :header-rows: 1
@@ -25,12 +24,6 @@ the rebuild, and its cause is given below.
 
    * - Test
      - First failure seen
-   * - ``rebuild_swap/trims_and_marks``
-     - Passed with the write-back versions of the rebuild. Since the
-       ``JR_MAP_LOST`` marks were added, the run of 20 rounds does not finish
-       within its timeout, while runs of 1 to 10 rounds pass, so one of
-       rounds 11 to 14 does not end. The other ``rebuild_swap`` tests,
-       ``lost_pages`` among them, pass. Not analysed.
    * - ``rebuild_trim_unreadable_slot``
      - The trims of the rebuild meet slots outside the scan whose tokens read
        uncorrectable and keep the entries, so the trimmed LPNs read

@@ -104,6 +104,7 @@ module tb_rebuild_swap;
   int unsigned relocate_weight;
   int unsigned trim_weight;
   int unsigned lost_percent;  // share of rounds with a lost map page in the trim list
+  int stamp_seed;  // own generator, so that the other draws of a round do not move
   int unsigned past_map_count;  // damaged tokens per round
   int unsigned past_map_planted;
   int unsigned drop_pulses;
@@ -349,8 +350,11 @@ module tb_rebuild_swap;
   // SCENARIO HELPERS
   function automatic version_t new_version(version_t centre, int unsigned spread);
     version_t version;
+    int unsigned attempts = 0;
     do begin
       version = centre - version_t'(spread) + version_t'($urandom % (2 * spread + 1));
+      attempts++;
+      if (attempts > 100000) $fatal(1, "no unused version within %0d of %0h", spread, centre);
     end while (used_version.exists(
         version
     ));
@@ -358,21 +362,32 @@ module tb_rebuild_swap;
     return version;
   endfunction
 
+  function automatic bit slot_taken(ppa_t ppa, bit plane_page);
+    return used_slot.exists(ppa) || (plane_page && (used_slot.exists(ppa + 1) ||
+        used_slot.exists(ppa + 2) || used_slot.exists(ppa + 3)));
+  endfunction
+
+  // A superblock that has no room left passes the draw on to the next one of its group, so a
+  // draw can never spin for good
   function automatic ppa_t free_slot(int unsigned sb, bit plane_page);
+    int unsigned group_base = sb < 6 ? 0 : (sb >= 8 && sb < 14) ? 8 : sb;
+    int unsigned group_size = (sb < 6 || (sb >= 8 && sb < 14)) ? 6 : 1;
     ppa_t ppa;
-    do begin
+    bit found = 0;
+    for (int unsigned attempt = 0; attempt < 1024 && !found; attempt++) begin
       int unsigned slot = $urandom % SLOTS_PER_SB;
       if (plane_page) slot &= ~32'd3;
       ppa = ppa_t'((sb << SLOT_BITS) | slot);
-    end while (used_slot.exists(
-        ppa
-    ) || (plane_page && (used_slot.exists(
-        ppa + 1
-    ) || used_slot.exists(
-        ppa + 2
-    ) || used_slot.exists(
-        ppa + 3
-    ))));
+      found = !slot_taken(ppa, plane_page);
+    end
+    for (int unsigned step = 0; step < group_size && !found; step++) begin
+      int unsigned target = group_base + (sb - group_base + step) % group_size;
+      for (int unsigned slot = 0; slot < SLOTS_PER_SB && !found; slot += plane_page ? 4 : 1) begin
+        ppa = ppa_t'((target << SLOT_BITS) | slot);
+        found = !slot_taken(ppa, plane_page);
+      end
+    end
+    if (!found) $fatal(1, "no free slot left near superblock %0d", sb);
     used_slot[ppa] = 1;
     if (plane_page) begin
       used_slot[ppa+1] = 1;
@@ -507,7 +522,7 @@ module tb_rebuild_swap;
 
     // Directory copies and their stamps. A page without a readable copy, and a lost page, take
     // the stamp of the start record, which falls among the token versions of the pages.
-    start_stamp = version_base + $urandom % (MAP_PAGES * 1000);
+    start_stamp = version_base + version_t'($unsigned($random(stamp_seed)) % (MAP_PAGES * 1000));
     for (int unsigned page = 0; page < MAP_PAGES; page++) begin
       int unsigned pick = $urandom % 10;
       version_t stamp = new_version(version_base + page * 1000, 5);
@@ -854,6 +869,7 @@ module tb_rebuild_swap;
     if (!$value$plusargs("r_gap=%d", u_dram.r_gap_percent)) u_dram.r_gap_percent = 0;
     if (!$value$plusargs("read_latency=%d", u_dram.read_latency)) u_dram.read_latency = 40;
     process::self().srandom(seed);
+    stamp_seed = int'(seed);
     version_base = 48'h1000_0000;
     past_map_planted = 0;
     drop_pulses = 0;
