@@ -153,6 +153,80 @@ function automatic void read_journal_view(input longint unsigned cut, output jou
   end
 endfunction
 
+// SUPERBLOCKS OPEN IN THE JOURNAL
+// The rebuild takes a superblock as open at the cut when its replay ends on a stream open, or when
+// the root lists it and the replay names it nowhere. Its summary can have been programmed before
+// the close record was acknowledged, and GC then reads its tokens all the same.
+function automatic void mark_open_in_journal();
+  longint unsigned run[$];
+  int unsigned next_part[int unsigned];
+  int unsigned listed_of[int unsigned][$];
+  bit start_seen[int unsigned];
+  bit listed[int unsigned];
+  journal_kind_e last[int unsigned];
+  bit ckpt[int unsigned];
+  record_t record;
+  int head;
+  int first;
+  int unsigned start;
+  int unsigned sb;
+  bit found;
+  head = journal_head();
+  if (head < 0) return;
+  journal_run(head, run);
+
+  // LATEST COMPLETE ROOT
+  found = 0;
+  foreach (run[i]) begin
+    record = cut_records[run[i]];
+    if (record.kind == JR_CKPT_START) start_seen[record.serial] = 1;
+    if (record.kind != JR_CKPT_ROOT) continue;
+    start = record.payload[87:68];
+    if (record.payload[67:65] == 0) begin
+      next_part[start] = 0;
+      listed_of[start].delete();
+    end
+    if (!next_part.exists(start) || next_part[start] != record.payload[67:65]) begin
+      next_part.delete(start);
+      continue;
+    end
+    next_part[start]++;
+    if (record.payload[67:65] != 0) begin
+      for (int k = 0; k < int'(record.payload[63:60]) && k < 5; k++)
+        listed_of[start].push_back(int'(record.payload[12*k+:12]));
+    end
+    if (record.payload[64] && start_seen.exists(start)) begin
+      found = 1;
+      listed.delete();
+      foreach (listed_of[start][k]) listed[listed_of[start][k]] = 1;
+      first = -1;
+      foreach (run[j]) begin
+        if (cut_records[run[j]].kind == JR_CKPT_START && cut_records[run[j]].serial == start) begin
+          first = j;
+        end
+      end
+    end
+  end
+  if (!found) first = 0;
+
+  // REPLAY
+  for (int i = first; i < run.size(); i++) begin
+    record = cut_records[run[i]];
+    if (!(record.kind inside {JR_SB_OPEN, JR_SB_CLOSE, JR_SB_ERASE, JR_SB_RETIRE,
+                              JR_SB_ERASE_START}))
+      continue;
+    sb = record.payload[11:0];
+    last[sb] = record.kind;
+    if (record.kind == JR_SB_OPEN) ckpt[sb] = record.payload[15];
+  end
+
+  foreach (u_flash.sb_episodes[sb]) begin
+    if (u_flash.sb_episodes[sb].size() == 0 || u_flash.sb_episodes[sb][$].erased != NEVER) continue;
+    if (last.exists(sb) ? (last[sb] == JR_SB_OPEN && !ckpt[sb]) : listed.exists(sb))
+      u_flash.summary_lost[sb] = 1;
+  end
+endfunction
+
 // WEAR AND VICTIM POLLER
 // Reads the victim counters every 2,000 cycles while on, and notes whether the latest victim was
 // a wear-leveling one. The counters restart at 0 after every cut.
@@ -322,6 +396,7 @@ task automatic rebuild_body();
   rebuild_ok = 0;
   while (victim_poll_busy) @(posedge clk);
   read_journal_view(cycle, view);
+  mark_open_in_journal();
   apb_read(REG_ID, value);
   if (value != BLOCK_ID) fail($sformatf("ID reads %08h after the cut", value));
   apb_write_base(REG_CACHE_BASE, CACHE_BASE);
