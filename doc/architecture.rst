@@ -2408,11 +2408,13 @@ map page, so a stale directory entry can never install host data or an erased
 page as map entries.
 
 A token (LPN, version) found at slot P of the scanned set is applied, so that the
-entry points at P, in two cases:
+entry points at P, in three cases:
 
 - The entry is unmapped, the token is newer than the stamp of the map-page copy
   that the replay names for its page, and the journal holds no trim record of
   that LPN newer than the token.
+- The entry points to a slot outside the scanned set, and the token is newer
+  than that stamp. The slot is not read.
 - The entry points to a slot of a different LPN or a lower version, judged by
   the token read from that slot inside or outside the scanned set.
 
@@ -2427,6 +2429,15 @@ leaves them erased, unreadable or still programmed (RB-11). GC moved every live
 slot before that record, so the relocated copy, a newer write or a trim of
 each LPN lies in the scanned set or the replay. Any other entry whose slot is
 uncorrectable is kept.
+
+A superblock outside the scanned set closed before the start record of the
+root, so every write it holds was stamped before that record. Such a write
+reached the copy that the replay names, because a page dirty at the start is
+written back by the checkpoint with a replayed ``JR_DIR_DELTA``, or the replay
+marks the page lost and it takes the start-record stamp (see below). Its
+version is therefore at or below the stamp, and a token or trim above the stamp
+is the newer change whatever the slot reads. This keeps an unreadable slot
+outside the scan from holding off a newer write or trim.
 
 We judge against the copy that the replay names, not the newest copy, because
 a copy written without a directory record can hold only part of what the swaps
@@ -2613,12 +2624,14 @@ token and trim swaps (``mm_rebuild_swap``, which holds the token rule
 8. The data tokens are judged by the token rule (R2-1) and applied as swaps.
    A token whose LPN lies past the map is dropped without a lookup.
    The rule takes the stamp of the map-page copy that the directory copy
-   names, and the token of the slot the entry points to, from the rebuild
-   region or from a flash read when that slot lies outside the scanned set.
+   names, and the token of the slot the entry points to from the rebuild
+   region. When that slot lies outside the scanned set, a token newer than the
+   stamp wins without a read, and any other token is judged by a flash read of
+   the slot.
 9. The kept trims, marks and lost map pages that are newer than the stamp of
    their map-page copy are applied in journal order. Each is a swap that wins
-   when the entry holds no PPA or points to a slot whose token is older than
-   the trim. This
+   when the entry holds no PPA, points to a slot outside the scanned set, or
+   points to a slot whose token is older than the trim. This
    has the same effect as the trim condition of the token rule, because a
    token never overrides a trim that is applied after it, so step 8 can leave
    the trim input of the rule unused. A trim or mark whose entry already
@@ -3324,7 +3337,8 @@ read and 667 MB/s per channel. They have not been measured.
    * - token swaps, 44.6 million tokens
      - 1.4 s to 49 s
      - four DRAM round trips of 250 ns per token over 32 contexts, or a flash
-       read when the entry's slot lies outside the scan
+       read when the entry's slot lies outside the scan and the token is not
+       newer than the stamp
    * - directory copy, 57,221 beats
      - about 2 ms
      - one burst of 16 beats at a time, two DRAM round trips per burst

@@ -10,7 +10,7 @@ of the architecture. Rows DR-01 to DR-12 come from the first review, rows R2-1
 to R2-6 from a second review of the fixed plan, rows DR-13 to DR-17 from a
 review of the garbage-collection, failure and checkpoint architecture, and rows
 DR-18 to DR-22 from a review of the journal and checkpoint design. Rows RB-1 to
-RB-6 and RB-11 to RB-14 are cases of the built rebuild, found from its listed
+RB-6 and RB-11 to RB-15 are cases of the built rebuild, found from its listed
 weaknesses and its tests, each with the fix made for it.
 
 Tests are named ``<bench>/<test>`` as in the test plan. A part that is not built
@@ -431,14 +431,14 @@ yet names the test planned for it.
      - ``rebuild_swap/trims_and_marks`` and ``rebuild_swap/rule_cases``
        (map-page marks mixed into the trim list)
    * - RB-5
-     - The trim step let a kept trim win over an entry whose slot lay outside
-       the scan or had a token that could not be read, without the version of
-       the write in that slot. A write made after the trim, whose slot then
-       reads uncorrectable, was replaced by the trim and read as zeros.
+     - The trim step let a kept trim win over an entry whose scanned slot had
+       a token that could not be read, without the version of the write in
+       that slot. A write made after the trim, whose slot then reads
+       uncorrectable, was replaced by the trim and read as zeros.
      - data corruption
-     - The token of a slot outside the scan is read from flash, and a slot
-       whose token cannot be read keeps the entry, so the LPN reads
-       uncorrectable.
+     - A scanned slot whose token cannot be read keeps the entry, so the LPN
+       reads uncorrectable. A slot outside the scan cannot hold such a write
+       (RB-15).
      - ``rebuild_swap/trims_and_marks``, ``rebuild_swap/rule_cases``
    * - RB-6
      - With counter stamps, a write-back W1 holds the write-buffer index of a
@@ -511,6 +511,20 @@ yet names the test planned for it.
        takes the stamp of the start record.
      - ``rebuild_swap/lost_pages``, ``rebuild_apply`` and ``rebuild_seq``
        (lost records in the replay)
+   * - RB-15
+     - An entry names a slot outside the scan whose token reads
+       uncorrectable. A kept trim newer than the stamp was dropped and a
+       scanned write newer than the stamp was judged against the unreadable
+       slot and kept out, so the LPN read uncorrectable instead of zeros or
+       its last write.
+     - data loss
+     - A superblock outside the scan closed before the start record, so the
+       copy that the replay names holds its writes and its stamp is at or
+       above their versions. A trim or token above the stamp wins over such a
+       slot without a read.
+     - ``top_gc/rebuild_trims_outside_scan``,
+       ``top_gc/rebuild_trim_unreadable_slot``,
+       ``rebuild_swap/trims_and_marks``, ``rebuild_swap/rule_cases``
 
 Cases from the rebuild tests
 ============================

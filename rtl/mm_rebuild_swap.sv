@@ -642,8 +642,18 @@ module mm_rebuild_swap
                 target_d[c] = erased_target;
                 target_found = 1'b1;
               end
-            end else if (facts_answer.scanned) begin
-              state_d[c] = SWAP_TABLE;
+            end else if (facts_answer.scanned || for_stamp_q[c]) begin
+              state_d[c] = facts_answer.scanned ? SWAP_TABLE : SWAP_FLASH;
+            end else if (item_q[c].trim ||
+                         (stamp_known_q[c] && item_q[c].version > stamp_q[c])) begin
+              // A slot outside the scan was programmed before the start record, so its write is
+              // no newer than the stamp, and a trim or token above the stamp wins without a read
+              target_ok_d[c] = 1'b1;
+              target_en[c] = 1'b1;
+              target_d[c] = erased_target;
+              target_found = 1'b1;
+            end else if (!stamp_known_q[c]) begin
+              state_d[c] = SWAP_DIR;
             end else begin
               state_d[c] = SWAP_FLASH;
             end
@@ -724,6 +734,11 @@ module mm_rebuild_swap
           state_d[c] = (item_q[c].version > stamp_d[c] ||
                         (item_q[c].page && item_q[c].version == stamp_d[c])) ? SWAP_LOOKUP :
               SWAP_FREE;
+        end else if (mm_entry_is_ppa(entry_q[c])) begin
+          // A token whose entry names a slot outside the scan asks for the stamp first
+          fetch_ppa_d[c] = entry_q[c].value;
+          fetch_ppa_en[c] = 1'b1;
+          state_d[c] = SWAP_FACTS;
         end else begin
           state_d[c] = SWAP_JUDGE;
         end

@@ -829,16 +829,24 @@ package tb_rebuild_ref_pkg;
       return TARGET_SAME;
     endfunction
 
+    // A slot outside the scan holds a write no newer than the stamp of its page
+    function bit outside_scan(entry_t entry);
+      int unsigned sb = int'(entry.value) >> slot_bits;
+      return mm_entry_is_ppa(entry) && !scanned_sb.exists(sb) && !erased_sb.exists(sb);
+    endfunction
+
     // Step 5 lets in the newest token that the first entry admits, since every token applied
     // admits only newer ones after it. Step 6 then applies the kept trims, marks and lost pages
-    // newer than the stamp in journal order, each unless the slot holds a newer write of the LPN
-    // or cannot be read.
+    // newer than the stamp in journal order, each unless the slot is scanned and holds a newer
+    // write of the LPN or cannot be read. Over a slot outside the scan a token or trim above the
+    // stamp wins without a read.
     function entry_t final_entry(lpn_t lpn, entry_t first);
       entry_t entry = first;
       version_t stamp = page_stamp.exists(mm_lpn_mpn(lpn)) ? page_stamp[mm_lpn_mpn(lpn)] : '0;
       version_t threshold = stamp;
       bit every = 0;
       bit none = 0;
+      bit outside = outside_scan(first);
       int best = -1;
       if (mm_entry_is_ppa(entry)) begin
         target_kind_e kind = target_of(entry.value, lpn, threshold);
@@ -849,7 +857,7 @@ package tb_rebuild_ref_pkg;
       if (scanned_version.exists(lpn)) begin
         foreach (scanned_version[lpn][index]) begin
           version_t version = scanned_version[lpn][index];
-          if (!none && (every || version > threshold) &&
+          if (((!none && (every || version > threshold)) || (outside && version > stamp)) &&
               (best < 0 || version > scanned_version[lpn][best])) begin
             best = index;
           end
@@ -869,7 +877,7 @@ package tb_rebuild_ref_pkg;
         end else if (subject != lpn || version <= stamp) begin
           continue;
         end
-        if (mm_entry_is_ppa(entry)) begin
+        if (mm_entry_is_ppa(entry) && !outside_scan(entry)) begin
           target_kind_e target = target_of(entry.value, lpn, target_version);
           if (target == TARGET_UNREAD || (target == TARGET_SAME && target_version > version))
             continue;

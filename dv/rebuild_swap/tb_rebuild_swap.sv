@@ -449,12 +449,20 @@ module tb_rebuild_swap;
     return 0;
   endfunction
 
+  // A slot outside the scan holds a write no newer than the stamp of its page, so a token or trim
+  // above the stamp wins over it without a read
+  function automatic bit outside_scan(entry_t entry);
+    int unsigned sb = int'(entry.value) >> SLOT_BITS;
+    return mm_entry_is_ppa(entry) && !sb_scanned(sb) && !sb_erased(sb);
+  endfunction
+
   function automatic entry_t model_final(lpn_t lpn);
     entry_t entry = start_entry[lpn];
     version_t stamp = page_stamp[mm_lpn_mpn(lpn)];
     version_t threshold = stamp;
     bit every = 0;  // every token may win
     bit none = 0;  // no token may win
+    bit outside = outside_scan(entry);
     int best = -1;
     // Step 5: the newest token that the first entry lets in wins, since each applied token only
     // lets newer ones in after it
@@ -467,15 +475,15 @@ module tb_rebuild_swap;
     if (entry.wb) every = 1;
     foreach (scanned_tokens[lpn][index]) begin
       version_t version = scanned_tokens[lpn][index].version;
-      if (!none && (every || version > threshold) &&
+      if (((!none && (every || version > threshold)) || (outside && version > stamp)) &&
           (best < 0 || version > scanned_tokens[lpn][best].version)) begin
         best = index;
       end
     end
     if (best >= 0) entry = '{wb: 1'b0, value: scanned_slots[lpn][best]};
     // Step 6: kept trims and marks newer than the stamp, in journal order. Each wins unless the
-    // entry's slot holds a newer write of the LPN or cannot be read. A lost map page marks every
-    // LPN of its page.
+    // entry's slot is scanned and holds a newer write of the LPN or cannot be read. A lost map
+    // page marks every LPN of its page.
     foreach (trim_list[index]) begin
       logic [127:0] record = trim_list[index];
       journal_kind_e kind = journal_kind_e'(record[119:116]);
@@ -491,7 +499,7 @@ module tb_rebuild_swap;
       end else if (subject != lpn || version <= stamp) begin
         continue;
       end
-      if (mm_entry_is_ppa(entry)) begin
+      if (mm_entry_is_ppa(entry) && !outside_scan(entry)) begin
         target_kind_e target = target_of(entry.value, lpn, target_version);
         if (target == TARGET_UNREAD || (target == TARGET_SAME && target_version > version)) continue;
       end
