@@ -509,8 +509,8 @@ yet names the test planned for it.
      - ``JR_MAP_LOST`` carries the last version stamped and goes into the
        trim list, where it is applied as a mark of its page. A lost page
        takes the stamp of the start record.
-     - ``rebuild_swap/lost_pages``, ``rebuild_apply`` and ``rebuild_seq``
-       (lost records in the replay)
+     - ``top_gc/rebuild_lost_page_old_writes``, ``rebuild_swap/lost_pages``,
+       ``rebuild_apply`` and ``rebuild_seq`` (lost records in the replay)
    * - RB-15
      - An entry names a slot outside the scan whose token reads
        uncorrectable. A kept trim newer than the stamp was dropped and a

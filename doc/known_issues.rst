@@ -24,10 +24,6 @@ of the rebuild, and its cause is given below.
 
    * - Test
      - First failure seen
-   * - ``rebuild_trim_unreadable_slot``
-     - The trims of the rebuild meet slots outside the scan whose tokens read
-       uncorrectable and keep the entries, so the trimmed LPNs read
-       uncorrectable (see "Trim over a slot that cannot be read").
    * - ``top/coalescing``
      - ``19 map loads for 16 map pages``. Three map-page copies are loaded
        twice, 800 to 1,700 cycles apart, with no program or write-back in
@@ -63,25 +59,12 @@ of the rebuild, and its cause is given below.
        token read of the live slot of LPN 2600. GC erased the victim while the
        map still named that slot, which held LPN 2541 by the time of the read
        (see "Uncorrectable token read of a live slot").
-   * - ``rebuild_lost_page_old_writes``
-     - ``flash read: LPN 5899 read value 7, expected one of { ffffffffffffffff }``
-       at cycle 166,672, and the same for the other seven LPNs written before
-       the loss. Map page 1 was lost in map victim 1 at cycle 47,099, no root
-       was ever written, and the swap step applied the scanned token of each
-       LPN (see "Stamp of a lost map page").
    * - ``rebuild_image_on_spare``
      - ``REBUILD_RESULT reads 00019009, the journal region gives 00019001`` at
        cycle 83,339, and no read of the rebuild reached a spare. The root
        names the image on page 1 of die 2, whose block serves from spare 128
        since the image program on page 0 failed (see "Image reads of the
        rebuild").
-   * - ``rebuild_trims_outside_scan``
-     - ``LPN 8232 completed with status 1, expected its last write or zeros``
-       at cycle 96,050, and the same for LPN 8212. The old slots of both lie
-       outside the scan and read uncorrectable. The trim of LPN 8212 is newer
-       than the stamp of the copy the root names and was dropped, and the
-       newer scanned write of LPN 8232 was not applied (see "Trim over a slot
-       that cannot be read").
 
 The ``_full`` lines below keep the old set-up of four host tests with the whole
 map cache, in ``suite=long``, and fail on the event count that the tests now
@@ -541,20 +524,20 @@ Weaknesses
    * - Map-page marks in the trim step
      - Each ``JR_UNC`` with the map flag is applied as a mark of all 4,096
        LPNs of its page, one at a time in context 0 with a directory read for
-       the stamp of each, so a mark costs about as much as 4,096 trims. The
-       time was not measured at the top level.
-   * - Trim over a slot that cannot be read
-     - A kept trim or mark whose entry names a slot with an unreadable token is
-       dropped, because the slot may hold a newer write. The LPN then reads as
-       uncorrectable instead of zeros when the trim was in fact the newer
-       change (``top_gc/rebuild_trim_unreadable_slot``). A slot outside the
-       scan lies in a superblock that closed before the start record, so its
-       write is older than every trim that passes the stamp filter, and the
-       trim could win over it without a read. That rule is not built. A
-       scanned slot would also need to know whether the entry came from the
-       copy that the replay names. The token rule keeps such an entry as well,
-       so a newer write of the LPN that the scan finds is not applied
-       (``top_gc/rebuild_trims_outside_scan``).
+       the stamp of each, so a mark costs about as much as 4,096 trims. In
+       ``top_gc/rebuild_lost_page_old_writes`` one lost page (a mark of the
+       same kind) makes the rebuild take about 495,000 cycles.
+   * - Trim over a scanned slot that cannot be read
+     - A kept trim or mark whose entry names a scanned slot with an unreadable
+       token is dropped, and the token rule keeps such an entry, because the
+       slot may hold a write newer than the trim or token. The LPN then reads
+       uncorrectable instead of zeros or its newer write when the trim or
+       token was in fact the newer change. The entry can come from a copy
+       newer than the one the replay names, written without a directory
+       record, so the stamp alone does not bound the write. A trim or token
+       above the stamp of the copy that the map-page step chose would be safe,
+       but that stamp is not kept for the swaps. No test reads a scanned slot
+       uncorrectable under a newer trim.
    * - Uncorrectable map fill during a rebuild
      - The ``JR_UNC`` of a map fill during a rebuild takes no journal slot. If
        the power fails before that page is written back with its
@@ -565,12 +548,6 @@ Weaknesses
        against the older copy that the replay names and let tokens newer than
        that copy into its uncorrectable entries. No test makes a map fill of a
        rebuild fail.
-   * - Lost map page at the top level
-     - A ``JR_MAP_LOST`` followed by a cut and a rebuild is covered by
-       ``rebuild_swap/lost_pages`` and by the lost records of ``rebuild_apply``
-       and ``rebuild_seq``. No top-level test cuts the power after a page lost
-       to a relocation read while older writes of it lie in scanned
-       superblocks.
    * - Scan index kept twice
      - ``mm_rebuild_swap`` builds its own RAM of scan index and erased bit per
        superblock, although ``mm_rebuild_scan`` already keeps a scan index

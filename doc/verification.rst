@@ -1558,7 +1558,7 @@ the set-up says otherwise.
        ``DIRTY_WAYS`` to 16, the 16 slots turn unreadable in the flash model,
        and every LPN is trimmed. A flush, a cut, a rebuild and the audit
        follow, and each LPN must read as trimmed.
-     - trims over slots outside the scan (known failure)
+     - trims over slots outside the scan (RB-15)
    * - ``top_gc/checkpoint_flush_storm``
      - J5 and R2-2. Start-up watermarks, so GC stays idle, ``CKPT_CLOSES`` and
        ``JOURNAL_HIGH`` at their largest, 3,024 LPNs written, then 2,500
@@ -3961,10 +3961,12 @@ superblock since its erase and every slot whose token a rebuild reads.
        write, and the LPN must read zeros.
    * - ``rebuild_lost_page_old_writes``
      - ``CACHE_LIMIT`` = 1, ``DIRTY_WAYS`` = 0 and no checkpoint. 8 LPNs of
-       map page 1 are written, then other pages only, until the copy of page 1
-       lies in a closed map superblock. ``FREE_LOW`` is raised to two above
-       the pool, and the relocation read of page 1 fails (DR-17). After a
-       flush, the cut and the rebuild, all 8 LPNs must read uncorrectable.
+       map page 1 are written, then other pages only, until page 1 has a copy
+       in flash. The next relocation read of page 1 is set to fail (DR-17)
+       and ``FREE_LOW`` is raised to two above the pool, so GC takes the map
+       superblock soon after its close. After a flush, the cut and the
+       rebuild, all 8 LPNs must read uncorrectable. The trim step marks all
+       4,096 LPNs of the page, so the rebuild takes about 495,000 cycles.
    * - ``rebuild_image_on_spare``
      - ``JOURNAL_HIGH`` = 0, so checkpoints run back to back. 504 LPNs
        written and a flush, then the next image program in the checkpoint
@@ -4001,14 +4003,15 @@ of this landing.
      - 21
      - passes
    * - ``rebuild_lost_page_old_writes``
-     - 13
-     - fails, see ``known_issues.rst``
+     - 45
+     - passes (fails on the RTL before the lost-page marks, see below)
    * - ``rebuild_image_on_spare``
      - 6.0
      - fails, see ``known_issues.rst``
    * - ``rebuild_trims_outside_scan``
      - 7.2
-     - fails, see ``known_issues.rst``
+     - passes (fails on the RTL before the rule for slots outside the scan,
+       see below)
 
 Results
 -------
@@ -4120,7 +4123,8 @@ before these changes was run with the same bench for the new tests.
      - fails before, when LPN 2 reads data id 9 where the trim is expected
    * - ``rebuild_trim_unreadable_slot``
      - fails before, with the block-table valid counts 16 above the model
-       (540 against 524). It is a known failure (see ``known_issues.rst``).
+       (540 against 524). It passes with the rule for slots outside the scan
+       (RB-15).
    * - ``register_statistics``
      - passes with the orphan slots of the audit counted by slot
    * - ``rebuild_map_stamp_after_reset``, ``rebuild_clean_stop``,
@@ -4129,6 +4133,34 @@ before these changes was run with the same bench for the new tests.
        ``power_cut_r2_6_trim_after_buffered_write``,
        ``power_cut_during_rebuild``, ``gc_map_read_uncorrectable``
      - pass
+
+With the rule for slots outside the scan (RB-15) we ran every power-cut and
+rebuild test of ``top_gc`` in ``make test`` with ``scripts/run_tests.py``
+(``-j 3``), and the ``rebuild_swap`` and ``rebuild_seq`` benches. All pass
+except the known failures ``gc_summary_token_unc`` and
+``rebuild_image_on_spare``. The tests below were also run on the RTL before
+the lost-page marks and the rule, with the bench they were written on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Test
+     - Result before
+   * - ``rebuild_lost_page_old_writes``
+     - ``flash read: LPN 5899 read value 7, expected one of
+       { ffffffffffffffff }``
+   * - ``rebuild_trims_outside_scan``
+     - ``LPN 8232 completed with status 1, expected its last write or
+       zeros``, and the same for LPN 8212
+   * - ``rebuild_stamp_trim_after_reset``
+     - passes, as after
+
+``power_cut_dr20_relocated_victim_erased`` and ``power_cut_dr21_remap_on_spare``
+pass once the flash model lets GC read the tokens of every superblock that the
+journal leaves open at the cut. Their cuts fell between the summary program of
+a superblock and the acknowledge of its close record, so the load of mm_blk
+marked the summary lost, as the architecture requires.
 
 Design-review findings
 ======================

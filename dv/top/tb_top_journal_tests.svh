@@ -55,16 +55,21 @@ function automatic bit map_token_at(logic [31:0] entry, longint unsigned map_pag
   return 1;
 endfunction
 
+int unsigned lost_records_used[longint unsigned];  // map page -> lost records taken
+
 function automatic void judge_dir_change(jw_dir_change_t change);
   longint unsigned page;
   logic [47:0] stamp_before;
   logic [47:0] stamp_after;
   page = change.map_page;
   if (change.new_entry == ENTRY_UNC) begin
+    // A lost record carries the version, not the entry, so each one explains one marker write
     if (jw_lost_records.exists(page)) begin
-      foreach (jw_lost_records[page][i]) begin
-        if (jw_acked_by(jw_lost_records[page][i], change.cycle) &&
-            jw_log[jw_lost_records[page][i]].payload[30:0] == change.old_entry[30:0]) begin
+      if (!lost_records_used.exists(page) || lost_records_used[page] > jw_lost_records[page].size())
+        lost_records_used[page] = 0;
+      for (int i = lost_records_used[page]; i < jw_lost_records[page].size(); i++) begin
+        if (jw_acked_by(jw_lost_records[page][i], change.cycle)) begin
+          lost_records_used[page] = i + 1;
           dir_by_lost++;
           return;
         end

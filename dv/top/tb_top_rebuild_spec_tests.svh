@@ -328,9 +328,9 @@ task automatic test_rebuild_stamp_trim_after_reset();
 endtask
 
 // MAP PAGE LOST BEFORE A CUT
-// LPNs of map page 1 are written, and the page is written back into a map superblock that then
-// closes. With one map-cache way and traffic on other pages only, the page is not resident when
-// GC relocates that superblock, and its relocation read fails (DR-17). No root is ever written, so
+// LPNs of map page 1 are written, and the page is written back into a map superblock. With one
+// map-cache way and traffic on other pages only, the page is not resident when GC relocates that
+// superblock after its close, and the relocation read fails (DR-17). No root is ever written, so
 // the scan reads the writes from before the loss. After the cut every one of them must read
 // uncorrectable.
 localparam longint unsigned LOST_PAGE = 1;
@@ -352,7 +352,6 @@ task automatic test_rebuild_lost_page_old_writes();
   longint unsigned next;
   logic [31:0] free;
   int unsigned rounds;
-  int sb;
   bit recovered;
   power_cut_settings();
   journal_size_setting = 32'h2_0000;
@@ -367,35 +366,33 @@ task automatic test_rebuild_lost_page_old_writes();
   foreach (lpns[i]) write(lpns[i], 1);
   wait_quiet_commands();
 
-  // COPY IN A CLOSED MAP SUPERBLOCK
+  // COPY IN FLASH
   next = 0;
-  sb = -1;
   rounds = 0;
-  while (rounds < 100) begin
+  while (!u_flash.map_newest_ppa.exists(LOST_PAGE) && rounds < 100) begin
     other_page_writes(16, next);
     rounds++;
-    if (!u_flash.map_newest_ppa.exists(LOST_PAGE)) continue;
-    sb = ppa_superblock(u_flash.map_newest_ppa[LOST_PAGE]);
-    if (superblock_closed(sb)) break;
   end
-  if (sb < 0 || !superblock_closed(sb)) begin
-    fail($sformatf("the map superblock of the copy of map page %0d never closed", LOST_PAGE));
+  if (!u_flash.map_newest_ppa.exists(LOST_PAGE)) begin
+    fail($sformatf("map page %0d was never written back", LOST_PAGE));
     return;
   end
 
   // LOSS
-  // FREE_LOW just above the pool makes GC take the emptiest closed superblock
+  // The hook is armed before the map superblock closes, because GC takes it as a victim soon
+  // after its close and moves the copy on. FREE_LOW just above the pool makes GC take the
+  // emptiest closed superblock.
   u_flash.unc_gc_map_page[LOST_PAGE] = 1;
   apb_read(REG_FREE_COUNT, free);
   apb_write(REG_FREE_LOW, free + 2);
   rounds = 0;
-  while (u_flash.gc_map_unc_events == 0 && rounds < 100) begin
+  while (u_flash.gc_map_unc_events == 0 && rounds < 200) begin
     other_page_writes(16, next);
     rounds++;
   end
   apb_write(REG_FREE_LOW, free_low_setting);
   if (u_flash.gc_map_unc_events == 0 || u_flash.gc_map_unc_page != LOST_PAGE) begin
-    fail($sformatf("GC never lost map page %0d in map superblock %0d", LOST_PAGE, sb));
+    fail($sformatf("GC never lost map page %0d", LOST_PAGE));
     return;
   end
   $display("COVER map page %0d lost in superblock %0d at cycle %0d, %0d other writes", LOST_PAGE,
