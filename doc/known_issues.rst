@@ -136,8 +136,10 @@ Not built
        page and take it as valid. ``top_gc/gc_summary_fail_at_close`` holds a
        failed summary program at the flash for 40,000 cycles after the close
        of a superblock with 4 live slots. GC picked two other victims in that
-       time and read the superblock only after the fail was reported, so the
-       test passes. Other timings were not tried.
+       time. The close record of the superblock was acknowledged 70 cycles
+       after the fail was reported and 18 cycles before the ``JR_REMAP`` of
+       the fail, and GC first read the superblock about 5,000 cycles later, so
+       the test passes. A pick inside those 18 cycles was not tried.
    * - Summary marks across a power cut
      - The marks sit in a RAM of mm_blk and are neither journaled nor written
        into the block table in DRAM. A summary page whose GC read is
@@ -559,7 +561,10 @@ Weaknesses
        image unit in a block of the checkpoint superblock that serves from a
        spare is read from the original block. Token, map-page and recount
        reads use the rebuilt block table. ``top_gc/rebuild_image_on_spare``
-       fails on it.
+       fails on it. In that test the ``JR_REMAP`` of the image fail lies
+       before the start record of the root that names the image on the
+       spare, so the replay does not carry the remap, and only the image
+       itself holds it.
    * - Token check of map loads
      - ``architecture.rst`` checks every loaded map page against its token,
        but mm_mshr does not look at the token of a map-page read. A stale
@@ -647,6 +652,13 @@ Weaknesses
        was freed, or whose trim is no longer kept, may read as lost, so the
        random cuts check those loosely, and the directed tests complete a
        flush just before their cut.
+   * - Uncorrectable reads in the read-back
+     - The front end accepts a read that completes uncorrectable whenever the
+       flash model made its slot unreadable, without asking the reference
+       model, so that injected media errors pass. A read whose entry still
+       names an old unreadable slot, where the model expects zeros or a newer
+       write, passes the audit as well. ``top_gc/rebuild_trims_outside_scan``
+       therefore checks the status of its LPNs itself.
    * - Power-cut and rebuild tests outside these files
      - ``power_cut_journal`` and ``power_cut_flush`` check the journal region
        at the cut and run no rebuild, so they read nothing back.

@@ -3928,8 +3928,9 @@ rebuild or for a lost summary page, on ``top_gc`` with fast flash. The rebuild
 tests use a journal of 64 KiB (128 KiB in ``rebuild_lost_page_old_writes``),
 so a rebuild takes about 70,000 cycles, and they read the whole drive back
 after it. The flash model can hold summary programs for
-``summary_program_extra`` cycles and notes the first GC read of each
-superblock since its erase and every slot whose token a rebuild reads.
+``summary_program_extra`` cycles, notes the first GC read of each
+superblock since its erase and, with ``note_rebuild_reads``, every slot whose
+token a rebuild reads.
 
 .. list-table::
    :header-rows: 1
@@ -3949,9 +3950,10 @@ superblock since its erase and every slot whose token a rebuild reads.
        new cold superblock and are overwritten hot, summary programs are held
        40,000 cycles, and the summary program of that superblock fails. Four
        more cold pages close it with 4 live slots. GC must pick at least one
-       victim while the summary is held (``EVENT victims_during_summary_hold``),
-       and its first read of the superblock must come after the fail was
-       reported. The superblock must be erased with live slots left at its
+       other victim while the summary is held
+       (``EVENT victims_during_summary_hold``), and its first read of the
+       superblock must come after the ``JR_REMAP`` of the fail has been
+       acknowledged. The superblock must be erased with live slots left at its
        first GC read, and the audit follows.
    * - ``rebuild_stamp_trim_after_reset``
      - 1,008 LPNs written with no checkpoint, a flush, a cut and a rebuild.
@@ -3994,22 +3996,23 @@ of this landing.
      - CPU s
      - Result
    * - ``gc_summary_token_unc``
-     - 8.5
+     - 9.6
      - fails, see ``known_issues.rst``
    * - ``gc_summary_fail_at_close``
-     - 30
-     - passes, 2 victims picked while the summary was held
+     - 35
+     - passes, 2 victims picked while the summary was held, close record
+       acknowledged 70 cycles after the fail was reported
    * - ``rebuild_stamp_trim_after_reset``
-     - 21
+     - 23
      - passes
    * - ``rebuild_lost_page_old_writes``
      - 45
      - passes (fails on the RTL before the lost-page marks, see below)
    * - ``rebuild_image_on_spare``
-     - 6.0
+     - 7.1
      - fails, see ``known_issues.rst``
    * - ``rebuild_trims_outside_scan``
-     - 7.2
+     - 7.9
      - passes (fails on the RTL before the rule for slots outside the scan,
        see below)
 
