@@ -2914,9 +2914,11 @@ and the write-backs of the swaps can take map superblocks from it before GC
 runs. A superblock
 open at the cut lost its write point, and a program in flight at the cut left
 its unit unreadable, so it is loaded as closed too and GC later moves its live
-pages and erases it. Its summary was never programmed, so the load sets its
-summary mark, and GC rebuilds the summary from tokens without reading it (see
-`Lost summaries`_). A superblock counts as open at the cut when its last
+pages and erases it. Its summary was most likely never programmed, so the load
+sets its summary mark, and GC rebuilds the summary from tokens without reading
+it (see `Lost summaries`_). The close record follows the last swap and not the
+summary program (DR-16), so a cut between the two also leaves a superblock with
+a good summary marked, and GC then reads its tokens all the same. A superblock counts as open at the cut when its last
 replayed record is a stream open, or when it is on the scan list with no
 record in the replay. A checkpoint superblock holds no valid slot, so it is also
 erased as an empty victim. A superblock with the retired bit and no valid slot
