@@ -10,9 +10,9 @@ of the architecture. Rows DR-01 to DR-12 come from the first review, rows R2-1
 to R2-6 from a second review of the fixed plan, rows DR-13 to DR-17 from a
 review of the garbage-collection, failure and checkpoint architecture, and rows
 DR-18 to DR-22 from a review of the journal and checkpoint design. Rows RB-1 to
-RB-6, RB-11, RB-12 and RB-16 are cases of the built rebuild, found from its
-listed weaknesses and its tests, each with the fix made for it. Rows GC-1 and
-GC-2 are cases of the built garbage collection, found the same way.
+RB-6, RB-11 to RB-16 are cases of the built rebuild, found from its listed
+weaknesses and its tests, each with the fix made for it. Rows GC-1 and GC-2 are
+cases of the built garbage collection, found the same way.
 
 Tests are named ``<bench>/<test>`` as in the test plan. A part that is not built
 yet names the test planned for it.
@@ -406,10 +406,8 @@ yet names the test planned for it.
        that copy and keeps every token the swaps had not yet applied out of
        the entries it holds unmapped.
      - data corruption
-     - A write-back that starts before the last token swap has finished
-       carries the stamp of the copy its way was filled from. Later
-       write-backs carry the counter, because a copy that holds a trim must
-       not carry a stamp below it.
+     - The swaps judge a page against the copy that the replay names, so a
+       newer copy holds back no token (RB-13).
      - ``top_gc/rebuild_cut_during_swaps`` (one map-cache way during the
        rebuild, a cut after 3 write-backs of the token swaps, then a full
        rebuild and read-back)
@@ -434,14 +432,14 @@ yet names the test planned for it.
      - ``rebuild_swap/trims_and_marks`` and ``rebuild_swap/rule_cases``
        (map-page marks mixed into the trim list)
    * - RB-5
-     - The trim step let a kept trim win over an entry whose slot lay outside
-       the scan or had a token that could not be read, without the version of
-       the write in that slot. A write made after the trim, whose slot then
-       reads uncorrectable, was replaced by the trim and read as zeros.
+     - The trim step let a kept trim win over an entry whose scanned slot had
+       a token that could not be read, without the version of the write in
+       that slot. A write made after the trim, whose slot then reads
+       uncorrectable, was replaced by the trim and read as zeros.
      - data corruption
-     - The token of a slot outside the scan is read from flash, and a slot
-       whose token cannot be read keeps the entry, so the LPN reads
-       uncorrectable.
+     - A scanned slot whose token cannot be read keeps the entry, so the LPN
+       reads uncorrectable. A slot outside the scan cannot hold such a write
+       (RB-15).
      - ``rebuild_swap/trims_and_marks``, ``rebuild_swap/rule_cases``
    * - RB-6
      - With counter stamps, a write-back W1 holds the write-buffer index of a
@@ -487,6 +485,47 @@ yet names the test planned for it.
        superblock as retired or closed from its entries alone.
      - ``top_gc/register_interrupts`` (an erase fail and a program fail with
        ``SPARE_LIMIT`` = 0 before a rebuild)
+   * - RB-13
+     - Write-backs of a rebuild take no journal slot. After a cut in the token
+       swaps, every copy of a page that the rebuild wrote carried the stamp
+       of its fill, so the map-page step of the next rebuild kept whichever it
+       met first, and the directory named an older copy than the newest. After
+       a cut in the trim step, the copies carried the counter, and the next
+       rebuild dropped every trim of the page as older than the copy,
+       although the trims applied after the write-back were not in it.
+     - data corruption
+     - During a rebuild each write-back takes a version of its own, so the
+       newest copy wins on stamp. The swaps judge every page against the copy
+       that the replay names, taken into the directory copy before the
+       map-page step, so the tokens and trims that a newer copy lacks are
+       applied again.
+     - ``top_gc/rebuild_cut_during_swaps``,
+       ``top_gc/rebuild_cut_during_trims``
+   * - RB-14
+     - ``JR_MAP_LOST`` carried no version and did not reach the trim list, so
+       the swaps took stamp 0 for a lost page and let every scanned token of
+       it in. An LPN of a page lost to a relocation read then read a write
+       from before the loss instead of uncorrectable.
+     - data corruption
+     - ``JR_MAP_LOST`` carries the last version stamped and goes into the
+       trim list, where it is applied as a mark of its page. A lost page
+       takes the stamp of the start record.
+     - ``top_gc/rebuild_lost_page_old_writes``, ``rebuild_swap/lost_pages``,
+       ``rebuild_apply`` and ``rebuild_seq`` (lost records in the replay)
+   * - RB-15
+     - An entry names a slot outside the scan whose token reads
+       uncorrectable. A kept trim newer than the stamp was dropped and a
+       scanned write newer than the stamp was judged against the unreadable
+       slot and kept out, so the LPN read uncorrectable instead of zeros or
+       its last write.
+     - data loss
+     - A superblock outside the scan closed before the start record, so the
+       copy that the replay names holds its writes and its stamp is at or
+       above their versions. A trim or token above the stamp wins over such a
+       slot without a read.
+     - ``top_gc/rebuild_trims_outside_scan``,
+       ``top_gc/rebuild_trim_unreadable_slot``,
+       ``rebuild_swap/trims_and_marks``, ``rebuild_swap/rule_cases``
 
 Cases from the rebuild tests
 ============================

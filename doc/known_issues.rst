@@ -38,25 +38,12 @@ of the rebuild.
        before), so that change was not kept.
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing.
-   * - ``rebuild_lost_page_old_writes``
-     - ``flash read: LPN 5899 read value 7, expected one of { ffffffffffffffff }``
-       at cycle 166,672, and the same for the other seven LPNs written before
-       the loss. Map page 1 was lost in map victim 1 at cycle 47,099, no root
-       was ever written, and the swap step applied the scanned token of each
-       LPN (see "Stamp of a lost map page").
    * - ``rebuild_image_on_spare``
      - ``REBUILD_RESULT reads 00019009, the journal region gives 00019001`` at
        cycle 83,339, and no read of the rebuild reached a spare. The root
        names the image on page 1 of die 2, whose block serves from spare 128
        since the image program on page 0 failed (see "Image reads of the
        rebuild").
-   * - ``rebuild_trims_outside_scan``
-     - ``LPN 8232 completed with status 1, expected 0`` at cycle 96,050, and
-       the same for LPN 8212 (status 1 is uncorrectable). The old slots of both lie
-       outside the scan and read uncorrectable. The trim of LPN 8212 is newer
-       than the stamp of the copy the root names and was dropped, and the
-       newer scanned write of LPN 8232 was not applied (see "Trim over a slot
-       that cannot be read").
 
 The ``_full`` lines below keep the old set-up of four host tests with the whole
 map cache, in ``suite=long``, and fail on the event count that the tests now
@@ -499,32 +486,33 @@ Weaknesses
        passes and takes at least 141 s. One pass would need a counter for each
        of the 2,097,152 blocks (23 Mbit), or counts kept in DRAM. The lookups
        also make the step too slow for a bench at a large ``LOGICAL_PAGES``.
-   * - Stamp of a lost map page
-     - The swap step takes stamp 0 when the directory entry holds the lost
-       marker, so any scanned token of that page can take an entry without a
-       PPA. A page that was lost and not loaded again before the cut can so
-       bring back a write from before the loss, where the interface promises
-       the uncorrectable value. ``JR_MAP_LOST`` carries no version, and the
-       applier does not put it into the trim list, so no map-page mark stands
-       for the loss. A page loaded again after its loss and not written back
-       has the same gap, because the fill of a lost page journals no mark.
-       ``top_gc/rebuild_lost_page_old_writes`` fails on the first case.
    * - Map-page marks in the trim step
      - Each ``JR_UNC`` with the map flag is applied as a mark of all 4,096
        LPNs of its page, one at a time in context 0 with a directory read for
-       the stamp of each, so a mark costs about as much as 4,096 trims. The
-       time was not measured at the top level.
-   * - Trim over a slot that cannot be read
-     - A kept trim or mark whose entry names a slot with an unreadable token is
-       dropped, because the slot may hold a newer write. The LPN then reads as
-       uncorrectable instead of zeros when the trim was in fact the newer
-       change. The token rule keeps such an entry as well, so a newer write of
-       the LPN that the scan finds is not applied, and the LPN reads
-       uncorrectable instead of that write. When the slot lies outside the
-       scan, the entry comes from the copy the directory names, so its write
-       is no newer than that copy's stamp, and a trim or token above the stamp
-       is the newer change. ``top_gc/rebuild_trims_outside_scan`` fails on
-       both.
+       the stamp of each, so a mark costs about as much as 4,096 trims. In
+       ``top_gc/rebuild_lost_page_old_writes`` one lost page (a mark of the
+       same kind) makes the rebuild take about 495,000 cycles.
+   * - Trim over a scanned slot that cannot be read
+     - A kept trim or mark whose entry names a scanned slot with an unreadable
+       token is dropped, and the token rule keeps such an entry, because the
+       slot may hold a write newer than the trim or token. The LPN then reads
+       uncorrectable instead of zeros or its newer write when the trim or
+       token was in fact the newer change. The entry can come from a copy
+       newer than the one the replay names, written without a directory
+       record, so the stamp alone does not bound the write. A trim or token
+       above the stamp of the copy that the map-page step chose would be safe,
+       but that stamp is not kept for the swaps. No test reads a scanned slot
+       uncorrectable under a newer trim.
+   * - Uncorrectable map fill during a rebuild
+     - The ``JR_UNC`` of a map fill during a rebuild takes no journal slot. If
+       the power fails before that page is written back with its
+       uncorrectable entries, the next rebuild loads the copy again, and when
+       it now reads without error the LPNs that read uncorrectable before the
+       cut read their old data. Once written back, the copy takes its own
+       version and wins the map-page step, but the swaps judge the page
+       against the older copy that the replay names and let tokens newer than
+       that copy into its uncorrectable entries. No test makes a map fill of a
+       rebuild fail.
    * - Scan index kept twice
      - ``mm_rebuild_swap`` builds its own RAM of scan index and erased bit per
        superblock, although ``mm_rebuild_scan`` already keeps a scan index
@@ -557,11 +545,6 @@ Weaknesses
        clear. The token carries no checkpoint number that would tell the two
        apart. No test erases a checkpoint superblock with a fail and then
        reuses it for an image.
-   * - Stamp RAM of mm_mshr
-     - The stamp of every fill is kept in a RAM of ``CACHE_SLOTS`` words of 48
-       bits, 3 Mbit at the default geometry, which the RAM wrapper tiles into
-       512 macros of 128 x 64. It has not been through ``make synth`` or
-       ``make synth_blocks``.
    * - Token check of map loads
      - ``architecture.rst`` checks every loaded map page against its token,
        but mm_mshr does not look at the token of a map-page read. A stale
@@ -585,17 +568,6 @@ Weaknesses
        runs with their floors scaled down to match. A directory of eight
        lines and a recount of 262,144 LPNs, with the full journal counts and
        floors, are covered only by ``rebuild_seq_full`` in ``make proof``.
-   * - Power cut during the swaps of a rebuild
-     - ``top_gc/rebuild_cut_during_swaps`` cuts the power during the token
-       swaps and passes, but it also passes on the RTL with map-stream stamps,
-       and it was not run on counter stamps without the stamp of the fill, so
-       it has not been seen to catch the case. With the swaps in passes its
-       cut comes after 3 write-backs of the token swaps, of at most 6 at
-       ``top_gc``. A cut after 8 write-backs, as it was placed before the
-       passes, found the directory of map pages 0 and 3 naming a copy older
-       than the newest one written, and that failure was not analysed. No
-       test cuts the power during the trim step, where write-backs carry the
-       counter again.
    * - Journal room after a rebuild
      - The swaps open at most the map superblocks given in "Room for the
        swaps" in ``architecture.rst`` (5 at the default geometry with full
@@ -1063,20 +1035,3 @@ Weaknesses
        retired bits, the spares of factory bad blocks and erase counts are
        lost. ``top_gc/rebuild_image_loss`` has no remapped or retired block,
        so none of this is covered.
-   * - Older scanned write of a lost map page
-     - An LPN of a lost map page takes the newest token that the scan finds
-       for it, because the entry counts as unmapped with stamp 0. When a
-       newer write of the LPN lies in a closed superblock that the scan does
-       not read, the older data is brought back instead of an uncorrectable
-       read. This holds for pages lost to a relocation read (DR-17) as well
-       as for a lost directory slot of the image. No test writes such an LPN.
-   * - Valid counts of a lost map page in the audit
-     - With its three traffic phases cut to 1,800, 800 and 1,200 commands,
-       ``top_gc/register_statistics`` matched every statistic, but the audit
-       found the block-table valid counts 3 below the bench total, which
-       counts the slots of the map page lost to the uncorrectable load (3
-       slots). The bench finds those slots by data id in the flash model, so
-       a stale copy of the same data would also be counted. Which side is
-       wrong was not analysed. The test keeps its first phase at 3,000 and
-       1,500 commands and runs 1,200 in the second, and then the audit
-       passes.

@@ -1542,7 +1542,25 @@ the set-up says otherwise.
        once 3 write-backs of the token swaps have reached the directory. It fails unless token swaps
        are still left at the cut. A rebuild with the whole cache, the enable,
        the replay and the audit of the whole drive follow.
-     - power cut during the swaps (RB-2)
+     - power cut during the swaps (RB-2, RB-13)
+   * - ``top_gc/rebuild_cut_during_trims``
+     - Power-cut settings with ``CKPT_CLOSES`` and ``JOURNAL_HIGH`` at their
+       largest. 40 one-page writes in each of map pages 0 to 3, then a trim of
+       each, the pages alternating, so that with one map-cache way every trim
+       of the rebuild loads another page and writes the last one back. The
+       rebuild runs with ``CACHE_LIMIT`` = 1 and is cut once 8 write-backs of
+       the trim step have reached the directory. A rebuild with the whole
+       cache and the audit of the whole drive follow.
+     - power cut during the trims (RB-13)
+   * - ``top_gc/rebuild_trim_unreadable_slot``
+     - Power-cut settings with ``CKPT_CLOSES`` = 1. 16 writes in map pages 0
+       to 3, then two superblocks of sequential writes, so that their
+       superblock closes before the last checkpoint and the image names
+       copies that point at them. ``CKPT_CLOSES`` then goes to its largest and
+       ``DIRTY_WAYS`` to 16, the 16 slots turn unreadable in the flash model,
+       and every LPN is trimmed. A flush, a cut, a rebuild and the audit
+       follow, and each LPN must read as trimmed.
+     - trims over slots outside the scan (RB-15)
    * - ``top_gc/checkpoint_flush_storm``
      - J5 and R2-2. Start-up watermarks, so GC stays idle, ``CKPT_CLOSES`` and
        ``JOURNAL_HIGH`` at their largest, 3,024 LPNs written, then 2,500
@@ -2234,6 +2252,11 @@ the map counts as the last window.
        change window at least once.
    * - ``rebuild_swap/two_page_passes``
      - 10 rounds in passes of two map pages, each followed by a recount.
+   * - ``rebuild_swap/lost_pages``
+     - 12 rounds, each with a ``JR_MAP_LOST`` in the trim list for a page
+       whose directory word is the lost-page marker, its version among the
+       token versions of the page. Tokens at or below it must end
+       uncorrectable and newer ones must stay.
 
 The ``rebuild_count`` bench runs two recount units side by side, one whose
 window holds a quarter of the 128 blocks (four passes) and one that holds all
@@ -3984,10 +4007,12 @@ token a rebuild reads.
        write, and the LPN must read zeros.
    * - ``rebuild_lost_page_old_writes``
      - ``CACHE_LIMIT`` = 1, ``DIRTY_WAYS`` = 0 and no checkpoint. 8 LPNs of
-       map page 1 are written, then other pages only, until the copy of page 1
-       lies in a closed map superblock. ``FREE_LOW`` is raised to two above
-       the pool, and the relocation read of page 1 fails (DR-17). After a
-       flush, the cut and the rebuild, all 8 LPNs must read uncorrectable.
+       map page 1 are written, then other pages only, until page 1 has a copy
+       in flash. The next relocation read of page 1 is set to fail (DR-17)
+       and ``FREE_LOW`` is raised to two above the pool, so GC takes the map
+       superblock soon after its close. After a flush, the cut and the
+       rebuild, all 8 LPNs must read uncorrectable. The trim step marks all
+       4,096 LPNs of the page, so the rebuild takes about 495,000 cycles.
    * - ``rebuild_image_on_spare``
      - ``JOURNAL_HIGH`` = 0, so checkpoints run back to back. 504 LPNs
        written and a flush, then the next image program in the checkpoint
@@ -4025,14 +4050,15 @@ of this landing.
      - 23
      - passes
    * - ``rebuild_lost_page_old_writes``
-     - 13
-     - fails, see ``known_issues.rst``
+     - 45
+     - passes (fails on the RTL before the lost-page marks, see below)
    * - ``rebuild_image_on_spare``
      - 7.1
      - fails, see ``known_issues.rst``
    * - ``rebuild_trims_outside_scan``
      - 7.9
-     - fails, see ``known_issues.rst``
+     - passes (fails on the RTL before the rule for slots outside the scan,
+       see below)
 
 Results
 -------
@@ -4124,6 +4150,65 @@ it was written for. It was not run on a variant with counter stamps and
 without the stamp of the fill. The swap-bench tests fail on that RTL with the
 new model (map-page marks, trims over unreadable slots and write-buffer
 entries).
+
+With a version of its own for each write-back of a rebuild, the swaps judged
+against the replayed directory and the lost-page marks, we ran the tests below
+one at a time on a loaded machine, so their CPU times are not given. The RTL
+before these changes was run with the same bench for the new tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Test
+     - Result
+   * - ``rebuild_cut_during_swaps``
+     - passes. Before, the audit found the directory of map pages 0 and 3
+       naming 0x108 and 0x118 where the newest copies were at 0x10C and
+       0x11C.
+   * - ``rebuild_cut_during_trims``
+     - fails before, when LPN 2 reads data id 9 where the trim is expected
+   * - ``rebuild_trim_unreadable_slot``
+     - fails before, with the block-table valid counts 16 above the model
+       (540 against 524). It passes with the rule for slots outside the scan
+       (RB-15).
+   * - ``register_statistics``
+     - passes with the orphan slots of the audit counted by slot
+   * - ``rebuild_map_stamp_after_reset``, ``rebuild_clean_stop``,
+       ``rebuild_after_flush``, ``rebuild_image_loss``, ``power_cut_random``,
+       ``power_cut_dr15_trim_storm``,
+       ``power_cut_r2_6_trim_after_buffered_write``,
+       ``power_cut_during_rebuild``, ``gc_map_read_uncorrectable``
+     - pass
+
+With the rule for slots outside the scan (RB-15) we ran the 35 power-cut and
+rebuild tests of ``top_gc`` in ``make test``, ``gc_map_read_uncorrectable``
+among them, with ``scripts/run_tests.py -j 3`` (1,902 CPU s), and the
+``rebuild_swap`` and ``rebuild_seq`` benches. All pass.
+``gc_summary_token_unc`` and ``rebuild_image_on_spare`` still fail as listed
+in ``known_issues.rst``. The tests below were also run on the RTL before
+the lost-page marks and the rule, with the bench they were written on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Test
+     - Result before
+   * - ``rebuild_lost_page_old_writes``
+     - ``flash read: LPN 5899 read value 7, expected one of
+       { ffffffffffffffff }``
+   * - ``rebuild_trims_outside_scan``
+     - ``LPN 8232 completed with status 1, expected its last write or
+       zeros``, and the same for LPN 8212
+   * - ``rebuild_stamp_trim_after_reset``
+     - passes, as after
+
+``power_cut_dr20_relocated_victim_erased`` and ``power_cut_dr21_remap_on_spare``
+pass once the flash model lets GC read the tokens of every superblock that the
+journal leaves open at the cut. Their cuts fell between the summary program of
+a superblock and the acknowledge of its close record, so the load of mm_blk
+marked the summary lost, as the architecture requires.
 
 Design-review findings
 ======================

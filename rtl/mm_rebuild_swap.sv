@@ -21,12 +21,12 @@ module mm_rebuild_swap
     input logic [MM_JOURNAL_SIZE_W-1:0] journal_size,
     input journal_seq_t trim_count,
     input logic [4:0] window_bits,  // map pages of one pass, as a power of two
+    input version_t start_stamp,  // last version stamped before the start record
 
-    input logic start,
+    input  logic start,
     output logic busy,
-    output logic tokens_busy,  // the token swaps have not all finished
     output logic done,
-    output logic dropped,  // a token named an LPN past the map
+    output logic dropped, // a token named an LPN past the map
 
     output logic        sb_read_valid,
     output sb_t         sb_read,
@@ -123,7 +123,6 @@ module mm_rebuild_swap
   // Step 6 starts once every token swap has finished, so a trim is judged after every token.
   assign trims_start = step_q == STEP_TOKENS && tokens_done && all_free;
   assign busy = step_q == STEP_TOKENS || step_q == STEP_TRIMS;
-  assign tokens_busy = step_q == STEP_TOKENS;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -637,7 +636,7 @@ module mm_rebuild_swap
             facts_index_en[c] = 1'b1;
             if (facts_answer.erased) begin
               if (for_stamp_q[c]) begin
-                stamp_d[c]  = '0;
+                stamp_d[c]  = start_stamp;
                 stamp_en[c] = 1'b1;
                 stamp_found = 1'b1;
               end else begin
@@ -646,8 +645,18 @@ module mm_rebuild_swap
                 target_d[c] = erased_target;
                 target_found = 1'b1;
               end
-            end else if (facts_answer.scanned) begin
-              state_d[c] = SWAP_TABLE;
+            end else if (facts_answer.scanned || for_stamp_q[c]) begin
+              state_d[c] = facts_answer.scanned ? SWAP_TABLE : SWAP_FLASH;
+            end else if (item_q[c].trim ||
+                         (stamp_known_q[c] && item_q[c].version > stamp_q[c])) begin
+              // A slot outside the scan was programmed before the start record, so its write is
+              // no newer than the stamp, and a trim or token above the stamp wins without a read
+              target_ok_d[c] = 1'b1;
+              target_en[c] = 1'b1;
+              target_d[c] = erased_target;
+              target_found = 1'b1;
+            end else if (!stamp_known_q[c]) begin
+              state_d[c] = SWAP_DIR;
             end else begin
               state_d[c] = SWAP_FLASH;
             end
@@ -658,21 +667,23 @@ module mm_rebuild_swap
         end
         SWAP_FETCH_WAIT: begin
           if (directory_back) begin
-            // A page never written, or lost, has no copy and takes stamp 0
+            // A page that the replay leaves unmapped changed only after the start record, so it
+            // takes stamp 0. A lost page, and a copy that cannot be read as a map-page copy, take
+            // the stamp of the start record.
             if (fetch_word[31] == 1'b0 && mm_entry_is_ppa(entry_t'(fetch_word))) begin
               fetch_ppa_d[c] = ppa_t'(fetch_word);
               fetch_ppa_en[c] = 1'b1;
               for_stamp_d[c] = 1'b1;
               state_d[c] = SWAP_FACTS;
             end else begin
-              stamp_d[c]  = '0;
+              stamp_d[c]  = entry_t'(fetch_word) == MM_ENTRY_UNC ? start_stamp : '0;
               stamp_en[c] = 1'b1;
               stamp_found = 1'b1;
             end
           end else if (token_back) begin
             if (for_stamp_q[c]) begin
               stamp_d[c] = (found == FOUND_TOKEN && found_token.kind == TOKEN_MAP) ?
-                  found_token.version : '0;
+                  found_token.version : start_stamp;
               stamp_en[c] = 1'b1;
               stamp_found = 1'b1;
             end else begin
@@ -726,6 +737,11 @@ module mm_rebuild_swap
           state_d[c] = (item_q[c].version > stamp_d[c] ||
                         (item_q[c].page && item_q[c].version == stamp_d[c])) ? SWAP_LOOKUP :
               SWAP_FREE;
+        end else if (mm_entry_is_ppa(entry_q[c])) begin
+          // A token whose entry names a slot outside the scan asks for the stamp first
+          fetch_ppa_d[c] = entry_q[c].value;
+          fetch_ppa_en[c] = 1'b1;
+          state_d[c] = SWAP_FACTS;
         end else begin
           state_d[c] = SWAP_JUDGE;
         end

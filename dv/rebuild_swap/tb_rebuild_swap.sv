@@ -79,6 +79,7 @@ module tb_rebuild_swap;
   logic b_valid;
   dram_b_t b;
   journal_seq_t trim_count;
+  version_t start_stamp;
   logic count_start;
   logic count_busy;
   logic count_done;
@@ -102,6 +103,8 @@ module tb_rebuild_swap;
   int unsigned interfere_percent;
   int unsigned relocate_weight;
   int unsigned trim_weight;
+  int unsigned lost_percent;  // share of rounds with a lost map page in the trim list
+  int stamp_seed;  // own generator, so that the other draws of a round do not move
   int unsigned past_map_count;  // damaged tokens per round
   int unsigned past_map_planted;
   int unsigned drop_pulses;
@@ -147,9 +150,9 @@ module tb_rebuild_swap;
       .journal_size                 (MM_JOURNAL_SIZE_W'(JOURNAL_SIZE)),
       .trim_count                   (trim_count),
       .window_bits                  (window_bits),
+      .start_stamp                  (start_stamp),
       .start                        (start),
       .busy                         (busy),
-      .tokens_busy                  (),
       .done                         (done),
       .dropped                      (dropped),
       .sb_read_valid                (sb_read_valid),
@@ -374,8 +377,11 @@ module tb_rebuild_swap;
   // SCENARIO HELPERS
   function automatic version_t new_version(version_t centre, int unsigned spread);
     version_t version;
+    int unsigned attempts = 0;
     do begin
       version = centre - version_t'(spread) + version_t'($urandom % (2 * spread + 1));
+      attempts++;
+      if (attempts > 100000) $fatal(1, "no unused version within %0d of %0h", spread, centre);
     end while (used_version.exists(
         version
     ));
@@ -383,21 +389,32 @@ module tb_rebuild_swap;
     return version;
   endfunction
 
+  function automatic bit slot_taken(ppa_t ppa, bit plane_page);
+    return used_slot.exists(ppa) || (plane_page && (used_slot.exists(ppa + 1) ||
+        used_slot.exists(ppa + 2) || used_slot.exists(ppa + 3)));
+  endfunction
+
+  // A superblock that has no room left passes the draw on to the next one of its group, so a
+  // draw can never spin for good
   function automatic ppa_t free_slot(int unsigned sb, bit plane_page);
+    int unsigned group_base = sb < 6 ? 0 : (sb >= 8 && sb < 14) ? 8 : sb;
+    int unsigned group_size = (sb < 6 || (sb >= 8 && sb < 14)) ? 6 : 1;
     ppa_t ppa;
-    do begin
+    bit found = 0;
+    for (int unsigned attempt = 0; attempt < 1024 && !found; attempt++) begin
       int unsigned slot = $urandom % SLOTS_PER_SB;
       if (plane_page) slot &= ~32'd3;
       ppa = ppa_t'((sb << SLOT_BITS) | slot);
-    end while (used_slot.exists(
-        ppa
-    ) || (plane_page && (used_slot.exists(
-        ppa + 1
-    ) || used_slot.exists(
-        ppa + 2
-    ) || used_slot.exists(
-        ppa + 3
-    ))));
+      found = !slot_taken(ppa, plane_page);
+    end
+    for (int unsigned step = 0; step < group_size && !found; step++) begin
+      int unsigned target = group_base + (sb - group_base + step) % group_size;
+      for (int unsigned slot = 0; slot < SLOTS_PER_SB && !found; slot += plane_page ? 4 : 1) begin
+        ppa = ppa_t'((target << SLOT_BITS) | slot);
+        found = !slot_taken(ppa, plane_page);
+      end
+    end
+    if (!found) $fatal(1, "no free slot left near superblock %0d", sb);
     used_slot[ppa] = 1;
     if (plane_page) begin
       used_slot[ppa+1] = 1;
@@ -452,11 +469,18 @@ module tb_rebuild_swap;
   function automatic bit page_marked(mpn_t page);
     foreach (trim_list[index]) begin
       journal_unc_t unc = trim_list[index][$bits(journal_unc_t)-1:0];
-      if (journal_kind_e'(trim_list[index][119:116]) == JR_UNC && unc.map &&
+      if (journal_kind_e'(trim_list[index][119:116]) inside {JR_UNC, JR_MAP_LOST} && unc.map &&
           mpn_t'(unc.id) == page && unc.version >= page_stamp[page])
         return 1;
     end
     return 0;
+  endfunction
+
+  // A slot outside the scan holds a write no newer than the stamp of its page, so a token or trim
+  // above the stamp wins over it without a read
+  function automatic bit outside_scan(entry_t entry);
+    int unsigned sb = int'(entry.value) >> SLOT_BITS;
+    return mm_entry_is_ppa(entry) && !sb_scanned(sb) && !sb_erased(sb);
   endfunction
 
   function automatic entry_t model_final(lpn_t lpn);
@@ -465,6 +489,7 @@ module tb_rebuild_swap;
     version_t threshold = stamp;
     bit every = 0;  // every token may win
     bit none = 0;  // no token may win
+    bit outside = outside_scan(entry);
     int best = -1;
     // Step 5: the newest token that the first entry lets in wins, since each applied token only
     // lets newer ones in after it
@@ -477,14 +502,15 @@ module tb_rebuild_swap;
     if (entry.wb) every = 1;
     foreach (scanned_tokens[lpn][index]) begin
       version_t version = scanned_tokens[lpn][index].version;
-      if (!none && (every || version > threshold) &&
+      if (((!none && (every || version > threshold)) || (outside && version > stamp)) &&
           (best < 0 || version > scanned_tokens[lpn][best].version)) begin
         best = index;
       end
     end
     if (best >= 0) entry = '{wb: 1'b0, value: scanned_slots[lpn][best]};
-    // Step 6: kept trims and data marks newer than the stamp, in journal order. Each wins unless
-    // the entry's slot holds a newer write of the LPN or cannot be read.
+    // Step 6: kept trims and marks newer than the stamp, in journal order. Each wins unless the
+    // entry's slot is scanned and holds a newer write of the LPN or cannot be read. A lost map
+    // page marks every LPN of its page.
     foreach (trim_list[index]) begin
       logic [127:0] record = trim_list[index];
       journal_kind_e kind = journal_kind_e'(record[119:116]);
@@ -495,16 +521,16 @@ module tb_rebuild_swap;
       version_t target_version;
       // A map-page mark is a mark of every LPN of its page, and one that equals the stamp is
       // still applied
-      if (kind == JR_UNC && unc.map) begin
+      if (kind inside {JR_UNC, JR_MAP_LOST} && unc.map) begin
         if (mm_lpn_mpn(lpn) != mpn_t'(unc.id) || version < stamp) continue;
       end else if (subject != lpn || version <= stamp) begin
         continue;
       end
-      if (mm_entry_is_ppa(entry)) begin
+      if (mm_entry_is_ppa(entry) && !outside_scan(entry)) begin
         target_kind_e target = target_of(entry.value, lpn, target_version);
         if (target == TARGET_UNREAD || (target == TARGET_SAME && target_version > version)) continue;
       end
-      entry = kind == JR_UNC ? MM_ENTRY_UNC : MM_ENTRY_UNMAPPED;
+      entry = kind == JR_TRIM ? MM_ENTRY_UNMAPPED : MM_ENTRY_UNC;
     end
     return entry;
   endfunction
@@ -529,7 +555,9 @@ module tb_rebuild_swap;
     u_xlt.interfere_entry.delete();
     version_base += 100000;
 
-    // Directory copies and their stamps
+    // Directory copies and their stamps. A page without a readable copy, and a lost page, take
+    // the stamp of the start record, which falls among the token versions of the pages.
+    start_stamp = version_base + version_t'($unsigned($random(stamp_seed)) % (MAP_PAGES * 1000));
     for (int unsigned page = 0; page < MAP_PAGES; page++) begin
       int unsigned pick = $urandom % 10;
       version_t stamp = new_version(version_base + page * 1000, 5);
@@ -546,12 +574,16 @@ module tb_rebuild_swap;
         ppa_t copy = free_slot(random_sb(0), 1);
         put_slot(copy, FS_UNCORRECTABLE, '0);
         word = 32'(copy);
-        page_stamp[page] = '0;
+        page_stamp[page] = start_stamp;
         seen("copy unreadable");
-      end else begin
-        word = pick == 8 ? 32'h7FFF_FFFF : 32'h7FFF_FFFE;
+      end else if (pick == 8) begin
+        word = 32'h7FFF_FFFF;
         page_stamp[page] = '0;
         seen("no copy");
+      end else begin
+        word = 32'h7FFF_FFFE;
+        page_stamp[page] = start_stamp;
+        seen("lost page");
       end
       poke_word(DIR_BASE + page * 4, word);
       directory_word[page] = word;
@@ -566,7 +598,7 @@ module tb_rebuild_swap;
         int unsigned pick = $urandom % (12 + relocate_weight);
         // A page without a readable copy loads as unmapped if never written, and uncorrectable
         // otherwise
-        if (page_stamp[page] == '0) pick = page_copy[page] == 8 ? 0 : 1;
+        if (page_copy[page] >= 7) pick = page_copy[page] == 8 ? 0 : 1;
         lpns.push_back(lpn);
         scanned_tokens[lpn] = {};
         scanned_slots[lpn]  = {};
@@ -671,6 +703,20 @@ module tb_rebuild_swap;
             map: pick == 7, id: pick == 7 ? 31'(mm_lpn_mpn(lpn)) : 31'(lpn), version: version};
       end
       trim_list.push_back(record);
+    end
+    // A lost page with its version among the token versions of the page, so that older tokens
+    // must turn uncorrectable and newer ones stay
+    if (lost_percent > 0 && !map_marked && $urandom % 100 < lost_percent) begin
+      for (int unsigned page = 0; page < MAP_PAGES && !map_marked; page++) begin
+        logic [127:0] record = '0;
+        if (page_copy[page] != 9) continue;
+        record[119:116] = JR_MAP_LOST;
+        record[$bits(journal_unc_t)-1:0] = journal_unc_t'{
+            map: 1'b1, id: 31'(page), version: new_version(version_base + page * 1000, 60)};
+        trim_list.push_back(record);
+        map_marked = 1;
+        seen("lost page marked");
+      end
     end
     // Records lie in the journal in the order of their versions
     trim_list.sort() with (item[47:0]);
@@ -848,6 +894,7 @@ module tb_rebuild_swap;
     if (!$value$plusargs("interfere=%d", interfere_percent)) interfere_percent = 0;
     if (!$value$plusargs("relocate=%d", relocate_weight)) relocate_weight = 2;
     if (!$value$plusargs("trims=%d", trim_weight)) trim_weight = 2;
+    if (!$value$plusargs("lost=%d", lost_percent)) lost_percent = 0;
     if (!$value$plusargs("past_map=%d", past_map_count)) past_map_count = 0;
     if (!$value$plusargs("flash_ready=%d", flash_ready_percent)) flash_ready_percent = 100;
     if (!$value$plusargs("flash_latency=%d", flash_latency)) flash_latency = 80;
@@ -858,6 +905,7 @@ module tb_rebuild_swap;
     if (!$value$plusargs("r_gap=%d", u_dram.r_gap_percent)) u_dram.r_gap_percent = 0;
     if (!$value$plusargs("read_latency=%d", u_dram.read_latency)) u_dram.read_latency = 40;
     process::self().srandom(seed);
+    stamp_seed = int'(seed);
     version_base = 48'h1000_0000;
     past_map_planted = 0;
     drop_pulses = 0;
@@ -921,7 +969,8 @@ module tb_rebuild_swap;
           "copy scanned",
           "copy in flash",
           "copy unreadable",
-          "no copy"
+          "no copy",
+          "lost page"
       };
       foreach (cases[index]) begin
         if (!case_seen.exists(cases[index])) fail($sformatf("case never drawn: %s", cases[index]));
@@ -930,6 +979,7 @@ module tb_rebuild_swap;
     if (trim_weight > 0 && (!case_seen.exists("trimmed") || !case_seen.exists("marked"))) begin
       fail("no trim or no mark took effect");
     end
+    if (lost_percent > 0 && !case_seen.exists("lost page marked")) fail("no lost page was marked");
     errors += u_xlt.errors + u_dram.errors + u_dut.u_chk.failures;
     if (errors == 0) begin
       $display("TEST PASSED");
