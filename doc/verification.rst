@@ -1546,10 +1546,9 @@ the set-up says otherwise.
    * - ``top_gc/rebuild_cut_during_trims``
      - Power-cut settings with ``CKPT_CLOSES`` and ``JOURNAL_HIGH`` at their
        largest. 40 one-page writes in each of map pages 0 to 3, then a trim of
-       each, the pages alternating, so that with one map-cache way every trim
-       of the rebuild loads another page and writes the last one back. The
-       rebuild runs with ``CACHE_LIMIT`` = 1 and is cut once 8 write-backs of
-       the trim step have reached the directory. A rebuild with the whole
+       each. The rebuild runs with ``CACHE_LIMIT`` = 1, so its trim step runs
+       one pass per map page and writes each page back once, and it is cut
+       once 2 of those 4 write-backs have reached the directory. A rebuild with the whole
        cache and the audit of the whole drive follow.
      - power cut during the trims (RB-13)
    * - ``top_gc/rebuild_trim_unreadable_slot``

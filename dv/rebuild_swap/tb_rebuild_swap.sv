@@ -274,8 +274,8 @@ module tb_rebuild_swap;
 
   always @(posedge clk) begin
     int unsigned window;
-    if (!rst_n || start || u_dut.tokens_busy != tokens_step_q) window_high = 0;
-    tokens_step_q <= u_dut.tokens_busy;
+    if (!rst_n || start || (u_dut.step_q == u_dut.STEP_TOKENS) != tokens_step_q) window_high = 0;
+    tokens_step_q <= (u_dut.step_q == u_dut.STEP_TOKENS);
     if (rst_n && xlt_req_valid && swap_xlt_ready) begin
       window = 32'(mm_lpn_mpn(xlt_req.lpn)) >> window_bits;
       if (window > (MAP_PAGES - 1) >> window_bits) window = (MAP_PAGES - 1) >> window_bits;

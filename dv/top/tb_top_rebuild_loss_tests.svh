@@ -35,10 +35,9 @@ task automatic cut_rebuild_in_step(input logic [2:0] swap_step, input int unsign
 endtask
 
 // CUT DURING THE TRIMS
-// Writes and then trims of LPNs that alternate between four map pages, so that with one map-cache
-// way every trim of the rebuild loads another page and writes the one before it back. The first
-// rebuild is cut in its trim step, after which trims of the page in the cache are applied only
-// there. A second rebuild with the whole cache must apply them again.
+// Writes and then trims of LPNs in four map pages. With one map-cache way the trim step runs one
+// pass per map page and writes each page back once, so the first rebuild is cut after the second
+// of those four write-backs, when the trims of the pages still to come are applied nowhere. A second rebuild with the whole cache must apply them again.
 localparam int unsigned LOSS_TRIM_ROUNDS = 40;
 localparam int unsigned LOSS_PAGES = 4;
 
@@ -63,7 +62,7 @@ task automatic test_rebuild_cut_during_trims();
   gc_settings(FREE_LOW_GC, CRITICAL_MIN);
   cache_limit_setting = 32'h0001;
 
-  cut_rebuild_in_step(3'd2, 8, cut_made);
+  cut_rebuild_in_step(3'd2, 2, cut_made);
   if (!cut_made) return;
 
   cache_limit_setting = -1;
