@@ -268,14 +268,15 @@ module tb_rebuild_swap;
   // Within the token step and within the trim step, lookups and swaps visit the windows of map
   // pages in rising order, because a pass starts only once every swap of the pass before is done.
   // LPNs past the map go with the last window.
+  localparam logic [2:0] TOKEN_STEP = 3'd1;  // STEP_TOKENS of the swap unit
   int unsigned window_high;
   int unsigned window_changes;
   bit tokens_step_q;
 
   always @(posedge clk) begin
     int unsigned window;
-    if (!rst_n || start || (u_dut.step_q == u_dut.STEP_TOKENS) != tokens_step_q) window_high = 0;
-    tokens_step_q <= (u_dut.step_q == u_dut.STEP_TOKENS);
+    if (!rst_n || start || (u_dut.step_q == TOKEN_STEP) != tokens_step_q) window_high = 0;
+    tokens_step_q <= (u_dut.step_q == TOKEN_STEP);
     if (rst_n && xlt_req_valid && swap_xlt_ready) begin
       window = 32'(mm_lpn_mpn(xlt_req.lpn)) >> window_bits;
       if (window > (MAP_PAGES - 1) >> window_bits) window = (MAP_PAGES - 1) >> window_bits;
