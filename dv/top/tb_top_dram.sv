@@ -98,12 +98,13 @@ module tb_top_dram
     return choice;
   endfunction
 
-  // Apply a burst once all its write beats are in
+  // Apply a burst once all its write beats are in. The queues are static so that the clocked
+  // process this function is inlined into does not allocate them in every cycle.
   function automatic void drain_writes();
     burst_t burst;
-    longint unsigned records[$];
-    longint unsigned journal[$];
-    longint unsigned numbers[$];
+    static longint unsigned records[$];
+    static longint unsigned journal[$];
+    static longint unsigned numbers[$];
     longint unsigned byte_addr;
     while (bursts.size() > 0 && wbeat_data.size() >= bursts[0].beats) begin
       burst = bursts.pop_front();

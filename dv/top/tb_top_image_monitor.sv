@@ -166,8 +166,12 @@ module tb_top_image_monitor
     return NEVER;
   endfunction
 
+  // The queue arguments and locals of a function inlined into a clocked process are built and freed
+  // in every cycle. This pure function is therefore kept out of line, the program beats are passed
+  // by reference and the scratch queue of note_erase is static.
   function automatic longint unsigned last_before(longint unsigned numbers[$],
                                                   longint unsigned limit);
+    /* verilator no_inline_task */
     longint unsigned found;
     found = NEVER;
     foreach (numbers[i]) if (numbers[i] < limit) found = numbers[i];
@@ -527,7 +531,7 @@ module tb_top_image_monitor
     end
   endfunction
 
-  function automatic void note_program(fw_hdr_t hdr, fw_slot_t beats[$]);
+  function automatic void note_program(fw_hdr_t hdr, const ref fw_slot_t beats[$]);
     int unsigned sb;
     longint unsigned ppa;
     fw_slot_t beat;
@@ -577,7 +581,7 @@ module tb_top_image_monitor
 
   function automatic void note_erase(fw_hdr_t hdr);
     int unsigned sb;
-    longint unsigned kept[$];
+    static longint unsigned kept[$];
     for (int unsigned p = 0; p < PLANES; p++) begin
       if (!hdr.plane_mask[p]) continue;
       sb = tb_top.u_flash.superblock_of(hdr.die, p, hdr.block[p]);

@@ -432,7 +432,9 @@ package tb_top_journal_pkg;
   endfunction
 
   // RECORDS
+  // Kept out of line, so that its queue argument is not built in every cycle of its callers
   function automatic bit jw_listed(int unsigned list[$], int unsigned sb);
+    /* verilator no_inline_task */
     foreach (list[i]) if (list[i] == sb) return 1;
     return 0;
   endfunction

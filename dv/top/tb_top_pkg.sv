@@ -205,10 +205,12 @@ package tb_top_pkg;
     model_prune(lpn);
   endfunction
 
-  // Drop records that every present and future read must see overwritten
+  // Drop records that every present and future read must see overwritten. The scratch queues of
+  // the model functions are static, because Verilator declares the locals of an inlined function
+  // in the clocked process that calls it and would build and free them in every cycle.
   function automatic void model_prune(longint unsigned lpn);
-    op_t ops  [$];
-    bit  keep;
+    static op_t ops[$];
+    bit keep;
     ops = lpn_ops[lpn];
     if (ops.size() < 3) return;
     lpn_ops[lpn].delete();
@@ -228,7 +230,7 @@ package tb_top_pkg;
   function automatic void model_expected(longint unsigned lpn, longint unsigned read_accepted,
                                          longint unsigned read_done,
                                          ref longint unsigned values[$]);
-    op_t ops[$];
+    static op_t ops[$];
     bit hidden;
     values.delete();
     model_touch(lpn);
@@ -248,7 +250,7 @@ package tb_top_pkg;
 
   function automatic bit model_check(longint unsigned lpn, longint unsigned value,
                                      longint unsigned read_accepted, string what);
-    longint unsigned values[$];
+    static longint unsigned values[$];
     string list;
     model_expected(lpn, read_accepted, cycle, values);
     foreach (values[i]) if (values[i] == value) return 1;
@@ -261,7 +263,7 @@ package tb_top_pkg;
   // True when every read from now on must return data_id for the LPN: no write or trim of it is in
   // flight and the last one to complete wrote data_id. Only then is its last flash copy needed.
   function automatic bit model_only_value(longint unsigned lpn, longint unsigned data_id);
-    longint unsigned values[$];
+    static longint unsigned values[$];
     model_expected(lpn, cycle, NEVER, values);
     return values.size() == 1 && values[0] == data_id;
   endfunction
@@ -295,7 +297,7 @@ package tb_top_pkg;
   // The flash model learned the version of a data id from its program
   function automatic void model_version(longint unsigned data_id, longint unsigned lpn,
                                         longint unsigned version);
-    op_t ops[$];
+    static op_t ops[$];
     longint unsigned mine_accepted;
     longint unsigned mine_done;
     bit found;

@@ -259,7 +259,8 @@ function automatic void check_block_fields(fw_hdr_t header);
   end
 endfunction
 
-function automatic int program_stream_code(fw_slot_t slots[$]);
+// The slots are passed by reference, so that the monitor does not copy them in every cycle
+function automatic int program_stream_code(const ref fw_slot_t slots[$]);
   line_t line;
   foreach (slots[i]) begin
     case (slots[i].token.kind)
@@ -275,7 +276,7 @@ function automatic int program_stream_code(fw_slot_t slots[$]);
   return -1;
 endfunction
 
-function automatic void check_summary_program(fw_hdr_t header, fw_slot_t slots[$]);
+function automatic void check_summary_program(fw_hdr_t header, const ref fw_slot_t slots[$]);
   int unsigned sb;
   int stream;
   bit summary;
