@@ -15,7 +15,7 @@ UNITS = ["cmd", "xlt", "mshr", "gtd", "alloc", "blk", "gc", "sched", "fail", "ck
 LINE_ARMS = {"if", "elsif", "else", "case"}
 LINE_KINDS = LINE_ARMS | {"block"}
 BRANCH_KINDS = {"if", "else", "cond_then", "cond_else"}
-COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b", re.M)
+COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s*(?:property\b|\()", re.M)
 MODULE = re.compile(r"^\s*module\s+(\w+)", re.M)
 POINT = re.compile(r"C '\x01(.*)' (\d+)")
 

@@ -19,32 +19,32 @@ module mm_fail_cover
     input fail_stat_t    fail_csr_stat
 );
 
-  // PROGRAM FAILS
-  c_program_fail: cover property (@(posedge clk) disable iff (!rst_n) alloc_fail_prog_valid);
-  c_program_fail_two_planes: cover property (@(posedge clk) disable iff (!rst_n)
-    alloc_fail_prog_valid && $countones(alloc_fail_prog.fail_mask) > 1);
-  c_program_fail_no_switch_page: cover property (@(posedge clk) disable iff (!rst_n)
-    alloc_fail_prog_valid && !alloc_fail_prog.switch_ok);
-  c_answer_spared: cover property (@(posedge clk) disable iff (!rst_n)
-    fail_alloc_answer_valid && fail_alloc_answer.spared != '0);
-  c_answer_skipped: cover property (@(posedge clk) disable iff (!rst_n)
-    fail_alloc_answer_valid && fail_alloc_answer.skipped != '0);
+  // One block of immediate covers makes one assertion-control call into the Verilator
+  // runtime per cycle, where every concurrent cover property made two of its own.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // PROGRAM FAILS
+      c_program_fail: cover (alloc_fail_prog_valid);
+      c_program_fail_two_planes: cover (
+        alloc_fail_prog_valid && $countones(alloc_fail_prog.fail_mask) > 1
+      );
+      c_program_fail_no_switch_page: cover (alloc_fail_prog_valid && !alloc_fail_prog.switch_ok);
+      c_answer_spared: cover (fail_alloc_answer_valid && fail_alloc_answer.spared != '0);
+      c_answer_skipped: cover (fail_alloc_answer_valid && fail_alloc_answer.skipped != '0);
 
-  // ERASE FAILS AND REMAPS
-  c_erase_fail: cover property (@(posedge clk) disable iff (!rst_n) gc_fail_erase_valid);
-  c_remap_written: cover property (@(posedge clk) disable iff (!rst_n)
-    blk_fail_remap_done_valid && blk_fail_remap_done == REMAP_WRITTEN);
-  c_remap_covered: cover property (@(posedge clk) disable iff (!rst_n)
-    blk_fail_remap_done_valid && blk_fail_remap_done == REMAP_COVERED);
-  c_remap_refused: cover property (@(posedge clk) disable iff (!rst_n)
-    blk_fail_remap_done_valid && blk_fail_remap_done == REMAP_REFUSED);
-  c_retire: cover property (@(posedge clk) disable iff (!rst_n) fail_blk_retire_valid);
-  c_summary_lost: cover property (@(posedge clk) disable iff (!rst_n) fail_blk_summary_valid);
-  c_spares_used_up: cover property (@(posedge clk) disable iff (!rst_n)
-    fail_csr_stat.remap && fail_csr_stat.spares_left == '0);
+      // ERASE FAILS AND REMAPS
+      c_erase_fail: cover (gc_fail_erase_valid);
+      c_remap_written: cover (blk_fail_remap_done_valid && blk_fail_remap_done == REMAP_WRITTEN);
+      c_remap_covered: cover (blk_fail_remap_done_valid && blk_fail_remap_done == REMAP_COVERED);
+      c_remap_refused: cover (blk_fail_remap_done_valid && blk_fail_remap_done == REMAP_REFUSED);
+      c_retire: cover (fail_blk_retire_valid);
+      c_summary_lost: cover (fail_blk_summary_valid);
+      c_spares_used_up: cover (fail_csr_stat.remap && fail_csr_stat.spares_left == '0);
 
-  // FORMAT OVER KNOWN BAD BLOCKS
-  c_factory_spare: cover property (@(posedge clk) disable iff (!rst_n) blk_fail_factory_valid);
-  c_retired_kept: cover property (@(posedge clk) disable iff (!rst_n) blk_fail_retired_valid);
+      // FORMAT OVER KNOWN BAD BLOCKS
+      c_factory_spare: cover (blk_fail_factory_valid);
+      c_retired_kept: cover (blk_fail_retired_valid);
+    end
+  end
 
 endmodule

@@ -30,44 +30,47 @@ module mm_gc_cover
     input gc_stat_t         gc_csr_stat
 );
 
-  // VICTIMS
-  c_victim_data: cover property (@(posedge clk) disable iff (!rst_n)
-    blk_gc_victim_valid && blk_gc_victim.found && blk_gc_victim.kind == VICTIM_DATA);
-  c_victim_map: cover property (@(posedge clk) disable iff (!rst_n)
-    blk_gc_victim_valid && blk_gc_victim.found && blk_gc_victim.kind == VICTIM_MAP);
-  c_victim_cold: cover property (@(posedge clk) disable iff (!rst_n)
-    blk_gc_victim_valid && blk_gc_victim.found && blk_gc_victim.kind == VICTIM_COLD);
-  c_victim_without_summary: cover property (@(posedge clk) disable iff (!rst_n)
-    blk_gc_victim_valid && blk_gc_victim.found && blk_gc_victim.summary_lost);
-  c_victim_empty: cover property (@(posedge clk) disable iff (!rst_n) blk_gc_zero_valid);
-  c_checkpoint_release: cover property (@(posedge clk) disable iff (!rst_n)
-    blk_gc_release_valid && gc_blk_release_ready);
+  // One block of immediate covers makes one assertion-control call into the Verilator
+  // runtime per cycle, where every concurrent cover property made two of its own.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // VICTIMS
+      c_victim_data: cover (
+        blk_gc_victim_valid && blk_gc_victim.found && blk_gc_victim.kind == VICTIM_DATA
+      );
+      c_victim_map: cover (
+        blk_gc_victim_valid && blk_gc_victim.found && blk_gc_victim.kind == VICTIM_MAP
+      );
+      c_victim_cold: cover (
+        blk_gc_victim_valid && blk_gc_victim.found && blk_gc_victim.kind == VICTIM_COLD
+      );
+      c_victim_without_summary: cover (
+        blk_gc_victim_valid && blk_gc_victim.found && blk_gc_victim.summary_lost
+      );
+      c_victim_empty: cover (blk_gc_zero_valid);
+      c_checkpoint_release: cover (blk_gc_release_valid && gc_blk_release_ready);
 
-  // READS AND RELOCATION
-  c_read_slot: cover property (@(posedge clk) disable iff (!rst_n)
-    gc_sched_read_valid && gc_sched_read_ready && !gc_sched_read.whole_page);
-  c_read_whole_page: cover property (@(posedge clk) disable iff (!rst_n)
-    gc_sched_read_valid && gc_sched_read_ready && gc_sched_read.whole_page);
-  c_read_failed: cover property (@(posedge clk) disable iff (!rst_n)
-    sched_gc_read_done_valid && mm_read_failed(sched_gc_read_done.status));
-  c_read_at_critical: cover property (@(posedge clk) disable iff (!rst_n)
-    gc_sched_read_valid && blk_gc_free_count <= cfg.free_critical);
-  c_relocate_data: cover property (@(posedge clk) disable iff (!rst_n)
-    gc_alloc_page_valid && gc_alloc_page_ready && !gc_alloc_page.map);
-  c_relocate_map: cover property (@(posedge clk) disable iff (!rst_n)
-    gc_alloc_page_valid && gc_alloc_page_ready && gc_alloc_page.map);
-  c_map_hold: cover property (@(posedge clk) disable iff (!rst_n) gc_alloc_map_hold);
-  c_swap_lost: cover property (@(posedge clk) disable iff (!rst_n) gc_csr_stat.lost_swap);
-  c_map_page_lost: cover property (@(posedge clk) disable iff (!rst_n)
-    gc_gtd_lost_valid && gc_gtd_lost_ready);
+      // READS AND RELOCATION
+      c_read_slot: cover (gc_sched_read_valid && gc_sched_read_ready && !gc_sched_read.whole_page);
+      c_read_whole_page: cover (
+        gc_sched_read_valid && gc_sched_read_ready && gc_sched_read.whole_page
+      );
+      c_read_failed: cover (sched_gc_read_done_valid && mm_read_failed(sched_gc_read_done.status));
+      c_read_at_critical: cover (gc_sched_read_valid && blk_gc_free_count <= cfg.free_critical);
+      c_relocate_data: cover (gc_alloc_page_valid && gc_alloc_page_ready && !gc_alloc_page.map);
+      c_relocate_map: cover (gc_alloc_page_valid && gc_alloc_page_ready && gc_alloc_page.map);
+      c_map_hold: cover (gc_alloc_map_hold);
+      c_swap_lost: cover (gc_csr_stat.lost_swap);
+      c_map_page_lost: cover (gc_gtd_lost_valid && gc_gtd_lost_ready);
 
-  // ERASES
-  c_erase: cover property (@(posedge clk) disable iff (!rst_n)
-    gc_sched_erase_valid && gc_sched_erase_ready);
-  c_erase_failed: cover property (@(posedge clk) disable iff (!rst_n)
-    sched_gc_erase_done_valid && sched_gc_erase_done.status == FS_ERASE_FAIL);
-  c_wear_swap: cover property (@(posedge clk) disable iff (!rst_n) gc_csr_stat.wear_swap);
-  c_map_reserve_open: cover property (@(posedge clk) disable iff (!rst_n)
-    gc_csr_stat.map_reserve_open);
+      // ERASES
+      c_erase: cover (gc_sched_erase_valid && gc_sched_erase_ready);
+      c_erase_failed: cover (
+        sched_gc_erase_done_valid && sched_gc_erase_done.status == FS_ERASE_FAIL
+      );
+      c_wear_swap: cover (gc_csr_stat.wear_swap);
+      c_map_reserve_open: cover (gc_csr_stat.map_reserve_open);
+    end
+  end
 
 endmodule

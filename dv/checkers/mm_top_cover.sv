@@ -61,65 +61,56 @@ module mm_top_cover
     else open_commands <= open_commands + 32'(s_cmd_tvalid && s_cmd_tready) - 32'(done_accepted);
   end
 
-  // COMPLETIONS
-  c_read_buffered: cover property (@(posedge clk) disable iff (!rst_n)
-    cpl_accepted && cpl.kind == CPL_READ_WB);
-  c_read_zero: cover property (@(posedge clk) disable iff (!rst_n)
-    cpl_accepted && cpl.kind == CPL_READ_ZERO);
-  c_release: cover property (@(posedge clk) disable iff (!rst_n)
-    cpl_accepted && cpl.kind == CPL_WB_RELEASE);
-  c_done_ok: cover property (@(posedge clk) disable iff (!rst_n)
-    done_accepted && cpl.status == ST_OK);
-  c_done_uncorrectable: cover property (@(posedge clk) disable iff (!rst_n)
-    done_accepted && cpl.status == ST_UNCORRECTABLE);
-  c_done_range: cover property (@(posedge clk) disable iff (!rst_n)
-    done_accepted && cpl.status == ST_RANGE);
-  c_done_bad_opcode: cover property (@(posedge clk) disable iff (!rst_n)
-    done_accepted && cpl.status == ST_BAD_OPCODE);
-  c_done_zero_count: cover property (@(posedge clk) disable iff (!rst_n)
-    done_accepted && cpl.status == ST_ZERO_COUNT);
-  c_done_tag_busy: cover property (@(posedge clk) disable iff (!rst_n)
-    done_accepted && cpl.status == ST_TAG_BUSY);
-  c_flush_done: cover property (@(posedge clk) disable iff (!rst_n) ckpt_cmd_flush_done);
-  c_flush_at_critical: cover property (@(posedge clk) disable iff (!rst_n)
-    cmd_ckpt_flush_valid && cmd_ckpt_flush_ready && free_count <= cfg.free_critical);
+  // One block of immediate covers makes one assertion-control call into the Verilator
+  // runtime per cycle, where every concurrent cover property made two of its own.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // COMPLETIONS
+      c_read_buffered: cover (cpl_accepted && cpl.kind == CPL_READ_WB);
+      c_read_zero: cover (cpl_accepted && cpl.kind == CPL_READ_ZERO);
+      c_release: cover (cpl_accepted && cpl.kind == CPL_WB_RELEASE);
+      c_done_ok: cover (done_accepted && cpl.status == ST_OK);
+      c_done_uncorrectable: cover (done_accepted && cpl.status == ST_UNCORRECTABLE);
+      c_done_range: cover (done_accepted && cpl.status == ST_RANGE);
+      c_done_bad_opcode: cover (done_accepted && cpl.status == ST_BAD_OPCODE);
+      c_done_zero_count: cover (done_accepted && cpl.status == ST_ZERO_COUNT);
+      c_done_tag_busy: cover (done_accepted && cpl.status == ST_TAG_BUSY);
+      c_flush_done: cover (ckpt_cmd_flush_done);
+      c_flush_at_critical: cover (
+        cmd_ckpt_flush_valid && cmd_ckpt_flush_ready && free_count <= cfg.free_critical
+      );
 
-  // FLASH STATUS
-  c_status_program_fail: cover property (@(posedge clk) disable iff (!rst_n)
-    status_accepted && status.status == FS_PROGRAM_FAIL);
-  c_status_erase_fail: cover property (@(posedge clk) disable iff (!rst_n)
-    status_accepted && status.status == FS_ERASE_FAIL);
-  c_status_uncorrectable: cover property (@(posedge clk) disable iff (!rst_n)
-    status_accepted && status.status == FS_UNCORRECTABLE);
-  c_status_erased: cover property (@(posedge clk) disable iff (!rst_n)
-    status_accepted && status.status == FS_ERASED);
+      // FLASH STATUS
+      c_status_program_fail: cover (status_accepted && status.status == FS_PROGRAM_FAIL);
+      c_status_erase_fail: cover (status_accepted && status.status == FS_ERASE_FAIL);
+      c_status_uncorrectable: cover (status_accepted && status.status == FS_UNCORRECTABLE);
+      c_status_erased: cover (status_accepted && status.status == FS_ERASED);
 
-  // INTERRUPTS AND DRAM ERRORS
+      // INTERRUPTS AND DRAM ERRORS
+      c_pool_empty: cover (blk_csr_irq.pool_empty);
+      c_host_read_uncorrectable: cover (cmd_csr_irq.read_unc);
+      c_map_read_uncorrectable: cover (mshr_csr_irq.map_unc);
+      c_dram_error: cover (
+        (m_axi_bvalid && m_axi_bready && m_axi_bresp[1]) ||
+        (m_axi_rvalid && m_axi_rready && m_axi_rresp[1])
+      );
+
+      // SUPERBLOCKS AND CHECKPOINTS
+      c_take_waiting: cover (alloc_blk_take_valid && !alloc_blk_take_ready);
+      c_take_held_by_checkpoint: cover (alloc_blk_take_valid && ckpt_alloc_open_hold);
+      c_checkpoint_superblock: cover (blk_ckpt_grant_valid);
+      c_checkpoint_done: cover (ckpt_csr_stat.checkpoint);
+      c_journal_full: cover (ckpt_csr_stat.full);
+      c_image_unit_failed: cover (alloc_ckpt_image_done_valid && alloc_ckpt_image_failed);
+
+      // REBUILD
+      c_rebuild_start: cover (csr_rebuild_start);
+    end
+  end
+
+  // EDGES AND RESET
   c_irq: cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));
-  c_pool_empty: cover property (@(posedge clk) disable iff (!rst_n) blk_csr_irq.pool_empty);
-  c_host_read_uncorrectable: cover property (@(posedge clk) disable iff (!rst_n)
-    cmd_csr_irq.read_unc);
-  c_map_read_uncorrectable: cover property (@(posedge clk) disable iff (!rst_n)
-    mshr_csr_irq.map_unc);
-  c_dram_error: cover property (@(posedge clk) disable iff (!rst_n)
-    (m_axi_bvalid && m_axi_bready && m_axi_bresp[1]) ||
-    (m_axi_rvalid && m_axi_rready && m_axi_rresp[1]));
-
-  // SUPERBLOCKS AND CHECKPOINTS
-  c_take_waiting: cover property (@(posedge clk) disable iff (!rst_n)
-    alloc_blk_take_valid && !alloc_blk_take_ready);
-  c_take_held_by_checkpoint: cover property (@(posedge clk) disable iff (!rst_n)
-    alloc_blk_take_valid && ckpt_alloc_open_hold);
-  c_checkpoint_superblock: cover property (@(posedge clk) disable iff (!rst_n)
-    blk_ckpt_grant_valid);
-  c_checkpoint_done: cover property (@(posedge clk) disable iff (!rst_n) ckpt_csr_stat.checkpoint);
-  c_journal_full: cover property (@(posedge clk) disable iff (!rst_n) ckpt_csr_stat.full);
-  c_image_unit_failed: cover property (@(posedge clk) disable iff (!rst_n)
-    alloc_ckpt_image_done_valid && alloc_ckpt_image_failed);
-
-  // RESET AND REBUILD
   c_reset_commands_open: cover property (@(posedge clk) !rst_n && open_commands != 0);
-  c_rebuild_start: cover property (@(posedge clk) disable iff (!rst_n) csr_rebuild_start);
   c_rebuild_done: cover property (@(posedge clk) disable iff (!rst_n) $rose(rebuild_csr_done));
 
 endmodule
