@@ -890,11 +890,15 @@ order, then random one-page writes, 80% of them to the first fifth of those
 LPNs, with at most 64 commands in flight. ``PAD_TIMEOUT`` is 65,535 and
 ``WEAR_THRESHOLD`` 65,535, so no pads and no wear-leveling swaps enter the
 window. With the whole warm-up the window opens at host slot 44,352, about
-14,000 host slots after GC first runs. In CI the warm-up is 22,176 host slots
-(``+warm_up_slots=22176``), so the window opens at host slot 38,304, about
-8,000 host slots after GC first runs, and closes 12,096 host slots later
-(``+window_slots=12096``). ``gc_write_amplification_full`` in ``suite=long``
-runs the whole warm-up and a window of 24,192 host slots to host slot 68,544.
+14,000 host slots after GC first runs. In CI the warm-up is 18,144 host slots
+(``+warm_up_slots=18144``), so the window opens at host slot 34,272, about
+4,000 host slots after GC first runs, and closes 8,064 host slots later
+(``+window_slots=8064``). ``gc_write_amplification_full_window`` in
+``suite=long`` keeps the earlier CI length, a warm-up of 22,176 host slots and a
+window of 12,096, and ``gc_write_amplification_full`` runs the whole warm-up
+and a window of 24,192 host slots to host slot 68,544. The figure over 12,096
+host slots that the README quotes is measured by ``make proof`` with
+``gc_write_amplification_full_window``.
 The test
 prints ``MEASURE write_amplification_rtl``, ``MEASURE
 write_amplification_model`` and their ratio, and fails when the ratio is
@@ -1135,14 +1139,23 @@ the set-up says otherwise.
      -
    * - ``top_gc/gc_write_amplification``
      - The write-amplification target (see `Write amplification`_) over a
-       window of 12,096 host slots, after a warm-up shortened to 22,176 host
-       slots (``+warm_up_slots=22176``). The window with the whole warm-up
-       runs as ``gc_write_amplification_full_warm_up`` in ``suite=long``.
-       It ran 5,434,000 cycles (402 CPU s) against 7,129,000 (512 CPU s)
-       and gave 1.1954 against the model's 1.1802 (ratio 1.0128), where the
-       whole warm-up gave 1.2006 against 1.1884 (1.0103).
+       window of 8,064 host slots, after a warm-up shortened to 18,144 host
+       slots (``+warm_up_slots=18144 +window_slots=8064``). It ran 3,023,000
+       cycles and gave 1.1786 against the model's 1.1657 (ratio 1.0111), with
+       1,440 relocations in the window.
      - relocations in the window, printed as ``EVENT window_relocations``
        (need 1)
+   * - ``top_gc/gc_write_amplification_full_window``
+     - ``gc_write_amplification`` with a warm-up of 22,176 host slots and a
+       window of 12,096, in ``suite=long``. It was the CI line of the landing
+       before, which ran 5,434,000 cycles (402 CPU s) and gave 1.1954 against
+       the model's 1.1802 (ratio 1.0128).
+     - as ``gc_write_amplification``
+   * - ``top_gc/gc_write_amplification_full_warm_up``
+     - The window of 12,096 host slots after the whole warm-up, in
+       ``suite=long``. It gave 1.2006 against 1.1884 (1.0103) in 7,129,000
+       cycles (512 CPU s).
+     - as ``gc_write_amplification``
    * - ``top_gc/gc_write_amplification_full``
      - ``gc_write_amplification`` over the window of 24,192 host slots after
        the whole warm-up, in ``suite=long``.
@@ -4293,7 +4306,8 @@ fresh clone of the final tree, with the compiler cache of the first run.
    * - Write amplification, RTL against the greedy model, 12,096 host slots
      - 1.1940 against 1.1802 (ratio 1.0117)
      - within 3%
-     - ``top_gc/gc_write_amplification``
+     - ``top_gc/gc_write_amplification`` at the CI length of that run, now
+       ``gc_write_amplification_full_window``
    * - Erase-count spread, RTL and model peaks
      - 2 and 2
      - threshold 2 plus a margin of 2
@@ -4392,7 +4406,7 @@ CI budget
 clone with a cold build cache, and the whole run must use at most 150
 CPU-minutes (9,000 CPU seconds) and at most 100 minutes of wall time on two
 cores. Each part prints its CPU seconds, ``.ci/run`` prints the total against
-the budget, and ``make test`` prints its own total against its share of 6,000
+the budget, and ``make test`` prints its own total against its share of 5,500
 CPU seconds. The other parts have no share of their own.
 
 The last two-core measurement was made in the landing before this one, with

@@ -42,9 +42,9 @@ CCACHE_SETTINGS = {
     "CCACHE_DIR": str(ROOT / "build" / "ccache"),
     "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
 }
-# Costs of benches and tests missing from dv/costs.txt, in CPU seconds
 # Share of the CI budget that the ci suite of make test may use, in CPU seconds
-TEST_BUDGET = 6000
+TEST_BUDGET = 5500
+# Costs of benches and tests missing from dv/costs.txt, in CPU seconds
 UNKNOWN_BUILD_COST = 300
 UNKNOWN_TEST_COST = 60
 # Verilator reports this when --skip-identical found the bench up to date
