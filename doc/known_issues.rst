@@ -178,6 +178,15 @@ Missed targets and unmeasured figures
        minutes. The largest costs left are the journal read of each rebuild
        in about 20 power-cut and rebuild tests, the measured targets and the
        mutant copies.
+   * - Share of ``make test`` in the CI budget (5,500 CPU seconds)
+     - Missed by the prediction. After the cover blocks, the static queues of
+       the bench and the shorter ``gc_write_amplification``, the CI suites of
+       ``top`` and ``top_gc`` took 4,217 CPU seconds with cold builds, and
+       ``scripts/run_tests.py --plan`` predicts 6,326 for the ci suite with the
+       other benches at their older costs (see "Run time of the top-level
+       benches" in ``verification.rst``). The power-cut and rebuild tests of
+       ``top_gc`` take 1,203 CPU seconds, most of it in the journal read of
+       each rebuild.
    * - Cover points never hit
      - ``make coverage`` of the final run of this landing reports three of the
        92 cover points never hit: ``mm_top_cover.c_dram_error`` (the DRAM model

@@ -1141,8 +1141,8 @@ the set-up says otherwise.
      - The write-amplification target (see `Write amplification`_) over a
        window of 8,064 host slots, after a warm-up shortened to 18,144 host
        slots (``+warm_up_slots=18144 +window_slots=8064``). It ran 3,023,000
-       cycles and gave 1.1786 against the model's 1.1657 (ratio 1.0111), with
-       1,440 relocations in the window.
+       cycles (188 CPU s) and gave 1.1786 against the model's 1.1657 (ratio
+       1.0111), with 1,440 relocations in the window.
      - relocations in the window, printed as ``EVENT window_relocations``
        (need 1)
    * - ``top_gc/gc_write_amplification_full_window``
@@ -4535,6 +4535,82 @@ touches.
 A ``top_gc`` build at ``-O2`` took 429 CPU seconds against 185 at ``-O1`` on
 the same sources and ran ``power_cut_dr13_map_writeback_gc`` in 46.0 CPU
 seconds against 45.5, so the top-level benches stay at ``-O1``.
+
+Run time of the top-level benches
+---------------------------------
+
+A perf profile of ``top_gc/power_cut_dr13_map_writeback_gc`` showed two costs
+outside the design and its checkers:
+
+- Verilator checks the assertion control of its runtime with two out-of-line
+  calls (``VerilatedContext::assertCtlGet``) for every concurrent cover
+  property in every cycle, whether its condition holds or not. These calls took
+  about 6% of the run, and the covers about 3% more. Each cover module now
+  holds its cover points as labelled immediate covers in one clocked block,
+  which Verilator guards with one check. The covers on a rising edge and the
+  one counted during reset stay concurrent.
+- Verilator declares the locals and by-value queue arguments of an inlined
+  function at the top of the clocked process that calls it, so about fifty
+  queues of the reference model, the DRAM model and the monitors were built
+  and freed in every cycle (about 5% of the run). They are now static, passed
+  by reference, or kept out of line where the function is pure. Verilator
+  refuses to keep a function out of line when it reads a variable outside it.
+
+The cover counts, line and branch points and logs of five ``top_gc`` tests and
+of one test of each unit bench that builds a cover module are the same before
+and after. The assertion checks left take about 3% of the run and the sampled
+values of the concurrent assertions about 5%. The rest is the evaluation of the
+design and its checkers.
+
+We measured the settings on ``top_gc`` with cold builds (``OBJCACHE=``) and
+with 150,000 cycles of ``power_cut_dr13_map_writeback_gc`` (the run stops at
+its watchdog), the binaries run one after the other on the shared machine at a
+load of about 20. The builds ran at different loads, so only large build
+differences count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Setting
+     - Build, CPU s
+     - Run, CPU s
+     - Taken
+   * - Tree before (coverage, ``-O1``, ``--x-assign unique``)
+     - 261
+     - 12.7
+     - 
+   * - ``--no-coverage``
+     - 252
+     - 10.2
+     - no, coverage stays in CI
+   * - ``OPT_GLOBAL=-O2`` for the Verilator runtime
+     - 6 more
+     - 12.8
+     - no
+   * - Cover blocks and static queues
+     - 253
+     - 10.3
+     - yes
+   * - The same with ``--x-assign fast --x-initial fast``
+     - 319
+     - 10.9
+     - no
+
+At a load of about 12 the tree before ran the same cycles in 11.1 CPU
+seconds, without coverage in 9.4 and with the cover blocks and static queues in
+9.1. ``-Os`` was not measured.
+
+The CI suites of ``top`` and ``top_gc`` were then run once with cold builds
+(``OBJCACHE= scripts/run_tests.py --bench top --bench top_gc -j 3
+--update-costs``) on the shared machine at a load of 9 to 23. 121 tests passed,
+the three listed known failures failed as listed, and none other failed. The
+run took 4,217 CPU seconds (488 in builds, 3,729 in tests) and 2,313 seconds of
+wall time. ``top_wide`` and ``top_default`` were run the same way at a low load
+and took 160 and 86 CPU seconds. The other benches were not run, and with
+their costs from ``dv/costs.txt`` ``scripts/run_tests.py --plan`` predicts
+6,326 CPU seconds for the ci suite of ``make test``, above its share of 5,500.
+The power-cut and rebuild tests of ``top_gc`` take 1,203 of them.
 
 Event counts of the host tests
 ------------------------------
