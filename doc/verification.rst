@@ -892,11 +892,15 @@ order, then random one-page writes, 80% of them to the first fifth of those
 LPNs, with at most 64 commands in flight. ``PAD_TIMEOUT`` is 65,535 and
 ``WEAR_THRESHOLD`` 65,535, so no pads and no wear-leveling swaps enter the
 window. With the whole warm-up the window opens at host slot 44,352, about
-14,000 host slots after GC first runs. In CI the warm-up is 22,176 host slots
-(``+warm_up_slots=22176``), so the window opens at host slot 38,304, about
-8,000 host slots after GC first runs, and closes 12,096 host slots later
-(``+window_slots=12096``). ``gc_write_amplification_full`` in ``suite=long``
-runs the whole warm-up and a window of 24,192 host slots to host slot 68,544.
+14,000 host slots after GC first runs. In CI the warm-up is 18,144 host slots
+(``+warm_up_slots=18144``), so the window opens at host slot 34,272, about
+4,000 host slots after GC first runs, and closes 8,064 host slots later
+(``+window_slots=8064``). ``gc_write_amplification_full_window`` in
+``suite=long`` keeps the earlier CI length, a warm-up of 22,176 host slots and a
+window of 12,096, and ``gc_write_amplification_full`` runs the whole warm-up
+and a window of 24,192 host slots to host slot 68,544. The figure over 12,096
+host slots that the README quotes is measured by ``make proof`` with
+``gc_write_amplification_full_window``.
 The test
 prints ``MEASURE write_amplification_rtl``, ``MEASURE
 write_amplification_model`` and their ratio, and fails when the ratio is
@@ -1137,14 +1141,23 @@ the set-up says otherwise.
      -
    * - ``top_gc/gc_write_amplification``
      - The write-amplification target (see `Write amplification`_) over a
-       window of 12,096 host slots, after a warm-up shortened to 22,176 host
-       slots (``+warm_up_slots=22176``). The window with the whole warm-up
-       runs as ``gc_write_amplification_full_warm_up`` in ``suite=long``.
-       It ran 5,434,000 cycles (402 CPU s) against 7,129,000 (512 CPU s)
-       and gave 1.1954 against the model's 1.1802 (ratio 1.0128), where the
-       whole warm-up gave 1.2006 against 1.1884 (1.0103).
+       window of 8,064 host slots, after a warm-up shortened to 18,144 host
+       slots (``+warm_up_slots=18144 +window_slots=8064``). It ran 3,023,000
+       cycles (188 CPU s) and gave 1.1786 against the model's 1.1657 (ratio
+       1.0111), with 1,440 relocations in the window.
      - relocations in the window, printed as ``EVENT window_relocations``
        (need 1)
+   * - ``top_gc/gc_write_amplification_full_window``
+     - ``gc_write_amplification`` with a warm-up of 22,176 host slots and a
+       window of 12,096, in ``suite=long``. It was the CI line of the landing
+       before, which ran 5,434,000 cycles (402 CPU s) and gave 1.1954 against
+       the model's 1.1802 (ratio 1.0128).
+     - as ``gc_write_amplification``
+   * - ``top_gc/gc_write_amplification_full_warm_up``
+     - The window of 12,096 host slots after the whole warm-up, in
+       ``suite=long``. It gave 1.2006 against 1.1884 (1.0103) in 7,129,000
+       cycles (512 CPU s).
+     - as ``gc_write_amplification``
    * - ``top_gc/gc_write_amplification_full``
      - ``gc_write_amplification`` over the window of 24,192 host slots after
        the whole warm-up, in ``suite=long``.
@@ -4514,7 +4527,8 @@ fresh clone of the final tree, with the compiler cache of the first run.
    * - Write amplification, RTL against the greedy model, 12,096 host slots
      - 1.1940 against 1.1802 (ratio 1.0117)
      - within 3%
-     - ``top_gc/gc_write_amplification``
+     - ``top_gc/gc_write_amplification`` at the CI length of that run, now
+       ``gc_write_amplification_full_window``
    * - Erase-count spread, RTL and model peaks
      - 2 and 2
      - threshold 2 plus a margin of 2
@@ -4613,7 +4627,7 @@ CI budget
 clone with a cold build cache, and the whole run must use at most 150
 CPU-minutes (9,000 CPU seconds) and at most 100 minutes of wall time on two
 cores. Each part prints its CPU seconds, ``.ci/run`` prints the total against
-the budget, and ``make test`` prints its own total against its share of 6,000
+the budget, and ``make test`` prints its own total against its share of 5,500
 CPU seconds. The other parts have no share of their own.
 
 The last two-core measurement was made in the landing before this one, with
@@ -4744,6 +4758,82 @@ touches.
 A ``top_gc`` build at ``-O2`` took 429 CPU seconds against 185 at ``-O1`` on
 the same sources and ran ``power_cut_dr13_map_writeback_gc`` in 46.0 CPU
 seconds against 45.5, so the top-level benches stay at ``-O1``.
+
+Run time of the top-level benches
+---------------------------------
+
+A perf profile of ``top_gc/power_cut_dr13_map_writeback_gc`` showed two costs
+outside the design and its checkers:
+
+- Verilator checks the assertion control of its runtime with two out-of-line
+  calls (``VerilatedContext::assertCtlGet``) for every concurrent cover
+  property in every cycle, whether its condition holds or not. These calls took
+  about 6% of the run, and the covers about 3% more. Each cover module now
+  holds its cover points as labelled immediate covers in one clocked block,
+  which Verilator guards with one check. The covers on a rising edge and the
+  one counted during reset stay concurrent.
+- Verilator declares the locals and by-value queue arguments of an inlined
+  function at the top of the clocked process that calls it, so about fifty
+  queues of the reference model, the DRAM model and the monitors were built
+  and freed in every cycle (about 5% of the run). They are now static, passed
+  by reference, or kept out of line where the function is pure. Verilator
+  refuses to keep a function out of line when it reads a variable outside it.
+
+The cover counts, line and branch points and logs of five ``top_gc`` tests and
+of one test of each unit bench that builds a cover module are the same before
+and after. The assertion checks left take about 3% of the run and the sampled
+values of the concurrent assertions about 5%. The rest is the evaluation of the
+design and its checkers.
+
+We measured the settings on ``top_gc`` with cold builds (``OBJCACHE=``) and
+with 150,000 cycles of ``power_cut_dr13_map_writeback_gc`` (the run stops at
+its watchdog), the binaries run one after the other on the shared machine at a
+load of about 20. The builds ran at different loads, so only large build
+differences count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Setting
+     - Build, CPU s
+     - Run, CPU s
+     - Taken
+   * - Tree before (coverage, ``-O1``, ``--x-assign unique``)
+     - 261
+     - 12.7
+     - 
+   * - ``--no-coverage``
+     - 252
+     - 10.2
+     - no, coverage stays in CI
+   * - ``OPT_GLOBAL=-O2`` for the Verilator runtime
+     - 6 more
+     - 12.8
+     - no
+   * - Cover blocks and static queues
+     - 253
+     - 10.3
+     - yes
+   * - The same with ``--x-assign fast --x-initial fast``
+     - 319
+     - 10.9
+     - no
+
+At a load of about 12 the tree before ran the same cycles in 11.1 CPU
+seconds, without coverage in 9.4 and with the cover blocks and static queues in
+9.1. ``-Os`` was not measured.
+
+The CI suites of ``top`` and ``top_gc`` were then run once with cold builds
+(``OBJCACHE= scripts/run_tests.py --bench top --bench top_gc -j 3
+--update-costs``) on the shared machine at a load of 9 to 23. 121 tests passed,
+the three listed known failures failed as listed, and none other failed. The
+run took 4,217 CPU seconds (488 in builds, 3,729 in tests) and 2,313 seconds of
+wall time. ``top_wide`` and ``top_default`` were run the same way at a low load
+and took 160 and 86 CPU seconds. The other benches were not run, and with
+their costs from ``dv/costs.txt`` ``scripts/run_tests.py --plan`` predicts
+6,326 CPU seconds for the ci suite of ``make test``, above its share of 5,500.
+The power-cut and rebuild tests of ``top_gc`` take 1,203 of them.
 
 Event counts of the host tests
 ------------------------------
