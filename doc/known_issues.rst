@@ -210,19 +210,12 @@ Missed targets and unmeasured figures
      - Runs unit by unit at the reduced sizes of ``syn/orfs/pnr_blocks.txt``,
        which lists all twelve units, because the reduced top has more than
        40,000 cells. It fails when a unit file list of ``rtl/`` has no line
-       there. Only mm_csr has passed every check (first-release RTL and the
-       old port budgets: 17,417 cells, no unrouted net, no router DRC, setup
-       +652.0 ps and hold +74.9 ps at the slow corner, +929.5 ps and +37.3 ps
-       at the fast one). With the shared port budgets of ``constraint.sdc``
-       only mm_fail has been laid out (``make pnr PNR_ONLY=mm_fail``): 5,748
-       cells, no unrouted net and no router DRC, setup +294.0 ps at the slow
-       corner and +382.4 ps at the fast one, but hold -23.1 ps at the fast
-       corner into an output and port hold -26.1 ps (slow corner, inputs) and
-       -32.9 ps (fast corner, outputs), so it fails. A second run with hold
-       repaired to a margin of 50 ps (``HOLD_SLACK_MARGIN`` in
-       ``config.mk``) was stopped before it finished, so that setting has not
-       been seen to close hold. mm_gc, mm_ckpt and mm_rebuild have never been
-       laid out, and no other unit has been laid out with these budgets.
+       there. No unit has passed every check with the shared port budgets of
+       ``constraint.sdc``. mm_fail misses port hold at its inputs by 3.4 ps,
+       and mm_csr ran out of memory in detailed routing (see "Unit layouts"
+       below).
+       mm_gc, mm_ckpt and mm_rebuild have never been laid out, and the other
+       units have not been laid out with these budgets.
    * - Port budgets of the unit runs
      - Each port signal has one arrival time that the sending and receiving
        unit runs share, and the sender holds the hold margin. This relies on
@@ -418,6 +411,55 @@ inputs of that instance).
        write-word register drives the 128 macros and the compare, which costs
        1.1 ns. The netlist has 59,044 cells and 128 macros. The hold slack is
        +31.4 ps at the fast corner, into a macro read enable.
+
+Unit layouts
+============
+
+We lay out a unit with ``make pnr PNR_ONLY=<unit>`` at its size in
+``syn/orfs/pnr_blocks.txt``, with the shared port budgets of
+``constraint.sdc`` and hold repaired to a margin of 50 ps
+(``HOLD_SLACK_MARGIN`` in ``syn/orfs/config.mk``). The figures are the
+summary lines of the target, where slow is the WC corner and fast the BC
+corner. Port hold is checked with the port clock at the fastest clock pin of
+the unit for inputs and at the slowest one for outputs.
+
+The layouts were made on the RTL before the later changes of this landing to
+mm_gc, mm_rebuild and other units, so they do not cover those changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 14 14 14 14 24
+
+   * - Unit
+     - Cells
+     - Setup, slow / fast
+     - Hold, slow / fast
+     - Port hold at inputs, slow / fast
+     - Port hold at outputs, slow / fast
+     - Result
+   * - mm_fail
+     - 6,930
+     - +295.2 / +383.2 ps
+     - +72.9 / +23.8 ps
+     - -3.4 / +48.8 ps
+     - +237.8 / +14.2 ps
+     - Failed, on port hold at the inputs only. No unrouted net and no
+       router DRC.
+   * - mm_csr
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - Failed in detailed routing. The first pass left 12,517 violations,
+       and the router was killed for lack of memory in the first repair
+       pass, at 20.7 GB resident.
+
+mm_csr passed every check with the first-release RTL and the old port budgets
+(17,417 cells, setup +652.0 ps and hold +74.9 ps at the slow corner, +929.5 ps
+and +37.3 ps at the fast one). Because its die is sized by its pins
+(``CORE_UTILIZATION=12``), its detailed routing needs more than 20 GB of
+memory, so it must run on a machine with room to spare.
 
 Weaknesses
 ==========

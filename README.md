@@ -117,6 +117,6 @@ Figures from the final run of this landing unless the row says otherwise. Each n
 | first release proof, mixed commands checked against the reference model (first-release RTL) | 281,738 commands (640,541 pages written, 226,590 trimmed), all read back, passed | 200,000 | `make proof`, `top/mixed_200k` |
 | release proof with evictions, mixed commands with the map pages touched at 6.8 times the map-cache slots | 200,000 commands, all read back, passed, with 544,812 map misses, 226,284 write-backs and 166,293 whole-page map loads | 200,000 commands, at least four times the slots | `make proof`, `top_large_map/mixed_evictions` |
 | full-size synthesis at 425 MHz, worst setup slack of the mapped netlist after `repair_design` (RTL of an earlier landing, before the swap and recount steps of the rebuild and every later change) | 1,042,402 cells (937 macros), 578,321 um2 before the repair, +307.7 ps at the slow corner, in the completion engine of mm_alloc | 425 MHz, slack at least 0 | `make synth` |
-| layout of mm_fail at the reduced size with the shared port budgets | routed, no DRC, setup +294.0 ps, hold -23.1 ps (fast corner), port hold -32.9 ps: failed. No other unit laid out with these budgets | every unit routed, no DRC, no negative setup or hold at both corners | `make pnr PNR_ONLY=mm_fail` |
+| layout of the units at the reduced sizes with the shared port budgets (RTL before the later changes of this landing to mm_gc, mm_rebuild and other units) | mm_fail routed, no DRC, setup +295.2 ps, hold +23.8 ps (fast corner), port hold -3.4 ps (inputs, slow corner): failed. mm_csr ran out of memory in detailed routing. No other unit laid out with these budgets | every unit routed, no DRC, no negative setup or hold at both corners | `make pnr PNR_ONLY=<unit>` |
 
 The figures of tests, coverage, formal and mutants of this landing are in `doc/verification.rst` under "Results of the final run", and the CI cost under "CI budget".
