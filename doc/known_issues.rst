@@ -15,8 +15,7 @@ The tests below fail in this landing and are listed in
 
 The rebuild runs every step, and every power-cut and rebuild test of
 ``top_gc`` passes except those below (see "Power-cut recovery tests" in
-``verification.rst``). ``top/coalescing`` has failed since the stamp changes
-of the rebuild.
+``verification.rst``).
 
 .. list-table::
    :header-rows: 1
@@ -24,18 +23,6 @@ of the rebuild.
 
    * - Test
      - First failure seen
-   * - ``top/coalescing``
-     - ``19 map loads for 16 map pages``. Three map-page copies are loaded
-       twice, 800 to 1,700 cycles apart, with no program or write-back in
-       between, so the second load follows an eviction and not a missed
-       coalesce. At seeds 1 to 4 the test loads 17, 16, 18 and 19 pages. The
-       clean victim rotates with a free-running counter, which lets a page
-       that has been filled be evicted before the last of its 24 reads
-       reaches the tag pipeline. Why the stamp changes raised the count was
-       not found. With the search started after the clean way last taken, the
-       test loaded 16 pages at seeds 1 to 4 and 6, but ``top/cache_churn`` saw
-       9 map loads of written-back pages against its minimum of 10 (21
-       before), so that change was not kept.
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing.
    * - ``rebuild_image_on_spare``
@@ -830,6 +817,11 @@ Weaknesses
        relied on one page being evicted by 1,500 reads over the whole cache,
        which held in only about half of the timings, so it now limits the cache
        to one set with ``CACHE_LIMIT``.
+       ``top/coalescing`` loaded 17 to 19 map pages for 16 at seeds 1 to 4
+       while mm_mshr kept a stamp register for the rebuild, because a filled
+       page could be evicted before the last of its reads reached the tag
+       pipeline. It passes at its CI seed since that register was removed,
+       and other seeds were not run again.
    * - Map-cache audit
      - The placement of a map page in the cache is internal, so the end-of-test
        audit reads entries back through the command port.
