@@ -1795,14 +1795,20 @@ superblocks have the same size, and a test that needs planes runs at the
        ``mm_gc_chk`` asserts that the format request reaches mm_gc with no
        victim, victim request, erase or erase record in progress.
    * - ``top_gc/format_after_image_loss``
-     - Power-cut set-up with the watermarks of ``format_without_reset`` and
-       ``CKPT_CLOSES`` = 1, 900 random commands and a flush, then rounds of
-       100 commands and a flush until a root names an image. The first slot
-       of the image that the latest root names reads uncorrectable, the power
-       is cut, and the rebuild must end with ``REBUILD_RESULT`` bit 3. The
-       front end drops its ring, and with no reset the drive is formatted as
-       in ``format_without_reset``, 400 commands run and the span is read
-       back before the audit.
+     - Power-cut set-up with ``CKPT_CLOSES`` = 1 and a span of LPNs that fits
+       in one superblock less a program unit (248 at ``top_gc``).
+       ``FREE_LOW`` leaves out of the superblock count the two reserves, the
+       four open streams, two checkpoint superblocks, ``MAP_VICTIM_MIN``
+       closed map superblocks and one closed data superblock (118 at
+       ``top_gc``), so that GC can bring the pool back to it, and
+       ``FREE_CRITICAL`` is 4 below it. 900 random commands and a flush run,
+       then rounds of 100 commands and a flush until a root names an image,
+       with at least one GC victim. The first slot of the image that the
+       latest root names reads uncorrectable, the power is cut, and the
+       rebuild must end with ``REBUILD_RESULT`` bit 3. The front end drops
+       its ring, and with no reset the drive is formatted as in
+       ``format_without_reset``, 400 commands run and the span is read back
+       before the audit.
 
 Oldest-slot pad in the unit benches
 -----------------------------------

@@ -415,6 +415,14 @@ localparam int unsigned REFORMAT_CRITICAL = SUPERBLOCKS - 10;
 localparam longint unsigned REFORMAT_SPAN = 700;
 localparam int unsigned REFORMAT_QUIET = 4000;
 
+// With checkpoints after every close, up to two checkpoint superblocks are held as well. The span
+// fits in one closed superblock, and the low watermark leaves room for it and for every superblock
+// that holds no closed data. A higher one can stay out of reach, and GC then moves full victims
+// for ever.
+localparam longint unsigned IMAGE_LOSS_SPAN = DATA_SLOTS - UNIT_SLOTS;
+localparam int unsigned IMAGE_LOSS_LOW = SUPERBLOCKS - 9 - MAP_VICTIM_MIN;
+localparam int unsigned IMAGE_LOSS_CRITICAL = IMAGE_LOSS_LOW - 4;
+
 // Waits until no flash, DRAM or completion transfer has happened for the given cycles
 task automatic wait_ports_quiet(input int unsigned cycles);
   int unsigned idle;
@@ -501,13 +509,14 @@ task automatic test_format_after_image_loss();
   longint unsigned image;
   longint unsigned key;
   logic [31:0] result;
+  logic [31:0] victims;
   int unsigned rounds;
   int root;
   power_cut_settings();
-  gc_settings(REFORMAT_LOW, REFORMAT_CRITICAL);
+  gc_settings(IMAGE_LOSS_LOW, IMAGE_LOSS_CRITICAL);
   ckpt_closes_setting = 1;
   start_up();
-  random_traffic(900, 0, REFORMAT_SPAN, 6, 32, 40, 40, 12);
+  random_traffic(900, 0, IMAGE_LOSS_SPAN, 6, 32, 40, 40, 12);
   flush_and_wait();
   u_front.wait_quiet();
 
@@ -515,7 +524,7 @@ task automatic test_format_after_image_loss();
   rounds = 0;
   while ((latest_root() < 0 || jw_ckpts[latest_root()].image == IMAGE_TOKEN_ID || jw_running) &&
          rounds < 20) begin
-    random_traffic(100, 0, REFORMAT_SPAN, 6, 32, 40, 40, 12);
+    random_traffic(100, 0, IMAGE_LOSS_SPAN, 6, 32, 40, 40, 12);
     flush_and_wait();
     u_front.wait_quiet();
     rounds++;
@@ -534,6 +543,9 @@ task automatic test_format_after_image_loss();
     return;
   end
   u_flash.unc_slot[key] = 1;
+  apb_read(REG_STAT_GC_VICTIMS, victims);
+  $display("COVER %0d GC victims before the cut", victims);
+  check_event("gc_victims_before_cut", victims, 1);
 
   cut_power(cut);
   jw_on = 0;
@@ -549,8 +561,10 @@ task automatic test_format_after_image_loss();
   u_front.front_reset();
   traffic_stop = 0;
   format_in_place();
-  random_traffic(400, 0, REFORMAT_SPAN, 6, 32, 40, 40, 12);
+  random_traffic(400, 0, IMAGE_LOSS_SPAN, 6, 32, 40, 40, 12);
   settle();
-  read_span(REFORMAT_SPAN);
+  read_span(IMAGE_LOSS_SPAN);
   audit(0);
+  apb_read(REG_STAT_GC_VICTIMS, victims);
+  $display("COVER %0d GC victims since the rebuild", victims);
 endtask
