@@ -686,6 +686,20 @@ Weaknesses
        (``format_without_reset`` waits 4,000 cycles, against 1,660 for a
        program in the flash model), but the interface asks only that no command
        be in flight. No test checks this case.
+   * - Low watermark above the pool that the drive can reach
+     - GC takes the closed data superblock with the fewest valid slots while
+       the pool is below ``FREE_LOW``, even when every data slot of it is
+       valid. The two reserves, the four open streams, up to two checkpoint
+       superblocks and ``MAP_VICTIM_MIN`` closed map superblocks hold no
+       closed data. If ``FREE_LOW`` leaves too little room beside them for
+       the live slots of the GC stream, GC keeps moving full victims from
+       one GC superblock into the next with no host command, and the flash
+       never goes quiet. No register check refuses such a setting.
+       ``format_without_reset`` keeps ``FREE_LOW`` 6 below the pool, which
+       leaves room for no closed data superblock once every stream is open.
+       It comes to rest because the live slots left to GC at its seed fit in
+       the open GC superblock, and another seed or other traffic can make it
+       run into its watchdog.
    * - Format with commands in flight
      - The interface forbids a format while commands are in flight, and the
        block neither refuses nor delays such a format. We probed it at the
