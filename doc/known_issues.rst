@@ -23,6 +23,10 @@ The rebuild runs every step, and every power-cut and rebuild test of
 
    * - Test
      - First failure seen
+   * - ``gc_map_superblock_load_race``
+     - ``loads_from_map_victim seen 0 times, fewer than 1`` at cycle
+       5,653,786, after 71 map victims and 3,613 map loads. The cause was not
+       looked for.
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing.
    * - ``rebuild_image_on_spare``
@@ -55,19 +59,20 @@ After the image fence handshake, ``top_gc/gc_map_superblock_load_race`` no
 longer met its race at its CI seed (56) with 1,500 extra cycles on each
 program: no map load reached a map victim before the watchdog at 6,000,000
 cycles, while seeds 1, 3 and 4 met it. The bench now gives the test 1,000
-extra cycles (``+program_extra=1000``), and at seed 56 one map load meets a
-map victim. After the erase-start record, ``top_gc/erase_fence_parked_miss``
-met no map load from a map victim in 3,684,683 cycles at its CI seed (57), and
-its CI line takes the same 1,000 extra cycles now, with which it passes.
+extra cycles (``+program_extra=1000``), and even so no map load meets a map
+victim at seed 56 (see the table above). After the erase-start record,
+``top_gc/erase_fence_parked_miss`` met no map load from a map victim in
+3,684,683 cycles at its CI seed (57), and its CI line takes the same 1,000
+extra cycles now, with which it passes.
 
-``top_gc/erase_fence_parked_miss`` and ``top_gc/gc_map_superblock_load_race``
-meet their race once or twice each with the journal connected, and
-``top_gc/checkpoint_reserve_trim_storm`` takes a single map victim while a
-checkpoint runs at the reserve. It relies on ``DIRTY_WAYS`` = 7, which keeps
-the map stream out of every window but the checkpoint write-backs (with four
-dirty ways, four of eight seeds took no map victim there). Each of the three
-depends on the timing of one event and is the first place to look when a
-change of the map stream or of the flash model makes it fail.
+``top_gc/erase_fence_parked_miss`` meets its race once or twice with the
+journal connected, and ``top_gc/checkpoint_reserve_trim_storm`` takes a single
+map victim while a checkpoint runs at the reserve. It relies on ``DIRTY_WAYS``
+= 7, which keeps the map stream out of every window but the checkpoint
+write-backs (with four dirty ways, four of eight seeds took no map victim
+there). Each of these and ``gc_map_superblock_load_race`` depends on the
+timing of one event and is the first place to look when a change of the map
+stream or of the flash model makes it fail.
 
 Not built
 =========
@@ -724,6 +729,20 @@ Weaknesses
        (``format_without_reset`` waits 4,000 cycles, against 1,660 for a
        program in the flash model), but the interface asks only that no command
        be in flight. No test checks this case.
+   * - Low watermark above the pool that the drive can reach
+     - GC takes the closed data superblock with the fewest valid slots while
+       the pool is below ``FREE_LOW``, even when every data slot of it is
+       valid. The two reserves, the four open streams, up to two checkpoint
+       superblocks and ``MAP_VICTIM_MIN`` closed map superblocks hold no
+       closed data. If ``FREE_LOW`` leaves too little room beside them for
+       the live slots of the GC stream, GC keeps moving full victims from
+       one GC superblock into the next with no host command, and the flash
+       never goes quiet. No register check refuses such a setting.
+       ``format_without_reset`` keeps ``FREE_LOW`` 6 below the pool, which
+       leaves room for no closed data superblock once every stream is open.
+       It comes to rest because the live slots left to GC at its seed fit in
+       the open GC superblock, and another seed or other traffic can make it
+       run into its watchdog.
    * - Format with commands in flight
      - The interface forbids a format while commands are in flight, and the
        block neither refuses nor delays such a format. We probed it at the
