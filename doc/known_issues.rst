@@ -64,14 +64,15 @@ check. The CI lines of the same tests (``+small_cache``) meet it.
        plane was still cached after 1,500 eviction reads, so the audit did not
        read its programmed-again copy from flash.
 
-After the image fence handshake, ``top_gc/gc_map_superblock_load_race`` no
-longer met its race at its CI seed (56) with 1,500 extra cycles on each
-program: no map load reached a map victim before the watchdog at 6,000,000
-cycles, while seeds 1, 3 and 4 met it. The bench now gives the test 1,000
-extra cycles (``+program_extra=1000``), and at seed 56 one map load meets a
-map victim. After the erase-start record, ``top_gc/erase_fence_parked_miss``
-met no map load from a map victim in 3,684,683 cycles at its CI seed (57), and
-its CI line takes the same 1,000 extra cycles now, with which it passes.
+``top_gc/gc_map_superblock_load_race`` runs in CI with 900 extra cycles on
+every program (``+program_extra=900``) at seed 56, and
+``top_gc/erase_fence_parked_miss`` with 1,000 at seed 61. Neither met a map
+load from a map victim in 30 batches at the earlier settings (1,000 cycles at
+seeds 56 and 57) once the write-backs of mm_mshr reached mm_alloc one cycle
+sooner. With that cycle put back, both runs followed their earlier ones
+cycle for cycle (``erase_fence_parked_miss`` to its end and
+``gc_map_superblock_load_race`` over the 1,400,000 cycles compared), so the
+race is still there and only its timing moved.
 
 ``top_gc/erase_fence_parked_miss`` and ``top_gc/gc_map_superblock_load_race``
 meet their race once or twice each with the journal connected, and
@@ -435,9 +436,11 @@ Weaknesses
        ``erase_fence_parked_miss`` stop at their first map load from a map
        victim, and ``checkpoint_opens_during_writeback`` at its tenth open,
        so each meets its minimum with little or no margin. The run seed comes
-       from the test name, and the cycle of the race moves with it. Under
-       another name ``erase_fence_parked_miss`` met its race only at cycle
-       2,275,852 and took 287 CPU s, against 127 under its own.
+       from the test name, and the cycle of the race moves with it. Few
+       settings meet the race early. Of the seed and ``+program_extra``
+       settings tried on this RTL with a watchdog of 900,000 to 1,500,000
+       cycles, 2 of 14 met it for ``gc_map_superblock_load_race`` and 3 of
+       12 for ``erase_fence_parked_miss``.
    * - Shortened GC and journal runs of ``top_gc``
      - The CI run of ``wear_leveling`` stops at 16 swaps, soon after the
        spread first reaches 2, so it samples the spread after 36 batches of

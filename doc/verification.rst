@@ -1215,20 +1215,20 @@ the set-up says otherwise.
      - map misses at the critical watermark, printed as ``EVENT
        critical_polls``, ``misses`` and ``erases`` (need 1 each)
    * - ``top_gc/gc_map_superblock_load_race``
-     - DR-02. As above with 30% reads in the fast mode and 1,000 cycles added
-       to every program (``+program_extra``, 1,500 when not given), so that a map page of a victim stays long between its
-       GC read and its directory swap, in batches of 500
-       commands until a map load has been sent to a map superblock whose pages
-       GC has started to read and which is not erased yet (at least 4 and at
-       most 12 batches), then 300 commands at scaled NAND timing, where loads
-       wait behind erases on their die. ``STAT_MAP_VICTIMS`` and that count must
-       not be zero, and every page must read back correctly. In CI
-       (``+event_stop``) the batches end within 50 commands of the first such
-       load, with no least number of batches, and the full run is
-       ``gc_map_superblock_load_race_full`` in ``suite=long``. The CI run met
-       its race at cycle 1,190,875 and ended at 2,021,000 cycles (154 CPU s),
-       against 1,910,000 (132 CPU s) for the full run, because the drain
-       after the tail at scaled timing took about 200,000 cycles longer.
+     - DR-02. As above with 30% reads in the fast mode and 900 cycles added
+       to every program (``+program_extra``, 1,500 when not given), so that a
+       map page of a victim stays long between its GC read and its directory
+       swap, in batches of 500 commands until a map load has been sent to a
+       map superblock whose pages GC has started to read and which is not
+       erased yet (at least 4 and at most 30 batches), then 300 commands at
+       scaled NAND timing, where loads wait behind erases on their die.
+       ``STAT_MAP_VICTIMS`` and that count must not be zero, and every page
+       must read back correctly. In CI (``+event_stop``) the batches end
+       within 50 commands of the first such load, with no least number of
+       batches, and the full run is ``gc_map_superblock_load_race_full`` in
+       ``suite=long``. Run alone with ``scripts/run_tests.py``, the CI run
+       ended its batches at cycle 657,862 and passed at 1,107,436 cycles
+       (83 CPU s).
      - map load from a map victim, printed as ``EVENT loads_from_map_victim``
        and ``map_victims`` (need 1 each)
    * - ``top_gc/erase_fence_parked_miss``
@@ -1236,8 +1236,9 @@ the set-up says otherwise.
        that misses on the one-slot cache are parked while map superblocks are
        relocated and erased. It stops as above in CI, and the full run is
        ``erase_fence_parked_miss_full``. The CI run adds 1,000 cycles to
-       each program (``+program_extra=1000``), as the test above does, and
-       ended at 1,353,675 cycles (98 CPU s).
+       each program (``+program_extra=1000``). Run alone with
+       ``scripts/run_tests.py``, it ended its batches at cycle 884,731 and
+       passed at 1,611,471 cycles (122 CPU s).
      - parked misses during a map victim, with the events above
    * - ``top_gc/gc_victim_after_map_unc``
      - R2-5, GC part. Raised watermarks, a two-slot map cache
