@@ -15,8 +15,7 @@ The tests below fail in this landing and are listed in
 
 The rebuild runs every step, and every power-cut and rebuild test of
 ``top_gc`` passes except those below (see "Power-cut recovery tests" in
-``verification.rst``). ``top/coalescing`` has failed since the stamp changes
-of the rebuild.
+``verification.rst``).
 
 .. list-table::
    :header-rows: 1
@@ -24,18 +23,6 @@ of the rebuild.
 
    * - Test
      - First failure seen
-   * - ``top/coalescing``
-     - ``19 map loads for 16 map pages``. Three map-page copies are loaded
-       twice, 800 to 1,700 cycles apart, with no program or write-back in
-       between, so the second load follows an eviction and not a missed
-       coalesce. At seeds 1 to 4 the test loads 17, 16, 18 and 19 pages. The
-       clean victim rotates with a free-running counter, which lets a page
-       that has been filled be evicted before the last of its 24 reads
-       reaches the tag pipeline. Why the stamp changes raised the count was
-       not found. With the search started after the clean way last taken, the
-       test loaded 16 pages at seeds 1 to 4 and 6, but ``top/cache_churn`` saw
-       9 map loads of written-back pages against its minimum of 10 (21
-       before), so that change was not kept.
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing.
    * - ``rebuild_image_on_spare``
@@ -152,6 +139,15 @@ Missed targets and unmeasured figures
        minutes. The largest costs left are the journal read of each rebuild
        in about 20 power-cut and rebuild tests, the measured targets and the
        mutant copies.
+   * - Share of ``make test`` in the CI budget (5,500 CPU seconds)
+     - Missed by the prediction. After the cover blocks, the static queues of
+       the bench and the shorter ``gc_write_amplification``, the CI suites of
+       ``top`` and ``top_gc`` took 4,217 CPU seconds with cold builds, and
+       ``scripts/run_tests.py --plan`` predicts 6,326 for the ci suite with the
+       other benches at their older costs (see "Run time of the top-level
+       benches" in ``verification.rst``). The power-cut and rebuild tests of
+       ``top_gc`` take 1,203 CPU seconds, most of it in the journal read of
+       each rebuild.
    * - Cover points never hit
      - ``make coverage`` of the final run of this landing reports three of the
        92 cover points never hit: ``mm_top_cover.c_dram_error`` (the DRAM model
@@ -184,19 +180,12 @@ Missed targets and unmeasured figures
      - Runs unit by unit at the reduced sizes of ``syn/orfs/pnr_blocks.txt``,
        which lists all twelve units, because the reduced top has more than
        40,000 cells. It fails when a unit file list of ``rtl/`` has no line
-       there. Only mm_csr has passed every check (first-release RTL and the
-       old port budgets: 17,417 cells, no unrouted net, no router DRC, setup
-       +652.0 ps and hold +74.9 ps at the slow corner, +929.5 ps and +37.3 ps
-       at the fast one). With the shared port budgets of ``constraint.sdc``
-       only mm_fail has been laid out (``make pnr PNR_ONLY=mm_fail``): 5,748
-       cells, no unrouted net and no router DRC, setup +294.0 ps at the slow
-       corner and +382.4 ps at the fast one, but hold -23.1 ps at the fast
-       corner into an output and port hold -26.1 ps (slow corner, inputs) and
-       -32.9 ps (fast corner, outputs), so it fails. A second run with hold
-       repaired to a margin of 50 ps (``HOLD_SLACK_MARGIN`` in
-       ``config.mk``) was stopped before it finished, so that setting has not
-       been seen to close hold. mm_gc, mm_ckpt and mm_rebuild have never been
-       laid out, and no other unit has been laid out with these budgets.
+       there. No unit has passed every check with the shared port budgets of
+       ``constraint.sdc``. mm_fail misses port hold at its inputs by 3.4 ps,
+       and mm_csr ran out of memory in detailed routing (see "Unit layouts"
+       below).
+       mm_gc, mm_ckpt and mm_rebuild have never been laid out, and the other
+       units have not been laid out with these budgets.
    * - Port budgets of the unit runs
      - Each port signal has one arrival time that the sending and receiving
        unit runs share, and the sender holds the hold margin. This relies on
@@ -396,6 +385,55 @@ inputs of that instance).
        write-word register drives the 128 macros and the compare, which costs
        1.1 ns. The netlist has 59,044 cells and 128 macros. The hold slack is
        +31.4 ps at the fast corner, into a macro read enable.
+
+Unit layouts
+============
+
+We lay out a unit with ``make pnr PNR_ONLY=<unit>`` at its size in
+``syn/orfs/pnr_blocks.txt``, with the shared port budgets of
+``constraint.sdc`` and hold repaired to a margin of 50 ps
+(``HOLD_SLACK_MARGIN`` in ``syn/orfs/config.mk``). The figures are the
+summary lines of the target, where slow is the WC corner and fast the BC
+corner. Port hold is checked with the port clock at the fastest clock pin of
+the unit for inputs and at the slowest one for outputs.
+
+The layouts were made on the RTL before the later changes of this landing to
+mm_gc, mm_rebuild and other units, so they do not cover those changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 14 14 14 14 24
+
+   * - Unit
+     - Cells
+     - Setup, slow / fast
+     - Hold, slow / fast
+     - Port hold at inputs, slow / fast
+     - Port hold at outputs, slow / fast
+     - Result
+   * - mm_fail
+     - 6,930
+     - +295.2 / +383.2 ps
+     - +72.9 / +23.8 ps
+     - -3.4 / +48.8 ps
+     - +237.8 / +14.2 ps
+     - Failed, on port hold at the inputs only. No unrouted net and no
+       router DRC.
+   * - mm_csr
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - Failed in detailed routing. The first pass left 12,517 violations,
+       and the router was killed for lack of memory in the first repair
+       pass, at 20.7 GB resident.
+
+mm_csr passed every check with the first-release RTL and the old port budgets
+(17,417 cells, setup +652.0 ps and hold +74.9 ps at the slow corner, +929.5 ps
+and +37.3 ps at the fast one). Because its die is sized by its pins
+(``CORE_UTILIZATION=12``), its detailed routing needs more than 20 GB of
+memory, so it must run on a machine with room to spare.
 
 Weaknesses
 ==========
@@ -782,6 +820,11 @@ Weaknesses
        relied on one page being evicted by 1,500 reads over the whole cache,
        which held in only about half of the timings, so it now limits the cache
        to one set with ``CACHE_LIMIT``.
+       ``top/coalescing`` loaded 17 to 19 map pages for 16 at seeds 1 to 4
+       while mm_mshr kept a stamp register for the rebuild, because a filled
+       page could be evicted before the last of its reads reached the tag
+       pipeline. It passes at its CI seed since that register was removed,
+       and other seeds were not run again.
    * - Map-cache audit
      - The placement of a map page in the cache is internal, so the end-of-test
        audit reads entries back through the command port.

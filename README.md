@@ -106,7 +106,9 @@ Figures from the final run of this landing unless the row says otherwise. Each n
 | the same with 2,048 of the 65,536 blocks listed bad in a DRAM table (3.1%) | 0.9008 per cycle | at least 0.85 | `make test`, `top/translation_throughput_badblocks_2pct` |
 | median hit latency with half of the requests missing, against none missing | 95 against 102 cycles (0.931 times) | at most 1.2 times | `make test`, `top/hit_latency` |
 | peak map misses in flight in that run | 241 | at least 200 | `make test`, `top/hit_latency` |
-| write amplification, steady random 4 KiB writes on the `top_gc` geometry over 12,096 host slots, against the greedy reference model | 1.1940 against 1.1802 (1.17% above) | within 3% | `make test`, `top_gc/gc_write_amplification` |
+| write amplification, steady random 4 KiB writes on the `top_gc` geometry over 8,064 host slots, against the greedy reference model (run of the CI suites of `top` and `top_gc` after this landing) | 1.1786 against 1.1657 (1.11% above) | within 3% | `make test`, `top_gc/gc_write_amplification` |
+| the same over 12,096 host slots after a longer warm-up (the CI length of this landing's final run) | 1.1940 against 1.1802 (1.17% above) | within 3% | `make proof`, `top_gc/gc_write_amplification_full_window` |
+| CPU cost of the CI suites of `top` and `top_gc`, cold builds, three jobs on the shared machine (run after this landing) | 4,217 CPU-s (488 in builds), 121 passed and the 3 listed known failures | within the share of 5,500 CPU-s of the ci suite of `make test`, which is predicted at 6,326 | `scripts/run_tests.py --bench top --bench top_gc` |
 | tests | 414 passed and 3 known failures of the CI suite (listed with their first failures in `doc/known_issues.rst` and `dv/known_failures.txt`), measured before the last watchdog change of `erase_fence_parked_miss`, which passes alone with it | | `make test` |
 | line and branch coverage of the RTL | 98.5% and 97.5%, 3 of 92 cover points never hit | at least 90% each | `make coverage` |
 | formal proofs: compare-and-swap arbitration, mshr waiter lists, map-cache way ownership | passed, bounded at depths 11, 12 and 9 | | `make formal` |
@@ -117,6 +119,6 @@ Figures from the final run of this landing unless the row says otherwise. Each n
 | first release proof, mixed commands checked against the reference model (first-release RTL) | 281,738 commands (640,541 pages written, 226,590 trimmed), all read back, passed | 200,000 | `make proof`, `top/mixed_200k` |
 | release proof with evictions, mixed commands with the map pages touched at 6.8 times the map-cache slots | 200,000 commands, all read back, passed, with 544,812 map misses, 226,284 write-backs and 166,293 whole-page map loads | 200,000 commands, at least four times the slots | `make proof`, `top_large_map/mixed_evictions` |
 | full-size synthesis at 425 MHz, worst setup slack of the mapped netlist after `repair_design` (RTL of an earlier landing, before the swap and recount steps of the rebuild and every later change) | 1,042,402 cells (937 macros), 578,321 um2 before the repair, +307.7 ps at the slow corner, in the completion engine of mm_alloc | 425 MHz, slack at least 0 | `make synth` |
-| layout of mm_fail at the reduced size with the shared port budgets | routed, no DRC, setup +294.0 ps, hold -23.1 ps (fast corner), port hold -32.9 ps: failed. No other unit laid out with these budgets | every unit routed, no DRC, no negative setup or hold at both corners | `make pnr PNR_ONLY=mm_fail` |
+| layout of the units at the reduced sizes with the shared port budgets (RTL before the later changes of this landing to mm_gc, mm_rebuild and other units) | mm_fail routed, no DRC, setup +295.2 ps, hold +23.8 ps (fast corner), port hold -3.4 ps (inputs, slow corner): failed. mm_csr ran out of memory in detailed routing. No other unit laid out with these budgets | every unit routed, no DRC, no negative setup or hold at both corners | `make pnr PNR_ONLY=<unit>` |
 
 The figures of tests, coverage, formal and mutants of this landing are in `doc/verification.rst` under "Results of the final run", and the CI cost under "CI budget".
