@@ -479,6 +479,12 @@ Weaknesses
        settings tried on this RTL with a watchdog of 900,000 to 1,500,000
        cycles, 2 of 14 met it for ``gc_map_superblock_load_race`` and 3 of
        12 for ``erase_fence_parked_miss``.
+   * - Map loads from a map victim on a spare block
+     - The flash model marks a map victim by superblock but looks up the
+       block of each map load, so a load sent to a block that serves a map
+       victim from a spare is not counted in ``loads_from_map_victim``. The
+       two race tests have no bad blocks or fails, so their counts are not
+       affected.
    * - Shortened GC and journal runs of ``top_gc``
      - The CI run of ``wear_leveling`` stops at 16 swaps, soon after the
        spread first reaches 2, so it samples the spread after 36 batches of
