@@ -1241,7 +1241,7 @@ the set-up says otherwise.
        batches, and the full run is ``gc_map_superblock_load_race_full`` in
        ``suite=long``. Run alone with ``scripts/run_tests.py``, the CI run
        ended its batches at cycle 657,862 and passed at 1,107,436 cycles
-       (69 CPU s).
+       (69 CPU s), and the full run passed at 4,630,866 cycles.
      - map load from a map victim, printed as ``EVENT loads_from_map_victim``
        and ``map_victims`` (need 1 each)
    * - ``top_gc/erase_fence_parked_miss``
@@ -1251,7 +1251,8 @@ the set-up says otherwise.
        ``erase_fence_parked_miss_full``. The CI run adds 1,000 cycles to
        each program (``+program_extra=1000``). Run alone with
        ``scripts/run_tests.py``, it ended its batches at cycle 884,731 and
-       passed at 1,611,471 cycles (97 CPU s).
+       passed at 1,611,471 cycles (97 CPU s). The full run passed at
+       3,482,983 cycles.
      - parked misses during a map victim, with the events above
    * - ``top_gc/gc_victim_after_map_unc``
      - R2-5, GC part. Raised watermarks, a two-slot map cache
