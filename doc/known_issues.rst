@@ -182,7 +182,7 @@ Missed targets and unmeasured figures
      - Missed by the prediction. After the cover blocks, the static queues of
        the bench and the shorter ``gc_write_amplification``, the CI suites of
        ``top`` and ``top_gc`` took 4,217 CPU seconds with cold builds, and
-       ``scripts/run_tests.py --plan`` predicts 6,326 for the ci suite with the
+       ``scripts/run_tests.py --plan`` predicts 6,138 for the ci suite with the
        other benches at their older costs (see "Run time of the top-level
        benches" in ``verification.rst``). The power-cut and rebuild tests of
        ``top_gc`` take 1,203 CPU seconds, most of it in the journal read of

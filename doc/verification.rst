@@ -4607,9 +4607,12 @@ The CI suites of ``top`` and ``top_gc`` were then run once with cold builds
 the three listed known failures failed as listed, and none other failed. The
 run took 4,217 CPU seconds (488 in builds, 3,729 in tests) and 2,313 seconds of
 wall time. ``top_wide`` and ``top_default`` were run the same way at a low load
-and took 160 and 86 CPU seconds. The other benches were not run, and with
+and took 160 and 86 CPU seconds. The five unit benches that build a cover
+module (``fail``, ``gc``, ``gtd_blk``, ``xlt_mshr`` and ``xlt_mshr_ref``) ran
+their 125 CI tests in the same way, all passed, in 895 CPU seconds (396 in
+builds). The other benches were not run, and with
 their costs from ``dv/costs.txt`` ``scripts/run_tests.py --plan`` predicts
-6,326 CPU seconds for the ci suite of ``make test``, above its share of 5,500.
+6,138 CPU seconds for the ci suite of ``make test``, above its share of 5,500.
 The power-cut and rebuild tests of ``top_gc`` take 1,203 of them.
 
 Event counts of the host tests

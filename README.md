@@ -108,7 +108,7 @@ Figures from the final run of this landing unless the row says otherwise. Each n
 | peak map misses in flight in that run | 241 | at least 200 | `make test`, `top/hit_latency` |
 | write amplification, steady random 4 KiB writes on the `top_gc` geometry over 8,064 host slots, against the greedy reference model (run of the CI suites of `top` and `top_gc` after this landing) | 1.1786 against 1.1657 (1.11% above) | within 3% | `make test`, `top_gc/gc_write_amplification` |
 | the same over 12,096 host slots after a longer warm-up (the CI length of this landing's final run) | 1.1940 against 1.1802 (1.17% above) | within 3% | `make proof`, `top_gc/gc_write_amplification_full_window` |
-| CPU cost of the CI suites of `top` and `top_gc`, cold builds, three jobs on the shared machine (run after this landing) | 4,217 CPU-s (488 in builds), 121 passed and the 3 listed known failures | within the share of 5,500 CPU-s of the ci suite of `make test`, which is predicted at 6,326 | `scripts/run_tests.py --bench top --bench top_gc` |
+| CPU cost of the CI suites of `top` and `top_gc`, cold builds, three jobs on the shared machine (run after this landing) | 4,217 CPU-s (488 in builds), 121 passed and the 3 listed known failures | within the share of 5,500 CPU-s of the ci suite of `make test`, which is predicted at 6,138 | `scripts/run_tests.py --bench top --bench top_gc` |
 | tests | 414 passed and 3 known failures of the CI suite (listed with their first failures in `doc/known_issues.rst` and `dv/known_failures.txt`), measured before the last watchdog change of `erase_fence_parked_miss`, which passes alone with it | | `make test` |
 | line and branch coverage of the RTL | 98.5% and 97.5%, 3 of 92 cover points never hit | at least 90% each | `make coverage` |
 | formal proofs: compare-and-swap arbitration, mshr waiter lists, map-cache way ownership | passed, bounded at depths 11, 12 and 9 | | `make formal` |
