@@ -23,10 +23,6 @@ The rebuild runs every step, and every power-cut and rebuild test of
 
    * - Test
      - First failure seen
-   * - ``gc_map_superblock_load_race``
-     - ``loads_from_map_victim seen 0 times, fewer than 1`` at cycle
-       5,653,786, after 71 map victims and 3,613 map loads. The cause was not
-       looked for.
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing.
    * - ``rebuild_image_on_spare``
@@ -55,17 +51,6 @@ check. The CI lines of the same tests (``+small_cache``) meet it.
        plane was still cached after 1,500 eviction reads, so the audit did not
        read its programmed-again copy from flash.
 
-<<<<<<< HEAD
-After the image fence handshake, ``top_gc/gc_map_superblock_load_race`` no
-longer met its race at its CI seed (56) with 1,500 extra cycles on each
-program: no map load reached a map victim before the watchdog at 6,000,000
-cycles, while seeds 1, 3 and 4 met it. The bench now gives the test 1,000
-extra cycles (``+program_extra=1000``), and even so no map load meets a map
-victim at seed 56 (see the table above). After the erase-start record,
-``top_gc/erase_fence_parked_miss`` met no map load from a map victim in
-3,684,683 cycles at its CI seed (57), and its CI line takes the same 1,000
-extra cycles now, with which it passes.
-=======
 ``top_gc/gc_map_superblock_load_race`` runs in CI with 900 extra cycles on
 every program (``+program_extra=900``) at seed 56, and
 ``top_gc/erase_fence_parked_miss`` with 1,000 at seed 61. Neither met a map
@@ -75,16 +60,15 @@ sooner. With that cycle put back, both runs followed their earlier ones
 cycle for cycle (``erase_fence_parked_miss`` to its end and
 ``gc_map_superblock_load_race`` over the 1,400,000 cycles compared), so the
 race is still there and only its timing moved.
->>>>>>> fixrace
 
-``top_gc/erase_fence_parked_miss`` meets its race once or twice with the
-journal connected, and ``top_gc/checkpoint_reserve_trim_storm`` takes a single
-map victim while a checkpoint runs at the reserve. It relies on ``DIRTY_WAYS``
-= 7, which keeps the map stream out of every window but the checkpoint
-write-backs (with four dirty ways, four of eight seeds took no map victim
-there). Each of these and ``gc_map_superblock_load_race`` depends on the
-timing of one event and is the first place to look when a change of the map
-stream or of the flash model makes it fail.
+``top_gc/erase_fence_parked_miss`` and ``top_gc/gc_map_superblock_load_race``
+meet their race once or twice each with the journal connected, and
+``top_gc/checkpoint_reserve_trim_storm`` takes a single map victim while a
+checkpoint runs at the reserve. It relies on ``DIRTY_WAYS`` = 7, which keeps
+the map stream out of every window but the checkpoint write-backs (with four
+dirty ways, four of eight seeds took no map victim there). Each of the three
+depends on the timing of one event and is the first place to look when a
+change of the map stream or of the flash model makes it fail.
 
 Not built
 =========
