@@ -126,35 +126,25 @@ Missed targets and unmeasured figures
 
    * - Item
      - Reason
-   * - CI budget (150 CPU-minutes, 100 minutes on two cores)
-     - Missed on CPU, and not measured on two cores in this landing. The
-       fresh-clone ``.ci/run`` of this landing on eight cores (see "Results
-       of the final run" in ``verification.rst``) took about 13,380 CPU
-       seconds (223 CPU-minutes): lint 47, test 9,654 (1,778 in the bench
-       builds, and 600 in a bench that spun until its time-out, fixed since),
-       elab 232, formal 225 and mutants 3,220. The mutant step ran while
-       other builds loaded the machine, and it took about three times its
-       cost of the landing before, which was not explained. The last
-       two-core run (landing before) took about 177 CPU-minutes and 93
-       minutes. The largest costs left are the journal read of each rebuild
-       in about 20 power-cut and rebuild tests, the measured targets and the
-       mutant copies.
+   * - Two-core wall time of CI (100 minutes)
+     - Not measured in this landing. The fresh-clone ``.ci/run`` of the final
+       tree took 7,067 CPU seconds (118 CPU-minutes) on eight cores, inside
+       the CPU budget, and about 60 minutes on two cores is an estimate from
+       it (see "CI budget" in ``verification.rst``).
    * - Share of ``make test`` in the CI budget (5,500 CPU seconds)
-     - Missed by the prediction. After the cover blocks, the static queues of
-       the bench and the shorter ``gc_write_amplification``, the CI suites of
-       ``top`` and ``top_gc`` took 4,217 CPU seconds with cold builds, and
-       ``scripts/run_tests.py --plan`` predicts 6,138 for the ci suite with the
-       other benches at their older costs (see "Run time of the top-level
-       benches" in ``verification.rst``). The power-cut and rebuild tests of
-       ``top_gc`` take 1,203 CPU seconds, most of it in the journal read of
-       each rebuild.
+     - Missed. ``make test`` of the final run took 6,014 CPU seconds, 1,580
+       of them in the bench builds. The whole run stays inside the budget
+       because ``make mutants`` now takes 609. The largest test costs left
+       are ``top_gc/gc_write_amplification``, the eviction-read tests of
+       ``top`` and the rebuilds of the power-cut tests, whose token scan,
+       recount and swaps now take most of the rebuild time.
    * - Cover points never hit
      - ``make coverage`` of the final run of this landing reports three of the
        92 cover points never hit: ``mm_top_cover.c_dram_error`` (the DRAM model
        of the top-level bench never answers with an error),
        ``mm_top_cover.c_journal_full`` (no top-level test fills the journal)
-       and ``mm_top_cover.c_take_waiting``. Lines and branches are at 98.5%
-       and 97.5%.
+       and ``mm_top_cover.c_take_waiting``. Lines and branches are at 98.4%
+       and 97.3%.
    * - Timing at 425 MHz (``make synth``)
      - ``make synth`` runs ``repair_design`` on the mapped netlist (no setup
        repair, wire-load models) before it times it. One full-size run was

@@ -4480,29 +4480,20 @@ counter, interrupt output and clear checks passed. The other existing tests of
 Results of the final run
 ========================
 
-The figures below come from two runs of this landing on eight cores of the
-shared machine. A fresh-clone ``.ci/run`` with a cold cache ran on the tree
-before the rebuild write-back versions and lost-page marks were taken out
-again. Its ``make test`` failed four tests that the later commits fixed or
-took out, so ``make elab``, ``formal`` and ``mutants`` were run by hand after it
-in the same clone. ``make test`` and ``make coverage`` then ran again on a
-fresh clone of the final tree, with the compiler cache of the first run.
+The figures below come from one fresh-clone ``.ci/run`` of the final tree of
+this landing, with a cold cache and an empty ``HOME``, on eight cores of the
+shared machine. It passed.
 
-- ``make test`` (final tree): 413 passed, 3 known failures
-  (``dv/known_failures.txt``) and ``top_gc/erase_fence_parked_miss``, which met
-  no map load from a map victim at its seed. Its CI line now takes 1,000 extra
-  cycles on each program, and it passed alone with them (98 CPU seconds).
-- ``make coverage`` (final tree): 98.5% (8,647 of 8,777) of the lines and 97.5%
-  (4,299 of 4,411) of the branches of the RTL, against at least 90% each. Three
-  of the 92 cover points were never hit (``mm_top_cover.c_dram_error``,
+- ``make test``: 433 passed and 1 known failure
+  (``top_gc/rebuild_image_on_spare``, ``dv/known_failures.txt``).
+- ``make coverage``: 98.4% (8,794 of 8,940) of the lines and 97.3% (4,398 of
+  4,521) of the branches of the RTL, against at least 90% each. Three of the 92
+  cover points were never hit (``mm_top_cover.c_dram_error``,
   ``c_journal_full`` and ``c_take_waiting``), which ``known_issues.rst`` lists.
-- ``make elab`` (first tree): clean.
-- ``make formal`` (first tree): the three proofs of `Formal proofs`_ passed at
-  their stated depths.
-- ``make mutants`` (first tree): 54 killed, 2 proved, 1 waived, 0 survived of
-  57 rows. The rows of the rebuild that sat on lines the removed changes moved
-  were run at those lines, and ``scripts/mutants.py check`` finds every row of
-  the final table on its old text.
+- ``make elab``: clean.
+- ``make formal``: the three proofs of `Formal proofs`_ passed at their stated
+  depths.
+- ``make mutants``: 54 killed, 2 proved, 1 waived, 0 survived of 57 rows.
 
 .. list-table::
    :header-rows: 1
@@ -4513,30 +4504,29 @@ fresh clone of the final tree, with the compiler cache of the first run.
      - Target
      - Test
    * - Translation throughput
-     - 0.9340 per cycle (100,000 results in 107,072 cycles)
+     - 0.9338 per cycle (100,000 results in 107,090 cycles)
      - at least 0.85
      - ``top/translation_throughput``
    * - Translation throughput, one bad block in each data superblock
-     - 0.9012 per cycle (3,814 reads from spares)
+     - 0.9013 per cycle
      - at least 0.85
      - ``top/translation_throughput_badblocks``
    * - Translation throughput, 2,048 of 65,536 blocks listed bad in a DRAM table
-     - 0.9008 per cycle (3,889 reads from spares)
+     - 0.8994 per cycle
      - at least 0.85
      - ``top/translation_throughput_badblocks_2pct``
    * - Median hit latency, no misses and half misses
-     - 102 and 95 cycles (0.931 times)
+     - 102 and 90 cycles (0.882 times)
      - at most 1.2 times
      - ``top/hit_latency``
    * - Peak misses in flight
-     - 241
+     - 240
      - at least 200
      - ``top/hit_latency``
-   * - Write amplification, RTL against the greedy model, 12,096 host slots
-     - 1.1940 against 1.1802 (ratio 1.0117)
+   * - Write amplification, RTL against the greedy model, 8,064 host slots
+     - 1.1799 against 1.1657 (ratio 1.0122)
      - within 3%
-     - ``top_gc/gc_write_amplification`` at the CI length of that run, now
-       ``gc_write_amplification_full_window``
+     - ``top_gc/gc_write_amplification``
    * - Erase-count spread, RTL and model peaks
      - 2 and 2
      - threshold 2 plus a margin of 2
@@ -4637,6 +4627,14 @@ CPU-minutes (9,000 CPU seconds) and at most 100 minutes of wall time on two
 cores. Each part prints its CPU seconds, ``.ci/run`` prints the total against
 the budget, and ``make test`` prints its own total against its share of 5,500
 CPU seconds. The other parts have no share of their own.
+
+The fresh-clone run of the final tree of this landing (see `Results of the
+final run`_) took 7,067 CPU seconds (118 CPU-minutes) and 21 minutes of wall
+time on eight cores: lint 36, test 6,014 (1,580 in builds), elab 233, coverage
+3, formal 172 and mutants 609. ``make test`` is above its share of 5,500 CPU
+seconds, and the whole run is inside the budget. It was not measured on two
+cores. Its parts run at most two jobs at once there, so we expect about half
+of the CPU time as wall time, about 60 minutes, which is an estimate.
 
 The last two-core measurement was made in the landing before this one, with
 ``.ci/run`` on a fresh clone of the main branch of that time, pinned to two cores (``taskset -c 0,1``) in a CPU set that

@@ -101,19 +101,18 @@ Figures from the final run of this landing unless the row says otherwise. Each n
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
-| translation throughput, 100,000 random map-cache hits, DRAM at 80 cycles, backpressure | 0.9340 per cycle | at least 0.85 | `make test`, `top/translation_throughput` |
-| the same with a factory bad block in every data superblock | 0.9012 per cycle | at least 0.85 | `make test`, `top/translation_throughput_badblocks` |
-| the same with 2,048 of the 65,536 blocks listed bad in a DRAM table (3.1%) | 0.9008 per cycle | at least 0.85 | `make test`, `top/translation_throughput_badblocks_2pct` |
-| median hit latency with half of the requests missing, against none missing | 95 against 102 cycles (0.931 times) | at most 1.2 times | `make test`, `top/hit_latency` |
-| peak map misses in flight in that run | 241 | at least 200 | `make test`, `top/hit_latency` |
-| write amplification, steady random 4 KiB writes on the `top_gc` geometry over 8,064 host slots, against the greedy reference model (run of the CI suites of `top` and `top_gc` after this landing) | 1.1786 against 1.1657 (1.11% above) | within 3% | `make test`, `top_gc/gc_write_amplification` |
-| the same over 12,096 host slots after a longer warm-up (the CI length of this landing's final run) | 1.1940 against 1.1802 (1.17% above) | within 3% | `make proof`, `top_gc/gc_write_amplification_full_window` |
-| CPU cost of the CI suites of `top` and `top_gc`, cold builds, three jobs on the shared machine (run after this landing) | 4,217 CPU-s (488 in builds), 121 passed and the 3 listed known failures | within the share of 5,500 CPU-s of the ci suite of `make test`, which is predicted at 6,138 | `scripts/run_tests.py --bench top --bench top_gc` |
-| tests | 414 passed and 3 known failures of the CI suite (listed with their first failures in `doc/known_issues.rst` and `dv/known_failures.txt`), measured before the last watchdog change of `erase_fence_parked_miss`, which passes alone with it | | `make test` |
-| line and branch coverage of the RTL | 98.5% and 97.5%, 3 of 92 cover points never hit | at least 90% each | `make coverage` |
+| translation throughput, 100,000 random map-cache hits, DRAM at 80 cycles, backpressure | 0.9338 per cycle | at least 0.85 | `make test`, `top/translation_throughput` |
+| the same with a factory bad block in every data superblock | 0.9013 per cycle | at least 0.85 | `make test`, `top/translation_throughput_badblocks` |
+| the same with 2,048 of the 65,536 blocks listed bad in a DRAM table (3.1%) | 0.8994 per cycle | at least 0.85 | `make test`, `top/translation_throughput_badblocks_2pct` |
+| median hit latency with half of the requests missing, against none missing | 90 against 102 cycles (0.882 times) | at most 1.2 times | `make test`, `top/hit_latency` |
+| peak map misses in flight in that run | 240 | at least 200 | `make test`, `top/hit_latency` |
+| write amplification, steady random 4 KiB writes on the `top_gc` geometry over 8,064 host slots, against the greedy reference model | 1.1799 against 1.1657 (1.22% above) | within 3% | `make test`, `top_gc/gc_write_amplification` |
+| the same over 12,096 host slots after a longer warm-up (run of an earlier tree of this landing) | 1.1940 against 1.1802 (1.17% above) | within 3% | `make proof`, `top_gc/gc_write_amplification_full_window` |
+| tests | 433 passed and 1 known failure of the CI suite (listed with its first failure in `doc/known_issues.rst` and `dv/known_failures.txt`) | | `make test` |
+| line and branch coverage of the RTL | 98.4% and 97.3%, 3 of 92 cover points never hit | at least 90% each | `make coverage` |
 | formal proofs: compare-and-swap arbitration, mshr waiter lists, map-cache way ownership | passed, bounded at depths 11, 12 and 9 | | `make formal` |
-| mutants, the whole table of 57 deliberate one-line test faults | 54 killed, 2 proved equivalent, 1 waived, 0 survived (tree before the rebuild write-back versions were taken out again) | at most 2 waived | `make mutants` |
-| CI, fresh clone, cold cache, on eight cores of the shared machine (tree before the rebuild write-back versions were taken out again) | about 13,380 CPU-s (223 CPU-minutes): lint 47, test 9,654, elab 232, formal 225, mutants 3,220. Not measured on two cores | at most 150 CPU-minutes and 100 minutes on two cores | `.ci/run` |
+| mutants, the whole table of 57 deliberate one-line test faults | 54 killed, 2 proved equivalent, 1 waived, 0 survived | at most 2 waived | `make mutants` |
+| CI, fresh clone, cold cache, on eight cores of the shared machine | 7,067 CPU-s (118 CPU-minutes) in 21 minutes: lint 36, test 6,014 (1,580 in builds), elab 233, coverage 3, formal 172, mutants 609. Not measured on two cores | at most 150 CPU-minutes and 100 minutes on two cores | `.ci/run` |
 | second release proof, a simulated week of random overwrite on the `top_gc` geometry (RTL of an earlier landing) | 7 drive writes, 229,647 pages, passed; write amplification 4.2842 against the model's 4.5541; erase-count spread at most 6 | passes | `make proof`, `top_gc/gc_week` |
 | map-stream growth on a full drive with a one-slot map cache (DR-06, RTL of the map-victim fix) | passed in 2,963,589 cycles, 601 victims of which 136 map victims, 137 map-reserve openings | passes | `make proof`, `top_gc/reserve_full_drive_overwrite` |
 | first release proof, mixed commands checked against the reference model (first-release RTL) | 281,738 commands (640,541 pages written, 226,590 trimmed), all read back, passed | 200,000 | `make proof`, `top/mixed_200k` |
