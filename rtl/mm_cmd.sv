@@ -68,6 +68,8 @@ module mm_cmd
 );
 
   localparam int unsigned ERROR_DEPTH = 4;
+  localparam int unsigned REFUSED_DEPTH = ERROR_DEPTH + 2;  // error queue and port skid
+  localparam int unsigned REFUSED_W = $clog2(REFUSED_DEPTH);
   localparam logic [32:0] PAGES_LIMIT = 33'(LOGICAL_PAGES);
 
   // INTAKE
@@ -77,7 +79,7 @@ module mm_cmd
   cmd_desc_t a0_command_q;  // reserved bits ignored
   /* verilator lint_on UNUSEDSIGNAL */
   logic a0_advance;
-  logic a0_freed_q;  // tag freed at the port since the command was accepted
+  logic a0_tag_done_q;  // command done of the same tag accepted since this command was
   /* verilator lint_off UNUSEDSIGNAL */
   cmd_desc_t s_cmd_desc;  // tag only
   /* verilator lint_on UNUSEDSIGNAL */
@@ -98,7 +100,7 @@ module mm_cmd
   checked_t a1_q;
   checked_t a1_next;
   logic a1_advance;
-  logic a1_freed_q;
+  logic a1_tag_done_q;
   logic [32:0] a0_end;
   logic [MM_WB_SLOT_W-1:0] a0_slot;
 
@@ -107,7 +109,15 @@ module mm_cmd
   logic a2_fire;
   logic a2_is_page;
   logic a2_room;
-  logic [MM_COMMANDS-1:0] busy_q;
+  logic [MM_COMMANDS-1:0] busy_q;  // commands that passed every check
+
+  // REFUSED COMMANDS IN FLIGHT
+  logic [REFUSED_DEPTH-1:0] refused_valid_q;
+  cmd_tag_t [REFUSED_DEPTH-1:0] refused_tag_q;
+  logic [REFUSED_W-1:0] refused_write_q;
+  logic [REFUSED_W-1:0] refused_read_q;
+  logic refused_match;
+  logic refused_done;
 
   logic [MM_WB_SLOT_W-1:0] wb_last_slot_q;
 
@@ -135,6 +145,7 @@ module mm_cmd
   logic update_ready;
   logic tag_free_valid;
   cmd_tag_t tag_free;
+  logic tag_done_valid;
   logic done_cpl_valid;
   logic done_cpl_ready;
   cpl_desc_t done_cpl;
@@ -156,7 +167,8 @@ module mm_cmd
 
   // COMPLETION PORT
   typedef struct packed {
-    logic frees_tag;  // command done of a command that holds its tag
+    logic frees_tag;  // command done of a command that holds its busy bit
+    logic refused;  // command done from the error queue
     cpl_desc_t cpl;
   } port_entry_t;
 
@@ -212,13 +224,14 @@ module mm_cmd
     end
   end
 
-  // The busy bits are read two stages after acceptance. A tag freed at the port from the cycle of
-  // acceptance on is noted with the command, so the check still sees the tag in flight.
+  // The tag check comes two stages after acceptance. A command done of the same tag accepted at
+  // the port from the cycle of acceptance on is noted with the command, so the check still sees
+  // the tag in flight.
   always_ff @(posedge clk) begin
     if (s_cmd_tvalid && s_cmd_tready) begin
-      a0_freed_q <= tag_free_valid && tag_free == s_cmd_desc.tag;
-    end else if (tag_free_valid && tag_free == a0_command_q.tag) begin
-      a0_freed_q <= 1'b1;
+      a0_tag_done_q <= tag_done_valid && tag_free == s_cmd_desc.tag;
+    end else if (tag_done_valid && tag_free == a0_command_q.tag) begin
+      a0_tag_done_q <= 1'b1;
     end
   end
 
@@ -280,14 +293,14 @@ module mm_cmd
 
   always_ff @(posedge clk) begin
     if (a0_advance) begin
-      a1_freed_q <= a0_freed_q || (tag_free_valid && tag_free == a0_command_q.tag);
-    end else if (tag_free_valid && tag_free == a1_q.tag) begin
-      a1_freed_q <= 1'b1;
+      a1_tag_done_q <= a0_tag_done_q || (tag_done_valid && tag_free == a0_command_q.tag);
+    end else if (tag_done_valid && tag_free == a1_q.tag) begin
+      a1_tag_done_q <= 1'b1;
     end
   end
 
   // STAGE 2: TAG CHECK AND DISPATCH
-  assign a2_busy = busy_q[a1_q.tag] || a1_freed_q;
+  assign a2_busy = busy_q[a1_q.tag] || refused_match || a1_tag_done_q;
   assign a2_reject = a1_q.error || a2_busy;
   assign a2_is_page = !a2_reject && !a1_q.flush;
   assign a2_room = a1_q.kind == CMD_PAGE_READ || update_ready;
@@ -326,6 +339,44 @@ module mm_cmd
           busy_q[tag] <= 1'b0;
         end
       end
+    end
+  end
+
+  // REFUSED COMMANDS IN FLIGHT
+  // A refused command holds its tag until its command done is accepted, without touching the busy
+  // bits. Error completions leave the port in queue order, so a ring as deep as the error queue
+  // and the port skid holds their tags.
+  always_comb begin
+    refused_match = 1'b0;
+    for (int entry = 0; entry < REFUSED_DEPTH; entry++) begin
+      if (refused_valid_q[entry] && refused_tag_q[entry] == a1_q.tag) begin
+        refused_match = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_valid_q <= '0;
+      refused_write_q <= '0;
+      refused_read_q  <= '0;
+    end else begin
+      if (error_push) begin
+        refused_valid_q[refused_write_q] <= 1'b1;
+        refused_write_q <= (refused_write_q == REFUSED_W'(REFUSED_DEPTH - 1)) ? '0 :
+            refused_write_q + REFUSED_W'(1);
+      end
+      if (refused_done) begin
+        refused_valid_q[refused_read_q] <= 1'b0;
+        refused_read_q <= (refused_read_q == REFUSED_W'(REFUSED_DEPTH - 1)) ? '0 :
+            refused_read_q + REFUSED_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (error_push) begin
+      refused_tag_q[refused_write_q] <= a1_q.tag;
     end
   end
 
@@ -479,12 +530,16 @@ module mm_cmd
 
   always_comb begin
     port_entry.frees_tag = 1'b0;
+    port_entry.refused   = 1'b0;
     case (port_grant_index)
       2'd0: begin
         port_entry.cpl = done_cpl;
         port_entry.frees_tag = done_cpl.kind == CPL_CMD_DONE;
       end
-      2'd1: port_entry.cpl = error_cpl;
+      2'd1: begin
+        port_entry.cpl = error_cpl;
+        port_entry.refused = 1'b1;
+      end
       default: port_entry.cpl = release_cpl;
     endcase
   end
@@ -506,7 +561,9 @@ module mm_cmd
 
   // TAG RELEASE
   // A tag stays busy until the completion of its command has been accepted at the port.
+  assign tag_done_valid = m_cpl_tvalid && m_cpl_tready && (port_out.frees_tag || port_out.refused);
   assign tag_free_valid = m_cpl_tvalid && m_cpl_tready && port_out.frees_tag;
+  assign refused_done = m_cpl_tvalid && m_cpl_tready && port_out.refused;
   assign tag_free = port_out.cpl.tag;
 
   // WRITE-BUFFER READ DONE

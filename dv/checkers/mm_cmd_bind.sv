@@ -1,5 +1,7 @@
 // Attaches the mm_cmd checkers.
-bind mm_cmd mm_cmd_chk u_mm_cmd_chk (
+bind mm_cmd mm_cmd_chk #(
+    .REFUSED_DEPTH(REFUSED_DEPTH)
+) u_mm_cmd_chk (
     .clk                      (clk),
     .rst_n                    (rst_n),
     .s_cmd_tvalid             (s_cmd_tvalid),
@@ -34,6 +36,12 @@ bind mm_cmd mm_cmd_chk u_mm_cmd_chk (
     .tag_free_valid           (tag_free_valid),
     .tag_free                 (tag_free),
     .busy_q                   (busy_q),
+    .error_push               (error_push),
+    .refused_done             (refused_done),
+    .refused_valid_q          (refused_valid_q),
+    .refused_tag_q            (refused_tag_q),
+    .refused_write_q          (refused_write_q),
+    .refused_read_q           (refused_read_q),
     .done_out_push            (u_done.out_push),
     .done_out_in_ready        (u_done.out_in_ready),
     .cmd_ckpt_event_valid     (cmd_ckpt_event_valid),

@@ -1,7 +1,9 @@
 // Port, credit and bookkeeping checks for mm_cmd.
 module mm_cmd_chk
   import mm_pkg::*;
-(
+#(
+    parameter int unsigned REFUSED_DEPTH = 6
+) (
     input logic clk,
     input logic rst_n,
 
@@ -36,15 +38,21 @@ module mm_cmd_chk
     input logic cmd_csr_init_done,
 
     // internal
-    input logic                       op_write_valid,
-    input cmd_op_t                    op_write_id,
-    input logic                       op_free_valid,
-    input cmd_op_t                    op_free_id,
-    input logic                       tag_free_valid,
-    input cmd_tag_t                   tag_free,
-    input logic     [MM_COMMANDS-1:0] busy_q,
-    input logic                       done_out_push,
-    input logic                       done_out_in_ready,
+    input logic                                 op_write_valid,
+    input cmd_op_t                              op_write_id,
+    input logic                                 op_free_valid,
+    input cmd_op_t                              op_free_id,
+    input logic                                 tag_free_valid,
+    input cmd_tag_t                             tag_free,
+    input logic     [          MM_COMMANDS-1:0] busy_q,
+    input logic                                 error_push,
+    input logic                                 refused_done,
+    input logic     [        REFUSED_DEPTH-1:0] refused_valid_q,
+    input cmd_tag_t [        REFUSED_DEPTH-1:0] refused_tag_q,
+    input logic     [$clog2(REFUSED_DEPTH)-1:0] refused_write_q,
+    input logic     [$clog2(REFUSED_DEPTH)-1:0] refused_read_q,
+    input logic                                 done_out_push,
+    input logic                                 done_out_in_ready,
 
     input logic           cmd_ckpt_event_valid,
     input logic           cmd_ckpt_event_ready,
@@ -170,6 +178,16 @@ module mm_cmd_chk
   // TAGS
   tag_freed_busy :
   assert property (@(posedge clk) disable iff (!rst_n) tag_free_valid |-> busy_q[tag_free]);
+
+  refused_ring_room :
+  assert property (@(posedge clk) disable iff (!rst_n) error_push |-> !refused_valid_q[refused_write_q]);
+
+  refused_done_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) refused_done |-> refused_valid_q[refused_read_q] &&
+      refused_tag_q[refused_read_q] == tag_free);
+
+  refused_not_freeing :
+  assert property (@(posedge clk) disable iff (!rst_n) !(refused_done && tag_free_valid));
 
   completion_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) done_out_push |-> done_out_in_ready);
