@@ -148,7 +148,8 @@ module tb_cmd;
   } trim_record_t;
 
   command_t commands[TAGS];
-  int busy_rejects[TAGS];
+  int colliders[TAGS][$];  // expected status of each command sent while its tag was in flight
+  int colliders_open;
   int page_state[longint];
   int page_result[longint];
   longint page_slot[longint];
@@ -216,6 +217,7 @@ module tb_cmd;
 
   // Knobs set by the test
   int cpl_ready_pct;
+  int cpl_grants;  // completion beats still let through, or -1 for cpl_ready_pct
   int xlt_ready_pct;
   int sched_ready_pct;
   int xlt_latency_min;
@@ -258,8 +260,9 @@ module tb_cmd;
   function automatic void clear_models();
     for (int tag = 0; tag < TAGS; tag++) begin
       commands[tag].active = 1'b0;
-      busy_rejects[tag] = 0;
+      colliders[tag].delete();
     end
+    colliders_open = 0;
     page_state.delete();
     page_result.delete();
     page_slot.delete();
@@ -302,11 +305,15 @@ module tb_cmd;
   endfunction
 
   // COMMAND GENERATION
+  function automatic bit tag_in_flight(int tag);
+    return commands[tag].active || colliders[tag].size() != 0;
+  endfunction
+
   function automatic int expected_status(int opcode, int tag, longint lpn, int count);
     if (opcode > OP_FLUSH) return ST_BAD_OPCODE;
     if (opcode != OP_FLUSH && count == 0) return ST_ZERO_COUNT;
     if (opcode != OP_FLUSH && lpn + count > LOGICAL_PAGES) return ST_RANGE;
-    if (commands[tag].active) return ST_TAG_BUSY;
+    if (tag_in_flight(tag)) return ST_TAG_BUSY;
     return -1;
   endfunction
 
@@ -321,7 +328,7 @@ module tb_cmd;
     int start = $urandom_range(TAGS - 1, 0);
     for (int offset = 0; offset < TAGS; offset++) begin
       int tag = (start + offset) % TAGS;
-      if (!commands[tag].active) return tag;
+      if (!tag_in_flight(tag)) return tag;
     end
     return -1;
   endfunction
@@ -338,8 +345,9 @@ module tb_cmd;
     desc.buffer = 40'(buffer);
     desc.hint_cold = hint_cold;
     status = expected_status(opcode, tag, lpn, count);
-    if (status == ST_TAG_BUSY) begin
-      busy_rejects[tag]++;
+    if (tag_in_flight(tag)) begin
+      colliders[tag].push_back(status);
+      colliders_open++;
     end else begin
       commands[tag].active = 1'b1;
       commands[tag].opcode = opcode;
@@ -839,18 +847,20 @@ module tb_cmd;
       if (m_cpl_tvalid && m_cpl_tready) begin
         check_completion(cpl);
         wb_expected = cpl.kind == CPL_READ_WB || (cpl.kind == CPL_CMD_DONE && cpl.action == ACT_WB);
+        if (cpl_grants > 0) cpl_grants--;
       end
       if (cmd_xlt_wbdone_valid != wb_expected) begin
         fail("wbdone pulse does not match the accepted descriptor");
       end else if (wb_expected && cmd_xlt_wbdone_slot != cpl.wb_slot) begin
         fail("wbdone names the wrong slot");
       end
-      m_cpl_tready <= chance(cpl_ready_pct);
+      m_cpl_tready <= (cpl_grants < 0) ? chance(cpl_ready_pct) : (cpl_grants > 0);
     end
   end
 
   function automatic void check_completion(cpl_desc_t cpl);
     int tag = int'(cpl.tag);
+    int collider = -1;
     case (cpl.kind)
       CPL_WB_RELEASE: begin
         if (release_expect.size() == 0) begin
@@ -862,9 +872,16 @@ module tb_cmd;
       CPL_READ_ZERO, CPL_READ_WB: check_page_descriptor(cpl);
       CPL_CMD_DONE: begin
         commands_completed++;
-        if (cpl.status == ST_TAG_BUSY && busy_rejects[tag] > 0) begin
-          busy_rejects[tag]--;
-          if (cpl.action != ACT_NONE) fail("TAG_BUSY completion carries an action");
+        foreach (colliders[tag][index]) begin
+          if (colliders[tag][index] == int'(cpl.status)) begin
+            collider = index;
+            break;
+          end
+        end
+        if (collider >= 0) begin
+          colliders[tag].delete(collider);
+          colliders_open--;
+          if (cpl.action != ACT_NONE) fail("refused command completed with an action");
         end else if (!commands[tag].active) begin
           fail($sformatf("CMD_DONE for tag %0d that is not in flight", tag));
         end else if (commands[tag].status >= 0) begin
@@ -987,10 +1004,9 @@ module tb_cmd;
   endtask
 
   function automatic int in_flight();
-    int active = 0;
+    int active = colliders_open;
     for (int tag = 0; tag < TAGS; tag++) begin
       if (commands[tag].active) active++;
-      active += busy_rejects[tag];
     end
     return active;
   endfunction
@@ -1054,6 +1070,7 @@ module tb_cmd;
 
   task automatic default_knobs();
     cpl_ready_pct = 100;
+    cpl_grants = -1;
     xlt_ready_pct = 100;
     sched_ready_pct = 100;
     xlt_latency_min = 2;
@@ -1168,6 +1185,97 @@ module tb_cmd;
     if (!commands[5].active || !commands[6].active) fail("command finished while xlt held");
     xlt_hold_all = 1'b0;
     drain("tag busy");
+  endtask
+
+  // TAGS OF COMMANDS THAT COMPLETE AT ONCE
+  task automatic wait_completion_offered(string phase);
+    longint start = cycle;
+    while (!m_cpl_tvalid) begin
+      @(negedge clk);
+      if (cycle - start > 1000) begin
+        fail($sformatf("%s: no completion offered", phase));
+        return;
+      end
+    end
+  endtask
+
+  task automatic send_same_tag(int tag, longint lpn);
+    enqueue(OP_READ, tag, lpn, 1, 32'h70, 1'b0);
+    enqueue(OP_WRITE, tag, lpn + 1, 2, 50, 1'b0);
+    enqueue(OP_TRIM, tag, lpn + 3, 1, 0, 1'b0);
+    enqueue(OP_FLUSH, tag, 0, 0, 0, 1'b0);
+  endtask
+
+  // Checks 0 to 2 fail on their own, and check 3 is a legal read that fails only on its tag.
+  task automatic refuse(int check, int tag);
+    case (check)
+      0: enqueue(9, tag, 10, 1, 0, 1'b0);
+      1: enqueue(OP_WRITE, tag, 10, 0, 5, 1'b0);
+      2: enqueue(OP_TRIM, tag, LOGICAL_PAGES - 1, 2, 0, 1'b0);
+      default: enqueue(OP_READ, tag, 20, 1, 32'h80, 1'b0);
+    endcase
+  endtask
+
+  task automatic test_tag_held();
+    int tag = 600;
+    $display("[%0d] tags of refused commands at the held completion port", cycle);
+
+    // Refused command and its tag
+    for (int check = 0; check < 3; check++) begin
+      cpl_grants = 0;
+      refuse(check, tag);
+      send_same_tag(tag, 6000);
+      wait_cycles(200);
+      cpl_grants = -1;
+      drain($sformatf("tag held by refused check %0d", check));
+      tag++;
+    end
+
+    // The completion of a refused command is accepted in the cycle a read of its tag is accepted,
+    // or up to five cycles later, while the read passes the intake stages to its tag check.
+    for (int offset = 0; offset < 6; offset++) begin
+      cpl_grants = 0;
+      refuse(0, tag);
+      wait_completion_offered("refused command");
+      enqueue(OP_READ, tag, 6100, 1, 32'h90, 1'b0);
+      wait_cycles(offset);
+      cpl_grants = 1;
+      wait_cycles(20);
+      cpl_grants = -1;
+      drain($sformatf("refused command done %0d cycles after the next acceptance", offset));
+      tag++;
+    end
+
+    // Command refused for a tag in flight, after the command it met has completed
+    for (int check = 0; check < 4; check++) begin
+      cpl_grants = 0;
+      enqueue(OP_READ, tag, 6200, 1, 32'hA0, 1'b0);
+      wait_completion_offered("holder");
+      refuse(check, tag);
+      wait_cycles(20);
+      cpl_grants = 1;
+      wait_cycles(10);
+      if (commands[tag].active) fail("the holder was not the first completion let through");
+      send_same_tag(tag, 6300);
+      wait_cycles(200);
+      cpl_grants = -1;
+      drain($sformatf("tag held by collider of check %0d", check));
+      tag++;
+    end
+
+    // Command refused for a tag in flight, completed while the command it met still runs
+    for (int check = 0; check < 4; check++) begin
+      xlt_hold_all = 1'b1;
+      enqueue(OP_READ, tag, 6400, 2, 32'hB0, 1'b0);
+      refuse(check, tag);
+      wait_cycles(50);
+      if (colliders[tag].size() != 0) fail("collider still in flight while its holder runs");
+      send_same_tag(tag, 6500);
+      wait_cycles(100);
+      xlt_hold_all = 1'b0;
+      drain($sformatf("holder after collider of check %0d", check));
+      tag++;
+    end
   endtask
 
   task automatic test_flush_order();
@@ -1351,6 +1459,7 @@ module tb_cmd;
         test_alloc_stall();
         test_xlt_credits();
       end
+      "tag_held": test_tag_held();
       "performance": begin
         test_fairness(4);
         test_fairness(20);
