@@ -1452,6 +1452,7 @@ module tb_top
   `include "tb_top_rebuild_loss_tests.svh"
   `include "tb_top_rebuild_spec_tests.svh"
   `include "tb_top_rebuild_steps.svh"
+  `include "tb_top_tag_tests.svh"
 `endif
 
   // WATCHDOG AND RESULT
@@ -1605,6 +1606,7 @@ module tb_top
       "program_fail_two_planes": test_program_fail_two_planes();
       "writeback_pass_reads": test_writeback_pass_reads();
       "port_block_fields": test_port_block_fields();
+      "tag_refused_held": test_tag_refused_held();
 `endif
 `ifdef TB_TOP_GC_TESTS
       "gc_bad_table_2pct": test_gc_bad_table_2pct();

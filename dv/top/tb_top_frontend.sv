@@ -267,6 +267,11 @@ module tb_top_frontend
     return total;
   endfunction
 
+  // A probe that completes with ST_TAG_BUSY is in flight like any other command.
+  function automatic bit tag_in_flight(int unsigned tag);
+    return tag_taken.exists(tag) || probes.exists(tag);
+  endfunction
+
   function automatic bit quiet();
     return in_flight_count() == 0 && ring_free == wb_slots;
   endfunction
@@ -346,7 +351,7 @@ module tb_top_frontend
     if (opcode > 4'd3) command.expected = ST_BAD_OPCODE;
     else if (opcode != OP_FLUSH && count == 0) command.expected = ST_ZERO_COUNT;
     else if (opcode != OP_FLUSH && lpn + count > LOGICAL_PAGES) command.expected = ST_RANGE;
-    else if (tag >= 0 && tag_taken.exists(tag)) command.expected = ST_TAG_BUSY;
+    else if (tag >= 0 && tag_in_flight(tag)) command.expected = ST_TAG_BUSY;
     else begin
       command.expected = ST_OK;
       command.is_error = 0;
@@ -355,10 +360,10 @@ module tb_top_frontend
     // TAG
     if (tag >= 0) begin
       command.tag = cmd_tag_t'(tag);
-      if (tag_taken.exists(tag)) command.probe = 1;
+      if (tag_in_flight(tag)) command.probe = 1;
       else tag_taken[tag] = 1;
     end else begin
-      do pick = $urandom % TAGS; while (tag_taken.exists(pick));
+      do pick = $urandom % TAGS; while (tag_in_flight(pick));
       command.tag = cmd_tag_t'(pick);
       tag_taken[pick] = 1;
     end
@@ -423,7 +428,7 @@ module tb_top_frontend
     command.accepted = cycle;
     // A flush sent with a taken tag whose command done was accepted before this beat is an
     // ordinary flush, since the tag is no longer in flight on the port.
-    if (command.probe && command.opcode == OP_FLUSH && !tag_taken.exists(command.tag)) begin
+    if (command.probe && command.opcode == OP_FLUSH && !tag_in_flight(command.tag)) begin
       command.probe = 0;
       command.is_error = 0;
       command.expected = ST_OK;
