@@ -12,7 +12,8 @@ review of the garbage-collection, failure and checkpoint architecture, and rows
 DR-18 to DR-22 from a review of the journal and checkpoint design. Rows RB-1 to
 RB-6, RB-11 to RB-16 are cases of the built rebuild, found from its listed
 weaknesses and its tests, each with the fix made for it. Rows GC-1 and GC-2 are
-cases of the built garbage collection, found the same way.
+cases of the built garbage collection, found the same way. Row CMD-1 is a case
+of the built command port.
 
 Tests are named ``<bench>/<test>`` as in the test plan. A part that is not built
 yet names the test planned for it.
@@ -526,6 +527,19 @@ yet names the test planned for it.
      - ``top_gc/rebuild_trims_outside_scan``,
        ``top_gc/rebuild_trim_unreadable_slot``,
        ``rebuild_swap/trims_and_marks``, ``rebuild_swap/rule_cases``
+   * - CMD-1
+     - A command with a bad opcode and tag T waits at a held completion port.
+       A read, a trim and a flush with tag T are accepted meanwhile. Only
+       commands that passed every check set the busy bit of their tag, so
+       the read runs as if T were free. A write or trim sent first would
+       change the map, although it must be refused.
+     - data corruption
+     - Every command holds its tag until its command done is accepted. A
+       refused command holds it in a ring of refused tags, beside the busy
+       bits, and its completion frees only its own entry there, so it never
+       frees the tag of a command it met.
+     - ``top/tag_refused_held``, ``cmd/cmd_tag_held``, and the refused-ring
+       assertions of ``mm_cmd_chk``
 
 Cases from the rebuild tests
 ============================

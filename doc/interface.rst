@@ -241,7 +241,8 @@ A command is in flight from the cycle it is accepted until its command
 completion is accepted on the completion port, that cycle included. Up to 1,024
 commands of any kind can be in flight. A command is checked for opcode, count,
 range and tag, in that order. One that fails a check completes at once with
-that status and touches no page. A refused write releases none of its
+that status and touches no page, and it is in flight like any other command
+until that completion is accepted. A refused write releases none of its
 write-buffer slots, so the front end frees them itself at its error completion.
 A flush is checked for opcode and tag only.
 

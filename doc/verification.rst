@@ -1766,6 +1766,23 @@ superblocks have the same size, and a test that needs planes runs at the
        than commands accepted with the tag free fails. At least 30 duplicates
        must meet their tag in flight. A later duplicate finds the tag free and
        runs as a plain flush.
+   * - ``top/tag_refused_held``
+     - With the completion port held, a command with opcode 9 and tag T is
+       followed by a one-page read, a one-page trim and a flush with tag T.
+       After 200 cycles the port is released. Exactly three command dones
+       must carry ``ST_TAG_BUSY``, and the read and trimmed LPNs must read
+       back their earlier writes.
+   * - ``cmd/cmd_tag_held``
+     - The bench lets completions through one beat at a time. A command
+       refused by the opcode, count or range check is held at the port while
+       a read, a write, a trim and a flush of its tag arrive, and each must
+       complete with ``ST_TAG_BUSY``. The completion of a refused command is
+       then let through in the cycle a read of its tag is accepted and in
+       each of the five cycles after it. A command refused for a tag in
+       flight, by any of the four checks, is held after the command it met
+       has completed, and the same four commands must meet ``ST_TAG_BUSY``
+       again. Last, such a command completes while the command it met still
+       runs, and later commands of the tag must still be refused.
    * - ``top_gc/port_parked_miss_reserve``
      - ``CACHE_LIMIT`` = 1 (one way in one set), ``JOURNAL_SIZE`` = 0 (the
        smallest journal in use), and after each map load the next load of one
