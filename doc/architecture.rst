@@ -145,9 +145,8 @@ one write-back in flight, a newer copy of a page never carries a lower stamp
 version (a program completion or a relocation), changed the page between them. The stamp survives a cut,
 because the counter does (DR-22).
 
-A write-back that starts before the token swaps of a rebuild have finished
-carries the stamp of the copy its way was filled from instead (see `Token and
-trim swaps`_).
+A write-back during a rebuild takes a version of its own as its stamp instead
+(see `Write-backs during the swaps`_).
 
 Units
 =====

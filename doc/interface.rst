@@ -452,8 +452,8 @@ The token is stored with the slot and returned by a later read of it.
    * - 47:0
      - ``version``
      - data: version of the write. Map page: the version counter when the
-       write-back started (the last version stamped), or during a rebuild the
-       stamp of the copy it replaces. A relocated slot or map page keeps the
+       write-back started (the last version stamped), or during a rebuild a
+       version of its own. A relocated slot or map page keeps the
        version of its old copy. Summary: index of the slot within the summary. Image: index of the
        slot within the image. Zero for a pad
 
@@ -1859,7 +1859,9 @@ map page stays cached, every stream takes a new superblock from the new pool
 at its next write, and GC keeps no pending victim. Format done waits for the
 tag sweep. A format written without a reset therefore leaves the block as a
 reset and a format would, except that the registers, the statistics and the
-interrupt status keep their values.
+interrupt status keep their values, the versions of mm_xlt and the checkpoint
+numbers go on from the last ones handed out, and closes accepted before the
+format count toward ``CKPT_CLOSES``.
 
 Software starts the block as follows:
 
