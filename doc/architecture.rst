@@ -81,9 +81,21 @@ superblocks with one program unit of each left for the pads of a victim, so
   ``LOGICAL_PAGES`` <= (``SUPERBLOCKS`` - 2 x ``MAP_VICTIM_MIN`` - 10) x
   (data slots - program-unit slots)
 
-which is 2,135,893,280 at the default geometry. Each superblock by which
-``FREE_CRITICAL`` is raised above its lowest value lowers the bound by one
-superblock of data slots less a program unit.
+which is 2,135,893,280 at the default geometry.
+
+A higher ``FREE_CRITICAL`` is legal. Each superblock by which it is raised
+above its lowest value also holds no closed data, and the argument then needs
+only the LPNs that hold data (written and not trimmed since the format) to
+fit:
+
+  LPNs holding data <= (``SUPERBLOCKS`` - ``FREE_CRITICAL`` -
+  ``MAP_VICTIM_MIN`` - 8) x (data slots - program-unit slots)
+
+Past this bound GC cannot always lift the pool above the critical watermark,
+and host writes can then stay held while reads go on. The table in
+`Free-pool reserves`_ gives for each built geometry the highest
+``FREE_CRITICAL`` at which every logical page can hold data. The reset value
+of 6 lies above it for ``top_small`` and ``top_wide``.
 
 Physical address
 ----------------
@@ -1330,13 +1342,14 @@ The argument that this breaks the cycle, with the default numbers:
 
 The figures for the geometries that are built and tested follow. A map page
 takes four slots, and the data slots of a superblock are its slots less the
-whole program units that its summary of four bytes per slot fills. The last
-column is the bound of `Geometry and formats`_ at the lowest critical
-watermark.
+whole program units that its summary of four bytes per slot fills. Largest
+``LOGICAL_PAGES`` is the bound of `Geometry and formats`_ at the lowest
+critical watermark. The last column is the highest ``FREE_CRITICAL`` at which
+every logical page of the build can hold data.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 14 12 14 12 14 18
+   :widths: 15 12 10 12 11 11 16 13
 
    * - Geometry
      - Data slots per superblock
@@ -1345,6 +1358,7 @@ watermark.
      - ``MAP_VICTIM_MIN``
      - Lowest ``FREE_CRITICAL``
      - Largest ``LOGICAL_PAGES``
+     - Highest ``FREE_CRITICAL``
    * - default
      - 523,776
      - 457,764
@@ -1352,6 +1366,7 @@ watermark.
      - 4
      - 6
      - 2,135,893,280
+     - 504
    * - ``top``
      - 8,176
      - 3,475
@@ -1359,6 +1374,23 @@ watermark.
      - 2
      - 4
      - 16,597,440
+     - 293
+   * - ``top_large_map``
+     - 8,176
+     - 6,950
+     - 3.40
+     - 4
+     - 6
+     - 33,276,480
+     - 595
+   * - ``top_mid``
+     - 16,368
+     - 870
+     - 0.21
+     - 1
+     - 3
+     - 3,991,840
+     - 29
    * - ``top_gc``
      - 252
      - 7
@@ -1366,6 +1398,7 @@ watermark.
      - 1
      - 3
      - 28,768
+     - 8
    * - ``top_small``
      - 252
      - 2
@@ -1373,6 +1406,7 @@ watermark.
      - 1
      - 3
      - 4,960
+     - 3
    * - ``top_wide``
      - 65,472
      - 64
@@ -1380,6 +1414,7 @@ watermark.
      - 1
      - 3
      - 261,824
+     - 3
 
 A top-level test at a small geometry, with a map cache much smaller than the
 map, runs random overwrite on a full drive until all superblocks have been

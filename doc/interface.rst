@@ -51,9 +51,9 @@ PLANES x 4 x PAGES_PER_BLOCK, and MAP_PAGES = LOGICAL_PAGES / 4,096 rounded up
 DATA_SLOTS is SLOTS_PER_SB less the whole program units that the summary of
 four bytes per slot fills (523,776 at the default), and MAP_VICTIM_MIN = 1 + 4 x
 MAP_PAGES / DATA_SLOTS rounded down (4 at the default). The bound on
-``LOGICAL_PAGES`` holds at the lowest ``FREE_CRITICAL`` of MAP_VICTIM_MIN + 2,
-and each superblock by which ``FREE_CRITICAL`` is set higher lowers it by
-DATA_SLOTS - UNIT_SLOTS. The architecture derives it in the reserve argument.
+``LOGICAL_PAGES`` holds at the lowest ``FREE_CRITICAL`` of MAP_VICTIM_MIN + 2.
+A higher ``FREE_CRITICAL`` lowers the number of LPNs that may hold data (see
+`Registers`_), and the architecture derives both in the reserve argument.
 A PPA has the fields superblock, page, die, plane and
 slot from the most significant down, each as wide as the base-2 logarithm of its
 count, and the bits above them are zero. The die number is way x CHANNELS +
@@ -1396,8 +1396,13 @@ Bits outside the fields given below read 0 and ignore writes, and
      - ``FREE_CRITICAL``
      - RW
      - 6
-     - bits 12:0, critical watermark in superblocks, at least 6 at the
-       default geometry (see the reserve argument in the architecture)
+     - bits 12:0, critical watermark in superblocks, at least
+       MAP_VICTIM_MIN + 2 (6 at the default geometry). At a higher value at
+       most (SUPERBLOCKS - ``FREE_CRITICAL`` - MAP_VICTIM_MIN - 8) x
+       (DATA_SLOTS - UNIT_SLOTS) LPNs may hold data (written and not trimmed
+       since the format), or host writes can stay held at the watermark
+       (values for the built geometries in the reserve argument of the
+       architecture)
    * - 0x070
      - ``DIE_CAP``
      - RW
