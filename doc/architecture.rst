@@ -461,11 +461,14 @@ A partial GC unit is padded on ``PAD_TIMEOUT`` only while no relocation of the
 data victim is on its way to mm_alloc, and the same holds for the map stream,
 for its timeout and its flush pad, while a map victim is relocated. mm_gc
 reports a relocation as on its way from the summary read of the victim until
-its slot has been handed to mm_alloc. The scan and the lookups count only while
-a relocation frame is free for them, because frames held in the partial unit
-are freed by its program alone. A victim therefore ends with at most one padded
-unit at any ``PAD_TIMEOUT``, and GC writes for it at most its valid slots and
-the pads of one program unit less one slot (15 at the default geometry).
+its slot has been handed to mm_alloc. Frames held in the partial unit are freed
+by its program alone, so each lane must be able to use more frames than that
+unit holds. The data lane has at least 64 - 4 x ``PLANES`` of the 64 frames,
+and the map lane has the top ``PLANES`` groups of four (see `GC unit
+structure`_). A victim therefore ends with at most one padded unit at any
+``PAD_TIMEOUT``, and GC writes for it at most its valid slots and the pads of
+one program unit less one slot (15 at the default geometry, 12 for a map
+victim).
 
 The front end frees slots in ring order, so one slot left in a partial unit
 holds back every later release. mm_alloc finds the oldest unreleased slot with
@@ -925,12 +928,12 @@ scan engine, one pool of 64 lookup contexts and the 64 relocation frames.
   wait in mm_xlt for the write-back that the hold stops, and they keep their
   contexts and frames until the map victim is erased. From the request of a map
   victim until its erase, a data lookup is therefore issued only while another
-  context is free, and a data slot takes a frame only while a free aligned group
-  of four is left for map pages.
+  context is free, and a data slot takes no frame of the top ``PLANES`` groups
+  of four, which hold the map pages of one program unit.
 - Map pages and data slots wait for mm_alloc in separate queues, and a map page
   is handed over first. The GC stream cannot take a data slot while it waits for
   swaps behind the held write-back, so no data slot is handed over from the pick
-  of a map victim until its erase. The map victim is picked once a frame group
+  of a map victim until its erase. The map victim is picked once those groups
   and a context are free and no data slot waits at mm_alloc.
 - When a map victim is picked, the scan drops the lines it holds and the data
   lane keeps its word position. The data victim's lookups, reads and
@@ -1323,8 +1326,9 @@ The argument that this breaks the cycle, with the default numbers:
 5. When the map stream owns at least four closed superblocks, the emptiest holds
    at most 1,831,056 / 4 = 457,764 live slots. That is 0.874 of its data slots,
    under 0.88 of a superblock.
-6. Relocating that superblock writes under 0.88 of a superblock into the map
-   stream, which fits in the map reserve, and its erase returns a whole one. No
+6. Relocating that superblock writes its live slots and at most 12 pads in its
+   last unit (see `Program`_) into the map stream, under 0.88 of a superblock.
+   That fits in the map reserve, and its erase returns a whole one. No
    write-back competes for the space meanwhile. The map stream gains more than
    0.12 of a superblock for each map victim, and its reserve is refilled.
 7. Until it owns four closed superblocks, the map stream takes superblocks from

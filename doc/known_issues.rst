@@ -485,15 +485,6 @@ Weaknesses
        runs in ``suite=long`` were not run on this landing, and because the
        seed comes from the test name they do not repeat the runs measured
        before the cut.
-   * - Map victim with one free frame group
-     - A map unit is held for the relocations of its victim only while a group
-       of four relocation frames is free. Data frames whose swaps wait for a
-       write-back that the map victim holds stay taken until it is erased, so
-       a map victim can run with a single free group. At four planes each map
-       page is then padded into a unit of its own (12 pads), and the map
-       stream writes up to four times the live slots of the victim, which
-       step 6 of the reserve argument does not cover. No test reaches this
-       case.
    * - Stream of a superblock that the replay does not name
      - The load of mm_blk marks a map superblock from the rebuilt directory,
        and loads every other such superblock with the hot stream, so a closed
@@ -858,9 +849,10 @@ Weaknesses
        No client waits for its data to be taken before raising its address.
    * - Data relocation during a map victim
      - From the pick of a map victim until its erase, no data slot is handed
-       to mm_alloc, and from its request one frame group and one lookup context
-       are kept from the data lane. Data relocation therefore pauses while a map
-       superblock is relocated. The length of the pause was not measured.
+       to mm_alloc, and from its request the top ``PLANES`` frame groups and one
+       lookup context are kept from the data lane. Data relocation therefore
+       pauses while a map superblock is relocated. The length of the pause was
+       not measured.
    * - Mutant M58
      - Survives ``fail/keep_format`` and is waived as equivalent on argument
        (``dv/mutants.tsv``). It has no tool proof, which would need an

@@ -1060,6 +1060,16 @@ the set-up says otherwise.
        release must come within 16,384 cycles (a quarter of the timeout) of the write. Both pages are read
        back.
      - release of the oldest slot, cycles printed as ``MEASURE``
+   * - ``map_victim_pads``
+     - ``FREE_LOW`` = ``SUPERBLOCKS`` - 2, so GC relocates full superblocks
+       from the first take on, with ``DIRTY_WAYS`` = 0, ``PAD_TIMEOUT`` = 64
+       and one-page writes over 16,352 LPNs spread over the map until two map
+       victims have been picked. Data relocations then hold a frame in every
+       group below the map groups while a map victim runs. The map-stream
+       programs that hold a relocated map page may carry at most 12 pads for
+       each map victim, and every LPN must read back.
+     - map victim beside a busy data lane, printed as ``EVENT map_victims``
+       (need 2) and ``EVENT map_lane_crowded_cycles`` (need 1)
    * - ``translation_throughput``
      - The throughput target (see `Targets`_).
      - measured figure

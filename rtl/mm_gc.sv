@@ -588,7 +588,6 @@ module mm_gc
   logic                 stat_lost_swap;
   logic                 data_hold;
   logic           [1:0] frames_in_transit;
-  logic           [1:0] frames_room;
 
   assign target_lane  = lane_ahead[LANE_MAP];
   assign target_valid = lane_ahead[LANE_MAP] ? lane_scanning[LANE_MAP] : lane_scanning[LANE_DATA];
@@ -642,7 +641,9 @@ module mm_gc
       .cas_done_version   (cas_done_version)
   );
 
-  mm_gc_move u_move (
+  mm_gc_move #(
+      .PLANES(PLANES)
+  ) u_move (
       .clk                (clk),
       .rst_n              (rst_n),
       .frame_base         (frame_base_q),
@@ -686,7 +687,6 @@ module mm_gc
       .mark_lost_valid    (mark_lost_valid),
       .frames_busy        (frames_busy),
       .frames_in_transit  (frames_in_transit),
-      .frames_room        (frames_room),
       .stat_relocated     (stat_relocated),
       .stat_lost_swap     (stat_lost_swap)
   );
@@ -976,8 +976,8 @@ module mm_gc
 
   // RELOCATIONS ON THEIR WAY
   // mm_alloc pads a partial GC or map unit only while this is clear, so a victim ends with at most
-  // one padded unit. The scan and its lookups count only while a frame is free for them, because
-  // frames held in the partial unit are released by the pad alone.
+  // one padded unit. Each lane can use more frames than its partial unit holds (the map lane its
+  // own groups, the data lane the frames below them), so the scan never waits on that unit alone.
   logic [1:0] moving_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -985,8 +985,7 @@ module mm_gc
       moving_q <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
-        moving_q[lane] <= frames_in_transit[lane] ||
-            ((lane_ahead[lane] || lookups_busy[lane]) && frames_room[lane]);
+        moving_q[lane] <= frames_in_transit[lane] || lane_ahead[lane] || lookups_busy[lane];
       end
     end
   end

@@ -2,12 +2,13 @@
 module mm_gc_move
   import mm_pkg::*;
 #(
+    parameter  int unsigned PLANES        = 4,
     localparam int unsigned FRAME_INDEX_W = $clog2(MM_GC_FRAMES)
 ) (
     input  logic   clk,
     input  logic   rst_n,
     input  frame_t frame_base,   // first relocation frame of the GC buffer
-    input  logic   map_pending,  // keep a frame group for a map victim
+    input  logic   map_pending,  // keep the map frame groups for a map victim
     input  logic   data_hold,    // keep data slots back from mm_alloc
     output logic   map_room,
 
@@ -56,7 +57,6 @@ module mm_gc_move
 
     output logic [1:0] frames_busy,
     output logic [1:0] frames_in_transit,  // read or waiting for hand-over (0 data, 1 map)
-    output logic [1:0] frames_room,
     output logic       stat_relocated,
     output logic       stat_lost_swap
 );
@@ -67,6 +67,8 @@ module mm_gc_move
   localparam int unsigned COUNT_W = $clog2(FRAMES + 1);
   localparam int unsigned PENDING_W = COUNT_W;  // every frame may finish before one pulse
   localparam int unsigned SLOT_READ_BIT = MM_CTX_W - 2;
+  localparam int unsigned MAP_GROUPS = PLANES;  // map pages in a program unit
+  localparam int unsigned MAP_FIRST = FRAMES - MAP_GROUPS * MM_SLOTS_PER_PAGE;
 
   typedef struct packed {
     logic [FRAME_INDEX_W-1:0] frame;
@@ -76,8 +78,8 @@ module mm_gc_move
   // FRAME TABLE
   logic [       FRAMES-1:0] used_q;
   logic [       FRAMES-1:0] map_q;
-  ppa_t                     ppa_q              [FRAMES];
-  lpn_t                     id_q               [FRAMES];
+  ppa_t                     ppa_q          [FRAMES];
+  lpn_t                     id_q           [FRAMES];
   logic [       FRAMES-1:0] take;
   logic [       FRAMES-1:0] release_mask;
 
@@ -90,7 +92,7 @@ module mm_gc_move
   logic [       GROUPS-1:0] group_onehot;
   logic                     group_any;
   logic [      GROUP_W-1:0] group_index;
-  logic                     single_keeps_group;
+  logic                     single_allowed;
   logic                     frame_ok;
   logic [FRAME_INDEX_W-1:0] chosen;
   logic                     accept;
@@ -119,13 +121,13 @@ module mm_gc_move
       .onehot (group_onehot)
   );
 
-  // While a map victim is pending, a data slot takes a frame only if a free group is left for map
-  // pages. Data frames can then stay taken until the map victim is erased, because their swaps may
-  // wait for a held write-back.
-  assign single_keeps_group = group_any &&
-      (!group_free[single_index[FRAME_INDEX_W-1:MM_SLOT_W]] || |(group_free & ~group_onehot));
-  assign frame_ok = live_map ? group_any : single_any && (!map_pending || single_keeps_group);
-  assign map_room = group_any;
+  // While a map victim is pending, data slots keep out of the top MAP_GROUPS groups, and the victim
+  // starts only once those are free. A partial map unit then always leaves the map pages a group,
+  // even though data frames can stay taken until the victim is erased (their swaps may wait for a
+  // held write-back).
+  assign single_allowed = !map_pending || (single_index < FRAME_INDEX_W'(MAP_FIRST));
+  assign frame_ok = live_map ? group_any : single_any && single_allowed;
+  assign map_room = &group_free[GROUPS-1-:MAP_GROUPS];
   assign chosen = live_map ? {group_index, 2'b00} : single_index;
   assign read_valid = live_valid && frame_ok;
   assign accept = read_valid && read_ready;
@@ -167,8 +169,6 @@ module mm_gc_move
 
   assign frames_busy[0] = |(used_q & ~map_q);
   assign frames_busy[1] = |(used_q & map_q);
-  assign frames_room[0] = single_any && (!map_pending || single_keeps_group);
-  assign frames_room[1] = group_any;
 
   // READ RESULTS
   logic         [FRAME_INDEX_W-1:0] done_frame;

@@ -10,6 +10,11 @@ module mm_gc_move_chk
     input logic             [        FRAMES-1:0] map_q,
     input logic             [        FRAMES-1:0] take,
     input logic             [        FRAMES-1:0] release_mask,
+    input logic                                  map_pending,
+    input logic                                  accept,
+    input logic                                  live_map,
+    input logic             [$clog2(FRAMES)-1:0] chosen,
+    input logic             [$clog2(FRAMES)-1:0] map_first,       // first frame of the map groups
     input logic                                  ready_push,
     input logic                                  done_map,
     input logic             [$clog2(FRAMES)-1:0] done_frame,
@@ -33,6 +38,13 @@ module mm_gc_move_chk
   release_used_frames :
   assert property (@(posedge clk) disable iff (!rst_n) (release_mask & ~used_q) == '0)
   else report("free frame released");
+
+  // A data slot in the map groups could leave a map victim a single group, and each of its pages
+  // would then be padded into a unit of its own.
+  map_groups_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && map_pending && !live_map |-> chosen < map_first)
+  else report("data slot took a frame of the map groups while a map victim was pending");
 
   map_pages_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)

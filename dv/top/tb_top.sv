@@ -1709,6 +1709,7 @@ module tb_top
 `endif
 `ifdef TB_TOP_TEST_FILES
       "image_checkpoints": test_image_checkpoints();
+      "map_victim_pads": test_map_victim_pads();
 `endif
       default: fail($sformatf("unknown test %s", test_name));
     endcase

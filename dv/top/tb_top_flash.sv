@@ -188,6 +188,8 @@ module tb_top_flash
   longint unsigned gc_reads;
   longint unsigned summary_reads;
   longint unsigned map_relocations;
+  longint unsigned map_relocation_units;  // map-stream programs that hold a relocated map page
+  longint unsigned map_relocation_pads;  // pad slots in those programs
   longint unsigned live_data_erased;
   longint unsigned summary_arrived[int unsigned];  // superblock -> arrival of its summary program
   longint unsigned gc_read_first[int unsigned];  // superblock -> first GC read since its erase
@@ -1404,6 +1406,21 @@ module tb_top_flash
     endcase
   endfunction
 
+  function automatic void count_relocation_pads(flash_op_t op);
+    int unsigned pads;
+    bit relocated;
+    pads = 0;
+    relocated = 0;
+    foreach (op.slots[i]) begin
+      if (op.slots[i].token.kind == TOKEN_PAD) pads++;
+      if (op.slots[i].token.kind == TOKEN_MAP && in_gc_buffer(op.slots[i].source)) relocated = 1;
+    end
+    if (relocated) begin
+      map_relocation_units++;
+      map_relocation_pads += pads;
+    end
+  endfunction
+
   // Data slots of a superblock that hold the only value a read of their LPN may return
   function automatic int unsigned live_slots(int unsigned sb);
     longint unsigned ppa;
@@ -1570,6 +1587,7 @@ module tb_top_flash
           apply_faults(receiving);
           if (receiving.hdr.op == FW_PROGRAM) begin
             check_program_arrival(receiving.hdr);
+            if (receiving.stream == STREAM_MAP) count_relocation_pads(receiving);
             note_sb_event(op_superblock(receiving.hdr), JR_SB_OPEN, receiving.stream);
             if (image_program(receiving)) image_arrivals.push_back(cycle);
             if (receiving.stream == STREAM_SUMMARY) begin

@@ -133,3 +133,66 @@ task automatic test_gc_pad_timeout_zero();
   settle();
   audit(0);
 endtask
+
+// Cycles of a map victim in which data slots hold a frame in every group below the map groups
+longint unsigned map_lane_crowded;
+
+always @(posedge clk) begin
+  logic [MM_GC_FRAMES-1:0] data_frames;
+  bit crowded;
+  data_frames = u_dut.u_gc.u_move.used_q & ~u_dut.u_gc.u_move.map_q;
+  crowded = u_dut.u_gc.lane_active[1];
+  for (int group = 0; group < MM_GC_FRAMES / 4 - PLANES; group++) begin
+    if (data_frames[group*4+:4] == '0) crowded = 0;
+  end
+  if (crowded) map_lane_crowded++;
+end
+
+// Map victims picked while data relocations hold most of the GC frames. At four planes a unit
+// holds four map pages, and each victim may end with one padded unit of relocated pages.
+task automatic test_map_victim_pads();
+  gc_stats_t stats;
+  longint unsigned span;
+  longint unsigned stride;
+  longint unsigned limit;
+  int unsigned wanted;
+  if (!$value$plusargs("map_victims=%d", wanted)) wanted = 2;
+  // GC runs below FREE_LOW from the first take on, so it keeps relocating full superblocks
+  gc_settings(SUPERBLOCKS - 2, CRITICAL_MIN);
+  dirty_ways_setting = 0;
+  pad_timeout_setting = 64;
+  wear_threshold_setting = 65535;
+  flash_fast = 1;
+  start_up();
+
+  // LPNs spread over the map, so that each write and relocation dirties another map page
+  span = DATA_SLOTS * 2;
+  stride = LOGICAL_PAGES / span;
+  stats.map_victims = 0;
+  while (stats.map_victims < wanted && u_front.accepted_count < span * 2) begin
+    overwrite(256, span, 1, 0, 0, 0, 64, stride);
+    apb_read(REG_STAT_MAP_VICTIMS, stats.map_victims);
+  end
+  $display("COVER %0d map victims after %0d writes at cycle %0d", stats.map_victims,
+           u_front.accepted_count, cycle);
+
+  // GC stops after the victim it holds once FREE_LOW is back at its usual value
+  u_front.wait_quiet();
+  apb_write(REG_CTRL, 32'h0);
+  free_low_setting = FREE_LOW_GC;
+  apb_write(REG_FREE_LOW, free_low_setting);
+  apb_write(REG_CTRL, 32'h1);
+  settle();
+  read_gc_stats(stats);
+  limit = longint'(stats.map_victims) * (UNIT_SLOTS - 4);
+  $display("COVER %0d map relocations in %0d units with %0d pads, %0d map victims",
+           u_flash.map_relocations, u_flash.map_relocation_units, u_flash.map_relocation_pads,
+           stats.map_victims);
+  check_event("map_victims", stats.map_victims, wanted);
+  check_event("map_lane_crowded_cycles", map_lane_crowded, 1);
+  if (u_flash.map_relocation_pads > limit) begin
+    fail($sformatf("%0d pads among relocated map pages of %0d victims, more than %0d",
+                   u_flash.map_relocation_pads, stats.map_victims, limit));
+  end
+  audit(0);
+endtask
