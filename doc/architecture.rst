@@ -81,9 +81,21 @@ superblocks with one program unit of each left for the pads of a victim, so
   ``LOGICAL_PAGES`` <= (``SUPERBLOCKS`` - 2 x ``MAP_VICTIM_MIN`` - 10) x
   (data slots - program-unit slots)
 
-which is 2,135,893,280 at the default geometry. Each superblock by which
-``FREE_CRITICAL`` is raised above its lowest value lowers the bound by one
-superblock of data slots less a program unit.
+which is 2,135,893,280 at the default geometry.
+
+A higher ``FREE_CRITICAL`` is legal. Each superblock by which it is raised
+above its lowest value also holds no closed data, and the argument then needs
+only the LPNs that hold data (written and not trimmed since the format) to
+fit:
+
+  LPNs holding data <= (``SUPERBLOCKS`` - ``FREE_CRITICAL`` -
+  ``MAP_VICTIM_MIN`` - 8) x (data slots - program-unit slots)
+
+Past this bound GC cannot always lift the pool above the critical watermark,
+and host writes can then stay held while reads go on. The table in
+`Free-pool reserves`_ gives for each built geometry the highest
+``FREE_CRITICAL`` at which every logical page can hold data. The reset value
+of 6 lies above it for ``top_small`` and ``top_wide``.
 
 Physical address
 ----------------
@@ -145,9 +157,8 @@ one write-back in flight, a newer copy of a page never carries a lower stamp
 version (a program completion or a relocation), changed the page between them. The stamp survives a cut,
 because the counter does (DR-22).
 
-A write-back that starts before the token swaps of a rebuild have finished
-carries the stamp of the copy its way was filled from instead (see `Token and
-trim swaps`_).
+A write-back during a rebuild takes a version of its own as its stamp instead
+(see `Write-backs during the swaps`_).
 
 Units
 =====
@@ -450,11 +461,14 @@ A partial GC unit is padded on ``PAD_TIMEOUT`` only while no relocation of the
 data victim is on its way to mm_alloc, and the same holds for the map stream,
 for its timeout and its flush pad, while a map victim is relocated. mm_gc
 reports a relocation as on its way from the summary read of the victim until
-its slot has been handed to mm_alloc. The scan and the lookups count only while
-a relocation frame is free for them, because frames held in the partial unit
-are freed by its program alone. A victim therefore ends with at most one padded
-unit at any ``PAD_TIMEOUT``, and GC writes for it at most its valid slots and
-the pads of one program unit less one slot (15 at the default geometry).
+its slot has been handed to mm_alloc. Frames held in the partial unit are freed
+by its program alone, so each lane must be able to use more frames than that
+unit holds. The data lane has at least 64 - 4 x ``PLANES`` of the 64 frames,
+and the map lane has the top ``PLANES`` groups of four (see `GC unit
+structure`_). A victim therefore ends with at most one padded unit at any
+``PAD_TIMEOUT``, and GC writes for it at most its valid slots and the pads of
+one program unit less one slot (15 at the default geometry, 12 for a map
+victim).
 
 The front end frees slots in ring order, so one slot left in a partial unit
 holds back every later release. mm_alloc finds the oldest unreleased slot with
@@ -914,12 +928,12 @@ scan engine, one pool of 64 lookup contexts and the 64 relocation frames.
   wait in mm_xlt for the write-back that the hold stops, and they keep their
   contexts and frames until the map victim is erased. From the request of a map
   victim until its erase, a data lookup is therefore issued only while another
-  context is free, and a data slot takes a frame only while a free aligned group
-  of four is left for map pages.
+  context is free, and a data slot takes no frame of the top ``PLANES`` groups
+  of four, which hold the map pages of one program unit.
 - Map pages and data slots wait for mm_alloc in separate queues, and a map page
   is handed over first. The GC stream cannot take a data slot while it waits for
   swaps behind the held write-back, so no data slot is handed over from the pick
-  of a map victim until its erase. The map victim is picked once a frame group
+  of a map victim until its erase. The map victim is picked once those groups
   and a context are free and no data slot waits at mm_alloc.
 - When a map victim is picked, the scan drops the lines it holds and the data
   lane keeps its word position. The data victim's lookups, reads and
@@ -1312,8 +1326,9 @@ The argument that this breaks the cycle, with the default numbers:
 5. When the map stream owns at least four closed superblocks, the emptiest holds
    at most 1,831,056 / 4 = 457,764 live slots. That is 0.874 of its data slots,
    under 0.88 of a superblock.
-6. Relocating that superblock writes under 0.88 of a superblock into the map
-   stream, which fits in the map reserve, and its erase returns a whole one. No
+6. Relocating that superblock writes its live slots and at most 12 pads in its
+   last unit (see `Program`_) into the map stream, under 0.88 of a superblock.
+   That fits in the map reserve, and its erase returns a whole one. No
    write-back competes for the space meanwhile. The map stream gains more than
    0.12 of a superblock for each map victim, and its reserve is refilled.
 7. Until it owns four closed superblocks, the map stream takes superblocks from
@@ -1331,13 +1346,14 @@ The argument that this breaks the cycle, with the default numbers:
 
 The figures for the geometries that are built and tested follow. A map page
 takes four slots, and the data slots of a superblock are its slots less the
-whole program units that its summary of four bytes per slot fills. The last
-column is the bound of `Geometry and formats`_ at the lowest critical
-watermark.
+whole program units that its summary of four bytes per slot fills. Largest
+``LOGICAL_PAGES`` is the bound of `Geometry and formats`_ at the lowest
+critical watermark. The last column is the highest ``FREE_CRITICAL`` at which
+every logical page of the build can hold data.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 14 12 14 12 14 18
+   :widths: 15 12 10 12 11 11 16 13
 
    * - Geometry
      - Data slots per superblock
@@ -1346,6 +1362,7 @@ watermark.
      - ``MAP_VICTIM_MIN``
      - Lowest ``FREE_CRITICAL``
      - Largest ``LOGICAL_PAGES``
+     - Highest ``FREE_CRITICAL``
    * - default
      - 523,776
      - 457,764
@@ -1353,6 +1370,7 @@ watermark.
      - 4
      - 6
      - 2,135,893,280
+     - 504
    * - ``top``
      - 8,176
      - 3,475
@@ -1360,6 +1378,23 @@ watermark.
      - 2
      - 4
      - 16,597,440
+     - 293
+   * - ``top_large_map``
+     - 8,176
+     - 6,950
+     - 3.40
+     - 4
+     - 6
+     - 33,276,480
+     - 595
+   * - ``top_mid``
+     - 16,368
+     - 870
+     - 0.21
+     - 1
+     - 3
+     - 3,991,840
+     - 29
    * - ``top_gc``
      - 252
      - 7
@@ -1367,6 +1402,7 @@ watermark.
      - 1
      - 3
      - 28,768
+     - 8
    * - ``top_small``
      - 252
      - 2
@@ -1374,6 +1410,7 @@ watermark.
      - 1
      - 3
      - 4,960
+     - 3
    * - ``top_wide``
      - 65,472
      - 64
@@ -1381,6 +1418,7 @@ watermark.
      - 1
      - 3
      - 261,824
+     - 3
 
 A top-level test at a small geometry, with a map cache much smaller than the
 map, runs random overwrite on a full drive until all superblocks have been
