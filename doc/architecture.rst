@@ -1940,14 +1940,17 @@ or event that needs it completes. Every record carries a sequence number.
   rebuild finds it by its map-page token (DR-13). It holds the same entries
   and stamp as the copy that the directory names, which keeps the entry on
   the tie while it still reads as a copy of its page.
-- The write-backs of a rebuild are not journaled either, and neither are the
-  ``JR_UNC`` and ``JR_MAP_LOST`` of a map fill during a rebuild. While
-  ``rebuild_busy`` is high, mm_ckpt acknowledges these records in order with
-  the others but gives them no slot. A copy written back during a rebuild lies
-  in a map superblock opened after the head, whose ``JR_SB_OPEN`` is
-  journaled, so the next rebuild scans it as it scans a relocated copy. A copy
-  that a rebuild marked lost is read again by the next rebuild, which loses
-  the page the same way if the read fails again.
+- The write-backs of a rebuild are not journaled either, and neither is the
+  ``JR_MAP_LOST`` of a map fill during a rebuild. While ``rebuild_busy`` is
+  high, mm_ckpt acknowledges these records in order with the others but gives
+  them no slot. A copy written back during a rebuild lies in a map superblock
+  opened after the head, whose ``JR_SB_OPEN`` is journaled, so the next
+  rebuild scans it as it scans a relocated copy.
+- The ``JR_UNC`` of a map fill during a rebuild takes a slot, under the rule of
+  the other records of the rebuild (room above the last 16 slots) rather than
+  at the reserve. The next rebuild replays it as a mark of its page, so the
+  LPNs stay uncorrectable when the copy reads again or a copy written after
+  the fill is found by the scan.
 - Block-table changes travel in the records of the events that cause them
   (``JR_SB_OPEN``, ``JR_SB_CLOSE``, ``JR_SB_ERASE``, ``JR_REMAP`` and
   ``JR_SB_RETIRE``). No unit tracks changed entries, and no block-table delta
@@ -2663,7 +2666,9 @@ token and trim swaps (``mm_rebuild_swap``, which holds the token rule
    has the same effect as the trim condition of the token rule, because a
    token never overrides a trim that is applied after it, so step 8 can leave
    the trim input of the rule unused. A trim or mark whose entry already
-   holds its value is dropped, so that it dirties no map page.
+   holds its value is dropped, so that it dirties no map page. The marks of
+   the map fills that read uncorrectable during this rebuild follow, read
+   back from the journal slots after the head.
 10. ``STATUS.rebuild_done`` is set. Software then sets ``CTRL.enable`` and the
     front end replays its kept trims and ring slots (R2-6) as ordinary
     commands.
@@ -2826,8 +2831,7 @@ can start, and a set whose ways all held such pages would stop every later
 miss of the recount in that set. While ``rebuild_mshr_hold`` is high, mm_mshr
 therefore handles the fill as follows:
 
-1. The ``JR_UNC`` of the page is offered and acknowledged as usual (without a
-   slot during a rebuild).
+1. The ``JR_UNC`` of the page is offered and acknowledged as usual.
 2. mm_mshr swaps the directory entry from the PPA it read to the lost-page
    marker through the lost-page port of mm_gtd, one swap at a time. mm_gtd
    writes the ``JR_MAP_LOST`` (without a slot) and answers once the DRAM has
@@ -3190,6 +3194,14 @@ Copies are taken one at a time, so a later copy of a page always sees the
 entry that an earlier one wrote. The cost is about four DRAM round trips per
 copy, and about one flash read more when the named copy lies outside the scan.
 
+The step also keeps the token of the copy it chose for each page, in the
+chosen copies of the rebuild region (see "Rebuild region" in
+``interface.rst``). It first writes zeros over all of them in bursts of 16
+beats, and each directory write is followed by a write of the token of the new
+copy into the entry of its page. A page whose entry stays zero keeps the copy
+that the replay names. The trim step needs this stamp for slots that cannot be
+read (see `Token and trim swaps`_).
+
 Directory copy
 ~~~~~~~~~~~~~~
 
@@ -3272,9 +3284,18 @@ unless the entry already holds its value or the entry's slot holds a newer
 write of the LPN, in which case it is dropped. A trim writes 0x7FFF_FFFF and a
 mark 0x7FFF_FFFE, with the same compare-and-swap and retry as a token. The
 token of the entry's slot is found as for a token swap, from the token table
-for a scanned slot and by a one-slot flash read otherwise. A slot whose token
-cannot be read keeps the entry, because it may hold a write newer than the
-trim, and a read of the LPN then reports the slot uncorrectable.
+for a scanned slot. A slot outside the scan needs no read, because its write
+is no newer than the stamp that the trim has already passed.
+
+A scanned slot whose token cannot be read may hold a write newer than the
+trim. The entry came from the copy that the map-page step chose, because a
+token swap only brings in a slot that reads, and every write in that copy is
+at or below its stamp. The trim therefore reads the chosen entry of its page
+and wins when it is newer than that stamp, or newer than the stamp of the
+replayed copy when the entry is zero. Otherwise it keeps the entry, and a read
+of the LPN reports the slot uncorrectable. A copy written during an earlier
+rebuild carries a stamp above every trim, so over such a copy the trim keeps
+the entry.
 
 A mark of a map page carries the last version stamped before it, so it is
 applied also when it equals the stamp, and a write of the same version came
@@ -3284,6 +3305,17 @@ its map page with the version it carries, so that every LPN of a lost page
 that was not written afterwards reads uncorrectable, whichever copy of the page
 the directory names. At 4,096 swaps a map-page mark takes about as long as
 4,096 trims, and such marks are rare.
+
+A map fill of the recount or the swaps that reads uncorrectable writes its
+``JR_UNC`` into the journal after the head. Its version is the last one
+stamped, which lies above every token and trim of the rebuild. Once the last
+trim has finished, the feed reads the journal from the slot of the head on,
+one slot per read, and hands on the ``JR_UNC`` records it finds as map-page
+marks, until a slot holds a record of another sequence number or none. Every
+such record was acknowledged before the lookup that caused it was answered, so
+none is missed. The tokens that reached the page after the fill are thereby
+turned uncorrectable again, and the page ends as the next rebuild leaves it
+when it replays the same record.
 
 Write-backs during the swaps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3311,6 +3343,14 @@ safe:
 Write-backs during the trims are covered the same way, because the trims they
 do not hold are still in the journal and newer than the replayed copy.
 
+A page whose map fill reads uncorrectable during the swaps can be written back
+with tokens in it that came in after the fill, before its mark is applied at
+the end of the trim step. The lower stamp of the replayed copy lets those
+tokens in again, and the ``JR_UNC`` of the fill, which the next rebuild
+replays, turns them uncorrectable in its trim step. A cut before the page is
+written back leaves the replayed copy, which may read again, and the same
+record marks its LPNs.
+
 Room for the swaps
 ~~~~~~~~~~~~~~~~~~
 
@@ -3324,6 +3364,11 @@ write at most 4 x (P + min(P, T)) map slots. A unit that waits
 ``PAD_TIMEOUT`` for its next write-back is padded, so the slots can grow by up
 to ``PLANES`` times when every unit is padded. A page that the swaps leave
 dirty is written back after ``CTRL.enable``.
+
+Each map fill of the rebuild that reads uncorrectable also takes one record.
+A page is loaded once per pass of the recount, at most once per step of the
+swaps and once more for each mark of it, and any of these loads can fail. The
+table leaves these records out.
 
 The table gives the map superblocks that the swaps can need, with T at most
 the records of a journal of the reset ``JOURNAL_SIZE``. The map stream starts

@@ -10,7 +10,7 @@ of the architecture. Rows DR-01 to DR-12 come from the first review, rows R2-1
 to R2-6 from a second review of the fixed plan, rows DR-13 to DR-17 from a
 review of the garbage-collection, failure and checkpoint architecture, and rows
 DR-18 to DR-22 from a review of the journal and checkpoint design. Rows RB-1 to
-RB-6, RB-11 to RB-16 are cases of the built rebuild, found from its listed
+RB-6, RB-11 to RB-18 are cases of the built rebuild, found from its listed
 weaknesses and its tests, each with the fix made for it. Rows GC-1 and GC-2 are
 cases of the built garbage collection, found the same way.
 
@@ -572,8 +572,9 @@ check of the flash model.
        the rebuild never finishes.
      - hang
      - While ``rebuild_busy`` is high, mm_ckpt acknowledges the
-       ``JR_DIR_DELTA`` of a write-back and the ``JR_UNC`` of a map fill
-       without a slot, and does not raise its reserve toward mm_mshr. The
+       ``JR_DIR_DELTA`` of a write-back without a slot, gives the ``JR_UNC``
+       of a map fill a slot above the last 16 instead of holding it at the
+       reserve (RB-18), and does not raise its reserve toward mm_mshr. The
        next rebuild finds the copies by the scan of the map superblocks
        opened after the head.
      - ``top_gc/rebuild_journal_at_reserve``,
@@ -615,6 +616,38 @@ check of the flash model.
      - ``rebuild_seq/image_bad`` passes. In ``top_gc/rebuild_image_loss`` the
        rebuild ends and the read-back passes, and the audit after it fails
        (see ``known_issues.rst``).
+   * - RB-17
+     - LPN X is written into a superblock that the root lists, and the
+       checkpoint writes its map page back. X is trimmed after the root, and
+       the slot of the write turns unreadable before the cut. The trim is
+       newer than the replayed copy, but the token table gives no token for
+       the slot, so the trim step keeps the entry and X reads uncorrectable.
+     - data loss
+     - The map-page step writes the token of the copy it chose for each page
+       into the rebuild region, after zeroing those entries. Over a scanned
+       slot that cannot be read, a trim wins when it is newer than the stamp
+       of the chosen copy, or of the replayed copy where the step kept it,
+       because every write that such a copy names is at or below its stamp.
+     - ``top_gc/rebuild_trim_unreadable_scanned``, ``rebuild_swap/rule_cases``
+       and the other rounds of the swap bench, whose model holds the rule
+   * - RB-18
+     - A map load of the token swaps reads uncorrectable. Its ``JR_UNC`` took
+       no slot, and the tokens of the page newer than the replayed copy were
+       swapped into its uncorrectable entries, so LPNs that had read
+       uncorrectable returned data from before the loss. A cut before the
+       page was written back left no mark, and a second rebuild that read the
+       copy without error brought back every LPN of the page. A cut after the
+       write-back left a copy that the next rebuild judged against the older
+       replayed copy, with the same result.
+     - data loss
+     - The ``JR_UNC`` of a map fill during a rebuild takes a journal slot
+       above the last 16. After the last trim the swap step reads the journal
+       slots after the head and applies each such record as a map-page mark,
+       and a later rebuild replays it from the journal in its trim step.
+     - ``top_gc/rebuild_swap_map_unc``,
+       ``top_gc/rebuild_swap_map_unc_cut_before``,
+       ``top_gc/rebuild_swap_map_unc_cut_after``,
+       ``rebuild_swap/rebuild_marks``
    * - GC-1
      - The summary page of victim S reads uncorrectable, and the token read
        of live slot P of LPN X fails too. The rebuilt summary holds a pad for

@@ -1080,6 +1080,12 @@ The rest of the region starts at T, which is ``REBUILD_BASE`` +
      - 1 MiB + K x S x 16 + L x 16, rounded up to 4 KiB
      - the directory as the replay left it, one 4-byte entry per map
        page
+   * - chosen copies
+     - the directory copy plus 4 x the number of map pages, rounded up to
+       4 KiB
+     - one 16-byte entry per map page, laid out as a token-table entry, with
+       status 0 and the token of the copy that the map-page step chose, or
+       zero where the step kept the copy that the replay names
 
 S is SLOTS_PER_SB, K the number of scanned superblocks and L the number of
 map-token list entries. The scanned
@@ -1123,9 +1129,9 @@ complete, so their order is not defined. Entry j lies at T + 1 MiB + K x S x 16
 K is at most ``CKPT_CLOSES`` + 69 (see "Checkpoints" in ``architecture.rst``),
 and the map-token list holds at most one entry per four slots, so software
 reserves T - ``REBUILD_BASE`` + 1 MiB + (``CKPT_CLOSES`` + 69) x S x 20 bytes
-+ 4 KiB + 4 x the number of map pages for the region. At the default geometry
-and ``CKPT_CLOSES`` of 16 the table and the list take 850 MiB and the
-directory copy 1.75 MiB.
++ 8 KiB + 20 x the number of map pages for the region. At the default geometry
+and ``CKPT_CLOSES`` of 16 the table and the list take 850 MiB, the directory
+copy 1.75 MiB and the chosen copies 7 MiB.
 
 Head and tail
 ~~~~~~~~~~~~~

@@ -265,18 +265,17 @@ module mm_ckpt
   assign room_reserved = fill_q < reserved_limit_q;
   assign space = ack_in_ready && (32'(beat_count) + 32'(a1_valid_q) + 32'(hold_valid) + 1 <= BEATS);
 
-  // Write-backs, uncorrectable map fills and lost map pages of a rebuild are acknowledged without a
-  // slot. No checkpoint can free the journal before CTRL.enable, the next rebuild finds the map
-  // pages they wrote through the map superblocks opened after the head, and it reads a lost copy
-  // again.
+  // Write-backs and lost map pages of a rebuild are acknowledged without a slot, since the next
+  // rebuild finds the copies they wrote through the map superblocks opened after the head. The
+  // mark of an uncorrectable map fill takes a slot above the last 16 instead of waiting at the
+  // reserve, because no checkpoint can free the journal before CTRL.enable and the next rebuild
+  // must apply the mark even when the copy reads again.
   always_comb begin
     for (int source = 0; source < SOURCES; source++) begin
       waits_on_reserve[source] = event_data[source].kind == JR_TRIM ||
-          event_data[source].kind == JR_UNC;
-      exempt[source] = rebuild_ckpt_busy &&
-          ((source == SRC_GTD && event_data[source].kind == JR_DIR_DELTA) ||
-           (source == SRC_GTD && event_data[source].kind == JR_MAP_LOST) ||
-           (source == SRC_MSHR && event_data[source].kind == JR_UNC));
+          (event_data[source].kind == JR_UNC && !(rebuild_ckpt_busy && source == SRC_MSHR));
+      exempt[source] = rebuild_ckpt_busy && source == SRC_GTD &&
+          (event_data[source].kind == JR_DIR_DELTA || event_data[source].kind == JR_MAP_LOST);
       room_for[source] = exempt[source] ? 1'b1 : waits_on_reserve[source] ? room_open :
           (source == SRC_CKPT ? room_any : room_reserved);
       eligible[source] = event_valid[source] && running && space && room_for[source] &&

@@ -601,17 +601,23 @@ module mm_rebuild
 
   // The directory copy follows the map-token list at the next 4 KiB boundary. The list is
   // complete when the scan ends, and the copy writes nothing before its first read returns.
+  // The chosen copies of the map-page step follow the directory copy at the next 4 KiB boundary.
+  localparam int unsigned CHOSEN_OFFSET = ((MAP_PAGES * 4 + 4095) / 4096) * 4096;
+
   logic [MM_DRAM_ADDR_W-1:0] list_end_q;
+  logic [MM_DRAM_ADDR_W-1:0] chosen_base_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      list_end_q  <= '0;
+      list_end_q <= '0;
       copy_base_q <= '0;
+      chosen_base_q <= '0;
     end else begin
       list_end_q <= map_base + (MM_DRAM_ADDR_W'(map_count) << 4);
       copy_base_q <= {
         list_end_q[MM_DRAM_ADDR_W-1:12] + (MM_DRAM_ADDR_W - 12)'(list_end_q[11:0] != '0), 12'h000
       };
+      chosen_base_q <= copy_base_q + MM_DRAM_ADDR_W'(CHOSEN_OFFSET);
     end
   end
 
@@ -666,6 +672,7 @@ module mm_rebuild
       .clk                  (clk),
       .rst_n                (rst_n),
       .dir_base             (cfg.dir_base),
+      .chosen_base          (chosen_base_q),
       .token_base           (token_base_q),
       .map_base             (map_base),
       .maps                 (map_count),
@@ -745,8 +752,12 @@ module mm_rebuild
       .clk                          (clk),
       .rst_n                        (rst_n),
       .dir_base                     (copy_base_q),
+      .chosen_base                  (chosen_base_q),
       .rebuild_base                 (rebuild_base),
+      .journal_base                 (cfg.journal_base),
       .journal_size                 (cfg.journal_size),
+      .head_slot                    (journal_head.slot),
+      .head_seq                     (journal_head.seq),
       .trim_count                   (trim_count),
       .window_bits                  (swap_window_bits),
       .start_stamp                  (start_stamp_q),

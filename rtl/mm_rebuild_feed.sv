@@ -17,6 +17,10 @@ module mm_rebuild_feed
     input logic [MM_DRAM_ADDR_W-1:0] rebuild_base,
     input logic [MM_DRAM_ADDR_W-1:0] table_base,  // first token-table entry
     input journal_seq_t trim_count,
+    input logic [MM_DRAM_ADDR_W-1:0] journal_base,
+    input journal_seq_t journal_records,
+    input journal_seq_t marks_slot,  // first slot and sequence number after the head
+    input journal_seq_t marks_seq,
     input logic [4:0] window_bits,  // map pages of one pass, as a power of two
     input logic contexts_idle,  // every item handed on has finished
 
@@ -67,15 +71,17 @@ module mm_rebuild_feed
   localparam int unsigned BEAT_W = (TOKEN_ENTRY_W > MM_JOURNAL_SEQ_W + 1) ? TOKEN_ENTRY_W :
       MM_JOURNAL_SEQ_W + 1;
 
-  typedef enum logic [2:0] {
-    FEED_IDLE        = 3'd0,
-    FEED_TABLE       = 3'd1,
-    FEED_TOKENS      = 3'd2,
-    FEED_TOKENS_NEXT = 3'd3,
-    FEED_WAIT        = 3'd4,
-    FEED_TRIMS       = 3'd5,
-    FEED_TRIMS_NEXT  = 3'd6,
-    FEED_DONE        = 3'd7
+  typedef enum logic [3:0] {
+    FEED_IDLE        = 4'd0,
+    FEED_TABLE       = 4'd1,
+    FEED_TOKENS      = 4'd2,
+    FEED_TOKENS_NEXT = 4'd3,
+    FEED_WAIT        = 4'd4,
+    FEED_TRIMS       = 4'd5,
+    FEED_TRIMS_NEXT  = 4'd6,
+    FEED_DONE        = 4'd7,
+    FEED_MARKS_WAIT  = 4'd8,
+    FEED_MARKS       = 4'd9
   } feed_state_e;
 
   feed_state_e state_q;
@@ -193,15 +199,79 @@ module mm_rebuild_feed
     burst = 8'((left < to_block) ? left : to_block);
   end
 
-  assign rebuild_dram_ar_valid = streaming && beats_requested_q < beats_total_q &&
-      32'(reserved_q) + 32'(burst) <= BUFFER;
+  // MARK READS
+  // The journal slots after the head hold the records that the rebuild itself wrote. Each slot is
+  // read as a beat of its own, since the run can start at an odd slot and wrap at the end of the
+  // journal, and the reads stop at the first slot that does not continue the run.
+  journal_seq_t mark_read_slot_q;
+  journal_seq_t mark_reads_q;
+  journal_seq_t mark_slot_q;
+  journal_seq_t mark_seq_q;
+  journal_seq_t mark_taken_q;
+  logic mark_stop_q;
+  logic mark_read_valid;
+  logic mark_entry_ok;
+  logic mark_entry_take;
+
+  // A read offered before the stop is kept until it is taken, and its beat is dropped
+  logic mark_offered_q;
+
+  assign mark_read_valid = state_q == FEED_MARKS && (mark_offered_q || (!mark_stop_q &&
+      mark_reads_q < journal_records && 32'(reserved_q) < BUFFER));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_offered_q <= 1'b0;
+    end else begin
+      mark_offered_q <= mark_read_valid && !rebuild_dram_ar_ready;
+    end
+  end
+
+  assign rebuild_dram_ar_valid = (streaming && beats_requested_q < beats_total_q &&
+      32'(reserved_q) + 32'(burst) <= BUFFER) || mark_read_valid;
   assign ar_take = rebuild_dram_ar_valid && rebuild_dram_ar_ready;
 
   always_comb begin
     rebuild_dram_ar = '0;
     rebuild_dram_ar.id = MM_DRAM_LID_W'(READ_ID);
-    rebuild_dram_ar.addr = stream_base_q + MM_DRAM_ADDR_W'({beats_requested_q, 5'd0});
-    rebuild_dram_ar.len = burst - 8'd1;
+    if (state_q == FEED_MARKS) begin
+      rebuild_dram_ar.addr = journal_base + MM_DRAM_ADDR_W'({mark_read_slot_q[MM_JOURNAL_SEQ_W-1:1],
+                                                             5'd0});
+      rebuild_dram_ar.len = 8'd0;
+    end else begin
+      rebuild_dram_ar.addr = stream_base_q + MM_DRAM_ADDR_W'({beats_requested_q, 5'd0});
+      rebuild_dram_ar.len  = burst - 8'd1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_read_slot_q <= '0;
+      mark_reads_q <= '0;
+      mark_slot_q <= '0;
+      mark_seq_q <= '0;
+      mark_taken_q <= '0;
+      mark_stop_q <= 1'b0;
+    end else if (state_q == FEED_MARKS_WAIT) begin
+      mark_read_slot_q <= marks_slot;
+      mark_reads_q <= '0;
+      mark_slot_q <= marks_slot;
+      mark_seq_q <= marks_seq;
+      mark_taken_q <= '0;
+      mark_stop_q <= 1'b0;
+    end else if (state_q == FEED_MARKS) begin
+      if (mark_read_valid && rebuild_dram_ar_ready) begin
+        mark_read_slot_q <= (mark_read_slot_q == journal_records - 1'b1) ? '0 :
+            mark_read_slot_q + 1'b1;
+        mark_reads_q <= mark_reads_q + 1'b1;
+      end
+      if (mark_entry_take) begin
+        mark_slot_q  <= (mark_slot_q == journal_records - 1'b1) ? '0 : mark_slot_q + 1'b1;
+        mark_seq_q   <= mark_seq_q + 1'b1;
+        mark_taken_q <= mark_taken_q + 1'b1;
+        if (!mark_entry_ok) mark_stop_q <= 1'b1;
+      end
+    end
   end
 
   mm_fifo #(
@@ -280,8 +350,16 @@ module mm_rebuild_feed
   fs_status_e entry_status;
   logic [SLOT_BITS-1:0] entry_slot;
 
-  assign entry_half = entry_q[0];
-  assign entry_bits = entry_half ? beat_data[255:128] : beat_data[127:0];
+  // A journal record carries its check in the low byte, so it is shifted into the layout of a trim
+  // list entry. The records were acknowledged before their changes, so the sequence number alone
+  // tells where the run ends.
+  logic [127:0] beat_half;
+
+  assign entry_half = state_q == FEED_MARKS ? mark_slot_q[0] : entry_q[0];
+  assign beat_half = entry_half ? beat_data[255:128] : beat_data[127:0];
+  assign entry_bits = state_q == FEED_MARKS ? {8'd0, beat_half[127:8]} : beat_half;
+  assign mark_entry_ok = !mark_stop_q && journal_seq_t'(entry_bits[115:96]) == mark_seq_q &&
+      journal_kind_e'(entry_bits[119:116]) != JR_NONE;
   assign entry_scan_index = SB_INDEX_W'(entry_q >> SLOT_BITS);
   assign entry_slot = SLOT_BITS'(entry_q);
   assign entry_token = entry_bits[$bits(token_t)-1:0];
@@ -294,8 +372,9 @@ module mm_rebuild_feed
       (!current_known_q || current_index_q != entry_scan_index);
   assign order_rd_addr = entry_scan_index;
 
-  assign entry_ready_to_emit = beat_valid && entries_total_q > entry_q && (state_q == FEED_TRIMS ||
-      (current_known_q && !order_pending_q && current_index_q == entry_scan_index));
+  assign entry_ready_to_emit = beat_valid && (state_q == FEED_MARKS ||
+      (entries_total_q > entry_q && (state_q == FEED_TRIMS ||
+      (current_known_q && !order_pending_q && current_index_q == entry_scan_index))));
 
   // MAP-PAGE MARKS
   // A map-page mark is handed on as a mark of each LPN of its page in turn, and its entry stays
@@ -306,11 +385,13 @@ module mm_rebuild_feed
   logic page_in_map;
   lpn_t page_lpn;
 
-  assign page_mark = state_q == FEED_TRIMS && unc_payload.map &&
+  assign page_mark = (state_q == FEED_TRIMS || (state_q == FEED_MARKS && mark_entry_ok)) &&
+      unc_payload.map &&
       journal_kind_e'(entry_bits[119:116]) inside {JR_UNC, JR_MAP_LOST};
   assign page_in_map = 32'(unc_payload.id) < 32'(MAP_PAGES);
   assign page_lpn = lpn_t'({unc_payload.id[MM_MPN_W-1:0], page_index_q});
-  assign page_last = !page_in_map || !item_in_pass || page_index_q == '1 ||
+  assign page_last = !page_in_map || (state_q != FEED_MARKS && !item_in_pass) ||
+      page_index_q == '1 ||
       32'(page_lpn) + 32'd1 >= 32'(LOGICAL_PAGES);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -325,7 +406,7 @@ module mm_rebuild_feed
 
   always_comb begin
     item_mpn = mm_lpn_mpn(lpn_t'(entry_token.id));
-    if (state_q == FEED_TRIMS) begin
+    if (state_q == FEED_TRIMS || state_q == FEED_MARKS) begin
       if (journal_kind_e'(entry_bits[119:116]) == JR_TRIM) begin
         item_mpn = mm_lpn_mpn(trim_payload.lpn);
       end else if (unc_payload.map) begin
@@ -339,7 +420,7 @@ module mm_rebuild_feed
   always_comb begin
     emit_item  = '0;
     emit_valid = 1'b0;
-    if (state_q == FEED_TRIMS) begin
+    if (state_q == FEED_TRIMS || state_q == FEED_MARKS) begin
       unique case (journal_kind_e'(entry_bits[119:116]))
         JR_TRIM: begin
           emit_valid = 1'b1;
@@ -366,12 +447,14 @@ module mm_rebuild_feed
       emit_item.version = entry_token.version;
       emit_item.slot = ppa_t'((32'(current_sb_q) << SLOT_BITS) | 32'(entry_slot));
     end
-    emit_valid = emit_valid && item_in_pass;
+    emit_valid = emit_valid && (state_q == FEED_MARKS ? mark_entry_ok : item_in_pass);
   end
 
   assign entry_take = entry_ready_to_emit && (!emit_valid || out_in_ready) &&
       (!page_mark || page_last);
-  assign beat_pop = entry_take && (entry_half || entry_q + 1'b1 == entries_total_q);
+  assign beat_pop = entry_take && (state_q == FEED_MARKS || entry_half ||
+      entry_q + 1'b1 == entries_total_q);
+  assign mark_entry_take = state_q == FEED_MARKS && entry_take;
 
   mm_skid #(
       .WIDTH($bits(rebuild_swap_item_t))
@@ -410,7 +493,8 @@ module mm_rebuild_feed
           beats_requested_q <= beats_requested_q + BEAT_W'(burst);
         end
       end
-      reserved_q <= reserved_q + (ar_take ? BUFFER_W'(burst) : '0) - BUFFER_W'(beat_pop);
+      reserved_q <= reserved_q + (ar_take ? (state_q == FEED_MARKS ? BUFFER_W'(1) : BUFFER_W'(burst)) :
+          '0) - BUFFER_W'(beat_pop);
     end
   end
 
@@ -425,8 +509,11 @@ module mm_rebuild_feed
 
   // SEQUENCE
   logic stream_finished;
+  logic marks_finished;
 
   assign stream_finished = entry_q >= entries_total_q && beats_requested_q == beats_total_q &&
+      reserved_q == '0 && !item_valid;
+  assign marks_finished = (mark_stop_q || mark_taken_q == journal_records) && !mark_offered_q &&
       reserved_q == '0 && !item_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -450,7 +537,16 @@ module mm_rebuild_feed
           if (trims_start) state_q <= FEED_TRIMS;
         end
         FEED_TRIMS: begin
-          if (stream_finished) state_q <= window_last ? FEED_DONE : FEED_TRIMS_NEXT;
+          if (stream_finished) state_q <= window_last ? FEED_MARKS_WAIT : FEED_TRIMS_NEXT;
+        end
+        // The marks of the map fills of this rebuild follow every trim, and are read only once
+        // every trim has finished, because the mark of a fill is acknowledged before the lookup
+        // that caused it is answered.
+        FEED_MARKS_WAIT: begin
+          if (contexts_idle) state_q <= FEED_MARKS;
+        end
+        FEED_MARKS: begin
+          if (marks_finished) state_q <= FEED_DONE;
         end
         FEED_TRIMS_NEXT: begin
           if (contexts_idle) state_q <= FEED_TRIMS;
@@ -476,7 +572,8 @@ module mm_rebuild_feed
   end
 
   assign tokens_done = state_q == FEED_WAIT || state_q == FEED_TRIMS ||
-      state_q == FEED_TRIMS_NEXT || state_q == FEED_DONE;
+      state_q == FEED_TRIMS_NEXT || state_q == FEED_MARKS_WAIT || state_q == FEED_MARKS ||
+      state_q == FEED_DONE;
   assign trims_done = state_q == FEED_DONE;
 
 endmodule

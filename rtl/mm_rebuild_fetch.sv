@@ -10,11 +10,13 @@ module mm_rebuild_fetch
     input logic rst_n,
 
     input logic [MM_DRAM_ADDR_W-1:0] dir_base,
+    input logic [MM_DRAM_ADDR_W-1:0] chosen_base,
     input logic [MM_DRAM_ADDR_W-1:0] table_base,
     input frame_t frame,  // read frame of the token reads
 
     input logic [CONTEXTS-1:0] wants_fetch,
     input logic fetch_directory[CONTEXTS],  // a directory word, else a token
+    input logic fetch_chosen[CONTEXTS],  // a token of the chosen copies, else of the token table
     input logic [MM_DRAM_ADDR_W-1:0] fetch_offset[CONTEXTS],
     input logic [2:0] fetch_lane[CONTEXTS],
     output logic fetch_take,
@@ -53,17 +55,18 @@ module mm_rebuild_fetch
 
   typedef struct packed {
     logic [CONTEXT_W-1:0] ctx;
-    logic directory;  // a directory word, otherwise a token-table entry
+    logic directory;  // a directory word, otherwise a token entry
     logic [2:0] lane;  // word of a directory beat, or half of a token-table beat
   } fetch_tag_t;
 
   // RANDOM READS
-  // Directory words and token-table entries share one id, so answers return in order and a tag
+  // Directory words, chosen copies and token-table entries share one id, so answers return in order and a tag
   // queue names the context of each.
   logic fetch_grant_valid;
   logic [CONTEXT_W-1:0] fetch_grant_index;
   logic offset_valid_q;
   logic offset_directory_q;
+  logic offset_chosen_q;
   logic [MM_DRAM_ADDR_W-1:0] offset_q;
   logic offset_free;
   logic offset_move;
@@ -129,12 +132,14 @@ module mm_rebuild_fetch
   always_ff @(posedge clk) begin
     if (fetch_take) begin
       offset_directory_q <= fetch_directory[fetch_grant_index];
+      offset_chosen_q <= fetch_chosen[fetch_grant_index];
       offset_q <= fetch_offset[fetch_grant_index];
     end
     if (offset_move) begin
-      fetch_ar_q.id   <= MM_DRAM_LID_W'(FETCH_ID);
-      fetch_ar_q.len  <= 8'd0;
-      fetch_ar_q.addr <= (offset_directory_q ? dir_base : table_base) + offset_q;
+      fetch_ar_q.id <= MM_DRAM_LID_W'(FETCH_ID);
+      fetch_ar_q.len <= 8'd0;
+      fetch_ar_q.addr <= (offset_directory_q ? dir_base : offset_chosen_q ? chosen_base :
+                          table_base) + offset_q;
     end
   end
 

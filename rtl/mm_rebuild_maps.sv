@@ -16,6 +16,7 @@ module mm_rebuild_maps
     input logic rst_n,
 
     input logic   [MM_DRAM_ADDR_W-1:0] dir_base,
+    input logic   [MM_DRAM_ADDR_W-1:0] chosen_base,
     input logic   [MM_DRAM_ADDR_W-1:0] token_base,
     input logic   [MM_DRAM_ADDR_W-1:0] map_base,
     input logic   [   MAP_COUNT_W-1:0] maps,
@@ -62,23 +63,29 @@ module mm_rebuild_maps
   localparam logic [MM_DRAM_LID_W-1:0] WRITE_ID = MM_DRAM_LID_W'(2);
   localparam int unsigned MAP_PAGES = (LOGICAL_PAGES + MM_ENTRIES_PER_MAP_PAGE - 1) /
       MM_ENTRIES_PER_MAP_PAGE;
+  localparam int unsigned CLEAR_BEATS = (MAP_PAGES + 1) / 2;  // two chosen copies per beat
+  localparam int unsigned CLEAR_W = $clog2(CLEAR_BEATS + 1);
+  localparam int unsigned BURST = 16;
 
-  typedef enum logic [3:0] {
-    MAPS_IDLE       = 4'd0,
-    MAPS_LIST       = 4'd1,   // list entry of the next copy
-    MAPS_LIST_WAIT  = 4'd2,
-    MAPS_DIR        = 4'd3,   // directory entry of its map page
-    MAPS_DIR_WAIT   = 4'd4,
-    MAPS_JUDGE      = 4'd5,
-    MAPS_INDEX      = 4'd6,   // is the named copy in the scan
-    MAPS_TOKEN      = 4'd7,   // token of the named copy from the token table
-    MAPS_TOKEN_WAIT = 4'd8,
-    MAPS_FLASH      = 4'd9,   // token of the named copy from flash
-    MAPS_FLASH_WAIT = 4'd10,
-    MAPS_COMPARE    = 4'd11,
-    MAPS_WRITE      = 4'd12,  // until the write is answered
-    MAPS_NEXT       = 4'd13,
-    MAPS_LOCATE     = 4'd14   // token-table address of the named copy
+  typedef enum logic [4:0] {
+    MAPS_IDLE       = 5'd0,
+    MAPS_LIST       = 5'd1,   // list entry of the next copy
+    MAPS_LIST_WAIT  = 5'd2,
+    MAPS_DIR        = 5'd3,   // directory entry of its map page
+    MAPS_DIR_WAIT   = 5'd4,
+    MAPS_JUDGE      = 5'd5,
+    MAPS_INDEX      = 5'd6,   // is the named copy in the scan
+    MAPS_TOKEN      = 5'd7,   // token of the named copy from the token table
+    MAPS_TOKEN_WAIT = 5'd8,
+    MAPS_FLASH      = 5'd9,   // token of the named copy from flash
+    MAPS_FLASH_WAIT = 5'd10,
+    MAPS_COMPARE    = 5'd11,
+    MAPS_WRITE      = 5'd12,  // until the write is answered
+    MAPS_NEXT       = 5'd13,
+    MAPS_LOCATE     = 5'd14,  // token-table address of the named copy
+    MAPS_CLEAR      = 5'd15,  // one burst of zeros over the chosen copies
+    MAPS_CLEAR_WAIT = 5'd16,
+    MAPS_CHOSEN     = 5'd17   // token of the new copy into its chosen entry
   } maps_state_e;
 
   typedef struct packed {
@@ -94,6 +101,10 @@ module mm_rebuild_maps
   logic [MM_DRAM_ADDR_W-1:0] read_address_q;
   // verilator lint_on UNUSEDSIGNAL
   logic [MM_DRAM_ADDR_W-1:0] dir_address_q;
+  // Chosen entries are 16-byte aligned
+  // verilator lint_off UNUSEDSIGNAL
+  logic [MM_DRAM_ADDR_W-1:0] chosen_address_q;
+  // verilator lint_on UNUSEDSIGNAL
   list_entry_t copy_q;
   entry_t named_q;
   logic named_scanned_q;
@@ -114,6 +125,13 @@ module mm_rebuild_maps
   logic answered_q;
   lpn_t list_id;
   logic list_past_map;
+  logic single_done;
+  logic clear_sent;
+  logic [CLEAR_W-1:0] clear_left_q;
+  logic [MM_DRAM_ADDR_W-1:0] clear_address_q;
+  logic [4:0] clear_burst;
+  logic [4:0] clear_beats_q;  // beats of the burst taken
+  logic clear_aw_done_q;
 
   assign copy_entry = '{wb: 1'b0, value: copy_q.ppa};
 
@@ -135,7 +153,17 @@ module mm_rebuild_maps
       unique case (state_q)
         MAPS_IDLE: begin
           if (start) begin
-            state_q <= MAPS_NEXT;
+            state_q <= CLEAR_BEATS == 0 ? MAPS_NEXT : MAPS_CLEAR;
+          end
+        end
+        MAPS_CLEAR: begin
+          if (clear_sent) begin
+            state_q <= MAPS_CLEAR_WAIT;
+          end
+        end
+        MAPS_CLEAR_WAIT: begin
+          if (answered_q || dram_rebuild_b_valid) begin
+            state_q <= clear_left_q == '0 ? MAPS_NEXT : MAPS_CLEAR;
           end
         end
         MAPS_NEXT: begin
@@ -200,7 +228,12 @@ module mm_rebuild_maps
           state_q <= named_newer ? MAPS_NEXT : MAPS_WRITE;
         end
         MAPS_WRITE: begin
-          if (!aw_pending_q && !w_pending_q && (answered_q || dram_rebuild_b_valid)) begin
+          if (single_done) begin
+            state_q <= MAPS_CHOSEN;
+          end
+        end
+        MAPS_CHOSEN: begin
+          if (single_done) begin
             state_q <= MAPS_NEXT;
           end
         end
@@ -249,6 +282,7 @@ module mm_rebuild_maps
         if (dram_rebuild_r_valid) begin
           copy_q <= list_entry_t'(line_half[$bits(list_entry_t)-1:0]);
           dir_address_q <= dir_base + (MM_DRAM_ADDR_W'(line_half[MM_MPN_W+47:48]) << 2);
+          chosen_address_q <= chosen_base + (MM_DRAM_ADDR_W'(line_half[MM_MPN_W+47:48]) << 4);
           read_address_q <= dir_base + (MM_DRAM_ADDR_W'(line_half[MM_MPN_W+47:48]) << 2);
         end
       end
@@ -297,12 +331,47 @@ module mm_rebuild_maps
   assign named_newer = named_status_q == FS_OK && named_token_q.kind == TOKEN_MAP &&
       named_token_q.id == copy_q.token.id && named_token_q.version >= copy_q.token.version;
 
+  // CHOSEN COPIES
+  // The swaps look up the stamp of the copy that this step chose for a page, so every entry is
+  // cleared first and a page keeps zero where the step leaves the copy that the replay names.
+  assign clear_burst = 32'(clear_left_q) >= BURST ? 5'(BURST) : 5'(clear_left_q);
+  assign clear_sent = clear_aw_done_q && clear_beats_q == clear_burst;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_left_q <= '0;
+      clear_address_q <= '0;
+      clear_beats_q <= '0;
+      clear_aw_done_q <= 1'b0;
+    end else if (state_q == MAPS_IDLE) begin
+      clear_left_q <= CLEAR_W'(CLEAR_BEATS);
+      clear_address_q <= chosen_base;
+      clear_beats_q <= '0;
+      clear_aw_done_q <= 1'b0;
+    end else if (state_q == MAPS_CLEAR) begin
+      if (clear_sent) begin
+        clear_left_q <= clear_left_q - CLEAR_W'(clear_burst);
+        clear_address_q <= clear_address_q + (MM_DRAM_ADDR_W'(clear_burst) << 5);
+        clear_beats_q <= '0;
+        clear_aw_done_q <= 1'b0;
+      end else begin
+        if (rebuild_dram_aw_valid && rebuild_dram_aw_ready) clear_aw_done_q <= 1'b1;
+        if (rebuild_dram_w_valid && rebuild_dram_w_ready) clear_beats_q <= clear_beats_q + 1'b1;
+      end
+    end
+  end
+
   // DIRECTORY WRITE
-  // The response can come in the cycle after both halves were taken.
+  // The directory entry is written first and then the chosen copy, each as one beat. The response
+  // can come in the cycle after both halves were taken.
+  assign single_done = !aw_pending_q && !w_pending_q && (answered_q || dram_rebuild_b_valid);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       answered_q <= 1'b0;
-    end else if (state_q == MAPS_NEXT) begin
+    end else if (state_q == MAPS_NEXT || state_q == MAPS_IDLE ||
+                 (state_q == MAPS_CLEAR_WAIT && (answered_q || dram_rebuild_b_valid)) ||
+                 (state_q == MAPS_WRITE && single_done)) begin
       answered_q <= 1'b0;
     end else if (dram_rebuild_b_valid) begin
       answered_q <= 1'b1;
@@ -318,7 +387,8 @@ module mm_rebuild_maps
         ) && named_q != MM_ENTRY_UNC && named_q != copy_entry) begin
       aw_pending_q <= 1'b1;
       w_pending_q  <= 1'b1;
-    end else if (state_q == MAPS_COMPARE && !named_newer) begin
+    end else if ((state_q == MAPS_COMPARE && !named_newer) || (state_q == MAPS_WRITE && single_done))
+        begin
       aw_pending_q <= 1'b1;
       w_pending_q  <= 1'b1;
     end else begin
@@ -331,17 +401,39 @@ module mm_rebuild_maps
     end
   end
 
-  assign rebuild_dram_aw_valid = aw_pending_q;
-  assign rebuild_dram_aw = '{
+  always_comb begin
+    if (state_q == MAPS_CLEAR) begin
+      rebuild_dram_aw_valid = !clear_aw_done_q;
+      rebuild_dram_aw = '{id: WRITE_ID, addr: clear_address_q, len: 8'(clear_burst - 5'd1)};
+      rebuild_dram_w_valid = clear_beats_q < clear_burst;
+      rebuild_dram_w = '{data: '0, strb: '1, last: clear_beats_q == clear_burst - 5'd1};
+    end else if (state_q == MAPS_CHOSEN) begin
+      rebuild_dram_aw_valid = aw_pending_q;
+      rebuild_dram_aw = '{
+          id: WRITE_ID,
+          addr: {chosen_address_q[MM_DRAM_ADDR_W-1:5], 5'b00000},
+          len: 8'd0
+      };
+      rebuild_dram_w_valid = w_pending_q;
+      rebuild_dram_w = '{
+          data: {2{128'(copy_q.token)}},
+          strb: chosen_address_q[4] ? {16'hFFFF, 16'h0000} : {16'h0000, 16'hFFFF},
+          last: 1'b1
+      };
+    end else begin
+      rebuild_dram_aw_valid = aw_pending_q;
+      rebuild_dram_aw = '{
           id: WRITE_ID,
           addr: {dir_address_q[MM_DRAM_ADDR_W-1:5], 5'b00000},
           len: 8'd0
       };
-  assign rebuild_dram_w_valid = w_pending_q;
-  assign rebuild_dram_w = '{
+      rebuild_dram_w_valid = w_pending_q;
+      rebuild_dram_w = '{
           data: {8{1'b0, copy_q.ppa}},
           strb: MM_DRAM_STRB_W'(32'hF) << dir_address_q[4:0],
           last: 1'b1
       };
+    end
+  end
 
 endmodule

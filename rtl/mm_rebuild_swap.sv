@@ -17,8 +17,12 @@ module mm_rebuild_swap
     input logic rst_n,
 
     input logic [MM_DRAM_ADDR_W-1:0] dir_base,
+    input logic [MM_DRAM_ADDR_W-1:0] chosen_base,  // copy that the map-page step chose, per page
     input logic [MM_DRAM_ADDR_W-1:0] rebuild_base,
+    input logic [MM_DRAM_ADDR_W-1:0] journal_base,
     input logic [MM_JOURNAL_SIZE_W-1:0] journal_size,
+    input journal_seq_t head_slot,  // slot and sequence number of the first record after the head
+    input journal_seq_t head_seq,
     input journal_seq_t trim_count,
     input logic [4:0] window_bits,  // map pages of one pass, as a power of two
     input version_t start_stamp,  // last version stamped before the start record
@@ -75,7 +79,8 @@ module mm_rebuild_swap
     SWAP_JUDGE_WAIT  = 4'd10,
     SWAP_TRIM_JUDGE  = 4'd11,
     SWAP_CAS         = 4'd12,
-    SWAP_CAS_WAIT    = 4'd13
+    SWAP_CAS_WAIT    = 4'd13,
+    SWAP_CHOSEN      = 4'd14   // stamp of the copy that the map-page step chose
   } swap_state_e;
 
   typedef enum logic [1:0] {
@@ -173,6 +178,10 @@ module mm_rebuild_swap
       .rebuild_base(rebuild_base),
       .table_base(table_base_q),
       .trim_count(trim_count),
+      .journal_base(journal_base),
+      .journal_records(journal_seq_t'(journal_size >> 4)),
+      .marks_slot(head_slot),
+      .marks_seq(head_seq),
       .window_bits(window_bits),
       .contexts_idle(all_free),
       .start(start && !busy),
@@ -202,6 +211,8 @@ module mm_rebuild_swap
   version_t stamp_q[CONTEXTS];
   logic stamp_known_q[CONTEXTS];
   logic for_stamp_q[CONTEXTS];  // the fetch in progress reads the directory copy's token
+  logic for_chosen_q[CONTEXTS];  // the fetch in progress reads the chosen copy's token
+  version_t chosen_q;  // trims run in context 0 alone
   ppa_t fetch_ppa_q[CONTEXTS];
   logic target_ok_q[CONTEXTS];
   token_t target_q[CONTEXTS];
@@ -217,7 +228,8 @@ module mm_rebuild_swap
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       wants_xlt[c] = state_q[c] == SWAP_LOOKUP || state_q[c] == SWAP_CAS;
-      wants_fetch[c] = state_q[c] == SWAP_DIR || state_q[c] == SWAP_TABLE;
+      wants_fetch[c] = state_q[c] == SWAP_DIR || state_q[c] == SWAP_TABLE ||
+          state_q[c] == SWAP_CHOSEN;
       wants_facts[c] = state_q[c] == SWAP_FACTS;
       wants_flash[c] = state_q[c] == SWAP_FLASH;
       wants_judge[c] = state_q[c] == SWAP_JUDGE;
@@ -311,6 +323,7 @@ module mm_rebuild_swap
   // READS
   // Per context, the offset and word of its random read, and the slot of its flash read
   logic fetch_directory[CONTEXTS];
+  logic fetch_chosen[CONTEXTS];
   logic [MM_DRAM_ADDR_W-1:0] fetch_offset[CONTEXTS];
   logic [2:0] fetch_lane[CONTEXTS];
   logic [CONTEXTS-1:0] fetch_grant;
@@ -331,9 +344,13 @@ module mm_rebuild_swap
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       fetch_directory[c] = state_q[c] == SWAP_DIR;
+      fetch_chosen[c] = state_q[c] == SWAP_CHOSEN;
       if (fetch_directory[c]) begin
         fetch_offset[c] = MM_DRAM_ADDR_W'({mm_lpn_mpn(item_q[c].lpn) >> 3, 5'd0});
         fetch_lane[c]   = 3'(mm_lpn_mpn(item_q[c].lpn));
+      end else if (fetch_chosen[c]) begin
+        fetch_offset[c] = MM_DRAM_ADDR_W'({mm_lpn_mpn(item_q[c].lpn) >> 1, 5'd0});
+        fetch_lane[c]   = 3'(mm_lpn_mpn(item_q[c].lpn) & mpn_t'(1));
       end else begin
         fetch_offset[c] = MM_DRAM_ADDR_W'({facts_index_q[c], fetch_ppa_q[c][SLOT_BITS-1:1], 5'd0});
         fetch_lane[c]   = {2'b00, fetch_ppa_q[c][0]};
@@ -348,10 +365,12 @@ module mm_rebuild_swap
       .clk                     (clk),
       .rst_n                   (rst_n),
       .dir_base                (dir_base),
+      .chosen_base             (chosen_base),
       .table_base              (table_base_q),
       .frame                   (frame_q),
       .wants_fetch             (wants_fetch),
       .fetch_directory         (fetch_directory),
+      .fetch_chosen            (fetch_chosen),
       .fetch_offset            (fetch_offset),
       .fetch_lane              (fetch_lane),
       .fetch_take              (fetch_take),
@@ -524,6 +543,34 @@ module mm_rebuild_swap
   version_t stamp_d[CONTEXTS];
   logic stamp_known_d[CONTEXTS];
   logic for_stamp_d[CONTEXTS];
+  logic for_chosen_d[CONTEXTS];
+  version_t chosen_d;
+  logic chosen_en;
+  logic trim_stamp_found;
+
+  // STAMP OF THE LAST TRIM
+  // Trims run in context 0 alone, and the stamp depends on the map page only, so a trim of the
+  // page of the trim before takes that stamp again without a directory read. A map-page mark is
+  // 4,096 trims of one page.
+  logic stamp_page_valid_q;
+  mpn_t stamp_page_q;
+  logic stamp_reuse;
+
+  assign stamp_reuse = step_q == STEP_TRIMS && stamp_page_valid_q && mm_lpn_mpn(
+      item.lpn
+  ) == stamp_page_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_page_valid_q <= 1'b0;
+      stamp_page_q <= '0;
+    end else if (step_q != STEP_TRIMS) begin
+      stamp_page_valid_q <= 1'b0;
+    end else if (trim_stamp_found) begin
+      stamp_page_valid_q <= 1'b1;
+      stamp_page_q <= mm_lpn_mpn(item_q[0].lpn);
+    end
+  end
   ppa_t fetch_ppa_d[CONTEXTS];
   logic target_ok_d[CONTEXTS];
   token_t target_d[CONTEXTS];
@@ -542,22 +589,26 @@ module mm_rebuild_swap
   // The slot and the trim flag of the item are not needed here
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic trim_wins(rebuild_swap_item_t trim, entry_t entry, logic target_ok,
-                                     token_t target);
+                                     token_t target, version_t chosen);
     logic moot;
     logic newer_write;
     moot = entry == (trim.mark ? MM_ENTRY_UNC : MM_ENTRY_UNMAPPED);
-    // A slot whose token cannot be read may hold a write newer than the trim, so it keeps the
-    // entry and a read of the LPN reports the slot uncorrectable. A map-page mark carries the
-    // last version stamped before it, so a write of that version came first and loses.
+    // A scanned slot whose token cannot be read holds a write at or below the stamp of the copy
+    // that the map-page step chose, since swaps only bring in slots that read. It keeps the entry
+    // unless the trim is newer than that copy. A map-page mark carries the last version stamped
+    // before it, so a write of that version came first and loses.
     newer_write = mm_entry_is_ppa(entry) &&
-        (!target_ok ||
-         (target.kind == TOKEN_DATA && target.id == trim.lpn &&
-          (trim.page ? target.version > trim.version : target.version >= trim.version)));
+        (target_ok ? (target.kind == TOKEN_DATA && target.id == trim.lpn && (
+                      trim.page ? target.version > trim.version : target.version >= trim.version)) :
+         (trim.page ? chosen > trim.version : chosen >= trim.version));
     return !moot && !newer_write;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
+    chosen_d = chosen_q;
+    chosen_en = 1'b0;
+    trim_stamp_found = 1'b0;
     for (int c = 0; c < CONTEXTS; c++) begin
       logic   entry_known;  // the entry has just arrived and picks the next step
       logic   stamp_found;  // the stamp has just been found and picks the next step
@@ -574,6 +625,7 @@ module mm_rebuild_swap
       stamp_d[c] = stamp_q[c];
       stamp_known_d[c] = stamp_known_q[c];
       for_stamp_d[c] = for_stamp_q[c];
+      for_chosen_d[c] = for_chosen_q[c];
       fetch_ppa_d[c] = fetch_ppa_q[c];
       target_ok_d[c] = target_ok_q[c];
       target_d[c] = target_q[c];
@@ -605,8 +657,15 @@ module mm_rebuild_swap
             item_en[c] = 1'b1;
             stamp_known_d[c] = 1'b0;
             for_stamp_d[c] = 1'b0;
+            for_chosen_d[c] = 1'b0;
             // A trim needs the stamp first, since only a trim newer than it is applied
-            state_d[c] = item.trim ? SWAP_DIR : SWAP_LOOKUP;
+            if (item.trim && stamp_reuse) begin
+              stamp_known_d[c] = 1'b1;
+              state_d[c] = (item.version > stamp_q[c] ||
+                            (item.page && item.version == stamp_q[c])) ? SWAP_LOOKUP : SWAP_FREE;
+            end else begin
+              state_d[c] = item.trim ? SWAP_DIR : SWAP_LOOKUP;
+            end
           end
         end
         SWAP_LOOKUP: begin
@@ -624,7 +683,7 @@ module mm_rebuild_swap
             end
           end
         end
-        SWAP_DIR, SWAP_TABLE: begin
+        SWAP_DIR, SWAP_TABLE, SWAP_CHOSEN: begin
           if (fetch_take && fetch_grant[c]) state_d[c] = SWAP_FETCH_WAIT;
         end
         SWAP_FACTS: begin
@@ -680,6 +739,14 @@ module mm_rebuild_swap
               stamp_en[c] = 1'b1;
               stamp_found = 1'b1;
             end
+          end else if (token_back && for_chosen_q[c]) begin
+            // A zero entry means that the step kept the copy the replay names
+            chosen_d = (found == FOUND_TOKEN && found_token.kind == TOKEN_MAP &&
+                        found_token.id == lpn_t'(mm_lpn_mpn(item_q[c].lpn))) ? found_token.version :
+                stamp_q[c];
+            chosen_en = 1'b1;
+            for_chosen_d[c] = 1'b0;
+            state_d[c] = SWAP_TRIM_JUDGE;
           end else if (token_back) begin
             if (for_stamp_q[c]) begin
               stamp_d[c] = (found == FOUND_TOKEN && found_token.kind == TOKEN_MAP) ?
@@ -703,8 +770,8 @@ module mm_rebuild_swap
           end
         end
         SWAP_TRIM_JUDGE: begin
-          state_d[c] = trim_wins(item_q[c], entry_q[c], target_ok_q[c], target_q[c]) ? SWAP_CAS :
-              SWAP_FREE;
+          state_d[c] = trim_wins(item_q[c], entry_q[c], target_ok_q[c], target_q[c], chosen_q) ?
+              SWAP_CAS : SWAP_FREE;
         end
         SWAP_CAS: begin
           if (xlt_take && xlt_grant[c]) state_d[c] = SWAP_CAS_WAIT;
@@ -733,6 +800,7 @@ module mm_rebuild_swap
       if (stamp_found) begin
         stamp_known_d[c] = 1'b1;
         for_stamp_d[c]   = 1'b0;
+        if (item_q[c].trim) trim_stamp_found = 1'b1;
         if (item_q[c].trim) begin
           state_d[c] = (item_q[c].version > stamp_d[c] ||
                         (item_q[c].page && item_q[c].version == stamp_d[c])) ? SWAP_LOOKUP :
@@ -746,8 +814,16 @@ module mm_rebuild_swap
           state_d[c] = SWAP_JUDGE;
         end
       end
+      // An unreadable slot under a trim needs the stamp of the chosen copy
       if (target_found) begin
-        state_d[c] = item_q[c].trim ? SWAP_TRIM_JUDGE : SWAP_JUDGE;
+        if (!item_q[c].trim) begin
+          state_d[c] = SWAP_JUDGE;
+        end else if (target_ok_d[c]) begin
+          state_d[c] = SWAP_TRIM_JUDGE;
+        end else begin
+          for_chosen_d[c] = 1'b1;
+          state_d[c] = SWAP_CHOSEN;
+        end
       end
     end
   end
@@ -758,12 +834,14 @@ module mm_rebuild_swap
         state_q[c] <= SWAP_FREE;
         stamp_known_q[c] <= 1'b0;
         for_stamp_q[c] <= 1'b0;
+        for_chosen_q[c] <= 1'b0;
       end
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
         state_q[c] <= state_d[c];
         stamp_known_q[c] <= stamp_known_d[c];
         for_stamp_q[c] <= for_stamp_d[c];
+        for_chosen_q[c] <= for_chosen_d[c];
       end
     end
   end
@@ -780,6 +858,7 @@ module mm_rebuild_swap
       end
       if (facts_index_en[c]) facts_index_q[c] <= facts_index_d[c];
     end
+    if (chosen_en) chosen_q <= chosen_d;
   end
 
 endmodule

@@ -69,8 +69,8 @@ module mm_ckpt_chk
 
   // ROOM DURING A REBUILD
   // No checkpoint can free the journal before CTRL.enable, so a record of the rebuild held for room
-  // waits for good. The write-backs and map fills of a rebuild take no slot, and the opens and
-  // closes of its map superblocks must fit above the last 16 slots.
+  // waits for good. The write-backs and lost pages of a rebuild take no slot, and the opens and
+  // closes of its map superblocks and the marks of its map fills must fit above the last 16 slots.
   rebuild_record_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       rebuild_ckpt_busy && running |-> (event_valid & ~room_for) == '0)

@@ -15,6 +15,9 @@ module tb_rebuild_swap;
   localparam int unsigned BLOCKS = SUPERBLOCKS * CHANNELS * WAYS * PLANES;
   localparam longint unsigned REBUILD_BASE = 64'h03_0000_0000;
   localparam int unsigned JOURNAL_SIZE = 8192;
+  localparam int unsigned JOURNAL_RECORDS = JOURNAL_SIZE / 16;
+  localparam longint unsigned JOURNAL_BASE = 64'h04_0000_0000;
+  localparam longint unsigned CHOSEN_BASE = 64'h05_0000_0000;
   localparam longint unsigned TABLE_BASE = REBUILD_BASE + JOURNAL_SIZE + (1 << 20);
   localparam frame_t READ_FRAME = frame_t'((REBUILD_BASE + JOURNAL_SIZE) >> 12);
   localparam int unsigned MAP_PAGES = 8;
@@ -79,6 +82,8 @@ module tb_rebuild_swap;
   logic b_valid;
   dram_b_t b;
   journal_seq_t trim_count;
+  journal_seq_t head_slot;
+  journal_seq_t head_seq;
   version_t start_stamp;
   logic count_start;
   logic count_busy;
@@ -104,6 +109,7 @@ module tb_rebuild_swap;
   int unsigned relocate_weight;
   int unsigned trim_weight;
   int unsigned lost_percent;  // share of rounds with a lost map page in the trim list
+  int unsigned rebuild_mark_percent;  // share of rounds with a map fill mark after the head
   int stamp_seed;  // own generator, so that the other draws of a round do not move
   int unsigned past_map_count;  // damaged tokens per round
   int unsigned past_map_planted;
@@ -118,12 +124,14 @@ module tb_rebuild_swap;
   entry_t start_entry[lpn_t];
   entry_t expected[lpn_t];
   version_t page_stamp[int unsigned];
+  version_t chosen_stamp[int unsigned];  // stamp of the copy that the map-page step chose
   int unsigned page_copy[int unsigned];
   logic [31:0] directory_word[int unsigned];
   bit recount;
   token_t scanned_tokens[lpn_t][$];
   ppa_t scanned_slots[lpn_t][$];
   logic [127:0] trim_list[$];
+  logic [127:0] rebuild_marks[$];  // map fill marks of the rebuild, in the trim list layout
   bit used_version[version_t];
   bit used_slot[ppa_t];
   version_t version_base;
@@ -146,8 +154,12 @@ module tb_rebuild_swap;
       .clk                          (clk),
       .rst_n                        (rst_n),
       .dir_base                     (MM_DRAM_ADDR_W'(DIR_BASE)),
+      .chosen_base                  (MM_DRAM_ADDR_W'(CHOSEN_BASE)),
       .rebuild_base                 (MM_DRAM_ADDR_W'(REBUILD_BASE)),
+      .journal_base                 (MM_DRAM_ADDR_W'(JOURNAL_BASE)),
       .journal_size                 (MM_JOURNAL_SIZE_W'(JOURNAL_SIZE)),
+      .head_slot                    (head_slot),
+      .head_seq                     (head_seq),
       .trim_count                   (trim_count),
       .window_bits                  (window_bits),
       .start_stamp                  (start_stamp),
@@ -468,9 +480,10 @@ module tb_rebuild_swap;
   // A map page with a mark at or above its stamp, which turns every untouched LPN of it
   // uncorrectable
   function automatic bit page_marked(mpn_t page);
-    foreach (trim_list[index]) begin
-      journal_unc_t unc = trim_list[index][$bits(journal_unc_t)-1:0];
-      if (journal_kind_e'(trim_list[index][119:116]) inside {JR_UNC, JR_MAP_LOST} && unc.map &&
+    logic [127:0] records[$] = {trim_list, rebuild_marks};
+    foreach (records[index]) begin
+      journal_unc_t unc = records[index][$bits(journal_unc_t)-1:0];
+      if (journal_kind_e'(records[index][119:116]) inside {JR_UNC, JR_MAP_LOST} && unc.map &&
           mpn_t'(unc.id) == page && unc.version >= page_stamp[page])
         return 1;
     end
@@ -492,6 +505,8 @@ module tb_rebuild_swap;
     bit none = 0;  // no token may win
     bit outside = outside_scan(entry);
     int best = -1;
+    logic [127:0] records[$];
+    version_t chosen;
     // Step 5: the newest token that the first entry lets in wins, since each applied token only
     // lets newer ones in after it
     if (mm_entry_is_ppa(entry)) begin
@@ -509,11 +524,14 @@ module tb_rebuild_swap;
       end
     end
     if (best >= 0) entry = '{wb: 1'b0, value: scanned_slots[lpn][best]};
-    // Step 6: kept trims and marks newer than the stamp, in journal order. Each wins unless the
-    // entry's slot is scanned and holds a newer write of the LPN or cannot be read. A lost map
-    // page marks every LPN of its page.
-    foreach (trim_list[index]) begin
-      logic [127:0] record = trim_list[index];
+    // Step 6: kept trims and marks newer than the stamp, in journal order, and then the marks of
+    // the map fills of the rebuild. Each wins unless the entry's slot is scanned and holds a newer
+    // write of the LPN, or cannot be read and the trim is not newer than the stamp of the copy that
+    // the map-page step chose. A lost map page marks every LPN of its page.
+    records = {trim_list, rebuild_marks};
+    chosen = chosen_stamp.exists(mm_lpn_mpn(lpn)) ? chosen_stamp[mm_lpn_mpn(lpn)] : stamp;
+    foreach (records[index]) begin
+      logic [127:0] record = records[index];
       journal_kind_e kind = journal_kind_e'(record[119:116]);
       journal_trim_t trim = record[$bits(journal_trim_t)-1:0];
       journal_unc_t unc = record[$bits(journal_unc_t)-1:0];
@@ -529,7 +547,15 @@ module tb_rebuild_swap;
       end
       if (mm_entry_is_ppa(entry) && !outside_scan(entry)) begin
         target_kind_e target = target_of(entry.value, lpn, target_version);
-        if (target == TARGET_UNREAD || (target == TARGET_SAME && target_version > version)) continue;
+        bit page_mark = kind != JR_TRIM && unc.map;
+        if (target == TARGET_UNREAD) begin
+          if (page_mark ? version < chosen : version <= chosen) begin
+            seen("trim kept by an unreadable slot");
+            continue;
+          end
+          seen("trim over an unreadable slot");
+        end
+        if (target == TARGET_SAME && target_version > version) continue;
       end
       entry = kind == JR_TRIM ? MM_ENTRY_UNMAPPED : MM_ENTRY_UNC;
     end
@@ -588,6 +614,21 @@ module tb_rebuild_swap;
       end
       poke_word(DIR_BASE + page * 4, word);
       directory_word[page] = word;
+    end
+
+    // Copies that the map-page step chose. A page keeps zero where the step kept the copy that
+    // the replay names, and otherwise the token of the newer copy, whose stamp falls among the
+    // trim versions of the page.
+    chosen_stamp.delete();
+    for (int unsigned page = 0; page < MAP_PAGES; page++) begin
+      logic [127:0] entry = '0;
+      if ($urandom % 2 == 0) begin
+        chosen_stamp[page] = new_version(version_base + page * 1000 + 20, 30);
+        entry[$bits(token_t)-1:0] = token_t'{
+            kind: TOKEN_MAP, id: lpn_t'(page), version: chosen_stamp[page]};
+        seen("chosen copy");
+      end
+      poke_entry(CHOSEN_BASE + page * 16, entry);
     end
 
     // LPNs, each with its first entry, scanned tokens and trims
@@ -726,6 +767,37 @@ module tb_rebuild_swap;
       poke_entry(REBUILD_BASE + index * 16, trim_list[index]);
     end
     trim_count = journal_seq_t'(trim_list.size());
+
+    // Records after the head in the journal layout, an open and then at times the mark of a map
+    // fill above every version of the round, ended by a record of the lap before. The run may wrap
+    // at the end of the journal.
+    rebuild_marks.delete();
+    head_slot = ($urandom % 4 == 0) ? journal_seq_t'(JOURNAL_RECORDS - 1) :
+        journal_seq_t'($urandom % JOURNAL_RECORDS);
+    head_seq = journal_seq_t'($urandom);
+    for (int unsigned k = 0; k < 3; k++) begin
+      logic [127:0] record = '0;
+      logic [127:0] journal = '0;
+      longint unsigned slot = (longint'(head_slot) + k) % JOURNAL_RECORDS;
+      if (k == 0) begin
+        record[119:116] = JR_SB_OPEN;
+        record[40:0] = 41'($urandom);
+      end else if (k == 1 && !map_marked && $urandom % 100 < rebuild_mark_percent) begin
+        mpn_t page = mpn_t'($urandom % MAP_PAGES);
+        record[119:116] = JR_UNC;
+        record[$bits(journal_unc_t)-1:0] = journal_unc_t'{
+            map: 1'b1, id: 31'(page), version: version_base + 99000};
+        rebuild_marks.push_back(record);
+        map_marked = 1;
+        seen("map fill marked in the rebuild");
+      end else begin
+        record[119:116] = JR_SB_CLOSE;
+      end
+      record[115:96] = k == 2 ? head_seq + journal_seq_t'(k) - journal_seq_t'(JOURNAL_RECORDS) :
+          head_seq + journal_seq_t'(k);
+      journal = {record[119:0], 8'h5A};
+      poke_entry(JOURNAL_BASE + slot * 16, journal);
+    end
 
     // Damaged tokens whose LPN lies past the map, the last one at the highest LPN
     for (int unsigned count = 0; count < past_map_count; count++) begin
@@ -896,6 +968,7 @@ module tb_rebuild_swap;
     if (!$value$plusargs("relocate=%d", relocate_weight)) relocate_weight = 2;
     if (!$value$plusargs("trims=%d", trim_weight)) trim_weight = 2;
     if (!$value$plusargs("lost=%d", lost_percent)) lost_percent = 0;
+    if (!$value$plusargs("rebuild_marks=%d", rebuild_mark_percent)) rebuild_mark_percent = 0;
     if (!$value$plusargs("past_map=%d", past_map_count)) past_map_count = 0;
     if (!$value$plusargs("flash_ready=%d", flash_ready_percent)) flash_ready_percent = 100;
     if (!$value$plusargs("flash_latency=%d", flash_latency)) flash_latency = 80;
@@ -971,7 +1044,10 @@ module tb_rebuild_swap;
           "copy in flash",
           "copy unreadable",
           "no copy",
-          "lost page"
+          "lost page",
+          "chosen copy",
+          "trim over an unreadable slot",
+          "trim kept by an unreadable slot"
       };
       foreach (cases[index]) begin
         if (!case_seen.exists(cases[index])) fail($sformatf("case never drawn: %s", cases[index]));
@@ -981,6 +1057,8 @@ module tb_rebuild_swap;
       fail("no trim or no mark took effect");
     end
     if (lost_percent > 0 && !case_seen.exists("lost page marked")) fail("no lost page was marked");
+    if (rebuild_mark_percent > 0 && !case_seen.exists("map fill marked in the rebuild"))
+      fail("no map fill of the rebuild was marked");
     errors += u_xlt.errors + u_dram.errors + u_dut.u_chk.failures;
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -1452,6 +1452,7 @@ module tb_top
   `include "tb_top_rebuild_loss_tests.svh"
   `include "tb_top_rebuild_spec_tests.svh"
   `include "tb_top_rebuild_steps.svh"
+  `include "tb_top_rebuild_judge_tests.svh"
 `endif
 
   // WATCHDOG AND RESULT
@@ -1706,6 +1707,10 @@ module tb_top
       "rebuild_lost_page_old_writes": test_rebuild_lost_page_old_writes();
       "rebuild_image_on_spare": test_rebuild_image_on_spare();
       "rebuild_trims_outside_scan": test_rebuild_trims_outside_scan();
+      "rebuild_trim_unreadable_scanned": test_rebuild_trim_unreadable_scanned();
+      "rebuild_swap_map_unc": test_rebuild_swap_map_unc(0);
+      "rebuild_swap_map_unc_cut_before": test_rebuild_swap_map_unc(1);
+      "rebuild_swap_map_unc_cut_after": test_rebuild_swap_map_unc(2);
 `endif
 `ifdef TB_TOP_TEST_FILES
       "image_checkpoints": test_image_checkpoints();
