@@ -2459,7 +2459,9 @@ erased in the same way, whatever its slots read, because a cut during the erase
 leaves them erased, unreadable or still programmed (RB-11). GC moved every live
 slot before that record, so the relocated copy, a newer write or a trim of
 each LPN lies in the scanned set or the replay. Any other entry whose slot is
-uncorrectable is kept.
+uncorrectable is kept, unless the token is newer than the stamp of the copy
+that the map-page step chose, because every write that copy names is at or
+below its stamp.
 
 A superblock outside the scanned set closed before the start record of the
 root, so every write it holds was stamped before that record. Such a write
@@ -3258,7 +3260,10 @@ stamp and the target token. A context moves through these steps:
    superblock is looked up in the RAM above. An erased superblock gives a pad
    token at once (DR-20), a scanned one a read of its token-table entry, and
    any other a one-slot flash read into read frame 0. A read of status 4 also
-   gives a pad token, and status 3 leaves the target unreadable.
+   gives a pad token. After status 3 the context reads the chosen entry of the
+   page (and the stamp of step 3 first if it has none), and a token newer than
+   the chosen copy takes a pad token as target. Otherwise the target stays
+   unreadable.
 3. An entry without a PPA needs the stamp instead. The word of the map page in
    the directory copy is read, and the token of the copy it names is found as
    in step 2. A directory entry that is unmapped or lost, and a copy that

@@ -624,9 +624,9 @@ check of the flash model.
        the slot, so the trim step keeps the entry and X reads uncorrectable.
      - data loss
      - The map-page step writes the token of the copy it chose for each page
-       into the rebuild region, after zeroing those entries. Over a scanned
-       slot that cannot be read, a trim wins when it is newer than the stamp
-       of the chosen copy, or of the replayed copy where the step kept it,
+       into the rebuild region, after zeroing those entries. Over a slot that
+       cannot be read, a trim or token wins when it is newer than the stamp of
+       the chosen copy, or of the replayed copy where the step kept it,
        because every write that such a copy names is at or below its stamp.
      - ``top_gc/rebuild_trim_unreadable_scanned``, ``rebuild_swap/rule_cases``
        and the other rounds of the swap bench, whose model holds the rule

@@ -525,31 +525,27 @@ Weaknesses
        also make the step too slow for a bench at a large ``LOGICAL_PAGES``.
    * - Map-page marks in the trim step
      - Each ``JR_UNC`` with the map flag is applied as a mark of all 4,096
-       LPNs of its page, one at a time in context 0 with a directory read for
-       the stamp of each, so a mark costs about as much as 4,096 trims. In
-       ``top_gc/rebuild_lost_page_old_writes`` one lost page (a mark of the
-       same kind) makes the rebuild take about 495,000 cycles.
-   * - Trim over a scanned slot that cannot be read
-     - A kept trim or mark whose entry names a scanned slot with an unreadable
-       token is dropped, and the token rule keeps such an entry, because the
-       slot may hold a write newer than the trim or token. The LPN then reads
-       uncorrectable instead of zeros or its newer write when the trim or
-       token was in fact the newer change. The entry can come from a copy
-       newer than the one the replay names, written without a directory
-       record, so the stamp alone does not bound the write. A trim or token
-       above the stamp of the copy that the map-page step chose would be safe,
-       but that stamp is not kept for the swaps. No test reads a scanned slot
-       uncorrectable under a newer trim.
-   * - Uncorrectable map fill during a rebuild
-     - The ``JR_UNC`` of a map fill during a rebuild takes no journal slot. If
-       the power fails before that page is written back with its
-       uncorrectable entries, the next rebuild loads the copy again, and when
-       it now reads without error the LPNs that read uncorrectable before the
-       cut read their old data. Once written back, the copy takes its own
-       version and wins the map-page step, but the swaps judge the page
-       against the older copy that the replay names and let tokens newer than
-       that copy into its uncorrectable entries. No test makes a map fill of a
-       rebuild fail.
+       LPNs of its page, one at a time in context 0, so a mark costs about as
+       much as 4,096 trims. A trim of the page of the trim before takes its
+       stamp again without a directory read. The mark of a map fill that
+       fails during a rebuild is applied in the same way at the end of its
+       trim step, and again by the next rebuild if the power is cut.
+       MARK_CYCLES_PLACEHOLDER
+   * - Trim over an unreadable slot after a cut rebuild
+     - A trim or token over a slot whose token cannot be read wins only when
+       it is newer than the stamp of the copy that the map-page step chose.
+       When that copy was written back during an earlier rebuild that the
+       power cut, its stamp lies above every trim and token, so the entry is
+       kept and the LPN reads uncorrectable instead of zeros or its newer
+       write. No old data is returned, and no test combines a cut rebuild
+       with such a slot.
+   * - Journal room of uncorrectable map fills during a rebuild
+     - Each map fill of a rebuild that reads uncorrectable takes one journal
+       record above the last 16 slots, which no checkpoint frees before
+       ``CTRL.enable``. The reserve rules give no bound on how many fills
+       fail, so a rebuild with little room and many failing map loads can
+       stop at such a record, where ``mm_ckpt_chk`` fails.
+       ``top_gc/rebuild_journal_at_reserve_unc`` takes one at the reserve.
    * - Scan index kept twice
      - ``mm_rebuild_swap`` builds its own RAM of scan index and erased bit per
        superblock, although ``mm_rebuild_scan`` already keeps a scan index
@@ -647,7 +643,13 @@ Weaknesses
      - At the default geometry the recount takes 32 passes. A map page that
        reads well in one pass and uncorrectable in a later one has had its
        entries and its copy counted in the earlier windows, so those counts
-       stay too high. Every bench recounts in one pass, so no test covers it.
+       stay too high, as the counts of the slots of a map page lost at run
+       time do. GC clears such a count once every slot of the victim has been
+       checked against the map, so the cost is a victim picked too late and
+       no data. The entries can no longer be read, so the counts could be
+       corrected only by reading each map page once for all windows. Only
+       ``top_default`` has more than 65,536 blocks, where one pass looks up
+       1.875 billion LPNs, so no test reaches a second pass.
    * - Journal side of the rebuild on an inconsistent journal
      - With no complete root the run that ends at the head must start at
        slot 0 with sequence 0, otherwise the error bit is set and nothing is

@@ -610,12 +610,13 @@ module mm_rebuild_swap
     chosen_en = 1'b0;
     trim_stamp_found = 1'b0;
     for (int c = 0; c < CONTEXTS; c++) begin
-      logic   entry_known;  // the entry has just arrived and picks the next step
-      logic   stamp_found;  // the stamp has just been found and picks the next step
-      logic   target_found;  // the token of the entry's slot has just been found
+      logic entry_known;  // the entry has just arrived and picks the next step
+      logic stamp_found;  // the stamp has just been found and picks the next step
+      logic target_found;  // the token of the entry's slot has just been found
       entry_t arrived_entry;
-      logic   directory_back;
-      logic   token_back;
+      logic directory_back;
+      logic token_back;
+      version_t chosen_stamp;
       found_e found;
       token_t found_token;
 
@@ -640,6 +641,7 @@ module mm_rebuild_swap
       stamp_found = 1'b0;
       target_found = 1'b0;
       arrived_entry = xlt_rebuild_rsp.entry;
+      chosen_stamp = '0;
 
       directory_back = state_q[c] == SWAP_FETCH_WAIT && fetch_back && fetch_ctx == CONTEXT_W'(c)
           && fetch_directory_back;
@@ -740,13 +742,24 @@ module mm_rebuild_swap
               stamp_found = 1'b1;
             end
           end else if (token_back && for_chosen_q[c]) begin
-            // A zero entry means that the step kept the copy the replay names
-            chosen_d = (found == FOUND_TOKEN && found_token.kind == TOKEN_MAP &&
-                        found_token.id == lpn_t'(mm_lpn_mpn(item_q[c].lpn))) ? found_token.version :
-                stamp_q[c];
-            chosen_en = 1'b1;
+            // A zero entry means that the step kept the copy the replay names. A token newer than
+            // the chosen copy is judged as over a slot of another LPN.
+            chosen_stamp = (found == FOUND_TOKEN && found_token.kind == TOKEN_MAP &&
+                            found_token.id == lpn_t'(mm_lpn_mpn(item_q[c].lpn))) ?
+                found_token.version : stamp_q[c];
             for_chosen_d[c] = 1'b0;
-            state_d[c] = SWAP_TRIM_JUDGE;
+            if (item_q[c].trim) begin
+              chosen_d   = chosen_stamp;
+              chosen_en  = 1'b1;
+              state_d[c] = SWAP_TRIM_JUDGE;
+            end else begin
+              if (item_q[c].version > chosen_stamp) begin
+                target_ok_d[c] = 1'b1;
+                target_en[c] = 1'b1;
+                target_d[c] = erased_target;
+              end
+              state_d[c] = SWAP_JUDGE;
+            end
           end else if (token_back) begin
             if (for_stamp_q[c]) begin
               stamp_d[c] = (found == FOUND_TOKEN && found_token.kind == TOKEN_MAP) ?
@@ -814,12 +827,13 @@ module mm_rebuild_swap
           state_d[c] = SWAP_JUDGE;
         end
       end
-      // An unreadable slot under a trim needs the stamp of the chosen copy
+      // An unreadable slot needs the stamp of the chosen copy, and a token asks for the stamp of
+      // the replayed copy first, for a page whose chosen entry is zero
       if (target_found) begin
-        if (!item_q[c].trim) begin
-          state_d[c] = SWAP_JUDGE;
-        end else if (target_ok_d[c]) begin
-          state_d[c] = SWAP_TRIM_JUDGE;
+        if (target_ok_d[c]) begin
+          state_d[c] = item_q[c].trim ? SWAP_TRIM_JUDGE : SWAP_JUDGE;
+        end else if (!stamp_known_q[c]) begin
+          state_d[c] = SWAP_DIR;
         end else begin
           for_chosen_d[c] = 1'b1;
           state_d[c] = SWAP_CHOSEN;

@@ -502,34 +502,37 @@ module tb_rebuild_swap;
     version_t stamp = page_stamp[mm_lpn_mpn(lpn)];
     version_t threshold = stamp;
     bit every = 0;  // every token may win
-    bit none = 0;  // no token may win
     bit outside = outside_scan(entry);
     int best = -1;
     logic [127:0] records[$];
-    version_t chosen;
+    version_t chosen = chosen_stamp.exists(mm_lpn_mpn(lpn)) ? chosen_stamp[mm_lpn_mpn(lpn)] : stamp;
+    version_t target_version;
     // Step 5: the newest token that the first entry lets in wins, since each applied token only
-    // lets newer ones in after it
+    // lets newer ones in after it. A slot that cannot be read holds a write no newer than the
+    // stamp of the copy that the map-page step chose.
     if (mm_entry_is_ppa(entry)) begin
       target_kind_e kind = target_of(entry.value, lpn, threshold);
       every = kind == TARGET_OTHER;
-      none  = kind == TARGET_UNREAD;
+      if (kind == TARGET_UNREAD) threshold = chosen;
     end
     // A write-buffer index lets every token in
     if (entry.wb) every = 1;
     foreach (scanned_tokens[lpn][index]) begin
       version_t version = scanned_tokens[lpn][index].version;
-      if (((!none && (every || version > threshold)) || (outside && version > stamp)) &&
+      if (((every || version > threshold) || (outside && version > stamp)) &&
           (best < 0 || version > scanned_tokens[lpn][best].version)) begin
         best = index;
       end
     end
+    if (best >= 0 && mm_entry_is_ppa(entry) && target_of(entry.value, lpn, target_version) ==
+        TARGET_UNREAD)
+      seen("token over an unreadable slot");
     if (best >= 0) entry = '{wb: 1'b0, value: scanned_slots[lpn][best]};
     // Step 6: kept trims and marks newer than the stamp, in journal order, and then the marks of
     // the map fills of the rebuild. Each wins unless the entry's slot is scanned and holds a newer
     // write of the LPN, or cannot be read and the trim is not newer than the stamp of the copy that
     // the map-page step chose. A lost map page marks every LPN of its page.
     records = {trim_list, rebuild_marks};
-    chosen = chosen_stamp.exists(mm_lpn_mpn(lpn)) ? chosen_stamp[mm_lpn_mpn(lpn)] : stamp;
     foreach (records[index]) begin
       logic [127:0] record = records[index];
       journal_kind_e kind = journal_kind_e'(record[119:116]);
