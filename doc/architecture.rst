@@ -3316,7 +3316,9 @@ A map fill of the recount or the swaps that reads uncorrectable writes its
 stamped, which lies above every token and trim of the rebuild. Once the last
 trim has finished, the feed reads the journal from the slot of the head on,
 one slot per read, and hands on the ``JR_UNC`` records it finds as map-page
-marks, until a slot holds a record of another sequence number or none. Every
+marks, until a slot holds no record, a record of another sequence number or
+one whose check fails. The slot at the head is not cleared after a cut, so it
+can hold a torn record with the next sequence number. Every
 such record was acknowledged before the lookup that caused it was answered, so
 none is missed. The tokens that reached the page after the fill are thereby
 turned uncorrectable again, and the page ends as the next rebuild leaves it

@@ -1575,6 +1575,35 @@ the set-up says otherwise.
        and every LPN is trimmed. A flush, a cut, a rebuild and the audit
        follow, and each LPN must read as trimmed.
      - trims over slots outside the scan (RB-15)
+   * - ``top_gc/rebuild_trim_unreadable_scanned``
+     - Power-cut settings with ``CKPT_CLOSES`` and ``JOURNAL_HIGH`` at their
+       largest, so no root is written and every superblock is scanned. 40
+       one-page writes in each of map pages 0 to 3, a flush, and three rounds
+       of reads at ``DIRTY_WAYS`` = 0 so that every map page is written back.
+       ``DIRTY_WAYS`` then goes to 16, the slots of 16 of the LPNs turn
+       unreadable and each of them is trimmed, with no map page written back
+       after the trims. A flush, a cut and a rebuild follow. Each of the 16
+       LPNs must complete its read with status 0, and the audit of the whole
+       drive follows.
+     - trims over scanned slots that cannot be read (RB-17)
+   * - ``top_gc/rebuild_swap_map_unc``
+     - The writes and write-backs of ``rebuild_trim_unreadable_scanned``, then
+       every second of the 40 LPNs of each page written again, a flush and a
+       cut. The rebuild runs with GC idle and ``CACHE_LIMIT`` = 1, and the
+       first load of map page 2 after the recount reads uncorrectable. After
+       the rebuild every LPN of page 2 must read uncorrectable, and the audit
+       of the whole drive follows.
+     - uncorrectable map fill during the swaps (RB-18)
+   * - ``top_gc/rebuild_swap_map_unc_cut_before``
+     - As ``rebuild_swap_map_unc``, with a cut once the ``JR_UNC`` of the
+       fill is acknowledged and before page 2 is written back, which the test
+       checks. A rebuild with the whole cache and the audit of the whole drive
+       follow. The copy of page 2 reads without error in that rebuild.
+     - power cut before the write-back of a marked page (RB-18)
+   * - ``top_gc/rebuild_swap_map_unc_cut_after``
+     - As ``rebuild_swap_map_unc_cut_before``, with the cut once page 2 has
+       been written back after its mark.
+     - power cut after the write-back of a marked page (RB-18)
    * - ``top_gc/checkpoint_flush_storm``
      - J5 and R2-2. Start-up watermarks, so GC stays idle, ``CKPT_CLOSES`` and
        ``JOURNAL_HIGH`` at their largest, 3,024 LPNs written, then 2,500
@@ -2226,9 +2255,16 @@ The model is written from the token rule and the trim step of the
 architecture. The newest token that the first entry lets in wins, which is
 every token when the first slot holds another LPN, reads erased or lies in an
 erased superblock, none when it cannot be read, and otherwise every token
-newer than the slot's write or than the stamp. Each kept trim or data mark
-newer than the stamp then applies in journal order unless the entry's slot
-holds a newer write of the LPN. To force lost swaps, the map model can change
+newer than the slot's write or than the stamp. A slot that cannot be read
+lets in every token newer than the stamp of the copy that the map-page step
+chose, which the bench writes into the chosen entries for half of the pages,
+in the range of the trim versions. Each kept trim or data mark newer than the
+stamp then applies in journal order unless the entry's slot holds a newer
+write of the LPN, or cannot be read and the trim is not newer than the chosen
+stamp. The marks of the map fills of the rebuild, which the bench writes into
+the journal after the head in the journal layout and ends with a record of the
+lap before, follow last. The head slot is the last slot of the journal in a
+quarter of the rounds, so that the run wraps. To force lost swaps, the map model can change
 an entry right after answering its lookup, to a scanned token that the model
 would install on the way to its result. At the end every LPN must hold its
 expected entry, no other LPN may have been touched, and no slot of a scanned
@@ -2277,6 +2313,12 @@ the map counts as the last window.
        whose directory word is the lost-page marker, its version among the
        token versions of the page. Tokens at or below it must end
        uncorrectable and newer ones must stay.
+   * - ``rebuild_swap/rebuild_marks``
+     - 12 rounds with twice as many trims, 80% of them with the ``JR_UNC`` of
+       a map fill in the journal slots after the head, above every version of
+       the round, a quarter of those with a bad check. Every LPN of the page of
+       a mark with a good check must end uncorrectable, and a torn mark must
+       change nothing. At least one mark of each kind must be drawn.
 
 The ``rebuild_count`` bench runs two recount units side by side, one whose
 window holds a quarter of the 128 blocks (four passes) and one that holds all

@@ -11,6 +11,7 @@ dv/checkers/mm_ram_1r1w_chk.sv
 dv/checkers/mm_rebuild_count_chk.sv
 dv/checkers/mm_rebuild_swap_chk.sv
 dv/checkers/mm_rebuild_steps_bind.sv
+dv/rebuild_common/tb_rebuild_ref_pkg.sv
 dv/rebuild_common/tb_rebuild_dram.sv
 dv/rebuild_common/tb_rebuild_xlt.sv
 dv/rebuild_swap/tb_rebuild_swap.sv

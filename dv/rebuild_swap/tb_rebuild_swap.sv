@@ -773,7 +773,8 @@ module tb_rebuild_swap;
 
     // Records after the head in the journal layout, an open and then at times the mark of a map
     // fill above every version of the round, ended by a record of the lap before. The run may wrap
-    // at the end of the journal.
+    // at the end of the journal. A quarter of the marks are torn, with a bad check, and must end
+    // the run unapplied.
     rebuild_marks.delete();
     head_slot = ($urandom % 4 == 0) ? journal_seq_t'(JOURNAL_RECORDS - 1) :
         journal_seq_t'($urandom % JOURNAL_RECORDS);
@@ -781,6 +782,7 @@ module tb_rebuild_swap;
     for (int unsigned k = 0; k < 3; k++) begin
       logic [127:0] record = '0;
       logic [127:0] journal = '0;
+      bit torn = 0;
       longint unsigned slot = (longint'(head_slot) + k) % JOURNAL_RECORDS;
       if (k == 0) begin
         record[119:116] = JR_SB_OPEN;
@@ -790,15 +792,21 @@ module tb_rebuild_swap;
         record[119:116] = JR_UNC;
         record[$bits(journal_unc_t)-1:0] = journal_unc_t'{
             map: 1'b1, id: 31'(page), version: version_base + 99000};
-        rebuild_marks.push_back(record);
-        map_marked = 1;
-        seen("map fill marked in the rebuild");
+        torn = $urandom % 4 == 0;
+        if (torn) begin
+          seen("torn mark after the head");
+        end else begin
+          rebuild_marks.push_back(record);
+          map_marked = 1;
+          seen("map fill marked in the rebuild");
+        end
       end else begin
         record[119:116] = JR_SB_CLOSE;
       end
       record[115:96] = k == 2 ? head_seq + journal_seq_t'(k) - journal_seq_t'(JOURNAL_RECORDS) :
           head_seq + journal_seq_t'(k);
-      journal = {record[119:0], 8'h5A};
+      journal = {record[119:0], 8'h00};
+      journal[7:0] = tb_rebuild_ref_pkg::record_crc(journal) ^ (torn ? 8'h01 : 8'h00);
       poke_entry(JOURNAL_BASE + slot * 16, journal);
     end
 
@@ -1050,7 +1058,8 @@ module tb_rebuild_swap;
           "lost page",
           "chosen copy",
           "trim over an unreadable slot",
-          "trim kept by an unreadable slot"
+          "trim kept by an unreadable slot",
+          "token over an unreadable slot"
       };
       foreach (cases[index]) begin
         if (!case_seen.exists(cases[index])) fail($sformatf("case never drawn: %s", cases[index]));
@@ -1060,8 +1069,9 @@ module tb_rebuild_swap;
       fail("no trim or no mark took effect");
     end
     if (lost_percent > 0 && !case_seen.exists("lost page marked")) fail("no lost page was marked");
-    if (rebuild_mark_percent > 0 && !case_seen.exists("map fill marked in the rebuild"))
-      fail("no map fill of the rebuild was marked");
+    if (rebuild_mark_percent > 0 && (!case_seen.exists("map fill marked in the rebuild") ||
+                                     !case_seen.exists("torn mark after the head")))
+      fail("no map fill of the rebuild was marked, or no mark was torn");
     errors += u_xlt.errors + u_dram.errors + u_dut.u_chk.failures;
     if (errors == 0) begin
       $display("TEST PASSED");
