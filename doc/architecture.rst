@@ -3198,8 +3198,8 @@ copy, and about one flash read more when the named copy lies outside the scan.
 
 The step also keeps the token of the copy it chose for each page, in the
 chosen copies of the rebuild region (see "Rebuild region" in
-``interface.rst``). It first writes zeros over all of them in bursts of 16
-beats, and each directory write is followed by a write of the token of the new
+``interface.rst``). It first writes zeros over all of them, one beat per write with up to
+16 writes unanswered, and each directory write is followed by a write of the token of the new
 copy into the entry of its page. A page whose entry stays zero keeps the copy
 that the replay names. The trim step needs this stamp for slots that cannot be
 read (see `Token and trim swaps`_).

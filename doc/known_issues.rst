@@ -529,8 +529,11 @@ Weaknesses
        much as 4,096 trims. A trim of the page of the trim before takes its
        stamp again without a directory read. The mark of a map fill that
        fails during a rebuild is applied in the same way at the end of its
-       trim step, and again by the next rebuild if the power is cut.
-       MARK_CYCLES_PLACEHOLDER
+       trim step, and again by the next rebuild if the power is cut. In
+       ``top_gc/rebuild_swap_map_unc`` the mark of one map fill makes the
+       rebuild take about 313,000 cycles against about 87,000 without it, and
+       in ``top_gc/rebuild_lost_page_old_writes`` one lost page makes it take
+       about 495,000 (measured before the stamp was reused).
    * - Trim over an unreadable slot after a cut rebuild
      - A trim or token over a slot whose token cannot be read wins only when
        it is newer than the stamp of the copy that the map-page step chose.

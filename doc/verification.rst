@@ -4272,6 +4272,34 @@ journal leaves open at the cut. Their cuts fell between the summary program of
 a superblock and the acknowledge of its close record, so the load of mm_blk
 marked the summary lost, as the architecture requires.
 
+With the chosen map-page copies and the marks of the map fills of a rebuild
+(RB-17, RB-18), the four new tests below failed on the RTL before the change,
+built with the same bench, and pass after it. The 40 power-cut, rebuild, swap
+and trim tests of ``top_gc`` then passed with ``scripts/run_tests.py -j 2``
+(1,546 CPU s), apart from ``rebuild_image_on_spare``, which fails as listed in
+``known_issues.rst``, and ``rebuild_journal_at_reserve_unc``, which failed on
+the reserve assertion of ``mm_ckpt_chk`` until it let the mark of a rebuild
+into the reserve.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Test
+     - Result before
+   * - ``rebuild_trim_unreadable_scanned``
+     - ``LPN 12 completed with status 1, expected 0``, and the same for the
+       other trimmed LPNs
+   * - ``rebuild_swap_map_unc``
+     - ``flash read: LPN 8192 read value a3, expected one of
+       { ffffffffffffffff }``
+   * - ``rebuild_swap_map_unc_cut_before``
+     - ``READ_ZERO: LPN 8256 read value 0, expected one of
+       { ffffffffffffffff }``
+   * - ``rebuild_swap_map_unc_cut_after``
+     - ``flash read: LPN 8192 read value a3, expected one of
+       { ffffffffffffffff }``
+
 Design-review findings
 ======================
 

@@ -65,7 +65,7 @@ module mm_rebuild_maps
       MM_ENTRIES_PER_MAP_PAGE;
   localparam int unsigned CLEAR_BEATS = (MAP_PAGES + 1) / 2;  // two chosen copies per beat
   localparam int unsigned CLEAR_W = $clog2(CLEAR_BEATS + 1);
-  localparam int unsigned BURST = 16;
+  localparam int unsigned CLEAR_OPEN = 16;  // zero writes without a response
 
   typedef enum logic [4:0] {
     MAPS_IDLE       = 5'd0,
@@ -83,9 +83,8 @@ module mm_rebuild_maps
     MAPS_WRITE      = 5'd12,  // until the write is answered
     MAPS_NEXT       = 5'd13,
     MAPS_LOCATE     = 5'd14,  // token-table address of the named copy
-    MAPS_CLEAR      = 5'd15,  // one burst of zeros over the chosen copies
-    MAPS_CLEAR_WAIT = 5'd16,
-    MAPS_CHOSEN     = 5'd17   // token of the new copy into its chosen entry
+    MAPS_CLEAR      = 5'd15,  // zeros over the chosen copies
+    MAPS_CHOSEN     = 5'd16   // token of the new copy into its chosen entry
   } maps_state_e;
 
   typedef struct packed {
@@ -126,12 +125,15 @@ module mm_rebuild_maps
   lpn_t list_id;
   logic list_past_map;
   logic single_done;
-  logic clear_sent;
+  logic clear_issue;
+  logic clear_aw_taken;
+  logic clear_w_taken;
+  logic clear_beat_done;
   logic [CLEAR_W-1:0] clear_left_q;
   logic [MM_DRAM_ADDR_W-1:0] clear_address_q;
-  logic [4:0] clear_burst;
-  logic [4:0] clear_beats_q;  // beats of the burst taken
+  logic [4:0] clear_open_q;
   logic clear_aw_done_q;
+  logic clear_w_done_q;
 
   assign copy_entry = '{wb: 1'b0, value: copy_q.ppa};
 
@@ -157,13 +159,8 @@ module mm_rebuild_maps
           end
         end
         MAPS_CLEAR: begin
-          if (clear_sent) begin
-            state_q <= MAPS_CLEAR_WAIT;
-          end
-        end
-        MAPS_CLEAR_WAIT: begin
-          if (answered_q || dram_rebuild_b_valid) begin
-            state_q <= clear_left_q == '0 ? MAPS_NEXT : MAPS_CLEAR;
+          if (clear_left_q == '0 && clear_open_q == '0) begin
+            state_q <= MAPS_NEXT;
           end
         end
         MAPS_NEXT: begin
@@ -334,29 +331,35 @@ module mm_rebuild_maps
   // CHOSEN COPIES
   // The swaps look up the stamp of the copy that this step chose for a page, so every entry is
   // cleared first and a page keeps zero where the step leaves the copy that the replay names.
-  assign clear_burst = 32'(clear_left_q) >= BURST ? 5'(BURST) : 5'(clear_left_q);
-  assign clear_sent = clear_aw_done_q && clear_beats_q == clear_burst;
+  // Single-beat writes, up to CLEAR_OPEN without a response
+  assign clear_issue = state_q == MAPS_CLEAR && clear_left_q != '0 && 32'(clear_open_q) < CLEAR_OPEN;
+  assign clear_aw_taken = clear_aw_done_q || (rebuild_dram_aw_valid && rebuild_dram_aw_ready);
+  assign clear_w_taken = clear_w_done_q || (rebuild_dram_w_valid && rebuild_dram_w_ready);
+  assign clear_beat_done = clear_issue && clear_aw_taken && clear_w_taken;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clear_left_q <= '0;
       clear_address_q <= '0;
-      clear_beats_q <= '0;
+      clear_open_q <= '0;
       clear_aw_done_q <= 1'b0;
+      clear_w_done_q <= 1'b0;
     end else if (state_q == MAPS_IDLE) begin
       clear_left_q <= CLEAR_W'(CLEAR_BEATS);
       clear_address_q <= chosen_base;
-      clear_beats_q <= '0;
+      clear_open_q <= '0;
       clear_aw_done_q <= 1'b0;
+      clear_w_done_q <= 1'b0;
     end else if (state_q == MAPS_CLEAR) begin
-      if (clear_sent) begin
-        clear_left_q <= clear_left_q - CLEAR_W'(clear_burst);
-        clear_address_q <= clear_address_q + (MM_DRAM_ADDR_W'(clear_burst) << 5);
-        clear_beats_q <= '0;
+      clear_open_q <= clear_open_q + 5'(clear_beat_done) - 5'(dram_rebuild_b_valid);
+      if (clear_beat_done) begin
+        clear_left_q <= clear_left_q - 1'b1;
+        clear_address_q <= clear_address_q + MM_DRAM_ADDR_W'(32);
         clear_aw_done_q <= 1'b0;
+        clear_w_done_q <= 1'b0;
       end else begin
-        if (rebuild_dram_aw_valid && rebuild_dram_aw_ready) clear_aw_done_q <= 1'b1;
-        if (rebuild_dram_w_valid && rebuild_dram_w_ready) clear_beats_q <= clear_beats_q + 1'b1;
+        clear_aw_done_q <= clear_aw_taken;
+        clear_w_done_q  <= clear_w_taken;
       end
     end
   end
@@ -370,7 +373,6 @@ module mm_rebuild_maps
     if (!rst_n) begin
       answered_q <= 1'b0;
     end else if (state_q == MAPS_NEXT || state_q == MAPS_IDLE ||
-                 (state_q == MAPS_CLEAR_WAIT && (answered_q || dram_rebuild_b_valid)) ||
                  (state_q == MAPS_WRITE && single_done)) begin
       answered_q <= 1'b0;
     end else if (dram_rebuild_b_valid) begin
@@ -403,10 +405,10 @@ module mm_rebuild_maps
 
   always_comb begin
     if (state_q == MAPS_CLEAR) begin
-      rebuild_dram_aw_valid = !clear_aw_done_q;
-      rebuild_dram_aw = '{id: WRITE_ID, addr: clear_address_q, len: 8'(clear_burst - 5'd1)};
-      rebuild_dram_w_valid = clear_beats_q < clear_burst;
-      rebuild_dram_w = '{data: '0, strb: '1, last: clear_beats_q == clear_burst - 5'd1};
+      rebuild_dram_aw_valid = clear_issue && !clear_aw_done_q;
+      rebuild_dram_aw = '{id: WRITE_ID, addr: clear_address_q, len: 8'd0};
+      rebuild_dram_w_valid = clear_issue && !clear_w_done_q;
+      rebuild_dram_w = '{data: '0, strb: '1, last: 1'b1};
     end else if (state_q == MAPS_CHOSEN) begin
       rebuild_dram_aw_valid = aw_pending_q;
       rebuild_dram_aw = '{

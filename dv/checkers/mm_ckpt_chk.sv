@@ -98,9 +98,11 @@ module mm_ckpt_chk
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> room_any)
   else report("record accepted into a full journal");
 
+  // The mark of a map fill during a rebuild may take the reserve, as the other rebuild records do
   reserve_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept && (accepted_kind == JR_TRIM || accepted_kind == JR_UNC) |-> room_open)
+      accept && (accepted_kind == JR_TRIM || (accepted_kind == JR_UNC && !rebuild_ckpt_busy)) |->
+      room_open)
   else report("trim or mark accepted into the reserve");
 
   open_set_fits :

@@ -464,6 +464,8 @@ module tb_rebuild_seq
   function automatic void check_map_tokens(int unsigned journal);
     version_t best[int unsigned];
     int unsigned winners[int unsigned][$];
+    token_t chosen[int unsigned];
+    longint unsigned chosen_base = copy_base + (MAP_PAGES * 4 + 4095) / 4096 * 4096;
     foreach (expect_list[index]) begin
       token_t token = expect_list[index][80:0];
       int unsigned page = token.id;
@@ -504,9 +506,24 @@ module tb_rebuild_seq
             "journal %0d: map page %0d entry 0x%0h, expected one of %p", journal, page, got, allowed
             ));
       end else begin
-        if (got != named) map_changes++;
+        if (got != named) begin
+          map_changes++;
+          foreach (expect_list[index]) begin
+            if (int'(expect_list[index][111:81]) == got) chosen[page] = expect_list[index][80:0];
+          end
+        end
         reference.write(DIR_BASE + page * 4, 4, 128'(got));
       end
+    end
+
+    // The step zeroes an entry per map page after the directory copy, and gives each page whose
+    // directory entry it changed the token of the copy it chose
+    for (int unsigned line = 0; line < (MAP_PAGES + 1) / 2; line++) begin
+      logic [MM_DRAM_DATA_W-1:0] value = '0;
+      for (int unsigned half = 0; half < 2; half++) begin
+        if (chosen.exists(line * 2 + half)) value[half*128+:128] = 128'(chosen[line*2+half]);
+      end
+      reference.lines[chosen_base+line*32] = value;
     end
   endfunction
 
