@@ -4275,11 +4275,17 @@ marked the summary lost, as the architecture requires.
 With the chosen map-page copies and the marks of the map fills of a rebuild
 (RB-17, RB-18), the four new tests below failed on the RTL before the change,
 built with the same bench, and pass after it. The 40 power-cut, rebuild, swap
-and trim tests of ``top_gc`` then passed with ``scripts/run_tests.py -j 2``
-(1,546 CPU s), apart from ``rebuild_image_on_spare``, which fails as listed in
+and trim tests of ``top_gc`` passed with ``scripts/run_tests.py -j 2``
+(1,546 CPU s) on the tree before the check of the marks and the single-beat
+clear, apart from ``rebuild_image_on_spare``, which fails as listed in
 ``known_issues.rst``, and ``rebuild_journal_at_reserve_unc``, which failed on
 the reserve assertion of ``mm_ckpt_chk`` until it let the mark of a rebuild
-into the reserve.
+into the reserve. On the final tree the four new tests,
+``rebuild_journal_at_reserve``, ``rebuild_journal_at_reserve_unc``,
+``rebuild_cut_during_swaps``, ``rebuild_trim_unreadable_slot``,
+``rebuild_lost_page_old_writes`` and ``rebuild_dirty_set_recount`` pass
+(441 CPU s), and so do the ``rebuild_swap``, ``rebuild_seq`` and
+``rebuild_token`` benches.
 
 .. list-table::
    :header-rows: 1
