@@ -69,8 +69,8 @@ module mm_ckpt_chk
 
   // ROOM DURING A REBUILD
   // No checkpoint can free the journal before CTRL.enable, so a record of the rebuild held for room
-  // waits for good. The write-backs and map fills of a rebuild take no slot, and the opens and
-  // closes of its map superblocks must fit above the last 16 slots.
+  // waits for good. The write-backs and lost pages of a rebuild take no slot, and the opens and
+  // closes of its map superblocks and the marks of its map fills must fit above the last 16 slots.
   rebuild_record_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       rebuild_ckpt_busy && running |-> (event_valid & ~room_for) == '0)
@@ -98,9 +98,11 @@ module mm_ckpt_chk
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> room_any)
   else report("record accepted into a full journal");
 
+  // The mark of a map fill during a rebuild may take the reserve, as the other rebuild records do
   reserve_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept && (accepted_kind == JR_TRIM || accepted_kind == JR_UNC) |-> room_open)
+      accept && (accepted_kind == JR_TRIM || (accepted_kind == JR_UNC && !rebuild_ckpt_busy)) |->
+      room_open)
   else report("trim or mark accepted into the reserve");
 
   open_set_fits :
