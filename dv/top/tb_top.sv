@@ -1452,6 +1452,7 @@ module tb_top
   `include "tb_top_rebuild_loss_tests.svh"
   `include "tb_top_rebuild_spec_tests.svh"
   `include "tb_top_rebuild_steps.svh"
+  `include "tb_top_format_check_tests.svh"
 `endif
 
   // WATCHDOG AND RESULT
@@ -1706,6 +1707,13 @@ module tb_top
       "rebuild_lost_page_old_writes": test_rebuild_lost_page_old_writes();
       "rebuild_image_on_spare": test_rebuild_image_on_spare();
       "rebuild_trims_outside_scan": test_rebuild_trims_outside_scan();
+      "format_check_tag_rule": test_format_check_tag_rule();
+      "format_check_writeback": test_format_check_checkpoint(0);
+      "format_check_image": test_format_check_checkpoint(1);
+      "format_check_root": test_format_check_checkpoint(2);
+      "format_check_programs": test_format_check_programs();
+      "format_check_gc_victim": test_format_check_gc_victim();
+      "format_check_keeps": test_format_check_keeps();
 `endif
 `ifdef TB_TOP_TEST_FILES
       "image_checkpoints": test_image_checkpoints();

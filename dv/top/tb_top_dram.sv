@@ -56,6 +56,7 @@ module tb_top_dram
     longint unsigned due;
     longint unsigned records[$];  // watched 16-byte record slots the burst wrote
     longint unsigned journal[$];  // numbers of the journal records the burst wrote
+    bit root;  // a beat of the watched range carried a root record
   } response_t;
 
   read_t reads[$];
@@ -71,6 +72,7 @@ module tb_top_dram
   longint unsigned reads_total;
   longint unsigned writes_total;
   longint unsigned outstanding_sum;  // reads outstanding, summed over cycles
+  longint unsigned root_held_cycles;  // cycles in which a held root response was due
 
   function automatic longint unsigned latency(logic [MM_DRAM_ID_W-1:0] id, bit is_read);
     int unsigned spread;
@@ -106,10 +108,12 @@ module tb_top_dram
     static longint unsigned journal[$];
     static longint unsigned numbers[$];
     longint unsigned byte_addr;
+    bit root;
     while (bursts.size() > 0 && wbeat_data.size() >= bursts[0].beats) begin
       burst = bursts.pop_front();
       records.delete();
       journal.delete();
+      root = 0;
       for (int i = 0; i < burst.beats; i++) begin
         byte_addr = (burst.line_addr + i) << 5;
         if (byte_addr >= ack_watch_base && byte_addr < ack_watch_limit) begin
@@ -120,6 +124,7 @@ module tb_top_dram
             begin
               watched_records.push_back('{kind: wbeat_data[0][h*128+124+:4],
                                         payload: wbeat_data[0][h*128+8+:96], cycle: cycle});
+              if (wbeat_data[0][h*128+124+:4] == 4'd11) root = 1;
             end
           end
         end
@@ -135,7 +140,7 @@ module tb_top_dram
         void'(wbeat_last.pop_front());
       end
       responses.push_back('{id: burst.id, due: cycle + latency(burst.id, 0), records: records,
-                          journal: journal});
+                          journal: journal, root: root});
       writes_total++;
     end
   endfunction
@@ -225,7 +230,10 @@ module tb_top_dram
       // WRITE RESPONSES OUT
       if (!(bvalid && !bready)) begin
         bvalid <= 1'b0;
-        if (responses.size() > 0 && responses[0].due <= cycle && !chance(
+        if (responses.size() > 0 && responses[0].due <= cycle && dram_hold_roots &&
+            responses[0].root) begin
+          root_held_cycles++;
+        end else if (responses.size() > 0 && responses[0].due <= cycle && !chance(
                 dram_b_stall_percent
             )) begin
           response = responses.pop_front();

@@ -208,6 +208,27 @@ module tb_top_flash
   int unsigned summary_program_extra;  // added to summary programs only
   int unsigned erase_extra;  // added to erases in the fast mode
 
+  // HELD PROGRAMS
+  // In the fast mode a test can hold programs of chosen kinds at the flash and let them finish
+  // later. A program or erase that arrives for a block with a held program waits behind it, so
+  // that the pages of a block still finish in order.
+  localparam int HOLD_SUMMARY = 0;
+  localparam int HOLD_PAD = 1;  // a data or GC unit with a pad slot
+  localparam int HOLD_MAP = 2;
+  localparam int HOLD_IMAGE = 3;
+  localparam int HOLD_GC = 4;
+  localparam int HOLD_KINDS = 5;
+
+  int unsigned hold_left[HOLD_KINDS];  // programs of each kind still to hold
+  int unsigned held_count[HOLD_KINDS];  // programs of each kind held so far
+  flash_op_t held_ops[$];
+  bit held_block[longint unsigned];
+
+  // An operation still at the flash when software erases it finishes with status 0 and leaves the
+  // erased contents alone
+  bit stale_op[int unsigned];
+  longint unsigned stale_finished;
+
   // RELOCATION SEEN AT THE PORT
   bit collect_relocating;
   longint unsigned relocating_lpns[$];  // LPNs of one-slot GC reads, as their headers arrive
@@ -607,11 +628,14 @@ module tb_top_flash
   function automatic void power_cut();
     flash_op_t cut_ops[$];
     foreach (die_queue[d]) cut_ops = {cut_ops, die_queue[d]};
-    cut_ops = {cut_ops, fast_programs, fast_map_programs, fast_summary_programs, fast_others};
+    cut_ops = {cut_ops, fast_programs, fast_map_programs, fast_summary_programs, fast_others,
+               held_ops};
     foreach (cut_ops[i]) cut_op(cut_ops[i]);
     if (receiving_busy) cut_program(receiving);
     fast_map_programs.delete();
     fast_summary_programs.delete();
+    held_ops.delete();
+    held_block.delete();
     forget_unreported_faults(cycle);
     mark_unsummarized();
     keep_contents = 1;
@@ -649,6 +673,7 @@ module tb_top_flash
     foreach (fast_map_programs[i]) ops.push_back(fast_map_programs[i]);
     foreach (fast_summary_programs[i]) ops.push_back(fast_summary_programs[i]);
     foreach (fast_others[i]) ops.push_back(fast_others[i]);
+    foreach (held_ops[i]) ops.push_back(held_ops[i]);
     if (receiving_busy && receiving.slots.size() > 0) ops.push_back(receiving);
     programs_by_stream = '{0, 0, 0, 0, 0, 0};
     images = 0;
@@ -1377,7 +1402,72 @@ module tb_top_flash
     end
   endfunction
 
+  function automatic int hold_kind(flash_op_t op);
+    if (op.hdr.op != FW_PROGRAM) return -1;
+    if (image_program(op)) return HOLD_IMAGE;
+    case (op.stream)
+      STREAM_SUMMARY: return HOLD_SUMMARY;
+      int'(STREAM_MAP): return HOLD_MAP;
+      default: ;
+    endcase
+    foreach (op.slots[i]) begin
+      if (op.slots[i].token.kind == TOKEN_PAD && op.slots[i].token.id == 0) return HOLD_PAD;
+    end
+    return op.stream == int'(STREAM_GC) ? HOLD_GC : -1;
+  endfunction
+
+  function automatic bit take_hold(flash_op_t op);
+    int kind;
+    bit follows;
+    if (op.hdr.op == FW_READ) return 0;
+    follows = 0;
+    for (int p = 0; p < PLANES; p++) begin
+      if (op.hdr.plane_mask[p] && held_block.exists(block_key(op.hdr.die, p, op.hdr.block[p])))
+        follows = 1;
+    end
+    kind = hold_kind(op);
+    if (!follows && (kind < 0 || hold_left[kind] == 0)) return 0;
+    if (!follows) begin
+      hold_left[kind]--;
+      held_count[kind]++;
+    end
+    for (int p = 0; p < PLANES; p++) begin
+      if (op.hdr.plane_mask[p]) held_block[block_key(op.hdr.die, p, op.hdr.block[p])] = 1;
+    end
+    held_ops.push_back(op);
+    return 1;
+  endfunction
+
+  // Releases every held operation in its order of arrival and holds no more
+  function automatic void release_held();
+    flash_op_t op;
+    foreach (hold_left[k]) hold_left[k] = 0;
+    foreach (held_ops[i]) begin
+      op = held_ops[i];
+      op.due = cycle + T_FAST_OTHER;
+      if (op.hdr.op == FW_PROGRAM) fast_programs.push_back(op);
+      else fast_others.push_back(op);
+    end
+    held_ops.delete();
+    held_block.delete();
+  endfunction
+
+  function automatic int unsigned forget_in_flight();
+    foreach (op_in_flight[id]) stale_op[id] = 1;
+    return stale_op.num();
+  endfunction
+
   function automatic void finish(flash_op_t op);
+    fs_desc_t status;
+    if (stale_op.exists(op.hdr.op_id)) begin
+      status = '0;
+      status.op_id = op.hdr.op_id;
+      status.status = FS_OK;
+      status_queue.push_back(status);
+      stale_op.delete(op.hdr.op_id);
+      stale_finished++;
+      return;
+    end
     case (op.hdr.op)
       FW_READ: finish_read(op);
       FW_PROGRAM: finish_program(op);
@@ -1511,6 +1601,9 @@ module tb_top_flash
       fast_map_programs.delete();
       fast_summary_programs.delete();
       fast_others.delete();
+      held_ops.delete();
+      held_block.delete();
+      stale_op.delete();
       directory_checks.delete();
       channel_free_at.delete();
       status_queue.delete();
@@ -1581,17 +1674,19 @@ module tb_top_flash
             receiving.due = cycle + (receiving.hdr.op == FW_READ ? T_FAST_READ : T_FAST_OTHER);
             if (receiving.hdr.op == FW_PROGRAM) receiving.due += program_extra;
             if (receiving.hdr.op == FW_ERASE) receiving.due += erase_extra;
-            if (receiving.hdr.op == FW_PROGRAM && receiving.stream == STREAM_MAP &&
-                map_program_extra != 0) begin
-              receiving.due += map_program_extra;
-              fast_map_programs.push_back(receiving);
-            end else if (receiving.hdr.op == FW_PROGRAM && receiving.stream == STREAM_SUMMARY &&
-                         summary_program_extra != 0) begin
-              receiving.due += summary_program_extra;
-              fast_summary_programs.push_back(receiving);
-            end else if (receiving.hdr.op == FW_READ) fast_reads.push_back(receiving);
-            else if (receiving.hdr.op == FW_PROGRAM) fast_programs.push_back(receiving);
-            else fast_others.push_back(receiving);
+            if (!take_hold(receiving)) begin
+              if (receiving.hdr.op == FW_PROGRAM && receiving.stream == STREAM_MAP &&
+                  map_program_extra != 0) begin
+                receiving.due += map_program_extra;
+                fast_map_programs.push_back(receiving);
+              end else if (receiving.hdr.op == FW_PROGRAM && receiving.stream == STREAM_SUMMARY &&
+                           summary_program_extra != 0) begin
+                receiving.due += summary_program_extra;
+                fast_summary_programs.push_back(receiving);
+              end else if (receiving.hdr.op == FW_READ) fast_reads.push_back(receiving);
+              else if (receiving.hdr.op == FW_PROGRAM) fast_programs.push_back(receiving);
+              else fast_others.push_back(receiving);
+            end
           end else begin
             die_queue[receiving.hdr.die].push_back(receiving);
           end

@@ -97,6 +97,14 @@ module tb_top_frontend
   bit collect_keys;
   longint unsigned key_of_lpn[longint unsigned];
 
+  // Completion beats still to accept, or -1 for the random backpressure of cpl_stall_percent
+  int cpl_allow = -1;
+
+  // Buffers of a busy-tag probe. A read probe gets its own poisoned frames and a write probe a
+  // ring slot the test chooses, so that a probe that wrongly ran leaves a mark.
+  longint unsigned probe_read_frame;  // 0 leaves the buffer random
+  int probe_write_slot = -1;
+
   int unsigned wb_slots = 4096;  // ring size, set before the start-up
   int unsigned cold_pages = 32;  // COLD_PAGES as the start-up set it
 
@@ -346,7 +354,8 @@ module tb_top_frontend
     if (opcode > 4'd3) command.expected = ST_BAD_OPCODE;
     else if (opcode != OP_FLUSH && count == 0) command.expected = ST_ZERO_COUNT;
     else if (opcode != OP_FLUSH && lpn + count > LOGICAL_PAGES) command.expected = ST_RANGE;
-    else if (tag >= 0 && tag_taken.exists(tag)) command.expected = ST_TAG_BUSY;
+    else if (tag >= 0 && (tag_taken.exists(tag) || probes.exists(tag)))
+      command.expected = ST_TAG_BUSY;
     else begin
       command.expected = ST_OK;
       command.is_error = 0;
@@ -355,10 +364,10 @@ module tb_top_frontend
     // TAG
     if (tag >= 0) begin
       command.tag = cmd_tag_t'(tag);
-      if (tag_taken.exists(tag)) command.probe = 1;
+      if (tag_taken.exists(tag) || probes.exists(tag)) command.probe = 1;
       else tag_taken[tag] = 1;
     end else begin
-      do pick = $urandom % TAGS; while (tag_taken.exists(pick));
+      do pick = $urandom % TAGS; while (tag_taken.exists(pick) || probes.exists(pick));
       command.tag = cmd_tag_t'(pick);
       tag_taken[pick] = 1;
     end
@@ -397,6 +406,15 @@ module tb_top_frontend
       for (int i = 0; i < count; i++) command.values.push_back(VALUE_ZERO);
     end else if (opcode == OP_READ || opcode == OP_WRITE) begin
       command.buffer = longint'($urandom);
+      if (command.probe && opcode == OP_READ && probe_read_frame != 0) begin
+        command.buffer = probe_read_frame;
+        for (int i = 0; i < count && i < MAX_READ_PAGES; i++) begin
+          frame_write(probe_read_frame + i, data_line(MARK_POISON, lpn + i, 0, '0));
+        end
+      end
+      if (command.probe && opcode == OP_WRITE && probe_write_slot >= 0) begin
+        command.buffer = probe_write_slot;
+      end
     end
     send_queue.push_back(command);
   endtask
@@ -423,7 +441,8 @@ module tb_top_frontend
     command.accepted = cycle;
     // A flush sent with a taken tag whose command done was accepted before this beat is an
     // ordinary flush, since the tag is no longer in flight on the port.
-    if (command.probe && command.opcode == OP_FLUSH && !tag_taken.exists(command.tag)) begin
+    if (command.probe && command.opcode == OP_FLUSH && !tag_taken.exists(command.tag) &&
+        !probes.exists(command.tag)) begin
       command.probe = 0;
       command.is_error = 0;
       command.expected = ST_OK;
@@ -778,8 +797,11 @@ module tb_top_frontend
 
       if (m_cpl_tvalid && !cpl_waiting) cpl_offered = cycle;
       cpl_waiting = m_cpl_tvalid && !m_cpl_tready;
-      if (m_cpl_tvalid && m_cpl_tready) complete(cpl_desc_t'(m_cpl_tdata));
-      m_cpl_tready <= !chance(cpl_stall_percent);
+      if (m_cpl_tvalid && m_cpl_tready) begin
+        complete(cpl_desc_t'(m_cpl_tdata));
+        if (cpl_allow > 0) cpl_allow--;
+      end
+      m_cpl_tready <= cpl_allow >= 0 ? cpl_allow > 0 : !chance(cpl_stall_percent);
     end
   end
 

@@ -156,6 +156,20 @@ package tb_top_journal_pkg;
   longint unsigned jw_blk_by_remap;
   int unsigned jw_write_ahead_shown;
 
+  // FORMAT WITHOUT A RESET
+  // The monitor starts again at the first zero slot that the clear of a later format writes.
+  // Records of the old drive written before it are only counted, and every record number carries
+  // the epoch of the monitor, so that a late write response of the old drive is not taken for a
+  // record of the new one.
+  localparam int unsigned JW_EPOCH_SHIFT = 40;
+  localparam longint unsigned JW_NUMBER_MASK = (64'd1 << JW_EPOCH_SHIFT) - 1;
+  bit jw_rearm;
+  longint unsigned jw_rearm_size;
+  longint unsigned jw_rearm_high;
+  longint unsigned jw_rearm_closes;
+  longint unsigned jw_before_clear;  // record halves written between the rearm and the clear
+  longint unsigned jw_epoch;
+
   // The self-test of the monitor counts failures here instead of reporting them
   bit jw_count_only;
   int unsigned jw_failures;
@@ -265,6 +279,7 @@ package tb_top_journal_pkg;
     longint unsigned size_bytes;
     size_bytes = jw_size_in_use(size_written, jw_cache_limit, jw_cache_slots);
     jw_on = 1;
+    jw_epoch++;
     jw_base = base;
     jw_slots = size_bytes / 16;
     jw_reserve = jw_reserve_of(jw_cache_limit, jw_cache_slots);
@@ -297,6 +312,17 @@ package tb_top_journal_pkg;
     jw_version_max = '0;
     jw_version_seen = 0;
     jw_version_checks = 0;
+  endfunction
+
+  // Called before a format without a reset, with the values software wrote at the start-up
+  function automatic void jw_rearm_at_clear(longint unsigned size_written,
+                                            longint unsigned high_written,
+                                            longint unsigned closes_written);
+    jw_rearm = 1;
+    jw_rearm_size = size_written;
+    jw_rearm_high = high_written;
+    jw_rearm_closes = closes_written;
+    jw_before_clear = 0;
   endfunction
 
   // Called once the format is done: the entries as the format left them
@@ -789,11 +815,24 @@ package tb_top_journal_pkg;
     longint unsigned byte_addr;
     longint unsigned number;
     logic [15:0] half;
+    bit zero_half;
     numbers.delete();
     if (!jw_on) return;
     if (jw_entries_on) jw_entry_beat(line_addr, after);
     byte_addr = line_addr << 5;
     if (byte_addr < jw_base || byte_addr >= jw_base + jw_slots * 16) return;
+    if (jw_rearm) begin
+      zero_half = 0;
+      for (int h = 0; h < 2; h++) begin
+        if (strb[h*16+:16] != 0 && after[h*128+:128] == '0) zero_half = 1;
+      end
+      if (!zero_half) begin
+        for (int h = 0; h < 2; h++) if (strb[h*16+:16] != 0) jw_before_clear++;
+        return;
+      end
+      jw_rearm = 0;
+      jw_begin(jw_base, jw_rearm_size, jw_rearm_high, jw_rearm_closes, jw_superblocks);
+    end
     for (int h = 0; h < 2; h++) begin
       half = strb[h*16+:16];
       if (half == 0) continue;
@@ -802,19 +841,22 @@ package tb_top_journal_pkg;
                           half));
       end
       number = jw_record(int'((byte_addr - jw_base) / 16 + h), after[h*128+:128]);
-      if (number != NEVER) numbers.push_back(number);
+      if (number != NEVER) numbers.push_back(number | (jw_epoch << JW_EPOCH_SHIFT));
     end
   endfunction
 
   // The write response of a beat, first visible to the block at cycle when
   function automatic void jw_ack(longint unsigned numbers[$], longint unsigned when);
+    longint unsigned number;
     foreach (numbers[i]) begin
-      jw_log[numbers[i]].acked = when;
+      if ((numbers[i] >> JW_EPOCH_SHIFT) != jw_epoch) continue;
+      number = numbers[i] & JW_NUMBER_MASK;
+      jw_log[number].acked = when;
       jw_acked_records++;
-      if (jw_log[numbers[i]].kind != JW_CKPT_ROOT || !jw_log[numbers[i]].payload[64]) continue;
+      if (jw_log[number].kind != JW_CKPT_ROOT || !jw_log[number].payload[64]) continue;
       foreach (jw_ckpts[k]) begin
         if (jw_ckpts[k].root_done != NEVER && jw_ckpts[k].root_acked == NEVER &&
-            jw_ckpts[k].root_first <= numbers[i]) begin
+            jw_ckpts[k].root_first <= number) begin
           jw_ckpts[k].root_acked = when;
           jw_acked_checkpoints++;
           jw_tail = jw_ckpts[k].start;

@@ -216,6 +216,11 @@ task automatic journal_quiet();
   end
 endtask
 
+// The statistics keep their values over a format without a reset, so a test that formats again
+// notes them at the end of that format and the monitor counts from there
+longint unsigned stat_checkpoints_base;
+longint unsigned stat_records_base;
+
 task automatic check_journal_registers();
   logic [31:0] fill;
   logic [31:0] checkpoints;
@@ -223,6 +228,8 @@ task automatic check_journal_registers();
   apb_read(REG_JOURNAL_FILL, fill);
   apb_read(REG_STAT_CHECKPOINTS, checkpoints);
   apb_read(REG_STAT_JOURNAL_RECORDS, records);
+  checkpoints -= 32'(stat_checkpoints_base);
+  records -= 32'(stat_records_base);
   $display("JOURNAL registers: fill %0d checkpoints %0d records %0d, monitor: fill %0d checkpoints %0d records %0d",
            fill, checkpoints, records, jw_fill(), jw_acked_checkpoints, jw_acked_records);
   if (fill != 32'(jw_fill())) begin

@@ -398,6 +398,7 @@ package tb_top_pkg;
   int unsigned dram_latency_spread;
   int unsigned dram_read_skew[MM_DRAM_CLIENTS];  // extra read latency per client
   bit flash_fast;
+  bit dram_hold_roots;  // write responses of beats that carry a root record wait while set
 
   function automatic bit chance(int unsigned percent);
     return ($urandom % 100) < percent;
