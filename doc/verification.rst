@@ -1825,6 +1825,101 @@ superblocks have the same size, and a test that needs planes runs at the
        ``format_without_reset``, 400 commands run and the span is read back
        before the audit.
 
+Tag rule and formats checked against the specification
+-------------------------------------------------------
+
+The ``format_check`` tests of ``top_gc`` (``dv/top/tb_top_format_check_tests.svh``)
+hold the block to the tag rule of the command port and to the format without a
+reset of "Reset and initialization". They were written from ``interface.rst``
+and the ports of ``mm_top`` alone.
+
+We added these parts to the bench for them:
+
+- The front end can take an exact number of completion beats
+  (``cpl_allow``), so that one command done is accepted while the next stays
+  on the port. A busy-tag probe holds its tag in the front-end model until its
+  command done is accepted, like any other command. A read probe writes poison
+  into frames of its own and a write probe names a free ring slot, so that a
+  probe that ran leaves a mark.
+- In the fast mode the flash model can hold programs of a chosen kind (summary,
+  pad, map write-back, image, GC) or erases, and lets them finish when the
+  test releases them. A later program or erase of a block with a held
+  operation waits behind it, so that the pages of a block still finish in
+  order. Reads are never held.
+- The DRAM model can hold the write response of a beat that carries a root
+  record. The responses of every later write wait behind it.
+- The journal monitor starts again at the first zero slot that a later format
+  writes, counts the record halves of the old drive written before it and
+  ignores their write responses.
+
+Software follows every rule of the interface before a format: the traffic is
+stopped and no command is in flight, ``CTRL`` is written 0, and no setting
+changes. The held work is released 20,000 cycles after ``CTRL`` = 2 or at the
+end of the format, whichever comes first, so a format that waits for the old
+drive takes at least that long. The flash is taken as erased by software once
+format busy clears, which is the first point at which software can know that
+the old drive has no flash work left. At that point:
+
+- No program or erase of the old drive may still be at the flash, because the
+  pool sweep takes every superblock as erased. An operation still there
+  finishes with status 0 and leaves the erased flash alone.
+- Every journal slot must read zero, ``JOURNAL_FILL`` 0, ``FREE_COUNT``
+  ``SUPERBLOCKS`` - 2, ``SPARES_LEFT`` its value after reset and ``STATUS``
+  0x5. Every RW register must read as before the format.
+- No flash work may arrive before ``CTRL`` = 1.
+
+After the format the front end drops its ring, the model starts from an empty
+drive, and the journal monitor checks every record from the clear on: record
+n in slot n with sequence n, checkpoint numbers from 0, every root naming a
+start record written since the format, and ``JOURNAL_FILL``,
+``STAT_CHECKPOINTS`` and ``STAT_JOURNAL_RECORDS`` against the records since
+the format. Then 600 random commands over four map pages run against the
+model, a flush completes, the journal end checks run, and the power is cut
+before a rebuild and a read-back of the whole drive.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Sequence and checks
+   * - ``format_check_tag_rule``
+     - Twenty rounds, each with its own tag. The holder is a command refused
+       for its opcode, its count or its range, a command refused with
+       ``ST_TAG_BUSY`` behind a refused opcode whose command done alone has
+       been accepted, or a running four-page write. With the completion port
+       held, a read, write, trim or flush of the tag follows and must complete
+       with ``ST_TAG_BUSY``. Once every command done is accepted, a third
+       command of the tag and kind must complete with ``ST_OK``. The
+       statistics of the command port must rise by the accepted commands and
+       by the pages of the holder write and the third command only, and the
+       frames of a read probe must keep their poison. At least 4 rounds held
+       by a busy refusal alone and 24 ``ST_TAG_BUSY`` completions, then the
+       audit.
+   * - ``format_check_writeback``, ``format_check_image``,
+       ``format_check_root``
+     - ``JOURNAL_HIGH`` = 64. 600 random commands, then one-page trims until
+       a checkpoint starts, with its map write-back programs, its image
+       programs, or the write response of its root held. The root case holds
+       the image first and lets it go once the traffic is stopped.
+   * - ``format_check_programs``
+     - ``DIRTY_WAYS`` = 0. Sequential writes leave two units of the first
+       host-hot superblock. A lone cold write gives a pad program, the writes
+       that fill the superblock give its summary program, and a trim and reads
+       of unwritten LPNs of its map page give a write-back program. The format
+       is written with all three held.
+   * - ``format_check_gc_victim``
+     - The GC watermarks of the power-cut tests, a sequential fill of 12
+       superblocks and one-page overwrites until the erase of a victim is
+       held.
+   * - ``format_check_keeps``
+     - Random traffic, an uncorrectable host read, a program fail that takes
+       a spare and a ``STAT_SNAPSHOT`` copy, then more traffic on a quiet
+       block. Every register, ``IRQ_STATUS``, ``UNC_LPN``, every counter and
+       every snapshot copy must read as before the format, and ``irq`` must
+       keep its level. Then 600 commands, the journal end checks and the
+       audit.
+
 Oldest-slot pad in the unit benches
 -----------------------------------
 

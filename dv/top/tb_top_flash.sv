@@ -209,15 +209,16 @@ module tb_top_flash
   int unsigned erase_extra;  // added to erases in the fast mode
 
   // HELD PROGRAMS
-  // In the fast mode a test can hold programs of chosen kinds at the flash and let them finish
-  // later. A program or erase that arrives for a block with a held program waits behind it, so
-  // that the pages of a block still finish in order.
+  // In the fast mode a test can hold programs of chosen kinds, or erases, at the flash and let
+  // them finish later. A program or erase that arrives for a block with a held operation waits
+  // behind it, so that the pages of a block still finish in order.
   localparam int HOLD_SUMMARY = 0;
   localparam int HOLD_PAD = 1;  // a data or GC unit with a pad slot
   localparam int HOLD_MAP = 2;
   localparam int HOLD_IMAGE = 3;
   localparam int HOLD_GC = 4;
-  localparam int HOLD_KINDS = 5;
+  localparam int HOLD_ERASE = 5;
+  localparam int HOLD_KINDS = 6;
 
   int unsigned hold_left[HOLD_KINDS];  // programs of each kind still to hold
   int unsigned held_count[HOLD_KINDS];  // programs of each kind held so far
@@ -1403,6 +1404,7 @@ module tb_top_flash
   endfunction
 
   function automatic int hold_kind(flash_op_t op);
+    if (op.hdr.op == FW_ERASE) return HOLD_ERASE;
     if (op.hdr.op != FW_PROGRAM) return -1;
     if (image_program(op)) return HOLD_IMAGE;
     case (op.stream)

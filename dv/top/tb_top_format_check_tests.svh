@@ -184,15 +184,18 @@ task automatic tag_round(input tag_holder_e holder, input logic [3:0] kind, inpu
   end
 endtask
 
+// +first_holder=N starts at another holder, to see the rounds behind a failing one
 task automatic test_format_check_tag_rule();
   logic [3:0] kinds[4] = '{OP_READ, OP_WRITE, OP_TRIM, OP_FLUSH};
   int unsigned tag;
+  int first;
+  if (!$value$plusargs("first_holder=%d", first)) first = HOLDER_OPCODE;
   list_statistics();
   start_up();
   write(TAG_BASE, 64);
   settle();
   tag = 300;
-  for (int holder = HOLDER_OPCODE; holder <= HOLDER_WRITE; holder++) begin
+  for (int holder = first; holder <= HOLDER_WRITE; holder++) begin
     foreach (kinds[k]) begin
       tag_round(tag_holder_e'(holder), kinds[k], tag);
       tag++;
@@ -213,7 +216,7 @@ endtask
 // format is written must be gone once format busy clears.
 localparam int unsigned FORMAT_HIGH = 64;  // JOURNAL_HIGH, so that a few trims start a checkpoint
 localparam longint unsigned FORMAT_JOURNAL_BYTES = 32'h1_0000;
-localparam longint unsigned FORMAT_SPAN = DATA_SLOTS * 6;
+localparam longint unsigned FORMAT_SPAN = 4 * 4096;  // four map pages
 localparam longint unsigned FORMAT_COMMANDS = 600;
 localparam longint unsigned FORMAT_PHASE_LIMIT = 600000;
 localparam longint unsigned FORMAT_LIMIT = 2000000;
@@ -248,12 +251,6 @@ function automatic void release_holds();
   u_flash.release_held();
   dram_hold_roots = 0;
 endfunction
-
-task automatic stop_for_format(input string what);
-  traffic_stop = 1;
-  while (traffic_running) @(posedge clk);
-  wait_no_command(FORMAT_PHASE_LIMIT, {"stop before the format ", what});
-endtask
 
 // Registers a format keeps: the RW registers, and with every_value set also the interrupt status,
 // UNC_LPN, REBUILD_RESULT, every counter and every snapshot copy. STATUS, FREE_COUNT and the two
@@ -447,15 +444,34 @@ task automatic after_format(input longint unsigned span);
   if (!recovered) fail("no rebuild after the cut on the formatted drive");
 endtask
 
-task automatic wait_checkpoint_held(input int kind, input string what);
+task automatic wait_held(input int kind, input string what);
   longint unsigned start;
   start = cycle;
-  while (!(jw_running && u_flash.held_count[kind] > 0) && cycle - start < FORMAT_PHASE_LIMIT) begin
-    @(posedge clk);
+  while (u_flash.held_count[kind] == 0 && cycle - start < FORMAT_PHASE_LIMIT) @(posedge clk);
+  if (u_flash.held_count[kind] == 0) begin
+    fail($sformatf("no %s reached the flash within %0d cycles", what, FORMAT_PHASE_LIMIT));
   end
-  if (!(jw_running && u_flash.held_count[kind] > 0)) begin
-    fail($sformatf("no checkpoint reached its %s within %0d cycles", what, FORMAT_PHASE_LIMIT));
+endtask
+
+// Held work can keep commands from completing, so the traffic is stopped first and a held
+// phase is reached with single commands that complete regardless
+task automatic stop_for_format(input string what);
+  traffic_stop = 1;
+  while (traffic_running) @(posedge clk);
+  wait_no_command(FORMAT_PHASE_LIMIT, {"stop before ", what});
+  traffic_stop = 0;
+endtask
+
+// One-page trims, each completed before the next, until a start record is written
+task automatic trim_until_checkpoint();
+  int unsigned trims;
+  trims = 0;
+  while (!jw_running && trims < 4 * FORMAT_HIGH) begin
+    trim({$urandom} % FORMAT_SPAN, 1);
+    wait_no_command(FORMAT_PHASE_LIMIT, "trim before the checkpoint");
+    trims++;
   end
+  if (!jw_running) fail($sformatf("no checkpoint started after %0d trims", trims));
 endtask
 
 // A checkpoint in the write-back of its dirty map pages, in its image or waiting for its root
@@ -463,13 +479,13 @@ task automatic test_format_check_checkpoint(input int phase);
   longint unsigned start;
   format_settings();
   start_up();
+  random_traffic(FORMAT_COMMANDS, 0, FORMAT_SPAN, 8, 32, 30, 50, 15);
+  stop_for_format("the checkpoint");
+  journal_quiet();
   u_flash.hold_left[phase == 0 ? u_flash.HOLD_MAP : u_flash.HOLD_IMAGE] = 1000;
-  fork
-    random_traffic(1000000, 0, FORMAT_SPAN, 8, 32, 30, 50, 15);
-  join_none
-  wait_checkpoint_held(phase == 0 ? u_flash.HOLD_MAP : u_flash.HOLD_IMAGE,
-                       phase == 0 ? "write-back" : "image");
-  stop_for_format(phase == 0 ? "in the write-back" : "in the image");
+  trim_until_checkpoint();
+  wait_held(phase == 0 ? u_flash.HOLD_MAP : u_flash.HOLD_IMAGE,
+            phase == 0 ? "write-back of the checkpoint" : "image program");
 
   // The root is written once the image programs finish, and its write response waits
   if (phase == 2) begin
@@ -488,67 +504,83 @@ task automatic test_format_check_checkpoint(input int phase);
   after_format(FORMAT_SPAN);
 endtask
 
-// A summary program, a pad program and a map write-back program still at the flash. With
+// Data slots left in the open host-hot superblock, from the programs the flash has seen in it
+function automatic longint unsigned hot_slots_left();
+  foreach (u_flash.sb_episodes[sb]) begin
+    if (u_flash.sb_episodes[sb].size() == 0 || u_flash.sb_episodes[sb][$].erased != NEVER ||
+        u_flash.sb_episodes[sb][$].full != NEVER || u_flash.opened_stream(sb) != int'(STREAM_HOT))
+      continue;
+    return (longint'(DIES) * PAGES_PER_BLOCK - u_flash.sb_episodes[sb][$].programs) * UNIT_SLOTS -
+        SUMMARY_SLOTS;
+  end
+  return 0;
+endfunction
+
+// A pad program, a summary program and a map write-back program still at the flash. With
 // DIRTY_WAYS at 0 every update starts a write-back.
 task automatic test_format_check_programs();
-  longint unsigned start;
-  longint unsigned lpn;
+  longint unsigned left;
   format_settings();
   dirty_ways_setting = 0;
   start_up();
-  u_flash.hold_left[u_flash.HOLD_MAP] = 1000;
-  u_flash.hold_left[u_flash.HOLD_SUMMARY] = 1;
-
-  // SUMMARY
-  start = cycle;
-  lpn = 0;
-  while (u_flash.held_count[u_flash.HOLD_SUMMARY] == 0 && lpn < 2 * DATA_SLOTS) begin
-    while (u_front.in_flight_count() >= 16) @(posedge clk);
-    write(lpn, 8);
-    lpn += 8;
-  end
-  while (u_flash.held_count[u_flash.HOLD_SUMMARY] == 0 && cycle - start < FORMAT_PHASE_LIMIT) begin
-    @(posedge clk);
-  end
-  wait_no_command(FORMAT_PHASE_LIMIT, "writes of the first superblock");
+  fill_sequential(0, DATA_SLOTS - 2 * UNIT_SLOTS, UNIT_SLOTS);
+  settle();
 
   // PAD
+  // A lone cold write is the oldest unreleased slot in a partly filled unit
   u_flash.hold_left[u_flash.HOLD_PAD] = 1;
-  write(lpn + 100, 1);
-  start = cycle;
-  while (u_flash.held_count[u_flash.HOLD_PAD] == 0 && cycle - start < FORMAT_PHASE_LIMIT) begin
-    @(posedge clk);
+  write(FORMAT_SPAN - 1, 1, 1);
+  wait_held(u_flash.HOLD_PAD, "pad program");
+  wait_no_command(FORMAT_PHASE_LIMIT, "the cold write");
+
+  // SUMMARY
+  left = hot_slots_left();
+  $display("COVER %0d data slots left in the host-hot superblock", left);
+  u_flash.hold_left[u_flash.HOLD_SUMMARY] = 1;
+  for (longint unsigned lpn = 0; lpn < left; lpn += 8) begin
+    write(DATA_SLOTS + lpn, left - lpn < 8 ? left - lpn : 8);
   end
-  wait_no_command(FORMAT_PHASE_LIMIT, "the write of the padded unit");
-  check_event("held_summary_programs", u_flash.held_count[u_flash.HOLD_SUMMARY], 1);
+  wait_held(u_flash.HOLD_SUMMARY, "summary program");
+  wait_no_command(FORMAT_PHASE_LIMIT, "the writes that fill the superblock");
+
+  // MAP
+  // A way pinned by its own update is not written back, so reads of unwritten LPNs of the page
+  // follow the trim until one of them finds the way dirty and unpinned. They need no flash read,
+  // which a held program can delay.
+  u_flash.hold_left[u_flash.HOLD_MAP] = 1000;
+  trim(7, 1);
+  wait_no_command(FORMAT_PHASE_LIMIT, "the trim");
+  for (int i = 0; i < 20 && u_flash.held_count[u_flash.HOLD_MAP] == 0; i++) begin
+    read(4000 + i, 1);
+    wait_no_command(FORMAT_PHASE_LIMIT, "a read after the trim");
+    repeat (200) @(posedge clk);
+  end
+  wait_held(u_flash.HOLD_MAP, "map write-back program");
   check_event("held_pad_programs", u_flash.held_count[u_flash.HOLD_PAD], 1);
+  check_event("held_summary_programs", u_flash.held_count[u_flash.HOLD_SUMMARY], 1);
   check_event("held_map_programs", u_flash.held_count[u_flash.HOLD_MAP], 1);
   if (error_count + checker_errors() > 0) return;
   checked_format(0);
   after_format(FORMAT_SPAN);
 endtask
 
-// GC holds a victim: its relocation programs are held at the flash
+// GC holds a victim: the erase that ends it is held at the flash
 task automatic test_format_check_gc_victim();
   logic [31:0] victims;
-  longint unsigned start;
   format_settings();
   gc_settings(RAISED_LOW, CRITICAL_MIN);
   start_up();
   fill_sequential(0, DATA_SLOTS * 12, 16);
-  u_flash.hold_left[u_flash.HOLD_GC] = 1000;
+  u_flash.hold_left[u_flash.HOLD_ERASE] = 1000;
   fork
     churn(1000000, DATA_SLOTS * 12, 48);
   join_none
-  start = cycle;
-  while (u_flash.held_count[u_flash.HOLD_GC] == 0 && cycle - start < FORMAT_PHASE_LIMIT) begin
-    @(posedge clk);
-  end
+  wait_held(u_flash.HOLD_ERASE, "victim erase");
   stop_for_format("with a GC victim");
   apb_read(REG_STAT_GC_VICTIMS, victims);
   $display("COVER %0d GC victims taken, %0d GC reads and %0d erases seen before the format",
            victims, u_flash.gc_reads, u_flash.erases);
-  check_event("held_gc_programs", u_flash.held_count[u_flash.HOLD_GC], 1);
+  check_event("held_victim_erases", u_flash.held_count[u_flash.HOLD_ERASE], 1);
   if (error_count + checker_errors() > 0) return;
   checked_format(0);
   after_format(FORMAT_SPAN);
