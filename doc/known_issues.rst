@@ -32,6 +32,42 @@ The rebuild runs every step, and every power-cut and rebuild test of
        since the image program on page 0 failed (see "Image reads of the
        rebuild").
 
+The ``format_check`` tests of ``top_gc`` hold the block to the tag rule and to
+the format without a reset of ``interface.rst`` (see "Tag rule and formats
+checked against the specification" in ``verification.rst``). Every one of them
+fails on this landing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - First failure seen
+   * - ``format_check_tag_rule``
+     - ``tag 300: a command sent while the command accepted at cycle 20783 was
+       in flight completed with status 0`` at cycle 21,547. The first command
+       was refused with ``ST_BAD_OPCODE`` and its command done was not yet
+       accepted, and a three-page read of the tag then ran. With
+       ``+first_holder`` the refusals for count, range and ``ST_TAG_BUSY``
+       fail in the same way at their first round, and the four kinds sent
+       against a running write are refused as they must be.
+   * - ``format_check_writeback``, ``format_check_image``,
+       ``format_check_programs``
+     - ``format busy cleared 8526 cycles after CTRL.format with 4 programs
+       and 0 erases of the old drive still at the flash`` at cycle 58,737
+       (map write-backs of a checkpoint), the same with one image program at
+       cycle 46,001, and with a summary, a pad and a map program at cycle
+       27,462. Once the programs finish, ``mm_alloc_chk`` reports ``free
+       entry count differs from the free vector`` in every cycle.
+   * - ``format_check_root``, ``format_check_gc_victim``,
+       ``format_check_keeps``
+     - ``journal: start record 64 has checkpoint number 5, expected 0`` at
+       cycle 79,000, and the same with numbers 1 and 3 at cycles 125,326 and
+       63,018. The numbers go on from the old drive. The format waited for
+       the held root response and for the held victim erase. With this one
+       check turned off in a copy of the bench, all three passed in 197,422,
+       241,115 and 99,050 cycles.
+
 The ``_full`` lines below keep the old set-up of four host tests with the whole
 map cache, in ``suite=long``, and fail on the event count that the tests now
 check. The CI lines of the same tests (``+small_cache``) meet it.
@@ -444,6 +480,18 @@ Weaknesses
      - ``top_gc/power_cut_victim_erase`` cuts one data victim at one seed. A
        map victim cut during its erase relies on the map-page step dropping a
        named copy that no longer reads, and no test cuts one.
+   * - Erase of the flash before a format
+     - ``interface.rst`` asks software to erase the flash before a format,
+       while GC finishes the victim it holds after the format is written. No
+       order of the two is given. The ``format_check`` tests take the flash as
+       erased once format busy clears and require every program and erase of
+       the old drive to have finished by then.
+   * - Host reads behind held programs
+     - In a first version of ``format_check_programs``, a one-page read of a
+       programmed LPN sent while a pad, a summary and a map write-back program
+       were held at the flash model did not reach the flash port in 600,000
+       cycles. The specification bounds neither a program nor such a read, so
+       the test now starts its write-back with reads of unwritten LPNs.
    * - Watchdogs of the known failures of ``top_gc``
      - Each ``+max_cycles`` is an estimate of the passing length, taken from
        the cycle of the first failure and the steps left after it (a rebuild

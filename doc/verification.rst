@@ -1920,6 +1920,43 @@ before a rebuild and a read-back of the whole drive.
        keep its level. Then 600 commands, the journal end checks and the
        audit.
 
+Each test ran once on this landing with ``scripts/run_tests.py``, and each
+fails (see ``known_issues.rst``). The table gives the first failing check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Test
+     - CPU s
+     - First failing check
+   * - ``format_check_tag_rule``
+     - 2.2
+     - a read sent against a command refused with ``ST_BAD_OPCODE`` ran
+   * - ``format_check_writeback``
+     - 4.4
+     - format busy cleared with 4 held map write-back programs at the flash
+   * - ``format_check_image``
+     - 3.7
+     - the same with 1 held image program
+   * - ``format_check_programs``
+     - 2.1
+     - the same with the held summary, pad and map programs
+   * - ``format_check_root``
+     - 6.3
+     - the first start record after the format has checkpoint number 5
+   * - ``format_check_gc_victim``
+     - 11.5
+     - the same with number 1
+   * - ``format_check_keeps``
+     - 6.2
+     - the same with number 3, after every register check had passed
+
+With the checkpoint-number check turned off in a copy of the bench,
+``format_check_root``, ``format_check_gc_victim`` and ``format_check_keeps``
+passed in 17.8, 24.0 and 10.5 CPU seconds. Their watchdogs are set about 50%
+above those lengths, and the others are estimates.
+
 Oldest-slot pad in the unit benches
 -----------------------------------
 

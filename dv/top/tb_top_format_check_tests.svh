@@ -218,8 +218,8 @@ localparam int unsigned FORMAT_HIGH = 64;  // JOURNAL_HIGH, so that a few trims 
 localparam longint unsigned FORMAT_JOURNAL_BYTES = 32'h1_0000;
 localparam longint unsigned FORMAT_SPAN = 4 * 4096;  // four map pages
 localparam longint unsigned FORMAT_COMMANDS = 600;
-localparam longint unsigned FORMAT_PHASE_LIMIT = 600000;
-localparam longint unsigned FORMAT_LIMIT = 2000000;
+localparam longint unsigned FORMAT_PHASE_LIMIT = 100000;
+localparam longint unsigned FORMAT_LIMIT = 200000;
 
 // Held work is let go this long after the format write, or at the end of the format if that
 // comes first. A format that waits for the old drive therefore waits this long.
