@@ -1934,22 +1934,22 @@ fails (see ``known_issues.rst``). The table gives the first failing check.
      - 2.2
      - a read sent against a command refused with ``ST_BAD_OPCODE`` ran
    * - ``format_check_writeback``
-     - 4.4
+     - 5.5
      - format busy cleared with 4 held map write-back programs at the flash
    * - ``format_check_image``
-     - 3.7
+     - 4.8
      - the same with 1 held image program
    * - ``format_check_programs``
-     - 2.1
+     - 2.3
      - the same with the held summary, pad and map programs
    * - ``format_check_root``
-     - 6.3
+     - 7.1
      - the first start record after the format has checkpoint number 5
    * - ``format_check_gc_victim``
-     - 11.5
+     - 11.9
      - the same with number 1
    * - ``format_check_keeps``
-     - 6.2
+     - 7.0
      - the same with number 3, after every register check had passed
 
 With the checkpoint-number check turned off in a copy of the bench,

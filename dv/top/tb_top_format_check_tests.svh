@@ -244,7 +244,8 @@ task automatic format_settings();
 endtask
 
 function automatic int unsigned held_work();
-  return u_flash.held_ops.size() + (u_dram.responses.size() > 0 && u_dram.responses[0].root);
+  return u_flash.held_ops.size() +
+      (dram_hold_roots && u_dram.responses.size() > 0 && u_dram.responses[0].root);
 endfunction
 
 function automatic void release_holds();
