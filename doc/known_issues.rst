@@ -487,11 +487,11 @@ Weaknesses
        erased once format busy clears and require every program and erase of
        the old drive to have finished by then.
    * - Host reads behind held programs
-     - In a first version of ``format_check_programs``, a one-page read of a
-       programmed LPN sent while a pad, a summary and a map write-back program
-       were held at the flash model did not reach the flash port in 600,000
-       cycles. The specification bounds neither a program nor such a read, so
-       the test now starts its write-back with reads of unwritten LPNs.
+     - A one-page read of a programmed LPN, sent while a pad, a summary and a
+       map write-back program were held at the flash model, did not reach the
+       flash port in 600,000 cycles (``format_check_programs`` at seed 204
+       with that read). The specification bounds neither a program nor such a
+       read, so the test starts its write-back with reads of unwritten LPNs.
    * - Watchdogs of the known failures of ``top_gc``
      - Each ``+max_cycles`` is an estimate of the passing length, taken from
        the cycle of the first failure and the steps left after it (a rebuild

@@ -1870,7 +1870,7 @@ the old drive has no flash work left. At that point:
 
 After the format the front end drops its ring, the model starts from an empty
 drive, and the journal monitor checks every record from the clear on: record
-n in slot n with sequence n, checkpoint numbers from 0, every root naming a
+n in slot n mod N with sequence n mod 2^20, checkpoint numbers from 0, every root naming a
 start record written since the format, and ``JOURNAL_FILL``,
 ``STAT_CHECKPOINTS`` and ``STAT_JOURNAL_RECORDS`` against the records since
 the format. Then 600 random commands over four map pages run against the
@@ -1895,7 +1895,8 @@ before a rebuild and a read-back of the whole drive.
        by the pages of the holder write and the third command only, and the
        frames of a read probe must keep their poison. At least 4 rounds held
        by a busy refusal alone and 24 ``ST_TAG_BUSY`` completions, then the
-       audit.
+       audit. ``+first_holder=N`` starts at holder N (0 to 4, in the order
+       above), to reach the rounds behind a failing one.
    * - ``format_check_writeback``, ``format_check_image``,
        ``format_check_root``
      - ``JOURNAL_HIGH`` = 64. 600 random commands, then one-page trims until
