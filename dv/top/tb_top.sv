@@ -1454,6 +1454,7 @@ module tb_top
   `include "tb_top_rebuild_steps.svh"
   `include "tb_top_tag_tests.svh"
   `include "tb_top_rebuild_judge_tests.svh"
+  `include "tb_top_format_check_tests.svh"
 `endif
 
   // WATCHDOG AND RESULT
@@ -1713,6 +1714,13 @@ module tb_top
       "rebuild_swap_map_unc": test_rebuild_swap_map_unc(0);
       "rebuild_swap_map_unc_cut_before": test_rebuild_swap_map_unc(1);
       "rebuild_swap_map_unc_cut_after": test_rebuild_swap_map_unc(2);
+      "format_check_tag_rule": test_format_check_tag_rule();
+      "format_check_writeback": test_format_check_checkpoint(0);
+      "format_check_image": test_format_check_checkpoint(1);
+      "format_check_root": test_format_check_checkpoint(2);
+      "format_check_programs": test_format_check_programs();
+      "format_check_gc_victim": test_format_check_gc_victim();
+      "format_check_keeps": test_format_check_keeps();
 `endif
 `ifdef TB_TOP_TEST_FILES
       "image_checkpoints": test_image_checkpoints();

@@ -97,6 +97,14 @@ module tb_top_frontend
   bit collect_keys;
   longint unsigned key_of_lpn[longint unsigned];
 
+  // Completion beats still to accept, or -1 for the random backpressure of cpl_stall_percent
+  int cpl_allow = -1;
+
+  // Buffers of a busy-tag probe. A read probe gets its own poisoned frames and a write probe a
+  // ring slot the test chooses, so that a probe that wrongly ran leaves a mark.
+  longint unsigned probe_read_frame;  // 0 leaves the buffer random
+  int probe_write_slot = -1;
+
   int unsigned wb_slots = 4096;  // ring size, set before the start-up
   int unsigned cold_pages = 32;  // COLD_PAGES as the start-up set it
 
@@ -402,6 +410,15 @@ module tb_top_frontend
       for (int i = 0; i < count; i++) command.values.push_back(VALUE_ZERO);
     end else if (opcode == OP_READ || opcode == OP_WRITE) begin
       command.buffer = longint'($urandom);
+      if (command.probe && opcode == OP_READ && probe_read_frame != 0) begin
+        command.buffer = probe_read_frame;
+        for (int i = 0; i < count && i < MAX_READ_PAGES; i++) begin
+          frame_write(probe_read_frame + i, data_line(MARK_POISON, lpn + i, 0, '0));
+        end
+      end
+      if (command.probe && opcode == OP_WRITE && probe_write_slot >= 0) begin
+        command.buffer = probe_write_slot;
+      end
     end
     send_queue.push_back(command);
   endtask
@@ -783,8 +800,11 @@ module tb_top_frontend
 
       if (m_cpl_tvalid && !cpl_waiting) cpl_offered = cycle;
       cpl_waiting = m_cpl_tvalid && !m_cpl_tready;
-      if (m_cpl_tvalid && m_cpl_tready) complete(cpl_desc_t'(m_cpl_tdata));
-      m_cpl_tready <= !chance(cpl_stall_percent);
+      if (m_cpl_tvalid && m_cpl_tready) begin
+        complete(cpl_desc_t'(m_cpl_tdata));
+        if (cpl_allow > 0) cpl_allow--;
+      end
+      m_cpl_tready <= cpl_allow >= 0 ? cpl_allow > 0 : !chance(cpl_stall_percent);
     end
   end
 
