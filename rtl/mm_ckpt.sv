@@ -9,7 +9,8 @@ module mm_ckpt
     parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS,
     parameter int unsigned LOGICAL_PAGES = MM_LOGICAL_PAGES,
     parameter int unsigned INFLIGHT = 16,  // journal beats written and not yet answered
-    parameter int unsigned ACKS = 64  // records accepted and not yet acknowledged
+    parameter int unsigned ACKS = 64,  // records accepted and not yet acknowledged
+    parameter int unsigned REBUILD_ROOM = MM_JOURNAL_REBUILD_ROOM  // last slots kept for a rebuild
 ) (
     input logic clk,
     input logic rst_n,
@@ -62,9 +63,10 @@ module mm_ckpt
     output logic ckpt_cmd_flush_done,
 
     output logic ckpt_mshr_writeback,
-    input  logic mshr_ckpt_writeback_done,
+    input logic mshr_ckpt_writeback_done,
     output logic ckpt_mshr_reserve,
     output logic ckpt_alloc_open_hold,
+    output logic ckpt_enable_hold,  // commands and GC victims held after a rebuild
 
     output logic ckpt_gtd_fence,
     input  logic gtd_ckpt_fenced,
@@ -187,6 +189,12 @@ module mm_ckpt
   logic room_open;
   logic room_reserved;
   journal_seq_t reserved_limit_q;
+  journal_seq_t own_limit_q;
+  journal_seq_t reserved_floor;
+  journal_seq_t own_floor;
+  logic recover_q;  // from a rebuilt head to the first root after it
+  logic enable_hold_q;
+  logic seq_trigger;
   logic space;
 
   logic a1_valid_q;
@@ -259,8 +267,9 @@ module mm_ckpt
   // ROOM
   // Trims and uncorrectable marks stop short of the reserve, which every other record may take.
   // The last slots are kept for the start and root records, so a checkpoint can always finish and
-  // free the journal.
-  assign room_any = fill_q < records_q;
+  // free the journal. Below those, REBUILD_ROOM slots are left to a rebuild and the first
+  // checkpoint after it, so that a cut anywhere leaves them the room they need.
+  assign room_any = fill_q < own_limit_q;
   assign room_open = fill_q < open_limit_q;
   assign room_reserved = fill_q < reserved_limit_q;
   assign space = ack_in_ready && (32'(beat_count) + 32'(a1_valid_q) + 32'(hold_valid) + 1 <= BEATS);
@@ -309,6 +318,37 @@ module mm_ckpt
     event_ready[grant_index] = accept;
   end
 
+  // RECOVERY AFTER A REBUILD
+  // From the hand-over until the next root the rebuild room is open to every record. Commands and
+  // GC victims are then held until the first checkpoint after CTRL.enable has finished its
+  // write-back, or at once when none starts. The rebuild leaves every map page clean, so that
+  // checkpoint owes no write-back and its records fit in what the rebuild left.
+  assign own_floor = recover_q ? '0 : journal_seq_t'(REBUILD_ROOM);
+  assign reserved_floor = journal_seq_t'(ROOT_ROOM) + own_floor;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recover_q <= 1'b0;
+      enable_hold_q <= 1'b0;
+    end else if (csr_ckpt_format) begin
+      recover_q <= 1'b0;
+      enable_hold_q <= 1'b0;
+    end else if (rebuild_ckpt_head_set) begin
+      recover_q <= 1'b1;
+      enable_hold_q <= 1'b1;
+    end else begin
+      if (root_acked) begin
+        recover_q <= 1'b0;
+      end
+      if ((ckpt_csr_busy && mshr_ckpt_writeback_done) ||
+          (cfg.enable && running && !ckpt_csr_busy && !seq_trigger)) begin
+        enable_hold_q <= 1'b0;
+      end
+    end
+  end
+
+  assign ckpt_enable_hold = enable_hold_q;
+
   // SEQUENCE NUMBERS AND FILL
   assign head_seq_next = head_seq_q + journal_seq_t'(written);
   assign tail_seq_next = root_acked ? start_seq : tail_seq_q;
@@ -318,6 +358,7 @@ module mm_ckpt
       records_q <= '0;
       open_limit_q <= '0;
       reserved_limit_q <= '0;
+      own_limit_q <= '0;
       head_seq_q <= '0;
       head_slot_q <= '0;
       tail_seq_q <= '0;
@@ -326,7 +367,10 @@ module mm_ckpt
       records_q <= journal_seq_t'(cfg.journal_size >> 4);
       open_limit_q <= journal_seq_t'(cfg.journal_size >> 4) > csr_ckpt_reserve ?
           journal_seq_t'(cfg.journal_size >> 4) - csr_ckpt_reserve : '0;
-      reserved_limit_q <= journal_seq_t'(cfg.journal_size >> 4) - journal_seq_t'(ROOT_ROOM);
+      reserved_limit_q <= journal_seq_t'(cfg.journal_size >> 4) > reserved_floor ?
+          journal_seq_t'(cfg.journal_size >> 4) - reserved_floor : '0;
+      own_limit_q <= journal_seq_t'(cfg.journal_size >> 4) > own_floor ?
+          journal_seq_t'(cfg.journal_size >> 4) - own_floor : '0;
       if (clear_state_q == CLEAR_WAIT && beat_idle) begin
         head_seq_q <= '0;
         head_slot_q <= '0;
@@ -571,6 +615,7 @@ module mm_ckpt
       .erase_hold              (erase_hold),
       .stream_open_hold        (ckpt_alloc_open_hold),
       .busy                    (ckpt_csr_busy),
+      .trigger                 (seq_trigger),
       .open_overflow           (open_overflow)
   );
 

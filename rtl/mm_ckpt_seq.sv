@@ -50,6 +50,7 @@ module mm_ckpt_seq
     output logic erase_hold,
     output logic stream_open_hold,
     output logic busy,
+    output logic trigger,  // a checkpoint starts in the next cycle
     output logic open_overflow
 );
 
@@ -241,6 +242,7 @@ module mm_ckpt_seq
   end
 
   assign busy = state_q != SEQ_IDLE;
+  assign trigger = state_q == SEQ_IDLE && running && enable && cause != '0;
 
   // HOLDS
   // An open record waits while the open set could be full. Once EXTRA_SBS opens, or ERASES erase

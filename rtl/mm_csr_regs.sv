@@ -163,11 +163,11 @@ module mm_csr_regs
   logic [MM_DRAM_ADDR_W-1:0] bad_table_base_q;
   bad_count_t bad_table_count_q;
   localparam int unsigned SET_W = $clog2(CACHE_SLOTS / MM_CACHE_WAYS);
-  localparam int unsigned RESERVE_EXTRA = 256;  // records besides one per way in use
+  localparam int unsigned RESERVE_EXTRA = 256 + MM_JOURNAL_REBUILD_ROOM;  // besides one per way
   localparam int unsigned ROOM_EXTRA = 256;  // records past the reserve
   localparam int unsigned RESET_RESERVE = CACHE_SLOTS + RESERVE_EXTRA;
   localparam int unsigned RESET_SIZE = 32'h20_0000;
-  localparam int unsigned RESET_HIGH = 65280;
+  localparam int unsigned RESET_HIGH = 65024;  // record count less the reserve at full size
 
   journal_seq_t written_ways;
   journal_seq_t reserve_q;

@@ -598,6 +598,7 @@ package mm_pkg;
   localparam int unsigned MM_JOURNAL_RECORD_W = 128;
   localparam int unsigned MM_JOURNAL_SIZE_W = 24;  // bytes, up to 8 MiB
   localparam int unsigned MM_JOURNAL_RESERVE = 64;  // records kept from trims and marks
+  localparam int unsigned MM_JOURNAL_REBUILD_ROOM = 256;  // records of a rebuild and its checkpoint
   localparam int unsigned MM_JOURNAL_ROOT_SBS = 5;  // superblocks in one root part
 
   typedef logic [MM_JOURNAL_SEQ_W-1:0] journal_seq_t;

@@ -26,8 +26,10 @@ module mm_rebuild
     output logic            rebuild_csr_done,
     output rebuild_result_t rebuild_csr_result,
     output logic            rebuild_busy,
-    output logic            rebuild_ckpt_lent,   // client 6 writes belong to the rebuild
-    output logic            rebuild_mshr_hold,   // no write-back may start
+    output logic            rebuild_ckpt_lent,           // client 6 writes belong to the rebuild
+    output logic            rebuild_mshr_hold,           // no write-back may start
+    output logic            rebuild_mshr_writeback,
+    input  logic            mshr_rebuild_writeback_done,
 
     output logic    rebuild_dram_ar_valid,
     input  logic    rebuild_dram_ar_ready,
@@ -118,15 +120,16 @@ module mm_rebuild
   typedef enum logic [3:0] {
     REBUILD_IDLE     = 4'd0,
     REBUILD_START    = 4'd1,
-    REBUILD_REPLAY   = 4'd2,  // image load and journal replay
-    REBUILD_SCAN     = 4'd3,  // token scan
-    REBUILD_MAPS     = 4'd4,  // map-page tokens into the directory
-    REBUILD_COPY     = 4'd5,  // directory copy for the swaps
-    REBUILD_HANDOVER = 4'd6,  // journal head and version counter
-    REBUILD_COUNT    = 4'd7,  // recount of the valid counts
-    REBUILD_LOAD     = 4'd8,  // load of mm_blk
-    REBUILD_SWAP     = 4'd9,  // token and trim swaps
-    REBUILD_DONE     = 4'd10
+    REBUILD_REPLAY   = 4'd2,   // image load and journal replay
+    REBUILD_SCAN     = 4'd3,   // token scan
+    REBUILD_MAPS     = 4'd4,   // map-page tokens into the directory
+    REBUILD_COPY     = 4'd5,   // directory copy for the swaps
+    REBUILD_HANDOVER = 4'd6,   // journal head and version counter
+    REBUILD_COUNT    = 4'd7,   // recount of the valid counts
+    REBUILD_LOAD     = 4'd8,   // load of mm_blk
+    REBUILD_SWAP     = 4'd9,   // token and trim swaps
+    REBUILD_DONE     = 4'd10,
+    REBUILD_CLEAN    = 4'd11   // write-back of every dirty map page
   } rebuild_state_e;
 
   rebuild_state_e state_q;
@@ -367,6 +370,11 @@ module mm_rebuild
         end
         REBUILD_SWAP: begin
           if (!swap_start_q && !swap_busy) begin
+            state_q <= REBUILD_CLEAN;
+          end
+        end
+        REBUILD_CLEAN: begin
+          if (mshr_rebuild_writeback_done) begin
             state_q <= REBUILD_DONE;
           end
         end
@@ -1009,7 +1017,7 @@ module mm_rebuild
       result_q <= journal_result;
       result_q.image_error <= image_started_q && image_error;
       done_q <= journal_result.error;
-    end else if (state_q == REBUILD_SWAP && !swap_start_q && !swap_busy) begin
+    end else if (state_q == REBUILD_CLEAN && mshr_rebuild_writeback_done) begin
       done_q <= 1'b1;
     end else if (maps_dropped || swap_dropped) begin
       result_q.token_dropped <= 1'b1;
@@ -1025,7 +1033,19 @@ module mm_rebuild
   // write-back changes.
   assign rebuild_ckpt_lent = state_q == REBUILD_START || state_q == REBUILD_REPLAY ||
       state_q == REBUILD_SCAN || state_q == REBUILD_MAPS || state_q == REBUILD_COPY;
-  assign rebuild_mshr_hold = rebuild_busy && state_q != REBUILD_SWAP;
+  assign rebuild_mshr_hold = rebuild_busy && state_q != REBUILD_SWAP && state_q != REBUILD_CLEAN;
+
+  // CLEAN MAP CACHE
+  // The write-backs of the rebuild take no journal slot, so the first checkpoint after it finds no
+  // dirty page to write back with records of its own.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rebuild_mshr_writeback <= 1'b0;
+    end else begin
+      rebuild_mshr_writeback <= state_q == REBUILD_SWAP && !swap_start_q && !swap_busy;
+    end
+  end
+
   // The remap bitmap of mm_blk is stale until its load, so from the end of the replay every
   // block lookup reads the rebuilt block table. Image reads come earlier and cannot use it.
   assign rebuild_sched_table = state_q == REBUILD_SCAN || state_q == REBUILD_MAPS ||

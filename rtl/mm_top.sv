@@ -157,6 +157,10 @@ module mm_top
   logic                           xlt_rebuild_rsp_valid;
   logic                           rebuild_ckpt_lent;
   logic                           rebuild_mshr_hold;
+  logic                           rebuild_mshr_writeback;
+  logic                           ckpt_enable_hold;
+  logic                           cmd_all_ready;
+  cfg_t                           gc_cfg;
   logic                           rebuild_gc_lent;
   dram_b_t                        rebuild_b;
   logic                           mshr_reserve_hold;
@@ -613,7 +617,7 @@ module mm_top
       .cmd_alloc_accept_valid(cmd_alloc_accept_valid),
       .cmd_alloc_accept(cmd_alloc_accept),
       .cmd_blk_epoch_dec(cmd_blk_epoch_dec),
-      .csr_all_ready(csr_all_ready),
+      .csr_all_ready(cmd_all_ready),
       .cmd_ckpt_event_valid(cmd_ckpt_event_valid),
       .cmd_ckpt_event_ready(cmd_ckpt_event_ready),
       .cmd_ckpt_event(cmd_ckpt_event),
@@ -1112,7 +1116,7 @@ module mm_top
   ) u_gc (
       .clk(clk),
       .rst_n(rst_n),
-      .cfg(cfg),
+      .cfg(gc_cfg),
       .blk_gc_free_count(blk_sched_free_count),
       .blk_gc_status(blk_gc_status),
       .gc_blk_victim_req_valid(gc_blk_victim_req_valid),
@@ -1249,7 +1253,7 @@ module mm_top
   mm_ckpt_writeback u_ckpt_writeback (
       .clk(clk),
       .rst_n(rst_n),
-      .ckpt_mshr_writeback(ckpt_mshr_writeback),
+      .ckpt_mshr_writeback(ckpt_mshr_writeback || rebuild_mshr_writeback),
       .mshr_ckpt_writeback_done(mshr_ckpt_writeback_done),
       .ckpt_mshr_flush_valid(ckpt_mshr_flush_valid),
       .ckpt_mshr_flush_ready(ckpt_mshr_flush_ready),
@@ -1313,6 +1317,7 @@ module mm_top
       .mshr_ckpt_writeback_done(mshr_ckpt_writeback_done),
       .ckpt_mshr_reserve(ckpt_mshr_reserve),
       .ckpt_alloc_open_hold(ckpt_alloc_open_hold),
+      .ckpt_enable_hold(ckpt_enable_hold),
       .ckpt_blk_take_valid(ckpt_blk_take_valid),
       .ckpt_blk_take_ready(ckpt_blk_take_ready),
       .blk_ckpt_grant_valid(blk_ckpt_grant_valid),
@@ -1362,6 +1367,8 @@ module mm_top
       .rebuild_busy(rebuild_busy),
       .rebuild_ckpt_lent(rebuild_ckpt_lent),
       .rebuild_mshr_hold(rebuild_mshr_hold),
+      .rebuild_mshr_writeback(rebuild_mshr_writeback),
+      .mshr_rebuild_writeback_done(mshr_ckpt_writeback_done),
       .rebuild_dram_ar_valid(rebuild_dram_ar_valid),
       .rebuild_dram_ar_ready(rebuild_dram_ar_ready),
       .rebuild_dram_ar(rebuild_dram_ar),
@@ -1463,6 +1470,18 @@ module mm_top
     xlt_cfg = cfg;
     if (rebuild_busy) begin
       xlt_cfg.dirty_ways = '1;
+    end
+  end
+
+  // HOLD AFTER A REBUILD
+  // Until the first checkpoint after CTRL.enable has written back its map pages, no command and no
+  // GC victim may dirty a page that the checkpoint would then owe (see mm_ckpt).
+  assign cmd_all_ready = csr_all_ready && !ckpt_enable_hold;
+
+  always_comb begin
+    gc_cfg = cfg;
+    if (ckpt_enable_hold) begin
+      gc_cfg.enable = 1'b0;
     end
   end
 

@@ -16,6 +16,7 @@ module tb_ckpt;
   localparam int unsigned EXTRA_SBS = 16;  // opens taken between a start record and its root
   localparam int unsigned ERASES = 32;  // erase and erase-start records from a start to its root
   localparam int unsigned EVENT_ROOM = 16;  // slots that only start and root records take
+  localparam int unsigned REBUILD_ROOM = 8;  // slots below those, open only after a head take-up
 
   // A small geometry, so that images fill checkpoint superblocks within one test
   localparam int unsigned CHANNELS = 4;
@@ -61,6 +62,7 @@ module tb_ckpt;
   logic mshr_ckpt_writeback_done;
   logic ckpt_mshr_reserve;
   logic ckpt_alloc_open_hold;
+  logic ckpt_enable_hold;
   journal_seq_t csr_ckpt_reserve;
   version_t xlt_ckpt_version;
   version_t version_at_trigger;
@@ -147,6 +149,7 @@ module tb_ckpt;
   longint unsigned model_tail = 0;
   longint unsigned takeup_base = 0;  // records the journal held before the head was taken up
   logic rebuild_head_set = 1'b0;
+  bit model_recover = 0;  // from a head take-up to the next root
   int unsigned after_clear_left = 0;  // slots after a taken-up head still to be cleared
   int unsigned after_clear_slot = 0;
   int unsigned after_cleared = 0;
@@ -243,7 +246,8 @@ module tb_ckpt;
       .PLANES(PLANES),
       .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
       .SUPERBLOCKS(SUPERBLOCKS),
-      .LOGICAL_PAGES(LOGICAL_PAGES)
+      .LOGICAL_PAGES(LOGICAL_PAGES),
+      .REBUILD_ROOM (REBUILD_ROOM)
   ) u_dut (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -289,6 +293,7 @@ module tb_ckpt;
       .mshr_ckpt_writeback_done(mshr_ckpt_writeback_done),
       .ckpt_mshr_reserve       (ckpt_mshr_reserve),
       .ckpt_alloc_open_hold    (ckpt_alloc_open_hold),
+      .ckpt_enable_hold        (ckpt_enable_hold),
       .ckpt_gtd_fence          (ckpt_gtd_fence),
       .gtd_ckpt_fenced         (gtd_ckpt_fenced),
       .blk_ckpt_settled        (blk_ckpt_settled),
@@ -636,6 +641,7 @@ module tb_ckpt;
         ckpt_open = 0;
         root_listing = 0;
         model_tail = ckpt_start_seq;
+        model_recover = 0;
         roots++;
         root_start_times.push_back(ckpt_start_time);
         root_times.push_back(now);
@@ -904,8 +910,12 @@ module tb_ckpt;
       fail("trim or mark written into the reserve");
     end
     if (kind != JR_CKPT_START && kind != JR_CKPT_ROOT && !image_record(kind, sb_record) &&
-        expect_seq - model_tail >= records - EVENT_ROOM) begin
-      fail($sformatf("record of kind %0d written into the last %0d slots", kind, EVENT_ROOM));
+        expect_seq - model_tail >= records - EVENT_ROOM - (model_recover ? 0 : REBUILD_ROOM)) begin
+      fail($sformatf("record of kind %0d written into the last %0d slots", kind,
+                     EVENT_ROOM + (model_recover ? 0 : REBUILD_ROOM)));
+    end
+    if (!model_recover && expect_seq - model_tail >= records - REBUILD_ROOM) begin
+      fail($sformatf("record of kind %0d written into the rebuild room", kind));
     end
     if ((kind == JR_SB_ERASE || kind == JR_SB_ERASE_START) && root_listing) root_erases++;
     if (kind == JR_SB_CLOSE) closes_since_start++;
@@ -1027,6 +1037,7 @@ module tb_ckpt;
     expect_seq = takeup_base;
     expect_slot = int'(takeup_base % records);
     model_tail = tail;
+    model_recover = 1;
     expect_number = rebuild_head.number;
     after_clear_slot = int'((takeup_base + 1) % records);
     after_clear_left = (records - (takeup_base - tail) > MM_REBUILD_WALK) ? MM_REBUILD_WALK :

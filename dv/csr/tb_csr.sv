@@ -790,7 +790,7 @@ module tb_csr;
     add_register("BAD_TABLE_BASE_HI", 'h084, ACCESS_RW, 0, 'hFF);
     add_register("BAD_TABLE_COUNT", 'h08C, ACCESS_RW, 0, 'hFF_FFFF);
     add_register("JOURNAL_SIZE", 'h090, ACCESS_JOURNAL, 'h20_0000, 'hFF_FFE0);
-    add_register("JOURNAL_HIGH", 'h094, ACCESS_JOURNAL, 65280, 'hF_FFFF);
+    add_register("JOURNAL_HIGH", 'h094, ACCESS_JOURNAL, 65024, 'hF_FFFF);
     add_register("CKPT_CLOSES", 'h098, ACCESS_JOURNAL, 16, 'hFFFF);
     add_register("JOURNAL_FILL", 'h168, ACCESS_RO, 0, 0);
     add_register("SPARE_LIMIT", 'h088, ACCESS_RW, 'h1FFF, 'h1FFF);
@@ -816,7 +816,7 @@ module tb_csr;
   endfunction
 
   // JOURNAL ROOM
-  // Model of the values in use: the reserve R is one record per way in use plus 256, the journal in
+  // Model of the values in use: the reserve R is one record per way in use plus 512, the journal in
   // use holds at least R + 256 records rounded up to an even count, JOURNAL_HIGH in use is at most
   // the record count minus R, and CKPT_CLOSES of 0 is stored as 1.
   localparam longint CACHE_SETS = MM_CACHE_SLOTS / MM_CACHE_WAYS;
@@ -829,7 +829,7 @@ module tb_csr;
     longint ways = (written_ways == 0 || written_ways > MM_CACHE_WAYS) ? MM_CACHE_WAYS :
         written_ways;
     longint sets = written_set_bits >= $clog2(CACHE_SETS) ? CACHE_SETS : 1 << written_set_bits;
-    return ways * sets + 256;
+    return ways * sets + 512;
   endfunction
 
   function automatic longint model_size();
@@ -882,7 +882,7 @@ module tb_csr;
     logic [31:0] data;
     logic error;
     written_size = 'h20_0000;
-    written_high = 65280;
+    written_high = 65024;
     write_journal_register("CACHE_LIMIT", 'h1F10);
     check_journal_room("reset values");
 

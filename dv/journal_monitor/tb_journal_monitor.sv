@@ -284,12 +284,12 @@ module tb_journal_monitor;
   // REGISTER RULES against the figures of the interface
   task automatic register_rules();
     cases++;
-    if (jw_reserve_of(32'h1F10, 65536) != 65792 ||
-        jw_size_in_use(32'h1_0000, 32'h1F10, 65536) != 1056768 ||
+    if (jw_reserve_of(32'h1F10, 65536) != 66048 ||
+        jw_size_in_use(32'h1_0000, 32'h1F10, 65536) != 1060864 ||
         jw_size_in_use(32'h20_0000, 32'h1F10, 65536) != 32'h20_0000 ||
-        jw_high_in_use(65280, 32'h20_0000, 32'h1F10, 65536) != 65280 ||
-        jw_high_in_use(32'hF_FFFF, 32'h20_0000, 32'h1F10, 65536) != 65280 ||
-        jw_size_in_use(2048, 32'h1F10, 1024) != 24576 ||
+        jw_high_in_use(65024, 32'h20_0000, 32'h1F10, 65536) != 65024 ||
+        jw_high_in_use(32'hF_FFFF, 32'h20_0000, 32'h1F10, 65536) != 65024 ||
+        jw_size_in_use(2048, 32'h1F10, 1024) != 28672 ||
         jw_closes_in_use(0) != 1 || jw_closes_in_use(16) != 16) begin
       wrong++;
       fail("the register rules of the monitor disagree with the figures of the interface");

@@ -34,6 +34,9 @@ module tb_rebuild_seq
   logic rebuild_busy;
   logic ckpt_lent;
   logic mshr_hold;
+  logic mshr_writeback;
+  logic mshr_writeback_done;
+  int unsigned writeback_requests;
   rebuild_result_t result;
   logic ar_valid;
   logic ar_ready;
@@ -172,6 +175,8 @@ module tb_rebuild_seq
       .rebuild_busy                 (rebuild_busy),
       .rebuild_ckpt_lent            (ckpt_lent),
       .rebuild_mshr_hold            (mshr_hold),
+      .rebuild_mshr_writeback       (mshr_writeback),
+      .mshr_rebuild_writeback_done  (mshr_writeback_done),
       .rebuild_dram_ar_valid        (ar_valid),
       .rebuild_dram_ar_ready        (ar_ready),
       .rebuild_dram_ar              (ar),
@@ -772,6 +777,30 @@ module tb_rebuild_seq
     end
     if (rst_n && !rebuild_busy && (ckpt_lent || mshr_hold)) fail("paths lent while idle");
     if (rst_n && blk_load_done) loaded = 1;
+  end
+
+  // WRITE-BACK OF THE MAP CACHE
+  // The bench has no map cache, so the request of the rebuild is answered after a random delay. It
+  // must come once, after the swaps, and never while write-backs are held.
+  initial mshr_writeback_done = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      writeback_requests = 0;
+    end else if (mshr_writeback) begin
+      writeback_requests++;
+      if (mshr_hold || u_dut.swap_busy) fail("write-back requested before the swaps ended");
+      if (writeback_requests > 1) fail("second write-back request in one rebuild");
+      fork
+        begin
+          repeat (1 + $urandom % 40) @(posedge clk);
+          mshr_writeback_done <= 1'b1;
+          @(posedge clk);
+          mshr_writeback_done <= 1'b0;
+        end
+      join_none
+    end
+    if (rst_n && start) writeback_requests = 0;
   end
 
   // HAND-OVER PULSES

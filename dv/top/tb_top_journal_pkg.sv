@@ -21,10 +21,12 @@ package tb_top_journal_pkg;
   localparam logic [3:0] JW_SB_ERASE_START = 4'd13;
 
   // ROOM AND REGISTER RULES
-  localparam longint unsigned JW_FIXED_RESERVE = 256;
+  localparam longint unsigned JW_REBUILD_ROOM = 256;  // below the reserve, for a rebuild only
+  localparam longint unsigned JW_FIXED_RESERVE = 256 + JW_REBUILD_ROOM;
+  localparam longint unsigned JW_ROOM_EXTRA = 256;  // smallest journal past the reserve
   localparam longint unsigned JW_CKPT_ONLY = 16;  // last slots, for start and root records only
   localparam longint unsigned JW_RESET_SIZE = 32'h20_0000;
-  localparam longint unsigned JW_RESET_HIGH = 65280;
+  localparam longint unsigned JW_RESET_HIGH = 65024;
   localparam longint unsigned JW_RESET_CLOSES = 16;
   localparam logic [31:0] JW_RESET_CACHE_LIMIT = 32'h1F10;
   localparam int unsigned JW_OPENS_PER_CKPT = 16;
@@ -238,7 +240,7 @@ package tb_top_journal_pkg;
                                                      logic [31:0] cache_limit,
                                                      longint unsigned cache_slots);
     longint unsigned least;
-    least = jw_reserve_of(cache_limit, cache_slots) + JW_FIXED_RESERVE;
+    least = jw_reserve_of(cache_limit, cache_slots) + JW_ROOM_EXTRA;
     if (least % 2 != 0) least++;
     return written < least * 16 ? least * 16 : written;
   endfunction
@@ -739,8 +741,11 @@ package tb_top_journal_pkg;
     end
 
     // ROOM
+    // The monitor stops at the first cut, so it sees no rebuild, which alone may use the last
+    // JW_REBUILD_ROOM slots
     limit = record.kind inside {JW_TRIM, JW_UNC} ? jw_slots - jw_reserve :
-        record.kind inside {JW_CKPT_START, JW_CKPT_ROOT} ? jw_slots : jw_slots - JW_CKPT_ONLY;
+        record.kind inside {JW_CKPT_START, JW_CKPT_ROOT} ? jw_slots - JW_REBUILD_ROOM :
+        jw_slots - JW_CKPT_ONLY - JW_REBUILD_ROOM;
     if (record.fill > limit) begin
       jw_fail($sformatf("%0s record %0d written at fill %0d, its limit is %0d",
                         jw_kind_name(record.kind), number, record.fill, limit));
