@@ -2138,16 +2138,17 @@ Journal room
 ~~~~~~~~~~~~
 
 The journal keeps a reserve of R records that holds everything one checkpoint
-can cause while it runs, so a started checkpoint always finishes. With W the
-number of map-cache ways within ``CACHE_LIMIT`` (the ways field times the sets
-in use),
+can cause while it runs, so a started checkpoint always finishes, and within
+it a rebuild room of 256 records for a rebuild and the first checkpoint after
+it (see `Rebuild room`_). With W the number of map-cache ways within
+``CACHE_LIMIT`` (the ways field times the sets in use),
 
-    R = W + 256
+    R = W + 256 + 256
 
 The checkpoint's own write-back takes up to W directory records, because every
 dirty page sits in a way within the limit. ``DIRTY_WAYS`` does not cap this,
 since hits keep dirtying ways while write-backs are held and uncorrectable
-fills are installed dirty. The 256 cover the rest:
+fills are installed dirty. The first 256 cover the rest:
 
 .. list-table::
    :header-rows: 1
@@ -2182,7 +2183,7 @@ fills are installed dirty. The 256 cover the rest:
      - one start record, up to eight root parts, and an open and a close for
        each of up to two changes of checkpoint superblock
 
-At the default geometry W is 65,536 and R is 65,792 records (1,052,672 bytes),
+At the default geometry W is 65,536 and R is 66,048 records (1,056,768 bytes),
 which is why ``JOURNAL_SIZE`` resets to 2 MiB. The register rules that keep the
 journal larger than the reserve are in ``interface.rst``.
 
@@ -2197,9 +2198,12 @@ checkpoint needs:
 - ``JR_TRIM`` and ``JR_UNC`` are accepted only while the room is above R. A
   trim or mark that waits there starts a checkpoint.
 - ``JR_DIR_DELTA``, ``JR_MAP_LOST`` and the superblock and remap records never
-  wait at the reserve. They are accepted while the room is above 16.
+  wait at the reserve. They are accepted while the room is above 16 plus the
+  rebuild room.
 - The start and root records, and the open and close records of checkpoint
-  superblocks, are accepted down to the last slot.
+  superblocks, are accepted while the room is above the rebuild room.
+- From the hand-over of a rebuild until the first root after it, the rebuild
+  room is open to every record, and the two limits above become 16 and 0.
 
 While the room is at or below R, mm_mshr starts only the write-backs that a way
 owes the running checkpoint. An eviction or threshold write-back waits at its
@@ -2228,6 +2232,62 @@ journal never programmed a page, and commands stopped completing.
 ``top_gc/journal_trim_storm`` hung at its CI seed on that writer and passes
 with the rules above. A journal of 512 records did not hang at that seed, and
 which of the rules alone would end it was not tested.
+
+Rebuild room
+~~~~~~~~~~~~
+
+A cut can fall in a checkpoint that has used up its reserve. The records from
+the tail to the head then stay in the journal through the rebuild and until
+the first root after ``CTRL.enable``, and the rebuild and that first checkpoint
+must both fit in the room the cut left. In normal operation only the records of
+a rebuild and of its first checkpoint may use the last 256 slots above the 16
+of the start and root records, so the room at a cut is at least 256 whenever
+the running checkpoint kept within its own part of R. The 256 records hold:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Records
+     - Bound
+     - Reason
+   * - ``JR_SB_OPEN``, ``JR_SB_CLOSE`` of the swaps
+     - 64
+     - one open and one close for each of at most 32 map superblocks (see
+       `Room for the swaps`_)
+   * - ``JR_SB_OPEN``, ``JR_SB_CLOSE``, ``JR_SB_ERASE_START``, ``JR_SB_ERASE``
+       and ``JR_SB_RETIRE`` of the first checkpoint
+     - 112
+     - the open and erase limits and the closes and retires of the table
+       above
+   * - ``JR_REMAP``, ``JR_MAP_LOST``
+     - 64
+     - fails of the rebuild and of its first checkpoint together
+   * - ``JR_CKPT_START``, ``JR_CKPT_ROOT`` and the checkpoint superblock
+       records of the first checkpoint
+     - 16
+     - as in the table above
+
+The first checkpoint needs no ``JR_DIR_DELTA``, because it owes no write-back:
+
+- The rebuild ends with a write-back request to mm_mshr, after the swaps, so
+  every map page is clean at rebuild done. These write-backs take no slot, like
+  every write-back of a rebuild.
+- mm_ckpt raises ``ckpt_enable_hold`` at the hand-over. While it is high,
+  mm_top holds the command port and mm_gc picks no victim, so no update
+  dirties a page before the visits of the first checkpoint. It falls once that
+  checkpoint has finished its write-back step, or in the first cycle after
+  ``CTRL.enable`` in which no checkpoint starts. In that case the fill is below
+  ``JOURNAL_HIGH``, and the next checkpoint starts with its whole reserve.
+- While the room is below R, mm_mshr starts only the write-backs that the
+  running checkpoint owes, and after its write-back step no visit is left to
+  pick a dirty way.
+
+The write-back step of that checkpoint then only visits the sets, about four
+cycles per set (16,384 at the default geometry), which is how long the command
+port stays closed after ``CTRL.enable``. While the rebuild room is open to every
+record, ``mm_top_chk`` asserts that no record other than a trim or mark waits
+for room.
 
 Journal unit structure
 ----------------------
@@ -2804,6 +2864,10 @@ while ``CTRL.enable`` is clear, and before the hand-over mm_ckpt accepts no
 record because no producer runs. The top checker asserts both, together with
 a closed command port.
 
+The write-back request at the end of the rebuild (``rebuild_mshr_writeback``)
+is ORed into the request of mm_ckpt toward ``mm_ckpt_writeback``, and its done
+pulse goes to both. No checkpoint runs during a rebuild, so the two never meet.
+
 mm_top raises the ``DIRTY_WAYS`` of mm_xlt to 31 while the rebuild is busy
 (see the order above), and it ORs ``rebuild_mshr_hold`` into the reserve input
 of mm_mshr (``ckpt_mshr_reserve``). With no write-back on request running,
@@ -3323,7 +3387,13 @@ tokens, and once more only when a kept trim or mark names it, so the swaps
 write at most 4 x (P + min(P, T)) map slots. A unit that waits
 ``PAD_TIMEOUT`` for its next write-back is padded, so the slots can grow by up
 to ``PLANES`` times when every unit is padded. A page that the swaps leave
-dirty is written back after ``CTRL.enable``.
+dirty is written back by the write-back request at the end of the rebuild,
+which is the one write-back the page owes for its last pass. With T at most P,
+which holds for every journal size, the swaps take at most 8 x P x
+``PLANES`` map slots, 28 superblocks at the default geometry and one at
+``top_gc``, so their records stay within the 64 of the rebuild room at every
+built geometry. mm_ckpt stops the elaboration of a geometry where they would
+not.
 
 The table gives the map superblocks that the swaps can need, with T at most
 the records of a journal of the reset ``JOURNAL_SIZE``. The map stream starts
@@ -3367,13 +3437,12 @@ loaded as closed. The records are one open and one close for each superblock.
 
 The pool must hold these superblocks at the cut, and the journal must have
 that many records of room above its last 16 slots when the rebuild starts.
-GC holds the pool near ``FREE_LOW`` (8 at reset). The room at a cut is at
-least R - 16, less the records accepted since the start record of a
-checkpoint that was running, so it falls short only when that checkpoint had
-taken nearly all of its reserve. Neither bound follows from the reserve rules
-(see ``known_issues.rst``). While ``rebuild_busy`` is high the top checker
-asserts that no map page is written back more than twice and that no
-map-stream take waits with the map reserve and the pool empty, and
+The rebuild room gives the journal its share (see `Rebuild room`_). GC holds
+the pool near ``FREE_LOW`` (8 at reset), but the reserve rules let GC and the
+map stream draw the pool below ``FREE_CRITICAL``, so the superblocks do not
+follow from them (see ``known_issues.rst``). While ``rebuild_busy`` is high
+the top checker asserts that no map page is written back more than twice and
+that no map-stream take waits with the map reserve and the pool empty, and
 ``mm_ckpt_chk`` that no record of a rebuild waits for room.
 
 Block lookups during the rebuild

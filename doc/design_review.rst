@@ -10,7 +10,7 @@ of the architecture. Rows DR-01 to DR-12 come from the first review, rows R2-1
 to R2-6 from a second review of the fixed plan, rows DR-13 to DR-17 from a
 review of the garbage-collection, failure and checkpoint architecture, and rows
 DR-18 to DR-22 from a review of the journal and checkpoint design. Rows RB-1 to
-RB-6, RB-11 to RB-16 are cases of the built rebuild, found from its listed
+RB-6, RB-11 to RB-17 are cases of the built rebuild, found from its listed
 weaknesses and its tests, each with the fix made for it. Rows GC-1 and GC-2 are
 cases of the built garbage collection, found the same way.
 
@@ -320,7 +320,8 @@ yet names the test planned for it.
        ways while write-backs are held.
      - hang
      - The reserve is W + 256 records, W being every way within
-       ``CACHE_LIMIT``, and directory records never wait at it.
+       ``CACHE_LIMIT``, and directory records never wait at it. (It is now
+       W + 512, with the rebuild room of RB-17.)
        ``JOURNAL_SIZE`` resets to 2 MiB, and the journal registers read back
        values clamped so that the journal always holds the reserve.
      - ``top_gc/checkpoint_full_cache_small_journal`` (every way dirty, the
@@ -526,6 +527,24 @@ yet names the test planned for it.
      - ``top_gc/rebuild_trims_outside_scan``,
        ``top_gc/rebuild_trim_unreadable_slot``,
        ``rebuild_swap/trims_and_marks``, ``rebuild_swap/rule_cases``
+   * - RB-17
+     - The power is cut in a checkpoint that has used most of its reserve.
+       Its records and those before it stay in the journal until the first
+       root after ``CTRL.enable``. The swaps of the rebuild open map
+       superblocks with records above the last 16 slots, and the first
+       checkpoint after the rebuild must write back every page the swaps
+       left dirty, so either can find the journal full and wait for good.
+     - hang
+     - R grows by a rebuild room of 256 records that only a rebuild and the
+       first checkpoint after it may use. The rebuild ends with a write-back
+       of every dirty map page, which takes no slot, and the command port
+       and GC victims are held after ``CTRL.enable`` until that checkpoint
+       has done its write-back step, so it owes no write-back (see "Rebuild
+       room" in ``architecture.rst``).
+     - ``a_recover_record_room`` of ``mm_top_chk`` in every rebuild,
+       ``top_gc/rebuild_journal_edge`` (does not reach the case, see
+       ``known_issues.rst``), ``ckpt/head_takeup``, the write-back request
+       check of ``dv/rebuild_seq``
 
 Cases from the rebuild tests
 ============================

@@ -1163,11 +1163,13 @@ root after a format is acknowledged, the tail is the slot of sequence 0. The
 reserve R keeps room for everything that one checkpoint can cause while it runs
 (see "Journal room" in ``architecture.rst``):
 
-    R = W + 256
+    R = W + 512
 
 where W is the number of map-cache ways within ``CACHE_LIMIT``, the ways field
 times the number of sets in use. At the reset values W is 65,536 and R is
-65,792 records.
+66,048 records. The last 256 records of R are the rebuild room. No record
+takes it in normal operation, and the records of a rebuild and of the first
+checkpoint after it may.
 
 .. list-table::
    :header-rows: 1
@@ -1179,10 +1181,10 @@ times the number of sets in use. At the reset values W is 65,536 and R is
      - above R
    * - ``JR_DIR_DELTA``, ``JR_MAP_LOST``, ``JR_SB_OPEN``, ``JR_SB_CLOSE``,
        ``JR_SB_ERASE_START``, ``JR_SB_ERASE``, ``JR_SB_RETIRE``, ``JR_REMAP``
-     - above 16
+     - above 272, and above 16 from a rebuild hand-over to the next root
    * - ``JR_CKPT_START``, ``JR_CKPT_ROOT``, and ``JR_SB_OPEN`` and
        ``JR_SB_CLOSE`` of checkpoint superblocks
-     - above 0
+     - above 256, and above 0 from a rebuild hand-over to the next root
 
 While the room is at or below R, mm_mshr starts only the write-backs that a way
 owes the running checkpoint, so evictions and threshold write-backs wait.
@@ -1198,7 +1200,7 @@ mm_csr keeps ``JOURNAL_SIZE``, ``JOURNAL_HIGH`` and ``CACHE_LIMIT`` as written
 and hands the block clamped values, which are also what a read returns:
 
 - The journal in use holds at least R + 256 records, rounded up to an even
-  count. A smaller ``JOURNAL_SIZE`` reads back as that size in bytes (1,056,768
+  count. A smaller ``JOURNAL_SIZE`` reads back as that size in bytes (1,060,864
   at the reset ``CACHE_LIMIT``).
 - ``JOURNAL_HIGH`` in use is at most N - R for the size in use. A larger value
   reads back as N - R.
@@ -1448,7 +1450,7 @@ Bits outside the fields given below read 0 and ignore writes, and
    * - 0x094
      - ``JOURNAL_HIGH``
      - RW
-     - 65,280
+     - 65,024
      - bits 19:0, fill in records that starts a checkpoint. Reads back the
        value in use, at most the record count minus the reserve (`Room`_)
    * - 0x098
@@ -1902,7 +1904,10 @@ reset, because GC and the journal writer can still be busy for a while after
 ``CTRL.enable`` is cleared, and the rebuild takes over their paths. The command
 port stays not ready from the start until ``CTRL.enable`` is written after
 rebuild done, so a command sent during a rebuild waits on the port and is
-accepted as usual once the block is enabled.
+accepted as usual once the block is enabled. When the fill has reached
+``JOURNAL_HIGH`` at that write, the port stays not ready, and GC idle, until
+the first checkpoint has finished its write-back step, about four cycles per
+map-cache set in use.
 
 From the hand-over after the map-page step to rebuild done, the rebuild works
 through the translation pipeline, and the block writes map pages back as it
@@ -1910,8 +1915,10 @@ does for host traffic. No checkpoint runs before ``CTRL.enable`` is set, so
 the write-backs and the ``JR_UNC`` of uncorrectable map fills of a rebuild are
 acknowledged without a journal slot, and the journal reserve holds back no
 write-back. A later rebuild finds the copies they wrote by the scan of the map
-superblocks opened after the head. The journal must have room above its last 16
-slots for the open and close records of those map superblocks.
+superblocks opened after the head. The rebuild room of the journal (`Room`_)
+holds the open and close records of those map superblocks. The rebuild ends
+with a write-back of every dirty map page, so the first checkpoint after it
+writes back no page that the rebuild dirtied.
 
 After a rebuild the journal writer clears up to 32 slots after the head
 before its first record, so software must not expect the old contents of

@@ -605,20 +605,32 @@ Weaknesses
        runs with their floors scaled down to match. A directory of eight
        lines and a recount of 262,144 LPNs, with the full journal counts and
        floors, are covered only by ``rebuild_seq_full`` in ``make proof``.
-   * - Journal room after a rebuild
-     - The swaps open at most the map superblocks given in "Room for the
-       swaps" in ``architecture.rst`` (5 at the default geometry with full
-       units, 1 at ``top_gc``), each with an open and a close record above the
-       last 16 slots. The reserve rules do not bound the room at a cut from
-       below, so a cut in a checkpoint that had taken nearly all of its
-       reserve can leave less, and the rebuild then stops at a map-stream
-       open, where ``mm_ckpt_chk`` fails. The records of the rebuild and of
-       the cut checkpoint also stay in the journal until the first root after
-       ``CTRL.enable``. When the room they leave is smaller than the
-       write-back of the pages the swaps left dirty (up to min(W, map pages)
-       records), that first checkpoint stops at the last 16 slots. No test
-       reaches either case, because at ``top_gc`` a checkpoint can take only
-       a few of the W records of its reserve that stand for dirty ways.
+   * - Rebuild room at ``top_gc``
+     - The rebuild room of 256 records (see "Rebuild room" in
+       ``architecture.rst``) rests on an argument and on
+       ``a_recover_record_room`` in ``mm_top_chk``. At ``top_gc`` a checkpoint
+       can take only a few of the W records of its reserve that stand for
+       dirty ways, so ``top_gc/rebuild_journal_edge`` cuts with far more room
+       than the rebuild room (525 of 784 records at its CI seed, with 3
+       records taken by the checkpoint that was cut). No test brings the room
+       at a cut near 256.
+   * - A cut before the first root after a rebuild
+     - The rebuild room holds one rebuild and the first checkpoint after it.
+       A second cut before that root leaves the next rebuild only what the
+       first one left, and each such cut can take up to 64 more records for
+       map superblocks. A run of cuts during rebuilds can so use up the
+       journal, and a rebuild then stops at a map-stream open.
+       ``top_gc/power_cut_during_rebuild`` and
+       ``top_gc/rebuild_cut_during_swaps`` cut a rebuild once each.
+   * - Room at the start of a checkpoint after a root
+     - The tail moves only to the start record of the checkpoint whose root
+       was acknowledged, so just after a root the fill still holds every
+       record of that checkpoint, up to R. A checkpoint that starts at once
+       (its trigger held during the one before) then finds N - R, which is
+       only 256 records at the smallest journal, while it may need R. We found
+       this by reasoning. The journal registers would have to keep N at least
+       2R for the bound to hold in every case, and no test runs two
+       checkpoints back to back that each write back most of the ways.
    * - Free superblocks during the swaps
      - The write-backs of the swaps take their map superblocks from the pool,
        because GC runs only once ``CTRL.enable`` is set. The passes of the
@@ -877,7 +889,8 @@ Weaknesses
        visits on ways that are not owed was not checked.
    * - Fails during one checkpoint
      - The reserve allows 64 ``JR_REMAP`` and ``JR_MAP_LOST`` records while a
-       checkpoint runs. More fails than that can use it up, and if the map
+       checkpoint runs, and the rebuild room 64 for a rebuild and its first
+       checkpoint together. More fails than that can use it up, and if the map
        stream is then held, or a ``JR_REMAP`` waits in the last 16 slots while
        the image waits at its write fence, the checkpoint does not finish.
    * - Map-stream opens during one checkpoint

@@ -405,7 +405,7 @@ response became visible to the block. Records are numbered from the format on,
 and record n must lie in slot n mod N with sequence n mod 2^20. The monitor
 decodes every field from the bit positions of ``interface.rst`` and takes no
 type of ``mm_pkg`` for it. It derives the journal in use from the register
-values the test wrote, with the clamp rules of the interface (R = W + 256, at
+values the test wrote, with the clamp rules of the interface (R = W + 512, at
 least R + 256 records, ``JOURNAL_HIGH`` at most N - R, ``CKPT_CLOSES`` of 0 as
 1). It checks every record as it arrives:
 
@@ -416,8 +416,9 @@ least R + 256 records, ``JOURNAL_HIGH`` at most N - R, ``CKPT_CLOSES`` of 0 as
   its kind.
 - The fill counts from the tail, which is the start record of the latest
   checkpoint whose last root part was acknowledged. A trim or mark may not take
-  it above N - R, other records except start and root not above N - 16, and no
-  record above N.
+  it above N - R, other records except start and root not above N - 272, and
+  start and root records not above N - 256. The monitor stops at the first cut,
+  so it never sees the rebuild room in use.
 - One checkpoint runs at a time, from its start record to the response of its
   last root part. Checkpoint numbers count from 0. Root part 0 lists no
   superblock and names an image, and later parts list five superblocks in every part but the last, with zeros past
@@ -3973,6 +3974,18 @@ wait for good, and fails when the rebuild is not done 2,000,000 cycles after
        each of its seven passes covers one map page, and it is awaited for
        600,000 cycles. At least six map pages must be written back during it.
        The audit reads back the LPNs written, not the whole drive.
+   * - ``rebuild_journal_edge``
+     - RB-17. ``CACHE_LIMIT`` = 0x10 (one set of 16 ways), the smallest
+       journal the registers allow, ``DIRTY_WAYS`` = 16 and no trigger but
+       the reserve. 200 LPNs of each of the seven map pages are written, and
+       then trims run beside rewrites of every map page until a checkpoint
+       started at the reserve writes its first root part. The power is cut
+       there, and the rebuild (awaited for 1,500,000 cycles), a settle and an
+       audit of the whole drive follow. Trims and rewrites then run until two
+       checkpoints have written their roots, each awaited for 1,500,000
+       cycles, and a flush, a second cut, a rebuild and an audit of the whole
+       drive end the test. It prints the room at the cut and after the
+       rebuild.
    * - ``rebuild_swaps_full_drive``
      - ``suite=long``. ``FREE_LOW`` = 5 and ``FREE_CRITICAL`` = 3,
        ``CKPT_CLOSES`` = 4 and fast flash. Every LPN is written once, and

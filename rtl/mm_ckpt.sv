@@ -123,6 +123,26 @@ module mm_ckpt
   localparam int unsigned ACK_COUNT_W = $clog2(ACKS + 1);
   localparam int unsigned CLEAR_LEFT_W = $clog2(MM_REBUILD_WALK + 1);
 
+  // REBUILD ROOM BOUND
+  // The swaps of a rebuild write each map page back at most twice, every unit padded in the worst
+  // case, and the rebuild room keeps 64 records for the opens and closes of their superblocks.
+  localparam int unsigned UNIT_SLOTS = PLANES * MM_SLOTS_PER_PAGE;
+  localparam int unsigned UNITS = CHANNELS * WAYS * PAGES_PER_BLOCK;
+  localparam int unsigned SUMMARY_UNITS = (UNITS * UNIT_SLOTS * 4 + UNIT_SLOTS * 4096 - 1) /
+      (UNIT_SLOTS * 4096);
+  localparam int unsigned DATA_SLOTS = (UNITS - SUMMARY_UNITS) * UNIT_SLOTS;
+  localparam int unsigned MAP_PAGES = (LOGICAL_PAGES + MM_ENTRIES_PER_MAP_PAGE - 1) /
+      MM_ENTRIES_PER_MAP_PAGE;
+  localparam int unsigned SWAP_SBS = (2 * MAP_PAGES * MM_SLOTS_PER_PAGE * PLANES + DATA_SLOTS - 1) /
+      DATA_SLOTS;
+
+  if (REBUILD_ROOM == MM_JOURNAL_REBUILD_ROOM && 2 * SWAP_SBS > 64) begin : g_rebuild_room
+    $error(
+        "the swaps of a rebuild can take %0d map superblocks, more than the 32 of the room",
+        SWAP_SBS
+    );
+  end
+
   typedef struct packed {
     logic [SOURCE_W-1:0] source;
     logic root_last;

@@ -28,7 +28,5 @@ bind mm_ckpt mm_ckpt_chk u_chk (
     .erase_taken       (gc_ckpt_erased_valid && blk_ckpt_erased_ready),
     .erases_out        (3'(u_image.erases_out_q)),
     .rebuild_ckpt_busy (rebuild_ckpt_busy),
-    .room_for          (8'(room_for)),
-    .waits_on_reserve  (8'(waits_on_reserve)),
-    .recover           (recover_q)
+    .room_for          (8'(room_for))
 );

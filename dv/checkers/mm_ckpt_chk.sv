@@ -32,9 +32,7 @@ module mm_ckpt_chk
     input logic erase_taken,
     input logic [2:0] erases_out,
     input logic rebuild_ckpt_busy,
-    input logic [7:0] room_for,
-    input logic [7:0] waits_on_reserve,
-    input logic recover
+    input logic [7:0] room_for
 );
 
   // The bench reads this count, so a failed property also fails the test
@@ -77,13 +75,6 @@ module mm_ckpt_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       rebuild_ckpt_busy && running |-> (event_valid & ~room_for) == '0)
   else report("a record of the rebuild waits for journal room");
-
-  // From the hand-over to the first root after it, the rebuild room holds the records of the
-  // rebuild and of that checkpoint, so only a trim or mark may wait.
-  recover_record_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      recover && running |-> (event_valid & ~waits_on_reserve & ~room_for) == '0)
-  else report("a record waits for journal room before the first root after a rebuild");
 
   // ARBITER
   ready_only_when_valid :

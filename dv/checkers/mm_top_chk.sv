@@ -72,7 +72,9 @@ module mm_top_chk
     input logic lost_cas_ok,
     input logic wb_valid,
     input mpn_t wb_mpn,
-    input logic map_take_stuck  // a map-stream take finds no reserve and an empty pool
+    input logic map_take_stuck,  // a map-stream take finds no reserve and an empty pool
+    input logic ckpt_recover,  // from a rebuilt head to the first root after it
+    input logic ckpt_room_wait  // a record other than a trim or mark waits for journal room
 );
 
   localparam int unsigned PROGRAM_BEATS = PLANES * 4;
@@ -482,6 +484,15 @@ module mm_top_chk
   else begin
     errors++;
     $error("rebuild: a map-stream take finds the map reserve and the free pool empty");
+  end
+
+  // From the hand-over to the first root after it, the rebuild room holds the records of the
+  // rebuild and of that checkpoint, which owes no write-back, so only a trim or mark may wait.
+  a_recover_record_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ckpt_recover |-> !ckpt_room_wait)
+  else begin
+    errors++;
+    $error("journal: a record waits for room before the first root after a rebuild");
   end
 
   // Commands still waiting for their command done, for the end-of-test check

@@ -55,7 +55,7 @@ The journal writer and the checkpoint sequence (`mm_ckpt`) are in `mm_top`, and 
 - A format waits until GC has finished the victim it holds, and then also clears the map-cache tags, the open streams and a pending map victim. A format with `CTRL` bit 2 keeps the grown bad blocks and retired superblocks of the block table, and a refused remap writes the retired bit behind its own journal record.
 - Registers: the complete statistics set with a snapshot register that copies every counter in one cycle, interrupt status, enable and clear for every error and exhaustion event, and `pslverr` on unmapped addresses and on writes to read-only registers. `make lint` checks `include/mm_regs.h` against the register tables of `doc/interface.rst`.
 
-The rebuild after a power cut (`mm_rebuild`) is connected in `mm_top`, started by `REBUILD.start` and lent DRAM client 6 and the GC read and lookup paths while it runs. It finds the latest complete root in the journal, loads the image that the root names, replays the journal from its start record by value, reads the spare-area tokens of every superblock the root lists or that opened after it, points the directory at the newest map-page copies, copies the directory into its region, and hands the journal head and the version counter to mm_ckpt and mm_xlt. mm_ckpt goes on with the next checkpoint number and clears the journal slots after the head. The rebuild then recounts the valid counts from that map while it reads page 0 of every block of the superblocks that nothing names, mm_blk loads its superblock table from the replayed states, those reads, the rebuilt directory and the recounted block table, with the remap bitmap and the spare counts of mm_fail, and the token and trim swaps run last through the translation pipeline, in passes of one map page for each map-cache set, while map pages are written back as usual, with no journal record until `CTRL.enable`. `doc/known_issues.rst` lists the power-cut tests that still fail with every other failing test and missed target.
+The rebuild after a power cut (`mm_rebuild`) is connected in `mm_top`, started by `REBUILD.start` and lent DRAM client 6 and the GC read and lookup paths while it runs. It finds the latest complete root in the journal, loads the image that the root names, replays the journal from its start record by value, reads the spare-area tokens of every superblock the root lists or that opened after it, points the directory at the newest map-page copies, copies the directory into its region, and hands the journal head and the version counter to mm_ckpt and mm_xlt. mm_ckpt goes on with the next checkpoint number and clears the journal slots after the head. The rebuild then recounts the valid counts from that map while it reads page 0 of every block of the superblocks that nothing names, mm_blk loads its superblock table from the replayed states, those reads, the rebuilt directory and the recounted block table, with the remap bitmap and the spare counts of mm_fail, and the token and trim swaps run last through the translation pipeline, in passes of one map page for each map-cache set, while map pages are written back as usual, with no journal record until `CTRL.enable`. The rebuild ends with a write-back of every dirty map page, and commands and GC wait after `CTRL.enable` until the first checkpoint has done its write-back step, so that the rebuild and that checkpoint fit in the rebuild room of the journal. `doc/known_issues.rst` lists the power-cut tests that still fail with every other failing test and missed target.
 
 ## Documents
 
