@@ -612,8 +612,9 @@ Weaknesses
        can take only a few of the W records of its reserve that stand for
        dirty ways, so ``top_gc/rebuild_journal_edge`` cuts with far more room
        than the rebuild room (525 of 784 records at its CI seed, with 3
-       records taken by the checkpoint that was cut). No test brings the room
-       at a cut near 256.
+       records taken by the checkpoint that was cut). On the RTL before the
+       rebuild room it cut with 269 of 528 records free and passed as well.
+       No test brings the room at a cut near 256.
    * - A cut before the first root after a rebuild
      - The rebuild room holds one rebuild and the first checkpoint after it.
        A second cut before that root leaves the next rebuild only what the
