@@ -168,7 +168,6 @@ module mm_ckpt_image
       next_unit_q <= '0;
       first_unit_q <= '0;
       issued_q <= '0;
-      failed_q <= 1'b0;
     end else if (format || handover) begin
       // A format frees every superblock, so an image in progress starts again in a new one. After a
       // rebuild the next image also takes a new superblock.
@@ -176,14 +175,12 @@ module mm_ckpt_image
       current_valid_q <= 1'b0;
       next_unit_q <= '0;
       issued_q <= '0;
-      failed_q <= 1'b0;
     end else begin
       case (state_q)
         IMAGE_IDLE: begin
           if (image_start) begin
             state_q  <= IMAGE_FENCE;
             issued_q <= '0;
-            failed_q <= 1'b0;
           end
         end
         // A checkpoint may start before the format, and its image waits for the enable so that
@@ -245,11 +242,8 @@ module mm_ckpt_image
             state_q <= fits && !no_spare ? IMAGE_ISSUE : IMAGE_CLOSE;
             first_unit_q <= UNIT_W'(next_unit_q);
             issued_q <= '0;
-            failed_q <= 1'b0;
           end else if (all_done && !failed_q) begin
             state_q <= IMAGE_IDLE;
-          end else if (alloc_ckpt_image_done_valid && alloc_ckpt_image_failed) begin
-            failed_q <= 1'b1;
           end
         end
         default: state_q <= IMAGE_IDLE;
@@ -257,7 +251,17 @@ module mm_ckpt_image
     end
   end
 
-  // Answers may arrive while later units are still issued
+  // Answers may arrive while later units are still issued, so a fail is noted in any state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed_q <= 1'b0;
+    end else if (format || handover || (state_q == IMAGE_IDLE && image_start) || restart) begin
+      failed_q <= 1'b0;
+    end else if (alloc_ckpt_image_done_valid && alloc_ckpt_image_failed) begin
+      failed_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_q <= '0;
