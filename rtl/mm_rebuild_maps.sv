@@ -97,6 +97,7 @@ module mm_rebuild_maps
   list_entry_t copy_q;
   entry_t named_q;
   logic named_scanned_q;
+  logic named_past_flash;
   logic [SB_ADDR_W-1:0] named_index_q;
   entry_t copy_entry;
   fs_status_e named_status_q;
@@ -164,7 +165,7 @@ module mm_rebuild_maps
         MAPS_JUDGE: begin
           if (named_q == copy_entry || named_q == MM_ENTRY_UNC) begin
             state_q <= MAPS_NEXT;
-          end else if (!mm_entry_is_ppa(named_q)) begin
+          end else if (!mm_entry_is_ppa(named_q) || named_past_flash) begin
             state_q <= MAPS_WRITE;
           end else begin
             state_q <= MAPS_INDEX;
@@ -283,6 +284,9 @@ module mm_rebuild_maps
   end
 
   // INDEX LOOKUP
+  // A damaged entry can name a superblock past the drive, which the index would alias onto a
+  // scanned one, so such a copy loses at once.
+  assign named_past_flash = (32'(named_q.value) >> SLOT_BITS) >= SUPERBLOCKS;
   assign index_read_valid = state_q == MAPS_JUDGE;
   assign index_read = sb_t'(named_q.value >> SLOT_BITS);
 
@@ -313,9 +317,9 @@ module mm_rebuild_maps
     if (!rst_n) begin
       aw_pending_q <= 1'b0;
       w_pending_q  <= 1'b0;
-    end else if (state_q == MAPS_JUDGE && !mm_entry_is_ppa(
+    end else if (state_q == MAPS_JUDGE && (!mm_entry_is_ppa(
             named_q
-        ) && named_q != MM_ENTRY_UNC && named_q != copy_entry) begin
+        ) || named_past_flash) && named_q != MM_ENTRY_UNC && named_q != copy_entry) begin
       aw_pending_q <= 1'b1;
       w_pending_q  <= 1'b1;
     end else if (state_q == MAPS_COMPARE && !named_newer) begin
