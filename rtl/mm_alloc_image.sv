@@ -91,6 +91,18 @@ module mm_alloc_image
       .wr_data(take_unit.index)
   );
 
+  // Image programs in flight all belong to one checkpoint, because its root and the next image
+  // wait until every unit of the image has answered. The number is kept once for all of them.
+  logic [31:0] number_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      number_q <= '0;
+    end else if (take) begin
+      number_q <= take_unit.number;
+    end
+  end
+
   // STAGE 1: SLOT INDEX
   logic                         valid_s1;
   prog_beat_req_t               request_s1;
@@ -128,7 +140,7 @@ module mm_alloc_image
   // The block-table frame is kept less the directory slots, so each source is one add
   always_comb begin
     source_s1 = (directory_s1 ? dir_frame_q : blk_frame_q) + frame_t'(slot_s1);
-    token_s1  = '{kind: TOKEN_PAD, id: IMAGE_ID, version: version_t'(slot_s1)};
+    token_s1  = '{kind: TOKEN_PAD, id: IMAGE_ID, version: {number_q, slot_s1}};
     if (pad_s1) begin
       source_s1 = '0;
       token_s1  = '{kind: TOKEN_PAD, id: '0, version: '0};

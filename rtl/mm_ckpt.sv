@@ -87,6 +87,11 @@ module mm_ckpt
     input  logic        alloc_ckpt_image_fail_busy,
     input  logic        alloc_ckpt_image_no_spare,
 
+    output logic    ckpt_dram_ar_valid,
+    input  logic    ckpt_dram_ar_ready,
+    output dram_a_t ckpt_dram_ar,
+    input  logic    dram_ckpt_r_valid,
+    input  dram_r_t dram_ckpt_r,
     output logic    ckpt_dram_aw_valid,
     input  logic    ckpt_dram_aw_ready,
     output dram_a_t ckpt_dram_aw,
@@ -154,8 +159,9 @@ module mm_ckpt
   logic image_event_valid;
   journal_event_t image_event;
   logic image_start;
+  logic [31:0] image_number;
   logic image_done;
-  ppa_t image_ppa;
+  journal_image_t image_part;
   journal_seq_t start_seq;
   logic root_acked;
   logic open_hold;
@@ -565,8 +571,9 @@ module mm_ckpt
       .ckpt_mshr_writeback     (ckpt_mshr_writeback),
       .mshr_ckpt_writeback_done(mshr_ckpt_writeback_done),
       .image_start             (image_start),
+      .image_number            (image_number),
       .image_done              (image_done),
-      .image_ppa               (image_ppa),
+      .image_part              (image_part),
       .open_hold               (open_hold),
       .erase_hold              (erase_hold),
       .stream_open_hold        (ckpt_alloc_open_hold),
@@ -590,9 +597,11 @@ module mm_ckpt
       .handover                   (rebuild_ckpt_head_set),
       .handover_image_valid       (rebuild_ckpt_head.image_valid),
       .handover_image_sb          (rebuild_ckpt_head.image_sb),
+      .blk_base                   (cfg.blk_base),
       .image_start                (image_start),
+      .image_number               (image_number),
       .image_done                 (image_done),
-      .image_ppa                  (image_ppa),
+      .image_part                 (image_part),
       .root_acked                 (root_acked),
       .fence                      (fence_q),
       .gtd_ckpt_fenced            (gtd_ckpt_fenced),
@@ -616,7 +625,12 @@ module mm_ckpt
       .alloc_ckpt_image_no_spare  (alloc_ckpt_image_no_spare),
       .ckpt_release_valid         (ckpt_blk_release_valid),
       .ckpt_release_ready         (ckpt_blk_release_ready),
-      .ckpt_release               (ckpt_blk_release)
+      .ckpt_release               (ckpt_blk_release),
+      .ckpt_dram_ar_valid         (ckpt_dram_ar_valid),
+      .ckpt_dram_ar_ready         (ckpt_dram_ar_ready),
+      .ckpt_dram_ar               (ckpt_dram_ar),
+      .dram_ckpt_r_valid          (dram_ckpt_r_valid),
+      .dram_ckpt_r                (dram_ckpt_r)
   );
 
   // FLUSHES

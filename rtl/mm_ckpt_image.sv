@@ -17,12 +17,14 @@ module mm_ckpt_image
     input logic handover,  // a rebuild hands over the image that its root names
     input logic handover_image_valid,
     input sb_t handover_image_sb,
+    input logic [MM_DRAM_ADDR_W-1:0] blk_base,
 
     // Sequence
-    input  logic image_start,
-    output logic image_done,
-    output ppa_t image_ppa,
-    input  logic root_acked,
+    input  logic                  image_start,
+    input  logic           [31:0] image_number,
+    output logic                  image_done,
+    output journal_image_t        image_part,
+    input  logic                  root_acked,
 
     // Write fence
     input logic fence,  // the start record is acknowledged
@@ -55,7 +57,16 @@ module mm_ckpt_image
     // Superblocks that hold no live image
     output logic ckpt_release_valid,
     input  logic ckpt_release_ready,
-    output sb_t  ckpt_release
+    output sb_t  ckpt_release,
+
+    // Block-table reads of the image's own entries
+    output logic    ckpt_dram_ar_valid,
+    input  logic    ckpt_dram_ar_ready,
+    output dram_a_t ckpt_dram_ar,
+    input  logic    dram_ckpt_r_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dram_r_t dram_ckpt_r  // single beats, response codes not checked
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned DIES = CHANNELS * WAYS;
@@ -74,6 +85,14 @@ module mm_ckpt_image
   localparam int unsigned RELEASE_W = $clog2(RELEASES + 1);
   localparam int unsigned ERASES_OUT = 4;  // two lanes of mm_gc and its report register, and a spare
   localparam int unsigned ERASES_OUT_W = $clog2(ERASES_OUT + 1);
+  localparam int unsigned ENTRIES = DIES * PLANES;  // block-table entries of one superblock
+  localparam int unsigned ENTRY_W = mm_log2(ENTRIES);
+  localparam int unsigned TABLE_SLOTS = (ENTRIES * 8 + 4095) / 4096;
+  localparam int unsigned READ_ID = 1;
+
+  if (TABLE_SLOTS > MM_IMAGE_TABLE_SLOTS) begin : g_table_slots
+    $error("the entries of one superblock take %0d image slots", TABLE_SLOTS);
+  end
 
   typedef enum logic [3:0] {
     IMAGE_IDLE       = 4'd0,
@@ -85,7 +104,12 @@ module mm_ckpt_image
     IMAGE_OPEN_WAIT  = 4'd6,
     IMAGE_ISSUE      = 4'd7,
     IMAGE_WAIT       = 4'd8,
-    IMAGE_FENCE      = 4'd9
+    IMAGE_FENCE      = 4'd9,
+    IMAGE_TABLE      = 4'd10,  // block of each slot with the entries of the image's superblock
+    IMAGE_TABLE_READ = 4'd11,
+    IMAGE_TABLE_WAIT = 4'd12,
+    IMAGE_TABLE_PICK = 4'd13,
+    IMAGE_TABLE_DONE = 4'd14
   } image_state_e;
 
   image_state_e state_q;
@@ -105,6 +129,9 @@ module mm_ckpt_image
   logic all_done;
   logic close_taken;
   logic release_room;
+  ppa_t image_ppa;
+  logic table_answer;
+  logic table_last;
 
   // WRITE FENCE
   // Every change journaled before the start record must be in DRAM before the image reads it, and
@@ -243,8 +270,27 @@ module mm_ckpt_image
             first_unit_q <= UNIT_W'(next_unit_q);
             issued_q <= '0;
           end else if (all_done && !failed_q) begin
-            state_q <= IMAGE_IDLE;
+            state_q <= IMAGE_TABLE;
           end
+        end
+        IMAGE_TABLE: begin
+          state_q <= IMAGE_TABLE_READ;
+        end
+        IMAGE_TABLE_READ: begin
+          if (ckpt_dram_ar_ready) begin
+            state_q <= IMAGE_TABLE_WAIT;
+          end
+        end
+        IMAGE_TABLE_WAIT: begin
+          if (table_answer) begin
+            state_q <= IMAGE_TABLE_PICK;
+          end
+        end
+        IMAGE_TABLE_PICK: begin
+          state_q <= table_last ? IMAGE_TABLE_DONE : IMAGE_TABLE;
+        end
+        IMAGE_TABLE_DONE: begin
+          state_q <= IMAGE_IDLE;
         end
         default: state_q <= IMAGE_IDLE;
       endcase
@@ -272,7 +318,7 @@ module mm_ckpt_image
     end
   end
 
-  assign image_done = all_done && !failed_q;
+  assign image_done = state_q == IMAGE_TABLE_DONE;
   assign restart = all_done && failed_q && !alloc_ckpt_image_fail_busy;
   assign no_spare = no_spare_q || alloc_ckpt_image_no_spare;
 
@@ -288,6 +334,78 @@ module mm_ckpt_image
 
   assign image_ppa = ppa_t'({current_sb_q, first_unit_q}) << UNIT_SLOT_W;
 
+  // OWN TABLE SLOTS
+  // A rebuild reads the image before any block table exists, so it first loads the slots that hold
+  // the entries of this superblock, and every later image read looks its block up there. Those
+  // slots are read from the physical blocks that the root names. The entries are read back once
+  // the image has answered, since the only remaps of the superblock come from failed image
+  // programs, and a failed image is written again only after mm_fail has written its remap.
+  logic [$clog2(TABLE_SLOTS+1)-1:0] table_index_q;
+  ppa_t table_ppa_q;
+  logic [MM_DRAM_ADDR_W-1:0] table_addr_q;
+  logic [1:0] table_word_q;
+  page_t table_page_q;
+  pblock_t table_pblock_q;
+  pblock_t table_spare_q;
+  page_t table_switch_q;
+  // verilator lint_off UNUSEDSIGNAL
+  blk_map_t table_entry;  // the state bits play no part in a lookup
+  // verilator lint_on UNUSEDSIGNAL
+  pblock_t [MM_IMAGE_TABLE_SLOTS-1:0] table_block_q;
+  logic [ENTRY_W+MM_SB_W-1:0] table_entry_index;
+  ppa_t table_first;
+
+  assign table_answer = dram_ckpt_r_valid && dram_ckpt_r.id == MM_DRAM_LID_W'(READ_ID);
+  assign table_last = 32'(table_index_q) == TABLE_SLOTS - 1;
+  assign table_first = image_ppa + ppa_t'(DIR_SLOTS) +
+      ppa_t'((32'(current_sb_q) * ENTRIES * 8) >> 12);
+  assign table_entry_index = {current_sb_q, ENTRY_W'(32'(table_ppa_q) >> 2)};
+  assign table_entry = blk_map_t'(dram_ckpt_r.data[32'(table_word_q)*64+:$bits(blk_map_t)]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_index_q <= '0;
+    end else if (state_q == IMAGE_WAIT) begin
+      table_index_q <= '0;
+    end else if (state_q == IMAGE_TABLE_PICK && !table_last) begin
+      table_index_q <= table_index_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == IMAGE_WAIT) begin
+      table_ppa_q <= table_first;
+    end else if (state_q == IMAGE_TABLE_PICK) begin
+      table_ppa_q <= table_ppa_q + ppa_t'(1);
+    end
+    if (state_q == IMAGE_TABLE) begin
+      table_addr_q <= blk_base + (MM_DRAM_ADDR_W'(table_entry_index) << 3 & ~MM_DRAM_ADDR_W'(31));
+      table_word_q <= table_entry_index[1:0];
+      table_page_q <= page_t'((32'(table_ppa_q) >> (UNIT_SLOT_W + DIE_W)) & (PAGES_PER_BLOCK - 1));
+    end
+    if (state_q == IMAGE_TABLE_WAIT && table_answer) begin
+      table_pblock_q <= table_entry.pblock;
+      table_spare_q  <= table_entry.spare;
+      table_switch_q <= table_entry.switch_page;
+    end
+    if (state_q == IMAGE_TABLE_PICK) begin
+      table_block_q[table_index_q[0]] <= (table_spare_q != MM_NO_SPARE &&
+          table_page_q >= table_switch_q) ? table_spare_q : table_pblock_q;
+    end
+  end
+
+  assign ckpt_dram_ar_valid = state_q == IMAGE_TABLE_READ;
+  assign ckpt_dram_ar = '{id: MM_DRAM_LID_W'(READ_ID), addr: table_addr_q, len: 8'd0};
+
+  always_comb begin
+    image_part = '0;
+    image_part.ppa = image_ppa;
+    image_part.table_block[0] = table_block_q[0];
+    if (TABLE_SLOTS > 1) begin
+      image_part.table_block[1] = table_block_q[1];
+    end
+  end
+
   // PROGRAM UNITS
   assign issue_unit = next_unit_q;
   assign ckpt_alloc_image_valid = state_q == IMAGE_ISSUE;
@@ -295,7 +413,8 @@ module mm_ckpt_image
           sb: current_sb_q,
           page: page_t'(32'(issue_unit) >> DIE_W),
           die: die_t'(32'(issue_unit) & (DIES - 1)),
-          index: MM_IMAGE_INDEX_W'(32'(issued_q) << UNIT_SLOT_W)
+          index: MM_IMAGE_INDEX_W'(32'(issued_q) << UNIT_SLOT_W),
+          number: image_number
       };
 
   // SUPERBLOCK TAKE

@@ -42,9 +42,10 @@ module mm_ckpt_seq
     output logic ckpt_mshr_writeback,
     input  logic mshr_ckpt_writeback_done,
 
-    output logic image_start,
-    input  logic image_done,
-    input  ppa_t image_ppa,
+    output logic                  image_start,
+    output logic           [31:0] image_number,  // number of the running checkpoint
+    input  logic                  image_done,
+    input  journal_image_t        image_part,
 
     output logic open_hold,
     output logic erase_hold,
@@ -100,7 +101,7 @@ module mm_ckpt_seq
   logic [ROOT_INDEX_W-1:0] root_pick_index;
   logic root_pick;
 
-  ppa_t image_ppa_q;
+  journal_image_t image_part_q;
   logic [2:0] part_number_q;
   logic [3:0] part_count_q;
   sb_t [MM_JOURNAL_ROOT_SBS-1:0] part_sbs_q;
@@ -186,6 +187,7 @@ module mm_ckpt_seq
       closes_q <= '0;
       ckpt_mshr_writeback <= 1'b0;
       image_start <= 1'b0;
+      image_number <= '0;
       start_seq <= '0;
     end else begin
       ckpt_mshr_writeback <= 1'b0;
@@ -207,6 +209,7 @@ module mm_ckpt_seq
             state_q <= SEQ_WRITEBACK;
             start_seq <= event_seq;
             number_q <= number_q + 32'd1;
+            image_number <= number_q;
             ckpt_mshr_writeback <= 1'b1;
           end
         end
@@ -330,7 +333,7 @@ module mm_ckpt_seq
 
   always_ff @(posedge clk) begin
     if (state_q == SEQ_IMAGE && image_done) begin
-      image_ppa_q <= image_ppa;
+      image_part_q <= image_part;
     end
   end
 
@@ -358,7 +361,7 @@ module mm_ckpt_seq
     };
     if (part_number_q == '0) begin
       root_payload.count = '0;
-      root_payload.sbs   = ($bits(root_payload.sbs))'(image_ppa_q);
+      root_payload.sbs   = ($bits(root_payload.sbs))'(image_part_q);
     end
   end
 

@@ -647,12 +647,22 @@ package mm_pkg;
     sb_t [MM_JOURNAL_ROOT_SBS-1:0] sbs;  // entry 0 in the low bits
   } journal_root_t;
 
+  // Part 0 of a root. The image holds the block-table entries of its own superblock in one or two
+  // slots, and each of those slots is read from the physical block named here.
+  typedef struct packed {
+    logic [2:0] zero;
+    pblock_t [1:0] table_block;
+    ppa_t ppa;  // first slot of the image
+  } journal_image_t;
+
   // CHECKPOINT IMAGE
   localparam int unsigned MM_IMAGE_INDEX_W = 16;  // slot within one image
+  localparam int unsigned MM_IMAGE_TABLE_SLOTS = 2;  // most slots of one superblock's entries
 
   // One program unit of an image. Beat b holds image slot index + b, and beats from the image end
-  // on are pads.
+  // on are pads. The token version of a slot is the checkpoint number above the slot index.
   typedef struct packed {
+    logic [31:0] number;
     sb_t sb;
     page_t page;
     die_t die;

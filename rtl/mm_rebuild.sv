@@ -144,6 +144,7 @@ module mm_rebuild
   rebuild_event_t replay_event;
   logic replay_root;
   ppa_t replay_image;
+  pblock_t [MM_IMAGE_TABLE_SLOTS-1:0] replay_table_block;
   rebuild_head_t journal_head;
   logic scan_valid;
   logic scan_ready;
@@ -444,7 +445,13 @@ module mm_rebuild
 
   // IMAGE LOAD
   // The image is loaded once the journal side has found a root that names one, and no event is
-  // applied before every slot has been answered.
+  // applied before every slot has been answered. The first event is the start record of that
+  // root, which gives the checkpoint number of the image tokens.
+  // verilator lint_off UNUSEDSIGNAL
+  journal_start_t replay_start;  // only the number is used here
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign replay_start = journal_start_t'(replay_event.payload[$bits(journal_start_t)-1:0]);
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       image_start_q   <= 1'b0;
@@ -473,6 +480,9 @@ module mm_rebuild
       .blk_base             (cfg.blk_base),
       .start                (image_start_q),
       .image                (replay_image),
+      .image_sb             (image_sb),
+      .number               (replay_start.number),
+      .table_block          (replay_table_block),
       .busy                 (image_busy),
       .error                (image_error),
       .read_valid           (image_read_valid),
@@ -528,6 +538,7 @@ module mm_rebuild
       .replay_event         (replay_event),
       .replay_root          (replay_root),
       .replay_image         (replay_image),
+      .replay_table_block   (replay_table_block),
       .head                 (journal_found_head),
       .scan_valid           (scan_valid),
       .scan_ready           (scan_ready),
@@ -1026,9 +1037,11 @@ module mm_rebuild
   assign rebuild_ckpt_lent = state_q == REBUILD_START || state_q == REBUILD_REPLAY ||
       state_q == REBUILD_SCAN || state_q == REBUILD_MAPS || state_q == REBUILD_COPY;
   assign rebuild_mshr_hold = rebuild_busy && state_q != REBUILD_SWAP;
-  // The remap bitmap of mm_blk is stale until its load, so from the end of the replay every
-  // block lookup reads the rebuilt block table. Image reads come earlier and cannot use it.
-  assign rebuild_sched_table = state_q == REBUILD_SCAN || state_q == REBUILD_MAPS ||
+  // The remap bitmap of mm_blk is stale until its load, so every block lookup reads the block
+  // table in DRAM. Image reads find the entries of their superblock in the slots that the image
+  // load writes first, and later reads find the rebuilt table.
+  assign rebuild_sched_table = state_q == REBUILD_REPLAY || state_q == REBUILD_SCAN ||
+      state_q == REBUILD_MAPS ||
       state_q == REBUILD_COPY || state_q == REBUILD_HANDOVER || state_q == REBUILD_COUNT ||
       state_q == REBUILD_LOAD;
   assign rebuild_xlt_wb_versions = rebuild_busy;

@@ -20,10 +20,13 @@ module mm_rebuild_image
     input logic [MM_DRAM_ADDR_W-1:0] blk_base,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input  logic start,
-    input  ppa_t image,  // first slot of the image
-    output logic busy,
-    output logic error,  // held until the next start
+    input  logic                               start,
+    input  ppa_t                               image,        // first slot of the image
+    input  sb_t                                image_sb,
+    input  logic    [                    31:0] number,       // checkpoint of the image
+    input  pblock_t [MM_IMAGE_TABLE_SLOTS-1:0] table_block,  // blocks of the own-table slots
+    output logic                               busy,
+    output logic                               error,        // held until the next start
 
     output logic        read_valid,
     input  logic        read_ready,
@@ -53,6 +56,32 @@ module mm_rebuild_image
   localparam int unsigned PENDING_W = $clog2(PENDING + 1);
   localparam int unsigned ENTRY_W = INDEX_W + 9;  // block-table entry within the table
   localparam int unsigned SB_SHIFT = $clog2(BLOCKS_PER_SB);
+  localparam int unsigned TABLE_SLOTS = (BLOCKS_PER_SB * 8 + 4095) / 4096;
+  localparam logic [INDEX_W-1:0] TABLE_COUNT = INDEX_W'(TABLE_SLOTS);
+
+  typedef enum logic [2:0] {
+    LOAD_IDLE      = 3'd0,
+    LOAD_HINT      = 3'd1,  // entries of the own-table slots from the root
+    LOAD_HINT_DATA = 3'd2,
+    LOAD_HINT_WAIT = 3'd3,
+    LOAD_TABLE     = 3'd4,  // own-table slots
+    LOAD_BODY      = 3'd5   // every other slot
+  } load_state_e;
+
+  load_state_e load_state_q;
+  logic [INDEX_W-1:0] table_first_q;  // image slot of the first own-table slot
+  logic [INDEX_W-1:0] issued_q;  // reads sent
+  logic [INDEX_W-1:0] next_index;
+  ppa_t image_q;
+  logic [31:0] number_q;
+  sb_t sb_q;
+  pblock_t [MM_IMAGE_TABLE_SLOTS-1:0] table_block_q;
+  logic hint_index_q;
+  ppa_t hint_ppa;
+  logic [SB_SHIFT+MM_SB_W-1:0] hint_entry;
+  logic hint_aw_valid;
+  logic hint_w_valid;
+  logic table_settled;
 
   logic running_q;
   logic [INDEX_W-1:0] issue_index_q;
@@ -87,16 +116,103 @@ module mm_rebuild_image
   logic [BEAT_W-1:0] fill_beats_q;
   logic [PENDING_W-1:0] pending_q;
   logic aw_send;
+  logic fill_aw_send;
+  logic fill_aw_valid;
+  logic fill_w_valid;
   logic w_send;
   logic b_take;
   logic fill_finished;
   logic [MM_DRAM_DATA_W-1:0] fill_data;
 
+  // ORDER
+  // The slots with the block-table entries of the image's own superblock are read first, from the
+  // blocks that the root names, because every other image read looks its block up in them. The
+  // rest follow in slot order once those slots are in DRAM, or filled if they were lost.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_state_q <= LOAD_IDLE;
+      hint_index_q <= 1'b0;
+    end else if (start) begin
+      load_state_q <= LOAD_HINT;
+      hint_index_q <= 1'b0;
+    end else begin
+      unique case (load_state_q)
+        LOAD_HINT: begin
+          if (rebuild_dram_aw_ready) begin
+            load_state_q <= LOAD_HINT_DATA;
+          end
+        end
+        LOAD_HINT_DATA: begin
+          if (rebuild_dram_w_ready) begin
+            hint_index_q <= 1'b1;
+            load_state_q <= (TABLE_SLOTS > 1 && !hint_index_q) ? LOAD_HINT : LOAD_HINT_WAIT;
+          end
+        end
+        LOAD_HINT_WAIT: begin
+          if (pending_q == '0) begin
+            load_state_q <= LOAD_TABLE;
+          end
+        end
+        LOAD_TABLE: begin
+          if (table_settled) begin
+            load_state_q <= LOAD_BODY;
+          end
+        end
+        LOAD_BODY: begin
+          if (!running_q) begin
+            load_state_q <= LOAD_IDLE;
+          end
+        end
+        default: begin
+          load_state_q <= LOAD_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      image_q <= image;
+      number_q <= number;
+      sb_q <= image_sb;
+      table_block_q <= table_block;
+      table_first_q <= INDEX_W'(DIR_SLOTS) + INDEX_W'((32'(image_sb) * BLOCKS_PER_SB * 8) >> 12);
+    end
+  end
+
+  // The own-table slots are answered, and a lost one is filled, before any other read is sent
+  assign table_settled = answered_q == TABLE_COUNT && lost_count == '0 && !lost_valid &&
+      !filling_q && pending_q == '0;
+
+  // HINTS
+  // Each own-table slot is looked up at the entry of its own block, which holds the block the
+  // root names until the slot itself overwrites it
+  assign hint_ppa = image_q + ppa_t'(table_first_q) + ppa_t'(hint_index_q);
+  assign hint_entry = {sb_q, SB_SHIFT'(32'(hint_ppa) >> 2)};
+  assign hint_aw_valid = load_state_q == LOAD_HINT;
+  assign hint_w_valid = load_state_q == LOAD_HINT_DATA;
+
+  logic [  MM_DRAM_DATA_W-1:0] hint_data;
+  logic [MM_DRAM_DATA_W/8-1:0] hint_strobe;
+
+  always_comb begin
+    hint_data = '0;
+    hint_strobe = '0;
+    hint_data[32'(hint_entry[1:0])*64+:37] = blk_map_t'{
+        state: '0,
+        switch_page: '0,
+        spare: MM_NO_SPARE,
+        pblock: table_block_q[hint_index_q]
+    };
+    hint_strobe[32'(hint_entry[1:0])*8+:8] = '1;
+  end
+
   // ISSUE
   // A slot that reads bad waits in the lost queue for its fill, so a read is sent only while the
   // queue has room for every answer still to come.
-  assign read_valid = running_q && issue_index_q != ALL_SLOTS &&
-      in_flight_q + lost_count < READS_W'(READS);
+  assign read_valid = running_q && issued_q != ALL_SLOTS &&
+      in_flight_q + lost_count < READS_W'(READS) &&
+      ((load_state_q == LOAD_TABLE && issued_q < TABLE_COUNT) || load_state_q == LOAD_BODY);
   assign send = read_valid && read_ready;
   assign read = '{
           ctx: MM_CTX_W'(issue_index_q),
@@ -106,20 +222,35 @@ module mm_rebuild_image
           whole_page: 1'b0
       };
 
+  // From the last own-table slot the order goes back to slot 0, and it skips those slots later
+  always_comb begin
+    next_index = issue_index_q + INDEX_W'(1);
+    if (issued_q + INDEX_W'(1) == TABLE_COUNT) begin
+      next_index = (table_first_q == '0) ? TABLE_COUNT : '0;
+    end else if (issued_q >= TABLE_COUNT && next_index == table_first_q) begin
+      next_index = table_first_q + TABLE_COUNT;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      issued_q <= '0;
       issue_index_q <= '0;
-      issue_ppa_q   <= '0;
+      issue_ppa_q <= '0;
       issue_frame_q <= '0;
-    end else if (start) begin
-      issue_index_q <= '0;
-      issue_ppa_q   <= image;
-      issue_frame_q <= dir_base[MM_DRAM_ADDR_W-1:12];
+    end else if (load_state_q == LOAD_HINT_WAIT) begin
+      issued_q <= '0;
+      issue_index_q <= table_first_q;
+      issue_ppa_q <= image_q + ppa_t'(table_first_q);
+      issue_frame_q <= blk_base[MM_DRAM_ADDR_W-1:12] + frame_t'(table_first_q) -
+          frame_t'(DIR_SLOTS);
     end else if (send) begin
-      issue_index_q <= issue_index_q + INDEX_W'(1);
-      issue_ppa_q <= issue_ppa_q + ppa_t'(1);
-      issue_frame_q <= (issue_index_q == LAST_DIR_SLOT) ? blk_base[MM_DRAM_ADDR_W-1:12] :
-          issue_frame_q + frame_t'(1);
+      issued_q <= issued_q + INDEX_W'(1);
+      issue_index_q <= next_index;
+      issue_ppa_q <= image_q + ppa_t'(next_index);
+      issue_frame_q <= (next_index <= LAST_DIR_SLOT) ?
+          dir_base[MM_DRAM_ADDR_W-1:12] + frame_t'(next_index) :
+          blk_base[MM_DRAM_ADDR_W-1:12] + frame_t'(next_index) - frame_t'(DIR_SLOTS);
     end
   end
 
@@ -135,7 +266,8 @@ module mm_rebuild_image
   end
 
   // ANSWERS
-  // Every slot must read cleanly and carry the image token with its own index as version.
+  // Every slot must read cleanly and carry the image token of its checkpoint and its own index.
+  // A slot of an older image on the same block, left by a failed erase, fails the check.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       answer_valid_q <= 1'b0;
@@ -150,7 +282,11 @@ module mm_rebuild_image
     end
   end
 
-  assign expected   = '{kind: TOKEN_PAD, id: IMAGE_ID, version: version_t'(answer_q.ctx)};
+  assign expected = '{
+          kind: TOKEN_PAD,
+          id: IMAGE_ID,
+          version: {number_q, MM_IMAGE_INDEX_W'(answer_q.ctx)}
+      };
   assign answer_bad = answer_q.status != FS_OK || answer_q.token != expected;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -220,18 +356,28 @@ module mm_rebuild_image
   end
 
   // Single-beat writes like those of the applier, each beat after its address
-  assign rebuild_dram_aw_valid = filling_q && fill_addresses_q != BEAT_W'(BEATS) &&
+  assign fill_aw_valid = filling_q && fill_addresses_q != BEAT_W'(BEATS) &&
       pending_q != PENDING_W'(PENDING);
-  assign rebuild_dram_aw = '{
-          id: MM_DRAM_LID_W'(WRITE_ID),
-          addr: {fill_frame_q, fill_addresses_q[6:0], 5'd0},
-          len: 8'd0
-      };
+  assign rebuild_dram_aw_valid = fill_aw_valid || hint_aw_valid;
+  always_comb begin
+    rebuild_dram_aw = '{
+        id: MM_DRAM_LID_W'(WRITE_ID),
+        addr: {fill_frame_q, fill_addresses_q[6:0], 5'd0},
+        len: 8'd0
+    };
+    if (hint_aw_valid) begin
+      rebuild_dram_aw.addr = blk_base + (MM_DRAM_ADDR_W'(hint_entry) << 3 & ~MM_DRAM_ADDR_W'(31));
+    end
+  end
   assign aw_send = rebuild_dram_aw_valid && rebuild_dram_aw_ready;
+  assign fill_aw_send = fill_aw_valid && rebuild_dram_aw_ready;
 
-  assign rebuild_dram_w_valid = filling_q && fill_beats_q < fill_addresses_q;
-  assign rebuild_dram_w = '{data: fill_data, strb: '1, last: 1'b1};
-  assign w_send = rebuild_dram_w_valid && rebuild_dram_w_ready;
+  assign fill_w_valid = filling_q && fill_beats_q < fill_addresses_q;
+  assign rebuild_dram_w_valid = fill_w_valid || hint_w_valid;
+  assign rebuild_dram_w = hint_w_valid ?
+      '{data: hint_data, strb: hint_strobe, last: 1'b1} :
+      '{data: fill_data, strb: '1, last: 1'b1};
+  assign w_send = fill_w_valid && rebuild_dram_w_ready;
 
   always_comb begin
     logic [ENTRY_W-1:0] entry;
@@ -258,7 +404,7 @@ module mm_rebuild_image
       fill_addresses_q <= '0;
       fill_beats_q <= '0;
     end else begin
-      if (aw_send) begin
+      if (fill_aw_send) begin
         fill_addresses_q <= fill_addresses_q + BEAT_W'(1);
       end
       if (w_send) begin
@@ -277,7 +423,8 @@ module mm_rebuild_image
     end
   end
 
-  assign busy  = running_q || lost_valid || filling_q || pending_q != '0;
+  assign busy  = running_q || lost_valid || filling_q || pending_q != '0 ||
+      load_state_q != LOAD_IDLE;
   assign error = error_q;
 
 endmodule

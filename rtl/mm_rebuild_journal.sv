@@ -15,12 +15,13 @@ module mm_rebuild_journal
     output logic            done,
     output rebuild_result_t result,
 
-    output logic           replay_valid,
-    input  logic           replay_ready,
+    output logic replay_valid,
+    input logic replay_ready,
     output rebuild_event_t replay_event,
-    output logic           replay_root,   // replay from a root, set before the first event
-    output ppa_t           replay_image,  // image named by that root, with replay_root
-    output rebuild_head_t  head,          // where the writer resumes, once done
+    output logic replay_root,  // replay from a root, set before the first event
+    output ppa_t replay_image,  // image named by that root, with replay_root
+    output pblock_t [MM_IMAGE_TABLE_SLOTS-1:0] replay_table_block,
+    output rebuild_head_t head,  // where the writer resumes, once done
 
     output logic scan_valid,
     input  logic scan_ready,
@@ -132,9 +133,9 @@ module mm_rebuild_journal
   logic root_found_q;
   journal_seq_t root_start_q;
   journal_seq_t root_last_seq_q;
-  ppa_t part_image_q;
-  ppa_t root_image_q;
-  ppa_t slot_image;
+  journal_image_t part_image_q;
+  journal_image_t root_image_q;
+  journal_image_t slot_image;
   journal_seq_t chain_span_q;
   journal_seq_t root_span_q;
   logic replay_bad;
@@ -457,7 +458,7 @@ module mm_rebuild_journal
   assign chain_continues = slot_ok && chain_valid_q && slot_seq == chain_prev_q + ONE;
   assign pair_continues = pair_ok && slot_ok && pair_seq == slot_seq + ONE;
   assign pair_roots = pair_ok && pair_record.kind == JR_CKPT_ROOT;
-  assign slot_image = ppa_t'(slot_root.sbs);
+  assign slot_image = journal_image_t'(slot_root.sbs);
   assign part_fits = slot_root.count <= 4'(MM_JOURNAL_ROOT_SBS);
   assign part_follows = chain_continues && part_valid_q && slot_root.part == part_next_q &&
       slot_root.start == part_start_q;
@@ -627,7 +628,11 @@ module mm_rebuild_journal
   assign replay_valid = record_valid_q && !event_sent_q;
   assign replay_event = record_q;
   assign replay_root = from_root_q;
-  assign replay_image = root_image_q;
+  assign replay_image = root_image_q.ppa;
+  assign replay_table_block = root_image_q.table_block;
+
+  logic unused_image;
+  assign unused_image = ^root_image_q.zero;
   assign scan_valid = record_valid_q && event_sent_q && scan_index_q != scan_count_q;
   assign scan_sb = scan_sbs_q[scan_index_q];
 

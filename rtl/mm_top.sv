@@ -496,7 +496,10 @@ module mm_top
   logic                           dram_gc_b_valid;
   dram_b_t                        dram_gc_b;
   logic                           ckpt_dram_ar_valid;
+  logic                           ckpt_dram_ar_ready;
   dram_a_t                        ckpt_dram_ar;
+  logic                           dram_ckpt_r_valid;
+  dram_r_t                        dram_ckpt_r;
   logic                           ckpt_dram_aw_valid;
   logic                           ckpt_dram_aw_ready;
   dram_a_t                        ckpt_dram_aw;
@@ -1243,9 +1246,6 @@ module mm_top
   );
 
   // JOURNAL AND CHECKPOINTS
-  assign ckpt_dram_ar_valid = 1'b0;
-  assign ckpt_dram_ar = '0;
-
   mm_ckpt_writeback u_ckpt_writeback (
       .clk(clk),
       .rst_n(rst_n),
@@ -1327,6 +1327,11 @@ module mm_top
       .alloc_ckpt_image_failed(alloc_ckpt_image_failed),
       .alloc_ckpt_image_fail_busy(alloc_ckpt_image_fail_busy),
       .alloc_ckpt_image_no_spare(alloc_ckpt_image_no_spare),
+      .ckpt_dram_ar_valid(ckpt_dram_ar_valid),
+      .ckpt_dram_ar_ready(ckpt_dram_ar_ready),
+      .ckpt_dram_ar(ckpt_dram_ar),
+      .dram_ckpt_r_valid(dram_ckpt_r_valid),
+      .dram_ckpt_r(dram_ckpt_r),
       .ckpt_dram_aw_valid(ckpt_dram_aw_valid),
       .ckpt_dram_aw_ready(ckpt_dram_aw_ready),
       .ckpt_dram_aw(ckpt_dram_aw),
@@ -1406,14 +1411,18 @@ module mm_top
   // PATHS LENT TO THE REBUILD
   // The reads of DRAM client 6, the GC read path and the GC lookup path serve the rebuild while
   // it is busy. The writes of client 6 serve it until the hand-over, and those of the GC client
-  // after it. mm_ckpt never reads, and mm_gc asks for nothing while CTRL.enable is clear.
+  // after it. mm_ckpt reads only while a checkpoint runs, and mm_gc asks for nothing while
+  // CTRL.enable is clear.
   assign rebuild_gc_lent = rebuild_busy && !rebuild_ckpt_lent;
 
   assign client6_ar_valid = rebuild_busy ? rebuild_dram_ar_valid : ckpt_dram_ar_valid;
   assign client6_ar = rebuild_busy ? rebuild_dram_ar : ckpt_dram_ar;
   assign rebuild_dram_ar_ready = rebuild_busy && client6_ar_ready;
-  assign dram_rebuild_r_valid = client6_r_valid;
+  assign ckpt_dram_ar_ready = !rebuild_busy && client6_ar_ready;
+  assign dram_rebuild_r_valid = rebuild_busy && client6_r_valid;
   assign dram_rebuild_r = client6_r;
+  assign dram_ckpt_r_valid = !rebuild_busy && client6_r_valid;
+  assign dram_ckpt_r = client6_r;
 
   assign client6_aw_valid = rebuild_ckpt_lent ? rebuild_dram_aw_valid : ckpt_dram_aw_valid;
   assign client6_aw = rebuild_ckpt_lent ? rebuild_dram_aw : ckpt_dram_aw;

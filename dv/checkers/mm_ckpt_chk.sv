@@ -13,6 +13,16 @@ module mm_ckpt_chk
     input dram_w_t ckpt_dram_w,
     input logic    dram_ckpt_b_valid,
     input logic    done_valid,
+    input logic    ckpt_dram_ar_valid,
+    input logic    ckpt_dram_ar_ready,
+    input dram_a_t ckpt_dram_ar,
+    input logic    dram_ckpt_r_valid,
+    input dram_r_t dram_ckpt_r,
+
+    input logic ckpt_alloc_image_valid,
+    input logic ckpt_alloc_image_ready,
+    input logic [31:0] image_number,
+    input logic alloc_ckpt_image_done_valid,
 
     input logic [7:0] event_valid,
     input logic [7:0] event_ready,
@@ -66,6 +76,63 @@ module mm_ckpt_chk
   response_expected :
   assert property (@(posedge clk) disable iff (!rst_n) dram_ckpt_b_valid |-> done_valid)
   else report("write response with no journal beat in flight");
+
+  // TABLE READS OF THE IMAGE
+  logic [1:0] table_reads_q;
+  logic table_answer;
+
+  assign table_answer = dram_ckpt_r_valid && dram_ckpt_r.id == MM_DRAM_LID_W'(1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_reads_q <= '0;
+    end else begin
+      table_reads_q <= table_reads_q + 2'(ckpt_dram_ar_valid && ckpt_dram_ar_ready) -
+          2'(table_answer);
+    end
+  end
+
+  ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ckpt_dram_ar_valid && !ckpt_dram_ar_ready |=> ckpt_dram_ar_valid && $stable(
+      ckpt_dram_ar
+  ))
+  else report("table read address changed before it was accepted");
+
+  ar_single_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ckpt_dram_ar_valid |-> ckpt_dram_ar.len == '0 && ckpt_dram_ar.addr[4:0] == '0)
+  else report("table read is not one aligned beat");
+
+  one_table_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ckpt_dram_ar_valid |-> table_reads_q == '0) and (table_answer |-> table_reads_q == 2'd1))
+  else report("more than one table read in flight, or an answer with none");
+
+  // IMAGE TOKENS
+  // mm_alloc keeps one checkpoint number for every image program in flight, so a unit of another
+  // checkpoint may only start once every earlier unit has answered.
+  int unsigned image_units_out;
+  logic [31:0] image_number_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      image_units_out <= 0;
+      image_number_q  <= '0;
+    end else begin
+      image_units_out <= image_units_out + 32'(ckpt_alloc_image_valid && ckpt_alloc_image_ready) -
+          32'(alloc_ckpt_image_done_valid);
+      if (ckpt_alloc_image_valid && ckpt_alloc_image_ready) begin
+        image_number_q <= image_number;
+      end
+    end
+  end
+
+  one_image_number :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ckpt_alloc_image_valid && ckpt_alloc_image_ready && image_units_out != 0 |->
+      image_number == image_number_q)
+  else report("image unit of a new checkpoint while units of the last one are in flight");
 
   // ROOM DURING A REBUILD
   // No checkpoint can free the journal before CTRL.enable, so a record of the rebuild held for room

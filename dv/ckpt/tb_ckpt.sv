@@ -11,6 +11,7 @@ module tb_ckpt;
   localparam int unsigned P_GTD = 5;
   localparam int unsigned P_FAIL = 6;
   localparam longint unsigned JOURNAL_BASE = 64'h00_B800_0000;
+  localparam longint unsigned BLK_BASE = 64'h00_9000_0000;
   localparam int unsigned SEQ_RANGE = 1 << MM_JOURNAL_SEQ_W;
   localparam int unsigned IN_FLIGHT_RECORDS = 32;
   localparam int unsigned EXTRA_SBS = 16;  // opens taken between a start record and its root
@@ -31,6 +32,8 @@ module tb_ckpt;
   localparam int unsigned IMAGE_SLOTS = (MAP_PAGES * 4 + 4095) / 4096 +
       (SUPERBLOCKS * DIES * PLANES * 8 + 4095) / 4096;
   localparam int unsigned IMAGE_UNITS = (IMAGE_SLOTS + UNIT_SLOTS - 1) / UNIT_SLOTS;
+  localparam int unsigned SB_ENTRIES = DIES * PLANES;
+  localparam int unsigned TABLE_SLOTS = (SB_ENTRIES * 8 + 4095) / 4096;
   localparam int unsigned FIRST_CKPT_SB = 200;  // checkpoint superblocks the bench grants
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
@@ -65,6 +68,11 @@ module tb_ckpt;
   version_t xlt_ckpt_version;
   version_t version_at_trigger;
 
+  logic ckpt_dram_ar_valid;
+  logic ckpt_dram_ar_ready;
+  dram_a_t ckpt_dram_ar;
+  logic dram_ckpt_r_valid;
+  dram_r_t dram_ckpt_r;
   logic ckpt_dram_aw_valid;
   logic ckpt_dram_aw_ready;
   dram_a_t ckpt_dram_aw;
@@ -308,6 +316,11 @@ module tb_ckpt;
       .alloc_ckpt_image_failed (alloc_ckpt_image_failed),
       .alloc_ckpt_image_fail_busy(alloc_ckpt_image_fail_busy),
       .alloc_ckpt_image_no_spare(alloc_ckpt_image_no_spare),
+      .ckpt_dram_ar_valid      (ckpt_dram_ar_valid),
+      .ckpt_dram_ar_ready      (ckpt_dram_ar_ready),
+      .ckpt_dram_ar            (ckpt_dram_ar),
+      .dram_ckpt_r_valid       (dram_ckpt_r_valid),
+      .dram_ckpt_r             (dram_ckpt_r),
       .ckpt_dram_aw_valid      (ckpt_dram_aw_valid),
       .ckpt_dram_aw_ready      (ckpt_dram_aw_ready),
       .ckpt_dram_aw            (ckpt_dram_aw),
@@ -596,9 +609,12 @@ module tb_ckpt;
       if (root.part == 0) begin
         // Part 0 names the image, and no image is built
         if (!image_complete) fail("root written before every unit of its image was programmed");
-        if (root.count != 0 || root.sbs != 60'(image_expected)) begin
-          fail($sformatf("root part 0 names %08h, the image starts at %08h", root.sbs,
-                         image_expected));
+        if (root.count != 0 || root.sbs != 60'({table_blocks_expected(), image_expected})) begin
+          fail($sformatf("root part 0 holds %015h, the image starts at %08h with table blocks %07h",
+                         root.sbs, image_expected, table_blocks_expected()));
+        end
+        if (table_reads != TABLE_SLOTS) begin
+          fail($sformatf("root part 0 after %0d reads of the image's own entries", table_reads));
         end
         images_written++;
       end else begin
@@ -671,6 +687,84 @@ module tb_ckpt;
       image_next_unit = 0;
     end
   endfunction
+
+  // OWN TABLE ENTRIES
+  // The block-table entries of a checkpoint superblock, made up from their position. About one in
+  // three serves from a spare from some page on.
+  function automatic blk_map_t table_entry(longint unsigned index);
+    blk_map_t entry;
+    int unsigned mix = int'(index) * 32'h9E37_79B1 ^ 32'h5BD1_E995;
+    entry = '{state: '0, switch_page: '0, spare: MM_NO_SPARE,
+              pblock: pblock_t'(index / SB_ENTRIES)};
+    if (mix % 3 == 0) begin
+      entry.state = 3'b001;
+      entry.spare = pblock_t'(SUPERBLOCKS + (mix >> 8) % 64);
+      entry.switch_page = page_t'((mix >> 16) % PAGES_PER_BLOCK);
+      if ((mix >> 20) % 4 == 0) entry.pblock = pblock_t'(SUPERBLOCKS + 64 + (mix >> 24) % 64);
+    end
+    return entry;
+  endfunction
+
+  // Physical block of each image slot that holds the entries of the image's own superblock
+  function automatic logic [25:0] table_blocks_expected();
+    logic [25:0] blocks = '0;
+    longint unsigned first_slot;
+    first_slot = (IMAGE_SLOTS - (SUPERBLOCKS * DIES * PLANES * 8 + 4095) / 4096) +
+        longint'(image_expected) / (SB_UNITS * UNIT_SLOTS) * SB_ENTRIES * 8 / 4096;
+    for (int unsigned k = 0; k < TABLE_SLOTS; k++) begin
+      longint unsigned ppa = longint'(image_expected) + first_slot + k;
+      int unsigned sb = ppa / (SB_UNITS * UNIT_SLOTS);
+      int unsigned plane = (ppa / 4) % PLANES;
+      int unsigned die = (ppa / UNIT_SLOTS) % DIES;
+      int unsigned page = (ppa / (UNIT_SLOTS * DIES)) % PAGES_PER_BLOCK;
+      blk_map_t entry = table_entry(longint'(sb) * SB_ENTRIES + die * PLANES + plane);
+      blocks[k*13+:13] = (entry.spare != MM_NO_SPARE && page >= entry.switch_page) ?
+          entry.spare : entry.pblock;
+    end
+    return blocks;
+  endfunction
+
+  // Single-beat reads of the table, answered in order after a random latency. The reads come
+  // only once every unit of the image has answered, and before its root.
+  longint unsigned table_read_addr[$];
+  longint unsigned table_read_due[$];
+  logic [MM_DRAM_LID_W-1:0] table_read_id[$];
+  int unsigned table_reads;
+
+  function automatic void sample_table_reads();
+    if (ckpt_dram_ar_valid && ckpt_dram_ar_ready) begin
+      longint unsigned first_line;
+      first_line = BLK_BASE + longint'(image_sb) * SB_ENTRIES * 8;
+      if (ckpt_dram_ar.len != 0 || ckpt_dram_ar.addr[4:0] != 0) fail("table read not one aligned beat");
+      if (!image_complete || ckpt_next_part != 0) fail("table read outside the image step");
+      if (longint'(ckpt_dram_ar.addr) < first_line ||
+          longint'(ckpt_dram_ar.addr) >= first_line + SB_ENTRIES * 8) begin
+        fail($sformatf("table read at %010h, outside the entries of superblock %0d",
+                       ckpt_dram_ar.addr, image_sb));
+      end
+      table_read_addr.push_back(longint'(ckpt_dram_ar.addr));
+      table_read_id.push_back(ckpt_dram_ar.id);
+      table_read_due.push_back(now + $urandom_range(2, b_latency + 2));
+      table_reads++;
+    end
+  endfunction
+
+  task automatic drive_table_reads();
+    dram_ckpt_r_valid = 1'b0;
+    dram_ckpt_r = '0;
+    ckpt_dram_ar_ready = $urandom_range(0, 99) < ready_percent;
+    if (table_read_due.size() > 0 && table_read_due[0] <= now) begin
+      longint unsigned index = (table_read_addr.pop_front() - BLK_BASE) / 8;
+      void'(table_read_due.pop_front());
+      dram_ckpt_r_valid = 1'b1;
+      dram_ckpt_r.id = table_read_id.pop_front();
+      dram_ckpt_r.last = 1'b1;
+      for (int word = 0; word < 4; word++) begin
+        dram_ckpt_r.data[word*64+:37] = table_entry(index + word);
+        dram_ckpt_r.data[word*64+37+:27] = 27'($urandom);
+      end
+    end
+  endtask
 
   // Expected position of image slot 0 from the units the bench accepted
   function automatic logic [30:0] image_ppa(int unsigned sb, int unsigned unit);
@@ -788,6 +882,7 @@ module tb_ckpt;
     end
     ckpt_blk_take_ready = !image_take_pending && $urandom_range(0, 99) < ready_percent;
     drive_entries();
+    drive_table_reads();
     ckpt_alloc_image_ready = $urandom_range(0, 99) < ready_percent;
     ckpt_blk_release_ready = $urandom_range(0, 99) < ready_percent;
 
@@ -862,6 +957,10 @@ module tb_ckpt;
           int'(unit.die) >= DIES || int'(unit.page) >= PAGES_PER_BLOCK) begin
         fail($sformatf("image unit sb %0d page %0d die %0d, expected sb %0d unit %0d", unit.sb,
                        unit.page, unit.die, image_sb, image_next_unit));
+      end
+      if (int'(unit.number) != int'(expect_number - 1)) begin
+        fail($sformatf("image unit of checkpoint %0d, the running one is %0d", unit.number,
+                       expect_number - 1));
       end
       if (int'(unit.index) != attempt_units * UNIT_SLOTS) begin
         fail($sformatf("image unit %0d of its attempt starts at slot %0d", attempt_units,
@@ -1290,12 +1389,14 @@ module tb_ckpt;
       flush_holds += held;
     end
     sample_image();
+    sample_table_reads();
     if (ckpt_mshr_reserve) reserve_flag_cycles++;
     if (ckpt_mshr_writeback) begin
       attempt_units = 0;
       attempt_answers = 0;
       attempt_failed = 0;
       image_complete = 0;
+      table_reads = 0;
       writeback_finished = 0;
       fence_checked = 0;
       if (writeback_waiting) fail("second write-back request before the first finished");
@@ -1422,6 +1523,9 @@ module tb_ckpt;
     alloc_ckpt_image_failed = 1'b0;
     alloc_ckpt_image_fail_busy = 1'b0;
     alloc_ckpt_image_no_spare = 1'b0;
+    ckpt_dram_ar_ready = 1'b0;
+    dram_ckpt_r_valid = 1'b0;
+    dram_ckpt_r = '0;
     ckpt_dram_aw_ready = 1'b0;
     ckpt_dram_w_ready = 1'b0;
     dram_ckpt_b_valid = 1'b0;
@@ -1435,6 +1539,7 @@ module tb_ckpt;
     if (!$value$plusargs("closes=%d", closes)) closes = 16'hFFFF;
     cfg.enable = 1'b1;
     cfg.journal_base = MM_DRAM_ADDR_W'(JOURNAL_BASE);
+    cfg.blk_base = MM_DRAM_ADDR_W'(BLK_BASE);
     cfg.journal_size = MM_JOURNAL_SIZE_W'(journal_bytes);
     cfg.journal_high = journal_seq_t'(high);
     cfg.ckpt_closes  = 16'(closes);

@@ -19,6 +19,10 @@ module tb_rebuild;
   rebuild_event_t replay_event;
   logic replay_root;
   ppa_t replay_image;
+  // The writer of this bench lists superblocks in part 0, so no image is named
+  // verilator lint_off UNUSEDSIGNAL
+  pblock_t [MM_IMAGE_TABLE_SLOTS-1:0] replay_table_block;
+  // verilator lint_on UNUSEDSIGNAL
   rebuild_head_t head;
   logic scan_valid;
   logic scan_ready;
@@ -83,6 +87,7 @@ module tb_rebuild;
       .replay_event         (replay_event),
       .replay_root          (replay_root),
       .replay_image         (replay_image),
+      .replay_table_block   (replay_table_block),
       .head                 (head),
       .scan_valid           (scan_valid),
       .scan_ready           (scan_ready),

@@ -126,6 +126,7 @@ package tb_rebuild_ref_pkg;
     int unsigned open_set[$];
     int unsigned next_sb;
     int unsigned ckpt_image[$];  // image named by each complete root
+    logic [25:0] ckpt_table[$];  // blocks of the own-table slots named with that image
     int unsigned listed_sbs[$];  // recent opens, for reopen_percent
     logic [127:0] old_content[longint unsigned];
     bit landed[longint unsigned];
@@ -135,6 +136,8 @@ package tb_rebuild_ref_pkg;
     int unsigned expect_scans[$];
     rebuild_result_t expect_result;
     int unsigned expect_image;  // image of the kept root, 0x7FFF_FFFF for none
+    logic [25:0] expect_table;  // blocks of its own-table slots, two of 13 bits
+    logic [31:0] expect_image_number;  // checkpoint number of its start record
     rebuild_head_t expect_head;  // where the writer resumes
 
     // Counts
@@ -165,6 +168,7 @@ package tb_rebuild_ref_pkg;
       damaged_last.delete();
       damaged_kind.delete();
       ckpt_image.delete();
+      ckpt_table.delete();
       listed_sbs.delete();
       open_set.delete();
       old_content.delete();
@@ -357,6 +361,7 @@ package tb_rebuild_ref_pkg;
       root_fault_e fault = ROOT_GOOD;
       bit damaged_yet = 0;
       int unsigned image = 32'h7FFF_FFFF;
+      logic [25:0] table_blocks = '0;
       high = slots / 8 + $urandom % (slots / 2 - slots / 8 - 8);
       while (written < total) begin
         int unsigned kind;
@@ -402,7 +407,9 @@ package tb_rebuild_ref_pkg;
           if (part0_image && part == 0) begin
             image = ($urandom % 100 < image_percent) ?
                 ($urandom % superblocks) * slots_per_sb + ($urandom % 4) * 4 : 32'h7FFF_FFFF;
-            root_payload.sbs = $bits(root_payload.sbs)'(image);
+            // Made from the image rather than drawn, so that the draws of the writer stay as they were
+            table_blocks = 26'(image * 32'h9E37_79B1 + start_seq);
+            root_payload.sbs = $bits(root_payload.sbs)'({table_blocks, 31'(image)});
           end else begin
             while (root_payload.count < 4'(root_part_max) && root_list.size() > 0) begin
               root_payload.sbs[root_payload.count] = sb_t'(root_list.pop_front());
@@ -435,6 +442,7 @@ package tb_rebuild_ref_pkg;
               ckpt_start.push_back(start_seq);
               ckpt_last.push_back(written);
               ckpt_image.push_back(image);
+              ckpt_table.push_back(table_blocks);
               pending_start.push_back(start_seq);
               pending_last.push_back(written);
             end else begin
@@ -492,6 +500,8 @@ package tb_rebuild_ref_pkg;
       expect_scans.delete();
       expect_result = '0;
       expect_image  = 32'h7FFF_FFFF;
+      expect_table  = '0;
+      expect_image_number = '0;
       expect_head   = '0;
       if (head < 0) begin
         expect_result.empty = 1'b1;
@@ -580,7 +590,11 @@ package tb_rebuild_ref_pkg;
         longint unsigned last = ckpt_last[root_index];
         expect_result.root = 1'b1;
         roots_seen++;
-        if (part0_image) expect_image = ckpt_image[root_index];
+        if (part0_image) begin
+          expect_image = ckpt_image[root_index];
+          expect_table = ckpt_table[root_index];
+          expect_image_number = truth[first%slots][8+:32];
+        end
         if (part0_image && slots_per_sb > 0 && expect_image != 32'h7FFF_FFFF) begin
           expect_head.image_valid = 1'b1;
           expect_head.image_sb = sb_t'(expect_image / slots_per_sb);

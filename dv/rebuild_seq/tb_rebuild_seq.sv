@@ -87,6 +87,8 @@ module tb_rebuild_seq
   int unsigned min_errors;
   int unsigned min_damaged;
   int unsigned bad_image_percent;
+  int unsigned stale_image_percent;
+  int unsigned min_stale_images;
   int unsigned erased_percent;
   int unsigned map_percent;
   int unsigned unc_percent;
@@ -133,6 +135,9 @@ module tb_rebuild_seq
   int unsigned blk_formats = 0;
   int unsigned images_seen = 0;
   int unsigned bad_images_seen = 0;
+  int unsigned stale_images_seen = 0;
+  int unsigned image_reads_sent = 0;
+  int unsigned table_answers = 0;
   int unsigned duplicates_seen = 0;
   int unsigned map_changes = 0;
   int unsigned map_copies_seen = 0;
@@ -325,7 +330,7 @@ module tb_rebuild_seq
       token_t image_token;
       image_token.kind = TOKEN_PAD;
       image_token.id = '1;
-      image_token.version = version_t'(index);
+      image_token.version = {writer.expect_image_number, 16'(index)};
       flash_token[writer.expect_image+index] = image_token;
       if (flash_unc.exists(writer.expect_image + index))
         flash_unc.delete(writer.expect_image + index);
@@ -335,7 +340,18 @@ module tb_rebuild_seq
         flash_frame[writer.expect_image+index][line] = reference.lines[base+line*32];
       end
     end
-    if ($urandom % 100 < bad_image_percent) begin
+    // A slot left by an earlier image at the same place carries the token of another checkpoint
+    if (stale_image_percent > 0 && $urandom % 100 < stale_image_percent) begin
+      int unsigned stale = writer.expect_image + $urandom % IMAGE_SLOTS;
+      flash_token[stale].version[47:16] = flash_token[stale].version[47:16] - 32'd1 -
+          32'($urandom % 1000);
+      for (int unsigned line = 0; line < 128; line++) begin
+        flash_frame[stale][line] = {8{$urandom}};
+      end
+      writer.expect_result.image_error = 1'b1;
+      lose_image_slot(stale - writer.expect_image);
+      stale_images_seen++;
+    end else if ($urandom % 100 < bad_image_percent) begin
       int unsigned bad = writer.expect_image + $urandom % IMAGE_SLOTS;
       int unsigned how = $urandom % 3;
       unique case (how)
@@ -699,6 +715,39 @@ module tb_rebuild_seq
     end
   endfunction
 
+  // IMAGE ORDER
+  // The slot with the entries of the image's own superblock goes first, after the entry of its
+  // block holds the block that the root names. No other image slot is read before it answers.
+  function automatic int unsigned table_slot();
+    return DIR_SLOTS + writer.expect_image / SLOTS_PER_SB * ENTRIES_PER_SB * 8 / 4096;
+  endfunction
+
+  function automatic longint unsigned image_frame(int unsigned index);
+    return (index < DIR_SLOTS) ? DIR_BASE / 4096 + index : BLK_BASE / 4096 + index - DIR_SLOTS;
+  endfunction
+
+  function automatic void check_image_order(int unsigned index);
+    if (image_reads_sent++ == 0) begin
+      int unsigned ppa = writer.expect_image + index;
+      longint unsigned entry = longint'(ppa / SLOTS_PER_SB) * ENTRIES_PER_SB +
+          (ppa / 4) % ENTRIES_PER_SB;
+      logic [MM_DRAM_DATA_W-1:0] line;
+      logic [63:0] word;
+      if (index != table_slot()) begin
+        fail($sformatf("image read of slot %0d first, its own table is slot %0d", index,
+                       table_slot()));
+      end
+      line = u_dram.peek(BLK_BASE + entry * 8 - (entry % 4) * 8);
+      word = line[(entry%4)*64+:64];
+      if (word[36:0] != {3'b000, 8'h00, MM_NO_SPARE, writer.expect_table[12:0]}) begin
+        fail($sformatf("entry %0d holds %010h when its own table slot is read, root names block %0d",
+                       entry, word[36:0], writer.expect_table[12:0]));
+      end
+    end else if (table_answers == 0) begin
+      fail($sformatf("image slot %0d read before its own table slot answered", index));
+    end
+  endfunction
+
   // FLASH READ MODEL
   // Reads answer out of order after a random latency. An image slot moves its data into the
   // frame the read names before its status is sent. An uncorrectable read returns a random
@@ -720,6 +769,12 @@ module tb_rebuild_seq
         flash_queue.push_back(sched_read);
         flash_due.push_back(flash_now + flash_latency / 2 + $urandom % (flash_latency + 1));
         if (sched_read.whole_page) fail("whole-page read from the rebuild");
+        if (writer.expect_image != NO_IMAGE && int'(sched_read.ppa) >= writer.expect_image &&
+            int'(sched_read.ppa) < writer.expect_image + IMAGE_SLOTS &&
+            longint'(sched_read.dest) == image_frame(int'(sched_read.ppa) - writer.expect_image))
+        begin
+          check_image_order(int'(sched_read.ppa) - writer.expect_image);
+        end
         if (longint'(sched_read.dest) == tables_base >> 12) begin
           if (flash_reads.exists(int'(sched_read.ppa))) flash_reads[int'(sched_read.ppa)]++;
           else flash_reads[int'(sched_read.ppa)] = 1;
@@ -754,6 +809,11 @@ module tb_rebuild_seq
           end
           read_done_valid <= 1'b1;
           read_done <= '{ctx: request.ctx, status: status, token: token};
+          if (writer.expect_image != NO_IMAGE && ppa >= writer.expect_image &&
+              ppa < writer.expect_image + IMAGE_SLOTS &&
+              ppa - writer.expect_image == table_slot()) begin
+            table_answers++;
+          end
         end
       end
     end
@@ -878,6 +938,8 @@ module tb_rebuild_seq
     for (int unsigned index = 0; index < slots / 2; index++) begin
       u_dram.poke(JOURNAL_BASE + index * 32, writer.beat(index));
     end
+    image_reads_sent = 0;
+    table_answers = 0;
     if (writer.expect_image != NO_IMAGE) begin
       reference.clear();
       fill_image();
@@ -1113,6 +1175,8 @@ module tb_rebuild_seq
     if (!$value$plusargs("image=%d", writer.image_percent)) writer.image_percent = 70;
     if (!$value$plusargs("reopen=%d", writer.reopen_percent)) writer.reopen_percent = 10;
     if (!$value$plusargs("bad_image=%d", bad_image_percent)) bad_image_percent = 0;
+    if (!$value$plusargs("stale_image=%d", stale_image_percent)) stale_image_percent = 0;
+    if (!$value$plusargs("min_stale_images=%d", min_stale_images)) min_stale_images = 0;
     if (!$value$plusargs("erased=%d", erased_percent)) erased_percent = 30;
     if (!$value$plusargs("maps=%d", map_percent)) map_percent = 10;
     if (!$value$plusargs("unc=%d", unc_percent)) unc_percent = 2;
@@ -1181,6 +1245,9 @@ module tb_rebuild_seq
     if (events_applied == 0 && !writer.broken_run) fail("no event was replayed");
     if (images_seen < min_images) fail($sformatf("%0d images loaded", images_seen));
     if (bad_images_seen < min_bad_images) fail($sformatf("%0d bad images", bad_images_seen));
+    if (stale_images_seen < min_stale_images) begin
+      fail($sformatf("%0d images with a slot of another checkpoint", stale_images_seen));
+    end
     if (duplicates_seen < min_duplicates)
       fail($sformatf("%0d superblocks listed twice", duplicates_seen));
     if (map_changes < min_map_changes)

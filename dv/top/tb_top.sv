@@ -1705,6 +1705,8 @@ module tb_top
       "rebuild_stamp_trim_after_reset": test_rebuild_stamp_trim_after_reset();
       "rebuild_lost_page_old_writes": test_rebuild_lost_page_old_writes();
       "rebuild_image_on_spare": test_rebuild_image_on_spare();
+      "rebuild_image_spare_same_checkpoint": test_rebuild_image_spare_same_checkpoint(0);
+      "rebuild_image_spare_before_root": test_rebuild_image_spare_same_checkpoint(1);
       "rebuild_trims_outside_scan": test_rebuild_trims_outside_scan();
 `endif
 `ifdef TB_TOP_TEST_FILES

@@ -89,7 +89,8 @@ task automatic test_rebuild_image_loss();
   for (longint unsigned slot = 0; slot <= dir_slots; slot += dir_slots) begin
     key = u_flash.ppa_key(image + slot);
     if (!u_flash.slot_token.exists(key) || u_flash.slot_token[key].kind != TOKEN_PAD ||
-        u_flash.slot_token[key].id != IMAGE_TOKEN_ID || u_flash.slot_token[key].version != slot) begin
+        u_flash.slot_token[key].id != IMAGE_TOKEN_ID ||
+        u_flash.slot_token[key].version != jw_image_version(root, slot)) begin
       fail($sformatf("image slot %0d at %08h holds no image token", slot, image + slot));
       return;
     end

@@ -33,6 +33,8 @@ module tb_top_image_monitor
   localparam longint unsigned DIR_SLOTS = (MAP_PAGES * 4 + 4095) / 4096;
   localparam longint unsigned BLK_SLOTS = (BLOCKS * 8 + 4095) / 4096;
   localparam longint unsigned IMAGE_SLOTS = DIR_SLOTS + BLK_SLOTS;
+  localparam longint unsigned ENTRIES = DIES * PLANES;  // block-table entries of a superblock
+  localparam longint unsigned TABLE_SLOTS = (ENTRIES * 8 + 4095) / 4096;
   localparam logic [30:0] IMAGE_ID = 31'h7FFF_FFFF;
   localparam logic [30:0] PAD_ID = 31'd0;
   localparam int unsigned SHOWN_LIMIT = 12;
@@ -47,6 +49,7 @@ module tb_top_image_monitor
     longint unsigned arrived;
     longint unsigned done;  // status accepted, NEVER until then
     bit failed;
+    int unsigned block;  // physical block that the program went to
   } slot_record_t;
 
   slot_record_t slot_of[longint unsigned];  // PPA -> last program into a checkpoint superblock
@@ -75,6 +78,7 @@ module tb_top_image_monitor
 
   // COUNTS
   int unsigned images_good;
+  int unsigned table_blocks_checked;
   int unsigned images_bad;
   int unsigned ckpt_opens;
   int unsigned ckpt_closes;
@@ -344,6 +348,23 @@ module tb_top_image_monitor
                  ));
     end
 
+    // Root part 0 names the physical block of each slot with the entries of the image's own
+    // superblock
+    for (longint unsigned t = 0; t < TABLE_SLOTS && error_count == errors_before; t++) begin
+      ppa = first + DIR_SLOTS + longint'(sb) * ENTRIES * 8 / 4096 + t;
+      if (slot_of.exists(ppa) && slot_of[ppa].block != int'(jw_ckpts[k].table_block[t])) begin
+        image_fail($sformatf(
+                   "checkpoint %0d: own table slot %0d at %08h lies in block %0d, the root names %0d",
+                   k,
+                   t,
+                   ppa,
+                   slot_of[ppa].block,
+                   jw_ckpts[k].table_block[t]
+                   ));
+      end
+    end
+    table_blocks_checked++;
+
     for (longint unsigned i = 0; i < IMAGE_SLOTS && error_count == errors_before; i++) begin
       ppa = first + i;
       if (!slot_of.exists(ppa)) begin
@@ -353,7 +374,7 @@ module tb_top_image_monitor
       end
       slot = slot_of[ppa];
       if (slot.token.kind != TOKEN_PAD || slot.token.id != IMAGE_ID ||
-          slot.token.version != 48'(i)) begin
+          slot.token.version != jw_image_version(k, i)) begin
         image_fail($sformatf(
                    "checkpoint %0d: image slot %0d at %08h carries kind %0d id %08h version %0d",
                    k,
@@ -566,7 +587,8 @@ module tb_top_image_monitor
             source: beat.source,
             arrived: cycle,
             done: NEVER,
-            failed: 0
+            failed: 0,
+            block: hdr.block[p]
         };
         content_of.delete(ppa);
         if (beat.token.id == IMAGE_ID) begin

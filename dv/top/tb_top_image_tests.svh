@@ -1,6 +1,7 @@
 // CHECKPOINT IMAGES
 // Image slot i holds the 4 KiB at DIR_BASE + i x 4,096 below D and the block table after it, with
-// token kind 3, id 0x7FFF_FFFF and version i. Slots past the image in its last unit are pads.
+// token kind 3, id 0x7FFF_FFFF and the checkpoint number above i as version. Slots past the
+// image in its last unit are pads.
 localparam longint unsigned IMAGE_DIR_SLOTS = (MAP_PAGES * 4 + 4095) / 4096;
 localparam longint unsigned IMAGE_BLK_SLOTS = (BLOCKS * 8 + 4095) / 4096;
 localparam longint unsigned IMAGE_SLOTS = IMAGE_DIR_SLOTS + IMAGE_BLK_SLOTS;
@@ -53,7 +54,8 @@ function automatic void check_image(int unsigned index, logic [30:0] first);
     token = u_flash.slot_token[key];
     source = u_flash.slot_source[key];
     if (slot < IMAGE_SLOTS) begin
-      if (token.kind != 2'd3 || token.id != 31'h7FFF_FFFF || token.version != 48'(slot)) begin
+      if (token.kind != 2'd3 || token.id != 31'h7FFF_FFFF ||
+          token.version != jw_image_version(index, slot)) begin
         image_fail($sformatf("image: slot %0d of checkpoint %0d has token %0d/%08h/%0d", slot,
                              index, token.kind, token.id, token.version));
       end

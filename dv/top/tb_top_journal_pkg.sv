@@ -60,6 +60,7 @@ package tb_top_journal_pkg;
     longint unsigned root_acked;  // cycle the last part was acknowledged
     int unsigned parts;
     logic [30:0] image;
+    logic [12:0] table_block[2];  // blocks of the image slots with its own superblock's entries
     int unsigned listed[$];
     int unsigned expected[$];  // open at the start or opened before part 0
     int unsigned allowed[$];  // opened between the root parts
@@ -529,6 +530,12 @@ package tb_top_journal_pkg;
     end
   endfunction
 
+  // Token version of image slot i of checkpoint k
+  function automatic logic [47:0] jw_image_version(int k, longint unsigned slot);
+    if (k < 0 || k >= jw_ckpts.size()) return '1;
+    return {jw_ckpts[k].number, 16'(slot)};
+  endfunction
+
   function automatic void jw_root(longint unsigned number, logic [95:0] payload);
     int unsigned index;
     int unsigned start;
@@ -553,12 +560,14 @@ package tb_top_journal_pkg;
                         jw_ckpts[index].parts));
     end
     if (part == 0) begin
-      // Part 0 names the image and lists no superblock
-      if (count != 0 || payload[59:31] != 0) begin
-        jw_fail($sformatf("root part 0 (record %0d) has count %0d and bits 59:31 %08h", number,
-                          count, payload[59:31]));
+      // Part 0 names the image and the blocks of its own table slots, and lists no superblock
+      if (count != 0 || payload[59:57] != 0) begin
+        jw_fail($sformatf("root part 0 (record %0d) has count %0d and bits 59:57 %0h", number,
+                          count, payload[59:57]));
       end
       jw_ckpts[index].image = payload[30:0];
+      jw_ckpts[index].table_block[0] = payload[43:31];
+      jw_ckpts[index].table_block[1] = payload[56:44];
       jw_ckpts[index].root_first = number;
       jw_ckpts[index].root_written = cycle;
     end else begin

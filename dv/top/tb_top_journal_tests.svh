@@ -437,7 +437,8 @@ endfunction
 
 // IMAGES
 // The image that the latest root names must start at a slot that the flash holds as image slot 0
-// (token kind 3, id all ones, version 0). Older images may lie in superblocks erased since.
+// (token kind 3, id all ones, the checkpoint number above slot 0). Older images may lie in
+// superblocks erased since.
 function automatic void check_root_images();
   longint unsigned key;
   int last;
@@ -451,7 +452,8 @@ function automatic void check_root_images();
     end
     key = u_flash.ppa_key(jw_ckpts[k].image);
     if (!u_flash.slot_token.exists(key) || u_flash.slot_token[key].kind != 2'd3 ||
-        u_flash.slot_token[key].id != 31'h7FFF_FFFF || u_flash.slot_token[key].version != 0) begin
+        u_flash.slot_token[key].id != 31'h7FFF_FFFF ||
+        u_flash.slot_token[key].version != jw_image_version(k, 0)) begin
       fail($sformatf("journal: root of checkpoint %0d names image %08h, which holds no image slot 0",
                      k, jw_ckpts[k].image));
     end

@@ -539,7 +539,8 @@ task automatic test_format_after_image_loss();
   image = jw_ckpts[root].image;
   key = u_flash.ppa_key(image);
   if (!u_flash.slot_token.exists(key) || u_flash.slot_token[key].kind != TOKEN_PAD ||
-      u_flash.slot_token[key].id != IMAGE_TOKEN_ID || u_flash.slot_token[key].version != 0) begin
+      u_flash.slot_token[key].id != IMAGE_TOKEN_ID ||
+      u_flash.slot_token[key].version != jw_image_version(root, 0)) begin
     fail($sformatf("the first image slot at %08h holds no image token", image));
     return;
   end

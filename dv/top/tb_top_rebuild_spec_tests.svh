@@ -509,6 +509,125 @@ task automatic test_rebuild_image_on_spare();
   audit(1);
 endtask
 
+function automatic int unsigned erases_of(longint unsigned block_key);
+  return u_flash.block_erases.exists(block_key) ? u_flash.block_erases[block_key] : 0;
+endfunction
+
+// IMAGE ON A SPARE OF ITS OWN CHECKPOINT
+// One image program fails on each die in turn, so the same checkpoint writes its image a fifth
+// time, on the spare of the first die, and every remap of the checkpoint superblock lies after its
+// start record. The power is cut after the root that names this image, or before that root, when
+// the rebuild loads the image before it and replays the remaps. Traffic after the rebuild erases
+// the checkpoint superblock, which must reach the spares.
+task automatic test_rebuild_image_spare_same_checkpoint(bit before_root);
+  longint unsigned start;
+  longint unsigned image;
+  longint unsigned final_key;
+  longint unsigned spare_reads;
+  longint unsigned cut;
+  int unsigned sb;
+  int unsigned die;
+  int unsigned page;
+  int unsigned spare;
+  longint unsigned spare_key;
+  int unsigned spare_erases;
+  int running;
+  power_cut_settings();
+  journal_size_setting = SPEC_JOURNAL_BYTES;
+  journal_high_setting = 0;
+  gc_settings(FREE_LOW_GC, CRITICAL_MIN);
+  image_start();
+  start_up();
+  fill_sequential(0, DATA_SLOTS * 2, 16);
+  wait_quiet_commands();
+  flush_and_wait();
+  start = cycle;
+  while (images_checked == 0 && cycle - start < 1000000) @(posedge clk);
+  if (images_checked == 0) begin
+    fail("no image was written");
+    return;
+  end
+  sb = image_live_sb;
+  u_flash.add_fault(0, u_flash.STREAM_PADS, int'(sb), -1, -1, 4'b0000, DIES);
+
+  // FAILS IN ONE CHECKPOINT
+  while (cycle - start < 2000000 &&
+         !(u_flash.fault_log.size() >= DIES && u_flash.fault_log[DIES-1].reported != 0)) begin
+    @(posedge clk);
+  end
+  if (u_flash.fault_log.size() < DIES || u_flash.fault_log[DIES-1].reported == 0) begin
+    fail($sformatf("%0d image programs of superblock %0d failed, %0d needed",
+                   u_flash.fault_log.size(), sb, DIES));
+    return;
+  end
+  running = jw_ckpts.size() - 1;
+  for (int unsigned f = 0; f < DIES; f++) begin
+    if (u_flash.fault_log[f].cycle <= jw_ckpts[running].start_written ||
+        u_flash.fault_log[f].die != (u_flash.fault_log[0].die + f) % DIES ||
+        !u_flash.fault_log[f].spare_expected) begin
+      fail($sformatf("fail %0d on die %0d page %0d is not one of %0d fails with spares in checkpoint %0d",
+                     f, u_flash.fault_log[f].die, u_flash.fault_log[f].page, DIES, running));
+      return;
+    end
+  end
+  if (jw_ckpts[running].root_written != NEVER) begin
+    fail($sformatf("checkpoint %0d wrote its root before its last image fail", running));
+    return;
+  end
+  die = u_flash.fault_log[0].die;
+  page = u_flash.fault_log[0].page + 1;
+  image = (longint'(sb) << SPEC_SB_SHIFT) | (longint'(page) << (2 + mm_log2(PLANES) + mm_log2(DIES))) |
+      (longint'(die) << (2 + mm_log2(PLANES)));
+  spare = u_flash.spare_of_grown[u_flash.block_key(die, 0, u_flash.fault_log[0].block)];
+  final_key = u_flash.slot_key(die, 0, spare, page, 0);
+
+  // CUT
+  if (before_root) begin
+    while (!u_flash.slot_token.exists(final_key) && cycle - start < 3000000) @(posedge clk);
+    if (!u_flash.slot_token.exists(final_key)) begin
+      fail($sformatf("no image was programmed on spare %0d of die %0d", spare, die));
+      return;
+    end
+  end else begin
+    while (jw_ckpts[running].root_acked == NEVER && cycle - start < 3000000) @(posedge clk);
+    if (jw_ckpts[running].root_acked == NEVER || jw_ckpts[running].image != 31'(image)) begin
+      fail($sformatf("the root of checkpoint %0d names %08h, the fifth image lies at %08h",
+                     running, jw_ckpts[running].image, image));
+      return;
+    end
+  end
+  $display("COVER image of checkpoint %0d at %08h on spare %0d of die %0d page %0d, %0d fails from record %0d",
+           running, image, spare, die, page, DIES, jw_ckpts[running].start);
+  image_watch = 0;
+  journal_high_setting = 32'hF_FFFF;
+  power_cut(cut);
+  if (before_root && jw_ckpts[running].root_written != NEVER) begin
+    fail($sformatf("the root of checkpoint %0d was written before the cut", running));
+    return;
+  end
+  spare_key = u_flash.block_key(die, 0, spare);
+  spare_erases = erases_of(spare_key);
+  spare_reads = u_flash.spare_accesses;
+  rebuild();
+  if (!rebuild_ok) return;
+  if (!before_root) begin
+    check_event("spare_reads_of_the_rebuild", u_flash.spare_accesses - spare_reads, 1);
+  end
+  settle();
+
+  // ERASE OF THE CHECKPOINT SUPERBLOCK
+  // The next root releases the superblock of the image that the rebuild kept
+  apb_write(REG_JOURNAL_HIGH, 32'h0);
+  start = cycle;
+  while (erases_of(spare_key) == spare_erases && cycle - start < 400000) @(posedge clk);
+  apb_write(REG_JOURNAL_HIGH, 32'hF_FFFF);
+  if (erases_of(spare_key) == spare_erases) begin
+    fail($sformatf("spare %0d of die %0d was not erased after the rebuild", spare, die));
+  end
+  settle();
+  audit(1);
+endtask
+
 // TRIMS AGAINST SLOTS OUTSIDE THE SCAN
 // Four LPNs are written into a superblock that closes before a checkpoint starts, so the root
 // does not list it. After the root all four are trimmed, and two of them are written again. The

@@ -871,7 +871,8 @@ task automatic test_register_interrupts();
   end
   image_key = u_flash.ppa_key(jw_ckpts[latest_root()].image);
   if (!u_flash.slot_token.exists(image_key) || u_flash.slot_token[image_key].kind != TOKEN_PAD ||
-      u_flash.slot_token[image_key].id != IMAGE_TOKEN_ID || u_flash.slot_token[image_key].version != 0)
+      u_flash.slot_token[image_key].id != IMAGE_TOKEN_ID ||
+      u_flash.slot_token[image_key].version != jw_image_version(latest_root(), 0))
   begin
     fail($sformatf("the newest root names %08h, which holds no slot 0 of an image",
                    jw_ckpts[latest_root()].image));
