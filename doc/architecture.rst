@@ -2046,7 +2046,32 @@ as follows.
    slot beats of image programs in step with the other beats, from the DRAM
    frame of each slot. Image programs retire at the completion engine without a
    slot pass and count as no stream's programs in flight.
-4. Once every unit has answered, the PPA of image slot 0 goes to the root.
+4. Once every unit has answered, ``mm_ckpt_image`` reads back the block-table
+   entries of its checkpoint superblock that serve the own-table slots (see
+   below), one DRAM beat each on client 6, and works out the physical block
+   that holds each of those slots. The PPA of image slot 0 and those blocks go
+   to root part 0.
+
+The own-table slots of an image are the one or two block-table slots that hold
+the entries of its own checkpoint superblock, image slot D + (sb x DIES x
+PLANES x 8) / 4,096 and, when a superblock has 1,024 entries, the slot after
+it. A rebuild has no block table when it reads the image, and an image unit
+can lie on a spare. It therefore reads the own-table slots first, from the
+blocks that the root names, and looks up every other image read in the entries
+they bring (see `Image load`_). The only remaps of an open checkpoint
+superblock come from failed image programs, and a failed image is written
+again only after mm_fail has written the remap, so the entries read back after
+the last unit are those that every unit of the image was programmed under.
+
+Each image slot carries the checkpoint number of its start record in its token,
+so a slot of an earlier image at the same place reads as lost. The original
+block of a failed erase keeps its pages, and the first image of each use of a
+checkpoint superblock starts at unit 0. mm_alloc keeps one number for every
+image program in flight, because the root, and with it the next image, waits
+until every unit of an image has answered. ``mm_ckpt_chk`` asserts that no unit
+of a new checkpoint is issued while a unit of the last one is in flight.
+Checkpoint numbers start again at 0 after a reset, so an image written after a
+reset and a format can carry the number of an older image in the same place.
 
 The open and close records carry the checkpoint flag and stream 0. They belong
 to the checkpoint's own records: they are accepted down to the last slot, they
@@ -2181,6 +2206,10 @@ fills are installed dirty. The 256 cover the rest:
      - 16
      - one start record, up to eight root parts, and an open and a close for
        each of up to two changes of checkpoint superblock
+
+The remaps that a rebuild needs to read an image on a spare travel in root
+part 0 as the blocks of the own-table slots (see `Checkpoint superblocks`_),
+so they add no record to the reserve.
 
 At the default geometry W is 65,536 and R is 65,792 records (1,052,672 bytes),
 which is why ``JOURNAL_SIZE`` resets to 2 MiB. The register rules that keep the
@@ -2491,7 +2520,8 @@ checkpoint runs, so it borrows paths that already exist instead of adding its
 own.
 
 - Every DRAM read of the rebuild uses DRAM client 6, the client of mm_ckpt,
-  which never reads. Client 6 has a read budget of 16, which the steps share.
+  which reads only the own-table entries of an image while a checkpoint runs.
+  Client 6 has a read budget of 16, which the steps share.
 - The DRAM writes of steps 1 to 4 also use client 6, because mm_ckpt writes
   nothing until the journal head is handed over. After the hand-over the
   recount writes through the write channel of the GC client (client 5), which
@@ -2599,8 +2629,8 @@ own.
    * - ``rebuild_sched_table``
      - out
      - 1
-     - block lookups read the rebuilt block table, from the end of the replay
-       until mm_blk has loaded
+     - block lookups read the block table in DRAM, from the start of the
+       replay until mm_blk has loaded
 
 mm_rebuild takes the geometry parameters of mm_top (``CHANNELS``, ``WAYS``,
 ``PLANES``, ``PAGES_PER_BLOCK``, ``SUPERBLOCKS`` and ``LOGICAL_PAGES``). The
@@ -2783,7 +2813,7 @@ mm_top steers the lent paths as follows.
      - Owner otherwise
    * - DRAM client 6, read address and data
      - ``rebuild_busy``
-     - mm_ckpt (never reads)
+     - mm_ckpt (own-table entries of an image)
    * - DRAM client 6, write address, data and response
      - ``rebuild_ckpt_lent``
      - mm_ckpt
@@ -3110,15 +3140,34 @@ as pointing to a different LPN.
 Image load
 ~~~~~~~~~~
 
-``mm_rebuild_image`` reads the image slots in order with one-slot reads, each
-straight into its 4 KiB of the directory or the block table (see "Checkpoint
-image" in ``interface.rst``). It keeps up to 64 reads in flight and uses the
-image slot index as read context. Every answer is checked for status 0 and for
-the image token of its slot. The load is started by the first event of a
-replay from a root that names an image, and events are held until the last
-slot has been answered and every lost slot has been filled. Since a controller
-makes its DMA visible before it sends the status, the applier's
-read-modify-writes see the image.
+``mm_rebuild_image`` reads the image slots with one-slot reads, each straight
+into its 4 KiB of the directory or the block table (see "Checkpoint image" in
+``interface.rst``). Every block lookup reads the block table in DRAM during the
+load (see `Block lookups during the rebuild`_), and the load proceeds as
+follows.
+
+1. For each own-table slot, the entry of the block that holds the slot is
+   written with the block that root part 0 names, no spare and switch page 0.
+   The reads wait for the write responses.
+2. The own-table slots are read. No other slot is read until they have been
+   answered and, when lost, filled.
+3. The other slots are read in slot order, and each finds the entry of its
+   block in the own-table slots.
+
+The load keeps up to 64 reads in flight and uses the image slot index as read
+context. Every answer is checked for status 0 and for the image token of its
+slot, whose version holds the checkpoint number of the start record that the
+replay begins with. The load is started by that start record, the first event
+of a replay from a root that names an image, and events are held until the
+last slot has been answered and every lost slot has been filled. Since a
+controller makes its DMA visible before it sends the status, the later lookups
+and the applier's read-modify-writes see the image.
+
+A lost own-table slot is filled like any other, so the slots of the image that
+lie on a spare are then read from their original blocks and are lost too. At
+the geometries whose superblock has 1,024 entries, the second own-table slot is
+looked up after the first one has been written, and a lost first slot can cost
+it in the same way.
 
 A slot that fails the check is lost. Its 4 KiB may hold whatever DRAM held
 after the cut, or data that is not this image, so none of it is used. The
@@ -3380,14 +3429,15 @@ Block lookups during the rebuild
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The remap bitmap of mm_blk holds what mm_blk had at the start of the rebuild
-until its load. From the end of the replay until the load is done, mm_rebuild
+until its load. From the start of the replay until the load is done, mm_rebuild
 raises ``rebuild_sched_table`` and mm_sched sets ``from_table`` in every block
 lookup, so mm_blk_pblock reads the entry of every addressed plane from the
-rebuilt block table in DRAM, whatever the bitmap holds. The token scan, the
-map-page step and the map loads of the recount therefore read the block that
-the replay left, and after the load the bitmap serves again. Every lookup in
-that window costs a block-table read within the read budget of mm_blk. The
-image reads come before the table exists and use the bitmap.
+block table in DRAM, whatever the bitmap holds. The image reads find the
+entries of the image's own superblock that the image load writes first, and
+the token scan, the map-page step and the map loads of the recount read the
+block that the replay left. After the load the bitmap serves again. Every
+lookup in that window costs a block-table read within the read budget of
+mm_blk.
 
 Recount
 ~~~~~~~

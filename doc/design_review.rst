@@ -10,9 +10,9 @@ of the architecture. Rows DR-01 to DR-12 come from the first review, rows R2-1
 to R2-6 from a second review of the fixed plan, rows DR-13 to DR-17 from a
 review of the garbage-collection, failure and checkpoint architecture, and rows
 DR-18 to DR-22 from a review of the journal and checkpoint design. Rows RB-1 to
-RB-6, RB-11 to RB-16 are cases of the built rebuild, found from its listed
-weaknesses and its tests, each with the fix made for it. Rows GC-1 and GC-2 are
-cases of the built garbage collection, found the same way.
+RB-6 and RB-11 to RB-20 are cases of the built rebuild and checkpoint, found
+from their listed weaknesses and tests, each with the fix made for it. Rows
+GC-1 and GC-2 are cases of the built garbage collection, found the same way.
 
 Tests are named ``<bench>/<test>`` as in the test plan. A part that is not built
 yet names the test planned for it.
@@ -526,6 +526,57 @@ yet names the test planned for it.
      - ``top_gc/rebuild_trims_outside_scan``,
        ``top_gc/rebuild_trim_unreadable_slot``,
        ``rebuild_swap/trims_and_marks``, ``rebuild_swap/rule_cases``
+   * - RB-17
+     - An image program fails on page 0 of a die, and a later image of the
+       same checkpoint superblock lies on page 1 of that die, on the spare.
+       After a cut the rebuild reads the image before any block table exists,
+       with the remap bitmap of mm_blk empty, so it reads the original block.
+       The remap lies only in the block-table part of the images, which can
+       be on the same spare, and in a ``JR_REMAP`` before the start record.
+     - data loss
+     - Root part 0 names the physical block of each own-table slot, the image
+       slots that hold the entries of the image's own superblock. The
+       rebuild writes those blocks into their entries, reads the own-table
+       slots first, and looks up every other image read in the entries they
+       bring, with every lookup of the image load reading the block table in
+       DRAM. The root costs no extra record.
+     - ``top_gc/rebuild_image_on_spare``,
+       ``top_gc/rebuild_image_spare_same_checkpoint``,
+       ``top_gc/rebuild_image_spare_before_root``, ``rebuild_seq/image_load``
+       and the root check of the image monitor in every top-level test
+   * - RB-18
+     - A released checkpoint superblock fails its erase on one block, which
+       keeps its old pages, and the superblock is later used for images
+       again. The first image of each use starts at unit 0 with the same
+       tokens, so a rebuild that reads the original block takes a slot of
+       the old image as current.
+     - data corruption
+     - The token version of an image slot holds the checkpoint number above
+       the slot index, and the rebuild checks it against the start record of
+       the root. mm_alloc keeps one number for all image programs in flight,
+       which ``mm_ckpt_chk`` asserts.
+     - ``rebuild_seq/image_stale``. No top-level test reuses a checkpoint
+       superblock after an erase fail (see ``known_issues.rst``).
+   * - RB-19
+     - An image of two or more units is issued while its first units already
+       answer. A unit that fails before the last one is issued is counted as
+       answered, and its fail is dropped, because the image noted fails only
+       once every unit was issued. The root then names an image with a failed
+       unit, and a rebuild loses that slot.
+     - data loss
+     - ``mm_ckpt_image`` notes a failed answer in any state of the image,
+       and clears the note only at a new image or a restart.
+     - ``ckpt/image_program_fail``, whose root check failed at its CI seed
+       before the fix
+   * - RB-20
+     - A damaged ``JR_DIR_DELTA`` in the replay names a superblock past the
+       drive. The map-page step looked that superblock up in the scan index
+       by the low bits of its number, found a scanned superblock, and kept
+       the entry when the token at that slot was a newer copy of the page.
+     - data loss
+     - A named copy past the last superblock loses to the scanned copy at
+       once.
+     - ``rebuild_seq/random_small``, which failed on journal 9 before the fix
 
 Cases from the rebuild tests
 ============================

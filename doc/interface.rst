@@ -933,8 +933,11 @@ are zero.
      - part 0: zero. Later parts: count of superblocks in this part (1 to 5)
    * -
      - 59:0
-     - part 0: PPA of the first slot of the image in bits 30:0. Later parts:
-       up to five 12-bit superblocks from bit 0, zero past the count
+     - part 0: PPA of the first slot of the image in bits 30:0, and the
+       physical block that holds each own-table slot of the image (see
+       `Checkpoint image`_) in bits 43:31 and 56:44. Bits 56:44 are zero when
+       the image has one own-table slot. Later parts: up to five 12-bit
+       superblocks from bit 0, zero past the count
    * - ``JR_MAP_LOST`` (12)
      - 79
      - 1
@@ -970,9 +973,10 @@ i holds the 4 KiB at ``DIR_BASE`` + i x 4,096 for i below D, where D is
 MAP_PAGES x 4 bytes rounded up to whole 4 KiB slots (448 at the default), and
 the 4 KiB at ``BLK_BASE`` + (i - D) x 4,096 after that. At the default
 geometry an image takes 4,544 slots. The program units of an image carry token
-kind 3 with id 0x7FFF_FFFF and the image slot index as version in every slot
-beat, and the slots past the end of the image in its last unit are pads (kind
-3 with id 0). A checkpoint superblock has no summary, and its erase is an
+kind 3 with id 0x7FFF_FFFF in every slot beat, with the checkpoint number of
+its start record in bits 47:16 of the version and the image slot index in bits
+15:0. The slots past the end of the image in its last unit are pads (kind 3
+with id 0). A checkpoint superblock has no summary, and its erase is an
 ordinary erase descriptor. An image is programmed between its start record and
 its root, and a flush never causes one. It holds every directory and
 block-table change whose record lies before its start record. A change made
@@ -988,14 +992,23 @@ its first slot at the next unused unit, and the root names the copy whose
 programs all succeeded. A closed checkpoint superblock is erased only after a
 root whose image lies in another superblock has been acknowledged.
 
+The own-table slots of an image in checkpoint superblock sb are the slots that
+hold the block-table entries of sb, image slot D + (sb x DIES x PLANES x 8) /
+4,096 and, when DIES x PLANES is 1,024, the slot after it. Root part 0 names
+the physical block that each of them was programmed into.
+
 A rebuild reads each image slot with a one-slot read straight into its place in
-the directory or the block table. A root whose part 0 holds 0x7FFF_FFFF names
-no image. The rebuild then formats the directory and the block table, as it
-does when no root is found, and replays the journal from the start record of
-that root.
+the directory or the block table. It first writes the entry of the block of
+each own-table slot with the block that the root names (no spare, switch page
+0), reads the own-table slots, and reads every other slot once they have been
+answered, each through the entries that they brought. A root whose part 0
+holds 0x7FFF_FFFF names no image. The rebuild then formats the directory and
+the block table, as it does when no root is found, and replays the journal
+from the start record of that root.
 
 A slot whose read returns a status other than 0, or a token other than the one
-above, is lost and sets bit 3 of ``REBUILD_RESULT``. Its content is never used.
+above with the checkpoint number of the start record of the root, is lost and
+sets bit 3 of ``REBUILD_RESULT``. Its content is never used.
 Before the replay, the rebuild writes every entry of a lost slot as follows,
 and then runs to its end as usual.
 
@@ -1034,6 +1047,8 @@ the replay sets the entry again.
   is used again until it fails.
 - Erase counts restart at 0, so wear leveling takes these superblocks as the
   least worn.
+- When the slot is an own-table slot, the slots of the image that lie on a
+  spare are read from their own blocks, so they are lost too.
 
 Software that cannot accept these costs formats the drive when bit 3 is set.
 

@@ -25,12 +25,6 @@ The rebuild runs every step, and every power-cut and rebuild test of
      - First failure seen
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing.
-   * - ``rebuild_image_on_spare``
-     - ``REBUILD_RESULT reads 00019009, the journal region gives 00019001`` at
-       cycle 83,339, and no read of the rebuild reached a spare. The root
-       names the image on page 1 of die 2, whose block serves from spare 128
-       since the image program on page 0 failed (see "Image reads of the
-       rebuild").
 
 The ``_full`` lines below keep the old set-up of four host tests with the whole
 map cache, in ``suite=long``, and fail on the event count that the tests now
@@ -555,33 +549,24 @@ Weaknesses
        superblock, although ``mm_rebuild_scan`` already keeps a scan index
        RAM with a read port. Taking the index from there and the erased bit
        from the applier would save one RAM of ``SUPERBLOCKS`` entries.
-   * - Image reads of the rebuild
-     - The image is read before a block table exists in DRAM, so its reads use
-       the remap bitmap of mm_blk, which is empty after the reset of a cut. An
-       image unit in a block of the checkpoint superblock that serves from a
-       spare is read from the original block. Token, map-page and recount
-       reads use the rebuilt block table. ``dv/rebuild_seq`` has no mm_sched
-       and covers neither, and ``top_gc/rebuild_image_on_spare`` fails on it.
-       The remap of such a block is held only in the block-table part of the
-       images, and in a ``JR_REMAP`` while the checkpoint of the fail is the
-       latest. In that test the ``JR_REMAP`` lies before the start record of
-       the root that names the image on the spare, so only the image itself
-       holds the remap. The block-table part can lie on the same spare (at
-       ``top_gc`` an image is one program unit), so the rebuild cannot look
-       it up first. A fix must carry the remaps of the checkpoint
-       superblock outside the image, in the root or in records after the
-       start record that the rebuild reads before the image, and has not
-       been made.
-   * - Stale image slots on an original block
-     - The original block of a failed erase is never erased again and keeps
-       its old pages. When its superblock was a checkpoint superblock before,
-       the first image of each use starts at unit 0 with the same tokens, so
-       a rebuild that reads the new image from the original block gets a slot
-       of the old image with status ok and the expected token. The slot is
-       loaded as if it were current and bit 3 of ``REBUILD_RESULT`` stays
-       clear. The token carries no checkpoint number that would tell the two
-       apart. No test erases a checkpoint superblock with a fail and then
-       reuses it for an image.
+   * - Image tokens after a reset
+     - The token of an image slot carries the checkpoint number, which tells
+       two uses of a checkpoint superblock apart only while the numbers rise.
+       They start again at 0 after a reset, so after a reset and a format an
+       image at unit 0 can carry the number of an older image at unit 0 of the
+       same superblock. The rebuild reads the original block of a failed erase
+       only when the own-table slot of its image is lost, so both must come
+       together. No top-level test erases a checkpoint superblock with a fail
+       and uses it for an image again, because the pool gives a checkpoint
+       the least-worn superblock and the bench cannot steer it back.
+       ``rebuild_seq/image_stale`` checks the token rule of the load.
+   * - Lost own-table slot of an image
+     - A lost own-table slot is filled with the entries of a format, so every
+       other slot of the image that lies on a spare is read from its original
+       block and is lost too. The root names only the blocks of the own-table
+       slots themselves. ``rebuild_seq/image_bad`` loses own-table slots, but
+       that bench has no block lookup, so the slots lost after them are not
+       covered.
    * - Token check of map loads
      - ``architecture.rst`` checks every loaded map page against its token,
        but mm_mshr does not look at the token of a map-page read. A stale

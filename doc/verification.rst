@@ -2480,10 +2480,18 @@ were added, and it has not been repeated since.
    * - ``rebuild_seq/large_journal``
      - Three journals of 256 KiB (16,384 slots) with 20,000 to 60,000 records.
    * - ``rebuild_seq/image_load``
-     - Every root names an image, at least 6 images loaded.
+     - Every root names an image, at least 6 images loaded. In every test of
+       the bench the first image read must be the own-table slot, while the
+       entry of its block holds the block that the root names, and no other
+       image slot may be read before it has answered.
    * - ``rebuild_seq/image_bad``
      - Every root names an image and half of them are bad, at least 2 ending
        with bit 3 of the result. The lost slot must hold the fill values.
+   * - ``rebuild_seq/image_stale``
+     - Every root names an image, and in 60% of them one slot carries the
+       token of an earlier checkpoint at the same index, with other data. At
+       least 3 such images, each ending with bit 3 of the result and the fill
+       values in the slot.
    * - ``rebuild_seq/scan_erased``
      - 70% erased pages, 10% uncorrectable slots, and half of the opens reuse
        a listed superblock, so that at least 5 superblocks are listed twice
@@ -4040,6 +4048,17 @@ token a rebuild reads.
        a root names an image on that die above the failed page. The result
        must match the journal (no lost image slot), and the rebuild must read
        a spare (``EVENT spare_reads_of_the_rebuild``).
+   * - ``rebuild_image_spare_same_checkpoint``
+     - As ``rebuild_image_on_spare``, but the next four image programs of the
+       checkpoint superblock fail, one on each die, all in one checkpoint, so
+       that its fifth attempt lies on the spare of the first die. The cut
+       comes once its root is acknowledged. The rebuild must read a spare,
+       and traffic after it must erase that spare before the read-back.
+   * - ``rebuild_image_spare_before_root``
+     - The same fails, with the cut as soon as the flash has programmed the
+       fifth attempt and before its root. The rebuild loads the image before
+       and replays the four remaps, and the erase of the spare and the
+       read-back follow as above.
    * - ``rebuild_trims_outside_scan``
      - ``CKPT_CLOSES`` = 1 and ``DIRTY_WAYS`` = 0. Four LPNs of map page 2
        are written, and 756 more close superblocks until a root leaves out the
@@ -4049,8 +4068,8 @@ token a rebuild reads.
        cut. All four must complete without error, the first two as zeros and
        the last two with their new data, before the audit.
 
-We ran the six tests one at a time (``scripts/run_tests.py --name``) on the RTL
-of this landing.
+We ran the eight tests one at a time (``scripts/run_tests.py --name``) on the
+RTL of this landing.
 
 .. list-table::
    :header-rows: 1
@@ -4073,8 +4092,15 @@ of this landing.
      - 45
      - passes (fails on the RTL before the lost-page marks, see below)
    * - ``rebuild_image_on_spare``
-     - 7.1
-     - fails, see ``known_issues.rst``
+     - 11
+     - passes (fails on the RTL before the own-table slots, see below)
+   * - ``rebuild_image_spare_same_checkpoint``
+     - 12
+     - passes (fails on the RTL before the own-table slots, see below)
+   * - ``rebuild_image_spare_before_root``
+     - 10
+     - passes, also on the RTL before the own-table slots, because the root
+       before the cut names an image on original blocks
    * - ``rebuild_trims_outside_scan``
      - 7.9
      - passes (fails on the RTL before the rule for slots outside the scan,
@@ -4229,6 +4255,24 @@ pass once the flash model lets GC read the tokens of every superblock that the
 journal leaves open at the cut. Their cuts fell between the summary program of
 a superblock and the acknowledge of its close record, so the load of mm_blk
 marked the summary lost, as the architecture requires.
+
+The image tests below were run on the RTL before the own-table slots (RB-17),
+with the bench of that RTL and the two new tests added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Test
+     - Result before
+   * - ``rebuild_image_on_spare``
+     - ``REBUILD_RESULT reads 00019009, the journal region gives 00019001``,
+       no read of the rebuild on a spare
+   * - ``rebuild_image_spare_same_checkpoint``
+     - ``REBUILD_RESULT reads 00013009, the journal region gives 00013001``,
+       no read of the rebuild on a spare
+   * - ``rebuild_image_spare_before_root``
+     - passes, as after
 
 Design-review findings
 ======================
