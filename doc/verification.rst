@@ -4274,6 +4274,13 @@ with the bench of that RTL and the two new tests added.
    * - ``rebuild_image_spare_before_root``
      - passes, as after
 
+With the own-table slots, the numbered image tokens and the fixes of RB-19 and
+RB-20 we ran the 55 image, checkpoint, rebuild and power-cut tests of the CI
+suite of ``top_gc`` with ``scripts/run_tests.py -j 2`` (1,727 CPU s), the
+``ckpt``, ``rebuild``, ``rebuild_seq``, ``rebuild_apply``, ``rebuild_count``,
+``rebuild_swap`` and ``rebuild_token`` benches, ``top/image_checkpoints`` and
+``top_wide/smoke``. All pass.
+
 Design-review findings
 ======================
 
