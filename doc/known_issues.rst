@@ -566,7 +566,9 @@ Weaknesses
        block and is lost too. The root names only the blocks of the own-table
        slots themselves. ``rebuild_seq/image_bad`` loses own-table slots, but
        that bench has no block lookup, so the slots lost after them are not
-       covered.
+       covered. An image with two own-table slots (a superblock of 1,024
+       entries, as at ``top_wide``) has been linted and built but not
+       simulated, because no test of those geometries writes a checkpoint.
    * - Token check of map loads
      - ``architecture.rst`` checks every loaded map page against its token,
        but mm_mshr does not look at the token of a map-page read. A stale

@@ -4279,7 +4279,8 @@ RB-20 we ran the 55 image, checkpoint, rebuild and power-cut tests of the CI
 suite of ``top_gc`` with ``scripts/run_tests.py -j 2`` (1,727 CPU s), the
 ``ckpt``, ``rebuild``, ``rebuild_seq``, ``rebuild_apply``, ``rebuild_count``,
 ``rebuild_swap`` and ``rebuild_token`` benches, ``top/image_checkpoints`` and
-``top_wide/smoke``. All pass.
+``top_wide/smoke``. All pass. ``top_wide/smoke`` writes no checkpoint, so no
+test runs an image with two own-table slots.
 
 Design-review findings
 ======================
