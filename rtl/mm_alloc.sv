@@ -115,6 +115,7 @@ module mm_alloc
 
     output stat_t alloc_csr_stat,
     output logic  alloc_csr_init_done,
+    output logic  alloc_csr_settled,    // no slot, program or record of the old drive left
     input  logic  csr_alloc_format
 );
 
@@ -621,6 +622,8 @@ module mm_alloc
   sb_grant_t               grant;
   stream_e                 close_out_stream;
   logic                    map_closing;
+  logic                    close_idle;
+  logic                    journal_idle;
 
   always_comb begin
     demand = '0;
@@ -666,7 +669,8 @@ module mm_alloc
       .act_stream                 (act_stream),
       .place_stream               (place_stream),
       .retire_valid               (retire_valid & ~retire_image),
-      .retire_stream              (retire_stream)
+      .retire_stream              (retire_stream),
+      .idle                       (close_idle)
   );
 
   // A stream uses its superblock only after the open record is acknowledged, and mm_blk sees the
@@ -688,12 +692,13 @@ module mm_alloc
       .alloc_ckpt_event_ready(alloc_ckpt_event_ready),
       .alloc_ckpt_event      (alloc_ckpt_event),
       .ckpt_alloc_event_ack  (ckpt_alloc_event_ack),
-      .ckpt_alloc_open_hold  (ckpt_alloc_open_hold)
+      .ckpt_alloc_open_hold  (ckpt_alloc_open_hold),
+      .idle                  (journal_idle)
   );
 
   // PER-STREAM REGISTERS
   // A format drops the open superblocks of the old pool, and each stream takes a new one at its
-  // next demand. Software formats only a quiet block, so no stream holds a placed slot by then.
+  // next demand. The format waits until no stream holds a placed slot.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int stream = 0; stream < STREAMS; stream++) begin
@@ -1004,6 +1009,7 @@ module mm_alloc
   ) u_image (
       .clk                        (clk),
       .rst_n                      (rst_n),
+      .format                     (csr_alloc_format),
       .dir_base                   (cfg.dir_base),
       .blk_base                   (cfg.blk_base),
       .take                       (act_image),
@@ -1150,6 +1156,30 @@ module mm_alloc
       .stream_fill_next       (fill_after),
       .stream_completes       (unit_completes)
   );
+
+  // FORMAT WAIT
+  // A format is released only once every slot placed before it has been programmed and answered,
+  // every failed program has its remap, and every open and close record is acknowledged. None of
+  // this waits for CTRL.enable, and a partly filled unit is padded within PAD_TIMEOUT.
+  logic [STREAMS-1:0] stream_settled;
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      stream_settled[stream] = state_q[stream] == STATE_NONE ||
+          (state_q[stream] == STATE_OPEN && fill_q[stream] == '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_csr_settled <= 1'b0;
+    end else begin
+      alloc_csr_settled <= &stream_settled && &summary_idle && stream_hold == '0 &&
+          stream_owed == '0 && free_count_q == (MM_PROG_W + 1)'(MM_PROGRAMS) && close_idle &&
+          journal_idle && !replay_valid && !input_valid && !alloc_fail_prog_valid &&
+          !alloc_ckpt_image_fail_busy;
+    end
+  end
 
   // UNUSED INPUTS
   logic unused_inputs;

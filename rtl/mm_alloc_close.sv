@@ -41,7 +41,9 @@ module mm_alloc_close
     input logic    [1:0] act_stream,
     input stream_e       place_stream,
     input logic    [2:0] retire_valid,
-    input stream_e [2:0] retire_stream
+    input stream_e [2:0] retire_stream,
+
+    output logic idle  // no take, close, update or program of any stream outstanding
 );
 
   localparam int unsigned OUTSTANDING_W = MM_PROG_W + 1;
@@ -187,5 +189,17 @@ module mm_alloc_close
   end
 
   assign map_closing = map_closing_q;
+
+  // IDLE
+  logic [STREAMS-1:0] stream_quiet;
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      stream_quiet[stream] = outstanding_q[stream] == '0;
+    end
+  end
+
+  assign idle = &stream_quiet && !take_valid_q && !close_valid_q && !map_closing_q &&
+      updates_pending_q == '0;
 
 endmodule

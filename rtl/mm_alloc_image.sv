@@ -12,6 +12,7 @@ module mm_alloc_image
 ) (
     input logic clk,
     input logic rst_n,
+    input logic format,
     input logic [MM_DRAM_ADDR_W-1:0] dir_base,
     input logic [MM_DRAM_ADDR_W-1:0] blk_base,
 
@@ -206,6 +207,8 @@ module mm_alloc_image
       image_open <= 1'b0;
       image_sb <= '0;
       image_next_unit <= '0;
+    end else if (format) begin
+      image_open <= 1'b0;
     end else if (take) begin
       image_open <= take_number != UNIT_W'(UNITS - 1);
       image_sb <= take_unit.sb;

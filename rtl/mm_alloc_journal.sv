@@ -23,7 +23,9 @@ module mm_alloc_journal
     input  logic           alloc_ckpt_event_ready,
     output journal_event_t alloc_ckpt_event,
     input  logic           ckpt_alloc_event_ack,
-    input  logic           ckpt_alloc_open_hold     // offer no open of a stream other than map
+    input  logic           ckpt_alloc_open_hold,    // offer no open of a stream other than map
+
+    output logic idle  // no record waits to be offered or acknowledged
 );
 
   // Each stream has at most one grant and one close waiting, because it takes its next superblock
@@ -50,7 +52,6 @@ module mm_alloc_journal
   logic open_almost_full;
   logic close_almost_full;
   logic wait_almost_full;
-  logic wait_valid;  // read by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic open_valid;
@@ -69,6 +70,7 @@ module mm_alloc_journal
   logic accept;
   record_t accepted;
   journal_sb_t accepted_sb;
+  logic wait_valid;
   record_t wait_head;
 
   // OPENS AND CLOSES
@@ -185,6 +187,9 @@ module mm_alloc_journal
       close_out_valid <= ckpt_alloc_event_ack && wait_head.close;
     end
   end
+
+  assign idle = !open_valid && !map_valid && !close_valid && !presenting_q && !wait_valid &&
+      !grant_out_valid && !close_out_valid;
 
   always_ff @(posedge clk) begin
     if (ckpt_alloc_event_ack) begin

@@ -16,6 +16,7 @@ module mm_ckpt
 
     input cfg_t cfg,
     input logic csr_ckpt_format,
+    input logic csr_ckpt_format_busy,
     input journal_seq_t csr_ckpt_reserve,
     input version_t xlt_ckpt_version,
     input logic rebuild_ckpt_head_set,
@@ -99,6 +100,7 @@ module mm_ckpt
     output ckpt_stat_t   ckpt_csr_stat,
     output journal_seq_t ckpt_csr_fill,
     output logic         ckpt_csr_busy,
+    output logic         ckpt_csr_settled,  // nothing a format has to wait for
     output logic         ckpt_csr_clearing  // journal clear of a format
 );
 
@@ -155,6 +157,8 @@ module mm_ckpt
   journal_event_t image_event;
   logic image_start;
   logic image_done;
+  logic image_settled;
+  logic format_hold;
   ppa_t image_ppa;
   journal_seq_t start_seq;
   logic root_acked;
@@ -372,6 +376,7 @@ module mm_ckpt
   assign running = clear_state_q == CLEAR_OFF;
   assign ckpt_csr_clearing = clear_state_q == CLEAR_DRAIN || clear_state_q == CLEAR_WRITE ||
       clear_state_q == CLEAR_WAIT;
+  assign format_hold = csr_ckpt_format || ckpt_csr_clearing;
   assign clear_after = clear_state_q == CLEAR_AFTER && clear_left_q != '0;
   assign clear_push = (clear_state_q == CLEAR_WRITE || clear_after) &&
       beat_count < BEAT_COUNT_W'(BEATS - 1);
@@ -429,8 +434,10 @@ module mm_ckpt
             clear_state_q <= CLEAR_OFF;
           end
         end
+        // Every record taken before the format is acknowledged while the checkpoint is held, so
+        // no late root moves the tail of the new journal
         CLEAR_DRAIN: begin
-          if (beat_idle && !a1_valid_q) begin
+          if (beat_idle && !a1_valid_q && !ack_out_valid) begin
             clear_state_q <= CLEAR_WRITE;
             clear_beat_q  <= '0;
           end
@@ -545,7 +552,8 @@ module mm_ckpt
       .rst_n                   (rst_n),
       .running                 (running),
       .enable                  (cfg.enable),
-      .format                  (csr_ckpt_format),
+      .format                  (format_hold),
+      .format_pending          (csr_ckpt_format_busy),
       .restart                 (rebuild_ckpt_head_set),
       .restart_number          (rebuild_ckpt_head.number),
       .fill                    (fill_q),
@@ -585,8 +593,9 @@ module mm_ckpt
   ) u_image (
       .clk                        (clk),
       .rst_n                      (rst_n),
-      .format                     (csr_ckpt_format),
+      .format                     (format_hold),
       .enable                     (cfg.enable),
+      .settled                    (image_settled),
       .handover                   (rebuild_ckpt_head_set),
       .handover_image_valid       (rebuild_ckpt_head.image_valid),
       .handover_image_sb          (rebuild_ckpt_head.image_sb),
@@ -618,6 +627,25 @@ module mm_ckpt
       .ckpt_release_ready         (ckpt_blk_release_ready),
       .ckpt_release               (ckpt_blk_release)
   );
+
+  // FORMAT WAIT
+  // A format is released only once the write-back asked of mm_mshr and the superblock take and
+  // units of the image have ended, and it then drops the checkpoint.
+  logic writeback_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writeback_q <= 1'b0;
+      ckpt_csr_settled <= 1'b0;
+    end else begin
+      if (ckpt_mshr_writeback) begin
+        writeback_q <= 1'b1;
+      end else if (mshr_ckpt_writeback_done) begin
+        writeback_q <= 1'b0;
+      end
+      ckpt_csr_settled <= !writeback_q && !ckpt_mshr_writeback && image_settled;
+    end
+  end
 
   // FLUSHES
   mm_ckpt_flush #(

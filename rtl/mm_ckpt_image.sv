@@ -12,8 +12,9 @@ module mm_ckpt_image
 ) (
     input logic clk,
     input logic rst_n,
-    input logic format,
+    input logic format,  // held from the format until its journal clear ends
     input logic enable,
+    output logic settled,  // no take or program of the image is outstanding
     input logic handover,  // a rebuild hands over the image that its root names
     input logic handover_image_valid,
     input sb_t handover_image_sb,
@@ -133,6 +134,10 @@ module mm_ckpt_image
       start_acked_q   <= 1'b0;
       gtd_fenced_q    <= 1'b0;
       erases_fenced_q <= 1'b0;
+    end else if (format) begin
+      start_acked_q   <= 1'b0;
+      gtd_fenced_q    <= 1'b0;
+      erases_fenced_q <= 1'b0;
     end else if (fence) begin
       start_acked_q   <= 1'b1;
       gtd_fenced_q    <= 1'b0;
@@ -169,9 +174,14 @@ module mm_ckpt_image
       first_unit_q <= '0;
       issued_q <= '0;
       failed_q <= 1'b0;
-    end else if (format || handover) begin
-      // A format frees every superblock, so an image in progress starts again in a new one. After a
-      // rebuild the next image also takes a new superblock.
+    end else if (format) begin
+      state_q <= IMAGE_IDLE;
+      current_valid_q <= 1'b0;
+      next_unit_q <= '0;
+      issued_q <= '0;
+      failed_q <= 1'b0;
+    end else if (handover) begin
+      // After a rebuild the next image takes a new superblock
       state_q <= state_q == IMAGE_IDLE ? IMAGE_IDLE : IMAGE_FENCE;
       current_valid_q <= 1'b0;
       next_unit_q <= '0;
@@ -186,8 +196,6 @@ module mm_ckpt_image
             failed_q <= 1'b0;
           end
         end
-        // A checkpoint may start before the format, and its image waits for the enable so that
-        // it never programs a superblock that the format then hands out again
         IMAGE_FENCE: begin
           if (fence_done && enable) begin
             state_q <= !current_valid_q ? IMAGE_TAKE : (fits ? IMAGE_ISSUE : IMAGE_CLOSE);
@@ -285,8 +293,11 @@ module mm_ckpt_image
   assign image_ppa = ppa_t'({current_sb_q, first_unit_q}) << UNIT_SLOT_W;
 
   // PROGRAM UNITS
+  // Superblock takes and units wait while CTRL.enable is clear. A format then finds at most the
+  // units already sent, waits for their answers and drops the image, so no image program reaches
+  // flash that software has erased for the format.
   assign issue_unit = next_unit_q;
-  assign ckpt_alloc_image_valid = state_q == IMAGE_ISSUE;
+  assign ckpt_alloc_image_valid = state_q == IMAGE_ISSUE && enable;
   assign ckpt_alloc_image = '{
           sb: current_sb_q,
           page: page_t'(32'(issue_unit) >> DIE_W),
@@ -295,7 +306,11 @@ module mm_ckpt_image
       };
 
   // SUPERBLOCK TAKE
-  assign ckpt_blk_take_valid = state_q == IMAGE_TAKE;
+  assign ckpt_blk_take_valid = state_q == IMAGE_TAKE && enable;
+
+  // FORMAT WAIT
+  assign settled = state_q != IMAGE_GRANT_WAIT &&
+      !((state_q == IMAGE_ISSUE || state_q == IMAGE_WAIT) && done_q != issued_q);
 
   // OWN RECORDS
   journal_sb_t record_sb;

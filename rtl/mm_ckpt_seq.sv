@@ -17,7 +17,8 @@ module mm_ckpt_seq
 
     input logic running,
     input logic enable,
-    input logic format,
+    input logic format,  // held from the format until its journal clear ends
+    input logic format_pending,
     input logic restart,  // a rebuild hands over the journal
     input logic [31:0] restart_number,
     input journal_seq_t fill,
@@ -75,6 +76,7 @@ module mm_ckpt_seq
   logic start_take;
   logic part_take;
   logic started;
+  logic counting;  // the holds of a running checkpoint apply
 
   logic accepted_open;
   logic accepted_gone;
@@ -197,7 +199,7 @@ module mm_ckpt_seq
       end
       case (state_q)
         SEQ_IDLE: begin
-          if (running && enable && cause != '0) begin
+          if (running && enable && !format_pending && cause != '0) begin
             state_q <= SEQ_START;
             cause_q <= cause;
           end
@@ -233,6 +235,12 @@ module mm_ckpt_seq
         end
         default: state_q <= SEQ_IDLE;
       endcase
+      // A format drops the checkpoint, as a reset would, but keeps its number and close count
+      if (format) begin
+        state_q <= SEQ_IDLE;
+        ckpt_mshr_writeback <= 1'b0;
+        image_start <= 1'b0;
+      end
       // Numbers go on from the journal that a rebuild found, while no checkpoint runs
       if (restart) begin
         number_q <= restart_number;
@@ -246,14 +254,17 @@ module mm_ckpt_seq
   // An open record waits while the open set could be full. Once EXTRA_SBS opens, or ERASES erase
   // and erase-start records together, have been taken since the start record, further ones wait
   // for the root, so the records of one checkpoint stay within the journal reserve. The count
-  // includes the record in the accepted stage.
+  // includes the record in the accepted stage. While a format is pending the checkpoint will be
+  // dropped, so only the open set holds records back. The work that the format waits for would
+  // otherwise wait for a root that needs CTRL.enable.
   assign started = state_q == SEQ_WRITEBACK || state_q == SEQ_IMAGE || state_q == SEQ_ROOT ||
       state_q == SEQ_WAIT;
+  assign counting = started && !format_pending;
   assign open_hold = 32'($countones(
       open_valid_q
   )) + 32'(accepted_open) >= OPEN_SBS ||
-      (started && 32'(extra_count_q) + 32'(accepted_open) >= EXTRA_SBS);
-  assign erase_hold = started && 32'(erase_count_q) + 32'(accepted_erase) >= ERASES;
+      (counting && 32'(extra_count_q) + 32'(accepted_open) >= EXTRA_SBS);
+  assign erase_hold = counting && 32'(erase_count_q) + 32'(accepted_erase) >= ERASES;
 
   // An open refused here would stall mm_alloc, and with it the map stream that the write-back
   // needs. mm_alloc therefore stops offering the opens of other streams MAP_OPENS short of the
@@ -263,7 +274,7 @@ module mm_ckpt_seq
     if (!rst_n) begin
       stream_open_hold <= 1'b0;
     end else begin
-      stream_open_hold <= started &&
+      stream_open_hold <= counting &&
           32'(extra_count_q) + 32'(accepted_open) + 2 >= EXTRA_SBS - MAP_OPENS;
     end
   end
@@ -290,6 +301,13 @@ module mm_ckpt_seq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      root_valid_q <= '0;
+      extra_count_q <= '0;
+      erase_count_q <= '0;
+      part_number_q <= '0;
+      part_count_q <= '0;
+      part_sbs_q <= '0;
+    end else if (format) begin
       root_valid_q <= '0;
       extra_count_q <= '0;
       erase_count_q <= '0;
@@ -367,7 +385,7 @@ module mm_ckpt_seq
   always_comb begin
     event_valid = 1'b0;
     event_data  = '0;
-    if (state_q == SEQ_START) begin
+    if (state_q == SEQ_START && !format_pending) begin
       event_valid = 1'b1;
       event_data.kind = JR_CKPT_START;
       event_data.payload = MM_JOURNAL_PAYLOAD_W'(start_payload);

@@ -155,6 +155,8 @@ module mm_csr
     input logic blk_csr_format_done,
     output logic csr_gc_format_busy,
     input logic gc_csr_idle,
+    input logic ckpt_csr_settled,
+    input logic alloc_csr_settled,
     output dram_addr_t csr_blk_bad_table_base,
     output bad_count_t csr_blk_bad_table_count,
 
@@ -386,6 +388,8 @@ module mm_csr
       .blk_csr_format_done(blk_csr_format_done),
       .csr_gc_format_busy(csr_gc_format_busy),
       .gc_csr_idle(gc_csr_idle),
+      .ckpt_csr_settled(ckpt_csr_settled),
+      .alloc_csr_settled(alloc_csr_settled),
       .csr_blk_bad_table_base(csr_blk_bad_table_base),
       .csr_blk_bad_table_count(csr_blk_bad_table_count),
       .csr_rebuild_start(csr_rebuild_start),

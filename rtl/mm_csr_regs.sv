@@ -27,6 +27,8 @@ module mm_csr_regs
     input logic blk_csr_format_done,
     output logic csr_gc_format_busy,
     input logic gc_csr_idle,
+    input logic ckpt_csr_settled,
+    input logic alloc_csr_settled,
     output dram_addr_t csr_blk_bad_table_base,
     output bad_count_t csr_blk_bad_table_count,
 
@@ -267,8 +269,9 @@ module mm_csr_regs
   assign format_start = write && offset == ADDR_CTRL && s_apb_pwdata[1] && !format_busy_q &&
       !rebuild_csr_busy;
   // The request reaches the units only once GC has finished the victim it holds, which can take an
-  // erase time after CTRL.enable is cleared. Format busy is set from the write.
-  assign format_release = format_wait_q && gc_csr_idle;
+  // erase time after CTRL.enable is cleared, and once mm_alloc and mm_ckpt have no program,
+  // write-back or superblock take left. Format busy is set from the write.
+  assign format_release = format_wait_q && gc_csr_idle && ckpt_csr_settled && alloc_csr_settled;
   // The journal clear of mm_ckpt and the tag sweep of mm_xlt start two cycles after the request,
   // long before either table is written, so format done also waits for them. A rebuild started at
   // format done then never reads a journal that is still being cleared. mm_alloc and mm_gc clear

@@ -554,6 +554,8 @@ module mm_top
   ckpt_stat_t                     ckpt_csr_stat;
   journal_seq_t                   ckpt_csr_fill;
   logic                           ckpt_csr_clearing;
+  logic                           ckpt_csr_settled;
+  logic                           alloc_csr_settled;
   logic                           xlt_csr_clearing;
 
   // MAP CACHE INTERNAL
@@ -927,6 +929,7 @@ module mm_top
       .dram_alloc_b(dram_alloc_b),
       .alloc_csr_stat(alloc_csr_stat),
       .alloc_csr_init_done(alloc_csr_init_done),
+      .alloc_csr_settled(alloc_csr_settled),
       .csr_alloc_format(csr_blk_format)
   );
 
@@ -1268,6 +1271,7 @@ module mm_top
       .rst_n(rst_n),
       .cfg(cfg),
       .csr_ckpt_format(csr_blk_format),
+      .csr_ckpt_format_busy(csr_gc_format_busy),
       .csr_ckpt_reserve(csr_ckpt_reserve),
       .xlt_ckpt_version(xlt_ckpt_version),
       .rebuild_ckpt_head_set(rebuild_ckpt_head_set),
@@ -1338,6 +1342,7 @@ module mm_top
       .ckpt_csr_stat(ckpt_csr_stat),
       .ckpt_csr_fill(ckpt_csr_fill),
       .ckpt_csr_busy(),
+      .ckpt_csr_settled(ckpt_csr_settled),
       .ckpt_csr_clearing(ckpt_csr_clearing)
   );
 
@@ -1624,6 +1629,8 @@ module mm_top
       .blk_csr_format_done(blk_csr_format_done),
       .csr_gc_format_busy(csr_gc_format_busy),
       .gc_csr_idle(gc_csr_idle),
+      .ckpt_csr_settled(ckpt_csr_settled),
+      .alloc_csr_settled(alloc_csr_settled),
       .csr_blk_bad_table_base(csr_blk_bad_table_base),
       .csr_blk_bad_table_count(csr_blk_bad_table_count),
       .csr_rebuild_start(csr_rebuild_start),

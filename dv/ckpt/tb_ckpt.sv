@@ -48,6 +48,8 @@ module tb_ckpt;
   logic rst_n;
   cfg_t cfg;
   logic csr_ckpt_format;
+  logic csr_ckpt_format_busy;
+  logic ckpt_csr_settled;
 
   logic [PRODUCERS-1:0] event_valid;
   logic [PRODUCERS-1:0] event_ready;
@@ -249,6 +251,7 @@ module tb_ckpt;
       .rst_n                   (rst_n),
       .cfg                     (cfg),
       .csr_ckpt_format         (csr_ckpt_format),
+      .csr_ckpt_format_busy    (csr_ckpt_format_busy),
       .csr_ckpt_reserve        (csr_ckpt_reserve),
       .xlt_ckpt_version        (xlt_ckpt_version),
       .rebuild_ckpt_head_set   (rebuild_head_set),
@@ -318,8 +321,11 @@ module tb_ckpt;
       .dram_ckpt_b             (dram_ckpt_b),
       .ckpt_csr_stat           (ckpt_csr_stat),
       .ckpt_csr_fill           (ckpt_csr_fill),
-      .ckpt_csr_busy           (ckpt_csr_busy)
+      .ckpt_csr_busy           (ckpt_csr_busy),
+      .ckpt_csr_settled        (ckpt_csr_settled)
   );
+
+  assign csr_ckpt_format_busy = csr_ckpt_format || u_dut.ckpt_csr_clearing;
 
   // CLOCK
   initial begin

@@ -76,6 +76,8 @@ module tb_csr;
   logic blk_csr_format_done;
   logic csr_gc_format_busy;
   logic gc_csr_idle;
+  logic ckpt_csr_settled;
+  logic alloc_csr_settled;
   dram_addr_t csr_blk_bad_table_base;
   bad_count_t csr_blk_bad_table_count;
   stat_t cmd_csr_stat;
@@ -241,6 +243,8 @@ module tb_csr;
       .blk_csr_format_done(blk_csr_format_done),
       .csr_gc_format_busy (csr_gc_format_busy),
       .gc_csr_idle        (gc_csr_idle),
+      .ckpt_csr_settled   (ckpt_csr_settled),
+      .alloc_csr_settled  (alloc_csr_settled),
       .csr_blk_bad_table_base(csr_blk_bad_table_base),
       .csr_blk_bad_table_count(csr_blk_bad_table_count),
       .csr_rebuild_start  (csr_rebuild_start),
@@ -1214,7 +1218,15 @@ module tb_csr;
     if (format_pulses_gtd != 0 || format_pulses_blk != 0) fail("format pulsed while GC is busy");
     if (!csr_gc_format_busy) fail("GC not held while the format waits");
     expect_read(12'(header_offset("STATUS")), 32'h3, "format busy while GC is busy");
+    ckpt_csr_settled = 1'b0;
     gc_csr_idle = 1'b1;
+    repeat (20) @(negedge clk);
+    if (format_pulses_gtd != 0 || format_pulses_blk != 0) fail("format pulsed while mm_ckpt waits");
+    alloc_csr_settled = 1'b0;
+    ckpt_csr_settled = 1'b1;
+    repeat (20) @(negedge clk);
+    if (format_pulses_gtd != 0 || format_pulses_blk != 0) fail("format pulsed while mm_alloc waits");
+    alloc_csr_settled = 1'b1;
     repeat (2) @(negedge clk);
     if (format_pulses_gtd != 1 || format_pulses_blk != 1) fail("format start not pulsed once");
     expect_read(12'(header_offset("CTRL")), 0, "CTRL.format reads 0");
@@ -2091,6 +2103,8 @@ module tb_csr;
     init_done = '0;
     blk_csr_free_count = '0;
     gc_csr_idle = 1'b1;
+    ckpt_csr_settled = 1'b1;
+    alloc_csr_settled = 1'b1;
     format_pulses_gtd = 0;
     format_pulses_blk = 0;
     rebuild_pulses = 0;
