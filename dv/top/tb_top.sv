@@ -1453,6 +1453,7 @@ module tb_top
   `include "tb_top_rebuild_spec_tests.svh"
   `include "tb_top_rebuild_steps.svh"
 `endif
+  `include "tb_top_format_drain_tests.svh"
 
   // WATCHDOG AND RESULT
   longint unsigned max_cycles;
@@ -1710,6 +1711,8 @@ module tb_top
 `ifdef TB_TOP_TEST_FILES
       "image_checkpoints": test_image_checkpoints();
 `endif
+      "format_during_checkpoint": test_format_during_checkpoint();
+      "format_programs_in_flight": test_format_programs_in_flight();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
