@@ -1891,6 +1891,29 @@ report stays true until the request arrives. A victim erased after the pool
 sweep would otherwise go back into the new pool, which already holds it as
 free.
 
+mm_alloc and mm_ckpt hold the request back in the same way. The completion of a
+program that the format dropped from the program table would otherwise be
+applied to the tables of the new drive, and a checkpoint kept across the format
+would later write a root that names a start record of the old journal.
+
+- mm_alloc reports settled once no stream holds a placed slot, every program
+  entry is free, no replay, fail report or summary write is left, and every
+  open and close record is acknowledged. None of this needs ``enable``, and a
+  partly filled unit is padded within ``PAD_TIMEOUT``.
+- mm_ckpt reports settled once the write-back it asked of mm_mshr has ended and
+  its image has no superblock take or unit outstanding. The image takes a
+  superblock and sends units only while ``enable`` is set, so with ``enable``
+  clear the write-back is the only step that goes on. No start record is
+  offered while format busy is set, and the holds on open and erase records
+  of a running checkpoint are lifted, since the records the format waits for
+  could otherwise wait for a root that needs ``enable``.
+
+From the request to the end of the journal clear, mm_ckpt holds its sequence
+and image idle, which drops a running checkpoint with its start sequence, root
+list and image position. The clear starts only once every record taken before
+the request is acknowledged, so no late root moves the tail of the new
+journal.
+
 The directory format of mm_gtd, the block-table format of mm_blk and the fill
 of a never-written map page in mm_mshr share one writer, ``mm_burst_fill``. It
 writes a run of consecutive DRAM lines in bursts of 16 beats, starting at a
@@ -2293,8 +2316,8 @@ The writer works as follows.
 - The fill counts records from the tail to the newest record accepted, and
   each record class is accepted down to its own limit (`Journal room`_).
 - A format writes zeros over the whole journal once earlier records have been
-  answered, and records are accepted again after the last zero beat is
-  answered.
+  answered and acknowledged, and records are accepted again after the last zero
+  beat is answered.
 
 The checkpoint sequence runs one checkpoint at a time, and a trigger that
 holds while one runs starts the next one after its root.
@@ -2330,7 +2353,8 @@ in that cycle and one already offered), mm_ckpt raises
 GC stream until the root is acknowledged. Map-stream opens wait in a queue of
 their own in mm_alloc and pass the held ones, so the map stream has at least
 4 opens left in every checkpoint. The writer still refuses any open past the
-16th.
+16th. The counted holds are lifted while format busy is set (see `Reset and
+initialization`_).
 
 A flush does not go through the checkpoint sequence. mm_cmd raises
 ``cmd_ckpt_flush_valid`` once the writes and trims before the flush have

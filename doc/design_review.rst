@@ -12,7 +12,8 @@ review of the garbage-collection, failure and checkpoint architecture, and rows
 DR-18 to DR-22 from a review of the journal and checkpoint design. Rows RB-1 to
 RB-6, RB-11 to RB-16 are cases of the built rebuild, found from its listed
 weaknesses and its tests, each with the fix made for it. Rows GC-1 and GC-2 are
-cases of the built garbage collection, found the same way.
+cases of the built garbage collection, and rows FM-1 and FM-2 cases of a format
+without a reset, found the same way.
 
 Tests are named ``<bench>/<test>`` as in the test plan. A part that is not built
 yet names the test planned for it.
@@ -639,3 +640,32 @@ check of the flash model.
      - ``alloc/summary_fail_close``, ``alloc/summary_fail_close_one_plane``,
        ``top_gc/gc_summary_fail_at_close``, and ``mm_stream_chk`` in every
        top-level test
+   * - FM-1
+     - A checkpoint is writing back its dirty map pages when software clears
+       ``CTRL.enable``, and its image waits for the enable. The format clears
+       the journal but keeps the checkpoint. After ``CTRL.enable`` is set it
+       takes a superblock of the new pool, writes its image and a root whose
+       start names sequence 125 of the old journal. The acknowledge of that
+       root puts the tail 125 records ahead of the head, and the fill, the
+       journal room and a later rebuild all rest on it.
+     - data loss
+     - The format waits until the write-back asked of mm_mshr has ended and
+       the image has no take or unit outstanding. The image takes superblocks
+       and sends units only while ``CTRL.enable`` is set. From the request to
+       the end of the journal clear the sequence and the image are held idle,
+       which drops the checkpoint, and the clear starts only after every
+       earlier record is acknowledged.
+     - ``top_gc/format_during_checkpoint``,
+       ``top_small/format_during_checkpoint``
+   * - FM-2
+     - Software writes ``CTRL`` = 2 with no command in flight while host
+       programs are still on the flash. The format frees every entry of the
+       program table, and the completions that arrive later are applied to
+       the tables of the new drive. The free count of the program table no
+       longer matches its free vector, and the write-buffer slots of the old
+       drive are released into the new one.
+     - data corruption
+     - mm_alloc reports settled once no stream holds a placed slot, every
+       program entry is free and every replay, fail report, summary write and
+       open or close record has ended, and the format request waits for it.
+     - ``top_gc/format_programs_in_flight``

@@ -1848,10 +1848,19 @@ the sweep runs and reads ``SUPERBLOCKS`` - 2 from init done until the first
 superblock is taken. A format sweeps the pool in the same way and leaves out
 the retired superblocks it keeps.
 
-GC finishes the victim it holds after ``CTRL.enable`` is cleared, which can
-take longer than an erase. A format waits for it with format busy set, so that
-no erase of the old pool ends inside the new one, and GC takes no new victim
-while format busy is set.
+Some work of the old drive goes on after ``CTRL.enable`` is cleared:
+
+- GC finishes the victim it holds, which can take longer than an erase.
+- Every slot placed in a program unit is programmed and answered. A partly
+  filled unit is padded within ``PAD_TIMEOUT``, and a failed program gets its
+  remap.
+- A running checkpoint finishes the write-back of its dirty map pages.
+
+A format waits for all of it with format busy set, so that no completion of
+the old drive reaches the tables of the new one. GC takes no new victim and no
+checkpoint writes its start record while format busy is set. A checkpoint takes
+its superblock and programs its image only while ``CTRL.enable`` is set, and
+the format drops a checkpoint that is still running, as a reset would.
 
 A format also returns the parts of the block that hold the old map, pool or
 streams to their state after reset. The map-cache tags are swept again, so no
@@ -1859,7 +1868,8 @@ map page stays cached, every stream takes a new superblock from the new pool
 at its next write, and GC keeps no pending victim. Format done waits for the
 tag sweep. A format written without a reset therefore leaves the block as a
 reset and a format would, except that the registers, the statistics and the
-interrupt status keep their values.
+interrupt status keep their values. The first root after the format names a
+start record written after it.
 
 Software starts the block as follows:
 
@@ -1874,7 +1884,10 @@ Software starts the block as follows:
 The pool sweep of a format takes every superblock as erased and erases
 nothing, so the flash of a drive that was written must be erased before it is
 formatted, for example when a rebuild ends with ``REBUILD_RESULT`` bit 2, or
-with bit 3 and software chooses to format.
+with bit 3 and software chooses to format. After traffic without a reset the
+block can still send programs until format busy clears, so the erase must also
+cover them, for example by erasing once more after format busy clears and
+before ``CTRL.enable`` is set.
 
 After a power cut (third release) the block is started with a rebuild instead
 of a format:

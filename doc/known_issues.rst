@@ -708,21 +708,13 @@ Weaknesses
        (``format_without_reset`` and ``format_after_image_loss`` run plain
        ones), and neither is a superblock retired at its erase before a kept
        format (the tests retire one by a refused remap, which only marks it).
-   * - Format behind a GC victim that waits for the journal
-     - A format waits until GC has finished its victim, and no checkpoint
-       starts while ``CTRL.enable`` is clear. A victim whose data mark waits
-       at the journal reserve, or whose erase record waits in the last 16
-       slots, therefore keeps format busy set until a reset. No format test
-       brings the journal that close to full.
-   * - Programs in flight at a format
-     - The format waits for GC but not for the programs of mm_alloc. A summary,
-       pad or map write-back program that is still on the flash when the
-       request arrives is dropped from the program table, and its completion is
-       later applied to the tables of the new drive. Software that sees no
-       transfer at the ports for longer than a program does not meet it
-       (``format_without_reset`` waits 4,000 cycles, against 1,660 for a
-       program in the flash model), but the interface asks only that no command
-       be in flight. No test checks this case.
+   * - Format behind work that waits for the journal
+     - A format waits until GC has finished its victim, mm_alloc has no slot,
+       program or open and close record left, and the write-back of a running
+       checkpoint has ended. No checkpoint starts while ``CTRL.enable`` is
+       clear, so a data mark that waits at the journal reserve, or any other
+       of these records that waits in the last 16 slots, keeps format busy set
+       until a reset. No format test brings the journal that close to full.
    * - Low watermark above the pool that the drive can reach
      - GC takes the closed data superblock with the fewest valid slots while
        the pool is below ``FREE_LOW``, even when every data slot of it is

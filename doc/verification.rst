@@ -1824,6 +1824,30 @@ superblocks have the same size, and a test that needs planes runs at the
        its ring, and with no reset the drive is formatted as in
        ``format_without_reset``, 400 commands run and the span is read back
        before the audit.
+   * - ``top_gc/format_during_checkpoint``, ``top_small/format_during_checkpoint``
+     - ``FREE_LOW`` and ``FREE_CRITICAL`` 13 and 17 below the pool (19 and 15
+       at ``top_small``), ``CKPT_CLOSES`` = 2 and ``PAD_TIMEOUT`` drawn from
+       200 to 3,200. Random commands of 1 to 6 pages over LPNs 0 to 699, up to
+       32 in flight, stop within 64 cycles of a checkpoint start. Once every
+       command has completed, ``CTRL`` = 0 is written, and a round that finds
+       no checkpoint running then enables the block and tries again. After
+       200 quiet cycles at the ports (4,000 with ``+quiet`` at ``top_gc``,
+       so that no program is left on the flash) the flash model is erased,
+       ``CTRL`` = 2 is written, and the flash is erased again once format
+       busy falls. After ``CTRL`` = 1, rounds of 300 commands run until a
+       complete root is found. The journal is read from DRAM after each
+       round. Record i must lie in slot i with sequence i and no record past
+       the first zero slot, every root must name a start record in an earlier
+       slot, and ``JOURNAL_FILL`` must equal the records from the start that
+       the last complete root names. The span is read back before the audit.
+   * - ``top_gc/format_programs_in_flight``
+     - ``PAD_TIMEOUT`` = 200 and 300 writes of 1 to 6 pages over LPNs 0 to
+       699. Once every command has completed, ``CTRL`` = 0 is written, and
+       after 400 cycles without flash work at least one program must still
+       be on the flash when ``CTRL`` = 2 is written. Every write-buffer slot
+       must be released by the time format busy falls. The flash is erased
+       then, and 300 mixed commands run before the span is read back and
+       audited.
 
 Oldest-slot pad in the unit benches
 -----------------------------------
