@@ -1885,9 +1885,8 @@ The pool sweep of a format takes every superblock as erased and erases
 nothing, so the flash of a drive that was written must be erased before it is
 formatted, for example when a rebuild ends with ``REBUILD_RESULT`` bit 2, or
 with bit 3 and software chooses to format. After traffic without a reset the
-block can still send programs until format busy clears, so the erase must also
-cover them, for example by erasing once more after format busy clears and
-before ``CTRL.enable`` is set.
+block can still send programs until format busy clears, so software erases the
+flash after format busy clears and before it sets ``CTRL.enable``.
 
 After a power cut (third release) the block is started with a rebuild instead
 of a format:

@@ -715,6 +715,16 @@ Weaknesses
        clear, so a data mark that waits at the journal reserve, or any other
        of these records that waits in the last 16 slots, keeps format busy set
        until a reset. No format test brings the journal that close to full.
+   * - Erase before a format without a reset
+     - After traffic the block sends the programs it still holds (placed
+       slots, pads and programs that wait for their die) until format busy
+       clears, and 200 cycles without a transfer at the ports do not show that
+       none is left. Software that erases the flash before it writes
+       ``CTRL`` = 2 then has programs land on erased blocks out of page order.
+       We met this at ``top_small`` with ``format_during_checkpoint`` at seed
+       24 and an erase before ``CTRL`` = 2 ("program of page 1 in die 0 plane
+       0 block 5, expected 0" in the flash model). The interface asks
+       for the erase after format busy clears, which the tests follow.
    * - Low watermark above the pool that the drive can reach
      - GC takes the closed data superblock with the fewest valid slots while
        the pool is below ``FREE_LOW``, even when every data slot of it is

@@ -1832,9 +1832,9 @@ superblocks have the same size, and a test that needs planes runs at the
        command has completed, ``CTRL`` = 0 is written, and a round that finds
        no checkpoint running then enables the block and tries again. After
        200 quiet cycles at the ports (4,000 with ``+quiet`` at ``top_gc``,
-       so that no program is left on the flash) the flash model is erased,
-       ``CTRL`` = 2 is written, and the flash is erased again once format
-       busy falls. After ``CTRL`` = 1, rounds of 300 commands run until a
+       so that no program is left on the flash) ``CTRL`` = 2 is written.
+       When format busy falls the flash must be idle, and the flash model is
+       erased. After ``CTRL`` = 1, rounds of 300 commands run until a
        complete root is found. The journal is read from DRAM after each
        round. Record i must lie in slot i with sequence i and no record past
        the first zero slot, every root must name a start record in an earlier
@@ -1844,10 +1844,10 @@ superblocks have the same size, and a test that needs planes runs at the
      - ``PAD_TIMEOUT`` = 200 and 300 writes of 1 to 6 pages over LPNs 0 to
        699. Once every command has completed, ``CTRL`` = 0 is written, and
        after 400 cycles without flash work at least one program must still
-       be on the flash when ``CTRL`` = 2 is written. Every write-buffer slot
-       must be released by the time format busy falls. The flash is erased
-       then, and 300 mixed commands run before the span is read back and
-       audited.
+       be on the flash when ``CTRL`` = 2 is written. When format busy falls
+       the flash must be idle and every write-buffer slot released. The flash
+       is erased then, and 300 mixed commands run before the span is read back
+       and audited.
 
 Oldest-slot pad in the unit benches
 -----------------------------------

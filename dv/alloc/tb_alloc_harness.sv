@@ -136,6 +136,7 @@ module tb_alloc_harness
   dram_b_t        dram_alloc_b;
   stat_t          alloc_csr_stat;
   logic           alloc_csr_init_done;
+  logic           alloc_csr_settled;
   logic           alloc_fail_prog_valid;
   fail_prog_t     alloc_fail_prog;
   logic           fail_alloc_answer_valid;
@@ -226,6 +227,7 @@ module tb_alloc_harness
       .dram_alloc_b               (dram_alloc_b),
       .alloc_csr_stat             (alloc_csr_stat),
       .alloc_csr_init_done        (alloc_csr_init_done),
+      .alloc_csr_settled          (alloc_csr_settled),
       .csr_alloc_format           (1'b0)
   );
 
@@ -1428,6 +1430,19 @@ module tb_alloc_harness
     stream_live[job.stream]--;
   endfunction
 
+  // FORMAT WAIT
+  // A format may be released only while no program of any stream is live
+  always @(posedge clk) begin
+    if (rst_n && alloc_csr_settled) begin
+      for (int stream = 0; stream < 4; stream++) begin
+        if (stream_live[stream] != 0) begin
+          fail($sformatf("settled with %0d programs of stream %0d live", stream_live[stream],
+                         stream));
+        end
+      end
+    end
+  end
+
   // TRANSLATION (mm_xlt)
   always @(posedge clk) begin
     xlt_alloc_rsp_valid <= 1'b0;
@@ -1937,6 +1952,15 @@ module tb_alloc_harness
            ));
     end
     if (unreleased.size() != 0) fail($sformatf("%0d accepted pages never released", unreleased.size()));
+    // The last records can still wait for their acknowledge
+    while (record_acks.size() != 0 && cycle < max_cycles) @(negedge clk);
+    repeat (4) @(negedge clk);
+    if (!alloc_csr_settled) begin
+      fail($sformatf(
+           "not settled once drained: streams %b, summaries %b, holds %b, owed %b, %0d free entries, close %0d, journal %0d, replay %0d",
+           u_dut.stream_settled, u_dut.summary_idle, u_dut.stream_hold, u_dut.stream_owed,
+           u_dut.free_count_q, u_dut.close_idle, u_dut.journal_idle, u_dut.replay_valid));
+    end
     if (ring_bound != 0 && ring_pads == 0) fail("no unit was padded for the oldest slot");
     $display("[planes %0d] %0d units padded for the oldest slot, oldest page waited %0d cycles at most",
              PLANES, ring_pads, oldest_wait_max);

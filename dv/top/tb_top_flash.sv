@@ -449,20 +449,6 @@ module tb_top_flash
     data_history.delete();
   endfunction
 
-  // SOFTWARE ERASE
-  // The channel controllers erase every block behind the programs already sent, so those programs
-  // leave nothing on the flash when they end.
-  bit erased_behind[int unsigned];  // op ids of such programs
-
-  function automatic void erase_all();
-    flash_op_t ops[$];
-    clear_contents();
-    foreach (die_queue[d]) ops = {ops, die_queue[d]};
-    ops = {ops, fast_programs, fast_map_programs, fast_summary_programs};
-    foreach (ops[i]) if (ops[i].hdr.op == FW_PROGRAM) erased_behind[ops[i].hdr.op_id] = 1;
-    if (receiving_busy) erased_behind[receiving.hdr.op_id] = 1;
-  endfunction
-
   // SUPERBLOCK EVENTS SEEN AT THE PORT
   // An open is the first program into a superblock since its erase, a close is implied by a GC
   // read of its summary, and an erase is its first block erase after a program.
@@ -925,23 +911,6 @@ module tb_top_flash
     int unsigned block;
     hdr = op.hdr;
     programs++;
-    if (erased_behind.exists(hdr.op_id)) begin
-      erased_behind.delete(hdr.op_id);
-      for (int p = 0; p < PLANES; p++) begin
-        if (!hdr.plane_mask[p]) continue;
-        for (int s = 0; s < 4; s++) begin
-          beat = op.slots[p*4+s];
-          if (beat.token.kind != TOKEN_DATA) continue;
-          line = frame_read(beat.source);
-          model_version(line[191:128], beat.token.id, beat.token.version);
-        end
-      end
-      status = '0;
-      status.op_id = hdr.op_id;
-      status.status = FS_OK;
-      status_queue.push_back(status);
-      return;
-    end
     if (trace) begin
       $display(
           "[%0d] flash: program die %0d page %0d blocks %0d/%0d/%0d/%0d mask %b kinds %0d %0d %0d %0d",
@@ -1546,7 +1515,6 @@ module tb_top_flash
       channel_free_at.delete();
       status_queue.delete();
       op_in_flight.delete();
-      erased_behind.delete();
       receiving_busy = 0;
       faults_of_op.delete();
       if (!keep_contents) clear_contents();

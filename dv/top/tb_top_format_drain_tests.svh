@@ -67,14 +67,12 @@ function automatic int unsigned format_drain_programs_on_flash();
       u_flash.fast_summary_programs.size();
 endfunction
 
-// Software writes CTRL = 2 with CTRL.enable clear, and erases the flash once format busy is clear,
-// which covers the programs that the block sent while the format waited. With erase_first it also
-// erases the flash before the format. The model of the new drive starts at the end of the format,
-// because the completions of the old one arrive until then.
-task automatic format_drain_format(input bit erase_first);
+// Software writes CTRL = 2 with CTRL.enable clear and erases the flash once format busy is clear.
+// By then the flash must be idle, since the format waits for the work of the old drive, and the
+// model of the new drive starts.
+task automatic format_drain_format();
   logic [31:0] status;
   longint unsigned start;
-  if (erase_first) u_flash.erase_all();
   apb_write(REG_CTRL, 32'h2);
   start = cycle;
   do begin
@@ -92,7 +90,8 @@ task automatic format_drain_format(input bit erase_first);
     end
   end while (status[1]);
   $display("COVER format busy for %0d cycles", cycle - start);
-  u_flash.erase_all();
+  if (!flash_idle()) fail("flash work of the old drive still on the flash when format busy fell");
+  u_flash.clear_contents();
   model_reset();
   apb_write(REG_CTRL, 32'h1);
   poll_status(3, 100000);
@@ -171,9 +170,8 @@ task automatic test_format_during_checkpoint();
   bit traffic_done;
   int unsigned rounds;
   int unsigned roots;
-  longint unsigned start;
   int unsigned quiet;
-  // A longer quiet time (+quiet) lets every program end before the format
+  // A longer quiet time (+quiet) lets every program end before CTRL = 2
   if (!$value$plusargs("quiet=%d", quiet)) quiet = FORMAT_DRAIN_QUIET;
   free_low_setting = FORMAT_DRAIN_LOW;
   free_critical_setting = FORMAT_DRAIN_CRITICAL;
@@ -192,7 +190,6 @@ task automatic test_format_during_checkpoint();
         traffic_done = 1;
       end
     join_none
-    start = cycle;
     while (!u_dut.u_ckpt.ckpt_csr_busy && !traffic_done) @(posedge clk);
     repeat ($urandom % 64) @(posedge clk);
     traffic_stop = 1;
@@ -209,7 +206,7 @@ task automatic test_format_during_checkpoint();
 
   format_drain_quiet(quiet);
   check_event("checkpoint_running_at_format", u_dut.u_ckpt.ckpt_csr_busy, 1);
-  format_drain_format(1);
+  format_drain_format();
 
   // Traffic until a checkpoint of the new drive has finished
   roots = 0;
@@ -241,7 +238,7 @@ task automatic test_format_programs_in_flight();
   $display("COVER %0d programs on the flash and %0d write-buffer slots held at the format",
            programs, slots_held);
   check_event("programs_on_flash_at_format", programs, 1);
-  format_drain_format(0);
+  format_drain_format();
   if (u_front.ring_free != u_front.wb_slots) begin
     fail($sformatf("%0d write-buffer slots not released at the end of the format",
                    u_front.wb_slots - u_front.ring_free));
