@@ -52,7 +52,7 @@ Mudminnow-FTL is a hardware flash translation layer for a 16-channel, 8-way NVMe
 
 The journal writer and the checkpoint sequence (`mm_ckpt`) are in `mm_top`, and every producer writes to it: the trims of mm_cmd, the uncorrectable map pages of mm_mshr, the superblock opens and closes of mm_alloc, the directory changes and lost map pages of mm_gtd, the erase starts, erases and uncorrectable GC reads of mm_gc, and the remaps and retires of mm_fail. Each record carries the new values of what it changes, and the change is written to its DRAM table or acted on only after the record is acknowledged. A checkpoint starts at `JOURNAL_HIGH`, after `CKPT_CLOSES` closes or when a trim or mark waits at the journal reserve, writes back every dirty map page, appends an image of the directory and the block table into a checkpoint superblock taken from the free pool, and writes a root that names the image. The superblock of the previous image is erased once it holds no live image, and a checkpoint superblock is never a GC victim. A flush completes once the journal records of the commands before it are acknowledged, and programs and erases nothing.
 
-- A format waits until GC has finished the victim it holds, and then also clears the map-cache tags, the open streams and a pending map victim. A format with `CTRL` bit 2 keeps the grown bad blocks and retired superblocks of the block table, and a refused remap writes the retired bit behind its own journal record.
+- A format waits until GC has finished the victim it holds, every slot placed in mm_alloc has been programmed and answered, and a running checkpoint has finished its write-back. It then drops that checkpoint and clears the map-cache tags, the open streams and a pending map victim. A format with `CTRL` bit 2 keeps the grown bad blocks and retired superblocks of the block table, and a refused remap writes the retired bit behind its own journal record.
 - Registers: the complete statistics set with a snapshot register that copies every counter in one cycle, interrupt status, enable and clear for every error and exhaustion event, and `pslverr` on unmapped addresses and on writes to read-only registers. `make lint` checks `include/mm_regs.h` against the register tables of `doc/interface.rst`.
 
 The rebuild after a power cut (`mm_rebuild`) is connected in `mm_top`, started by `REBUILD.start` and lent DRAM client 6 and the GC read and lookup paths while it runs. It finds the latest complete root in the journal, loads the image that the root names, replays the journal from its start record by value, reads the spare-area tokens of every superblock the root lists or that opened after it, points the directory at the newest map-page copies, copies the directory into its region, and hands the journal head and the version counter to mm_ckpt and mm_xlt. mm_ckpt goes on with the next checkpoint number and clears the journal slots after the head. The rebuild then recounts the valid counts from that map while it reads page 0 of every block of the superblocks that nothing names, mm_blk loads its superblock table from the replayed states, those reads, the rebuilt directory and the recounted block table, with the remap bitmap and the spare counts of mm_fail, and the token and trim swaps run last through the translation pipeline, in passes of one map page for each map-cache set, while map pages are written back as usual, with no journal record until `CTRL.enable`. `doc/known_issues.rst` lists the power-cut tests that still fail with every other failing test and missed target.
