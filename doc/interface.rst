@@ -1882,11 +1882,12 @@ Software starts the block as follows:
 5. Write 1 to ``CTRL.enable``. Commands are accepted from then on.
 
 The pool sweep of a format takes every superblock as erased and erases
-nothing, so the flash of a drive that was written must be erased before it is
-formatted, for example when a rebuild ends with ``REBUILD_RESULT`` bit 2, or
-with bit 3 and software chooses to format. After traffic without a reset the
-block can still send programs until format busy clears, so software erases the
-flash after format busy clears and before it sets ``CTRL.enable``.
+nothing, so the flash of a drive that was written must be erased before
+``CTRL.enable`` is set after the format, for example when a rebuild ends with
+``REBUILD_RESULT`` bit 2, or with bit 3 and software chooses to format. After a
+reset the erase can come before the format. After traffic without a reset the
+block can still send programs until format busy clears, so the erase must come
+after that.
 
 After a power cut (third release) the block is started with a rebuild instead
 of a format:
