@@ -1457,6 +1457,7 @@ module tb_top
   `include "tb_top_rebuild_judge_tests.svh"
   `include "tb_top_format_check_tests.svh"
 `endif
+  `include "tb_top_format_drain_tests.svh"
 
   // WATCHDOG AND RESULT
   longint unsigned max_cycles;
@@ -1730,6 +1731,8 @@ module tb_top
       "image_checkpoints": test_image_checkpoints();
       "map_victim_pads": test_map_victim_pads();
 `endif
+      "format_during_checkpoint": test_format_during_checkpoint();
+      "format_programs_in_flight": test_format_programs_in_flight();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
