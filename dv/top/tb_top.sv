@@ -1452,6 +1452,7 @@ module tb_top
   `include "tb_top_rebuild_loss_tests.svh"
   `include "tb_top_rebuild_spec_tests.svh"
   `include "tb_top_rebuild_steps.svh"
+  `include "tb_top_rebuild_check_tests.svh"
 `endif
 
   // WATCHDOG AND RESULT
@@ -1706,6 +1707,13 @@ module tb_top
       "rebuild_lost_page_old_writes": test_rebuild_lost_page_old_writes();
       "rebuild_image_on_spare": test_rebuild_image_on_spare();
       "rebuild_trims_outside_scan": test_rebuild_trims_outside_scan();
+      "rebuild_trim_scanned_unreadable": test_rebuild_trim_scanned_unreadable();
+      "rebuild_swap_map_unc_cut_before_writeback": test_rebuild_swap_map_unc(0);
+      "rebuild_swap_map_unc_cut_after_writeback": test_rebuild_swap_map_unc(1);
+      "rebuild_journal_near_full": test_rebuild_journal_near_full();
+      "rebuild_pool_at_critical": test_rebuild_pool_at_critical();
+      "rebuild_image_spare_same_checkpoint": test_rebuild_image_spare_same_checkpoint();
+      "rebuild_summary_token_unc_cut": test_rebuild_summary_token_unc_cut();
 `endif
 `ifdef TB_TOP_TEST_FILES
       "image_checkpoints": test_image_checkpoints();
