@@ -31,6 +31,24 @@ The rebuild runs every step, and every power-cut and rebuild test of
        names the image on page 1 of die 2, whose block serves from spare 128
        since the image program on page 0 failed (see "Image reads of the
        rebuild").
+   * - ``rebuild_trim_scanned_unreadable``
+     - ``LPN 12328 completed with status 1, expected 0`` at cycle 80,313, and
+       the same for LPNs 12522 and 12716. The trims of the first two and the
+       rewrite of the third meet an entry whose scanned slot cannot be read,
+       so the entry is kept (see "Trim over a scanned slot that cannot be
+       read").
+   * - ``rebuild_swap_map_unc_cut_before_writeback``
+     - ``flash read: LPN 9106 read value 4, expected one of
+       { ffffffffffffffff }`` at cycle 133,660, and the same for the other
+       seven LPNs of map page 2. The second rebuild loads the copy of the page
+       again without an error (see "Uncorrectable map fill during a
+       rebuild").
+   * - ``rebuild_image_spare_same_checkpoint``
+     - ``REBUILD_RESULT reads 00016009, the journal region gives 00016001`` at
+       cycle 69,590, and no read of the rebuild reached a spare. The root
+       names the image on page 1 of die 3, whose block serves from a spare
+       since the image program on page 0 failed in the same checkpoint (see
+       "Image reads of the rebuild").
 
 The ``_full`` lines below keep the old set-up of four host tests with the whole
 map cache, in ``suite=long``, and fail on the event count that the tests now
@@ -475,6 +493,13 @@ Weaknesses
        victim from a spare is not counted in ``loads_from_map_victim``. The
        two race tests have no bad blocks or fails, so their counts are not
        affected.
+   * - Spare of a program fail reported late
+     - The flash model gives a spare to every program fail below the last
+       page of a block. mm_fail finds no switch page when the stream had
+       already handed out the last page of that die before the fail came back,
+       which a backlog of fails makes likely, and the spares of the model and
+       the block then part. ``top_gc/rebuild_journal_near_full`` fails its
+       programs on pages 0 and 1 only for this reason.
    * - Shortened GC and journal runs of ``top_gc``
      - The CI run of ``wear_leveling`` stops at 16 swaps, soon after the
        spread first reaches 2, so it samples the spread after 36 batches of
@@ -538,8 +563,9 @@ Weaknesses
        newer than the one the replay names, written without a directory
        record, so the stamp alone does not bound the write. A trim or token
        above the stamp of the copy that the map-page step chose would be safe,
-       but that stamp is not kept for the swaps. No test reads a scanned slot
-       uncorrectable under a newer trim.
+       but that stamp is not kept for the swaps.
+       ``top_gc/rebuild_trim_scanned_unreadable`` fails on it (see `Failing
+       tests`_).
    * - Uncorrectable map fill during a rebuild
      - The ``JR_UNC`` of a map fill during a rebuild takes no journal slot. If
        the power fails before that page is written back with its
@@ -548,8 +574,12 @@ Weaknesses
        cut read their old data. Once written back, the copy takes its own
        version and wins the map-page step, but the swaps judge the page
        against the older copy that the replay names and let tokens newer than
-       that copy into its uncorrectable entries. No test makes a map fill of a
-       rebuild fail.
+       that copy into its uncorrectable entries.
+       ``top_gc/rebuild_swap_map_unc_cut_before_writeback`` fails on the first
+       case (see `Failing tests`_), and
+       ``rebuild_swap_map_unc_cut_after_writeback`` passes, because every
+       write of its page lies at or below the stamp of the older copy. No test
+       has tokens newer than that copy in the lost page.
    * - Scan index kept twice
      - ``mm_rebuild_swap`` builds its own RAM of scan index and erased bit per
        superblock, although ``mm_rebuild_scan`` already keeps a scan index
@@ -571,7 +601,9 @@ Weaknesses
        it up first. A fix must carry the remaps of the checkpoint
        superblock outside the image, in the root or in records after the
        start record that the rebuild reads before the image, and has not
-       been made.
+       been made. ``top_gc/rebuild_image_spare_same_checkpoint`` fails the
+       same way when the ``JR_REMAP`` lies after the start record of the root,
+       because the image is read before the replay.
    * - Stale image slots on an original block
      - The original block of a failed erase is never erased again and keeps
        its old pages. When its superblock was a checkpoint superblock before,
@@ -618,7 +650,10 @@ Weaknesses
        write-back of the pages the swaps left dirty (up to min(W, map pages)
        records), that first checkpoint stops at the last 16 slots. No test
        reaches either case, because at ``top_gc`` a checkpoint can take only
-       a few of the W records of its reserve that stand for dirty ways.
+       a few of the W records of its reserve that stand for dirty ways, and
+       the holds of the opens and erase records stop it long before the rest
+       (``rebuild_journal_near_full``, see "Rebuild cases from the
+       specification" in ``verification.rst``).
    * - Free superblocks during the swaps
      - The write-backs of the swaps take their map superblocks from the pool,
        because GC runs only once ``CTRL.enable`` is set. The passes of the

@@ -4080,6 +4080,128 @@ of this landing.
      - passes (fails on the RTL before the rule for slots outside the scan,
        see below)
 
+Rebuild cases from the specification
+------------------------------------
+
+These tests take their expected outcome from the reference model, which holds
+the block to the flush guarantee and the uncorrectable map page of
+``interface.rst``. Each is a variant of a case that an earlier test of
+``top_gc`` covers in another order or at another cut point. They run with a
+journal of 64 KiB unless the table gives another size, flush before the cut
+where the case allows it, and read the whole drive back after the last
+rebuild.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Sequence and checks
+   * - ``rebuild_trim_scanned_unreadable``
+     - No checkpoint runs, so every superblock is scanned. Six LPNs of map
+       page 3 are written and every map page is written back, then
+       ``DIRTY_WAYS`` is raised so that no copy follows. All six are trimmed,
+       the last two are written again, and a flush completes. The old slots
+       of the first, third and fifth LPN read uncorrectable. The scan must
+       read all three (``EVENT unreadable_slots_scanned``), and the six reads
+       must complete without error, as zeros or the new data.
+   * - ``rebuild_swap_map_unc_cut_before_writeback``
+     - Eight LPNs of map page 2 and 16 of each other page are written, every
+       page is written back, and 16 more LPNs of each other page are written
+       with no write-back. The rebuild runs with ``CACHE_LIMIT`` = 1, and the
+       first load of page 2 once the swap step has started reads
+       uncorrectable. The power is cut 600 cycles after the ``JR_UNC`` of that
+       fill is acknowledged (``EVENT acknowledged_map_unc_in_swaps``), while
+       the page is not yet written back. After a second rebuild with the
+       whole cache the eight LPNs must read uncorrectable, and so must every
+       other LPN of the page in the audit. One of them is then written and
+       must read back, the others still uncorrectable.
+   * - ``rebuild_swap_map_unc_cut_after_writeback``
+     - As above, with the cut 200 cycles after the new copy of page 2 is
+       programmed by the write-backs of the first rebuild.
+   * - ``rebuild_journal_near_full``
+     - A journal of 520 records with ``CACHE_LIMIT`` = 8 (reserve 264). 3,024
+       LPNs are written and churned so that GC erases, then trims run until
+       one waits at the reserve and a checkpoint starts. Map programs are held
+       800,000 cycles, so the checkpoint stays in its write-back step, while
+       every erase fails and every host and GC program on pages 0 and 1 fails.
+       The power is cut once the room has not fallen for 30,000 cycles. At
+       least 80 records of the reserve must have been taken
+       (``EVENT reserve_records_used``), and at least 24 must be left. The
+       rebuild runs with ``CACHE_LIMIT`` = 1 and GC idle, and a root must be
+       acknowledged within 1,000,000 cycles of ``CTRL.enable``
+       (``EVENT checkpoints_after_rebuild``).
+   * - ``rebuild_pool_at_critical``
+     - The set-up of ``rebuild_swaps_few_free`` brings the pool to
+       ``FREE_LOW`` = 4 and waits for a root. 6,000 rewrites over the seven map
+       pages then run with GC active, and the power is cut in the first cycle
+       in which the pool is at ``FREE_CRITICAL`` = 3. A superblock is free at
+       the cut when its last flash operation was an erase, it is not retired
+       and its last ``JR_SB_ERASE_START`` has an acknowledged ``JR_SB_ERASE``
+       after it. When the rebuild is done, the pool, the two reserves and the
+       superblocks taken since the cut must add up to the free ones
+       (``EVENT free_superblocks_at_cut``), and after a settle none of them may
+       have been erased again without a program in between.
+   * - ``rebuild_image_spare_same_checkpoint``
+     - ``JOURNAL_HIGH`` = 0, so checkpoints run back to back. After the first
+       image, the next four image programs in the checkpoint superblock fail,
+       one on each die, and each takes a spare. The image is then written on
+       the die of the first fail one page up, on its spare. The cut follows
+       the root of that same checkpoint, so the ``JR_REMAP`` records lie after
+       its start record (``rebuild_image_on_spare`` covers a remap from an
+       earlier checkpoint). The result must show no lost image slot and the
+       rebuild must read a spare.
+   * - ``rebuild_summary_token_unc_cut``
+     - The faults of ``gc_summary_token_unc`` (a summary read and then the
+       token read of a live cold slot of the same victim uncorrectable), then
+       churn until two more superblocks are erased with the victim parked
+       (``EVENT superblock_erases_while_parked``), a flush and the cut. No
+       ``JR_UNC`` may name the LPN, because no unit can learn it. The audit
+       after the rebuild counts the parked slot as valid
+       (``parked_live_slots``), the LPN must read uncorrectable, and once it
+       is written again GC must erase the victim. The audit follows.
+
+At ``top_gc`` a running checkpoint cannot take nearly all of its reserve. Once
+ten opens follow its start record the host, cold and GC streams wait for the
+root, GC waits after 32 erase records, and a position takes at most two
+remaps in one erase cycle, so the fails of ``rebuild_journal_near_full`` add
+no record once those limits are met. The W records of the reserve stand for
+dirty ways, and this geometry has seven map pages. In our run the checkpoint
+took 92 of its 264 records, and the room stayed at 171 until the cut.
+
+We ran each test once on the RTL of this landing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Test
+     - CPU s
+     - Result
+   * - ``rebuild_trim_scanned_unreadable``
+     - 6.8
+     - fails, see ``known_issues.rst``
+   * - ``rebuild_swap_map_unc_cut_before_writeback``
+     - 12
+     - fails, see ``known_issues.rst``
+   * - ``rebuild_swap_map_unc_cut_after_writeback``
+     - 16
+     - passes, with the cut 1,923 cycles after the ``JR_UNC`` of the fill
+   * - ``rebuild_journal_near_full``
+     - 49
+     - passes, 64 remaps and 92 records in the checkpoint, a rebuild of
+       311,196 cycles, and the next root 2,003 cycles after ``CTRL.enable``
+   * - ``rebuild_pool_at_critical``
+     - 36
+     - passes, 6 superblocks free at the cut with the reserves, a pool of 3
+       when the rebuild was done and 1 superblock taken by its write-backs
+   * - ``rebuild_image_spare_same_checkpoint``
+     - 6.4
+     - fails, see ``known_issues.rst``
+   * - ``rebuild_summary_token_unc_cut``
+     - 26
+     - passes
+
 Results
 -------
 

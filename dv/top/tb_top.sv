@@ -615,6 +615,10 @@ module tb_top
   endtask
 
   // END-OF-TEST AUDIT
+  // A parked victim keeps the count of a live slot whose token read failed, and the map still
+  // names that slot, so its LPN reads uncorrectable while the slot counts as valid
+  longint unsigned parked_live_slots;
+
   task automatic audit_body(input bit whole_drive);
     longint unsigned lpns[$];
     longint unsigned lpn_of_key[longint unsigned];
@@ -722,7 +726,7 @@ module tb_top
       if (orphan_id.exists(u_flash.slot_line[key][191:128]) && u_flash.slot_usable(key))
         orphan_slots++;
     end
-    expected_sum = u_front.key_of_lpn.num() + 4 * map_copies + orphan_slots;
+    expected_sum = u_front.key_of_lpn.num() + 4 * map_copies + orphan_slots + parked_live_slots;
     if (valid_sum != expected_sum) begin
       audit_valid_by_superblock(map_copies);
       fail($sformatf(

@@ -37,9 +37,9 @@ task automatic test_rebuild_trim_scanned_unreadable();
   power_cut_settings();
   journal_size_setting = CHECK_JOURNAL_BYTES;
   gc_settings(FREE_LOW_GC, CRITICAL_MIN);
-  ckpt_closes_setting = 16'hFFFF;
+  ckpt_closes_setting  = 16'hFFFF;
   journal_high_setting = 32'hF_FFFF;
-  dirty_ways_setting = 0;
+  dirty_ways_setting   = 0;
   journal_start();
   start_up();
   for (int unsigned i = 0; i < CHECK_TRIM_LPNS; i++) begin
@@ -88,8 +88,9 @@ task automatic test_rebuild_trim_scanned_unreadable();
     u_flash.unc_slot[key] = 1;
     unreadable.push_back(key);
   end
-  $display("COVER %0d LPNs of map page %0d trimmed after the copy at %08h, %0d old slots unreadable",
-           lpns.size(), CHECK_TRIM_PAGE, copy, unreadable.size());
+  $display(
+      "COVER %0d LPNs of map page %0d trimmed after the copy at %08h, %0d old slots unreadable",
+      lpns.size(), CHECK_TRIM_PAGE, copy, unreadable.size());
   power_cut(cut);
   u_flash.rebuild_read_keys.delete();
   u_flash.note_rebuild_reads = 1;
@@ -142,9 +143,9 @@ task automatic test_rebuild_swap_map_unc(input bit after_writeback);
   power_cut_settings();
   journal_size_setting = CHECK_JOURNAL_BYTES;
   gc_settings(FREE_LOW_GC, CRITICAL_MIN);
-  ckpt_closes_setting = 16'hFFFF;
+  ckpt_closes_setting  = 16'hFFFF;
   journal_high_setting = 32'hF_FFFF;
-  dirty_ways_setting = 0;
+  dirty_ways_setting   = 0;
   start_up();
 
   // WRITES INSIDE THE COPY
@@ -207,12 +208,16 @@ task automatic test_rebuild_swap_map_unc(input bit after_writeback);
     fail("the first rebuild finished before its cut, so the case is not covered");
     return;
   end
-  $display("COVER map page %0d read uncorrectable in the swaps, JR_UNC acknowledged at %0d, cut with its newest copy at %08h (named copy %08h)",
-           SWAP_UNC_PAGE, acked_at, u_flash.map_newest_ppa[SWAP_UNC_PAGE], copy);
+  $display(
+      "COVER map page %0d read uncorrectable in the swaps, JR_UNC acknowledged at %0d, cut with its newest copy at %08h (named copy %08h)",
+      SWAP_UNC_PAGE, acked_at, u_flash.map_newest_ppa[SWAP_UNC_PAGE], copy);
   check_event("acknowledged_map_unc_in_swaps", acked_at != NEVER, 1);
   if (after_writeback == (u_flash.map_newest_ppa[SWAP_UNC_PAGE] == copy)) begin
-    fail($sformatf("map page %0d %0s written back before the cut", SWAP_UNC_PAGE,
-                   after_writeback ? "was not" : "was"));
+    fail($sformatf(
+         "map page %0d %0s written back before the cut",
+         SWAP_UNC_PAGE,
+         after_writeback ? "was not" : "was"
+         ));
     return;
   end
 
@@ -235,17 +240,24 @@ task automatic test_rebuild_swap_map_unc(input bit after_writeback);
 endtask
 
 // JOURNAL NEAR FULL AT THE CUT
-// Trims fill a journal of 520 records until one waits at the reserve and a checkpoint starts.
-// Map programs are held, so the checkpoint stays in its write-back step, while host programs fail
-// and each fail adds a JR_REMAP. Once the room has fallen to a few records above what the swaps
-// and the next checkpoint need, the fails stop and the power is cut. The rebuild runs with one
-// map-cache way, and the first checkpoint after CTRL.enable must complete.
+// Trims fill a journal of 520 records until one waits at the reserve and a checkpoint starts,
+// while GC erases. Map programs are held, so the checkpoint stays in its write-back step, and
+// erase fails and program fails add JR_REMAP records beside the erase, open and close records.
+// The power is cut once the room has stopped falling, because the other streams wait for the
+// root after ten opens and GC after 32 erase records. The rebuild runs with one map-cache way and
+// GC idle, and the first checkpoint after CTRL.enable must complete.
 localparam longint unsigned FULL_JOURNAL_BYTES = 520 * 16;
+localparam longint unsigned FULL_USED_MIN = 80;
 localparam longint unsigned FULL_ROOM_LOW = 24;
-localparam longint unsigned FULL_ROOM_HIGH = 40;
-localparam longint unsigned FULL_ROOM_STOP = 34;
-localparam int unsigned FULL_MAP_HOLD = 2000000;
+localparam longint unsigned FULL_STILL_CYCLES = 30000;
+localparam int unsigned FULL_MAP_HOLD = 800000;
+localparam longint unsigned FULL_REMAP_LIMIT = 400000;
 localparam longint unsigned FULL_CHECKPOINT_LIMIT = 1000000;
+
+// Program fails are placed on pages 0 and 1 only. The flash model expects a spare for a fail
+// whose report comes after the stream has handed out the last page of its die, where mm_fail
+// rightly finds no switch page, and a backlog of fails makes such a late report likely.
+localparam int FULL_FAIL_PAGES = 2;
 
 function automatic longint unsigned journal_room();
   return jw_slots - jw_fill();
@@ -254,21 +266,24 @@ endfunction
 task automatic test_rebuild_journal_near_full();
   longint unsigned start;
   longint unsigned cut;
-  longint unsigned lpn;
+  longint unsigned span;
   longint unsigned remaps;
   longint unsigned room_at_start;
   longint unsigned room_at_cut;
+  longint unsigned room_seen;
+  longint unsigned still;
   logic [31:0] roots;
   int k;
   power_cut_settings();
-  cache_limit_setting = 32'h0008;
+  cache_limit_setting  = 32'h0008;
   journal_size_setting = FULL_JOURNAL_BYTES;
   journal_high_setting = 32'hF_FFFF;
-  ckpt_closes_setting = 16'hFFFF;
-  gc_settings(FREE_LOW_GC, CRITICAL_MIN);
+  ckpt_closes_setting  = 16'hFFFF;
   journal_start();
   start_up();
-  fill_sequential(0, DATA_SLOTS * 2, 16);
+  span = DATA_SLOTS * 12;
+  fill_sequential(0, span, 16);
+  churn(3000, span, 48);
   wait_quiet_commands();
   flush_and_wait();
 
@@ -294,38 +309,54 @@ task automatic test_rebuild_journal_near_full();
   room_at_start = journal_room();
 
   // REMAPS WHILE THE CHECKPOINT RUNS
-  u_flash.add_fault(0, int'(STREAM_HOT), -1, -1, -1, 4'b0000, 100000, 500);
-  lpn = DATA_SLOTS * 2;
+  // Up to 16 trims still wait at the reserve for the root, so the writes are allowed past them
+  u_flash.add_fault(1, -1, -1, -1, -1, 4'b0000, 100000);
+  u_flash.add_fault(0, int'(STREAM_HOT), -1, -1, -1, 4'b0000, 100000, 1000, FULL_FAIL_PAGES);
+  u_flash.add_fault(0, int'(STREAM_GC), -1, -1, -1, 4'b0000, 100000, 1000, FULL_FAIL_PAGES);
   start = cycle;
-  while (journal_room() > FULL_ROOM_STOP && cycle - start < 1500000) begin
-    while (u_front.in_flight_count() >= 16) @(posedge clk);
-    write(lpn, 1);
-    lpn = (lpn + 1) % LOGICAL_PAGES;
+  traffic_stop = 0;
+  fork
+    churn(1000000, span, 48);
+  join_none
+  room_seen = journal_room();
+  still = 0;
+  while (journal_room() > FULL_ROOM_LOW && still < FULL_STILL_CYCLES && jw_running &&
+         cycle - start < FULL_REMAP_LIMIT) begin
+    @(posedge clk);
+    still = journal_room() < room_seen ? 0 : still + 1;
+    if (journal_room() < room_seen) room_seen = journal_room();
   end
+  // A write blocked on ring room stays blocked until the root, so the churn is not waited for
   u_flash.fault_rules.delete();
-  repeat (20000) @(posedge clk);
+  traffic_stop = 1;
+  repeat (5000) @(posedge clk);
   room_at_cut = journal_room();
   remaps = 0;
   for (longint unsigned n = jw_ckpts[k].start; n < jw_log.size(); n++) begin
     if (jw_log[n].kind == JW_REMAP) remaps++;
   end
-  $display("COVER checkpoint %0d started with %0d records of room, %0d at the cut after %0d remaps, reserve %0d",
-           k, room_at_start, room_at_cut, remaps, jw_reserve);
+  $display(
+      "COVER checkpoint %0d started with %0d records of room, %0d at the cut after %0d remaps, reserve %0d",
+      k, room_at_start, room_at_cut, remaps, jw_reserve);
   if (!jw_running || jw_in_root || jw_ckpts.size() - 1 != k) begin
     fail("the checkpoint left its write-back step before the cut");
     return;
   end
-  if (room_at_cut < FULL_ROOM_LOW || room_at_cut > FULL_ROOM_HIGH) begin
-    fail($sformatf("%0d records of room at the cut, outside %0d to %0d", room_at_cut,
-                   FULL_ROOM_LOW, FULL_ROOM_HIGH));
+  if (room_at_cut < FULL_ROOM_LOW) begin
+    fail($sformatf(
+         "%0d records of room at the cut, below the %0d that the rebuild and the next checkpoint need",
+         room_at_cut,
+         FULL_ROOM_LOW
+         ));
     return;
   end
-  check_event("reserve_records_used", room_at_start - room_at_cut, jw_reserve - FULL_ROOM_HIGH);
+  check_event("reserve_records_used", room_at_start - room_at_cut, FULL_USED_MIN);
   power_cut(cut);
   u_flash.map_program_extra = 0;
 
   // REBUILD AND THE NEXT CHECKPOINT
   cache_limit_setting = 32'h0001;
+  gc_settings(FREE_LOW_GC, CRITICAL_MIN);
   rebuild_limit = CHECK_REBUILD_LIMIT;
   rebuild();
   rebuild_limit = REBUILD_LIMIT;
@@ -355,7 +386,8 @@ bit check_busy_q;
 
 always @(posedge clk) begin
   check_busy_q <= rst_n && u_dut.rebuild_busy;
-  if (check_busy_q && rst_n && !u_dut.rebuild_busy) free_at_rebuild_done = u_dut.blk_sched_free_count;
+  if (check_busy_q && rst_n && !u_dut.rebuild_busy)
+    free_at_rebuild_done = u_dut.blk_sched_free_count;
 end
 
 // Free at the cut: erased last at the flash, not retired, and no erase start in the journal that
@@ -364,8 +396,9 @@ function automatic bit free_at(int unsigned sb, longint unsigned cut);
   longint unsigned started;
   longint unsigned erased;
   if (u_flash.retired_sb.exists(sb)) return 0;
-  if (u_flash.sb_episodes.exists(sb) && u_flash.sb_episodes[sb].size() > 0 &&
-      u_flash.sb_episodes[sb][$].erased == NEVER)
+  if (u_flash.sb_episodes.exists(
+          sb
+      ) && u_flash.sb_episodes[sb].size() > 0 && u_flash.sb_episodes[sb][$].erased == NEVER)
     return 0;
   started = 0;
   erased  = 0;
@@ -405,7 +438,7 @@ task automatic test_rebuild_pool_at_critical();
   start_up();
 
   // POOL DOWN TO FREE_LOW
-  start = cycle;
+  start   = cycle;
   written = 0;
   while (u_dut.blk_sched_free_count > free_low_setting && cycle - start < 2000000) begin
     while (u_front.in_flight_count() >= POOL_FILL_DEPTH) @(posedge clk);
@@ -474,13 +507,17 @@ task automatic test_rebuild_pool_at_critical();
   rebuild_limit = REBUILD_LIMIT;
   if (!rebuild_ok) return;
   done_at = cycle;
-  taken = 0;
+  taken   = 0;
   foreach (free_sbs[sb]) taken += opened_after(sb, cut);
   $display("COVER pool at %0d when the rebuild was done, %0d free superblocks taken by it",
            free_at_rebuild_done, taken);
   if (free_at_rebuild_done + 2 + taken != free_sbs.num()) begin
-    fail($sformatf("pool of %0d and two reserves after the rebuild, with %0d taken, for %0d free at the cut",
-                   free_at_rebuild_done, taken, free_sbs.num()));
+    fail($sformatf(
+         "pool of %0d and two reserves after the rebuild, with %0d taken, for %0d free at the cut",
+         free_at_rebuild_done,
+         taken,
+         free_sbs.num()
+         ));
   end
 
   // NO ERASE OF A FREE SUPERBLOCK
@@ -492,8 +529,8 @@ task automatic test_rebuild_pool_at_critical();
     if (opened_after(sb, cut)) continue;
     if (erased_again++ < 5) $display("superblock %0d was free at the cut and was erased again", sb);
   end
-  if (erased_again > 0) fail($sformatf("%0d superblocks free at the cut were erased again",
-                                       erased_again));
+  if (erased_again > 0)
+    fail($sformatf("%0d superblocks free at the cut were erased again", erased_again));
   check_event("free_superblocks_at_cut", free_sbs.num(), free_critical_setting);
   audit(1);
 endtask
@@ -538,15 +575,19 @@ task automatic test_rebuild_image_spare_same_checkpoint();
            u_flash.fault_log[SPARE_IMAGE_FAILS-1].reported != 0) && cycle - start < 2000000)
     @(posedge clk);
   if (u_flash.fault_log.size() < SPARE_IMAGE_FAILS) begin
-    fail($sformatf("%0d of %0d image programs in superblock %0d failed", u_flash.fault_log.size(),
-                   SPARE_IMAGE_FAILS, sb));
+    fail($sformatf(
+         "%0d of %0d image programs in superblock %0d failed",
+         u_flash.fault_log.size(),
+         SPARE_IMAGE_FAILS,
+         sb
+         ));
     return;
   end
   first_fail = u_flash.fault_log[0].cycle;
   for (int i = 0; i < SPARE_IMAGE_FAILS; i++) begin
     if (u_flash.fault_log[i].sb != sb || !u_flash.fault_log[i].spare_expected) begin
-      fail($sformatf("image fail %0d lay in superblock %0d or got no spare", i,
-                     u_flash.fault_log[i].sb));
+      fail($sformatf(
+           "image fail %0d lay in superblock %0d or got no spare", i, u_flash.fault_log[i].sb));
       return;
     end
   end
@@ -570,12 +611,16 @@ task automatic test_rebuild_image_spare_same_checkpoint();
   image = jw_ckpts[k].image;
   die   = (image >> (2 + mm_log2(PLANES))) & (DIES - 1);
   page  = (image >> (2 + mm_log2(PLANES) + mm_log2(DIES))) & (PAGES_PER_BLOCK - 1);
-  $display("COVER image of checkpoint %0d at %08h on die %0d page %0d, first fail on die %0d page %0d",
-           k, image, die, page, u_flash.fault_log[0].die, u_flash.fault_log[0].page);
+  $display(
+      "COVER image of checkpoint %0d at %08h on die %0d page %0d, first fail on die %0d page %0d",
+      k, image, die, page, u_flash.fault_log[0].die, u_flash.fault_log[0].page);
   if ((image >> SPEC_SB_SHIFT) != sb || die != u_flash.fault_log[0].die ||
       page <= u_flash.fault_log[0].page) begin
-    fail($sformatf("the root of checkpoint %0d names an image off the spare of die %0d", k,
-                   u_flash.fault_log[0].die));
+    fail($sformatf(
+         "the root of checkpoint %0d names an image off the spare of die %0d",
+         k,
+         u_flash.fault_log[0].die
+         ));
     return;
   end
   if (latest_root() != k) begin
@@ -595,9 +640,9 @@ endtask
 
 // TWO FAULTS IN ONE SUPERBLOCK, THEN A CUT
 // The summary read of a data victim is uncorrectable, and the token read of one of its live cold
-// slots fails too. The power is cut while the victim is parked, after its mark has been
-// acknowledged. After the rebuild the LPN must read uncorrectable, and once it is written again
-// GC must erase the victim with no LPN left on it.
+// slots fails too. No unit learns the LPN, so the victim is parked with the slot counted and the
+// map naming it, and no JR_UNC is written. The power is cut while it is parked. After the rebuild
+// the LPN must read uncorrectable, and once it is written again GC must erase the victim.
 localparam int unsigned PARKED_ERASES = 2;
 
 task automatic test_rebuild_summary_token_unc_cut();
@@ -606,6 +651,7 @@ task automatic test_rebuild_summary_token_unc_cut();
   longint unsigned lpns[$];
   longint unsigned erases_before;
   int unsigned rounds;
+  int root;
   bit recovered;
   power_cut_settings();
   journal_size_setting = CHECK_JOURNAL_BYTES;
@@ -621,8 +667,11 @@ task automatic test_rebuild_summary_token_unc_cut();
   end
   token_fault_armed = 0;
   if (u_flash.gc_summary_unc_events == 0 || u_flash.gc_unc_events == 0) begin
-    fail($sformatf("%0d summary reads and %0d token reads of a data victim failed",
-                   u_flash.gc_summary_unc_events, u_flash.gc_unc_events));
+    fail($sformatf(
+         "%0d summary reads and %0d token reads of a data victim failed",
+         u_flash.gc_summary_unc_events,
+         u_flash.gc_unc_events
+         ));
     return;
   end
   lpn = u_flash.gc_unc_lpn;
@@ -640,8 +689,9 @@ task automatic test_rebuild_summary_token_unc_cut();
   end
   wait_quiet_commands();
   flush_and_wait();
-  $display("COVER summary of superblock %0d lost, token read of LPN %0d failed, cut after %0d later die erases",
-           token_fault_sb, lpn, u_flash.erases - erases_before);
+  $display(
+      "COVER summary of superblock %0d lost, token read of LPN %0d failed, cut after %0d later die erases",
+      token_fault_sb, lpn, u_flash.erases - erases_before);
   if (u_flash.sb_erase_count(token_fault_sb) != token_fault_erases) begin
     fail($sformatf("victim %0d was erased before the cut", token_fault_sb));
     return;
@@ -652,6 +702,15 @@ task automatic test_rebuild_summary_token_unc_cut();
   end
   check_event("superblock_erases_while_parked", (u_flash.erases - erases_before) / DIES,
               PARKED_ERASES);
+  root = latest_root();
+  $display("COVER victim %0d listed by the root of checkpoint %0d: %0d, LPN %0d at PPA %08h",
+           token_fault_sb, root, root >= 0 && jw_listed(jw_ckpts[root].listed, token_fault_sb),
+           lpn, u_flash.gc_unc_ppa);
+  foreach (jw_log[n]) begin
+    if (jw_log[n].kind == JW_UNC && !jw_log[n].payload[79] && jw_log[n].payload[78:48] == lpn)
+      fail($sformatf("record %0d marks LPN %0d, whose token no unit could read", n, lpn));
+  end
+  parked_live_slots = 1;
   cut_and_recover(1, recovered);
   if (!recovered) return;
   lpns = '{lpn};
@@ -660,8 +719,12 @@ task automatic test_rebuild_summary_token_unc_cut();
   // VICTIM AFTER THE REWRITE
   traffic_stop = 0;
   write(lpn, 1);
+  wait_quiet_commands();
+  parked_live_slots = 0;
   rounds = 0;
-  while (u_flash.sb_erase_count(token_fault_sb) == token_fault_erases && rounds < 30) begin
+  while (u_flash.sb_erase_count(
+      token_fault_sb
+  ) == token_fault_erases && rounds < 30) begin
     churn(300, span, 48);
     rounds++;
   end
