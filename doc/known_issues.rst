@@ -517,6 +517,13 @@ Weaknesses
        victim from a spare is not counted in ``loads_from_map_victim``. The
        two race tests have no bad blocks or fails, so their counts are not
        affected.
+   * - Spare of a program fail reported late
+     - The flash model gives a spare to every program fail below the last
+       page of a block. mm_fail finds no switch page when the stream had
+       already handed out the last page of that die before the fail came back,
+       which a backlog of fails makes likely, and the spares of the model and
+       the block then part. ``top_gc/rebuild_journal_near_full`` fails its
+       programs on pages 0 and 1 only for this reason.
    * - Shortened GC and journal runs of ``top_gc``
      - The CI run of ``wear_leveling`` stops at 16 swaps, soon after the
        spread first reaches 2, so it samples the spread after 36 batches of
@@ -637,7 +644,9 @@ Weaknesses
        can take only a few of the W records of its reserve that stand for
        dirty ways, so ``top_gc/rebuild_journal_edge`` cuts with far more room
        than the rebuild room (525 of 784 records at its CI seed, with 3
-       records taken by the checkpoint that was cut). On the RTL before the
+       records taken by the checkpoint that was cut), and
+       ``top_gc/rebuild_journal_near_full`` makes the cut checkpoint take 92
+       records with every erase and many programs failing. On the RTL before the
        rebuild room it cut with 269 of 528 records free and passed as well.
        No test brings the room at a cut near 256.
    * - A cut before the first root after a rebuild

@@ -615,6 +615,10 @@ module tb_top
   endtask
 
   // END-OF-TEST AUDIT
+  // A parked victim keeps the count of a live slot whose token read failed, and the map still
+  // names that slot, so its LPN reads uncorrectable while the slot counts as valid
+  longint unsigned parked_live_slots;
+
   task automatic audit_body(input bit whole_drive);
     longint unsigned lpns[$];
     longint unsigned lpn_of_key[longint unsigned];
@@ -722,7 +726,7 @@ module tb_top
       if (orphan_id.exists(u_flash.slot_line[key][191:128]) && u_flash.slot_usable(key))
         orphan_slots++;
     end
-    expected_sum = u_front.key_of_lpn.num() + 4 * map_copies + orphan_slots;
+    expected_sum = u_front.key_of_lpn.num() + 4 * map_copies + orphan_slots + parked_live_slots;
     if (valid_sum != expected_sum) begin
       audit_valid_by_superblock(map_copies);
       fail($sformatf(
@@ -1456,6 +1460,7 @@ module tb_top
   `include "tb_top_tag_tests.svh"
   `include "tb_top_rebuild_judge_tests.svh"
   `include "tb_top_format_check_tests.svh"
+  `include "tb_top_rebuild_check_tests.svh"
 `endif
   `include "tb_top_format_drain_tests.svh"
 
@@ -1726,6 +1731,13 @@ module tb_top
       "format_check_programs": test_format_check_programs();
       "format_check_gc_victim": test_format_check_gc_victim();
       "format_check_keeps": test_format_check_keeps();
+      "rebuild_trim_scanned_unreadable": test_rebuild_trim_scanned_unreadable();
+      "rebuild_swap_map_unc_cut_before_writeback": test_rebuild_swap_map_unc(0);
+      "rebuild_swap_map_unc_cut_after_writeback": test_rebuild_swap_map_unc(1);
+      "rebuild_journal_near_full": test_rebuild_journal_near_full();
+      "rebuild_pool_at_critical": test_rebuild_pool_at_critical();
+      "rebuild_image_spare_check": test_rebuild_image_spare_check();
+      "rebuild_summary_token_unc_cut": test_rebuild_summary_token_unc_cut();
 `endif
 `ifdef TB_TOP_TEST_FILES
       "image_checkpoints": test_image_checkpoints();
