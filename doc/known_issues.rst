@@ -31,6 +31,13 @@ The rebuild runs every step, and every power-cut and rebuild test of
        names the image on page 1 of die 2, whose block serves from spare 128
        since the image program on page 0 failed (see "Image reads of the
        rebuild").
+   * - ``rebuild_count_reused``
+     - ``superblock valid count above its slot count`` from
+       ``mm_blk_count_chk`` at cycle 319,815 during the token swaps, and
+       ``block valid count outside zero to its slot count`` from
+       ``mm_blk_delta_chk``. Superblock 54 reaches 335 of its 256 slots. The
+       audit after the rebuild passes (see "Valid counts above the slot count
+       during the swaps").
 
 The ``format_check`` tests of ``top_gc`` hold the block to the tag rule and to
 the format without a reset of ``interface.rst`` (see "Tag rule and formats
@@ -688,12 +695,28 @@ Weaknesses
        way of a set would take 16 times fewer passes, but then a miss can
        evict a page dirtied in the same pass, because mm_xlt writes back the
        first dirty way of a full set.
-   * - Valid counts under many write-backs of a rebuild
-     - In a rebuild whose swaps wrote a map page back for every few tokens
-       until the pool ran out, ``mm_blk_delta_chk`` and ``mm_blk_count_chk``
-       reported block and superblock valid counts out of range, starting
-       before the pool was empty. The passes now keep a rebuild from writing
-       back that often, and the cause was not analysed.
+   * - Valid counts above the slot count during the swaps
+     - A map-page copy of the root names the old slot of every LPN that was
+       overwritten, moved or trimmed after the start record, until the page
+       is written back. When GC erases such a superblock and a stream reopens
+       it before the cut, the recount counts those stale entries into it. The
+       token swaps can then add the slots of its new life before the newer
+       tokens of the stale LPNs move them out, so for a while the count holds
+       both lives and passes the slot count of the block and of the
+       superblock. The interface gives the valid field a range of 0 to
+       PAGES_PER_BLOCK x 4. No delta is lost, doubled or sent to the wrong
+       block, and write-backs play no part. Both fields add modulo their
+       width, and the token and trim swaps move every stale entry out, so the
+       counts are exact when the rebuild ends, before GC can read them. A block named
+       by more than 2,047 entries at the recount would wrap its 11-bit counter
+       before the load adds it into the superblock, and that superblock count
+       would stay wrong. ``mm_rebuild_count_chk`` asserts against it, and no
+       test reaches it. The counts would stay in range if the recount skipped
+       an entry whose slot lies in an erased superblock or holds a scanned
+       token of another LPN, and the swap that replaces such an entry sent no
+       decrement. That needs a token-table read per entry in the recount and
+       a new field in ``xlt_req_t``. ``top_gc/rebuild_count_reused`` shows
+       the case.
    * - Map page lost in a later pass of the recount
      - At the default geometry the recount takes 32 passes. A map page that
        reads well in one pass and uncorrectable in a later one has had its

@@ -4176,6 +4176,14 @@ wait for good, and fails when the rebuild is not done 2,000,000 cycles after
        each of its seven passes covers one map page, and it is awaited for
        600,000 cycles. At least six map pages must be written back during it.
        The audit reads back the LPNs written, not the whole drive.
+   * - ``rebuild_count_reused``
+     - The set-up of ``rebuild_swaps_few_free`` up to the cut, where at least
+       one data superblock that GC erased after the root must have been
+       opened again. The rebuild keeps the reset ``CACHE_LIMIT``, so the swaps
+       run in one pass, and it is awaited for 250,000 cycles. While
+       ``rebuild_busy`` is high, no valid count that the count pipeline writes
+       may pass the slots of a superblock (256 at ``top_gc``). The audit reads
+       back the LPNs written.
    * - ``rebuild_journal_edge``
      - RB-17. ``CACHE_LIMIT`` = 0x10 (one set of 16 ways), the smallest
        journal the registers allow, ``DIRTY_WAYS`` = 16 and no trigger but
