@@ -35,8 +35,8 @@ endfunction
 // Before the cut the pool is brought to FREE_LOW with padded single-page writes. After the root the
 // rewrites rotate over seven map pages with no write-back and no checkpoint, while GC erases the
 // superblocks they empty and the host streams reopen them. The map-page copies of the root still
-// name the slots of the first life of such a superblock, so the recount counts those entries
-// there. The rebuild keeps every set of the map cache, so the token swaps run in a single pass.
+// name the slots of the first life of such a superblock, and the recount counts those entries
+// there. The rebuild keeps every set of the map cache, which gives the token swaps a single pass.
 task automatic test_rebuild_count_reused();
   longint unsigned cut;
   longint unsigned start;
