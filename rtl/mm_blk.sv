@@ -7,7 +7,11 @@ module mm_blk
     parameter int unsigned PLANES = MM_PLANES,
     parameter int unsigned PAGES_PER_BLOCK = MM_PAGES_PER_BLOCK,
     parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS,
-    parameter int unsigned LOGICAL_PAGES = MM_LOGICAL_PAGES  // sizes the directory walk of a load
+    parameter int unsigned LOGICAL_PAGES = MM_LOGICAL_PAGES,  // sizes the directory walk of a load
+    // The swaps of a rebuild, and one superblock more for each reserve
+    parameter int unsigned REBUILD_FLOOR = mm_swap_superblocks(
+        CHANNELS, WAYS, PLANES, PAGES_PER_BLOCK, LOGICAL_PAGES
+    ) + 2
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -48,6 +52,7 @@ module mm_blk
     input  logic                       rebuild_blk_format,
     output logic                       blk_rebuild_format_done,
     input  logic                       rebuild_blk_load,
+    input  logic                       rebuild_blk_busy,
     output logic                       blk_rebuild_load_done,
     output logic                       blk_rebuild_sb_read_valid,
     output sb_t                        blk_rebuild_sb_read,
@@ -468,11 +473,13 @@ module mm_blk
   logic [MM_ERASE_W-1:0] ckpt_victim_erase;
 
   mm_blk_pool #(
-      .SUPERBLOCKS(SUPERBLOCKS)
+      .SUPERBLOCKS  (SUPERBLOCKS),
+      .REBUILD_FLOOR(REBUILD_FLOOR)
   ) u_pool (
       .clk                  (clk),
       .rst_n                (rst_n),
       .free_critical        (cfg.free_critical),
+      .rebuild              (rebuild_blk_busy),
       .alloc_blk_take_valid (alloc_blk_take_valid),
       .alloc_blk_take_ready (alloc_blk_take_ready),
       .alloc_blk_take       (alloc_blk_take),

@@ -3,11 +3,13 @@ module mm_blk_pool
   import mm_pkg::*;
 #(
     parameter int unsigned SUPERBLOCKS = MM_SUPERBLOCKS,
+    parameter int unsigned REBUILD_FLOOR = 3,
     localparam int unsigned SB_W = (SUPERBLOCKS > 1) ? $clog2(SUPERBLOCKS) : 1
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
     input  logic      [     MM_SB_W:0] free_critical,
+    input  logic                       rebuild,
     input  logic                       alloc_blk_take_valid,
     output logic                       alloc_blk_take_ready,
     input  stream_e                    alloc_blk_take,
@@ -96,7 +98,7 @@ module mm_blk_pool
   pool_state_e state_q;
   index_t sweep_index_q;
   logic sweep_last;
-  logic [MM_SB_W:0] free_count_q;
+  logic [MM_SB_W:0] free_count_q;  // the whole pool, floor included
 
   logic reserve_valid_q[2];  // 0 GC, 1 map
   index_t reserve_sb_q[2];
@@ -274,9 +276,38 @@ module mm_blk_pool
       .highest_erase (free_max)
   );
 
+  // REBUILD FLOOR
+  // The floor is the lowest part of the pool. Once complete it is held for the map stream of a
+  // rebuild, and nothing else takes it. After a rebuild has drawn it, the reserves are refilled
+  // from what is left and from the next erases, and the floor only after them, so that GC keeps
+  // its reserve.
+  localparam logic [MM_SB_W:0] FLOOR = (MM_SB_W + 1)'(REBUILD_FLOOR);
+
+  logic floor_held_q;
+  logic floor_complete;
+  logic floor_held;
+  logic [MM_SB_W:0] take_level;
+  logic [MM_SB_W:0] usable_count;
+
+  assign floor_complete = free_count_q >= FLOOR && reserve_valid_q[0] && reserve_valid_q[1];
+  assign floor_held = floor_complete || (floor_held_q && free_count_q >= FLOOR);
+  assign take_level = floor_held ? FLOOR : '0;
+  assign usable_count = (free_count_q > FLOOR) ? free_count_q - FLOOR : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_held_q <= 1'b0;
+    end else if (sweep_start || state_q == POOL_SWEEP) begin
+      floor_held_q <= 1'b0;
+    end else begin
+      floor_held_q <= floor_held;
+    end
+  end
+
   // TAKES
   logic take_accept;
   logic pool_available;
+  logic rebuild_available;
   logic host_allowed;
   logic serve_gc;
   logic serve_map;
@@ -296,8 +327,9 @@ module mm_blk_pool
 
   assign take_accept = alloc_blk_take_valid && alloc_blk_take_ready;
   assign alloc_blk_take_ready = state_q != POOL_SWEEP && !hold && !take_pending_q[alloc_blk_take];
-  assign pool_available = free_count_q != '0;
-  assign host_allowed = free_count_q > free_critical;
+  assign pool_available = free_count_q > take_level;
+  assign rebuild_available = rebuild && free_count_q != '0;
+  assign host_allowed = usable_count > free_critical;
 
   assign host_stream = (take_pending_q[STREAM_COLD] &&
       (host_turn_cold_q || !take_pending_q[STREAM_HOT])) ? STREAM_COLD : STREAM_HOT;
@@ -330,7 +362,8 @@ module mm_blk_pool
         refill_map = 1'b1;
       end else if (take_pending_q[STREAM_GC] && (reserve_valid_q[0] || pool_available)) begin
         serve_gc = 1'b1;
-      end else if (take_pending_q[STREAM_MAP] && (reserve_valid_q[1] || pool_available)) begin
+      end else if (take_pending_q[STREAM_MAP] &&
+                   (reserve_valid_q[1] || pool_available || rebuild_available)) begin
         serve_map = 1'b1;
       end else if (ckpt_pending_q && pool_available) begin
         // A checkpoint superblock bypasses the critical watermark, since the root that frees the
@@ -866,7 +899,7 @@ module mm_blk_pool
   end
 
   // STATUS
-  assign free_count = free_count_q;
+  assign free_count = usable_count;
   assign free_any = bucket_any;
   assign map_reserve_open = map_reserve_open_q;
   // A load sweep leaves the pool empty, so its reserves are filled only by the loaded superblocks

@@ -1172,6 +1172,25 @@ package mm_pkg;
         && slot_bits <= MM_PPA_W && logical_pages > 0 && logical_pages < (32'd1 << slot_bits) - 2;
   endfunction
 
+  // Map superblocks that the swaps of a rebuild can fill, each map page written back twice with
+  // every unit padded
+  function automatic int unsigned mm_swap_superblocks(
+      int unsigned channels, int unsigned ways, int unsigned planes, int unsigned pages_per_block,
+      int unsigned logical_pages);
+    longint unsigned unit_slots;
+    longint unsigned unit_count;
+    longint unsigned summary_units;
+    longint unsigned data_slots;
+    longint unsigned map_pages;
+    unit_slots = longint'(planes) * MM_SLOTS_PER_PAGE;
+    unit_count = longint'(channels) * ways * pages_per_block;
+    summary_units = (unit_count * unit_slots * 4 + unit_slots * 4096 - 1) / (unit_slots * 4096);
+    data_slots = (unit_count - summary_units) * unit_slots;
+    map_pages = (longint'(logical_pages) + longint'(MM_ENTRIES_PER_MAP_PAGE) - 1) /
+        longint'(MM_ENTRIES_PER_MAP_PAGE);
+    return 32'((2 * map_pages * MM_SLOTS_PER_PAGE * planes + data_slots - 1) / data_slots);
+  endfunction
+
   // PPA FIELDS (slot, plane, die, page, superblock from least significant up)
   function automatic logic [MM_PLANE_W-1:0] mm_ppa_plane(ppa_t ppa, int unsigned plane_w);
     return MM_PLANE_W'((32'(ppa) >> MM_SLOT_W) & ((32'd1 << plane_w) - 1));

@@ -1023,6 +1023,7 @@ module mm_top
       .rebuild_blk_format(rebuild_blk_format),
       .blk_rebuild_format_done(blk_rebuild_format_done),
       .rebuild_blk_load(rebuild_blk_load),
+      .rebuild_blk_busy(rebuild_busy),
       .blk_rebuild_load_done(blk_rebuild_load_done),
       .blk_rebuild_sb_read_valid(blk_rebuild_sb_read_valid),
       .blk_rebuild_sb_read(blk_rebuild_sb_read),

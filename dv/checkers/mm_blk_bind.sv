@@ -62,9 +62,17 @@ bind mm_blk_pool mm_blk_pool_chk u_mm_blk_pool_chk (
     .grant_stream         (grant_stream),
     .take_pending         (take_pending_q),
     .pop_write            (state_q == POOL_WRITE),
-    .free_count           (free_count_q),
+    .free_count           (usable_count),
     .free_critical        (free_critical),
-    .pool_empty           (pool_empty)
+    .pool_empty           (pool_empty),
+    .pool_count           (free_count_q),
+    .floor                (FLOOR),
+    .floor_held           (floor_held_q),
+    .rebuild              (rebuild),
+    .sweeping             (sweep_start || state_q == POOL_SWEEP),
+    .pop_map_rebuild      (pop_stream_q == STREAM_MAP && pop_reason_q == POP_GRANT && rebuild),
+    .map_take_waiting     (take_pending_q[STREAM_MAP] && !reserve_valid_q[1]),
+    .reserves_full        (reserve_valid_q[0] && reserve_valid_q[1])
 );
 
 bind mm_blk_pblock mm_blk_pblock_chk u_mm_blk_pblock_chk (

@@ -16,7 +16,15 @@ module mm_blk_pool_chk
     input logic                pop_write,
     input logic    [MM_SB_W:0] free_count,
     input logic    [MM_SB_W:0] free_critical,
-    input logic                pool_empty
+    input logic                pool_empty,
+    input logic    [MM_SB_W:0] pool_count,
+    input logic    [MM_SB_W:0] floor,
+    input logic                floor_held,
+    input logic                rebuild,
+    input logic                sweeping,
+    input logic                pop_map_rebuild,
+    input logic                map_take_waiting,
+    input logic                reserves_full
 );
 
   assert property (@(posedge clk) disable iff (!rst_n) alloc_blk_close_valid |-> close_fifo_ready)
@@ -48,5 +56,34 @@ module mm_blk_pool_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) pool_empty |=> !pool_empty)
   else $error("pool-empty pulse held for two cycles");
+
+  // REBUILD FLOOR
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_write && floor_held && !pop_map_rebuild |-> pool_count > floor)
+  else $error("a take outside the swaps of a rebuild went below the held floor");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !sweeping && !floor_held && pool_count > floor && reserves_full |=> floor_held || sweeping)
+  else $error("the floor is complete but not held");
+
+  assert property (@(posedge clk) disable iff (!rst_n) free_count <= pool_count)
+  else $error("free count above the pool");
+
+  // A refill of the map reserve from the last free superblock shows the same flags for a few
+  // cycles, so only a wait of 64 cycles counts.
+  int unsigned floor_empty_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_empty_cycles <= 0;
+    end else if (rebuild && map_take_waiting && pool_count == '0) begin
+      floor_empty_cycles <= floor_empty_cycles + 1;
+    end else begin
+      floor_empty_cycles <= 0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) floor_empty_cycles < 64)
+  else $error("a map-stream take of a rebuild waits with the floor empty");
 
 endmodule

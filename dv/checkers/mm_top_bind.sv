@@ -65,7 +65,7 @@ bind mm_top mm_top_chk #(
     .wb_valid             (xlt_mshr_wb_valid),
     .wb_mpn               (xlt_mshr_wb.mpn),
     .map_take_stuck       (u_blk.u_pool.take_pending_q[STREAM_MAP] &&
-                           !u_blk.u_pool.reserve_valid_q[1] && !u_blk.u_pool.pool_available),
+                           !u_blk.u_pool.reserve_valid_q[1] && u_blk.u_pool.free_count_q == '0),
     .ckpt_recover         (u_ckpt.recover_q),
     .ckpt_room_wait       (u_ckpt.running &&
                            |(u_ckpt.event_valid & ~u_ckpt.waits_on_reserve & ~u_ckpt.room_for))

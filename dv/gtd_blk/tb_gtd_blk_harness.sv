@@ -8,7 +8,8 @@ module tb_gtd_blk_harness
     parameter int unsigned PLANES = 4,
     parameter int unsigned PAGES_PER_BLOCK = 16,
     parameter int unsigned SUPERBLOCKS = 64,
-    parameter int unsigned LOGICAL_PAGES = 20_000_000
+    parameter int unsigned LOGICAL_PAGES = 20_000_000,
+    parameter int unsigned REBUILD_FLOOR = 0  // the pool model below has no floor
 );
 
   // GEOMETRY
@@ -294,7 +295,8 @@ module tb_gtd_blk_harness
       .PLANES         (PLANES),
       .PAGES_PER_BLOCK(PAGES_PER_BLOCK),
       .SUPERBLOCKS    (SUPERBLOCKS),
-      .LOGICAL_PAGES  (LOGICAL_PAGES)
+      .LOGICAL_PAGES  (LOGICAL_PAGES),
+      .REBUILD_FLOOR  (REBUILD_FLOOR)
   ) u_blk (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -332,6 +334,7 @@ module tb_gtd_blk_harness
       .rebuild_blk_format        (1'b0),
       .blk_rebuild_format_done   (),
       .rebuild_blk_load          (rebuild_blk_load),
+      .rebuild_blk_busy          (1'b0),
       .blk_rebuild_load_done     (blk_rebuild_load_done),
       .blk_rebuild_sb_read_valid (blk_rebuild_sb_read_valid),
       .blk_rebuild_sb_read       (blk_rebuild_sb_read),
