@@ -733,7 +733,7 @@ Geometries
      - 16
      - 32
      - 1,024
-     - 4,960 (2 map pages)
+     - 4,216 (2 map pages)
    * - ``top_wide``
      - 32
      - 8
@@ -741,7 +741,7 @@ Geometries
      - 16
      - 16
      - 65,536
-     - 261,824 (64 map pages)
+     - 65,456 (16 map pages)
    * - ``top_mid``
      - 8
      - 4

@@ -20,6 +20,7 @@ package tb_top_gc_model_pkg;
   int unsigned gm_cold_pages;
   int unsigned gm_superblocks;
   int unsigned gm_data_slots;  // data slots of a superblock, summary left out
+  int unsigned gm_floor;  // free superblocks held for a rebuild, outside the watermarks
   int unsigned gm_free_low;
   int unsigned gm_free_critical;
   int unsigned gm_wear_threshold;
@@ -67,6 +68,13 @@ package tb_top_gc_model_pkg;
     return count;
   endfunction
 
+  // The pool above the floor, which the watermarks see
+  function automatic int unsigned gm_usable_count();
+    int unsigned count;
+    count = gm_free_count();
+    return count > gm_floor ? count - gm_floor : 0;
+  endfunction
+
   // Host and map streams take the least-worn free superblock, GC the most-worn
   function automatic int gm_pick_free(bit most_worn);
     int choice;
@@ -81,23 +89,24 @@ package tb_top_gc_model_pkg;
     return choice;
   endfunction
 
-  // Reserves are refilled before the pool keeps anything, GC first
+  // Reserves are refilled before the pool keeps anything, GC first, and never from the floor
   function automatic void gm_refill_reserves();
-    if (gm_gc_reserve == NONE) begin
+    if (gm_gc_reserve == NONE && gm_usable_count() > 0) begin
       gm_gc_reserve = gm_pick_free(1);
       if (gm_gc_reserve != NONE) gm_state[gm_gc_reserve] = GM_RESERVED;
     end
-    if (gm_map_reserve == NONE) begin
+    if (gm_map_reserve == NONE && gm_usable_count() > 0) begin
       gm_map_reserve = gm_pick_free(0);
       if (gm_map_reserve != NONE) gm_state[gm_map_reserve] = GM_RESERVED;
     end
   endfunction
 
   function automatic void gm_init(int unsigned superblocks, int unsigned data_slots,
-                                  int unsigned free_low, int unsigned free_critical,
-                                  int unsigned wear_threshold);
+                                  int unsigned floor, int unsigned free_low,
+                                  int unsigned free_critical, int unsigned wear_threshold);
     gm_superblocks = superblocks;
     gm_data_slots = data_slots;
+    gm_floor = floor;
     gm_free_low = free_low;
     gm_free_critical = free_critical;
     gm_wear_threshold = wear_threshold;
@@ -131,18 +140,18 @@ package tb_top_gc_model_pkg;
     gm_refill_reserves();
   endfunction
 
-  // A host stream stops at the critical watermark. The GC stream takes from the pool at any level
-  // and opens its reserve only when the pool is empty.
+  // A host stream stops at the critical watermark. The GC stream takes from the pool down to the
+  // floor and opens its reserve only when nothing is left above it.
   function automatic int gm_take(int stream);
     int sb;
     if (stream == GM_GC) begin
-      sb = gm_pick_free(1);
+      sb = gm_usable_count() > 0 ? gm_pick_free(1) : NONE;
       if (sb == NONE) begin
         sb = gm_gc_reserve;
         gm_gc_reserve = NONE;
       end
     end else begin
-      if (gm_free_count() <= gm_free_critical) return NONE;
+      if (gm_usable_count() <= gm_free_critical) return NONE;
       sb = gm_pick_free(0);
     end
     if (sb != NONE) begin
@@ -257,7 +266,7 @@ package tb_top_gc_model_pkg;
   function automatic void gm_run_gc();
     int victim;
     for (int unsigned round = 0; round < 4 * gm_superblocks; round++) begin
-      if (gm_free_count() < gm_free_low || gm_free_count() <= gm_free_critical) begin
+      if (gm_usable_count() < gm_free_low || gm_usable_count() <= gm_free_critical) begin
         victim = gm_greedy_victim();
         if (victim == NONE) return;
       end else begin

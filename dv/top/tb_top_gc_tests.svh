@@ -10,8 +10,14 @@ localparam int unsigned MAP_VICTIM_MIN = 1 + 4 * MAP_PAGES / DATA_SLOTS;
 localparam int unsigned CRITICAL_MIN = MAP_VICTIM_MIN + 2;
 localparam int unsigned FREE_LOW_GC = CRITICAL_MIN + 2;
 
+// Map superblocks that the swaps of a rebuild can fill, each map page written back twice with
+// every unit padded, and one superblock for each reserve. The watermarks count above it.
+localparam int unsigned SWAP_SUPERBLOCKS = (2 * MAP_PAGES * 4 * PLANES + DATA_SLOTS - 1) / DATA_SLOTS;
+localparam int unsigned REBUILD_FLOOR = SWAP_SUPERBLOCKS + 2;
+
 // Watermarks raised so that a drive of a few thousand LPNs already runs at the critical watermark
-localparam int unsigned RAISED_CRITICAL = SUPERBLOCKS > 32 ? SUPERBLOCKS - 24 : CRITICAL_MIN;
+localparam int unsigned RAISED_CRITICAL =
+    SUPERBLOCKS > 32 ? SUPERBLOCKS - 24 - REBUILD_FLOOR : CRITICAL_MIN;
 localparam int unsigned RAISED_LOW = RAISED_CRITICAL + 1;
 
 typedef struct {
@@ -149,7 +155,8 @@ always @(posedge clk) begin
 end
 
 function automatic void model_start(int unsigned wear_threshold);
-  gm_init(SUPERBLOCKS, DATA_SLOTS, free_low_setting, free_critical_setting, wear_threshold);
+  gm_init(SUPERBLOCKS, DATA_SLOTS, REBUILD_FLOOR, free_low_setting, free_critical_setting,
+          wear_threshold);
   gm_cold_pages = cold_pages_setting;
   gm_enabled = 1;
 endfunction

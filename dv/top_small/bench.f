@@ -6,4 +6,4 @@
 -GPAGES_PER_BLOCK=16
 -GSUPERBLOCKS=32
 -GCACHE_SLOTS=1024
--GLOGICAL_PAGES=4960
+-GLOGICAL_PAGES=4216

@@ -6,4 +6,4 @@
 -GPAGES_PER_BLOCK=16
 -GSUPERBLOCKS=16
 -GCACHE_SLOTS=65536
--GLOGICAL_PAGES=261824
+-GLOGICAL_PAGES=65456
