@@ -51,7 +51,7 @@ module mm_blk_pool_chk
       free_count > free_critical)
   else $error("host take granted at the critical watermark");
 
-  assert property (@(posedge clk) disable iff (!rst_n) pop_write |-> free_count != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) pop_write |-> pool_count != '0)
   else $error("superblock taken from an empty pool");
 
   assert property (@(posedge clk) disable iff (!rst_n) pool_empty |=> !pool_empty)
