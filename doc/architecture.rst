@@ -72,16 +72,17 @@ block, superblocks and map-cache slots must be powers of two.
 
 The logical pages must fit the reserve argument (see `Free-pool reserves`_).
 With host streams held at the lowest critical watermark, 10 + 2 x
-``MAP_VICTIM_MIN`` superblocks hold no closed data: the critical watermark
-itself (``MAP_VICTIM_MIN`` + 2), the GC and map reserves, two checkpoint
+``MAP_VICTIM_MIN`` + ``REBUILD_FLOOR`` superblocks hold no closed data: the
+critical watermark itself (``MAP_VICTIM_MIN`` + 2), the rebuild floor below it
+(see `Room for the swaps`_), the GC and map reserves, two checkpoint
 superblocks, ``MAP_VICTIM_MIN`` closed map superblocks and the four open
 superblocks of the streams. Every logical page must fit in the remaining
 superblocks with one program unit of each left for the pads of a victim, so
 
-  ``LOGICAL_PAGES`` <= (``SUPERBLOCKS`` - 2 x ``MAP_VICTIM_MIN`` - 10) x
-  (data slots - program-unit slots)
+  ``LOGICAL_PAGES`` <= (``SUPERBLOCKS`` - 2 x ``MAP_VICTIM_MIN`` - 10 -
+  ``REBUILD_FLOOR``) x (data slots - program-unit slots)
 
-which is 2,135,893,280 at the default geometry.
+which is 2,120,180,480 at the default geometry.
 
 A higher ``FREE_CRITICAL`` is legal. Each superblock by which it is raised
 above its lowest value also holds no closed data, and the argument then needs
@@ -89,13 +90,14 @@ only the LPNs that hold data (written and not trimmed since the format) to
 fit:
 
   LPNs holding data <= (``SUPERBLOCKS`` - ``FREE_CRITICAL`` -
-  ``MAP_VICTIM_MIN`` - 8) x (data slots - program-unit slots)
+  ``MAP_VICTIM_MIN`` - 8 - ``REBUILD_FLOOR``) x (data slots - program-unit
+  slots)
 
 Past this bound GC cannot always lift the pool above the critical watermark,
 and host writes can then stay held while reads go on. The table in
 `Free-pool reserves`_ gives for each built geometry the highest
 ``FREE_CRITICAL`` at which every logical page can hold data. The reset value
-of 6 lies above it for ``top_small`` and ``top_wide``.
+of 6 lies above it for ``top_gc``, ``top_small`` and ``top_wide``.
 
 Physical address
 ----------------
@@ -1283,6 +1285,11 @@ and a write-back needs space in the map stream. We break it with reserves:
 - The GC stream and the map stream each hold one erased superblock that host
   streams cannot take. A stream that opens its reserve has it refilled from the
   next erased superblock before the free pool gets any, GC first.
+- The lowest ``REBUILD_FLOOR`` superblocks of the pool are the rebuild floor,
+  which only the map stream of a rebuild takes (see `Room for the swaps`_).
+  ``FREE_COUNT`` and both watermarks count the pool above the floor, and
+  wherever the rules below let a stream take at any level or until the pool is
+  empty, they mean down to the floor.
 - Host streams stop taking superblocks when the free pool is at or below
   ``FREE_CRITICAL``, and their writes wait. GC and map streams may take from
   the pool at any level.
@@ -1343,6 +1350,10 @@ The argument that this breaks the cycle, with the default numbers:
 9. Each step above ends in an erase that refills the reserve it used, so
    neither stream waits on the other forever, and host writes resume once GC
    lifts the pool above the critical watermark.
+10. The rebuild floor takes no part in these steps. Outside a rebuild the
+    floor is never drawn, so the pool above it behaves as the whole pool did
+    without it, and the argument holds with the floor in place of an empty
+    pool.
 
 The figures for the geometries that are built and tested follow. A map page
 takes four slots, and the data slots of a superblock are its slots less the
@@ -1353,7 +1364,7 @@ every logical page of the build can hold data.
 
 .. list-table::
    :header-rows: 1
-   :widths: 15 12 10 12 11 11 16 13
+   :widths: 14 11 9 11 10 10 8 15 12
 
    * - Geometry
      - Data slots per superblock
@@ -1361,6 +1372,7 @@ every logical page of the build can hold data.
      - Live map slots in superblocks
      - ``MAP_VICTIM_MIN``
      - Lowest ``FREE_CRITICAL``
+     - ``REBUILD_FLOOR``
      - Largest ``LOGICAL_PAGES``
      - Highest ``FREE_CRITICAL``
    * - default
@@ -1369,55 +1381,62 @@ every logical page of the build can hold data.
      - 3.50
      - 4
      - 6
-     - 2,135,893,280
-     - 504
+     - 30
+     - 2,120,180,480
+     - 474
    * - ``top``
      - 8,176
      - 3,475
      - 1.70
      - 2
      - 4
-     - 16,597,440
-     - 293
+     - 16
+     - 16,466,880
+     - 277
    * - ``top_large_map``
      - 8,176
      - 6,950
      - 3.40
      - 4
      - 6
-     - 33,276,480
-     - 595
+     - 30
+     - 33,031,680
+     - 565
    * - ``top_mid``
      - 16,368
      - 870
      - 0.21
      - 1
      - 3
-     - 3,991,840
-     - 29
+     - 3
+     - 3,942,760
+     - 26
    * - ``top_gc``
      - 252
      - 7
      - 0.11
      - 1
      - 3
-     - 28,768
-     - 8
+     - 3
+     - 28,024
+     - 5
    * - ``top_small``
      - 252
      - 2
      - 0.03
      - 1
      - 3
-     - 4,960
+     - 3
+     - 4,216
      - 3
    * - ``top_wide``
      - 65,472
-     - 64
+     - 16
      - 0.00
      - 1
      - 3
-     - 261,824
+     - 3
+     - 65,456
      - 3
 
 A top-level test at a small geometry, with a map cache much smaller than the
@@ -3527,13 +3546,62 @@ loaded as closed. The records are one open and one close for each superblock.
 
 The pool must hold these superblocks at the cut, and the journal must have
 that many records of room above its last 16 slots when the rebuild starts.
-The rebuild room gives the journal its share (see `Rebuild room`_). GC holds
-the pool near ``FREE_LOW`` (8 at reset), but the reserve rules let GC and the
-map stream draw the pool below ``FREE_CRITICAL``, so the superblocks do not
-follow from them (see ``known_issues.rst``). While ``rebuild_busy`` is high
-the top checker asserts that no map page is written back more than twice and
-that no map-stream take waits with the map reserve and the pool empty, and
-``mm_ckpt_chk`` that no record of a rebuild waits for room.
+The rebuild room gives the journal its share (see `Rebuild room`_), and the
+rebuild floor gives the pool its share. The watermarks cannot, because the
+reserve rules let GC, the map stream and a checkpoint draw the pool below
+``FREE_CRITICAL``.
+
+The floor holds ``REBUILD_FLOOR`` superblocks, which is the bound of 8 x P x
+``PLANES`` map slots in whole superblocks and one more for each reserve (30 at
+the default geometry, 16 at ``top`` and 3 at the other built geometries).
+mm_blk sizes it at elaboration from its parameters. The pool keeps it by these
+rules:
+
+- The floor is held from the moment the pool holds ``REBUILD_FLOOR``
+  superblocks with both reserves full. While it is held, no GC, map or
+  checkpoint take and no refill of a reserve takes the pool below it. Only a
+  map-stream take while ``rebuild_busy`` is high goes below it.
+- ``FREE_COUNT``, the host streams and the watermarks see only the pool above
+  the floor.
+- Once a rebuild has drawn the floor, erased superblocks refill the GC
+  reserve, the map reserve, the floor and then the usable pool, in that order.
+  Until the floor is complete again, GC, map and checkpoint takes and the
+  refills take from what is left of it, as they took from the whole pool
+  before the floor existed. ``FREE_COUNT`` stays at 0 meanwhile, so host
+  writes wait until GC has refilled the floor and lifted the pool above
+  ``FREE_CRITICAL``.
+
+We argue that the pool at a cut holds what the swaps need as follows.
+
+1. The floor is held from the first format on. Outside a rebuild nothing takes
+   it, so the pool at a cut holds at least ``REBUILD_FLOOR`` superblocks.
+2. Each of them is free in the replay. mm_gc returns a superblock to the pool
+   only after its erase record is acknowledged, and a stream or a checkpoint
+   journals its open only after the superblock has left the pool. The
+   superblocks in the reserves are free in the replay as well, so the load of
+   mm_blk finds at least ``REBUILD_FLOOR`` free superblocks.
+3. The load refills the GC and map reserves from them first, which leaves at
+   least ``REBUILD_FLOOR`` - 2 in the pool. With the map reserve the swaps have
+   ``REBUILD_FLOOR`` - 1 superblocks, one more than their bound. The map stream
+   starts the swaps with no open superblock, because a superblock open at the
+   cut is loaded as closed, and nothing else takes from the pool before
+   ``CTRL.enable``.
+4. The swaps take at most their bound, so at least one superblock is left to
+   refill the map reserve. Both reserves are full when GC starts, which is the
+   state from which the reserve argument of `Free-pool reserves`_ runs with an
+   empty pool, and GC then restores the floor before host writes resume.
+
+The argument needs the floor to be held at the cut. A cut during a rebuild, or
+after it and before GC has restored the floor, can find fewer superblocks,
+because the map superblocks of the first rebuild are no longer free (see
+``known_issues.rst``).
+
+While ``rebuild_busy`` is high the top checker asserts that no map page is
+written back more than twice, that no map-stream take waits with the map
+reserve and the pool empty, and ``mm_ckpt_chk`` that no record of a rebuild
+waits for room. ``mm_blk_pool_chk`` asserts that no take other than a
+map-stream take of a rebuild goes below a held floor, that a complete floor is
+held, and that no map-stream take of a rebuild waits with the floor empty.
 
 Block lookups during the rebuild
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -42,16 +42,18 @@ Parameters
      - power of two, 1,024 to 65,536
    * - ``LOGICAL_PAGES``
      - 1,875,000,000
-     - at least 1, and at most (SUPERBLOCKS - 2 x MAP_VICTIM_MIN - 10) x
-       (DATA_SLOTS - UNIT_SLOTS)
+     - at least 1, and at most (SUPERBLOCKS - 2 x MAP_VICTIM_MIN - 10 -
+       REBUILD_FLOOR) x (DATA_SLOTS - UNIT_SLOTS)
 
 The derived sizes used below are DIES = CHANNELS x WAYS, SLOTS_PER_SB = DIES x
 PLANES x 4 x PAGES_PER_BLOCK, and MAP_PAGES = LOGICAL_PAGES / 4,096 rounded up
 (457,764 at the default). A program unit holds UNIT_SLOTS = PLANES x 4 slots.
 DATA_SLOTS is SLOTS_PER_SB less the whole program units that the summary of
 four bytes per slot fills (523,776 at the default), and MAP_VICTIM_MIN = 1 + 4 x
-MAP_PAGES / DATA_SLOTS rounded down (4 at the default). The bound on
-``LOGICAL_PAGES`` holds at the lowest ``FREE_CRITICAL`` of MAP_VICTIM_MIN + 2.
+MAP_PAGES / DATA_SLOTS rounded down (4 at the default). The rebuild floor is
+REBUILD_FLOOR = 8 x MAP_PAGES x PLANES / DATA_SLOTS rounded up, plus 2 (30 at
+the default, 3 at ``top_gc``). The bound on ``LOGICAL_PAGES`` holds at the
+lowest ``FREE_CRITICAL`` of MAP_VICTIM_MIN + 2.
 A higher ``FREE_CRITICAL`` lowers the number of LPNs that may hold data (see
 `Registers`_), and the architecture derives both in the reserve argument.
 A PPA has the fields superblock, page, die, plane and
@@ -1330,8 +1332,10 @@ Bits outside the fields given below read 0 and ignore writes, and
      - ``FREE_COUNT``
      - RO
      - 0
-     - bits 12:0, free superblocks, reserves not counted. The pool sweeps
-       change it after reset (see `Reset and initialization`_)
+     - bits 12:0, free superblocks above the rebuild floor, reserves not
+       counted. It reads 0 while the pool holds REBUILD_FLOOR superblocks or
+       fewer. The pool sweeps change it after reset (see `Reset and
+       initialization`_)
    * - 0x020, 0x024
      - ``CACHE_BASE_LO``, ``_HI``
      - RW
@@ -1398,17 +1402,20 @@ Bits outside the fields given below read 0 and ignore writes, and
      - ``FREE_LOW``
      - RW
      - 8
-     - bits 12:0, low watermark in superblocks. GC takes data victims while
-       the pool is below it, and also while the pool is at or below
-       ``FREE_CRITICAL``, so either order of the two watermarks is legal
+     - bits 12:0, low watermark in superblocks, compared with
+       ``FREE_COUNT``. GC takes data victims while ``FREE_COUNT`` is below it,
+       and also while it is at or below ``FREE_CRITICAL``, so either order of
+       the two watermarks is legal
    * - 0x06C
      - ``FREE_CRITICAL``
      - RW
      - 6
-     - bits 12:0, critical watermark in superblocks, at least
-       MAP_VICTIM_MIN + 2 (6 at the default geometry). At a higher value at
-       most (SUPERBLOCKS - ``FREE_CRITICAL`` - MAP_VICTIM_MIN - 8) x
-       (DATA_SLOTS - UNIT_SLOTS) LPNs may hold data (written and not trimmed
+     - bits 12:0, critical watermark in superblocks, compared with
+       ``FREE_COUNT`` and at least MAP_VICTIM_MIN + 2 (6 at the default
+       geometry). Host streams take no superblock while ``FREE_COUNT`` is at
+       or below it. At a higher value at most (SUPERBLOCKS -
+       ``FREE_CRITICAL`` - MAP_VICTIM_MIN - 8 - REBUILD_FLOOR) x (DATA_SLOTS -
+       UNIT_SLOTS) LPNs may hold data (written and not trimmed
        since the format), or host writes can stay held at the watermark
        (values for the built geometries in the reserve argument of the
        architecture)
@@ -1858,8 +1865,8 @@ register after reset, and a write takes effect exactly once.
 After reset each unit sweeps its tables, and ``STATUS.init_done`` is set once
 all sweeps are done. The pool sweep links every superblock into the free pool
 and then takes the two reserves from it, so ``FREE_COUNT`` rises from 0 while
-the sweep runs and reads ``SUPERBLOCKS`` - 2 from init done until the first
-superblock is taken. A format sweeps the pool in the same way and leaves out
+the sweep runs and reads ``SUPERBLOCKS`` - 2 - REBUILD_FLOOR from init done
+until the first superblock is taken. A format sweeps the pool in the same way and leaves out
 the retired superblocks it keeps.
 
 GC finishes the victim it holds after ``CTRL.enable`` is cleared, which can
