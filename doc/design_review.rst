@@ -10,7 +10,7 @@ of the architecture. Rows DR-01 to DR-12 come from the first review, rows R2-1
 to R2-6 from a second review of the fixed plan, rows DR-13 to DR-17 from a
 review of the garbage-collection, failure and checkpoint architecture, and rows
 DR-18 to DR-22 from a review of the journal and checkpoint design. Rows RB-1 to
-RB-6, RB-11 to RB-19 are cases of the built rebuild, found from its listed
+RB-6, RB-11 to RB-20 are cases of the built rebuild, found from its listed
 weaknesses and its tests, each with the fix made for it. Rows GC-1 and GC-2 are
 cases of the built garbage collection, found the same way. Row CMD-1 is a case
 of the built command port.
@@ -559,6 +559,22 @@ yet names the test planned for it.
        ``top_gc/rebuild_journal_edge`` (does not reach the case, see
        ``known_issues.rst``), ``ckpt/head_takeup``, the write-back request
        check of ``dv/rebuild_seq``
+   * - RB-20
+     - GC, the map stream and a checkpoint draw the pool below
+       ``FREE_CRITICAL``, as the reserve rules let them, until it is empty,
+       and the power is cut there. The load of the rebuild refills the GC
+       reserve from what is free, and the first write-back of the swaps finds
+       the map reserve and the pool empty. GC runs only after
+       ``CTRL.enable``, so the take waits for good.
+     - hang
+     - The lowest ``REBUILD_FLOOR`` superblocks of the pool, the bound of the
+       swaps and one for each reserve, are held for the map stream of a
+       rebuild. Nothing else takes them while the floor is held, and
+       ``FREE_COUNT`` and the watermarks count the pool above them (see
+       "Room for the swaps" in ``architecture.rst``).
+     - The floor assertions of ``mm_blk_pool_chk`` in every top-level test,
+       ``top_gc/rebuild_floor_lowest_pool`` (does not reach the case, see
+       ``known_issues.rst``)
 
 Cases from the rebuild tests
 ============================

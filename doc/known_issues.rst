@@ -25,6 +25,14 @@ The rebuild runs every step, and every power-cut and rebuild test of
      - First failure seen
    * - ``power_cut_soak``
      - ``suite=long``, not run in this landing.
+   * - ``rebuild_floor_lowest_pool``
+     - ``the map stream did not wait for a superblock within 200000 cycles``,
+       before the cut, and the same on the RTL before the rebuild floor. The
+       test holds every erase at the flash so that GC returns nothing, but a
+       held erase keeps its die busy, so no map write-back reaches the flash
+       and the map stream never takes below ``FREE_CRITICAL``. The cut with
+       the pool at its lowest is not reached (see RB-20 in
+       ``design_review.rst``).
    * - ``rebuild_image_on_spare``
      - ``REBUILD_RESULT reads 00019009, the journal region gives 00019001`` at
        cycle 83,339, and no read of the rebuild reached a spare. The root
@@ -670,17 +678,28 @@ Weaknesses
        this by reasoning. The journal registers would have to keep N at least
        2R for the bound to hold in every case, and no test runs two
        checkpoints back to back that each write back most of the ways.
-   * - Free superblocks during the swaps
-     - The write-backs of the swaps take their map superblocks from the pool,
-       because GC runs only once ``CTRL.enable`` is set. The passes of the
-       swaps bound them to 5 superblocks at the default geometry with full
-       units, 18 with every unit padded, and 1 at ``top_gc``. The reserve
-       rules let GC and the map stream draw the pool below
-       ``FREE_CRITICAL``, so the pool at a cut can hold fewer, and the
-       rebuild then waits at its next map-stream take.
-       ``top_gc/rebuild_swaps_few_free`` cuts with 4 free superblocks and
-       ``rebuild_swaps_full_drive`` (``suite=long``) with 6 after a fill of
-       the drive, and both pass.
+   * - Free superblocks for a second rebuild
+     - The rebuild floor (see "Room for the swaps" in ``architecture.rst``)
+       covers a cut with the floor held. A cut during a rebuild, or after it
+       and before GC has refilled the floor, can find fewer free superblocks
+       than the swaps need, because the map superblocks that the first
+       rebuild opened are no longer free, and the next rebuild can then wait
+       at a map-stream take. ``top_gc/power_cut_during_rebuild`` and
+       ``top_gc/rebuild_cut_during_swaps`` cut a rebuild once each, and no
+       test cuts before the floor is refilled. The floor itself rests on the
+       argument of "Room for the swaps" and on ``mm_blk_pool_chk``, because
+       no test yet reaches a cut with the pool drawn below ``FREE_CRITICAL``
+       to the floor.
+   * - Rebuild floor in the unit bench
+     - ``dv/gtd_blk`` runs mm_blk with ``REBUILD_FLOOR`` at 0, because its
+       pool model has no floor. The floor rules are checked only at the top
+       level, by ``mm_blk_pool_chk``, the GC model and
+       ``top_gc/rebuild_floor_lowest_pool``.
+   * - Take decision of the pool
+     - The floor adds a compare of the pool count with ``REBUILD_FLOOR`` and a
+       subtraction before the host check to the take decision of
+       mm_blk_pool, which is made in one cycle. The timing of mm_blk was not
+       measured again after this change.
    * - Passes of the swaps at the default geometry
      - The swaps read the token table once for each window of 4,096 map
        pages, 112 times at the default geometry, which adds 12 s to 39 s to

@@ -4176,6 +4176,20 @@ wait for good, and fails when the rebuild is not done 2,000,000 cycles after
        each of its seven passes covers one map page, and it is awaited for
        600,000 cycles. At least six map pages must be written back during it.
        The audit reads back the LPNs written, not the whole drive.
+   * - ``rebuild_floor_lowest_pool``
+     - RB-20. ``FREE_LOW`` = 4, ``FREE_CRITICAL`` = 3, ``PAD_TIMEOUT`` = 0 and
+       ``DIE_CAP`` = 4, and single-page writes of new LPNs, at most eight in
+       flight, until ``FREE_COUNT`` is at ``FREE_LOW``. The flash model then
+       holds every erase, ``CKPT_CLOSES`` and ``DIRTY_WAYS`` go to 0xFFFF and
+       0, and trims of the written LPNs (stride 4,099, one in flight) run
+       until a map-stream take has waited 2,000 cycles, within 200,000
+       cycles. The power is
+       cut there and the held erases with it. The rebuild runs with
+       ``CACHE_LIMIT`` = 1, is awaited for 600,000 cycles and must be granted
+       at least one map superblock (``EVENT rebuild_map_grants``). The audit
+       reads back the LPNs touched. The test fails before the cut, because a
+       held erase keeps its die busy and no write-back reaches the flash (see
+       ``known_issues.rst``).
    * - ``rebuild_journal_edge``
      - RB-17. ``CACHE_LIMIT`` = 0x10 (one set of 16 ways), the smallest
        journal the registers allow, ``DIRTY_WAYS`` = 16 and no trigger but

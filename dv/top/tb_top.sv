@@ -1445,6 +1445,7 @@ module tb_top
   `include "tb_top_image_loss_tests.svh"
   `include "tb_top_rebuild_hang_tests.svh"
   `include "tb_top_rebuild_pool_tests.svh"
+  `include "tb_top_rebuild_floor_tests.svh"
   `include "tb_top_rebuild_reserve_tests.svh"
   `include "tb_top_register_tests.svh"
   `include "tb_top_reset_tests.svh"
@@ -1695,6 +1696,7 @@ module tb_top
       "rebuild_image_loss": test_rebuild_image_loss();
       "rebuild_swaps_full_drive": test_rebuild_swaps_full_drive();
       "rebuild_swaps_few_free": test_rebuild_swaps_few_free();
+      "rebuild_floor_lowest_pool": test_rebuild_floor_lowest_pool();
       "rebuild_journal_edge": test_rebuild_journal_edge();
       "port_duplicate_tag": test_port_duplicate_tag();
       "port_parked_miss_reserve": test_port_parked_miss_reserve();
