@@ -402,7 +402,7 @@ task automatic checked_format(input bit every_value);
     end
   end
   expect_level(REG_STATUS, "STATUS", 32'h5);
-  expect_level(REG_FREE_COUNT, "FREE_COUNT", SUPERBLOCKS - 2);
+  expect_level(REG_FREE_COUNT, "FREE_COUNT", SUPERBLOCKS - 2 - REBUILD_FLOOR);
   expect_level(REG_JOURNAL_FILL, "JOURNAL_FILL", 0);
   apb_read(REG_SPARE_LIMIT, spare_limit);
   expect_level(12'h194, "SPARES_LEFT", spare_limit < SPARE_NUMBERS ? spare_limit : SPARE_NUMBERS);

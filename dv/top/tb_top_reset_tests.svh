@@ -120,9 +120,9 @@ task automatic check_reset_values();
   end
   poll_status(0, 2000000);
   apb_read(REG_FREE_COUNT, value);
-  if (value != SUPERBLOCKS - 2) begin
-    fail($sformatf("FREE_COUNT reads %0d at init done, where the pool holds %0d", value,
-                   SUPERBLOCKS - 2));
+  if (value != SUPERBLOCKS - 2 - REBUILD_FLOOR) begin
+    fail($sformatf("FREE_COUNT reads %0d at init done, where the pool holds %0d above the floor",
+                   value, SUPERBLOCKS - 2 - REBUILD_FLOOR));
   end
 endtask
 
