@@ -1736,8 +1736,8 @@ module tb_top
       "format_check_gc_victim": test_format_check_gc_victim();
       "format_check_keeps": test_format_check_keeps();
       "rebuild_trim_scanned_unreadable": test_rebuild_trim_scanned_unreadable();
-      "rebuild_swap_map_unc_cut_before_writeback": test_rebuild_swap_map_unc(0);
-      "rebuild_swap_map_unc_cut_after_writeback": test_rebuild_swap_map_unc(1);
+      "rebuild_swap_map_unc_cut_before_writeback": test_rebuild_swap_map_unc_check(0);
+      "rebuild_swap_map_unc_cut_after_writeback": test_rebuild_swap_map_unc_check(1);
       "rebuild_journal_near_full": test_rebuild_journal_near_full();
       "rebuild_pool_at_critical": test_rebuild_pool_at_critical();
       "rebuild_image_spare_check": test_rebuild_image_spare_check();

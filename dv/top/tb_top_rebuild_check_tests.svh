@@ -132,7 +132,7 @@ always @(posedge clk) begin
     swap_unc_acked = cycle;
 end
 
-task automatic test_rebuild_swap_map_unc(input bit after_writeback);
+task automatic test_rebuild_swap_map_unc_check(input bit after_writeback);
   longint unsigned lpns[$];
   longint unsigned rewritten[$];
   longint unsigned copy;
