@@ -426,6 +426,7 @@ task automatic test_rebuild_pool_at_critical();
   longint unsigned done_at;
   int unsigned free_sbs[int unsigned];
   int unsigned taken;
+  int unsigned pool_expected;
   int unsigned erased_again;
   int unsigned pool_at_cut;
   int root;
@@ -511,11 +512,15 @@ task automatic test_rebuild_pool_at_critical();
   foreach (free_sbs[sb]) taken += opened_after(sb, cut);
   $display("COVER pool at %0d when the rebuild was done, %0d free superblocks taken by it",
            free_at_rebuild_done, taken);
-  if (free_at_rebuild_done + 2 + taken != free_sbs.num()) begin
+  // FREE_COUNT counts the pool above the rebuild floor only
+  pool_expected = free_sbs.num() - 2 - taken;
+  pool_expected = pool_expected > REBUILD_FLOOR ? pool_expected - REBUILD_FLOOR : 0;
+  if (free_at_rebuild_done != pool_expected) begin
     fail($sformatf(
-         "pool of %0d and two reserves after the rebuild, with %0d taken, for %0d free at the cut",
+         "FREE_COUNT %0d after the rebuild, with two reserves, %0d taken and a floor of %0d, for %0d free at the cut",
          free_at_rebuild_done,
          taken,
+         REBUILD_FLOOR,
          free_sbs.num()
          ));
   end
