@@ -538,7 +538,11 @@ Weaknesses
        already handed out the last page of that die before the fail came back,
        which a backlog of fails makes likely, and the spares of the model and
        the block then part. ``top_gc/rebuild_journal_near_full`` fails its
-       programs on pages 0 and 1 only for this reason.
+       programs on pages 0 and 1 only for this reason, and with the rebuild
+       room and the rebuild floor merged it still stops before its cut, where
+       the model flags a program of page 2 on spare block 130 that it expects
+       to start at page 0. That failure was not analysed, so a fault of the
+       block behind it is not ruled out.
    * - Shortened GC and journal runs of ``top_gc``
      - The CI run of ``wear_leveling`` stops at 16 swaps, soon after the
        spread first reaches 2, so it samples the spread after 36 batches of
