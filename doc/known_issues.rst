@@ -15,7 +15,9 @@ The tests below fail in this landing and are listed in
 
 The rebuild runs every step, and every power-cut and rebuild test of
 ``top_gc`` passes except those below (see "Power-cut recovery tests" in
-``verification.rst``).
+``verification.rst``). The ``format_check`` tests and the rebuild tests of
+"Rebuild cases from the specification" in ``verification.rst`` failed on the
+RTL before the fixes of this landing and pass on it.
 
 .. list-table::
    :header-rows: 1
@@ -40,42 +42,11 @@ The rebuild runs every step, and every power-cut and rebuild test of
        and the map stream never takes below ``FREE_CRITICAL``. The cut with
        the pool at its lowest is not reached (see RB-24 in
        ``design_review.rst``).
-
-The ``format_check`` tests of ``top_gc`` hold the block to the tag rule and to
-the format without a reset of ``interface.rst`` (see "Tag rule and formats
-checked against the specification" in ``verification.rst``). Every one of them
-fails on this landing.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Test
-     - First failure seen
-   * - ``format_check_tag_rule``
-     - ``tag 300: a command sent while the command accepted at cycle 20783 was
-       in flight completed with status 0`` at cycle 21,547. The first command
-       was refused with ``ST_BAD_OPCODE`` and its command done was not yet
-       accepted, and a three-page read of the tag then ran. With
-       ``+first_holder`` the refusals for count, range and ``ST_TAG_BUSY``
-       fail in the same way at their first round, and the four kinds sent
-       against a running write are refused as they must be.
-   * - ``format_check_writeback``, ``format_check_image``,
-       ``format_check_programs``
-     - ``format busy cleared 8526 cycles after CTRL.format with 4 programs
-       and 0 erases of the old drive still at the flash`` at cycle 58,737
-       (map write-backs of a checkpoint), the same with one image program at
-       cycle 46,001, and with a summary, a pad and a map program at cycle
-       27,462. Once the programs finish, ``mm_alloc_chk`` reports ``free
-       entry count differs from the free vector`` in every cycle.
-   * - ``format_check_root``, ``format_check_gc_victim``,
-       ``format_check_keeps``
-     - ``journal: start record 64 has checkpoint number 5, expected 0`` at
-       cycle 79,000, and the same with numbers 1 and 3 at cycles 125,326 and
-       63,018. The numbers go on from the old drive. The format waited for
-       the held root response and for the held victim erase. With this one
-       check turned off in a copy of the bench, all three passed in 197,422,
-       241,115 and 99,050 cycles.
+   * - ``rebuild_journal_near_full``
+     - ``flash: program of page 2 in die 3 plane 0 block 130, expected 0`` at
+       cycle 100,551, before the cut, and 48 commands never complete. The
+       test passed on the RTL before the rebuild room and the rebuild floor
+       (see "Spare of a program fail reported late" below).
 
 The ``_full`` lines below keep the old set-up of four host tests with the whole
 map cache, in ``suite=long``, and fail on the event count that the tests now
