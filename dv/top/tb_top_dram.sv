@@ -113,8 +113,16 @@ module tb_top_dram
       for (int i = 0; i < burst.beats; i++) begin
         byte_addr = (burst.line_addr + i) << 5;
         if (byte_addr >= ack_watch_base && byte_addr < ack_watch_limit) begin
-          if (wbeat_strb[0][15:0] != 0) records.push_back(byte_addr >> 4);
-          if (wbeat_strb[0][31:16] != 0) records.push_back((byte_addr >> 4) + 1);
+          // A slot written again, for example cleared ahead of the head and later given a
+          // record, is acknowledged only by its new write response
+          if (wbeat_strb[0][15:0] != 0) begin
+            records.push_back(byte_addr >> 4);
+            record_acked_at.delete(byte_addr >> 4);
+          end
+          if (wbeat_strb[0][31:16] != 0) begin
+            records.push_back((byte_addr >> 4) + 1);
+            record_acked_at.delete((byte_addr >> 4) + 1);
+          end
           for (int h = 0; h < 2; h++) begin
             if (wbeat_strb[0][h*16+:16] != 0 && wbeat_data[0][h*128+124+:4] inside {4'd10, 4'd11})
             begin

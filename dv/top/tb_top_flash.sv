@@ -796,6 +796,13 @@ module tb_top_flash
            ));
     end else if (!slot_token.exists(key) && token_read) begin
       status.status = FS_UNCORRECTABLE;
+    end else if (!slot_token.exists(key) && hdr.whole_page && in_gc_buffer(hdr.dest) &&
+                 summary_lost.exists(sb) && hdr.page == PAGES_PER_BLOCK - 1 &&
+                 longint'(hdr.die) + SUMMARY_UNITS >= DIES) begin
+      // A superblock left open by an earlier cut is closed without a summary page, and its mark
+      // is not kept across the next cut, so GC reads the erased page and rebuilds from tokens.
+      status.status = FS_ERASED;
+      erased_answers++;
     end else if (!slot_token.exists(key)) begin
       status.status = FS_ERASED;
       erased_answers++;

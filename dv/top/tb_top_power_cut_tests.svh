@@ -650,7 +650,10 @@ task automatic wait_for_aim(input aim_e aim, input longint unsigned limit);
       default:   if (cycle - start >= limit / 4) break;
     endcase
   end
-  repeat ($urandom % 16) @(posedge clk);
+
+  // The acknowledge of a start record can come within a few cycles of its write, so that cut
+  // lands at once
+  if (aim != AIM_START) repeat ($urandom % 16) @(posedge clk);
 endtask
 
 task automatic test_power_cut_soak();
