@@ -737,6 +737,7 @@ package mm_pkg;
   typedef struct packed {
     logic scanned;
     logic erased;  // erased in the replay and not opened again
+    logic reused;  // erased in the replay and opened again
     sb_t index;  // scan index, which places its slots in the token table
   } rebuild_sb_facts_t;
 

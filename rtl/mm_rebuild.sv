@@ -172,6 +172,7 @@ module mm_rebuild
   logic apply_b_valid;
   logic apply_sb_read_valid;
   sb_t apply_sb_read;
+  logic apply_swap_sb_erased;
 
   // Formats and image
   logic format_needed_q;
@@ -566,6 +567,7 @@ module mm_rebuild
       .sb_read_valid        (apply_sb_read_valid),
       .sb_read              (apply_sb_read),
       .sb_state             (rebuild_blk_sb_state),
+      .sb_erased            (apply_swap_sb_erased),
       .rebuild_dram_ar_valid(apply_ar_valid),
       .rebuild_dram_ar_ready(apply_ar_ready),
       .rebuild_dram_ar      (apply_ar),
@@ -757,6 +759,7 @@ module mm_rebuild
       .sb_read_valid                (swap_sb_read_valid),
       .sb_read                      (swap_sb_read),
       .sb_state                     (rebuild_blk_sb_state),
+      .sb_erased                    (apply_swap_sb_erased),
       .rebuild_xlt_req_valid        (swap_xlt_req_valid),
       .rebuild_xlt_req_ready        (rebuild_xlt_req_ready && state_q == REBUILD_SWAP),
       .rebuild_xlt_req              (swap_xlt_req),

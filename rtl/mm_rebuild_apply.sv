@@ -39,6 +39,7 @@ module mm_rebuild_apply
     input  sb_t         sb_read,
     output rebuild_sb_t sb_state,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic        sb_erased,      // a JR_SB_ERASE was replayed, whatever followed it
 
     output logic    rebuild_dram_ar_valid,
     input  logic    rebuild_dram_ar_ready,
@@ -558,8 +559,8 @@ module mm_rebuild_apply
   );
 
   // SUPERBLOCK STATES
-  // The RAM keeps the state, the stream and the checkpoint flag. The scan mark has a RAM of its own
-  // and the image mark is a compare at the read.
+  // The RAM keeps the state, the stream and the checkpoint flag. The scan mark and the erase mark
+  // have RAMs of their own, and the image mark is a compare at the read.
   typedef struct packed {
     rebuild_sb_state_e state;
     stream_e stream;
@@ -571,6 +572,8 @@ module mm_rebuild_apply
   state_entry_t state_data;
   logic scan_write;
   logic [SB_ADDR_W-1:0] scan_address;
+  logic erase_write;
+  logic erase_read_data;
   logic [SB_ADDR_W-1:0] read_address;
   state_entry_t state_read_data;
   logic scan_read_data;
@@ -588,6 +591,10 @@ module mm_rebuild_apply
   assign scan_write = clearing_q || (scan_valid && cleared_q);
   assign scan_address = clearing_q ? clear_index_q : SB_ADDR_W'(scan_sb);
   assign read_address = SB_ADDR_W'(sb_read);
+
+  // An open after the erase leaves the mark set, because the swaps must still know that the
+  // slots of the earlier fill are gone
+  assign erase_write = clearing_q || (stage_load && event_out.kind == JR_SB_ERASE);
 
   mm_ram_1r1w #(
       .DEPTH(SUPERBLOCKS),
@@ -617,6 +624,20 @@ module mm_rebuild_apply
       .wr_data(!clearing_q)
   );
 
+  mm_ram_1r1w #(
+      .DEPTH(SUPERBLOCKS),
+      .WIDTH(1)
+  ) u_erases (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (sb_read_valid),
+      .rd_addr(read_address),
+      .rd_data(erase_read_data),
+      .wr_en  (erase_write),
+      .wr_addr(state_address),
+      .wr_data(!clearing_q)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       image_read_q <= 1'b0;
@@ -632,6 +653,7 @@ module mm_rebuild_apply
           ckpt: state_read_data.ckpt,
           image: image_read_q
       };
+  assign sb_erased = erase_read_data;
 
   // STATUS
   assign idle = !stage_valid_q && !event_out_valid && track_count_q == '0;

@@ -32,6 +32,7 @@ module mm_rebuild_feed
     /* verilator lint_off UNUSEDSIGNAL */
     input  rebuild_sb_t sb_state,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        sb_erased,      // a JR_SB_ERASE was replayed, whatever followed it
 
     output logic               item_valid,
     input  logic               item_ready,
@@ -125,11 +126,13 @@ module mm_rebuild_feed
   // A superblock erased in the replay and not opened again holds no live slot (DR-20), and neither
   // does a data victim whose erase started. A map victim is left to the map-page step, which
   // already drops a named copy that no longer reads, and a copy that still reads gives its stamp.
+  // A superblock opened again after its erase holds live slots of the new fill only.
   always_comb begin
     table_facts = '0;
     table_facts.scanned = sb_state.scan;
     table_facts.erased = sb_state.state == RB_SB_FREE || sb_state.state == RB_SB_RETIRED ||
         (sb_state.state == RB_SB_ERASING && sb_state.stream != STREAM_MAP);
+    table_facts.reused = sb_erased && !table_facts.erased;
     table_facts.index = sb_t'(scanned_q);
   end
 

@@ -31,6 +31,7 @@ module mm_rebuild_swap
     output logic        sb_read_valid,
     output sb_t         sb_read,
     input  rebuild_sb_t sb_state,
+    input  logic        sb_erased,
 
     output logic     rebuild_xlt_req_valid,
     input  logic     rebuild_xlt_req_ready,
@@ -182,6 +183,7 @@ module mm_rebuild_swap
       .sb_read_valid(sb_read_valid),
       .sb_read(sb_read),
       .sb_state(sb_state),
+      .sb_erased(sb_erased),
       .item_valid(item_valid),
       .item_ready(item_ready),
       .item(item),
@@ -206,6 +208,7 @@ module mm_rebuild_swap
   logic target_ok_q[CONTEXTS];
   token_t target_q[CONTEXTS];
   sb_t facts_index_q[CONTEXTS];
+  logic reused_q[CONTEXTS];  // the slot lies in a superblock erased and opened again
 
   logic [CONTEXTS-1:0] wants_xlt;
   logic [CONTEXTS-1:0] wants_fetch;
@@ -528,6 +531,7 @@ module mm_rebuild_swap
   logic target_ok_d[CONTEXTS];
   token_t target_d[CONTEXTS];
   sb_t facts_index_d[CONTEXTS];
+  logic reused_d[CONTEXTS];
   logic item_en[CONTEXTS];
   logic entry_en[CONTEXTS];
   logic stamp_en[CONTEXTS];
@@ -578,6 +582,7 @@ module mm_rebuild_swap
       target_ok_d[c] = target_ok_q[c];
       target_d[c] = target_q[c];
       facts_index_d[c] = facts_index_q[c];
+      reused_d[c] = reused_q[c];
       item_en[c] = 1'b0;
       entry_en[c] = 1'b0;
       stamp_en[c] = 1'b0;
@@ -633,6 +638,7 @@ module mm_rebuild_swap
         SWAP_FACTS_WAIT: begin
           if (facts_answer_q && facts_answer_ctx_q == CONTEXT_W'(c)) begin
             facts_index_d[c]  = facts_answer.index;
+            reused_d[c]       = facts_answer.reused;
             facts_index_en[c] = 1'b1;
             if (facts_answer.erased) begin
               if (for_stamp_q[c]) begin
@@ -687,7 +693,10 @@ module mm_rebuild_swap
               stamp_en[c] = 1'b1;
               stamp_found = 1'b1;
             end else begin
-              target_ok_d[c] = found != FOUND_UNREAD;
+              // An unreadable slot of a superblock erased in the replay and opened again is taken
+              // as a slot of another LPN (DR-20). A map-page copy can name it only from the fill
+              // before the erase, because a program that the cut stopped never had its swap.
+              target_ok_d[c] = found != FOUND_UNREAD || reused_q[c];
               target_en[c] = 1'b1;
               target_d[c] = found == FOUND_TOKEN ? found_token : erased_target;
               target_found = 1'b1;
@@ -778,7 +787,10 @@ module mm_rebuild_swap
         target_ok_q[c] <= target_ok_d[c];
         target_q[c] <= target_d[c];
       end
-      if (facts_index_en[c]) facts_index_q[c] <= facts_index_d[c];
+      if (facts_index_en[c]) begin
+        facts_index_q[c] <= facts_index_d[c];
+        reused_q[c] <= reused_d[c];
+      end
     end
   end
 

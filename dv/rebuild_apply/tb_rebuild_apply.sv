@@ -29,6 +29,7 @@ module tb_rebuild_apply
   logic sb_read_valid;
   sb_t sb_read;
   rebuild_sb_t sb_state;
+  logic sb_erased;
   logic ar_valid;
   logic ar_ready;
   dram_a_t ar;
@@ -97,6 +98,7 @@ module tb_rebuild_apply
       .sb_read_valid        (sb_read_valid),
       .sb_read              (sb_read),
       .sb_state             (sb_state),
+      .sb_erased            (sb_erased),
       .rebuild_dram_ar_valid(ar_valid),
       .rebuild_dram_ar_ready(ar_ready),
       .rebuild_dram_ar      (ar),
@@ -421,6 +423,10 @@ module tb_rebuild_apply
              expected.ckpt,
              expected.image
              ));
+      end
+      if (sb_erased !== reference.erased[sb]) begin
+        fail($sformatf("round %0d: superblock %0d erase mark %0d, expected %0d", round, sb,
+                       sb_erased, reference.erased[sb]));
       end
     end
     sb_read_valid <= 1'b0;

@@ -623,18 +623,21 @@ package tb_rebuild_ref_pkg;
     int unsigned planes;
     logic [MM_DRAM_DATA_W-1:0] lines[longint unsigned];
     rebuild_sb_t states[];
+    bit erased[];  // a JR_SB_ERASE was replayed, whatever came after it
     logic [127:0] trims[$];
 
     function new(int unsigned die_count, int unsigned plane_count, int unsigned superblocks);
       dies   = die_count;
       planes = plane_count;
       states = new[superblocks];
+      erased = new[superblocks];
       clear();
     endfunction
 
     function void clear();
       lines.delete();
       foreach (states[sb]) states[sb] = '0;
+      foreach (erased[sb]) erased[sb] = 0;
       trims.delete();
     endfunction
 
@@ -729,6 +732,7 @@ package tb_rebuild_ref_pkg;
           states[sb].state  = RB_SB_FREE;
           states[sb].stream = STREAM_HOT;
           states[sb].ckpt   = 1'b0;
+          erased[sb]        = 1;
         end
         JR_SB_OPEN, JR_SB_CLOSE: begin
           states[payload[11:0]].state = (event_item.kind == JR_SB_OPEN) ? RB_SB_OPEN : RB_SB_CLOSED;
@@ -771,6 +775,7 @@ package tb_rebuild_ref_pkg;
     int unsigned superblocks;
     longint unsigned logical_pages;
     bit erased_sb[int unsigned];  // free, retired or a data victim in its erase after the replay
+    bit reused_sb[int unsigned];  // erased in the replay and opened again
     bit scanned_sb[int unsigned];
     fs_status_e slot_status[ppa_t];  // a slot not listed reads erased
     token_t slot_token[ppa_t];
@@ -790,6 +795,7 @@ package tb_rebuild_ref_pkg;
 
     function void clear();
       erased_sb.delete();
+      reused_sb.delete();
       scanned_sb.delete();
       slot_status.delete();
       slot_token.delete();
@@ -829,7 +835,11 @@ package tb_rebuild_ref_pkg;
       version = '0;
       if (erased_sb.exists(int'(ppa) >> slot_bits)) return TARGET_OTHER;
       if (!slot_status.exists(ppa) || slot_status[ppa] == FS_ERASED) return TARGET_OTHER;
-      if (slot_status[ppa] != FS_OK) return TARGET_UNREAD;
+      // Only the fill before the erase can have put an unreadable slot of a reused superblock
+      // into a map-page copy
+      if (slot_status[ppa] != FS_OK) begin
+        return reused_sb.exists(int'(ppa) >> slot_bits) ? TARGET_OTHER : TARGET_UNREAD;
+      end
       if (slot_token[ppa].kind != TOKEN_DATA || slot_token[ppa].id != lpn) return TARGET_OTHER;
       version = slot_token[ppa].version;
       return TARGET_SAME;

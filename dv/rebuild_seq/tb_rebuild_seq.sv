@@ -621,6 +621,7 @@ module tb_rebuild_seq
     end
     foreach (reference.states[sb]) begin
       if (replay_erased(sb)) rule.erased_sb[sb] = 1'b1;
+      else if (reference.erased[sb]) rule.reused_sb[sb] = 1'b1;
     end
     foreach (flash_token[ppa]) begin
       fs_status_e status;

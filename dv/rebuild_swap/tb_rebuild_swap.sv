@@ -23,13 +23,18 @@ module tb_rebuild_swap;
 
   // Superblocks 0 to 5 are live and not scanned, 6 and 7 erased in the replay, 8 to 13 scanned,
   // 14 scanned and erased later in the replay, and 15 retired. The erase of 7 has only started,
-  // and so has the erase of 5, which is a map victim and still counts as live.
+  // and so has the erase of 5, which is a map victim and still counts as live. 13 was erased in
+  // the replay and opened again.
   function automatic bit sb_scanned(int unsigned sb);
     return sb >= 8 && sb <= 14;
   endfunction
 
   function automatic bit sb_erased(int unsigned sb);
     return sb == 6 || sb == 7 || sb == 14 || sb == 15;
+  endfunction
+
+  function automatic bit sb_reused(int unsigned sb);
+    return sb == 13;
   endfunction
 
   function automatic int unsigned scan_index(int unsigned sb);
@@ -55,6 +60,7 @@ module tb_rebuild_swap;
   logic sb_read_valid;
   sb_t sb_read;
   rebuild_sb_t sb_state;
+  logic sb_erase_mark;
   logic xlt_req_valid;
   logic xlt_req_ready;
   xlt_req_t xlt_req;
@@ -158,6 +164,7 @@ module tb_rebuild_swap;
       .sb_read_valid                (sb_read_valid),
       .sb_read                      (sb_read),
       .sb_state                     (sb_state),
+      .sb_erased                    (sb_erase_mark),
       .rebuild_xlt_req_valid        (xlt_req_valid),
       .rebuild_xlt_req_ready        (swap_xlt_ready),
       .rebuild_xlt_req              (xlt_req),
@@ -295,13 +302,16 @@ module tb_rebuild_swap;
   end
 
   // APPLIER MODEL
-  // Answers the superblock state one cycle after the read.
+  // Answers the superblock state and the erase mark one cycle after the read. The mark is also
+  // set on superblocks that the state already gives as erased.
   always @(posedge clk) begin
     sb_state <= '0;
+    sb_erase_mark <= 1'b0;
     if (sb_read_valid) begin
       rebuild_sb_t state;
       int unsigned sb;
       sb = int'(sb_read);
+      sb_erase_mark <= sb_reused(sb) || sb inside {6, 7, 14};
       state = '0;
       state.scan = sb_scanned(sb);
       if (sb == 15) state.state = RB_SB_RETIRED;
@@ -448,6 +458,7 @@ module tb_rebuild_swap;
   // RULE MODEL
   // The token of a slot comes from the scan when its superblock was scanned and from flash
   // otherwise, and a slot of a superblock erased in the replay counts as a slot of another LPN.
+  // So does an unreadable slot of a superblock erased and opened again.
   typedef enum {
     TARGET_SAME,
     TARGET_OTHER,
@@ -459,7 +470,7 @@ module tb_rebuild_swap;
     version = '0;
     if (sb_erased(sb)) return TARGET_OTHER;
     if (!flash.exists(ppa) || flash[ppa].status == FS_ERASED) return TARGET_OTHER;
-    if (flash[ppa].status != FS_OK) return TARGET_UNREAD;
+    if (flash[ppa].status != FS_OK) return sb_reused(sb) ? TARGET_OTHER : TARGET_UNREAD;
     if (flash[ppa].token.kind != TOKEN_DATA || flash[ppa].token.id != lpn) return TARGET_OTHER;
     version = flash[ppa].token.version;
     return TARGET_SAME;
@@ -659,6 +670,19 @@ module tb_rebuild_swap;
             put_slot(old, ($urandom % 2) ? FS_ERASED : FS_UNCORRECTABLE, '0);
             start_entry[lpn] = '{wb: 1'b0, value: old};
             seen("scanned slot unreadable or erased");
+          end
+          10: begin
+            // Relocated by GC after the checkpoint, and the victim erased and opened again, with
+            // the program of the old slot cut in the new fill (DR-20)
+            ppa_t   old = free_slot(13, 0);
+            ppa_t   moved = free_slot(8 + $urandom % 5, 0);
+            token_t token = '{kind: TOKEN_DATA, id: lpn, version: new_version(stamp - 30, 20)};
+            put_slot(old, FS_UNCORRECTABLE, '0);
+            put_slot(moved, FS_OK, token);
+            scanned_tokens[lpn].push_back(token);
+            scanned_slots[lpn].push_back(moved);
+            start_entry[lpn] = '{wb: 1'b0, value: old};
+            seen("relocated from a superblock opened again");
           end
           default: begin
             // Relocated by GC after the checkpoint with its version, and the victim erased in
@@ -967,6 +991,7 @@ module tb_rebuild_swap;
           "scanned write",
           "scanned slot unreadable or erased",
           "relocated",
+          "relocated from a superblock opened again",
           "copy scanned",
           "copy in flash",
           "copy unreadable",
