@@ -1452,6 +1452,7 @@ module tb_top
   `include "tb_top_rebuild_loss_tests.svh"
   `include "tb_top_rebuild_spec_tests.svh"
   `include "tb_top_rebuild_steps.svh"
+  `include "tb_top_soak_case_tests.svh"
 `endif
 
   // WATCHDOG AND RESULT
@@ -1640,6 +1641,7 @@ module tb_top
       "power_cut_dr21_remap_on_spare": test_power_cut_dr21_remap_on_spare();
       "power_cut_dr22_twice": test_power_cut_dr22_twice();
       "power_cut_victim_erase": test_power_cut_victim_erase();
+      "power_cut_reused_victim": test_power_cut_reused_victim();
       "power_cut_during_rebuild": test_power_cut_during_rebuild();
       "gc_program_fail_last_page": test_gc_program_fail_last_page();
       "gc_summary_program_fail": test_gc_summary_program_fail();

@@ -535,6 +535,13 @@ module tb_top_flash
 
   longint unsigned image_arrivals[$];  // cycles image programs arrived
 
+  // With watch_relocations, every page whose data slot GC reads for a relocation is noted, and the
+  // first program that arrives on such a page after the erase of its superblock is flagged
+  bit watch_relocations;
+  longint unsigned relocation_read_at[longint unsigned];  // page key -> cycle of the last read
+  longint unsigned reused_page_arrival;  // 0 until flagged
+  longint unsigned reused_page_key;
+
   // Programs of checkpoint images carry pads with this id in every slot
   localparam logic [30:0] IMAGE_ID = 31'h7FFF_FFFF;
 
@@ -1344,6 +1351,25 @@ module tb_top_flash
 
   // Checks of a program as it arrives: no program into a retired superblock, none into a failed
   // block at or above its switch point, and a plane left out or moved to a spare sets that point
+  function automatic void note_reused_page(fw_hdr_t hdr);
+    longint unsigned key;
+    int unsigned sb;
+    for (int p = 0; p < PLANES; p++) begin
+      if (!hdr.plane_mask[p]) continue;
+      key = slot_key(hdr.die, p, hdr.block[p], hdr.page, 0);
+      if (!relocation_read_at.exists(key)) continue;
+      sb = superblock_of(hdr.die, p, hdr.block[p]);
+      foreach (sb_episodes[sb][i]) begin
+        if (sb_episodes[sb][i].erased != NEVER && sb_episodes[sb][i].erased > relocation_read_at[key])
+        begin
+          reused_page_arrival = cycle;
+          reused_page_key = key;
+          return;
+        end
+      end
+    end
+  endfunction
+
   function automatic void check_program_arrival(fw_hdr_t hdr);
     int unsigned sb;
     longint unsigned bkey;
@@ -1443,6 +1469,10 @@ module tb_top_flash
     if (in_gc_buffer(hdr.dest)) begin
       if (!hdr.whole_page && token.kind == TOKEN_DATA && collect_relocating) begin
         relocating_lpns.push_back(token.id);
+      end
+      if (!hdr.whole_page && token.kind == TOKEN_DATA && watch_relocations &&
+          !summary_lost.exists(sb)) begin
+        relocation_read_at[slot_key(hdr.die, hdr.plane, block, hdr.page, 0)] = cycle;
       end
       if (hdr.whole_page && token.kind == TOKEN_MAP) begin
         map_victim_sb[superblock_of(hdr.die, hdr.plane, block)] = 1;
@@ -1583,6 +1613,7 @@ module tb_top_flash
               summary_arrived[op_superblock(receiving.hdr)] = cycle;
             end
             note_episode(op_superblock(receiving.hdr), 0);
+            if (watch_relocations && reused_page_arrival == 0) note_reused_page(receiving.hdr);
           end
           if (flash_fast) begin
             receiving.due = cycle + (receiving.hdr.op == FW_READ ? T_FAST_READ : T_FAST_OTHER);
