@@ -2447,16 +2447,25 @@ entry points at P, in three cases:
   the token read from that slot inside or outside the scanned set.
 
 An entry whose slot reads erased, or lies in a superblock that the replay saw
-erased after the start record, counts as pointing to a slot of a different LPN
-(DR-20). Without this, a slot that GC relocated after the last checkpoint, and
-whose victim was then erased, would be lost: the stale map page still names
-the old slot, and the relocated token carries the same version. A data
+erased after the start record and not opened again, counts as pointing to a
+slot of a different LPN (DR-20). Without this, a slot that GC relocated after
+the last checkpoint, and whose victim was then erased, would be lost: the
+stale map page still names the old slot, and the relocated token carries the
+same version. A data
 superblock whose last replayed record is ``JR_SB_ERASE_START`` counts as
 erased in the same way, whatever its slots read, because a cut during the erase
 leaves them erased, unreadable or still programmed (RB-11). GC moved every live
 slot before that record, so the relocated copy, a newer write or a trim of
-each LPN lies in the scanned set or the replay. Any other entry whose slot is
-uncorrectable is kept.
+each LPN lies in the scanned set or the replay.
+
+A superblock that the replay saw erased and then opened again also holds the
+slots of its new fill, which only their tokens can tell from the old ones. An
+entry that names a slot of such a superblock is therefore judged by the token
+of that slot when it can be read, and counts as pointing to a slot of a
+different LPN when the slot reads uncorrectable (RB-17). A map-page copy can
+name an unreadable slot there only from the fill before the erase, because a
+program that the cut stopped never had its compare-and-swap. Any other entry
+whose slot is uncorrectable is kept.
 
 A superblock outside the scanned set closed before the start record of the
 root, so every write it holds was stamped before that record. Such a write
@@ -3209,20 +3218,22 @@ its directory words from the copy.
 Token and trim swaps
 ~~~~~~~~~~~~~~~~~~~~
 
-``mm_rebuild_swap`` runs steps 8 and 9 above. It first reads the state of every
-superblock from the applier and writes a RAM of ``SUPERBLOCKS`` entries with
-the scan mark, the scan index and an erased bit, which is set for a superblock
-whose last event in the replay left it free or retired, or started the erase
-of a data superblock. A map superblock whose erase started keeps the bit
-clear, because its copies only matter as stamps, and the map-page step has
-already replaced a named copy that no longer reads as its page. A copy that
-still reads gives its own stamp. A second RAM maps each scan index back to
-its superblock. ``mm_rebuild_feed`` then streams the token table front to back
-in bursts and hands on every entry of status 0 whose token is a data token,
-with its PPA. Once every token has been applied it streams
-the trim list in the same way, and hands on each ``JR_TRIM``, each ``JR_UNC``
-of a data slot, and for a ``JR_UNC`` with the map flag or a ``JR_MAP_LOST`` a
-mark of every LPN of that map page in turn.
+``mm_rebuild_swap`` runs steps 8 and 9 above. It first reads the state and the
+erase mark of every superblock from the applier and writes a RAM of
+``SUPERBLOCKS`` entries with the scan mark, the scan index, an erased bit and a
+reused bit. The erased bit is set for a superblock whose last event in the
+replay left it free or retired, or started the erase of a data superblock. A
+map superblock whose erase started keeps the bit clear, because its copies only
+matter as stamps, and the map-page step has already replaced a named copy that
+no longer reads as its page. A copy that still reads gives its own stamp. The
+reused bit is set for a superblock with the erase mark and a clear erased bit,
+that is one opened again after a replayed ``JR_SB_ERASE``. A second RAM maps
+each scan index back to its superblock. ``mm_rebuild_feed`` then streams the
+token table front to back in bursts and hands on every entry of status 0 whose
+token is a data token, with its PPA. Once every token has been applied it
+streams the trim list in the same way, and hands on each ``JR_TRIM``, each
+``JR_UNC`` of a data slot, and for a ``JR_UNC`` with the map flag or a
+``JR_MAP_LOST`` a mark of every LPN of that map page in turn.
 
 The feed hands on each stream in passes over windows of map pages. With b
 the set-index bits of the map cache in use (``CACHE_LIMIT`` bits 12:8, at
@@ -3246,7 +3257,8 @@ stamp and the target token. A context moves through these steps:
    superblock is looked up in the RAM above. An erased superblock gives a pad
    token at once (DR-20), a scanned one a read of its token-table entry, and
    any other a one-slot flash read into read frame 0. A read of status 4 also
-   gives a pad token, and status 3 leaves the target unreadable.
+   gives a pad token, and status 3 leaves the target unreadable, except in a
+   reused superblock, where it also gives a pad token.
 3. An entry without a PPA needs the stamp instead. The word of the map page in
    the directory copy is read, and the token of the copy it names is found as
    in step 2. A directory entry that is unmapped or lost, and a copy that
@@ -3598,12 +3610,14 @@ The state of each superblock sits in a RAM of ``SUPERBLOCKS`` entries behind
 ``mm_ram_1r1w``, with the values none (no event in the replay), open, closed,
 free, retired and erasing, and the stream and checkpoint flag of the latest
 record of the superblock (0 after an erase or a retire). A second RAM of one
-bit per superblock marks the superblocks of the scan list, so a superblock listed
-twice is marked once. Both RAMs are cleared at the start of the rebuild, one
-entry per cycle, while the journal side makes its first pass, and they are
-read by the later steps through a read port of the applier. The read also
-returns an image mark, set for the superblock of the image that the root
-names, which the applier compares at the read rather than stores.
+bit per superblock marks the superblocks of the scan list, so a superblock
+listed twice is marked once. A third marks every superblock with a replayed
+``JR_SB_ERASE``, and a later open or close leaves the mark set. The RAMs are
+cleared at the start of the rebuild, one entry per cycle, while the journal
+side makes its first pass, and they are read by the later steps through a read
+port of the applier. The read also returns an image mark, set for the
+superblock of the image that the root names, which the applier compares at the
+read rather than stores.
 
 DRAM writes are single beats with AXI id 0 on client 6, each with the strobes
 of the words it changes only, so two writes to different words of one line

@@ -10,9 +10,10 @@ of the architecture. Rows DR-01 to DR-12 come from the first review, rows R2-1
 to R2-6 from a second review of the fixed plan, rows DR-13 to DR-17 from a
 review of the garbage-collection, failure and checkpoint architecture, and rows
 DR-18 to DR-22 from a review of the journal and checkpoint design. Rows RB-1 to
-RB-6, RB-11 to RB-16 are cases of the built rebuild, found from its listed
-weaknesses and its tests, each with the fix made for it. Rows GC-1 and GC-2 are
-cases of the built garbage collection, found the same way.
+RB-6 and RB-11 to RB-17 are cases of the built rebuild, found from its listed
+weaknesses, its tests and the power-cut soak, each with the fix made for it.
+Rows GC-1 and GC-2 are cases of the built garbage collection, found the same
+way.
 
 Tests are named ``<bench>/<test>`` as in the test plan. A part that is not built
 yet names the test planned for it.
@@ -526,6 +527,21 @@ yet names the test planned for it.
      - ``top_gc/rebuild_trims_outside_scan``,
        ``top_gc/rebuild_trim_unreadable_slot``,
        ``rebuild_swap/trims_and_marks``, ``rebuild_swap/rule_cases``
+   * - RB-17
+     - After the latest root, GC relocates the live slots of data superblock
+       V and erases it, and V is opened again for host writes. The cut stops
+       a program on a page of V that held relocated slots. The map-page
+       copies that the replay names still point there, the slot reads
+       uncorrectable and the swaps kept such an entry, because V was open in
+       the replay and not erased. The relocated copy and every newer write of
+       the LPN stayed out, and a read of the LPN read the cut slot.
+     - data loss
+     - The applier marks every superblock with a replayed ``JR_SB_ERASE``,
+       and a later open keeps the mark. The swaps take an unreadable slot of
+       a marked superblock that is open or closed as a slot of another LPN
+       and judge a readable one by its token.
+     - ``top_gc/power_cut_reused_victim``, ``rebuild_swap/rule_cases``,
+       ``rebuild_apply`` (the mark against its model), ``rebuild_seq``
 
 Cases from the rebuild tests
 ============================

@@ -540,6 +540,14 @@ Weaknesses
        above the stamp of the copy that the map-page step chose would be safe,
        but that stamp is not kept for the swaps. No test reads a scanned slot
        uncorrectable under a newer trim.
+   * - Unreadable slot of a reused superblock
+     - The swaps take an unreadable slot of a superblock that the replay saw
+       erased and opened again as a slot of another LPN, because a program
+       that the cut stopped is its usual cause. A slot of the new fill whose
+       program finished and whose read fails later is taken the same way, so
+       a scanned write of the LPN older than the one it held, or a kept trim,
+       wins and the LPN reads that value instead of uncorrectable. No test
+       makes such a slot fail.
    * - Uncorrectable map fill during a rebuild
      - The ``JR_UNC`` of a map fill during a rebuild takes no journal slot. If
        the power fails before that page is written back with its
@@ -551,10 +559,11 @@ Weaknesses
        that copy into its uncorrectable entries. No test makes a map fill of a
        rebuild fail.
    * - Scan index kept twice
-     - ``mm_rebuild_swap`` builds its own RAM of scan index and erased bit per
-       superblock, although ``mm_rebuild_scan`` already keeps a scan index
-       RAM with a read port. Taking the index from there and the erased bit
-       from the applier would save one RAM of ``SUPERBLOCKS`` entries.
+     - ``mm_rebuild_swap`` builds its own RAM of scan index, erased bit and
+       reused bit per superblock, although ``mm_rebuild_scan`` already keeps a
+       scan index RAM with a read port. Taking the index from there and the
+       two bits from the applier would save one RAM of ``SUPERBLOCKS``
+       entries.
    * - Image reads of the rebuild
      - The image is read before a block table exists in DRAM, so its reads use
        the remap bitmap of mm_blk, which is empty after the reset of a cut. An

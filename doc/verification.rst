@@ -2206,41 +2206,44 @@ Every verdict must be seen in at least 2% of the answers.
        only the trim step holds the trims.
 
 The ``rebuild_swap`` bench drives ``mm_rebuild_swap`` with four contexts at 4
-channels, 1 way, 1 plane, 16 pages per block and 16 superblocks. Superblocks
-0 to 5 are live and not scanned, 6 and 7 were erased in the replay, 8 to 13
-are scanned, 14 is scanned and was erased later in the replay, and 15 is
-retired. The erase of 7 has only started, and so has that of 5, whose map
-stream keeps it live. A model of the applier answers the superblock states, a flash model
-answers one-slot reads out of order from a table of slot contents, and
+channels, 1 way, 1 plane, 16 pages per block and 16 superblocks. Superblocks 0
+to 5 are live and not scanned, 6 and 7 were erased in the replay, 8 to 13 are
+scanned, 14 is scanned and was erased later in the replay, and 15 is retired.
+The erase of 7 has only started, and so has that of 5, whose map stream keeps
+it live. 13 was erased in the replay and opened again. A model of the applier
+answers the superblock states and the erase marks, a flash model answers
+one-slot reads out of order from a table of slot contents, and
 ``tb_rebuild_xlt`` keeps the map, answering lookups and compare-and-swaps out
 of order. Each round draws eight map pages whose directory copy is scanned,
 lies in flash, cannot be read or is missing, and 24 LPNs per page. The first
-entry of an LPN is unmapped, uncorrectable, a write-buffer slot, an older
-write in flash, a slot of another LPN, a slot that reads erased or
-uncorrectable, a scanned write, or a slot in an erased superblock whose write
-was relocated into the scan with its version (DR-20). Up to three newer or
-older tokens of the LPN are placed in scanned slots, and trims and data and
-map-page marks go into the trim list in version order.
+entry of an LPN is unmapped, uncorrectable, a write-buffer slot, an older write
+in flash, a slot of another LPN, a slot that reads erased or uncorrectable, a
+scanned write, or a slot in an erased superblock whose write was relocated into
+the scan with its version (DR-20). In the last case the old slot can also lie
+in superblock 13 and read uncorrectable, as after a cut of the new fill
+(RB-17). Up to three newer or older tokens of the LPN are placed in scanned
+slots, and trims and data and map-page marks go into the trim list in version
+order.
 
-The model is written from the token rule and the trim step of the
-architecture. The newest token that the first entry lets in wins, which is
-every token when the first slot holds another LPN, reads erased or lies in an
-erased superblock, none when it cannot be read, and otherwise every token
-newer than the slot's write or than the stamp. Each kept trim or data mark
-newer than the stamp then applies in journal order unless the entry's slot
-holds a newer write of the LPN. To force lost swaps, the map model can change
-an entry right after answering its lookup, to a scanned token that the model
-would install on the way to its result. At the end every LPN must hold its
-expected entry, no other LPN may have been touched, and no slot of a scanned
-or erased superblock may have been read from flash. With ``+recount`` a
+The model is written from the token rule and the trim step of the architecture.
+The newest token that the first entry lets in wins, which is every token when
+the first slot holds another LPN, reads erased, lies in an erased superblock or
+cannot be read in superblock 13, none when it cannot be read elsewhere, and
+otherwise every token newer than the slot's write or than the stamp. Each kept
+trim or data mark newer than the stamp then applies in journal order unless the
+entry's slot holds a newer write of the LPN. To force lost swaps, the map model
+can change an entry right after answering its lookup, to a scanned token that
+the model would install on the way to its result. At the end every LPN must
+hold its expected entry, no other LPN may have been touched, and no slot of a
+scanned or erased superblock may have been read from flash. With ``+recount`` a
 ``mm_rebuild_count`` then runs on the same map and DRAM model, and every block
 count must match a tally of the final map and the directory. In the sequence
 the recount runs before the swaps, but the unit counts whatever map it finds,
 so this order tests it on maps that the swaps have changed. With
-``+window_bits=b`` the swaps run in passes of 2^b map pages (31, a single
-pass, by default), and the bench fails when a lookup or swap of the token step
-or of the trim step names a window below one it has already seen. An LPN past
-the map counts as the last window.
+``+window_bits=b`` the swaps run in passes of 2^b map pages (31, a single pass,
+by default), and the bench fails when a lookup or swap of the token step or of
+the trim step names a window below one it has already seen. An LPN past the map
+counts as the last window.
 
 .. list-table::
    :header-rows: 1
@@ -2325,7 +2328,8 @@ with random superblocks on the scan list. A model written from the effects
 table of the architecture applies the same events to its own copy of DRAM, the
 superblock states and the trim list. At the end of a round every line of the
 model must match DRAM, no other line may have been written, the trim count
-must match, and every superblock state is read back through the read port.
+must match, and every superblock state and erase mark is read back through
+the read port.
 
 The DRAM model of the rebuild benches (``tb_rebuild_dram``) answers reads in
 order after half of ``+read_latency`` up to its whole, and it lands each write
@@ -3694,7 +3698,9 @@ as follows, and then ``rst_n`` is held low for 20 to 80 cycles.
   finished is dropped and no status is sent. A superblock that holds programs
   and no readable summary page was open at the cut, and the model takes its
   summary as lost, as the load of mm_blk does, so GC may read the tokens of
-  its slots.
+  its slots. The load keeps that mark only until the next cut, so a GC read of
+  the summary page of such a superblock after a later cut answers status 4,
+  and GC then reads the tokens as for any summary page that does not read.
 - **DRAM.** The write buffer (``WB_SLOTS`` slots at ``WB_BASE``) and the
   journal (the size in use at ``JOURNAL_BASE``) are power-protected and keep
   their lines. Every other line reads as a pseudo-random pattern until it is
@@ -3798,15 +3804,20 @@ it at the cut cycle. A cut can fall in several classes.
    * - ``CUT_HOST_PROGRAM``, ``CUT_ERASE``, ``CUT_QUIET``
      - host programs in flight, an erase in flight, none of the above
 
-The soak fails when any of the first nine classes gets no cut. Half of its
-cuts land at a random cycle. The others wait for an event of one class (a GC
-read, a start record, a start record and 100 to 2,100 cycles, an image
-program, a root part, a wear-leveling victim, a reported program fail, or a
-running rebuild) and land up to 16 cycles after it, or after 400,000 cycles
-without it. A rebuild cut lands at a random cycle from 1,000 cycles after
-``REBUILD.start`` up to 90% of the length of the last rebuild that finished,
-and the rebuild after it must recover. Every cut is followed by the read-back
-of the whole drive. The soak also fails when it ends with fewer than 100 cuts.
+The soak fails when any of the first nine classes gets no cut. Half of its cuts
+land at a random cycle. The others wait for an event of one class (a GC read, a
+start record, a start record and 100 to 2,100 cycles, an image program, a root
+part, a wear-leveling victim, a reported program fail, or a running rebuild)
+and land up to 16 cycles after it, or after 400,000 cycles without it. A cut
+aimed at a start record lands in the cycle the record is written, because its
+acknowledge can follow within a few cycles. The DRAM model counts a journal
+slot as acknowledged only by the response to its latest write, so a slot
+cleared ahead of the head and later given a start record is not taken as
+acknowledged from the clearing write. A rebuild cut lands at a random cycle
+from 1,000 cycles after ``REBUILD.start`` up to 90% of the length of the last
+rebuild that finished, and the rebuild after it must recover. Every cut is
+followed by the read-back of the whole drive. The soak also fails when it ends
+with fewer than 100 cuts.
 
 Tests
 -----
@@ -3903,6 +3914,15 @@ every update before it.
        picked after the newest root and met no start record before that
        descriptor. The cut comes 50 to 400 cycles after mm_sched accepts it,
        and the rebuild, the replay and the audit of the whole drive follow.
+   * - ``power_cut_reused_victim``
+     - RB-17. 2,016 LPNs written, then overwrite traffic with ``CKPT_CLOSES``
+       = 4 until a root is acknowledged. ``CKPT_CLOSES``, ``JOURNAL_HIGH`` and
+       ``DIRTY_WAYS`` are then raised, so that no checkpoint and no
+       write-back follows. The flash model notes every page from which GC
+       reads a data slot to relocate it, and the cut comes in the cycle in
+       which a program arrives on such a page after the erase of its
+       superblock. No checkpoint may start before the cut. The rebuild, the
+       replay and the audit of the whole drive follow.
 
 Rebuilds from a tight start
 ---------------------------
@@ -4229,6 +4249,29 @@ pass once the flash model lets GC read the tokens of every superblock that the
 journal leaves open at the cut. Their cuts fell between the summary program of
 a superblock and the acknowledge of its close record, so the load of mm_blk
 marked the summary lost, as the architecture requires.
+
+Soak cases
+----------
+
+We ran ``power_cut_reused_victim`` (RB-17) on the RTL before the rule for
+reused superblocks and with it. Before, the audit read four slots of die 1
+page 0 of block 3 that the cut had left unreadable, and the bench stopped
+2,000 cycles after that check with 128 audit reads still open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - RTL
+     - CPU s
+     - Result
+   * - before the rule
+     - 38
+     - fails, ``flash: read of die 1 plane 0 block 3 page 0 slot 0, left
+       unreadable by a power cut`` at cycle 529,144
+   * - with the rule
+     - 45
+     - passes in 561,572 cycles, cut at cycle 279,653
 
 Design-review findings
 ======================
