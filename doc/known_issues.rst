@@ -23,8 +23,6 @@ The rebuild runs every step, and every power-cut and rebuild test of
 
    * - Test
      - First failure seen
-   * - ``power_cut_soak``
-     - ``suite=long``, not run in this landing.
    * - ``rebuild_image_on_spare``
      - ``REBUILD_RESULT reads 00019009, the journal region gives 00019001`` at
        cycle 83,339, and no read of the rebuild reached a spare. The root

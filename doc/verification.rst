@@ -3841,8 +3841,9 @@ every update before it.
        whole drive, and the traffic starts again after it.
    * - ``power_cut_soak``
      - ``suite=long``. The same traffic with ``CKPT_CLOSES`` = 3 and
-       ``WEAR_THRESHOLD`` = 4, 120 cuts placed as in `Cut classes`_, each
-       followed by the rebuild and the audit, and the count of cuts per class.
+       ``WEAR_THRESHOLD`` = 4, and 120 rounds of cuts placed as in
+       `Cut classes`_. Each cut is followed by the rebuild and the audit, and
+       the cuts of each class are counted.
    * - ``power_cut_during_rebuild``
      - 2,016 LPNs written, mixed traffic as in ``power_cut_random`` and a cut
        20,000 to 120,000 cycles into it. The rebuild, the replay and the audit
@@ -4633,8 +4634,49 @@ erased at least three times.
 passed on the RTL of an earlier landing in 26,256,122 cycles (2,408 CPU
 seconds). Its 200,000 mixed commands touched 6,950 map pages against 1,024
 map-cache slots, with 544,812 map misses, 226,284 write-backs and 166,293
-whole-page map loads, and the audit then read back all 1,639,865 LPNs. None of
-the release proofs was run on the RTL of this landing.
+whole-page map loads, and the audit then read back all 1,639,865 LPNs.
+
+``top_gc/power_cut_soak`` (``make proof``) passed on the RTL of the rule for
+reused superblocks (RB-17) in 39,427,516 cycles (3,077 CPU seconds). Its 120
+rounds cut the power 127 times, because a round aimed at a rebuild cuts once
+before the rebuild and once during it, and every read-back of the whole drive
+passed. Before that rule the run stopped after the rebuild of its fifth cut
+(cycle 1,418,714, classes ``CUT_GC``, ``CUT_CKPT_WRITEBACK`` and
+``CUT_HOST_PROGRAM``), when the audit read a slot of die 3 page 8 of block 3
+that the cut had left unreadable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20
+
+   * - Class
+     - Cuts
+   * - ``CUT_GC``
+     - 22
+   * - ``CUT_CKPT_START``
+     - 8
+   * - ``CUT_CKPT_WRITEBACK``
+     - 74
+   * - ``CUT_CKPT_IMAGE``
+     - 8
+   * - ``CUT_CKPT_ROOT``
+     - 7
+   * - ``CUT_IMAGE_PROGRAM``
+     - 8
+   * - ``CUT_WEAR_SWAP``
+     - 9
+   * - ``CUT_FAIL_REPLAY``
+     - 7
+   * - ``CUT_REBUILD``
+     - 7
+   * - ``CUT_HOST_PROGRAM``
+     - 48
+   * - ``CUT_ERASE``
+     - 3
+   * - ``CUT_QUIET``
+     - 11
+
+No other release proof was run on the RTL of this landing.
 
 Waiter heads and erase-count buckets in SRAM
 ============================================
