@@ -10,8 +10,9 @@ of the architecture. Rows DR-01 to DR-12 come from the first review, rows R2-1
 to R2-6 from a second review of the fixed plan, rows DR-13 to DR-17 from a
 review of the garbage-collection, failure and checkpoint architecture, and rows
 DR-18 to DR-22 from a review of the journal and checkpoint design. Rows RB-1 to
-RB-6 and RB-11 to RB-24 are cases of the built rebuild and checkpoint, found
-from their listed weaknesses and tests, each with the fix made for it. Rows
+RB-6 and RB-11 to RB-25 are cases of the built rebuild and checkpoint, found
+from their listed weaknesses, their tests and the power-cut soak, each with
+the fix made for it. Rows
 GC-1 and GC-2 are cases of the built garbage collection, rows FM-1 and FM-2
 cases of a format without a reset, and row CMD-1 a case of the built command
 port, found the same way.
@@ -323,7 +324,7 @@ yet names the test planned for it.
      - hang
      - The reserve is W + 256 records, W being every way within
        ``CACHE_LIMIT``, and directory records never wait at it. (It is now
-       W + 512, with the rebuild room of RB-17.)
+       W + 512, with the rebuild room of RB-19.)
        ``JOURNAL_SIZE`` resets to 2 MiB, and the journal registers read back
        values clamped so that the journal always holds the reserve.
      - ``top_gc/checkpoint_full_cache_small_journal`` (every way dirty, the
@@ -627,6 +628,21 @@ yet names the test planned for it.
      - The floor assertions of ``mm_blk_pool_chk`` in every top-level test,
        ``top_gc/rebuild_floor_lowest_pool`` (does not reach the case, see
        ``known_issues.rst``)
+   * - RB-25
+     - After the latest root, GC relocates the live slots of data superblock
+       V and erases it, and V is opened again for host writes. The cut stops
+       a program on a page of V that held relocated slots. The map-page
+       copies that the replay names still point there, the slot reads
+       uncorrectable and the swaps kept such an entry, because V was open in
+       the replay and not erased. The relocated copy and every newer write of
+       the LPN stayed out, and a read of the LPN read the cut slot.
+     - data loss
+     - The applier marks every superblock with a replayed ``JR_SB_ERASE``,
+       and a later open keeps the mark. The swaps take an unreadable slot of
+       a marked superblock that is open or closed as a slot of another LPN
+       and judge a readable one by its token.
+     - ``top_gc/power_cut_reused_victim``, ``rebuild_swap/rule_cases``,
+       ``rebuild_apply`` (the mark against its model), ``rebuild_seq``
 
 Cases from the rebuild tests
 ============================

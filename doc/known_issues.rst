@@ -25,8 +25,6 @@ RTL before the fixes of this landing and pass on it.
 
    * - Test
      - First failure seen
-   * - ``power_cut_soak``
-     - ``suite=long``, not run in this landing.
    * - ``rebuild_count_reused``
      - ``superblock valid count above its slot count`` from
        ``mm_blk_count_chk`` at cycle 319,815 during the token swaps, and
@@ -572,6 +570,14 @@ Weaknesses
        kept and the LPN reads uncorrectable instead of zeros or its newer
        write. No old data is returned, and no test combines a cut rebuild
        with such a slot.
+   * - Unreadable slot of a reused superblock
+     - The swaps take an unreadable slot of a superblock that the replay saw
+       erased and opened again as a slot of another LPN, because a program
+       that the cut stopped is its usual cause. A slot of the new fill whose
+       program finished and whose read fails later is taken the same way, so
+       a scanned write of the LPN older than the one it held, or a kept trim,
+       wins and the LPN reads that value instead of uncorrectable. No test
+       makes such a slot fail.
    * - Journal room of uncorrectable map fills during a rebuild
      - Each map fill of a rebuild that reads uncorrectable takes one journal
        record above the last 16 slots, which no checkpoint frees before
@@ -580,10 +586,11 @@ Weaknesses
        stop at such a record, where ``mm_ckpt_chk`` fails.
        ``top_gc/rebuild_journal_at_reserve_unc`` takes one at the reserve.
    * - Scan index kept twice
-     - ``mm_rebuild_swap`` builds its own RAM of scan index and erased bit per
-       superblock, although ``mm_rebuild_scan`` already keeps a scan index
-       RAM with a read port. Taking the index from there and the erased bit
-       from the applier would save one RAM of ``SUPERBLOCKS`` entries.
+     - ``mm_rebuild_swap`` builds its own RAM of scan index, erased bit and
+       reused bit per superblock, although ``mm_rebuild_scan`` already keeps a
+       scan index RAM with a read port. Taking the index from there and the
+       two bits from the applier would save one RAM of ``SUPERBLOCKS``
+       entries.
    * - Image tokens after a reset
      - The token of an image slot carries the checkpoint number, which tells
        two uses of a checkpoint superblock apart only while the numbers rise.

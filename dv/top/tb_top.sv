@@ -1463,6 +1463,7 @@ module tb_top
   `include "tb_top_rebuild_judge_tests.svh"
   `include "tb_top_format_check_tests.svh"
   `include "tb_top_rebuild_check_tests.svh"
+  `include "tb_top_soak_case_tests.svh"
 `endif
   `include "tb_top_format_drain_tests.svh"
 
@@ -1653,6 +1654,7 @@ module tb_top
       "power_cut_dr21_remap_on_spare": test_power_cut_dr21_remap_on_spare();
       "power_cut_dr22_twice": test_power_cut_dr22_twice();
       "power_cut_victim_erase": test_power_cut_victim_erase();
+      "power_cut_reused_victim": test_power_cut_reused_victim();
       "power_cut_during_rebuild": test_power_cut_during_rebuild();
       "gc_program_fail_last_page": test_gc_program_fail_last_page();
       "gc_summary_program_fail": test_gc_summary_program_fail();
