@@ -44,7 +44,6 @@ module mm_ckpt_beat
   localparam int unsigned HALF_W = MM_DRAM_DATA_W / 2;
   localparam int unsigned HALF_STRB_W = MM_DRAM_STRB_W / 2;
   localparam int unsigned INFLIGHT_COUNT_W = $clog2(INFLIGHT + 1);
-  localparam logic [7:0] CRC_POLY = 8'h07;
 
   typedef struct packed {
     logic [MM_DRAM_ADDR_W-1:0] addr;
@@ -52,16 +51,6 @@ module mm_ckpt_beat
     logic [MM_DRAM_STRB_W-1:0] strb;
     logic [1:0] records;
   } beat_t;
-
-  function automatic logic [MM_JOURNAL_CHECK_W-1:0] record_check(
-      logic [MM_JOURNAL_RECORD_W-MM_JOURNAL_CHECK_W-1:0] bits);
-    logic [7:0] crc;
-    crc = 8'hFF;
-    for (int bit_index = $bits(bits) - 1; bit_index >= 0; bit_index--) begin
-      crc = (crc[7] ^ bits[bit_index]) ? {crc[6:0], 1'b0} ^ CRC_POLY : {crc[6:0], 1'b0};
-    end
-    return crc;
-  endfunction
 
   journal_record_t checked;
   logic [MM_DRAM_ADDR_W-1:0] record_addr;
@@ -95,7 +84,7 @@ module mm_ckpt_beat
   always_comb begin
     checked = record;
     // The check field of the input is zero and is replaced here
-    checked.check = record_check(record[MM_JOURNAL_RECORD_W-1:MM_JOURNAL_CHECK_W]);
+    checked.check = mm_journal_check(record[MM_JOURNAL_RECORD_W-1:MM_JOURNAL_CHECK_W]);
   end
 
   assign record_addr = journal_base + {

@@ -601,6 +601,17 @@ package mm_pkg;
   localparam int unsigned MM_JOURNAL_REBUILD_ROOM = 256;  // records of a rebuild and its checkpoint
   localparam int unsigned MM_JOURNAL_ROOT_SBS = 5;  // superblocks in one root part
 
+  // Check byte of a record, CRC-8 (polynomial 0x07, preset 0xFF) over the bits above it
+  function automatic logic [MM_JOURNAL_CHECK_W-1:0] mm_journal_check(
+      logic [MM_JOURNAL_RECORD_W-MM_JOURNAL_CHECK_W-1:0] bits);
+    logic [7:0] crc;
+    crc = 8'hFF;
+    for (int bit_index = $bits(bits) - 1; bit_index >= 0; bit_index--) begin
+      crc = (crc[7] ^ bits[bit_index]) ? {crc[6:0], 1'b0} ^ 8'h07 : {crc[6:0], 1'b0};
+    end
+    return crc;
+  endfunction
+
   typedef logic [MM_JOURNAL_SEQ_W-1:0] journal_seq_t;
 
   typedef struct packed {

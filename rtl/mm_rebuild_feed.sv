@@ -356,17 +356,6 @@ module mm_rebuild_feed
   // A journal record carries its check in the low byte, so it is shifted into the layout of a trim
   // list entry. The run ends at the first record with a bad check or another sequence number. The
   // slot at the head is not cleared after a cut and can hold a torn record of the right number.
-  localparam logic [7:0] CRC_POLY = 8'h07;
-
-  function automatic logic [MM_JOURNAL_CHECK_W-1:0] record_check(
-      logic [MM_JOURNAL_RECORD_W-MM_JOURNAL_CHECK_W-1:0] bits);
-    logic [7:0] crc;
-    crc = 8'hFF;
-    for (int bit_index = $bits(bits) - 1; bit_index >= 0; bit_index--) begin
-      crc = (crc[7] ^ bits[bit_index]) ? {crc[6:0], 1'b0} ^ CRC_POLY : {crc[6:0], 1'b0};
-    end
-    return crc;
-  endfunction
 
   logic [127:0] beat_half;
 
@@ -375,7 +364,7 @@ module mm_rebuild_feed
   assign entry_bits = state_q == FEED_MARKS ? {8'd0, beat_half[127:8]} : beat_half;
   assign mark_entry_ok = !mark_stop_q && journal_seq_t'(entry_bits[115:96]) == mark_seq_q &&
       journal_kind_e'(entry_bits[119:116]) != JR_NONE &&
-      record_check(
+      mm_journal_check(
       beat_half[127:MM_JOURNAL_CHECK_W]
   ) == beat_half[MM_JOURNAL_CHECK_W-1:0];
   assign entry_scan_index = SB_INDEX_W'(entry_q >> SLOT_BITS);

@@ -48,7 +48,6 @@ module mm_rebuild_jread
   localparam int unsigned CHECKED = 4;  // covers the four cycles from a buffer read to its credit
   localparam int unsigned CHECKED_W = $clog2(CHECKED + 1);
   localparam logic [BUFFER_W-1:0] LAST_ENTRY = BUFFER_W'(BEATS - 1);
-  localparam logic [7:0] CRC_POLY = 8'h07;
   localparam journal_kind_e LAST_KIND = JR_SB_ERASE_START;
 
   typedef struct packed {
@@ -64,19 +63,9 @@ module mm_rebuild_jread
     lanes_t lanes;
   } checked_t;
 
-  function automatic logic [MM_JOURNAL_CHECK_W-1:0] record_check(
-      logic [MM_JOURNAL_RECORD_W-MM_JOURNAL_CHECK_W-1:0] bits);
-    logic [7:0] crc;
-    crc = 8'hFF;
-    for (int bit_index = $bits(bits) - 1; bit_index >= 0; bit_index--) begin
-      crc = (crc[7] ^ bits[bit_index]) ? {crc[6:0], 1'b0} ^ CRC_POLY : {crc[6:0], 1'b0};
-    end
-    return crc;
-  endfunction
-
   function automatic logic record_ok(journal_record_t record);
     return record.kind != JR_NONE && record.kind <= LAST_KIND &&
-        record_check(record[MM_JOURNAL_RECORD_W-1:MM_JOURNAL_CHECK_W]) == record.check;
+        mm_journal_check(record[MM_JOURNAL_RECORD_W-1:MM_JOURNAL_CHECK_W]) == record.check;
   endfunction
 
   function automatic logic [LEN_W-1:0] clamp_burst(journal_seq_t beats);
