@@ -404,6 +404,9 @@ module tb_rebuild_swap;
     do begin
       version = centre - version_t'(spread) + version_t'($urandom % (2 * spread + 1));
       attempts++;
+
+      // A crowded neighbourhood widens, since the scenarios of one round can use up a narrow one
+      if (attempts % 1000 == 0) spread = spread * 2;
       if (attempts > 100000) $fatal(1, "no unused version within %0d of %0h", spread, centre);
     end while (used_version.exists(
         version
