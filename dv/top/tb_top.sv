@@ -596,6 +596,12 @@ module tb_top
     if (count < minimum) fail($sformatf("%s seen %0d times, fewer than %0d", name, count, minimum));
   endfunction
 
+  // With +event_stop a test ends its traffic once its event count has been met, and then drains
+  // and audits as usual.
+  function automatic bit event_stop();
+    return $test$plusargs("event_stop");
+  endfunction
+
   // With +small_cache the map cache is one set of 16 ways, so that +evict_pages=200 pushes every
   // page out. The full cache hashes pages over 64 sets and needs about 1,500 eviction reads.
   function automatic int unsigned eviction_reads(int unsigned full_count);
@@ -950,6 +956,7 @@ module tb_top
   endtask
 
   task automatic test_fresh_drive_misses();
+    localparam int unsigned LOADS_NEEDED = 50;
     longint unsigned mpn;
     int unsigned rounds;
     logic [31:0] misses;
@@ -962,7 +969,10 @@ module tb_top
       else read(mpn * 4096 + (i % 4000), 1 + i % 8);
     end
     settle();
+
+    // With +event_stop the second pass ends at the load it needs
     for (int unsigned i = 0; i < rounds; i++) begin
+      if (event_stop() && u_flash.map_reads >= LOADS_NEEDED) break;
       mpn = (i * 7) % MAP_PAGES;
       while (u_front.in_flight_count() >= 64) @(posedge clk);
       read(mpn * 4096 + (i % 4000), 1 + i % 8);
@@ -970,21 +980,33 @@ module tb_top
     settle();
     apb_read(REG_STAT_MAP_MISSES, misses);
     check_event("map_misses", misses, rounds);
-    check_event("written_back_page_loads", u_flash.map_reads, 50);
+    check_event("written_back_page_loads", u_flash.map_reads, LOADS_NEEDED);
     audit(0);
   endtask
 
   task automatic test_cache_churn();
+    localparam longint unsigned CHURN_PART = 50;
+    localparam int unsigned WRITEBACKS_NEEDED = 200;
+    localparam int unsigned LOADS_NEEDED = 10;
     longint unsigned commands;
     logic [31:0] writebacks;
     if (!$value$plusargs("commands=%d", commands)) commands = 3000;
     dirty_ways_setting = 2;
     start_up();
-    random_traffic(commands, 0, LOGICAL_PAGES, 4, 96, 50, 40, 10);
+
+    // With +event_stop the traffic runs in parts until both counts are met
+    for (longint unsigned sent = 0; sent < commands; sent += CHURN_PART) begin
+      random_traffic(commands - sent < CHURN_PART ? commands - sent : CHURN_PART, 0, LOGICAL_PAGES,
+                     4, 96, 50, 40, 10);
+      if (!event_stop()) continue;
+      apb_read(REG_STAT_WRITEBACKS, writebacks);
+      if (writebacks >= WRITEBACKS_NEEDED && u_flash.map_reads >= LOADS_NEEDED) break;
+    end
     settle();
+
     apb_read(REG_STAT_WRITEBACKS, writebacks);
-    check_event("writebacks", writebacks, 200);
-    check_event("written_back_page_loads", u_flash.map_reads, 10);
+    check_event("writebacks", writebacks, WRITEBACKS_NEEDED);
+    check_event("written_back_page_loads", u_flash.map_reads, LOADS_NEEDED);
     audit(0);
   endtask
 
@@ -1389,7 +1411,7 @@ module tb_top
       return;
     end
     apb_read(REG_IRQ_STATUS, value);
-    if (!(value & IRQ_POOL_EMPTY)) fail("IRQ_STATUS does not show pool empty");
+    check_event("pool_empty_status", (value & IRQ_POOL_EMPTY) != 0, 1);
     $display("COVER pool empty after %0d pages written", u_front.pages_written);
 
     // Reads still complete while writes wait
@@ -1615,8 +1637,8 @@ module tb_top
       "gc_host_overwrite_during_copy": test_gc_host_overwrite_during_copy();
       "gc_flush_critical": test_gc_flush_critical();
       "gc_critical_watermark_misses": test_gc_critical_watermark_misses();
-      "gc_map_superblock_load_race": map_victim_race(30, 64, 30);
-      "erase_fence_parked_miss": map_victim_race(70, 256, 30);
+      "gc_map_superblock_load_race": map_victim_race(30, 64, 30, 0);
+      "erase_fence_parked_miss": map_victim_race(70, 256, 30, 1);
       "gc_victim_after_map_unc": test_gc_victim_after_map_unc();
       "gc_closed_superblock_programs_queued": test_gc_closed_superblock_programs_queued();
       "reserve_full_drive_overwrite": test_reserve_full_drive_overwrite();

@@ -213,6 +213,7 @@ module tb_top_flash
   longint unsigned relocating_lpns[$];  // LPNs of one-slot GC reads, as their headers arrive
   bit map_victim_sb[int unsigned];  // superblocks whose map pages GC has started to read
   longint unsigned loads_from_map_victim;  // map loads sent to such a superblock before its erase
+  longint unsigned loads_behind_erase;  // map loads queued behind an erase on their die
 
   // QUEUES
   flash_op_t die_queue[int unsigned][$];
@@ -1449,6 +1450,11 @@ module tb_top_flash
   endfunction
 
   // NAND TIMING
+  function automatic bit erase_queued(int unsigned die);
+    foreach (die_queue[die][i]) if (die_queue[die][i].hdr.op == FW_ERASE) return 1;
+    return 0;
+  endfunction
+
   // Stage 0 waits for the die or channel, stage 1 runs the first phase, stage 2 the second.
   function automatic void advance_die(int unsigned die);
     int unsigned channel;
@@ -1593,6 +1599,9 @@ module tb_top_flash
             else if (receiving.hdr.op == FW_PROGRAM) fast_programs.push_back(receiving);
             else fast_others.push_back(receiving);
           end else begin
+            if (receiving.hdr.op == FW_READ && receiving.hdr.whole_page &&
+                !in_gc_buffer(receiving.hdr.dest) && erase_queued(receiving.hdr.die))
+              loads_behind_erase++;
             die_queue[receiving.hdr.die].push_back(receiving);
           end
         end

@@ -72,13 +72,6 @@ task automatic check_erase_count();
   end
 endtask
 
-// EVENT COUNTS
-// With +event_stop a test ends its traffic once its event count has been met, and then drains and
-// audits as usual.
-function automatic bit event_stop();
-  return $test$plusargs("event_stop");
-endfunction
-
 // TRAFFIC
 task automatic fill_sequential(input longint unsigned first, input longint unsigned count,
                                input int unsigned chunk, input bit cold = 0);
@@ -351,6 +344,12 @@ task automatic test_gc_critical_watermark_misses();
     if (pool_critical_polls > 0) break;
   end
   pool_watch = 0;
+
+  // The short run drains and audits at the fast timing once its commands are done
+  if (event_stop()) begin
+    while (u_front.in_flight_count() > 0) @(posedge clk);
+    flash_fast = 1;
+  end
   settle();
   read_gc_stats(at_end);
   $display("COVER pool lowest %0d, %0d of %0d polls at or below the critical watermark",
@@ -364,7 +363,7 @@ endtask
 // DR-02 and R2-4: a one-slot map cache and the pool at the critical watermark make the map
 // stream reclaim its own superblocks while host misses load pages from them
 task automatic map_victim_race(input int unsigned read_percent, input int unsigned in_flight,
-                               input int unsigned batches);
+                               input int unsigned batches, input int unsigned tail_loads_needed);
   longint unsigned stride;
   gc_stats_t stats;
   gc_settings(RAISED_LOW, RAISED_CRITICAL);
@@ -391,15 +390,30 @@ task automatic map_victim_race(input int unsigned read_percent, input int unsign
   u_flash.program_extra = 0;
   $display("COVER race traffic ended at cycle %0d", cycle);
 
-  // A tail at scaled NAND timing, where loads wait behind erases on their die
+  // A tail at scaled NAND timing, where loads wait behind erases on their die. With +event_stop and
+  // a count to meet it ends within 50 commands of the first such load.
   flash_fast = 0;
-  overwrite(300, DATA_SLOTS * 12, 1, read_percent, 0, 0, in_flight, stride);
+  for (int unsigned part = 0; part < 6; part++) begin
+    overwrite(50, DATA_SLOTS * 12, 1, read_percent, 0, 0, in_flight, stride);
+    if (event_stop() && tail_loads_needed > 0 && u_flash.loads_behind_erase >= tail_loads_needed)
+      break;
+  end
+  $display("COVER scaled tail ended at cycle %0d", cycle);
+
+  // GC refills the pool to FREE_LOW before the drive is quiet, which takes several erases at
+  // scaled timing. The short run drains at the fast timing once the tail has queued a load behind
+  // an erase, or else once its commands are done.
+  if (event_stop()) begin
+    while (u_flash.loads_behind_erase == 0 && u_front.in_flight_count() > 0) @(posedge clk);
+    flash_fast = 1;
+  end
   settle();
   read_gc_stats(stats);
   $display("COVER map loads from a superblock under relocation: %0d, map relocations %0d",
            u_flash.loads_from_map_victim, u_flash.map_relocations);
   check_event("map_victims", stats.map_victims, 1);
   check_event("loads_from_map_victim", u_flash.loads_from_map_victim, 1);
+  check_event("loads_behind_erase", u_flash.loads_behind_erase, tail_loads_needed);
   check_erase_count();
   audit(0);
 endtask

@@ -598,7 +598,12 @@ task automatic test_register_statistics();
   settle();
   u_flash.add_fault(0, STREAM_ANY_CODE, -1, -1, -1, 4'b0000, 6, 15, PAGES_PER_BLOCK / 2);
   u_flash.add_fault(1, STREAM_ANY_CODE, -1, -1, -1, 4'b0000, 2, 60);
-  register_traffic(3000, 48);
+
+  // With +event_stop the traffic ends once every fault has been injected and a superblock retired
+  for (int unsigned part = 0; part < 12; part++) begin
+    register_traffic(250, 48);
+    if (event_stop() && u_flash.fault_rules.size() == 0 && u_flash.retired_sb.num() > 0) break;
+  end
   settle();
   fail_host_reads(4);
   u_flash.unc_map_page[3] = 1;
@@ -632,7 +637,12 @@ task automatic test_register_statistics();
   fork
     watch_snapshots(3000);
   join_none
-  register_traffic(1200, 48);
+
+  // With +event_stop the traffic ends after eight snapshots and a GC erase in the phase
+  for (int unsigned part = 0; part < 12; part++) begin
+    register_traffic(100, 48);
+    if (event_stop() && snapshots_taken >= 8 && port_counts.die_erases > at_clear.die_erases) break;
+  end
   fail_host_reads(2);
   snapshot_watch = 0;
   settle();
@@ -646,7 +656,7 @@ task automatic test_register_statistics();
   phase = counts_since(bench_counts(), at_clear);
   show_statistics("phase 2 sum of snapshots");
   check_statistics($sformatf("phase 2 sum of %0d snapshots", snapshots_taken + 1), phase, 1);
-  if (snapshots_taken < 4) fail($sformatf("only %0d snapshots under traffic", snapshots_taken));
+  check_event("snapshots_under_traffic", snapshots_taken, 4);
 
   // CLEAR BY A WRITE
   apb_write(12'h100, 32'h1234_5678);
@@ -668,9 +678,9 @@ task automatic test_register_statistics();
   $display("COVER statistics: %0d program fails, %0d erase fails, %0d map victims, %0d checkpoint superblocks erased, %0d failed host pages, %0d snapshots under traffic, %0d mismatches",
            port_counts.program_fails, port_counts.erase_fails, port_counts.map_victims,
            port_counts.image_victims, u_front.pages_read_unc, snapshots_taken, stat_failures);
-  if (port_counts.program_fails == 0 || port_counts.erase_fails == 0) begin
-    fail("the run took no program fail or no erase fail");
-  end
+  check_event("program_fails", port_counts.program_fails, 1);
+  check_event("erase_fails", port_counts.erase_fails, 1);
+  check_event("retired_superblocks", u_flash.retired_sb.num(), 1);
   if (port_counts.die_erases == 0) fail("no GC erase in the run");
   u_flash.unc_lpn.delete();
   audit(0);
