@@ -1012,6 +1012,7 @@ function automatic int journal_head();
   first_lap = 1;
   for (int unsigned i = newest + 1; i < slots; i++) if (cut_records[i].valid) first_lap = 0;
   head = newest;
+  /* verilator unroll_disable */
   for (int k = 1; k <= 32; k++) begin
     if (first_lap && k > newest) break;
     position = (newest + slots - k) % slots;

@@ -561,6 +561,7 @@ module tb_top_flash
     finish_erase(op);
     for (int p = 0; p < PLANES; p++) begin
       if (!op.hdr.plane_mask[p] || chance(50)) continue;
+      /* verilator unroll_disable */
       for (int page = 0; page < PAGES_PER_BLOCK; page++) begin
         for (int s = 0; s < 4; s++) cut_slot[slot_key(op.hdr.die, p, op.hdr.block[p], page, s)] = 1;
       end

@@ -358,7 +358,8 @@ task automatic power_cut(output longint unsigned cut);
   model_power_cut(cut, flushed_before);
 
   names = "";
-  foreach (classes[i]) begin
+  /* verilator unroll_disable */
+  for (int i = 0; i < CUT_CLASSES; i++) begin
     if (!classes[i]) continue;
     cut_class_count[i]++;
     names = {names, " ", class_name(i)};
