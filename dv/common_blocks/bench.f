@@ -1,3 +1,4 @@
+-MAKEFLAGS VM_PARALLEL_BUILDS=0
 -f rtl/mm_common.f
 dv/checkers/mm_fifo_chk.sv
 dv/checkers/mm_skid_chk.sv

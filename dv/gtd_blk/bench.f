@@ -1,4 +1,5 @@
 -MAKEFLAGS OPT_FAST=-O0
+-MAKEFLAGS VM_PARALLEL_BUILDS=0
 --unroll-count 8
 --output-split 5000
 -f rtl/mm_common.f

@@ -1,3 +1,4 @@
+-MAKEFLAGS VM_PARALLEL_BUILDS=0
 -f rtl/mm_common.f
 -f rtl/mm_rebuild.f
 dv/checkers/mm_common_bind.sv

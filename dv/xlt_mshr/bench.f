@@ -1,3 +1,4 @@
+-MAKEFLAGS VM_PARALLEL_BUILDS=0
 --output-split 5000
 -f rtl/mm_common.f
 -f rtl/mm_xlt.f
