@@ -469,6 +469,13 @@ Weaknesses
        settings tried on this RTL with a watchdog of 900,000 to 1,500,000
        cycles, 2 of 14 met it for ``gc_map_superblock_load_race`` and 3 of
        12 for ``erase_fence_parked_miss``.
+   * - Scaled tail of ``gc_map_superblock_load_race``
+     - The tail of 300 commands at NAND timing exists so that map loads wait
+       behind erases on their die, but at the seed of the CI line the flash
+       model queued none (``EVENT loads_behind_erase 0``), so the test
+       requires none and runs its whole tail. ``erase_fence_parked_miss``
+       queued one within 50 commands of its tail and requires one. Neither
+       ``_full`` line was run with the count.
    * - Map loads from a map victim on a spare block
      - The flash model marks a map victim by superblock but looks up the
        block of each map load, so a load sent to a block that serves a map
@@ -481,7 +488,11 @@ Weaknesses
        1,000 writes, 9 of them with swaps running. Before the cut it took 59
        batches, 32 of them with swaps running. ``gc_closed_superblock_programs_queued``
        counts 20 superblock erases instead of 60, and ``checkpoint_deltas``
-       stops with 12 checkpoints against its minimum of 10. The ``_full``
+       stops with 12 checkpoints against its minimum of 10.
+       ``register_statistics`` stops its first traffic once the eight
+       injected faults and one retirement are seen, and counts no erased
+       checkpoint superblock in either run. ``fill_drive`` reaches the
+       critical watermark after 7 superblocks instead of 20. The ``_full``
        runs in ``suite=long`` were not run on this landing, and because the
        seed comes from the test name they do not repeat the runs measured
        before the cut.

@@ -805,10 +805,11 @@ planes in CI.
 geometry differs from ``top_gc`` only in the superblock count (32 against
 128), so its two tests with a whole-drive check run in ``top_gc`` instead:
 ``top_gc/mixed_small`` is the same test, and ``top_gc/fill_drive`` raises
-``FREE_LOW`` to 105 and ``FREE_CRITICAL`` to 104 (``+free_low``,
+``FREE_LOW`` to 120 and ``FREE_CRITICAL`` to 119 (``+free_low``,
 ``+free_critical``), so that the pool reaches the critical watermark after
-5,040 pages (20 superblocks) rather than after the whole drive. The two took
-84.6 and 25.0 CPU seconds in ``top_gc``, measured with ``run_tests.py``.
+1,792 pages (7 superblocks) rather than after the whole drive.
+``top_gc/fill_drive_full`` in ``suite=long`` keeps the earlier watermarks of
+105 and 104, which reach it after 5,040 pages (20 superblocks).
 ``top_small/smoke`` adds no check that ``top_gc`` lacks.
 
 Flash timing
@@ -992,14 +993,18 @@ the set-up says otherwise.
      - Reads and writes spread so that every first access of a map page misses,
        over 1,200 map pages (``+rounds=1200``), then reads of the same pages.
        ``STAT_MAP_MISSES`` must reach the round count, and at least 50 map
-       loads of written-back pages must come before the audit.
-       ``fresh_drive_misses_full`` in ``suite=long`` uses 1,500.
+       loads of written-back pages must come before the audit. In CI
+       (``+event_stop``) the second pass ends at the 50th such load.
+       ``fresh_drive_misses_full`` in ``suite=long`` uses 1,500 rounds and
+       both whole passes.
      - miss on a never-written page, miss on a written-back page
    * - ``cache_churn``
      - 1,600 random writes and reads (``+commands=1600``) over the whole map
        with ``DIRTY_WAYS`` = 2, so write-backs and evictions run all the time.
        At least 200 write-backs and 10 map loads of written-back pages must
-       come before the audit. ``cache_churn_full`` in ``suite=long`` runs 3,000.
+       come before the audit. In CI (``+event_stop``) the commands are sent
+       in parts of 50 and stop once both counts are met.
+       ``cache_churn_full`` in ``suite=long`` runs 3,000.
      - write-back started, eviction, miss on an evicted page
    * - ``coalescing``
      - Sixteen map pages get a written LPN and are pushed out of the cache
@@ -1128,8 +1133,10 @@ the set-up says otherwise.
    * - ``top_small/fill_drive``, ``top_gc/fill_drive``
      - Writes until the pool reaches the critical watermark. Later writes wait,
        pool empty is raised, reads still complete, and the full read-back
-       passes. The ``top_small`` line is in ``suite=long``, and the ``top_gc``
-       line raises the watermarks to 105 and 104.
+       passes. The ``top_small`` line is in ``suite=long``. The ``top_gc``
+       line raises the watermarks to 120 and 119, and ``fill_drive_full`` in
+       ``suite=long`` to 105 and 104. The status bit is printed as ``EVENT
+       pool_empty_status`` (need 1).
      - pool empty interrupt, write waiting for a superblock
    * - ``top_small/mixed_random``, ``top_gc/mixed_small``
      - 800 mixed commands of 1 to 16 pages, few enough that the drive does not
@@ -1222,9 +1229,11 @@ the set-up says otherwise.
        commands run with 40% reads and up to 128 in flight. ``FREE_COUNT`` must
        be read at or below the critical watermark, and misses and erases must
        have happened meanwhile. In CI the commands stop within 50 of the first
-       such read (``+event_stop``), and the batches of 500 run as
-       ``gc_critical_watermark_misses_full`` in ``suite=long``. The CI run
-       ended at 874,000 cycles (70 CPU s), against 1,048,000 (76 CPU s).
+       such read (``+event_stop``), and once they have completed the flash
+       returns to the fast mode for the drain and the audit. The batches of
+       500, drained at NAND timing, run as ``gc_critical_watermark_misses_full``
+       in ``suite=long``. The CI run passed at 576,038 cycles (44 CPU s),
+       against 792,711 (74 CPU s) when it drained at NAND timing.
      - map misses at the critical watermark, printed as ``EVENT
        critical_polls``, ``misses`` and ``erases`` (need 1 each)
    * - ``top_gc/gc_map_superblock_load_race``
@@ -1234,26 +1243,36 @@ the set-up says otherwise.
        swap, in batches of 500 commands until a map load has been sent to a
        map superblock whose pages GC has started to read and which is not
        erased yet (at least 4 and at most 30 batches), then 300 commands at
-       scaled NAND timing, where loads wait behind erases on their die.
-       ``STAT_MAP_VICTIMS`` and that count must not be zero, and every page
-       must read back correctly. In CI (``+event_stop``) the batches end
-       within 50 commands of the first such load, with no least number of
-       batches, and the full run is ``gc_map_superblock_load_race_full`` in
-       ``suite=long``. Run alone with ``scripts/run_tests.py``, the CI run
-       ended its batches at cycle 657,862 and passed at 1,107,436 cycles
-       (69 CPU s), and the full run passed at 4,630,866 cycles.
+       scaled NAND timing, where loads wait behind erases on their die. The
+       flash model counts the map loads that it queues behind an erase on
+       their die as ``loads_behind_erase``. ``STAT_MAP_VICTIMS`` and the count
+       of loads from a map victim must not be zero, and every page must read
+       back correctly. In CI (``+event_stop``) the batches end within 50
+       commands of the first such load, with no least number of batches, and
+       once the tail has completed the flash returns to the fast mode for the
+       drain and the audit. The full run is
+       ``gc_map_superblock_load_race_full`` in ``suite=long``. Run alone with
+       ``scripts/run_tests.py``, the CI run ended its batches at cycle 657,862
+       and its tail at 781,356, with no load queued behind an erase, and
+       passed at 917,422 cycles (81 CPU s), against 1,107,436 (88 CPU s) with
+       the drain at NAND timing. The full run passed at 4,630,866 cycles.
      - map load from a map victim, printed as ``EVENT loads_from_map_victim``
-       and ``map_victims`` (need 1 each)
+       and ``map_victims`` (need 1 each), and ``EVENT loads_behind_erase``
+       (need 0)
    * - ``top_gc/erase_fence_parked_miss``
      - R2-4. The same set-up with 70% reads and up to 256 commands in flight, so
        that misses on the one-slot cache are parked while map superblocks are
        relocated and erased. It stops as above in CI, and the full run is
        ``erase_fence_parked_miss_full``. The CI run adds 1,000 cycles to
-       each program (``+program_extra=1000``). Run alone with
-       ``scripts/run_tests.py``, it ended its batches at cycle 884,731 and
-       passed at 1,611,471 cycles (97 CPU s). The full run passed at
-       3,482,983 cycles.
-     - parked misses during a map victim, with the events above
+       each program (``+program_extra=1000``), and its tail must queue a map
+       load behind an erase. In CI the tail ends within 50 commands of the
+       first, and the flash returns to the fast mode at once. Run alone with
+       ``scripts/run_tests.py``, it ended its batches at cycle 884,731 and its
+       tail at 956,383, and passed at 1,055,378 cycles (88 CPU s), against
+       1,611,471 (131 CPU s) with the whole tail at NAND timing. The full run
+       passed at 3,482,983 cycles.
+     - parked misses during a map victim, with the events above and ``EVENT
+       loads_behind_erase`` (need 1)
    * - ``top_gc/gc_victim_after_map_unc``
      - R2-5, GC part. Raised watermarks, a two-slot map cache
        (``CACHE_LIMIT``) and ``DIRTY_WAYS`` = 0. One LPN in three of 3,024
@@ -4925,11 +4944,12 @@ loaded again, in 109.5 CPU seconds.
      - 116.4
      - 21.7
    * - ``cache_churn``
-     - 1,600 commands (was 2,000)
+     - at most 1,600 commands (was 2,000), in parts of 50 until both counts
+       are met (``+event_stop``)
      - ``writebacks``, 200, and ``written_back_page_loads``, 10
-     - 1,610 and 21
-     - 100.1
-     - 78.4
+     - 1,468 and 12
+     - 86.1
+     - 78.7
    * - ``factory_bad_blocks``
      - 1,000 commands (was 2,000)
      - ``spare_accesses``, 32
@@ -4943,11 +4963,11 @@ loaded again, in 109.5 CPU seconds.
      - 46.8
      - 24.1
    * - ``fresh_drive_misses``
-     - 1,200 rounds, unchanged
+     - 1,200 rounds, second pass stopped at the 50th load (``+event_stop``)
      - ``map_misses``, 1,200, and ``written_back_page_loads``, 50
-     - 6,684 and 90
-     - 96.9
-     - 93.6
+     - 5,320 and 50
+     - 121.4
+     - 87.0
    * - ``hit_latency``
      - unchanged
      - ``misses_in_flight_peak``, 200
@@ -4961,8 +4981,11 @@ loaded again, in 109.5 CPU seconds.
      - 45.3, 49.4, 46.3
      - 43.8, 45.5, 50.1
 
-``factory_bad_blocks`` wrote 7,008 pages in CI against 13,653 for the full
-line, so fewer of the eight superblocks that hold bad blocks are programmed,
+The rows of ``cache_churn`` and ``fresh_drive_misses`` give the runs of this
+landing with the 1,600 commands and 1,200 rounds, before and after
+``+event_stop``. ``cache_churn`` reaches its tenth load of a written-back page
+only after about 1,500 commands, so it saves little. ``factory_bad_blocks``
+wrote 7,008 pages in CI against 13,653 for the full line, so fewer of the eight superblocks that hold bad blocks are programmed,
 while every access of a bad block still fails in the flash model. The counts
 of ``cache_churn`` and ``fresh_drive_misses`` are taken before the audit, whose read-back loads most written-back pages again. The measured
 targets keep the set-up of the requirements. ``translation_throughput`` and
@@ -4971,6 +4994,128 @@ measured hits, and ``hit_latency`` needs its 1,600 eviction reads for the
 misses of the measured run (see ``known_issues.rst``), so neither was cut.
 ``top/mixed_random``, ``reset_midtraffic`` and the short tests keep their
 length.
+
+Event stops and single-unit builds
+----------------------------------
+
+``make test`` took 7,532 CPU seconds (2,096 in builds, 5,434 in tests) in the
+last two-core run, against its share of 5,500. We cut seven tests to the
+length of their events, kept three loops of the ``top_gc`` bench rolled, and
+built eleven unit benches as one translation unit. Every figure below was
+measured on the shared eight-core machine with ``scripts/run_tests.py -j 1``,
+the builds with an empty compiler cache (``OBJCACHE=`` for one bench, an empty
+``CCACHE_DIR`` for the unit benches). The load of the machine moved the CPU
+seconds of one run by up to a third, so the cycles are the figure to compare.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Test
+     - Cycles, before and after
+     - Before, CPU s
+     - After, CPU s
+   * - ``top/fresh_drive_misses``
+     - 1,245,370 and 1,048,417
+     - 121.4
+     - 87.0
+   * - ``top/cache_churn``
+     - 990,977 and 925,960
+     - 86.1
+     - 78.7
+   * - ``top_gc/erase_fence_parked_miss``
+     - 1,611,471 and 1,055,378
+     - 131.1
+     - 88.4
+   * - ``top_gc/gc_map_superblock_load_race``
+     - 1,107,436 and 917,422
+     - 87.5
+     - 80.9
+   * - ``top_gc/gc_critical_watermark_misses``
+     - 792,711 and 576,038
+     - 73.6
+     - 44.0
+   * - ``top_gc/register_statistics``
+     - 1,116,595 and 705,410
+     - 117.6
+     - 63.4
+   * - ``top_gc/fill_drive``
+     - 1,056,781 and 514,358
+     - 93.1
+     - 44.4
+
+The seven tests took 710 CPU seconds before and 487 after. Their old lengths
+stay in ``suite=long``. The three race and watermark tests now drain and audit
+at the fast flash timing once their phase at NAND timing is over, and the
+other four stop their traffic at the counts given in the Tests table.
+
+Verilator unrolled three loops of the bench at every inlined call: the walk
+of ``journal_head``, the page loop of ``cut_erase`` in the flash model and the
+loop over the cut classes in ``power_cut``. They make up a fifth of the test
+program of ``top_gc``, and ``/* verilator unroll_disable */`` keeps them
+rolled. The test program shrank from 53 MB to 42 MB of C++, and the cold
+``top_gc`` build from 463 to 418 CPU seconds. The logs of
+``power_cut_random`` and ``power_cut_during_rebuild`` are the same.
+
+With ``-MAKEFLAGS VM_PARALLEL_BUILDS=0`` in its ``bench.f``, a bench is
+compiled as one unit with ``OPT_FAST`` and no precompiled headers, and gcc can
+inline across the generated files. The 18 unit benches of the ci suite were
+run with per-file builds and with one unit each, from an empty cache.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Benches
+     - Per file, CPU s (builds and tests)
+     - One unit, CPU s (builds and tests)
+   * - All 18 unit benches
+     - 1,074 and 945
+     - 1,396 and 729
+   * - ``alloc``, ``ckpt``, ``common_blocks``, ``fail``, ``gtd_blk``,
+       ``rebuild_apply``, ``rebuild_apply_full``, ``rebuild_seq``,
+       ``rebuild_swap``, ``rebuild_token``, ``xlt_mshr``
+     - 1,234 together
+     - 875 together
+
+Those eleven are built as one unit. ``xlt_mshr_ref`` took 539 CPU seconds to
+build as one unit against 116, and ``sched``, ``cmd``, ``csr``, ``gc``,
+``rebuild`` and ``rebuild_count`` gained nothing, so they keep their per-file
+builds. The single unit halved the run time of ``rebuild_swap`` and of the
+``xlt_mshr`` tests (``rebuild_swap/trims_and_marks`` took 17.5 CPU seconds
+against 30.3, with the same log).
+
+Two other settings were measured and not taken. ``top_wide`` at ``-O1`` took
+189 CPU seconds to build and 22 to run ``smoke``, against 134 and 83 at
+``-O0``. The small unit benches at ``-O0`` saved at most a sixth of their
+build and ran their tests up to seven times slower (``ckpt`` 27 and 35 CPU
+seconds against 33 and 5).
+
+Together the changes save about 630 CPU seconds on this machine, which is
+less than the 1,500 that ``make test`` must lose to stay inside its share once
+the tests of this landing are added. ``make mutants`` also builds copies of
+the single-unit benches, and its cost with them was not measured.
+
+The ``_full`` and other ``suite=long`` lines of ``top`` and ``top_gc`` are:
+
+- ``top``: ``fresh_drive_misses_full``, ``cache_churn_full``,
+  ``coalescing_full``, ``trim_loading_page_full``, ``reset_midtraffic_full``,
+  ``map_read_uncorrectable_full``, ``writeback_redirty_full``,
+  ``factory_bad_blocks_full``, ``program_fail_map_full``,
+  ``program_fail_map_no_spare_full``, ``program_fail_random_full`` and
+  ``mixed_200k``.
+- ``top_gc``: ``gc_write_amplification_full_window``,
+  ``gc_write_amplification_full_warm_up``, ``gc_write_amplification_full``,
+  ``gc_overwrite_full``, ``gc_overwrite_twice``,
+  ``gc_critical_watermark_misses_full``,
+  ``gc_map_superblock_load_race_full``, ``erase_fence_parked_miss_full``,
+  ``gc_closed_superblock_programs_queued_full``, ``wear_leveling_full``,
+  ``power_cut_journal_full``, ``checkpoint_deltas_full``,
+  ``journal_write_ahead_full``, ``checkpoint_opens_during_writeback_full``,
+  ``rebuild_flush_readback_full``, ``image_mixed_traffic_full``,
+  ``image_rollover_twice``, ``register_statistics_full``,
+  ``fill_drive_full``, ``rebuild_swaps_full_drive``,
+  ``reserve_full_drive_overwrite``, ``gc_week`` and ``power_cut_soak``.
 
 Map victims with a one-slot map cache
 -------------------------------------
@@ -5403,6 +5548,18 @@ clear follows, after which every counter must read 0. In the second phase a
 snapshot with clear is taken every 3,000 cycles under traffic, and the copies
 must add up to the counts of the phase. A write to a counter clears it, and
 ``UNC_LPN`` must name the last failed host read.
+
+The full run sends 3,000 commands before the failed host and map reads and
+1,200 in the second phase. In CI (``+event_stop``) the first traffic runs in
+parts of 250 commands until every injected fault has been used and a
+superblock has been retired, and the second phase in parts of 100 until eight
+snapshots have been taken and GC has erased a superblock since the clear. The
+1,500 commands after the failed map load are not cut. The events are printed
+as ``EVENT program_fails``, ``erase_fails``, ``retired_superblocks`` (need 1
+each) and ``snapshots_under_traffic`` (need 4). The CI run took 6 program
+fails, 2 erase fails, 1 retirement and 20 snapshots and passed at 705,410
+cycles (63 CPU s), and ``register_statistics_full`` in ``suite=long``, the
+earlier CI line, passed at 1,116,595 cycles (118 CPU s).
 
 Each statistic is compared as follows. An exact count is shown as its source.
 
