@@ -474,8 +474,9 @@ Weaknesses
        behind erases on their die, but at the seed of the CI line the flash
        model queued none (``EVENT loads_behind_erase 0``), so the test
        requires none and runs its whole tail. ``erase_fence_parked_miss``
-       queued one within 50 commands of its tail and requires one. Neither
-       ``_full`` line was run with the count.
+       queued one within 50 commands of its tail and requires one, and
+       ``erase_fence_parked_miss_full`` queued three and passed.
+       ``gc_map_superblock_load_race_full`` was not run with the count.
    * - Map loads from a map victim on a spare block
      - The flash model marks a map victim by superblock but looks up the
        block of each map load, so a load sent to a block that serves a map

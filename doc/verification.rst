@@ -5093,8 +5093,17 @@ seconds against 33 and 5).
 
 Together the changes save about 630 CPU seconds on this machine, which is
 less than the 1,500 that ``make test`` must lose to stay inside its share once
-the tests of this landing are added. ``make mutants`` also builds copies of
-the single-unit benches, and its cost with them was not measured.
+the tests of this landing are added. ``make mutants`` builds its copies of
+these benches as one unit too. For the six rows of unit ``alloc``
+(``scripts/mutants.py run --units alloc`` after ``make test`` of that bench,
+each from an empty cache) the shared copy took 66 CPU seconds against 123
+with per-file builds. The other units were not measured.
+
+The tree was then run once more as committed: the seven tests of the table
+gave the same cycles, ``top_wide/smoke`` and
+``top_default/range_default_geometry`` passed, and
+``top_gc/erase_fence_parked_miss_full`` passed at 3,482,983 cycles with
+three map loads queued behind an erase.
 
 The ``_full`` and other ``suite=long`` lines of ``top`` and ``top_gc`` are:
 
