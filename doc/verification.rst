@@ -5078,7 +5078,11 @@ run with per-file builds and with one unit each, from an empty cache.
      - 1,234 together
      - 875 together
 
-Those eleven are built as one unit. ``xlt_mshr_ref`` took 539 CPU seconds to
+Those eleven are built as one unit, and so are ``top_wide`` and
+``top_default``, which build at ``-O0`` and include no test files. From an
+empty cache ``top_wide`` took 78 CPU seconds to build and 85 to run ``smoke``,
+against 134 and 83, and ``top_default`` 70 to build against 118, with the same
+logs. ``xlt_mshr_ref`` took 539 CPU seconds to
 build as one unit against 116, and ``sched``, ``cmd``, ``csr``, ``gc``,
 ``rebuild`` and ``rebuild_count`` gained nothing, so they keep their per-file
 builds. The single unit halved the run time of ``rebuild_swap`` and of the
@@ -5091,7 +5095,7 @@ Two other settings were measured and not taken. ``top_wide`` at ``-O1`` took
 build and ran their tests up to seven times slower (``ckpt`` 27 and 35 CPU
 seconds against 33 and 5).
 
-Together the changes save about 630 CPU seconds on this machine, which is
+Together the changes save about 730 CPU seconds on this machine, which is
 less than the 1,500 that ``make test`` must lose to stay inside its share once
 the tests of this landing are added. ``make mutants`` builds its copies of
 these benches as one unit too. For the six rows of unit ``alloc``

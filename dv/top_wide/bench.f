@@ -1,4 +1,5 @@
 -MAKEFLAGS OPT_FAST=-O0
+-MAKEFLAGS VM_PARALLEL_BUILDS=0
 -f dv/top/sources.f
 -GCHANNELS=32
 -GWAYS=8
