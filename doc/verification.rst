@@ -5060,7 +5060,8 @@ rolled. The test program shrank from 53 MB to 42 MB of C++, and the cold
 With ``-MAKEFLAGS VM_PARALLEL_BUILDS=0`` in its ``bench.f``, a bench is
 compiled as one unit with ``OPT_FAST`` and no precompiled headers, and gcc can
 inline across the generated files. The 18 unit benches of the ci suite were
-run with per-file builds and with one unit each, from an empty cache.
+run with per-file builds and with one unit each, from an empty cache. All 300
+tests passed in both runs, with the same logs and the same coverage data.
 
 .. list-table::
    :header-rows: 1
