@@ -1597,6 +1597,12 @@ module tb_top_flash
   endfunction
 
   // NAND TIMING
+  // No operation waits at scaled timing, so a switch to the fast timing keeps each die in order
+  function automatic bit scaled_idle();
+    foreach (die_queue[die]) if (die_queue[die].size() != 0) return 0;
+    return 1;
+  endfunction
+
   function automatic bit erase_queued(int unsigned die);
     foreach (die_queue[die][i]) if (die_queue[die][i].hdr.op == FW_ERASE) return 1;
     return 0;

@@ -354,7 +354,7 @@ task automatic test_gc_critical_watermark_misses();
 
   // The short run drains and audits at the fast timing once its commands are done
   if (event_stop()) begin
-    while (u_front.in_flight_count() > 0) @(posedge clk);
+    while (u_front.in_flight_count() > 0 || !u_flash.scaled_idle()) @(posedge clk);
     flash_fast = 1;
   end
   settle();
@@ -412,6 +412,7 @@ task automatic map_victim_race(input int unsigned read_percent, input int unsign
   // an erase, or else once its commands are done.
   if (event_stop()) begin
     while (u_flash.loads_behind_erase == 0 && u_front.in_flight_count() > 0) @(posedge clk);
+    while (!u_flash.scaled_idle()) @(posedge clk);
     flash_fast = 1;
   end
   settle();

@@ -188,9 +188,9 @@ task automatic keep_check_table(input bit keep);
     end
   end
   apb_read(REG_FREE_COUNT, free_count);
-  if (free_count != 32'(SUPERBLOCKS - retired_count - 2)) begin
+  if (free_count != 32'(SUPERBLOCKS - retired_count - 2 - REBUILD_FLOOR)) begin
     fail($sformatf("FREE_COUNT reads %0d after the format, expected %0d with %0d retired",
-                   free_count, SUPERBLOCKS - retired_count - 2, retired_count));
+                   free_count, SUPERBLOCKS - retired_count - 2 - REBUILD_FLOOR, retired_count));
   end
   $display("COVER format keep %0d: %0d kept spares checked, %0d superblocks kept out of the pool",
            keep, checked, retired_count);

@@ -411,8 +411,8 @@ endtask
 
 // FORMAT WITHOUT A RESET
 // The watermarks sit just below the pool, so that GC takes victims within the first traffic.
-localparam int unsigned REFORMAT_LOW = SUPERBLOCKS - 6;
-localparam int unsigned REFORMAT_CRITICAL = SUPERBLOCKS - 10;
+localparam int unsigned REFORMAT_LOW = SUPERBLOCKS - 6 - REBUILD_FLOOR;
+localparam int unsigned REFORMAT_CRITICAL = SUPERBLOCKS - 10 - REBUILD_FLOOR;
 localparam longint unsigned REFORMAT_SPAN = 700;
 localparam int unsigned REFORMAT_QUIET = 4000;
 
