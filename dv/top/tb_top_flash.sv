@@ -767,6 +767,7 @@ module tb_top_flash
     int unsigned sb;
     token_t token;
     bit token_read;
+    bit lost_summary_read;
     hdr   = op.hdr;
     block = hdr.block[hdr.plane];
     sb = superblock_of(hdr.die, hdr.plane, block);
@@ -786,6 +787,12 @@ module tb_top_flash
     // and slots of failed programs are among them, and those read uncorrectable.
     token_read = !hdr.whole_page && in_gc_buffer(hdr.dest) && summary_lost.exists(sb);
     if (token_read) token_reads++;
+
+    // A superblock left open or with a failed summary program at an earlier cut loses its summary
+    // mark at the next cut, so GC reads its summary page again and rebuilds from tokens when the
+    // read is not ok
+    lost_summary_read = hdr.whole_page && in_gc_buffer(hdr.dest) && summary_lost.exists(sb) &&
+        hdr.page == PAGES_PER_BLOCK - 1 && longint'(hdr.die) + SUMMARY_UNITS >= DIES;
 
     // TOKEN SCAN
     // During a rebuild a one-slot read outside the GC buffer is a token read. An erased slot
@@ -812,7 +819,7 @@ module tb_top_flash
     // of a lost summary may read it
     if (cut_slot.exists(key)) begin
       status.status = FS_UNCORRECTABLE;
-      if (!token_read) begin
+      if (!token_read && !lost_summary_read) begin
         fail($sformatf("flash: read of die %0d plane %0d block %0d page %0d slot %0d, left unreadable by a power cut",
                        hdr.die, hdr.plane, block, hdr.page, hdr.slot));
       end
@@ -823,7 +830,7 @@ module tb_top_flash
     // A page whose program failed or was cut holds no good data, so its read is uncorrectable
     if (failed_slot.exists(key)) begin
       status.status = FS_UNCORRECTABLE;
-      if (!token_read) fail($sformatf(
+      if (!token_read && !lost_summary_read) fail($sformatf(
            "flash: read of die %0d plane %0d block %0d page %0d slot %0d, whose program failed or was cut",
            hdr.die,
            hdr.plane,
@@ -833,11 +840,7 @@ module tb_top_flash
            ));
     end else if (!slot_token.exists(key) && token_read) begin
       status.status = FS_UNCORRECTABLE;
-    end else if (!slot_token.exists(key) && hdr.whole_page && in_gc_buffer(hdr.dest) &&
-                 summary_lost.exists(sb) && hdr.page == PAGES_PER_BLOCK - 1 &&
-                 longint'(hdr.die) + SUMMARY_UNITS >= DIES) begin
-      // A superblock left open by an earlier cut is closed without a summary page, and its mark
-      // is not kept across the next cut, so GC reads the erased page and rebuilds from tokens.
+    end else if (!slot_token.exists(key) && lost_summary_read) begin
       status.status = FS_ERASED;
       erased_answers++;
     end else if (!slot_token.exists(key)) begin
