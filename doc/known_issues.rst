@@ -823,8 +823,9 @@ Weaknesses
        the live slots of the GC stream, GC keeps moving full victims from
        one GC superblock into the next with no host command, and the flash
        never goes quiet. No register check refuses such a setting.
-       ``format_without_reset`` keeps ``FREE_LOW`` 6 below the pool, which
-       leaves room for no closed data superblock once every stream is open.
+       ``format_without_reset`` keeps ``FREE_LOW`` 6 below the pool above the
+       rebuild floor, which leaves room for no closed data superblock once
+       every stream is open.
        It comes to rest because the live slots left to GC at its seed fit in
        the open GC superblock, and another seed or other traffic can make it
        run into its watchdog.
