@@ -140,25 +140,30 @@ Missed targets and unmeasured figures
 
    * - Item
      - Reason
-   * - Two-core wall time of CI (100 minutes)
-     - Not measured in this landing. The fresh-clone ``.ci/run`` of the final
-       tree took 7,067 CPU seconds (118 CPU-minutes) on eight cores, inside
-       the CPU budget, and about 60 minutes on two cores is an estimate from
-       it (see "CI budget" in ``verification.rst``).
+   * - Two-core wall time and CPU of CI (100 minutes, 150 CPU-minutes)
+     - Not measured on the final tree. The tree of the landing before took
+       8,904 CPU seconds and 84 minutes on two cores of the shared machine.
+       The final tree took 8,804 CPU seconds (147 CPU-minutes) on eight
+       cores, so both limits are met with little room, and a two-core run of
+       it is expected near the earlier 84 minutes, which is an estimate. The
+       tests added in this landing took about 900 CPU seconds in the final
+       run, and the cuts of seven long tests and the single-unit builds of
+       thirteen benches saved about 1,100 where they were measured (see "CI
+       budget" in ``verification.rst``).
    * - Share of ``make test`` in the CI budget (5,500 CPU seconds)
-     - Missed. ``make test`` of the final run took 6,014 CPU seconds, 1,580
-       of them in the bench builds. The whole run stays inside the budget
-       because ``make mutants`` now takes 609. The largest test costs left
-       are ``top_gc/gc_write_amplification``, the eviction-read tests of
-       ``top`` and the rebuilds of the power-cut tests, whose token scan,
-       recount and swaps now take most of the rebuild time.
+     - Missed. ``make test`` of the final run took 7,521 CPU seconds. The
+       whole run stays inside the budget because the other parts take about
+       1,300. The largest test costs left are
+       ``top_gc/gc_write_amplification``, ``top/hit_latency``, the race tests
+       of ``top_gc``, and the rebuilds with a map-page mark, whose trim step
+       applies a mark as 4,096 trims.
    * - Cover points never hit
      - ``make coverage`` of the final run of this landing reports three of the
        92 cover points never hit: ``mm_top_cover.c_dram_error`` (the DRAM model
        of the top-level bench never answers with an error),
        ``mm_top_cover.c_journal_full`` (no top-level test fills the journal)
-       and ``mm_top_cover.c_take_waiting``. Lines and branches are at 98.4%
-       and 97.3%.
+       and ``mm_top_cover.c_take_waiting``. Lines and branches are at 98.3%
+       and 97.2%.
    * - Timing at 425 MHz (``make synth``)
      - ``make synth`` runs ``repair_design`` on the mapped netlist (no setup
        repair, wire-load models) before it times it. One full-size run was

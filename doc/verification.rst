@@ -5008,12 +5008,13 @@ Results of the final run
 
 The figures below come from one fresh-clone ``.ci/run`` of the final tree of
 this landing, with a cold cache and an empty ``HOME``, on eight cores of the
-shared machine. It passed.
+shared machine, while one more core ran ``power_cut_soak``. It passed.
 
-- ``make test``: 433 passed and 1 known failure
-  (``top_gc/rebuild_image_on_spare``, ``dv/known_failures.txt``).
-- ``make coverage``: 98.4% (8,794 of 8,940) of the lines and 97.3% (4,398 of
-  4,521) of the branches of the RTL, against at least 90% each. Three of the 92
+- ``make test``: 462 passed and 3 known failures
+  (``top_gc/rebuild_count_reused``, ``rebuild_floor_lowest_pool`` and
+  ``rebuild_journal_near_full``, ``dv/known_failures.txt``).
+- ``make coverage``: 98.3% (9,160 of 9,314) of the lines and 97.2% (4,574 of
+  4,706) of the branches of the RTL, against at least 90% each. Three of the 92
   cover points were never hit (``mm_top_cover.c_dram_error``,
   ``c_journal_full`` and ``c_take_waiting``), which ``known_issues.rst`` lists.
 - ``make elab``: clean.
@@ -5050,7 +5051,7 @@ shared machine. It passed.
      - at least 200
      - ``top/hit_latency``
    * - Write amplification, RTL against the greedy model, 8,064 host slots
-     - 1.1799 against 1.1657 (ratio 1.0122)
+     - 1.1887 against 1.1741 (ratio 1.0125)
      - within 3%
      - ``top_gc/gc_write_amplification``
    * - Erase-count spread, RTL and model peaks
@@ -5196,12 +5197,11 @@ the budget, and ``make test`` prints its own total against its share of 5,500
 CPU seconds. The other parts have no share of their own.
 
 The fresh-clone run of the final tree of this landing (see `Results of the
-final run`_) took 7,067 CPU seconds (118 CPU-minutes) and 21 minutes of wall
-time on eight cores: lint 36, test 6,014 (1,580 in builds), elab 233, coverage
-3, formal 172 and mutants 609. ``make test`` is above its share of 5,500 CPU
-seconds, and the whole run is inside the budget. It was not measured on two
-cores. Its parts run at most two jobs at once there, so we expect about half
-of the CPU time as wall time, about 60 minutes, which is an estimate.
+final run`_) took 8,804 CPU seconds (147 CPU-minutes) and 29 minutes of wall
+time on eight cores, with one more core busy with the soak: lint 58, test
+7,521, elab 289, coverage 4, formal 228 and mutants 704. It is inside the CPU
+budget with little room, and ``make test`` is above its share of 5,500 CPU
+seconds.
 
 The two-core figures come from the tree of the landing before this one. We ran
 ``.ci/run`` on a fresh clone of it with a cold cache and an empty ``HOME``,

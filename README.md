@@ -106,13 +106,14 @@ Figures from the final run of this landing unless the row says otherwise. Each n
 | the same with 2,048 of the 65,536 blocks listed bad in a DRAM table (3.1%) | 0.8994 per cycle | at least 0.85 | `make test`, `top/translation_throughput_badblocks_2pct` |
 | median hit latency with half of the requests missing, against none missing | 90 against 102 cycles (0.882 times) | at most 1.2 times | `make test`, `top/hit_latency` |
 | peak map misses in flight in that run | 240 | at least 200 | `make test`, `top/hit_latency` |
-| write amplification, steady random 4 KiB writes on the `top_gc` geometry over 8,064 host slots, against the greedy reference model | 1.1799 against 1.1657 (1.22% above) | within 3% | `make test`, `top_gc/gc_write_amplification` |
-| the same over 12,096 host slots after a longer warm-up (run of an earlier tree of this landing) | 1.1940 against 1.1802 (1.17% above) | within 3% | `make proof`, `top_gc/gc_write_amplification_full_window` |
-| tests | 433 passed and 1 known failure of the CI suite (listed with its first failure in `doc/known_issues.rst` and `dv/known_failures.txt`) | | `make test` |
-| line and branch coverage of the RTL | 98.4% and 97.3%, 3 of 92 cover points never hit | at least 90% each | `make coverage` |
+| write amplification, steady random 4 KiB writes on the `top_gc` geometry over 8,064 host slots, against the greedy reference model | 1.1887 against 1.1741 (1.25% above) | within 3% | `make test`, `top_gc/gc_write_amplification` |
+| the same over 12,096 host slots after a longer warm-up (RTL of the landing before, without the rebuild floor) | 1.1940 against 1.1802 (1.17% above) | within 3% | `make proof`, `top_gc/gc_write_amplification_full_window` |
+| tests | 462 passed and 3 known failures of the CI suite (listed with their first failures in `doc/known_issues.rst` and `dv/known_failures.txt`) | | `make test` |
+| line and branch coverage of the RTL | 98.3% and 97.2%, 3 of 92 cover points never hit | at least 90% each | `make coverage` |
 | formal proofs: compare-and-swap arbitration, mshr waiter lists, map-cache way ownership | passed, bounded at depths 11, 12 and 9 | | `make formal` |
 | mutants, the whole table of 57 deliberate one-line test faults | 54 killed, 2 proved equivalent, 1 waived, 0 survived | at most 2 waived | `make mutants` |
-| CI, fresh clone, cold cache, on eight cores of the shared machine | 7,067 CPU-s (118 CPU-minutes) in 21 minutes: lint 36, test 6,014 (1,580 in builds), elab 233, coverage 3, formal 172, mutants 609. Not measured on two cores | at most 150 CPU-minutes and 100 minutes on two cores | `.ci/run` |
+| CI, fresh clone, cold cache, on eight cores of the shared machine | 8,804 CPU-s (147 CPU-minutes) in 29 minutes: lint 58, test 7,521, elab 289, coverage 4, formal 228, mutants 704 | at most 150 CPU-minutes and 100 minutes on two cores | `.ci/run` |
+| CI on two cores of the shared machine, with the other six busy (tree of the landing before) | 8,904 CPU-s (148 CPU-minutes) in 84 minutes, passed | at most 150 CPU-minutes and 100 minutes on two cores | `.ci/run` pinned with `taskset` |
 | third release proof, power cuts on the `top_gc` geometry, each followed by a rebuild, the replay and a read-back of the whole drive (RTL of the rule for reused superblocks) | 127 cuts in 120 rounds, every cut class met, all read back, passed in 39,427,516 cycles | at least 100 cuts and a cut in each of the first nine classes | `make proof`, `top_gc/power_cut_soak` |
 | second release proof, a simulated week of random overwrite on the `top_gc` geometry (RTL of an earlier landing) | 7 drive writes, 229,647 pages, passed; write amplification 4.2842 against the model's 4.5541; erase-count spread at most 6 | passes | `make proof`, `top_gc/gc_week` |
 | map-stream growth on a full drive with a one-slot map cache (DR-06, RTL of the map-victim fix) | passed in 2,963,589 cycles, 601 victims of which 136 map victims, 137 map-reserve openings | passes | `make proof`, `top_gc/reserve_full_drive_overwrite` |
