@@ -5119,14 +5119,20 @@ seconds). Its 200,000 mixed commands touched 6,950 map pages against 1,024
 map-cache slots, with 544,812 map misses, 226,284 write-backs and 166,293
 whole-page map loads, and the audit then read back all 1,639,865 LPNs.
 
-``top_gc/power_cut_soak`` (``make proof``) passed on the RTL of the rule for
-reused superblocks (RB-25) in 39,427,516 cycles (3,077 CPU seconds). Its 120
-rounds cut the power 127 times, because a round aimed at a rebuild cuts once
-before the rebuild and once during it, and every read-back of the whole drive
-passed. Before that rule the run stopped after the rebuild of its fifth cut
-(cycle 1,418,714, classes ``CUT_GC``, ``CUT_CKPT_WRITEBACK`` and
+``top_gc/power_cut_soak`` (``make proof``) passed on the final RTL of this
+landing in 34,873,250 cycles (2,826 CPU seconds). Its 120 rounds cut the power
+127 times, because a round aimed at a rebuild cuts once before the rebuild and
+once during it, and every read-back of the whole drive passed. Before the rule
+for reused superblocks (RB-25) the run stopped after the rebuild of its fifth
+cut (cycle 1,418,714, classes ``CUT_GC``, ``CUT_CKPT_WRITEBACK`` and
 ``CUT_HOST_PROGRAM``), when the audit read a slot of die 3 page 8 of block 3
-that the cut had left unreadable.
+that the cut had left unreadable. With that rule and before the rebuild room,
+the rebuild floor and the other merges of this landing it passed in
+39,427,516 cycles. On the merged RTL it then stopped at cut 116, when the flash
+model took the GC summary read of a superblock whose summary program had
+failed before an earlier cut for a read of a failed slot. The summary mark
+does not survive a cut, so the read is allowed, and the model now answers it
+uncorrectable.
 
 .. list-table::
    :header-rows: 1
@@ -5135,29 +5141,29 @@ that the cut had left unreadable.
    * - Class
      - Cuts
    * - ``CUT_GC``
-     - 22
+     - 25
    * - ``CUT_CKPT_START``
      - 8
    * - ``CUT_CKPT_WRITEBACK``
-     - 74
+     - 73
    * - ``CUT_CKPT_IMAGE``
-     - 8
-   * - ``CUT_CKPT_ROOT``
-     - 7
-   * - ``CUT_IMAGE_PROGRAM``
-     - 8
-   * - ``CUT_WEAR_SWAP``
      - 9
+   * - ``CUT_CKPT_ROOT``
+     - 8
+   * - ``CUT_IMAGE_PROGRAM``
+     - 9
+   * - ``CUT_WEAR_SWAP``
+     - 10
    * - ``CUT_FAIL_REPLAY``
      - 7
    * - ``CUT_REBUILD``
      - 7
    * - ``CUT_HOST_PROGRAM``
-     - 48
+     - 58
    * - ``CUT_ERASE``
-     - 3
+     - 2
    * - ``CUT_QUIET``
-     - 11
+     - 10
 
 No other release proof was run on the RTL of this landing.
 

@@ -114,7 +114,7 @@ Figures from the final run of this landing unless the row says otherwise. Each n
 | mutants, the whole table of 57 deliberate one-line test faults | 54 killed, 2 proved equivalent, 1 waived, 0 survived | at most 2 waived | `make mutants` |
 | CI, fresh clone, cold cache, on eight cores of the shared machine | 8,804 CPU-s (147 CPU-minutes) in 29 minutes: lint 58, test 7,521, elab 289, coverage 4, formal 228, mutants 704 | at most 150 CPU-minutes and 100 minutes on two cores | `.ci/run` |
 | CI on two cores of the shared machine, with the other six busy (tree of the landing before) | 8,904 CPU-s (148 CPU-minutes) in 84 minutes, passed | at most 150 CPU-minutes and 100 minutes on two cores | `.ci/run` pinned with `taskset` |
-| third release proof, power cuts on the `top_gc` geometry, each followed by a rebuild, the replay and a read-back of the whole drive (RTL of the rule for reused superblocks) | 127 cuts in 120 rounds, every cut class met, all read back, passed in 39,427,516 cycles | at least 100 cuts and a cut in each of the first nine classes | `make proof`, `top_gc/power_cut_soak` |
+| third release proof, power cuts on the `top_gc` geometry, each followed by a rebuild, the replay and a read-back of the whole drive | 127 cuts in 120 rounds, every cut class met, all read back, passed in 34,873,250 cycles | at least 100 cuts and a cut in each of the first nine classes | `make proof`, `top_gc/power_cut_soak` |
 | second release proof, a simulated week of random overwrite on the `top_gc` geometry (RTL of an earlier landing) | 7 drive writes, 229,647 pages, passed; write amplification 4.2842 against the model's 4.5541; erase-count spread at most 6 | passes | `make proof`, `top_gc/gc_week` |
 | map-stream growth on a full drive with a one-slot map cache (DR-06, RTL of the map-victim fix) | passed in 2,963,589 cycles, 601 victims of which 136 map victims, 137 map-reserve openings | passes | `make proof`, `top_gc/reserve_full_drive_overwrite` |
 | first release proof, mixed commands checked against the reference model (first-release RTL) | 281,738 commands (640,541 pages written, 226,590 trimmed), all read back, passed | 200,000 | `make proof`, `top/mixed_200k` |
