@@ -463,12 +463,6 @@ Weaknesses
      - ``top_gc/power_cut_victim_erase`` cuts one data victim at one seed. A
        map victim cut during its erase relies on the map-page step dropping a
        named copy that no longer reads, and no test cuts one.
-   * - Erase of the flash before a format
-     - ``interface.rst`` asks software to erase the flash before a format,
-       while GC finishes the victim it holds after the format is written. No
-       order of the two is given. The ``format_check`` tests take the flash as
-       erased once format busy clears and require every program and erase of
-       the old drive to have finished by then.
    * - Host reads behind held programs
      - A one-page read of a programmed LPN, sent while a pad, a summary and a
        map write-back program were held at the flash model, did not reach the
