@@ -48,6 +48,7 @@ module mm_blk
     input  dram_addr_t                 csr_blk_bad_table_base,
     input  bad_count_t                 csr_blk_bad_table_count,
     input  logic                       csr_blk_format,
+    input  logic                       csr_blk_format_busy,
     output logic                       blk_csr_format_done,
     input  logic                       rebuild_blk_format,
     output logic                       blk_rebuild_format_done,
@@ -472,6 +473,25 @@ module mm_blk
   logic [SB_W-1:0] ckpt_victim_sb;
   logic [MM_ERASE_W-1:0] ckpt_victim_erase;
 
+  // FORMAT WAIT
+  // From the format write to its release no victim starts, so the pool only shrinks. Takes may
+  // then draw the floor, and host takes pass the critical watermark, because the format waits for
+  // every stream that takes and sweeps the pool afterwards.
+  logic format_released_q;
+  logic format_waiting;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      format_released_q <= 1'b0;
+    end else if (csr_blk_format) begin
+      format_released_q <= 1'b1;
+    end else if (!csr_blk_format_busy) begin
+      format_released_q <= 1'b0;
+    end
+  end
+
+  assign format_waiting = csr_blk_format_busy && !csr_blk_format && !format_released_q;
+
   mm_blk_pool #(
       .SUPERBLOCKS  (SUPERBLOCKS),
       .REBUILD_FLOOR(REBUILD_FLOOR)
@@ -480,6 +500,7 @@ module mm_blk
       .rst_n                (rst_n),
       .free_critical        (cfg.free_critical),
       .rebuild              (rebuild_blk_busy),
+      .format_waiting       (format_waiting),
       .alloc_blk_take_valid (alloc_blk_take_valid),
       .alloc_blk_take_ready (alloc_blk_take_ready),
       .alloc_blk_take       (alloc_blk_take),

@@ -10,6 +10,7 @@ module mm_blk_pool
     input  logic                       rst_n,
     input  logic      [     MM_SB_W:0] free_critical,
     input  logic                       rebuild,
+    input  logic                       format_waiting,  // format written and not yet released
     input  logic                       alloc_blk_take_valid,
     output logic                       alloc_blk_take_ready,
     input  stream_e                    alloc_blk_take,
@@ -291,7 +292,7 @@ module mm_blk_pool
 
   assign floor_complete = free_count_q >= FLOOR && reserve_valid_q[0] && reserve_valid_q[1];
   assign floor_held = floor_complete || (floor_held_q && free_count_q >= FLOOR);
-  assign take_level = floor_held ? FLOOR : '0;
+  assign take_level = (floor_held && !format_waiting) ? FLOOR : '0;
   assign usable_count = (free_count_q > FLOOR) ? free_count_q - FLOOR : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -329,7 +330,7 @@ module mm_blk_pool
   assign alloc_blk_take_ready = state_q != POOL_SWEEP && !hold && !take_pending_q[alloc_blk_take];
   assign pool_available = free_count_q > take_level;
   assign rebuild_available = rebuild && free_count_q != '0;
-  assign host_allowed = usable_count > free_critical;
+  assign host_allowed = format_waiting ? free_count_q != '0 : usable_count > free_critical;
 
   assign host_stream = (take_pending_q[STREAM_COLD] &&
       (host_turn_cold_q || !take_pending_q[STREAM_HOT])) ? STREAM_COLD : STREAM_HOT;

@@ -176,7 +176,12 @@ module mm_ckpt
   logic [SOURCES-1:0] eligible;
   logic [SOURCES-1:0] waits_on_reserve;
   logic [SOURCES-1:0] room_for;
+  logic [SOURCES-1:0] held;
+  logic [SOURCES-1:0] dropped;
   logic [SOURCES-1:0] exempt;
+  logic format_waiting;
+  logic format_released_q;
+  logic dropping_q;
 
   logic seq_event_valid;
   journal_event_t seq_event;
@@ -313,14 +318,42 @@ module mm_ckpt
     for (int source = 0; source < SOURCES; source++) begin
       waits_on_reserve[source] = event_data[source].kind == JR_TRIM ||
           (event_data[source].kind == JR_UNC && !(rebuild_ckpt_busy && source == SRC_MSHR));
-      exempt[source] = rebuild_ckpt_busy && source == SRC_GTD &&
-          (event_data[source].kind == JR_DIR_DELTA || event_data[source].kind == JR_MAP_LOST);
+      held[source] = (event_data[source].kind == JR_SB_OPEN && open_hold && source != SRC_CKPT) ||
+          ((event_data[source].kind == JR_SB_ERASE_START ||
+            event_data[source].kind == JR_SB_ERASE) && erase_hold);
+      dropped[source] = format_waiting && source != SRC_CKPT &&
+          (dropping_q || held[source] || !(waits_on_reserve[source] ? room_open : room_reserved));
+      exempt[source] = dropped[source] || (rebuild_ckpt_busy && source == SRC_GTD &&
+          (event_data[source].kind == JR_DIR_DELTA || event_data[source].kind == JR_MAP_LOST));
       room_for[source] = exempt[source] ? 1'b1 : waits_on_reserve[source] ? room_open :
           (source == SRC_CKPT ? room_any : room_reserved);
       eligible[source] = event_valid[source] && running && space && room_for[source] &&
-          !(event_data[source].kind == JR_SB_OPEN && open_hold && source != SRC_CKPT) &&
-          !((event_data[source].kind == JR_SB_ERASE_START ||
-             event_data[source].kind == JR_SB_ERASE) && erase_hold);
+          (exempt[source] || !held[source]);
+    end
+  end
+
+  // RECORDS DROPPED BEFORE A FORMAT
+  // Between the format write and its release no checkpoint starts and none programs its image, so
+  // a record that finds no room or is held would wait for good, and the format with it. Such a
+  // record is acknowledged without a slot, and so is every later one up to the release, which keeps
+  // the journal a run that ends where the first record was dropped.
+  assign format_waiting = csr_ckpt_format_busy && !csr_ckpt_format && !format_released_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      format_released_q <= 1'b0;
+      dropping_q <= 1'b0;
+    end else begin
+      if (csr_ckpt_format) begin
+        format_released_q <= 1'b1;
+      end else if (!csr_ckpt_format_busy) begin
+        format_released_q <= 1'b0;
+      end
+      if (csr_ckpt_format || !csr_ckpt_format_busy) begin
+        dropping_q <= 1'b0;
+      end else if (accept && dropped[grant_index]) begin
+        dropping_q <= 1'b1;
+      end
     end
   end
 

@@ -260,8 +260,8 @@ module mm_ckpt_seq
   // and erase-start records together, have been taken since the start record, further ones wait
   // for the root, so the records of one checkpoint stay within the journal reserve. The count
   // includes the record in the accepted stage. While a format is pending the checkpoint will be
-  // dropped, so only the open set holds records back. The work that the format waits for would
-  // otherwise wait for a root that needs CTRL.enable.
+  // dropped, so only the open set holds records back, and the writer drops a record that it holds.
+  // The work that the format waits for would otherwise wait for a root that needs CTRL.enable.
   assign started = state_q == SEQ_WRITEBACK || state_q == SEQ_IMAGE || state_q == SEQ_ROOT ||
       state_q == SEQ_WAIT;
   assign counting = started && !format_pending;

@@ -1025,6 +1025,7 @@ module mm_top
       .cmd_blk_epoch_dec(cmd_blk_epoch_dec),
       .mshr_blk_epoch_dec(mshr_blk_epoch_dec),
       .csr_blk_format(csr_blk_format),
+      .csr_blk_format_busy(csr_gc_format_busy),
       .blk_csr_format_done(blk_csr_format_done),
       .rebuild_blk_format(rebuild_blk_format),
       .blk_rebuild_format_done(blk_rebuild_format_done),

@@ -69,6 +69,7 @@ bind mm_blk_pool mm_blk_pool_chk u_mm_blk_pool_chk (
     .floor                (FLOOR),
     .floor_held           (floor_held_q),
     .rebuild              (rebuild),
+    .format_waiting       (format_waiting),
     .sweeping             (sweep_start || state_q == POOL_SWEEP),
     .pop_map_rebuild      (pop_stream_q == STREAM_MAP && pop_reason_q == POP_GRANT && rebuild),
     .map_take_waiting     (take_pending_q[STREAM_MAP] && !reserve_valid_q[1]),

@@ -21,6 +21,7 @@ module mm_blk_pool_chk
     input logic    [MM_SB_W:0] floor,
     input logic                floor_held,
     input logic                rebuild,
+    input logic                format_waiting,
     input logic                sweeping,
     input logic                pop_map_rebuild,
     input logic                map_take_waiting,
@@ -45,10 +46,10 @@ module mm_blk_pool_chk
   assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> take_pending[grant_stream])
   else $error("grant for a stream with no take pending");
 
-  // Host streams never take at or below the critical watermark
+  // Host streams never take at or below the critical watermark, except in the wait of a format
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_fire && (grant_stream == STREAM_HOT || grant_stream == STREAM_COLD) |->
-      free_count > free_critical)
+      grant_fire && (grant_stream == STREAM_HOT || grant_stream == STREAM_COLD) && !format_waiting
+      |-> free_count > free_critical)
   else $error("host take granted at the critical watermark");
 
   assert property (@(posedge clk) disable iff (!rst_n) pop_write |-> pool_count != '0)
@@ -59,7 +60,7 @@ module mm_blk_pool_chk
 
   // REBUILD FLOOR
   assert property (@(posedge clk) disable iff (!rst_n)
-      pop_write && floor_held && !pop_map_rebuild |-> pool_count > floor)
+      pop_write && floor_held && !pop_map_rebuild && !format_waiting |-> pool_count > floor)
   else $error("a take outside the swaps of a rebuild went below the held floor");
 
   assert property (@(posedge clk) disable iff (!rst_n)

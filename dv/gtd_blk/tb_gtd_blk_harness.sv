@@ -330,6 +330,7 @@ module tb_gtd_blk_harness
       .csr_blk_bad_table_base    (csr_blk_bad_table_base),
       .csr_blk_bad_table_count   (csr_blk_bad_table_count),
       .csr_blk_format            (csr_blk_format),
+      .csr_blk_format_busy       (1'b0),
       .blk_csr_format_done       (blk_csr_format_done),
       .rebuild_blk_format        (1'b0),
       .blk_rebuild_format_done   (),
