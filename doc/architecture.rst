@@ -1305,6 +1305,8 @@ and a write-back needs space in the map stream. We break it with reserves:
   The erase refills the map reserve.
 - The map stream may take from the free pool below the critical watermark until
   it owns four closed superblocks.
+- Between a format write and its request the floor and the critical
+  watermark are lifted (see `Reset and initialization`_).
 - A checkpoint takes its superblock from the pool at any level above zero,
   after the GC and map streams, and never from a reserve. Checkpoints hold
   two superblocks, and up to five after image fails, and return each closed one
@@ -1962,8 +1964,41 @@ would later write a root that names a start record of the old journal.
   superblock and sends units only while ``enable`` is set, so with ``enable``
   clear the write-back is the only step that goes on. No start record is
   offered while format busy is set, and the holds on open and erase records
-  of a running checkpoint are lifted, since the records the format waits for
-  could otherwise wait for a root that needs ``enable``.
+  of a running checkpoint are lifted.
+
+No root can free journal room while the format waits, and GC starts no victim
+that would return a superblock to the pool. The work above must therefore end
+without either, so two rules change from the format write to the request:
+
+- mm_ckpt acknowledges without a slot every record of a producer that would
+  otherwise wait, whether for room (a trim or mark at the reserve, any other
+  record in the last 272 slots) or behind a full open set. From the first
+  such record on, every later producer record up to the request is
+  acknowledged without a slot as well, so the journal ends at the first
+  dropped record and no written record follows a gap. The start, root and
+  checkpoint superblock records keep their rules.
+- mm_blk serves every take down to an empty pool, the rebuild floor included,
+  and host takes pass ``FREE_CRITICAL``. Reserve refills and the GC and map
+  takes still come first.
+
+We drop the records rather than write them past the room, since a write there
+would land on slots at or after the tail of the old journal. The journal clear
+of the format removes the rest.
+
+A take that meets an empty pool with its reserve used still waits, and the
+format with it. During the wait only the held victim, the checkpoint
+write-back and the host pages already applied to the map take superblocks.
+The victim fits in the open GC superblock and the GC reserve (see `Free-pool
+reserves`_), and the host pages are bounded by the write buffer, so the pool
+must fall below what the map stream needs for the write-back before this
+happens.
+
+A power cut during the format wait leaves a journal that can miss changes the
+flash already holds, such as the erase of the victim or the open of a
+superblock that was then programmed. A rebuild from it can give a map that does
+not match the flash. The format gave up the old drive at its write, so after
+such a cut software formats again and starts no rebuild. The same holds for a
+cut during the journal clear.
 
 From the request to the end of the journal clear, mm_ckpt holds its sequence
 and image idle, which drops a running checkpoint with its start sequence, root

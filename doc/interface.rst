@@ -1898,6 +1898,22 @@ checkpoint writes its start record while format busy is set. A checkpoint takes
 its superblock and programs its image only while ``CTRL.enable`` is set, and
 the format drops a checkpoint that is still running, as a reset would.
 
+Nothing can free journal room or return a superblock to the pool during this
+wait, so the block gives the old drive what it has left:
+
+- A record that finds no room in the journal (`Room`_), or that the open limit
+  of a running checkpoint holds, is acknowledged without being written, and so
+  is every later record until the format clears the journal. ``JOURNAL_FILL``
+  does not count them.
+- Superblocks are taken down to an empty pool. Host streams pass
+  ``FREE_CRITICAL``, and every stream can take the rebuild floor.
+
+A take that meets an empty pool with its reserve used still waits, and format
+busy then stays set until a reset. The old drive is given up at the format
+write. A power cut before format busy clears can leave a journal that does not
+match the flash, so after such a cut software formats again and does not start
+a rebuild.
+
 A format also returns the parts of the block that hold the old map, pool or
 streams to their state after reset. The map-cache tags are swept again, so no
 map page stays cached, every stream takes a new superblock from the new pool
