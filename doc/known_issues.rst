@@ -45,6 +45,12 @@ RTL before the fixes of this landing and pass on it.
        cycle 100,551, before the cut, and 48 commands never complete. The
        test passed on the RTL before the rebuild room and the rebuild floor
        (see "Spare of a program fail reported late" below).
+   * - ``format_unc_mark_hang`` (``top_small``)
+     - ``format busy still set 150000 cycles after CTRL = 2`` at cycle
+       236,546. The relocation reads of the GC victim read uncorrectable
+       after ``CTRL`` = 0, with the room at R and the checkpoint in its
+       write-back. No ``JR_UNC`` and no root are written (see "Format behind
+       work that waits for the journal").
 
 The ``_full`` lines below keep the old set-up of four host tests with the whole
 map cache, in ``suite=long``, and fail on the event count that the tests now

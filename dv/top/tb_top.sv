@@ -1488,6 +1488,9 @@ module tb_top
   `include "tb_top_soak_case_tests.svh"
 `endif
   `include "tb_top_format_drain_tests.svh"
+`ifdef TB_TOP_FORMAT_WAIT_TESTS
+  `include "tb_top_format_wait_tests.svh"
+`endif
 
   // WATCHDOG AND RESULT
   longint unsigned max_cycles;
@@ -1773,6 +1776,9 @@ module tb_top
 `endif
       "format_during_checkpoint": test_format_during_checkpoint();
       "format_programs_in_flight": test_format_programs_in_flight();
+`ifdef TB_TOP_FORMAT_WAIT_TESTS
+      "format_unc_mark_hang": test_format_unc_mark_hang();
+`endif
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

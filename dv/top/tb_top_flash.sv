@@ -227,6 +227,22 @@ module tb_top_flash
   flash_op_t held_ops[$];
   bit held_block[longint unsigned];
 
+  // DRAWN TIMING
+  // With drawn_timing set, each operation takes a latency drawn from the range of its kind. Programs
+  // and erases of a die still finish in their order of arrival, while reads pass them.
+  bit drawn_timing;
+  int unsigned read_min = 20;
+  int unsigned read_max = 80;
+  int unsigned relocation_read_min = 20;  // reads of data or map slots into the GC buffer
+  int unsigned relocation_read_max = 80;
+  int unsigned program_min = 60;  // programs and erases
+  int unsigned program_max = 250;
+  flash_op_t drawn_ops[$];
+  longint unsigned die_write_due[int unsigned];
+
+  // Every one-slot GC read of a data slot reads uncorrectable while this is set
+  bit unc_gc_data;
+
   // An operation still at the flash when software erases it finishes with status 0 and leaves the
   // erased contents alone
   bit stale_op[int unsigned];
@@ -641,13 +657,14 @@ module tb_top_flash
     flash_op_t cut_ops[$];
     foreach (die_queue[d]) cut_ops = {cut_ops, die_queue[d]};
     cut_ops = {cut_ops, fast_programs, fast_map_programs, fast_summary_programs, fast_others,
-               held_ops};
+               held_ops, drawn_ops};
     foreach (cut_ops[i]) cut_op(cut_ops[i]);
     if (receiving_busy) cut_program(receiving);
     fast_map_programs.delete();
     fast_summary_programs.delete();
     held_ops.delete();
     held_block.delete();
+    drawn_ops.delete();
     forget_unreported_faults(cycle);
     mark_unsummarized();
     keep_contents = 1;
@@ -686,6 +703,7 @@ module tb_top_flash
     foreach (fast_summary_programs[i]) ops.push_back(fast_summary_programs[i]);
     foreach (fast_others[i]) ops.push_back(fast_others[i]);
     foreach (held_ops[i]) ops.push_back(held_ops[i]);
+    foreach (drawn_ops[i]) ops.push_back(drawn_ops[i]);
     if (receiving_busy && receiving.slots.size() > 0) ops.push_back(receiving);
     programs_by_stream = '{0, 0, 0, 0, 0, 0};
     images = 0;
@@ -917,7 +935,8 @@ module tb_top_flash
         fail($sformatf("flash: one-slot GC read of a slot holding token kind %0d (id %0d, superblock %0d)",
                        token.kind, token.id, sb));
       end
-      if (slot_token.exists(key) && token.kind == TOKEN_DATA && unc_gc_lpn.exists(token.id)) begin
+      if (slot_token.exists(key) && token.kind == TOKEN_DATA &&
+          (unc_gc_lpn.exists(token.id) || unc_gc_data)) begin
         unc_gc_lpn.delete();
         unc_slot[key] = 1;
         gc_unc_events++;
@@ -1599,6 +1618,52 @@ module tb_top_flash
     end
   endfunction
 
+  // A read into the GC buffer of anything but a summary page moves a data slot or a map page
+  function automatic bit relocation_read(fw_hdr_t hdr);
+    longint unsigned key;
+    if (hdr.op != FW_READ || !in_gc_buffer(hdr.dest)) return 0;
+    key = slot_key(hdr.die, hdr.plane, hdr.block[hdr.plane], hdr.page,
+                   hdr.whole_page ? 0 : hdr.slot);
+    return !slot_token.exists(key) || slot_token[key].kind != TOKEN_SUMMARY;
+  endfunction
+
+  function automatic int unsigned draw(int unsigned low, int unsigned high);
+    return high > low ? low + $urandom % (high - low + 1) : low;
+  endfunction
+
+  function automatic void start_drawn(ref flash_op_t op);
+    longint unsigned due;
+    if (op.hdr.op == FW_READ) begin
+      due = cycle + (relocation_read(op.hdr) ? draw(relocation_read_min, relocation_read_max) :
+                     draw(read_min, read_max));
+    end else begin
+      due = cycle + draw(program_min, program_max);
+      if (die_write_due.exists(op.hdr.die) && due <= die_write_due[op.hdr.die]) begin
+        due = die_write_due[op.hdr.die] + 1;
+      end
+      die_write_due[op.hdr.die] = due;
+    end
+    op.due = due;
+    drawn_ops.push_back(op);
+  endfunction
+
+  // One-slot reads of data slots into the GC buffer that have not finished
+  function automatic int unsigned relocation_reads_on_flash();
+    int unsigned count;
+    longint unsigned key;
+    count = 0;
+    foreach (drawn_ops[i]) begin
+      if (drawn_ops[i].hdr.op != FW_READ || drawn_ops[i].hdr.whole_page ||
+          !in_gc_buffer(drawn_ops[i].hdr.dest))
+        continue;
+      key = slot_key(drawn_ops[i].hdr.die, drawn_ops[i].hdr.plane,
+                     drawn_ops[i].hdr.block[drawn_ops[i].hdr.plane], drawn_ops[i].hdr.page,
+                     drawn_ops[i].hdr.slot);
+      if (slot_token.exists(key) && slot_token[key].kind == TOKEN_DATA) count++;
+    end
+    return count;
+  endfunction
+
   // NAND TIMING
   // No operation waits at scaled timing, so a switch to the fast timing keeps each die in order
   function automatic bit scaled_idle();
@@ -1675,6 +1740,8 @@ module tb_top_flash
       fast_others.delete();
       held_ops.delete();
       held_block.delete();
+      drawn_ops.delete();
+      die_write_due.delete();
       stale_op.delete();
       directory_checks.delete();
       channel_free_at.delete();
@@ -1744,7 +1811,9 @@ module tb_top_flash
             note_episode(op_superblock(receiving.hdr), 0);
             if (watch_relocations && reused_page_arrival == 0) note_reused_page(receiving.hdr);
           end
-          if (flash_fast) begin
+          if (drawn_timing) begin
+            start_drawn(receiving);
+          end else if (flash_fast) begin
             receiving.due = cycle + (receiving.hdr.op == FW_READ ? T_FAST_READ : T_FAST_OTHER);
             if (receiving.hdr.op == FW_PROGRAM) receiving.due += program_extra;
             if (receiving.hdr.op == FW_ERASE) receiving.due += erase_extra;
@@ -1790,6 +1859,14 @@ module tb_top_flash
       end
       while (fast_others.size() > 0 && fast_others[0].due <= cycle) begin
         due_ops.push_back(fast_others.pop_front());
+      end
+      for (int i = 0; i < drawn_ops.size();) begin
+        if (drawn_ops[i].due <= cycle) begin
+          due_ops.push_back(drawn_ops[i]);
+          drawn_ops.delete(i);
+        end else begin
+          i++;
+        end
       end
       foreach (die_queue[d]) begin
         if (die_queue[d].size() > 0) advance_die(d);

@@ -1,4 +1,5 @@
 -MAKEFLAGS OPT_FAST=-O1
++define+TB_TOP_FORMAT_WAIT_TESTS
 -f dv/top/sources.f
 -GCHANNELS=4
 -GWAYS=1
