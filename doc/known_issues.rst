@@ -51,6 +51,11 @@ RTL before the fixes of this landing and pass on it.
        after ``CTRL`` = 0, with the room at R and the checkpoint in its
        write-back. No ``JR_UNC`` and no root are written (see "Format behind
        work that waits for the journal").
+   * - ``format_wait_mark_at_reserve`` (``top_small``)
+     - ``format busy still set 150000 cycles after CTRL = 2`` at cycle
+       211,372. The root of the checkpoint whose image program was held came
+       during the format and let 247 marks through, and the rest of the
+       victim then waited at the reserve again.
 
 The ``_full`` lines below keep the old set-up of four host tests with the whole
 map cache, in ``suite=long``, and fail on the event count that the tests now
@@ -814,7 +819,9 @@ Weaknesses
        checkpoint has ended. No checkpoint starts while ``CTRL.enable`` is
        clear, so a data mark that waits at the journal reserve, or any other
        of these records that waits in the last 16 slots, keeps format busy set
-       until a reset. No format test brings the journal that close to full.
+       until a reset. ``format_unc_mark_hang`` and
+       ``format_wait_mark_at_reserve`` meet the data mark and fail. No test
+       brings a record into the last 16 slots.
    * - Erase before a format without a reset
      - After traffic the block sends the programs it still holds (placed
        slots, pads and programs that wait for their die) until format busy

@@ -2058,6 +2058,103 @@ With the checkpoint-number check turned off in a copy of the bench,
 passed in 17.8, 24.0 and 10.5 CPU seconds. Their watchdogs are set about 50%
 above those lengths, and the others are estimates.
 
+Formats behind work that waits for the journal
+----------------------------------------------
+
+These ``top_small`` tests (``dv/top/tb_top_format_wait_tests.svh``) format
+without a reset while the victim that GC holds waits for a journal record that
+only the root of the running checkpoint would let through. They were written
+from ``interface.rst`` and the ports of ``mm_top``. The journal is read from
+DRAM as the block writes it, and a record counts once its kind is not zero.
+Software keeps to the rules of the interface: no command is in flight at the
+format, and settings change only while ``CTRL.enable`` is clear. Two
+additions to the flash model serve them:
+
+- With drawn timing each read, relocation read (a read of a data slot or map
+  page into the GC buffer) and program or erase takes a latency drawn from a
+  range of its own. Programs and erases of a die finish in their order of
+  arrival, while reads pass them.
+- A switch answers every one-slot GC read of a data slot with uncorrectable
+  status while it is set.
+
+Format busy must fall within 150,000 cycles of ``CTRL`` = 2, a few times the
+21,147 cycles that ``format_unc_mark_hang`` takes at its seed with good reads
+(``+good_reads``). The flash must then be idle. It is taken as erased, the
+model starts from an empty drive, and after ``CTRL`` = 1 LPNs 0 to 699 must
+read zero. 150 writes of 1 to 6 pages follow, and the span is read back before
+the audit. A held image program is released when ``CTRL`` = 2 is written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Sequence and checks
+   * - ``format_unc_mark_hang``
+     - ``FREE_LOW`` 16, ``FREE_CRITICAL`` 12, ``JOURNAL_SIZE`` 0 (read back
+       as 1,792 records with ``JOURNAL_HIGH`` 256), ``CKPT_CLOSES`` 0xFFFF,
+       ``WB_SLOTS`` 256 and ``PAD_TIMEOUT`` 4,096. Reads take 20 to 80
+       cycles and programs 60 to 250. Random commands of 1 to 6 pages over
+       LPNs 0 to 699, up to 32 in flight, run until ``JOURNAL_FILL`` is 48
+       below ``JOURNAL_HIGH``. Writes alone follow, up to 12 in flight, with
+       relocation reads of 1,500 to 3,000 cycles, until the start record is
+       written. The pool must be below ``FREE_LOW`` then. No command is sent
+       after it, and programs take 3,000 to 6,000 cycles. Once every command
+       has completed and a relocation read is on the flash, with no image
+       program and no root written, ``CTRL`` = 0 is written, every GC read
+       of a data slot turns uncorrectable, and ``CTRL`` = 2 follows 4 cycles
+       later.
+   * - ``format_wait_mark_at_reserve``
+     - ``FREE_LOW`` 4, ``FREE_CRITICAL`` 3, ``JOURNAL_SIZE`` 0 and fast
+       flash. Writes of LPNs 0 to 2,015 and trims up to a fill of 240. The
+       first image program is held, and ``FREE_LOW`` is raised to 27 with
+       ``CTRL.enable`` clear, so GC moves full victims and the fill passes
+       ``JOURNAL_HIGH``. Once the image program is held, every GC read of a
+       data slot turns uncorrectable. When no flash work has been sent for
+       3,000 cycles, no mark or root may have been written, the fill must be
+       at least 256 and GC must hold a victim it has read. Then ``CTRL`` = 0
+       and ``CTRL`` = 2.
+   * - ``format_wait_erase_held``
+     - ``FREE_LOW`` 4, ``FREE_CRITICAL`` 3 and fast flash. Twenty
+       overwrites of LPNs 0 to 251 leave about 19 closed superblocks with no
+       valid slot. The first image program is held, and with
+       ``CTRL.enable`` clear ``FREE_LOW`` is raised to 27 and
+       ``JOURNAL_HIGH`` set to 0, so a checkpoint starts at ``CTRL`` = 1
+       while GC erases the empty victims. When no flash work has been sent
+       for 3,000 cycles, 32 erase and erase-start records must follow the
+       start record, with no root, and GC must hold a victim it has read.
+       Then ``CTRL`` = 0 and ``CTRL`` = 2.
+   * - ``format_wait_open_held``
+     - As ``format_wait_erase_held``, with writes of LPNs 0 to 3,023 in
+       place of the overwrites, so GC moves full victims and needs a GC
+       superblock for each. At least 10 opens of stream superblocks must
+       follow the start record.
+
+Each test ran once on this landing with ``scripts/run_tests.py``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Test
+     - CPU s
+     - Result
+   * - ``format_unc_mark_hang``
+     - 19.4
+     - fails, format busy still set at the watchdog with no mark and no root
+       written
+   * - ``format_wait_mark_at_reserve``
+     - 26.0
+     - fails, format busy still set at the watchdog. The root of the old
+       checkpoint was written after the image program was released, 247
+       marks followed and the room was at R again.
+   * - ``format_wait_erase_held``
+     - 14.3
+     - passes, format busy for 8,469 cycles
+   * - ``format_wait_open_held``
+     - 17.5
+     - passes, format busy for 10,758 cycles
+
 Oldest-slot pad in the unit benches
 -----------------------------------
 

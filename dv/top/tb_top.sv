@@ -1778,6 +1778,9 @@ module tb_top
       "format_programs_in_flight": test_format_programs_in_flight();
 `ifdef TB_TOP_FORMAT_WAIT_TESTS
       "format_unc_mark_hang": test_format_unc_mark_hang();
+      "format_wait_erase_held": test_format_wait_held(1);
+      "format_wait_open_held": test_format_wait_held(0);
+      "format_wait_mark_at_reserve": test_format_wait_mark_at_reserve();
 `endif
       default: fail($sformatf("unknown test %s", test_name));
     endcase
