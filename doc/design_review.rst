@@ -13,7 +13,7 @@ DR-18 to DR-22 from a review of the journal and checkpoint design. Rows RB-1 to
 RB-6 and RB-11 to RB-25 are cases of the built rebuild and checkpoint, found
 from their listed weaknesses, their tests and the power-cut soak, each with
 the fix made for it. Rows
-GC-1 and GC-2 are cases of the built garbage collection, rows FM-1 and FM-2
+GC-1 and GC-2 are cases of the built garbage collection, rows FM-1 to FM-3
 cases of a format without a reset, and row CMD-1 a case of the built command
 port, found the same way.
 
@@ -818,3 +818,16 @@ check of the flash model.
        program entry is free and every replay, fail report, summary write and
        open or close record has ended, and the format request waits for it.
      - ``top_gc/format_programs_in_flight``
+   * - FM-3
+     - A checkpoint is in its write-back step with the room at R when
+       software writes ``CTRL`` = 0 and ``CTRL`` = 2. The relocation reads
+       of the GC victim come back uncorrectable, and their ``JR_UNC`` marks
+       wait at the reserve for a root that needs ``CTRL.enable``. GC keeps
+       its victim and format busy stays set until a reset.
+     - hang
+     - From the format write to its request mm_ckpt acknowledges without a
+       slot every producer record that finds no room or is held by the open
+       limit, and every later producer record. A cut in that window calls
+       for a new format rather than a rebuild.
+     - ``top_small/format_unc_mark_hang``,
+       ``top_small/format_wait_mark_at_reserve``

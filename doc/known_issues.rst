@@ -45,17 +45,6 @@ RTL before the fixes of this landing and pass on it.
        cycle 100,551, before the cut, and 48 commands never complete. The
        test passed on the RTL before the rebuild room and the rebuild floor
        (see "Spare of a program fail reported late" below).
-   * - ``format_unc_mark_hang`` (``top_small``)
-     - ``format busy still set 150000 cycles after CTRL = 2`` at cycle
-       236,546. The relocation reads of the GC victim read uncorrectable
-       after ``CTRL`` = 0, with the room at R and the checkpoint in its
-       write-back. No ``JR_UNC`` and no root are written (see "Format behind
-       work that waits for the journal").
-   * - ``format_wait_mark_at_reserve`` (``top_small``)
-     - ``format busy still set 150000 cycles after CTRL = 2`` at cycle
-       211,372. The root of the checkpoint whose image program was held came
-       during the format and let 247 marks through, and the rest of the
-       victim then waited at the reserve again.
 
 The ``_full`` lines below keep the old set-up of four host tests with the whole
 map cache, in ``suite=long``, and fail on the event count that the tests now
@@ -813,15 +802,14 @@ Weaknesses
        (``format_without_reset`` and ``format_after_image_loss`` run plain
        ones), and neither is a superblock retired at its erase before a kept
        format (the tests retire one by a refused remap, which only marks it).
-   * - Format behind work that waits for the journal
-     - A format waits until GC has finished its victim, mm_alloc has no slot,
-       program or open and close record left, and the write-back of a running
-       checkpoint has ended. No checkpoint starts while ``CTRL.enable`` is
-       clear, so a data mark that waits at the journal reserve, or any other
-       of these records that waits in the last 16 slots, keeps format busy set
-       until a reset. ``format_unc_mark_hang`` and
-       ``format_wait_mark_at_reserve`` meet the data mark and fail. No test
-       brings a record into the last 16 slots.
+   * - Format behind a take at an empty pool
+     - While a format waits, records that find no journal room are
+       acknowledged without a slot and takes may empty the pool, but a take
+       that meets an empty pool with its reserve used still waits, and format
+       busy stays set until a reset. No test empties the pool during the
+       wait. ``format_unc_mark_hang`` and ``format_wait_mark_at_reserve``
+       cover the data mark at the reserve. No test brings a record into the
+       last 272 slots during the wait or holds one behind a full open set.
    * - Erase before a format without a reset
      - After traffic the block sends the programs it still holds (placed
        slots, pads and programs that wait for their die) until format busy

@@ -2130,30 +2130,37 @@ the audit. A held image program is released when ``CTRL`` = 2 is written.
        superblock for each. At least 10 opens of stream superblocks must
        follow the start record.
 
-Each test ran once on this landing with ``scripts/run_tests.py``.
+Each test ran once with ``scripts/run_tests.py`` on the RTL before the
+format-wait rules of ``architecture.rst`` (Reset and initialization) and on
+this landing.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 12 58
+   :widths: 30 30 28 12
 
    * - Test
+     - Before the rules
+     - This landing
      - CPU s
-     - Result
    * - ``format_unc_mark_hang``
-     - 19.4
      - fails, format busy still set at the watchdog with no mark and no root
        written
+     - passes, format busy for 17,397 cycles
+     - 14.2
    * - ``format_wait_mark_at_reserve``
-     - 26.0
      - fails, format busy still set at the watchdog. The root of the old
        checkpoint was written after the image program was released, 247
        marks followed and the room was at R again.
+     - passes, format busy for 31,539 cycles
+     - 17.7
    * - ``format_wait_erase_held``
-     - 14.3
      - passes, format busy for 8,469 cycles
+     - passes, format busy for 8,469 cycles
+     - 14.7
    * - ``format_wait_open_held``
-     - 17.5
      - passes, format busy for 10,758 cycles
+     - passes, format busy for 10,758 cycles
+     - 12.3
 
 Oldest-slot pad in the unit benches
 -----------------------------------
