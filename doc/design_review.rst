@@ -13,7 +13,7 @@ DR-18 to DR-22 from a review of the journal and checkpoint design. Rows RB-1 to
 RB-6 and RB-11 to RB-25 are cases of the built rebuild and checkpoint, found
 from their listed weaknesses, their tests and the power-cut soak, each with
 the fix made for it. Rows
-GC-1 and GC-2 are cases of the built garbage collection, rows FM-1 to FM-3
+GC-1 and GC-2 are cases of the built garbage collection, rows FM-1 to FM-4
 cases of a format without a reset, and row CMD-1 a case of the built command
 port, found the same way.
 
@@ -831,3 +831,15 @@ check of the flash model.
        for a new format rather than a rebuild.
      - ``top_small/format_unc_mark_hang``,
        ``top_small/format_wait_mark_at_reserve``
+   * - FM-4
+     - The pool is at ``FREE_CRITICAL`` when a host write completes, so its
+       pages wait in mm_alloc for a superblock. Software then writes
+       ``CTRL`` = 0 and ``CTRL`` = 2. GC starts no victim during the format
+       wait, the pool never rises, and the format waits for the host stream
+       until a reset.
+     - hang
+     - From the format write to its request mm_blk serves every take down to
+       an empty pool, the rebuild floor included, and host takes pass
+       ``FREE_CRITICAL``. A take that meets an empty pool still waits (see
+       ``known_issues.rst``).
+     - ``top_small/format_wait_host_critical``

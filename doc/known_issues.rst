@@ -808,8 +808,10 @@ Weaknesses
        that meets an empty pool with its reserve used still waits, and format
        busy stays set until a reset. No test empties the pool during the
        wait. ``format_unc_mark_hang`` and ``format_wait_mark_at_reserve``
-       cover the data mark at the reserve. No test brings a record into the
-       last 272 slots during the wait or holds one behind a full open set.
+       cover the data mark at the reserve, and
+       ``format_wait_host_critical`` a host take at ``FREE_CRITICAL``. No
+       test brings a record into the last 272 slots during the wait, holds
+       one behind a full open set or makes a take draw the rebuild floor.
    * - Erase before a format without a reset
      - After traffic the block sends the programs it still holds (placed
        slots, pads and programs that wait for their die) until format busy

@@ -2129,6 +2129,12 @@ the audit. A held image program is released when ``CTRL`` = 2 is written.
        place of the overwrites, so GC moves full victims and needs a GC
        superblock for each. At least 10 opens of stream superblocks must
        follow the start record.
+   * - ``format_wait_host_critical``
+     - ``FREE_LOW`` 4, ``FREE_CRITICAL`` 32 (above the whole pool) and fast
+       flash. One write of LPNs 0 to 15 completes while its pages wait in
+       mm_alloc for a host superblock. ``IRQ_STATUS`` bit 0 must be set and
+       no open record written. Then ``CTRL`` = 0 and ``CTRL`` = 2, and
+       ``FREE_CRITICAL`` is set back to 3 before the new drive.
 
 Each test ran once with ``scripts/run_tests.py`` on the RTL before the
 format-wait rules of ``architecture.rst`` (Reset and initialization) and on
@@ -2161,6 +2167,10 @@ this landing.
      - passes, format busy for 10,758 cycles
      - passes, format busy for 10,758 cycles
      - 12.3
+   * - ``format_wait_host_critical``
+     - fails, format busy still set at the watchdog with no record written
+     - passes, format busy for 8,655 cycles
+     - 6.6
 
 Oldest-slot pad in the unit benches
 -----------------------------------

@@ -1490,6 +1490,7 @@ module tb_top
   `include "tb_top_format_drain_tests.svh"
 `ifdef TB_TOP_FORMAT_WAIT_TESTS
   `include "tb_top_format_wait_tests.svh"
+  `include "tb_top_format_take_tests.svh"
 `endif
 
   // WATCHDOG AND RESULT
@@ -1781,6 +1782,7 @@ module tb_top
       "format_wait_erase_held": test_format_wait_held(1);
       "format_wait_open_held": test_format_wait_held(0);
       "format_wait_mark_at_reserve": test_format_wait_mark_at_reserve();
+      "format_wait_host_critical": test_format_wait_host_critical();
 `endif
       default: fail($sformatf("unknown test %s", test_name));
     endcase
