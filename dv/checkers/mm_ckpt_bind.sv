@@ -37,5 +37,8 @@ bind mm_ckpt mm_ckpt_chk u_chk (
     .erase_taken                (gc_ckpt_erased_valid && blk_ckpt_erased_ready),
     .erases_out                 (3'(u_image.erases_out_q)),
     .rebuild_ckpt_busy          (rebuild_ckpt_busy),
-    .room_for                   (8'(room_for))
+    .room_for                   (8'(room_for)),
+    .format_waiting             (format_waiting),
+    .held                       (8'(held)),
+    .exempt                     (8'(exempt))
 );

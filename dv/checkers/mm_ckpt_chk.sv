@@ -42,7 +42,10 @@ module mm_ckpt_chk
     input logic erase_taken,
     input logic [2:0] erases_out,
     input logic rebuild_ckpt_busy,
-    input logic [7:0] room_for
+    input logic [7:0] room_for,
+    input logic format_waiting,
+    input logic [7:0] held,
+    input logic [7:0] exempt
 );
 
   // The bench reads this count, so a failed property also fails the test
@@ -142,6 +145,15 @@ module mm_ckpt_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       rebuild_ckpt_busy && running |-> (event_valid & ~room_for) == '0)
   else report("a record of the rebuild waits for journal room");
+
+  // ROOM DURING A FORMAT WAIT
+  // No root can free the journal before the format, so no record of a producer may wait for room
+  // or behind a hold. The checkpoint's own records are source 0 and keep their rules.
+  format_record_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      format_waiting && running |-> (event_valid & ~room_for & ~8'h01) == '0 &&
+      (event_valid & held & ~exempt & ~8'h01) == '0)
+  else report("a record waits for journal room while a format waits");
 
   // ARBITER
   ready_only_when_valid :
