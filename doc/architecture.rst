@@ -1981,7 +1981,8 @@ without either, so two rules change from the format write to the request:
   and host takes pass ``FREE_CRITICAL``. Reserve refills and the GC and map
   takes still come first.
 
-We drop the records rather than write them past the room, since a write there
+``mm_ckpt_chk`` asserts that no producer record waits for room or behind a
+hold while the format waits. We drop the records rather than write them past the room, since a write there
 would land on slots at or after the tail of the old journal. The journal clear
 of the format removes the rest.
 
