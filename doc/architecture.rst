@@ -1966,9 +1966,11 @@ would later write a root that names a start record of the old journal.
   offered while format busy is set, and the holds on open and erase records
   of a running checkpoint are lifted.
 
-No root can free journal room while the format waits, and GC starts no victim
-that would return a superblock to the pool. The work above must therefore end
-without either, so two rules change from the format write to the request:
+While the format waits no checkpoint starts, and a running one writes its
+root only if its image was already programmed, so no root can be relied on to
+free journal room. GC starts no victim that would return a superblock to the
+pool. The work above must therefore end without either, so two rules change
+from the format write to the request:
 
 - mm_ckpt acknowledges without a slot every record of a producer that would
   otherwise wait, whether for room (a trim or mark at the reserve, any other
@@ -1982,9 +1984,9 @@ without either, so two rules change from the format write to the request:
   takes still come first.
 
 ``mm_ckpt_chk`` asserts that no producer record waits for room or behind a
-hold while the format waits. We drop the records rather than write them past the room, since a write there
-would land on slots at or after the tail of the old journal. The journal clear
-of the format removes the rest.
+hold while the format waits. We drop the records rather than write them past
+the room, since a write there would land on slots at or after the tail of the
+old journal. The journal clear of the format removes the rest.
 
 A take that meets an empty pool with its reserve used still waits, and the
 format with it. During the wait only the held victim, the checkpoint

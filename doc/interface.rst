@@ -1898,8 +1898,9 @@ checkpoint writes its start record while format busy is set. A checkpoint takes
 its superblock and programs its image only while ``CTRL.enable`` is set, and
 the format drops a checkpoint that is still running, as a reset would.
 
-Nothing can free journal room or return a superblock to the pool during this
-wait, so the block gives the old drive what it has left:
+No root can be relied on to free journal room during this wait, and no victim
+returns a superblock to the pool, so the block gives the old drive what it has
+left:
 
 - A record that finds no room in the journal (`Room`_), or that the open limit
   of a running checkpoint holds, is acknowledged without being written, and so
