@@ -796,13 +796,16 @@ Weaknesses
        (``format_without_reset`` and ``format_after_image_loss`` run plain
        ones), and neither is a superblock retired at its erase before a kept
        format (the tests retire one by a refused remap, which only marks it).
-   * - Format behind work that waits for the journal
-     - A format waits until GC has finished its victim, mm_alloc has no slot,
-       program or open and close record left, and the write-back of a running
-       checkpoint has ended. No checkpoint starts while ``CTRL.enable`` is
-       clear, so a data mark that waits at the journal reserve, or any other
-       of these records that waits in the last 16 slots, keeps format busy set
-       until a reset. No format test brings the journal that close to full.
+   * - Format behind a take at an empty pool
+     - While a format waits, records that find no journal room are
+       acknowledged without a slot and takes may empty the pool, but a take
+       that meets an empty pool with its reserve used still waits, and format
+       busy stays set until a reset. No test empties the pool during the
+       wait. ``format_unc_mark_hang`` and ``format_wait_mark_at_reserve``
+       cover the data mark at the reserve, and
+       ``format_wait_host_critical`` a host take at ``FREE_CRITICAL``. No
+       test brings a record into the last 272 slots during the wait, holds
+       one behind a full open set or makes a take draw the rebuild floor.
    * - Erase before a format without a reset
      - After traffic the block sends the programs it still holds (placed
        slots, pads and programs that wait for their die) until format busy
