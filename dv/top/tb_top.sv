@@ -1486,6 +1486,7 @@ module tb_top
   `include "tb_top_format_check_tests.svh"
   `include "tb_top_rebuild_check_tests.svh"
   `include "tb_top_soak_case_tests.svh"
+  `include "tb_top_rebuild_cut_check_tests.svh"
 `endif
   `include "tb_top_format_drain_tests.svh"
 
@@ -1766,6 +1767,11 @@ module tb_top
       "rebuild_pool_at_critical": test_rebuild_pool_at_critical();
       "rebuild_image_spare_check": test_rebuild_image_spare_check();
       "rebuild_summary_token_unc_cut": test_rebuild_summary_token_unc_cut();
+      "rebuild_reused_finished_unc_check": test_rebuild_reused_finished_unc_check();
+      "rebuild_image_loss_remapped_check": test_rebuild_image_loss_remapped_check();
+      "rebuild_repeat_cut_check": test_rebuild_repeat_cut_check();
+      "rebuild_second_cut_low_pool_check": test_rebuild_second_cut_low_pool_check();
+      "rebuild_unc_map_fills_check": test_rebuild_unc_map_fills_check();
 `endif
 `ifdef TB_TOP_TEST_FILES
       "image_checkpoints": test_image_checkpoints();

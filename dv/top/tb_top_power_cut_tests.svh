@@ -40,6 +40,7 @@ longint unsigned last_rebuild_cycles;  // start to done of the last rebuild that
 int unsigned rebuild_posted;
 int unsigned rebuild_served;
 longint unsigned rebuild_limit = REBUILD_LIMIT;  // cycles from REBUILD.start to a failed check
+bit rebuild_hold_enable;  // the sequence stops before CTRL.enable and leaves it to the test
 
 // JOURNAL AT A CUT
 // The region is read as a rebuild reads it. Record acknowledges come from the DRAM model.
@@ -479,6 +480,10 @@ task automatic rebuild_body();
   end
 
   // ENABLE AND REPLAY
+  if (rebuild_hold_enable) begin
+    rebuild_ok = 1;
+    return;
+  end
   apb_write(REG_CTRL, 32'h1);
   poll_status(STATUS_READY, 100000);
   u_front.replay();
