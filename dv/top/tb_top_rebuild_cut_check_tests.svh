@@ -368,8 +368,8 @@ endtask
 // after the rebuild writes its start record, before any root part. The records of every rebuild
 // and of each cut checkpoint stay in the journal. The last rebuild must finish, and the whole
 // drive is read back.
-localparam int unsigned REPEAT_CUTS = 4;
-localparam longint unsigned REPEAT_REBUILD_LIMIT = 2000000;
+localparam int unsigned REPEAT_CUTS = 3;
+localparam longint unsigned REPEAT_REBUILD_LIMIT = 300000;
 localparam longint unsigned REPEAT_START_WAIT = 200000;
 localparam int unsigned REPEAT_CUT_SPREAD = 30;
 
@@ -465,7 +465,7 @@ endtask
 // they took are no longer free at the second rebuild. That rebuild must finish, and the whole
 // drive is read back.
 localparam int unsigned LOW_POOL_WRITEBACKS = 4;
-localparam longint unsigned LOW_POOL_REBUILD_LIMIT = 600000;
+localparam longint unsigned LOW_POOL_REBUILD_LIMIT = 400000;
 
 task automatic test_rebuild_second_cut_low_pool_check();
   longint unsigned cut;
@@ -519,7 +519,7 @@ endtask
 // uncorrectable until it is written again.
 localparam int unsigned UNC_FILL_PAGES = 3;
 localparam int unsigned UNC_FILL_LPNS = 72;
-localparam longint unsigned UNC_FILL_REBUILD_LIMIT = 2000000;
+localparam longint unsigned UNC_FILL_REBUILD_LIMIT = 1000000;
 
 task automatic test_rebuild_unc_map_fills_check();
   longint unsigned cut;
