@@ -45,6 +45,22 @@ RTL before the fixes of this landing and pass on it.
        cycle 100,551, before the cut, and 48 commands never complete. The
        test passed on the RTL before the rebuild room and the rebuild floor
        (see "Spare of a program fail reported late" below).
+   * - ``rebuild_reused_finished_unc_check``
+     - ``flash read: LPN 25576 read value 2581, expected one of { 2f46
+       ffffffffffffffff }`` at cycle 336,634, in the first read after the
+       rebuild. The newest write (data id 0x2F46) lay in superblock 3, which
+       GC erased after the root and a host stream opened again, and the
+       replayed copy named its slot. The slot was made unreadable after the
+       cut, and the LPN read its older write from a scanned superblock
+       instead of uncorrectable (see "Unreadable slot of a reused
+       superblock").
+   * - ``rebuild_image_loss_remapped_check``
+     - ``flash: read of die 0 plane 0 block 7 after its erase failed`` at
+       cycle 139,789, in the token scan that follows the replay. The erase of
+       superblock 7 failed on die 0, its block took spare 128, and 57 LPNs
+       were live on the spare when the root was written. The lost
+       block-table slot of the image put the superblock back on block 7 (see
+       "Block table after a lost image slot").
 
 The ``_full`` lines below keep the old set-up of four host tests with the whole
 map cache, in ``suite=long``, and fail on the event count that the tests now
@@ -157,6 +173,10 @@ Missed targets and unmeasured figures
        ``top_gc/gc_write_amplification``, ``top/hit_latency``, the race tests
        of ``top_gc``, and the rebuilds with a map-page mark, whose trim step
        applies a mark as 4,096 trims.
+       The five ``_check`` tests of "Rebuild cut cases checked from the
+       specification" in ``verification.rst`` were not in that run and add
+       about 300 CPU seconds (two of them are known failures that stop
+       early).
    * - Cover points never hit
      - ``make coverage`` of the final run of this landing reports three of the
        92 cover points never hit: ``mm_top_cover.c_dram_error`` (the DRAM model
@@ -593,15 +613,20 @@ Weaknesses
        that the cut stopped is its usual cause. A slot of the new fill whose
        program finished and whose read fails later is taken the same way, so
        a scanned write of the LPN older than the one it held, or a kept trim,
-       wins and the LPN reads that value instead of uncorrectable. No test
-       makes such a slot fail.
+       wins and the LPN reads that value instead of uncorrectable.
+       ``top_gc/rebuild_reused_finished_unc_check`` makes such a slot fail and
+       reads the older write.
    * - Journal room of uncorrectable map fills during a rebuild
      - Each map fill of a rebuild that reads uncorrectable takes one journal
        record above the last 16 slots, which no checkpoint frees before
        ``CTRL.enable``. The reserve rules give no bound on how many fills
        fail, so a rebuild with little room and many failing map loads can
        stop at such a record, where ``mm_ckpt_chk`` fails.
-       ``top_gc/rebuild_journal_at_reserve_unc`` takes one at the reserve.
+       ``top_gc/rebuild_journal_at_reserve_unc`` takes one at the reserve,
+       and ``top_gc/rebuild_unc_map_fills_check`` three, with 519 records of
+       room at the cut. Both pass. Each such fill leads to a mark of 4,096
+       LPNs, about 225,000 cycles at ``top_gc``, so no test fails enough fills
+       to come near the room.
    * - Scan index kept twice
      - ``mm_rebuild_swap`` builds its own RAM of scan index, erased bit and
        reused bit per superblock, although ``mm_rebuild_scan`` already keeps a
@@ -671,6 +696,10 @@ Weaknesses
        journal, and a rebuild then stops at a map-stream open.
        ``top_gc/power_cut_during_rebuild`` and
        ``top_gc/rebuild_cut_during_swaps`` cut a rebuild once each.
+       ``top_gc/rebuild_repeat_cut_check`` cuts three times in a row at the
+       first start record after ``CTRL.enable``, from a journal at its
+       reserve, and passes, because each rebuild there adds only a few
+       records. No test cuts often enough to use the room up.
    * - Room at the start of a checkpoint after a root
      - The tail moves only to the start record of the checkpoint whose root
        was acknowledged, so just after a root the fill still holds every
@@ -687,8 +716,10 @@ Weaknesses
        than the swaps need, because the map superblocks that the first
        rebuild opened are no longer free, and the next rebuild can then wait
        at a map-stream take. ``top_gc/power_cut_during_rebuild`` and
-       ``top_gc/rebuild_cut_during_swaps`` cut a rebuild once each, and no
-       test cuts before the floor is refilled. The floor itself rests on the
+       ``top_gc/rebuild_cut_during_swaps`` cut a rebuild once each.
+       ``top_gc/rebuild_second_cut_low_pool_check`` cuts a rebuild in its
+       swaps with the pool at ``FREE_LOW`` and passes, and no test cuts after
+       a rebuild and before GC has refilled the floor. The floor itself rests on the
        argument of "Room for the swaps" and on ``mm_blk_pool_chk``, because
        no test yet reaches a cut with the pool drawn below ``FREE_CRITICAL``
        to the floor.
@@ -1188,5 +1219,9 @@ Weaknesses
        good ECC, so a read of such an LPN can return data of another write.
        A spare named only by the lost entries can be given out again, and
        retired bits, the spares of factory bad blocks and erase counts are
-       lost. ``top_gc/rebuild_image_loss`` has no remapped or retired block,
-       so none of this is covered.
+       lost. ``top_gc/rebuild_image_loss_remapped_check`` loses the slot that
+       holds the entry of a block whose erase failed, and its token scan
+       reads that block. No test loses the entry of a program-failed block,
+       a retired superblock or a factory bad block. The specification says
+       only that the pages on a spare are no longer reached, and not what a
+       read of such an LPN returns, so that test allows uncorrectable.

@@ -4530,6 +4530,99 @@ We ran each test once on the RTL of this landing.
      - 26
      - passes
 
+Rebuild cut cases checked from the specification
+------------------------------------------------
+
+These tests build the cases of ``known_issues.rst`` that a cut or an unreadable
+slot leaves for the rebuild. As in the section above, the expected values come
+from the reference model and the rules of ``interface.rst``, and a test adds
+the uncorrectable value to an LPN only where the specification allows it. The
+rebuild sequence can stop before ``CTRL.enable`` (``rebuild_hold_enable``), so
+that a test can cut between the enable and the first root, or change the model
+before the front end replays.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Sequence and checks
+   * - ``rebuild_reused_finished_unc_check``
+     - The set-up of ``rebuild_swaps_few_free`` up to the root. LPN 25,576 is
+       written once, the rotating rewrites follow, and the LPN is written
+       again until its newest write lands in a data superblock that GC erased
+       after the root and a host stream opened again (up to six tries). Every
+       map page is then written back, so the copy that the replay names
+       points at that slot, and a flush follows. An older write must still
+       read in a scanned superblock (``EVENT older_writes_readable_in_scan``).
+       The slot turns unreadable after the cut. The LPN must then read
+       uncorrectable and never the older write, and the LPNs written are read
+       back. A read that still reaches the slot counts it as a parked live
+       slot in the audit.
+   * - ``rebuild_image_loss_remapped_check``
+     - ``CKPT_CLOSES`` = 1 and churn over 3,024 LPNs. The next erase fails, and
+       it must be of a data victim whose block takes a spare. Once the spare
+       holds live data (``EVENT live_lpns_on_spare``), a checkpoint that
+       starts after that and its root follow, so only the image holds the
+       remap. The image slot with the block-table entry of that block reads
+       uncorrectable. The result must have bit 3 set and match the journal
+       otherwise. The flash model flags any access to the block whose erase
+       failed, which stands for a read of its old pages. An LPN whose data
+       lies on the spare may read uncorrectable, and the whole drive is read
+       back.
+   * - ``rebuild_repeat_cut_check``
+     - The first cut of ``rebuild_journal_at_reserve``. Three times in a row
+       the rebuild runs with one map-cache way, ``CTRL.enable`` is written, a
+       trim is sent, and the power is cut 0 to 29 cycles after the next start
+       record is written, with no root part since the enable
+       (``EVENT cuts_before_the_first_root``). Each rebuild is awaited for
+       300,000 cycles, and the last one is followed by the replay and a
+       read-back of the whole drive.
+   * - ``rebuild_second_cut_low_pool_check``
+     - The set-up of ``rebuild_swaps_few_free`` up to its cut, with at most
+       ``FREE_LOW`` + 1 superblocks free. The rebuild runs with one map-cache
+       way and is cut once its swaps have finished four map-page write-backs.
+       The second rebuild is awaited for 400,000 cycles, and the whole drive
+       is read back.
+   * - ``rebuild_unc_map_fills_check``
+     - A journal of 776 records with ``CACHE_LIMIT`` = 8. 72 LPNs of every map
+       page are written, and the cut falls in the second checkpoint at the
+       reserve, as in ``rebuild_journal_at_reserve_unc``. Every flash copy of
+       map pages 1 to 3 then reads uncorrectable, and each fill of them during
+       the rebuild must fail (``EVENT uncorrectable_map_fills``). From the end
+       of the rebuild every LPN of the three pages must read uncorrectable
+       until it is written again. The whole drive is read back, and then one
+       LPN of page 1 is written and must read back while another stays
+       uncorrectable.
+
+We ran each test once on the RTL of this landing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Test
+     - CPU s
+     - Result
+   * - ``rebuild_reused_finished_unc_check``
+     - 46
+     - fails, see ``known_issues.rst``
+   * - ``rebuild_image_loss_remapped_check``
+     - 14
+     - fails, see ``known_issues.rst``
+   * - ``rebuild_repeat_cut_check``
+     - 68
+     - passes, with four rebuilds of about 113,000 cycles each and each later
+       cut 12 to 23 cycles after ``CTRL.enable``
+   * - ``rebuild_second_cut_low_pool_check``
+     - 83
+     - passes, 4 superblocks free at the first cut, which came 124,405
+       cycles into the first rebuild, and a second rebuild of 158,742 cycles
+   * - ``rebuild_unc_map_fills_check``
+     - 90
+     - passes, 3 uncorrectable fills and a rebuild of 717,885 cycles, of
+       which the three marks take most of the 676,087 cycles of the swaps
+
 Results
 -------
 
