@@ -54,7 +54,8 @@ module mm_alloc_image
       MM_ENTRIES_PER_MAP_PAGE;
   localparam int unsigned DIR_SLOTS = (MAP_PAGES * 4 + 4095) / 4096;
   localparam int unsigned BLK_SLOTS = (SUPERBLOCKS * DIES * PLANES * 8 + 4095) / 4096;
-  localparam int unsigned IMAGE_SLOTS = DIR_SLOTS + BLK_SLOTS;
+  localparam int unsigned COPY_OFFSET = mm_image_copy_offset(BLK_SLOTS, DIES, PLANES);
+  localparam int unsigned IMAGE_SLOTS = DIR_SLOTS + COPY_OFFSET + BLK_SLOTS;
   localparam int unsigned FRAME_SHIFT = 12;
   localparam int unsigned INDEX_W = MM_IMAGE_INDEX_W;
   localparam logic [MM_LPN_W-1:0] IMAGE_ID = '1;
@@ -109,9 +110,11 @@ module mm_alloc_image
   prog_beat_req_t               request_s1;
   logic           [INDEX_W-1:0] slot_s1;
   logic                         pad_s1;
+  logic                         copy_s1;  // second copy of a block-table slot
   logic                         directory_s1;
   frame_t                       dir_frame_q;
   frame_t                       blk_frame_q;
+  frame_t                       copy_frame_q;
   frame_t                       source_s1;
   token_t                       token_s1;
 
@@ -120,10 +123,13 @@ module mm_alloc_image
       valid_s1 <= 1'b0;
       dir_frame_q <= '0;
       blk_frame_q <= '0;
+      copy_frame_q <= '0;
     end else begin
       valid_s1 <= request_q;
       dir_frame_q <= dir_base[MM_DRAM_ADDR_W-1:FRAME_SHIFT];
       blk_frame_q <= frame_t'(blk_base[MM_DRAM_ADDR_W-1:FRAME_SHIFT]) - frame_t'(DIR_SLOTS);
+      copy_frame_q <= frame_t'(blk_base[MM_DRAM_ADDR_W-1:FRAME_SHIFT]) -
+          frame_t'(DIR_SLOTS + COPY_OFFSET);
     end
   end
 
@@ -135,12 +141,15 @@ module mm_alloc_image
 
   // An image unit starts at a multiple of its slot count, so the beat is ORed in
   assign slot_s1 = index_s1 | INDEX_W'(request_s1.beat);
-  assign pad_s1 = 32'(slot_s1) >= IMAGE_SLOTS;
+  assign copy_s1 = 32'(slot_s1) >= DIR_SLOTS + COPY_OFFSET;
+  assign pad_s1 = 32'(slot_s1) >= IMAGE_SLOTS ||
+      (32'(slot_s1) >= DIR_SLOTS + BLK_SLOTS && !copy_s1);
   assign directory_s1 = 32'(slot_s1) < DIR_SLOTS;
 
-  // The block-table frame is kept less the directory slots, so each source is one add
+  // The block-table frames are kept less the slots before each copy, so each source is one add
   always_comb begin
-    source_s1 = (directory_s1 ? dir_frame_q : blk_frame_q) + frame_t'(slot_s1);
+    source_s1 = (directory_s1 ? dir_frame_q : copy_s1 ? copy_frame_q : blk_frame_q) +
+        frame_t'(slot_s1);
     token_s1  = '{kind: TOKEN_PAD, id: IMAGE_ID, version: {number_q, slot_s1}};
     if (pad_s1) begin
       source_s1 = '0;

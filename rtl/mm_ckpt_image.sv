@@ -81,7 +81,8 @@ module mm_ckpt_image
       MM_ENTRIES_PER_MAP_PAGE;
   localparam int unsigned DIR_SLOTS = (MAP_PAGES * 4 + 4095) / 4096;
   localparam int unsigned BLK_SLOTS = (SUPERBLOCKS * DIES * PLANES * 8 + 4095) / 4096;
-  localparam int unsigned IMAGE_SLOTS = DIR_SLOTS + BLK_SLOTS;
+  localparam int unsigned COPY_OFFSET = mm_image_copy_offset(BLK_SLOTS, DIES, PLANES);
+  localparam int unsigned IMAGE_SLOTS = DIR_SLOTS + COPY_OFFSET + BLK_SLOTS;
   localparam int unsigned IMAGE_UNITS = (IMAGE_SLOTS + UNIT_SLOTS - 1) / UNIT_SLOTS;
   localparam int unsigned RELEASE_W = $clog2(RELEASES + 1);
   localparam int unsigned ERASES_OUT = 4;  // two lanes of mm_gc and its report register, and a spare
@@ -93,6 +94,10 @@ module mm_ckpt_image
 
   if (TABLE_SLOTS > MM_IMAGE_TABLE_SLOTS) begin : g_table_slots
     $error("the entries of one superblock take %0d image slots", TABLE_SLOTS);
+  end
+
+  if (IMAGE_UNITS > UNITS) begin : g_image_units
+    $error("an image of %0d units does not fit in a superblock of %0d", IMAGE_UNITS, UNITS);
   end
 
   typedef enum logic [3:0] {

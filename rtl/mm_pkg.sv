@@ -671,6 +671,16 @@ package mm_pkg;
   localparam int unsigned MM_IMAGE_INDEX_W = 16;  // slot within one image
   localparam int unsigned MM_IMAGE_TABLE_SLOTS = 2;  // most slots of one superblock's entries
 
+  // The block table of an image is written twice, and slot i of the second copy lies this many
+  // slots after slot i of the first. A whole number of superblock pages keeps each copy on the die
+  // and plane of the first, so the block that root part 0 names for an own-table slot holds both.
+  function automatic int unsigned mm_image_copy_offset(int unsigned blk_slots, int unsigned dies,
+                                                       int unsigned planes);
+    int unsigned row;
+    row = dies * planes * MM_SLOTS_PER_PAGE;
+    return (blk_slots + row - 1) / row * row;
+  endfunction
+
   // One program unit of an image. Beat b holds image slot index + b, and beats from the image end
   // on are pads. The token version of a slot is the checkpoint number above the slot index.
   typedef struct packed {
@@ -701,7 +711,8 @@ package mm_pkg;
   // Laid out as the REBUILD_RESULT register
   typedef struct packed {
     journal_seq_t head;
-    logic [6:0] reserved;
+    logic [5:0] reserved;
+    logic table_lost;  // both copies of a block-table slot of the image were lost
     logic token_dropped;  // a scanned token named an LPN or map page past the map
     logic image_error;  // a slot of the root's image was unreadable or carried a wrong token
     logic error;  // the journal is inconsistent and nothing was replayed

@@ -189,6 +189,7 @@ module mm_rebuild
   logic image_started_q;
   logic image_busy;
   logic image_error;
+  logic image_table_lost;
   logic image_loaded;
   logic events_allowed;
   logic replay_finished;
@@ -494,6 +495,7 @@ module mm_rebuild
       .table_block          (replay_table_block),
       .busy                 (image_busy),
       .error                (image_error),
+      .table_lost           (image_table_lost),
       .read_valid           (image_read_valid),
       .read_ready           (rebuild_sched_read_ready && state_q == REBUILD_REPLAY),
       .read                 (image_read),
@@ -1041,6 +1043,7 @@ module mm_rebuild
     end else if (state_q == REBUILD_REPLAY && replay_finished) begin
       result_q <= journal_result;
       result_q.image_error <= image_started_q && image_error;
+      result_q.table_lost <= image_started_q && image_table_lost;
       done_q <= journal_result.error;
     end else if (state_q == REBUILD_CLEAN && mshr_rebuild_writeback_done) begin
       done_q <= 1'b1;

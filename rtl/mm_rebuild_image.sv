@@ -7,7 +7,8 @@ module mm_rebuild_image
     parameter int unsigned BLOCKS_PER_SB = 512,  // block-table entries of one superblock
     parameter int unsigned READS = 64,  // image reads in flight
     parameter int unsigned WRITE_ID = 5,
-    localparam int unsigned SLOTS = DIR_SLOTS + BLK_SLOTS,
+    localparam int unsigned COPY_OFFSET = mm_image_copy_offset(BLK_SLOTS, BLOCKS_PER_SB, 1),
+    localparam int unsigned SLOTS = DIR_SLOTS + COPY_OFFSET + BLK_SLOTS,
     localparam int unsigned INDEX_W = $clog2(SLOTS + 1),
     localparam int unsigned READS_W = $clog2(READS + 1)
 ) (
@@ -27,6 +28,7 @@ module mm_rebuild_image
     input  pblock_t [MM_IMAGE_TABLE_SLOTS-1:0] table_block,  // blocks of the own-table slots
     output logic                               busy,
     output logic                               error,        // held until the next start
+    output logic                               table_lost,   // held until the next start
 
     output logic        read_valid,
     input  logic        read_ready,
@@ -48,7 +50,8 @@ module mm_rebuild_image
 );
 
   localparam logic [INDEX_W-1:0] LAST_DIR_SLOT = INDEX_W'(DIR_SLOTS - 1);
-  localparam logic [INDEX_W-1:0] ALL_SLOTS = INDEX_W'(SLOTS);
+  localparam logic [INDEX_W-1:0] ALL_SLOTS = INDEX_W'(DIR_SLOTS + BLK_SLOTS);  // first copies
+  localparam logic [INDEX_W-1:0] FIRST_COPY = INDEX_W'(DIR_SLOTS + COPY_OFFSET);
   localparam logic [MM_LPN_W-1:0] IMAGE_ID = '1;
   localparam int unsigned BEATS = 128;  // lines of one 4 KiB slot
   localparam int unsigned BEAT_W = $clog2(BEATS + 1);
@@ -65,7 +68,8 @@ module mm_rebuild_image
     LOAD_HINT_DATA = 3'd2,
     LOAD_HINT_WAIT = 3'd3,
     LOAD_TABLE     = 3'd4,  // own-table slots
-    LOAD_BODY      = 3'd5   // every other slot
+    LOAD_COPY      = 3'd5,  // second copies of lost own-table slots
+    LOAD_BODY      = 3'd6   // every other slot
   } load_state_e;
 
   load_state_e load_state_q;
@@ -77,11 +81,15 @@ module mm_rebuild_image
   sb_t sb_q;
   pblock_t [MM_IMAGE_TABLE_SLOTS-1:0] table_block_q;
   logic hint_index_q;
+  logic rehint_q;  // hints again for the copies of lost own-table slots
+  logic [MM_IMAGE_TABLE_SLOTS-1:0] own_lost_q;  // first copies of own-table slots that read bad
   ppa_t hint_ppa;
   logic [SB_SHIFT+MM_SB_W-1:0] hint_entry;
+  logic hint_frame;  // own-table slot that holds the hint entry
   logic hint_aw_valid;
   logic hint_w_valid;
-  logic table_settled;
+  logic table_answered;
+  logic copies_settled;
 
   logic running_q;
   logic [INDEX_W-1:0] issue_index_q;
@@ -89,13 +97,22 @@ module mm_rebuild_image
   frame_t issue_frame_q;
   logic [READS_W-1:0] in_flight_q;
   logic [INDEX_W-1:0] answered_q;
+  logic order_valid;
   logic send;
+
+  logic lost_open;
+  logic lost_table;  // the queue head is the first copy of a block-table slot
+  logic copy_valid;
+  logic [INDEX_W-1:0] copy_index;
+  logic copy_send;
 
   logic answer_valid_q;
   flash_read_done_t answer_q;
   token_t expected;
   logic answer_bad;
+  logic answer_copy;
   logic error_q;
+  logic table_lost_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic lost_ready;  // never low, because the issue keeps room for every answer
@@ -132,9 +149,11 @@ module mm_rebuild_image
     if (!rst_n) begin
       load_state_q <= LOAD_IDLE;
       hint_index_q <= 1'b0;
+      rehint_q <= 1'b0;
     end else if (start) begin
       load_state_q <= LOAD_HINT;
       hint_index_q <= 1'b0;
+      rehint_q <= 1'b0;
     end else begin
       unique case (load_state_q)
         LOAD_HINT: begin
@@ -150,11 +169,20 @@ module mm_rebuild_image
         end
         LOAD_HINT_WAIT: begin
           if (pending_q == '0) begin
-            load_state_q <= LOAD_TABLE;
+            load_state_q <= rehint_q ? LOAD_COPY : LOAD_TABLE;
           end
         end
         LOAD_TABLE: begin
-          if (table_settled) begin
+          if (table_answered && own_lost_q == '0) begin
+            load_state_q <= LOAD_BODY;
+          end else if (table_answered) begin
+            load_state_q <= LOAD_HINT;
+            hint_index_q <= 1'b0;
+            rehint_q <= 1'b1;
+          end
+        end
+        LOAD_COPY: begin
+          if (copies_settled) begin
             load_state_q <= LOAD_BODY;
           end
         end
@@ -180,15 +208,20 @@ module mm_rebuild_image
     end
   end
 
-  // The own-table slots are answered, and a lost one is filled, before any other read is sent
-  assign table_settled = answered_q == TABLE_COUNT && lost_count == '0 && !lost_valid &&
-      !filling_q && pending_q == '0;
+  // Every own-table slot is answered, and a lost one is read from its copy or filled, before any
+  // other read is sent
+  assign table_answered = answered_q == TABLE_COUNT && in_flight_q == '0;
+  assign copies_settled = in_flight_q == '0 && lost_count == '0 && !lost_valid && !filling_q &&
+      pending_q == '0;
 
   // HINTS
   // Each own-table slot is looked up at the entry of its own block, which holds the block the
-  // root names until the slot itself overwrites it
+  // root names until the slot itself overwrites it. The copy of a slot lies on the same die and
+  // plane, so it is read from the same block. Before the copies are read, a hint is written again
+  // only where its entry lies in a lost slot, because a slot that read well holds the true entry.
   assign hint_ppa = image_q + ppa_t'(table_first_q) + ppa_t'(hint_index_q);
   assign hint_entry = {sb_q, SB_SHIFT'(32'(hint_ppa) >> 2)};
+  assign hint_frame = TABLE_SLOTS > 1 && 32'(hint_entry >> 9) != 32'(table_first_q) - DIR_SLOTS;
   assign hint_aw_valid = load_state_q == LOAD_HINT;
   assign hint_w_valid = load_state_q == LOAD_HINT_DATA;
 
@@ -204,23 +237,36 @@ module mm_rebuild_image
         spare: MM_NO_SPARE,
         pblock: table_block_q[hint_index_q]
     };
-    hint_strobe[32'(hint_entry[1:0])*8+:8] = '1;
+    if (!rehint_q || own_lost_q[hint_frame]) begin
+      hint_strobe[32'(hint_entry[1:0])*8+:8] = '1;
+    end
   end
 
   // ISSUE
-  // A slot that reads bad waits in the lost queue for its fill, so a read is sent only while the
-  // queue has room for every answer still to come.
-  assign read_valid = running_q && issued_q != ALL_SLOTS &&
+  // A slot that reads bad waits in the lost queue for the read of its copy or its fill, so a read
+  // is sent only while the queue has room for every answer still to come. A copy read takes its
+  // slot out of the queue, and goes ahead of the slot order.
+  assign order_valid = running_q && issued_q != ALL_SLOTS &&
       in_flight_q + lost_count < READS_W'(READS) &&
       ((load_state_q == LOAD_TABLE && issued_q < TABLE_COUNT) || load_state_q == LOAD_BODY);
-  assign send = read_valid && read_ready;
-  assign read = '{
-          ctx: MM_CTX_W'(issue_index_q),
-          ppa: issue_ppa_q,
-          dest: issue_frame_q,
-          epoch: '0,
-          whole_page: 1'b0
-      };
+  assign read_valid = copy_valid || order_valid;
+  assign send = order_valid && !copy_valid && read_ready;
+  assign copy_send = copy_valid && read_ready;
+  assign copy_index = lost_slot + INDEX_W'(COPY_OFFSET);
+  always_comb begin
+    read = '{
+        ctx: MM_CTX_W'(issue_index_q),
+        ppa: issue_ppa_q,
+        dest: issue_frame_q,
+        epoch: '0,
+        whole_page: 1'b0
+    };
+    if (copy_valid) begin
+      read.ctx = MM_CTX_W'(copy_index);
+      read.ppa = image_q + ppa_t'(copy_index);
+      read.dest = blk_base[MM_DRAM_ADDR_W-1:12] + frame_t'(lost_slot) - frame_t'(DIR_SLOTS);
+    end
+  end
 
   // From the last own-table slot the order goes back to slot 0, and it skips those slots later
   always_comb begin
@@ -238,7 +284,7 @@ module mm_rebuild_image
       issue_index_q <= '0;
       issue_ppa_q <= '0;
       issue_frame_q <= '0;
-    end else if (load_state_q == LOAD_HINT_WAIT) begin
+    end else if (load_state_q == LOAD_HINT_WAIT && !rehint_q) begin
       issued_q <= '0;
       issue_index_q <= table_first_q;
       issue_ppa_q <= image_q + ppa_t'(table_first_q);
@@ -260,8 +306,8 @@ module mm_rebuild_image
       in_flight_q <= '0;
     end else if (start) begin
       in_flight_q <= '0;
-    end else if (send != answer_valid_q) begin
-      in_flight_q <= send ? in_flight_q + READS_W'(1) : in_flight_q - READS_W'(1);
+    end else if ((send || copy_send) != answer_valid_q) begin
+      in_flight_q <= answer_valid_q ? in_flight_q - READS_W'(1) : in_flight_q + READS_W'(1);
     end
   end
 
@@ -272,7 +318,7 @@ module mm_rebuild_image
     if (!rst_n) begin
       answer_valid_q <= 1'b0;
     end else begin
-      answer_valid_q <= done_valid && running_q;
+      answer_valid_q <= done_valid && in_flight_q != '0;
     end
   end
 
@@ -288,23 +334,41 @@ module mm_rebuild_image
           version: {number_q, MM_IMAGE_INDEX_W'(answer_q.ctx)}
       };
   assign answer_bad = answer_q.status != FS_OK || answer_q.token != expected;
+  assign answer_copy = INDEX_W'(answer_q.ctx) >= FIRST_COPY;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q  <= 1'b0;
       answered_q <= '0;
-      error_q    <= 1'b0;
+      own_lost_q <= '0;
     end else if (start) begin
       running_q  <= 1'b1;
       answered_q <= '0;
-      error_q    <= 1'b0;
-    end else if (answer_valid_q) begin
+      own_lost_q <= '0;
+    end else if (answer_valid_q && !answer_copy) begin
       answered_q <= answered_q + INDEX_W'(1);
       if (answered_q + INDEX_W'(1) == ALL_SLOTS) begin
         running_q <= 1'b0;
       end
-      if (answer_bad) begin
-        error_q <= 1'b1;
+      if (answer_bad && answered_q < TABLE_COUNT) begin
+        own_lost_q[1'(INDEX_W'(answer_q.ctx) - table_first_q)] <= 1'b1;
+      end
+    end
+  end
+
+  // A slot counts as lost once a fill replaces it, that is a directory slot, or a block-table
+  // slot whose copy read bad as well
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_q <= 1'b0;
+      table_lost_q <= 1'b0;
+    end else if (start) begin
+      error_q <= 1'b0;
+      table_lost_q <= 1'b0;
+    end else if (lost_take && !lost_table) begin
+      error_q <= 1'b1;
+      if (lost_slot > LAST_DIR_SLOT) begin
+        table_lost_q <= 1'b1;
       end
     end
   end
@@ -326,11 +390,19 @@ module mm_rebuild_image
       .almost_full(lost_almost_full)
   );
 
+  // COPIES
+  // The own-table copies wait until the hints are written again, and the other copies until the
+  // own-table slots have settled
+  assign lost_open = load_state_q == LOAD_COPY || load_state_q == LOAD_BODY ||
+      load_state_q == LOAD_IDLE;
+  assign lost_table = lost_slot > LAST_DIR_SLOT && lost_slot < FIRST_COPY;
+  assign copy_valid = lost_valid && lost_open && lost_table && !filling_q;
+
   // FILL
   // A lost directory slot takes the lost-page marker in every entry, so its map pages read
-  // uncorrectable like pages lost to a relocation. A lost block-table slot takes the entries of a
-  // format without the bad-block table, and the recount sets its valid counts.
-  assign lost_take = lost_valid && !filling_q;
+  // uncorrectable like pages lost to a relocation. A block-table slot lost in both copies takes
+  // the entries of a format without the bad-block table, and the recount sets its valid counts.
+  assign lost_take = lost_valid && lost_open && !filling_q && (!lost_table || read_ready);
   assign fill_finished = filling_q && fill_addresses_q == BEAT_W'(BEATS) &&
       fill_beats_q == BEAT_W'(BEATS);
 
@@ -340,15 +412,16 @@ module mm_rebuild_image
       fill_directory_q <= 1'b0;
       fill_slot_q <= '0;
       fill_frame_q <= '0;
-    end else if (lost_take) begin
+    end else if (lost_take && !lost_table) begin
       filling_q <= 1'b1;
       fill_directory_q <= lost_slot <= LAST_DIR_SLOT;
       if (lost_slot <= LAST_DIR_SLOT) begin
         fill_slot_q  <= lost_slot;
         fill_frame_q <= dir_base[MM_DRAM_ADDR_W-1:12] + frame_t'(lost_slot);
       end else begin
-        fill_slot_q  <= lost_slot - INDEX_W'(DIR_SLOTS);
-        fill_frame_q <= blk_base[MM_DRAM_ADDR_W-1:12] + frame_t'(lost_slot) - frame_t'(DIR_SLOTS);
+        fill_slot_q  <= lost_slot - FIRST_COPY;
+        fill_frame_q <= blk_base[MM_DRAM_ADDR_W-1:12] + frame_t'(lost_slot) -
+            frame_t'(DIR_SLOTS + COPY_OFFSET);
       end
     end else if (fill_finished) begin
       filling_q <= 1'b0;
@@ -400,7 +473,7 @@ module mm_rebuild_image
     if (!rst_n) begin
       fill_addresses_q <= '0;
       fill_beats_q <= '0;
-    end else if (lost_take) begin
+    end else if (lost_take && !lost_table) begin
       fill_addresses_q <= '0;
       fill_beats_q <= '0;
     end else begin
@@ -423,8 +496,9 @@ module mm_rebuild_image
     end
   end
 
-  assign busy  = running_q || lost_valid || filling_q || pending_q != '0 ||
+  assign busy = running_q || in_flight_q != '0 || lost_valid || filling_q || pending_q != '0 ||
       load_state_q != LOAD_IDLE;
   assign error = error_q;
+  assign table_lost = table_lost_q;
 
 endmodule

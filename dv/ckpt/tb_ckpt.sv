@@ -30,8 +30,11 @@ module tb_ckpt;
   localparam int unsigned UNIT_SLOTS = PLANES * 4;
   localparam int unsigned SB_UNITS = DIES * PAGES_PER_BLOCK;
   localparam int unsigned MAP_PAGES = (LOGICAL_PAGES + 4095) / 4096;
-  localparam int unsigned IMAGE_SLOTS = (MAP_PAGES * 4 + 4095) / 4096 +
-      (SUPERBLOCKS * DIES * PLANES * 8 + 4095) / 4096;
+  localparam int unsigned IMAGE_DIR_SLOTS = (MAP_PAGES * 4 + 4095) / 4096;
+  localparam int unsigned IMAGE_BLK_SLOTS = (SUPERBLOCKS * DIES * PLANES * 8 + 4095) / 4096;
+  localparam int unsigned IMAGE_COPY_OFFSET = (IMAGE_BLK_SLOTS + UNIT_SLOTS * DIES - 1) /
+      (UNIT_SLOTS * DIES) * UNIT_SLOTS * DIES;
+  localparam int unsigned IMAGE_SLOTS = IMAGE_DIR_SLOTS + IMAGE_COPY_OFFSET + IMAGE_BLK_SLOTS;
   localparam int unsigned IMAGE_UNITS = (IMAGE_SLOTS + UNIT_SLOTS - 1) / UNIT_SLOTS;
   localparam int unsigned SB_ENTRIES = DIES * PLANES;
   localparam int unsigned TABLE_SLOTS = (SB_ENTRIES * 8 + 4095) / 4096;
@@ -721,7 +724,7 @@ module tb_ckpt;
   function automatic logic [25:0] table_blocks_expected();
     logic [25:0] blocks = '0;
     longint unsigned first_slot;
-    first_slot = (IMAGE_SLOTS - (SUPERBLOCKS * DIES * PLANES * 8 + 4095) / 4096) +
+    first_slot = IMAGE_DIR_SLOTS +
         longint'(image_expected) / (SB_UNITS * UNIT_SLOTS) * SB_ENTRIES * 8 / 4096;
     for (int unsigned k = 0; k < TABLE_SLOTS; k++) begin
       longint unsigned ppa = longint'(image_expected) + first_slot + k;

@@ -18,7 +18,12 @@ module tb_rebuild_seq
   localparam int unsigned SLOTS_PER_SB = PAGES_PER_BLOCK * DIES * PLANES * 4;
   localparam int unsigned DIR_SLOTS = (MAP_PAGES * 4 + 4095) / 4096;
   localparam int unsigned BLK_SLOTS = (SUPERBLOCKS * ENTRIES_PER_SB * 8 + 4095) / 4096;
-  localparam int unsigned IMAGE_SLOTS = DIR_SLOTS + BLK_SLOTS;
+  localparam int unsigned SB_PAGE_SLOTS = DIES * PLANES * 4;
+  localparam int unsigned COPY_OFFSET = (BLK_SLOTS + SB_PAGE_SLOTS - 1) / SB_PAGE_SLOTS *
+      SB_PAGE_SLOTS;  // second copy of the block table
+  localparam int unsigned FIRST_COPY = DIR_SLOTS + COPY_OFFSET;
+  localparam int unsigned READ_SLOTS = DIR_SLOTS + BLK_SLOTS;  // read unless lost
+  localparam int unsigned IMAGE_SLOTS = FIRST_COPY + BLK_SLOTS;
   localparam longint unsigned FRAMES_SIZE = 64'd1 << 20;
   localparam int unsigned NO_IMAGE = 32'h7FFF_FFFF;
   localparam int unsigned LOST = 32'h7FFF_FFFE;
@@ -99,6 +104,8 @@ module tb_rebuild_seq
   int unsigned read_ready_percent;
   int unsigned min_images;
   int unsigned min_bad_images;
+  int unsigned min_copy_reads;
+  int unsigned min_tables_lost;
   int unsigned min_duplicates;
   int unsigned min_map_changes;
 
@@ -141,6 +148,9 @@ module tb_rebuild_seq
   int unsigned stale_images_seen = 0;
   int unsigned image_reads_sent = 0;
   int unsigned table_answers = 0;
+  int unsigned copy_reads = 0;  // reads of second block-table copies
+  int unsigned table_slots_bad = 0;  // first block-table copies made bad
+  int unsigned table_copies_bad = 0;  // and their copies as well
   int unsigned duplicates_seen = 0;
   int unsigned map_changes = 0;
   int unsigned map_copies_seen = 0;
@@ -326,13 +336,14 @@ module tb_rebuild_seq
     end
   endfunction
 
-  // The image slots hold the model tables, the directory in whole slots first. A bad image has one
-  // slot that reads uncorrectable or carries a wrong token.
+  // The image slots hold the model tables, the directory in whole slots first and the block table
+  // twice. A bad image has one slot that reads uncorrectable or carries a wrong token, and a bad
+  // block-table slot has a bad copy as well at times.
   function automatic void program_image();
     for (int unsigned index = 0; index < IMAGE_SLOTS; index++) begin
-      longint unsigned base = (index < DIR_SLOTS) ? DIR_BASE + index * 4096 :
-          BLK_BASE + (index - DIR_SLOTS) * 4096;
+      longint unsigned base = image_frame(index) * 4096;
       token_t image_token;
+      if (index >= READ_SLOTS && index < FIRST_COPY) continue;
       image_token.kind = TOKEN_PAD;
       image_token.id = '1;
       image_token.version = {writer.expect_image_number, 16'(index)};
@@ -347,33 +358,53 @@ module tb_rebuild_seq
     end
     // A slot left by an earlier image at the same place carries the token of another checkpoint
     if (stale_image_percent > 0 && $urandom % 100 < stale_image_percent) begin
-      int unsigned stale = writer.expect_image + $urandom % IMAGE_SLOTS;
-      flash_token[stale].version[47:16] = flash_token[stale].version[47:16] - 32'd1 -
-          32'($urandom % 1000);
-      for (int unsigned line = 0; line < 128; line++) begin
-        flash_frame[stale][line] = {8{$urandom}};
-      end
-      writer.expect_result.image_error = 1'b1;
-      lose_image_slot(stale - writer.expect_image);
+      int unsigned stale = $urandom % READ_SLOTS;
+      bit both = stale >= DIR_SLOTS && $urandom % 2 == 0;
+      make_stale(stale);
+      if (both) make_stale(stale + COPY_OFFSET);
+      if (stale < DIR_SLOTS || both) lose_image_slot(stale);
       stale_images_seen++;
     end else if ($urandom % 100 < bad_image_percent) begin
-      int unsigned bad = writer.expect_image + $urandom % IMAGE_SLOTS;
-      int unsigned how = $urandom % 3;
-      unique case (how)
-        0: flash_unc[bad] = 1'b1;
-        1: flash_token[bad].version = flash_token[bad].version + 1;
-        default: flash_token[bad].kind = TOKEN_DATA;
-      endcase
-      writer.expect_result.image_error = 1'b1;
-      lose_image_slot(bad - writer.expect_image);
+      int unsigned bad = $urandom % READ_SLOTS;
+      bit both = bad >= DIR_SLOTS && $urandom % 2 == 0;
+      make_bad(bad);
+      if (both) make_bad(bad + COPY_OFFSET);
+      if (bad < DIR_SLOTS || both) lose_image_slot(bad);
+      bad_images_seen++;
+      if (bad >= DIR_SLOTS) table_slots_bad++;
+      if (both) table_copies_bad++;
     end
   endfunction
 
-  // The loader overwrites a bad directory slot with the lost-page marker, and a bad block-table
-  // slot with the entries of a format without the bad-block table
+  // A slot left by an earlier image at the same place carries the token of another checkpoint
+  function automatic void make_stale(int unsigned index);
+    int unsigned ppa = writer.expect_image + index;
+    flash_token[ppa].version[47:16] = flash_token[ppa].version[47:16] - 32'd1 -
+        32'($urandom % 1000);
+    for (int unsigned line = 0; line < 128; line++) begin
+      flash_frame[ppa][line] = {8{$urandom}};
+    end
+  endfunction
+
+  function automatic void make_bad(int unsigned index);
+    int unsigned ppa = writer.expect_image + index;
+    unique case ($urandom % 3)
+      0: flash_unc[ppa] = 1'b1;
+      1: flash_token[ppa].version = flash_token[ppa].version + 1;
+      default: flash_token[ppa].kind = TOKEN_DATA;
+    endcase
+    for (int unsigned line = 0; line < 128; line++) begin
+      flash_frame[ppa][line] = {8{$urandom}};
+    end
+  endfunction
+
+  // The loader overwrites a bad directory slot with the lost-page marker, and a block-table slot
+  // whose copy is bad too with the entries of a format without the bad-block table
   function automatic void lose_image_slot(int unsigned index);
     logic [MM_DRAM_DATA_W-1:0] line;
     longint unsigned entry;
+    writer.expect_result.image_error = 1'b1;
+    if (index >= DIR_SLOTS) writer.expect_result.table_lost = 1'b1;
     for (int unsigned beat = 0; beat < 128; beat++) begin
       if (index < DIR_SLOTS) begin
         line = {(MM_DRAM_DATA_W / 32) {LOST}};
@@ -746,26 +777,39 @@ module tb_rebuild_seq
   endfunction
 
   function automatic longint unsigned image_frame(int unsigned index);
-    return (index < DIR_SLOTS) ? DIR_BASE / 4096 + index : BLK_BASE / 4096 + index - DIR_SLOTS;
+    if (index < DIR_SLOTS) return DIR_BASE / 4096 + index;
+    if (index >= FIRST_COPY) return BLK_BASE / 4096 + index - FIRST_COPY;
+    return BLK_BASE / 4096 + index - DIR_SLOTS;
+  endfunction
+
+  // The entry that the read of an own-table slot or its copy looks up holds the block the root
+  // names
+  function automatic void check_table_hint(int unsigned index);
+    int unsigned ppa = writer.expect_image + index;
+    longint unsigned entry = longint'(ppa / SLOTS_PER_SB) * ENTRIES_PER_SB +
+        (ppa / 4) % ENTRIES_PER_SB;
+    logic [MM_DRAM_DATA_W-1:0] line;
+    logic [63:0] word;
+    line = u_dram.peek(BLK_BASE + entry * 8 - (entry % 4) * 8);
+    word = line[(entry%4)*64+:64];
+    if (word[36:0] != {3'b000, 8'h00, MM_NO_SPARE, writer.expect_table[12:0]}) begin
+      fail($sformatf("entry %0d holds %010h when image slot %0d is read, root names block %0d",
+                     entry, word[36:0], index, writer.expect_table[12:0]));
+    end
   endfunction
 
   function automatic void check_image_order(int unsigned index);
     if (image_reads_sent++ == 0) begin
-      int unsigned ppa = writer.expect_image + index;
-      longint unsigned entry = longint'(ppa / SLOTS_PER_SB) * ENTRIES_PER_SB +
-          (ppa / 4) % ENTRIES_PER_SB;
-      logic [MM_DRAM_DATA_W-1:0] line;
-      logic [63:0] word;
       if (index != table_slot()) begin
         fail($sformatf("image read of slot %0d first, its own table is slot %0d", index,
                        table_slot()));
       end
-      line = u_dram.peek(BLK_BASE + entry * 8 - (entry % 4) * 8);
-      word = line[(entry%4)*64+:64];
-      if (word[36:0] != {3'b000, 8'h00, MM_NO_SPARE, writer.expect_table[12:0]}) begin
-        fail($sformatf("entry %0d holds %010h when its own table slot is read, root names block %0d",
-                       entry, word[36:0], writer.expect_table[12:0]));
-      end
+      check_table_hint(index);
+    end else if (index == table_slot() + COPY_OFFSET) begin
+      check_table_hint(index);
+      copy_reads++;
+    end else if (index >= FIRST_COPY) begin
+      copy_reads++;
     end else if (table_answers == 0) begin
       fail($sformatf("image slot %0d read before its own table slot answered", index));
     end
@@ -992,7 +1036,6 @@ module tb_rebuild_seq
       fill_image();
       program_image();
       images_seen++;
-      if (writer.expect_result.image_error) bad_images_seen++;
     end
     if (expect_format) reference.format(MAP_PAGES);
     foreach (writer.expect_events[index]) reference.apply(writer.expect_events[index]);
@@ -1040,18 +1083,20 @@ module tb_rebuild_seq
 
     if (result !== writer.expect_result) begin
       fail($sformatf(
-           "journal %0d: result root %0d empty %0d error %0d image %0d dropped %0d head %0d, expected %0d %0d %0d %0d %0d %0d",
+           "journal %0d: result root %0d empty %0d error %0d image %0d table %0d dropped %0d head %0d, expected %0d %0d %0d %0d %0d %0d %0d",
            index,
            result.root,
            result.empty,
            result.error,
            result.image_error,
+           result.table_lost,
            result.token_dropped,
            result.head,
            writer.expect_result.root,
            writer.expect_result.empty,
            writer.expect_result.error,
            writer.expect_result.image_error,
+           writer.expect_result.table_lost,
            writer.expect_result.token_dropped,
            writer.expect_result.head
            ));
@@ -1233,6 +1278,8 @@ module tb_rebuild_seq
     if (!$value$plusargs("xlt_latency=%d", u_xlt.latency_max)) u_xlt.latency_max = 60;
     if (!$value$plusargs("min_images=%d", min_images)) min_images = 0;
     if (!$value$plusargs("min_bad_images=%d", min_bad_images)) min_bad_images = 0;
+    if (!$value$plusargs("min_copy_reads=%d", min_copy_reads)) min_copy_reads = 0;
+    if (!$value$plusargs("min_tables_lost=%d", min_tables_lost)) min_tables_lost = 0;
     if (!$value$plusargs("min_duplicates=%d", min_duplicates)) min_duplicates = 0;
     if (!$value$plusargs("min_map_changes=%d", min_map_changes)) min_map_changes = 0;
     writer.no_root = $test$plusargs("no_root");
@@ -1292,6 +1339,10 @@ module tb_rebuild_seq
     if (events_applied == 0 && !writer.broken_run) fail("no event was replayed");
     if (images_seen < min_images) fail($sformatf("%0d images loaded", images_seen));
     if (bad_images_seen < min_bad_images) fail($sformatf("%0d bad images", bad_images_seen));
+    if (copy_reads < min_copy_reads) fail($sformatf("%0d block-table copies read", copy_reads));
+    if (table_copies_bad < min_tables_lost) begin
+      fail($sformatf("%0d block-table slots lost in both copies", table_copies_bad));
+    end
     if (stale_images_seen < min_stale_images) begin
       fail($sformatf("%0d images with a slot of another checkpoint", stale_images_seen));
     end
@@ -1308,6 +1359,8 @@ module tb_rebuild_seq
         "%s: %0d images (%0d bad), %0d tokens scanned, %0d listed twice, %0d map copies, %0d entries moved, %0d tokens past the map",
         test, images_seen, bad_images_seen, tokens_checked, duplicates_seen, map_copies_seen,
         map_changes, tokens_dropped);
+    $display("%s: %0d bad block-table slots, %0d with a bad copy, %0d copy reads", test,
+             table_slots_bad, table_copies_bad, copy_reads);
     if (errors == 0 && u_dram.errors == 0 && u_dut.u_journal.u_chk.failures == 0 &&
         u_dut.u_journal.u_read.u_chk.failures == 0 && u_dut.u_apply.u_chk.failures == 0 &&
         u_dut.u_chk.failures == 0 && u_dut.u_swap.u_chk.failures == 0 &&

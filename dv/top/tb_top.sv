@@ -1725,6 +1725,8 @@ module tb_top
       "rebuild_few_erases": test_rebuild_few_erases();
       "rebuild_dirty_set_recount": test_rebuild_dirty_set_recount();
       "rebuild_image_loss": test_rebuild_image_loss();
+      "rebuild_image_loss_remapped": test_rebuild_image_loss_remapped();
+      "rebuild_image_loss_own_table": test_rebuild_image_loss_own_table();
       "rebuild_swaps_full_drive": test_rebuild_swaps_full_drive();
       "rebuild_swaps_few_free": test_rebuild_swaps_few_free();
       "rebuild_count_reused": test_rebuild_count_reused();

@@ -4,8 +4,10 @@
 localparam int PADS_STREAM = 5;
 localparam longint unsigned MONITOR_DIR_SLOTS = (MAP_PAGES * 4 + 4095) / 4096;
 localparam longint unsigned MONITOR_BLK_SLOTS = (BLOCKS * 8 + 4095) / 4096;
+localparam longint unsigned MONITOR_COPY_OFFSET = (MONITOR_BLK_SLOTS + UNIT_SLOTS * DIES - 1) /
+    (UNIT_SLOTS * DIES) * UNIT_SLOTS * DIES;
 localparam longint unsigned MONITOR_IMAGE_UNITS =
-    (MONITOR_DIR_SLOTS + MONITOR_BLK_SLOTS + UNIT_SLOTS - 1) / UNIT_SLOTS;
+    (MONITOR_DIR_SLOTS + MONITOR_COPY_OFFSET + MONITOR_BLK_SLOTS + UNIT_SLOTS - 1) / UNIT_SLOTS;
 localparam longint unsigned IMAGES_PER_SB = SLOTS_PER_SB / UNIT_SLOTS / MONITOR_IMAGE_UNITS;
 
 // A small JOURNAL_HIGH, so that a few trim records start the next checkpoint and the stream of

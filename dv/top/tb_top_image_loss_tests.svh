@@ -2,7 +2,7 @@
 // The rebuild meets one directory slot and one block-table slot of the image that read
 // uncorrectable. A map page of the directory slot without a directory record in the replay is
 // lost, so an LPN of it reads its data only when the token scan finds it, and uncorrectable
-// otherwise. The block-table entries take the values of a format.
+// otherwise. The block-table slot is read from its second copy.
 localparam int unsigned LOSS_LPNS_PER_PAGE = 128;
 localparam int unsigned LOSS_REWRITES = 64;
 
@@ -153,4 +153,194 @@ task automatic test_rebuild_image_loss();
   $display("COVER %0d lost map pages: %0d LPNs read from flash, %0d did not", lost_page.num(),
            lost_data, lost_unc);
   check_event("lost_lpns_not_from_flash", lost_unc, 1);
+endtask
+
+// Image reads past the first copy of the block table, which only the second copy lies beyond
+longint unsigned image_copy_reads;
+
+always @(posedge clk) begin
+  if (rst_n && u_dut.u_rebuild.u_image.busy && u_dut.u_rebuild.u_image.read_valid &&
+      u_dut.u_rebuild.u_image.read_ready &&
+      longint'(u_dut.u_rebuild.u_image.read.ctx) >= IMAGE_DIR_SLOTS + IMAGE_BLK_SLOTS) begin
+    image_copy_reads++;
+  end
+end
+
+// Makes the first copy of the own-table slot of the image that root names unreadable
+function automatic bit lose_own_table_slot(int root);
+  longint unsigned image;
+  longint unsigned slot;
+  longint unsigned key;
+  image = jw_ckpts[root].image;
+  slot = (MAP_PAGES * 4 + 4095) / 4096 + (image >> IMAGE_SB_SHIFT) * DIES * PLANES * 8 / 4096;
+  key = u_flash.ppa_key(image + slot);
+  if (!u_flash.slot_token.exists(key) || u_flash.slot_token[key].id != IMAGE_TOKEN_ID ||
+      u_flash.slot_token[key].version != jw_image_version(root, slot)) begin
+    fail($sformatf("image slot %0d at %08h holds no image token", slot, image + slot));
+    return 0;
+  end
+  u_flash.unc_slot[key] = 1;
+  $display("COVER own-table slot %0d of the image at %08h made unreadable", slot, image);
+  return 1;
+endfunction
+
+// IMAGE LOSS WITH A REMAPPED BLOCK
+// A host program fails on die 0 at page 2, so that block serves from a spare from its switch page
+// on. The traffic runs until a root whose start record follows the JR_REMAP, so that only the
+// image holds the remap, and the block-table slot of that image then reads uncorrectable. Every
+// LPN must read back its own data after the rebuild.
+task automatic test_rebuild_image_loss_remapped();
+  longint unsigned span;
+  longint unsigned next;
+  longint unsigned remap_record;
+  longint unsigned spare_reads;
+  longint unsigned cut;
+  int unsigned rounds;
+  int root;
+  bit remapped;
+
+  power_cut_settings();
+  ckpt_closes_setting = 1;
+  dirty_ways_setting = 0;
+  start_up();
+
+  // REMAP IN THE IMAGE ONLY
+  u_flash.add_fault(0, STREAM_HOT, -1, 0, 2, ONE_PLANE, 1);
+  span = DATA_SLOTS / 2;
+  fill_sequential(0, span, 16);
+  wait_quiet_commands();
+  if (u_flash.fault_log.size() == 0 || !u_flash.fault_log[0].spare_expected) begin
+    fail("no host program failed with a spare left");
+    return;
+  end
+  remapped = 0;
+  remap_record = 0;
+  foreach (jw_log[n]) begin
+    if (!remapped && jw_log[n].kind == JW_REMAP) begin
+      remap_record = n;
+      remapped = 1;
+    end
+  end
+  if (!remapped) begin
+    fail("the program fail wrote no JR_REMAP");
+    return;
+  end
+  next = span;
+  rounds = 0;
+  root = latest_root();
+  while ((root < 0 || jw_ckpts[root].start <= remap_record ||
+          jw_ckpts[root].image == IMAGE_TOKEN_ID || jw_running) && rounds < 20) begin
+    fill_sequential(next % (DATA_SLOTS * 2), 64, 16);
+    next += 64;
+    settle();
+    journal_quiet();
+    rounds++;
+    root = latest_root();
+  end
+  apb_write(REG_CKPT_CLOSES, 32'hFFFF);
+  journal_quiet();
+  root = latest_root();
+  if (root < 0 || jw_ckpts[root].start <= remap_record || jw_running) begin
+    fail($sformatf("no root follows the JR_REMAP of record %0d", remap_record));
+    return;
+  end
+  $display("COVER remap of block %0d die %0d page %0d in record %0d, root of checkpoint %0d from record %0d",
+           u_flash.fault_log[0].block, u_flash.fault_log[0].die, u_flash.fault_log[0].page,
+           remap_record, root, jw_ckpts[root].start);
+
+  // CUT
+  if (!lose_own_table_slot(root)) return;
+  image_copy_reads = 0;
+  power_cut(cut);
+  rebuild();
+  if (!rebuild_ok) return;
+  check_event("image_copy_reads", image_copy_reads, 1);
+  settle();
+  spare_reads = u_flash.spare_accesses;
+  audit(1);
+  check_event("spare_reads_of_the_audit", u_flash.spare_accesses - spare_reads, 1);
+endtask
+
+// LOST OWN-TABLE SLOT OF AN IMAGE ON A SPARE
+// As in test_rebuild_image_on_spare, a root names an image on a spare of its checkpoint
+// superblock, and the own-table slot of that image then reads uncorrectable. The directory slots
+// on the spare must still be read from the spare.
+task automatic test_rebuild_image_loss_own_table();
+  longint unsigned start;
+  longint unsigned image;
+  longint unsigned spare_reads;
+  longint unsigned cut;
+  int k;
+  int fault;
+  int unsigned sb;
+  int unsigned die;
+  int unsigned page;
+
+  power_cut_settings();
+  journal_size_setting = SPEC_JOURNAL_BYTES;
+  journal_high_setting = 0;
+  gc_settings(FREE_LOW_GC, CRITICAL_MIN);
+  image_start();
+  start_up();
+  fill_sequential(0, DATA_SLOTS * 2, 16);
+  wait_quiet_commands();
+  flush_and_wait();
+  start = cycle;
+  while (images_checked == 0 && cycle - start < 1000000) @(posedge clk);
+  if (images_checked == 0) begin
+    fail("no image was written");
+    return;
+  end
+  sb = image_live_sb;
+  u_flash.add_fault(0, u_flash.STREAM_PADS, int'(sb), -1, -1, 4'b0000, 1);
+
+  // IMAGE ON THE SPARE
+  fault = -1;
+  while (fault < 0 && cycle - start < 2000000) begin
+    @(posedge clk);
+    if (u_flash.fault_log.size() > 0 && u_flash.fault_log[0].reported != 0) fault = 0;
+  end
+  if (fault < 0 || !u_flash.fault_log[0].spare_expected) begin
+    fail($sformatf("no image program in checkpoint superblock %0d failed with a spare left", sb));
+    return;
+  end
+  k = -1;
+  while (cycle - start < 3000000) begin
+    @(posedge clk);
+    k = latest_root();
+    if (k < 0 || jw_ckpts[k].root_acked <= u_flash.fault_log[0].reported) continue;
+    image = jw_ckpts[k].image;
+    die  = (image >> (2 + mm_log2(PLANES))) & (DIES - 1);
+    page = (image >> (2 + mm_log2(PLANES) + mm_log2(DIES))) & (PAGES_PER_BLOCK - 1);
+    if ((image >> SPEC_SB_SHIFT) == sb && die == u_flash.fault_log[0].die &&
+        page > u_flash.fault_log[0].page)
+      break;
+    k = -1;
+  end
+  if (k < 0) begin
+    fail($sformatf("no root named an image on die %0d of superblock %0d above page %0d",
+                   u_flash.fault_log[0].die, sb, u_flash.fault_log[0].page));
+    return;
+  end
+  $display("COVER image of checkpoint %0d at %08h on die %0d page %0d, failed at page %0d", k,
+           image, die, page, u_flash.fault_log[0].page);
+
+  // CUT
+  image_watch = 0;
+  journal_high_setting = 32'hF_FFFF;
+  apb_write(REG_JOURNAL_HIGH, 32'hF_FFFF);
+  if (latest_root() != k || jw_running) begin
+    fail($sformatf("a checkpoint followed the root of checkpoint %0d", k));
+    return;
+  end
+  if (!lose_own_table_slot(k)) return;
+  image_copy_reads = 0;
+  spare_reads = u_flash.spare_accesses;
+  power_cut(cut);
+  rebuild();
+  if (!rebuild_ok) return;
+  check_event("image_copy_reads", image_copy_reads, 1);
+  check_event("spare_reads_of_the_rebuild", u_flash.spare_accesses - spare_reads, 1);
+  settle();
+  audit(1);
 endtask

@@ -32,7 +32,11 @@ module tb_top_image_monitor
   localparam longint unsigned UNIT_SLOTS = PLANES * 4;
   localparam longint unsigned DIR_SLOTS = (MAP_PAGES * 4 + 4095) / 4096;
   localparam longint unsigned BLK_SLOTS = (BLOCKS * 8 + 4095) / 4096;
-  localparam longint unsigned IMAGE_SLOTS = DIR_SLOTS + BLK_SLOTS;
+  localparam longint unsigned SB_PAGE_SLOTS = UNIT_SLOTS * DIES;
+  localparam longint unsigned COPY_OFFSET = (BLK_SLOTS + SB_PAGE_SLOTS - 1) / SB_PAGE_SLOTS *
+      SB_PAGE_SLOTS;  // second copy of the block table
+  localparam longint unsigned FIRST_COPY = DIR_SLOTS + COPY_OFFSET;
+  localparam longint unsigned IMAGE_SLOTS = FIRST_COPY + BLK_SLOTS;
   localparam longint unsigned ENTRIES = DIES * PLANES;  // block-table entries of a superblock
   localparam longint unsigned TABLE_SLOTS = (ENTRIES * 8 + 4095) / 4096;
   localparam logic [30:0] IMAGE_ID = 31'h7FFF_FFFF;
@@ -128,7 +132,13 @@ module tb_top_image_monitor
 
   function automatic longint unsigned source_of(longint unsigned index);
     if (index < DIR_SLOTS) return (DIR_BASE >> 12) + index;
+    if (index >= FIRST_COPY) return (BLK_BASE >> 12) + index - FIRST_COPY;
     return (BLK_BASE >> 12) + index - DIR_SLOTS;
+  endfunction
+
+  // Slots between the two copies of the block table are pads
+  function automatic bit gap_slot(longint unsigned index);
+    return index >= DIR_SLOTS + BLK_SLOTS && index < FIRST_COPY;
   endfunction
 
   // ENTRY HISTORY
@@ -313,6 +323,7 @@ module tb_top_image_monitor
     longint unsigned first;
     longint unsigned ppa;
     longint unsigned unit_end;
+    longint unsigned table_slot;
     int unsigned sb;
     int unsigned errors_before;
     slot_record_t slot;
@@ -350,16 +361,19 @@ module tb_top_image_monitor
 
     // Root part 0 names the physical block of each slot with the entries of the image's own
     // superblock
-    for (longint unsigned t = 0; t < TABLE_SLOTS && error_count == errors_before; t++) begin
-      ppa = first + DIR_SLOTS + longint'(sb) * ENTRIES * 8 / 4096 + t;
-      if (slot_of.exists(ppa) && slot_of[ppa].block != int'(jw_ckpts[k].table_block[t])) begin
+    // superblock, and its copy lies in the same block
+    for (longint unsigned t = 0; t < 2 * TABLE_SLOTS && error_count == errors_before; t++) begin
+      ppa = first + DIR_SLOTS + longint'(sb) * ENTRIES * 8 / 4096 + t % TABLE_SLOTS +
+          (t >= TABLE_SLOTS ? COPY_OFFSET : 0);
+      if (slot_of.exists(ppa) &&
+          slot_of[ppa].block != int'(jw_ckpts[k].table_block[t%TABLE_SLOTS])) begin
         image_fail($sformatf(
                    "checkpoint %0d: own table slot %0d at %08h lies in block %0d, the root names %0d",
                    k,
                    t,
                    ppa,
                    slot_of[ppa].block,
-                   jw_ckpts[k].table_block[t]
+                   jw_ckpts[k].table_block[t%TABLE_SLOTS]
                    ));
       end
     end
@@ -373,6 +387,14 @@ module tb_top_image_monitor
         break;
       end
       slot = slot_of[ppa];
+      if (gap_slot(i)) begin
+        if (slot.token.kind != TOKEN_PAD || slot.token.id != PAD_ID) begin
+          image_fail($sformatf(
+                     "checkpoint %0d: slot %0d at %08h between the block-table copies is no pad",
+                     k, i, ppa));
+        end
+        continue;
+      end
       if (slot.token.kind != TOKEN_PAD || slot.token.id != IMAGE_ID ||
           slot.token.version != jw_image_version(k, i)) begin
         image_fail($sformatf(
@@ -424,9 +446,10 @@ module tb_top_image_monitor
           check_entry(k, i, i * 1024 + w, seen, slot.arrived);
         end
       end else begin
-        for (longint unsigned e = 0; e < 512 && (i - DIR_SLOTS) * 512 + e < BLOCKS; e++) begin
+        table_slot = i >= FIRST_COPY ? i - FIRST_COPY : i - DIR_SLOTS;
+        for (longint unsigned e = 0; e < 512 && table_slot * 512 + e < BLOCKS; e++) begin
           seen = content_of[ppa][e/4][(e%4)*64+:64];
-          check_entry(k, i, MAP_PAGES + (i - DIR_SLOTS) * 512 + e, seen, slot.arrived);
+          check_entry(k, i, MAP_PAGES + table_slot * 512 + e, seen, slot.arrived);
         end
       end
     end

@@ -1,11 +1,15 @@
 // CHECKPOINT IMAGES
 // Image slot i holds the 4 KiB at DIR_BASE + i x 4,096 below D and the block table after it, with
 // token kind 3, id 0x7FFF_FFFF and the checkpoint number above i as version. Slots past the
-// image in its last unit are pads.
+// image in its last unit are pads. The block table is written a second time from slot D plus
+// IMAGE_COPY_OFFSET, and the slots between the two copies are pads too.
 localparam longint unsigned IMAGE_DIR_SLOTS = (MAP_PAGES * 4 + 4095) / 4096;
 localparam longint unsigned IMAGE_BLK_SLOTS = (BLOCKS * 8 + 4095) / 4096;
-localparam longint unsigned IMAGE_SLOTS = IMAGE_DIR_SLOTS + IMAGE_BLK_SLOTS;
 localparam longint unsigned IMAGE_UNIT_SLOTS = PLANES * 4;
+localparam longint unsigned IMAGE_COPY_OFFSET = (IMAGE_BLK_SLOTS + IMAGE_UNIT_SLOTS * DIES - 1) /
+    (IMAGE_UNIT_SLOTS * DIES) * IMAGE_UNIT_SLOTS * DIES;
+localparam longint unsigned IMAGE_FIRST_COPY = IMAGE_DIR_SLOTS + IMAGE_COPY_OFFSET;
+localparam longint unsigned IMAGE_SLOTS = IMAGE_FIRST_COPY + IMAGE_BLK_SLOTS;
 localparam longint unsigned IMAGE_UNITS = (IMAGE_SLOTS + IMAGE_UNIT_SLOTS - 1) / IMAGE_UNIT_SLOTS;
 localparam int unsigned IMAGE_SB_SHIFT = 2 + $clog2(PLANES) + $clog2(DIES) + $clog2(PAGES_PER_BLOCK);
 
@@ -53,13 +57,15 @@ function automatic void check_image(int unsigned index, logic [30:0] first);
     end
     token = u_flash.slot_token[key];
     source = u_flash.slot_source[key];
-    if (slot < IMAGE_SLOTS) begin
+    if (slot < IMAGE_SLOTS && !(slot >= IMAGE_DIR_SLOTS + IMAGE_BLK_SLOTS &&
+                                slot < IMAGE_FIRST_COPY)) begin
       if (token.kind != 2'd3 || token.id != 31'h7FFF_FFFF ||
           token.version != jw_image_version(index, slot)) begin
         image_fail($sformatf("image: slot %0d of checkpoint %0d has token %0d/%08h/%0d", slot,
                              index, token.kind, token.id, token.version));
       end
       if (source != (slot < IMAGE_DIR_SLOTS ? DIR_BASE / 4096 + slot :
+                     slot >= IMAGE_FIRST_COPY ? BLK_BASE / 4096 + slot - IMAGE_FIRST_COPY :
                      BLK_BASE / 4096 + slot - IMAGE_DIR_SLOTS)) begin
         image_fail($sformatf("image: slot %0d of checkpoint %0d was read from frame %0h", slot,
                              index, source));
