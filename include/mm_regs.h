@@ -118,6 +118,7 @@
 #define MM_REBUILD_RESULT_ERROR   (1u << 2) /* inconsistent journal, nothing replayed */
 #define MM_REBUILD_RESULT_IMAGE   (1u << 3) /* a slot of the root's image was unreadable */
 #define MM_REBUILD_RESULT_TOKEN   (1u << 4) /* a scanned token past the map was dropped */
+#define MM_REBUILD_RESULT_TABLE   (1u << 5) /* a block-table slot of the image was lost, format */
 #define MM_REBUILD_RESULT_HEAD_SHIFT 12     /* sequence number of the head in 31:12 */
 #define MM_REBUILD_RESULT_HEAD_MASK  0xFFFFFu
 
