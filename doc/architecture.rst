@@ -2108,7 +2108,8 @@ Checkpoint superblocks
 A checkpoint superblock holds images and nothing else. Images are appended
 from page 0 up in whole program units, and the superblock carries no summary.
 An image takes consecutive PPAs, the directory first and then the block table
-(4,544 slots at the default geometry, so one superblock holds 115 images).
+twice (see `Second copy of the block table`_), 8,640 slots at the default
+geometry, so one superblock holds 60 images.
 ``mm_ckpt_image`` writes the image of each checkpoint after its write-back step
 as follows.
 
@@ -2145,6 +2146,8 @@ they bring (see `Image load`_). The only remaps of an open checkpoint
 superblock come from failed image programs, and a failed image is written
 again only after mm_fail has written the remap, so the entries read back after
 the last unit are those that every unit of the image was programmed under.
+Every page of one die and plane that the image uses therefore lies in one
+physical block.
 
 Each image slot carries the checkpoint number of its start record in its token,
 so a slot of an earlier image at the same place reads as lost. The original
@@ -2241,6 +2244,35 @@ The third condition needs an idle erase step, which a remap occupies until its
 record is acknowledged. A remap record that waits in the last 16 slots of the
 journal (see `Journal room`_) therefore also stops the image, and with it the
 root that would free the journal.
+
+Second copy of the block table
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With B block-table slots, D directory slots and a superblock page of DIES x
+PLANES x 4 slots, slot D + i of an image is written again at D + K + i, where
+K is B rounded up to a whole number of superblock pages (4,096 at the default
+geometry, 16 at ``top_gc``). The slots between the two copies are pads. Both
+copies are read from the same DRAM frames and carry the image token of their
+own index.
+
+Nothing else in the drive holds the block table of the image. The remap bitmap
+and the spare counts of mm_fail are loaded from it, the ``JR_REMAP`` records
+before the start record have been dropped, and the factory table gives neither
+the spares that a format handed out in table order nor anything of the grown
+fails. A lost block-table slot therefore cannot be rebuilt from other sources,
+and a block that served from a spare would be read from its own block, which
+after an erase fail can still hold old pages with a good ECC. We keep two
+copies for this reason rather than let the LPNs of such blocks read
+uncorrectable, which at ``top_gc`` would cost the whole drive for one slot.
+
+Because K is a whole number of superblock pages, the copy of each slot lies on
+the die and plane of the first, a few pages later. For an own-table slot this
+is the block that root part 0 names, since all pages of one die and plane of
+an image lie in one block, so the root keeps its layout. A page that turns
+unreadable costs one copy only. A die that fails loses both copies of its
+slots, but then it loses its directory slots as well. At the default geometry
+the copy adds 4,096 slots (256 program units) to each image. A rebuild reads a
+copy only when its first copy is lost, so a clean load takes no longer.
 
 Journal room
 ~~~~~~~~~~~~
@@ -3310,9 +3342,10 @@ follows.
    written with the block that root part 0 names, no spare and switch page 0.
    The reads wait for the write responses.
 2. The own-table slots are read. No other slot is read until they have been
-   answered and, when lost, filled.
-3. The other slots are read in slot order, and each finds the entry of its
-   block in the own-table slots.
+   answered and, when lost, read from their copies or filled.
+3. The other slots of the directory and the first copy of the block table are
+   read in slot order, and each finds the entry of its block in the own-table
+   slots.
 
 The load keeps up to 64 reads in flight and uses the image slot index as read
 context. Every answer is checked for status 0 and for the image token of its
@@ -3323,24 +3356,42 @@ last slot has been answered and every lost slot has been filled. Since a
 controller makes its DMA visible before it sends the status, the later lookups
 and the applier's read-modify-writes see the image.
 
-A lost own-table slot is filled like any other, so the slots of the image that
-lie on a spare are then read from their original blocks and are lost too. At
-the geometries whose superblock has 1,024 entries, the second own-table slot is
-looked up after the first one has been written, and a lost first slot can cost
-it in the same way.
+A slot that fails the check is bad. Its 4 KiB may hold whatever DRAM held
+after the cut, or data that is not this image, so none of it is used, and the
+slot index goes into a lost queue of 64 entries. A read is only sent while the
+reads in flight and the queue together hold fewer than 64 slots, so every
+answer finds room. A block-table slot at the head of the queue is read again
+from its copy into the same frame, ahead of the slot order, which moves it
+from the queue to the reads in flight. A copy is checked like any slot, and a
+bad copy goes into the queue in turn.
 
-A slot that fails the check is lost. Its 4 KiB may hold whatever DRAM held
-after the cut, or data that is not this image, so none of it is used. The
-check sets bit 3 of the result, and the slot index goes into a lost queue of
-64 entries. A read is only sent while the reads in flight and the queue
-together hold fewer than 64 slots, so every answer finds room. The filler
-takes one lost slot at a time and writes its 128 lines with single-beat
-writes of id 5 on client 6, at most 32 without a response, as follows.
+A bad own-table slot waits until every own-table read has answered. Its frame
+may then hold another image, and the entry that the read of its copy looks up
+lies in it, so the hints are written again first. A hint is written again only
+where its entry lies in a bad own-table slot, because a slot that read well
+already holds the true entry, and the copies are read once those writes have
+answered. No other slot is read before the copies have answered.
 
-- Every entry of a directory slot takes the lost-page marker 0x7FFF_FFFE.
+A directory slot, and a block-table slot whose copy is bad as well, are lost.
+The filler takes one lost slot at a time and writes its 128 lines with
+single-beat writes of id 5 on client 6, at most 32 without a response, as
+follows.
+
+- Every entry of a directory slot takes the lost-page marker 0x7FFF_FFFE, and
+  bit 3 of the result is set.
 - Every entry of a block-table slot takes the value a format gives it without
   the bad-block table. That is physical block = superblock, no spare, switch
-  page 0, state 0, erase count 0 and valid count 0.
+  page 0, state 0, erase count 0 and valid count 0. Bits 3 and 5 of the
+  result are set.
+
+A block-table slot lost in both copies cannot be made safe from what the
+rebuild holds (see `Second copy of the block table`_). Bit 5 therefore tells
+software that the map must not be used and that the drive must be formatted,
+as after bit 2. When that slot is an own-table slot, the image slots on a
+spare are read from their original blocks and are lost too. Since every
+block-table slot has its copy, the rebuild loses a block-table entry only
+together with bit 5, so a drive that software enables after a result without
+bit 5 reads no data of another write through the table.
 
 The replay then runs over the filled tables as over any image, so a
 ``JR_DIR_DELTA``, ``JR_REMAP`` or ``JR_SB_ERASE`` after the start record sets

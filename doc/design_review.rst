@@ -10,9 +10,9 @@ of the architecture. Rows DR-01 to DR-12 come from the first review, rows R2-1
 to R2-6 from a second review of the fixed plan, rows DR-13 to DR-17 from a
 review of the garbage-collection, failure and checkpoint architecture, and rows
 DR-18 to DR-22 from a review of the journal and checkpoint design. Rows RB-1 to
-RB-6 and RB-11 to RB-25 are cases of the built rebuild and checkpoint, found
-from their listed weaknesses, their tests and the power-cut soak, each with
-the fix made for it. Rows
+RB-6, RB-11 to RB-25 and RB-35 to RB-37 are cases of the built rebuild and
+checkpoint, found from their listed weaknesses, their tests and the power-cut
+soak, each with the fix made for it. Rows
 GC-1 and GC-2 are cases of the built garbage collection, rows FM-1 and FM-2
 cases of a format without a reset, and row CMD-1 a case of the built command
 port, found the same way.
@@ -643,6 +643,44 @@ yet names the test planned for it.
        and judge a readable one by its token.
      - ``top_gc/power_cut_reused_victim``, ``rebuild_swap/rule_cases``,
        ``rebuild_apply`` (the mark against its model), ``rebuild_seq``
+   * - RB-35
+     - A host program fails and its block serves from a spare from the switch
+       page on. A root follows whose start record lies after the
+       ``JR_REMAP``, and the block-table slot of its image turns unreadable.
+       The rebuild wrote the format value into every entry of the slot, so the
+       block was read from its own block, where the pages above the switch
+       page are erased or, after an erase fail, hold old data with a good
+       ECC. Spares named only by the slot could be given out again.
+     - data corruption
+     - Every image holds the block table twice, the second copy a whole
+       number of superblock pages after the first, and the rebuild reads a
+       block-table slot that reads bad again from its copy.
+     - ``top_gc/rebuild_image_loss_remapped``, which failed on the RTL before
+       the fix, ``rebuild_seq/image_bad``, ``rebuild_seq/image_stale`` and
+       the image check of the image monitor in every top-level test
+   * - RB-36
+     - An image lies on a spare of its checkpoint superblock, and its
+       own-table slot turns unreadable. The fill wrote the format value into
+       the entries of the image's own superblock, so every other image slot
+       on the spare was read from its original block and lost too.
+     - data loss
+     - The copy of an own-table slot lies on the same die and plane, so in the
+       block that root part 0 names. Once every own-table read has answered,
+       the hint is written again where its entry lies in a bad own-table
+       slot, and the copy is read before any other slot.
+     - ``top_gc/rebuild_image_loss_own_table``, which failed on the RTL before
+       the fix, and the hint check of ``rebuild_seq`` at every own-table
+       copy read
+   * - RB-37
+     - Both copies of a block-table slot are unreadable. Nothing else in the
+       drive holds the entries before the start record, so any fill can name
+       a wrong block for a remapped one.
+     - data corruption
+     - The slot is filled as before, and bit 5 of ``REBUILD_RESULT`` tells
+       software that the map must not be used and that the drive must be
+       formatted.
+     - ``rebuild_seq/image_bad`` (three slots lost in both copies, each
+       ending with bits 3 and 5)
 
 Cases from the rebuild tests
 ============================

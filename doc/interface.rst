@@ -970,16 +970,32 @@ it is used (see "Rebuild" in ``architecture.rst``).
 Checkpoint image
 ~~~~~~~~~~~~~~~~
 
-An image is the directory followed by the block table, written to consecutive
-PPAs of a checkpoint superblock from the PPA that root part 0 names. Image slot
-i holds the 4 KiB at ``DIR_BASE`` + i x 4,096 for i below D, where D is
-MAP_PAGES x 4 bytes rounded up to whole 4 KiB slots (448 at the default), and
-the 4 KiB at ``BLK_BASE`` + (i - D) x 4,096 after that. At the default
-geometry an image takes 4,544 slots. The program units of an image carry token
-kind 3 with id 0x7FFF_FFFF in every slot beat, with the checkpoint number of
-its start record in bits 47:16 of the version and the image slot index in bits
-15:0. The slots past the end of the image in its last unit are pads (kind 3
-with id 0). A checkpoint superblock has no summary, and its erase is an
+An image is the directory followed by two copies of the block table, written
+to consecutive PPAs of a checkpoint superblock from the PPA that root part 0
+names. D is MAP_PAGES x 4 bytes rounded up to whole 4 KiB slots (448 at the
+default), B is the block table rounded up the same way (4,096), and K is B
+rounded up to a multiple of DIES x PLANES x 4 slots (4,096).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Image slot i
+     - Content
+   * - below D
+     - the 4 KiB at ``DIR_BASE`` + i x 4,096
+   * - D to D + B - 1
+     - the 4 KiB at ``BLK_BASE`` + (i - D) x 4,096
+   * - D + B to D + K - 1
+     - pad
+   * - D + K to D + K + B - 1
+     - the 4 KiB at ``BLK_BASE`` + (i - D - K) x 4,096
+
+At the default geometry an image takes 8,640 slots. The program units of an
+image carry token kind 3 with id 0x7FFF_FFFF in every slot beat that is not a
+pad, with the checkpoint number of its start record in bits 47:16 of the
+version and the image slot index in bits 15:0. Pads, and the slots past the
+end of the image in its last unit, carry kind 3 with id 0. A checkpoint superblock has no summary, and its erase is an
 ordinary erase descriptor. An image is programmed between its start record and
 its root, and a flush never causes one. It holds every directory and
 block-table change whose record lies before its start record. A change made
@@ -998,22 +1014,28 @@ root whose image lies in another superblock has been acknowledged.
 The own-table slots of an image in checkpoint superblock sb are the slots that
 hold the block-table entries of sb, image slot D + (sb x DIES x PLANES x 8) /
 4,096 and, when DIES x PLANES is 1,024, the slot after it. Root part 0 names
-the physical block that each of them was programmed into.
+the physical block that each of them was programmed into, which also holds its
+second copy at slot + K.
 
-A rebuild reads each image slot with a one-slot read straight into its place in
-the directory or the block table. It first writes the entry of the block of
-each own-table slot with the block that the root names (no spare, switch page
-0), reads the own-table slots, and reads every other slot once they have been
-answered, each through the entries that they brought. A root whose part 0
+A rebuild reads each image slot below D + B with a one-slot read straight into
+its place in the directory or the block table. It first writes the entry of the
+block of each own-table slot with the block that the root names (no spare,
+switch page 0), reads the own-table slots, and reads every other slot once they
+have been answered, each through the entries that they brought. A block-table
+slot that reads bad is read again from its second copy into the same place,
+and a bad own-table slot after its entry has been written again from the root.
+A root whose part 0
 holds 0x7FFF_FFFF names no image. The rebuild then formats the directory and
 the block table, as it does when no root is found, and replays the journal
 from the start record of that root.
 
 A slot whose read returns a status other than 0, or a token other than the one
-above with the checkpoint number of the start record of the root, is lost and
-sets bit 3 of ``REBUILD_RESULT``. Its content is never used.
-Before the replay, the rebuild writes every entry of a lost slot as follows,
-and then runs to its end as usual.
+above with the checkpoint number of the start record of the root, is bad, and
+its content is never used. A bad directory slot, and a block-table slot whose
+two copies are bad, are lost and set bit 3 of ``REBUILD_RESULT``. A lost
+block-table slot also sets bit 5. A block-table slot whose second copy reads
+well sets neither bit and costs nothing. Before the replay, the rebuild writes
+every entry of a lost slot as follows, and then runs to its end as usual.
 
 .. list-table::
    :header-rows: 1
@@ -1039,21 +1061,11 @@ root, zeros when a trim in the replay is newer than that write, and
 uncorrectable when neither exists. A map-page copy found by the scan does not
 replace the marker.
 
-A lost block-table slot costs the following for the blocks it covers, unless
-the replay sets the entry again.
-
-- A block that served from a spare is read from its own block again, so the
-  pages on the spare are no longer reached.
-- A spare named only by a lost entry is not counted as used, so a later fail
-  can take it again.
-- A retired bit and the spare of a factory bad block are lost, so such a block
-  is used again until it fails.
-- Erase counts restart at 0, so wear leveling takes these superblocks as the
-  least worn.
-- When the slot is an own-table slot, the slots of the image that lie on a
-  spare are read from their own blocks, so they are lost too.
-
-Software that cannot accept these costs formats the drive when bit 3 is set.
+With bit 5 set the block table no longer says which blocks serve from a spare,
+so a read can return data of another write, spares can be given out twice, and
+retired bits and erase counts are lost. Software must not use the map and
+formats the drive, as with bit 2. With bit 3 alone the losses are those of the
+lost map pages above, and software that cannot accept them formats the drive.
 
 A scanned data token whose LPN is not below ``LOGICAL_PAGES``, or a map-page
 token whose page number is not below the number of map pages, can only come
@@ -1508,7 +1520,8 @@ Bits outside the fields given below read 0 and ignore writes, and
        replayed, bit 3 a slot of the image named by the root read
        uncorrectable, erased or with a wrong token and was replaced (see
        `Checkpoint image`_), bit 4 a scanned token
-       named an LPN or map page past the map and was dropped, bits 31:12
+       named an LPN or map page past the map and was dropped, bit 5 both
+       copies of a block-table slot of the image were lost, bits 31:12
        sequence number of the head. Valid once rebuild done is set
    * - 0x0A4, 0x0A8
      - ``REBUILD_BASE_LO``, ``_HI``
@@ -1922,10 +1935,10 @@ Software starts the block as follows:
 The pool sweep of a format takes every superblock as erased and erases
 nothing, so the flash of a drive that was written must be erased before
 ``CTRL.enable`` is set after the format, for example when a rebuild ends with
-``REBUILD_RESULT`` bit 2, or with bit 3 and software chooses to format. After a
-reset the erase can come before the format. After traffic without a reset the
-block can still send programs until format busy clears, so the erase must come
-after that.
+``REBUILD_RESULT`` bit 2 or bit 5, or with bit 3 and software chooses to
+format. After a reset the erase can come before the format. After traffic
+without a reset the block can still send programs until format busy clears, so
+the erase must come after that.
 
 After a power cut (third release) the block is started with a rebuild instead
 of a format:
@@ -1941,8 +1954,9 @@ of a format:
 4. Poll ``STATUS`` until init done is set.
 5. Write 1 to ``REBUILD.start`` while ``CTRL.enable`` is 0.
 6. Poll ``STATUS`` until rebuild done is set, and read ``REBUILD_RESULT``. With
-   bit 2 set the map must not be used, and software formats the drive. With
-   bit 3 set the map can be used with the losses given in `Checkpoint image`_.
+   bit 2 or bit 5 set the map must not be used, and software formats the
+   drive. With bit 3 alone the map can be used with the losses
+   given in `Checkpoint image`_.
 7. Write 1 to ``CTRL.enable``.
 8. The front end replays its kept trims and unfreed ring slots as ordinary
    commands (see `Front-end duties after a power cut (third release)`_).

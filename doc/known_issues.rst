@@ -614,20 +614,22 @@ Weaknesses
        They start again at 0 after a reset, so after a reset and a format an
        image at unit 0 can carry the number of an older image at unit 0 of the
        same superblock. The rebuild reads the original block of a failed erase
-       only when the own-table slot of its image is lost, so both must come
-       together. No top-level test erases a checkpoint superblock with a fail
+       only when both copies of the own-table slot of its image are lost,
+       which sets bit 5 of ``REBUILD_RESULT``, so both must come together and
+       software formats the drive. No top-level test erases a checkpoint superblock with a fail
        and uses it for an image again, because the pool gives a checkpoint
        the least-worn superblock and the bench cannot steer it back.
        ``rebuild_seq/image_stale`` checks the token rule of the load.
-   * - Lost own-table slot of an image
-     - A lost own-table slot is filled with the entries of a format, so every
-       other slot of the image that lies on a spare is read from its original
-       block and is lost too. The root names only the blocks of the own-table
-       slots themselves. ``rebuild_seq/image_bad`` loses own-table slots, but
-       that bench has no block lookup, so the slots lost after them are not
-       covered. An image with two own-table slots (a superblock of 1,024
-       entries, as at ``top_wide``) has been linted and built but not
-       simulated, because no test of those geometries writes a checkpoint.
+   * - Two own-table slots of an image
+     - An image with two own-table slots (a superblock of 1,024 entries, as at
+       ``top_wide``) has been linted and built but not simulated, because no
+       test of those geometries writes a checkpoint. The hints that the load
+       writes again before it reads the copies of bad own-table slots are
+       masked by the slot that holds each entry only there.
+   * - Block-table slot lost in both copies
+     - The rebuild sets bit 5 of ``REBUILD_RESULT``, and the drive must be
+       formatted, so every write on it is lost. Both copies of a slot lie on
+       one die, so a die that fails as a whole costs the drive in this way.
    * - Token check of map loads
      - ``architecture.rst`` checks every loaded map page against its token,
        but mm_mshr does not look at the token of a map-page read. A stale
@@ -1180,13 +1182,3 @@ Weaknesses
        fault at other cycles than a copy of its own does. A fault that only
        some draws expose can be killed in one kind of copy and survive in the
        other. In the measured runs every row failed at the same check in both.
-   * - Block table after a lost image slot
-     - A lost block-table slot of the image is written with the format value
-       of every entry, and nothing restores what the image held before the
-       start record. A block that served from a spare is then read from its
-       own block, which after an erase fail can still hold old pages with a
-       good ECC, so a read of such an LPN can return data of another write.
-       A spare named only by the lost entries can be given out again, and
-       retired bits, the spares of factory bad blocks and erase counts are
-       lost. ``top_gc/rebuild_image_loss`` has no remapped or retired block,
-       so none of this is covered.

@@ -2736,13 +2736,19 @@ were added, and it has not been repeated since.
        entry of its block holds the block that the root names, and no other
        image slot may be read before it has answered.
    * - ``rebuild_seq/image_bad``
-     - Every root names an image and half of them are bad, at least 2 ending
-       with bit 3 of the result. The lost slot must hold the fill values.
+     - Every root names an image and half of them have a bad slot, at least
+       2. A bad block-table slot has a bad second copy in half the cases. A
+       lost slot must hold the fill values and set bit 3 of the result, and
+       bit 5 as well for a block-table slot. At least one copy must be read
+       and one block-table slot lost in both copies.
    * - ``rebuild_seq/image_stale``
      - Every root names an image, and in 60% of them one slot carries the
-       token of an earlier checkpoint at the same index, with other data. At
-       least 3 such images, each ending with bit 3 of the result and the fill
-       values in the slot.
+       token of an earlier checkpoint at the same index, with other data, and
+       so does the second copy of a block-table slot in half the cases. At
+       least 3 such images and one copy read. The result and the slot are
+       checked as in ``image_bad``. In every test of the bench a read of the
+       copy of an own-table slot must find the block that the root names in
+       the entry of its block.
    * - ``rebuild_seq/scan_erased``
      - 70% erased pages, 10% uncorrectable slots, and half of the opens reuse
        a listed superblock, so that at least 5 superblocks are listed twice
@@ -4237,6 +4243,21 @@ wait for good, and fails when the rebuild is not done 2,000,000 cycles after
        uncorrectable, and one never written reads uncorrectable. Every LPN
        written after the root must read from flash. The rebuild is awaited
        for 4,000,000 cycles, and the watchdog stops the test first.
+   * - ``rebuild_image_loss_remapped``
+     - RB-35. ``CKPT_CLOSES`` = 1 and ``DIRTY_WAYS`` = 0. The first host
+       program on die 0 at page 2 fails and takes a spare while 126 LPNs are
+       written. Rounds of 64 writes follow until a root is acknowledged whose
+       start record lies after the ``JR_REMAP``, and ``CKPT_CLOSES`` is then
+       raised. The first copy of the block-table slot of that image reads
+       uncorrectable at the cut. The result must match the journal (no lost
+       slot), the loader must read a copy (``EVENT image_copy_reads``), and
+       the read-back of the whole drive must read a spare (``EVENT
+       spare_reads_of_the_audit``).
+   * - ``rebuild_image_loss_own_table``
+     - RB-36. As ``rebuild_image_on_spare``, and the own-table slot of the
+       image that the root names reads uncorrectable at the cut. The result
+       must match the journal, the loader must read a copy, the rebuild must
+       read a spare, and the read-back of the whole drive follows.
    * - ``rebuild_swaps_few_free``
      - RB-16. ``FREE_LOW`` = 4 and ``FREE_CRITICAL`` = 3, a journal of 1,024
        records, ``PAD_TIMEOUT`` = 0 and ``DIE_CAP`` = 4, so that single-page
