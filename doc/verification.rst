@@ -4373,13 +4373,15 @@ token a rebuild reads.
        a spare (``EVENT spare_reads_of_the_rebuild``).
    * - ``rebuild_image_spare_same_checkpoint``
      - As ``rebuild_image_on_spare``, but the next four image programs of the
-       checkpoint superblock fail, one on each die, all in one checkpoint, so
-       that its fifth attempt lies on the spare of the first die. The cut
-       comes once its root is acknowledged. The rebuild must read a spare,
-       and traffic after it must erase that spare before the read-back.
+       checkpoint superblock fail, one on each die, all in one checkpoint.
+       At ``top_gc`` an image takes five units, so the first attempt takes
+       all four fails and the second lies on spares, from the spare of the
+       second die. The cut comes once its root is acknowledged. The rebuild
+       must read a spare, and traffic after it must erase that spare before
+       the read-back.
    * - ``rebuild_image_spare_before_root``
      - The same fails, with the cut as soon as the flash has programmed the
-       fifth attempt and before its root. The rebuild loads the image before
+       first unit of the last attempt and before its root. The rebuild loads the image before
        and replays the four remaps, and the erase of the spare and the
        read-back follow as above.
    * - ``rebuild_trims_outside_scan``
@@ -4494,8 +4496,8 @@ rebuild.
    * - ``rebuild_image_spare_check``
      - ``JOURNAL_HIGH`` = 0, so checkpoints run back to back. After the first
        image, the next four image programs in the checkpoint superblock fail,
-       one on each die, and each takes a spare. The image is then written on
-       the die of the first fail one page up, on its spare. The cut follows
+       one on each die, and each takes a spare. The image is then written
+       again above the failed pages, on the spares. The cut follows
        the root of that same checkpoint, so the ``JR_REMAP`` records lie after
        its start record (``rebuild_image_on_spare`` covers a remap from an
        earlier checkpoint). The result must show no lost image slot and the

@@ -542,8 +542,8 @@ endtask
 
 // IMAGE ON A SPARE FROM THE SAME CHECKPOINT
 // Checkpoints run back to back. Four image programs in a row fail in the open checkpoint
-// superblock, one on each die, so the image is written again on the die of the first fail one
-// page up, where its block serves from the spare. The power is cut once the root of that same
+// superblock, one on each die, so the image is written again above them, where the blocks serve
+// from their spares. The power is cut once the root of that same
 // checkpoint is acknowledged, so its JR_REMAP records lie after the start record of the root.
 localparam int unsigned SPARE_IMAGE_FAILS = 4;
 
@@ -556,6 +556,7 @@ task automatic test_rebuild_image_spare_check();
   int unsigned sb;
   int unsigned die;
   int unsigned page;
+  bit on_spare;
   int k;
   power_cut_settings();
   journal_size_setting = CHECK_JOURNAL_BYTES;
@@ -619,13 +620,12 @@ task automatic test_rebuild_image_spare_check();
   $display(
       "COVER image of checkpoint %0d at %08h on die %0d page %0d, first fail on die %0d page %0d",
       k, image, die, page, u_flash.fault_log[0].die, u_flash.fault_log[0].page);
-  if ((image >> SPEC_SB_SHIFT) != sb || die != u_flash.fault_log[0].die ||
-      page <= u_flash.fault_log[0].page) begin
-    fail($sformatf(
-         "the root of checkpoint %0d names an image off the spare of die %0d",
-         k,
-         u_flash.fault_log[0].die
-         ));
+  on_spare = 0;
+  for (int i = 0; i < SPARE_IMAGE_FAILS; i++) begin
+    if (u_flash.fault_log[i].die == die && page > u_flash.fault_log[i].page) on_spare = 1;
+  end
+  if ((image >> SPEC_SB_SHIFT) != sb || !on_spare) begin
+    fail($sformatf("the root of checkpoint %0d names an image off the spare of die %0d", k, die));
     return;
   end
   if (latest_root() != k) begin

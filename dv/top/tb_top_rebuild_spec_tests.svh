@@ -514,9 +514,9 @@ function automatic int unsigned erases_of(longint unsigned block_key);
 endfunction
 
 // IMAGE ON A SPARE OF ITS OWN CHECKPOINT
-// One image program fails on each die in turn, so the same checkpoint writes its image a fifth
-// time, on the spare of the first die, and every remap of the checkpoint superblock lies after its
-// start record. The power is cut after the root that names this image, or before that root, when
+// One image program fails on each die in turn, so the same checkpoint writes its image again
+// until an attempt lies on the spares, and every remap of the checkpoint superblock lies after its
+// start record. An attempt of IMAGE_UNITS units takes that many of the fails. The power is cut after the root that names this image, or before that root, when
 // the rebuild loads the image before it and replays the remaps. Traffic after the rebuild erases
 // the checkpoint superblock, which must reach the spares.
 task automatic test_rebuild_image_spare_same_checkpoint(bit before_root);
@@ -528,6 +528,7 @@ task automatic test_rebuild_image_spare_same_checkpoint(bit before_root);
   int unsigned sb;
   int unsigned die;
   int unsigned page;
+  int unsigned unit;  // program unit of the last attempt
   int unsigned spare;
   longint unsigned spare_key;
   int unsigned spare_erases;
@@ -574,11 +575,14 @@ task automatic test_rebuild_image_spare_same_checkpoint(bit before_root);
     fail($sformatf("checkpoint %0d wrote its root before its last image fail", running));
     return;
   end
-  die = u_flash.fault_log[0].die;
-  page = u_flash.fault_log[0].page + 1;
+  unit = u_flash.fault_log[0].page * DIES + u_flash.fault_log[0].die +
+      (DIES + IMAGE_UNITS - 1) / IMAGE_UNITS * IMAGE_UNITS;
+  die = unit % DIES;
+  page = unit / DIES;
   image = (longint'(sb) << SPEC_SB_SHIFT) | (longint'(page) << (2 + mm_log2(PLANES) + mm_log2(DIES))) |
       (longint'(die) << (2 + mm_log2(PLANES)));
-  spare = u_flash.spare_of_grown[u_flash.block_key(die, 0, u_flash.fault_log[0].block)];
+  spare = u_flash.spare_of_grown[u_flash.block_key(
+      die, 0, u_flash.fault_log[(die+DIES-u_flash.fault_log[0].die)%DIES].block)];
   final_key = u_flash.slot_key(die, 0, spare, page, 0);
 
   // CUT
@@ -591,7 +595,7 @@ task automatic test_rebuild_image_spare_same_checkpoint(bit before_root);
   end else begin
     while (jw_ckpts[running].root_acked == NEVER && cycle - start < 3000000) @(posedge clk);
     if (jw_ckpts[running].root_acked == NEVER || jw_ckpts[running].image != 31'(image)) begin
-      fail($sformatf("the root of checkpoint %0d names %08h, the fifth image lies at %08h",
+      fail($sformatf("the root of checkpoint %0d names %08h, the last attempt lies at %08h",
                      running, jw_ckpts[running].image, image));
       return;
     end
