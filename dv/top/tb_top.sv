@@ -604,9 +604,13 @@ module tb_top
 
   // With +small_cache the map cache is one set of 16 ways, so that +evict_pages=200 pushes every
   // page out. The full cache hashes pages over 64 sets and needs about 1,500 eviction reads.
+  function automatic void apply_small_cache();
+    if ($test$plusargs("small_cache")) cache_limit_setting = 32'h0010;
+  endfunction
+
   function automatic int unsigned eviction_reads(int unsigned full_count);
     int unsigned count;
-    if ($test$plusargs("small_cache")) cache_limit_setting = 32'h0010;
+    apply_small_cache();
     if (!$value$plusargs("evict_pages=%d", count)) count = full_count;
     return count;
   endfunction
@@ -965,6 +969,7 @@ module tb_top
     int unsigned rounds;
     logic [31:0] misses;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 1500;
+    apply_small_cache();
     start_up();
     for (int unsigned i = 0; i < rounds; i++) begin
       mpn = (i * 7) % MAP_PAGES;
@@ -996,6 +1001,7 @@ module tb_top
     logic [31:0] writebacks;
     if (!$value$plusargs("commands=%d", commands)) commands = 3000;
     dirty_ways_setting = 2;
+    apply_small_cache();
     start_up();
 
     // With +event_stop the traffic runs in parts until both counts are met
