@@ -151,12 +151,22 @@ Missed targets and unmeasured figures
        thirteen benches saved about 1,100 where they were measured (see "CI
        budget" in ``verification.rst``).
    * - Share of ``make test`` in the CI budget (5,500 CPU seconds)
-     - Missed. ``make test`` of the final run took 7,521 CPU seconds. The
-       whole run stays inside the budget because the other parts take about
-       1,300. The largest test costs left are
-       ``top_gc/gc_write_amplification``, ``top/hit_latency``, the race tests
-       of ``top_gc``, and the rebuilds with a map-page mark, whose trim step
-       applies a mark as 4,096 trims.
+     - Missed. ``make test`` of the last fresh-clone run took 7,521 CPU
+       seconds. The small-cache cuts of ``top/fresh_drive_misses`` and
+       ``top/cache_churn`` and the shorter traffic of
+       ``top_gc/rebuild_cut_during_swaps`` bring the prediction of
+       ``scripts/run_tests.py --plan`` from 7,138 to 7,026 CPU seconds, so
+       about 1,500 are still to be found. ``make test JOBS=6`` on the eight
+       shared cores at a load of 20 to 27 took 12,468 CPU seconds, with six
+       ``top_gc`` tests stopped by their wall-clock time-out, so it was not a
+       measure of the budget, and no run on an idle or two-core machine was
+       made. The largest test costs left are
+       ``top_gc/gc_write_amplification`` and ``top/hit_latency``, whose
+       figures are targets, ``top_gc/gc_map_read_uncorrectable``, the race
+       tests of ``top_gc``, and the rebuilds of the power-cut tests, each of
+       which spends about 73,000 cycles in its newest-record pass and count
+       step. The rebuilds with a map-page mark also apply each mark as 4,096
+       trims.
    * - Cover points never hit
      - ``make coverage`` of the final run of this landing reports three of the
        92 cover points never hit: ``mm_top_cover.c_dram_error`` (the DRAM model

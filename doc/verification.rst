@@ -992,20 +992,23 @@ the set-up says otherwise.
        a read from write buffer, command done with action
    * - ``fresh_drive_misses``
      - Reads and writes spread so that every first access of a map page misses,
-       over 1,200 map pages (``+rounds=1200``), then reads of the same pages.
+       over 200 map pages (``+rounds=200``), then reads of the same pages.
        ``STAT_MAP_MISSES`` must reach the round count, and at least 50 map
-       loads of written-back pages must come before the audit. In CI
-       (``+event_stop``) the second pass ends at the 50th such load.
-       ``fresh_drive_misses_full`` in ``suite=long`` uses 1,500 rounds and
-       both whole passes.
+       loads of written-back pages must come before the audit. In CI the map
+       cache is one set of 16 ways (``+small_cache``), so the first pass
+       writes pages back after 16 pages instead of after 1,024, and the
+       second pass ends at the 50th such load (``+event_stop``).
+       ``fresh_drive_misses_full`` in ``suite=long`` uses the whole cache,
+       1,500 rounds and both whole passes.
      - miss on a never-written page, miss on a written-back page
    * - ``cache_churn``
      - 1,600 random writes and reads (``+commands=1600``) over the whole map
        with ``DIRTY_WAYS`` = 2, so write-backs and evictions run all the time.
        At least 200 write-backs and 10 map loads of written-back pages must
-       come before the audit. In CI (``+event_stop``) the commands are sent
-       in parts of 50 and stop once both counts are met.
-       ``cache_churn_full`` in ``suite=long`` runs 3,000.
+       come before the audit. In CI the map cache is one set of 16 ways
+       (``+small_cache``), and the commands are sent in parts of 50 and stop
+       once both counts are met (``+event_stop``). ``cache_churn_full`` in
+       ``suite=long`` runs 3,000 commands with the whole cache.
      - write-back started, eviction, miss on an evicted page
    * - ``coalescing``
      - Sixteen map pages get a written LPN and are pushed out of the cache
@@ -1578,8 +1581,8 @@ the set-up says otherwise.
      - map-page stamps across a reset (RB-1)
    * - ``top_gc/rebuild_cut_during_swaps``
      - The settings and traffic of ``rebuild_map_stamp_after_reset`` with
-       9,000 commands, so that GC erases superblocks for the pool that the
-       rebuild loads, at the reset ``DIRTY_WAYS``, so no map page is written
+       3,000 commands (``+commands=3000``), so that GC erases superblocks for
+       the pool that the rebuild loads, at the reset ``DIRTY_WAYS``, so no map page is written
        back before the cut
        and the token swaps carry the whole map. The block settles before the
        cut, so no ring slot is left to replay. The rebuild runs with GC idle
@@ -1587,6 +1590,8 @@ the set-up says otherwise.
        once 3 write-backs of the token swaps have reached the directory. It fails unless token swaps
        are still left at the cut. A rebuild with the whole cache, the enable,
        the replay and the audit of the whole drive follow.
+       ``rebuild_cut_during_swaps_full`` in ``suite=long`` sends 9,000
+       commands.
      - power cut during the swaps (RB-2, RB-13)
    * - ``top_gc/rebuild_cut_during_trims``
      - Power-cut settings with ``CKPT_CLOSES`` and ``JOURNAL_HIGH`` at their
@@ -5473,12 +5478,12 @@ loaded again, in 109.5 CPU seconds.
      - 116.4
      - 21.7
    * - ``cache_churn``
-     - at most 1,600 commands (was 2,000), in parts of 50 until both counts
-       are met (``+event_stop``)
+     - one cache set (``+small_cache``), at most 1,600 commands (was 2,000),
+       in parts of 50 until both counts are met (``+event_stop``)
      - ``writebacks``, 200, and ``written_back_page_loads``, 10
-     - 1,468 and 12
+     - 398 and 205
      - 86.1
-     - 78.7
+     - 45.9
    * - ``factory_bad_blocks``
      - 1,000 commands (was 2,000)
      - ``spare_accesses``, 32
@@ -5492,11 +5497,12 @@ loaded again, in 109.5 CPU seconds.
      - 46.8
      - 24.1
    * - ``fresh_drive_misses``
-     - 1,200 rounds, second pass stopped at the 50th load (``+event_stop``)
-     - ``map_misses``, 1,200, and ``written_back_page_loads``, 50
-     - 5,320 and 50
+     - one cache set (``+small_cache``), 200 rounds, second pass stopped at
+       the 50th load (``+event_stop``)
+     - ``map_misses``, 200, and ``written_back_page_loads``, 50
+     - 1,081 and 71
      - 121.4
-     - 87.0
+     - 32.0
    * - ``hit_latency``
      - unchanged
      - ``misses_in_flight_peak``, 200
@@ -5510,10 +5516,10 @@ loaded again, in 109.5 CPU seconds.
      - 45.3, 49.4, 46.3
      - 43.8, 45.5, 50.1
 
-The rows of ``cache_churn`` and ``fresh_drive_misses`` give the runs of this
-landing with the 1,600 commands and 1,200 rounds, before and after
-``+event_stop``. ``cache_churn`` reaches its tenth load of a written-back page
-only after about 1,500 commands, so it saves little. ``factory_bad_blocks``
+The after figures of ``cache_churn`` and ``fresh_drive_misses`` are those of
+`Small-cache cuts`_, measured at another load than the other rows. With the
+whole cache ``cache_churn`` reached its tenth load of a written-back page only
+after about 1,500 commands. ``factory_bad_blocks``
 wrote 7,008 pages in CI against 13,653 for the full line, so fewer of the eight superblocks that hold bad blocks are programmed,
 while every access of a bad block still fails in the flash model. The counts
 of ``cache_churn`` and ``fresh_drive_misses`` are taken before the audit, whose read-back loads most written-back pages again. The measured
@@ -5639,6 +5645,85 @@ gave the same cycles, ``top_wide/smoke`` and
 ``top_gc/erase_fence_parked_miss_full`` passed at 3,482,983 cycles with
 three map loads queued behind an erase.
 
+Small-cache cuts
+----------------
+
+A ``make test JOBS=6`` of the tree before these cuts, with cold builds (no
+ccache on the machine), took 12,468 CPU seconds (2,772 in builds and 9,653 in
+tests as printed) and 4,243 seconds of wall time, at a load of 20 to 27 on
+the eight shared cores. Six ``top_gc`` tests hit their wall-clock time-out
+there (``erase_fence_parked_miss``, ``gc_map_read_uncorrectable``,
+``gc_map_superblock_load_race``, ``gc_write_amplification``,
+``power_cut_dr14_checkpoint_overwrite`` and ``rebuild_cut_during_swaps``),
+and the three listed known failures failed as listed. At that load a test
+took 1.3 to 1.8 times the CPU seconds of ``dv/costs.txt`` for the same
+cycles, so the run says little about the budget. A later run of
+``rebuild_cut_during_swaps`` alone at a load of about 6 passed in 86 CPU
+seconds.
+
+We cut three more tests to their events. ``fresh_drive_misses`` and
+``cache_churn`` now run their CI lines with one cache set of 16 ways
+(``+small_cache``), as the five eviction tests above do, so the pages leave
+the cache after 16 pages and not after about 1,000. ``rebuild_cut_during_swaps``
+sends 3,000 commands before its cut instead of 9,000, which still leaves
+token swaps after the third write-back of the cut rebuild. Each test was run
+before and after from its own binary, with the seed and run flags that
+``scripts/run_tests.py`` gives it, alone or three at a time, at a load of
+about 6.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 18 15 15
+
+   * - Test
+     - Cycles, before and after
+     - Event counts after
+     - Before, CPU s
+     - After, CPU s
+   * - ``top/fresh_drive_misses``
+     - 1,048,417 and 291,835
+     - 1,081 misses (need 200), 71 loads (need 50)
+     - 121.7
+     - 32.0
+   * - ``top/cache_churn``
+     - 925,960 and 366,287
+     - 398 write-backs (need 200), 205 loads (need 10)
+     - 116.7
+     - 45.9
+   * - ``top_gc/rebuild_cut_during_swaps``
+     - 739,450 and 475,159
+     - 3 write-backs at the cut, tokens left
+     - 85.9
+     - 53.8
+
+The three lines then passed through ``scripts/run_tests.py --update-costs``
+in 43, 33 and 54 CPU seconds, which are the figures in ``dv/costs.txt``. With
+the costs of the table, ``scripts/run_tests.py --plan`` gives 7,026 CPU
+seconds for the ci suite, against 7,138 before the cuts. The share of 5,500 is
+still missed.
+
+Four other changes were measured and not taken:
+
+- ``gc_overwrite`` with ``+superblock_erases=24`` ran 788,634 cycles against
+  897,371 with 64, and still counted 64 erases, because the fill of the whole
+  drive already starts GC. It saves a tenth of the test.
+- ``top_wide`` built as one unit at ``-O1`` had spent more than 380 CPU
+  seconds in gcc when it was stopped, against 78 to build and 85 to run
+  ``smoke`` at ``-O0``.
+- Each case arm of the test dispatch of ``tb_top`` put in a fork branch of its
+  own, so that Verilator emits one function per test, gave a ``top_gc`` build
+  of 873 CPU seconds and a ``top`` build of 321. The test functions then share
+  the output groups of the design, so they are compiled at ``OPT_FAST``.
+- The shared copies of ``make mutants`` at ``-O0`` were not tried, because the
+  baselines of its rows cost about 37 CPU seconds in all and most of the 704
+  are builds (see ``mutants.rst``).
+
+Most of the CPU time of the ``top_gc`` tests is spent in the design. In a profile
+of ``top/map_victim_pads`` the hottest function was a clocked process that
+evaluates mm_gc, mm_csr and mm_gtd, and each rebuild of ``top_gc`` spends about 36,000 cycles in
+the newest-record pass over the 1 MB journal of the power-cut tests and about
+36,600 in its count step, whatever the traffic before the cut.
+
 The ``_full`` and other ``suite=long`` lines of ``top`` and ``top_gc`` are:
 
 - ``top``: ``fresh_drive_misses_full``, ``cache_churn_full``,
@@ -5658,6 +5743,7 @@ The ``_full`` and other ``suite=long`` lines of ``top`` and ``top_gc`` are:
   ``rebuild_flush_readback_full``, ``image_mixed_traffic_full``,
   ``image_rollover_twice``, ``register_statistics_full``,
   ``fill_drive_full``, ``rebuild_swaps_full_drive``,
+  ``rebuild_cut_during_swaps_full``,
   ``reserve_full_drive_overwrite``, ``gc_week`` and ``power_cut_soak``.
 
 Map victims with a one-slot map cache
