@@ -10,7 +10,7 @@ of the architecture. Rows DR-01 to DR-12 come from the first review, rows R2-1
 to R2-6 from a second review of the fixed plan, rows DR-13 to DR-17 from a
 review of the garbage-collection, failure and checkpoint architecture, and rows
 DR-18 to DR-22 from a review of the journal and checkpoint design. Rows RB-1 to
-RB-6 and RB-11 to RB-25 are cases of the built rebuild and checkpoint, found
+RB-6, RB-11 to RB-25 and RB-30 are cases of the built rebuild and checkpoint, found
 from their listed weaknesses, their tests and the power-cut soak, each with
 the fix made for it. Rows
 GC-1 and GC-2 are cases of the built garbage collection, rows FM-1 and FM-2
@@ -326,7 +326,8 @@ yet names the test planned for it.
        ``CACHE_LIMIT``, and directory records never wait at it. (It is now
        W + 512, with the rebuild room of RB-19.)
        ``JOURNAL_SIZE`` resets to 2 MiB, and the journal registers read back
-       values clamped so that the journal always holds the reserve.
+       values clamped so that the journal always holds the reserve. (The
+       clamp now keeps twice the reserve and the reset is 3 MiB, see RB-30.)
      - ``top_gc/checkpoint_full_cache_small_journal`` (every way dirty, the
        smallest journal the clamp allows, under a cycle watchdog) and
        ``top_gc/journal_register_clamps``. Both pass.
@@ -643,6 +644,23 @@ yet names the test planned for it.
        and judge a readable one by its token.
      - ``top_gc/power_cut_reused_victim``, ``rebuild_swap/rule_cases``,
        ``rebuild_apply`` (the mark against its model), ``rebuild_seq``
+   * - RB-30
+     - A checkpoint starts at a low fill, and trims and evictions fill the
+       journal up to the reserve while it runs, before its write-back and
+       image records come in. Its root moves the tail only to its own start
+       record, so the next checkpoint, whose trigger held meanwhile, starts at
+       once with less than R of room. If host writes dirtied most ways in the
+       meantime, its write-back stops at the rebuild room and the drive hangs.
+     - hang
+     - The journal in use holds at least 2R records. While a checkpoint runs,
+       trims, marks and the write-backs it does not owe stop at a room of 2R,
+       so at most N - R - 256 records lie between its start record and its
+       root (see "Journal room" in ``architecture.rst``).
+     - ``top_gc/checkpoint_room_after_root``, ``a_start_record_room`` of
+       ``mm_top_chk`` and the start and trim checks of the journal monitor in
+       every top-level test with the monitor, ``next_reserve_kept`` of
+       ``mm_ckpt_chk``, the trim check of the ``ckpt`` bench model,
+       ``csr/csr_regs``
 
 Cases from the rebuild tests
 ============================
