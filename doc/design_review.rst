@@ -627,8 +627,8 @@ yet names the test planned for it.
        ``FREE_COUNT`` and the watermarks count the pool above them (see
        "Room for the swaps" in ``architecture.rst``).
      - The floor assertions of ``mm_blk_pool_chk`` in every top-level test,
-       ``top_gc/rebuild_floor_lowest_pool`` (does not reach the case, see
-       ``known_issues.rst``)
+       ``top_gc/rebuild_floor_lowest_pool``, which cuts with the pool at the
+       floor and both reserves empty (not run on the RTL before the floor)
    * - RB-25
      - After the latest root, GC relocates the live slots of data superblock
        V and erases it, and V is opened again for host writes. The cut stops

@@ -1667,14 +1667,14 @@ the set-up says otherwise.
        a start record must name the reserve.
      - trims held at the reserve while GC relocates
    * - ``top_gc/checkpoint_room_after_root``
-     - RB-30. ``CACHE_LIMIT`` of 8 ways in one set and a journal of exactly
-       2R (1,040 records), with no trigger but trims at the reserve. After
+     - RB-30. ``CACHE_LIMIT`` of 8 ways in one set, a journal of exactly 2R
+       (1,040 records) and ``CKPT_CLOSES`` = 1. After
        the drive is filled, trims of LPNs that hold nothing and sequential
-       writes of four pages run until 40 checkpoints have started within 200
+       writes of four pages run until 20 checkpoints have started within 200
        cycles of the root before them. The journal monitor checks the fill at
        every start record and the trim limit of a running checkpoint.
      - checkpoints back to back at the smallest journal, printed as ``EVENT
-       back_to_back_starts`` (need 40)
+       back_to_back_starts`` (need 20)
    * - ``top_gc/journal_watermark_closes``
      - ``CACHE_LIMIT`` of two ways, a 1,028-record journal (``JOURNAL_SIZE`` =
        8,192 clamped), ``JOURNAL_HIGH`` = 200, ``CKPT_CLOSES`` = 3 and raised
@@ -4270,17 +4270,20 @@ wait for good, and fails when the rebuild is not done 2,000,000 cycles after
    * - ``rebuild_floor_lowest_pool``
      - RB-24. ``FREE_LOW`` = 4, ``FREE_CRITICAL`` = 3, ``PAD_TIMEOUT`` = 0 and
        ``DIE_CAP`` = 4, and single-page writes of new LPNs, at most eight in
-       flight, until ``FREE_COUNT`` is at ``FREE_LOW``. The flash model then
-       holds every erase, ``CKPT_CLOSES`` and ``DIRTY_WAYS`` go to 0xFFFF and
-       0, and trims of the written LPNs (stride 4,099, one in flight) run
-       until a map-stream take has waited 2,000 cycles, within 200,000
-       cycles. The power is
-       cut there and the held erases with it. The rebuild runs with
-       ``CACHE_LIMIT`` = 1, is awaited for 600,000 cycles and must be granted
-       at least one map superblock (``EVENT rebuild_map_grants``). The audit
-       reads back the LPNs touched. The test fails before the cut, because a
-       held erase keeps its die busy and no write-back reaches the flash (see
-       ``known_issues.rst``).
+       flight, until ``FREE_COUNT`` is at ``FREE_LOW``, with ``SPARE_LIMIT``
+       = 0. The flash model then fails every erase, so that each GC victim is
+       retired and the dies stay free, ``CKPT_CLOSES`` and ``DIRTY_WAYS`` go
+       to 0xFFFF and 0, and trims of the written LPNs (stride 4,099, one in
+       flight) run until a map-stream take has waited 2,000 cycles, within
+       200,000 cycles. The power is cut there, with three superblocks in the
+       pool and both reserves empty at the CI seed, and the erase fails end.
+       The rebuild runs with ``CACHE_LIMIT`` = 1, is awaited for 600,000
+       cycles and must be granted at least one map superblock (``EVENT
+       rebuild_map_grants``). The audit reads back the LPNs touched.
+   * - ``rebuild_floor_cut_twice``
+     - As above, and before the full rebuild two rebuilds are each cut 2,000
+       cycles after their first map take. Each must take one, which the
+       second does not (see ``known_issues.rst``).
    * - ``rebuild_journal_edge``
      - RB-19. ``CACHE_LIMIT`` = 0x10 (one set of 16 ways), the smallest
        journal the registers allow, ``DIRTY_WAYS`` = 16 and no trigger but

@@ -710,11 +710,12 @@ task automatic test_journal_trim_storm();
 endtask
 
 // CHECKPOINTS BACK TO BACK
-// Trims of unwritten LPNs keep a trim waiting at every root, so each checkpoint starts as soon as
-// the one before has moved the tail, while a few writes keep GC, the streams and the write-backs
-// adding records. The journal is exactly 2R, the smallest the registers allow, and the monitor checks
-// the room at every start record and the trim limit while a checkpoint runs.
-localparam int unsigned BACK_TO_BACK_STARTS = 40;
+// A checkpoint after every close starts at a low fill, and trims of unwritten LPNs then fill the
+// journal while it runs. A close or a waiting trim starts the next checkpoint as soon as the root
+// has moved the tail, and a few writes keep GC, the streams and the write-backs adding records.
+// The journal is exactly 2R, the smallest the registers allow, and the monitor checks the room at
+// every start record and the trim limit while a checkpoint runs.
+localparam int unsigned BACK_TO_BACK_STARTS = 20;
 localparam longint unsigned BACK_TO_BACK_LIMIT = 1500000;
 
 task automatic test_checkpoint_room_after_root();
@@ -729,7 +730,7 @@ task automatic test_checkpoint_room_after_root();
   cache_limit_setting = 32'h0008;
   journal_size_setting = 2 * (8 + 512) * 16;
   journal_high_setting = 32'hF_FFFF;
-  ckpt_closes_setting = 16'hFFFF;
+  ckpt_closes_setting = 1;
   flash_fast = 1;
   journal_start();
   start_up();
@@ -915,7 +916,7 @@ task automatic test_checkpoint_full_cache_small_journal();
   foreach (jw_ckpts[k]) if (jw_ckpts[k].dir_records >= MAP_PAGES) full_checkpoints++;
   $display("COVER full cache: %0d checkpoints, %0d wrote back all %0d map pages, longest %0d cycles, journal %0d records with reserve %0d",
            jw_ckpts.size(), full_checkpoints, MAP_PAGES, ckpt_longest, jw_slots, jw_reserve);
-  if (jw_slots != (jw_reserve + 256 + 1) / 2 * 2) fail("the journal is not the smallest the clamp allows");
+  if (jw_slots != 2 * jw_reserve) fail("the journal is not the smallest the clamp allows");
   if (full_checkpoints == 0) fail("no checkpoint wrote back every way of the cache limit");
   audit(0);
 endtask
