@@ -149,13 +149,36 @@ module mm_fail
     end
   end
 
+  // ARRIVAL ORDER
+  // Each erase fail carries the count of program fails that arrived before it, and a program fail
+  // that arrives in the same cycle counts as earlier. The erase is started only once that many
+  // program fails have been started, so the spares go out in the order of the flash statuses.
+  localparam int unsigned MARK_W = $clog2(PROG_DEPTH + 1);
+
+  typedef struct packed {
+    logic [MARK_W-1:0] mark;
+    fail_erase_t fail;
+  } erase_entry_t;
+
+  logic [MARK_W-1:0] prog_arrived_q;
+  logic [MARK_W-1:0] prog_started_q;
+  erase_entry_t erase_in_entry;
+
+  assign erase_in_entry = '{mark: prog_arrived_q + MARK_W'(prog_in_q), fail: erase_in_data_q};
+
   // QUEUES
   logic prog_pop;
   logic prog_empty;
   fail_prog_t prog_head;
   logic erase_pop;
   logic erase_empty;
+  erase_entry_t erase_read;
+  logic erase_fetch_q;
+  logic erase_head_valid_q;
+  erase_entry_t erase_head_q;
   fail_erase_t erase_head;
+  logic start_erase;
+  logic start_prog;
 
   mm_fail_queue #(
       .WIDTH($bits(fail_prog_t)),
@@ -172,18 +195,45 @@ module mm_fail
   );
 
   mm_fail_queue #(
-      .WIDTH($bits(fail_erase_t)),
+      .WIDTH($bits(erase_entry_t)),
       .DEPTH(ERASE_DEPTH)
   ) u_erase_queue (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(erase_in_q),
-      .push_data (erase_in_data_q),
+      .push_data (erase_in_entry),
       .pop       (erase_pop),
-      .pop_data  (erase_head),
+      .pop_data  (erase_read),
       .empty     (erase_empty),
       .count     (erase_count)
   );
+
+  // The oldest erase fail waits in a register, where its mark can be compared before it starts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prog_arrived_q <= '0;
+      prog_started_q <= '0;
+      erase_fetch_q <= 1'b0;
+      erase_head_valid_q <= 1'b0;
+    end else begin
+      prog_arrived_q <= prog_arrived_q + MARK_W'(prog_in_q);
+      prog_started_q <= prog_started_q + MARK_W'(prog_pop);
+      erase_fetch_q <= erase_pop;
+      if (erase_fetch_q) begin
+        erase_head_valid_q <= 1'b1;
+      end else if (start_erase) begin
+        erase_head_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (erase_fetch_q) begin
+      erase_head_q <= erase_read;
+    end
+  end
+
+  assign erase_head = erase_head_q.fail;
 
   // Format spares and retires at the end of an erase step come many cycles apart, so two entries
   // each are enough.
@@ -338,8 +388,6 @@ module mm_fail
   // ENGINE
   // Factory spares go first, so a format has counted them before any fail can take a spare.
   logic start_factory;
-  logic start_erase;
-  logic start_prog;
   logic spare_ok;
   pblock_t spare_number;
   logic result_written;
@@ -349,8 +397,9 @@ module mm_fail
   logic retire_push;
 
   assign start_factory = state_q == FAIL_IDLE && factory_valid;
-  assign start_erase = state_q == FAIL_IDLE && !factory_valid && !erase_empty;
-  assign start_prog = state_q == FAIL_IDLE && !factory_valid && erase_empty && !prog_empty;
+  assign start_erase = state_q == FAIL_IDLE && !factory_valid && erase_head_valid_q &&
+      erase_head_q.mark == prog_started_q;
+  assign start_prog = state_q == FAIL_IDLE && !factory_valid && !start_erase && !prog_empty;
 
   // Retires bypass the engine, because the erase step holds a retired superblock until its record
   // is acknowledged and would otherwise block a remap waiting in the engine.
@@ -359,7 +408,7 @@ module mm_fail
 
   assign factory_pop = state_q == FAIL_FACTORY;
   assign retired_pop = retire_push;
-  assign erase_pop = start_erase;
+  assign erase_pop = !erase_empty && !erase_head_valid_q && !erase_fetch_q;
   assign prog_pop = start_prog;
 
   assign spare_number = pblock_t'(SUPERBLOCKS) + count_read_data;
@@ -582,7 +631,7 @@ module mm_fail
 
   // Fails sit in the input registers for a cycle before they count in the queues
   assign fail_blk_busy = prog_in_q || erase_in_q || !prog_empty || !erase_empty ||
-      (state_q != FAIL_IDLE && state_q != FAIL_SWEEP);
+      erase_fetch_q || erase_head_valid_q || (state_q != FAIL_IDLE && state_q != FAIL_SWEEP);
 
   // JOURNAL
   journal_remap_t journal_remap;
