@@ -8,6 +8,7 @@ typedef struct {
   logic [3:0] planes_left;
   logic [3:0] spared;
   logic [3:0] skipped;
+  longint unsigned arrival;  // cycle its valid was driven
 } fail_pending_t;
 
 int unsigned spares_used[int unsigned];  // by die * PLANES + plane
@@ -239,7 +240,8 @@ always @(posedge clk) begin
           erase: 0,
           planes_left: next.fail_mask & 4'((1 << PLANES) - 1),
           spared: '0,
-          skipped: '0
+          skipped: '0,
+          arrival: cycle
       });
       prog_fails_sent++;
     end
@@ -260,7 +262,8 @@ always @(posedge clk) begin
           erase: 1,
           planes_left: next.fail_mask & 4'((1 << PLANES) - 1),
           spared: '0,
-          skipped: '0
+          skipped: '0,
+          arrival: cycle
       });
       erase_fails_sent++;
     end
@@ -279,6 +282,17 @@ always @(posedge clk) begin
         found = 1;
       end
       `CHECK(found, ("remap request with no pending fail: %p", remap))
+      // Fails start in the order they arrive, a program fail first when both come in one cycle
+      if (remap.erase && pending_progs.size() != 0 && pending_progs[0].planes_left != '0) begin
+        `CHECK(pending_progs[0].arrival > pending_erases[0].arrival,
+               ("erase fail of sb %0d started ahead of the program fail of sb %0d that arrived before it",
+                remap.sb, pending_progs[0].event_data.sb))
+      end
+      if (!remap.erase && pending_erases.size() != 0 && pending_erases[0].planes_left != '0) begin
+        `CHECK(pending_erases[0].arrival >= pending_progs[0].arrival,
+               ("program fail of sb %0d started ahead of the erase fail of sb %0d that arrived before it",
+                remap.sb, pending_erases[0].event_data.sb))
+      end
       if (found) begin
         automatic int unsigned used = used_of(remap.die, remap.plane);
         automatic bit spare_free = used < spare_limit && SUPERBLOCKS + used < 'h1FFF;
@@ -534,14 +548,19 @@ task automatic check_remap_entries();
   end
 endtask
 
-// An erase of a closed superblock that has been picked as a victim, with erase fails of some dies
-// reported ahead of the erased report as mm_gc does
-task automatic fail_erase(int sb, int unsigned fail_dies, logic [3:0] mask);
+task automatic fail_fence(int sb);
   int unsigned fences_before = fences_done;
   longint unsigned start = cycle;
   fence_queue.push_back(sb_t'(sb));
   while (fences_done == fences_before && cycle - start < 20000) @(posedge clk);
   `CHECK(fences_done == fences_before + 1, ("fence of victim %0d never met", sb))
+endtask
+
+// An erase of a closed superblock that has been picked as a victim, with erase fails of some dies
+// reported ahead of the erased report as mm_gc does
+task automatic fail_erase(int sb, int unsigned fail_dies, logic [3:0] mask, bit fenced = 0);
+  longint unsigned start;
+  if (!fenced) fail_fence(sb);
   for (int unsigned d = 0; d < fail_dies; d++) send_erase_fail(sb, (d * 3) % DIES, mask);
   while (erase_fail_queue.size() != 0) @(posedge clk);
   wait_cycles(2);
@@ -724,6 +743,34 @@ task automatic fail_retire_at_erase();
   fail_back_in_pool(sb, 1);
   fail_totals();
   `CHECK(retired_seen == 1, ("superblock %0d was not retired at its erase", sb))
+endtask
+
+// An erase fail that arrives behind queued program fails of the same plane takes the spare after
+// theirs, as the flash statuses came
+task automatic fail_order();
+  int sb;
+  int victim_sb;
+  int unsigned program_block;
+  int unsigned victim_block;
+  fail_factory(2);
+  gc_take(STREAM_HOT, sb);
+  fail_victim(STREAM_COLD, victim_sb);
+  if (victim_sb < 0) return;
+  fail_fence(victim_sb);
+  send_prog_fail(30, sb, 2, 1 % DIES, 4'b0001, 3);
+  send_prog_fail(31, sb, 2, 2 % DIES, 4'b0001, 3);
+  send_prog_fail(32, sb, 2, 0, 4'b0001, 3);
+  while (prog_fail_queue.size() != 0) @(posedge clk);
+  `CHECK(pending_progs.size() == 3, ("the program fails were handled before the erase fail came"))
+  fail_erase(victim_sb, 1, 4'b0001, 1);
+  fail_back_in_pool(victim_sb, 0);
+  fail_totals();
+  program_block = block_of(sb, 0, 0);
+  victim_block = block_of(victim_sb, 0, 0);
+  `CHECK(remapped[program_block] && remapped[victim_block] &&
+         remap_spare[program_block] < remap_spare[victim_block],
+         ("die 0 plane 0 gave spare %0d to the program fail and %0d to the later erase fail",
+          remap_spare[program_block], remap_spare[victim_block]))
 endtask
 
 // Program and erase fails back to back, several in flight, against a random spare limit
@@ -970,6 +1017,7 @@ task automatic fail_test(string test, output bit known);
     "fail_erase_no_spare": fail_erase_spare(0);
     "fail_retire_at_erase": fail_retire_at_erase();
     "fail_burst": fail_burst(rounds);
+    "fail_order": fail_order();
     "fail_keep_format": fail_keep_format();
     default: known = 0;
   endcase
