@@ -1544,8 +1544,16 @@ available while the count is below ``SPARE_LIMIT`` and
 ``SUPERBLOCKS`` + count is below 0x1FFF. The reset value of ``SPARE_LIMIT``
 allows the whole range, and tests lower it to run a plane out of spares.
 
-mm_fail handles one failed plane at a time, in the order the fails arrive. For
-each plane it reads the count and asks mm_blk for the remap. mm_blk reads the
+mm_fail handles one failed plane at a time, in the order the fails arrive. A
+program fail and an erase fail that arrive in the same cycle are taken program
+first. A program status reaches mm_fail one cycle later than an erase status,
+so this rule keeps the order of the flash statuses, and the spares of a plane
+go out in that order. The program fails wait in one queue and the erase fails
+in another. Each erase fail carries the count of program fails that arrived
+before it, and the oldest erase fail waits in a register until that many
+program fails have started.
+
+For each failed plane, mm_fail reads the count and asks mm_blk for the remap. mm_blk reads the
 entry, works out the entry that results, and hands it back before writing
 anything. mm_fail sends the ``JR_REMAP`` record with that entry, and once the
 journal has acknowledged it, lets mm_blk write the entry and its bitmap bit.

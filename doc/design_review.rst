@@ -10,7 +10,7 @@ of the architecture. Rows DR-01 to DR-12 come from the first review, rows R2-1
 to R2-6 from a second review of the fixed plan, rows DR-13 to DR-17 from a
 review of the garbage-collection, failure and checkpoint architecture, and rows
 DR-18 to DR-22 from a review of the journal and checkpoint design. Rows RB-1 to
-RB-6 and RB-11 to RB-25 are cases of the built rebuild and checkpoint, found
+RB-6, RB-11 to RB-25 and RB-40 are cases of the built rebuild and checkpoint, found
 from their listed weaknesses, their tests and the power-cut soak, each with
 the fix made for it. Rows
 GC-1 and GC-2 are cases of the built garbage collection, rows FM-1 and FM-2
@@ -643,6 +643,20 @@ yet names the test planned for it.
        and judge a readable one by its token.
      - ``top_gc/power_cut_reused_victim``, ``rebuild_swap/rule_cases``,
        ``rebuild_apply`` (the mark against its model), ``rebuild_seq``
+   * - RB-40
+     - Program fails wait in mm_fail for their journal round trips while an
+       erase fail of the same plane arrives. mm_fail started every erase fail
+       ahead of the program fails queued before it, so the erase took the
+       spare that the order of the flash statuses gives to the program fail.
+       The journal names every spare, so no data was lost, but the block
+       departed from its specification and the flash model flagged the
+       program on the unexpected spare.
+     - minor
+     - mm_fail starts the fails in their order of arrival, a program fail
+       first when both arrive in one cycle (see "Spares" in
+       ``architecture.rst``).
+     - ``fail/order``, which failed before the fix, and
+       ``top_gc/rebuild_journal_near_full``, which stopped before its cut
 
 Cases from the rebuild tests
 ============================

@@ -40,11 +40,6 @@ RTL before the fixes of this landing and pass on it.
        and the map stream never takes below ``FREE_CRITICAL``. The cut with
        the pool at its lowest is not reached (see RB-24 in
        ``design_review.rst``).
-   * - ``rebuild_journal_near_full``
-     - ``flash: program of page 2 in die 3 plane 0 block 130, expected 0`` at
-       cycle 100,551, before the cut, and 48 commands never complete. The
-       test passed on the RTL before the rebuild room and the rebuild floor
-       (see "Spare of a program fail reported late" below).
 
 The ``_full`` lines below keep the old set-up of four host tests with the whole
 map cache, in ``suite=long``, and fail on the event count that the tests now
@@ -518,13 +513,13 @@ Weaknesses
      - The flash model gives a spare to every program fail below the last
        page of a block. mm_fail finds no switch page when the stream had
        already handed out the last page of that die before the fail came back,
-       which a backlog of fails makes likely, and the spares of the model and
-       the block then part. ``top_gc/rebuild_journal_near_full`` fails its
-       programs on pages 0 and 1 only for this reason, and with the rebuild
-       room and the rebuild floor merged it still stops before its cut, where
-       the model flags a program of page 2 on spare block 130 that it expects
-       to start at page 0. That failure was not analysed, so a fault of the
-       block behind it is not ruled out.
+       and handles the plane as out of spares, as ``architecture.rst``
+       specifies. The model cannot see that hand-out, because a program
+       reaches the flash port some time after mm_sched takes it, so in this
+       case the model is the side that is wrong and its spares and those of
+       the block part. A backlog of fails makes such a late report likely,
+       and ``top_gc/rebuild_journal_near_full`` fails its programs on pages 0
+       and 1 only for this reason.
    * - Shortened GC and journal runs of ``top_gc``
      - The CI run of ``wear_leveling`` stops at 16 swaps, soon after the
        spread first reaches 2, so it samples the spread after 36 batches of
@@ -659,10 +654,9 @@ Weaknesses
        dirty ways, so ``top_gc/rebuild_journal_edge`` cuts with far more room
        than the rebuild room (525 of 784 records at its CI seed, with 3
        records taken by the checkpoint that was cut), and
-       ``top_gc/rebuild_journal_near_full`` makes the cut checkpoint take 92
-       records with every erase and many programs failing. On the RTL before the
-       rebuild room it cut with 269 of 528 records free and passed as well.
-       No test brings the room at a cut near 256.
+       ``top_gc/rebuild_journal_near_full`` makes the cut checkpoint take 88
+       records with every erase and many programs failing, and cuts with 431
+       of 776 records free. No test brings the room at a cut near 256.
    * - A cut before the first root after a rebuild
      - The rebuild room holds one rebuild and the first checkpoint after it.
        A second cut before that root leaves the next rebuild only what the

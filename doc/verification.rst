@@ -4448,7 +4448,8 @@ rebuild.
      - As above, with the cut 200 cycles after the new copy of page 2 is
        programmed by the write-backs of the first rebuild.
    * - ``rebuild_journal_near_full``
-     - A journal of 520 records with ``CACHE_LIMIT`` = 8 (reserve 264). 3,024
+     - ``JOURNAL_SIZE`` of 520 records with ``CACHE_LIMIT`` = 8, which is used
+       as 776 records with a reserve of 520. 3,024
        LPNs are written and churned so that GC erases, then trims run until
        one waits at the reserve and a checkpoint starts. Map programs are held
        800,000 cycles, so the checkpoint stays in its write-back step, while
@@ -4495,7 +4496,7 @@ root, GC waits after 32 erase records, and a position takes at most two
 remaps in one erase cycle, so the fails of ``rebuild_journal_near_full`` add
 no record once those limits are met. The W records of the reserve stand for
 dirty ways, and this geometry has seven map pages. In our run the checkpoint
-took 92 of its 264 records, and the room stayed at 171 until the cut.
+started with 519 records of room, took 88 of them and cut with 431.
 
 We ran each test once on the RTL of this landing.
 
@@ -4516,9 +4517,10 @@ We ran each test once on the RTL of this landing.
      - 16
      - passes, with the cut 1,923 cycles after the ``JR_UNC`` of the fill
    * - ``rebuild_journal_near_full``
-     - 49
-     - passes, 64 remaps and 92 records in the checkpoint, a rebuild of
-       311,196 cycles, and the next root 2,003 cycles after ``CTRL.enable``
+     - 59
+     - passes, 64 remaps and 88 records in the checkpoint, a rebuild of
+       312,324 cycles, the next root 2,003 cycles after ``CTRL.enable``, and
+       584,331 cycles in all
    * - ``rebuild_pool_at_critical``
      - 36
      - passes, 6 superblocks free at the cut with the reserves, a pool of 3
