@@ -10,9 +10,9 @@ of the architecture. Rows DR-01 to DR-12 come from the first review, rows R2-1
 to R2-6 from a second review of the fixed plan, rows DR-13 to DR-17 from a
 review of the garbage-collection, failure and checkpoint architecture, and rows
 DR-18 to DR-22 from a review of the journal and checkpoint design. Rows RB-1 to
-RB-6, RB-11 to RB-25, RB-30 and RB-35 to RB-37 are cases of the built rebuild
-and checkpoint, found from their listed weaknesses, their tests and the
-power-cut soak, each with the fix made for it. Rows
+RB-6, RB-11 to RB-25, RB-30, RB-35 to RB-37 and RB-40 are cases of the built
+rebuild and checkpoint, found from their listed weaknesses, their tests and
+the power-cut soak, each with the fix made for it. Rows
 GC-1 and GC-2 are cases of the built garbage collection, rows FM-1 to FM-4
 cases of a format without a reset, and row CMD-1 a case of the built command
 port, found the same way.
@@ -699,6 +699,20 @@ yet names the test planned for it.
        formatted.
      - ``rebuild_seq/image_bad`` (three slots lost in both copies, each
        ending with bits 3 and 5)
+   * - RB-40
+     - Program fails wait in mm_fail for their journal round trips while an
+       erase fail of the same plane arrives. mm_fail started every erase fail
+       ahead of the program fails queued before it, so the erase took the
+       spare that the order of the flash statuses gives to the program fail.
+       The journal names every spare, so no data was lost, but the block
+       departed from its specification and the flash model flagged the
+       program on the unexpected spare.
+     - spec departure
+     - mm_fail starts the fails in their order of arrival, a program fail
+       first when both arrive in one cycle (see "Spares" in
+       ``architecture.rst``).
+     - ``fail/order``, which failed before the fix, and
+       ``top_gc/rebuild_journal_near_full``, which stopped before its cut
 
 Cases from the rebuild tests
 ============================
