@@ -402,7 +402,8 @@ module mm_alloc_done
           ctx: ctx_t'(rob_tail_q[ROB_W-1:0]),
           lpn: slot_read_data.id,
           value: '{wb: 1'b0, value: read_ppa_s1},
-          expected: cas_expected
+          expected: cas_expected,
+          uncounted: 1'b0
       };
 
   mm_fifo #(

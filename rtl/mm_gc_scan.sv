@@ -390,7 +390,8 @@ module mm_gc_scan
           ctx: ctx_t'((1 << CAS_BIT) | 32'(cas_frame)),
           lpn: cas_lpn,
           value: MM_ENTRY_UNC,
-          expected: '{wb: 1'b0, value: cas_ppa}
+          expected: '{wb: 1'b0, value: cas_ppa},
+          uncounted: 1'b0
       };
     end else if (lookup_load) begin
       xlt_q <= '{
@@ -399,7 +400,8 @@ module mm_gc_scan
           ctx: ctx_t'(context_free),
           lpn: pick_id,
           value: '0,
-          expected: '0
+          expected: '0,
+          uncounted: 1'b0
       };
     end
   end

@@ -304,6 +304,7 @@ package mm_pkg;
     lpn_t lpn;
     entry_t value;
     entry_t expected;
+    logic uncounted;  // cas: the expected slot holds no valid count, so it takes no decrement
   } xlt_req_t;
 
   typedef struct packed {
@@ -782,6 +783,33 @@ package mm_pkg;
     logic ckpt;  // the last open or close carried the checkpoint flag
     logic image;  // holds the image that the root names
   } rebuild_sb_t;
+
+  // A superblock erased in the replay and not opened again holds no live slot (DR-20), and neither
+  // does a data victim whose erase started. A map victim is left to the map-page step, which
+  // already drops a named copy that no longer reads, and a copy that still reads gives its stamp.
+  // A superblock opened again after its erase holds live slots of the new fill only.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic rebuild_sb_facts_t mm_rebuild_facts(rebuild_sb_t state, logic erase_mark,
+                                                         sb_t index);
+    rebuild_sb_facts_t facts;
+    facts = '0;
+    facts.scanned = state.scan;
+    facts.erased = state.state == RB_SB_FREE || state.state == RB_SB_RETIRED ||
+        (state.state == RB_SB_ERASING && state.stream != STREAM_MAP);
+    facts.reused = erase_mark && !facts.erased;
+    facts.index = index;
+    return facts;
+  endfunction
+
+  // The map can name a slot of such a superblock from a copy taken before the erase. Only a slot
+  // that holds a token of the entry's own LPN is counted, and a swap that replaces any other
+  // sends no decrement for it.
+  function automatic logic mm_rebuild_uncounted(rebuild_sb_facts_t facts, fs_status_e status,
+                                                token_t token, lpn_t lpn);
+    return facts.erased || (facts.reused &&
+                            !(status == FS_OK && token.kind == TOKEN_DATA && token.id == lpn));
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // CONFIGURATION FROM THE REGISTERS
   typedef struct packed {

@@ -283,6 +283,9 @@ module mm_rebuild
   logic count_busy;
   // verilator lint_off UNUSEDSIGNAL
   logic count_done;  // the sequence follows the busy output
+  logic count_facts_done;
+  logic count_sb_read_valid;
+  sb_t count_sb_read;
   // verilator lint_on UNUSEDSIGNAL
   logic count_xlt_req_valid;
   xlt_req_t count_xlt_req;
@@ -822,9 +825,15 @@ module mm_rebuild
       .rst_n                (rst_n),
       .dir_base             (cfg.dir_base),
       .blk_base             (cfg.blk_base),
+      .token_base           (token_base_q),
       .start                (count_start_q),
       .busy                 (count_busy),
       .done                 (count_done),
+      .facts_done           (count_facts_done),
+      .sb_read_valid        (count_sb_read_valid),
+      .sb_read              (count_sb_read),
+      .sb_state             (rebuild_blk_sb_state),
+      .sb_erased            (apply_swap_sb_erased),
       .rebuild_xlt_req_valid(count_xlt_req_valid),
       .rebuild_xlt_req_ready(rebuild_xlt_req_ready && state_q == REBUILD_COUNT),
       .rebuild_xlt_req      (count_xlt_req),
@@ -845,7 +854,8 @@ module mm_rebuild
       .dram_rebuild_b       (dram_rebuild_b)
   );
 
-  // The probe reads flash while the recount works through the lookups and DRAM
+  // The probe reads flash while the recount works through the lookups and DRAM. It starts once
+  // the recount has read the superblock states, since both use the read port of the applier.
   mm_rebuild_probe #(
       .CHANNELS       (CHANNELS),
       .WAYS           (WAYS),
@@ -858,7 +868,7 @@ module mm_rebuild
       .rst_n                (rst_n),
       .scratch              (scratch),
       .blk_base             (cfg.blk_base),
-      .start                (count_start_q),
+      .start                (count_facts_done),
       .busy                 (probe_busy),
       .state_read_valid     (probe_state_read_valid),
       .state_read           (probe_state_read),
@@ -971,6 +981,8 @@ module mm_rebuild
       .scan_state_read          (scan_state_read),
       .swap_sb_read_valid       (swap_sb_read_valid),
       .swap_sb_read             (swap_sb_read),
+      .count_sb_read_valid      (count_sb_read_valid),
+      .count_sb_read            (count_sb_read),
       .probe_state_read_valid   (probe_state_read_valid),
       .probe_state_read         (probe_state_read),
       .blk_rebuild_sb_read_valid(blk_rebuild_sb_read_valid),

@@ -18,10 +18,17 @@ module mm_rebuild_count
 
     input logic [MM_DRAM_ADDR_W-1:0] dir_base,
     input logic [MM_DRAM_ADDR_W-1:0] blk_base,
+    input logic [MM_DRAM_ADDR_W-1:0] token_base,
 
     input  logic start,
     output logic busy,
     output logic done,
+    output logic facts_done,  // the superblock states are read, and the probe may take the port
+
+    output logic        sb_read_valid,
+    output sb_t         sb_read,
+    input  rebuild_sb_t sb_state,
+    input  logic        sb_erased,
 
     output logic     rebuild_xlt_req_valid,
     input  logic     rebuild_xlt_req_ready,
@@ -79,6 +86,12 @@ module mm_rebuild_count
   localparam int unsigned WRITES_MAX = 64;  // block-table writes in flight
   localparam int unsigned WRITES_W = $clog2(WRITES_MAX + 2);
   localparam int unsigned CLEAR_W = WORD_W + 1;
+  localparam int unsigned SLOT_BITS = MM_SLOT_W + PLANE_W + DIE_W + PAGE_W;  // slot in superblock
+  localparam int unsigned SB_INDEX_W = (SUPERBLOCKS > 1) ? $clog2(SUPERBLOCKS) : 1;
+  localparam int unsigned QUEUE_W = (LOOKUPS > 1) ? $clog2(LOOKUPS) : 1;
+  localparam int unsigned QUEUE = 1 << QUEUE_W;  // checked entries, one per lookup credit
+  localparam int unsigned TOKEN_READS = 16;  // token-table reads in flight
+  localparam int unsigned TOKEN_READS_W = $clog2(TOKEN_READS + 1);
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef count_t [LINE_ENTRIES-1:0] counter_word_t;
@@ -90,8 +103,14 @@ module mm_rebuild_count
     COUNT_LOOKUP    = 3'd3,
     COUNT_DRAIN     = 3'd4,
     COUNT_WRITE     = 3'd5,
-    COUNT_DONE      = 3'd6
+    COUNT_DONE      = 3'd6,
+    COUNT_FACTS     = 3'd7
   } count_state_e;
+
+  typedef struct packed {
+    logic [QUEUE_W-1:0] entry;
+    logic [MM_DRAM_ADDR_W-1:0] offset;
+  } token_read_t;
 
   typedef struct packed {
     logic [WORD_W-1:0] word;
@@ -107,6 +126,13 @@ module mm_rebuild_count
   logic line_fifo_in_ready;  // watched by the checker
   logic [BUFFER_W-1:0] line_fifo_count;
   logic line_fifo_almost_full;
+  logic token_fifo_in_ready;  // watched by the checker
+  logic [$clog2(LOOKUPS+1)-1:0] token_fifo_count;
+  logic token_fifo_almost_full;
+  logic tag_valid;
+  logic tag_in_ready;  // watched by the checker
+  logic [TOKEN_READS_W-1:0] tag_count;
+  logic tag_almost_full;
   // verilator lint_on UNUSEDSIGNAL
 
   count_state_e state_q;
@@ -123,7 +149,9 @@ module mm_rebuild_count
   logic state_directory;
   logic state_lookup;
   logic state_write;
+  logic state_facts;
 
+  assign state_facts = state_q == COUNT_FACTS;
   assign state_clear = state_q == COUNT_CLEAR;
   assign state_directory = state_q == COUNT_DIRECTORY;
   assign state_lookup = state_q == COUNT_LOOKUP;
@@ -206,12 +234,76 @@ module mm_rebuild_count
     end
   end
 
+  // SUPERBLOCK FACTS
+  // The erased and reused marks and the scan index of every superblock are read from the applier
+  // once, before the probe takes its read port.
+  logic [SB_INDEX_W:0] walk_sb_q;
+  logic [SB_INDEX_W:0] walk_scanned_q;
+  logic walk_answer_q;
+  logic [SB_INDEX_W-1:0] walk_answer_sb_q;
+  logic walk_finished;
+  logic facts_rd_en;
+  logic [SB_INDEX_W-1:0] facts_rd_addr;
+  // A reused superblock is always scanned, so the scan bit is not read
+  // verilator lint_off UNUSEDSIGNAL
+  rebuild_sb_facts_t facts_rd_data;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign sb_read_valid = state_facts && 32'(walk_sb_q) < SUPERBLOCKS;
+  assign sb_read = sb_t'(walk_sb_q);
+  assign walk_finished = 32'(walk_sb_q) == SUPERBLOCKS && !walk_answer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_sb_q <= '0;
+      walk_scanned_q <= '0;
+      walk_answer_q <= 1'b0;
+    end else begin
+      walk_answer_q <= sb_read_valid;
+      if (!state_facts) begin
+        walk_sb_q <= '0;
+        walk_scanned_q <= '0;
+      end else begin
+        if (sb_read_valid) walk_sb_q <= walk_sb_q + 1'b1;
+        if (walk_answer_q && sb_state.scan) walk_scanned_q <= walk_scanned_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sb_read_valid) walk_answer_sb_q <= SB_INDEX_W'(walk_sb_q);
+  end
+
+  mm_ram_1r1w #(
+      .DEPTH(SUPERBLOCKS),
+      .WIDTH($bits(rebuild_sb_facts_t))
+  ) u_facts (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (facts_rd_en),
+      .rd_addr(facts_rd_addr),
+      .rd_data(facts_rd_data),
+      .wr_en  (walk_answer_q),
+      .wr_addr(walk_answer_sb_q),
+      .wr_data(mm_rebuild_facts(sb_state, sb_erased, sb_t'(walk_scanned_q)))
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      facts_done <= 1'b0;
+    end else begin
+      facts_done <= state_facts && walk_finished;
+    end
+  end
+
   // LOOKUPS
+  // A lookup holds its credit until its entry has been counted or dropped.
   logic [MM_LPN_W:0] lookup_lpn_q;
   logic [LOOKUP_W-1:0] lookup_flight_q;
   logic lookup_take;
   logic lookup_back;
   logic lookup_all_sent;
+  logic [2:0] lookup_retired;
 
   assign lookup_all_sent = 32'(lookup_lpn_q) >= LOGICAL_PAGES;
   assign rebuild_xlt_req_valid = state_lookup && !lookup_all_sent && 32'(lookup_flight_q) < LOOKUPS;
@@ -235,7 +327,199 @@ module mm_rebuild_count
       end else if (lookup_take) begin
         lookup_lpn_q <= lookup_lpn_q + 1'b1;
       end
-      lookup_flight_q <= lookup_flight_q + LOOKUP_W'(lookup_take) - LOOKUP_W'(lookup_back);
+      lookup_flight_q <= lookup_flight_q + LOOKUP_W'(lookup_take) - LOOKUP_W'(lookup_retired);
+    end
+  end
+
+  // ENTRY CHECKS
+  // An answer is registered, and an entry of this pass reads the facts of its superblock. An entry
+  // in a superblock erased in the replay is dropped. One in a superblock opened again after its
+  // erase counts only when the token-table entry of its slot holds a token of its LPN, because a
+  // map-page copy from before the erase can still name the slot. The entries leave a queue in
+  // lookup order, each once its token is known.
+  logic answer_valid_q;
+  ppa_t answer_ppa_q;
+  lpn_t answer_lpn_q;
+  logic answer_in_pass;
+  logic check_valid_q;
+  ppa_t check_ppa_q;
+  lpn_t check_lpn_q;
+  logic check_drop;
+  logic check_needs_token;
+
+  function automatic logic in_pass(ppa_t ppa, logic [PASS_W-1:0] pass);
+    logic [31:0] superblock;
+    logic [31:0] block;
+    superblock = 32'(ppa) >> (MM_SLOT_W + PLANE_W + DIE_W + PAGE_W);
+    block = (superblock << (DIE_W + PLANE_W)) |
+        ((32'(ppa) >> MM_SLOT_W) & ((32'd1 << (DIE_W + PLANE_W)) - 1));
+    return superblock < SUPERBLOCKS && (PASSES == 1 || PASS_W'(block >> WINDOW_W) == pass);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_valid_q <= 1'b0;
+      check_valid_q  <= 1'b0;
+    end else begin
+      answer_valid_q <= lookup_back && mm_entry_is_ppa(xlt_rebuild_rsp.entry);
+      check_valid_q  <= answer_in_pass;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_back) begin
+      answer_ppa_q <= xlt_rebuild_rsp.entry.value;
+      answer_lpn_q <= xlt_rebuild_rsp.lpn;
+    end
+    if (answer_in_pass) begin
+      check_ppa_q <= answer_ppa_q;
+      check_lpn_q <= answer_lpn_q;
+    end
+  end
+
+  assign answer_in_pass = answer_valid_q && in_pass(answer_ppa_q, pass_q);
+  assign facts_rd_en = answer_in_pass;
+  assign facts_rd_addr = SB_INDEX_W'(32'(answer_ppa_q) >> SLOT_BITS);
+  assign check_drop = check_valid_q && facts_rd_data.erased;
+  assign check_needs_token = check_valid_q && facts_rd_data.reused;
+
+  // Queue of checked entries
+  logic [QUEUE_W:0] queue_head_q;
+  logic [QUEUE_W:0] queue_tail_q;
+  ppa_t queue_ppa_q[QUEUE];
+  lpn_t queue_lpn_q[QUEUE];
+  logic [QUEUE-1:0] queue_wait_q;  // token not back yet
+  logic [QUEUE-1:0] queue_counts_q;
+  logic queue_push;
+  logic queue_pop;
+  logic [QUEUE_W-1:0] head_entry;
+  logic [QUEUE_W-1:0] tail_entry;
+
+  assign head_entry = QUEUE_W'(queue_head_q);
+  assign tail_entry = QUEUE_W'(queue_tail_q);
+  assign queue_push = check_valid_q && !check_drop;
+  assign queue_pop = queue_head_q != queue_tail_q && !queue_wait_q[head_entry];
+
+  assign lookup_retired = 3'(lookup_back && !mm_entry_is_ppa(xlt_rebuild_rsp.entry)) +
+      3'(answer_valid_q && !answer_in_pass) + 3'(check_drop) + 3'(queue_pop);
+
+  // Token reads
+  logic token_fifo_valid;
+  logic token_fifo_ready;
+  token_read_t token_fifo_data;
+  token_read_t token_request;
+  logic token_ar_valid_q;
+  logic [MM_DRAM_ADDR_W-1:0] token_ar_addr_q;
+  logic token_ar_take;
+  logic [TOKEN_READS_W-1:0] token_reads_q;
+  logic token_back;
+  logic [QUEUE_W-1:0] token_entry;
+  // Bits 127:84 of a token-table entry are zero
+  // verilator lint_off UNUSEDSIGNAL
+  logic [127:0] token_half;
+  // verilator lint_on UNUSEDSIGNAL
+  logic token_counts;
+
+  assign token_request = '{
+          entry: tail_entry,
+          offset: MM_DRAM_ADDR_W'({facts_rd_data.index, check_ppa_q[SLOT_BITS-1:1], 5'd0})
+      };
+
+  mm_fifo #(
+      .WIDTH($bits(token_read_t)),
+      .DEPTH(LOOKUPS)
+  ) u_token_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (check_needs_token),
+      .in_ready   (token_fifo_in_ready),
+      .in_data    (token_request),
+      .out_valid  (token_fifo_valid),
+      .out_ready  (token_fifo_ready),
+      .out_data   (token_fifo_data),
+      .count      (token_fifo_count),
+      .almost_full(token_fifo_almost_full)
+  );
+
+  assign token_fifo_ready = token_fifo_valid && (!token_ar_valid_q || token_ar_take) &&
+      32'(token_reads_q) < TOKEN_READS;
+  assign token_ar_take = token_ar_valid_q && rebuild_dram_ar_ready;
+  assign token_back = beat_back && state_lookup;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_ar_valid_q <= 1'b0;
+      token_reads_q <= '0;
+    end else begin
+      if (token_fifo_ready) begin
+        token_ar_valid_q <= 1'b1;
+      end else if (token_ar_take) begin
+        token_ar_valid_q <= 1'b0;
+      end
+      token_reads_q <= token_reads_q + TOKEN_READS_W'(token_fifo_ready) -
+          TOKEN_READS_W'(token_back);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (token_fifo_ready) begin
+      token_ar_addr_q <= token_base + token_fifo_data.offset;
+    end
+  end
+
+  // Reads of the one id return in order, so a tag queue names the entry of each answer
+  mm_fifo #(
+      .WIDTH(QUEUE_W),
+      .DEPTH(TOKEN_READS)
+  ) u_tags (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (token_fifo_ready),
+      .in_ready   (tag_in_ready),
+      .in_data    (token_fifo_data.entry),
+      .out_valid  (tag_valid),
+      .out_ready  (token_back),
+      .out_data   (token_entry),
+      .count      (tag_count),
+      .almost_full(tag_almost_full)
+  );
+
+  assign token_half = queue_ppa_q[token_entry][0] ? dram_rebuild_r.data[255:128] :
+      dram_rebuild_r.data[127:0];
+  assign token_counts = !mm_rebuild_uncounted(
+      '{scanned: 1'b1, erased: 1'b0, reused: 1'b1, index: '0},
+      fs_status_e'(token_half[$bits(token_t)+:3]),
+      token_t'(token_half[$bits(token_t)-1:0]),
+      queue_lpn_q[token_entry]
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_head_q <= '0;
+      queue_tail_q <= '0;
+      queue_wait_q <= '0;
+    end else begin
+      if (queue_push) begin
+        queue_tail_q <= queue_tail_q + 1'b1;
+        queue_wait_q[tail_entry] <= check_needs_token;
+      end
+      if (token_back) begin
+        queue_wait_q[token_entry] <= 1'b0;
+      end
+      if (queue_pop) begin
+        queue_head_q <= queue_head_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_push) begin
+      queue_ppa_q[tail_entry] <= check_ppa_q;
+      queue_lpn_q[tail_entry] <= check_lpn_q;
+      queue_counts_q[tail_entry] <= !check_needs_token;
+    end
+    if (token_back) begin
+      queue_counts_q[token_entry] <= token_counts;
     end
   end
 
@@ -271,14 +555,14 @@ module mm_rebuild_count
     if (!rst_n) begin
       source_valid_q <= 1'b0;
     end else begin
-      source_valid_q <= (lookup_back && mm_entry_is_ppa(xlt_rebuild_rsp.entry)) ||
+      source_valid_q <= (queue_pop && queue_counts_q[head_entry]) ||
           (state_directory && dir_entry_valid && mm_entry_is_ppa(dir_entry));
     end
   end
 
   always_ff @(posedge clk) begin
-    if (lookup_back) begin
-      source_ppa_q <= xlt_rebuild_rsp.entry.value;
+    if (queue_pop) begin
+      source_ppa_q <= queue_ppa_q[head_entry];
       source_amount_q <= 3'd1;
     end else if (state_directory && dir_entry_valid) begin
       source_ppa_q <= dir_entry.value;
@@ -529,8 +813,8 @@ module mm_rebuild_count
   );
 
   // READ PORT
-  // Directory bursts and line reads belong to different phases and share the one id.
-  assign rebuild_dram_ar_valid = dir_ar_valid || line_ar_valid;
+  // Token reads, directory bursts and line reads belong to different phases and share the one id.
+  assign rebuild_dram_ar_valid = dir_ar_valid || line_ar_valid || token_ar_valid_q;
   assign dir_ar_take = dir_ar_valid && rebuild_dram_ar_ready;
   assign line_ar_take = line_ar_valid && rebuild_dram_ar_ready;
 
@@ -540,6 +824,8 @@ module mm_rebuild_count
     if (state_directory) begin
       rebuild_dram_ar.addr = dir_base + MM_DRAM_ADDR_W'(32'(dir_requested_q) * 32);
       rebuild_dram_ar.len  = dir_burst - 8'd1;
+    end else if (state_lookup) begin
+      rebuild_dram_ar.addr = token_ar_addr_q;
     end else begin
       rebuild_dram_ar.addr = blk_base + MM_DRAM_ADDR_W'({pass_q, WORD_W'(line_requested_q), 5'd0});
     end
@@ -560,9 +846,14 @@ module mm_rebuild_count
       unique case (state_q)
         COUNT_IDLE, COUNT_DONE: begin
           if (start) begin
-            state_q <= COUNT_CLEAR;
+            state_q <= COUNT_FACTS;
             pass_q  <= '0;
             clear_q <= '0;
+          end
+        end
+        COUNT_FACTS: begin
+          if (walk_finished) begin
+            state_q <= COUNT_CLEAR;
           end
         end
         COUNT_CLEAR: begin

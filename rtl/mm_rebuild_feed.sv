@@ -129,18 +129,7 @@ module mm_rebuild_feed
     end
   end
 
-  // A superblock erased in the replay and not opened again holds no live slot (DR-20), and neither
-  // does a data victim whose erase started. A map victim is left to the map-page step, which
-  // already drops a named copy that no longer reads, and a copy that still reads gives its stamp.
-  // A superblock opened again after its erase holds live slots of the new fill only.
-  always_comb begin
-    table_facts = '0;
-    table_facts.scanned = sb_state.scan;
-    table_facts.erased = sb_state.state == RB_SB_FREE || sb_state.state == RB_SB_RETIRED ||
-        (sb_state.state == RB_SB_ERASING && sb_state.stream != STREAM_MAP);
-    table_facts.reused = sb_erased && !table_facts.erased;
-    table_facts.index = sb_t'(scanned_q);
-  end
+  assign table_facts = mm_rebuild_facts(sb_state, sb_erased, sb_t'(scanned_q));
 
   mm_ram_1r1w #(
       .DEPTH(SUPERBLOCKS),
@@ -158,11 +147,11 @@ module mm_rebuild_feed
 
   logic order_rd_en;
   logic [SB_INDEX_W-1:0] order_rd_addr;
-  sb_t order_rd_data;
+  logic [MM_SB_W:0] order_rd_data;  // erased bit and superblock
 
   mm_ram_1r1w #(
       .DEPTH(SUPERBLOCKS),
-      .WIDTH(MM_SB_W)
+      .WIDTH(MM_SB_W + 1)
   ) u_order (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -171,7 +160,7 @@ module mm_rebuild_feed
       .rd_data(order_rd_data),
       .wr_en  (table_answer_q && sb_state.scan),
       .wr_addr(SB_INDEX_W'(scanned_q)),
-      .wr_data(table_answer_sb_q)
+      .wr_data({table_facts.erased, table_answer_sb_q})
   );
 
   // STREAM READS
@@ -342,6 +331,7 @@ module mm_rebuild_feed
   logic current_known_q;
   logic order_pending_q;
   sb_t current_sb_q;
+  logic current_erased_q;
   logic entry_ready_to_emit;
   logic entry_take;
   logic emit_valid;
@@ -449,7 +439,9 @@ module mm_rebuild_feed
         end
       endcase
     end else begin
-      emit_valid = entry_status == FS_OK && entry_token.kind == TOKEN_DATA;
+      // A token left in a superblock erased in the replay is never applied. Its LPN was moved
+      // out before the erase, and a swap to it would add a count that no later swap takes back.
+      emit_valid = entry_status == FS_OK && entry_token.kind == TOKEN_DATA && !current_erased_q;
       emit_item.lpn = lpn_t'(entry_token.id);
       emit_item.version = entry_token.version;
       emit_item.slot = ppa_t'((32'(current_sb_q) << SLOT_BITS) | 32'(entry_slot));
@@ -507,7 +499,7 @@ module mm_rebuild_feed
 
   always_ff @(posedge clk) begin
     if (order_pending_q) begin
-      current_sb_q <= order_rd_data;
+      {current_erased_q, current_sb_q} <= order_rd_data;
     end
     if (order_rd_en) begin
       current_index_q <= entry_scan_index;

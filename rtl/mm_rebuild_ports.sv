@@ -109,6 +109,8 @@ module mm_rebuild_ports
     input  sb_t  scan_state_read,
     input  logic swap_sb_read_valid,
     input  sb_t  swap_sb_read,
+    input  logic count_sb_read_valid,
+    input  sb_t  count_sb_read,
     input  logic probe_state_read_valid,
     input  sb_t  probe_state_read,
     input  logic blk_rebuild_sb_read_valid,
@@ -276,8 +278,8 @@ module mm_rebuild_ports
   assign maps_b_valid = dram_rebuild_b_valid && dram_rebuild_b_id == MM_DRAM_LID_W'(MAPS_WRITE_ID);
 
   // SUPERBLOCK STATES
-  // The token scan, the probe and the swaps read the states in their own steps, and mm_blk at the
-  // load
+  // The token scan, the recount, the probe and the swaps read the states in their own steps, and
+  // mm_blk at the load. The probe starts after the recount has read them.
   always_comb begin
     if (step_scan) begin
       apply_sb_read_valid = scan_state_read_valid;
@@ -286,8 +288,8 @@ module mm_rebuild_ports
       apply_sb_read_valid = swap_sb_read_valid;
       apply_sb_read = swap_sb_read;
     end else if (step_count) begin
-      apply_sb_read_valid = probe_state_read_valid;
-      apply_sb_read = probe_state_read;
+      apply_sb_read_valid = count_sb_read_valid || probe_state_read_valid;
+      apply_sb_read = count_sb_read_valid ? count_sb_read : probe_state_read;
     end else begin
       apply_sb_read_valid = blk_rebuild_sb_read_valid;
       apply_sb_read = blk_rebuild_sb_read;

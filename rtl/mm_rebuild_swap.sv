@@ -220,6 +220,7 @@ module mm_rebuild_swap
   token_t target_q[CONTEXTS];
   sb_t facts_index_q[CONTEXTS];
   logic reused_q[CONTEXTS];  // the slot lies in a superblock erased and opened again
+  logic uncounted_q[CONTEXTS];  // the recount left the entry's slot out
 
   logic [CONTEXTS-1:0] wants_xlt;
   logic [CONTEXTS-1:0] wants_fetch;
@@ -310,6 +311,8 @@ module mm_rebuild_swap
       xlt_req_q.ctx <= ctx_t'(xlt_grant_index);
       xlt_req_q.lpn <= item_q[xlt_grant_index].lpn;
       xlt_req_q.expected <= entry_q[xlt_grant_index];
+      xlt_req_q.uncounted <= state_q[xlt_grant_index] == SWAP_CAS &&
+          mm_entry_is_ppa(entry_q[xlt_grant_index]) && uncounted_q[xlt_grant_index];
       if (!item_q[xlt_grant_index].trim) begin
         xlt_req_q.value <= '{wb: 1'b0, value: item_q[xlt_grant_index].slot};
       end else if (item_q[xlt_grant_index].mark) begin
@@ -579,6 +582,7 @@ module mm_rebuild_swap
   token_t target_d[CONTEXTS];
   sb_t facts_index_d[CONTEXTS];
   logic reused_d[CONTEXTS];
+  logic uncounted_d[CONTEXTS];
   logic item_en[CONTEXTS];
   logic entry_en[CONTEXTS];
   logic stamp_en[CONTEXTS];
@@ -622,6 +626,7 @@ module mm_rebuild_swap
       logic token_back;
       version_t chosen_stamp;
       found_e found;
+      fs_status_e found_status;
       token_t found_token;
 
       state_d[c] = state_q[c];
@@ -636,6 +641,7 @@ module mm_rebuild_swap
       target_d[c] = target_q[c];
       facts_index_d[c] = facts_index_q[c];
       reused_d[c] = reused_q[c];
+      uncounted_d[c] = uncounted_q[c];
       item_en[c] = 1'b0;
       entry_en[c] = 1'b0;
       stamp_en[c] = 1'b0;
@@ -656,6 +662,8 @@ module mm_rebuild_swap
       found = (fetch_back && fetch_ctx == CONTEXT_W'(c)) ? fetch_found : flash_found;
       found_token = (fetch_back && fetch_ctx == CONTEXT_W'(c)) ? fetch_token :
           sched_rebuild_read_done.token;
+      found_status = (fetch_back && fetch_ctx == CONTEXT_W'(c)) ? fetch_status :
+          sched_rebuild_read_done.status;
 
       unique case (state_q[c])
         SWAP_FREE: begin
@@ -711,6 +719,7 @@ module mm_rebuild_swap
                 target_en[c] = 1'b1;
                 target_d[c] = erased_target;
                 target_found = 1'b1;
+                uncounted_d[c] = 1'b1;
               end
             end else if (facts_answer.scanned || for_stamp_q[c]) begin
               state_d[c] = facts_answer.scanned ? SWAP_TABLE : SWAP_FLASH;
@@ -722,6 +731,7 @@ module mm_rebuild_swap
               target_en[c] = 1'b1;
               target_d[c] = erased_target;
               target_found = 1'b1;
+              uncounted_d[c] = 1'b0;
             end else if (!stamp_known_q[c]) begin
               state_d[c] = SWAP_DIR;
             end else begin
@@ -780,6 +790,9 @@ module mm_rebuild_swap
               target_en[c] = 1'b1;
               target_d[c] = found == FOUND_TOKEN ? found_token : erased_target;
               target_found = 1'b1;
+              uncounted_d[c] = mm_rebuild_uncounted(
+                  '{scanned: 1'b1, erased: 1'b0, reused: reused_q[c], index: '0}, found_status,
+                  found_token, item_q[c].lpn);
             end
           end
         end
@@ -883,6 +896,7 @@ module mm_rebuild_swap
         facts_index_q[c] <= facts_index_d[c];
         reused_q[c] <= reused_d[c];
       end
+      if (target_en[c]) uncounted_q[c] <= uncounted_d[c];
     end
     if (chosen_en) chosen_q <= chosen_d;
   end

@@ -234,8 +234,10 @@ module mm_xlt_update
       end
       default: ;
     endcase
+    // A swap of the rebuild over a slot that the recount left out takes nothing from it
     if (apply_stamps || apply_cas_ok) begin
-      apply_delta.dec_valid = mm_entry_is_ppa(apply_old);
+      apply_delta.dec_valid = mm_entry_is_ppa(apply_old) &&
+          !(apply_req.op == XOP_CAS && apply_req.uncounted);
       apply_delta.dec_ppa   = apply_old.value;
     end
     if (apply_cas_ok) begin

@@ -30,7 +30,12 @@ module mm_rebuild_count_chk
     input logic line_push,
     input logic line_fifo_in_ready,
     input logic increment_valid,
-    input int unsigned increment_result
+    input int unsigned increment_result,
+    input logic token_push,
+    input logic token_fifo_in_ready,
+    input logic tag_push,
+    input logic tag_in_ready,
+    input int unsigned queue_used
 );
 
   // The bench reads this count, so a failed property also fails the test
@@ -84,6 +89,18 @@ module mm_rebuild_count_chk
   line_room :
   assert property (@(posedge clk) disable iff (!rst_n) line_push |-> line_fifo_in_ready)
   else report("block-table line arrived at a full buffer");
+
+  token_room :
+  assert property (@(posedge clk) disable iff (!rst_n) token_push |-> token_fifo_in_ready)
+  else report("token read queued at a full buffer");
+
+  tag_room :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_push |-> tag_in_ready)
+  else report("token read sent with its tag queue full");
+
+  queue_within_credits :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_used <= LOOKUPS)
+  else report("more checked entries than lookup credits");
 
   // A larger count would wrap in the 11-bit field, which only a map that names one slot twice
   // can cause

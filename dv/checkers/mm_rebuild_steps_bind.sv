@@ -27,7 +27,12 @@ bind mm_rebuild_count mm_rebuild_count_chk #(
     .line_push            (beat_back && state_write),
     .line_fifo_in_ready   (line_fifo_in_ready),
     .increment_valid      (add_valid_q),
-    .increment_result     (32'(counter_base[add_q.lane]) + 32'(add_q.amount))
+    .increment_result     (32'(counter_base[add_q.lane]) + 32'(add_q.amount)),
+    .token_push           (check_needs_token),
+    .token_fifo_in_ready  (token_fifo_in_ready),
+    .tag_push             (token_fifo_ready),
+    .tag_in_ready         (tag_in_ready),
+    .queue_used           ((32'(queue_tail_q) - 32'(queue_head_q)) & ((32'd2 << QUEUE_W) - 1))
 );
 
 bind mm_rebuild_swap mm_rebuild_swap_chk u_chk (

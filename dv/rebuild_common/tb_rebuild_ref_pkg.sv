@@ -943,12 +943,23 @@ package tb_rebuild_ref_pkg;
       return int'(sb * blocks_per_sb + ((int'(ppa) >> MM_SLOT_W) % blocks_per_sb));
     endfunction
 
-    // Every map entry with a PPA counts one in its block and every directory copy four. An LPN
-    // past the map, which only a damaged token can name, is never looked up.
+    // A slot in a superblock erased in the replay is left out, and so is a slot of a superblock
+    // opened again after its erase that holds no token of the LPN
+    function bit counted(lpn_t lpn, entry_t entry);
+      ppa_t ppa = entry.value;
+      int unsigned sb = int'(ppa) >> slot_bits;
+      if (!mm_entry_is_ppa(entry) || erased_sb.exists(sb)) return 0;
+      if (!reused_sb.exists(sb)) return 1;
+      return slot_status.exists(ppa) && slot_status[ppa] == FS_OK &&
+          slot_token[ppa].kind == TOKEN_DATA && slot_token[ppa].id == lpn;
+    endfunction
+
+    // Every counted map entry counts one in its block and every directory copy four. An LPN past
+    // the map, which only a damaged token can name, is never looked up.
     function void recount(entry_t map[lpn_t], logic [31:0] directory[$], ref int unsigned counts[]);
       foreach (counts[block]) counts[block] = 0;
       foreach (map[lpn]) begin
-        if (lpn < logical_pages && mm_entry_is_ppa(map[lpn]) && block_of(map[lpn].value) >= 0) begin
+        if (lpn < logical_pages && counted(lpn, map[lpn]) && block_of(map[lpn].value) >= 0) begin
           counts[block_of(map[lpn].value)]++;
         end
       end

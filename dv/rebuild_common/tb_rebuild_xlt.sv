@@ -37,6 +37,10 @@ module tb_rebuild_xlt
   // Entries the bench changes between a lookup and its swap, as another token would
   entry_t interfere_entry[lpn_t];
 
+  // Map changes in order, for the benches that follow the valid counts. A swap that won is kept
+  // as it was asked for, and an interfering change as a write from the old entry to the new one.
+  xlt_req_t changes[$];
+
   function automatic entry_t entry_of(lpn_t lpn);
     return map.exists(lpn) ? map[lpn] : MM_ENTRY_UNMAPPED;
   endfunction
@@ -96,6 +100,12 @@ module tb_rebuild_xlt
             lookups++;
             lookups_of[taken.lpn] = lookups_of.exists(taken.lpn) ? lookups_of[taken.lpn] + 1 : 1;
             if (interfere_entry.exists(taken.lpn)) begin
+              xlt_req_t change = '0;
+              change.op = XOP_WRITE;
+              change.lpn = taken.lpn;
+              change.expected = entry_of(taken.lpn);
+              change.value = interfere_entry[taken.lpn];
+              changes.push_back(change);
               map[taken.lpn] = interfere_entry[taken.lpn];
               interfere_entry.delete(taken.lpn);
             end
@@ -104,6 +114,7 @@ module tb_rebuild_xlt
             if (answer.entry == taken.expected) begin
               map[taken.lpn] = taken.value;
               answer.cas_ok  = 1'b1;
+              changes.push_back(taken);
               swaps_won++;
             end
           end

@@ -77,10 +77,28 @@ module tb_rebuild_count_harness
   localparam int unsigned PASSES = (WINDOW < BLOCKS) ? BLOCKS / WINDOW : 1;
   localparam longint unsigned DIR_BASE = 64'h01_0000_0000;
   localparam longint unsigned BLK_BASE = 64'h02_0000_0000;
+  localparam longint unsigned TOKEN_BASE = 64'h03_0000_0000;
+  localparam int unsigned SLOTS_PER_SB = SLOTS_PER_BLOCK * DIES * PLANES;
+  localparam int unsigned SLOT_BITS = $clog2(SLOTS_PER_SB);
+
+  // A superblock that the replay erased, whose erase only started, or that it erased and saw
+  // opened again
+  typedef enum {
+    ROLE_LIVE,
+    ROLE_SCANNED,
+    ROLE_ERASED,
+    ROLE_ERASING,
+    ROLE_REUSED
+  } role_e;
 
   logic start;
   logic busy;
   logic done;
+  logic facts_done;
+  logic sb_read_valid;
+  sb_t sb_read;
+  rebuild_sb_t sb_state;
+  logic sb_erased;
   logic xlt_req_valid;
   logic xlt_req_ready;
   xlt_req_t xlt_req;
@@ -106,12 +124,20 @@ module tb_rebuild_count_harness
   int unsigned rounds;
   int unsigned fill_percent;
   int unsigned full_blocks;  // blocks whose every slot is mapped
+  int unsigned reuse_percent;  // superblocks erased in the replay, half of them opened again
 
   // MODEL
   int unsigned errors = 0;
   int unsigned expected_count[BLOCKS];
   logic [52:0] kept_fields[BLOCKS];
   longint unsigned mapped;
+  longint unsigned counted;  // mapped entries that the recount must count
+  longint unsigned left_out;
+  role_e role[SUPERBLOCKS];
+  rebuild_sb_t replay_state[SUPERBLOCKS];
+  int unsigned scan_index[SUPERBLOCKS];
+  int unsigned sb_reads;
+  int unsigned facts_pulses;
   longint unsigned directory_copies;
   int unsigned done_pulses;
 
@@ -128,9 +154,15 @@ module tb_rebuild_count_harness
       .rst_n                (rst_n),
       .dir_base             (MM_DRAM_ADDR_W'(DIR_BASE)),
       .blk_base             (MM_DRAM_ADDR_W'(BLK_BASE)),
+      .token_base           (MM_DRAM_ADDR_W'(TOKEN_BASE)),
       .start                (start),
       .busy                 (busy),
       .done                 (done),
+      .facts_done           (facts_done),
+      .sb_read_valid        (sb_read_valid),
+      .sb_read              (sb_read),
+      .sb_state             (sb_state),
+      .sb_erased            (sb_erased),
       .rebuild_xlt_req_valid(xlt_req_valid),
       .rebuild_xlt_req_ready(xlt_req_ready),
       .rebuild_xlt_req      (xlt_req),
@@ -198,6 +230,71 @@ module tb_rebuild_count_harness
                   offset % 4);
   endfunction
 
+  // APPLIER MODEL
+  // The state and erase mark of a superblock follow its read by one cycle
+  function automatic rebuild_sb_t state_of(int unsigned sb);
+    rebuild_sb_t state = '0;
+    state.scan = role[sb] != ROLE_LIVE && ($urandom % 2 == 0 || role[sb] != ROLE_ERASED);
+    unique case (role[sb])
+      ROLE_ERASED: state.state = ($urandom % 4 == 0) ? RB_SB_RETIRED : RB_SB_FREE;
+      ROLE_ERASING: state.state = RB_SB_ERASING;
+      ROLE_REUSED: begin
+        state.state  = ($urandom % 2) ? RB_SB_OPEN : RB_SB_CLOSED;
+        state.stream = stream_e'($urandom % 3);
+      end
+      default: state.state = ($urandom % 2) ? RB_SB_CLOSED : RB_SB_NONE;
+    endcase
+    return state;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (sb_read_valid) begin
+      sb_state  <= replay_state[sb_read];
+      sb_erased <= role[sb_read] inside {ROLE_ERASED, ROLE_REUSED};
+      sb_reads++;
+      if (int'(sb_read) >= SUPERBLOCKS) fail($sformatf("read of superblock %0d", sb_read));
+    end
+    if (rst_n && facts_done) facts_pulses++;
+  end
+
+  function automatic void poke_token(int unsigned slot, fs_status_e status, token_t token);
+    int unsigned sb = slot / SLOTS_PER_SB;
+    longint unsigned address = TOKEN_BASE + ((longint'(scan_index[sb]) << SLOT_BITS) |
+                                             int'(slot_ppa(slot)) % SLOTS_PER_SB) * 16;
+    logic [255:0] line = u_dram.peek(address & ~64'd31);
+    logic [127:0] entry = '0;
+    entry[$bits(token_t)-1:0] = token;
+    entry[$bits(token_t)+:3] = status;
+    line[(address%32)*8+:128] = entry;
+    u_dram.poke(address & ~64'd31, line);
+  endfunction
+
+  // An entry in a superblock erased in the replay is never counted, and one in a superblock opened
+  // again only when its slot holds a token of its LPN
+  function automatic void map_entry(lpn_t lpn, int unsigned slot);
+    int unsigned sb = slot / SLOTS_PER_SB;
+    bit counts = role[sb] inside {ROLE_LIVE, ROLE_SCANNED};
+    u_xlt.map[lpn] = '{wb: 1'b0, value: slot_ppa(slot)};
+    mapped++;
+    if (role[sb] == ROLE_REUSED) begin
+      int unsigned pick = $urandom % 6;
+      token_t token = '{kind: TOKEN_DATA, id: lpn, version: version_t'($urandom)};
+      unique case (pick)
+        0, 1: counts = 1;
+        2: token.id = lpn + 1 + $urandom % 100;
+        3: token.kind = TOKEN_PAD;
+        default: ;
+      endcase
+      poke_token(slot, pick == 4 ? FS_ERASED : pick == 5 ? FS_UNCORRECTABLE : FS_OK, token);
+    end
+    if (counts) begin
+      expected_count[slot/SLOTS_PER_BLOCK]++;
+      counted++;
+    end else begin
+      left_out++;
+    end
+  endfunction
+
   function automatic longint unsigned line_address(int unsigned block);
     return BLK_BASE + (block / 4) * 32;
   endfunction
@@ -214,8 +311,30 @@ module tb_rebuild_count_harness
     int unsigned order[$];
     int unsigned next = 0;
     bit used[int unsigned];
+    int unsigned scanned = 0;
     foreach (expected_count[block]) expected_count[block] = 0;
     mapped = 0;
+    counted = 0;
+    left_out = 0;
+    for (int unsigned sb = 0; sb < SUPERBLOCKS; sb++) begin
+      int unsigned pick = $urandom % 100;
+      if (pick < reuse_percent / 2) role[sb] = ROLE_REUSED;
+      else if (pick < reuse_percent * 3 / 4) role[sb] = ROLE_ERASED;
+      else if (pick < reuse_percent) role[sb] = ROLE_ERASING;
+      else role[sb] = ($urandom % 2) ? ROLE_SCANNED : ROLE_LIVE;
+      replay_state[sb] = state_of(sb);
+      scan_index[sb] = scanned;
+      if (replay_state[sb].scan) scanned++;
+    end
+
+    // The token table of a superblock opened again holds tokens of other LPNs, so that a read of
+    // the wrong entry does not count
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (role[slot/SLOTS_PER_SB] == ROLE_REUSED) begin
+        poke_token(slot, FS_OK, '{kind: TOKEN_DATA, id: lpn_t'(LOGICAL_PAGES + slot),
+                                  version: version_t'($urandom)});
+      end
+    end
     directory_copies = 0;
     u_xlt.map.delete();
     u_xlt.lookups_of.delete();
@@ -254,9 +373,7 @@ module tb_rebuild_count_harness
           lpn_t lpn;
           used[slot] = 1;
           do lpn = lpn_t'($urandom % LOGICAL_PAGES); while (u_xlt.map.exists(lpn));
-          u_xlt.map[lpn] = '{wb: 1'b0, value: slot_ppa(slot)};
-          expected_count[block]++;
-          mapped++;
+          map_entry(lpn, slot);
           if (mapped >= LOGICAL_PAGES * 3 / 4) break;
         end
       end
@@ -270,9 +387,7 @@ module tb_rebuild_count_harness
         if (next >= order.size()) continue;
         slot = order[next++];
         used[slot] = 1;
-        u_xlt.map[lpn_t'(lpn)] = '{wb: 1'b0, value: slot_ppa(slot)};
-        expected_count[slot/SLOTS_PER_BLOCK]++;
-        mapped++;
+        map_entry(lpn_t'(lpn), slot);
       end else if (pick < fill_percent + 5) begin
         u_xlt.map[lpn_t'(lpn)] = MM_ENTRY_UNC;
       end else if (pick < fill_percent + 10) begin
@@ -314,14 +429,18 @@ module tb_rebuild_count_harness
              ));
       end
     end
-    if (total != mapped + 4 * directory_copies) begin
+    if (total != counted + 4 * directory_copies) begin
       fail($sformatf(
-           "round %0d: counts sum to %0d, expected %0d mapped slots and %0d copies",
+           "round %0d: counts sum to %0d, expected %0d counted slots and %0d copies",
            round,
            total,
-           mapped,
+           counted,
            directory_copies
            ));
+    end
+    if (sb_reads != SUPERBLOCKS || facts_pulses != 1) begin
+      fail($sformatf(
+           "round %0d: %0d superblock reads and %0d facts pulses", round, sb_reads, facts_pulses));
     end
     for (int unsigned lpn = 0; lpn < LOGICAL_PAGES; lpn++) begin
       int unsigned seen = u_xlt.lookups_of.exists(lpn_t'(lpn)) ? u_xlt.lookups_of[lpn_t'(lpn)] : 0;
@@ -331,8 +450,8 @@ module tb_rebuild_count_harness
         break;
       end
     end
-    $display("%s round %0d: %0d mapped, %0d copies, %0d passes, %0d lookups in flight at most",
-             NAME, round, mapped, directory_copies, PASSES, u_xlt.in_flight_max);
+    $display("%s round %0d: %0d mapped, %0d left out, %0d copies, %0d passes, %0d lookups in flight at most",
+             NAME, round, mapped, left_out, directory_copies, PASSES, u_xlt.in_flight_max);
   endtask
 
   // WRITE WATCH
@@ -356,6 +475,7 @@ module tb_rebuild_count_harness
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 2;
     if (!$value$plusargs("fill=%d", fill_percent)) fill_percent = 60;
     if (!$value$plusargs("full_blocks=%d", full_blocks)) full_blocks = 0;
+    if (!$value$plusargs("reuse=%d", reuse_percent)) reuse_percent = 0;
     if (!$value$plusargs("xlt_ready=%d", u_xlt.ready_percent)) u_xlt.ready_percent = 100;
     if (!$value$plusargs("xlt_latency=%d", u_xlt.latency_max)) u_xlt.latency_max = 60;
     if (!$value$plusargs("ar_ready=%d", u_dram.ar_ready_percent)) u_dram.ar_ready_percent = 100;
@@ -367,6 +487,8 @@ module tb_rebuild_count_harness
     for (int unsigned round = 0; round < rounds; round++) begin
       setup_round();
       done_pulses = 0;
+      sb_reads = 0;
+      facts_pulses = 0;
       @(posedge clk);
       start <= 1'b1;
       @(posedge clk);

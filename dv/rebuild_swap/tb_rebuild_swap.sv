@@ -94,6 +94,9 @@ module tb_rebuild_swap;
   logic count_start;
   logic count_busy;
   logic count_done;
+  logic count_facts_done;
+  logic count_sb_read_valid;
+  sb_t count_sb_read;
   logic count_xlt_valid;
   xlt_req_t count_xlt;
   logic swap_xlt_ready;
@@ -208,9 +211,15 @@ module tb_rebuild_swap;
       .rst_n                (rst_n),
       .dir_base             (MM_DRAM_ADDR_W'(DIR_BASE)),
       .blk_base             (MM_DRAM_ADDR_W'(BLK_BASE)),
+      .token_base           (MM_DRAM_ADDR_W'(TABLE_BASE)),
       .start                (count_start),
       .busy                 (count_busy),
       .done                 (count_done),
+      .facts_done           (count_facts_done),
+      .sb_read_valid        (count_sb_read_valid),
+      .sb_read              (count_sb_read),
+      .sb_state             (sb_state),
+      .sb_erased            (sb_erase_mark),
       .rebuild_xlt_req_valid(count_xlt_valid),
       .rebuild_xlt_req_ready(count_xlt_ready),
       .rebuild_xlt_req      (count_xlt),
@@ -319,10 +328,10 @@ module tb_rebuild_swap;
   always @(posedge clk) begin
     sb_state <= '0;
     sb_erase_mark <= 1'b0;
-    if (sb_read_valid) begin
+    if (sb_read_valid || count_sb_read_valid) begin
       rebuild_sb_t state;
       int unsigned sb;
-      sb = int'(sb_read);
+      sb = int'(count_sb_read_valid ? count_sb_read : sb_read);
       sb_erase_mark <= sb_reused(sb) || sb inside {6, 7, 14};
       state = '0;
       state.scan = sb_scanned(sb);
@@ -734,7 +743,8 @@ module tb_rebuild_swap;
           default: begin
             // Relocated by GC after the checkpoint with its version, and the victim erased in
             // the replay while its data is still in flash (DR-20)
-            ppa_t   old = free_slot(($urandom % 3 == 0) ? 15 : 6 + $urandom % 2, 0);
+            int unsigned pick_sb = $urandom % 4;
+            ppa_t   old = free_slot(pick_sb == 0 ? 15 : pick_sb == 1 ? 14 : 6 + $urandom % 2, 0);
             ppa_t   moved = free_slot(random_sb(1), 0);
             token_t token = '{kind: TOKEN_DATA, id: lpn, version: new_version(stamp - 30, 20)};
             put_slot(old, FS_OK, token);
@@ -895,7 +905,57 @@ module tb_rebuild_swap;
     endcase
   endfunction
 
+  // VALID COUNTS
+  // The recount leaves out a slot in a superblock erased in the replay, and one in a superblock
+  // opened again that holds no token of the LPN. The swaps must move the counts of the first map
+  // into those of the final one, sending no decrement for a slot that was left out.
+  function automatic bit counted_slot(lpn_t lpn, entry_t entry);
+    ppa_t ppa = entry.value;
+    int unsigned sb = int'(ppa) >> SLOT_BITS;
+    if (!mm_entry_is_ppa(entry) || sb_erased(sb)) return 0;
+    if (!sb_reused(sb)) return 1;
+    return flash.exists(ppa) && flash[ppa].status == FS_OK && flash[ppa].token.kind == TOKEN_DATA &&
+        flash[ppa].token.id == lpn;
+  endfunction
+
+  int ledger[BLOCKS];
+
+  function automatic void open_ledger();
+    foreach (ledger[block]) ledger[block] = 0;
+    foreach (u_xlt.map[lpn]) begin
+      if (counted_slot(lpn, u_xlt.map[lpn])) ledger[block_of(u_xlt.map[lpn].value)]++;
+    end
+    u_xlt.changes.delete();
+  endfunction
+
+  function automatic void close_ledger(int unsigned round);
+    int tally[BLOCKS];
+    foreach (u_xlt.changes[index]) begin
+      xlt_req_t change = u_xlt.changes[index];
+      bit counted = counted_slot(change.lpn, change.expected);
+      if (change.op == XOP_CAS && mm_entry_is_ppa(change.expected) && change.uncounted == counted) begin
+        fail($sformatf("round %0d: swap of LPN %0d from %h marks the slot uncounted %0d", round,
+                       change.lpn, change.expected, change.uncounted));
+      end
+      if (counted) ledger[block_of(change.expected.value)]--;
+      if (mm_entry_is_ppa(change.value)) ledger[block_of(change.value.value)]++;
+      if (change.op == XOP_CAS && mm_entry_is_ppa(change.expected) && !counted)
+        seen("swap over an uncounted slot");
+    end
+    foreach (tally[block]) tally[block] = 0;
+    foreach (u_xlt.map[lpn]) begin
+      if (counted_slot(lpn, u_xlt.map[lpn])) tally[block_of(u_xlt.map[lpn].value)]++;
+    end
+    foreach (tally[block]) begin
+      if (ledger[block] != tally[block]) begin
+        fail($sformatf("round %0d: the swaps leave block %0d at %0d, the final map counts %0d",
+                       round, block, ledger[block], tally[block]));
+      end
+    end
+  endfunction
+
   task automatic check_round(int unsigned round);
+    close_ledger(round);
     foreach (lpns[index]) begin
       lpn_t   lpn = lpns[index];
       entry_t final_entry = u_xlt.entry_of(lpn);
@@ -932,7 +992,7 @@ module tb_rebuild_swap;
   endtask
 
   // RECOUNT
-  // Block b is superblock b / 4 and die b mod 4 at this geometry. Every entry with a PPA counts one
+  // Block b is superblock b / 4 and die b mod 4 at this geometry. Every counted entry counts one
   // and every directory copy four.
   function automatic int unsigned block_of(ppa_t ppa);
     return (int'(ppa) >> SLOT_BITS) * CHANNELS * WAYS * PLANES + ((int'(ppa) >> 2) % (CHANNELS * WAYS));
@@ -946,7 +1006,7 @@ module tb_rebuild_swap;
     int unsigned done_pulses = 0;
     foreach (tally[block]) tally[block] = 0;
     foreach (u_xlt.map[lpn]) begin
-      if (mm_entry_is_ppa(u_xlt.map[lpn])) tally[block_of(u_xlt.map[lpn].value)]++;
+      if (counted_slot(lpn, u_xlt.map[lpn])) tally[block_of(u_xlt.map[lpn].value)]++;
     end
     foreach (directory_word[page]) begin
       if (mm_entry_is_ppa(entry_t'(directory_word[page]))) begin
@@ -1033,6 +1093,7 @@ module tb_rebuild_swap;
 
     for (int unsigned round = 0; round < rounds; round++) begin
       setup_round();
+      open_ledger();
       @(posedge clk);
       start <= 1'b1;
       @(posedge clk);
@@ -1087,7 +1148,8 @@ module tb_rebuild_swap;
           "chosen copy",
           "trim over an unreadable slot",
           "trim kept by an unreadable slot",
-          "token over an unreadable slot"
+          "token over an unreadable slot",
+          "swap over an uncounted slot"
       };
       foreach (cases[index]) begin
         if (!case_seen.exists(cases[index])) fail($sformatf("case never drawn: %s", cases[index]));

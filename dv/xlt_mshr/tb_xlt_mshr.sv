@@ -675,6 +675,7 @@ module tb_xlt_mshr
     int unsigned lpn;
     entry_t value;
     entry_t expected;
+    bit uncounted;
     longint unsigned floor_version;  // every version answered before this request was issued
     int unsigned allowed_count;
     entry_t allowed[ALLOWED_MAX];
@@ -703,6 +704,8 @@ module tb_xlt_mshr
   int unsigned lookup_answered[MM_EPOCHS];  // host lookup results carrying each epoch
   int unsigned gc_lookups_done;
   int unsigned gc_cas_won;
+  bit send_uncounted;  // swaps sent now name a slot that the recount left out
+  int unsigned uncounted_won;
   int unsigned gc_cas_lost;
   longint unsigned max_version;
   bit versions_seen[longint unsigned];
@@ -755,6 +758,7 @@ module tb_xlt_mshr
     request.lpn      = lpn_t'(lpn);
     request.value    = value;
     request.expected = expected;
+    request.uncounted = op == XOP_CAS && send_uncounted;
     next_ctx         = (next_ctx + 1) & 16'hFFFF;
     if (op != XOP_LOOKUP) begin
       if (flush_watch) flush_touched[lpn] = 1'b1;
@@ -782,6 +786,7 @@ module tb_xlt_mshr
     entry.lpn           = request.lpn;
     entry.value         = request.value;
     entry.expected      = request.expected;
+    entry.uncounted     = request.uncounted;
     entry.floor_version = max_version;
     entry.allowed_count = 1;
     entry.allowed[0]    = reference_entry(request.lpn);
@@ -900,7 +905,8 @@ module tb_xlt_mshr
       end
       if (should_win) begin
         reference[entry.lpn] = entry.value;
-        if (mm_entry_is_ppa(expected_old)) expected_dec[expected_old.value]++;
+        if (mm_entry_is_ppa(expected_old) && !entry.uncounted) expected_dec[expected_old.value]++;
+        if (mm_entry_is_ppa(expected_old) && entry.uncounted) uncounted_won++;
         if (mm_entry_is_ppa(entry.value)) expected_inc[entry.value.value]++;
       end
       // A swap to the uncorrectable value that wins is stamped like a trim, other swaps are not
@@ -1811,6 +1817,37 @@ module tb_xlt_mshr
     end
   endtask
 
+  // DIRECTED: swaps of the rebuild over slots that the recount left out take no count from them,
+  // while other swaps in between still do
+  task automatic test_gc_cas_uncounted();
+    int unsigned lpns[$];
+    entry_t olds[$];
+    for (int unsigned mpn = 0; mpn < 8; mpn++) preload_page(mpn);
+    for (int index = 0; index < 32; index++) begin
+      int unsigned lpn;
+      do lpn = lpn_in(index % 8); while (!mm_entry_is_ppa(reference_entry(lpn)));
+      lpns.push_back(lpn);
+      olds.push_back(reference_entry(lpn));
+    end
+    foreach (lpns[index]) begin
+      if (update_locked.exists(lpns[index])) continue;
+      send_uncounted = index % 2 == 0;
+      case (index % 3)
+        0: send(REQ_GC, XOP_CAS, lpns[index], fresh_ppa(), olds[index]);
+        1: send(REQ_GC, XOP_CAS, lpns[index], MM_ENTRY_UNMAPPED, olds[index]);
+        default: send(REQ_GC, XOP_CAS, lpns[index], fresh_ppa(), fresh_ppa());
+      endcase
+    end
+    send_uncounted = 0;
+    drain(100000);
+    read_back();
+    drain(100000);
+    if (uncounted_won == 0 || gc_cas_lost == 0) begin
+      $error("gc: %0d uncounted swaps won, %0d swaps lost", uncounted_won, gc_cas_lost);
+      errors++;
+    end
+  endtask
+
   // DIRECTED: a host lookup is counted when it hits, so a miss is counted on its replay
   task automatic test_epoch_replay();
     int unsigned hit_lpn;
@@ -2044,6 +2081,7 @@ module tb_xlt_mshr
       "parked_loading": test_parked_loading();
       "cas_behind_write": test_cas_behind_write();
       "gc_cas": test_gc_cas();
+      "gc_cas_uncounted": test_gc_cas_uncounted();
       "epoch_replay": test_epoch_replay();
       "flush": test_flush();
       default: begin

@@ -494,6 +494,7 @@ module xref_harness
     request.lpn = ops[id].lpn;
     request.value = ops[id].value;
     request.expected = ops[id].expected;
+    request.uncounted = 1'b0;
     return request;
   endfunction
 
