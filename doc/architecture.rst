@@ -2593,7 +2593,9 @@ Rebuild
    value, every replayed version and every token and stamp scanned (DR-22).
 6. The valid counts of every superblock and block are recomputed from the map
    that steps 1 to 4 left (DR-14). Each entry that holds a PPA counts one slot
-   of its block, and each directory entry counts four. The counts of one
+   of its block, unless the token rule takes its slot as a slot of another LPN
+   in a superblock erased in the replay (see `Recount`_), and each directory
+   entry counts four. The counts of one
    window of blocks are kept on chip, so the map is read once per window (see
    `Recount`_).
 7. Each data token is checked against the map by the token rule below. A
@@ -2634,13 +2636,23 @@ each LPN lies in the scanned set or the replay.
 A superblock that the replay saw erased and then opened again also holds the
 slots of its new fill, which only their tokens can tell from the old ones. An
 entry that names a slot of such a superblock is therefore judged by the token
-of that slot when it can be read, and counts as pointing to a slot of a
-different LPN when the slot reads uncorrectable (RB-25). A map-page copy can
-name an unreadable slot there only from the fill before the erase, because a
-program that the cut stopped never had its compare-and-swap. Any other entry
-whose slot is uncorrectable is kept, unless the token is newer than the stamp
-of the copy that the map-page step chose, because every write that copy names
-is at or below its stamp.
+of that slot when it can be read. When the slot reads uncorrectable, the rule
+depends on the last record of the superblock in the replay.
+
+- After a stream open, the slot counts as pointing to a slot of a different
+  LPN (RB-25). The cut stops only programs of an open superblock, and a
+  map-page copy can name a slot whose program the cut stopped only from the
+  fill before the erase, because such a program never had its
+  compare-and-swap.
+- After a close, every program of the new fill had finished, because a
+  superblock is closed only once every slot allocated into it has had its
+  compare-and-swap. The slot is then judged as any other unreadable slot
+  below (RB-27). A newer write of the LPN still wins, and an older one or a
+  kept trim no longer does, so the LPN reads uncorrectable.
+
+Any other entry whose slot is uncorrectable is kept, unless the token is newer
+than the stamp of the copy that the map-page step chose, because every write
+that copy names is at or below its stamp.
 
 A superblock outside the scanned set closed before the start record of the
 root, so every write it holds was stamped before that record. Such a write
@@ -2831,9 +2843,10 @@ token and trim swaps (``mm_rebuild_swap``, which holds the token rule
    asks mm_blk for a superblock before its pool is loaded. The only directory
    change in that time is the lost-page marker of a map fill that reads
    uncorrectable (see `Lost map pages during the recount`_), and the recount
-   reads the directory after its lookups. While the recount runs, the probe
-   reads the first page of every block of the superblocks that neither the
-   replay nor the scan names (see `Load of mm_blk`_).
+   reads the directory after its lookups. Once the recount has read the
+   superblock states, the probe reads the first page of every block of the
+   superblocks that neither the replay nor the scan names (see `Load of
+   mm_blk`_).
 8. The data tokens are judged by the token rule (R2-1) and applied as swaps.
    A token whose LPN lies past the map is dropped without a lookup.
    The rule takes the stamp of the map-page copy that the directory copy
@@ -2870,8 +2883,12 @@ starts no write-back. The swaps run in passes that bound their write-backs, and
 with them the map superblocks and the open and close records they need (see
 `Room for the swaps`_). mm_blk
 moves the valid counts for every swap and every write-back through its usual
-deltas. The counts it loaded in step 7 were exact for the map at that point,
-so they stay exact, and no count can fall below zero.
+deltas. The counts it loaded in step 7 left out exactly the entries whose slot
+the token rule takes as a slot of another LPN in a superblock erased in the
+replay, and a swap that replaces such an entry sends no decrement for it (see
+`Recount`_). The counts therefore stay those of the map without the stale
+entries, no count passes the slot count of its block, and none falls below
+zero.
 
 We recount before the swaps rather than after them. A recount after the swaps
 would need every dirty page written back first, so that no write-back changes
@@ -3435,10 +3452,15 @@ map superblock whose erase started keeps the bit clear, because its copies only
 matter as stamps, and the map-page step has already replaced a named copy that
 no longer reads as its page. A copy that still reads gives its own stamp. The
 reused bit is set for a superblock with the erase mark and a clear erased bit,
-that is one opened again after a replayed ``JR_SB_ERASE``. A second RAM maps
-each scan index back to its superblock. ``mm_rebuild_feed`` then streams the
+that is one opened again after a replayed ``JR_SB_ERASE``, and the closed bit
+for a reused superblock whose last event is a close. The rule for these facts
+is one function in ``mm_pkg`` (``mm_rebuild_facts``), which the recount uses
+too. A second RAM maps each scan index back to its superblock. ``mm_rebuild_feed`` then streams the
 token table front to back in bursts and hands on every entry of status 0 whose
-token is a data token, with its PPA. Once every token has been applied it
+token is a data token, with its PPA, except those of a superblock with the
+erased bit. GC moved every live slot of such a superblock before its erase, so
+its tokens never need to win, and a swap to one of its slots would add a count
+that no later swap takes back. Once every token has been applied it
 streams the trim list in the same way, and hands on each ``JR_TRIM``, each
 ``JR_UNC`` of a data slot, and for a ``JR_UNC`` with the map flag or a
 ``JR_MAP_LOST`` a mark of every LPN of that map page in turn.
@@ -3465,7 +3487,8 @@ stamp and the target token. A context moves through these steps:
    superblock is looked up in the RAM above. An erased superblock gives a pad
    token at once (DR-20), a scanned one a read of its token-table entry, and
    any other a one-slot flash read into read frame 0. A read of status 4 also
-   gives a pad token, and so does status 3 in a reused superblock. After
+   gives a pad token, and so does status 3 in a reused superblock without the
+   closed bit. After
    status 3 elsewhere the context reads the chosen entry of the page (and the
    stamp of step 3 first if it has none), and a token newer than the chosen
    copy takes a pad token as target. Otherwise the target stays unreadable.
@@ -3477,6 +3500,15 @@ stamp and the target token. A context moves through these steps:
 5. A verdict other than keep is applied as an ``XOP_CAS`` from the entry the
    token was judged against to its slot. A lost swap takes the entry that beat
    it and goes back to step 2.
+
+A swap whose expected entry names a slot that the recount left out carries
+``uncounted`` in its request, and mm_xlt then sends the increment of the new
+slot and no decrement of the old one. The context sets the flag with the
+target of step 2, by ``mm_rebuild_uncounted`` in ``mm_pkg``, the function that
+the recount uses. A slot of a superblock with the erased bit is left out, and
+so is a slot of a reused superblock unless it holds a token of the LPN, or
+reads uncorrectable and the superblock has the closed bit. A trim or mark sets
+the flag in the same way.
 
 Any number of contexts can work on one LPN. The compare-and-swap makes their
 order irrelevant, because every applied token only lets newer tokens of the
@@ -3726,6 +3758,33 @@ An increment takes five cycles in the counter pipeline:
 4. The count is added and the sum is registered.
 5. The registered sum is written.
 
+An entry looked up in phase 1 is checked before it adds its one. The recount
+first reads the state and the erase mark of every superblock from the applier
+and keeps the erased, reused and closed bits and the scan index in a facts RAM
+of ``SUPERBLOCKS`` entries. The probe starts only after this walk, because it
+reads the same port. An entry of the window then reads the facts of its
+superblock.
+
+- An entry in a superblock with the erased bit is dropped.
+- An entry in a reused superblock reads the token-table entry of its slot, with
+  up to 16 reads in flight. It counts when that entry holds a data token of its
+  LPN, or reads uncorrectable and the superblock has the closed bit. Any other
+  is dropped.
+- Every other entry counts.
+
+The checked entries leave a queue of 64 in lookup order, each once its token
+is back, and a lookup keeps its credit until its entry has left, so the queue
+never fills. A map-page copy of the root names the old slot of every LPN that
+was overwritten, moved or trimmed after the start record until its page is
+written back. Without the check, such an entry in a superblock that GC erased
+and a stream opened again would count in the new fill, and the swaps would add
+the slots of the new fill before the newer tokens moved the stale entries out,
+so the counts would pass the slot count (RB-26). With it, every count stays in
+range, since each slot is counted for at most the one LPN whose token it
+holds. The uncorrectable slot of a closed reused superblock is the exception,
+where a stale entry and the entry of the new fill can both count the slot, and
+only as often as such slots occur.
+
 Every input of the counter RAM comes straight from a register, because its
 address and data nets fan out across the whole macro array, and the read data
 is registered before the add. The macro output, the add and such a net do not
@@ -3734,7 +3793,7 @@ word, so an increment does not see the writes made in the cycle of its read
 and the two cycles after. Those three writes are forwarded to an increment of
 the same word, the newest first. The clear and the line merge go through the
 same registers. The counter RAM is cleared once at the start. Reads use id 68
-and writes id 3.
+and writes id 3. The token-table reads use id 68 as well, in phase 1 only.
 
 We look the entries up through mm_xlt, rather than read the map pages, because
 mm_xlt already checks every page it loads against its map-page token and takes

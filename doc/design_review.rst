@@ -10,7 +10,7 @@ of the architecture. Rows DR-01 to DR-12 come from the first review, rows R2-1
 to R2-6 from a second review of the fixed plan, rows DR-13 to DR-17 from a
 review of the garbage-collection, failure and checkpoint architecture, and rows
 DR-18 to DR-22 from a review of the journal and checkpoint design. Rows RB-1 to
-RB-6 and RB-11 to RB-25 are cases of the built rebuild and checkpoint, found
+RB-6 and RB-11 to RB-27 are cases of the built rebuild and checkpoint, found
 from their listed weaknesses, their tests and the power-cut soak, each with
 the fix made for it. Rows
 GC-1 and GC-2 are cases of the built garbage collection, rows FM-1 and FM-2
@@ -643,6 +643,41 @@ yet names the test planned for it.
        and judge a readable one by its token.
      - ``top_gc/power_cut_reused_victim``, ``rebuild_swap/rule_cases``,
        ``rebuild_apply`` (the mark against its model), ``rebuild_seq``
+   * - RB-26
+     - After the latest root, the writes of the LPNs of a few map pages move
+       them out of data superblock V, GC erases V and a host stream opens it
+       again, with no write-back of those pages. The map-page copies of the
+       root still name the old slots in V, and the recount counted them into
+       the new fill. The token swaps added the slots of the new fill before
+       the newer tokens moved the stale entries out, so the count of V reached
+       335 of its 256 slots during the rebuild, and a block named by more than
+       2,047 entries would have wrapped its 11-bit counter for good.
+     - count corruption
+     - The recount leaves out an entry whose slot lies in a superblock erased
+       in the replay, or in a reused one and holds no token of the LPN, which
+       it reads from the token table. A swap over such an entry carries
+       ``uncounted`` in ``xlt_req_t``, and mm_xlt sends no decrement for the
+       old slot. The feed drops tokens of erased superblocks, whose swaps no
+       later swap would take back.
+     - ``top_gc/rebuild_count_reused``, ``rebuild_count/reused_superblocks``,
+       ``rebuild_count/reused_backpressure``, the count ledger of every
+       ``rebuild_swap`` test, ``xlt_mshr/gc_cas_uncounted``
+   * - RB-27
+     - An LPN is written into the new fill of a superblock that GC erased
+       after the latest root and a stream opened again. The superblock is
+       closed, the map page of the LPN is written back, and the slot then
+       reads uncorrectable. The swaps took the unreadable slot as a slot of
+       another LPN, as for a program that the cut stopped, so an older write
+       of the LPN in the scan won and the LPN read that old value.
+     - data corruption
+     - An unreadable slot of a reused superblock counts as a slot of another
+       LPN only while the replay leaves the superblock open. After its close
+       record every program of the fill had finished, and the slot is judged
+       as any unreadable slot, so the LPN reads uncorrectable unless a token
+       is newer than the chosen copy.
+     - ``top_gc/rebuild_reused_unreadable_finished``,
+       ``rebuild_swap/rule_cases`` (superblock 12),
+       ``rebuild_count/reused_superblocks``, ``rebuild_seq``
 
 Cases from the rebuild tests
 ============================

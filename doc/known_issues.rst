@@ -25,13 +25,6 @@ RTL before the fixes of this landing and pass on it.
 
    * - Test
      - First failure seen
-   * - ``rebuild_count_reused``
-     - ``superblock valid count above its slot count`` from
-       ``mm_blk_count_chk`` at cycle 319,815 during the token swaps, and
-       ``block valid count outside zero to its slot count`` from
-       ``mm_blk_delta_chk``. Superblock 54 reaches 335 of its 256 slots. The
-       audit after the rebuild passes (see "Valid counts above the slot count
-       during the swaps").
    * - ``rebuild_floor_lowest_pool``
      - ``the map stream did not wait for a superblock within 200000 cycles``,
        before the cut, and the same on the RTL before the rebuild floor. The
@@ -589,12 +582,29 @@ Weaknesses
        with such a slot.
    * - Unreadable slot of a reused superblock
      - The swaps take an unreadable slot of a superblock that the replay saw
-       erased and opened again as a slot of another LPN, because a program
-       that the cut stopped is its usual cause. A slot of the new fill whose
-       program finished and whose read fails later is taken the same way, so
-       a scanned write of the LPN older than the one it held, or a kept trim,
-       wins and the LPN reads that value instead of uncorrectable. No test
-       makes such a slot fail.
+       erased and opened again, and that is still open at the cut, as a slot
+       of another LPN, because a program that the cut stopped is its usual
+       cause. A slot of such a superblock whose program finished and whose
+       read fails later is taken the same way, so a scanned write of the LPN
+       older than the one it held, or a kept trim, wins and the LPN reads that
+       value instead of uncorrectable. The rebuild cannot tell the two apart
+       without the write pointer of the stream. Once the superblock is closed
+       again the slot is judged as any unreadable slot (RB-27).
+   * - Stale entry that no swap replaces
+     - The recount leaves out an entry whose slot the token rule takes as a
+       slot of another LPN in a superblock erased in the replay, and expects a
+       swap to replace it. GC moved every live slot before the erase, so a
+       token or trim of the LPN always exists, unless the newest copy of the
+       LPN then became unreadable too. Such an entry stays in the map, its
+       block counts one slot fewer than the map names, and a later overwrite
+       of the LPN takes one more from it. No test combines the two faults.
+   * - Slot of a closed reused superblock counted twice
+     - An unreadable slot of a superblock erased and opened again, and closed
+       again before the cut, counts for every entry that names it. A stale
+       entry of the fill before the erase and the entry of the new fill then
+       both count it until a swap or later write moves one of them, so a
+       block can count more slots than it holds by the number of such
+       slots.
    * - Journal room of uncorrectable map fills during a rebuild
      - Each map fill of a rebuild that reads uncorrectable takes one journal
        record above the last 16 slots, which no checkpoint frees before
@@ -602,12 +612,13 @@ Weaknesses
        fail, so a rebuild with little room and many failing map loads can
        stop at such a record, where ``mm_ckpt_chk`` fails.
        ``top_gc/rebuild_journal_at_reserve_unc`` takes one at the reserve.
-   * - Scan index kept twice
-     - ``mm_rebuild_swap`` builds its own RAM of scan index, erased bit and
-       reused bit per superblock, although ``mm_rebuild_scan`` already keeps a
-       scan index RAM with a read port. Taking the index from there and the
-       two bits from the applier would save one RAM of ``SUPERBLOCKS``
-       entries.
+   * - Scan index kept three times
+     - ``mm_rebuild_swap`` and ``mm_rebuild_count`` each build their own RAM
+       of scan index and erased, reused and closed bits per superblock,
+       although ``mm_rebuild_scan`` already keeps a scan index RAM with a read
+       port. Taking the index from there and the bits from the applier would
+       save two RAMs of ``SUPERBLOCKS`` entries, and one RAM built before the
+       recount could serve both steps.
    * - Image tokens after a reset
      - The token of an image slot carries the checkpoint number, which tells
        two uses of a checkpoint superblock apart only while the numbers rise.
@@ -697,6 +708,10 @@ Weaknesses
        pool model has no floor. The floor rules are checked only at the top
        level, by ``mm_blk_pool_chk``, the GC model and
        ``top_gc/rebuild_floor_lowest_pool``.
+   * - Timing of the recount check
+     - The recount reads a facts RAM in the cycle after each lookup answer
+       and holds a queue of 64 checked entries in flops. The timing and area
+       of mm_rebuild were not measured again after this change.
    * - Take decision of the pool
      - The floor adds a compare of the pool count with ``REBUILD_FLOOR`` and a
        subtraction before the host check to the take decision of
@@ -709,28 +724,6 @@ Weaknesses
        way of a set would take 16 times fewer passes, but then a miss can
        evict a page dirtied in the same pass, because mm_xlt writes back the
        first dirty way of a full set.
-   * - Valid counts above the slot count during the swaps
-     - A map-page copy of the root names the old slot of every LPN that was
-       overwritten, moved or trimmed after the start record, until the page
-       is written back. When GC erases such a superblock and a stream reopens
-       it before the cut, the recount counts those stale entries into it. The
-       token swaps can then add the slots of its new life before the newer
-       tokens of the stale LPNs move them out, so for a while the count holds
-       both lives and passes the slot count of the block and of the
-       superblock. The interface gives the valid field a range of 0 to
-       PAGES_PER_BLOCK x 4. No delta is lost, doubled or sent to the wrong
-       block, and write-backs play no part. Both fields add modulo their
-       width, and the token and trim swaps move every stale entry out, so the
-       counts are exact when the rebuild ends, before GC can read them. A block named
-       by more than 2,047 entries at the recount would wrap its 11-bit counter
-       before the load adds it into the superblock, and that superblock count
-       would stay wrong. ``mm_rebuild_count_chk`` asserts against it, and no
-       test reaches it. The counts would stay in range if the recount skipped
-       an entry whose slot lies in an erased superblock or holds a scanned
-       token of another LPN, and the swap that replaces such an entry sent no
-       decrement. That needs a token-table read per entry in the recount and
-       a new field in ``xlt_req_t``. ``top_gc/rebuild_count_reused`` shows
-       the case.
    * - Map page lost in a later pass of the recount
      - At the default geometry the recount takes 32 passes. A map page that
        reads well in one pass and uncorrectable in a later one has had its

@@ -2478,7 +2478,14 @@ would install on the way to its result. At the end every LPN must hold its
 expected entry, no other LPN may have been touched, and no slot of a scanned
 or erased superblock may have been read from flash. With ``+recount`` a
 ``mm_rebuild_count`` then runs on the same map and DRAM model, and every block
-count must match a tally of the final map and the directory. In the sequence
+count must match a tally of the final map and the directory. Every test also
+keeps a ledger of the valid counts. It starts from the entries of the first
+map that the recount counts, and it follows every swap that wins and every
+change the map model makes, with no decrement for a slot that was left out.
+Every swap must carry ``uncounted`` exactly when the recount left its expected
+slot out, and at the end the ledger must equal the counts of the final map.
+Superblock 12 was also erased and opened again, and it was closed again, so an
+unreadable slot there is judged as any unreadable slot. In the sequence
 the recount runs before the swaps, but the unit counts whatever map it finds,
 so this order tests it on maps that the swaps have changed. With
 ``+window_bits=b`` the swaps run in passes of 2^b map pages (31, a single pass,
@@ -2536,8 +2543,14 @@ four-slot plane pages to directory copies, mixes in unmapped, uncorrectable
 and write-buffer entries and unmapped and lost directory entries, and fills
 the block table with random entries. Every block must then hold the count of
 the bench's own tally, the other 53 bits of each entry must be unchanged, the
-counts must sum to the mapped entries plus four per directory copy, and every
-LPN must have been looked up once per pass.
+counts must sum to the counted entries plus four per directory copy, and every
+LPN must have been looked up once per pass. With ``+reuse=p`` a superblock is
+erased in the replay, its erase only started, or it was erased and opened
+again with p% odds. An entry in the first two is not counted. An entry in a
+reopened superblock counts only when its token-table entry holds a token of
+its LPN, or reads uncorrectable and the superblock is closed, and the other
+slots of such a superblock hold tokens of LPNs past the map. The recount must
+read every superblock state once and pulse ``facts_done`` once per round.
 
 .. list-table::
    :header-rows: 1
@@ -2555,6 +2568,11 @@ LPN must have been looked up once per pass.
    * - ``rebuild_count/backpressure``
      - Lookups taken at 30% with latencies up to 200 cycles, and DRAM reads
        and writes stalled.
+   * - ``rebuild_count/reused_superblocks``
+     - RB-26. Two rounds with 60% of the LPNs mapped and ``+reuse=50``.
+   * - ``rebuild_count/reused_backpressure``
+     - One round with ``+reuse=60``, lookup latencies up to 200 cycles and DRAM
+       reads taken at 30% with gaps.
 
 With the erased bit of the swap step held at zero (no DR-20), every
 ``rebuild_swap`` test fails. With the trim condition always true, all but
@@ -3673,6 +3691,11 @@ that each load location reports the epoch current when it was served.
        host write that wins. Then three times the GC credits of lookups, held
        back at the port by the bench. The valid-count changes are compared with
        the reference map.
+   * - ``xlt_mshr/gc_cas_uncounted``
+     - RB-26. GC swaps over eight loaded pages, half of them with
+       ``uncounted``, to a new PPA, to unmapped and from a PPA the entry no
+       longer holds. A swap with the flag that wins must send the increment of
+       its new slot and no decrement, and every other swap its usual changes.
    * - ``xlt_mshr/epoch_replay``
      - A hit is counted in epoch 1, and three lookups that wait on a held load
        are not counted until their replays hit in epoch 2.
@@ -4250,12 +4273,22 @@ wait for good, and fails when the rebuild is not done 2,000,000 cycles after
        600,000 cycles. At least six map pages must be written back during it.
        The audit reads back the LPNs written, not the whole drive.
    * - ``rebuild_count_reused``
-     - The set-up of ``rebuild_swaps_few_free`` up to the cut, where at least
+     - RB-26. The set-up of ``rebuild_swaps_few_free`` up to the cut, where at least
        one data superblock that GC erased after the root must have been
        opened again. The rebuild keeps the reset ``CACHE_LIMIT``, so the swaps
        run in one pass, and it is awaited for 250,000 cycles. While
        ``rebuild_busy`` is high, no valid count that the count pipeline writes
        may pass the slots of a superblock (256 at ``top_gc``). The audit reads
+       back the LPNs written.
+   * - ``rebuild_reused_unreadable_finished``
+     - RB-27. The set-up of ``rebuild_count_reused`` up to the root. The
+       rewrites then go on with a write of LPN 4,000 after every 50 until one
+       lands in a superblock that GC erased after the root, with an older
+       write of the LPN before it. Further writes fill that superblock until
+       it is closed, ``DIRTY_WAYS`` goes to 0 and every map page is written
+       back. The slot of the last write then reads uncorrectable, and after
+       the cut the journal must erase the superblock and close it again. The
+       LPN must read uncorrectable after the rebuild, and the audit reads
        back the LPNs written.
    * - ``rebuild_floor_lowest_pool``
      - RB-24. ``FREE_LOW`` = 4, ``FREE_CRITICAL`` = 3, ``PAD_TIMEOUT`` = 0 and

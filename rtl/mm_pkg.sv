@@ -761,6 +761,7 @@ package mm_pkg;
     logic scanned;
     logic erased;  // erased in the replay and not opened again
     logic reused;  // erased in the replay and opened again
+    logic closed;  // closed again after that, so every program of the new fill finished
     sb_t index;  // scan index, which places its slots in the token table
   } rebuild_sb_facts_t;
 
@@ -797,17 +798,26 @@ package mm_pkg;
     facts.erased = state.state == RB_SB_FREE || state.state == RB_SB_RETIRED ||
         (state.state == RB_SB_ERASING && state.stream != STREAM_MAP);
     facts.reused = erase_mark && !facts.erased;
+    facts.closed = state.state == RB_SB_CLOSED;
     facts.index = index;
     return facts;
   endfunction
 
-  // The map can name a slot of such a superblock from a copy taken before the erase. Only a slot
-  // that holds a token of the entry's own LPN is counted, and a swap that replaces any other
-  // sends no decrement for it.
+  // The map can name a slot of such a superblock from a copy taken before the erase. An unreadable
+  // slot of a superblock still open at the cut is most likely a program that the cut stopped,
+  // which never had its compare-and-swap, so it is taken as a slot of another LPN. Once the
+  // superblock is closed again every program of its new fill had finished, and such a slot is
+  // judged as any unreadable slot of the LPN.
+  function automatic logic mm_rebuild_reused_other(rebuild_sb_facts_t facts, fs_status_e status);
+    return facts.reused && (status == FS_ERASED || (status != FS_OK && !facts.closed));
+  endfunction
+
+  // Only a slot that holds a token of the entry's own LPN, or counts as the LPN's unreadable slot,
+  // is counted, and a swap that replaces any other sends no decrement for it
   function automatic logic mm_rebuild_uncounted(rebuild_sb_facts_t facts, fs_status_e status,
                                                 token_t token, lpn_t lpn);
-    return facts.erased || (facts.reused &&
-                            !(status == FS_OK && token.kind == TOKEN_DATA && token.id == lpn));
+    return facts.erased || mm_rebuild_reused_other(facts, status) ||
+        (facts.reused && status == FS_OK && !(token.kind == TOKEN_DATA && token.id == lpn));
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 

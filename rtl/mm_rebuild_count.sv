@@ -335,8 +335,9 @@ module mm_rebuild_count
   // An answer is registered, and an entry of this pass reads the facts of its superblock. An entry
   // in a superblock erased in the replay is dropped. One in a superblock opened again after its
   // erase counts only when the token-table entry of its slot holds a token of its LPN, because a
-  // map-page copy from before the erase can still name the slot. The entries leave a queue in
-  // lookup order, each once its token is known.
+  // map-page copy from before the erase can still name the slot, or when the slot cannot be read
+  // and the superblock was closed again. The entries leave a queue in lookup order, each once its
+  // token is known.
   logic answer_valid_q;
   ppa_t answer_ppa_q;
   lpn_t answer_lpn_q;
@@ -390,6 +391,7 @@ module mm_rebuild_count
   lpn_t queue_lpn_q[QUEUE];
   logic [QUEUE-1:0] queue_wait_q;  // token not back yet
   logic [QUEUE-1:0] queue_counts_q;
+  logic [QUEUE-1:0] queue_closed_q;  // the reused superblock was closed again
   logic queue_push;
   logic queue_pop;
   logic [QUEUE_W-1:0] head_entry;
@@ -487,7 +489,7 @@ module mm_rebuild_count
   assign token_half = queue_ppa_q[token_entry][0] ? dram_rebuild_r.data[255:128] :
       dram_rebuild_r.data[127:0];
   assign token_counts = !mm_rebuild_uncounted(
-      '{scanned: 1'b1, erased: 1'b0, reused: 1'b1, index: '0},
+      '{scanned: 1'b1, erased: 1'b0, reused: 1'b1, closed: queue_closed_q[token_entry], index: '0},
       fs_status_e'(token_half[$bits(token_t)+:3]),
       token_t'(token_half[$bits(token_t)-1:0]),
       queue_lpn_q[token_entry]
@@ -517,6 +519,7 @@ module mm_rebuild_count
       queue_ppa_q[tail_entry] <= check_ppa_q;
       queue_lpn_q[tail_entry] <= check_lpn_q;
       queue_counts_q[tail_entry] <= !check_needs_token;
+      queue_closed_q[tail_entry] <= facts_rd_data.closed;
     end
     if (token_back) begin
       queue_counts_q[token_entry] <= token_counts;

@@ -220,6 +220,7 @@ module mm_rebuild_swap
   token_t target_q[CONTEXTS];
   sb_t facts_index_q[CONTEXTS];
   logic reused_q[CONTEXTS];  // the slot lies in a superblock erased and opened again
+  logic closed_q[CONTEXTS];  // and closed again before the cut
   logic uncounted_q[CONTEXTS];  // the recount left the entry's slot out
 
   logic [CONTEXTS-1:0] wants_xlt;
@@ -582,6 +583,7 @@ module mm_rebuild_swap
   token_t target_d[CONTEXTS];
   sb_t facts_index_d[CONTEXTS];
   logic reused_d[CONTEXTS];
+  logic closed_d[CONTEXTS];
   logic uncounted_d[CONTEXTS];
   logic item_en[CONTEXTS];
   logic entry_en[CONTEXTS];
@@ -627,6 +629,7 @@ module mm_rebuild_swap
       version_t chosen_stamp;
       found_e found;
       fs_status_e found_status;
+      rebuild_sb_facts_t slot_facts;
       token_t found_token;
 
       state_d[c] = state_q[c];
@@ -641,6 +644,7 @@ module mm_rebuild_swap
       target_d[c] = target_q[c];
       facts_index_d[c] = facts_index_q[c];
       reused_d[c] = reused_q[c];
+      closed_d[c] = closed_q[c];
       uncounted_d[c] = uncounted_q[c];
       item_en[c] = 1'b0;
       entry_en[c] = 1'b0;
@@ -653,6 +657,7 @@ module mm_rebuild_swap
       target_found = 1'b0;
       arrived_entry = xlt_rebuild_rsp.entry;
       chosen_stamp = '0;
+      slot_facts = '0;
 
       directory_back = state_q[c] == SWAP_FETCH_WAIT && fetch_back && fetch_ctx == CONTEXT_W'(c)
           && fetch_directory_back;
@@ -708,6 +713,7 @@ module mm_rebuild_swap
           if (facts_answer_q && facts_answer_ctx_q == CONTEXT_W'(c)) begin
             facts_index_d[c]  = facts_answer.index;
             reused_d[c]       = facts_answer.reused;
+            closed_d[c]       = facts_answer.closed;
             facts_index_en[c] = 1'b1;
             if (facts_answer.erased) begin
               if (for_stamp_q[c]) begin
@@ -783,16 +789,24 @@ module mm_rebuild_swap
               stamp_en[c] = 1'b1;
               stamp_found = 1'b1;
             end else begin
-              // An unreadable slot of a superblock erased in the replay and opened again is taken
-              // as a slot of another LPN (DR-20). A map-page copy can name it only from the fill
-              // before the erase, because a program that the cut stopped never had its swap.
-              target_ok_d[c] = found != FOUND_UNREAD || reused_q[c];
+              // An unreadable slot of a superblock erased in the replay and opened again, and
+              // still open at the cut, is taken as a slot of another LPN (DR-20). A map-page copy
+              // can name it only from the fill before the erase, because a program that the cut
+              // stopped never had its swap.
+              slot_facts = '{
+                  scanned: 1'b1,
+                  erased: 1'b0,
+                  reused: reused_q[c],
+                  closed: closed_q[c],
+                  index: '0
+              };
+              target_ok_d[c] = found != FOUND_UNREAD ||
+                  mm_rebuild_reused_other(slot_facts, found_status);
               target_en[c] = 1'b1;
               target_d[c] = found == FOUND_TOKEN ? found_token : erased_target;
               target_found = 1'b1;
-              uncounted_d[c] = mm_rebuild_uncounted(
-                  '{scanned: 1'b1, erased: 1'b0, reused: reused_q[c], index: '0}, found_status,
-                  found_token, item_q[c].lpn);
+              uncounted_d[c] = mm_rebuild_uncounted(slot_facts, found_status, found_token,
+                                                    item_q[c].lpn);
             end
           end
         end
@@ -895,6 +909,7 @@ module mm_rebuild_swap
       if (facts_index_en[c]) begin
         facts_index_q[c] <= facts_index_d[c];
         reused_q[c] <= reused_d[c];
+        closed_q[c] <= closed_d[c];
       end
       if (target_en[c]) uncounted_q[c] <= uncounted_d[c];
     end

@@ -790,6 +790,7 @@ package tb_rebuild_ref_pkg;
     longint unsigned logical_pages;
     bit erased_sb[int unsigned];  // free, retired or a data victim in its erase after the replay
     bit reused_sb[int unsigned];  // erased in the replay and opened again
+    bit closed_sb[int unsigned];  // reused and closed again in the replay
     bit scanned_sb[int unsigned];
     fs_status_e slot_status[ppa_t];  // a slot not listed reads erased
     token_t slot_token[ppa_t];
@@ -810,6 +811,7 @@ package tb_rebuild_ref_pkg;
     function void clear();
       erased_sb.delete();
       reused_sb.delete();
+      closed_sb.delete();
       scanned_sb.delete();
       slot_status.delete();
       slot_token.delete();
@@ -850,9 +852,11 @@ package tb_rebuild_ref_pkg;
       if (erased_sb.exists(int'(ppa) >> slot_bits)) return TARGET_OTHER;
       if (!slot_status.exists(ppa) || slot_status[ppa] == FS_ERASED) return TARGET_OTHER;
       // Only the fill before the erase can have put an unreadable slot of a reused superblock
-      // into a map-page copy
+      // into a map-page copy while the superblock is still open, since the cut stops only the
+      // programs of an open superblock
       if (slot_status[ppa] != FS_OK) begin
-        return reused_sb.exists(int'(ppa) >> slot_bits) ? TARGET_OTHER : TARGET_UNREAD;
+        return (reused_sb.exists(int'(ppa) >> slot_bits) && !closed_sb.exists(int'(ppa) >> slot_bits))
+            ? TARGET_OTHER : TARGET_UNREAD;
       end
       if (slot_token[ppa].kind != TOKEN_DATA || slot_token[ppa].id != lpn) return TARGET_OTHER;
       version = slot_token[ppa].version;
@@ -944,14 +948,12 @@ package tb_rebuild_ref_pkg;
     endfunction
 
     // A slot in a superblock erased in the replay is left out, and so is a slot of a superblock
-    // opened again after its erase that holds no token of the LPN
+    // opened again after its erase that the token rule takes as a slot of another LPN
     function bit counted(lpn_t lpn, entry_t entry);
-      ppa_t ppa = entry.value;
-      int unsigned sb = int'(ppa) >> slot_bits;
-      if (!mm_entry_is_ppa(entry) || erased_sb.exists(sb)) return 0;
-      if (!reused_sb.exists(sb)) return 1;
-      return slot_status.exists(ppa) && slot_status[ppa] == FS_OK &&
-          slot_token[ppa].kind == TOKEN_DATA && slot_token[ppa].id == lpn;
+      version_t version;
+      if (!mm_entry_is_ppa(entry) || erased_sb.exists(int'(entry.value) >> slot_bits)) return 0;
+      if (!reused_sb.exists(int'(entry.value) >> slot_bits)) return 1;
+      return target_of(entry.value, lpn, version) != TARGET_OTHER;
     endfunction
 
     // Every counted map entry counts one in its block and every directory copy four. An LPN past

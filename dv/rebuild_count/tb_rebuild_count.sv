@@ -270,7 +270,8 @@ module tb_rebuild_count_harness
   endfunction
 
   // An entry in a superblock erased in the replay is never counted, and one in a superblock opened
-  // again only when its slot holds a token of its LPN
+  // again only when its slot holds a token of its LPN, or cannot be read once the superblock was
+  // closed again
   function automatic void map_entry(lpn_t lpn, int unsigned slot);
     int unsigned sb = slot / SLOTS_PER_SB;
     bit counts = role[sb] inside {ROLE_LIVE, ROLE_SCANNED};
@@ -281,6 +282,7 @@ module tb_rebuild_count_harness
       token_t token = '{kind: TOKEN_DATA, id: lpn, version: version_t'($urandom)};
       unique case (pick)
         0, 1: counts = 1;
+        5: counts = replay_state[sb].state == RB_SB_CLOSED;
         2: token.id = lpn + 1 + $urandom % 100;
         3: token.kind = TOKEN_PAD;
         default: ;

@@ -660,6 +660,8 @@ module tb_rebuild_seq
     foreach (reference.states[sb]) begin
       if (replay_erased(sb)) rule.erased_sb[sb] = 1'b1;
       else if (reference.erased[sb]) rule.reused_sb[sb] = 1'b1;
+      if (!replay_erased(sb) && reference.erased[sb] && reference.states[sb].state == RB_SB_CLOSED)
+        rule.closed_sb[sb] = 1'b1;
     end
     foreach (flash_token[ppa]) begin
       fs_status_e status;

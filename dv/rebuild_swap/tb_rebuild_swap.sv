@@ -26,8 +26,8 @@ module tb_rebuild_swap;
 
   // Superblocks 0 to 5 are live and not scanned, 6 and 7 erased in the replay, 8 to 13 scanned,
   // 14 scanned and erased later in the replay, and 15 retired. The erase of 7 has only started,
-  // and so has the erase of 5, which is a map victim and still counts as live. 13 was erased in
-  // the replay and opened again.
+  // and so has the erase of 5, which is a map victim and still counts as live. 12 and 13 were
+  // erased in the replay and opened again, and 12 was closed again after that.
   function automatic bit sb_scanned(int unsigned sb);
     return sb >= 8 && sb <= 14;
   endfunction
@@ -37,6 +37,11 @@ module tb_rebuild_swap;
   endfunction
 
   function automatic bit sb_reused(int unsigned sb);
+    return sb == 12 || sb == 13;
+  endfunction
+
+  // An unreadable slot there is most likely a program that the cut stopped
+  function automatic bit sb_reused_open(int unsigned sb);
     return sb == 13;
   endfunction
 
@@ -338,6 +343,7 @@ module tb_rebuild_swap;
       if (sb == 15) state.state = RB_SB_RETIRED;
       else if (sb == 7) state.state = RB_SB_ERASING;
       else if (sb_erased(sb)) state.state = RB_SB_FREE;
+      else if (sb == 12) state.state = RB_SB_CLOSED;
       else if (sb_scanned(sb)) state.state = RB_SB_OPEN;
       else if (sb == 5) state = '{scan: 1'b0, state: RB_SB_ERASING, stream: STREAM_MAP, default: '0};
       else state.state = RB_SB_CLOSED;
@@ -482,7 +488,7 @@ module tb_rebuild_swap;
   // RULE MODEL
   // The token of a slot comes from the scan when its superblock was scanned and from flash
   // otherwise, and a slot of a superblock erased in the replay counts as a slot of another LPN.
-  // So does an unreadable slot of a superblock erased and opened again.
+  // So does an unreadable slot of a superblock erased and opened again and still open at the cut.
   typedef enum {
     TARGET_SAME,
     TARGET_OTHER,
@@ -494,7 +500,7 @@ module tb_rebuild_swap;
     version = '0;
     if (sb_erased(sb)) return TARGET_OTHER;
     if (!flash.exists(ppa) || flash[ppa].status == FS_ERASED) return TARGET_OTHER;
-    if (flash[ppa].status != FS_OK) return sb_reused(sb) ? TARGET_OTHER : TARGET_UNREAD;
+    if (flash[ppa].status != FS_OK) return sb_reused_open(sb) ? TARGET_OTHER : TARGET_UNREAD;
     if (flash[ppa].token.kind != TOKEN_DATA || flash[ppa].token.id != lpn) return TARGET_OTHER;
     version = flash[ppa].token.version;
     return TARGET_SAME;
@@ -723,9 +729,12 @@ module tb_rebuild_swap;
           end
           9: begin
             ppa_t old = free_slot(random_sb(1), 0);
-            put_slot(old, ($urandom % 2) ? FS_ERASED : FS_UNCORRECTABLE, '0);
+            fs_status_e status = ($urandom % 2) ? FS_ERASED : FS_UNCORRECTABLE;
+            put_slot(old, status, '0);
             start_entry[lpn] = '{wb: 1'b0, value: old};
             seen("scanned slot unreadable or erased");
+            if (int'(old) >> SLOT_BITS == 12 && status == FS_UNCORRECTABLE)
+              seen("unreadable slot of a superblock closed again");
           end
           10: begin
             // Relocated by GC after the checkpoint, and the victim erased and opened again, with
@@ -914,8 +923,9 @@ module tb_rebuild_swap;
     int unsigned sb = int'(ppa) >> SLOT_BITS;
     if (!mm_entry_is_ppa(entry) || sb_erased(sb)) return 0;
     if (!sb_reused(sb)) return 1;
-    return flash.exists(ppa) && flash[ppa].status == FS_OK && flash[ppa].token.kind == TOKEN_DATA &&
-        flash[ppa].token.id == lpn;
+    if (!flash.exists(ppa) || flash[ppa].status == FS_ERASED) return 0;
+    if (flash[ppa].status != FS_OK) return !sb_reused_open(sb);
+    return flash[ppa].token.kind == TOKEN_DATA && flash[ppa].token.id == lpn;
   endfunction
 
   int ledger[BLOCKS];
@@ -1149,7 +1159,8 @@ module tb_rebuild_swap;
           "trim over an unreadable slot",
           "trim kept by an unreadable slot",
           "token over an unreadable slot",
-          "swap over an uncounted slot"
+          "swap over an uncounted slot",
+          "unreadable slot of a superblock closed again"
       };
       foreach (cases[index]) begin
         if (!case_seen.exists(cases[index])) fail($sformatf("case never drawn: %s", cases[index]));

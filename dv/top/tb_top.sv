@@ -1728,6 +1728,7 @@ module tb_top
       "rebuild_swaps_full_drive": test_rebuild_swaps_full_drive();
       "rebuild_swaps_few_free": test_rebuild_swaps_few_free();
       "rebuild_count_reused": test_rebuild_count_reused();
+      "rebuild_reused_unreadable_finished": test_rebuild_reused_unreadable_finished();
       "rebuild_floor_lowest_pool": test_rebuild_floor_lowest_pool();
       "rebuild_journal_edge": test_rebuild_journal_edge();
       "port_duplicate_tag": test_port_duplicate_tag();
