@@ -4288,8 +4288,9 @@ wait for good, and fails when the rebuild is not done 2,000,000 cycles after
        it is closed, ``DIRTY_WAYS`` goes to 0 and every map page is written
        back. The slot of the last write then reads uncorrectable, and after
        the cut the journal must erase the superblock and close it again. The
-       LPN must read uncorrectable after the rebuild, and the audit reads
-       back the LPNs written.
+       LPN must read uncorrectable after the rebuild. It is then written
+       again, which frees the counted slot, and the audit reads back the LPNs
+       written.
    * - ``rebuild_floor_lowest_pool``
      - RB-24. ``FREE_LOW`` = 4, ``FREE_CRITICAL`` = 3, ``PAD_TIMEOUT`` = 0 and
        ``DIE_CAP`` = 4, and single-page writes of new LPNs, at most eight in
