@@ -304,6 +304,7 @@ package mm_pkg;
     lpn_t lpn;
     entry_t value;
     entry_t expected;
+    logic uncounted;  // cas: the expected slot holds no valid count, so it takes no decrement
   } xlt_req_t;
 
   typedef struct packed {
@@ -771,6 +772,7 @@ package mm_pkg;
     logic scanned;
     logic erased;  // erased in the replay and not opened again
     logic reused;  // erased in the replay and opened again
+    logic closed;  // closed again after that, so every program of the new fill finished
     sb_t index;  // scan index, which places its slots in the token table
   } rebuild_sb_facts_t;
 
@@ -793,6 +795,42 @@ package mm_pkg;
     logic ckpt;  // the last open or close carried the checkpoint flag
     logic image;  // holds the image that the root names
   } rebuild_sb_t;
+
+  // A superblock erased in the replay and not opened again holds no live slot (DR-20), and neither
+  // does a data victim whose erase started. A map victim is left to the map-page step, which
+  // already drops a named copy that no longer reads, and a copy that still reads gives its stamp.
+  // A superblock opened again after its erase holds live slots of the new fill only.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic rebuild_sb_facts_t mm_rebuild_facts(rebuild_sb_t state, logic erase_mark,
+                                                         sb_t index);
+    rebuild_sb_facts_t facts;
+    facts = '0;
+    facts.scanned = state.scan;
+    facts.erased = state.state == RB_SB_FREE || state.state == RB_SB_RETIRED ||
+        (state.state == RB_SB_ERASING && state.stream != STREAM_MAP);
+    facts.reused = erase_mark && !facts.erased;
+    facts.closed = state.state == RB_SB_CLOSED;
+    facts.index = index;
+    return facts;
+  endfunction
+
+  // The map can name a slot of such a superblock from a copy taken before the erase. An unreadable
+  // slot of a superblock still open at the cut is most likely a program that the cut stopped,
+  // which never had its compare-and-swap, so it is taken as a slot of another LPN. Once the
+  // superblock is closed again every program of its new fill had finished, and such a slot is
+  // judged as any unreadable slot of the LPN.
+  function automatic logic mm_rebuild_reused_other(rebuild_sb_facts_t facts, fs_status_e status);
+    return facts.reused && (status == FS_ERASED || (status != FS_OK && !facts.closed));
+  endfunction
+
+  // Only a slot that holds a token of the entry's own LPN, or counts as the LPN's unreadable slot,
+  // is counted, and a swap that replaces any other sends no decrement for it
+  function automatic logic mm_rebuild_uncounted(rebuild_sb_facts_t facts, fs_status_e status,
+                                                token_t token, lpn_t lpn);
+    return facts.erased || mm_rebuild_reused_other(facts, status) ||
+        (facts.reused && status == FS_OK && !(token.kind == TOKEN_DATA && token.id == lpn));
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // CONFIGURATION FROM THE REGISTERS
   typedef struct packed {

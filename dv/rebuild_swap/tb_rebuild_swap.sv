@@ -26,8 +26,8 @@ module tb_rebuild_swap;
 
   // Superblocks 0 to 5 are live and not scanned, 6 and 7 erased in the replay, 8 to 13 scanned,
   // 14 scanned and erased later in the replay, and 15 retired. The erase of 7 has only started,
-  // and so has the erase of 5, which is a map victim and still counts as live. 13 was erased in
-  // the replay and opened again.
+  // and so has the erase of 5, which is a map victim and still counts as live. 12 and 13 were
+  // erased in the replay and opened again, and 12 was closed again after that.
   function automatic bit sb_scanned(int unsigned sb);
     return sb >= 8 && sb <= 14;
   endfunction
@@ -37,6 +37,11 @@ module tb_rebuild_swap;
   endfunction
 
   function automatic bit sb_reused(int unsigned sb);
+    return sb == 12 || sb == 13;
+  endfunction
+
+  // An unreadable slot there is most likely a program that the cut stopped
+  function automatic bit sb_reused_open(int unsigned sb);
     return sb == 13;
   endfunction
 
@@ -94,6 +99,9 @@ module tb_rebuild_swap;
   logic count_start;
   logic count_busy;
   logic count_done;
+  logic count_facts_done;
+  logic count_sb_read_valid;
+  sb_t count_sb_read;
   logic count_xlt_valid;
   xlt_req_t count_xlt;
   logic swap_xlt_ready;
@@ -208,9 +216,15 @@ module tb_rebuild_swap;
       .rst_n                (rst_n),
       .dir_base             (MM_DRAM_ADDR_W'(DIR_BASE)),
       .blk_base             (MM_DRAM_ADDR_W'(BLK_BASE)),
+      .token_base           (MM_DRAM_ADDR_W'(TABLE_BASE)),
       .start                (count_start),
       .busy                 (count_busy),
       .done                 (count_done),
+      .facts_done           (count_facts_done),
+      .sb_read_valid        (count_sb_read_valid),
+      .sb_read              (count_sb_read),
+      .sb_state             (sb_state),
+      .sb_erased            (sb_erase_mark),
       .rebuild_xlt_req_valid(count_xlt_valid),
       .rebuild_xlt_req_ready(count_xlt_ready),
       .rebuild_xlt_req      (count_xlt),
@@ -319,16 +333,17 @@ module tb_rebuild_swap;
   always @(posedge clk) begin
     sb_state <= '0;
     sb_erase_mark <= 1'b0;
-    if (sb_read_valid) begin
+    if (sb_read_valid || count_sb_read_valid) begin
       rebuild_sb_t state;
       int unsigned sb;
-      sb = int'(sb_read);
+      sb = int'(count_sb_read_valid ? count_sb_read : sb_read);
       sb_erase_mark <= sb_reused(sb) || sb inside {6, 7, 14};
       state = '0;
       state.scan = sb_scanned(sb);
       if (sb == 15) state.state = RB_SB_RETIRED;
       else if (sb == 7) state.state = RB_SB_ERASING;
       else if (sb_erased(sb)) state.state = RB_SB_FREE;
+      else if (sb == 12) state.state = RB_SB_CLOSED;
       else if (sb_scanned(sb)) state.state = RB_SB_OPEN;
       else if (sb == 5) state = '{scan: 1'b0, state: RB_SB_ERASING, stream: STREAM_MAP, default: '0};
       else state.state = RB_SB_CLOSED;
@@ -473,7 +488,7 @@ module tb_rebuild_swap;
   // RULE MODEL
   // The token of a slot comes from the scan when its superblock was scanned and from flash
   // otherwise, and a slot of a superblock erased in the replay counts as a slot of another LPN.
-  // So does an unreadable slot of a superblock erased and opened again.
+  // So does an unreadable slot of a superblock erased and opened again and still open at the cut.
   typedef enum {
     TARGET_SAME,
     TARGET_OTHER,
@@ -485,7 +500,7 @@ module tb_rebuild_swap;
     version = '0;
     if (sb_erased(sb)) return TARGET_OTHER;
     if (!flash.exists(ppa) || flash[ppa].status == FS_ERASED) return TARGET_OTHER;
-    if (flash[ppa].status != FS_OK) return sb_reused(sb) ? TARGET_OTHER : TARGET_UNREAD;
+    if (flash[ppa].status != FS_OK) return sb_reused_open(sb) ? TARGET_OTHER : TARGET_UNREAD;
     if (flash[ppa].token.kind != TOKEN_DATA || flash[ppa].token.id != lpn) return TARGET_OTHER;
     version = flash[ppa].token.version;
     return TARGET_SAME;
@@ -714,9 +729,12 @@ module tb_rebuild_swap;
           end
           9: begin
             ppa_t old = free_slot(random_sb(1), 0);
-            put_slot(old, ($urandom % 2) ? FS_ERASED : FS_UNCORRECTABLE, '0);
+            fs_status_e status = ($urandom % 2) ? FS_ERASED : FS_UNCORRECTABLE;
+            put_slot(old, status, '0);
             start_entry[lpn] = '{wb: 1'b0, value: old};
             seen("scanned slot unreadable or erased");
+            if (int'(old) >> SLOT_BITS == 12 && status == FS_UNCORRECTABLE)
+              seen("unreadable slot of a superblock closed again");
           end
           10: begin
             // Relocated by GC after the checkpoint, and the victim erased and opened again, with
@@ -734,7 +752,8 @@ module tb_rebuild_swap;
           default: begin
             // Relocated by GC after the checkpoint with its version, and the victim erased in
             // the replay while its data is still in flash (DR-20)
-            ppa_t   old = free_slot(($urandom % 3 == 0) ? 15 : 6 + $urandom % 2, 0);
+            int unsigned pick_sb = $urandom % 4;
+            ppa_t   old = free_slot(pick_sb == 0 ? 15 : pick_sb == 1 ? 14 : 6 + $urandom % 2, 0);
             ppa_t   moved = free_slot(random_sb(1), 0);
             token_t token = '{kind: TOKEN_DATA, id: lpn, version: new_version(stamp - 30, 20)};
             put_slot(old, FS_OK, token);
@@ -895,7 +914,58 @@ module tb_rebuild_swap;
     endcase
   endfunction
 
+  // VALID COUNTS
+  // The recount leaves out a slot in a superblock erased in the replay, and one in a superblock
+  // opened again that holds no token of the LPN. The swaps must move the counts of the first map
+  // into those of the final one, sending no decrement for a slot that was left out.
+  function automatic bit counted_slot(lpn_t lpn, entry_t entry);
+    ppa_t ppa = entry.value;
+    int unsigned sb = int'(ppa) >> SLOT_BITS;
+    if (!mm_entry_is_ppa(entry) || sb_erased(sb)) return 0;
+    if (!sb_reused(sb)) return 1;
+    if (!flash.exists(ppa) || flash[ppa].status == FS_ERASED) return 0;
+    if (flash[ppa].status != FS_OK) return !sb_reused_open(sb);
+    return flash[ppa].token.kind == TOKEN_DATA && flash[ppa].token.id == lpn;
+  endfunction
+
+  int ledger[BLOCKS];
+
+  function automatic void open_ledger();
+    foreach (ledger[block]) ledger[block] = 0;
+    foreach (u_xlt.map[lpn]) begin
+      if (counted_slot(lpn, u_xlt.map[lpn])) ledger[block_of(u_xlt.map[lpn].value)]++;
+    end
+    u_xlt.changes.delete();
+  endfunction
+
+  function automatic void close_ledger(int unsigned round);
+    int tally[BLOCKS];
+    foreach (u_xlt.changes[index]) begin
+      xlt_req_t change = u_xlt.changes[index];
+      bit counted = counted_slot(change.lpn, change.expected);
+      if (change.op == XOP_CAS && mm_entry_is_ppa(change.expected) && change.uncounted == counted) begin
+        fail($sformatf("round %0d: swap of LPN %0d from %h marks the slot uncounted %0d", round,
+                       change.lpn, change.expected, change.uncounted));
+      end
+      if (counted) ledger[block_of(change.expected.value)]--;
+      if (mm_entry_is_ppa(change.value)) ledger[block_of(change.value.value)]++;
+      if (change.op == XOP_CAS && mm_entry_is_ppa(change.expected) && !counted)
+        seen("swap over an uncounted slot");
+    end
+    foreach (tally[block]) tally[block] = 0;
+    foreach (u_xlt.map[lpn]) begin
+      if (counted_slot(lpn, u_xlt.map[lpn])) tally[block_of(u_xlt.map[lpn].value)]++;
+    end
+    foreach (tally[block]) begin
+      if (ledger[block] != tally[block]) begin
+        fail($sformatf("round %0d: the swaps leave block %0d at %0d, the final map counts %0d",
+                       round, block, ledger[block], tally[block]));
+      end
+    end
+  endfunction
+
   task automatic check_round(int unsigned round);
+    close_ledger(round);
     foreach (lpns[index]) begin
       lpn_t   lpn = lpns[index];
       entry_t final_entry = u_xlt.entry_of(lpn);
@@ -932,7 +1002,7 @@ module tb_rebuild_swap;
   endtask
 
   // RECOUNT
-  // Block b is superblock b / 4 and die b mod 4 at this geometry. Every entry with a PPA counts one
+  // Block b is superblock b / 4 and die b mod 4 at this geometry. Every counted entry counts one
   // and every directory copy four.
   function automatic int unsigned block_of(ppa_t ppa);
     return (int'(ppa) >> SLOT_BITS) * CHANNELS * WAYS * PLANES + ((int'(ppa) >> 2) % (CHANNELS * WAYS));
@@ -946,7 +1016,7 @@ module tb_rebuild_swap;
     int unsigned done_pulses = 0;
     foreach (tally[block]) tally[block] = 0;
     foreach (u_xlt.map[lpn]) begin
-      if (mm_entry_is_ppa(u_xlt.map[lpn])) tally[block_of(u_xlt.map[lpn].value)]++;
+      if (counted_slot(lpn, u_xlt.map[lpn])) tally[block_of(u_xlt.map[lpn].value)]++;
     end
     foreach (directory_word[page]) begin
       if (mm_entry_is_ppa(entry_t'(directory_word[page]))) begin
@@ -1033,6 +1103,7 @@ module tb_rebuild_swap;
 
     for (int unsigned round = 0; round < rounds; round++) begin
       setup_round();
+      open_ledger();
       @(posedge clk);
       start <= 1'b1;
       @(posedge clk);
@@ -1087,7 +1158,9 @@ module tb_rebuild_swap;
           "chosen copy",
           "trim over an unreadable slot",
           "trim kept by an unreadable slot",
-          "token over an unreadable slot"
+          "token over an unreadable slot",
+          "swap over an uncounted slot",
+          "unreadable slot of a superblock closed again"
       };
       foreach (cases[index]) begin
         if (!case_seen.exists(cases[index])) fail($sformatf("case never drawn: %s", cases[index]));

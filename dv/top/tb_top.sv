@@ -1742,6 +1742,7 @@ module tb_top
       "rebuild_swaps_full_drive": test_rebuild_swaps_full_drive();
       "rebuild_swaps_few_free": test_rebuild_swaps_few_free();
       "rebuild_count_reused": test_rebuild_count_reused();
+      "rebuild_reused_unreadable_finished": test_rebuild_reused_unreadable_finished();
       "rebuild_floor_lowest_pool": test_rebuild_floor_lowest_pool(0);
       "rebuild_floor_cut_twice": test_rebuild_floor_lowest_pool(2);
       "rebuild_journal_edge": test_rebuild_journal_edge();
