@@ -2373,31 +2373,9 @@ The remaps that a rebuild needs to read an image on a spare travel in root
 part 0 as the blocks of the own-table slots (see `Checkpoint superblocks`_),
 so they add no record to the reserve.
 
-At the default geometry W is 65,536 and R is 66,048 records (1,056,768 bytes).
-The journal in use holds at least 2R records, which is why ``JOURNAL_SIZE``
-resets to 3 MiB. The register rules are in ``interface.rst``.
-
-The tail moves only to the start record of the checkpoint whose root was
-acknowledged, so every record accepted while that checkpoint ran stays in the
-fill. A trigger that held meanwhile starts the next checkpoint at once, and it
-must still find R records of room. The limit of 2R for trims, marks and the
-write-backs that no checkpoint owes keeps it so:
-
-- A record that is neither a trim, a mark nor a write-back outside the
-  checkpoint's own step is bounded by the first table, so at most R - 256 of
-  them are accepted while one checkpoint runs.
-- Every other record accepted while it runs was accepted, or its write-back
-  started, with the fill below N - 2R. A write-back still in flight when the
-  limit is reached is one of the 64 of the first table.
-- The fill counts from the tail, which lies at or before the start record.
-  The records from the start record to the root are therefore at most
-  N - 2R + R - 256, and the room after the root is at least R + 256.
-
-When N is 2R, trims and marks wait during every checkpoint. The next
-checkpoint starts within 16 records of its trigger, so ``mm_top_chk`` asserts
-that the fill at a start record outside the recovery after a rebuild is at
-most N - R + 16 (``a_start_record_room``), and the journal monitor of the
-top-level bench checks the same rule and the trim limit.
+At the default geometry W is 65,536 and R is 66,048 records (1,056,768 bytes),
+which is why ``JOURNAL_SIZE`` resets to 2 MiB. The register rules that keep the
+journal larger than the reserve are in ``interface.rst``.
 
 An erase takes two records, so about 16 erases finish while one checkpoint
 runs before GC waits for its root. We kept the bound of 32 for both kinds
@@ -2407,9 +2385,8 @@ clamps and every journal size derived from them.
 The writer accepts records by class, so the reserve is used only by what a
 checkpoint needs:
 
-- ``JR_TRIM`` and ``JR_UNC`` are accepted only while the room is above R, and
-  above 2R while a checkpoint runs. A trim or mark that waits at R starts a
-  checkpoint.
+- ``JR_TRIM`` and ``JR_UNC`` are accepted only while the room is above R. A
+  trim or mark that waits there starts a checkpoint.
 - ``JR_DIR_DELTA``, ``JR_MAP_LOST`` and the superblock and remap records never
   wait at the reserve. They are accepted while the room is above 16 plus the
   rebuild room.
@@ -2418,8 +2395,8 @@ checkpoint needs:
 - From the hand-over of a rebuild until the first root after it, the rebuild
   room is open to every record, and the two limits above become 16 and 0.
 
-While the room is at or below R, or at or below 2R while a checkpoint runs,
-mm_mshr starts only the write-backs that a way owes the running checkpoint. An eviction or threshold write-back waits at its
+While the room is at or below R, mm_mshr starts only the write-backs that a way
+owes the running checkpoint. An eviction or threshold write-back waits at its
 source rather than inside mm_gtd, where it would hold back the answers that
 the checkpoint needs (DR-19). mm_gc keeps one record register for each of its
 record classes (erase, lost map page, data mark), so a mark that waits at the

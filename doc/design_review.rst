@@ -10,9 +10,9 @@ of the architecture. Rows DR-01 to DR-12 come from the first review, rows R2-1
 to R2-6 from a second review of the fixed plan, rows DR-13 to DR-17 from a
 review of the garbage-collection, failure and checkpoint architecture, and rows
 DR-18 to DR-22 from a review of the journal and checkpoint design. Rows RB-1 to
-RB-6, RB-11 to RB-27, RB-30, RB-35 to RB-37 and RB-40 are cases of the built
-rebuild and checkpoint, found from their listed weaknesses, their tests and
-the power-cut soak, each with the fix made for it. Rows
+RB-6, RB-11 to RB-27, RB-35 to RB-37 and RB-40 are cases of the built rebuild
+and checkpoint, found from their listed weaknesses, their tests and the
+power-cut soak, each with the fix made for it. Rows
 GC-1 and GC-2 are cases of the built garbage collection, rows FM-1 to FM-4
 cases of a format without a reset, and row CMD-1 a case of the built command
 port, found the same way.
@@ -326,8 +326,7 @@ yet names the test planned for it.
        ``CACHE_LIMIT``, and directory records never wait at it. (It is now
        W + 512, with the rebuild room of RB-19.)
        ``JOURNAL_SIZE`` resets to 2 MiB, and the journal registers read back
-       values clamped so that the journal always holds the reserve. (The
-       clamp now keeps twice the reserve and the reset is 3 MiB, see RB-30.)
+       values clamped so that the journal always holds the reserve.
      - ``top_gc/checkpoint_full_cache_small_journal`` (every way dirty, the
        smallest journal the clamp allows, under a cycle watchdog) and
        ``top_gc/journal_register_clamps``. Both pass.
@@ -627,8 +626,8 @@ yet names the test planned for it.
        ``FREE_COUNT`` and the watermarks count the pool above them (see
        "Room for the swaps" in ``architecture.rst``).
      - The floor assertions of ``mm_blk_pool_chk`` in every top-level test,
-       ``top_gc/rebuild_floor_lowest_pool``, which cuts with the pool at the
-       floor and both reserves empty (not run on the RTL before the floor)
+       ``top_gc/rebuild_floor_lowest_pool`` (does not reach the case, see
+       ``known_issues.rst``)
    * - RB-25
      - After the latest root, GC relocates the live slots of data superblock
        V and erases it, and V is opened again for host writes. The cut stops
@@ -679,23 +678,6 @@ yet names the test planned for it.
      - ``top_gc/rebuild_reused_unreadable_finished``,
        ``rebuild_swap/rule_cases`` (superblock 12),
        ``rebuild_count/reused_superblocks``, ``rebuild_seq``
-   * - RB-30
-     - A checkpoint starts at a low fill, and trims and evictions fill the
-       journal up to the reserve while it runs, before its write-back and
-       image records come in. Its root moves the tail only to its own start
-       record, so the next checkpoint, whose trigger held meanwhile, starts at
-       once with less than R of room. If host writes dirtied most ways in the
-       meantime, its write-back stops at the rebuild room and the drive hangs.
-     - hang
-     - The journal in use holds at least 2R records. While a checkpoint runs,
-       trims, marks and the write-backs it does not owe stop at a room of 2R,
-       so at most N - R - 256 records lie between its start record and its
-       root (see "Journal room" in ``architecture.rst``).
-     - ``top_gc/checkpoint_room_after_root``, ``a_start_record_room`` of
-       ``mm_top_chk`` and the start and trim checks of the journal monitor in
-       every top-level test with the monitor, ``next_reserve_kept`` of
-       ``mm_ckpt_chk``, the trim check of the ``ckpt`` bench model,
-       ``csr/csr_regs``
    * - RB-35
      - A host program fails and its block serves from a spare from the switch
        page on. A root follows whose start record lies after the

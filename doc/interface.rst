@@ -622,7 +622,7 @@ below.
      - 2 x G + 260 KiB, with G as in `GC buffer`_ (4 MiB + 260 KiB)
    * - journal
      - ``JOURNAL_BASE``
-     - ``JOURNAL_SIZE`` in use (3 MiB at reset)
+     - ``JOURNAL_SIZE`` in use (2 MiB at reset)
    * - write buffer
      - ``WB_BASE``
      - ``WB_SLOTS`` x 4 KiB
@@ -1214,7 +1214,7 @@ checkpoint after it may.
    * - Records
      - Accepted while the room is
    * - ``JR_TRIM``, ``JR_UNC``
-     - above R, and above 2R while a checkpoint runs
+     - above R
    * - ``JR_DIR_DELTA``, ``JR_MAP_LOST``, ``JR_SB_OPEN``, ``JR_SB_CLOSE``,
        ``JR_SB_ERASE_START``, ``JR_SB_ERASE``, ``JR_SB_RETIRE``, ``JR_REMAP``
      - above 272, and above 16 from a rebuild hand-over to the next root
@@ -1222,10 +1222,8 @@ checkpoint after it may.
        ``JR_SB_CLOSE`` of checkpoint superblocks
      - above 256, and above 0 from a rebuild hand-over to the next root
 
-While the room is at or below R, or at or below 2R while a checkpoint runs,
-mm_mshr starts only the write-backs that a way owes the running checkpoint, so
-evictions and threshold write-backs wait. A checkpoint runs from the cycle its
-trigger is taken until its root is acknowledged.
+While the room is at or below R, mm_mshr starts only the write-backs that a way
+owes the running checkpoint, so evictions and threshold write-backs wait.
 mm_ckpt also holds back a ``JR_SB_OPEN`` once 16 opens, and a
 ``JR_SB_ERASE_START`` or ``JR_SB_ERASE`` once 32 records of the two erase
 kinds, have been accepted since the running checkpoint's start record, until its root
@@ -1237,8 +1235,9 @@ keeps at least 4.
 mm_csr keeps ``JOURNAL_SIZE``, ``JOURNAL_HIGH`` and ``CACHE_LIMIT`` as written
 and hands the block clamped values, which are also what a read returns:
 
-- The journal in use holds at least 2R records. A smaller ``JOURNAL_SIZE``
-  reads back as that size in bytes (2,113,536 at the reset ``CACHE_LIMIT``).
+- The journal in use holds at least R + 256 records, rounded up to an even
+  count. A smaller ``JOURNAL_SIZE`` reads back as that size in bytes (1,060,864
+  at the reset ``CACHE_LIMIT``).
 - ``JOURNAL_HIGH`` in use is at most N - R for the size in use. A larger value
   reads back as N - R.
 - ``CACHE_LIMIT`` is never clamped. A write of it changes R, and with it the
@@ -1491,7 +1490,7 @@ Bits outside the fields given below read 0 and ignore writes, and
    * - 0x090
      - ``JOURNAL_SIZE``
      - RW
-     - 0x30_0000
+     - 0x20_0000
      - bits 23:5, journal size in bytes (see `Journal`_), written only before
        a format. Reads back the size in use, clamped as in `Room`_
    * - 0x094

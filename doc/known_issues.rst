@@ -25,21 +25,14 @@ RTL before the fixes of this landing and pass on it.
 
    * - Test
      - First failure seen
-   * - ``checkpoint_reserve_trim_storm``
-     - ``no map superblock was taken by GC while a checkpoint ran at the
-       reserve`` at cycle 177,997. The test passed before the journal was
-       kept at 2R and trims were held at 2R during a checkpoint. It needs GC
-       to take a map victim while a checkpoint runs with trims waiting, which
-       depends on the timing of one event (see below), and the new limits
-       move that timing. The test was not tuned again.
-   * - ``rebuild_floor_cut_twice``
-     - ``rebuild 2 took no map superblock before its cut`` at cycle 685,937.
-       The test starts from the cut of ``rebuild_floor_lowest_pool`` (three
-       superblocks in the pool, both reserves empty) and cuts the first
-       rebuild after its map take, 164,890 cycles in. The next rebuild then
-       ended in 170,358 cycles without a map take, so the second cut, which
-       would leave a third rebuild one free superblock, is not reached (see
-       "Free superblocks for a second rebuild" below).
+   * - ``rebuild_floor_lowest_pool``
+     - ``the map stream did not wait for a superblock within 200000 cycles``,
+       before the cut, and the same on the RTL before the rebuild floor. The
+       test holds every erase at the flash so that GC returns nothing, but a
+       held erase keeps its die busy, so no map write-back reaches the flash
+       and the map stream never takes below ``FREE_CRITICAL``. The cut with
+       the pool at its lowest is not reached (see RB-24 in
+       ``design_review.rst``).
    * - ``rebuild_reused_finished_unc_check``
      - ``flash read: LPN 25576 read value 2581, expected one of { 2f46
        ffffffffffffffff }`` at cycle 336,634, in the first read after the
@@ -633,15 +626,9 @@ Weaknesses
        ``CTRL.enable``. The reserve rules give no bound on how many fills
        fail, so a rebuild with little room and many failing map loads can
        stop at such a record, where ``mm_ckpt_chk`` fails.
-       ``top_gc/rebuild_journal_at_reserve_unc`` takes one at the reserve.
-       The recount fails at most once per map page, because the failed page
-       takes the lost-page marker, but a copy written back during the swaps
-       can fail again on a later load. One record per map page would need a
-       bit per map page (457,764 at the default geometry), and even that bound
-       is far above the 256 records of the rebuild room, so a fix must fold
-       the marks into records whose count does not grow with the map.
-       ``top_gc/rebuild_unc_map_fills_check`` takes three, with 519 records of
-       room at the cut, and passes. Each such fill leads to a mark of 4,096
+       ``top_gc/rebuild_journal_at_reserve_unc`` takes one at the reserve,
+       and ``top_gc/rebuild_unc_map_fills_check`` three, with 519 records of
+       room at the cut. Both pass. Each such fill leads to a mark of 4,096
        LPNs, about 225,000 cycles at ``top_gc``, so no test fails enough fills
        to come near the room.
    * - Scan index kept three times
@@ -719,6 +706,15 @@ Weaknesses
        first start record after ``CTRL.enable``, from a journal at its
        reserve, and passes, because each rebuild there adds only a few
        records. No test cuts often enough to use the room up.
+   * - Room at the start of a checkpoint after a root
+     - The tail moves only to the start record of the checkpoint whose root
+       was acknowledged, so just after a root the fill still holds every
+       record of that checkpoint, up to R. A checkpoint that starts at once
+       (its trigger held during the one before) then finds N - R, which is
+       only 256 records at the smallest journal, while it may need R. We found
+       this by reasoning. The journal registers would have to keep N at least
+       2R for the bound to hold in every case, and no test runs two
+       checkpoints back to back that each write back most of the ways.
    * - Free superblocks for a second rebuild
      - The rebuild floor (see "Room for the swaps" in ``architecture.rst``)
        covers a cut with the floor held. A cut during a rebuild, or after it
@@ -729,15 +725,10 @@ Weaknesses
        ``top_gc/rebuild_cut_during_swaps`` cut a rebuild once each.
        ``top_gc/rebuild_second_cut_low_pool_check`` cuts a rebuild in its
        swaps with the pool at ``FREE_LOW`` and passes, and no test cuts after
-       a rebuild and before GC has refilled the floor. ``top_gc/rebuild_floor_lowest_pool``
-       cuts with the pool drawn to the floor of three and both reserves
-       empty, and its rebuild takes one map superblock and passes.
-       ``top_gc/rebuild_floor_cut_twice`` cuts that rebuild after its map
-       take, and the rebuild after it took none. The copies that the cut
-       rebuild wrote probably held what the swaps apply, but this was not
-       checked. A run of
-       cuts that each take a superblock is therefore not shown, and no bound
-       on the superblocks taken over several cuts is argued.
+       a rebuild and before GC has refilled the floor. The floor itself rests on the
+       argument of "Room for the swaps" and on ``mm_blk_pool_chk``, because
+       no test yet reaches a cut with the pool drawn below ``FREE_CRITICAL``
+       to the floor.
    * - Rebuild floor in the unit bench
      - ``dv/gtd_blk`` runs mm_blk with ``REBUILD_FLOOR`` at 0, because its
        pool model has no floor. The floor rules are checked only at the top

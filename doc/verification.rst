@@ -406,7 +406,7 @@ and record n must lie in slot n mod N with sequence n mod 2^20. The monitor
 decodes every field from the bit positions of ``interface.rst`` and takes no
 type of ``mm_pkg`` for it. It derives the journal in use from the register
 values the test wrote, with the clamp rules of the interface (R = W + 512, at
-least 2R records, ``JOURNAL_HIGH`` at most N - R, ``CKPT_CLOSES`` of 0 as
+least R + 256 records, ``JOURNAL_HIGH`` at most N - R, ``CKPT_CLOSES`` of 0 as
 1). It checks every record as it arrives:
 
 - The format zeroes every slot of the journal in use before the first record,
@@ -416,10 +416,9 @@ least 2R records, ``JOURNAL_HIGH`` at most N - R, ``CKPT_CLOSES`` of 0 as
   its kind.
 - The fill counts from the tail, which is the start record of the latest
   checkpoint whose last root part was acknowledged. A trim or mark may not take
-  it above N - R, or above N - 2R while a checkpoint runs, other records except
-  start and root not above N - 272, and start and root records not above
-  N - 256. A start record finds the fill at most N - R + 16. The monitor stops
-  at the first cut, so it never sees the rebuild room in use.
+  it above N - R, other records except start and root not above N - 272, and
+  start and root records not above N - 256. The monitor stops at the first cut,
+  so it never sees the rebuild room in use.
 - One checkpoint runs at a time, from its start record to the response of its
   last root part. Checkpoint numbers count from 0. Root part 0 lists no
   superblock and names an image, and later parts list five superblocks in every part but the last, with zeros past
@@ -1662,7 +1661,7 @@ the set-up says otherwise.
      - superblock opened and filled while a checkpoint runs
    * - ``top_gc/journal_trim_storm``
      - DR-15. ``CACHE_LIMIT`` of 8 ways in one set, ``JOURNAL_SIZE`` = 2,048,
-       clamped to 1,040 records with a reserve of 520, no other trigger and
+       clamped to 520 records with a reserve of 264, no other trigger and
        raised ``FREE_LOW``. 2,000 trims of 1 to 8 pages of LPNs that hold
        nothing run alongside 2,400 sequential writes of four pages, which keep
        GC and the host stream busy. Trims wait while the fill is at N - R with
@@ -1671,17 +1670,8 @@ the set-up says otherwise.
        checkpoint start, a superblock record, and a GC relocation or erase, and
        a start record must name the reserve.
      - trims held at the reserve while GC relocates
-   * - ``top_gc/checkpoint_room_after_root``
-     - RB-30. ``CACHE_LIMIT`` of 8 ways in one set, a journal of exactly 2R
-       (1,040 records) and ``CKPT_CLOSES`` = 1. After
-       the drive is filled, trims of LPNs that hold nothing and sequential
-       writes of four pages run until 20 checkpoints have started within 200
-       cycles of the root before them. The journal monitor checks the fill at
-       every start record and the trim limit of a running checkpoint.
-     - checkpoints back to back at the smallest journal, printed as ``EVENT
-       back_to_back_starts`` (need 20)
    * - ``top_gc/journal_watermark_closes``
-     - ``CACHE_LIMIT`` of two ways, a 1,028-record journal (``JOURNAL_SIZE`` =
+     - ``CACHE_LIMIT`` of two ways, a 514-record journal (``JOURNAL_SIZE`` =
        8,192 clamped), ``JOURNAL_HIGH`` = 200, ``CKPT_CLOSES`` = 3 and raised
        ``FREE_LOW``. Three rounds of 500 commands with 70% trims and then 400
        commands with 90% writes, each round followed by a quiet journal and
@@ -1724,7 +1714,7 @@ the set-up says otherwise.
    * - ``top_gc/checkpoint_full_cache_small_journal``
      - DR-18. ``CACHE_LIMIT`` of seven ways in one set, which holds all seven
        map pages, ``DIRTY_WAYS`` = 16, and ``JOURNAL_SIZE`` = 32, clamped to
-       the smallest legal journal (1,038 records, reserve 519). 3,024 LPNs
+       the smallest legal journal (520 records, reserve 263). 3,024 LPNs
        spread over every map page are written, then 3,000 one-page writes
        and trims (a quarter trims) over them push the fill to the reserve. A
        watchdog fails any checkpoint whose root is not acknowledged 200,000
@@ -1733,7 +1723,7 @@ the set-up says otherwise.
      - every way dirty at the smallest journal, under a cycle watchdog
    * - ``top_gc/checkpoint_reserve_trim_storm``
      - DR-19. ``CACHE_LIMIT`` holds all seven map pages, ``DIRTY_WAYS`` = 7
-       and ``JOURNAL_SIZE`` = 32 (1,038 records, reserve 519) at the raised
+       and ``JOURNAL_SIZE`` = 32 (520 records, reserve 263) at the raised
        watermarks. After 3,024 LPNs spread over every map page are written,
        batches of 400 one-page writes and reads (a tenth reads) run beside 400
        one-page trims until GC takes a map superblock while a checkpoint runs
@@ -4353,7 +4343,7 @@ wait for good, and fails when the rebuild is not done 2,000,000 cycles after
    * - Test
      - Sequence and checks
    * - ``rebuild_journal_at_reserve``
-     - RB-7. ``CACHE_LIMIT`` = 8 (a journal of 1,040 records, 520 of them the
+     - RB-7. ``CACHE_LIMIT`` = 8 (a journal of 520 records, 264 of them the
        reserve) and no trigger but the reserve. 504 LPNs and 504 pairs that
        alternate between two map pages are written, then trims run until one
        waits at the reserve and the checkpoint it starts has its start record
@@ -4444,20 +4434,17 @@ wait for good, and fails when the rebuild is not done 2,000,000 cycles after
    * - ``rebuild_floor_lowest_pool``
      - RB-24. ``FREE_LOW`` = 4, ``FREE_CRITICAL`` = 3, ``PAD_TIMEOUT`` = 0 and
        ``DIE_CAP`` = 4, and single-page writes of new LPNs, at most eight in
-       flight, until ``FREE_COUNT`` is at ``FREE_LOW``, with ``SPARE_LIMIT``
-       = 0. The flash model then fails every erase, so that each GC victim is
-       retired and the dies stay free, ``CKPT_CLOSES`` and ``DIRTY_WAYS`` go
-       to 0xFFFF and 0, and trims of the written LPNs (stride 4,099, one in
-       flight) run until a map-stream take has waited 2,000 cycles, within
-       200,000 cycles. The power is cut there, with three superblocks in the
-       pool and both reserves empty at the CI seed, and the erase fails end.
-       The rebuild runs with ``CACHE_LIMIT`` = 1, is awaited for 600,000
-       cycles and must be granted at least one map superblock (``EVENT
-       rebuild_map_grants``). The audit reads back the LPNs touched.
-   * - ``rebuild_floor_cut_twice``
-     - As above, and before the full rebuild two rebuilds are each cut 2,000
-       cycles after their first map take. Each must take one, which the
-       second does not (see ``known_issues.rst``).
+       flight, until ``FREE_COUNT`` is at ``FREE_LOW``. The flash model then
+       holds every erase, ``CKPT_CLOSES`` and ``DIRTY_WAYS`` go to 0xFFFF and
+       0, and trims of the written LPNs (stride 4,099, one in flight) run
+       until a map-stream take has waited 2,000 cycles, within 200,000
+       cycles. The power is
+       cut there and the held erases with it. The rebuild runs with
+       ``CACHE_LIMIT`` = 1, is awaited for 600,000 cycles and must be granted
+       at least one map superblock (``EVENT rebuild_map_grants``). The audit
+       reads back the LPNs touched. The test fails before the cut, because a
+       held erase keeps its die busy and no write-back reaches the flash (see
+       ``known_issues.rst``).
    * - ``rebuild_journal_edge``
      - RB-19. ``CACHE_LIMIT`` = 0x10 (one set of 16 ways), the smallest
        journal the registers allow, ``DIRTY_WAYS`` = 16 and no trigger but

@@ -177,11 +177,11 @@
 #define MM_DIE_CAP_RESET          2u
 #define MM_WEAR_THRESHOLD_RESET   64u
 #define MM_CACHE_LIMIT_RESET      0x1F10u
-#define MM_JOURNAL_SIZE_RESET     0x300000u
+#define MM_JOURNAL_SIZE_RESET     0x200000u
 #define MM_JOURNAL_HIGH_RESET     65024u
 #define MM_CKPT_CLOSES_RESET      16u
 #define MM_JOURNAL_RESERVE_EXTRA  256u        /* reserve = map-cache ways in use + this */
-#define MM_JOURNAL_ROOM_FACTOR    2u          /* journal in use >= reserve x this, in records */
+#define MM_JOURNAL_ROOM_EXTRA     256u        /* journal in use >= reserve + this, in records */
 #define MM_SPARE_LIMIT_RESET      0x1FFFu
 
 #endif

@@ -176,7 +176,6 @@ module mm_ckpt
   logic [SOURCES-1:0] eligible;
   logic [SOURCES-1:0] waits_on_reserve;
   logic [SOURCES-1:0] room_for;
-  logic [SOURCES-1:0] room_rule;
   logic [SOURCES-1:0] held;
   logic [SOURCES-1:0] dropped;
   logic [SOURCES-1:0] exempt;
@@ -223,9 +222,7 @@ module mm_ckpt
   journal_seq_t tail_seq_next;
   logic room_any;
   logic room_open;
-  logic room_next;
   logic room_reserved;
-  journal_seq_t next_limit_q;
   journal_seq_t reserved_limit_q;
   journal_seq_t own_limit_q;
   journal_seq_t reserved_floor;
@@ -304,14 +301,11 @@ module mm_ckpt
 
   // ROOM
   // Trims and uncorrectable marks stop short of the reserve, which every other record may take.
-  // While a checkpoint runs they stop at twice the reserve, because the tail moves only to its
-  // start record and the checkpoint that may start right after its root needs a whole reserve.
   // The last slots are kept for the start and root records, so a checkpoint can always finish and
   // free the journal. Below those, REBUILD_ROOM slots are left to a rebuild and the first
   // checkpoint after it, so that a cut anywhere leaves them the room they need.
   assign room_any = fill_q < own_limit_q;
   assign room_open = fill_q < open_limit_q;
-  assign room_next = fill_q < next_limit_q;
   assign room_reserved = fill_q < reserved_limit_q;
   assign space = ack_in_ready && (32'(beat_count) + 32'(a1_valid_q) + 32'(hold_valid) + 1 <= BEATS);
 
@@ -327,13 +321,12 @@ module mm_ckpt
       held[source] = (event_data[source].kind == JR_SB_OPEN && open_hold && source != SRC_CKPT) ||
           ((event_data[source].kind == JR_SB_ERASE_START ||
             event_data[source].kind == JR_SB_ERASE) && erase_hold);
-      room_rule[source] = waits_on_reserve[source] ? room_open && (room_next || !ckpt_csr_busy) :
-          (source == SRC_CKPT ? room_any : room_reserved);
       dropped[source] = format_waiting && source != SRC_CKPT &&
-          (dropping_q || held[source] || !room_rule[source]);
+          (dropping_q || held[source] || !(waits_on_reserve[source] ? room_open : room_reserved));
       exempt[source] = dropped[source] || (rebuild_ckpt_busy && source == SRC_GTD &&
           (event_data[source].kind == JR_DIR_DELTA || event_data[source].kind == JR_MAP_LOST));
-      room_for[source] = exempt[source] || room_rule[source];
+      room_for[source] = exempt[source] ? 1'b1 : waits_on_reserve[source] ? room_open :
+          (source == SRC_CKPT ? room_any : room_reserved);
       eligible[source] = event_valid[source] && running && space && room_for[source] &&
           (exempt[source] || !held[source]);
     end
@@ -426,7 +419,6 @@ module mm_ckpt
     if (!rst_n) begin
       records_q <= '0;
       open_limit_q <= '0;
-      next_limit_q <= '0;
       reserved_limit_q <= '0;
       own_limit_q <= '0;
       head_seq_q <= '0;
@@ -437,8 +429,6 @@ module mm_ckpt
       records_q <= journal_seq_t'(cfg.journal_size >> 4);
       open_limit_q <= journal_seq_t'(cfg.journal_size >> 4) > csr_ckpt_reserve ?
           journal_seq_t'(cfg.journal_size >> 4) - csr_ckpt_reserve : '0;
-      next_limit_q <= journal_seq_t'(cfg.journal_size >> 4) > csr_ckpt_reserve << 1 ?
-          journal_seq_t'(cfg.journal_size >> 4) - (csr_ckpt_reserve << 1) : '0;
       reserved_limit_q <= journal_seq_t'(cfg.journal_size >> 4) > reserved_floor ?
           journal_seq_t'(cfg.journal_size >> 4) - reserved_floor : '0;
       own_limit_q <= journal_seq_t'(cfg.journal_size >> 4) > own_floor ?
@@ -789,12 +779,11 @@ module mm_ckpt
   );
 
   // RESERVE ONLY
-  // Evictions and threshold write-backs follow the limit of the trims
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ckpt_mshr_reserve <= 1'b0;
     end else begin
-      ckpt_mshr_reserve <= (!room_open || ckpt_csr_busy && !room_next) && !rebuild_ckpt_busy;
+      ckpt_mshr_reserve <= !room_open && !rebuild_ckpt_busy;
     end
   end
 

@@ -166,13 +166,10 @@ module mm_csr_regs
   bad_count_t bad_table_count_q;
   localparam int unsigned SET_W = $clog2(CACHE_SLOTS / MM_CACHE_WAYS);
   localparam int unsigned RESERVE_EXTRA = 256 + MM_JOURNAL_REBUILD_ROOM;  // besides one per way
+  localparam int unsigned ROOM_EXTRA = 256;  // records past the reserve
   localparam int unsigned RESET_RESERVE = CACHE_SLOTS + RESERVE_EXTRA;
-  localparam int unsigned RESET_SIZE = 32'h30_0000;
-  localparam int unsigned RESET_HIGH = 65024;
-
-  if (RESET_RESERVE * 32 > RESET_SIZE) begin : g_reset_size
-    $error("the reset JOURNAL_SIZE holds less than twice the reserve of %0d records", RESET_RESERVE);
-  end
+  localparam int unsigned RESET_SIZE = 32'h20_0000;
+  localparam int unsigned RESET_HIGH = 65024;  // record count less the reserve at full size
 
   journal_seq_t written_ways;
   journal_seq_t reserve_q;
@@ -469,9 +466,8 @@ module mm_csr_regs
 
   // JOURNAL ROOM
   // The reserve is one record per map-cache way in use plus a fixed allowance. The journal in use
-  // holds at least twice the reserve, so that a checkpoint started just after a root still finds
-  // the whole reserve, and JOURNAL_HIGH in use leaves the reserve free. The registers keep what
-  // was written, and the values in use are what a read returns.
+  // holds at least the reserve plus ROOM_EXTRA records, and JOURNAL_HIGH in use leaves the reserve
+  // free. The registers keep what was written, and the values in use are what a read returns.
   function automatic journal_seq_t ways_in_use(logic [4:0] ways, logic [4:0] set_bits);
     logic [4:0] used;
     logic [4:0] shift;
@@ -485,10 +481,11 @@ module mm_csr_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reserve_q <= journal_seq_t'(RESET_RESERVE);
-      size_floor_q <= MM_JOURNAL_SIZE_W'(RESET_RESERVE * 32);
+      size_floor_q <= MM_JOURNAL_SIZE_W'((RESET_RESERVE + ROOM_EXTRA + 1) / 2 * 32);
     end else if (write && offset == ADDR_CACHE_LIMIT) begin
       reserve_q <= written_ways + journal_seq_t'(RESERVE_EXTRA);
-      size_floor_q <= MM_JOURNAL_SIZE_W'((32'(written_ways) + RESERVE_EXTRA) << 5);
+      size_floor_q <= MM_JOURNAL_SIZE_W'(((32'(written_ways) + RESERVE_EXTRA + ROOM_EXTRA + 1) >>
+          1) << 5);
     end
   end
 

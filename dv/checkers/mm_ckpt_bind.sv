@@ -26,8 +26,6 @@ bind mm_ckpt mm_ckpt_chk u_chk (
     .accepted_kind              (accepted.kind),
     .room_any                   (room_any),
     .room_open                  (room_open),
-    .room_next                  (room_next),
-    .busy                       (ckpt_csr_busy),
     .fill_q                     (fill_q),
     .records_q                  (records_q),
     .running                    (running),

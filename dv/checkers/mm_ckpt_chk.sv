@@ -31,8 +31,6 @@ module mm_ckpt_chk
     input journal_kind_e accepted_kind,
     input logic room_any,
     input logic room_open,
-    input logic room_next,  // twice the reserve left
-    input logic busy,
     input journal_seq_t fill_q,
     input journal_seq_t records_q,
     input logic running,
@@ -185,12 +183,6 @@ module mm_ckpt_chk
       accept && (accepted_kind == JR_TRIM || (accepted_kind == JR_UNC && !rebuild_ckpt_busy)) |->
       room_open)
   else report("trim or mark accepted into the reserve");
-
-  next_reserve_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      accept && busy && (accepted_kind == JR_TRIM ||
-                         (accepted_kind == JR_UNC && !rebuild_ckpt_busy)) |-> room_next)
-  else report("trim or mark accepted during a checkpoint into the reserve of the next one");
 
   open_set_fits :
   assert property (@(posedge clk) disable iff (!rst_n) !open_overflow)

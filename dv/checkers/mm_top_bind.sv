@@ -68,11 +68,7 @@ bind mm_top mm_top_chk #(
                            !u_blk.u_pool.reserve_valid_q[1] && u_blk.u_pool.free_count_q == '0),
     .ckpt_recover         (u_ckpt.recover_q),
     .ckpt_room_wait       (u_ckpt.running &&
-                           |(u_ckpt.event_valid & ~u_ckpt.waits_on_reserve & ~u_ckpt.room_for)),
-    .ckpt_start_accept    (u_ckpt.written && u_ckpt.accepted.kind == JR_CKPT_START),
-    .ckpt_fill            (u_ckpt.fill_q),
-    .ckpt_records         (u_ckpt.records_q),
-    .ckpt_reserve         (u_ckpt.csr_ckpt_reserve)
+                           |(u_ckpt.event_valid & ~u_ckpt.waits_on_reserve & ~u_ckpt.room_for))
 );
 
 bind mm_ckpt_writeback mm_ckpt_writeback_chk u_writeback_chk (

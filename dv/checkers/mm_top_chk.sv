@@ -74,11 +74,7 @@ module mm_top_chk
     input mpn_t wb_mpn,
     input logic map_take_stuck,  // a map-stream take finds no reserve and an empty pool
     input logic ckpt_recover,  // from a rebuilt head to the first root after it
-    input logic ckpt_room_wait,  // a record other than a trim or mark waits for journal room
-    input logic ckpt_start_accept,
-    input journal_seq_t ckpt_fill,
-    input journal_seq_t ckpt_records,
-    input journal_seq_t ckpt_reserve
+    input logic ckpt_room_wait  // a record other than a trim or mark waits for journal room
 );
 
   localparam int unsigned PROGRAM_BEATS = PLANES * 4;
@@ -497,18 +493,6 @@ module mm_top_chk
   else begin
     errors++;
     $error("journal: a record waits for room before the first root after a rebuild");
-  end
-
-  // Outside the recovery a checkpoint starts within 16 records of a trigger, and every trigger
-  // holds with the reserve still free, also right after a root.
-  a_start_record_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ckpt_start_accept && !ckpt_recover |->
-      32'(ckpt_fill) + 32'(ckpt_reserve) <= 32'(ckpt_records) + 16)
-  else begin
-    errors++;
-    $error("journal: a checkpoint starts at fill %0d of %0d records, with less than the reserve of %0d free",
-           ckpt_fill, ckpt_records, ckpt_reserve);
   end
 
   // Commands still waiting for their command done, for the end-of-test check

@@ -1017,10 +1017,6 @@ module tb_ckpt;
     if ((kind == JR_TRIM || kind == JR_UNC) && expect_seq - model_tail >= records - reserve) begin
       fail("trim or mark written into the reserve");
     end
-    if ((kind == JR_TRIM || kind == JR_UNC) && ckpt_open &&
-        expect_seq - model_tail + 2 * reserve >= records) begin
-      fail("trim or mark written during a checkpoint into the reserve of the next one");
-    end
     if (kind != JR_CKPT_START && kind != JR_CKPT_ROOT && !image_record(kind, sb_record) &&
         expect_seq - model_tail >= records - EVENT_ROOM - (model_recover ? 0 : REBUILD_ROOM)) begin
       fail($sformatf("record of kind %0d written into the last %0d slots", kind,
@@ -1461,9 +1457,8 @@ module tb_ckpt;
       stat_records += ckpt_csr_stat.record;
       stat_checkpoints += ckpt_csr_stat.checkpoint;
       full_cycles += ckpt_csr_stat.full;
-      // Coverage only: a trim held at its limit while a superblock record goes in
-      if (event_valid[P_CMD] && !event_ready[P_CMD] &&
-          (!u_dut.room_open || ckpt_csr_busy && !u_dut.room_next) &&
+      // Coverage only: a trim held at the reserve while a superblock record goes in
+      if (event_valid[P_CMD] && !event_ready[P_CMD] && !u_dut.room_open &&
           (event_ready[P_ALLOC] || event_ready[P_GC])) begin
         reserve_waits++;
       end
@@ -1712,7 +1707,7 @@ module tb_ckpt;
              total_acked, wraps, roots);
     $display("causes: high watermark %0d, closes %0d, flushes %0d, cycles with a full journal %0d",
              high_cause, closes_cause, flush_done_count, full_cycles);
-    $display("superblock records that passed a trim held at its limit: %0d", reserve_waits);
+    $display("superblock records that passed a trim held at the reserve: %0d", reserve_waits);
     $display("images %0d of %0d units, failed attempts %0d (%0d moved for want of a spare), checkpoint superblocks taken %0d, released %0d",
              images_written, IMAGE_UNITS, image_attempts_failed, no_spare_moves, ckpt_sbs_taken,
              ckpt_sbs_released);

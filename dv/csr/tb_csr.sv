@@ -793,7 +793,7 @@ module tb_csr;
     add_register("BAD_TABLE_BASE_LO", 'h080, ACCESS_RW, 0, 'hFFFF_FFFF);
     add_register("BAD_TABLE_BASE_HI", 'h084, ACCESS_RW, 0, 'hFF);
     add_register("BAD_TABLE_COUNT", 'h08C, ACCESS_RW, 0, 'hFF_FFFF);
-    add_register("JOURNAL_SIZE", 'h090, ACCESS_JOURNAL, 'h30_0000, 'hFF_FFE0);
+    add_register("JOURNAL_SIZE", 'h090, ACCESS_JOURNAL, 'h20_0000, 'hFF_FFE0);
     add_register("JOURNAL_HIGH", 'h094, ACCESS_JOURNAL, 65024, 'hF_FFFF);
     add_register("CKPT_CLOSES", 'h098, ACCESS_JOURNAL, 16, 'hFFFF);
     add_register("JOURNAL_FILL", 'h168, ACCESS_RO, 0, 0);
@@ -837,7 +837,8 @@ module tb_csr;
   endfunction
 
   function automatic longint model_size();
-    longint floor_records = 2 * model_reserve();
+    longint floor_records = model_reserve() + 256;
+    if (floor_records % 2 != 0) floor_records++;
     return written_size < floor_records * 16 ? floor_records * 16 : written_size;
   endfunction
 
@@ -884,7 +885,7 @@ module tb_csr;
   task automatic test_journal_room();
     logic [31:0] data;
     logic error;
-    written_size = 'h30_0000;
+    written_size = 'h20_0000;
     written_high = 65024;
     write_journal_register("CACHE_LIMIT", 'h1F10);
     check_journal_room("reset values");

@@ -285,11 +285,11 @@ module tb_journal_monitor;
   task automatic register_rules();
     cases++;
     if (jw_reserve_of(32'h1F10, 65536) != 66048 ||
-        jw_size_in_use(32'h1_0000, 32'h1F10, 65536) != 2113536 ||
-        jw_size_in_use(32'h30_0000, 32'h1F10, 65536) != 32'h30_0000 ||
-        jw_high_in_use(65024, 32'h30_0000, 32'h1F10, 65536) != 65024 ||
-        jw_high_in_use(32'hF_FFFF, 32'h30_0000, 32'h1F10, 65536) != 130560 ||
-        jw_size_in_use(2048, 32'h1F10, 1024) != 49152 ||
+        jw_size_in_use(32'h1_0000, 32'h1F10, 65536) != 1060864 ||
+        jw_size_in_use(32'h20_0000, 32'h1F10, 65536) != 32'h20_0000 ||
+        jw_high_in_use(65024, 32'h20_0000, 32'h1F10, 65536) != 65024 ||
+        jw_high_in_use(32'hF_FFFF, 32'h20_0000, 32'h1F10, 65536) != 65024 ||
+        jw_size_in_use(2048, 32'h1F10, 1024) != 28672 ||
         jw_closes_in_use(0) != 1 || jw_closes_in_use(16) != 16) begin
       wrong++;
       fail("the register rules of the monitor disagree with the figures of the interface");

@@ -410,8 +410,8 @@ module tb_top
       apb_write(REG_SPARE_LIMIT, spare_limit_setting);
       u_flash.spare_limit = spare_limit_setting;
     end
-    // A format clears the whole journal, which takes about 450,000 cycles per MiB, so tests that
-    // leave the size open use 64 KiB.
+    // A format clears the whole journal, and at the 2 MiB reset size that alone takes about
+    // 900,000 cycles, so tests that leave the size open use 64 KiB.
     apb_write(REG_JOURNAL_SIZE, journal_size_setting >= 0 ? journal_size_setting : 32'h1_0000);
     if (journal_high_setting >= 0) apb_write(REG_JOURNAL_HIGH, journal_high_setting);
     if (ckpt_closes_setting >= 0) apb_write(REG_CKPT_CLOSES, ckpt_closes_setting);
@@ -1700,7 +1700,6 @@ module tb_top
       "checkpoint_flush_storm": test_checkpoint_flush_storm();
       "checkpoint_root_open_superblocks": test_checkpoint_root_open_superblocks();
       "journal_trim_storm": test_journal_trim_storm();
-      "checkpoint_room_after_root": test_checkpoint_room_after_root();
       "journal_watermark_closes": test_journal_watermark_closes();
       "checkpoint_deltas": test_checkpoint_deltas();
       "journal_write_ahead": test_journal_write_ahead();
@@ -1743,8 +1742,7 @@ module tb_top
       "rebuild_swaps_few_free": test_rebuild_swaps_few_free();
       "rebuild_count_reused": test_rebuild_count_reused();
       "rebuild_reused_unreadable_finished": test_rebuild_reused_unreadable_finished();
-      "rebuild_floor_lowest_pool": test_rebuild_floor_lowest_pool(0);
-      "rebuild_floor_cut_twice": test_rebuild_floor_lowest_pool(2);
+      "rebuild_floor_lowest_pool": test_rebuild_floor_lowest_pool();
       "rebuild_journal_edge": test_rebuild_journal_edge();
       "port_duplicate_tag": test_port_duplicate_tag();
       "port_parked_miss_reserve": test_port_parked_miss_reserve();

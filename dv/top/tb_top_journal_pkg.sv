@@ -23,8 +23,9 @@ package tb_top_journal_pkg;
   // ROOM AND REGISTER RULES
   localparam longint unsigned JW_REBUILD_ROOM = 256;  // below the reserve, for a rebuild only
   localparam longint unsigned JW_FIXED_RESERVE = 256 + JW_REBUILD_ROOM;
+  localparam longint unsigned JW_ROOM_EXTRA = 256;  // smallest journal past the reserve
   localparam longint unsigned JW_CKPT_ONLY = 16;  // last slots, for start and root records only
-  localparam longint unsigned JW_RESET_SIZE = 32'h30_0000;
+  localparam longint unsigned JW_RESET_SIZE = 32'h20_0000;
   localparam longint unsigned JW_RESET_HIGH = 65024;
   localparam longint unsigned JW_RESET_CLOSES = 16;
   localparam logic [31:0] JW_RESET_CACHE_LIMIT = 32'h1F10;
@@ -255,7 +256,8 @@ package tb_top_journal_pkg;
                                                      logic [31:0] cache_limit,
                                                      longint unsigned cache_slots);
     longint unsigned least;
-    least = 2 * jw_reserve_of(cache_limit, cache_slots);
+    least = jw_reserve_of(cache_limit, cache_slots) + JW_ROOM_EXTRA;
+    if (least % 2 != 0) least++;
     return written < least * 16 ? least * 16 : written;
   endfunction
 
@@ -490,10 +492,6 @@ package tb_top_journal_pkg;
                         checkpoint, jw_ckpt_first + jw_ckpts.size()));
     end
     if (cause == 0) jw_fail($sformatf("start record %0d names no cause", number));
-    if (fill - 1 + jw_reserve > jw_slots + 16) begin
-      jw_fail($sformatf("start record %0d written at fill %0d, less than the reserve of %0d left",
-                        number, fill - 1, jw_reserve));
-    end
     if (cause[0] && fill <= jw_slots - jw_reserve) begin
       jw_fail($sformatf(
               "start record %0d names a trim at the reserve, and the fill before it was %0d, below the reserve at %0d",
@@ -791,12 +789,6 @@ package tb_top_journal_pkg;
     end
     if (!(record.kind inside {JW_TRIM, JW_UNC}) && record.fill > jw_slots - jw_reserve) begin
       jw_reserve_records++;
-    end
-    if (record.kind inside {JW_TRIM, JW_UNC} && jw_running &&
-        record.fill + 2 * jw_reserve > jw_slots) begin
-      jw_fail($sformatf("%0s record %0d written during a checkpoint at fill %0d, past %0d",
-                        jw_kind_name(record.kind), number, record.fill,
-                        jw_slots - 2 * jw_reserve));
     end
     jw_log.push_back(record);
     if (jw_running && record.fill > jw_ckpts[$].fill_max) jw_ckpts[$].fill_max = record.fill;

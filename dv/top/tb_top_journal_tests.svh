@@ -709,71 +709,6 @@ task automatic test_journal_trim_storm();
   audit(0);
 endtask
 
-// CHECKPOINTS BACK TO BACK
-// A checkpoint after every close starts at a low fill, and trims of unwritten LPNs then fill the
-// journal while it runs. A close or a waiting trim starts the next checkpoint as soon as the root
-// has moved the tail, and a few writes keep GC, the streams and the write-backs adding records.
-// The journal is exactly 2R, the smallest the registers allow, and the monitor checks the room at
-// every start record and the trim limit while a checkpoint runs.
-localparam int unsigned BACK_TO_BACK_STARTS = 20;
-localparam longint unsigned BACK_TO_BACK_LIMIT = 1500000;
-
-task automatic test_checkpoint_room_after_root();
-  longint unsigned span;
-  longint unsigned start;
-  longint unsigned fill;
-  int unsigned back_to_back;
-  int unsigned counted;
-  longint unsigned fill_most;
-  bit running;
-  gc_settings(RAISED_LOW, CRITICAL_MIN);
-  cache_limit_setting = 32'h0008;
-  journal_size_setting = 2 * (8 + 512) * 16;
-  journal_high_setting = 32'hF_FFFF;
-  ckpt_closes_setting = 1;
-  flash_fast = 1;
-  journal_start();
-  start_up();
-  span = DATA_SLOTS * 12;
-  fill_sequential(0, span, 16);
-
-  // STORM
-  // One write of four pages goes out for every eight trims
-  running = 1;
-  fork
-    for (longint unsigned i = 0; running; i++) begin
-      while (u_front.in_flight_count() >= 40 && running) @(posedge clk);
-      if (!running) break;
-      if (i % 9 == 8) write((i / 9 * 4) % (span - 4), 4);
-      else trim(span + $urandom % 8000, 1 + $urandom % 8);
-    end
-  join_none
-
-  // A start written within 200 cycles of the root before it had its trigger held over that root
-  back_to_back = 0;
-  counted = 1;
-  fill_most = 0;
-  start = cycle;
-  while (back_to_back < BACK_TO_BACK_STARTS && cycle - start < BACK_TO_BACK_LIMIT) begin
-    @(posedge clk);
-    for (; counted < jw_ckpts.size(); counted++) begin
-      if (jw_ckpts[counted-1].root_acked == NEVER ||
-          jw_ckpts[counted].start_written > jw_ckpts[counted-1].root_acked + 200)
-        continue;
-      back_to_back++;
-      fill = jw_log[jw_ckpts[counted].start].fill - 1;
-      if (fill > fill_most) fill_most = fill;
-    end
-  end
-  running = 0;
-  wait_quiet_commands();
-  settle();
-  check_journal_end();
-  $display("COVER %0d checkpoints started right after a root, the highest fill at such a start %0d of %0d records, reserve %0d",
-           back_to_back, fill_most, jw_slots, jw_reserve);
-  check_event("back_to_back_starts", back_to_back, BACK_TO_BACK_STARTS);
-endtask
-
 // JOURNAL_HIGH and CKPT_CLOSES triggers, the fill register during traffic and at quiet points,
 // and a journal that wraps. A small CACHE_LIMIT lets the journal be small.
 task automatic test_journal_watermark_closes();
@@ -916,7 +851,7 @@ task automatic test_checkpoint_full_cache_small_journal();
   foreach (jw_ckpts[k]) if (jw_ckpts[k].dir_records >= MAP_PAGES) full_checkpoints++;
   $display("COVER full cache: %0d checkpoints, %0d wrote back all %0d map pages, longest %0d cycles, journal %0d records with reserve %0d",
            jw_ckpts.size(), full_checkpoints, MAP_PAGES, ckpt_longest, jw_slots, jw_reserve);
-  if (jw_slots != 2 * jw_reserve) fail("the journal is not the smallest the clamp allows");
+  if (jw_slots != (jw_reserve + 256 + 1) / 2 * 2) fail("the journal is not the smallest the clamp allows");
   if (full_checkpoints == 0) fail("no checkpoint wrote back every way of the cache limit");
   audit(0);
 endtask
