@@ -71,13 +71,19 @@ check. The CI lines of the same tests (``+small_cache``) meet it.
 
 ``top_gc/gc_map_superblock_load_race`` runs in CI with 900 extra cycles on
 every program (``+program_extra=900``) at seed 56, and
-``top_gc/erase_fence_parked_miss`` with 1,000 at seed 61. Neither met a map
+``top_gc/erase_fence_parked_miss`` with 1,000 at seed 63. Neither met a map
 load from a map victim in 30 batches at the earlier settings (1,000 cycles at
 seeds 56 and 57) once the write-backs of mm_mshr reached mm_alloc one cycle
 sooner. With that cycle put back, both runs followed their earlier ones
 cycle for cycle (``erase_fence_parked_miss`` to its end and
 ``gc_map_superblock_load_race`` over the 1,400,000 cycles compared), so the
 race is still there and only its timing moved.
+
+At seed 61, the CI seed before this landing, ``erase_fence_parked_miss`` met
+no map load from a map victim in 2,686,100 cycles once every image held the
+block table twice, so the CI line moved to seed 63, which met it at 1,318,732
+cycles. Seed 61 with 800 and 1,200 extra cycles and seed 62 with 1,000, tried
+alongside, were stopped before they met the race or their watchdog.
 
 ``top_gc/erase_fence_parked_miss`` and ``top_gc/gc_map_superblock_load_race``
 meet their race once or twice each with the journal connected, and

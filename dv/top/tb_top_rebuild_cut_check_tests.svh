@@ -352,7 +352,8 @@ task automatic test_rebuild_image_loss_remapped_check();
   rebuild_start_up(result);
   $display("COVER image at %08h, block-table slot %0d unreadable, REBUILD_RESULT %08h", image, slot,
            result);
-  if (!result[3]) fail($sformatf("REBUILD_RESULT reads %08h with an unreadable image slot", result));
+  if (result[3] || result[5])
+    fail($sformatf("REBUILD_RESULT reads %08h although the second copy of the slot reads", result));
   check_rebuild_result(result & ~32'h8);
   check_event("unreadable_image_slots", image_bad_answers, 1);
 
