@@ -1628,7 +1628,8 @@ one in a cycle (``STAT_SLOTS_*`` up to 16, ``STAT_UNC_READS`` up to 2).
    * - 0x130
      - ``STAT_GC_VICTIMS``
      - mm_gc
-     - victims taken by GC, wear-leveling victims included
+     - victims taken by GC, wear-leveling victims and released checkpoint
+       superblocks included
    * - 0x134
      - ``STAT_MAP_VICTIMS``
      - mm_gc

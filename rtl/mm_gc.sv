@@ -1022,7 +1022,7 @@ module mm_gc
       stat_q         <= '0;
     end else begin
       reserve_open_q          <= blk_gc_status.map_reserve_open;
-      stat_q.victim           <= victim_taken;
+      stat_q.victim           <= victim_taken || release_take;
       stat_q.map_victim       <= victim_taken && victim_map;
       stat_q.wear_swap        <= victim_taken && (pick_kind_q == VICTIM_COLD);
       stat_q.erase            <= gc_blk_erased_valid && gc_blk_erased_ready;

@@ -7,6 +7,8 @@ bind mm_gc mm_gc_chk u_mm_gc_chk (
     .gc_blk_victim_req      (gc_blk_victim_req),
     .blk_gc_victim_valid    (blk_gc_victim_valid),
     .blk_gc_victim          (blk_gc_victim),
+    .blk_gc_release_valid   (blk_gc_release_valid),
+    .gc_blk_release_ready   (gc_blk_release_ready),
     .gc_blk_clear_valid     (gc_blk_clear_valid),
     .gc_blk_clear_ready     (gc_blk_clear_ready),
     .gc_blk_clear           (gc_blk_clear),

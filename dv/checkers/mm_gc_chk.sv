@@ -10,6 +10,8 @@ module mm_gc_chk
     input victim_kind_e gc_blk_victim_req,
     input logic         blk_gc_victim_valid,
     input gc_victim_t   blk_gc_victim,
+    input logic         blk_gc_release_valid,
+    input logic         gc_blk_release_ready,
     input logic         gc_blk_clear_valid,
     input logic         gc_blk_clear_ready,
     input sb_t          gc_blk_clear,
@@ -368,7 +370,7 @@ module mm_gc_chk
 
   victim_with_answer :
   assert property (@(posedge clk) disable iff (!rst_n) gc_csr_stat.victim |-> $past(
-      blk_gc_victim_valid && blk_gc_victim.found
+      (blk_gc_victim_valid && blk_gc_victim.found) || (blk_gc_release_valid && gc_blk_release_ready)
   ))
   else report("victim statistic without a victim");
 
