@@ -25,6 +25,16 @@ RTL before the fixes of this landing and pass on it.
 
    * - Test
      - First failure seen
+   * - ``top_small/format_wait_erase_held``, ``format_wait_open_held``,
+       ``format_wait_mark_at_reserve``
+     - ``victim_held_by_gc seen 0 times``, ``opens_after_start seen 2 times,
+       fewer than 10`` and ``uncorrectable_relocation_reads seen 0 times``,
+       each before the format is written, so these are failures of the
+       set-up and not of the format. The three passed with the format fix and
+       fail since every checkpoint image holds the block table twice, at
+       their CI seeds and at seeds 35 to 40. Their set-up was not tuned again
+       and the cause was not analysed. ``format_unc_mark_hang`` and
+       ``format_wait_host_critical`` pass.
    * - ``rebuild_floor_lowest_pool``
      - ``the map stream did not wait for a superblock within 200000 cycles``,
        before the cut, and the same on the RTL before the rebuild floor. The
