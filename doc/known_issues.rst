@@ -35,6 +35,15 @@ RTL before the fixes of this landing and pass on it.
        their CI seeds and at seeds 35 to 40. Their set-up was not tuned again
        and the cause was not analysed. ``format_unc_mark_hang`` and
        ``format_wait_host_critical`` pass.
+   * - ``gc_fail_mixed_random``
+     - ``flash still busy long after the front end went quiet`` at cycle
+       2,160,941, and ``STAT_ERASES`` one below the die erases seen, so an
+       erase was still running. The test passed before this landing and
+       failed first in its final ``make test``, after the second copy of the
+       block table, the order of the fails in mm_fail and the victim count of
+       released checkpoint superblocks were merged. It was not analysed, so
+       GC that never comes to rest (see "Low watermark above the pool that the
+       drive can reach") and a fault of the block are both open.
    * - ``rebuild_floor_lowest_pool``
      - ``the map stream did not wait for a superblock within 200000 cycles``,
        before the cut, and the same on the RTL before the rebuild floor. The
@@ -44,21 +53,15 @@ RTL before the fixes of this landing and pass on it.
        the pool at its lowest is not reached (see RB-24 in
        ``design_review.rst``).
    * - ``rebuild_reused_finished_unc_check``
-     - ``flash read: LPN 25576 read value 2581, expected one of { 2f46
-       ffffffffffffffff }`` at cycle 336,634, in the first read after the
-       rebuild. The newest write (data id 0x2F46) lay in superblock 3, which
+     - ``flash read: LPN 25576 read value 2580, expected one of { 2f45
+       ffffffffffffffff }`` at cycle 338,282, in the first read after the
+       rebuild. The newest write (data id 0x2F45) lay in superblock 3, which
        GC erased after the root and a host stream opened again, and the
        replayed copy named its slot. The slot was made unreadable after the
        cut, and the LPN read its older write from a scanned superblock
-       instead of uncorrectable (see "Unreadable slot of a reused
-       superblock").
-   * - ``rebuild_image_loss_remapped_check``
-     - ``flash: read of die 0 plane 0 block 7 after its erase failed`` at
-       cycle 139,789, in the token scan that follows the replay. The erase of
-       superblock 7 failed on die 0, its block took spare 128, and 57 LPNs
-       were live on the spare when the root was written. The lost
-       block-table slot of the image put the superblock back on block 7 (see
-       "Block table after a lost image slot").
+       instead of uncorrectable. The superblock was still open at the cut,
+       which the rebuild cannot tell from a program that the cut stopped (see
+       "Unreadable slot of a reused superblock").
 
 The ``_full`` lines below keep the old set-up of four host tests with the whole
 map cache, in ``suite=long``, and fail on the event count that the tests now

@@ -4674,7 +4674,7 @@ no record once those limits are met. The W records of the reserve stand for
 dirty ways, and this geometry has seven map pages. In our run the checkpoint
 started with 519 records of room, took 88 of them and cut with 431.
 
-We ran each test once on the RTL of this landing.
+We ran each test once on the RTL before the rebuild fixes of this landing.
 
 .. list-table::
    :header-rows: 1
@@ -4743,8 +4743,9 @@ before the front end replays.
        holds live data (``EVENT live_lpns_on_spare``), a checkpoint that
        starts after that and its root follow, so only the image holds the
        remap. The image slot with the block-table entry of that block reads
-       uncorrectable. The result must have bit 3 set and match the journal
-       otherwise. The flash model flags any access to the block whose erase
+       uncorrectable. The second copy of the block table in the image still
+       reads, so the result must have neither bit 3 nor bit 5 set and match
+       the journal otherwise. The flash model flags any access to the block whose erase
        failed, which stands for a read of its old pages. An LPN whose data
        lies on the spare may read uncorrectable, and the whole drive is read
        back.
@@ -4786,8 +4787,10 @@ We ran each test once on the RTL of this landing.
      - 46
      - fails, see ``known_issues.rst``
    * - ``rebuild_image_loss_remapped_check``
-     - 14
-     - fails, see ``known_issues.rst``
+     - 35
+     - failed on the RTL before the second copy of the block table, where the
+       token scan read the block whose erase had failed. Passes in the final
+       ``make test`` of this landing (242,513 cycles).
    * - ``rebuild_repeat_cut_check``
      - 68
      - passes, with four rebuilds of about 113,000 cycles each and each later
