@@ -164,32 +164,26 @@ Missed targets and unmeasured figures
    * - Item
      - Reason
    * - Two-core wall time and CPU of CI (100 minutes, 150 CPU-minutes)
-     - Not measured on the final tree. The tree of the landing before took
-       8,904 CPU seconds and 84 minutes on two cores of the shared machine.
-       The final tree took 8,804 CPU seconds (147 CPU-minutes) on eight
-       cores, so both limits are met with little room, and a two-core run of
-       it is expected near the earlier 84 minutes, which is an estimate. The
-       tests added in this landing took about 900 CPU seconds in the final
-       run, and the cuts of seven long tests and the single-unit builds of
-       thirteen benches saved about 1,100 where they were measured (see "CI
-       budget" in ``verification.rst``).
+     - Not met on the measures we have, and not measured on two cores. The
+       final fresh-clone run of this landing shared eight cores with two other
+       jobs. Its ``make test`` took 11,794 CPU seconds (2,589 in builds) and
+       ``make mutants`` 1,080, so the whole run was near 14,000, against a
+       budget of 9,000. Load inflates these figures (a ``make test`` of the
+       landing before took 12,468 at a load of 20 to 27 against 7,521 on a
+       lighter machine), but the new tests of this landing, the ``top_small``
+       build now in CI and the longer images add CPU, so the run is above the
+       budget and a two-core run may pass 100 minutes.
    * - Share of ``make test`` in the CI budget (5,500 CPU seconds)
-     - Missed. ``make test`` of the last fresh-clone run took 7,521 CPU
-       seconds. The small-cache cuts of ``top/fresh_drive_misses`` and
-       ``top/cache_churn`` and the shorter traffic of
-       ``top_gc/rebuild_cut_during_swaps`` bring the prediction of
-       ``scripts/run_tests.py --plan`` from 7,138 to 7,026 CPU seconds, so
-       about 1,500 are still to be found. ``make test JOBS=6`` on the eight
-       shared cores at a load of 20 to 27 took 12,468 CPU seconds, with six
-       ``top_gc`` tests stopped by their wall-clock time-out, so it was not a
-       measure of the budget, and no run on an idle or two-core machine was
-       made. The largest test costs left are
-       ``top_gc/gc_write_amplification`` and ``top/hit_latency``, whose
-       figures are targets, ``top_gc/gc_map_read_uncorrectable``, the race
-       tests of ``top_gc``, and the rebuilds of the power-cut tests, each of
-       which spends about 73,000 cycles in its newest-record pass and count
-       step. The rebuilds with a map-page mark also apply each mark as 4,096
-       trims.
+     - Missed (see the row above). The small-cache cuts of
+       ``top/fresh_drive_misses`` and ``top/cache_churn`` and the shorter
+       traffic of ``top_gc/rebuild_cut_during_swaps`` saved about 190 CPU
+       seconds. The largest costs left are ``top_gc/gc_write_amplification``
+       and ``top/hit_latency``, whose figures are targets,
+       ``top_gc/gc_map_read_uncorrectable``, the race tests of ``top_gc``, and
+       the rebuilds of the power-cut tests, each of which spends about 73,000
+       cycles in its newest-record pass and count step. Building ``top_gc`` at
+       ``-O2`` instead of ``-O1`` saved about a tenth of the test CPU of three
+       tests and cost about 260 CPU seconds more to build, so it was not taken.
    * - Cover points never hit
      - ``make coverage`` of the final run of this landing reports three of the
        92 cover points never hit: ``mm_top_cover.c_dram_error`` (the DRAM model
